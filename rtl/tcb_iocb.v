@@ -1,0 +1,828 @@
+// Turnings-IOCB top level
+
+`include "tcb_defines.vh"
+
+module tcb_iocb #(
+    parameter NUM_WT = 128,
+    parameter NUM_RT = 128,
+    parameter NUM_STREAMS = 64,
+    parameter RING_ENTRIES = 512
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4 slave: write address
+    input  wire [   `TCB_AXI_ID_W-1:0] s_axi_awid,
+    input  wire [ `TCB_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [  `TCB_AXI_LEN_W-1:0] s_axi_awlen,
+    input  wire [ `TCB_AXI_SIZE_W-1:0] s_axi_awsize,
+    input  wire [`TCB_AXI_BURST_W-1:0] s_axi_awburst,
+    input  wire                        s_axi_awlock,
+    input  wire [`TCB_AXI_CACHE_W-1:0] s_axi_awcache,
+    input  wire [ `TCB_AXI_PROT_W-1:0] s_axi_awprot,
+    input  wire [  `TCB_AXI_QOS_W-1:0] s_axi_awqos,
+    input  wire [ `TCB_AXI_USER_W-1:0] s_axi_awuser,
+    input  wire                        s_axi_awvalid,
+    output wire                        s_axi_awready,
+
+    // AXI4 slave: write data
+    input  wire [`TCB_AXI_DATA_W-1:0] s_axi_wdata,
+    input  wire [`TCB_AXI_STRB_W-1:0] s_axi_wstrb,
+    input  wire                       s_axi_wlast,
+    input  wire                       s_axi_wvalid,
+    output wire                       s_axi_wready,
+
+    // AXI4 slave: write response
+    output wire [  `TCB_AXI_ID_W-1:0] s_axi_bid,
+    output wire [`TCB_AXI_RESP_W-1:0] s_axi_bresp,
+    output wire                       s_axi_bvalid,
+    input  wire                       s_axi_bready,
+
+    // AXI4 slave: read address
+    input  wire [   `TCB_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [ `TCB_AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [  `TCB_AXI_LEN_W-1:0] s_axi_arlen,
+    input  wire [ `TCB_AXI_SIZE_W-1:0] s_axi_arsize,
+    input  wire [`TCB_AXI_BURST_W-1:0] s_axi_arburst,
+    input  wire                        s_axi_arlock,
+    input  wire [`TCB_AXI_CACHE_W-1:0] s_axi_arcache,
+    input  wire [ `TCB_AXI_PROT_W-1:0] s_axi_arprot,
+    input  wire [  `TCB_AXI_QOS_W-1:0] s_axi_arqos,
+    input  wire [ `TCB_AXI_USER_W-1:0] s_axi_aruser,
+    input  wire                        s_axi_arvalid,
+    output wire                        s_axi_arready,
+
+    // AXI4 slave: read data
+    output wire [  `TCB_AXI_ID_W-1:0] s_axi_rid,
+    output wire [`TCB_AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [`TCB_AXI_RESP_W-1:0] s_axi_rresp,
+    output wire                       s_axi_rlast,
+    output wire                       s_axi_rvalid,
+    input  wire                       s_axi_rready,
+
+    // APB4 slave
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`TCB_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`TCB_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
+    output wire [`TCB_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+
+    // Fabric request out
+    output wire                        m_req_wacq_valid,
+    output wire [   `TCB_ACQ_OP_W-1:0] m_req_wacq_op,
+    output wire [      `TCB_TXN_W-1:0] m_req_wacq_txn,
+    output wire [`TCB_LINE_ADDR_W-1:0] m_req_wacq_addr,
+    output wire                        m_req_racq_valid,
+    output wire [   `TCB_ACQ_OP_W-1:0] m_req_racq_op,
+    output wire [      `TCB_TXN_W-1:0] m_req_racq_txn,
+    output wire [`TCB_LINE_ADDR_W-1:0] m_req_racq_addr,
+    output wire                        m_req_wrel_valid,
+    output wire [   `TCB_REL_OP_W-1:0] m_req_wrel_op,
+    output wire [      `TCB_TXN_W-1:0] m_req_wrel_txn,
+    output wire [`TCB_LINE_ADDR_W-1:0] m_req_wrel_addr,
+    output wire                        m_req_rrel_valid,
+    output wire [   `TCB_REL_OP_W-1:0] m_req_rrel_op,
+    output wire [      `TCB_TXN_W-1:0] m_req_rrel_txn,
+    output wire [`TCB_LINE_ADDR_W-1:0] m_req_rrel_addr,
+    input  wire [  `TCB_CRD_ACQ_W-1:0] m_req_acq_credit,
+    input  wire [  `TCB_CRD_REL_W-1:0] m_req_rel_credit,
+
+    // Fabric response out
+    output wire                         m_rsp_ack0_valid,
+    output wire [       `TCB_TXN_W-1:0] m_rsp_ack0_txn,
+    output wire                         m_rsp_ack1_valid,
+    output wire [       `TCB_TXN_W-1:0] m_rsp_ack1_txn,
+    output wire                         m_rsp_snp_valid,
+    output wire [ `TCB_SNPRSP_OP_W-1:0] m_rsp_snp_op,
+    output wire [    `TCB_SNP_ID_W-1:0] m_rsp_snp_id,
+    input  wire [   `TCB_CRD_ACK_W-1:0] m_rsp_ack_credit,
+    input  wire [`TCB_CRD_SNPRSP_W-1:0] m_rsp_snp_credit,
+
+    // Fabric data out
+    output wire                       m_dat_valid,
+    output wire [`TCB_DAT_KIND_W-1:0] m_dat_kind,
+    output wire [     `TCB_TXN_W-1:0] m_dat_id,
+    output wire [    `TCB_LINE_W-1:0] m_dat_data,
+    output wire [    `TCB_MASK_W-1:0] m_dat_be,
+    input  wire [ `TCB_CRD_DAT_W-1:0] m_dat_credit,
+
+    // Fabric snoop in
+    input  wire                        s_snp_valid,
+    input  wire [   `TCB_SNP_OP_W-1:0] s_snp_op,
+    input  wire [   `TCB_SNP_ID_W-1:0] s_snp_id,
+    input  wire [`TCB_LINE_ADDR_W-1:0] s_snp_addr,
+    output wire [  `TCB_CRD_SNP_W-1:0] s_snp_credit,
+
+    // Fabric response in
+    input  wire                      s_rsp0_valid,
+    input  wire [ `TCB_RSP_OP_W-1:0] s_rsp0_op,
+    input  wire [    `TCB_TXN_W-1:0] s_rsp0_txn,
+    input  wire                      s_rsp1_valid,
+    input  wire [ `TCB_RSP_OP_W-1:0] s_rsp1_op,
+    input  wire [    `TCB_TXN_W-1:0] s_rsp1_txn,
+    output wire [`TCB_CRD_RSP_W-1:0] s_rsp_credit,
+
+    // Fabric data in
+    input  wire                        s_dat_valid,
+    input  wire [      `TCB_TXN_W-1:0] s_dat_txn,
+    input  wire                        s_dat_status,
+    input  wire [     `TCB_LINE_W-1:0] s_dat_data,
+    output wire [`TCB_CRD_DATIN_W-1:0] s_dat_credit,
+
+    // Interrupt
+    output wire irq
+);
+
+  localparam WT_IDX_W = $clog2(NUM_WT);
+  localparam RT_IDX_W = $clog2(NUM_RT);
+  localparam ENTRY_W = WT_IDX_W + 1;
+  localparam BURST_ENTRIES = 128;
+  localparam TAG_W = $clog2(BURST_ENTRIES);
+  localparam RING_IDX_W = $clog2(RING_ENTRIES);
+
+  // Stream map
+  wire [        `TCB_AXI_ID_W-1:0] wmap_id;
+  wire [        `TCB_STREAM_W-1:0] wmap_stream;
+  wire [        `TCB_STREAM_W-1:0] rmap_stream;
+
+  // Allocation
+  wire                             alloc_valid;
+  wire                             alloc_ready;
+  wire [             WT_IDX_W-1:0] alloc_idx;
+  wire [        `TCB_STREAM_W-1:0] alloc_stream;
+  wire [         `TCB_CLASS_W-1:0] alloc_class;
+  wire                             alloc_relaxed;
+  wire                             alloc_nosnoop;
+  wire [          `TCB_ATOP_W-1:0] alloc_atop;
+  wire [        `TCB_AXI_ID_W-1:0] alloc_id;
+  wire [                TAG_W-1:0] alloc_tag;
+  wire [     `TCB_LINE_ADDR_W-1:0] alloc_addr;
+  wire [     $clog2(NUM_WT+1)-1:0] wt_free_count;
+  wire                             alloc_fire;
+  wire [          NUM_STREAMS-1:0] ring_space;
+
+  // Write data
+  wire                             wdone_valid;
+  wire [             WT_IDX_W-1:0] wdone_idx;
+  wire [          `TCB_MASK_W-1:0] wdone_mask;
+  wire                             lbw_valid;
+  wire                             lbw_ready;
+  wire [             WT_IDX_W-1:0] lbw_slot;
+  wire [      `TCB_AXI_DATA_W-1:0] lbw_data;
+  wire [      `TCB_AXI_STRB_W-1:0] lbw_strb;
+
+  // Retirement
+  wire                             retire_valid;
+  wire [                TAG_W-1:0] retire_tag;
+  wire                             retire_err;
+
+  // Ingress status
+  wire                             ing_err_valid;
+  wire [        `TCB_STREAM_W-1:0] ing_err_stream;
+  wire [        `TCB_AXI_ID_W-1:0] ing_err_id;
+  wire [      `TCB_AXI_ADDR_W-1:0] ing_err_addr;
+  wire [          NUM_STREAMS-1:0] aw_pending;
+  wire                             ingress_idle;
+
+  // Chains
+  wire                             wlink_valid;
+  wire [             WT_IDX_W-1:0] wlink_idx;
+  wire                             wlink_head;
+  wire [              ENTRY_W-1:0] wlink_pred;
+  wire                             rlink_valid;
+  wire [             RT_IDX_W-1:0] rlink_idx;
+  wire                             rlink_head;
+  wire [              ENTRY_W-1:0] rlink_pred;
+  wire [               NUM_WT-1:0] head_w;
+  wire [               NUM_RT-1:0] head_r;
+  wire                             wleave_valid;
+  wire [             WT_IDX_W-1:0] wleave_idx;
+
+  // Ordering engine
+  wire [               NUM_WT-1:0] oldest_vec;
+  wire [               NUM_WT-1:0] pass_vec;
+  wire [               NUM_WT-1:0] fence_vec;
+  wire [               NUM_WT-1:0] issue_vec;
+  wire [               NUM_WT-1:0] issue_adv_vec;
+  wire [          NUM_STREAMS-1:0] stream_busy;
+  wire [          NUM_STREAMS-1:0] ordered_mode;
+
+  // Ring contexts
+  wire                             ctx_wr_valid;
+  wire [        `TCB_STREAM_W-1:0] ctx_wr_stream;
+  wire [           RING_IDX_W-1:0] ctx_wr_base;
+  wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_wr_size_log2;
+  wire                             ctx_wr_ignored;
+  wire [        `TCB_STREAM_W-1:0] ctx_rd_stream;
+  wire [           RING_IDX_W-1:0] ctx_rd_base;
+  wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_rd_size_log2;
+
+  // Acquire and release
+  wire                             wacq_valid;
+  wire                             wacq_ready;
+  wire [        `TCB_ACQ_OP_W-1:0] wacq_op;
+  wire [             WT_IDX_W-1:0] wacq_idx;
+  wire [     `TCB_LINE_ADDR_W-1:0] wacq_addr;
+  wire                             wacq_latency;
+  wire                             wrel_valid;
+  wire                             wrel_ready;
+  wire [        `TCB_REL_OP_W-1:0] wrel_op;
+  wire [             WT_IDX_W-1:0] wrel_idx;
+  wire [     `TCB_LINE_ADDR_W-1:0] wrel_addr;
+  wire [          `TCB_MASK_W-1:0] wrel_be;
+
+  // Responses to the write trackers
+  wire                             wrsp0_valid;
+  wire [        `TCB_RSP_OP_W-1:0] wrsp0_op;
+  wire [             WT_IDX_W-1:0] wrsp0_idx;
+  wire                             wrsp1_valid;
+  wire [        `TCB_RSP_OP_W-1:0] wrsp1_op;
+  wire [             WT_IDX_W-1:0] wrsp1_idx;
+  wire                             wdat_valid;
+  wire [             WT_IDX_W-1:0] wdat_idx;
+  wire                             wdat_err;
+  wire                             wtmo_valid;
+  wire [             WT_IDX_W-1:0] wtmo_idx;
+
+  // Responses to the read trackers, unused until the read path lands
+  wire                             rrsp0_valid;
+  wire [        `TCB_RSP_OP_W-1:0] rrsp0_op;
+  wire [             RT_IDX_W-1:0] rrsp0_idx;
+  wire                             rrsp1_valid;
+  wire [        `TCB_RSP_OP_W-1:0] rrsp1_op;
+  wire [             RT_IDX_W-1:0] rrsp1_idx;
+  wire                             rdat_evt_valid;
+  wire [             RT_IDX_W-1:0] rdat_evt_idx;
+  wire                             rdat_evt_err;
+  wire                             rtmo_valid;
+  wire [             RT_IDX_W-1:0] rtmo_idx;
+
+  // Line buffer traffic
+  wire                             fill_valid;
+  wire [           `TCB_TXN_W-1:0] fill_txn;
+  wire [          `TCB_LINE_W-1:0] fill_data;
+  wire                             fill_free;
+  wire [             WT_IDX_W-1:0] fill_mask_idx;
+  wire [          `TCB_MASK_W-1:0] fill_mask;
+  wire                             fill_done_valid;
+  wire [             WT_IDX_W-1:0] fill_done_idx;
+  wire                             rfill_done_valid;
+  wire [             RT_IDX_W-1:0] rfill_done_idx;
+  wire                             copy_valid;
+  wire                             copy_ready;
+  wire [             WT_IDX_W-1:0] copy_src;
+  wire [             WT_IDX_W-1:0] copy_dst;
+  wire [          `TCB_MASK_W-1:0] copy_mask;
+  wire                             copy_done_valid;
+  wire [             WT_IDX_W-1:0] copy_done_dst;
+  wire                             relrd_valid;
+  wire                             relrd_ready;
+  wire [             WT_IDX_W-1:0] relrd_slot;
+  wire [      `TCB_DAT_KIND_W-1:0] relrd_kind;
+  wire [           `TCB_TXN_W-1:0] relrd_txn;
+  wire [          `TCB_MASK_W-1:0] relrd_be;
+  wire                             rdat_valid;
+  wire [      `TCB_DAT_KIND_W-1:0] rdat_kind;
+  wire [           `TCB_TXN_W-1:0] rdat_id;
+  wire [          `TCB_LINE_W-1:0] rdat_data;
+  wire [          `TCB_MASK_W-1:0] rdat_be;
+  wire                             rbeat_valid;
+  wire [          `TCB_LINE_W-1:0] rbeat_data;
+
+  // Read-side request slots, idle until the read path lands
+  wire                             racq_ready;
+  wire                             rrel_ready;
+
+  // Snoop
+  wire                             snp_cam_valid;
+  wire [     `TCB_LINE_ADDR_W-1:0] snp_cam_addr;
+  wire [               NUM_WT-1:0] snp_match_w;
+  wire [               NUM_RT-1:0] snp_match_r;
+  wire                             snp_wtrk_valid;
+  wire [             WT_IDX_W-1:0] snp_wtrk_idx;
+  wire                             snp_wtrk_data;
+  wire                             snp_rtrk_valid;
+  wire [             RT_IDX_W-1:0] snp_rtrk_idx;
+  wire                             snprd_valid;
+  wire [             WT_IDX_W-1:0] snprd_slot;
+  wire [        `TCB_SNP_ID_W-1:0] snprd_id;
+  wire                             snprsp_valid;
+  wire [     `TCB_SNPRSP_OP_W-1:0] snprsp_op;
+  wire [        `TCB_SNP_ID_W-1:0] snprsp_id;
+
+  // Tracker status and errors
+  wire                             loss_valid;
+  wire [        `TCB_STREAM_W-1:0] loss_stream;
+  wire                             err_set_valid;
+  wire [        `TCB_STREAM_W-1:0] err_set_stream;
+  wire                             trk_err_valid;
+  wire [      `TCB_ERR_TYPE_W-1:0] trk_err_type;
+  wire [        `TCB_STREAM_W-1:0] trk_err_stream;
+  wire [        `TCB_AXI_ID_W-1:0] trk_err_id;
+  wire [     `TCB_LINE_ADDR_W-1:0] trk_err_addr;
+  wire                             wt_idle;
+
+  // Control
+  wire                             drain;
+  wire [        `TCB_WINDOW_W-1:0] window;
+  wire [       `TCB_TIMEOUT_W-1:0] timeout;
+  wire [       `TCB_BACKOFF_W-1:0] backoff;
+  wire [                      3:0] credit_reserve;
+  wire [          NUM_STREAMS-1:0] stream_err;
+
+  // Events
+  wire                             ev_writeback;
+  wire                             ev_snoop;
+  wire [                      1:0] ev_retry;
+  wire                             ev_timeout;
+
+  assign alloc_fire = alloc_valid & alloc_ready;
+
+  // Progress monitor not built yet
+  assign ordered_mode = {NUM_STREAMS{1'b0}};
+
+  // Read path not built yet: AR and R idle
+  assign s_axi_arready = 1'b0;
+  assign s_axi_rid = {`TCB_AXI_ID_W{1'b0}};
+  assign s_axi_rdata = {`TCB_AXI_DATA_W{1'b0}};
+  assign s_axi_rresp = `TCB_RESP_OKAY;
+  assign s_axi_rlast = 1'b0;
+  assign s_axi_rvalid = 1'b0;
+
+  tcb_ingress #(
+      .NUM_WT(NUM_WT),
+      .NUM_STREAMS(NUM_STREAMS),
+      .BURST_ENTRIES(BURST_ENTRIES)
+  ) u_ingress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock(s_axi_awlock),
+      .s_axi_awuser(s_axi_awuser),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .m_map_id(wmap_id),
+      .m_map_stream(wmap_stream),
+      .m_alloc_valid(alloc_valid),
+      .m_alloc_ready(alloc_ready),
+      .m_alloc_idx(alloc_idx),
+      .m_alloc_stream(alloc_stream),
+      .m_alloc_class(alloc_class),
+      .m_alloc_relaxed(alloc_relaxed),
+      .m_alloc_nosnoop(alloc_nosnoop),
+      .m_alloc_atop(alloc_atop),
+      .m_alloc_id(alloc_id),
+      .m_alloc_tag(alloc_tag),
+      .m_alloc_addr(alloc_addr),
+      .ring_space(ring_space),
+      .m_wdone_valid(wdone_valid),
+      .m_wdone_idx(wdone_idx),
+      .m_wdone_mask(wdone_mask),
+      .m_lbw_valid(lbw_valid),
+      .m_lbw_ready(lbw_ready),
+      .m_lbw_slot(lbw_slot),
+      .m_lbw_data(lbw_data),
+      .m_lbw_strb(lbw_strb),
+      .s_retire_valid(retire_valid),
+      .s_retire_tag(retire_tag),
+      .s_retire_err(retire_err),
+      .m_err_valid(ing_err_valid),
+      .m_err_stream(ing_err_stream),
+      .m_err_id(ing_err_id),
+      .m_err_addr(ing_err_addr),
+      .aw_pending(aw_pending),
+      .idle(ingress_idle)
+  );
+
+  tcb_wr_tracker #(
+      .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT),
+      .NUM_STREAMS(NUM_STREAMS),
+      .BURST_ENTRIES(BURST_ENTRIES)
+  ) u_wr_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_alloc_valid(alloc_valid),
+      .s_alloc_ready(alloc_ready),
+      .s_alloc_idx(alloc_idx),
+      .s_alloc_stream(alloc_stream),
+      .s_alloc_class(alloc_class),
+      .s_alloc_relaxed(alloc_relaxed),
+      .s_alloc_nosnoop(alloc_nosnoop),
+      .s_alloc_atop(alloc_atop),
+      .s_alloc_id(alloc_id),
+      .s_alloc_tag(alloc_tag),
+      .s_alloc_addr(alloc_addr),
+      .free_count(wt_free_count),
+      .s_wdone_valid(wdone_valid),
+      .s_wdone_idx(wdone_idx),
+      .s_wdone_mask(wdone_mask),
+      .m_retire_valid(retire_valid),
+      .m_retire_tag(retire_tag),
+      .m_retire_err(retire_err),
+      .s_wlink_valid(wlink_valid),
+      .s_wlink_idx(wlink_idx),
+      .s_wlink_head(wlink_head),
+      .s_wlink_pred(wlink_pred),
+      .s_rlink_valid(rlink_valid),
+      .s_rlink_head(rlink_head),
+      .s_rlink_pred(rlink_pred),
+      .head_vec(head_w),
+      .m_leave_valid(wleave_valid),
+      .m_leave_idx(wleave_idx),
+      .oldest_vec(oldest_vec),
+      .pass_vec(pass_vec),
+      .fence_vec(fence_vec),
+      .issue_vec(issue_vec),
+      .issue_adv_vec(issue_adv_vec),
+      .m_acq_valid(wacq_valid),
+      .m_acq_ready(wacq_ready),
+      .m_acq_op(wacq_op),
+      .m_acq_idx(wacq_idx),
+      .m_acq_addr(wacq_addr),
+      .m_acq_latency(wacq_latency),
+      .m_rel_valid(wrel_valid),
+      .m_rel_ready(wrel_ready),
+      .m_rel_op(wrel_op),
+      .m_rel_idx(wrel_idx),
+      .m_rel_addr(wrel_addr),
+      .m_rel_be(wrel_be),
+      .s_rsp0_valid(wrsp0_valid),
+      .s_rsp0_op(wrsp0_op),
+      .s_rsp0_idx(wrsp0_idx),
+      .s_rsp1_valid(wrsp1_valid),
+      .s_rsp1_op(wrsp1_op),
+      .s_rsp1_idx(wrsp1_idx),
+      .s_dat_valid(wdat_valid),
+      .s_dat_idx(wdat_idx),
+      .s_dat_err(wdat_err),
+      .s_tmo_valid(wtmo_valid),
+      .s_tmo_idx(wtmo_idx),
+      .s_fill_done_valid(fill_done_valid),
+      .s_fill_done_idx(fill_done_idx),
+      .fill_mask_idx(fill_mask_idx),
+      .fill_mask(fill_mask),
+      .m_copy_valid(copy_valid),
+      .m_copy_ready(copy_ready),
+      .m_copy_src(copy_src),
+      .m_copy_dst(copy_dst),
+      .m_copy_mask(copy_mask),
+      .s_copy_done_valid(copy_done_valid),
+      .s_copy_done_dst(copy_done_dst),
+      .s_snp_valid(snp_wtrk_valid),
+      .s_snp_idx(snp_wtrk_idx),
+      .s_snp_data(snp_wtrk_data),
+      .m_loss_valid(loss_valid),
+      .m_loss_stream(loss_stream),
+      .window(window),
+      .drain(drain),
+      .stream_err(stream_err),
+      .ordered_mode(ordered_mode),
+      .m_err_set_valid(err_set_valid),
+      .m_err_set_stream(err_set_stream),
+      .m_err_valid(trk_err_valid),
+      .m_err_type(trk_err_type),
+      .m_err_stream(trk_err_stream),
+      .m_err_id(trk_err_id),
+      .m_err_addr(trk_err_addr),
+      .ev_writeback(ev_writeback),
+      .idle(wt_idle)
+  );
+
+  tcb_order #(
+      .NUM_WT(NUM_WT),
+      .NUM_STREAMS(NUM_STREAMS),
+      .RING_ENTRIES(RING_ENTRIES)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_app_valid(alloc_fire),
+      .s_app_stream(alloc_stream),
+      .s_app_idx(alloc_idx),
+      .ring_space(ring_space),
+      .oldest_vec(oldest_vec),
+      .pass_vec(pass_vec),
+      .fence_vec(fence_vec),
+      .issue_vec(issue_vec),
+      .issue_adv_vec(issue_adv_vec),
+      .ordered_mode(ordered_mode),
+      .s_ctx_wr_valid(ctx_wr_valid),
+      .s_ctx_wr_stream(ctx_wr_stream),
+      .s_ctx_wr_base(ctx_wr_base),
+      .s_ctx_wr_size_log2(ctx_wr_size_log2),
+      .s_ctx_wr_ignored(ctx_wr_ignored),
+      .ctx_rd_stream(ctx_rd_stream),
+      .ctx_rd_base(ctx_rd_base),
+      .ctx_rd_size_log2(ctx_rd_size_log2),
+      .stream_busy(stream_busy)
+  );
+
+  tcb_conflict_cam #(
+      .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT)
+  ) u_conflict_cam (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_wins_valid(alloc_fire),
+      .s_wins_idx(alloc_idx),
+      .s_wins_addr(alloc_addr),
+      .s_rins_valid(1'b0),
+      .s_rins_idx({RT_IDX_W{1'b0}}),
+      .s_rins_addr({`TCB_LINE_ADDR_W{1'b0}}),
+      .m_wlink_valid(wlink_valid),
+      .m_wlink_idx(wlink_idx),
+      .m_wlink_head(wlink_head),
+      .m_wlink_pred(wlink_pred),
+      .m_rlink_valid(rlink_valid),
+      .m_rlink_idx(rlink_idx),
+      .m_rlink_head(rlink_head),
+      .m_rlink_pred(rlink_pred),
+      .head_w(head_w),
+      .head_r(head_r),
+      .s_wleave_valid(wleave_valid),
+      .s_wleave_idx(wleave_idx),
+      .s_rleave_valid(1'b0),
+      .s_rleave_idx({RT_IDX_W{1'b0}}),
+      .s_snp_valid(snp_cam_valid),
+      .s_snp_addr(snp_cam_addr),
+      .snp_match_w(snp_match_w),
+      .snp_match_r(snp_match_r)
+  );
+
+  tcb_snoop #(
+      .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT)
+  ) u_snoop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_snp_valid(s_snp_valid),
+      .s_snp_op(s_snp_op),
+      .s_snp_id(s_snp_id),
+      .s_snp_addr(s_snp_addr),
+      .m_cam_valid(snp_cam_valid),
+      .m_cam_addr(snp_cam_addr),
+      .cam_match_w(snp_match_w),
+      .cam_match_r(snp_match_r),
+      .head_w(head_w),
+      .head_r(head_r),
+      .m_wtrk_valid(snp_wtrk_valid),
+      .m_wtrk_idx(snp_wtrk_idx),
+      .m_wtrk_data(snp_wtrk_data),
+      .m_rtrk_valid(snp_rtrk_valid),
+      .m_rtrk_idx(snp_rtrk_idx),
+      .m_lbrd_valid(snprd_valid),
+      .m_lbrd_slot(snprd_slot),
+      .m_lbrd_id(snprd_id),
+      .m_snprsp_valid(snprsp_valid),
+      .m_snprsp_op(snprsp_op),
+      .m_snprsp_id(snprsp_id),
+      .ev_snoop(ev_snoop)
+  );
+
+  tcb_line_buffer #(
+      .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT)
+  ) u_line_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_w_valid(lbw_valid),
+      .s_w_ready(lbw_ready),
+      .s_w_slot(lbw_slot),
+      .s_w_data(lbw_data),
+      .s_w_strb(lbw_strb),
+      .s_fill_valid(fill_valid),
+      .s_fill_txn(fill_txn),
+      .s_fill_data(fill_data),
+      .fill_mask_idx(fill_mask_idx),
+      .fill_mask(fill_mask),
+      .m_fill_done_valid(fill_done_valid),
+      .m_fill_done_idx(fill_done_idx),
+      .m_rfill_done_valid(rfill_done_valid),
+      .m_rfill_done_idx(rfill_done_idx),
+      .fill_free(fill_free),
+      .s_copy_valid(copy_valid),
+      .s_copy_ready(copy_ready),
+      .s_copy_src(copy_src),
+      .s_copy_dst(copy_dst),
+      .s_copy_mask(copy_mask),
+      .m_copy_done_valid(copy_done_valid),
+      .m_copy_done_dst(copy_done_dst),
+      .s_snprd_valid(snprd_valid),
+      .s_snprd_slot(snprd_slot),
+      .s_snprd_id(snprd_id),
+      .s_relrd_valid(relrd_valid),
+      .s_relrd_ready(relrd_ready),
+      .s_relrd_slot(relrd_slot),
+      .s_relrd_kind(relrd_kind),
+      .s_relrd_txn(relrd_txn),
+      .s_relrd_be(relrd_be),
+      .m_rdat_valid(rdat_valid),
+      .m_rdat_kind(rdat_kind),
+      .m_rdat_id(rdat_id),
+      .m_rdat_data(rdat_data),
+      .m_rdat_be(rdat_be),
+      .s_rbeat_valid(1'b0),
+      .s_rbeat_slot({RT_IDX_W{1'b0}}),
+      .m_rbeat_valid(rbeat_valid),
+      .m_rbeat_data(rbeat_data)
+  );
+
+  tcb_fabric_if #(
+      .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT)
+  ) u_fabric_if (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_req_wacq_valid(m_req_wacq_valid),
+      .m_req_wacq_op(m_req_wacq_op),
+      .m_req_wacq_txn(m_req_wacq_txn),
+      .m_req_wacq_addr(m_req_wacq_addr),
+      .m_req_racq_valid(m_req_racq_valid),
+      .m_req_racq_op(m_req_racq_op),
+      .m_req_racq_txn(m_req_racq_txn),
+      .m_req_racq_addr(m_req_racq_addr),
+      .m_req_wrel_valid(m_req_wrel_valid),
+      .m_req_wrel_op(m_req_wrel_op),
+      .m_req_wrel_txn(m_req_wrel_txn),
+      .m_req_wrel_addr(m_req_wrel_addr),
+      .m_req_rrel_valid(m_req_rrel_valid),
+      .m_req_rrel_op(m_req_rrel_op),
+      .m_req_rrel_txn(m_req_rrel_txn),
+      .m_req_rrel_addr(m_req_rrel_addr),
+      .m_req_acq_credit(m_req_acq_credit),
+      .m_req_rel_credit(m_req_rel_credit),
+      .m_rsp_ack0_valid(m_rsp_ack0_valid),
+      .m_rsp_ack0_txn(m_rsp_ack0_txn),
+      .m_rsp_ack1_valid(m_rsp_ack1_valid),
+      .m_rsp_ack1_txn(m_rsp_ack1_txn),
+      .m_rsp_snp_valid(m_rsp_snp_valid),
+      .m_rsp_snp_op(m_rsp_snp_op),
+      .m_rsp_snp_id(m_rsp_snp_id),
+      .m_rsp_ack_credit(m_rsp_ack_credit),
+      .m_rsp_snp_credit(m_rsp_snp_credit),
+      .m_dat_valid(m_dat_valid),
+      .m_dat_kind(m_dat_kind),
+      .m_dat_id(m_dat_id),
+      .m_dat_data(m_dat_data),
+      .m_dat_be(m_dat_be),
+      .m_dat_credit(m_dat_credit),
+      .s_snp_valid(s_snp_valid),
+      .s_snp_credit(s_snp_credit),
+      .s_rsp0_valid(s_rsp0_valid),
+      .s_rsp0_op(s_rsp0_op),
+      .s_rsp0_txn(s_rsp0_txn),
+      .s_rsp1_valid(s_rsp1_valid),
+      .s_rsp1_op(s_rsp1_op),
+      .s_rsp1_txn(s_rsp1_txn),
+      .s_rsp_credit(s_rsp_credit),
+      .s_dat_valid(s_dat_valid),
+      .s_dat_txn(s_dat_txn),
+      .s_dat_status(s_dat_status),
+      .s_dat_data(s_dat_data),
+      .s_dat_credit(s_dat_credit),
+      .s_wacq_valid(wacq_valid),
+      .s_wacq_ready(wacq_ready),
+      .s_wacq_op(wacq_op),
+      .s_wacq_idx(wacq_idx),
+      .s_wacq_addr(wacq_addr),
+      .s_wacq_latency(wacq_latency),
+      .s_racq_valid(1'b0),
+      .s_racq_ready(racq_ready),
+      .s_racq_op(`TCB_ACQ_READ_SHARED),
+      .s_racq_idx({RT_IDX_W{1'b0}}),
+      .s_racq_addr({`TCB_LINE_ADDR_W{1'b0}}),
+      .s_racq_latency(1'b0),
+      .s_wrel_valid(wrel_valid),
+      .s_wrel_ready(wrel_ready),
+      .s_wrel_op(wrel_op),
+      .s_wrel_idx(wrel_idx),
+      .s_wrel_addr(wrel_addr),
+      .s_wrel_be(wrel_be),
+      .s_rrel_valid(1'b0),
+      .s_rrel_ready(rrel_ready),
+      .s_rrel_op(`TCB_REL_CLEAN_EVICT),
+      .s_rrel_idx({RT_IDX_W{1'b0}}),
+      .s_rrel_addr({`TCB_LINE_ADDR_W{1'b0}}),
+      .m_relrd_valid(relrd_valid),
+      .m_relrd_ready(relrd_ready),
+      .m_relrd_slot(relrd_slot),
+      .m_relrd_kind(relrd_kind),
+      .m_relrd_txn(relrd_txn),
+      .m_relrd_be(relrd_be),
+      .s_rdat_valid(rdat_valid),
+      .s_rdat_kind(rdat_kind),
+      .s_rdat_id(rdat_id),
+      .s_rdat_data(rdat_data),
+      .s_rdat_be(rdat_be),
+      .s_snprsp_valid(snprsp_valid),
+      .s_snprsp_op(snprsp_op),
+      .s_snprsp_id(snprsp_id),
+      .m_fill_valid(fill_valid),
+      .m_fill_txn(fill_txn),
+      .m_fill_data(fill_data),
+      .fill_free(fill_free),
+      .m_wrsp0_valid(wrsp0_valid),
+      .m_wrsp0_op(wrsp0_op),
+      .m_wrsp0_idx(wrsp0_idx),
+      .m_wrsp1_valid(wrsp1_valid),
+      .m_wrsp1_op(wrsp1_op),
+      .m_wrsp1_idx(wrsp1_idx),
+      .m_wdat_valid(wdat_valid),
+      .m_wdat_idx(wdat_idx),
+      .m_wdat_err(wdat_err),
+      .m_wtmo_valid(wtmo_valid),
+      .m_wtmo_idx(wtmo_idx),
+      .m_rrsp0_valid(rrsp0_valid),
+      .m_rrsp0_op(rrsp0_op),
+      .m_rrsp0_idx(rrsp0_idx),
+      .m_rrsp1_valid(rrsp1_valid),
+      .m_rrsp1_op(rrsp1_op),
+      .m_rrsp1_idx(rrsp1_idx),
+      .m_rdat_evt_valid(rdat_evt_valid),
+      .m_rdat_evt_idx(rdat_evt_idx),
+      .m_rdat_evt_err(rdat_evt_err),
+      .m_rtmo_valid(rtmo_valid),
+      .m_rtmo_idx(rtmo_idx),
+      .timeout(timeout),
+      .backoff(backoff),
+      .credit_reserve(credit_reserve),
+      .ev_retry(ev_retry),
+      .ev_timeout(ev_timeout)
+  );
+
+  tcb_csr #(
+      .NUM_STREAMS (NUM_STREAMS),
+      .RING_ENTRIES(RING_ENTRIES)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .wmap_id(wmap_id),
+      .wmap_stream(wmap_stream),
+      .rmap_id(s_axi_arid),
+      .rmap_stream(rmap_stream),
+      .m_ctx_wr_valid(ctx_wr_valid),
+      .m_ctx_wr_stream(ctx_wr_stream),
+      .m_ctx_wr_base(ctx_wr_base),
+      .m_ctx_wr_size_log2(ctx_wr_size_log2),
+      .m_ctx_wr_ignored(ctx_wr_ignored),
+      .ctx_rd_stream(ctx_rd_stream),
+      .ctx_rd_base(ctx_rd_base),
+      .ctx_rd_size_log2(ctx_rd_size_log2),
+      .drain(drain),
+      .window(window),
+      .timeout(timeout),
+      .backoff(backoff),
+      .credit_reserve(credit_reserve),
+      .stream_err(stream_err),
+      .irq(irq),
+      .s_err_set_valid(err_set_valid),
+      .s_err_set_stream(err_set_stream),
+      .s_trk_err_valid(trk_err_valid),
+      .s_trk_err_type(trk_err_type),
+      .s_trk_err_stream(trk_err_stream),
+      .s_trk_err_id(trk_err_id),
+      .s_trk_err_addr({trk_err_addr, {`TCB_LINE_OFFSET_W{1'b0}}}),
+      .s_ing_err_valid(ing_err_valid),
+      .s_ing_err_stream(ing_err_stream),
+      .s_ing_err_id(ing_err_id),
+      .s_ing_err_addr(ing_err_addr),
+      .bridge_idle(ingress_idle & wt_idle),
+      .ordered_mode(ordered_mode),
+      .ev_commit(retire_valid & ~retire_err),
+      .ev_writeback(ev_writeback),
+      .ev_snoop(ev_snoop),
+      .ev_loss(loss_valid),
+      .ev_replay(1'b0),
+      .ev_retry(ev_retry),
+      .ev_timeout(ev_timeout)
+  );
+
+endmodule
