@@ -306,6 +306,7 @@ module tcb_iocb #(
   wire                             snp_wtrk_valid;
   wire [             WT_IDX_W-1:0] snp_wtrk_idx;
   wire                             snp_wtrk_data;
+  wire [             WT_IDX_W-1:0] snp_wtrk_slot;
   wire                             snp_rtrk_valid;
   wire [             RT_IDX_W-1:0] snp_rtrk_idx;
   wire                             snprd_valid;
@@ -490,6 +491,7 @@ module tcb_iocb #(
       .s_snp_valid(snp_wtrk_valid),
       .s_snp_idx(snp_wtrk_idx),
       .s_snp_data(snp_wtrk_data),
+      .s_snp_slot(snp_wtrk_slot),
       .m_loss_valid(loss_valid),
       .m_loss_stream(loss_stream),
       .window(window),
@@ -586,6 +588,7 @@ module tcb_iocb #(
       .m_wtrk_valid(snp_wtrk_valid),
       .m_wtrk_idx(snp_wtrk_idx),
       .m_wtrk_data(snp_wtrk_data),
+      .m_wtrk_slot(snp_wtrk_slot),
       .m_rtrk_valid(snp_rtrk_valid),
       .m_rtrk_idx(snp_rtrk_idx),
       .m_lbrd_valid(snprd_valid),

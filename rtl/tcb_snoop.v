@@ -27,6 +27,7 @@ module tcb_snoop #(
     output wire                      m_wtrk_valid,
     output wire [$clog2(NUM_WT)-1:0] m_wtrk_idx,
     input  wire                      m_wtrk_data,
+    input  wire [$clog2(NUM_WT)-1:0] m_wtrk_slot,
 
     // Read tracker invalidation
     output wire                      m_rtrk_valid,

@@ -111,6 +111,7 @@ module tcb_wr_tracker #(
     input  wire                      s_snp_valid,
     input  wire [$clog2(NUM_WT)-1:0] s_snp_idx,
     output wire                      s_snp_data,
+    output wire [$clog2(NUM_WT)-1:0] s_snp_slot,
 
     // Ownership loss of an uncommitted write
     output wire                     m_loss_valid,
