@@ -1,0 +1,242 @@
+===========================
+Turnings-IOCB design review
+===========================
+
+Before design work started, the architecture plan was checked against the
+requirements by working concrete cases through it cycle by cycle: requests that
+meet on one line, full queues and rings, errors and timeouts in mid-stream, and
+the budgets recomputed. Every finding below comes with a failing case, and the
+plan was changed as the table states before the RTL was written. The last column
+names the test or run that covers the case. A test marked "not yet written"
+does not exist yet and is on the known-issues list.
+
+The protocol models are run with ``make model``. They are not part of CI.
+
+
+Architecture plan
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 29 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A committed line's window ends. The tracker sends WriteBack and is
+       freed at once. A snoop for the line then misses the CAM and is answered
+       SnpRespI, which overtakes the backpressured WriteBack. The home serves
+       the CPU from memory and drops the WriteBack, which held the only copy.
+     - serious
+     - The home acknowledges every WriteBack with WbAck. Until then the tracker
+       stays in the CAM as write-back pending and answers snoops with
+       SnpRespData. The home drops WriteBack data only after it has taken
+       SnpRespData for the line.
+     - ``dr1_writeback_crosses_snoop``, fabric protocol model
+   * - DR-2
+     - A relaxed write commits early, is written back and frees its tracker
+       while its ring entry is still ahead of the commit pointer, behind an
+       older write that keeps being retried. Another stream reuses the index,
+       and the stale ring entry later drives that tracker's oldest flag and
+       fence event. Freeing the source of an inheritance early does the same.
+     - serious
+     - A write tracker is freed only after its line is released and its
+       stream's commit pointer has passed its ring entry.
+     - ``dr2_relaxed_behind_retried``. Formal commit-order proof: not yet
+       written.
+   * - DR-3
+     - A 64-line AW is accepted, but only 8 of its line ops fit the ring. An AR
+       of the same stream to line 62 finds neither a CAM entry nor a fence,
+       issues ReadShared and returns data older than the write.
+     - serious
+     - An AR waits at ingress while an older AW of its stream still has line
+       ops to allocate. An AW and an AR accepted in the same cycle are ordered
+       AW first.
+     - Long AW on a small ring followed by an AR to its last lines: not yet
+       written (read path not built).
+   * - DR-4
+     - A write links behind a read of the same line. The issue pointer passes
+       the write while the read is head. When the read leaves, the write is
+       head and oldest but has no path to the acquire slot, and the stream
+       hangs. A re-acquire after a loss could also put two acquires for one
+       line on the fabric.
+     - serious
+     - A re-acquire set feeds the acquire slot next to the issue heads. Only a
+       chain's head acquires, and a successor acquires only after its
+       predecessor has left the chain. Ordered mode gates every acquire of its
+       stream.
+     - Re-acquire after a loss: fabric protocol model and snoop pipeline model.
+       AR then AW to one line: not yet written (read path not built). Losses
+       in ordered mode: not yet written (progress monitor not built).
+   * - DR-5
+     - Three partial writes A, B and C to one line commit in consecutive
+       cycles. C's inheritance copy reads B's slot before A's bytes have
+       landed there, and a snoop that decides on B reads B's slot too early.
+       A's write is lost.
+     - serious
+     - A stays head and answers snoops until the copy has landed in B's slot.
+       Only then is B head and committed. Copy and atomic writes have the top
+       priority on the write-side write port and a fixed latency.
+     - ``dr5_partial_chain_snoop``, snoop pipeline model
+   * - DR-6
+     - A credit return of one per cycle per class caps acquires, releases and
+       CompAcks at one per cycle, so writes and reads running together get
+       about 0.5 lines per cycle each.
+     - serious
+     - Credit returns carry a count. Request and CompAck have a write-side and
+       a read-side slot, and two responses come in per cycle.
+     - ``perf_write`` for the write side. Writes and reads together: not yet
+       written (read path not built).
+   * - DR-7
+     - Back-to-back snoops that need data share one reserved data-out credit.
+       The second waits for a credit round trip and is answered after about
+       11 cycles.
+     - serious
+     - The bridge hands out a snoop credit only while it can set aside one
+       data-out credit and one snoop-response credit for that snoop.
+     - ``snoop_bound``
+   * - DR-8
+     - A compare-and-swap commits and a CPU store's snoop finds it executing.
+       The atomic's result write waits behind 16 fills on the write port, so
+       the snoop is answered after about 24 cycles.
+     - serious
+     - Copy and atomic writes have the top priority on the write-side write
+       port and land at a fixed latency. The snoop takes the result by bypass
+       or reads after it lands.
+     - Compare-and-swap racing a CPU store under fill traffic: not yet written
+       (atomic unit not built).
+   * - DR-9
+     - A latency-class W beat waits behind about 64 fills from bulk partial
+       writes, and its line commits about 160 cycles after its last beat.
+     - serious
+     - Fills pass through a fill buffer covered by data-in credits and
+       alternate with W beats, so a W beat waits at most one cycle.
+     - Latency run with bulk partial writes: not yet written.
+   * - DR-10
+     - Five latency writes of one stream each get one slot per 8-cycle
+       rotation, so the fifth commits 123 cycles after its last W beat.
+     - serious
+     - Class 3 holds at most its reservation (4 after reset). Latency acquires
+       win over bulk acquires in every cycle, and the slot table only orders
+       the latency streams.
+     - Latency run with bursts of latency writes: not yet written (QoS arbiter
+       not built).
+   * - DR-11
+     - A ReadUnique times out and its line op fails, so the next write in the
+       chain acquires while the first request is still live. The late data is
+       released with CleanEvict after the second grant, and the home drops the
+       bridge while it holds the line in M, so two agents own the line. A late
+       WriteNoSnoop after SLVERR does the same.
+     - serious
+     - A timed-out tracker stays head of its line with its transaction ID,
+       quarantined until the late answer or reset. Its line op fails and its
+       stream enters the error state.
+     - ``dr11_late_response``, fabric protocol model
+   * - DR-12
+     - Line 10 of a 4 KB buffer gets an Error. It retires, the younger writes go
+       on, and the flag and the MSI become visible while line 10 never does.
+     - serious
+     - A failed write puts its stream in the error state. Every younger write
+       and atomic of the stream fails with no memory effect until software
+       clears the stream's error bit.
+     - ``error_mid_stream``
+   * - DR-13
+     - A refused burst makes no line op, so its W beats are never accepted and
+       the W channel hangs. Refusing bursts that cross 4 KB also went against
+       the requirement to split there.
+     - minor
+     - A refused burst's W beats are accepted and dropped, and its responses
+       leave in per-ID order. A burst that crosses 4 KB is split at the
+       boundary.
+     - ``dr13_refused_then_write``. Burst crossing 4 KB: not yet written.
+   * - DR-14
+     - Software resizes the ring of idle stream 0 over entries that busy stream
+       3 still uses, which corrupts stream 3's ring.
+     - minor
+     - A ring context write takes effect only while no write is outstanding.
+       Any other context write is ignored and logged.
+     - ``tb_csr``: not yet written.
+   * - DR-15
+     - One refill read port shared by the issue and commit heads limits a
+       stream to 0.5 lines per cycle.
+     - minor
+     - The ring pool has two read ports.
+     - ``perf_write``
+   * - DR-16
+     - A latency write whose line is held by another stream's uncommitted
+       write can wait for that stream and for a CPU snoop, so no bound covers
+       it.
+     - minor
+     - None in the design. The 120-cycle bound is stated for a latency write
+       whose line no other stream holds, whose stream's older writes have
+       committed, and whose acquire the home does not refuse. The latency run
+       generates such writes and takes the maximum over all seeds.
+     - Latency run: not yet written.
+
+
+Specification
+=============
+
+The rules added while the interface was specified (inheritance during a snoop,
+timeouts, atomics and ordered mode) were reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 27 8 26 16 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+     - Covered by
+   * - R2-1
+     - Two rules disagree on a snoop that meets an inheritance copy. One lets
+       the snoop take the older write's data while the copy is still in
+       flight, the other makes the younger write head and committed once the
+       copy lands. Followed together, the younger write either takes effect
+       twice or is lost.
+     - serious
+     - The line-chain rule wins. Before the copy lands, the snoop takes the
+       older write's data and cancels the copy, and the younger write acquires
+       for itself later. From the landing cycle on, the snoop finds the
+       younger write. The decide stage uses the current head bits, so a head
+       change after the compare is followed.
+     - Fixed in the specification. The snoop pipeline model runs with this
+       rule.
+     - ``dr5_partial_chain_snoop``, snoop pipeline model
+   * - R2-2
+     - One fabric response is lost. The timed-out tracker stays quarantined at
+       its stream's commit pointer, so every later write of the stream and
+       every op behind it on the line waits for ever, and the AXI port hangs
+       despite the timeout.
+     - serious
+     - The commit pointer passes a timed-out entry. Every op queued behind a
+       quarantined head, and every op that links behind it later, fails at
+       once with SLVERR.
+     - Fixed in the specification. The fabric protocol model runs with this
+       rule.
+     - ``dr11_late_response``, fabric protocol model
+   * - R2-3
+     - An atomic and a read with the same ID are both outstanding. With
+       separate return orders, the master can take the atomic's old value for
+       the read's data.
+     - serious
+     - Reads and atomics of one ID share one R order, set by acceptance. An AW
+       and an AR accepted in the same cycle are ordered AW first.
+     - Rule in the specification. Read path and atomic unit not built yet.
+     - Test planned, not yet written.
+   * - R2-4
+     - A busy stream enters ordered mode and is to leave it when it has no
+       uncommitted write. Its traffic never lets the ring empty, so it stays
+       in one-line-at-a-time mode for ever.
+     - serious
+     - On entering ordered mode the stream saves its allocate pointer. It
+       leaves ordered mode and clears its loss count when the commit pointer
+       reaches that mark. In normal mode the count clears when the commit
+       pointer reaches a mark saved at the first loss.
+     - Rule in the specification. Progress monitor not built yet.
+     - Test planned, not yet written.

@@ -1,0 +1,1583 @@
+==========================
+Turnings-IOCB interface
+==========================
+
+Turnings-IOCB connects one 512-bit AXI4 slave port to a CPU's coherent fabric.
+Writes that arrive on AXI are split into 64-byte line operations, the bridge
+takes unique ownership of many lines at once from the home node, and it makes
+the writes of one ordering stream visible in arrival order. This document
+specifies what you see at the ports and in the registers. It is written so that
+you can build a reference model and a testbench without reading the RTL.
+
+The top module is ``tcb_iocb``. Widths and encodings are defined in
+``rtl/tcb_defines.vh``, and software sees the registers through
+``include/tcb_regs.h``.
+
+.. list-table:: Parameters of ``tcb_iocb``
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_WT``
+     - 128
+     - Write trackers. Fabric transaction IDs 0 to ``NUM_WT``-1.
+   * - ``NUM_RT``
+     - 128
+     - Read trackers, equal to ``NUM_WT``. Transaction IDs 128 to 128+``NUM_RT``-1.
+   * - ``NUM_STREAMS``
+     - 64
+     - Ordering streams.
+   * - ``RING_ENTRIES``
+     - 512
+     - Entries in the ring pool shared by the streams.
+
+Three builds are used: 128/128 trackers for release, 32/32 for layout and 4/4
+for formal proofs. Every build has 64 streams and a 512-entry ring pool.
+
+Features that are not built yet are marked in the text and collected in
+`Features not built yet`_. Their behaviour is specified here so that tests can
+be written ahead of the RTL.
+
+
+Clock and reset
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock. Every port, the APB port included, is sampled on its
+       rising edge. The target is 450 MHz on ASAP7.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+
+Reset is described in `Reset`_.
+
+
+AXI4 slave port
+===============
+
+The port follows AMBA AXI4 with the widths below. Every handshake is
+valid/ready and a transfer happens in a cycle in which both are high. No valid
+output depends combinationally on a ready input.
+
+Write address
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``s_axi_awid``
+     - in
+     - 8
+     - ID. Selects the ordering stream through the stream map.
+   * - ``s_axi_awaddr``
+     - in
+     - 48
+     - Byte address.
+   * - ``s_axi_awlen``
+     - in
+     - 8
+     - Beats minus one (up to 256 beats).
+   * - ``s_axi_awsize``
+     - in
+     - 3
+     - Bytes per beat, 1 to 64 (0 to 6).
+   * - ``s_axi_awburst``
+     - in
+     - 2
+     - FIXED, INCR or WRAP.
+   * - ``s_axi_awlock``
+     - in
+     - 1
+     - Ignored. See `Exclusive access and unused signals`_.
+   * - ``s_axi_awcache``
+     - in
+     - 4
+     - Ignored.
+   * - ``s_axi_awprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_axi_awqos``
+     - in
+     - 4
+     - Ignored. The class comes from AWUSER.
+   * - ``s_axi_awuser``
+     - in
+     - 8
+     - Attributes, see `AxUSER`_.
+   * - ``s_axi_awvalid``
+     - in
+     - 1
+     -
+   * - ``s_axi_awready``
+     - out
+     - 1
+     - Low while the burst table is full or the stream's ring has no space
+       for the next line op.
+
+Write data
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``s_axi_wdata``
+     - in
+     - 512
+     - Data, byte lane *n* in bits 8\ *n*\ +7 to 8\ *n*.
+   * - ``s_axi_wstrb``
+     - in
+     - 64
+     - Byte strobes. Strobes outside the lanes that the beat's address and
+       size select are ignored.
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     - Last beat. The bridge counts beats from AWLEN and does not check WLAST.
+   * - ``s_axi_wvalid``
+     - in
+     - 1
+     -
+   * - ``s_axi_wready``
+     - out
+     - 1
+     - High only for a beat whose line op has a write tracker, or whose
+       burst was refused. It stays low for W beats that arrive ahead of their
+       AW.
+
+Write response
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``s_axi_bid``
+     - out
+     - 8
+     - AWID of the burst.
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - OKAY or SLVERR. EXOKAY and DECERR are never returned.
+   * - ``s_axi_bvalid``
+     - out
+     - 1
+     -
+   * - ``s_axi_bready``
+     - in
+     - 1
+     -
+
+Read address
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``s_axi_arid``
+     - in
+     - 8
+     - ID. Selects the stream through the same stream map as AWID.
+   * - ``s_axi_araddr``
+     - in
+     - 48
+     - Byte address.
+   * - ``s_axi_arlen``
+     - in
+     - 8
+     - Beats minus one.
+   * - ``s_axi_arsize``
+     - in
+     - 3
+     - Bytes per beat, 1 to 64.
+   * - ``s_axi_arburst``
+     - in
+     - 2
+     - FIXED, INCR or WRAP.
+   * - ``s_axi_arlock``
+     - in
+     - 1
+     - Ignored.
+   * - ``s_axi_arcache``
+     - in
+     - 4
+     - Ignored.
+   * - ``s_axi_arprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_axi_arqos``
+     - in
+     - 4
+     - Ignored.
+   * - ``s_axi_aruser``
+     - in
+     - 8
+     - Attributes, see `AxUSER`_.
+   * - ``s_axi_arvalid``
+     - in
+     - 1
+     -
+   * - ``s_axi_arready``
+     - out
+     - 1
+     - Held low until the read path is built.
+
+Read data
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``s_axi_rid``
+     - out
+     - 8
+     - ARID of the read, or AWID of the atomic.
+   * - ``s_axi_rdata``
+     - out
+     - 512
+     - Read data, or the old value of an atomic.
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - OKAY or SLVERR.
+   * - ``s_axi_rlast``
+     - out
+     - 1
+     - Last beat of the burst. An atomic has one beat with RLAST high.
+   * - ``s_axi_rvalid``
+     - out
+     - 1
+     - Held low until the read path is built.
+   * - ``s_axi_rready``
+     - in
+     - 1
+     -
+
+AxUSER
+------
+
+AWUSER and ARUSER have the same layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - Relaxed
+     - 1 lets the write become visible ahead of older writes of its stream.
+       Ignored on AR and on atomics.
+   * - 1
+     - No-snoop
+     - 1 makes the access non-coherent (WriteNoSnoop, ReadNoSnoop).
+   * - 3:2
+     - Class
+     - QoS class 0 to 3. Class 3 is the latency class. The class selects
+       tracker reservations and acquire priority and has no effect on order.
+   * - 6:4
+     - Atomic opcode
+     - On AW: 0 none, 1 fetch-add, 2 swap, 3 compare-and-swap, 4 to 7
+       reserved. Ignored on AR.
+   * - 7
+     - Reserved
+     - Ignored. Drive 0.
+
+Bursts and line operations
+--------------------------
+
+Every burst is cut into line operations (line ops), one per run of consecutive
+beats that fall in the same 64-byte line. The line address is byte address
+bits 47:6. A new line op starts at every beat whose line differs from the
+previous beat's line. So an INCR burst is split at each line boundary, and a
+burst that crosses a 4 KB boundary is accepted and split there like at any other
+line boundary. A FIXED burst is one line op, and where its beats overlap, the
+last beat's bytes are written. A WRAP burst is split in beat order, so a wrap
+that starts in the middle of a line gives two line ops for that line.
+
+The byte mask of a line op is the union of the strobes of its beats. A line op
+whose mask is empty still takes its place in stream order and is answered like
+any other write.
+
+Up to 128 write bursts can be outstanding (accepted and not yet answered on B).
+Line ops are allocated one per cycle in AW acceptance order, across every
+stream.
+
+Streams
+-------
+
+The stream of a burst is ``STREAM_MAP[ID]``, read when the address is accepted.
+After reset the stream of ID *i* is *i* mod 64. Every line op of a burst
+belongs to the stream of its burst. Change the map entry of an ID only while
+that ID has no outstanding transaction. Otherwise the order between its
+transactions on the old and the new stream is not defined.
+
+Each stream has a ring in the ring pool, and a line op takes one ring entry
+from allocation until its stream's commit pointer passes it. After reset every
+stream has 8 entries. AWREADY stays low while the ring of the burst's stream is
+full.
+
+Write responses
+---------------
+
+A burst gets one B after every one of its line ops has become visible or has
+failed. BRESP is SLVERR if any line op failed, else OKAY. The line ops of a
+burst that did not fail keep their effect when another line op of the burst
+fails. B responses of one AWID leave in AW acceptance order. B responses of
+different IDs may leave in any order.
+
+Reads
+-----
+
+The read path is not built yet. AR and R behave as follows once it is.
+
+A read burst is split into line ops like a write. A read returns, for each of
+its lines, the value of the line at one instant that lies after every older
+write of its stream has become visible and before the first R beat of that line
+leaves. A write is older than a read when its AW was accepted in an earlier
+cycle, or in the same cycle. A non-snooped read (ARUSER bit 1) uses ReadNoSnoop
+and is issued only after every older write of its stream is visible. A failed
+read returns SLVERR with zero data on every beat of the line op that failed.
+
+R responses of one ID leave in acceptance order, counting reads (AR) and atomics
+(AW with an atomic opcode) together. When an AW and an AR are accepted in the
+same cycle, the AW is older. The beats of one burst leave contiguously. R
+responses of different IDs may interleave at burst boundaries.
+
+Atomics
+-------
+
+An atomic is an AW with a nonzero atomic opcode in AWUSER bits 6:4. The atomic
+unit is not built yet. In the current build every atomic is refused (see
+`Errors`_).
+
+An atomic is one beat (AWLEN 0) whose address is aligned to 2\ :sup:`AWSIZE`
+bytes. The operand sits in the W byte lanes that this address selects, lanes
+``AWADDR[5:0]`` to ``AWADDR[5:0] + 2^AWSIZE - 1``. WSTRB is ignored for an atomic.
+Values are little-endian.
+
+.. list-table:: Atomic operations
+   :header-rows: 1
+   :widths: 16 10 10 14 50
+
+   * - Operation
+     - Opcode
+     - Size N (bytes)
+     - AWSIZE
+     - Effect on the N bytes at AWADDR
+   * - Fetch-add
+     - 1
+     - 4 or 8
+     - 2 or 3
+     - Memory becomes old + operand, modulo 2\ :sup:`8N`.
+   * - Swap
+     - 2
+     - 4 or 8
+     - 2 or 3
+     - Memory becomes the operand.
+   * - Compare-and-swap
+     - 3
+     - 4, 8 or 16
+     - 3, 4 or 5
+     - If old equals the compare value, memory becomes the swap value.
+       Otherwise memory is unchanged.
+
+A compare-and-swap of N bytes has AWSIZE for 2N bytes, and AWADDR is aligned to
+2N. The 2N-byte window at AWADDR holds the compare value in its lower N bytes
+and the swap value in its upper N bytes. The memory location is the lower N
+bytes of the window, at AWADDR.
+
+.. list-table:: Lane layout examples (line offset = AWADDR[5:0])
+   :header-rows: 1
+   :widths: 30 10 12 24 24
+
+   * - Atomic
+     - AWSIZE
+     - Line offset
+     - W lanes
+     - Location and R lanes
+   * - Fetch-add, 4 bytes
+     - 2
+     - 0x08
+     - 8 to 11 operand
+     - 8 to 11
+   * - Swap, 8 bytes
+     - 3
+     - 0x30
+     - 48 to 55 operand
+     - 48 to 55
+   * - Compare-and-swap, 4 bytes
+     - 3
+     - 0x18
+     - 24 to 27 compare, 28 to 31 swap
+     - 24 to 27
+   * - Compare-and-swap, 8 bytes
+     - 4
+     - 0x10
+     - 16 to 23 compare, 24 to 31 swap
+     - 16 to 23
+   * - Compare-and-swap, 16 bytes
+     - 5
+     - 0x20
+     - 32 to 47 compare, 48 to 63 swap
+     - 32 to 47
+
+An atomic returns the old value of its location on R in one beat with RLAST,
+RID equal to AWID and RRESP OKAY. The old value is placed in the lanes of the
+location and every other lane of RDATA is zero. The atomic also gets one B, in
+per-ID AW order. B and R of one atomic may leave in either order.
+
+An atomic is ordered like a non-relaxed write of its stream (the relaxed bit is
+ignored), uses the class in AWUSER bits 3:2, and executes once, on the value the
+line holds when the atomic becomes visible.
+
+Exclusive access and unused signals
+-----------------------------------
+
+The bridge has no exclusive monitor. AxLOCK is ignored, an exclusive access is
+performed as a normal access and is answered OKAY (or SLVERR on error), never
+EXOKAY. AxCACHE, AxPROT and AxQOS are ignored.
+
+
+Ordering and visibility
+=======================
+
+A write is *visible* when it commits. From that cycle on, a snoop for its line
+returns data that contains the write, and a CPU agent that reads the line
+through the home sees it. The bridge may keep the committed line for the
+combining window before it writes it back, so your observer must treat the
+bridge as the owner of the line and take the latest committed write as the
+line's visible value. A non-snooped write is visible when its NsComp arrives.
+
+A reference model of the contract implements these rules.
+
+.. list-table:: Ordering rules
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - Statement
+   * - O1
+     - A burst is split into line ops at line boundaries, and every line op
+       belongs to the stream ``STREAM_MAP[AWID]``.
+   * - O2
+     - A non-relaxed write becomes visible only after every older write of its
+       stream, relaxed or not, is visible or has failed. So the non-relaxed
+       writes of one stream become visible in AW arrival order, and in beat
+       order within a burst.
+   * - O3
+     - A relaxed write may become visible before older writes of its stream.
+   * - O4
+     - A non-snooped write is written with WriteNoSnoop and is visible at its
+       NsComp. No younger non-relaxed write of its stream becomes visible
+       before that.
+   * - O5
+     - An atomic is ordered like a non-relaxed write and becomes visible, with
+       its new value, when it executes.
+   * - O6
+     - Writes to one line take effect in allocation order, which is AW
+       acceptance order and beat order, whatever their streams and relaxed
+       bits. Every write takes effect once.
+   * - O7
+     - A read waits for every older write of its stream (see `Reads`_).
+   * - O8
+     - Writes of different streams to different lines have no order between
+       them.
+   * - O9
+     - B for a burst leaves after every line op of the burst is visible or has
+       failed. B responses follow per-ID AW order.
+   * - O10
+     - A failed line op is never visible. It puts its stream in the error
+       state, which fails younger writes (see `Stream error state`_).
+
+A write whose B has returned is visible, so an AR accepted after that B, on any
+ID, reads the written data or a newer value.
+
+Ordered mode
+------------
+
+The progress monitor is not built yet. Once it is, each stream counts the
+ownership losses of its uncommitted writes (a loss is a snoop answered with
+SnpRespI by a write that held the line). When the count reaches
+``LOSS_THRESHOLD``, the stream enters ordered mode and its bit in
+``ORDERED_LO`` or ``ORDERED_HI`` is set. In ordered mode the stream sends an acquire, re-acquires included, only
+for the write at its commit pointer. Writes that held lines when the mode began
+may lose them once more and re-acquire when they become oldest.
+
+On entering ordered mode the stream saves its allocate pointer as the exit mark.
+It leaves ordered mode, and its count clears, when the commit pointer reaches
+the mark, that is once every write allocated before the mode began has passed.
+In normal mode the stream saves its allocate pointer when the first loss after a
+clear is counted, and the count clears when the commit pointer reaches that
+mark. A stream that always has an uncommitted write therefore leaves ordered
+mode once the writes that were contended have drained.
+
+Ordered mode changes only which acquires are sent. It never changes the order
+rules above.
+
+
+Where requests meet
+===================
+
+This section gives the outcome wherever two requests can meet on one address or
+resource. Where an outcome depends on timing, every allowed outcome is listed.
+
+Lines and trackers
+------------------
+
+At most one tracker per line holds or requests fabric state for the line. It is
+the head of the line's chain. Every later line op for the same line, read or
+write, of any stream, links behind the chain's tail in allocation order and
+waits. Only the head acquires, and a successor becomes head only after its
+predecessor has left the chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - Two writes to one line, same stream
+     - The younger waits for the older. If the older has committed and still
+       holds the line, the younger inherits the line without an acquire and
+       the older is released without WriteBack. If the older has lost or
+       released the line, the younger acquires for itself once it is head.
+       The line ends with both writes applied in order.
+   * - Two writes to one line, different streams
+     - As above, in allocation order. The younger write cannot commit before
+       the older one has committed, so each stream's order also holds.
+   * - Write behind a read of the same line
+     - The write waits until the read has finished and sent CleanEvict, then
+       acquires for itself.
+   * - Read, non-snooped op or atomic behind a write
+     - The write's combining window ends. The younger op waits until the write
+       has been released and then acquires for itself.
+   * - Any op behind a quarantined head
+     - Fails at once with SLVERR (see `Timeout and quarantine`_).
+   * - AW and AR accepted in the same cycle
+     - The AW is older, for stream order, chain order and per-ID R order.
+   * - Releases and acquires in the same cycle
+     - Releases are ordered before acquires on the request channel. A release
+       by a line's head is never sent after an acquire by its successor.
+   * - Commit pointers of different streams
+     - Independent. Each stream passes at most one entry per cycle.
+   * - Partial write and the fabric data of its ReadUnique
+     - The fabric data is written under the inverse of the write's byte mask,
+       so the bytes from W are kept and every other byte comes from the
+       fabric. A line that a CPU held dirty arrives with the CPU's data,
+       because the home writes it to memory before granting the line.
+   * - CPU store and a bridge write to one line
+     - The home orders them. If the store takes the line before the write
+       commits, the write re-acquires and its bytes land over the store's
+       data. If the store comes after the commit, its snoop takes the
+       committed line and the store lands over it.
+   * - Two responses in one cycle
+     - They name different transaction IDs and are taken together. Their
+       order is free.
+
+Snoops
+------
+
+A snoop is decided against the state of the line's head at the snoop's decide
+stage. The head is taken from the current chain, so a head that changed after
+the snoop's address compare is followed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 16 46
+
+   * - State of the head
+     - Answer
+     - Effect
+   * - No tracker holds the line
+     - SnpRespI
+     - None.
+   * - Acquire outstanding (no Grant or data yet)
+     - SnpRespI
+     - None. The acquire stays outstanding.
+   * - Quarantined acquire or WriteNoSnoop
+     - SnpRespI
+     - None.
+   * - Uncommitted write holding the line
+     - SnpRespI
+     - Ownership is given up, a loss is counted, and the write re-acquires.
+   * - Committed write in its window
+     - SnpRespData
+     - The line is released with no WriteBack and the tracker leaves the
+       chain.
+   * - Write-back pending (WriteBack sent, no WbAck), quarantined or not
+     - SnpRespData
+     - The tracker waits for its WbAck.
+   * - Read holding a shared copy, older writes not all visible (not built
+       yet)
+     - SnpRespI
+     - The copy is dropped and the read replays.
+   * - Read holding a shared copy, older writes all visible (not built yet)
+     - SnpRespI
+     - The read keeps the data it returns on R and leaves the chain without
+       CleanEvict.
+
+When a snoop decides on a tracker in the same cycle as another event for that
+tracker, the events take effect in this order:
+
+1. A commit whose condition holds in that cycle. The snoop then sees a
+   committed line and takes its data, so the oldest write of a stream never
+   gives its ownership up.
+2. The snoop.
+3. A Grant, data flit or other response that arrives in that cycle. The home
+   sent the snoop before it, so the snoop finds the acquire still outstanding.
+   A home that keeps the obligations below never lets a snoop and a Grant for
+   one line meet this way.
+
+A WriteBack send accepted in the snoop's decide cycle takes place as well. The
+snoop gets SnpRespData and the tracker waits for its WbAck.
+
+A snoop can also meet a same-line inheritance, in which a committed write A
+holds the line and a younger write B takes it over by copy. The copy reads A's
+slot in cycle *t* and lands in B's slot in cycle *t*\ +2, at the end of which B
+becomes head and committed and A is released. The snoop has two outcomes:
+
+* If its decide stage falls in cycle *t*\ +1 or earlier, A is the head. The
+  snoop returns A's data and cancels the copy. A is released, B stays
+  uncommitted, becomes head when A leaves, and acquires for itself.
+* If its decide stage falls in cycle *t*\ +2 or later, the head change is
+  forwarded to it and it finds B committed. The snoop returns the line with
+  B's bytes merged over A's.
+
+B takes effect once in both cases, and the line never goes back to a value
+without A's bytes.
+
+A snoop that meets an atomic (not built yet) finds it either uncommitted, in
+which case the atomic gives up the line and executes later on the value it
+re-acquires, or committed, in which case the snoop returns the line with the
+atomic's new value. An atomic that races a CPU store to its line executes once,
+either before or after the store.
+
+
+Fabric port
+===========
+
+The bridge is one agent of the home node. Every fabric channel carries
+valid-only flits under credits. A sender holds one credit per flit and never
+sends without one. The receiver returns credits on a count input or output,
+where the value in a cycle is the number of credits returned in that cycle.
+
+Channels
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 18 22 26
+
+   * - Channel
+     - Direction
+     - Flits per cycle
+     - Credit return (width)
+     - Initial credits
+   * - Request, acquire
+     - out
+     - 2 (``wacq``, ``racq``)
+     - ``m_req_acq_credit`` (2)
+     - given by the home
+   * - Request, release
+     - out
+     - 2 (``wrel``, ``rrel``)
+     - ``m_req_rel_credit`` (2)
+     - given by the home
+   * - Response, CompAck
+     - out
+     - 2 (``ack0``, ``ack1``)
+     - ``m_rsp_ack_credit`` (2)
+     - given by the home
+   * - Response, snoop
+     - out
+     - 1
+     - ``m_rsp_snp_credit`` (1)
+     - given by the home
+   * - Data out
+     - out
+     - 1
+     - ``m_dat_credit`` (1)
+     - given by the home
+   * - Snoop in
+     - in
+     - 1
+     - ``s_snp_credit`` (1)
+     - up to 8, given by the bridge
+   * - Response in
+     - in
+     - 2 (``rsp0``, ``rsp1``)
+     - ``s_rsp_credit`` (2)
+     - 16, given by the bridge
+   * - Data in
+     - in
+     - 1
+     - ``s_dat_credit`` (1)
+     - 8, given by the bridge
+
+The two acquire slots share the acquire credits, the two release slots share the
+release credits, and the two CompAck slots share the CompAck credits.
+
+Flit fields
+-----------
+
+.. list-table:: Request out
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_req_wacq_valid``, ``m_req_racq_valid``
+     - 1
+     - Acquire flit, write side and read side.
+   * - ``m_req_wacq_op``, ``m_req_racq_op``
+     - 2
+     - Acquire opcode.
+   * - ``m_req_wacq_txn``, ``m_req_racq_txn``
+     - 8
+     - Transaction ID.
+   * - ``m_req_wacq_addr``, ``m_req_racq_addr``
+     - 42
+     - Line address (byte address bits 47:6).
+   * - ``m_req_wrel_valid``, ``m_req_rrel_valid``
+     - 1
+     - Release flit, write side and read side.
+   * - ``m_req_wrel_op``, ``m_req_rrel_op``
+     - 2
+     - Release opcode.
+   * - ``m_req_wrel_txn``, ``m_req_rrel_txn``
+     - 8
+     - Transaction ID.
+   * - ``m_req_wrel_addr``, ``m_req_rrel_addr``
+     - 42
+     - Line address.
+   * - ``m_req_acq_credit``
+     - 2
+     - Acquire credits returned by the home.
+   * - ``m_req_rel_credit``
+     - 2
+     - Release credits returned by the home.
+
+.. list-table:: Response out
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_rsp_ack0_valid``, ``m_rsp_ack1_valid``
+     - 1
+     - CompAck flit.
+   * - ``m_rsp_ack0_txn``, ``m_rsp_ack1_txn``
+     - 8
+     - Transaction ID being acknowledged.
+   * - ``m_rsp_snp_valid``
+     - 1
+     - Snoop response flit.
+   * - ``m_rsp_snp_op``
+     - 1
+     - 0 SnpRespI, 1 SnpRespData.
+   * - ``m_rsp_snp_id``
+     - 8
+     - ID of the snoop answered.
+   * - ``m_rsp_ack_credit``
+     - 2
+     - CompAck credits returned by the home.
+   * - ``m_rsp_snp_credit``
+     - 1
+     - Snoop response credits returned by the home.
+
+.. list-table:: Data out
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_dat_valid``
+     - 1
+     - Data flit.
+   * - ``m_dat_kind``
+     - 2
+     - 0 WriteBack data, 1 WriteNoSnoop data, 2 snoop data.
+   * - ``m_dat_id``
+     - 8
+     - Transaction ID of the release, or the snoop ID for snoop data.
+   * - ``m_dat_data``
+     - 512
+     - The line, byte *n* in bits 8\ *n*\ +7 to 8\ *n*.
+   * - ``m_dat_be``
+     - 64
+     - Bytes valid. All ones for WriteBack and snoop data, the write's byte
+       mask for WriteNoSnoop.
+   * - ``m_dat_credit``
+     - 1
+     - Data-out credits returned by the home.
+
+.. list-table:: Snoop in
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_snp_valid``
+     - 1
+     - Snoop flit.
+   * - ``s_snp_op``
+     - 1
+     - 0 SnpInv. The bridge always ends the snoop with the line invalid.
+   * - ``s_snp_id``
+     - 8
+     - Snoop ID, unique among the home's outstanding snoops to the bridge.
+   * - ``s_snp_addr``
+     - 42
+     - Line address.
+   * - ``s_snp_credit``
+     - 1
+     - Snoop credits returned by the bridge.
+
+.. list-table:: Response in
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_rsp0_valid``, ``s_rsp1_valid``
+     - 1
+     - Response flit.
+   * - ``s_rsp0_op``, ``s_rsp1_op``
+     - 3
+     - Response opcode.
+   * - ``s_rsp0_txn``, ``s_rsp1_txn``
+     - 8
+     - Transaction ID of the request answered.
+   * - ``s_rsp_credit``
+     - 2
+     - Response credits returned by the bridge.
+
+.. list-table:: Data in
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_dat_valid``
+     - 1
+     - Data flit.
+   * - ``s_dat_txn``
+     - 8
+     - Transaction ID of the acquire answered.
+   * - ``s_dat_status``
+     - 1
+     - 0 OK, 1 Error. Error data carries no valid line.
+   * - ``s_dat_data``
+     - 512
+     - The line.
+   * - ``s_dat_credit``
+     - 1
+     - Data-in credits returned by the bridge.
+
+Opcodes
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 22 46
+
+   * - Message
+     - Code
+     - Field
+     - Answer expected
+   * - ReadShared
+     - 0
+     - acquire op
+     - Data (OK or Error), Retry or Error. Read side only.
+   * - ReadUnique
+     - 1
+     - acquire op
+     - Data (OK or Error), Retry or Error. Write side, for a partial mask or
+       an atomic.
+   * - ClaimUnique
+     - 2
+     - acquire op
+     - Grant, Retry or Error. Write side, for a full mask.
+   * - ReadNoSnoop
+     - 3
+     - acquire op
+     - Data (OK or Error), Retry or Error. Read side only.
+   * - WriteBack
+     - 0
+     - release op
+     - WbAck.
+   * - CleanEvict
+     - 1
+     - release op
+     - None.
+   * - WriteNoSnoop
+     - 2
+     - release op
+     - NsComp or Error.
+   * - Grant
+     - 0
+     - response op
+     -
+   * - WbAck
+     - 1
+     - response op
+     -
+   * - NsComp
+     - 2
+     - response op
+     -
+   * - Retry
+     - 3
+     - response op
+     - Acquires only.
+   * - Error
+     - 4
+     - response op
+     - Acquires and WriteNoSnoop.
+
+Response opcodes 5 to 7 are reserved and the home must not send them.
+
+Transaction IDs
+---------------
+
+The transaction ID of a request is its tracker index. Write trackers use IDs 0
+to ``NUM_WT``-1 and read trackers use 128 plus their index, so bit 7 tells the
+side. One transaction ID has at most one request outstanding at a time. A
+retried acquire is resent with the same opcode, ID and address.
+
+Credits
+-------
+
+Every sender starts from zero credits after reset. Each receiver hands out its
+initial credits through the normal credit returns, starting in the first cycle
+after reset. The bridge hands out 16 response-in credits and 8 data-in credits
+this way, and returns each credit again when it has taken the flit out of its
+buffer.
+
+The bridge hands out a snoop credit only while it can set aside one data-out
+credit and one snoop-response credit for that snoop, and never has more than 8
+snoop credits outstanding. The reserve is never used for releases. Give the
+bridge at least 9 data-out credits and 8 snoop-response credits, so that 8
+snoops and a release can be in flight together. The target runs give it 16
+credits of every class. The home must not give the bridge more than 63 credits
+of one class at a time. Credit returns presented while ``rst_n`` is low are
+ignored.
+
+Bridge behaviour
+----------------
+
+* Acquires. A write line op acquires with ClaimUnique when its byte mask is
+  full and with ReadUnique when it is partial. An atomic always uses
+  ReadUnique. A coherent read uses ReadShared and a non-snooped read uses
+  ReadNoSnoop. Only the head of a line's chain acquires, so a line has at most
+  one acquire in flight.
+* Retry. The bridge resends a retried acquire no earlier than ``BACKOFF``
+  cycles after the Retry.
+* CompAck. The bridge sends CompAck for every Grant and for every OK data flit
+  of ReadShared or ReadUnique, late ones after a timeout included. It sends no
+  CompAck for ReadNoSnoop data or for Error data. The CompAck for a
+  transaction leaves no later than any release with the same ID.
+* Releases. A committed line is written back with WriteBack (all bytes) after
+  its window. A non-snooped write sends WriteNoSnoop with its byte mask when it
+  commits. A line that the bridge holds but drops unchanged is released with
+  CleanEvict. Releases are never refused by the home.
+* Release data. The data flit of a WriteBack or WriteNoSnoop leaves on
+  ``m_dat`` after its release flit, and the data flits of releases follow
+  release order. Snoop data flits may fall between a release and its data.
+* Snoops. The bridge answers every snoop on ``m_rsp_snp``. For SnpRespData the
+  line leaves on ``m_dat`` (kind snoop, ID of the snoop, all bytes) in the same
+  cycle as the response. A snoop presented in cycle *t* is answered in cycle
+  *t*\ +8 at the latest, whatever the backpressure on any other channel.
+  Snoops are answered in the order they arrive.
+
+Home obligations
+----------------
+
+The home, and any model of it, must:
+
+* send no flit without a credit;
+* answer each acquire with exactly one response or data flit, each WriteBack
+  with WbAck and each WriteNoSnoop with NsComp or Error, and send nothing for a
+  CleanEvict;
+* send no response or data for a transaction ID that has no request
+  outstanding;
+* give each outstanding snoop to the bridge its own snoop ID;
+* send no snoop for a line to the bridge between granting the line (Grant or
+  OK data) and receiving the bridge's CompAck for it;
+* grant no line to the bridge while a snoop it sent the bridge for that line is
+  unanswered;
+* accept every release, and process the bridge's messages for one line in
+  request-channel order, with the releases of a cycle before its acquires;
+* drop WriteBack data that arrives after it took SnpRespData for the same line,
+  and still answer the WriteBack with WbAck;
+* accept a CleanEvict from a unique clean holder as well as from a sharer;
+* write a dirty CPU copy to memory before granting the line to the bridge.
+
+Acquires may be answered Retry. Releases must not be.
+
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 22 36
+
+   * - Event
+     - AXI response
+     - Stream
+     - Fabric action and log type
+   * - Error response to an acquire or WriteNoSnoop
+     - SLVERR on B (or R for a read)
+     - error state (writes)
+     - No CompAck. Logged as fabric error (1).
+   * - Error data flit
+     - SLVERR on B (or R for a read)
+     - error state (writes)
+     - No CompAck. Logged as data error (2).
+   * - Acquire or WriteNoSnoop timeout
+     - SLVERR on B (or R)
+     - error state (writes)
+     - Tracker quarantined. Logged as timeout (3).
+   * - WriteBack timeout
+     - none (the line op has already retired)
+     - error state
+     - Tracker quarantined, still answers snoops with data. Logged as
+       timeout (3).
+   * - Younger write in a stream in the error state
+     - SLVERR on B
+     - stays in error state
+     - Held line released with CleanEvict. Not logged.
+   * - Op behind a quarantined head
+     - SLVERR on B (or R)
+     - error state (writes)
+     - No fabric message. Not logged.
+   * - Malformed or refused atomic
+     - SLVERR on B and on R
+     - unchanged
+     - None. Logged as refused (4).
+   * - Ring context write while busy
+     - none (APB write completes)
+     - unchanged
+     - Write ignored. Logged as context ignored (5).
+   * - Exclusive access
+     - OKAY
+     - unchanged
+     - Performed as a normal access.
+   * - Burst crossing 4 KB
+     - normal
+     - unchanged
+     - Split at the boundary.
+
+A failed line op has no memory effect, is never visible and retires in stream
+order. Its burst's B is SLVERR. A failed read returns zero data with SLVERR.
+
+Stream error state
+------------------
+
+A stream enters the error state when a failed write or atomic of the stream
+retires, or when a WriteBack of the stream times out. From then on every write and atomic of the stream that has not yet
+committed fails with SLVERR and no memory effect, and a line that such a write
+already holds is released with CleanEvict. Relaxed writes that committed before
+the failure stay visible. Reads are not affected.
+
+Each stream's error bit in ``STREAM_ERR_LO`` and ``STREAM_ERR_HI`` is set while
+the stream is in the error state. Software clears it by writing 1 to the bit.
+Clear it only after every write of the stream has received its B, because a
+write that is outstanding when the bit clears may either fail or complete. If a
+new failure of the stream retires in the cycle of the clearing write, the bit
+stays set.
+
+Timeout and quarantine
+----------------------
+
+Every acquire, WriteBack and WriteNoSnoop has an age counter that starts when
+the request is first sent and runs through retries. The request times out no
+earlier than ``TIMEOUT`` cycles and no later than ``TIMEOUT`` + 32 cycles after
+it was first sent. ``TIMEOUT`` = 0 disables the timeout.
+
+When an acquire or WriteNoSnoop times out, its line op fails (SLVERR, stream
+error state) and the stream's commit pointer may pass its ring entry, so the
+AXI port goes on. The tracker stays allocated as the head of its line with its
+transaction ID. It is quarantined until the late answer arrives or until reset:
+
+* a late Grant or OK data is acknowledged with CompAck, and the line is
+  released with CleanEvict;
+* a late NsComp or WbAck ends the quarantine;
+* a late Retry or Error ends the quarantine, and the acquire is not resent.
+
+Every op already linked behind a quarantined head, and every op that links
+behind it later, fails at once with SLVERR and no memory effect. A write or
+atomic failed this way puts its stream in the error state. A read failed this
+way returns SLVERR and leaves its stream alone. Such an op keeps its tracker
+until it becomes head and then leaves the chain with no fabric message (a
+failed op that holds a line releases it with CleanEvict). A snoop to a
+line whose quarantined head is an acquire or a WriteNoSnoop is answered
+SnpRespI.
+
+A WriteBack that times out belongs to a line op that has already become
+visible and retired, so no AXI response changes. The stream still enters the
+error state, and the tracker is quarantined as the head of its line, with the
+same effect on the ops behind it. Unlike other quarantined trackers it keeps
+answering snoops with SnpRespData, because the WriteBack may never reach the
+home and the tracker may hold the only copy of the line. The late WbAck ends
+the quarantine.
+
+Malformed atomics
+-----------------
+
+An atomic is refused when any of these holds:
+
+* the opcode is reserved (4 to 7);
+* AWUSER bit 1 (no-snoop) is set;
+* AWLEN is not 0;
+* AWSIZE is not allowed for the opcode (see `Atomics`_);
+* AWADDR is not aligned to 2\ :sup:`AWSIZE` bytes.
+
+A refused burst takes no tracker and no ring entry. Its W beats (AWLEN + 1 of
+them) are accepted and discarded. It gets B with SLVERR in per-ID AW order and
+one R beat with SLVERR, RLAST and zero data in per-ID R order. It has no memory
+effect and does not change the stream's error state. Until the atomic unit is
+built, every atomic is refused this way, except that no R beat is sent.
+
+
+APB port and registers
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``s_apb_psel``
+     - in
+     - 1
+     -
+   * - ``s_apb_penable``
+     - in
+     - 1
+     -
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     -
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - Byte offset. Bits 1:0 are ignored.
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Ignored. Every write updates the whole register.
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data in the access phase.
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - High in every access phase (no wait states).
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - Always low.
+
+A write takes effect at the end of its access phase. Offsets not in the map read
+as zero and ignore writes. Fields and bits not listed read as zero. The access
+types are RW (read and write), RO (read only, writes ignored) and W1C (write 1
+to clear).
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 30 16 8 14
+
+   * - Offset
+     - Register
+     - Fields
+     - Reset
+     - Access
+     - Unit
+   * - 0x000
+     - ``VERSION``
+     - 31:0 version
+     - 0x00010000
+     - RO
+     -
+   * - 0x004
+     - ``CTRL``
+     - 0 DRAIN, 1 IRQ_EN
+     - 0
+     - RW
+     -
+   * - 0x008
+     - ``STATUS``
+     - 0 IDLE
+     - 1
+     - RO
+     -
+   * - 0x010
+     - ``STREAM_ERR_LO``
+     - 31:0 streams 0 to 31
+     - 0
+     - W1C
+     -
+   * - 0x014
+     - ``STREAM_ERR_HI``
+     - 31:0 streams 32 to 63
+     - 0
+     - W1C
+     -
+   * - 0x018
+     - ``ORDERED_LO``
+     - 31:0 streams 0 to 31
+     - 0
+     - RO
+     - not built yet
+   * - 0x01C
+     - ``ORDERED_HI``
+     - 31:0 streams 32 to 63
+     - 0
+     - RO
+     - not built yet
+   * - 0x020
+     - ``WINDOW``
+     - 15:0 cycles
+     - 16
+     - RW
+     -
+   * - 0x024
+     - ``TIMEOUT``
+     - 15:0 cycles
+     - 4096
+     - RW
+     -
+   * - 0x028
+     - ``BACKOFF``
+     - 7:0 cycles
+     - 16
+     - RW
+     -
+   * - 0x02C
+     - ``LOSS_THRESHOLD``
+     - 7:0 losses
+     - 8
+     - RW
+     - not built yet
+   * - 0x030
+     - ``CREDIT_RESERVE``
+     - 3:0 acquire credits
+     - 2
+     - RW
+     - not built yet
+   * - 0x040
+     - ``ERR_TYPE``
+     - 3:0 type, 31 VALID
+     - 0
+     - RO, 31 W1C
+     -
+   * - 0x044
+     - ``ERR_STREAM``
+     - 5:0 stream
+     - 0
+     - RO
+     -
+   * - 0x048
+     - ``ERR_ID``
+     - 7:0 AXI ID
+     - 0
+     - RO
+     -
+   * - 0x04C
+     - ``ERR_ADDR_LO``
+     - 31:0 address bits 31:0
+     - 0
+     - RO
+     -
+   * - 0x050
+     - ``ERR_ADDR_HI``
+     - 15:0 address bits 47:32
+     - 0
+     - RO
+     -
+   * - 0x060
+     - ``RESV_WR``
+     - four 8-bit fields, class *c* in bits 8\ *c*\ +7 to 8\ *c*
+     - 0x04000000
+     - RW
+     - not built yet
+   * - 0x064
+     - ``RESV_RD``
+     - as ``RESV_WR``
+     - 0x04000000
+     - RW
+     - not built yet
+   * - 0x070
+     - ``SLOT_TABLE_LO``
+     - slots 0 to 3, one byte each
+     - 0
+     - RW
+     - not built yet
+   * - 0x074
+     - ``SLOT_TABLE_HI``
+     - slots 4 to 7, one byte each
+     - 0
+     - RW
+     - not built yet
+   * - 0x100
+     - ``CNT_COMMITS``
+     - 31:0 count
+     - 0
+     - RO
+     -
+   * - 0x104
+     - ``CNT_WRITEBACKS``
+     - 31:0 count
+     - 0
+     - RO
+     -
+   * - 0x108
+     - ``CNT_SNOOPS``
+     - 31:0 count
+     - 0
+     - RO
+     -
+   * - 0x10C
+     - ``CNT_LOSSES``
+     - 31:0 count
+     - 0
+     - RO
+     -
+   * - 0x110
+     - ``CNT_REPLAYS``
+     - 31:0 count
+     - 0
+     - RO
+     - not built yet
+   * - 0x114
+     - ``CNT_RETRIES``
+     - 31:0 count
+     - 0
+     - RO
+     -
+   * - 0x118
+     - ``CNT_TIMEOUTS``
+     - 31:0 count
+     - 0
+     - RO
+     -
+   * - 0x11C
+     - ``CNT_ERRORS``
+     - 31:0 count
+     - 0
+     - RO
+     -
+   * - 0x400 to 0x4FC
+     - ``STREAM_MAP``
+     - four IDs per word, see below
+     - ID\ [5:0]
+     - RW
+     -
+   * - 0x600 to 0x6FC
+     - ``RING_CTX``
+     - 8:0 base, 19:16 size_log2
+     - base 8\ *s*, size_log2 3
+     - RW
+     -
+
+A register marked "not built yet" holds its value and reads back, but the unit
+that uses it is not built, so it has no effect. ``ORDERED_LO`` and
+``ORDERED_HI`` read zero until the progress monitor is built.
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Meaning
+   * - ``CTRL.DRAIN``
+     - While set, every combining window ends at once, so committed lines are
+       written back without delay. Traffic is still accepted.
+   * - ``CTRL.IRQ_EN``
+     - Enables ``irq``.
+   * - ``STATUS.IDLE``
+     - 1 when every tracker is free and no AXI response is pending. A
+       quarantined tracker keeps it at 0.
+   * - ``WINDOW``
+     - Combining window in cycles, counted from commit. 0 writes a line back
+       in the cycle after it commits. The window ends early when an allocation
+       waits for a write tracker, when an op that does not inherit waits on the
+       line, or while ``CTRL.DRAIN`` is set.
+   * - ``TIMEOUT``
+     - Request timeout in cycles. 0 disables it.
+   * - ``BACKOFF``
+     - Least delay in cycles before a retried acquire is resent.
+   * - ``LOSS_THRESHOLD``
+     - Ownership losses that put a stream in ordered mode.
+   * - ``CREDIT_RESERVE``
+     - Acquire credits held back for latency-class acquires.
+   * - ``ERR_TYPE``
+     - Type of the first error logged: 1 fabric error, 2 data error, 3
+       timeout, 4 refused burst, 5 ring context write ignored. ``VALID``
+       (bit 31) is set with the log. Write 1 to bit 31 to clear the log.
+   * - ``ERR_STREAM``, ``ERR_ID``
+     - Stream and AXI ID of the first error. For an ignored ring context write,
+       ``ERR_STREAM`` holds the context's stream and ``ERR_ID`` is zero.
+   * - ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
+     - Byte address of the first error. It is the line address with bits 5:0
+       zero for a failed line op, AWADDR for a refused burst and zero for an
+       ignored ring context write.
+   * - ``RESV_WR``, ``RESV_RD``
+     - Write and read trackers reserved for each class.
+   * - ``SLOT_TABLE``
+     - Latency-class slot table, eight slots. Each slot byte holds a valid bit
+       (bit 7) and a stream (bits 5:0). An empty slot has bit 7 clear.
+   * - ``CNT_*``
+     - 32-bit event counters that wrap. They count line ops committed (a
+       non-snooped write at NsComp), WriteBacks sent, snoops received,
+       ownership losses, read replays, Retry responses, timeouts and logged
+       errors.
+   * - ``STREAM_MAP``
+     - The word at 0x400 + (ID & 0xFC) holds the streams of four IDs. ID *i*
+       uses byte *i* mod 4, with the stream in bits 5:0 of that byte. Bits 7:6
+       of each byte read as zero.
+   * - ``RING_CTX``
+     - The word at 0x600 + 4\ *s* holds the ring of stream *s*: base entry in
+       the pool and size 2\ :sup:`size_log2` (size_log2 0 to 8).
+
+The error log holds the first error after it was last cleared. Later errors are
+counted in ``CNT_ERRORS`` but do not change the log. An error that occurs in the
+cycle in which software clears the log is logged. ``CNT_ERRORS`` counts every
+logged event type, and not the follow-on failures of a stream in the error state
+or behind a quarantined head.
+
+A ring context write takes effect only when no stream has an entry in its ring
+and no allocation is in flight. Any other context write is ignored and logged.
+A size_log2 above 8 is ignored and logged in the same way. The bridge does not
+check that rings overlap or fit in the pool. Give each stream a region of its
+own inside the 512 entries (base + size at most 512).
+
+
+Interrupt
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``irq``
+     - out
+     - 1
+     - Level. High while ``ERR_TYPE.VALID`` and ``CTRL.IRQ_EN`` are both set.
+
+
+Reset
+=====
+
+The bridge has one clock domain, and the AXI master, the APB master and the
+fabric home are reset together with it. Hold ``rst_n`` low for at least one
+rising edge of ``clk``.
+
+While ``rst_n`` is low, every ready and valid output of the bridge is low, every
+credit return is zero, ``irq`` is low, and credit returns from the home are
+ignored. No port accepts a transfer during reset.
+
+Reset discards every tracker, ring, credit and queue, and returns every
+register to its reset value. Committed lines that were not written back are
+lost. To avoid losing data, drain the bridge before a planned reset: set
+``CTRL.DRAIN`` and wait until ``STATUS.IDLE`` reads 1. The home must drop the
+bridge from its directory when it is reset.
+
+In the first cycle after reset (the first rising edge at which ``rst_n`` is
+high), AWREADY is high and an APB transfer in its access phase completes. Both
+sides of every fabric channel start from zero credits, and the bridge begins to
+return its initial credits from that cycle on.
+
+
+Features not built yet
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - What you see at the ports now
+   * - Read path
+     - ARREADY and RVALID are held low. No read-side acquire or release is
+       sent. ``CNT_REPLAYS`` stays zero.
+   * - Atomic unit
+     - Every atomic is refused with SLVERR on B and no R beat.
+   * - Progress monitor
+     - No stream enters ordered mode. ``ORDERED_LO`` and ``ORDERED_HI`` read
+       zero.
+   * - QoS arbiter
+     - The class has no effect on reservations, slot table or acquire
+       priority.
