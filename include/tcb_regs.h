@@ -51,6 +51,14 @@
 /* STATUS */
 #define TCB_STATUS_IDLE        (1u << 0)
 
+/* RESV_WR, RESV_RD: one byte per QoS class */
+#define TCB_RESV_SHIFT(cls)    (((cls) & 3u) * 8u)
+
+/* SLOT_TABLE_LO holds entries 0 to 3, SLOT_TABLE_HI entries 4 to 7 */
+#define TCB_SLOT_SHIFT(n)      (((n) & 3u) * 8u)
+#define TCB_SLOT_VALID         0x80u
+#define TCB_SLOT_STREAM_MASK   0x3Fu
+
 /* ERR_TYPE */
 #define TCB_ERR_TYPE_MASK      0x0000000Fu
 #define TCB_ERR_VALID          (1u << 31)
@@ -68,5 +76,6 @@
 #define TCB_BACKOFF_RESET      16u
 #define TCB_LOSS_THRESHOLD_RESET 8u
 #define TCB_CREDIT_RESERVE_RESET 2u
+#define TCB_RESV_RESET         0x04000000u
 
 #endif

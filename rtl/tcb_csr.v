@@ -13,10 +13,16 @@ module tcb_csr #(
     input  wire                       s_apb_psel,
     input  wire                       s_apb_penable,
     input  wire                       s_apb_pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    // Byte address bits 1:0 are ignored because every register is a word
     input  wire [`TCB_APB_ADDR_W-1:0] s_apb_paddr,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire [`TCB_APB_DATA_W-1:0] s_apb_pwdata,
     input  wire [                3:0] s_apb_pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes do not restrict any register
     input  wire [                2:0] s_apb_pprot,
+    // verilator lint_on UNUSEDSIGNAL
     output wire [`TCB_APB_DATA_W-1:0] s_apb_prdata,
     output wire                       s_apb_pready,
     output wire                       s_apb_pslverr,
@@ -74,5 +80,466 @@ module tcb_csr #(
     input wire [1:0] ev_retry,
     input wire       ev_timeout
 );
+
+  localparam DATA_W = `TCB_APB_DATA_W;
+  localparam POOL_W = $clog2(RING_ENTRIES);
+  localparam SIZE_W = `TCB_RING_SIZE_LOG2_W;
+  localparam MAX_STREAMS = 1 << `TCB_STREAM_W;
+  localparam ERR_TYPE_W = `TCB_ERR_TYPE_W;
+  localparam ADDR_W = `TCB_AXI_ADDR_W;
+  localparam ID_W = `TCB_AXI_ID_W;
+  localparam STREAM_W = `TCB_STREAM_W;
+  localparam LOSS_THRESHOLD_W = 8;
+  localparam CREDIT_RESERVE_W = 4;
+  localparam COUNT_W = 32;
+  localparam [STREAM_W:0] STREAM_COUNT = NUM_STREAMS[STREAM_W:0];
+
+  // Register offsets
+  localparam [11:0] ADDR_VERSION = `TCB_CSR_VERSION;
+  localparam [11:0] ADDR_CTRL = `TCB_CSR_CTRL;
+  localparam [11:0] ADDR_STATUS = `TCB_CSR_STATUS;
+  localparam [11:0] ADDR_STREAM_ERR_LO = `TCB_CSR_STREAM_ERR_LO;
+  localparam [11:0] ADDR_STREAM_ERR_HI = `TCB_CSR_STREAM_ERR_HI;
+  localparam [11:0] ADDR_ORDERED_LO = `TCB_CSR_ORDERED_LO;
+  localparam [11:0] ADDR_ORDERED_HI = `TCB_CSR_ORDERED_HI;
+  localparam [11:0] ADDR_WINDOW = `TCB_CSR_WINDOW;
+  localparam [11:0] ADDR_TIMEOUT = `TCB_CSR_TIMEOUT;
+  localparam [11:0] ADDR_BACKOFF = `TCB_CSR_BACKOFF;
+  localparam [11:0] ADDR_LOSS_THRESHOLD = `TCB_CSR_LOSS_THRESHOLD;
+  localparam [11:0] ADDR_CREDIT_RESERVE = `TCB_CSR_CREDIT_RESERVE;
+  localparam [11:0] ADDR_ERR_TYPE = `TCB_CSR_ERR_TYPE;
+  localparam [11:0] ADDR_ERR_STREAM = `TCB_CSR_ERR_STREAM;
+  localparam [11:0] ADDR_ERR_ID = `TCB_CSR_ERR_ID;
+  localparam [11:0] ADDR_ERR_ADDR_LO = `TCB_CSR_ERR_ADDR_LO;
+  localparam [11:0] ADDR_ERR_ADDR_HI = `TCB_CSR_ERR_ADDR_HI;
+  localparam [11:0] ADDR_RESV_WR = `TCB_CSR_RESV_WR;
+  localparam [11:0] ADDR_RESV_RD = `TCB_CSR_RESV_RD;
+  localparam [11:0] ADDR_SLOT_TABLE_LO = `TCB_CSR_SLOT_TABLE_LO;
+  localparam [11:0] ADDR_SLOT_TABLE_HI = `TCB_CSR_SLOT_TABLE_HI;
+  localparam [11:0] ADDR_CNT_COMMITS = `TCB_CSR_CNT_COMMITS;
+  localparam [11:0] ADDR_CNT_WRITEBACKS = `TCB_CSR_CNT_WRITEBACKS;
+  localparam [11:0] ADDR_CNT_SNOOPS = `TCB_CSR_CNT_SNOOPS;
+  localparam [11:0] ADDR_CNT_LOSSES = `TCB_CSR_CNT_LOSSES;
+  localparam [11:0] ADDR_CNT_REPLAYS = `TCB_CSR_CNT_REPLAYS;
+  localparam [11:0] ADDR_CNT_RETRIES = `TCB_CSR_CNT_RETRIES;
+  localparam [11:0] ADDR_CNT_TIMEOUTS = `TCB_CSR_CNT_TIMEOUTS;
+  localparam [11:0] ADDR_CNT_ERRORS = `TCB_CSR_CNT_ERRORS;
+  localparam [11:0] ADDR_STREAM_MAP = `TCB_CSR_STREAM_MAP_BASE;
+  localparam [11:0] ADDR_RING_CTX = `TCB_CSR_RING_CTX_BASE;
+
+  // Fields
+  localparam CTRL_DRAIN = 0;
+  localparam CTRL_IRQ_EN = 1;
+  localparam CTRL_W = 2;
+  localparam ERR_VALID_BIT = 31;
+  localparam CTX_SIZE_LSB = 16;
+  localparam [DATA_W-1:0] SLOT_TABLE_MASK = 32'hBFBF_BFBF;
+
+  // Reset values
+  localparam [`TCB_WINDOW_W-1:0] WINDOW_RESET = 16;
+  localparam [`TCB_TIMEOUT_W-1:0] TIMEOUT_RESET = 4096;
+  localparam [`TCB_BACKOFF_W-1:0] BACKOFF_RESET = 16;
+  localparam [LOSS_THRESHOLD_W-1:0] LOSS_THRESHOLD_RESET = 8;
+  localparam [CREDIT_RESERVE_W-1:0] CREDIT_RESERVE_RESET = 2;
+  localparam [DATA_W-1:0] RESV_RESET = 32'h0400_0000;
+
+  // Decode the access; every access completes in its first access cycle
+  wire access = s_apb_psel & s_apb_penable;
+  wire write = access & s_apb_pwrite;
+  wire [9:0] word = s_apb_paddr[11:2];
+  wire in_map = s_apb_paddr[11:8] == ADDR_STREAM_MAP[11:8];
+  wire in_ctx = s_apb_paddr[11:8] == ADDR_RING_CTX[11:8];
+  wire [STREAM_W-1:0] ctx_stream = s_apb_paddr[STREAM_W+1:2];
+  wire ctx_exists = {1'b0, ctx_stream} < STREAM_COUNT;
+  wire [DATA_W-1:0] byte_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+
+  // Stream vectors padded to the register width
+  wire [MAX_STREAMS-1:0] ordered_all;
+  wire [MAX_STREAMS-1:0] stream_err_all;
+  reg [NUM_STREAMS-1:0] stream_err_reg;
+  reg [NUM_STREAMS-1:0] stream_err_next;
+
+  generate
+    if (NUM_STREAMS < MAX_STREAMS) begin : gen_pad
+      assign ordered_all = {{(MAX_STREAMS - NUM_STREAMS) {1'b0}}, ordered_mode};
+      assign stream_err_all = {{(MAX_STREAMS - NUM_STREAMS) {1'b0}}, stream_err_reg};
+    end else begin : gen_full
+      assign ordered_all = ordered_mode;
+      assign stream_err_all = stream_err_reg;
+    end
+  endgenerate
+
+  // Plain registers
+  reg [CTRL_W-1:0] ctrl_reg;
+  reg [CTRL_W-1:0] ctrl_next;
+  reg [`TCB_WINDOW_W-1:0] window_reg;
+  reg [`TCB_WINDOW_W-1:0] window_next;
+  reg [`TCB_TIMEOUT_W-1:0] timeout_reg;
+  reg [`TCB_TIMEOUT_W-1:0] timeout_next;
+  reg [`TCB_BACKOFF_W-1:0] backoff_reg;
+  reg [`TCB_BACKOFF_W-1:0] backoff_next;
+  reg [LOSS_THRESHOLD_W-1:0] loss_threshold_reg;
+  reg [LOSS_THRESHOLD_W-1:0] loss_threshold_next;
+  reg [CREDIT_RESERVE_W-1:0] credit_reserve_reg;
+  reg [CREDIT_RESERVE_W-1:0] credit_reserve_next;
+  reg [DATA_W-1:0] resv_wr_reg;
+  reg [DATA_W-1:0] resv_wr_next;
+  reg [DATA_W-1:0] resv_rd_reg;
+  reg [DATA_W-1:0] resv_rd_next;
+  reg [DATA_W-1:0] slot_table_lo_reg;
+  reg [DATA_W-1:0] slot_table_lo_next;
+  reg [DATA_W-1:0] slot_table_hi_reg;
+  reg [DATA_W-1:0] slot_table_hi_next;
+
+  // Read views of the plain registers
+  wire [DATA_W-1:0] ctrl_word = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
+  wire [DATA_W-1:0] window_word = {{(DATA_W - `TCB_WINDOW_W) {1'b0}}, window_reg};
+  wire [DATA_W-1:0] timeout_word = {{(DATA_W - `TCB_TIMEOUT_W) {1'b0}}, timeout_reg};
+  wire [DATA_W-1:0] backoff_word = {{(DATA_W - `TCB_BACKOFF_W) {1'b0}}, backoff_reg};
+  wire [DATA_W-1:0] loss_threshold_word = {
+    {(DATA_W - LOSS_THRESHOLD_W) {1'b0}}, loss_threshold_reg
+  };
+  wire [DATA_W-1:0] credit_reserve_word = {
+    {(DATA_W - CREDIT_RESERVE_W) {1'b0}}, credit_reserve_reg
+  };
+
+  // Write value: the addressed register's read view under the byte strobes
+  reg [DATA_W-1:0] read_data;
+  wire [DATA_W-1:0] write_word = (read_data & ~byte_mask) | (s_apb_pwdata & byte_mask);
+
+  always @(*) begin
+    ctrl_next = ctrl_reg;
+    window_next = window_reg;
+    timeout_next = timeout_reg;
+    backoff_next = backoff_reg;
+    loss_threshold_next = loss_threshold_reg;
+    credit_reserve_next = credit_reserve_reg;
+    resv_wr_next = resv_wr_reg;
+    resv_rd_next = resv_rd_reg;
+    slot_table_lo_next = slot_table_lo_reg;
+    slot_table_hi_next = slot_table_hi_reg;
+    if (write) begin
+      case (word)
+        ADDR_CTRL[11:2]: ctrl_next = write_word[CTRL_W-1:0];
+        ADDR_WINDOW[11:2]: window_next = write_word[`TCB_WINDOW_W-1:0];
+        ADDR_TIMEOUT[11:2]: timeout_next = write_word[`TCB_TIMEOUT_W-1:0];
+        ADDR_BACKOFF[11:2]: backoff_next = write_word[`TCB_BACKOFF_W-1:0];
+        ADDR_LOSS_THRESHOLD[11:2]: loss_threshold_next = write_word[LOSS_THRESHOLD_W-1:0];
+        ADDR_CREDIT_RESERVE[11:2]: credit_reserve_next = write_word[CREDIT_RESERVE_W-1:0];
+        ADDR_RESV_WR[11:2]: resv_wr_next = write_word;
+        ADDR_RESV_RD[11:2]: resv_rd_next = write_word;
+        ADDR_SLOT_TABLE_LO[11:2]: slot_table_lo_next = write_word & SLOT_TABLE_MASK;
+        ADDR_SLOT_TABLE_HI[11:2]: slot_table_hi_next = write_word & SLOT_TABLE_MASK;
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_reg <= {CTRL_W{1'b0}};
+      window_reg <= WINDOW_RESET;
+      timeout_reg <= TIMEOUT_RESET;
+      backoff_reg <= BACKOFF_RESET;
+      loss_threshold_reg <= LOSS_THRESHOLD_RESET;
+      credit_reserve_reg <= CREDIT_RESERVE_RESET;
+      resv_wr_reg <= RESV_RESET;
+      resv_rd_reg <= RESV_RESET;
+      slot_table_lo_reg <= {DATA_W{1'b0}};
+      slot_table_hi_reg <= {DATA_W{1'b0}};
+    end else begin
+      ctrl_reg <= ctrl_next;
+      window_reg <= window_next;
+      timeout_reg <= timeout_next;
+      backoff_reg <= backoff_next;
+      loss_threshold_reg <= loss_threshold_next;
+      credit_reserve_reg <= credit_reserve_next;
+      resv_wr_reg <= resv_wr_next;
+      resv_rd_reg <= resv_rd_next;
+      slot_table_lo_reg <= slot_table_lo_next;
+      slot_table_hi_reg <= slot_table_hi_next;
+    end
+  end
+
+  // Stream errors: a set in the same cycle as a clear wins
+  wire [MAX_STREAMS-1:0] err_clear_all = {
+    (write && word == ADDR_STREAM_ERR_HI[11:2]) ? s_apb_pwdata & byte_mask : {DATA_W{1'b0}},
+    (write && word == ADDR_STREAM_ERR_LO[11:2]) ? s_apb_pwdata & byte_mask : {DATA_W{1'b0}}
+  };
+  integer stream;
+
+  always @(*) begin
+    for (stream = 0; stream < NUM_STREAMS; stream = stream + 1) begin
+      stream_err_next[stream] = (stream_err_reg[stream] & ~err_clear_all[stream]) |
+          (s_err_set_valid & (s_err_set_stream == stream[STREAM_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_err_reg <= {NUM_STREAMS{1'b0}};
+    end else begin
+      stream_err_reg <= stream_err_next;
+    end
+  end
+
+  // Ring context push registers
+  reg ctx_wr_valid_reg;
+  reg ctx_wr_valid_next;
+  reg [STREAM_W-1:0] ctx_wr_stream_reg;
+  reg [STREAM_W-1:0] ctx_wr_stream_next;
+  reg [POOL_W-1:0] ctx_wr_base_reg;
+  reg [POOL_W-1:0] ctx_wr_base_next;
+  reg [SIZE_W-1:0] ctx_wr_size_log2_reg;
+  reg [SIZE_W-1:0] ctx_wr_size_log2_next;
+
+  // First-error log
+  reg err_valid_reg;
+  reg err_valid_next;
+  reg [ERR_TYPE_W-1:0] err_type_reg;
+  reg [ERR_TYPE_W-1:0] err_type_next;
+  reg [STREAM_W-1:0] err_stream_reg;
+  reg [STREAM_W-1:0] err_stream_next;
+  reg [ID_W-1:0] err_id_reg;
+  reg [ID_W-1:0] err_id_next;
+  reg [ADDR_W-1:0] err_addr_reg;
+  reg [ADDR_W-1:0] err_addr_next;
+  reg irq_reg;
+  reg irq_next;
+
+  wire ctx_err_valid = m_ctx_wr_ignored;
+  wire err_log_clear = write && word == ADDR_ERR_TYPE[11:2] && s_apb_pstrb[3] &&
+      s_apb_pwdata[ERR_VALID_BIT];
+
+  // The clear happens first, so an error in the clearing cycle opens a new log
+  always @(*) begin
+    err_valid_next = err_valid_reg & ~err_log_clear;
+    err_type_next = err_type_reg;
+    err_stream_next = err_stream_reg;
+    err_id_next = err_id_reg;
+    err_addr_next = err_addr_reg;
+    if (err_log_clear) begin
+      err_type_next = `TCB_ERR_NONE;
+      err_stream_next = {STREAM_W{1'b0}};
+      err_id_next = {ID_W{1'b0}};
+      err_addr_next = {ADDR_W{1'b0}};
+    end
+    if (!err_valid_next) begin
+      if (s_trk_err_valid) begin
+        err_valid_next = 1'b1;
+        err_type_next = s_trk_err_type;
+        err_stream_next = s_trk_err_stream;
+        err_id_next = s_trk_err_id;
+        err_addr_next = s_trk_err_addr;
+      end else if (s_ing_err_valid) begin
+        err_valid_next = 1'b1;
+        err_type_next = `TCB_ERR_REFUSED;
+        err_stream_next = s_ing_err_stream;
+        err_id_next = s_ing_err_id;
+        err_addr_next = s_ing_err_addr;
+      end else if (ctx_err_valid) begin
+        err_valid_next = 1'b1;
+        err_type_next = `TCB_ERR_CTX_IGNORED;
+        err_stream_next = ctx_wr_stream_reg;
+        err_id_next = {ID_W{1'b0}};
+        err_addr_next = {ADDR_W{1'b0}};
+      end
+    end
+    irq_next = err_valid_next & ctrl_next[CTRL_IRQ_EN];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_type_reg <= `TCB_ERR_NONE;
+      err_stream_reg <= {STREAM_W{1'b0}};
+      err_id_reg <= {ID_W{1'b0}};
+      err_addr_reg <= {ADDR_W{1'b0}};
+      irq_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= err_valid_next;
+      err_type_reg <= err_type_next;
+      err_stream_reg <= err_stream_next;
+      err_id_reg <= err_id_next;
+      err_addr_reg <= err_addr_next;
+      irq_reg <= irq_next;
+    end
+  end
+
+  // Count events
+  reg [COUNT_W-1:0] commits_reg;
+  reg [COUNT_W-1:0] writebacks_reg;
+  reg [COUNT_W-1:0] snoops_reg;
+  reg [COUNT_W-1:0] losses_reg;
+  reg [COUNT_W-1:0] replays_reg;
+  reg [COUNT_W-1:0] retries_reg;
+  reg [COUNT_W-1:0] timeouts_reg;
+  reg [COUNT_W-1:0] errors_reg;
+  reg [COUNT_W-1:0] commits_next;
+  reg [COUNT_W-1:0] writebacks_next;
+  reg [COUNT_W-1:0] snoops_next;
+  reg [COUNT_W-1:0] losses_next;
+  reg [COUNT_W-1:0] replays_next;
+  reg [COUNT_W-1:0] retries_next;
+  reg [COUNT_W-1:0] timeouts_next;
+  reg [COUNT_W-1:0] errors_next;
+
+  wire [1:0] error_reports = {1'b0, s_trk_err_valid} + {1'b0, s_ing_err_valid} +
+      {1'b0, ctx_err_valid};
+
+  always @(*) begin
+    commits_next = commits_reg + {{(COUNT_W - 1) {1'b0}}, ev_commit};
+    writebacks_next = writebacks_reg + {{(COUNT_W - 1) {1'b0}}, ev_writeback};
+    snoops_next = snoops_reg + {{(COUNT_W - 1) {1'b0}}, ev_snoop};
+    losses_next = losses_reg + {{(COUNT_W - 1) {1'b0}}, ev_loss};
+    replays_next = replays_reg + {{(COUNT_W - 1) {1'b0}}, ev_replay};
+    retries_next = retries_reg + {{(COUNT_W - 2) {1'b0}}, ev_retry};
+    timeouts_next = timeouts_reg + {{(COUNT_W - 1) {1'b0}}, ev_timeout};
+    errors_next = errors_reg + {{(COUNT_W - 2) {1'b0}}, error_reports};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commits_reg <= {COUNT_W{1'b0}};
+      writebacks_reg <= {COUNT_W{1'b0}};
+      snoops_reg <= {COUNT_W{1'b0}};
+      losses_reg <= {COUNT_W{1'b0}};
+      replays_reg <= {COUNT_W{1'b0}};
+      retries_reg <= {COUNT_W{1'b0}};
+      timeouts_reg <= {COUNT_W{1'b0}};
+      errors_reg <= {COUNT_W{1'b0}};
+    end else begin
+      commits_reg <= commits_next;
+      writebacks_reg <= writebacks_next;
+      snoops_reg <= snoops_next;
+      losses_reg <= losses_next;
+      replays_reg <= replays_next;
+      retries_reg <= retries_next;
+      timeouts_reg <= timeouts_next;
+      errors_reg <= errors_next;
+    end
+  end
+
+  // Stream map
+  wire [DATA_W-1:0] map_rd_data;
+
+  tcb_csr_stream_map #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_stream_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(write & in_map),
+      .wr_word(s_apb_paddr[7:2]),
+      .wr_data(s_apb_pwdata),
+      .wr_strb(s_apb_pstrb),
+      .rd_word(s_apb_paddr[7:2]),
+      .rd_data(map_rd_data),
+      .wmap_id(wmap_id),
+      .wmap_stream(wmap_stream),
+      .rmap_id(rmap_id),
+      .rmap_stream(rmap_stream)
+  );
+
+  // Push a ring context, merged with the engine's effective context
+  reg [DATA_W-1:0] ctx_word;
+
+  always @(*) begin
+    ctx_word = {DATA_W{1'b0}};
+    ctx_word[POOL_W-1:0] = ctx_rd_base;
+    ctx_word[CTX_SIZE_LSB+:SIZE_W] = ctx_rd_size_log2;
+  end
+
+  always @(*) begin
+    ctx_wr_valid_next = write & in_ctx & ctx_exists & (|s_apb_pstrb);
+    ctx_wr_stream_next = ctx_wr_stream_reg;
+    ctx_wr_base_next = ctx_wr_base_reg;
+    ctx_wr_size_log2_next = ctx_wr_size_log2_reg;
+    if (ctx_wr_valid_next) begin
+      ctx_wr_stream_next = ctx_stream;
+      ctx_wr_base_next = write_word[POOL_W-1:0];
+      ctx_wr_size_log2_next = write_word[CTX_SIZE_LSB+:SIZE_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_wr_valid_reg <= 1'b0;
+      ctx_wr_stream_reg <= {STREAM_W{1'b0}};
+      ctx_wr_base_reg <= {POOL_W{1'b0}};
+      ctx_wr_size_log2_reg <= {SIZE_W{1'b0}};
+    end else begin
+      ctx_wr_valid_reg <= ctx_wr_valid_next;
+      ctx_wr_stream_reg <= ctx_wr_stream_next;
+      ctx_wr_base_reg <= ctx_wr_base_next;
+      ctx_wr_size_log2_reg <= ctx_wr_size_log2_next;
+    end
+  end
+
+  assign m_ctx_wr_valid = ctx_wr_valid_reg;
+  assign m_ctx_wr_stream = ctx_wr_stream_reg;
+  assign m_ctx_wr_base = ctx_wr_base_reg;
+  assign m_ctx_wr_size_log2 = ctx_wr_size_log2_reg;
+  assign ctx_rd_stream = ctx_stream;
+
+  // Select the read data
+  always @(*) begin
+    read_data = {DATA_W{1'b0}};
+    if (in_map) begin
+      read_data = map_rd_data;
+    end else if (in_ctx) begin
+      if (ctx_exists) read_data = ctx_word;
+    end else begin
+      case (word)
+        ADDR_VERSION[11:2]: read_data = `TCB_VERSION;
+        ADDR_CTRL[11:2]: read_data = ctrl_word;
+        ADDR_STATUS[11:2]: read_data = {{(DATA_W - 1) {1'b0}}, bridge_idle};
+        ADDR_STREAM_ERR_LO[11:2]: read_data = stream_err_all[DATA_W-1:0];
+        ADDR_STREAM_ERR_HI[11:2]: read_data = stream_err_all[2*DATA_W-1:DATA_W];
+        ADDR_ORDERED_LO[11:2]: read_data = ordered_all[DATA_W-1:0];
+        ADDR_ORDERED_HI[11:2]: read_data = ordered_all[2*DATA_W-1:DATA_W];
+        ADDR_WINDOW[11:2]: read_data = window_word;
+        ADDR_TIMEOUT[11:2]: read_data = timeout_word;
+        ADDR_BACKOFF[11:2]: read_data = backoff_word;
+        ADDR_LOSS_THRESHOLD[11:2]: read_data = loss_threshold_word;
+        ADDR_CREDIT_RESERVE[11:2]: read_data = credit_reserve_word;
+        ADDR_ERR_TYPE[11:2]:
+        read_data = {err_valid_reg, {(DATA_W - 1 - ERR_TYPE_W) {1'b0}}, err_type_reg};
+        ADDR_ERR_STREAM[11:2]: read_data = {{(DATA_W - STREAM_W) {1'b0}}, err_stream_reg};
+        ADDR_ERR_ID[11:2]: read_data = {{(DATA_W - ID_W) {1'b0}}, err_id_reg};
+        ADDR_ERR_ADDR_LO[11:2]: read_data = err_addr_reg[DATA_W-1:0];
+        ADDR_ERR_ADDR_HI[11:2]:
+        read_data = {{(2 * DATA_W - ADDR_W) {1'b0}}, err_addr_reg[ADDR_W-1:DATA_W]};
+        ADDR_RESV_WR[11:2]: read_data = resv_wr_reg;
+        ADDR_RESV_RD[11:2]: read_data = resv_rd_reg;
+        ADDR_SLOT_TABLE_LO[11:2]: read_data = slot_table_lo_reg;
+        ADDR_SLOT_TABLE_HI[11:2]: read_data = slot_table_hi_reg;
+        ADDR_CNT_COMMITS[11:2]: read_data = commits_reg;
+        ADDR_CNT_WRITEBACKS[11:2]: read_data = writebacks_reg;
+        ADDR_CNT_SNOOPS[11:2]: read_data = snoops_reg;
+        ADDR_CNT_LOSSES[11:2]: read_data = losses_reg;
+        ADDR_CNT_REPLAYS[11:2]: read_data = replays_reg;
+        ADDR_CNT_RETRIES[11:2]: read_data = retries_reg;
+        ADDR_CNT_TIMEOUTS[11:2]: read_data = timeouts_reg;
+        ADDR_CNT_ERRORS[11:2]: read_data = errors_reg;
+        default: ;
+      endcase
+    end
+  end
+
+  // Zero-wait slave: unmapped reads return zero, and no access errors
+  assign s_apb_prdata = (s_apb_psel & ~s_apb_pwrite) ? read_data : {DATA_W{1'b0}};
+  assign s_apb_pready = rst_n;
+  assign s_apb_pslverr = 1'b0;
+
+  // Control outputs
+  assign drain = ctrl_reg[CTRL_DRAIN];
+  assign window = window_reg;
+  assign timeout = timeout_reg;
+  assign backoff = backoff_reg;
+  assign credit_reserve = credit_reserve_reg;
+  assign stream_err = stream_err_reg;
+  assign irq = irq_reg;
 
 endmodule

@@ -42,4 +42,183 @@ module tcb_order #(
     output wire [NUM_STREAMS-1:0] stream_busy
 );
 
+  localparam IDX_W = $clog2(NUM_WT);
+  localparam POOL_W = $clog2(RING_ENTRIES);
+  localparam SIZE_W = `TCB_RING_SIZE_LOG2_W;
+
+  // Largest ring: 256 entries, or the whole pool when it is smaller
+  localparam MAX_SIZE_LOG2 = (POOL_W < 8) ? POOL_W : 8;
+
+  // Reset layout: equal shares of the pool, at most 8 entries each
+  localparam SHARE = (RING_ENTRIES >= NUM_STREAMS) ? RING_ENTRIES / NUM_STREAMS : 1;
+  localparam SHARE_LOG2 = $clog2(SHARE + 1) - 1;
+  localparam RESET_SIZE_LOG2 = (SHARE_LOG2 < 3) ? SHARE_LOG2 : 3;
+
+  // Per-stream state
+  wire [NUM_STREAMS-1:0] app_hit;
+  wire [NUM_STREAMS-1:0] space;
+  wire [NUM_STREAMS-1:0] busy;
+  wire [NUM_STREAMS-1:0] cmt_head_valid;
+  wire [NUM_STREAMS-1:0] cmt_req;
+  wire [NUM_STREAMS-1:0] cmt_grant;
+  wire [NUM_STREAMS-1:0] iss_offer;
+  wire [NUM_STREAMS-1:0] iss_req;
+  wire [NUM_STREAMS-1:0] iss_grant;
+  wire [NUM_STREAMS*IDX_W-1:0] cmt_head_idx;
+  wire [NUM_STREAMS*IDX_W-1:0] iss_head_idx;
+  wire [NUM_STREAMS*POOL_W-1:0] app_addr;
+  wire [NUM_STREAMS*POOL_W-1:0] cmt_fetch_addr;
+  wire [NUM_STREAMS*POOL_W-1:0] iss_fetch_addr;
+  wire [NUM_STREAMS*POOL_W-1:0] ctx_base;
+  wire [NUM_STREAMS*SIZE_W-1:0] ctx_size_log2;
+  wire [IDX_W-1:0] cmt_rd_data;
+  wire [IDX_W-1:0] iss_rd_data;
+
+  // Accept a context write only while every ring is empty and nothing is appended
+  wire ctx_wr_accept = s_ctx_wr_valid & ~(|busy) & ~s_app_valid;
+  wire [SIZE_W-1:0] ctx_wr_size_log2 =
+      (s_ctx_wr_size_log2 > MAX_SIZE_LOG2[SIZE_W-1:0]) ? MAX_SIZE_LOG2[SIZE_W-1:0] :
+      s_ctx_wr_size_log2;
+
+  assign s_ctx_wr_ignored = s_ctx_wr_valid & ~ctx_wr_accept;
+
+  // Latency-class streams get refill priority once the QoS arbiter marks
+  // them; until then every stream is served round robin.
+  wire [NUM_STREAMS-1:0] refill_urgent = {NUM_STREAMS{1'b0}};
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin : gen_stream
+      localparam [`TCB_STREAM_W-1:0] STREAM = s;
+
+      assign app_hit[s] = s_app_valid & (s_app_stream == STREAM);
+
+      tcb_order_stream #(
+          .NUM_WT(NUM_WT),
+          .RING_ENTRIES(RING_ENTRIES),
+          .RESET_BASE((s * SHARE) % RING_ENTRIES),
+          .RESET_SIZE_LOG2(RESET_SIZE_LOG2)
+      ) u_stream (
+          .clk(clk),
+          .rst_n(rst_n),
+          .app_valid(app_hit[s]),
+          .app_addr(app_addr[s*POOL_W+:POOL_W]),
+          .space(space[s]),
+          .busy(busy[s]),
+          .pass_vec(pass_vec),
+          .cmt_head_valid(cmt_head_valid[s]),
+          .cmt_head_idx(cmt_head_idx[s*IDX_W+:IDX_W]),
+          .cmt_req(cmt_req[s]),
+          .cmt_fetch_addr(cmt_fetch_addr[s*POOL_W+:POOL_W]),
+          .cmt_grant(cmt_grant[s]),
+          .cmt_fetch_idx(cmt_rd_data),
+          .issue_adv_vec(issue_adv_vec),
+          .ordered(ordered_mode[s]),
+          .iss_offer(iss_offer[s]),
+          .iss_head_idx(iss_head_idx[s*IDX_W+:IDX_W]),
+          .iss_req(iss_req[s]),
+          .iss_fetch_addr(iss_fetch_addr[s*POOL_W+:POOL_W]),
+          .iss_grant(iss_grant[s]),
+          .iss_fetch_idx(iss_rd_data),
+          .ctx_wr(ctx_wr_accept & (s_ctx_wr_stream == STREAM)),
+          .ctx_wr_base(s_ctx_wr_base),
+          .ctx_wr_size_log2(ctx_wr_size_log2),
+          .base(ctx_base[s*POOL_W+:POOL_W]),
+          .size_log2(ctx_size_log2[s*SIZE_W+:SIZE_W])
+      );
+    end
+  endgenerate
+
+  // Arbitrate refills, one grant per read port
+  tcb_order_arb #(
+      .WIDTH(NUM_STREAMS)
+  ) u_cmt_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(cmt_req),
+      .urgent(refill_urgent),
+      .grant(cmt_grant)
+  );
+
+  tcb_order_arb #(
+      .WIDTH(NUM_STREAMS)
+  ) u_iss_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(iss_req),
+      .urgent(refill_urgent),
+      .grant(iss_grant)
+  );
+
+  // Select the append and refill addresses
+  reg [POOL_W-1:0] app_wr_addr;
+  reg [POOL_W-1:0] cmt_rd_addr;
+  reg [POOL_W-1:0] iss_rd_addr;
+  integer k;
+
+  always @(*) begin
+    app_wr_addr = {POOL_W{1'b0}};
+    cmt_rd_addr = {POOL_W{1'b0}};
+    iss_rd_addr = {POOL_W{1'b0}};
+    for (k = 0; k < NUM_STREAMS; k = k + 1) begin
+      app_wr_addr = app_wr_addr | (app_addr[k*POOL_W+:POOL_W] & {POOL_W{app_hit[k]}});
+      cmt_rd_addr = cmt_rd_addr | (cmt_fetch_addr[k*POOL_W+:POOL_W] & {POOL_W{cmt_grant[k]}});
+      iss_rd_addr = iss_rd_addr | (iss_fetch_addr[k*POOL_W+:POOL_W] & {POOL_W{iss_grant[k]}});
+    end
+  end
+
+  // Ring pool
+  tcb_order_ring #(
+      .ENTRIES(RING_ENTRIES),
+      .WIDTH  (IDX_W)
+  ) u_ring (
+      .clk(clk),
+      .wr_en(|app_hit),
+      .wr_addr(app_wr_addr),
+      .wr_data(s_app_idx),
+      .rd0_addr(iss_rd_addr),
+      .rd0_data(iss_rd_data),
+      .rd1_addr(cmt_rd_addr),
+      .rd1_data(cmt_rd_data)
+  );
+
+  // Decode the head registers into tracker vectors
+  reg [NUM_WT-1:0] oldest;
+  reg [NUM_WT-1:0] issue;
+
+  always @(*) begin
+    oldest = {NUM_WT{1'b0}};
+    issue  = {NUM_WT{1'b0}};
+    for (k = 0; k < NUM_STREAMS; k = k + 1) begin
+      if (cmt_head_valid[k]) oldest[cmt_head_idx[k*IDX_W+:IDX_W]] = 1'b1;
+      if (iss_offer[k]) issue[iss_head_idx[k*IDX_W+:IDX_W]] = 1'b1;
+    end
+  end
+
+  assign oldest_vec  = oldest;
+  assign issue_vec   = issue;
+  assign fence_vec   = oldest & pass_vec;
+
+  // Refuse appends while in reset
+  assign ring_space  = space & {NUM_STREAMS{rst_n}};
+  assign stream_busy = busy;
+
+  // Read back a context
+  reg [POOL_W-1:0] rd_base;
+  reg [SIZE_W-1:0] rd_size_log2;
+
+  always @(*) begin
+    rd_base = {POOL_W{1'b0}};
+    rd_size_log2 = {SIZE_W{1'b0}};
+    for (k = 0; k < NUM_STREAMS; k = k + 1) begin
+      if (ctx_rd_stream == k[`TCB_STREAM_W-1:0]) begin
+        rd_base = ctx_base[k*POOL_W+:POOL_W];
+        rd_size_log2 = ctx_size_log2[k*SIZE_W+:SIZE_W];
+      end
+    end
+  end
+
+  assign ctx_rd_base = rd_base;
+  assign ctx_rd_size_log2 = rd_size_log2;
+
 endmodule

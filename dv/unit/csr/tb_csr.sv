@@ -1,0 +1,860 @@
+// CSR testbench
+
+`include "tcb_defines.vh"
+
+module tb_csr;
+
+  localparam NUM_STREAMS = 64;
+  localparam RING_ENTRIES = 512;
+  localparam POOL_W = $clog2(RING_ENTRIES);
+  localparam SIZE_W = `TCB_RING_SIZE_LOG2_W;
+  localparam NUM_IDS = 256;
+
+  // Register offsets, typed in from the register map
+  localparam int VERSION = 'h000;
+  localparam int CTRL = 'h004;
+  localparam int STATUS = 'h008;
+  localparam int STREAM_ERR_LO = 'h010;
+  localparam int STREAM_ERR_HI = 'h014;
+  localparam int ORDERED_LO = 'h018;
+  localparam int ORDERED_HI = 'h01C;
+  localparam int WINDOW = 'h020;
+  localparam int TIMEOUT = 'h024;
+  localparam int BACKOFF = 'h028;
+  localparam int LOSS_THRESHOLD = 'h02C;
+  localparam int CREDIT_RESERVE = 'h030;
+  localparam int ERR_TYPE = 'h040;
+  localparam int ERR_STREAM = 'h044;
+  localparam int ERR_ID = 'h048;
+  localparam int ERR_ADDR_LO = 'h04C;
+  localparam int ERR_ADDR_HI = 'h050;
+  localparam int RESV_WR = 'h060;
+  localparam int RESV_RD = 'h064;
+  localparam int SLOT_TABLE_LO = 'h070;
+  localparam int SLOT_TABLE_HI = 'h074;
+  localparam int CNT_BASE = 'h100;
+  localparam int NUM_COUNTERS = 8;
+  localparam int STREAM_MAP = 'h400;
+  localparam int RING_CTX = 'h600;
+
+  localparam int SCALARS[29] = '{
+      VERSION,
+      CTRL,
+      STATUS,
+      STREAM_ERR_LO,
+      STREAM_ERR_HI,
+      ORDERED_LO,
+      ORDERED_HI,
+      WINDOW,
+      TIMEOUT,
+      BACKOFF,
+      LOSS_THRESHOLD,
+      CREDIT_RESERVE,
+      ERR_TYPE,
+      ERR_STREAM,
+      ERR_ID,
+      ERR_ADDR_LO,
+      ERR_ADDR_HI,
+      RESV_WR,
+      RESV_RD,
+      SLOT_TABLE_LO,
+      SLOT_TABLE_HI,
+      CNT_BASE + 'h00,
+      CNT_BASE + 'h04,
+      CNT_BASE + 'h08,
+      CNT_BASE + 'h0C,
+      CNT_BASE + 'h10,
+      CNT_BASE + 'h14,
+      CNT_BASE + 'h18,
+      CNT_BASE + 'h1C
+  };
+
+  logic clk = 0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic [7:0] wmap_id;
+  logic [5:0] wmap_stream;
+  logic [7:0] rmap_id;
+  logic [5:0] rmap_stream;
+  logic m_ctx_wr_valid;
+  logic [5:0] m_ctx_wr_stream;
+  logic [POOL_W-1:0] m_ctx_wr_base;
+  logic [SIZE_W-1:0] m_ctx_wr_size_log2;
+  logic m_ctx_wr_ignored;
+  logic [5:0] ctx_rd_stream;
+  logic [POOL_W-1:0] ctx_rd_base;
+  logic [SIZE_W-1:0] ctx_rd_size_log2;
+  logic drain;
+  logic [15:0] window;
+  logic [15:0] timeout;
+  logic [7:0] backoff;
+  logic [3:0] credit_reserve;
+  logic [NUM_STREAMS-1:0] stream_err;
+  logic irq;
+  logic s_err_set_valid;
+  logic [5:0] s_err_set_stream;
+  logic s_trk_err_valid;
+  logic [3:0] s_trk_err_type;
+  logic [5:0] s_trk_err_stream;
+  logic [7:0] s_trk_err_id;
+  logic [47:0] s_trk_err_addr;
+  logic s_ing_err_valid;
+  logic [5:0] s_ing_err_stream;
+  logic [7:0] s_ing_err_id;
+  logic [47:0] s_ing_err_addr;
+  logic bridge_idle;
+  logic [NUM_STREAMS-1:0] ordered_mode;
+  logic ev_commit;
+  logic ev_writeback;
+  logic ev_snoop;
+  logic ev_loss;
+  logic ev_replay;
+  logic [1:0] ev_retry;
+  logic ev_timeout;
+
+  tcb_csr #(
+      .NUM_STREAMS (NUM_STREAMS),
+      .RING_ENTRIES(RING_ENTRIES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_paddr(paddr),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pprot(pprot),
+      .s_apb_prdata(prdata),
+      .s_apb_pready(pready),
+      .s_apb_pslverr(pslverr),
+      .wmap_id(wmap_id),
+      .wmap_stream(wmap_stream),
+      .rmap_id(rmap_id),
+      .rmap_stream(rmap_stream),
+      .m_ctx_wr_valid(m_ctx_wr_valid),
+      .m_ctx_wr_stream(m_ctx_wr_stream),
+      .m_ctx_wr_base(m_ctx_wr_base),
+      .m_ctx_wr_size_log2(m_ctx_wr_size_log2),
+      .m_ctx_wr_ignored(m_ctx_wr_ignored),
+      .ctx_rd_stream(ctx_rd_stream),
+      .ctx_rd_base(ctx_rd_base),
+      .ctx_rd_size_log2(ctx_rd_size_log2),
+      .drain(drain),
+      .window(window),
+      .timeout(timeout),
+      .backoff(backoff),
+      .credit_reserve(credit_reserve),
+      .stream_err(stream_err),
+      .irq(irq),
+      .s_err_set_valid(s_err_set_valid),
+      .s_err_set_stream(s_err_set_stream),
+      .s_trk_err_valid(s_trk_err_valid),
+      .s_trk_err_type(s_trk_err_type),
+      .s_trk_err_stream(s_trk_err_stream),
+      .s_trk_err_id(s_trk_err_id),
+      .s_trk_err_addr(s_trk_err_addr),
+      .s_ing_err_valid(s_ing_err_valid),
+      .s_ing_err_stream(s_ing_err_stream),
+      .s_ing_err_id(s_ing_err_id),
+      .s_ing_err_addr(s_ing_err_addr),
+      .bridge_idle(bridge_idle),
+      .ordered_mode(ordered_mode),
+      .ev_commit(ev_commit),
+      .ev_writeback(ev_writeback),
+      .ev_snoop(ev_snoop),
+      .ev_loss(ev_loss),
+      .ev_replay(ev_replay),
+      .ev_retry(ev_retry),
+      .ev_timeout(ev_timeout)
+  );
+
+  // Ordering engine stand-in: contexts apply unless the engine is busy
+  int sb_base[NUM_STREAMS];
+  int sb_log2[NUM_STREAMS];
+  bit engine_busy;
+
+  assign m_ctx_wr_ignored = m_ctx_wr_valid && engine_busy;
+  assign ctx_rd_base = (ctx_rd_stream < NUM_STREAMS) ? sb_base[ctx_rd_stream] : 0;
+  assign ctx_rd_size_log2 = (ctx_rd_stream < NUM_STREAMS) ? sb_log2[ctx_rd_stream] : 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        sb_base[s] <= 8 * s;
+        sb_log2[s] <= 3;
+      end
+    end else if (m_ctx_wr_valid && !engine_busy) begin
+      sb_base[m_ctx_wr_stream] <= m_ctx_wr_base;
+      sb_log2[m_ctx_wr_stream] <= (m_ctx_wr_size_log2 > 8) ? 8 : m_ctx_wr_size_log2;
+    end
+  end
+
+  // Register model
+  int m_ctrl;
+  int m_window;
+  int m_timeout;
+  int m_backoff;
+  int m_loss_threshold;
+  int m_credit_reserve;
+  logic [31:0] m_resv_wr;
+  logic [31:0] m_resv_rd;
+  logic [31:0] m_slot_lo;
+  logic [31:0] m_slot_hi;
+  logic [63:0] m_stream_err;
+  bit m_err_valid;
+  int m_err_type;
+  int m_err_stream;
+  int m_err_id;
+  logic [47:0] m_err_addr;
+  logic [31:0] m_count[NUM_COUNTERS];
+  int m_map[NUM_IDS];
+  bit m_push_valid;
+  int m_push_stream;
+  int m_push_base;
+  int m_push_log2;
+
+  // Values computed before the clock edge, applied after it
+  bit n_push_valid;
+  int n_push_stream;
+  int n_push_base;
+  int n_push_log2;
+
+  // Background activity
+  bit ev_on;
+  bit err_on;
+  int passed;
+  int failed;
+  int cycle;
+  int reads;
+  int writes;
+  int errors_logged;
+
+  function automatic bit coin(int permille);
+    return $urandom_range(999, 0) < permille;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("csr: FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [31:0] ctx_word(int s);
+    return (sb_log2[s] << 16) | sb_base[s];
+  endfunction
+
+  function automatic bit in_ring_ctx(int a);
+    return a >= RING_CTX && a < RING_CTX + 4 * NUM_STREAMS;
+  endfunction
+
+  function automatic void model_reset();
+    m_ctrl = 0;
+    m_window = 16;
+    m_timeout = 4096;
+    m_backoff = 16;
+    m_loss_threshold = 8;
+    m_credit_reserve = 2;
+    m_resv_wr = 32'h0400_0000;
+    m_resv_rd = 32'h0400_0000;
+    m_slot_lo = 0;
+    m_slot_hi = 0;
+    m_stream_err = 0;
+    m_err_valid = 0;
+    m_err_type = 0;
+    m_err_stream = 0;
+    m_err_id = 0;
+    m_err_addr = 0;
+    for (int c = 0; c < NUM_COUNTERS; c++) m_count[c] = 0;
+    for (int i = 0; i < NUM_IDS; i++) m_map[i] = i % 64;
+    m_push_valid = 0;
+  endfunction
+
+  // Expected read data of an address, from the model and current inputs
+  function automatic logic [31:0] expect_read(logic [11:0] addr);
+    int word;
+    word = {addr[11:2], 2'b00};
+    if (word >= STREAM_MAP && word < STREAM_MAP + 'h100) begin
+      int id;
+      id = (word - STREAM_MAP);
+      return {8'(m_map[id+3]), 8'(m_map[id+2]), 8'(m_map[id+1]), 8'(m_map[id])};
+    end
+    if (word >= RING_CTX && word < RING_CTX + 4 * NUM_STREAMS)
+      return ctx_word((word - RING_CTX) / 4);
+    if (word >= CNT_BASE && word < CNT_BASE + 4 * NUM_COUNTERS) return m_count[(word-CNT_BASE)/4];
+    case (word)
+      VERSION: return 32'h0001_0000;
+      CTRL: return m_ctrl;
+      STATUS: return {31'b0, bridge_idle};
+      STREAM_ERR_LO: return m_stream_err[31:0];
+      STREAM_ERR_HI: return m_stream_err[63:32];
+      ORDERED_LO: return ordered_mode[31:0];
+      ORDERED_HI: return ordered_mode[63:32];
+      WINDOW: return m_window;
+      TIMEOUT: return m_timeout;
+      BACKOFF: return m_backoff;
+      LOSS_THRESHOLD: return m_loss_threshold;
+      CREDIT_RESERVE: return m_credit_reserve;
+      ERR_TYPE: return {m_err_valid, 27'b0, 4'(m_err_type)};
+      ERR_STREAM: return m_err_stream;
+      ERR_ID: return m_err_id;
+      ERR_ADDR_LO: return m_err_addr[31:0];
+      ERR_ADDR_HI: return {16'b0, m_err_addr[47:32]};
+      RESV_WR: return m_resv_wr;
+      RESV_RD: return m_resv_rd;
+      SLOT_TABLE_LO: return m_slot_lo;
+      SLOT_TABLE_HI: return m_slot_hi;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int merge_field(int current, logic [31:0] bm, int field_mask);
+    return ((current & ~bm) | (pwdata & bm)) & field_mask;
+  endfunction
+
+  // Model of one clock edge; inputs are the values driven in the cycle
+  function automatic void model_edge(bit wr, logic [11:0] addr, logic [31:0] data,
+                                     logic [3:0] strb);
+    logic [31:0] bm;
+    bit clear_log;
+    int word;
+    int reports;
+    logic [63:0] err_clear;
+    bm = strobe_mask(strb);
+    word = {addr[11:2], 2'b00};
+    clear_log = 0;
+    err_clear = 0;
+
+    if (wr) begin
+      writes++;
+      case (word)
+        CTRL: m_ctrl = merge_field(m_ctrl, bm, 'h3);
+        WINDOW: m_window = merge_field(m_window, bm, 'hFFFF);
+        TIMEOUT: m_timeout = merge_field(m_timeout, bm, 'hFFFF);
+        BACKOFF: m_backoff = merge_field(m_backoff, bm, 'hFF);
+        LOSS_THRESHOLD: m_loss_threshold = merge_field(m_loss_threshold, bm, 'hFF);
+        CREDIT_RESERVE: m_credit_reserve = merge_field(m_credit_reserve, bm, 'hF);
+        RESV_WR: m_resv_wr = (m_resv_wr & ~bm) | (data & bm);
+        RESV_RD: m_resv_rd = (m_resv_rd & ~bm) | (data & bm);
+        SLOT_TABLE_LO: m_slot_lo = ((m_slot_lo & ~bm) | (data & bm)) & 32'hBFBF_BFBF;
+        SLOT_TABLE_HI: m_slot_hi = ((m_slot_hi & ~bm) | (data & bm)) & 32'hBFBF_BFBF;
+        STREAM_ERR_LO: err_clear[31:0] = data & bm;
+        STREAM_ERR_HI: err_clear[63:32] = data & bm;
+        ERR_TYPE: clear_log = strb[3] && data[31];
+        default: begin
+          if (word >= STREAM_MAP && word < STREAM_MAP + 'h100) begin
+            for (int lane = 0; lane < 4; lane++)
+            if (strb[lane]) m_map[word-STREAM_MAP+lane] = (data >> (8 * lane)) & 'h3F;
+          end
+        end
+      endcase
+    end
+
+    // Stream errors: the clear, then the set
+    m_stream_err = m_stream_err & ~err_clear;
+    if (s_err_set_valid) m_stream_err[s_err_set_stream] = 1;
+
+    // Error log: clear first, then the first report by priority
+    if (clear_log) begin
+      m_err_valid = 0;
+      m_err_type = 0;
+      m_err_stream = 0;
+      m_err_id = 0;
+      m_err_addr = 0;
+    end
+    if (!m_err_valid) begin
+      if (s_trk_err_valid) begin
+        m_err_valid = 1;
+        m_err_type = s_trk_err_type;
+        m_err_stream = s_trk_err_stream;
+        m_err_id = s_trk_err_id;
+        m_err_addr = s_trk_err_addr;
+        errors_logged++;
+      end else if (s_ing_err_valid) begin
+        m_err_valid = 1;
+        m_err_type = 4;
+        m_err_stream = s_ing_err_stream;
+        m_err_id = s_ing_err_id;
+        m_err_addr = s_ing_err_addr;
+        errors_logged++;
+      end else if (m_push_valid && engine_busy) begin
+        m_err_valid = 1;
+        m_err_type = 5;
+        m_err_stream = m_push_stream;
+        m_err_id = 0;
+        m_err_addr = 0;
+        errors_logged++;
+      end
+    end
+
+    // Counters wrap at 32 bits
+    reports = s_trk_err_valid + s_ing_err_valid + (m_push_valid && engine_busy);
+    m_count[0] += ev_commit;
+    m_count[1] += ev_writeback;
+    m_count[2] += ev_snoop;
+    m_count[3] += ev_loss;
+    m_count[4] += ev_replay;
+    m_count[5] += ev_retry;
+    m_count[6] += ev_timeout;
+    m_count[7] += reports;
+
+    m_push_valid  = n_push_valid;
+    m_push_stream = n_push_stream;
+    m_push_base   = n_push_base;
+    m_push_log2   = n_push_log2;
+  endfunction
+
+  // Random background inputs; directed tests drive them by hand
+  function automatic void drive_background();
+    if (ev_on) begin
+      ev_commit = coin(400);
+      ev_writeback = coin(300);
+      ev_snoop = coin(200);
+      ev_loss = coin(50);
+      ev_replay = coin(50);
+      ev_retry = $urandom_range(2, 0);
+      ev_timeout = coin(20);
+      if (coin(50)) bridge_idle = !bridge_idle;
+      if (coin(20)) ordered_mode = {$urandom, $urandom};
+    end
+    if (err_on) begin
+      s_err_set_valid = coin(30);
+      s_err_set_stream = $urandom;
+      s_trk_err_valid = coin(20);
+      s_trk_err_type = $urandom_range(3, 1);
+      s_trk_err_stream = $urandom;
+      s_trk_err_id = $urandom;
+      s_trk_err_addr = {$urandom, $urandom};
+      s_ing_err_valid = coin(20);
+      s_ing_err_stream = $urandom;
+      s_ing_err_id = $urandom;
+      s_ing_err_addr = {$urandom, $urandom};
+    end
+  endfunction
+
+  function automatic void quiet_inputs();
+    ev_commit = 0;
+    ev_writeback = 0;
+    ev_snoop = 0;
+    ev_loss = 0;
+    ev_replay = 0;
+    ev_retry = 0;
+    ev_timeout = 0;
+    s_err_set_valid = 0;
+    s_trk_err_valid = 0;
+    s_ing_err_valid = 0;
+  endfunction
+
+  // One clock cycle: check, clock, update the model, check registered outputs
+  task automatic step();
+    bit wr;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    drive_background();
+    wmap_id = $urandom;
+    rmap_id = $urandom;
+    #1;
+
+    // Combinational outputs
+    check(pready == rst_n, $sformatf("pready=%0d in reset state %0d", pready, rst_n));
+    check(pslverr == 0, "pslverr raised");
+    if (rst_n) begin
+      check(wmap_stream == m_map[wmap_id] && rmap_stream == m_map[rmap_id], $sformatf(
+            "map lookup %0d->%0d, %0d->%0d, expected %0d, %0d",
+            wmap_id,
+            wmap_stream,
+            rmap_id,
+            rmap_stream,
+            m_map[wmap_id],
+            m_map[rmap_id]
+            ));
+      check(m_ctx_wr_ignored == (m_push_valid && engine_busy), "ignored pulse differs");
+    end
+
+    wr = rst_n && psel && penable && pwrite;
+    addr = paddr;
+    data = pwdata;
+    strb = pstrb;
+    n_push_valid = 0;
+    if (rst_n && psel && penable) begin
+      if (!pwrite) begin
+        logic [31:0] expected;
+        expected = expect_read(paddr);
+        reads++;
+        check(prdata == expected, $sformatf(
+              "read 0x%03x = 0x%08x, expected 0x%08x", paddr, prdata, expected));
+      end else if (in_ring_ctx(paddr) && strb != 0) begin
+        logic [31:0] merged;
+        int s;
+        s = paddr[7:2];
+        merged = (ctx_word(s) & ~strobe_mask(strb)) | (pwdata & strobe_mask(strb));
+        n_push_valid = 1;
+        n_push_stream = s;
+        n_push_base = merged[8:0];
+        n_push_log2 = merged[19:16];
+      end
+    end
+
+    @(posedge clk);
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      model_edge(wr, addr, data, strb);
+    end
+    cycle++;
+    @(negedge clk);
+
+    // Registered outputs
+    check(
+        drain == m_ctrl[0] && window == m_window && timeout == m_timeout &&
+              backoff == m_backoff && credit_reserve == m_credit_reserve,
+        "control outputs differ from the model");
+    check(stream_err == m_stream_err, $sformatf(
+          "stream_err %016x, expected %016x", stream_err, m_stream_err));
+    check(irq == (m_err_valid && m_ctrl[1]), $sformatf("irq=%0d", irq));
+    check(m_ctx_wr_valid == m_push_valid, $sformatf(
+          "m_ctx_wr_valid=%0d, expected %0d", m_ctx_wr_valid, m_push_valid));
+    if (m_push_valid)
+      check(
+          m_ctx_wr_stream == m_push_stream && m_ctx_wr_base == m_push_base &&
+                m_ctx_wr_size_log2 == m_push_log2,
+          $sformatf(
+          "push %0d/%0d/%0d, expected %0d/%0d/%0d",
+          m_ctx_wr_stream,
+          m_ctx_wr_base,
+          m_ctx_wr_size_log2,
+          m_push_stream,
+          m_push_base,
+          m_push_log2
+          ));
+  endtask
+
+  // APB transfer: setup, access, then an optional idle cycle
+  task automatic apb(input bit wr, input int addr, input logic [31:0] data = 0,
+                     input logic [3:0] strb = 4'hF);
+    psel = 1;
+    penable = 0;
+    pwrite = wr;
+    paddr = addr[11:0];
+    pwdata = wr ? data : $urandom;
+    pstrb = wr ? strb : 4'h0;
+    pprot = $urandom;
+    step();
+    penable = 1;
+    step();
+    psel = 0;
+    penable = 0;
+    paddr = $urandom;
+    pwdata = $urandom;
+    pwrite = $urandom;
+    if (coin(500)) step();
+  endtask
+
+  task automatic read_all_mapped();
+    foreach (SCALARS[k]) apb(0, SCALARS[k]);
+    for (int w = 0; w < 64; w++) apb(0, STREAM_MAP + 4 * w);
+    for (int s = 0; s < NUM_STREAMS; s++) apb(0, RING_CTX + 4 * s);
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n = 0;
+    repeat (cycles) step();
+    rst_n = 1;
+  endtask
+
+  // Words with a write effect: read-write, write-1-to-clear and pushes
+  function automatic bit writable(int a);
+    if (a >= STREAM_MAP && a < STREAM_MAP + 'h100) return 1;
+    if (a >= RING_CTX && a < RING_CTX + 4 * NUM_STREAMS) return 1;
+    case (a)
+      CTRL, WINDOW, TIMEOUT, BACKOFF, LOSS_THRESHOLD, CREDIT_RESERVE, RESV_WR, RESV_RD,
+      SLOT_TABLE_LO, SLOT_TABLE_HI, STREAM_ERR_LO, STREAM_ERR_HI, ERR_TYPE:
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int random_address();
+    int pick;
+    pick = $urandom_range(9, 0);
+    if (pick < 5) return SCALARS[$urandom_range(28, 0)];
+    if (pick < 7) return STREAM_MAP + 4 * $urandom_range(63, 0);
+    if (pick < 9) return RING_CTX + 4 * $urandom_range(NUM_STREAMS - 1, 0);
+    return 4 * $urandom_range(1023, 0);
+  endfunction
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    reads = 0;
+    writes = 0;
+    errors_logged = 0;
+    ev_on = 0;
+    err_on = 0;
+    engine_busy = 0;
+    bridge_idle = 1;
+    ordered_mode = 0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    quiet_inputs();
+    model_reset();
+
+    // Access in the first cycle after reset
+    $display("csr: reset and first access");
+    do_reset(3);
+    apb(0, WINDOW);
+    do_reset(2);
+    apb(1, TIMEOUT, 32'h0000_1234);
+    apb(0, TIMEOUT);
+
+    // Reset values of every register, and unmapped words
+    $display("csr: reset values");
+    do_reset(1);
+    read_all_mapped();
+    for (int w = 0; w < 1024; w++) apb(0, 4 * w);
+
+    // Writes to read-only and unmapped words change nothing
+    $display("csr: read-only and unmapped writes");
+    for (int w = 0; w < 1024; w++) if (!writable(4 * w)) apb(1, 4 * w, $urandom, $urandom);
+    read_all_mapped();
+
+    // Read, write and byte strobes
+    $display("csr: read and write with strobes");
+    foreach (SCALARS[k]) begin
+      apb(1, SCALARS[k], $urandom, $urandom);
+      apb(0, SCALARS[k]);
+    end
+    for (int w = 0; w < 64; w++) begin
+      apb(1, STREAM_MAP + 4 * w, $urandom, $urandom);
+      apb(0, STREAM_MAP + 4 * w);
+    end
+
+    // Stream error bits: set, write 1 to clear, set wins over clear
+    $display("csr: stream error bits");
+    for (int s = 0; s < NUM_STREAMS; s += 3) begin
+      s_err_set_valid  = 1;
+      s_err_set_stream = s;
+      step();
+    end
+    s_err_set_valid = 0;
+    apb(0, STREAM_ERR_LO);
+    apb(0, STREAM_ERR_HI);
+    apb(1, STREAM_ERR_LO, 32'h0000_FFFF, 4'b0011);
+    apb(1, STREAM_ERR_HI, 32'hFFFF_FFFF, 4'b1000);
+    apb(0, STREAM_ERR_LO);
+    apb(0, STREAM_ERR_HI);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = STREAM_ERR_LO;
+    pwdata = 32'hFFFF_FFFF;
+    pstrb = 4'hF;
+    step();
+    penable = 1;
+    s_err_set_valid = 1;
+    s_err_set_stream = 5;
+    step();
+    psel = 0;
+    penable = 0;
+    s_err_set_valid = 0;
+    apb(0, STREAM_ERR_LO);
+    check(m_stream_err[5] == 1, "stream error set lost to a same-cycle clear");
+
+    // Error log: first wins, priority, clear, irq
+    $display("csr: error log and irq");
+    apb(1, CTRL, 32'h0, 4'hF);
+    s_trk_err_valid = 1;
+    s_trk_err_type = 2;
+    s_trk_err_stream = 7;
+    s_trk_err_id = 8'hA5;
+    s_trk_err_addr = 48'h1234_5678_9AC0;
+    step();
+    s_trk_err_valid = 0;
+    s_ing_err_valid = 1;
+    s_ing_err_stream = 9;
+    s_ing_err_id = 8'h11;
+    s_ing_err_addr = 48'hFFFF_0000_0040;
+    step();
+    s_ing_err_valid = 0;
+    for (int a = ERR_TYPE; a <= ERR_ADDR_HI; a += 4) apb(0, a);
+    check(m_err_type == 2 && m_err_stream == 7, "first error was not kept");
+    check(irq == 0, "irq without IRQ_EN");
+    apb(1, CTRL, 32'h2, 4'h1);
+    check(irq == 1, "irq missing with IRQ_EN");
+    apb(1, ERR_TYPE, 32'h8000_0000, 4'h7);
+    check(m_err_valid == 1, "log cleared without the byte-3 strobe");
+    apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+    check(irq == 0 && m_err_valid == 0, "log not cleared");
+    for (int a = ERR_TYPE; a <= ERR_ADDR_HI; a += 4) apb(0, a);
+
+    // Same-cycle reports: tracker, then ingress, then context
+    engine_busy = 1;
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = RING_CTX + 4 * 3;
+    pwdata = 32'h0001_0010;
+    pstrb = 4'hF;
+    step();
+    penable = 1;
+    step();
+    psel = 0;
+    penable = 0;
+    s_trk_err_valid = 1;
+    s_ing_err_valid = 1;
+    step();
+    check(m_count[7] == 5, $sformatf("three reports in one cycle, error count %0d", m_count[7]));
+    engine_busy = 0;
+    quiet_inputs();
+    apb(0, ERR_TYPE);
+    apb(0, ERR_STREAM);
+    apb(0, CNT_BASE + 'h1C);
+    apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+
+    // A report in the clearing cycle opens a new log
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = ERR_TYPE;
+    pwdata = 32'h8000_0000;
+    pstrb = 4'hF;
+    step();
+    penable = 1;
+    s_ing_err_valid = 1;
+    s_ing_err_stream = 33;
+    step();
+    psel = 0;
+    penable = 0;
+    quiet_inputs();
+    apb(0, ERR_TYPE);
+    apb(0, ERR_STREAM);
+    check(m_err_valid && m_err_type == 4 && m_err_stream == 33,
+          "report in the clearing cycle lost");
+    apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+
+    // Ring contexts: push, read-back, strobes, ignored while busy
+    $display("csr: ring contexts");
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      apb(1, RING_CTX + 4 * s, ($urandom_range(15, 0) << 16) | $urandom_range(511, 0), 4'hF);
+      apb(0, RING_CTX + 4 * s);
+    end
+    apb(1, RING_CTX + 4 * 10, 32'h0005_0000, 4'b0100);
+    apb(0, RING_CTX + 4 * 10);
+    apb(1, RING_CTX + 4 * 11, 32'h000F_01FF, 4'b0011);
+    apb(0, RING_CTX + 4 * 11);
+    apb(1, RING_CTX + 4 * 12, 32'h000F_01FF, 4'b0000);
+    engine_busy = 1;
+    apb(1, RING_CTX + 4 * 20, 32'h0002_0100, 4'hF);
+    step();
+    engine_busy = 0;
+    apb(0, RING_CTX + 4 * 20);
+    for (int a = ERR_TYPE; a <= ERR_ADDR_HI; a += 4) apb(0, a);
+    check(m_err_valid && m_err_type == 5 && m_err_stream == 20, "ignored context write not logged");
+    apb(0, CNT_BASE + 'h1C);
+
+    // Counters
+    $display("csr: counters");
+    ev_on = 1;
+    repeat (500) step();
+    ev_on = 0;
+    for (int c = 0; c < NUM_COUNTERS; c++) apb(0, CNT_BASE + 4 * c);
+    check(m_count[0] > 100 && m_count[5] > 100, "counters barely moved");
+
+    // Counters wrap: preset near the top through the hierarchy
+    dut.commits_reg = 32'hFFFF_FFFE;
+    dut.retries_reg = 32'hFFFF_FFFF;
+    dut.errors_reg = 32'hFFFF_FFFD;
+    m_count[0] = 32'hFFFF_FFFE;
+    m_count[5] = 32'hFFFF_FFFF;
+    m_count[7] = 32'hFFFF_FFFD;
+    ev_on = 1;
+    err_on = 1;
+    repeat (20) step();
+    ev_on  = 0;
+    err_on = 0;
+    quiet_inputs();
+    apb(0, CNT_BASE + 'h00);
+    apb(0, CNT_BASE + 'h14);
+    apb(0, CNT_BASE + 'h1C);
+    check(m_count[0] < 32'h100 && m_count[5] < 32'h100, "counters did not wrap");
+
+    // Random accesses with background events, errors and busy contexts
+    $display("csr: random accesses");
+    ev_on  = 1;
+    err_on = 1;
+    for (int n = 0; n < 6000; n++) begin
+      int a;
+      engine_busy = coin(300);
+      a = random_address();
+      if (coin(500)) apb(1, a, (coin(100) && a == ERR_TYPE) ? 32'h8000_0000 : $urandom, $urandom);
+      else apb(0, a);
+
+      // Reset in mid-transfer, then an access in the first cycle after it
+      if (n % 1500 == 1499) begin
+        psel = 1;
+        penable = 0;
+        pwrite = 1;
+        paddr = WINDOW;
+        pwdata = $urandom;
+        pstrb = 4'hF;
+        step();
+        penable = 1;
+        do_reset($urandom_range(3, 1));
+        psel = 0;
+        penable = 0;
+        apb(0, WINDOW);
+        $display("csr: %0d random accesses, %0d failed", n + 1, failed);
+      end
+    end
+    ev_on  = 0;
+    err_on = 0;
+    quiet_inputs();
+    read_all_mapped();
+
+    // Reset values again after traffic
+    do_reset(2);
+    read_all_mapped();
+
+    $display("csr: %0d cycles, %0d reads, %0d writes, %0d errors logged", cycle, reads, writes,
+             errors_logged);
+    $display("csr: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (200000) @(posedge clk);
+    $display("csr: watchdog expired");
+    $display("csr: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1);
+  end
+
+endmodule

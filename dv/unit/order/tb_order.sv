@@ -1,0 +1,833 @@
+// Ordering engine testbench
+
+`include "tcb_defines.vh"
+
+module tb_order_env #(
+    parameter NUM_WT = 128,
+    parameter NUM_STREAMS = 64,
+    parameter RING_ENTRIES = 512,
+    parameter CYCLES = 60000,
+    parameter string NAME = "full"
+) (
+    input  logic clk,
+    output int   passed,
+    output int   failed,
+    output logic done
+);
+
+  localparam IDX_W = $clog2(NUM_WT);
+  localparam POOL_W = $clog2(RING_ENTRIES);
+  localparam SIZE_W = `TCB_RING_SIZE_LOG2_W;
+  localparam MAXQ = 256;
+  localparam MAX_LOG2 = (POOL_W < 8) ? POOL_W : 8;
+
+  // A head waits at most one round of the refill arbiter
+  localparam HEAD_BOUND = NUM_STREAMS + 4;
+  localparam DRAIN_BOUND = 4000;
+
+  // Phases
+  typedef enum int {
+    TRAFFIC,
+    RESET,
+    RECONFIG,
+    TP_FILL,
+    TP_ISSUE,
+    TP_DRAIN,
+    TP_STREAM
+  } phase_t;
+
+  // DUT ports
+  logic rst_n;
+  logic s_app_valid;
+  logic [`TCB_STREAM_W-1:0] s_app_stream;
+  logic [IDX_W-1:0] s_app_idx;
+  logic [NUM_STREAMS-1:0] ring_space;
+  logic [NUM_WT-1:0] oldest_vec;
+  logic [NUM_WT-1:0] pass_vec;
+  logic [NUM_WT-1:0] fence_vec;
+  logic [NUM_WT-1:0] issue_vec;
+  logic [NUM_WT-1:0] issue_adv_vec;
+  logic [NUM_STREAMS-1:0] ordered_mode;
+  logic s_ctx_wr_valid;
+  logic [`TCB_STREAM_W-1:0] s_ctx_wr_stream;
+  logic [POOL_W-1:0] s_ctx_wr_base;
+  logic [SIZE_W-1:0] s_ctx_wr_size_log2;
+  logic s_ctx_wr_ignored;
+  logic [`TCB_STREAM_W-1:0] ctx_rd_stream;
+  logic [POOL_W-1:0] ctx_rd_base;
+  logic [SIZE_W-1:0] ctx_rd_size_log2;
+  logic [NUM_STREAMS-1:0] stream_busy;
+
+  tcb_order #(
+      .NUM_WT(NUM_WT),
+      .NUM_STREAMS(NUM_STREAMS),
+      .RING_ENTRIES(RING_ENTRIES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_app_valid(s_app_valid),
+      .s_app_stream(s_app_stream),
+      .s_app_idx(s_app_idx),
+      .ring_space(ring_space),
+      .oldest_vec(oldest_vec),
+      .pass_vec(pass_vec),
+      .fence_vec(fence_vec),
+      .issue_vec(issue_vec),
+      .issue_adv_vec(issue_adv_vec),
+      .ordered_mode(ordered_mode),
+      .s_ctx_wr_valid(s_ctx_wr_valid),
+      .s_ctx_wr_stream(s_ctx_wr_stream),
+      .s_ctx_wr_base(s_ctx_wr_base),
+      .s_ctx_wr_size_log2(s_ctx_wr_size_log2),
+      .s_ctx_wr_ignored(s_ctx_wr_ignored),
+      .ctx_rd_stream(ctx_rd_stream),
+      .ctx_rd_base(ctx_rd_base),
+      .ctx_rd_size_log2(ctx_rd_size_log2),
+      .stream_busy(stream_busy)
+  );
+
+  // Model: one queue of unpassed entries per stream
+  int q[NUM_STREAMS][MAXQ];
+  int q_head[NUM_STREAMS];
+  int q_count[NUM_STREAMS];
+  int issued[NUM_STREAMS];
+  int ctx_base[NUM_STREAMS];
+  int ctx_log2[NUM_STREAMS];
+  int cmt_wait[NUM_STREAMS];
+  int iss_wait[NUM_STREAMS];
+
+  // Tracker stand-in
+  bit live[NUM_WT];
+  int t_stream[NUM_WT];
+  bit passable[NUM_WT];
+  bit in_order[NUM_WT];
+  bit fenced[NUM_WT];
+  int free_delay[NUM_WT];
+
+  // Knobs
+  int p_app;
+  int p_early;
+  int p_in_order;
+  int p_adv;
+  int p_noise;
+  int p_ordered;
+  int p_ctx;
+  int hot_count;
+  int hot[8];
+  bit draining;
+  bit zero_delay;
+
+  // Pending context writes of a new layout
+  int pend_stream[NUM_STREAMS];
+  int pend_base[NUM_STREAMS];
+  int pend_log2[NUM_STREAMS];
+  int pend_count;
+  bit inject_done;
+
+  // Cycle inputs kept for the model update
+  bit app_fire;
+  int app_s;
+  int app_i;
+  bit ctx_fire;
+  bit ctx_expect_ignored;
+
+  // Statistics
+  int cycle;
+  int phase_cycles;
+  int fences;
+  int resets;
+  int layouts;
+  int ignored_writes;
+  int applied_writes;
+  int max_cmt_wait;
+  int max_iss_wait;
+  int since_reset;
+  phase_t phase;
+  phase_t after_reconfig;
+  int reset_len;
+  int reset_at;
+  int traffic_runs;
+  int tp_first;
+  int tp_last;
+  int tp_count;
+  int tp_entries;
+  int tp_window_fences;
+
+  function automatic bit coin(int permille);
+    return $urandom_range(999, 0) < permille;
+  endfunction
+
+  function automatic int floor_log2(int value);
+    int r = 0;
+    while ((2 << r) <= value) r++;
+    return r;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("order[%s]: FAIL cycle %0d: %s", NAME, cycle, what);
+    end
+  endfunction
+
+  function automatic int q_at(int s, int k);
+    return q[s][(q_head[s]+k)%MAXQ];
+  endfunction
+
+  function automatic bit model_idle();
+    for (int s = 0; s < NUM_STREAMS; s++) if (q_count[s] != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic int free_trackers();
+    int n = 0;
+    for (int i = 0; i < NUM_WT; i++) if (!live[i]) n++;
+    return n;
+  endfunction
+
+  // Reset values from the layout rule: equal shares, at most 8 entries
+  function automatic void model_reset();
+    int share;
+    share = (RING_ENTRIES >= NUM_STREAMS) ? RING_ENTRIES / NUM_STREAMS : 1;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      q_head[s]   = 0;
+      q_count[s]  = 0;
+      issued[s]   = 0;
+      ctx_base[s] = (s * share) % RING_ENTRIES;
+      ctx_log2[s] = (floor_log2(share) < 3) ? floor_log2(share) : 3;
+      cmt_wait[s] = 0;
+      iss_wait[s] = 0;
+    end
+    for (int i = 0; i < NUM_WT; i++) begin
+      live[i] = 0;
+      passable[i] = 0;
+      fenced[i] = 0;
+    end
+    since_reset = 0;
+  endfunction
+
+  // Pick new traffic knobs
+  function automatic void new_knobs();
+    int choice;
+    choice = $urandom_range(3, 0);
+    p_app = (choice == 0) ? 300 : (choice == 1) ? 600 : (choice == 2) ? 900 : 1000;
+    choice = $urandom_range(3, 0);
+    p_early = (choice == 0) ? 0 : (choice == 1) ? 20 : (choice == 2) ? 100 : 500;
+    choice = $urandom_range(2, 0);
+    p_in_order = (choice == 0) ? 100 : (choice == 1) ? 500 : 1000;
+    choice = $urandom_range(2, 0);
+    p_adv = (choice == 0) ? 100 : (choice == 1) ? 500 : 1000;
+    p_noise = coin(500) ? 300 : 0;
+    p_ordered = coin(500) ? 5 : 0;
+    p_ctx = 10;
+    hot_count = $urandom_range(8, 1);
+    for (int h = 0; h < 8; h++) hot[h] = $urandom_range(NUM_STREAMS - 1, 0);
+    draining   = 0;
+    zero_delay = coin(300);
+    reset_at   = coin(400) ? $urandom_range(1900, 50) : -1;
+  endfunction
+
+  // Lay out every stream without overlap; one stream may be large
+  function automatic void new_layout(int big, int big_log2);
+    int max_big;
+    int rest;
+    int per_log2;
+    int pos;
+    int order[NUM_STREAMS];
+    max_big = floor_log2(RING_ENTRIES - (NUM_STREAMS - 1));
+    if (max_big > MAX_LOG2) max_big = MAX_LOG2;
+    if (big_log2 > max_big) big_log2 = max_big;
+    if (big_log2 < 0) big_log2 = $urandom_range(max_big, 0);
+    rest = RING_ENTRIES - (1 << big_log2);
+    per_log2 = (NUM_STREAMS > 1) ? floor_log2(rest / (NUM_STREAMS - 1)) : 0;
+    if (per_log2 > MAX_LOG2) per_log2 = MAX_LOG2;
+    pos = $urandom_range(RING_ENTRIES - 1, 0);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      int lg;
+      lg = (s == big) ? big_log2 : $urandom_range(per_log2, 0);
+      pend_stream[s] = s;
+      pend_base[s] = pos % RING_ENTRIES;
+      pend_log2[s] = lg;
+      pos += 1 << lg;
+    end
+
+    // Shuffle the write order
+    for (int s = NUM_STREAMS - 1; s > 0; s--) begin
+      int j;
+      int tmp;
+      j = $urandom_range(s, 0);
+      tmp = pend_stream[s];
+      pend_stream[s] = pend_stream[j];
+      pend_stream[j] = tmp;
+      tmp = pend_base[s];
+      pend_base[s] = pend_base[j];
+      pend_base[j] = tmp;
+      tmp = pend_log2[s];
+      pend_log2[s] = pend_log2[j];
+      pend_log2[j] = tmp;
+    end
+    pend_count  = NUM_STREAMS;
+    inject_done = 0;
+    layouts++;
+  endfunction
+
+  function automatic int pick_stream();
+    for (int tries = 0; tries < 8; tries++) begin
+      int s;
+      s = coin(700) ? hot[$urandom_range(hot_count-1, 0)] : $urandom_range(NUM_STREAMS - 1, 0);
+      if (q_count[s] < (1 << ctx_log2[s])) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_tracker();
+    int start;
+    start = $urandom_range(NUM_WT - 1, 0);
+    for (int k = 0; k < NUM_WT; k++) begin
+      int i;
+      i = (start + k) % NUM_WT;
+      if (!live[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void drive_append(int s, int i);
+    s_app_valid = 1;
+    s_app_stream = s[`TCB_STREAM_W-1:0];
+    s_app_idx = i[IDX_W-1:0];
+    app_fire = 1;
+    app_s = s;
+    app_i = i;
+  endfunction
+
+  function automatic void drive_ctx(int s, int base, int lg);
+    s_ctx_wr_valid = 1;
+    s_ctx_wr_stream = s[`TCB_STREAM_W-1:0];
+    s_ctx_wr_base = base[POOL_W-1:0];
+    s_ctx_wr_size_log2 = lg[SIZE_W-1:0];
+    ctx_fire = 1;
+  endfunction
+
+  // Registered outputs against the model
+  function automatic void check_state();
+    bit shown_c[NUM_STREAMS];
+    bit shown_i[NUM_STREAMS];
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      shown_c[s] = 0;
+      shown_i[s] = 0;
+      check(
+          ring_space[s] == (q_count[s] < (1 << ctx_log2[s])), $sformatf(
+          "ring_space[%0d]=%0d, %0d of %0d entries", s, ring_space[s], q_count[s], 1 << ctx_log2[s]
+          ));
+      check(stream_busy[s] == (q_count[s] != 0), $sformatf("stream_busy[%0d]=%0d", s, stream_busy[s]
+            ));
+    end
+
+    for (int i = 0; i < NUM_WT; i++) begin
+      if (oldest_vec[i]) begin
+        int s;
+        s = t_stream[i];
+        check(live[i] && !fenced[i] && q_count[s] > 0 && q_at(s, 0) == i && !shown_c[s], $sformatf(
+              "oldest_vec[%0d] but stream %0d head is %0d", i, s, q_count[s] ? q_at(s, 0) : -1));
+        shown_c[s] = 1;
+      end
+      if (issue_vec[i]) begin
+        int s;
+        s = t_stream[i];
+        check(live[i] && !fenced[i] && issued[s] < q_count[s] && q_at(s, issued[s]
+              ) == i && !shown_i[s] && (!ordered_mode[s] || issued[s] == 0), $sformatf(
+              "issue_vec[%0d] but stream %0d issue entry is %0d",
+              i,
+              s,
+              issued[s] < q_count[s] ? q_at(
+                  s, issued[s]
+              ) : -1
+              ));
+        shown_i[s] = 1;
+      end
+    end
+
+    // Heads must show within one arbiter round
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (q_count[s] > 0 && !shown_c[s]) cmt_wait[s]++;
+      else cmt_wait[s] = 0;
+      if (issued[s] < q_count[s] && (!ordered_mode[s] || issued[s] == 0) && !shown_i[s])
+        iss_wait[s]++;
+      else iss_wait[s] = 0;
+      if (cmt_wait[s] > max_cmt_wait) max_cmt_wait = cmt_wait[s];
+      if (iss_wait[s] > max_iss_wait) max_iss_wait = iss_wait[s];
+      if (cmt_wait[s] == HEAD_BOUND) check(0, $sformatf("stream %0d commit head missing", s));
+      if (iss_wait[s] == HEAD_BOUND) check(0, $sformatf("stream %0d issue head missing", s));
+    end
+  endfunction
+
+  // Tracker stand-in: pass and issue advance
+  function automatic void drive_trackers();
+    for (int i = 0; i < NUM_WT; i++) begin
+      pass_vec[i] = 0;
+      issue_adv_vec[i] = 0;
+      if (live[i] && !fenced[i]) begin
+        if (!passable[i]) begin
+          if (draining) passable[i] = 1;
+          else if (in_order[i]) passable[i] = oldest_vec[i] && coin(p_in_order);
+          else passable[i] = coin(p_early);
+        end
+        pass_vec[i] = passable[i];
+        if (issue_vec[i]) issue_adv_vec[i] = draining || coin(p_adv);
+      end else if (live[i]) begin
+        pass_vec[i] = 1;
+      end else begin
+        pass_vec[i] = coin(p_noise);
+      end
+
+      // Advances for trackers not at an offered issue head are ignored
+      if (!issue_vec[i] && coin(p_noise / 4)) issue_adv_vec[i] = 1;
+    end
+  endfunction
+
+  function automatic void clear_inputs();
+    s_app_valid = 0;
+    s_app_stream = 0;
+    s_app_idx = 0;
+    s_ctx_wr_valid = 0;
+    s_ctx_wr_stream = 0;
+    s_ctx_wr_base = 0;
+    s_ctx_wr_size_log2 = 0;
+    pass_vec = 0;
+    issue_adv_vec = 0;
+    app_fire = 0;
+    ctx_fire = 0;
+  endfunction
+
+  // Model update at the clock edge
+  function automatic void update_model();
+    int pops[NUM_STREAMS];
+    int advs[NUM_STREAMS];
+    if (!rst_n) begin
+      model_reset();
+      return;
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      pops[s] = 0;
+      advs[s] = 0;
+    end
+
+    // Free trackers whose fence was seen
+    for (int i = 0; i < NUM_WT; i++) begin
+      if (live[i] && fenced[i]) begin
+        if (free_delay[i] == 0) live[i] = 0;
+        else free_delay[i]--;
+      end
+    end
+
+    for (int i = 0; i < NUM_WT; i++) begin
+      if (fence_vec[i]) begin
+        int s;
+        s = t_stream[i];
+        check(live[i] && !fenced[i] && q_count[s] > 0 && q_at(s, 0) == i, $sformatf(
+              "fence for tracker %0d out of order", i));
+        fenced[i] = 1;
+        free_delay[i] = zero_delay ? 0 : $urandom_range(3, 0);
+        pops[s]++;
+        fences++;
+        if (phase == TP_DRAIN || phase == TP_STREAM) begin
+          if (tp_first < 0) tp_first = cycle;
+          tp_last = cycle;
+          tp_count++;
+          if (phase == TP_STREAM && phase_cycles >= 1000) tp_window_fences++;
+        end
+      end
+      if (issue_vec[i] && issue_adv_vec[i]) begin
+        advs[t_stream[i]]++;
+        if (phase == TP_ISSUE) begin
+          if (tp_first < 0) tp_first = cycle;
+          tp_last = cycle;
+          tp_count++;
+        end
+      end
+    end
+
+    // Pop passed heads; the issue position follows the commit pointer
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      check(pops[s] <= 1 && advs[s] <= 1, $sformatf("stream %0d moved twice", s));
+      q_head[s] = (q_head[s] + pops[s]) % MAXQ;
+      q_count[s] -= pops[s];
+      issued[s] = issued[s] + advs[s] - pops[s];
+      if (issued[s] < 0) issued[s] = 0;
+    end
+
+    if (app_fire) begin
+      q[app_s][(q_head[app_s]+q_count[app_s])%MAXQ] = app_i;
+      q_count[app_s]++;
+      live[app_i] = 1;
+      t_stream[app_i] = app_s;
+      passable[app_i] = 0;
+      fenced[app_i] = 0;
+      in_order[app_i] = coin(500);
+    end
+
+    if (ctx_fire) begin
+      if (ctx_expect_ignored) begin
+        ignored_writes++;
+      end else begin
+        int s;
+        int lg;
+        s = s_ctx_wr_stream;
+        lg = s_ctx_wr_size_log2;
+        ctx_base[s] = s_ctx_wr_base;
+        ctx_log2[s] = (lg > MAX_LOG2) ? MAX_LOG2 : lg;
+        applied_writes++;
+        if (pend_count > 0 && pend_stream[0] == s && phase == RECONFIG) begin
+          for (int k = 1; k < pend_count; k++) begin
+            pend_stream[k-1] = pend_stream[k];
+            pend_base[k-1]   = pend_base[k];
+            pend_log2[k-1]   = pend_log2[k];
+          end
+          pend_count--;
+        end
+      end
+    end
+    since_reset++;
+  endfunction
+
+  // Choose the inputs of one cycle
+  function automatic void choose_inputs();
+    clear_inputs();
+    case (phase)
+      TRAFFIC: begin
+        drive_trackers();
+
+        // Traffic in the first cycle after reset
+        if (coin(p_app) || since_reset == 0) begin
+          int s;
+          int i;
+          s = pick_stream();
+          i = pick_tracker();
+          if (s >= 0 && i >= 0) drive_append(s, i);
+        end
+
+        // Context writes during traffic; one that would apply rewrites
+        // the same context so the layout stays whole
+        if (coin(p_ctx)) begin
+          int s;
+          s = $urandom_range(NUM_STREAMS - 1, 0);
+          if (!model_idle() || app_fire) drive_ctx(s, $urandom, $urandom_range(15, 0));
+          else drive_ctx(s, ctx_base[s], ctx_log2[s]);
+        end
+      end
+
+      RESET: begin
+        // Inputs are noise while in reset
+        s_app_valid = coin(500);
+        s_app_stream = $urandom;
+        s_app_idx = $urandom;
+        pass_vec = {NUM_WT{1'b1}};
+        s_ctx_wr_valid = coin(200);
+        s_ctx_wr_stream = $urandom;
+        s_ctx_wr_base = $urandom;
+        s_ctx_wr_size_log2 = $urandom;
+      end
+
+      RECONFIG: begin
+        draining = 1;
+        drive_trackers();
+        if (pend_count > 0 && model_idle()) begin
+          int s;
+          int lg;
+          s  = pend_stream[0];
+          lg = pend_log2[0];
+
+          // Exercise the size clamp on a ring of the largest size
+          if (lg == MAX_LOG2 && coin(500)) lg = $urandom_range(15, MAX_LOG2);
+          drive_ctx(s, pend_base[0], lg);
+
+          // One write per layout meets an append in the same cycle
+          if (!inject_done && coin(50)) begin
+            int a;
+            int i;
+            a = $urandom_range(NUM_STREAMS - 1, 0);
+            i = pick_tracker();
+            if (i >= 0) drive_append(a, i);
+            inject_done = 1;
+          end
+        end
+      end
+
+      TP_FILL: begin
+        zero_delay = 1;
+        for (int i = 0; i < NUM_WT; i++) if (!live[i]) pass_vec[i] = coin(300);
+        if (q_count[0] < (1 << ctx_log2[0])) begin
+          int i;
+          i = pick_tracker();
+          if (i >= 0) drive_append(0, i);
+        end
+      end
+
+      TP_ISSUE: begin
+        issue_adv_vec = issue_vec;
+      end
+
+      TP_DRAIN: begin
+        draining = 1;
+        drive_trackers();
+      end
+
+      TP_STREAM: begin
+        draining = 1;
+        drive_trackers();
+        if (q_count[0] < (1 << ctx_log2[0])) begin
+          int i;
+          i = pick_tracker();
+          if (i >= 0) drive_append(0, i);
+        end
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  // Phase sequencing at the end of a cycle
+  function automatic void next_phase();
+    phase_cycles++;
+    case (phase)
+      TRAFFIC: begin
+        if (phase_cycles == reset_at) begin
+          phase = RESET;
+          reset_len = $urandom_range(3, 1);
+          phase_cycles = 0;
+        end else if (phase_cycles >= 2000) begin
+          phase_cycles = 0;
+          traffic_runs++;
+          if (traffic_runs % 3 == 0 || coin(200)) begin
+            new_layout(-1, -1);
+            phase = RECONFIG;
+            after_reconfig = TRAFFIC;
+          end else begin
+            new_knobs();
+          end
+        end
+      end
+      RESET: begin
+        if (phase_cycles >= reset_len) begin
+          phase = TRAFFIC;
+          phase_cycles = 0;
+          resets++;
+          new_knobs();
+        end
+      end
+      RECONFIG: begin
+        if (pend_count == 0 && model_idle()) begin
+          phase = after_reconfig;
+          phase_cycles = 0;
+          tp_first = -1;
+          tp_count = 0;
+          new_knobs();
+          if (phase == TP_FILL) begin
+            p_noise = 300;
+            for (int s = 0; s < NUM_STREAMS; s++) ordered_mode[s] = 0;
+          end
+        end else if (phase_cycles == DRAIN_BOUND) begin
+          check(0, "rings did not drain for a new layout");
+        end
+      end
+      TP_FILL: begin
+        if (q_count[0] == (1 << ctx_log2[0]) || free_trackers() == 0) begin
+          tp_entries = q_count[0];
+          phase = TP_ISSUE;
+          phase_cycles = 0;
+        end
+      end
+      TP_ISSUE: begin
+        if (issued[0] == q_count[0] && phase_cycles > 2) begin
+          $display("measure: order[%s] issue pointer, %0d entries advanced in %0d cycles", NAME,
+                   tp_count, tp_last - tp_first + 1);
+          check(
+              tp_count == tp_entries && tp_last - tp_first + 1 == tp_entries, $sformatf(
+              "issue advance not one per cycle: %0d in %0d cycles", tp_count, tp_last - tp_first + 1
+              ));
+          phase = TP_DRAIN;
+          phase_cycles = 0;
+          tp_first = -1;
+          tp_count = 0;
+        end
+      end
+      TP_DRAIN: begin
+        if (q_count[0] == 0 && phase_cycles > 2) begin
+          $display("measure: order[%s] commit pointer, %0d queued entries passed in %0d cycles",
+                   NAME, tp_count, tp_last - tp_first + 1);
+          check(tp_count == tp_entries && tp_last - tp_first + 1 == tp_entries, $sformatf(
+                "pass not one per cycle: %0d in %0d cycles", tp_count, tp_last - tp_first + 1));
+          phase = TP_STREAM;
+          phase_cycles = 0;
+          tp_window_fences = 0;
+        end
+      end
+      TP_STREAM: begin
+        if (phase_cycles == 2000) begin
+          $display("measure: order[%s] streaming, %0d entries passed in 1000 cycles", NAME,
+                   tp_window_fences);
+          check(tp_window_fences == 1000, $sformatf(
+                "streaming rate %0d per 1000 cycles", tp_window_fences));
+          phase = TRAFFIC;
+          phase_cycles = 0;
+          new_knobs();
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    done = 0;
+    cycle = 0;
+    fences = 0;
+    resets = 0;
+    layouts = 0;
+    traffic_runs = 0;
+    ignored_writes = 0;
+    applied_writes = 0;
+    max_cmt_wait = 0;
+    max_iss_wait = 0;
+    ordered_mode = 0;
+    ctx_rd_stream = 0;
+    clear_inputs();
+    new_knobs();
+    rst_n = 0;
+    repeat (3) @(posedge clk);
+    model_reset();
+
+    // Start with the throughput runs on a large ring for stream 0
+    new_layout(0, MAX_LOG2);
+    phase = RECONFIG;
+    after_reconfig = TP_FILL;
+    phase_cycles = 0;
+
+    while (cycle < CYCLES) begin
+      @(negedge clk);
+      rst_n = (phase != RESET);
+      if (phase == TRAFFIC) begin
+        for (int s = 0; s < NUM_STREAMS; s++)
+        if (coin(p_ordered)) ordered_mode[s] = !ordered_mode[s];
+      end
+      #1;
+
+      if (rst_n) check_state();
+      else check(ring_space == 0, "ring_space raised in reset");
+
+      choose_inputs();
+
+      // Sweep the context read-back after a reset
+      if (since_reset < NUM_STREAMS) ctx_rd_stream = since_reset[`TCB_STREAM_W-1:0];
+      else ctx_rd_stream = $urandom_range(NUM_STREAMS - 1, 0);
+      ctx_expect_ignored = !model_idle() || app_fire;
+      #1;
+
+      if (rst_n) begin
+        check(fence_vec == (oldest_vec & pass_vec), "fence_vec differs from oldest and pass");
+        check(s_ctx_wr_ignored == (ctx_fire && ctx_expect_ignored), $sformatf(
+              "s_ctx_wr_ignored=%0d, expected %0d", s_ctx_wr_ignored, ctx_fire && ctx_expect_ignored
+              ));
+        check(ctx_rd_base == ctx_base[ctx_rd_stream] && ctx_rd_size_log2 == ctx_log2[ctx_rd_stream],
+              $sformatf(
+              "context %0d reads %0d/%0d, expected %0d/%0d",
+              ctx_rd_stream,
+              ctx_rd_base,
+              ctx_rd_size_log2,
+              ctx_base[ctx_rd_stream],
+              ctx_log2[ctx_rd_stream]
+              ));
+      end
+
+      @(posedge clk);
+      update_model();
+      next_phase();
+      cycle++;
+      if (cycle % 10000 == 0)
+        $display(
+            "order[%s]: cycle %0d, %0d fences, %0d resets, %0d layouts, %0d/%0d contexts ignored/applied, %0d failed",
+            NAME,
+            cycle,
+            fences,
+            resets,
+            layouts,
+            ignored_writes,
+            applied_writes,
+            failed
+        );
+    end
+
+    $display("measure: order[%s] longest head wait %0d (commit), %0d (issue) cycles", NAME,
+             max_cmt_wait, max_iss_wait);
+    check(resets > 0 && layouts > 1 && ignored_writes > 0, "stimulus missed resets or layouts");
+
+    // Idle inputs while the other build finishes
+    @(negedge clk);
+    clear_inputs();
+    done = 1;
+  end
+
+endmodule
+
+module tb_order;
+
+  logic clk = 0;
+  int   full_passed;
+  int   full_failed;
+  logic full_done;
+  int   small_passed;
+  int   small_failed;
+  logic small_done;
+  int   cycles;
+
+  always #5 clk = ~clk;
+
+  tb_order_env #(
+      .NUM_WT(128),
+      .NUM_STREAMS(64),
+      .RING_ENTRIES(512),
+      .CYCLES(60000),
+      .NAME("128x64")
+  ) u_full (
+      .clk(clk),
+      .passed(full_passed),
+      .failed(full_failed),
+      .done(full_done)
+  );
+
+  // Formal-sized build: the reset layout shares a small pool
+  tb_order_env #(
+      .NUM_WT(4),
+      .NUM_STREAMS(2),
+      .RING_ENTRIES(8),
+      .CYCLES(20000),
+      .NAME("4x2")
+  ) u_small (
+      .clk(clk),
+      .passed(small_passed),
+      .failed(small_failed),
+      .done(small_done)
+  );
+
+  initial begin
+    cycles = 0;
+    while (!(full_done && small_done)) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 200000) begin
+        $display("order: watchdog expired at cycle %0d", cycles);
+        $display("order: %0d passed, %0d failed", full_passed + small_passed,
+                 full_failed + small_failed + 1);
+        $fatal(1);
+      end
+    end
+    $display("order: %0d passed, %0d failed", full_passed + small_passed,
+             full_failed + small_failed);
+    if (full_failed + small_failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,96 @@
+// CSR checker
+
+`include "tcb_defines.vh"
+
+module tcb_csr_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic s_apb_psel,
+    input logic s_apb_penable,
+    input logic s_apb_pready,
+    input logic s_apb_pslverr,
+    input logic m_ctx_wr_valid,
+    input logic m_ctx_wr_ignored,
+    input logic irq,
+    input logic err_valid_reg,
+    input logic err_log_clear,
+    input logic [`TCB_ERR_TYPE_W-1:0] err_type_reg,
+    input logic [`TCB_STREAM_W-1:0] err_stream_reg,
+    input logic [`TCB_AXI_ID_W-1:0] err_id_reg,
+    input logic [`TCB_AXI_ADDR_W-1:0] err_addr_reg,
+    input logic [1:0] ctrl_reg,
+    input logic [31:0] errors_reg,
+    input logic s_trk_err_valid,
+    input logic s_ing_err_valid
+);
+
+  // APB master rules the slave relies on
+  a_penable_psel :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+
+  // Zero-wait slave without access errors
+  a_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready && !s_apb_pslverr);
+
+  // A context push lasts one cycle, and only a push is ignored
+  a_push_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ctx_wr_valid |=> !m_ctx_wr_valid);
+
+  a_ignored_push :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ctx_wr_ignored |-> m_ctx_wr_valid);
+
+  // The first error stays until software clears it
+  a_log_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid_reg && !err_log_clear |=> err_valid_reg && $stable(
+      err_type_reg
+  ) && $stable(
+      err_stream_reg
+  ) && $stable(
+      err_id_reg
+  ) && $stable(
+      err_addr_reg
+  ));
+
+  a_log_opens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_trk_err_valid || s_ing_err_valid || m_ctx_wr_ignored) |=> err_valid_reg);
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == (err_valid_reg && ctrl_reg[1]));
+
+  // Every report is counted
+  a_errors_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_trk_err_valid || s_ing_err_valid || m_ctx_wr_ignored) |=> errors_reg != $past(
+      errors_reg
+  ));
+
+endmodule
+
+bind tcb_csr tcb_csr_chk u_tcb_csr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .m_ctx_wr_valid(m_ctx_wr_valid),
+    .m_ctx_wr_ignored(m_ctx_wr_ignored),
+    .irq(irq),
+    .err_valid_reg(err_valid_reg),
+    .err_log_clear(err_log_clear),
+    .err_type_reg(err_type_reg),
+    .err_stream_reg(err_stream_reg),
+    .err_id_reg(err_id_reg),
+    .err_addr_reg(err_addr_reg),
+    .ctrl_reg(ctrl_reg),
+    .errors_reg(errors_reg),
+    .s_trk_err_valid(s_trk_err_valid),
+    .s_ing_err_valid(s_ing_err_valid)
+);

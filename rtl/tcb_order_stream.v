@@ -1,0 +1,232 @@
+// Ordering engine stream context
+
+`include "tcb_defines.vh"
+
+module tcb_order_stream #(
+    parameter NUM_WT = 128,
+    parameter RING_ENTRIES = 512,
+    parameter RESET_BASE = 0,
+    parameter RESET_SIZE_LOG2 = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Append
+    input  wire                            app_valid,
+    output wire [$clog2(RING_ENTRIES)-1:0] app_addr,
+    output wire                            space,
+    output wire                            busy,
+
+    // Commit head and refill
+    input  wire [              NUM_WT-1:0] pass_vec,
+    output wire                            cmt_head_valid,
+    output wire [      $clog2(NUM_WT)-1:0] cmt_head_idx,
+    output wire                            cmt_req,
+    output wire [$clog2(RING_ENTRIES)-1:0] cmt_fetch_addr,
+    input  wire                            cmt_grant,
+    input  wire [      $clog2(NUM_WT)-1:0] cmt_fetch_idx,
+
+    // Issue head and refill
+    input  wire [              NUM_WT-1:0] issue_adv_vec,
+    input  wire                            ordered,
+    output wire                            iss_offer,
+    output wire [      $clog2(NUM_WT)-1:0] iss_head_idx,
+    output wire                            iss_req,
+    output wire [$clog2(RING_ENTRIES)-1:0] iss_fetch_addr,
+    input  wire                            iss_grant,
+    input  wire [      $clog2(NUM_WT)-1:0] iss_fetch_idx,
+
+    // Context
+    input  wire                             ctx_wr,
+    input  wire [ $clog2(RING_ENTRIES)-1:0] ctx_wr_base,
+    input  wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_wr_size_log2,
+    output wire [ $clog2(RING_ENTRIES)-1:0] base,
+    output wire [`TCB_RING_SIZE_LOG2_W-1:0] size_log2
+);
+
+  localparam IDX_W = $clog2(NUM_WT);
+  localparam POOL_W = $clog2(RING_ENTRIES);
+  localparam PTR_W = `TCB_RING_PTR_W;
+  localparam SIZE_W = `TCB_RING_SIZE_LOG2_W;
+  localparam COUNT_W = 2;
+  localparam [COUNT_W-1:0] COUNT_EMPTY = 2'd0;
+  localparam [COUNT_W-1:0] COUNT_ONE = 2'd1;
+  localparam [COUNT_W-1:0] COUNT_FULL = 2'd2;
+
+  // Context and pointers
+  reg  [ POOL_W-1:0] base_reg;
+  reg  [ POOL_W-1:0] base_next;
+  reg  [ SIZE_W-1:0] size_log2_reg;
+  reg  [ SIZE_W-1:0] size_log2_next;
+  reg  [  PTR_W-1:0] alloc_reg;
+  reg  [  PTR_W-1:0] alloc_next;
+  reg  [  PTR_W-1:0] issue_reg;
+  reg  [  PTR_W-1:0] issue_next;
+  reg  [  PTR_W-1:0] commit_reg;
+  reg  [  PTR_W-1:0] commit_next;
+
+  // Head registers: entry at the pointer and the one after it
+  reg  [COUNT_W-1:0] cmt_count_reg;
+  reg  [COUNT_W-1:0] cmt_count_next;
+  reg  [  IDX_W-1:0] cmt_head_reg;
+  reg  [  IDX_W-1:0] cmt_head_next;
+  reg  [  IDX_W-1:0] cmt_second_reg;
+  reg  [  IDX_W-1:0] cmt_second_next;
+  reg  [COUNT_W-1:0] iss_count_reg;
+  reg  [COUNT_W-1:0] iss_count_next;
+  reg  [  IDX_W-1:0] iss_head_reg;
+  reg  [  IDX_W-1:0] iss_head_next;
+  reg  [  IDX_W-1:0] iss_second_reg;
+  reg  [  IDX_W-1:0] iss_second_next;
+
+  // Measure the ring
+  wire [  PTR_W-1:0] size = {{(PTR_W - 1) {1'b0}}, 1'b1} << size_log2_reg;
+  wire [  PTR_W-1:0] occupancy = alloc_reg - commit_reg;
+  wire [  PTR_W-1:0] cmt_fetch_ptr = commit_reg + {{(PTR_W - COUNT_W) {1'b0}}, cmt_count_reg};
+  wire [  PTR_W-1:0] iss_fetch_ptr = issue_reg + {{(PTR_W - COUNT_W) {1'b0}}, iss_count_reg};
+
+  // Pool addresses wrap modulo the pool size
+  wire [ POOL_W-1:0] offset_mask = ~({POOL_W{1'b1}} << size_log2_reg);
+  wire [ POOL_W-1:0] app_offset = alloc_reg[POOL_W-1:0] & offset_mask;
+  wire [ POOL_W-1:0] cmt_offset = cmt_fetch_ptr[POOL_W-1:0] & offset_mask;
+  wire [ POOL_W-1:0] iss_offset = iss_fetch_ptr[POOL_W-1:0] & offset_mask;
+  wire [ POOL_W-1:0] app_sum = base_reg + app_offset;
+  wire [ POOL_W-1:0] cmt_sum = base_reg + cmt_offset;
+  wire [ POOL_W-1:0] iss_sum = base_reg + iss_offset;
+
+  assign app_addr = app_sum;
+  assign cmt_fetch_addr = cmt_sum;
+  assign iss_fetch_addr = iss_sum;
+  assign space = occupancy < size;
+  assign busy = alloc_reg != commit_reg;
+  assign base = base_reg;
+  assign size_log2 = size_log2_reg;
+
+  // Commit side
+  assign cmt_head_valid = cmt_count_reg != COUNT_EMPTY;
+  assign cmt_head_idx = cmt_head_reg;
+  wire cmt_pass = cmt_head_valid & pass_vec[cmt_head_reg];
+  assign cmt_req = (cmt_count_reg != COUNT_FULL) & (cmt_fetch_ptr != alloc_reg);
+
+  // Issue side
+  wire iss_head_valid = iss_count_reg != COUNT_EMPTY;
+  wire iss_at_commit = issue_reg == commit_reg;
+  wire iss_taken = iss_offer & issue_adv_vec[iss_head_reg];
+
+  // The commit pointer pushes the issue pointer along when it passes the
+  // entry at the issue head, so issue never falls behind commit.
+  wire iss_skip = cmt_pass & iss_at_commit;
+  wire iss_adv = iss_taken | iss_skip;
+
+  assign iss_offer = iss_head_valid & (~ordered | iss_at_commit);
+  assign iss_head_idx = iss_head_reg;
+  assign iss_req = (iss_count_reg != COUNT_FULL) & (iss_fetch_ptr != alloc_reg);
+
+  // Advance the pointers; a context write restarts them at the base
+  always @(*) begin
+    base_next = base_reg;
+    size_log2_next = size_log2_reg;
+    alloc_next = alloc_reg + {{(PTR_W - 1) {1'b0}}, app_valid};
+    issue_next = issue_reg + {{(PTR_W - 1) {1'b0}}, iss_adv};
+    commit_next = commit_reg + {{(PTR_W - 1) {1'b0}}, cmt_pass};
+    if (ctx_wr) begin
+      base_next = ctx_wr_base;
+      size_log2_next = ctx_wr_size_log2;
+      alloc_next = {PTR_W{1'b0}};
+      issue_next = {PTR_W{1'b0}};
+      commit_next = {PTR_W{1'b0}};
+    end
+  end
+
+  // Shift and refill the commit head registers
+  always @(*) begin
+    cmt_count_next  = cmt_count_reg;
+    cmt_head_next   = cmt_head_reg;
+    cmt_second_next = cmt_second_reg;
+    if (cmt_pass) begin
+      if (cmt_count_reg == COUNT_FULL) begin
+        cmt_head_next  = cmt_second_reg;
+        cmt_count_next = COUNT_ONE;
+      end else if (cmt_grant) begin
+        cmt_head_next = cmt_fetch_idx;
+      end else begin
+        cmt_count_next = COUNT_EMPTY;
+      end
+    end else if (cmt_grant) begin
+      if (cmt_count_reg == COUNT_EMPTY) begin
+        cmt_head_next  = cmt_fetch_idx;
+        cmt_count_next = COUNT_ONE;
+      end else begin
+        cmt_second_next = cmt_fetch_idx;
+        cmt_count_next  = COUNT_FULL;
+      end
+    end
+    if (ctx_wr) begin
+      cmt_count_next = COUNT_EMPTY;
+    end
+  end
+
+  // Shift and refill the issue head registers
+  always @(*) begin
+    iss_count_next  = iss_count_reg;
+    iss_head_next   = iss_head_reg;
+    iss_second_next = iss_second_reg;
+    if (iss_adv) begin
+      if (iss_count_reg == COUNT_FULL) begin
+        iss_head_next  = iss_second_reg;
+        iss_count_next = COUNT_ONE;
+      end else if (iss_count_reg == COUNT_ONE && iss_grant) begin
+        iss_head_next = iss_fetch_idx;
+      end else begin
+        // A fetch that lands as its entry is skipped is dropped
+        iss_count_next = COUNT_EMPTY;
+      end
+    end else if (iss_grant) begin
+      if (iss_count_reg == COUNT_EMPTY) begin
+        iss_head_next  = iss_fetch_idx;
+        iss_count_next = COUNT_ONE;
+      end else begin
+        iss_second_next = iss_fetch_idx;
+        iss_count_next  = COUNT_FULL;
+      end
+    end
+    if (ctx_wr) begin
+      iss_count_next = COUNT_EMPTY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      base_reg <= RESET_BASE[POOL_W-1:0];
+      size_log2_reg <= RESET_SIZE_LOG2[SIZE_W-1:0];
+      alloc_reg <= {PTR_W{1'b0}};
+      issue_reg <= {PTR_W{1'b0}};
+      commit_reg <= {PTR_W{1'b0}};
+    end else begin
+      base_reg <= base_next;
+      size_log2_reg <= size_log2_next;
+      alloc_reg <= alloc_next;
+      issue_reg <= issue_next;
+      commit_reg <= commit_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmt_count_reg <= COUNT_EMPTY;
+      iss_count_reg <= COUNT_EMPTY;
+    end else begin
+      cmt_count_reg <= cmt_count_next;
+      iss_count_reg <= iss_count_next;
+    end
+  end
+
+  // Head indices are data, qualified by the counts
+  always @(posedge clk) begin
+    cmt_head_reg   <= cmt_head_next;
+    cmt_second_reg <= cmt_second_next;
+    iss_head_reg   <= iss_head_next;
+    iss_second_reg <= iss_second_next;
+  end
+
+endmodule
