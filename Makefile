@@ -35,13 +35,17 @@ elab:
 	@echo "elab: clean"
 
 # Unit testbench: dv/unit/<unit>/files.f lists its sources, top is tb_<unit>
+# F selects another file list of the unit, for example a small build
+F ?= files.f
+UNIT_DIR = $(BUILD)/unit/$(U)_$(basename $(F))
+
 unit:
-	@test -n "$(U)" || (echo "usage: make unit U=<unit>"; exit 2)
-	@mkdir -p $(BUILD)/unit
-	$(VERILATOR) $(VFLAGS) --top-module tb_$(U) -f dv/unit/$(U)/files.f \
-	  --Mdir $(BUILD)/unit/$(U) -o tb_$(U) >$(BUILD)/unit/$(U).build.log 2>&1 \
-	  || (tail -30 $(BUILD)/unit/$(U).build.log; exit 1)
-	$(BUILD)/unit/$(U)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	@test -n "$(U)" || (echo "usage: make unit U=<unit> [F=files.f]"; exit 2)
+	@mkdir -p $(UNIT_DIR)
+	$(VERILATOR) $(VFLAGS) --top-module tb_$(U) -f dv/unit/$(U)/$(F) \
+	  --Mdir $(UNIT_DIR) -o tb_$(U) >$(UNIT_DIR).build.log 2>&1 \
+	  || (tail -30 $(UNIT_DIR).build.log; exit 1)
+	$(UNIT_DIR)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit and top-level tests; known issues are reported without failing
 test:

@@ -55,8 +55,11 @@ def main():
 
     # Collect unit tests, one per testbench folder
     tests = []
-    for unit in sorted(p.name for p in (ROOT / "dv/unit").iterdir() if (p / "files.f").exists()):
-        tests.append(("unit_" + unit, "make --no-print-directory unit U=%s BUILD=%s" % (unit, build)))
+    for flist in sorted((ROOT / "dv/unit").glob("*/files*.f")):
+        unit = flist.parent.name
+        suffix = flist.stem[len("files"):]
+        tests.append(("unit_" + unit + suffix,
+                      "make --no-print-directory unit U=%s F=%s BUILD=%s" % (unit, flist.name, build)))
 
     # Build the top-level testbench once
     top_list = read_list(ROOT / "dv/tests/top_tests.txt")
