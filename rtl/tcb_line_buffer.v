@@ -69,4 +69,289 @@ module tcb_line_buffer #(
     output wire [   `TCB_LINE_W-1:0] m_rbeat_data
 );
 
+  localparam WT_IDX_W = $clog2(NUM_WT);
+  localparam RT_IDX_W = $clog2(NUM_RT);
+  localparam FILL_CNT_W = $clog2(FILL_DEPTH + 1);
+
+  // Byte masks as bit masks
+  wire [    `TCB_LINE_W-1:0] w_bits;
+  wire [    `TCB_LINE_W-1:0] fill_keep_bits;
+  wire [    `TCB_LINE_W-1:0] copy_keep_bits;
+
+  // Fill buffer
+  wire                       fill_is_read;
+  wire                       fill_push;
+  wire                       fill_head_valid;
+  wire [       WT_IDX_W-1:0] fill_head_idx;
+  wire [    `TCB_LINE_W-1:0] fill_head_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy is read only by the bound checker
+  wire [     FILL_CNT_W-1:0] fill_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Write-side write port
+  wire                       copy_write;
+  wire                       fill_write;
+  wire                       w_write;
+  reg                        wram_wr_en;
+  reg  [       WT_IDX_W-1:0] wram_wr_addr;
+  reg  [    `TCB_LINE_W-1:0] wram_wr_data;
+  reg  [    `TCB_LINE_W-1:0] wram_wr_mask;
+  reg                        last_fill_reg;
+  reg                        last_fill_next;
+
+  // Write-side read port
+  wire                       copy_fire;
+  wire                       relrd_fire;
+  reg                        wram_rd_en;
+  reg  [       WT_IDX_W-1:0] wram_rd_addr;
+  wire [    `TCB_LINE_W-1:0] wram_rd_data;
+
+  // Read pipeline
+  reg                        rdat_valid_reg;
+  reg                        rdat_valid_next;
+  reg  [`TCB_DAT_KIND_W-1:0] rdat_kind_reg;
+  reg  [`TCB_DAT_KIND_W-1:0] rdat_kind_next;
+  reg  [     `TCB_TXN_W-1:0] rdat_id_reg;
+  reg  [     `TCB_TXN_W-1:0] rdat_id_next;
+  reg  [    `TCB_MASK_W-1:0] rdat_be_reg;
+  reg  [    `TCB_MASK_W-1:0] rdat_be_next;
+
+  // Copy pipeline: read at t, data at t+1, write at t+2
+  reg                        copy_read_reg;
+  reg                        copy_read_next;
+  reg  [       WT_IDX_W-1:0] copy_read_dst_reg;
+  reg  [       WT_IDX_W-1:0] copy_read_dst_next;
+  reg  [    `TCB_MASK_W-1:0] copy_read_mask_reg;
+  reg  [    `TCB_MASK_W-1:0] copy_read_mask_next;
+  reg                        copy_write_reg;
+  reg                        copy_write_next;
+  reg  [       WT_IDX_W-1:0] copy_write_dst_reg;
+  reg  [       WT_IDX_W-1:0] copy_write_dst_next;
+  reg  [    `TCB_MASK_W-1:0] copy_write_mask_reg;
+  reg  [    `TCB_MASK_W-1:0] copy_write_mask_next;
+  reg  [    `TCB_LINE_W-1:0] copy_data_reg;
+
+  // Completion pulses
+  reg                        fill_done_reg;
+  reg                        fill_done_next;
+  reg  [       WT_IDX_W-1:0] fill_done_idx_reg;
+  reg  [       WT_IDX_W-1:0] fill_done_idx_next;
+  reg                        rfill_done_reg;
+  reg                        rfill_done_next;
+  reg  [       RT_IDX_W-1:0] rfill_done_idx_reg;
+  reg  [       RT_IDX_W-1:0] rfill_done_idx_next;
+  reg                        rbeat_valid_reg;
+  reg                        rbeat_valid_next;
+
+  // Read-side array
+  wire                       rram_wr_en;
+  wire [    `TCB_LINE_W-1:0] rram_wr_mask;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Transaction bits between the index and the side bit are zero padding
+  wire [     `TCB_TXN_W-1:0] fill_txn_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  genvar byte_index;
+
+  assign fill_txn_unused = s_fill_txn;
+
+  // Expand byte masks
+  generate
+    for (byte_index = 0; byte_index < `TCB_MASK_W; byte_index = byte_index + 1) begin : g_bits
+      assign w_bits[byte_index*8+:8]         = {8{s_w_strb[byte_index]}};
+      assign fill_keep_bits[byte_index*8+:8] = {8{~fill_mask[byte_index]}};
+      assign copy_keep_bits[byte_index*8+:8] = {8{~copy_write_mask_reg[byte_index]}};
+    end
+  endgenerate
+
+  // Route fabric data by side
+  assign fill_is_read = s_fill_txn[`TCB_TXN_READ_BIT];
+  assign fill_push    = s_fill_valid & ~fill_is_read;
+
+  tcb_fill_buffer #(
+      .DEPTH (FILL_DEPTH),
+      .IDX_W (WT_IDX_W),
+      .DATA_W(`TCB_LINE_W)
+  ) u_fill_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_push(fill_push),
+      .s_idx(s_fill_txn[WT_IDX_W-1:0]),
+      .s_data(s_fill_data),
+      .pop(fill_write),
+      .m_valid(fill_head_valid),
+      .m_idx(fill_head_idx),
+      .m_data(fill_head_data),
+      .count(fill_count)
+  );
+
+  assign fill_mask_idx = fill_head_idx;
+
+  // Arbitrate the write-side write port: a copy write always wins, and a
+  // fill and a W beat that both wait take turns
+  assign copy_write = copy_write_reg;
+  assign s_w_ready = rst_n & ~copy_write & (~fill_head_valid | last_fill_reg);
+  assign w_write = s_w_valid & s_w_ready;
+  assign fill_write = ~copy_write & fill_head_valid & ~(s_w_valid & last_fill_reg);
+
+  always @(*) begin
+    last_fill_next = last_fill_reg;
+    if (fill_write) begin
+      last_fill_next = 1'b1;
+    end else if (w_write) begin
+      last_fill_next = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    wram_wr_en   = copy_write | fill_write | w_write;
+    wram_wr_addr = s_w_slot;
+    wram_wr_data = s_w_data;
+    wram_wr_mask = w_bits;
+    if (copy_write) begin
+      wram_wr_addr = copy_write_dst_reg;
+      wram_wr_data = copy_data_reg;
+      wram_wr_mask = copy_keep_bits;
+    end else if (fill_write) begin
+      wram_wr_addr = fill_head_idx;
+      wram_wr_data = fill_head_data;
+      wram_wr_mask = fill_keep_bits;
+    end
+  end
+
+  // Arbitrate the write-side read port: snoop, then copy, then release
+  assign s_copy_ready  = rst_n & ~s_snprd_valid;
+  assign copy_fire     = s_copy_valid & s_copy_ready;
+  assign s_relrd_ready = rst_n & ~s_snprd_valid & ~copy_fire;
+  assign relrd_fire    = s_relrd_valid & s_relrd_ready;
+
+  always @(*) begin
+    wram_rd_en   = s_snprd_valid | copy_fire | relrd_fire;
+    wram_rd_addr = s_relrd_slot;
+    if (s_snprd_valid) begin
+      wram_rd_addr = s_snprd_slot;
+    end else if (copy_fire) begin
+      wram_rd_addr = s_copy_src;
+    end
+  end
+
+  tcb_ram_1r1w #(
+      .DEPTH(NUM_WT),
+      .WIDTH(`TCB_LINE_W)
+  ) u_write_array (
+      .clk(clk),
+      .wr_en(wram_wr_en),
+      .wr_addr(wram_wr_addr),
+      .wr_data(wram_wr_data),
+      .wr_mask(wram_wr_mask),
+      .rd_en(wram_rd_en),
+      .rd_addr(wram_rd_addr),
+      .rd_data(wram_rd_data)
+  );
+
+  // Tag read data
+  always @(*) begin
+    rdat_valid_next = rst_n & (s_snprd_valid | relrd_fire);
+    rdat_kind_next  = s_relrd_kind;
+    rdat_id_next    = s_relrd_txn;
+    rdat_be_next    = s_relrd_be;
+    if (s_snprd_valid) begin
+      rdat_kind_next = `TCB_DAT_SNOOP;
+      rdat_id_next   = s_snprd_id;
+      rdat_be_next   = {`TCB_MASK_W{1'b1}};
+    end
+  end
+
+  // Carry copies to their write
+  always @(*) begin
+    copy_read_next       = rst_n & copy_fire;
+    copy_read_dst_next   = s_copy_dst;
+    copy_read_mask_next  = s_copy_mask;
+    copy_write_next      = rst_n & copy_read_reg;
+    copy_write_dst_next  = copy_read_dst_reg;
+    copy_write_mask_next = copy_read_mask_reg;
+  end
+
+  // Signal landed fills and R beat data
+  always @(*) begin
+    fill_done_next      = rst_n & fill_write;
+    fill_done_idx_next  = fill_head_idx;
+    rfill_done_next     = rst_n & s_fill_valid & fill_is_read;
+    rfill_done_idx_next = s_fill_txn[RT_IDX_W-1:0];
+    rbeat_valid_next    = rst_n & s_rbeat_valid;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_fill_reg   <= 1'b0;
+      rdat_valid_reg  <= 1'b0;
+      copy_read_reg   <= 1'b0;
+      copy_write_reg  <= 1'b0;
+      fill_done_reg   <= 1'b0;
+      rfill_done_reg  <= 1'b0;
+      rbeat_valid_reg <= 1'b0;
+    end else begin
+      last_fill_reg   <= last_fill_next;
+      rdat_valid_reg  <= rdat_valid_next;
+      copy_read_reg   <= copy_read_next;
+      copy_write_reg  <= copy_write_next;
+      fill_done_reg   <= fill_done_next;
+      rfill_done_reg  <= rfill_done_next;
+      rbeat_valid_reg <= rbeat_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    rdat_kind_reg       <= rdat_kind_next;
+    rdat_id_reg         <= rdat_id_next;
+    rdat_be_reg         <= rdat_be_next;
+    copy_read_dst_reg   <= copy_read_dst_next;
+    copy_read_mask_reg  <= copy_read_mask_next;
+    copy_write_dst_reg  <= copy_write_dst_next;
+    copy_write_mask_reg <= copy_write_mask_next;
+    fill_done_idx_reg   <= fill_done_idx_next;
+    rfill_done_idx_reg  <= rfill_done_idx_next;
+  end
+
+  // Hold copy data for the write
+  always @(posedge clk) begin
+    if (copy_read_reg) begin
+      copy_data_reg <= wram_rd_data;
+    end
+  end
+
+  // Read-side array: fabric data in, R beats out
+  assign rram_wr_en   = s_fill_valid & fill_is_read;
+  assign rram_wr_mask = {`TCB_LINE_W{1'b1}};
+
+  tcb_ram_1r1w #(
+      .DEPTH(NUM_RT),
+      .WIDTH(`TCB_LINE_W)
+  ) u_read_array (
+      .clk(clk),
+      .wr_en(rram_wr_en),
+      .wr_addr(s_fill_txn[RT_IDX_W-1:0]),
+      .wr_data(s_fill_data),
+      .wr_mask(rram_wr_mask),
+      .rd_en(s_rbeat_valid),
+      .rd_addr(s_rbeat_slot),
+      .rd_data(m_rbeat_data)
+  );
+
+  assign m_rdat_valid       = rdat_valid_reg;
+  assign m_rdat_kind        = rdat_kind_reg;
+  assign m_rdat_id          = rdat_id_reg;
+  assign m_rdat_data        = wram_rd_data;
+  assign m_rdat_be          = rdat_be_reg;
+  assign m_copy_done_valid  = copy_write_reg;
+  assign m_copy_done_dst    = copy_write_dst_reg;
+  assign m_fill_done_valid  = fill_done_reg;
+  assign m_fill_done_idx    = fill_done_idx_reg;
+  assign m_rfill_done_valid = rfill_done_reg;
+  assign m_rfill_done_idx   = rfill_done_idx_reg;
+  assign fill_free          = fill_done_reg;
+  assign m_rbeat_valid      = rbeat_valid_reg;
+
 endmodule

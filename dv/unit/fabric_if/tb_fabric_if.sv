@@ -1,0 +1,1508 @@
+// Fabric interface unit testbench
+
+`include "tcb_defines.vh"
+
+module tb_fabric_if;
+
+  localparam CYCLES = 60000;
+  localparam WATCHDOG = 400000;
+
+  logic clk;
+  logic done_large;
+  logic done_small;
+  int   passed_large;
+  int   failed_large;
+  int   passed_small;
+  int   failed_small;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  tb_fabric_if_bench #(
+      .NUM(128),
+      .CYCLES(CYCLES),
+      .NAME("fabric_if[128]")
+  ) u_large (
+      .clk(clk),
+      .done(done_large),
+      .passed(passed_large),
+      .failed(failed_large)
+  );
+
+  tb_fabric_if_bench #(
+      .NUM(4),
+      .CYCLES(CYCLES / 2),
+      .NAME("fabric_if[4]")
+  ) u_small (
+      .clk(clk),
+      .done(done_small),
+      .passed(passed_small),
+      .failed(failed_small)
+  );
+
+  // Report when both benches finish
+  initial begin
+    int cycle;
+    cycle = 0;
+    @(posedge clk);
+    while (!(done_large === 1'b1 && done_small === 1'b1) && cycle < WATCHDOG) begin
+      @(posedge clk);
+      cycle++;
+    end
+    if (cycle >= WATCHDOG) begin
+      $display("fabric_if: watchdog expired after %0d cycles", cycle);
+      $display("fabric_if: %0d passed, %0d failed", passed_large + passed_small,
+               failed_large + failed_small + 1);
+      $fatal(1);
+    end
+    $display("fabric_if: %0d passed, %0d failed", passed_large + passed_small,
+             failed_large + failed_small);
+    if (failed_large + failed_small != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
+
+module tb_fabric_if_bench #(
+    parameter NUM = 128,
+    parameter CYCLES = 10000,
+    parameter string NAME = "fabric_if"
+) (
+    input  logic clk,
+    output logic done,
+    output int   passed,
+    output int   failed
+);
+
+  localparam IDX_W = $clog2(NUM);
+  localparam KEYS = 2 * NUM;
+  localparam LINE_W = `TCB_LINE_W;
+  localparam MASK_W = `TCB_MASK_W;
+
+  // Credits the home gives the bridge per class
+  localparam ACQ_INIT = 12;
+  localparam REL_INIT = 8;
+  localparam ACK_INIT = 6;
+  localparam SNPRSP_INIT = 10;
+  localparam DAT_INIT = 14;
+
+  // Tracker and home states
+  localparam T_IDLE = 0;
+  localparam T_ACQ = 1;
+  localparam T_REL = 2;
+  localparam T_HOLD = 3;
+  localparam H_NONE = 0;
+  localparam H_ACQ = 1;
+  localparam H_RETRY = 2;
+  localparam H_REL = 3;
+
+  // DUT ports
+  logic                         rst_n;
+  logic                         m_req_wacq_valid;
+  logic [    `TCB_ACQ_OP_W-1:0] m_req_wacq_op;
+  logic [       `TCB_TXN_W-1:0] m_req_wacq_txn;
+  logic [ `TCB_LINE_ADDR_W-1:0] m_req_wacq_addr;
+  logic                         m_req_racq_valid;
+  logic [    `TCB_ACQ_OP_W-1:0] m_req_racq_op;
+  logic [       `TCB_TXN_W-1:0] m_req_racq_txn;
+  logic [ `TCB_LINE_ADDR_W-1:0] m_req_racq_addr;
+  logic                         m_req_wrel_valid;
+  logic [    `TCB_REL_OP_W-1:0] m_req_wrel_op;
+  logic [       `TCB_TXN_W-1:0] m_req_wrel_txn;
+  logic [ `TCB_LINE_ADDR_W-1:0] m_req_wrel_addr;
+  logic                         m_req_rrel_valid;
+  logic [    `TCB_REL_OP_W-1:0] m_req_rrel_op;
+  logic [       `TCB_TXN_W-1:0] m_req_rrel_txn;
+  logic [ `TCB_LINE_ADDR_W-1:0] m_req_rrel_addr;
+  logic [   `TCB_CRD_ACQ_W-1:0] m_req_acq_credit;
+  logic [   `TCB_CRD_REL_W-1:0] m_req_rel_credit;
+  logic                         m_rsp_ack0_valid;
+  logic [       `TCB_TXN_W-1:0] m_rsp_ack0_txn;
+  logic                         m_rsp_ack1_valid;
+  logic [       `TCB_TXN_W-1:0] m_rsp_ack1_txn;
+  logic                         m_rsp_snp_valid;
+  logic [ `TCB_SNPRSP_OP_W-1:0] m_rsp_snp_op;
+  logic [    `TCB_SNP_ID_W-1:0] m_rsp_snp_id;
+  logic [   `TCB_CRD_ACK_W-1:0] m_rsp_ack_credit;
+  logic [`TCB_CRD_SNPRSP_W-1:0] m_rsp_snp_credit;
+  logic                         m_dat_valid;
+  logic [  `TCB_DAT_KIND_W-1:0] m_dat_kind;
+  logic [       `TCB_TXN_W-1:0] m_dat_id;
+  logic [           LINE_W-1:0] m_dat_data;
+  logic [           MASK_W-1:0] m_dat_be;
+  logic [   `TCB_CRD_DAT_W-1:0] m_dat_credit;
+  logic                         s_snp_valid;
+  logic [   `TCB_CRD_SNP_W-1:0] s_snp_credit;
+  logic                         s_rsp0_valid;
+  logic [    `TCB_RSP_OP_W-1:0] s_rsp0_op;
+  logic [       `TCB_TXN_W-1:0] s_rsp0_txn;
+  logic                         s_rsp1_valid;
+  logic [    `TCB_RSP_OP_W-1:0] s_rsp1_op;
+  logic [       `TCB_TXN_W-1:0] s_rsp1_txn;
+  logic [   `TCB_CRD_RSP_W-1:0] s_rsp_credit;
+  logic                         s_dat_valid;
+  logic [       `TCB_TXN_W-1:0] s_dat_txn;
+  logic                         s_dat_status;
+  logic [           LINE_W-1:0] s_dat_data;
+  logic [ `TCB_CRD_DATIN_W-1:0] s_dat_credit;
+  logic                         s_wacq_valid;
+  logic                         s_wacq_ready;
+  logic [    `TCB_ACQ_OP_W-1:0] s_wacq_op;
+  logic [            IDX_W-1:0] s_wacq_idx;
+  logic [ `TCB_LINE_ADDR_W-1:0] s_wacq_addr;
+  logic                         s_wacq_latency;
+  logic                         s_racq_valid;
+  logic                         s_racq_ready;
+  logic [    `TCB_ACQ_OP_W-1:0] s_racq_op;
+  logic [            IDX_W-1:0] s_racq_idx;
+  logic [ `TCB_LINE_ADDR_W-1:0] s_racq_addr;
+  logic                         s_racq_latency;
+  logic                         s_wrel_valid;
+  logic                         s_wrel_ready;
+  logic [    `TCB_REL_OP_W-1:0] s_wrel_op;
+  logic [            IDX_W-1:0] s_wrel_idx;
+  logic [ `TCB_LINE_ADDR_W-1:0] s_wrel_addr;
+  logic [           MASK_W-1:0] s_wrel_be;
+  logic                         s_rrel_valid;
+  logic                         s_rrel_ready;
+  logic [    `TCB_REL_OP_W-1:0] s_rrel_op;
+  logic [            IDX_W-1:0] s_rrel_idx;
+  logic [ `TCB_LINE_ADDR_W-1:0] s_rrel_addr;
+  logic                         m_relrd_valid;
+  logic                         m_relrd_ready;
+  logic [            IDX_W-1:0] m_relrd_slot;
+  logic [  `TCB_DAT_KIND_W-1:0] m_relrd_kind;
+  logic [       `TCB_TXN_W-1:0] m_relrd_txn;
+  logic [           MASK_W-1:0] m_relrd_be;
+  logic                         s_rdat_valid;
+  logic [  `TCB_DAT_KIND_W-1:0] s_rdat_kind;
+  logic [       `TCB_TXN_W-1:0] s_rdat_id;
+  logic [           LINE_W-1:0] s_rdat_data;
+  logic [           MASK_W-1:0] s_rdat_be;
+  logic                         s_snprsp_valid;
+  logic [ `TCB_SNPRSP_OP_W-1:0] s_snprsp_op;
+  logic [    `TCB_SNP_ID_W-1:0] s_snprsp_id;
+  logic                         m_fill_valid;
+  logic [       `TCB_TXN_W-1:0] m_fill_txn;
+  logic [           LINE_W-1:0] m_fill_data;
+  logic                         fill_free;
+  logic                         m_wrsp0_valid;
+  logic [    `TCB_RSP_OP_W-1:0] m_wrsp0_op;
+  logic [            IDX_W-1:0] m_wrsp0_idx;
+  logic                         m_wrsp1_valid;
+  logic [    `TCB_RSP_OP_W-1:0] m_wrsp1_op;
+  logic [            IDX_W-1:0] m_wrsp1_idx;
+  logic                         m_wdat_valid;
+  logic [            IDX_W-1:0] m_wdat_idx;
+  logic                         m_wdat_err;
+  logic                         m_wtmo_valid;
+  logic [            IDX_W-1:0] m_wtmo_idx;
+  logic                         m_rrsp0_valid;
+  logic [    `TCB_RSP_OP_W-1:0] m_rrsp0_op;
+  logic [            IDX_W-1:0] m_rrsp0_idx;
+  logic                         m_rrsp1_valid;
+  logic [    `TCB_RSP_OP_W-1:0] m_rrsp1_op;
+  logic [            IDX_W-1:0] m_rrsp1_idx;
+  logic                         m_rdat_evt_valid;
+  logic [            IDX_W-1:0] m_rdat_evt_idx;
+  logic                         m_rdat_evt_err;
+  logic                         m_rtmo_valid;
+  logic [            IDX_W-1:0] m_rtmo_idx;
+  logic [   `TCB_TIMEOUT_W-1:0] timeout;
+  logic [   `TCB_BACKOFF_W-1:0] backoff;
+  logic [                  3:0] credit_reserve;
+  logic [                  1:0] ev_retry;
+  logic                         ev_timeout;
+
+  tcb_fabric_if #(
+      .NUM_WT(NUM),
+      .NUM_RT(NUM)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_req_wacq_valid(m_req_wacq_valid),
+      .m_req_wacq_op(m_req_wacq_op),
+      .m_req_wacq_txn(m_req_wacq_txn),
+      .m_req_wacq_addr(m_req_wacq_addr),
+      .m_req_racq_valid(m_req_racq_valid),
+      .m_req_racq_op(m_req_racq_op),
+      .m_req_racq_txn(m_req_racq_txn),
+      .m_req_racq_addr(m_req_racq_addr),
+      .m_req_wrel_valid(m_req_wrel_valid),
+      .m_req_wrel_op(m_req_wrel_op),
+      .m_req_wrel_txn(m_req_wrel_txn),
+      .m_req_wrel_addr(m_req_wrel_addr),
+      .m_req_rrel_valid(m_req_rrel_valid),
+      .m_req_rrel_op(m_req_rrel_op),
+      .m_req_rrel_txn(m_req_rrel_txn),
+      .m_req_rrel_addr(m_req_rrel_addr),
+      .m_req_acq_credit(m_req_acq_credit),
+      .m_req_rel_credit(m_req_rel_credit),
+      .m_rsp_ack0_valid(m_rsp_ack0_valid),
+      .m_rsp_ack0_txn(m_rsp_ack0_txn),
+      .m_rsp_ack1_valid(m_rsp_ack1_valid),
+      .m_rsp_ack1_txn(m_rsp_ack1_txn),
+      .m_rsp_snp_valid(m_rsp_snp_valid),
+      .m_rsp_snp_op(m_rsp_snp_op),
+      .m_rsp_snp_id(m_rsp_snp_id),
+      .m_rsp_ack_credit(m_rsp_ack_credit),
+      .m_rsp_snp_credit(m_rsp_snp_credit),
+      .m_dat_valid(m_dat_valid),
+      .m_dat_kind(m_dat_kind),
+      .m_dat_id(m_dat_id),
+      .m_dat_data(m_dat_data),
+      .m_dat_be(m_dat_be),
+      .m_dat_credit(m_dat_credit),
+      .s_snp_valid(s_snp_valid),
+      .s_snp_credit(s_snp_credit),
+      .s_rsp0_valid(s_rsp0_valid),
+      .s_rsp0_op(s_rsp0_op),
+      .s_rsp0_txn(s_rsp0_txn),
+      .s_rsp1_valid(s_rsp1_valid),
+      .s_rsp1_op(s_rsp1_op),
+      .s_rsp1_txn(s_rsp1_txn),
+      .s_rsp_credit(s_rsp_credit),
+      .s_dat_valid(s_dat_valid),
+      .s_dat_txn(s_dat_txn),
+      .s_dat_status(s_dat_status),
+      .s_dat_data(s_dat_data),
+      .s_dat_credit(s_dat_credit),
+      .s_wacq_valid(s_wacq_valid),
+      .s_wacq_ready(s_wacq_ready),
+      .s_wacq_op(s_wacq_op),
+      .s_wacq_idx(s_wacq_idx),
+      .s_wacq_addr(s_wacq_addr),
+      .s_wacq_latency(s_wacq_latency),
+      .s_racq_valid(s_racq_valid),
+      .s_racq_ready(s_racq_ready),
+      .s_racq_op(s_racq_op),
+      .s_racq_idx(s_racq_idx),
+      .s_racq_addr(s_racq_addr),
+      .s_racq_latency(s_racq_latency),
+      .s_wrel_valid(s_wrel_valid),
+      .s_wrel_ready(s_wrel_ready),
+      .s_wrel_op(s_wrel_op),
+      .s_wrel_idx(s_wrel_idx),
+      .s_wrel_addr(s_wrel_addr),
+      .s_wrel_be(s_wrel_be),
+      .s_rrel_valid(s_rrel_valid),
+      .s_rrel_ready(s_rrel_ready),
+      .s_rrel_op(s_rrel_op),
+      .s_rrel_idx(s_rrel_idx),
+      .s_rrel_addr(s_rrel_addr),
+      .m_relrd_valid(m_relrd_valid),
+      .m_relrd_ready(m_relrd_ready),
+      .m_relrd_slot(m_relrd_slot),
+      .m_relrd_kind(m_relrd_kind),
+      .m_relrd_txn(m_relrd_txn),
+      .m_relrd_be(m_relrd_be),
+      .s_rdat_valid(s_rdat_valid),
+      .s_rdat_kind(s_rdat_kind),
+      .s_rdat_id(s_rdat_id),
+      .s_rdat_data(s_rdat_data),
+      .s_rdat_be(s_rdat_be),
+      .s_snprsp_valid(s_snprsp_valid),
+      .s_snprsp_op(s_snprsp_op),
+      .s_snprsp_id(s_snprsp_id),
+      .m_fill_valid(m_fill_valid),
+      .m_fill_txn(m_fill_txn),
+      .m_fill_data(m_fill_data),
+      .fill_free(fill_free),
+      .m_wrsp0_valid(m_wrsp0_valid),
+      .m_wrsp0_op(m_wrsp0_op),
+      .m_wrsp0_idx(m_wrsp0_idx),
+      .m_wrsp1_valid(m_wrsp1_valid),
+      .m_wrsp1_op(m_wrsp1_op),
+      .m_wrsp1_idx(m_wrsp1_idx),
+      .m_wdat_valid(m_wdat_valid),
+      .m_wdat_idx(m_wdat_idx),
+      .m_wdat_err(m_wdat_err),
+      .m_wtmo_valid(m_wtmo_valid),
+      .m_wtmo_idx(m_wtmo_idx),
+      .m_rrsp0_valid(m_rrsp0_valid),
+      .m_rrsp0_op(m_rrsp0_op),
+      .m_rrsp0_idx(m_rrsp0_idx),
+      .m_rrsp1_valid(m_rrsp1_valid),
+      .m_rrsp1_op(m_rrsp1_op),
+      .m_rrsp1_idx(m_rrsp1_idx),
+      .m_rdat_evt_valid(m_rdat_evt_valid),
+      .m_rdat_evt_idx(m_rdat_evt_idx),
+      .m_rdat_evt_err(m_rdat_evt_err),
+      .m_rtmo_valid(m_rtmo_valid),
+      .m_rtmo_idx(m_rtmo_idx),
+      .timeout(timeout),
+      .backoff(backoff),
+      .credit_reserve(credit_reserve),
+      .ev_retry(ev_retry),
+      .ev_timeout(ev_timeout)
+  );
+
+  // ---------------------------------------------------------------------
+  // Testbench state. A key is side * NUM + index.
+
+  typedef struct {
+    int                       due;
+    bit                       is_data;
+    logic [`TCB_RSP_OP_W-1:0] op;
+    int                       key;
+    bit                       status;
+    logic [LINE_W-1:0]        data;
+  } msg_t;
+  typedef struct {
+    int                         due;
+    logic [`TCB_DAT_KIND_W-1:0] kind;
+    logic [`TCB_TXN_W-1:0]      id;
+    logic [MASK_W-1:0]          be;
+    logic [LINE_W-1:0]          data;
+  } dat_t;
+  typedef struct {
+    int                       capture;
+    logic [`TCB_SNP_ID_W-1:0] id;
+    bit                       with_data;
+    logic [LINE_W-1:0]        data;
+  } snp_t;
+  typedef struct {
+    int due;
+    int count;
+  } ret_t;
+
+  // Tracker view
+  int                          tr_state             [KEYS];
+  int                          tr_accept            [KEYS];
+  int                          tr_sent              [KEYS];
+  bit                          tr_sent_valid        [KEYS];
+  int                          tr_epoch             [KEYS];
+  int                          tr_limit             [KEYS];
+  bit                          tr_tmo               [KEYS];
+  logic [   `TCB_ACQ_OP_W-1:0] tr_op                [KEYS];
+  logic [   `TCB_REL_OP_W-1:0] tr_rel_op            [KEYS];
+  logic [`TCB_LINE_ADDR_W-1:0] tr_addr              [KEYS];
+  bit                          tr_is_release        [KEYS];
+
+  // Home view
+  int                          h_state              [KEYS];
+  int                          h_retry_cycle        [KEYS];
+  int                          h_retry_epoch        [KEYS];
+  bit                          h_withheld           [KEYS];
+  bit                          ack_expected         [KEYS];
+  msg_t                        outbox               [   $];
+
+  // Expected per-cycle outputs
+  msg_t                        rsp_expect           [   $];
+  dat_t                        dat_expect           [   $];
+  snp_t                        snoops               [   $];
+  int                          fill_fifo            [   $];
+  int                          tmo_history          [   $];
+
+  // Release data the line buffer returns next cycle
+  dat_t                        pending_rdat;
+  bit                          pending_rdat_valid;
+
+  // Credits: given by the home to the bridge, and the returns still owed
+  int                          given_acq;
+  int                          given_rel;
+  int                          given_ack;
+  int                          given_snprsp;
+  int                          given_dat;
+  int                          used_acq;
+  int                          used_rel;
+  int                          used_ack;
+  int                          used_snprsp;
+  int                          used_dat;
+  int                          rel_data_pending;
+  ret_t                        ret_acq              [   $];
+  ret_t                        ret_rel              [   $];
+  ret_t                        ret_ack              [   $];
+  ret_t                        ret_snprsp           [   $];
+  ret_t                        ret_dat              [   $];
+
+  // Credits the bridge gave the home
+  int                          home_snp;
+  int                          home_rsp;
+  int                          home_dat;
+  int                          snp_outstanding;
+
+  // Requests presented by the trackers
+  bit                          wacq_present;
+  bit                          racq_present;
+  bit                          wrel_present;
+  bit                          rrel_present;
+  int                          wacq_key;
+  int                          racq_key;
+  int                          wrel_key;
+  int                          rrel_key;
+  int                          last_rel_accept;
+
+  // Control and traffic mix
+  int                          cycle;
+  int                          epoch;
+  int                          epoch_start;
+  int                          p_acq;
+  int                          p_rel;
+  int                          p_retry;
+  int                          p_error;
+  int                          p_withhold;
+  int                          p_snoop;
+  int                          p_snoop_data;
+  int                          p_relrd_ready;
+  int                          p_fill_free;
+  int                          delay_max;
+  bit                          starve_acq;
+  bit                          starve_dat;
+  bit                          starve_ack;
+  bit                          quiesce;
+  int                          relrd_data_count;
+
+  // Statistics
+  int                          n_acq;
+  int                          n_resend;
+  int                          n_retry;
+  int                          n_retry_late;
+  int                          n_error;
+  int                          n_tmo;
+  int                          n_late;
+  int                          n_ack;
+  int                          n_rel;
+  int                          n_rel_data;
+  int                          n_snoop;
+  int                          n_fill;
+  int                          n_same_cycle_rel_acq;
+  int                          resend_min;
+  int                          resend_max;
+  int                          tmo_early_min;
+  int                          tmo_late_max;
+  int                          n_latency_acq;
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] rand_line();
+    logic [LINE_W-1:0] value;
+    for (int i = 0; i < LINE_W / 32; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic logic [`TCB_TXN_W-1:0] txn_of(input int key);
+    logic [`TCB_TXN_W-1:0] txn;
+    txn = '0;
+    txn[`TCB_TXN_READ_BIT] = (key >= NUM);
+    txn[IDX_W-1:0] = (key % NUM);
+    return txn;
+  endfunction
+
+  function automatic int key_of(input logic [`TCB_TXN_W-1:0] txn);
+    return (txn[`TCB_TXN_READ_BIT] ? NUM : 0) + int'(txn[IDX_W-1:0]);
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) $display("%s: FAIL cycle %0d: %s", NAME, cycle, what);
+    end
+  endtask
+
+  // Pulses of timeouts seen since a cycle
+  function automatic int pulses_since(input int start);
+    int count;
+    count = 0;
+    foreach (tmo_history[i]) if (tmo_history[i] >= start) count++;
+    return count;
+  endfunction
+
+  // A final answer or timeout must come inside the timeout window
+  // Window after the first flit: TIMEOUT + 2 to TIMEOUT + 32 when no other
+  // timeout is reported ahead of it
+  task automatic check_timeout_window(input int key, input bit is_pulse);
+    int ticks;
+    int early;
+    int late;
+    if (!tr_sent_valid[key]) begin
+      check(!is_pulse, $sformatf("timeout of key %0d before its first flit", key));
+      return;
+    end
+    if (tr_epoch[key] != epoch || tr_sent[key] < epoch_start + 2) return;
+    if (tr_limit[key] == 0) begin
+      check(!is_pulse, $sformatf("timeout of key %0d with the timeout disabled", key));
+      return;
+    end
+    ticks = (tr_limit[key] + 15) / 16;
+    early = tr_sent[key] + 16 * ticks + 2;
+    late  = tr_sent[key] + 16 * ticks + 17 + pulses_since(early - 2);
+    if (is_pulse) begin
+      check(cycle >= early && cycle >= tr_sent[key] + tr_limit[key], $sformatf(
+            "timeout of key %0d before its window", key));
+      check(cycle <= late && (cycle <= tr_sent[key] + tr_limit[key] + 32 || pulses_since(early - 2
+            ) != 0), $sformatf(
+            "timeout of key %0d after its window (sent %0d late %0d)", key, tr_sent[key], late));
+      if (cycle - tr_sent[key] - tr_limit[key] < tmo_early_min)
+        tmo_early_min = cycle - tr_sent[key] - tr_limit[key];
+      if (cycle - tr_sent[key] - tr_limit[key] > tmo_late_max)
+        tmo_late_max = cycle - tr_sent[key] - tr_limit[key];
+    end else if (!tr_tmo[key]) begin
+      check(cycle <= late, $sformatf("key %0d answered after its timeout without a pulse", key));
+
+      // A timeout already picked is dropped when its answer arrives, and its
+      // pulse slot is lost to the others
+      if (tr_sent_valid[key] && cycle >= early - 2) begin
+        tmo_history.push_back(cycle);
+        while (tmo_history[0] < cycle - 1000) void'(tmo_history.pop_front());
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Outputs of this cycle
+
+  task automatic take_final(input int key, input logic [`TCB_RSP_OP_W-1:0] op);
+    check(tr_state[key] == T_ACQ || tr_state[key] == T_REL, $sformatf(
+          "answer for key %0d with nothing outstanding", key));
+    check_timeout_window(key, 0);
+    if (tr_tmo[key]) n_late++;
+    if (op == `TCB_RSP_GRANT) begin
+      tr_state[key] = T_HOLD;
+    end else begin
+      tr_state[key] = T_IDLE;
+    end
+  endtask
+
+  task automatic check_tracker_outputs();
+    msg_t want;
+    bit seen_w0, seen_w1, seen_r0, seen_r1, seen_d;
+    int key;
+    seen_w0 = 0;
+    seen_w1 = 0;
+    seen_r0 = 0;
+    seen_r1 = 0;
+    seen_d  = 0;
+
+    // Answers the home sent last cycle, slot by slot
+    while (rsp_expect.size() != 0 && rsp_expect[0].due == cycle) begin
+      want = rsp_expect.pop_front();
+      key  = want.key;
+      if (want.is_data) begin
+        seen_d = 1;
+        check(m_fill_valid === 1'b1 && m_fill_txn == txn_of(key) && m_fill_data == want.data,
+              "fill forwarded one cycle after data in");
+        if (key < NUM) begin
+          check(
+              m_wdat_valid === 1'b1 && int'(m_wdat_idx) == key && m_wdat_err == want.status &&
+                m_rdat_evt_valid === 1'b0,
+              "write data event with the fill");
+          fill_fifo.push_back(cycle);
+        end else begin
+          check(
+              m_rdat_evt_valid === 1'b1 && int'(m_rdat_evt_idx) == key - NUM &&
+                m_rdat_evt_err == want.status && m_wdat_valid === 1'b0,
+              "read data event with the fill");
+        end
+        // Coherent data without error leaves the tracker holding the line
+        take_final(key,
+                   (!want.status && tr_op[key] != `TCB_ACQ_READ_NO_SNOOP) ? `TCB_RSP_GRANT :
+                   `TCB_RSP_ERROR);
+        n_fill++;
+      end else begin
+        logic [`TCB_RSP_OP_W-1:0] op;
+        bit converted;
+        bit slot1;
+        slot1 = want.status;
+        op = want.op;
+        converted = 0;
+        if (op == `TCB_RSP_RETRY) begin
+          if (tr_tmo[key]) begin
+            op = `TCB_RSP_ERROR;
+            converted = 1;
+            n_retry_late++;
+          end
+        end
+        if (op == `TCB_RSP_RETRY) begin
+          // Retry stays in the fabric interface
+          continue;
+        end
+        if (key < NUM) begin
+          if (!slot1) begin
+            seen_w0 = 1;
+            check(m_wrsp0_valid === 1'b1 && int'(m_wrsp0_idx) == key && m_wrsp0_op == op, $sformatf(
+                  "write response slot 0 (key %0d op %0d conv %0d)", key, op, converted));
+          end else begin
+            seen_w1 = 1;
+            check(m_wrsp1_valid === 1'b1 && int'(m_wrsp1_idx) == key && m_wrsp1_op == op,
+                  "write response slot 1");
+          end
+        end else begin
+          if (!slot1) begin
+            seen_r0 = 1;
+            check(m_rrsp0_valid === 1'b1 && int'(m_rrsp0_idx) == key - NUM && m_rrsp0_op == op,
+                  "read response slot 0");
+          end else begin
+            seen_r1 = 1;
+            check(m_rrsp1_valid === 1'b1 && int'(m_rrsp1_idx) == key - NUM && m_rrsp1_op == op,
+                  "read response slot 1");
+          end
+        end
+        take_final(key, op);
+      end
+    end
+    check(seen_w0 || m_wrsp0_valid === 1'b0, "write response slot 0 without an answer");
+    check(seen_w1 || m_wrsp1_valid === 1'b0, "write response slot 1 without an answer");
+    check(seen_r0 || m_rrsp0_valid === 1'b0, "read response slot 0 without an answer");
+    check(seen_r1 || m_rrsp1_valid === 1'b0, "read response slot 1 without an answer");
+    check(seen_d || (m_fill_valid === 1'b0 && m_wdat_valid === 1'b0 && m_rdat_evt_valid === 1'b0),
+          "data event without data");
+
+    // Timeouts
+    check(!(m_wtmo_valid === 1'b1 && m_rtmo_valid === 1'b1), "two timeouts in one cycle");
+    check(ev_timeout === (m_wtmo_valid | m_rtmo_valid), "timeout event count");
+    if (m_wtmo_valid === 1'b1 || m_rtmo_valid === 1'b1) begin
+      key = (m_wtmo_valid === 1'b1) ? int'(m_wtmo_idx) : NUM + int'(m_rtmo_idx);
+      check(tr_state[key] == T_ACQ || tr_state[key] == T_REL, $sformatf(
+            "timeout for key %0d with nothing outstanding", key));
+      check(!tr_tmo[key], "second timeout for one request");
+      check_timeout_window(key, 1);
+      tr_tmo[key] = 1;
+      tmo_history.push_back(cycle);
+      while (tmo_history[0] < cycle - 1000) void'(tmo_history.pop_front());
+      n_tmo++;
+    end
+  endtask
+
+  task automatic check_fabric_outputs();
+    dat_t want;
+    snp_t snoop;
+    int   key;
+
+    // Acquire flits
+    if (m_req_wacq_valid === 1'b1) take_acquire(m_req_wacq_txn, m_req_wacq_op, m_req_wacq_addr, 0);
+    if (m_req_racq_valid === 1'b1) take_acquire(m_req_racq_txn, m_req_racq_op, m_req_racq_addr, 1);
+    used_acq += int'(m_req_wacq_valid === 1'b1) + int'(m_req_racq_valid === 1'b1);
+    check(used_acq <= given_acq, "acquire sent without a credit");
+
+    // Release flits, one cycle after the accept
+    if (m_req_wrel_valid === 1'b1) take_release(m_req_wrel_txn, m_req_wrel_op, m_req_wrel_addr, 0);
+    if (m_req_rrel_valid === 1'b1) take_release(m_req_rrel_txn, m_req_rrel_op, m_req_rrel_addr, 1);
+    used_rel += int'(m_req_wrel_valid === 1'b1) + int'(m_req_rrel_valid === 1'b1);
+    check(used_rel <= given_rel, "release sent without a credit");
+
+    // CompAcks: write side on slot 0, read side on slot 1
+    if (m_rsp_ack0_valid === 1'b1) begin
+      key = key_of(m_rsp_ack0_txn);
+      check(key < NUM && ack_expected[key], $sformatf("unexpected CompAck slot 0 key %0d", key));
+      ack_expected[key] = 0;
+      n_ack++;
+    end
+    if (m_rsp_ack1_valid === 1'b1) begin
+      key = key_of(m_rsp_ack1_txn);
+      check(key >= NUM && ack_expected[key], $sformatf("unexpected CompAck slot 1 key %0d", key));
+      ack_expected[key] = 0;
+      n_ack++;
+    end
+    used_ack += int'(m_rsp_ack0_valid === 1'b1) + int'(m_rsp_ack1_valid === 1'b1);
+    check(used_ack <= given_ack, "CompAck sent without a credit");
+    for (int i = 0; i < int'(m_rsp_ack0_valid === 1'b1) + int'(m_rsp_ack1_valid === 1'b1); i++)
+      schedule_return(ret_ack, starve_ack);
+
+    // Snoop responses five cycles after capture
+    if (snoops.size() != 0 && snoops[0].capture + 5 == cycle) begin
+      snoop = snoops.pop_front();
+      check(
+          m_rsp_snp_valid === 1'b1 && m_rsp_snp_id == snoop.id &&
+            m_rsp_snp_op == (snoop.with_data ? `TCB_SNPRSP_DATA : `TCB_SNPRSP_I),
+          "snoop response one cycle after the handler's");
+      snp_outstanding--;
+    end else begin
+      check(m_rsp_snp_valid === 1'b0, "snoop response without a snoop");
+    end
+    if (m_rsp_snp_valid === 1'b1) begin
+      used_snprsp++;
+      schedule_return(ret_snprsp, 0);
+    end
+    check(used_snprsp <= given_snprsp, "snoop response sent without a credit");
+
+    // Data out
+    if (dat_expect.size() != 0 && dat_expect[0].due == cycle) begin
+      want = dat_expect.pop_front();
+      check(
+          m_dat_valid === 1'b1 && m_dat_kind == want.kind && m_dat_id == want.id &&
+            m_dat_be == want.be && m_dat_data == want.data,
+          "data out");
+      if (want.kind != `TCB_DAT_SNOOP) rel_data_pending--;
+    end else begin
+      check(m_dat_valid === 1'b0, "data out without a read");
+    end
+    if (m_dat_valid === 1'b1) begin
+      used_dat++;
+      schedule_return(ret_dat, starve_dat);
+    end
+    check(used_dat <= given_dat, "data flit sent without a credit");
+
+    // Snoop credits: each outstanding snoop has a data-out and a response credit
+    if (s_snp_credit === 1'b1) begin
+      home_snp++;
+      snp_outstanding++;
+    end
+    check(snp_outstanding <= `TCB_SNP_CREDITS, "more snoops outstanding than snoop credits");
+    check(snp_outstanding <= given_dat - used_dat - rel_data_pending,
+          "a snoop credit without a data-out credit set aside");
+    check(snp_outstanding <= given_snprsp - used_snprsp,
+          "a snoop credit without a response credit set aside");
+
+    // Credits handed to the home
+    home_rsp += int'(s_rsp_credit);
+    home_dat += int'(s_dat_credit);
+    check(home_rsp <= `TCB_RSP_CREDITS, "response-in credits over the maximum");
+    check(home_dat <= `TCB_FILL_DEPTH, "data-in credits over the maximum");
+    check(ev_retry <= 2, "retry event count");
+  endtask
+
+  // The home receives an acquire
+  task automatic take_acquire(input logic [`TCB_TXN_W-1:0] txn, input logic [`TCB_ACQ_OP_W-1:0] op,
+                              input logic [`TCB_LINE_ADDR_W-1:0] addr, input bit read_side);
+    int   key;
+    msg_t msg;
+    key = key_of(txn);
+    check(txn[`TCB_TXN_READ_BIT] == read_side, "acquire on the slot of its side");
+    check((txn & ~(8'h80 | 8'(NUM - 1))) == 0, "transaction padding zero");
+    check(tr_state[key] == T_ACQ && !tr_is_release[key], $sformatf(
+          "acquire for key %0d not outstanding", key));
+    check(op == tr_op[key] && addr == tr_addr[key], "acquire fields");
+    if (h_state[key] == H_RETRY) begin
+      if (h_retry_epoch[key] == epoch) begin
+        check(cycle >= h_retry_cycle[key] + int'(backoff), "resend before the backoff");
+      end
+      if (cycle - h_retry_cycle[key] < resend_min) resend_min = cycle - h_retry_cycle[key];
+      if (cycle - h_retry_cycle[key] > resend_max) resend_max = cycle - h_retry_cycle[key];
+      n_resend++;
+    end else begin
+      check(h_state[key] == H_NONE, $sformatf("second acquire for key %0d", key));
+      check(cycle >= tr_accept[key] + 2, "acquire flit at least two cycles after the accept");
+      check(cycle >= last_rel_accept + 1, "acquire ahead of an earlier release");
+      mark_sent(key);
+      n_acq++;
+    end
+    h_state[key] = H_ACQ;
+    schedule_return(ret_acq, starve_acq);
+
+    // Decide the answer
+    msg.key = key;
+    msg.data = rand_line();
+    msg.status = 0;
+    msg.due = cycle + 1 + $urandom_range(0, delay_max);
+    h_withheld[key] = 0;
+    if (chance(p_withhold)) begin
+      msg.due = cycle + int'(timeout) + 40 + $urandom_range(0, 100);
+      h_withheld[key] = 1;
+    end
+    if (chance(p_retry)) begin
+      msg.is_data = 0;
+      msg.op = `TCB_RSP_RETRY;
+    end else if (chance(p_error)) begin
+      msg.is_data = 0;
+      msg.op = `TCB_RSP_ERROR;
+    end else if (op == `TCB_ACQ_CLAIM_UNIQUE) begin
+      msg.is_data = 0;
+      msg.op = `TCB_RSP_GRANT;
+    end else begin
+      msg.is_data = 1;
+      msg.op = `TCB_RSP_GRANT;
+      msg.status = chance(p_error) ? `TCB_DAT_STATUS_ERROR : `TCB_DAT_STATUS_OK;
+    end
+    outbox.push_back(msg);
+  endtask
+
+  // The home receives a release
+  task automatic take_release(input logic [`TCB_TXN_W-1:0] txn, input logic [`TCB_REL_OP_W-1:0] op,
+                              input logic [`TCB_LINE_ADDR_W-1:0] addr, input bit read_side);
+    int   key;
+    msg_t msg;
+    key = key_of(txn);
+    check(txn[`TCB_TXN_READ_BIT] == read_side, "release on the slot of its side");
+    check(cycle == last_rel_accept + 1, "release flit one cycle after the accept");
+    check(op == tr_rel_op[key] && addr == tr_addr[key], "release fields");
+    schedule_return(ret_rel, 0);
+    n_rel++;
+    if (op != `TCB_REL_CLEAN_EVICT) begin
+      check(!read_side, "data release on the read side");
+      mark_sent(key);
+      h_state[key] = H_REL;
+      msg.key = key;
+      msg.is_data = 0;
+      msg.op = (op == `TCB_REL_WRITE_BACK) ? `TCB_RSP_WB_ACK : `TCB_RSP_NS_COMP;
+      msg.status = 0;
+      msg.due = cycle + 1 + $urandom_range(0, delay_max);
+      if (chance(p_withhold)) msg.due = cycle + int'(timeout) + 40 + $urandom_range(0, 100);
+      outbox.push_back(msg);
+    end
+  endtask
+
+  // Credit returns from the home, after a delay
+  task automatic schedule_return(ref ret_t queue[$], input bit starved);
+    ret_t entry;
+    entry.due   = cycle + 1 + $urandom_range(0, 6) + (starved ? 300 : 0);
+    entry.count = 1;
+    queue.push_back(entry);
+  endtask
+
+  function automatic int take_returns(ref ret_t queue[$], input int most);
+    int count;
+    int index;
+    count = 0;
+    index = 0;
+    while (index < queue.size() && count < most) begin
+      if (queue[index].due <= cycle) begin
+        queue.delete(index);
+        count++;
+      end else begin
+        index++;
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Inputs of this cycle
+
+  task automatic drive_home();
+    int   sent;
+    int   index;
+    int   count;
+    snp_t snoop;
+
+    // Credit returns, limited by the field widths
+    count = take_returns(ret_acq, 3);
+    m_req_acq_credit = count[1:0];
+    given_acq += count;
+    count = take_returns(ret_rel, 3);
+    m_req_rel_credit = count[1:0];
+    given_rel += count;
+    count = take_returns(ret_ack, 3);
+    m_rsp_ack_credit = count[1:0];
+    given_ack += count;
+    count = take_returns(ret_snprsp, 1);
+    m_rsp_snp_credit = count[0:0];
+    given_snprsp += count;
+    count = take_returns(ret_dat, 1);
+    m_dat_credit = count[0:0];
+    given_dat += count;
+
+    // Responses and data under the bridge's credits
+    s_rsp0_valid = 0;
+    s_rsp1_valid = 0;
+    s_dat_valid = 0;
+    sent = 0;
+    index = 0;
+    while (index < outbox.size()) begin
+      msg_t msg;
+      msg = outbox[index];
+      if (msg.due > cycle) begin
+        index++;
+        continue;
+      end
+      if (msg.is_data) begin
+        if (s_dat_valid || home_dat == 0) begin
+          index++;
+          continue;
+        end
+        s_dat_valid = 1;
+        s_dat_txn = txn_of(msg.key);
+        s_dat_status = msg.status;
+        s_dat_data = msg.data;
+        home_dat--;
+        if (!msg.status && !(tr_op[msg.key] == `TCB_ACQ_READ_NO_SNOOP)) ack_expected[msg.key] = 1;
+        h_state[msg.key] = H_NONE;
+      end else begin
+        if (sent == 2 || home_rsp == 0) begin
+          index++;
+          continue;
+        end
+        if (sent == 0) begin
+          s_rsp0_valid = 1;
+          s_rsp0_op = msg.op;
+          s_rsp0_txn = txn_of(msg.key);
+        end else begin
+          s_rsp1_valid = 1;
+          s_rsp1_op = msg.op;
+          s_rsp1_txn = txn_of(msg.key);
+        end
+        msg.status = (sent == 1);
+        home_rsp--;
+        sent++;
+        if (msg.op == `TCB_RSP_RETRY) begin
+          n_retry++;
+          if (!tr_tmo[msg.key]) begin
+            h_state[msg.key] = H_RETRY;
+            h_retry_cycle[msg.key] = cycle;
+            h_retry_epoch[msg.key] = epoch;
+          end else begin
+            h_state[msg.key] = H_NONE;
+          end
+        end else begin
+          if (msg.op == `TCB_RSP_GRANT) ack_expected[msg.key] = 1;
+          if (msg.op == `TCB_RSP_ERROR) n_error++;
+          h_state[msg.key] = H_NONE;
+        end
+      end
+      msg.due = cycle + 1;
+      rsp_expect.push_back(msg);
+      outbox.delete(index);
+    end
+
+    // Snoops under snoop credits
+    s_snp_valid = 0;
+    if (home_snp > 0 && chance(p_snoop)) begin
+      s_snp_valid = 1;
+      home_snp--;
+      snoop.capture = cycle;
+      snoop.id = 8'($urandom);
+      snoop.with_data = chance(p_snoop_data);
+      snoop.data = rand_line();
+      snoops.push_back(snoop);
+      n_snoop++;
+    end
+  endtask
+
+  // Snoop handler and line buffer stand-ins
+  task automatic drive_bridge_side();
+    bit   snoop_read;
+    dat_t want;
+
+    s_snprsp_valid = 0;
+    s_rdat_valid = 0;
+    snoop_read = 0;
+    foreach (snoops[i]) begin
+      if (snoops[i].capture + 3 == cycle && snoops[i].with_data) snoop_read = 1;
+      if (snoops[i].capture + 4 == cycle) begin
+        s_snprsp_valid = 1;
+        s_snprsp_op = snoops[i].with_data ? `TCB_SNPRSP_DATA : `TCB_SNPRSP_I;
+        s_snprsp_id = snoops[i].id;
+        if (snoops[i].with_data) begin
+          s_rdat_valid = 1;
+          s_rdat_kind = `TCB_DAT_SNOOP;
+          s_rdat_id = snoops[i].id;
+          s_rdat_data = snoops[i].data;
+          s_rdat_be = '1;
+          want.due = cycle + 1;
+          want.kind = `TCB_DAT_SNOOP;
+          want.id = snoops[i].id;
+          want.be = '1;
+          want.data = snoops[i].data;
+          dat_expect.push_back(want);
+        end
+      end
+    end
+
+    // Release data read the cycle before
+    if (relrd_data_count != 0) begin
+      check(!s_rdat_valid, "testbench put two reads on one line buffer cycle");
+    end
+
+    // Line buffer read port: a snoop read blocks the release read
+    m_relrd_ready = !snoop_read && chance(p_relrd_ready);
+
+    // Fill buffer entries free after a while
+    fill_free = 0;
+    if (fill_fifo.size() != 0 && fill_fifo[0] < cycle && chance(p_fill_free)) begin
+      void'(fill_fifo.pop_front());
+      fill_free = 1;
+    end
+  endtask
+
+  function automatic int pick_key(input bit read_side, input int want_state);
+    int key;
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      key = (read_side ? NUM : 0) + $urandom_range(0, NUM - 1);
+      if (tr_state[key] == want_state && !(wacq_present && wacq_key == key) &&
+          !(racq_present && racq_key == key) && !(wrel_present && wrel_key == key) &&
+          !(rrel_present && rrel_key == key))
+        return key;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_trackers();
+    int key;
+
+    // Write-side acquire
+    if (!wacq_present && !quiesce && chance(p_acq)) begin
+      key = pick_key(0, T_IDLE);
+      if (key >= 0) begin
+        wacq_present = 1;
+        wacq_key = key;
+        tr_op[key] = chance(50) ? `TCB_ACQ_CLAIM_UNIQUE : `TCB_ACQ_READ_UNIQUE;
+        tr_addr[key] = {$urandom, $urandom};
+        s_wacq_op = tr_op[key];
+        s_wacq_idx = key[IDX_W-1:0];
+        s_wacq_addr = tr_addr[key];
+        s_wacq_latency = chance(20);
+      end
+    end
+    s_wacq_valid = wacq_present;
+
+    // Read-side acquire
+    if (!racq_present && !quiesce && chance(p_acq)) begin
+      key = pick_key(1, T_IDLE);
+      if (key >= 0) begin
+        racq_present = 1;
+        racq_key = key;
+        tr_op[key] = chance(70) ? `TCB_ACQ_READ_SHARED : `TCB_ACQ_READ_NO_SNOOP;
+        tr_addr[key] = {$urandom, $urandom};
+        s_racq_op = tr_op[key];
+        s_racq_idx = key[IDX_W-1:0];
+        s_racq_addr = tr_addr[key];
+        s_racq_latency = chance(20);
+      end
+    end
+    s_racq_valid = racq_present;
+
+    // Write-side release: from a held line, or any idle tracker
+    if (!wrel_present && chance(p_rel)) begin
+      key = pick_key(0, T_HOLD);
+      if (key < 0 && !quiesce) key = pick_key(0, T_IDLE);
+      if (key >= 0) begin
+        wrel_present = 1;
+        wrel_key = key;
+        case ($urandom_range(
+            0, 2
+        ))
+          0: tr_rel_op[key] = `TCB_REL_WRITE_BACK;
+          1: tr_rel_op[key] = `TCB_REL_WRITE_NO_SNOOP;
+          default: tr_rel_op[key] = `TCB_REL_CLEAN_EVICT;
+        endcase
+        if (quiesce) tr_rel_op[key] = `TCB_REL_CLEAN_EVICT;
+        tr_addr[key] = {$urandom, $urandom};
+        s_wrel_op = tr_rel_op[key];
+        s_wrel_idx = key[IDX_W-1:0];
+        s_wrel_addr = tr_addr[key];
+        s_wrel_be = {$urandom, $urandom};
+      end
+    end
+    s_wrel_valid = wrel_present;
+
+    // Read-side CleanEvict
+    if (!rrel_present && chance(p_rel)) begin
+      key = pick_key(1, T_HOLD);
+      if (key < 0 && !quiesce) key = pick_key(1, T_IDLE);
+      if (key >= 0) begin
+        rrel_present = 1;
+        rrel_key = key;
+        tr_rel_op[key] = `TCB_REL_CLEAN_EVICT;
+        tr_addr[key] = {$urandom, $urandom};
+        s_rrel_op = `TCB_REL_CLEAN_EVICT;
+        s_rrel_idx = key[IDX_W-1:0];
+        s_rrel_addr = tr_addr[key];
+      end
+    end
+    s_rrel_valid = rrel_present;
+  endtask
+
+  task automatic start_request(input int key, input bit is_release);
+    tr_state[key] = is_release ? T_REL : T_ACQ;
+    tr_is_release[key] = is_release;
+    tr_accept[key] = cycle;
+    tr_sent_valid[key] = 0;
+    tr_tmo[key] = 0;
+  endtask
+
+  task automatic mark_sent(input int key);
+    tr_sent[key] = cycle;
+    tr_sent_valid[key] = 1;
+    tr_epoch[key] = epoch;
+    tr_limit[key] = int'(timeout);
+  endtask
+
+  // Record what the bridge took this cycle
+  task automatic take_handshakes();
+    dat_t want;
+    bit   acq_taken;
+    acq_taken = 0;
+
+    if (wacq_present && s_wacq_ready) begin
+      start_request(wacq_key, 0);
+      wacq_present = 0;
+      acq_taken = 1;
+      if (s_wacq_latency) n_latency_acq++;
+    end
+    if (racq_present && s_racq_ready) begin
+      start_request(racq_key, 0);
+      racq_present = 0;
+      acq_taken = 1;
+      if (s_racq_latency) n_latency_acq++;
+    end
+
+    // Release accept and its line buffer read in the same cycle
+    relrd_data_count = 0;
+    if (m_relrd_valid && m_relrd_ready) begin
+      check(wrel_present && s_wrel_ready, "line buffer read without a release accept");
+      check(m_relrd_slot == s_wrel_idx && m_relrd_txn == txn_of(wrel_key
+            ) && m_relrd_be == s_wrel_be && m_relrd_kind == (
+                (s_wrel_op == `TCB_REL_WRITE_BACK) ? `TCB_DAT_WRITE_BACK : `TCB_DAT_WRITE_NO_SNOOP),
+            "line buffer read fields");
+    end
+    if (wrel_present && s_wrel_ready) begin
+      check(!ack_expected[wrel_key], "release accepted while its CompAck is owed");
+      if (s_wrel_op != `TCB_REL_CLEAN_EVICT) begin
+        check(m_relrd_valid && m_relrd_ready, "data release without its line buffer read");
+        start_request(wrel_key, 1);
+        want.due  = cycle + 2;
+        want.kind = m_relrd_kind;
+        want.id   = m_relrd_txn;
+        want.be   = s_wrel_be;
+        want.data = rand_line();
+        dat_expect.push_back(want);
+        relrd_data_count = 1;
+        rel_data_pending++;
+        n_rel_data++;
+        // The data arrives from the line buffer next cycle
+        pending_rdat = want;
+        pending_rdat_valid = 1;
+      end else begin
+        tr_state[wrel_key] = T_IDLE;
+      end
+      last_rel_accept = cycle;
+      wrel_present = 0;
+      if (acq_taken) n_same_cycle_rel_acq++;
+    end
+    if (rrel_present && s_rrel_ready) begin
+      check(!ack_expected[rrel_key], "read release accepted while its CompAck is owed");
+      tr_state[rrel_key] = T_IDLE;
+      last_rel_accept = cycle;
+      rrel_present = 0;
+      if (acq_taken) n_same_cycle_rel_acq++;
+    end
+
+    // Tracker may withdraw an unaccepted release
+    if (wrel_present && chance(5) && tr_state[wrel_key] == T_IDLE) wrel_present = 0;
+  endtask
+
+  task automatic drive_rdat();
+    if (pending_rdat_valid) begin
+      check(!s_rdat_valid, "release data and snoop data on one cycle");
+      s_rdat_valid = 1;
+      s_rdat_kind = pending_rdat.kind;
+      s_rdat_id = pending_rdat.id;
+      s_rdat_data = pending_rdat.data;
+      s_rdat_be = pending_rdat.be;
+      pending_rdat_valid = 0;
+    end
+  endtask
+
+  task automatic set_mix(input int phase);
+    p_acq = 60;
+    p_rel = 40;
+    p_retry = 10;
+    p_error = 4;
+    p_withhold = 2;
+    p_snoop = 20;
+    p_snoop_data = 50;
+    p_relrd_ready = 80;
+    p_fill_free = 60;
+    delay_max = 20;
+    starve_acq = 0;
+    starve_dat = 0;
+    starve_ack = 0;
+    case (phase % 6)
+      0: ;
+      1: begin
+        // Retry storm with a long backoff
+        p_retry = 50;
+        backoff = 8'd200;
+      end
+      2: begin
+        // Credit starvation
+        starve_acq = 1;
+        starve_dat = 1;
+        starve_ack = 1;
+        p_snoop = 60;
+      end
+      3: begin
+        // Back-to-back snoops with data while releases saturate data out
+        p_snoop = 100;
+        p_snoop_data = 100;
+        p_rel = 90;
+        p_relrd_ready = 100;
+      end
+      4: begin
+        // Withheld answers past the timeout
+        p_withhold = 20;
+        p_retry = 20;
+        p_error = 10;
+      end
+      default: begin
+        p_acq = 100;
+        p_rel = 100;
+        delay_max = 4;
+        p_fill_free = 100;
+      end
+    endcase
+  endtask
+
+  task automatic set_control(input int phase);
+    int choice;
+    choice  = phase % 4;
+    timeout = (choice == 0) ? 16'd300 : (choice == 1) ? 16'd100 : (choice == 2) ? 16'd17 : 16'd0;
+    if (phase == 2) timeout = 16'd4096;
+    if (phase % 6 != 1) backoff = 8'($urandom_range(0, 40));
+    credit_reserve = 4'($urandom_range(0, 4));
+    epoch++;
+    epoch_start = cycle;
+  endtask
+
+  task automatic clear_state();
+    for (int k = 0; k < KEYS; k++) begin
+      tr_state[k] = T_IDLE;
+      tr_tmo[k] = 0;
+      tr_is_release[k] = 0;
+      tr_sent_valid[k] = 0;
+      h_state[k] = H_NONE;
+      ack_expected[k] = 0;
+    end
+    outbox.delete();
+    rsp_expect.delete();
+    dat_expect.delete();
+    snoops.delete();
+    fill_fifo.delete();
+    tmo_history.delete();
+    ret_acq.delete();
+    ret_rel.delete();
+    ret_ack.delete();
+    ret_snprsp.delete();
+    ret_dat.delete();
+    given_acq = 0;
+    given_rel = 0;
+    given_ack = 0;
+    given_snprsp = 0;
+    given_dat = 0;
+    used_acq = 0;
+    used_rel = 0;
+    used_ack = 0;
+    used_snprsp = 0;
+    used_dat = 0;
+    rel_data_pending = 0;
+    home_snp = 0;
+    home_rsp = 0;
+    home_dat = 0;
+    snp_outstanding = 0;
+    wacq_present = 0;
+    racq_present = 0;
+    wrel_present = 0;
+    rrel_present = 0;
+    pending_rdat_valid = 0;
+    relrd_data_count = 0;
+    last_rel_accept = -10;
+    for (int i = 0; i < ACQ_INIT; i++) ret_acq.push_back('{due: 0, count: 1});
+    for (int i = 0; i < REL_INIT; i++) ret_rel.push_back('{due: 0, count: 1});
+    for (int i = 0; i < ACK_INIT; i++) ret_ack.push_back('{due: 0, count: 1});
+    for (int i = 0; i < SNPRSP_INIT; i++) ret_snprsp.push_back('{due: 0, count: 1});
+    for (int i = 0; i < DAT_INIT; i++) ret_dat.push_back('{due: 0, count: 1});
+  endtask
+
+  task automatic idle_inputs();
+    s_snp_valid = 0;
+    s_rsp0_valid = 0;
+    s_rsp1_valid = 0;
+    s_dat_valid = 0;
+    s_wacq_valid = 0;
+    s_racq_valid = 0;
+    s_wrel_valid = 0;
+    s_rrel_valid = 0;
+    s_rdat_valid = 0;
+    s_snprsp_valid = 0;
+    m_relrd_ready = 0;
+    fill_free = 0;
+    m_req_acq_credit = 0;
+    m_req_rel_credit = 0;
+    m_rsp_ack_credit = 0;
+    m_rsp_snp_credit = 0;
+    m_dat_credit = 0;
+  endtask
+
+  task automatic apply_reset(input int length, input bit mid_traffic);
+    rst_n = 0;
+    idle_inputs();
+    for (int i = 0; i < length; i++) begin
+      @(negedge clk);
+      cycle++;
+      #1;
+      check(
+          s_wacq_ready === 1'b0 && s_racq_ready === 1'b0 && s_wrel_ready === 1'b0 &&
+            s_rrel_ready === 1'b0,
+          "no port ready in reset");
+      if (i > 0) begin
+        check(s_snp_credit === 1'b0 && s_rsp_credit === 0 && s_dat_credit === 0,
+              "no credit returned in reset");
+      end
+    end
+    clear_state();
+    @(negedge clk);
+    cycle++;
+    rst_n = 1;
+    epoch++;
+    epoch_start = cycle;
+    #1;
+    check(
+        s_snp_credit === 1'b0 && m_req_wacq_valid === 1'b0 && m_dat_valid === 1'b0 &&
+          m_rsp_ack0_valid === 1'b0,
+        "nothing leaves right after reset");
+
+    // Receiver credits start in the first cycle after reset
+    check(s_rsp_credit === 2'd3 && s_dat_credit === 1'b1,
+          "response and data credits returned in the first cycle after reset");
+    home_rsp += int'(s_rsp_credit);
+    home_dat += int'(s_dat_credit);
+    if (mid_traffic) begin
+      // First cycle after reset: an acquire is taken at once
+      s_wacq_valid = 1;
+      s_wacq_op = `TCB_ACQ_CLAIM_UNIQUE;
+      s_wacq_idx = 0;
+      s_wacq_addr = 42'h123;
+      s_wacq_latency = 1;
+      tr_op[0] = `TCB_ACQ_CLAIM_UNIQUE;
+      tr_addr[0] = 42'h123;
+      #1;
+      check(s_wacq_ready === 1'b1, "acquire accepted in the first cycle after reset");
+      start_request(0, 0);
+      @(posedge clk);
+      #1;
+      s_wacq_valid = 0;
+    end
+  endtask
+
+  task automatic one_cycle();
+    @(negedge clk);
+    cycle++;
+    check_tracker_outputs();
+    check_fabric_outputs();
+    drive_home();
+    drive_bridge_side();
+    drive_rdat();
+    drive_trackers();
+    #1;
+    take_handshakes();
+  endtask
+
+  initial begin
+    done = 0;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    epoch = 0;
+    epoch_start = 0;
+    n_acq = 0;
+    n_resend = 0;
+    n_retry = 0;
+    n_retry_late = 0;
+    n_error = 0;
+    n_tmo = 0;
+    n_late = 0;
+    n_ack = 0;
+    n_rel = 0;
+    n_rel_data = 0;
+    n_snoop = 0;
+    n_fill = 0;
+    n_same_cycle_rel_acq = 0;
+    n_latency_acq = 0;
+    resend_min = 1 << 30;
+    resend_max = 0;
+    tmo_early_min = 1 << 30;
+    tmo_late_max = 0;
+    quiesce = 0;
+    s_snp_valid = 0;
+    s_rsp0_op = '0;
+    s_rsp0_txn = '0;
+    s_rsp1_op = '0;
+    s_rsp1_txn = '0;
+    s_dat_txn = '0;
+    s_dat_status = 0;
+    s_dat_data = '0;
+    s_wacq_op = '0;
+    s_wacq_idx = '0;
+    s_wacq_addr = '0;
+    s_wacq_latency = 0;
+    s_racq_op = '0;
+    s_racq_idx = '0;
+    s_racq_addr = '0;
+    s_racq_latency = 0;
+    s_wrel_op = '0;
+    s_wrel_idx = '0;
+    s_wrel_addr = '0;
+    s_wrel_be = '0;
+    s_rrel_op = `TCB_REL_CLEAN_EVICT;
+    s_rrel_idx = '0;
+    s_rrel_addr = '0;
+    s_rdat_kind = '0;
+    s_rdat_id = '0;
+    s_rdat_data = '0;
+    s_rdat_be = '0;
+    s_snprsp_op = '0;
+    s_snprsp_id = '0;
+    backoff = 8'd5;
+    set_mix(0);
+    set_control(0);
+    clear_state();
+    apply_reset(4, 0);
+
+    while (cycle < CYCLES) begin
+      if (cycle % 3000 == 0) begin
+        set_mix(cycle / 3000);
+        set_control(cycle / 3000);
+      end
+      if (cycle % 10000 == 0) begin
+        $display("%s: cycle %0d, %0d checks passed, %0d failed", NAME, cycle, passed, failed);
+      end
+      if (cycle == CYCLES / 2) begin
+        $display("%s: reset in mid-traffic at cycle %0d", NAME, cycle);
+        apply_reset(3, 1);
+        continue;
+      end
+      one_cycle();
+    end
+
+    // Drain: answer everything, release every held line
+    quiesce = 1;
+    p_withhold = 0;
+    p_retry = 0;
+    starve_acq = 0;
+    starve_dat = 0;
+    starve_ack = 0;
+    p_rel = 100;
+    p_fill_free = 100;
+    for (int i = 0; i < 1500; i++) one_cycle();
+    begin
+      int open_requests;
+      int open_acks;
+      open_requests = 0;
+      open_acks = 0;
+      for (int k = 0; k < KEYS; k++) begin
+        if (tr_state[k] == T_ACQ || tr_state[k] == T_REL) open_requests++;
+        if (ack_expected[k]) open_acks++;
+      end
+      check(open_requests == 0, $sformatf("%0d requests never answered", open_requests));
+      check(open_acks == 0, $sformatf("%0d CompAcks never sent", open_acks));
+      check(outbox.size() == 0 && fill_fifo.size() == 0, "home and fill buffer drained");
+    end
+
+    $display("%s: %0d acquires, %0d resends after %0d Retry (%0d late, answered as Error)", NAME,
+             n_acq, n_resend, n_retry, n_retry_late);
+    $display("%s: resend delay %0d..%0d cycles after the Retry", NAME, resend_min, resend_max);
+    $display(
+        "%s: %0d timeouts (pulse TIMEOUT+%0d..TIMEOUT+%0d after the first flit), %0d late answers",
+        NAME, n_tmo, tmo_early_min, tmo_late_max, n_late);
+    $display("%s: %0d errors, %0d CompAcks, %0d releases (%0d with data), %0d snoops, %0d fills",
+             NAME, n_error, n_ack, n_rel, n_rel_data, n_snoop, n_fill);
+    $display("%s: %0d latency acquires, %0d cycles with a release and an acquire accepted", NAME,
+             n_latency_acq, n_same_cycle_rel_acq);
+    check(
+        n_acq > 1000 && n_resend > 50 && n_tmo > 10 && n_late > 5 && n_retry_late > 0 &&
+          n_snoop > 500 && n_rel_data > 200 && n_same_cycle_rel_acq > 20,
+        "traffic covered every case");
+
+    // Park the bench in reset so nothing more is sent
+    idle_inputs();
+    rst_n = 0;
+    done  = 1;
+  end
+
+endmodule

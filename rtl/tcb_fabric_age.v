@@ -1,0 +1,158 @@
+// Fabric request ages and timeouts
+
+module tcb_fabric_age #(
+    parameter NUM   = 128,
+    parameter AGE_W = 13
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Requests handed to the fabric interface
+    input wire                   start0_valid,
+    input wire [$clog2(NUM)-1:0] start0_idx,
+    input wire                   start0_coherent,
+    input wire                   start1_valid,
+    input wire [$clog2(NUM)-1:0] start1_idx,
+    input wire                   start1_coherent,
+
+    // Final answers, up to three per cycle
+    input wire                   final0_valid,
+    input wire [$clog2(NUM)-1:0] final0_idx,
+    input wire                   final1_valid,
+    input wire [$clog2(NUM)-1:0] final1_idx,
+    input wire                   final2_valid,
+    input wire [$clog2(NUM)-1:0] final2_idx,
+
+    // Coarse age tick and the limit in ticks
+    input wire             tick,
+    input wire             enable,
+    input wire [AGE_W-1:0] limit,
+
+    // Oldest pending timeout of this side, taken when granted
+    output wire                   tmo_valid,
+    output wire [$clog2(NUM)-1:0] tmo_idx,
+    input  wire                   tmo_grant,
+
+    // Timeout delivered to the tracker
+    input wire                   reported_valid,
+    input wire [$clog2(NUM)-1:0] reported_idx,
+
+    output wire [NUM-1:0] busy,
+    output wire [NUM-1:0] coherent,
+    output wire [NUM-1:0] reported
+);
+
+  localparam IDX_W = $clog2(NUM);
+
+  reg     [  NUM-1:0] busy_reg;
+  reg     [  NUM-1:0] busy_next;
+  reg     [  NUM-1:0] coherent_reg;
+  reg     [  NUM-1:0] coherent_next;
+  reg     [  NUM-1:0] expired_reg;
+  reg     [  NUM-1:0] expired_next;
+  reg     [  NUM-1:0] pending_reg;
+  reg     [  NUM-1:0] pending_next;
+  reg     [  NUM-1:0] reported_reg;
+  reg     [  NUM-1:0] reported_next;
+  reg     [AGE_W-1:0] age_reg       [0:NUM-1];
+  reg     [AGE_W-1:0] age_next      [0:NUM-1];
+
+  wire    [  NUM-1:0] start_vec;
+  wire    [  NUM-1:0] start0_vec;
+  wire    [  NUM-1:0] final_vec;
+  wire    [  NUM-1:0] grant_vec;
+  wire    [  NUM-1:0] reported_vec;
+  wire    [  NUM-1:0] candidates;
+  reg     [IDX_W-1:0] pick_idx;
+  reg     [AGE_W-1:0] age_plus;
+
+  integer             entry;
+
+  genvar i;
+
+  // Decode events per entry
+  generate
+    for (i = 0; i < NUM; i = i + 1) begin : g_decode
+      assign start0_vec[i] = start0_valid & (start0_idx == i);
+      assign start_vec[i] = start0_vec[i] | (start1_valid & (start1_idx == i));
+      assign final_vec[i] = (final0_valid & (final0_idx == i)) | (final1_valid & (final1_idx == i)) |
+          (final2_valid & (final2_idx == i));
+      assign grant_vec[i] = tmo_grant & (pick_idx == i);
+      assign reported_vec[i] = reported_valid & (reported_idx == i);
+    end
+  endgenerate
+
+  // Age busy entries at each tick
+  always @(*) begin
+    for (entry = 0; entry < NUM; entry = entry + 1) begin
+      busy_next[entry]     = busy_reg[entry];
+      coherent_next[entry] = coherent_reg[entry];
+      expired_next[entry]  = expired_reg[entry];
+      pending_next[entry]  = pending_reg[entry] & ~grant_vec[entry];
+      reported_next[entry] = reported_reg[entry] | reported_vec[entry];
+      age_next[entry]      = age_reg[entry];
+      age_plus             = age_reg[entry] + 1'b1;
+      if (start_vec[entry]) begin
+        busy_next[entry]     = 1'b1;
+        coherent_next[entry] = start0_vec[entry] ? start0_coherent : start1_coherent;
+        expired_next[entry]  = 1'b0;
+        pending_next[entry]  = 1'b0;
+        reported_next[entry] = 1'b0;
+        age_next[entry]      = {AGE_W{1'b0}};
+      end else if (final_vec[entry]) begin
+        busy_next[entry]     = 1'b0;
+        expired_next[entry]  = 1'b0;
+        pending_next[entry]  = 1'b0;
+        reported_next[entry] = 1'b0;
+      end else if (tick & busy_reg[entry] & ~expired_reg[entry]) begin
+        if (age_reg[entry] != {AGE_W{1'b1}}) begin
+          age_next[entry] = age_plus;
+        end
+        if (enable & (age_plus >= limit)) begin
+          expired_next[entry] = 1'b1;
+          pending_next[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick the lowest pending entry not answered this cycle
+  assign candidates = pending_reg & ~final_vec;
+
+  always @(*) begin
+    pick_idx = {IDX_W{1'b0}};
+    for (entry = NUM - 1; entry >= 0; entry = entry - 1) begin
+      if (candidates[entry]) begin
+        pick_idx = entry[IDX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg     <= {NUM{1'b0}};
+      expired_reg  <= {NUM{1'b0}};
+      pending_reg  <= {NUM{1'b0}};
+      reported_reg <= {NUM{1'b0}};
+    end else begin
+      busy_reg     <= busy_next;
+      expired_reg  <= expired_next;
+      pending_reg  <= pending_next;
+      reported_reg <= reported_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    coherent_reg <= coherent_next;
+    for (entry = 0; entry < NUM; entry = entry + 1) begin
+      age_reg[entry] <= age_next[entry];
+    end
+  end
+
+  assign tmo_valid = |candidates;
+  assign tmo_idx   = pick_idx;
+  assign busy      = busy_reg;
+  assign coherent  = coherent_reg;
+  assign reported  = reported_reg;
+
+endmodule
