@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/tcb_skid.v
+rtl/tcb_ingress_split.v
+rtl/tcb_ingress_wdata.v
+rtl/tcb_burst_table.v
+rtl/tcb_ingress.v
+rtl/checkers/tcb_ingress_chk.sv
+dv/unit/ingress/tb_ingress.sv

@@ -1,0 +1,254 @@
+// Write ingress checker
+
+`include "tcb_defines.vh"
+
+module tcb_ingress_chk #(
+    parameter NUM_WT = 128,
+    parameter NUM_STREAMS = 64,
+    parameter BURST_ENTRIES = 128,
+    parameter SLOT_QUEUE_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [   `TCB_AXI_ID_W-1:0] s_axi_awid,
+    input logic [ `TCB_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input logic [  `TCB_AXI_LEN_W-1:0] s_axi_awlen,
+    input logic [ `TCB_AXI_SIZE_W-1:0] s_axi_awsize,
+    input logic [`TCB_AXI_BURST_W-1:0] s_axi_awburst,
+    input logic                        s_axi_awlock,
+    input logic [ `TCB_AXI_USER_W-1:0] s_axi_awuser,
+    input logic                        s_axi_awvalid,
+    input logic                        s_axi_awready,
+
+    input logic [`TCB_AXI_DATA_W-1:0] s_axi_wdata,
+    input logic [`TCB_AXI_STRB_W-1:0] s_axi_wstrb,
+    input logic                       s_axi_wlast,
+    input logic                       s_axi_wvalid,
+    input logic                       s_axi_wready,
+
+    input logic [  `TCB_AXI_ID_W-1:0] s_axi_bid,
+    input logic [`TCB_AXI_RESP_W-1:0] s_axi_bresp,
+    input logic                       s_axi_bvalid,
+    input logic                       s_axi_bready,
+
+    input logic                             m_alloc_valid,
+    input logic                             m_alloc_ready,
+    input logic [       $clog2(NUM_WT)-1:0] m_alloc_idx,
+    input logic [        `TCB_STREAM_W-1:0] m_alloc_stream,
+    input logic [         `TCB_CLASS_W-1:0] m_alloc_class,
+    input logic                             m_alloc_relaxed,
+    input logic                             m_alloc_nosnoop,
+    input logic [          `TCB_ATOP_W-1:0] m_alloc_atop,
+    input logic [        `TCB_AXI_ID_W-1:0] m_alloc_id,
+    input logic [$clog2(BURST_ENTRIES)-1:0] m_alloc_tag,
+    input logic [     `TCB_LINE_ADDR_W-1:0] m_alloc_addr,
+    input logic [          NUM_STREAMS-1:0] ring_space,
+
+    input logic                      m_wdone_valid,
+    input logic [$clog2(NUM_WT)-1:0] m_wdone_idx,
+    input logic [   `TCB_MASK_W-1:0] m_wdone_mask,
+
+    input logic                       m_lbw_valid,
+    input logic                       m_lbw_ready,
+    input logic [ $clog2(NUM_WT)-1:0] m_lbw_slot,
+    input logic [`TCB_AXI_DATA_W-1:0] m_lbw_data,
+    input logic [`TCB_AXI_STRB_W-1:0] m_lbw_strb,
+
+    input logic                             s_retire_valid,
+    input logic [$clog2(BURST_ENTRIES)-1:0] s_retire_tag,
+    input logic                             s_retire_err,
+
+    input logic                       m_err_valid,
+    input logic [  `TCB_STREAM_W-1:0] m_err_stream,
+    input logic [  `TCB_AXI_ID_W-1:0] m_err_id,
+    input logic [`TCB_AXI_ADDR_W-1:0] m_err_addr,
+
+    input logic [NUM_STREAMS-1:0] aw_pending,
+    input logic                   idle,
+
+    // Internal
+    input logic                             aw_valid,
+    input logic                             aw_hold_valid,
+    input logic                             op_valid,
+    input logic [        `TCB_STREAM_W-1:0] op_stream,
+    input logic                             alloc_fire,
+    input logic                             walk_valid,
+    input logic                             wlast_valid,
+    input logic [$clog2(BURST_ENTRIES)-1:0] wlast_tag,
+    input logic                             bt_alloc_valid,
+    input logic                             bt_free_valid,
+    input logic [$clog2(BURST_ENTRIES)-1:0] bt_free_tag,
+    input logic                             bt_empty
+);
+
+  localparam int TAG_W = $clog2(BURST_ENTRIES);
+  localparam int OPS_W = `TCB_AXI_LEN_W + 1;
+  localparam int ID_W = `TCB_AXI_ID_W;
+
+  // Check readies in reset and valids after a reset edge
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready);
+  a_reset_valid :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !s_axi_bvalid && !m_alloc_valid && !m_lbw_valid && !m_wdone_valid && !m_err_valid);
+
+  // Check AW from the master
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid);
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_awvalid && !s_axi_awready |=> $stable(
+      {
+        s_axi_awid,
+        s_axi_awaddr,
+        s_axi_awlen,
+        s_axi_awsize,
+        s_axi_awburst,
+        s_axi_awlock,
+        s_axi_awuser
+      }
+  ));
+
+  // Check W from the master
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid);
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && !s_axi_wready |=> $stable(
+      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
+  ));
+
+  // Compare WLAST with AWLEN
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_wvalid && s_axi_wready |-> s_axi_wlast == wlast_valid);
+
+  // Check the write response
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid);
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid && !s_axi_bready |=> $stable(
+      {s_axi_bid, s_axi_bresp}
+  ));
+  a_b_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> s_axi_bresp == `TCB_RESP_OKAY || s_axi_bresp == `TCB_RESP_SLVERR);
+
+  // Hold the allocation request until it fires
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_alloc_valid && !m_alloc_ready |=> op_valid && $stable(
+      {m_alloc_addr, m_alloc_stream, m_alloc_class, m_alloc_relaxed, m_alloc_nosnoop, m_alloc_id,
+       m_alloc_tag}
+  ));
+  a_alloc_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_alloc_valid |-> ring_space[m_alloc_stream]);
+  a_alloc_atop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_alloc_valid |-> m_alloc_atop == `TCB_ATOP_NONE);
+
+  // Check the line buffer W port
+  a_lbw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_lbw_valid && !m_lbw_ready |=> m_lbw_valid && $stable(
+      {m_lbw_slot, m_lbw_data, m_lbw_strb}
+  ));
+  a_lbw_strb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_lbw_valid |-> (m_lbw_strb & ~s_axi_wstrb) == '0);
+  a_lbw_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_lbw_valid && m_lbw_ready |-> s_axi_wvalid && s_axi_wready);
+
+  // Complete one cycle after the last beat of a line op
+  a_wdone_after :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wdata.sq_pop |=> m_wdone_valid);
+  a_wdone_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wdone_valid |-> $past(u_wdata.sq_pop));
+
+  // Check the skid buffer
+  a_skid_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && s_axi_awready |-> !aw_hold_valid);
+  a_skid_order :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hold_valid |-> aw_valid);
+
+  // Check the walk queue
+  a_walk_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid |-> u_wdata.wq_count_reg != BURST_ENTRIES);
+  a_walk_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wdata.wq_pop |-> u_wdata.wq_count_reg != 0);
+  a_walk_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wdata.wq_count_reg <= BURST_ENTRIES);
+
+  // Check the slot queue
+  a_slot_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire |-> u_wdata.sq_count_reg != SLOT_QUEUE_DEPTH);
+  a_slot_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wdata.sq_pop |-> u_wdata.sq_count_reg != 0);
+  a_slot_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_lbw_valid |-> u_wdata.sq_count_reg != 0);
+
+  // Check the burst table
+  a_bt_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bt_alloc_valid |-> bt_free_valid && !u_burst_table.live_reg[bt_free_tag]);
+  a_bt_retire_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_retire_valid |-> u_burst_table.live_reg[s_retire_tag] &&
+      u_burst_table.ops_reg[s_retire_tag*OPS_W+:OPS_W] != '0);
+  a_bt_wlast_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wlast_valid |-> u_burst_table.live_reg[wlast_tag] && !u_burst_table.wdone_reg[wlast_tag]);
+  a_bt_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n) u_burst_table.pick_fire |-> $onehot(
+      u_burst_table.pick
+  ) && (u_burst_table.pick & ~u_burst_table.ready_vec) == '0);
+  a_bt_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bt_empty == (u_burst_table.live_reg == '0));
+
+  // Wait only on a live entry of the same ID
+  for (genvar entry = 0; entry < BURST_ENTRIES; entry++) begin : g_entry
+    logic [TAG_W-1:0] pred;
+    assign pred = u_burst_table.pred_reg[entry*TAG_W+:TAG_W];
+    a_bt_pred :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_burst_table.live_reg[entry] && u_burst_table.has_pred_reg[entry] |->
+        u_burst_table.live_reg[pred] && pred != entry &&
+        u_burst_table.id_reg[pred*ID_W+:ID_W] == u_burst_table.id_reg[entry*ID_W+:ID_W]);
+  end
+
+  // Check pending streams and idle
+  a_pending_op :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> aw_pending[op_stream]);
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !s_axi_bvalid && !m_alloc_valid && !m_lbw_valid && aw_pending == '0);
+
+  // Cover corner cases
+  c_table_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !bt_free_valid && s_axi_awvalid);
+  c_slot_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) u_wdata.sq_count_reg == SLOT_QUEUE_DEPTH);
+  c_back_to_back_b :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && s_axi_bready ##1 s_axi_bvalid && s_axi_bready && $stable(
+      s_axi_bid
+  ));
+
+endmodule
+
+bind tcb_ingress tcb_ingress_chk #(
+    .NUM_WT(NUM_WT),
+    .NUM_STREAMS(NUM_STREAMS),
+    .BURST_ENTRIES(BURST_ENTRIES),
+    .SLOT_QUEUE_DEPTH(SLOT_QUEUE_DEPTH)
+) u_chk (.*);
