@@ -10,11 +10,10 @@ JOBS ?= 2
 
 BUILDS := release layout formal
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
-MODELS := $(sort $(wildcard dv/murphi/*.m))
 
 VFLAGS := --binary --assert --timing -j $(JOBS) -Wno-fatal -Irtl -CFLAGS -O1
 
-.PHONY: all lint test elab model unit clean
+.PHONY: all lint test elab model model-snoop-pipe unit clean
 
 all: lint test elab
 
@@ -53,16 +52,34 @@ test:
 
 -include dv/tb/tb.mk
 
-# Protocol models, outside CI
-model:
-	@set -e; mkdir -p $(BUILD)/model; for m in $(MODELS); do \
-	  n=$$(basename $$m .m); \
-	  echo "model: $$n"; \
-	  $(RUMUR) --output $(BUILD)/model/$$n.c $$m; \
-	  cc -O2 -mcx16 -pthread -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; \
-	  $(BUILD)/model/$$n | tee $(BUILD)/model/$$n.log | tail -12; \
-	  grep -q "No error found" $(BUILD)/model/$$n.log; \
-	done
+# Protocol models, outside CI. The fabric model runs at four sizes; a size
+# drops the cover lines it cannot reach, because rumur fails on an unhit cover
+MODEL_DIR = $(BUILD)/model
+FABRIC_CUTS_1 :=
+FABRIC_CUTS_2 := -e '/-- retries$$/d'
+FABRIC_CUTS_3 := -e '/-- two lines$$/d' -e '/-- retries$$/d'
+FABRIC_CUTS_4 := -e '/-- two lines$$/d'
+
+model: $(addprefix model-fabric-,1 2 3 4) model-snoop-pipe
+	@echo "model: every run clean"
+
+model-fabric-%:
+	@mkdir -p $(MODEL_DIR)
+	sed -e 's/^  CONFIG: .*/  CONFIG: $*;/' $(FABRIC_CUTS_$*) dv/murphi/tcb_fabric.m > $(MODEL_DIR)/tcb_fabric_$*.m
+	$(RUMUR) --threads 2 --deadlock-detection stuck --set-capacity 1073741824 \
+	  --output $(MODEL_DIR)/tcb_fabric_$*.c $(MODEL_DIR)/tcb_fabric_$*.m
+	cc -O2 -mcx16 -pthread -o $(MODEL_DIR)/tcb_fabric_$* $(MODEL_DIR)/tcb_fabric_$*.c -lpthread
+	$(MODEL_DIR)/tcb_fabric_$* > $(MODEL_DIR)/tcb_fabric_$*.log 2>&1 || true
+	@grep -A2 "State Space Explored" $(MODEL_DIR)/tcb_fabric_$*.log | tail -1
+	@grep -q "No error found" $(MODEL_DIR)/tcb_fabric_$*.log || (tail -30 $(MODEL_DIR)/tcb_fabric_$*.log; exit 1)
+
+model-snoop-pipe:
+	@mkdir -p $(MODEL_DIR)
+	$(RUMUR) --threads 2 --pack-state off --output $(MODEL_DIR)/tcb_snoop_pipe.c dv/murphi/tcb_snoop_pipe.m
+	cc -O2 -mcx16 -pthread -o $(MODEL_DIR)/tcb_snoop_pipe $(MODEL_DIR)/tcb_snoop_pipe.c -lpthread
+	$(MODEL_DIR)/tcb_snoop_pipe > $(MODEL_DIR)/tcb_snoop_pipe.log 2>&1 || true
+	@grep -A2 "State Space Explored" $(MODEL_DIR)/tcb_snoop_pipe.log | tail -1
+	@grep -q "No error found" $(MODEL_DIR)/tcb_snoop_pipe.log || (tail -30 $(MODEL_DIR)/tcb_snoop_pipe.log; exit 1)
 
 clean:
 	rm -rf $(BUILD)

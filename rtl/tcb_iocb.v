@@ -342,10 +342,57 @@ module tcb_iocb #(
   wire [                      1:0] ev_retry;
   wire                             ev_timeout;
 
-  assign alloc_fire = alloc_valid & alloc_ready;
+  assign alloc_fire   = alloc_valid & alloc_ready;
 
   // Progress monitor not built yet
   assign ordered_mode = {NUM_STREAMS{1'b0}};
+
+  // Collect the signals whose consumers are not built yet (read path,
+  // progress monitor, QoS arbiter) and the AXI attributes the bridge ignores
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_until_later = &{
+    1'b0,
+    s_axi_awcache,
+    s_axi_awprot,
+    s_axi_awqos,
+    s_axi_araddr,
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    s_axi_arlock,
+    s_axi_arcache,
+    s_axi_arprot,
+    s_axi_arqos,
+    s_axi_aruser,
+    s_axi_arvalid,
+    s_axi_rready,
+    aw_pending,
+    loss_stream,
+    stream_busy,
+    wt_free_count,
+    rmap_stream,
+    racq_ready,
+    rrel_ready,
+    rlink_idx,
+    rbeat_valid,
+    rbeat_data,
+    rfill_done_valid,
+    rfill_done_idx,
+    rrsp0_valid,
+    rrsp0_op,
+    rrsp0_idx,
+    rrsp1_valid,
+    rrsp1_op,
+    rrsp1_idx,
+    rdat_evt_valid,
+    rdat_evt_idx,
+    rdat_evt_err,
+    rtmo_valid,
+    rtmo_idx,
+    snp_rtrk_valid,
+    snp_rtrk_idx
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
   // Read path not built yet: AR and R idle
   assign s_axi_arready = 1'b0;
