@@ -47,7 +47,8 @@ Units
    * - ``tcb_fabric_if``
      - Flit formatting, credits, acquire retry with backoff, per-request age
        and timeout, response routing and CompAck.
-     - Credit counters, retry queue, age counters
+     - Credit counters, acquire queues, two 128 x 64-bit request tables,
+       age counters
    * - ``tcb_snoop``
      - Six-stage snoop pipeline.
      - Pipeline registers
@@ -113,12 +114,16 @@ Write path
 Ingress and allocation
 ----------------------
 
-AW passes through a skid buffer. The stream map gives the stream of AWID in the
-same cycle. The split logic then walks the burst one beat at a time and starts
-a line op whenever a beat enters a new line, so a 4 KB crossing needs no special
-case. Each line op is offered to the write tracker array on the allocation
-handshake. It is offered only when its stream's ring has space and its burst
-holds a burst table entry.
+AW passes through a two-entry skid buffer, whose ready comes from a register.
+The stream map gives the stream of AWID at the port in the handshake cycle, and
+the refusal checks are made there too. The split logic then walks the burst one
+beat at a time and starts a line op whenever a beat enters a new line, so a 4 KB
+crossing needs no special case. Each line op is offered to the write tracker
+array on the allocation handshake. It is offered only when its stream's ring has
+space and its burst holds a burst table entry. At most 16 line ops are allocated
+ahead of their W data. The per-stream flag that tells the read path an AW still
+has line ops to allocate rises in the cycle after the AW handshake and falls in
+the cycle after the last line op is allocated.
 
 The write tracker array presents a free index from registered state. In the
 cycle in which the allocation fires, the same index and line address are
@@ -126,11 +131,12 @@ appended to the stream's ring and inserted into the CAM. One line op is
 allocated per cycle. An allocation that waits for a tracker stays visible to
 the tracker array, which ends combining windows early to free trackers.
 
-W beats are accepted only for line ops that have a tracker. They are written
-into the tracker's line buffer slot under their lane-qualified strobes, and the
-tracker's byte mask is the union of those strobes. One cycle after the last
-beat has landed, ingress reports the line complete with its mask. A refused
-burst takes no tracker, and ingress accepts and drops its W beats.
+W beats are accepted only for line ops that have a tracker. A beat is written
+into the tracker's line buffer slot in its accept cycle, under its lane-masked
+strobes, and the tracker's byte mask is the union of those strobes. One cycle
+after the last beat has landed, ingress reports the line complete with its
+mask, even when the mask is empty. A refused burst takes no tracker, and
+ingress accepts and drops its W beats.
 
 Write tracker states
 --------------------
@@ -207,12 +213,19 @@ Line chains and inheritance
 
 The bridge is one agent to the home, so at most one tracker per line holds or
 requests fabric state. That tracker is the line's head. The CAM keeps a chain
-per line in allocation order. Every insert returns, within 3 cycles, either
-"head at once" or the tracker it links behind. Removal happens only at the head,
-and the successor's head bit rises in the cycle after the head leaves. An
-insert that links behind a tail leaving in the same cycle becomes head. Inserts
-that are still in the CAM pipeline are bypassed, so a search never misses an
-older allocation to the same line.
+per line in allocation order. An insert in cycle *t* returns its link in cycle
+*t*\ +3, either "head at once" or the tracker it links behind, and the entry is
+in the table from *t*\ +3. Inserts that are still in the CAM pipeline are
+bypassed, so an insert never misses an older allocation to the same line. A read
+insert and a write insert to one line in the same cycle link the read behind
+the write. Removal happens only at the head. When the head leaves in cycle *L*,
+the successor is head and the leaving entry is invalid from *L*\ +1, and the
+index may be inserted again from *L*\ +1. An insert whose line had no chain, or
+whose last entry left while the insert resolved, becomes head.
+
+The CAM requires ``NUM_WT`` equal to ``NUM_RT`` and a power of two. At 128/128
+Yosys with ABC estimates it at about 99,000 cells, with a worst flop-to-flop
+path of 0.97 ns at the slow corner before wires.
 
 A write B that links behind a write A does not acquire. At B's commit point (B
 oldest if non-relaxed, data complete, A committed and still holding), A's slot
@@ -221,10 +234,11 @@ happens in cycle *t* and the write lands in cycle *t*\ +2. At the end of the
 landing cycle B becomes head and committed, its window restarts, and A is
 released without WriteBack. Until then A stays head and answers snoops with its
 own data. A snoop that decides in the landing cycle is forwarded to B and reads
-B's slot in the next cycle, when the copy is visible. A snoop that takes the line
-from A before the landing cycle cancels the copy, and B acquires for itself once
-A has left. A is never written back while its copy is in flight. Same-stream writes merge this
-way, and writes of different streams are serialized the same way.
+B's slot in the next cycle, when the copy is visible. A snoop that takes the
+line from A before the landing cycle cancels the copy, and B acquires for itself
+once A has left. A is never written back while its copy is in flight.
+Same-stream writes merge this way, and writes of different streams are
+serialized the same way.
 
 Reads, non-snooped ops and atomics that link behind a write end its window and
 wait for its release. Any op behind a read waits for the read's CleanEvict. A
@@ -238,38 +252,57 @@ Each stream owns a circular region of the ring pool, described by a context of
 base, size (a power of two from 1 to 256), allocate pointer, issue pointer and
 commit pointer. This is the circular buffer context with separate start and end
 pointers of "A Predictable Communication Assist", section 2, with a third
-pointer added for issue. Reset gives stream *s* the 8 entries from 8\ *s*.
+pointer added for issue. Reset splits the pool evenly. With a share of
+``RING_ENTRIES`` / ``NUM_STREAMS`` entries, stream *s* starts at *s* times the
+share and gets the largest power of two that fits the share, at most 8. In
+every build this gives stream *s* the 8 entries from 8\ *s*.
 
 The pool holds 512 tracker indices of 7 bits in flops, with one write port for
-appends and two read ports, one to refill the issue head and one to refill the
-commit head. The engine keeps the entry at the commit pointer and the next one
-in registers, so the pointer can pass one entry per cycle per stream. It drives
-a one-hot oldest vector and an issue vector to the trackers. A pointer move is
-visible to allocation one cycle later. Each time the commit pointer passes an
-entry, the engine broadcasts a fence event with that tracker index, which the
-read trackers will use.
+appends and two read ports, one to refill the issue heads and one to refill the
+commit heads. Each read port is shared round robin by the streams. The engine
+keeps the entry at the commit pointer and the next one in registers, so the
+pointer can pass one entry per cycle per stream. The ordering engine testbench
+measures 1.0 passes per cycle for one stream. An append in cycle *t* shows in
+the stream's ring space at *t*\ +1, and the space reads zero during reset. An
+append to an empty ring reaches the oldest and issue heads at *t*\ +2 at the
+earliest, and up to one round of the refill arbiter (``NUM_STREAMS`` cycles)
+later under contention. An input that would let latency-class streams refill
+first is tied off until the QoS arbiter is built.
 
-A ring context write takes effect only when no stream holds an entry and no
-allocation is in flight. The CSR block logs any other context write as ignored.
+The engine drives a one-hot oldest vector and an issue vector to the trackers.
+The fence event of an entry is raised in the cycle in which the commit pointer
+passes it, with that tracker index, for the read trackers. When the commit
+pointer passes the issue head, it pushes the issue pointer along. In ordered
+mode the issue head is offered only while the issue pointer equals the commit
+pointer.
+
+A ring context write is applied only if no stream has an entry and no append
+happens in that cycle. An applied write restarts the stream's pointers at its
+base. The CSR block logs any other context write as ignored.
 
 
 Fabric interface
 ================
 
 The fabric interface owns the credit counters of every outbound class and
-hands out the bridge's own credits on the inbound channels. An accepted acquire
-is sent when an acquire credit is free. A Retry puts it in the retry queue,
-which resends it ``BACKOFF`` cycles later. Every outstanding request has a
-coarse age counter that runs through retries. On timeout the interface reports
-the tracker once and keeps the transaction tracked, so the late answer still
+hands out the bridge's own credits on the inbound channels. Each side has two
+latency-class and two bulk acquire queue entries, and a request table that
+records every outstanding acquire for resends. An acquire accepted in cycle *t*
+leaves at *t*\ +2 or later, latency-class acquires first. A Retry marks it for
+resend after the backoff. Every outstanding request has an age counter in
+16-cycle ticks that runs through retries. On timeout the interface reports the
+tracker once and keeps the transaction tracked, so the late answer still
 reaches the tracker.
 
-A release is accepted when a release credit is free and, for WriteBack and
-WriteNoSnoop, when a data-out credit outside the snoop reserve is free and the
-line buffer's release read is free. The release flit leaves in the next cycle
-and its data flit in the cycle after that. Responses are routed by transaction
-ID bit 7 to the write or read trackers, two per cycle. CompAck goes out for
-every Grant and every OK coherent data flit.
+A release is accepted when a release credit is free, when no CompAck of its
+transaction is still owed and, for WriteBack and WriteNoSnoop, when a data-out
+credit outside the snoop reserve is free and the line buffer's release read is
+free. A release accepted in cycle *t* reads the line buffer in *t*, its flit
+leaves at *t*\ +1 and its data flit at *t*\ +2. The releases of a cycle are
+placed ahead of its acquires. A response on ``s_rsp`` in cycle *c* reaches the
+trackers at *c*\ +1, and data on ``s_dat`` in cycle *c* gives the fill and the
+arrival event at *c*\ +1. Responses are routed by transaction ID bit 7 to the
+write or read trackers, two per cycle.
 
 
 Snoop pipeline
@@ -300,12 +333,15 @@ Snoop pipeline
    * - S6
      - Drive ``m_rsp_snp`` and, for data, ``m_dat``.
 
-A snoop presented in cycle *t* is answered in cycle *t*\ +6. The pipeline never
-stalls on the request side, because it owns the CAM snoop port and the top
-priority on the write-side read port, and because the fabric interface hands
-out a snoop credit only while a data-out credit and a snoop-response credit are
-set aside for it. Because the decide stage uses the current head bits, a head
-change between S2 and S3 (a promotion or an inheritance landing) is followed.
+A snoop presented in cycle *t* is answered in cycle *t*\ +6. The CAM match
+registered in S2 shows the valid entries of the line in the next cycle, so an
+entry inserted one cycle before the snoop's S2 or later is not seen. Such an
+entry holds no fabric state yet. The pipeline never stalls on the request side,
+because it owns the CAM snoop port and the top priority on the write-side read
+port, and because the fabric interface hands out a snoop credit only after a
+data-out credit and a snoop-response credit are set aside for it. Because the
+decide stage uses the current head bits, a head change between S2 and S3 (a
+promotion or an inheritance landing) is followed.
 
 At S3 the events on the target tracker have a fixed precedence. A commit whose
 condition holds in that cycle comes first, then the snoop, then a Grant, fill
@@ -334,19 +370,29 @@ Line buffer
      - R beats
 
 The slot of a tracker is its index. Each array is a ``tcb_ram_1r1w`` of
-128 x 512 bits with a bit-mask write and read data one cycle after the read. At
-128 entries the wrapper maps each array onto eight ``fakeregfile_128x64``
-macros side by side, 16 macros for the bridge.
+128 x 512 bits with a bit-mask write and read data one cycle after the read. A
+read and a write of one address in the same cycle return the old data, and the
+line buffer never reads and writes one slot in the same cycle, which its
+checker asserts. At 128 entries the wrapper maps each array onto eight
+``fakeregfile_128x64`` macros side by side, 16 macros for the line buffer. The
+request tables of the fabric interface add two more, so the release build has
+18 macros. The macro pins are ``rclk``, ``wclk``, ``ren_in``, ``wen_in``,
+``raddr_in``, ``waddr_in``, ``wdata_in``, ``wmask_in`` and ``rdata_out``, with
+active-high enables. Other sizes, such as the layout build, use a behavioural
+array inside the wrapper.
 
 Write-side fills go through a fill buffer of 8 entries. Its space is covered by
-the 8 data-in credits, so fabric data is always accepted. A fill is written
-under the inverse of its tracker's byte mask, so the bytes written from W are
-kept. The fill buffer frees its entry after the write and the fabric interface
-returns the credit. Read-side data is written into the read array directly. A W
-beat waits at most one cycle for the write port.
+the 8 data-in credits, so fabric data is always accepted. A fill that reaches
+the line buffer in cycle *c* is written at *c*\ +1 or later, under the inverse
+of its tracker's byte mask, so the bytes written from W are kept. Fill done and
+the freed entry are signalled together one cycle after the write, and the
+fabric interface then returns the credit. Error data is written the same way
+and also signals fill done. Read-side data is written into the read array in
+its arrival cycle, and its done signal follows one cycle later. A W beat waits
+at most one cycle for fills, plus one cycle for each copy write.
 
-A copy read in cycle *t* writes its destination in cycle *t*\ +2, and reads see
-the result from *t*\ +3.
+A copy read in cycle *t* writes its destination and signals copy done in cycle
+*t*\ +2, and reads see the result from *t*\ +3.
 
 
 Errors and quarantine
@@ -357,8 +403,8 @@ with SLVERR and puts its stream in the error state, in which every younger write
 and atomic fails and releases any line it holds with CleanEvict.
 
 A timed-out request fails its line op in the same way. Its tracker is marked
-done for the ring, so the commit pointer passes it, but it stays head of its line
-with its transaction ID until the late answer. Ops linked behind it fail at
+done for the ring, so the commit pointer passes it, but it stays head of its
+line with its transaction ID until the late answer. Ops linked behind it fail at
 once and leave the chain, with no fabric message, when they become head. This
 keeps a lost response from hanging the AXI port without ever putting two
 requests for one line on the fabric.
@@ -389,6 +435,35 @@ The design is deadlock free for four reasons.
 
 A tracker lost to a missing fabric response stays quarantined. Its ring entry
 is passed, so its stream goes on, and only later ops to that line fail.
+
+
+Protocol models
+===============
+
+The fabric protocol and the snoop pipeline were model-checked with rumur before
+the tracker and snoop RTL was written.
+
+The message model holds the bridge as one agent, a home directory and one CPU
+cache, with up to three writes, one read, two lines and two streams. It checks
+single ownership of every line, that every value seen is the latest visible
+write, stream order for writes and reads, freedom from deadlock, and that no
+agent receives a message its state does not expect. Its guide is "Fabric
+protocol model".
+
+The pipeline model follows one line through the six snoop stages clock by
+clock, with three chained write trackers, the inheritance copy, the WriteBack
+send and the snoop credit reserve. It checks that every snoop is answered once
+within 8 cycles with the latest committed value, that a committed write takes
+effect once, that a line never has two heads or an unreachable entry, that no
+tracker is freed before its snoop read, and that the line can always drain. Its
+guide is "Snoop pipeline model".
+
+The rules the models added are part of the interface specification. One of
+them is placed differently in the RTL. The message model puts a stream in the
+error state when the failure is detected, and the RTL does so when the failed
+write retires at the commit pointer. Only relaxed writes can commit in between,
+and they may pass the failed write anyway, so the later point keeps every
+property the model checks.
 
 
 Budgets
@@ -446,6 +521,7 @@ and give the bridge at least 16 credits of every class. The read and latency
 targets depend on the read tracker and the QoS arbiter, which are not built
 yet.
 
-At 128/128 the design is estimated at about 250,000 cells, mostly the CAM, the
-tracker arrays and the 512-bit data multiplexers. At 2.22 ns a 64-bit add or a
-128-bit compare fits in one stage, and the CAM compare has its own stage.
+At 128/128 the design is estimated at about 250,000 cells, mostly the CAM
+(about 99,000), the tracker arrays and the 512-bit data multiplexers. At
+2.22 ns a 64-bit add or a 128-bit compare fits in one stage, and the CAM
+compare has its own stage.

@@ -25,7 +25,8 @@ The top module is ``tcb_iocb``. Widths and encodings are defined in
      - Write trackers. Fabric transaction IDs 0 to ``NUM_WT``-1.
    * - ``NUM_RT``
      - 128
-     - Read trackers, equal to ``NUM_WT``. Transaction IDs 128 to 128+``NUM_RT``-1.
+     - Read trackers, equal to ``NUM_WT``. Both counts must be powers of
+       two. Transaction IDs 128 to 128+``NUM_RT``-1.
    * - ``NUM_STREAMS``
      - 64
      - Ordering streams.
@@ -130,8 +131,9 @@ Write address
    * - ``s_axi_awready``
      - out
      - 1
-     - Low while the burst table is full or the stream's ring has no space
-       for the next line op.
+     - Driven from a register, and low while ``rst_n`` is low. It falls when
+       two accepted bursts are waiting to be split, for example while the
+       burst table is full or a ring has no space.
 
 Write data
 ----------
@@ -151,8 +153,8 @@ Write data
    * - ``s_axi_wstrb``
      - in
      - 64
-     - Byte strobes. Strobes outside the lanes that the beat's address and
-       size select are ignored.
+     - Byte strobes, masked to the beat's lanes (see `Bursts and line
+       operations`_).
    * - ``s_axi_wlast``
      - in
      - 1
@@ -165,8 +167,8 @@ Write data
      - out
      - 1
      - High only for a beat whose line op has a write tracker, or whose
-       burst was refused. It stays low for W beats that arrive ahead of their
-       AW.
+       burst was refused. A beat is taken no earlier than 3 cycles after the
+       AW handshake of its burst, also for the first burst after reset.
 
 Write response
 --------------
@@ -326,18 +328,28 @@ AWUSER and ARUSER have the same layout.
 Bursts and line operations
 --------------------------
 
-Every burst is cut into line operations (line ops), one per run of consecutive
-beats that fall in the same 64-byte line. The line address is byte address
-bits 47:6. A new line op starts at every beat whose line differs from the
-previous beat's line. So an INCR burst is split at each line boundary, and a
-burst that crosses a 4 KB boundary is accepted and split there like at any other
-line boundary. A FIXED burst is one line op, and where its beats overlap, the
-last beat's bytes are written. A WRAP burst is split in beat order, so a wrap
-that starts in the middle of a line gives two line ops for that line.
+Every burst is cut into line operations (line ops). Beat addresses follow the
+AXI equations, and a new line op starts at every beat whose line (byte address
+bits 47:6) differs from the previous beat's line. So an INCR burst is split at
+each line boundary, and a burst that crosses a 4 KB boundary is accepted and
+split there like at any other line boundary. An INCR burst that passes the top
+of the 48-bit space wraps to address 0. A FIXED burst is always one line op, and
+where its beats overlap, the last beat's bytes are written. A WRAP burst is
+split in beat order, so a wrap larger than 64 bytes that starts inside a line
+gives two line ops for that line.
 
-The byte mask of a line op is the union of the strobes of its beats. A line op
-whose mask is empty still takes its place in stream order and is answered like
-any other write.
+The strobes of every beat are masked to the lanes from the beat address up to
+the end of the beat's size-aligned group of 2\ :sup:`AWSIZE` lanes. For
+example, the unaligned first beat of a full-width INCR burst loses its strobes
+below AWADDR. A masked strobe is neither written nor part of the byte mask. A
+WRAP burst whose AWADDR is not aligned to AWSIZE, which AXI does not allow, is
+accepted. Its first beat uses the lanes from AWADDR up, and later beats are
+aligned.
+
+The byte mask of a line op is the union of the masked strobes of its beats. A
+line op whose mask is empty still takes its place in stream order and is
+answered like any other write. WLAST is not checked, because AWLEN gives the
+beat count.
 
 Up to 128 write bursts can be outstanding (accepted and not yet answered on B).
 Line ops are allocated one per cycle in AW acceptance order, across every
@@ -346,25 +358,29 @@ stream.
 Streams
 -------
 
-The stream of a burst is ``STREAM_MAP[ID]``, read when the address is accepted.
-After reset the stream of ID *i* is *i* mod 64. Every line op of a burst
-belongs to the stream of its burst. Change the map entry of an ID only while
-that ID has no outstanding transaction. Otherwise the order between its
+The stream of a burst is ``STREAM_MAP[ID]``, read in the cycle in which the
+address is accepted. A map write takes effect at the end of its APB access, so
+an AW accepted in the same cycle still uses the old entry. After reset the
+stream of ID *i* is *i* mod 64. Every line op of a burst belongs to the stream
+of its burst. Change the map entry of an ID only while that ID has no
+outstanding transaction. Otherwise the order between its
 transactions on the old and the new stream is not defined.
 
 Each stream has a ring in the ring pool, and a line op takes one ring entry
 from allocation until its stream's commit pointer passes it. After reset every
-stream has 8 entries. AWREADY stays low while the ring of the burst's stream is
-full.
+stream has 8 entries. A burst waits while the ring of its stream is full, which
+can hold AWREADY low.
 
 Write responses
 ---------------
 
-A burst gets one B after every one of its line ops has become visible or has
-failed. BRESP is SLVERR if any line op failed, else OKAY. The line ops of a
-burst that did not fail keep their effect when another line op of the burst
-fails. B responses of one AWID leave in AW acceptance order. B responses of
-different IDs may leave in any order.
+A burst gets one B once every one of its line ops has become visible or has
+failed, every one of its W beats has been taken, and every older burst of its
+AWID has been answered. BRESP is SLVERR if any line op failed, else OKAY. The
+line ops of a burst that did not fail keep their effect when another line op of
+the burst fails. B responses of one AWID leave in AW acceptance order. When
+bursts of several IDs are ready, the IDs are served round robin, at most one B
+per cycle. BVALID is driven from a register.
 
 Reads
 -----
@@ -389,7 +405,7 @@ Atomics
 
 An atomic is an AW with a nonzero atomic opcode in AWUSER bits 6:4. The atomic
 unit is not built yet. In the current build every atomic is refused (see
-`Errors`_).
+`Refused bursts`_).
 
 An atomic is one beat (AWLEN 0) whose address is aligned to 2\ :sup:`AWSIZE`
 bytes. The operand sits in the W byte lanes that this address selects, lanes
@@ -540,9 +556,10 @@ The progress monitor is not built yet. Once it is, each stream counts the
 ownership losses of its uncommitted writes (a loss is a snoop answered with
 SnpRespI by a write that held the line). When the count reaches
 ``LOSS_THRESHOLD``, the stream enters ordered mode and its bit in
-``ORDERED_LO`` or ``ORDERED_HI`` is set. In ordered mode the stream sends an acquire, re-acquires included, only
-for the write at its commit pointer. Writes that held lines when the mode began
-may lose them once more and re-acquire when they become oldest.
+``ORDERED_LO`` or ``ORDERED_HI`` is set. In ordered mode the stream sends an
+acquire, re-acquires included, only for the write at its commit pointer. Writes
+that held lines when the mode began may lose them once more and re-acquire when
+they become oldest.
 
 On entering ordered mode the stream saves its allocate pointer as the exit mark.
 It leaves ordered mode, and its count clears, when the commit pointer reaches
@@ -578,11 +595,13 @@ predecessor has left the chain.
    * - Case
      - Outcome
    * - Two writes to one line, same stream
-     - The younger waits for the older. If the older has committed and still
-       holds the line, the younger inherits the line without an acquire and
-       the older is released without WriteBack. If the older has lost or
-       released the line, the younger acquires for itself once it is head.
-       The line ends with both writes applied in order.
+     - The younger waits for the older. If the older has committed, still
+       holds the line and has not sent its WriteBack, the younger inherits
+       the line without an acquire and the older is released without
+       WriteBack. If the older has sent its WriteBack, the younger waits for
+       the WbAck and then acquires. If the older has lost the line, the
+       younger acquires for itself once it is head. The line ends with both
+       writes applied in order.
    * - Two writes to one line, different streams
      - As above, in allocation order. The younger write cannot commit before
        the older one has committed, so each stream's order also holds.
@@ -596,6 +615,11 @@ predecessor has left the chain.
      - Fails at once with SLVERR (see `Timeout and quarantine`_).
    * - AW and AR accepted in the same cycle
      - The AW is older, for stream order, chain order and per-ID R order.
+   * - WriteBack and the home
+     - The line belongs to the home from the moment the home takes the
+       WriteBack. WbAck only ends the tracker's wait, and the home may serve
+       other agents from memory while the WbAck is in flight. Until the WbAck
+       the tracker answers snoops with SnpRespData.
    * - Releases and acquires in the same cycle
      - Releases are ordered before acquires on the request channel. A release
        by a line's head is never sent after an acquire by its successor.
@@ -685,7 +709,8 @@ becomes head and committed and A is released. The snoop has two outcomes:
   B's bytes merged over A's.
 
 B takes effect once in both cases, and the line never goes back to a value
-without A's bytes.
+without A's bytes. A sends no WriteBack while a copy from it is in flight, even
+if its window ends.
 
 A snoop that meets an atomic (not built yet) finds it either uncommitted, in
 which case the atomic gives up the line and executes later on the value it
@@ -756,7 +781,8 @@ Channels
      - 8, given by the bridge
 
 The two acquire slots share the acquire credits, the two release slots share the
-release credits, and the two CompAck slots share the CompAck credits.
+release credits, and the two CompAck slots share the CompAck credits. When one
+shared credit is left and both slots want it, the slots take turns.
 
 Flit fields
 -----------
@@ -998,17 +1024,18 @@ Credits
 Every sender starts from zero credits after reset. Each receiver hands out its
 initial credits through the normal credit returns, starting in the first cycle
 after reset. The bridge hands out 16 response-in credits and 8 data-in credits
-this way, and returns each credit again when it has taken the flit out of its
-buffer.
+this way. A response credit comes back two cycles after its flit. A data-in
+credit comes back once the line has been written into the line buffer, at the
+earliest four cycles after the flit for write-side data.
 
-The bridge hands out a snoop credit only while it can set aside one data-out
+The bridge hands out a snoop credit only after it has set aside one data-out
 credit and one snoop-response credit for that snoop, and never has more than 8
-snoop credits outstanding. The reserve is never used for releases. Give the
-bridge at least 9 data-out credits and 8 snoop-response credits, so that 8
-snoops and a release can be in flight together. The target runs give it 16
-credits of every class. The home must not give the bridge more than 63 credits
-of one class at a time. Credit returns presented while ``rst_n`` is low are
-ignored.
+snoop credits outstanding. Releases use only the data-out credits beyond the
+reserve. Give the bridge at least 9 data-out credits and 8 snoop-response
+credits, so that 8 snoops and a release can be in flight together. The target
+runs give it 16 credits of every class. The bridge counts each class in 6 bits,
+so the home must never give it more than 63 credits of one class. Credit
+returns presented while ``rst_n`` is low are ignored.
 
 Bridge behaviour
 ----------------
@@ -1017,24 +1044,35 @@ Bridge behaviour
   full and with ReadUnique when it is partial. An atomic always uses
   ReadUnique. A coherent read uses ReadShared and a non-snooped read uses
   ReadNoSnoop. Only the head of a line's chain acquires, so a line has at most
-  one acquire in flight.
-* Retry. The bridge resends a retried acquire no earlier than ``BACKOFF``
-  cycles after the Retry.
+  one acquire in flight, and the bridge never acquires a line that the home
+  still records it as holding. A home model may treat such an acquire as a
+  protocol error.
+* Acquire priority. Latency-class acquires (class 3) are sent ahead of bulk
+  acquires. A bulk acquire is sent only while more than ``CREDIT_RESERVE``
+  acquire credits are free.
+* Retry. The bridge resends a retried acquire no earlier than
+  max(``BACKOFF``, 1) + 5 cycles after the Retry arrives, and sends at most one
+  resend every 2 cycles on each side. A Retry that arrives after the acquire
+  has timed out is taken as Error, and the acquire is not resent.
 * CompAck. The bridge sends CompAck for every Grant and for every OK data flit
   of ReadShared or ReadUnique, late ones after a timeout included. It sends no
-  CompAck for ReadNoSnoop data or for Error data. The CompAck for a
-  transaction leaves no later than any release with the same ID.
+  CompAck for ReadNoSnoop data or for Error data. A CompAck leaves 3 or more
+  cycles after its Grant or data flit, on ``ack0`` for a write-side
+  transaction and on ``ack1`` for a read-side one. A release of the same
+  transaction leaves only after its CompAck has left.
 * Releases. A committed line is written back with WriteBack (all bytes) after
   its window. A non-snooped write sends WriteNoSnoop with its byte mask when it
   commits. A line that the bridge holds but drops unchanged is released with
   CleanEvict. Releases are never refused by the home.
 * Release data. The data flit of a WriteBack or WriteNoSnoop leaves on
-  ``m_dat`` after its release flit, and the data flits of releases follow
-  release order. Snoop data flits may fall between a release and its data.
+  ``m_dat`` in the cycle after its release flit, so the data flits of releases
+  follow release order and no snoop data falls between a release and its
+  data.
 * Snoops. The bridge answers every snoop on ``m_rsp_snp``. For SnpRespData the
   line leaves on ``m_dat`` (kind snoop, ID of the snoop, all bytes) in the same
   cycle as the response. A snoop presented in cycle *t* is answered in cycle
-  *t*\ +8 at the latest, whatever the backpressure on any other channel.
+  *t*\ +6, whatever the backpressure on any other channel. The specified
+  bound is 8 cycles, and the 2 spare cycles are kept for the atomic unit.
   Snoops are answered in the order they arrive.
 
 Home obligations
@@ -1055,8 +1093,11 @@ The home, and any model of it, must:
   unanswered;
 * accept every release, and process the bridge's messages for one line in
   request-channel order, with the releases of a cycle before its acquires;
-* drop WriteBack data that arrives after it took SnpRespData for the same line,
-  and still answer the WriteBack with WbAck;
+* take over the line when it takes a WriteBack from the bridge as the owner;
+* record that it took SnpRespData for a line, clear the record at its next
+  grant of the line to the bridge, and, while the record is set, drop a
+  WriteBack for the line (its sender is no longer the owner) and still answer
+  it with WbAck;
 * accept a CleanEvict from a unique clean holder as well as from a sharer;
 * write a dirty CPU copy to memory before granting the line to the bridge.
 
@@ -1099,8 +1140,8 @@ Errors
      - SLVERR on B (or R)
      - error state (writes)
      - No fabric message. Not logged.
-   * - Malformed or refused atomic
-     - SLVERR on B and on R
+   * - Refused burst
+     - SLVERR on B (and on R for an atomic, once the atomic unit is built)
      - unchanged
      - None. Logged as refused (4).
    * - Ring context write while busy
@@ -1123,10 +1164,14 @@ Stream error state
 ------------------
 
 A stream enters the error state when a failed write or atomic of the stream
-retires, or when a WriteBack of the stream times out. From then on every write and atomic of the stream that has not yet
-committed fails with SLVERR and no memory effect, and a line that such a write
-already holds is released with CleanEvict. Relaxed writes that committed before
-the failure stay visible. Reads are not affected.
+retires at its commit pointer, or when a WriteBack of the stream times out. From
+then on every write and atomic of the stream that has not yet committed fails
+with SLVERR and no memory effect, and a line that such a write already holds is
+released with CleanEvict. A relaxed write that commits between the failure and
+the retirement of the failed write stays visible, as rule O3 allows. Reads are
+not affected. The fabric protocol model sets the error state when the failure
+is detected instead, and its guide explains why both points keep the ordering
+properties.
 
 Each stream's error bit in ``STREAM_ERR_LO`` and ``STREAM_ERR_HI`` is set while
 the stream is in the error state. Software clears it by writing 1 to the bit.
@@ -1138,18 +1183,22 @@ stays set.
 Timeout and quarantine
 ----------------------
 
-Every acquire, WriteBack and WriteNoSnoop has an age counter that starts when
-the request is first sent and runs through retries. The request times out no
-earlier than ``TIMEOUT`` cycles and no later than ``TIMEOUT`` + 32 cycles after
-it was first sent. ``TIMEOUT`` = 0 disables the timeout.
+Every acquire, WriteBack and WriteNoSnoop has an age counter that starts at its
+first flit and runs through retries, in ticks of 16 cycles. With ``TIMEOUT`` =
+*T*, the request times out between 16\ *k*\ +2 and 16\ *k*\ +17 cycles after
+its first flit, where *k* is *T*/16 rounded up. This lies between *T*\ +2 and
+*T*\ +32 cycles. At most one timeout is handled per cycle across both sides, so
+a timeout comes one cycle later for every other timeout handled ahead of it.
+``TIMEOUT`` = 0 disables the timeout. An acquire that is still waiting for an
+acquire credit has sent no flit, so it never times out.
 
 When an acquire or WriteNoSnoop times out, its line op fails (SLVERR, stream
 error state) and the stream's commit pointer may pass its ring entry, so the
 AXI port goes on. The tracker stays allocated as the head of its line with its
 transaction ID. It is quarantined until the late answer arrives or until reset:
 
-* a late Grant or OK data is acknowledged with CompAck, and the line is
-  released with CleanEvict;
+* a late Grant or OK data is acknowledged with CompAck, and the line is then
+  released with CleanEvict, which leaves after the CompAck;
 * a late NsComp or WbAck ends the quarantine;
 * a late Retry or Error ends the quarantine, and the acquire is not resent.
 
@@ -1165,15 +1214,30 @@ SnpRespI.
 A WriteBack that times out belongs to a line op that has already become
 visible and retired, so no AXI response changes. The stream still enters the
 error state, and the tracker is quarantined as the head of its line, with the
-same effect on the ops behind it. Unlike other quarantined trackers it keeps
-answering snoops with SnpRespData, because the WriteBack may never reach the
-home and the tracker may hold the only copy of the line. The late WbAck ends
-the quarantine.
+same effect on the ops behind it. Unlike other quarantined trackers it stays
+write-back pending and keeps answering snoops with SnpRespData until its WbAck,
+because the WriteBack may never reach the home and the tracker may hold the
+only copy of the line. The late WbAck ends the quarantine.
 
-Malformed atomics
------------------
+Refused bursts
+--------------
 
-An atomic is refused when any of these holds:
+A burst is refused when any of these holds:
+
+* AWUSER bits 6:4 hold an atomic opcode (1 to 7), because the atomic unit is
+  not built yet;
+* AWBURST is 3 (reserved);
+* AWSIZE is 7, above the 64-byte bus;
+* AWBURST is WRAP and AWLEN is not 1, 3, 7 or 15.
+
+A refused burst takes no tracker and no ring entry. Its W beats (AWLEN + 1 of
+them) are accepted in W order and dropped. It gets B with SLVERR in per-ID AW
+order. It has no memory effect and does not change the stream's error state.
+It is logged once as refused, with its stream, AWID and the full AWADDR.
+
+Once the atomic unit is built, an atomic opcode alone no longer refuses a
+burst. An atomic is then refused when it is malformed, that is when any of
+these holds:
 
 * the opcode is reserved (4 to 7);
 * AWUSER bit 1 (no-snoop) is set;
@@ -1181,11 +1245,8 @@ An atomic is refused when any of these holds:
 * AWSIZE is not allowed for the opcode (see `Atomics`_);
 * AWADDR is not aligned to 2\ :sup:`AWSIZE` bytes.
 
-A refused burst takes no tracker and no ring entry. Its W beats (AWLEN + 1 of
-them) are accepted and discarded. It gets B with SLVERR in per-ID AW order and
-one R beat with SLVERR, RLAST and zero data in per-ID R order. It has no memory
-effect and does not change the stream's error state. Until the atomic unit is
-built, every atomic is refused this way, except that no R beat is sent.
+A refused atomic then also gets one R beat with SLVERR, RLAST and zero data in
+per-ID R order.
 
 
 APB port and registers
@@ -1222,7 +1283,7 @@ APB port and registers
    * - ``s_apb_pstrb``
      - in
      - 4
-     - Ignored. Every write updates the whole register.
+     - Byte strobes of a write. A byte without its strobe is not written.
    * - ``s_apb_pprot``
      - in
      - 3
@@ -1230,11 +1291,12 @@ APB port and registers
    * - ``s_apb_prdata``
      - out
      - 32
-     - Read data in the access phase.
+     - Read data, driven combinationally in the access phase.
    * - ``s_apb_pready``
      - out
      - 1
-     - High in every access phase (no wait states).
+     - Equal to ``rst_n``, so every access completes in its first access
+       cycle (no wait states).
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -1329,7 +1391,7 @@ Register map
      - 3:0 acquire credits
      - 2
      - RW
-     - not built yet
+     -
    * - 0x040
      - ``ERR_TYPE``
      - 3:0 type, 31 VALID
@@ -1441,7 +1503,7 @@ Register map
    * - 0x600 to 0x6FC
      - ``RING_CTX``
      - 8:0 base, 19:16 size_log2
-     - base 8\ *s*, size_log2 3
+     - 0x00030000 + 8\ *s*
      - RW
      -
 
@@ -1478,11 +1540,13 @@ Register fields
    * - ``LOSS_THRESHOLD``
      - Ownership losses that put a stream in ordered mode.
    * - ``CREDIT_RESERVE``
-     - Acquire credits held back for latency-class acquires.
+     - Acquire credits held back for latency-class acquires. A bulk acquire
+       is sent only while more than this many acquire credits are free.
    * - ``ERR_TYPE``
      - Type of the first error logged: 1 fabric error, 2 data error, 3
        timeout, 4 refused burst, 5 ring context write ignored. ``VALID``
-       (bit 31) is set with the log. Write 1 to bit 31 to clear the log.
+       (bit 31) is set with the log. Write 1 to bit 31, with its byte strobe,
+       to clear the log. Clearing zeroes every field of the log.
    * - ``ERR_STREAM``, ``ERR_ID``
      - Stream and AXI ID of the first error. For an ignored ring context write,
        ``ERR_STREAM`` holds the context's stream and ``ERR_ID`` is zero.
@@ -1498,27 +1562,39 @@ Register fields
    * - ``CNT_*``
      - 32-bit event counters that wrap. They count line ops committed (a
        non-snooped write at NsComp), WriteBacks sent, snoops received,
-       ownership losses, read replays, Retry responses, timeouts and logged
-       errors.
+       ownership losses, read replays, Retry responses (up to two a cycle),
+       timeouts and error reports (up to three a cycle).
    * - ``STREAM_MAP``
      - The word at 0x400 + (ID & 0xFC) holds the streams of four IDs. ID *i*
-       uses byte *i* mod 4, with the stream in bits 5:0 of that byte. Bits 7:6
-       of each byte read as zero.
+       uses byte *i* mod 4, with the stream in its low log2(``NUM_STREAMS``)
+       bits (bits 5:0 at 64 streams). The other bits of each byte read as
+       zero.
    * - ``RING_CTX``
      - The word at 0x600 + 4\ *s* holds the ring of stream *s*: base entry in
-       the pool and size 2\ :sup:`size_log2` (size_log2 0 to 8).
+       the pool and size 2\ :sup:`size_log2` (size_log2 0 to 8). Reads
+       return the context in use.
 
-The error log holds the first error after it was last cleared. Later errors are
-counted in ``CNT_ERRORS`` but do not change the log. An error that occurs in the
-cycle in which software clears the log is logged. ``CNT_ERRORS`` counts every
-logged event type, and not the follow-on failures of a stream in the error state
-or behind a quarantined head.
+The error log holds the first error after it was last cleared. Up to three
+errors can be reported in one cycle, one each from the trackers, from ingress
+(a refused burst) and from the ring context (an ignored write). The log takes
+them in that order of precedence. Later errors are counted in ``CNT_ERRORS``
+but do not change the log. The clear is applied first, so an error reported in
+the cycle in which software clears the log is logged. ``CNT_ERRORS`` counts
+every report, and not the follow-on failures of a stream in the error state or
+behind a quarantined head.
 
-A ring context write takes effect only when no stream has an entry in its ring
-and no allocation is in flight. Any other context write is ignored and logged.
-A size_log2 above 8 is ignored and logged in the same way. The bridge does not
-check that rings overlap or fit in the pool. Give each stream a region of its
-own inside the 512 entries (base + size at most 512).
+A ``RING_CTX`` write is passed to the ordering engine in the cycle after the
+APB access. Bytes without a strobe are taken from the context in use, and a
+write with no strobe set passes nothing. The engine applies the context only if
+no stream has an entry in its ring and no line op is allocated in that cycle.
+An applied context restarts the stream's pointers at its base, and a size_log2
+above 8 is clamped to 8. The new context reads back from the second cycle after
+the access. Any other context write is ignored, leaves the old context in use
+and is logged as context ignored.
+
+Ring entries are taken modulo 512, so a region may wrap past the end of the
+pool. The bridge does not check that regions overlap. Give each stream a region
+of its own, because overlapping regions corrupt the rings.
 
 
 Interrupt
@@ -1535,7 +1611,10 @@ Interrupt
    * - ``irq``
      - out
      - 1
-     - Level. High while ``ERR_TYPE.VALID`` and ``CTRL.IRQ_EN`` are both set.
+     - Level, driven from a register. High while ``ERR_TYPE.VALID`` and
+       ``CTRL.IRQ_EN`` are both set. It rises in the cycle after the report,
+       together with ``VALID``, and falls in the cycle after the clearing
+       write.
 
 
 Reset
@@ -1579,5 +1658,5 @@ Features not built yet
      - No stream enters ordered mode. ``ORDERED_LO`` and ``ORDERED_HI`` read
        zero.
    * - QoS arbiter
-     - The class has no effect on reservations, slot table or acquire
-       priority.
+     - ``RESV_WR``, ``RESV_RD`` and the slot table have no effect. The class
+       still sets the acquire priority and ``CREDIT_RESERVE`` still applies.
