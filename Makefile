@@ -51,6 +51,7 @@ test:
 	python3 dv/run_tests.py --build $(BUILD)
 
 -include dv/tb/tb.mk
+-include syn/syn.mk
 
 # Protocol models, outside CI. The fabric model runs at four sizes; a size
 # drops the cover lines it cannot reach, because rumur fails on an unhit cover

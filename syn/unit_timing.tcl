@@ -1,0 +1,49 @@
+# Unit synthesis for timing estimates
+
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+set libs $::env(SYN_LIBS)
+set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
+
+# Load the cells and the register file macro as black boxes
+foreach lib $libs {
+  yosys read_liberty -lib $lib
+}
+yosys read_liberty -lib $::env(SYN_RAM_LIB)
+
+# Read the unit at its release parameters
+yosys read_slang -I rtl {*}$::env(SYN_PARAMS) --top $top {*}$::env(SYN_SRCS)
+yosys hierarchy -check -top $top
+
+# Synthesize and name the flops after their registers
+yosys synth -flatten -top $top
+yosys rename -wire {t:$_*DFF*}
+
+# Map the flops to the slow-corner cells
+yosys dfflibmap -liberty $::env(SYN_SEQ_LIB) {*}$dont_use
+
+# Map the logic, then buffer and size it.
+# ABC leaves the fanout of flops and inputs unbuffered unless it is given a
+# driving cell, so the constraint file names one.
+set constr [open $out.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+set abc_libs {}
+foreach lib $libs {
+  lappend abc_libs -liberty $lib
+}
+set abc_script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,{D};&put;buffer,-p;topo;upsize,{D};dnsize,{D};stime"
+yosys abc -D $::env(SYN_PERIOD_PS) -constr $out.constr -script $abc_script {*}$abc_libs {*}$dont_use
+
+# Clean up for OpenSTA
+yosys setundef -zero
+yosys splitnets
+yosys opt_clean -purge
+yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+yosys insbuf -buf BUFx2_ASAP7_75t_R A Y
+yosys check -assert
+
+# Write the netlist and its cell count
+yosys tee -q -o $out.stat stat
+yosys write_verilog -noattr -noexpr -nohex -nodec $out.v
