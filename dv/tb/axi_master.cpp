@@ -1,0 +1,309 @@
+// AXI4 master
+#include "axi_master.h"
+
+#include <algorithm>
+
+namespace tb {
+
+uint64_t AxiMaster::beat_addr(uint64_t addr, int len, int size, int burst, int beat) {
+  const uint64_t space = (1ull << 48) - 1;
+  uint64_t bytes = 1ull << std::min(size, 6);
+  uint64_t aligned = addr & ~(bytes - 1);
+  if (burst == BURST_FIXED || beat == 0) return addr & space;
+  if (burst == BURST_WRAP) {
+    // Beats after the first are aligned and wrap at the burst's boundary
+    uint64_t wrap = bytes * uint64_t(len + 1);
+    uint64_t lower = addr & ~(wrap - 1);
+    uint64_t a = aligned + uint64_t(beat) * bytes;
+    if (a >= lower + wrap) a -= wrap;
+    return a & space;
+  }
+  return (aligned + uint64_t(beat) * bytes) & space;
+}
+
+Mask AxiMaster::beat_lanes(uint64_t addr, int len, int size, int burst, int beat) {
+  uint64_t bytes = 1ull << std::min(size, 6);
+  uint64_t a = beat_addr(addr, len, size, burst, beat);
+  int low = int(a & 63);
+  int high = int((a & ~(bytes - 1)) & 63) + int(bytes) - 1;
+  Mask m = 0;
+  for (int b = low; b <= high; ++b) m |= bit(b);
+  return m;
+}
+
+std::vector<LineOpSpec> AxiMaster::split(const BurstSpec& spec, const std::vector<WriteBeat>& beats) {
+  std::vector<LineOpSpec> ops;
+  uint64_t current = ~0ull;
+  for (int beat = 0; beat <= spec.len; ++beat) {
+    uint64_t a = beat_addr(spec.addr, spec.len, spec.size, spec.burst, beat);
+    uint64_t line = line_of(a);
+    Mask m = beats[beat].strb & beat_lanes(spec.addr, spec.len, spec.size, spec.burst, beat);
+    if (beat == 0 || line != current) {
+      LineOpSpec op;
+      op.line = line;
+      ops.push_back(op);
+      current = line;
+    }
+    ops.back().mask |= m;
+    ops.back().data = merge(ops.back().data, beats[beat].data, m);
+  }
+  return ops;
+}
+
+bool AxiMaster::refused(const BurstSpec& spec) const {
+  // Reserved burst type, a beat wider than the bus, or a WRAP of a length AXI does not allow
+  if (spec.burst == 3 || spec.size > 6) return true;
+  if (spec.burst == BURST_WRAP && spec.len != 1 && spec.len != 3 && spec.len != 7 && spec.len != 15) return true;
+  int atop = (spec.user >> kUserAtopShift) & 7;
+  if (atop == 0) return false;
+  if (!atomics_built) return true;
+  if (atop >= 4 || (spec.user & USER_NOSNOOP) || spec.len != 0) return true;
+  bool size_ok = atop == 3 ? (spec.size >= 3 && spec.size <= 5) : (spec.size == 2 || spec.size == 3);
+  if (!size_ok) return true;
+  return (spec.addr & ((1ull << spec.size) - 1)) != 0;
+}
+
+AxiWrite* AxiMaster::write(int id, uint64_t addr, int len, int size, int burst, uint8_t user, StrobeMode mode,
+                           double outside_lane_strobes) {
+  std::unique_ptr<AxiWrite> w(new AxiWrite);
+  w->tag = next_tag_++;
+  w->created = Log::cycle;
+  w->spec.id = id;
+  w->spec.addr = addr;
+  w->spec.len = len;
+  w->spec.size = size;
+  w->spec.burst = burst;
+  w->spec.user = user;
+
+  // Draw strobes and data beat by beat
+  for (int beat = 0; beat <= len; ++beat) {
+    Mask lanes = beat_lanes(addr, len, size, burst, beat);
+    uint64_t line = line_of(beat_addr(addr, len, size, burst, beat));
+    WriteBeat b;
+    switch (mode) {
+      case STROBE_FULL:
+        b.strb = lanes;
+        break;
+      case STROBE_RANDOM:
+        b.strb = lanes & rng_.next();
+        break;
+      case STROBE_SPARSE:
+        b.strb = lanes & rng_.next() & rng_.next() & rng_.next();
+        break;
+      case STROBE_EMPTY:
+        b.strb = 0;
+        break;
+    }
+    b.data = gen_.fresh(line, b.strb);
+    // Strobes outside the beat's lanes must be ignored
+    if (rng_.chance(outside_lane_strobes)) b.strb |= ~lanes & rng_.next();
+    w->beats.push_back(b);
+  }
+  w->spec.refused = refused(w->spec);
+  if (!w->spec.refused) w->spec.ops = split(w->spec, w->beats);
+
+  AxiWrite* raw = w.get();
+  writes_.push_back(std::move(w));
+  aw_queue_.push_back(raw);
+  w_queue_.push_back(raw);
+  return raw;
+}
+
+AxiWrite* AxiMaster::write_lines(int id, uint64_t addr, int lines, uint8_t user) {
+  return write(id, addr & ~63ull, lines - 1, 6, BURST_INCR, user, STROBE_FULL);
+}
+
+AxiWrite* AxiMaster::atomic(int id, uint64_t addr, int size, int opcode, uint8_t user, int len) {
+  uint8_t u = uint8_t((user & 0x0f) | ((opcode & 7) << kUserAtopShift));
+  AxiWrite* w = write(id, addr, len, size, BURST_INCR, u, STROBE_FULL);
+  if (!w->spec.refused) fail("axi: atomics are not modelled by the reference yet");
+  return w;
+}
+
+AxiRead* AxiMaster::read(int id, uint64_t addr, int len, int size, int burst, uint8_t user) {
+  std::unique_ptr<AxiRead> r(new AxiRead);
+  r->tag = next_tag_++;
+  r->id = id;
+  r->addr = addr;
+  r->len = len;
+  r->size = size;
+  r->burst = burst;
+  r->user = user;
+  AxiRead* raw = r.get();
+  reads_.push_back(std::move(r));
+  ar_queue_.push_back(raw);
+  return raw;
+}
+
+void AxiMaster::drive(BridgeIn& in) {
+  // Write address
+  if (!aw_presented_ && !aw_queue_.empty() && writes_outstanding_ < max_outstanding && rng_.chance(awvalid_prob))
+    aw_presented_ = true;
+  if (aw_presented_) {
+    const BurstSpec& s = aw_queue_.front()->spec;
+    in.awvalid = true;
+    in.awid = uint8_t(s.id);
+    in.awaddr = s.addr;
+    in.awlen = uint8_t(s.len);
+    in.awsize = uint8_t(s.size);
+    in.awburst = uint8_t(s.burst);
+    in.awuser = s.user;
+    in.awcache = 0x3;
+  }
+
+  // Write data, in AW order, optionally ahead of its AW
+  if (!w_presented_ && !w_queue_.empty()) {
+    AxiWrite* w = w_queue_.front();
+    bool address_seen = w->aw_done || (aw_presented_ && aw_queue_.front() == w);
+    if ((address_seen || rng_.chance(early_w_prob)) && rng_.chance(wvalid_prob)) w_presented_ = true;
+  }
+  if (w_presented_) {
+    AxiWrite* w = w_queue_.front();
+    const WriteBeat& b = w->beats[w->beats_sent];
+    in.wvalid = true;
+    in.wdata = b.data;
+    in.wstrb = b.strb;
+    in.wlast = w->beats_sent == w->spec.len;
+  }
+  in.bready = rng_.chance(bready_prob);
+
+  // Read address and data
+  if (!ar_presented_ && !ar_queue_.empty()) ar_presented_ = true;
+  if (ar_presented_) {
+    const AxiRead* r = ar_queue_.front();
+    in.arvalid = true;
+    in.arid = uint8_t(r->id);
+    in.araddr = r->addr;
+    in.arlen = uint8_t(r->len);
+    in.arsize = uint8_t(r->size);
+    in.arburst = uint8_t(r->burst);
+    in.aruser = r->user;
+  }
+  in.rready = rng_.chance(rready_prob);
+}
+
+void AxiMaster::sample(const BridgeIn& in, const BridgeOut& out) {
+  // Address handshake
+  if (in.awvalid && out.awready) {
+    AxiWrite* w = aw_queue_.front();
+    aw_queue_.pop_front();
+    aw_presented_ = false;
+    w->aw_done = true;
+    w->aw_cycle = Log::cycle;
+    w->ref_uid = ref_.aw_accepted(w->spec);
+    b_wait_[w->spec.id].push_back(w);
+    ++writes_outstanding_;
+    ++aw_count_;
+    if (first_aw_cycle_ == kNever) first_aw_cycle_ = Log::cycle;
+    debug(2, "axi: AW id 0x%02x addr 0x%llx len %d size %d burst %d user 0x%02x", w->spec.id,
+          (unsigned long long)w->spec.addr, w->spec.len, w->spec.size, w->spec.burst, w->spec.user);
+  }
+
+  // Data handshake
+  if (in.wvalid && out.wready) {
+    AxiWrite* w = w_queue_.front();
+    if (!w->aw_done) fail("axi: W beat accepted ahead of its AW (ID 0x%02x)", w->spec.id);
+    ++w->beats_sent;
+    ++w_count_;
+    w_presented_ = false;
+    if (w->beats_sent == w->spec.len + 1) {
+      w->last_w_cycle = Log::cycle;
+      w_queue_.pop_front();
+    }
+  }
+
+  // A response once valid stays valid and stable until taken
+  if (b_waiting_ && (!out.bvalid || out.bid != b_held_id_ || out.bresp != b_held_resp_))
+    fail("axi: BVALID or its payload changed before BREADY (ID 0x%02x)", b_held_id_);
+  b_waiting_ = out.bvalid && !in.bready;
+  b_held_id_ = out.bid;
+  b_held_resp_ = out.bresp;
+  if (r_waiting_ && !out.rvalid) fail("axi: RVALID dropped before RREADY (ID 0x%02x)", r_held_id_);
+  r_waiting_ = out.rvalid && !in.rready;
+  r_held_id_ = out.rid;
+
+  // Write response
+  if (out.bvalid && in.bready) {
+    std::deque<AxiWrite*>& wait = b_wait_[out.bid];
+    if (wait.empty()) {
+      fail("axi: B on ID 0x%02x with no write outstanding on that ID", out.bid);
+    } else {
+      AxiWrite* w = wait.front();
+      wait.pop_front();
+      if (w->beats_sent != w->spec.len + 1)
+        fail("axi: B on ID 0x%02x before the last W beat of its burst", out.bid);
+      w->answered = true;
+      w->bresp = out.bresp;
+      w->b_cycle = Log::cycle;
+      --writes_outstanding_;
+      ++b_count_;
+      if (out.bresp != RESP_OKAY) ++b_slverr_;
+      last_b_cycle_ = Log::cycle;
+      debug(2, "axi: B id 0x%02x resp %d", out.bid, out.bresp);
+      ref_.b_received(w->ref_uid, out.bresp);
+      if (w->on_b) w->on_b(*w);
+    }
+  }
+
+  // Read address handshake
+  if (in.arvalid && out.arready) {
+    if (!reads_built) fail("axi: AR accepted while the read path is not built");
+    AxiRead* r = ar_queue_.front();
+    ar_queue_.pop_front();
+    ar_presented_ = false;
+    r->ar_cycle = Log::cycle;
+    r_wait_[r->id].push_back(r);
+  }
+
+  // Read data
+  if (out.rvalid && in.rready) {
+    std::deque<AxiRead*>& wait = r_wait_[out.rid];
+    if (!reads_built || wait.empty()) {
+      fail("axi: R beat on ID 0x%02x with no read outstanding on that ID", out.rid);
+    } else {
+      AxiRead* r = wait.front();
+      r->data.push_back(out.rdata);
+      r->resp.push_back(out.rresp);
+      ++r->beats_received;
+      bool last = r->beats_received == r->len + 1;
+      if (out.rlast != last) fail("axi: RLAST %d on beat %d of a %d-beat read", out.rlast, r->beats_received, r->len + 1);
+      if (last) {
+        wait.pop_front();
+        r->done = true;
+        if (r->on_done) r->on_done(*r);
+      }
+    }
+  }
+}
+
+void AxiMaster::reset() {
+  aw_queue_.clear();
+  w_queue_.clear();
+  for (auto& q : b_wait_) q.clear();
+  ar_queue_.clear();
+  for (auto& q : r_wait_) q.clear();
+  aw_presented_ = false;
+  w_presented_ = false;
+  ar_presented_ = false;
+  writes_outstanding_ = 0;
+  b_waiting_ = false;
+  r_waiting_ = false;
+}
+
+bool AxiMaster::idle() const {
+  if (!aw_queue_.empty() || !w_queue_.empty() || !ar_queue_.empty() || writes_outstanding_) return false;
+  for (const auto& q : r_wait_)
+    if (!q.empty()) return false;
+  return true;
+}
+
+void AxiMaster::final_check() {
+  if (!aw_queue_.empty()) fail("axi: %zu writes never had their AW accepted", aw_queue_.size());
+  if (!w_queue_.empty()) fail("axi: %zu writes never had all W beats accepted", w_queue_.size());
+  for (int id = 0; id < 256; ++id)
+    if (!b_wait_[id].empty()) fail("axi: %zu writes on ID 0x%02x never answered", b_wait_[id].size(), id);
+  for (int id = 0; id < 256; ++id)
+    if (!r_wait_[id].empty()) fail("axi: %zu reads on ID 0x%02x never answered", r_wait_[id].size(), id);
+}
+
+}  // namespace tb

@@ -1,0 +1,901 @@
+// Behavioral bridge for the harness self-test
+#include "model_bridge.h"
+
+#include <algorithm>
+#include <deque>
+#include <map>
+#include <unordered_map>
+#include <vector>
+
+#include "axi_master.h"
+#include "tcb_regs.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kTrackers = 128;
+constexpr int kBursts = 128;
+constexpr int kSnoopStages = 3;
+
+struct Tracker {
+  bool used = false;
+  uint64_t burst = 0;
+  int id = 0;
+  int stream = 0;
+  uint64_t line = 0;
+  Mask mask = 0;
+  Line data{};
+  bool relaxed = false;
+  bool nosnoop = false;
+  int beats_left = 0;
+  bool in_chain = false;
+  bool holding = false;
+  bool committed = false;
+  bool failed = false;
+  bool passed = false;
+  bool acq_out = false;
+  bool ns_out = false;
+  bool wb_out = false;
+  bool quarantined = false;
+  bool wb_timed_out = false;
+  Cycle retry_at = 0;
+  Cycle first_sent = kNever;
+  Cycle window_end = 0;
+};
+
+struct Burst {
+  uint64_t uid = 0;
+  int id = 0;
+  int stream = 0;
+  bool refused = false;
+  bool failed = false;
+  int ops = 0;
+  int ops_allocated = 0;
+  int ops_passed = 0;
+  int beats_total = 0;
+  int beats_received = 0;
+  std::vector<int> beat_op;
+  std::vector<int> op_tracker;
+  BurstSpec spec;
+};
+
+struct SnoopEntry {
+  int id = 0;
+  uint64_t line = 0;
+  Cycle decide = 0;
+  Cycle respond = 0;
+  bool decided = false;
+  bool data = false;
+  Line value{};
+};
+
+struct ReleaseOut {
+  int op = 0;
+  int txn = 0;
+  uint64_t line = 0;
+};
+
+struct DataOut {
+  int kind = 0;
+  int id = 0;
+  Line data{};
+  Mask be = 0;
+  Cycle due = 0;
+};
+
+class ModelBridge : public Dut {
+ public:
+  explicit ModelBridge(const std::string& fault) : fault_(fault) { clear(); }
+
+  int num_wt() const override { return kTrackers; }
+  int num_rt() const override { return kTrackers; }
+  const char* name() const override { return "behavioral bridge"; }
+
+  void evaluate(const BridgeIn& in, BridgeOut& out) override;
+  void clock() override;
+
+ private:
+  bool fault(const char* f) const { return fault_ == f; }
+  void clear();
+  uint32_t csr_read(uint16_t addr);
+  void csr_write(uint16_t addr, uint32_t data);
+  void log_error(int type, int stream, int id, uint64_t addr);
+  bool idle() const;
+  void accept_aw(const BridgeIn& in);
+  void accept_w(const BridgeIn& in);
+  void allocate();
+  void fail_tracker(int t);
+  void take_response(int op, int txn);
+  void take_data(int txn, bool error, const Line& data);
+  void commit_streams();
+  void decide_snoops();
+  void retire(int t);
+  void housekeeping();
+  int head(uint64_t line) const;
+  void leave_chain(int t);
+  bool acquire_candidate(int t) const;
+  bool ns_candidate(int t) const;
+  bool wb_candidate(int t) const;
+  bool ce_candidate(int t) const;
+  int b_candidate() const;
+
+  std::string fault_;
+  Cycle now_ = 0;
+  bool in_reset_ = true;
+  BridgeIn in_;
+  BridgeOut out_;
+
+  // Registers
+  uint32_t ctrl_ = 0, window_ = 16, timeout_ = 4096, backoff_ = 16, loss_threshold_ = 8, credit_reserve_ = 2;
+  uint32_t err_type_ = 0, err_stream_ = 0, err_id_ = 0;
+  uint64_t err_addr_ = 0;
+  uint32_t resv_wr_ = 0x04000000u, resv_rd_ = 0x04000000u, slot_lo_ = 0, slot_hi_ = 0;
+  uint32_t cnt_commits_ = 0, cnt_writebacks_ = 0, cnt_snoops_ = 0, cnt_losses_ = 0, cnt_retries_ = 0,
+           cnt_timeouts_ = 0, cnt_errors_ = 0;
+  uint8_t stream_map_[256];
+  uint32_t ring_ctx_[64];
+  uint64_t stream_err_ = 0;
+
+  // Credits
+  int acq_credits_ = 0, rel_credits_ = 0, ack_credits_ = 0, snprsp_credits_ = 0, dat_credits_ = 0;
+  int reserved_ = 0;
+  int snoop_credits_out_ = 0;
+  int rsp_credits_owed_ = 0, dat_credits_owed_ = 0;
+
+  // Work
+  Tracker trackers_[kTrackers];
+  std::map<uint64_t, Burst> bursts_;
+  uint64_t next_burst_ = 0;
+  std::deque<std::pair<uint64_t, int>> alloc_queue_;
+  std::unordered_map<uint64_t, std::deque<int>> chains_;
+  std::deque<int> rings_[64];
+  std::deque<std::pair<int, Cycle>> acks_;
+  std::deque<DataOut> data_out_;
+  std::deque<SnoopEntry> snoops_;
+  int b_latched_ = -1;
+  // A line whose snoop answer has not left is still the bridge's in the home's records
+  bool snoop_owed(uint64_t line) const {
+    for (const SnoopEntry& s : snoops_)
+      if (s.decided && s.line == line) return true;
+    return false;
+  }
+  bool ack_pending(int t) const {
+    for (const auto& a : acks_)
+      if (a.first == t) return true;
+    return false;
+  }
+};
+
+void ModelBridge::clear() {
+  ctrl_ = 0;
+  window_ = 16;
+  timeout_ = 4096;
+  backoff_ = 16;
+  loss_threshold_ = 8;
+  credit_reserve_ = 2;
+  err_type_ = err_stream_ = err_id_ = 0;
+  err_addr_ = 0;
+  resv_wr_ = resv_rd_ = 0x04000000u;
+  slot_lo_ = slot_hi_ = 0;
+  cnt_commits_ = cnt_writebacks_ = cnt_snoops_ = cnt_losses_ = cnt_retries_ = cnt_timeouts_ = cnt_errors_ = 0;
+  for (int id = 0; id < 256; ++id) stream_map_[id] = uint8_t(id & 63);
+  for (int s = 0; s < 64; ++s) ring_ctx_[s] = uint32_t(8 * s) | (3u << 16);
+  stream_err_ = 0;
+  acq_credits_ = rel_credits_ = ack_credits_ = snprsp_credits_ = dat_credits_ = 0;
+  reserved_ = 0;
+  snoop_credits_out_ = 0;
+  rsp_credits_owed_ = kRspCredits;
+  dat_credits_owed_ = kDatInCredits;
+  for (Tracker& t : trackers_) t = Tracker();
+  for (auto& r : rings_) r.clear();
+  bursts_.clear();
+  alloc_queue_.clear();
+  chains_.clear();
+  for (auto& r : rings_) r.clear();
+  acks_.clear();
+  data_out_.clear();
+  snoops_.clear();
+  b_latched_ = -1;
+}
+
+// Registers
+
+void ModelBridge::log_error(int type, int stream, int id, uint64_t addr) {
+  ++cnt_errors_;
+  if (err_type_ & TCB_ERR_VALID) return;
+  err_type_ = TCB_ERR_VALID | uint32_t(type);
+  err_stream_ = uint32_t(stream);
+  err_id_ = uint32_t(id);
+  err_addr_ = addr;
+}
+
+bool ModelBridge::idle() const {
+  if (!bursts_.empty() || !alloc_queue_.empty()) return false;
+  for (const Tracker& t : trackers_)
+    if (t.used) return false;
+  return true;
+}
+
+uint32_t ModelBridge::csr_read(uint16_t addr) {
+  addr &= 0xffc;
+  if (addr >= 0x400 && addr < 0x500) {
+    uint32_t v = 0;
+    for (int k = 0; k < 4; ++k) v |= uint32_t(stream_map_[(addr - 0x400) + k]) << (8 * k);
+    return v;
+  }
+  if (addr >= 0x600 && addr < 0x700) return ring_ctx_[(addr - 0x600) / 4];
+  switch (addr) {
+    case TCB_VERSION: return TCB_VERSION_VALUE;
+    case TCB_CTRL: return ctrl_;
+    case TCB_STATUS: return idle() ? TCB_STATUS_IDLE : 0;
+    case TCB_STREAM_ERR_LO: return uint32_t(stream_err_);
+    case TCB_STREAM_ERR_HI: return uint32_t(stream_err_ >> 32);
+    case TCB_WINDOW: return window_;
+    case TCB_TIMEOUT: return timeout_;
+    case TCB_BACKOFF: return backoff_;
+    case TCB_LOSS_THRESHOLD: return loss_threshold_;
+    case TCB_CREDIT_RESERVE: return credit_reserve_;
+    case TCB_ERR_TYPE: return err_type_;
+    case TCB_ERR_STREAM: return err_stream_;
+    case TCB_ERR_ID: return err_id_;
+    case TCB_ERR_ADDR_LO: return uint32_t(err_addr_);
+    case TCB_ERR_ADDR_HI: return uint32_t(err_addr_ >> 32) & 0xffff;
+    case TCB_RESV_WR: return resv_wr_;
+    case TCB_RESV_RD: return resv_rd_;
+    case TCB_SLOT_TABLE_LO: return slot_lo_;
+    case TCB_SLOT_TABLE_HI: return slot_hi_;
+    case TCB_CNT_COMMITS: return cnt_commits_;
+    case TCB_CNT_WRITEBACKS: return cnt_writebacks_;
+    case TCB_CNT_SNOOPS: return cnt_snoops_;
+    case TCB_CNT_LOSSES: return cnt_losses_;
+    case TCB_CNT_RETRIES: return cnt_retries_;
+    case TCB_CNT_TIMEOUTS: return cnt_timeouts_;
+    case TCB_CNT_ERRORS: return cnt_errors_;
+    default: return 0;
+  }
+}
+
+void ModelBridge::csr_write(uint16_t addr, uint32_t data) {
+  addr &= 0xffc;
+  if (addr >= 0x400 && addr < 0x500) {
+    for (int k = 0; k < 4; ++k) stream_map_[(addr - 0x400) + k] = uint8_t((data >> (8 * k)) & 63);
+    return;
+  }
+  if (addr >= 0x600 && addr < 0x700) {
+    int s = (addr - 0x600) / 4;
+    uint32_t size = (data >> 16) & 0xf;
+    bool busy = !alloc_queue_.empty();
+    for (const auto& r : rings_) busy |= !r.empty();
+    if (busy) {
+      log_error(TCB_ERR_CTX_IGNORED, s, 0, 0);
+      return;
+    }
+    ring_ctx_[s] = (data & 0x1ff) | (std::min<uint32_t>(size, 8) << 16);
+    return;
+  }
+  switch (addr) {
+    case TCB_CTRL: ctrl_ = data & 3; break;
+    case TCB_STREAM_ERR_LO: stream_err_ &= ~uint64_t(data); break;
+    case TCB_STREAM_ERR_HI: stream_err_ &= ~(uint64_t(data) << 32); break;
+    case TCB_WINDOW: window_ = data & 0xffff; break;
+    case TCB_TIMEOUT: timeout_ = data & 0xffff; break;
+    case TCB_BACKOFF: backoff_ = data & 0xff; break;
+    case TCB_LOSS_THRESHOLD: loss_threshold_ = data & 0xff; break;
+    case TCB_CREDIT_RESERVE: credit_reserve_ = data & 0xf; break;
+    case TCB_ERR_TYPE:
+      if (data & TCB_ERR_VALID) err_type_ = err_stream_ = err_id_ = 0, err_addr_ = 0;
+      break;
+    case TCB_RESV_WR: resv_wr_ = data; break;
+    case TCB_RESV_RD: resv_rd_ = data; break;
+    case TCB_SLOT_TABLE_LO: slot_lo_ = data & 0xbfbfbfbfu; break;
+    case TCB_SLOT_TABLE_HI: slot_hi_ = data & 0xbfbfbfbfu; break;
+    default: break;
+  }
+}
+
+// Chains and candidates
+
+int ModelBridge::head(uint64_t line) const {
+  auto it = chains_.find(line);
+  if (it == chains_.end() || it->second.empty()) return -1;
+  return it->second.front();
+}
+
+void ModelBridge::leave_chain(int t) {
+  Tracker& k = trackers_[t];
+  if (!k.in_chain) return;
+  std::deque<int>& c = chains_[k.line];
+  for (auto it = c.begin(); it != c.end(); ++it)
+    if (*it == t) {
+      c.erase(it);
+      break;
+    }
+  if (c.empty()) chains_.erase(k.line);
+  k.in_chain = false;
+}
+
+bool ModelBridge::acquire_candidate(int t) const {
+  const Tracker& k = trackers_[t];
+  return k.used && k.in_chain && head(k.line) == t && !k.nosnoop && k.beats_left == 0 && !k.holding && !k.acq_out &&
+         !k.failed && !k.committed && now_ >= k.retry_at && !snoop_owed(k.line);
+}
+
+bool ModelBridge::ns_candidate(int t) const {
+  const Tracker& k = trackers_[t];
+  if (!(k.used && k.nosnoop && k.in_chain && head(k.line) == t && k.beats_left == 0 && !k.ns_out && !k.failed &&
+        !k.committed))
+    return false;
+  if (k.relaxed) return true;
+  const std::deque<int>& r = rings_[k.stream];
+  return !r.empty() && r.front() == t;
+}
+
+bool ModelBridge::wb_candidate(int t) const {
+  const Tracker& k = trackers_[t];
+  if (!(k.used && k.committed && k.holding && !k.wb_out && !k.nosnoop)) return false;
+  // Only an op that cannot inherit ends the window early
+  auto it = chains_.find(k.line);
+  bool waiter = it != chains_.end() && it->second.size() > 1 && trackers_[it->second[1]].nosnoop;
+  if (ack_pending(t)) return false;
+  return now_ >= k.window_end || (ctrl_ & TCB_CTRL_DRAIN) || waiter;
+}
+
+bool ModelBridge::ce_candidate(int t) const {
+  const Tracker& k = trackers_[t];
+  return k.used && k.failed && k.holding && !k.acq_out && !ack_pending(t);
+}
+
+int ModelBridge::b_candidate() const {
+  // Oldest burst, per ID in AW order, whose ops have all retired
+  std::map<int, bool> seen;
+  for (const auto& entry : bursts_) {
+    const Burst& b = entry.second;
+    if (seen.count(b.id)) continue;
+    seen[b.id] = true;
+    bool done = b.refused ? b.beats_received == b.beats_total
+                          : (b.ops_allocated == b.ops && b.ops_passed == b.ops && b.beats_received == b.beats_total);
+    if (fault("b_early")) done = b.refused ? done : (b.ops_allocated == b.ops && b.beats_received == b.beats_total);
+    if (fault("drop_b") && b.uid == 9) continue;
+    if (done) return int(b.uid);
+  }
+  return -1;
+}
+
+// Outputs
+
+void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
+  in_ = in;
+  out = BridgeOut();
+  if (!in.rst_n) {
+    out_ = out;
+    return;
+  }
+  in_reset_ = false;
+
+  // AXI
+  out.awready = bursts_.size() < size_t(kBursts) && alloc_queue_.size() < 16;
+  for (auto& entry : bursts_) {
+    Burst& b = entry.second;
+    if (b.beats_received == b.beats_total) continue;
+    out.wready = b.refused || b.op_tracker[b.beat_op[b.beats_received]] >= 0;
+    break;
+  }
+  if (b_latched_ < 0) b_latched_ = b_candidate();
+  int bc = b_latched_;
+  if (bc >= 0) {
+    out.bvalid = true;
+    out.bid = uint8_t(bursts_[bc].id);
+    out.bresp = bursts_[bc].refused || bursts_[bc].failed ? RESP_SLVERR : RESP_OKAY;
+  }
+
+  // APB
+  if (in.psel && in.penable) {
+    out.pready = true;
+    out.prdata = in.pwrite ? 0 : csr_read(in.paddr);
+  }
+  out.irq = (err_type_ & TCB_ERR_VALID) && (ctrl_ & TCB_CTRL_IRQ_EN);
+
+  // Snoop response with its data, from credits set aside
+  // Release data owns the data channel in the cycle after its release
+  bool release_data_now = !data_out_.empty() && data_out_.front().due <= now_;
+  bool data_used = false;
+  bool credits_ready = !fault("no_reserve") || (snprsp_credits_ > 0 && dat_credits_ > 0);
+  bool snoop_ready = !snoops_.empty() && snoops_.front().decided && snoops_.front().respond <= now_;
+  if (snoop_ready && snoops_.front().data && release_data_now) snoop_ready = false;
+  if (snoop_ready && credits_ready) {
+    const SnoopEntry& s = snoops_.front();
+    out.snprsp_valid = true;
+    out.snprsp_op = s.data ? SNPRSP_DATA : SNPRSP_I;
+    out.snprsp_id = uint8_t(s.id);
+    if (s.data) {
+      out.mdat_valid = true;
+      out.mdat_kind = DAT_SNOOP;
+      out.mdat_id = uint8_t(s.id);
+      out.mdat_data = s.value;
+      out.mdat_be = kFullMask;
+      data_used = true;
+    }
+  }
+
+  // Release data in release order, its credit taken with the release
+  int free_dat = dat_credits_ - reserved_;
+  if (!data_used && release_data_now) {
+    const DataOut& d = data_out_.front();
+    out.mdat_valid = true;
+    out.mdat_kind = uint8_t(d.kind);
+    out.mdat_id = uint8_t(d.id);
+    out.mdat_data = d.data;
+    out.mdat_be = d.be;
+  }
+
+  // One release per cycle: CleanEvict, WriteNoSnoop, then WriteBack
+  if (rel_credits_ > 0) {
+    int pick = -1, op = 0;
+    for (int t = 0; t < kTrackers && pick < 0; ++t)
+      if (ce_candidate(t)) pick = t, op = REL_CLEAN_EVICT;
+    for (int t = 0; t < kTrackers && pick < 0; ++t)
+      if (ns_candidate(t)) pick = t, op = REL_WRITE_NO_SNOOP;
+    for (int t = 0; t < kTrackers && pick < 0; ++t)
+      if (wb_candidate(t)) pick = t, op = REL_WRITE_BACK;
+    // A release with data needs a free data-out credit and the data channel next cycle
+    bool snoop_next = false;
+    for (const SnoopEntry& s : snoops_) snoop_next |= s.decided && s.data && s.respond <= now_ + 1;
+    bool data_ok = free_dat > 0 && (!snoop_next || fault("no_reserve")) && data_out_.empty();
+    if (pick >= 0 && (op == REL_CLEAN_EVICT || data_ok)) {
+      out.wrel = {true, uint8_t(op), uint8_t(pick), trackers_[pick].line};
+    }
+  }
+
+  // One acquire per cycle
+  if (acq_credits_ > 0) {
+    for (int t = 0; t < kTrackers; ++t) {
+      if (!acquire_candidate(t)) continue;
+      const Tracker& k = trackers_[t];
+      bool full = k.mask == kFullMask || fault("claim_partial");
+      out.wacq = {true, uint8_t(full ? ACQ_CLAIM_UNIQUE : ACQ_READ_UNIQUE), uint8_t(t), k.line};
+      break;
+    }
+  }
+
+  // CompAcks of the write side on ack0, three cycles after the Grant or data at the earliest
+  if (!acks_.empty() && acks_.front().second <= now_ && ack_credits_ > 0) {
+    out.ack_valid[0] = true;
+    out.ack_txn[0] = uint8_t(acks_.front().first);
+  }
+
+  // Credits to the home
+  int rsp = std::min(2, rsp_credits_owed_);
+  out.rsp_credit = uint8_t(rsp);
+  out.datin_credit = dat_credits_owed_ > 0;
+  int pending_snoops = int(snoops_.size());
+  if (snoop_credits_out_ + pending_snoops < kSnpCredits && dat_credits_ - reserved_ >= 2 &&
+      snprsp_credits_ - reserved_ >= 1)
+    out.snp_credit = 1;
+  out_ = out;
+}
+
+// Clock edge
+
+void ModelBridge::clock() {
+  const BridgeIn& in = in_;
+  const BridgeOut& out = out_;
+  if (!in.rst_n) {
+    clear();
+    in_reset_ = true;
+    ++now_;
+    return;
+  }
+
+  // Effects of what was sent
+  if (out.snp_credit) {
+    ++snoop_credits_out_;
+    if (!fault("no_reserve")) ++reserved_;
+  }
+  rsp_credits_owed_ -= out.rsp_credit;
+  dat_credits_owed_ -= out.datin_credit;
+  if (out.snprsp_valid) {
+    --snprsp_credits_;
+    if (!fault("no_reserve")) --reserved_;
+    if (out.snprsp_op == SNPRSP_DATA) --dat_credits_;
+    snoops_.pop_front();
+  }
+  if (out.mdat_valid && out.mdat_kind != DAT_SNOOP) data_out_.pop_front();
+  if (out.ack_valid[0]) {
+    --ack_credits_;
+    acks_.pop_front();
+  }
+  if (out.wacq.valid) {
+    --acq_credits_;
+    Tracker& k = trackers_[out.wacq.txn];
+    debug(3, "model: tracker %d acquires line 0x%llx, stream %d, mask %016llx", out.wacq.txn,
+          (unsigned long long)k.line, k.stream, (unsigned long long)k.mask);
+    k.acq_out = true;
+    if (k.first_sent == kNever) k.first_sent = now_;
+  }
+  if (out.wrel.valid) {
+    --rel_credits_;
+    Tracker& k = trackers_[out.wrel.txn];
+    if (out.wrel.op == REL_CLEAN_EVICT) {
+      k.holding = false;
+    } else if (out.wrel.op == REL_WRITE_NO_SNOOP) {
+      k.ns_out = true;
+      k.first_sent = now_;
+      --dat_credits_;
+      data_out_.push_back({DAT_WRITE_NO_SNOOP, out.wrel.txn, k.data, k.mask, now_ + 1});
+    } else {
+      k.wb_out = true;
+      k.first_sent = now_;
+      ++cnt_writebacks_;
+      --dat_credits_;
+      data_out_.push_back({DAT_WRITE_BACK, out.wrel.txn, k.data, kFullMask, now_ + 1});
+      if (fault("free_at_wb")) {
+        k.holding = false;
+        k.wb_out = false;
+        leave_chain(out.wrel.txn);
+      }
+    }
+  }
+  if (out.bvalid && in.bready) {
+    bursts_.erase(uint64_t(b_latched_));
+    b_latched_ = -1;
+  }
+
+  // Credits from the home
+  acq_credits_ += in.acq_credit;
+  rel_credits_ += in.rel_credit;
+  ack_credits_ += in.ack_credit;
+  snprsp_credits_ += in.snprsp_credit;
+  dat_credits_ += in.dat_credit;
+
+  // Responses and data
+  for (int k = 0; k < 2; ++k)
+    if (in.rsp_valid[k]) {
+      ++rsp_credits_owed_;
+      take_response(in.rsp_op[k], in.rsp_txn[k]);
+    }
+  if (in.dat_valid) {
+    ++dat_credits_owed_;
+    take_data(in.dat_txn, in.dat_status, in.dat_data);
+  }
+
+  // Snoop capture
+  if (in.snp_valid) {
+    --snoop_credits_out_;
+    ++cnt_snoops_;
+    SnoopEntry s;
+    s.id = in.snp_id;
+    s.line = in.snp_addr;
+    s.decide = now_ + 1;
+    s.respond = now_ + (fault("snoop_late") ? 9 : kSnoopStages);
+    snoops_.push_back(s);
+  }
+
+  // Commits happen ahead of the snoop decision of the same cycle
+  commit_streams();
+  decide_snoops();
+
+  // AXI
+  if (in.awvalid && out.awready) accept_aw(in);
+  if (in.wvalid && out.wready) accept_w(in);
+  allocate();
+
+  // APB write at the end of its access phase, bytes without a strobe kept
+  if (in.psel && in.penable && in.pwrite && in.pstrb) {
+    uint32_t bytes = 0;
+    for (int b = 0; b < 4; ++b)
+      if (in.pstrb >> b & 1) bytes |= 0xffu << (8 * b);
+    uint16_t a = in.paddr & 0xffc;
+    bool w1c = a == TCB_STREAM_ERR_LO || a == TCB_STREAM_ERR_HI || a == TCB_ERR_TYPE;
+    uint32_t data = w1c ? (in.pwdata & bytes) : ((csr_read(a) & ~bytes) | (in.pwdata & bytes));
+    csr_write(in.paddr, data);
+  }
+
+  housekeeping();
+  ++now_;
+}
+
+void ModelBridge::accept_aw(const BridgeIn& in) {
+  Burst b;
+  b.uid = next_burst_++;
+  b.id = in.awid;
+  b.stream = stream_map_[in.awid];
+  b.spec.id = in.awid;
+  b.spec.addr = in.awaddr;
+  b.spec.len = in.awlen;
+  b.spec.size = in.awsize;
+  b.spec.burst = in.awburst;
+  b.spec.user = in.awuser;
+  b.beats_total = in.awlen + 1;
+  bool bad_wrap = in.awburst == BURST_WRAP && in.awlen != 1 && in.awlen != 3 && in.awlen != 7 && in.awlen != 15;
+  b.refused = ((in.awuser >> kUserAtopShift) & 7) != 0 || in.awburst == 3 || in.awsize > 6 || bad_wrap;
+  if (b.refused) {
+    log_error(TCB_ERR_REFUSED, b.stream, b.id, in.awaddr);
+  } else {
+    uint64_t current = ~0ull;
+    for (int beat = 0; beat <= in.awlen; ++beat) {
+      uint64_t line = line_of(AxiMaster::beat_addr(in.awaddr, in.awlen, in.awsize, in.awburst, beat));
+      if (beat == 0 || line != current) {
+        ++b.ops;
+        current = line;
+        alloc_queue_.push_back({b.uid, b.ops - 1});
+      }
+      b.beat_op.push_back(b.ops - 1);
+    }
+    b.op_tracker.assign(b.ops, -1);
+  }
+  bursts_[b.uid] = b;
+}
+
+void ModelBridge::accept_w(const BridgeIn& in) {
+  for (auto& entry : bursts_) {
+    Burst& b = entry.second;
+    if (b.beats_received == b.beats_total) continue;
+    int beat = b.beats_received++;
+    if (b.refused) return;
+    Tracker& k = trackers_[b.op_tracker[b.beat_op[beat]]];
+    Mask m = in.wstrb & AxiMaster::beat_lanes(b.spec.addr, b.spec.len, b.spec.size, b.spec.burst, beat);
+    k.mask |= m;
+    k.data = merge(k.data, in.wdata, m);
+    --k.beats_left;
+    return;
+  }
+}
+
+void ModelBridge::allocate() {
+  if (alloc_queue_.empty()) return;
+  uint64_t uid = alloc_queue_.front().first;
+  int op = alloc_queue_.front().second;
+  Burst& b = bursts_[uid];
+  uint32_t ctx = ring_ctx_[b.stream];
+  size_t ring_size = size_t(1) << ((ctx >> 16) & 0xf);
+  if (rings_[b.stream].size() >= ring_size) return;
+  int t = -1;
+  for (int i = 0; i < kTrackers; ++i)
+    if (!trackers_[i].used) {
+      t = i;
+      break;
+    }
+  if (t < 0) return;
+  alloc_queue_.pop_front();
+
+  Tracker& k = trackers_[t];
+  k = Tracker();
+  k.used = true;
+  k.burst = uid;
+  k.id = b.id;
+  k.stream = b.stream;
+  int beats = 0;
+  uint64_t line = 0;
+  for (int beat = 0; beat < b.beats_total; ++beat)
+    if (b.beat_op[beat] == op) {
+      ++beats;
+      line = line_of(AxiMaster::beat_addr(b.spec.addr, b.spec.len, b.spec.size, b.spec.burst, beat));
+    }
+  k.line = line;
+  k.beats_left = beats;
+  k.relaxed = b.spec.user & USER_RELAXED;
+  k.nosnoop = b.spec.user & USER_NOSNOOP;
+  b.op_tracker[op] = t;
+  ++b.ops_allocated;
+  rings_[b.stream].push_back(t);
+
+  // Link behind the chain; a quarantined head or a stream in error fails it at once
+  std::deque<int>& chain = chains_[line];
+  bool quarantined = false;
+  for (int e : chain) quarantined |= trackers_[e].quarantined || trackers_[e].wb_timed_out;
+  // The chain_lifo fault lets a younger write overtake an idle older one
+  const Tracker* front = chain.empty() ? nullptr : &trackers_[chain.front()];
+  if (fault("chain_lifo") && front && !front->holding && !front->acq_out && !front->committed)
+    chain.push_front(t);
+  else
+    chain.push_back(t);
+  k.in_chain = true;
+  if (quarantined || (stream_err_ >> b.stream & 1)) fail_tracker(t);
+}
+
+void ModelBridge::fail_tracker(int t) {
+  Tracker& k = trackers_[t];
+  if (k.failed || k.committed) return;
+  k.failed = true;
+  auto it = bursts_.find(k.burst);
+  if (it != bursts_.end()) it->second.failed = true;
+}
+
+void ModelBridge::take_response(int op, int txn) {
+  Tracker& k = trackers_[txn];
+  switch (op) {
+    case RSP_GRANT:
+      k.acq_out = false;
+      k.holding = true;
+      acks_.push_back({txn, now_ + 3});
+      if (k.quarantined) k.quarantined = false;
+      break;
+    case RSP_RETRY:
+      ++cnt_retries_;
+      k.acq_out = false;
+      if (k.quarantined) {
+        k.quarantined = false;
+        break;
+      }
+      k.retry_at = now_ + (fault("no_backoff") ? 1 : std::max<uint32_t>(backoff_, 1) + 5);
+      break;
+    case RSP_ERROR:
+      k.acq_out = false;
+      k.ns_out = false;
+      if (k.quarantined) {
+        k.quarantined = false;
+        break;
+      }
+      log_error(TCB_ERR_FABRIC, k.stream, k.id, k.line * 64);
+      fail_tracker(txn);
+      break;
+    case RSP_WB_ACK:
+      k.wb_out = false;
+      k.holding = false;
+      k.wb_timed_out = false;
+      leave_chain(txn);
+      break;
+    case RSP_NS_COMP:
+      k.ns_out = false;
+      if (k.quarantined) {
+        k.quarantined = false;
+        break;
+      }
+      k.committed = true;
+      ++cnt_commits_;
+      break;
+    default:
+      break;
+  }
+}
+
+void ModelBridge::take_data(int txn, bool error, const Line& data) {
+  Tracker& k = trackers_[txn];
+  k.acq_out = false;
+  if (error) {
+    if (k.quarantined) {
+      k.quarantined = false;
+      return;
+    }
+    log_error(TCB_ERR_DATA, k.stream, k.id, k.line * 64);
+    fail_tracker(txn);
+    return;
+  }
+  k.data = merge(data, k.data, k.mask);
+  k.holding = true;
+  acks_.push_back({txn, now_ + 3});
+  if (k.quarantined) k.quarantined = false;
+}
+
+void ModelBridge::commit_streams() {
+  for (int s = 0; s < 64; ++s) {
+    std::deque<int>& r = rings_[s];
+    bool oldest = true;
+    for (int t : r) {
+      Tracker& k = trackers_[t];
+      bool ready = k.beats_left == 0 && !k.failed && !k.committed && !k.nosnoop;
+      bool turn = oldest || k.relaxed || fault("order");
+
+      // Inherit the line from a committed predecessor that still holds it
+      auto c = chains_.find(k.line);
+      if (ready && turn && !k.holding && !k.acq_out && c != chains_.end() && c->second.size() > 1 &&
+          c->second[1] == t) {
+        int h = c->second.front();
+        Tracker& a = trackers_[h];
+        if (a.committed && a.holding && !a.wb_out && !a.failed && !a.nosnoop && !ack_pending(h)) {
+          k.data = merge(a.data, k.data, k.mask);
+          k.holding = true;
+          a.holding = false;
+          leave_chain(h);
+        }
+      }
+      if (ready && turn && k.holding) {
+        k.committed = true;
+        k.window_end = now_ + window_;
+        ++cnt_commits_;
+      }
+      if (!k.committed) oldest = false;
+    }
+
+    // The commit pointer passes one entry per cycle, which frees its ring entry
+    if (!r.empty() && (trackers_[r.front()].committed || trackers_[r.front()].failed)) {
+      int t = r.front();
+      r.pop_front();
+      retire(t);
+    }
+  }
+}
+
+void ModelBridge::retire(int t) {
+  Tracker& k = trackers_[t];
+  k.passed = true;
+  Burst& b = bursts_[k.burst];
+  ++b.ops_passed;
+  if (k.failed && !fault("no_stream_error")) {
+    stream_err_ |= 1ull << k.stream;
+    for (int e : rings_[k.stream])
+      if (!trackers_[e].passed) fail_tracker(e);
+  }
+}
+
+void ModelBridge::decide_snoops() {
+  for (SnoopEntry& s : snoops_) {
+    if (s.decided || s.decide > now_) continue;
+    s.decided = true;
+    int h = head(s.line);
+    if (h < 0) continue;
+    Tracker& k = trackers_[h];
+    if (!k.holding || k.quarantined) continue;
+    if (k.wb_out) {
+      s.data = true;
+      s.value = k.data;
+      continue;
+    }
+    if (k.committed && !k.failed) {
+      k.holding = false;
+      if (fault("snoop_i")) {
+        leave_chain(h);
+        continue;
+      }
+      s.data = true;
+      s.value = k.data;
+      leave_chain(h);
+      continue;
+    }
+    // Uncommitted holder gives the line up, and acquires again after the answer has left
+    k.holding = false;
+    if (!k.failed) ++cnt_losses_;
+  }
+}
+
+void ModelBridge::housekeeping() {
+  for (int t = 0; t < kTrackers; ++t) {
+    Tracker& k = trackers_[t];
+    if (!k.used) continue;
+
+    // Timeouts: acquires and no-snoop writes fail and stay quarantined
+    if (timeout_ && k.first_sent != kNever && now_ - k.first_sent > timeout_) {
+      if ((k.acq_out || k.ns_out) && !k.quarantined && !k.failed) {
+        ++cnt_timeouts_;
+        log_error(TCB_ERR_TIMEOUT, k.stream, k.id, k.line * 64);
+        fail_tracker(t);
+        if (fault("no_quarantine")) {
+          k.acq_out = false;
+          k.ns_out = false;
+          continue;
+        }
+        k.quarantined = true;
+        std::deque<int>& chain = chains_[k.line];
+        for (int e : chain)
+          if (e != t) fail_tracker(e);
+      } else if (k.wb_out && !k.wb_timed_out) {
+        ++cnt_timeouts_;
+        k.wb_timed_out = true;
+        log_error(TCB_ERR_TIMEOUT, k.stream, k.id, k.line * 64);
+        stream_err_ |= 1ull << k.stream;
+        for (int e : rings_[k.stream]) fail_tracker(e);
+        for (int e : chains_[k.line])
+          if (e != t) fail_tracker(e);
+      }
+    }
+    if (!k.acq_out && !k.ns_out && !k.wb_out) k.first_sent = kNever;
+
+    // A failed head that holds nothing leaves its chain
+    if (k.failed && k.in_chain && head(k.line) == t && !k.holding && !k.acq_out && !k.ns_out && !k.quarantined)
+      leave_chain(t);
+    // A committed no-snoop write is done
+    if (k.nosnoop && k.committed && k.in_chain && head(k.line) == t) leave_chain(t);
+
+    // Free once released and passed
+    if (k.passed && !k.in_chain && !k.acq_out && !k.ns_out && !k.wb_out && !k.quarantined && !k.holding &&
+        k.beats_left == 0)
+      k.used = false;
+  }
+}
+
+}  // namespace
+
+Dut* make_model_bridge(const std::string& fault) { return new ModelBridge(fault); }
+
+}  // namespace tb

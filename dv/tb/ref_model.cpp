@@ -1,0 +1,670 @@
+// Ordering reference model and observer
+#include "ref_model.h"
+
+#include <algorithm>
+
+namespace tb {
+
+namespace {
+
+std::string op_text(const OpRecord& o) {
+  char buffer[160];
+  snprintf(buffer, sizeof buffer, "#%llu(stream %d seq %llu line 0x%llx%s%s)", (unsigned long long)o.uid,
+           o.stream, (unsigned long long)o.seq, (unsigned long long)o.line, o.relaxed ? " relaxed" : "",
+           o.nosnoop ? " no-snoop" : "");
+  return buffer;
+}
+
+}  // namespace
+
+RefModel::RefModel() {
+  for (int id = 0; id < 256; ++id) stream_map_[id] = id & 63;
+}
+
+RefModel::LineRecord& RefModel::line_record(uint64_t line) {
+  auto it = lines_.find(line);
+  if (it != lines_.end()) return it->second;
+  LineRecord& r = lines_[line];
+  r.value = initial_line(line);
+  r.history.push_back({0, r.value});
+  return r;
+}
+
+Line RefModel::value(uint64_t line) { return line_record(line).value; }
+
+void RefModel::set_value(LineRecord& r, const Line& v) {
+  if (v == r.value) return;
+  r.value = v;
+  r.history.push_back({Log::cycle, v});
+}
+
+bool RefModel::visible(const OpRecord& o) const {
+  if (o.abandoned) return true;
+  if (o.nosnoop) return o.nscomp;
+  return o.applied || o.maybe_applied;
+}
+
+bool RefModel::may_be_invisible(const OpRecord& o) const {
+  if (o.must_fail || o.may_fail || o.abandoned) return true;
+  const BurstRecord& b = bursts_[o.burst];
+  return b.answered && b.resp != RESP_OKAY;
+}
+
+uint64_t RefModel::stream_error_bits() const {
+  uint64_t bits = 0;
+  for (int s = 0; s < 64; ++s)
+    if (streams_[s].error) bits |= 1ull << s;
+  return bits;
+}
+
+void RefModel::stream_error_cleared(uint64_t lo, uint64_t hi) {
+  uint64_t bits = (lo & 0xffffffffull) | (hi << 32);
+  for (int s = 0; s < 64; ++s)
+    if (bits & (1ull << s)) streams_[s].error = false;
+}
+
+void RefModel::enter_error(int stream, uint64_t after_seq, uint64_t cause) {
+  StreamRecord& s = streams_[stream];
+  s.error = true;
+  s.cause = cause;
+  for (auto it = s.invisible.upper_bound(after_seq); it != s.invisible.end(); ++it) {
+    OpRecord& o = ops_[it->second];
+    if (o.applied || o.must_fail) continue;
+    // A relaxed write may have committed before the failure retired
+    if (o.relaxed && !o.nosnoop) {
+      o.may_fail = true;
+    } else {
+      o.must_fail = true;
+      o.doomed_by = cause;
+    }
+  }
+}
+
+bool RefModel::may_still_acquire(const OpRecord& o, Cycle sent) const {
+  if (!o.must_fail) return true;
+  if (o.doomed_by == o.uid || o.doomed_by == kNever) return false;
+  // Until the failing write's burst is answered its failure may not have retired
+  const BurstRecord& b = bursts_[ops_[o.doomed_by].burst];
+  return !b.answered || b.b_cycle >= sent;
+}
+
+void RefModel::fail_op(OpRecord& o, const char* why) {
+  debug(1, "ref: line op %s fails (%s)", op_text(o).c_str(), why);
+  o.must_fail = true;
+  o.doomed_by = o.uid;
+  enter_error(o.stream, o.seq, o.uid);
+}
+
+uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
+  BurstRecord b;
+  b.uid = bursts_.size();
+  b.id = spec.id;
+  b.stream = stream_of(spec.id);
+  b.refused = spec.refused;
+  b.aw_cycle = Log::cycle;
+  if (!spec.refused) {
+    StreamRecord& s = streams_[b.stream];
+    for (const LineOpSpec& l : spec.ops) {
+      OpRecord o;
+      o.uid = ops_.size();
+      o.burst = b.uid;
+      o.stream = b.stream;
+      o.seq = s.next_seq++;
+      o.line = l.line;
+      o.mask = l.mask;
+      o.data = l.data;
+      o.relaxed = spec.user & USER_RELAXED;
+      o.nosnoop = spec.user & USER_NOSNOOP;
+      o.alloc_cycle = Log::cycle;
+      LineRecord& r = line_record(l.line);
+      // The bridge enters the error state when the failed write retires, so a
+      // relaxed write that arrives before that may still commit
+      if (s.error) {
+        if (o.relaxed && !o.nosnoop) {
+          o.may_fail = true;
+        } else {
+          o.must_fail = true;
+          o.doomed_by = s.cause;
+        }
+      }
+      bool behind_quarantine = r.quarantined;
+      r.pending.push_back(o.uid);
+      r.all_ops.push_back(o.uid);
+      s.invisible[o.seq] = o.uid;
+      b.ops.push_back(o.uid);
+      ops_.push_back(o);
+      debug(3, "ref: line op %s mask %016llx%s", op_text(o).c_str(), (unsigned long long)o.mask,
+            o.must_fail ? " (fails)" : "");
+      if (behind_quarantine) fail_op(ops_.back(), "behind a quarantined head");
+    }
+  }
+  bursts_.push_back(b);
+  return b.uid;
+}
+
+void RefModel::b_received(uint64_t burst_uid, int resp) {
+  BurstRecord& b = bursts_[burst_uid];
+  if (b.answered) {
+    fail("ref: burst %llu answered twice", (unsigned long long)burst_uid);
+    return;
+  }
+  b.answered = true;
+  b.resp = resp;
+  b.b_cycle = Log::cycle;
+  if (resp != RESP_OKAY && resp != RESP_SLVERR) {
+    fail("ref: BRESP %d for ID 0x%02x (only OKAY and SLVERR are allowed)", resp, b.id);
+    return;
+  }
+  if (b.refused) {
+    if (resp != RESP_SLVERR) fail("ref: refused burst on ID 0x%02x answered OKAY", b.id);
+    return;
+  }
+
+  bool any_must = false;
+  bool any_may = false;
+  for (uint64_t uid : b.ops) {
+    any_must |= ops_[uid].must_fail;
+    any_may |= ops_[uid].may_fail;
+  }
+
+  if (resp == RESP_OKAY) {
+    if (any_must) fail("ref: burst on ID 0x%02x stream %d answered OKAY, a line op of it must fail", b.id, b.stream);
+    for (uint64_t uid : b.ops) {
+      OpRecord& o = ops_[uid];
+      if (o.maybe_applied && !o.applied) promote(uid);
+      if (visible(o)) continue;
+      if (o.nosnoop) {
+        fail("ref: B on ID 0x%02x before the NsComp of its line op %s", b.id, op_text(o).c_str());
+      } else if (bridge_holds && bridge_holds(o.line)) {
+        o.obligated = true;
+        line_record(o.line).obligations.insert(uid);
+      } else {
+        fail("ref: B on ID 0x%02x before its line op %s is visible", b.id, op_text(o).c_str());
+      }
+    }
+  } else {
+    ++failed_bursts_;
+    if (!any_must && !any_may)
+      fail("ref: burst on ID 0x%02x stream %d answered SLVERR, none of its line ops can fail", b.id, b.stream);
+  }
+
+  // Settle ops that were missing from a release
+  for (auto it = suspects_.begin(); it != suspects_.end();) {
+    const OpRecord& o = ops_[*it];
+    if (o.burst != burst_uid) {
+      ++it;
+      continue;
+    }
+    if (resp == RESP_OKAY)
+      fail("ref: line op %s was not visible when a younger write of its stream was seen, and its B is OKAY",
+           op_text(o).c_str());
+    it = suspects_.erase(it);
+  }
+}
+
+bool RefModel::acquire_sent(uint64_t line, int txn, int acq_op, Cycle sent) {
+  // Candidates: the oldest pending writes that may already be done or failed,
+  // and the first that is neither. A failing write may still acquire before
+  // its stream's failure retires.
+  LineRecord& r = line_record(line);
+  std::vector<uint64_t> candidates;
+  for (uint64_t p : r.pending) {
+    const OpRecord& o = ops_[p];
+    if (o.nosnoop) continue;
+    candidates.push_back(p);
+    if (!o.maybe_applied && !o.may_fail && !o.must_fail) break;
+  }
+  if (candidates.empty()) {
+    fail("ref: %s for line 0x%llx (txn %d) with no write to that line pending", acq_name(acq_op),
+         (unsigned long long)line, txn);
+    return false;
+  }
+
+  // The opcode tells a full mask from a partial one
+  int uid = -1;
+  int matching = 0;
+  for (uint64_t c : candidates) {
+    int want = ops_[c].mask == kFullMask ? ACQ_CLAIM_UNIQUE : ACQ_READ_UNIQUE;
+    if (want != acq_op) continue;
+    if (uid < 0) uid = int(c);
+    ++matching;
+  }
+  if (uid < 0) {
+    const OpRecord& o = ops_[candidates.back()];
+    if (candidates.size() == 1)
+      fail("ref: %s for line op %s with mask %016llx, expected %s for the oldest pending write of the line",
+           acq_name(acq_op), op_text(o).c_str(), (unsigned long long)o.mask,
+           acq_name(o.mask == kFullMask ? ACQ_CLAIM_UNIQUE : ACQ_READ_UNIQUE));
+    uid = int(candidates.back());
+  }
+  ++ops_[uid].acquires;
+  txn_op_[txn] = uid;
+
+  // A write whose failure has retired may still acquire and then release with CleanEvict
+  const OpRecord& chosen = ops_[uid];
+  if (!may_still_acquire(chosen, sent) && !noted_failed_acquire_) {
+    noted_failed_acquire_ = true;
+    info("note: %s for line op %s after its failure retired (it must release with CleanEvict)", acq_name(acq_op),
+         op_text(chosen).c_str());
+  }
+  return matching == 1 && may_still_acquire(chosen, sent);
+}
+
+// An op known to be visible whose data is in the value: it and every older
+// write of the line are applied (writes to one line take effect in order)
+void RefModel::promote(uint64_t uid) {
+  OpRecord& target = ops_[uid];
+  LineRecord& r = line_record(target.line);
+  if (target.applied || r.epoch) return;
+  auto end = std::find(r.pending.begin(), r.pending.end(), uid);
+  if (end == r.pending.end()) return;
+  std::vector<uint64_t> done;
+  for (auto it = r.pending.begin(); it != end + 1; ++it)
+    if (!ops_[*it].must_fail && !ops_[*it].nosnoop) done.push_back(*it);
+  for (uint64_t d : done) {
+    set_applied(ops_[d]);
+    r.pending.erase(std::find(r.pending.begin(), r.pending.end(), d));
+  }
+}
+
+void RefModel::bridge_granted(uint64_t line, const Line& base) {
+  LineRecord& r = line_record(line);
+  if (base != r.value)
+    fail("ref: home grants line 0x%llx with a value the reference does not hold:%s", (unsigned long long)line,
+         diff_lines(base, r.value).c_str());
+  r.epoch = true;
+  r.base = base;
+}
+
+void RefModel::set_applied(OpRecord& o) {
+  o.applied = true;
+  o.applied_cycle = Log::cycle;
+  ++applied_count_;
+  if (!o.nosnoop) streams_[o.stream].invisible.erase(o.seq);
+  if (!o.relaxed) {
+    std::map<int, uint64_t>& newest = line_record(o.line).newest;
+    auto it = newest.find(o.stream);
+    if (it == newest.end())
+      newest[o.stream] = o.uid;
+    else if (ops_[it->second].seq < o.seq)
+      it->second = o.uid;
+  }
+}
+
+void RefModel::bridge_data(uint64_t line, const Line& value, const char* source) {
+  LineRecord& r = line_record(line);
+  if (!r.epoch) {
+    // A second copy of data already returned, from a crossing
+    if (value != r.value)
+      fail("ref: %s for line 0x%llx outside a grant carries a new value:%s", source, (unsigned long long)line,
+           diff_lines(value, r.value).c_str());
+    resolve_obligations(line, source);
+    return;
+  }
+
+  // Find every prefix of the pending writes, failed ones skipped, that gives the value
+  std::vector<uint64_t> pending(r.pending.begin(), r.pending.end());
+  std::vector<std::vector<uint64_t>> matches;
+  std::vector<uint64_t> chosen;
+  long budget = 20000;
+  bool allow_failed = false;
+  std::function<void(size_t, const Line&)> search = [&](size_t i, const Line& cur) {
+    if (--budget < 0) return;
+    if (cur == value) matches.push_back(chosen);
+    if (i == pending.size()) return;
+    OpRecord& o = ops_[pending[i]];
+    if (o.nosnoop) return;
+    if (o.must_fail && !allow_failed) {
+      search(i + 1, cur);
+      return;
+    }
+    if (o.may_fail || o.must_fail) search(i + 1, cur);
+    chosen.push_back(o.uid);
+    search(i + 1, merge(cur, o.data, o.mask));
+    chosen.pop_back();
+  };
+  search(0, r.base);
+
+  if (matches.empty()) {
+    Line all = r.base;
+    std::string list;
+    for (uint64_t uid : pending) {
+      const OpRecord& o = ops_[uid];
+      if (o.nosnoop) continue;
+      if (!o.must_fail) all = merge(all, o.data, o.mask);
+      list += " " + op_text(o) + (o.must_fail ? "(fails)" : "");
+    }
+
+    // Name the failed writes that would explain the value
+    allow_failed = true;
+    budget = 20000;
+    search(0, r.base);
+    std::string failed;
+    if (!matches.empty())
+      for (uint64_t uid : matches.front())
+        if (ops_[uid].must_fail) failed += " " + op_text(ops_[uid]);
+    fail("ref: %s for line 0x%llx matches no prefix of its writes in allocation order%s%s; against all pending:%s;"
+         " pending:%s",
+         source, (unsigned long long)line, failed.empty() ? "" : "; it holds failed write", failed.c_str(),
+         diff_lines(value, all).c_str(), list.c_str());
+    r.epoch = false;
+    set_value(r, value);
+    return;
+  }
+
+  // Take the shortest prefix as applied and mark the rest as possibly applied
+  size_t best = 0;
+  for (size_t m = 1; m < matches.size(); ++m)
+    if (matches[m].size() < matches[best].size()) best = m;
+  std::vector<uint64_t> newly = matches[best];
+  for (const auto& m : matches)
+    for (uint64_t uid : m) ops_[uid].maybe_applied = true;
+  for (uint64_t uid : newly) {
+    OpRecord& o = ops_[uid];
+    set_applied(o);
+    r.pending.erase(std::find(r.pending.begin(), r.pending.end(), uid));
+  }
+  r.epoch = false;
+  set_value(r, value);
+  debug(2, "ref: %s line 0x%llx applies %zu writes", source, (unsigned long long)line, newly.size());
+
+  for (uint64_t uid : newly)
+    if (!ops_[uid].relaxed) check_older_visible(ops_[uid], source);
+  resolve_obligations(line, source);
+}
+
+void RefModel::bridge_dropped(uint64_t line, const char* source) {
+  LineRecord& r = line_record(line);
+  r.epoch = false;
+  resolve_obligations(line, source);
+}
+
+void RefModel::resolve_obligations(uint64_t line, const char* source) {
+  LineRecord& r = line_record(line);
+  std::vector<uint64_t> obligations(r.obligations.begin(), r.obligations.end());
+  r.obligations.clear();
+  for (uint64_t uid : obligations) {
+    OpRecord& o = ops_[uid];
+    o.obligated = false;
+    if (o.maybe_applied && !o.applied) promote(uid);
+    if (visible(o) || may_be_invisible(o)) continue;
+    const BurstRecord& b = bursts_[o.burst];
+    if (b.answered && b.resp == RESP_OKAY) {
+      fail("ref: %s for line 0x%llx lacks line op %s, which was visible already (B OKAY or a younger write "
+           "seen)",
+           source, (unsigned long long)line, op_text(o).c_str());
+    } else if (!b.answered) {
+      suspects_.insert(uid);
+    }
+  }
+}
+
+void RefModel::check_older_visible(const OpRecord& w, const char* where) {
+  StreamRecord& s = streams_[w.stream];
+  for (auto it = s.invisible.begin(); it != s.invisible.end() && it->first < w.seq;) {
+    OpRecord& o = ops_[it->second];
+    if (visible(o)) {
+      it = s.invisible.erase(it);
+      continue;
+    }
+    ++it;
+    if (may_be_invisible(o)) continue;
+    if (o.nosnoop) {
+      fail("ref: %s: write %s is visible before the NsComp of older no-snoop write %s", where, op_text(w).c_str(),
+           op_text(o).c_str());
+    } else if (bridge_holds && bridge_holds(o.line)) {
+      if (!o.obligated) {
+        o.obligated = true;
+        line_record(o.line).obligations.insert(o.uid);
+      }
+    } else {
+      fail("ref: %s: write %s is visible while older write %s of its stream is not", where, op_text(w).c_str(),
+           op_text(o).c_str());
+    }
+  }
+}
+
+void RefModel::acquire_failed(int txn, const char* why) {
+  auto it = txn_op_.find(txn);
+  if (it == txn_op_.end()) {
+    fail("ref: failure of txn %d that has no acquire", txn);
+    return;
+  }
+  fail_op(ops_[it->second], why);
+}
+
+void RefModel::acquire_timed_out(int txn) {
+  auto it = txn_op_.find(txn);
+  if (it == txn_op_.end()) {
+    fail("ref: timeout of txn %d that has no acquire", txn);
+    return;
+  }
+  OpRecord& head = ops_[it->second];
+  fail_op(head, "timeout");
+  LineRecord& r = line_record(head.line);
+  r.quarantined = true;
+  r.quarantine_txn = txn;
+
+  // Every op linked behind the quarantined head fails
+  bool behind = false;
+  for (uint64_t uid : r.pending) {
+    if (uid == head.uid) {
+      behind = true;
+      continue;
+    }
+    if (behind && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined head");
+  }
+}
+
+void RefModel::writeback_timed_out(uint64_t line, int txn) {
+  LineRecord& r = line_record(line);
+
+  // The WriteBack carries the newest write of the line that can have committed
+  int uid = -1;
+  for (auto it = r.pending.rbegin(); it != r.pending.rend() && uid < 0; ++it)
+    if (!ops_[*it].must_fail) uid = int(*it);
+  for (auto it = r.all_ops.rbegin(); it != r.all_ops.rend() && uid < 0; ++it)
+    if (ops_[*it].applied) uid = int(*it);
+  if (uid < 0) {
+    fail("ref: WriteBack timeout on line 0x%llx, which has no write", (unsigned long long)line);
+    return;
+  }
+  OpRecord& head = ops_[uid];
+  debug(1, "ref: WriteBack of %s times out", op_text(head).c_str());
+  enter_error(head.stream, head.seq, head.uid);
+  r.quarantined = true;
+  r.quarantine_txn = txn;
+  bool behind = false;
+  for (uint64_t p : r.pending) {
+    if (p == head.uid) {
+      behind = true;
+      continue;
+    }
+    if (behind && !ops_[p].must_fail) fail_op(ops_[p], "behind a quarantined head");
+  }
+}
+
+void RefModel::late_answer(int txn) {
+  for (auto& entry : lines_)
+    if (entry.second.quarantined && entry.second.quarantine_txn == txn) entry.second.quarantined = false;
+}
+
+void RefModel::ns_data(uint64_t line, int txn, const Line& data, Mask be, bool performed) {
+  LineRecord& r = line_record(line);
+  int uid = -1;
+  for (uint64_t p : r.pending) {
+    const OpRecord& o = ops_[p];
+    if (o.nosnoop && !o.ns_sent && (!o.must_fail || o.may_fail)) {
+      uid = int(p);
+      break;
+    }
+    if (o.nosnoop) continue;
+    if (!o.must_fail && !o.may_fail) {
+      fail("ref: WriteNoSnoop to line 0x%llx ahead of older write %s to the line", (unsigned long long)line,
+           op_text(o).c_str());
+      return;
+    }
+  }
+  if (uid < 0) {
+    fail("ref: WriteNoSnoop (txn %d) for line 0x%llx with no no-snoop write pending", txn, (unsigned long long)line);
+    return;
+  }
+  OpRecord& o = ops_[uid];
+  txn_op_[txn] = uid;
+  o.ns_sent = true;
+  if (be != o.mask)
+    fail("ref: WriteNoSnoop for %s has byte enables %016llx, the write's mask is %016llx", op_text(o).c_str(),
+         (unsigned long long)be, (unsigned long long)o.mask);
+  else if (!equal_under(data, o.data, o.mask))
+    fail("ref: WriteNoSnoop for %s carries wrong data:%s", op_text(o).c_str(),
+         diff_lines(merge(data, o.data, ~o.mask), o.data).c_str());
+  if (!performed) return;
+  if (o.must_fail && !o.may_fail) fail("ref: failed line op %s reached memory", op_text(o).c_str());
+  r.pending.erase(std::find(r.pending.begin(), r.pending.end(), o.uid));
+  set_applied(o);
+  set_value(r, merge(r.value, data, be));
+  if (!o.relaxed) check_older_visible(o, "WriteNoSnoop");
+}
+
+void RefModel::ns_complete(int txn) {
+  auto it = txn_op_.find(txn);
+  if (it == txn_op_.end()) return;
+  OpRecord& o = ops_[it->second];
+  o.nscomp = true;
+  streams_[o.stream].invisible.erase(o.seq);
+}
+
+void RefModel::ns_failed(int txn, const char* why) {
+  auto it = txn_op_.find(txn);
+  if (it == txn_op_.end()) return;
+  OpRecord& o = ops_[it->second];
+  LineRecord& r = line_record(o.line);
+  auto p = std::find(r.pending.begin(), r.pending.end(), o.uid);
+  if (p != r.pending.end()) r.pending.erase(p);
+  fail_op(o, why);
+}
+
+void RefModel::ns_timed_out(int txn) {
+  auto it = txn_op_.find(txn);
+  if (it == txn_op_.end()) return;
+  OpRecord& o = ops_[it->second];
+  // The data already reached memory, but the bridge answers SLVERR
+  o.may_fail = true;
+  fail_op(o, "WriteNoSnoop timeout");
+  LineRecord& r = line_record(o.line);
+  r.quarantined = true;
+  r.quarantine_txn = txn;
+}
+
+void RefModel::cpu_store(int cpu, uint64_t line, const Line& data, Mask mask) {
+  LineRecord& r = line_record(line);
+  if (r.epoch) fail("ref: CPU %d stores to line 0x%llx while the bridge holds it", cpu, (unsigned long long)line);
+  set_value(r, merge(r.value, data, mask));
+}
+
+void RefModel::observe(const char* agent, uint64_t line, const Line& v) {
+  ++observations_;
+  LineRecord& r = line_record(line);
+  if (v != r.value) {
+    fail("ref: %s sees line 0x%llx with a value the reference does not hold:%s", agent, (unsigned long long)line,
+         diff_lines(v, r.value).c_str());
+    return;
+  }
+
+  // Every non-relaxed write in the value needs its older writes visible
+  for (const auto& entry : r.newest) check_older_visible(ops_[entry.second], agent);
+}
+
+void RefModel::axi_read(int id, uint64_t line, const Line& v, Cycle ar_cycle) {
+  ++observations_;
+  LineRecord& r = line_record(line);
+  int stream = stream_of(id);
+
+  // The value must be one the line held after the read arrived
+  bool found = false;
+  for (size_t h = 0; h < r.history.size(); ++h) {
+    Cycle end = h + 1 < r.history.size() ? r.history[h + 1].first : kNever;
+    if (end < ar_cycle) continue;
+    if (r.history[h].second == v) found = true;
+  }
+  if (!found) {
+    fail("ref: AXI read on ID 0x%02x of line 0x%llx returns a value the line never held after the read arrived",
+         id, (unsigned long long)line);
+    return;
+  }
+
+  // Every older write of the stream to the line must be in it
+  for (uint64_t uid : r.all_ops) {
+    const OpRecord& o = ops_[uid];
+    if (o.stream != stream || o.alloc_cycle > ar_cycle) continue;
+    if (may_be_invisible(o) || o.nosnoop) continue;
+    if (!visible(o) || !equal_under(v, o.data, o.mask)) {
+      bool overwritten = false;
+      for (uint64_t later : r.all_ops) {
+        const OpRecord& n = ops_[later];
+        if (n.uid > o.uid && n.applied && (n.mask & o.mask)) overwritten = true;
+      }
+      if (!overwritten)
+        fail("ref: AXI read on ID 0x%02x of line 0x%llx is older than write %s of its stream", id,
+             (unsigned long long)line, op_text(o).c_str());
+    }
+  }
+}
+
+void RefModel::reset() {
+  for (OpRecord& o : ops_)
+    if ((!o.applied || (o.nosnoop && !o.nscomp)) && !o.must_fail) o.abandoned = true;
+  for (BurstRecord& b : bursts_)
+    if (!b.answered) b.abandoned = true;
+  for (auto& entry : lines_) {
+    LineRecord& r = entry.second;
+    r.pending.clear();
+    r.epoch = false;
+    r.obligations.clear();
+    r.quarantined = false;
+  }
+  for (StreamRecord& s : streams_) {
+    s.invisible.clear();
+    s.error = false;
+  }
+  for (int id = 0; id < 256; ++id) stream_map_[id] = id & 63;
+  txn_op_.clear();
+  suspects_.clear();
+}
+
+void RefModel::final_check() {
+  for (auto& entry : lines_) {
+    uint64_t line = entry.first;
+    LineRecord& r = entry.second;
+    if (r.epoch) fail("ref: the bridge still holds line 0x%llx at the end", (unsigned long long)line);
+
+    // Writes never seen must change nothing, or have failed
+    Line cur = r.value;
+    for (uint64_t uid : r.pending) {
+      OpRecord& o = ops_[uid];
+      if (may_be_invisible(o)) continue;
+      if (o.nosnoop) {
+        fail("ref: no-snoop line op %s never reached memory", op_text(o).c_str());
+        continue;
+      }
+      cur = merge(cur, o.data, o.mask);
+      if (cur != r.value) {
+        fail("ref: line op %s never became visible", op_text(o).c_str());
+        break;
+      }
+    }
+    if (home_value) {
+      Line home = home_value(line);
+      if (home != r.value)
+        fail("ref: home holds line 0x%llx with a value that differs from the reference:%s",
+             (unsigned long long)line, diff_lines(home, r.value).c_str());
+    }
+  }
+  for (const OpRecord& o : ops_)
+    if (o.nosnoop && o.ns_sent && !o.nscomp && !o.must_fail && !o.abandoned)
+      fail("ref: no-snoop line op %s never completed", op_text(o).c_str());
+  for (const BurstRecord& b : bursts_)
+    if (!b.answered && !b.abandoned) fail("ref: burst on ID 0x%02x was never answered", b.id);
+}
+
+}  // namespace tb

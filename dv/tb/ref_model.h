@@ -1,0 +1,174 @@
+// Ordering reference model and observer
+#pragma once
+
+#include <deque>
+#include <functional>
+#include <map>
+#include <set>
+#include <unordered_map>
+
+#include "common.h"
+
+namespace tb {
+
+struct OpRecord {
+  uint64_t uid = 0;
+  uint64_t burst = 0;
+  int stream = 0;
+  uint64_t seq = 0;
+  uint64_t line = 0;
+  Mask mask = 0;
+  Line data{};
+  bool relaxed = false;
+  bool nosnoop = false;
+  Cycle alloc_cycle = 0;
+
+  // Outcome
+  bool applied = false;
+  Cycle applied_cycle = 0;
+  bool maybe_applied = false;
+  bool abandoned = false;
+  bool must_fail = false;
+  bool may_fail = false;
+  bool nscomp = false;
+  bool ns_sent = false;
+  bool obligated = false;
+  int acquires = 0;
+  uint64_t doomed_by = kNever;
+};
+
+struct BurstRecord {
+  uint64_t uid = 0;
+  int id = 0;
+  int stream = 0;
+  bool refused = false;
+  bool abandoned = false;
+  std::vector<uint64_t> ops;
+  Cycle aw_cycle = 0;
+  bool answered = false;
+  int resp = 0;
+  Cycle b_cycle = 0;
+};
+
+// One line op as the master splits it
+struct LineOpSpec {
+  uint64_t line = 0;
+  Mask mask = 0;
+  Line data{};
+};
+
+// Everything the checker needs about an accepted AW
+struct BurstSpec {
+  int id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  int size = 6;
+  int burst = BURST_INCR;
+  uint8_t user = 0;
+  bool refused = false;
+  std::vector<LineOpSpec> ops;
+};
+
+class RefModel {
+ public:
+  RefModel();
+
+  // Whether the home's directory has the bridge holding the line
+  std::function<bool(uint64_t line)> bridge_holds;
+  // Current coherent value outside the bridge, from the home model
+  std::function<Line(uint64_t line)> home_value;
+
+  // Software-visible configuration
+  void set_stream_map(int id, int stream) { stream_map_[id & 255] = stream & 63; }
+  int stream_of(int id) const { return stream_map_[id & 255]; }
+  void stream_error_cleared(uint64_t streams_lo, uint64_t streams_hi);
+  bool stream_error(int stream) const { return streams_[stream].error; }
+  uint64_t stream_error_bits() const;
+
+  // AXI side
+  uint64_t aw_accepted(const BurstSpec& spec);
+  void b_received(uint64_t burst_uid, int resp);
+  const BurstRecord& burst(uint64_t uid) const { return bursts_[uid]; }
+  const OpRecord& op(uint64_t uid) const { return ops_[uid]; }
+  size_t op_count() const { return ops_.size(); }
+
+  // Fabric events seen by the home
+  // Returns whether the acquire names one write for certain
+  bool acquire_sent(uint64_t line, int txn, int acq_op, Cycle sent);
+  void bridge_granted(uint64_t line, const Line& base);
+  void bridge_data(uint64_t line, const Line& value, const char* source);
+  void bridge_dropped(uint64_t line, const char* source);
+  void acquire_failed(int txn, const char* why);
+  void acquire_timed_out(int txn);
+  void late_answer(int txn);
+  void writeback_timed_out(uint64_t line, int txn);
+  void ns_data(uint64_t line, int txn, const Line& data, Mask be, bool performed);
+  void ns_complete(int txn);
+  void ns_failed(int txn, const char* why);
+  void ns_timed_out(int txn);
+
+  // CPU agents
+  void cpu_store(int cpu, uint64_t line, const Line& data, Mask mask);
+  void observe(const char* agent, uint64_t line, const Line& value);
+  void axi_read(int id, uint64_t line, const Line& value, Cycle ar_cycle);
+
+  // Reset of the bridge and the fabric link
+  void reset();
+
+  // End of test: every write that did not fail reached the home
+  void final_check();
+
+  Line value(uint64_t line);
+  uint64_t observations() const { return observations_; }
+  uint64_t applied_ops() const { return applied_count_; }
+  uint64_t failed_bursts() const { return failed_bursts_; }
+
+  // Tests that inject no fault expect every burst to succeed
+  bool faults_expected = false;
+
+ private:
+  struct LineRecord {
+    Line value{};
+    std::deque<uint64_t> pending;
+    bool epoch = false;
+    Line base{};
+    std::set<uint64_t> obligations;
+    std::vector<std::pair<Cycle, Line>> history;
+    std::vector<uint64_t> all_ops;
+    std::map<int, uint64_t> newest;
+    bool quarantined = false;
+    int quarantine_txn = -1;
+  };
+  struct StreamRecord {
+    uint64_t next_seq = 0;
+    std::map<uint64_t, uint64_t> invisible;
+    bool error = false;
+    uint64_t cause = kNever;
+  };
+
+  LineRecord& line_record(uint64_t line);
+  bool visible(const OpRecord& o) const;
+  bool may_be_invisible(const OpRecord& o) const;
+  void set_applied(OpRecord& o);
+  void promote(uint64_t uid);
+  void check_older_visible(const OpRecord& w, const char* where);
+  void resolve_obligations(uint64_t line, const char* source);
+  void fail_op(OpRecord& o, const char* why);
+  void enter_error(int stream, uint64_t after_seq, uint64_t cause);
+  bool may_still_acquire(const OpRecord& o, Cycle sent) const;
+  void set_value(LineRecord& r, const Line& v);
+
+  int stream_map_[256];
+  std::vector<OpRecord> ops_;
+  std::vector<BurstRecord> bursts_;
+  std::unordered_map<uint64_t, LineRecord> lines_;
+  StreamRecord streams_[64];
+  std::unordered_map<int, uint64_t> txn_op_;
+  std::set<uint64_t> suspects_;
+  uint64_t observations_ = 0;
+  uint64_t applied_count_ = 0;
+  uint64_t failed_bursts_ = 0;
+  bool noted_failed_acquire_ = false;
+};
+
+}  // namespace tb

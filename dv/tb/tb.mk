@@ -1,0 +1,64 @@
+# Top-level testbench: Verilated tcb_iocb with the C++ harness in dv/tb
+
+TB_DIR := dv/tb
+TB_COMMON := $(filter-out $(TB_DIR)/dut_verilated.cpp $(TB_DIR)/model_bridge.cpp,$(wildcard $(TB_DIR)/*.cpp))
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) include/tcb_regs.h rtl/tcb_defines.vh
+TB_LIST := $(wildcard rtl/tcb_release.f)
+TB_RTL := $(if $(TB_LIST),$(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(TB_LIST)),$(sort $(wildcard rtl/tcb_*.v rtl/sim/*.v)))
+TB_RTL_OPTS := $(if $(TB_LIST),$(shell sed -n 's/^\(+[a-z]*+.*\)$$/\1/p' $(TB_LIST)))
+TB_CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
+TB_OUT := $(BUILD)/tb
+
+# Tests of the list, and those that replay model counterexamples
+TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt | awk 'NF {print $$1}')
+TOP_TESTS_MODEL := $(filter model_% pipe_%,$(TOP_TESTS))
+
+TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Irtl -j $(JOBS) -O2 \
+  --x-assign unique --x-initial unique --top-module tcb_iocb \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -CFLAGS -I$(abspath include) -CFLAGS -I$(abspath $(TB_DIR))
+TB_CSOURCES := $(abspath $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp)
+
+.PHONY: top-build top-build-small top-build-trace top-test top-selftest
+
+# Release size, the binary the test runner uses
+top-build: $(TB_OUT)/Vtb_top
+
+$(TB_OUT)/Vtb_top: $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp $(TB_HEADERS) $(TB_RTL) $(TB_CHECKERS)
+	@mkdir -p $(TB_OUT)
+	@echo "top-build: verilator, $(words $(TB_RTL)) RTL files, $(words $(TB_CHECKERS)) checkers"
+	@$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OUT)/obj_release -o Vtb_top $(TB_RTL_OPTS) $(TB_RTL) $(TB_CHECKERS) $(TB_CSOURCES) \
+	  >$(TB_OUT)/build_release.log 2>&1 || (tail -40 $(TB_OUT)/build_release.log; exit 1)
+	@cp $(TB_OUT)/obj_release/Vtb_top $@
+
+# 32 write and 32 read trackers, for directed tests with +tb_size=32
+top-build-small: $(TB_OUT)/Vtb_top_32
+
+$(TB_OUT)/Vtb_top_32: $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp $(TB_HEADERS) $(TB_RTL) $(TB_CHECKERS)
+	@mkdir -p $(TB_OUT)
+	@$(VERILATOR) $(TB_VFLAGS) -GNUM_WT=32 -GNUM_RT=32 -CFLAGS -DTB_NUM_WT=32 -CFLAGS -DTB_NUM_RT=32 \
+	  --Mdir $(TB_OUT)/obj_32 -o Vtb_top_32 $(TB_RTL_OPTS) $(TB_RTL) $(TB_CHECKERS) $(TB_CSOURCES) \
+	  >$(TB_OUT)/build_32.log 2>&1 || (tail -40 $(TB_OUT)/build_32.log; exit 1)
+	@cp $(TB_OUT)/obj_32/Vtb_top_32 $@
+
+# Release size with FST waveforms, written with +trace=<file.fst>
+top-build-trace: $(TB_OUT)/Vtb_top_trace
+
+$(TB_OUT)/Vtb_top_trace: $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp $(TB_HEADERS) $(TB_RTL) $(TB_CHECKERS)
+	@mkdir -p $(TB_OUT)
+	@$(VERILATOR) $(TB_VFLAGS) --trace-fst -CFLAGS -DTB_TRACE \
+	  --Mdir $(TB_OUT)/obj_trace -o Vtb_top_trace $(TB_RTL_OPTS) $(TB_RTL) $(TB_CHECKERS) $(TB_CSOURCES) \
+	  >$(TB_OUT)/build_trace.log 2>&1 || (tail -40 $(TB_OUT)/build_trace.log; exit 1)
+	@cp $(TB_OUT)/obj_trace/Vtb_top_trace $@
+
+# Every test of the list
+top-test: top-build
+	python3 dv/run_tests.py --build $(BUILD) --only top_
+
+# The harness against its own behavioral bridge, with and without faults
+$(TB_OUT)/tb_model: $(TB_COMMON) $(TB_DIR)/model_bridge.cpp $(TB_HEADERS)
+	@mkdir -p $(TB_OUT)
+	$(CXX) -O1 -g -std=c++17 -DTB_BEHAVIORAL_BRIDGE -I$(TB_DIR) -Iinclude -o $@ $(TB_COMMON) $(TB_DIR)/model_bridge.cpp
+
+top-selftest: $(TB_OUT)/tb_model
+	@sh $(TB_DIR)/run_selftest.sh $(TB_OUT) $(TB_DIR)/selftest.txt
