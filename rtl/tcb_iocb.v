@@ -347,6 +347,39 @@ module tcb_iocb #(
   // Progress monitor not built yet
   assign ordered_mode = {NUM_STREAMS{1'b0}};
 
+  // Hold every valid, ready and credit return low while in reset, including
+  // the first reset cycle, before the synchronous reset has cleared the
+  // registers behind them
+  wire unit_m_req_wacq_valid;
+  wire unit_m_req_racq_valid;
+  wire unit_m_req_wrel_valid;
+  wire unit_m_req_rrel_valid;
+  wire unit_m_rsp_ack0_valid;
+  wire unit_m_rsp_ack1_valid;
+  wire unit_m_rsp_snp_valid;
+  wire unit_m_dat_valid;
+  wire [`TCB_CRD_SNP_W-1:0] unit_s_snp_credit;
+  wire [`TCB_CRD_RSP_W-1:0] unit_s_rsp_credit;
+  wire [`TCB_CRD_DATIN_W-1:0] unit_s_dat_credit;
+  wire unit_s_axi_awready;
+  wire unit_s_axi_wready;
+  wire unit_s_axi_bvalid;
+
+  assign m_req_wacq_valid = unit_m_req_wacq_valid & rst_n;
+  assign m_req_racq_valid = unit_m_req_racq_valid & rst_n;
+  assign m_req_wrel_valid = unit_m_req_wrel_valid & rst_n;
+  assign m_req_rrel_valid = unit_m_req_rrel_valid & rst_n;
+  assign m_rsp_ack0_valid = unit_m_rsp_ack0_valid & rst_n;
+  assign m_rsp_ack1_valid = unit_m_rsp_ack1_valid & rst_n;
+  assign m_rsp_snp_valid = unit_m_rsp_snp_valid & rst_n;
+  assign m_dat_valid = unit_m_dat_valid & rst_n;
+  assign s_snp_credit = unit_s_snp_credit & {`TCB_CRD_SNP_W{rst_n}};
+  assign s_rsp_credit = unit_s_rsp_credit & {`TCB_CRD_RSP_W{rst_n}};
+  assign s_dat_credit = unit_s_dat_credit & {`TCB_CRD_DATIN_W{rst_n}};
+  assign s_axi_awready = unit_s_axi_awready & rst_n;
+  assign s_axi_wready = unit_s_axi_wready & rst_n;
+  assign s_axi_bvalid = unit_s_axi_bvalid & rst_n;
+
   // Collect the signals whose consumers are not built yet (read path,
   // progress monitor, QoS arbiter) and the AXI attributes the bridge ignores
   // verilator lint_off UNUSEDSIGNAL
@@ -417,15 +450,15 @@ module tcb_iocb #(
       .s_axi_awlock(s_axi_awlock),
       .s_axi_awuser(s_axi_awuser),
       .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
+      .s_axi_awready(unit_s_axi_awready),
       .s_axi_wdata(s_axi_wdata),
       .s_axi_wstrb(s_axi_wstrb),
       .s_axi_wlast(s_axi_wlast),
       .s_axi_wvalid(s_axi_wvalid),
-      .s_axi_wready(s_axi_wready),
+      .s_axi_wready(unit_s_axi_wready),
       .s_axi_bid(s_axi_bid),
       .s_axi_bresp(s_axi_bresp),
-      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bvalid(unit_s_axi_bvalid),
       .s_axi_bready(s_axi_bready),
       .m_map_id(wmap_id),
       .m_map_stream(wmap_stream),
@@ -701,53 +734,53 @@ module tcb_iocb #(
   ) u_fabric_if (
       .clk(clk),
       .rst_n(rst_n),
-      .m_req_wacq_valid(m_req_wacq_valid),
+      .m_req_wacq_valid(unit_m_req_wacq_valid),
       .m_req_wacq_op(m_req_wacq_op),
       .m_req_wacq_txn(m_req_wacq_txn),
       .m_req_wacq_addr(m_req_wacq_addr),
-      .m_req_racq_valid(m_req_racq_valid),
+      .m_req_racq_valid(unit_m_req_racq_valid),
       .m_req_racq_op(m_req_racq_op),
       .m_req_racq_txn(m_req_racq_txn),
       .m_req_racq_addr(m_req_racq_addr),
-      .m_req_wrel_valid(m_req_wrel_valid),
+      .m_req_wrel_valid(unit_m_req_wrel_valid),
       .m_req_wrel_op(m_req_wrel_op),
       .m_req_wrel_txn(m_req_wrel_txn),
       .m_req_wrel_addr(m_req_wrel_addr),
-      .m_req_rrel_valid(m_req_rrel_valid),
+      .m_req_rrel_valid(unit_m_req_rrel_valid),
       .m_req_rrel_op(m_req_rrel_op),
       .m_req_rrel_txn(m_req_rrel_txn),
       .m_req_rrel_addr(m_req_rrel_addr),
       .m_req_acq_credit(m_req_acq_credit),
       .m_req_rel_credit(m_req_rel_credit),
-      .m_rsp_ack0_valid(m_rsp_ack0_valid),
+      .m_rsp_ack0_valid(unit_m_rsp_ack0_valid),
       .m_rsp_ack0_txn(m_rsp_ack0_txn),
-      .m_rsp_ack1_valid(m_rsp_ack1_valid),
+      .m_rsp_ack1_valid(unit_m_rsp_ack1_valid),
       .m_rsp_ack1_txn(m_rsp_ack1_txn),
-      .m_rsp_snp_valid(m_rsp_snp_valid),
+      .m_rsp_snp_valid(unit_m_rsp_snp_valid),
       .m_rsp_snp_op(m_rsp_snp_op),
       .m_rsp_snp_id(m_rsp_snp_id),
       .m_rsp_ack_credit(m_rsp_ack_credit),
       .m_rsp_snp_credit(m_rsp_snp_credit),
-      .m_dat_valid(m_dat_valid),
+      .m_dat_valid(unit_m_dat_valid),
       .m_dat_kind(m_dat_kind),
       .m_dat_id(m_dat_id),
       .m_dat_data(m_dat_data),
       .m_dat_be(m_dat_be),
       .m_dat_credit(m_dat_credit),
       .s_snp_valid(s_snp_valid),
-      .s_snp_credit(s_snp_credit),
+      .s_snp_credit(unit_s_snp_credit),
       .s_rsp0_valid(s_rsp0_valid),
       .s_rsp0_op(s_rsp0_op),
       .s_rsp0_txn(s_rsp0_txn),
       .s_rsp1_valid(s_rsp1_valid),
       .s_rsp1_op(s_rsp1_op),
       .s_rsp1_txn(s_rsp1_txn),
-      .s_rsp_credit(s_rsp_credit),
+      .s_rsp_credit(unit_s_rsp_credit),
       .s_dat_valid(s_dat_valid),
       .s_dat_txn(s_dat_txn),
       .s_dat_status(s_dat_status),
       .s_dat_data(s_dat_data),
-      .s_dat_credit(s_dat_credit),
+      .s_dat_credit(unit_s_dat_credit),
       .s_wacq_valid(wacq_valid),
       .s_wacq_ready(wacq_ready),
       .s_wacq_op(wacq_op),
