@@ -35,122 +35,159 @@ module tcb_burst_table #(
 );
 
   localparam TAG_W = $clog2(ENTRIES);
+  localparam SIZE = 1 << TAG_W;
   localparam ID_W = `TCB_AXI_ID_W;
   localparam IDS = 1 << `TCB_AXI_ID_W;
   localparam OPS_W = `TCB_AXI_LEN_W + 1;
 
   // Entries
-  reg     [      ENTRIES-1:0] live_reg;
-  reg     [      ENTRIES-1:0] live_next;
-  reg     [      ENTRIES-1:0] err_reg;
-  reg     [      ENTRIES-1:0] err_next;
-  reg     [      ENTRIES-1:0] wdone_reg;
-  reg     [      ENTRIES-1:0] wdone_next;
-  reg     [      ENTRIES-1:0] has_pred_reg;
-  reg     [      ENTRIES-1:0] has_pred_next;
-  reg     [ENTRIES*TAG_W-1:0] pred_reg;
-  reg     [ENTRIES*TAG_W-1:0] pred_next;
-  reg     [ENTRIES*OPS_W-1:0] ops_reg;
-  reg     [ENTRIES*OPS_W-1:0] ops_next;
-  reg     [ ENTRIES*ID_W-1:0] id_reg;
-  reg     [ ENTRIES*ID_W-1:0] id_next;
+  reg  [         ENTRIES-1:0] live_reg;
+  reg  [         ENTRIES-1:0] live_next;
+  reg  [         ENTRIES-1:0] err_reg;
+  reg  [         ENTRIES-1:0] err_next;
+  reg  [         ENTRIES-1:0] wdone_reg;
+  reg  [         ENTRIES-1:0] wdone_next;
+  reg  [         ENTRIES-1:0] has_pred_reg;
+  reg  [         ENTRIES-1:0] has_pred_next;
+  reg  [   ENTRIES*TAG_W-1:0] pred_reg;
+  reg  [   ENTRIES*TAG_W-1:0] pred_next;
+  reg  [   ENTRIES*OPS_W-1:0] ops_reg;
+  reg  [   ENTRIES*OPS_W-1:0] ops_next;
+  reg  [    ENTRIES*ID_W-1:0] id_reg;
+  reg  [    ENTRIES*ID_W-1:0] id_next;
 
   // Youngest live burst per ID
-  reg     [          IDS-1:0] tail_valid_reg;
-  reg     [          IDS-1:0] tail_valid_next;
-  reg     [    IDS*TAG_W-1:0] tail_reg;
-  reg     [    IDS*TAG_W-1:0] tail_next;
+  reg  [             IDS-1:0] tail_valid_reg;
+  reg  [             IDS-1:0] tail_valid_next;
+  reg  [       IDS*TAG_W-1:0] tail_reg;
+  reg  [       IDS*TAG_W-1:0] tail_next;
 
   // Burst that sent B in the previous cycle
   reg                         leave_valid_reg;
   reg                         leave_valid_next;
-  reg     [        TAG_W-1:0] leave_tag_reg;
-  reg     [        TAG_W-1:0] leave_tag_next;
-  reg     [         ID_W-1:0] leave_id_reg;
-  reg     [         ID_W-1:0] leave_id_next;
+  reg  [           TAG_W-1:0] leave_tag_reg;
+  reg  [           TAG_W-1:0] leave_tag_next;
+  reg  [            ID_W-1:0] leave_id_reg;
+  reg  [            ID_W-1:0] leave_id_next;
 
   // Response register and round-robin pointer
   reg                         b_valid_reg;
   reg                         b_valid_next;
-  reg     [         ID_W-1:0] b_id_reg;
-  reg     [         ID_W-1:0] b_id_next;
+  reg  [            ID_W-1:0] b_id_reg;
+  reg  [            ID_W-1:0] b_id_next;
   reg                         b_err_reg;
   reg                         b_err_next;
-  reg     [        TAG_W-1:0] rr_ptr_reg;
-  reg     [        TAG_W-1:0] rr_ptr_next;
+  reg  [         ENTRIES-1:0] rr_mask_reg;
+  reg  [         ENTRIES-1:0] rr_mask_next;
 
-  reg     [      ENTRIES-1:0] ready_vec;
-  wire    [      ENTRIES-1:0] ready_high;
-  wire    [      ENTRIES-1:0] pick_high;
-  wire    [      ENTRIES-1:0] pick_any;
-  wire    [      ENTRIES-1:0] pick;
-  wire    [        TAG_W-1:0] pick_tag;
-  reg     [         ID_W-1:0] pick_id;
-  reg                         pick_err;
+  wire [         ENTRIES-1:0] ready_vec;
+  wire [         ENTRIES-1:0] ready_high;
+  wire [          2*SIZE-1:1] high_found;
+  wire [2*SIZE*TAG_W-1:TAG_W] high_node;
+  wire [          2*SIZE-1:1] any_found;
+  wire [2*SIZE*TAG_W-1:TAG_W] any_node;
+  wire [          2*SIZE-1:1] free_found;
+  wire [2*SIZE*TAG_W-1:TAG_W] free_node;
+  wire [         ENTRIES-1:0] pick;
+  wire [         ENTRIES-1:0] pick_above;
+  wire [           TAG_W-1:0] pick_tag;
+  wire [            ID_W-1:0] pick_id;
+  wire                        pick_err;
   wire                        pick_fire;
-  wire    [      ENTRIES-1:0] free_pick;
-  wire    [        TAG_W-1:0] alloc_tail;
+  wire [         ENTRIES-1:0] pick_clear;
+  wire [         ENTRIES-1:0] pred_clear;
+  wire [           TAG_W-1:0] alloc_tail;
   wire                        alloc_linked;
-  wire    [        TAG_W-1:0] leave_tail;
-  wire    [        OPS_W-1:0] retire_ops;
+  wire [           TAG_W-1:0] leave_tail;
+  wire [           OPS_W-1:0] retire_ops;
 
-  integer                     entry;
-
-  // Find the lowest set bit through a prefix OR
-  function [ENTRIES-1:0] first_one;
-    input [ENTRIES-1:0] vec;
-    reg     [ENTRIES-1:0] below;
-    integer               step;
-    begin
-      below = vec << 1;
-      for (step = 1; step < ENTRIES; step = step * 2) begin
-        below = below | (below << step);
-      end
-      first_one = vec & ~below;
-    end
-  endfunction
-
-  // Encode a one-hot vector
-  function [TAG_W-1:0] encode;
+  // Select the ID of a one-hot entry
+  function [ID_W-1:0] select_id;
     input [ENTRIES-1:0] onehot;
-    integer bit_index;
+    input [ENTRIES*ID_W-1:0] ids;
+    integer index;
     begin
-      encode = {TAG_W{1'b0}};
-      for (bit_index = 0; bit_index < ENTRIES; bit_index = bit_index + 1) begin
-        encode = encode | ({TAG_W{onehot[bit_index]}} & bit_index[TAG_W-1:0]);
+      select_id = {ID_W{1'b0}};
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        select_id = select_id | ({ID_W{onehot[index]}} & ids[index*ID_W+:ID_W]);
       end
     end
   endfunction
+
+  genvar entry;
 
   // Mark entries that are done and oldest of their ID
-  always @(*) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      ready_vec[entry] = live_reg[entry] & ~has_pred_reg[entry] & wdone_reg[entry] &
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_ready
+      assign ready_vec[entry] = live_reg[entry] & ~has_pred_reg[entry] & wdone_reg[entry] &
           (ops_reg[entry*OPS_W+:OPS_W] == {OPS_W{1'b0}});
     end
-  end
+  endgenerate
+
+  // Find the first ready entry at or above the pointer, the first ready entry
+  // and the first free entry. The trees are heaps with leaves at SIZE, and the
+  // pointer is kept as a mask of the entries at or above it.
+  assign ready_high = ready_vec & rr_mask_reg;
+
+  generate
+    for (entry = 0; entry < SIZE; entry = entry + 1) begin : g_leaf
+      if (entry < ENTRIES) begin : g_entry
+        assign high_found[SIZE+entry] = ready_high[entry];
+        assign any_found[SIZE+entry]  = ready_vec[entry];
+        assign free_found[SIZE+entry] = ~live_reg[entry];
+      end else begin : g_pad
+        assign high_found[SIZE+entry] = 1'b0;
+        assign any_found[SIZE+entry]  = 1'b0;
+        assign free_found[SIZE+entry] = 1'b0;
+      end
+      assign high_node[(SIZE+entry)*TAG_W+:TAG_W] = entry[TAG_W-1:0];
+      assign any_node[(SIZE+entry)*TAG_W+:TAG_W]  = entry[TAG_W-1:0];
+      assign free_node[(SIZE+entry)*TAG_W+:TAG_W] = entry[TAG_W-1:0];
+    end
+
+    // Let the lower tag win at every node
+    for (entry = 1; entry < SIZE; entry = entry + 1) begin : g_node
+      assign high_found[entry] = high_found[2*entry] | high_found[2*entry+1];
+      assign high_node[entry*TAG_W+:TAG_W] = high_found[2*entry] ?
+          high_node[2*entry*TAG_W+:TAG_W] : high_node[(2*entry+1)*TAG_W+:TAG_W];
+      assign any_found[entry] = any_found[2*entry] | any_found[2*entry+1];
+      assign any_node[entry*TAG_W+:TAG_W] = any_found[2*entry] ?
+          any_node[2*entry*TAG_W+:TAG_W] : any_node[(2*entry+1)*TAG_W+:TAG_W];
+      assign free_found[entry] = free_found[2*entry] | free_found[2*entry+1];
+      assign free_node[entry*TAG_W+:TAG_W] = free_found[2*entry] ?
+          free_node[2*entry*TAG_W+:TAG_W] : free_node[(2*entry+1)*TAG_W+:TAG_W];
+    end
+  endgenerate
 
   // Pick round robin from the pointer upward
-  assign ready_high = ready_vec & ({ENTRIES{1'b1}} << rr_ptr_reg);
-  assign pick_high = first_one(ready_high);
-  assign pick_any = first_one(ready_vec);
-  assign pick = (ready_high != {ENTRIES{1'b0}}) ? pick_high : pick_any;
-  assign pick_tag = encode(pick);
-  assign pick_fire = (ready_vec != {ENTRIES{1'b0}}) & (~b_valid_reg | m_b_ready);
+  assign pick_tag  = high_found[1] ? high_node[TAG_W+:TAG_W] : any_node[TAG_W+:TAG_W];
+  assign pick_fire = any_found[1] & (~b_valid_reg | m_b_ready);
 
-  always @(*) begin
-    pick_id  = {ID_W{1'b0}};
-    pick_err = 1'b0;
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      pick_id  = pick_id | ({ID_W{pick[entry]}} & id_reg[entry*ID_W+:ID_W]);
-      pick_err = pick_err | (pick[entry] & err_reg[entry]);
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_pick
+      assign pick[entry] = ready_vec[entry] & (pick_tag == entry);
+      if (entry == 0) begin : g_first
+        assign pick_above[entry] = 1'b0;
+      end else begin : g_above
+        assign pick_above[entry] = (pick_tag < entry);
+      end
     end
-  end
+  endgenerate
+
+  assign pick_id = select_id(pick, id_reg);
+  assign pick_err = |(pick & err_reg);
+  assign pick_clear = {ENTRIES{pick_fire}} & pick;
+
+  // Release the successors of the leaving burst
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_pred
+      assign pred_clear[entry] = pick_fire & (pred_reg[entry*TAG_W+:TAG_W] == pick_tag);
+    end
+  endgenerate
 
   // Find a free entry
-  assign free_pick = first_one(~live_reg);
-  assign free_valid = (live_reg != {ENTRIES{1'b1}});
-  assign free_tag = encode(free_pick);
+  assign free_valid = free_found[1];
+  assign free_tag = free_node[TAG_W+:TAG_W];
 
   // Link behind the youngest burst of the ID unless it leaves now or just left
   assign alloc_tail = tail_reg[s_alloc_id*TAG_W+:TAG_W];
@@ -163,27 +200,19 @@ module tcb_burst_table #(
 
   // Update entries
   always @(*) begin
-    live_next     = live_reg;
+    live_next     = live_reg & ~pick_clear;
     err_next      = err_reg;
     wdone_next    = wdone_reg;
-    has_pred_next = has_pred_reg;
+    has_pred_next = has_pred_reg & ~pred_clear;
     pred_next     = pred_reg;
     ops_next      = ops_reg;
     id_next       = id_reg;
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (pick_fire & (pred_reg[entry*TAG_W+:TAG_W] == pick_tag)) begin
-        has_pred_next[entry] = 1'b0;
-      end
-    end
     if (s_retire_valid) begin
       ops_next[s_retire_tag*OPS_W+:OPS_W] = retire_ops;
       err_next[s_retire_tag] = err_reg[s_retire_tag] | s_retire_err;
     end
     if (s_wlast_valid) begin
       wdone_next[s_wlast_tag] = 1'b1;
-    end
-    if (pick_fire) begin
-      live_next[pick_tag] = 1'b0;
     end
     if (s_alloc_valid) begin
       live_next[free_tag]              = 1'b1;
@@ -214,7 +243,7 @@ module tcb_burst_table #(
     b_valid_next     = b_valid_reg & ~m_b_ready;
     b_id_next        = b_id_reg;
     b_err_next       = b_err_reg;
-    rr_ptr_next      = rr_ptr_reg;
+    rr_mask_next     = rr_mask_reg;
     leave_valid_next = pick_fire;
     leave_tag_next   = leave_tag_reg;
     leave_id_next    = leave_id_reg;
@@ -222,7 +251,7 @@ module tcb_burst_table #(
       b_valid_next   = 1'b1;
       b_id_next      = pick_id;
       b_err_next     = pick_err;
-      rr_ptr_next    = pick_tag + 1'b1;
+      rr_mask_next   = pick_above;
       leave_tag_next = pick_tag;
       leave_id_next  = pick_id;
     end
@@ -236,14 +265,14 @@ module tcb_burst_table #(
       tail_valid_reg  <= {IDS{1'b0}};
       leave_valid_reg <= 1'b0;
       b_valid_reg     <= 1'b0;
-      rr_ptr_reg      <= {TAG_W{1'b0}};
+      rr_mask_reg     <= {ENTRIES{1'b1}};
     end else begin
       live_reg        <= live_next;
       has_pred_reg    <= has_pred_next;
       tail_valid_reg  <= tail_valid_next;
       leave_valid_reg <= leave_valid_next;
       b_valid_reg     <= b_valid_next;
-      rr_ptr_reg      <= rr_ptr_next;
+      rr_mask_reg     <= rr_mask_next;
     end
   end
 

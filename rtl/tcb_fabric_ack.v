@@ -32,10 +32,10 @@ module tcb_fabric_ack #(
   reg  [    NUM-1:0] owed_w_next;
   reg  [    NUM-1:0] owed_r_reg;
   reg  [    NUM-1:0] owed_r_next;
-  reg  [  IDX_W-1:0] pointer_w_reg;
-  reg  [  IDX_W-1:0] pointer_w_next;
-  reg  [  IDX_W-1:0] pointer_r_reg;
-  reg  [  IDX_W-1:0] pointer_r_next;
+  reg  [    NUM-1:0] mask_w_reg;
+  reg  [    NUM-1:0] mask_w_next;
+  reg  [    NUM-1:0] mask_r_reg;
+  reg  [    NUM-1:0] mask_r_next;
   reg                prefer_r_reg;
   reg                prefer_r_next;
   reg                ack0_valid_reg;
@@ -54,32 +54,41 @@ module tcb_fabric_ack #(
   wire               one_credit;
   reg                send_w;
   reg                send_r;
-  wire [  IDX_W-1:0] pick_w;
-  wire [  IDX_W-1:0] pick_r;
+  wire [    NUM-1:0] pick_w;
+  wire [    NUM-1:0] pick_r;
+  wire [  IDX_W-1:0] pick_w_idx;
+  wire [  IDX_W-1:0] pick_r_idx;
+  wire [    NUM-1:0] above_w;
+  wire [    NUM-1:0] above_r;
   wire [        1:0] use_count;
   wire [    NUM-1:0] clear_w;
   wire [    NUM-1:0] clear_r;
 
-  // Round-robin pick per side
+  // Round-robin pick per side, the pointer kept as a mask of the entries
+  // at or above it
   tcb_fabric_rr_pick #(
       .NUM(NUM)
   ) u_pick_w (
       .request(owed_w_reg),
-      .pointer(pointer_w_reg),
-      .pick(pick_w)
+      .mask(mask_w_reg),
+      .found(want_w),
+      .pick(pick_w),
+      .pick_idx(pick_w_idx),
+      .mask_next(above_w)
   );
 
   tcb_fabric_rr_pick #(
       .NUM(NUM)
   ) u_pick_r (
       .request(owed_r_reg),
-      .pointer(pointer_r_reg),
-      .pick(pick_r)
+      .mask(mask_r_reg),
+      .found(want_r),
+      .pick(pick_r),
+      .pick_idx(pick_r_idx),
+      .mask_next(above_r)
   );
 
   // Share the acknowledge credits between the slots
-  assign want_w      = |owed_w_reg;
-  assign want_r      = |owed_r_reg;
   assign two_credits = count >= 2;
   assign one_credit  = count == 1;
 
@@ -109,41 +118,36 @@ module tcb_fabric_ack #(
       .count(count)
   );
 
-  genvar i;
-
-  generate
-    for (i = 0; i < NUM; i = i + 1) begin : g_clear
-      assign clear_w[i] = send_w & (pick_w == i);
-      assign clear_r[i] = send_r & (pick_r == i);
-    end
-  endgenerate
+  // Clear the sent entries
+  assign clear_w = {NUM{send_w}} & pick_w;
+  assign clear_r = {NUM{send_r}} & pick_r;
 
   always @(*) begin
     owed_w_next     = (owed_w_reg & ~clear_w) | set_w;
     owed_r_next     = (owed_r_reg & ~clear_r) | set_r;
-    pointer_w_next  = send_w ? pick_w + 1'b1 : pointer_w_reg;
-    pointer_r_next  = send_r ? pick_r + 1'b1 : pointer_r_reg;
+    mask_w_next     = send_w ? above_w : mask_w_reg;
+    mask_r_next     = send_r ? above_r : mask_r_reg;
     prefer_r_next   = (want_w & want_r & one_credit) ? ~prefer_r_reg : prefer_r_reg;
     ack0_valid_next = send_w;
-    ack0_idx_next   = pick_w;
+    ack0_idx_next   = pick_w_idx;
     ack1_valid_next = send_r;
-    ack1_idx_next   = pick_r;
+    ack1_idx_next   = pick_r_idx;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       owed_w_reg     <= {NUM{1'b0}};
       owed_r_reg     <= {NUM{1'b0}};
-      pointer_w_reg  <= {IDX_W{1'b0}};
-      pointer_r_reg  <= {IDX_W{1'b0}};
+      mask_w_reg     <= {NUM{1'b1}};
+      mask_r_reg     <= {NUM{1'b1}};
       prefer_r_reg   <= 1'b0;
       ack0_valid_reg <= 1'b0;
       ack1_valid_reg <= 1'b0;
     end else begin
       owed_w_reg     <= owed_w_next;
       owed_r_reg     <= owed_r_next;
-      pointer_w_reg  <= pointer_w_next;
-      pointer_r_reg  <= pointer_r_next;
+      mask_w_reg     <= mask_w_next;
+      mask_r_reg     <= mask_r_next;
       prefer_r_reg   <= prefer_r_next;
       ack0_valid_reg <= ack0_valid_next;
       ack1_valid_reg <= ack1_valid_next;

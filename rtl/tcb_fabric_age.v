@@ -37,6 +37,12 @@ module tcb_fabric_age #(
     input wire                   reported_valid,
     input wire [$clog2(NUM)-1:0] reported_idx,
 
+    // Reported bit of two entries as of the next cycle
+    input  wire [$clog2(NUM)-1:0] lookup0_idx,
+    output wire                   lookup0_reported,
+    input  wire [$clog2(NUM)-1:0] lookup1_idx,
+    output wire                   lookup1_reported,
+
     output wire [NUM-1:0] busy,
     output wire [NUM-1:0] coherent,
     output wire [NUM-1:0] reported
@@ -63,7 +69,12 @@ module tcb_fabric_age #(
   wire    [  NUM-1:0] grant_vec;
   wire    [  NUM-1:0] reported_vec;
   wire    [  NUM-1:0] candidates;
-  reg     [IDX_W-1:0] pick_idx;
+  wire    [  NUM-1:0] pick;
+  wire    [IDX_W-1:0] pick_idx;
+  // verilator lint_off UNUSEDSIGNAL
+  // The pick has no pointer to advance
+  wire    [  NUM-1:0] pick_above;
+  // verilator lint_on UNUSEDSIGNAL
   reg     [AGE_W-1:0] age_plus;
 
   integer             entry;
@@ -77,7 +88,6 @@ module tcb_fabric_age #(
       assign start_vec[i] = start0_vec[i] | (start1_valid & (start1_idx == i));
       assign final_vec[i] = (final0_valid & (final0_idx == i)) | (final1_valid & (final1_idx == i)) |
           (final2_valid & (final2_idx == i));
-      assign grant_vec[i] = tmo_grant & (pick_idx == i);
       assign reported_vec[i] = reported_valid & (reported_idx == i);
     end
   endgenerate
@@ -119,14 +129,18 @@ module tcb_fabric_age #(
   // Pick the lowest pending entry not answered this cycle
   assign candidates = pending_reg & ~final_vec;
 
-  always @(*) begin
-    pick_idx = {IDX_W{1'b0}};
-    for (entry = NUM - 1; entry >= 0; entry = entry - 1) begin
-      if (candidates[entry]) begin
-        pick_idx = entry[IDX_W-1:0];
-      end
-    end
-  end
+  tcb_fabric_rr_pick #(
+      .NUM(NUM)
+  ) u_pick (
+      .request(candidates),
+      .mask({NUM{1'b1}}),
+      .found(tmo_valid),
+      .pick(pick),
+      .pick_idx(pick_idx),
+      .mask_next(pick_above)
+  );
+
+  assign grant_vec = {NUM{tmo_grant}} & pick;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -144,15 +158,23 @@ module tcb_fabric_age #(
 
   always @(posedge clk) begin
     coherent_reg <= coherent_next;
-    for (entry = 0; entry < NUM; entry = entry + 1) begin
-      age_reg[entry] <= age_next[entry];
-    end
   end
 
-  assign tmo_valid = |candidates;
-  assign tmo_idx   = pick_idx;
-  assign busy      = busy_reg;
-  assign coherent  = coherent_reg;
-  assign reported  = reported_reg;
+  generate
+    for (i = 0; i < NUM; i = i + 1) begin : g_age
+      always @(posedge clk) begin
+        age_reg[i] <= age_next[i];
+      end
+    end
+  endgenerate
+
+  assign tmo_idx          = pick_idx;
+  assign busy             = busy_reg;
+  assign coherent         = coherent_reg;
+  assign reported         = reported_reg;
+
+  // Look up the reported bits for responses arriving this cycle
+  assign lookup0_reported = reported_next[lookup0_idx];
+  assign lookup1_reported = reported_next[lookup1_idx];
 
 endmodule

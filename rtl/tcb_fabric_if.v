@@ -176,9 +176,13 @@ module tcb_fabric_if #(
   reg                         rin0_valid_reg;
   reg  [   `TCB_RSP_OP_W-1:0] rin0_op_reg;
   reg  [      `TCB_TXN_W-1:0] rin0_txn_reg;
+  reg                         rin0_reported_reg;
+  wire                        rin0_reported_next;
   reg                         rin1_valid_reg;
   reg  [   `TCB_RSP_OP_W-1:0] rin1_op_reg;
   reg  [      `TCB_TXN_W-1:0] rin1_txn_reg;
+  reg                         rin1_reported_reg;
+  wire                        rin1_reported_next;
   reg                         din_valid_reg;
   reg  [      `TCB_TXN_W-1:0] din_txn_reg;
   reg                         din_status_reg;
@@ -209,22 +213,26 @@ module tcb_fabric_if #(
 
   // Per-side request state
   // verilator lint_off UNUSEDSIGNAL
-  // Busy vectors and the acknowledge credit count are read by the bound
-  // checker only
+  // Busy and reported vectors and the acknowledge credit count are read by
+  // the bound checker only
   wire [          NUM_WT-1:0] w_busy;
   wire [          NUM_RT-1:0] r_busy;
+  wire [          NUM_WT-1:0] w_reported;
+  wire [          NUM_RT-1:0] r_reported;
   wire [        CREDIT_W-1:0] ack_count;
   // verilator lint_on UNUSEDSIGNAL
   wire [          NUM_WT-1:0] w_coherent;
-  wire [          NUM_WT-1:0] w_reported;
   wire [          NUM_RT-1:0] r_coherent;
-  wire [          NUM_RT-1:0] r_reported;
   wire                        w_tmo_valid;
   wire [        WT_IDX_W-1:0] w_tmo_idx;
   wire                        r_tmo_valid;
   wire [        RT_IDX_W-1:0] r_tmo_idx;
   wire                        w_tmo_grant;
   wire                        r_tmo_grant;
+  wire                        w_lookup0_reported;
+  wire                        w_lookup1_reported;
+  wire                        r_lookup0_reported;
+  wire                        r_lookup1_reported;
 
   // Timeout clock
   reg  [          TICK_W-1:0] tick_count_reg;
@@ -348,14 +356,23 @@ module tcb_fabric_if #(
     end
   end
 
+  // Look up the reported bit of an arriving response as it will be when
+  // the response is handled, so the Retry check needs no lookup
+  assign rin0_reported_next = s_rsp0_txn[`TCB_TXN_READ_BIT] ? r_lookup0_reported :
+      w_lookup0_reported;
+  assign rin1_reported_next = s_rsp1_txn[`TCB_TXN_READ_BIT] ? r_lookup1_reported :
+      w_lookup1_reported;
+
   always @(posedge clk) begin
-    rin0_op_reg    <= s_rsp0_op;
-    rin0_txn_reg   <= s_rsp0_txn;
-    rin1_op_reg    <= s_rsp1_op;
-    rin1_txn_reg   <= s_rsp1_txn;
-    din_txn_reg    <= s_dat_txn;
-    din_status_reg <= s_dat_status;
-    din_data_reg   <= s_dat_data;
+    rin0_op_reg       <= s_rsp0_op;
+    rin0_txn_reg      <= s_rsp0_txn;
+    rin0_reported_reg <= rin0_reported_next;
+    rin1_op_reg       <= s_rsp1_op;
+    rin1_txn_reg      <= s_rsp1_txn;
+    rin1_reported_reg <= rin1_reported_next;
+    din_txn_reg       <= s_dat_txn;
+    din_status_reg    <= s_dat_status;
+    din_data_reg      <= s_dat_data;
   end
 
   // Split by side
@@ -373,8 +390,8 @@ module tcb_fabric_if #(
   // quarantine and reaches the tracker as Error
   assign retry0 = rin0_valid_reg & (rin0_op_reg == `TCB_RSP_RETRY);
   assign retry1 = rin1_valid_reg & (rin1_op_reg == `TCB_RSP_RETRY);
-  assign resend0 = retry0 & ~(side0 ? r_reported[ridx0] : w_reported[widx0]);
-  assign resend1 = retry1 & ~(side1 ? r_reported[ridx1] : w_reported[widx1]);
+  assign resend0 = retry0 & ~rin0_reported_reg;
+  assign resend1 = retry1 & ~rin1_reported_reg;
   assign final0 = rin0_valid_reg & ~resend0;
   assign final1 = rin1_valid_reg & ~resend1;
   assign op_out0 = retry0 ? `TCB_RSP_ERROR : rin0_op_reg;
@@ -702,6 +719,10 @@ module tcb_fabric_if #(
       .tmo_grant(w_tmo_grant),
       .reported_valid(m_wtmo_valid),
       .reported_idx(tmo_widx_reg),
+      .lookup0_idx(s_rsp0_txn[WT_IDX_W-1:0]),
+      .lookup0_reported(w_lookup0_reported),
+      .lookup1_idx(s_rsp1_txn[WT_IDX_W-1:0]),
+      .lookup1_reported(w_lookup1_reported),
       .busy(w_busy),
       .coherent(w_coherent),
       .reported(w_reported)
@@ -733,6 +754,10 @@ module tcb_fabric_if #(
       .tmo_grant(r_tmo_grant),
       .reported_valid(m_rtmo_valid),
       .reported_idx(tmo_ridx_reg),
+      .lookup0_idx(s_rsp0_txn[RT_IDX_W-1:0]),
+      .lookup0_reported(r_lookup0_reported),
+      .lookup1_idx(s_rsp1_txn[RT_IDX_W-1:0]),
+      .lookup1_reported(r_lookup1_reported),
       .busy(r_busy),
       .coherent(r_coherent),
       .reported(r_reported)
