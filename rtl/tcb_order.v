@@ -102,6 +102,7 @@ module tcb_order #(
           .clk(clk),
           .rst_n(rst_n),
           .app_valid(app_hit[s]),
+          .app_idx(s_app_idx),
           .app_addr(app_addr[s*POOL_W+:POOL_W]),
           .space(space[s]),
           .busy(busy[s]),
@@ -150,21 +151,32 @@ module tcb_order #(
       .grant(iss_grant)
   );
 
-  // Select the append and refill addresses
+  // Select the append and refill addresses. The refill addresses are
+  // registered with the grants and the ring is read in the next cycle.
   reg [POOL_W-1:0] app_wr_addr;
-  reg [POOL_W-1:0] cmt_rd_addr;
-  reg [POOL_W-1:0] iss_rd_addr;
-  integer k;
+  reg [POOL_W-1:0] cmt_rd_addr_reg;
+  reg [POOL_W-1:0] cmt_rd_addr_next;
+  reg [POOL_W-1:0] iss_rd_addr_reg;
+  reg [POOL_W-1:0] iss_rd_addr_next;
+  integer select_k;
 
   always @(*) begin
     app_wr_addr = {POOL_W{1'b0}};
-    cmt_rd_addr = {POOL_W{1'b0}};
-    iss_rd_addr = {POOL_W{1'b0}};
-    for (k = 0; k < NUM_STREAMS; k = k + 1) begin
-      app_wr_addr = app_wr_addr | (app_addr[k*POOL_W+:POOL_W] & {POOL_W{app_hit[k]}});
-      cmt_rd_addr = cmt_rd_addr | (cmt_fetch_addr[k*POOL_W+:POOL_W] & {POOL_W{cmt_grant[k]}});
-      iss_rd_addr = iss_rd_addr | (iss_fetch_addr[k*POOL_W+:POOL_W] & {POOL_W{iss_grant[k]}});
+    cmt_rd_addr_next = {POOL_W{1'b0}};
+    iss_rd_addr_next = {POOL_W{1'b0}};
+    for (select_k = 0; select_k < NUM_STREAMS; select_k = select_k + 1) begin
+      app_wr_addr = app_wr_addr | (app_addr[select_k*POOL_W+:POOL_W] & {POOL_W{app_hit[select_k]}});
+      cmt_rd_addr_next = cmt_rd_addr_next |
+          (cmt_fetch_addr[select_k*POOL_W+:POOL_W] & {POOL_W{cmt_grant[select_k]}});
+      iss_rd_addr_next = iss_rd_addr_next |
+          (iss_fetch_addr[select_k*POOL_W+:POOL_W] & {POOL_W{iss_grant[select_k]}});
     end
+  end
+
+  // Read addresses are data, qualified by each stream's landing flag
+  always @(posedge clk) begin
+    cmt_rd_addr_reg <= cmt_rd_addr_next;
+    iss_rd_addr_reg <= iss_rd_addr_next;
   end
 
   // Ring pool
@@ -176,22 +188,23 @@ module tcb_order #(
       .wr_en(|app_hit),
       .wr_addr(app_wr_addr),
       .wr_data(s_app_idx),
-      .rd0_addr(iss_rd_addr),
+      .rd0_addr(iss_rd_addr_reg),
       .rd0_data(iss_rd_data),
-      .rd1_addr(cmt_rd_addr),
+      .rd1_addr(cmt_rd_addr_reg),
       .rd1_data(cmt_rd_data)
   );
 
   // Decode the head registers into tracker vectors
   reg [NUM_WT-1:0] oldest;
   reg [NUM_WT-1:0] issue;
+  integer decode_k;
 
   always @(*) begin
     oldest = {NUM_WT{1'b0}};
     issue  = {NUM_WT{1'b0}};
-    for (k = 0; k < NUM_STREAMS; k = k + 1) begin
-      if (cmt_head_valid[k]) oldest[cmt_head_idx[k*IDX_W+:IDX_W]] = 1'b1;
-      if (iss_offer[k]) issue[iss_head_idx[k*IDX_W+:IDX_W]] = 1'b1;
+    for (decode_k = 0; decode_k < NUM_STREAMS; decode_k = decode_k + 1) begin
+      if (cmt_head_valid[decode_k]) oldest[cmt_head_idx[decode_k*IDX_W+:IDX_W]] = 1'b1;
+      if (iss_offer[decode_k]) issue[iss_head_idx[decode_k*IDX_W+:IDX_W]] = 1'b1;
     end
   end
 
@@ -206,14 +219,15 @@ module tcb_order #(
   // Read back a context
   reg [POOL_W-1:0] rd_base;
   reg [SIZE_W-1:0] rd_size_log2;
+  integer read_k;
 
   always @(*) begin
     rd_base = {POOL_W{1'b0}};
     rd_size_log2 = {SIZE_W{1'b0}};
-    for (k = 0; k < NUM_STREAMS; k = k + 1) begin
-      if (ctx_rd_stream == k[`TCB_STREAM_W-1:0]) begin
-        rd_base = ctx_base[k*POOL_W+:POOL_W];
-        rd_size_log2 = ctx_size_log2[k*SIZE_W+:SIZE_W];
+    for (read_k = 0; read_k < NUM_STREAMS; read_k = read_k + 1) begin
+      if (ctx_rd_stream == read_k[`TCB_STREAM_W-1:0]) begin
+        rd_base = ctx_base[read_k*POOL_W+:POOL_W];
+        rd_size_log2 = ctx_size_log2[read_k*SIZE_W+:SIZE_W];
       end
     end
   end

@@ -12,21 +12,41 @@ module tcb_order_arb #(
 );
 
   // Round-robin mask: requesters above the last grant
-  reg  [WIDTH-1:0] mask_reg;
-  reg  [WIDTH-1:0] mask_next;
+  reg [WIDTH-1:0] mask_reg;
+  reg [WIDTH-1:0] mask_next;
 
   wire [WIDTH-1:0] urgent_req = req & urgent;
   wire [WIDTH-1:0] level_req = (|urgent_req) ? urgent_req : req;
   wire [WIDTH-1:0] masked_req = level_req & mask_reg;
-  wire [WIDTH-1:0] pick_from = (|masked_req) ? masked_req : level_req;
 
-  // Take the lowest set bit
-  assign grant = pick_from & (~pick_from + {{(WIDTH - 1) {1'b0}}, 1'b1});
+  // Mark every bit at or above the lowest request of each set. The prefix
+  // OR is written as log2(WIDTH) shift steps to keep the depth logarithmic.
+  reg [WIDTH-1:0] masked_prefix;
+  reg [WIDTH-1:0] level_prefix;
+  integer step;
+
+  always @(*) begin
+    masked_prefix = masked_req;
+    level_prefix  = level_req;
+    for (step = 1; step < WIDTH; step = step * 2) begin
+      masked_prefix = masked_prefix | (masked_prefix << step);
+      level_prefix  = level_prefix | (level_prefix << step);
+    end
+  end
+
+  // Take the lowest set bit, from the masked set when it has one
+  wire             masked_any = masked_prefix[WIDTH-1];
+  wire [WIDTH-1:0] masked_above = masked_prefix << 1;
+  wire [WIDTH-1:0] level_above = level_prefix << 1;
+  wire [WIDTH-1:0] pick_above = masked_any ? masked_above : level_above;
+  wire [WIDTH-1:0] pick_from = masked_any ? masked_req : level_req;
+
+  assign grant = pick_from & ~pick_above;
 
   always @(*) begin
     mask_next = mask_reg;
-    if (|grant) begin
-      mask_next = ~((grant << 1) -{{(WIDTH - 1) {1'b0}}, 1'b1});
+    if (|level_req) begin
+      mask_next = pick_above;
     end
   end
 

@@ -13,6 +13,7 @@ module tcb_order_stream #(
 
     // Append
     input  wire                            app_valid,
+    input  wire [      $clog2(NUM_WT)-1:0] app_idx,
     output wire [$clog2(RING_ENTRIES)-1:0] app_addr,
     output wire                            space,
     output wire                            busy,
@@ -51,7 +52,9 @@ module tcb_order_stream #(
   localparam COUNT_W = 2;
   localparam [COUNT_W-1:0] COUNT_EMPTY = 2'd0;
   localparam [COUNT_W-1:0] COUNT_ONE = 2'd1;
-  localparam [COUNT_W-1:0] COUNT_FULL = 2'd2;
+  localparam [COUNT_W-1:0] COUNT_TWO = 2'd2;
+  localparam [COUNT_W-1:0] COUNT_FULL = 2'd3;
+  localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
 
   // Context and pointers
   reg  [ POOL_W-1:0] base_reg;
@@ -65,31 +68,49 @@ module tcb_order_stream #(
   reg  [  PTR_W-1:0] commit_reg;
   reg  [  PTR_W-1:0] commit_next;
 
-  // Head registers: entry at the pointer and the one after it
+  // Commit head buffer from the commit pointer on, a ring read landing and
+  // the pointer of the next entry to read. A refill takes two cycles from
+  // the registered request, so three entries keep one pass per cycle.
   reg  [COUNT_W-1:0] cmt_count_reg;
   reg  [COUNT_W-1:0] cmt_count_next;
   reg  [  IDX_W-1:0] cmt_head_reg;
   reg  [  IDX_W-1:0] cmt_head_next;
   reg  [  IDX_W-1:0] cmt_second_reg;
   reg  [  IDX_W-1:0] cmt_second_next;
+  reg  [  IDX_W-1:0] cmt_third_reg;
+  reg  [  IDX_W-1:0] cmt_third_next;
+  reg                cmt_land_reg;
+  reg                cmt_land_next;
+  reg  [  PTR_W-1:0] cmt_fetch_reg;
+  reg  [  PTR_W-1:0] cmt_fetch_next;
+  reg                cmt_req_reg;
+  reg                cmt_req_next;
+
+  // Issue head buffer, the same way from the issue pointer on
   reg  [COUNT_W-1:0] iss_count_reg;
   reg  [COUNT_W-1:0] iss_count_next;
   reg  [  IDX_W-1:0] iss_head_reg;
   reg  [  IDX_W-1:0] iss_head_next;
   reg  [  IDX_W-1:0] iss_second_reg;
   reg  [  IDX_W-1:0] iss_second_next;
+  reg  [  IDX_W-1:0] iss_third_reg;
+  reg  [  IDX_W-1:0] iss_third_next;
+  reg                iss_land_reg;
+  reg                iss_land_next;
+  reg  [  PTR_W-1:0] iss_fetch_reg;
+  reg  [  PTR_W-1:0] iss_fetch_next;
+  reg                iss_req_reg;
+  reg                iss_req_next;
 
   // Measure the ring
-  wire [  PTR_W-1:0] size = {{(PTR_W - 1) {1'b0}}, 1'b1} << size_log2_reg;
+  wire [  PTR_W-1:0] size = PTR_ONE << size_log2_reg;
   wire [  PTR_W-1:0] occupancy = alloc_reg - commit_reg;
-  wire [  PTR_W-1:0] cmt_fetch_ptr = commit_reg + {{(PTR_W - COUNT_W) {1'b0}}, cmt_count_reg};
-  wire [  PTR_W-1:0] iss_fetch_ptr = issue_reg + {{(PTR_W - COUNT_W) {1'b0}}, iss_count_reg};
 
-  // Pool addresses wrap modulo the pool size
+  // Pool addresses wrap modulo the ring size
   wire [ POOL_W-1:0] offset_mask = ~({POOL_W{1'b1}} << size_log2_reg);
   wire [ POOL_W-1:0] app_offset = alloc_reg[POOL_W-1:0] & offset_mask;
-  wire [ POOL_W-1:0] cmt_offset = cmt_fetch_ptr[POOL_W-1:0] & offset_mask;
-  wire [ POOL_W-1:0] iss_offset = iss_fetch_ptr[POOL_W-1:0] & offset_mask;
+  wire [ POOL_W-1:0] cmt_offset = cmt_fetch_reg[POOL_W-1:0] & offset_mask;
+  wire [ POOL_W-1:0] iss_offset = iss_fetch_reg[POOL_W-1:0] & offset_mask;
   wire [ POOL_W-1:0] app_sum = base_reg + app_offset;
   wire [ POOL_W-1:0] cmt_sum = base_reg + cmt_offset;
   wire [ POOL_W-1:0] iss_sum = base_reg + iss_offset;
@@ -105,8 +126,8 @@ module tcb_order_stream #(
   // Commit side
   assign cmt_head_valid = cmt_count_reg != COUNT_EMPTY;
   assign cmt_head_idx = cmt_head_reg;
+  assign cmt_req = cmt_req_reg;
   wire cmt_pass = cmt_head_valid & pass_vec[cmt_head_reg];
-  assign cmt_req = (cmt_count_reg != COUNT_FULL) & (cmt_fetch_ptr != alloc_reg);
 
   // Issue side
   wire iss_head_valid = iss_count_reg != COUNT_EMPTY;
@@ -120,7 +141,36 @@ module tcb_order_stream #(
 
   assign iss_offer = iss_head_valid & (~ordered | iss_at_commit);
   assign iss_head_idx = iss_head_reg;
-  assign iss_req = (iss_count_reg != COUNT_FULL) & (iss_fetch_ptr != alloc_reg);
+  assign iss_req = iss_req_reg;
+
+  // A skip past an entry that is not buffered yet drops its ring read if
+  // it lands now. If it was never read, the fetch pointer moves past it and
+  // a read granted now is dropped.
+  wire iss_skip_empty = iss_adv & ~iss_head_valid;
+  wire iss_write = iss_land_reg & ~iss_skip_empty;
+  wire iss_cancel = iss_skip_empty & ~iss_land_reg;
+
+  // Compare the fetch pointers with the allocation pointer of the next
+  // cycle. A fetch pointer never passes the allocation pointer, so it
+  // meets it after a step only from one entry behind.
+  wire cmt_fetch_at_alloc = cmt_fetch_reg == alloc_reg;
+  wire cmt_fetch_last = cmt_fetch_reg + PTR_ONE == alloc_reg;
+  wire iss_fetch_at_alloc = iss_fetch_reg == alloc_reg;
+  wire iss_fetch_last = iss_fetch_reg + PTR_ONE == alloc_reg;
+
+  // Take an append straight into a buffer that holds or is landing every
+  // older entry and has room, so a new entry can be at the head next cycle
+  wire cmt_room = ~(cmt_count_reg == COUNT_FULL) & ~(cmt_count_reg == COUNT_TWO & cmt_land_reg);
+  wire iss_room = ~(iss_count_reg == COUNT_FULL) & ~(iss_count_reg == COUNT_TWO & iss_land_reg);
+  wire cmt_bypass = app_valid & cmt_fetch_at_alloc & cmt_room;
+  wire iss_bypass = app_valid & iss_fetch_at_alloc & iss_room;
+
+  wire cmt_fetch_step = cmt_grant | cmt_bypass;
+  wire iss_fetch_step = iss_grant | iss_cancel | iss_bypass;
+  wire cmt_fetch_done = (cmt_fetch_step == app_valid) ? cmt_fetch_at_alloc :
+      cmt_fetch_step & cmt_fetch_last;
+  wire iss_fetch_done = (iss_fetch_step == app_valid) ? iss_fetch_at_alloc :
+      iss_fetch_step & iss_fetch_last;
 
   // Advance the pointers; a context write restarts them at the base
   always @(*) begin
@@ -138,60 +188,93 @@ module tcb_order_stream #(
     end
   end
 
-  // Shift and refill the commit head registers
+  // Shift and refill the commit head buffer
   always @(*) begin
     cmt_count_next  = cmt_count_reg;
     cmt_head_next   = cmt_head_reg;
     cmt_second_next = cmt_second_reg;
+    cmt_third_next  = cmt_third_reg;
     if (cmt_pass) begin
-      if (cmt_count_reg == COUNT_FULL) begin
-        cmt_head_next  = cmt_second_reg;
-        cmt_count_next = COUNT_ONE;
-      end else if (cmt_grant) begin
-        cmt_head_next = cmt_fetch_idx;
-      end else begin
-        cmt_count_next = COUNT_EMPTY;
-      end
-    end else if (cmt_grant) begin
-      if (cmt_count_reg == COUNT_EMPTY) begin
-        cmt_head_next  = cmt_fetch_idx;
-        cmt_count_next = COUNT_ONE;
-      end else begin
-        cmt_second_next = cmt_fetch_idx;
-        cmt_count_next  = COUNT_FULL;
-      end
+      cmt_head_next   = cmt_second_reg;
+      cmt_second_next = cmt_third_reg;
+      cmt_count_next  = cmt_count_reg - COUNT_ONE;
+    end
+    if (cmt_land_reg) begin
+      case (cmt_count_next)
+        COUNT_EMPTY: cmt_head_next = cmt_fetch_idx;
+        COUNT_ONE: cmt_second_next = cmt_fetch_idx;
+        default: cmt_third_next = cmt_fetch_idx;
+      endcase
+      cmt_count_next = cmt_count_next + COUNT_ONE;
+    end
+    if (cmt_bypass) begin
+      case (cmt_count_next)
+        COUNT_EMPTY: cmt_head_next = app_idx;
+        COUNT_ONE: cmt_second_next = app_idx;
+        default: cmt_third_next = app_idx;
+      endcase
+      cmt_count_next = cmt_count_next + COUNT_ONE;
     end
     if (ctx_wr) begin
       cmt_count_next = COUNT_EMPTY;
     end
   end
 
-  // Shift and refill the issue head registers
+  // Request a refill while the buffer has room for one more read
+  always @(*) begin
+    cmt_land_next = cmt_grant;
+    cmt_fetch_next = cmt_fetch_reg + {{(PTR_W - 1) {1'b0}}, cmt_fetch_step};
+    cmt_req_next   = ~cmt_fetch_done & ~(cmt_count_next == COUNT_FULL) &
+        ~(cmt_count_next == COUNT_TWO & cmt_land_next);
+    if (ctx_wr) begin
+      cmt_land_next  = 1'b0;
+      cmt_fetch_next = {PTR_W{1'b0}};
+      cmt_req_next   = 1'b0;
+    end
+  end
+
+  // Shift and refill the issue head buffer
   always @(*) begin
     iss_count_next  = iss_count_reg;
     iss_head_next   = iss_head_reg;
     iss_second_next = iss_second_reg;
-    if (iss_adv) begin
-      if (iss_count_reg == COUNT_FULL) begin
-        iss_head_next  = iss_second_reg;
-        iss_count_next = COUNT_ONE;
-      end else if (iss_count_reg == COUNT_ONE && iss_grant) begin
-        iss_head_next = iss_fetch_idx;
-      end else begin
-        // A fetch that lands as its entry is skipped is dropped
-        iss_count_next = COUNT_EMPTY;
-      end
-    end else if (iss_grant) begin
-      if (iss_count_reg == COUNT_EMPTY) begin
-        iss_head_next  = iss_fetch_idx;
-        iss_count_next = COUNT_ONE;
-      end else begin
-        iss_second_next = iss_fetch_idx;
-        iss_count_next  = COUNT_FULL;
-      end
+    iss_third_next  = iss_third_reg;
+    if (iss_adv & iss_head_valid) begin
+      iss_head_next   = iss_second_reg;
+      iss_second_next = iss_third_reg;
+      iss_count_next  = iss_count_reg - COUNT_ONE;
+    end
+    if (iss_write) begin
+      case (iss_count_next)
+        COUNT_EMPTY: iss_head_next = iss_fetch_idx;
+        COUNT_ONE: iss_second_next = iss_fetch_idx;
+        default: iss_third_next = iss_fetch_idx;
+      endcase
+      iss_count_next = iss_count_next + COUNT_ONE;
+    end
+    if (iss_bypass) begin
+      case (iss_count_next)
+        COUNT_EMPTY: iss_head_next = app_idx;
+        COUNT_ONE: iss_second_next = app_idx;
+        default: iss_third_next = app_idx;
+      endcase
+      iss_count_next = iss_count_next + COUNT_ONE;
     end
     if (ctx_wr) begin
       iss_count_next = COUNT_EMPTY;
+    end
+  end
+
+  // Request an issue refill the same way
+  always @(*) begin
+    iss_land_next = iss_grant & ~iss_cancel;
+    iss_fetch_next = iss_fetch_reg + {{(PTR_W - 1) {1'b0}}, iss_fetch_step};
+    iss_req_next   = ~iss_fetch_done & ~(iss_count_next == COUNT_FULL) &
+        ~(iss_count_next == COUNT_TWO & iss_land_next);
+    if (ctx_wr) begin
+      iss_land_next  = 1'b0;
+      iss_fetch_next = {PTR_W{1'b0}};
+      iss_req_next   = 1'b0;
     end
   end
 
@@ -214,19 +297,33 @@ module tcb_order_stream #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cmt_count_reg <= COUNT_EMPTY;
+      cmt_land_reg  <= 1'b0;
+      cmt_fetch_reg <= {PTR_W{1'b0}};
+      cmt_req_reg   <= 1'b0;
       iss_count_reg <= COUNT_EMPTY;
+      iss_land_reg  <= 1'b0;
+      iss_fetch_reg <= {PTR_W{1'b0}};
+      iss_req_reg   <= 1'b0;
     end else begin
       cmt_count_reg <= cmt_count_next;
+      cmt_land_reg  <= cmt_land_next;
+      cmt_fetch_reg <= cmt_fetch_next;
+      cmt_req_reg   <= cmt_req_next;
       iss_count_reg <= iss_count_next;
+      iss_land_reg  <= iss_land_next;
+      iss_fetch_reg <= iss_fetch_next;
+      iss_req_reg   <= iss_req_next;
     end
   end
 
-  // Head indices are data, qualified by the counts
+  // Buffered indices are data, qualified by the counts
   always @(posedge clk) begin
     cmt_head_reg   <= cmt_head_next;
     cmt_second_reg <= cmt_second_next;
+    cmt_third_reg  <= cmt_third_next;
     iss_head_reg   <= iss_head_next;
     iss_second_reg <= iss_second_next;
+    iss_third_reg  <= iss_third_next;
   end
 
 endmodule

@@ -104,6 +104,14 @@ module tb_order_env #(
   bit fenced[NUM_WT];
   int free_delay[NUM_WT];
 
+  // Appends to an empty stream, for the head latency
+  localparam HEAD_LATENCY = 1;
+  int app_cycle[NUM_WT];
+  bit fresh_cmt[NUM_WT];
+  bit fresh_iss[NUM_WT];
+  int fresh_cmt_checked;
+  int fresh_iss_checked;
+
   // Knobs
   int p_app;
   int p_early;
@@ -204,6 +212,8 @@ module tb_order_env #(
       live[i] = 0;
       passable[i] = 0;
       fenced[i] = 0;
+      fresh_cmt[i] = 0;
+      fresh_iss[i] = 0;
     end
     since_reset = 0;
   endfunction
@@ -349,6 +359,22 @@ module tb_order_env #(
       end
     end
 
+    // An entry appended to an empty stream is at both heads after the latency
+    for (int i = 0; i < NUM_WT; i++) begin
+      if (fresh_cmt[i] && cycle - app_cycle[i] >= HEAD_LATENCY) begin
+        check(oldest_vec[i], $sformatf(
+              "tracker %0d not oldest %0d cycle(s) after its append", i, cycle - app_cycle[i]));
+        fresh_cmt[i] = 0;
+        fresh_cmt_checked++;
+      end
+      if (fresh_iss[i] && cycle - app_cycle[i] >= HEAD_LATENCY) begin
+        check(issue_vec[i], $sformatf(
+              "tracker %0d not at issue %0d cycle(s) after its append", i, cycle - app_cycle[i]));
+        fresh_iss[i] = 0;
+        fresh_iss_checked++;
+      end
+    end
+
     // Heads must show within one arbiter round
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (q_count[s] > 0 && !shown_c[s]) cmt_wait[s]++;
@@ -459,6 +485,9 @@ module tb_order_env #(
     end
 
     if (app_fire) begin
+      app_cycle[app_i] = cycle;
+      fresh_cmt[app_i] = q_count[app_s] == 0;
+      fresh_iss[app_i] = q_count[app_s] == 0;
       q[app_s][(q_head[app_s]+q_count[app_s])%MAXQ] = app_i;
       q_count[app_s]++;
       live[app_i] = 1;
@@ -690,6 +719,8 @@ module tb_order_env #(
     traffic_runs = 0;
     ignored_writes = 0;
     applied_writes = 0;
+    fresh_cmt_checked = 0;
+    fresh_iss_checked = 0;
     max_cmt_wait = 0;
     max_iss_wait = 0;
     ordered_mode = 0;
@@ -762,6 +793,10 @@ module tb_order_env #(
 
     $display("measure: order[%s] longest head wait %0d (commit), %0d (issue) cycles", NAME,
              max_cmt_wait, max_iss_wait);
+    $display(
+        "measure: order[%s] %0d commit and %0d issue heads checked %0d cycle(s) after an append to an empty stream",
+        NAME, fresh_cmt_checked, fresh_iss_checked, HEAD_LATENCY);
+    check(fresh_cmt_checked > 0 && fresh_iss_checked > 0, "no append to an empty stream checked");
     check(resets > 0 && layouts > 1 && ignored_writes > 0, "stimulus missed resets or layouts");
 
     // Idle inputs while the other build finishes
@@ -812,9 +847,11 @@ module tb_order;
       .done(small_done)
   );
 
+  // Wait for a clock edge first, because done holds a random value until
+  // the environments clear it at time zero
   initial begin
     cycles = 0;
-    while (!(full_done && small_done)) begin
+    do begin
       @(posedge clk);
       cycles++;
       if (cycles > 200000) begin
@@ -823,10 +860,10 @@ module tb_order;
                  full_failed + small_failed + 1);
         $fatal(1);
       end
-    end
+    end while (!(full_done && small_done));
     $display("order: %0d passed, %0d failed", full_passed + small_passed,
              full_failed + small_failed);
-    if (full_failed + small_failed != 0) $fatal(1);
+    if (full_failed + small_failed != 0 || full_passed == 0 || small_passed == 0) $fatal(1);
     $finish;
   end
 
