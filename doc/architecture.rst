@@ -259,15 +259,19 @@ every build this gives stream *s* the 8 entries from 8\ *s*.
 
 The pool holds 512 tracker indices of 7 bits in flops, with one write port for
 appends and two read ports, one to refill the issue heads and one to refill the
-commit heads. Each read port is shared round robin by the streams. The engine
-keeps the entry at the commit pointer and the next one in registers, so the
-pointer can pass one entry per cycle per stream. The ordering engine testbench
-measures 1.0 passes per cycle for one stream. An append in cycle *t* shows in
-the stream's ring space at *t*\ +1, and the space reads zero during reset. An
-append to an empty ring reaches the oldest and issue heads at *t*\ +2 at the
-earliest, and up to one round of the refill arbiter (``NUM_STREAMS`` cycles)
-later under contention. An input that would let latency-class streams refill
-first is tied off until the QoS arbiter is built.
+commit heads. Each read port is shared round robin by the streams, and the
+grant and the pool address are registered before the pool is read, so a refill
+lands two cycles after its grant. To cover that latency the engine keeps three
+entries per side in registers (the entry at the pointer and the two after it),
+so the pointer can pass one entry per cycle per stream. The ordering engine
+testbench measures 1.0 passes per cycle for one stream. An append in cycle *t*
+shows in the stream's ring space at *t*\ +1, and the space reads zero during
+reset. An append to a stream whose head registers already hold every older
+entry and have room goes straight into them and reaches the oldest and issue
+heads at *t*\ +1. Other entries wait for a refill, up to one round of the
+refill arbiter (``NUM_STREAMS`` cycles) under contention. An input that would
+let latency-class streams refill first is tied off until the QoS arbiter is
+built.
 
 The engine drives a one-hot oldest vector and an issue vector to the trackers.
 The fence event of an entry is raised in the cycle in which the commit pointer
