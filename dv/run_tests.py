@@ -48,8 +48,8 @@ def main():
     parser.add_argument("--only", default="")
     args = parser.parse_args()
 
-    build = pathlib.Path(args.build).resolve()
-    log_dir = build / "logs"
+    build_dir = pathlib.Path(args.build).resolve()
+    log_dir = build_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     known = set(read_list(ROOT / "dv/tests/known_issues.txt"))
 
@@ -59,49 +59,65 @@ def main():
         unit = flist.parent.name
         suffix = flist.stem[len("files"):]
         tests.append(("unit_" + unit + suffix,
-                      "make --no-print-directory unit U=%s F=%s BUILD=%s" % (unit, flist.name, build)))
+                      "make --no-print-directory unit U=%s F=%s BUILD=%s" % (unit, flist.name, build_dir)))
 
-    # Build the top-level testbench once
+    # Build the top-level testbench once, beside the unit tests
     top_list = read_list(ROOT / "dv/tests/top_tests.txt")
-    top_ok = True
-    if top_list:
-        print("building top-level testbench", flush=True)
-        name, top_ok, reason, secs, output = run(
-            "top_build", "make --no-print-directory top-build BUILD=%s" % build, 1200, log_dir)
-        print("top_build: %s (%.0f s)" % ("ok" if top_ok else "FAILED " + reason, secs), flush=True)
-        if not top_ok:
-            print("\n".join(output.splitlines()[-30:]))
-    for entry in top_list:
-        name, _, plusargs = entry.partition(" ")
-        if top_ok:
-            command = "%s/tb/Vtb_top +verilator+rand+reset+2 +test=%s %s" % (build, name, plusargs)
-        else:
-            command = "echo 'top-level testbench did not build'; false"
-        tests.append(("top_" + name, command))
-
     if args.only:
-        tests = [t for t in tests if args.only in t[0]]
+        units = [t for t in tests if args.only in t[0]]
+        top_list = [e for e in top_list if args.only in "top_" + e.partition(" ")[0]]
+    else:
+        units = tests
 
-    # Run everything, reporting each result as it lands
     results = []
+
+    def report(name, ok, reason, secs, output):
+        tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
+        print("%-40s %-5s %6.1f s %s" % (name, tag, secs, reason), flush=True)
+        for line in output.splitlines():
+            if line.startswith(("perf_", "snoop_bound", "measure:")):
+                print("    " + line)
+        if tag == "FAIL":
+            print("\n".join("    | " + l for l in output.splitlines()[-20:]))
+        results.append((name, tag))
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, name, cmd, args.timeout, log_dir) for name, cmd in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, reason, secs, output = future.result()
-            tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
-            print("%-40s %-5s %6.1f s %s" % (name, tag, secs, reason), flush=True)
-            for line in output.splitlines():
-                if line.startswith(("perf_", "snoop_bound", "measure:")):
-                    print("    " + line)
-            if tag == "FAIL":
-                print("\n".join("    | " + l for l in output.splitlines()[-20:]))
-            results.append((name, tag))
+        pending = set()
+        build = None
+        if top_list:
+            print("building top-level testbench", flush=True)
+            build = pool.submit(run, "top_build",
+                                "make --no-print-directory top-build BUILD=%s" % build_dir, 1200, log_dir)
+            pending.add(build)
+        for name, cmd in units:
+            pending.add(pool.submit(run, name, cmd, args.timeout, log_dir))
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name, ok, reason, secs, output = future.result()
+                if future is build:
+                    print("top_build: %s (%.0f s)" % ("ok" if ok else "FAILED " + reason, secs),
+                          flush=True)
+                    if not ok:
+                        print("\n".join(output.splitlines()[-30:]))
+                    # Queue the top-level tests now that their binary exists
+                    for entry in top_list:
+                        test, _, plusargs = entry.partition(" ")
+                        if ok:
+                            cmd = "%s/tb/Vtb_top +verilator+rand+reset+2 +test=%s %s" % (
+                                build_dir, test, plusargs)
+                        else:
+                            cmd = "echo 'top-level testbench did not build'; false"
+                        pending.add(pool.submit(run, "top_" + test, cmd, args.timeout, log_dir))
+                    continue
+                report(name, ok, reason, secs, output)
 
     passed = sum(1 for _, tag in results if tag == "PASS")
     failed = sum(1 for _, tag in results if tag == "FAIL")
     known_failed = sorted(name for name, tag in results if tag == "KNOWN")
     fixed = sorted(name for name, tag in results if tag == "PASS" and name in known)
-    missing = sorted(known - {name for name, _ in results})
+    missing = [] if args.only else sorted(known - {name for name, _ in results})
     if known_failed:
         print("known issues still failing: " + ", ".join(known_failed))
     if fixed:
