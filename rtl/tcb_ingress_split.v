@@ -71,6 +71,7 @@ module tcb_ingress_split #(
   localparam WRAP_LINES_W = 4;
   localparam TOTAL_W = OPS_W + `TCB_LINE_OFFSET_W;
   localparam LINE_W = `TCB_LINE_ADDR_W;
+  localparam STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   // Split register
   reg                        op_valid_reg;
@@ -249,36 +250,38 @@ module tcb_ingress_split #(
   end
 
   // Claim a burst table entry with the AW
-  assign m_bt_valid      = aw_take;
-  assign m_bt_id         = s_aw_id;
-  assign m_bt_ops        = s_aw_refused ? {OPS_W{1'b0}} : burst_ops;
-  assign m_bt_err        = s_aw_refused;
+  assign m_bt_valid = aw_take;
+  assign m_bt_id = s_aw_id;
+  assign m_bt_ops = s_aw_refused ? {OPS_W{1'b0}} : burst_ops;
+  assign m_bt_err = s_aw_refused;
 
   // Queue the beat walk in AW order
-  assign m_walk_valid    = aw_take;
-  assign m_walk_addr     = s_aw_addr[WALK_ADDR_W-1:0];
-  assign m_walk_len      = s_aw_len;
-  assign m_walk_size     = s_aw_size;
-  assign m_walk_burst    = s_aw_burst;
-  assign m_walk_refused  = s_aw_refused;
-  assign m_walk_tag      = bt_free_tag;
+  assign m_walk_valid = aw_take;
+  assign m_walk_addr = s_aw_addr[WALK_ADDR_W-1:0];
+  assign m_walk_len = s_aw_len;
+  assign m_walk_size = s_aw_size;
+  assign m_walk_burst = s_aw_burst;
+  assign m_walk_refused = s_aw_refused;
+  assign m_walk_tag = bt_free_tag;
 
   // Request a write tracker
-  assign m_alloc_valid   = op_valid_reg & ring_space[op_stream_reg] & slot_queue_space;
-  assign m_alloc_stream  = op_stream_reg;
-  assign m_alloc_class   = op_class_reg;
+  // Index the ring space with the bits a stream number of this build has
+  assign m_alloc_valid = op_valid_reg & ring_space[op_stream_reg[STREAM_IDX_W-1:0]] &
+      slot_queue_space;
+  assign m_alloc_stream = op_stream_reg;
+  assign m_alloc_class = op_class_reg;
   assign m_alloc_relaxed = op_relaxed_reg;
   assign m_alloc_nosnoop = op_nosnoop_reg;
-  assign m_alloc_id      = op_id_reg;
-  assign m_alloc_tag     = op_tag_reg;
-  assign m_alloc_addr    = op_line_reg;
+  assign m_alloc_id = op_id_reg;
+  assign m_alloc_tag = op_tag_reg;
+  assign m_alloc_addr = op_line_reg;
 
-  assign op_valid        = op_valid_reg;
-  assign op_stream       = op_stream_reg;
+  assign op_valid = op_valid_reg;
+  assign op_stream = op_stream_reg;
 
-  assign m_err_valid     = err_valid_reg;
-  assign m_err_stream    = err_stream_reg;
-  assign m_err_id        = err_id_reg;
-  assign m_err_addr      = err_addr_reg;
+  assign m_err_valid = err_valid_reg;
+  assign m_err_stream = err_stream_reg;
+  assign m_err_id = err_id_reg;
+  assign m_err_addr = err_addr_reg;
 
 endmodule

@@ -4,7 +4,10 @@
 
 module tcb_wr_tracker #(
     parameter NUM_WT = 128,
+    // verilator lint_off UNUSEDPARAM
+    // Read tracker count is part of the common parameter set and is equal to NUM_WT
     parameter NUM_RT = 128,
+    // verilator lint_on UNUSEDPARAM
     parameter NUM_STREAMS = 64,
     parameter BURST_ENTRIES = 128
 ) (
@@ -104,8 +107,11 @@ module tcb_wr_tracker #(
     output wire [$clog2(NUM_WT)-1:0] m_copy_src,
     output wire [$clog2(NUM_WT)-1:0] m_copy_dst,
     output wire [   `TCB_MASK_W-1:0] m_copy_mask,
+    // verilator lint_off UNUSEDSIGNAL
+    // The landing is timed by the copy pipeline, and the bound checker compares it with these
     input  wire                      s_copy_done_valid,
     input  wire [$clog2(NUM_WT)-1:0] s_copy_done_dst,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Snoop decision, same cycle
     input  wire                      s_snp_valid,
@@ -139,5 +145,546 @@ module tcb_wr_tracker #(
 
     output wire idle
 );
+
+
+  localparam IDX_W = $clog2(NUM_WT);
+  localparam TAG_W = $clog2(BURST_ENTRIES);
+  localparam MASK_W = `TCB_MASK_W;
+  localparam ADDR_W = `TCB_LINE_ADDR_W;
+  localparam STREAM_W = `TCB_STREAM_W;
+  localparam ID_W = `TCB_AXI_ID_W;
+  localparam ERR_W = `TCB_ERR_TYPE_W;
+  localparam OP_W = `TCB_REL_OP_W;
+  localparam CNT_W = $clog2(NUM_WT + 1);
+
+  // One-hot of an index
+  function [NUM_WT-1:0] decode;
+    input hit;
+    input [IDX_W-1:0] index;
+    begin
+      decode = {{(NUM_WT - 1) {1'b0}}, hit} << index;
+    end
+  endfunction
+
+  // Entry state
+  wire [NUM_WT-1:0] valid_vec;
+  wire [NUM_WT-1:0] busy_next_vec;
+  wire [NUM_WT-1:0] latency_vec;
+  wire [NUM_WT-1:0] inherit_never_vec;
+  wire [NUM_WT*STREAM_W-1:0] stream_bus;
+  wire [NUM_WT*ID_W-1:0] id_bus;
+  wire [NUM_WT*TAG_W-1:0] tag_bus;
+  wire [NUM_WT*ADDR_W-1:0] addr_bus;
+  wire [NUM_WT*MASK_W-1:0] mask_bus;
+  wire [NUM_WT*ERR_W-1:0] err_type_bus;
+  wire [NUM_WT*IDX_W-1:0] pred_bus;
+  wire [NUM_WT*IDX_W-1:0] succ_bus;
+
+  // Entry requests
+  // verilator lint_off UNUSEDSIGNAL
+  // Commit pulses and line holders are observed by the bound checker only
+  wire [NUM_WT-1:0] commit_vec;
+  wire [NUM_WT-1:0] holds_vec;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [NUM_WT-1:0] acq_req_vec;
+  wire [NUM_WT-1:0] acq_claim_vec;
+  wire [NUM_WT-1:0] issue_pass_vec;
+  wire [NUM_WT-1:0] rel_req_vec;
+  wire [NUM_WT*OP_W-1:0] rel_op_bus;
+  wire [NUM_WT-1:0] retire_req_vec;
+  wire [NUM_WT-1:0] retire_err_vec;
+  wire [NUM_WT-1:0] log_req_vec;
+  wire [NUM_WT-1:0] err_set_req_vec;
+  wire [NUM_WT-1:0] report_req_vec;
+  wire [NUM_WT-1:0] leave_req_vec;
+  wire [NUM_WT-1:0] copy_want_vec;
+  wire [NUM_WT-1:0] copy_src_ok_vec;
+  wire [NUM_WT-1:0] poison_req_vec;
+  wire [NUM_WT-1:0] snp_data_vec;
+  wire [NUM_WT-1:0] loss_vec;
+
+  // Free list
+  reg alloc_ready_reg;
+  reg alloc_ready_next;
+  reg [IDX_W-1:0] alloc_idx_reg;
+  reg [IDX_W-1:0] alloc_idx_next;
+  reg [CNT_W-1:0] free_count_reg;
+  reg [CNT_W-1:0] free_count_next;
+  reg alloc_wait_reg;
+  reg drain_reg;
+
+  wire alloc_fire = s_alloc_valid & alloc_ready_reg;
+  wire [NUM_WT-1:0] alloc_dec = decode(alloc_fire, alloc_idx_reg);
+  wire free_found;
+  wire [IDX_W-1:0] free_idx;
+
+  tcb_wr_find_first #(
+      .N(NUM_WT)
+  ) u_free (
+      .req  (~busy_next_vec),
+      .found(free_found),
+      .idx  (free_idx)
+  );
+
+  integer k;
+  always @(*) begin
+    alloc_ready_next = free_found;
+    alloc_idx_next   = free_idx;
+    free_count_next  = {CNT_W{1'b0}};
+    for (k = 0; k < NUM_WT; k = k + 1) begin
+      free_count_next = free_count_next + {{(CNT_W - 1) {1'b0}}, ~valid_vec[k]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ready_reg <= 1'b0;
+      alloc_idx_reg <= {IDX_W{1'b0}};
+      free_count_reg <= NUM_WT[CNT_W-1:0];
+      alloc_wait_reg <= 1'b0;
+      drain_reg <= 1'b0;
+    end else begin
+      alloc_ready_reg <= alloc_ready_next;
+      alloc_idx_reg <= alloc_idx_next;
+      free_count_reg <= free_count_next;
+      alloc_wait_reg <= s_alloc_valid & ~alloc_ready_reg;
+      drain_reg <= drain;
+    end
+  end
+
+  assign s_alloc_ready = alloc_ready_reg;
+  assign s_alloc_idx = alloc_idx_reg;
+  assign free_count = free_count_reg;
+
+  wire window_cut = alloc_wait_reg | drain_reg;
+
+  // Link results
+  wire link_pred_read = s_wlink_pred[IDX_W];
+  wire [IDX_W-1:0] link_pred_idx = s_wlink_pred[IDX_W-1:0];
+  wire [NUM_WT-1:0] link_dec = decode(s_wlink_valid, s_wlink_idx);
+  wire [NUM_WT-1:0] succ_link_dec = decode(
+      s_wlink_valid & ~s_wlink_head & ~link_pred_read, link_pred_idx
+  );
+  wire [NUM_WT-1:0] rlink_dec = decode(
+      s_rlink_valid & ~s_rlink_head & ~s_rlink_pred[IDX_W], s_rlink_pred[IDX_W-1:0]
+  );
+  wire [NUM_WT-1:0] succ_wait_dec = (succ_link_dec & {NUM_WT{inherit_never_vec[s_wlink_idx]}}) |
+      rlink_dec;
+
+  // Inheritance copy: pick a destination into a hold register, check its source there
+  wire [IDX_W-1:0] copy_pick;
+  wire [IDX_W-1:0] copy_hold_dst;
+  wire [IDX_W-1:0] copy_hold_src;
+  wire [MASK_W-1:0] copy_hold_mask;
+  wire copy_rel_clash = m_rel_valid & (m_rel_idx == copy_hold_src);
+  wire copy_fire = m_copy_valid & m_copy_ready;
+
+  // Both sides must still agree in the cycle the copy is offered
+  tcb_wr_hold_pick #(
+      .N(NUM_WT),
+      .PAYLOAD_W(IDX_W + MASK_W)
+  ) u_copy_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(copy_want_vec),
+      .pick_idx(copy_pick),
+      .pick_payload({pred_bus[copy_pick*IDX_W+:IDX_W], mask_bus[copy_pick*MASK_W+:MASK_W]}),
+      .live(copy_want_vec[copy_hold_dst] & copy_src_ok_vec[copy_hold_src] & ~copy_rel_clash),
+      .fire(copy_fire),
+      .valid(m_copy_valid),
+      .hold_idx(copy_hold_dst),
+      .hold_payload({copy_hold_src, copy_hold_mask})
+  );
+
+  assign m_copy_src  = copy_hold_src;
+  assign m_copy_dst  = copy_hold_dst;
+  assign m_copy_mask = copy_hold_mask;
+
+  // Copy pipeline: read, in flight, landing
+  reg copy1_valid_reg;
+  reg copy1_cancel_reg;
+  reg [IDX_W-1:0] copy1_src_reg;
+  reg [IDX_W-1:0] copy1_dst_reg;
+  reg copy2_valid_reg;
+  reg copy2_cancel_reg;
+  reg [IDX_W-1:0] copy2_src_reg;
+  reg [IDX_W-1:0] copy2_dst_reg;
+
+  // A snoop on the source before the landing cancels the copy
+  wire copy0_cancel = s_snp_valid & (s_snp_idx == copy_hold_src);
+  wire copy1_cancel = copy1_cancel_reg | (s_snp_valid & (s_snp_idx == copy1_src_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy1_valid_reg  <= 1'b0;
+      copy1_cancel_reg <= 1'b0;
+      copy2_valid_reg  <= 1'b0;
+      copy2_cancel_reg <= 1'b0;
+    end else begin
+      copy1_valid_reg  <= copy_fire;
+      copy1_cancel_reg <= copy0_cancel;
+      copy2_valid_reg  <= copy1_valid_reg;
+      copy2_cancel_reg <= copy1_cancel;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy1_src_reg <= copy_hold_src;
+    copy1_dst_reg <= copy_hold_dst;
+    copy2_src_reg <= copy1_src_reg;
+    copy2_dst_reg <= copy1_dst_reg;
+  end
+
+  wire landing = copy2_valid_reg & ~copy2_cancel_reg;
+  wire [NUM_WT-1:0] copy_src_busy_vec = decode(
+      copy1_valid_reg, copy1_src_reg
+  ) | decode(
+      copy2_valid_reg, copy2_src_reg
+  );
+  wire [NUM_WT-1:0] copy_dst_busy_vec = decode(
+      copy1_valid_reg, copy1_dst_reg
+  ) | decode(
+      copy2_valid_reg, copy2_dst_reg
+  );
+  wire [NUM_WT-1:0] land_src_dec = decode(landing, copy2_src_reg);
+  wire [NUM_WT-1:0] land_dst_dec = decode(landing, copy2_dst_reg);
+
+  // Snoop decide; in the landing cycle the destination answers
+  wire snp_redirect = landing & s_snp_valid & (s_snp_idx == copy2_src_reg);
+  wire [NUM_WT-1:0] snp_dec = decode(s_snp_valid, s_snp_idx);
+
+  assign s_snp_data = snp_data_vec[s_snp_idx] | snp_redirect;
+  assign s_snp_slot = snp_redirect ? copy2_dst_reg : s_snp_idx;
+
+  // Acquire: pick into a hold register, offer it while the entry still wants it
+  localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W + 1;
+  wire [IDX_W-1:0] acq_pick;
+  wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = acq_claim_vec[acq_pick] ? `TCB_ACQ_CLAIM_UNIQUE :
+      `TCB_ACQ_READ_UNIQUE;
+  wire acq_fire = m_acq_valid & m_acq_ready;
+  wire [NUM_WT-1:0] acq_fire_dec = decode(acq_fire, m_acq_idx);
+
+  tcb_wr_hold_pick #(
+      .N(NUM_WT),
+      .PAYLOAD_W(ACQ_W)
+  ) u_acq_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(acq_req_vec),
+      .pick_idx(acq_pick),
+      .pick_payload({acq_pick_op, addr_bus[acq_pick*ADDR_W+:ADDR_W], latency_vec[acq_pick]}),
+      .live(acq_req_vec[m_acq_idx]),
+      .fire(acq_fire),
+      .valid(m_acq_valid),
+      .hold_idx(m_acq_idx),
+      .hold_payload({m_acq_op, m_acq_addr, m_acq_latency})
+  );
+
+  assign issue_adv_vec = issue_vec & issue_pass_vec;
+
+  // Release: the same hold register scheme; the op must also be unchanged
+  localparam REL_W = OP_W + ADDR_W + MASK_W;
+  wire [IDX_W-1:0] rel_pick;
+  wire [OP_W-1:0] rel_pick_op = rel_op_bus[rel_pick*OP_W+:OP_W];
+  wire [MASK_W-1:0] rel_pick_be = (rel_pick_op == `TCB_REL_WRITE_NO_SNOOP) ?
+      mask_bus[rel_pick*MASK_W+:MASK_W] : {MASK_W{1'b1}};
+  wire rel_fire = m_rel_valid & m_rel_ready;
+  wire [NUM_WT-1:0] rel_fire_dec = decode(rel_fire, m_rel_idx);
+
+  tcb_wr_hold_pick #(
+      .N(NUM_WT),
+      .PAYLOAD_W(REL_W)
+  ) u_rel_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rel_req_vec),
+      .pick_idx(rel_pick),
+      .pick_payload({rel_pick_op, addr_bus[rel_pick*ADDR_W+:ADDR_W], rel_pick_be}),
+      .live(rel_req_vec[m_rel_idx] & (rel_op_bus[m_rel_idx*OP_W+:OP_W] == m_rel_op)),
+      .fire(rel_fire),
+      .valid(m_rel_valid),
+      .hold_idx(m_rel_idx),
+      .hold_payload({m_rel_op, m_rel_addr, m_rel_be})
+  );
+
+  // Fabric events
+  wire [NUM_WT-1:0] grant_dec = decode(
+      s_rsp0_valid & (s_rsp0_op == `TCB_RSP_GRANT), s_rsp0_idx
+  ) | decode(
+      s_rsp1_valid & (s_rsp1_op == `TCB_RSP_GRANT), s_rsp1_idx
+  );
+  wire [NUM_WT-1:0] wb_ack_dec = decode(
+      s_rsp0_valid & (s_rsp0_op == `TCB_RSP_WB_ACK), s_rsp0_idx
+  ) | decode(
+      s_rsp1_valid & (s_rsp1_op == `TCB_RSP_WB_ACK), s_rsp1_idx
+  );
+  wire [NUM_WT-1:0] ns_comp_dec = decode(
+      s_rsp0_valid & (s_rsp0_op == `TCB_RSP_NS_COMP), s_rsp0_idx
+  ) | decode(
+      s_rsp1_valid & (s_rsp1_op == `TCB_RSP_NS_COMP), s_rsp1_idx
+  );
+  wire [NUM_WT-1:0] error_dec = decode(
+      s_rsp0_valid & (s_rsp0_op == `TCB_RSP_ERROR), s_rsp0_idx
+  ) | decode(
+      s_rsp1_valid & (s_rsp1_op == `TCB_RSP_ERROR), s_rsp1_idx
+  );
+  wire [NUM_WT-1:0] dat_dec = decode(s_dat_valid, s_dat_idx);
+  wire [NUM_WT-1:0] tmo_dec = decode(s_tmo_valid, s_tmo_idx);
+  wire [NUM_WT-1:0] fill_done_dec = decode(s_fill_done_valid, s_fill_done_idx);
+  wire [NUM_WT-1:0] wdone_dec = decode(s_wdone_valid, s_wdone_idx);
+
+  assign fill_mask = mask_bus[fill_mask_idx*MASK_W+:MASK_W];
+
+  // Chain removal; a landing source leaves at once
+  reg leave_hold_valid_reg;
+  reg leave_hold_valid_next;
+  reg [IDX_W-1:0] leave_hold_idx_reg;
+  reg [IDX_W-1:0] leave_hold_idx_next;
+  wire leave_found;
+  wire [IDX_W-1:0] leave_idx;
+  wire leave_hold_fire = leave_hold_valid_reg & ~landing;
+  wire leave_load = ~leave_hold_valid_reg | leave_hold_fire;
+
+  tcb_wr_pick #(
+      .N(NUM_WT)
+  ) u_leave_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (leave_req_vec & ~decode(leave_hold_valid_reg, leave_hold_idx_reg)),
+      .advance(leave_load),
+      .found  (leave_found),
+      .idx    (leave_idx)
+  );
+
+  always @(*) begin
+    leave_hold_valid_next = leave_hold_valid_reg & ~leave_hold_fire;
+    leave_hold_idx_next   = leave_hold_idx_reg;
+    if (leave_load) begin
+      leave_hold_valid_next = leave_found;
+      leave_hold_idx_next   = leave_idx;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leave_hold_valid_reg <= 1'b0;
+      leave_hold_idx_reg   <= {IDX_W{1'b0}};
+    end else begin
+      leave_hold_valid_reg <= leave_hold_valid_next;
+      leave_hold_idx_reg   <= leave_hold_idx_next;
+    end
+  end
+
+  assign m_leave_valid = landing | leave_hold_valid_reg;
+  assign m_leave_idx   = landing ? copy2_src_reg : leave_hold_idx_reg;
+  wire [NUM_WT-1:0] leave_fire_dec = decode(m_leave_valid, m_leave_idx);
+
+  // Retirement and error reports
+  wire report_found;
+  wire [IDX_W-1:0] report_idx;
+  wire [NUM_WT-1:0] report_fire_dec = decode(report_found, report_idx);
+
+  tcb_wr_pick #(
+      .N(NUM_WT)
+  ) u_report_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (report_req_vec),
+      .advance(report_found),
+      .found  (report_found),
+      .idx    (report_idx)
+  );
+
+  reg retire_valid_reg;
+  reg [TAG_W-1:0] retire_tag_reg;
+  reg retire_err_reg;
+  reg err_set_valid_reg;
+  reg err_valid_reg;
+  reg [ERR_W-1:0] err_type_reg;
+  reg [STREAM_W-1:0] err_stream_reg;
+  reg [ID_W-1:0] err_id_reg;
+  reg [ADDR_W-1:0] err_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid_reg  <= 1'b0;
+      err_set_valid_reg <= 1'b0;
+      err_valid_reg     <= 1'b0;
+    end else begin
+      retire_valid_reg  <= report_found & retire_req_vec[report_idx];
+      err_set_valid_reg <= report_found & err_set_req_vec[report_idx];
+      err_valid_reg     <= report_found & log_req_vec[report_idx];
+    end
+  end
+
+  always @(posedge clk) begin
+    retire_tag_reg <= tag_bus[report_idx*TAG_W+:TAG_W];
+    retire_err_reg <= retire_err_vec[report_idx];
+    err_type_reg   <= err_type_bus[report_idx*ERR_W+:ERR_W];
+    err_stream_reg <= stream_bus[report_idx*STREAM_W+:STREAM_W];
+    err_id_reg     <= id_bus[report_idx*ID_W+:ID_W];
+    err_addr_reg   <= addr_bus[report_idx*ADDR_W+:ADDR_W];
+  end
+
+  assign m_retire_valid = retire_valid_reg;
+  assign m_retire_tag = retire_tag_reg;
+  assign m_retire_err = retire_err_reg;
+  assign m_err_set_valid = err_set_valid_reg;
+  assign m_err_set_stream = err_stream_reg;
+  assign m_err_valid = err_valid_reg;
+  assign m_err_type = err_type_reg;
+  assign m_err_stream = err_stream_reg;
+  assign m_err_id = err_id_reg;
+  assign m_err_addr = err_addr_reg;
+
+  // Chain failure walker, one successor per cycle
+  wire poison_found;
+  wire [IDX_W-1:0] poison_idx;
+  reg poison_valid_reg;
+  reg [IDX_W-1:0] poison_target_reg;
+
+  tcb_wr_pick #(
+      .N(NUM_WT)
+  ) u_poison_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (poison_req_vec),
+      .advance(poison_found),
+      .found  (poison_found),
+      .idx    (poison_idx)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_valid_reg <= 1'b0;
+    end else begin
+      poison_valid_reg <= poison_found;
+    end
+  end
+
+  always @(posedge clk) begin
+    poison_target_reg <= succ_bus[poison_idx*IDX_W+:IDX_W];
+  end
+
+  wire [NUM_WT-1:0] poison_fire_dec = decode(poison_found, poison_idx);
+  wire [NUM_WT-1:0] poison_dec = decode(poison_valid_reg, poison_target_reg);
+
+  // Loss and WriteBack events
+  reg loss_valid_reg;
+  reg [STREAM_W-1:0] loss_stream_reg;
+  reg writeback_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loss_valid_reg <= 1'b0;
+      writeback_reg  <= 1'b0;
+    end else begin
+      loss_valid_reg <= |loss_vec;
+      writeback_reg  <= rel_fire & (m_rel_op == `TCB_REL_WRITE_BACK);
+    end
+  end
+
+  always @(posedge clk) begin
+    loss_stream_reg <= stream_bus[s_snp_idx*STREAM_W+:STREAM_W];
+  end
+
+  assign m_loss_valid = loss_valid_reg;
+  assign m_loss_stream = loss_stream_reg;
+  assign ev_writeback = writeback_reg;
+  assign idle = ~(|valid_vec);
+
+  // Entries
+  genvar i;
+  generate
+    for (i = 0; i < NUM_WT; i = i + 1) begin : g_entry
+      tcb_wr_entry #(
+          .NUM_WT(NUM_WT),
+          .NUM_STREAMS(NUM_STREAMS),
+          .BURST_ENTRIES(BURST_ENTRIES)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc(alloc_dec[i]),
+          .alloc_stream(s_alloc_stream),
+          .alloc_latency(s_alloc_class == `TCB_CLASS_LATENCY),
+          .alloc_relaxed(s_alloc_relaxed),
+          .alloc_nosnoop(s_alloc_nosnoop),
+          .alloc_atomic(s_alloc_atop != `TCB_ATOP_NONE),
+          .alloc_id(s_alloc_id),
+          .alloc_tag(s_alloc_tag),
+          .alloc_addr(s_alloc_addr),
+          .wdone(wdone_dec[i]),
+          .wdone_mask(s_wdone_mask),
+          .link(link_dec[i]),
+          .link_head(s_wlink_head),
+          .link_pred_read(link_pred_read),
+          .link_pred_idx(link_pred_idx),
+          .succ_link(succ_link_dec[i]),
+          .succ_link_idx(s_wlink_idx),
+          .succ_wait_link(succ_wait_dec[i]),
+          .leave_valid(m_leave_valid),
+          .leave_idx(m_leave_idx),
+          .head(head_vec[i]),
+          .oldest(oldest_vec[i]),
+          .issue(issue_vec[i]),
+          .fence(fence_vec[i]),
+          .stream_err(stream_err),
+          .ordered_mode(ordered_mode),
+          .window(window),
+          .window_cut(window_cut),
+          .acq_fire(acq_fire_dec[i]),
+          .rel_fire(rel_fire_dec[i]),
+          .leave_fire(leave_fire_dec[i]),
+          .report_fire(report_fire_dec[i]),
+          .poison_fire(poison_fire_dec[i]),
+          .grant(grant_dec[i]),
+          .wb_ack(wb_ack_dec[i]),
+          .ns_comp(ns_comp_dec[i]),
+          .error(error_dec[i]),
+          .dat(dat_dec[i]),
+          .dat_err(s_dat_err),
+          .tmo(tmo_dec[i]),
+          .fill_done(fill_done_dec[i]),
+          .copy_src_busy(copy_src_busy_vec[i]),
+          .copy_dst_busy(copy_dst_busy_vec[i]),
+          .land_src(land_src_dec[i]),
+          .land_dst(land_dst_dec[i]),
+          .land_snooped(snp_redirect),
+          .snp_hit(snp_dec[i]),
+          .poison(poison_dec[i]),
+          .valid(valid_vec[i]),
+          .busy_next(busy_next_vec[i]),
+          .stream(stream_bus[i*STREAM_W+:STREAM_W]),
+          .latency(latency_vec[i]),
+          .inherit_never(inherit_never_vec[i]),
+          .id(id_bus[i*ID_W+:ID_W]),
+          .tag(tag_bus[i*TAG_W+:TAG_W]),
+          .addr(addr_bus[i*ADDR_W+:ADDR_W]),
+          .mask(mask_bus[i*MASK_W+:MASK_W]),
+          .err_type(err_type_bus[i*ERR_W+:ERR_W]),
+          .pred_idx(pred_bus[i*IDX_W+:IDX_W]),
+          .succ_idx(succ_bus[i*IDX_W+:IDX_W]),
+          .commit(commit_vec[i]),
+          .pass(pass_vec[i]),
+          .acq_req(acq_req_vec[i]),
+          .acq_claim(acq_claim_vec[i]),
+          .issue_pass(issue_pass_vec[i]),
+          .rel_req(rel_req_vec[i]),
+          .rel_op(rel_op_bus[i*OP_W+:OP_W]),
+          .retire_req(retire_req_vec[i]),
+          .retire_err(retire_err_vec[i]),
+          .log_req(log_req_vec[i]),
+          .err_set_req(err_set_req_vec[i]),
+          .report_req(report_req_vec[i]),
+          .leave_req(leave_req_vec[i]),
+          .copy_want(copy_want_vec[i]),
+          .copy_src_ok(copy_src_ok_vec[i]),
+          .poison_req(poison_req_vec[i]),
+          .snp_data(snp_data_vec[i]),
+          .loss(loss_vec[i]),
+          .holds(holds_vec[i])
+      );
+    end
+  endgenerate
 
 endmodule

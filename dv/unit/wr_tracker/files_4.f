@@ -1,0 +1,3 @@
+-f dv/unit/wr_tracker/files.f
+-GNUM_WT=4
+-GNUM_RT=4

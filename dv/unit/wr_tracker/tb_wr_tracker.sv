@@ -1,0 +1,1333 @@
+// Write tracker unit testbench
+
+`include "tcb_defines.vh"
+
+module tb_wr_tracker #(
+    parameter NUM_WT = 128,
+    parameter NUM_RT = 128
+);
+
+  localparam IDX_W = $clog2(NUM_WT);
+  localparam NUM_STREAMS = 64;
+  localparam BURST_ENTRIES = 128;
+  localparam TAG_W = $clog2(BURST_ENTRIES);
+  localparam CNT_W = $clog2(NUM_WT + 1);
+  localparam int STREAMS_USED = 4;
+  localparam int HOT_LINES = 6;
+  localparam int RUN_LINES = 512;
+  localparam int LINES = HOT_LINES + RUN_LINES;
+  localparam int RUN_OPS = (NUM_WT >= 32) ? 4000 : 200;
+  localparam int RUN_BOUND = RUN_OPS * 150 / NUM_WT + 2000;
+  localparam int RUN_GRANT = 80;
+  localparam int RUN_WB_ACK = 20;
+  localparam int RING = 8;
+  localparam int MAX_OPS = 200000;
+  localparam int CYCLES = 40000;
+  localparam int PHASE_CYCLES = 2000;
+  localparam int RESET_AT = 21000;
+  localparam int DRAIN_BOUND = 30000;
+  localparam int PROGRESS_CYCLES = 10000;
+  localparam int LINK_LATENCY = 3;
+  localparam int SNOOP_QUIET = 4;
+  localparam int MAX_REPORTS = 30;
+  localparam [41:0] LINE_BASE = 42'h1_2340;
+
+  typedef logic [511:0] line_t;
+
+  // Event kinds of the fabric model
+  typedef enum int {
+    EV_RSP,
+    EV_DAT,
+    EV_TMO,
+    EV_FILL,
+    EV_WB_ARRIVE
+  } ev_kind_t;
+
+  typedef struct {
+    longint when;
+    ev_kind_t kind;
+    int idx;
+    int line;
+    logic [2:0] op;
+    bit err;
+    line_t data;
+  } ev_t;
+
+  typedef struct {
+    int idx;
+    int stream;
+    int line;
+    int tag;
+    bit relaxed;
+    bit nosnoop;
+    logic [63:0] mask;
+    line_t data;
+    bit committed;
+    bit retired;
+    bit fenced;
+    bit released;
+    bit left;
+    bit must_fail;
+    bit chain_fail;
+    int fail_type;
+  } op_t;
+
+  // Device under test
+  logic clk;
+  logic rst_n;
+  logic s_alloc_valid;
+  logic s_alloc_ready;
+  logic [IDX_W-1:0] s_alloc_idx;
+  logic [`TCB_STREAM_W-1:0] s_alloc_stream;
+  logic [`TCB_CLASS_W-1:0] s_alloc_class;
+  logic s_alloc_relaxed;
+  logic s_alloc_nosnoop;
+  logic [`TCB_ATOP_W-1:0] s_alloc_atop;
+  logic [`TCB_AXI_ID_W-1:0] s_alloc_id;
+  logic [TAG_W-1:0] s_alloc_tag;
+  logic [`TCB_LINE_ADDR_W-1:0] s_alloc_addr;
+  logic [CNT_W-1:0] free_count;
+  logic s_wdone_valid;
+  logic [IDX_W-1:0] s_wdone_idx;
+  logic [63:0] s_wdone_mask;
+  logic m_retire_valid;
+  logic [TAG_W-1:0] m_retire_tag;
+  logic m_retire_err;
+  logic s_wlink_valid;
+  logic [IDX_W-1:0] s_wlink_idx;
+  logic s_wlink_head;
+  logic [IDX_W:0] s_wlink_pred;
+  logic [NUM_WT-1:0] head_vec;
+  logic m_leave_valid;
+  logic [IDX_W-1:0] m_leave_idx;
+  logic [NUM_WT-1:0] oldest_vec;
+  logic [NUM_WT-1:0] pass_vec;
+  logic [NUM_WT-1:0] fence_vec;
+  logic [NUM_WT-1:0] issue_vec;
+  logic [NUM_WT-1:0] issue_adv_vec;
+  logic m_acq_valid;
+  logic m_acq_ready;
+  logic [`TCB_ACQ_OP_W-1:0] m_acq_op;
+  logic [IDX_W-1:0] m_acq_idx;
+  logic [`TCB_LINE_ADDR_W-1:0] m_acq_addr;
+  logic m_acq_latency;
+  logic m_rel_valid;
+  logic m_rel_ready;
+  logic [`TCB_REL_OP_W-1:0] m_rel_op;
+  logic [IDX_W-1:0] m_rel_idx;
+  logic [`TCB_LINE_ADDR_W-1:0] m_rel_addr;
+  logic [63:0] m_rel_be;
+  logic s_rsp0_valid;
+  logic [`TCB_RSP_OP_W-1:0] s_rsp0_op;
+  logic [IDX_W-1:0] s_rsp0_idx;
+  logic s_rsp1_valid;
+  logic [`TCB_RSP_OP_W-1:0] s_rsp1_op;
+  logic [IDX_W-1:0] s_rsp1_idx;
+  logic s_dat_valid;
+  logic [IDX_W-1:0] s_dat_idx;
+  logic s_dat_err;
+  logic s_tmo_valid;
+  logic [IDX_W-1:0] s_tmo_idx;
+  logic s_fill_done_valid;
+  logic [IDX_W-1:0] s_fill_done_idx;
+  logic [IDX_W-1:0] fill_mask_idx;
+  logic [63:0] fill_mask;
+  logic m_copy_valid;
+  logic m_copy_ready;
+  logic [IDX_W-1:0] m_copy_src;
+  logic [IDX_W-1:0] m_copy_dst;
+  logic [63:0] m_copy_mask;
+  logic s_copy_done_valid;
+  logic [IDX_W-1:0] s_copy_done_dst;
+  logic s_snp_valid;
+  logic [IDX_W-1:0] s_snp_idx;
+  logic s_snp_data;
+  logic [IDX_W-1:0] s_snp_slot;
+  logic m_loss_valid;
+  logic [`TCB_STREAM_W-1:0] m_loss_stream;
+  logic [`TCB_WINDOW_W-1:0] window;
+  logic drain;
+  logic [NUM_STREAMS-1:0] stream_err;
+  logic [NUM_STREAMS-1:0] ordered_mode;
+  logic m_err_set_valid;
+  logic [`TCB_STREAM_W-1:0] m_err_set_stream;
+  logic m_err_valid;
+  logic [`TCB_ERR_TYPE_W-1:0] m_err_type;
+  logic [`TCB_STREAM_W-1:0] m_err_stream;
+  logic [`TCB_AXI_ID_W-1:0] m_err_id;
+  logic [`TCB_LINE_ADDR_W-1:0] m_err_addr;
+  logic ev_writeback;
+  logic idle;
+
+  tcb_wr_tracker #(
+      .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT),
+      .NUM_STREAMS(NUM_STREAMS),
+      .BURST_ENTRIES(BURST_ENTRIES)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_alloc_valid(s_alloc_valid),
+      .s_alloc_ready(s_alloc_ready),
+      .s_alloc_idx(s_alloc_idx),
+      .s_alloc_stream(s_alloc_stream),
+      .s_alloc_class(s_alloc_class),
+      .s_alloc_relaxed(s_alloc_relaxed),
+      .s_alloc_nosnoop(s_alloc_nosnoop),
+      .s_alloc_atop(s_alloc_atop),
+      .s_alloc_id(s_alloc_id),
+      .s_alloc_tag(s_alloc_tag),
+      .s_alloc_addr(s_alloc_addr),
+      .free_count(free_count),
+      .s_wdone_valid(s_wdone_valid),
+      .s_wdone_idx(s_wdone_idx),
+      .s_wdone_mask(s_wdone_mask),
+      .m_retire_valid(m_retire_valid),
+      .m_retire_tag(m_retire_tag),
+      .m_retire_err(m_retire_err),
+      .s_wlink_valid(s_wlink_valid),
+      .s_wlink_idx(s_wlink_idx),
+      .s_wlink_head(s_wlink_head),
+      .s_wlink_pred(s_wlink_pred),
+      .s_rlink_valid(1'b0),
+      .s_rlink_head(1'b0),
+      .s_rlink_pred({(IDX_W + 1) {1'b0}}),
+      .head_vec(head_vec),
+      .m_leave_valid(m_leave_valid),
+      .m_leave_idx(m_leave_idx),
+      .oldest_vec(oldest_vec),
+      .pass_vec(pass_vec),
+      .fence_vec(fence_vec),
+      .issue_vec(issue_vec),
+      .issue_adv_vec(issue_adv_vec),
+      .m_acq_valid(m_acq_valid),
+      .m_acq_ready(m_acq_ready),
+      .m_acq_op(m_acq_op),
+      .m_acq_idx(m_acq_idx),
+      .m_acq_addr(m_acq_addr),
+      .m_acq_latency(m_acq_latency),
+      .m_rel_valid(m_rel_valid),
+      .m_rel_ready(m_rel_ready),
+      .m_rel_op(m_rel_op),
+      .m_rel_idx(m_rel_idx),
+      .m_rel_addr(m_rel_addr),
+      .m_rel_be(m_rel_be),
+      .s_rsp0_valid(s_rsp0_valid),
+      .s_rsp0_op(s_rsp0_op),
+      .s_rsp0_idx(s_rsp0_idx),
+      .s_rsp1_valid(s_rsp1_valid),
+      .s_rsp1_op(s_rsp1_op),
+      .s_rsp1_idx(s_rsp1_idx),
+      .s_dat_valid(s_dat_valid),
+      .s_dat_idx(s_dat_idx),
+      .s_dat_err(s_dat_err),
+      .s_tmo_valid(s_tmo_valid),
+      .s_tmo_idx(s_tmo_idx),
+      .s_fill_done_valid(s_fill_done_valid),
+      .s_fill_done_idx(s_fill_done_idx),
+      .fill_mask_idx(fill_mask_idx),
+      .fill_mask(fill_mask),
+      .m_copy_valid(m_copy_valid),
+      .m_copy_ready(m_copy_ready),
+      .m_copy_src(m_copy_src),
+      .m_copy_dst(m_copy_dst),
+      .m_copy_mask(m_copy_mask),
+      .s_copy_done_valid(s_copy_done_valid),
+      .s_copy_done_dst(s_copy_done_dst),
+      .s_snp_valid(s_snp_valid),
+      .s_snp_idx(s_snp_idx),
+      .s_snp_data(s_snp_data),
+      .s_snp_slot(s_snp_slot),
+      .m_loss_valid(m_loss_valid),
+      .m_loss_stream(m_loss_stream),
+      .window(window),
+      .drain(drain),
+      .stream_err(stream_err),
+      .ordered_mode(ordered_mode),
+      .m_err_set_valid(m_err_set_valid),
+      .m_err_set_stream(m_err_set_stream),
+      .m_err_valid(m_err_valid),
+      .m_err_type(m_err_type),
+      .m_err_stream(m_err_stream),
+      .m_err_id(m_err_id),
+      .m_err_addr(m_err_addr),
+      .ev_writeback(ev_writeback),
+      .idle(idle)
+  );
+
+  // Ordering engine stand-in passes the oldest entry in the same cycle
+  assign fence_vec = oldest_vec & pass_vec;
+
+  // Commit observation points
+  wire [NUM_WT-1:0] dut_commit = u_dut.commit_vec;
+  wire [NUM_WT-1:0] dut_land = u_dut.land_dst_dec;
+
+  // Results
+  int passed;
+  int failed;
+  int reports;
+  longint cycle;
+
+  function automatic void fail(string what);
+    failed++;
+    if (reports < MAX_REPORTS) begin
+      $display("wr_tracker: FAIL cycle %0d: %s", cycle, what);
+    end
+    reports++;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else fail(what);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic line_t rand_line();
+    line_t v;
+    for (int w = 0; w < 16; w++) v[w*32+:32] = $urandom();
+    return v;
+  endfunction
+
+  function automatic line_t merge(logic [63:0] mask, line_t upper, line_t lower);
+    line_t v;
+    for (int b = 0; b < 64; b++) v[b*8+:8] = mask[b] ? upper[b*8+:8] : lower[b*8+:8];
+    return v;
+  endfunction
+
+  // Model state
+  op_t ops[];
+  int op_count;
+  int trk_op[NUM_WT];
+  line_t slot[NUM_WT];
+  int stream_q[STREAMS_USED][$];
+  longint stream_vis[STREAMS_USED][$];
+  int issue_pos[STREAMS_USED];
+  int chain[LINES][$];
+  longint link_at[NUM_WT];
+  bit tag_busy[BURST_ENTRIES];
+  int tag_op[BURST_ENTRIES];
+  int stream_out[STREAMS_USED];
+  longint fail_seq[STREAMS_USED];
+  bit err_model[STREAMS_USED];
+  longint err_since[STREAMS_USED];
+
+  // Home model
+  line_t mem[LINES];
+  line_t ref_value[LINES];
+  bit owned[LINES];
+  bit dirty[LINES];
+  bit acq_out[LINES];
+  bit wb_drop[LINES];
+  longint last_grant[LINES];
+  bit snoop_busy[LINES];
+  int acq_line[NUM_WT];
+  bit acq_tmo[NUM_WT];
+  ev_t events[$];
+  int tmo_wait[NUM_WT];
+  bit trace = $test$plusargs("trace");
+  longint last_commit[STREAMS_USED];
+  bit run_mode;
+  int run_alloc;
+  int run_commits;
+  longint run_first;
+  longint run_last;
+  int ring_limit;
+  int run_len[STREAMS_USED];
+  int best_run;
+
+  // Pending ingress completions and link results
+  int wdone_q[$];
+  longint wdone_at[$];
+  int link_q[$];
+  longint link_q_at[$];
+
+  // Copies and snoops in flight
+  bit copy_v[3];
+  int copy_dst_p[3];
+  logic [63:0] copy_mask_p[3];
+  line_t copy_data_p[3];
+  bit snp_read_v;
+  int snp_decide_line;
+  int snp_read_slot;
+  int snp_read_line;
+  bit snp_read_data;
+  int fill_done_next;
+
+  // Traffic knobs
+  int alloc_pct;
+  int snoop_pct;
+  int err_pct;
+  int tmo_pct;
+  int acq_ready_pct;
+  int rel_ready_pct;
+  bit pending_valid;
+  int pending_op;
+  bit allow_alloc;
+
+  // Counters for progress
+  int n_alloc, n_commit, n_retire, n_fail, n_wb, n_snp, n_snp_data, n_copy, n_land, n_loss;
+  int n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb, n_wb_tmo, n_poison;
+  int tmo_open;
+  bit ordered_model[STREAMS_USED];
+  longint ordered_since[STREAMS_USED];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Reset every model to an empty bridge
+  task automatic model_reset();
+    for (int i = 0; i < NUM_WT; i++) begin
+      trk_op[i] = -1;
+      link_at[i] = -1;
+      acq_line[i] = -1;
+      acq_tmo[i] = 0;
+      tmo_wait[i] = 0;
+      slot[i] = rand_line();
+    end
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      stream_q[s].delete();
+      stream_vis[s].delete();
+      issue_pos[s]  = 0;
+      stream_out[s] = 0;
+      fail_seq[s]   = -1;
+      err_model[s]  = 0;
+      err_since[s]  = 0;
+    end
+    for (int l = 0; l < LINES; l++) begin
+      chain[l].delete();
+      // The home drops the bridge, so unwritten committed data is lost
+      ref_value[l] = mem[l];
+      owned[l] = 0;
+      dirty[l] = 0;
+      acq_out[l] = 0;
+      wb_drop[l] = 0;
+      last_grant[l] = -100;
+      snoop_busy[l] = 0;
+    end
+    for (int t = 0; t < BURST_ENTRIES; t++) begin
+      if (tag_busy[t]) ops[tag_op[t]].retired = 1;
+      tag_busy[t] = 0;
+    end
+    events.delete();
+    tmo_open = 0;
+    wdone_q.delete();
+    wdone_at.delete();
+    link_q.delete();
+    link_q_at.delete();
+    for (int c = 0; c < 3; c++) copy_v[c] = 0;
+    snp_read_v = 0;
+    fill_done_next = -1;
+    pending_valid = 0;
+  endtask
+
+  task automatic drive_idle();
+    s_alloc_valid <= 0;
+    s_wdone_valid <= 0;
+    s_wlink_valid <= 0;
+    head_vec <= '0;
+    oldest_vec <= '0;
+    issue_vec <= '0;
+    m_acq_ready <= 0;
+    m_rel_ready <= 0;
+    s_rsp0_valid <= 0;
+    s_rsp1_valid <= 0;
+    s_dat_valid <= 0;
+    s_tmo_valid <= 0;
+    s_fill_done_valid <= 0;
+    m_copy_ready <= 0;
+    s_copy_done_valid <= 0;
+    s_snp_valid <= 0;
+    stream_err <= '0;
+  endtask
+
+  // Op generator
+  function automatic int new_op();
+    int o = op_count++;
+    int kind = $urandom_range(99, 0);
+    ops[o] = '{default: 0};
+    ops[o].idx = -1;
+    ops[o].stream = $urandom_range(STREAMS_USED - 1, 0);
+    ops[o].line = $urandom_range(HOT_LINES - 1, 0);
+    ops[o].relaxed = chance(20);
+    ops[o].nosnoop = chance(8);
+    ops[o].data = rand_line();
+    if (run_mode) begin
+      // Throughput run: one stream of full-line writes over distinct lines
+      ops[o].stream = 0;
+      ops[o].line = HOT_LINES + (run_alloc % RUN_LINES);
+      ops[o].relaxed = 0;
+      ops[o].nosnoop = 0;
+      ops[o].mask = '1;
+    end else if (kind < 45) ops[o].mask = '1;
+    else if (kind < 50) ops[o].mask = '0;
+    else ops[o].mask = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+    return o;
+  endfunction
+
+  function automatic int free_tag();
+    for (int t = 0; t < BURST_ENTRIES; t++) if (!tag_busy[t]) return t;
+    return -1;
+  endfunction
+
+  function automatic int head_of(int line);
+    if (chain[line].size() == 0) return -1;
+    if (link_at[chain[line][0]] > cycle + 1) return -1;
+    return chain[line][0];
+  endfunction
+
+  function automatic void schedule(longint when, ev_kind_t kind, int idx, int line, logic [2:0] op,
+                                   bit err, line_t data);
+    ev_t e;
+    if (kind == EV_TMO) tmo_wait[idx]++;
+    e.when = when;
+    e.kind = kind;
+    e.idx  = idx;
+    e.line = line;
+    e.op   = op;
+    e.err  = err;
+    e.data = data;
+    events.push_back(e);
+  endfunction
+
+  // Commit check against the reference value of the line
+  function automatic void commit_check(int i, string how);
+    int o = trk_op[i];
+    line_t expect_value;
+    if (o < 0) begin
+      fail($sformatf("%s commit of idle tracker %0d", how, i));
+      return;
+    end
+    expect_value = merge(ops[o].mask, ops[o].data, ref_value[ops[o].line]);
+    check(slot[i] == expect_value, $sformatf(
+          "%s commit of tracker %0d op %0d line %0d: slot differs from reference",
+          how,
+          i,
+          o,
+          ops[o].line
+          ));
+    check(!ops[o].committed, $sformatf("op %0d committed twice", o));
+    check(!ops[o].must_fail, $sformatf("op %0d committed after its own failure", o));
+    check(owned[ops[o].line], $sformatf("op %0d committed without the line", o));
+    if (!ops[o].relaxed) begin
+      // Every older op of the stream is visible or failed
+      foreach (stream_q[ops[o].stream][k]) begin
+        int p = trk_op[stream_q[ops[o].stream][k]];
+        if (p >= 0 && p < o && !ops[p].committed && !(ops[p].retired))
+          fail($sformatf("op %0d committed before older op %0d of stream %0d", o, p, ops[o].stream
+               ));
+      end
+      check(fail_seq[ops[o].stream] < o, $sformatf(
+            "op %0d committed after older op %0d of its stream failed", o, fail_seq[ops[o].stream]
+            ));
+    end else if (err_model[ops[o].stream] && cycle > err_since[ops[o].stream] + 2) begin
+      fail($sformatf("relaxed op %0d committed in a stream in error", o));
+    end
+    if (run_mode) begin
+      if (run_commits == 0) run_first = cycle;
+      run_last = cycle;
+      run_commits++;
+    end
+
+    // Track runs of commits on consecutive cycles in one stream
+    if (how == "ordinary" && !ops[o].relaxed) begin
+      int s = ops[o].stream;
+      run_len[s] = (last_commit[s] == cycle - 1) ? run_len[s] + 1 :
+          ((last_commit[s] == cycle) ? run_len[s] : 1);
+      last_commit[s] = cycle;
+      if (run_len[s] > best_run) best_run = run_len[s];
+    end
+    ops[o].committed = 1;
+    ref_value[ops[o].line] = expect_value;
+    dirty[ops[o].line] = 1;
+    n_commit++;
+  endfunction
+
+  // One clock of the environment
+  task automatic step();
+    bit [NUM_WT-1:0] next_head;
+    bit [NUM_WT-1:0] next_oldest;
+    bit [NUM_WT-1:0] next_issue;
+    int rsp_n;
+    int o;
+    line_t snp_value;
+
+    // Reads of this cycle
+    if (snp_read_v) begin
+      snp_value = slot[snp_read_slot];
+      // The home takes an answer only from the owner it snooped
+      if (!owned[snp_read_line]) begin
+        n_snp_unowned++;
+      end else if (snp_read_data) begin
+        check(snp_value == ref_value[snp_read_line], $sformatf(
+              "snoop data of line %0d from slot %0d differs from reference",
+              snp_read_line,
+              snp_read_slot
+              ));
+        mem[snp_read_line] = snp_value;
+        wb_drop[snp_read_line] = 1;
+        n_snp_data++;
+      end else begin
+        check(!dirty[snp_read_line], $sformatf(
+              "snoop answered I while line %0d holds committed data", snp_read_line));
+      end
+      owned[snp_read_line] = 0;
+      dirty[snp_read_line] = 0;
+      // A CPU store after the snoop
+      if (chance(50)) begin
+        mem[snp_read_line] = merge({$urandom(), $urandom()}, rand_line(), mem[snp_read_line]);
+      end
+      ref_value[snp_read_line] = mem[snp_read_line];
+      snoop_busy[snp_read_line] = 0;
+      snp_read_v = 0;
+    end
+
+    // Copy accepted: read the source now
+    if (m_copy_valid && m_copy_ready) begin
+      int so = trk_op[m_copy_src];
+      int dop = trk_op[m_copy_dst];
+      check(so >= 0 && ops[so].committed && !ops[so].released, $sformatf(
+            "copy from tracker %0d that does not hold a committed line", m_copy_src));
+      check(dop >= 0 && so >= 0 && ops[dop].line == ops[so].line, "copy between lines");
+      check(dop >= 0 && m_copy_mask == ops[dop].mask, "copy mask differs from the op mask");
+      copy_v[0] = 1;
+      copy_dst_p[0] = m_copy_dst;
+      copy_mask_p[0] = m_copy_mask;
+      copy_data_p[0] = slot[m_copy_src];
+      n_copy++;
+    end
+
+    // Release accepted: read the slot now
+    if (m_rel_valid && m_rel_ready) begin
+      o = trk_op[m_rel_idx];
+      if (trace)
+        $display("trace %0d: release op %0d tracker %0d kind %0d", cycle, o, m_rel_idx, m_rel_op);
+      if (o < 0) begin
+        fail($sformatf("release from idle tracker %0d", m_rel_idx));
+      end else begin
+        check(m_rel_addr == LINE_BASE + 42'(ops[o].line), "release address");
+        case (m_rel_op)
+          `TCB_REL_WRITE_BACK: begin
+            check(ops[o].committed && !ops[o].released, $sformatf(
+                  "WriteBack from tracker %0d whose line is not committed and held", m_rel_idx));
+            check(owned[ops[o].line], "WriteBack of a line the home does not see held");
+            check(slot[m_rel_idx] == ref_value[ops[o].line], $sformatf(
+                  "WriteBack data of line %0d differs from reference", ops[o].line));
+            check(m_rel_be == '1, "WriteBack byte enables");
+            dirty[ops[o].line]   = 0;
+            wb_drop[ops[o].line] = 0;
+            acq_line[m_rel_idx]  = ops[o].line;
+            if (chance(tmo_pct)) begin
+              // WriteBack timeout: the WbAck comes late
+              schedule(cycle + 1, EV_TMO, m_rel_idx, ops[o].line, 0, 0, '0);
+              schedule(cycle + $urandom_range(8, 3), EV_WB_ARRIVE, m_rel_idx, ops[o].line, 0, 0,
+                       slot[m_rel_idx]);
+            end else begin
+              schedule(cycle + $urandom_range(8, 1), EV_WB_ARRIVE, m_rel_idx, ops[o].line, 0, 0,
+                       slot[m_rel_idx]);
+            end
+            ops[o].released = 1;
+            n_wb++;
+          end
+          `TCB_REL_CLEAN_EVICT: begin
+            check(!ops[o].committed, "CleanEvict from a committed op");
+            check(!dirty[ops[o].line], "CleanEvict of a dirty line");
+            owned[ops[o].line] = 0;
+            ops[o].released = 1;
+            n_ce++;
+          end
+          `TCB_REL_WRITE_NO_SNOOP: begin
+            check(ops[o].nosnoop, "WriteNoSnoop from a coherent op");
+            check(!owned[ops[o].line], "WriteNoSnoop while the line is held");
+            check(m_rel_be == ops[o].mask, "WriteNoSnoop byte enables");
+            check(merge(ops[o].mask, slot[m_rel_idx], '0) == merge(ops[o].mask, ops[o].data, '0),
+                  "WriteNoSnoop data");
+            acq_line[m_rel_idx] = ops[o].line;
+            if (chance(tmo_pct)) begin
+              // Timed out WriteNoSnoop, answered late with Error so it has no effect
+              ops[o].must_fail   = 1;
+              ops[o].fail_type   = `TCB_ERR_TIMEOUT;
+              acq_tmo[m_rel_idx] = 1;
+              schedule(cycle + $urandom_range(6, 2), EV_TMO, m_rel_idx, ops[o].line, 0, 0, '0);
+              schedule(cycle + $urandom_range(60, 10), EV_RSP, m_rel_idx, ops[o].line,
+                       `TCB_RSP_ERROR, 0, '0);
+            end else if (chance(err_pct)) begin
+              ops[o].must_fail = 1;
+              ops[o].fail_type = `TCB_ERR_FABRIC;
+              schedule(cycle + $urandom_range(12, 2), EV_RSP, m_rel_idx, ops[o].line,
+                       `TCB_RSP_ERROR, 0, '0);
+            end else begin
+              schedule(cycle + $urandom_range(12, 2), EV_RSP, m_rel_idx, ops[o].line,
+                       `TCB_RSP_NS_COMP, 0, '0);
+            end
+            n_wns++;
+          end
+          default: fail("release opcode");
+        endcase
+      end
+    end
+
+    // Acquire accepted
+    if (m_acq_valid && m_acq_ready) begin
+      o = trk_op[m_acq_idx];
+      if (trace) $display("trace %0d: acquire op %0d tracker %0d", cycle, o, m_acq_idx);
+      if (o < 0) begin
+        fail($sformatf("acquire from idle tracker %0d", m_acq_idx));
+      end else begin
+        int l = ops[o].line;
+        longint due = cycle + (run_mode ? RUN_GRANT : $urandom_range(30, 3));
+        check(head_vec[m_acq_idx], "acquire from a tracker that is not head");
+        check(!acq_out[l], $sformatf("two acquires in flight for line %0d", l));
+        check(!owned[l], $sformatf("acquire of line %0d that the bridge holds", l));
+        check(!ops[o].nosnoop, "acquire from a non-snooped op");
+        check(m_acq_op == ((ops[o].mask == '1) ? `TCB_ACQ_CLAIM_UNIQUE : `TCB_ACQ_READ_UNIQUE),
+              "acquire opcode");
+        check(m_acq_addr == LINE_BASE + 42'(l), "acquire address");
+        if (ordered_model[ops[o].stream] && cycle >= ordered_since[ops[o].stream] + 2)
+          check(oldest_vec[m_acq_idx], "acquire in ordered mode from a tracker that is not oldest");
+        acq_out[l] = 1;
+        acq_line[m_acq_idx] = l;
+        acq_tmo[m_acq_idx] = 0;
+        if (chance(tmo_pct)) begin
+          ops[o].must_fail = 1;
+          ops[o].fail_type = `TCB_ERR_TIMEOUT;
+          schedule(due, EV_TMO, m_acq_idx, l, 0, 0, '0);
+          due = due + $urandom_range(60, 1);
+          acq_tmo[m_acq_idx] = 1;
+        end
+        if (chance(err_pct)) begin
+          if (!acq_tmo[m_acq_idx]) begin
+            ops[o].must_fail = 1;
+            ops[o].fail_type = `TCB_ERR_FABRIC;
+          end
+          schedule(due, EV_RSP, m_acq_idx, l, `TCB_RSP_ERROR, 0, '0);
+        end else if (m_acq_op == `TCB_ACQ_CLAIM_UNIQUE) begin
+          schedule(due, EV_RSP, m_acq_idx, l, `TCB_RSP_GRANT, 0, '0);
+        end else begin
+          bit derr = chance(err_pct);
+          if (derr && !acq_tmo[m_acq_idx]) begin
+            ops[o].must_fail = 1;
+            ops[o].fail_type = `TCB_ERR_DATA;
+          end
+          schedule(due, EV_DAT, m_acq_idx, l, 0, derr, '0);
+        end
+      end
+    end
+
+    // Writes of this cycle: fill, copy landing
+    if (fill_done_next >= 0) fill_done_next = -1;
+    foreach (events[e]) begin
+      if (events[e].kind == EV_FILL && events[e].when == cycle) begin
+        check(fill_mask_idx == IDX_W'(events[e].idx), "fill mask index");
+        slot[events[e].idx] = merge(fill_mask, slot[events[e].idx], events[e].data);
+        fill_done_next = events[e].idx;
+      end
+    end
+    if (copy_v[2]) begin
+      check(s_copy_done_valid && s_copy_done_dst == IDX_W'(copy_dst_p[2]), "copy done");
+      slot[copy_dst_p[2]] = merge(copy_mask_p[2], slot[copy_dst_p[2]], copy_data_p[2]);
+    end
+
+    // Commits of this cycle
+    for (int i = 0; i < NUM_WT; i++) begin
+      if (dut_commit[i]) commit_check(i, "ordinary");
+      if (dut_land[i]) begin
+        commit_check(i, "inherited");
+        n_land++;
+      end
+    end
+    if (|dut_land) begin
+      int src = int'(u_dut.copy2_src_reg);
+      if (trk_op[src] >= 0) ops[trk_op[src]].released = 1;
+    end
+
+    // Snoop decided this cycle
+    if (s_snp_valid) begin
+      int l = snp_decide_line;
+      o = trk_op[s_snp_idx];
+      snp_read_line = l;
+      snp_read_v = 1;
+      snp_read_slot = int'(s_snp_slot);
+      snp_read_data = s_snp_data;
+      if (s_snp_data && o >= 0 && !ops[o].released && s_snp_slot == s_snp_idx) ops[o].released = 1;
+      if (s_snp_data && s_snp_slot != s_snp_idx && trk_op[s_snp_slot] >= 0)
+        ops[trk_op[s_snp_slot]].released = 1;
+      check(l >= 0 && o >= 0 && ops[o].line == l, "snoop target line");
+      n_snp++;
+    end
+
+    // Loss events and races of interest
+    if (m_loss_valid) n_loss++;
+    if (u_dut.copy2_valid_reg && u_dut.copy2_cancel_reg) n_cancel++;
+    if (u_dut.snp_redirect) n_redirect++;
+    if (s_snp_valid && s_snp_data && m_rel_valid && m_rel_ready && m_rel_idx == s_snp_idx)
+      n_snp_wb++;
+
+    // Retirement
+    if (m_retire_valid) begin
+      int t = int'(m_retire_tag);
+      if (!tag_busy[t]) begin
+        fail($sformatf("retire of tag %0d with no line op", t));
+      end else begin
+        o = tag_op[t];
+        check(!ops[o].retired, $sformatf("op %0d retired twice", o));
+        if (m_retire_err) begin
+          check(!ops[o].committed, $sformatf("op %0d retired failed after its commit", o));
+          if (o > fail_seq[ops[o].stream]) fail_seq[ops[o].stream] = o;
+          if (ops[o].must_fail && m_err_valid)
+            check(int'(m_err_type) == ops[o].fail_type, $sformatf(
+                  "error type %0d for op %0d, expected %0d", m_err_type, o, ops[o].fail_type));
+          n_fail++;
+        end else begin
+          check(ops[o].committed, $sformatf("op %0d retired without a commit", o));
+          check(!ops[o].must_fail, $sformatf("op %0d retired OK after its own failure", o));
+          check(!ops[o].chain_fail, $sformatf("op %0d retired OK behind a quarantined head", o));
+        end
+        if (trace)
+          $display(
+              "trace %0d: retire op %0d tracker %0d err %0d", cycle, o, ops[o].idx, m_retire_err
+          );
+        ops[o].retired = 1;
+        tag_busy[t] = 0;
+        stream_out[ops[o].stream]--;
+        n_retire++;
+      end
+    end
+
+    // Every timeout is logged once; a late one comes without a failed retirement
+    if (m_err_valid && !(m_retire_valid && m_retire_err)) begin
+      check(m_err_type == `TCB_ERR_TIMEOUT, "error log without a failed retirement");
+      n_wb_tmo++;
+    end
+    if (trace && m_err_valid)
+      $display(
+          "trace %0d: error log type %0d line %0h retire %0d err %0d tag %0d",
+          cycle,
+          m_err_type,
+          m_err_addr,
+          m_retire_valid,
+          m_retire_err,
+          m_retire_tag
+      );
+    if (m_err_valid && m_err_type == `TCB_ERR_TIMEOUT) begin
+      tmo_open--;
+      check(tmo_open >= 0, "timeout logged more often than delivered");
+    end
+    if (u_dut.poison_valid_reg) n_poison++;
+
+    // Stream error register
+    if (m_err_set_valid) begin
+      int s = int'(m_err_set_stream);
+      if (s < STREAMS_USED) begin
+        if (!err_model[s]) err_since[s] = cycle + 1;
+        err_model[s] = 1;
+      end else begin
+        fail("error set for an unused stream");
+      end
+    end
+
+    // Chain removal
+    if (m_leave_valid) begin
+      o = trk_op[m_leave_idx];
+      if (o < 0) begin
+        fail($sformatf("leave of idle tracker %0d", m_leave_idx));
+      end else begin
+        check(head_vec[m_leave_idx], "leave of a tracker that is not head");
+        check(chain[ops[o].line].size() > 0 && chain[ops[o].line][0] == int'(m_leave_idx),
+              "leave of a tracker that is not first in its chain");
+        if (chain[ops[o].line].size() > 0 && chain[ops[o].line][0] == int'(m_leave_idx))
+          void'(chain[ops[o].line].pop_front());
+        ops[o].left = 1;
+      end
+    end
+
+    // Ring: issue advance, then commit pointer
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      if (issue_pos[s] < stream_q[s].size() && stream_vis[s][issue_pos[s]] <= cycle) begin
+        if (issue_adv_vec[stream_q[s][issue_pos[s]]]) issue_pos[s]++;
+      end
+      if (stream_q[s].size() > 0 && stream_vis[s][0] <= cycle) begin
+        int i = stream_q[s][0];
+        if (pass_vec[i]) begin
+          o = trk_op[i];
+          check(o >= 0 && (ops[o].committed || ops[o].retired), $sformatf(
+                "tracker %0d passed while neither committed nor failed", i));
+          if (o >= 0) ops[o].fenced = 1;
+          void'(stream_q[s].pop_front());
+          void'(stream_vis[s].pop_front());
+          if (issue_pos[s] > 0) issue_pos[s]--;
+        end
+      end
+    end
+
+    // Allocation
+    if (s_alloc_valid && s_alloc_ready) begin
+      int i = int'(s_alloc_idx);
+      o = pending_op;
+      if (trk_op[i] >= 0) begin
+        int p = trk_op[i];
+        check(ops[p].fenced && ops[p].retired && ops[p].left, $sformatf(
+              "tracker %0d reused before its op %0d was passed, retired and removed", i, p));
+        check(acq_line[i] < 0, $sformatf("tracker %0d reused with a request outstanding", i));
+      end
+      trk_op[i] = o;
+      ops[o].idx = i;
+      slot[i] = rand_line();
+      stream_q[ops[o].stream].push_back(i);
+      stream_vis[ops[o].stream].push_back(cycle + 2);
+      chain[ops[o].line].push_back(i);
+      link_at[i] = cycle + LINK_LATENCY;
+      link_q.push_back(i);
+      link_q_at.push_back(cycle + LINK_LATENCY);
+      wdone_q.push_back(i);
+      wdone_at.push_back(cycle + (run_mode ? 2 : $urandom_range(10, 2)));
+      if (run_mode) run_alloc++;
+      tag_busy[ops[o].tag] = 1;
+      tag_op[ops[o].tag]   = o;
+      stream_out[ops[o].stream]++;
+      pending_valid = 0;
+      n_alloc++;
+    end
+
+    // Fabric events due now
+    rsp_n = 0;
+    s_rsp0_valid <= 0;
+    s_rsp1_valid <= 0;
+    s_dat_valid  <= 0;
+    s_tmo_valid  <= 0;
+    begin
+      ev_t keep[$];
+      bit dat_used = 0;
+      bit tmo_used = 0;
+      bit fill_used = 0;
+      foreach (events[e]) begin
+        ev_t ev = events[e];
+        bit  done = 0;
+        if (ev.when <= cycle + 1) begin
+          case (ev.kind)
+            EV_RSP: begin
+              if (rsp_n < 2 && !snoop_busy[ev.line] && tmo_wait[ev.idx] == 0) begin
+                bit late = acq_tmo[ev.idx];
+                if (rsp_n == 0) begin
+                  s_rsp0_valid <= 1;
+                  s_rsp0_op <= ev.op;
+                  s_rsp0_idx <= IDX_W'(ev.idx);
+                end else begin
+                  s_rsp1_valid <= 1;
+                  s_rsp1_op <= ev.op;
+                  s_rsp1_idx <= IDX_W'(ev.idx);
+                end
+                rsp_n++;
+                done = 1;
+                if (ev.op == `TCB_RSP_GRANT) begin
+                  owned[ev.line] = 1;
+                  last_grant[ev.line] = cycle + 1;
+                  acq_out[ev.line] = 0;
+                end else if (ev.op == `TCB_RSP_ERROR) begin
+                  if (trk_op[ev.idx] >= 0 && !ops[trk_op[ev.idx]].nosnoop) acq_out[ev.line] = 0;
+                end else if (ev.op == `TCB_RSP_NS_COMP) begin
+                  int no = trk_op[ev.idx];
+                  if (!late && no >= 0) begin
+                    mem[ev.line] = merge(ops[no].mask, ops[no].data, mem[ev.line]);
+                    ref_value[ev.line] = mem[ev.line];
+                    ops[no].committed = 1;
+                    n_commit++;
+                  end
+                end
+                acq_line[ev.idx] = -1;
+                acq_tmo[ev.idx]  = 0;
+              end
+            end
+            EV_DAT: begin
+              if (!dat_used && !snoop_busy[ev.line] && tmo_wait[ev.idx] == 0) begin
+                s_dat_valid <= 1;
+                s_dat_idx   <= IDX_W'(ev.idx);
+                s_dat_err   <= ev.err;
+                dat_used = 1;
+                done = 1;
+                acq_out[ev.line] = 0;
+                acq_line[ev.idx] = -1;
+                acq_tmo[ev.idx] = 0;
+                if (!ev.err) begin
+                  owned[ev.line] = 1;
+                  last_grant[ev.line] = cycle + 1;
+                end
+                schedule(cycle + 1 + $urandom_range(3, 1), EV_FILL, ev.idx, ev.line, 0, 0,
+                         ev.err ? rand_line() : mem[ev.line]);
+              end
+            end
+            EV_TMO: begin
+              if (!tmo_used) begin
+                s_tmo_valid <= 1;
+                s_tmo_idx   <= IDX_W'(ev.idx);
+                tmo_used = 1;
+                tmo_wait[ev.idx]--;
+                // Every op queued behind the quarantined head fails
+                begin
+                  bit behind = 0;
+                  foreach (chain[ev.line][k]) begin
+                    if (behind && trk_op[chain[ev.line][k]] >= 0)
+                      ops[trk_op[chain[ev.line][k]]].chain_fail = 1;
+                    if (chain[ev.line][k] == ev.idx) behind = 1;
+                  end
+                end
+                if (trace)
+                  $display(
+                      "trace %0d: timeout to tracker %0d op %0d", cycle + 1, ev.idx, trk_op[ev.idx]
+                  );
+                done = 1;
+                tmo_open++;
+                n_tmo++;
+              end
+            end
+            EV_FILL: begin
+              if (ev.when == cycle + 1 && !fill_used) begin
+                fill_used = 1;
+              end else if (ev.when <= cycle) begin
+                done = 1;
+              end else if (ev.when == cycle + 1) begin
+                ev.when = ev.when + 1;
+                events[e].when = ev.when;
+              end
+            end
+            EV_WB_ARRIVE: begin
+              if (ev.when <= cycle) begin
+                if (!wb_drop[ev.line]) begin
+                  mem[ev.line]   = ev.data;
+                  owned[ev.line] = 0;
+                end
+                wb_drop[ev.line] = 0;
+                done = 1;
+                schedule(cycle + $urandom_range(run_mode ? RUN_WB_ACK - 2 : 10, 1), EV_RSP, ev.idx,
+                         ev.line, `TCB_RSP_WB_ACK, 0, '0);
+              end
+            end
+            default: done = 1;
+          endcase
+        end
+        if (!done) keep.push_back(events[e]);
+      end
+      events = keep;
+    end
+
+    // Fill write next cycle
+    fill_mask_idx <= '0;
+    foreach (events[e]) begin
+      if (events[e].kind == EV_FILL && events[e].when == cycle + 1)
+        fill_mask_idx <= IDX_W'(events[e].idx);
+    end
+    s_fill_done_valid <= fill_done_next >= 0;
+    s_fill_done_idx   <= IDX_W'((fill_done_next >= 0) ? fill_done_next : 0);
+
+    // Copy pipeline
+    copy_v[2] = copy_v[1];
+    copy_dst_p[2] = copy_dst_p[1];
+    copy_mask_p[2] = copy_mask_p[1];
+    copy_data_p[2] = copy_data_p[1];
+    copy_v[1] = copy_v[0];
+    copy_dst_p[1] = copy_dst_p[0];
+    copy_mask_p[1] = copy_mask_p[0];
+    copy_data_p[1] = copy_data_p[0];
+    copy_v[0] = 0;
+    s_copy_done_valid <= copy_v[2];
+    s_copy_done_dst <= IDX_W'(copy_dst_p[2]);
+    m_copy_ready <= chance(85);
+
+    // Chain heads and links for the next cycle
+    s_wlink_valid <= 0;
+    if (link_q.size() > 0 && link_q_at[0] == cycle + 1) begin
+      int i = link_q.pop_front();
+      int l = ops[trk_op[i]].line;
+      int pos = -1;
+      void'(link_q_at.pop_front());
+      foreach (chain[l][k]) if (chain[l][k] == i) pos = k;
+      s_wlink_valid <= 1;
+      s_wlink_idx   <= IDX_W'(i);
+      s_wlink_head  <= pos == 0;
+      s_wlink_pred  <= (pos > 0) ? {1'b0, IDX_W'(chain[l][pos-1])} : '0;
+    end
+    next_head = '0;
+    for (int l = 0; l < LINES; l++) begin
+      int h = head_of(l);
+      if (h >= 0) next_head[h] = 1;
+    end
+    head_vec <= next_head;
+
+    // Ring heads for the next cycle
+    next_oldest = '0;
+    next_issue  = '0;
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      if (stream_q[s].size() > 0 && stream_vis[s][0] <= cycle + 1) next_oldest[stream_q[s][0]] = 1;
+      if (issue_pos[s] < stream_q[s].size() && stream_vis[s][issue_pos[s]] <= cycle + 1)
+        next_issue[stream_q[s][issue_pos[s]]] = 1;
+    end
+    oldest_vec <= next_oldest;
+    issue_vec <= next_issue;
+
+    // Line data complete
+    s_wdone_valid <= 0;
+    if (wdone_q.size() > 0 && wdone_at[0] <= cycle + 1) begin
+      int i = wdone_q.pop_front();
+      o = trk_op[i];
+      void'(wdone_at.pop_front());
+      slot[i] = merge(ops[o].mask, ops[o].data, slot[i]);
+      s_wdone_valid <= 1;
+      s_wdone_idx   <= IDX_W'(i);
+      s_wdone_mask  <= ops[o].mask;
+    end
+
+    // Snoop for the next cycle, against the head the CAM will show
+    s_snp_valid <= 0;
+    if (chance(snoop_pct)) begin
+      int l = $urandom_range(HOT_LINES - 1, 0);
+      int h = -1;
+      if (!snoop_busy[l] && (owned[l] || chance(15)) && cycle + 1 > last_grant[l] + SNOOP_QUIET)
+        h = head_of(l);
+      if (h >= 0) begin
+        bit ev_due = 0;
+        foreach (events[e])
+        if ((events[e].kind == EV_RSP || events[e].kind == EV_DAT) &&
+              events[e].line == l && events[e].when <= cycle + 1)
+          ev_due = 1;
+        if (!ev_due) begin
+          s_snp_valid <= 1;
+          s_snp_idx   <= IDX_W'(h);
+          snoop_busy[l]   = 1;
+          snp_decide_line = l;
+        end
+      end
+    end
+
+    // Allocation offer
+    if (!pending_valid && allow_alloc && chance(alloc_pct)) begin
+      int t = free_tag();
+      int cand = new_op();
+      int s = ops[cand].stream;
+      if (run_mode && run_alloc + int'(pending_valid) >= RUN_OPS) begin
+        op_count--;
+      end else if (t >= 0 && stream_q[s].size() < ring_limit && !err_model[s] && !stream_err[s])
+      begin
+        ops[cand].tag = t;
+        pending_op = cand;
+        pending_valid = 1;
+      end else begin
+        op_count--;
+      end
+    end
+    s_alloc_valid <= pending_valid;
+    if (pending_valid) begin
+      s_alloc_stream <= `TCB_STREAM_W'(ops[pending_op].stream);
+      s_alloc_class <= ops[pending_op].stream == 3 ? 2'd3 : 2'd0;
+      s_alloc_relaxed <= ops[pending_op].relaxed;
+      s_alloc_nosnoop <= ops[pending_op].nosnoop;
+      s_alloc_atop <= `TCB_ATOP_NONE;
+      s_alloc_id <= 8'(ops[pending_op].stream);
+      s_alloc_tag <= TAG_W'(ops[pending_op].tag);
+      s_alloc_addr <= LINE_BASE + 42'(ops[pending_op].line);
+    end
+
+    // Handshakes and stream errors, cleared once a stream has no op outstanding
+    m_acq_ready <= chance(acq_ready_pct);
+    m_rel_ready <= chance(rel_ready_pct);
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      if (err_model[s] && stream_out[s] == 0 && !(pending_valid && ops[pending_op].stream == s)
+          && chance(
+              10
+          )) begin
+        err_model[s] = 0;
+        fail_seq[s]  = -1;
+      end
+    end
+    begin
+      logic [NUM_STREAMS-1:0] se = '0;
+      for (int s = 0; s < STREAMS_USED; s++) se[s] = err_model[s];
+      stream_err <= se;
+    end
+  endtask
+
+  initial begin
+    longint drain_start;
+    ops = new[MAX_OPS];
+    op_count = 0;
+    passed = 0;
+    failed = 0;
+    reports = 0;
+    cycle = 0;
+    {n_alloc, n_commit, n_retire, n_fail, n_wb, n_snp, n_snp_data, n_copy, n_land, n_loss} = '0;
+    {n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb} = '0;
+    {n_wb_tmo, n_poison, tmo_open, best_run} = '0;
+    run_mode = 0;
+    run_alloc = 0;
+    run_commits = 0;
+    ring_limit = RING;
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      last_commit[s] = -10;
+      run_len[s] = 0;
+    end
+    for (int s = 0; s < STREAMS_USED; s++) ordered_model[s] = 0;
+    for (int l = 0; l < LINES; l++) mem[l] = rand_line();
+    for (int t = 0; t < BURST_ENTRIES; t++) tag_busy[t] = 0;
+    model_reset();
+    rst_n = 0;
+    drive_idle();
+    window <= 16'd4;
+    drain <= 0;
+    ordered_mode <= '0;
+    fill_mask_idx <= '0;
+    allow_alloc = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1;
+    allow_alloc = 1;
+    alloc_pct = 60;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 80;
+    rel_ready_pct = 80;
+    $display("wr_tracker: %0d trackers, %0d streams, %0d lines, %0d cycles", NUM_WT, STREAMS_USED,
+             LINES, CYCLES);
+    while (cycle < CYCLES) begin
+      @(posedge clk);
+      cycle++;
+      step();
+      if (cycle % PHASE_CYCLES == 0) begin
+        // New phase: traffic shape and fault rates
+        window <= 16'($urandom_range(24, 0));
+        drain  <= chance(15);
+        alloc_pct = $urandom_range(100, 20);
+        snoop_pct = (cycle < 4000) ? 0 : $urandom_range(30, 0);
+        err_pct   = (cycle < 8000 || chance(50)) ? 0 : $urandom_range(3, 0);
+        tmo_pct   = (cycle < 8000 || chance(50)) ? 0 : $urandom_range(3, 0);
+        begin
+          logic [NUM_STREAMS-1:0] om = '0;
+          for (int s = 0; s < STREAMS_USED; s++) begin
+            om[s] = (cycle >= 6000) && chance(20);
+            if (om[s] && !ordered_model[s]) ordered_since[s] = cycle + 1;
+            ordered_model[s] = om[s];
+          end
+          ordered_mode <= om;
+        end
+        acq_ready_pct = $urandom_range(100, 30);
+        rel_ready_pct = $urandom_range(100, 30);
+      end
+      if (cycle % PROGRESS_CYCLES == 0) begin
+        $display(
+            "wr_tracker: cycle %0d: %0d allocated, %0d committed, %0d retired (%0d failed), %0d WriteBacks, %0d snoops (%0d data), %0d copies (%0d landed), %0d losses, %0d timeouts",
+            cycle, n_alloc, n_commit, n_retire, n_fail, n_wb, n_snp, n_snp_data, n_copy, n_land,
+            n_loss, n_tmo);
+      end
+      if (cycle == RESET_AT) begin
+        // Reset in mid-traffic
+        $display("wr_tracker: reset at cycle %0d with %0d trackers busy", cycle,
+                 NUM_WT - int'(free_count));
+        rst_n <= 0;
+        drive_idle();
+        @(posedge clk);
+        cycle++;
+        model_reset();
+        @(posedge clk);
+        cycle++;
+        check(!s_alloc_ready && !m_acq_valid && !m_rel_valid && !m_retire_valid,
+              "outputs quiet in reset");
+        rst_n <= 1;
+      end
+    end
+
+    // Drain: no new ops, windows end
+    drain_all();
+
+    // Throughput run: one stream, ring of 128, grant after 80 cycles
+    run_mode = 1;
+    run_alloc = 0;
+    run_commits = 0;
+    ring_limit = 128;
+    allow_alloc = 1;
+    alloc_pct = 100;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 100;
+    rel_ready_pct = 100;
+    drain <= 0;
+    window <= 16'd16;
+    ordered_mode <= '0;
+    for (int s = 0; s < STREAMS_USED; s++) ordered_model[s] = 0;
+    drain_start = cycle;
+    while (run_commits < RUN_OPS && cycle - drain_start < RUN_BOUND) begin
+      @(posedge clk);
+      cycle++;
+      step();
+    end
+    $display(
+        "wr_tracker: throughput run: %0d full-line writes of one stream committed, %0.3f lines per cycle",
+        run_commits, real'(run_commits) / real'(run_last - run_first + 1));
+    check(run_commits == RUN_OPS, "throughput run completes");
+    check(NUM_WT < 128 || real'(run_commits) / real'(run_last - run_first + 1) >= 0.9,
+          "throughput run reaches 0.9 lines per cycle");
+    run_mode = 0;
+    drain_all();
+    for (int l = 0; l < LINES; l++) begin
+      check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
+      check(!owned[l], $sformatf("line %0d still held after drain", l));
+    end
+    check(idle && free_count == CNT_W'(NUM_WT), "tracker idle after drain");
+    check(tmo_open == 0, $sformatf("%0d timeouts never logged", tmo_open));
+    check(n_commit > 1000 && n_wb > 100 && n_land > 10 && (NUM_WT < 8 || n_snp_data > 10),
+          "traffic reached commits, WriteBacks, inheritance and snoops");
+    $display(
+        "wr_tracker: totals: %0d allocated, %0d committed, %0d retired (%0d failed), %0d WriteBacks, %0d CleanEvicts, %0d WriteNoSnoops, %0d snoops (%0d data), %0d copies (%0d landed), %0d losses, %0d timeouts",
+        n_alloc, n_commit, n_retire, n_fail, n_wb, n_ce, n_wns, n_snp, n_snp_data, n_copy, n_land,
+        n_loss, n_tmo);
+    $display(
+        "wr_tracker: races: %0d copies cancelled by a snoop, %0d snoops redirected at a landing, %0d snoops with a WriteBack in the decide cycle, %0d late timeout logs, %0d chain failures, %0d snoops to lines the home did not see held",
+        n_cancel, n_redirect, n_snp_wb, n_wb_tmo, n_poison, n_snp_unowned);
+    $display(
+        "wr_tracker: longest run of non-relaxed commits on consecutive cycles in one stream: %0d",
+        best_run);
+    check(NUM_WT < 8 || best_run >= 3, "a stream commits held lines on consecutive cycles");
+    $display("wr_tracker: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+  // Run with no new ops until every op has retired and the tracker is idle
+  task automatic drain_all();
+    longint start = cycle;
+    allow_alloc = 0;
+    snoop_pct   = 5;
+    drain <= 1;
+    while (!(idle && n_retire_all_done() && events.size() == 0)) begin
+      @(posedge clk);
+      cycle++;
+      step();
+      if (cycle - start > DRAIN_BOUND) begin
+        fail("drain watchdog expired");
+        break;
+      end
+    end
+    repeat (4) begin
+      @(posedge clk);
+      cycle++;
+      step();
+    end
+    $display("wr_tracker: drained in %0d cycles", cycle - start);
+  endtask
+
+  function automatic bit n_retire_all_done();
+    for (int t = 0; t < BURST_ENTRIES; t++) if (tag_busy[t]) return 0;
+    return !pending_valid;
+  endfunction
+
+  // Cycle watchdog
+  initial begin
+    repeat (CYCLES + 3 * DRAIN_BOUND + RUN_BOUND) @(posedge clk);
+    $display("wr_tracker: watchdog expired");
+    $display("wr_tracker: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,157 @@
+// Write tracker checker
+
+`include "tcb_defines.vh"
+
+module tcb_wr_tracker_chk #(
+    parameter NUM_WT = 128
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [                 NUM_WT-1:0] valid_vec,
+    input logic [                 NUM_WT-1:0] holds_vec,
+    input logic [                 NUM_WT-1:0] head_vec,
+    input logic [NUM_WT*`TCB_LINE_ADDR_W-1:0] addr_bus,
+    input logic                               s_alloc_valid,
+    input logic                               s_alloc_ready,
+    input logic [         $clog2(NUM_WT)-1:0] s_alloc_idx,
+    input logic                               m_acq_valid,
+    input logic                               m_acq_ready,
+    input logic [         $clog2(NUM_WT)-1:0] m_acq_idx,
+    input logic                               m_rel_valid,
+    input logic [         $clog2(NUM_WT)-1:0] m_rel_idx,
+    input logic                               s_wdone_valid,
+    input logic [         $clog2(NUM_WT)-1:0] s_wdone_idx,
+    input logic                               s_dat_valid,
+    input logic [         $clog2(NUM_WT)-1:0] s_dat_idx,
+    input logic                               s_fill_done_valid,
+    input logic [         $clog2(NUM_WT)-1:0] s_fill_done_idx,
+    input logic                               m_copy_valid,
+    input logic [         $clog2(NUM_WT)-1:0] m_copy_src,
+    input logic [         $clog2(NUM_WT)-1:0] m_copy_dst,
+    input logic                               s_copy_done_valid,
+    input logic [         $clog2(NUM_WT)-1:0] s_copy_done_dst,
+    input logic                               landing,
+    input logic [         $clog2(NUM_WT)-1:0] copy2_dst_reg,
+    input logic                               m_leave_valid,
+    input logic [         $clog2(NUM_WT)-1:0] m_leave_idx,
+    input logic                               s_snp_valid,
+    input logic [         $clog2(NUM_WT)-1:0] s_snp_idx,
+    input logic                               s_snp_data,
+    input logic [         $clog2(NUM_WT)-1:0] s_snp_slot,
+    input logic [                 NUM_WT-1:0] oldest_vec,
+    input logic [                 NUM_WT-1:0] pass_vec,
+    input logic [                 NUM_WT-1:0] issue_vec,
+    input logic [                 NUM_WT-1:0] issue_adv_vec
+);
+
+  localparam ADDR_W = `TCB_LINE_ADDR_W;
+
+  // Allocation takes a free tracker
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_alloc_valid && s_alloc_ready |-> !valid_vec[s_alloc_idx]);
+
+  // Requests come from valid heads
+  a_acq_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_acq_valid |-> valid_vec[m_acq_idx] && head_vec[m_acq_idx]);
+
+  a_rel_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rel_valid |-> valid_vec[m_rel_idx]);
+
+  a_leave_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_leave_valid |-> valid_vec[m_leave_idx] && head_vec[m_leave_idx]);
+
+  // No write to a free slot
+  a_wdone_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_wdone_valid |-> valid_vec[s_wdone_idx]);
+
+  a_dat_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_valid |-> valid_vec[s_dat_idx]);
+
+  a_fill_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fill_done_valid |-> valid_vec[s_fill_done_idx]);
+
+  a_copy_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_copy_valid |-> valid_vec[m_copy_src] && valid_vec[m_copy_dst] &&
+      addr_bus[m_copy_src*ADDR_W+:ADDR_W] == addr_bus[m_copy_dst*ADDR_W+:ADDR_W]);
+
+  a_copy_done_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_copy_done_valid |-> valid_vec[s_copy_done_dst]);
+
+  // The landing is timed with the line buffer
+  a_landing_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      landing |-> s_copy_done_valid && s_copy_done_dst == copy2_dst_reg);
+
+  // Snoops target valid trackers; data comes from a valid slot
+  a_snoop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_snp_valid && s_snp_data |-> valid_vec[s_snp_idx] && valid_vec[s_snp_slot]);
+
+  // Issue advance only at the issue head; pass only at a valid tracker
+  a_issue_adv :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_adv_vec & ~issue_vec) == '0);
+
+  a_pass_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (oldest_vec & pass_vec & ~valid_vec) == '0);
+
+  // Never two trackers acquiring or holding one line
+  always @(posedge clk) begin
+    if (rst_n && m_acq_valid && m_acq_ready) begin
+      for (int j = 0; j < NUM_WT; j++) begin
+        a_acq_single :
+        assert (!(j != int'(m_acq_idx) && holds_vec[j] &&
+                  addr_bus[j*ADDR_W+:ADDR_W] == addr_bus[m_acq_idx*ADDR_W+:ADDR_W]))
+        else $error("acquire of tracker %0d while tracker %0d holds its line", m_acq_idx, j);
+      end
+    end
+  end
+
+endmodule
+
+bind tcb_wr_tracker tcb_wr_tracker_chk #(
+    .NUM_WT(NUM_WT)
+) u_tcb_wr_tracker_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid_vec(valid_vec),
+    .holds_vec(holds_vec),
+    .head_vec(head_vec),
+    .addr_bus(addr_bus),
+    .s_alloc_valid(s_alloc_valid),
+    .s_alloc_ready(s_alloc_ready),
+    .s_alloc_idx(s_alloc_idx),
+    .m_acq_valid(m_acq_valid),
+    .m_acq_ready(m_acq_ready),
+    .m_acq_idx(m_acq_idx),
+    .m_rel_valid(m_rel_valid),
+    .m_rel_idx(m_rel_idx),
+    .s_wdone_valid(s_wdone_valid),
+    .s_wdone_idx(s_wdone_idx),
+    .s_dat_valid(s_dat_valid),
+    .s_dat_idx(s_dat_idx),
+    .s_fill_done_valid(s_fill_done_valid),
+    .s_fill_done_idx(s_fill_done_idx),
+    .m_copy_valid(m_copy_valid),
+    .m_copy_src(m_copy_src),
+    .m_copy_dst(m_copy_dst),
+    .s_copy_done_valid(s_copy_done_valid),
+    .s_copy_done_dst(s_copy_done_dst),
+    .landing(landing),
+    .copy2_dst_reg(copy2_dst_reg),
+    .m_leave_valid(m_leave_valid),
+    .m_leave_idx(m_leave_idx),
+    .s_snp_valid(s_snp_valid),
+    .s_snp_idx(s_snp_idx),
+    .s_snp_data(s_snp_data),
+    .s_snp_slot(s_snp_slot),
+    .oldest_vec(oldest_vec),
+    .pass_vec(pass_vec),
+    .issue_vec(issue_vec),
+    .issue_adv_vec(issue_adv_vec)
+);
