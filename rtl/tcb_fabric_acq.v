@@ -15,6 +15,7 @@ module tcb_fabric_acq #(
     input  wire [     $clog2(NUM)-1:0] s_idx,
     input  wire [`TCB_LINE_ADDR_W-1:0] s_addr,
     input  wire                        s_latency,
+    input  wire                        ack_block,
 
     // Retry answers, up to two per cycle
     input wire                   retry0_valid,
@@ -100,7 +101,7 @@ module tcb_fabric_acq #(
   reg  [         3:0] choice;
 
   // Accept into the queue of the class
-  assign s_ready   = rst_n & (s_latency ? ~lat_full : ~bulk_full);
+  assign s_ready   = rst_n & ~ack_block & (s_latency ? ~lat_full : ~bulk_full);
   assign accept    = s_valid & s_ready;
   assign entry_in  = {s_op, s_idx, s_addr};
   assign lat_push  = accept & s_latency;

@@ -301,9 +301,13 @@ module tcb_fabric_if #(
   reg  [`TCB_LINE_ADDR_W-1:0] racq_addr_reg;
   reg  [`TCB_LINE_ADDR_W-1:0] racq_addr_next;
 
-  // Releases, data out and snoop credits
+  // Requests held while their transaction owes a CompAck
+  wire                        wacq_ack_block;
+  wire                        racq_ack_block;
   wire                        wrel_ack_block;
   wire                        rrel_ack_block;
+
+  // Releases, data out and snoop credits
   wire                        wrel_data_fire;
   // verilator lint_off UNUSEDSIGNAL
   // Release and credit state for the bound checker
@@ -469,6 +473,7 @@ module tcb_fabric_if #(
       .s_idx(s_wacq_idx),
       .s_addr(s_wacq_addr),
       .s_latency(s_wacq_latency),
+      .ack_block(wacq_ack_block),
       .retry0_valid(resend0 & ~side0),
       .retry0_idx(widx0),
       .retry1_valid(resend1 & ~side1),
@@ -494,6 +499,7 @@ module tcb_fabric_if #(
       .s_idx(s_racq_idx),
       .s_addr(s_racq_addr),
       .s_latency(s_racq_latency),
+      .ack_block(racq_ack_block),
       .retry0_valid(resend0 & side0),
       .retry0_idx(ridx0),
       .retry1_valid(resend1 & side1),
@@ -573,6 +579,15 @@ module tcb_fabric_if #(
     racq_idx_next   = r_cand_idx;
     racq_addr_next  = r_cand_addr;
   end
+
+  // Hold an acquire back while its transaction still owes a CompAck. A
+  // tracker that handed its line over without a fabric message is freed
+  // before its CompAck leaves, and a second Grant would merge into the
+  // owed bit and lose an acknowledge.
+  assign wacq_ack_block = ack_owed_w[s_wacq_idx] | (grant0 & ~side0 & (widx0 == s_wacq_idx)) |
+      (grant1 & ~side1 & (widx1 == s_wacq_idx)) | (data_ack & ~dside & (dwidx == s_wacq_idx));
+  assign racq_ack_block = ack_owed_r[s_racq_idx] | (grant0 & side0 & (ridx0 == s_racq_idx)) |
+      (grant1 & side1 & (ridx1 == s_racq_idx)) | (data_ack & dside & (dridx == s_racq_idx));
 
   // Hold a release back while its transaction still owes a CompAck
   assign wrel_ack_block = ack_owed_w[s_wrel_idx] | (grant0 & ~side0 & (widx0 == s_wrel_idx)) |

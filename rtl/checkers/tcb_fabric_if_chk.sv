@@ -10,7 +10,9 @@ module tcb_fabric_if_chk #(
     input wire rst_n,
 
     input wire                         m_req_wacq_valid,
+    input wire [       `TCB_TXN_W-1:0] m_req_wacq_txn,
     input wire                         m_req_racq_valid,
+    input wire [       `TCB_TXN_W-1:0] m_req_racq_txn,
     input wire                         m_req_wrel_valid,
     input wire                         m_req_rrel_valid,
     input wire [   `TCB_CRD_ACQ_W-1:0] m_req_acq_credit,
@@ -225,6 +227,18 @@ module tcb_fabric_if_chk #(
   assert property (wrel_fire |-> !ack_owed_w[s_wrel_idx]);
   a_release_after_ack_r :
   assert property (rrel_fire |-> !ack_owed_r[s_rrel_idx]);
+
+  // A new acquire of a transaction waits for the CompAck of its last Grant
+  a_acquire_after_ack_w :
+  assert property (s_wacq_valid && s_wacq_ready |-> !ack_owed_w[s_wacq_idx] &&
+      !ack_set_w[s_wacq_idx]);
+  a_acquire_after_ack_r :
+  assert property (s_racq_valid && s_racq_ready |-> !ack_owed_r[s_racq_idx] &&
+      !ack_set_r[s_racq_idx]);
+  a_acquire_flit_after_ack_w :
+  assert property (m_req_wacq_valid |-> !ack_owed_w[m_req_wacq_txn[$clog2(NUM_WT)-1:0]]);
+  a_acquire_flit_after_ack_r :
+  assert property (m_req_racq_valid |-> !ack_owed_r[m_req_racq_txn[$clog2(NUM_RT)-1:0]]);
 
   // One request per transaction; a new one may start in the cycle the last
   // one is answered

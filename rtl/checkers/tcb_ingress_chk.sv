@@ -86,11 +86,17 @@ module tcb_ingress_chk #(
   localparam int OPS_W = `TCB_AXI_LEN_W + 1;
   localparam int ID_W = `TCB_AXI_ID_W;
 
+  // Mark the first clock edge passed. Before it, $past returns the random
+  // initial state of its sampling register, not a sampled value.
+  logic past_valid = 1'b0;
+
+  always @(posedge clk) past_valid <= 1'b1;
+
   // Check readies in reset and valids after a reset edge
   a_reset_ready :
   assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready);
   a_reset_valid :
-  assert property (@(posedge clk) !rst_n && $past(
+  assert property (@(posedge clk) past_valid && !rst_n && $past(
       !rst_n
   ) |-> !s_axi_bvalid && !m_alloc_valid && !m_lbw_valid && !m_wdone_valid && !m_err_valid);
 

@@ -454,6 +454,10 @@ module tb_fabric_if_bench #(
   bit                          starve_ack;
   bit                          quiesce;
   int                          relrd_data_count;
+  int                          p_handover;
+  bit                          hold_ack;
+  int                          handover_key;
+  int                          handover_at;
 
   // Statistics
   int                          n_acq;
@@ -474,6 +478,8 @@ module tb_fabric_if_bench #(
   int                          tmo_early_min;
   int                          tmo_late_max;
   int                          n_latency_acq;
+  int                          n_handover;
+  int                          n_acq_behind_ack;
 
   function automatic bit chance(input int percent);
     return $urandom_range(0, 99) < percent;
@@ -780,6 +786,8 @@ module tb_fabric_if_bench #(
       check(h_state[key] == H_NONE, $sformatf("second acquire for key %0d", key));
       check(cycle >= tr_accept[key] + 2, "acquire flit at least two cycles after the accept");
       check(cycle >= last_rel_accept + 1, "acquire ahead of an earlier release");
+      check(!ack_expected[key], $sformatf(
+            "acquire for key %0d sent before the CompAck of its last answer", key));
       mark_sent(key);
       n_acq++;
     end
@@ -878,7 +886,7 @@ module tb_fabric_if_bench #(
     count = take_returns(ret_rel, 3);
     m_req_rel_credit = count[1:0];
     given_rel += count;
-    count = take_returns(ret_ack, 3);
+    count = hold_ack ? 0 : take_returns(ret_ack, 3);
     m_rsp_ack_credit = count[1:0];
     given_ack += count;
     count = take_returns(ret_snprsp, 1);
@@ -911,7 +919,10 @@ module tb_fabric_if_bench #(
         s_dat_status = msg.status;
         s_dat_data = msg.data;
         home_dat--;
-        if (!msg.status && !(tr_op[msg.key] == `TCB_ACQ_READ_NO_SNOOP)) ack_expected[msg.key] = 1;
+        if (!msg.status && !(tr_op[msg.key] == `TCB_ACQ_READ_NO_SNOOP)) begin
+          check(!ack_expected[msg.key], $sformatf("second CompAck owed for key %0d", msg.key));
+          ack_expected[msg.key] = 1;
+        end
         h_state[msg.key] = H_NONE;
       end else begin
         if (sent == 2 || home_rsp == 0) begin
@@ -940,7 +951,10 @@ module tb_fabric_if_bench #(
             h_state[msg.key] = H_NONE;
           end
         end else begin
-          if (msg.op == `TCB_RSP_GRANT) ack_expected[msg.key] = 1;
+          if (msg.op == `TCB_RSP_GRANT) begin
+            check(!ack_expected[msg.key], $sformatf("second CompAck owed for key %0d", msg.key));
+            ack_expected[msg.key] = 1;
+          end
           if (msg.op == `TCB_RSP_ERROR) n_error++;
           h_state[msg.key] = H_NONE;
         end
@@ -1022,21 +1036,72 @@ module tb_fabric_if_bench #(
     return -1;
   endfunction
 
+  // Present an acquire for a tracker
+  task automatic present_acquire(input int key);
+    bit latency;
+    latency = chance(20);
+    tr_addr[key] = {$urandom, $urandom};
+    if (ack_expected[key]) n_acq_behind_ack++;
+    if (key < NUM) begin
+      wacq_present = 1;
+      wacq_key = key;
+      s_wacq_op = tr_op[key];
+      s_wacq_idx = key[IDX_W-1:0];
+      s_wacq_addr = tr_addr[key];
+      s_wacq_latency = latency;
+    end else begin
+      racq_present = 1;
+      racq_key = key;
+      s_racq_op = tr_op[key];
+      s_racq_idx = key[IDX_W-1:0];
+      s_racq_addr = tr_addr[key];
+      s_racq_latency = latency;
+    end
+  endtask
+
+  // Drop a held line without a release, as after a hand-over to a younger
+  // write or a snoop, and acquire again at once when asked to
+  task automatic hand_over(input int key, input bit reacquire);
+    tr_state[key] = T_IDLE;
+    n_handover++;
+    if (reacquire) begin
+      if (key < NUM) begin
+        tr_op[key] = chance(50) ? `TCB_ACQ_CLAIM_UNIQUE : `TCB_ACQ_READ_UNIQUE;
+      end else begin
+        tr_op[key] = chance(70) ? `TCB_ACQ_READ_SHARED : `TCB_ACQ_READ_NO_SNOOP;
+      end
+      present_acquire(key);
+    end
+  endtask
+
   task automatic drive_trackers();
     int key;
+
+    // Directed hand-over, from the cycle its answer reaches the tracker, and
+    // an acquire with the same opcode
+    if (handover_key >= 0 && tr_state[handover_key] == T_HOLD && cycle >= handover_at &&
+        !(handover_key < NUM ? wacq_present : racq_present)) begin
+      hand_over(handover_key, 0);
+      present_acquire(handover_key);
+      handover_key = -1;
+    end
+
+    // Hand-overs at random
+    if (!wacq_present && chance(p_handover)) begin
+      key = pick_key(0, T_HOLD);
+      if (key >= 0) hand_over(key, !quiesce && chance(50));
+    end
+    if (!racq_present && chance(p_handover)) begin
+      key = pick_key(1, T_HOLD);
+      if (key >= 0) hand_over(key, !quiesce && chance(50));
+    end
 
     // Write-side acquire
     if (!wacq_present && !quiesce && chance(p_acq)) begin
       key = pick_key(0, T_IDLE);
       if (key >= 0) begin
-        wacq_present = 1;
-        wacq_key = key;
         tr_op[key] = chance(50) ? `TCB_ACQ_CLAIM_UNIQUE : `TCB_ACQ_READ_UNIQUE;
-        tr_addr[key] = {$urandom, $urandom};
-        s_wacq_op = tr_op[key];
-        s_wacq_idx = key[IDX_W-1:0];
-        s_wacq_addr = tr_addr[key];
-        s_wacq_latency = chance(20);
+        present_acquire(key);
       end
     end
     s_wacq_valid = wacq_present;
@@ -1045,14 +1110,8 @@ module tb_fabric_if_bench #(
     if (!racq_present && !quiesce && chance(p_acq)) begin
       key = pick_key(1, T_IDLE);
       if (key >= 0) begin
-        racq_present = 1;
-        racq_key = key;
         tr_op[key] = chance(70) ? `TCB_ACQ_READ_SHARED : `TCB_ACQ_READ_NO_SNOOP;
-        tr_addr[key] = {$urandom, $urandom};
-        s_racq_op = tr_op[key];
-        s_racq_idx = key[IDX_W-1:0];
-        s_racq_addr = tr_addr[key];
-        s_racq_latency = chance(20);
+        present_acquire(key);
       end
     end
     s_racq_valid = racq_present;
@@ -1199,6 +1258,7 @@ module tb_fabric_if_bench #(
     p_snoop_data = 50;
     p_relrd_ready = 80;
     p_fill_free = 60;
+    p_handover = 8;
     delay_max = 20;
     starve_acq = 0;
     starve_dat = 0;
@@ -1370,6 +1430,78 @@ module tb_fabric_if_bench #(
     end
   endtask
 
+  // A tracker is answered, hands its line over without a release and
+  // acquires again while the CompAck of the answer waits for a credit. The
+  // second acquire must not leave before that CompAck. With same_cycle, the
+  // new acquire is presented in the cycle the answer reaches the tracker.
+  task automatic directed_acquire_behind_ack(input bit read_side, input bit same_cycle);
+    int key;
+    int start;
+    int acks;
+    int acquires;
+    int first_ack;
+    string name;
+    name = read_side ? "read-side acquire behind an owed CompAck" :
+        "write-side acquire behind an owed CompAck";
+    if (same_cycle) name = {name, ", same cycle"};
+    $display("%s: directed, %s", NAME, name);
+    p_acq = 0;
+    p_rel = 0;
+    p_snoop = 0;
+    p_retry = 0;
+    p_error = 0;
+    p_withhold = 0;
+    p_handover = 0;
+    delay_max = 0;
+    hold_ack = 1;
+    key = (read_side ? NUM : 0) + (same_cycle ? NUM - 1 : 0);
+    acks = n_ack;
+    acquires = n_acq;
+
+    // First acquire, answered at once
+    while (read_side ? racq_present : wacq_present) one_cycle();
+    if (read_side) begin
+      tr_op[key] = `TCB_ACQ_READ_SHARED;
+    end else begin
+      tr_op[key] = same_cycle ? `TCB_ACQ_READ_UNIQUE : `TCB_ACQ_CLAIM_UNIQUE;
+    end
+    present_acquire(key);
+    if (same_cycle) begin
+      handover_key = key;
+      handover_at  = 0;
+    end
+    start = cycle;
+    if (!same_cycle) begin
+      while (tr_state[key] != T_HOLD && cycle < start + 100) one_cycle();
+      check(tr_state[key] == T_HOLD, {name, ": first acquire answered"});
+      handover_key = key;
+      handover_at  = cycle + 4;
+    end
+
+    // Hand the line over and acquire again
+    while (handover_key >= 0 && cycle < start + 200) one_cycle();
+    check(handover_key < 0 && ack_expected[key] && n_ack == acks, {
+          name, ": second acquire presented while the CompAck is owed"});
+    repeat (30) one_cycle();
+    check(n_acq == acquires + 1 && n_ack == acks, {
+          name, ": no acquire leaves while its CompAck has no credit"});
+
+    // Return CompAck credits: the CompAck leaves, then the acquire
+    hold_ack = 0;
+    first_ack = -1;
+    start = cycle;
+    while (!(tr_state[key] == T_HOLD && !ack_expected[key]) && cycle < start + 200) begin
+      one_cycle();
+      if (first_ack < 0 && n_ack > acks) first_ack = cycle;
+    end
+    check(
+        tr_state[key] == T_HOLD && !ack_expected[key] && n_acq == acquires + 2 && n_ack == acks + 2,
+        {name, ": second acquire answered, two CompAcks"});
+    check(first_ack >= 0 && tr_sent[key] > first_ack, {
+          name, ": second acquire left after the first CompAck"});
+    handover_key = -1;
+  endtask
+
   task automatic one_cycle();
     @(negedge clk);
     cycle++;
@@ -1404,6 +1536,11 @@ module tb_fabric_if_bench #(
     n_fill = 0;
     n_same_cycle_rel_acq = 0;
     n_latency_acq = 0;
+    n_handover = 0;
+    n_acq_behind_ack = 0;
+    hold_ack = 0;
+    handover_key = -1;
+    handover_at = 0;
     resend_min = 1 << 30;
     resend_max = 0;
     tmo_early_min = 1 << 30;
@@ -1442,6 +1579,14 @@ module tb_fabric_if_bench #(
     set_mix(0);
     set_control(0);
     clear_state();
+
+    // Directed: acquires behind a CompAck that has no credit to leave, each
+    // from reset so that the bridge holds no CompAck credit
+    for (int c = 0; c < 4; c++) begin
+      apply_reset(4, 0);
+      directed_acquire_behind_ack(c[1], c[0]);
+    end
+    set_mix(0);
     apply_reset(4, 0);
 
     while (cycle < CYCLES) begin
@@ -1494,9 +1639,11 @@ module tb_fabric_if_bench #(
              NAME, n_error, n_ack, n_rel, n_rel_data, n_snoop, n_fill);
     $display("%s: %0d latency acquires, %0d cycles with a release and an acquire accepted", NAME,
              n_latency_acq, n_same_cycle_rel_acq);
+    $display("%s: %0d lines handed over, %0d acquires presented behind an owed CompAck", NAME,
+             n_handover, n_acq_behind_ack);
     check(
         n_acq > 1000 && n_resend > 50 && n_tmo > 10 && n_late > 5 && n_retry_late > 0 &&
-          n_snoop > 500 && n_rel_data > 200 && n_same_cycle_rel_acq > 20,
+          n_snoop > 500 && n_rel_data > 200 && n_same_cycle_rel_acq > 20 && n_acq_behind_ack > 20,
         "traffic covered every case");
 
     // Park the bench in reset so nothing more is sent
