@@ -1059,7 +1059,8 @@ Bridge behaviour
   CompAck for ReadNoSnoop data or for Error data. A CompAck leaves 3 or more
   cycles after its Grant or data flit, on ``ack0`` for a write-side
   transaction and on ``ack1`` for a read-side one. A release of the same
-  transaction leaves only after its CompAck has left.
+  transaction, and a new acquire that reuses its transaction ID, leave only
+  after its CompAck has left.
 * Releases. A committed line is written back with WriteBack (all bytes) after
   its window. A non-snooped write sends WriteNoSnoop with its byte mask when it
   commits. A line that the bridge holds but drops unchanged is released with
@@ -1168,7 +1169,10 @@ retires at its commit pointer, or when a WriteBack of the stream times out. From
 then on every write and atomic of the stream that has not yet committed fails
 with SLVERR and no memory effect, and a line that such a write already holds is
 released with CleanEvict. A relaxed write that commits between the failure and
-the retirement of the failed write stays visible, as rule O3 allows. Reads are
+the retirement of the failed write, or in the two cycles after it while the
+error state reaches every tracker, stays visible, as rule O3 allows. Only the
+write whose own failure starts the error state is logged; the writes that fail
+because of it are counted in neither ``CNT_ERRORS`` nor the log. Reads are
 not affected. The fabric protocol model sets the error state when the failure
 is detected instead, and its guide explains why both points keep the ordering
 properties.
@@ -1199,11 +1203,14 @@ transaction ID. It is quarantined until the late answer arrives or until reset:
 
 * a late Grant or OK data is acknowledged with CompAck, and the line is then
   released with CleanEvict, which leaves after the CompAck;
-* a late NsComp or WbAck ends the quarantine;
+* a late NsComp or WbAck ends the quarantine. A late NsComp means that the
+  home wrote the line after all, so the memory effect of a WriteNoSnoop that
+  timed out is unknown to software even though its B was SLVERR;
 * a late Retry or Error ends the quarantine, and the acquire is not resent.
 
 Every op already linked behind a quarantined head, and every op that links
-behind it later, fails at once with SLVERR and no memory effect. A write or
+behind it later (also after the late answer, until the head has left), fails
+at once with SLVERR and no memory effect. A write or
 atomic failed this way puts its stream in the error state. A read failed this
 way returns SLVERR and leaves its stream alone. Such an op keeps its tracker
 until it becomes head and then leaves the chain with no fabric message (a
