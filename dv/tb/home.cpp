@@ -778,7 +778,7 @@ void Home::begin_bridge_acquire(Txn* t) {
     t->late = true;
     t->send = d.late_answer;
     t->phase = Txn::LATE_WAIT;
-    t->ready = Log::cycle + d.late_delay;
+    t->ready = d.late_delay == kNever ? kNever : Log::cycle + d.late_delay;
     if (config.timeout) ref_.acquire_timed_out(t->txn);
     return;
   }

@@ -23,7 +23,7 @@ struct Decision {
   Answer answer = Answer::NORMAL;
   // Latency override in cycles, 0 keeps the configured one
   uint64_t latency = 0;
-  // For LATE: how long the answer is withheld and what it finally is
+  // For LATE: how long the answer is withheld (kNever: for good) and what it finally is
   uint64_t late_delay = 0;
   Answer late_answer = Answer::NORMAL;
 };

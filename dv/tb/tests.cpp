@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <memory>
+#include <set>
 
 namespace tb {
 
@@ -1357,6 +1358,325 @@ TB_TEST(random_errors, 3000000) {
   for (int b = 0; b < 100; ++b) random_write(env, t);
   env.wait_axi_idle(200000);
   expect(env.read_stream_errors() == 0, "no stream error after the clear");
+  env.finish();
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// R2: an acquire that the home never answers
+
+TB_TEST(r2_lost_response, 800000) {
+  restart(env);
+  env.home.config.cpus = 2;
+  const uint32_t kTimeout = 200;
+  env.set_timeout(kTimeout);
+  env.set_window(4);
+  env.ref.faults_expected = true;
+  const uint64_t base = 0x10800000ull >> 6;
+  const uint64_t x = base;
+  std::vector<uint64_t> lines_used;
+
+  // Withhold every answer for line X, and watch its flits
+  int withheld = 0;
+  int x_acquires = 0;
+  int x_releases = 0;
+  Cycle first_flit = kNever;
+  env.home.acquire_hook = [&withheld, x](const RequestInfo& r, Decision& d) {
+    if (r.line != x) return false;
+    ++withheld;
+    d.answer = Answer::LATE;
+    d.late_delay = kNever;
+    return true;
+  };
+  env.monitor = [&, x](const BridgeIn&, const BridgeOut& out) {
+    if (out.wacq.valid && out.wacq.addr == x) {
+      ++x_acquires;
+      if (first_flit == kNever) first_flit = Log::cycle;
+    }
+    if (out.wrel.valid && out.wrel.addr == x) ++x_releases;
+  };
+  auto line_write = [&](int id, uint64_t line, int count) {
+    for (int l = 0; l < count; ++l) lines_used.push_back(line + l);
+    return env.axi.write_lines(id, line * 64, count);
+  };
+  auto expect_resp = [&](AxiWrite* w, int want, const char* what) {
+    if (!wait_b(env, w, 20000)) return;
+    if (w->bresp != want)
+      fail("check failed: %s: B on ID %d for line 0x%llx is %s", what, w->spec.id,
+           (unsigned long long)line_of(w->spec.addr), w->bresp == RESP_OKAY ? "OKAY" : "SLVERR");
+  };
+
+  // Write X on stream 1 and let its acquire time out
+  info("stream 1 writes line 0x%llx, the home never answers", (unsigned long long)x);
+  AxiWrite* head = env.axi.write_lines(1, x * 64, 1);
+  expect_resp(head, RESP_SLVERR, "the write whose acquire is never answered");
+  // Expect the timeout 16k+2 to 16k+17 cycles after the flit (k is TIMEOUT/16 rounded up); the B path has no
+  // stated latency, so 64 more cycles are allowed
+  uint64_t least = 16 * ((kTimeout + 15) / 16) + 2;
+  uint64_t waited = head->b_cycle - first_flit;
+  info("SLVERR %llu cycles after the acquire flit (timeout due %llu to %llu)", (unsigned long long)waited,
+       (unsigned long long)least, (unsigned long long)(least + 15));
+  if (first_flit == kNever || waited < least || waited > least + 15 + 64)
+    fail("check failed: SLVERR %llu cycles after the acquire, expected %llu to %llu plus at most 64",
+         (unsigned long long)waited, (unsigned long long)least, (unsigned long long)(least + 15));
+
+  // Check the log: timeout with the head's stream, ID and line
+  expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_TIMEOUT, "timeout logged");
+  expect_csr(env, TCB_ERR_STREAM, 1, "ERR_STREAM of the timeout");
+  expect_csr(env, TCB_ERR_ID, 1, "ERR_ID of the timeout");
+  expect_csr(env, TCB_ERR_ADDR_LO, uint32_t(x * 64), "ERR_ADDR_LO of the timeout");
+  expect_csr(env, TCB_ERR_ADDR_HI, uint32_t((x * 64) >> 32), "ERR_ADDR_HI of the timeout");
+  expect_csr(env, TCB_CNT_TIMEOUTS, 1, "CNT_TIMEOUTS after the timeout");
+  env.csr_write(TCB_ERR_TYPE, TCB_ERR_VALID);
+  uint64_t errors = env.read_stream_errors();
+  if (errors != 0x2) fail("check failed: STREAM_ERR reads 0x%llx after the timeout, expected stream 1", (unsigned long long)errors);
+
+  // Go on with stream 1: SLVERR in the error state, OKAY after the clear
+  std::vector<AxiWrite*> failing;
+  for (int l = 0; l < 4; ++l) failing.push_back(line_write(1, base + 1 + l, 1));
+  failing.push_back(line_write(1, base + 5, 4));
+  for (AxiWrite* w : failing) expect_resp(w, RESP_SLVERR, "stream 1 in the error state");
+  info("stream 1: %zu writes to other lines answered SLVERR in the error state", failing.size());
+  expect(env.read_stream_errors() == 0x2, "stream 1 still in the error state");
+  env.clear_stream_errors(0x2);
+  expect(env.read_stream_errors() == 0, "STREAM_ERR clear");
+  std::vector<AxiWrite*> stream1_ok;
+  for (int l = 0; l < 12; ++l) stream1_ok.push_back(line_write(1, base + 16 + l, 1));
+  stream1_ok.push_back(line_write(1, base + 28, 4));
+  for (AxiWrite* w : stream1_ok) expect_resp(w, RESP_OKAY, "stream 1 after the clear");
+  info("stream 1: %zu writes (16 lines) answered OKAY after the clear", stream1_ok.size());
+
+  // Write X on stream 2 one at a time, then other lines after each clear
+  int x_ops = 1;
+  int stream2_ok = 0;
+  for (int round = 0; round < 6; ++round) {
+    AxiWrite* w = round % 2 ? env.axi.write(2, x * 64, 0, 6, BURST_INCR, 0, STROBE_RANDOM)
+                            : env.axi.write_lines(2, x * 64, 1);
+    ++x_ops;
+    expect_resp(w, RESP_SLVERR, "stream 2 behind the quarantined head");
+    errors = env.read_stream_errors();
+    if (errors != 0x4) fail("check failed: round %d: STREAM_ERR reads 0x%llx, expected stream 2", round, (unsigned long long)errors);
+    env.clear_stream_errors(0x4);
+    for (int l = 0; l < 2; ++l) {
+      AxiWrite* other = line_write(2, base + 40 + 2 * round + l, 1);
+      expect_resp(other, RESP_OKAY, "stream 2 on another line after the clear");
+      ++stream2_ok;
+    }
+  }
+  info("stream 2: 6 writes to X answered SLVERR, %d writes to other lines OKAY", stream2_ok);
+
+  // Write X on stream 2 back to back, more than its 8 ring entries
+  std::vector<AxiWrite*> burst_x;
+  for (int k = 0; k < 20; ++k) {
+    uint8_t user = k % 5 == 3 ? USER_RELAXED : 0;
+    burst_x.push_back(env.axi.write(2, x * 64, 0, 6, BURST_INCR, user, k % 3 ? STROBE_FULL : STROBE_SPARSE));
+    ++x_ops;
+  }
+  for (AxiWrite* w : burst_x) expect_resp(w, RESP_SLVERR, "back-to-back write to X");
+  info("stream 2: 20 back-to-back writes to X answered SLVERR");
+  expect(env.read_stream_errors() == 0x4, "stream 2 in the error state after the writes to X");
+  env.clear_stream_errors(0x4);
+
+  // Write a burst across X: the older line keeps its write, the younger one fails
+  AxiWrite* across = env.axi.write_lines(2, (x - 1) * 64, 3);
+  lines_used.push_back(x - 1);
+  ++x_ops;
+  expect_resp(across, RESP_SLVERR, "burst across X");
+  Line older = cpu_load(env, 0, x - 1);
+  expect(older == across->spec.ops[0].data, "the line op ahead of X in the failed burst is visible");
+  expect(env.read_stream_errors() == 0x4, "stream 2 in the error state after the burst across X");
+  env.clear_stream_errors(0x4);
+
+  // Fill more than stream 2's ring with writes to other lines
+  std::vector<AxiWrite*> stream2_more;
+  for (int l = 0; l < 16; ++l) stream2_more.push_back(line_write(2, base + 64 + l, 1));
+  for (AxiWrite* w : stream2_more) expect_resp(w, RESP_OKAY, "stream 2 on other lines");
+  info("stream 2: 16 more writes to other lines answered OKAY, %d line ops to X in all", x_ops);
+
+  // Use other lines from the CPU agents, and read the writes answered OKAY
+  uint64_t cpu_line = base + 100;
+  cpu_store(env, 0, cpu_line, 0xff);
+  Line v = cpu_load(env, 1, cpu_line);
+  expect(v == env.ref.value(cpu_line), "CPU 1 reads CPU 0's store");
+  AxiWrite* after_cpu = line_write(3, cpu_line, 1);
+  expect_resp(after_cpu, RESP_OKAY, "stream 3 on a line a CPU held");
+  expect(cpu_load(env, 0, cpu_line) == after_cpu->spec.ops[0].data, "CPU 0 reads stream 3's write");
+  expect(cpu_load(env, 1, base + 16) == stream1_ok[0]->spec.ops[0].data, "CPU 1 reads stream 1's write");
+  expect(cpu_load(env, 0, base + 64) == stream2_more[0]->spec.ops[0].data, "CPU 0 reads stream 2's write");
+
+  // Check that X saw nothing more and no response was lost
+  env.wait_axi_idle(20000);
+  info("AW %llu, B %llu (%llu SLVERR); %d acquire and %d release flits for X, %d withheld by the home",
+       (unsigned long long)env.axi.aw_count(), (unsigned long long)env.axi.b_count(),
+       (unsigned long long)env.axi.b_slverr(), x_acquires, x_releases, withheld);
+  expect(env.axi.aw_count() == env.axi.b_count(), "every AW answered");
+  expect(x_acquires == 1 && withheld == 1, "one acquire for X, none for the ops behind it");
+  expect(x_releases == 0, "no release for X");
+  expect_csr(env, TCB_ERR_TYPE, 0, "follow-on failures not logged");
+  expect_csr(env, TCB_CNT_TIMEOUTS, 1, "CNT_TIMEOUTS counts one timeout");
+  expect_csr(env, TCB_CNT_ERRORS, 1, "CNT_ERRORS counts the timeout only");
+
+  // Drain every other line; the quarantined tracker keeps STATUS.IDLE low
+  env.csr_write(TCB_CTRL, TCB_CTRL_DRAIN);
+  env.run_until([&] {
+    for (uint64_t l : lines_used)
+      if (l != x && env.home.bridge_holds(l)) return false;
+    return true;
+  }, 20000, "the written lines to be written back");
+  env.run(200);
+  expect((env.csr_read(TCB_STATUS) & TCB_STATUS_IDLE) == 0, "STATUS.IDLE low with a quarantined tracker");
+  env.axi.final_check();
+  env.ref.final_check();
+  env.csr_write(TCB_CTRL, 0);
+
+  // Reset to end the quarantine, then write X again
+  info("reset with the acquire for X still withheld");
+  env.home.acquire_hook = nullptr;
+  env.monitor = nullptr;
+  env.reset(4);
+  AxiWrite* again = env.axi.write_lines(1, x * 64, 1);
+  expect_resp(again, RESP_OKAY, "write to X after reset");
+  env.finish();
+}
+
+// DR-14: a ring context written while another stream has traffic
+
+TB_TEST(dr14_ctx_write_busy, 800000) {
+  restart(env);
+  env.home.config.cpus = 2;
+  const int kStream = 20;
+  const uint16_t ctx = uint16_t(TCB_RING_CTX(kStream));
+  auto context = [](int base, int size_log2) { return uint32_t(base) | (uint32_t(size_log2) << TCB_RING_CTX_SIZE_SHIFT); };
+  const uint32_t reset_ctx = context(8 * kStream, 3);
+  const uint32_t small_ctx = context(8 * kStream + 4, 0);
+  const uint64_t base = 0x10900000ull >> 6;
+  expect_csr(env, ctx, reset_ctx, "reset context of stream 20");
+
+  // Count the acquires in flight for lines of the stream under test
+  uint64_t region = base + 0x100;
+  std::set<int> in_flight;
+  size_t most = 0;
+  env.monitor = [&](const BridgeIn& in, const BridgeOut& out) {
+    for (int k = 0; k < 2; ++k)
+      if (in.rsp_valid[k]) in_flight.erase(in.rsp_txn[k]);
+    if (in.dat_valid) in_flight.erase(in.dat_txn);
+    if (out.wacq.valid && out.wacq.addr >= region && out.wacq.addr < region + 0x1000) {
+      in_flight.insert(out.wacq.txn);
+      most = std::max(most, in_flight.size());
+    }
+  };
+  auto slow_region = [&env, region](uint64_t latency) {
+    env.home.acquire_hook = [region, latency](const RequestInfo& r, Decision& d) {
+      if (r.line < region || r.line >= region + 0x1000) return false;
+      d.latency = latency;
+      return true;
+    };
+  };
+
+  // Hold a stream 0 write in its acquire and write stream 20's context
+  env.home.acquire_hook = [base](const RequestInfo& r, Decision& d) {
+    if (r.line != base) return false;
+    d.latency = 400;
+    return true;
+  };
+  AxiWrite* busy = env.axi.write_lines(0, base * 64, 1);
+  env.run_until([&] { return env.home.stats.acquires > 0; }, 2000, "stream 0's acquire");
+  uint32_t errors_before = env.csr_read(TCB_CNT_ERRORS);
+  info("stream 0 busy: writing RING_CTX(%d) = 0x%08x", kStream, small_ctx);
+  env.csr_write(ctx, small_ctx);
+  env.run(2);
+  expect(!busy->answered, "stream 0's write still outstanding at the context write");
+  expect_csr(env, ctx, reset_ctx, "context write while stream 0 is busy is ignored");
+  expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_CTX_IGNORED, "ignored context write logged");
+  expect_csr(env, TCB_ERR_STREAM, kStream, "ERR_STREAM holds the context's stream");
+  expect_csr(env, TCB_ERR_ID, 0, "ERR_ID is zero for an ignored context write");
+  expect_csr(env, TCB_ERR_ADDR_LO, 0, "ERR_ADDR_LO is zero for an ignored context write");
+  expect_csr(env, TCB_ERR_ADDR_HI, 0, "ERR_ADDR_HI is zero for an ignored context write");
+  expect_csr(env, TCB_CNT_ERRORS, errors_before + 1, "CNT_ERRORS counts the ignored context write");
+
+  // Clear the log
+  env.csr_write(TCB_ERR_TYPE, TCB_ERR_VALID);
+  expect_csr(env, TCB_ERR_TYPE, 0, "log cleared");
+  expect_csr(env, TCB_ERR_STREAM, 0, "clearing the log zeroes ERR_STREAM");
+  if (!wait_b(env, busy, 5000)) return;
+  expect(busy->bresp == RESP_OKAY, "stream 0's write answered OKAY");
+  env.home.acquire_hook = nullptr;
+
+  // Repeat the write on an idle bridge
+  env.csr_write(TCB_CTRL, TCB_CTRL_DRAIN);
+  env.run_until([&] { return (env.csr_read(TCB_STATUS) & TCB_STATUS_IDLE) != 0; }, 5000, "STATUS.IDLE");
+  env.csr_write(TCB_CTRL, 0);
+  env.csr_write(ctx, small_ctx);
+  env.run(2);
+  expect_csr(env, ctx, small_ctx, "context write on an idle bridge takes effect");
+  expect_csr(env, TCB_ERR_TYPE, 0, "an applied context write is not logged");
+  info("stream %d now has 1 ring entry", kStream);
+
+  // Run stream 20 with one ring entry, so one acquire at a time
+  slow_region(60);
+  std::vector<AxiWrite*> writes;
+  for (int l = 0; l < 16; ++l) writes.push_back(env.axi.write_lines(kStream, (region + l) * 64, 1));
+  for (int b = 0; b < 4; ++b) writes.push_back(env.axi.write_lines(kStream, (region + 16 + 4 * b) * 64, 4));
+  env.wait_axi_idle(50000);
+  for (AxiWrite* w : writes) expect(w->bresp == RESP_OKAY, "stream 20 write with 1 ring entry answered OKAY");
+  info("ring of 1: 32 line ops, at most %zu acquire(s) in flight", most);
+  if (most != 1) fail("check failed: %zu acquires in flight for a stream with 1 ring entry", most);
+  for (int l = 0; l < 32; l += 7) {
+    const AxiWrite* w = l < 16 ? writes[l] : writes[16 + (l - 16) / 4];
+    const LineOpSpec& op = l < 16 ? w->spec.ops[0] : w->spec.ops[(l - 16) % 4];
+    expect(cpu_load(env, l % 2, region + l) == op.data, "CPU reads a write of the 1-entry ring");
+  }
+  env.home.acquire_hook = nullptr;
+
+  // Write a context with only a committed line in the window, which holds a tracker but no ring entry
+  env.set_window(4000);
+  AxiWrite* held = env.axi.write_lines(0, (base + 1) * 64, 1);
+  if (!wait_b(env, held, 5000)) return;
+  env.run(20);
+  expect((env.csr_read(TCB_STATUS) & TCB_STATUS_IDLE) == 0, "STATUS.IDLE low with a line in the window");
+  env.csr_write(uint16_t(TCB_RING_CTX(21)), context(8 * 21, 2));
+  env.run(2);
+  expect_csr(env, uint16_t(TCB_RING_CTX(21)), context(8 * 21, 2), "context write with only a line in the window");
+  expect_csr(env, TCB_ERR_TYPE, 0, "context write with only a line in the window is not logged");
+  env.set_window(TCB_WINDOW_RESET);
+
+  // Move streams 32 to 63 to two entries each, then give stream 20 entries 256 to 383
+  env.csr_write(TCB_CTRL, TCB_CTRL_DRAIN);
+  env.run_until([&] { return (env.csr_read(TCB_STATUS) & TCB_STATUS_IDLE) != 0; }, 5000, "STATUS.IDLE");
+  env.csr_write(TCB_CTRL, 0);
+  for (int s = 32; s < 64; ++s) {
+    env.csr_write(uint16_t(TCB_RING_CTX(s)), context(384 + 2 * (s - 32), 1));
+    env.run(2);
+    expect_csr(env, uint16_t(TCB_RING_CTX(s)), context(384 + 2 * (s - 32), 1), "idle context write of streams 32 to 63");
+  }
+  const uint32_t large_ctx = context(256, 7);
+  env.csr_write(ctx, large_ctx);
+  env.run(2);
+  expect_csr(env, ctx, large_ctx, "context of 128 entries on an idle bridge");
+  expect_csr(env, TCB_ERR_TYPE, 0, "applied context writes are not logged");
+  info("stream %d now has 128 ring entries", kStream);
+
+  // Run stream 20 with 128 entries, more in flight than the 8 after reset
+  in_flight.clear();
+  most = 0;
+  region += 0x100;
+  slow_region(300);
+  AxiWrite* long1 = env.axi.write_lines(kStream, region * 64, 128);
+  AxiWrite* long2 = env.axi.write_lines(kStream, (region + 128) * 64, 64);
+  AxiWrite* other = env.axi.write_lines(40, (base + 2) * 64, 8);
+  env.wait_axi_idle(50000);
+  expect(long1->bresp == RESP_OKAY && long2->bresp == RESP_OKAY, "stream 20 bursts with 128 entries answered OKAY");
+  expect(other->bresp == RESP_OKAY, "stream 40 with 2 entries answered OKAY");
+  info("ring of 128: 192 line ops, at most %zu acquires in flight", most);
+  if (most <= 8 || most > 128) fail("check failed: %zu acquires in flight for a stream with 128 ring entries", most);
+  for (int l = 0; l < 192; l += 37) {
+    const LineOpSpec& op = l < 128 ? long1->spec.ops[l] : long2->spec.ops[l - 128];
+    expect(cpu_load(env, l % 2, region + l) == op.data, "CPU reads a write of the 128-entry ring");
+  }
+  env.home.acquire_hook = nullptr;
+  env.monitor = nullptr;
   env.finish();
 }
 
