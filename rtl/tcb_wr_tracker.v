@@ -526,6 +526,12 @@ module tcb_wr_tracker #(
     err_addr_reg   <= addr_bus[report_idx*ADDR_W+:ADDR_W];
   end
 
+  // Stream errors as the entries see them. Add the set of this cycle at once, because the
+  // error register shows it a cycle after the commit pointer reaches the next write.
+  wire [NUM_STREAMS-1:0] err_set_dec = {{(NUM_STREAMS - 1) {1'b0}}, err_set_valid_reg} <<
+      err_stream_reg;
+  wire [NUM_STREAMS-1:0] stream_err_seen = stream_err | err_set_dec;
+
   assign m_retire_valid = retire_valid_reg;
   assign m_retire_tag = retire_tag_reg;
   assign m_retire_err = retire_err_reg;
@@ -628,7 +634,7 @@ module tcb_wr_tracker #(
           .oldest(oldest_vec[i]),
           .issue(issue_vec[i]),
           .fence(fence_vec[i]),
-          .stream_err(stream_err),
+          .stream_err(stream_err_seen),
           .ordered_mode(ordered_mode),
           .window(window),
           .window_cut(window_cut),

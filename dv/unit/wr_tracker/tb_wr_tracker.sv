@@ -70,6 +70,8 @@ module tb_wr_tracker #(
     bit must_fail;
     bit chain_fail;
     int fail_type;
+    int rsp_delay;
+    bit rsp_error;
   } op_t;
 
   // Device under test
@@ -521,7 +523,7 @@ module tb_wr_tracker #(
           fail($sformatf("op %0d committed before older op %0d of stream %0d", o, p, ops[o].stream
                ));
       end
-      check(fail_seq[ops[o].stream] < o, $sformatf(
+      check(fail_seq[ops[o].stream] < 0 || fail_seq[ops[o].stream] > o, $sformatf(
             "op %0d committed after older op %0d of its stream failed", o, fail_seq[ops[o].stream]
             ));
     end else if (err_model[ops[o].stream] && cycle > err_since[ops[o].stream] + 2) begin
@@ -680,6 +682,7 @@ module tb_wr_tracker #(
       end else begin
         int l = ops[o].line;
         longint due = cycle + (run_mode ? RUN_GRANT : $urandom_range(30, 3));
+        if (ops[o].rsp_delay > 0) due = cycle + ops[o].rsp_delay;
         check(head_vec[m_acq_idx], "acquire from a tracker that is not head");
         check(!acq_out[l], $sformatf("two acquires in flight for line %0d", l));
         check(!owned[l], $sformatf("acquire of line %0d that the bridge holds", l));
@@ -699,7 +702,7 @@ module tb_wr_tracker #(
           due = due + $urandom_range(60, 1);
           acq_tmo[m_acq_idx] = 1;
         end
-        if (chance(err_pct)) begin
+        if (chance(err_pct) || ops[o].rsp_error) begin
           if (!acq_tmo[m_acq_idx]) begin
             ops[o].must_fail = 1;
             ops[o].fail_type = `TCB_ERR_FABRIC;
@@ -1270,6 +1273,8 @@ module tb_wr_tracker #(
           "throughput run reaches 0.9 lines per cycle");
     run_mode = 0;
     drain_all();
+    directed_error_window();
+    drain_all();
     for (int l = 0; l < LINES; l++) begin
       check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
       check(!owned[l], $sformatf("line %0d still held after drain", l));
@@ -1293,6 +1298,77 @@ module tb_wr_tracker #(
     if (failed != 0) $fatal(1);
     $finish;
   end
+
+  // Offer one op with a fixed answer to its acquire and wait for its allocation
+  task automatic directed_alloc(output int o, input int stream, input int line,
+                                input logic [63:0] mask, input int delay, input bit error);
+    int t = free_tag();
+    o = op_count++;
+    ops[o] = '{default: 0};
+    ops[o].idx = -1;
+    ops[o].stream = stream;
+    ops[o].line = line;
+    ops[o].mask = mask;
+    ops[o].data = rand_line();
+    ops[o].tag = t;
+    ops[o].rsp_delay = delay;
+    ops[o].rsp_error = error;
+    if (t < 0) fail("directed op finds no free tag");
+    pending_op = o;
+    pending_valid = 1;
+    while (pending_valid) begin
+      @(posedge clk);
+      cycle++;
+      step();
+    end
+  endtask
+
+  // Directed: an acquire Error fails the oldest write of a stream while younger writes of the
+  // stream already hold their lines. The younger writes must fail and release with CleanEvict.
+  task automatic directed_error_window();
+    int a, b, c;
+    int ce_before;
+    longint start;
+    $display("wr_tracker: directed: younger writes holding lines behind a failed write");
+    allow_alloc = 0;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 100;
+    rel_ready_pct = 100;
+    drain  <= 0;
+    window <= 16'd64;
+    for (int trial = 0; trial < 4; trial++) begin
+      ce_before = n_ce;
+      directed_alloc(a, 0, 0, '1, 26 + 3 * trial, 1);
+      directed_alloc(b, 0, 1, trial[0] ? 64'h00ff_0000_ffff_00f0 : '1, 3, 0);
+      directed_alloc(c, 0, 2, '1, 3, 0);
+
+      // Run until all three have retired
+      start = cycle;
+      while (!(ops[a].retired && ops[b].retired && ops[c].retired) && cycle - start < 400) begin
+        @(posedge clk);
+        cycle++;
+        step();
+      end
+      check(ops[a].retired && ops[b].retired && ops[c].retired, $sformatf(
+            "directed trial %0d: ops %0d %0d %0d retired", trial, a, b, c));
+      check(!ops[a].committed, $sformatf("directed trial %0d: failed op %0d is visible", trial, a));
+      check(!ops[b].committed && !ops[c].committed, $sformatf(
+            "directed trial %0d: a younger write of the failed stream is visible", trial));
+      check(n_ce == ce_before + 2, $sformatf(
+            "directed trial %0d: %0d CleanEvicts, expected 2", trial, n_ce - ce_before));
+
+      // Let the stream error clear before the next trial
+      start = cycle;
+      while ((err_model[0] || stream_err[0] || !idle) && cycle - start < 400) begin
+        @(posedge clk);
+        cycle++;
+        step();
+      end
+      check(!err_model[0] && idle, $sformatf("directed trial %0d: tracker idle", trial));
+    end
+  endtask
 
   // Run with no new ops until every op has retired and the tracker is idle
   task automatic drain_all();
