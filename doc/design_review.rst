@@ -151,14 +151,16 @@ Architecture plan
      - A refused burst's W beats are accepted and dropped, and its responses
        leave in per-ID order. A burst that crosses 4 KB is split at the
        boundary.
-     - ``dr13_refused_then_write``. Burst crossing 4 KB: not yet written.
+     - ``dr13_refused_then_write`` (refused atomic, then bursts across a 4 KB
+       boundary), ``flag_msi_after_page``, ``tb_ingress``
    * - DR-14
      - Software resizes the ring of idle stream 0 over entries that busy stream
        3 still uses, which corrupts stream 3's ring.
      - minor
      - A ring context write takes effect only while no write is outstanding.
        Any other context write is ignored and logged.
-     - ``tb_csr``: not yet written.
+     - ``tb_order`` (context write while busy is ignored), ``tb_csr`` (the
+       ignored write is logged), ``dr14_ctx_write_busy``
    * - DR-15
      - One refill read port shared by the issue and commit heads limits a
        stream to 0.5 lines per cycle.
@@ -205,9 +207,11 @@ timeouts, atomics and ordered mode) were reviewed in the same way.
        for itself later. From the landing cycle on, the snoop finds the
        younger write. The decide stage uses the current head bits, so a head
        change after the compare is followed.
-     - Fixed in the specification. The snoop pipeline model runs with this
-       rule.
-     - ``dr5_partial_chain_snoop``, snoop pipeline model
+     - Fixed in the specification, the write tracker and the snoop handler.
+       In the landing cycle the tracker names the younger write's slot to the
+       snoop.
+     - ``pipe_land_head``, ``dr5_partial_chain_snoop``, ``tb_wr_tracker``,
+       snoop pipeline model
    * - R2-2
      - One fabric response is lost. The timed-out tracker stays quarantined at
        its stream's commit pointer, so every later write of the stream and
@@ -217,9 +221,10 @@ timeouts, atomics and ordered mode) were reviewed in the same way.
      - The commit pointer passes a timed-out entry. Every op queued behind a
        quarantined head, and every op that links behind it later, fails at
        once with SLVERR.
-     - Fixed in the specification. The fabric protocol model runs with this
-       rule.
-     - ``dr11_late_response``, fabric protocol model
+     - Fixed in the specification and the write tracker. A response that
+       never comes still holds the quarantined tracker, and the trackers of
+       the ops failed behind it, until reset.
+     - ``r2_lost_response``, ``dr11_late_response``, fabric protocol model
    * - R2-3
      - An atomic and a read with the same ID are both outstanding. With
        separate return orders, the master can take the atomic's old value for

@@ -16,13 +16,15 @@ SYN_SEQ_LIB := $(filter %_SEQ_RVT_SS_nldm_220123.lib,$(SYN_LIBS))
 SYN_RAM_LIB := $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
 # Units and their release parameters
-SYN_UNITS := ingress order csr line_buffer fabric_if conflict_cam
+SYN_UNITS := ingress order csr line_buffer fabric_if conflict_cam snoop wr_tracker
 SYN_PARAMS_ingress := -GNUM_WT=128 -GNUM_STREAMS=64
 SYN_PARAMS_order := -GNUM_WT=128 -GNUM_STREAMS=64 -GRING_ENTRIES=512
 SYN_PARAMS_csr := -GNUM_STREAMS=64 -GRING_ENTRIES=512
 SYN_PARAMS_line_buffer := -GNUM_WT=128 -GNUM_RT=128
 SYN_PARAMS_fabric_if := -GNUM_WT=128 -GNUM_RT=128
 SYN_PARAMS_conflict_cam := -GNUM_WT=128 -GNUM_RT=128
+SYN_PARAMS_snoop := -GNUM_WT=128 -GNUM_RT=128
+SYN_PARAMS_wr_tracker := -GNUM_WT=128 -GNUM_RT=128 -GNUM_STREAMS=64
 
 # Release sources without the macro simulation model
 SYN_SRCS := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_release.f)
