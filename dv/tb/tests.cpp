@@ -1680,4 +1680,115 @@ TB_TEST(dr14_ctx_write_busy, 800000) {
   env.finish();
 }
 
+// DR-4: a younger write loses its line to a CPU store and re-acquires it
+
+TB_TEST(dr4_reacquire_after_loss, 400000) {
+  restart(env);
+  env.home.config.cpus = 2;
+  env.home.config.cpu_op_prob = 0.0;
+  const uint64_t kHeldGrant = 300;
+  const uint64_t base = 0x10100000ull >> 6;
+  const Mask store_masks[] = {kFullMask, 0x00ff00ff00ff00ffull, 0xf0f0f0f0f0f0f0f0ull};
+  const uint32_t windows[] = {0, 8, 64};
+  uint32_t losses = 0;
+
+  for (int round = 0; round < 6 && !Log::failed; ++round) {
+    bool partial = round % 2 == 0;
+    uint64_t line_a = base + 4 * round;
+    uint64_t line_b = line_a + 1;
+    Mask store_mask = store_masks[round % 3];
+    env.set_window(windows[round / 2]);
+    info("round %d: %s W1 to line 0x%llx, CPU store mask 0x%016llx", round, partial ? "partial" : "full",
+         (unsigned long long)line_b, (unsigned long long)store_mask);
+
+    // Hold W0's grant, grant W1 at once
+    int acquires_a = 0;
+    Cycle acquire_a_cycle = kNever;
+    std::vector<int> ops_b;
+    env.home.acquire_hook = [&, line_a, line_b](const RequestInfo& r, Decision& d) {
+      if (r.line == line_a) {
+        ++acquires_a;
+        if (acquire_a_cycle == kNever) acquire_a_cycle = Log::cycle;
+        d.latency = kHeldGrant;
+        return true;
+      }
+      if (r.line == line_b) {
+        ops_b.push_back(r.op);
+        d.latency = 4;
+        return true;
+      }
+      return false;
+    };
+
+    // Queue W0 to A, then the younger non-relaxed W1 to B, on one ID
+    Line before_a = env.home.coherent_value(line_a);
+    Line before_b = env.home.coherent_value(line_b);
+    AxiWrite* w0 = env.axi.write_lines(0, line_a * 64, 1);
+    AxiWrite* w1 = partial ? env.axi.write(0, line_b * 64 + 16 * (round % 4), 0, 4, BURST_INCR, 0, STROBE_FULL)
+                           : env.axi.write_lines(0, line_b * 64, 1);
+    const LineOpSpec& op0 = w0->spec.ops[0];
+    const LineOpSpec& op1 = w1->spec.ops[0];
+    if (partial == (op1.mask == kFullMask) || op1.mask == 0) {
+      fail("round %d: W1 mask 0x%016llx does not fit the case", round, (unsigned long long)op1.mask);
+      break;
+    }
+    int want_op = partial ? ACQ_READ_UNIQUE : ACQ_CLAIM_UNIQUE;
+
+    // Wait until W1 holds B while W0's acquire is still held
+    if (!env.run_until([&] { return env.home.bridge_holds(line_b); }, 2000, "W1's grant")) break;
+    env.run(20);
+
+    // Store to B from a CPU, which the uncommitted W1 must answer with SnpRespI
+    uint64_t home_losses = env.home.stats.losses;
+    auto stored = std::make_shared<std::pair<bool, Line>>();
+    CpuOp store;
+    store.kind = CpuOp::STORE;
+    store.line = line_b;
+    store.mask = store_mask;
+    store.on_done = [stored](const Line& v) {
+      stored->first = true;
+      stored->second = v;
+    };
+    env.home.cpu_op(0, store);
+    if (!env.run_until([stored] { return stored->first; }, 5000, "the CPU store")) break;
+    if (acquire_a_cycle == kNever || Log::cycle >= acquire_a_cycle + kHeldGrant)
+      fail("round %d: the CPU store finished after W0's grant, the case was not reached", round);
+    expect(w0->answered == false && w1->answered == false, "no B response before W0 is granted");
+    expect(equal_under(stored->second, before_b, ~store_mask), "CPU store took B without W1's bytes (SnpRespI)");
+    if (env.home.stats.losses != home_losses + 1)
+      fail("round %d: the home saw %llu losses for the store, expected 1", round,
+           (unsigned long long)(env.home.stats.losses - home_losses));
+    ++losses;
+    expect_csr(env, TCB_CNT_LOSSES, losses, "CNT_LOSSES counts the loss");
+
+    // Wait for W0 to commit, then for W1 to re-acquire B and commit
+    if (!wait_b(env, w0, 5000) || !wait_b(env, w1, 5000)) break;
+    expect(w0->bresp == RESP_OKAY, "W0 answered OKAY");
+    expect(w1->bresp == RESP_OKAY, "W1 answered OKAY");
+    if (w1->b_cycle < acquire_a_cycle + kHeldGrant)
+      fail("round %d: W1's B at cycle %llu, before W0's grant (not before cycle %llu)", round,
+           (unsigned long long)w1->b_cycle, (unsigned long long)(acquire_a_cycle + kHeldGrant));
+
+    // Check that a CPU that sees W1 on B sees W0 on A
+    Line want_b = merge(stored->second, op1.data, op1.mask);
+    Line want_a = merge(before_a, op0.data, op0.mask);
+    Line seen_b = cpu_load(env, 1, line_b);
+    if (seen_b != want_b) fail("round %d: B reads wrong: %s", round, diff_lines(seen_b, want_b).c_str());
+    expect(seen_b == env.ref.value(line_b), "B matches the reference model");
+    Line seen_a = cpu_load(env, 1, line_a);
+    if (seen_a != want_a) fail("round %d: A reads wrong after B showed W1: %s", round, diff_lines(seen_a, want_a).c_str());
+
+    // Count one extra acquire of B, of the kind W1's mask calls for
+    env.run(100);
+    if (acquires_a != 1) fail("round %d: %d acquires of A, expected 1", round, acquires_a);
+    if (ops_b.size() != 2) fail("round %d: %zu acquires of B, expected 2 (one re-acquire)", round, ops_b.size());
+    for (int op : ops_b)
+      if (op != want_op) fail("round %d: B acquired with %s, expected %s", round, acq_name(op), acq_name(want_op));
+    expect_csr(env, TCB_CNT_LOSSES, losses, "CNT_LOSSES unchanged after the re-acquire");
+    env.home.acquire_hook = nullptr;
+  }
+  env.home.acquire_hook = nullptr;
+  env.finish();
+}
+
 }  // namespace tb
