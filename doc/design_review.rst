@@ -68,8 +68,8 @@ Architecture plan
        chain's head acquires, and a successor acquires only after its
        predecessor has left the chain. Ordered mode gates every acquire of its
        stream.
-     - Re-acquire after a loss: fabric protocol model and snoop pipeline model.
-       AR then AW to one line: not yet written (read path not built). Losses
+     - Re-acquire after a loss: ``dr4_reacquire_after_loss``, fabric protocol
+       model and snoop pipeline model. AR then AW to one line: not yet written (read path not built). Losses
        in ordered mode: not yet written (progress monitor not built).
    * - DR-5
      - Three partial writes A, B and C to one line commit in consecutive
