@@ -27,7 +27,7 @@ SYN_PARAMS_snoop := -GNUM_WT=128 -GNUM_RT=128
 SYN_PARAMS_wr_tracker := -GNUM_WT=128 -GNUM_RT=128 -GNUM_STREAMS=64
 
 # Release sources without the macro simulation model
-SYN_SRCS := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_release.f)
+SYN_SRCS := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_sources.f)
 
 .PHONY: synth-units
 .SECONDARY: $(SYN_UNITS:%=$(SYN_DIR)/tcb_%.v)

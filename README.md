@@ -111,7 +111,7 @@ They are not sign-off.
 | `tcb_fabric_if` | 73,499 | +258 ps |
 | `tcb_conflict_cam` | 110,584 | +810 ps |
 | `tcb_snoop` | 710 | +500 ps |
-| `tcb_wr_tracker` | 222,209 | +3.5 ps |
+| `tcb_wr_tracker` | 222,736 | +31 ps |
 
 ## Known issues
 
@@ -139,7 +139,8 @@ fails; `dv/tests/known_issues.txt` would name one that does.
 - The units add up to about 623,000 cells at 128 trackers in the estimates,
   against the plan's estimate of about 250,000. The write tracker alone is
   about 222,000 and the conflict CAM about 111,000.
-- The write tracker meets 2.22 ns in the unit estimate with almost no margin.
+- The write tracker meets 2.22 ns in the unit estimate with a margin of only
+  31 ps.
 - A younger write of a stream sees the stream error state exactly in the cycle
   it first becomes oldest after a failed write retires. Nothing is left
   between the two, so a later change of the ordering engine's head latency
