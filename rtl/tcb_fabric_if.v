@@ -580,20 +580,24 @@ module tcb_fabric_if #(
     racq_addr_next  = r_cand_addr;
   end
 
-  // Hold an acquire back while its transaction still owes a CompAck. A
-  // tracker that handed its line over without a fabric message is freed
-  // before its CompAck leaves, and a second Grant would merge into the
-  // owed bit and lose an acknowledge.
-  assign wacq_ack_block = ack_owed_w[s_wacq_idx] | (grant0 & ~side0 & (widx0 == s_wacq_idx)) |
-      (grant1 & ~side1 & (widx1 == s_wacq_idx)) | (data_ack & ~dside & (dwidx == s_wacq_idx));
-  assign racq_ack_block = ack_owed_r[s_racq_idx] | (grant0 & side0 & (ridx0 == s_racq_idx)) |
-      (grant1 & side1 & (ridx1 == s_racq_idx)) | (data_ack & dside & (dridx == s_racq_idx));
+  // Transactions that owe a CompAck, counting answers taken this cycle
+  wire [NUM_WT-1:0] ack_due_w = ack_owed_w |
+      ({{(NUM_WT - 1) {1'b0}}, grant0 & ~side0} << widx0) |
+      ({{(NUM_WT - 1) {1'b0}}, grant1 & ~side1} << widx1) |
+      ({{(NUM_WT - 1) {1'b0}}, data_ack & ~dside} << dwidx);
+  wire [NUM_RT-1:0] ack_due_r = ack_owed_r |
+      ({{(NUM_RT - 1) {1'b0}}, grant0 & side0} << ridx0) |
+      ({{(NUM_RT - 1) {1'b0}}, grant1 & side1} << ridx1) |
+      ({{(NUM_RT - 1) {1'b0}}, data_ack & dside} << dridx);
 
-  // Hold a release back while its transaction still owes a CompAck
-  assign wrel_ack_block = ack_owed_w[s_wrel_idx] | (grant0 & ~side0 & (widx0 == s_wrel_idx)) |
-      (grant1 & ~side1 & (widx1 == s_wrel_idx)) | (data_ack & ~dside & (dwidx == s_wrel_idx));
-  assign rrel_ack_block = ack_owed_r[s_rrel_idx] | (grant0 & side0 & (ridx0 == s_rrel_idx)) |
-      (grant1 & side1 & (ridx1 == s_rrel_idx)) | (data_ack & dside & (dridx == s_rrel_idx));
+  // Hold an acquire or a release back while its transaction owes a CompAck.
+  // A tracker that handed its line over without a fabric message is freed
+  // before its CompAck leaves, and a second Grant would merge into the owed
+  // bit and lose an acknowledge.
+  assign wacq_ack_block = ack_due_w[s_wacq_idx];
+  assign racq_ack_block = ack_due_r[s_racq_idx];
+  assign wrel_ack_block = ack_due_w[s_wrel_idx];
+  assign rrel_ack_block = ack_due_r[s_rrel_idx];
 
   // Releases, data out and snoop credits
   tcb_fabric_rel #(

@@ -108,7 +108,7 @@ They are not sign-off.
 | `tcb_order` | 119,549 | +295 ps |
 | `tcb_csr` | 15,444 | +314 ps |
 | `tcb_line_buffer` | 23,271 (16 macros) | +692 ps |
-| `tcb_fabric_if` | 73,499 | +258 ps |
+| `tcb_fabric_if` | 72,519 | +293 ps |
 | `tcb_conflict_cam` | 110,584 | +810 ps |
 | `tcb_snoop` | 710 | +500 ps |
 | `tcb_wr_tracker` | 222,736 | +31 ps |
