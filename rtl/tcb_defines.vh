@@ -122,6 +122,25 @@
 `define TCB_RSP_CREDITS 16
 `define TCB_FILL_DEPTH 8
 
+// R order table and atomic operand buffer
+`define TCB_RTAG_ENTRIES 128
+`define TCB_RTAG_W 7
+`define TCB_OPND_ENTRIES 8
+`define TCB_OPND_W 3
+`define TCB_OPND_DATA_W 256
+
+// R order entry kinds
+`define TCB_RKIND_W 2
+`define TCB_RKIND_READ 2'd0
+`define TCB_RKIND_REFUSED 2'd1
+`define TCB_RKIND_ATOMIC 2'd2
+
+// Per-class CSR fields: one byte per class or per slot
+`define TCB_RESV_W 8
+`define TCB_SLOTS 8
+`define TCB_SLOT_VALID_BIT 7
+`define TCB_LOSS_THRESHOLD_W 8
+
 // Error log types
 `define TCB_ERR_TYPE_W 4
 `define TCB_ERR_NONE 4'd0
@@ -171,6 +190,7 @@
 `define TCB_CSR_CNT_RETRIES 12'h114
 `define TCB_CSR_CNT_TIMEOUTS 12'h118
 `define TCB_CSR_CNT_ERRORS 12'h11C
+`define TCB_CSR_CNT_ORDERED 12'h120
 `define TCB_CSR_STREAM_MAP_BASE 12'h400
 `define TCB_CSR_RING_CTX_BASE 12'h600
 
