@@ -3,15 +3,16 @@
 `include "tcb_defines.vh"
 
 module tcb_fabric_ack #(
-    parameter NUM = 128,
+    parameter NUM_W   = 128,
+    parameter NUM_R   = 128,
     parameter COUNT_W = 7
 ) (
     input wire clk,
     input wire rst_n,
 
     // CompAcks owed from this cycle on
-    input wire [NUM-1:0] set_w,
-    input wire [NUM-1:0] set_r,
+    input wire [NUM_W-1:0] set_w,
+    input wire [NUM_R-1:0] set_r,
 
     // Write-side acknowledges on slot 0, read-side on slot 1
     output wire                      m_ack0_valid,
@@ -20,32 +21,36 @@ module tcb_fabric_ack #(
     output wire [    `TCB_TXN_W-1:0] m_ack1_txn,
     input  wire [`TCB_CRD_ACK_W-1:0] credit_return,
 
-    output wire [    NUM-1:0] owed_w,
-    output wire [    NUM-1:0] owed_r,
+    output wire [  NUM_W-1:0] owed_w,
+    output wire [  NUM_R-1:0] owed_r,
     output wire [COUNT_W-1:0] credits
 );
 
-  localparam IDX_W = $clog2(NUM);
-  localparam PAD_W = `TCB_TXN_W - 1 - IDX_W;
+  localparam W_IDX_W = $clog2(NUM_W);
+  localparam R_IDX_W = $clog2(NUM_R);
+  localparam W_PAD_W = `TCB_TXN_W - 1 - W_IDX_W;
+  localparam R_PAD_W = `TCB_TXN_W - 1 - R_IDX_W;
 
-  reg  [    NUM-1:0] owed_w_reg;
-  reg  [    NUM-1:0] owed_w_next;
-  reg  [    NUM-1:0] owed_r_reg;
-  reg  [    NUM-1:0] owed_r_next;
-  reg  [    NUM-1:0] mask_w_reg;
-  reg  [    NUM-1:0] mask_w_next;
-  reg  [    NUM-1:0] mask_r_reg;
-  reg  [    NUM-1:0] mask_r_next;
+  reg  [  NUM_W-1:0] owed_w_reg;
+  reg  [  NUM_W-1:0] owed_w_next;
+  reg  [  NUM_R-1:0] owed_r_reg;
+  reg  [  NUM_R-1:0] owed_r_next;
+  reg  [W_IDX_W-1:0] pointer_w_reg;
+  reg  [W_IDX_W-1:0] pointer_w_next;
+  reg  [R_IDX_W-1:0] pointer_r_reg;
+  reg  [R_IDX_W-1:0] pointer_r_next;
+  wire [  NUM_W-1:0] mask_w;
+  wire [  NUM_R-1:0] mask_r;
   reg                prefer_r_reg;
   reg                prefer_r_next;
   reg                ack0_valid_reg;
   reg                ack0_valid_next;
-  reg  [  IDX_W-1:0] ack0_idx_reg;
-  reg  [  IDX_W-1:0] ack0_idx_next;
+  reg  [W_IDX_W-1:0] ack0_idx_reg;
+  reg  [W_IDX_W-1:0] ack0_idx_next;
   reg                ack1_valid_reg;
   reg                ack1_valid_next;
-  reg  [  IDX_W-1:0] ack1_idx_reg;
-  reg  [  IDX_W-1:0] ack1_idx_next;
+  reg  [R_IDX_W-1:0] ack1_idx_reg;
+  reg  [R_IDX_W-1:0] ack1_idx_next;
 
   wire [COUNT_W-1:0] count;
   wire               want_w;
@@ -54,23 +59,37 @@ module tcb_fabric_ack #(
   wire               one_credit;
   reg                send_w;
   reg                send_r;
-  wire [    NUM-1:0] pick_w;
-  wire [    NUM-1:0] pick_r;
-  wire [  IDX_W-1:0] pick_w_idx;
-  wire [  IDX_W-1:0] pick_r_idx;
-  wire [    NUM-1:0] above_w;
-  wire [    NUM-1:0] above_r;
+  wire [  NUM_W-1:0] pick_w;
+  wire [  NUM_R-1:0] pick_r;
+  wire [W_IDX_W-1:0] pick_w_idx;
+  wire [R_IDX_W-1:0] pick_r_idx;
+  // verilator lint_off UNUSEDSIGNAL
+  // The pointers are kept as indices, so the picks' masks are not needed
+  wire [  NUM_W-1:0] above_w;
+  wire [  NUM_R-1:0] above_r;
+  // verilator lint_on UNUSEDSIGNAL
   wire [        1:0] use_count;
-  wire [    NUM-1:0] clear_w;
-  wire [    NUM-1:0] clear_r;
+  wire [  NUM_W-1:0] clear_w;
+  wire [  NUM_R-1:0] clear_r;
 
-  // Round-robin pick per side, the pointer kept as a mask of the entries
-  // at or above it
+  // Expand the pointers into masks of the entries at or above them
+  genvar i;
+
+  generate
+    for (i = 0; i < NUM_W; i = i + 1) begin : g_mask_w
+      assign mask_w[i] = (pointer_w_reg <= i);
+    end
+    for (i = 0; i < NUM_R; i = i + 1) begin : g_mask_r
+      assign mask_r[i] = (pointer_r_reg <= i);
+    end
+  endgenerate
+
+  // Pick round robin per side
   tcb_fabric_rr_pick #(
-      .NUM(NUM)
+      .NUM(NUM_W)
   ) u_pick_w (
       .request(owed_w_reg),
-      .mask(mask_w_reg),
+      .mask(mask_w),
       .found(want_w),
       .pick(pick_w),
       .pick_idx(pick_w_idx),
@@ -78,10 +97,10 @@ module tcb_fabric_ack #(
   );
 
   tcb_fabric_rr_pick #(
-      .NUM(NUM)
+      .NUM(NUM_R)
   ) u_pick_r (
       .request(owed_r_reg),
-      .mask(mask_r_reg),
+      .mask(mask_r),
       .found(want_r),
       .pick(pick_r),
       .pick_idx(pick_r_idx),
@@ -119,14 +138,14 @@ module tcb_fabric_ack #(
   );
 
   // Clear the sent entries
-  assign clear_w = {NUM{send_w}} & pick_w;
-  assign clear_r = {NUM{send_r}} & pick_r;
+  assign clear_w = {NUM_W{send_w}} & pick_w;
+  assign clear_r = {NUM_R{send_r}} & pick_r;
 
   always @(*) begin
     owed_w_next     = (owed_w_reg & ~clear_w) | set_w;
     owed_r_next     = (owed_r_reg & ~clear_r) | set_r;
-    mask_w_next     = send_w ? above_w : mask_w_reg;
-    mask_r_next     = send_r ? above_r : mask_r_reg;
+    pointer_w_next  = send_w ? pick_w_idx + 1'b1 : pointer_w_reg;
+    pointer_r_next  = send_r ? pick_r_idx + 1'b1 : pointer_r_reg;
     prefer_r_next   = (want_w & want_r & one_credit) ? ~prefer_r_reg : prefer_r_reg;
     ack0_valid_next = send_w;
     ack0_idx_next   = pick_w_idx;
@@ -136,18 +155,18 @@ module tcb_fabric_ack #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      owed_w_reg     <= {NUM{1'b0}};
-      owed_r_reg     <= {NUM{1'b0}};
-      mask_w_reg     <= {NUM{1'b1}};
-      mask_r_reg     <= {NUM{1'b1}};
+      owed_w_reg     <= {NUM_W{1'b0}};
+      owed_r_reg     <= {NUM_R{1'b0}};
+      pointer_w_reg  <= {W_IDX_W{1'b0}};
+      pointer_r_reg  <= {R_IDX_W{1'b0}};
       prefer_r_reg   <= 1'b0;
       ack0_valid_reg <= 1'b0;
       ack1_valid_reg <= 1'b0;
     end else begin
       owed_w_reg     <= owed_w_next;
       owed_r_reg     <= owed_r_next;
-      mask_w_reg     <= mask_w_next;
-      mask_r_reg     <= mask_r_next;
+      pointer_w_reg  <= pointer_w_next;
+      pointer_r_reg  <= pointer_r_next;
       prefer_r_reg   <= prefer_r_next;
       ack0_valid_reg <= ack0_valid_next;
       ack1_valid_reg <= ack1_valid_next;
@@ -160,9 +179,9 @@ module tcb_fabric_ack #(
   end
 
   assign m_ack0_valid = ack0_valid_reg;
-  assign m_ack0_txn   = {1'b0, {PAD_W{1'b0}}, ack0_idx_reg};
+  assign m_ack0_txn   = {1'b0, {W_PAD_W{1'b0}}, ack0_idx_reg};
   assign m_ack1_valid = ack1_valid_reg;
-  assign m_ack1_txn   = {1'b1, {PAD_W{1'b0}}, ack1_idx_reg};
+  assign m_ack1_txn   = {1'b1, {R_PAD_W{1'b0}}, ack1_idx_reg};
   assign owed_w       = owed_w_reg;
   assign owed_r       = owed_r_reg;
   assign credits      = count;

@@ -2,7 +2,7 @@
 
 module tcb_fabric_age #(
     parameter NUM   = 128,
-    parameter AGE_W = 13
+    parameter AGE_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,10 +23,9 @@ module tcb_fabric_age #(
     input wire                   final2_valid,
     input wire [$clog2(NUM)-1:0] final2_idx,
 
-    // Coarse age tick and the limit in ticks
-    input wire             tick,
-    input wire             enable,
-    input wire [AGE_W-1:0] limit,
+    // Prescaled age tick
+    input wire tick,
+    input wire enable,
 
     // Oldest pending timeout of this side, taken when granted
     output wire                   tmo_valid,
@@ -49,6 +48,7 @@ module tcb_fabric_age #(
 );
 
   localparam IDX_W = $clog2(NUM);
+  localparam COUNT_W = AGE_W - 1;
 
   reg     [  NUM-1:0] busy_reg;
   reg     [  NUM-1:0] busy_next;
@@ -75,7 +75,7 @@ module tcb_fabric_age #(
   // The pick has no pointer to advance
   wire    [  NUM-1:0] pick_above;
   // verilator lint_on UNUSEDSIGNAL
-  reg     [AGE_W-1:0] age_plus;
+  reg     [COUNT_W:0] age_plus;
 
   integer             entry;
 
@@ -92,7 +92,9 @@ module tcb_fabric_age #(
     end
   endgenerate
 
-  // Age busy entries at each tick
+  // Count ticks per busy entry. The top age bit is set after 2**(AGE_W-1)
+  // ticks, and the tick after that expires the entry, so the first tick,
+  // which ends a partial period, never counts toward the timeout.
   always @(*) begin
     for (entry = 0; entry < NUM; entry = entry + 1) begin
       busy_next[entry]     = busy_reg[entry];
@@ -101,7 +103,7 @@ module tcb_fabric_age #(
       pending_next[entry]  = pending_reg[entry] & ~grant_vec[entry];
       reported_next[entry] = reported_reg[entry] | reported_vec[entry];
       age_next[entry]      = age_reg[entry];
-      age_plus             = age_reg[entry] + 1'b1;
+      age_plus             = {1'b0, age_reg[entry][COUNT_W-1:0]} + 1'b1;
       if (start_vec[entry]) begin
         busy_next[entry]     = 1'b1;
         coherent_next[entry] = start0_vec[entry] ? start0_coherent : start1_coherent;
@@ -115,12 +117,11 @@ module tcb_fabric_age #(
         pending_next[entry]  = 1'b0;
         reported_next[entry] = 1'b0;
       end else if (tick & busy_reg[entry] & ~expired_reg[entry]) begin
-        if (age_reg[entry] != {AGE_W{1'b1}}) begin
+        if (age_reg[entry][AGE_W-1]) begin
+          expired_next[entry] = enable;
+          pending_next[entry] = enable;
+        end else begin
           age_next[entry] = age_plus;
-        end
-        if (enable & (age_plus >= limit)) begin
-          expired_next[entry] = 1'b1;
-          pending_next[entry] = 1'b1;
         end
       end
     end

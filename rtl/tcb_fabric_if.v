@@ -166,8 +166,8 @@ module tcb_fabric_if #(
   localparam WT_PAD_W = `TCB_TXN_W - 1 - WT_IDX_W;
   localparam RT_PAD_W = `TCB_TXN_W - 1 - RT_IDX_W;
   localparam CREDIT_W = 6;
-  localparam AGE_W = `TCB_TIMEOUT_W - 2;
-  localparam TICK_W = 4;
+  localparam AGE_W = 4;
+  localparam PERIOD_W = `TCB_TIMEOUT_W - AGE_W + 1;
   localparam SNP_OUT_W = $clog2(`TCB_SNP_CREDITS + 1);
   localparam RSP_OWED_W = $clog2(`TCB_RSP_CREDITS + 1) + 1;
   localparam DAT_OWED_W = $clog2(`TCB_FILL_DEPTH + 1) + 1;
@@ -235,10 +235,10 @@ module tcb_fabric_if #(
   wire                        r_lookup1_reported;
 
   // Timeout clock
-  reg  [          TICK_W-1:0] tick_count_reg;
-  reg  [          TICK_W-1:0] tick_count_next;
-  reg  [           AGE_W-1:0] limit_reg;
-  reg  [           AGE_W-1:0] limit_next;
+  reg  [        PERIOD_W-1:0] tick_count_reg;
+  reg  [        PERIOD_W-1:0] tick_count_next;
+  reg  [        PERIOD_W-1:0] period_last_reg;
+  reg  [        PERIOD_W-1:0] period_last_next;
   reg                         timeout_on_reg;
   reg                         timeout_on_next;
   wire                        tick;
@@ -326,6 +326,8 @@ module tcb_fabric_if #(
   wire [          NUM_RT-1:0] ack_set_r;
   wire [          NUM_WT-1:0] ack_owed_w;
   wire [          NUM_RT-1:0] ack_owed_r;
+  wire [          NUM_WT-1:0] ack_due_w;
+  wire [          NUM_RT-1:0] ack_due_r;
 
   // Receiver credits
   wire [                 1:0] rsp_consumed;
@@ -581,14 +583,8 @@ module tcb_fabric_if #(
   end
 
   // Transactions that owe a CompAck, counting answers taken this cycle
-  wire [NUM_WT-1:0] ack_due_w = ack_owed_w |
-      ({{(NUM_WT - 1) {1'b0}}, grant0 & ~side0} << widx0) |
-      ({{(NUM_WT - 1) {1'b0}}, grant1 & ~side1} << widx1) |
-      ({{(NUM_WT - 1) {1'b0}}, data_ack & ~dside} << dwidx);
-  wire [NUM_RT-1:0] ack_due_r = ack_owed_r |
-      ({{(NUM_RT - 1) {1'b0}}, grant0 & side0} << ridx0) |
-      ({{(NUM_RT - 1) {1'b0}}, grant1 & side1} << ridx1) |
-      ({{(NUM_RT - 1) {1'b0}}, data_ack & dside} << dridx);
+  assign ack_due_w = ack_owed_w | ack_set_w;
+  assign ack_due_r = ack_owed_r | ack_set_r;
 
   // Hold an acquire or a release back while its transaction owes a CompAck.
   // A tracker that handed its line over without a fabric message is freed
@@ -680,7 +676,8 @@ module tcb_fabric_if #(
   endgenerate
 
   tcb_fabric_ack #(
-      .NUM(NUM_WT),
+      .NUM_W  (NUM_WT),
+      .NUM_R  (NUM_RT),
       .COUNT_W(CREDIT_W)
   ) u_ack (
       .clk(clk),
@@ -697,15 +694,15 @@ module tcb_fabric_if #(
       .credits(ack_count)
   );
 
-  // Age requests from their first flit: a tick every 16 cycles, and a timeout
-  // once ceil(timeout / 16) whole periods have passed. The first tick ends a
-  // partial period, so the limit is one tick more.
-  assign tick = (tick_count_reg == {TICK_W{1'b1}});
+  // Tick every ceil(timeout / 8) cycles, so that eight whole periods cover the
+  // timeout. The count restarts whenever it reaches the period, which also
+  // takes a shorter period at once after a write of the register.
+  assign tick = (tick_count_reg >= period_last_reg);
 
   always @(*) begin
-    tick_count_next = tick_count_reg + 1'b1;
-    limit_next = {2'b00, timeout[`TCB_TIMEOUT_W-1:TICK_W]} +
-        {{(AGE_W - 1) {1'b0}}, |timeout[TICK_W-1:0]} + 1'b1;
+    tick_count_next = tick ? {PERIOD_W{1'b0}} : tick_count_reg + 1'b1;
+    period_last_next = timeout[`TCB_TIMEOUT_W-1:AGE_W-1] -
+        {{(PERIOD_W - 1) {1'b0}}, ~|timeout[AGE_W-2:0]};
     timeout_on_next = |timeout;
   end
 
@@ -732,7 +729,6 @@ module tcb_fabric_if #(
       .final2_idx(dwidx),
       .tick(tick),
       .enable(timeout_on_reg),
-      .limit(limit_reg),
       .tmo_valid(w_tmo_valid),
       .tmo_idx(w_tmo_idx),
       .tmo_grant(w_tmo_grant),
@@ -767,7 +763,6 @@ module tcb_fabric_if #(
       .final2_idx(dridx),
       .tick(tick),
       .enable(timeout_on_reg),
-      .limit(limit_reg),
       .tmo_valid(r_tmo_valid),
       .tmo_idx(r_tmo_idx),
       .tmo_grant(r_tmo_grant),
@@ -808,7 +803,7 @@ module tcb_fabric_if #(
   // Control state
   always @(posedge clk) begin
     if (!rst_n) begin
-      tick_count_reg   <= {TICK_W{1'b0}};
+      tick_count_reg   <= {PERIOD_W{1'b0}};
       tmo_valid_reg    <= 1'b0;
       tmo_prefer_r_reg <= 1'b0;
       acq_prefer_r_reg <= 1'b0;
@@ -826,7 +821,7 @@ module tcb_fabric_if #(
 
   // Flit fields
   always @(posedge clk) begin
-    limit_reg      <= limit_next;
+    period_last_reg <= period_last_next;
     timeout_on_reg <= timeout_on_next;
     tmo_side_reg   <= tmo_side_next;
     tmo_widx_reg   <= tmo_widx_next;

@@ -21,7 +21,9 @@ module tcb_fabric_if_chk #(
     input wire [`TCB_CRD_SNPRSP_W-1:0] m_rsp_snp_credit,
     input wire [   `TCB_CRD_DAT_W-1:0] m_dat_credit,
     input wire                         m_rsp_ack0_valid,
+    input wire [       `TCB_TXN_W-1:0] m_rsp_ack0_txn,
     input wire                         m_rsp_ack1_valid,
+    input wire [       `TCB_TXN_W-1:0] m_rsp_ack1_txn,
     input wire                         m_rsp_snp_valid,
     input wire [ `TCB_SNPRSP_OP_W-1:0] m_rsp_snp_op,
     input wire [    `TCB_SNP_ID_W-1:0] m_rsp_snp_id,
@@ -37,9 +39,11 @@ module tcb_fabric_if_chk #(
     input wire [ `TCB_CRD_DATIN_W-1:0] s_dat_credit,
     input wire                         s_wacq_valid,
     input wire                         s_wacq_ready,
+    input wire [    `TCB_ACQ_OP_W-1:0] s_wacq_op,
     input wire [   $clog2(NUM_WT)-1:0] s_wacq_idx,
     input wire                         s_racq_valid,
     input wire                         s_racq_ready,
+    input wire [    `TCB_ACQ_OP_W-1:0] s_racq_op,
     input wire [   $clog2(NUM_RT)-1:0] s_racq_idx,
     input wire                         s_wrel_ready,
     input wire [   $clog2(NUM_WT)-1:0] s_wrel_idx,
@@ -273,7 +277,7 @@ module tcb_fabric_if_chk #(
   a_dat_busy :
   assert property (din_valid_reg |-> (dside ? r_busy[dridx] : w_busy[dwidx]));
   a_same_txn_twice :
-  assert property (final0 && final1 |-> side0 != side1 || widx0 != widx1);
+  assert property (final0 && final1 |-> side0 != side1 || (side0 ? ridx0 != ridx1 : widx0 != widx1));
   a_no_retry_w :
   assert property (!(m_wrsp0_valid && m_wrsp0_op == `TCB_RSP_RETRY) &&
       !(m_wrsp1_valid && m_wrsp1_op == `TCB_RSP_RETRY));
@@ -283,6 +287,20 @@ module tcb_fabric_if_chk #(
   a_resend_is_retry :
   assert property ((!resend0 || rin0_op_reg == `TCB_RSP_RETRY) &&
       (!resend1 || rin1_op_reg == `TCB_RSP_RETRY));
+
+  // Each side acquires with its own opcodes and is acknowledged on its slot
+  a_racq_op :
+  assert property (s_racq_valid |-> s_racq_op == `TCB_ACQ_READ_SHARED ||
+      s_racq_op == `TCB_ACQ_READ_NO_SNOOP);
+  a_wacq_op :
+  assert property (s_wacq_valid |-> s_wacq_op == `TCB_ACQ_READ_UNIQUE ||
+      s_wacq_op == `TCB_ACQ_CLAIM_UNIQUE);
+  a_ack0_write_side :
+  assert property (m_rsp_ack0_valid |-> !m_rsp_ack0_txn[`TCB_TXN_READ_BIT]);
+  a_ack1_read_side :
+  assert property (m_rsp_ack1_valid |-> m_rsp_ack1_txn[`TCB_TXN_READ_BIT]);
+  a_racq_read_side :
+  assert property (m_req_racq_valid |-> m_req_racq_txn[`TCB_TXN_READ_BIT]);
 
   // Timeouts: one per cycle, once per request
   a_one_timeout :

@@ -10,10 +10,13 @@ module tb_fabric_if;
   logic clk;
   logic done_large;
   logic done_small;
+  logic done_uneven;
   int   passed_large;
   int   failed_large;
   int   passed_small;
   int   failed_small;
+  int   passed_uneven;
+  int   failed_uneven;
 
   initial begin
     clk = 1'b0;
@@ -42,24 +45,39 @@ module tb_fabric_if;
       .failed(failed_small)
   );
 
-  // Report when both benches finish
+  tb_fabric_if_bench #(
+      .NUM(8),
+      .NUM_R(32),
+      .CYCLES(CYCLES / 2),
+      .NAME("fabric_if[8/32]")
+  ) u_uneven (
+      .clk(clk),
+      .done(done_uneven),
+      .passed(passed_uneven),
+      .failed(failed_uneven)
+  );
+
+  // Report when every bench finishes
   initial begin
     int cycle;
+    int passed;
+    int failed;
     cycle = 0;
     @(posedge clk);
-    while (!(done_large === 1'b1 && done_small === 1'b1) && cycle < WATCHDOG) begin
+    while (!(done_large === 1'b1 && done_small === 1'b1 && done_uneven === 1'b1) &&
+           cycle < WATCHDOG) begin
       @(posedge clk);
       cycle++;
     end
+    passed = passed_large + passed_small + passed_uneven;
+    failed = failed_large + failed_small + failed_uneven;
     if (cycle >= WATCHDOG) begin
       $display("fabric_if: watchdog expired after %0d cycles", cycle);
-      $display("fabric_if: %0d passed, %0d failed", passed_large + passed_small,
-               failed_large + failed_small + 1);
+      $display("fabric_if: %0d passed, %0d failed", passed, failed + 1);
       $fatal(1);
     end
-    $display("fabric_if: %0d passed, %0d failed", passed_large + passed_small,
-             failed_large + failed_small);
-    if (failed_large + failed_small != 0) $fatal(1);
+    $display("fabric_if: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
     $finish;
   end
 
@@ -67,6 +85,7 @@ endmodule
 
 module tb_fabric_if_bench #(
     parameter NUM = 128,
+    parameter NUM_R = NUM,
     parameter CYCLES = 10000,
     parameter string NAME = "fabric_if"
 ) (
@@ -77,7 +96,8 @@ module tb_fabric_if_bench #(
 );
 
   localparam IDX_W = $clog2(NUM);
-  localparam KEYS = 2 * NUM;
+  localparam R_IDX_W = $clog2(NUM_R);
+  localparam KEYS = NUM + NUM_R;
   localparam LINE_W = `TCB_LINE_W;
   localparam MASK_W = `TCB_MASK_W;
 
@@ -97,6 +117,24 @@ module tb_fabric_if_bench #(
   localparam H_ACQ = 1;
   localparam H_RETRY = 2;
   localparam H_REL = 3;
+
+  // Read-side paths counted for coverage
+  localparam R_SHARED_DATA = 0;
+  localparam R_NOSNOOP_DATA = 1;
+  localparam R_CLEAN_EVICT = 2;
+  localparam R_RESEND = 3;
+  localparam R_ERROR = 4;
+  localparam R_ERROR_DATA = 5;
+  localparam R_TIMEOUT = 6;
+  localparam R_LATE = 7;
+  localparam R_LATE_RETRY = 8;
+  localparam R_ACK = 9;
+  localparam R_LATE_ACK = 10;
+  localparam R_TWO_RSP = 11;
+  localparam R_PATHS = 12;
+
+  // Timeout register values tried one request at a time
+  localparam int TIMEOUT_VALUES[4] = '{4096, 1, 9, 65535};
 
   // DUT ports
   logic                         rst_n;
@@ -156,7 +194,7 @@ module tb_fabric_if_bench #(
   logic                         s_racq_valid;
   logic                         s_racq_ready;
   logic [    `TCB_ACQ_OP_W-1:0] s_racq_op;
-  logic [            IDX_W-1:0] s_racq_idx;
+  logic [          R_IDX_W-1:0] s_racq_idx;
   logic [ `TCB_LINE_ADDR_W-1:0] s_racq_addr;
   logic                         s_racq_latency;
   logic                         s_wrel_valid;
@@ -168,7 +206,7 @@ module tb_fabric_if_bench #(
   logic                         s_rrel_valid;
   logic                         s_rrel_ready;
   logic [    `TCB_REL_OP_W-1:0] s_rrel_op;
-  logic [            IDX_W-1:0] s_rrel_idx;
+  logic [          R_IDX_W-1:0] s_rrel_idx;
   logic [ `TCB_LINE_ADDR_W-1:0] s_rrel_addr;
   logic                         m_relrd_valid;
   logic                         m_relrd_ready;
@@ -201,15 +239,15 @@ module tb_fabric_if_bench #(
   logic [            IDX_W-1:0] m_wtmo_idx;
   logic                         m_rrsp0_valid;
   logic [    `TCB_RSP_OP_W-1:0] m_rrsp0_op;
-  logic [            IDX_W-1:0] m_rrsp0_idx;
+  logic [          R_IDX_W-1:0] m_rrsp0_idx;
   logic                         m_rrsp1_valid;
   logic [    `TCB_RSP_OP_W-1:0] m_rrsp1_op;
-  logic [            IDX_W-1:0] m_rrsp1_idx;
+  logic [          R_IDX_W-1:0] m_rrsp1_idx;
   logic                         m_rdat_evt_valid;
-  logic [            IDX_W-1:0] m_rdat_evt_idx;
+  logic [          R_IDX_W-1:0] m_rdat_evt_idx;
   logic                         m_rdat_evt_err;
   logic                         m_rtmo_valid;
-  logic [            IDX_W-1:0] m_rtmo_idx;
+  logic [          R_IDX_W-1:0] m_rtmo_idx;
   logic [   `TCB_TIMEOUT_W-1:0] timeout;
   logic [   `TCB_BACKOFF_W-1:0] backoff;
   logic [                  3:0] credit_reserve;
@@ -218,7 +256,7 @@ module tb_fabric_if_bench #(
 
   tcb_fabric_if #(
       .NUM_WT(NUM),
-      .NUM_RT(NUM)
+      .NUM_RT(NUM_R)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -340,7 +378,8 @@ module tb_fabric_if_bench #(
   );
 
   // ---------------------------------------------------------------------
-  // Testbench state. A key is side * NUM + index.
+  // Testbench state. A key is the index on the write side and NUM plus the
+  // index on the read side.
 
   typedef struct {
     int                       due;
@@ -387,6 +426,7 @@ module tb_fabric_if_bench #(
   int                          h_retry_epoch        [KEYS];
   bit                          h_withheld           [KEYS];
   bit                          ack_expected         [KEYS];
+  int                          ack_flit_cycle       [KEYS];
   msg_t                        outbox               [   $];
 
   // Expected per-cycle outputs
@@ -480,6 +520,17 @@ module tb_fabric_if_bench #(
   int                          n_latency_acq;
   int                          n_handover;
   int                          n_acq_behind_ack;
+  int                          n_read               [R_PATHS];
+  int                          n_both_acq;
+  int                          n_both_rel;
+  int                          n_both_ack;
+  bit                          full_rate;
+  bit                          fast_returns;
+  bit                          write_idle;
+  int                          answer_batch;
+  int                          next_key_at          [2];
+  int                          last_resend          [2];
+  int                          run_start;
 
   function automatic bit chance(input int percent);
     return $urandom_range(0, 99) < percent;
@@ -491,16 +542,28 @@ module tb_fabric_if_bench #(
     return value;
   endfunction
 
+  function automatic int side_size(input bit read_side);
+    return read_side ? NUM_R : NUM;
+  endfunction
+
+  function automatic logic [`TCB_LINE_ADDR_W-1:0] rand_addr();
+    return `TCB_LINE_ADDR_W'({$urandom, $urandom});
+  endfunction
+
   function automatic logic [`TCB_TXN_W-1:0] txn_of(input int key);
     logic [`TCB_TXN_W-1:0] txn;
     txn = '0;
-    txn[`TCB_TXN_READ_BIT] = (key >= NUM);
-    txn[IDX_W-1:0] = (key % NUM);
+    if (key >= NUM) begin
+      txn[`TCB_TXN_READ_BIT] = 1'b1;
+      txn[R_IDX_W-1:0] = R_IDX_W'(key - NUM);
+    end else begin
+      txn[IDX_W-1:0] = IDX_W'(key);
+    end
     return txn;
   endfunction
 
   function automatic int key_of(input logic [`TCB_TXN_W-1:0] txn);
-    return (txn[`TCB_TXN_READ_BIT] ? NUM : 0) + int'(txn[IDX_W-1:0]);
+    return txn[`TCB_TXN_READ_BIT] ? NUM + int'(txn[R_IDX_W-1:0]) : int'(txn[IDX_W-1:0]);
   endfunction
 
   task automatic check(input bit ok, input string what);
@@ -512,6 +575,11 @@ module tb_fabric_if_bench #(
     end
   endtask
 
+  // Hold an answer back until past the latest timeout
+  function automatic int withheld_delay();
+    return int'(timeout) + int'(timeout) / 8 + 40 + $urandom_range(0, 100);
+  endfunction
+
   // Pulses of timeouts seen since a cycle
   function automatic int pulses_since(input int start);
     int count;
@@ -521,10 +589,10 @@ module tb_fabric_if_bench #(
   endfunction
 
   // A final answer or timeout must come inside the timeout window
-  // Window after the first flit: TIMEOUT + 2 to TIMEOUT + 32 when no other
-  // timeout is reported ahead of it
+  // Window after the first flit: 8P + 2 to 9P + 1 with P = ceil(TIMEOUT / 8),
+  // when no other timeout is reported ahead of it
   task automatic check_timeout_window(input int key, input bit is_pulse);
-    int ticks;
+    int period;
     int early;
     int late;
     if (!tr_sent_valid[key]) begin
@@ -536,14 +604,14 @@ module tb_fabric_if_bench #(
       check(!is_pulse, $sformatf("timeout of key %0d with the timeout disabled", key));
       return;
     end
-    ticks = (tr_limit[key] + 15) / 16;
-    early = tr_sent[key] + 16 * ticks + 2;
-    late  = tr_sent[key] + 16 * ticks + 17 + pulses_since(early - 2);
+    period = (tr_limit[key] + 7) / 8;
+    early = tr_sent[key] + 8 * period + 2;
+    late = tr_sent[key] + 9 * period + 1 + pulses_since(early - 2);
     if (is_pulse) begin
-      check(cycle >= early && cycle >= tr_sent[key] + tr_limit[key], $sformatf(
+      check(cycle >= early && cycle >= tr_sent[key] + tr_limit[key] + 2, $sformatf(
             "timeout of key %0d before its window", key));
-      check(cycle <= late && (cycle <= tr_sent[key] + tr_limit[key] + 32 || pulses_since(early - 2
-            ) != 0), $sformatf(
+      check(cycle <= late && (cycle <= tr_sent[key] + tr_limit[key] + period + 8 ||
+            pulses_since(early - 2) != 0), $sformatf(
             "timeout of key %0d after its window (sent %0d late %0d)", key, tr_sent[key], late));
       if (cycle - tr_sent[key] - tr_limit[key] < tmo_early_min)
         tmo_early_min = cycle - tr_sent[key] - tr_limit[key];
@@ -569,6 +637,7 @@ module tb_fabric_if_bench #(
           "answer for key %0d with nothing outstanding", key));
     check_timeout_window(key, 0);
     if (tr_tmo[key]) n_late++;
+    if (tr_tmo[key] && key >= NUM) n_read[R_LATE]++;
     if (op == `TCB_RSP_GRANT) begin
       tr_state[key] = T_HOLD;
     end else begin
@@ -601,6 +670,9 @@ module tb_fabric_if_bench #(
               "write data event with the fill");
           fill_fifo.push_back(cycle);
         end else begin
+          if (want.status) n_read[R_ERROR_DATA]++;
+          else if (tr_op[key] == `TCB_ACQ_READ_NO_SNOOP) n_read[R_NOSNOOP_DATA]++;
+          else n_read[R_SHARED_DATA]++;
           check(
               m_rdat_evt_valid === 1'b1 && int'(m_rdat_evt_idx) == key - NUM &&
                 m_rdat_evt_err == want.status && m_wdat_valid === 1'b0,
@@ -623,6 +695,7 @@ module tb_fabric_if_bench #(
             op = `TCB_RSP_ERROR;
             converted = 1;
             n_retry_late++;
+            if (key >= NUM) n_read[R_LATE_RETRY]++;
           end
         end
         if (op == `TCB_RSP_RETRY) begin
@@ -640,6 +713,7 @@ module tb_fabric_if_bench #(
                   "write response slot 1");
           end
         end else begin
+          if (op == `TCB_RSP_ERROR && !converted) n_read[R_ERROR]++;
           if (!slot1) begin
             seen_r0 = 1;
             check(m_rrsp0_valid === 1'b1 && int'(m_rrsp0_idx) == key - NUM && m_rrsp0_op == op,
@@ -653,6 +727,7 @@ module tb_fabric_if_bench #(
         take_final(key, op);
       end
     end
+    if (seen_r0 && seen_r1) n_read[R_TWO_RSP]++;
     check(seen_w0 || m_wrsp0_valid === 1'b0, "write response slot 0 without an answer");
     check(seen_w1 || m_wrsp1_valid === 1'b0, "write response slot 1 without an answer");
     check(seen_r0 || m_rrsp0_valid === 1'b0, "read response slot 0 without an answer");
@@ -670,6 +745,7 @@ module tb_fabric_if_bench #(
       check(!tr_tmo[key], "second timeout for one request");
       check_timeout_window(key, 1);
       tr_tmo[key] = 1;
+      if (key >= NUM) n_read[R_TIMEOUT]++;
       tmo_history.push_back(cycle);
       while (tmo_history[0] < cycle - 1000) void'(tmo_history.pop_front());
       n_tmo++;
@@ -697,16 +773,23 @@ module tb_fabric_if_bench #(
     if (m_rsp_ack0_valid === 1'b1) begin
       key = key_of(m_rsp_ack0_txn);
       check(key < NUM && ack_expected[key], $sformatf("unexpected CompAck slot 0 key %0d", key));
+      check(cycle >= ack_flit_cycle[key] + 3, "CompAck three cycles after its Grant or data");
       ack_expected[key] = 0;
       n_ack++;
     end
     if (m_rsp_ack1_valid === 1'b1) begin
       key = key_of(m_rsp_ack1_txn);
       check(key >= NUM && ack_expected[key], $sformatf("unexpected CompAck slot 1 key %0d", key));
+      check(cycle >= ack_flit_cycle[key] + 3, "CompAck three cycles after its data");
       ack_expected[key] = 0;
       n_ack++;
+      n_read[R_ACK]++;
+      if (tr_tmo[key]) n_read[R_LATE_ACK]++;
     end
     used_ack += int'(m_rsp_ack0_valid === 1'b1) + int'(m_rsp_ack1_valid === 1'b1);
+    if (m_rsp_ack0_valid === 1'b1 && m_rsp_ack1_valid === 1'b1) n_both_ack++;
+    if (m_req_wacq_valid === 1'b1 && m_req_racq_valid === 1'b1) n_both_acq++;
+    if (m_req_wrel_valid === 1'b1 && m_req_rrel_valid === 1'b1) n_both_rel++;
     check(used_ack <= given_ack, "CompAck sent without a credit");
     for (int i = 0; i < int'(m_rsp_ack0_valid === 1'b1) + int'(m_rsp_ack1_valid === 1'b1); i++)
       schedule_return(ret_ack, starve_ack);
@@ -771,17 +854,21 @@ module tb_fabric_if_bench #(
     msg_t msg;
     key = key_of(txn);
     check(txn[`TCB_TXN_READ_BIT] == read_side, "acquire on the slot of its side");
-    check((txn & ~(8'h80 | 8'(NUM - 1))) == 0, "transaction padding zero");
+    check((txn & ~(8'h80 | 8'(side_size(read_side) - 1))) == 0, "transaction padding zero");
     check(tr_state[key] == T_ACQ && !tr_is_release[key], $sformatf(
           "acquire for key %0d not outstanding", key));
     check(op == tr_op[key] && addr == tr_addr[key], "acquire fields");
     if (h_state[key] == H_RETRY) begin
       if (h_retry_epoch[key] == epoch) begin
-        check(cycle >= h_retry_cycle[key] + int'(backoff), "resend before the backoff");
+        check(cycle >= h_retry_cycle[key] + (backoff == 0 ? 1 : int'(backoff)) + 5,
+              "resend before max(BACKOFF, 1) + 5 cycles");
       end
+      check(cycle >= last_resend[read_side] + 2, "two resends of one side within 2 cycles");
+      last_resend[read_side] = cycle;
       if (cycle - h_retry_cycle[key] < resend_min) resend_min = cycle - h_retry_cycle[key];
       if (cycle - h_retry_cycle[key] > resend_max) resend_max = cycle - h_retry_cycle[key];
       n_resend++;
+      if (read_side) n_read[R_RESEND]++;
     end else begin
       check(h_state[key] == H_NONE, $sformatf("second acquire for key %0d", key));
       check(cycle >= tr_accept[key] + 2, "acquire flit at least two cycles after the accept");
@@ -799,9 +886,10 @@ module tb_fabric_if_bench #(
     msg.data = rand_line();
     msg.status = 0;
     msg.due = cycle + 1 + $urandom_range(0, delay_max);
+    if (answer_batch > 1) msg.due = (msg.due + answer_batch - 1) / answer_batch * answer_batch;
     h_withheld[key] = 0;
     if (chance(p_withhold)) begin
-      msg.due = cycle + int'(timeout) + 40 + $urandom_range(0, 100);
+      msg.due = cycle + withheld_delay();
       h_withheld[key] = 1;
     end
     if (chance(p_retry)) begin
@@ -832,6 +920,7 @@ module tb_fabric_if_bench #(
     check(op == tr_rel_op[key] && addr == tr_addr[key], "release fields");
     schedule_return(ret_rel, 0);
     n_rel++;
+    if (read_side) n_read[R_CLEAN_EVICT]++;
     if (op != `TCB_REL_CLEAN_EVICT) begin
       check(!read_side, "data release on the read side");
       mark_sent(key);
@@ -841,7 +930,7 @@ module tb_fabric_if_bench #(
       msg.op = (op == `TCB_REL_WRITE_BACK) ? `TCB_RSP_WB_ACK : `TCB_RSP_NS_COMP;
       msg.status = 0;
       msg.due = cycle + 1 + $urandom_range(0, delay_max);
-      if (chance(p_withhold)) msg.due = cycle + int'(timeout) + 40 + $urandom_range(0, 100);
+      if (chance(p_withhold)) msg.due = cycle + withheld_delay();
       outbox.push_back(msg);
     end
   endtask
@@ -849,7 +938,7 @@ module tb_fabric_if_bench #(
   // Credit returns from the home, after a delay
   task automatic schedule_return(ref ret_t queue[$], input bit starved);
     ret_t entry;
-    entry.due   = cycle + 1 + $urandom_range(0, 6) + (starved ? 300 : 0);
+    entry.due   = cycle + 1 + (fast_returns ? 0 : $urandom_range(0, 6)) + (starved ? 300 : 0);
     entry.count = 1;
     queue.push_back(entry);
   endtask
@@ -922,6 +1011,7 @@ module tb_fabric_if_bench #(
         if (!msg.status && !(tr_op[msg.key] == `TCB_ACQ_READ_NO_SNOOP)) begin
           check(!ack_expected[msg.key], $sformatf("second CompAck owed for key %0d", msg.key));
           ack_expected[msg.key] = 1;
+          ack_flit_cycle[msg.key] = cycle;
         end
         h_state[msg.key] = H_NONE;
       end else begin
@@ -954,6 +1044,7 @@ module tb_fabric_if_bench #(
           if (msg.op == `TCB_RSP_GRANT) begin
             check(!ack_expected[msg.key], $sformatf("second CompAck owed for key %0d", msg.key));
             ack_expected[msg.key] = 1;
+            ack_flit_cycle[msg.key] = cycle;
           end
           if (msg.op == `TCB_RSP_ERROR) n_error++;
           h_state[msg.key] = H_NONE;
@@ -1027,7 +1118,7 @@ module tb_fabric_if_bench #(
   function automatic int pick_key(input bit read_side, input int want_state);
     int key;
     for (int attempt = 0; attempt < 4; attempt++) begin
-      key = (read_side ? NUM : 0) + $urandom_range(0, NUM - 1);
+      key = (read_side ? NUM : 0) + $urandom_range(0, side_size(read_side) - 1);
       if (tr_state[key] == want_state && !(wacq_present && wacq_key == key) &&
           !(racq_present && racq_key == key) && !(wrel_present && wrel_key == key) &&
           !(rrel_present && rrel_key == key))
@@ -1040,7 +1131,7 @@ module tb_fabric_if_bench #(
   task automatic present_acquire(input int key);
     bit latency;
     latency = chance(20);
-    tr_addr[key] = {$urandom, $urandom};
+    tr_addr[key] = rand_addr();
     if (ack_expected[key]) n_acq_behind_ack++;
     if (key < NUM) begin
       wacq_present = 1;
@@ -1053,7 +1144,7 @@ module tb_fabric_if_bench #(
       racq_present = 1;
       racq_key = key;
       s_racq_op = tr_op[key];
-      s_racq_idx = key[IDX_W-1:0];
+      s_racq_idx = R_IDX_W'(key - NUM);
       s_racq_addr = tr_addr[key];
       s_racq_latency = latency;
     end
@@ -1074,8 +1165,82 @@ module tb_fabric_if_bench #(
     end
   endtask
 
+  task automatic present_wrel(input int key, input logic [`TCB_REL_OP_W-1:0] op);
+    wrel_present = 1;
+    wrel_key = key;
+    tr_rel_op[key] = op;
+    tr_addr[key] = rand_addr();
+    s_wrel_op = op;
+    s_wrel_idx = key[IDX_W-1:0];
+    s_wrel_addr = tr_addr[key];
+    s_wrel_be = {$urandom, $urandom};
+  endtask
+
+  task automatic present_rrel(input int key);
+    rrel_present = 1;
+    rrel_key = key;
+    tr_rel_op[key] = `TCB_REL_CLEAN_EVICT;
+    tr_addr[key] = rand_addr();
+    s_rrel_op = `TCB_REL_CLEAN_EVICT;
+    s_rrel_idx = R_IDX_W'(key - NUM);
+    s_rrel_addr = tr_addr[key];
+  endtask
+
+  // Next tracker of a side in a state, round robin, that owes no CompAck and
+  // has nothing presented
+  function automatic int next_key(input bit read_side, input int want_state);
+    int key;
+    for (int step = 0; step < side_size(read_side); step++) begin
+      key = (read_side ? NUM : 0) + (next_key_at[read_side] + step) % side_size(read_side);
+      if (tr_state[key] == want_state && !ack_expected[key] &&
+          !(wacq_present && wacq_key == key) && !(racq_present && racq_key == key) &&
+          !(wrel_present && wrel_key == key) && !(rrel_present && rrel_key == key)) begin
+        next_key_at[read_side] = (key - (read_side ? NUM : 0) + 1) % side_size(read_side);
+        return key;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Every cycle, each side presents an acquire and a CleanEvict of a line
+  // it holds. Write acquires are ClaimUnique and read acquires ReadShared.
+  task automatic drive_full_rate();
+    int key;
+    if (!wacq_present && !quiesce) begin
+      key = next_key(0, T_IDLE);
+      if (key >= 0) begin
+        tr_op[key] = `TCB_ACQ_CLAIM_UNIQUE;
+        present_acquire(key);
+      end
+    end
+    if (!racq_present && !quiesce) begin
+      key = next_key(1, T_IDLE);
+      if (key >= 0) begin
+        tr_op[key] = `TCB_ACQ_READ_SHARED;
+        present_acquire(key);
+      end
+    end
+    if (!wrel_present) begin
+      key = next_key(0, T_HOLD);
+      if (key >= 0) present_wrel(key, `TCB_REL_CLEAN_EVICT);
+    end
+    if (!rrel_present) begin
+      key = next_key(1, T_HOLD);
+      if (key >= 0) present_rrel(key);
+    end
+    s_wacq_valid = wacq_present;
+    s_racq_valid = racq_present;
+    s_wrel_valid = wrel_present;
+    s_rrel_valid = rrel_present;
+  endtask
+
   task automatic drive_trackers();
     int key;
+
+    if (full_rate) begin
+      drive_full_rate();
+      return;
+    end
 
     // Directed hand-over, from the cycle its answer reaches the tracker, and
     // an acquire with the same opcode
@@ -1097,7 +1262,7 @@ module tb_fabric_if_bench #(
     end
 
     // Write-side acquire
-    if (!wacq_present && !quiesce && chance(p_acq)) begin
+    if (!wacq_present && !quiesce && !write_idle && chance(p_acq)) begin
       key = pick_key(0, T_IDLE);
       if (key >= 0) begin
         tr_op[key] = chance(50) ? `TCB_ACQ_CLAIM_UNIQUE : `TCB_ACQ_READ_UNIQUE;
@@ -1117,25 +1282,17 @@ module tb_fabric_if_bench #(
     s_racq_valid = racq_present;
 
     // Write-side release: from a held line, or any idle tracker
-    if (!wrel_present && chance(p_rel)) begin
+    if (!wrel_present && !write_idle && chance(p_rel)) begin
       key = pick_key(0, T_HOLD);
       if (key < 0 && !quiesce) key = pick_key(0, T_IDLE);
       if (key >= 0) begin
-        wrel_present = 1;
-        wrel_key = key;
         case ($urandom_range(
             0, 2
         ))
-          0: tr_rel_op[key] = `TCB_REL_WRITE_BACK;
-          1: tr_rel_op[key] = `TCB_REL_WRITE_NO_SNOOP;
-          default: tr_rel_op[key] = `TCB_REL_CLEAN_EVICT;
+          0: present_wrel(key, quiesce ? `TCB_REL_CLEAN_EVICT : `TCB_REL_WRITE_BACK);
+          1: present_wrel(key, quiesce ? `TCB_REL_CLEAN_EVICT : `TCB_REL_WRITE_NO_SNOOP);
+          default: present_wrel(key, `TCB_REL_CLEAN_EVICT);
         endcase
-        if (quiesce) tr_rel_op[key] = `TCB_REL_CLEAN_EVICT;
-        tr_addr[key] = {$urandom, $urandom};
-        s_wrel_op = tr_rel_op[key];
-        s_wrel_idx = key[IDX_W-1:0];
-        s_wrel_addr = tr_addr[key];
-        s_wrel_be = {$urandom, $urandom};
       end
     end
     s_wrel_valid = wrel_present;
@@ -1144,15 +1301,7 @@ module tb_fabric_if_bench #(
     if (!rrel_present && chance(p_rel)) begin
       key = pick_key(1, T_HOLD);
       if (key < 0 && !quiesce) key = pick_key(1, T_IDLE);
-      if (key >= 0) begin
-        rrel_present = 1;
-        rrel_key = key;
-        tr_rel_op[key] = `TCB_REL_CLEAN_EVICT;
-        tr_addr[key] = {$urandom, $urandom};
-        s_rrel_op = `TCB_REL_CLEAN_EVICT;
-        s_rrel_idx = key[IDX_W-1:0];
-        s_rrel_addr = tr_addr[key];
-      end
+      if (key >= 0) present_rrel(key);
     end
     s_rrel_valid = rrel_present;
   endtask
@@ -1454,7 +1603,7 @@ module tb_fabric_if_bench #(
     p_handover = 0;
     delay_max = 0;
     hold_ack = 1;
-    key = (read_side ? NUM : 0) + (same_cycle ? NUM - 1 : 0);
+    key = (read_side ? NUM : 0) + (same_cycle ? side_size(read_side) - 1 : 0);
     acks = n_ack;
     acquires = n_acq;
 
@@ -1502,6 +1651,162 @@ module tb_fabric_if_bench #(
     handover_key = -1;
   endtask
 
+  // Both sides at full rate together: every acquire, release and CompAck slot
+  // and the data-in channel carry a flit in every cycle of the window
+  task automatic directed_full_rate();
+    int window;
+    int wacq;
+    int racq;
+    int wrel;
+    int rrel;
+    int ack0;
+    int ack1;
+    int rdat;
+    int start;
+    int open_requests;
+    int open_acks;
+    int held;
+    $display("%s: directed, both sides at full rate", NAME);
+    p_snoop = 0;
+    p_retry = 0;
+    p_error = 0;
+    p_withhold = 0;
+    p_handover = 0;
+    delay_max = 0;
+    window = 400;
+    wacq = 0;
+    racq = 0;
+    wrel = 0;
+    rrel = 0;
+    ack0 = 0;
+    ack1 = 0;
+    rdat = 0;
+
+    // Give enough credits to cover the credit loops of two slots
+    fast_returns = 1;
+    for (int i = 0; i < 24; i++) begin
+      ret_acq.push_back('{due: cycle, count: 1});
+      ret_rel.push_back('{due: cycle, count: 1});
+      ret_ack.push_back('{due: cycle, count: 1});
+    end
+
+    // Fill the pipelines, then count flits over the window
+    full_rate = 1;
+    repeat (100) one_cycle();
+    for (int i = 0; i < window; i++) begin
+      one_cycle();
+      wacq += int'(m_req_wacq_valid === 1'b1);
+      racq += int'(m_req_racq_valid === 1'b1);
+      wrel += int'(m_req_wrel_valid === 1'b1);
+      rrel += int'(m_req_rrel_valid === 1'b1);
+      ack0 += int'(m_rsp_ack0_valid === 1'b1);
+      ack1 += int'(m_rsp_ack1_valid === 1'b1);
+      rdat += int'(m_rdat_evt_valid === 1'b1);
+    end
+    $display(
+        "%s: full rate over %0d cycles: acquires %0d/%0d, releases %0d/%0d, CompAcks %0d/%0d, read data %0d",
+        NAME, window, wacq, racq, wrel, rrel, ack0, ack1, rdat);
+    check(wacq == window && racq == window, "an acquire flit on each side in every cycle");
+    check(wrel == window && rrel == window, "a release flit on each side in every cycle");
+    check(ack0 == window && ack1 == window, "a CompAck on each slot in every cycle");
+    check(rdat == window, "a read data event in every cycle");
+
+    // Stop acquiring and release every held line
+    quiesce = 1;
+    start = cycle;
+    do begin
+      one_cycle();
+      open_requests = 0;
+      open_acks = 0;
+      held = 0;
+      for (int k = 0; k < KEYS; k++) begin
+        if (tr_state[k] == T_ACQ || tr_state[k] == T_REL) open_requests++;
+        if (ack_expected[k]) open_acks++;
+        if (tr_state[k] == T_HOLD) held++;
+      end
+    end while (open_requests + open_acks + held != 0 && cycle < start + 300);
+    check(open_requests + open_acks + held == 0, $sformatf(
+          "full rate drained (%0d requests, %0d CompAcks, %0d lines left)", open_requests,
+          open_acks, held));
+    full_rate = 0;
+    fast_returns = 0;
+    quiesce = 0;
+  endtask
+
+  // Read answers bunched so that both response slots carry read-side Errors
+  // and data in one cycle
+  task automatic directed_read_responses();
+    int pairs;
+    int acks;
+    $display("%s: directed, read responses on both slots", NAME);
+    p_acq = 100;
+    p_rel = 100;
+    p_snoop = 0;
+    p_retry = 0;
+    p_error = 50;
+    p_withhold = 0;
+    p_handover = 0;
+    delay_max = 0;
+    write_idle = 1;
+    answer_batch = 8;
+    pairs = n_read[R_TWO_RSP];
+    acks = n_read[R_ACK];
+    repeat (400) one_cycle();
+    quiesce = 1;
+    repeat (100) one_cycle();
+    $display("%s: %0d cycles with two read responses, %0d CompAcks on ack1", NAME,
+             n_read[R_TWO_RSP] - pairs, n_read[R_ACK] - acks);
+    check(n_read[R_TWO_RSP] - pairs >= 10, "read responses on both slots in one cycle");
+    check(n_read[R_ACK] > acks, "read data acknowledged on ack1");
+    write_idle = 0;
+    answer_batch = 0;
+    quiesce = 0;
+  endtask
+
+  // One acquire per side with its answer held back past the timeout: each
+  // times out inside its window and its late answer still arrives
+  task automatic directed_timeout_window(input int value);
+    int start;
+    int keys[2];
+    int pulses;
+    $display("%s: directed, timeout window at TIMEOUT = %0d", NAME, value);
+    p_acq = 0;
+    p_rel = 0;
+    p_snoop = 0;
+    p_retry = 0;
+    p_error = 0;
+    p_withhold = 100;
+    p_handover = 0;
+    delay_max = 0;
+    timeout = 16'(value);
+    epoch++;
+    epoch_start = cycle;
+    repeat (4) one_cycle();
+
+    // Present both acquires at once
+    keys = '{0, NUM + NUM_R - 1};
+    tr_op[keys[0]] = `TCB_ACQ_CLAIM_UNIQUE;
+    tr_op[keys[1]] = `TCB_ACQ_READ_SHARED;
+    present_acquire(keys[0]);
+    present_acquire(keys[1]);
+    pulses = n_tmo;
+    start = cycle;
+    while (!(tr_tmo[keys[0]] && tr_tmo[keys[1]]) && cycle < start + value + value / 8 + 100) begin
+      one_cycle();
+    end
+    check(tr_tmo[keys[0]] && tr_tmo[keys[1]] && n_tmo == pulses + 2, $sformatf(
+          "both acquires timed out at TIMEOUT = %0d", value));
+
+    // Wait for the late answers
+    p_withhold = 0;
+    start = cycle;
+    while ((tr_state[keys[0]] == T_ACQ || tr_state[keys[1]] == T_ACQ) &&
+           cycle < start + value / 8 + 200) begin
+      one_cycle();
+    end
+    check(tr_state[keys[0]] != T_ACQ && tr_state[keys[1]] != T_ACQ, "late answers after the timeout");
+  endtask
+
   task automatic one_cycle();
     @(negedge clk);
     cycle++;
@@ -1538,6 +1843,16 @@ module tb_fabric_if_bench #(
     n_latency_acq = 0;
     n_handover = 0;
     n_acq_behind_ack = 0;
+    n_both_acq = 0;
+    n_both_rel = 0;
+    n_both_ack = 0;
+    foreach (n_read[i]) n_read[i] = 0;
+    full_rate = 0;
+    fast_returns = 0;
+    write_idle = 0;
+    answer_batch = 0;
+    next_key_at = '{0, 0};
+    last_resend = '{-10, -10};
     hold_ack = 0;
     handover_key = -1;
     handover_at = 0;
@@ -1586,18 +1901,35 @@ module tb_fabric_if_bench #(
       apply_reset(4, 0);
       directed_acquire_behind_ack(c[1], c[0]);
     end
+
+    // Directed: both sides at full rate, which needs more trackers than the
+    // small bench has to cover the round trip
+    apply_reset(4, 0);
+    if (NUM >= 32 && NUM_R >= 32) begin
+      directed_full_rate();
+    end else begin
+      $display("%s: full-rate test not run, %0d/%0d trackers cannot cover the round trip", NAME,
+               NUM, NUM_R);
+    end
+    apply_reset(4, 0);
+    directed_read_responses();
+    foreach (TIMEOUT_VALUES[i]) begin
+      apply_reset(4, 0);
+      directed_timeout_window(TIMEOUT_VALUES[i]);
+    end
     set_mix(0);
     apply_reset(4, 0);
 
-    while (cycle < CYCLES) begin
-      if (cycle % 3000 == 0) begin
-        set_mix(cycle / 3000);
-        set_control(cycle / 3000);
+    run_start = cycle;
+    while (cycle < run_start + CYCLES) begin
+      if ((cycle - run_start) % 3000 == 0) begin
+        set_mix((cycle - run_start) / 3000);
+        set_control((cycle - run_start) / 3000);
       end
-      if (cycle % 10000 == 0) begin
+      if ((cycle - run_start) % 10000 == 0) begin
         $display("%s: cycle %0d, %0d checks passed, %0d failed", NAME, cycle, passed, failed);
       end
-      if (cycle == CYCLES / 2) begin
+      if (cycle == run_start + CYCLES / 2) begin
         $display("%s: reset in mid-traffic at cycle %0d", NAME, cycle);
         apply_reset(3, 1);
         continue;
@@ -1641,10 +1973,25 @@ module tb_fabric_if_bench #(
              n_latency_acq, n_same_cycle_rel_acq);
     $display("%s: %0d lines handed over, %0d acquires presented behind an owed CompAck", NAME,
              n_handover, n_acq_behind_ack);
+    $display("%s: cycles with both acquire slots %0d, both release slots %0d, both CompAck slots %0d",
+             NAME, n_both_acq, n_both_rel, n_both_ack);
+    $display("%s: read side: %0d ReadShared data, %0d ReadNoSnoop data, %0d CleanEvict, %0d resends",
+             NAME, n_read[R_SHARED_DATA], n_read[R_NOSNOOP_DATA], n_read[R_CLEAN_EVICT],
+             n_read[R_RESEND]);
+    $display("%s: read side: %0d Error, %0d error data, %0d timeouts, %0d late answers, %0d late Retry",
+             NAME, n_read[R_ERROR], n_read[R_ERROR_DATA], n_read[R_TIMEOUT], n_read[R_LATE],
+             n_read[R_LATE_RETRY]);
+    $display("%s: read side: %0d CompAcks on ack1 (%0d late), %0d cycles with two read responses",
+             NAME, n_read[R_ACK], n_read[R_LATE_ACK], n_read[R_TWO_RSP]);
     check(
         n_acq > 1000 && n_resend > 50 && n_tmo > 10 && n_late > 5 && n_retry_late > 0 &&
           n_snoop > 500 && n_rel_data > 200 && n_same_cycle_rel_acq > 20 && n_acq_behind_ack > 20,
         "traffic covered every case");
+    check(n_both_acq > 100 && n_both_rel > 100 && n_both_ack > 50,
+          "traffic used both slots of acquires, releases and CompAcks together");
+    for (int i = 0; i < R_PATHS; i++) begin
+      check(n_read[i] > 10, $sformatf("read-side path %0d covered", i));
+    end
 
     // Park the bench in reset so nothing more is sent
     idle_inputs();
