@@ -1,4 +1,4 @@
-# Unit timing estimates
+# Unit and whole-design timing estimates
 
 BUILD ?= build
 YOSYS ?= yosys
@@ -29,7 +29,7 @@ SYN_PARAMS_wr_tracker := -GNUM_WT=128 -GNUM_RT=128 -GNUM_STREAMS=64
 # Release sources without the macro simulation model
 SYN_SRCS := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_sources.f)
 
-.PHONY: synth-units
+.PHONY: synth-units synth
 .SECONDARY: $(SYN_UNITS:%=$(SYN_DIR)/tcb_%.v)
 
 # Print the cell count and worst setup slack of every unit
@@ -68,5 +68,35 @@ $(SYN_DIR)/tcb_%.sta.log: $(SYN_DIR)/tcb_%.v syn/unit_timing.sdc
 	  'report_checks -path_delay max -group_path_count 20 -fields {fanout} -digits 1' \
 	  >$(SYN_DIR)/tcb_$*.sta.tcl
 	$(STA) -no_init -no_splash -exit $(SYN_DIR)/tcb_$*.sta.tcl >$@.tmp 2>&1
+	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
+	@mv $@.tmp $@
+
+# Synthesize the whole design at the release parameters, keeping each unit
+# as one module so that its cells can be counted
+SYN_TOP_DIR := $(SYN_DIR)/top
+SYN_TOP_PARAMS := $(shell grep '^-G' rtl/tcb_release.f)
+
+# Print cells per unit and the worst paths, failing on negative setup slack
+synth: $(SYN_TOP_DIR)/tcb_iocb.sta.log
+	@sed -n '/^instance/,/^cells/p' $<
+	@awk '/^Startpoint/ { from = $$2 } /^Endpoint/ { to = $$2 } \
+	  /slack \(/ { printf "synth: path %s -> %s slack %s ps\n", from, to, $$1 }' $<
+	@echo "synth: estimate before placement at the ASAP7 slow corner, not sign-off"
+	@awk '/^worst slack max/ { print "synth: worst setup slack " $$4 " ps"; \
+	  if ($$4 < 0) bad = 1 } END { exit bad }' $<
+
+$(SYN_TOP_DIR)/tcb_iocb.v: syn/unit_timing.tcl $(SYN_SRCS) $(SYN_LIBS)
+	@mkdir -p $(@D)
+	@echo "synth: yosys tcb_iocb"
+	TMPDIR=/tmp SYN_TOP=tcb_iocb SYN_OUT=$(SYN_TOP_DIR)/tcb_iocb SYN_KEEP_UNITS=1 \
+	  SYN_PARAMS="$(SYN_TOP_PARAMS)" SYN_SRCS="$(SYN_SRCS)" \
+	  SYN_LIBS="$(SYN_LIBS)" SYN_SEQ_LIB=$(SYN_SEQ_LIB) \
+	  SYN_RAM_LIB=$(SYN_RAM_LIB) SYN_PERIOD_PS=$(SYN_PERIOD_PS) \
+	  $(YOSYS) -q -l $(SYN_TOP_DIR)/tcb_iocb.yosys.log -c syn/unit_timing.tcl
+
+$(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/tcb_iocb.v syn/top_timing.tcl syn/unit_timing.sdc
+	@echo "synth: sta tcb_iocb"
+	SYN_TOP=tcb_iocb SYN_NETLIST=$< SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIB)" \
+	  $(STA) -no_init -no_splash -exit syn/top_timing.tcl >$@.tmp 2>&1
 	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
 	@mv $@.tmp $@

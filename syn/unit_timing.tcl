@@ -1,9 +1,14 @@
-# Unit synthesis for timing estimates
+# Synthesis for timing estimates
 
 set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 set libs $::env(SYN_LIBS)
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
+set keep_units [expr {[info exists ::env(SYN_KEEP_UNITS)] && $::env(SYN_KEEP_UNITS)}]
+set slang_args {}
+if {$keep_units} {
+  lappend slang_args --keep-hierarchy
+}
 
 # Load the cells and the register file macro as black boxes
 foreach lib $libs {
@@ -11,9 +16,14 @@ foreach lib $libs {
 }
 yosys read_liberty -lib $::env(SYN_RAM_LIB)
 
-# Read the unit at its release parameters
-yosys read_slang -I rtl {*}$::env(SYN_PARAMS) --top $top {*}$::env(SYN_SRCS)
+# Read the design at its release parameters
+yosys read_slang {*}$slang_args -I rtl {*}$::env(SYN_PARAMS) --top $top {*}$::env(SYN_SRCS)
 yosys hierarchy -check -top $top
+
+# Keep each module the top instantiates whole, so cells can be counted per unit
+if {$keep_units} {
+  yosys setattr -mod -set keep_hierarchy 1 $top/c:* %M
+}
 
 # Synthesize and name the flops after their registers
 yosys synth -flatten -top $top
