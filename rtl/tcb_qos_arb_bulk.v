@@ -1,0 +1,138 @@
+// Bulk acquire pick
+
+`include "tcb_defines.vh"
+
+module tcb_qos_arb_bulk #(
+    parameter NUM = 128,
+    parameter NUM_STREAMS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Bulk requests and their streams
+    input wire [              NUM-1:0] req,
+    input wire [NUM*`TCB_STREAM_W-1:0] stream_bus,
+
+    // Candidate, and whether the tracker took it
+    output wire                   cand_valid,
+    output wire [$clog2(NUM)-1:0] cand_idx,
+    input  wire                   take
+);
+
+  localparam IDX_W = $clog2(NUM);
+  localparam STREAM_W = `TCB_STREAM_W;
+  localparam STREAM_SPAN = 1 << STREAM_W;
+
+  reg cand_valid_reg;
+  reg [IDX_W-1:0] cand_idx_reg;
+  reg [NUM_STREAMS-1:0] stream_mask_reg;
+  reg [NUM-1:0] entry_mask_reg;
+  reg [NUM_STREAMS-1:0] stream_req_reg;
+
+  reg [NUM-1:0] cand_onehot;
+
+  always @(*) begin
+    cand_onehot = {NUM{1'b0}};
+    cand_onehot[cand_idx_reg] = cand_valid_reg;
+  end
+
+  // Mark the streams with a bulk request other than the candidate.
+  // The stream choice below uses this register, one cycle old, to meet timing
+  // at 128 trackers. A stream whose requests have gone gives no candidate for
+  // that one cycle.
+  localparam [STREAM_SPAN-1:0] STREAM_ONE = {{(STREAM_SPAN - 1) {1'b0}}, 1'b1};
+  wire [NUM-1:0] open_req = req & ~cand_onehot;
+  reg [STREAM_SPAN-1:0] stream_req_all;
+  integer k;
+
+  always @(*) begin
+    stream_req_all = {STREAM_SPAN{1'b0}};
+    for (k = 0; k < NUM; k = k + 1) begin
+      stream_req_all = stream_req_all |
+          ({STREAM_SPAN{open_req[k]}} & (STREAM_ONE << stream_bus[k*STREAM_W+:STREAM_W]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_req_reg <= {NUM_STREAMS{1'b0}};
+    end else begin
+      stream_req_reg <= stream_req_all[NUM_STREAMS-1:0];
+    end
+  end
+
+  // Choose the next stream after the last one served
+  wire stream_found;
+  wire [NUM_STREAMS-1:0] stream_onehot;
+  wire [NUM_STREAMS-1:0] stream_mask_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // The stream is used one-hot and the tracker as an index
+  wire [$clog2(NUM_STREAMS)-1:0] stream_idx;
+  wire [NUM-1:0] entry_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tcb_fabric_rr_pick #(
+      .NUM(NUM_STREAMS)
+  ) u_stream (
+      .request  (stream_req_reg),
+      .mask     (stream_mask_reg),
+      .found    (stream_found),
+      .pick     (stream_onehot),
+      .pick_idx (stream_idx),
+      .mask_next(stream_mask_next)
+  );
+
+  // Choose its next tracker after the last one served
+  reg [STREAM_SPAN-1:0] stream_onehot_all;
+  reg [NUM-1:0] in_stream;
+  integer member;
+
+  always @(*) begin
+    stream_onehot_all = {STREAM_SPAN{1'b0}};
+    stream_onehot_all[NUM_STREAMS-1:0] = stream_onehot;
+    for (member = 0; member < NUM; member = member + 1) begin
+      in_stream[member] = stream_onehot_all[stream_bus[member*STREAM_W+:STREAM_W]];
+    end
+  end
+
+  wire entry_found;
+  wire [IDX_W-1:0] entry_idx;
+  wire [NUM-1:0] entry_mask_next;
+
+  tcb_fabric_rr_pick #(
+      .NUM(NUM)
+  ) u_entry (
+      .request  (open_req & in_stream),
+      .mask     (entry_mask_reg),
+      .found    (entry_found),
+      .pick     (entry_onehot),
+      .pick_idx (entry_idx),
+      .mask_next(entry_mask_next)
+  );
+
+  // Keep the candidate until it is taken or stops requesting
+  wire reload = ~cand_valid_reg | take | ~req[cand_idx_reg];
+  wire advance = reload & stream_found & entry_found;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_reg  <= 1'b0;
+      stream_mask_reg <= {NUM_STREAMS{1'b0}};
+      entry_mask_reg  <= {NUM{1'b0}};
+    end else begin
+      if (reload) cand_valid_reg <= advance;
+      if (advance) begin
+        stream_mask_reg <= stream_mask_next;
+        entry_mask_reg  <= entry_mask_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) cand_idx_reg <= entry_idx;
+  end
+
+  assign cand_valid = cand_valid_reg;
+  assign cand_idx   = cand_idx_reg;
+
+endmodule
