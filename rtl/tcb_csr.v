@@ -44,13 +44,17 @@ module tcb_csr #(
     input  wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_rd_size_log2,
 
     // Control outputs
-    output wire                      drain,
-    output wire [ `TCB_WINDOW_W-1:0] window,
-    output wire [`TCB_TIMEOUT_W-1:0] timeout,
-    output wire [`TCB_BACKOFF_W-1:0] backoff,
-    output wire [               3:0] credit_reserve,
-    output wire [   NUM_STREAMS-1:0] stream_err,
-    output wire                      irq,
+    output wire                                    drain,
+    output wire [               `TCB_WINDOW_W-1:0] window,
+    output wire [              `TCB_TIMEOUT_W-1:0] timeout,
+    output wire [              `TCB_BACKOFF_W-1:0] backoff,
+    output wire [                             3:0] credit_reserve,
+    output wire [       `TCB_LOSS_THRESHOLD_W-1:0] loss_threshold,
+    output wire [`TCB_NUM_CLASSES*`TCB_RESV_W-1:0] resv_wr,
+    output wire [`TCB_NUM_CLASSES*`TCB_RESV_W-1:0] resv_rd,
+    output wire [                `TCB_SLOTS*8-1:0] slot_table,
+    output wire [                 NUM_STREAMS-1:0] stream_err,
+    output wire                                    irq,
 
     // Stream error set by a retiring failed write
     input wire                     s_err_set_valid,
@@ -78,7 +82,8 @@ module tcb_csr #(
     input wire       ev_loss,
     input wire       ev_replay,
     input wire [1:0] ev_retry,
-    input wire       ev_timeout
+    input wire       ev_timeout,
+    input wire       ev_ordered
 );
 
   localparam DATA_W = `TCB_APB_DATA_W;
@@ -89,7 +94,7 @@ module tcb_csr #(
   localparam ADDR_W = `TCB_AXI_ADDR_W;
   localparam ID_W = `TCB_AXI_ID_W;
   localparam STREAM_W = `TCB_STREAM_W;
-  localparam LOSS_THRESHOLD_W = 8;
+  localparam LOSS_THRESHOLD_W = `TCB_LOSS_THRESHOLD_W;
   localparam CREDIT_RESERVE_W = 4;
   localparam COUNT_W = 32;
   localparam [STREAM_W:0] STREAM_COUNT = NUM_STREAMS[STREAM_W:0];
@@ -124,6 +129,7 @@ module tcb_csr #(
   localparam [11:0] ADDR_CNT_RETRIES = `TCB_CSR_CNT_RETRIES;
   localparam [11:0] ADDR_CNT_TIMEOUTS = `TCB_CSR_CNT_TIMEOUTS;
   localparam [11:0] ADDR_CNT_ERRORS = `TCB_CSR_CNT_ERRORS;
+  localparam [11:0] ADDR_CNT_ORDERED = `TCB_CSR_CNT_ORDERED;
   localparam [11:0] ADDR_STREAM_MAP = `TCB_CSR_STREAM_MAP_BASE;
   localparam [11:0] ADDR_RING_CTX = `TCB_CSR_RING_CTX_BASE;
 
@@ -377,6 +383,7 @@ module tcb_csr #(
   reg [COUNT_W-1:0] retries_reg;
   reg [COUNT_W-1:0] timeouts_reg;
   reg [COUNT_W-1:0] errors_reg;
+  reg [COUNT_W-1:0] ordered_reg;
   reg [COUNT_W-1:0] commits_next;
   reg [COUNT_W-1:0] writebacks_next;
   reg [COUNT_W-1:0] snoops_next;
@@ -385,6 +392,7 @@ module tcb_csr #(
   reg [COUNT_W-1:0] retries_next;
   reg [COUNT_W-1:0] timeouts_next;
   reg [COUNT_W-1:0] errors_next;
+  reg [COUNT_W-1:0] ordered_next;
 
   wire [1:0] error_reports = {1'b0, s_trk_err_valid} + {1'b0, s_ing_err_valid} +
       {1'b0, ctx_err_valid};
@@ -398,6 +406,7 @@ module tcb_csr #(
     retries_next = retries_reg + {{(COUNT_W - 2) {1'b0}}, ev_retry};
     timeouts_next = timeouts_reg + {{(COUNT_W - 1) {1'b0}}, ev_timeout};
     errors_next = errors_reg + {{(COUNT_W - 2) {1'b0}}, error_reports};
+    ordered_next = ordered_reg + {{(COUNT_W - 1) {1'b0}}, ev_ordered};
   end
 
   always @(posedge clk) begin
@@ -410,6 +419,7 @@ module tcb_csr #(
       retries_reg <= {COUNT_W{1'b0}};
       timeouts_reg <= {COUNT_W{1'b0}};
       errors_reg <= {COUNT_W{1'b0}};
+      ordered_reg <= {COUNT_W{1'b0}};
     end else begin
       commits_reg <= commits_next;
       writebacks_reg <= writebacks_next;
@@ -419,6 +429,7 @@ module tcb_csr #(
       retries_reg <= retries_next;
       timeouts_reg <= timeouts_next;
       errors_reg <= errors_next;
+      ordered_reg <= ordered_next;
     end
   end
 
@@ -523,6 +534,7 @@ module tcb_csr #(
         ADDR_CNT_RETRIES[11:2]: read_data = retries_reg;
         ADDR_CNT_TIMEOUTS[11:2]: read_data = timeouts_reg;
         ADDR_CNT_ERRORS[11:2]: read_data = errors_reg;
+        ADDR_CNT_ORDERED[11:2]: read_data = ordered_reg;
         default: ;
       endcase
     end
@@ -539,6 +551,10 @@ module tcb_csr #(
   assign timeout = timeout_reg;
   assign backoff = backoff_reg;
   assign credit_reserve = credit_reserve_reg;
+  assign loss_threshold = loss_threshold_reg;
+  assign resv_wr = resv_wr_reg;
+  assign resv_rd = resv_rd_reg;
+  assign slot_table = {slot_table_hi_reg, slot_table_lo_reg};
   assign stream_err = stream_err_reg;
   assign irq = irq_reg;
 

@@ -22,7 +22,10 @@ module tcb_csr_chk (
     input logic [1:0] ctrl_reg,
     input logic [31:0] errors_reg,
     input logic s_trk_err_valid,
-    input logic s_ing_err_valid
+    input logic s_ing_err_valid,
+    input logic [63:0] slot_table,
+    input logic ev_ordered,
+    input logic [31:0] ordered_reg
 );
 
   // APB master rules the slave relies on
@@ -71,6 +74,16 @@ module tcb_csr_chk (
       errors_reg
   ));
 
+  // Slot bytes hold only a valid bit and a stream
+  a_slot_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_table & 64'h4040_4040_4040_4040) == '0);
+
+  // Every entry into ordered mode is counted
+  a_ordered_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_ordered |=> ordered_reg != $past(
+      ordered_reg
+  ));
+
 endmodule
 
 bind tcb_csr tcb_csr_chk u_tcb_csr_chk (
@@ -92,5 +105,8 @@ bind tcb_csr tcb_csr_chk u_tcb_csr_chk (
     .ctrl_reg(ctrl_reg),
     .errors_reg(errors_reg),
     .s_trk_err_valid(s_trk_err_valid),
-    .s_ing_err_valid(s_ing_err_valid)
+    .s_ing_err_valid(s_ing_err_valid),
+    .slot_table(slot_table),
+    .ev_ordered(ev_ordered),
+    .ordered_reg(ordered_reg)
 );

@@ -33,11 +33,12 @@ module tb_csr;
   localparam int SLOT_TABLE_LO = 'h070;
   localparam int SLOT_TABLE_HI = 'h074;
   localparam int CNT_BASE = 'h100;
-  localparam int NUM_COUNTERS = 8;
+  localparam int NUM_COUNTERS = 9;
   localparam int STREAM_MAP = 'h400;
   localparam int RING_CTX = 'h600;
+  localparam int UNMAPPED[6] = '{'h00C, 'h034, 'h054, 'h078, 'h124, 'h7FC};
 
-  localparam int SCALARS[29] = '{
+  localparam int SCALARS[30] = '{
       VERSION,
       CTRL,
       STATUS,
@@ -66,7 +67,68 @@ module tb_csr;
       CNT_BASE + 'h10,
       CNT_BASE + 'h14,
       CNT_BASE + 'h18,
-      CNT_BASE + 'h1C
+      CNT_BASE + 'h1C,
+      CNT_BASE + 'h20
+  };
+
+  // Reset values from the register map; STATUS reads 1 while the bridge is idle
+  localparam logic [31:0] RESETS[30] = '{
+      32'h0001_0000,
+      32'h0,
+      32'h1,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'd16,
+      32'd4096,
+      32'd16,
+      32'd8,
+      32'd2,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0400_0000,
+      32'h0400_0000,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0
+  };
+
+  // Writable fields of the read-write registers, from the register map
+  localparam int RW_REGS[10] = '{
+      CTRL,
+      WINDOW,
+      TIMEOUT,
+      BACKOFF,
+      LOSS_THRESHOLD,
+      CREDIT_RESERVE,
+      RESV_WR,
+      RESV_RD,
+      SLOT_TABLE_LO,
+      SLOT_TABLE_HI
+  };
+  localparam logic [31:0] RW_FIELDS[10] = '{
+      32'h0000_0003,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_00FF,
+      32'h0000_00FF,
+      32'h0000_000F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hBFBF_BFBF,
+      32'hBFBF_BFBF
   };
 
   logic clk = 0;
@@ -102,6 +164,10 @@ module tb_csr;
   logic [15:0] timeout;
   logic [7:0] backoff;
   logic [3:0] credit_reserve;
+  logic [7:0] loss_threshold;
+  logic [31:0] resv_wr;
+  logic [31:0] resv_rd;
+  logic [63:0] slot_table;
   logic [NUM_STREAMS-1:0] stream_err;
   logic irq;
   logic s_err_set_valid;
@@ -124,6 +190,7 @@ module tb_csr;
   logic ev_replay;
   logic [1:0] ev_retry;
   logic ev_timeout;
+  logic ev_ordered;
 
   tcb_csr #(
       .NUM_STREAMS (NUM_STREAMS),
@@ -158,6 +225,10 @@ module tb_csr;
       .timeout(timeout),
       .backoff(backoff),
       .credit_reserve(credit_reserve),
+      .loss_threshold(loss_threshold),
+      .resv_wr(resv_wr),
+      .resv_rd(resv_rd),
+      .slot_table(slot_table),
       .stream_err(stream_err),
       .irq(irq),
       .s_err_set_valid(s_err_set_valid),
@@ -179,7 +250,8 @@ module tb_csr;
       .ev_loss(ev_loss),
       .ev_replay(ev_replay),
       .ev_retry(ev_retry),
-      .ev_timeout(ev_timeout)
+      .ev_timeout(ev_timeout),
+      .ev_ordered(ev_ordered)
   );
 
   // Ordering engine stand-in: contexts apply unless the engine is busy
@@ -242,6 +314,7 @@ module tb_csr;
   int reads;
   int writes;
   int errors_logged;
+  logic [31:0] last_read;
 
   function automatic bit coin(int permille);
     return $urandom_range(999, 0) < permille;
@@ -417,6 +490,7 @@ module tb_csr;
     m_count[5] += ev_retry;
     m_count[6] += ev_timeout;
     m_count[7] += reports;
+    m_count[8] += ev_ordered;
 
     m_push_valid  = n_push_valid;
     m_push_stream = n_push_stream;
@@ -434,6 +508,7 @@ module tb_csr;
       ev_replay = coin(50);
       ev_retry = $urandom_range(2, 0);
       ev_timeout = coin(20);
+      ev_ordered = coin(30);
       if (coin(50)) bridge_idle = !bridge_idle;
       if (coin(20)) ordered_mode = {$urandom, $urandom};
     end
@@ -460,6 +535,7 @@ module tb_csr;
     ev_replay = 0;
     ev_retry = 0;
     ev_timeout = 0;
+    ev_ordered = 0;
     s_err_set_valid = 0;
     s_trk_err_valid = 0;
     s_ing_err_valid = 0;
@@ -502,6 +578,7 @@ module tb_csr;
         logic [31:0] expected;
         expected = expect_read(paddr);
         reads++;
+        last_read = prdata;
         check(prdata == expected, $sformatf(
               "read 0x%03x = 0x%08x, expected 0x%08x", paddr, prdata, expected));
       end else if (in_ring_ctx(paddr) && strb != 0) begin
@@ -528,8 +605,20 @@ module tb_csr;
     // Registered outputs
     check(
         drain == m_ctrl[0] && window == m_window && timeout == m_timeout &&
-              backoff == m_backoff && credit_reserve == m_credit_reserve,
+              backoff == m_backoff && credit_reserve == m_credit_reserve &&
+              loss_threshold == m_loss_threshold,
         "control outputs differ from the model");
+    check(resv_wr == m_resv_wr && resv_rd == m_resv_rd && slot_table == {m_slot_hi, m_slot_lo},
+          $sformatf(
+          "QoS outputs %08x %08x %016x, expected %08x %08x %08x%08x",
+          resv_wr,
+          resv_rd,
+          slot_table,
+          m_resv_wr,
+          m_resv_rd,
+          m_slot_hi,
+          m_slot_lo
+          ));
     check(stream_err == m_stream_err, $sformatf(
           "stream_err %016x, expected %016x", stream_err, m_stream_err));
     check(irq == (m_err_valid && m_ctrl[1]), $sformatf("irq=%0d", irq));
@@ -598,7 +687,7 @@ module tb_csr;
   function automatic int random_address();
     int pick;
     pick = $urandom_range(9, 0);
-    if (pick < 5) return SCALARS[$urandom_range(28, 0)];
+    if (pick < 5) return SCALARS[$urandom_range(29, 0)];
     if (pick < 7) return STREAM_MAP + 4 * $urandom_range(63, 0);
     if (pick < 9) return RING_CTX + 4 * $urandom_range(NUM_STREAMS - 1, 0);
     return 4 * $urandom_range(1023, 0);
@@ -639,6 +728,65 @@ module tb_csr;
     do_reset(1);
     read_all_mapped();
     for (int w = 0; w < 1024; w++) apb(0, 4 * w);
+
+    // Reset values against the register map
+    foreach (SCALARS[k]) begin
+      apb(0, SCALARS[k]);
+      check(last_read == RESETS[k], $sformatf(
+            "reset value of 0x%03x is 0x%08x, expected 0x%08x", SCALARS[k], last_read, RESETS[k]));
+    end
+    for (int w = 0; w < 64; w++) begin
+      apb(0, STREAM_MAP + 4 * w);
+      check(
+          last_read == {2'b0, 6'(4 * w + 3), 2'b0, 6'(4 * w + 2), 2'b0, 6'(4 * w + 1), 2'b0, 6'(4 * w)},
+          $sformatf("stream map word %0d resets to 0x%08x", w, last_read));
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      apb(0, RING_CTX + 4 * s);
+      check(last_read == 32'h0003_0000 + 8 * s, $sformatf(
+            "ring context %0d resets to 0x%08x", s, last_read));
+    end
+
+    // Every field of the read-write registers: ones, then zeros, then the reset value
+    $display("csr: read-write fields");
+    foreach (RW_REGS[k]) begin
+      logic [31:0] reset_value;
+      apb(0, RW_REGS[k]);
+      reset_value = last_read;
+      apb(1, RW_REGS[k], 32'hFFFF_FFFF, 4'hF);
+      apb(0, RW_REGS[k]);
+      check(last_read == RW_FIELDS[k], $sformatf(
+            "0x%03x with every bit written reads 0x%08x, expected 0x%08x",
+            RW_REGS[k],
+            last_read,
+            RW_FIELDS[k]
+            ));
+      apb(1, RW_REGS[k], 32'h0, 4'hF);
+      apb(0, RW_REGS[k]);
+      check(last_read == 0, $sformatf(
+            "0x%03x with zeros written reads 0x%08x", RW_REGS[k], last_read));
+      apb(1, RW_REGS[k], reset_value, 4'hF);
+    end
+
+    // A read-only register and an unmapped word keep their documented values
+    $display("csr: read-only field and unmapped word");
+    foreach (SCALARS[k]) begin
+      if (!writable(SCALARS[k])) begin
+        apb(1, SCALARS[k], 32'hFFFF_FFFF, 4'hF);
+        apb(0, SCALARS[k]);
+        check(last_read == RESETS[k], $sformatf(
+              "read-only 0x%03x changed to 0x%08x by a write", SCALARS[k], last_read));
+      end
+    end
+    apb(1, ERR_TYPE, 32'h7FFF_FFFF, 4'hF);
+    apb(0, ERR_TYPE);
+    check(last_read == 0, $sformatf("ERR_TYPE type field written, reads 0x%08x", last_read));
+    foreach (UNMAPPED[k]) begin
+      apb(1, UNMAPPED[k], 32'hFFFF_FFFF, 4'hF);
+      apb(0, UNMAPPED[k]);
+      check(last_read == 0 && pslverr == 0, $sformatf(
+            "unmapped 0x%03x reads 0x%08x after a write", UNMAPPED[k], last_read));
+    end
 
     // Writes to read-only and unmapped words change nothing
     $display("csr: read-only and unmapped writes");
@@ -785,12 +933,14 @@ module tb_csr;
     repeat (500) step();
     ev_on = 0;
     for (int c = 0; c < NUM_COUNTERS; c++) apb(0, CNT_BASE + 4 * c);
-    check(m_count[0] > 100 && m_count[5] > 100, "counters barely moved");
+    check(m_count[0] > 100 && m_count[5] > 100 && m_count[8] > 5, "counters barely moved");
 
     // Counters wrap: preset near the top through the hierarchy
     dut.commits_reg = 32'hFFFF_FFFE;
     dut.retries_reg = 32'hFFFF_FFFF;
     dut.errors_reg = 32'hFFFF_FFFD;
+    dut.ordered_reg = 32'hFFFF_FFFF;
+    m_count[8] = 32'hFFFF_FFFF;
     m_count[0] = 32'hFFFF_FFFE;
     m_count[5] = 32'hFFFF_FFFF;
     m_count[7] = 32'hFFFF_FFFD;
@@ -803,6 +953,7 @@ module tb_csr;
     apb(0, CNT_BASE + 'h00);
     apb(0, CNT_BASE + 'h14);
     apb(0, CNT_BASE + 'h1C);
+    apb(0, CNT_BASE + 'h20);
     check(m_count[0] < 32'h100 && m_count[5] < 32'h100, "counters did not wrap");
 
     // Random accesses with background events, errors and busy contexts
