@@ -42,6 +42,15 @@ module tcb_line_buffer #(
     output wire                      m_copy_done_valid,
     output wire [$clog2(NUM_WT)-1:0] m_copy_done_dst,
 
+    // Atomic read on the copy port, raw slot data one cycle later, and the
+    // result written under its byte mask two cycles after the read
+    input  wire                      s_arw_valid,
+    output wire                      s_arw_ready,
+    input  wire [$clog2(NUM_WT)-1:0] s_arw_slot,
+    output wire [   `TCB_LINE_W-1:0] m_ard_data,
+    input  wire [   `TCB_LINE_W-1:0] s_awr_data,
+    input  wire [   `TCB_MASK_W-1:0] s_awr_mask,
+
     // Snoop read, top priority
     input wire                      s_snprd_valid,
     input wire [$clog2(NUM_WT)-1:0] s_snprd_slot,
@@ -77,6 +86,8 @@ module tcb_line_buffer #(
   wire [    `TCB_LINE_W-1:0] w_bits;
   wire [    `TCB_LINE_W-1:0] fill_keep_bits;
   wire [    `TCB_LINE_W-1:0] copy_keep_bits;
+  wire [    `TCB_LINE_W-1:0] atomic_bits;
+  wire [    `TCB_LINE_W-1:0] land_bits;
 
   // Fill buffer
   wire                       fill_is_read;
@@ -101,11 +112,13 @@ module tcb_line_buffer #(
   reg                        last_fill_next;
 
   // Write-side read port
+  wire                       arw_fire;
   wire                       copy_fire;
   wire                       relrd_fire;
   reg                        wram_rd_en;
   reg  [       WT_IDX_W-1:0] wram_rd_addr;
   wire [    `TCB_LINE_W-1:0] wram_rd_data;
+  reg  [    `TCB_LINE_W-1:0] rd_data_merged;
 
   // Read pipeline
   reg                        rdat_valid_reg;
@@ -131,6 +144,18 @@ module tcb_line_buffer #(
   reg  [    `TCB_MASK_W-1:0] copy_write_mask_reg;
   reg  [    `TCB_MASK_W-1:0] copy_write_mask_next;
   reg  [    `TCB_LINE_W-1:0] copy_data_reg;
+  reg                        copy_read_atomic_reg;
+  reg                        copy_read_atomic_next;
+  reg                        copy_write_atomic_reg;
+  reg                        copy_write_atomic_next;
+
+  // Atomic result bypass for reads that miss the landing
+  reg                        bypass_result_reg;
+  reg                        bypass_result_next;
+  reg                        bypass_land_reg;
+  reg                        bypass_land_next;
+  reg  [    `TCB_LINE_W-1:0] land_data_reg;
+  reg  [    `TCB_MASK_W-1:0] land_mask_reg;
 
   // Completion pulses
   reg                        fill_done_reg;
@@ -163,6 +188,8 @@ module tcb_line_buffer #(
       assign w_bits[byte_index*8+:8]         = {8{s_w_strb[byte_index]}};
       assign fill_keep_bits[byte_index*8+:8] = {8{~fill_mask[byte_index]}};
       assign copy_keep_bits[byte_index*8+:8] = {8{~copy_write_mask_reg[byte_index]}};
+      assign atomic_bits[byte_index*8+:8]    = {8{s_awr_mask[byte_index]}};
+      assign land_bits[byte_index*8+:8]      = {8{land_mask_reg[byte_index]}};
     end
   endgenerate
 
@@ -210,7 +237,11 @@ module tcb_line_buffer #(
     wram_wr_addr = s_w_slot;
     wram_wr_data = s_w_data;
     wram_wr_mask = w_bits;
-    if (copy_write) begin
+    if (copy_write && copy_write_atomic_reg) begin
+      wram_wr_addr = copy_write_dst_reg;
+      wram_wr_data = s_awr_data;
+      wram_wr_mask = atomic_bits;
+    end else if (copy_write) begin
       wram_wr_addr = copy_write_dst_reg;
       wram_wr_data = copy_data_reg;
       wram_wr_mask = copy_keep_bits;
@@ -221,17 +252,24 @@ module tcb_line_buffer #(
     end
   end
 
-  // Arbitrate the write-side read port: snoop, then copy, then release
+  // Arbitrate the write-side read port: snoop, then atomic or copy, then
+  // release. The write tracker offers at most one of atomic and copy per
+  // cycle, so both share one ready. Neither ready looks at the other
+  // request, because the tracker commits an atomic only on that ready.
+  assign s_arw_ready   = rst_n & ~s_snprd_valid;
+  assign arw_fire      = s_arw_valid & s_arw_ready;
   assign s_copy_ready  = rst_n & ~s_snprd_valid;
   assign copy_fire     = s_copy_valid & s_copy_ready;
-  assign s_relrd_ready = rst_n & ~s_snprd_valid & ~copy_fire;
+  assign s_relrd_ready = rst_n & ~s_snprd_valid & ~arw_fire & ~copy_fire;
   assign relrd_fire    = s_relrd_valid & s_relrd_ready;
 
   always @(*) begin
-    wram_rd_en   = s_snprd_valid | copy_fire | relrd_fire;
+    wram_rd_en   = s_snprd_valid | arw_fire | copy_fire | relrd_fire;
     wram_rd_addr = s_relrd_slot;
     if (s_snprd_valid) begin
       wram_rd_addr = s_snprd_slot;
+    end else if (arw_fire) begin
+      wram_rd_addr = s_arw_slot;
     end else if (copy_fire) begin
       wram_rd_addr = s_copy_src;
     end
@@ -264,14 +302,38 @@ module tcb_line_buffer #(
     end
   end
 
-  // Carry copies to their write
+  // Carry copies and atomics to their write; an atomic writes its own slot
   always @(*) begin
-    copy_read_next       = rst_n & copy_fire;
-    copy_read_dst_next   = s_copy_dst;
-    copy_read_mask_next  = s_copy_mask;
-    copy_write_next      = rst_n & copy_read_reg;
-    copy_write_dst_next  = copy_read_dst_reg;
-    copy_write_mask_next = copy_read_mask_reg;
+    copy_read_next         = rst_n & (arw_fire | copy_fire);
+    copy_read_atomic_next  = arw_fire;
+    copy_read_dst_next     = arw_fire ? s_arw_slot : s_copy_dst;
+    copy_read_mask_next    = s_copy_mask;
+    copy_write_next        = rst_n & copy_read_reg;
+    copy_write_atomic_next = copy_read_atomic_reg;
+    copy_write_dst_next    = copy_read_dst_reg;
+    copy_write_mask_next   = copy_read_mask_reg;
+  end
+
+  // Mark reads that miss an atomic landing
+  // A read of the slot in the cycle after the atomic's read sees the old
+  // line, and so does a read in the landing cycle itself. Both take the
+  // atomic's bytes from registers in the data cycle, so a snoop deciding
+  // from the commit cycle on gets the new value without waiting.
+  always @(*) begin
+    bypass_result_next = wram_rd_en & copy_read_reg & copy_read_atomic_reg &
+        (copy_read_dst_reg == wram_rd_addr);
+    bypass_land_next = wram_rd_en & copy_write_reg & copy_write_atomic_reg &
+        (copy_write_dst_reg == wram_rd_addr);
+  end
+
+  // Merge the atomic bytes over the read data
+  always @(*) begin
+    rd_data_merged = wram_rd_data;
+    if (bypass_result_reg) begin
+      rd_data_merged = (wram_rd_data & ~atomic_bits) | (s_awr_data & atomic_bits);
+    end else if (bypass_land_reg) begin
+      rd_data_merged = (wram_rd_data & ~land_bits) | (land_data_reg & land_bits);
+    end
   end
 
   // Signal landed fills and R beat data
@@ -285,40 +347,54 @@ module tcb_line_buffer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_fill_reg   <= 1'b0;
-      rdat_valid_reg  <= 1'b0;
-      copy_read_reg   <= 1'b0;
-      copy_write_reg  <= 1'b0;
-      fill_done_reg   <= 1'b0;
-      rfill_done_reg  <= 1'b0;
+      last_fill_reg <= 1'b0;
+      rdat_valid_reg <= 1'b0;
+      copy_read_reg <= 1'b0;
+      copy_write_reg <= 1'b0;
+      bypass_result_reg <= 1'b0;
+      bypass_land_reg <= 1'b0;
+      fill_done_reg <= 1'b0;
+      rfill_done_reg <= 1'b0;
       rbeat_valid_reg <= 1'b0;
     end else begin
-      last_fill_reg   <= last_fill_next;
-      rdat_valid_reg  <= rdat_valid_next;
-      copy_read_reg   <= copy_read_next;
-      copy_write_reg  <= copy_write_next;
-      fill_done_reg   <= fill_done_next;
-      rfill_done_reg  <= rfill_done_next;
+      last_fill_reg <= last_fill_next;
+      rdat_valid_reg <= rdat_valid_next;
+      copy_read_reg <= copy_read_next;
+      copy_write_reg <= copy_write_next;
+      bypass_result_reg <= bypass_result_next;
+      bypass_land_reg <= bypass_land_next;
+      fill_done_reg <= fill_done_next;
+      rfill_done_reg <= rfill_done_next;
       rbeat_valid_reg <= rbeat_valid_next;
     end
   end
 
   always @(posedge clk) begin
-    rdat_kind_reg       <= rdat_kind_next;
-    rdat_id_reg         <= rdat_id_next;
-    rdat_be_reg         <= rdat_be_next;
-    copy_read_dst_reg   <= copy_read_dst_next;
-    copy_read_mask_reg  <= copy_read_mask_next;
-    copy_write_dst_reg  <= copy_write_dst_next;
-    copy_write_mask_reg <= copy_write_mask_next;
-    fill_done_idx_reg   <= fill_done_idx_next;
-    rfill_done_idx_reg  <= rfill_done_idx_next;
+    rdat_kind_reg         <= rdat_kind_next;
+    rdat_id_reg           <= rdat_id_next;
+    rdat_be_reg           <= rdat_be_next;
+    copy_read_atomic_reg  <= copy_read_atomic_next;
+    copy_write_atomic_reg <= copy_write_atomic_next;
+    copy_read_dst_reg     <= copy_read_dst_next;
+    copy_read_mask_reg    <= copy_read_mask_next;
+    copy_write_dst_reg    <= copy_write_dst_next;
+    copy_write_mask_reg   <= copy_write_mask_next;
+    fill_done_idx_reg     <= fill_done_idx_next;
+    rfill_done_idx_reg    <= rfill_done_idx_next;
   end
 
   // Hold copy data for the write
   always @(posedge clk) begin
     if (copy_read_reg) begin
-      copy_data_reg <= wram_rd_data;
+      copy_data_reg <= rd_data_merged;
+    end
+  end
+
+  // Hold a landed atomic result for a read in its landing cycle
+  always @(posedge clk) begin
+    if (copy_write_reg && copy_write_atomic_reg) begin
+      land_data_reg <= s_awr_data;
+      land_mask_reg <= s_awr_mask;
     end
   end
 
@@ -343,9 +419,10 @@ module tcb_line_buffer #(
   assign m_rdat_valid       = rdat_valid_reg;
   assign m_rdat_kind        = rdat_kind_reg;
   assign m_rdat_id          = rdat_id_reg;
-  assign m_rdat_data        = wram_rd_data;
+  assign m_rdat_data        = rd_data_merged;
+  assign m_ard_data         = wram_rd_data;
   assign m_rdat_be          = rdat_be_reg;
-  assign m_copy_done_valid  = copy_write_reg;
+  assign m_copy_done_valid  = copy_write_reg & ~copy_write_atomic_reg;
   assign m_copy_done_dst    = copy_write_dst_reg;
   assign m_fill_done_valid  = fill_done_reg;
   assign m_fill_done_idx    = fill_done_idx_reg;

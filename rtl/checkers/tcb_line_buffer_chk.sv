@@ -24,6 +24,9 @@ module tcb_line_buffer_chk #(
     input wire [ $clog2(NUM_WT)-1:0] s_copy_dst,
     input wire                       m_copy_done_valid,
     input wire [ $clog2(NUM_WT)-1:0] m_copy_done_dst,
+    input wire                       s_arw_valid,
+    input wire                       s_arw_ready,
+    input wire [ $clog2(NUM_WT)-1:0] s_arw_slot,
     input wire                       s_snprd_valid,
     input wire [  `TCB_SNP_ID_W-1:0] s_snprd_id,
     input wire                       s_relrd_valid,
@@ -40,6 +43,9 @@ module tcb_line_buffer_chk #(
     input wire                            copy_write,
     input wire                            fill_write,
     input wire                            copy_fire,
+    input wire                            arw_fire,
+    input wire                            copy_write_atomic_reg,
+    input wire                            bypass_land_next,
     input wire                            fill_push,
     input wire [$clog2(FILL_DEPTH+1)-1:0] fill_count,
     input wire [      $clog2(NUM_WT)-1:0] fill_head_idx,
@@ -90,10 +96,28 @@ module tcb_line_buffer_chk #(
   assert property (fill_count != 0 && !copy_write && !fill_write |=> fill_write || copy_write);
 
   // Write-side read port: snoop, copy, release
+  a_arw_ready_rule :
+  assert property (s_arw_ready == !s_snprd_valid);
   a_copy_ready_rule :
   assert property (s_copy_ready == !s_snprd_valid);
+  a_copy_or_atomic :
+  assert property (!(s_arw_valid && s_copy_valid));
   a_relrd_ready_rule :
-  assert property (s_relrd_ready == (!s_snprd_valid && !(s_copy_valid && s_copy_ready)));
+  assert property (s_relrd_ready == (!s_snprd_valid && !(s_arw_valid && s_arw_ready) &&
+      !(s_copy_valid && s_copy_ready)));
+  a_one_copy_port_read :
+  assert property (!(arw_fire && copy_fire));
+
+  // Atomic result lands two cycles after its read, on its own slot
+  a_atomic_write_latency :
+  assert property (arw_fire |-> ##2 copy_write && copy_write_atomic_reg && wram_wr_en &&
+      wram_wr_addr == $past(
+      s_arw_slot, 2
+  ));
+  a_atomic_write_only_after_read :
+  assert property (copy_write && copy_write_atomic_reg |-> $past(arw_fire, 2));
+  a_atomic_no_copy_done :
+  assert property (copy_write && copy_write_atomic_reg |-> !m_copy_done_valid);
   a_copy_done_latency :
   assert property (copy_fire |-> ##2 m_copy_done_valid && m_copy_done_dst == $past(s_copy_dst, 2));
   a_copy_done_only_after_copy :
@@ -114,9 +138,11 @@ module tcb_line_buffer_chk #(
   a_rbeat_latency :
   assert property (m_rbeat_valid == $past(s_rbeat_valid));
 
-  // The line buffer never reads a slot in the cycle it writes it
+  // The line buffer never reads a slot in the cycle it writes it, except a
+  // read in an atomic's landing cycle, which takes the result by bypass
   a_write_array_no_same_slot :
-  assert property (wram_wr_en && wram_rd_en |-> wram_wr_addr != wram_rd_addr);
+  assert property (wram_wr_en && wram_rd_en && wram_wr_addr == wram_rd_addr |->
+      copy_write && copy_write_atomic_reg && bypass_land_next);
   a_read_array_no_same_slot :
   assert property (rram_wr_en && s_rbeat_valid |-> s_fill_txn[RT_IDX_W-1:0] != s_rbeat_slot);
 
@@ -126,6 +152,7 @@ module tcb_line_buffer_chk #(
       {
         s_w_ready,
         s_copy_ready,
+        s_arw_ready,
         s_relrd_ready,
         m_rdat_valid,
         m_copy_done_valid,

@@ -109,6 +109,12 @@ module tb_line_buffer_bench #(
   logic [         MASK_W-1:0] s_copy_mask;
   logic                       m_copy_done_valid;
   logic [          IDX_W-1:0] m_copy_done_dst;
+  logic                       s_arw_valid;
+  logic                       s_arw_ready;
+  logic [          IDX_W-1:0] s_arw_slot;
+  logic [         LINE_W-1:0] m_ard_data;
+  logic [         LINE_W-1:0] s_awr_data;
+  logic [         MASK_W-1:0] s_awr_mask;
   logic                       s_snprd_valid;
   logic [          IDX_W-1:0] s_snprd_slot;
   logic [  `TCB_SNP_ID_W-1:0] s_snprd_id;
@@ -157,6 +163,12 @@ module tb_line_buffer_bench #(
       .s_copy_mask(s_copy_mask),
       .m_copy_done_valid(m_copy_done_valid),
       .m_copy_done_dst(m_copy_done_dst),
+      .s_arw_valid(s_arw_valid),
+      .s_arw_ready(s_arw_ready),
+      .s_arw_slot(s_arw_slot),
+      .m_ard_data(m_ard_data),
+      .s_awr_data(s_awr_data),
+      .s_awr_mask(s_awr_mask),
       .s_snprd_valid(s_snprd_valid),
       .s_snprd_slot(s_snprd_slot),
       .s_snprd_id(s_snprd_id),
@@ -187,6 +199,7 @@ module tb_line_buffer_bench #(
   // Pending writers per slot; a slot has one kind of writer at a time
   int                pend_fill [NUM];
   int                pend_copy [NUM];
+  int                pend_atomic[NUM];
 
   typedef struct {
     int                slot;
@@ -201,6 +214,14 @@ module tb_line_buffer_bench #(
     logic [MASK_W-1:0] known;
   } copy_t;
   typedef struct {
+    int                cycle;
+    int                slot;
+    logic [LINE_W-1:0] data;
+    logic [MASK_W-1:0] mask;
+    logic [LINE_W-1:0] old_line;
+    logic [MASK_W-1:0] old_known;
+  } atomic_t;
+  typedef struct {
     logic [`TCB_DAT_KIND_W-1:0] kind;
     logic [`TCB_TXN_W-1:0]      id;
     logic [MASK_W-1:0]          be;
@@ -210,6 +231,7 @@ module tb_line_buffer_bench #(
 
   fill_t              fill_queue         [$];
   copy_t              copy_queue         [$];
+  atomic_t            atomic_queue       [$];
   read_t              rdat_expect        [$];
   int                 rfill_expect       [$];
 
@@ -239,6 +261,13 @@ module tb_line_buffer_bench #(
   int                 n_snoop;
   int                 n_relrd;
   int                 n_rbeat;
+  int                 n_atomic;
+  int                 n_atomic_refused;
+  int                 n_bypass_result;
+  int                 n_bypass_land;
+  int                 n_bypass_copy;
+  bit                 atomic_write_now;
+  int                 atomic_write_slot;
   int                 fill_latency_max;
   bit                 copy_write_now;
   int                 copy_write_dst;
@@ -254,6 +283,7 @@ module tb_line_buffer_bench #(
   int                 p_copy;
   int                 p_relrd;
   int                 p_rbeat;
+  int                 p_atomic;
 
   assign fill_mask = mask_table[fill_mask_idx];
 
@@ -295,11 +325,18 @@ module tb_line_buffer_bench #(
     return ((got ^ want) & bits(known)) == '0;
   endfunction
 
-  // A slot is quiet when no write for it is pending or presented
+  // A slot is quiet when no write for it is pending or presented. An atomic
+  // in flight does not count, because reads of its slot must see its result.
   function automatic bit quiet(input int slot);
     if (pend_fill[slot] != 0 || pend_copy[slot] != 0) return 0;
     if (w_present && int'(s_w_slot) == slot) return 0;
     return 1;
+  endfunction
+
+  // Age of the atomic on a slot, counted from its read, or -1
+  function automatic int atomic_age(input int slot);
+    foreach (atomic_queue[i]) if (atomic_queue[i].slot == slot) return cycle - atomic_queue[i].cycle;
+    return -1;
   endfunction
 
   function automatic int pick_slot();
@@ -309,11 +346,14 @@ module tb_line_buffer_bench #(
   task automatic drop_state_on_reset();
     for (int s = 0; s < NUM; s++) begin
       if (pend_fill[s] != 0 || pend_copy[s] != 0) wknown[s] = '0;
+      if (pend_atomic[s] != 0) wknown[s] = '0;
       pend_fill[s] = 0;
       pend_copy[s] = 0;
+      pend_atomic[s] = 0;
     end
     fill_queue.delete();
     copy_queue.delete();
+    atomic_queue.delete();
     rdat_expect.delete();
     rfill_expect.delete();
     rbeat_expect_valid = 0;
@@ -333,7 +373,21 @@ module tb_line_buffer_bench #(
     s_snprd_valid = 0;
     s_relrd_valid = 0;
     s_rbeat_valid = 0;
+    s_arw_valid   = 0;
   endtask
+
+  // Present an atomic result from a register, as the atomic unit does; the
+  // lanes are noise outside the write cycle
+  always @(posedge clk) begin
+    s_awr_data <= rand_line();
+    s_awr_mask <= {$urandom, $urandom};
+    foreach (atomic_queue[i]) begin
+      if (atomic_queue[i].cycle == cycle - 1) begin
+        s_awr_data <= atomic_queue[i].data;
+        s_awr_mask <= atomic_queue[i].mask;
+      end
+    end
+  end
 
   // Check registered outputs of this cycle against earlier events
   task automatic check_outputs();
@@ -350,6 +404,16 @@ module tb_line_buffer_bench #(
     end else begin
       check(m_rdat_valid === 1'b0, "read data without a read");
     end
+
+    // Raw slot data for the atomic, one cycle after its read
+    foreach (atomic_queue[i]) begin
+      if (atomic_queue[i].cycle + 1 == cycle) begin
+        check(same_known(m_ard_data, atomic_queue[i].old_line, atomic_queue[i].old_known),
+              "atomic read data bytes");
+      end
+    end
+    atomic_write_now = atomic_queue.size() != 0 && atomic_queue[0].cycle + 2 == cycle;
+    if (atomic_write_now) atomic_write_slot = atomic_queue[0].slot;
 
     copy_write_now = 0;
     if (copy_queue.size() != 0 && copy_queue[0].cycle + 2 == cycle) begin
@@ -418,7 +482,7 @@ module tb_line_buffer_bench #(
     // W beat, held until accepted
     if (!w_present && chance(p_w)) begin
       slot = pick_slot();
-      if (pend_fill[slot] == 0 && pend_copy[slot] == 0) begin
+      if (pend_fill[slot] == 0 && pend_copy[slot] == 0 && pend_atomic[slot] == 0) begin
         w_present = 1;
         s_w_slot = slot[IDX_W-1:0];
         s_w_data = rand_line();
@@ -440,7 +504,8 @@ module tb_line_buffer_bench #(
         s_fill_txn = 8'h80 | 8'(slot);
         filled_read = 1;
         read_fill_slot = slot;
-      end else if (pend_copy[slot] == 0 && !(w_present && int'(s_w_slot) == slot)) begin
+      end else if (pend_copy[slot] == 0 && pend_atomic[slot] == 0 &&
+                   !(w_present && int'(s_w_slot) == slot)) begin
         s_fill_valid = 1;
         s_fill_txn   = 8'(slot);
       end
@@ -453,10 +518,11 @@ module tb_line_buffer_bench #(
       if (chance(20)) mask_table[slot] = rand_mask();
     end
 
-    // Snoop read
+    // Snoop read, often of a slot whose atomic has not landed
     s_snprd_valid = 0;
     if (chance(p_snoop)) begin
       slot = pick_slot();
+      if (chance(60) && atomic_queue.size() != 0) slot = atomic_queue[$urandom_range(atomic_queue.size()-1, 0)].slot;
       if (quiet(slot)) begin
         s_snprd_valid = 1;
         s_snprd_slot = slot[IDX_W-1:0];
@@ -470,9 +536,11 @@ module tb_line_buffer_bench #(
       int dst;
       slot = pick_slot();
       dst  = pick_slot();
+      if (chance(50) && atomic_queue.size() != 0) slot = atomic_queue[$].slot;
       if (dst != slot && quiet(
               slot
-          ) && pend_fill[dst] == 0 && !(w_present && int'(s_w_slot) == dst) &&
+          ) && pend_fill[dst] == 0 && pend_atomic[dst] == 0 &&
+              !(w_present && int'(s_w_slot) == dst) &&
               !(s_fill_valid && !filled_read && s_fill_txn == 8'(dst))) begin
         s_copy_valid = 1;
         s_copy_src   = slot[IDX_W-1:0];
@@ -485,12 +553,25 @@ module tb_line_buffer_bench #(
     s_relrd_valid = 0;
     if (chance(p_relrd)) begin
       slot = pick_slot();
+      if (chance(30) && atomic_queue.size() != 0) slot = atomic_queue[$].slot;
       if (quiet(slot)) begin
         s_relrd_valid = 1;
         s_relrd_slot = slot[IDX_W-1:0];
         s_relrd_kind = chance(50) ? `TCB_DAT_WRITE_BACK : `TCB_DAT_WRITE_NO_SNOOP;
         s_relrd_txn = 8'(slot);
         s_relrd_be = rand_mask();
+      end
+    end
+
+    // Atomic read of a slot with no write pending
+    s_arw_valid = 0;
+    if (chance(p_atomic)) begin
+      slot = pick_slot();
+      if (quiet(slot) && pend_atomic[slot] == 0 &&
+          !(s_fill_valid && !filled_read && s_fill_txn == 8'(slot))) begin
+        s_arw_valid  = 1;
+        s_arw_slot   = slot[IDX_W-1:0];
+        s_copy_valid = 0;
       end
     end
 
@@ -513,9 +594,24 @@ module tb_line_buffer_bench #(
     int slot;
 
     // Priorities on the write-side read port
+    check(s_arw_ready === !s_snprd_valid, "atomic ready is low exactly when a snoop reads");
     check(s_copy_ready === !s_snprd_valid, "copy ready is low exactly when a snoop reads");
-    check(s_relrd_ready === (!s_snprd_valid && !(s_copy_valid && s_copy_ready)),
-          "release read ready is low when a snoop or copy reads");
+    check(s_relrd_ready === (!s_snprd_valid && !(s_arw_valid && s_arw_ready) &&
+                             !(s_copy_valid && s_copy_ready)),
+          "release read ready is low when a snoop, atomic or copy reads");
+
+    // Count reads that must take an atomic result by bypass
+    begin
+      int age;
+      age = -1;
+      if (s_snprd_valid) age = atomic_age(int'(s_snprd_slot));
+      else if (s_relrd_valid && s_relrd_ready) age = atomic_age(int'(s_relrd_slot));
+      if (age == 1) n_bypass_result++;
+      if (age == 2) n_bypass_land++;
+      if (!s_snprd_valid && !(s_arw_valid && s_arw_ready) && s_copy_valid && s_copy_ready &&
+          atomic_age(int'(s_copy_src)) > 0)
+        n_bypass_copy++;
+    end
 
     if (s_snprd_valid) begin
       slot = int'(s_snprd_slot);
@@ -535,6 +631,24 @@ module tb_line_buffer_bench #(
       read.known = wknown[slot];
       rdat_expect.push_back(read);
       n_relrd++;
+    end
+
+    if (s_arw_valid && !s_arw_ready) n_atomic_refused++;
+    if (s_arw_valid && s_arw_ready) begin
+      atomic_t atomic;
+      slot = int'(s_arw_slot);
+      atomic.cycle = cycle;
+      atomic.slot = slot;
+      atomic.data = rand_line();
+      atomic.mask = rand_mask();
+      atomic.old_line = wmodel[slot];
+      atomic.old_known = wknown[slot];
+      atomic_queue.push_back(atomic);
+      pend_atomic[slot]++;
+      // Every later read of the slot sees the result, by bypass until it lands
+      wmodel[slot] = (wmodel[slot] & ~bits(atomic.mask)) | (atomic.data & bits(atomic.mask));
+      wknown[slot] = wknown[slot] | atomic.mask;
+      n_atomic++;
     end
 
     if (s_copy_valid && s_copy_ready) begin
@@ -592,13 +706,17 @@ module tb_line_buffer_bench #(
         n_w++;
       end else begin
         w_wait_total++;
-        if (!copy_write_now) w_wait_plain++;
+        if (!copy_write_now && !atomic_write_now) w_wait_plain++;
       end
     end
 
-    // The copy write lands at the end of this cycle
+    // The copy or atomic write lands at the end of this cycle
     if (copy_write_now) pend_copy[copy_write_dst]--;
-    copy_write_prev = copy_write_now;
+    if (atomic_write_now) begin
+      pend_atomic[atomic_write_slot]--;
+      void'(atomic_queue.pop_front());
+    end
+    copy_write_prev = copy_write_now || atomic_write_now;
     fill_head_seen  = fill_queue.size() != 0 && fill_queue[0].cycle < cycle;
   endtask
 
@@ -612,6 +730,7 @@ module tb_line_buffer_bench #(
         p_copy = 15;
         p_relrd = 30;
         p_rbeat = 40;
+        p_atomic = 10;
       end
       1: begin
         // W saturating with fills at full credit rate
@@ -622,6 +741,7 @@ module tb_line_buffer_bench #(
         p_copy = 5;
         p_relrd = 10;
         p_rbeat = 20;
+        p_atomic = 5;
       end
       2: begin
         // Read port contention
@@ -632,6 +752,7 @@ module tb_line_buffer_bench #(
         p_copy = 50;
         p_relrd = 90;
         p_rbeat = 80;
+        p_atomic = 30;
       end
       3: begin
         // Copies back to back against W beats
@@ -642,6 +763,7 @@ module tb_line_buffer_bench #(
         p_copy = 90;
         p_relrd = 20;
         p_rbeat = 10;
+        p_atomic = 15;
       end
       default: begin
         p_w = 20;
@@ -651,6 +773,7 @@ module tb_line_buffer_bench #(
         p_copy = 10;
         p_relrd = 40;
         p_rbeat = 60;
+        p_atomic = 20;
       end
     endcase
   endtask
@@ -705,6 +828,12 @@ module tb_line_buffer_bench #(
     n_snoop = 0;
     n_relrd = 0;
     n_rbeat = 0;
+    n_atomic = 0;
+    n_atomic_refused = 0;
+    n_bypass_result = 0;
+    n_bypass_land = 0;
+    n_bypass_copy = 0;
+    atomic_write_now = 0;
     fill_latency_max = 0;
     w_wait_max = 0;
     w_wait_with_copy = 0;
@@ -721,6 +850,7 @@ module tb_line_buffer_bench #(
       mask_table[s] = rand_mask();
       pend_fill[s] = 0;
       pend_copy[s] = 0;
+      pend_atomic[s] = 0;
     end
     s_w_slot = 0;
     s_w_data = '0;
@@ -737,6 +867,7 @@ module tb_line_buffer_bench #(
     s_relrd_txn = '0;
     s_relrd_be = '0;
     s_rbeat_slot = 0;
+    s_arw_slot = 0;
     set_mix(0);
     apply_reset(4, 0);
 
@@ -773,7 +904,8 @@ module tb_line_buffer_bench #(
       #1;
       take_handshakes();
     end
-    check(fill_queue.size() == 0 && copy_queue.size() == 0 && !w_present, "everything drained");
+    check(fill_queue.size() == 0 && copy_queue.size() == 0 && atomic_queue.size() == 0 && !w_present,
+          "everything drained");
     check(fb_occupancy == 0 && credits == FILL_DEPTH, "every data-in credit came back");
 
     $display("%s: %0d W beats, %0d fills, %0d read-side fills, %0d copies, %0d snoop reads", NAME,
@@ -781,8 +913,12 @@ module tb_line_buffer_bench #(
     $display("%s: %0d release reads, %0d R beats, W wait max %0d (%0d waits included copies)",
              NAME, n_relrd, n_rbeat, w_wait_max, w_wait_with_copy);
     $display("%s: fill latency max %0d cycles", NAME, fill_latency_max);
+    $display("%s: %0d atomics (%0d refused for a snoop read), bypassed reads %0d in the ALU cycle, %0d in the landing cycle, %0d copies from an atomic slot",
+             NAME, n_atomic, n_atomic_refused, n_bypass_result, n_bypass_land, n_bypass_copy);
     check(n_w > 1000 && n_fill > 500 && n_copy > 100 && n_snoop > 100 && n_relrd > 100,
           "traffic covered every port");
+    check(n_atomic > 500 && n_atomic_refused > 10 && n_bypass_result > 50 && n_bypass_land > 50 &&
+          n_bypass_copy > 10, "atomic traffic covered the bypass cases");
     done = 1;
   end
 
