@@ -39,12 +39,17 @@ module tcb_order #(
     output wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_rd_size_log2,
 
     // Streams with an uncommitted write
-    output wire [NUM_STREAMS-1:0] stream_busy
+    output wire [NUM_STREAMS-1:0] stream_busy,
+
+    // Allocate and commit pointers per stream, for the progress monitor
+    output wire [NUM_STREAMS*`TCB_RING_PTR_W-1:0] alloc_ptr_bus,
+    output wire [NUM_STREAMS*`TCB_RING_PTR_W-1:0] commit_ptr_bus
 );
 
   localparam IDX_W = $clog2(NUM_WT);
   localparam POOL_W = $clog2(RING_ENTRIES);
   localparam SIZE_W = `TCB_RING_SIZE_LOG2_W;
+  localparam PTR_W = `TCB_RING_PTR_W;
 
   // Largest ring: 256 entries, or the whole pool when it is smaller
   localparam MAX_SIZE_LOG2 = (POOL_W < 8) ? POOL_W : 8;
@@ -106,6 +111,8 @@ module tcb_order #(
           .app_addr(app_addr[s*POOL_W+:POOL_W]),
           .space(space[s]),
           .busy(busy[s]),
+          .alloc_ptr(alloc_ptr_bus[s*PTR_W+:PTR_W]),
+          .commit_ptr(commit_ptr_bus[s*PTR_W+:PTR_W]),
           .pass_vec(pass_vec),
           .cmt_head_valid(cmt_head_valid[s]),
           .cmt_head_idx(cmt_head_idx[s*IDX_W+:IDX_W]),

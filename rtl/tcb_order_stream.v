@@ -17,6 +17,8 @@ module tcb_order_stream #(
     output wire [$clog2(RING_ENTRIES)-1:0] app_addr,
     output wire                            space,
     output wire                            busy,
+    output wire [     `TCB_RING_PTR_W-1:0] alloc_ptr,
+    output wire [     `TCB_RING_PTR_W-1:0] commit_ptr,
 
     // Commit head and refill
     input  wire [              NUM_WT-1:0] pass_vec,
@@ -120,6 +122,8 @@ module tcb_order_stream #(
   assign iss_fetch_addr = iss_sum;
   assign space = occupancy < size;
   assign busy = alloc_reg != commit_reg;
+  assign alloc_ptr = alloc_reg;
+  assign commit_ptr = commit_reg;
   assign base = base_reg;
   assign size_log2 = size_log2_reg;
 

@@ -57,6 +57,8 @@ module tb_order_env #(
   logic [POOL_W-1:0] ctx_rd_base;
   logic [SIZE_W-1:0] ctx_rd_size_log2;
   logic [NUM_STREAMS-1:0] stream_busy;
+  logic [NUM_STREAMS*`TCB_RING_PTR_W-1:0] alloc_ptr_bus;
+  logic [NUM_STREAMS*`TCB_RING_PTR_W-1:0] commit_ptr_bus;
 
   tcb_order #(
       .NUM_WT(NUM_WT),
@@ -83,7 +85,9 @@ module tb_order_env #(
       .ctx_rd_stream(ctx_rd_stream),
       .ctx_rd_base(ctx_rd_base),
       .ctx_rd_size_log2(ctx_rd_size_log2),
-      .stream_busy(stream_busy)
+      .stream_busy(stream_busy),
+      .alloc_ptr_bus(alloc_ptr_bus),
+      .commit_ptr_bus(commit_ptr_bus)
   );
 
   // Model: one queue of unpassed entries per stream
@@ -94,6 +98,9 @@ module tb_order_env #(
   int ctx_base[NUM_STREAMS];
   int ctx_log2[NUM_STREAMS];
   int cmt_wait[NUM_STREAMS];
+  int alloc_count[NUM_STREAMS];
+  int commit_count[NUM_STREAMS];
+  int ptr_restarts = 0;
   int iss_wait[NUM_STREAMS];
 
   // Tracker stand-in
@@ -207,6 +214,8 @@ module tb_order_env #(
       ctx_log2[s] = (floor_log2(share) < 3) ? floor_log2(share) : 3;
       cmt_wait[s] = 0;
       iss_wait[s] = 0;
+      alloc_count[s] = 0;
+      commit_count[s] = 0;
     end
     for (int i = 0; i < NUM_WT; i++) begin
       live[i] = 0;
@@ -333,6 +342,13 @@ module tb_order_env #(
           ));
       check(stream_busy[s] == (q_count[s] != 0), $sformatf("stream_busy[%0d]=%0d", s, stream_busy[s]
             ));
+      // Pointers count appends and passes since the last restart, modulo 512
+      check(int'(alloc_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W]) == alloc_count[s] % 512 &&
+                int'(commit_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W]) == commit_count[s] % 512,
+            $sformatf("stream %0d pointers %0d/%0d, expected %0d/%0d", s,
+                      alloc_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W],
+                      commit_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W], alloc_count[s] % 512,
+                      commit_count[s] % 512));
     end
 
     for (int i = 0; i < NUM_WT; i++) begin
@@ -480,6 +496,7 @@ module tb_order_env #(
       check(pops[s] <= 1 && advs[s] <= 1, $sformatf("stream %0d moved twice", s));
       q_head[s] = (q_head[s] + pops[s]) % MAXQ;
       q_count[s] -= pops[s];
+      commit_count[s] += pops[s];
       issued[s] = issued[s] + advs[s] - pops[s];
       if (issued[s] < 0) issued[s] = 0;
     end
@@ -490,6 +507,7 @@ module tb_order_env #(
       fresh_iss[app_i] = q_count[app_s] == 0;
       q[app_s][(q_head[app_s]+q_count[app_s])%MAXQ] = app_i;
       q_count[app_s]++;
+      alloc_count[app_s]++;
       live[app_i] = 1;
       t_stream[app_i] = app_s;
       passable[app_i] = 0;
@@ -507,6 +525,9 @@ module tb_order_env #(
         lg = s_ctx_wr_size_log2;
         ctx_base[s] = s_ctx_wr_base;
         ctx_log2[s] = (lg > MAX_LOG2) ? MAX_LOG2 : lg;
+        if (alloc_count[s] % 512 != 0) ptr_restarts++;
+        alloc_count[s] = 0;
+        commit_count[s] = 0;
         applied_writes++;
         if (pend_count > 0 && pend_stream[0] == s && phase == RECONFIG) begin
           for (int k = 1; k < pend_count; k++) begin
@@ -798,6 +819,8 @@ module tb_order_env #(
         NAME, fresh_cmt_checked, fresh_iss_checked, HEAD_LATENCY);
     check(fresh_cmt_checked > 0 && fresh_iss_checked > 0, "no append to an empty stream checked");
     check(resets > 0 && layouts > 1 && ignored_writes > 0, "stimulus missed resets or layouts");
+    $display("order[%s]: %0d context writes restarted pointers away from zero", NAME, ptr_restarts);
+    check(ptr_restarts > 0, "no context write restarted a pointer away from zero");
 
     // Idle inputs while the other build finishes
     @(negedge clk);
