@@ -1,0 +1,872 @@
+// R return testbench
+
+
+`include "tcb_defines.vh"
+
+// One line op of a read burst
+class ReadOp;
+  int index;
+  int idx;
+  int beats;
+  bit err;
+  bit last;
+  bit [`TCB_LINE_W-1:0] data;
+  bit allocated;
+  bit done;
+  int beats_read;
+endclass
+
+// One R burst in acceptance order
+class RBurst;
+  int serial;
+  int kind;
+  bit [`TCB_AXI_ID_W-1:0] id;
+  int rtag;
+  int num_ops;
+  ReadOp ops[$];
+  int len;
+  int opnd;
+  bit [`TCB_LINE_W-1:0] atomic_data;
+  bit atomic_err;
+  int op_cursor;
+  int beat_cursor;
+  int beats_seen;
+endclass
+
+class RQueue;
+  RBurst q[$];
+endclass
+
+module tb_rd_return;
+
+  localparam int NUM_RT = 32;
+  localparam int IDX_W = $clog2(NUM_RT);
+  localparam int TAG_W = `TCB_RTAG_W;
+  localparam int OPND = `TCB_OPND_ENTRIES;
+  localparam int NUM_IDS = 1 << `TCB_AXI_ID_W;
+  localparam int TOTAL_BURSTS = 6000;
+  localparam int RESERVE = 4;
+  localparam int MAX_REPORTS = 30;
+  localparam longint WATCHDOG_CYCLES = 5000;
+  localparam longint MAX_CYCLES = 800000;
+  localparam longint PHASE_CYCLES = 1500;
+  localparam int THROUGHPUT_BURSTS = 1200;
+  localparam longint THROUGHPUT_WARMUP = 100;
+  localparam longint THROUGHPUT_WINDOW = 800;
+  localparam int THROUGHPUT_MIN_PERCENT = 95;
+
+  localparam int KIND_READ = 0;
+  localparam int KIND_REFUSED = 1;
+  localparam int KIND_ATOMIC = 2;
+
+  localparam int PHASE_FAST = 0;
+  localparam int PHASE_MIXED = 1;
+  localparam int PHASE_R_STALL = 2;
+  localparam int PHASE_ONE_ID = 3;
+  localparam int PHASE_LONG = 4;
+  localparam int PHASE_SLOW_DATA = 5;
+  localparam int PHASE_STREAM = 6;
+  localparam int NUM_PHASES = 7;
+
+  logic                        clk;
+  logic                        rst_n;
+
+  logic                        ord_room;
+  logic [           TAG_W-1:0] ord_tag;
+  logic                        s_ord_valid;
+  logic [   `TCB_AXI_ID_W-1:0] s_ord_id;
+  logic                        s_ord_refused;
+  logic [  `TCB_AXI_LEN_W-1:0] s_ord_len;
+  logic [           TAG_W-1:0] aord_tag;
+  logic                        s_aord_valid;
+  logic [   `TCB_AXI_ID_W-1:0] s_aord_id;
+  logic [     `TCB_OPND_W-1:0] s_aord_opnd;
+  logic                        s_ralloc_valid;
+  logic [           IDX_W-1:0] s_ralloc_idx;
+  logic [           TAG_W-1:0] s_ralloc_rtag;
+  logic                        s_ralloc_first;
+  logic                        m_rcur_valid;
+  logic [           TAG_W-1:0] m_rcur_rtag;
+  logic [          NUM_RT-1:0] ret_ready_vec;
+  logic [           IDX_W-1:0] ret_idx;
+  logic [  `TCB_AXI_LEN_W-1:0] ret_beats;
+  logic                        ret_err;
+  logic                        ret_last;
+  logic                        ret_next_valid;
+  logic [           IDX_W-1:0] ret_next_idx;
+  logic                        m_ret_done_valid;
+  logic [           IDX_W-1:0] m_ret_done_idx;
+  logic                        m_rbeat_valid;
+  logic [           IDX_W-1:0] m_rbeat_slot;
+  logic [     `TCB_LINE_W-1:0] rbeat_data;
+  logic [            OPND-1:0] s_aret_ready_vec;
+  logic [     `TCB_OPND_W-1:0] aret_idx;
+  logic [     `TCB_LINE_W-1:0] aret_data;
+  logic                        aret_err;
+  logic                        m_aret_done_valid;
+  logic [     `TCB_OPND_W-1:0] m_aret_done_idx;
+  logic [   `TCB_AXI_ID_W-1:0] s_axi_rid;
+  logic [ `TCB_AXI_DATA_W-1:0] s_axi_rdata;
+  logic [ `TCB_AXI_RESP_W-1:0] s_axi_rresp;
+  logic                        s_axi_rlast;
+  logic                        s_axi_rvalid;
+  logic                        s_axi_rready;
+  logic                        idle;
+
+  // Entry offers, taken only while the table has room
+  logic                        ord_want;
+  logic                        aord_want;
+
+  // Read tracker and operand buffer stand-ins, read by the lookup ports
+  logic [  `TCB_AXI_LEN_W-1:0] trk_beats      [NUM_RT];
+  logic                        trk_err        [NUM_RT];
+  logic                        trk_last       [NUM_RT];
+  logic                        trk_next_valid [NUM_RT];
+  logic [           IDX_W-1:0] trk_next_idx   [NUM_RT];
+  logic [     `TCB_LINE_W-1:0] trk_data       [NUM_RT];
+  logic [     `TCB_LINE_W-1:0] opnd_data      [OPND];
+  logic                        opnd_err       [OPND];
+
+  assign s_ord_valid = ord_want & ord_room;
+  assign s_aord_valid = aord_want & ord_room;
+  assign ret_beats = trk_beats[ret_idx];
+  assign ret_err = trk_err[ret_idx];
+  assign ret_last = trk_last[ret_idx];
+  assign ret_next_valid = trk_next_valid[ret_idx];
+  assign ret_next_idx = trk_next_idx[ret_idx];
+  assign aret_data = opnd_data[aret_idx];
+  assign aret_err = opnd_err[aret_idx];
+
+  tcb_rd_return #(
+      .NUM_RT(NUM_RT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ord_room(ord_room),
+      .ord_tag(ord_tag),
+      .s_ord_valid(s_ord_valid),
+      .s_ord_id(s_ord_id),
+      .s_ord_refused(s_ord_refused),
+      .s_ord_len(s_ord_len),
+      .aord_tag(aord_tag),
+      .s_aord_valid(s_aord_valid),
+      .s_aord_id(s_aord_id),
+      .s_aord_opnd(s_aord_opnd),
+      .s_ralloc_valid(s_ralloc_valid),
+      .s_ralloc_idx(s_ralloc_idx),
+      .s_ralloc_rtag(s_ralloc_rtag),
+      .s_ralloc_first(s_ralloc_first),
+      .m_rcur_valid(m_rcur_valid),
+      .m_rcur_rtag(m_rcur_rtag),
+      .ret_ready_vec(ret_ready_vec),
+      .ret_idx(ret_idx),
+      .ret_beats(ret_beats),
+      .ret_err(ret_err),
+      .ret_last(ret_last),
+      .ret_next_valid(ret_next_valid),
+      .ret_next_idx(ret_next_idx),
+      .m_ret_done_valid(m_ret_done_valid),
+      .m_ret_done_idx(m_ret_done_idx),
+      .m_rbeat_valid(m_rbeat_valid),
+      .m_rbeat_slot(m_rbeat_slot),
+      .rbeat_data(rbeat_data),
+      .s_aret_ready_vec(s_aret_ready_vec),
+      .aret_idx(aret_idx),
+      .aret_data(aret_data),
+      .aret_err(aret_err),
+      .m_aret_done_valid(m_aret_done_valid),
+      .m_aret_done_idx(m_aret_done_idx),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .idle(idle)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  // Expected traffic
+  RBurst gen_q[$];
+  int gen_index = 0;
+  int serial_count = 0;
+  RQueue r_exp[NUM_IDS];
+  ReadOp alloc_q[$];
+  RBurst alloc_owner_q[$];
+  int outstanding = 0;
+  RBurst cur_burst;
+  bit tag_busy[128];
+  RBurst rtag_burst[128];
+
+  // Stand-in state
+  ReadOp trk_op[NUM_RT];
+  bit trk_busy[NUM_RT];
+  int trk_ready_wait[NUM_RT];
+  int trk_free_wait[NUM_RT];
+  bit opnd_busy[OPND];
+  int opnd_ready_wait[OPND];
+  RBurst opnd_burst[OPND];
+  int free_trackers = NUM_RT;
+  int link_q[$];
+
+  // R output as seen in the previous cycle
+  bit r_prev_stalled = 0;
+  bit [`TCB_AXI_ID_W-1:0] r_prev_id;
+  bit [`TCB_AXI_DATA_W-1:0] r_prev_data;
+  bit [`TCB_AXI_RESP_W-1:0] r_prev_resp;
+  bit r_prev_last;
+
+  // Run control
+  int phase = PHASE_FAST;
+  int p_new = 90;
+  int p_alloc = 90;
+  int p_ready = 30;
+  int p_rready = 90;
+  int p_free = 50;
+  int id_range = 8;
+  int max_ops = 4;
+  int max_beats = 4;
+  bit throughput_mode = 0;
+  longint throughput_start = 0;
+  int tp_beats = 0;
+  int resets_done = 0;
+  int reset_plan[3] = '{1000, 2500, 4200};
+  int reset_left = 0;
+  int reset_cycle = 0;
+  int bursts_done = 0;
+  longint last_progress = 0;
+
+  // Coverage
+  int cov_read = 0;
+  int cov_refused = 0;
+  int cov_atomic = 0;
+  int cov_atomic_err = 0;
+  int cov_failed_op = 0;
+  int cov_same_cycle = 0;
+  int cov_same_cycle_id = 0;
+  int cov_rcur_alloc = 0;
+  int cov_wait_alloc = 0;
+  int cov_r_stall = 0;
+  int cov_max_ops_id = 0;
+  int cov_long_burst = 0;
+  int cov_alloc_catch = 0;
+  int cov_room_low = 0;
+  int beats_seen = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MAX_REPORTS) $display("rd_return: FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic bit [`TCB_LINE_W-1:0] random_line();
+    bit [`TCB_LINE_W-1:0] value;
+    for (int word = 0; word < `TCB_LINE_W / 32; word++) value[word*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  // New burst of a random kind
+  function automatic RBurst random_burst();
+    RBurst b = new;
+    int pick = $urandom_range(99, 0);
+    b.serial = serial_count++;
+    b.id = `TCB_AXI_ID_W'($urandom_range(id_range - 1, 0));
+    if (chance(10)) b.id = `TCB_AXI_ID_W'($urandom());
+    b.kind = pick < 74 ? KIND_READ : pick < 87 ? KIND_REFUSED : KIND_ATOMIC;
+    if (throughput_mode) b.kind = KIND_READ;
+    b.len = chance(80) ? $urandom_range(3, 0) : $urandom_range(255, 0);
+    b.num_ops = $urandom_range(max_ops, 1);
+    if (!throughput_mode && chance(3)) b.num_ops = $urandom_range(NUM_RT + 24, NUM_RT / 2);
+    for (int k = 0; k < b.num_ops; k++) begin
+      ReadOp op = new;
+      op.index = k;
+      op.beats = throughput_mode ? 1 : $urandom_range(max_beats, 1);
+      if (chance(2)) op.beats = $urandom_range(256, 1);
+      op.err = !throughput_mode && chance(4);
+      op.last = (k == b.num_ops - 1);
+      op.data = random_line();
+      b.ops.push_back(op);
+    end
+    b.atomic_data = random_line();
+    b.atomic_err = chance(15);
+    return b;
+  endfunction
+
+  function automatic int count_free_opnd();
+    int n = 0;
+    for (int e = 0; e < OPND; e++) if (!opnd_busy[e]) n++;
+    return n;
+  endfunction
+
+  function automatic void set_phase(int next);
+    phase = next;
+    p_new = 90;
+    p_alloc = 90;
+    p_ready = 30;
+    p_rready = 90;
+    p_free = 50;
+    id_range = 8;
+    max_ops = 4;
+    max_beats = 4;
+    case (phase)
+      PHASE_MIXED: begin
+        p_new = $urandom_range(95, 30);
+        p_alloc = $urandom_range(95, 30);
+        p_ready = $urandom_range(60, 5);
+        p_rready = $urandom_range(95, 40);
+        p_free = $urandom_range(90, 10);
+        id_range = $urandom_range(32, 1);
+      end
+      PHASE_R_STALL: p_rready = 15;
+      PHASE_ONE_ID: begin
+        id_range = 1;
+        max_ops = 12;
+        p_ready = 10;
+      end
+      PHASE_LONG: begin
+        max_ops = 40;
+        max_beats = 2;
+        id_range = 3;
+      end
+      PHASE_SLOW_DATA: p_ready = 4;
+      PHASE_STREAM: begin
+        max_ops = 40;
+        max_beats = 1;
+        id_range = 2;
+        p_ready = 100;
+        p_alloc = 60;
+        p_rready = 100;
+      end
+      default: begin
+        p_new = 100;
+        p_alloc = 100;
+        p_ready = 100;
+        p_rready = 100;
+        p_free = 100;
+      end
+    endcase
+  endfunction
+
+  // Clear the model and the stand-ins, for a reset
+  task automatic clear_model();
+    for (int id = 0; id < NUM_IDS; id++) r_exp[id].q.delete();
+    alloc_q.delete();
+    alloc_owner_q.delete();
+    for (int t = 0; t < NUM_RT; t++) begin
+      trk_busy[t] = 0;
+      trk_op[t] = null;
+      trk_next_valid[t] <= 0;
+      trk_beats[t] <= '0;
+      trk_err[t] <= 0;
+      trk_last[t] <= 0;
+      trk_next_idx[t] <= '0;
+    end
+    for (int e = 0; e < OPND; e++) begin
+      opnd_busy[e] = 0;
+      opnd_burst[e] = null;
+      opnd_err[e] <= 0;
+    end
+    for (int t = 0; t < 128; t++) begin
+      tag_busy[t] = 0;
+      rtag_burst[t] = null;
+    end
+    free_trackers = NUM_RT;
+    link_q.delete();
+    outstanding = 0;
+    cur_burst = null;
+    gen_index = gen_q.size();
+    r_prev_stalled = 0;
+  endtask
+
+  // Expected beat of a burst at its cursor
+  task automatic check_beat(RBurst b);
+    bit [`TCB_AXI_DATA_W-1:0] exp_data;
+    bit exp_err;
+    bit exp_last;
+    string what = $sformatf("burst %0d ID %0d kind %0d", b.serial, b.id, b.kind);
+    if (b.kind == KIND_REFUSED) begin
+      exp_data = '0;
+      exp_err  = 1;
+      exp_last = (b.beats_seen == b.len);
+    end else if (b.kind == KIND_ATOMIC) begin
+      exp_err  = b.atomic_err;
+      exp_data = b.atomic_err ? '0 : b.atomic_data;
+      exp_last = 1;
+    end else begin
+      ReadOp op = b.ops[b.op_cursor];
+      if (!op.allocated) begin
+        check(0, $sformatf("%s beat for line op %0d before its allocation", what, b.op_cursor));
+        return;
+      end
+      exp_err  = op.err;
+      exp_data = op.err ? '0 : op.data;
+      exp_last = op.last && (b.beat_cursor == op.beats - 1);
+      b.beat_cursor++;
+      if (b.beat_cursor == op.beats) begin
+        b.beat_cursor = 0;
+        b.op_cursor++;
+      end
+    end
+    check(s_axi_rdata == exp_data, $sformatf("%s beat %0d data", what, b.beats_seen));
+    check(s_axi_rresp == (exp_err ? `TCB_RESP_SLVERR : `TCB_RESP_OKAY), $sformatf(
+          "%s beat %0d resp %0d, expected err %0d", what, b.beats_seen, s_axi_rresp, exp_err));
+    check(s_axi_rlast == exp_last, $sformatf(
+          "%s beat %0d RLAST %0d, expected %0d", what, b.beats_seen, s_axi_rlast, exp_last));
+    b.beats_seen++;
+    if (exp_last) begin
+      void'(r_exp[b.id].q.pop_front());
+      cur_burst = null;
+      outstanding--;
+      bursts_done++;
+      last_progress = cycle;
+      if (bursts_done % 1000 == 0)
+        $display("rd_return: cycle %0d, %0d bursts returned, phase %0d, %0d checks passed, %0d failed",
+                 cycle, bursts_done, phase, passed, failed);
+    end else begin
+      cur_burst = b;
+    end
+  endtask
+
+  // Check the outputs of the cycle that ends at this edge
+  task automatic sample();
+    bit r_fire = s_axi_rvalid && s_axi_rready;
+    RBurst b;
+    ReadOp op;
+    int free_tags;
+
+    // R stays stable while stalled
+    if (r_prev_stalled) begin
+      check(s_axi_rvalid, "RVALID dropped while stalled");
+      check(s_axi_rid == r_prev_id && s_axi_rdata == r_prev_data && s_axi_rresp == r_prev_resp &&
+            s_axi_rlast == r_prev_last, "R payload changed while stalled");
+    end
+    r_prev_stalled = s_axi_rvalid && !s_axi_rready;
+    r_prev_id = s_axi_rid;
+    r_prev_data = s_axi_rdata;
+    r_prev_resp = s_axi_rresp;
+    r_prev_last = s_axi_rlast;
+    if (r_prev_stalled) cov_r_stall++;
+
+    // R beats, per ID in acceptance order and contiguous per burst
+    if (r_fire) begin
+      beats_seen++;
+      if (throughput_mode && cycle > throughput_start + THROUGHPUT_WARMUP &&
+          cycle <= throughput_start + THROUGHPUT_WARMUP + THROUGHPUT_WINDOW)
+        tp_beats++;
+      if (cur_burst != null && s_axi_rid != cur_burst.id) begin
+        check(0, $sformatf("ID %0d beat inside burst %0d of ID %0d", s_axi_rid, cur_burst.serial,
+                           cur_burst.id));
+      end
+      if (r_exp[s_axi_rid].q.size() == 0) begin
+        check(0, $sformatf("R beat for ID %0d with nothing outstanding", s_axi_rid));
+      end else begin
+        b = r_exp[s_axi_rid].q[0];
+        check_beat(b);
+      end
+    end
+
+    // Line buffer reads name a live, ready line op with beats left
+    if (m_rbeat_valid) begin
+      op = trk_op[m_rbeat_slot];
+      if (!trk_busy[m_rbeat_slot] || op == null) begin
+        check(0, $sformatf("beat read of free tracker %0d", m_rbeat_slot));
+      end else begin
+        check(!op.done && ret_ready_vec[m_rbeat_slot], $sformatf(
+              "beat read of tracker %0d not ready or done", m_rbeat_slot));
+        check(!op.err, "beat read of a failed line op");
+        op.beats_read++;
+        check(op.beats_read <= op.beats, $sformatf(
+              "tracker %0d read %0d times for %0d beats", m_rbeat_slot, op.beats_read, op.beats));
+      end
+    end
+    rbeat_data <= m_rbeat_valid ? trk_data[m_rbeat_slot] : random_line();
+
+    // Line op done once, after its last beat
+    if (m_ret_done_valid) begin
+      op = trk_op[m_ret_done_idx];
+      if (!trk_busy[m_ret_done_idx] || op == null) begin
+        check(0, $sformatf("done for free tracker %0d", m_ret_done_idx));
+      end else begin
+        check(!op.done, $sformatf("second done for tracker %0d", m_ret_done_idx));
+        check(op.err || op.beats_read == op.beats, $sformatf(
+              "done for tracker %0d after %0d of %0d beats", m_ret_done_idx, op.beats_read,
+              op.beats));
+        op.done = 1;
+        trk_free_wait[m_ret_done_idx] = $urandom_range(6, 0);
+      end
+    end
+
+    // Operand entry done once, after its beat
+    if (m_aret_done_valid) begin
+      if (!opnd_busy[m_aret_done_idx] || opnd_burst[m_aret_done_idx] == null) begin
+        check(0, $sformatf("done for free operand entry %0d", m_aret_done_idx));
+      end else begin
+        opnd_busy[m_aret_done_idx] = 0;
+        opnd_burst[m_aret_done_idx] = null;
+      end
+    end
+
+    // The burst holding R waits for the oldest unallocated line op
+    if (m_rcur_valid) begin
+      check(alloc_q.size() > 0 && alloc_owner_q[0].rtag == int'(m_rcur_rtag), $sformatf(
+            "R channel waits on tag %0d, which does not own the oldest unallocated line op",
+            m_rcur_rtag));
+    end
+
+    // Room for two entries, counted from the model's live tags
+    free_tags = 0;
+    for (int t = 0; t < 128; t++) if (!tag_busy[t]) free_tags++;
+    check(ord_room == (free_tags >= 2), $sformatf("room %0d with %0d tags free", ord_room, free_tags));
+
+    // A burst leaves the table with its last beat issued
+    if (dut.leave_valid) begin
+      check(tag_busy[dut.beat_rtag_reg], $sformatf("tag %0d left while free", dut.beat_rtag_reg));
+      tag_busy[dut.beat_rtag_reg] = 0;
+    end
+
+    // Line ops linked in the previous cycle show in the tracker lookup now
+    foreach (link_q[k]) trk_next_valid[link_q[k]] <= 1;
+    link_q.delete();
+
+    // The line op allocated in this cycle
+    if (s_ralloc_valid) begin
+      op = alloc_q.pop_front();
+      b = alloc_owner_q.pop_front();
+      if (m_rcur_valid && m_rcur_rtag == b.rtag && free_trackers <= RESERVE) cov_rcur_alloc++;
+    end
+
+    if (s_ord_valid && s_aord_valid) begin
+      cov_same_cycle++;
+      if (s_ord_id == s_aord_id) cov_same_cycle_id++;
+    end
+    if (m_rcur_valid) cov_wait_alloc++;
+    if (dut.op_go && dut.op_more && !ret_next_valid && dut.alloc_match) cov_alloc_catch++;
+    if (!ord_room) cov_room_low++;
+  endtask
+
+  // Take order entries for the bursts offered in this cycle
+  task automatic take_entries();
+    RBurst b;
+    if (s_aord_valid) begin
+      b = gen_q[gen_index];
+      check(!tag_busy[aord_tag], $sformatf("R order tag %0d given twice", aord_tag));
+      b.rtag = int'(aord_tag);
+      tag_busy[b.rtag] = 1;
+      rtag_burst[b.rtag] = b;
+      r_exp[b.id].q.push_back(b);
+      outstanding++;
+      gen_index++;
+      cov_atomic++;
+    end
+    if (s_ord_valid) begin
+      b = gen_q[gen_index];
+      check(!tag_busy[ord_tag], $sformatf("R order tag %0d given twice", ord_tag));
+      check(!s_aord_valid || ord_tag != aord_tag, "AW and AR given one tag");
+      b.rtag = int'(ord_tag);
+      tag_busy[b.rtag] = 1;
+      rtag_burst[b.rtag] = b;
+      r_exp[b.id].q.push_back(b);
+      outstanding++;
+      gen_index++;
+      if (b.kind == KIND_READ) begin
+        foreach (b.ops[k]) begin
+          alloc_q.push_back(b.ops[k]);
+          alloc_owner_q.push_back(b);
+        end
+        cov_read++;
+      end else begin
+        cov_refused++;
+      end
+    end
+  endtask
+
+  // Drive the next cycle
+  task automatic drive();
+    RBurst b;
+    RBurst nb;
+    ReadOp op;
+    int idx;
+    int start;
+    int ops_on_id;
+    bit offer_aw = 0;
+    bit offer_ar = 0;
+    bit [NUM_RT-1:0] ready;
+
+    // Offer up to two new bursts, an atomic ahead of a read
+    while (gen_q.size() <= gen_index + 1 && serial_count < TOTAL_BURSTS + THROUGHPUT_BURSTS) begin
+      if (serial_count == TOTAL_BURSTS && !throughput_mode) break;
+      gen_q.push_back(random_burst());
+    end
+    if (gen_index < gen_q.size() && chance(p_new)) begin
+      b = gen_q[gen_index];
+      if (b.kind == KIND_ATOMIC) begin
+        if (count_free_opnd() > 0) begin
+          offer_aw = 1;
+          if (gen_index + 1 < gen_q.size() && gen_q[gen_index+1].kind != KIND_ATOMIC && chance(50))
+            offer_ar = 1;
+        end
+      end else begin
+        offer_ar = 1;
+      end
+    end
+    ord_want  <= offer_ar;
+    aord_want <= offer_aw;
+    if (offer_aw) begin
+      start = $urandom_range(OPND - 1, 0);
+      for (int k = 0; k < OPND; k++) begin
+        idx = (start + k) % OPND;
+        if (!opnd_busy[idx]) break;
+      end
+      b.opnd = idx;
+      s_aord_id   <= b.id;
+      s_aord_opnd <= `TCB_OPND_W'(idx);
+      nb = (offer_ar) ? gen_q[gen_index+1] : null;
+    end else begin
+      nb = offer_ar ? b : null;
+      s_aord_id   <= `TCB_AXI_ID_W'($urandom());
+      s_aord_opnd <= `TCB_OPND_W'($urandom());
+    end
+    if (nb != null) begin
+      s_ord_id      <= nb.id;
+      s_ord_refused <= (nb.kind == KIND_REFUSED);
+      s_ord_len     <= `TCB_AXI_LEN_W'(nb.len);
+    end else begin
+      s_ord_id      <= `TCB_AXI_ID_W'($urandom());
+      s_ord_refused <= 1'($urandom());
+      s_ord_len     <= `TCB_AXI_LEN_W'($urandom());
+    end
+
+    // Allocate the oldest line op; the last trackers only to the op the R channel waits for
+    s_ralloc_valid <= 0;
+    s_ralloc_first <= 1'($urandom());
+    s_ralloc_rtag  <= TAG_W'($urandom());
+    s_ralloc_idx   <= IDX_W'($urandom());
+    if (alloc_q.size() > 0 && chance(p_alloc) && free_trackers > 0) begin
+      op = alloc_q[0];
+      b  = alloc_owner_q[0];
+      if (free_trackers > RESERVE || (m_rcur_valid && m_rcur_rtag == b.rtag)) begin
+        start = $urandom_range(NUM_RT - 1, 0);
+        for (int k = 0; k < NUM_RT; k++) begin
+          idx = (start + k) % NUM_RT;
+          if (!trk_busy[idx]) break;
+        end
+        s_ralloc_valid <= 1;
+        s_ralloc_idx   <= IDX_W'(idx);
+        s_ralloc_rtag  <= TAG_W'(b.rtag);
+        s_ralloc_first <= (op.index == 0);
+        trk_busy[idx] = 1;
+        trk_op[idx] = op;
+        trk_beats[idx] <= `TCB_AXI_LEN_W'(op.beats - 1);
+        trk_err[idx] <= op.err;
+        trk_last[idx] <= op.last;
+        trk_next_valid[idx] <= 0;
+        trk_data[idx] <= op.data;
+        trk_ready_wait[idx] = chance(p_ready) ? 0 : $urandom_range(60, 1);
+        if (op.index > 0) begin
+          trk_next_idx[b.ops[op.index-1].idx] <= IDX_W'(idx);
+          if (chance(50)) trk_next_valid[b.ops[op.index-1].idx] <= 1;
+          else link_q.push_back(b.ops[op.index-1].idx);
+        end
+        op.idx = idx;
+        op.allocated = 1;
+        if (op.err) cov_failed_op++;
+        free_trackers--;
+        ops_on_id = 0;
+        foreach (r_exp[b.id].q[k]) begin
+          foreach (r_exp[b.id].q[k].ops[j]) begin
+            if (r_exp[b.id].q[k].ops[j].allocated && !r_exp[b.id].q[k].ops[j].done) ops_on_id++;
+          end
+        end
+        if (ops_on_id > cov_max_ops_id) cov_max_ops_id = ops_on_id;
+        if (b.num_ops > NUM_RT && op.index == 0) cov_long_burst++;
+      end
+    end
+
+    // Line ops become ready, some out of age order; trackers free after done
+    for (int t = 0; t < NUM_RT; t++) begin
+      ready[t] = 0;
+      if (trk_busy[t] && trk_op[t] != null) begin
+        if (trk_op[t].done) begin
+          if (trk_free_wait[t] == 0 || chance(p_free)) begin
+            trk_busy[t] = 0;
+            trk_op[t] = null;
+            trk_next_valid[t] <= 0;
+            free_trackers++;
+          end else begin
+            trk_free_wait[t]--;
+          end
+        end else begin
+          if (trk_ready_wait[t] > 0) trk_ready_wait[t]--;
+          ready[t] = (trk_ready_wait[t] == 0);
+        end
+      end
+    end
+    ret_ready_vec <= ready;
+
+    // Operand entries get their old value after a while
+    for (int e = 0; e < OPND; e++) begin
+      if (opnd_busy[e] && opnd_ready_wait[e] > 0) opnd_ready_wait[e]--;
+      s_aret_ready_vec[e] <= opnd_busy[e] && opnd_ready_wait[e] == 0;
+    end
+
+    s_axi_rready <= chance(p_rready);
+  endtask
+
+  // Mark the operand entry of an atomic offered this cycle
+  task automatic claim_operand();
+    RBurst b;
+    if (s_aord_valid) begin
+      b = gen_q[gen_index - (s_ord_valid ? 2 : 1)];
+      opnd_busy[b.opnd] = 1;
+      opnd_burst[b.opnd] = b;
+      opnd_data[b.opnd] <= b.atomic_data;
+      opnd_err[b.opnd] <= b.atomic_err;
+      opnd_ready_wait[b.opnd] = chance(p_ready) ? 0 : $urandom_range(40, 1);
+      if (b.atomic_err) cov_atomic_err++;
+    end
+  endtask
+
+  task automatic start_reset(int cycles);
+    $display("rd_return: cycle %0d, reset for %0d cycles with %0d bursts outstanding", cycle, cycles,
+             outstanding);
+    rst_n <= 1'b0;
+    reset_left = cycles;
+    resets_done++;
+    clear_model();
+  endtask
+
+  task automatic drive_reset_cycle();
+    ord_want       <= 1'($urandom());
+    aord_want      <= 1'($urandom());
+    s_ralloc_valid <= 0;
+    ret_ready_vec  <= '0;
+    s_aret_ready_vec <= '0;
+    s_axi_rready   <= 1'($urandom());
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    ord_want = 0;
+    aord_want = 0;
+    s_ord_id = '0;
+    s_ord_refused = 0;
+    s_ord_len = '0;
+    s_aord_id = '0;
+    s_aord_opnd = '0;
+    s_ralloc_valid = 0;
+    s_ralloc_idx = '0;
+    s_ralloc_rtag = '0;
+    s_ralloc_first = 0;
+    ret_ready_vec = '0;
+    rbeat_data = '0;
+    s_aret_ready_vec = '0;
+    s_axi_rready = 0;
+    for (int id = 0; id < NUM_IDS; id++) r_exp[id] = new;
+    clear_model();
+    set_phase(PHASE_FAST);
+    reset_left = 4;
+    $display("rd_return: %0d bursts, %0d read trackers, reserve %0d, %0d resets in traffic",
+             TOTAL_BURSTS, NUM_RT, RESERVE, 3);
+
+    forever begin
+      @(posedge clk);
+      cycle++;
+
+      // Cycle spent in reset: RVALID low from the second reset cycle on
+      if (!rst_n) begin
+        if (reset_cycle > 0) check(!s_axi_rvalid, "RVALID while in reset");
+        reset_cycle++;
+        reset_left--;
+        drive_reset_cycle();
+        if (reset_left <= 0) begin
+          rst_n <= 1'b1;
+          ord_want <= 0;
+          aord_want <= 0;
+        end
+        continue;
+      end
+      reset_cycle = 0;
+
+      sample();
+      take_entries();
+      claim_operand();
+
+      if (!throughput_mode && serial_count >= TOTAL_BURSTS && gen_index >= gen_q.size() &&
+          outstanding == 0) begin
+        $display("rd_return: cycle %0d, throughput run of %0d single-beat reads", cycle,
+                 THROUGHPUT_BURSTS);
+        throughput_mode = 1;
+        throughput_start = cycle;
+        set_phase(PHASE_FAST);
+        id_range = 32;
+      end
+      if (!throughput_mode && cycle % PHASE_CYCLES == 0)
+        set_phase($urandom_range(NUM_PHASES - 1, 0));
+      if (resets_done < 3 && bursts_done >= reset_plan[resets_done] && outstanding >= 6) begin
+        start_reset($urandom_range(4, 2));
+        drive_reset_cycle();
+        continue;
+      end
+      if (throughput_mode && serial_count >= TOTAL_BURSTS + THROUGHPUT_BURSTS &&
+          gen_index >= gen_q.size() && outstanding == 0)
+        break;
+      if (cycle - last_progress > WATCHDOG_CYCLES || cycle > MAX_CYCLES) begin
+        check(0, $sformatf("watchdog: no progress for %0d cycles, %0d bursts outstanding, %0d line ops unallocated, %0d trackers free",
+                           cycle - last_progress, outstanding, alloc_q.size(), free_trackers));
+        break;
+      end
+      drive();
+    end
+
+    // Let the last done and the idle flag settle
+    ord_want <= 0;
+    aord_want <= 0;
+    s_ralloc_valid <= 0;
+    repeat (4) @(posedge clk);
+    check(idle, "not idle at the end");
+    check(bursts_done >= TOTAL_BURSTS / 2, $sformatf("only %0d bursts returned", bursts_done));
+    check(resets_done == 3, "resets in traffic");
+    check(cov_read > 0 && cov_refused > 0 && cov_atomic > 0, "every kind of burst");
+    check(cov_atomic_err > 0 && cov_failed_op > 0, "failed line ops and atomics");
+    check(cov_same_cycle_id > 0, "atomic and read of one ID in one cycle");
+    check(cov_rcur_alloc > 0, "line op allocated past the reserve for the waiting burst");
+    check(cov_long_burst > 0, "burst with more line ops than trackers");
+    check(cov_alloc_catch > 0, "next line op taken from its allocation handshake");
+    check(cov_max_ops_id >= 16, $sformatf("at most %0d line ops in flight on one ID", cov_max_ops_id));
+    check(cov_r_stall > 0, "R backpressure");
+    check(cov_room_low > 0, "R order table full");
+    check(tp_beats * 100 >= THROUGHPUT_MIN_PERCENT * THROUGHPUT_WINDOW, $sformatf(
+          "R rate %0d per %0d cycles", tp_beats, THROUGHPUT_WINDOW));
+    $display("rd_return: %0d bursts returned, %0d beats, %0d cycles", bursts_done, beats_seen, cycle);
+    $display(
+        "rd_return: cases: reads %0d, refused %0d, atomics %0d (failed %0d), failed line ops %0d",
+        cov_read, cov_refused, cov_atomic, cov_atomic_err, cov_failed_op);
+    $display(
+        "rd_return: cases: AW and AR in one cycle %0d (one ID %0d), waiting for allocation %0d cycles, past the reserve %0d, next op from the handshake %0d",
+        cov_same_cycle, cov_same_cycle_id, cov_wait_alloc, cov_rcur_alloc, cov_alloc_catch);
+    $display(
+        "rd_return: cases: most line ops in flight on one ID %0d, bursts longer than the trackers %0d, R stalled %0d cycles, table full %0d cycles",
+        cov_max_ops_id, cov_long_burst, cov_r_stall, cov_room_low);
+    $display("rd_return: throughput over %0d cycles: %0d R beats", THROUGHPUT_WINDOW, tp_beats);
+    $display("rd_return: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "rd_return: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

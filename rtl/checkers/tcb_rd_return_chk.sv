@@ -1,0 +1,148 @@
+// R return checker
+
+`include "tcb_defines.vh"
+
+module tcb_rd_return_chk #(
+    parameter NUM_RT = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      ord_room,
+    input logic [   `TCB_RTAG_W-1:0] ord_tag,
+    input logic                      s_ord_valid,
+    input logic [   `TCB_RTAG_W-1:0] aord_tag,
+    input logic                      s_aord_valid,
+    input logic                      s_ralloc_valid,
+    input logic [   `TCB_RTAG_W-1:0] s_ralloc_rtag,
+    input logic                      s_ralloc_first,
+    input logic                      m_rcur_valid,
+    input logic [        NUM_RT-1:0] ret_ready_vec,
+    input logic                      m_ret_done_valid,
+    input logic [$clog2(NUM_RT)-1:0] m_ret_done_idx,
+    input logic                      m_rbeat_valid,
+    input logic [$clog2(NUM_RT)-1:0] m_rbeat_slot,
+    input logic                      m_aret_done_valid,
+
+    input logic [  `TCB_AXI_ID_W-1:0] s_axi_rid,
+    input logic [`TCB_AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [`TCB_AXI_RESP_W-1:0] s_axi_rresp,
+    input logic                       s_axi_rlast,
+    input logic                       s_axi_rvalid,
+    input logic                       s_axi_rready,
+    input logic                       idle,
+
+    // Internal
+    input logic                      op_valid_reg,
+    input logic                      op_wait_reg,
+    input logic                      op_go,
+    input logic                      beat_valid_reg,
+    input logic [  `TCB_RKIND_W-1:0] beat_kind_reg,
+    input logic [$clog2(NUM_RT)-1:0] beat_idx_reg,
+    input logic                      beat_err_reg,
+    input logic                      issue,
+    input logic                      leave_valid,
+    input logic [   `TCB_RTAG_W-1:0] beat_rtag_reg,
+    input logic                      fly_valid_reg,
+    input logic [               2:0] queue_valid_reg,
+    input logic [               2:0] push_at
+);
+
+  localparam int ENTRIES = `TCB_RTAG_ENTRIES;
+  localparam int TAG_W = `TCB_RTAG_W;
+  localparam int ID_W = `TCB_AXI_ID_W;
+
+  logic past_valid = 1'b0;
+  always @(posedge clk) past_valid <= 1'b1;
+
+  // Check R in reset and under backpressure
+  a_reset_valid :
+  assert property (@(posedge clk) past_valid && !rst_n && $past(
+      !rst_n
+  ) |-> !s_axi_rvalid && !m_rbeat_valid && !m_ret_done_valid && !m_aret_done_valid);
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ));
+  a_r_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> s_axi_rresp == `TCB_RESP_OKAY || s_axi_rresp == `TCB_RESP_SLVERR);
+  a_r_error_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && s_axi_rresp == `TCB_RESP_SLVERR |-> s_axi_rdata == '0);
+
+  // Check the output queue
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!queue_valid_reg[2] || queue_valid_reg[1]) && (!queue_valid_reg[1] || queue_valid_reg[0]));
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fly_valid_reg |-> $onehot(push_at));
+
+  // Read only ready line ops, and keep them ready until their done
+  a_rbeat_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rbeat_valid |-> ret_ready_vec[m_rbeat_slot] && beat_kind_reg == `TCB_RKIND_READ &&
+      !beat_err_reg);
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_reg && beat_kind_reg == `TCB_RKIND_READ |-> ret_ready_vec[beat_idx_reg]);
+  a_done_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ret_done_valid |-> $past(issue));
+
+  // Wait for an allocation only with the line op stage holding a read
+  a_rcur_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rcur_valid |-> op_valid_reg && op_wait_reg && !op_go);
+
+  // Check the order table
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ord_room |-> ENTRIES - $countones(
+      u_table.live_reg
+  ) >= 2);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ord_valid |-> ord_room && !u_table.live_reg[ord_tag]);
+  a_aalloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_aord_valid |-> ord_room && !u_table.live_reg[aord_tag] && aord_tag != ord_tag);
+  a_leave_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_valid |-> u_table.live_reg[beat_rtag_reg] && !u_table.has_pred_reg[beat_rtag_reg]);
+  a_first_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ralloc_valid && s_ralloc_first |-> u_table.live_reg[s_ralloc_rtag] &&
+      !u_table.first_valid_reg[s_ralloc_rtag] &&
+      u_table.kind_reg[s_ralloc_rtag*`TCB_RKIND_W+:`TCB_RKIND_W] == `TCB_RKIND_READ);
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) u_table.pick_found |-> $onehot(
+      u_table.pick
+  ));
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !s_axi_rvalid && u_table.live_reg == '0);
+
+  // Wait only on a live entry of the same ID
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    logic [TAG_W-1:0] pred;
+    assign pred = u_table.pred_reg[entry*TAG_W+:TAG_W];
+    a_pred :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_table.live_reg[entry] && u_table.has_pred_reg[entry] |->
+        u_table.live_reg[pred] && pred != entry &&
+        u_table.id_reg[pred*ID_W+:ID_W] == u_table.id_reg[entry*ID_W+:ID_W]);
+  end
+
+  // Cover corner cases
+  c_rcur :
+  cover property (@(posedge clk) disable iff (!rst_n) m_rcur_valid);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_valid_reg == 3'b111);
+  c_table_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !ord_room);
+  c_two_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) s_ord_valid && s_aord_valid);
+
+endmodule
+
+bind tcb_rd_return tcb_rd_return_chk #(.NUM_RT(NUM_RT)) u_chk (.*);
