@@ -11,7 +11,9 @@ JOBS ?= 2
 BUILDS := release layout formal
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
 
-VFLAGS := --binary --assert --timing -j $(JOBS) -Wno-fatal -Irtl -CFLAGS -O1
+COPT ?= -O1
+
+VFLAGS := --binary --assert --timing -j $(JOBS) -Wno-fatal -Irtl -CFLAGS $(COPT)
 
 .PHONY: all lint test elab model model-snoop-pipe unit clean
 
@@ -52,6 +54,7 @@ test:
 
 -include dv/tb/tb.mk
 -include syn/syn.mk
+-include dv/mutants/mutants.mk
 
 # Protocol models, outside CI. The fabric model runs at four sizes; a size
 # drops the cover lines it cannot reach, because rumur fails on an unhit cover

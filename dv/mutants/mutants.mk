@@ -1,0 +1,10 @@
+# Unit mutants
+
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 900
+
+.PHONY: mutants
+
+# Run every row of the mutant table against its unit testbench
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
