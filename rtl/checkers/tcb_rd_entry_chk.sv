@@ -97,6 +97,19 @@ module tcb_rd_entry_chk (
       free_now |-> left_reg && done_reg && own_reg == OWN_NONE && !fill_pending_reg &&
       !quarantined_reg);
 
+  // Leave reset with no line state, until the first allocation
+  logic unused_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) unused_since_reset <= 1'b1;
+    else if (alloc) unused_since_reset <= 1'b0;
+  end
+
+  a_reset_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unused_since_reset && !alloc |-> !valid_reg && !data_valid_reg && !lin_reg &&
+      !fill_pending_reg && own_reg == OWN_NONE);
+
 endmodule
 
 bind tcb_rd_entry tcb_rd_entry_chk u_tcb_rd_entry_chk (
