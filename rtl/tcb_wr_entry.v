@@ -13,10 +13,11 @@ module tcb_wr_entry #(
     // Allocation
     input wire                             alloc,
     input wire [        `TCB_STREAM_W-1:0] alloc_stream,
-    input wire                             alloc_latency,
+    input wire [         `TCB_CLASS_W-1:0] alloc_class,
     input wire                             alloc_relaxed,
     input wire                             alloc_nosnoop,
     input wire                             alloc_atomic,
+    input wire [          `TCB_OPND_W-1:0] alloc_opnd,
     input wire [        `TCB_AXI_ID_W-1:0] alloc_id,
     input wire [$clog2(BURST_ENTRIES)-1:0] alloc_tag,
     input wire [     `TCB_LINE_ADDR_W-1:0] alloc_addr,
@@ -49,7 +50,8 @@ module tcb_wr_entry #(
     // Control
     input wire [  NUM_STREAMS-1:0] stream_err,
     input wire [  NUM_STREAMS-1:0] ordered_mode,
-    input wire [`TCB_WINDOW_W-1:0] window,
+    input wire [`TCB_WINDOW_W-1:0] tick,
+    input wire [`TCB_WINDOW_W-1:0] window_deadline,
     input wire                     window_cut,
 
     // Port grants
@@ -76,6 +78,11 @@ module tcb_wr_entry #(
     input wire land_dst,
     input wire land_snooped,
 
+    // Atomic execution
+    input wire aexe_grant,
+    input wire aexe_slot_free,
+    input wire aexe_done,
+
     // Snoop decide and chain failure
     input wire snp_hit,
     input wire poison,
@@ -84,7 +91,11 @@ module tcb_wr_entry #(
     output wire                             valid,
     output wire                             busy_next,
     output wire [        `TCB_STREAM_W-1:0] stream,
+    output wire [         `TCB_CLASS_W-1:0] qos_class,
     output wire                             latency,
+    output wire                             relaxed,
+    output wire                             atomic,
+    output wire [          `TCB_OPND_W-1:0] opnd,
     output wire                             inherit_never,
     output wire [        `TCB_AXI_ID_W-1:0] id,
     output wire [$clog2(BURST_ENTRIES)-1:0] tag,
@@ -96,6 +107,8 @@ module tcb_wr_entry #(
 
     // Requests
     output wire                     commit,
+    output wire                     aexe,
+    output wire                     aexe_want,
     output wire                     pass,
     output wire                     acq_req,
     output wire                     acq_claim,
@@ -122,6 +135,10 @@ module tcb_wr_entry #(
   localparam WINDOW_W = `TCB_WINDOW_W;
   localparam ERR_W = `TCB_ERR_TYPE_W;
   localparam SEL_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam COL_W = SEL_W / 2;
+  localparam ROW_W = SEL_W - COL_W;
+  localparam COLS = 1 << COL_W;
+  localparam ROWS = 1 << ROW_W;
 
   // Line ownership
   localparam [1:0] OWN_NONE = 2'd0;
@@ -131,8 +148,10 @@ module tcb_wr_entry #(
   // Attributes, written at allocation
   reg [`TCB_STREAM_W-1:0] stream_reg;
   reg [`TCB_STREAM_W-1:0] stream_next;
-  reg latency_reg;
-  reg latency_next;
+  reg [`TCB_CLASS_W-1:0] class_reg;
+  reg [`TCB_CLASS_W-1:0] class_next;
+  reg [`TCB_OPND_W-1:0] opnd_reg;
+  reg [`TCB_OPND_W-1:0] opnd_next;
   reg relaxed_reg;
   reg relaxed_next;
   reg nosnoop_reg;
@@ -201,15 +220,35 @@ module tcb_wr_entry #(
   reg succ_wait_next;
   reg poison_sent_reg;
   reg poison_sent_next;
-  reg [WINDOW_W-1:0] window_reg;
-  reg [WINDOW_W-1:0] window_next;
+  reg aexe_pending_reg;
+  reg aexe_pending_next;
+  reg [WINDOW_W-1:0] deadline_reg;
+  reg [WINDOW_W-1:0] deadline_next;
+  reg expired_reg;
+  reg expired_next;
   reg stream_err_reg;
   reg ordered_reg;
   reg head_q_reg;
   reg oldest_q_reg;
 
-  // Stream bit select, narrower in small builds
+  // Select the stream's error and ordered bits. Both vectors share one row and one column
+  // decode of the stream, which costs about half as much as two 64:1 multiplexers.
   wire [SEL_W-1:0] stream_sel = stream_reg[SEL_W-1:0];
+  wire [ROWS-1:0] row_dec = {{(ROWS - 1) {1'b0}}, 1'b1} << stream_sel[SEL_W-1:COL_W];
+  wire [COLS-1:0] col_dec = {{(COLS - 1) {1'b0}}, 1'b1} << stream_sel[COL_W-1:0];
+  wire [ROWS*COLS-1:0] stream_err_full = stream_err;
+  wire [ROWS*COLS-1:0] ordered_full = ordered_mode;
+  reg [ROWS-1:0] err_row_hit;
+  reg [ROWS-1:0] ordered_row_hit;
+  integer r;
+  always @(*) begin
+    for (r = 0; r < ROWS; r = r + 1) begin
+      err_row_hit[r] = row_dec[r] & |(col_dec & stream_err_full[r*COLS+:COLS]);
+      ordered_row_hit[r] = row_dec[r] & |(col_dec & ordered_full[r*COLS+:COLS]);
+    end
+  end
+  wire stream_err_bit = |err_row_hit;
+  wire ordered_bit = |ordered_row_hit;
 
   // Common terms
   wire held = own_reg == OWN_HELD;
@@ -217,15 +256,21 @@ module tcb_wr_entry #(
   wire open_op = valid_reg & ~committed_reg & ~failed_reg;
   wire at_commit_point = data_done_reg & (relaxed_eff | oldest);
   wire line_idle = (own_reg == OWN_NONE) & ~wb_pending_reg & ~ns_pending_reg & ~quarantined_reg;
-  wire window_done = (window_reg == {WINDOW_W{1'b0}}) | window_cut | succ_wait_reg;
+  // The window ends when the shared cycle count reaches the deadline set at the commit
+  wire window_hit = tick == deadline_reg;
+  wire window_done = expired_reg | window_hit | window_cut | succ_wait_reg;
 
-  // Commit, or fail at the commit point of a stream in error
-  wire commit_now = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg & at_commit_point;
+  // Commit, or fail at the commit point of a stream in error. An atomic commits only with
+  // the execution grant and a free copy slot, because its execution read goes out in this cycle.
+  wire aexe_ok = ~atomic_reg | (aexe_grant & aexe_slot_free);
+  wire commit_now = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg &
+      at_commit_point & aexe_ok;
   wire fail_now = open_op & ~ns_pending_reg & ~copy_dst_busy & data_done_reg & oldest &
       stream_err_reg;
   wire committed_eff = committed_reg | commit_now;
 
   assign commit = commit_now;
+  assign aexe   = commit_now & atomic_reg;
   assign pass   = valid_reg & (committed_reg | commit_now | (failed_reg & retired_reg));
 
   // Requests to the pickers use the chain and ring flags of the previous cycle, so every
@@ -243,15 +288,20 @@ module tcb_wr_entry #(
   assign acq_req = acq_ready & reacquire_reg;
   assign acq_claim = (&mask_reg) & ~atomic_reg;
 
+  // Ask for the execution grant from flops
+  assign aexe_want = open_op & atomic_reg & held & landed_reg & data_done_reg & oldest_q_reg &
+      ~stream_err_reg;
+
   // Inheritance: destination side and source side
   assign copy_want = open_op & linked_reg & pred_write_reg & ~head_q_reg & ~nosnoop_reg &
       ~atomic_reg & (own_reg == OWN_NONE) & ~stream_err_reg & at_commit_point_q &
       ~copy_dst_busy & ~fill_pending_reg;
   assign copy_src_ok = valid_reg & committed_reg & held & ~wb_pending_reg & ~copy_src_busy &
-      ~quarantined_reg;
+      ~quarantined_reg & ~aexe_pending_reg;
 
   // Releases: WriteBack, CleanEvict, WriteNoSnoop
-  wire wb_want = valid_reg & committed_reg & held & ~wb_pending_reg & ~copy_src_busy & window_done;
+  wire wb_want = valid_reg & committed_reg & held & ~wb_pending_reg & ~copy_src_busy &
+      ~aexe_pending_reg & window_done;
   wire ce_want = valid_reg & failed_reg & held & ~quarantined_reg;
   wire wns_want = open_op & linked_reg & head_q_reg & nosnoop_reg & ~ns_pending_reg &
       ~stream_err_reg & at_commit_point_q;
@@ -284,12 +334,13 @@ module tcb_wr_entry #(
 
   // Free once the line is let go and the ring entry is passed
   wire free_now = valid_reg & left_reg & retired_reg & fenced_reg & line_idle & data_done_reg &
-      ~fill_pending_reg & ~copy_src_busy & ~copy_dst_busy & ~report_reg;
+      ~fill_pending_reg & ~copy_src_busy & ~copy_dst_busy & ~report_reg & ~aexe_pending_reg;
 
   // Next state
   always @(*) begin
     stream_next = stream_reg;
-    latency_next = latency_reg;
+    class_next = class_reg;
+    opnd_next = opnd_reg;
     relaxed_next = relaxed_reg;
     nosnoop_next = nosnoop_reg;
     atomic_next = atomic_reg;
@@ -323,11 +374,14 @@ module tcb_wr_entry #(
     succ_valid_next = succ_valid_reg;
     succ_wait_next = succ_wait_reg;
     poison_sent_next = poison_sent_reg;
-    window_next = window_reg;
+    aexe_pending_next = aexe_pending_reg;
+    deadline_next = deadline_reg;
+    expired_next = expired_reg | (committed_reg & window_hit);
 
     if (alloc) begin
       stream_next = alloc_stream;
-      latency_next = alloc_latency;
+      class_next = alloc_class;
+      opnd_next = alloc_opnd;
       relaxed_next = alloc_relaxed;
       nosnoop_next = alloc_nosnoop;
       atomic_next = alloc_atomic;
@@ -358,7 +412,8 @@ module tcb_wr_entry #(
       succ_valid_next = 1'b0;
       succ_wait_next = 1'b0;
       poison_sent_next = 1'b0;
-      window_next = {WINDOW_W{1'b0}};
+      aexe_pending_next = 1'b0;
+      expired_next = 1'b0;
     end else if (valid_reg) begin
       // Record data and links
       if (wdone) begin
@@ -392,12 +447,19 @@ module tcb_wr_entry #(
       // Commit, or fail at the commit point
       if (commit_now) begin
         committed_next = 1'b1;
-        window_next = window;
-      end else if (committed_reg & (window_reg != {WINDOW_W{1'b0}})) begin
-        window_next = window_reg - 1'b1;
+        deadline_next  = window_deadline;
+        expired_next   = 1'b0;
       end
       if (fail_now) begin
         failed_next = 1'b1;
+      end
+
+      // Track the atomic result until it lands
+      if (aexe) begin
+        aexe_pending_next = 1'b1;
+      end
+      if (aexe_done) begin
+        aexe_pending_next = 1'b0;
       end
 
       // Acquire accepted
@@ -513,7 +575,8 @@ module tcb_wr_entry #(
         own_next = land_snooped ? OWN_NONE : OWN_HELD;
         landed_next = 1'b1;
         committed_next = 1'b1;
-        window_next = window;
+        deadline_next = window_deadline;
+        expired_next = 1'b0;
         reacquire_next = 1'b0;
       end
 
@@ -562,7 +625,8 @@ module tcb_wr_entry #(
       succ_valid_reg <= 1'b0;
       succ_wait_reg <= 1'b0;
       poison_sent_reg <= 1'b0;
-      window_reg <= {WINDOW_W{1'b0}};
+      aexe_pending_reg <= 1'b0;
+      expired_reg <= 1'b0;
       stream_err_reg <= 1'b0;
       ordered_reg <= 1'b0;
       head_q_reg <= 1'b0;
@@ -591,9 +655,10 @@ module tcb_wr_entry #(
       succ_valid_reg <= succ_valid_next;
       succ_wait_reg <= succ_wait_next;
       poison_sent_reg <= poison_sent_next;
-      window_reg <= window_next;
-      stream_err_reg <= stream_err[stream_sel];
-      ordered_reg <= ordered_mode[stream_sel];
+      aexe_pending_reg <= aexe_pending_next;
+      expired_reg <= expired_next;
+      stream_err_reg <= stream_err_bit;
+      ordered_reg <= ordered_bit;
       head_q_reg <= head;
       oldest_q_reg <= oldest;
     end
@@ -602,7 +667,8 @@ module tcb_wr_entry #(
   // Attribute registers
   always @(posedge clk) begin
     stream_reg <= stream_next;
-    latency_reg <= latency_next;
+    class_reg <= class_next;
+    opnd_reg <= opnd_next;
     relaxed_reg <= relaxed_next;
     nosnoop_reg <= nosnoop_next;
     atomic_reg <= atomic_next;
@@ -613,12 +679,17 @@ module tcb_wr_entry #(
     pred_idx_reg <= pred_idx_next;
     succ_idx_reg <= succ_idx_next;
     err_type_reg <= err_type_next;
+    deadline_reg <= deadline_next;
   end
 
   assign valid = valid_reg;
   assign busy_next = valid_next;
   assign stream = stream_reg;
-  assign latency = latency_reg;
+  assign qos_class = class_reg;
+  assign latency = class_reg == `TCB_CLASS_LATENCY;
+  assign relaxed = relaxed_eff;
+  assign atomic = atomic_reg;
+  assign opnd = opnd_reg;
   assign inherit_never = nosnoop_reg | atomic_reg;
   assign id = id_reg;
   assign tag = tag_reg;

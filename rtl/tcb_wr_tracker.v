@@ -23,10 +23,15 @@ module tcb_wr_tracker #(
     input  wire                             s_alloc_relaxed,
     input  wire                             s_alloc_nosnoop,
     input  wire [          `TCB_ATOP_W-1:0] s_alloc_atop,
+    input  wire [          `TCB_OPND_W-1:0] s_alloc_opnd,
     input  wire [        `TCB_AXI_ID_W-1:0] s_alloc_id,
     input  wire [$clog2(BURST_ENTRIES)-1:0] s_alloc_tag,
     input  wire [     `TCB_LINE_ADDR_W-1:0] s_alloc_addr,
     output wire [     $clog2(NUM_WT+1)-1:0] free_count,
+
+    // Reservations
+    output wire [4*$clog2(NUM_WT+1)-1:0] class_held,
+    input  wire [                   3:0] class_allow,
 
     // Line data complete from ingress
     input wire                      s_wdone_valid,
@@ -59,6 +64,14 @@ module tcb_wr_tracker #(
     input  wire [NUM_WT-1:0] fence_vec,
     input  wire [NUM_WT-1:0] issue_vec,
     output wire [NUM_WT-1:0] issue_adv_vec,
+
+    // Acquire arbitration
+    output wire [              NUM_WT-1:0] acq_req_vec,
+    output wire [              NUM_WT-1:0] acq_lat_vec,
+    output wire [NUM_WT*`TCB_STREAM_W-1:0] acq_stream_bus,
+    input  wire                            acq_pick_valid,
+    input  wire [      $clog2(NUM_WT)-1:0] acq_pick_idx,
+    output wire                            acq_pick_ready,
 
     // Acquire to the fabric interface
     output wire                        m_acq_valid,
@@ -113,6 +126,15 @@ module tcb_wr_tracker #(
     input  wire [$clog2(NUM_WT)-1:0] s_copy_done_dst,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Atomic execution and failure to the atomic unit
+    output wire                      m_aexe_valid,
+    output wire [$clog2(NUM_WT)-1:0] m_aexe_idx,
+    output wire [   `TCB_OPND_W-1:0] m_aexe_opnd,
+    output wire                      m_afail_valid,
+    output wire [   `TCB_OPND_W-1:0] m_afail_opnd,
+    input  wire                      s_aexe_done_valid,
+    input  wire [$clog2(NUM_WT)-1:0] s_aexe_done_idx,
+
     // Snoop decision, same cycle
     input  wire                      s_snp_valid,
     input  wire [$clog2(NUM_WT)-1:0] s_snp_idx,
@@ -156,6 +178,8 @@ module tcb_wr_tracker #(
   localparam ERR_W = `TCB_ERR_TYPE_W;
   localparam OP_W = `TCB_REL_OP_W;
   localparam CNT_W = $clog2(NUM_WT + 1);
+  localparam CLASS_W = `TCB_CLASS_W;
+  localparam OPND_W = `TCB_OPND_W;
 
   // One-hot of an index
   function [NUM_WT-1:0] decode;
@@ -170,6 +194,9 @@ module tcb_wr_tracker #(
   wire [NUM_WT-1:0] valid_vec;
   wire [NUM_WT-1:0] busy_next_vec;
   wire [NUM_WT-1:0] latency_vec;
+  wire [NUM_WT*CLASS_W-1:0] class_bus;
+  wire [NUM_WT-1:0] atomic_vec;
+  wire [NUM_WT*OPND_W-1:0] opnd_bus;
   wire [NUM_WT-1:0] inherit_never_vec;
   wire [NUM_WT*STREAM_W-1:0] stream_bus;
   wire [NUM_WT*ID_W-1:0] id_bus;
@@ -185,8 +212,11 @@ module tcb_wr_tracker #(
   // Commit pulses and line holders are observed by the bound checker only
   wire [NUM_WT-1:0] commit_vec;
   wire [NUM_WT-1:0] holds_vec;
+  wire [NUM_WT-1:0] relaxed_vec;
   // verilator lint_on UNUSEDSIGNAL
-  wire [NUM_WT-1:0] acq_req_vec;
+  wire [NUM_WT-1:0] acq_want_vec;
+  wire [NUM_WT-1:0] aexe_vec;
+  wire [NUM_WT-1:0] aexe_want_vec;
   wire [NUM_WT-1:0] acq_claim_vec;
   wire [NUM_WT-1:0] issue_pass_vec;
   wire [NUM_WT-1:0] rel_req_vec;
@@ -210,10 +240,13 @@ module tcb_wr_tracker #(
   reg [IDX_W-1:0] alloc_idx_next;
   reg [CNT_W-1:0] free_count_reg;
   reg [CNT_W-1:0] free_count_next;
+  reg [4*CNT_W-1:0] class_held_reg;
+  reg [4*CNT_W-1:0] class_held_next;
   reg alloc_wait_reg;
   reg drain_reg;
 
-  wire alloc_fire = s_alloc_valid & alloc_ready_reg;
+  wire alloc_allowed = class_allow[s_alloc_class];
+  wire alloc_fire = s_alloc_valid & alloc_ready_reg & alloc_allowed;
   wire [NUM_WT-1:0] alloc_dec = decode(alloc_fire, alloc_idx_reg);
   wire free_found;
   wire [IDX_W-1:0] free_idx;
@@ -226,14 +259,21 @@ module tcb_wr_tracker #(
       .idx  (free_idx)
   );
 
+  // Count held trackers per class and derive the free count from them
   integer k;
+  integer c;
   always @(*) begin
     alloc_ready_next = free_found;
     alloc_idx_next   = free_idx;
-    free_count_next  = {CNT_W{1'b0}};
-    for (k = 0; k < NUM_WT; k = k + 1) begin
-      free_count_next = free_count_next + {{(CNT_W - 1) {1'b0}}, ~valid_vec[k]};
+    class_held_next  = {(4 * CNT_W) {1'b0}};
+    for (c = 0; c < 4; c = c + 1) begin
+      for (k = 0; k < NUM_WT; k = k + 1) begin
+        class_held_next[c*CNT_W+:CNT_W] = class_held_next[c*CNT_W+:CNT_W] +
+            {{(CNT_W - 1) {1'b0}}, valid_vec[k] & (class_bus[k*CLASS_W+:CLASS_W] == c[CLASS_W-1:0])};
+      end
     end
+    free_count_next = NUM_WT[CNT_W-1:0] - class_held_next[0+:CNT_W] - class_held_next[CNT_W+:CNT_W] -
+        class_held_next[2*CNT_W+:CNT_W] - class_held_next[3*CNT_W+:CNT_W];
   end
 
   always @(posedge clk) begin
@@ -241,22 +281,38 @@ module tcb_wr_tracker #(
       alloc_ready_reg <= 1'b0;
       alloc_idx_reg <= {IDX_W{1'b0}};
       free_count_reg <= NUM_WT[CNT_W-1:0];
+      class_held_reg <= {(4 * CNT_W) {1'b0}};
       alloc_wait_reg <= 1'b0;
       drain_reg <= 1'b0;
     end else begin
       alloc_ready_reg <= alloc_ready_next;
       alloc_idx_reg <= alloc_idx_next;
       free_count_reg <= free_count_next;
-      alloc_wait_reg <= s_alloc_valid & ~alloc_ready_reg;
+      class_held_reg <= class_held_next;
+      alloc_wait_reg <= s_alloc_valid & ~(alloc_ready_reg & alloc_allowed);
       drain_reg <= drain;
     end
   end
 
-  assign s_alloc_ready = alloc_ready_reg;
+  assign s_alloc_ready = alloc_ready_reg & alloc_allowed;
   assign s_alloc_idx = alloc_idx_reg;
   assign free_count = free_count_reg;
+  assign class_held = class_held_reg;
 
   wire window_cut = alloc_wait_reg | drain_reg;
+
+  // Count cycles for the window deadlines. A window of w cycles that starts in cycle t ends in
+  // cycle t + w + 1, when the count reaches the deadline.
+  reg [`TCB_WINDOW_W-1:0] tick_reg;
+  wire [`TCB_WINDOW_W-1:0] window_deadline = tick_reg + window + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_reg <= {`TCB_WINDOW_W{1'b0}};
+    end else begin
+      tick_reg <= tick_reg + 1'b1;
+    end
+  end
 
   // Link results
   wire link_pred_read = s_wlink_pred[IDX_W];
@@ -277,6 +333,7 @@ module tcb_wr_tracker #(
   wire [IDX_W-1:0] copy_hold_src;
   wire [MASK_W-1:0] copy_hold_mask;
   wire copy_rel_clash = m_rel_valid & (m_rel_idx == copy_hold_src);
+  wire copy_offer;
   wire copy_fire = m_copy_valid & m_copy_ready;
 
   // Both sides must still agree in the cycle the copy is offered
@@ -291,14 +348,51 @@ module tcb_wr_tracker #(
       .pick_payload({pred_bus[copy_pick*IDX_W+:IDX_W], mask_bus[copy_pick*MASK_W+:MASK_W]}),
       .live(copy_want_vec[copy_hold_dst] & copy_src_ok_vec[copy_hold_src] & ~copy_rel_clash),
       .fire(copy_fire),
-      .valid(m_copy_valid),
+      .valid(copy_offer),
       .hold_idx(copy_hold_dst),
       .hold_payload({copy_hold_src, copy_hold_mask})
   );
 
-  assign m_copy_src  = copy_hold_src;
-  assign m_copy_dst  = copy_hold_dst;
-  assign m_copy_mask = copy_hold_mask;
+  // Grant one atomic execution per cycle. No copy is offered while the grant is up, because
+  // a copy and an execution cannot share the copy slot.
+  wire aexe_found;
+  wire [IDX_W-1:0] aexe_pick;
+  reg aexe_grant_valid_reg;
+  reg [IDX_W-1:0] aexe_grant_idx_reg;
+  reg [OPND_W-1:0] aexe_grant_opnd_reg;
+
+  tcb_wr_find_first #(
+      .N(NUM_WT)
+  ) u_aexe_pick (
+      .req  (aexe_want_vec),
+      .found(aexe_found),
+      .idx  (aexe_pick)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aexe_grant_valid_reg <= 1'b0;
+    end else begin
+      aexe_grant_valid_reg <= aexe_found & ~(|aexe_vec);
+    end
+  end
+
+  always @(posedge clk) begin
+    aexe_grant_idx_reg  <= aexe_pick;
+    aexe_grant_opnd_reg <= opnd_bus[aexe_pick*OPND_W+:OPND_W];
+  end
+
+  wire [NUM_WT-1:0] aexe_grant_dec = decode(aexe_grant_valid_reg, aexe_grant_idx_reg);
+  wire [NUM_WT-1:0] aexe_done_dec = decode(s_aexe_done_valid, s_aexe_done_idx);
+
+  assign m_copy_valid = copy_offer & ~aexe_grant_valid_reg;
+  assign m_aexe_valid = |aexe_vec;
+  assign m_aexe_idx   = aexe_grant_idx_reg;
+  assign m_aexe_opnd  = aexe_grant_opnd_reg;
+
+  assign m_copy_src   = copy_hold_src;
+  assign m_copy_dst   = copy_hold_dst;
+  assign m_copy_mask  = copy_hold_mask;
 
   // Copy pipeline: read, in flight, landing
   reg copy1_valid_reg;
@@ -356,29 +450,42 @@ module tcb_wr_tracker #(
   assign s_snp_data = snp_data_vec[s_snp_idx] | snp_redirect;
   assign s_snp_slot = snp_redirect ? copy2_dst_reg : s_snp_idx;
 
-  // Acquire: pick into a hold register, offer it while the entry still wants it
+  // Hold the arbiter's pick and offer it while its tracker still wants it. The held tracker
+  // is left out of the requests, so it is never picked twice.
   localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W + 1;
-  wire [IDX_W-1:0] acq_pick;
-  wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = acq_claim_vec[acq_pick] ? `TCB_ACQ_CLAIM_UNIQUE :
+  reg acq_hold_valid_reg;
+  reg [IDX_W-1:0] acq_hold_idx_reg;
+  reg [ACQ_W-1:0] acq_hold_payload_reg;
+  wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = acq_claim_vec[acq_pick_idx] ? `TCB_ACQ_CLAIM_UNIQUE :
       `TCB_ACQ_READ_UNIQUE;
   wire acq_fire = m_acq_valid & m_acq_ready;
+  wire acq_load = ~m_acq_valid | acq_fire;
   wire [NUM_WT-1:0] acq_fire_dec = decode(acq_fire, m_acq_idx);
 
-  tcb_wr_hold_pick #(
-      .N(NUM_WT),
-      .PAYLOAD_W(ACQ_W)
-  ) u_acq_pick (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(acq_req_vec),
-      .pick_idx(acq_pick),
-      .pick_payload({acq_pick_op, addr_bus[acq_pick*ADDR_W+:ADDR_W], latency_vec[acq_pick]}),
-      .live(acq_req_vec[m_acq_idx]),
-      .fire(acq_fire),
-      .valid(m_acq_valid),
-      .hold_idx(m_acq_idx),
-      .hold_payload({m_acq_op, m_acq_addr, m_acq_latency})
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acq_hold_valid_reg <= 1'b0;
+    end else if (acq_load) begin
+      acq_hold_valid_reg <= acq_pick_valid & acq_req_vec[acq_pick_idx];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (acq_load) begin
+      acq_hold_idx_reg <= acq_pick_idx;
+      acq_hold_payload_reg <= {
+        acq_pick_op, addr_bus[acq_pick_idx*ADDR_W+:ADDR_W], latency_vec[acq_pick_idx]
+      };
+    end
+  end
+
+  assign acq_req_vec = acq_want_vec & ~decode(acq_hold_valid_reg, acq_hold_idx_reg);
+  assign acq_lat_vec = latency_vec;
+  assign acq_stream_bus = stream_bus;
+  assign acq_pick_ready = acq_load;
+  assign m_acq_valid = acq_hold_valid_reg & acq_want_vec[acq_hold_idx_reg];
+  assign m_acq_idx = acq_hold_idx_reg;
+  assign {m_acq_op, m_acq_addr, m_acq_latency} = acq_hold_payload_reg;
 
   assign issue_adv_vec = issue_vec & issue_pass_vec;
 
@@ -499,6 +606,8 @@ module tcb_wr_tracker #(
   reg [TAG_W-1:0] retire_tag_reg;
   reg retire_err_reg;
   reg err_set_valid_reg;
+  reg afail_valid_reg;
+  reg [OPND_W-1:0] afail_opnd_reg;
   reg err_valid_reg;
   reg [ERR_W-1:0] err_type_reg;
   reg [STREAM_W-1:0] err_stream_reg;
@@ -509,17 +618,21 @@ module tcb_wr_tracker #(
     if (!rst_n) begin
       retire_valid_reg  <= 1'b0;
       err_set_valid_reg <= 1'b0;
+      afail_valid_reg   <= 1'b0;
       err_valid_reg     <= 1'b0;
     end else begin
-      retire_valid_reg  <= report_found & retire_req_vec[report_idx];
+      retire_valid_reg <= report_found & retire_req_vec[report_idx];
       err_set_valid_reg <= report_found & err_set_req_vec[report_idx];
-      err_valid_reg     <= report_found & log_req_vec[report_idx];
+      afail_valid_reg   <= report_found & retire_req_vec[report_idx] & retire_err_vec[report_idx] &
+          atomic_vec[report_idx];
+      err_valid_reg <= report_found & log_req_vec[report_idx];
     end
   end
 
   always @(posedge clk) begin
     retire_tag_reg <= tag_bus[report_idx*TAG_W+:TAG_W];
     retire_err_reg <= retire_err_vec[report_idx];
+    afail_opnd_reg <= opnd_bus[report_idx*OPND_W+:OPND_W];
     err_type_reg   <= err_type_bus[report_idx*ERR_W+:ERR_W];
     err_stream_reg <= stream_bus[report_idx*STREAM_W+:STREAM_W];
     err_id_reg     <= id_bus[report_idx*ID_W+:ID_W];
@@ -536,6 +649,8 @@ module tcb_wr_tracker #(
   assign m_retire_tag = retire_tag_reg;
   assign m_retire_err = retire_err_reg;
   assign m_err_set_valid = err_set_valid_reg;
+  assign m_afail_valid = afail_valid_reg;
+  assign m_afail_opnd = afail_opnd_reg;
   assign m_err_set_stream = err_stream_reg;
   assign m_err_valid = err_valid_reg;
   assign m_err_type = err_type_reg;
@@ -612,10 +727,11 @@ module tcb_wr_tracker #(
           .rst_n(rst_n),
           .alloc(alloc_dec[i]),
           .alloc_stream(s_alloc_stream),
-          .alloc_latency(s_alloc_class == `TCB_CLASS_LATENCY),
+          .alloc_class(s_alloc_class),
           .alloc_relaxed(s_alloc_relaxed),
           .alloc_nosnoop(s_alloc_nosnoop),
           .alloc_atomic(s_alloc_atop != `TCB_ATOP_NONE),
+          .alloc_opnd(s_alloc_opnd),
           .alloc_id(s_alloc_id),
           .alloc_tag(s_alloc_tag),
           .alloc_addr(s_alloc_addr),
@@ -636,7 +752,8 @@ module tcb_wr_tracker #(
           .fence(fence_vec[i]),
           .stream_err(stream_err_seen),
           .ordered_mode(ordered_mode),
-          .window(window),
+          .tick(tick_reg),
+          .window_deadline(window_deadline),
           .window_cut(window_cut),
           .acq_fire(acq_fire_dec[i]),
           .rel_fire(rel_fire_dec[i]),
@@ -656,12 +773,19 @@ module tcb_wr_tracker #(
           .land_src(land_src_dec[i]),
           .land_dst(land_dst_dec[i]),
           .land_snooped(snp_redirect),
+          .aexe_grant(aexe_grant_dec[i]),
+          .aexe_slot_free(m_copy_ready),
+          .aexe_done(aexe_done_dec[i]),
           .snp_hit(snp_dec[i]),
           .poison(poison_dec[i]),
           .valid(valid_vec[i]),
           .busy_next(busy_next_vec[i]),
           .stream(stream_bus[i*STREAM_W+:STREAM_W]),
+          .qos_class(class_bus[i*CLASS_W+:CLASS_W]),
           .latency(latency_vec[i]),
+          .relaxed(relaxed_vec[i]),
+          .atomic(atomic_vec[i]),
+          .opnd(opnd_bus[i*OPND_W+:OPND_W]),
           .inherit_never(inherit_never_vec[i]),
           .id(id_bus[i*ID_W+:ID_W]),
           .tag(tag_bus[i*TAG_W+:TAG_W]),
@@ -671,8 +795,10 @@ module tcb_wr_tracker #(
           .pred_idx(pred_bus[i*IDX_W+:IDX_W]),
           .succ_idx(succ_bus[i*IDX_W+:IDX_W]),
           .commit(commit_vec[i]),
+          .aexe(aexe_vec[i]),
+          .aexe_want(aexe_want_vec[i]),
           .pass(pass_vec[i]),
-          .acq_req(acq_req_vec[i]),
+          .acq_req(acq_want_vec[i]),
           .acq_claim(acq_claim_vec[i]),
           .issue_pass(issue_pass_vec[i]),
           .rel_req(rel_req_vec[i]),

@@ -33,7 +33,12 @@ module tcb_wr_entry_chk (
     input logic       error,
     input logic       tmo,
     input logic       land_dst,
-    input logic       land_src
+    input logic       land_src,
+    input logic       aexe,
+    input logic       aexe_done,
+    input logic       aexe_pending_reg,
+    input logic       atomic_reg,
+    input logic       copy_src_ok
 );
 
   localparam logic [1:0] OWN_NONE = 2'd0;
@@ -103,6 +108,18 @@ module tcb_wr_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       land_src |-> committed_reg && own_reg == OWN_HELD && !wb_pending_reg);
 
+  // Nothing reads the slot of an atomic before its result lands, and the slot stays allocated
+  a_aexe_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) aexe_done |-> valid_reg && aexe_pending_reg);
+
+  a_aexe_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aexe |-> atomic_reg && !aexe_pending_reg && !committed_reg);
+
+  a_aexe_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aexe_pending_reg |-> !rel_fire && !copy_src_ok && !land_src && !free_now);
+
 endmodule
 
 bind tcb_wr_entry tcb_wr_entry_chk u_tcb_wr_entry_chk (
@@ -138,5 +155,10 @@ bind tcb_wr_entry tcb_wr_entry_chk u_tcb_wr_entry_chk (
     .error(error),
     .tmo(tmo),
     .land_dst(land_dst),
-    .land_src(land_src)
+    .land_src(land_src),
+    .aexe(aexe),
+    .aexe_done(aexe_done),
+    .aexe_pending_reg(aexe_pending_reg),
+    .atomic_reg(atomic_reg),
+    .copy_src_ok(copy_src_ok)
 );

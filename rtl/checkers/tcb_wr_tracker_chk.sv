@@ -3,7 +3,8 @@
 `include "tcb_defines.vh"
 
 module tcb_wr_tracker_chk #(
-    parameter NUM_WT = 128
+    parameter NUM_WT = 128,
+    parameter NUM_STREAMS = 64
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -41,10 +42,94 @@ module tcb_wr_tracker_chk #(
     input logic [                 NUM_WT-1:0] oldest_vec,
     input logic [                 NUM_WT-1:0] pass_vec,
     input logic [                 NUM_WT-1:0] issue_vec,
-    input logic [                 NUM_WT-1:0] issue_adv_vec
+    input logic [                 NUM_WT-1:0] issue_adv_vec,
+    input logic [                 NUM_WT-1:0] commit_vec,
+    input logic [                 NUM_WT-1:0] land_dst_dec,
+    input logic [                 NUM_WT-1:0] relaxed_vec,
+    input logic [                 NUM_WT-1:0] atomic_vec,
+    input logic [   NUM_WT*`TCB_STREAM_W-1:0] stream_bus,
+    input logic [            NUM_STREAMS-1:0] stream_err,
+    input logic                               m_err_set_valid,
+    input logic [          `TCB_STREAM_W-1:0] m_err_set_stream,
+    input logic                               m_retire_valid,
+    input logic                               m_retire_err,
+    input logic [                        3:0] class_allow,
+    input logic [           `TCB_CLASS_W-1:0] s_alloc_class,
+    input logic [                 NUM_WT-1:0] acq_req_vec,
+    input logic                               acq_pick_valid,
+    input logic                               acq_pick_ready,
+    input logic [         $clog2(NUM_WT)-1:0] acq_pick_idx,
+    input logic                               m_copy_ready,
+    input logic                               m_aexe_valid,
+    input logic [         $clog2(NUM_WT)-1:0] m_aexe_idx
 );
 
   localparam ADDR_W = `TCB_LINE_ADDR_W;
+  localparam STREAM_W = `TCB_STREAM_W;
+
+  // Build the stream error state from the register and from a failed write retiring in this
+  // cycle, whose error set reaches the register at the next clock edge
+  logic [NUM_STREAMS-1:0] retire_set;
+  logic [NUM_STREAMS-1:0] err_state;
+  logic [NUM_STREAMS-1:0] err_state_q[1:5];
+
+  always_comb begin
+    retire_set = '0;
+    if (m_retire_valid && m_retire_err && m_err_set_valid && int'(m_err_set_stream) < NUM_STREAMS)
+      retire_set[m_err_set_stream] = 1'b1;
+    err_state = stream_err | retire_set;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 1; d <= 5; d++) err_state_q[d] <= '0;
+    end else begin
+      err_state_q[1] <= err_state;
+      for (int d = 2; d <= 5; d++) err_state_q[d] <= err_state_q[d-1];
+    end
+  end
+
+  // No write of a stream in the error state commits. A relaxed write may commit in the
+  // retirement cycle and the two after it. An inherited write is judged at its copy read,
+  // two cycles before its landing.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int j = 0; j < NUM_WT; j++) begin
+        automatic int s = int'(stream_bus[j*STREAM_W+:STREAM_W]);
+        if (commit_vec[j] && s < NUM_STREAMS) begin
+          a_err_commit :
+          assert (relaxed_vec[j] ? !(err_state[s] && err_state_q[1][s] && err_state_q[2][s] &&
+                                     err_state_q[3][s]) : !err_state[s])
+          else $error("tracker %0d commits in stream %0d, which is in the error state", j, s);
+        end
+        if (land_dst_dec[j] && s < NUM_STREAMS) begin
+          a_err_land :
+          assert (relaxed_vec[j] ? !(err_state_q[2][s] && err_state_q[3][s] && err_state_q[4][s] &&
+                                     err_state_q[5][s]) : !err_state_q[2][s])
+          else $error("tracker %0d inherits in stream %0d, which is in the error state", j, s);
+        end
+      end
+    end
+  end
+
+  // Allocation only for an allowed class
+  a_alloc_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_alloc_valid && s_alloc_ready |-> class_allow[s_alloc_class]);
+
+  // Drop a pick whose tracker stopped requesting, because the arbiter offers
+  // its pick from registers a cycle or two after the request
+  a_pick_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_pick_valid && acq_pick_ready && !acq_req_vec[acq_pick_idx] |=> !m_acq_valid);
+
+  // Atomic execution from a committing atomic, alone on a free copy slot
+  a_aexe_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aexe_valid |-> m_copy_ready && !m_copy_valid && valid_vec[m_aexe_idx] &&
+      atomic_vec[m_aexe_idx] && commit_vec[m_aexe_idx] && $onehot(
+      commit_vec & atomic_vec
+  ));
 
   // Allocation takes a free tracker
   a_alloc_free :
@@ -115,7 +200,8 @@ module tcb_wr_tracker_chk #(
 endmodule
 
 bind tcb_wr_tracker tcb_wr_tracker_chk #(
-    .NUM_WT(NUM_WT)
+    .NUM_WT(NUM_WT),
+    .NUM_STREAMS(NUM_STREAMS)
 ) u_tcb_wr_tracker_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -153,5 +239,24 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .oldest_vec(oldest_vec),
     .pass_vec(pass_vec),
     .issue_vec(issue_vec),
-    .issue_adv_vec(issue_adv_vec)
+    .issue_adv_vec(issue_adv_vec),
+    .commit_vec(commit_vec),
+    .land_dst_dec(land_dst_dec),
+    .relaxed_vec(relaxed_vec),
+    .atomic_vec(atomic_vec),
+    .stream_bus(stream_bus),
+    .stream_err(stream_err),
+    .m_err_set_valid(m_err_set_valid),
+    .m_err_set_stream(m_err_set_stream),
+    .m_retire_valid(m_retire_valid),
+    .m_retire_err(m_retire_err),
+    .class_allow(class_allow),
+    .s_alloc_class(s_alloc_class),
+    .acq_req_vec(acq_req_vec),
+    .acq_pick_valid(acq_pick_valid),
+    .acq_pick_ready(acq_pick_ready),
+    .acq_pick_idx(acq_pick_idx),
+    .m_copy_ready(m_copy_ready),
+    .m_aexe_valid(m_aexe_valid),
+    .m_aexe_idx(m_aexe_idx)
 );

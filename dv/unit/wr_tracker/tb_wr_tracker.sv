@@ -72,7 +72,22 @@ module tb_wr_tracker #(
     int fail_type;
     int rsp_delay;
     bit rsp_error;
+    int qos_class;
+    bit atomic;
+    int opnd;
+    logic [63:0] loc_mask;
+    line_t loc_data;
+    bit executed;
+    bit landed;
+    bit acquired;
+    longint alloc_at;
   } op_t;
+
+  typedef struct {
+    int line;
+    int slot;
+    bit data;
+  } snp_read_t;
 
   // Device under test
   logic clk;
@@ -85,6 +100,25 @@ module tb_wr_tracker #(
   logic s_alloc_relaxed;
   logic s_alloc_nosnoop;
   logic [`TCB_ATOP_W-1:0] s_alloc_atop;
+  logic [`TCB_OPND_W-1:0] s_alloc_opnd;
+  logic [4*CNT_W-1:0] class_held;
+  logic [3:0] class_allow;
+  logic [NUM_WT-1:0] acq_req_vec;
+  logic [NUM_WT-1:0] acq_lat_vec;
+  logic [NUM_WT*`TCB_STREAM_W-1:0] acq_stream_bus;
+  logic acq_pick_valid;
+  logic [IDX_W-1:0] acq_pick_idx;
+  logic acq_pick_ready;
+  logic m_aexe_valid;
+  logic [IDX_W-1:0] m_aexe_idx;
+  logic [`TCB_OPND_W-1:0] m_aexe_opnd;
+  logic m_afail_valid;
+  logic [`TCB_OPND_W-1:0] m_afail_opnd;
+  logic s_aexe_done_valid;
+  logic [IDX_W-1:0] s_aexe_done_idx;
+  logic s_rlink_valid;
+  logic s_rlink_head;
+  logic [IDX_W:0] s_rlink_pred;
   logic [`TCB_AXI_ID_W-1:0] s_alloc_id;
   logic [TAG_W-1:0] s_alloc_tag;
   logic [`TCB_LINE_ADDR_W-1:0] s_alloc_addr;
@@ -177,10 +211,13 @@ module tb_wr_tracker #(
       .s_alloc_relaxed(s_alloc_relaxed),
       .s_alloc_nosnoop(s_alloc_nosnoop),
       .s_alloc_atop(s_alloc_atop),
+      .s_alloc_opnd(s_alloc_opnd),
       .s_alloc_id(s_alloc_id),
       .s_alloc_tag(s_alloc_tag),
       .s_alloc_addr(s_alloc_addr),
       .free_count(free_count),
+      .class_held(class_held),
+      .class_allow(class_allow),
       .s_wdone_valid(s_wdone_valid),
       .s_wdone_idx(s_wdone_idx),
       .s_wdone_mask(s_wdone_mask),
@@ -191,9 +228,9 @@ module tb_wr_tracker #(
       .s_wlink_idx(s_wlink_idx),
       .s_wlink_head(s_wlink_head),
       .s_wlink_pred(s_wlink_pred),
-      .s_rlink_valid(1'b0),
-      .s_rlink_head(1'b0),
-      .s_rlink_pred({(IDX_W + 1) {1'b0}}),
+      .s_rlink_valid(s_rlink_valid),
+      .s_rlink_head(s_rlink_head),
+      .s_rlink_pred(s_rlink_pred),
       .head_vec(head_vec),
       .m_leave_valid(m_leave_valid),
       .m_leave_idx(m_leave_idx),
@@ -202,6 +239,12 @@ module tb_wr_tracker #(
       .fence_vec(fence_vec),
       .issue_vec(issue_vec),
       .issue_adv_vec(issue_adv_vec),
+      .acq_req_vec(acq_req_vec),
+      .acq_lat_vec(acq_lat_vec),
+      .acq_stream_bus(acq_stream_bus),
+      .acq_pick_valid(acq_pick_valid),
+      .acq_pick_idx(acq_pick_idx),
+      .acq_pick_ready(acq_pick_ready),
       .m_acq_valid(m_acq_valid),
       .m_acq_ready(m_acq_ready),
       .m_acq_op(m_acq_op),
@@ -236,6 +279,13 @@ module tb_wr_tracker #(
       .m_copy_mask(m_copy_mask),
       .s_copy_done_valid(s_copy_done_valid),
       .s_copy_done_dst(s_copy_done_dst),
+      .m_aexe_valid(m_aexe_valid),
+      .m_aexe_idx(m_aexe_idx),
+      .m_aexe_opnd(m_aexe_opnd),
+      .m_afail_valid(m_afail_valid),
+      .m_afail_opnd(m_afail_opnd),
+      .s_aexe_done_valid(s_aexe_done_valid),
+      .s_aexe_done_idx(s_aexe_done_idx),
       .s_snp_valid(s_snp_valid),
       .s_snp_idx(s_snp_idx),
       .s_snp_data(s_snp_data),
@@ -259,6 +309,30 @@ module tb_wr_tracker #(
 
   // Ordering engine stand-in passes the oldest entry in the same cycle
   assign fence_vec = oldest_vec & pass_vec;
+
+  // Acquire arbiter stand-in: round robin, entries above the last pick first
+  logic [NUM_WT-1:0] rr_upper;
+  always_comb begin
+    acq_pick_valid = 1'b0;
+    acq_pick_idx   = '0;
+    for (int i = NUM_WT - 1; i >= 0; i--) begin
+      if (acq_req_vec[i]) begin
+        acq_pick_valid = 1'b1;
+        acq_pick_idx   = IDX_W'(i);
+      end
+    end
+    for (int i = NUM_WT - 1; i >= 0; i--) begin
+      if (acq_req_vec[i] && rr_upper[i]) acq_pick_idx = IDX_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rr_upper <= '0;
+    end else if (acq_pick_ready && acq_pick_valid) begin
+      for (int i = 0; i < NUM_WT; i++) rr_upper[i] <= i > int'(acq_pick_idx);
+    end
+  end
 
   // Commit observation points
   wire [NUM_WT-1:0] dut_commit = u_dut.commit_vec;
@@ -346,17 +420,23 @@ module tb_wr_tracker #(
   int link_q[$];
   longint link_q_at[$];
 
-  // Copies and snoops in flight
+  // Copies, atomic executions and snoops in flight
   bit copy_v[3];
   int copy_dst_p[3];
   logic [63:0] copy_mask_p[3];
   line_t copy_data_p[3];
-  bit snp_read_v;
+  bit aexe_v[3];
+  int aexe_slot_p[3];
+  int aexe_op_p[3];
+  line_t aexe_data_p[3];
+  bit opnd_busy[`TCB_OPND_ENTRIES];
+  snp_read_t snp_reads[$];
   int snp_decide_line;
-  int snp_read_slot;
-  int snp_read_line;
-  bit snp_read_data;
   int fill_done_next;
+
+  // Reads in line chains, named NUM_WT + read index
+  int rlink_q[$];
+  longint rlink_q_at[$];
 
   // Traffic knobs
   int alloc_pct;
@@ -365,6 +445,8 @@ module tb_wr_tracker #(
   int tmo_pct;
   int acq_ready_pct;
   int rel_ready_pct;
+  int atomic_pct;
+  bit allow_random;
   bit pending_valid;
   int pending_op;
   bit allow_alloc;
@@ -372,6 +454,7 @@ module tb_wr_tracker #(
   // Counters for progress
   int n_alloc, n_commit, n_retire, n_fail, n_wb, n_snp, n_snp_data, n_copy, n_land, n_loss;
   int n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb, n_wb_tmo, n_poison;
+  int n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic;
   int tmo_open;
   bit ordered_model[STREAMS_USED];
   longint ordered_since[STREAMS_USED];
@@ -379,6 +462,21 @@ module tb_wr_tracker #(
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Step the environment once per cycle while it runs. Every wait for a cycle goes through
+  // this one call, because a task is compiled into each place that calls it.
+  bit env_on = 0;
+  event stepped;
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (env_on) begin
+        cycle++;
+        step();
+        ->stepped;
+      end
+    end
   end
 
   // Reset every model to an empty bridge
@@ -421,8 +519,14 @@ module tb_wr_tracker #(
     wdone_at.delete();
     link_q.delete();
     link_q_at.delete();
-    for (int c = 0; c < 3; c++) copy_v[c] = 0;
-    snp_read_v = 0;
+    for (int c = 0; c < 3; c++) begin
+      copy_v[c] = 0;
+      aexe_v[c] = 0;
+    end
+    for (int k = 0; k < `TCB_OPND_ENTRIES; k++) opnd_busy[k] = 0;
+    snp_reads.delete();
+    rlink_q.delete();
+    rlink_q_at.delete();
     fill_done_next = -1;
     pending_valid = 0;
   endtask
@@ -431,6 +535,9 @@ module tb_wr_tracker #(
     s_alloc_valid <= 0;
     s_wdone_valid <= 0;
     s_wlink_valid <= 0;
+    s_rlink_valid <= 0;
+    s_aexe_done_valid <= 0;
+    class_allow <= '1;
     head_vec <= '0;
     oldest_vec <= '0;
     issue_vec <= '0;
@@ -468,7 +575,35 @@ module tb_wr_tracker #(
     end else if (kind < 45) ops[o].mask = '1;
     else if (kind < 50) ops[o].mask = '0;
     else ops[o].mask = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+    ops[o].qos_class = (ops[o].stream == 3) ? 3 : $urandom_range(2, 0);
+    if (!run_mode && chance(atomic_pct)) begin
+      int k = free_opnd();
+      if (k >= 0) begin
+        // Atomic: ordered like a non-relaxed write, acquires with an empty mask
+        ops[o].atomic = 1;
+        ops[o].opnd = k;
+        ops[o].relaxed = 0;
+        ops[o].nosnoop = 0;
+        ops[o].mask = '0;
+        ops[o].loc_mask = 64'hff << (8 * $urandom_range(7, 0));
+        ops[o].loc_data = rand_line();
+      end
+    end
     return o;
+  endfunction
+
+  function automatic int free_opnd();
+    for (int k = 0; k < `TCB_OPND_ENTRIES; k++) if (!opnd_busy[k]) return k;
+    return -1;
+  endfunction
+
+  function automatic bit is_read(int node);
+    return node >= NUM_WT;
+  endfunction
+
+  // Link predecessor field: read bit and index
+  function automatic logic [IDX_W:0] pred_code(int node);
+    return is_read(node) ? {1'b1, IDX_W'(node - NUM_WT)} : {1'b0, IDX_W'(node)};
   endfunction
 
   function automatic int free_tag();
@@ -478,6 +613,7 @@ module tb_wr_tracker #(
 
   function automatic int head_of(int line);
     if (chain[line].size() == 0) return -1;
+    if (is_read(chain[line][0])) return -1;
     if (link_at[chain[line][0]] > cycle + 1) return -1;
     return chain[line][0];
   endfunction
@@ -543,10 +679,24 @@ module tb_wr_tracker #(
       last_commit[s] = cycle;
       if (run_len[s] > best_run) best_run = run_len[s];
     end
+    // An atomic executes in its commit cycle and its new bytes are visible from then on
+    if (ops[o].atomic) begin
+      check(how == "ordinary", $sformatf("atomic op %0d committed by inheritance", o));
+      check(m_aexe_valid && int'(m_aexe_idx) == i && int'(m_aexe_opnd) == ops[o].opnd, $sformatf(
+            "atomic op %0d commits without its execution", o));
+      expect_value = merge(ops[o].loc_mask, ops[o].loc_data, expect_value);
+      n_atomic++;
+    end
     ops[o].committed = 1;
     ref_value[ops[o].line] = expect_value;
     dirty[ops[o].line] = 1;
     n_commit++;
+  endfunction
+
+  // Operand entry returns once the atomic has retired and its result has landed
+  function automatic void opnd_release(int o);
+    if (ops[o].atomic && ops[o].retired && (!ops[o].committed || ops[o].landed))
+      opnd_busy[ops[o].opnd] = 0;
   endfunction
 
   // One clock of the environment
@@ -558,34 +708,43 @@ module tb_wr_tracker #(
     int o;
     line_t snp_value;
 
-    // Reads of this cycle
-    if (snp_read_v) begin
-      snp_value = slot[snp_read_slot];
-      // The home takes an answer only from the owner it snooped
-      if (!owned[snp_read_line]) begin
-        n_snp_unowned++;
-      end else if (snp_read_data) begin
-        check(snp_value == ref_value[snp_read_line], $sformatf(
-              "snoop data of line %0d from slot %0d differs from reference",
-              snp_read_line,
-              snp_read_slot
-              ));
-        mem[snp_read_line] = snp_value;
-        wb_drop[snp_read_line] = 1;
-        n_snp_data++;
-      end else begin
-        check(!dirty[snp_read_line], $sformatf(
-              "snoop answered I while line %0d holds committed data", snp_read_line));
+    // Reads of this cycle. The snoop handler delays a read of a slot whose atomic result has
+    // not landed yet.
+    begin
+      snp_read_t keep_reads[$];
+      foreach (snp_reads[r]) begin
+        snp_read_t rd = snp_reads[r];
+        bit wait_land = 0;
+        for (int c = 0; c < 3; c++) if (aexe_v[c] && aexe_slot_p[c] == rd.slot) wait_land = 1;
+        if (wait_land) begin
+          keep_reads.push_back(rd);
+          n_snp_wait++;
+          continue;
+        end
+        snp_value = slot[rd.slot];
+        // The home takes an answer only from the owner it snooped
+        if (!owned[rd.line]) begin
+          n_snp_unowned++;
+        end else if (rd.data) begin
+          check(snp_value == ref_value[rd.line], $sformatf(
+                "snoop data of line %0d from slot %0d differs from reference", rd.line, rd.slot));
+          mem[rd.line] = snp_value;
+          wb_drop[rd.line] = 1;
+          n_snp_data++;
+        end else begin
+          check(!dirty[rd.line], $sformatf(
+                "snoop answered I while line %0d holds committed data", rd.line));
+        end
+        owned[rd.line] = 0;
+        dirty[rd.line] = 0;
+        // A CPU store after the snoop
+        if (chance(50)) begin
+          mem[rd.line] = merge({$urandom(), $urandom()}, rand_line(), mem[rd.line]);
+        end
+        ref_value[rd.line] = mem[rd.line];
+        snoop_busy[rd.line] = 0;
       end
-      owned[snp_read_line] = 0;
-      dirty[snp_read_line] = 0;
-      // A CPU store after the snoop
-      if (chance(50)) begin
-        mem[snp_read_line] = merge({$urandom(), $urandom()}, rand_line(), mem[snp_read_line]);
-      end
-      ref_value[snp_read_line] = mem[snp_read_line];
-      snoop_busy[snp_read_line] = 0;
-      snp_read_v = 0;
+      snp_reads = keep_reads;
     end
 
     // Copy accepted: read the source now
@@ -594,6 +753,10 @@ module tb_wr_tracker #(
       int dop = trk_op[m_copy_dst];
       check(so >= 0 && ops[so].committed && !ops[so].released, $sformatf(
             "copy from tracker %0d that does not hold a committed line", m_copy_src));
+      check(so >= 0 && (!ops[so].atomic || ops[so].landed), $sformatf(
+            "copy from atomic tracker %0d before its result landed", m_copy_src));
+      check(!m_aexe_valid, "copy and atomic execution in one cycle");
+      if (so >= 0 && ops[so].atomic) n_copy_atomic++;
       check(dop >= 0 && so >= 0 && ops[dop].line == ops[so].line, "copy between lines");
       check(dop >= 0 && m_copy_mask == ops[dop].mask, "copy mask differs from the op mask");
       copy_v[0] = 1;
@@ -601,6 +764,22 @@ module tb_wr_tracker #(
       copy_mask_p[0] = m_copy_mask;
       copy_data_p[0] = slot[m_copy_src];
       n_copy++;
+    end
+
+    // Atomic execution: the atomic unit reads the slot now and lands two cycles later
+    if (m_aexe_valid) begin
+      int ao = trk_op[m_aexe_idx];
+      check(m_copy_ready, "atomic execution without a free copy slot");
+      check(ao >= 0 && ops[ao].atomic && !ops[ao].executed, $sformatf(
+            "execution from tracker %0d that holds no atomic waiting to execute", m_aexe_idx));
+      if (ao >= 0) begin
+        aexe_v[0] = 1;
+        aexe_slot_p[0] = int'(m_aexe_idx);
+        aexe_op_p[0] = ao;
+        aexe_data_p[0] = merge(ops[ao].loc_mask, ops[ao].loc_data, slot[m_aexe_idx]);
+        ops[ao].executed = 1;
+        n_aexe++;
+      end
     end
 
     // Release accepted: read the slot now
@@ -620,6 +799,7 @@ module tb_wr_tracker #(
             check(slot[m_rel_idx] == ref_value[ops[o].line], $sformatf(
                   "WriteBack data of line %0d differs from reference", ops[o].line));
             check(m_rel_be == '1, "WriteBack byte enables");
+            check(!ops[o].atomic || ops[o].landed, "WriteBack of an atomic before its result landed");
             dirty[ops[o].line]   = 0;
             wb_drop[ops[o].line] = 0;
             acq_line[m_rel_idx]  = ops[o].line;
@@ -693,6 +873,7 @@ module tb_wr_tracker #(
         if (ordered_model[ops[o].stream] && cycle >= ordered_since[ops[o].stream] + 2)
           check(oldest_vec[m_acq_idx], "acquire in ordered mode from a tracker that is not oldest");
         acq_out[l] = 1;
+        ops[o].acquired = 1;
         acq_line[m_acq_idx] = l;
         acq_tmo[m_acq_idx] = 0;
         if (chance(tmo_pct)) begin
@@ -734,6 +915,11 @@ module tb_wr_tracker #(
       check(s_copy_done_valid && s_copy_done_dst == IDX_W'(copy_dst_p[2]), "copy done");
       slot[copy_dst_p[2]] = merge(copy_mask_p[2], slot[copy_dst_p[2]], copy_data_p[2]);
     end
+    if (aexe_v[2]) begin
+      slot[aexe_slot_p[2]] = aexe_data_p[2];
+      ops[aexe_op_p[2]].landed = 1;
+      opnd_release(aexe_op_p[2]);
+    end
 
     // Commits of this cycle
     for (int i = 0; i < NUM_WT; i++) begin
@@ -752,10 +938,7 @@ module tb_wr_tracker #(
     if (s_snp_valid) begin
       int l = snp_decide_line;
       o = trk_op[s_snp_idx];
-      snp_read_line = l;
-      snp_read_v = 1;
-      snp_read_slot = int'(s_snp_slot);
-      snp_read_data = s_snp_data;
+      snp_reads.push_back('{line: l, slot: int'(s_snp_slot), data: s_snp_data});
       if (s_snp_data && o >= 0 && !ops[o].released && s_snp_slot == s_snp_idx) ops[o].released = 1;
       if (s_snp_data && s_snp_slot != s_snp_idx && trk_op[s_snp_slot] >= 0)
         ops[trk_op[s_snp_slot]].released = 1;
@@ -778,6 +961,13 @@ module tb_wr_tracker #(
       end else begin
         o = tag_op[t];
         check(!ops[o].retired, $sformatf("op %0d retired twice", o));
+        if (ops[o].atomic && m_retire_err) begin
+          check(m_afail_valid && int'(m_afail_opnd) == ops[o].opnd, $sformatf(
+                "failed atomic op %0d retires without its failure to the atomic unit", o));
+          n_afail++;
+        end else begin
+          check(!m_afail_valid, "atomic failure without a failed atomic retiring");
+        end
         if (m_retire_err) begin
           check(!ops[o].committed, $sformatf("op %0d retired failed after its commit", o));
           if (o > fail_seq[ops[o].stream]) fail_seq[ops[o].stream] = o;
@@ -795,11 +985,15 @@ module tb_wr_tracker #(
               "trace %0d: retire op %0d tracker %0d err %0d", cycle, o, ops[o].idx, m_retire_err
           );
         ops[o].retired = 1;
+        opnd_release(o);
         tag_busy[t] = 0;
         stream_out[ops[o].stream]--;
         n_retire++;
       end
     end
+
+    if (m_afail_valid)
+      check(m_retire_valid && m_retire_err, "atomic failure outside a failed retirement");
 
     // Every timeout is logged once; a late one comes without a failed retirement
     if (m_err_valid && !(m_retire_valid && m_retire_err)) begin
@@ -867,15 +1061,38 @@ module tb_wr_tracker #(
       end
     end
 
+    // Reservations: no allocation for a class that is not allowed, and every op that has not
+    // retired is counted in its class
+    if (s_alloc_valid && !class_allow[s_alloc_class]) begin
+      check(!s_alloc_ready, $sformatf("allocation ready for class %0d, which is not allowed",
+                                      s_alloc_class));
+      n_class_block++;
+    end
+    begin
+      int held_model[4] = '{0, 0, 0, 0};
+      for (int t = 0; t < BURST_ENTRIES; t++)
+      if (tag_busy[t] && ops[tag_op[t]].alloc_at <= cycle - 2) held_model[ops[tag_op[t]].qos_class]++;
+      for (int c = 0; c < 4; c++)
+      check(int'(class_held[c*CNT_W+:CNT_W]) >= held_model[c], $sformatf(
+            "class %0d counts %0d held trackers, fewer than its %0d open ops", c,
+            class_held[c*CNT_W+:CNT_W], held_model[c]));
+      n_class_checked++;
+    end
+
     // Allocation
     if (s_alloc_valid && s_alloc_ready) begin
       int i = int'(s_alloc_idx);
       o = pending_op;
+      check(class_allow[s_alloc_class], $sformatf("allocation for class %0d, which is not allowed",
+                                                  s_alloc_class));
+      ops[o].alloc_at = cycle;
       if (trk_op[i] >= 0) begin
         int p = trk_op[i];
         check(ops[p].fenced && ops[p].retired && ops[p].left, $sformatf(
               "tracker %0d reused before its op %0d was passed, retired and removed", i, p));
         check(acq_line[i] < 0, $sformatf("tracker %0d reused with a request outstanding", i));
+        check(!ops[p].atomic || !ops[p].committed || ops[p].landed, $sformatf(
+              "tracker %0d reused before the result of its atomic op %0d landed", i, p));
       end
       trk_op[i] = o;
       ops[o].idx = i;
@@ -973,7 +1190,7 @@ module tb_wr_tracker #(
                 begin
                   bit behind = 0;
                   foreach (chain[ev.line][k]) begin
-                    if (behind && trk_op[chain[ev.line][k]] >= 0)
+                    if (behind && !is_read(chain[ev.line][k]) && trk_op[chain[ev.line][k]] >= 0)
                       ops[trk_op[chain[ev.line][k]]].chain_fail = 1;
                     if (chain[ev.line][k] == ev.idx) behind = 1;
                   end
@@ -1040,6 +1257,19 @@ module tb_wr_tracker #(
     s_copy_done_dst <= IDX_W'(copy_dst_p[2]);
     m_copy_ready <= chance(85);
 
+    // Atomic unit pipeline
+    aexe_v[2] = aexe_v[1];
+    aexe_slot_p[2] = aexe_slot_p[1];
+    aexe_op_p[2] = aexe_op_p[1];
+    aexe_data_p[2] = aexe_data_p[1];
+    aexe_v[1] = aexe_v[0];
+    aexe_slot_p[1] = aexe_slot_p[0];
+    aexe_op_p[1] = aexe_op_p[0];
+    aexe_data_p[1] = aexe_data_p[0];
+    aexe_v[0] = 0;
+    s_aexe_done_valid <= aexe_v[2];
+    s_aexe_done_idx <= IDX_W'(aexe_slot_p[2]);
+
     // Chain heads and links for the next cycle
     s_wlink_valid <= 0;
     if (link_q.size() > 0 && link_q_at[0] == cycle + 1) begin
@@ -1051,7 +1281,21 @@ module tb_wr_tracker #(
       s_wlink_valid <= 1;
       s_wlink_idx   <= IDX_W'(i);
       s_wlink_head  <= pos == 0;
-      s_wlink_pred  <= (pos > 0) ? {1'b0, IDX_W'(chain[l][pos-1])} : '0;
+      s_wlink_pred  <= (pos > 0) ? pred_code(chain[l][pos-1]) : '0;
+    end
+    s_rlink_valid <= 0;
+    if (rlink_q.size() > 0 && rlink_q_at[0] == cycle + 1) begin
+      int node = rlink_q.pop_front();
+      int pos = -1;
+      int l = -1;
+      void'(rlink_q_at.pop_front());
+      for (int ln = 0; ln < LINES; ln++) foreach (chain[ln][k]) if (chain[ln][k] == node) begin
+        pos = k;
+        l   = ln;
+      end
+      s_rlink_valid <= pos >= 0;
+      s_rlink_head  <= pos == 0;
+      s_rlink_pred  <= (pos > 0) ? pred_code(chain[l][pos-1]) : '0;
     end
     next_head = '0;
     for (int l = 0; l < LINES; l++) begin
@@ -1117,6 +1361,7 @@ module tb_wr_tracker #(
         ops[cand].tag = t;
         pending_op = cand;
         pending_valid = 1;
+        if (ops[cand].atomic) opnd_busy[ops[cand].opnd] = 1;
       end else begin
         op_count--;
       end
@@ -1124,13 +1369,24 @@ module tb_wr_tracker #(
     s_alloc_valid <= pending_valid;
     if (pending_valid) begin
       s_alloc_stream <= `TCB_STREAM_W'(ops[pending_op].stream);
-      s_alloc_class <= ops[pending_op].stream == 3 ? 2'd3 : 2'd0;
-      s_alloc_relaxed <= ops[pending_op].relaxed;
+      s_alloc_class <= 2'(ops[pending_op].qos_class);
+      // An atomic's relaxed bit is ignored, so drive it at random
+      s_alloc_relaxed <= ops[pending_op].atomic ? 1'(chance(50)) : ops[pending_op].relaxed;
       s_alloc_nosnoop <= ops[pending_op].nosnoop;
-      s_alloc_atop <= `TCB_ATOP_NONE;
+      s_alloc_atop <= ops[pending_op].atomic ? 3'($urandom_range(3, 1)) : `TCB_ATOP_NONE;
+      s_alloc_opnd <= `TCB_OPND_W'(ops[pending_op].opnd);
       s_alloc_id <= 8'(ops[pending_op].stream);
       s_alloc_tag <= TAG_W'(ops[pending_op].tag);
       s_alloc_addr <= LINE_BASE + 42'(ops[pending_op].line);
+    end
+
+    // Reservations: classes allowed at random in the mixed phases
+    if (allow_random) begin
+      logic [3:0] allow;
+      for (int c = 0; c < 4; c++) allow[c] = chance(75);
+      class_allow <= allow;
+    end else begin
+      class_allow <= '1;
     end
 
     // Handshakes and stream errors, cleared once a stream has no op outstanding
@@ -1163,6 +1419,9 @@ module tb_wr_tracker #(
     {n_alloc, n_commit, n_retire, n_fail, n_wb, n_snp, n_snp_data, n_copy, n_land, n_loss} = '0;
     {n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb} = '0;
     {n_wb_tmo, n_poison, tmo_open, best_run} = '0;
+    {n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic} = '0;
+    atomic_pct = 0;
+    allow_random = 0;
     run_mode = 0;
     run_alloc = 0;
     run_commits = 0;
@@ -1193,10 +1452,10 @@ module tb_wr_tracker #(
     rel_ready_pct = 80;
     $display("wr_tracker: %0d trackers, %0d streams, %0d lines, %0d cycles", NUM_WT, STREAMS_USED,
              LINES, CYCLES);
+    @(negedge clk);
+    env_on = 1;
     while (cycle < CYCLES) begin
-      @(posedge clk);
-      cycle++;
-      step();
+      @(stepped);
       if (cycle % PHASE_CYCLES == 0) begin
         // New phase: traffic shape and fault rates
         window <= 16'($urandom_range(24, 0));
@@ -1216,6 +1475,8 @@ module tb_wr_tracker #(
         end
         acq_ready_pct = $urandom_range(100, 30);
         rel_ready_pct = $urandom_range(100, 30);
+        atomic_pct = (cycle < 2000) ? 0 : $urandom_range(12, 0);
+        allow_random = (cycle >= 3000) && chance(60);
       end
       if (cycle % PROGRESS_CYCLES == 0) begin
         $display(
@@ -1227,6 +1488,7 @@ module tb_wr_tracker #(
         // Reset in mid-traffic
         $display("wr_tracker: reset at cycle %0d with %0d trackers busy", cycle,
                  NUM_WT - int'(free_count));
+        env_on = 0;
         rst_n <= 0;
         drive_idle();
         @(posedge clk);
@@ -1237,6 +1499,8 @@ module tb_wr_tracker #(
         check(!s_alloc_ready && !m_acq_valid && !m_rel_valid && !m_retire_valid,
               "outputs quiet in reset");
         rst_n <= 1;
+        @(negedge clk);
+        env_on = 1;
       end
     end
 
@@ -1244,6 +1508,8 @@ module tb_wr_tracker #(
     drain_all();
 
     // Throughput run: one stream, ring of 128, grant after 80 cycles
+    atomic_pct = 0;
+    allow_random = 0;
     run_mode = 1;
     run_alloc = 0;
     run_commits = 0;
@@ -1261,9 +1527,7 @@ module tb_wr_tracker #(
     for (int s = 0; s < STREAMS_USED; s++) ordered_model[s] = 0;
     drain_start = cycle;
     while (run_commits < RUN_OPS && cycle - drain_start < RUN_BOUND) begin
-      @(posedge clk);
-      cycle++;
-      step();
+      @(stepped);
     end
     $display(
         "wr_tracker: throughput run: %0d full-line writes of one stream committed, %0.3f lines per cycle",
@@ -1275,14 +1539,19 @@ module tb_wr_tracker #(
     drain_all();
     directed_error_window();
     drain_all();
+    directed_read_chain();
+    drain_all();
     for (int l = 0; l < LINES; l++) begin
       check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
       check(!owned[l], $sformatf("line %0d still held after drain", l));
     end
     check(idle && free_count == CNT_W'(NUM_WT), "tracker idle after drain");
+    check(class_held == '0, "no class holds a tracker after drain");
     check(tmo_open == 0, $sformatf("%0d timeouts never logged", tmo_open));
     check(n_commit > 1000 && n_wb > 100 && n_land > 10 && (NUM_WT < 8 || n_snp_data > 10),
           "traffic reached commits, WriteBacks, inheritance and snoops");
+    check(n_atomic > 20 && n_aexe == n_atomic && n_afail > 0 && n_class_block > 100,
+          "traffic reached atomic executions, atomic failures and refused classes");
     $display(
         "wr_tracker: totals: %0d allocated, %0d committed, %0d retired (%0d failed), %0d WriteBacks, %0d CleanEvicts, %0d WriteNoSnoops, %0d snoops (%0d data), %0d copies (%0d landed), %0d losses, %0d timeouts",
         n_alloc, n_commit, n_retire, n_fail, n_wb, n_ce, n_wns, n_snp, n_snp_data, n_copy, n_land,
@@ -1290,6 +1559,12 @@ module tb_wr_tracker #(
     $display(
         "wr_tracker: races: %0d copies cancelled by a snoop, %0d snoops redirected at a landing, %0d snoops with a WriteBack in the decide cycle, %0d late timeout logs, %0d chain failures, %0d snoops to lines the home did not see held",
         n_cancel, n_redirect, n_snp_wb, n_wb_tmo, n_poison, n_snp_unowned);
+    $display(
+        "wr_tracker: atomics: %0d executed, %0d failed, %0d copies from a landed atomic, %0d snoop read cycles waiting for a landing",
+        n_aexe, n_afail, n_copy_atomic, n_snp_wait);
+    $display(
+        "wr_tracker: reservations: %0d cycles of an allocation refused for its class, class counts checked in %0d cycles",
+        n_class_block, n_class_checked);
     $display(
         "wr_tracker: longest run of non-relaxed commits on consecutive cycles in one stream: %0d",
         best_run);
@@ -1317,9 +1592,7 @@ module tb_wr_tracker #(
     pending_op = o;
     pending_valid = 1;
     while (pending_valid) begin
-      @(posedge clk);
-      cycle++;
-      step();
+      @(stepped);
     end
   endtask
 
@@ -1347,9 +1620,7 @@ module tb_wr_tracker #(
       // Run until all three have retired
       start = cycle;
       while (!(ops[a].retired && ops[b].retired && ops[c].retired) && cycle - start < 400) begin
-        @(posedge clk);
-        cycle++;
-        step();
+        @(stepped);
       end
       check(ops[a].retired && ops[b].retired && ops[c].retired, $sformatf(
             "directed trial %0d: ops %0d %0d %0d retired", trial, a, b, c));
@@ -1362,12 +1633,68 @@ module tb_wr_tracker #(
       // Let the stream error clear before the next trial
       start = cycle;
       while ((err_model[0] || stream_err[0] || !idle) && cycle - start < 400) begin
-        @(posedge clk);
-        cycle++;
-        step();
+        @(stepped);
       end
       check(!err_model[0] && idle, $sformatf("directed trial %0d: tracker idle", trial));
     end
+  endtask
+
+  task automatic tick();
+    @(stepped);
+  endtask
+
+  // Directed: a read that links behind a committed write ends its window, so the write is
+  // written back and the read becomes head. A write that links behind a read acquires only
+  // after the read has left the chain.
+  task automatic directed_read_chain();
+    int w, w2;
+    int rd = NUM_WT;
+    int rd2 = NUM_WT + 1;
+    longint start, link_cycle;
+    $display("wr_tracker: directed: reads in line chains");
+    allow_alloc = 0;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 100;
+    rel_ready_pct = 100;
+    drain  <= 0;
+    window <= 16'd200;
+
+    // Read behind a committed write
+    directed_alloc(w, 1, 3, '1, 3, 0);
+    start = cycle;
+    while (!ops[w].committed && cycle - start < 200) tick();
+    check(ops[w].committed, "read chain: the write commits");
+    chain[3].push_back(rd);
+    link_cycle = cycle + LINK_LATENCY;
+    rlink_q.push_back(rd);
+    rlink_q_at.push_back(link_cycle);
+    while (!ops[w].released && cycle - start < 400) tick();
+    check(ops[w].released && cycle <= link_cycle + 8, $sformatf(
+          "read chain: WriteBack %0d cycles after the read linked, window 200", cycle - link_cycle));
+    while (!ops[w].left && cycle - start < 400) tick();
+    check(ops[w].left && chain[3].size() == 1 && chain[3][0] == rd,
+          "read chain: the read is head once the write has left");
+    repeat (4) tick();
+    check(head_vec == '0, "read chain: no write tracker is head while the read is");
+    repeat (16) tick();
+    void'(chain[3].pop_front());
+
+    // Write behind a read
+    chain[4].push_back(rd2);
+    rlink_q.push_back(rd2);
+    rlink_q_at.push_back(cycle + LINK_LATENCY);
+    repeat (4) tick();
+    directed_alloc(w2, 1, 4, '1, 3, 0);
+    repeat (40) tick();
+    check(!ops[w2].acquired && !ops[w2].committed,
+          "read chain: a write behind a read waits while the read is in the chain");
+    void'(chain[4].pop_front());
+    start = cycle;
+    while (!ops[w2].committed && cycle - start < 200) tick();
+    check(ops[w2].acquired && ops[w2].committed,
+          "read chain: a write behind a read acquires and commits once the read has left");
   endtask
 
   // Run with no new ops until every op has retired and the tracker is idle
@@ -1377,18 +1704,14 @@ module tb_wr_tracker #(
     snoop_pct   = 5;
     drain <= 1;
     while (!(idle && n_retire_all_done() && events.size() == 0)) begin
-      @(posedge clk);
-      cycle++;
-      step();
+      @(stepped);
       if (cycle - start > DRAIN_BOUND) begin
         fail("drain watchdog expired");
         break;
       end
     end
     repeat (4) begin
-      @(posedge clk);
-      cycle++;
-      step();
+      @(stepped);
     end
     $display("wr_tracker: drained in %0d cycles", cycle - start);
   endtask
