@@ -46,10 +46,12 @@ module tcb_csr_stream_map #(
   end
 
   // Reset: stream = ID modulo the stream count
+  integer reset_id;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (id = 0; id < NUM_IDS; id = id + 1) begin
-        map_reg[id*MAP_W+:MAP_W] <= id[MAP_W-1:0];
+      for (reset_id = 0; reset_id < NUM_IDS; reset_id = reset_id + 1) begin
+        map_reg[reset_id*MAP_W+:MAP_W] <= reset_id[MAP_W-1:0];
       end
     end else begin
       map_reg <= map_next;
