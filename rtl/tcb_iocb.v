@@ -144,208 +144,329 @@ module tcb_iocb #(
   localparam BURST_ENTRIES = 128;
   localparam TAG_W = $clog2(BURST_ENTRIES);
   localparam RING_IDX_W = $clog2(RING_ENTRIES);
+  localparam RT_CNT_W = $clog2(NUM_RT + 1);
 
   // Stream map
-  wire [        `TCB_AXI_ID_W-1:0] wmap_id;
-  wire [        `TCB_STREAM_W-1:0] wmap_stream;
-  wire [        `TCB_STREAM_W-1:0] rmap_stream;
+  wire [                    `TCB_AXI_ID_W-1:0] wmap_id;
+  wire [                    `TCB_STREAM_W-1:0] wmap_stream;
+  wire [                    `TCB_AXI_ID_W-1:0] rmap_id;
+  wire [                    `TCB_STREAM_W-1:0] rmap_stream;
+
+  // Read allocation and R order
+  wire                                         ord_room;
+  wire [                      `TCB_RTAG_W-1:0] ord_tag;
+  wire                                         ord_valid;
+  wire [                    `TCB_AXI_ID_W-1:0] ord_id;
+  wire                                         ord_refused;
+  wire [                   `TCB_AXI_LEN_W-1:0] ord_len;
+  wire [                      `TCB_RTAG_W-1:0] aord_tag;
+  wire                                         ralloc_valid;
+  wire                                         ralloc_ready;
+  wire [                         RT_IDX_W-1:0] ralloc_idx;
+  wire [                    `TCB_STREAM_W-1:0] ralloc_stream;
+  wire [                     `TCB_CLASS_W-1:0] ralloc_class;
+  wire                                         ralloc_nosnoop;
+  wire [                    `TCB_AXI_ID_W-1:0] ralloc_id;
+  wire [                      `TCB_RTAG_W-1:0] ralloc_rtag;
+  wire                                         ralloc_first;
+  wire                                         ralloc_last;
+  wire [                   `TCB_AXI_LEN_W-1:0] ralloc_beats;
+  wire [                 `TCB_LINE_ADDR_W-1:0] ralloc_addr;
+  wire                                         ralloc_rcur;
+  wire                                         ralloc_fire;
+  wire                                         rcur_valid;
+  wire [                      `TCB_RTAG_W-1:0] rcur_rtag;
+  wire [                         RT_CNT_W-1:0] rt_free_count;
+
+  // Read trackers held per class
+  wire [        `TCB_NUM_CLASSES*RT_CNT_W-1:0] rt_class_held;
+
+  // Read acquire pick and R return lookup
+  wire [                           NUM_RT-1:0] racq_req_vec;
+  wire [                           NUM_RT-1:0] racq_lat_vec;
+  wire [             NUM_RT*`TCB_STREAM_W-1:0] racq_stream_bus;
+  wire                                         racq_pick_valid;
+  wire [                         RT_IDX_W-1:0] racq_pick_idx;
+  wire                                         racq_valid;
+  wire [                    `TCB_ACQ_OP_W-1:0] racq_op;
+  wire [                         RT_IDX_W-1:0] racq_idx;
+  wire [                 `TCB_LINE_ADDR_W-1:0] racq_addr;
+  wire                                         racq_latency;
+  wire                                         rrel_valid;
+  wire [                    `TCB_REL_OP_W-1:0] rrel_op;
+  wire [                         RT_IDX_W-1:0] rrel_idx;
+  wire [                 `TCB_LINE_ADDR_W-1:0] rrel_addr;
+  wire                                         rleave_valid;
+  wire [                         RT_IDX_W-1:0] rleave_idx;
+  wire [                           NUM_RT-1:0] ret_ready_vec;
+  wire [                         RT_IDX_W-1:0] ret_idx;
+  wire [                   `TCB_AXI_LEN_W-1:0] ret_beats;
+  wire                                         ret_err;
+  wire                                         ret_last;
+  wire                                         ret_next_valid;
+  wire [                         RT_IDX_W-1:0] ret_next_idx;
+  wire                                         ret_done_valid;
+  wire [                         RT_IDX_W-1:0] ret_done_idx;
+  wire                                         rbeat_req_valid;
+  wire [                         RT_IDX_W-1:0] rbeat_req_slot;
+  wire                                         ev_replay;
+  wire                                         rt_idle;
+  wire                                         ret_idle;
+
+  // Atomic source port of the R return unit
+  wire [                      `TCB_OPND_W-1:0] aret_idx;
+  wire                                         aret_done_valid;
+  wire [                      `TCB_OPND_W-1:0] aret_done_idx;
 
   // Allocation
-  wire                             alloc_valid;
-  wire                             alloc_ready;
-  wire [             WT_IDX_W-1:0] alloc_idx;
-  wire [        `TCB_STREAM_W-1:0] alloc_stream;
-  wire [         `TCB_CLASS_W-1:0] alloc_class;
-  wire                             alloc_relaxed;
-  wire                             alloc_nosnoop;
-  wire [          `TCB_ATOP_W-1:0] alloc_atop;
-  wire [        `TCB_AXI_ID_W-1:0] alloc_id;
-  wire [                TAG_W-1:0] alloc_tag;
-  wire [     `TCB_LINE_ADDR_W-1:0] alloc_addr;
-  wire [     $clog2(NUM_WT+1)-1:0] wt_free_count;
-  wire                             alloc_fire;
-  wire [          NUM_STREAMS-1:0] ring_space;
+  wire                                         alloc_valid;
+  wire                                         alloc_ready;
+  wire [                         WT_IDX_W-1:0] alloc_idx;
+  wire [                    `TCB_STREAM_W-1:0] alloc_stream;
+  wire [                     `TCB_CLASS_W-1:0] alloc_class;
+  wire                                         alloc_relaxed;
+  wire                                         alloc_nosnoop;
+  wire [                      `TCB_ATOP_W-1:0] alloc_atop;
+  wire [                    `TCB_AXI_ID_W-1:0] alloc_id;
+  wire [                            TAG_W-1:0] alloc_tag;
+  wire [                 `TCB_LINE_ADDR_W-1:0] alloc_addr;
+  wire [                 $clog2(NUM_WT+1)-1:0] wt_free_count;
+  wire                                         alloc_fire;
+  wire [                      NUM_STREAMS-1:0] ring_space;
 
   // Write data
-  wire                             wdone_valid;
-  wire [             WT_IDX_W-1:0] wdone_idx;
-  wire [          `TCB_MASK_W-1:0] wdone_mask;
-  wire                             lbw_valid;
-  wire                             lbw_ready;
-  wire [             WT_IDX_W-1:0] lbw_slot;
-  wire [      `TCB_AXI_DATA_W-1:0] lbw_data;
-  wire [      `TCB_AXI_STRB_W-1:0] lbw_strb;
+  wire                                         wdone_valid;
+  wire [                         WT_IDX_W-1:0] wdone_idx;
+  wire [                      `TCB_MASK_W-1:0] wdone_mask;
+  wire                                         lbw_valid;
+  wire                                         lbw_ready;
+  wire [                         WT_IDX_W-1:0] lbw_slot;
+  wire [                  `TCB_AXI_DATA_W-1:0] lbw_data;
+  wire [                  `TCB_AXI_STRB_W-1:0] lbw_strb;
 
   // Retirement
-  wire                             retire_valid;
-  wire [                TAG_W-1:0] retire_tag;
-  wire                             retire_err;
+  wire                                         retire_valid;
+  wire [                            TAG_W-1:0] retire_tag;
+  wire                                         retire_err;
 
   // Ingress status
-  wire                             ing_err_valid;
-  wire [        `TCB_STREAM_W-1:0] ing_err_stream;
-  wire [        `TCB_AXI_ID_W-1:0] ing_err_id;
-  wire [      `TCB_AXI_ADDR_W-1:0] ing_err_addr;
-  wire [          NUM_STREAMS-1:0] aw_pending;
-  wire                             ingress_idle;
+  wire                                         ing_err_valid;
+  wire [                    `TCB_STREAM_W-1:0] ing_err_stream;
+  wire [                    `TCB_AXI_ID_W-1:0] ing_err_id;
+  wire [                  `TCB_AXI_ADDR_W-1:0] ing_err_addr;
+  wire [                      NUM_STREAMS-1:0] aw_pending;
+  wire                                         ingress_idle;
 
   // Chains
-  wire                             wlink_valid;
-  wire [             WT_IDX_W-1:0] wlink_idx;
-  wire                             wlink_head;
-  wire [              ENTRY_W-1:0] wlink_pred;
-  wire                             rlink_valid;
-  wire [             RT_IDX_W-1:0] rlink_idx;
-  wire                             rlink_head;
-  wire [              ENTRY_W-1:0] rlink_pred;
-  wire [               NUM_WT-1:0] head_w;
-  wire [               NUM_RT-1:0] head_r;
-  wire                             wleave_valid;
-  wire [             WT_IDX_W-1:0] wleave_idx;
+  wire                                         wlink_valid;
+  wire [                         WT_IDX_W-1:0] wlink_idx;
+  wire                                         wlink_head;
+  wire [                          ENTRY_W-1:0] wlink_pred;
+  wire                                         rlink_valid;
+  wire [                         RT_IDX_W-1:0] rlink_idx;
+  wire                                         rlink_head;
+  wire [                          ENTRY_W-1:0] rlink_pred;
+  wire [                           NUM_WT-1:0] head_w;
+  wire [                           NUM_RT-1:0] head_r;
+  wire                                         wleave_valid;
+  wire [                         WT_IDX_W-1:0] wleave_idx;
 
   // Ordering engine
-  wire [               NUM_WT-1:0] oldest_vec;
-  wire [               NUM_WT-1:0] pass_vec;
-  wire [               NUM_WT-1:0] fence_vec;
-  wire [               NUM_WT-1:0] issue_vec;
-  wire [               NUM_WT-1:0] issue_adv_vec;
-  wire [          NUM_STREAMS-1:0] stream_busy;
-  wire [          NUM_STREAMS-1:0] ordered_mode;
+  wire [                           NUM_WT-1:0] oldest_vec;
+  wire [                           NUM_WT-1:0] pass_vec;
+  wire [                           NUM_WT-1:0] fence_vec;
+  wire [                           NUM_WT-1:0] issue_vec;
+  wire [                           NUM_WT-1:0] issue_adv_vec;
+  wire [                      NUM_STREAMS-1:0] stream_busy;
+  wire [                      NUM_STREAMS-1:0] ordered_mode;
 
   // Ring contexts
-  wire                             ctx_wr_valid;
-  wire [        `TCB_STREAM_W-1:0] ctx_wr_stream;
-  wire [           RING_IDX_W-1:0] ctx_wr_base;
-  wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_wr_size_log2;
-  wire                             ctx_wr_ignored;
-  wire [        `TCB_STREAM_W-1:0] ctx_rd_stream;
-  wire [           RING_IDX_W-1:0] ctx_rd_base;
-  wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_rd_size_log2;
+  wire                                         ctx_wr_valid;
+  wire [                    `TCB_STREAM_W-1:0] ctx_wr_stream;
+  wire [                       RING_IDX_W-1:0] ctx_wr_base;
+  wire [            `TCB_RING_SIZE_LOG2_W-1:0] ctx_wr_size_log2;
+  wire                                         ctx_wr_ignored;
+  wire [                    `TCB_STREAM_W-1:0] ctx_rd_stream;
+  wire [                       RING_IDX_W-1:0] ctx_rd_base;
+  wire [            `TCB_RING_SIZE_LOG2_W-1:0] ctx_rd_size_log2;
 
   // Acquire and release
-  wire                             wacq_valid;
-  wire                             wacq_ready;
-  wire [        `TCB_ACQ_OP_W-1:0] wacq_op;
-  wire [             WT_IDX_W-1:0] wacq_idx;
-  wire [     `TCB_LINE_ADDR_W-1:0] wacq_addr;
-  wire                             wacq_latency;
-  wire                             wrel_valid;
-  wire                             wrel_ready;
-  wire [        `TCB_REL_OP_W-1:0] wrel_op;
-  wire [             WT_IDX_W-1:0] wrel_idx;
-  wire [     `TCB_LINE_ADDR_W-1:0] wrel_addr;
-  wire [          `TCB_MASK_W-1:0] wrel_be;
+  wire                                         wacq_valid;
+  wire                                         wacq_ready;
+  wire [                    `TCB_ACQ_OP_W-1:0] wacq_op;
+  wire [                         WT_IDX_W-1:0] wacq_idx;
+  wire [                 `TCB_LINE_ADDR_W-1:0] wacq_addr;
+  wire                                         wacq_latency;
+  wire                                         wrel_valid;
+  wire                                         wrel_ready;
+  wire [                    `TCB_REL_OP_W-1:0] wrel_op;
+  wire [                         WT_IDX_W-1:0] wrel_idx;
+  wire [                 `TCB_LINE_ADDR_W-1:0] wrel_addr;
+  wire [                      `TCB_MASK_W-1:0] wrel_be;
 
   // Responses to the write trackers
-  wire                             wrsp0_valid;
-  wire [        `TCB_RSP_OP_W-1:0] wrsp0_op;
-  wire [             WT_IDX_W-1:0] wrsp0_idx;
-  wire                             wrsp1_valid;
-  wire [        `TCB_RSP_OP_W-1:0] wrsp1_op;
-  wire [             WT_IDX_W-1:0] wrsp1_idx;
-  wire                             wdat_valid;
-  wire [             WT_IDX_W-1:0] wdat_idx;
-  wire                             wdat_err;
-  wire                             wtmo_valid;
-  wire [             WT_IDX_W-1:0] wtmo_idx;
+  wire                                         wrsp0_valid;
+  wire [                    `TCB_RSP_OP_W-1:0] wrsp0_op;
+  wire [                         WT_IDX_W-1:0] wrsp0_idx;
+  wire                                         wrsp1_valid;
+  wire [                    `TCB_RSP_OP_W-1:0] wrsp1_op;
+  wire [                         WT_IDX_W-1:0] wrsp1_idx;
+  wire                                         wdat_valid;
+  wire [                         WT_IDX_W-1:0] wdat_idx;
+  wire                                         wdat_err;
+  wire                                         wtmo_valid;
+  wire [                         WT_IDX_W-1:0] wtmo_idx;
 
   // Responses to the read trackers, unused until the read path lands
-  wire                             rrsp0_valid;
-  wire [        `TCB_RSP_OP_W-1:0] rrsp0_op;
-  wire [             RT_IDX_W-1:0] rrsp0_idx;
-  wire                             rrsp1_valid;
-  wire [        `TCB_RSP_OP_W-1:0] rrsp1_op;
-  wire [             RT_IDX_W-1:0] rrsp1_idx;
-  wire                             rdat_evt_valid;
-  wire [             RT_IDX_W-1:0] rdat_evt_idx;
-  wire                             rdat_evt_err;
-  wire                             rtmo_valid;
-  wire [             RT_IDX_W-1:0] rtmo_idx;
+  wire                                         rrsp0_valid;
+  wire [                    `TCB_RSP_OP_W-1:0] rrsp0_op;
+  wire [                         RT_IDX_W-1:0] rrsp0_idx;
+  wire                                         rrsp1_valid;
+  wire [                    `TCB_RSP_OP_W-1:0] rrsp1_op;
+  wire [                         RT_IDX_W-1:0] rrsp1_idx;
+  wire                                         rdat_evt_valid;
+  wire [                         RT_IDX_W-1:0] rdat_evt_idx;
+  wire                                         rdat_evt_err;
+  wire                                         rtmo_valid;
+  wire [                         RT_IDX_W-1:0] rtmo_idx;
 
   // Line buffer traffic
-  wire                             fill_valid;
-  wire [           `TCB_TXN_W-1:0] fill_txn;
-  wire [          `TCB_LINE_W-1:0] fill_data;
-  wire                             fill_free;
-  wire [             WT_IDX_W-1:0] fill_mask_idx;
-  wire [          `TCB_MASK_W-1:0] fill_mask;
-  wire                             fill_done_valid;
-  wire [             WT_IDX_W-1:0] fill_done_idx;
-  wire                             rfill_done_valid;
-  wire [             RT_IDX_W-1:0] rfill_done_idx;
-  wire                             copy_valid;
-  wire                             copy_ready;
-  wire [             WT_IDX_W-1:0] copy_src;
-  wire [             WT_IDX_W-1:0] copy_dst;
-  wire [          `TCB_MASK_W-1:0] copy_mask;
-  wire                             copy_done_valid;
-  wire [             WT_IDX_W-1:0] copy_done_dst;
-  wire                             relrd_valid;
-  wire                             relrd_ready;
-  wire [             WT_IDX_W-1:0] relrd_slot;
-  wire [      `TCB_DAT_KIND_W-1:0] relrd_kind;
-  wire [           `TCB_TXN_W-1:0] relrd_txn;
-  wire [          `TCB_MASK_W-1:0] relrd_be;
-  wire                             rdat_valid;
-  wire [      `TCB_DAT_KIND_W-1:0] rdat_kind;
-  wire [           `TCB_TXN_W-1:0] rdat_id;
-  wire [          `TCB_LINE_W-1:0] rdat_data;
-  wire [          `TCB_MASK_W-1:0] rdat_be;
-  wire                             rbeat_valid;
-  wire [          `TCB_LINE_W-1:0] rbeat_data;
+  wire                                         fill_valid;
+  wire [                       `TCB_TXN_W-1:0] fill_txn;
+  wire [                      `TCB_LINE_W-1:0] fill_data;
+  wire                                         fill_free;
+  wire [                         WT_IDX_W-1:0] fill_mask_idx;
+  wire [                      `TCB_MASK_W-1:0] fill_mask;
+  wire                                         fill_done_valid;
+  wire [                         WT_IDX_W-1:0] fill_done_idx;
+  wire                                         rfill_done_valid;
+  wire [                         RT_IDX_W-1:0] rfill_done_idx;
+  wire                                         copy_valid;
+  wire                                         copy_ready;
+  wire [                         WT_IDX_W-1:0] copy_src;
+  wire [                         WT_IDX_W-1:0] copy_dst;
+  wire [                      `TCB_MASK_W-1:0] copy_mask;
+  wire                                         copy_done_valid;
+  wire [                         WT_IDX_W-1:0] copy_done_dst;
+  wire                                         relrd_valid;
+  wire                                         relrd_ready;
+  wire [                         WT_IDX_W-1:0] relrd_slot;
+  wire [                  `TCB_DAT_KIND_W-1:0] relrd_kind;
+  wire [                       `TCB_TXN_W-1:0] relrd_txn;
+  wire [                      `TCB_MASK_W-1:0] relrd_be;
+  wire                                         rdat_valid;
+  wire [                  `TCB_DAT_KIND_W-1:0] rdat_kind;
+  wire [                       `TCB_TXN_W-1:0] rdat_id;
+  wire [                      `TCB_LINE_W-1:0] rdat_data;
+  wire [                      `TCB_MASK_W-1:0] rdat_be;
+  wire                                         rbeat_valid;
+  wire [                      `TCB_LINE_W-1:0] rbeat_data;
 
-  // Read-side request slots, idle until the read path lands
-  wire                             racq_ready;
-  wire                             rrel_ready;
+  // Read-side request slots
+  wire                                         racq_ready;
+  wire                                         rrel_ready;
 
   // Snoop
-  wire                             snp_cam_valid;
-  wire [     `TCB_LINE_ADDR_W-1:0] snp_cam_addr;
-  wire [               NUM_WT-1:0] snp_match_w;
-  wire [               NUM_RT-1:0] snp_match_r;
-  wire                             snp_wtrk_valid;
-  wire [             WT_IDX_W-1:0] snp_wtrk_idx;
-  wire                             snp_wtrk_data;
-  wire [             WT_IDX_W-1:0] snp_wtrk_slot;
-  wire                             snp_rtrk_valid;
-  wire [             RT_IDX_W-1:0] snp_rtrk_idx;
-  wire                             snprd_valid;
-  wire [             WT_IDX_W-1:0] snprd_slot;
-  wire [        `TCB_SNP_ID_W-1:0] snprd_id;
-  wire                             snprsp_valid;
-  wire [     `TCB_SNPRSP_OP_W-1:0] snprsp_op;
-  wire [        `TCB_SNP_ID_W-1:0] snprsp_id;
+  wire                                         snp_cam_valid;
+  wire [                 `TCB_LINE_ADDR_W-1:0] snp_cam_addr;
+  wire [                           NUM_WT-1:0] snp_match_w;
+  wire [                           NUM_RT-1:0] snp_match_r;
+  wire                                         snp_wtrk_valid;
+  wire [                         WT_IDX_W-1:0] snp_wtrk_idx;
+  wire                                         snp_wtrk_data;
+  wire [                         WT_IDX_W-1:0] snp_wtrk_slot;
+  wire                                         snp_rtrk_valid;
+  wire [                         RT_IDX_W-1:0] snp_rtrk_idx;
+  wire                                         snprd_valid;
+  wire [                         WT_IDX_W-1:0] snprd_slot;
+  wire [                    `TCB_SNP_ID_W-1:0] snprd_id;
+  wire                                         snprsp_valid;
+  wire [                 `TCB_SNPRSP_OP_W-1:0] snprsp_op;
+  wire [                    `TCB_SNP_ID_W-1:0] snprsp_id;
 
   // Tracker status and errors
-  wire                             loss_valid;
-  wire [        `TCB_STREAM_W-1:0] loss_stream;
-  wire                             err_set_valid;
-  wire [        `TCB_STREAM_W-1:0] err_set_stream;
-  wire                             trk_err_valid;
-  wire [      `TCB_ERR_TYPE_W-1:0] trk_err_type;
-  wire [        `TCB_STREAM_W-1:0] trk_err_stream;
-  wire [        `TCB_AXI_ID_W-1:0] trk_err_id;
-  wire [     `TCB_LINE_ADDR_W-1:0] trk_err_addr;
-  wire                             wt_idle;
+  wire                                         loss_valid;
+  wire [                    `TCB_STREAM_W-1:0] loss_stream;
+  wire                                         err_set_valid;
+  wire [                    `TCB_STREAM_W-1:0] err_set_stream;
+  wire                                         trk_err_valid;
+  wire [                  `TCB_ERR_TYPE_W-1:0] trk_err_type;
+  wire [                    `TCB_STREAM_W-1:0] trk_err_stream;
+  wire [                    `TCB_AXI_ID_W-1:0] trk_err_id;
+  wire [                 `TCB_LINE_ADDR_W-1:0] trk_err_addr;
+  wire                                         wt_err_valid;
+  wire [                  `TCB_ERR_TYPE_W-1:0] wt_err_type;
+  wire [                    `TCB_STREAM_W-1:0] wt_err_stream;
+  wire [                    `TCB_AXI_ID_W-1:0] wt_err_id;
+  wire [                 `TCB_LINE_ADDR_W-1:0] wt_err_addr;
+  wire                                         rt_err_valid;
+  wire [                  `TCB_ERR_TYPE_W-1:0] rt_err_type;
+  wire [                    `TCB_STREAM_W-1:0] rt_err_stream;
+  wire [                    `TCB_AXI_ID_W-1:0] rt_err_id;
+  wire [                 `TCB_LINE_ADDR_W-1:0] rt_err_addr;
+  wire                                         rt_poison_valid;
+  wire [                         WT_IDX_W-1:0] rt_poison_idx;
+  wire                                         wt_idle;
 
   // Control
-  wire                             drain;
-  wire [        `TCB_WINDOW_W-1:0] window;
-  wire [       `TCB_TIMEOUT_W-1:0] timeout;
-  wire [       `TCB_BACKOFF_W-1:0] backoff;
-  wire [                      3:0] credit_reserve;
-  wire [          NUM_STREAMS-1:0] stream_err;
+  wire                                         drain;
+  wire [                    `TCB_WINDOW_W-1:0] window;
+  wire [                   `TCB_TIMEOUT_W-1:0] timeout;
+  wire [                   `TCB_BACKOFF_W-1:0] backoff;
+  wire [                                  3:0] credit_reserve;
+  wire [                      NUM_STREAMS-1:0] stream_err;
 
   // Events
-  wire                             ev_writeback;
-  wire                             ev_snoop;
-  wire [                      1:0] ev_retry;
-  wire                             ev_timeout;
+  wire                                         ev_writeback;
+  wire                                         ev_snoop;
+  wire [                                  1:0] ev_retry;
+  wire                                         ev_timeout;
 
-  assign alloc_fire   = alloc_valid & alloc_ready;
+  // QoS arbiter
+  wire [`TCB_NUM_CLASSES*$clog2(NUM_WT+1)-1:0] wt_class_held;
+  wire [                 `TCB_NUM_CLASSES-1:0] wt_class_allow;
+  wire [                 `TCB_NUM_CLASSES-1:0] rt_class_allow;
+  wire [                           NUM_WT-1:0] wacq_req_vec;
+  wire [                           NUM_WT-1:0] wacq_lat_vec;
+  wire [             NUM_WT*`TCB_STREAM_W-1:0] wacq_stream_bus;
+  wire                                         wacq_pick_valid;
+  wire [                         WT_IDX_W-1:0] wacq_pick_idx;
+  wire                                         wacq_pick_take;
+  wire                                         racq_pick_take;
+  wire [     `TCB_NUM_CLASSES*`TCB_RESV_W-1:0] resv_wr;
+  wire [     `TCB_NUM_CLASSES*`TCB_RESV_W-1:0] resv_rd;
+  wire [                     `TCB_SLOTS*8-1:0] slot_table;
 
-  // Progress monitor not built yet
-  assign ordered_mode = {NUM_STREAMS{1'b0}};
+  // Progress monitor
+  wire [      NUM_STREAMS*`TCB_RING_PTR_W-1:0] alloc_ptr_bus;
+  wire [      NUM_STREAMS*`TCB_RING_PTR_W-1:0] commit_ptr_bus;
+  wire [            `TCB_LOSS_THRESHOLD_W-1:0] loss_threshold;
+  wire                                         ev_ordered;
+
+  // Atomic unit
+  wire                                         aexe_valid;
+  wire [                         WT_IDX_W-1:0] aexe_idx;
+  wire [                      `TCB_OPND_W-1:0] aexe_opnd;
+  wire                                         afail_valid;
+  wire [                      `TCB_OPND_W-1:0] afail_opnd;
+  wire                                         aexe_done_valid;
+  wire [                         WT_IDX_W-1:0] aexe_done_idx;
+  wire                                         arw_valid;
+  wire                                         arw_ready;
+  wire [                         WT_IDX_W-1:0] arw_slot;
+  wire [                      `TCB_LINE_W-1:0] ard_data;
+  wire [                      `TCB_LINE_W-1:0] awr_data;
+  wire [                      `TCB_MASK_W-1:0] awr_mask;
+  wire [                `TCB_OPND_ENTRIES-1:0] aret_ready_vec;
+  wire [                      `TCB_LINE_W-1:0] aret_data;
+  wire                                         aret_err;
+  wire                                         atomic_idle;
+  wire                                         aop_ready;
+  wire                                         aexe_ready;
+  wire [                      `TCB_OPND_W-1:0] aop_idx;
+
+  assign alloc_fire  = alloc_valid & alloc_ready;
+  assign ralloc_fire = ralloc_valid & ralloc_ready;
 
   // Hold every valid, ready and credit return low while in reset, including
   // the first reset cycle, before the synchronous reset has cleared the
@@ -364,6 +485,8 @@ module tcb_iocb #(
   wire unit_s_axi_awready;
   wire unit_s_axi_wready;
   wire unit_s_axi_bvalid;
+  wire unit_s_axi_arready;
+  wire unit_s_axi_rvalid;
 
   assign m_req_wacq_valid = unit_m_req_wacq_valid & rst_n;
   assign m_req_racq_valid = unit_m_req_racq_valid & rst_n;
@@ -379,61 +502,39 @@ module tcb_iocb #(
   assign s_axi_awready = unit_s_axi_awready & rst_n;
   assign s_axi_wready = unit_s_axi_wready & rst_n;
   assign s_axi_bvalid = unit_s_axi_bvalid & rst_n;
+  assign s_axi_arready = unit_s_axi_arready & rst_n;
+  assign s_axi_rvalid = unit_s_axi_rvalid & rst_n;
 
-  // Collect the signals whose consumers are not built yet (read path,
-  // progress monitor, QoS arbiter) and the AXI attributes the bridge ignores
+  // Collect the signals whose consumers are not built yet (progress
+  // monitor, QoS arbiter, atomic unit, poison input of the write trackers)
+  // and the AXI attributes the bridge ignores
   // verilator lint_off UNUSEDSIGNAL
   wire unused_until_later = &{
     1'b0,
     s_axi_awcache,
     s_axi_awprot,
     s_axi_awqos,
-    s_axi_araddr,
-    s_axi_arlen,
-    s_axi_arsize,
-    s_axi_arburst,
     s_axi_arlock,
     s_axi_arcache,
     s_axi_arprot,
     s_axi_arqos,
-    s_axi_aruser,
-    s_axi_arvalid,
-    s_axi_rready,
     aw_pending,
-    loss_stream,
-    stream_busy,
-    wt_free_count,
-    rmap_stream,
-    racq_ready,
-    rrel_ready,
-    rlink_idx,
     rbeat_valid,
-    rbeat_data,
-    rfill_done_valid,
-    rfill_done_idx,
-    rrsp0_valid,
-    rrsp0_op,
-    rrsp0_idx,
-    rrsp1_valid,
-    rrsp1_op,
-    rrsp1_idx,
-    rdat_evt_valid,
-    rdat_evt_idx,
-    rdat_evt_err,
-    rtmo_valid,
-    rtmo_idx,
-    snp_rtrk_valid,
-    snp_rtrk_idx
+    rt_poison_valid,
+    rt_poison_idx,
+    aord_tag,
+    aop_ready,
+    aop_idx,
+    aexe_ready
   };
   // verilator lint_on UNUSEDSIGNAL
 
-  // Read path not built yet: AR and R idle
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid = {`TCB_AXI_ID_W{1'b0}};
-  assign s_axi_rdata = {`TCB_AXI_DATA_W{1'b0}};
-  assign s_axi_rresp = `TCB_RESP_OKAY;
-  assign s_axi_rlast = 1'b0;
-  assign s_axi_rvalid = 1'b0;
+  // Log write tracker errors ahead of read tracker errors in the same cycle
+  assign trk_err_valid = wt_err_valid | rt_err_valid;
+  assign trk_err_type = wt_err_valid ? wt_err_type : rt_err_type;
+  assign trk_err_stream = wt_err_valid ? wt_err_stream : rt_err_stream;
+  assign trk_err_id = wt_err_valid ? wt_err_id : rt_err_id;
+  assign trk_err_addr = wt_err_valid ? wt_err_addr : rt_err_addr;
 
   tcb_ingress #(
       .NUM_WT(NUM_WT),
@@ -460,8 +561,38 @@ module tcb_iocb #(
       .s_axi_bresp(s_axi_bresp),
       .s_axi_bvalid(unit_s_axi_bvalid),
       .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_aruser(s_axi_aruser),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(unit_s_axi_arready),
       .m_map_id(wmap_id),
       .m_map_stream(wmap_stream),
+      .m_rmap_id(rmap_id),
+      .m_rmap_stream(rmap_stream),
+      .ord_room(ord_room),
+      .ord_tag(ord_tag),
+      .m_ord_valid(ord_valid),
+      .m_ord_id(ord_id),
+      .m_ord_refused(ord_refused),
+      .m_ord_len(ord_len),
+      .m_ralloc_valid(ralloc_valid),
+      .m_ralloc_ready(ralloc_ready),
+      .m_ralloc_stream(ralloc_stream),
+      .m_ralloc_class(ralloc_class),
+      .m_ralloc_nosnoop(ralloc_nosnoop),
+      .m_ralloc_id(ralloc_id),
+      .m_ralloc_rtag(ralloc_rtag),
+      .m_ralloc_first(ralloc_first),
+      .m_ralloc_last(ralloc_last),
+      .m_ralloc_beats(ralloc_beats),
+      .m_ralloc_addr(ralloc_addr),
+      .m_ralloc_rcur(ralloc_rcur),
+      .s_rcur_valid(rcur_valid),
+      .s_rcur_rtag(rcur_rtag),
       .m_alloc_valid(alloc_valid),
       .m_alloc_ready(alloc_ready),
       .m_alloc_idx(alloc_idx),
@@ -512,7 +643,10 @@ module tcb_iocb #(
       .s_alloc_id(alloc_id),
       .s_alloc_tag(alloc_tag),
       .s_alloc_addr(alloc_addr),
+      .s_alloc_opnd({`TCB_OPND_W{1'b0}}),
       .free_count(wt_free_count),
+      .class_held(wt_class_held),
+      .class_allow(wt_class_allow),
       .s_wdone_valid(wdone_valid),
       .s_wdone_idx(wdone_idx),
       .s_wdone_mask(wdone_mask),
@@ -540,6 +674,12 @@ module tcb_iocb #(
       .m_acq_idx(wacq_idx),
       .m_acq_addr(wacq_addr),
       .m_acq_latency(wacq_latency),
+      .acq_req_vec(wacq_req_vec),
+      .acq_lat_vec(wacq_lat_vec),
+      .acq_stream_bus(wacq_stream_bus),
+      .acq_pick_valid(wacq_pick_valid),
+      .acq_pick_idx(wacq_pick_idx),
+      .acq_pick_ready(wacq_pick_take),
       .m_rel_valid(wrel_valid),
       .m_rel_ready(wrel_ready),
       .m_rel_op(wrel_op),
@@ -568,6 +708,13 @@ module tcb_iocb #(
       .m_copy_mask(copy_mask),
       .s_copy_done_valid(copy_done_valid),
       .s_copy_done_dst(copy_done_dst),
+      .m_aexe_valid(aexe_valid),
+      .m_aexe_idx(aexe_idx),
+      .m_aexe_opnd(aexe_opnd),
+      .m_afail_valid(afail_valid),
+      .m_afail_opnd(afail_opnd),
+      .s_aexe_done_valid(aexe_done_valid),
+      .s_aexe_done_idx(aexe_done_idx),
       .s_snp_valid(snp_wtrk_valid),
       .s_snp_idx(snp_wtrk_idx),
       .s_snp_data(snp_wtrk_data),
@@ -580,13 +727,245 @@ module tcb_iocb #(
       .ordered_mode(ordered_mode),
       .m_err_set_valid(err_set_valid),
       .m_err_set_stream(err_set_stream),
-      .m_err_valid(trk_err_valid),
-      .m_err_type(trk_err_type),
-      .m_err_stream(trk_err_stream),
-      .m_err_id(trk_err_id),
-      .m_err_addr(trk_err_addr),
+      .m_err_valid(wt_err_valid),
+      .m_err_type(wt_err_type),
+      .m_err_stream(wt_err_stream),
+      .m_err_id(wt_err_id),
+      .m_err_addr(wt_err_addr),
       .ev_writeback(ev_writeback),
       .idle(wt_idle)
+  );
+
+  tcb_qos_arb #(
+      .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_qos_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .resv_wr(resv_wr),
+      .resv_rd(resv_rd),
+      .slot_table(slot_table),
+      .wt_free_count(wt_free_count),
+      .wt_class_held(wt_class_held),
+      .wt_alloc_valid(alloc_fire),
+      .wt_alloc_class(alloc_class),
+      .wt_class_allow(wt_class_allow),
+      .wt_acq_req_vec(wacq_req_vec),
+      .wt_acq_lat_vec(wacq_lat_vec),
+      .wt_acq_stream_bus(wacq_stream_bus),
+      .wt_acq_pick_valid(wacq_pick_valid),
+      .wt_acq_pick_idx(wacq_pick_idx),
+      .wt_acq_pick_take(wacq_pick_take),
+      .rt_free_count(rt_free_count),
+      .rt_class_held(rt_class_held),
+      .rt_alloc_valid(ralloc_fire),
+      .rt_alloc_class(ralloc_class),
+      .rt_class_allow(rt_class_allow),
+      .rt_acq_req_vec(racq_req_vec),
+      .rt_acq_lat_vec(racq_lat_vec),
+      .rt_acq_stream_bus(racq_stream_bus),
+      .rt_acq_pick_valid(racq_pick_valid),
+      .rt_acq_pick_idx(racq_pick_idx),
+      .rt_acq_pick_take(racq_pick_take)
+  );
+
+  // Read tracker hold register loads whenever it is empty or sending
+  assign racq_pick_take = ~racq_valid | racq_ready;
+
+  tcb_progress #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_progress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_loss_valid(loss_valid),
+      .s_loss_stream(loss_stream),
+      .alloc_ptr_bus(alloc_ptr_bus),
+      .commit_ptr_bus(commit_ptr_bus),
+      .threshold(loss_threshold),
+      .ordered_mode(ordered_mode),
+      .ev_ordered(ev_ordered)
+  );
+
+  // Atomic operands tied off until ingress accepts atomics
+  tcb_atomic #(
+      .NUM_WT(NUM_WT)
+  ) u_atomic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_aop_valid(1'b0),
+      .s_aop_ready(aop_ready),
+      .s_aop_idx(aop_idx),
+      .s_aop_atop(`TCB_ATOP_NONE),
+      .s_aop_size({`TCB_AXI_SIZE_W{1'b0}}),
+      .s_aop_offset({`TCB_LINE_OFFSET_W{1'b0}}),
+      .s_aopw_valid(1'b0),
+      .s_aopw_idx({`TCB_OPND_W{1'b0}}),
+      .s_aopw_data({`TCB_OPND_DATA_W{1'b0}}),
+      .s_aexe_valid(aexe_valid),
+      .s_aexe_ready(aexe_ready),
+      .s_aexe_idx(aexe_idx),
+      .s_aexe_opnd(aexe_opnd),
+      .m_aexe_done_valid(aexe_done_valid),
+      .m_aexe_done_idx(aexe_done_idx),
+      .s_afail_valid(afail_valid),
+      .s_afail_opnd(afail_opnd),
+      .m_arw_valid(arw_valid),
+      .m_arw_ready(arw_ready),
+      .m_arw_slot(arw_slot),
+      .ard_data(ard_data),
+      .m_awr_data(awr_data),
+      .m_awr_mask(awr_mask),
+      .aret_ready_vec(aret_ready_vec),
+      .aret_idx(aret_idx),
+      .aret_data(aret_data),
+      .aret_err(aret_err),
+      .s_aret_done_valid(aret_done_valid),
+      .s_aret_done_idx(aret_done_idx),
+      .idle(atomic_idle)
+  );
+
+  tcb_rd_tracker #(
+      .NUM_RT(NUM_RT),
+      .NUM_WT(NUM_WT),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_rd_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_alloc_valid(ralloc_valid),
+      .s_alloc_ready(ralloc_ready),
+      .s_alloc_idx(ralloc_idx),
+      .s_alloc_stream(ralloc_stream),
+      .s_alloc_class(ralloc_class),
+      .s_alloc_nosnoop(ralloc_nosnoop),
+      .s_alloc_id(ralloc_id),
+      .s_alloc_rtag(ralloc_rtag),
+      .s_alloc_first(ralloc_first),
+      .s_alloc_last(ralloc_last),
+      .s_alloc_beats(ralloc_beats),
+      .s_alloc_addr(ralloc_addr),
+      .s_alloc_rcur(ralloc_rcur),
+      .free_count(rt_free_count),
+      .class_held(rt_class_held),
+      .class_allow(rt_class_allow),
+      .s_walloc_valid(alloc_fire),
+      .s_walloc_stream(alloc_stream),
+      .s_walloc_idx(alloc_idx),
+      .stream_busy(stream_busy),
+      .fence_vec(fence_vec),
+      .s_rlink_valid(rlink_valid),
+      .s_rlink_idx(rlink_idx),
+      .s_rlink_head(rlink_head),
+      .s_rlink_pred(rlink_pred),
+      .s_wlink_valid(wlink_valid),
+      .s_wlink_idx(wlink_idx),
+      .s_wlink_head(wlink_head),
+      .s_wlink_pred(wlink_pred),
+      .head_vec(head_r),
+      .m_leave_valid(rleave_valid),
+      .m_leave_idx(rleave_idx),
+      .m_poison_valid(rt_poison_valid),
+      .m_poison_idx(rt_poison_idx),
+      // Poison from the write trackers: tied off until they export it
+      .s_poison_valid(1'b0),
+      .s_poison_idx({RT_IDX_W{1'b0}}),
+      .acq_req_vec(racq_req_vec),
+      .acq_lat_vec(racq_lat_vec),
+      .acq_stream_bus(racq_stream_bus),
+      .acq_pick_valid(racq_pick_valid),
+      .acq_pick_idx(racq_pick_idx),
+      .m_acq_valid(racq_valid),
+      .m_acq_ready(racq_ready),
+      .m_acq_op(racq_op),
+      .m_acq_idx(racq_idx),
+      .m_acq_addr(racq_addr),
+      .m_acq_latency(racq_latency),
+      .m_rel_valid(rrel_valid),
+      .m_rel_ready(rrel_ready),
+      .m_rel_op(rrel_op),
+      .m_rel_idx(rrel_idx),
+      .m_rel_addr(rrel_addr),
+      .s_rsp0_valid(rrsp0_valid),
+      .s_rsp0_op(rrsp0_op),
+      .s_rsp0_idx(rrsp0_idx),
+      .s_rsp1_valid(rrsp1_valid),
+      .s_rsp1_op(rrsp1_op),
+      .s_rsp1_idx(rrsp1_idx),
+      .s_dat_valid(rdat_evt_valid),
+      .s_dat_idx(rdat_evt_idx),
+      .s_dat_err(rdat_evt_err),
+      .s_tmo_valid(rtmo_valid),
+      .s_tmo_idx(rtmo_idx),
+      .s_fill_done_valid(rfill_done_valid),
+      .s_fill_done_idx(rfill_done_idx),
+      .s_snp_valid(snp_rtrk_valid),
+      .s_snp_idx(snp_rtrk_idx),
+      .ret_ready_vec(ret_ready_vec),
+      .ret_idx(ret_idx),
+      .ret_beats(ret_beats),
+      .ret_err(ret_err),
+      .ret_last(ret_last),
+      .ret_next_valid(ret_next_valid),
+      .ret_next_idx(ret_next_idx),
+      .s_ret_done_valid(ret_done_valid),
+      .s_ret_done_idx(ret_done_idx),
+      .m_err_valid(rt_err_valid),
+      .m_err_type(rt_err_type),
+      .m_err_stream(rt_err_stream),
+      .m_err_id(rt_err_id),
+      .m_err_addr(rt_err_addr),
+      .ev_replay(ev_replay),
+      .idle(rt_idle)
+  );
+
+  tcb_rd_return #(
+      .NUM_RT(NUM_RT)
+  ) u_rd_return (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ord_room(ord_room),
+      .ord_tag(ord_tag),
+      .s_ord_valid(ord_valid),
+      .s_ord_id(ord_id),
+      .s_ord_refused(ord_refused),
+      .s_ord_len(ord_len),
+      .aord_tag(aord_tag),
+      // Atomic source port: tied off until the atomic unit lands
+      .s_aord_valid(1'b0),
+      .s_aord_id({`TCB_AXI_ID_W{1'b0}}),
+      .s_aord_opnd({`TCB_OPND_W{1'b0}}),
+      .s_ralloc_valid(ralloc_fire),
+      .s_ralloc_idx(ralloc_idx),
+      .s_ralloc_rtag(ralloc_rtag),
+      .s_ralloc_first(ralloc_first),
+      .m_rcur_valid(rcur_valid),
+      .m_rcur_rtag(rcur_rtag),
+      .ret_ready_vec(ret_ready_vec),
+      .ret_idx(ret_idx),
+      .ret_beats(ret_beats),
+      .ret_err(ret_err),
+      .ret_last(ret_last),
+      .ret_next_valid(ret_next_valid),
+      .ret_next_idx(ret_next_idx),
+      .m_ret_done_valid(ret_done_valid),
+      .m_ret_done_idx(ret_done_idx),
+      .m_rbeat_valid(rbeat_req_valid),
+      .m_rbeat_slot(rbeat_req_slot),
+      .rbeat_data(rbeat_data),
+      // Atomic source port: tied off until the atomic unit lands
+      .s_aret_ready_vec(aret_ready_vec),
+      .aret_idx(aret_idx),
+      .aret_data(aret_data),
+      .aret_err(aret_err),
+      .m_aret_done_valid(aret_done_valid),
+      .m_aret_done_idx(aret_done_idx),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(unit_s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .idle(ret_idle)
   );
 
   tcb_order #(
@@ -614,7 +993,9 @@ module tcb_iocb #(
       .ctx_rd_stream(ctx_rd_stream),
       .ctx_rd_base(ctx_rd_base),
       .ctx_rd_size_log2(ctx_rd_size_log2),
-      .stream_busy(stream_busy)
+      .stream_busy(stream_busy),
+      .alloc_ptr_bus(alloc_ptr_bus),
+      .commit_ptr_bus(commit_ptr_bus)
   );
 
   tcb_conflict_cam #(
@@ -626,9 +1007,9 @@ module tcb_iocb #(
       .s_wins_valid(alloc_fire),
       .s_wins_idx(alloc_idx),
       .s_wins_addr(alloc_addr),
-      .s_rins_valid(1'b0),
-      .s_rins_idx({RT_IDX_W{1'b0}}),
-      .s_rins_addr({`TCB_LINE_ADDR_W{1'b0}}),
+      .s_rins_valid(ralloc_fire),
+      .s_rins_idx(ralloc_idx),
+      .s_rins_addr(ralloc_addr),
       .m_wlink_valid(wlink_valid),
       .m_wlink_idx(wlink_idx),
       .m_wlink_head(wlink_head),
@@ -641,8 +1022,8 @@ module tcb_iocb #(
       .head_r(head_r),
       .s_wleave_valid(wleave_valid),
       .s_wleave_idx(wleave_idx),
-      .s_rleave_valid(1'b0),
-      .s_rleave_idx({RT_IDX_W{1'b0}}),
+      .s_rleave_valid(rleave_valid),
+      .s_rleave_idx(rleave_idx),
       .s_snp_valid(snp_cam_valid),
       .s_snp_addr(snp_cam_addr),
       .snp_match_w(snp_match_w),
@@ -708,6 +1089,12 @@ module tcb_iocb #(
       .s_copy_mask(copy_mask),
       .m_copy_done_valid(copy_done_valid),
       .m_copy_done_dst(copy_done_dst),
+      .s_arw_valid(arw_valid),
+      .s_arw_ready(arw_ready),
+      .s_arw_slot(arw_slot),
+      .m_ard_data(ard_data),
+      .s_awr_data(awr_data),
+      .s_awr_mask(awr_mask),
       .s_snprd_valid(snprd_valid),
       .s_snprd_slot(snprd_slot),
       .s_snprd_id(snprd_id),
@@ -722,8 +1109,8 @@ module tcb_iocb #(
       .m_rdat_id(rdat_id),
       .m_rdat_data(rdat_data),
       .m_rdat_be(rdat_be),
-      .s_rbeat_valid(1'b0),
-      .s_rbeat_slot({RT_IDX_W{1'b0}}),
+      .s_rbeat_valid(rbeat_req_valid),
+      .s_rbeat_slot(rbeat_req_slot),
       .m_rbeat_valid(rbeat_valid),
       .m_rbeat_data(rbeat_data)
   );
@@ -787,23 +1174,23 @@ module tcb_iocb #(
       .s_wacq_idx(wacq_idx),
       .s_wacq_addr(wacq_addr),
       .s_wacq_latency(wacq_latency),
-      .s_racq_valid(1'b0),
+      .s_racq_valid(racq_valid),
       .s_racq_ready(racq_ready),
-      .s_racq_op(`TCB_ACQ_READ_SHARED),
-      .s_racq_idx({RT_IDX_W{1'b0}}),
-      .s_racq_addr({`TCB_LINE_ADDR_W{1'b0}}),
-      .s_racq_latency(1'b0),
+      .s_racq_op(racq_op),
+      .s_racq_idx(racq_idx),
+      .s_racq_addr(racq_addr),
+      .s_racq_latency(racq_latency),
       .s_wrel_valid(wrel_valid),
       .s_wrel_ready(wrel_ready),
       .s_wrel_op(wrel_op),
       .s_wrel_idx(wrel_idx),
       .s_wrel_addr(wrel_addr),
       .s_wrel_be(wrel_be),
-      .s_rrel_valid(1'b0),
+      .s_rrel_valid(rrel_valid),
       .s_rrel_ready(rrel_ready),
-      .s_rrel_op(`TCB_REL_CLEAN_EVICT),
-      .s_rrel_idx({RT_IDX_W{1'b0}}),
-      .s_rrel_addr({`TCB_LINE_ADDR_W{1'b0}}),
+      .s_rrel_op(rrel_op),
+      .s_rrel_idx(rrel_idx),
+      .s_rrel_addr(rrel_addr),
       .m_relrd_valid(relrd_valid),
       .m_relrd_ready(relrd_ready),
       .m_relrd_slot(relrd_slot),
@@ -869,7 +1256,7 @@ module tcb_iocb #(
       .s_apb_pslverr(s_apb_pslverr),
       .wmap_id(wmap_id),
       .wmap_stream(wmap_stream),
-      .rmap_id(s_axi_arid),
+      .rmap_id(rmap_id),
       .rmap_stream(rmap_stream),
       .m_ctx_wr_valid(ctx_wr_valid),
       .m_ctx_wr_stream(ctx_wr_stream),
@@ -884,6 +1271,10 @@ module tcb_iocb #(
       .timeout(timeout),
       .backoff(backoff),
       .credit_reserve(credit_reserve),
+      .loss_threshold(loss_threshold),
+      .resv_wr(resv_wr),
+      .resv_rd(resv_rd),
+      .slot_table(slot_table),
       .stream_err(stream_err),
       .irq(irq),
       .s_err_set_valid(err_set_valid),
@@ -897,15 +1288,16 @@ module tcb_iocb #(
       .s_ing_err_stream(ing_err_stream),
       .s_ing_err_id(ing_err_id),
       .s_ing_err_addr(ing_err_addr),
-      .bridge_idle(ingress_idle & wt_idle),
+      .bridge_idle(ingress_idle & wt_idle & rt_idle & ret_idle & atomic_idle),
       .ordered_mode(ordered_mode),
       .ev_commit(retire_valid & ~retire_err),
       .ev_writeback(ev_writeback),
       .ev_snoop(ev_snoop),
       .ev_loss(loss_valid),
-      .ev_replay(1'b0),
+      .ev_replay(ev_replay),
       .ev_retry(ev_retry),
-      .ev_timeout(ev_timeout)
+      .ev_timeout(ev_timeout),
+      .ev_ordered(ev_ordered)
   );
 
 endmodule
