@@ -1,4 +1,4 @@
-// Write ingress
+// AXI ingress
 
 `include "tcb_defines.vh"
 
@@ -40,9 +40,66 @@ module tcb_ingress #(
     output wire                       s_axi_bvalid,
     input  wire                       s_axi_bready,
 
-    // Stream map lookup
+    // AXI read address
+    input  wire [   `TCB_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [ `TCB_AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [  `TCB_AXI_LEN_W-1:0] s_axi_arlen,
+    input  wire [ `TCB_AXI_SIZE_W-1:0] s_axi_arsize,
+    input  wire [`TCB_AXI_BURST_W-1:0] s_axi_arburst,
+    // verilator lint_off UNUSEDSIGNAL
+    // ARUSER carries only class and no-snoop
+    input  wire [ `TCB_AXI_USER_W-1:0] s_axi_aruser,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                        s_axi_arvalid,
+    output wire                        s_axi_arready,
+
+    // Stream map lookups
     output wire [`TCB_AXI_ID_W-1:0] m_map_id,
     input  wire [`TCB_STREAM_W-1:0] m_map_stream,
+    output wire [`TCB_AXI_ID_W-1:0] m_rmap_id,
+    input  wire [`TCB_STREAM_W-1:0] m_rmap_stream,
+
+    // R order entries, taken at AR and atomic AW acceptance
+    input  wire                      ord_room,
+    input  wire [   `TCB_RTAG_W-1:0] ord_tag,
+    output wire                      m_ord_valid,
+    output wire [ `TCB_AXI_ID_W-1:0] m_ord_id,
+    output wire                      m_ord_refused,
+    output wire [`TCB_AXI_LEN_W-1:0] m_ord_len,
+    output wire                      m_aord_valid,
+    output wire [ `TCB_AXI_ID_W-1:0] m_aord_id,
+    output wire [   `TCB_OPND_W-1:0] m_aord_opnd,
+
+    // Atomic operand entry, taken at AW acceptance
+    output wire                          m_aop_valid,
+    input  wire                          m_aop_ready,
+    input  wire [       `TCB_OPND_W-1:0] m_aop_idx,
+    output wire [       `TCB_ATOP_W-1:0] m_aop_atop,
+    output wire [   `TCB_AXI_SIZE_W-1:0] m_aop_size,
+    output wire [`TCB_LINE_OFFSET_W-1:0] m_aop_offset,
+
+    // Atomic operand half line from the W beat
+    output wire                        m_aopw_valid,
+    output wire [     `TCB_OPND_W-1:0] m_aopw_idx,
+    output wire [`TCB_OPND_DATA_W-1:0] m_aopw_data,
+
+    // Read tracker allocation
+    output wire                        m_ralloc_valid,
+    input  wire                        m_ralloc_ready,
+    output wire [   `TCB_STREAM_W-1:0] m_ralloc_stream,
+    output wire [    `TCB_CLASS_W-1:0] m_ralloc_class,
+    output wire                        m_ralloc_nosnoop,
+    output wire [   `TCB_AXI_ID_W-1:0] m_ralloc_id,
+    output wire [     `TCB_RTAG_W-1:0] m_ralloc_rtag,
+    output wire                        m_ralloc_first,
+    output wire                        m_ralloc_last,
+    output wire [  `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
+    output wire [`TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
+    output wire                        m_ralloc_rcur,
+
+    // Burst holding the R channel while its next line op waits for a tracker
+    input wire                   s_rcur_valid,
+    input wire [`TCB_RTAG_W-1:0] s_rcur_rtag,
 
     // Write tracker allocation
     output wire                             m_alloc_valid,
@@ -53,6 +110,7 @@ module tcb_ingress #(
     output wire                             m_alloc_relaxed,
     output wire                             m_alloc_nosnoop,
     output wire [          `TCB_ATOP_W-1:0] m_alloc_atop,
+    output wire [          `TCB_OPND_W-1:0] m_alloc_opnd,
     output wire [        `TCB_AXI_ID_W-1:0] m_alloc_id,
     output wire [$clog2(BURST_ENTRIES)-1:0] m_alloc_tag,
     output wire [     `TCB_LINE_ADDR_W-1:0] m_alloc_addr,
@@ -96,76 +154,188 @@ module tcb_ingress #(
   localparam [`TCB_AXI_SIZE_W-1:0] MAX_SIZE = 3'd6;
   localparam [`TCB_AXI_BURST_W-1:0] BURST_RESERVED = 2'b11;
   localparam [`TCB_AXI_LEN_W-1:0] WRAP_MAX_LEN = 8'd15;
-  // Refused, stream, class, relaxed and no-snoop
-  localparam AW_ATTR_W = 1 + `TCB_STREAM_W + `TCB_CLASS_W + 1 + 1;
+  localparam [`TCB_AXI_SIZE_W-1:0] SIZE_4 = 3'd2;
+  localparam [`TCB_AXI_SIZE_W-1:0] SIZE_8 = 3'd3;
+  localparam [`TCB_AXI_SIZE_W-1:0] SIZE_16 = 3'd4;
+  localparam [`TCB_AXI_SIZE_W-1:0] SIZE_32 = 3'd5;
+  // Refused, stream, class, relaxed, no-snoop, opcode and operand entry
+  localparam AW_ATTR_W = 1 + `TCB_STREAM_W + `TCB_CLASS_W + 1 + 1 + `TCB_ATOP_W + `TCB_OPND_W;
   localparam AW_W = AW_ATTR_W + `TCB_AXI_BURST_W + `TCB_AXI_SIZE_W +
       `TCB_AXI_LEN_W + `TCB_AXI_ADDR_W + `TCB_AXI_ID_W;
+  // Refused, stream, class, no-snoop and R order tag
+  localparam AR_ATTR_W = 1 + `TCB_STREAM_W + `TCB_CLASS_W + 1 + `TCB_RTAG_W;
+  localparam AR_W = AR_ATTR_W + `TCB_AXI_BURST_W + `TCB_AXI_SIZE_W +
+      `TCB_AXI_LEN_W + `TCB_AXI_ADDR_W + `TCB_AXI_ID_W;
+  localparam AR_WAIT_W = 3;
 
   // AW skid buffer, carrying the stream and refusal decided at the port
-  wire                        wrap_len_ok;
-  wire                        aw_in_refused;
-  wire [            AW_W-1:0] aw_in_data;
-  wire                        aw_valid;
-  wire                        aw_ready;
-  wire [            AW_W-1:0] aw_data;
-  wire                        aw_hold_valid;
-  wire [            AW_W-1:0] aw_hold_data;
+  wire                          wrap_len_ok;
+  wire [       `TCB_ATOP_W-1:0] aw_in_atop;
+  wire                          aw_in_atomic;
+  reg                           aw_in_size_ok;
+  wire [`TCB_LINE_OFFSET_W-1:0] aw_in_size_low;
+  wire                          aw_in_malformed;
+  wire                          aw_in_refused;
+  wire                          aw_in_good_atomic;
+  wire                          aw_in_relaxed;
+  wire                          aw_in_gate;
+  wire                          aw_skid_ready;
+  wire                          aw_refused_atomic_fire;
+  wire [              AW_W-1:0] aw_in_data;
+  wire                          aw_valid;
+  wire                          aw_ready;
+  wire [              AW_W-1:0] aw_data;
+  wire                          aw_hold_valid;
+  wire [              AW_W-1:0] aw_hold_data;
 
-  wire [   `TCB_AXI_ID_W-1:0] aw_id;
-  wire [ `TCB_AXI_ADDR_W-1:0] aw_addr;
-  wire [  `TCB_AXI_LEN_W-1:0] aw_len;
-  wire [ `TCB_AXI_SIZE_W-1:0] aw_size;
-  wire [`TCB_AXI_BURST_W-1:0] aw_burst;
-  wire [    `TCB_CLASS_W-1:0] aw_class;
-  wire                        aw_relaxed;
-  wire                        aw_nosnoop;
-  wire [   `TCB_STREAM_W-1:0] aw_stream;
-  wire                        aw_refused;
-  wire [   `TCB_STREAM_W-1:0] aw_hold_stream;
-  wire                        aw_hold_refused;
+  wire [     `TCB_AXI_ID_W-1:0] aw_id;
+  wire [   `TCB_AXI_ADDR_W-1:0] aw_addr;
+  wire [    `TCB_AXI_LEN_W-1:0] aw_len;
+  wire [   `TCB_AXI_SIZE_W-1:0] aw_size;
+  wire [  `TCB_AXI_BURST_W-1:0] aw_burst;
+  wire [      `TCB_CLASS_W-1:0] aw_class;
+  wire                          aw_relaxed;
+  wire                          aw_nosnoop;
+  wire [       `TCB_ATOP_W-1:0] aw_atop;
+  wire [       `TCB_OPND_W-1:0] aw_opnd;
+  wire [     `TCB_STREAM_W-1:0] aw_stream;
+  wire                          aw_refused;
+  wire [     `TCB_STREAM_W-1:0] aw_hold_stream;
+  wire                          aw_hold_refused;
 
   // Burst table
-  wire                        bt_free_valid;
-  wire [           TAG_W-1:0] bt_free_tag;
-  wire                        bt_alloc_valid;
-  wire [   `TCB_AXI_ID_W-1:0] bt_alloc_id;
-  wire [           OPS_W-1:0] bt_alloc_ops;
-  wire                        bt_alloc_err;
-  wire                        bt_empty;
+  wire                          bt_free_valid;
+  wire [             TAG_W-1:0] bt_free_tag;
+  wire                          bt_alloc_valid;
+  wire [     `TCB_AXI_ID_W-1:0] bt_alloc_id;
+  wire [             OPS_W-1:0] bt_alloc_ops;
+  wire                          bt_alloc_err;
+  wire                          bt_empty;
 
   // Beat walk
-  wire                        walk_valid;
-  wire [     WALK_ADDR_W-1:0] walk_addr;
-  wire [  `TCB_AXI_LEN_W-1:0] walk_len;
-  wire [ `TCB_AXI_SIZE_W-1:0] walk_size;
-  wire [`TCB_AXI_BURST_W-1:0] walk_burst;
-  wire                        walk_refused;
-  wire [           TAG_W-1:0] walk_tag;
-  wire                        wlast_valid;
-  wire [           TAG_W-1:0] wlast_tag;
-  wire                        slot_queue_space;
-  wire                        wdata_busy;
+  wire                          walk_valid;
+  wire [       WALK_ADDR_W-1:0] walk_addr;
+  wire [    `TCB_AXI_LEN_W-1:0] walk_len;
+  wire [   `TCB_AXI_SIZE_W-1:0] walk_size;
+  wire [  `TCB_AXI_BURST_W-1:0] walk_burst;
+  wire                          walk_refused;
+  wire                          walk_atomic;
+  wire [       `TCB_OPND_W-1:0] walk_opnd;
+  wire [             TAG_W-1:0] walk_tag;
+  wire                          wlast_valid;
+  wire [             TAG_W-1:0] wlast_tag;
+  wire                          slot_queue_space;
+  wire                          wdata_busy;
 
-  wire                        alloc_fire;
-  wire                        op_valid;
-  wire [   `TCB_STREAM_W-1:0] op_stream;
+  wire                          alloc_fire;
+  wire                          op_valid;
+  wire [     `TCB_STREAM_W-1:0] op_stream;
+  wire                          op_done;
+  wire                          aw_err_valid;
+  wire [     `TCB_STREAM_W-1:0] aw_err_stream;
+  wire [     `TCB_AXI_ID_W-1:0] aw_err_id;
+  wire [   `TCB_AXI_ADDR_W-1:0] aw_err_addr;
+
+  // AR buffer
+  wire                          ar_in_wrap_ok;
+  wire                          ar_in_refused;
+  wire [              AR_W-1:0] ar_in_data;
+  wire                          ar_in_fire;
+  wire                          aw_in_fire;
+  wire                          aw_in_same;
+  wire                          aw_hold_same;
+  wire                          aw_out_same;
+  wire                          aw_split_same;
+  wire [         AR_WAIT_W-1:0] aw_out_ahead;
+  wire [         AR_WAIT_W-1:0] aw_ahead;
+  wire [         AR_WAIT_W-1:0] ar_in_wait;
+  wire                          ar_valid;
+  wire                          ar_ready;
+  wire [              AR_W-1:0] ar_data;
+  wire                          ar_clear;
+  wire                          ar_s_ready;
+  wire                          ar_hold_valid;
+
+  wire [     `TCB_AXI_ID_W-1:0] ar_id;
+  wire [   `TCB_AXI_ADDR_W-1:0] ar_addr;
+  wire [    `TCB_AXI_LEN_W-1:0] ar_len;
+  wire [   `TCB_AXI_SIZE_W-1:0] ar_size;
+  wire [  `TCB_AXI_BURST_W-1:0] ar_burst;
+  wire [      `TCB_CLASS_W-1:0] ar_class;
+  wire                          ar_nosnoop;
+  wire [     `TCB_STREAM_W-1:0] ar_stream;
+  wire                          ar_refused;
+  wire [       `TCB_RTAG_W-1:0] ar_rtag;
+  wire                          ar_split_ready;
+  wire                          ar_refuse_ok;
+  wire                          rd_op_valid;
+
+  // Refused AR report
+  reg                           ar_err_valid_reg;
+  reg                           ar_err_valid_next;
+  reg  [     `TCB_STREAM_W-1:0] ar_err_stream_reg;
+  reg  [     `TCB_STREAM_W-1:0] ar_err_stream_next;
+  reg  [     `TCB_AXI_ID_W-1:0] ar_err_id_reg;
+  reg  [     `TCB_AXI_ID_W-1:0] ar_err_id_next;
+  reg  [   `TCB_AXI_ADDR_W-1:0] ar_err_addr_reg;
+  reg  [   `TCB_AXI_ADDR_W-1:0] ar_err_addr_next;
 
   // Look the stream up at the port
   assign m_map_id = s_axi_awid;
 
-  // Refuse atomics and bursts whose beat sequence is undefined
+  // Check the sizes each atomic opcode allows
+  assign aw_in_atop = s_axi_awuser[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB];
+  assign aw_in_atomic = (aw_in_atop != `TCB_ATOP_NONE);
+
+  always @(*) begin
+    case (aw_in_atop)
+      `TCB_ATOP_FETCH_ADD, `TCB_ATOP_SWAP:
+      aw_in_size_ok = (s_axi_awsize == SIZE_4) | (s_axi_awsize == SIZE_8);
+      `TCB_ATOP_CAS:
+      aw_in_size_ok = (s_axi_awsize == SIZE_8) | (s_axi_awsize == SIZE_16) |
+          (s_axi_awsize == SIZE_32);
+      default: aw_in_size_ok = 1'b0;
+    endcase
+  end
+
+  // Refuse malformed atomics and bursts whose beat sequence is undefined
+  assign aw_in_size_low = ~({`TCB_LINE_OFFSET_W{1'b1}} << s_axi_awsize);
+  assign aw_in_malformed = ~aw_in_size_ok | s_axi_awuser[`TCB_USER_NOSNOOP] |
+      (s_axi_awlen != {`TCB_AXI_LEN_W{1'b0}}) |
+      ((s_axi_awaddr[`TCB_LINE_OFFSET_W-1:0] & aw_in_size_low) != {`TCB_LINE_OFFSET_W{1'b0}});
   assign wrap_len_ok = (s_axi_awlen <= WRAP_MAX_LEN) & (s_axi_awlen != {`TCB_AXI_LEN_W{1'b0}}) &
       ((s_axi_awlen & (s_axi_awlen + 1'b1)) == {`TCB_AXI_LEN_W{1'b0}});
-  assign aw_in_refused = (s_axi_awuser[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] != `TCB_ATOP_NONE) |
-      (s_axi_awburst == BURST_RESERVED) | (s_axi_awsize > MAX_SIZE) |
-      ((s_axi_awburst == `TCB_BURST_WRAP) & ~wrap_len_ok);
+  assign aw_in_refused = (aw_in_atomic & aw_in_malformed) | (s_axi_awburst == BURST_RESERVED) |
+      (s_axi_awsize > MAX_SIZE) | ((s_axi_awburst == `TCB_BURST_WRAP) & ~wrap_len_ok);
+  assign aw_in_good_atomic = aw_in_atomic & ~aw_in_refused;
+  assign aw_in_relaxed = s_axi_awuser[`TCB_USER_RELAXED] & ~aw_in_atomic;
+
+  // Hold an atomic until the R order table has room and, unless refused, an
+  // operand entry is free. This gate makes AWREADY depend on the AW payload
+  // for atomics only, so a full operand buffer never stalls a plain write.
+  assign aw_in_gate = ~aw_in_atomic | (ord_room & (aw_in_refused | m_aop_ready));
+  assign s_axi_awready = aw_skid_ready & aw_in_gate;
+
+  // Take an operand entry and an R order entry with a good atomic
+  assign m_aop_valid = s_axi_awvalid & aw_skid_ready & aw_in_good_atomic & ord_room;
+  assign m_aop_atop = aw_in_atop;
+  assign m_aop_size = s_axi_awsize;
+  assign m_aop_offset = s_axi_awaddr[`TCB_LINE_OFFSET_W-1:0];
+  assign m_aord_valid = aw_in_fire & aw_in_good_atomic;
+  assign m_aord_id = s_axi_awid;
+  assign m_aord_opnd = m_aop_idx;
+
+  // A refused atomic takes the refused-entry port, which holds off an AR for the cycle
+  assign aw_refused_atomic_fire = aw_in_fire & aw_in_atomic & aw_in_refused;
 
   assign aw_in_data = {
     aw_in_refused,
     m_map_stream,
     s_axi_awuser[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB],
-    s_axi_awuser[`TCB_USER_RELAXED],
+    aw_in_relaxed,
     s_axi_awuser[`TCB_USER_NOSNOOP],
+    aw_in_atop,
+    m_aop_idx,
     s_axi_awburst,
     s_axi_awsize,
     s_axi_awlen,
@@ -178,8 +348,8 @@ module tcb_ingress #(
   ) u_aw_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(s_axi_awvalid),
-      .s_ready(s_axi_awready),
+      .s_valid(s_axi_awvalid & aw_in_gate),
+      .s_ready(aw_skid_ready),
       .s_data(aw_in_data),
       .m_valid(aw_valid),
       .m_ready(aw_ready),
@@ -188,7 +358,8 @@ module tcb_ingress #(
       .hold_data(aw_hold_data)
   );
 
-  assign {aw_refused, aw_stream, aw_class, aw_relaxed, aw_nosnoop} = aw_data[AW_W-1-:AW_ATTR_W];
+  assign {aw_refused, aw_stream, aw_class, aw_relaxed, aw_nosnoop, aw_atop, aw_opnd} =
+      aw_data[AW_W-1-:AW_ATTR_W];
   assign {aw_burst, aw_size, aw_len, aw_addr, aw_id} = aw_data[AW_W-AW_ATTR_W-1:0];
   assign aw_hold_refused = aw_hold_data[AW_W-1];
   assign aw_hold_stream = aw_hold_data[AW_W-2-:`TCB_STREAM_W];
@@ -211,6 +382,8 @@ module tcb_ingress #(
       .s_aw_nosnoop(aw_nosnoop),
       .s_aw_stream(aw_stream),
       .s_aw_refused(aw_refused),
+      .s_aw_atop(aw_atop),
+      .s_aw_opnd(aw_opnd),
       .bt_free_valid(bt_free_valid),
       .bt_free_tag(bt_free_tag),
       .m_bt_valid(bt_alloc_valid),
@@ -223,6 +396,8 @@ module tcb_ingress #(
       .m_walk_size(walk_size),
       .m_walk_burst(walk_burst),
       .m_walk_refused(walk_refused),
+      .m_walk_atomic(walk_atomic),
+      .m_walk_opnd(walk_opnd),
       .m_walk_tag(walk_tag),
       .m_alloc_valid(m_alloc_valid),
       .m_alloc_ready(m_alloc_ready),
@@ -230,6 +405,8 @@ module tcb_ingress #(
       .m_alloc_class(m_alloc_class),
       .m_alloc_relaxed(m_alloc_relaxed),
       .m_alloc_nosnoop(m_alloc_nosnoop),
+      .m_alloc_atop(m_alloc_atop),
+      .m_alloc_opnd(m_alloc_opnd),
       .m_alloc_id(m_alloc_id),
       .m_alloc_tag(m_alloc_tag),
       .m_alloc_addr(m_alloc_addr),
@@ -237,15 +414,14 @@ module tcb_ingress #(
       .slot_queue_space(slot_queue_space),
       .op_valid(op_valid),
       .op_stream(op_stream),
-      .m_err_valid(m_err_valid),
-      .m_err_stream(m_err_stream),
-      .m_err_id(m_err_id),
-      .m_err_addr(m_err_addr)
+      .op_done(op_done),
+      .m_err_valid(aw_err_valid),
+      .m_err_stream(aw_err_stream),
+      .m_err_id(aw_err_id),
+      .m_err_addr(aw_err_addr)
   );
 
-  // Atomics are refused, so an allocated line op never carries an opcode
-  assign m_alloc_atop = `TCB_ATOP_NONE;
-  assign alloc_fire   = m_alloc_valid & m_alloc_ready;
+  assign alloc_fire = m_alloc_valid & m_alloc_ready;
 
   tcb_ingress_wdata #(
       .NUM_WT(NUM_WT),
@@ -260,6 +436,8 @@ module tcb_ingress #(
       .s_walk_size(walk_size),
       .s_walk_burst(walk_burst),
       .s_walk_refused(walk_refused),
+      .s_walk_atomic(walk_atomic),
+      .s_walk_opnd(walk_opnd),
       .s_walk_tag(walk_tag),
       .s_slot_valid(alloc_fire),
       .s_slot_idx(m_alloc_idx),
@@ -273,6 +451,9 @@ module tcb_ingress #(
       .m_lbw_slot(m_lbw_slot),
       .m_lbw_data(m_lbw_data),
       .m_lbw_strb(m_lbw_strb),
+      .m_aopw_valid(m_aopw_valid),
+      .m_aopw_idx(m_aopw_idx),
+      .m_aopw_data(m_aopw_data),
       .m_wdone_valid(m_wdone_valid),
       .m_wdone_idx(m_wdone_idx),
       .m_wdone_mask(m_wdone_mask),
@@ -315,6 +496,145 @@ module tcb_ingress #(
     end
   endgenerate
 
-  assign idle = ~aw_valid & ~aw_hold_valid & ~op_valid & ~wdata_busy & bt_empty & ~s_axi_bvalid;
+  // Look the read stream up at the port
+  assign m_rmap_id = s_axi_arid;
+
+  // Refuse ARs whose beat sequence is undefined
+  assign ar_in_wrap_ok = (s_axi_arlen <= WRAP_MAX_LEN) & (s_axi_arlen != {`TCB_AXI_LEN_W{1'b0}}) &
+      ((s_axi_arlen & (s_axi_arlen + 1'b1)) == {`TCB_AXI_LEN_W{1'b0}});
+  assign ar_in_refused = (s_axi_arburst == BURST_RESERVED) | (s_axi_arsize > MAX_SIZE) |
+      ((s_axi_arburst == `TCB_BURST_WRAP) & ~ar_in_wrap_ok);
+
+  // Place the AR behind the youngest older AW of its stream. The AWs with
+  // line ops are, oldest first, in the split register, the skid output, the
+  // skid hold entry and the port, where an AW taken in the same cycle is older
+  // than the AR. They leave in that order as their last line op allocates.
+  // Refused AWs are left out because they can leave ahead of the split register.
+  assign ar_in_fire = s_axi_arvalid & s_axi_arready;
+  assign aw_in_fire = s_axi_awvalid & s_axi_awready;
+  assign aw_in_same = aw_in_fire & ~aw_in_refused & (m_map_stream == m_rmap_stream);
+  assign aw_hold_same = aw_hold_valid & ~aw_hold_refused & (aw_hold_stream == m_rmap_stream);
+  assign aw_out_same = aw_valid & ~aw_refused & (aw_stream == m_rmap_stream);
+  assign aw_split_same = op_valid & (op_stream == m_rmap_stream);
+  assign aw_out_ahead = {2'b00, op_valid} + {2'b00, aw_valid & ~aw_refused};
+  assign aw_ahead = aw_out_ahead + {2'b00, aw_hold_valid & ~aw_hold_refused};
+  assign ar_in_wait = ar_in_refused ? {AR_WAIT_W{1'b0}} :
+      aw_in_same ? aw_ahead + 1'b1 :
+      aw_hold_same ? aw_ahead :
+      aw_out_same ? aw_out_ahead :
+      aw_split_same ? {{(AR_WAIT_W - 1) {1'b0}}, 1'b1} : {AR_WAIT_W{1'b0}};
+
+  // Take an R order entry with the AR, or with a refused atomic
+  assign m_ord_valid = ar_in_fire | aw_refused_atomic_fire;
+  assign m_ord_id = aw_refused_atomic_fire ? s_axi_awid : s_axi_arid;
+  assign m_ord_refused = aw_refused_atomic_fire | ar_in_refused;
+  assign m_ord_len = aw_refused_atomic_fire ? {`TCB_AXI_LEN_W{1'b0}} : s_axi_arlen;
+
+  assign ar_in_data = {
+    ar_in_refused,
+    m_rmap_stream,
+    s_axi_aruser[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB],
+    s_axi_aruser[`TCB_USER_NOSNOOP],
+    ord_tag,
+    s_axi_arburst,
+    s_axi_arsize,
+    s_axi_arlen,
+    s_axi_araddr,
+    s_axi_arid
+  };
+
+  tcb_ingress_ar #(
+      .WIDTH (AR_W),
+      .WAIT_W(AR_WAIT_W)
+  ) u_ar_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_axi_arvalid & ord_room & ~aw_refused_atomic_fire),
+      .s_ready(ar_s_ready),
+      .s_data(ar_in_data),
+      .s_wait(ar_in_wait),
+      .write_done(op_done),
+      .m_valid(ar_valid),
+      .m_ready(ar_ready),
+      .m_data(ar_data),
+      .m_clear(ar_clear),
+      .hold_valid(ar_hold_valid)
+  );
+
+  assign s_axi_arready = ar_s_ready & ord_room & ~aw_refused_atomic_fire;
+
+  assign {ar_refused, ar_stream, ar_class, ar_nosnoop, ar_rtag} = ar_data[AR_W-1-:AR_ATTR_W];
+  assign {ar_burst, ar_size, ar_len, ar_addr, ar_id} = ar_data[AR_W-AR_ATTR_W-1:0];
+
+  // Let a refused AR go when its report cannot meet a refused AW's
+  assign ar_refuse_ok = ~(aw_valid & aw_ready & aw_refused);
+  assign ar_ready = ar_clear & (ar_refused ? ar_refuse_ok : ar_split_ready);
+
+  tcb_ingress_rsplit u_rsplit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_ar_valid(ar_valid & ar_clear & ~ar_refused),
+      .s_ar_ready(ar_split_ready),
+      .s_ar_id(ar_id),
+      .s_ar_addr(ar_addr),
+      .s_ar_len(ar_len),
+      .s_ar_size(ar_size),
+      .s_ar_burst(ar_burst),
+      .s_ar_class(ar_class),
+      .s_ar_nosnoop(ar_nosnoop),
+      .s_ar_stream(ar_stream),
+      .s_ar_rtag(ar_rtag),
+      .m_ralloc_valid(m_ralloc_valid),
+      .m_ralloc_ready(m_ralloc_ready),
+      .m_ralloc_stream(m_ralloc_stream),
+      .m_ralloc_class(m_ralloc_class),
+      .m_ralloc_nosnoop(m_ralloc_nosnoop),
+      .m_ralloc_id(m_ralloc_id),
+      .m_ralloc_rtag(m_ralloc_rtag),
+      .m_ralloc_first(m_ralloc_first),
+      .m_ralloc_last(m_ralloc_last),
+      .m_ralloc_beats(m_ralloc_beats),
+      .m_ralloc_addr(m_ralloc_addr),
+      .op_valid(rd_op_valid)
+  );
+
+  // Let the line op the R channel waits for pass the class reservations
+  assign m_ralloc_rcur = m_ralloc_valid & s_rcur_valid & (m_ralloc_rtag == s_rcur_rtag);
+
+  // Report refused ARs
+  always @(*) begin
+    ar_err_valid_next  = ar_valid & ar_ready & ar_refused;
+    ar_err_stream_next = ar_err_stream_reg;
+    ar_err_id_next     = ar_err_id_reg;
+    ar_err_addr_next   = ar_err_addr_reg;
+    if (ar_err_valid_next) begin
+      ar_err_stream_next = ar_stream;
+      ar_err_id_next     = ar_id;
+      ar_err_addr_next   = ar_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_err_valid_reg <= 1'b0;
+    end else begin
+      ar_err_valid_reg <= ar_err_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    ar_err_stream_reg <= ar_err_stream_next;
+    ar_err_id_reg     <= ar_err_id_next;
+    ar_err_addr_reg   <= ar_err_addr_next;
+  end
+
+  // Merge the refusal reports, which never fall in one cycle
+  assign m_err_valid = aw_err_valid | ar_err_valid_reg;
+  assign m_err_stream = aw_err_valid ? aw_err_stream : ar_err_stream_reg;
+  assign m_err_id = aw_err_valid ? aw_err_id : ar_err_id_reg;
+  assign m_err_addr = aw_err_valid ? aw_err_addr : ar_err_addr_reg;
+
+  assign idle = ~aw_valid & ~aw_hold_valid & ~op_valid & ~wdata_busy & bt_empty & ~s_axi_bvalid &
+      ~ar_valid & ~ar_hold_valid & ~rd_op_valid & ~ar_err_valid_reg;
 
 endmodule

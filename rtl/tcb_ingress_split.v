@@ -22,6 +22,8 @@ module tcb_ingress_split #(
     input  wire                        s_aw_nosnoop,
     input  wire [   `TCB_STREAM_W-1:0] s_aw_stream,
     input  wire                        s_aw_refused,
+    input  wire [     `TCB_ATOP_W-1:0] s_aw_atop,
+    input  wire [     `TCB_OPND_W-1:0] s_aw_opnd,
 
     // Burst table entry
     input  wire                             bt_free_valid,
@@ -38,6 +40,8 @@ module tcb_ingress_split #(
     output wire [      `TCB_AXI_SIZE_W-1:0] m_walk_size,
     output wire [     `TCB_AXI_BURST_W-1:0] m_walk_burst,
     output wire                             m_walk_refused,
+    output wire                             m_walk_atomic,
+    output wire [          `TCB_OPND_W-1:0] m_walk_opnd,
     output wire [$clog2(BURST_ENTRIES)-1:0] m_walk_tag,
 
     // Write tracker allocation
@@ -47,15 +51,18 @@ module tcb_ingress_split #(
     output wire [         `TCB_CLASS_W-1:0] m_alloc_class,
     output wire                             m_alloc_relaxed,
     output wire                             m_alloc_nosnoop,
+    output wire [          `TCB_ATOP_W-1:0] m_alloc_atop,
+    output wire [          `TCB_OPND_W-1:0] m_alloc_opnd,
     output wire [        `TCB_AXI_ID_W-1:0] m_alloc_id,
     output wire [$clog2(BURST_ENTRIES)-1:0] m_alloc_tag,
     output wire [     `TCB_LINE_ADDR_W-1:0] m_alloc_addr,
     input  wire [          NUM_STREAMS-1:0] ring_space,
     input  wire                             slot_queue_space,
 
-    // Line op in the split register
+    // Line op in the split register, and its burst's last allocation
     output wire                     op_valid,
     output wire [`TCB_STREAM_W-1:0] op_stream,
+    output wire                     op_done,
 
     // Refused bursts
     output wire                       m_err_valid,
@@ -92,6 +99,10 @@ module tcb_ingress_split #(
   reg                        op_relaxed_next;
   reg                        op_nosnoop_reg;
   reg                        op_nosnoop_next;
+  reg  [    `TCB_ATOP_W-1:0] op_atop_reg;
+  reg  [    `TCB_ATOP_W-1:0] op_atop_next;
+  reg  [    `TCB_OPND_W-1:0] op_opnd_reg;
+  reg  [    `TCB_OPND_W-1:0] op_opnd_next;
   reg  [  `TCB_AXI_ID_W-1:0] op_id_reg;
   reg  [  `TCB_AXI_ID_W-1:0] op_id_next;
   reg  [          TAG_W-1:0] op_tag_reg;
@@ -180,6 +191,8 @@ module tcb_ingress_split #(
     op_class_next      = op_class_reg;
     op_relaxed_next    = op_relaxed_reg;
     op_nosnoop_next    = op_nosnoop_reg;
+    op_atop_next       = op_atop_reg;
+    op_opnd_next       = op_opnd_reg;
     op_id_next         = op_id_reg;
     op_tag_next        = op_tag_reg;
     if (aw_load) begin
@@ -192,6 +205,8 @@ module tcb_ingress_split #(
       op_class_next      = s_aw_class;
       op_relaxed_next    = s_aw_relaxed;
       op_nosnoop_next    = s_aw_nosnoop;
+      op_atop_next       = s_aw_atop;
+      op_opnd_next       = s_aw_opnd;
       op_id_next         = s_aw_id;
       op_tag_next        = bt_free_tag;
     end else if (alloc_fire) begin
@@ -238,6 +253,8 @@ module tcb_ingress_split #(
     op_class_reg      <= op_class_next;
     op_relaxed_reg    <= op_relaxed_next;
     op_nosnoop_reg    <= op_nosnoop_next;
+    op_atop_reg       <= op_atop_next;
+    op_opnd_reg       <= op_opnd_next;
     op_id_reg         <= op_id_next;
     op_tag_reg        <= op_tag_next;
   end
@@ -262,6 +279,8 @@ module tcb_ingress_split #(
   assign m_walk_size = s_aw_size;
   assign m_walk_burst = s_aw_burst;
   assign m_walk_refused = s_aw_refused;
+  assign m_walk_atomic = ~s_aw_refused & (s_aw_atop != `TCB_ATOP_NONE);
+  assign m_walk_opnd = s_aw_opnd;
   assign m_walk_tag = bt_free_tag;
 
   // Request a write tracker
@@ -272,12 +291,15 @@ module tcb_ingress_split #(
   assign m_alloc_class = op_class_reg;
   assign m_alloc_relaxed = op_relaxed_reg;
   assign m_alloc_nosnoop = op_nosnoop_reg;
+  assign m_alloc_atop = op_atop_reg;
+  assign m_alloc_opnd = op_opnd_reg;
   assign m_alloc_id = op_id_reg;
   assign m_alloc_tag = op_tag_reg;
   assign m_alloc_addr = op_line_reg;
 
   assign op_valid = op_valid_reg;
   assign op_stream = op_stream_reg;
+  assign op_done = alloc_fire & last_op;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_stream = err_stream_reg;

@@ -17,6 +17,8 @@ module tcb_ingress_wdata #(
     input wire [      `TCB_AXI_SIZE_W-1:0] s_walk_size,
     input wire [     `TCB_AXI_BURST_W-1:0] s_walk_burst,
     input wire                             s_walk_refused,
+    input wire                             s_walk_atomic,
+    input wire [          `TCB_OPND_W-1:0] s_walk_opnd,
     input wire [$clog2(BURST_ENTRIES)-1:0] s_walk_tag,
 
     // Allocated slots, in line op order
@@ -36,6 +38,11 @@ module tcb_ingress_wdata #(
     output wire [ $clog2(NUM_WT)-1:0] m_lbw_slot,
     output wire [`TCB_AXI_DATA_W-1:0] m_lbw_data,
     output wire [`TCB_AXI_STRB_W-1:0] m_lbw_strb,
+
+    // Atomic operand half line to the atomic unit
+    output wire                        m_aopw_valid,
+    output wire [     `TCB_OPND_W-1:0] m_aopw_idx,
+    output wire [`TCB_OPND_DATA_W-1:0] m_aopw_data,
 
     // Line data complete
     output wire                      m_wdone_valid,
@@ -68,6 +75,8 @@ module tcb_ingress_wdata #(
   reg  [ `TCB_AXI_SIZE_W-1:0] walk_size_mem    [   0:BURST_ENTRIES-1];
   reg  [`TCB_AXI_BURST_W-1:0] walk_burst_mem   [   0:BURST_ENTRIES-1];
   reg                         walk_refused_mem [   0:BURST_ENTRIES-1];
+  reg                         walk_atomic_mem  [   0:BURST_ENTRIES-1];
+  reg  [     `TCB_OPND_W-1:0] walk_opnd_mem    [   0:BURST_ENTRIES-1];
   reg  [           TAG_W-1:0] walk_tag_mem     [   0:BURST_ENTRIES-1];
   reg  [        WQ_PTR_W-1:0] wq_wr_ptr_reg;
   reg  [        WQ_PTR_W-1:0] wq_wr_ptr_next;
@@ -100,6 +109,10 @@ module tcb_ingress_wdata #(
   reg  [     WALK_ADDR_W-1:0] cur_wrap_next;
   reg                         cur_refused_reg;
   reg                         cur_refused_next;
+  reg                         cur_atomic_reg;
+  reg                         cur_atomic_next;
+  reg  [     `TCB_OPND_W-1:0] cur_opnd_reg;
+  reg  [     `TCB_OPND_W-1:0] cur_opnd_next;
   reg  [           TAG_W-1:0] cur_tag_reg;
   reg  [           TAG_W-1:0] cur_tag_next;
 
@@ -129,6 +142,7 @@ module tcb_ingress_wdata #(
   wire [           LANES-1:0] lane_mask;
   wire [           LANES-1:0] low_mask;
   wire [           LANES-1:0] beat_strb;
+  wire [           LANES-1:0] mask_strb;
   wire [  `TCB_AXI_LEN_W-1:0] head_len;
   wire [ `TCB_AXI_SIZE_W-1:0] head_size;
   wire [        OFFSET_W-1:0] head_size_low;
@@ -137,11 +151,14 @@ module tcb_ingress_wdata #(
   genvar lane;
 
   // Accept a beat once its line op holds a slot
+  // An atomic beat goes to the atomic unit, so it does not wait for the line buffer.
   assign slot_ready = (sq_count_reg != {SQ_COUNT_W{1'b0}});
-  assign beat_take = cur_valid_reg & (cur_refused_reg | (slot_ready & m_lbw_ready));
+  assign beat_take = cur_valid_reg &
+      (cur_refused_reg | (slot_ready & (cur_atomic_reg | m_lbw_ready)));
   assign s_axi_wready = rst_n & beat_take;
   assign beat_fire = s_axi_wvalid & s_axi_wready;
-  assign m_lbw_valid = s_axi_wvalid & cur_valid_reg & ~cur_refused_reg & slot_ready;
+  assign m_lbw_valid = s_axi_wvalid & cur_valid_reg & ~cur_refused_reg & ~cur_atomic_reg &
+      slot_ready;
   assign m_lbw_slot = slot_mem[sq_rd_ptr_reg];
   assign m_lbw_data = s_axi_wdata;
   assign m_lbw_strb = beat_strb;
@@ -178,6 +195,15 @@ module tcb_ingress_wdata #(
 
   assign beat_strb = s_axi_wstrb & lane_mask;
 
+  // Leave the mask of an atomic empty, so the tracker reads the line in
+  assign mask_strb = cur_atomic_reg ? {LANES{1'b0}} : beat_strb;
+
+  // Send the operand half of an atomic beat
+  assign m_aopw_valid = beat_fire & cur_atomic_reg;
+  assign m_aopw_idx = cur_opnd_reg;
+  assign m_aopw_data = cur_addr_reg[OFFSET_W-1] ? s_axi_wdata[`TCB_AXI_DATA_W-1-:`TCB_OPND_DATA_W] :
+      s_axi_wdata[`TCB_OPND_DATA_W-1:0];
+
   // Pop the queues
   assign cur_load = (~cur_valid_reg | (beat_fire & burst_end)) &
       (wq_count_reg != {WQ_COUNT_W{1'b0}});
@@ -200,6 +226,8 @@ module tcb_ingress_wdata #(
       walk_size_mem[wq_wr_ptr_reg]    <= s_walk_size;
       walk_burst_mem[wq_wr_ptr_reg]   <= s_walk_burst;
       walk_refused_mem[wq_wr_ptr_reg] <= s_walk_refused;
+      walk_atomic_mem[wq_wr_ptr_reg]  <= s_walk_atomic;
+      walk_opnd_mem[wq_wr_ptr_reg]    <= s_walk_opnd;
       walk_tag_mem[wq_wr_ptr_reg]     <= s_walk_tag;
     end
   end
@@ -236,6 +264,8 @@ module tcb_ingress_wdata #(
     cur_burst_next   = cur_burst_reg;
     cur_wrap_next    = cur_wrap_reg;
     cur_refused_next = cur_refused_reg;
+    cur_atomic_next  = cur_atomic_reg;
+    cur_opnd_next    = cur_opnd_reg;
     cur_tag_next     = cur_tag_reg;
     if (cur_load) begin
       cur_valid_next   = 1'b1;
@@ -245,6 +275,8 @@ module tcb_ingress_wdata #(
       cur_burst_next   = walk_burst_mem[wq_rd_ptr_reg];
       cur_wrap_next    = head_wrap;
       cur_refused_next = walk_refused_mem[wq_rd_ptr_reg];
+      cur_atomic_next  = walk_atomic_mem[wq_rd_ptr_reg];
+      cur_opnd_next    = walk_opnd_mem[wq_rd_ptr_reg];
       cur_tag_next     = walk_tag_mem[wq_rd_ptr_reg];
     end else if (beat_fire) begin
       if (burst_end) begin
@@ -267,9 +299,9 @@ module tcb_ingress_wdata #(
         mask_acc_next    = {`TCB_MASK_W{1'b0}};
         wdone_valid_next = 1'b1;
         wdone_idx_next   = m_lbw_slot;
-        wdone_mask_next  = mask_acc_reg | beat_strb;
+        wdone_mask_next  = mask_acc_reg | mask_strb;
       end else begin
-        mask_acc_next = mask_acc_reg | beat_strb;
+        mask_acc_next = mask_acc_reg | mask_strb;
       end
     end
   end
@@ -284,6 +316,7 @@ module tcb_ingress_wdata #(
       sq_rd_ptr_reg   <= {SQ_PTR_W{1'b0}};
       sq_count_reg    <= {SQ_COUNT_W{1'b0}};
       cur_valid_reg   <= 1'b0;
+      cur_atomic_reg  <= 1'b0;
       mask_acc_reg    <= {`TCB_MASK_W{1'b0}};
       wdone_valid_reg <= 1'b0;
     end else begin
@@ -294,6 +327,7 @@ module tcb_ingress_wdata #(
       sq_rd_ptr_reg   <= sq_rd_ptr_next;
       sq_count_reg    <= sq_count_next;
       cur_valid_reg   <= cur_valid_next;
+      cur_atomic_reg  <= cur_atomic_next;
       mask_acc_reg    <= mask_acc_next;
       wdone_valid_reg <= wdone_valid_next;
     end
@@ -307,6 +341,7 @@ module tcb_ingress_wdata #(
     cur_burst_reg   <= cur_burst_next;
     cur_wrap_reg    <= cur_wrap_next;
     cur_refused_reg <= cur_refused_next;
+    cur_opnd_reg    <= cur_opnd_next;
     cur_tag_reg     <= cur_tag_next;
   end
 

@@ -1,4 +1,4 @@
-// Write ingress checker
+// Ingress checker
 
 `include "tcb_defines.vh"
 
@@ -40,6 +40,7 @@ module tcb_ingress_chk #(
     input logic                             m_alloc_relaxed,
     input logic                             m_alloc_nosnoop,
     input logic [          `TCB_ATOP_W-1:0] m_alloc_atop,
+    input logic [          `TCB_OPND_W-1:0] m_alloc_opnd,
     input logic [        `TCB_AXI_ID_W-1:0] m_alloc_id,
     input logic [$clog2(BURST_ENTRIES)-1:0] m_alloc_tag,
     input logic [     `TCB_LINE_ADDR_W-1:0] m_alloc_addr,
@@ -55,6 +56,18 @@ module tcb_ingress_chk #(
     input logic [`TCB_AXI_DATA_W-1:0] m_lbw_data,
     input logic [`TCB_AXI_STRB_W-1:0] m_lbw_strb,
 
+    input logic                          m_aop_valid,
+    input logic                          m_aop_ready,
+    input logic [       `TCB_OPND_W-1:0] m_aop_idx,
+    input logic [       `TCB_ATOP_W-1:0] m_aop_atop,
+    input logic [   `TCB_AXI_SIZE_W-1:0] m_aop_size,
+    input logic [`TCB_LINE_OFFSET_W-1:0] m_aop_offset,
+    input logic                          m_aopw_valid,
+    input logic [       `TCB_OPND_W-1:0] m_aopw_idx,
+    input logic                          m_aord_valid,
+    input logic [     `TCB_AXI_ID_W-1:0] m_aord_id,
+    input logic [       `TCB_OPND_W-1:0] m_aord_opnd,
+
     input logic                             s_retire_valid,
     input logic [$clog2(BURST_ENTRIES)-1:0] s_retire_tag,
     input logic                             s_retire_err,
@@ -67,7 +80,40 @@ module tcb_ingress_chk #(
     input logic [NUM_STREAMS-1:0] aw_pending,
     input logic                   idle,
 
+    input logic [   `TCB_AXI_ID_W-1:0] s_axi_arid,
+    input logic [ `TCB_AXI_ADDR_W-1:0] s_axi_araddr,
+    input logic [  `TCB_AXI_LEN_W-1:0] s_axi_arlen,
+    input logic [ `TCB_AXI_SIZE_W-1:0] s_axi_arsize,
+    input logic [`TCB_AXI_BURST_W-1:0] s_axi_arburst,
+    input logic [ `TCB_AXI_USER_W-1:0] s_axi_aruser,
+    input logic                        s_axi_arvalid,
+    input logic                        s_axi_arready,
+    input logic [   `TCB_AXI_ID_W-1:0] m_rmap_id,
+    input logic                        ord_room,
+    input logic                        m_ord_valid,
+    input logic [   `TCB_AXI_ID_W-1:0] m_ord_id,
+    input logic                        m_ord_refused,
+    input logic [  `TCB_AXI_LEN_W-1:0] m_ord_len,
+    input logic                        m_ralloc_valid,
+    input logic                        m_ralloc_ready,
+    input logic [   `TCB_STREAM_W-1:0] m_ralloc_stream,
+    input logic [    `TCB_CLASS_W-1:0] m_ralloc_class,
+    input logic                        m_ralloc_nosnoop,
+    input logic [   `TCB_AXI_ID_W-1:0] m_ralloc_id,
+    input logic [     `TCB_RTAG_W-1:0] m_ralloc_rtag,
+    input logic                        m_ralloc_first,
+    input logic                        m_ralloc_last,
+    input logic [  `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
+    input logic [`TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
+    input logic                        m_ralloc_rcur,
+    input logic                        s_rcur_valid,
+    input logic [     `TCB_RTAG_W-1:0] s_rcur_rtag,
+
     // Internal
+    input logic                             aw_in_atomic,
+    input logic                             aw_in_refused,
+    input logic                             aw_in_good_atomic,
+    input logic                             aw_refused_atomic_fire,
     input logic                             aw_valid,
     input logic                             aw_hold_valid,
     input logic                             op_valid,
@@ -79,7 +125,15 @@ module tcb_ingress_chk #(
     input logic                             bt_alloc_valid,
     input logic                             bt_free_valid,
     input logic [$clog2(BURST_ENTRIES)-1:0] bt_free_tag,
-    input logic                             bt_empty
+    input logic                             bt_empty,
+    input logic                             ar_valid,
+    input logic                             ar_hold_valid,
+    input logic                             ar_clear,
+    input logic                             ar_refused,
+    input logic                             ar_ready,
+    input logic                             rd_op_valid,
+    input logic                             aw_err_valid,
+    input logic                             ar_err_valid_reg
 );
 
   localparam int TAG_W = $clog2(BURST_ENTRIES);
@@ -94,7 +148,9 @@ module tcb_ingress_chk #(
 
   // Check readies in reset and valids after a reset edge
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready);
+  assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready);
+  a_reset_rvalid :
+  assert property (@(posedge clk) past_valid && !rst_n && $past(!rst_n) |-> !m_ralloc_valid);
   a_reset_valid :
   assert property (@(posedge clk) past_valid && !rst_n && $past(
       !rst_n
@@ -148,14 +204,47 @@ module tcb_ingress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_alloc_valid && !m_alloc_ready |=> op_valid && $stable(
       {m_alloc_addr, m_alloc_stream, m_alloc_class, m_alloc_relaxed, m_alloc_nosnoop, m_alloc_id,
-       m_alloc_tag}
+       m_alloc_tag, m_alloc_atop, m_alloc_opnd}
   ));
   a_alloc_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_alloc_valid |-> ring_space[m_alloc_stream]);
   a_alloc_atop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_alloc_valid |-> m_alloc_atop == `TCB_ATOP_NONE);
+      m_alloc_valid |-> m_alloc_atop == `TCB_ATOP_NONE || m_alloc_atop == `TCB_ATOP_FETCH_ADD ||
+      m_alloc_atop == `TCB_ATOP_SWAP || m_alloc_atop == `TCB_ATOP_CAS);
+  a_alloc_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_alloc_valid && m_alloc_atop != `TCB_ATOP_NONE |-> !m_alloc_relaxed && !m_alloc_nosnoop);
+
+  // Take an operand entry and an R order entry with every good atomic
+  a_aop_fire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_aop_valid && m_aop_ready) == (s_axi_awvalid && s_axi_awready && aw_in_good_atomic));
+  a_aop_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aop_valid |-> m_aop_atop == s_axi_awuser[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] &&
+      m_aop_size == s_axi_awsize && m_aop_offset == s_axi_awaddr[`TCB_LINE_OFFSET_W-1:0]);
+  a_aord_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aord_valid == (m_aop_valid && m_aop_ready) && m_aord_id == s_axi_awid &&
+      m_aord_opnd == m_aop_idx);
+  a_atomic_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && s_axi_awready && aw_in_atomic |-> ord_room);
+
+  // Stall a plain write only on the skid buffer
+  a_plain_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !aw_in_atomic |-> s_axi_awready == !aw_hold_valid);
+
+  // Send an atomic beat to the atomic unit, never to the line buffer
+  a_aopw_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aopw_valid |-> s_axi_wvalid && s_axi_wready && !m_lbw_valid && u_wdata.sq_pop);
+  a_aopw_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aopw_valid |=> m_wdone_valid && m_wdone_mask == '0);
 
   // Check the line buffer W port
   a_lbw_hold :
@@ -239,11 +328,75 @@ module tcb_ingress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> !s_axi_bvalid && !m_alloc_valid && !m_lbw_valid && aw_pending == '0);
 
+  // Check AR from the master and the R order entry taken with it
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid);
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && !s_axi_arready |=> $stable(
+      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_aruser}
+  ));
+  a_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> ord_room);
+  a_ord_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ord_valid == (s_axi_arvalid && s_axi_arready || aw_refused_atomic_fire) &&
+      m_rmap_id == s_axi_arid);
+  a_ord_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(aw_refused_atomic_fire && s_axi_arvalid && s_axi_arready));
+  a_ord_refused_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_refused_atomic_fire |-> m_ord_id == s_axi_awid && m_ord_refused && m_ord_len == '0);
+  a_ord_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_arvalid && s_axi_arready |-> m_ord_id == s_axi_arid && m_ord_len == s_axi_arlen);
+
+  // Hold the read allocation request until it fires
+  a_ralloc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ralloc_valid && !m_ralloc_ready |=> m_ralloc_valid && $stable(
+      {m_ralloc_addr, m_ralloc_stream, m_ralloc_class, m_ralloc_nosnoop, m_ralloc_id,
+       m_ralloc_rtag, m_ralloc_first, m_ralloc_last, m_ralloc_beats}
+  ));
+  a_ralloc_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ralloc_valid && m_ralloc_ready && !m_ralloc_last |=> !m_ralloc_valid || !m_ralloc_first);
+  a_rcur :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ralloc_rcur |-> m_ralloc_valid && s_rcur_valid && m_ralloc_rtag == s_rcur_rtag);
+
+  // Leave the AR buffer in order, after the older AWs of the stream
+  a_ar_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hold_valid |-> ar_valid);
+  a_ar_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_arvalid && s_axi_arready |-> !ar_hold_valid);
+  a_ar_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready |-> ar_clear);
+  a_err_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) !(aw_err_valid && ar_err_valid_reg));
+  a_idle_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !ar_valid && !rd_op_valid && !m_ralloc_valid);
+
   // Cover corner cases
   c_table_full :
   cover property (@(posedge clk) disable iff (!rst_n) !bt_free_valid && s_axi_awvalid);
+  c_ar_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_clear);
+  c_ar_room :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && !ord_room);
   c_slot_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) u_wdata.sq_count_reg == SLOT_QUEUE_DEPTH);
+  c_atomic_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && aw_in_good_atomic && !m_aop_ready);
+  c_plain_past_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && s_axi_awready && !aw_in_atomic && !m_aop_ready);
+  c_refused_atomic_ar :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_refused_atomic_fire && s_axi_arvalid);
   c_back_to_back_b :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_bvalid && s_axi_bready ##1 s_axi_bvalid && s_axi_bready && $stable(

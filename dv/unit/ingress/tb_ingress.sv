@@ -1,4 +1,4 @@
-// Write ingress testbench
+// Ingress testbench
 
 
 `include "tcb_defines.vh"
@@ -31,6 +31,9 @@ class Burst;
   bit [`TCB_AXI_USER_W-1:0] user;
   bit lock;
   bit refused;
+  bit atomic;
+  int refuse_reason;
+  int opnd;
   bit [`TCB_STREAM_W-1:0] stream;
   bit [`TCB_AXI_DATA_W-1:0] wdata[];
   bit [`TCB_AXI_STRB_W-1:0] wstrb[];
@@ -42,7 +45,22 @@ class Burst;
   int beats_accepted;
   bit err;
   bit accepted;
+  // Read side and the read-after-write wait
+  bit is_read;
+  int rtag;
+  int ops_allocated;
+  longint accept_cycle;
+  longint alloc_done_cycle = -1;
+  Burst waits[$];
 endclass
+
+// One R order entry, as offered to the table
+typedef struct {
+  int kind;
+  int id;
+  int len;
+  int opnd;
+} OrderEntry;
 
 // Bursts of one AXI ID awaiting B, oldest first
 class IdQueue;
@@ -76,65 +94,130 @@ module tb_ingress;
   localparam int PHASE_W_LAG = 4;
   localparam int PHASE_RING_BLOCK = 5;
   localparam int PHASE_LB_SLOW = 6;
-  localparam int NUM_PHASES = 7;
+  localparam int PHASE_OPERAND_FULL = 7;
+  localparam int NUM_PHASES = 8;
+  localparam int TOTAL_READS = 3000;
+  localparam int RTAG_W = `TCB_RTAG_W;
+  localparam int OPND_ENTRIES = `TCB_OPND_ENTRIES;
+  localparam int OPND_W = `TCB_OPND_W;
+  localparam int HALF_W = `TCB_OPND_DATA_W;
 
-  logic                        clk;
-  logic                        rst_n;
+  // Refusal reasons of an AW
+  localparam int REFUSE_NONE = 0;
+  localparam int REFUSE_RESERVED_OPCODE = 1;
+  localparam int REFUSE_NOSNOOP = 2;
+  localparam int REFUSE_LENGTH = 3;
+  localparam int REFUSE_SIZE = 4;
+  localparam int REFUSE_ALIGN = 5;
+  localparam int REFUSE_BURST = 6;
+  localparam int NUM_REASONS = 7;
 
-  logic [   `TCB_AXI_ID_W-1:0] s_axi_awid;
-  logic [ `TCB_AXI_ADDR_W-1:0] s_axi_awaddr;
-  logic [  `TCB_AXI_LEN_W-1:0] s_axi_awlen;
-  logic [ `TCB_AXI_SIZE_W-1:0] s_axi_awsize;
-  logic [`TCB_AXI_BURST_W-1:0] s_axi_awburst;
-  logic                        s_axi_awlock;
-  logic [ `TCB_AXI_USER_W-1:0] s_axi_awuser;
-  logic                        s_axi_awvalid;
-  logic                        s_axi_awready;
-  logic [ `TCB_AXI_DATA_W-1:0] s_axi_wdata;
-  logic [ `TCB_AXI_STRB_W-1:0] s_axi_wstrb;
-  logic                        s_axi_wlast;
-  logic                        s_axi_wvalid;
-  logic                        s_axi_wready;
-  logic [   `TCB_AXI_ID_W-1:0] s_axi_bid;
-  logic [ `TCB_AXI_RESP_W-1:0] s_axi_bresp;
-  logic                        s_axi_bvalid;
-  logic                        s_axi_bready;
-  logic [   `TCB_AXI_ID_W-1:0] m_map_id;
-  logic [   `TCB_STREAM_W-1:0] m_map_stream;
-  logic                        m_alloc_valid;
-  logic                        m_alloc_ready;
-  logic [           IDX_W-1:0] m_alloc_idx;
-  logic [   `TCB_STREAM_W-1:0] m_alloc_stream;
-  logic [    `TCB_CLASS_W-1:0] m_alloc_class;
-  logic                        m_alloc_relaxed;
-  logic                        m_alloc_nosnoop;
-  logic [     `TCB_ATOP_W-1:0] m_alloc_atop;
-  logic [   `TCB_AXI_ID_W-1:0] m_alloc_id;
-  logic [           TAG_W-1:0] m_alloc_tag;
-  logic [`TCB_LINE_ADDR_W-1:0] m_alloc_addr;
-  logic [     NUM_STREAMS-1:0] ring_space;
-  logic                        m_wdone_valid;
-  logic [           IDX_W-1:0] m_wdone_idx;
-  logic [     `TCB_MASK_W-1:0] m_wdone_mask;
-  logic                        m_lbw_valid;
-  logic                        m_lbw_ready;
-  logic [           IDX_W-1:0] m_lbw_slot;
-  logic [ `TCB_AXI_DATA_W-1:0] m_lbw_data;
-  logic [ `TCB_AXI_STRB_W-1:0] m_lbw_strb;
-  logic                        s_retire_valid;
-  logic [           TAG_W-1:0] s_retire_tag;
-  logic                        s_retire_err;
-  logic                        m_err_valid;
-  logic [   `TCB_STREAM_W-1:0] m_err_stream;
-  logic [   `TCB_AXI_ID_W-1:0] m_err_id;
-  logic [ `TCB_AXI_ADDR_W-1:0] m_err_addr;
-  logic [     NUM_STREAMS-1:0] aw_pending;
-  logic                        idle;
+  // R order entry kinds as the table stand-in sees them
+  localparam int ENTRY_READ = 0;
+  localparam int ENTRY_REFUSED = 1;
+  localparam int ENTRY_ATOMIC = 2;
+
+  logic                          clk;
+  logic                          rst_n;
+
+  logic [     `TCB_AXI_ID_W-1:0] s_axi_awid;
+  logic [   `TCB_AXI_ADDR_W-1:0] s_axi_awaddr;
+  logic [    `TCB_AXI_LEN_W-1:0] s_axi_awlen;
+  logic [   `TCB_AXI_SIZE_W-1:0] s_axi_awsize;
+  logic [  `TCB_AXI_BURST_W-1:0] s_axi_awburst;
+  logic                          s_axi_awlock;
+  logic [   `TCB_AXI_USER_W-1:0] s_axi_awuser;
+  logic                          s_axi_awvalid;
+  logic                          s_axi_awready;
+  logic [   `TCB_AXI_DATA_W-1:0] s_axi_wdata;
+  logic [   `TCB_AXI_STRB_W-1:0] s_axi_wstrb;
+  logic                          s_axi_wlast;
+  logic                          s_axi_wvalid;
+  logic                          s_axi_wready;
+  logic [     `TCB_AXI_ID_W-1:0] s_axi_bid;
+  logic [   `TCB_AXI_RESP_W-1:0] s_axi_bresp;
+  logic                          s_axi_bvalid;
+  logic                          s_axi_bready;
+  logic [     `TCB_AXI_ID_W-1:0] m_map_id;
+  logic [     `TCB_STREAM_W-1:0] m_map_stream;
+  logic                          m_alloc_valid;
+  logic                          m_alloc_ready;
+  logic [             IDX_W-1:0] m_alloc_idx;
+  logic [     `TCB_STREAM_W-1:0] m_alloc_stream;
+  logic [      `TCB_CLASS_W-1:0] m_alloc_class;
+  logic                          m_alloc_relaxed;
+  logic                          m_alloc_nosnoop;
+  logic [       `TCB_ATOP_W-1:0] m_alloc_atop;
+  logic [     `TCB_AXI_ID_W-1:0] m_alloc_id;
+  logic [             TAG_W-1:0] m_alloc_tag;
+  logic [  `TCB_LINE_ADDR_W-1:0] m_alloc_addr;
+  logic [       NUM_STREAMS-1:0] ring_space;
+  logic                          m_wdone_valid;
+  logic [             IDX_W-1:0] m_wdone_idx;
+  logic [       `TCB_MASK_W-1:0] m_wdone_mask;
+  logic                          m_lbw_valid;
+  logic                          m_lbw_ready;
+  logic [             IDX_W-1:0] m_lbw_slot;
+  logic [   `TCB_AXI_DATA_W-1:0] m_lbw_data;
+  logic [   `TCB_AXI_STRB_W-1:0] m_lbw_strb;
+  logic                          s_retire_valid;
+  logic [             TAG_W-1:0] s_retire_tag;
+  logic                          s_retire_err;
+  logic                          m_err_valid;
+  logic [     `TCB_STREAM_W-1:0] m_err_stream;
+  logic [     `TCB_AXI_ID_W-1:0] m_err_id;
+  logic [   `TCB_AXI_ADDR_W-1:0] m_err_addr;
+  logic [       NUM_STREAMS-1:0] aw_pending;
+  logic                          idle;
+  logic [     `TCB_AXI_ID_W-1:0] s_axi_arid;
+  logic [   `TCB_AXI_ADDR_W-1:0] s_axi_araddr;
+  logic [    `TCB_AXI_LEN_W-1:0] s_axi_arlen;
+  logic [   `TCB_AXI_SIZE_W-1:0] s_axi_arsize;
+  logic [  `TCB_AXI_BURST_W-1:0] s_axi_arburst;
+  logic [   `TCB_AXI_USER_W-1:0] s_axi_aruser;
+  logic                          s_axi_arvalid;
+  logic                          s_axi_arready;
+  logic [     `TCB_AXI_ID_W-1:0] m_rmap_id;
+  logic [     `TCB_STREAM_W-1:0] m_rmap_stream;
+  logic                          ord_room;
+  logic [            RTAG_W-1:0] ord_tag;
+  logic                          m_ord_valid;
+  logic [     `TCB_AXI_ID_W-1:0] m_ord_id;
+  logic                          m_ord_refused;
+  logic [    `TCB_AXI_LEN_W-1:0] m_ord_len;
+  logic                          m_ralloc_valid;
+  logic                          m_ralloc_ready;
+  logic [     `TCB_STREAM_W-1:0] m_ralloc_stream;
+  logic [      `TCB_CLASS_W-1:0] m_ralloc_class;
+  logic                          m_ralloc_nosnoop;
+  logic [     `TCB_AXI_ID_W-1:0] m_ralloc_id;
+  logic [            RTAG_W-1:0] m_ralloc_rtag;
+  logic                          m_ralloc_first;
+  logic                          m_ralloc_last;
+  logic [    `TCB_AXI_LEN_W-1:0] m_ralloc_beats;
+  logic [  `TCB_LINE_ADDR_W-1:0] m_ralloc_addr;
+  logic                          m_ralloc_rcur;
+  logic                          s_rcur_valid;
+  logic [            RTAG_W-1:0] s_rcur_rtag;
+  logic                          m_aord_valid;
+  logic [     `TCB_AXI_ID_W-1:0] m_aord_id;
+  logic [            OPND_W-1:0] m_aord_opnd;
+  logic                          m_aop_valid;
+  logic                          m_aop_ready;
+  logic [            OPND_W-1:0] m_aop_idx;
+  logic [       `TCB_ATOP_W-1:0] m_aop_atop;
+  logic [   `TCB_AXI_SIZE_W-1:0] m_aop_size;
+  logic [`TCB_LINE_OFFSET_W-1:0] m_aop_offset;
+  logic                          m_aopw_valid;
+  logic [            OPND_W-1:0] m_aopw_idx;
+  logic [            HALF_W-1:0] m_aopw_data;
+  logic [            OPND_W-1:0] m_alloc_opnd;
 
   // Stream map, as the CSR block would hold it
-  logic [   `TCB_STREAM_W-1:0] stream_map      [NUM_IDS];
+  logic [     `TCB_STREAM_W-1:0] stream_map       [NUM_IDS];
 
-  assign m_map_stream = stream_map[m_map_id];
+  assign m_map_stream  = stream_map[m_map_id];
+  assign m_rmap_stream = stream_map[m_rmap_id];
 
   tcb_ingress #(
       .NUM_WT(NUM_WT),
@@ -161,8 +244,50 @@ module tb_ingress;
       .s_axi_bresp(s_axi_bresp),
       .s_axi_bvalid(s_axi_bvalid),
       .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_aruser(s_axi_aruser),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
       .m_map_id(m_map_id),
       .m_map_stream(m_map_stream),
+      .m_rmap_id(m_rmap_id),
+      .m_rmap_stream(m_rmap_stream),
+      .ord_room(ord_room),
+      .ord_tag(ord_tag),
+      .m_ord_valid(m_ord_valid),
+      .m_ord_id(m_ord_id),
+      .m_ord_refused(m_ord_refused),
+      .m_ord_len(m_ord_len),
+      .m_aord_valid(m_aord_valid),
+      .m_aord_id(m_aord_id),
+      .m_aord_opnd(m_aord_opnd),
+      .m_aop_valid(m_aop_valid),
+      .m_aop_ready(m_aop_ready),
+      .m_aop_idx(m_aop_idx),
+      .m_aop_atop(m_aop_atop),
+      .m_aop_size(m_aop_size),
+      .m_aop_offset(m_aop_offset),
+      .m_aopw_valid(m_aopw_valid),
+      .m_aopw_idx(m_aopw_idx),
+      .m_aopw_data(m_aopw_data),
+      .m_ralloc_valid(m_ralloc_valid),
+      .m_ralloc_ready(m_ralloc_ready),
+      .m_ralloc_stream(m_ralloc_stream),
+      .m_ralloc_class(m_ralloc_class),
+      .m_ralloc_nosnoop(m_ralloc_nosnoop),
+      .m_ralloc_id(m_ralloc_id),
+      .m_ralloc_rtag(m_ralloc_rtag),
+      .m_ralloc_first(m_ralloc_first),
+      .m_ralloc_last(m_ralloc_last),
+      .m_ralloc_beats(m_ralloc_beats),
+      .m_ralloc_addr(m_ralloc_addr),
+      .m_ralloc_rcur(m_ralloc_rcur),
+      .s_rcur_valid(s_rcur_valid),
+      .s_rcur_rtag(s_rcur_rtag),
       .m_alloc_valid(m_alloc_valid),
       .m_alloc_ready(m_alloc_ready),
       .m_alloc_idx(m_alloc_idx),
@@ -171,6 +296,7 @@ module tb_ingress;
       .m_alloc_relaxed(m_alloc_relaxed),
       .m_alloc_nosnoop(m_alloc_nosnoop),
       .m_alloc_atop(m_alloc_atop),
+      .m_alloc_opnd(m_alloc_opnd),
       .m_alloc_id(m_alloc_id),
       .m_alloc_tag(m_alloc_tag),
       .m_alloc_addr(m_alloc_addr),
@@ -206,6 +332,7 @@ module tb_ingress;
   int w_index = 0;
   int w_beat = 0;
   Burst aw_cur;
+  Burst aw_taken;
   Burst w_cur;
   bit w_show = 0;
   bit short_mode = 0;
@@ -219,12 +346,35 @@ module tb_ingress;
   bit tag_busy[BURST_ENTRIES];
   LineOp wdone_exp;
 
+  // Read side: ARs, their line ops and refusals, and writes still allocating
+  Burst ar_gen_q[$];
+  int ar_index = 0;
+  int ar_serial = 0;
+  Burst ar_cur;
+  LineOp rd_exp_q[$];
+  Burst ar_err_q[$];
+  Burst wr_live_q[$];
+  int ar_pending = 0;
+  int reads_done = 0;
+  int p_ar = 60;
+  int p_ralloc = 80;
+  bit first_ar_after_reset = 0;
+  bit ar_deferred = 0;
+
   // Write tracker and line buffer stand-ins
   LineOp slot_op[NUM_WT];
   bit slot_busy[NUM_WT];
   bit [`TCB_LINE_W-1:0] slot_data[NUM_WT];
   bit [`TCB_MASK_W-1:0] slot_written[NUM_WT];
   LineOp retire_q[$];
+
+  // Operand buffer stand-in
+  bit opnd_busy[OPND_ENTRIES];
+  bit opnd_has_data[OPND_ENTRIES];
+  Burst opnd_owner[OPND_ENTRIES];
+  int p_atomic = 6;
+  int p_opnd_free = 30;
+  int p_opnd_ready = 95;
 
   // Run control
   int phase = PHASE_FAST;
@@ -269,6 +419,30 @@ module tb_ingress;
   int cov_beats = 0;
   int cov_link_leaving = 0;
   int cov_link_left = 0;
+  int cov_ar_ops = 0;
+  int cov_ar_wait = 0;
+  int cov_ar_tie = 0;
+  int cov_ar_pass_younger = 0;
+  int cov_ar_refused = 0;
+  int cov_ar_wrap_revisit = 0;
+  int cov_ar_narrow_multi = 0;
+  int cov_ar_fixed = 0;
+  int cov_ar_room_wait = 0;
+  int cov_ar_rcur = 0;
+  int cov_ar_first_cycle = 0;
+  int cov_ar_remap = 0;
+  int cov_atomic_good[4][8];
+  int cov_atomic_half[2];
+  int cov_refuse_reason[NUM_REASONS];
+  int cov_atomic_operand_wait = 0;
+  int cov_plain_past_full = 0;
+  int cov_atomic_room_wait = 0;
+  int cov_order_tie_same_id = 0;
+  int cov_order_tie = 0;
+  int cov_refused_atomic_entry = 0;
+  int cov_ar_held_by_atomic = 0;
+  int cov_atomic_lb_busy = 0;
+  int cov_opnd_full = 0;
 
   // Throughput of single-line bursts with no backpressure
   bit throughput_mode = 0;
@@ -305,15 +479,37 @@ module tb_ingress;
     return 64'd1 << $urandom_range(63, 0);
   endfunction
 
-  // Refusal, from the bridge's AXI rules
-  function automatic bit model_refused(Burst b);
+  // Refusal reason, from the bridge's AXI and atomic rules
+  function automatic int refuse_reason(Burst b);
     int beats = int'(b.len) + 1;
-    if (b.user[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] != 0) return 1;
-    if (b.kind == 2'b11) return 1;
-    if (b.size > 6) return 1;
+    int opcode = int'(b.user[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB]);
+    bit size_ok;
+    if (b.kind == 2'b11) return REFUSE_BURST;
+    if (b.size > 6) return REFUSE_BURST;
     if (b.kind == `TCB_BURST_WRAP && !(beats == 2 || beats == 4 || beats == 8 || beats == 16))
-      return 1;
-    return 0;
+      return REFUSE_BURST;
+    if (opcode == 0) return REFUSE_NONE;
+    if (opcode >= 4) return REFUSE_RESERVED_OPCODE;
+    if (b.user[`TCB_USER_NOSNOOP]) return REFUSE_NOSNOOP;
+    if (b.len != 0) return REFUSE_LENGTH;
+    if (opcode == 3) size_ok = (b.size >= 3 && b.size <= 5);
+    else size_ok = (b.size == 2 || b.size == 3);
+    if (!size_ok) return REFUSE_SIZE;
+    if (64'(b.addr) % (64'd1 << b.size) != 0) return REFUSE_ALIGN;
+    return REFUSE_NONE;
+  endfunction
+
+  function automatic bit model_refused(Burst b);
+    return refuse_reason(b) != REFUSE_NONE;
+  endfunction
+
+  function automatic int opcode_of(Burst b);
+    return int'(b.user[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB]);
+  endfunction
+
+  // Operand half of an atomic's W beat, picked by AWADDR bit 5
+  function automatic bit [HALF_W-1:0] operand_half(Burst b);
+    return b.addr[5] ? b.wdata[0][HALF_W+:HALF_W] : b.wdata[0][0+:HALF_W];
   endfunction
 
   // Reference split: the AXI beat address and lane equations, one line op per run of beats on one line
@@ -329,7 +525,9 @@ module tb_ingress;
     longint unsigned line;
     longint unsigned prev_line = 0;
     LineOp op;
-    b.refused = model_refused(b);
+    b.refuse_reason = refuse_reason(b);
+    b.refused = (b.refuse_reason != REFUSE_NONE);
+    b.atomic = !b.refused && opcode_of(b) != 0;
     b.ops.delete();
     b.lanes   = new[burst_length];
     b.beat_op = new[burst_length];
@@ -354,7 +552,7 @@ module tb_ingress;
       b.lanes[n]   = lanes;
       b.beat_op[n] = op.index;
       for (int lane = 0; lane < 64; lane++) begin
-        if (lanes[lane] && b.wstrb[n][lane]) begin
+        if (lanes[lane] && b.wstrb[n][lane] && !b.atomic) begin
           op.mask[lane] = 1'b1;
           op.data[lane*8+:8] = b.wdata[n][lane*8+:8];
         end
@@ -406,6 +604,7 @@ module tb_ingress;
     Burst b = new;
     int pick;
     longint unsigned addr;
+    if (chance(p_atomic)) return random_atomic();
     b.id = chance(25) ? `TCB_AXI_ID_W'($urandom()) : `TCB_AXI_ID_W'($urandom_range(7, 0));
     pick = $urandom_range(99, 0);
     b.kind = pick < 58 ? `TCB_BURST_INCR : pick < 80 ? `TCB_BURST_WRAP : pick < 99 ? `TCB_BURST_FIXED : 2'b11;
@@ -445,6 +644,40 @@ module tb_ingress;
     return b;
   endfunction
 
+  // Random atomic, mostly well formed, else broken in one way
+  function automatic Burst random_atomic();
+    Burst b = new;
+    int opcode = $urandom_range(3, 1);
+    int pick = $urandom_range(99, 0);
+    longint unsigned addr = {$urandom(), $urandom()} & ADDR_MASK;
+    b.id   = `TCB_AXI_ID_W'($urandom_range(7, 0));
+    b.kind = chance(70) ? `TCB_BURST_INCR : `TCB_BURST_FIXED;
+    b.len  = 0;
+    if (opcode == 3) b.size = `TCB_AXI_SIZE_W'($urandom_range(5, 3));
+    else b.size = `TCB_AXI_SIZE_W'($urandom_range(3, 2));
+    addr   = addr & ~((64'd1 << b.size) - 1);
+    b.user = `TCB_AXI_USER_W'($urandom()) & 8'h8D;
+    if (pick < 8) begin
+      opcode = $urandom_range(7, 4);
+    end else if (pick < 13) begin
+      b.user[`TCB_USER_NOSNOOP] = 1'b1;
+    end else if (pick < 18) begin
+      b.len = `TCB_AXI_LEN_W'($urandom_range(3, 1));
+    end else if (pick < 23) begin
+      b.size = (opcode == 3) ? `TCB_AXI_SIZE_W'($urandom_range(2, 0)) :
+          `TCB_AXI_SIZE_W'($urandom_range(6, 4));
+    end else if (pick < 28) begin
+      addr = addr | 64'($urandom_range((1 << b.size) - 1, 1));
+    end else if (pick < 30) begin
+      b.kind = chance(50) ? `TCB_BURST_WRAP : 2'b11;
+    end
+    b.user[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] = `TCB_ATOP_W'(opcode);
+    b.addr = addr[`TCB_AXI_ADDR_W-1:0];
+    b.lock = chance(10);
+    finish_burst(b);
+    return b;
+  endfunction
+
   // Full single-line write, for the throughput run
   function automatic Burst line_burst();
     Burst b = new;
@@ -474,16 +707,84 @@ module tb_ingress;
     // FIXED, full and narrow unaligned
     gen_q.push_back(directed(4, 48'h0000_0050_0000, 3, 6, `TCB_BURST_FIXED, 0));
     gen_q.push_back(directed(4, 48'h0000_0050_0107, 5, 1, `TCB_BURST_FIXED, 0));
-    // Refused atomic, then a write of the same ID
+    // Fetch-add, then writes of the same ID around a refused atomic
     gen_q.push_back(directed(5, 48'h0000_0060_0000, 0, 3, `TCB_BURST_INCR, 8'h10));
     gen_q.push_back(directed(5, 48'h0000_0060_0040, 1, 6, `TCB_BURST_INCR, 0));
     gen_q.push_back(directed(5, 48'h0000_0060_0080, 2, 6, `TCB_BURST_INCR, 8'h50));
+    // Every good opcode and size, operand in the low and the high half
+    for (int opcode = 1; opcode <= 3; opcode++) begin
+      for (int size = 2; size <= 5; size++) begin
+        if (opcode == 3 ? size < 3 : size > 3) continue;
+        for (int half = 0; half < 2; half++) begin
+          bit [`TCB_AXI_ADDR_W-1:0] addr = 48'h0000_0068_0000 + 48'(opcode * 256 + size * 64) +
+              48'(half * 32) + 48'(32 - (1 << size));
+          gen_q.push_back(
+              directed(
+              8, addr, 0, 3'(size), `TCB_BURST_INCR, 8'(opcode << `TCB_USER_ATOP_LSB) | 8'h05));
+        end
+      end
+    end
+    // Every malformed atomic
+    for (int opcode = 4; opcode <= 7; opcode++)
+    gen_q.push_back(
+        directed(9, 48'h0000_0069_0000, 0, 3, `TCB_BURST_INCR, 8'(opcode << `TCB_USER_ATOP_LSB)));
+    gen_q.push_back(directed(9, 48'h0000_0069_0008, 0, 3, `TCB_BURST_INCR, 8'h12));
+    gen_q.push_back(directed(9, 48'h0000_0069_0010, 1, 3, `TCB_BURST_INCR, 8'h20));
+    gen_q.push_back(directed(9, 48'h0000_0069_0010, 0, 4, `TCB_BURST_INCR, 8'h10));
+    gen_q.push_back(directed(9, 48'h0000_0069_0010, 0, 2, `TCB_BURST_INCR, 8'h30));
+    gen_q.push_back(directed(9, 48'h0000_0069_0014, 0, 3, `TCB_BURST_INCR, 8'h20));
+    gen_q.push_back(directed(9, 48'h0000_0069_0010, 0, 4, `TCB_BURST_WRAP, 8'h30));
     gen_q.push_back(directed(6, 48'h0000_0060_00C0, 1, 6, 2'b11, 0));
     gen_q.push_back(directed(6, 48'h0000_0060_0100, 2, 4, `TCB_BURST_WRAP, 0));
     gen_q.push_back(directed(6, 48'h0000_0060_0140, 0, 7, `TCB_BURST_INCR, 0));
     // Longest burst
     gen_q.push_back(directed(7, 48'h0000_0070_0000, 255, 6, `TCB_BURST_INCR, 0));
     gen_q.push_back(directed(7, 48'h0000_0070_8000, 255, 0, `TCB_BURST_INCR, 0));
+  endfunction
+
+  // Refusal of an AR: the AW rules without the atomic opcode
+  function automatic bit model_ar_refused(Burst b);
+    int beats = int'(b.len) + 1;
+    if (b.kind == 2'b11) return 1;
+    if (b.size > 6) return 1;
+    if (b.kind == `TCB_BURST_WRAP && !(beats == 2 || beats == 4 || beats == 8 || beats == 16))
+      return 1;
+    return 0;
+  endfunction
+
+  // Random AR, split with the same beat equations as the writes
+  function automatic Burst random_ar();
+    Burst b = new;
+    bit [`TCB_AXI_USER_W-1:0] user;
+    b = random_burst_shape();
+    b.is_read = 1;
+    b.serial = ar_serial++;
+    user = b.user;
+    b.user[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] = '0;
+    b.wdata = new[int'(b.len) + 1];
+    b.wstrb = new[int'(b.len) + 1];
+    build_model(b);
+    b.user = user | (chance(10) ? 8'h70 : 8'h00);
+    b.refused = model_ar_refused(b);
+    if (b.refused) b.ops.delete();
+    return b;
+  endfunction
+
+  // Shape of a random burst without touching the write serial numbers
+  function automatic Burst random_burst_shape();
+    Burst b;
+    int   saved = serial_count;
+    b = random_burst();
+    serial_count = saved;
+    return b;
+  endfunction
+
+  function automatic Burst ar_at(int index);
+    while (ar_gen_q.size() <= index) begin
+      if (ar_serial >= TOTAL_READS) return null;
+      ar_gen_q.push_back(random_ar());
+    end
+    return ar_gen_q[index];
   endfunction
 
   // Burst at a position of the generated list, generated on demand
@@ -497,6 +798,7 @@ module tb_ingress;
   endfunction
 
   function automatic void record_coverage(Burst b);
+    if (b.refused && opcode_of(b) != 0) cov_refuse_reason[b.refuse_reason]++;
     if (b.refused) begin
       if (b.user[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] >= 4) cov_refused_reserved_atop++;
       else if (b.user[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] != 0) cov_refused_atop++;
@@ -539,6 +841,17 @@ module tb_ingress;
       slot_op[i]   = null;
     end
     retire_q.delete();
+    for (int e = 0; e < OPND_ENTRIES; e++) begin
+      opnd_busy[e] = 1'b0;
+      opnd_has_data[e] = 1'b0;
+      opnd_owner[e] = null;
+    end
+    rd_exp_q.delete();
+    ar_err_q.delete();
+    wr_live_q.delete();
+    ar_pending = 0;
+    ar_index = ar_gen_q.size();
+    ar_cur = null;
     wdone_exp = null;
     outstanding = 0;
     aw_index = gen_q.size();
@@ -563,6 +876,11 @@ module tb_ingress;
     p_retire = 80;
     p_lbw = 90;
     p_ring = 95;
+    p_ar = 60;
+    p_ralloc = 80;
+    p_atomic = 6;
+    p_opnd_free = 30;
+    p_opnd_ready = 95;
     for (int s = 0; s < NUM_STREAMS; s++) ring_blocked[s] = 1'b0;
     case (phase)
       PHASE_MIXED: begin
@@ -573,6 +891,8 @@ module tb_ingress;
         p_retire = $urandom_range(90, 30);
         p_lbw = $urandom_range(90, 40);
         p_ring = $urandom_range(95, 60);
+        p_ar = $urandom_range(95, 10);
+        p_ralloc = $urandom_range(95, 20);
       end
       PHASE_B_STALL: begin
         p_b = 0;
@@ -589,6 +909,11 @@ module tb_ingress;
         p_ring = 70;
       end
       PHASE_LB_SLOW: p_lbw = 25;
+      PHASE_OPERAND_FULL: begin
+        p_atomic = 40;
+        p_opnd_free = 3;
+        p_opnd_ready = 80;
+      end
       default: begin
         p_aw = 100;
         p_w = 100;
@@ -634,6 +959,203 @@ module tb_ingress;
     end
   endtask
 
+  // Drive AR from a burst, or junk while in reset
+  task automatic drive_ar(Burst b);
+    if (b == null) begin
+      s_axi_arid    <= `TCB_AXI_ID_W'($urandom());
+      s_axi_araddr  <= `TCB_AXI_ADDR_W'({$urandom(), $urandom()});
+      s_axi_arlen   <= `TCB_AXI_LEN_W'($urandom());
+      s_axi_arsize  <= `TCB_AXI_SIZE_W'($urandom());
+      s_axi_arburst <= `TCB_AXI_BURST_W'($urandom());
+      s_axi_aruser  <= `TCB_AXI_USER_W'($urandom());
+    end else begin
+      s_axi_arid    <= b.id;
+      s_axi_araddr  <= b.addr;
+      s_axi_arlen   <= b.len;
+      s_axi_arsize  <= b.size;
+      s_axi_arburst <= b.kind;
+      s_axi_aruser  <= b.user;
+    end
+  endtask
+
+  // Read side of the cycle that ends at this edge, after the write side
+  task automatic sample_read(bit aw_fire);
+    bit ar_fire = s_axi_arvalid && s_axi_arready;
+    bit ralloc_fire = m_ralloc_valid && m_ralloc_ready;
+    LineOp op;
+    Burst b;
+
+    OrderEntry order_exp[$];
+    OrderEntry order_got[$];
+    OrderEntry entry;
+
+    // Keep the AR port and the order entry in step
+    if (s_axi_arready) check(ord_room, "ARREADY without room in the R order table");
+
+    // Expect R order entries in acceptance order, an atomic AW ahead of an AR
+    if (aw_taken != null && opcode_of(aw_taken) != 0) begin
+      entry.kind = aw_taken.refused ? ENTRY_REFUSED : ENTRY_ATOMIC;
+      entry.id   = int'(aw_taken.id);
+      entry.len  = 0;
+      entry.opnd = aw_taken.refused ? 0 : aw_taken.opnd;
+      order_exp.push_back(entry);
+      if (aw_taken.refused) begin
+        cov_refused_atomic_entry++;
+        if (s_axi_arvalid) cov_ar_held_by_atomic++;
+      end
+      if (ar_fire) begin
+        cov_order_tie++;
+        if (ar_cur.id == aw_taken.id) cov_order_tie_same_id++;
+      end
+    end
+    if (ar_fire) begin
+      entry.kind = ar_cur.refused ? ENTRY_REFUSED : ENTRY_READ;
+      entry.id   = int'(ar_cur.id);
+      entry.len  = int'(ar_cur.len);
+      entry.opnd = 0;
+      order_exp.push_back(entry);
+    end
+
+    // Collect what the table would record, the atomic port first
+    if (m_aord_valid) begin
+      entry.kind = ENTRY_ATOMIC;
+      entry.id   = int'(m_aord_id);
+      entry.len  = 0;
+      entry.opnd = int'(m_aord_opnd);
+      order_got.push_back(entry);
+    end
+    if (m_ord_valid) begin
+      entry.kind = m_ord_refused ? ENTRY_REFUSED : ENTRY_READ;
+      entry.id   = int'(m_ord_id);
+      entry.len  = int'(m_ord_len);
+      entry.opnd = 0;
+      order_got.push_back(entry);
+    end
+    check(order_got.size() == order_exp.size(), $sformatf(
+          "%0d R order entries, expected %0d", order_got.size(), order_exp.size()));
+    for (int k = 0; k < order_got.size() && k < order_exp.size(); k++) begin
+      check(order_got[k] == order_exp[k], $sformatf(
+            "R order entry %0d: kind %0d ID %0d len %0d opnd %0d, expected %0d %0d %0d %0d",
+            k,
+            order_got[k].kind,
+            order_got[k].id,
+            order_got[k].len,
+            order_got[k].opnd,
+            order_exp[k].kind,
+            order_exp[k].id,
+            order_exp[k].len,
+            order_exp[k].opnd
+            ));
+    end
+    if (s_axi_arvalid && !ord_room) cov_ar_room_wait++;
+    // A refused atomic taken in the first cycle after reset holds the AR back
+    if (first_ar_after_reset) begin
+      if (aw_taken != null && aw_taken.refused && opcode_of(aw_taken) != 0) begin
+        check(!ar_fire, "AR accepted with a refused atomic in one cycle");
+        ar_deferred = 1;
+      end else if (!ar_deferred || ord_room) begin
+        check(ar_fire, "AR not accepted in the first cycle after reset");
+        if (ar_fire) cov_ar_first_cycle++;
+        first_ar_after_reset = 0;
+        ar_deferred = 0;
+      end
+    end
+
+    // Read line ops, in AR order, after every older write of the stream has allocated
+    if (m_ralloc_valid) begin
+      check(m_ralloc_rcur == (s_rcur_valid && m_ralloc_rtag == s_rcur_rtag),
+            "rcur does not follow the waiting burst's tag");
+      if (m_ralloc_rcur) cov_ar_rcur++;
+    end
+    if (ralloc_fire) begin
+      if (rd_exp_q.size() == 0) begin
+        check(0, "read allocation with no line op expected");
+      end else begin
+        op = rd_exp_q.pop_front();
+        b  = op.owner;
+        check(m_ralloc_addr == op.line, $sformatf(
+              "AR %0d op %0d line %h, expected %h", b.serial, op.index, m_ralloc_addr, op.line));
+        check(int'(m_ralloc_beats) == op.beats - 1, $sformatf(
+              "AR %0d op %0d beats %0d, expected %0d",
+              b.serial,
+              op.index,
+              int'(m_ralloc_beats) + 1,
+              op.beats
+              ));
+        check(m_ralloc_first == (op.index == 0) && m_ralloc_last == (op.index == b.ops.size() - 1),
+              $sformatf(
+              "AR %0d op %0d first %0d last %0d", b.serial, op.index, m_ralloc_first, m_ralloc_last
+              ));
+        check(m_ralloc_stream == b.stream && m_ralloc_id == b.id && int'(m_ralloc_rtag) == b.rtag,
+              $sformatf("AR %0d stream, ID or tag", b.serial));
+        check(
+            m_ralloc_class == b.user[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB] &&
+              m_ralloc_nosnoop == b.user[`TCB_USER_NOSNOOP],
+            "AR class or no-snoop");
+        foreach (b.waits[k]) begin
+          check(b.waits[k].alloc_done_cycle >= 0 && b.waits[k].alloc_done_cycle < cycle, $sformatf(
+                "AR %0d (accepted %0d) allocated before older write burst %0d (accepted %0d, allocated %0d) of stream %0d",
+                b.serial,
+                b.accept_cycle,
+                b.waits[k].serial,
+                b.waits[k].accept_cycle,
+                b.waits[k].alloc_done_cycle,
+                b.stream
+                ));
+        end
+        if (op.index == 0) begin
+          foreach (wr_live_q[k]) begin
+            if (wr_live_q[k].stream == b.stream && wr_live_q[k].accept_cycle > b.accept_cycle)
+              cov_ar_pass_younger++;
+          end
+        end
+        if (op.index == b.ops.size() - 1) begin
+          ar_pending--;
+          reads_done++;
+        end
+        cov_ar_ops++;
+      end
+    end
+
+    // Take a new AR; a same-cycle AW is older
+    if (ar_fire) begin
+      b = ar_cur;
+      b.accepted = 1;
+      b.accept_cycle = cycle;
+      b.stream = stream_map[b.id];
+      b.rtag = int'(ord_tag);
+      check(m_ord_id == b.id && m_ord_refused == b.refused && m_ord_len == b.len, $sformatf(
+            "R order entry of AR %0d: ID %0d refused %0d len %0d",
+            b.serial,
+            m_ord_id,
+            m_ord_refused,
+            m_ord_len
+            ));
+      foreach (wr_live_q[k]) begin
+        if (wr_live_q[k].stream == b.stream && !b.refused) begin
+          b.waits.push_back(wr_live_q[k]);
+          if (wr_live_q[k].accept_cycle == cycle) cov_ar_tie++;
+        end
+      end
+      if (b.waits.size() > 0) cov_ar_wait++;
+      ar_pending++;
+      if (b.refused) begin
+        ar_err_q.push_back(b);
+        cov_ar_refused++;
+      end else begin
+        foreach (b.ops[k]) rd_exp_q.push_back(b.ops[k]);
+        if (b.kind == `TCB_BURST_WRAP && b.ops.size() > 1 &&
+            b.ops[0].line == b.ops[b.ops.size()-1].line)
+          cov_ar_wrap_revisit++;
+        if (b.kind == `TCB_BURST_FIXED && b.len > 0) cov_ar_fixed++;
+        if (b.size < 6 && b.ops.size() > 1) cov_ar_narrow_multi++;
+      end
+      ar_index++;
+      ar_cur = null;
+    end
+    if (ralloc_fire || ar_fire) last_progress = cycle;
+  endtask
+
   // Check outputs and handshakes of the cycle that ends at this edge
   task automatic sample ();
     bit [NUM_STREAMS-1:0] pending_exp;
@@ -649,8 +1171,8 @@ module tb_ingress;
     for (int s = 0; s < NUM_STREAMS; s++) pending_exp[s] = pend_count[s] > 0;
     check(aw_pending == pending_exp, $sformatf("aw_pending %h, expected %h", aw_pending, pending_exp
           ));
-    check(idle == (outstanding == 0), $sformatf(
-          "idle %0d with %0d bursts outstanding", idle, outstanding));
+    check(idle == (outstanding == 0 && ar_pending == 0), $sformatf(
+          "idle %0d with %0d bursts and %0d ARs outstanding", idle, outstanding, ar_pending));
 
     // Line data complete, one cycle after the last beat
     if (wdone_exp != null) begin
@@ -696,10 +1218,14 @@ module tb_ingress;
         check(m_alloc_stream == b.stream, $sformatf(
               "burst %0d stream %0d, expected %0d", b.serial, m_alloc_stream, b.stream));
         check(m_alloc_class == b.user[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB], "class");
-        check(m_alloc_relaxed == b.user[`TCB_USER_RELAXED], "relaxed bit");
+        check(m_alloc_relaxed == (b.user[`TCB_USER_RELAXED] && !b.atomic), "relaxed bit");
         check(m_alloc_nosnoop == b.user[`TCB_USER_NOSNOOP], "no-snoop bit");
         check(m_alloc_id == b.id, "allocation ID");
-        check(m_alloc_atop == `TCB_ATOP_NONE, "atomic opcode on a write");
+        check(int'(m_alloc_atop) == (b.atomic ? opcode_of(b) : 0), $sformatf(
+              "burst %0d opcode %0d on its line op", b.serial, m_alloc_atop));
+        if (b.atomic)
+          check(int'(m_alloc_opnd) == b.opnd, $sformatf(
+                "atomic %0d operand entry %0d, expected %0d", b.serial, m_alloc_opnd, b.opnd));
         if (op.index == 0) begin
           check(!tag_busy[m_alloc_tag], $sformatf("tag %0d given to two live bursts", m_alloc_tag));
           b.tag = int'(m_alloc_tag);
@@ -714,7 +1240,16 @@ module tb_ingress;
         slot_op[op.slot] = op;
         slot_written[op.slot] = '0;
         slot_data[op.slot] = random_line();
-        if (op.index == b.ops.size() - 1) pend_count[b.stream]--;
+        if (op.index == b.ops.size() - 1) begin
+          pend_count[b.stream]--;
+          b.alloc_done_cycle = cycle;
+          foreach (wr_live_q[k]) begin
+            if (wr_live_q[k] == b) begin
+              wr_live_q.delete(k);
+              break;
+            end
+          end
+        end
       end
     end
 
@@ -729,7 +1264,24 @@ module tb_ingress;
         w_show = 0;
         if (b.refused) begin
           check(!lbw_fire, "line buffer write for a refused burst");
+          check(!m_aopw_valid, "operand sent for a refused burst");
+        end else if (b.atomic) begin
+          op = b.ops[0];
+          check(!m_lbw_valid, "line buffer write for an atomic");
+          check(op.allocated, "atomic beat accepted before its line op was allocated");
+          check(m_aopw_valid, "atomic beat not sent to the atomic unit");
+          check(int'(m_aopw_idx) == b.opnd, $sformatf(
+                "atomic %0d operand to entry %0d, expected %0d", b.serial, m_aopw_idx, b.opnd));
+          check(m_aopw_data == operand_half(b), $sformatf(
+                "atomic %0d operand half %0d data", b.serial, b.addr[5]));
+          check(opnd_busy[b.opnd] && opnd_owner[b.opnd] == b && !opnd_has_data[b.opnd], $sformatf(
+                "operand for entry %0d, which does not wait for one", b.opnd));
+          opnd_has_data[b.opnd] = 1'b1;
+          if (!m_lbw_ready) cov_atomic_lb_busy++;
+          op.beats_seen++;
+          if (op.beats_seen == op.beats) wdone_exp = op;
         end else begin
+          check(!m_aopw_valid, "operand sent for a plain write");
           op = b.ops[b.beat_op[w_beat]];
           check(lbw_fire, "W beat accepted without a line buffer write");
           check(op.allocated, "W beat accepted before its line op was allocated");
@@ -760,6 +1312,7 @@ module tb_ingress;
       end
     end else begin
       check(!lbw_fire, "line buffer write without a W beat");
+      check(!m_aopw_valid, "operand sent without a W beat");
       if (s_axi_wvalid && w_cur != null && !w_cur.accepted) cov_w_before_aw++;
     end
 
@@ -769,15 +1322,51 @@ module tb_ingress;
       if (aw_fire) cov_first_cycle_aw++;
       first_after_reset = 0;
     end
+    aw_taken = aw_fire ? aw_cur : null;
+    if (s_axi_awvalid && aw_cur != null) begin
+      if (opcode_of(aw_cur) == 0) begin
+        if (!s_axi_awready)
+          check(dut.aw_hold_valid, "plain AW held while the skid buffer has room");
+        if (aw_fire && !m_aop_ready) cov_plain_past_full++;
+      end else if (!dut.aw_hold_valid) begin
+        if (!ord_room) cov_atomic_room_wait++;
+        else if (aw_cur.atomic && !m_aop_ready) cov_atomic_operand_wait++;
+      end
+    end
+    if (m_aop_valid) check(aw_cur != null && aw_cur.atomic, "operand entry asked for a non-atomic");
+    check((m_aop_valid && m_aop_ready) == (aw_fire && aw_cur.atomic),
+          "operand entry not taken exactly with a good atomic");
+    if (aw_fire && opcode_of(aw_cur) != 0) check(ord_room, "atomic accepted without R order room");
+    if (aw_fire && aw_cur.atomic) begin
+      b = aw_cur;
+      check(m_aop_ready, "atomic accepted without a free operand entry");
+      check(int'(m_aop_atop) == opcode_of(b
+            ) && m_aop_size == b.size && m_aop_offset == b.addr[`TCB_LINE_OFFSET_W-1:0], $sformatf(
+            "atomic %0d operand entry request: opcode %0d size %0d offset %h",
+            b.serial,
+            m_aop_atop,
+            m_aop_size,
+            m_aop_offset
+            ));
+      b.opnd = int'(m_aop_idx);
+      check(!opnd_busy[b.opnd], $sformatf("operand entry %0d given twice", b.opnd));
+      opnd_busy[b.opnd] = 1'b1;
+      opnd_has_data[b.opnd] = 1'b0;
+      opnd_owner[b.opnd] = b;
+      cov_atomic_good[opcode_of(b)][b.size]++;
+      cov_atomic_half[b.addr[5]]++;
+    end
     if (aw_fire) begin
       b = aw_cur;
       b.accepted = 1'b1;
       b.stream = stream_map[b.id];
+      b.accept_cycle = cycle;
       if (b.refused) begin
         err_exp_q.push_back(b);
       end else begin
         foreach (b.ops[k]) exp_op_q.push_back(b.ops[k]);
         pend_count[b.stream]++;
+        wr_live_q.push_back(b);
       end
       b_exp[b.id].q.push_back(b);
       outstanding++;
@@ -829,12 +1418,20 @@ module tb_ingress;
       end
     end
 
-    // Refused bursts reported once, in order
+    // Refused bursts reported once, in order per channel
     if (m_err_valid) begin
-      if (err_exp_q.size() == 0) begin
+      if (ar_err_q.size() > 0 && (err_exp_q.size() == 0 || m_err_id != err_exp_q[0].id ||
+          m_err_addr != err_exp_q[0].addr)) begin
+        b = ar_err_q.pop_front();
+        ar_pending--;
+        reads_done++;
+      end else begin
+        b = null;
+        if (err_exp_q.size() > 0) b = err_exp_q.pop_front();
+      end
+      if (b == null) begin
         check(0, "error report with no refused burst");
       end else begin
-        b = err_exp_q.pop_front();
         check(m_err_stream == b.stream && m_err_id == b.id && m_err_addr == b.addr, $sformatf(
               "error report stream %0d ID %0d addr %h, expected %0d %0d %h",
               m_err_stream,
@@ -848,6 +1445,7 @@ module tb_ingress;
     end
 
     if (aw_fire || w_fire || alloc_fire) last_progress = cycle;
+    sample_read(aw_fire);
   endtask
 
   // Retire one line op in random order, some failed, a few before their data
@@ -899,6 +1497,31 @@ module tb_ingress;
     m_alloc_idx   <= (idx >= 0) ? IDX_W'(idx) : IDX_W'(start);
   endtask
 
+  // Offer a free operand entry from registered state, and free entries whose operand came
+  task automatic drive_operand();
+    int idx = -1;
+    int start = $urandom_range(OPND_ENTRIES - 1, 0);
+    int full = 1;
+    for (int k = 0; k < OPND_ENTRIES; k++) begin
+      int e = (start + k) % OPND_ENTRIES;
+      if (opnd_busy[e] && opnd_has_data[e] && chance(p_opnd_free)) begin
+        opnd_busy[e] = 1'b0;
+        opnd_has_data[e] = 1'b0;
+        opnd_owner[e] = null;
+      end
+    end
+    for (int k = 0; k < OPND_ENTRIES; k++) begin
+      if (!opnd_busy[(start+k)%OPND_ENTRIES]) begin
+        idx  = (start + k) % OPND_ENTRIES;
+        full = 0;
+        break;
+      end
+    end
+    if (full) cov_opnd_full++;
+    m_aop_ready <= (idx >= 0) && chance(p_opnd_ready);
+    m_aop_idx   <= (idx >= 0) ? OPND_W'(idx) : OPND_W'(start);
+  endtask
+
   // Drive the next cycle
   task automatic drive();
     bit [NUM_STREAMS-1:0] space;
@@ -927,6 +1550,17 @@ module tb_ingress;
     ring_space <= space;
     drive_tracker();
     drive_retire();
+    drive_operand();
+
+    // AR master, tracker and R return stand-ins
+    if (ar_cur == null && !finishing && chance(p_ar)) ar_cur = ar_at(ar_index);
+    s_axi_arvalid <= (ar_cur != null);
+    drive_ar(ar_cur);
+    m_ralloc_ready <= chance(p_ralloc);
+    ord_room <= chance(93);
+    ord_tag <= RTAG_W'($urandom());
+    s_rcur_valid <= chance(30);
+    s_rcur_rtag <= chance(50) ? m_ralloc_rtag : RTAG_W'($urandom());
   endtask
 
   // Start a reset in the middle of traffic
@@ -952,6 +1586,15 @@ module tb_ingress;
     m_alloc_idx <= IDX_W'($urandom());
     s_retire_valid <= 1'b0;
     ring_space <= {$urandom(), $urandom()};
+    m_aop_ready <= 1'($urandom());
+    m_aop_idx <= OPND_W'($urandom());
+    s_axi_arvalid <= 1'b1;
+    drive_ar(null);
+    m_ralloc_ready <= 1'($urandom());
+    ord_room <= 1'($urandom());
+    ord_tag <= RTAG_W'($urandom());
+    s_rcur_valid <= 1'($urandom());
+    s_rcur_rtag <= RTAG_W'($urandom());
   endtask
 
   // Present a new burst on AW and W in the first cycle after reset
@@ -968,8 +1611,26 @@ module tb_ingress;
     m_lbw_ready  <= 1'b1;
     ring_space   <= '1;
     drive_tracker();
+    m_aop_ready <= 1'b1;
+    m_aop_idx <= OPND_W'($urandom());
     s_retire_valid <= 1'b0;
     first_after_reset = (aw_cur != null);
+    ar_cur = ar_at(ar_index);
+    // Add an AR past the planned count if the plan has run out
+    if (ar_cur == null) begin
+      ar_gen_q.push_back(random_ar());
+      ar_cur = ar_gen_q[ar_index];
+      $display("ingress: cycle %0d, extra AR %0d for the first cycle after reset", cycle,
+               ar_cur.serial);
+    end
+    s_axi_arvalid <= (ar_cur != null);
+    drive_ar(ar_cur);
+    ord_room <= 1'b1;
+    ord_tag <= RTAG_W'($urandom());
+    m_ralloc_ready <= 1'b1;
+    s_rcur_valid <= 1'b0;
+    first_ar_after_reset = (ar_cur != null);
+    ar_deferred = 0;
   endtask
 
   // Clock
@@ -991,6 +1652,15 @@ module tb_ingress;
     s_retire_tag = '0;
     s_retire_err = 1'b0;
     ring_space = '0;
+    s_axi_arvalid = 1'b0;
+    m_ralloc_ready = 1'b0;
+    ord_room = 1'b0;
+    ord_tag = '0;
+    s_rcur_valid = 1'b0;
+    s_rcur_rtag = '0;
+    m_aop_ready = 1'b0;
+    m_aop_idx = '0;
+    drive_ar(null);
     drive_aw(null);
     drive_w(null, 0);
     for (int id = 0; id < NUM_IDS; id++) b_exp[id] = new;
@@ -999,8 +1669,8 @@ module tb_ingress;
     set_phase(PHASE_FAST);
     add_directed();
     reset_left = 4;
-    $display("ingress: %0d bursts, %0d directed first, %0d resets in traffic", TOTAL_BURSTS,
-             gen_q.size(), 3);
+    $display("ingress: %0d bursts and %0d ARs, %0d directed first, %0d resets in traffic",
+             TOTAL_BURSTS, TOTAL_READS, gen_q.size(), 3);
 
     forever begin
       @(posedge clk);
@@ -1039,7 +1709,8 @@ module tb_ingress;
         continue;
       end
       if (serial_count >= TOTAL_BURSTS + THROUGHPUT_BURSTS && aw_index >= gen_q.size() && w_index >= gen_q.size() &&
-          outstanding == 0 && !finishing) begin
+          outstanding == 0 && ar_serial >= TOTAL_READS && ar_index >= ar_gen_q.size() &&
+          ar_pending == 0 && !finishing) begin
         finishing = 1;
         set_phase(PHASE_FAST);
       end
@@ -1049,10 +1720,11 @@ module tb_ingress;
       end
       if (cycle - last_progress > WATCHDOG_CYCLES || cycle > MAX_CYCLES) begin
         check(0, $sformatf(
-              "watchdog: no progress for %0d cycles, %0d bursts outstanding, %0d line ops unallocated",
+              "watchdog: no progress for %0d cycles, %0d bursts outstanding, %0d line ops unallocated, %0d ARs outstanding",
               cycle - last_progress,
               outstanding,
-              exp_op_q.size()
+              exp_op_q.size(),
+              ar_pending
               ));
         break;
       end
@@ -1063,6 +1735,19 @@ module tb_ingress;
     check(idle, "not idle at the end");
     check(exp_op_q.size() == 0 && err_exp_q.size() == 0, "expected traffic left over");
     check(bursts_done >= 2000, $sformatf("only %0d bursts answered", bursts_done));
+    check(rd_exp_q.size() == 0 && ar_err_q.size() == 0, "expected read traffic left over");
+    check(reads_done >= TOTAL_READS / 2, $sformatf("only %0d ARs split", reads_done));
+    check(cov_ar_wait > 0 && cov_ar_tie > 0,
+          "AR behind an older AW of its stream, and in one cycle");
+    check(cov_ar_pass_younger > 0, "AR allocated ahead of a younger AW of its stream");
+    check(cov_ar_refused > 0, "refused AR");
+    check(cov_ar_wrap_revisit > 0 && cov_ar_fixed > 0 && cov_ar_narrow_multi > 0,
+          "WRAP revisit, FIXED and narrow multi-line ARs");
+    check(cov_ar_room_wait > 0, "AR waiting for room in the R order table");
+    check(cov_ar_rcur > 0, "read allocation marked for the waiting burst");
+    check(cov_ar_first_cycle == resets_done + 1, $sformatf(
+          "AR in the first cycle after every reset: %0d of %0d", cov_ar_first_cycle, resets_done + 1
+          ));
     check(resets_done == 3, "resets in traffic");
     check(cov_cross_4k > 0, "no 4 KB crossing");
     check(cov_wrap_revisit > 0, "no WRAP revisiting its first line");
@@ -1070,6 +1755,23 @@ module tb_ingress;
           "narrow, unaligned and FIXED bursts");
     check(cov_refused_atop > 0 && cov_refused_reserved_atop > 0 && cov_refused_other > 0,
           "refused bursts");
+    for (int opcode = 1; opcode <= 3; opcode++) begin
+      for (int size = 2; size <= 5; size++) begin
+        if (opcode == 3 ? size < 3 : size > 3) continue;
+        check(cov_atomic_good[opcode][size] > 0, $sformatf(
+              "good atomic of opcode %0d and size %0d", opcode, size));
+      end
+    end
+    check(cov_atomic_half[0] > 0 && cov_atomic_half[1] > 0, "operand in both halves of the line");
+    for (int reason = 1; reason < NUM_REASONS; reason++)
+    check(cov_refuse_reason[reason] > 0, $sformatf("atomic refused for reason %0d", reason));
+    check(cov_opnd_full > 0 && cov_atomic_operand_wait > 0 && cov_plain_past_full > 0,
+          "full operand buffer holding atomics and passing plain writes");
+    check(cov_atomic_room_wait > 0, "atomic waiting for room in the R order table");
+    check(cov_order_tie > 0 && cov_order_tie_same_id > 0, "atomic and AR accepted in one cycle");
+    check(cov_refused_atomic_entry > 0 && cov_ar_held_by_atomic > 0,
+          "refused atomic taking an R order entry ahead of an AR");
+    check(cov_atomic_lb_busy > 0, "atomic beat taken while the line buffer stalls");
     check(cov_table_full > 0, "burst table never full");
     check(cov_slot_queue_full > 0, "slot queue never full");
     check(cov_early_err > 0 && cov_err_retire > 0 && cov_err_b > 0, "failed line ops");
@@ -1099,6 +1801,30 @@ module tb_ingress;
              THROUGHPUT_WINDOW, tp_alloc, tp_beats, tp_b);
     $display("ingress: cases: linked behind a leaving tail %0d, behind a tail that just left %0d",
              cov_link_leaving, cov_link_left);
+    $display("ingress: reads: %0d ARs split, %0d line ops, refused %0d", reads_done, cov_ar_ops,
+             cov_ar_refused);
+    $display(
+        "ingress: reads: behind an older AW %0d (same cycle %0d), ahead of a younger AW %0d, WRAP revisit %0d, FIXED %0d, narrow multi-line %0d",
+        cov_ar_wait, cov_ar_tie, cov_ar_pass_younger, cov_ar_wrap_revisit, cov_ar_fixed,
+        cov_ar_narrow_multi);
+    $display("ingress: reads: table full %0d cycles, rcur %0d", cov_ar_room_wait, cov_ar_rcur);
+    $display(
+        "ingress: atomics: fetch-add 4/8 %0d/%0d, swap 4/8 %0d/%0d, CAS 4/8/16 %0d/%0d/%0d, low half %0d, high half %0d",
+        cov_atomic_good[1][2], cov_atomic_good[1][3], cov_atomic_good[2][2], cov_atomic_good[2][3],
+        cov_atomic_good[3][3], cov_atomic_good[3][4], cov_atomic_good[3][5], cov_atomic_half[0],
+        cov_atomic_half[1]);
+    $display(
+        "ingress: atomics refused: reserved opcode %0d, no-snoop %0d, length %0d, size %0d, alignment %0d, burst %0d",
+        cov_refuse_reason[REFUSE_RESERVED_OPCODE], cov_refuse_reason[REFUSE_NOSNOOP],
+        cov_refuse_reason[REFUSE_LENGTH], cov_refuse_reason[REFUSE_SIZE],
+        cov_refuse_reason[REFUSE_ALIGN], cov_refuse_reason[REFUSE_BURST]);
+    $display(
+        "ingress: atomics: operand buffer full %0d cycles, atomic held %0d, plain write past it %0d, room wait %0d",
+        cov_opnd_full, cov_atomic_operand_wait, cov_plain_past_full, cov_atomic_room_wait);
+    $display(
+        "ingress: atomics: tie with an AR %0d (same ID %0d), refused entries %0d (AR held %0d), beat past a busy line buffer %0d",
+        cov_order_tie, cov_order_tie_same_id, cov_refused_atomic_entry, cov_ar_held_by_atomic,
+        cov_atomic_lb_busy);
     $display("ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ingress: %0d checks failed", failed);
     $finish;
