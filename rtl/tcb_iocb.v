@@ -465,6 +465,19 @@ module tcb_iocb #(
   wire                                         aexe_ready;
   wire [                      `TCB_OPND_W-1:0] aop_idx;
 
+  // Atomic operand entries and R order entries from ingress
+  wire                                         aop_valid;
+  wire [                      `TCB_ATOP_W-1:0] aop_atop;
+  wire [                  `TCB_AXI_SIZE_W-1:0] aop_size;
+  wire [               `TCB_LINE_OFFSET_W-1:0] aop_offset;
+  wire                                         aopw_valid;
+  wire [                      `TCB_OPND_W-1:0] aopw_idx;
+  wire [                 `TCB_OPND_DATA_W-1:0] aopw_data;
+  wire                                         aord_valid;
+  wire [                    `TCB_AXI_ID_W-1:0] aord_id;
+  wire [                      `TCB_OPND_W-1:0] aord_opnd;
+  wire [                      `TCB_OPND_W-1:0] alloc_opnd;
+
   assign alloc_fire  = alloc_valid & alloc_ready;
   assign ralloc_fire = ralloc_valid & ralloc_ready;
 
@@ -523,8 +536,6 @@ module tcb_iocb #(
     rt_poison_valid,
     rt_poison_idx,
     aord_tag,
-    aop_ready,
-    aop_idx,
     aexe_ready
   };
   // verilator lint_on UNUSEDSIGNAL
@@ -579,6 +590,18 @@ module tcb_iocb #(
       .m_ord_id(ord_id),
       .m_ord_refused(ord_refused),
       .m_ord_len(ord_len),
+      .m_aord_valid(aord_valid),
+      .m_aord_id(aord_id),
+      .m_aord_opnd(aord_opnd),
+      .m_aop_valid(aop_valid),
+      .m_aop_ready(aop_ready),
+      .m_aop_idx(aop_idx),
+      .m_aop_atop(aop_atop),
+      .m_aop_size(aop_size),
+      .m_aop_offset(aop_offset),
+      .m_aopw_valid(aopw_valid),
+      .m_aopw_idx(aopw_idx),
+      .m_aopw_data(aopw_data),
       .m_ralloc_valid(ralloc_valid),
       .m_ralloc_ready(ralloc_ready),
       .m_ralloc_stream(ralloc_stream),
@@ -601,6 +624,7 @@ module tcb_iocb #(
       .m_alloc_relaxed(alloc_relaxed),
       .m_alloc_nosnoop(alloc_nosnoop),
       .m_alloc_atop(alloc_atop),
+      .m_alloc_opnd(alloc_opnd),
       .m_alloc_id(alloc_id),
       .m_alloc_tag(alloc_tag),
       .m_alloc_addr(alloc_addr),
@@ -643,7 +667,7 @@ module tcb_iocb #(
       .s_alloc_id(alloc_id),
       .s_alloc_tag(alloc_tag),
       .s_alloc_addr(alloc_addr),
-      .s_alloc_opnd({`TCB_OPND_W{1'b0}}),
+      .s_alloc_opnd(alloc_opnd),
       .free_count(wt_free_count),
       .class_held(wt_class_held),
       .class_allow(wt_class_allow),
@@ -787,21 +811,21 @@ module tcb_iocb #(
       .ev_ordered(ev_ordered)
   );
 
-  // Atomic operands tied off until ingress accepts atomics
+  // Atomic execution and old values
   tcb_atomic #(
       .NUM_WT(NUM_WT)
   ) u_atomic (
       .clk(clk),
       .rst_n(rst_n),
-      .s_aop_valid(1'b0),
+      .s_aop_valid(aop_valid),
       .s_aop_ready(aop_ready),
       .s_aop_idx(aop_idx),
-      .s_aop_atop(`TCB_ATOP_NONE),
-      .s_aop_size({`TCB_AXI_SIZE_W{1'b0}}),
-      .s_aop_offset({`TCB_LINE_OFFSET_W{1'b0}}),
-      .s_aopw_valid(1'b0),
-      .s_aopw_idx({`TCB_OPND_W{1'b0}}),
-      .s_aopw_data({`TCB_OPND_DATA_W{1'b0}}),
+      .s_aop_atop(aop_atop),
+      .s_aop_size(aop_size),
+      .s_aop_offset(aop_offset),
+      .s_aopw_valid(aopw_valid),
+      .s_aopw_idx(aopw_idx),
+      .s_aopw_data(aopw_data),
       .s_aexe_valid(aexe_valid),
       .s_aexe_ready(aexe_ready),
       .s_aexe_idx(aexe_idx),
@@ -930,10 +954,10 @@ module tcb_iocb #(
       .s_ord_refused(ord_refused),
       .s_ord_len(ord_len),
       .aord_tag(aord_tag),
-      // Atomic source port: tied off until the atomic unit lands
-      .s_aord_valid(1'b0),
-      .s_aord_id({`TCB_AXI_ID_W{1'b0}}),
-      .s_aord_opnd({`TCB_OPND_W{1'b0}}),
+      // Atomic order entries from ingress
+      .s_aord_valid(aord_valid),
+      .s_aord_id(aord_id),
+      .s_aord_opnd(aord_opnd),
       .s_ralloc_valid(ralloc_fire),
       .s_ralloc_idx(ralloc_idx),
       .s_ralloc_rtag(ralloc_rtag),
@@ -952,7 +976,7 @@ module tcb_iocb #(
       .m_rbeat_valid(rbeat_req_valid),
       .m_rbeat_slot(rbeat_req_slot),
       .rbeat_data(rbeat_data),
-      // Atomic source port: tied off until the atomic unit lands
+      // Atomic old values
       .s_aret_ready_vec(aret_ready_vec),
       .aret_idx(aret_idx),
       .aret_data(aret_data),

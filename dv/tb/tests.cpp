@@ -790,6 +790,9 @@ TB_TEST(dr11_late_response, 800000) {
 
 TB_TEST(dr13_refused_then_write, 200000) {
   restart(env);
+  // Expect the SLVERR R beat of each refused atomic as well as its B
+  env.axi.atomics_built = true;
+  env.axi.reads_built = true;
   env.set_window(4);
   uint64_t base = 0x100E0000ull >> 6;
 
@@ -1014,12 +1017,13 @@ TB_TEST(perf_write, 400000) {
   uint64_t base = 0x40000000ull >> 6;
   for (uint64_t l = 0; l < lines; l += 16) env.axi.write_lines(0, (base + l) * 64, int(std::min<uint64_t>(16, lines - l)));
   env.wait_axi_idle(lines * 20);
-  if (!Log::failed) {
-    double cycles = double(env.axi.last_b_cycle() - env.axi.first_aw_cycle() + 1);
-    printf("perf_write: %.3f lines/cycle (target 0.9), %llu lines in %.0f cycles\n", double(lines) / cycles,
-           (unsigned long long)lines, cycles);
-  }
+  if (Log::failed) return;
+  double cycles = double(env.axi.last_b_cycle() - env.axi.first_aw_cycle() + 1);
+  double rate = double(lines) / cycles;
+  printf("perf_write: %.3f lines/cycle (target 0.9), %llu lines in %.0f cycles\n", rate, (unsigned long long)lines,
+         cycles);
   env.finish();
+  if (rate < 0.9) fail("write throughput %.3f lines per cycle is below the target of 0.9", rate);
 }
 
 // Snoop answer time, with data snoops while WriteBacks fill the data channel
