@@ -113,6 +113,10 @@ AxiWrite* AxiMaster::write_lines(int id, uint64_t addr, int lines, uint8_t user)
   return write(id, addr & ~63ull, lines - 1, 6, BURST_INCR, user, STROBE_FULL);
 }
 
+AxiRead* AxiMaster::read_lines(int id, uint64_t addr, int lines, uint8_t user) {
+  return read(id, addr & ~63ull, lines - 1, 6, BURST_INCR, user);
+}
+
 AxiWrite* AxiMaster::atomic(int id, uint64_t addr, int size, int opcode, uint8_t user, int len) {
   uint8_t u = uint8_t((user & 0x0f) | ((opcode & 7) << kUserAtopShift));
   AxiWrite* w = write(id, addr, len, size, BURST_INCR, u, STROBE_FULL);
@@ -123,12 +127,41 @@ AxiWrite* AxiMaster::atomic(int id, uint64_t addr, int size, int opcode, uint8_t
 AxiRead* AxiMaster::read(int id, uint64_t addr, int len, int size, int burst, uint8_t user) {
   std::unique_ptr<AxiRead> r(new AxiRead);
   r->tag = next_tag_++;
+  r->created = Log::cycle;
   r->id = id;
   r->addr = addr;
   r->len = len;
   r->size = size;
   r->burst = burst;
   r->user = user;
+  r->spec.id = id;
+  r->spec.addr = addr;
+  r->spec.len = len;
+  r->spec.size = size;
+  r->spec.burst = burst;
+  r->spec.user = user;
+
+  // The atomic opcode is ignored on AR, so only the burst shape can refuse a read
+  BurstSpec shape = r->spec;
+  shape.user = 0;
+  r->spec.refused = refused(shape);
+  if (!r->spec.refused) {
+    uint64_t current = ~0ull;
+    for (int beat = 0; beat <= len; ++beat) {
+      uint64_t line = line_of(beat_addr(addr, len, size, burst, beat));
+      if (beat == 0 || line != current) {
+        LineOpSpec op;
+        op.line = line;
+        r->spec.ops.push_back(op);
+        r->op_beats.push_back(0);
+        current = line;
+      }
+      r->spec.ops.back().mask |= beat_lanes(addr, len, size, burst, beat);
+      r->beat_op.push_back(int(r->spec.ops.size()) - 1);
+      ++r->op_beats.back();
+    }
+    r->lines.resize(r->spec.ops.size());
+  }
   AxiRead* raw = r.get();
   reads_.push_back(std::move(r));
   ar_queue_.push_back(raw);
@@ -168,7 +201,9 @@ void AxiMaster::drive(BridgeIn& in) {
   in.bready = rng_.chance(bready_prob);
 
   // Read address and data
-  if (!ar_presented_ && !ar_queue_.empty()) ar_presented_ = true;
+  if (!ar_presented_ && !ar_queue_.empty() && reads_outstanding_ < max_outstanding_reads &&
+      rng_.chance(arvalid_prob))
+    ar_presented_ = true;
   if (ar_presented_) {
     const AxiRead* r = ar_queue_.front();
     in.arvalid = true;
@@ -193,6 +228,21 @@ void AxiMaster::sample(const BridgeIn& in, const BridgeOut& out) {
     w->ref_uid = ref_.aw_accepted(w->spec);
     b_wait_[w->spec.id].push_back(w);
     ++writes_outstanding_;
+    if (atomics_built && ((w->spec.user >> kUserAtopShift) & 7) != 0) {
+      std::unique_ptr<AxiRead> r(new AxiRead);
+      r->tag = next_tag_++;
+      r->atomic = true;
+      r->id = w->spec.id;
+      r->addr = w->spec.addr;
+      r->size = w->spec.size;
+      r->spec = w->spec;
+      r->spec.ops.clear();
+      r->ref_uid = w->ref_uid;
+      r->ar_cycle = Log::cycle;
+      r_wait_[r->id].push_back(r.get());
+      ++reads_outstanding_;
+      reads_.push_back(std::move(r));
+    }
     ++aw_count_;
     if (first_aw_cycle_ == kNever) first_aw_cycle_ = Log::cycle;
     debug(2, "axi: AW id 0x%02x addr 0x%llx len %d size %d burst %d user 0x%02x", w->spec.id,
@@ -219,8 +269,14 @@ void AxiMaster::sample(const BridgeIn& in, const BridgeOut& out) {
   b_held_id_ = out.bid;
   b_held_resp_ = out.bresp;
   if (r_waiting_ && !out.rvalid) fail("axi: RVALID dropped before RREADY (ID 0x%02x)", r_held_id_);
+  if (r_waiting_ && out.rvalid &&
+      (out.rid != r_held_id_ || out.rdata != r_held_data_ || out.rresp != r_held_resp_ || out.rlast != r_held_last_))
+    fail("axi: R payload changed before RREADY (ID 0x%02x)", r_held_id_);
   r_waiting_ = out.rvalid && !in.rready;
   r_held_id_ = out.rid;
+  r_held_data_ = out.rdata;
+  r_held_resp_ = out.rresp;
+  r_held_last_ = out.rlast;
 
   // Write response
   if (out.bvalid && in.bready) {
@@ -245,34 +301,82 @@ void AxiMaster::sample(const BridgeIn& in, const BridgeOut& out) {
     }
   }
 
-  // Read address handshake
+  // Read address handshake, after AW so that a same-cycle AW is older
   if (in.arvalid && out.arready) {
     if (!reads_built) fail("axi: AR accepted while the read path is not built");
     AxiRead* r = ar_queue_.front();
     ar_queue_.pop_front();
     ar_presented_ = false;
     r->ar_cycle = Log::cycle;
+    r->ref_uid = ref_.ar_accepted(r->spec);
     r_wait_[r->id].push_back(r);
+    ++reads_outstanding_;
+    ++ar_count_;
+    if (first_ar_cycle_ == kNever) first_ar_cycle_ = Log::cycle;
+    debug(2, "axi: AR id 0x%02x addr 0x%llx len %d size %d burst %d user 0x%02x%s", r->id,
+          (unsigned long long)r->addr, r->len, r->size, r->burst, r->user, r->spec.refused ? " (refused)" : "");
   }
 
-  // Read data
+  // Read data, in per-ID order and contiguous within a burst
   if (out.rvalid && in.rready) {
     std::deque<AxiRead*>& wait = r_wait_[out.rid];
-    if (!reads_built || wait.empty()) {
-      fail("axi: R beat on ID 0x%02x with no read outstanding on that ID", out.rid);
+    if (r_open_id_ >= 0 && r_open_id_ != out.rid) {
+      fail("axi: R beat on ID 0x%02x inside the burst of ID 0x%02x, whose beats must be contiguous", out.rid,
+           r_open_id_);
+    } else if (!reads_built || wait.empty()) {
+      fail("axi: R beat on ID 0x%02x with no read outstanding on that ID (answered twice, or never asked)", out.rid);
     } else {
-      AxiRead* r = wait.front();
-      r->data.push_back(out.rdata);
-      r->resp.push_back(out.rresp);
-      ++r->beats_received;
-      bool last = r->beats_received == r->len + 1;
-      if (out.rlast != last) fail("axi: RLAST %d on beat %d of a %d-beat read", out.rlast, r->beats_received, r->len + 1);
-      if (last) {
-        wait.pop_front();
-        r->done = true;
-        if (r->on_done) r->on_done(*r);
-      }
+      read_beat(wait.front(), out);
     }
+  }
+}
+
+void AxiMaster::read_beat(AxiRead* r, const BridgeOut& out) {
+  int beat = r->beats_received++;
+  r->data.push_back(out.rdata);
+  r->resp.push_back(out.rresp);
+  ++r_count_;
+  last_r_cycle_ = Log::cycle;
+  if (r->first_r_cycle == kNever) r->first_r_cycle = Log::cycle;
+  bool last = r->beats_received == r->len + 1;
+  r_open_id_ = last ? -1 : r->id;
+  if (out.rlast != last) fail("axi: RLAST %d on beat %d of a %d-beat read on ID 0x%02x", out.rlast, beat + 1, r->len + 1, r->id);
+  if (out.rresp != RESP_OKAY) ++r_slverr_;
+  bool zero = std::all_of(out.rdata.begin(), out.rdata.end(), [](uint8_t b) { return b == 0; });
+  if (out.rresp == RESP_SLVERR && !zero)
+    fail("axi: SLVERR beat %d on ID 0x%02x carries nonzero data", beat + 1, r->id);
+
+  if (r->atomic) {
+    // A refused atomic answers SLVERR; the reference checks the old value
+    if (r->spec.refused && out.rresp != RESP_SLVERR) fail("axi: R of a refused atomic on ID 0x%02x is not SLVERR", r->id);
+    ref_.atomic_returned(r->ref_uid, out.rresp, out.rdata);
+  } else if (r->spec.refused) {
+    if (out.rresp != RESP_SLVERR) fail("axi: beat %d of a refused read on ID 0x%02x is not SLVERR", beat + 1, r->id);
+  } else {
+    // Gather the beat into its line op; one line op returns one value
+    int op = r->beat_op[beat];
+    ReadLineResult& l = r->lines[op];
+    Mask lanes = beat_lanes(r->addr, r->len, r->size, r->burst, beat);
+    if (l.beats == 0) {
+      l.first_beat = Log::cycle;
+      l.resp = out.rresp;
+    } else if (l.resp != out.rresp) {
+      fail("axi: beats of one line op on ID 0x%02x answered %d and %d", r->id, l.resp, out.rresp);
+    } else if (out.rresp == RESP_OKAY && !equal_under(l.data, out.rdata, lanes & l.mask)) {
+      fail("axi: beats of one line op on ID 0x%02x disagree on the same bytes", r->id);
+    }
+    l.data = merge(l.data, out.rdata, lanes);
+    l.mask |= lanes;
+    if (++l.beats == r->op_beats[op])
+      ref_.read_returned(ref_.read_burst(r->ref_uid).ops[op], l.resp, l.data, l.mask, l.first_beat);
+  }
+
+  if (last) {
+    r_wait_[r->id].pop_front();
+    --reads_outstanding_;
+    r->done = true;
+    r->last_r_cycle = Log::cycle;
+    if (r->on_done) r->on_done(*r);
   }
 }
 
@@ -282,6 +386,8 @@ void AxiMaster::reset() {
   for (auto& q : b_wait_) q.clear();
   ar_queue_.clear();
   for (auto& q : r_wait_) q.clear();
+  reads_outstanding_ = 0;
+  r_open_id_ = -1;
   aw_presented_ = false;
   w_presented_ = false;
   ar_presented_ = false;

@@ -31,6 +31,15 @@ struct AxiWrite {
   std::function<void(AxiWrite&)> on_b;
 };
 
+// Beats of one line op of a read, as they arrive
+struct ReadLineResult {
+  Line data{};
+  Mask mask = 0;
+  int resp = -1;
+  int beats = 0;
+  Cycle first_beat = kNever;
+};
+
 struct AxiRead {
   uint64_t tag = 0;
   int id = 0;
@@ -39,12 +48,27 @@ struct AxiRead {
   int size = 6;
   int burst = BURST_INCR;
   uint8_t user = 0;
+  // An atomic's one R beat, which takes its place in the ID's R order at its AW
+  bool atomic = false;
+  BurstSpec spec;
+  std::vector<int> beat_op;
+  std::vector<int> op_beats;
+  uint64_t ref_uid = 0;
+  Cycle created = 0;
   Cycle ar_cycle = kNever;
+  Cycle first_r_cycle = kNever;
+  Cycle last_r_cycle = kNever;
   int beats_received = 0;
   bool done = false;
   std::vector<Line> data;
   std::vector<int> resp;
+  std::vector<ReadLineResult> lines;
   std::function<void(AxiRead&)> on_done;
+  bool failed() const {
+    for (int r : resp)
+      if (r != RESP_OKAY) return true;
+    return false;
+  }
 };
 
 // How a write's strobes are drawn
@@ -66,6 +90,7 @@ class AxiMaster {
   AxiWrite* write_lines(int id, uint64_t addr, int lines, uint8_t user = 0);
   AxiWrite* atomic(int id, uint64_t addr, int size, int opcode, uint8_t user = 0, int len = 0);
   AxiRead* read(int id, uint64_t addr, int len, int size, int burst, uint8_t user);
+  AxiRead* read_lines(int id, uint64_t addr, int lines, uint8_t user = 0);
 
   void drive(BridgeIn& in);
   void sample(const BridgeIn& in, const BridgeOut& out);
@@ -77,6 +102,12 @@ class AxiMaster {
   uint64_t b_count() const { return b_count_; }
   uint64_t b_slverr() const { return b_slverr_; }
   uint64_t w_count() const { return w_count_; }
+  uint64_t ar_count() const { return ar_count_; }
+  uint64_t r_count() const { return r_count_; }
+  uint64_t r_slverr() const { return r_slverr_; }
+  size_t outstanding_reads() const { return reads_outstanding_; }
+  Cycle first_ar_cycle() const { return first_ar_cycle_; }
+  Cycle last_r_cycle() const { return last_r_cycle_; }
   Cycle last_b_cycle() const { return last_b_cycle_; }
   Cycle first_aw_cycle() const { return first_aw_cycle_; }
   void final_check();
@@ -86,6 +117,8 @@ class AxiMaster {
   double rready_prob = 1.0;
   double wvalid_prob = 1.0;
   double awvalid_prob = 1.0;
+  double arvalid_prob = 1.0;
+  size_t max_outstanding_reads = 1000;
   double early_w_prob = 0.0;
   size_t max_outstanding = 1000;
   bool atomics_built = false;
@@ -110,6 +143,18 @@ class AxiMaster {
   uint8_t b_held_resp_ = 0;
   bool r_waiting_ = false;
   uint8_t r_held_id_ = 0;
+  Line r_held_data_{};
+  uint8_t r_held_resp_ = 0;
+  bool r_held_last_ = false;
+  // ID whose burst has started on R and not ended
+  int r_open_id_ = -1;
+  uint64_t ar_count_ = 0;
+  uint64_t r_count_ = 0;
+  uint64_t r_slverr_ = 0;
+  size_t reads_outstanding_ = 0;
+  Cycle first_ar_cycle_ = kNever;
+  Cycle last_r_cycle_ = 0;
+  void read_beat(AxiRead* r, const BridgeOut& out);
   uint64_t next_tag_ = 0;
   size_t writes_outstanding_ = 0;
   uint64_t aw_count_ = 0;

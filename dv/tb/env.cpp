@@ -52,6 +52,7 @@ void Env::step() {
 
   // Any transfer or flit counts as progress
   bool active = (in.awvalid && out.awready) || (in.wvalid && out.wready) || (out.bvalid && in.bready) ||
+                (in.arvalid && out.arready) || (out.rvalid && in.rready) ||
                 out.wacq.valid || out.racq.valid || out.wrel.valid || out.rrel.valid || out.ack_valid[0] ||
                 out.ack_valid[1] || out.snprsp_valid || out.mdat_valid || in.snp_valid || in.rsp_valid[0] ||
                 in.rsp_valid[1] || in.dat_valid || in.psel;
@@ -82,8 +83,9 @@ void Env::step() {
   if (Log::cycle >= watchdog && !Log::failed) fail("watchdog: %llu cycles", (unsigned long long)watchdog);
   if (stall_limit && Log::cycle - last_activity_ > stall_limit && !Log::failed &&
       (!axi.idle() || !home.quiet()))
-    fail("watchdog: no transfer for %llu cycles with work outstanding; %s; AXI %zu writes outstanding",
-         (unsigned long long)stall_limit, home.pending_summary().c_str(), axi.outstanding_writes());
+    fail("watchdog: no transfer for %llu cycles with work outstanding; %s; AXI %zu writes and %zu reads outstanding",
+         (unsigned long long)stall_limit, home.pending_summary().c_str(), axi.outstanding_writes(),
+         axi.outstanding_reads());
   if (Log::cycle % 4096 == 0 && wall_limit && !Log::failed) {
     double elapsed = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start_).count();
     if (elapsed > wall_limit) fail("watchdog: %.0f s of wall time", elapsed);
@@ -121,9 +123,11 @@ bool Env::run_until(const std::function<bool()>& done, uint64_t max_cycles, cons
     if (Log::failed) throw TestAbort();
     if (done()) return true;
     if (Log::cycle - start >= max_cycles) {
-      fail("timed out after %llu cycles waiting for %s; %s; AXI %llu AW, %llu B, %zu outstanding",
+      fail("timed out after %llu cycles waiting for %s; %s; AXI %llu AW, %llu B, %zu outstanding, %llu AR, %zu reads "
+           "outstanding",
            (unsigned long long)max_cycles, what, home.pending_summary().c_str(), (unsigned long long)axi.aw_count(),
-           (unsigned long long)axi.b_count(), axi.outstanding_writes());
+           (unsigned long long)axi.b_count(), axi.outstanding_writes(), (unsigned long long)axi.ar_count(),
+           axi.outstanding_reads());
       throw TestAbort();
     }
     step();
@@ -233,14 +237,22 @@ void Env::finish(bool check_counters) {
       if (got != uint32_t(c.want))
         fail("%s reads %u, the home and the reference count %llu", c.name, got, (unsigned long long)c.want);
     }
+
+    // Only a snoop that takes a shared copy from a read can make it replay
+    uint64_t shared = s.shared_snoops - stats_base_.shared_snoops;
+    uint32_t replays = csr_read(TCB_CNT_REPLAYS);
+    if (replays > shared)
+      fail("CNT_REPLAYS reads %u, but only %llu snoops took a shared copy from the bridge", replays,
+           (unsigned long long)shared);
   }
 }
 
 void Env::progress() {
-  info("cycle %llu: %llu AW, %llu B (%llu SLVERR), %llu acquires, %llu write-backs, %llu snoops (max %llu cycles), "
-       "%llu CPU loads, %llu CPU stores",
+  info("cycle %llu: %llu AW, %llu B (%llu SLVERR), %llu AR, %llu R beats (%llu SLVERR), %llu acquires, "
+       "%llu write-backs, %llu snoops (max %llu cycles), %llu CPU loads, %llu CPU stores",
        (unsigned long long)Log::cycle, (unsigned long long)axi.aw_count(), (unsigned long long)axi.b_count(),
-       (unsigned long long)axi.b_slverr(), (unsigned long long)home.stats.acquires,
+       (unsigned long long)axi.b_slverr(), (unsigned long long)axi.ar_count(), (unsigned long long)axi.r_count(),
+       (unsigned long long)axi.r_slverr(), (unsigned long long)home.stats.acquires,
        (unsigned long long)home.stats.writebacks, (unsigned long long)home.stats.snoops,
        (unsigned long long)home.stats.max_snoop_latency, (unsigned long long)home.stats.cpu_loads,
        (unsigned long long)home.stats.cpu_stores);

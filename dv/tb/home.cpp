@@ -131,6 +131,7 @@ void Home::bridge_reset() {
   wb_txn_line_.clear();
   ns_txn_line_.clear();
   acq_txn_.clear();
+  shared_txn_.clear();
 }
 
 // Outputs to the bridge
@@ -233,6 +234,7 @@ void Home::granted(Txn* t, uint64_t line) {
   HomeLine& l = home_line(line);
   if (l.bridge != B_NONE) fail("home: grants line 0x%llx to the bridge twice", (unsigned long long)line);
   l.bridge = t->op == ACQ_READ_SHARED ? B_SHARED : B_UNIQUE;
+  if (l.bridge == B_SHARED) shared_txn_[line] = t->txn;
   l.snoop_data_since_grant = false;
   l.released_by_snoop = false;
   line_held_view_.insert(line);
@@ -304,6 +306,10 @@ void Home::dat_sent(Txn* t, bool error) {
     return;
   }
   ++stats.data;
+  if (t->txn >= kReadTxnBase) {
+    ++stats.read_data;
+    ref_.read_data(t->txn);
+  }
   if (t->op == ACQ_READ_NO_SNOOP) {
     if (t->late) ref_.late_answer(t->txn);
     finish_txn(t);
@@ -393,6 +399,7 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
     }
     if (r.op == REL_WRITE_NO_SNOOP) ++stats.write_no_snoops;
     if (r.op == REL_CLEAN_EVICT) ++stats.clean_evicts;
+    if (r.op == REL_CLEAN_EVICT && !write_side) ref_.read_released(txn);
     line_held_view_.erase(r.addr);
 
     ReqFlit f;
@@ -664,7 +671,12 @@ void Home::take_snoop_response(int id, int op, const BridgeOut& out) {
       l.released_by_snoop = true;
       ref_.bridge_dropped(s.line, "SnpRespI");
     } else if (l.bridge == B_SHARED) {
+      // The read replays or keeps its data; a CleanEvict may still cross this answer
       l.bridge = B_NONE;
+      l.released_by_snoop = true;
+      ++stats.shared_snoops;
+      auto holder = shared_txn_.find(s.line);
+      if (holder != shared_txn_.end()) ref_.read_snooped(holder->second);
     }
   }
   check_directory(s.line);
@@ -732,7 +744,10 @@ void Home::begin_bridge_acquire(Txn* t) {
 
   // Attribute the acquire now: every earlier answer for the line has been taken
   bool certain = true;
-  if (t->txn < kReadTxnBase) certain = ref_.acquire_sent(t->line, t->txn, t->op, t->sent);
+  if (t->txn < kReadTxnBase)
+    certain = ref_.acquire_sent(t->line, t->txn, t->op, t->sent);
+  else
+    certain = ref_.read_acquire_sent(t->line, t->txn, t->op);
 
   // Dirty CPU copies go to memory before the grant
   uint64_t delay = 0;
@@ -885,7 +900,7 @@ void Home::cpu_complete(Txn* t) {
       c.data = l.mem;
       l.owner = t->cpu;
       l.sharers = 0;
-      Line data = gen_.fresh(t->line, op.mask);
+      Line data = store_data(t->cpu, op, c.data);
       c.data = merge(c.data, data, op.mask);
       ref_.cpu_store(t->cpu, t->line, data, op.mask);
       seen = c.data;
@@ -943,8 +958,8 @@ void Home::cpu_step(int index) {
     if (op.on_done) op.on_done(it->second.data);
     return;
   }
-  if (op.kind == CpuOp::STORE && (state == C_M || state == C_E)) {
-    Line data = gen_.fresh(op.line, op.mask);
+  if ((op.kind == CpuOp::STORE || op.kind == CpuOp::ATOMIC) && (state == C_M || state == C_E)) {
+    Line data = store_data(index, op, it->second.data);
     it->second.state = C_M;
     it->second.data = merge(it->second.data, data, op.mask);
     ref_.cpu_store(index, op.line, data, op.mask);
@@ -965,7 +980,8 @@ void Home::cpu_step(int index) {
   ++stats.cpu_misses;
   Txn* t = new Txn;
   t->serial = next_serial_++;
-  t->kind = op.kind == CpuOp::LOAD ? Txn::CPU_READ : op.kind == CpuOp::STORE ? Txn::CPU_WRITE : Txn::CPU_UNCACHED;
+  bool writes = op.kind == CpuOp::STORE || op.kind == CpuOp::ATOMIC;
+  t->kind = op.kind == CpuOp::LOAD ? Txn::CPU_READ : writes ? Txn::CPU_WRITE : Txn::CPU_UNCACHED;
   t->line = op.line;
   t->cpu = index;
   t->cpu_op = op;

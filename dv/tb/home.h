@@ -69,16 +69,18 @@ struct HomeConfig {
 };
 
 struct CpuOp {
-  enum Kind { LOAD, STORE, EVICT, UNCACHED_LOAD } kind = LOAD;
+  enum Kind { LOAD, STORE, EVICT, UNCACHED_LOAD, ATOMIC } kind = LOAD;
   uint64_t line = 0;
   Mask mask = 0;
   std::function<void(const Line&)> on_done;
+  // ATOMIC: the new line from the old one, written under mask
+  std::function<Line(const Line&)> update;
 };
 
 struct HomeStats {
   uint64_t acquires = 0, grants = 0, data = 0, retries = 0, errors = 0, late = 0;
   uint64_t writebacks = 0, wb_dropped = 0, clean_evicts = 0, write_no_snoops = 0, compacks = 0;
-  uint64_t snoops = 0, snoop_data = 0, losses = 0;
+  uint64_t snoops = 0, snoop_data = 0, losses = 0, shared_snoops = 0, read_data = 0;
   uint64_t cpu_loads = 0, cpu_stores = 0, cpu_misses = 0;
   uint64_t max_snoop_latency = 0;
 };
@@ -232,6 +234,7 @@ class Home {
   void enqueue(Txn* t);
   void begin(Txn* t);
   void cpu_side(Txn* t);
+  Line store_data(int cpu, const CpuOp& op, const Line& current);
 
   RefModel& ref_;
   Rng& rng_;
@@ -281,6 +284,7 @@ class Home {
   std::unordered_map<int, uint64_t> wb_txn_line_;
   std::unordered_map<int, uint64_t> ns_txn_line_;
   std::unordered_map<int, std::deque<Txn*>> acq_txn_;
+  std::unordered_map<uint64_t, int> shared_txn_;
 };
 
 }  // namespace tb

@@ -60,6 +60,53 @@ struct Burst {
   BurstSpec spec;
 };
 
+// Read trackers use transaction IDs from kReadBase, and so do their chain entries
+constexpr int kReadBase = 128;
+
+struct ReadTracker {
+  bool used = false;
+  uint64_t burst = 0;
+  int op = 0;
+  int id = 0;
+  int stream = 0;
+  uint64_t line = 0;
+  bool nosnoop = false;
+  uint64_t fence = 0;
+  bool in_chain = false;
+  bool acq_out = false;
+  bool has_data = false;
+  bool holding = false;
+  bool done = false;
+  bool failed = false;
+  bool reported = false;
+  bool quarantined = false;
+  Cycle retry_at = 0;
+  Cycle first_sent = kNever;
+  Line data{};
+};
+
+struct ReadBurst {
+  uint64_t uid = 0;
+  int id = 0;
+  int stream = 0;
+  bool refused = false;
+  int ops = 0;
+  int ops_reported = 0;
+  int beats_total = 0;
+  int beats_sent = 0;
+  std::vector<Line> op_data;
+  std::vector<bool> op_failed;
+  std::vector<int> beat_op;
+  BurstSpec spec;
+};
+
+struct ReadAlloc {
+  uint64_t burst = 0;
+  int op = 0;
+  uint64_t older_writes = 0;
+  uint64_t fence = 0;
+};
+
 struct SnoopEntry {
   int id = 0;
   uint64_t line = 0;
@@ -119,6 +166,19 @@ class ModelBridge : public Dut {
   bool wb_candidate(int t) const;
   bool ce_candidate(int t) const;
   int b_candidate() const;
+  bool entry_quarantined(int e) const;
+  void fail_entry(int e);
+  void accept_ar(const BridgeIn& in);
+  void allocate_read();
+  bool read_acquire_candidate(int r) const;
+  bool read_release_candidate(int r) const;
+  bool fence_passed(const ReadTracker& k) const;
+  void take_read_response(int op, int txn);
+  void take_read_data(int txn, bool error, const Line& data);
+  void read_progress();
+  void report_read(int r);
+  int r_candidate() const;
+  void read_housekeeping();
 
   std::string fault_;
   Cycle now_ = 0;
@@ -132,7 +192,7 @@ class ModelBridge : public Dut {
   uint64_t err_addr_ = 0;
   uint32_t resv_wr_ = 0x04000000u, resv_rd_ = 0x04000000u, slot_lo_ = 0, slot_hi_ = 0;
   uint32_t cnt_commits_ = 0, cnt_writebacks_ = 0, cnt_snoops_ = 0, cnt_losses_ = 0, cnt_retries_ = 0,
-           cnt_timeouts_ = 0, cnt_errors_ = 0;
+           cnt_timeouts_ = 0, cnt_errors_ = 0, cnt_replays_ = 0;
   uint8_t stream_map_[256];
   uint32_t ring_ctx_[64];
   uint64_t stream_err_ = 0;
@@ -154,6 +214,24 @@ class ModelBridge : public Dut {
   std::deque<DataOut> data_out_;
   std::deque<SnoopEntry> snoops_;
   int b_latched_ = -1;
+
+  // Read path
+  ReadTracker readers_[kTrackers];
+  std::map<uint64_t, ReadBurst> read_bursts_;
+  uint64_t next_read_burst_ = 0;
+  std::deque<ReadAlloc> read_alloc_queue_;
+  std::deque<uint64_t> r_order_[256];
+  std::deque<std::pair<int, Cycle>> read_acks_;
+  uint64_t write_ops_queued_ = 0;
+  uint64_t write_ops_allocated_ = 0;
+  uint64_t stream_writes_queued_[64] = {};
+  uint64_t stream_passed_[64] = {};
+  uint64_t stream_writes_allocated_[64] = {};
+  int last_r_id_ = -1;
+  int r_current_ = -1;
+  bool acq_turn_read_ = false;
+  bool ack_turn_read_ = false;
+  bool answered_twice_ = false;
   // A line whose snoop answer has not left is still the bridge's in the home's records
   bool snoop_owed(uint64_t line) const {
     for (const SnoopEntry& s : snoops_)
@@ -161,7 +239,7 @@ class ModelBridge : public Dut {
     return false;
   }
   bool ack_pending(int t) const {
-    for (const auto& a : acks_)
+    for (const auto& a : t >= kReadBase ? read_acks_ : acks_)
       if (a.first == t) return true;
     return false;
   }
@@ -179,6 +257,7 @@ void ModelBridge::clear() {
   resv_wr_ = resv_rd_ = 0x04000000u;
   slot_lo_ = slot_hi_ = 0;
   cnt_commits_ = cnt_writebacks_ = cnt_snoops_ = cnt_losses_ = cnt_retries_ = cnt_timeouts_ = cnt_errors_ = 0;
+  cnt_replays_ = 0;
   for (int id = 0; id < 256; ++id) stream_map_[id] = uint8_t(id & 63);
   for (int s = 0; s < 64; ++s) ring_ctx_[s] = uint32_t(8 * s) | (3u << 16);
   stream_err_ = 0;
@@ -197,6 +276,16 @@ void ModelBridge::clear() {
   data_out_.clear();
   snoops_.clear();
   b_latched_ = -1;
+  for (ReadTracker& r : readers_) r = ReadTracker();
+  read_bursts_.clear();
+  read_alloc_queue_.clear();
+  for (auto& q : r_order_) q.clear();
+  read_acks_.clear();
+  write_ops_queued_ = write_ops_allocated_ = 0;
+  for (int st = 0; st < 64; ++st) stream_writes_queued_[st] = stream_passed_[st] = stream_writes_allocated_[st] = 0;
+  last_r_id_ = -1;
+  r_current_ = -1;
+  acq_turn_read_ = ack_turn_read_ = false;
 }
 
 // Registers
@@ -211,9 +300,11 @@ void ModelBridge::log_error(int type, int stream, int id, uint64_t addr) {
 }
 
 bool ModelBridge::idle() const {
-  if (!bursts_.empty() || !alloc_queue_.empty()) return false;
+  if (!bursts_.empty() || !alloc_queue_.empty() || !read_bursts_.empty() || !read_alloc_queue_.empty()) return false;
   for (const Tracker& t : trackers_)
     if (t.used) return false;
+  for (const ReadTracker& r : readers_)
+    if (r.used) return false;
   return true;
 }
 
@@ -249,6 +340,7 @@ uint32_t ModelBridge::csr_read(uint16_t addr) {
     case TCB_CNT_WRITEBACKS: return cnt_writebacks_;
     case TCB_CNT_SNOOPS: return cnt_snoops_;
     case TCB_CNT_LOSSES: return cnt_losses_;
+    case TCB_CNT_REPLAYS: return cnt_replays_;
     case TCB_CNT_RETRIES: return cnt_retries_;
     case TCB_CNT_TIMEOUTS: return cnt_timeouts_;
     case TCB_CNT_ERRORS: return cnt_errors_;
@@ -303,21 +395,28 @@ int ModelBridge::head(uint64_t line) const {
 }
 
 void ModelBridge::leave_chain(int t) {
-  Tracker& k = trackers_[t];
-  if (!k.in_chain) return;
-  std::deque<int>& c = chains_[k.line];
+  bool& in_chain = t >= kReadBase ? readers_[t - kReadBase].in_chain : trackers_[t].in_chain;
+  uint64_t line = t >= kReadBase ? readers_[t - kReadBase].line : trackers_[t].line;
+  if (!in_chain) return;
+  std::deque<int>& c = chains_[line];
   for (auto it = c.begin(); it != c.end(); ++it)
     if (*it == t) {
       c.erase(it);
       break;
     }
-  if (c.empty()) chains_.erase(k.line);
-  k.in_chain = false;
+  if (c.empty()) chains_.erase(line);
+  in_chain = false;
 }
 
 bool ModelBridge::acquire_candidate(int t) const {
   const Tracker& k = trackers_[t];
-  return k.used && k.in_chain && head(k.line) == t && !k.nosnoop && k.beats_left == 0 && !k.holding && !k.acq_out &&
+  // The write_passes_read fault lets a write acquire while a read still heads its line
+  bool head_or_pass = head(k.line) == t;
+  if (fault("write_passes_read") && !head_or_pass) {
+    auto c = chains_.find(k.line);
+    head_or_pass = c != chains_.end() && c->second.size() > 1 && c->second[0] >= kReadBase && c->second[1] == t;
+  }
+  return k.used && k.in_chain && head_or_pass && !k.nosnoop && k.beats_left == 0 && !k.holding && !k.acq_out &&
          !k.failed && !k.committed && now_ >= k.retry_at && !snoop_owed(k.line);
 }
 
@@ -336,7 +435,8 @@ bool ModelBridge::wb_candidate(int t) const {
   if (!(k.used && k.committed && k.holding && !k.wb_out && !k.nosnoop)) return false;
   // Only an op that cannot inherit ends the window early
   auto it = chains_.find(k.line);
-  bool waiter = it != chains_.end() && it->second.size() > 1 && trackers_[it->second[1]].nosnoop;
+  bool waiter = it != chains_.end() && it->second.size() > 1 &&
+                (it->second[1] >= kReadBase || trackers_[it->second[1]].nosnoop);
   if (ack_pending(t)) return false;
   return now_ >= k.window_end || (ctrl_ & TCB_CTRL_DRAIN) || waiter;
 }
@@ -381,6 +481,19 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
     out.wready = b.refused || b.op_tracker[b.beat_op[b.beats_received]] >= 0;
     break;
   }
+  out.arready = read_bursts_.size() < size_t(kBursts) && read_alloc_queue_.size() < 16;
+  if (r_current_ < 0) r_current_ = r_candidate();
+  if (r_current_ >= 0) {
+    const ReadBurst& rb = read_bursts_[uint64_t(r_current_)];
+    int op = rb.refused ? 0 : rb.beat_op[rb.beats_sent];
+    bool failed = rb.refused || rb.op_failed[op];
+    out.rvalid = true;
+    out.rid = uint8_t(rb.id);
+    out.rresp = failed ? RESP_SLVERR : RESP_OKAY;
+    out.rlast = rb.beats_sent + 1 == rb.beats_total;
+    if (!failed) out.rdata = rb.op_data[op];
+    if (failed && fault("read_err_data")) out.rdata.fill(0x5a);
+  }
   if (b_latched_ < 0) b_latched_ = b_candidate();
   int bc = b_latched_;
   if (bc >= 0) {
@@ -402,6 +515,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   bool data_used = false;
   bool credits_ready = !fault("no_reserve") || (snprsp_credits_ > 0 && dat_credits_ > 0);
   bool snoop_ready = !snoops_.empty() && snoops_.front().decided && snoops_.front().respond <= now_;
+  if (fault("snoop_waits_credit") && (acq_credits_ == 0 || rel_credits_ == 0)) snoop_ready = false;
   if (snoop_ready && snoops_.front().data && release_data_now) snoop_ready = false;
   if (snoop_ready && credits_ready) {
     const SnoopEntry& s = snoops_.front();
@@ -441,27 +555,61 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
     // A release with data needs a free data-out credit and the data channel next cycle
     bool snoop_next = false;
     for (const SnoopEntry& s : snoops_) snoop_next |= s.decided && s.data && s.respond <= now_ + 1;
-    bool data_ok = free_dat > 0 && (!snoop_next || fault("no_reserve")) && data_out_.empty();
+    // The data flit of an earlier release may leave in this cycle, freeing the channel for the next one
+    bool channel_free = data_out_.empty() || (data_out_.size() == 1 && release_data_now && !data_used &&
+                                              !fault("release_gap"));
+    bool data_ok = free_dat > 0 && (!snoop_next || fault("no_reserve")) && channel_free;
     if (pick >= 0 && (op == REL_CLEAN_EVICT || data_ok)) {
       out.wrel = {true, uint8_t(op), uint8_t(pick), trackers_[pick].line};
     }
   }
 
-  // One acquire per cycle
-  if (acq_credits_ > 0) {
-    for (int t = 0; t < kTrackers; ++t) {
-      if (!acquire_candidate(t)) continue;
-      const Tracker& k = trackers_[t];
-      bool full = k.mask == kFullMask || fault("claim_partial");
-      out.wacq = {true, uint8_t(full ? ACQ_CLAIM_UNIQUE : ACQ_READ_UNIQUE), uint8_t(t), k.line};
-      break;
-    }
+  // CleanEvict of a read on the read-side slot, sharing the release credits
+  int read_rel = -1;
+  for (int r = 0; r < kTrackers && read_rel < 0; ++r)
+    if (read_release_candidate(r)) read_rel = r;
+  if (read_rel >= 0 && rel_credits_ - int(out.wrel.valid) > 0)
+    out.rrel = {true, uint8_t(REL_CLEAN_EVICT), uint8_t(kReadBase + read_rel), readers_[read_rel].line};
+
+  // One acquire per side and cycle; the sides take turns on a last credit
+  int write_pick = -1, read_pick = -1;
+  for (int t = 0; t < kTrackers && write_pick < 0; ++t)
+    if (acquire_candidate(t)) write_pick = t;
+  for (int r = 0; r < kTrackers && read_pick < 0; ++r)
+    if (read_acquire_candidate(r)) read_pick = r;
+  if (acq_credits_ == 1 && write_pick >= 0 && read_pick >= 0) {
+    if (acq_turn_read_)
+      write_pick = -1;
+    else
+      read_pick = -1;
+  }
+  if (acq_credits_ > 0 && write_pick >= 0) {
+    const Tracker& k = trackers_[write_pick];
+    bool full = k.mask == kFullMask || fault("claim_partial");
+    out.wacq = {true, uint8_t(full ? ACQ_CLAIM_UNIQUE : ACQ_READ_UNIQUE), uint8_t(write_pick), k.line};
+  }
+  if (acq_credits_ > 0 && read_pick >= 0) {
+    const ReadTracker& k = readers_[read_pick];
+    out.racq = {true, uint8_t(k.nosnoop ? ACQ_READ_NO_SNOOP : ACQ_READ_SHARED), uint8_t(kReadBase + read_pick),
+                k.line};
   }
 
-  // CompAcks of the write side on ack0, three cycles after the Grant or data at the earliest
-  if (!acks_.empty() && acks_.front().second <= now_ && ack_credits_ > 0) {
+  // CompAcks, write side on ack0 and read side on ack1, three cycles after the Grant or data at the earliest
+  bool ack_write = !acks_.empty() && acks_.front().second <= now_;
+  bool ack_read = !read_acks_.empty() && read_acks_.front().second <= now_;
+  if (ack_credits_ == 1 && ack_write && ack_read) {
+    if (ack_turn_read_)
+      ack_write = false;
+    else
+      ack_read = false;
+  }
+  if (ack_write && ack_credits_ > 0) {
     out.ack_valid[0] = true;
     out.ack_txn[0] = uint8_t(acks_.front().first);
+  }
+  if (ack_read && ack_credits_ > 0) {
+    out.ack_valid[1] = true;
+    out.ack_txn[1] = uint8_t(read_acks_.front().first);
   }
 
   // Credits to the home
@@ -504,6 +652,40 @@ void ModelBridge::clock() {
   if (out.ack_valid[0]) {
     --ack_credits_;
     acks_.pop_front();
+  }
+  if (out.ack_valid[1]) {
+    --ack_credits_;
+    read_acks_.pop_front();
+  }
+  if (out.ack_valid[0] != out.ack_valid[1]) ack_turn_read_ = out.ack_valid[0];
+  if (out.wacq.valid != out.racq.valid) acq_turn_read_ = out.wacq.valid;
+  if (out.racq.valid) {
+    --acq_credits_;
+    ReadTracker& k = readers_[out.racq.txn - kReadBase];
+    k.acq_out = true;
+    if (k.first_sent == kNever) k.first_sent = now_;
+  }
+  if (out.rrel.valid) {
+    --rel_credits_;
+    readers_[out.rrel.txn - kReadBase].holding = false;
+  }
+  if (out.rvalid && in.rready) {
+    ReadBurst& rb = read_bursts_[uint64_t(r_current_)];
+    if (++rb.beats_sent == rb.beats_total) {
+      r_order_[rb.id].erase(std::find(r_order_[rb.id].begin(), r_order_[rb.id].end(), rb.uid));
+      // The r_twice fault answers one burst a second time
+      if (fault("r_twice") && !answered_twice_ && rb.uid == 5) {
+        answered_twice_ = true;
+        rb.beats_sent = 0;
+        r_order_[rb.id].push_back(rb.uid);
+      } else {
+        read_bursts_.erase(rb.uid);
+      }
+      r_current_ = -1;
+    } else if (fault("r_interleave")) {
+      r_current_ = -1;
+    }
+    last_r_id_ = rb.id;
   }
   if (out.wacq.valid) {
     --acq_credits_;
@@ -552,11 +734,17 @@ void ModelBridge::clock() {
   for (int k = 0; k < 2; ++k)
     if (in.rsp_valid[k]) {
       ++rsp_credits_owed_;
-      take_response(in.rsp_op[k], in.rsp_txn[k]);
+      if (in.rsp_txn[k] >= kReadBase)
+        take_read_response(in.rsp_op[k], in.rsp_txn[k]);
+      else
+        take_response(in.rsp_op[k], in.rsp_txn[k]);
     }
   if (in.dat_valid) {
     ++dat_credits_owed_;
-    take_data(in.dat_txn, in.dat_status, in.dat_data);
+    if (in.dat_txn >= kReadBase)
+      take_read_data(in.dat_txn, in.dat_status, in.dat_data);
+    else
+      take_data(in.dat_txn, in.dat_status, in.dat_data);
   }
 
   // Snoop capture
@@ -573,12 +761,15 @@ void ModelBridge::clock() {
 
   // Commits happen ahead of the snoop decision of the same cycle
   commit_streams();
+  read_progress();
   decide_snoops();
 
-  // AXI
+  // AXI, with AW ahead of a same-cycle AR
   if (in.awvalid && out.awready) accept_aw(in);
+  if (in.arvalid && out.arready) accept_ar(in);
   if (in.wvalid && out.wready) accept_w(in);
   allocate();
+  allocate_read();
 
   // APB write at the end of its access phase, bytes without a strobe kept
   if (in.psel && in.penable && in.pwrite && in.pstrb) {
@@ -592,6 +783,7 @@ void ModelBridge::clock() {
   }
 
   housekeeping();
+  read_housekeeping();
   ++now_;
 }
 
@@ -619,6 +811,8 @@ void ModelBridge::accept_aw(const BridgeIn& in) {
         ++b.ops;
         current = line;
         alloc_queue_.push_back({b.uid, b.ops - 1});
+        ++write_ops_queued_;
+        ++stream_writes_queued_[b.stream];
       }
       b.beat_op.push_back(b.ops - 1);
     }
@@ -658,6 +852,8 @@ void ModelBridge::allocate() {
     }
   if (t < 0) return;
   alloc_queue_.pop_front();
+  ++write_ops_allocated_;
+  ++stream_writes_allocated_[b.stream];
 
   Tracker& k = trackers_[t];
   k = Tracker();
@@ -683,9 +879,9 @@ void ModelBridge::allocate() {
   // Link behind the chain; a quarantined head or a stream in error fails it at once
   std::deque<int>& chain = chains_[line];
   bool quarantined = false;
-  for (int e : chain) quarantined |= trackers_[e].quarantined || trackers_[e].wb_timed_out;
+  for (int e : chain) quarantined |= entry_quarantined(e);
   // The chain_lifo fault lets a younger write overtake an idle older one
-  const Tracker* front = chain.empty() ? nullptr : &trackers_[chain.front()];
+  const Tracker* front = chain.empty() || chain.front() >= kReadBase ? nullptr : &trackers_[chain.front()];
   if (fault("chain_lifo") && front && !front->holding && !front->acq_out && !front->committed)
     chain.push_front(t);
   else
@@ -780,7 +976,7 @@ void ModelBridge::commit_streams() {
       // Inherit the line from a committed predecessor that still holds it
       auto c = chains_.find(k.line);
       if (ready && turn && !k.holding && !k.acq_out && c != chains_.end() && c->second.size() > 1 &&
-          c->second[1] == t) {
+          c->second[1] == t && c->second.front() < kReadBase) {
         int h = c->second.front();
         Tracker& a = trackers_[h];
         if (a.committed && a.holding && !a.wb_out && !a.failed && !a.nosnoop && !ack_pending(h)) {
@@ -812,6 +1008,7 @@ void ModelBridge::retire(int t) {
   k.passed = true;
   Burst& b = bursts_[k.burst];
   ++b.ops_passed;
+  ++stream_passed_[k.stream];
   if (k.failed && !fault("no_stream_error")) {
     stream_err_ |= 1ull << k.stream;
     for (int e : rings_[k.stream])
@@ -825,6 +1022,23 @@ void ModelBridge::decide_snoops() {
     s.decided = true;
     int h = head(s.line);
     if (h < 0) continue;
+    if (h >= kReadBase) {
+      // A read keeps its copy only once its older writes are visible; otherwise it replays
+      ReadTracker& r = readers_[h - kReadBase];
+      if (!r.holding || r.quarantined) continue;
+      r.holding = false;
+      if (r.done) {
+        leave_chain(h);
+      } else if (fault("no_replay")) {
+        r.done = true;
+        report_read(h - kReadBase);
+        leave_chain(h);
+      } else {
+        r.has_data = false;
+        ++cnt_replays_;
+      }
+      continue;
+    }
     Tracker& k = trackers_[h];
     if (!k.holding || k.quarantined) continue;
     if (k.wb_out) {
@@ -868,7 +1082,7 @@ void ModelBridge::housekeeping() {
         k.quarantined = true;
         std::deque<int>& chain = chains_[k.line];
         for (int e : chain)
-          if (e != t) fail_tracker(e);
+          if (e != t) fail_entry(e);
       } else if (k.wb_out && !k.wb_timed_out) {
         ++cnt_timeouts_;
         k.wb_timed_out = true;
@@ -876,7 +1090,7 @@ void ModelBridge::housekeeping() {
         stream_err_ |= 1ull << k.stream;
         for (int e : rings_[k.stream]) fail_tracker(e);
         for (int e : chains_[k.line])
-          if (e != t) fail_tracker(e);
+          if (e != t) fail_entry(e);
       }
     }
     if (!k.acq_out && !k.ns_out && !k.wb_out) k.first_sent = kNever;
@@ -892,6 +1106,219 @@ void ModelBridge::housekeeping() {
         k.beats_left == 0)
       k.used = false;
   }
+}
+
+// Read path
+
+bool ModelBridge::entry_quarantined(int e) const {
+  if (e >= kReadBase) return readers_[e - kReadBase].quarantined;
+  return trackers_[e].quarantined || trackers_[e].wb_timed_out;
+}
+
+void ModelBridge::fail_entry(int e) {
+  if (e < kReadBase) {
+    fail_tracker(e);
+    return;
+  }
+  ReadTracker& r = readers_[e - kReadBase];
+  if (!r.done && !r.reported) r.failed = true;
+}
+
+bool ModelBridge::fence_passed(const ReadTracker& k) const {
+  return stream_passed_[k.stream] >= k.fence || fault("read_no_fence");
+}
+
+void ModelBridge::accept_ar(const BridgeIn& in) {
+  ReadBurst b;
+  b.uid = next_read_burst_++;
+  b.id = in.arid;
+  b.stream = stream_map_[in.arid];
+  b.spec.id = in.arid;
+  b.spec.addr = in.araddr;
+  b.spec.len = in.arlen;
+  b.spec.size = in.arsize;
+  b.spec.burst = in.arburst;
+  b.spec.user = in.aruser;
+  b.beats_total = in.arlen + 1;
+  bool bad_wrap = in.arburst == BURST_WRAP && in.arlen != 1 && in.arlen != 3 && in.arlen != 7 && in.arlen != 15;
+  b.refused = in.arburst == 3 || in.arsize > 6 || bad_wrap;
+  if (b.refused && fault("refused_no_r")) return;
+  if (!b.refused) {
+    uint64_t current = ~0ull;
+    for (int beat = 0; beat <= in.arlen; ++beat) {
+      uint64_t line = line_of(AxiMaster::beat_addr(in.araddr, in.arlen, in.arsize, in.arburst, beat));
+      if (beat == 0 || line != current) {
+        ++b.ops;
+        current = line;
+        ReadAlloc a;
+        a.burst = b.uid;
+        a.op = b.ops - 1;
+        a.older_writes = write_ops_queued_;
+        a.fence = stream_writes_queued_[b.stream];
+        read_alloc_queue_.push_back(a);
+      }
+      b.beat_op.push_back(b.ops - 1);
+    }
+    b.op_data.assign(b.ops, Line{});
+    b.op_failed.assign(b.ops, false);
+  }
+  r_order_[b.id].push_back(b.uid);
+  read_bursts_[b.uid] = b;
+}
+
+void ModelBridge::allocate_read() {
+  if (read_alloc_queue_.empty()) return;
+  ReadAlloc a = read_alloc_queue_.front();
+  // DR-3: a read waits while an older AW still has line ops to allocate
+  bool skip = fault("ar_skips_aw");
+  if (!skip && write_ops_allocated_ < a.older_writes) return;
+  int limit = fault("few_read_trackers") ? 8 : kTrackers;
+  int r = -1;
+  for (int i = 0; i < limit && r < 0; ++i)
+    if (!readers_[i].used) r = i;
+  if (r < 0) return;
+  read_alloc_queue_.pop_front();
+
+  ReadBurst& b = read_bursts_[a.burst];
+  ReadTracker& k = readers_[r];
+  k = ReadTracker();
+  k.used = true;
+  k.burst = a.burst;
+  k.op = a.op;
+  k.id = b.id;
+  k.stream = b.stream;
+  for (int beat = 0; beat < b.beats_total; ++beat)
+    if (b.beat_op[beat] == a.op)
+      k.line = line_of(AxiMaster::beat_addr(b.spec.addr, b.spec.len, b.spec.size, b.spec.burst, beat));
+  k.nosnoop = b.spec.user & USER_NOSNOOP;
+  k.fence = skip ? stream_writes_allocated_[b.stream] : a.fence;
+  std::deque<int>& chain = chains_[k.line];
+  for (int e : chain) k.failed |= entry_quarantined(e);
+  chain.push_back(kReadBase + r);
+  k.in_chain = true;
+}
+
+bool ModelBridge::read_acquire_candidate(int r) const {
+  const ReadTracker& k = readers_[r];
+  if (!k.used || !k.in_chain || head(k.line) != kReadBase + r) return false;
+  if (k.acq_out || k.has_data || k.done || k.failed || now_ < k.retry_at) return false;
+  if (snoop_owed(k.line) || ack_pending(kReadBase + r)) return false;
+  // A no-snoop read is not speculative
+  return !k.nosnoop || fence_passed(k);
+}
+
+bool ModelBridge::read_release_candidate(int r) const {
+  const ReadTracker& k = readers_[r];
+  return k.used && (k.done || k.failed) && k.holding && !k.acq_out && !ack_pending(kReadBase + r);
+}
+
+void ModelBridge::take_read_response(int op, int txn) {
+  ReadTracker& k = readers_[txn - kReadBase];
+  k.acq_out = false;
+  if (k.quarantined) {
+    k.quarantined = false;
+    return;
+  }
+  if (op == RSP_RETRY) {
+    ++cnt_retries_;
+    k.retry_at = now_ + std::max<uint32_t>(backoff_, 1) + 5;
+  } else if (op == RSP_ERROR) {
+    log_error(TCB_ERR_FABRIC, k.stream, k.id, k.line * 64);
+    k.failed = true;
+  }
+}
+
+void ModelBridge::take_read_data(int txn, bool error, const Line& data) {
+  ReadTracker& k = readers_[txn - kReadBase];
+  k.acq_out = false;
+  if (error) {
+    if (k.quarantined)
+      k.quarantined = false;
+    else
+      log_error(TCB_ERR_DATA, k.stream, k.id, k.line * 64);
+    k.failed = true;
+    return;
+  }
+  if (!k.nosnoop) {
+    k.holding = true;
+    read_acks_.push_back({txn, now_ + 3});
+  }
+  if (k.quarantined) {
+    k.quarantined = false;
+    return;
+  }
+  k.data = data;
+  k.has_data = true;
+}
+
+void ModelBridge::report_read(int r) {
+  ReadTracker& k = readers_[r];
+  if (k.reported) return;
+  k.reported = true;
+  ReadBurst& b = read_bursts_[k.burst];
+  b.op_failed[k.op] = k.failed;
+  b.op_data[k.op] = k.failed ? Line{} : k.data;
+  ++b.ops_reported;
+}
+
+void ModelBridge::read_progress() {
+  for (int r = 0; r < kTrackers; ++r) {
+    ReadTracker& k = readers_[r];
+    if (!k.used || k.reported) continue;
+    if (k.failed) {
+      report_read(r);
+    } else if (k.has_data && fence_passed(k)) {
+      k.done = true;
+      report_read(r);
+    }
+  }
+}
+
+void ModelBridge::read_housekeeping() {
+  for (int r = 0; r < kTrackers; ++r) {
+    ReadTracker& k = readers_[r];
+    if (!k.used) continue;
+    int txn = kReadBase + r;
+
+    // Timeout: the read fails and stays head, and every op behind it fails
+    uint64_t limit = 16 * ((uint64_t(timeout_) + 15) / 16) + 2;
+    if (timeout_ && k.acq_out && k.first_sent != kNever && now_ - k.first_sent >= limit && !k.quarantined &&
+        !k.failed) {
+      ++cnt_timeouts_;
+      log_error(TCB_ERR_TIMEOUT, k.stream, k.id, k.line * 64);
+      k.failed = true;
+      k.quarantined = true;
+      for (int e : chains_[k.line])
+        if (e != txn) fail_entry(e);
+      report_read(r);
+    }
+    if (!k.acq_out) k.first_sent = kNever;
+
+    // Leave the chain once finished and holding nothing, a failed read only as head
+    bool finished = k.reported && !k.holding && !k.acq_out && !k.quarantined && !ack_pending(txn);
+    if (finished && k.in_chain && (!k.failed || head(k.line) == txn) && (k.done || k.failed)) leave_chain(txn);
+    if (finished && !k.in_chain) k.used = false;
+  }
+}
+
+int ModelBridge::r_candidate() const {
+  // Oldest burst that is ready at the head of its ID; faults pick others
+  int pick = -1;
+  for (int id = 0; id < 256; ++id) {
+    const std::deque<uint64_t>& q = r_order_[id];
+    for (size_t n = 0; n < q.size(); ++n) {
+      size_t index = fault("r_order") ? q.size() - 1 - n : n;
+      const ReadBurst& b = read_bursts_.at(q[index]);
+      bool ready = b.refused || b.ops_reported == b.ops;
+      if (ready) {
+        bool better = pick < 0 || b.uid < uint64_t(pick);
+        if (fault("r_interleave") && pick >= 0) better = better ? id != last_r_id_ : read_bursts_.at(uint64_t(pick)).id == last_r_id_;
+        if (better) pick = int(b.uid);
+      }
+      if (!fault("r_order") || ready) break;
+    }
+  }
+  return pick;
 }
 
 }  // namespace

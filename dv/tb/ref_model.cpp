@@ -77,6 +77,7 @@ void RefModel::enter_error(int stream, uint64_t after_seq, uint64_t cause) {
       o.must_fail = true;
       o.doomed_by = cause;
     }
+    fence_changed(o);
   }
 }
 
@@ -92,6 +93,7 @@ void RefModel::fail_op(OpRecord& o, const char* why) {
   debug(1, "ref: line op %s fails (%s)", op_text(o).c_str(), why);
   o.must_fail = true;
   o.doomed_by = o.uid;
+  fence_changed(o);
   enter_error(o.stream, o.seq, o.uid);
 }
 
@@ -115,7 +117,17 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
       o.data = l.data;
       o.relaxed = spec.user & USER_RELAXED;
       o.nosnoop = spec.user & USER_NOSNOOP;
+      setup_atomic(o, spec);
       o.alloc_cycle = Log::cycle;
+      o.order = next_order_++;
+      o.earliest_visible = Log::cycle;
+      s.visible_from.push_back(Log::cycle);
+      s.seq_uid.push_back(o.uid);
+      if (s.block_max.size() * 256 < s.visible_from.size()) {
+        s.block_max.push_back(0);
+        s.block_dirty.push_back(false);
+      }
+      s.block_max.back() = std::max(s.block_max.back(), Log::cycle);
       LineRecord& r = line_record(l.line);
       // The bridge enters the error state when the failed write retires, so a
       // relaxed write that arrives before that may still commit
@@ -126,6 +138,7 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
           o.must_fail = true;
           o.doomed_by = s.cause;
         }
+        s.block_dirty[o.seq / 256] = true;
       }
       bool behind_quarantine = r.quarantined;
       r.pending.push_back(o.uid);
@@ -135,7 +148,10 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
       ops_.push_back(o);
       debug(3, "ref: line op %s mask %016llx%s", op_text(o).c_str(), (unsigned long long)o.mask,
             o.must_fail ? " (fails)" : "");
-      if (behind_quarantine) fail_op(ops_.back(), "behind a quarantined head");
+      if (behind_quarantine) {
+        fail_op(ops_.back(), "behind a quarantined head");
+        fail_reads_behind(r, ops_.back().order, "behind a write that failed behind a quarantined head");
+      }
     }
   }
   bursts_.push_back(b);
@@ -184,6 +200,7 @@ void RefModel::b_received(uint64_t burst_uid, int resp) {
     }
   } else {
     ++failed_bursts_;
+    for (uint64_t uid : b.ops) fence_changed(ops_[uid]);
     if (!any_must && !any_may)
       fail("ref: burst on ID 0x%02x stream %d answered SLVERR, none of its line ops can fail", b.id, b.stream);
   }
@@ -263,6 +280,7 @@ void RefModel::promote(uint64_t uid) {
     if (!ops_[*it].must_fail && !ops_[*it].nosnoop) done.push_back(*it);
   for (uint64_t d : done) {
     set_applied(ops_[d]);
+    if (ops_[d].hist_index == kNever) ops_[d].hist_index = target.hist_index;
     r.pending.erase(std::find(r.pending.begin(), r.pending.end(), d));
   }
 }
@@ -274,6 +292,10 @@ void RefModel::bridge_granted(uint64_t line, const Line& base) {
          diff_lines(base, r.value).c_str());
   r.epoch = true;
   r.base = base;
+  for (uint64_t uid : r.pending) {
+    OpRecord& o = ops_[uid];
+    if (!o.applied && !o.maybe_applied) raise_visible(o, Log::cycle);
+  }
 }
 
 void RefModel::set_applied(OpRecord& o) {
@@ -320,7 +342,7 @@ void RefModel::bridge_data(uint64_t line, const Line& value, const char* source)
     }
     if (o.may_fail || o.must_fail) search(i + 1, cur);
     chosen.push_back(o.uid);
-    search(i + 1, merge(cur, o.data, o.mask));
+    search(i + 1, apply_op(o, cur));
     chosen.pop_back();
   };
   search(0, r.base);
@@ -331,7 +353,7 @@ void RefModel::bridge_data(uint64_t line, const Line& value, const char* source)
     for (uint64_t uid : pending) {
       const OpRecord& o = ops_[uid];
       if (o.nosnoop) continue;
-      if (!o.must_fail) all = merge(all, o.data, o.mask);
+      if (!o.must_fail) all = apply_op(o, all);
       list += " " + op_text(o) + (o.must_fail ? "(fails)" : "");
     }
 
@@ -364,8 +386,12 @@ void RefModel::bridge_data(uint64_t line, const Line& value, const char* source)
     set_applied(o);
     r.pending.erase(std::find(r.pending.begin(), r.pending.end(), uid));
   }
+  note_atomic_olds(r.base, matches);
   r.epoch = false;
   set_value(r, value);
+  for (const auto& m : matches)
+    for (uint64_t uid : m)
+      if (ops_[uid].hist_index == kNever) ops_[uid].hist_index = r.history.size() - 1;
   debug(2, "ref: %s line 0x%llx applies %zu writes", source, (unsigned long long)line, newly.size());
 
   for (uint64_t uid : newly)
@@ -425,6 +451,10 @@ void RefModel::check_older_visible(const OpRecord& w, const char* where) {
 }
 
 void RefModel::acquire_failed(int txn, const char* why) {
+  if (txn >= kReadTxnBase) {
+    read_failed(txn, why);
+    return;
+  }
   auto it = txn_op_.find(txn);
   if (it == txn_op_.end()) {
     fail("ref: failure of txn %d that has no acquire", txn);
@@ -434,6 +464,10 @@ void RefModel::acquire_failed(int txn, const char* why) {
 }
 
 void RefModel::acquire_timed_out(int txn) {
+  if (txn >= kReadTxnBase) {
+    read_timed_out(txn);
+    return;
+  }
   auto it = txn_op_.find(txn);
   if (it == txn_op_.end()) {
     fail("ref: timeout of txn %d that has no acquire", txn);
@@ -454,6 +488,7 @@ void RefModel::acquire_timed_out(int txn) {
     }
     if (behind && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined head");
   }
+  fail_reads_behind(r, head.order, "behind a quarantined head");
 }
 
 void RefModel::writeback_timed_out(uint64_t line, int txn) {
@@ -482,11 +517,16 @@ void RefModel::writeback_timed_out(uint64_t line, int txn) {
     }
     if (behind && !ops_[p].must_fail) fail_op(ops_[p], "behind a quarantined head");
   }
+  fail_reads_behind(r, head.order, "behind a quarantined WriteBack");
 }
 
 void RefModel::late_answer(int txn) {
+  // Ops that link before the head has left still fail; allow them a short tail
   for (auto& entry : lines_)
-    if (entry.second.quarantined && entry.second.quarantine_txn == txn) entry.second.quarantined = false;
+    if (entry.second.quarantined && entry.second.quarantine_txn == txn) {
+      entry.second.quarantined = false;
+      entry.second.quarantine_tail = Log::cycle + 64;
+    }
 }
 
 void RefModel::ns_data(uint64_t line, int txn, const Line& data, Mask be, bool performed) {
@@ -523,6 +563,7 @@ void RefModel::ns_data(uint64_t line, int txn, const Line& data, Mask be, bool p
   r.pending.erase(std::find(r.pending.begin(), r.pending.end(), o.uid));
   set_applied(o);
   set_value(r, merge(r.value, data, be));
+  o.hist_index = r.history.size() - 1;
   if (!o.relaxed) check_older_visible(o, "WriteNoSnoop");
 }
 
@@ -531,6 +572,7 @@ void RefModel::ns_complete(int txn) {
   if (it == txn_op_.end()) return;
   OpRecord& o = ops_[it->second];
   o.nscomp = true;
+  raise_visible(o, Log::cycle);
   streams_[o.stream].invisible.erase(o.seq);
 }
 
@@ -575,42 +617,6 @@ void RefModel::observe(const char* agent, uint64_t line, const Line& v) {
   for (const auto& entry : r.newest) check_older_visible(ops_[entry.second], agent);
 }
 
-void RefModel::axi_read(int id, uint64_t line, const Line& v, Cycle ar_cycle) {
-  ++observations_;
-  LineRecord& r = line_record(line);
-  int stream = stream_of(id);
-
-  // The value must be one the line held after the read arrived
-  bool found = false;
-  for (size_t h = 0; h < r.history.size(); ++h) {
-    Cycle end = h + 1 < r.history.size() ? r.history[h + 1].first : kNever;
-    if (end < ar_cycle) continue;
-    if (r.history[h].second == v) found = true;
-  }
-  if (!found) {
-    fail("ref: AXI read on ID 0x%02x of line 0x%llx returns a value the line never held after the read arrived",
-         id, (unsigned long long)line);
-    return;
-  }
-
-  // Every older write of the stream to the line must be in it
-  for (uint64_t uid : r.all_ops) {
-    const OpRecord& o = ops_[uid];
-    if (o.stream != stream || o.alloc_cycle > ar_cycle) continue;
-    if (may_be_invisible(o) || o.nosnoop) continue;
-    if (!visible(o) || !equal_under(v, o.data, o.mask)) {
-      bool overwritten = false;
-      for (uint64_t later : r.all_ops) {
-        const OpRecord& n = ops_[later];
-        if (n.uid > o.uid && n.applied && (n.mask & o.mask)) overwritten = true;
-      }
-      if (!overwritten)
-        fail("ref: AXI read on ID 0x%02x of line 0x%llx is older than write %s of its stream", id,
-             (unsigned long long)line, op_text(o).c_str());
-    }
-  }
-}
-
 void RefModel::reset() {
   for (OpRecord& o : ops_)
     if ((!o.applied || (o.nosnoop && !o.nscomp)) && !o.must_fail) o.abandoned = true;
@@ -630,6 +636,13 @@ void RefModel::reset() {
   for (int id = 0; id < 256; ++id) stream_map_[id] = id & 63;
   txn_op_.clear();
   suspects_.clear();
+  // Reset empties every chain, answered or not
+  for (ReadOpRecord& o : reads_) {
+    if (!o.answered) o.abandoned = true;
+    o.left = true;
+  }
+  read_txn_op_.clear();
+  read_txn_candidates_.clear();
 }
 
 void RefModel::final_check() {
@@ -647,7 +660,7 @@ void RefModel::final_check() {
         fail("ref: no-snoop line op %s never reached memory", op_text(o).c_str());
         continue;
       }
-      cur = merge(cur, o.data, o.mask);
+      cur = apply_op(o, cur);
       if (cur != r.value) {
         fail("ref: line op %s never became visible", op_text(o).c_str());
         break;
@@ -665,6 +678,280 @@ void RefModel::final_check() {
       fail("ref: no-snoop line op %s never completed", op_text(o).c_str());
   for (const BurstRecord& b : bursts_)
     if (!b.answered && !b.abandoned) fail("ref: burst on ID 0x%02x was never answered", b.id);
+  check_atomics_final();
+  for (const ReadOpRecord& o : reads_)
+    if (!o.answered && !o.abandoned)
+      fail("ref: read line op of ID 0x%02x for line 0x%llx was never answered", o.id, (unsigned long long)o.line);
+}
+
+// Read fences: per stream, the latest cycle at which each write can have become visible
+
+void RefModel::raise_visible(OpRecord& o, Cycle at) {
+  if (at <= o.earliest_visible) return;
+  o.earliest_visible = at;
+  StreamRecord& s = streams_[o.stream];
+  if (o.seq >= s.visible_from.size()) return;
+  s.visible_from[o.seq] = at;
+  if (!may_be_invisible(o)) s.block_max[o.seq / 256] = std::max(s.block_max[o.seq / 256], at);
+}
+
+void RefModel::fence_changed(const OpRecord& o) {
+  StreamRecord& s = streams_[o.stream];
+  if (o.seq / 256 < s.block_dirty.size()) s.block_dirty[o.seq / 256] = true;
+}
+
+Cycle RefModel::fence_bound(int stream, uint64_t seq_bound) {
+  // Failed or abandoned writes never become visible, so they set no bound
+  StreamRecord& s = streams_[stream];
+  auto counts = [this, &s](uint64_t seq) { return !may_be_invisible(ops_[s.seq_uid[seq]]); };
+  Cycle bound = 0;
+  uint64_t full = seq_bound / 256;
+  for (uint64_t b = 0; b < full; ++b) {
+    if (s.block_dirty[b]) {
+      Cycle m = 0;
+      for (uint64_t q = b * 256; q < (b + 1) * 256; ++q)
+        if (counts(q)) m = std::max(m, s.visible_from[q]);
+      s.block_max[b] = m;
+      s.block_dirty[b] = false;
+    }
+    bound = std::max(bound, s.block_max[b]);
+  }
+  for (uint64_t q = full * 256; q < seq_bound; ++q)
+    if (counts(q)) bound = std::max(bound, s.visible_from[q]);
+  return bound;
+}
+
+// Reads
+
+uint64_t RefModel::ar_accepted(const BurstSpec& spec) {
+  ReadBurstRecord b;
+  b.uid = read_bursts_.size();
+  b.id = spec.id;
+  b.stream = stream_of(spec.id);
+  b.refused = spec.refused;
+  b.ar_cycle = Log::cycle;
+  if (!spec.refused) {
+    for (const LineOpSpec& l : spec.ops) {
+      ReadOpRecord o;
+      o.uid = reads_.size();
+      o.burst = b.uid;
+      o.id = spec.id;
+      o.stream = b.stream;
+      o.line = l.line;
+      o.order = next_order_++;
+      o.write_bound = streams_[b.stream].next_seq;
+      o.ar_cycle = Log::cycle;
+      o.nosnoop = spec.user & USER_NOSNOOP;
+      LineRecord& r = line_record(l.line);
+      if (r.quarantined)
+        o.must_fail = true;
+      else if (Log::cycle <= r.quarantine_tail)
+        o.may_fail = true;
+      r.reads.push_back(o.uid);
+      b.ops.push_back(o.uid);
+      reads_.push_back(o);
+      debug(3, "ref: read line op %llu, ID 0x%02x stream %d line 0x%llx%s", (unsigned long long)o.uid, o.id,
+            o.stream, (unsigned long long)o.line, o.must_fail ? " (fails)" : "");
+    }
+  }
+  read_bursts_.push_back(b);
+  return b.uid;
+}
+
+void RefModel::fail_reads_behind(LineRecord& r, uint64_t order, const char* why) {
+  for (uint64_t uid : r.reads) {
+    ReadOpRecord& o = reads_[uid];
+    if (o.order <= order || o.answered || o.abandoned || o.must_fail) continue;
+    debug(1, "ref: read line op %llu of line 0x%llx fails (%s)", (unsigned long long)uid, (unsigned long long)o.line,
+          why);
+    o.must_fail = true;
+    o.left = true;
+  }
+}
+
+bool RefModel::read_acquire_sent(uint64_t line, int txn, int acq_op) {
+  // The acquirer heads the line's chain: either the read that used this
+  // transaction ID before (a retry or replay), or the oldest read that never
+  // acquired once every older read may have left
+  LineRecord& r = line_record(line);
+  std::vector<uint64_t> candidates;
+  bool certain = false;
+  auto it = read_txn_op_.find(txn);
+  if (it != read_txn_op_.end()) {
+    ReadOpRecord& previous = reads_[it->second];
+    if (previous.line == line && !previous.left && !previous.abandoned) {
+      candidates.push_back(previous.uid);
+      certain = !previous.maybe_left;
+    }
+  }
+  if (!certain) {
+    for (uint64_t uid : r.reads) {
+      ReadOpRecord& o = reads_[uid];
+      if (o.left || o.abandoned) continue;
+      if (o.acquires == 0 && !o.must_fail) {
+        candidates.push_back(uid);
+        break;
+      }
+      if (o.must_fail) continue;
+      if (o.maybe_left && o.txn != txn) {
+        // Another tracker acquires, so this read kept its data and left
+        o.left = true;
+        continue;
+      }
+      if (o.maybe_left) continue;
+      break;
+    }
+  }
+
+  // The opcode tells a coherent read from a no-snoop one
+  std::vector<uint64_t> fitting;
+  for (uint64_t c : candidates)
+    if ((reads_[c].nosnoop ? ACQ_READ_NO_SNOOP : ACQ_READ_SHARED) == acq_op) fitting.push_back(c);
+  if (fitting.empty()) {
+    if (candidates.empty())
+      fail("ref: %s for line 0x%llx (txn %d) with no read of that line waiting to acquire", acq_name(acq_op),
+           (unsigned long long)line, txn);
+    else
+      fail("ref: %s for line 0x%llx (txn %d), expected %s for the read at the head of the line", acq_name(acq_op),
+           (unsigned long long)line, txn, acq_name(reads_[candidates.front()].nosnoop ? ACQ_READ_NO_SNOOP : ACQ_READ_SHARED));
+    return false;
+  }
+  ReadOpRecord& chosen = reads_[fitting.front()];
+  ++chosen.acquires;
+  chosen.txn = txn;
+  chosen.maybe_left = false;
+  read_txn_op_[txn] = chosen.uid;
+  read_txn_candidates_[txn] = fitting;
+  return fitting.size() == 1;
+}
+
+void RefModel::read_data(int txn) {
+  auto it = read_txn_op_.find(txn);
+  if (it == read_txn_op_.end()) return;
+  ReadOpRecord& o = reads_[it->second];
+  if (o.nosnoop) o.left = true;
+}
+
+void RefModel::read_released(int txn) {
+  auto it = read_txn_op_.find(txn);
+  if (it != read_txn_op_.end()) reads_[it->second].left = true;
+}
+
+void RefModel::read_snooped(int txn) {
+  auto it = read_txn_op_.find(txn);
+  if (it != read_txn_op_.end() && !reads_[it->second].left) reads_[it->second].maybe_left = true;
+}
+
+void RefModel::read_failed(int txn, const char* why) {
+  auto it = read_txn_candidates_.find(txn);
+  if (it == read_txn_candidates_.end()) {
+    fail("ref: failure of read txn %d that has no acquire", txn);
+    return;
+  }
+  for (uint64_t uid : it->second) {
+    ReadOpRecord& o = reads_[uid];
+    debug(1, "ref: read line op %llu of line 0x%llx %s (%s)", (unsigned long long)uid, (unsigned long long)o.line,
+          it->second.size() == 1 ? "fails" : "may fail", why);
+    if (it->second.size() == 1) {
+      o.must_fail = true;
+      o.left = true;
+    } else {
+      o.may_fail = true;
+    }
+  }
+}
+
+void RefModel::read_timed_out(int txn) {
+  auto it = read_txn_candidates_.find(txn);
+  if (it == read_txn_candidates_.end()) {
+    fail("ref: timeout of read txn %d that has no acquire", txn);
+    return;
+  }
+  read_failed(txn, "timeout");
+  ReadOpRecord& head = reads_[it->second.front()];
+  LineRecord& r = line_record(head.line);
+  r.quarantined = true;
+  r.quarantine_txn = txn;
+  for (uint64_t uid : r.pending)
+    if (ops_[uid].order > head.order && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined read");
+  fail_reads_behind(r, head.order, "behind a quarantined read");
+}
+
+void RefModel::read_returned(uint64_t read_uid, int resp, const Line& v, Mask mask, Cycle first_beat) {
+  ReadOpRecord& o = reads_[read_uid];
+  ++observations_;
+  if (o.answered) {
+    fail("ref: read line op of ID 0x%02x for line 0x%llx answered twice", o.id, (unsigned long long)o.line);
+    return;
+  }
+  o.answered = true;
+  if (resp != RESP_OKAY && resp != RESP_SLVERR) {
+    fail("ref: RRESP %d on ID 0x%02x (only OKAY and SLVERR are allowed)", resp, o.id);
+    return;
+  }
+  if (resp == RESP_SLVERR) {
+    if (!o.must_fail && !o.may_fail)
+      fail("ref: read of line 0x%llx on ID 0x%02x answered SLVERR, but no Error, timeout or quarantine hit it",
+           (unsigned long long)o.line, o.id);
+    return;
+  }
+  if (o.must_fail) {
+    fail("ref: read of line 0x%llx on ID 0x%02x answered OKAY, but its acquire failed or it linked behind a "
+         "quarantined head",
+         (unsigned long long)o.line, o.id);
+    return;
+  }
+
+  // Bound the instant from below by the AR and the older writes of the stream
+  LineRecord& r = line_record(o.line);
+  Cycle lower = std::max(o.ar_cycle, fence_bound(o.stream, o.write_bound));
+
+  // Require every older write of the stream to this line in the value
+  uint64_t need = 0;
+  const OpRecord* newest = nullptr;
+  for (uint64_t uid : r.all_ops) {
+    const OpRecord& w = ops_[uid];
+    if (w.stream != o.stream || w.order > o.order || may_be_invisible(w)) continue;
+    if (w.hist_index == kNever) {
+      fail("ref: read of line 0x%llx on ID 0x%02x returned before older write %s of its stream reached the home",
+           (unsigned long long)o.line, o.id, op_text(w).c_str());
+      return;
+    }
+    if (w.hist_index >= need) {
+      need = w.hist_index;
+      newest = &w;
+    }
+  }
+
+  // Find the value in the line's history between that bound and the first beat
+  bool held = false, too_old = false, too_early = false, too_late = false;
+  for (size_t h = 0; h < r.history.size() && !held; ++h) {
+    if (!equal_under(r.history[h].second, v, mask)) continue;
+    Cycle start = r.history[h].first;
+    Cycle end = h + 1 < r.history.size() ? r.history[h + 1].first : kNever;
+    if (h < need)
+      too_old = true;
+    else if (end <= lower)
+      too_early = true;
+    else if (start >= first_beat)
+      too_late = true;
+    else
+      held = true;
+  }
+  if (held) return;
+  if (too_early)
+    fail("ref: read of line 0x%llx on ID 0x%02x returns a value the line last held before cycle %llu, when its "
+         "older writes could first be visible (AR at %llu)",
+         (unsigned long long)o.line, o.id, (unsigned long long)lower, (unsigned long long)o.ar_cycle);
+  else if (too_old)
+    fail("ref: read of line 0x%llx on ID 0x%02x returns a value older than write %s of its stream",
+         (unsigned long long)o.line, o.id, newest ? op_text(*newest).c_str() : "?");
+  else if (too_late)
+    fail("ref: read of line 0x%llx on ID 0x%02x returns a value the line took only after its first R beat",
+         (unsigned long long)o.line, o.id);
+  else
+    fail("ref: read of line 0x%llx on ID 0x%02x returns a value the line never held:%s", (unsigned long long)o.line,
+         o.id, diff_lines(merge(r.value, v, mask), r.value).c_str());
 }
 
 }  // namespace tb

@@ -22,6 +22,10 @@ struct OpRecord {
   bool relaxed = false;
   bool nosnoop = false;
   Cycle alloc_cycle = 0;
+  uint64_t order = 0;
+  // Lower bound of the cycle it became visible, and the history entry that first holds it
+  Cycle earliest_visible = 0;
+  uint64_t hist_index = kNever;
 
   // Outcome
   bool applied = false;
@@ -35,6 +39,45 @@ struct OpRecord {
   bool obligated = false;
   int acquires = 0;
   uint64_t doomed_by = kNever;
+
+  // Atomic: opcode and location, the old values the reference allows, and R
+  int atop = 0;
+  int atomic_offset = 0;
+  int atomic_bytes = 0;
+  std::vector<Line> atomic_old;
+  bool atomic_r = false;
+  bool atomic_checked = false;
+  Line atomic_rdata{};
+};
+
+// One line op of an AR
+struct ReadOpRecord {
+  uint64_t uid = 0;
+  uint64_t burst = 0;
+  int id = 0;
+  int stream = 0;
+  uint64_t line = 0;
+  uint64_t order = 0;
+  uint64_t write_bound = 0;
+  Cycle ar_cycle = 0;
+  bool nosnoop = false;
+  bool must_fail = false;
+  bool may_fail = false;
+  int acquires = 0;
+  int txn = -1;
+  bool left = false;
+  bool maybe_left = false;
+  bool answered = false;
+  bool abandoned = false;
+};
+
+struct ReadBurstRecord {
+  uint64_t uid = 0;
+  int id = 0;
+  int stream = 0;
+  bool refused = false;
+  std::vector<uint64_t> ops;
+  Cycle ar_cycle = 0;
 };
 
 struct BurstRecord {
@@ -92,6 +135,15 @@ class RefModel {
   const OpRecord& op(uint64_t uid) const { return ops_[uid]; }
   size_t op_count() const { return ops_.size(); }
 
+  // AXI reads; the spec's ops give the line of each line op
+  uint64_t ar_accepted(const BurstSpec& spec);
+  const ReadBurstRecord& read_burst(uint64_t uid) const { return read_bursts_[uid]; }
+  const ReadOpRecord& read_op(uint64_t uid) const { return reads_[uid]; }
+  void read_returned(uint64_t read_uid, int resp, const Line& value, Mask mask, Cycle first_beat);
+
+  // The R beat of an atomic, by its AW burst
+  void atomic_returned(uint64_t burst_uid, int resp, const Line& rdata);
+
   // Fabric events seen by the home
   // Returns whether the acquire names one write for certain
   bool acquire_sent(uint64_t line, int txn, int acq_op, Cycle sent);
@@ -106,11 +158,15 @@ class RefModel {
   void ns_complete(int txn);
   void ns_failed(int txn, const char* why);
   void ns_timed_out(int txn);
+  // Read side: returns whether the acquire names one read for certain
+  bool read_acquire_sent(uint64_t line, int txn, int acq_op);
+  void read_data(int txn);
+  void read_released(int txn);
+  void read_snooped(int txn);
 
   // CPU agents
   void cpu_store(int cpu, uint64_t line, const Line& data, Mask mask);
   void observe(const char* agent, uint64_t line, const Line& value);
-  void axi_read(int id, uint64_t line, const Line& value, Cycle ar_cycle);
 
   // Reset of the bridge and the fabric link
   void reset();
@@ -138,12 +194,19 @@ class RefModel {
     std::map<int, uint64_t> newest;
     bool quarantined = false;
     int quarantine_txn = -1;
+    Cycle quarantine_tail = 0;
+    std::vector<uint64_t> reads;
   };
   struct StreamRecord {
     uint64_t next_seq = 0;
     std::map<uint64_t, uint64_t> invisible;
     bool error = false;
     uint64_t cause = kNever;
+    // Visibility lower bounds by write sequence, with a maximum per block of 256
+    std::vector<Cycle> visible_from;
+    std::vector<uint64_t> seq_uid;
+    std::vector<Cycle> block_max;
+    std::vector<bool> block_dirty;
   };
 
   LineRecord& line_record(uint64_t line);
@@ -157,6 +220,17 @@ class RefModel {
   void enter_error(int stream, uint64_t after_seq, uint64_t cause);
   bool may_still_acquire(const OpRecord& o, Cycle sent) const;
   void set_value(LineRecord& r, const Line& v);
+  void raise_visible(OpRecord& o, Cycle at);
+  void fence_changed(const OpRecord& o);
+  Cycle fence_bound(int stream, uint64_t seq_bound);
+  void fail_reads_behind(LineRecord& r, uint64_t order, const char* why);
+  void read_failed(int txn, const char* why);
+  void read_timed_out(int txn);
+  void setup_atomic(OpRecord& o, const BurstSpec& spec);
+  Line apply_op(const OpRecord& o, const Line& cur) const;
+  void note_atomic_olds(const Line& base, const std::vector<std::vector<uint64_t>>& matches);
+  void check_atomic(OpRecord& o);
+  void check_atomics_final();
 
   int stream_map_[256];
   std::vector<OpRecord> ops_;
@@ -164,6 +238,11 @@ class RefModel {
   std::unordered_map<uint64_t, LineRecord> lines_;
   StreamRecord streams_[64];
   std::unordered_map<int, uint64_t> txn_op_;
+  std::vector<ReadOpRecord> reads_;
+  std::vector<ReadBurstRecord> read_bursts_;
+  std::unordered_map<int, uint64_t> read_txn_op_;
+  std::unordered_map<int, std::vector<uint64_t>> read_txn_candidates_;
+  uint64_t next_order_ = 0;
   std::set<uint64_t> suspects_;
   uint64_t observations_ = 0;
   uint64_t applied_count_ = 0;

@@ -57,6 +57,7 @@ struct Traffic {
   int max_lines = 4;
 };
 AxiWrite* random_write(Env& env, const Traffic& t);
+AxiRead* random_read(Env& env, const Traffic& t);
 void randomize_fabric(Env& env, bool faults);
 void randomize_axi(Env& env);
 

@@ -1,0 +1,127 @@
+// Port probes and checks shared by the atomic, QoS, progress and register tests
+#include "probes.h"
+
+namespace tb {
+
+void expect(bool ok, const char* what) {
+  if (!ok) fail("check failed: %s", what);
+}
+
+void expect_csr(Env& env, uint16_t addr, uint32_t want, const char* what) {
+  uint32_t got = env.csr_read(addr);
+  if (got != want) fail("check failed: %s: offset 0x%03x reads 0x%08x, expected 0x%08x", what, addr, got, want);
+}
+
+size_t RCapture::count(int id) const {
+  size_t n = 0;
+  for (const RBeat& b : beats) n += b.id == id;
+  return n;
+}
+
+const RBeat* RCapture::nth(int id, size_t n) const {
+  for (const RBeat& b : beats)
+    if (b.id == id && n-- == 0) return &b;
+  return nullptr;
+}
+
+std::shared_ptr<RCapture> capture_r(Env& env) {
+  auto capture = std::make_shared<RCapture>();
+  auto previous = env.monitor;
+  env.monitor = [capture, previous](const BridgeIn& in, const BridgeOut& out) {
+    if (previous) previous(in, out);
+    if (out.rvalid && in.rready) {
+      RBeat b;
+      b.cycle = Log::cycle;
+      b.id = out.rid;
+      b.data = out.rdata;
+      b.resp = out.rresp;
+      b.last = out.rlast;
+      capture->beats.push_back(b);
+    }
+  };
+  return capture;
+}
+
+Cycle FabricProbe::granted(uint64_t line) const {
+  for (auto it = acquires.rbegin(); it != acquires.rend(); ++it)
+    if (it->line == line) return (it->answer == RSP_GRANT || it->answer == -1) ? it->answered : kNever;
+  return kNever;
+}
+
+std::shared_ptr<FabricProbe> probe_fabric(Env& env) {
+  auto probe = std::make_shared<FabricProbe>();
+  auto previous = env.monitor;
+  env.monitor = [probe, previous](const BridgeIn& in, const BridgeOut& out) {
+    if (previous) previous(in, out);
+    if (!in.rst_n) {
+      probe->open.clear();
+      probe->read_open.clear();
+      probe->snoops_open.clear();
+      return;
+    }
+
+    // Answers to write-side acquires; WbAck and NsComp answer releases
+    auto answer = [&](int txn, int op) {
+      auto it = probe->open.find(txn);
+      if (it == probe->open.end()) return;
+      AcquireRecord& a = probe->acquires[it->second];
+      a.answered = Log::cycle;
+      a.answer = op;
+      probe->open.erase(it);
+    };
+    for (int k = 0; k < 2; ++k)
+      if (in.rsp_valid[k] && in.rsp_txn[k] < kReadTxnBase && in.rsp_op[k] != RSP_WB_ACK &&
+          in.rsp_op[k] != RSP_NS_COMP)
+        answer(in.rsp_txn[k], in.rsp_op[k]);
+    if (in.dat_valid && in.dat_txn < kReadTxnBase) answer(in.dat_txn, in.dat_status ? -2 : -1);
+    auto read_answer = [&](int txn, int op) {
+      auto it = probe->read_open.find(txn);
+      if (it == probe->read_open.end()) return;
+      AcquireRecord& a = probe->read_acquires[it->second];
+      a.answered = Log::cycle;
+      a.answer = op;
+      probe->read_open.erase(it);
+    };
+    for (int k = 0; k < 2; ++k)
+      if (in.rsp_valid[k] && in.rsp_txn[k] >= kReadTxnBase) read_answer(in.rsp_txn[k], in.rsp_op[k]);
+    if (in.dat_valid && in.dat_txn >= kReadTxnBase) read_answer(in.dat_txn, in.dat_status ? -2 : -1);
+
+    if (out.wacq.valid) {
+      AcquireRecord a;
+      a.sent = Log::cycle;
+      a.txn = out.wacq.txn;
+      a.op = out.wacq.op;
+      a.line = out.wacq.addr;
+      probe->open[a.txn] = probe->acquires.size();
+      probe->acquires.push_back(a);
+    }
+
+    if (out.racq.valid) {
+      AcquireRecord a;
+      a.sent = Log::cycle;
+      a.txn = out.racq.txn;
+      a.op = out.racq.op;
+      a.line = out.racq.addr;
+      probe->read_open[a.txn] = probe->read_acquires.size();
+      probe->read_acquires.push_back(a);
+    }
+
+    // Snoops and their answers
+    if (in.snp_valid) probe->snoops_open[in.snp_id] = {in.snp_addr, Log::cycle};
+    if (out.snprsp_valid) {
+      auto it = probe->snoops_open.find(out.snprsp_id);
+      if (it != probe->snoops_open.end()) {
+        FabricProbe::SnoopAnswer s;
+        s.line = it->second.first;
+        s.asked = it->second.second;
+        s.answered = Log::cycle;
+        s.data = out.snprsp_op == SNPRSP_DATA;
+        probe->snoops.push_back(s);
+        probe->snoops_open.erase(it);
+      }
+    }
+  };
+  return probe;
+}
+
+}  // namespace tb

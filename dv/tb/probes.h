@@ -1,0 +1,64 @@
+// Port probes and checks shared by the atomic, QoS, progress and register tests
+#pragma once
+
+#include <memory>
+#include <unordered_map>
+
+#include "tests.h"
+
+namespace tb {
+
+void expect(bool ok, const char* what);
+void expect_csr(Env& env, uint16_t addr, uint32_t want, const char* what);
+
+// R beats as they are taken
+struct RBeat {
+  Cycle cycle = 0;
+  int id = 0;
+  Line data{};
+  int resp = 0;
+  bool last = false;
+};
+
+struct RCapture {
+  std::vector<RBeat> beats;
+  size_t count(int id) const;
+  // The n-th beat on an ID, or null
+  const RBeat* nth(int id, size_t n) const;
+};
+
+std::shared_ptr<RCapture> capture_r(Env& env);
+
+// Write-side acquires and their answers, as seen on the fabric pins
+struct AcquireRecord {
+  Cycle sent = 0;
+  int txn = 0;
+  int op = 0;
+  uint64_t line = 0;
+  Cycle answered = kNever;
+  // Response opcode, or -1 for OK data and -2 for Error data
+  int answer = -3;
+};
+
+struct FabricProbe {
+  std::vector<AcquireRecord> acquires;
+  std::unordered_map<int, size_t> open;
+  // Read-side acquires, answered by data
+  std::vector<AcquireRecord> read_acquires;
+  std::unordered_map<int, size_t> read_open;
+  // Snoop answers: line, cycle and whether data came back
+  struct SnoopAnswer {
+    uint64_t line = 0;
+    Cycle asked = 0;
+    Cycle answered = 0;
+    bool data = false;
+  };
+  std::vector<SnoopAnswer> snoops;
+  std::unordered_map<int, std::pair<uint64_t, Cycle>> snoops_open;
+  // Grant or OK data of the newest acquire of a line
+  Cycle granted(uint64_t line) const;
+};
+
+std::shared_ptr<FabricProbe> probe_fabric(Env& env);
+
+}  // namespace tb
