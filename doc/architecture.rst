@@ -6,8 +6,8 @@ Turnings-IOCB turns AXI4 bursts into 64-byte line operations, holds unique
 ownership of many lines at once, and commits the writes of each stream in order.
 A write line lives in a write tracker from the cycle it is allocated until its
 WriteBack is acknowledged and its stream's commit pointer has passed it. A read
-line lives in a read tracker until its data has left on R and its shared copy
-has been dropped. Trackers exchange data only through the line buffer, and
+line lives in a read tracker until its last R beat has been issued and it has
+left its line chain. Trackers exchange data only through the line buffer, and
 every decision that touches one line is serialized by the conflict CAM.
 
 The whole design runs on ``clk`` (450 MHz on ASAP7, 2.22 ns) with the
@@ -26,15 +26,16 @@ Units
      - Job
      - State
    * - ``tcb_ingress``
-     - Accepts AW and W, looks up the stream, splits bursts into line ops,
-       writes W beats into the line buffer, refuses malformed atomics, and
+     - Accepts AW, W and AR, looks up the streams, splits bursts into line
+       ops, writes W beats into the line buffer, refuses malformed bursts, and
        returns B in per-ID order from its burst table.
-     - Skid buffers, split state, burst table (128 entries)
+     - Skid buffers, AR buffer, write and read split state, burst table
+       (128 entries)
    * - ``tcb_wr_tracker``
      - 128 write trackers: acquire, fill, commit, combining window,
-       WriteBack, re-acquire after a loss, inheritance, failure and
-       quarantine.
-     - Per-entry state, byte mask, window timer
+       WriteBack, re-acquire after a loss, inheritance, hand-off of atomic
+       execution, failure and quarantine.
+     - Per-entry state, byte mask, window deadline
    * - ``tcb_line_buffer``
      - Write-side and read-side data arrays with bit-mask writes, the fill
        buffer and the port arbitration.
@@ -48,7 +49,7 @@ Units
      - Flit formatting, credits, acquire retry with backoff, per-request age
        and timeout, response routing and CompAck.
      - Credit counters, acquire queues, two 128 x 64-bit request tables,
-       age counters
+       4-bit ages and one prescaler
    * - ``tcb_snoop``
      - Six-stage snoop pipeline.
      - Pipeline registers
@@ -64,20 +65,27 @@ Units
      - RAM wrapper with a behavioural model for simulation.
      -
    * - ``tcb_rd_tracker``
-     - 128 read trackers: speculative ReadShared, replay, fence wait, R in
-       per-ID order, CleanEvict. Not built yet.
-     - Per-entry state, fence tag, ID predecessor
+     - 128 read trackers: fence capture, ReadShared without waiting for the
+       fence, replay, fence wait for non-snooped reads, CleanEvict, failure
+       and quarantine.
+     - Per-entry state, fence index, next line op link
+   * - ``tcb_rd_return``
+     - Keeps the R order per ID for reads, refused ARs and atomics, and drives
+       the R channel from the read-side line buffer.
+     - R order table (128 entries), line op and beat stages, R output queue
+       (3)
    * - ``tcb_atomic``
-     - Operand buffer, ALU, execution in the line buffer, old value to R. Not
-       built yet.
-     - Operand and result buffer (8)
+     - Operand buffer, ALU, execution on the write-side line buffer port at
+       commit, old value to the R return unit.
+     - Operand buffer (8 x 256 bits and location decode), two pipeline stages
    * - ``tcb_progress``
-     - Loss counters and ordered mode per stream. Not built yet.
-     - 64 counters and exit marks
+     - Loss counters, exit marks and ordered mode per stream.
+     - 64 counters, marks and ordered bits
    * - ``tcb_qos_arb``
      - Tracker reservations per class and acquire arbitration with the
-       latency slot table. Not built yet.
-     - Slot pointer, round-robin pointers, class counters
+       latency slot table, for both sides.
+     - Class allow registers, slot pointer, latency age queues (8 per side),
+       bulk candidates and round-robin pointers
 
 Shared widths and encodings are in ``rtl/tcb_defines.vh``. The tracker counts
 and the stream count are parameters of ``tcb_iocb``.
@@ -116,27 +124,46 @@ Ingress and allocation
 
 AW passes through a two-entry skid buffer, whose ready comes from a register.
 The stream map gives the stream of AWID at the port in the handshake cycle, and
-the refusal checks are made there too. The split logic then walks the burst one
-beat at a time and starts a line op whenever a beat enters a new line, so a 4 KB
-crossing needs no special case. Each line op is offered to the write tracker
-array on the allocation handshake. It is offered only when its stream's ring has
-space and its burst holds a burst table entry. At most 16 line ops are allocated
-ahead of their W data. The per-stream flag that tells the read path an AW still
-has line ops to allocate rises in the cycle after the AW handshake and falls in
-the cycle after the last line op is allocated.
+the refusal checks, the format checks of atomics included, are made there too.
+A good atomic takes an operand entry from the atomic unit and an ATOMIC entry
+in the R order table in its handshake cycle. A refused atomic takes a REFUSED
+entry of one beat through the port that the AR side uses. Because these
+entries must be taken in the handshake cycle, AWREADY for an atomic is the skid
+buffer's ready gated by the R order table's room and, unless the atomic is
+refused, by the operand buffer's ready.
+A plain write sees only the skid buffer's ready, so a full operand buffer never
+stalls it. The opcode and the operand entry travel with the AW into the split
+register and the beat walk.
 
-The write tracker array presents a free index from registered state. In the
+The split logic then walks the burst one beat at a time and starts a line op
+whenever a beat enters a new line, so a 4 KB crossing needs no special case.
+Each line op is offered to the write tracker array on the allocation handshake.
+It is offered only when its stream's ring has space and its burst holds a burst
+table entry. An atomic is one line op that carries its opcode and operand
+entry, with the relaxed bit cleared. At most 16 line ops are allocated ahead
+of their W data.
+
+The write tracker array presents a free index from registered state. It raises
+``s_alloc_ready`` only while a tracker is free and ``class_allow`` holds the
+bit of the offered class, so the QoS arbiter decides the reservations. The
+array registers the trackers held per class in ``class_held`` and the free
+trackers in ``free_count``, both taken from the trackers' valid bits. In the
 cycle in which the allocation fires, the same index and line address are
 appended to the stream's ring and inserted into the CAM. One line op is
-allocated per cycle. An allocation that waits for a tracker stays visible to
-the tracker array, which ends combining windows early to free trackers.
+allocated per cycle. An allocation that is refused, for lack of a tracker or
+because its class is not allowed, stays visible to the tracker array, which
+ends combining windows early to free trackers.
 
 W beats are accepted only for line ops that have a tracker. A beat is written
 into the tracker's line buffer slot in its accept cycle, under its lane-masked
-strobes, and the tracker's byte mask is the union of those strobes. One cycle
-after the last beat has landed, ingress reports the line complete with its
-mask, even when the mask is empty. A refused burst takes no tracker, and
-ingress accepts and drops its W beats.
+strobes, and the tracker's byte mask is the union of those strobes. The beat
+of an atomic is not written and does not wait for the line buffer. In its
+accept cycle the 256-bit half of the beat that AWADDR bit 5 selects is sent to
+the atomic's operand entry. One cycle after the last beat has been taken,
+ingress reports the line complete with its mask, even when the mask is empty.
+The mask of an atomic is always empty, so its tracker acquires with
+ReadUnique. A refused burst takes no tracker, and ingress accepts and drops its
+W beats.
 
 Write tracker states
 --------------------
@@ -180,8 +207,16 @@ ring in order and passes entries that need no acquire (not head, non-snooped,
 failed or inheriting). The re-acquire set holds trackers that need an acquire
 after the issue pointer has passed them, either because they became head later
 or because a snoop took their line. The issue pointer never passes an entry
-whose data is not complete unless that entry needs no acquire. One acquire is
-handed to the fabric interface per cycle, which then owns it until its answer.
+whose data is not complete unless that entry needs no acquire.
+
+Every tracker that wants an acquire from either source shows it in
+``acq_req_vec``, with its latency-class bit and its stream. The QoS arbiter
+picks one per cycle, and the array captures the pick in a hold register while
+``acq_pick_ready`` is high. The held tracker is left out of ``acq_req_vec``, so
+it cannot be picked twice. Because the arbiter offers its pick from registers,
+a pick whose tracker has stopped requesting is dropped at capture. The hold
+register offers the acquire to the fabric interface for as long as its tracker
+still wants it, and the fabric interface then owns it until its answer.
 
 Commit
 ------
@@ -206,6 +241,176 @@ links behind the line, or while ``CTRL.DRAIN`` is set. The tracker then sends
 WriteBack on the write release slot, with the data read from its slot, and stays
 in the CAM as write-back pending, answering snoops with its data, until the
 WbAck.
+
+The window is timed against one 16-bit cycle count that the array shares. At
+the commit, or at an inheritance landing, the tracker stores the count plus
+``WINDOW`` plus one as its deadline. The window ends when the count reaches the
+deadline, and a flag keeps it ended after the count has moved on. This gives
+the same end cycle as a counter per tracker for every ``WINDOW`` up to 65,535.
+
+Atomic execution
+----------------
+
+An atomic takes a write tracker like any line op and commits like a
+non-relaxed write. A tracker asks for the execution grant when its atomic is
+oldest, holds its line with the fill landed, and its stream is not in the error
+state. The request is taken from registered state, and the array grants the
+lowest requesting tracker in the next cycle. No grant is given in the cycle
+after an execution, so atomics execute at most every other cycle. The granted
+atomic commits once its commit condition holds and ``m_copy_ready`` is high,
+which is at the earliest two cycles after it has become oldest. In the commit
+cycle the tracker sends ``m_aexe_valid`` with its slot and operand entry, and
+the atomic unit reports the landing of the new bytes with
+``s_aexe_done_valid`` (see `Atomic unit`_).
+
+No inheritance copy is offered while a grant is up, because the copy and the
+atomic share one port. From the commit to the landing, no WriteBack, copy or
+inheritance reads the slot and the tracker is not freed, so a write behind the
+atomic inherits only after the landing. A snoop that decides on the atomic in
+or after its commit cycle is answered with data. A snoop before the commit
+takes the line, and the atomic re-acquires like any uncommitted write. A failed
+atomic retires with SLVERR, and in its retirement cycle the tracker sends
+``m_afail_valid`` with the operand entry.
+
+
+Read path
+=========
+
+Read ingress
+------------
+
+AR passes through a two-entry buffer whose ready comes from registers. The
+stream map gives the stream of ARID at the port in the handshake cycle, and the
+refusal checks are made there too. In the same cycle the AR takes an entry of
+the R order table, so the order of the R channel is fixed at acceptance.
+ARREADY is held low while the table has fewer than two free entries, which
+leaves room for an AR and an atomic AW accepted in one cycle. It is also low
+while a refused atomic uses the table's AR port.
+
+Each AR records how many AWs must still allocate their last line op before it
+may leave the buffer. The count runs up to and including the youngest older AW
+of the AR's stream, and AWs of other streams ahead of that one are counted as
+well, because AWs leave the write split in order. It covers the write split
+register, both entries of the AW skid buffer and an AW accepted in the same
+cycle. It counts down each time the write split allocates the last line op of
+a burst. Refused AWs are not counted, because they leave the AW skid buffer
+ahead of the split register. The AR leaves the buffer only when its count is
+zero, so its first read line op is allocated at least two cycles after the last
+line op of the youngest older write. A refused AR leaves the buffer without a
+line op and raises its error report in the next cycle. It waits one cycle if a
+refused AW reports in that cycle, so ingress never reports two refusals at
+once.
+
+The read split takes one AR at a time and offers one line op per cycle to the
+read trackers. It counts the beats left in the burst. A line op holds the beats
+that fit between its start and the end of the line, so the first line op of an
+unaligned or narrow burst is shorter, and the line op that revisits the first
+line of a WRAP burst gets the beats that are left. A FIXED burst, and a WRAP
+burst whose container is at most one line, stays one line op. A line op carries
+the burst's R order tag and its first and last flags.
+
+Read trackers
+-------------
+
+A read line op is allocated when a read tracker is free and either the QoS
+arbiter allows its class or the R channel is waiting for that line op (see
+`R channel`_). At allocation the tracker records its fence, the
+youngest older write of its stream that the commit pointer has not passed. The
+fence is read from a table of the last write tracker allocated in each stream,
+as the table stood before the allocation cycle, and it is kept only while
+``stream_busy`` of the stream is high. A fence event of that write in the
+allocation cycle is bypassed, so the read then has no fence. The fence opens in
+the first later cycle in which ``fence_vec`` shows the write.
+
+A coherent read sends ReadShared as soon as it is head of its line chain, and
+its data lands in its slot of the read-side array. The read is linearized once
+its fence is open and its data is in the slot. From then on a snoop no longer
+affects its data. It is offered to the R return unit, sends CleanEvict and
+leaves the chain when the CleanEvict is accepted. If a snoop takes the line
+first, it leaves without CleanEvict. A snoop that arrives while the fence is
+still closed drops the data, and the read sends ReadShared again (a replay,
+counted in ``CNT_REPLAYS``). A fence event and a snoop in the same cycle count
+as an open fence, so the read keeps its data. A non-snooped read waits for its
+fence, sends ReadNoSnoop and leaves the chain when its data has landed.
+
+Acquires are picked outside the array in the same way as on the write side.
+The array shows its requests with their class and stream, the QoS arbiter gives
+the pick, and a hold register keeps it stable until the fabric interface takes
+it.
+
+The R return unit reads the beat count, last flag, error flag and next line op
+of a line op from the tracker. The line ops of a burst are allocated one after
+another among the read allocations, so each new line op's index is written into
+the previous read allocation. A tracker is freed once it has left its chain and
+the R return unit has reported its last beat issued, in either order.
+
+.. list-table:: Read tracker states
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - ALLOC
+     - Allocated with its fence recorded, waiting for the CAM link.
+   * - WAIT
+     - Behind an older op of its line, or head and waiting to be picked. A
+       non-snooped read also waits here for its fence.
+   * - ACQ
+     - ReadShared or ReadNoSnoop outstanding.
+   * - SHARED
+     - A coherent read holds the line while its fence is closed. A snoop drops
+       the data and the read goes back to WAIT.
+   * - LIN
+     - Fence open and data in the slot. Offered to R. Sends CleanEvict, or
+       leaves without it after a snoop. A non-snooped read leaves at once.
+   * - FAILED
+     - Error response, error data or failure behind a quarantined head.
+       Offered to R with an error, and leaves the chain as head with no
+       message.
+   * - QUAR
+     - Timed out. Failed toward R, and head of its line until the late
+       answer, which it releases with CleanEvict if it is OK data of a
+       ReadShared.
+
+R order table
+-------------
+
+The table in ``tcb_rd_return`` has one entry per outstanding read burst,
+refused AR or atomic. Like the write burst table, it keeps the youngest entry
+of every ID, and a new entry links behind it unless that entry leaves in the
+same cycle or left in the previous one. An AR takes the lowest free entry and
+an atomic AW the highest, so both can be taken in one cycle. The AR then links
+behind the atomic when the IDs are equal.
+
+The allocation handshake of a first line op records the read tracker of the
+burst. A burst is offered to the R channel while it is the oldest of its ID.
+A read is offered once its first line op is ready in the read tracker, a
+refused AR at once, and an atomic once its operand entry holds the old value or
+has failed. The offers are registered per read tracker and per entry and picked
+round robin.
+
+R channel
+---------
+
+The R channel has two stages ahead of a three-entry output queue. The line op
+stage holds the read tracker of the next line op and reads its beat count,
+error, last flag and successor through the tracker lookup port. When the line
+op is ready and the beat stage frees, the line op moves on, and the line op
+stage takes the successor, or the next burst after the last line op. If the
+successor is not allocated yet, the stage waits for the allocation handshake
+with the burst's tag, and ingress marks that line op so that it is allocated
+even when the class reservations would refuse it. The burst waiting for it
+holds the R channel, and the tracker freed by its previous line op lets the
+waiting line op allocate, so reservations cannot deadlock a long burst.
+
+The beat stage issues one beat per cycle while the queue has room for the beat
+and for the beat in flight. A good read beat reads the tracker's slot of the
+read-side array, and its data arrives in the next cycle. A failed line op and a
+refused AR give zero data and SLVERR without a read. An atomic beat takes the
+old value of its operand entry in the cycle after the issue. The done of a line
+op, or of an operand entry, is signalled in the cycle after its last beat was
+issued, when its data is already in the queue, and does not wait for RREADY.
+The queue drives R from its first entry, so RVALID comes from a register.
 
 
 Line chains and inheritance
@@ -245,6 +450,63 @@ wait for its release. Any op behind a read waits for the read's CleanEvict. A
 chain never has two acquires in flight.
 
 
+Atomic unit
+===========
+
+``tcb_atomic`` holds the operands of up to 8 atomics and executes each atomic
+in the line buffer when its write tracker commits it.
+
+The unit offers its lowest free operand entry to ingress, which takes it with
+an atomic AW that is not refused (see `Ingress and allocation`_). The entry
+records the opcode and, decoded from AWSIZE and the line offset, the 32-byte
+half of the line that holds the location, the location's byte mask in that
+half, the add width and the distance from the compare value to the swap value.
+The operand half of the W beat is stored in the entry when ingress takes the
+beat.
+
+In the commit cycle *t* (see `Atomic execution`_) the unit reads the slot on
+the copy port and takes the operand, the swap value moved down onto the
+location, and the mask from the entry. It computes in *t*\ +1 on the array
+output and writes the new bytes in *t*\ +2 under the location mask, with the
+copy's priority on the write port. The landing is signalled to the write
+tracker in *t*\ +2, and reads from *t*\ +3 find the result in the array. The
+old value of the location is written over the operand at the end of *t*\ +1.
+
+.. list-table:: ALU operations
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Operation
+     - New bytes
+   * - Fetch-add, 4 or 8 bytes
+     - Old value plus operand, wrapping. The half line is added in four 64-bit
+       lanes of carry-select adders, and a 4-byte add stops the carry at the
+       middle of the lane.
+   * - Swap
+     - The operand.
+   * - Compare-and-swap, 4, 8 or 16 bytes
+     - The swap value if the location equals the compare value. Otherwise the
+       old bytes are written back unchanged.
+
+A failed atomic marks its entry failed and does not touch the line buffer. The R
+return unit sees an entry in ``s_aret_ready_vec`` once it has landed or failed,
+reads it by index, and frees it with ``m_aret_done_valid``. The data is the old
+value in the location's lanes with every other lane zero, or zero with
+``aret_err`` for a failure. An entry is freed only once its W beat has also
+arrived, because a failed atomic can return before its operand, and a late W
+beat must not land in a reused entry.
+
+Because an atomic commits only when the copy port is free, an oldest atomic
+that holds its line and is held back by a snoop read can lose the line to a
+snoop that decides in that cycle. This weakens, for atomics, the rule that the
+oldest write of a stream does not give up ownership, and it is still open.
+Back-to-back snoop reads can hold off atomics and copies indefinitely.
+
+The ALU is about 1.55 ns of logic at the slow corner after the area recovery
+of the estimate flow, so it fits the 2.22 ns stage behind the register file
+macro's clock-to-output.
+
+
 Ordering engine
 ===============
 
@@ -269,9 +531,9 @@ shows in the stream's ring space at *t*\ +1, and the space reads zero during
 reset. An append to a stream whose head registers already hold every older
 entry and have room goes straight into them and reaches the oldest and issue
 heads at *t*\ +1. Other entries wait for a refill, up to one round of the
-refill arbiter (``NUM_STREAMS`` cycles) under contention. An input that would
-let latency-class streams refill first is tied off until the QoS arbiter is
-built.
+refill arbiter (``NUM_STREAMS`` cycles) under contention. The refill arbiters
+have an input that would let latency-class streams refill first. It is still
+tied off, so every stream is refilled round robin.
 
 The engine drives a one-hot oldest vector and an issue vector to the trackers.
 The fence event of an entry is raised in the cycle in which the commit pointer
@@ -284,6 +546,29 @@ A ring context write is applied only if no stream has an entry and no append
 happens in that cycle. An applied write restarts the stream's pointers at its
 base. The CSR block logs any other context write as ignored.
 
+The engine exports the allocate and commit pointers of every stream, 9 bits
+each, to the progress monitor.
+
+
+Progress monitor
+================
+
+``tcb_progress`` keeps, for each stream, an 8-bit saturating loss count, an
+ordered bit and a 9-bit exit mark. A loss reported by the write tracker is
+counted against its stream unless the stream is in ordered mode. The first
+loss after a clear saves the stream's allocate pointer as the mark. When the
+count reaches ``LOSS_THRESHOLD``, the stream enters ordered mode, saves its
+allocate pointer again and raises ``ev_ordered`` for one cycle.
+
+The mark is passed when it no longer lies among the entries that are allocated
+and not committed, that is when (mark - commit) mod 512 is zero or larger than
+(alloc - commit) mod 512. The count then clears and the stream leaves ordered
+mode. A loss in the same cycle counts as the first after the clear. Because the
+test looks at the span, a ring context write that restarts the pointers at zero
+also ends any mark. The pointers come straight from the ordering engine's
+registers, and the ordered bits are registered, so the trackers and the
+ordering engine see a change in the cycle after the loss or the pass.
+
 
 Fabric interface
 ================
@@ -293,10 +578,13 @@ hands out the bridge's own credits on the inbound channels. Each side has two
 latency-class and two bulk acquire queue entries, and a request table that
 records every outstanding acquire for resends. An acquire accepted in cycle *t*
 leaves at *t*\ +2 or later, latency-class acquires first. A Retry marks it for
-resend after the backoff. Every outstanding request has an age counter in
-16-cycle ticks that runs through retries. On timeout the interface reports the
-tracker once and keeps the transaction tracked, so the late answer still
-reaches the tracker.
+resend after the backoff. Every outstanding request has a 4-bit age that starts
+at its first flit and runs through retries. All ages count the ticks of one
+shared prescaler, which cuts ``TIMEOUT`` into eight periods. The first tick
+after a request's first flit ends a partial period, so it is not counted
+toward the timeout. On timeout
+the interface reports the tracker once and keeps the transaction tracked, so
+the late answer still reaches the tracker.
 
 A release is accepted when a release credit is free, when no CompAck of its
 transaction is still owed and, for WriteBack and WriteNoSnoop, when a data-out
@@ -307,6 +595,69 @@ placed ahead of its acquires. A response on ``s_rsp`` in cycle *c* reaches the
 trackers at *c*\ +1, and data on ``s_dat`` in cycle *c* gives the fill and the
 arrival event at *c*\ +1. Responses are routed by transaction ID bit 7 to the
 write or read trackers, two per cycle.
+
+
+QoS arbiter
+===========
+
+``tcb_qos_arb`` sits beside the two tracker arrays. For each side it decides
+which classes may take a tracker and whose acquire goes next. It holds no
+per-line state. The rules you see at the ports are in "Turnings-IOCB
+interface", section "Quality of service".
+
+The reservation block of each side counts the allocations of the current and
+the previous cycle as already held, computes the allow of every class and
+registers it. This matches the write tracker array, whose ``free_count`` and
+``class_held`` come from registered valid bits and lag an allocation by two
+cycles, so the write side's result is exact. The read tracker array counts
+from its next-cycle state, so its counts lag an allocation by one cycle only.
+The read side therefore counts the previous cycle's allocation twice and can
+refuse a class one tracker early in the cycle after an allocation. It never
+lets an extra tracker past a reservation.
+
+Each tracker array exports its acquire requests, leaving out the entry in its
+hold register, with the latency bit and stream of every tracker. It reports on
+``acq_pick_take`` when the hold register loads, also when it drops a stale pick
+(see `Acquire sources`_). The pick is offered from registers.
+
+The slot table is a fixed-cycle service after "A Predictable Communication
+Assist", section 3, where the memory arbiter visits each buffer context in turn
+in the same number of cycles every time. The slot pointer advances one slot
+per cycle whether or not an acquire is sent, and the slot it reaches is
+registered, so a latency acquire waits at most 8 cycles for its stream's slot.
+Latency-class acquires enter an 8-entry age queue in the cycle after their
+request, one per cycle. An entry leaves when its pick is taken or its request
+drops. The pick is the oldest queued tracker of the current slot's stream,
+else the oldest queued tracker. Searching 8 entries instead of 128 keeps this
+cheap, and it is enough because class 3 holds at most its reservation.
+
+The bulk pick has two stages. The first registers which streams have a bulk
+request other than the current candidate. The second chooses the next such
+stream after the last one served, then that stream's next tracker after the
+last tracker served, and loads it as the candidate. The candidate stays until
+it is taken or its request drops, and the pointers move only when a candidate
+is loaded. A waiting stream therefore sees at most one turn of each other
+stream, plus the candidate chosen before its request was seen.
+
+A bulk acquire that has been loaded into a tracker array's hold register stays
+there until the fabric interface takes it, unless its tracker stops wanting it.
+If the fabric interface's bulk
+queue is full, the held bulk acquire blocks every latency pick behind it. This
+is still open. The fix would let a latency pick replace a held bulk acquire
+that has not been sent.
+
+.. list-table:: QoS arbiter at 128/128 trackers
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure
+     - Value
+   * - Latency class, request to pick
+     - 1 cycle
+   * - Bulk class, request to pick
+     - 2 cycles when idle, then one pick per cycle
+   * - Setup slack of the class allow registers
+     - +394.6 ps
 
 
 Snoop pipeline
@@ -353,6 +704,11 @@ or response arriving in that cycle. A WriteBack send accepted in the same cycle
 also takes place. A tracker that answered with data while committed leaves its
 chain without WriteBack, and it is not freed before S4 has read its slot.
 
+A snoop that decides on an atomic from its commit cycle on finds it committed
+and reads its slot in S4. If the result has not landed yet, the line buffer
+merges it into the read data, so the snoop is answered with the new value in 6
+cycles like any other.
+
 
 Line buffer
 ===========
@@ -375,9 +731,8 @@ Line buffer
 
 The slot of a tracker is its index. Each array is a ``tcb_ram_1r1w`` of
 128 x 512 bits with a bit-mask write and read data one cycle after the read. A
-read and a write of one address in the same cycle return the old data, and the
-line buffer never reads and writes one slot in the same cycle, which its
-checker asserts. At 128 entries the wrapper maps each array onto eight
+read and a write of one address in the same cycle return the old data. At 128
+entries the wrapper maps each array onto eight
 ``fakeregfile_128x64`` macros side by side, 16 macros for the line buffer. The
 request tables of the fabric interface add two more, so the release build has
 18 macros. The macro pins are ``rclk``, ``wclk``, ``ren_in``, ``wen_in``,
@@ -398,20 +753,55 @@ at most one cycle for fills, plus one cycle for each copy write.
 A copy read in cycle *t* writes its destination and signals copy done in cycle
 *t*\ +2, and reads see the result from *t*\ +3.
 
+The atomic read shares the copy port and its pipeline. Both have one ready,
+which is low only while a snoop reads, and the write tracker offers at most one
+of them per cycle. An atomic writes its 32-byte result into both halves of the
+write data, under a mask that selects the location. A read of an atomic's slot
+in the cycle after the atomic's read, or in its landing cycle, would return the
+old line, so the data of that read is merged with the atomic's result held in
+registers. This applies to snoop, WriteBack and copy reads alike. A read in an
+atomic's landing cycle is the only case in which the line buffer reads and
+writes one slot in one cycle, and its checker asserts that such a read is
+bypassed. The copy done signal does not pulse for atomics.
+
 
 Errors and quarantine
 =====================
 
-An Error response or error data fails the line op. It retires in stream order
-with SLVERR and puts its stream in the error state, in which every younger write
-and atomic fails and releases any line it holds with CleanEvict.
+An Error response or error data fails the line op. A failed write retires in
+stream order with SLVERR and puts its stream in the error state, in which every
+younger write and atomic fails and releases any line it holds with CleanEvict.
+A failed read is returned on R with SLVERR and zero data and leaves the stream
+error state alone.
 
-A timed-out request fails its line op in the same way. Its tracker is marked
-done for the ring, so the commit pointer passes it, but it stays head of its
-line with its transaction ID until the late answer. Ops linked behind it fail at
-once and leave the chain, with no fabric message, when they become head. This
-keeps a lost response from hanging the AXI port without ever putting two
-requests for one line on the fabric.
+Each write tracker reads its stream's bit of the error vector and of the
+ordered-mode vector through one row and one column decode of its stream, and
+registers both bits. The error vector that the trackers see is the CSR register
+with the error set of the current cycle added, because the register shows a set
+one cycle late. A failed write that retires in cycle *r* sets the error in *r*
+and is passed by the commit pointer in *r*. The next write of its stream is
+oldest from *r*\ +1, which is also the first cycle in which its registered bit
+shows the error, so this rule has no cycle of margin.
+
+A relaxed write can commit up to cycle *r*. An inherited write is judged at its
+copy read, and a relaxed write whose copy is read in cycle *r* commits at its
+landing in *r*\ +2. The tracker checker asserts that no non-relaxed write or
+atomic commits while its stream's register bit is set or a failed write of the
+stream retires. It allows a relaxed write to commit, or to have its copy read,
+up to two cycles after the retirement cycle.
+
+A timed-out request fails its line op in the same way. A write tracker is
+marked done for the ring, so the commit pointer passes it, and a read tracker
+is offered to R at once. Either tracker stays head of its line with its
+transaction ID until the late answer. Ops linked behind it fail at once and
+leave the chain, with no fabric message, when they become head. This keeps a
+lost response from hanging the AXI port without ever putting two requests for
+one line on the fabric.
+
+Each tracker array passes the failure along its own successors, one per cycle.
+The inputs that would carry it from one array to the other are still tied off
+at the top. A read behind a timed-out write, or a write behind a timed-out
+read, therefore waits for the head to leave instead of failing at once.
 
 
 Deadlock freedom
@@ -432,10 +822,13 @@ The design is deadlock free for four reasons.
 * The oldest write of a stream never gives up ownership. It commits in the
   cycle in which it holds both ownership and data, and a snoop in that cycle
   sees it committed. Younger writes may lose their lines and re-acquire, and
-  ordered mode limits how often.
+  ordered mode limits how often. An oldest atomic is the exception described
+  in `Atomic unit`_.
 * Reservations keep bulk classes from taking every tracker, so a latency write
   can always allocate. Windows end early when an allocation waits, so held
-  trackers return to the pool.
+  trackers return to the pool. The read line op that the R channel waits for
+  is allocated past the reservations, so a burst that has started on R always
+  finishes.
 
 A tracker lost to a missing fabric response stays quarantined. Its ring entry
 is passed, so its stream goes on, and only later ops to that line fail.
@@ -470,6 +863,45 @@ and they may pass the failed write anyway, so the later point keeps every
 property the model checks.
 
 
+Mutation testing
+================
+
+The unit testbenches are checked against 30 one-line faults, shared among the
+twelve units by their statement lines, and 15 of them are placed in control
+logic. Each fault is a deliberate test bug. It is applied to a copy of the
+sources in the build folder, and the sources themselves are not changed.
+
+A unit's share is drawn with ``dv/mutants/draw.py`` once the unit's own tests
+pass. The lines are drawn with ``shuf`` from a fixed random source, so the same
+sources always give the same draw, and each line takes the first fault from a
+fixed list of operators that changes it. A draw only appends rows to the
+mutant table, and the table is fixed before any run.
+
+The mutation run (``make mutants``) builds every mutant against the unit
+testbench and file list that its row names, with up to ``MUTANT_JOBS`` builds
+at a time. A mutant is killed when the testbench fails on a check, an assertion
+or its cycle watchdog. A build error or a wall-clock time-out is not a kill and
+fails the run, as does a survivor. A survivor is settled by a new unit test, by
+an equivalence proof that the run repeats, or by a waiver with its reason. At
+most two rows may be waived.
+
+.. list-table:: Mutant table
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - Units
+     - Faults
+     - Result
+   * - Ingress 4, write tracker 4, line buffer 2, ordering engine 2, fabric
+       interface 6, snoop pipeline 1, conflict CAM 1, CSRs 2
+     - 22
+     - 21 killed, 1 proved equivalent (M17, a line that is elaborated only
+       when the entry count is not a power of two)
+   * - Read tracker 4, progress monitor 1, atomic unit 2, QoS arbiter 1
+     - 8
+     - Not drawn yet
+
+
 Budgets
 =======
 
@@ -500,32 +932,53 @@ Budgets
        two responses per cycle, and credit returns carried as counts.
    * - Latency-class write under bulk load
      - committed at most 120 cycles after its last W beat
-     - 1 (W port) + 3 (line complete) + 8 (slot table) + 3 (latency acquires
-       ahead, class 3 capped at 4 trackers) + 2 (send) + 80 (Grant) + 3
-       (response, commit) = 100 cycles. Two acquire credits are held back for
-       the latency class, so it never waits for bulk credits. The bound holds
-       for a line that no other stream holds, with the stream's older writes
-       committed and an acquire that the home does not refuse.
+     - 1 (W port) + 3 (line complete) + 1 (arbiter register) + 8 (slot
+       table) + 3 (latency acquires ahead, class 3 capped at 4 trackers) + 2
+       (send) + 80 (Grant) + 3 (response, commit) = 101 cycles. Two acquire
+       credits are held back for the latency class, so it never waits for bulk
+       credits. The bound holds for a line that no other stream holds, with
+       the stream's older writes committed, an acquire that the home does not
+       refuse, and a fabric interface that takes a pick every cycle.
    * - Snoop answer
      - at most 8 cycles
-     - Six stages with resources set aside before admission. The remaining 2
-       cycles cover a snoop that must wait for an atomic's result write to
-       land.
-
-The latency-class bound uses the slot table, a fixed-cycle round-robin service
-with backpressure in place of a handshake, after "A Predictable Communication
-Assist", section 3. It advances one slot per cycle, so a latency acquire waits
-at most 8 cycles for its slot. Latency acquires win over bulk acquires in every
-cycle, and the stream named in the current slot wins among them.
+     - Six stages with resources set aside before admission. An atomic's
+       result reaches a snoop by bypass, so the remaining 2 cycles are spare.
 
 The target runs use a home model that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
 returns credits within 4 cycles. They resize the stream's ring to 128 entries
-and give the bridge at least 16 credits of every class. The read and latency
-targets depend on the read tracker and the QoS arbiter, which are not built
-yet.
+and give the bridge at least 16 credits of every class.
 
-At 128/128 the design is estimated at about 250,000 cells, mostly the CAM
-(about 99,000), the tracker arrays and the 512-bit data multiplexers. At
-2.22 ns a 64-bit add or a 128-bit compare fits in one stage, and the CAM
-compare has its own stage.
+Cell counts and slack in this document are synthesis estimates before
+placement at the ASAP7 slow corner, not sign-off. ``make synth`` synthesizes
+the whole release build with Yosys and times it with OpenSTA. Each unit is
+kept as one module, so cells are counted per unit and no logic is optimized
+across unit boundaries. The register file macros are black boxes timed from
+their liberty models. The run reports the 20 worst paths and fails on negative
+setup slack. It has not yet completed on the release build. A reduced build
+with 4 write trackers, 4 read trackers, 4 streams and a 32-entry ring pool
+gives 202,454 cells and +368.5 ps of worst setup slack.
+
+.. list-table:: Unit estimates at 128/128 trackers
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+   * - ``tcb_fabric_if``
+     - 50,235
+     - +237.3 ps
+   * - ``tcb_line_buffer``
+     - 29,191
+     - +657.9 ps
+   * - ``tcb_qos_arb``
+     - 68,305
+     - +58.7 ps (latency request to age queue)
+   * - ``tcb_atomic``
+     - 19,205
+     - +446.8 ps, with the 0.22 ns clock-to-output of the register file
+       macro as the launch of the ALU path
+   * - ``tcb_progress``
+     - 13,142
+     - +695.4 ps

@@ -55,8 +55,8 @@ Architecture plan
      - An AR waits at ingress while an older AW of its stream still has line
        ops to allocate. An AW and an AR accepted in the same cycle are ordered
        AW first.
-     - Long AW on a small ring followed by an AR to its last lines: not yet
-       written (read path not built).
+     - ``dr3_long_aw_small_ring``, ``tb_ingress`` (every read line op after the
+       last line op of each older AW of its stream)
    * - DR-4
      - A write links behind a read of the same line. The issue pointer passes
        the write while the read is head. When the read leaves, the write is
@@ -69,8 +69,10 @@ Architecture plan
        predecessor has left the chain. Ordered mode gates every acquire of its
        stream.
      - Re-acquire after a loss: ``dr4_reacquire_after_loss``, fabric protocol
-       model and snoop pipeline model. AR then AW to one line: not yet written (read path not built). Losses
-       in ordered mode: not yet written (progress monitor not built).
+       model and snoop pipeline model. A write behind a read of its line, and
+       a read behind a write in its window: ``dr4_read_write_same_line``.
+       Losses in ordered mode: ``progress_younger_loss``,
+       ``progress_ordered_mode``.
    * - DR-5
      - Three partial writes A, B and C to one line commit in consecutive
        cycles. C's inheritance copy reads B's slot before A's bytes have
@@ -88,8 +90,9 @@ Architecture plan
      - serious
      - Credit returns carry a count. Request and CompAck have a write-side and
        a read-side slot, and two responses come in per cycle.
-     - ``perf_write`` for the write side. Writes and reads together: not yet
-       written (read path not built).
+     - ``perf_write``, ``perf_read`` and ``dr6_writes_reads``, each failing
+       below 0.9 lines per cycle. All three miss the figure now and are on
+       the known-issues list (see R3-6).
    * - DR-7
      - Back-to-back snoops that need data share one reserved data-out credit.
        The second waits for a credit round trip and is answered after about
@@ -97,7 +100,8 @@ Architecture plan
      - serious
      - The bridge hands out a snoop credit only while it can set aside one
        data-out credit and one snoop-response credit for that snoop.
-     - ``snoop_bound``
+     - ``snoop_bound``, and ``snoop_bound_credit_stall`` with acquire and
+       release credits withheld for long stretches
    * - DR-8
      - A compare-and-swap commits and a CPU store's snoop finds it executing.
        The atomic's result write waits behind 16 fills on the write port, so
@@ -106,15 +110,14 @@ Architecture plan
      - Copy and atomic writes have the top priority on the write-side write
        port and land at a fixed latency. The snoop takes the result by bypass
        or reads after it lands.
-     - Compare-and-swap racing a CPU store under fill traffic: not yet written
-       (atomic unit not built).
+     - ``dr8_cas_store_race``, ``atomic_snoops``
    * - DR-9
      - A latency-class W beat waits behind about 64 fills from bulk partial
        writes, and its line commits about 160 cycles after its last beat.
      - serious
      - Fills pass through a fill buffer covered by data-in credits and
        alternate with W beats, so a W beat waits at most one cycle.
-     - Latency run with bulk partial writes: not yet written.
+     - ``dr9_latency_behind_fills``, ``qos_latency``
    * - DR-10
      - Five latency writes of one stream each get one slot per 8-cycle
        rotation, so the fifth commits 123 cycles after its last W beat.
@@ -122,8 +125,7 @@ Architecture plan
      - Class 3 holds at most its reservation (4 after reset). Latency acquires
        win over bulk acquires in every cycle, and the slot table only orders
        the latency streams.
-     - Latency run with bursts of latency writes: not yet written (QoS arbiter
-       not built).
+     - ``dr10_latency_bursts``. The class 3 cap: ``qos_reservations``.
    * - DR-11
      - A ReadUnique times out and its line op fails, so the next write in the
        chain acquires while the first request is still live. The late data is
@@ -134,7 +136,8 @@ Architecture plan
      - A timed-out tracker stays head of its line with its transaction ID,
        quarantined until the late answer or reset. Its line op fails and its
        stream enters the error state.
-     - ``dr11_late_response``, fabric protocol model
+     - ``dr11_late_response``, fabric protocol model. A read answered late:
+       ``read_errors``, failing on the ops behind the read (see R3-7).
    * - DR-12
      - Line 10 of a 4 KB buffer gets an Error. It retires, the younger writes go
        on, and the flag and the MSI become visible while line 10 never does.
@@ -152,7 +155,8 @@ Architecture plan
        leave in per-ID order. A burst that crosses 4 KB is split at the
        boundary.
      - ``dr13_refused_then_write`` (refused atomic, then bursts across a 4 KB
-       boundary), ``flag_msi_after_page``, ``tb_ingress``
+       boundary), ``flag_msi_after_page``, ``refused_ar``, ``atomic_refused``,
+       ``tb_ingress``
    * - DR-14
      - Software resizes the ring of idle stream 0 over entries that busy stream
        3 still uses, which corrupts stream 3's ring.
@@ -176,7 +180,8 @@ Architecture plan
        whose line no other stream holds, whose stream's older writes have
        committed, and whose acquire the home does not refuse. The latency run
        generates such writes and takes the maximum over all seeds.
-     - Latency run: not yet written.
+     - ``dr16_latency_line_held``, ``qos_latency``
+
 
 
 Specification
@@ -232,8 +237,10 @@ timeouts, atomics and ordered mode) were reviewed in the same way.
      - serious
      - Reads and atomics of one ID share one R order, set by acceptance. An AW
        and an AR accepted in the same cycle are ordered AW first.
-     - Rule in the specification. Read path and atomic unit not built yet.
-     - Test planned, not yet written.
+     - Built in the R return unit, which keeps one order table for reads,
+       refused bursts and atomics.
+     - ``atomic_read_r_order``, ``atomic_refused``, ``r_order_one_id``,
+       ``tb_rd_return``
    * - R2-4
      - A busy stream enters ordered mode and is to leave it when it has no
        uncommitted write. Its traffic never lets the ring empty, so it stays
@@ -243,5 +250,104 @@ timeouts, atomics and ordered mode) were reviewed in the same way.
        leaves ordered mode and clears its loss count when the commit pointer
        reaches that mark. In normal mode the count clears when the commit
        pointer reaches a mark saved at the first loss.
-     - Rule in the specification. Progress monitor not built yet.
-     - Test planned, not yet written.
+     - Built in the progress monitor.
+     - ``progress_ordered_mode``, ``tb_progress``
+
+
+Read path, atomics and QoS
+==========================
+
+The read tracker, the R return unit, the atomic unit, the progress monitor and
+the QoS arbiter changed the architecture, so their interfaces were worked
+through in the same way before and while they were integrated. Cases marked
+open are on the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 27 8 26 16 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+     - Covered by
+   * - R3-1
+     - A long read burst holds the R channel while its next line op waits for
+       a read tracker. Every other tracker holds data that waits for R, and
+       the last free trackers are reserved for class 3, so the bulk line op
+       never allocates and R never moves.
+     - serious
+     - The line op that the R channel waits for is allocated past the class
+       reservations. Read line ops allocate in AR order, so it is the oldest
+       unallocated one.
+     - Fixed in ingress, the read tracker and the R return unit.
+     - ``tb_rd_return`` (a reserve that only that line op may pass),
+       ``tb_ingress``
+   * - R3-2
+     - A read and a younger write of its stream allocate in the same cycle.
+       If the read took its fence from the table after the write's update, it
+       would wait for a write that it must not wait for, and a write whose
+       fence event falls in the read's allocation cycle would leave the read
+       waiting for an event that has passed.
+     - serious
+     - The fence is read from the table as it stood before the allocation
+       cycle, and a fence event in the allocation cycle is bypassed.
+     - Fixed in the read tracker.
+     - ``tb_rd_tracker``
+   * - R3-3
+     - The QoS arbiter offers its pick from registers, one or two cycles after
+       the request. A tracker that failed or lost its line in between would
+       still be held and send an acquire it no longer wants.
+     - serious
+     - The tracker's hold register drops a pick whose tracker has stopped
+       requesting, and the write tracker checker asserts it.
+     - Fixed in the write tracker. The read tracker did so already.
+     - ``random_errors``, ``random_read_errors``, ``progress_ordered_mode``
+   * - R3-4
+     - The tracker arrays count held trackers from registered valid bits, two
+       cycles behind an allocation. Back-to-back allocations let every class
+       take one tracker past its reservation.
+     - minor
+     - The arbiter counts the allocations of the current and the previous
+       cycle as held.
+     - Fixed in the QoS arbiter.
+     - ``qos_reservations``, ``tb_qos_arb``
+   * - R3-5
+     - A failed atomic returns SLVERR on R before its W beat has arrived. If
+       its operand entry were freed at R, the late W beat would land in the
+       entry of a younger atomic.
+     - serious
+     - An operand entry is freed only after both its R beat and its W beat.
+     - Fixed in the atomic unit.
+     - ``tb_atomic``
+   * - R3-6
+     - The reservations leave 124 trackers of each side to bulk classes, and
+       the arbiter adds a cycle or two to each acquire. A tracker then lives
+       about 140 cycles in the target runs, against the 138 cycles at which
+       124 trackers still give 0.9 lines per cycle.
+     - serious
+     - Shorten the tracker's own pipeline. The architecture budget allows
+       about 119 cycles for a write and 116 for a read.
+     - Open.
+     - ``perf_write``, ``perf_read``, ``dr6_writes_reads``
+   * - R3-7
+     - A read links behind a write that times out, or a write behind a read
+       that times out. The chain failure reaches only the successors in the
+       same tracker array, so the op waits for the late answer instead of
+       failing at once.
+     - serious
+     - Pass the chain failure between the arrays. The read tracker has the
+       ports for it.
+     - Open.
+     - ``read_errors``
+   * - R3-8
+     - A stream's oldest write is an atomic that holds its line. A snoop reads
+       the write-side array in the cycle the atomic would commit, so the
+       atomic waits, and a snoop deciding in that cycle takes its line.
+     - minor
+     - None yet. The atomic re-acquires and executes later, so no data is
+       lost, but the rule that the oldest write never gives up its line does
+       not hold for atomics.
+     - Open.
+     - Not yet written.

@@ -37,10 +37,6 @@ The top module is ``tcb_iocb``. Widths and encodings are defined in
 Three builds are used: 128/128 trackers for release, 32/32 for layout and 4/4
 for formal proofs. Every build has 64 streams and a 512-entry ring pool.
 
-Features that are not built yet are marked in the text and collected in
-`Features not built yet`_. Their behaviour is specified here so that tests can
-be written ahead of the RTL.
-
 
 Clock and reset
 ===============
@@ -131,9 +127,13 @@ Write address
    * - ``s_axi_awready``
      - out
      - 1
-     - Driven from a register, and low while ``rst_n`` is low. It falls when
-       two accepted bursts are waiting to be split, for example while the
-       burst table is full or a ring has no space.
+     - Low while ``rst_n`` is low. For a plain write it is driven from a
+       register and falls when two accepted bursts are waiting to be split,
+       for example while the burst table is full or a ring has no space. For
+       an atomic it is also low while the R order table has fewer than two
+       free entries and, unless the atomic is refused, while every operand
+       buffer entry is held (see `Atomics`_). For an atomic AWREADY therefore
+       depends on the AW payload of the same cycle.
 
 Write data
 ----------
@@ -256,7 +256,11 @@ Read address
    * - ``s_axi_arready``
      - out
      - 1
-     - Held low until the read path is built.
+     - Low while ``rst_n`` is low. It falls when two accepted ARs are waiting
+       in ingress, or when the R order table has fewer than two free entries.
+       It is also low in a cycle in which a refused atomic is accepted on AW,
+       so an AR waiting in that cycle is accepted one cycle later at the
+       earliest.
 
 Read data
 ---------
@@ -288,7 +292,8 @@ Read data
    * - ``s_axi_rvalid``
      - out
      - 1
-     - Held low until the read path is built.
+     - Driven from a register, and low while ``rst_n`` is low. It never
+       depends on ``s_axi_rready``.
    * - ``s_axi_rready``
      - in
      - 1
@@ -385,32 +390,43 @@ per cycle. BVALID is driven from a register.
 Reads
 -----
 
-The read path is not built yet. AR and R behave as follows once it is.
+A read burst is split into line ops like a write, at every line boundary (see
+`Bursts and line operations`_). Each line op carries the beats that fall on its
+line. A FIXED burst, and a WRAP burst whose container is at most 64 bytes, is
+one line op whatever its beat count.
 
-A read burst is split into line ops like a write. A read returns, for each of
-its lines, the value of the line at one instant that lies after every older
-write of its stream has become visible and before the first R beat of that line
-leaves. A write is older than a read when its AW was accepted in an earlier
-cycle, or in the same cycle. A non-snooped read (ARUSER bit 1) uses ReadNoSnoop
-and is issued only after every older write of its stream is visible. A failed
-read returns SLVERR with zero data on every beat of the line op that failed.
+A read returns, for each of its lines, the value of the line at one instant
+that lies after every older write of its stream has become visible and before
+the first R beat of that line leaves. A write is older than a read when its AW
+was accepted in an earlier cycle, or in the same cycle. A non-snooped read
+(ARUSER bit 1) uses ReadNoSnoop and is issued only after every older write of
+its stream is visible. A failed read returns SLVERR with zero data on every
+beat of the line op that failed.
 
-R responses of one ID leave in acceptance order, counting reads (AR) and atomics
-(AW with an atomic opcode) together. When an AW and an AR are accepted in the
-same cycle, the AW is older. The beats of one burst leave contiguously. R
-responses of different IDs may interleave at burst boundaries.
+An AR waits in ingress until every older AW of its stream has allocated its
+last line op. AWs accepted after the AR never hold it back, so a stream of
+writes cannot starve a read. Read line ops are allocated one per cycle in AR
+acceptance order, across every stream.
+
+Every accepted AR, and every atomic, takes an entry of the 128-entry R order
+table until its last R beat has been issued. Because ARREADY needs two free
+entries, up to 127 read bursts can be outstanding. R responses of one ID leave
+in acceptance order, counting reads (AR) and atomics (AW with an atomic opcode)
+together. When an AW and an AR are accepted in the same cycle, the AW is older.
+The beats of one burst leave contiguously. When bursts of several IDs are ready,
+the IDs are served round robin at burst boundaries. With ``s_axi_rready`` held
+high, the bridge can return one beat per cycle, also when every burst is one
+beat long.
 
 Atomics
 -------
 
-An atomic is an AW with a nonzero atomic opcode in AWUSER bits 6:4. The atomic
-unit is not built yet. In the current build every atomic is refused (see
-`Refused bursts`_).
-
-An atomic is one beat (AWLEN 0) whose address is aligned to 2\ :sup:`AWSIZE`
-bytes. The operand sits in the W byte lanes that this address selects, lanes
-``AWADDR[5:0]`` to ``AWADDR[5:0] + 2^AWSIZE - 1``. WSTRB is ignored for an atomic.
-Values are little-endian.
+An atomic is an AW with a nonzero atomic opcode in AWUSER bits 6:4. It is one
+beat (AWLEN 0) whose address is aligned to 2\ :sup:`AWSIZE` bytes, and an
+atomic that breaks these rules is refused (see `Refused bursts`_). The operand
+sits in the W byte lanes that this address selects, lanes ``AWADDR[5:0]`` to
+``AWADDR[5:0] + 2^AWSIZE - 1``. WSTRB is ignored for an atomic. Values are
+little-endian.
 
 .. list-table:: Atomic operations
    :header-rows: 1
@@ -487,6 +503,17 @@ An atomic is ordered like a non-relaxed write of its stream (the relaxed bit is
 ignored), uses the class in AWUSER bits 3:2, and executes once, on the value the
 line holds when the atomic becomes visible.
 
+Up to 8 atomics that are not refused can be outstanding. Each holds an entry
+of the operand buffer from its AW handshake until its W beat has been taken and
+its R beat has been issued (see ``s_axi_awready`` for the wait on a full
+buffer). Plain writes and refused atomics need no entry.
+
+The W beat of an atomic is taken once its line op has a write tracker, like any
+other write beat, but it is not written into the line. Only the 32-byte half of
+the beat that holds the operand is kept, bytes 32 to 63 when ``AWADDR[5]`` is 1
+and bytes 0 to 31 otherwise. The line op completes with an empty byte mask, so
+the bridge reads the line with ReadUnique before the atomic executes.
+
 Exclusive access and unused signals
 -----------------------------------
 
@@ -552,22 +579,24 @@ ID, reads the written data or a newer value.
 Ordered mode
 ------------
 
-The progress monitor is not built yet. Once it is, each stream counts the
-ownership losses of its uncommitted writes (a loss is a snoop answered with
-SnpRespI by a write that held the line). When the count reaches
-``LOSS_THRESHOLD``, the stream enters ordered mode and its bit in
-``ORDERED_LO`` or ``ORDERED_HI`` is set. In ordered mode the stream sends an
-acquire, re-acquires included, only for the write at its commit pointer. Writes
-that held lines when the mode began may lose them once more and re-acquire when
-they become oldest.
+Each stream counts the ownership losses of its uncommitted writes. A loss is a
+snoop answered with SnpRespI by a write that held the line. When the count
+reaches ``LOSS_THRESHOLD``, the stream enters ordered mode. Its bit in
+``ORDERED_LO`` or ``ORDERED_HI`` is set, and ``CNT_ORDERED`` counts the entry.
+A threshold of 0 acts as 1. In ordered mode the stream sends an acquire,
+re-acquires included, only for the write at its commit pointer, and its losses
+are not counted. Writes that held lines when the mode began may lose them once
+more and re-acquire when they become oldest.
 
-On entering ordered mode the stream saves its allocate pointer as the exit mark.
-It leaves ordered mode, and its count clears, when the commit pointer reaches
-the mark, that is once every write allocated before the mode began has passed.
-In normal mode the stream saves its allocate pointer when the first loss after a
-clear is counted, and the count clears when the commit pointer reaches that
-mark. A stream that always has an uncommitted write therefore leaves ordered
-mode once the writes that were contended have drained.
+On entering ordered mode the stream saves its allocate pointer as the exit
+mark. It leaves ordered mode, and its count clears, when the commit pointer
+reaches the mark, that is once every write allocated before the mode began has
+passed. In normal mode the stream saves its allocate pointer when the first
+loss after a clear is counted, and the count clears when the commit pointer
+reaches that mark. A stream that always has an uncommitted write therefore
+leaves ordered mode once the writes that were contended have drained. An
+applied ring context write ends any mark of the stream, and reset clears every
+count and ordered bit.
 
 Ordered mode changes only which acquires are sent. It never changes the order
 rules above.
@@ -611,6 +640,10 @@ predecessor has left the chain.
    * - Read, non-snooped op or atomic behind a write
      - The write's combining window ends. The younger op waits until the write
        has been released and then acquires for itself.
+   * - Write behind an atomic of the same line
+     - The write waits until the atomic has executed and its new bytes have
+       landed. It can then inherit the line like a write behind a committed
+       write.
    * - Any op behind a quarantined head
      - Fails at once with SLVERR (see `Timeout and quarantine`_).
    * - AW and AR accepted in the same cycle
@@ -672,11 +705,10 @@ the snoop's address compare is followed.
    * - Write-back pending (WriteBack sent, no WbAck), quarantined or not
      - SnpRespData
      - The tracker waits for its WbAck.
-   * - Read holding a shared copy, older writes not all visible (not built
-       yet)
+   * - Read holding a shared copy, older writes not all visible
      - SnpRespI
      - The copy is dropped and the read replays.
-   * - Read holding a shared copy, older writes all visible (not built yet)
+   * - Read holding a shared copy, older writes all visible
      - SnpRespI
      - The read keeps the data it returns on R and leaves the chain without
        CleanEvict.
@@ -712,11 +744,90 @@ B takes effect once in both cases, and the line never goes back to a value
 without A's bytes. A sends no WriteBack while a copy from it is in flight, even
 if its window ends.
 
-A snoop that meets an atomic (not built yet) finds it either uncommitted, in
-which case the atomic gives up the line and executes later on the value it
-re-acquires, or committed, in which case the snoop returns the line with the
-atomic's new value. An atomic that races a CPU store to its line executes once,
-either before or after the store.
+An atomic executes in its commit cycle *t*. It reads its line in *t*, and its
+result lands at the end of *t*\ +2. An atomic commits only in a cycle in which
+no snoop reads the write side of the line buffer. A snoop that meets an atomic
+has these outcomes:
+
+* If its decide stage falls before *t*, the atomic is uncommitted. An atomic
+  that holds the line gives it up (SnpRespI and a loss), re-acquires, and
+  executes later on the value it gets back.
+* If its decide stage falls in *t* or later, the atomic is committed and the
+  snoop is answered SnpRespData with the atomic's new value, 6 cycles after
+  the snoop as usual.
+
+An atomic that races a CPU store to its line executes once, either before or
+after the store.
+
+
+Quality of service
+==================
+
+Every burst carries a class in AxUSER bits 3:2. Classes 0 to 2 are bulk classes
+and class 3 is the latency class. The class sets how many trackers the burst's
+line ops may hold and in which order their acquires are sent. It has no effect
+on ordering.
+
+Tracker reservations
+--------------------
+
+``RESV_WR`` and ``RESV_RD`` reserve write and read trackers for each class. A
+line op of a bulk class gets a tracker only while the free trackers outnumber
+the unused reservations of the other three classes. The unused reservation of
+a class is its reservation minus the trackers it holds, and never less than
+zero. A line op of class 3 gets a tracker only while class 3 holds fewer
+trackers than its reservation. With the reset values, bulk line ops leave the
+last 4 free trackers of each side to class 3, and class 3 holds at most 4
+trackers of each side.
+
+The decision is registered. The decision for cycle *t*\ +1 is made in cycle
+*t* and counts every allocation up to and including cycle *t* as held, so
+allocations in consecutive cycles never pass a reservation. A ``RESV_WR`` or
+``RESV_RD`` write takes effect from the second cycle after its APB access. On
+the read side the allocation of cycle *t*\ -1 is counted twice, so in the cycle
+after a read allocation the reservations can refuse a read line op one tracker
+early.
+A read line op that the R channel is waiting for, because earlier line ops of
+its burst have already been returned, gets a tracker even when the
+reservations refuse it. Reservations therefore never stall a burst that has
+started on R. Keep the sum of the reservations below the tracker count,
+because bulk line ops otherwise wait until the trackers drain below it.
+
+Acquire order
+-------------
+
+Each side sends at most one acquire per cycle, chosen in this order:
+
+1. A latency-class acquire goes before every bulk acquire.
+2. Among latency-class acquires, the stream in the current slot of the slot
+   table goes first, its longest-waiting acquire first.
+3. If the current slot is empty, or its stream has no latency-class acquire
+   waiting, the longest-waiting latency-class acquire goes.
+4. Bulk acquires share the remaining cycles round robin by stream, so a stream
+   with many waiting acquires gets the same share as a stream with one.
+   Within a stream, trackers are served round robin by index.
+
+The slot table holds eight slots in ``SLOT_TABLE_LO`` and ``SLOT_TABLE_HI``. In
+the first cycle after reset the current slot is slot 0 and reads as empty.
+After that the slot advances by one every cycle, whether or not an acquire is
+sent. A stream may be placed in several slots to get a larger share. A slot
+table write is used from the second cycle after its APB access.
+
+One latency-class acquire enters the age queue of its side per cycle, the
+lowest tracker index among those not yet queued. The queue holds 8 acquires,
+which covers every waiting acquire while class 3 is reserved at most 8
+trackers. Further acquires wait outside the queue and enter as it drains.
+
+A latency-class acquire is offered one cycle after its request and a bulk
+acquire two cycles after. While the side takes a pick every cycle, a
+latency-class acquire is picked at most 9 + *n* cycles after its request,
+where *n* is the number of latency-class acquires of that side already
+waiting. With class 3 held to its reservation of 4, *n* is at most 3.
+
+In this build a bulk acquire that has been picked but refused by the fabric
+interface, because its bulk queue is full, stays picked and blocks every
+latency-class pick of its side until the queue takes it. The bound above
+then does not hold.
 
 
 Fabric port
@@ -1047,9 +1158,9 @@ Bridge behaviour
   one acquire in flight, and the bridge never acquires a line that the home
   still records it as holding. A home model may treat such an acquire as a
   protocol error.
-* Acquire priority. Latency-class acquires (class 3) are sent ahead of bulk
-  acquires. A bulk acquire is sent only while more than ``CREDIT_RESERVE``
-  acquire credits are free.
+* Acquire priority. Each side sends its acquires in the order given in
+  `Quality of service`_. A bulk acquire is sent only while more than
+  ``CREDIT_RESERVE`` acquire credits are free.
 * Retry. The bridge resends a retried acquire no earlier than
   max(``BACKOFF``, 1) + 5 cycles after the Retry arrives, and sends at most one
   resend every 2 cycles on each side. A Retry that arrives after the acquire
@@ -1072,8 +1183,8 @@ Bridge behaviour
 * Snoops. The bridge answers every snoop on ``m_rsp_snp``. For SnpRespData the
   line leaves on ``m_dat`` (kind snoop, ID of the snoop, all bytes) in the same
   cycle as the response. A snoop presented in cycle *t* is answered in cycle
-  *t*\ +6, whatever the backpressure on any other channel. The specified
-  bound is 8 cycles, and the 2 spare cycles are kept for the atomic unit.
+  *t*\ +6, whatever the backpressure on any other channel. This also holds
+  for a snoop that meets an atomic. The specified bound is 8 cycles.
   Snoops are answered in the order they arrive.
 
 Home obligations
@@ -1141,8 +1252,12 @@ Errors
      - SLVERR on B (or R)
      - error state (writes)
      - No fabric message. Not logged.
-   * - Refused burst
-     - SLVERR on B (and on R for an atomic, once the atomic unit is built)
+   * - Refused AW burst
+     - SLVERR on B, and on R for an atomic
+     - unchanged
+     - None. Logged as refused (4).
+   * - Refused AR
+     - SLVERR on every R beat
      - unchanged
      - None. Logged as refused (4).
    * - Ring context write while busy
@@ -1159,26 +1274,33 @@ Errors
      - Split at the boundary.
 
 A failed line op has no memory effect, is never visible and retires in stream
-order. Its burst's B is SLVERR. A failed read returns zero data with SLVERR.
+order. Its burst's B is SLVERR. A failed read returns zero data with SLVERR,
+and a failed atomic answers SLVERR on both B and R, with zero data on R.
 
 Stream error state
 ------------------
 
-A stream enters the error state when a failed write or atomic of the stream
-retires at its commit pointer, or when a WriteBack of the stream times out. From
-then on every write and atomic of the stream that has not yet committed fails
-with SLVERR and no memory effect, and a line that such a write already holds is
-released with CleanEvict. A relaxed write that commits between the failure and
-the retirement of the failed write, or in the two cycles after it while the
-error state reaches every tracker, stays visible, as rule O3 allows. Only the
-write whose own failure starts the error state is logged; the writes that fail
-because of it are counted in neither ``CNT_ERRORS`` nor the log. Reads are
-not affected. The fabric protocol model sets the error state when the failure
-is detected instead, and its guide explains why both points keep the ordering
-properties.
+A stream enters the error state in the cycle in which a failed write or atomic
+of the stream retires at its commit pointer, or when a WriteBack of the stream
+times out. From then on every write and atomic of the stream that has not yet
+committed fails with SLVERR and no memory effect, and a line that such a write
+already holds is released with CleanEvict. The next write of the stream reaches
+its commit pointer in the cycle after the retirement at the earliest and fails
+there, even when it already holds its line. Reads are not affected.
+
+A relaxed write that commits before the failed write retires, or in the
+retirement cycle, stays visible, as rule O3 allows. So does a relaxed write
+whose inheritance copy has been read by the retirement cycle. It commits when
+the copy lands, up to two cycles after the retirement. The fabric protocol
+model sets the error state when the failure is detected instead, and its guide
+explains why both points keep the ordering properties.
+
+Only the write whose own failure starts the error state is logged. The writes
+that fail because of it are counted in neither ``CNT_ERRORS`` nor the log.
 
 Each stream's error bit in ``STREAM_ERR_LO`` and ``STREAM_ERR_HI`` is set while
-the stream is in the error state. Software clears it by writing 1 to the bit.
+the stream is in the error state, and reads as 1 from the cycle after the
+retirement. Software clears it by writing 1 to the bit.
 Clear it only after every write of the stream has received its B, because a
 write that is outstanding when the bit clears may either fail or complete. If a
 new failure of the stream retires in the cycle of the clearing write, the bit
@@ -1187,22 +1309,34 @@ stays set.
 Timeout and quarantine
 ----------------------
 
-Every acquire, WriteBack and WriteNoSnoop has an age counter that starts at its
-first flit and runs through retries, in ticks of 16 cycles. With ``TIMEOUT`` =
-*T*, the request times out between 16\ *k*\ +2 and 16\ *k*\ +17 cycles after
-its first flit, where *k* is *T*/16 rounded up. This lies between *T*\ +2 and
-*T*\ +32 cycles. At most one timeout is handled per cycle across both sides, so
-a timeout comes one cycle later for every other timeout handled ahead of it.
-``TIMEOUT`` = 0 disables the timeout. An acquire that is still waiting for an
-acquire credit has sent no flit, so it never times out.
+Every acquire, WriteBack and WriteNoSnoop has an age that starts at its first
+flit and runs through retries. The age counts ticks of a period *P*, which is
+``TIMEOUT``/8 rounded up, and the request times out at the ninth tick after its
+first flit. With ``TIMEOUT`` = *T*, the request times out between
+8\ *P*\ +2 and 9\ *P*\ +1 cycles after its first flit. This lies between
+*T*\ +2 and *T*\ +\ *P*\ +8 cycles, so a timeout never comes early and comes
+late by at most an eighth of *T* plus 9 cycles. At the reset value of 4096
+cycles a request times out between 4098 and 4609 cycles after its first flit.
+At most one timeout is handled per cycle across both sides, so a timeout comes
+one cycle later for every other timeout handled ahead of it. ``TIMEOUT`` = 0
+disables the timeout. An acquire that is still waiting for an acquire credit
+has sent no flit, so it never times out.
 
-When an acquire or WriteNoSnoop times out, its line op fails (SLVERR, stream
-error state) and the stream's commit pointer may pass its ring entry, so the
-AXI port goes on. The tracker stays allocated as the head of its line with its
-transaction ID. It is quarantined until the late answer arrives or until reset:
+A new ``TIMEOUT`` value takes effect at once for the requests already
+outstanding, and the ticks they have counted are kept. Ages go on counting
+while the timeout is disabled, so when you enable it, a request that has been
+outstanding for more than 65,536 cycles times out at the next tick.
 
-* a late Grant or OK data is acknowledged with CompAck, and the line is then
-  released with CleanEvict, which leaves after the CompAck;
+When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, a
+write or atomic puts its stream in the error state, and the stream's commit
+pointer may pass its ring entry, so the AXI port goes on. The tracker stays
+allocated as the head of its line with its transaction ID. It is quarantined
+until the late answer arrives or until reset:
+
+* a late Grant, or late OK data of a ReadShared or ReadUnique, is
+  acknowledged with CompAck, and the line is then released with CleanEvict,
+  which leaves after the CompAck;
+* late data of a ReadNoSnoop ends the quarantine;
 * a late NsComp or WbAck ends the quarantine. A late NsComp means that the
   home wrote the line after all, so the memory effect of a WriteNoSnoop that
   timed out is unknown to software even though its B was SLVERR;
@@ -1218,6 +1352,12 @@ failed op that holds a line releases it with CleanEvict). A snoop to a
 line whose quarantined head is an acquire or a WriteNoSnoop is answered
 SnpRespI.
 
+In this build the failure passes from a quarantined head only to the ops of
+the same kind behind it (reads, or writes and atomics), and it stops at the
+first op of the other kind. A read behind a timed-out write, or a write behind
+a timed-out read, therefore does not fail at once. It waits until the head has
+left the chain and then acquires as usual.
+
 A WriteBack that times out belongs to a line op that has already become
 visible and retired, so no AXI response changes. The stream still enters the
 error state, and the tracker is quarantined as the head of its line, with the
@@ -1231,20 +1371,12 @@ Refused bursts
 
 A burst is refused when any of these holds:
 
-* AWUSER bits 6:4 hold an atomic opcode (1 to 7), because the atomic unit is
-  not built yet;
 * AWBURST is 3 (reserved);
 * AWSIZE is 7, above the 64-byte bus;
-* AWBURST is WRAP and AWLEN is not 1, 3, 7 or 15.
+* AWBURST is WRAP and AWLEN is not 1, 3, 7 or 15;
+* it is an atomic that is malformed.
 
-A refused burst takes no tracker and no ring entry. Its W beats (AWLEN + 1 of
-them) are accepted in W order and dropped. It gets B with SLVERR in per-ID AW
-order. It has no memory effect and does not change the stream's error state.
-It is logged once as refused, with its stream, AWID and the full AWADDR.
-
-Once the atomic unit is built, an atomic opcode alone no longer refuses a
-burst. An atomic is then refused when it is malformed, that is when any of
-these holds:
+An atomic is malformed when any of these holds:
 
 * the opcode is reserved (4 to 7);
 * AWUSER bit 1 (no-snoop) is set;
@@ -1252,8 +1384,25 @@ these holds:
 * AWSIZE is not allowed for the opcode (see `Atomics`_);
 * AWADDR is not aligned to 2\ :sup:`AWSIZE` bytes.
 
-A refused atomic then also gets one R beat with SLVERR, RLAST and zero data in
-per-ID R order.
+A refused burst takes no tracker and no ring entry. Its W beats (AWLEN + 1 of
+them) are accepted in W order and dropped. It gets B with SLVERR in per-ID AW
+order. It has no memory effect and does not change the stream's error state.
+It is logged once as refused (type 4), with its stream, AWID and the full
+AWADDR.
+
+A refused atomic, whatever the reason, also gets one R beat with SLVERR, RLAST
+and zero data in per-ID R order.
+
+An AR is refused when any of these holds:
+
+* ARBURST is 3 (reserved);
+* ARSIZE is 7, above the 64-byte bus;
+* ARBURST is WRAP and ARLEN is not 1, 3, 7 or 15.
+
+ARUSER bits 6:4 are ignored, so an atomic opcode on AR does not refuse it. A
+refused AR takes no tracker. It returns ARLEN + 1 beats with SLVERR and zero
+data, RLAST on the last one, in per-ID R order. It is logged once as refused
+(type 4), with its stream, ARID and the full ARADDR.
 
 
 APB port and registers
@@ -1319,204 +1468,173 @@ Register map
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 20 30 16 8 14
+   :widths: 14 22 34 16 14
 
    * - Offset
      - Register
      - Fields
      - Reset
      - Access
-     - Unit
    * - 0x000
      - ``VERSION``
      - 31:0 version
      - 0x00010000
      - RO
-     -
    * - 0x004
      - ``CTRL``
      - 0 DRAIN, 1 IRQ_EN
      - 0
      - RW
-     -
    * - 0x008
      - ``STATUS``
      - 0 IDLE
      - 1
      - RO
-     -
    * - 0x010
      - ``STREAM_ERR_LO``
      - 31:0 streams 0 to 31
      - 0
      - W1C
-     -
    * - 0x014
      - ``STREAM_ERR_HI``
      - 31:0 streams 32 to 63
      - 0
      - W1C
-     -
    * - 0x018
      - ``ORDERED_LO``
      - 31:0 streams 0 to 31
      - 0
      - RO
-     - not built yet
    * - 0x01C
      - ``ORDERED_HI``
      - 31:0 streams 32 to 63
      - 0
      - RO
-     - not built yet
    * - 0x020
      - ``WINDOW``
      - 15:0 cycles
      - 16
      - RW
-     -
    * - 0x024
      - ``TIMEOUT``
      - 15:0 cycles
      - 4096
      - RW
-     -
    * - 0x028
      - ``BACKOFF``
      - 7:0 cycles
      - 16
      - RW
-     -
    * - 0x02C
      - ``LOSS_THRESHOLD``
      - 7:0 losses
      - 8
      - RW
-     - not built yet
    * - 0x030
      - ``CREDIT_RESERVE``
      - 3:0 acquire credits
      - 2
      - RW
-     -
    * - 0x040
      - ``ERR_TYPE``
      - 3:0 type, 31 VALID
      - 0
      - RO, 31 W1C
-     -
    * - 0x044
      - ``ERR_STREAM``
      - 5:0 stream
      - 0
      - RO
-     -
    * - 0x048
      - ``ERR_ID``
      - 7:0 AXI ID
      - 0
      - RO
-     -
    * - 0x04C
      - ``ERR_ADDR_LO``
      - 31:0 address bits 31:0
      - 0
      - RO
-     -
    * - 0x050
      - ``ERR_ADDR_HI``
      - 15:0 address bits 47:32
      - 0
      - RO
-     -
    * - 0x060
      - ``RESV_WR``
      - four 8-bit fields, class *c* in bits 8\ *c*\ +7 to 8\ *c*
      - 0x04000000
      - RW
-     - not built yet
    * - 0x064
      - ``RESV_RD``
      - as ``RESV_WR``
      - 0x04000000
      - RW
-     - not built yet
    * - 0x070
      - ``SLOT_TABLE_LO``
      - slots 0 to 3, one byte each
      - 0
      - RW
-     - not built yet
    * - 0x074
      - ``SLOT_TABLE_HI``
      - slots 4 to 7, one byte each
      - 0
      - RW
-     - not built yet
    * - 0x100
      - ``CNT_COMMITS``
      - 31:0 count
      - 0
      - RO
-     -
    * - 0x104
      - ``CNT_WRITEBACKS``
      - 31:0 count
      - 0
      - RO
-     -
    * - 0x108
      - ``CNT_SNOOPS``
      - 31:0 count
      - 0
      - RO
-     -
    * - 0x10C
      - ``CNT_LOSSES``
      - 31:0 count
      - 0
      - RO
-     -
    * - 0x110
      - ``CNT_REPLAYS``
      - 31:0 count
      - 0
      - RO
-     - not built yet
    * - 0x114
      - ``CNT_RETRIES``
      - 31:0 count
      - 0
      - RO
-     -
    * - 0x118
      - ``CNT_TIMEOUTS``
      - 31:0 count
      - 0
      - RO
-     -
    * - 0x11C
      - ``CNT_ERRORS``
      - 31:0 count
      - 0
      - RO
-     -
+   * - 0x120
+     - ``CNT_ORDERED``
+     - 31:0 count
+     - 0
+     - RO
    * - 0x400 to 0x4FC
      - ``STREAM_MAP``
      - four IDs per word, see below
      - ID\ [5:0]
      - RW
-     -
    * - 0x600 to 0x6FC
      - ``RING_CTX``
      - 8:0 base, 19:16 size_log2
      - 0x00030000 + 8\ *s*
      - RW
-     -
-
-A register marked "not built yet" holds its value and reads back, but the unit
-that uses it is not built, so it has no effect. ``ORDERED_LO`` and
-``ORDERED_HI`` read zero until the progress monitor is built.
 
 Register fields
 ---------------
@@ -1545,7 +1663,8 @@ Register fields
    * - ``BACKOFF``
      - Least delay in cycles before a retried acquire is resent.
    * - ``LOSS_THRESHOLD``
-     - Ownership losses that put a stream in ordered mode.
+     - Ownership losses that put a stream in ordered mode, see `Ordered
+       mode`_.
    * - ``CREDIT_RESERVE``
      - Acquire credits held back for latency-class acquires. A bulk acquire
        is sent only while more than this many acquire credits are free.
@@ -1559,18 +1678,21 @@ Register fields
        ``ERR_STREAM`` holds the context's stream and ``ERR_ID`` is zero.
    * - ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
      - Byte address of the first error. It is the line address with bits 5:0
-       zero for a failed line op, AWADDR for a refused burst and zero for an
-       ignored ring context write.
+       zero for a failed line op, AWADDR or ARADDR for a refused burst and
+       zero for an ignored ring context write.
    * - ``RESV_WR``, ``RESV_RD``
-     - Write and read trackers reserved for each class.
+     - Write and read trackers reserved for each class, see `Quality of
+       service`_.
    * - ``SLOT_TABLE``
      - Latency-class slot table, eight slots. Each slot byte holds a valid bit
-       (bit 7) and a stream (bits 5:0). An empty slot has bit 7 clear.
+       (bit 7) and a stream (bits 5:0), and bit 6 reads as zero. An empty slot
+       has bit 7 clear. See `Quality of service`_.
    * - ``CNT_*``
      - 32-bit event counters that wrap. They count line ops committed (a
        non-snooped write at NsComp), WriteBacks sent, snoops received,
        ownership losses, read replays, Retry responses (up to two a cycle),
-       timeouts and error reports (up to three a cycle).
+       timeouts, error reports (up to three a cycle) and entries of a stream
+       into ordered mode.
    * - ``STREAM_MAP``
      - The word at 0x400 + (ID & 0xFC) holds the streams of four IDs. ID *i*
        uses byte *i* mod 4, with the stream in its low log2(``NUM_STREAMS``)
@@ -1582,13 +1704,16 @@ Register fields
        return the context in use.
 
 The error log holds the first error after it was last cleared. Up to three
-errors can be reported in one cycle, one each from the trackers, from ingress
-(a refused burst) and from the ring context (an ignored write). The log takes
-them in that order of precedence. Later errors are counted in ``CNT_ERRORS``
-but do not change the log. The clear is applied first, so an error reported in
-the cycle in which software clears the log is logged. ``CNT_ERRORS`` counts
-every report, and not the follow-on failures of a stream in the error state or
-behind a quarantined head.
+errors can be reported in one cycle, one each from the trackers, from ingress (a
+refused AW or AR) and from the ring context (an ignored write). The log takes
+them in that order of precedence. The write trackers and the read trackers share
+one report, and the write trackers win. In this build a read tracker error in
+the same cycle as a write tracker error is lost, so it is neither logged nor
+counted in ``CNT_ERRORS``. Later errors are counted in ``CNT_ERRORS`` but do not
+change the log. The clear is applied first, so an error reported in the cycle in
+which software clears the log is logged. ``CNT_ERRORS`` counts every report, and
+not the follow-on failures of a stream in the error state or behind a
+quarantined head.
 
 A ``RING_CTX`` write is passed to the ordering engine in the cycle after the
 APB access. Bytes without a strobe are taken from the context in use, and a
@@ -1642,28 +1767,6 @@ lost. To avoid losing data, drain the bridge before a planned reset: set
 bridge from its directory when it is reset.
 
 In the first cycle after reset (the first rising edge at which ``rst_n`` is
-high), AWREADY is high and an APB transfer in its access phase completes. Both
-sides of every fabric channel start from zero credits, and the bridge begins to
-return its initial credits from that cycle on.
-
-
-Features not built yet
-======================
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - What you see at the ports now
-   * - Read path
-     - ARREADY and RVALID are held low. No read-side acquire or release is
-       sent. ``CNT_REPLAYS`` stays zero.
-   * - Atomic unit
-     - Every atomic is refused with SLVERR on B and no R beat.
-   * - Progress monitor
-     - No stream enters ordered mode. ``ORDERED_LO`` and ``ORDERED_HI`` read
-       zero.
-   * - QoS arbiter
-     - ``RESV_WR``, ``RESV_RD`` and the slot table have no effect. The class
-       still sets the acquire priority and ``CREDIT_RESERVE`` still applies.
+high), AWREADY and ARREADY are high and an APB transfer in its access phase
+completes. Both sides of every fabric channel start from zero credits, and the
+bridge begins to return its initial credits from that cycle on.
