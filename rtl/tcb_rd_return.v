@@ -85,6 +85,8 @@ module tcb_rd_return #(
   wire [       LEN_W-1:0] start_len;
   wire [      OPND_W-1:0] start_opnd;
   wire                    leave_valid;
+  wire [       TAG_W-1:0] leave_rtag;
+  wire                    burst_end;
 
   // Line op stage, whose tracker is looked up
   reg                     op_valid_reg;
@@ -109,8 +111,6 @@ module tcb_rd_return #(
   reg                     beat_valid_next;
   reg  [      KIND_W-1:0] beat_kind_reg;
   reg  [      KIND_W-1:0] beat_kind_next;
-  reg  [       TAG_W-1:0] beat_rtag_reg;
-  reg  [       TAG_W-1:0] beat_rtag_next;
   reg  [        ID_W-1:0] beat_id_reg;
   reg  [        ID_W-1:0] beat_id_next;
   reg  [    RT_IDX_W-1:0] beat_idx_reg;
@@ -195,8 +195,8 @@ module tcb_rd_return #(
       .m_start_len(start_len),
       .m_start_opnd(start_opnd),
       .s_leave_valid(leave_valid),
-      .s_leave_tag(beat_rtag_reg),
-      .s_leave_id(beat_id_reg),
+      .s_leave_tag(leave_rtag),
+      .s_leave_id(op_id_reg),
       .empty(table_empty)
   );
 
@@ -209,6 +209,12 @@ module tcb_rd_return #(
   assign op_free = ~op_valid_reg | (op_go & ~op_more);
   assign start_take = start_valid & op_free;
   assign ret_idx = op_idx_reg;
+
+  // Free the table entry as the last line op moves on, not at its last beat.
+  // The successor burst of the ID then starts one cycle after it, which keeps
+  // R busy across bursts. The beat stage keeps its own copy of the ID.
+  assign leave_valid = op_go & ~op_more;
+  assign leave_rtag = op_rtag_reg;
 
   // Catch the next line op of the burst at its allocation if the tracker
   // has not linked it yet
@@ -248,12 +254,11 @@ module tcb_rd_return #(
   // Issue a beat while the queue has room for it and the beat in flight
   assign issue = beat_valid_reg & ~queue_valid_reg[2] & ~(queue_valid_reg[1] & fly_valid_reg);
   assign beat_finish = issue & (beat_left_reg == {LEN_W{1'b0}});
-  assign leave_valid = beat_finish & beat_end_reg;
+  assign burst_end = beat_finish & beat_end_reg;
 
   always @(*) begin
     beat_valid_next = beat_valid_reg;
     beat_kind_next  = beat_kind_reg;
-    beat_rtag_next  = beat_rtag_reg;
     beat_id_next    = beat_id_reg;
     beat_idx_next   = beat_idx_reg;
     beat_left_next  = beat_left_reg;
@@ -267,7 +272,6 @@ module tcb_rd_return #(
     if (op_go) begin
       beat_valid_next = 1'b1;
       beat_kind_next  = op_kind_reg;
-      beat_rtag_next  = op_rtag_reg;
       beat_id_next    = op_id_reg;
       beat_idx_next   = op_idx_reg;
       beat_opnd_next  = op_opnd_reg;
@@ -356,7 +360,6 @@ module tcb_rd_return #(
     op_len_reg     <= op_len_next;
     op_opnd_reg    <= op_opnd_next;
     beat_kind_reg  <= beat_kind_next;
-    beat_rtag_reg  <= beat_rtag_next;
     beat_id_reg    <= beat_id_next;
     beat_idx_reg   <= beat_idx_next;
     beat_left_reg  <= beat_left_next;
@@ -366,7 +369,7 @@ module tcb_rd_return #(
     fly_kind_reg   <= beat_kind_reg;
     fly_id_reg     <= beat_id_reg;
     fly_zero_reg   <= beat_err_reg;
-    fly_last_reg   <= leave_valid;
+    fly_last_reg   <= burst_end;
     fly_op_end_reg <= beat_finish;
     fly_idx_reg    <= beat_idx_reg;
     fly_opnd_reg   <= beat_opnd_reg;

@@ -42,7 +42,7 @@ module tcb_rd_return_chk #(
     input logic                      beat_err_reg,
     input logic                      issue,
     input logic                      leave_valid,
-    input logic [   `TCB_RTAG_W-1:0] beat_rtag_reg,
+    input logic [   `TCB_RTAG_W-1:0] leave_rtag,
     input logic                      fly_valid_reg,
     input logic [               2:0] queue_valid_reg,
     input logic [               2:0] push_at
@@ -108,7 +108,7 @@ module tcb_rd_return_chk #(
       s_aord_valid |-> ord_room && !u_table.live_reg[aord_tag] && aord_tag != ord_tag);
   a_leave_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leave_valid |-> u_table.live_reg[beat_rtag_reg] && !u_table.has_pred_reg[beat_rtag_reg]);
+      leave_valid |-> u_table.live_reg[leave_rtag] && !u_table.has_pred_reg[leave_rtag]);
   a_first_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_ralloc_valid && s_ralloc_first |-> u_table.live_reg[s_ralloc_rtag] &&

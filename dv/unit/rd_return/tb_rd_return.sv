@@ -529,10 +529,10 @@ module tb_rd_return;
     for (int t = 0; t < 128; t++) if (!tag_busy[t]) free_tags++;
     check(ord_room == (free_tags >= 2), $sformatf("room %0d with %0d tags free", ord_room, free_tags));
 
-    // A burst leaves the table with its last beat issued
+    // A burst leaves the table as its last line op moves to the beat stage
     if (dut.leave_valid) begin
-      check(tag_busy[dut.beat_rtag_reg], $sformatf("tag %0d left while free", dut.beat_rtag_reg));
-      tag_busy[dut.beat_rtag_reg] = 0;
+      check(tag_busy[dut.leave_rtag], $sformatf("tag %0d left while free", dut.leave_rtag));
+      tag_busy[dut.leave_rtag] = 0;
     end
 
     // Line ops linked in the previous cycle show in the tracker lookup now
@@ -673,7 +673,9 @@ module tb_rd_return;
         trk_next_valid[idx] <= 0;
         trk_data[idx] <= op.data;
         trk_ready_wait[idx] = chance(p_ready) ? 0 : $urandom_range(60, 1);
-        if (op.index > 0) begin
+        // A tracker freed by the previous line op and taken again here is not linked,
+        // because the allocation clears the link in the tracker
+        if (op.index > 0 && b.ops[op.index-1].idx != idx) begin
           trk_next_idx[b.ops[op.index-1].idx] <= IDX_W'(idx);
           if (chance(50)) trk_next_valid[b.ops[op.index-1].idx] <= 1;
           else link_q.push_back(b.ops[op.index-1].idx);
