@@ -187,8 +187,10 @@ module tcb_rd_entry #(
   assign ret_err = failed_reg;
   assign replay = snp_drop;
 
-  // Free after the chain exit and the last R beat
-  wire free_now = valid_reg & left_reg & done_reg & line_idle & ~log_pending_reg;
+  // Free after the chain exit and the last R beat. The done of the last beat
+  // frees at once, because that beat has already left the slot and the next
+  // op writes the slot only when its data comes back.
+  wire free_now = valid_reg & left_reg & (done_reg | ret_done) & line_idle & ~log_pending_reg;
 
   // Next state
   always @(*) begin

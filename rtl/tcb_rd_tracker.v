@@ -206,17 +206,22 @@ module tcb_rd_tracker #(
       .idx  (free_idx)
   );
 
-  // Count free and held trackers
+  // Count free and held trackers as they will be in the next cycle, so a
+  // tracker freed now counts as free in the registered count and the class
+  // allows follow one cycle later. The allocation of this cycle carries its
+  // class from the request, because the entry's class loads at the edge.
+  reg [CLASS_W-1:0] held_class;
   integer k;
   integer c;
   always @(*) begin
     free_count_next = {CNT_W{1'b0}};
     class_held_next = {(NUM_CLASSES * CNT_W) {1'b0}};
     for (k = 0; k < NUM_RT; k = k + 1) begin
-      free_count_next = free_count_next + {{(CNT_W - 1) {1'b0}}, ~valid_vec[k]};
+      held_class = alloc_dec[k] ? s_alloc_class : class_bus[k*CLASS_W+:CLASS_W];
+      free_count_next = free_count_next + {{(CNT_W - 1) {1'b0}}, ~busy_next_vec[k]};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         class_held_next[c*CNT_W+:CNT_W] = class_held_next[c*CNT_W+:CNT_W] +
-            {{(CNT_W - 1) {1'b0}}, valid_vec[k] & (class_bus[k*CLASS_W+:CLASS_W] == c[CLASS_W-1:0])};
+            {{(CNT_W - 1) {1'b0}}, busy_next_vec[k] & (held_class == c[CLASS_W-1:0])};
       end
     end
   end

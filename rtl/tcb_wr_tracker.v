@@ -178,6 +178,7 @@ module tcb_wr_tracker #(
   localparam ERR_W = `TCB_ERR_TYPE_W;
   localparam OP_W = `TCB_REL_OP_W;
   localparam CNT_W = $clog2(NUM_WT + 1);
+  localparam [CNT_W-1:0] FEW_FREE = NUM_WT[CNT_W-1:0] >> 2;
   localparam CLASS_W = `TCB_CLASS_W;
   localparam OPND_W = `TCB_OPND_W;
 
@@ -243,6 +244,7 @@ module tcb_wr_tracker #(
   reg [4*CNT_W-1:0] class_held_reg;
   reg [4*CNT_W-1:0] class_held_next;
   reg alloc_wait_reg;
+  reg few_free_reg;
   reg drain_reg;
 
   wire alloc_allowed = class_allow[s_alloc_class];
@@ -259,7 +261,11 @@ module tcb_wr_tracker #(
       .idx  (free_idx)
   );
 
-  // Count held trackers per class and derive the free count from them
+  // Count held trackers per class as they will be in the next cycle, and derive the free
+  // count from them. A tracker freed now is counted free in the registered count, so the
+  // class allows follow one cycle later. The allocation of this cycle carries its class from
+  // the request, because the entry's class loads at the edge.
+  reg [CLASS_W-1:0] held_class;
   integer k;
   integer c;
   always @(*) begin
@@ -268,8 +274,9 @@ module tcb_wr_tracker #(
     class_held_next  = {(4 * CNT_W) {1'b0}};
     for (c = 0; c < 4; c = c + 1) begin
       for (k = 0; k < NUM_WT; k = k + 1) begin
+        held_class = alloc_dec[k] ? s_alloc_class : class_bus[k*CLASS_W+:CLASS_W];
         class_held_next[c*CNT_W+:CNT_W] = class_held_next[c*CNT_W+:CNT_W] +
-            {{(CNT_W - 1) {1'b0}}, valid_vec[k] & (class_bus[k*CLASS_W+:CLASS_W] == c[CLASS_W-1:0])};
+            {{(CNT_W - 1) {1'b0}}, busy_next_vec[k] & (held_class == c[CLASS_W-1:0])};
       end
     end
     free_count_next = NUM_WT[CNT_W-1:0] - class_held_next[0+:CNT_W] - class_held_next[CNT_W+:CNT_W] -
@@ -283,6 +290,7 @@ module tcb_wr_tracker #(
       free_count_reg <= NUM_WT[CNT_W-1:0];
       class_held_reg <= {(4 * CNT_W) {1'b0}};
       alloc_wait_reg <= 1'b0;
+      few_free_reg <= 1'b0;
       drain_reg <= 1'b0;
     end else begin
       alloc_ready_reg <= alloc_ready_next;
@@ -290,6 +298,7 @@ module tcb_wr_tracker #(
       free_count_reg <= free_count_next;
       class_held_reg <= class_held_next;
       alloc_wait_reg <= s_alloc_valid & ~(alloc_ready_reg & alloc_allowed);
+      few_free_reg <= free_count_next < FEW_FREE;
       drain_reg <= drain;
     end
   end
@@ -299,7 +308,10 @@ module tcb_wr_tracker #(
   assign free_count = free_count_reg;
   assign class_held = class_held_reg;
 
-  wire window_cut = alloc_wait_reg | drain_reg;
+  // End the windows while an allocation waits, and also while fewer than a quarter of the
+  // trackers are free. A WriteBack frees its tracker only after its WbAck, about 25 cycles
+  // later, so ending the windows when the allocation already waits leaves the stream short.
+  wire window_cut = alloc_wait_reg | few_free_reg | drain_reg;
 
   // Count cycles for the window deadlines. A window of w cycles that starts in cycle t ends in
   // cycle t + w + 1, when the count reaches the deadline.

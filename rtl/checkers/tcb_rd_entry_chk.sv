@@ -94,7 +94,7 @@ module tcb_rd_entry_chk (
   // Free only after the chain exit and the last R beat
   a_free_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_now |-> left_reg && done_reg && own_reg == OWN_NONE && !fill_pending_reg &&
+      free_now |-> left_reg && (done_reg || ret_done) && own_reg == OWN_NONE && !fill_pending_reg &&
       !quarantined_reg);
 
   // Leave reset with no line state, until the first allocation

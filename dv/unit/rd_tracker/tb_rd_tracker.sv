@@ -1125,7 +1125,7 @@ module tb_rd_tracker #(
       for (int i = 0; i < NUM_RT; i++)
       if (trk_op[i] >= 0 && rops[trk_op[i]].alloc_at < cycle - 1 &&
             !(rops[trk_op[i]].left && rops[trk_op[i]].done &&
-                                rops[trk_op[i]].done_at < cycle - 1 &&
+                                rops[trk_op[i]].done_at < cycle &&
                                 rops[trk_op[i]].left_at < cycle - 1))
         live++;
       for (int c = 0; c < 4; c++) held_sum += int'(class_held[c*CNT_W+:CNT_W]);
