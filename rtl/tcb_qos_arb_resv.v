@@ -8,8 +8,7 @@ module tcb_qos_arb_resv #(
     input wire clk,
     input wire rst_n,
 
-    // Tracker counts, two cycles behind the allocations, and the allocation
-    // of this cycle
+    // Tracker counts, and the allocation of this cycle
     input wire [                 $clog2(NUM+1)-1:0] free_count,
     input wire [`TCB_NUM_CLASSES*$clog2(NUM+1)-1:0] class_held,
     input wire                                      alloc_valid,
@@ -26,24 +25,7 @@ module tcb_qos_arb_resv #(
   localparam FIELD_W = ((CNT_W > RESV_W) ? CNT_W : RESV_W) + 1;
   localparam SUM_W = FIELD_W + 2;
 
-  // Remember the allocation of the previous cycle
-  reg alloc_prev_valid_reg;
-  reg [`TCB_CLASS_W-1:0] alloc_prev_class_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_prev_valid_reg <= 1'b0;
-    end else begin
-      alloc_prev_valid_reg <= alloc_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    alloc_prev_class_reg <= alloc_class;
-  end
-
-  // Count the allocations of this and the previous cycle as held already,
-  // because the trackers' counts come from registered valid bits
+  // Count the allocation of this cycle as held already
   reg [FIELD_W-1:0] free;
   reg [FIELD_W-1:0] held[0:CLASSES-1];
   reg [FIELD_W-1:0] reserved[0:CLASSES-1];
@@ -53,14 +35,12 @@ module tcb_qos_arb_resv #(
   always @(*) begin
     free = {FIELD_W{1'b0}};
     free[CNT_W-1:0] = free_count;
-    free = free - {{(FIELD_W - 1) {1'b0}}, alloc_valid} -
-        {{(FIELD_W - 1) {1'b0}}, alloc_prev_valid_reg};
+    free = free - {{(FIELD_W - 1) {1'b0}}, alloc_valid};
     for (c = 0; c < CLASSES; c = c + 1) begin
       held[c] = {FIELD_W{1'b0}};
       reserved[c] = {FIELD_W{1'b0}};
       held[c][CNT_W-1:0] = class_held[c*CNT_W+:CNT_W];
-      held[c] = held[c] + {{(FIELD_W - 1) {1'b0}}, alloc_valid && alloc_class == c[1:0]} +
-          {{(FIELD_W - 1) {1'b0}}, alloc_prev_valid_reg && alloc_prev_class_reg == c[1:0]};
+      held[c] = held[c] + {{(FIELD_W - 1) {1'b0}}, alloc_valid && alloc_class == c[1:0]};
       reserved[c][RESV_W-1:0] = resv[c*RESV_W+:RESV_W];
       unused[c] = (reserved[c] > held[c]) ? reserved[c] - held[c] : {FIELD_W{1'b0}};
     end

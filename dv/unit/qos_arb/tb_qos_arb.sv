@@ -30,8 +30,6 @@ module tb_qos_arb;
   logic [4*CNT_W-1:0] class_held[POOLS];
   logic [3:0] class_allow[POOLS];
   logic alloc_valid[POOLS];
-  logic alloc_prev_valid[POOLS];
-  logic [1:0] alloc_prev_class[POOLS];
   logic [1:0] alloc_class[POOLS];
   logic [N-1:0] req_vec[POOLS];
   logic [N-1:0] lat_vec[POOLS];
@@ -149,9 +147,8 @@ module tb_qos_arb;
     end
   endfunction
 
-  // Reservation rule, written from the register description. The trackers'
-  // counts are two cycles behind their allocations, so the allocations of this
-  // cycle and the previous one count as held
+  // Reservation rule, written from the register description; an allocation in
+  // this cycle counts as held
   function automatic bit allow_model(int pool, int cls);
     int free;
     int held[4];
@@ -165,10 +162,6 @@ module tb_qos_arb;
     if (alloc_valid[pool]) begin
       free--;
       held[alloc_class[pool]]++;
-    end
-    if (alloc_prev_valid[pool]) begin
-      free--;
-      held[alloc_prev_class[pool]]++;
     end
     if (cls == 3) return held[3] < reserved[3];
     if (free < 0) return 0;
@@ -450,10 +443,6 @@ module tb_qos_arb;
     #1;
     if (rst_n) check_cycle();
     @(posedge clk);
-    for (int p = 0; p < POOLS; p++) begin
-      alloc_prev_valid[p] = rst_n && alloc_valid[p];
-      alloc_prev_class[p] = alloc_class[p];
-    end
     if (!rst_n) begin
       tracker_reset();
       for (int p = 0; p < POOLS; p++) allow_expect[p] = 0;
@@ -471,8 +460,6 @@ module tb_qos_arb;
   // One reservation case on both pools, checked against its written outcome
   task automatic resv_case(int free, int held[4], bit alloc, int cls, bit [3:0] allowed,
                            string what);
-    // Let the previous case's allocation age out of the counts first
-    step();
     for (int p = 0; p < POOLS; p++) begin
       free_count[p] = CNT_W'(free);
       for (int c = 0; c < 4; c++) class_held[p][c*CNT_W+:CNT_W] = CNT_W'(held[c]);
