@@ -236,8 +236,11 @@ Window and WriteBack
 --------------------
 
 A committed line stays in the tracker for ``WINDOW`` cycles. The window ends
-early when an allocation waits for a tracker, when an op that will not inherit
-links behind the line, or while ``CTRL.DRAIN`` is set. The tracker then sends
+early when an allocation waits for a tracker, while fewer than a quarter of the
+trackers are free, when an op that will not inherit links behind the line, or
+while ``CTRL.DRAIN`` is set. The second rule matters under load, because a
+WriteBack frees its tracker only after its WbAck, about 25 cycles later, and
+ending the windows only once an allocation waits lets the pool run dry. The tracker then sends
 WriteBack on the write release slot, with the data read from its slot, and stays
 in the CAM as write-back pending, answering snoops with its data, until the
 WbAck.
@@ -383,7 +386,9 @@ an atomic AW the highest, so both can be taken in one cycle. The AR then links
 behind the atomic when the IDs are equal.
 
 The allocation handshake of a first line op records the read tracker of the
-burst. A burst is offered to the R channel while it is the oldest of its ID.
+burst. A burst is offered to the R channel while it is the oldest of its ID. A
+burst leaves the table when its last line op moves to the beat stage, so the
+next burst of its ID can be offered in the following cycle.
 A read is offered once its first line op is ready in the read tracker, a
 refused AR at once, and an atomic once its operand entry holds the old value or
 has failed. The offers are registered per read tracker and per entry and picked
@@ -605,15 +610,13 @@ which classes may take a tracker and whose acquire goes next. It holds no
 per-line state. The rules you see at the ports are in "Turnings-IOCB
 interface", section "Quality of service".
 
-The reservation block of each side counts the allocations of the current and
-the previous cycle as already held, computes the allow of every class and
-registers it. This matches the write tracker array, whose ``free_count`` and
-``class_held`` come from registered valid bits and lag an allocation by two
-cycles, so the write side's result is exact. The read tracker array counts
-from its next-cycle state, so its counts lag an allocation by one cycle only.
-The read side therefore counts the previous cycle's allocation twice and can
-refuse a class one tracker early in the cycle after an allocation. It never
-lets an extra tracker past a reservation.
+The reservation block of each side counts the allocation of the current cycle
+as already held, computes the allow of every class and registers it. Both
+tracker arrays take ``free_count`` and ``class_held`` from their trackers'
+next-cycle state, with an allocation counted under its class, so the counts
+hold every allocation before the current cycle and the result is exact. A
+tracker freed in cycle *t* is counted free from *t*\ +1 and reaches the allow
+in *t*\ +2.
 
 Each tracker array exports its acquire requests, leaving out the entry in its
 hold register, with the latency bit and stream of every tracker. It reports on
@@ -948,6 +951,14 @@ The target runs use a home model that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
 returns credits within 4 cycles. They resize the stream's ring to 128 entries
 and give the bridge at least 16 credits of every class.
+
+Traces of those runs put a write tracker's life at about 130 cycles from one
+allocation to the next into the same tracker, and a read tracker's at about
+131. Both are longer than the budget, because the QoS pick, the release and
+leave picks and the count registers each add a few cycles, but shorter than
+the 138 cycles at which 124 trackers still give 0.9 lines per cycle. A read
+burst also leaves R idle for one cycle at its end, which caps 16-line bursts
+at 16/17 lines per cycle.
 
 Cell counts and slack in this document are synthesis estimates before
 placement at the ASAP7 slow corner, not sign-off. ``make synth`` synthesizes

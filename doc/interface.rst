@@ -782,11 +782,9 @@ trackers of each side.
 
 The decision is registered. The decision for cycle *t*\ +1 is made in cycle
 *t* and counts every allocation up to and including cycle *t* as held, so
-allocations in consecutive cycles never pass a reservation. A ``RESV_WR`` or
-``RESV_RD`` write takes effect from the second cycle after its APB access. On
-the read side the allocation of cycle *t*\ -1 is counted twice, so in the cycle
-after a read allocation the reservations can refuse a read line op one tracker
-early.
+allocations in consecutive cycles never pass a reservation. A tracker freed in
+cycle *t* can be given to a new line op from cycle *t*\ +2. A ``RESV_WR`` or
+``RESV_RD`` write takes effect from the second cycle after its APB access.
 A read line op that the R channel is waiting for, because earlier line ops of
 its burst have already been returned, gets a tracker even when the
 reservations refuse it. Reservations therefore never stall a burst that has
@@ -1656,8 +1654,9 @@ Register fields
    * - ``WINDOW``
      - Combining window in cycles, counted from commit. 0 writes a line back
        in the cycle after it commits. The window ends early when an allocation
-       waits for a write tracker, when an op that does not inherit waits on the
-       line, or while ``CTRL.DRAIN`` is set.
+       waits for a write tracker, while fewer than a quarter of the write
+       trackers are free, when an op that does not inherit waits on the line,
+       or while ``CTRL.DRAIN`` is set.
    * - ``TIMEOUT``
      - Request timeout in cycles. 0 disables it.
    * - ``BACKOFF``
