@@ -15,7 +15,7 @@ COPT ?= -O1
 
 VFLAGS := --binary --assert --timing -j $(JOBS) -Wno-fatal -Irtl -CFLAGS $(COPT)
 
-.PHONY: all lint test elab model model-snoop-pipe unit clean
+.PHONY: all lint test elab model model-snoop-pipe unit unit-build unit-run clean
 
 all: lint test elab
 
@@ -40,13 +40,18 @@ elab:
 F ?= files.f
 UNIT_DIR = $(BUILD)/unit/$(U)_$(basename $(F))
 
-unit:
+unit: unit-build
+	$(MAKE) --no-print-directory unit-run
+
+unit-run:
+	$(UNIT_DIR)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+unit-build:
 	@test -n "$(U)" || (echo "usage: make unit U=<unit> [F=files.f]"; exit 2)
 	@mkdir -p $(UNIT_DIR)
 	$(VERILATOR) $(VFLAGS) --top-module tb_$(U) -f dv/unit/$(U)/$(F) \
 	  --Mdir $(UNIT_DIR) -o tb_$(U) >$(UNIT_DIR).build.log 2>&1 \
 	  || (tail -30 $(UNIT_DIR).build.log; exit 1)
-	$(UNIT_DIR)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit and top-level tests; known issues are reported without failing
 test:

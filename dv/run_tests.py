@@ -23,19 +23,26 @@ def read_list(path):
     return entries
 
 
-def run(name, command, timeout, log_dir):
+# Run the steps of one test, each (command, time-out), stopping at the first failure
+def run(name, steps, log_dir):
     start = time.time()
     log = log_dir / (name + ".log")
-    try:
-        proc = subprocess.run(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, timeout=timeout, text=True)
-        output = proc.stdout
-        ok = proc.returncode == 0
-        reason = "" if ok else "exit %d" % proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        output = exc.stdout.decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        ok = False
-        reason = "wall-clock time-out after %d s" % timeout
+    output = ""
+    ok = True
+    reason = ""
+    for command, timeout in steps:
+        try:
+            proc = subprocess.run(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
+                                  stderr=subprocess.STDOUT, timeout=timeout, text=True)
+            output += proc.stdout
+            ok = proc.returncode == 0
+            reason = "" if ok else "exit %d" % proc.returncode
+        except subprocess.TimeoutExpired as exc:
+            output += exc.stdout.decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+            ok = False
+            reason = "wall-clock time-out after %d s" % timeout
+        if not ok:
+            break
     log.write_text(output)
     return name, ok, reason, time.time() - start, output
 
@@ -45,6 +52,7 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--only", default="")
     args = parser.parse_args()
 
@@ -58,8 +66,9 @@ def main():
     for flist in sorted((ROOT / "dv/unit").glob("*/files*.f")):
         unit = flist.parent.name
         suffix = flist.stem[len("files"):]
+        make = "make --no-print-directory %%s U=%s F=%s BUILD=%s" % (unit, flist.name, build_dir)
         tests.append(("unit_" + unit + suffix,
-                      "make --no-print-directory unit U=%s F=%s BUILD=%s" % (unit, flist.name, build_dir)))
+                      [(make % "unit-build", args.build_timeout), (make % "unit-run", args.timeout)]))
 
     # Build the top-level testbench once, beside the unit tests
     top_list = read_list(ROOT / "dv/tests/top_tests.txt")
@@ -87,10 +96,11 @@ def main():
         if top_list:
             print("building top-level testbench", flush=True)
             build = pool.submit(run, "top_build",
-                                "make --no-print-directory top-build BUILD=%s" % build_dir, 1200, log_dir)
+                                [("make --no-print-directory top-build BUILD=%s" % build_dir,
+                                  args.build_timeout)], log_dir)
             pending.add(build)
         for name, cmd in units:
-            pending.add(pool.submit(run, name, cmd, args.timeout, log_dir))
+            pending.add(pool.submit(run, name, cmd, log_dir))
         while pending:
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -109,7 +119,7 @@ def main():
                                 build_dir, test, plusargs)
                         else:
                             cmd = "echo 'top-level testbench did not build'; false"
-                        pending.add(pool.submit(run, "top_" + test, cmd, args.timeout, log_dir))
+                        pending.add(pool.submit(run, "top_" + test, [(cmd, args.timeout)], log_dir))
                     continue
                 report(name, ok, reason, secs, output)
 
