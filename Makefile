@@ -40,11 +40,13 @@ elab:
 F ?= files.f
 UNIT_DIR = $(BUILD)/unit/$(U)_$(basename $(F))
 
+UNIT_RUN = $(UNIT_DIR)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 unit: unit-build
-	$(MAKE) --no-print-directory unit-run
+	$(UNIT_RUN)
 
 unit-run:
-	$(UNIT_DIR)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	$(UNIT_RUN)
 
 unit-build:
 	@test -n "$(U)" || (echo "usage: make unit U=<unit> [F=files.f]"; exit 2)
