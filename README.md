@@ -192,5 +192,6 @@ and reported by `make test` without failing it.
 - The landing write of a cancelled inheritance copy still reaches the
   destination slot. It is harmless because the destination cannot acquire
   until the copy pipeline has passed.
-- `make test` and `make mutants` together take longer than the ten minutes
-  that CI aims at.
+- `.ci/run` took about 25 minutes on an 8-core machine (lint, elab and test
+  about 15, mutants about 9). A 2-core machine will take several times as
+  long, past the half hour that CI aims at.
