@@ -71,10 +71,15 @@ $(SYN_DIR)/tcb_%.sta.log: $(SYN_DIR)/tcb_%.v syn/unit_timing.sdc
 	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
 	@mv $@.tmp $@
 
-# Synthesize the whole design at the release parameters, keeping each unit
-# as one module so that its cells can be counted
+# Synthesize the whole design at the release parameters. One elaboration is
+# written out; each unit the top instantiates is then synthesized flat from it
+# in its own Yosys process, SYN_JOBS at a time, and the top's own logic is
+# synthesized with the units as black boxes. OpenSTA links the netlists.
 SYN_TOP_DIR := $(SYN_DIR)/top
 SYN_TOP_PARAMS := $(shell grep '^-G' rtl/tcb_release.f)
+SYN_JOBS ?= 4
+SYN_ENV = TMPDIR=/tmp SYN_LIBS="$(SYN_LIBS)" SYN_SEQ_LIB=$(SYN_SEQ_LIB) \
+  SYN_RAM_LIB=$(SYN_RAM_LIB) SYN_PERIOD_PS=$(SYN_PERIOD_PS)
 
 # Print cells per unit and the worst paths, failing on negative setup slack
 synth: $(SYN_TOP_DIR)/tcb_iocb.sta.log
@@ -85,18 +90,38 @@ synth: $(SYN_TOP_DIR)/tcb_iocb.sta.log
 	@awk '/^worst slack max/ { print "synth: worst setup slack " $$4 " ps"; \
 	  if ($$4 < 0) bad = 1 } END { exit bad }' $<
 
-$(SYN_TOP_DIR)/tcb_iocb.v: syn/unit_timing.tcl $(SYN_SRCS) $(SYN_LIBS)
+# Elaborate once, and list the units as "module instance" lines
+$(SYN_TOP_DIR)/elab.il: $(SYN_SRCS)
 	@mkdir -p $(@D)
-	@echo "synth: yosys tcb_iocb"
-	TMPDIR=/tmp SYN_TOP=tcb_iocb SYN_OUT=$(SYN_TOP_DIR)/tcb_iocb SYN_KEEP_UNITS=1 \
-	  SYN_PARAMS="$(SYN_TOP_PARAMS)" SYN_SRCS="$(SYN_SRCS)" \
-	  SYN_LIBS="$(SYN_LIBS)" SYN_SEQ_LIB=$(SYN_SEQ_LIB) \
-	  SYN_RAM_LIB=$(SYN_RAM_LIB) SYN_PERIOD_PS=$(SYN_PERIOD_PS) \
-	  $(YOSYS) -q -l $(SYN_TOP_DIR)/tcb_iocb.yosys.log -c syn/unit_timing.tcl
+	@echo "synth: elaborate tcb_iocb"
+	TMPDIR=/tmp $(YOSYS) -q -l $(SYN_TOP_DIR)/elab.log -p "\
+	  read_liberty -lib $(SYN_RAM_LIB); \
+	  read_slang --keep-hierarchy -I rtl $(SYN_TOP_PARAMS) --top tcb_iocb $(SYN_SRCS); \
+	  hierarchy -check -top tcb_iocb; \
+	  tee -q -o $(SYN_TOP_DIR)/modules.txt ls; \
+	  write_rtlil $@"
+	sed -n 's/^ *\(tcb_[a-z0-9_]*\$$tcb_iocb\.\([a-z0-9_]*\)\)$$/\1 \2/p' \
+	  $(SYN_TOP_DIR)/modules.txt >$(SYN_TOP_DIR)/units.txt
+	@test -s $(SYN_TOP_DIR)/units.txt
 
-$(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/tcb_iocb.v syn/top_timing.tcl syn/unit_timing.sdc
+# Synthesize every unit flat, in parallel, then the top with the units as
+# black boxes; any failed process fails the target
+$(SYN_TOP_DIR)/netlists.done: $(SYN_TOP_DIR)/elab.il syn/unit_timing.tcl $(SYN_LIBS)
+	@echo "synth: yosys, $$(wc -l <$(SYN_TOP_DIR)/units.txt) units, $(SYN_JOBS) at a time"
+	@rm -f $@
+	xargs -P $(SYN_JOBS) -L 1 sh -c '$(SYN_ENV) SYN_RTLIL=$< SYN_TOP="$$0" \
+	  SYN_OUT=$(SYN_TOP_DIR)/$$1 $(YOSYS) -q -l $(SYN_TOP_DIR)/$$1.yosys.log \
+	  -c syn/unit_timing.tcl || { echo "synth: $$1 failed"; exit 255; }' \
+	  <$(SYN_TOP_DIR)/units.txt
+	$(SYN_ENV) SYN_RTLIL=$< SYN_TOP=tcb_iocb SYN_OUT=$(SYN_TOP_DIR)/tcb_iocb \
+	  SYN_BLACKBOX="$$(cut -d' ' -f1 $(SYN_TOP_DIR)/units.txt)" \
+	  $(YOSYS) -q -l $(SYN_TOP_DIR)/tcb_iocb.yosys.log -c syn/unit_timing.tcl
+	@touch $@
+
+$(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl syn/unit_timing.sdc
 	@echo "synth: sta tcb_iocb"
-	SYN_TOP=tcb_iocb SYN_NETLIST=$< SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIB)" \
+	SYN_TOP=tcb_iocb SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIB)" \
+	  SYN_NETLIST="$$(cut -d' ' -f2 $(SYN_TOP_DIR)/units.txt | sed 's|^|$(SYN_TOP_DIR)/|; s|$$|.v|') $(SYN_TOP_DIR)/tcb_iocb.v" \
 	  $(STA) -no_init -no_splash -exit syn/top_timing.tcl >$@.tmp 2>&1
 	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
 	@mv $@.tmp $@

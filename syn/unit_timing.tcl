@@ -4,11 +4,6 @@ set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 set libs $::env(SYN_LIBS)
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
-set keep_units [expr {[info exists ::env(SYN_KEEP_UNITS)] && $::env(SYN_KEEP_UNITS)}]
-set slang_args {}
-if {$keep_units} {
-  lappend slang_args --keep-hierarchy
-}
 
 # Load the cells and the register file macro as black boxes
 foreach lib $libs {
@@ -16,13 +11,39 @@ foreach lib $libs {
 }
 yosys read_liberty -lib $::env(SYN_RAM_LIB)
 
-# Read the design at its release parameters
-yosys read_slang {*}$slang_args -I rtl {*}$::env(SYN_PARAMS) --top $top {*}$::env(SYN_SRCS)
-yosys hierarchy -check -top $top
+# Read the design at its release parameters, or one module of an elaborated
+# design, with the modules in SYN_BLACKBOX left as black boxes
+if {[info exists ::env(SYN_RTLIL)]} {
+  yosys read_rtlil $::env(SYN_RTLIL)
+  if {[info exists ::env(SYN_BLACKBOX)]} {
+    foreach module $::env(SYN_BLACKBOX) {
+      yosys blackbox $module
+    }
+  }
+  yosys hierarchy -check -top $top
 
-# Keep each module the top instantiates whole, so cells can be counted per unit
-if {$keep_units} {
-  yosys setattr -mod -set keep_hierarchy 1 $top/c:* %M
+  # Map one copy of each tracker entry and let every entry of the array use it.
+  # The elaboration gives each instance its own module, and mapping 128
+  # identical entries inside one flat array takes most of the run time.
+  yosys tee -q -o $out.modules ls
+  set modules [open $out.modules]
+  set shared [dict create]
+  foreach line [split [read $modules] "\n"] {
+    set module [string trim $line]
+    if {[regexp {^(tcb_(wr|rd)_entry)\$} $module -> base]} {
+      if {![dict exists $shared $base]} {
+        yosys rename $module $base
+        yosys setattr -mod -set keep_hierarchy 1 $base
+        dict set shared $base 1
+      }
+      yosys chtype -map $module $base
+    }
+  }
+  close $modules
+  yosys hierarchy -check -top $top
+} else {
+  yosys read_slang -I rtl {*}$::env(SYN_PARAMS) --top $top {*}$::env(SYN_SRCS)
+  yosys hierarchy -check -top $top
 }
 
 # Synthesize and name the flops after their registers
