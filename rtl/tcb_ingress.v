@@ -68,6 +68,7 @@ module tcb_ingress #(
     output wire [`TCB_AXI_LEN_W-1:0] m_ord_len,
     output wire                      m_aord_valid,
     output wire [ `TCB_AXI_ID_W-1:0] m_aord_id,
+    output wire                      m_aord_refused,
     output wire [   `TCB_OPND_W-1:0] m_aord_opnd,
 
     // Atomic operand entry, taken at AW acceptance
@@ -180,7 +181,6 @@ module tcb_ingress #(
   wire                          aw_in_relaxed;
   wire                          aw_in_gate;
   wire                          aw_skid_ready;
-  wire                          aw_refused_atomic_fire;
   wire [              AW_W-1:0] aw_in_data;
   wire                          aw_valid;
   wire                          aw_ready;
@@ -316,17 +316,15 @@ module tcb_ingress #(
   assign aw_in_gate = ~aw_in_atomic | (ord_room & (aw_in_refused | m_aop_ready));
   assign s_axi_awready = aw_skid_ready & aw_in_gate;
 
-  // Take an operand entry and an R order entry with a good atomic
+  // Take an operand entry with a good atomic, and an R order entry with any atomic
   assign m_aop_valid = s_axi_awvalid & aw_skid_ready & aw_in_good_atomic & ord_room;
   assign m_aop_atop = aw_in_atop;
   assign m_aop_size = s_axi_awsize;
   assign m_aop_offset = s_axi_awaddr[`TCB_LINE_OFFSET_W-1:0];
-  assign m_aord_valid = aw_in_fire & aw_in_good_atomic;
+  assign m_aord_valid = aw_in_fire & aw_in_atomic;
   assign m_aord_id = s_axi_awid;
+  assign m_aord_refused = aw_in_refused;
   assign m_aord_opnd = m_aop_idx;
-
-  // A refused atomic takes the refused-entry port, which holds off an AR for the cycle
-  assign aw_refused_atomic_fire = aw_in_fire & aw_in_atomic & aw_in_refused;
 
   assign aw_in_data = {
     aw_in_refused,
@@ -524,11 +522,11 @@ module tcb_ingress #(
       aw_out_same ? aw_out_ahead :
       aw_split_same ? {{(AR_WAIT_W - 1) {1'b0}}, 1'b1} : {AR_WAIT_W{1'b0}};
 
-  // Take an R order entry with the AR, or with a refused atomic
-  assign m_ord_valid = ar_in_fire | aw_refused_atomic_fire;
-  assign m_ord_id = aw_refused_atomic_fire ? s_axi_awid : s_axi_arid;
-  assign m_ord_refused = aw_refused_atomic_fire | ar_in_refused;
-  assign m_ord_len = aw_refused_atomic_fire ? {`TCB_AXI_LEN_W{1'b0}} : s_axi_arlen;
+  // Take an R order entry with the AR
+  assign m_ord_valid = ar_in_fire;
+  assign m_ord_id = s_axi_arid;
+  assign m_ord_refused = ar_in_refused;
+  assign m_ord_len = s_axi_arlen;
 
   assign ar_in_data = {
     ar_in_refused,
@@ -549,7 +547,7 @@ module tcb_ingress #(
   ) u_ar_buffer (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(s_axi_arvalid & ord_room & ~aw_refused_atomic_fire),
+      .s_valid(s_axi_arvalid & ord_room),
       .s_ready(ar_s_ready),
       .s_data(ar_in_data),
       .s_wait(ar_in_wait),
@@ -561,7 +559,7 @@ module tcb_ingress #(
       .hold_valid(ar_hold_valid)
   );
 
-  assign s_axi_arready = ar_s_ready & ord_room & ~aw_refused_atomic_fire;
+  assign s_axi_arready = ar_s_ready & ord_room;
 
   assign {ar_refused, ar_stream, ar_class, ar_nosnoop, ar_rtag} = ar_data[AR_W-1-:AR_ATTR_W];
   assign {ar_burst, ar_size, ar_len, ar_addr, ar_id} = ar_data[AR_W-AR_ATTR_W-1:0];

@@ -18,6 +18,7 @@ module tcb_rd_return #(
     output wire [   `TCB_RTAG_W-1:0] aord_tag,
     input  wire                      s_aord_valid,
     input  wire [ `TCB_AXI_ID_W-1:0] s_aord_id,
+    input  wire                      s_aord_refused,
     input  wire [   `TCB_OPND_W-1:0] s_aord_opnd,
 
     // Read allocation handshake
@@ -180,6 +181,7 @@ module tcb_rd_return #(
       .aord_tag(aord_tag),
       .s_aord_valid(s_aord_valid),
       .s_aord_id(s_aord_id),
+      .s_aord_refused(s_aord_refused),
       .s_aord_opnd(s_aord_opnd),
       .s_first_valid(s_ralloc_valid & s_ralloc_first),
       .s_first_rtag(s_ralloc_rtag),

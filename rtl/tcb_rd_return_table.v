@@ -18,6 +18,7 @@ module tcb_rd_return_table #(
     output wire [   `TCB_RTAG_W-1:0] aord_tag,
     input  wire                      s_aord_valid,
     input  wire [ `TCB_AXI_ID_W-1:0] s_aord_id,
+    input  wire                      s_aord_refused,
     input  wire [   `TCB_OPND_W-1:0] s_aord_opnd,
 
     // First line op of a read burst allocated
@@ -247,7 +248,7 @@ module tcb_rd_return_table #(
     end
     if (s_aord_valid) begin
       live_next[aord_tag]                = 1'b1;
-      kind_next[aord_tag*KIND_W+:KIND_W] = `TCB_RKIND_ATOMIC;
+      kind_next[aord_tag*KIND_W+:KIND_W] = s_aord_refused ? `TCB_RKIND_REFUSED : `TCB_RKIND_ATOMIC;
       id_next[aord_tag*ID_W+:ID_W]       = s_aord_id;
       has_pred_next[aord_tag]            = aw_linked;
       pred_next[aord_tag*TAG_W+:TAG_W]   = aw_tail;

@@ -66,6 +66,7 @@ module tcb_ingress_chk #(
     input logic [       `TCB_OPND_W-1:0] m_aopw_idx,
     input logic                          m_aord_valid,
     input logic [     `TCB_AXI_ID_W-1:0] m_aord_id,
+    input logic                          m_aord_refused,
     input logic [       `TCB_OPND_W-1:0] m_aord_opnd,
 
     input logic                             s_retire_valid,
@@ -113,7 +114,6 @@ module tcb_ingress_chk #(
     input logic                             aw_in_atomic,
     input logic                             aw_in_refused,
     input logic                             aw_in_good_atomic,
-    input logic                             aw_refused_atomic_fire,
     input logic                             aw_valid,
     input logic                             aw_hold_valid,
     input logic                             op_valid,
@@ -227,8 +227,11 @@ module tcb_ingress_chk #(
       m_aop_size == s_axi_awsize && m_aop_offset == s_axi_awaddr[`TCB_LINE_OFFSET_W-1:0]);
   a_aord_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_aord_valid == (m_aop_valid && m_aop_ready) && m_aord_id == s_axi_awid &&
-      m_aord_opnd == m_aop_idx);
+      m_aord_valid == (s_axi_awvalid && s_axi_awready && aw_in_atomic) &&
+      m_aord_id == s_axi_awid && m_aord_refused == aw_in_refused);
+  a_aord_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aord_valid && !m_aord_refused |-> m_aop_valid && m_aop_ready && m_aord_opnd == m_aop_idx);
   a_atomic_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_awvalid && s_axi_awready && aw_in_atomic |-> ord_room);
@@ -340,14 +343,7 @@ module tcb_ingress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> ord_room);
   a_ord_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_ord_valid == (s_axi_arvalid && s_axi_arready || aw_refused_atomic_fire) &&
-      m_rmap_id == s_axi_arid);
-  a_ord_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(aw_refused_atomic_fire && s_axi_arvalid && s_axi_arready));
-  a_ord_refused_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_refused_atomic_fire |-> m_ord_id == s_axi_awid && m_ord_refused && m_ord_len == '0);
+      m_ord_valid == (s_axi_arvalid && s_axi_arready) && m_rmap_id == s_axi_arid);
   a_ord_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_arvalid && s_axi_arready |-> m_ord_id == s_axi_arid && m_ord_len == s_axi_arlen);
@@ -396,7 +392,8 @@ module tcb_ingress_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_awvalid && s_axi_awready && !aw_in_atomic && !m_aop_ready);
   c_refused_atomic_ar :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_refused_atomic_fire && s_axi_arvalid);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_aord_valid && m_aord_refused && s_axi_arvalid && s_axi_arready);
   c_back_to_back_b :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_bvalid && s_axi_bready ##1 s_axi_bvalid && s_axi_bready && $stable(

@@ -201,6 +201,7 @@ module tb_ingress;
   logic [            RTAG_W-1:0] s_rcur_rtag;
   logic                          m_aord_valid;
   logic [     `TCB_AXI_ID_W-1:0] m_aord_id;
+  logic                          m_aord_refused;
   logic [            OPND_W-1:0] m_aord_opnd;
   logic                          m_aop_valid;
   logic                          m_aop_ready;
@@ -264,6 +265,7 @@ module tb_ingress;
       .m_ord_len(m_ord_len),
       .m_aord_valid(m_aord_valid),
       .m_aord_id(m_aord_id),
+      .m_aord_refused(m_aord_refused),
       .m_aord_opnd(m_aord_opnd),
       .m_aop_valid(m_aop_valid),
       .m_aop_ready(m_aop_ready),
@@ -359,7 +361,6 @@ module tb_ingress;
   int p_ar = 60;
   int p_ralloc = 80;
   bit first_ar_after_reset = 0;
-  bit ar_deferred = 0;
 
   // Write tracker and line buffer stand-ins
   LineOp slot_op[NUM_WT];
@@ -440,7 +441,7 @@ module tb_ingress;
   int cov_order_tie_same_id = 0;
   int cov_order_tie = 0;
   int cov_refused_atomic_entry = 0;
-  int cov_ar_held_by_atomic = 0;
+  int cov_refused_atomic_tie = 0;
   int cov_atomic_lb_busy = 0;
   int cov_opnd_full = 0;
 
@@ -1001,7 +1002,7 @@ module tb_ingress;
       order_exp.push_back(entry);
       if (aw_taken.refused) begin
         cov_refused_atomic_entry++;
-        if (s_axi_arvalid) cov_ar_held_by_atomic++;
+        if (ar_fire) cov_refused_atomic_tie++;
       end
       if (ar_fire) begin
         cov_order_tie++;
@@ -1018,10 +1019,10 @@ module tb_ingress;
 
     // Collect what the table would record, the atomic port first
     if (m_aord_valid) begin
-      entry.kind = ENTRY_ATOMIC;
+      entry.kind = m_aord_refused ? ENTRY_REFUSED : ENTRY_ATOMIC;
       entry.id   = int'(m_aord_id);
       entry.len  = 0;
-      entry.opnd = int'(m_aord_opnd);
+      entry.opnd = m_aord_refused ? 0 : int'(m_aord_opnd);
       order_got.push_back(entry);
     end
     if (m_ord_valid) begin
@@ -1048,17 +1049,11 @@ module tb_ingress;
             ));
     end
     if (s_axi_arvalid && !ord_room) cov_ar_room_wait++;
-    // A refused atomic taken in the first cycle after reset holds the AR back
+    // Accept an AR in the first cycle after reset
     if (first_ar_after_reset) begin
-      if (aw_taken != null && aw_taken.refused && opcode_of(aw_taken) != 0) begin
-        check(!ar_fire, "AR accepted with a refused atomic in one cycle");
-        ar_deferred = 1;
-      end else if (!ar_deferred || ord_room) begin
-        check(ar_fire, "AR not accepted in the first cycle after reset");
-        if (ar_fire) cov_ar_first_cycle++;
-        first_ar_after_reset = 0;
-        ar_deferred = 0;
-      end
+      check(ar_fire, "AR not accepted in the first cycle after reset");
+      if (ar_fire) cov_ar_first_cycle++;
+      first_ar_after_reset = 0;
     end
 
     // Read line ops, in AR order, after every older write of the stream has allocated
@@ -1630,7 +1625,6 @@ module tb_ingress;
     m_ralloc_ready <= 1'b1;
     s_rcur_valid <= 1'b0;
     first_ar_after_reset = (ar_cur != null);
-    ar_deferred = 0;
   endtask
 
   // Clock
@@ -1769,8 +1763,8 @@ module tb_ingress;
           "full operand buffer holding atomics and passing plain writes");
     check(cov_atomic_room_wait > 0, "atomic waiting for room in the R order table");
     check(cov_order_tie > 0 && cov_order_tie_same_id > 0, "atomic and AR accepted in one cycle");
-    check(cov_refused_atomic_entry > 0 && cov_ar_held_by_atomic > 0,
-          "refused atomic taking an R order entry ahead of an AR");
+    check(cov_refused_atomic_entry > 0 && cov_refused_atomic_tie > 0,
+          "refused atomic taking an R order entry ahead of an AR in one cycle");
     check(cov_atomic_lb_busy > 0, "atomic beat taken while the line buffer stalls");
     check(cov_table_full > 0, "burst table never full");
     check(cov_slot_queue_full > 0, "slot queue never full");
@@ -1823,7 +1817,7 @@ module tb_ingress;
         cov_opnd_full, cov_atomic_operand_wait, cov_plain_past_full, cov_atomic_room_wait);
     $display(
         "ingress: atomics: tie with an AR %0d (same ID %0d), refused entries %0d (AR held %0d), beat past a busy line buffer %0d",
-        cov_order_tie, cov_order_tie_same_id, cov_refused_atomic_entry, cov_ar_held_by_atomic,
+        cov_order_tie, cov_order_tie_same_id, cov_refused_atomic_entry, cov_refused_atomic_tie,
         cov_atomic_lb_busy);
     $display("ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ingress: %0d checks failed", failed);

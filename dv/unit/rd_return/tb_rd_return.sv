@@ -26,6 +26,7 @@ class RBurst;
   ReadOp ops[$];
   int len;
   int opnd;
+  bit refused_atomic;
   bit [`TCB_LINE_W-1:0] atomic_data;
   bit atomic_err;
   int op_cursor;
@@ -80,6 +81,7 @@ module tb_rd_return;
   logic [           TAG_W-1:0] aord_tag;
   logic                        s_aord_valid;
   logic [   `TCB_AXI_ID_W-1:0] s_aord_id;
+  logic                        s_aord_refused;
   logic [     `TCB_OPND_W-1:0] s_aord_opnd;
   logic                        s_ralloc_valid;
   logic [           IDX_W-1:0] s_ralloc_idx;
@@ -151,6 +153,7 @@ module tb_rd_return;
       .aord_tag(aord_tag),
       .s_aord_valid(s_aord_valid),
       .s_aord_id(s_aord_id),
+      .s_aord_refused(s_aord_refused),
       .s_aord_opnd(s_aord_opnd),
       .s_ralloc_valid(s_ralloc_valid),
       .s_ralloc_idx(s_ralloc_idx),
@@ -243,6 +246,7 @@ module tb_rd_return;
   // Coverage
   int cov_read = 0;
   int cov_refused = 0;
+  int cov_refused_atomic = 0;
   int cov_atomic = 0;
   int cov_atomic_err = 0;
   int cov_failed_op = 0;
@@ -286,6 +290,8 @@ module tb_rd_return;
     b.kind = pick < 74 ? KIND_READ : pick < 87 ? KIND_REFUSED : KIND_ATOMIC;
     if (throughput_mode) b.kind = KIND_READ;
     b.len = chance(80) ? $urandom_range(3, 0) : $urandom_range(255, 0);
+    b.refused_atomic = (b.kind == KIND_REFUSED) && chance(40);
+    if (b.refused_atomic) b.len = 0;
     b.num_ops = $urandom_range(max_ops, 1);
     if (!throughput_mode && chance(3)) b.num_ops = $urandom_range(NUM_RT + 24, NUM_RT / 2);
     for (int k = 0; k < b.num_ops; k++) begin
@@ -567,7 +573,8 @@ module tb_rd_return;
       r_exp[b.id].q.push_back(b);
       outstanding++;
       gen_index++;
-      cov_atomic++;
+      if (b.refused_atomic) cov_refused_atomic++;
+      else cov_atomic++;
     end
     if (s_ord_valid) begin
       b = gen_q[gen_index];
@@ -610,10 +617,11 @@ module tb_rd_return;
     end
     if (gen_index < gen_q.size() && chance(p_new)) begin
       b = gen_q[gen_index];
-      if (b.kind == KIND_ATOMIC) begin
-        if (count_free_opnd() > 0) begin
+      if (b.kind == KIND_ATOMIC || b.refused_atomic) begin
+        if (b.refused_atomic || count_free_opnd() > 0) begin
           offer_aw = 1;
-          if (gen_index + 1 < gen_q.size() && gen_q[gen_index+1].kind != KIND_ATOMIC && chance(50))
+          if (gen_index + 1 < gen_q.size() && gen_q[gen_index+1].kind != KIND_ATOMIC &&
+              !gen_q[gen_index+1].refused_atomic && chance(50))
             offer_ar = 1;
         end
       end else begin
@@ -622,7 +630,13 @@ module tb_rd_return;
     end
     ord_want  <= offer_ar;
     aord_want <= offer_aw;
-    if (offer_aw) begin
+    if (offer_aw && b.refused_atomic) begin
+      s_aord_id      <= b.id;
+      s_aord_refused <= 1'b1;
+      s_aord_opnd    <= `TCB_OPND_W'($urandom());
+      nb = (offer_ar) ? gen_q[gen_index+1] : null;
+    end else if (offer_aw) begin
+      s_aord_refused <= 1'b0;
       start = $urandom_range(OPND - 1, 0);
       for (int k = 0; k < OPND; k++) begin
         idx = (start + k) % OPND;
@@ -634,8 +648,9 @@ module tb_rd_return;
       nb = (offer_ar) ? gen_q[gen_index+1] : null;
     end else begin
       nb = offer_ar ? b : null;
-      s_aord_id   <= `TCB_AXI_ID_W'($urandom());
-      s_aord_opnd <= `TCB_OPND_W'($urandom());
+      s_aord_id      <= `TCB_AXI_ID_W'($urandom());
+      s_aord_refused <= 1'($urandom());
+      s_aord_opnd    <= `TCB_OPND_W'($urandom());
     end
     if (nb != null) begin
       s_ord_id      <= nb.id;
@@ -728,7 +743,7 @@ module tb_rd_return;
   // Mark the operand entry of an atomic offered this cycle
   task automatic claim_operand();
     RBurst b;
-    if (s_aord_valid) begin
+    if (s_aord_valid && !s_aord_refused) begin
       b = gen_q[gen_index - (s_ord_valid ? 2 : 1)];
       opnd_busy[b.opnd] = 1;
       opnd_burst[b.opnd] = b;
@@ -770,6 +785,7 @@ module tb_rd_return;
     s_ord_refused = 0;
     s_ord_len = '0;
     s_aord_id = '0;
+    s_aord_refused = 0;
     s_aord_opnd = '0;
     s_ralloc_valid = 0;
     s_ralloc_idx = '0;
@@ -844,7 +860,8 @@ module tb_rd_return;
     check(idle, "not idle at the end");
     check(bursts_done >= TOTAL_BURSTS / 2, $sformatf("only %0d bursts returned", bursts_done));
     check(resets_done == 3, "resets in traffic");
-    check(cov_read > 0 && cov_refused > 0 && cov_atomic > 0, "every kind of burst");
+    check(cov_read > 0 && cov_refused > 0 && cov_atomic > 0 && cov_refused_atomic > 0,
+          "every kind of burst");
     check(cov_atomic_err > 0 && cov_failed_op > 0, "failed line ops and atomics");
     check(cov_same_cycle_id > 0, "atomic and read of one ID in one cycle");
     check(cov_rcur_alloc > 0, "line op allocated past the reserve for the waiting burst");
@@ -857,8 +874,8 @@ module tb_rd_return;
           "R rate %0d per %0d cycles", tp_beats, THROUGHPUT_WINDOW));
     $display("rd_return: %0d bursts returned, %0d beats, %0d cycles", bursts_done, beats_seen, cycle);
     $display(
-        "rd_return: cases: reads %0d, refused %0d, atomics %0d (failed %0d), failed line ops %0d",
-        cov_read, cov_refused, cov_atomic, cov_atomic_err, cov_failed_op);
+        "rd_return: cases: reads %0d, refused %0d (atomics %0d), atomics %0d (failed %0d), failed line ops %0d",
+        cov_read, cov_refused, cov_refused_atomic, cov_atomic, cov_atomic_err, cov_failed_op);
     $display(
         "rd_return: cases: AW and AR in one cycle %0d (one ID %0d), waiting for allocation %0d cycles, past the reserve %0d, next op from the handshake %0d",
         cov_same_cycle, cov_same_cycle_id, cov_wait_alloc, cov_rcur_alloc, cov_alloc_catch);
