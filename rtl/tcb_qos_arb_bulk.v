@@ -26,6 +26,7 @@ module tcb_qos_arb_bulk #(
   reg cand_valid_reg;
   reg [IDX_W-1:0] cand_idx_reg;
   reg [NUM_STREAMS-1:0] stream_mask_reg;
+  reg [NUM_STREAMS-1:0] stream_mask_prev_reg;
   reg [NUM-1:0] entry_mask_reg;
   reg [NUM_STREAMS-1:0] stream_req_reg;
 
@@ -61,7 +62,13 @@ module tcb_qos_arb_bulk #(
     end
   end
 
-  // Choose the next stream after the last one served
+  // Choose the next stream after the last one served.
+  // Restart from the mask that chose a candidate whose request dropped, because that stream
+  // was never served and keeps its turn if it has another request. A take of a dropped
+  // candidate is a stale pick that the hold register discards, so the take is left out,
+  // which also keeps it off this path.
+  wire cand_dropped = cand_valid_reg & ~req[cand_idx_reg];
+  wire [NUM_STREAMS-1:0] stream_mask = cand_dropped ? stream_mask_prev_reg : stream_mask_reg;
   wire stream_found;
   wire [NUM_STREAMS-1:0] stream_onehot;
   wire [NUM_STREAMS-1:0] stream_mask_next;
@@ -75,7 +82,7 @@ module tcb_qos_arb_bulk #(
       .NUM(NUM_STREAMS)
   ) u_stream (
       .request  (stream_req_reg),
-      .mask     (stream_mask_reg),
+      .mask     (stream_mask),
       .found    (stream_found),
       .pick     (stream_onehot),
       .pick_idx (stream_idx),
@@ -116,14 +123,16 @@ module tcb_qos_arb_bulk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid_reg  <= 1'b0;
+      cand_valid_reg <= 1'b0;
       stream_mask_reg <= {NUM_STREAMS{1'b0}};
-      entry_mask_reg  <= {NUM{1'b0}};
+      stream_mask_prev_reg <= {NUM_STREAMS{1'b0}};
+      entry_mask_reg <= {NUM{1'b0}};
     end else begin
       if (reload) cand_valid_reg <= advance;
       if (advance) begin
         stream_mask_reg <= stream_mask_next;
-        entry_mask_reg  <= entry_mask_next;
+        stream_mask_prev_reg <= stream_mask;
+        entry_mask_reg <= entry_mask_next;
       end
     end
   end

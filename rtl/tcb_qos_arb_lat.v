@@ -25,8 +25,6 @@ module tcb_qos_arb_lat #(
 
   localparam IDX_W = $clog2(NUM);
   localparam STREAM_W = `TCB_STREAM_W;
-  localparam RANK_W = $clog2(AGE_DEPTH + 1);
-  localparam POS_W = (AGE_DEPTH > 1) ? $clog2(AGE_DEPTH) : 1;
 
   // Age queue, oldest first and packed.
   // It holds 8 trackers so that the slot search stays small. Class 3 holds at
@@ -101,43 +99,73 @@ module tcb_qos_arb_lat #(
     end
   end
 
-  // Drop taken entries and entries that stopped requesting, then append
-  reg [AGE_DEPTH-1:0] keep;
+  // Drop entries that stopped requesting and append, both with and without the
+  // pick's entry. The take arrives late from the fabric interface through the
+  // trackers' hold registers, so it only selects between the two results.
+  reg [AGE_DEPTH-1:0] keep_stay;
   integer age_pos;
-  reg [RANK_W-1:0] rank;
-  reg [POS_W-1:0] rank_pos;
-  reg push;
-  reg [NUM-1:0] take_onehot;
 
   always @(*) begin
     for (age_pos = 0; age_pos < AGE_DEPTH; age_pos = age_pos + 1) begin
-      keep[age_pos] = age_valid_reg[age_pos] & req[age_idx_reg[age_pos*IDX_W+:IDX_W]] & ~(take & pick_pos[age_pos]);
+      keep_stay[age_pos] = age_valid_reg[age_pos] & req[age_idx_reg[age_pos*IDX_W+:IDX_W]];
     end
+  end
 
-    age_valid_next = {AGE_DEPTH{1'b0}};
-    age_idx_next = {(AGE_DEPTH * IDX_W) {1'b0}};
-    age_stream_next = {(AGE_DEPTH * STREAM_W) {1'b0}};
-    rank = {RANK_W{1'b0}};
-    for (age_pos = 0; age_pos < AGE_DEPTH; age_pos = age_pos + 1) begin
-      rank_pos = rank[POS_W-1:0];
-      if (keep[age_pos]) begin
-        age_valid_next[rank_pos] = 1'b1;
-        age_idx_next[rank_pos*IDX_W+:IDX_W] = age_idx_reg[age_pos*IDX_W+:IDX_W];
-        age_stream_next[rank_pos*STREAM_W+:STREAM_W] = age_stream_reg[age_pos*STREAM_W+:STREAM_W];
-        rank = rank + 1'b1;
-      end
-    end
-    rank_pos = rank[POS_W-1:0];
-    push = push_found && (rank < AGE_DEPTH);
-    if (push) begin
-      age_valid_next[rank_pos] = 1'b1;
-      age_idx_next[rank_pos*IDX_W+:IDX_W] = push_idx;
-      age_stream_next[rank_pos*STREAM_W+:STREAM_W] = push_stream;
-    end
+  wire [AGE_DEPTH-1:0] stay_valid_next;
+  wire [AGE_DEPTH*IDX_W-1:0] stay_idx_next;
+  wire [AGE_DEPTH*STREAM_W-1:0] stay_stream_next;
+  wire stay_push;
+  wire [AGE_DEPTH-1:0] taken_valid_next;
+  wire [AGE_DEPTH*IDX_W-1:0] taken_idx_next;
+  wire [AGE_DEPTH*STREAM_W-1:0] taken_stream_next;
+  wire taken_push;
 
-    take_onehot = {NUM{1'b0}};
-    take_onehot[pick_idx_mux] = take & pick_valid;
-    queued_next = (queued_reg & req & ~take_onehot) | (push ? push_onehot : {NUM{1'b0}});
+  tcb_qos_arb_compact #(
+      .AGE_DEPTH(AGE_DEPTH),
+      .IDX_W(IDX_W),
+      .STREAM_W(STREAM_W)
+  ) u_stay (
+      .keep(keep_stay),
+      .age_idx(age_idx_reg),
+      .age_stream(age_stream_reg),
+      .push_found(push_found),
+      .push_idx(push_idx),
+      .push_stream(push_stream),
+      .valid_next(stay_valid_next),
+      .idx_next(stay_idx_next),
+      .stream_next(stay_stream_next),
+      .push(stay_push)
+  );
+
+  tcb_qos_arb_compact #(
+      .AGE_DEPTH(AGE_DEPTH),
+      .IDX_W(IDX_W),
+      .STREAM_W(STREAM_W)
+  ) u_taken (
+      .keep(keep_stay & ~pick_pos),
+      .age_idx(age_idx_reg),
+      .age_stream(age_stream_reg),
+      .push_found(push_found),
+      .push_idx(push_idx),
+      .push_stream(push_stream),
+      .valid_next(taken_valid_next),
+      .idx_next(taken_idx_next),
+      .stream_next(taken_stream_next),
+      .push(taken_push)
+  );
+
+  // Select by the take
+  reg [NUM-1:0] pick_onehot;
+  wire push = take ? taken_push : stay_push;
+
+  always @(*) begin
+    age_valid_next = take ? taken_valid_next : stay_valid_next;
+    age_idx_next = take ? taken_idx_next : stay_idx_next;
+    age_stream_next = take ? taken_stream_next : stay_stream_next;
+    pick_onehot = {NUM{1'b0}};
+    pick_onehot[pick_idx_mux] = pick_valid;
+    queued_next = (queued_reg & req & ~(pick_onehot & {NUM{take}})) |
+        (push ? push_onehot : {NUM{1'b0}});
   end
 
   always @(posedge clk) begin

@@ -68,6 +68,7 @@ module tcb_rd_tracker #(
     output wire [NUM_RT*`TCB_STREAM_W-1:0] acq_stream_bus,
     input  wire                            acq_pick_valid,
     input  wire [      $clog2(NUM_RT)-1:0] acq_pick_idx,
+    output wire                            acq_pick_ready,
 
     // Acquire to the fabric interface
     output wire                        m_acq_valid,
@@ -274,37 +275,38 @@ module tcb_rd_tracker #(
   wire [ENTRY_W-1:0] succ_w_entry = {1'b0, s_wlink_idx};
 
   // Acquire picked outside and kept in a hold register
-  localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W + 1;
-  reg acq_hold_valid_reg;
-  reg [RT_IDX_W-1:0] acq_hold_idx_reg;
-  reg [ACQ_W-1:0] acq_hold_payload_reg;
-  wire acq_fire = m_acq_valid & m_acq_ready;
-  wire acq_load = ~m_acq_valid | acq_fire;
-  wire [NUM_RT-1:0] acq_hold_dec = decode(acq_hold_valid_reg, acq_hold_idx_reg);
+  localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W;
   wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = nosnoop_vec[acq_pick_idx] ? `TCB_ACQ_READ_NO_SNOOP :
       `TCB_ACQ_READ_SHARED;
   wire acq_pick_lat = class_bus[acq_pick_idx*CLASS_W+:CLASS_W] == `TCB_CLASS_LATENCY;
+  // verilator lint_off UNUSEDSIGNAL
+  // Register outputs of the hold, kept under these names for the read tracker checker
+  wire acq_hold_valid_reg;
+  wire [RT_IDX_W-1:0] acq_hold_idx_reg = m_acq_idx;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign acq_req_vec = acq_want_vec & ~acq_hold_dec;
+  tcb_acq_hold #(
+      .NUM(NUM_RT),
+      .PAYLOAD_W(ACQ_W)
+  ) u_acq_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want_vec(acq_want_vec),
+      .req_vec(acq_req_vec),
+      .pick_valid(acq_pick_valid),
+      .pick_idx(acq_pick_idx),
+      .pick_payload({acq_pick_op, addr_bus[acq_pick_idx*ADDR_W+:ADDR_W]}),
+      .pick_latency(acq_pick_lat),
+      .pick_ready(acq_pick_ready),
+      .m_valid(m_acq_valid),
+      .m_ready(m_acq_ready),
+      .m_idx(m_acq_idx),
+      .m_payload({m_acq_op, m_acq_addr}),
+      .m_latency(m_acq_latency),
+      .hold_valid(acq_hold_valid_reg)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      acq_hold_valid_reg <= 1'b0;
-    end else if (acq_load) begin
-      acq_hold_valid_reg <= acq_pick_valid & acq_req_vec[acq_pick_idx];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (acq_load) begin
-      acq_hold_idx_reg <= acq_pick_idx;
-      acq_hold_payload_reg <= {acq_pick_op, addr_bus[acq_pick_idx*ADDR_W+:ADDR_W], acq_pick_lat};
-    end
-  end
-
-  assign m_acq_valid = acq_hold_valid_reg & acq_want_vec[acq_hold_idx_reg];
-  assign m_acq_idx = acq_hold_idx_reg;
-  assign {m_acq_op, m_acq_addr, m_acq_latency} = acq_hold_payload_reg;
+  wire acq_fire = m_acq_valid & m_acq_ready;
   wire [NUM_RT-1:0] acq_fire_dec = decode(acq_fire, m_acq_idx);
 
   // Export the requests by class and stream

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/tcb_acq_hold.v
 rtl/tcb_atomic.v
 rtl/tcb_atomic_add.v
 rtl/tcb_atomic_alu.v
@@ -32,6 +33,7 @@ rtl/tcb_order_stream.v
 rtl/tcb_progress.v
 rtl/tcb_qos_arb.v
 rtl/tcb_qos_arb_bulk.v
+rtl/tcb_qos_arb_compact.v
 rtl/tcb_qos_arb_lat.v
 rtl/tcb_qos_arb_pick.v
 rtl/tcb_qos_arb_resv.v

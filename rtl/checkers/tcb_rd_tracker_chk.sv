@@ -53,9 +53,10 @@ module tcb_rd_tracker_chk #(
       s_alloc_valid && s_alloc_ready |-> !valid_vec[s_alloc_idx]);
 
   // An offered acquire stays until it is taken
+  // A refused bulk acquire may give way to a latency-class acquire
   a_acq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_acq_valid && !m_acq_ready |=> m_acq_valid && $stable(
+      m_acq_valid && !m_acq_ready |=> m_acq_valid && ($stable(
       m_acq_idx
   ) && $stable(
       m_acq_op
@@ -63,7 +64,9 @@ module tcb_rd_tracker_chk #(
       m_acq_addr
   ) && $stable(
       m_acq_latency
-  ));
+  ) || !$past(
+      m_acq_latency
+  ) && m_acq_latency));
 
   // A CleanEvict is withdrawn only when a snoop took its line
   a_rel_stable :

@@ -1,6 +1,7 @@
 -Irtl
 rtl/tcb_fabric_rr_pick.v
 rtl/tcb_qos_arb_resv.v
+rtl/tcb_qos_arb_compact.v
 rtl/tcb_qos_arb_lat.v
 rtl/tcb_qos_arb_bulk.v
 rtl/tcb_qos_arb_pick.v

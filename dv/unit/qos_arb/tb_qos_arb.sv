@@ -81,9 +81,11 @@ module tb_qos_arb;
   bit hold_valid[POOLS];
   int hold_idx[POOLS];
   bit fire[POOLS];
+  bit displace[POOLS];
 
-  // Stimulus controls
+  // Stimulus controls; a negative bulk rate follows the latency rate
   int ready_permille;
+  int bulk_ready_permille;
   int req_permille;
   int lat_permille;
   int lat_cap;
@@ -118,6 +120,9 @@ module tb_qos_arb;
   bit bound_phase;
   int bound_checked;
   int bound_worst;
+  bit bulk_refusal_phase;
+  int bound_worst_refusal;
+  int displaced;
   int wait_worst;
   int lat_log[POOLS][$];
   int lat_taken;
@@ -218,8 +223,11 @@ module tb_qos_arb;
         lat_vec[p][i] = want[p][i] ? lat[p][i] : 1'($urandom);
         stream_bus[p][i*6+:6] = want[p][i] ? 6'(stream_of[p][i]) : 6'($urandom);
       end
-      fire[p] = hold_valid[p] && want[p][hold_idx[p]] && coin(ready_permille);
-      take[p] = !(hold_valid[p] && want[p][hold_idx[p]]) || fire[p];
+      fire[p] = hold_valid[p] && want[p][hold_idx[p]] && coin(
+          (lat[p][hold_idx[p]] || bulk_ready_permille < 0) ? ready_permille : bulk_ready_permille);
+      displace[p] = hold_valid[p] && want[p][hold_idx[p]] && !fire[p] && !lat[p][hold_idx[p]] &&
+          pick_valid[p] && req_vec[p][pick_idx[p]] && want[p][pick_idx[p]] && lat[p][pick_idx[p]];
+      take[p] = !(hold_valid[p] && want[p][hold_idx[p]]) || fire[p] || displace[p];
     end
   endfunction
 
@@ -321,6 +329,7 @@ module tb_qos_arb;
           if (wait_clean[p][taken] && bound_phase) begin
             bound_checked++;
             if (waited > bound_worst) bound_worst = waited;
+            if (bulk_refusal_phase && waited > bound_worst_refusal) bound_worst_refusal = waited;
             check(waited <= PICK_DELAY + SLOT_WAIT + wait_ahead[p][taken], $sformatf(
                   "pool %0d latency tracker %0d waited %0d cycles with %0d ahead",
                   p,
@@ -404,6 +413,7 @@ module tb_qos_arb;
       taken_prev[p] = taken;
 
       // Tracker stand-in: send, capture the pick, retire and raise requests
+      if (displace[p]) displaced++;
       if (fire[p]) begin
         want[p][hold_idx[p]] = 0;
         free_at[p][hold_idx[p]] = cycle + $urandom_range(recycle_max, recycle_min);
@@ -516,7 +526,11 @@ module tb_qos_arb;
       allow_expect[p] = 0;
     end
     bound_phase = 0;
+    bulk_refusal_phase = 0;
+    bound_worst_refusal = 0;
+    displaced = 0;
     ready_permille = 1000;
+    bulk_ready_permille = -1;
     req_permille = 0;
     lat_permille = 0;
     lat_cap = 4;
@@ -555,12 +569,13 @@ module tb_qos_arb;
     for (int p = 0; p < POOLS; p++) resv[p] = 32'h0400_0000;
     $display("qos_arb: reservations, %0d passed, %0d failed", passed, failed);
 
-    // Check the slot order with one latency acquire per slot stream and the hold blocked
+    // Check the slot order with one latency acquire per slot stream, queued behind a refused
+    // latency acquire in the hold. A refused bulk acquire would give way at once.
     $display("qos_arb: slot table order and per-cycle advance");
     slot_table = slots_of('{10, 11, 12, 13, 0, 15, 16, 17}, '{1, 1, 1, 1, 0, 1, 1, 1});
     do_reset();
-    raise(0, 100, 0, 40);
-    raise(1, 100, 0, 40);
+    raise(0, 100, 1, 40);
+    raise(1, 100, 1, 40);
     ready_permille = 0;
     repeat (3) step();
     for (int k = 0; k < 8; k++) begin
@@ -591,7 +606,7 @@ module tb_qos_arb;
       int expected[$];
       repeat (12) step();
 
-      // The held bulk acquire leaves first, then one latency acquire per cycle
+      // The held acquire leaves first, then one latency acquire per cycle
       check(lat_log[0].size() == 8, $sformatf(
             "slot run took %0d latency acquires", lat_log[0].size()));
       foreach (lat_log[0][k]) expected.push_back(stream_of[0][lat_log[0][k]]);
@@ -603,8 +618,8 @@ module tb_qos_arb;
     $display("qos_arb: oldest waiting");
     slot_table = 0;
     ready_permille = 0;
-    raise(0, 77, 0, 3);
-    raise(1, 77, 0, 3);
+    raise(0, 77, 1, 3);
+    raise(1, 77, 1, 3);
     repeat (3) step();
     order = '{90, 5, 60, 17, 33};
     foreach (order[k]) begin
@@ -626,7 +641,7 @@ module tb_qos_arb;
     $display("qos_arb: same stream in the slot");
     slot_table = slots_of('{9, 9, 9, 9, 9, 9, 9, 9}, '{1, 1, 1, 1, 1, 1, 1, 1});
     ready_permille = 0;
-    raise(0, 2, 0, 1);
+    raise(0, 2, 1, 1);
     repeat (3) step();
     raise(0, 50, 1, 4);
     step();
@@ -704,6 +719,30 @@ module tb_qos_arb;
     $display("qos_arb: %0d latency and %0d bulk acquires taken, %0d bounds checked, worst wait %0d",
              lat_taken, bulk_taken, bound_checked, bound_worst);
     check(bound_checked > 200, "too few latency waits checked against the bound");
+
+    // Refuse bulk acquires at falling rates and check the same bound, with displaced bulk
+    // acquires picked again
+    $display("qos_arb: latency first under bulk refusals");
+    begin
+      int rates[4] = '{0, 100, 300, 600};
+      int checked_before;
+      int bulk_before;
+      checked_before = bound_checked;
+      bulk_before = bulk_taken;
+      bulk_refusal_phase = 1;
+      foreach (rates[k]) begin
+        bulk_ready_permille = rates[k];
+        repeat (2000) step();
+      end
+      bulk_refusal_phase  = 0;
+      bulk_ready_permille = -1;
+      $display("qos_arb: %0d latency waits checked, worst %0d, %0d displaced, %0d bulk taken",
+               bound_checked - checked_before, bound_worst_refusal, displaced,
+               bulk_taken - bulk_before);
+      check(bound_checked - checked_before > 200, "too few latency waits checked under refusals");
+      check(displaced > 50, $sformatf("%0d bulk acquires displaced", displaced));
+      check(bulk_taken > bulk_before, "no bulk acquire taken under refusals");
+    end
 
     // Run random traffic with and without backpressure, resetting in between
     $display("qos_arb: random traffic");

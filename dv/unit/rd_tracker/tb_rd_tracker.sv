@@ -170,6 +170,7 @@ module tb_rd_tracker #(
   logic [NUM_RT*`TCB_STREAM_W-1:0] acq_stream_bus;
   logic acq_pick_valid;
   logic [RT_IDX_W-1:0] acq_pick_idx;
+  logic acq_pick_ready;
   logic m_acq_valid;
   logic m_acq_ready;
   logic [`TCB_ACQ_OP_W-1:0] m_acq_op;
@@ -261,6 +262,7 @@ module tb_rd_tracker #(
       .acq_stream_bus(acq_stream_bus),
       .acq_pick_valid(acq_pick_valid),
       .acq_pick_idx(acq_pick_idx),
+      .acq_pick_ready(acq_pick_ready),
       .m_acq_valid(m_acq_valid),
       .m_acq_ready(m_acq_ready),
       .m_acq_op(m_acq_op),
