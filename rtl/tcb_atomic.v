@@ -21,7 +21,10 @@ module tcb_atomic #(
     input wire [     `TCB_OPND_W-1:0] s_aopw_idx,
     input wire [`TCB_OPND_DATA_W-1:0] s_aopw_data,
 
-    // Execution in the commit cycle, and the landing
+    // Execution in the commit cycle, and the landing. An execution whose read
+    // is refused for a snoop read waits in a hold register. Meanwhile the
+    // write tracker offers only an execution whose slot the snoop port reads
+    // in the same cycle, which goes ahead of the held one.
     input  wire                      s_aexe_valid,
     output wire                      s_aexe_ready,
     input  wire [$clog2(NUM_WT)-1:0] s_aexe_idx,
@@ -95,6 +98,15 @@ module tcb_atomic #(
   reg     [ POSITION_W-1:0] alloc_end;
   wire                      alloc_fire;
 
+  // Execution held for its read
+  reg                       hold_valid_reg;
+  reg                       hold_valid_next;
+  reg     [   WT_IDX_W-1:0] hold_slot_reg;
+  reg     [     OPND_W-1:0] hold_opnd_reg;
+  wire                      exec_valid;
+  wire    [   WT_IDX_W-1:0] exec_slot;
+  wire    [     OPND_W-1:0] exec_opnd;
+
   // Read stage, in the cycle after the read
   reg                       read_valid_reg;
   reg                       read_valid_next;
@@ -161,18 +173,34 @@ module tcb_atomic #(
     end
   end
 
-  // Start the execution with the read
-  assign s_aexe_ready = m_arw_ready;
-  assign exec_fire    = s_aexe_valid & m_arw_ready;
-  assign m_arw_valid  = s_aexe_valid;
-  assign m_arw_slot   = s_aexe_idx;
+  // Start the execution with the read, a new one ahead of the held one
+  assign s_aexe_ready = rst_n & ~hold_valid_reg;
+  assign exec_valid   = hold_valid_reg | s_aexe_valid;
+  assign exec_slot    = s_aexe_valid ? s_aexe_idx : hold_slot_reg;
+  assign exec_opnd    = s_aexe_valid ? s_aexe_opnd : hold_opnd_reg;
+  assign exec_fire    = exec_valid & m_arw_ready;
+  assign m_arw_valid  = exec_valid;
+  assign m_arw_slot   = exec_slot;
+
+  // Hold an execution until its read goes
+  always @(*) begin
+    hold_valid_next = rst_n & (hold_valid_reg ? ~(exec_fire & ~s_aexe_valid) :
+        (s_aexe_valid & ~m_arw_ready));
+  end
+
+  always @(posedge clk) begin
+    if (!hold_valid_reg) begin
+      hold_slot_reg <= s_aexe_idx;
+      hold_opnd_reg <= s_aexe_opnd;
+    end
+  end
 
   // Move the swap value down onto the location
   always @(*) begin
-    case (shift_mem[s_aexe_opnd])
-      SHIFT_8:  exec_swap = data_mem[s_aexe_opnd] >> 64;
-      SHIFT_16: exec_swap = data_mem[s_aexe_opnd] >> 128;
-      default:  exec_swap = data_mem[s_aexe_opnd] >> 32;
+    case (shift_mem[exec_opnd])
+      SHIFT_8:  exec_swap = data_mem[exec_opnd] >> 64;
+      SHIFT_16: exec_swap = data_mem[exec_opnd] >> 128;
+      default:  exec_swap = data_mem[exec_opnd] >> 32;
     endcase
   end
 
@@ -182,13 +210,13 @@ module tcb_atomic #(
   end
 
   always @(posedge clk) begin
-    read_entry_reg    <= s_aexe_opnd;
-    read_slot_reg     <= s_aexe_idx;
-    read_atop_reg     <= atop_mem[s_aexe_opnd];
-    read_wide_reg     <= wide_mem[s_aexe_opnd];
-    read_half_reg     <= half_mem[s_aexe_opnd];
-    read_location_reg <= location_mem[s_aexe_opnd];
-    read_operand_reg  <= data_mem[s_aexe_opnd];
+    read_entry_reg    <= exec_opnd;
+    read_slot_reg     <= exec_slot;
+    read_atop_reg     <= atop_mem[exec_opnd];
+    read_wide_reg     <= wide_mem[exec_opnd];
+    read_half_reg     <= half_mem[exec_opnd];
+    read_location_reg <= location_mem[exec_opnd];
+    read_operand_reg  <= data_mem[exec_opnd];
     read_swap_reg     <= exec_swap;
   end
 
@@ -267,6 +295,7 @@ module tcb_atomic #(
       done_reg        <= {ENTRIES{1'b0}};
       fail_reg        <= {ENTRIES{1'b0}};
       returned_reg    <= {ENTRIES{1'b0}};
+      hold_valid_reg  <= 1'b0;
       read_valid_reg  <= 1'b0;
       write_valid_reg <= 1'b0;
     end else begin
@@ -275,6 +304,7 @@ module tcb_atomic #(
       done_reg        <= done_next;
       fail_reg        <= fail_next;
       returned_reg    <= returned_next;
+      hold_valid_reg  <= hold_valid_next;
       read_valid_reg  <= read_valid_next;
       write_valid_reg <= write_valid_next;
     end

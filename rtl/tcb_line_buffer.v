@@ -43,7 +43,8 @@ module tcb_line_buffer #(
     output wire [$clog2(NUM_WT)-1:0] m_copy_done_dst,
 
     // Atomic read on the copy port, raw slot data one cycle later, and the
-    // result written under its byte mask two cycles after the read
+    // result written under its byte mask two cycles after the read. An
+    // atomic refused for a snoop read is offered again until it is read.
     input  wire                      s_arw_valid,
     output wire                      s_arw_ready,
     input  wire [$clog2(NUM_WT)-1:0] s_arw_slot,
@@ -64,7 +65,8 @@ module tcb_line_buffer #(
     input  wire [     `TCB_TXN_W-1:0] s_relrd_txn,
     input  wire [    `TCB_MASK_W-1:0] s_relrd_be,
 
-    // Read data toward the data-out channel, one cycle after the read
+    // Read data toward the data-out channel, one cycle after a release read
+    // and two cycles after a snoop read
     output wire                       m_rdat_valid,
     output wire [`TCB_DAT_KIND_W-1:0] m_rdat_kind,
     output wire [     `TCB_TXN_W-1:0] m_rdat_id,
@@ -120,7 +122,13 @@ module tcb_line_buffer #(
   wire [    `TCB_LINE_W-1:0] wram_rd_data;
   reg  [    `TCB_LINE_W-1:0] rd_data_merged;
 
-  // Read pipeline
+  // Atomic refused for a snoop read, read still owed
+  reg                        arw_wait_reg;
+  reg                        arw_wait_next;
+  reg  [       WT_IDX_W-1:0] arw_wait_slot_reg;
+  wire                       arw_shared;
+
+  // Release read pipeline
   reg                        rdat_valid_reg;
   reg                        rdat_valid_next;
   reg  [`TCB_DAT_KIND_W-1:0] rdat_kind_reg;
@@ -129,6 +137,18 @@ module tcb_line_buffer #(
   reg  [     `TCB_TXN_W-1:0] rdat_id_next;
   reg  [    `TCB_MASK_W-1:0] rdat_be_reg;
   reg  [    `TCB_MASK_W-1:0] rdat_be_next;
+
+  // Snoop read pipeline: data at t+1, handed over at t+2
+  reg                        snoop_data_valid_reg;
+  reg                        snoop_data_valid_next;
+  reg  [  `TCB_SNP_ID_W-1:0] snoop_data_id_reg;
+  reg                        snoop_data_shared_reg;
+  reg                        snoop_out_valid_reg;
+  reg                        snoop_out_valid_next;
+  reg  [  `TCB_SNP_ID_W-1:0] snoop_out_id_reg;
+  reg                        snoop_out_shared_reg;
+  reg  [    `TCB_LINE_W-1:0] snoop_line_reg;
+  reg  [    `TCB_LINE_W-1:0] snoop_line;
 
   // Copy pipeline: read at t, data at t+1, write at t+2
   reg                        copy_read_reg;
@@ -254,14 +274,29 @@ module tcb_line_buffer #(
 
   // Arbitrate the write-side read port: snoop, then atomic or copy, then
   // release. The write tracker offers at most one of atomic and copy per
-  // cycle, so both share one ready. Neither ready looks at the other
-  // request, because the tracker commits an atomic only on that ready.
-  assign s_arw_ready   = rst_n & ~s_snprd_valid;
+  // cycle and commits an atomic on the copy ready, so that ready drops for a
+  // snoop read only while a copy is offered. A committed atomic that meets a
+  // snoop read of another slot waits for its read, and a snoop read of its
+  // own slot serves as that read. While one waits, the copy ready stays low
+  // and only an atomic read shared with the snoop read can go ahead of it.
+  assign arw_shared    = s_snprd_valid & (s_snprd_slot == s_arw_slot);
+  assign s_arw_ready   = rst_n & (~s_snprd_valid | arw_shared);
   assign arw_fire      = s_arw_valid & s_arw_ready;
-  assign s_copy_ready  = rst_n & ~s_snprd_valid;
+  assign s_copy_ready  = rst_n & ~arw_wait_reg & ~(s_copy_valid & s_snprd_valid);
   assign copy_fire     = s_copy_valid & s_copy_ready;
-  assign s_relrd_ready = rst_n & ~s_snprd_valid & ~arw_fire & ~copy_fire;
+
+  // Keep the cycle after a snoop read free of release reads, whose data
+  // would meet the snoop data at the handover
+  assign s_relrd_ready = rst_n & ~s_snprd_valid & ~snoop_data_valid_reg & ~arw_fire & ~copy_fire;
   assign relrd_fire    = s_relrd_valid & s_relrd_ready;
+
+  always @(*) begin
+    if (arw_wait_reg) begin
+      arw_wait_next = rst_n & ~(arw_fire & (s_arw_slot == arw_wait_slot_reg));
+    end else begin
+      arw_wait_next = rst_n & s_arw_valid & ~arw_fire;
+    end
+  end
 
   always @(*) begin
     wram_rd_en   = s_snprd_valid | arw_fire | copy_fire | relrd_fire;
@@ -291,15 +326,12 @@ module tcb_line_buffer #(
 
   // Tag read data
   always @(*) begin
-    rdat_valid_next = rst_n & (s_snprd_valid | relrd_fire);
+    rdat_valid_next = rst_n & relrd_fire;
     rdat_kind_next  = s_relrd_kind;
     rdat_id_next    = s_relrd_txn;
     rdat_be_next    = s_relrd_be;
-    if (s_snprd_valid) begin
-      rdat_kind_next = `TCB_DAT_SNOOP;
-      rdat_id_next   = s_snprd_id;
-      rdat_be_next   = {`TCB_MASK_W{1'b1}};
-    end
+    snoop_data_valid_next = rst_n & s_snprd_valid;
+    snoop_out_valid_next = rst_n & snoop_data_valid_reg;
   end
 
   // Carry copies and atomics to their write; an atomic writes its own slot
@@ -336,6 +368,16 @@ module tcb_line_buffer #(
     end
   end
 
+  // Merge the result of an atomic read that shared the snoop read
+  // The result is written in the handover cycle, so it is taken from the
+  // write data and not from the array.
+  always @(*) begin
+    snoop_line = snoop_line_reg;
+    if (snoop_out_shared_reg) begin
+      snoop_line = (snoop_line_reg & ~atomic_bits) | (s_awr_data & atomic_bits);
+    end
+  end
+
   // Signal landed fills and R beat data
   always @(*) begin
     fill_done_next      = rst_n & fill_write;
@@ -349,6 +391,9 @@ module tcb_line_buffer #(
     if (!rst_n) begin
       last_fill_reg <= 1'b0;
       rdat_valid_reg <= 1'b0;
+      arw_wait_reg <= 1'b0;
+      snoop_data_valid_reg <= 1'b0;
+      snoop_out_valid_reg <= 1'b0;
       copy_read_reg <= 1'b0;
       copy_write_reg <= 1'b0;
       bypass_result_reg <= 1'b0;
@@ -359,6 +404,9 @@ module tcb_line_buffer #(
     end else begin
       last_fill_reg <= last_fill_next;
       rdat_valid_reg <= rdat_valid_next;
+      arw_wait_reg <= arw_wait_next;
+      snoop_data_valid_reg <= snoop_data_valid_next;
+      snoop_out_valid_reg <= snoop_out_valid_next;
       copy_read_reg <= copy_read_next;
       copy_write_reg <= copy_write_next;
       bypass_result_reg <= bypass_result_next;
@@ -373,6 +421,10 @@ module tcb_line_buffer #(
     rdat_kind_reg         <= rdat_kind_next;
     rdat_id_reg           <= rdat_id_next;
     rdat_be_reg           <= rdat_be_next;
+    snoop_data_id_reg     <= s_snprd_id;
+    snoop_data_shared_reg <= arw_fire & s_snprd_valid;
+    snoop_out_id_reg      <= snoop_data_id_reg;
+    snoop_out_shared_reg  <= snoop_data_shared_reg;
     copy_read_atomic_reg  <= copy_read_atomic_next;
     copy_write_atomic_reg <= copy_write_atomic_next;
     copy_read_dst_reg     <= copy_read_dst_next;
@@ -387,6 +439,20 @@ module tcb_line_buffer #(
   always @(posedge clk) begin
     if (copy_read_reg) begin
       copy_data_reg <= rd_data_merged;
+    end
+  end
+
+  // Remember the slot of the waiting atomic
+  always @(posedge clk) begin
+    if (!arw_wait_reg) begin
+      arw_wait_slot_reg <= s_arw_slot;
+    end
+  end
+
+  // Hold snoop data for the handover
+  always @(posedge clk) begin
+    if (snoop_data_valid_reg) begin
+      snoop_line_reg <= rd_data_merged;
     end
   end
 
@@ -416,12 +482,12 @@ module tcb_line_buffer #(
       .rd_data(m_rbeat_data)
   );
 
-  assign m_rdat_valid       = rdat_valid_reg;
-  assign m_rdat_kind        = rdat_kind_reg;
-  assign m_rdat_id          = rdat_id_reg;
-  assign m_rdat_data        = rd_data_merged;
+  assign m_rdat_valid       = rdat_valid_reg | snoop_out_valid_reg;
+  assign m_rdat_kind        = snoop_out_valid_reg ? `TCB_DAT_SNOOP : rdat_kind_reg;
+  assign m_rdat_id          = snoop_out_valid_reg ? snoop_out_id_reg : rdat_id_reg;
+  assign m_rdat_data        = snoop_out_valid_reg ? snoop_line : rd_data_merged;
   assign m_ard_data         = wram_rd_data;
-  assign m_rdat_be          = rdat_be_reg;
+  assign m_rdat_be          = snoop_out_valid_reg ? {`TCB_MASK_W{1'b1}} : rdat_be_reg;
   assign m_copy_done_valid  = copy_write_reg & ~copy_write_atomic_reg;
   assign m_copy_done_dst    = copy_write_dst_reg;
   assign m_fill_done_valid  = fill_done_reg;

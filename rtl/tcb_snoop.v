@@ -38,7 +38,8 @@ module tcb_snoop #(
     output wire [$clog2(NUM_WT)-1:0] m_lbrd_slot,
     output wire [ `TCB_SNP_ID_W-1:0] m_lbrd_id,
 
-    // Response, one cycle before it leaves the fabric interface
+    // Response, one cycle before it leaves the fabric interface, with the
+    // slot data that the line buffer hands over in the same cycle
     output wire                        m_snprsp_valid,
     output wire [`TCB_SNPRSP_OP_W-1:0] m_snprsp_op,
     output wire [   `TCB_SNP_ID_W-1:0] m_snprsp_id,
@@ -88,13 +89,21 @@ module tcb_snoop #(
   reg  [         ID_W-1:0] read_id_reg;
   reg  [         ID_W-1:0] read_id_next;
 
-  // Respond stage
+  // Data stage
   reg                      respond_valid_reg;
   reg                      respond_valid_next;
   reg                      respond_data_reg;
   reg                      respond_data_next;
   reg  [         ID_W-1:0] respond_id_reg;
   reg  [         ID_W-1:0] respond_id_next;
+
+  // Answer stage
+  reg                      answer_valid_reg;
+  reg                      answer_valid_next;
+  reg                      answer_data_reg;
+  reg                      answer_data_next;
+  reg  [         ID_W-1:0] answer_id_reg;
+  reg  [         ID_W-1:0] answer_id_next;
 
   // Find the head among the matches
   // The match vector is exact only in the decide cycle, so it is combined
@@ -145,6 +154,10 @@ module tcb_snoop #(
     respond_valid_next = read_valid_reg;
     respond_data_next = read_data_reg;
     respond_id_next = read_id_reg;
+
+    answer_valid_next = respond_valid_reg;
+    answer_data_next = respond_data_reg;
+    answer_id_next = respond_id_reg;
   end
 
   // Stage valids
@@ -155,12 +168,14 @@ module tcb_snoop #(
       decide_valid_reg  <= 1'b0;
       read_valid_reg    <= 1'b0;
       respond_valid_reg <= 1'b0;
+      answer_valid_reg  <= 1'b0;
     end else begin
       capture_valid_reg <= capture_valid_next;
       compare_valid_reg <= compare_valid_next;
       decide_valid_reg  <= decide_valid_next;
       read_valid_reg    <= read_valid_next;
       respond_valid_reg <= respond_valid_next;
+      answer_valid_reg  <= answer_valid_next;
     end
   end
 
@@ -176,6 +191,8 @@ module tcb_snoop #(
     read_id_reg      <= read_id_next;
     respond_data_reg <= respond_data_next;
     respond_id_reg   <= respond_id_next;
+    answer_data_reg  <= answer_data_next;
+    answer_id_reg    <= answer_id_next;
   end
 
   // Drive outputs
@@ -191,9 +208,9 @@ module tcb_snoop #(
   assign m_lbrd_slot = read_slot_reg;
   assign m_lbrd_id = read_id_reg;
 
-  assign m_snprsp_valid = respond_valid_reg;
-  assign m_snprsp_op = respond_data_reg ? `TCB_SNPRSP_DATA : `TCB_SNPRSP_I;
-  assign m_snprsp_id = respond_id_reg;
+  assign m_snprsp_valid = answer_valid_reg;
+  assign m_snprsp_op = answer_data_reg ? `TCB_SNPRSP_DATA : `TCB_SNPRSP_I;
+  assign m_snprsp_id = answer_id_reg;
 
   assign ev_snoop = capture_valid_reg;
 

@@ -26,6 +26,7 @@ module tcb_atomic_chk #(
     input wire [       `TCB_OPND_W-1:0] s_afail_opnd,
     input wire                          m_arw_valid,
     input wire                          m_arw_ready,
+    input wire [    $clog2(NUM_WT)-1:0] m_arw_slot,
     input wire [ `TCB_OPND_ENTRIES-1:0] aret_ready_vec,
     input wire                          s_aret_done_valid,
     input wire [       `TCB_OPND_W-1:0] s_aret_done_idx,
@@ -37,6 +38,8 @@ module tcb_atomic_chk #(
     input wire [`TCB_OPND_ENTRIES-1:0] done_reg,
     input wire [`TCB_OPND_ENTRIES-1:0] fail_reg,
     input wire [`TCB_OPND_ENTRIES-1:0] returned_reg,
+    input wire                         hold_valid_reg,
+    input wire                         exec_fire,
     input wire                         alu_equal
 );
 
@@ -82,27 +85,34 @@ module tcb_atomic_chk #(
   a_operand_once :
   assert property (s_aopw_valid |-> busy_reg[s_aopw_idx] && !operand_reg[s_aopw_idx]);
 
-  // The write tracker executes only on a free read port, once, after the W beat
-  a_exec_port_free :
-  assert property (s_aexe_valid |-> s_aexe_ready);
+  // The write tracker executes once, after the W beat
   a_exec_entry :
   assert property (s_aexe_valid |-> busy_reg[s_aexe_opnd] && operand_reg[s_aexe_opnd] &&
       !executing[s_aexe_opnd] && !done_reg[s_aexe_opnd] && !fail_reg[s_aexe_opnd]);
-  a_exec_reads :
-  assert property (s_aexe_valid |-> m_arw_valid && m_arw_ready);
+  a_exec_offers_read :
+  assert property (s_aexe_valid |-> m_arw_valid);
+
+  // An execution refused for a snoop read is held and read later. A new one
+  // offered meanwhile shares a snoop read of its slot and never waits.
+  a_hold_on_refusal :
+  assert property (m_arw_valid && !m_arw_ready |=> hold_valid_reg);
+  a_hold_only_after_refusal :
+  assert property (hold_valid_reg |-> $past(m_arw_valid && !m_arw_ready) || $past(hold_valid_reg));
+  a_hold_offers_read :
+  assert property (hold_valid_reg |-> m_arw_valid);
+  a_hold_one_waits :
+  assert property (hold_valid_reg && s_aexe_valid |-> m_arw_ready);
   a_fail_entry :
   assert property (s_afail_valid |-> busy_reg[s_afail_opnd] && !executing[s_afail_opnd] &&
       !done_reg[s_afail_opnd] && !fail_reg[s_afail_opnd]);
   a_fail_not_exec :
   assert property (!(s_afail_valid && s_aexe_valid && s_afail_opnd == s_aexe_opnd));
 
-  // Landing two cycles after the read, on the same slot
+  // Landing two cycles after the read, on the slot read
   a_landing :
-  assert property (s_aexe_valid |-> ##2 m_aexe_done_valid && m_aexe_done_idx == $past(
-      s_aexe_idx, 2
-  ));
+  assert property (exec_fire |-> ##2 m_aexe_done_valid && m_aexe_done_idx == $past(m_arw_slot, 2));
   a_landing_only_after_exec :
-  assert property (m_aexe_done_valid |-> $past(s_aexe_valid, 2));
+  assert property (m_aexe_done_valid |-> $past(exec_fire, 2));
 
   // Old value served once, and only after landing or failure
   a_return_ready :
@@ -120,9 +130,9 @@ module tcb_atomic_chk #(
 
   // Compare outcomes, for coverage
   c_compare_equal :
-  cover property ($past(s_aexe_valid) && alu_equal);
+  cover property ($past(exec_fire) && alu_equal);
   c_compare_differs :
-  cover property ($past(s_aexe_valid) && !alu_equal);
+  cover property ($past(exec_fire) && !alu_equal);
 
 endmodule
 

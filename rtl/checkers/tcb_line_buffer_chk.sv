@@ -28,6 +28,7 @@ module tcb_line_buffer_chk #(
     input wire                       s_arw_ready,
     input wire [ $clog2(NUM_WT)-1:0] s_arw_slot,
     input wire                       s_snprd_valid,
+    input wire [ $clog2(NUM_WT)-1:0] s_snprd_slot,
     input wire [  `TCB_SNP_ID_W-1:0] s_snprd_id,
     input wire                       s_relrd_valid,
     input wire                       s_relrd_ready,
@@ -44,6 +45,12 @@ module tcb_line_buffer_chk #(
     input wire                            fill_write,
     input wire                            copy_fire,
     input wire                            arw_fire,
+    input wire                            relrd_fire,
+    input wire                            arw_wait_reg,
+    input wire [      $clog2(NUM_WT)-1:0] arw_wait_slot_reg,
+    input wire                            rdat_valid_reg,
+    input wire                            snoop_data_valid_reg,
+    input wire                            snoop_out_valid_reg,
     input wire                            copy_write_atomic_reg,
     input wire                            bypass_land_next,
     input wire                            fill_push,
@@ -97,16 +104,44 @@ module tcb_line_buffer_chk #(
 
   // Write-side read port: snoop, copy, release
   a_arw_ready_rule :
-  assert property (s_arw_ready == !s_snprd_valid);
+  assert property (s_arw_ready == (!s_snprd_valid || s_snprd_slot == s_arw_slot));
   a_copy_ready_rule :
-  assert property (s_copy_ready == !s_snprd_valid);
+  assert property (s_copy_ready == (!arw_wait_reg && !(s_copy_valid && s_snprd_valid)));
   a_copy_or_atomic :
-  assert property (!(s_arw_valid && s_copy_valid));
+  assert property (!(s_arw_valid && s_copy_valid && !arw_wait_reg));
   a_relrd_ready_rule :
-  assert property (s_relrd_ready == (!s_snprd_valid && !(s_arw_valid && s_arw_ready) &&
-      !(s_copy_valid && s_copy_ready)));
+  assert property (s_relrd_ready == (!s_snprd_valid && !snoop_data_valid_reg &&
+      !(s_arw_valid && s_arw_ready) && !(s_copy_valid && s_copy_ready)));
   a_one_copy_port_read :
   assert property (!(arw_fire && copy_fire));
+
+  // A snoop read never holds off an atomic's commit, which is taken on the
+  // copy ready while no copy is offered
+  a_atomic_commit_not_held_by_snoop :
+  assert property (!s_copy_valid && !arw_wait_reg |-> s_copy_ready);
+
+  // An atomic refused for a snoop read is offered again, unchanged, until it
+  // is read, and no copy is taken meanwhile. Only an atomic whose slot the
+  // snoop reads in the same cycle can go ahead of it.
+  a_atomic_wait_offered :
+  assert property (arw_wait_reg |-> s_arw_valid);
+  a_atomic_wait_slot :
+  assert property (arw_wait_reg && $past(
+      arw_wait_reg
+  ) |-> arw_wait_slot_reg == $past(
+      arw_wait_slot_reg
+  ));
+  a_atomic_wait_ahead_shared :
+  assert property (arw_wait_reg && s_arw_slot != arw_wait_slot_reg |-> s_snprd_valid &&
+      s_snprd_slot == s_arw_slot);
+  a_atomic_wait_alone :
+  assert property (arw_wait_reg |-> !copy_fire);
+  a_atomic_wait_only_after_refusal :
+  assert property (arw_wait_reg |-> $past(arw_wait_reg || (s_arw_valid && !s_arw_ready)));
+
+  // A snoop read of an atomic's slot is also its read
+  a_atomic_shared_read :
+  assert property (s_arw_valid && s_snprd_valid && s_snprd_slot == s_arw_slot |-> arw_fire);
 
   // Atomic result lands two cycles after its read, on its own slot
   a_atomic_write_latency :
@@ -123,10 +158,12 @@ module tcb_line_buffer_chk #(
   a_copy_done_only_after_copy :
   assert property (m_copy_done_valid |-> $past(copy_fire, 2));
   a_snoop_data :
-  assert property (s_snprd_valid |=> m_rdat_valid && m_rdat_kind == `TCB_DAT_SNOOP &&
+  assert property (s_snprd_valid |-> ##2 m_rdat_valid && m_rdat_kind == `TCB_DAT_SNOOP &&
       m_rdat_id == $past(
-      s_snprd_id
+      s_snprd_id, 2
   ));
+  a_rdat_one_source :
+  assert property (!(rdat_valid_reg && snoop_out_valid_reg));
   a_release_data :
   assert property (s_relrd_valid && s_relrd_ready |=> m_rdat_valid && m_rdat_kind == $past(
       s_relrd_kind
@@ -134,7 +171,7 @@ module tcb_line_buffer_chk #(
       s_relrd_txn
   ));
   a_rdat_only_after_read :
-  assert property (m_rdat_valid |-> $past(s_snprd_valid || (s_relrd_valid && s_relrd_ready)));
+  assert property (m_rdat_valid |-> $past(s_snprd_valid, 2) || $past(relrd_fire));
   a_rbeat_latency :
   assert property (m_rbeat_valid == $past(s_rbeat_valid));
 

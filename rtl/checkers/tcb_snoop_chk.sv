@@ -40,7 +40,7 @@ module tcb_snoop_chk #(
   localparam CAM_STAGE = 2;
   localparam DECIDE_STAGE = 3;
   localparam READ_STAGE = 4;
-  localparam ANSWER_STAGE = 5;
+  localparam ANSWER_STAGE = 6;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -101,7 +101,7 @@ module tcb_snoop_chk #(
   a_read_only_for_data :
   assert property (m_lbrd_valid |-> live_cycles >= READ_STAGE && $past(data_decision));
 
-  // Exactly one answer per snoop, in arrival order, five cycles after it
+  // Exactly one answer per snoop, in arrival order, six cycles after it
   a_answer_per_snoop :
   assert property (s_snp_valid |-> ##ANSWER_STAGE m_snprsp_valid && m_snprsp_id == $past(
       s_snp_id, ANSWER_STAGE
@@ -111,12 +111,12 @@ module tcb_snoop_chk #(
       s_snp_valid, ANSWER_STAGE
   ));
 
-  // Data answer exactly when the slot was read
+  // Data answer exactly when the slot was read, two cycles before
   a_answer_op :
-  assert property (m_snprsp_valid |-> (m_snprsp_op == `TCB_SNPRSP_DATA) == $past(m_lbrd_valid));
+  assert property (m_snprsp_valid |-> (m_snprsp_op == `TCB_SNPRSP_DATA) == $past(m_lbrd_valid, 2));
   a_answer_data_id :
   assert property (m_snprsp_valid && m_snprsp_op == `TCB_SNPRSP_DATA |-> m_snprsp_id == $past(
-      m_lbrd_id
+      m_lbrd_id, 2
   ));
 
   // Outputs known after reset

@@ -45,6 +45,7 @@ module tb_atomic;
     bit                loaded;
     bit                returned;
     int                exec_cycle;
+    int                read_cycle;
     int                ready_from;
     int                free_from;
     logic [HALF_W-1:0] wdata;
@@ -59,6 +60,12 @@ module tb_atomic;
     int offset;
     int mode;
   } request_t;
+
+  typedef struct {
+    int                due;
+    bit                known;
+    logic [LINE_W-1:0] line;
+  } snoop_t;
 
   // Device under test and its line buffer
   logic                      clk;
@@ -103,6 +110,7 @@ module tb_atomic;
   logic [ `TCB_SNP_ID_W-1:0] s_snprd_id;
   logic                      m_rdat_valid;
   logic [        LINE_W-1:0] m_rdat_data;
+  logic                      copy_ready;
 
   tcb_atomic #(
       .NUM_WT(NUM_WT)
@@ -164,7 +172,7 @@ module tb_atomic;
       .m_rfill_done_idx(),
       .fill_free(),
       .s_copy_valid(1'b0),
-      .s_copy_ready(),
+      .s_copy_ready(copy_ready),
       .s_copy_src('0),
       .s_copy_dst('0),
       .s_copy_mask('0),
@@ -207,13 +215,14 @@ module tb_atomic;
   bit                slot_busy         [ NUM_WT];
   request_t          requests          [      $];
 
-  // W beat being offered and snoop read of the last cycle
+  // W beat being offered, snoop data owed, and the execution waiting for
+  // its read
   bit                w_pending;
   int                w_entry;
-  bit                snoop_last;
-  bit                snoop_known;
-  logic [LINE_W-1:0] snoop_expect;
+  snoop_t            snoop_queue       [      $];
   int                snoop_age;
+  int                waiting;
+  int                wait_cycles;
 
   // Knobs
   int                p_alloc;
@@ -247,6 +256,9 @@ module tb_atomic;
   int                cov_return_before_w;
   int                cov_snoop_age      [4];
   int                cov_exec_refused;
+  int                cov_wait_long;
+  int                cov_exec_beside_wait;
+  int                snoop_commit_cases;
   bit                offset_seen       [4][6][64];
 
   function automatic bit chance(int percent);
@@ -414,7 +426,8 @@ module tb_atomic;
       array_known[s] = 0;
     end
     w_pending = 0;
-    snoop_last = 0;
+    snoop_queue.delete();
+    waiting = -1;
   endfunction
 
   // Check the outputs registered at the last edge
@@ -426,7 +439,8 @@ module tb_atomic;
     done_expected = 0;
     done_slot = 0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (entries[e].state == EXECUTED && entries[e].exec_cycle + 2 == cycle) begin
+      if (entries[e].state == EXECUTED && entries[e].read_cycle >= 0 &&
+          entries[e].read_cycle + 2 == cycle) begin
         done_expected = 1;
         done_slot = entries[e].slot;
         entries[e].ready_from = cycle + 1;
@@ -437,10 +451,15 @@ module tb_atomic;
           $sformatf("landing %b slot %0d, expected %b slot %0d", m_aexe_done_valid,
                     m_aexe_done_idx, done_expected, done_slot));
 
-    // Snoop data of the last cycle, new value once the atomic has executed
-    if (snoop_last) begin
-      check(m_rdat_valid === 1'b1 && (!snoop_known || m_rdat_data === snoop_expect), $sformatf(
-            "snoop data %0d cycle(s) after the atomic's read differs", snoop_age));
+    // Snoop data two cycles after its read, new value once the atomic has
+    // been read
+    if (snoop_queue.size() != 0 && snoop_queue[0].due == cycle) begin
+      snoop_t snoop;
+      snoop = snoop_queue.pop_front();
+      check(m_rdat_valid === 1'b1 && (!snoop.known || m_rdat_data === snoop.line),
+            "snoop data differs from the line with every atomic read before or with it");
+    end else begin
+      check(m_rdat_valid === 1'b0, "snoop data without a snoop read");
     end
 
     // Entries with an old value or a failure, not yet returned
@@ -454,6 +473,49 @@ module tb_atomic;
     check(s_aop_ready === (busy_entries() < ENTRIES), $sformatf(
           "aop ready %b with %0d entries busy", s_aop_ready, busy_entries()));
     check(idle === (busy_entries() == 0), "idle");
+  endtask
+
+  // Follow the execution read: at commit, or while it waits, in the first
+  // cycle in which no snoop reads another slot. A new execution goes ahead
+  // of a waiting one. The array shows the result to every read from the
+  // execution's read on.
+  task automatic take_execution();
+    int e;
+    bit read_now;
+    e = waiting;
+    if (s_aexe_valid) begin
+      e = s_aexe_opnd;
+      entries[e].state = EXECUTED;
+      entries[e].exec_cycle = cycle;
+      entries[e].read_cycle = -1;
+    end
+    if (e < 0) begin
+      check(arw_valid === 1'b0, "atomic read without an execution");
+      return;
+    end
+    read_now = !s_snprd_valid || int'(s_snprd_slot) == entries[e].slot;
+    check(arw_valid === 1'b1 && int'(arw_slot) == entries[e].slot && arw_ready === read_now,
+          $sformatf("atomic read of slot %0d valid %b ready %b, expected ready %b",
+                    entries[e].slot, arw_valid, arw_ready, read_now));
+    if (read_now) begin
+      entries[e].read_cycle = cycle;
+      array_line[entries[e].slot] = entries[e].new_line;
+      if (e == waiting) begin
+        if (wait_cycles > 1) cov_wait_long++;
+        waiting = -1;
+      end
+    end else begin
+      check(waiting < 0 || e == waiting, "a second execution waits");
+      if (waiting < 0) begin
+        cov_exec_refused++;
+        wait_cycles = 0;
+      end
+      waiting = e;
+      wait_cycles++;
+    end
+    if (waiting >= 0) begin
+      check(e == waiting || read_now, "a new execution beside a waiting one is read at once");
+    end
   endtask
 
   // Choose this cycle's inputs and record what the unit takes
@@ -471,16 +533,25 @@ module tb_atomic;
 
     clear_inputs();
 
-    // Snoop reads race the atomics that just executed
+    // Snoop reads race the atomics that were just read, or keep a waiting
+    // execution waiting, or read its slot and with it execute it
     snoop_now = 0;
-    for (int k = 0; k < ENTRIES; k++) begin
-      if (entries[k].state == EXECUTED && cycle - entries[k].exec_cycle <= 3 &&
-          chance(p_snoop)) begin
+    if (waiting >= 0 && chance(p_snoop)) begin
+      slot = chance(40) ? entries[waiting].slot : $urandom_range(NUM_WT - 1, 0);
+      if (!(w_pending && entries[w_entry].slot == slot)) begin
+        s_snprd_valid = 1;
+        s_snprd_slot = IDX_W'(slot);
+        snoop_age = (slot == entries[waiting].slot) ? 0 : -1;
+        snoop_now = 1;
+      end
+    end
+    for (int k = 0; k < ENTRIES && !snoop_now; k++) begin
+      if (entries[k].state == EXECUTED && entries[k].read_cycle >= 0 &&
+          cycle - entries[k].read_cycle <= 3 && chance(p_snoop)) begin
         s_snprd_valid = 1;
         s_snprd_slot = IDX_W'(entries[k].slot);
-        snoop_age = cycle - entries[k].exec_cycle;
+        snoop_age = cycle - entries[k].read_cycle;
         snoop_now = 1;
-        break;
       end
     end
     if (!snoop_now && chance(p_snoop / 4)) begin
@@ -519,16 +590,24 @@ module tb_atomic;
       s_aopw_data = entries[e].wdata;
     end
 
-    // Execute at commit, only while the read port is free
+    // Execute at commit, whatever the snoop reads, unless an execution still
+    // waits for its read
     e = pick_entry(ALLOCATED, 1, 1);
     if (e >= 0 && s_aopw_valid && int'(s_aopw_idx) == e) e = -1;
-    if (e >= 0 && chance(p_exec)) begin
-      if (s_snprd_valid) cov_exec_refused++;
-      else begin
-        s_aexe_valid = 1;
-        s_aexe_idx = IDX_W'(entries[e].slot);
-        s_aexe_opnd = OPND_W'(e);
-      end
+    if (e >= 0 && waiting < 0 && chance(p_exec)) begin
+      s_aexe_valid = 1;
+      s_aexe_idx = IDX_W'(entries[e].slot);
+      s_aexe_opnd = OPND_W'(e);
+    end else if (e >= 0 && waiting >= 0 && chance(p_exec / 2)) begin
+      // A snoop decides on an atomic while another waits: the execution
+      // comes with the snoop read of its slot
+      s_aexe_valid = 1;
+      s_aexe_idx = IDX_W'(entries[e].slot);
+      s_aexe_opnd = OPND_W'(e);
+      s_snprd_valid = 1;
+      s_snprd_slot = IDX_W'(entries[e].slot);
+      snoop_age = 0;
+      cov_exec_beside_wait++;
     end
 
     // Fail an atomic that has not executed
@@ -571,7 +650,8 @@ module tb_atomic;
     #1;
 
     // Take the handshakes
-    check(s_aexe_ready === !s_snprd_valid, "execution ready only while no snoop reads");
+    check(s_aexe_ready === (waiting < 0) && copy_ready === (waiting < 0),
+          "execution taken at commit unless one waits for its read");
     if (s_w_valid && s_w_ready) begin
       array_line[s_w_slot] = s_w_data;
       array_known[s_w_slot] = 1;
@@ -579,12 +659,6 @@ module tb_atomic;
       w_pending = 0;
     end
 
-    if (s_snprd_valid) begin
-      snoop_expect = array_line[s_snprd_slot];
-      snoop_known  = array_known[s_snprd_slot];
-      if (snoop_age >= 0) cov_snoop_age[snoop_age]++;
-    end
-    snoop_last = s_snprd_valid;
 
     if (s_aop_valid && s_aop_ready) begin
       e = s_aop_idx;
@@ -624,13 +698,10 @@ module tb_atomic;
       matched = tcb_atomic_model(entries[e].atop, entries[e].size, entries[e].offset,
                                  slot_line[entries[e].slot], entries[e].wdata, new_line,
                                  old_data);
-      entries[e].state = EXECUTED;
-      entries[e].exec_cycle = cycle;
       entries[e].new_line = new_line;
       entries[e].old_data = old_data;
       entries[e].matched = matched != 0;
       slot_line[entries[e].slot] = new_line;
-      array_line[entries[e].slot] = new_line;
       cov_op_size[entries[e].atop][entries[e].size]++;
       if (!offset_seen[entries[e].atop][entries[e].size][entries[e].offset]) begin
         offset_seen[entries[e].atop][entries[e].size][entries[e].offset] = 1;
@@ -644,6 +715,18 @@ module tb_atomic;
       if (entries[e].atop == `TCB_ATOP_FETCH_ADD && entries[e].mode == 2 && entries[e].size == 3)
         cov_carry_word++;
       executed++;
+    end
+
+    // Execution read, then the snoop read that may share it
+    take_execution();
+
+    if (s_snprd_valid) begin
+      snoop_t snoop;
+      snoop.due = cycle + 2;
+      snoop.line = array_line[s_snprd_slot];
+      snoop.known = array_known[s_snprd_slot];
+      snoop_queue.push_back(snoop);
+      if (snoop_age >= 0) cov_snoop_age[snoop_age]++;
     end
 
     if (s_afail_valid) begin
@@ -666,6 +749,117 @@ module tb_atomic;
         entries[k].state = FREE;
       end
     end
+  endtask
+
+  // Commit an atomic in a cycle in which a snoop reads another slot, keep
+  // other snoop reads going for gap - 1 cycles, then let a snoop read the
+  // atomic's own slot, as a snoop that decided on the committed atomic does.
+  // The atomic is taken at its commit, its read goes with that snoop read,
+  // and the snoop data carries the result from the reference model.
+  task automatic snoop_commit_case(input int gap, input int atop, input int size, input int offset);
+    request_t request;
+    logic [LINE_W-1:0] line;
+    logic [HALF_W-1:0] wdata;
+    logic [LINE_W-1:0] new_line;
+    logic [LINE_W-1:0] old_data;
+    int matched;
+    int e;
+    int slot;
+    int other;
+
+    request.atop = atop;
+    request.size = size;
+    request.offset = offset;
+    request.mode = 1;
+    make_values(request, line, wdata);
+    slot = 5 + gap;
+    other = slot + 64;
+    $display("atomic: directed commit during a snoop read, op %0d size %0d offset %0d, gap %0d",
+             atop, size, offset, gap);
+
+    // Allocate, then load the line and the operand
+    clear_inputs();
+    s_aop_valid = 1;
+    s_aop_atop = 3'(atop);
+    s_aop_size = 3'(size);
+    s_aop_offset = 6'(offset);
+    #1;
+    check(s_aop_ready === 1'b1, "directed: operand entry free");
+    e = s_aop_idx;
+    @(negedge clk);
+    cycle++;
+    clear_inputs();
+    s_w_valid = 1;
+    s_w_slot = IDX_W'(slot);
+    s_w_data = line;
+    s_aopw_valid = 1;
+    s_aopw_idx = OPND_W'(e);
+    s_aopw_data = wdata;
+    #1;
+    check(s_w_ready === 1'b1, "directed: W beat taken");
+    @(negedge clk);
+    cycle++;
+    s_w_valid = 0;
+    matched = tcb_atomic_model(atop, size, offset, line, wdata, new_line, old_data);
+
+    // Commit while a snoop reads another slot
+    clear_inputs();
+    s_snprd_valid = 1;
+    s_snprd_slot = IDX_W'(other);
+    s_aexe_valid = 1;
+    s_aexe_idx = IDX_W'(slot);
+    s_aexe_opnd = OPND_W'(e);
+    #1;
+    check(copy_ready === 1'b1 && s_aexe_ready === 1'b1,
+          "directed: commit not held off by a snoop read of another slot");
+    check(arw_valid === 1'b1 && arw_ready === 1'b0, "directed: read waits for the snoop read");
+    for (int k = 1; k <= gap + 3; k++) begin
+      @(negedge clk);
+      cycle++;
+      check(m_rdat_valid === (k >= 2 && k <= gap + 2), "directed: data of every snoop read");
+      if (k == gap + 2) begin
+        check(m_rdat_valid === 1'b1 && m_rdat_data === new_line,
+              "directed: snoop that shares the read returns the atomic's result");
+        check(m_aexe_done_valid === 1'b1 && int'(m_aexe_done_idx) == slot,
+              "directed: result lands two cycles after the shared read");
+      end else begin
+        check(m_aexe_done_valid === 1'b0, "directed: no landing before the read");
+      end
+      clear_inputs();
+      if (k < gap) begin
+        s_snprd_valid = 1;
+        s_snprd_slot = IDX_W'(other + k);
+      end else if (k == gap) begin
+        s_snprd_valid = 1;
+        s_snprd_slot = IDX_W'(slot);
+      end
+      #1;
+      if (k <= gap) begin
+        check(arw_valid === 1'b1 && int'(arw_slot) == slot && arw_ready === (k == gap),
+              "directed: atomic offered until the snoop read of its slot");
+        check(copy_ready === 1'b0 && s_aexe_ready === 1'b0,
+              "directed: no other execution or copy while the read waits");
+      end else begin
+        check(arw_valid === 1'b0, "directed: atomic read once");
+      end
+    end
+
+    // Old value, then free the entry
+    #1;
+    check(aret_ready_vec[e] === 1'b1, "directed: old value ready after the landing");
+    aret_idx = OPND_W'(e);
+    #1;
+    check(aret_err === 1'b0 && aret_data === old_data, "directed: old value");
+    s_aret_done_valid = 1;
+    s_aret_done_idx = OPND_W'(e);
+    @(negedge clk);
+    cycle++;
+    clear_inputs();
+    #1;
+    check(idle === 1'b1, "directed: entry freed");
+    array_line[slot] = new_line;
+    array_known[slot] = 1;
+    snoop_commit_cases++;
   endtask
 
   function automatic void new_phase();
@@ -702,6 +896,15 @@ module tb_atomic;
     repeat (3) @(negedge clk);
     rst_n = 1;
     #1;
+
+    // Commit during a snoop read, with the atomic's own slot read next or later
+    for (int gap = 1; gap <= 3; gap++) begin
+      snoop_commit_case(gap, `TCB_ATOP_FETCH_ADD, 3, 8);
+      snoop_commit_case(gap, `TCB_ATOP_CAS, 5, 32);
+    end
+    snoop_commit_case(1, `TCB_ATOP_SWAP, 2, 60);
+    $display("atomic: %0d directed commits during a snoop read, %0d passed, %0d failed", snoop_commit_cases,
+             passed, failed);
 
     // Every opcode, size and offset, one at a time
     directed = 1;
@@ -770,7 +973,11 @@ module tb_atomic;
     report_cover("snoop read 1 cycle after the read", cov_snoop_age[1]);
     report_cover("snoop read 2 cycles after the read", cov_snoop_age[2]);
     report_cover("snoop read 3 cycles after the read", cov_snoop_age[3]);
+    report_cover("snoop read shared with the atomic's read", cov_snoop_age[0]);
     report_cover("execution held for a snoop read", cov_exec_refused);
+    report_cover("execution held for several snoop reads", cov_wait_long);
+    report_cover("execution with its snoop read beside a held one", cov_exec_beside_wait);
+    report_cover("directed commit during a snoop read", snoop_commit_cases);
     check(directed_done > 0, "directed sweep ran");
 
     $display("atomic: %0d executed, %0d failed, %0d returned", executed, failures, returns);

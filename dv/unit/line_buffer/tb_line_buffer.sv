@@ -222,6 +222,7 @@ module tb_line_buffer_bench #(
     logic [MASK_W-1:0] old_known;
   } atomic_t;
   typedef struct {
+    int                         due;
     logic [`TCB_DAT_KIND_W-1:0] kind;
     logic [`TCB_TXN_W-1:0]      id;
     logic [MASK_W-1:0]          be;
@@ -263,6 +264,16 @@ module tb_line_buffer_bench #(
   int                 n_rbeat;
   int                 n_atomic;
   int                 n_atomic_refused;
+  int                 n_atomic_shared;
+  int                 n_atomic_wait_max;
+  int                 n_atomic_ahead;
+  int                 n_copy_held_off;
+
+  // Atomic refused for a snoop read, offered again until read
+  bit                 arw_waiting;
+  int                 arw_wait_slot;
+  int                 arw_wait_cycles;
+  bit                 snoop_last;
   int                 n_bypass_result;
   int                 n_bypass_land;
   int                 n_bypass_copy;
@@ -355,6 +366,8 @@ module tb_line_buffer_bench #(
     copy_queue.delete();
     atomic_queue.delete();
     rdat_expect.delete();
+    arw_waiting = 0;
+    snoop_last = 0;
     rfill_expect.delete();
     rbeat_expect_valid = 0;
     fill_head_seen = 0;
@@ -395,12 +408,15 @@ module tb_line_buffer_bench #(
     copy_t copy;
     fill_t fill;
 
-    if (rdat_expect.size() != 0) begin
+    // Release data one cycle after its read, snoop data two cycles after
+    if (rdat_expect.size() != 0 && rdat_expect[0].due <= cycle) begin
       want = rdat_expect.pop_front();
-      check(m_rdat_valid === 1'b1, "read data missing one cycle after the read");
+      check(want.due == cycle, "read data missing in its cycle");
+      check(m_rdat_valid === 1'b1, "read data missing after the read");
       check(m_rdat_kind == want.kind && m_rdat_id == want.id && m_rdat_be == want.be,
             "read data kind, id or byte enables");
       check(same_known(m_rdat_data, want.data, want.known), "read data bytes");
+      check(rdat_expect.size() == 0 || rdat_expect[0].due > cycle, "two reads due in one cycle");
     end else begin
       check(m_rdat_valid === 1'b0, "read data without a read");
     end
@@ -523,6 +539,7 @@ module tb_line_buffer_bench #(
     if (chance(p_snoop)) begin
       slot = pick_slot();
       if (chance(60) && atomic_queue.size() != 0) slot = atomic_queue[$urandom_range(atomic_queue.size()-1, 0)].slot;
+      if (arw_waiting && chance(30)) slot = arw_wait_slot;
       if (quiet(slot)) begin
         s_snprd_valid = 1;
         s_snprd_slot = slot[IDX_W-1:0];
@@ -563,9 +580,23 @@ module tb_line_buffer_bench #(
       end
     end
 
-    // Atomic read of a slot with no write pending
+    // Atomic read of a slot with no write pending, committed only on the copy
+    // ready and then offered until it is read. A copy may still be offered
+    // beside a waiting atomic, and another atomic may go ahead of it together
+    // with the snoop read of its slot.
     s_arw_valid = 0;
-    if (chance(p_atomic)) begin
+    if (arw_waiting) begin
+      s_arw_valid = 1;
+      s_arw_slot  = arw_wait_slot[IDX_W-1:0];
+      slot = pick_slot();
+      if (chance(20) && slot != arw_wait_slot && quiet(slot) && pend_atomic[slot] == 0 &&
+          !(s_fill_valid && !filled_read && s_fill_txn == 8'(slot))) begin
+        s_arw_slot    = slot[IDX_W-1:0];
+        s_snprd_valid = 1;
+        s_snprd_slot  = slot[IDX_W-1:0];
+        s_snprd_id    = 8'($urandom);
+      end
+    end else if (chance(p_atomic)) begin
       slot = pick_slot();
       if (quiet(slot) && pend_atomic[slot] == 0 &&
           !(s_fill_valid && !filled_read && s_fill_txn == 8'(slot))) begin
@@ -594,11 +625,14 @@ module tb_line_buffer_bench #(
     int slot;
 
     // Priorities on the write-side read port
-    check(s_arw_ready === !s_snprd_valid, "atomic ready is low exactly when a snoop reads");
-    check(s_copy_ready === !s_snprd_valid, "copy ready is low exactly when a snoop reads");
-    check(s_relrd_ready === (!s_snprd_valid && !(s_arw_valid && s_arw_ready) &&
+    check(s_arw_ready === (!s_snprd_valid || s_snprd_slot == s_arw_slot),
+          "atomic ready is low exactly when a snoop reads another slot");
+    check(s_copy_ready === (!arw_waiting && !(s_copy_valid && s_snprd_valid)),
+          "copy ready is low exactly for a waiting atomic or a copy that meets a snoop read");
+    check(s_relrd_ready === (!s_snprd_valid && !snoop_last && !(s_arw_valid && s_arw_ready) &&
                              !(s_copy_valid && s_copy_ready)),
-          "release read ready is low when a snoop, atomic or copy reads");
+          "release read ready is low when a snoop, atomic or copy reads or a snoop read before");
+    if (arw_waiting && s_copy_valid) n_copy_held_off++;
 
     // Count reads that must take an atomic result by bypass
     begin
@@ -613,27 +647,20 @@ module tb_line_buffer_bench #(
         n_bypass_copy++;
     end
 
-    if (s_snprd_valid) begin
-      slot = int'(s_snprd_slot);
-      read.kind = `TCB_DAT_SNOOP;
-      read.id = s_snprd_id;
-      read.be = '1;
-      read.data = wmodel[slot];
-      read.known = wknown[slot];
-      rdat_expect.push_back(read);
-      n_snoop++;
-    end else if (s_relrd_valid && s_relrd_ready) begin
-      slot = int'(s_relrd_slot);
-      read.kind = s_relrd_kind;
-      read.id = s_relrd_txn;
-      read.be = s_relrd_be;
-      read.data = wmodel[slot];
-      read.known = wknown[slot];
-      rdat_expect.push_back(read);
-      n_relrd++;
+    // An atomic read shared with the snoop read comes first, so the snoop
+    // data carries its result
+    if (s_arw_valid && !s_arw_ready) begin
+      check(!arw_waiting || int'(s_arw_slot) == arw_wait_slot, "second atomic refused");
+      n_atomic_refused++;
+      if (!arw_waiting) begin
+        arw_waiting = 1;
+        arw_wait_slot = int'(s_arw_slot);
+        arw_wait_cycles = 0;
+        pend_atomic[arw_wait_slot]++;
+      end
+      arw_wait_cycles++;
+      if (arw_wait_cycles > n_atomic_wait_max) n_atomic_wait_max = arw_wait_cycles;
     end
-
-    if (s_arw_valid && !s_arw_ready) n_atomic_refused++;
     if (s_arw_valid && s_arw_ready) begin
       atomic_t atomic;
       slot = int'(s_arw_slot);
@@ -644,12 +671,42 @@ module tb_line_buffer_bench #(
       atomic.old_line = wmodel[slot];
       atomic.old_known = wknown[slot];
       atomic_queue.push_back(atomic);
-      pend_atomic[slot]++;
+      if (arw_waiting && slot == arw_wait_slot) begin
+        arw_waiting = 0;
+      end else begin
+        pend_atomic[slot]++;
+        if (arw_waiting) n_atomic_ahead++;
+      end
+      if (s_snprd_valid) n_atomic_shared++;
       // Every later read of the slot sees the result, by bypass until it lands
       wmodel[slot] = (wmodel[slot] & ~bits(atomic.mask)) | (atomic.data & bits(atomic.mask));
       wknown[slot] = wknown[slot] | atomic.mask;
       n_atomic++;
     end
+
+    if (s_snprd_valid) begin
+      slot = int'(s_snprd_slot);
+      read.due = cycle + 2;
+      read.kind = `TCB_DAT_SNOOP;
+      read.id = s_snprd_id;
+      read.be = '1;
+      read.data = wmodel[slot];
+      read.known = wknown[slot];
+      rdat_expect.push_back(read);
+      n_snoop++;
+    end else if (s_relrd_valid && s_relrd_ready) begin
+      slot = int'(s_relrd_slot);
+      read.due = cycle + 1;
+      read.kind = s_relrd_kind;
+      read.id = s_relrd_txn;
+      read.be = s_relrd_be;
+      read.data = wmodel[slot];
+      read.known = wknown[slot];
+      rdat_expect.push_back(read);
+      n_relrd++;
+    end
+
+    snoop_last = s_snprd_valid;
 
     if (s_copy_valid && s_copy_ready) begin
       copy.cycle = cycle;
@@ -830,6 +887,12 @@ module tb_line_buffer_bench #(
     n_rbeat = 0;
     n_atomic = 0;
     n_atomic_refused = 0;
+    n_atomic_shared = 0;
+    n_atomic_wait_max = 0;
+    n_atomic_ahead = 0;
+    n_copy_held_off = 0;
+    arw_waiting = 0;
+    snoop_last = 0;
     n_bypass_result = 0;
     n_bypass_land = 0;
     n_bypass_copy = 0;
@@ -901,11 +964,15 @@ module tb_line_buffer_bench #(
       check_outputs();
       idle_inputs();
       s_w_valid = w_present;
+      if (arw_waiting) begin
+        s_arw_valid = 1;
+        s_arw_slot  = arw_wait_slot[IDX_W-1:0];
+      end
       #1;
       take_handshakes();
     end
-    check(fill_queue.size() == 0 && copy_queue.size() == 0 && atomic_queue.size() == 0 && !w_present,
-          "everything drained");
+    check(fill_queue.size() == 0 && copy_queue.size() == 0 && atomic_queue.size() == 0 &&
+          !w_present && !arw_waiting, "everything drained");
     check(fb_occupancy == 0 && credits == FILL_DEPTH, "every data-in credit came back");
 
     $display("%s: %0d W beats, %0d fills, %0d read-side fills, %0d copies, %0d snoop reads", NAME,
@@ -917,8 +984,12 @@ module tb_line_buffer_bench #(
              NAME, n_atomic, n_atomic_refused, n_bypass_result, n_bypass_land, n_bypass_copy);
     check(n_w > 1000 && n_fill > 500 && n_copy > 100 && n_snoop > 100 && n_relrd > 100,
           "traffic covered every port");
+    $display("%s: %0d atomic reads shared with a snoop read, %0d ahead of a waiting atomic, wait max %0d cycles, %0d copies held off",
+             NAME, n_atomic_shared, n_atomic_ahead, n_atomic_wait_max, n_copy_held_off);
     check(n_atomic > 500 && n_atomic_refused > 10 && n_bypass_result > 50 && n_bypass_land > 50 &&
           n_bypass_copy > 10, "atomic traffic covered the bypass cases");
+    check(n_atomic_shared > 10 && n_atomic_ahead > 5 && n_atomic_wait_max > 1 &&
+          n_copy_held_off > 10, "waiting atomics covered the shared read and the held-off copy");
     done = 1;
   end
 

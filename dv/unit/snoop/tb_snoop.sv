@@ -25,7 +25,7 @@ module tb_snoop #(
   localparam int CAM_AGE = 2;
   localparam int DECIDE_AGE = 3;
   localparam int READ_AGE = 4;
-  localparam int ANSWER_AGE = 5;
+  localparam int ANSWER_AGE = 6;
   localparam int FABRIC_DELAY = 1;
   localparam int ANSWER_BOUND = 8;
 
@@ -628,7 +628,7 @@ module tb_snoop #(
 
     $display("snoop: answer on the fabric port %0d cycles after s_snp at most, bound %0d",
              max_latency, ANSWER_BOUND);
-    check(max_latency == ANSWER_AGE + FABRIC_DELAY, "answer latency differs from 6 cycles");
+    check(max_latency == ANSWER_AGE + FABRIC_DELAY, "answer latency differs from 7 cycles");
     check(max_latency <= ANSWER_BOUND, "answer latency past the bound");
 
     $display("snoop: %0d passed, %0d failed", passed, failed);
