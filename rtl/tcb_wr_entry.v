@@ -32,10 +32,10 @@ module tcb_wr_entry #(
     input wire                      link_pred_read,
     input wire [$clog2(NUM_WT)-1:0] link_pred_idx,
 
-    // Successor link results
-    input wire                      succ_link,
-    input wire [$clog2(NUM_WT)-1:0] succ_link_idx,
-    input wire                      succ_wait_link,
+    // Successor link results, {read, index} of the successor
+    input wire                        succ_link,
+    input wire [$clog2(NUM_WT)+1-1:0] succ_link_entry,
+    input wire                        succ_wait_link,
 
     // Chain removal of any entry
     input wire                      leave_valid,
@@ -81,6 +81,7 @@ module tcb_wr_entry #(
     // Atomic execution
     input wire aexe_grant,
     input wire aexe_slot_free,
+    input wire aexe_hold_off,
     input wire aexe_done,
 
     // Snoop decide and chain failure
@@ -89,7 +90,7 @@ module tcb_wr_entry #(
 
     // State
     output wire                             valid,
-    output wire                             busy_next,
+    output wire                             stays,
     output wire [        `TCB_STREAM_W-1:0] stream,
     output wire [         `TCB_CLASS_W-1:0] qos_class,
     output wire                             latency,
@@ -103,11 +104,12 @@ module tcb_wr_entry #(
     output wire [          `TCB_MASK_W-1:0] mask,
     output wire [      `TCB_ERR_TYPE_W-1:0] err_type,
     output wire [       $clog2(NUM_WT)-1:0] pred_idx,
-    output wire [       $clog2(NUM_WT)-1:0] succ_idx,
+    output wire [     $clog2(NUM_WT)+1-1:0] succ_entry,
 
     // Requests
     output wire                     commit,
     output wire                     aexe,
+    output wire                     aexe_force,
     output wire                     aexe_want,
     output wire                     pass,
     output wire                     acq_req,
@@ -130,6 +132,7 @@ module tcb_wr_entry #(
 );
 
   localparam IDX_W = $clog2(NUM_WT);
+  localparam ENTRY_W = IDX_W + 1;
   localparam TAG_W = $clog2(BURST_ENTRIES);
   localparam MASK_W = `TCB_MASK_W;
   localparam WINDOW_W = `TCB_WINDOW_W;
@@ -168,8 +171,8 @@ module tcb_wr_entry #(
   reg [MASK_W-1:0] mask_next;
   reg [IDX_W-1:0] pred_idx_reg;
   reg [IDX_W-1:0] pred_idx_next;
-  reg [IDX_W-1:0] succ_idx_reg;
-  reg [IDX_W-1:0] succ_idx_next;
+  reg [ENTRY_W-1:0] succ_entry_reg;
+  reg [ENTRY_W-1:0] succ_entry_next;
   reg [ERR_W-1:0] err_type_reg;
   reg [ERR_W-1:0] err_type_next;
 
@@ -262,16 +265,23 @@ module tcb_wr_entry #(
 
   // Commit, or fail at the commit point of a stream in error. An atomic commits only with
   // the execution grant and a free copy slot, because its execution read goes out in this cycle.
-  wire aexe_ok = ~atomic_reg | (aexe_grant & aexe_slot_free);
-  wire commit_now = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg &
-      at_commit_point & aexe_ok;
+  wire commit_base = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg & at_commit_point;
+  wire aexe_ok = ~atomic_reg | (aexe_grant & aexe_slot_free & ~aexe_hold_off);
+  wire commit_now = commit_base & aexe_ok;
   wire fail_now = open_op & ~ns_pending_reg & ~copy_dst_busy & data_done_reg & oldest &
       stream_err_reg;
-  wire committed_eff = committed_reg | commit_now;
+
+  // An atomic at its commit point without the grant counts as committed for a snoop, so the
+  // oldest write never gives its line up. A snoop that decides on it commits it, and its
+  // execution goes out in the next cycle with the snoop's read of the slot.
+  wire aexe_snooped = atomic_reg & commit_base & ~aexe_ok;
+  wire aexe_force_now = snp_hit & aexe_snooped;
+  wire committed_eff = committed_reg | commit_now | aexe_snooped;
 
   assign commit = commit_now;
-  assign aexe   = commit_now & atomic_reg;
-  assign pass   = valid_reg & (committed_reg | commit_now | (failed_reg & retired_reg));
+  assign aexe = commit_now & atomic_reg;
+  assign aexe_force = aexe_force_now;
+  assign pass = valid_reg & (committed_reg | commit_now | (failed_reg & retired_reg));
 
   // Requests to the pickers use the chain and ring flags of the previous cycle, so every
   // picker starts from flops. The flags only rise late, and the state they drop with is
@@ -317,14 +327,15 @@ module tcb_wr_entry #(
   assign err_set_req = (retire_req & failed_reg & (err_own_reg | poisoned_reg)) | report_reg;
   assign report_req = retire_req | report_reg;
 
-  // Chain removal
-  assign leave_req = valid_reg & linked_reg & head & ~left_reg & (committed_reg | failed_reg) &
-      line_idle & ~copy_src_busy & ~copy_dst_busy;
+  // Chain failure behind a quarantined head, to a write or a read successor. An op that
+  // links behind it after the late answer but before it leaves fails as well.
+  wire poison_due = (timed_out_reg | poisoned_reg) & succ_valid_reg & ~poison_sent_reg;
+  assign poison_req = valid_reg & poison_due & ~left_reg;
 
-  // Chain failure behind a quarantined head; an op that links behind it after the late
-  // answer but before it leaves fails as well
-  assign poison_req = valid_reg & (timed_out_reg | poisoned_reg) & succ_valid_reg &
-      ~poison_sent_reg;
+  // Leave the chain only after the successor has been told of the failure, so it never
+  // becomes head and acquires before the poison reaches it
+  assign leave_req = valid_reg & linked_reg & head & ~left_reg & (committed_reg | failed_reg) &
+      line_idle & ~copy_src_busy & ~copy_dst_busy & ~poison_due;
 
   // Snoop answer, after a commit of this cycle
   wire snp_take = snp_hit & held & committed_eff & ~wb_pending_reg;
@@ -349,7 +360,7 @@ module tcb_wr_entry #(
     addr_next = addr_reg;
     mask_next = mask_reg;
     pred_idx_next = pred_idx_reg;
-    succ_idx_next = succ_idx_reg;
+    succ_entry_next = succ_entry_reg;
     err_type_next = err_type_reg;
     valid_next = valid_reg;
     data_done_next = data_done_reg;
@@ -430,7 +441,7 @@ module tcb_wr_entry #(
       end
       if (succ_link & ~left_reg) begin
         succ_valid_next = 1'b1;
-        succ_idx_next   = succ_link_idx;
+        succ_entry_next = succ_link_entry;
       end
       if (succ_wait_link) begin
         succ_wait_next = 1'b1;
@@ -445,7 +456,7 @@ module tcb_wr_entry #(
       end
 
       // Commit, or fail at the commit point
-      if (commit_now) begin
+      if (commit_now | aexe_force_now) begin
         committed_next = 1'b1;
         deadline_next  = window_deadline;
         expired_next   = 1'b0;
@@ -455,7 +466,7 @@ module tcb_wr_entry #(
       end
 
       // Track the atomic result until it lands
-      if (aexe) begin
+      if (aexe | aexe_force_now) begin
         aexe_pending_next = 1'b1;
       end
       if (aexe_done) begin
@@ -677,13 +688,13 @@ module tcb_wr_entry #(
     addr_reg <= addr_next;
     mask_reg <= mask_next;
     pred_idx_reg <= pred_idx_next;
-    succ_idx_reg <= succ_idx_next;
+    succ_entry_reg <= succ_entry_next;
     err_type_reg <= err_type_next;
     deadline_reg <= deadline_next;
   end
 
   assign valid = valid_reg;
-  assign busy_next = valid_next;
+  assign stays = valid_reg & ~free_now;
   assign stream = stream_reg;
   assign qos_class = class_reg;
   assign latency = class_reg == `TCB_CLASS_LATENCY;
@@ -697,7 +708,7 @@ module tcb_wr_entry #(
   assign mask = mask_reg;
   assign err_type = err_type_reg;
   assign pred_idx = pred_idx_reg;
-  assign succ_idx = succ_idx_reg;
+  assign succ_entry = succ_entry_reg;
   assign holds = valid_reg & ((own_reg != OWN_NONE) | wb_pending_reg | ns_pending_reg);
 
 endmodule

@@ -4,10 +4,7 @@
 
 module tcb_wr_tracker #(
     parameter NUM_WT = 128,
-    // verilator lint_off UNUSEDPARAM
-    // Read tracker count is part of the common parameter set and is equal to NUM_WT
     parameter NUM_RT = 128,
-    // verilator lint_on UNUSEDPARAM
     parameter NUM_STREAMS = 64,
     parameter BURST_ENTRIES = 128
 ) (
@@ -50,6 +47,7 @@ module tcb_wr_tracker #(
     input wire                        s_wlink_head,
     input wire [$clog2(NUM_WT)+1-1:0] s_wlink_pred,
     input wire                        s_rlink_valid,
+    input wire [  $clog2(NUM_RT)-1:0] s_rlink_idx,
     input wire                        s_rlink_head,
     input wire [$clog2(NUM_WT)+1-1:0] s_rlink_pred,
 
@@ -57,6 +55,13 @@ module tcb_wr_tracker #(
     input  wire [        NUM_WT-1:0] head_vec,
     output wire                      m_leave_valid,
     output wire [$clog2(NUM_WT)-1:0] m_leave_idx,
+
+    // Chain failure across the two tracker arrays: to a read successor, and from a read
+    // whose successor is a write
+    output wire                      m_poison_valid,
+    output wire [$clog2(NUM_RT)-1:0] m_poison_idx,
+    input  wire                      s_poison_valid,
+    input  wire [$clog2(NUM_WT)-1:0] s_poison_idx,
 
     // Ordering engine
     input  wire [NUM_WT-1:0] oldest_vec,
@@ -170,6 +175,8 @@ module tcb_wr_tracker #(
 
 
   localparam IDX_W = $clog2(NUM_WT);
+  localparam RT_IDX_W = $clog2(NUM_RT);
+  localparam ENTRY_W = IDX_W + 1;
   localparam TAG_W = $clog2(BURST_ENTRIES);
   localparam MASK_W = `TCB_MASK_W;
   localparam ADDR_W = `TCB_LINE_ADDR_W;
@@ -193,7 +200,7 @@ module tcb_wr_tracker #(
 
   // Entry state
   wire [NUM_WT-1:0] valid_vec;
-  wire [NUM_WT-1:0] busy_next_vec;
+  wire [NUM_WT-1:0] stay_vec;
   wire [NUM_WT-1:0] latency_vec;
   wire [NUM_WT*CLASS_W-1:0] class_bus;
   wire [NUM_WT-1:0] atomic_vec;
@@ -206,7 +213,7 @@ module tcb_wr_tracker #(
   wire [NUM_WT*MASK_W-1:0] mask_bus;
   wire [NUM_WT*ERR_W-1:0] err_type_bus;
   wire [NUM_WT*IDX_W-1:0] pred_bus;
-  wire [NUM_WT*IDX_W-1:0] succ_bus;
+  wire [NUM_WT*ENTRY_W-1:0] succ_bus;
 
   // Entry requests
   // verilator lint_off UNUSEDSIGNAL
@@ -250,38 +257,67 @@ module tcb_wr_tracker #(
   wire alloc_allowed = class_allow[s_alloc_class];
   wire alloc_fire = s_alloc_valid & alloc_ready_reg & alloc_allowed;
   wire [NUM_WT-1:0] alloc_dec = decode(alloc_fire, alloc_idx_reg);
-  wire free_found;
-  wire [IDX_W-1:0] free_idx;
+
+  // Find the next free tracker with and without the one allocated now. The
+  // allocation arrives late through ingress from the ordering engine's ring
+  // space, so it only selects between results taken from the staying trackers.
+  wire [NUM_WT-1:0] free_stay_vec = ~stay_vec;
+  wire free_found_all;
+  wire [IDX_W-1:0] free_idx_all;
+  wire free_found_other;
+  wire [IDX_W-1:0] free_idx_other;
 
   tcb_wr_find_first #(
       .N(NUM_WT)
   ) u_free (
-      .req  (~busy_next_vec),
-      .found(free_found),
-      .idx  (free_idx)
+      .req  (free_stay_vec),
+      .found(free_found_all),
+      .idx  (free_idx_all)
   );
 
-  // Count held trackers per class as they will be in the next cycle, and derive the free
-  // count from them. A tracker freed now is counted free in the registered count, so the
-  // class allows follow one cycle later. The allocation of this cycle carries its class from
-  // the request, because the entry's class loads at the edge.
-  reg [CLASS_W-1:0] held_class;
+  tcb_wr_find_first #(
+      .N(NUM_WT)
+  ) u_free_other (
+      .req  (free_stay_vec & ~decode(1'b1, alloc_idx_reg)),
+      .found(free_found_other),
+      .idx  (free_idx_other)
+  );
+
+  // Count held trackers per class as they will be in the next cycle, from the
+  // trackers that stay and the allocation of this cycle, which carries its
+  // class from the request because the entry's class loads at the edge. A
+  // tracker freed now is counted free in the registered count, so the class
+  // allows follow one cycle later.
+  reg [4*CNT_W-1:0] class_stay;
+  reg [CNT_W-1:0] free_stay;
   integer k;
   integer c;
+  integer class_id;
   always @(*) begin
-    alloc_ready_next = free_found;
-    alloc_idx_next   = free_idx;
-    class_held_next  = {(4 * CNT_W) {1'b0}};
+    class_stay = {(4 * CNT_W) {1'b0}};
     for (c = 0; c < 4; c = c + 1) begin
       for (k = 0; k < NUM_WT; k = k + 1) begin
-        held_class = alloc_dec[k] ? s_alloc_class : class_bus[k*CLASS_W+:CLASS_W];
-        class_held_next[c*CNT_W+:CNT_W] = class_held_next[c*CNT_W+:CNT_W] +
-            {{(CNT_W - 1) {1'b0}}, busy_next_vec[k] & (held_class == c[CLASS_W-1:0])};
+        class_stay[c*CNT_W+:CNT_W] = class_stay[c*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}},
+            stay_vec[k] & (class_bus[k*CLASS_W+:CLASS_W] == c[CLASS_W-1:0])};
       end
     end
-    free_count_next = NUM_WT[CNT_W-1:0] - class_held_next[0+:CNT_W] - class_held_next[CNT_W+:CNT_W] -
-        class_held_next[2*CNT_W+:CNT_W] - class_held_next[3*CNT_W+:CNT_W];
+    free_stay = NUM_WT[CNT_W-1:0] - class_stay[0+:CNT_W] - class_stay[CNT_W+:CNT_W] -
+        class_stay[2*CNT_W+:CNT_W] - class_stay[3*CNT_W+:CNT_W];
   end
+
+  // Add the allocation last
+  always @(*) begin
+    alloc_ready_next = alloc_fire ? free_found_other : free_found_all;
+    alloc_idx_next   = alloc_fire ? free_idx_other : free_idx_all;
+    for (class_id = 0; class_id < 4; class_id = class_id + 1) begin
+      class_held_next[class_id*CNT_W+:CNT_W] =
+          (alloc_fire && s_alloc_class == class_id[CLASS_W-1:0]) ?
+          class_stay[class_id*CNT_W+:CNT_W] + 1'b1 : class_stay[class_id*CNT_W+:CNT_W];
+    end
+    free_count_next = alloc_fire ? free_stay - 1'b1 : free_stay;
+  end
+
+  wire few_free_next = alloc_fire ? (free_stay < FEW_FREE + 1'b1) : (free_stay < FEW_FREE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -298,7 +334,7 @@ module tcb_wr_tracker #(
       free_count_reg <= free_count_next;
       class_held_reg <= class_held_next;
       alloc_wait_reg <= s_alloc_valid & ~(alloc_ready_reg & alloc_allowed);
-      few_free_reg <= free_count_next < FEW_FREE;
+      few_free_reg <= few_free_next;
       drain_reg <= drain;
     end
   end
@@ -326,7 +362,7 @@ module tcb_wr_tracker #(
     end
   end
 
-  // Link results
+  // Link results, with writes or reads as successors of a write
   wire link_pred_read = s_wlink_pred[IDX_W];
   wire [IDX_W-1:0] link_pred_idx = s_wlink_pred[IDX_W-1:0];
   wire [NUM_WT-1:0] link_dec = decode(s_wlink_valid, s_wlink_idx);
@@ -338,6 +374,8 @@ module tcb_wr_tracker #(
   );
   wire [NUM_WT-1:0] succ_wait_dec = (succ_link_dec & {NUM_WT{inherit_never_vec[s_wlink_idx]}}) |
       rlink_dec;
+  wire [ENTRY_W-1:0] succ_w_entry = {1'b0, s_wlink_idx};
+  wire [ENTRY_W-1:0] succ_r_entry = {1'b1, {(IDX_W - RT_IDX_W) {1'b0}}, s_rlink_idx};
 
   // Inheritance copy: pick a destination into a hold register, check its source there
   wire [IDX_W-1:0] copy_pick;
@@ -397,10 +435,30 @@ module tcb_wr_tracker #(
   wire [NUM_WT-1:0] aexe_grant_dec = decode(aexe_grant_valid_reg, aexe_grant_idx_reg);
   wire [NUM_WT-1:0] aexe_done_dec = decode(s_aexe_done_valid, s_aexe_done_idx);
 
-  assign m_copy_valid = copy_offer & ~aexe_grant_valid_reg;
-  assign m_aexe_valid = |aexe_vec;
-  assign m_aexe_idx   = aexe_grant_idx_reg;
-  assign m_aexe_opnd  = aexe_grant_opnd_reg;
+  // Send the execution of an atomic that a snoop committed in the cycle after, with the
+  // snoop's read of its slot, and hold off other executions and copies for that cycle
+  wire [NUM_WT-1:0] aexe_force_vec;
+  reg aexe_force_valid_reg;
+  reg [IDX_W-1:0] aexe_force_idx_reg;
+  reg [OPND_W-1:0] aexe_force_opnd_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aexe_force_valid_reg <= 1'b0;
+    end else begin
+      aexe_force_valid_reg <= |aexe_force_vec;
+    end
+  end
+
+  always @(posedge clk) begin
+    aexe_force_idx_reg  <= s_snp_idx;
+    aexe_force_opnd_reg <= opnd_bus[s_snp_idx*OPND_W+:OPND_W];
+  end
+
+  assign m_copy_valid = copy_offer & ~aexe_grant_valid_reg & ~aexe_force_valid_reg;
+  assign m_aexe_valid = aexe_force_valid_reg | (|aexe_vec);
+  assign m_aexe_idx   = aexe_force_valid_reg ? aexe_force_idx_reg : aexe_grant_idx_reg;
+  assign m_aexe_opnd  = aexe_force_valid_reg ? aexe_force_opnd_reg : aexe_grant_opnd_reg;
 
   assign m_copy_src   = copy_hold_src;
   assign m_copy_dst   = copy_hold_dst;
@@ -462,42 +520,41 @@ module tcb_wr_tracker #(
   assign s_snp_data = snp_data_vec[s_snp_idx] | snp_redirect;
   assign s_snp_slot = snp_redirect ? copy2_dst_reg : s_snp_idx;
 
-  // Hold the arbiter's pick and offer it while its tracker still wants it. The held tracker
-  // is left out of the requests, so it is never picked twice.
-  localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W + 1;
-  reg acq_hold_valid_reg;
-  reg [IDX_W-1:0] acq_hold_idx_reg;
-  reg [ACQ_W-1:0] acq_hold_payload_reg;
+  // Hold the arbiter's pick
+  localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W;
   wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = acq_claim_vec[acq_pick_idx] ? `TCB_ACQ_CLAIM_UNIQUE :
       `TCB_ACQ_READ_UNIQUE;
+  // verilator lint_off UNUSEDSIGNAL
+  // The hold state is checked in the hold module's own checker
+  wire acq_hold_valid;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tcb_acq_hold #(
+      .NUM(NUM_WT),
+      .PAYLOAD_W(ACQ_W)
+  ) u_acq_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want_vec(acq_want_vec),
+      .req_vec(acq_req_vec),
+      .pick_valid(acq_pick_valid),
+      .pick_idx(acq_pick_idx),
+      .pick_payload({acq_pick_op, addr_bus[acq_pick_idx*ADDR_W+:ADDR_W]}),
+      .pick_latency(latency_vec[acq_pick_idx]),
+      .pick_ready(acq_pick_ready),
+      .m_valid(m_acq_valid),
+      .m_ready(m_acq_ready),
+      .m_idx(m_acq_idx),
+      .m_payload({m_acq_op, m_acq_addr}),
+      .m_latency(m_acq_latency),
+      .hold_valid(acq_hold_valid)
+  );
+
   wire acq_fire = m_acq_valid & m_acq_ready;
-  wire acq_load = ~m_acq_valid | acq_fire;
   wire [NUM_WT-1:0] acq_fire_dec = decode(acq_fire, m_acq_idx);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      acq_hold_valid_reg <= 1'b0;
-    end else if (acq_load) begin
-      acq_hold_valid_reg <= acq_pick_valid & acq_req_vec[acq_pick_idx];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (acq_load) begin
-      acq_hold_idx_reg <= acq_pick_idx;
-      acq_hold_payload_reg <= {
-        acq_pick_op, addr_bus[acq_pick_idx*ADDR_W+:ADDR_W], latency_vec[acq_pick_idx]
-      };
-    end
-  end
-
-  assign acq_req_vec = acq_want_vec & ~decode(acq_hold_valid_reg, acq_hold_idx_reg);
   assign acq_lat_vec = latency_vec;
   assign acq_stream_bus = stream_bus;
-  assign acq_pick_ready = acq_load;
-  assign m_acq_valid = acq_hold_valid_reg & acq_want_vec[acq_hold_idx_reg];
-  assign m_acq_idx = acq_hold_idx_reg;
-  assign {m_acq_op, m_acq_addr, m_acq_latency} = acq_hold_payload_reg;
 
   assign issue_adv_vec = issue_vec & issue_pass_vec;
 
@@ -670,11 +727,11 @@ module tcb_wr_tracker #(
   assign m_err_id = err_id_reg;
   assign m_err_addr = err_addr_reg;
 
-  // Chain failure walker, one successor per cycle
+  // Chain failure walker, one successor per cycle, to either array
   wire poison_found;
   wire [IDX_W-1:0] poison_idx;
   reg poison_valid_reg;
-  reg [IDX_W-1:0] poison_target_reg;
+  reg [ENTRY_W-1:0] poison_target_reg;
 
   tcb_wr_pick #(
       .N(NUM_WT)
@@ -696,11 +753,20 @@ module tcb_wr_tracker #(
   end
 
   always @(posedge clk) begin
-    poison_target_reg <= succ_bus[poison_idx*IDX_W+:IDX_W];
+    poison_target_reg <= succ_bus[poison_idx*ENTRY_W+:ENTRY_W];
   end
 
+  // Fail a write the same way whether the poison comes from this array or the read side
+  wire poison_read = poison_target_reg[IDX_W];
   wire [NUM_WT-1:0] poison_fire_dec = decode(poison_found, poison_idx);
-  wire [NUM_WT-1:0] poison_dec = decode(poison_valid_reg, poison_target_reg);
+  wire [NUM_WT-1:0] poison_dec = decode(
+      poison_valid_reg & ~poison_read, poison_target_reg[IDX_W-1:0]
+  ) | decode(
+      s_poison_valid, s_poison_idx
+  );
+
+  assign m_poison_valid = poison_valid_reg & poison_read;
+  assign m_poison_idx   = poison_target_reg[RT_IDX_W-1:0];
 
   // Loss and WriteBack events
   reg loss_valid_reg;
@@ -753,8 +819,8 @@ module tcb_wr_tracker #(
           .link_head(s_wlink_head),
           .link_pred_read(link_pred_read),
           .link_pred_idx(link_pred_idx),
-          .succ_link(succ_link_dec[i]),
-          .succ_link_idx(s_wlink_idx),
+          .succ_link(succ_link_dec[i] | rlink_dec[i]),
+          .succ_link_entry(rlink_dec[i] ? succ_r_entry : succ_w_entry),
           .succ_wait_link(succ_wait_dec[i]),
           .leave_valid(m_leave_valid),
           .leave_idx(m_leave_idx),
@@ -787,11 +853,12 @@ module tcb_wr_tracker #(
           .land_snooped(snp_redirect),
           .aexe_grant(aexe_grant_dec[i]),
           .aexe_slot_free(m_copy_ready),
+          .aexe_hold_off(aexe_force_valid_reg),
           .aexe_done(aexe_done_dec[i]),
           .snp_hit(snp_dec[i]),
           .poison(poison_dec[i]),
           .valid(valid_vec[i]),
-          .busy_next(busy_next_vec[i]),
+          .stays(stay_vec[i]),
           .stream(stream_bus[i*STREAM_W+:STREAM_W]),
           .qos_class(class_bus[i*CLASS_W+:CLASS_W]),
           .latency(latency_vec[i]),
@@ -805,9 +872,10 @@ module tcb_wr_tracker #(
           .mask(mask_bus[i*MASK_W+:MASK_W]),
           .err_type(err_type_bus[i*ERR_W+:ERR_W]),
           .pred_idx(pred_bus[i*IDX_W+:IDX_W]),
-          .succ_idx(succ_bus[i*IDX_W+:IDX_W]),
+          .succ_entry(succ_bus[i*ENTRY_W+:ENTRY_W]),
           .commit(commit_vec[i]),
           .aexe(aexe_vec[i]),
+          .aexe_force(aexe_force_vec[i]),
           .aexe_want(aexe_want_vec[i]),
           .pass(pass_vec[i]),
           .acq_req(acq_want_vec[i]),

@@ -38,7 +38,10 @@ module tcb_wr_entry_chk (
     input logic       aexe_done,
     input logic       aexe_pending_reg,
     input logic       atomic_reg,
-    input logic       copy_src_ok
+    input logic       copy_src_ok,
+    input logic       poison,
+    input logic       poison_req,
+    input logic       leave_req
 );
 
   localparam logic [1:0] OWN_NONE = 2'd0;
@@ -120,6 +123,15 @@ module tcb_wr_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       aexe_pending_reg |-> !rel_fire && !copy_src_ok && !land_src && !free_now);
 
+  // Chain failure reaches only a write waiting behind the chain, and the failed head
+  // tells its successor before it leaves
+  a_poison_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison |-> valid_reg && own_reg == OWN_NONE && !committed_reg && !left_reg);
+
+  a_poison_before_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) !(poison_req && leave_req));
+
 endmodule
 
 bind tcb_wr_entry tcb_wr_entry_chk u_tcb_wr_entry_chk (
@@ -160,5 +172,8 @@ bind tcb_wr_entry tcb_wr_entry_chk u_tcb_wr_entry_chk (
     .aexe_done(aexe_done),
     .aexe_pending_reg(aexe_pending_reg),
     .atomic_reg(atomic_reg),
-    .copy_src_ok(copy_src_ok)
+    .copy_src_ok(copy_src_ok),
+    .poison(poison),
+    .poison_req(poison_req),
+    .leave_req(leave_req)
 );

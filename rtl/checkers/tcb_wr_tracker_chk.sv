@@ -61,7 +61,11 @@ module tcb_wr_tracker_chk #(
     input logic [         $clog2(NUM_WT)-1:0] acq_pick_idx,
     input logic                               m_copy_ready,
     input logic                               m_aexe_valid,
-    input logic [         $clog2(NUM_WT)-1:0] m_aexe_idx
+    input logic [         $clog2(NUM_WT)-1:0] m_aexe_idx,
+    input logic [                 NUM_WT-1:0] succ_link_dec,
+    input logic [                 NUM_WT-1:0] rlink_dec,
+    input logic                               s_poison_valid,
+    input logic [         $clog2(NUM_WT)-1:0] s_poison_idx
 );
 
   localparam ADDR_W = `TCB_LINE_ADDR_W;
@@ -112,6 +116,15 @@ module tcb_wr_tracker_chk #(
     end
   end
 
+  // A write has one successor, so a write and a read never link behind it in one cycle
+  a_one_successor :
+  assert property (@(posedge clk) disable iff (!rst_n) (succ_link_dec & rlink_dec) == '0);
+
+  // Poison from the read side names a write that waits behind the read
+  a_poison_in_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_poison_valid |-> valid_vec[s_poison_idx] && !head_vec[s_poison_idx]);
+
   // Allocation only for an allowed class
   a_alloc_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -126,10 +139,19 @@ module tcb_wr_tracker_chk #(
   // Atomic execution from a committing atomic, alone on a free copy slot
   a_aexe_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_aexe_valid |-> m_copy_ready && !m_copy_valid && valid_vec[m_aexe_idx] &&
-      atomic_vec[m_aexe_idx] && commit_vec[m_aexe_idx] && $onehot(
+      m_aexe_valid && commit_vec[m_aexe_idx] |-> m_copy_ready && !m_copy_valid &&
+      valid_vec[m_aexe_idx] && atomic_vec[m_aexe_idx] && $onehot(
       commit_vec & atomic_vec
   ));
+
+  // Any other execution is that of an atomic a snoop committed in the cycle before
+  a_aexe_snooped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aexe_valid && !commit_vec[m_aexe_idx] |-> $past(
+      s_snp_valid
+  ) && m_aexe_idx == $past(
+      s_snp_idx
+  ) && !m_copy_valid && valid_vec[m_aexe_idx] && atomic_vec[m_aexe_idx]);
 
   // Allocation takes a free tracker
   a_alloc_free :
@@ -258,5 +280,9 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .acq_pick_idx(acq_pick_idx),
     .m_copy_ready(m_copy_ready),
     .m_aexe_valid(m_aexe_valid),
-    .m_aexe_idx(m_aexe_idx)
+    .m_aexe_idx(m_aexe_idx),
+    .succ_link_dec(succ_link_dec),
+    .rlink_dec(rlink_dec),
+    .s_poison_valid(s_poison_valid),
+    .s_poison_idx(s_poison_idx)
 );

@@ -8,6 +8,7 @@ module tb_wr_tracker #(
 );
 
   localparam IDX_W = $clog2(NUM_WT);
+  localparam RT_IDX_W = $clog2(NUM_RT);
   localparam NUM_STREAMS = 64;
   localparam BURST_ENTRIES = 128;
   localparam TAG_W = $clog2(BURST_ENTRIES);
@@ -81,6 +82,8 @@ module tb_wr_tracker #(
     bit landed;
     bit acquired;
     longint alloc_at;
+    int late_delay;
+    longint answer_at;
   } op_t;
 
   typedef struct {
@@ -117,8 +120,13 @@ module tb_wr_tracker #(
   logic s_aexe_done_valid;
   logic [IDX_W-1:0] s_aexe_done_idx;
   logic s_rlink_valid;
+  logic [RT_IDX_W-1:0] s_rlink_idx;
   logic s_rlink_head;
   logic [IDX_W:0] s_rlink_pred;
+  logic m_poison_valid;
+  logic [RT_IDX_W-1:0] m_poison_idx;
+  logic s_poison_valid;
+  logic [IDX_W-1:0] s_poison_idx;
   logic [`TCB_AXI_ID_W-1:0] s_alloc_id;
   logic [TAG_W-1:0] s_alloc_tag;
   logic [`TCB_LINE_ADDR_W-1:0] s_alloc_addr;
@@ -229,11 +237,16 @@ module tb_wr_tracker #(
       .s_wlink_head(s_wlink_head),
       .s_wlink_pred(s_wlink_pred),
       .s_rlink_valid(s_rlink_valid),
+      .s_rlink_idx(s_rlink_idx),
       .s_rlink_head(s_rlink_head),
       .s_rlink_pred(s_rlink_pred),
       .head_vec(head_vec),
       .m_leave_valid(m_leave_valid),
       .m_leave_idx(m_leave_idx),
+      .m_poison_valid(m_poison_valid),
+      .m_poison_idx(m_poison_idx),
+      .s_poison_valid(s_poison_valid),
+      .s_poison_idx(s_poison_idx),
       .oldest_vec(oldest_vec),
       .pass_vec(pass_vec),
       .fence_vec(fence_vec),
@@ -434,9 +447,15 @@ module tb_wr_tracker #(
   int snp_decide_line;
   int fill_done_next;
 
-  // Reads in line chains, named NUM_WT + read index
+  // Reads in line chains, named NUM_WT + read index. The testbench stands in for the read
+  // trackers: a read behind a quarantined head must be failed, and a failed read passes the
+  // failure on to a write behind it.
   int rlink_q[$];
   longint rlink_q_at[$];
+  bit rd_doomed[NUM_RT];
+  longint rd_poisoned_at[NUM_RT];
+  int spoison_q[$];
+  longint spoison_at[$];
 
   // Traffic knobs
   int alloc_pct;
@@ -455,6 +474,7 @@ module tb_wr_tracker #(
   int n_alloc, n_commit, n_retire, n_fail, n_wb, n_snp, n_snp_data, n_copy, n_land, n_loss;
   int n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb, n_wb_tmo, n_poison;
   int n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic;
+  int n_rpoison, n_err_log;
   int tmo_open;
   bit ordered_model[STREAMS_USED];
   longint ordered_since[STREAMS_USED];
@@ -527,6 +547,12 @@ module tb_wr_tracker #(
     snp_reads.delete();
     rlink_q.delete();
     rlink_q_at.delete();
+    for (int r = 0; r < NUM_RT; r++) begin
+      rd_doomed[r] = 0;
+      rd_poisoned_at[r] = -1;
+    end
+    spoison_q.delete();
+    spoison_at.delete();
     fill_done_next = -1;
     pending_valid = 0;
   endtask
@@ -536,6 +562,7 @@ module tb_wr_tracker #(
     s_wdone_valid <= 0;
     s_wlink_valid <= 0;
     s_rlink_valid <= 0;
+    s_poison_valid <= 0;
     s_aexe_done_valid <= 0;
     class_allow <= '1;
     head_vec <= '0;
@@ -863,6 +890,15 @@ module tb_wr_tracker #(
         int l = ops[o].line;
         longint due = cycle + (run_mode ? RUN_GRANT : $urandom_range(30, 3));
         if (ops[o].rsp_delay > 0) due = cycle + ops[o].rsp_delay;
+        // A directed late answer: time out at the due cycle, answer late_delay cycles later
+        if (ops[o].late_delay > 0) begin
+          ops[o].must_fail = 1;
+          ops[o].fail_type = `TCB_ERR_TIMEOUT;
+          schedule(due, EV_TMO, m_acq_idx, l, 0, 0, '0);
+          due = due + ops[o].late_delay;
+          ops[o].answer_at = due;
+          acq_tmo[m_acq_idx] = 1;
+        end
         check(head_vec[m_acq_idx], "acquire from a tracker that is not head");
         check(!acq_out[l], $sformatf("two acquires in flight for line %0d", l));
         check(!owned[l], $sformatf("acquire of line %0d that the bridge holds", l));
@@ -876,7 +912,7 @@ module tb_wr_tracker #(
         ops[o].acquired = 1;
         acq_line[m_acq_idx] = l;
         acq_tmo[m_acq_idx] = 0;
-        if (chance(tmo_pct)) begin
+        if (ops[o].late_delay == 0 && chance(tmo_pct)) begin
           ops[o].must_fail = 1;
           ops[o].fail_type = `TCB_ERR_TIMEOUT;
           schedule(due, EV_TMO, m_acq_idx, l, 0, 0, '0);
@@ -1015,6 +1051,29 @@ module tb_wr_tracker #(
       check(tmo_open >= 0, "timeout logged more often than delivered");
     end
     if (u_dut.poison_valid_reg) n_poison++;
+    if (m_err_valid) n_err_log++;
+
+    // Chain failure to the read side: only a read behind a quarantined head, once. The read
+    // fails and tells the write behind it two cycles later, as the read tracker's walker does.
+    if (m_poison_valid) begin
+      int r = int'(m_poison_idx);
+      int l = -1;
+      int pos = -1;
+      check(rd_doomed[r], $sformatf("read %0d failed, but no quarantined head is ahead of it", r));
+      check(rd_poisoned_at[r] < 0, $sformatf("read %0d failed twice", r));
+      rd_poisoned_at[r] = cycle;
+      n_rpoison++;
+      for (int ln = 0; ln < LINES; ln++)
+      foreach (chain[ln][k])
+      if (chain[ln][k] == NUM_WT + r) begin
+        l   = ln;
+        pos = k;
+      end
+      if (l >= 0 && pos + 1 < chain[l].size() && !is_read(chain[l][pos+1])) begin
+        spoison_q.push_back(chain[l][pos+1]);
+        spoison_at.push_back(cycle + 2);
+      end
+    end
 
     // Stream error register
     if (m_err_set_valid) begin
@@ -1186,13 +1245,15 @@ module tb_wr_tracker #(
                 s_tmo_idx   <= IDX_W'(ev.idx);
                 tmo_used = 1;
                 tmo_wait[ev.idx]--;
-                // Every op queued behind the quarantined head fails
+                // Every op queued behind the quarantined head fails, reads included
                 begin
                   bit behind = 0;
                   foreach (chain[ev.line][k]) begin
-                    if (behind && !is_read(chain[ev.line][k]) && trk_op[chain[ev.line][k]] >= 0)
-                      ops[trk_op[chain[ev.line][k]]].chain_fail = 1;
-                    if (chain[ev.line][k] == ev.idx) behind = 1;
+                    int node = chain[ev.line][k];
+                    if (behind && is_read(node)) rd_doomed[node-NUM_WT] = 1;
+                    if (behind && !is_read(node) && trk_op[node] >= 0)
+                      ops[trk_op[node]].chain_fail = 1;
+                    if (node == ev.idx) behind = 1;
                   end
                 end
                 if (trace)
@@ -1283,6 +1344,12 @@ module tb_wr_tracker #(
       s_wlink_head  <= pos == 0;
       s_wlink_pred  <= (pos > 0) ? pred_code(chain[l][pos-1]) : '0;
     end
+    s_poison_valid <= 0;
+    if (spoison_q.size() > 0 && spoison_at[0] <= cycle + 1) begin
+      s_poison_valid <= 1;
+      s_poison_idx   <= IDX_W'(spoison_q.pop_front());
+      void'(spoison_at.pop_front());
+    end
     s_rlink_valid <= 0;
     if (rlink_q.size() > 0 && rlink_q_at[0] == cycle + 1) begin
       int node = rlink_q.pop_front();
@@ -1294,6 +1361,7 @@ module tb_wr_tracker #(
         l   = ln;
       end
       s_rlink_valid <= pos >= 0;
+      s_rlink_idx   <= RT_IDX_W'(node - NUM_WT);
       s_rlink_head  <= pos == 0;
       s_rlink_pred  <= (pos > 0) ? pred_code(chain[l][pos-1]) : '0;
     end
@@ -1420,6 +1488,7 @@ module tb_wr_tracker #(
     {n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb} = '0;
     {n_wb_tmo, n_poison, tmo_open, best_run} = '0;
     {n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic} = '0;
+    {n_rpoison, n_err_log} = '0;
     atomic_pct = 0;
     allow_random = 0;
     run_mode = 0;
@@ -1541,6 +1610,8 @@ module tb_wr_tracker #(
     drain_all();
     directed_read_chain();
     drain_all();
+    directed_cross_poison();
+    drain_all();
     for (int l = 0; l < LINES; l++) begin
       check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
       check(!owned[l], $sformatf("line %0d still held after drain", l));
@@ -1557,8 +1628,8 @@ module tb_wr_tracker #(
         n_alloc, n_commit, n_retire, n_fail, n_wb, n_ce, n_wns, n_snp, n_snp_data, n_copy, n_land,
         n_loss, n_tmo);
     $display(
-        "wr_tracker: races: %0d copies cancelled by a snoop, %0d snoops redirected at a landing, %0d snoops with a WriteBack in the decide cycle, %0d late timeout logs, %0d chain failures, %0d snoops to lines the home did not see held",
-        n_cancel, n_redirect, n_snp_wb, n_wb_tmo, n_poison, n_snp_unowned);
+        "wr_tracker: races: %0d copies cancelled by a snoop, %0d snoops redirected at a landing, %0d snoops with a WriteBack in the decide cycle, %0d late timeout logs, %0d chain failures (%0d to reads), %0d snoops to lines the home did not see held",
+        n_cancel, n_redirect, n_snp_wb, n_wb_tmo, n_poison, n_rpoison, n_snp_unowned);
     $display(
         "wr_tracker: atomics: %0d executed, %0d failed, %0d copies from a landed atomic, %0d snoop read cycles waiting for a landing",
         n_aexe, n_afail, n_copy_atomic, n_snp_wait);
@@ -1576,7 +1647,8 @@ module tb_wr_tracker #(
 
   // Offer one op with a fixed answer to its acquire and wait for its allocation
   task automatic directed_alloc(output int o, input int stream, input int line,
-                                input logic [63:0] mask, input int delay, input bit error);
+                                input logic [63:0] mask, input int delay, input bit error,
+                                input int late = 0);
     int t = free_tag();
     o = op_count++;
     ops[o] = '{default: 0};
@@ -1588,6 +1660,7 @@ module tb_wr_tracker #(
     ops[o].tag = t;
     ops[o].rsp_delay = delay;
     ops[o].rsp_error = error;
+    ops[o].late_delay = late;
     if (t < 0) fail("directed op finds no free tag");
     pending_op = o;
     pending_valid = 1;
@@ -1695,6 +1768,77 @@ module tb_wr_tracker #(
     while (!ops[w2].committed && cycle - start < 200) tick();
     check(ops[w2].acquired && ops[w2].committed,
           "read chain: a write behind a read acquires and commits once the read has left");
+  endtask
+
+  // Directed: chain failure across the tracker arrays. Write A times out and is answered late.
+  // Behind it on its line wait read R, write B of another stream and read R2. R must be
+  // failed towards the read side, B fails when the failure comes back from R, and R2 is failed
+  // by B. All of it happens before the late answer, while A stays head.
+  task automatic directed_cross_poison();
+    int a, b;
+    int rd = NUM_WT + 2;
+    int rd2 = NUM_WT + 3;
+    int line = HOT_LINES - 1;
+    int logs_before;
+    longint start;
+    $display("wr_tracker: directed: chain failure across the tracker arrays");
+    allow_alloc = 0;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 100;
+    rel_ready_pct = 100;
+    drain  <= 0;
+    window <= 16'd16;
+    start = cycle;
+    while ((err_model[2] || err_model[3] || stream_err[2] || stream_err[3]) && cycle - start < 400)
+      tick();
+    check(!err_model[2] && !err_model[3], "cross poison: streams 2 and 3 start without an error");
+    logs_before = n_err_log;
+
+    // Build the chain A, R, B, R2
+    directed_alloc(a, 2, line, '1, 40, 0, 300);
+    start = cycle;
+    while (!ops[a].acquired && cycle - start < 200) tick();
+    check(ops[a].acquired, "cross poison: write A acquires");
+    chain[line].push_back(rd);
+    rlink_q.push_back(rd);
+    rlink_q_at.push_back(cycle + LINK_LATENCY);
+    repeat (4) tick();
+    directed_alloc(b, 3, line, '1, 3, 0);
+    repeat (LINK_LATENCY + 1) tick();
+    chain[line].push_back(rd2);
+    rlink_q.push_back(rd2);
+    rlink_q_at.push_back(cycle + LINK_LATENCY);
+
+    // Every op behind A fails before the late answer
+    while (!(ops[b].retired && rd_poisoned_at[3] >= 0) && cycle < ops[a].answer_at) tick();
+    check(rd_poisoned_at[2] >= 0 && rd_poisoned_at[2] < ops[a].answer_at,
+          "cross poison: read R behind the timed-out write fails before the late answer");
+    check(ops[b].retired && !ops[b].committed && !ops[b].acquired,
+          "cross poison: write B behind the failed read fails before the late answer, with no acquire");
+    check(err_since[3] > start, "cross poison: write B puts its stream in the error state");
+    check(rd_poisoned_at[3] >= 0 && rd_poisoned_at[3] < ops[a].answer_at,
+          "cross poison: read R2 behind the failed write fails before the late answer");
+    check(!ops[a].left, "cross poison: write A stays head until its late answer");
+    check(n_err_log == logs_before + 1, $sformatf(
+          "cross poison: %0d error logs, expected only the timeout of A", n_err_log - logs_before));
+
+    // A leaves after the late Grant and its CleanEvict, then R leaves as a failed head
+    while (!ops[a].left && cycle - start < 1000) tick();
+    check(ops[a].left && cycle >= ops[a].answer_at, "cross poison: write A leaves after its late answer");
+    check(ops[a].released && !ops[a].committed, "cross poison: write A releases the late line unchanged");
+    repeat (4) tick();
+    check(head_vec == '0, "cross poison: no write tracker is head while read R is");
+    void'(chain[line].pop_front());
+
+    // B leaves as head with no fabric message, then R2 leaves
+    while (!ops[b].left && cycle - start < 1200) tick();
+    check(ops[b].left && !ops[b].acquired && !ops[b].released,
+          "cross poison: write B leaves as head with no fabric message");
+    repeat (4) tick();
+    void'(chain[line].pop_front());
+    check(n_rpoison == 2, $sformatf("cross poison: %0d reads failed, expected 2", n_rpoison));
   endtask
 
   // Run with no new ops until every op has retired and the tracker is idle
