@@ -60,12 +60,17 @@ module tcb_csr #(
     input wire                     s_err_set_valid,
     input wire [`TCB_STREAM_W-1:0] s_err_set_stream,
 
-    // Error reports: write trackers, ingress, ordering engine
-    input wire                       s_trk_err_valid,
-    input wire [`TCB_ERR_TYPE_W-1:0] s_trk_err_type,
-    input wire [  `TCB_STREAM_W-1:0] s_trk_err_stream,
-    input wire [  `TCB_AXI_ID_W-1:0] s_trk_err_id,
-    input wire [`TCB_AXI_ADDR_W-1:0] s_trk_err_addr,
+    // Error reports: write trackers, read trackers, ingress
+    input wire                       s_wtrk_err_valid,
+    input wire [`TCB_ERR_TYPE_W-1:0] s_wtrk_err_type,
+    input wire [  `TCB_STREAM_W-1:0] s_wtrk_err_stream,
+    input wire [  `TCB_AXI_ID_W-1:0] s_wtrk_err_id,
+    input wire [`TCB_AXI_ADDR_W-1:0] s_wtrk_err_addr,
+    input wire                       s_rtrk_err_valid,
+    input wire [`TCB_ERR_TYPE_W-1:0] s_rtrk_err_type,
+    input wire [  `TCB_STREAM_W-1:0] s_rtrk_err_stream,
+    input wire [  `TCB_AXI_ID_W-1:0] s_rtrk_err_id,
+    input wire [`TCB_AXI_ADDR_W-1:0] s_rtrk_err_addr,
     input wire                       s_ing_err_valid,
     input wire [  `TCB_STREAM_W-1:0] s_ing_err_stream,
     input wire [  `TCB_AXI_ID_W-1:0] s_ing_err_id,
@@ -319,7 +324,9 @@ module tcb_csr #(
   wire err_log_clear = write && word == ADDR_ERR_TYPE[11:2] && s_apb_pstrb[3] &&
       s_apb_pwdata[ERR_VALID_BIT];
 
-  // The clear happens first, so an error in the clearing cycle opens a new log
+  // The clear happens first, so an error in the clearing cycle opens a new log. Of the
+  // reports in one cycle the log takes the write trackers, the read trackers, ingress and the
+  // ring context, in that order.
   always @(*) begin
     err_valid_next = err_valid_reg & ~err_log_clear;
     err_type_next = err_type_reg;
@@ -333,12 +340,18 @@ module tcb_csr #(
       err_addr_next = {ADDR_W{1'b0}};
     end
     if (!err_valid_next) begin
-      if (s_trk_err_valid) begin
+      if (s_wtrk_err_valid) begin
         err_valid_next = 1'b1;
-        err_type_next = s_trk_err_type;
-        err_stream_next = s_trk_err_stream;
-        err_id_next = s_trk_err_id;
-        err_addr_next = s_trk_err_addr;
+        err_type_next = s_wtrk_err_type;
+        err_stream_next = s_wtrk_err_stream;
+        err_id_next = s_wtrk_err_id;
+        err_addr_next = s_wtrk_err_addr;
+      end else if (s_rtrk_err_valid) begin
+        err_valid_next = 1'b1;
+        err_type_next = s_rtrk_err_type;
+        err_stream_next = s_rtrk_err_stream;
+        err_id_next = s_rtrk_err_id;
+        err_addr_next = s_rtrk_err_addr;
       end else if (s_ing_err_valid) begin
         err_valid_next = 1'b1;
         err_type_next = `TCB_ERR_REFUSED;
@@ -394,8 +407,9 @@ module tcb_csr #(
   reg [COUNT_W-1:0] errors_next;
   reg [COUNT_W-1:0] ordered_next;
 
-  wire [1:0] error_reports = {1'b0, s_trk_err_valid} + {1'b0, s_ing_err_valid} +
-      {1'b0, ctx_err_valid};
+  // Count every report of the cycle, up to four
+  wire [2:0] error_reports = {2'b0, s_wtrk_err_valid} + {2'b0, s_rtrk_err_valid} +
+      {2'b0, s_ing_err_valid} + {2'b0, ctx_err_valid};
 
   always @(*) begin
     commits_next = commits_reg + {{(COUNT_W - 1) {1'b0}}, ev_commit};
@@ -405,7 +419,7 @@ module tcb_csr #(
     replays_next = replays_reg + {{(COUNT_W - 1) {1'b0}}, ev_replay};
     retries_next = retries_reg + {{(COUNT_W - 2) {1'b0}}, ev_retry};
     timeouts_next = timeouts_reg + {{(COUNT_W - 1) {1'b0}}, ev_timeout};
-    errors_next = errors_reg + {{(COUNT_W - 2) {1'b0}}, error_reports};
+    errors_next = errors_reg + {{(COUNT_W - 3) {1'b0}}, error_reports};
     ordered_next = ordered_reg + {{(COUNT_W - 1) {1'b0}}, ev_ordered};
   end
 

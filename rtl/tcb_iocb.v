@@ -389,11 +389,6 @@ module tcb_iocb #(
   wire [                    `TCB_STREAM_W-1:0] loss_stream;
   wire                                         err_set_valid;
   wire [                    `TCB_STREAM_W-1:0] err_set_stream;
-  wire                                         trk_err_valid;
-  wire [                  `TCB_ERR_TYPE_W-1:0] trk_err_type;
-  wire [                    `TCB_STREAM_W-1:0] trk_err_stream;
-  wire [                    `TCB_AXI_ID_W-1:0] trk_err_id;
-  wire [                 `TCB_LINE_ADDR_W-1:0] trk_err_addr;
   wire                                         wt_err_valid;
   wire [                  `TCB_ERR_TYPE_W-1:0] wt_err_type;
   wire [                    `TCB_STREAM_W-1:0] wt_err_stream;
@@ -406,6 +401,8 @@ module tcb_iocb #(
   wire [                 `TCB_LINE_ADDR_W-1:0] rt_err_addr;
   wire                                         rt_poison_valid;
   wire [                         WT_IDX_W-1:0] rt_poison_idx;
+  wire                                         wt_poison_valid;
+  wire [                         RT_IDX_W-1:0] wt_poison_idx;
   wire                                         wt_idle;
 
   // Control
@@ -475,6 +472,7 @@ module tcb_iocb #(
   wire [                 `TCB_OPND_DATA_W-1:0] aopw_data;
   wire                                         aord_valid;
   wire [                    `TCB_AXI_ID_W-1:0] aord_id;
+  wire                                         aord_refused;
   wire [                      `TCB_OPND_W-1:0] aord_opnd;
   wire [                      `TCB_OPND_W-1:0] alloc_opnd;
 
@@ -518,9 +516,8 @@ module tcb_iocb #(
   assign s_axi_arready = unit_s_axi_arready & rst_n;
   assign s_axi_rvalid = unit_s_axi_rvalid & rst_n;
 
-  // Collect the signals whose consumers are not built yet (progress
-  // monitor, QoS arbiter, atomic unit, poison input of the write trackers)
-  // and the AXI attributes the bridge ignores
+  // Collect the signals whose consumers are not built yet and the AXI
+  // attributes the bridge ignores
   // verilator lint_off UNUSEDSIGNAL
   wire unused_until_later = &{
     1'b0,
@@ -533,19 +530,10 @@ module tcb_iocb #(
     s_axi_arqos,
     aw_pending,
     rbeat_valid,
-    rt_poison_valid,
-    rt_poison_idx,
     aord_tag,
     aexe_ready
   };
   // verilator lint_on UNUSEDSIGNAL
-
-  // Log write tracker errors ahead of read tracker errors in the same cycle
-  assign trk_err_valid = wt_err_valid | rt_err_valid;
-  assign trk_err_type = wt_err_valid ? wt_err_type : rt_err_type;
-  assign trk_err_stream = wt_err_valid ? wt_err_stream : rt_err_stream;
-  assign trk_err_id = wt_err_valid ? wt_err_id : rt_err_id;
-  assign trk_err_addr = wt_err_valid ? wt_err_addr : rt_err_addr;
 
   tcb_ingress #(
       .NUM_WT(NUM_WT),
@@ -592,6 +580,7 @@ module tcb_iocb #(
       .m_ord_len(ord_len),
       .m_aord_valid(aord_valid),
       .m_aord_id(aord_id),
+      .m_aord_refused(aord_refused),
       .m_aord_opnd(aord_opnd),
       .m_aop_valid(aop_valid),
       .m_aop_ready(aop_ready),
@@ -682,11 +671,16 @@ module tcb_iocb #(
       .s_wlink_head(wlink_head),
       .s_wlink_pred(wlink_pred),
       .s_rlink_valid(rlink_valid),
+      .s_rlink_idx(rlink_idx),
       .s_rlink_head(rlink_head),
       .s_rlink_pred(rlink_pred),
       .head_vec(head_w),
       .m_leave_valid(wleave_valid),
       .m_leave_idx(wleave_idx),
+      .m_poison_valid(wt_poison_valid),
+      .m_poison_idx(wt_poison_idx),
+      .s_poison_valid(rt_poison_valid),
+      .s_poison_idx(rt_poison_idx),
       .oldest_vec(oldest_vec),
       .pass_vec(pass_vec),
       .fence_vec(fence_vec),
@@ -794,9 +788,6 @@ module tcb_iocb #(
       .rt_acq_pick_take(racq_pick_take)
   );
 
-  // Read tracker hold register loads whenever it is empty or sending
-  assign racq_pick_take = ~racq_valid | racq_ready;
-
   tcb_progress #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_progress (
@@ -890,14 +881,14 @@ module tcb_iocb #(
       .m_leave_idx(rleave_idx),
       .m_poison_valid(rt_poison_valid),
       .m_poison_idx(rt_poison_idx),
-      // Poison from the write trackers: tied off until they export it
-      .s_poison_valid(1'b0),
-      .s_poison_idx({RT_IDX_W{1'b0}}),
+      .s_poison_valid(wt_poison_valid),
+      .s_poison_idx(wt_poison_idx),
       .acq_req_vec(racq_req_vec),
       .acq_lat_vec(racq_lat_vec),
       .acq_stream_bus(racq_stream_bus),
       .acq_pick_valid(racq_pick_valid),
       .acq_pick_idx(racq_pick_idx),
+      .acq_pick_ready(racq_pick_take),
       .m_acq_valid(racq_valid),
       .m_acq_ready(racq_ready),
       .m_acq_op(racq_op),
@@ -957,6 +948,7 @@ module tcb_iocb #(
       // Atomic order entries from ingress
       .s_aord_valid(aord_valid),
       .s_aord_id(aord_id),
+      .s_aord_refused(aord_refused),
       .s_aord_opnd(aord_opnd),
       .s_ralloc_valid(ralloc_fire),
       .s_ralloc_idx(ralloc_idx),
@@ -1303,11 +1295,16 @@ module tcb_iocb #(
       .irq(irq),
       .s_err_set_valid(err_set_valid),
       .s_err_set_stream(err_set_stream),
-      .s_trk_err_valid(trk_err_valid),
-      .s_trk_err_type(trk_err_type),
-      .s_trk_err_stream(trk_err_stream),
-      .s_trk_err_id(trk_err_id),
-      .s_trk_err_addr({trk_err_addr, {`TCB_LINE_OFFSET_W{1'b0}}}),
+      .s_wtrk_err_valid(wt_err_valid),
+      .s_wtrk_err_type(wt_err_type),
+      .s_wtrk_err_stream(wt_err_stream),
+      .s_wtrk_err_id(wt_err_id),
+      .s_wtrk_err_addr({wt_err_addr, {`TCB_LINE_OFFSET_W{1'b0}}}),
+      .s_rtrk_err_valid(rt_err_valid),
+      .s_rtrk_err_type(rt_err_type),
+      .s_rtrk_err_stream(rt_err_stream),
+      .s_rtrk_err_id(rt_err_id),
+      .s_rtrk_err_addr({rt_err_addr, {`TCB_LINE_OFFSET_W{1'b0}}}),
       .s_ing_err_valid(ing_err_valid),
       .s_ing_err_stream(ing_err_stream),
       .s_ing_err_id(ing_err_id),

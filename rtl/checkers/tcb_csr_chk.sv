@@ -21,7 +21,8 @@ module tcb_csr_chk (
     input logic [`TCB_AXI_ADDR_W-1:0] err_addr_reg,
     input logic [1:0] ctrl_reg,
     input logic [31:0] errors_reg,
-    input logic s_trk_err_valid,
+    input logic s_wtrk_err_valid,
+    input logic s_rtrk_err_valid,
     input logic s_ing_err_valid,
     input logic [63:0] slot_table,
     input logic ev_ordered,
@@ -60,17 +61,20 @@ module tcb_csr_chk (
       err_addr_reg
   ));
 
+  // Reports of one cycle, up to four
+  logic [2:0] reports;
+  assign reports = 3'(s_wtrk_err_valid) + 3'(s_rtrk_err_valid) + 3'(s_ing_err_valid) +
+      3'(m_ctx_wr_ignored);
+
   a_log_opens :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s_trk_err_valid || s_ing_err_valid || m_ctx_wr_ignored) |=> err_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) reports != 0 |=> err_valid_reg);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == (err_valid_reg && ctrl_reg[1]));
 
   // Every report is counted
   a_errors_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s_trk_err_valid || s_ing_err_valid || m_ctx_wr_ignored) |=> errors_reg != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) reports != 0 |=> errors_reg != $past(
       errors_reg
   ));
 
@@ -104,7 +108,8 @@ bind tcb_csr tcb_csr_chk u_tcb_csr_chk (
     .err_addr_reg(err_addr_reg),
     .ctrl_reg(ctrl_reg),
     .errors_reg(errors_reg),
-    .s_trk_err_valid(s_trk_err_valid),
+    .s_wtrk_err_valid(s_wtrk_err_valid),
+    .s_rtrk_err_valid(s_rtrk_err_valid),
     .s_ing_err_valid(s_ing_err_valid),
     .slot_table(slot_table),
     .ev_ordered(ev_ordered),

@@ -172,11 +172,16 @@ module tb_csr;
   logic irq;
   logic s_err_set_valid;
   logic [5:0] s_err_set_stream;
-  logic s_trk_err_valid;
-  logic [3:0] s_trk_err_type;
-  logic [5:0] s_trk_err_stream;
-  logic [7:0] s_trk_err_id;
-  logic [47:0] s_trk_err_addr;
+  logic s_wtrk_err_valid;
+  logic [3:0] s_wtrk_err_type;
+  logic [5:0] s_wtrk_err_stream;
+  logic [7:0] s_wtrk_err_id;
+  logic [47:0] s_wtrk_err_addr;
+  logic s_rtrk_err_valid;
+  logic [3:0] s_rtrk_err_type;
+  logic [5:0] s_rtrk_err_stream;
+  logic [7:0] s_rtrk_err_id;
+  logic [47:0] s_rtrk_err_addr;
   logic s_ing_err_valid;
   logic [5:0] s_ing_err_stream;
   logic [7:0] s_ing_err_id;
@@ -233,11 +238,16 @@ module tb_csr;
       .irq(irq),
       .s_err_set_valid(s_err_set_valid),
       .s_err_set_stream(s_err_set_stream),
-      .s_trk_err_valid(s_trk_err_valid),
-      .s_trk_err_type(s_trk_err_type),
-      .s_trk_err_stream(s_trk_err_stream),
-      .s_trk_err_id(s_trk_err_id),
-      .s_trk_err_addr(s_trk_err_addr),
+      .s_wtrk_err_valid(s_wtrk_err_valid),
+      .s_wtrk_err_type(s_wtrk_err_type),
+      .s_wtrk_err_stream(s_wtrk_err_stream),
+      .s_wtrk_err_id(s_wtrk_err_id),
+      .s_wtrk_err_addr(s_wtrk_err_addr),
+      .s_rtrk_err_valid(s_rtrk_err_valid),
+      .s_rtrk_err_type(s_rtrk_err_type),
+      .s_rtrk_err_stream(s_rtrk_err_stream),
+      .s_rtrk_err_id(s_rtrk_err_id),
+      .s_rtrk_err_addr(s_rtrk_err_addr),
       .s_ing_err_valid(s_ing_err_valid),
       .s_ing_err_stream(s_ing_err_stream),
       .s_ing_err_id(s_ing_err_id),
@@ -447,7 +457,8 @@ module tb_csr;
     m_stream_err = m_stream_err & ~err_clear;
     if (s_err_set_valid) m_stream_err[s_err_set_stream] = 1;
 
-    // Error log: clear first, then the first report by priority
+    // Error log: clear first, then the first report by priority (write trackers, read
+    // trackers, ingress, ring context)
     if (clear_log) begin
       m_err_valid = 0;
       m_err_type = 0;
@@ -456,12 +467,19 @@ module tb_csr;
       m_err_addr = 0;
     end
     if (!m_err_valid) begin
-      if (s_trk_err_valid) begin
+      if (s_wtrk_err_valid) begin
         m_err_valid = 1;
-        m_err_type = s_trk_err_type;
-        m_err_stream = s_trk_err_stream;
-        m_err_id = s_trk_err_id;
-        m_err_addr = s_trk_err_addr;
+        m_err_type = s_wtrk_err_type;
+        m_err_stream = s_wtrk_err_stream;
+        m_err_id = s_wtrk_err_id;
+        m_err_addr = s_wtrk_err_addr;
+        errors_logged++;
+      end else if (s_rtrk_err_valid) begin
+        m_err_valid = 1;
+        m_err_type = s_rtrk_err_type;
+        m_err_stream = s_rtrk_err_stream;
+        m_err_id = s_rtrk_err_id;
+        m_err_addr = s_rtrk_err_addr;
         errors_logged++;
       end else if (s_ing_err_valid) begin
         m_err_valid = 1;
@@ -481,7 +499,7 @@ module tb_csr;
     end
 
     // Counters wrap at 32 bits
-    reports = s_trk_err_valid + s_ing_err_valid + (m_push_valid && engine_busy);
+    reports = s_wtrk_err_valid + s_rtrk_err_valid + s_ing_err_valid + (m_push_valid && engine_busy);
     m_count[0] += ev_commit;
     m_count[1] += ev_writeback;
     m_count[2] += ev_snoop;
@@ -515,11 +533,16 @@ module tb_csr;
     if (err_on) begin
       s_err_set_valid = coin(30);
       s_err_set_stream = $urandom;
-      s_trk_err_valid = coin(20);
-      s_trk_err_type = $urandom_range(3, 1);
-      s_trk_err_stream = $urandom;
-      s_trk_err_id = $urandom;
-      s_trk_err_addr = {$urandom, $urandom};
+      s_wtrk_err_valid = coin(20);
+      s_wtrk_err_type = $urandom_range(3, 1);
+      s_wtrk_err_stream = $urandom;
+      s_wtrk_err_id = $urandom;
+      s_wtrk_err_addr = {$urandom, $urandom};
+      s_rtrk_err_valid = coin(20);
+      s_rtrk_err_type = $urandom_range(3, 1);
+      s_rtrk_err_stream = $urandom;
+      s_rtrk_err_id = $urandom;
+      s_rtrk_err_addr = {$urandom, $urandom};
       s_ing_err_valid = coin(20);
       s_ing_err_stream = $urandom;
       s_ing_err_id = $urandom;
@@ -537,7 +560,8 @@ module tb_csr;
     ev_timeout = 0;
     ev_ordered = 0;
     s_err_set_valid = 0;
-    s_trk_err_valid = 0;
+    s_wtrk_err_valid = 0;
+    s_rtrk_err_valid = 0;
     s_ing_err_valid = 0;
   endfunction
 
@@ -838,13 +862,13 @@ module tb_csr;
     // Error log: first wins, priority, clear, irq
     $display("csr: error log and irq");
     apb(1, CTRL, 32'h0, 4'hF);
-    s_trk_err_valid = 1;
-    s_trk_err_type = 2;
-    s_trk_err_stream = 7;
-    s_trk_err_id = 8'hA5;
-    s_trk_err_addr = 48'h1234_5678_9AC0;
+    s_wtrk_err_valid = 1;
+    s_wtrk_err_type = 2;
+    s_wtrk_err_stream = 7;
+    s_wtrk_err_id = 8'hA5;
+    s_wtrk_err_addr = 48'h1234_5678_9AC0;
     step();
-    s_trk_err_valid = 0;
+    s_wtrk_err_valid = 0;
     s_ing_err_valid = 1;
     s_ing_err_stream = 9;
     s_ing_err_id = 8'h11;
@@ -862,7 +886,64 @@ module tb_csr;
     check(irq == 0 && m_err_valid == 0, "log not cleared");
     for (int a = ERR_TYPE; a <= ERR_ADDR_HI; a += 4) apb(0, a);
 
-    // Same-cycle reports: tracker, then ingress, then context
+    // Two tracker reports in one cycle: both counted, the write trackers' report logged
+    begin
+      logic [31:0] count_before;
+      apb(0, CNT_BASE + 'h1C);
+      count_before = last_read;
+      s_wtrk_err_valid = 1;
+      s_wtrk_err_type = 3;
+      s_wtrk_err_stream = 12;
+      s_wtrk_err_id = 8'h3C;
+      s_wtrk_err_addr = 48'h0000_2222_4440;
+      s_rtrk_err_valid = 1;
+      s_rtrk_err_type = 1;
+      s_rtrk_err_stream = 40;
+      s_rtrk_err_id = 8'hC3;
+      s_rtrk_err_addr = 48'h0000_8888_0080;
+      step();
+      quiet_inputs();
+      apb(0, CNT_BASE + 'h1C);
+      check(last_read == count_before + 2, $sformatf(
+            "two tracker reports in one cycle counted %0d", last_read - count_before));
+      apb(0, ERR_TYPE);
+      check(last_read == 32'h8000_0003, $sformatf(
+            "ERR_TYPE 0x%08x after two tracker reports, expected the write trackers' type 3",
+            last_read
+            ));
+      apb(0, ERR_STREAM);
+      check(last_read == 12, $sformatf("ERR_STREAM %0d, expected 12", last_read));
+      apb(0, ERR_ID);
+      check(last_read == 'h3C, $sformatf("ERR_ID 0x%02x, expected 0x3C", last_read));
+      apb(0, ERR_ADDR_LO);
+      check(last_read == 32'h2222_4440, $sformatf("ERR_ADDR_LO 0x%08x", last_read));
+      apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+
+      // A read tracker report alone, and ahead of ingress in one cycle
+      s_rtrk_err_valid = 1;
+      s_ing_err_valid = 1;
+      s_ing_err_stream = 2;
+      s_ing_err_id = 8'h02;
+      s_ing_err_addr = 48'h0000_0000_1000;
+      step();
+      quiet_inputs();
+      apb(0, CNT_BASE + 'h1C);
+      check(last_read == count_before + 4, $sformatf(
+            "a read tracker report and an ingress report counted %0d", last_read - count_before - 2
+            ));
+      apb(0, ERR_TYPE);
+      check(last_read == 32'h8000_0001, $sformatf(
+            "ERR_TYPE 0x%08x, expected the read trackers' type 1 ahead of ingress", last_read));
+      apb(0, ERR_STREAM);
+      check(last_read == 40, $sformatf("ERR_STREAM %0d, expected 40", last_read));
+      apb(0, ERR_ID);
+      check(last_read == 'hC3, $sformatf("ERR_ID 0x%02x, expected 0xC3", last_read));
+      apb(0, ERR_ADDR_LO);
+      check(last_read == 32'h8888_0080, $sformatf("ERR_ADDR_LO 0x%08x", last_read));
+      apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+    end
+
+    // Same-cycle reports: both trackers, then ingress, then context
     engine_busy = 1;
     psel = 1;
     penable = 0;
@@ -875,10 +956,11 @@ module tb_csr;
     step();
     psel = 0;
     penable = 0;
-    s_trk_err_valid = 1;
+    s_wtrk_err_valid = 1;
+    s_rtrk_err_valid = 1;
     s_ing_err_valid = 1;
     step();
-    check(m_count[7] == 5, $sformatf("three reports in one cycle, error count %0d", m_count[7]));
+    check(m_count[7] == 10, $sformatf("four reports in one cycle, error count %0d", m_count[7]));
     engine_busy = 0;
     quiet_inputs();
     apb(0, ERR_TYPE);
