@@ -190,6 +190,7 @@ class ModelBridge : public Dut {
   uint32_t ctrl_ = 0, window_ = 16, timeout_ = 4096, backoff_ = 16, loss_threshold_ = 8, credit_reserve_ = 2;
   uint32_t err_type_ = 0, err_stream_ = 0, err_id_ = 0;
   uint64_t err_addr_ = 0;
+  Cycle tracker_error_cycle_ = kNever;
   uint32_t resv_wr_ = 0x04000000u, resv_rd_ = 0x04000000u, slot_lo_ = 0, slot_hi_ = 0;
   uint32_t cnt_commits_ = 0, cnt_writebacks_ = 0, cnt_snoops_ = 0, cnt_losses_ = 0, cnt_retries_ = 0,
            cnt_timeouts_ = 0, cnt_errors_ = 0, cnt_replays_ = 0;
@@ -291,6 +292,10 @@ void ModelBridge::clear() {
 // Registers
 
 void ModelBridge::log_error(int type, int stream, int id, uint64_t addr) {
+  // The tracker_error_lost fault keeps one tracker error per cycle, like a single report port
+  bool tracker = type == TCB_ERR_FABRIC || type == TCB_ERR_DATA || type == TCB_ERR_TIMEOUT;
+  if (tracker && fault("tracker_error_lost") && tracker_error_cycle_ == now_) return;
+  if (tracker) tracker_error_cycle_ = now_;
   ++cnt_errors_;
   if (err_type_ & TCB_ERR_VALID) return;
   err_type_ = TCB_ERR_VALID | uint32_t(type);
@@ -803,6 +808,19 @@ void ModelBridge::accept_aw(const BridgeIn& in) {
   b.refused = ((in.awuser >> kUserAtopShift) & 7) != 0 || in.awburst == 3 || in.awsize > 6 || bad_wrap;
   if (b.refused) {
     log_error(TCB_ERR_REFUSED, b.stream, b.id, in.awaddr);
+
+    // A refused atomic also gets one SLVERR beat in the R order of its ID
+    if ((in.awuser >> kUserAtopShift) & 7) {
+      ReadBurst r;
+      r.uid = next_read_burst_++;
+      r.id = in.awid;
+      r.stream = b.stream;
+      r.refused = true;
+      r.beats_total = 1;
+      r.spec = b.spec;
+      r_order_[r.id].push_back(r.uid);
+      read_bursts_[r.uid] = r;
+    }
   } else {
     uint64_t current = ~0ull;
     for (int beat = 0; beat <= in.awlen; ++beat) {
