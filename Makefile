@@ -60,8 +60,10 @@ test:
 	python3 dv/run_tests.py --build $(BUILD)
 
 -include dv/tb/tb.mk
+-include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 # Protocol models, outside CI. The fabric model runs at four sizes; a size
 # drops the cover lines it cannot reach, because rumur fails on an unhit cover

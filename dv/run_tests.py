@@ -60,6 +60,15 @@ def main():
     log_dir = build_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     known = set(read_list(ROOT / "dv/tests/known_issues.txt"))
+    started = time.time()
+
+    # With COVERAGE=1 every test writes its own data file, so remove those of an earlier run
+    coverage = os.environ.get("COVERAGE", "0") == "1"
+    top_binary = build_dir / "tb" / ("Vtb_top_cov" if coverage else "Vtb_top")
+    cov_dir = build_dir / "coverage"
+    if coverage:
+        cov_dir.mkdir(parents=True, exist_ok=True)
+        print("coverage: data files in %s" % cov_dir, flush=True)
 
     # Collect unit tests, one per testbench folder
     tests = []
@@ -77,6 +86,10 @@ def main():
         top_list = [e for e in top_list if args.only in "top_" + e.partition(" ")[0]]
     else:
         units = tests
+    if coverage:
+        names = [name for name, _ in units] + ["top_" + e.partition(" ")[0] for e in top_list]
+        for name in names:
+            (cov_dir / (name + ".dat")).unlink(missing_ok=True)
 
     results = []
 
@@ -115,8 +128,9 @@ def main():
                     for entry in top_list:
                         test, _, plusargs = entry.partition(" ")
                         if ok:
-                            cmd = "%s/tb/Vtb_top +verilator+rand+reset+2 +test=%s %s" % (
-                                build_dir, test, plusargs)
+                            cmd = "%s +verilator+rand+reset+2 +test=%s %s" % (top_binary, test, plusargs)
+                            if coverage:
+                                cmd += " +verilator+coverage+file+%s/top_%s.dat" % (cov_dir, test)
                         else:
                             cmd = "echo 'top-level testbench did not build'; false"
                         pending.add(pool.submit(run, "top_" + test, [(cmd, args.timeout)], log_dir))
@@ -135,7 +149,7 @@ def main():
     if missing:
         print("known issues naming no test: " + ", ".join(missing))
     print("known issues: %d" % len(known_failed))
-    print("%d passed, %d failed" % (passed, failed))
+    print("%d passed, %d failed in %.0f s" % (passed, failed, time.time() - started))
     if not results:
         print("no test ran")
         return 1

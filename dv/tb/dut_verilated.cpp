@@ -183,6 +183,9 @@ class VerilatedDut : public Dut {
 
   void finish() override {
     top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write();
+#endif
 #ifdef TB_TRACE
     if (trace_) trace_->close();
 #endif

@@ -19,17 +19,21 @@ TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Irtl -j $(JOBS) -O2 \
   -CFLAGS -I$(abspath include) -CFLAGS -I$(abspath $(TB_DIR))
 TB_CSOURCES := $(abspath $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp)
 
+# A coverage build (COVERAGE=1) gets its own binary, so it is never mixed up with a plain one
+TB_KIND := $(if $(filter 1,$(COVERAGE)),cov,release)
+TB_TOP := Vtb_top$(if $(filter 1,$(COVERAGE)),_cov)
+
 .PHONY: top-build top-build-small top-build-trace top-test top-selftest
 
 # Release size, the binary the test runner uses
-top-build: $(TB_OUT)/Vtb_top
+top-build: $(TB_OUT)/$(TB_TOP)
 
-$(TB_OUT)/Vtb_top: $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp $(TB_HEADERS) $(TB_RTL) $(TB_CHECKERS)
+$(TB_OUT)/$(TB_TOP): $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp $(TB_HEADERS) $(TB_RTL) $(TB_CHECKERS)
 	@mkdir -p $(TB_OUT)
-	@echo "top-build: verilator, $(words $(TB_RTL)) RTL files, $(words $(TB_CHECKERS)) checkers"
-	@$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OUT)/obj_release -o Vtb_top $(TB_RTL_OPTS) $(TB_RTL) $(TB_CHECKERS) $(TB_CSOURCES) \
-	  >$(TB_OUT)/build_release.log 2>&1 || (tail -40 $(TB_OUT)/build_release.log; exit 1)
-	@cp $(TB_OUT)/obj_release/Vtb_top $@
+	@echo "top-build: verilator, $(words $(TB_RTL)) RTL files, $(words $(TB_CHECKERS)) checkers$(if $(TB_COV_VFLAGS), with coverage)"
+	@$(VERILATOR) $(TB_VFLAGS) $(TB_COV_VFLAGS) --Mdir $(TB_OUT)/obj_$(TB_KIND) -o $(TB_TOP) $(TB_RTL_OPTS) $(TB_RTL) $(TB_CHECKERS) $(TB_CSOURCES) \
+	  >$(TB_OUT)/build_$(TB_KIND).log 2>&1 || (tail -40 $(TB_OUT)/build_$(TB_KIND).log; exit 1)
+	@cp $(TB_OUT)/obj_$(TB_KIND)/$(TB_TOP) $@
 
 # 32 write and 32 read trackers, for directed tests with +tb_size=32
 top-build-small: $(TB_OUT)/Vtb_top_32

@@ -1,0 +1,290 @@
+==========================
+Turnings-IOCB test plan
+==========================
+
+The bridge is verified in simulation at two levels, both on Verilator. Each of
+the harder units has a SystemVerilog testbench of its own under ``dv/unit``.
+The top-level testbench in ``dv/tb`` drives ``tcb_iocb`` from C++ with an AXI
+master, an APB master and a directory home with two to four CPU cache agents.
+It checks every AXI response and every value a CPU agent sees against the
+transaction-level reference model of the ordering contract. The bound
+checkers under ``rtl/checkers`` assert the handshakes, FIFOs and invariants
+of every unit in every run, and a failed assertion fails the test.
+
+Every test runs on a fixed seed from random initial state. The top-level tests
+are listed in ``dv/tests/top_tests.txt``, and tests that fail for a known
+reason are listed in ``dv/tests/known_issues.txt``.
+
+
+Running
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Command
+     - What it does
+   * - ``make test``
+     - Builds and runs every unit testbench and every top-level test.
+   * - ``make test COVERAGE=1 BUILD=<dir>``
+     - The same runs on builds instrumented for line, branch and cover-point
+       coverage. Each test writes its own data file into ``<dir>/coverage``.
+   * - ``make coverage BUILD=<dir>``
+     - Merges the data files of the last ``make test COVERAGE=1`` in
+       ``<dir>``, prints line and branch coverage per RTL file and in total
+       and the count of every cover point, and fails if a figure is below
+       90%, a cover point was never hit, or a test left no data file.
+
+A coverage build uses its own top-level binary (``Vtb_top_cov``), but the
+unit testbenches use the same folders as a plain build, so keep coverage runs
+in a build folder of their own to avoid rebuilding the units every time you
+switch. A unit testbench takes about a third longer to
+build with coverage, and a test runs about a fifth longer. The top-level
+testbench builds no slower, because its cold code, which registers the
+coverage points, is compiled without optimization. The top-level
+testbench writes its data file at the end of every test, also of a test that
+fails, but a unit testbench that stops on an assertion writes none, so a
+failing unit test also fails ``make coverage``.
+
+``make coverage`` also writes ``<dir>/coverage/uncovered.txt``, which lists
+every point that no test reached, and the annotated sources in
+``<dir>/coverage/annotated``.
+
+
+Coverage goals
+==============
+
+Coverage is counted over the RTL files ``rtl/*.v``. The simulation model of
+the register file macro, the checkers and the testbenches are not counted.
+Both figures must be at least 90%:
+
+* Line coverage counts Verilator's line points, one for each block of
+  statements that runs together.
+* Branch coverage counts both arms of every ``if`` and of every conditional
+  operator, and every arm of every ``case``.
+
+A point counts as hit when any instance of its module reaches it in any unit
+or top-level run, at any parameter size.
+
+The cover points below (``cov_`` prefix) are ``cover property`` statements in
+``rtl/checkers/tcb_iocb_cover.sv``, which is bound into ``tcb_iocb`` and
+watches its ports and the signals between its units. The unit checkers add a
+few of their own (``c_`` prefix). Every cover point of the checkers must be
+hit at least once over the same runs.
+
+A point that cannot be reached is excluded in
+``dv/coverage/exclusions.txt``, one line per point or range of lines, with
+the reason. Typical reasons are a parameter that every build sets to the same
+value, an input that the top level ties off, and an answer that the home
+never sends. An excluded point that a test reaches fails ``make coverage``,
+and so does an exclusion that names no point, so an exclusion whose reason
+no longer holds, or whose line has moved, is found at once. Never exclude a
+point only because no test reaches it yet.
+
+
+Features
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - INCR, WRAP and FIXED bursts, narrow beats, split at every line
+     - ``random_writes``, ``tb_ingress``
+     - ``cov_aw_wrap``, ``cov_aw_fixed``, ``cov_aw_narrow``
+   * - ClaimUnique for a full mask, ReadUnique for a partial one
+     - ``random_writes``, ``partial_write_cpu_dirty``
+     - ``cov_acq_claim_unique``, ``cov_acq_read_unique``
+   * - Ordered commit, relaxed writes passing
+     - ``random_writes``, ``dr2_relaxed_behind_retried``
+     - ``cov_aw_relaxed``
+   * - Combining window, WriteBack, drain
+     - ``perf_write``, ``snoop_bound``
+     - ``cov_rel_writeback``, ``cov_drain_busy``
+   * - Same-line writes merged by inheritance
+     - ``dr5_partial_chain_snoop``, ``pipe_land_head``, ``pipe_wb_copy``
+     - ``cov_inherit_copy``
+   * - Non-snooped writes and reads
+     - ``random_writes``, ``random_read_errors``, ``read_errors``
+     - ``cov_rel_write_no_snoop``, ``cov_acq_read_no_snoop``
+   * - Reads ahead of older writes, CleanEvict, replay
+     - ``random_reads``, ``read_replay``
+     - ``cov_acq_read_shared``, ``cov_rel_read_clean_evict``,
+       ``cov_read_replay``
+   * - Per-ID R order for reads, refused ARs and atomics
+     - ``r_order_one_id``, ``atomic_read_r_order``, ``tb_rd_return``
+     - ``cov_atomic_and_ar_one_id``, ``cov_r_backpressure``
+   * - Atomics of every opcode and size
+     - ``atomic_ops``, ``atomic_counter``, ``tb_atomic``
+     - ``cov_atomic_fetch_add``, ``cov_atomic_swap``,
+       ``cov_atomic_cas_16``, ``cov_atomic_execute``
+   * - Snoop answers, ownership loss and re-acquire
+     - ``random_writes``, ``dr4_reacquire_after_loss``
+     - ``cov_snoop_resp_data``, ``cov_snoop_resp_inv``,
+       ``cov_snoop_loss``
+   * - Ordered mode
+     - ``progress_ordered_mode``, ``tb_progress``
+     - ``cov_ordered_mode``
+   * - Reservations and latency-class acquire order
+     - ``qos_reservations``, ``qos_latency``, ``tb_qos_arb``
+     - ``cov_aw_latency_class``, ``cov_acq_latency``,
+       ``cov_alloc_class_refused``
+   * - Credits, Retry, two responses in one cycle
+     - ``random_writes``, ``random_errors``, ``dr2_relaxed_behind_retried``,
+       ``tb_fabric_if``
+     - ``cov_rsp_retry``, ``cov_rsp_two``, ``cov_snoop_no_acquire_credit``
+   * - Registers, error log and ``irq``
+     - ``csr_regs``, ``csr_full_map``, ``tb_csr``
+     - ``cov_irq_rise``, ``cov_ctx_write_ignored``
+   * - Backpressure on AW and R
+     - ``random_writes``, ``r_order_one_id``, ``read_replay``
+     - ``cov_aw_backpressure``, ``cov_r_backpressure``
+
+
+Corner cases
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Cover points
+   * - A snoop takes a younger uncommitted line while the oldest awaits
+       ownership
+     - ``progress_younger_loss``, ``dr4_reacquire_after_loss``
+     - ``cov_snoop_loss``
+   * - A partial write to a line that a CPU holds dirty
+     - ``partial_write_cpu_dirty``
+     - ``cov_acq_read_unique``
+   * - A flag and an MSI after 4 KB of data crossing a page
+     - ``flag_msi_after_page`` (the buffer in 1 KB bursts),
+       ``dr13_refused_then_write`` (one burst across the boundary)
+     - ``cov_aw_incr_cross_4k``
+   * - Compare-and-swap racing a CPU store to the same line
+     - ``dr8_cas_store_race``, ``atomic_snoops``
+     - ``cov_atomic_snooped_in_flight``
+   * - A fabric error in mid-stream
+     - ``error_mid_stream``, ``random_errors``, ``random_read_errors``
+     - ``cov_rsp_error``, ``cov_dat_error``, ``cov_stream_error``,
+       ``cov_b_slverr``, ``cov_r_slverr``
+   * - Timeouts and quarantine
+     - ``dr11_late_response``, ``r2_lost_response``, ``read_errors``
+     - ``cov_write_timeout``, ``cov_read_timeout``,
+       ``cov_rel_write_clean_evict``
+   * - Refused bursts and malformed atomics
+     - ``dr13_refused_then_write``, ``atomic_refused``, ``refused_ar``
+     - ``cov_aw_refused_burst``, ``cov_atomic_malformed``,
+       ``cov_ar_refused``
+   * - Reset with every tracker busy
+     - ``reset_all_busy``
+     - ``cov_wt_all_busy``, ``cov_reset_all_busy``
+   * - Reset in mid-traffic
+     - ``reset_mid_traffic``, ``reset_under_reads``
+     - ``cov_reset_mid_traffic``
+   * - An access in the first cycle after reset
+     - ``first_cycle_after_reset``, ``ar_first_cycle_after_reset``
+     - ``cov_first_cycle_aw``, ``cov_first_cycle_ar``,
+       ``cov_first_cycle_apb``
+
+
+Design review cases
+===================
+
+The cases of the design review are covered as follows. Where the table of the
+review names a model run, the simulation test below covers the same case in
+the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Case
+     - Tests
+     - Cover points
+   * - DR-1
+     - ``dr1_writeback_crosses_snoop``, ``snoop_bound``,
+       ``model_wback_ack_in_flight``
+     - ``cov_snoop_writeback_pending``
+   * - DR-2
+     - ``dr2_relaxed_behind_retried``
+     - ``cov_aw_relaxed``, ``cov_rsp_retry``
+   * - DR-3
+     - ``dr3_long_aw_small_ring``, ``tb_ingress``
+     - ``c_ar_wait`` (ingress checker)
+   * - DR-4
+     - ``dr4_reacquire_after_loss``, ``dr4_read_write_same_line``
+     - ``cov_snoop_loss``
+   * - DR-5
+     - ``dr5_partial_chain_snoop``, ``pipe_land_head``
+     - ``cov_inherit_copy``
+   * - DR-6
+     - ``perf_write``, ``perf_read``, ``dr6_writes_reads``
+     - ``cov_rsp_two``
+   * - DR-7
+     - ``snoop_bound``, ``snoop_bound_credit_stall``, ``pipe_credit``
+     - ``cov_snoop_resp_data``
+   * - DR-8
+     - ``dr8_cas_store_race``, ``atomic_snoops``
+     - ``cov_atomic_snooped_in_flight``
+   * - DR-9, DR-10, DR-16
+     - ``dr9_latency_behind_fills``, ``dr10_latency_bursts``,
+       ``dr16_latency_line_held``, ``qos_latency``
+     - ``cov_acq_latency``
+   * - DR-11, R2-2
+     - ``dr11_late_response``, ``r2_lost_response``
+     - ``cov_write_timeout``
+   * - DR-12
+     - ``error_mid_stream``
+     - ``cov_stream_error``
+   * - DR-13
+     - ``dr13_refused_then_write``, ``atomic_refused``, ``refused_ar``
+     - ``cov_aw_refused_burst``, ``cov_atomic_malformed``
+   * - DR-14
+     - ``dr14_ctx_write_busy``, ``tb_order``, ``tb_csr``
+     - ``cov_ctx_write_ignored``
+   * - DR-15
+     - ``perf_write``
+     - none
+   * - R2-1
+     - ``pipe_land_head``, ``dr5_partial_chain_snoop``, ``tb_wr_tracker``
+     - ``cov_inherit_copy``
+   * - R2-3
+     - ``atomic_read_r_order``, ``r_order_one_id``, ``tb_rd_return``
+     - ``cov_atomic_and_ar_one_id``
+   * - R2-4
+     - ``progress_ordered_mode``, ``tb_progress``
+     - ``cov_ordered_mode``
+   * - R3-1
+     - ``tb_rd_return``, ``tb_ingress``
+     - ``c_rcur`` (R return checker)
+   * - R3-2
+     - ``tb_rd_tracker``
+     - none
+   * - R3-3
+     - ``random_errors``, ``random_read_errors``
+     - none
+   * - R3-4
+     - ``qos_reservations``, ``tb_qos_arb``
+     - ``cov_alloc_class_refused``
+   * - R3-5
+     - ``tb_atomic``
+     - none
+   * - R3-6
+     - ``perf_write``, ``perf_read``, ``dr6_writes_reads``
+     - none
+   * - R3-7
+     - ``read_errors``, ``tb_wr_tracker``
+     - ``cov_read_timeout``
+   * - R3-8
+     - ``r38_atomic_snoop_commit``, ``r38_atomic_becomes_oldest``,
+       ``atomic_snoops``, ``tb_atomic``, ``tb_line_buffer``
+     - ``c_oldest_atomic_snooped`` (atomic commit checker)
+   * - R3-9
+     - ``qos_latency_bulk_backpressure``, ``tb_acq_hold``, ``tb_qos_arb``
+     - none
