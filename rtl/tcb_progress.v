@@ -83,21 +83,21 @@ module tcb_progress #(
 
   assign ev_ordered_next = |enter;
 
+  // Reset the marks too. They are qualified by a nonzero count or the ordered
+  // bit, but the synthesized compare lets an unknown mark reach the ordered bits
+  // in a simulation of the netlist from unknown state.
   always @(posedge clk) begin
     if (!rst_n) begin
       ordered_reg <= {NUM_STREAMS{1'b0}};
       count_reg <= {NUM_STREAMS * COUNT_W{1'b0}};
+      mark_reg <= {NUM_STREAMS * PTR_W{1'b0}};
       ev_ordered_reg <= 1'b0;
     end else begin
       ordered_reg <= ordered_next;
       count_reg <= count_next;
+      mark_reg <= mark_next;
       ev_ordered_reg <= ev_ordered_next;
     end
-  end
-
-  // Marks are data, qualified by a nonzero count or the ordered bit
-  always @(posedge clk) begin
-    mark_reg <= mark_next;
   end
 
   assign ordered_mode = ordered_reg;
