@@ -62,6 +62,7 @@ test:
 -include dv/tb/tb.mk
 -include dv/coverage/coverage.mk
 -include syn/syn.mk
+-include syn/pnr.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 

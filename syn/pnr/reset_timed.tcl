@@ -1,0 +1,3 @@
+# Reset timing from clock tree synthesis on
+
+unset_path_exceptions -from [get_ports rst_n]
