@@ -278,7 +278,7 @@ module tcb_wr_entry #(
   wire aexe_force_now = snp_hit & aexe_snooped;
   wire committed_eff = committed_reg | commit_now | aexe_snooped;
 
-  assign commit = commit_now;
+  assign commit = commit_now | aexe_force_now;
   assign aexe = commit_now & atomic_reg;
   assign aexe_force = aexe_force_now;
   assign pass = valid_reg & (committed_reg | commit_now | (failed_reg & retired_reg));

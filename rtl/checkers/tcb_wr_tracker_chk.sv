@@ -44,6 +44,7 @@ module tcb_wr_tracker_chk #(
     input logic [                 NUM_WT-1:0] issue_vec,
     input logic [                 NUM_WT-1:0] issue_adv_vec,
     input logic [                 NUM_WT-1:0] commit_vec,
+    input logic [                 NUM_WT-1:0] aexe_force_vec,
     input logic [                 NUM_WT-1:0] land_dst_dec,
     input logic [                 NUM_WT-1:0] relaxed_vec,
     input logic [                 NUM_WT-1:0] atomic_vec,
@@ -139,19 +140,25 @@ module tcb_wr_tracker_chk #(
   // Atomic execution from a committing atomic, alone on a free copy slot
   a_aexe_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_aexe_valid && commit_vec[m_aexe_idx] |-> m_copy_ready && !m_copy_valid &&
-      valid_vec[m_aexe_idx] && atomic_vec[m_aexe_idx] && $onehot(
-      commit_vec & atomic_vec
+      m_aexe_valid && commit_vec[m_aexe_idx] && !aexe_force_vec[m_aexe_idx] |-> m_copy_ready &&
+      !m_copy_valid && valid_vec[m_aexe_idx] && atomic_vec[m_aexe_idx] && $onehot(
+      commit_vec & atomic_vec & ~aexe_force_vec
   ));
 
   // Any other execution is that of an atomic a snoop committed in the cycle before
+  logic [NUM_WT-1:0] aexe_force_q;
+  logic [$clog2(NUM_WT)-1:0] snp_idx_q;
+
+  always_ff @(posedge clk) begin
+    aexe_force_q <= aexe_force_vec;
+    snp_idx_q <= s_snp_idx;
+  end
+
   a_aexe_snooped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_aexe_valid && !commit_vec[m_aexe_idx] |-> $past(
-      s_snp_valid
-  ) && m_aexe_idx == $past(
-      s_snp_idx
-  ) && !m_copy_valid && valid_vec[m_aexe_idx] && atomic_vec[m_aexe_idx]);
+      m_aexe_valid && !(commit_vec[m_aexe_idx] && !aexe_force_vec[m_aexe_idx]) |->
+      aexe_force_q[m_aexe_idx] && m_aexe_idx == snp_idx_q && !m_copy_valid &&
+      valid_vec[m_aexe_idx] && atomic_vec[m_aexe_idx]);
 
   // Allocation takes a free tracker
   a_alloc_free :
@@ -263,6 +270,7 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .issue_vec(issue_vec),
     .issue_adv_vec(issue_adv_vec),
     .commit_vec(commit_vec),
+    .aexe_force_vec(aexe_force_vec),
     .land_dst_dec(land_dst_dec),
     .relaxed_vec(relaxed_vec),
     .atomic_vec(atomic_vec),

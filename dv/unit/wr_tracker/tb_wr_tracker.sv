@@ -474,6 +474,9 @@ module tb_wr_tracker #(
   int n_alloc, n_commit, n_retire, n_fail, n_wb, n_snp, n_snp_data, n_copy, n_land, n_loss;
   int n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb, n_wb_tmo, n_poison;
   int n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic;
+  int n_aexe_forced;
+  int force_due_idx = -1;
+  int force_due_opnd;
   int n_rpoison, n_err_log;
   int tmo_open;
   bit ordered_model[STREAMS_USED];
@@ -486,7 +489,7 @@ module tb_wr_tracker #(
 
   // Step the environment once per cycle while it runs. Every wait for a cycle goes through
   // this one call, because a task is compiled into each place that calls it.
-  bit env_on = 0;
+  bit   env_on = 0;
   event stepped;
   initial begin
     forever begin
@@ -501,6 +504,7 @@ module tb_wr_tracker #(
 
   // Reset every model to an empty bridge
   task automatic model_reset();
+    force_due_idx = -1;
     for (int i = 0; i < NUM_WT; i++) begin
       trk_op[i] = -1;
       link_at[i] = -1;
@@ -554,7 +558,7 @@ module tb_wr_tracker #(
     spoison_q.delete();
     spoison_at.delete();
     fill_done_next = -1;
-    pending_valid = 0;
+    pending_valid  = 0;
   endtask
 
   task automatic drive_idle();
@@ -709,8 +713,16 @@ module tb_wr_tracker #(
     // An atomic executes in its commit cycle and its new bytes are visible from then on
     if (ops[o].atomic) begin
       check(how == "ordinary", $sformatf("atomic op %0d committed by inheritance", o));
-      check(m_aexe_valid && int'(m_aexe_idx) == i && int'(m_aexe_opnd) == ops[o].opnd, $sformatf(
-            "atomic op %0d commits without its execution", o));
+      // A snoop that decides on an atomic without its grant commits it, and the execution
+      // follows in the next cycle
+      if (s_snp_valid && int'(s_snp_idx) == i && !(m_aexe_valid && int'(m_aexe_idx) == i)) begin
+        force_due_idx  = i;
+        force_due_opnd = ops[o].opnd;
+        n_aexe_forced++;
+      end else begin
+        check(m_aexe_valid && int'(m_aexe_idx) == i && int'(m_aexe_opnd) == ops[o].opnd, $sformatf(
+              "atomic op %0d commits without its execution", o));
+      end
       expect_value = merge(ops[o].loc_mask, ops[o].loc_data, expect_value);
       n_atomic++;
     end
@@ -743,6 +755,8 @@ module tb_wr_tracker #(
         snp_read_t rd = snp_reads[r];
         bit wait_land = 0;
         for (int c = 0; c < 3; c++) if (aexe_v[c] && aexe_slot_p[c] == rd.slot) wait_land = 1;
+        // The execution of an atomic that this snoop committed goes out with this read
+        if (force_due_idx == rd.slot) wait_land = 1;
         if (wait_land) begin
           keep_reads.push_back(rd);
           n_snp_wait++;
@@ -768,7 +782,7 @@ module tb_wr_tracker #(
         if (chance(50)) begin
           mem[rd.line] = merge({$urandom(), $urandom()}, rand_line(), mem[rd.line]);
         end
-        ref_value[rd.line] = mem[rd.line];
+        ref_value[rd.line]  = mem[rd.line];
         snoop_busy[rd.line] = 0;
       end
       snp_reads = keep_reads;
@@ -794,6 +808,13 @@ module tb_wr_tracker #(
     end
 
     // Atomic execution: the atomic unit reads the slot now and lands two cycles later
+    if (force_due_idx >= 0) begin
+      check(
+          m_aexe_valid && int'(m_aexe_idx) == force_due_idx && int'(m_aexe_opnd) == force_due_opnd,
+          $sformatf("no execution after a snoop committed the atomic of tracker %0d", force_due_idx
+          ));
+      force_due_idx = -1;
+    end
     if (m_aexe_valid) begin
       int ao = trk_op[m_aexe_idx];
       check(m_copy_ready, "atomic execution without a free copy slot");
@@ -826,7 +847,8 @@ module tb_wr_tracker #(
             check(slot[m_rel_idx] == ref_value[ops[o].line], $sformatf(
                   "WriteBack data of line %0d differs from reference", ops[o].line));
             check(m_rel_be == '1, "WriteBack byte enables");
-            check(!ops[o].atomic || ops[o].landed, "WriteBack of an atomic before its result landed");
+            check(!ops[o].atomic || ops[o].landed,
+                  "WriteBack of an atomic before its result landed");
             dirty[ops[o].line]   = 0;
             wb_drop[ops[o].line] = 0;
             acq_line[m_rel_idx]  = ops[o].line;
@@ -1123,18 +1145,22 @@ module tb_wr_tracker #(
     // Reservations: no allocation for a class that is not allowed, and every op that has not
     // retired is counted in its class
     if (s_alloc_valid && !class_allow[s_alloc_class]) begin
-      check(!s_alloc_ready, $sformatf("allocation ready for class %0d, which is not allowed",
-                                      s_alloc_class));
+      check(!s_alloc_ready, $sformatf(
+            "allocation ready for class %0d, which is not allowed", s_alloc_class));
       n_class_block++;
     end
     begin
       int held_model[4] = '{0, 0, 0, 0};
       for (int t = 0; t < BURST_ENTRIES; t++)
-      if (tag_busy[t] && ops[tag_op[t]].alloc_at <= cycle - 2) held_model[ops[tag_op[t]].qos_class]++;
+      if (tag_busy[t] && ops[tag_op[t]].alloc_at <= cycle - 2)
+        held_model[ops[tag_op[t]].qos_class]++;
       for (int c = 0; c < 4; c++)
       check(int'(class_held[c*CNT_W+:CNT_W]) >= held_model[c], $sformatf(
-            "class %0d counts %0d held trackers, fewer than its %0d open ops", c,
-            class_held[c*CNT_W+:CNT_W], held_model[c]));
+            "class %0d counts %0d held trackers, fewer than its %0d open ops",
+            c,
+            class_held[c*CNT_W+:CNT_W],
+            held_model[c]
+            ));
       n_class_checked++;
     end
 
@@ -1142,8 +1168,8 @@ module tb_wr_tracker #(
     if (s_alloc_valid && s_alloc_ready) begin
       int i = int'(s_alloc_idx);
       o = pending_op;
-      check(class_allow[s_alloc_class], $sformatf("allocation for class %0d, which is not allowed",
-                                                  s_alloc_class));
+      check(class_allow[s_alloc_class], $sformatf(
+            "allocation for class %0d, which is not allowed", s_alloc_class));
       ops[o].alloc_at = cycle;
       if (trk_op[i] >= 0) begin
         int p = trk_op[i];
@@ -1356,7 +1382,9 @@ module tb_wr_tracker #(
       int pos = -1;
       int l = -1;
       void'(rlink_q_at.pop_front());
-      for (int ln = 0; ln < LINES; ln++) foreach (chain[ln][k]) if (chain[ln][k] == node) begin
+      for (int ln = 0; ln < LINES; ln++)
+      foreach (chain[ln][k])
+      if (chain[ln][k] == node) begin
         pos = k;
         l   = ln;
       end
@@ -1488,6 +1516,8 @@ module tb_wr_tracker #(
     {n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb} = '0;
     {n_wb_tmo, n_poison, tmo_open, best_run} = '0;
     {n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic} = '0;
+    n_aexe_forced = 0;
+    force_due_idx = -1;
     {n_rpoison, n_err_log} = '0;
     atomic_pct = 0;
     allow_random = 0;
@@ -1631,8 +1661,8 @@ module tb_wr_tracker #(
         "wr_tracker: races: %0d copies cancelled by a snoop, %0d snoops redirected at a landing, %0d snoops with a WriteBack in the decide cycle, %0d late timeout logs, %0d chain failures (%0d to reads), %0d snoops to lines the home did not see held",
         n_cancel, n_redirect, n_snp_wb, n_wb_tmo, n_poison, n_rpoison, n_snp_unowned);
     $display(
-        "wr_tracker: atomics: %0d executed, %0d failed, %0d copies from a landed atomic, %0d snoop read cycles waiting for a landing",
-        n_aexe, n_afail, n_copy_atomic, n_snp_wait);
+        "wr_tracker: atomics: %0d executed (%0d committed by a snoop), %0d failed, %0d copies from a landed atomic, %0d snoop read cycles waiting for a landing",
+        n_aexe, n_aexe_forced, n_afail, n_copy_atomic, n_snp_wait);
     $display(
         "wr_tracker: reservations: %0d cycles of an allocation refused for its class, class counts checked in %0d cycles",
         n_class_block, n_class_checked);
@@ -1745,7 +1775,8 @@ module tb_wr_tracker #(
     rlink_q_at.push_back(link_cycle);
     while (!ops[w].released && cycle - start < 400) tick();
     check(ops[w].released && cycle <= link_cycle + 8, $sformatf(
-          "read chain: WriteBack %0d cycles after the read linked, window 200", cycle - link_cycle));
+          "read chain: WriteBack %0d cycles after the read linked, window 200", cycle - link_cycle
+          ));
     while (!ops[w].left && cycle - start < 400) tick();
     check(ops[w].left && chain[3].size() == 1 && chain[3][0] == rd,
           "read chain: the read is head once the write has left");
@@ -1826,8 +1857,10 @@ module tb_wr_tracker #(
 
     // A leaves after the late Grant and its CleanEvict, then R leaves as a failed head
     while (!ops[a].left && cycle - start < 1000) tick();
-    check(ops[a].left && cycle >= ops[a].answer_at, "cross poison: write A leaves after its late answer");
-    check(ops[a].released && !ops[a].committed, "cross poison: write A releases the late line unchanged");
+    check(ops[a].left && cycle >= ops[a].answer_at,
+          "cross poison: write A leaves after its late answer");
+    check(ops[a].released && !ops[a].committed,
+          "cross poison: write A releases the late line unchanged");
     repeat (4) tick();
     check(head_vec == '0, "cross poison: no write tracker is head while read R is");
     void'(chain[line].pop_front());
