@@ -407,9 +407,14 @@ module tcb_csr #(
   reg [COUNT_W-1:0] errors_next;
   reg [COUNT_W-1:0] ordered_next;
 
-  // Count every report of the cycle, up to four
-  wire [2:0] error_reports = {2'b0, s_wtrk_err_valid} + {2'b0, s_rtrk_err_valid} +
-      {2'b0, s_ing_err_valid} + {2'b0, ctx_err_valid};
+  // Count every report of the cycle, up to four. An ignored context write is known late,
+  // through the ordering engine's check of this cycle's allocation, so it only selects
+  // between two sums of the other reports.
+  wire [1:0] early_reports = {1'b0, s_wtrk_err_valid} + {1'b0, s_rtrk_err_valid} +
+      {1'b0, s_ing_err_valid};
+  wire [COUNT_W-1:0] errors_early = errors_reg + {{(COUNT_W - 2) {1'b0}}, early_reports};
+  wire [COUNT_W-1:0] errors_early_ctx = errors_reg + {{(COUNT_W - 2) {1'b0}}, early_reports} +
+      {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
   always @(*) begin
     commits_next = commits_reg + {{(COUNT_W - 1) {1'b0}}, ev_commit};
@@ -419,7 +424,7 @@ module tcb_csr #(
     replays_next = replays_reg + {{(COUNT_W - 1) {1'b0}}, ev_replay};
     retries_next = retries_reg + {{(COUNT_W - 2) {1'b0}}, ev_retry};
     timeouts_next = timeouts_reg + {{(COUNT_W - 1) {1'b0}}, ev_timeout};
-    errors_next = errors_reg + {{(COUNT_W - 3) {1'b0}}, error_reports};
+    errors_next = ctx_err_valid ? errors_early_ctx : errors_early;
     ordered_next = ordered_reg + {{(COUNT_W - 1) {1'b0}}, ev_ordered};
   end
 

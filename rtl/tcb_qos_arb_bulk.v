@@ -65,16 +65,21 @@ module tcb_qos_arb_bulk #(
   // Choose the next stream after the last one served.
   // Restart from the mask that chose a candidate whose request dropped, because that stream
   // was never served and keeps its turn if it has another request. A take of a dropped
-  // candidate is a stale pick that the hold register discards, so the take is left out,
-  // which also keeps it off this path.
+  // candidate is a stale pick that the hold register discards, so the take is left out.
+  // Whether the candidate dropped is known late, so the stream and its trackers are
+  // chosen from both masks and the drop only selects.
   wire cand_dropped = cand_valid_reg & ~req[cand_idx_reg];
   wire [NUM_STREAMS-1:0] stream_mask = cand_dropped ? stream_mask_prev_reg : stream_mask_reg;
-  wire stream_found;
-  wire [NUM_STREAMS-1:0] stream_onehot;
-  wire [NUM_STREAMS-1:0] stream_mask_next;
+  wire stream_found_cur;
+  wire stream_found_prev;
+  wire [NUM_STREAMS-1:0] stream_onehot_cur;
+  wire [NUM_STREAMS-1:0] stream_onehot_prev;
+  wire [NUM_STREAMS-1:0] stream_mask_next_cur;
+  wire [NUM_STREAMS-1:0] stream_mask_next_prev;
   // verilator lint_off UNUSEDSIGNAL
   // The stream is used one-hot and the tracker as an index
-  wire [$clog2(NUM_STREAMS)-1:0] stream_idx;
+  wire [$clog2(NUM_STREAMS)-1:0] stream_idx_cur;
+  wire [$clog2(NUM_STREAMS)-1:0] stream_idx_prev;
   wire [NUM-1:0] entry_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -82,25 +87,47 @@ module tcb_qos_arb_bulk #(
       .NUM(NUM_STREAMS)
   ) u_stream (
       .request  (stream_req_reg),
-      .mask     (stream_mask),
-      .found    (stream_found),
-      .pick     (stream_onehot),
-      .pick_idx (stream_idx),
-      .mask_next(stream_mask_next)
+      .mask     (stream_mask_reg),
+      .found    (stream_found_cur),
+      .pick     (stream_onehot_cur),
+      .pick_idx (stream_idx_cur),
+      .mask_next(stream_mask_next_cur)
   );
 
+  tcb_fabric_rr_pick #(
+      .NUM(NUM_STREAMS)
+  ) u_stream_prev (
+      .request  (stream_req_reg),
+      .mask     (stream_mask_prev_reg),
+      .found    (stream_found_prev),
+      .pick     (stream_onehot_prev),
+      .pick_idx (stream_idx_prev),
+      .mask_next(stream_mask_next_prev)
+  );
+
+  wire stream_found = cand_dropped ? stream_found_prev : stream_found_cur;
+  wire [NUM_STREAMS-1:0] stream_mask_next =
+      cand_dropped ? stream_mask_next_prev : stream_mask_next_cur;
+
   // Choose its next tracker after the last one served
-  reg [STREAM_SPAN-1:0] stream_onehot_all;
-  reg [NUM-1:0] in_stream;
+  reg [STREAM_SPAN-1:0] stream_onehot_cur_all;
+  reg [STREAM_SPAN-1:0] stream_onehot_prev_all;
+  reg [NUM-1:0] in_stream_cur;
+  reg [NUM-1:0] in_stream_prev;
   integer member;
 
   always @(*) begin
-    stream_onehot_all = {STREAM_SPAN{1'b0}};
-    stream_onehot_all[NUM_STREAMS-1:0] = stream_onehot;
+    stream_onehot_cur_all = {STREAM_SPAN{1'b0}};
+    stream_onehot_prev_all = {STREAM_SPAN{1'b0}};
+    stream_onehot_cur_all[NUM_STREAMS-1:0] = stream_onehot_cur;
+    stream_onehot_prev_all[NUM_STREAMS-1:0] = stream_onehot_prev;
     for (member = 0; member < NUM; member = member + 1) begin
-      in_stream[member] = stream_onehot_all[stream_bus[member*STREAM_W+:STREAM_W]];
+      in_stream_cur[member]  = stream_onehot_cur_all[stream_bus[member*STREAM_W+:STREAM_W]];
+      in_stream_prev[member] = stream_onehot_prev_all[stream_bus[member*STREAM_W+:STREAM_W]];
     end
   end
+
+  wire [NUM-1:0] in_stream = cand_dropped ? in_stream_prev : in_stream_cur;
 
   wire entry_found;
   wire [IDX_W-1:0] entry_idx;
