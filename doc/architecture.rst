@@ -112,7 +112,7 @@ and the stream count are parameters of ``tcb_iocb``.
    * - Formal
      - 4
      - 4
-     - 64
+     - 4
      - Proofs of commit order and snoop bound
 
 
@@ -127,7 +127,8 @@ The stream map gives the stream of AWID at the port in the handshake cycle, and
 the refusal checks, the format checks of atomics included, are made there too.
 A good atomic takes an operand entry from the atomic unit and an ATOMIC entry
 in the R order table in its handshake cycle. A refused atomic takes a REFUSED
-entry of one beat through the port that the AR side uses. Because these
+entry of one beat through the same atomic port of the table, flagged as
+refused, so the AR port carries ARs only. Because these
 entries must be taken in the handshake cycle, AWREADY for an atomic is the skid
 buffer's ready gated by the R order table's room and, unless the atomic is
 refused, by the operand buffer's ready.
@@ -211,12 +212,20 @@ whose data is not complete unless that entry needs no acquire.
 
 Every tracker that wants an acquire from either source shows it in
 ``acq_req_vec``, with its latency-class bit and its stream. The QoS arbiter
-picks one per cycle, and the array captures the pick in a hold register while
+picks one per cycle, and the array captures the pick in its acquire hold
+register (``tcb_acq_hold``, the same module in both arrays) while
 ``acq_pick_ready`` is high. The held tracker is left out of ``acq_req_vec``, so
 it cannot be picked twice. Because the arbiter offers its pick from registers,
 a pick whose tracker has stopped requesting is dropped at capture. The hold
 register offers the acquire to the fabric interface for as long as its tracker
 still wants it, and the fabric interface then owns it until its answer.
+
+The hold register loads when it is empty, when its acquire is taken, or when
+it holds a bulk acquire that the fabric interface refuses while the arbiter
+offers a latency-class pick. In the last case the latency pick replaces the
+bulk acquire, and the bulk tracker shows its request again. A held
+latency-class acquire is never replaced. The fabric interface keeps no state
+for a refused acquire, so nothing has to be undone.
 
 Commit
 ------
@@ -261,7 +270,12 @@ state. The request is taken from registered state, and the array grants the
 lowest requesting tracker in the next cycle. No grant is given in the cycle
 after an execution, so atomics execute at most every other cycle. The granted
 atomic commits once its commit condition holds and ``m_copy_ready`` is high,
-which is at the earliest two cycles after it has become oldest. In the commit
+which is at the earliest two cycles after it has become oldest. While no copy
+is offered, ``m_copy_ready`` is low only while an earlier atomic still waits
+for its read, so a snoop read never holds off the commit. A snoop that decides
+on an oldest atomic holding its line and data without the grant commits it in
+that cycle. The tracker then sends the execution in the next cycle with the
+snoop's read of the slot, and the ring entry is passed in the cycle after. In the commit
 cycle the tracker sends ``m_aexe_valid`` with its slot and operand entry, and
 the atomic unit reports the landing of the new bytes with
 ``s_aexe_done_valid`` (see `Atomic unit`_).
@@ -287,8 +301,7 @@ stream map gives the stream of ARID at the port in the handshake cycle, and the
 refusal checks are made there too. In the same cycle the AR takes an entry of
 the R order table, so the order of the R channel is fixed at acceptance.
 ARREADY is held low while the table has fewer than two free entries, which
-leaves room for an AR and an atomic AW accepted in one cycle. It is also low
-while a refused atomic uses the table's AR port.
+leaves room for an AR and an atomic AW accepted in one cycle.
 
 Each AR records how many AWs must still allocate their last line op before it
 may leave the buffer. The count runs up to and including the youngest older AW
@@ -338,8 +351,8 @@ fence, sends ReadNoSnoop and leaves the chain when its data has landed.
 
 Acquires are picked outside the array in the same way as on the write side.
 The array shows its requests with their class and stream, the QoS arbiter gives
-the pick, and a hold register keeps it stable until the fabric interface takes
-it.
+the pick, and the same hold register as on the write side keeps it until the
+fabric interface takes it.
 
 The R return unit reads the beat count, last flag, error flag and next line op
 of a line op from the tracker. The line ops of a burst are allocated one after
@@ -469,13 +482,18 @@ half, the add width and the distance from the compare value to the swap value.
 The operand half of the W beat is stored in the entry when ingress takes the
 beat.
 
-In the commit cycle *t* (see `Atomic execution`_) the unit reads the slot on
-the copy port and takes the operand, the swap value moved down onto the
-location, and the mask from the entry. It computes in *t*\ +1 on the array
-output and writes the new bytes in *t*\ +2 under the location mask, with the
-copy's priority on the write port. The landing is signalled to the write
-tracker in *t*\ +2, and reads from *t*\ +3 find the result in the array. The
-old value of the location is written over the operand at the end of *t*\ +1.
+In the commit cycle *t* (see `Atomic execution`_) the unit offers the read of
+the slot on the copy port. The read goes in *t* unless a snoop reads another
+slot. Such an execution waits in a hold register and is offered again every
+cycle until the read port is free or a snoop reads its slot, and that snoop
+read is then also the atomic's read. An execution offered together with a
+snoop read of its own slot goes ahead of a held one. In the read cycle *r* the
+unit takes the operand, the swap value moved down onto the location, and the
+mask from the entry. It computes in *r*\ +1 on the array output and writes the
+new bytes in *r*\ +2 under the location mask, with the copy's priority on the
+write port. The landing is signalled to the write tracker in *r*\ +2, and
+reads from *r*\ +3 find the result in the array. The old value of the
+location is written over the operand at the end of *r*\ +1.
 
 .. list-table:: ALU operations
    :header-rows: 1
@@ -501,11 +519,10 @@ value in the location's lanes with every other lane zero, or zero with
 arrived, because a failed atomic can return before its operand, and a late W
 beat must not land in a reused entry.
 
-Because an atomic commits only when the copy port is free, an oldest atomic
-that holds its line and is held back by a snoop read can lose the line to a
-snoop that decides in that cycle. This weakens, for atomics, the rule that the
-oldest write of a stream does not give up ownership, and it is still open.
-Back-to-back snoop reads can hold off atomics and copies indefinitely.
+While an execution waits, the line buffer keeps ``m_copy_ready`` low.
+Back-to-back snoop reads of other lines can delay a committed atomic's read,
+its landing and every copy, but not the answer to a snoop of the atomic's
+line.
 
 The ALU is about 1.55 ns of logic at the slow corner after the area recovery
 of the estimate flow, so it fits the 2.22 ns stage behind the register file
@@ -537,8 +554,10 @@ reset. An append to a stream whose head registers already hold every older
 entry and have room goes straight into them and reaches the oldest and issue
 heads at *t*\ +1. Other entries wait for a refill, up to one round of the
 refill arbiter (``NUM_STREAMS`` cycles) under contention. The refill arbiters
-have an input that would let latency-class streams refill first. It is still
-tied off, so every stream is refilled round robin.
+have an input that would let marked streams refill first. It is tied off, so
+every stream is refilled round robin. A latency write whose stream's older
+writes have committed goes straight into the head registers and never waits
+for a refill.
 
 The engine drives a one-hot oldest vector and an issue vector to the trackers.
 The fence event of an entry is raised in the cycle in which the commit pointer
@@ -639,15 +658,14 @@ request other than the current candidate. The second chooses the next such
 stream after the last one served, then that stream's next tracker after the
 last tracker served, and loads it as the candidate. The candidate stays until
 it is taken or its request drops, and the pointers move only when a candidate
-is loaded. A waiting stream therefore sees at most one turn of each other
+is loaded. If the candidate's request drops, the stream choice restarts from
+the pointer that chose it, so that stream keeps its turn when it has another
+request. A waiting stream therefore sees at most one turn of each other
 stream, plus the candidate chosen before its request was seen.
 
-A bulk acquire that has been loaded into a tracker array's hold register stays
-there until the fabric interface takes it, unless its tracker stops wanting it.
-If the fabric interface's bulk
-queue is full, the held bulk acquire blocks every latency pick behind it. This
-is still open. The fix would let a latency pick replace a held bulk acquire
-that has not been sent.
+A bulk acquire in a hold register that the fabric interface refuses gives way
+to a latency pick (see `Acquire sources`_). The arbiter sees a take of the
+latency pick, and the bulk tracker requests again.
 
 .. list-table:: QoS arbiter at 128/128 trackers
    :header-rows: 1
@@ -686,12 +704,15 @@ Snoop pipeline
    * - S4
      - Read the target's slot on the write-side read port, if data is due.
    * - S5
-     - Hand the response to the fabric interface. The slot data arrives in the
-       same cycle.
+     - The slot data arrives and the line buffer registers it.
    * - S6
+     - Hand the response to the fabric interface. The line buffer hands over
+       the slot data, with the result of an atomic whose read went with this
+       snoop's read merged in.
+   * - S7
      - Drive ``m_rsp_snp`` and, for data, ``m_dat``.
 
-A snoop presented in cycle *t* is answered in cycle *t*\ +6. The CAM match
+A snoop presented in cycle *t* is answered in cycle *t*\ +7. The CAM match
 registered in S2 shows the valid entries of the line in the next cycle, so an
 entry inserted one cycle before the snoop's S2 or later is not seen. Such an
 entry holds no fabric state yet. The pipeline never stalls on the request side,
@@ -708,9 +729,13 @@ also takes place. A tracker that answered with data while committed leaves its
 chain without WriteBack, and it is not freed before S4 has read its slot.
 
 A snoop that decides on an atomic from its commit cycle on finds it committed
-and reads its slot in S4. If the result has not landed yet, the line buffer
-merges it into the read data, so the snoop is answered with the new value in 6
-cycles like any other.
+and reads its slot in S4. If the atomic's read is still waiting, the snoop's
+read is also the atomic's read, and the line buffer merges the result in S6,
+the cycle in which it is written. The snoop is answered with the new value in
+7 cycles like any other. A snoop that decides on an oldest atomic that holds
+its line and data but has no execution grant yet finds it committed too. The
+snoop commits it, the tracker sends the execution in the next cycle with the
+snoop's read of the slot, and the ring entry is passed in the cycle after.
 
 
 Line buffer
@@ -727,7 +752,8 @@ Line buffer
      - Inheritance copies and atomic results (fixed latency), then fills and W
        beats, alternating when both wait
      - Snoop reads, then copy and atomic reads, then WriteBack and
-       WriteNoSnoop reads
+       WriteNoSnoop reads. A waiting atomic is read by a snoop read of its
+       slot.
    * - Read side
      - Read data from the fabric
      - R beats
@@ -756,13 +782,16 @@ at most one cycle for fills, plus one cycle for each copy write.
 A copy read in cycle *t* writes its destination and signals copy done in cycle
 *t*\ +2, and reads see the result from *t*\ +3.
 
-The atomic read shares the copy port and its pipeline. Both have one ready,
-which is low only while a snoop reads, and the write tracker offers at most one
-of them per cycle. An atomic writes its 32-byte result into both halves of the
-write data, under a mask that selects the location. A read of an atomic's slot
-in the cycle after the atomic's read, or in its landing cycle, would return the
-old line, so the data of that read is merged with the atomic's result held in
-registers. This applies to snoop, WriteBack and copy reads alike. A read in an
+The atomic read shares the copy port and its pipeline, and the write tracker
+offers at most one of them per cycle. The copy ready is low while a snoop reads
+and a copy is offered, and while an atomic waits for its read. The atomic
+ready is low while a snoop reads another slot. Release data is handed over one
+cycle after its read and snoop data two cycles after, so a release read is
+refused in the cycle after a snoop read. An atomic writes its 32-byte result
+into both halves of the write data, under a mask that selects the location.
+A read of an atomic's slot in the cycle after the atomic's read, or in its
+landing cycle, would return the old line, so the data of that read is merged
+with the atomic's result held in registers. This applies to snoop, WriteBack and copy reads alike. A read in an
 atomic's landing cycle is the only case in which the line buffer reads and
 writes one slot in one cycle, and its checker asserts that such a read is
 bypassed. The copy done signal does not pulse for atomics.
@@ -801,10 +830,58 @@ leave the chain, with no fabric message, when they become head. This keeps a
 lost response from hanging the AXI port without ever putting two requests for
 one line on the fabric.
 
-Each tracker array passes the failure along its own successors, one per cycle.
-The inputs that would carry it from one array to the other are still tied off
-at the top. A read behind a timed-out write, or a write behind a timed-out
-read, therefore waits for the head to leave instead of failing at once.
+Each tracker array walks the failure along its successors, one successor per
+cycle. A write tracker records its successor with a read bit, as a read tracker
+does, and a successor in the other array is reached through the poison ports in
+the table below. An op failed from the other array fails in the same way as one
+failed from its own array. A write puts its stream in the error state when it
+retires, and a read is offered to R with SLVERR. A failed head leaves its chain
+only after its successor has been sent the failure, so the successor cannot
+become head and acquire first. An op that links after the head has left is not
+failed and acquires as usual.
+
+The CSR block has an error port for each tracker array. It counts every report
+of a cycle in ``CNT_ERRORS`` and logs the first by a fixed order: write
+trackers, read trackers, ingress, ring context.
+
+.. list-table:: Chain failure and error ports between the trackers and the CSR block
+   :header-rows: 1
+   :widths: 30 22 8 40
+
+   * - Signal
+     - Unit
+     - Dir
+     - Meaning
+   * - ``m_poison_valid``, ``m_poison_idx``
+     - ``tcb_wr_tracker``
+     - out
+     - A timed-out or chain-failed write fails its read successor, given by
+       read tracker index.
+   * - ``s_poison_valid``, ``s_poison_idx``
+     - ``tcb_wr_tracker``
+     - in
+     - The write tracker behind a failed read, from ``m_poison_*`` of
+       ``tcb_rd_tracker``.
+   * - ``s_rlink_idx``
+     - ``tcb_wr_tracker``
+     - in
+     - Read tracker of a read link, recorded as the successor of its write
+       predecessor.
+   * - ``m_poison_valid``, ``m_poison_idx``
+     - ``tcb_rd_tracker``
+     - out
+     - A timed-out or chain-failed read fails its write successor, given by
+       write tracker index.
+   * - ``s_poison_valid``, ``s_poison_idx``
+     - ``tcb_rd_tracker``
+     - in
+     - The read tracker behind a failed write, from ``m_poison_*`` of
+       ``tcb_wr_tracker``.
+   * - ``s_wtrk_err_*``, ``s_rtrk_err_*``
+     - ``tcb_csr``
+     - in
+     - Error reports of the write trackers and of the read trackers, logged in
+       that order.
 
 
 Deadlock freedom
@@ -825,8 +902,8 @@ The design is deadlock free for four reasons.
 * The oldest write of a stream never gives up ownership. It commits in the
   cycle in which it holds both ownership and data, and a snoop in that cycle
   sees it committed. Younger writes may lose their lines and re-acquire, and
-  ordered mode limits how often. An oldest atomic is the exception described
-  in `Atomic unit`_.
+  ordered mode limits how often. An oldest atomic that holds its line and
+  data counts as committed for a snoop before its execution grant.
 * Reservations keep bulk classes from taking every tracker, so a latency write
   can always allocate. Windows end early when an allocation waits, so held
   trackers return to the pool. The read line op that the R channel waits for
@@ -864,6 +941,63 @@ error state when the failure is detected, and the RTL does so when the failed
 write retires at the commit pointer. Only relaxed writes can commit in between,
 and they may pass the failed write anyway, so the later point keeps every
 property the model checks.
+
+
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys at the formal build's sizes: 4 write
+trackers, 4 streams and a 32-entry ring pool, with 4 read trackers on the
+snoop path. Every property is also a concurrent assertion in a bound
+checker, ``tcb_order_prop_chk`` on the ordering engine and
+``tcb_snoop_prop_chk`` on the top level, so every simulation that loads the
+checkers checks it too. The target fails on a failed, undecided or timed-out
+proof and on a missing tool, and takes about a minute.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 18 44
+
+   * - Proof
+     - Units
+     - Engine and depth
+     - Properties
+   * - Commit order
+     - ``tcb_order``
+     - BMC, 9 cycles
+     - The oldest flag and the fence name a tracker only while its own entry
+       is at the commit pointer. A live entry stays between the commit and
+       allocate pointers and is passed only with its fence. The entries of a
+       stream pass in allocation order. Ring space, busy, the allocate pointer
+       and the context write rule.
+   * - Issue order
+     - ``tcb_order``
+     - BMC, 7 cycles
+     - An entry is offered once, in allocation order, and in ordered mode
+       only at the commit pointer.
+   * - Head bound
+     - ``tcb_order``
+     - BMC, 16 cycles
+     - The entry at the commit pointer is shown as oldest within
+       ``NUM_STREAMS`` + 3 cycles.
+   * - Snoop bound
+     - ``tcb_snoop``, ``tcb_line_buffer``, ``tcb_fabric_rel``
+     - k-induction, unbounded
+     - Every accepted snoop is answered within 8 cycles under any request
+       backpressure, and exactly once. Snoop data leaves with its SnpRespData.
+       No flit leaves without a credit, and at most 8 snoop credits are out.
+
+The ordering proofs assume what the tracker array and software guarantee. A
+tracker is appended only after its previous entry has been passed, to a
+stream with ring space, and every ring stays inside its stream's share of
+the pool. The checker asserts the first of these in simulation. The snoop
+proof assumes the home obligations of the interface specification, and
+leaves the CAM, the trackers, releases and every request-side credit free.
+
+The ordering proofs are bounded, because PDR and k-induction did not close
+within minutes. The head bound at 16 cycles does not detect an unfair refill
+arbiter. The rule that frees a write tracker only after its line is released
+is covered by simulation only.
 
 
 Mutation testing
@@ -941,11 +1075,13 @@ Budgets
        credits are held back for the latency class, so it never waits for bulk
        credits. The bound holds for a line that no other stream holds, with
        the stream's older writes committed, an acquire that the home does not
-       refuse, and a fabric interface that takes a pick every cycle.
+       refuse, and a fabric interface that accepts latency-class acquires. A
+       refused bulk acquire gives way to a latency pick and adds nothing.
    * - Snoop answer
      - at most 8 cycles
-     - Six stages with resources set aside before admission. An atomic's
-       result reaches a snoop by bypass, so the remaining 2 cycles are spare.
+     - Seven stages with resources set aside before admission. The stage
+       after the data lets an atomic whose read goes with the snoop's read
+       merge its result, so 1 cycle is spare.
 
 The target runs use a home model that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and

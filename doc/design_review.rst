@@ -45,8 +45,12 @@ Architecture plan
      - serious
      - A write tracker is freed only after its line is released and its
        stream's commit pointer has passed its ring entry.
-     - ``dr2_relaxed_behind_retried``. Formal commit-order proof: not yet
-       written.
+     - ``dr2_relaxed_behind_retried``. ``make formal`` proves at 4 trackers,
+       bounded at 9 cycles, that the oldest flag and the fence name a tracker
+       only while its own entry is at the commit pointer, given that no
+       tracker is appended while its entry is live. ``tcb_order_prop_chk``
+       asserts both in every simulation. The freeing rule in the write
+       tracker has no formal proof.
    * - DR-3
      - A 64-line AW is accepted, but only 8 of its line ops fit the ring. An AR
        of the same stream to line 62 finds neither a CAM entry nor a fence,
@@ -91,8 +95,7 @@ Architecture plan
      - Credit returns carry a count. Request and CompAck have a write-side and
        a read-side slot, and two responses come in per cycle.
      - ``perf_write``, ``perf_read`` and ``dr6_writes_reads``, each failing
-       below 0.9 lines per cycle. All three miss the figure now and are on
-       the known-issues list (see R3-6).
+       below 0.9 lines per cycle (see R3-6).
    * - DR-7
      - Back-to-back snoops that need data share one reserved data-out credit.
        The second waits for a credit round trip and is answered after about
@@ -136,8 +139,8 @@ Architecture plan
      - A timed-out tracker stays head of its line with its transaction ID,
        quarantined until the late answer or reset. Its line op fails and its
        stream enters the error state.
-     - ``dr11_late_response``, fabric protocol model. A read answered late:
-       ``read_errors``, failing on the ops behind the read (see R3-7).
+     - ``dr11_late_response``, fabric protocol model. A read answered late,
+       with a write and a read behind it: ``read_errors``.
    * - DR-12
      - Line 10 of a 4 KB buffer gets an Error. It retires, the younger writes go
        on, and the flag and the MSI become visible while line 10 never does.
@@ -327,9 +330,10 @@ open are on the known-issues list.
        about 140 cycles in the target runs, against the 138 cycles at which
        124 trackers still give 0.9 lines per cycle.
      - serious
-     - Shorten the tracker's own pipeline. The architecture budget allows
-       about 119 cycles for a write and 116 for a read.
-     - Open.
+     - Combining windows end early while fewer than a quarter of the
+       trackers are free, and both tracker arrays count held trackers from
+       next-cycle state, so the arbiter sees a freed tracker at once.
+     - Fixed in the tracker arrays.
      - ``perf_write``, ``perf_read``, ``dr6_writes_reads``
    * - R3-7
      - A read links behind a write that times out, or a write behind a read
@@ -339,15 +343,40 @@ open are on the known-issues list.
      - serious
      - Pass the chain failure between the arrays. The read tracker has the
        ports for it.
-     - Open.
-     - ``read_errors``
+     - Fixed in the write tracker and at the top level. The write tracker
+       passes the failure to a read successor and takes it from the read
+       trackers, and a failed head leaves its chain only after its successor
+       has been told.
+     - ``read_errors``, ``tb_wr_tracker`` (a timed-out write with a read, a
+       write and a read behind it), ``tb_rd_tracker``
    * - R3-8
      - A stream's oldest write is an atomic that holds its line. A snoop reads
        the write-side array in the cycle the atomic would commit, so the
        atomic waits, and a snoop deciding in that cycle takes its line.
      - minor
-     - None yet. The atomic re-acquires and executes later, so no data is
-       lost, but the rule that the oldest write never gives up its line does
-       not hold for atomics.
-     - Open.
-     - Not yet written.
+     - A snoop read no longer holds off an atomic's commit. The atomic
+       commits, and its read waits in the atomic unit until the read port is
+       free or a snoop reads its slot, which is then also its read. Snoop
+       data is handed over two cycles after the read with the result of such
+       a shared read merged in, so every snoop is answered in 7 cycles. A
+       snoop that finds an oldest atomic holding its line and data without
+       the execution grant commits it, and its execution goes with the
+       snoop's slot read in the next cycle.
+     - Fixed in the line buffer, the atomic unit, the snoop handler and the
+       write tracker.
+     - ``r38_atomic_snoop_commit``, ``r38_atomic_becomes_oldest``,
+       ``atomic_snoops`` (the atomic commit checker asserts the rule in every
+       test), ``tb_atomic``, ``tb_line_buffer``
+   * - R3-9
+     - A bulk acquire sits in a tracker array's hold register while the
+       fabric interface's bulk queue is full. A latency write's acquire is
+       picked behind it and waits until the queue drains, so under request
+       backpressure the latency wait has no bound (343 cycles from the last
+       W beat to the acquire in ``qos_latency_bulk_backpressure``).
+     - serious
+     - A latency pick replaces a held bulk acquire that the fabric interface
+       refuses, and the bulk tracker requests again. A bulk candidate whose
+       request drops no longer costs its stream the turn.
+     - Fixed in the acquire hold register and the QoS arbiter.
+     - ``tb_acq_hold``, ``tb_qos_arb`` (latency first under bulk refusals),
+       ``qos_latency_bulk_backpressure``

@@ -35,7 +35,8 @@ The top module is ``tcb_iocb``. Widths and encodings are defined in
      - Entries in the ring pool shared by the streams.
 
 Three builds are used: 128/128 trackers for release, 32/32 for layout and 4/4
-for formal proofs. Every build has 64 streams and a 512-entry ring pool.
+for formal proofs. The release and layout builds have 64 streams and a
+512-entry ring pool, and the formal build has 4 streams and 32 ring entries.
 
 
 Clock and reset
@@ -258,9 +259,6 @@ Read address
      - 1
      - Low while ``rst_n`` is low. It falls when two accepted ARs are waiting
        in ingress, or when the R order table has fewer than two free entries.
-       It is also low in a cycle in which a refused atomic is accepted on AW,
-       so an AR waiting in that cycle is accepted one cycle later at the
-       earliest.
 
 Read data
 ---------
@@ -744,17 +742,20 @@ B takes effect once in both cases, and the line never goes back to a value
 without A's bytes. A sends no WriteBack while a copy from it is in flight, even
 if its window ends.
 
-An atomic executes in its commit cycle *t*. It reads its line in *t*, and its
-result lands at the end of *t*\ +2. An atomic commits only in a cycle in which
-no snoop reads the write side of the line buffer. A snoop that meets an atomic
-has these outcomes:
+An atomic commits in cycle *t* whether or not a snoop reads the line buffer,
+and its result lands two cycles after its read of the line. The read goes in
+*t*, or later if a snoop reads another line, and at the latest together with
+the first snoop that finds the atomic committed. An atomic that is the oldest
+write of its stream and holds its line and data counts as committed for a
+snoop even before its execution is granted. A snoop that meets an atomic has
+these outcomes:
 
-* If its decide stage falls before *t*, the atomic is uncommitted. An atomic
-  that holds the line gives it up (SnpRespI and a loss), re-acquires, and
-  executes later on the value it gets back.
-* If its decide stage falls in *t* or later, the atomic is committed and the
-  snoop is answered SnpRespData with the atomic's new value, 6 cycles after
-  the snoop as usual.
+* If its decide stage falls before the atomic holds its line and data as the
+  oldest write, the atomic is uncommitted. An atomic that holds the line gives
+  it up (SnpRespI and a loss), re-acquires, and executes later on the value it
+  gets back.
+* Otherwise the atomic is committed and the snoop is answered SnpRespData with
+  the atomic's new value, 7 cycles after the snoop as usual.
 
 An atomic that races a CPU store to its line executes once, either before or
 after the store.
@@ -803,7 +804,8 @@ Each side sends at most one acquire per cycle, chosen in this order:
    waiting, the longest-waiting latency-class acquire goes.
 4. Bulk acquires share the remaining cycles round robin by stream, so a stream
    with many waiting acquires gets the same share as a stream with one.
-   Within a stream, trackers are served round robin by index.
+   Within a stream, trackers are served round robin by index. A stream whose
+   picked acquire is withdrawn before it is taken keeps its turn.
 
 The slot table holds eight slots in ``SLOT_TABLE_LO`` and ``SLOT_TABLE_HI``. In
 the first cycle after reset the current slot is slot 0 and reads as empty.
@@ -817,15 +819,16 @@ which covers every waiting acquire while class 3 is reserved at most 8
 trackers. Further acquires wait outside the queue and enter as it drains.
 
 A latency-class acquire is offered one cycle after its request and a bulk
-acquire two cycles after. While the side takes a pick every cycle, a
-latency-class acquire is picked at most 9 + *n* cycles after its request,
-where *n* is the number of latency-class acquires of that side already
-waiting. With class 3 held to its reservation of 4, *n* is at most 3.
+acquire two cycles after. While the fabric interface accepts latency-class
+acquires, a latency-class acquire is picked at most 9 + *n* cycles after its
+request, where *n* is the number of latency-class acquires of that side
+already waiting. With class 3 held to its reservation of 4, *n* is at most 3.
 
-In this build a bulk acquire that has been picked but refused by the fabric
-interface, because its bulk queue is full, stays picked and blocks every
-latency-class pick of its side until the queue takes it. The bound above
-then does not hold.
+The bound also holds while bulk acquires are refused. A bulk acquire that has
+been picked but is refused by the fabric interface, for example because its
+bulk queue is full, gives way to a latency-class pick in the same cycle and is
+picked again in its stream's next turn. A refused latency-class acquire keeps
+its place.
 
 
 Fabric port
@@ -1181,7 +1184,7 @@ Bridge behaviour
 * Snoops. The bridge answers every snoop on ``m_rsp_snp``. For SnpRespData the
   line leaves on ``m_dat`` (kind snoop, ID of the snoop, all bytes) in the same
   cycle as the response. A snoop presented in cycle *t* is answered in cycle
-  *t*\ +6, whatever the backpressure on any other channel. This also holds
+  *t*\ +7, whatever the backpressure on any other channel. This also holds
   for a snoop that meets an atomic. The specified bound is 8 cycles.
   Snoops are answered in the order they arrive.
 
@@ -1350,11 +1353,9 @@ failed op that holds a line releases it with CleanEvict). A snoop to a
 line whose quarantined head is an acquire or a WriteNoSnoop is answered
 SnpRespI.
 
-In this build the failure passes from a quarantined head only to the ops of
-the same kind behind it (reads, or writes and atomics), and it stops at the
-first op of the other kind. A read behind a timed-out write, or a write behind
-a timed-out read, therefore does not fail at once. It waits until the head has
-left the chain and then acquires as usual.
+The failure passes between reads and writes in the same way. A write behind a
+timed-out read fails at once, answers SLVERR on B and puts its stream in the
+error state, and a read linked behind that write fails as well.
 
 A WriteBack that times out belongs to a line op that has already become
 visible and retired, so no AXI response changes. The stream still enters the
@@ -1690,7 +1691,7 @@ Register fields
      - 32-bit event counters that wrap. They count line ops committed (a
        non-snooped write at NsComp), WriteBacks sent, snoops received,
        ownership losses, read replays, Retry responses (up to two a cycle),
-       timeouts, error reports (up to three a cycle) and entries of a stream
+       timeouts, error reports (up to four a cycle) and entries of a stream
        into ordered mode.
    * - ``STREAM_MAP``
      - The word at 0x400 + (ID & 0xFC) holds the streams of four IDs. ID *i*
@@ -1702,13 +1703,13 @@ Register fields
        the pool and size 2\ :sup:`size_log2` (size_log2 0 to 8). Reads
        return the context in use.
 
-The error log holds the first error after it was last cleared. Up to three
-errors can be reported in one cycle, one each from the trackers, from ingress (a
-refused AW or AR) and from the ring context (an ignored write). The log takes
-them in that order of precedence. The write trackers and the read trackers share
-one report, and the write trackers win. In this build a read tracker error in
-the same cycle as a write tracker error is lost, so it is neither logged nor
-counted in ``CNT_ERRORS``. Later errors are counted in ``CNT_ERRORS`` but do not
+The error log holds the first error after it was last cleared. Up to four
+errors can be reported in one cycle, one each from the write trackers, the read
+trackers, ingress (a refused AW or AR) and the ring context (an ignored write).
+The log takes them in that order of precedence, and ``CNT_ERRORS`` counts every
+one of them. When a write tracker and a read tracker report in the same cycle
+and the log is empty, for example, the write tracker's error is logged and
+``CNT_ERRORS`` grows by 2. Later errors are counted in ``CNT_ERRORS`` but do not
 change the log. The clear is applied first, so an error reported in the cycle in
 which software clears the log is logged. ``CNT_ERRORS`` counts every report, and
 not the follow-on failures of a stream in the error state or behind a

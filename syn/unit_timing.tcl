@@ -46,8 +46,10 @@ if {[info exists ::env(SYN_RTLIL)]} {
   yosys hierarchy -check -top $top
 }
 
-# Synthesize and name the flops after their registers
-yosys synth -flatten -top $top
+# Synthesize and name the flops after their registers. The generic ABC pass of
+# synth is skipped, because the Liberty mapping below maps the logic again and
+# the generic pass took most of the run time on the write tracker.
+yosys synth -flatten -noabc -top $top
 yosys rename -wire {t:$_*DFF*}
 
 # Map the flops to the slow-corner cells
