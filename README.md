@@ -40,23 +40,30 @@ protocol models. Software sees the registers through `include/tcb_regs.h`.
 
 ## Running
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, eqy, g++ and
-Python 3. rumur is needed only for `make model`, and the OpenROAD flow's
-ASAP7 platform files only for the synthesis targets.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+Yices, eqy, g++ and Python 3. rumur is needed only for `make model`, and the
+OpenROAD flow in `$FLOW_HOME` only for the synthesis and layout targets.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | every unit testbench and the top-level test list |
+| `make test COVERAGE=1` | the same tests on builds instrumented for line, branch and cover-point coverage, one data file per test in the build folder's `coverage/` |
+| `make coverage` | merges those files, reports line and branch coverage per RTL file and every cover point, and fails below 90%, on an unhit cover point or on a missing data file |
+| `make formal` | SymbiYosys proofs of commit order and the snoop bound at the formal build's sizes |
 | `make elab` | Yosys reads the release build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | every row of the mutant table against its unit testbench, in copies of the sources |
 | `make model` | the rumur protocol models (outside CI) |
 | `make unit U=<unit> [F=files_4.f]` | one unit testbench |
 | `make top-selftest` | the top-level tests against a behavioural bridge in C++, with planted faults that must fail |
 | `make synth-units` | synthesis estimates of each unit on ASAP7 |
-| `make synth` | Yosys and OpenSTA on the whole release build at the ASAP7 slow corner, with cells per unit and the 20 worst paths; fails on negative setup slack |
+| `make synth` | Yosys and OpenSTA on the whole release build at the ASAP7 slow corner, each unit mapped in its own process (`SYN_JOBS`, default 4), with cells per unit, every unit's worst path and every failing endpoint; fails on negative setup slack |
+| `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
 
-`.ci/run` runs `make lint`, `make elab`, `make test` and `make mutants`.
+`.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
+`make coverage`, `make formal` and `make mutants`. The test plan, with the
+test and cover point of every feature, corner case and review case, is in
+`doc/test_plan.rst`.
 
 ## Features
 
@@ -84,11 +91,13 @@ All twelve units are built and run at the top level:
   that puts a stream whose lines keep being taken into ordered mode and takes
   it out at its exit mark.
 - Tracker reservations per class and an acquire arbiter with the latency
-  class first and an 8-slot table among latency streams.
-- The conflict CAM with line chains across all trackers, and a six-stage
-  snoop pipeline that answers every snoop 6 cycles after it arrives.
+  class first and an 8-slot table among latency streams. A latency acquire
+  takes the place of a bulk acquire that the fabric interface refuses.
+- The conflict CAM with line chains across all trackers, and a seven-stage
+  snoop pipeline that answers every snoop 7 cycles after it arrives.
 - Credits per message class with returns by count, Retry with backoff,
-  per-request timeouts with quarantine, the stream error state, and
+  per-request timeouts with quarantine that fail every op behind the
+  quarantined line in both tracker arrays, the stream error state, and
   non-snooped writes completed at NsComp.
 - The APB register file with the stream map, ring contexts, reservations,
   slot table, loss threshold, first-error log, counters and `irq`.
@@ -101,8 +110,12 @@ All twelve units are built and run at the top level:
 | Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 lines per cycle (20,000 lines in 21,376 cycles) | `make test` (`top_perf_read`) |
 | Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.941, reads 0.936 lines per cycle | `make test` (`top_dr6_writes_reads`) |
 | Latency-class write, commit after its last W beat, maximum over 8 seeds | 120 cycles | 111 cycles, taken at B, which never leaves before the commit | `make test` (`top_qos_latency`) |
-| Snoop answer, maximum over the run with back-to-back data snoops | 8 cycles | 6 cycles | `make test` (`top_snoop_bound`) |
-| Snoop answer with acquire and release credits withheld | 8 cycles | 6 cycles | `make test` (`top_snoop_bound_credit_stall`) |
+| Snoop answer, maximum over the run with back-to-back data snoops | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`) |
+| Snoop answer with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound_credit_stall`) |
+| Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
+| Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (374 of 374), branch 99.9% (737 of 738), 4 points excluded with reasons | `make coverage` |
+| Test plan cover points | every point hit | 68 of 68 | `make coverage` |
+| Commit order at 4 trackers (oldest flag and fence only at the commit pointer, allocation order, no skipped entry) | proved | bounded proofs, 9, 7 and 16 cycles | `make formal` |
 | Unit mutants killed or proved equivalent | 30 of 30, at most two waived | 30 of 30, none waived (M17 proved equivalent with eqy) | `make mutants` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean | `make model` |
 | Snoop pipeline model | no violation | 90,127 states, clean | `make model` |
@@ -113,73 +126,131 @@ returns credits within 4 cycles, with the stream's ring resized to 128 entries
 and at least 16 credits per class. The class reservations keep their reset
 values, so bulk traffic has 124 trackers of each side.
 
-`make synth-units` gives synthesis estimates at the ASAP7 slow corner before
-placement, with 30% of the 2.22 ns period given to each neighbouring unit.
-They are not sign-off. Rows marked with a dagger were measured on an earlier
-version of the unit, as the known issues say.
+## Synthesis
 
-| Unit | Cells | Worst setup slack |
-|---|---|---|
-| `tcb_ingress` † | 57,503 | +505 ps |
-| `tcb_order` † | 119,549 | +295 ps |
-| `tcb_csr` † | 15,444 | +314 ps |
-| `tcb_line_buffer` | 29,191 (16 macros) | +658 ps |
-| `tcb_fabric_if` | 50,235 | +237 ps |
-| `tcb_conflict_cam` | 110,584 | +810 ps |
-| `tcb_snoop` | 710 | +500 ps |
-| `tcb_wr_tracker` † | 204,442 | +77 ps |
-| `tcb_qos_arb` | 68,305 | +59 ps |
-| `tcb_atomic` | 19,205 | -1 ps (+447 ps with the macro's clock-to-output as the launch) |
-| `tcb_progress` | 13,142 | +695 ps |
-| `tcb_rd_tracker`, `tcb_rd_return` | not measured | not measured |
+`make synth` maps the release build (128 write and 128 read trackers) onto the
+ASAP7 slow-corner RVT cells with Yosys, one process per unit, and times the
+linked netlist with OpenSTA at 2.22 ns before placement. Every port of the
+bridge gives 30% of the period to its neighbour. The APB read path from
+`PADDR`, `PSEL` and `PWRITE` to `PRDATA` has two cycles, because the protocol
+holds the request from the setup phase and the master takes `PRDATA` at the
+end of the access phase. This is the only timing exception. The figures are an
+estimate before placement, not sign-off.
+
+The first complete run was made on the tree at the start of the work that
+added the chain failure across the arrays, the shared acquire hold register
+and the snoop-forced atomic commit. It failed in four places, and each was
+fixed in the RTL:
+
+| Unit | Cells | Worst setup slack | Path and fix |
+|---|---|---|---|
+| `tcb_wr_tracker` | 214,969 | -874 ps | ring space through the allocation into next-cycle popcounts of the free and class counts; the counts are now taken from the trackers that stay and the allocation only selects |
+| `tcb_rd_return` | 64,308 | -89 ps | AWLEN through the refused-atomic decode into the R order table's per-ID lookup; a refused atomic now takes its entry on the atomic port |
+| `tcb_qos_arb` | 67,575 | -77 ps | the fabric interface's acquire ready through the hold register's take into the latency age queue; the queue is packed with and without the taken entry and the take only selects, and the class allows likewise with and without the allocation |
+| ports | | -23 ps | `PADDR` to `PRDATA`, now the two-cycle APB read path above |
+| `tcb_rd_tracker` | 135,787 | +93 ps | |
+| `tcb_order` | 119,696 | +286 ps | |
+| `tcb_conflict_cam` | 111,046 | +821 ps | |
+| `tcb_ingress` | 63,400 | +448 ps | |
+| `tcb_fabric_if` | 50,109 (2 macros) | +343 ps | |
+| `tcb_line_buffer` | 29,193 (16 macros) | +405 ps | |
+| `tcb_atomic` | 19,221 | +417 ps | |
+| `tcb_csr` | 15,713 | +13 ps | |
+| `tcb_progress` | 13,118 | +1,229 ps | |
+| `tcb_snoop` | 709 | +957 ps | |
+| total | 905,004 | -874 ps, total negative slack -33.2 ns | |
+
+A second run, with the new units linked against the earlier write tracker
+netlist, showed two more failing paths, which were fixed as well: the bulk
+picker's restart for a dropped candidate (-386 ps, now chosen from both
+stream masks) and `CNT_ERRORS` with an ignored context write (-89 ps, now a
+late select between two sums).
+
+A run on the final tree has mapped twelve units (ingress 65,380 cells,
+ordering engine 121,267, conflict CAM 109,694, QoS arbiter 92,273, R return
+65,670, fabric interface 49,994, line buffer 32,311, atomic unit 19,656, CSR
+15,872, progress monitor 13,359, snoop handler 726). The QoS arbiter grew by
+about 25,000 cells for its two timing fixes and the latency displacement. The
+write tracker was still in technology mapping after 50 minutes when these
+results were written, so the whole-design slack of the final tree has not
+been measured.
+
+## Layout
+
+`make pnr` takes each unit that `tcb_iocb` instantiates through the stock
+OpenROAD flow on ASAP7, one unit at a time, at the parameters of
+`rtl/tcb_layout.f` (32 write and 32 read trackers, 64 streams, 512 ring
+entries). The bridge is far past the 40,000 cells that the flow takes in one
+piece, so it is laid out unit by unit. Every unit uses the one configuration
+in `syn/pnr/config.mk` and the one SDC in `syn/pnr/constraint.sdc`, and
+`make pnr PNR_UNIT=snoop` runs a single unit. Results are written under the
+build folder's `pnr/`.
+
+The clock is 2.22 ns at the slow (WC) and fast (BC) corners. Every port has
+30% of the period as its maximum delay and 20 ps as its minimum, measured
+from the clock at one of the unit's own registers, so a neighbouring unit is
+modelled on a balanced clock tree. Reset is untimed until placement has
+buffered it and is timed from clock tree synthesis on. After the flow, a
+check reads the routed database, its extracted parasitics and the router's
+report, and fails on an unrouted net, a router DRC violation, negative setup
+or hold slack at either corner, or a missing result. The routed netlist is
+then simulated in Icarus from unknown state, and every control output must be
+known after reset.
+
+| Unit | Cells | Area | Setup WC / BC | Hold WC / BC | Router DRC | Netlist from X |
+|---|---|---|---|---|---|---|
+| `tcb_snoop` | 534 | 88.7 um² | +608 / +762 ps | +10 / +16 ps | 0 | pass |
+| `tcb_progress` | 20,096 | 2,392 um² | +427 / +1,038 ps | +42 / +27 ps | 0 | failed (see known issues) |
+
+`tcb_snoop` was laid out from its final RTL. `tcb_progress` was laid out
+before its marks were given a reset, which was the fix for the failed netlist
+check, and it has not been laid out again. The `make synth` netlist of the
+final `tcb_progress` passes the same gate-level testbench from X in Icarus
+(run by hand, not by a make target).
 
 ## Known issues
 
 Each line is a missed target, a check not run, or a weakness found by a test,
-a model or review. The failing tests are listed in `dv/tests/known_issues.txt`
-and reported by `make test` without failing it.
+a model or review. A failing test would be listed in
+`dv/tests/known_issues.txt` and reported by `make test` without failing it.
+No test is listed there now.
 
-- A read that links behind a write whose request timed out, or a write behind
-  such a read, waits for the late answer instead of failing at once, because
-  the chain failure does not cross between the write and read tracker arrays
-  (review case R3-7, `read_errors` fails and is listed).
-- A read tracker error in the same cycle as a write tracker error is lost from
-  both the error log and `CNT_ERRORS`, because the CSR block has one tracker
-  error port.
-- A stream's oldest write that is an atomic can lose its line to a snoop that
-  reads the write-side array in the cycle the atomic would commit (review case
-  R3-8). The atomic re-acquires and executes once, but the rule that the
-  oldest write never gives up its line does not hold for atomics. No test
-  exercises it.
-- A held bulk acquire that the fabric interface's full bulk queue refuses
-  keeps the hold register, so a latency-class pick waits behind it. With
-  request backpressure the latency pick has no fixed bound (the QoS unit
-  testbench saw 163 cycles at ready rates down to 10%); the 120-cycle target
-  is stated and measured without backpressure.
-- The ordering engine's refill arbiter does not serve latency-class streams
-  first; its input for that is tied off.
-- For an atomic, AWREADY depends combinationally on the AW payload, and
-  ARREADY is low in the cycle a refused atomic is accepted, so it depends on
-  the AW inputs. Both paths are untimed.
-- `make synth` did not complete on the release build (a first run was still
-  in technology mapping after an hour), so there is no whole-design cell count
-  or slack yet. `make pnr` is not set up. The coverage and formal targets are
-  not in CI, and DR-2 has no formal commit-order proof.
-- The unit estimates above add up to well over 600,000 cells at 128 trackers,
-  against the plan's 250,000. The write tracker figure predates its QoS and
-  atomic hooks and its next-cycle counts, whose four 128-entry counts on the
-  next-state path are not timed. The ingress, ordering engine and CSR figures
-  predate this round's changes, the read tracker and R return unit have no
-  estimate, and the atomic unit misses by 1 ps in the unit flow (its ALU is
-  fed from the macro's 0.22 ns clock-to-output in the design, which gives
-  +447 ps).
+- The ordering engine's refill arbiters do not serve latency-class streams
+  first. A latency write behind three uncommitted writes of its stream can
+  wait up to one round of the refill arbiter (`NUM_STREAMS` cycles) for its
+  commit head.
+- For an atomic, AWREADY depends combinationally on the AW payload, because
+  the operand buffer and the R order table must have room for it. The path
+  runs from port to port and is timed by `make synth` with both port budgets.
+- `make synth` has not completed on the final tree: the write tracker's
+  technology mapping alone runs for more than 50 minutes. The four failing
+  paths of the first complete run and the two of a second run were fixed in
+  the RTL, but no run has shown the final tree free of negative slack, and the
+  read tracker's cell count of the final tree is not known.
+- The design is about 0.9 million cells at 128/128 trackers, against the
+  plan's 250,000. The write tracker, the read tracker, the ordering engine and
+  the conflict CAM are three quarters of it.
+- `make pnr` has been run on `tcb_snoop` and `tcb_progress` only, and the
+  progress monitor's marks were given a reset after its gate-level check
+  failed, without a second layout run. The other units have not been laid
+  out, they have no gate-level testbench (so `make pnr` fails for them), and
+  the top-level test on the synthesized whole netlist has not been run.
+- The ordering engine proofs are bounded (9, 7 and 16 cycles), and the write
+  tracker's freeing rule (DR-2) has no formal proof.
+- The snoop pipeline model of `make model` still follows six stages. The RTL
+  has seven since the stage that merges an atomic's result into snoop data.
+- Verilator's line coverage counts blocks of statements, so logic written as
+  plain `assign` equations is measured only where it uses `?:`. A unit
+  testbench that stops on an assertion writes no coverage data, so
+  `make coverage` also fails while any unit test fails.
 - The write trackers end their combining windows while fewer than a quarter
   of them are free, so under load a line is written back without waiting out
   `WINDOW`.
-- The R return files are outside the twelve units' mutant shares; their unit
-  testbench runs at 32 trackers only.
-- The stream-error rule for the next write (DR-12) has no cycle of margin;
-  the write tracker checker now asserts it in every test.
+- The R return files and the shared acquire hold register are outside the
+  twelve units' mutant shares. The R return unit testbench runs at 32
+  trackers only.
+- The stream-error rule for the next write (DR-12) has no cycle of margin.
+  The write tracker checker asserts it in every test.
 - A fabric response that never comes holds its quarantined tracker, and the
   trackers of every op failed behind it on that line, until reset
   (`r2_lost_response` shows the AXI port going on meanwhile).
@@ -192,6 +263,7 @@ and reported by `make test` without failing it.
 - The landing write of a cancelled inheritance copy still reaches the
   destination slot. It is harmless because the destination cannot acquire
   until the copy pipeline has passed.
-- `.ci/run` took about 25 minutes on an 8-core machine (lint, elab and test
-  about 15, mutants about 9). A 2-core machine will take several times as
-  long, past the half hour that CI aims at.
+- `.ci/run` took 27 minutes in a fresh clone on a shared 8-core machine (test
+  with coverage 14, mutants about 10, lint, elab, coverage and formal
+  together about 3). A 2-core machine will take several times as long, past
+  the half hour that CI aims at.
