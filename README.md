@@ -169,7 +169,8 @@ late select between two sums).
 A run on the final tree has mapped twelve units (ingress 65,380 cells,
 ordering engine 121,267, conflict CAM 109,694, QoS arbiter 92,273, R return
 65,670, fabric interface 49,994, line buffer 32,311, atomic unit 19,656, CSR
-15,872, progress monitor 13,359, snoop handler 726). The QoS arbiter grew by
+15,872, progress monitor 13,359, snoop handler 726, read tracker 148,680 with
+one mapped entry shared by its 128 entries). The QoS arbiter grew by
 about 25,000 cells for its two timing fixes and the latency displacement. The
 write tracker was still in technology mapping after 50 minutes when these
 results were written, so the whole-design slack of the final tree has not
@@ -225,8 +226,7 @@ No test is listed there now.
 - `make synth` has not completed on the final tree: the write tracker's
   technology mapping alone runs for more than 50 minutes. The four failing
   paths of the first complete run and the two of a second run were fixed in
-  the RTL, but no run has shown the final tree free of negative slack, and the
-  read tracker's cell count of the final tree is not known.
+  the RTL, but no run has shown the final tree free of negative slack.
 - The design is about 0.9 million cells at 128/128 trackers, against the
   plan's 250,000. The write tracker, the read tracker, the ordering engine and
   the conflict CAM are three quarters of it.
