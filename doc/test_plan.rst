@@ -191,6 +191,24 @@ Corner cases
      - ``first_cycle_after_reset``, ``ar_first_cycle_after_reset``
      - ``cov_first_cycle_aw``, ``cov_first_cycle_ar``,
        ``cov_first_cycle_apb``
+   * - Latency-class writes on four streams, in bursts of four, while bulk
+       bursts keep uncommitted writes in the other 60 streams. The commit is
+       bounded by the earlier of B and the line's WriteBack at ``WINDOW`` 0,
+       over 8 seeds
+     - ``qos_latency_all_streams``
+     - ``cov_acq_latency``
+   * - Atomics arriving while eight atomics hold the operand buffer, with
+       plain writes ahead of and behind them and reads on other streams
+     - ``atomic_operand_full``
+     - none
+   * - Atomics, one of them refused, arriving while reads and refused ARs
+       hold the R order table, with plain writes and reads behind them
+     - ``atomic_r_order_full``
+     - none
+   * - Refused atomics of every kind (no-snoop, misaligned, AWLEN above 0,
+       reserved size or opcode) while the operand buffer is full
+     - ``atomic_refused_when_full``
+     - ``cov_atomic_malformed``
 
 
 Design review cases

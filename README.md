@@ -214,12 +214,21 @@ final `tcb_progress` passes the same gate-level testbench from X in Icarus
 Each line is a missed target, a check not run, or a weakness found by a test,
 a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
-No test is listed there now.
+One test is listed there now, `qos_latency_all_streams`.
 
 - The ordering engine's refill arbiters do not serve latency-class streams
   first. A latency write behind three uncommitted writes of its stream can
   wait up to one round of the refill arbiter (`NUM_STREAMS` cycles) for its
-  commit head.
+  commit head. With bulk writes on the other 60 streams,
+  `qos_latency_all_streams` measures up to 158 cycles over 8 seeds from the
+  last W beat to the earlier of B and the line's WriteBack, which bounds the
+  commit (target 120). The first write of a burst, whose stream has no write
+  outstanding, takes up to 148.
+- An R order table entry is freed before the last R beat of its burst is
+  taken at the port, so up to 128 reads and 130 reads and atomics were seen
+  outstanding at once (`atomic_r_order_full`), where the interface document
+  states 127 reads. The test counts the R channel's own stages as free, as the
+  architecture describes them.
 - For an atomic, AWREADY depends combinationally on the AW payload, because
   the operand buffer and the R order table must have room for it. The path
   runs from port to port and is timed by `make synth` with both port budgets.
