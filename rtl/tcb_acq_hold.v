@@ -23,10 +23,7 @@ module tcb_acq_hold #(
     input  wire                   m_ready,
     output wire [$clog2(NUM)-1:0] m_idx,
     output wire [  PAYLOAD_W-1:0] m_payload,
-    output wire                   m_latency,
-
-    // Register state for the bound checkers
-    output wire hold_valid
+    output wire                   m_latency
 );
 
   localparam IDX_W = $clog2(NUM);
@@ -71,6 +68,5 @@ module tcb_acq_hold #(
   assign m_idx = hold_idx_reg;
   assign m_payload = hold_payload_reg;
   assign m_latency = hold_latency_reg;
-  assign hold_valid = hold_valid_reg;
 
 endmodule

@@ -279,11 +279,6 @@ module tcb_rd_tracker #(
   wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = nosnoop_vec[acq_pick_idx] ? `TCB_ACQ_READ_NO_SNOOP :
       `TCB_ACQ_READ_SHARED;
   wire acq_pick_lat = class_bus[acq_pick_idx*CLASS_W+:CLASS_W] == `TCB_CLASS_LATENCY;
-  // verilator lint_off UNUSEDSIGNAL
-  // Register outputs of the hold, kept under these names for the read tracker checker
-  wire acq_hold_valid_reg;
-  wire [RT_IDX_W-1:0] acq_hold_idx_reg = m_acq_idx;
-  // verilator lint_on UNUSEDSIGNAL
 
   tcb_acq_hold #(
       .NUM(NUM_RT),
@@ -302,8 +297,7 @@ module tcb_rd_tracker #(
       .m_ready(m_acq_ready),
       .m_idx(m_acq_idx),
       .m_payload({m_acq_op, m_acq_addr}),
-      .m_latency(m_acq_latency),
-      .hold_valid(acq_hold_valid_reg)
+      .m_latency(m_acq_latency)
   );
 
   wire acq_fire = m_acq_valid & m_acq_ready;

@@ -524,10 +524,6 @@ module tcb_wr_tracker #(
   localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W;
   wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = acq_claim_vec[acq_pick_idx] ? `TCB_ACQ_CLAIM_UNIQUE :
       `TCB_ACQ_READ_UNIQUE;
-  // verilator lint_off UNUSEDSIGNAL
-  // The hold state is checked in the hold module's own checker
-  wire acq_hold_valid;
-  // verilator lint_on UNUSEDSIGNAL
 
   tcb_acq_hold #(
       .NUM(NUM_WT),
@@ -546,8 +542,7 @@ module tcb_wr_tracker #(
       .m_ready(m_acq_ready),
       .m_idx(m_acq_idx),
       .m_payload({m_acq_op, m_acq_addr}),
-      .m_latency(m_acq_latency),
-      .hold_valid(acq_hold_valid)
+      .m_latency(m_acq_latency)
   );
 
   wire acq_fire = m_acq_valid & m_acq_ready;

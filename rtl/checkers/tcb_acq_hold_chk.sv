@@ -84,5 +84,5 @@ bind tcb_acq_hold tcb_acq_hold_chk #(
     .m_idx(m_idx),
     .m_payload(m_payload),
     .m_latency(m_latency),
-    .hold_valid(hold_valid)
+    .hold_valid(hold_valid_reg)
 );

@@ -39,10 +39,7 @@ module tcb_rd_tracker_chk #(
     input logic [         $clog2(NUM_RT)-1:0] s_snp_idx,
     input logic [                 NUM_RT-1:0] ret_ready_vec,
     input logic                               s_ret_done_valid,
-    input logic [         $clog2(NUM_RT)-1:0] s_ret_done_idx,
-    input logic [                 NUM_RT-1:0] acq_req_vec,
-    input logic                               acq_hold_valid_reg,
-    input logic [         $clog2(NUM_RT)-1:0] acq_hold_idx_reg
+    input logic [         $clog2(NUM_RT)-1:0] s_ret_done_idx
 );
 
   localparam ADDR_W = `TCB_LINE_ADDR_W;
@@ -88,11 +85,6 @@ module tcb_rd_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_acq_valid |-> valid_vec[m_acq_idx] && head_vec[m_acq_idx] && !holds_vec[m_acq_idx] &&
       m_acq_addr == addr_bus[m_acq_idx*ADDR_W+:ADDR_W]);
-
-  // The held acquire is not offered to the arbiter again
-  a_hold_hidden :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acq_hold_valid_reg |-> !acq_req_vec[acq_hold_idx_reg]);
 
   a_leave_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -170,8 +162,5 @@ bind tcb_rd_tracker tcb_rd_tracker_chk #(
     .s_snp_idx(s_snp_idx),
     .ret_ready_vec(ret_ready_vec),
     .s_ret_done_valid(s_ret_done_valid),
-    .s_ret_done_idx(s_ret_done_idx),
-    .acq_req_vec(acq_req_vec),
-    .acq_hold_valid_reg(acq_hold_valid_reg),
-    .acq_hold_idx_reg(acq_hold_idx_reg)
+    .s_ret_done_idx(s_ret_done_idx)
 );

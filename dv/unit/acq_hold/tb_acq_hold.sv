@@ -26,7 +26,6 @@ module tb_acq_hold;
   logic [IDX_W-1:0] m_idx;
   logic [PAYLOAD_W-1:0] m_payload;
   logic m_latency;
-  logic hold_valid;
 
   tcb_acq_hold #(
       .NUM(N),
@@ -45,8 +44,7 @@ module tb_acq_hold;
       .m_ready(m_ready),
       .m_idx(m_idx),
       .m_payload(m_payload),
-      .m_latency(m_latency),
-      .hold_valid(hold_valid)
+      .m_latency(m_latency)
   );
 
   // Tracker stand-in: class, payload and wait of every tracker
