@@ -927,7 +927,7 @@ write, stream order for writes and reads, freedom from deadlock, and that no
 agent receives a message its state does not expect. Its guide is "Fabric
 protocol model".
 
-The pipeline model follows one line through the six snoop stages clock by
+The pipeline model follows one line through the seven snoop stages clock by
 clock, with three chained write trackers, the inheritance copy, the WriteBack
 send and the snoop credit reserve. It checks that every snoop is answered once
 within 8 cycles with the latest committed value, that a committed write takes
@@ -1003,10 +1003,14 @@ is covered by simulation only.
 Mutation testing
 ================
 
-The unit testbenches are checked against 30 one-line faults, shared among the
-twelve units by their statement lines, and 15 of them are placed in control
-logic. Each fault is a deliberate test bug. It is applied to a copy of the
-sources in the build folder, and the sources themselves are not changed.
+The unit testbenches are checked against 34 one-line faults. Thirty of them
+are shared among the twelve units by their statement lines, and 15 of those
+are placed in control logic. The R return unit and the acquire hold register
+were added later at the same density, which gives the R return unit three
+rows. The hold register's share rounds to none, and it has one row so that no
+unit is left without one. Of the 34 faults, 17 are in control logic. Each
+fault is a deliberate test bug. It is applied to a copy of the sources in the
+build folder, and the sources themselves are not changed.
 
 A unit's share is drawn with ``dv/mutants/draw.py`` once the unit's own tests
 pass. The lines are drawn with ``shuf`` from a fixed random source, so the same
@@ -1036,7 +1040,10 @@ most two rows may be waived.
        when the entry count is not a power of two)
    * - Read tracker 4, progress monitor 1, atomic unit 2, QoS arbiter 1
      - 8
-     - Not drawn yet
+     - 8 killed
+   * - R return 3, acquire hold register 1
+     - 4
+     - 4 killed
 
 
 Budgets
