@@ -38,9 +38,10 @@ class RQueue;
   RBurst q[$];
 endclass
 
-module tb_rd_return;
+module tb_rd_return #(
+    parameter int NUM_RT = 32
+);
 
-  localparam int NUM_RT = 32;
   localparam int IDX_W = $clog2(NUM_RT);
   localparam int TAG_W = `TCB_RTAG_W;
   localparam int OPND = `TCB_OPND_ENTRIES;

@@ -1,0 +1,2 @@
+-f dv/unit/rd_return/files.f
+-GNUM_RT=128
