@@ -9,14 +9,14 @@ every stage at once, and the only nondeterminism is in the inputs: snoop
 arrival, grant or fill, oldest flag, window end with the release slot free,
 WbAck, credit returns, WriteBacks of other lines and CPU stores.
 
-The model holds one line, three write trackers that chain on it, the six snoop
-stages, the inheritance copy, the WriteBack send and the credit pools of the
-snoop path. It follows the Turnings-IOCB architecture plan (Snoop handler, Line
-chains and the conflict CAM, Write path, Line buffer) and the design review
-findings on write-back pending lines, back-to-back partial writes, snoop
-credits and atomic latency. Where the plan turned out to be incomplete, the
-model carries the added rule under a constant, so you can see the failure by
-setting it to ``false``.
+The model holds one line, three write trackers that chain on it, the seven
+snoop stages, the inheritance copy, the WriteBack send and the credit pools of
+the snoop path. It follows the Turnings-IOCB architecture plan (Snoop
+handler, Line chains and the conflict CAM, Write path, Line buffer) and the
+design review findings on write-back pending lines, back-to-back partial
+writes, snoop credits and atomic latency. Where the plan turned out to be
+incomplete, the model carries the added rule under a constant, so you can see
+the failure by setting it to ``false``.
 
 Running the model
 -----------------
@@ -37,7 +37,7 @@ Pipeline
 --------
 
 A snoop presented on ``s_snp`` in cycle c sits in S1 in cycle c+1 and is
-answered on ``m_rsp`` in cycle c+6. No stage ever stalls.
+answered on ``m_rsp`` in cycle c+7. No stage ever stalls.
 
 ===== ============== ============================================ ==============================================
 Stage Name           Reads                                        Writes
@@ -48,8 +48,13 @@ S3    decide         match vector AND head bits, tracker state    tracker state,
                      after this cycle's commit and landing        answer type and source slot
 S4    slot read      write-side read port, source slot            data register
 S5    data           data register                                data register
-S6    response       answer type, data, reserved credits          ``m_rsp`` (SnpRespI or SnpRespData), ``m_dat``
+S6    handover       data register                                data handed to the fabric interface
+S7    response       answer type, data, reserved credits          ``m_rsp`` (SnpRespI or SnpRespData), ``m_dat``
 ===== ============== ============================================ ==============================================
+
+In the RTL the line buffer merges an atomic's result into the snoop data at the
+S6 handover when the atomic's read went with the snoop's read. The model has no
+atomics, so S6 only moves the data on.
 
 The decision in S3 follows the protocol rules against the head of the line.
 
@@ -74,7 +79,11 @@ Write      inheritance copy landing, fill, W beats
 ========== ==================================================================
 
 Snoops for other lines that need data also take the read port in S4, so a copy
-or WriteBack of the modelled line can lose the port to them.
+or WriteBack of the modelled line can lose the port to them. WriteBack data is
+handed over one cycle after its read and snoop data two cycles after, so a
+WriteBack read is also refused in the cycle after any snoop read. The model
+asserts that snoop data and WriteBack data are never handed over in the same
+cycle.
 
 Latencies
 ---------
@@ -82,7 +91,7 @@ Latencies
 ================================== =========================================
 Event                              Timing
 ================================== =========================================
-Snoop answer                       6 cycles after ``s_snp``, 5 after S1
+Snoop answer                       7 cycles after ``s_snp``, 6 after S1
 Inheritance copy                   read in cycle t, write in cycle t+2 (L = 2)
 Copy promotion                     end of cycle t+2, successor committed head
 Commit of the oldest holder        the cycle after the grant or fill lands
@@ -133,6 +142,7 @@ Never two heads for a line                         invariant on the head bits
 Chain complete                                     every CAM entry reachable from the head
 Single owner                                       home directory against held or committed state
 Tracker never freed before its snoop read          asserted at every free
+Snoop and WriteBack data never meet at handover    asserted at every S6 handover
 Latest value never lost                            held by home, a tracker or data in flight
 Line can drain                                     liveness
 ================================================== ===============================================
@@ -149,12 +159,16 @@ Result
 The clean run with three trackers, on 2 threads, reports::
 
   No error found.
-  90127 states, 654299 rules fired in 41s.
+  120648 states, 829441 rules fired in 107s.
 
-It took 40.5 s of wall time and 8 MB. Every cover property was hit, including
-a snoop deciding in the landing cycle (312 states), a copy cancelled in its
-read cycle (234) and in flight (468), a snoop reading a write-back pending line
-(546) and a released tracker waiting for a snoop read (1560).
+``make model-snoop-pipe`` took 114 s of wall time on a loaded machine,
+generation and compilation included. Every cover property was hit, including a
+snoop deciding in the landing cycle (360 states), a copy cancelled in its read
+cycle (270) and in flight (540), a snoop reading a write-back pending line
+(684), a released tracker waiting for a snoop read (1788) and WriteBack data
+handed over in the cycle after snoop data (60). With the WriteBack read allowed
+in the cycle after a snoop read, the run fails on the handover assertion after
+12,239 states.
 
 Rules added by the model
 ------------------------
@@ -210,9 +224,9 @@ Decisions the specification must state
 * The match vector is one cycle old at decide. A freed tracker cannot be
   allocated again within that cycle, or its match bit must be cleared on free.
 * A write linking behind a tail that leaves in the same cycle becomes head.
-* WriteBack data and snoop data leave on ``m_dat`` the same fixed 2 cycles
-  after their read-port cycle, so the read port arbitration also orders
-  ``m_dat``. The model does not check this.
+* WriteBack data is handed over one cycle after its read and snoop data two
+  cycles after, so no WriteBack read is made in the cycle after a snoop read.
+  The model checks the handover but not ``m_dat`` beyond it.
 * The home never grants a line to the bridge while a snoop it sent for that
   line is unanswered. Under that obligation a snoop and a Grant for one line
   never meet at decide, so the snoop-before-grant precedence is in the model
@@ -244,10 +258,12 @@ What the model leaves out
 -------------------------
 
 * One line. Other lines appear only as snoops that may need the read port and
-  data out, and as WriteBacks that use data-out credits.
+  data out, and as WriteBacks that use data-out credits but neither the read
+  port nor the handover.
 * Partial masks only. A full-mask write has no fill and an empty copy write.
-* Read trackers, atomics, non-snooped writes, errors, timeouts, quarantine and
-  Retry, which is folded into the grant delay.
+* Read trackers, atomics (with the S6 merge of an atomic's result),
+  non-snooped writes, errors, timeouts, quarantine and Retry, which is folded
+  into the grant delay.
 * The ordering engine. The oldest flag is an input that stays set until
   commit, and a ring entry is passed in its commit cycle.
 * The window counter, W beat timing (all beats land at allocation), the fill

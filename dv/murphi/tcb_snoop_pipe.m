@@ -31,7 +31,7 @@ type
   -- At most one of these per cycle (0 is none): credit returns, other-line
   -- WriteBack, CPU store, oldest flag of a tracker
   env_t: 0..E_OLD+NWT-1;
-  stage_t: 1..6;
+  stage_t: 1..7;
 
   tstate_t: enum { T_FREE, T_READY, T_ACQ, T_HELD, T_COMM, T_WBP, T_REL };
 
@@ -84,6 +84,9 @@ var
   wb_data: data_t;
   wb_drop: boolean;
 
+  -- WriteBack data handed over in this cycle
+  wb_handover: boolean;
+
 -- Helpers
 
 function in_cam(i: trk_t): boolean;
@@ -134,11 +137,11 @@ begin
   if RESERVE then
     return hs + in_flight();
   endif;
-  if pipe[6].valid then
-    if pipe[6].kind = K_YD then
+  if pipe[7].valid then
+    if pipe[7].kind = K_YD then
       return 1;
-    elsif pipe[6].kind = K_X then
-      if pipe[6].rsp = R_D then
+    elsif pipe[7].kind = K_X then
+      if pipe[7].rsp = R_D then
         return 1;
       endif;
     endif;
@@ -164,16 +167,21 @@ begin
   return D_OWN_OLD;
 end;
 
-function s4_reads(): boolean;
+function reads_at(s: stage_t): boolean;
 begin
-  if pipe[4].valid then
-    if pipe[4].kind = K_YD then
+  if pipe[s].valid then
+    if pipe[s].kind = K_YD then
       return true;
-    elsif pipe[4].kind = K_X then
-      return pipe[4].rsp = R_D;
+    elsif pipe[s].kind = K_X then
+      return pipe[s].rsp = R_D;
     endif;
   endif;
   return false;
+end;
+
+function s4_reads(): boolean;
+begin
+  return reads_at(4);
 end;
 
 -- Copy start: successor of a committed head, oldest, data buffered, port free
@@ -207,6 +215,11 @@ begin
     return false;
   endif;
   if trk[h].st != T_COMM | s4_reads() | copy_go() then
+    return false;
+  endif;
+  -- No WriteBack read in the cycle after a snoop read. WriteBack data is handed
+  -- over one cycle after its read and snoop data two cycles after.
+  if reads_at(5) then
     return false;
   endif;
   if FIX_WB_COPY & cp.stage != 0 then
@@ -253,7 +266,7 @@ begin
       return true;
     endif;
   endif;
-  for s := 5 to 6 do
+  for s := 5 to 7 do
     if pipe[s].valid then
       if pipe[s].kind = K_X then
         if pipe[s].rsp = R_D then
@@ -313,7 +326,7 @@ begin
   if cp.stage != 0 then
     cp.data := stale(cp.data);
   endif;
-  for s := 5 to 6 do
+  for s := 5 to 7 do
     if pipe[s].valid then
       if pipe[s].kind = K_X then
         if pipe[s].rsp = R_D then
@@ -386,6 +399,7 @@ begin
   wb_id := NWT;
   undefine wb_data;
   undefine wb_drop;
+  wb_handover := false;
 end;
 
 -- One clock edge
@@ -456,14 +470,18 @@ begin
     endif;
   endif;
 
-  -- Send the S6 response
-  if pipe[6].valid then
+  -- Hand over S6 snoop data and WriteBack data
+  assert !(wb_handover & reads_at(6)) "snoop data and WriteBack data meet at the handover";
+  wb_handover := wbgo;
+
+  -- Send the S7 response
+  if pipe[7].valid then
     assert rc >= 1 "snoop response waits for a response credit";
     rc := rc - 1;
-    if pipe[6].kind = K_X then
-      if pipe[6].rsp = R_D then
+    if pipe[7].kind = K_X then
+      if pipe[7].rsp = R_D then
         assert dc >= 1 "snoop data waits for a data-out credit";
-        assert pipe[6].data = D_NEW "SnpRespData does not carry the latest committed value";
+        assert pipe[7].data = D_NEW "SnpRespData does not carry the latest committed value";
         dc := dc - 1;
         home_latest := true;
         if wb_id != NWT then
@@ -471,13 +489,14 @@ begin
         endif;
       endif;
       dir_bridge := false;
-    elsif pipe[6].kind = K_YD then
+    elsif pipe[7].kind = K_YD then
       assert dc >= 1 "snoop data waits for a data-out credit";
       dc := dc - 1;
     endif;
   endif;
 
-  -- Advance S4 to S6, S4 reads the slot
+  -- Advance S4 to S7, S4 reads the slot and S6 hands the data over
+  pipe[7] := pipe[6];
   pipe[6] := pipe[5];
   pipe[5] := pipe[4];
   if pipe[5].valid then
@@ -747,6 +766,9 @@ cover "snoop reads a write-back pending line"
 
 cover "released tracker waits for a snoop read"
   exists i: trk_t do trk[i].st = T_REL endexists;
+
+cover "WriteBack data handed over in the cycle after snoop data"
+  wb_handover & reads_at(7);
 
 cover "WriteBack dropped after SnpRespData"
   wb_id != NWT & wb_drop;

@@ -116,9 +116,9 @@ All twelve units are built and run at the top level:
 | Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (374 of 374), branch 99.9% (737 of 738), 4 points excluded with reasons | `make coverage` |
 | Test plan cover points | every point hit | 68 of 68 | `make coverage` |
 | Commit order at 4 trackers (oldest flag and fence only at the commit pointer, allocation order, no skipped entry) | proved | bounded proofs, 9, 7 and 16 cycles | `make formal` |
-| Unit mutants killed or proved equivalent | 30 of 30, at most two waived | 30 of 30, none waived (M17 proved equivalent with eqy) | `make mutants` |
+| Unit mutants killed or proved equivalent | 34 of 34, at most two waived | 34 of 34, none waived (M17 proved equivalent with eqy) | `make mutants` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean | `make model` |
-| Snoop pipeline model | no violation | 90,127 states, clean | `make model` |
+| Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
@@ -237,8 +237,8 @@ No test is listed there now.
   the top-level test on the synthesized whole netlist has not been run.
 - The ordering engine proofs are bounded (9, 7 and 16 cycles), and the write
   tracker's freeing rule (DR-2) has no formal proof.
-- The snoop pipeline model of `make model` still follows six stages. The RTL
-  has seven since the stage that merges an atomic's result into snoop data.
+- The snoop pipeline model has no atomics, so the merge of an atomic's result
+  into snoop data in S6 is not model-checked.
 - Verilator's line coverage counts blocks of statements, so logic written as
   plain `assign` equations is measured only where it uses `?:`. A unit
   testbench that stops on an assertion writes no coverage data, so
@@ -246,9 +246,10 @@ No test is listed there now.
 - The write trackers end their combining windows while fewer than a quarter
   of them are free, so under load a line is written back without waiting out
   `WINDOW`.
-- The R return files and the shared acquire hold register are outside the
-  twelve units' mutant shares. The R return unit testbench runs at 32
-  trackers only.
+- The acquire hold register has one mutant row, although its share by
+  statement lines rounds to none. Two of the three R return mutants (M33,
+  M34) are caught only by assertions of its bound checker, not by the
+  testbench's comparison with its model.
 - The stream-error rule for the next write (DR-12) has no cycle of margin.
   The write tracker checker asserts it in every test.
 - A fabric response that never comes holds its quarantined tracker, and the
