@@ -541,9 +541,10 @@ pointer added for issue. Reset splits the pool evenly. With a share of
 share and gets the largest power of two that fits the share, at most 8. In
 every build this gives stream *s* the 8 entries from 8\ *s*.
 
-The pool holds 512 tracker indices of 7 bits in flops, with one write port for
-appends and two read ports, one to refill the issue heads and one to refill the
-commit heads. Each read port is shared round robin by the streams, and the
+The pool holds 512 entries in flops, each a 7-bit tracker index and the
+latency-class bit of its write, with one write port for appends and two read
+ports, one to refill the issue heads and one to refill the commit heads. Each
+read port has its own refill arbiter (see `Refill arbitration`_), and the
 grant and the pool address are registered before the pool is read, so a refill
 lands two cycles after its grant. To cover that latency the engine keeps three
 entries per side in registers (the entry at the pointer and the two after it),
@@ -552,12 +553,9 @@ testbench measures 1.0 passes per cycle for one stream. An append in cycle *t*
 shows in the stream's ring space at *t*\ +1, and the space reads zero during
 reset. An append to a stream whose head registers already hold every older
 entry and have room goes straight into them and reaches the oldest and issue
-heads at *t*\ +1. Other entries wait for a refill, up to one round of the
-refill arbiter (``NUM_STREAMS`` cycles) under contention. The refill arbiters
-have an input that would let marked streams refill first. It is tied off, so
-every stream is refilled round robin. A latency write whose stream's older
-writes have committed goes straight into the head registers and never waits
-for a refill.
+heads at *t*\ +1. Other entries wait for a refill. A latency write whose
+stream's older writes have committed goes straight into the head registers and
+never waits for a refill.
 
 The engine drives a one-hot oldest vector and an issue vector to the trackers.
 The fence event of an entry is raised in the cycle in which the commit pointer
@@ -572,6 +570,54 @@ base. The CSR block logs any other context write as ignored.
 
 The engine exports the allocate and commit pointers of every stream, 9 bits
 each, to the progress monitor.
+
+Refill arbitration
+------------------
+
+A stream is urgent while it holds an uncommitted latency-class write, that is
+while at least one entry between its commit and allocate pointers belongs to a
+class 3 write. Each stream counts these entries. The count rises at the append
+of a class 3 write and falls when the commit pointer passes one, so a write
+that fails and retires is counted out like one that commits. Reset and an
+applied ring context write clear it. The urgent bit is registered from the
+next count, so a stream is urgent from the cycle after the append to the cycle
+after the pass, and both arbiters take their urgent inputs from flops. The
+commit head registers carry the latency bit of each entry, which tells the
+count what the commit pointer passes.
+
+Each arbiter keeps two round-robin pointers. While any requesting stream is
+urgent, the grant goes round robin among the urgent requesters. After three
+urgent grants in a row, the next grant goes round robin over every requester,
+urgent or not, with the second pointer, so the streams that are not urgent
+still move forward. Without urgent requests every grant is of this second kind,
+and the arbiter is a plain round robin. A refill request stands until it is
+granted, and its bound counts from the first cycle in which the arbiter sees
+it, that cycle included.
+
+.. list-table:: Refill grant bounds at 64 streams
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Request
+     - Granted within
+   * - Urgent, while no other stream is urgent and requesting
+     - 2 cycles
+   * - Urgent, while the same one other stream is urgent and requesting
+     - 3 cycles
+   * - Any, while no request is urgent
+     - ``NUM_STREAMS`` cycles (64)
+   * - Any
+     - 4 × ``NUM_STREAMS`` cycles (256)
+
+The last bound holds because at most three urgent grants come between two
+round-robin grants over every requester, and a request waits for at most
+``NUM_STREAMS`` - 1 of those to go to other streams. It holds as well for a
+stream that becomes urgent or stops being urgent while it waits. With more
+urgent streams, an urgent request waits for the others in turn and for a
+round-robin grant after every three of theirs. The entry at a commit pointer
+therefore shows as oldest within ``NUM_STREAMS`` + 3 cycles while no stream is
+urgent and within 4 × ``NUM_STREAMS`` + 3 cycles otherwise, counting the
+request register and the two-cycle refill.
 
 
 Progress monitor
@@ -979,7 +1025,8 @@ proof and on a missing tool, and takes about a minute.
      - ``tcb_order``
      - BMC, 16 cycles
      - The entry at the commit pointer is shown as oldest within
-       ``NUM_STREAMS`` + 3 cycles.
+       ``NUM_STREAMS`` + 3 cycles until a latency-class write is appended,
+       and within 4 × ``NUM_STREAMS`` + 3 cycles after that.
    * - Snoop bound
      - ``tcb_snoop``, ``tcb_line_buffer``, ``tcb_fabric_rel``
      - k-induction, unbounded
@@ -996,8 +1043,10 @@ leaves the CAM, the trackers, releases and every request-side credit free.
 
 The ordering proofs are bounded, because PDR and k-induction did not close
 within minutes. The head bound at 16 cycles does not detect an unfair refill
-arbiter. The rule that frees a write tracker only after its line is released
-is covered by simulation only.
+arbiter, and it cannot reach the 19-cycle bound that applies once a stream can
+be urgent, so the refill grant bounds are checked in simulation only. The rule
+that frees a write tracker only after its line is released is covered by
+simulation only.
 
 
 Mutation testing
@@ -1077,6 +1126,12 @@ Budgets
        the stream's older writes committed, an acquire that the home does not
        refuse, and a fabric interface that accepts latency-class acquires. A
        refused bulk acquire gives way to a latency pick and adds nothing.
+       Under these conditions the write goes straight into its stream's head
+       registers and never waits for a ring refill. Behind uncommitted writes
+       of its own stream it also waits for their commits and is outside the
+       bound, but its stream is urgent meanwhile, so the refills of its head
+       registers follow the urgent bounds of `Refill arbitration`_ instead of
+       a round of the refill arbiter.
    * - Snoop answer
      - at most 8 cycles
      - Seven stages with resources set aside before admission. The stage

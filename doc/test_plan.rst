@@ -133,6 +133,9 @@ Features
      - ``qos_reservations``, ``qos_latency``, ``tb_qos_arb``
      - ``cov_aw_latency_class``, ``cov_acq_latency``,
        ``cov_alloc_class_refused``
+   * - Ring refills with urgent streams first, and the refill grant bounds
+     - ``tb_order``, ``qos_latency``, ``dr10_latency_bursts``
+     - ``c_refill_urgent_first`` (ordering engine checker)
    * - Credits, Retry, two responses in one cycle
      - ``random_writes``, ``random_errors``, ``dr2_relaxed_behind_retried``,
        ``tb_fabric_if``

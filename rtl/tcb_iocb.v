@@ -994,6 +994,7 @@ module tcb_iocb #(
       .s_app_valid(alloc_fire),
       .s_app_stream(alloc_stream),
       .s_app_idx(alloc_idx),
+      .s_app_class(alloc_class),
       .ring_space(ring_space),
       .oldest_vec(oldest_vec),
       .pass_vec(pass_vec),

@@ -14,6 +14,7 @@ module tcb_order #(
     input  wire                      s_app_valid,
     input  wire [ `TCB_STREAM_W-1:0] s_app_stream,
     input  wire [$clog2(NUM_WT)-1:0] s_app_idx,
+    input  wire [  `TCB_CLASS_W-1:0] s_app_class,
     output wire [   NUM_STREAMS-1:0] ring_space,
 
     // Commit side
@@ -69,6 +70,7 @@ module tcb_order #(
   wire [NUM_STREAMS-1:0] iss_offer;
   wire [NUM_STREAMS-1:0] iss_req;
   wire [NUM_STREAMS-1:0] iss_grant;
+  wire [NUM_STREAMS-1:0] refill_urgent;
   wire [NUM_STREAMS*IDX_W-1:0] cmt_head_idx;
   wire [NUM_STREAMS*IDX_W-1:0] iss_head_idx;
   wire [NUM_STREAMS*POOL_W-1:0] app_addr;
@@ -76,8 +78,14 @@ module tcb_order #(
   wire [NUM_STREAMS*POOL_W-1:0] iss_fetch_addr;
   wire [NUM_STREAMS*POOL_W-1:0] ctx_base;
   wire [NUM_STREAMS*SIZE_W-1:0] ctx_size_log2;
-  wire [IDX_W-1:0] cmt_rd_data;
-  wire [IDX_W-1:0] iss_rd_data;
+  wire [IDX_W:0] cmt_rd_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // The issue side has no use for the latency bit of an entry
+  wire [IDX_W:0] iss_rd_data;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Ring entries carry the latency-class bit beside the tracker index
+  wire app_latency = s_app_class == `TCB_CLASS_LATENCY;
 
   // Accept a context write only while every ring is empty and nothing is appended
   wire ctx_wr_accept = s_ctx_wr_valid & ~(|busy) & ~s_app_valid;
@@ -86,10 +94,6 @@ module tcb_order #(
       s_ctx_wr_size_log2;
 
   assign s_ctx_wr_ignored = s_ctx_wr_valid & ~ctx_wr_accept;
-
-  // Latency-class streams get refill priority once the QoS arbiter marks
-  // them; until then every stream is served round robin.
-  wire [NUM_STREAMS-1:0] refill_urgent = {NUM_STREAMS{1'b0}};
 
   genvar s;
   generate
@@ -108,6 +112,7 @@ module tcb_order #(
           .rst_n(rst_n),
           .app_valid(app_hit[s]),
           .app_idx(s_app_idx),
+          .app_latency(app_latency),
           .app_addr(app_addr[s*POOL_W+:POOL_W]),
           .space(space[s]),
           .busy(busy[s]),
@@ -119,7 +124,8 @@ module tcb_order #(
           .cmt_req(cmt_req[s]),
           .cmt_fetch_addr(cmt_fetch_addr[s*POOL_W+:POOL_W]),
           .cmt_grant(cmt_grant[s]),
-          .cmt_fetch_idx(cmt_rd_data),
+          .cmt_fetch_entry(cmt_rd_data),
+          .urgent(refill_urgent[s]),
           .issue_adv_vec(issue_adv_vec),
           .ordered(ordered_mode[s]),
           .iss_offer(iss_offer[s]),
@@ -127,7 +133,7 @@ module tcb_order #(
           .iss_req(iss_req[s]),
           .iss_fetch_addr(iss_fetch_addr[s*POOL_W+:POOL_W]),
           .iss_grant(iss_grant[s]),
-          .iss_fetch_idx(iss_rd_data),
+          .iss_fetch_idx(iss_rd_data[IDX_W-1:0]),
           .ctx_wr(ctx_wr_accept & (s_ctx_wr_stream == STREAM)),
           .ctx_wr_base(s_ctx_wr_base),
           .ctx_wr_size_log2(ctx_wr_size_log2),
@@ -137,7 +143,8 @@ module tcb_order #(
     end
   endgenerate
 
-  // Arbitrate refills, one grant per read port
+  // Arbitrate refills, one grant per read port. Streams holding an
+  // uncommitted latency-class write are urgent and go first.
   tcb_order_arb #(
       .WIDTH(NUM_STREAMS)
   ) u_cmt_arb (
@@ -189,12 +196,12 @@ module tcb_order #(
   // Ring pool
   tcb_order_ring #(
       .ENTRIES(RING_ENTRIES),
-      .WIDTH  (IDX_W)
+      .WIDTH  (IDX_W + 1)
   ) u_ring (
       .clk(clk),
       .wr_en(|app_hit),
       .wr_addr(app_wr_addr),
-      .wr_data(s_app_idx),
+      .wr_data({app_latency, s_app_idx}),
       .rd0_addr(iss_rd_addr_reg),
       .rd0_data(iss_rd_data),
       .rd1_addr(cmt_rd_addr_reg),

@@ -1,7 +1,8 @@
 // Ring refill arbiter
 
 module tcb_order_arb #(
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter URGENT_RUN = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,19 +12,34 @@ module tcb_order_arb #(
     output wire [WIDTH-1:0] grant
 );
 
-  // Round-robin mask: requesters above the last grant
-  reg [WIDTH-1:0] mask_reg;
-  reg [WIDTH-1:0] mask_next;
+  localparam RUN_W = $clog2(URGENT_RUN + 1);
+  localparam [RUN_W-1:0] RUN_LAST = URGENT_RUN;
+  localparam [RUN_W-1:0] RUN_ONE = 1;
 
-  wire [WIDTH-1:0] urgent_req = req & urgent;
-  wire [WIDTH-1:0] level_req = (|urgent_req) ? urgent_req : req;
-  wire [WIDTH-1:0] masked_req = level_req & mask_reg;
+  // Round-robin masks, one per level: requesters above the level's last grant
+  reg     [WIDTH-1:0] urgent_mask_reg;
+  reg     [WIDTH-1:0] urgent_mask_next;
+  reg     [WIDTH-1:0] plain_mask_reg;
+  reg     [WIDTH-1:0] plain_mask_next;
+
+  // Urgent grants since the last round-robin grant over every requester
+  reg     [RUN_W-1:0] run_reg;
+  reg     [RUN_W-1:0] run_next;
+
+  // After URGENT_RUN urgent grants in a row, one grant goes round robin over
+  // every requester, so a stream that is not urgent still gets its turn.
+  wire                plain_turn = run_reg == RUN_LAST;
+  wire    [WIDTH-1:0] urgent_req = req & urgent;
+  wire                urgent_level = (|urgent_req) & ~plain_turn;
+  wire    [WIDTH-1:0] level_req = urgent_level ? urgent_req : req;
+  wire    [WIDTH-1:0] level_mask = urgent_level ? urgent_mask_reg : plain_mask_reg;
+  wire    [WIDTH-1:0] masked_req = level_req & level_mask;
 
   // Mark every bit at or above the lowest request of each set. The prefix
   // OR is written as log2(WIDTH) shift steps to keep the depth logarithmic.
-  reg [WIDTH-1:0] masked_prefix;
-  reg [WIDTH-1:0] level_prefix;
-  integer step;
+  reg     [WIDTH-1:0] masked_prefix;
+  reg     [WIDTH-1:0] level_prefix;
+  integer             step;
 
   always @(*) begin
     masked_prefix = masked_req;
@@ -43,18 +59,29 @@ module tcb_order_arb #(
 
   assign grant = pick_from & ~pick_above;
 
+  // Move the mask of the level that granted
   always @(*) begin
-    mask_next = mask_reg;
-    if (|level_req) begin
-      mask_next = pick_above;
+    urgent_mask_next = urgent_mask_reg;
+    plain_mask_next = plain_mask_reg;
+    run_next = run_reg;
+    if (urgent_level) begin
+      urgent_mask_next = pick_above;
+      run_next = run_reg + RUN_ONE;
+    end else if (|req) begin
+      plain_mask_next = pick_above;
+      run_next = {RUN_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mask_reg <= {WIDTH{1'b1}};
+      urgent_mask_reg <= {WIDTH{1'b1}};
+      plain_mask_reg <= {WIDTH{1'b1}};
+      run_reg <= {RUN_W{1'b0}};
     end else begin
-      mask_reg <= mask_next;
+      urgent_mask_reg <= urgent_mask_next;
+      plain_mask_reg <= plain_mask_next;
+      run_reg <= run_next;
     end
   end
 

@@ -14,6 +14,7 @@ module tcb_order_stream #(
     // Append
     input  wire                            app_valid,
     input  wire [      $clog2(NUM_WT)-1:0] app_idx,
+    input  wire                            app_latency,
     output wire [$clog2(RING_ENTRIES)-1:0] app_addr,
     output wire                            space,
     output wire                            busy,
@@ -27,7 +28,10 @@ module tcb_order_stream #(
     output wire                            cmt_req,
     output wire [$clog2(RING_ENTRIES)-1:0] cmt_fetch_addr,
     input  wire                            cmt_grant,
-    input  wire [      $clog2(NUM_WT)-1:0] cmt_fetch_idx,
+    input  wire [        $clog2(NUM_WT):0] cmt_fetch_entry,
+
+    // Uncommitted latency-class write held
+    output wire urgent,
 
     // Issue head and refill
     input  wire [              NUM_WT-1:0] issue_adv_vec,
@@ -57,6 +61,9 @@ module tcb_order_stream #(
   localparam [COUNT_W-1:0] COUNT_TWO = 2'd2;
   localparam [COUNT_W-1:0] COUNT_FULL = 2'd3;
   localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
+  localparam ENTRY_W = IDX_W + 1;
+  localparam LAT_W = $clog2(NUM_WT + 1);
+  localparam [LAT_W-1:0] LAT_ONE = {{(LAT_W - 1) {1'b0}}, 1'b1};
 
   // Context and pointers
   reg  [ POOL_W-1:0] base_reg;
@@ -72,21 +79,27 @@ module tcb_order_stream #(
 
   // Commit head buffer from the commit pointer on, a ring read landing and
   // the pointer of the next entry to read. A refill takes two cycles from
-  // the registered request, so three entries keep one pass per cycle.
+  // the registered request, so three entries keep one pass per cycle. An
+  // entry is the tracker index with the latency-class bit above it.
   reg  [COUNT_W-1:0] cmt_count_reg;
   reg  [COUNT_W-1:0] cmt_count_next;
-  reg  [  IDX_W-1:0] cmt_head_reg;
-  reg  [  IDX_W-1:0] cmt_head_next;
-  reg  [  IDX_W-1:0] cmt_second_reg;
-  reg  [  IDX_W-1:0] cmt_second_next;
-  reg  [  IDX_W-1:0] cmt_third_reg;
-  reg  [  IDX_W-1:0] cmt_third_next;
+  reg  [ENTRY_W-1:0] cmt_head_reg;
+  reg  [ENTRY_W-1:0] cmt_head_next;
+  reg  [ENTRY_W-1:0] cmt_second_reg;
+  reg  [ENTRY_W-1:0] cmt_second_next;
+  reg  [ENTRY_W-1:0] cmt_third_reg;
+  reg  [ENTRY_W-1:0] cmt_third_next;
   reg                cmt_land_reg;
   reg                cmt_land_next;
   reg  [  PTR_W-1:0] cmt_fetch_reg;
   reg  [  PTR_W-1:0] cmt_fetch_next;
   reg                cmt_req_reg;
   reg                cmt_req_next;
+
+  // Latency-class entries between the commit and allocate pointers
+  reg  [  LAT_W-1:0] lat_count_reg;
+  reg  [  LAT_W-1:0] lat_count_next;
+  reg                urgent_reg;
 
   // Issue head buffer, the same way from the issue pointer on
   reg  [COUNT_W-1:0] iss_count_reg;
@@ -129,9 +142,13 @@ module tcb_order_stream #(
 
   // Commit side
   assign cmt_head_valid = cmt_count_reg != COUNT_EMPTY;
-  assign cmt_head_idx = cmt_head_reg;
+  assign cmt_head_idx = cmt_head_reg[IDX_W-1:0];
   assign cmt_req = cmt_req_reg;
-  wire cmt_pass = cmt_head_valid & pass_vec[cmt_head_reg];
+  wire cmt_pass = cmt_head_valid & pass_vec[cmt_head_reg[IDX_W-1:0]];
+  wire [ENTRY_W-1:0] app_entry = {app_latency, app_idx};
+
+  // Streams holding an uncommitted latency-class write refill first
+  assign urgent = urgent_reg;
 
   // Issue side
   wire iss_head_valid = iss_count_reg != COUNT_EMPTY;
@@ -205,22 +222,36 @@ module tcb_order_stream #(
     end
     if (cmt_land_reg) begin
       case (cmt_count_next)
-        COUNT_EMPTY: cmt_head_next = cmt_fetch_idx;
-        COUNT_ONE: cmt_second_next = cmt_fetch_idx;
-        default: cmt_third_next = cmt_fetch_idx;
+        COUNT_EMPTY: cmt_head_next = cmt_fetch_entry;
+        COUNT_ONE: cmt_second_next = cmt_fetch_entry;
+        default: cmt_third_next = cmt_fetch_entry;
       endcase
       cmt_count_next = cmt_count_next + COUNT_ONE;
     end
     if (cmt_bypass) begin
       case (cmt_count_next)
-        COUNT_EMPTY: cmt_head_next = app_idx;
-        COUNT_ONE: cmt_second_next = app_idx;
-        default: cmt_third_next = app_idx;
+        COUNT_EMPTY: cmt_head_next = app_entry;
+        COUNT_ONE: cmt_second_next = app_entry;
+        default: cmt_third_next = app_entry;
       endcase
       cmt_count_next = cmt_count_next + COUNT_ONE;
     end
     if (ctx_wr) begin
       cmt_count_next = COUNT_EMPTY;
+    end
+  end
+
+  // Count latency entries in at the append and out at the pass
+  always @(*) begin
+    lat_count_next = lat_count_reg;
+    if (app_valid & app_latency) begin
+      lat_count_next = lat_count_next + LAT_ONE;
+    end
+    if (cmt_pass & cmt_head_reg[IDX_W]) begin
+      lat_count_next = lat_count_next - LAT_ONE;
+    end
+    if (ctx_wr) begin
+      lat_count_next = {LAT_W{1'b0}};
     end
   end
 
@@ -308,6 +339,8 @@ module tcb_order_stream #(
       iss_land_reg  <= 1'b0;
       iss_fetch_reg <= {PTR_W{1'b0}};
       iss_req_reg   <= 1'b0;
+      lat_count_reg <= {LAT_W{1'b0}};
+      urgent_reg    <= 1'b0;
     end else begin
       cmt_count_reg <= cmt_count_next;
       cmt_land_reg  <= cmt_land_next;
@@ -317,6 +350,8 @@ module tcb_order_stream #(
       iss_land_reg  <= iss_land_next;
       iss_fetch_reg <= iss_fetch_next;
       iss_req_reg   <= iss_req_next;
+      lat_count_reg <= lat_count_next;
+      urgent_reg    <= lat_count_next != {LAT_W{1'b0}};
     end
   end
 

@@ -13,6 +13,7 @@ module tcb_order_fv #(
     input logic                             s_app_valid,
     input logic [        `TCB_STREAM_W-1:0] s_app_stream,
     input logic [       $clog2(NUM_WT)-1:0] s_app_idx,
+    input logic [         `TCB_CLASS_W-1:0] s_app_class,
     input logic [               NUM_WT-1:0] pass_vec,
     input logic [               NUM_WT-1:0] issue_adv_vec,
     input logic [          NUM_STREAMS-1:0] ordered_mode,
@@ -37,9 +38,11 @@ module tcb_order_fv #(
   localparam SPAN_W = SHARE_LOG2 + 1;
   localparam STREAM_IDX_W = $clog2(NUM_STREAMS);
   // One round of the refill arbiter, the request register and the two-cycle
-  // refill
+  // refill. Once a latency-class write has been appended, a round-robin grant
+  // comes at least every fourth grant.
   localparam HEAD_BOUND = NUM_STREAMS + 3;
-  localparam WAIT_W = $clog2(HEAD_BOUND + 2);
+  localparam URGENT_HEAD_BOUND = 4 * NUM_STREAMS + 3;
+  localparam WAIT_W = $clog2(URGENT_HEAD_BOUND + 2);
 
   logic [          NUM_STREAMS-1:0] ring_space;
   logic [               NUM_WT-1:0] oldest_vec;
@@ -62,6 +65,7 @@ module tcb_order_fv #(
       .s_app_valid(s_app_valid),
       .s_app_stream(s_app_stream),
       .s_app_idx(s_app_idx),
+      .s_app_class(s_app_class),
       .ring_space(ring_space),
       .oldest_vec(oldest_vec),
       .pass_vec(pass_vec),
@@ -172,9 +176,17 @@ module tcb_order_fv #(
         if (issue_vec[watch[w]] && issue_adv_vec[watch[w]]) watch_issued_q[w] <= 1'b1;
       end
       if (!rst_n || !watch_at_commit[w] || oldest_vec[watch[w]]) watch_wait_q[w] <= '0;
-      else if (watch_wait_q[w] <= HEAD_BOUND) watch_wait_q[w] <= watch_wait_q[w] + 1'b1;
+      else if (watch_wait_q[w] <= URGENT_HEAD_BOUND) watch_wait_q[w] <= watch_wait_q[w] + 1'b1;
       watch_stay_q[w] <= rst_n && watch_at_commit[w] && !fence_vec[watch[w]];
     end
+  end
+
+  // Any latency-class append since reset, which lets streams be urgent
+  logic latency_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) latency_seen_q <= 1'b0;
+    else if (s_app_valid && s_app_class == `TCB_CLASS_LATENCY) latency_seen_q <= 1'b1;
   end
 
   // Environment: the tracker array appends only free trackers to a ring
@@ -211,7 +223,8 @@ module tcb_order_fv #(
       if (started && rst_n) begin
 `ifdef TCB_FV_BOUND
         // The entry at the commit pointer is shown as oldest within the bound
-        a_oldest_bound : assert (watch_wait_q[w] <= HEAD_BOUND);
+        a_oldest_bound :
+        assert (watch_wait_q[w] <= (latency_seen_q ? URGENT_HEAD_BOUND : HEAD_BOUND));
 `elsif TCB_FV_ISSUE
         // Issue offers a live entry once, and in ordered mode only at the
         // commit pointer

@@ -20,7 +20,10 @@ module tcb_order_chk #(
     input logic                     s_ctx_wr_ignored,
     input logic [  NUM_STREAMS-1:0] stream_busy,
     input logic [  NUM_STREAMS-1:0] cmt_head_valid,
-    input logic [  NUM_STREAMS-1:0] iss_offer
+    input logic [  NUM_STREAMS-1:0] iss_offer,
+    input logic [  NUM_STREAMS-1:0] refill_urgent,
+    input logic [  NUM_STREAMS-1:0] cmt_req,
+    input logic [  NUM_STREAMS-1:0] cmt_grant
 );
 
   // No append to a missing stream or a full ring
@@ -52,6 +55,11 @@ module tcb_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_ctx_wr_ignored == (s_ctx_wr_valid && ((|stream_busy) || s_app_valid)));
 
+  // An urgent stream refills ahead of a waiting stream that is not urgent
+  c_refill_urgent_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cmt_grant & refill_urgent) != '0 && (cmt_req & ~refill_urgent) != '0);
+
   // A passed entry is left at once, so its fence pulses once
   genvar t;
   generate
@@ -80,5 +88,8 @@ bind tcb_order tcb_order_chk #(
     .s_ctx_wr_ignored(s_ctx_wr_ignored),
     .stream_busy(stream_busy),
     .cmt_head_valid(cmt_head_valid),
-    .iss_offer(iss_offer)
+    .iss_offer(iss_offer),
+    .refill_urgent(refill_urgent),
+    .cmt_req(cmt_req),
+    .cmt_grant(cmt_grant)
 );

@@ -13,6 +13,7 @@ module tcb_order_prop_chk #(
     input logic                                   s_app_valid,
     input logic [              `TCB_STREAM_W-1:0] s_app_stream,
     input logic [             $clog2(NUM_WT)-1:0] s_app_idx,
+    input logic [               `TCB_CLASS_W-1:0] s_app_class,
     input logic [                NUM_STREAMS-1:0] ring_space,
     input logic [                     NUM_WT-1:0] oldest_vec,
     input logic [                     NUM_WT-1:0] fence_vec,
@@ -24,6 +25,7 @@ module tcb_order_prop_chk #(
     input logic [      `TCB_RING_SIZE_LOG2_W-1:0] s_ctx_wr_size_log2,
     input logic                                   s_ctx_wr_ignored,
     input logic [                NUM_STREAMS-1:0] stream_busy,
+    input logic [                NUM_STREAMS-1:0] refill_urgent,
     input logic [NUM_STREAMS*`TCB_RING_PTR_W-1:0] alloc_ptr_bus,
     input logic [NUM_STREAMS*`TCB_RING_PTR_W-1:0] commit_ptr_bus
 );
@@ -37,9 +39,11 @@ module tcb_order_prop_chk #(
   localparam SHARE_LOG2 = $clog2(SHARE + 1) - 1;
   localparam RESET_SIZE_LOG2 = (SHARE_LOG2 < 3) ? SHARE_LOG2 : 3;
   // One round of the refill arbiter, the request register and the two-cycle
-  // refill
+  // refill. While a stream is urgent, a round-robin grant comes at least
+  // every fourth grant.
   localparam HEAD_BOUND = NUM_STREAMS + 3;
-  localparam WAIT_W = $clog2(HEAD_BOUND + 2);
+  localparam URGENT_HEAD_BOUND = 4 * NUM_STREAMS + 3;
+  localparam WAIT_W = $clog2(URGENT_HEAD_BOUND + 2);
   localparam SIDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam [`TCB_STREAM_W:0] STREAM_LIMIT = NUM_STREAMS[`TCB_STREAM_W:0];
 
@@ -71,6 +75,19 @@ module tcb_order_prop_chk #(
   logic [WAIT_W-1:0] watch_wait[NUM_WT];
   logic watch_at_commit[NUM_WT];
   logic watch_at_issue[NUM_WT];
+  logic watch_latency[NUM_WT];
+  logic watch_urgent_seen[NUM_WT];
+
+  // Streams holding a live latency-class entry
+  logic [NUM_STREAMS-1:0] latency_held;
+
+  always_comb begin
+    latency_held = '0;
+    for (int t = 0; t < NUM_WT; t++) begin
+      if (watch_live[t] && watch_latency[t] && {1'b0, watch_stream[t]} < STREAM_LIMIT)
+        latency_held[watch_stream[t][SIDX_W-1:0]] = 1'b1;
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_WT; t++) begin
@@ -85,9 +102,10 @@ module tcb_order_prop_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_WT; t++) begin
-        watch_live[t]   <= 1'b0;
+        watch_live[t] <= 1'b0;
         watch_issued[t] <= 1'b0;
-        watch_wait[t]   <= '0;
+        watch_wait[t] <= '0;
+        watch_urgent_seen[t] <= 1'b0;
       end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         alloc_count[s] <= '0;
@@ -101,12 +119,18 @@ module tcb_order_prop_chk #(
           watch_stream[t] <= s_app_stream;
           watch_pos[t] <= alloc_ptr[s_app_stream[SIDX_W-1:0]];
           watch_issued[t] <= 1'b0;
+          watch_latency[t] <= s_app_class == `TCB_CLASS_LATENCY;
         end else begin
           if (fence_vec[t]) watch_live[t] <= 1'b0;
           if (issue_vec[t] && issue_adv_vec[t]) watch_issued[t] <= 1'b1;
         end
-        if (!watch_at_commit[t] || oldest_vec[t]) watch_wait[t] <= '0;
-        else if (watch_wait[t] <= WAIT_W'(HEAD_BOUND)) watch_wait[t] <= watch_wait[t] + 1'b1;
+        if (!watch_at_commit[t] || oldest_vec[t]) begin
+          watch_wait[t] <= '0;
+          watch_urgent_seen[t] <= 1'b0;
+        end else begin
+          if (watch_wait[t] <= WAIT_W'(URGENT_HEAD_BOUND)) watch_wait[t] <= watch_wait[t] + 1'b1;
+          if (|latency_held) watch_urgent_seen[t] <= 1'b1;
+        end
 
         // Move the issue pointer past an entry that is taken, or that the
         // commit pointer passes while the issue pointer is on it
@@ -152,9 +176,11 @@ module tcb_order_prop_chk #(
       a_no_skip :
       assert property (watch_at_commit[t] && !fence_vec[t] |=> watch_at_commit[t]);
 
-      // The entry at the commit pointer is shown as oldest within the bound
+      // The entry at the commit pointer is shown as oldest within the bound,
+      // which is longer while some stream is urgent
       a_oldest_bound :
-      assert property (watch_wait[t] <= WAIT_W'(HEAD_BOUND));
+      assert property (watch_wait[t] <= WAIT_W'(
+          (watch_urgent_seen[t] || (|latency_held)) ? URGENT_HEAD_BOUND : HEAD_BOUND));
 
       // Issue offers the entry at the issue pointer, once, and in ordered mode
       // only at the commit pointer
@@ -174,6 +200,10 @@ module tcb_order_prop_chk #(
       assert property (ring_space[s] == (PTR_W'(alloc_ptr[s] - commit_ptr[s]) < ring_size[s]));
       a_busy :
       assert property (stream_busy[s] == (alloc_ptr[s] != commit_ptr[s]));
+
+      // Urgent exactly while a latency-class entry is between the pointers
+      a_urgent :
+      assert property (refill_urgent[s] == latency_held[s]);
     end
   endgenerate
 
@@ -193,6 +223,7 @@ bind tcb_order tcb_order_prop_chk #(
     .s_app_valid(s_app_valid),
     .s_app_stream(s_app_stream),
     .s_app_idx(s_app_idx),
+    .s_app_class(s_app_class),
     .ring_space(ring_space),
     .oldest_vec(oldest_vec),
     .fence_vec(fence_vec),
@@ -204,6 +235,7 @@ bind tcb_order tcb_order_prop_chk #(
     .s_ctx_wr_size_log2(s_ctx_wr_size_log2),
     .s_ctx_wr_ignored(s_ctx_wr_ignored),
     .stream_busy(stream_busy),
+    .refill_urgent(refill_urgent),
     .alloc_ptr_bus(alloc_ptr_bus),
     .commit_ptr_bus(commit_ptr_bus)
 );

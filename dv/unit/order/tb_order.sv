@@ -7,6 +7,8 @@ module tb_order_env #(
     parameter NUM_STREAMS = 64,
     parameter RING_ENTRIES = 512,
     parameter CYCLES = 60000,
+    parameter bit SATURATE = 0,
+    parameter bit URGENT_SEEN = 1,
     parameter string NAME = "full"
 ) (
     input  logic clk,
@@ -21,9 +23,24 @@ module tb_order_env #(
   localparam MAXQ = 256;
   localparam MAX_LOG2 = (POOL_W < 8) ? POOL_W : 8;
 
-  // A head waits at most one round of the refill arbiter
+  // A head waits at most one round of the refill arbiter, or four rounds
+  // while some stream is urgent
   localparam HEAD_BOUND = NUM_STREAMS + 4;
+  localparam URGENT_HEAD_BOUND = 4 * NUM_STREAMS + 4;
   localparam DRAIN_BOUND = 4000;
+
+  // Refill grant bounds of the ordering engine section: an urgent request
+  // within 2 cycles alone and 3 beside one other urgent request, any request
+  // within 4 x NUM_STREAMS cycles, and within NUM_STREAMS while none is urgent
+  localparam URGENT_ALONE_BOUND = 2;
+  localparam URGENT_PAIR_BOUND = 3;
+  localparam ANY_BOUND = 4 * NUM_STREAMS;
+  localparam PLAIN_BOUND = NUM_STREAMS;
+
+  // Saturation runs: every stream refills at once, with these streams urgent
+  localparam SAT_RUN_CYCLES = 1500;
+  localparam SAT_RUNS = 3;
+  localparam LATENCY_CLASS = 3;
 
   // Phases
   typedef enum int {
@@ -33,7 +50,10 @@ module tb_order_env #(
     TP_FILL,
     TP_ISSUE,
     TP_DRAIN,
-    TP_STREAM
+    TP_STREAM,
+    SAT_FILL,
+    SAT_RUN,
+    SAT_DONE
   } phase_t;
 
   // DUT ports
@@ -41,6 +61,7 @@ module tb_order_env #(
   logic s_app_valid;
   logic [`TCB_STREAM_W-1:0] s_app_stream;
   logic [IDX_W-1:0] s_app_idx;
+  logic [`TCB_CLASS_W-1:0] s_app_class;
   logic [NUM_STREAMS-1:0] ring_space;
   logic [NUM_WT-1:0] oldest_vec;
   logic [NUM_WT-1:0] pass_vec;
@@ -70,6 +91,7 @@ module tb_order_env #(
       .s_app_valid(s_app_valid),
       .s_app_stream(s_app_stream),
       .s_app_idx(s_app_idx),
+      .s_app_class(s_app_class),
       .ring_space(ring_space),
       .oldest_vec(oldest_vec),
       .pass_vec(pass_vec),
@@ -105,6 +127,7 @@ module tb_order_env #(
 
   // Tracker stand-in
   bit live[NUM_WT];
+  bit t_latency[NUM_WT];
   int t_stream[NUM_WT];
   bit passable[NUM_WT];
   bit in_order[NUM_WT];
@@ -119,8 +142,32 @@ module tb_order_env #(
   int fresh_cmt_checked;
   int fresh_iss_checked;
 
+  // Refill arbiters seen through their requests and grants: side 0 commit,
+  // side 1 issue. Waits count requesting cycles without a grant.
+  bit [NUM_STREAMS-1:0] model_urgent;
+  int arb_wait[2][NUM_STREAMS];
+  bit arb_urgent_seen[2][NUM_STREAMS];
+  int urgent_wait[2][NUM_STREAMS];
+  bit [NUM_STREAMS-1:0] urgent_others[2][NUM_STREAMS];
+  int max_urgent_alone;
+  int max_urgent_pair;
+  int max_any_wait;
+  int max_plain_wait;
+  int urgent_alone_grants;
+  int urgent_pair_grants;
+  int contended_alone_grants;
+  int all_requesting;
+  int urgent_bulk_grants;
+  int head_urgent_waits;
+
+  // Saturation state
+  bit [NUM_STREAMS-1:0] sat_urgent;
+  int sat_run;
+  int sat_next;
+
   // Knobs
   int p_app;
+  int p_latency;
   int p_early;
   int p_in_order;
   int p_adv;
@@ -143,6 +190,7 @@ module tb_order_env #(
   bit app_fire;
   int app_s;
   int app_i;
+  int app_c;
   bit ctx_fire;
   bit ctx_expect_ignored;
 
@@ -156,6 +204,8 @@ module tb_order_env #(
   int applied_writes;
   int max_cmt_wait;
   int max_iss_wait;
+  bit cmt_urgent_seen[NUM_STREAMS];
+  bit iss_urgent_seen[NUM_STREAMS];
   int since_reset;
   phase_t phase;
   phase_t after_reconfig;
@@ -217,8 +267,20 @@ module tb_order_env #(
       alloc_count[s] = 0;
       commit_count[s] = 0;
     end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      cmt_urgent_seen[s] = 0;
+      iss_urgent_seen[s] = 0;
+      for (int side = 0; side < 2; side++) begin
+        arb_wait[side][s] = 0;
+        arb_urgent_seen[side][s] = 0;
+        urgent_wait[side][s] = 0;
+        urgent_others[side][s] = 0;
+      end
+    end
+    model_urgent = 0;
     for (int i = 0; i < NUM_WT; i++) begin
       live[i] = 0;
+      t_latency[i] = 0;
       passable[i] = 0;
       fenced[i] = 0;
       fresh_cmt[i] = 0;
@@ -239,6 +301,8 @@ module tb_order_env #(
     choice = $urandom_range(2, 0);
     p_adv = (choice == 0) ? 100 : (choice == 1) ? 500 : 1000;
     p_noise = coin(500) ? 300 : 0;
+    choice = $urandom_range(2, 0);
+    p_latency = (choice == 0) ? 0 : (choice == 1) ? 50 : 300;
     p_ordered = coin(500) ? 5 : 0;
     p_ctx = 10;
     hot_count = $urandom_range(8, 1);
@@ -312,11 +376,13 @@ module tb_order_env #(
     return -1;
   endfunction
 
-  function automatic void drive_append(int s, int i);
+  function automatic void drive_append(int s, int i, int cls);
     s_app_valid = 1;
     s_app_stream = s[`TCB_STREAM_W-1:0];
     s_app_idx = i[IDX_W-1:0];
+    s_app_class = cls[`TCB_CLASS_W-1:0];
     app_fire = 1;
+    app_c = cls;
     app_s = s;
     app_i = i;
   endfunction
@@ -329,10 +395,114 @@ module tb_order_env #(
     ctx_fire = 1;
   endfunction
 
+  // Streams with an unpassed latency-class entry
+  function automatic void update_urgency();
+    model_urgent = 0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int k = 0; k < q_count[s]; k++) if (t_latency[q_at(s, k)]) model_urgent[s] = 1;
+    end
+  endfunction
+
+  // One refill arbiter against the grant bounds
+  function automatic void check_arbiter(int side, logic [NUM_STREAMS-1:0] req,
+                                        logic [NUM_STREAMS-1:0] grant);
+    logic [NUM_STREAMS-1:0] urgent_req;
+    string name;
+    name = (side == 0) ? "commit" : "issue";
+    urgent_req = req & model_urgent;
+    check($countones(grant) == ((req != 0) ? 1 : 0) && (grant & ~req) == 0, $sformatf(
+          "%s refill grant %h for requests %h", name, grant, req));
+    if (side == 0 && SATURATE && (phase == SAT_RUN) && &req) all_requesting++;
+
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic [NUM_STREAMS-1:0] self;
+      self = 0;
+      self[s] = 1'b1;
+
+      // Any request
+      if (req[s]) begin
+        if (urgent_req != 0) arb_urgent_seen[side][s] = 1;
+        if (grant[s]) begin
+          if (arb_urgent_seen[side][s]) begin
+            if (arb_wait[side][s] + 1 > max_any_wait) max_any_wait = arb_wait[side][s] + 1;
+            if (!model_urgent[s]) urgent_bulk_grants++;
+          end else if (arb_wait[side][s] + 1 > max_plain_wait) begin
+            max_plain_wait = arb_wait[side][s] + 1;
+          end
+          arb_wait[side][s] = 0;
+          arb_urgent_seen[side][s] = 0;
+        end else begin
+          arb_wait[side][s]++;
+          if (arb_wait[side][s] == ANY_BOUND)
+            check(0, $sformatf(
+                  "%s refill of stream %0d not granted within %0d cycles", name, s, ANY_BOUND));
+          if (!arb_urgent_seen[side][s] && arb_wait[side][s] == PLAIN_BOUND)
+            check(0, $sformatf(
+                  "%s refill of stream %0d not granted within %0d cycles, none urgent",
+                  name,
+                  s,
+                  PLAIN_BOUND
+                  ));
+        end
+      end else begin
+        arb_wait[side][s] = 0;
+        arb_urgent_seen[side][s] = 0;
+      end
+
+      // Urgent request, with the other urgent requests seen while it waits
+      if (urgent_req[s]) begin
+        int others;
+        urgent_others[side][s] |= urgent_req & ~self;
+        others = $countones(urgent_others[side][s]);
+        if (grant[s]) begin
+          if (others == 0) begin
+            urgent_alone_grants++;
+            if (&req) contended_alone_grants++;
+            if (urgent_wait[side][s] + 1 > max_urgent_alone)
+              max_urgent_alone = urgent_wait[side][s] + 1;
+          end else if (others == 1) begin
+            urgent_pair_grants++;
+            if (urgent_wait[side][s] + 1 > max_urgent_pair)
+              max_urgent_pair = urgent_wait[side][s] + 1;
+          end
+          urgent_wait[side][s]   = 0;
+          urgent_others[side][s] = 0;
+        end else begin
+          urgent_wait[side][s]++;
+          if (others == 0 && urgent_wait[side][s] == URGENT_ALONE_BOUND)
+            check(0, $sformatf(
+                  "urgent %s refill of stream %0d not granted within %0d cycles",
+                  name,
+                  s,
+                  URGENT_ALONE_BOUND
+                  ));
+          if (others <= 1 && urgent_wait[side][s] == URGENT_PAIR_BOUND)
+            check(0, $sformatf(
+                  "urgent %s refill of stream %0d not granted within %0d cycles beside one other",
+                  name,
+                  s,
+                  URGENT_PAIR_BOUND
+                  ));
+        end
+      end else begin
+        urgent_wait[side][s]   = 0;
+        urgent_others[side][s] = 0;
+      end
+    end
+  endfunction
+
   // Registered outputs against the model
   function automatic void check_state();
     bit shown_c[NUM_STREAMS];
     bit shown_i[NUM_STREAMS];
+
+    // Urgent streams and the refill arbiters
+    update_urgency();
+    check(dut.refill_urgent == model_urgent, $sformatf(
+          "urgent streams %h, expected %h", dut.refill_urgent, model_urgent));
+    check_arbiter(0, dut.cmt_req, dut.cmt_grant);
+    check_arbiter(1, dut.iss_req, dut.iss_grant);
+
     for (int s = 0; s < NUM_STREAMS; s++) begin
       shown_c[s] = 0;
       shown_i[s] = 0;
@@ -391,17 +561,29 @@ module tb_order_env #(
       end
     end
 
-    // Heads must show within one arbiter round
+    // Heads must show within one arbiter round, or four while a stream is urgent
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (q_count[s] > 0 && !shown_c[s]) cmt_wait[s]++;
-      else cmt_wait[s] = 0;
-      if (issued[s] < q_count[s] && (!ordered_mode[s] || issued[s] == 0) && !shown_i[s])
+      if (q_count[s] > 0 && !shown_c[s]) begin
+        cmt_wait[s]++;
+        if (model_urgent != 0) cmt_urgent_seen[s] = 1;
+      end else begin
+        cmt_wait[s] = 0;
+        cmt_urgent_seen[s] = 0;
+      end
+      if (issued[s] < q_count[s] && (!ordered_mode[s] || issued[s] == 0) && !shown_i[s]) begin
         iss_wait[s]++;
-      else iss_wait[s] = 0;
+        if (model_urgent != 0) iss_urgent_seen[s] = 1;
+      end else begin
+        iss_wait[s] = 0;
+        iss_urgent_seen[s] = 0;
+      end
       if (cmt_wait[s] > max_cmt_wait) max_cmt_wait = cmt_wait[s];
       if (iss_wait[s] > max_iss_wait) max_iss_wait = iss_wait[s];
-      if (cmt_wait[s] == HEAD_BOUND) check(0, $sformatf("stream %0d commit head missing", s));
-      if (iss_wait[s] == HEAD_BOUND) check(0, $sformatf("stream %0d issue head missing", s));
+      if (cmt_urgent_seen[s] && cmt_wait[s] > HEAD_BOUND) head_urgent_waits++;
+      if ((!cmt_urgent_seen[s] && cmt_wait[s] == HEAD_BOUND) || cmt_wait[s] == URGENT_HEAD_BOUND)
+        check(0, $sformatf("stream %0d commit head missing", s));
+      if ((!iss_urgent_seen[s] && iss_wait[s] == HEAD_BOUND) || iss_wait[s] == URGENT_HEAD_BOUND)
+        check(0, $sformatf("stream %0d issue head missing", s));
     end
   endfunction
 
@@ -429,10 +611,15 @@ module tb_order_env #(
     end
   endfunction
 
+  function automatic int random_class();
+    return coin(p_latency) ? LATENCY_CLASS : $urandom_range(LATENCY_CLASS - 1, 0);
+  endfunction
+
   function automatic void clear_inputs();
     s_app_valid = 0;
     s_app_stream = 0;
     s_app_idx = 0;
+    s_app_class = 0;
     s_ctx_wr_valid = 0;
     s_ctx_wr_stream = 0;
     s_ctx_wr_base = 0;
@@ -509,6 +696,7 @@ module tb_order_env #(
       q_count[app_s]++;
       alloc_count[app_s]++;
       live[app_i] = 1;
+      t_latency[app_i] = app_c == LATENCY_CLASS;
       t_stream[app_i] = app_s;
       passable[app_i] = 0;
       fenced[app_i] = 0;
@@ -555,7 +743,7 @@ module tb_order_env #(
           int i;
           s = pick_stream();
           i = pick_tracker();
-          if (s >= 0 && i >= 0) drive_append(s, i);
+          if (s >= 0 && i >= 0) drive_append(s, i, random_class());
         end
 
         // Context writes during traffic; one that would apply rewrites
@@ -573,6 +761,7 @@ module tb_order_env #(
         s_app_valid = coin(500);
         s_app_stream = $urandom;
         s_app_idx = $urandom;
+        s_app_class = $urandom;
         pass_vec = {NUM_WT{1'b1}};
         s_ctx_wr_valid = coin(200);
         s_ctx_wr_stream = $urandom;
@@ -599,7 +788,7 @@ module tb_order_env #(
             int i;
             a = $urandom_range(NUM_STREAMS - 1, 0);
             i = pick_tracker();
-            if (i >= 0) drive_append(a, i);
+            if (i >= 0) drive_append(a, i, random_class());
             inject_done = 1;
           end
         end
@@ -611,7 +800,7 @@ module tb_order_env #(
         if (q_count[0] < (1 << ctx_log2[0])) begin
           int i;
           i = pick_tracker();
-          if (i >= 0) drive_append(0, i);
+          if (i >= 0) drive_append(0, i, random_class());
         end
       end
 
@@ -630,12 +819,80 @@ module tb_order_env #(
         if (q_count[0] < (1 << ctx_log2[0])) begin
           int i;
           i = pick_tracker();
-          if (i >= 0) drive_append(0, i);
+          if (i >= 0) drive_append(0, i, random_class());
         end
+      end
+
+      SAT_FILL: begin
+        // Fill every ring in turn with nothing passing
+        for (int i = 0; i < NUM_WT; i++) if (!live[i]) pass_vec[i] = coin(300);
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          int s;
+          s = (sat_next + k) % NUM_STREAMS;
+          if (!app_fire && q_count[s] < (1 << ctx_log2[s])) begin
+            int i;
+            i = pick_tracker();
+            if (i >= 0) drive_append(s, i, sat_class(s));
+            sat_next = s + 1;
+          end
+        end
+      end
+
+      SAT_RUN: begin
+        // Pass and issue every head, and append to urgent streams first
+        int s;
+        draining = 1;
+        drive_trackers();
+        s = -1;
+        for (int k = 0; k < NUM_STREAMS && s < 0; k++) begin
+          int u;
+          u = (sat_next + k) % NUM_STREAMS;
+          if (sat_urgent[u] && q_count[u] < (1 << ctx_log2[u])) s = u;
+        end
+        if (s < 0) begin
+          // Then to the emptiest other ring, so none runs dry
+          int start;
+          start = $urandom_range(NUM_STREAMS - 1, 0);
+          for (int k = 0; k < NUM_STREAMS; k++) begin
+            int b;
+            b = (start + k) % NUM_STREAMS;
+            if (q_count[b] < (1 << ctx_log2[b]) && (s < 0 || q_count[b] < q_count[s])) s = b;
+          end
+        end
+        if (s >= 0) begin
+          int i;
+          i = pick_tracker();
+          if (i >= 0) begin
+            drive_append(s, i, sat_class(s));
+            sat_next = s + 1;
+          end
+        end
+      end
+
+      SAT_DONE: begin
+        draining = 1;
+        drive_trackers();
       end
 
       default: ;
     endcase
+  endfunction
+
+  function automatic int sat_class(int s);
+    return sat_urgent[s] ? LATENCY_CLASS : $urandom_range(LATENCY_CLASS - 1, 0);
+  endfunction
+
+  // Urgent streams of each saturation run: one, two, then a quarter of them
+  function automatic void sat_choose(int run);
+    sat_urgent = 0;
+    if (run == 0) begin
+      sat_urgent[NUM_STREAMS/2-1] = 1;
+    end else if (run == 1) begin
+      sat_urgent[NUM_STREAMS/2-1] = 1;
+      sat_urgent[NUM_STREAMS-1]   = 1;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS / 4; k++) sat_urgent[$urandom_range(NUM_STREAMS-1, 0)] = 1;
+    end
   endfunction
 
   // Phase sequencing at the end of a cycle
@@ -725,6 +982,32 @@ module tb_order_env #(
           new_knobs();
         end
       end
+      SAT_FILL: begin
+        bit full;
+        full = 1;
+        for (int s = 0; s < NUM_STREAMS; s++) if (q_count[s] < (1 << ctx_log2[s])) full = 0;
+        if (full) begin
+          $display("order[%s]: every ring full after %0d cycles, saturation run 0", NAME,
+                   phase_cycles);
+          phase = SAT_RUN;
+          phase_cycles = 0;
+        end else if (phase_cycles == DRAIN_BOUND) begin
+          check(0, "rings did not fill for the saturation runs");
+        end
+      end
+      SAT_RUN: begin
+        if (phase_cycles == SAT_RUN_CYCLES) begin
+          sat_run++;
+          phase_cycles = 0;
+          if (sat_run == SAT_RUNS) begin
+            phase = SAT_DONE;
+          end else begin
+            sat_choose(sat_run);
+            $display("order[%s]: saturation run %0d, all requesting %0d so far, %0d urgent streams",
+                     NAME, sat_run, all_requesting, $countones(sat_urgent));
+          end
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -744,6 +1027,20 @@ module tb_order_env #(
     fresh_iss_checked = 0;
     max_cmt_wait = 0;
     max_iss_wait = 0;
+    max_urgent_alone = 0;
+    max_urgent_pair = 0;
+    max_any_wait = 0;
+    max_plain_wait = 0;
+    urgent_alone_grants = 0;
+    urgent_pair_grants = 0;
+    contended_alone_grants = 0;
+    all_requesting = 0;
+    urgent_bulk_grants = 0;
+    head_urgent_waits = 0;
+    sat_run = 0;
+    sat_next = 0;
+    sat_urgent = 0;
+    if (SATURATE) sat_choose(0);
     ordered_mode = 0;
     ctx_rd_stream = 0;
     clear_inputs();
@@ -752,10 +1049,15 @@ module tb_order_env #(
     repeat (3) @(posedge clk);
     model_reset();
 
-    // Start with the throughput runs on a large ring for stream 0
-    new_layout(0, MAX_LOG2);
-    phase = RECONFIG;
-    after_reconfig = TP_FILL;
+    // Start with the throughput runs on a large ring for stream 0, or fill
+    // the reset layout for the saturation runs
+    if (SATURATE) begin
+      phase = SAT_FILL;
+    end else begin
+      new_layout(0, MAX_LOG2);
+      phase = RECONFIG;
+      after_reconfig = TP_FILL;
+    end
     phase_cycles = 0;
 
     while (cycle < CYCLES) begin
@@ -817,10 +1119,31 @@ module tb_order_env #(
     $display(
         "measure: order[%s] %0d commit and %0d issue heads checked %0d cycle(s) after an append to an empty stream",
         NAME, fresh_cmt_checked, fresh_iss_checked, HEAD_LATENCY);
+    $display(
+        "measure: order[%s] urgent refill granted within %0d cycles alone (%0d grants, %0d with every stream requesting), %0d beside one other (%0d grants)",
+        NAME, max_urgent_alone, urgent_alone_grants, contended_alone_grants, max_urgent_pair,
+        urgent_pair_grants);
+    $display(
+        "measure: order[%s] any refill granted within %0d cycles while a stream was urgent (%0d grants to streams not urgent), %0d otherwise",
+        NAME, max_any_wait, urgent_bulk_grants, max_plain_wait);
     check(fresh_cmt_checked > 0 && fresh_iss_checked > 0, "no append to an empty stream checked");
-    check(resets > 0 && layouts > 1 && ignored_writes > 0, "stimulus missed resets or layouts");
-    $display("order[%s]: %0d context writes restarted pointers away from zero", NAME, ptr_restarts);
-    check(ptr_restarts > 0, "no context write restarted a pointer away from zero");
+    if (URGENT_SEEN)
+      check(urgent_alone_grants > 0 && urgent_pair_grants > 0 && urgent_bulk_grants > 0,
+            "no urgent refill, pair of urgent refills or refill beside an urgent one checked");
+    if (SATURATE) begin
+      $display("measure: order[%s] every stream requesting a commit refill in %0d of %0d cycles",
+               NAME, all_requesting, SAT_RUNS * SAT_RUN_CYCLES);
+      check(all_requesting >= SAT_RUNS * SAT_RUN_CYCLES / 2,
+            "the saturation runs did not keep every stream requesting");
+      check(contended_alone_grants >= 100,
+            "too few urgent refills granted with every stream requesting");
+      check(head_urgent_waits > 0, "no head waited past one round beside an urgent stream");
+    end else begin
+      check(resets > 0 && layouts > 1 && ignored_writes > 0, "stimulus missed resets or layouts");
+      $display("order[%s]: %0d context writes restarted pointers away from zero", NAME,
+               ptr_restarts);
+      check(ptr_restarts > 0, "no context write restarted a pointer away from zero");
+    end
 
     // Idle inputs while the other build finishes
     @(negedge clk);
@@ -839,6 +1162,9 @@ module tb_order;
   int   small_passed;
   int   small_failed;
   logic small_done;
+  int   sat_passed;
+  int   sat_failed;
+  logic sat_done;
   int   cycles;
 
   always #5 clk = ~clk;
@@ -856,18 +1182,37 @@ module tb_order;
       .done(full_done)
   );
 
-  // Formal-sized build: the reset layout shares a small pool
+  // Formal-sized build: the reset layout shares a small pool. Four trackers
+  // seldom fill a ring past its head registers, so refills are rare and the
+  // urgent grant counts are only reported.
   tb_order_env #(
       .NUM_WT(4),
       .NUM_STREAMS(2),
       .RING_ENTRIES(8),
       .CYCLES(20000),
+      .URGENT_SEEN(0),
       .NAME("4x2")
   ) u_small (
       .clk(clk),
       .passed(small_passed),
       .failed(small_failed),
       .done(small_done)
+  );
+
+  // Every stream refilling at once needs four entries per stream, so this
+  // build has 512 trackers for the 512 ring entries
+  tb_order_env #(
+      .NUM_WT(512),
+      .NUM_STREAMS(64),
+      .RING_ENTRIES(512),
+      .CYCLES(6000),
+      .SATURATE(1),
+      .NAME("512x64 saturated")
+  ) u_sat (
+      .clk(clk),
+      .passed(sat_passed),
+      .failed(sat_failed),
+      .done(sat_done)
   );
 
   // Wait for a clock edge first, because done holds a random value until
@@ -879,14 +1224,16 @@ module tb_order;
       cycles++;
       if (cycles > 200000) begin
         $display("order: watchdog expired at cycle %0d", cycles);
-        $display("order: %0d passed, %0d failed", full_passed + small_passed,
-                 full_failed + small_failed + 1);
+        $display("order: %0d passed, %0d failed", full_passed + small_passed + sat_passed,
+                 full_failed + small_failed + sat_failed + 1);
         $fatal(1);
       end
-    end while (!(full_done && small_done));
-    $display("order: %0d passed, %0d failed", full_passed + small_passed,
-             full_failed + small_failed);
-    if (full_failed + small_failed != 0 || full_passed == 0 || small_passed == 0) $fatal(1);
+    end while (!(full_done && small_done && sat_done));
+    $display("order: %0d passed, %0d failed", full_passed + small_passed + sat_passed,
+             full_failed + small_failed + sat_failed);
+    if (full_failed + small_failed + sat_failed != 0 || full_passed == 0 || small_passed == 0 ||
+        sat_passed == 0)
+      $fatal(1);
     $finish;
   end
 

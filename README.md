@@ -86,10 +86,11 @@ All twelve units are built and run at the top level:
 - Atomics (fetch-add and swap on 4 and 8 bytes, compare-and-swap on 4, 8 and
   16 bytes) executed in the line buffer under unique ownership at their
   commit, with the old value on R and malformed atomics refused.
-- 64 ordering streams on a shared 512-entry ring pool, with ring contexts
-  that software can resize while the bridge is idle, and a progress monitor
-  that puts a stream whose lines keep being taken into ordered mode and takes
-  it out at its exit mark.
+- 64 ordering streams on a shared 512-entry ring pool, refilled with the
+  streams that hold an uncommitted latency-class write first, with ring
+  contexts that software can resize while the bridge is idle, and a progress
+  monitor that puts a stream whose lines keep being taken into ordered mode
+  and takes it out at its exit mark.
 - Tracker reservations per class and an acquire arbiter with the latency
   class first and an 8-slot table among latency streams. A latency acquire
   takes the place of a bulk acquire that the fabric interface refuses.
@@ -216,10 +217,6 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 No test is listed there now.
 
-- The ordering engine's refill arbiters do not serve latency-class streams
-  first. A latency write behind three uncommitted writes of its stream can
-  wait up to one round of the refill arbiter (`NUM_STREAMS` cycles) for its
-  commit head.
 - For an atomic, AWREADY depends combinationally on the AW payload, because
   the operand buffer and the R order table must have room for it. The path
   runs from port to port and is timed by `make synth` with both port budgets.
@@ -236,7 +233,9 @@ No test is listed there now.
   out, they have no gate-level testbench (so `make pnr` fails for them), and
   the top-level test on the synthesized whole netlist has not been run.
 - The ordering engine proofs are bounded (9, 7 and 16 cycles), and the write
-  tracker's freeing rule (DR-2) has no formal proof.
+  tracker's freeing rule (DR-2) has no formal proof. The 16-cycle head bound
+  proof cannot reach the longer bound that applies while a stream is urgent,
+  so the refill priority is checked in simulation only.
 - The snoop pipeline model of `make model` still follows six stages. The RTL
   has seven since the stage that merges an atomic's result into snoop data.
 - Verilator's line coverage counts blocks of statements, so logic written as
