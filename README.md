@@ -86,10 +86,11 @@ All twelve units are built and run at the top level:
 - Atomics (fetch-add and swap on 4 and 8 bytes, compare-and-swap on 4, 8 and
   16 bytes) executed in the line buffer under unique ownership at their
   commit, with the old value on R and malformed atomics refused.
-- 64 ordering streams on a shared 512-entry ring pool, with ring contexts
-  that software can resize while the bridge is idle, and a progress monitor
-  that puts a stream whose lines keep being taken into ordered mode and takes
-  it out at its exit mark.
+- 64 ordering streams on a shared 512-entry ring pool, refilled with the
+  streams that hold an uncommitted latency-class write first, with ring
+  contexts that software can resize while the bridge is idle, and a progress
+  monitor that puts a stream whose lines keep being taken into ordered mode
+  and takes it out at its exit mark.
 - Tracker reservations per class and an acquire arbiter with the latency
   class first and an 8-slot table among latency streams. A latency acquire
   takes the place of a bulk acquire that the fabric interface refuses.
@@ -216,14 +217,9 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 One test is listed there now, `qos_latency_all_streams`.
 
-- The ordering engine's refill arbiters do not serve latency-class streams
-  first. A latency write behind three uncommitted writes of its stream can
-  wait up to one round of the refill arbiter (`NUM_STREAMS` cycles) for its
-  commit head. With bulk writes on the other 60 streams,
-  `qos_latency_all_streams` measures up to 158 cycles over 8 seeds from the
-  last W beat to the earlier of B and the line's WriteBack, which bounds the
-  commit (target 120). The first write of a burst, whose stream has no write
-  outstanding, takes up to 148.
+- `qos_latency_all_streams` measured up to 158 cycles over 8 seeds from the
+  last W beat to the earlier of B and the line's WriteBack (target 120)
+  before the refill arbiters served latency streams first.
 - An R order table entry is freed before the last R beat of its burst is
   taken at the port, so up to 128 reads and 130 reads and atomics were seen
   outstanding at once (`atomic_r_order_full`), where the interface document
@@ -245,7 +241,9 @@ One test is listed there now, `qos_latency_all_streams`.
   out, they have no gate-level testbench (so `make pnr` fails for them), and
   the top-level test on the synthesized whole netlist has not been run.
 - The ordering engine proofs are bounded (9, 7 and 16 cycles), and the write
-  tracker's freeing rule (DR-2) has no formal proof.
+  tracker's freeing rule (DR-2) has no formal proof. The 16-cycle head bound
+  proof cannot reach the longer bound that applies while a stream is urgent,
+  so the refill priority is checked in simulation only.
 - The snoop pipeline model has no atomics, so the merge of an atomic's result
   into snoop data in S6 is not model-checked.
 - Verilator's line coverage counts blocks of statements, so logic written as
