@@ -59,7 +59,7 @@ module tcb_ingress #(
     output wire [`TCB_AXI_ID_W-1:0] m_rmap_id,
     input  wire [`TCB_STREAM_W-1:0] m_rmap_stream,
 
-    // R order entries, taken at AR and atomic AW acceptance
+    // R order entries of ARs and atomic AWs, taken in acceptance order
     input  wire                      ord_room,
     input  wire [   `TCB_RTAG_W-1:0] ord_tag,
     output wire                      m_ord_valid,
@@ -71,7 +71,7 @@ module tcb_ingress #(
     output wire                      m_aord_refused,
     output wire [   `TCB_OPND_W-1:0] m_aord_opnd,
 
-    // Atomic operand entry, taken at AW acceptance
+    // Atomic operand entry, taken at the AW skid buffer's output
     output wire                          m_aop_valid,
     input  wire                          m_aop_ready,
     input  wire [       `TCB_OPND_W-1:0] m_aop_idx,
@@ -159,15 +159,16 @@ module tcb_ingress #(
   localparam [`TCB_AXI_SIZE_W-1:0] SIZE_8 = 3'd3;
   localparam [`TCB_AXI_SIZE_W-1:0] SIZE_16 = 3'd4;
   localparam [`TCB_AXI_SIZE_W-1:0] SIZE_32 = 3'd5;
-  // Refused, stream, class, relaxed, no-snoop, opcode and operand entry
-  localparam AW_ATTR_W = 1 + `TCB_STREAM_W + `TCB_CLASS_W + 1 + 1 + `TCB_ATOP_W + `TCB_OPND_W;
+  // Refused, stream, class, relaxed, no-snoop and opcode
+  localparam AW_ATTR_W = 1 + `TCB_STREAM_W + `TCB_CLASS_W + 1 + 1 + `TCB_ATOP_W;
   localparam AW_W = AW_ATTR_W + `TCB_AXI_BURST_W + `TCB_AXI_SIZE_W +
       `TCB_AXI_LEN_W + `TCB_AXI_ADDR_W + `TCB_AXI_ID_W;
-  // Refused, stream, class, no-snoop and R order tag
-  localparam AR_ATTR_W = 1 + `TCB_STREAM_W + `TCB_CLASS_W + 1 + `TCB_RTAG_W;
+  // Refused, stream, class and no-snoop
+  localparam AR_ATTR_W = 1 + `TCB_STREAM_W + `TCB_CLASS_W + 1;
   localparam AR_W = AR_ATTR_W + `TCB_AXI_BURST_W + `TCB_AXI_SIZE_W +
       `TCB_AXI_LEN_W + `TCB_AXI_ADDR_W + `TCB_AXI_ID_W;
   localparam AR_WAIT_W = 3;
+  localparam AR_ORDER_W = 2;
 
   // AW skid buffer, carrying the stream and refusal decided at the port
   wire                          wrap_len_ok;
@@ -177,13 +178,10 @@ module tcb_ingress #(
   wire [`TCB_LINE_OFFSET_W-1:0] aw_in_size_low;
   wire                          aw_in_malformed;
   wire                          aw_in_refused;
-  wire                          aw_in_good_atomic;
   wire                          aw_in_relaxed;
-  wire                          aw_in_gate;
   wire                          aw_skid_ready;
   wire [              AW_W-1:0] aw_in_data;
   wire                          aw_valid;
-  wire                          aw_ready;
   wire [              AW_W-1:0] aw_data;
   wire                          aw_hold_valid;
   wire [              AW_W-1:0] aw_hold_data;
@@ -202,6 +200,21 @@ module tcb_ingress #(
   wire                          aw_refused;
   wire [     `TCB_STREAM_W-1:0] aw_hold_stream;
   wire                          aw_hold_refused;
+  wire [       `TCB_ATOP_W-1:0] aw_hold_atop;
+
+  // Atomic admission at the skid buffer's output
+  wire                          aw_atomic;
+  wire                          aw_admit_wait;
+  wire                          aw_admit;
+  wire                          aw_go;
+  wire                          aw_split_ready;
+  wire                          aw_take;
+  reg                           aw_admitted_reg;
+  reg                           aw_admitted_next;
+  reg  [       `TCB_OPND_W-1:0] aw_opnd_reg;
+  reg  [       `TCB_OPND_W-1:0] aw_opnd_next;
+  wire [        AR_ORDER_W-1:0] aw_atomics_ahead;
+  wire [        AR_ORDER_W-1:0] ar_in_order;
 
   // Burst table
   wire                          bt_free_valid;
@@ -240,7 +253,6 @@ module tcb_ingress #(
   wire                          ar_in_wrap_ok;
   wire                          ar_in_refused;
   wire [              AR_W-1:0] ar_in_data;
-  wire                          ar_in_fire;
   wire                          aw_in_fire;
   wire                          aw_in_same;
   wire                          aw_hold_same;
@@ -255,6 +267,10 @@ module tcb_ingress #(
   wire                          ar_clear;
   wire                          ar_s_ready;
   wire                          ar_hold_valid;
+  wire                          ar_order_valid;
+  wire [              AR_W-1:0] ar_order_data;
+  wire                          ar_order_first;
+  wire                          ar_ordered;
 
   wire [     `TCB_AXI_ID_W-1:0] ar_id;
   wire [   `TCB_AXI_ADDR_W-1:0] ar_addr;
@@ -307,24 +323,10 @@ module tcb_ingress #(
       ((s_axi_awlen & (s_axi_awlen + 1'b1)) == {`TCB_AXI_LEN_W{1'b0}});
   assign aw_in_refused = (aw_in_atomic & aw_in_malformed) | (s_axi_awburst == BURST_RESERVED) |
       (s_axi_awsize > MAX_SIZE) | ((s_axi_awburst == `TCB_BURST_WRAP) & ~wrap_len_ok);
-  assign aw_in_good_atomic = aw_in_atomic & ~aw_in_refused;
   assign aw_in_relaxed = s_axi_awuser[`TCB_USER_RELAXED] & ~aw_in_atomic;
 
-  // Hold an atomic until the R order table has room and, unless refused, an
-  // operand entry is free. This gate makes AWREADY depend on the AW payload
-  // for atomics only, so a full operand buffer never stalls a plain write.
-  assign aw_in_gate = ~aw_in_atomic | (ord_room & (aw_in_refused | m_aop_ready));
-  assign s_axi_awready = aw_skid_ready & aw_in_gate;
-
-  // Take an operand entry with a good atomic, and an R order entry with any atomic
-  assign m_aop_valid = s_axi_awvalid & aw_skid_ready & aw_in_good_atomic & ord_room;
-  assign m_aop_atop = aw_in_atop;
-  assign m_aop_size = s_axi_awsize;
-  assign m_aop_offset = s_axi_awaddr[`TCB_LINE_OFFSET_W-1:0];
-  assign m_aord_valid = aw_in_fire & aw_in_atomic;
-  assign m_aord_id = s_axi_awid;
-  assign m_aord_refused = aw_in_refused;
-  assign m_aord_opnd = m_aop_idx;
+  // Take every AW on skid buffer room alone, so AWREADY is registered
+  assign s_axi_awready = aw_skid_ready;
 
   assign aw_in_data = {
     aw_in_refused,
@@ -333,7 +335,6 @@ module tcb_ingress #(
     aw_in_relaxed,
     s_axi_awuser[`TCB_USER_NOSNOOP],
     aw_in_atop,
-    m_aop_idx,
     s_axi_awburst,
     s_axi_awsize,
     s_axi_awlen,
@@ -346,21 +347,65 @@ module tcb_ingress #(
   ) u_aw_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(s_axi_awvalid & aw_in_gate),
+      .s_valid(s_axi_awvalid),
       .s_ready(aw_skid_ready),
       .s_data(aw_in_data),
       .m_valid(aw_valid),
-      .m_ready(aw_ready),
+      .m_ready(aw_take),
       .m_data(aw_data),
       .hold_valid(aw_hold_valid),
       .hold_data(aw_hold_data)
   );
 
-  assign {aw_refused, aw_stream, aw_class, aw_relaxed, aw_nosnoop, aw_atop, aw_opnd} =
+  assign {aw_refused, aw_stream, aw_class, aw_relaxed, aw_nosnoop, aw_atop} =
       aw_data[AW_W-1-:AW_ATTR_W];
   assign {aw_burst, aw_size, aw_len, aw_addr, aw_id} = aw_data[AW_W-AW_ATTR_W-1:0];
   assign aw_hold_refused = aw_hold_data[AW_W-1];
   assign aw_hold_stream = aw_hold_data[AW_W-2-:`TCB_STREAM_W];
+  assign aw_hold_atop = aw_hold_data[AW_W-AW_ATTR_W+`TCB_ATOP_W-1-:`TCB_ATOP_W];
+
+  // Admit an atomic at the skid output. It takes an R order entry, and an
+  // operand entry unless refused, once an AR accepted ahead of it has taken
+  // its own entry. The output and every AW behind it wait until then.
+  assign aw_atomic = (aw_atop != `TCB_ATOP_NONE);
+  assign aw_admit_wait = aw_valid & aw_atomic & ~aw_admitted_reg;
+  assign aw_admit = aw_admit_wait & ord_room & ~ar_order_first & (aw_refused | m_aop_ready);
+  assign aw_go = ~aw_atomic | aw_admitted_reg | aw_admit;
+  assign aw_take = aw_valid & aw_go & aw_split_ready;
+  assign aw_opnd = aw_admitted_reg ? aw_opnd_reg : m_aop_idx;
+
+  assign m_aop_valid = aw_admit & ~aw_refused;
+  assign m_aop_atop = aw_atop;
+  assign m_aop_size = aw_size;
+  assign m_aop_offset = aw_addr[`TCB_LINE_OFFSET_W-1:0];
+  assign m_aord_valid = aw_admit;
+  assign m_aord_id = aw_id;
+  assign m_aord_refused = aw_refused;
+  assign m_aord_opnd = m_aop_idx;
+
+  // Keep the admission while the split register is busy
+  always @(*) begin
+    aw_admitted_next = aw_admitted_reg;
+    aw_opnd_next = aw_opnd_reg;
+    if (aw_take) begin
+      aw_admitted_next = 1'b0;
+    end else if (aw_admit) begin
+      aw_admitted_next = 1'b1;
+      aw_opnd_next = m_aop_idx;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_admitted_reg <= 1'b0;
+    end else begin
+      aw_admitted_reg <= aw_admitted_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    aw_opnd_reg <= aw_opnd_next;
+  end
 
   tcb_ingress_split #(
       .NUM_STREAMS  (NUM_STREAMS),
@@ -368,8 +413,8 @@ module tcb_ingress #(
   ) u_split (
       .clk(clk),
       .rst_n(rst_n),
-      .s_aw_valid(aw_valid),
-      .s_aw_ready(aw_ready),
+      .s_aw_valid(aw_valid & aw_go),
+      .s_aw_ready(aw_split_ready),
       .s_aw_id(aw_id),
       .s_aw_addr(aw_addr),
       .s_aw_len(aw_len),
@@ -508,7 +553,6 @@ module tcb_ingress #(
   // skid hold entry and the port, where an AW taken in the same cycle is older
   // than the AR. They leave in that order as their last line op allocates.
   // Refused AWs are left out because they can leave ahead of the split register.
-  assign ar_in_fire = s_axi_arvalid & s_axi_arready;
   assign aw_in_fire = s_axi_awvalid & s_axi_awready;
   assign aw_in_same = aw_in_fire & ~aw_in_refused & (m_map_stream == m_rmap_stream);
   assign aw_hold_same = aw_hold_valid & ~aw_hold_refused & (aw_hold_stream == m_rmap_stream);
@@ -522,18 +566,22 @@ module tcb_ingress #(
       aw_out_same ? aw_out_ahead :
       aw_split_same ? {{(AR_WAIT_W - 1) {1'b0}}, 1'b1} : {AR_WAIT_W{1'b0}};
 
-  // Take an R order entry with the AR
-  assign m_ord_valid = ar_in_fire;
-  assign m_ord_id = s_axi_arid;
-  assign m_ord_refused = ar_in_refused;
-  assign m_ord_len = s_axi_arlen;
+  // Count the atomics accepted ahead of the AR that have no R order entry yet
+  assign aw_atomics_ahead = {1'b0, aw_admit_wait} +
+      {1'b0, aw_hold_valid & (aw_hold_atop != `TCB_ATOP_NONE)};
+  assign ar_in_order = aw_atomics_ahead + {1'b0, aw_in_fire & aw_in_atomic};
+
+  // Take the R order entry of the oldest AR without one
+  assign m_ord_valid = ar_order_valid;
+  assign m_ord_id = ar_order_data[`TCB_AXI_ID_W-1:0];
+  assign m_ord_refused = ar_order_data[AR_W-1];
+  assign m_ord_len = ar_order_data[`TCB_AXI_ID_W+`TCB_AXI_ADDR_W+:`TCB_AXI_LEN_W];
 
   assign ar_in_data = {
     ar_in_refused,
     m_rmap_stream,
     s_axi_aruser[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB],
     s_axi_aruser[`TCB_USER_NOSNOOP],
-    ord_tag,
     s_axi_arburst,
     s_axi_arsize,
     s_axi_arlen,
@@ -542,8 +590,10 @@ module tcb_ingress #(
   };
 
   tcb_ingress_ar #(
-      .WIDTH (AR_W),
-      .WAIT_W(AR_WAIT_W)
+      .WIDTH  (AR_W),
+      .WAIT_W (AR_WAIT_W),
+      .ORDER_W(AR_ORDER_W),
+      .TAG_W  (`TCB_RTAG_W)
   ) u_ar_buffer (
       .clk(clk),
       .rst_n(rst_n),
@@ -551,27 +601,36 @@ module tcb_ingress #(
       .s_ready(ar_s_ready),
       .s_data(ar_in_data),
       .s_wait(ar_in_wait),
+      .s_order(ar_in_order),
       .write_done(op_done),
+      .order_done(aw_admit),
+      .order_room(ord_room),
+      .order_tag(ord_tag),
+      .m_order_valid(ar_order_valid),
+      .m_order_data(ar_order_data),
+      .order_first(ar_order_first),
       .m_valid(ar_valid),
       .m_ready(ar_ready),
       .m_data(ar_data),
+      .m_tag(ar_rtag),
       .m_clear(ar_clear),
+      .m_ordered(ar_ordered),
       .hold_valid(ar_hold_valid)
   );
 
   assign s_axi_arready = ar_s_ready & ord_room;
 
-  assign {ar_refused, ar_stream, ar_class, ar_nosnoop, ar_rtag} = ar_data[AR_W-1-:AR_ATTR_W];
+  assign {ar_refused, ar_stream, ar_class, ar_nosnoop} = ar_data[AR_W-1-:AR_ATTR_W];
   assign {ar_burst, ar_size, ar_len, ar_addr, ar_id} = ar_data[AR_W-AR_ATTR_W-1:0];
 
   // Let a refused AR go when its report cannot meet a refused AW's
-  assign ar_refuse_ok = ~(aw_valid & aw_ready & aw_refused);
-  assign ar_ready = ar_clear & (ar_refused ? ar_refuse_ok : ar_split_ready);
+  assign ar_refuse_ok = ~(aw_take & aw_refused);
+  assign ar_ready = ar_clear & ar_ordered & (ar_refused ? ar_refuse_ok : ar_split_ready);
 
   tcb_ingress_rsplit u_rsplit (
       .clk(clk),
       .rst_n(rst_n),
-      .s_ar_valid(ar_valid & ar_clear & ~ar_refused),
+      .s_ar_valid(ar_valid & ar_clear & ar_ordered & ~ar_refused),
       .s_ar_ready(ar_split_ready),
       .s_ar_id(ar_id),
       .s_ar_addr(ar_addr),

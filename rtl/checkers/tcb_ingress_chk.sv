@@ -113,8 +113,14 @@ module tcb_ingress_chk #(
     // Internal
     input logic                             aw_in_atomic,
     input logic                             aw_in_refused,
-    input logic                             aw_in_good_atomic,
     input logic                             aw_valid,
+    input logic                             aw_refused,
+    input logic                             aw_atomic,
+    input logic                             aw_admit,
+    input logic                             aw_admitted_reg,
+    input logic                             aw_take,
+    input logic                             aw_admit_wait,
+    input logic [        `TCB_AXI_ID_W-1:0] aw_id,
     input logic                             aw_hold_valid,
     input logic                             op_valid,
     input logic [        `TCB_STREAM_W-1:0] op_stream,
@@ -131,6 +137,8 @@ module tcb_ingress_chk #(
     input logic                             ar_clear,
     input logic                             ar_refused,
     input logic                             ar_ready,
+    input logic                             ar_ordered,
+    input logic                             ar_order_first,
     input logic                             rd_op_valid,
     input logic                             aw_err_valid,
     input logic                             ar_err_valid_reg
@@ -217,29 +225,35 @@ module tcb_ingress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_alloc_valid && m_alloc_atop != `TCB_ATOP_NONE |-> !m_alloc_relaxed && !m_alloc_nosnoop);
 
-  // Take an operand entry and an R order entry with every good atomic
+  // Admit every atomic once at the skid output, with an operand entry unless refused
   a_aop_fire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_aop_valid && m_aop_ready) == (s_axi_awvalid && s_axi_awready && aw_in_good_atomic));
+      (m_aop_valid && m_aop_ready) == (aw_admit && !aw_refused));
   a_aop_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_aop_valid |-> m_aop_atop == s_axi_awuser[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB] &&
-      m_aop_size == s_axi_awsize && m_aop_offset == s_axi_awaddr[`TCB_LINE_OFFSET_W-1:0]);
+      m_aop_valid |-> m_aop_atop != `TCB_ATOP_NONE && aw_valid && !aw_admitted_reg);
   a_aord_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) m_aord_valid == aw_admit);
+  a_aord_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_aord_valid == (s_axi_awvalid && s_axi_awready && aw_in_atomic) &&
-      m_aord_id == s_axi_awid && m_aord_refused == aw_in_refused);
+      m_aord_valid |-> aw_valid && aw_atomic && !aw_admitted_reg && m_aord_id == aw_id &&
+      m_aord_refused == aw_refused);
   a_aord_operand :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_aord_valid && !m_aord_refused |-> m_aop_valid && m_aop_ready && m_aord_opnd == m_aop_idx);
   a_atomic_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_awvalid && s_axi_awready && aw_in_atomic |-> ord_room);
-
-  // Stall a plain write only on the skid buffer
-  a_plain_ready :
+      m_aord_valid |-> ord_room && !ar_order_first);
+  a_atomic_admitted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !aw_in_atomic |-> s_axi_awready == !aw_hold_valid);
+      aw_take && aw_atomic |-> aw_admitted_reg || aw_admit);
+  a_atomic_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_admitted_reg |-> aw_valid && aw_atomic && !aw_admit);
+
+  // Take every AW on skid buffer room alone
+  a_aw_ready :
+  assert property (@(posedge clk) s_axi_awready == (rst_n && !aw_hold_valid));
 
   // Send an atomic beat to the atomic unit, never to the line buffer
   a_aopw_beat :
@@ -341,12 +355,12 @@ module tcb_ingress_chk #(
   ));
   a_ar_room :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> ord_room);
-  a_ord_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_ord_valid == (s_axi_arvalid && s_axi_arready) && m_rmap_id == s_axi_arid);
-  a_ord_ar :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_arvalid && s_axi_arready |-> m_ord_id == s_axi_arid && m_ord_len == s_axi_arlen);
+  a_ord_room :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ord_valid |-> ord_room);
+  a_ord_map :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rmap_id == s_axi_arid);
+  a_ar_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready |-> ar_ordered);
 
   // Hold the read allocation request until it fires
   a_ralloc_hold :
@@ -387,13 +401,21 @@ module tcb_ingress_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) u_wdata.sq_count_reg == SLOT_QUEUE_DEPTH);
   c_atomic_stall :
   cover property (@(posedge clk) disable iff (!rst_n)
-      s_axi_awvalid && aw_in_good_atomic && !m_aop_ready);
+      aw_valid && aw_atomic && !aw_admitted_reg && !aw_refused && !m_aop_ready);
   c_plain_past_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_awvalid && s_axi_awready && !aw_in_atomic && !m_aop_ready);
+  c_plain_behind_atomic :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && !s_axi_awready && aw_admit_wait && !aw_admit);
   c_refused_atomic_ar :
   cover property (@(posedge clk) disable iff (!rst_n)
-      m_aord_valid && m_aord_refused && s_axi_arvalid && s_axi_arready);
+      m_aord_valid && m_aord_refused && m_ord_valid);
+  c_atomic_behind_ar :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_admit_wait && ar_order_first);
+  c_ar_behind_atomic :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !ar_ordered && !ar_order_first);
   c_back_to_back_b :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_bvalid && s_axi_bready ##1 s_axi_bvalid && s_axi_bready && $stable(

@@ -41,6 +41,7 @@ class Burst;
   int beat_op[];
   LineOp ops[$];
   int tag;
+  bit ordered;
   int ops_retired;
   int beats_accepted;
   bit err;
@@ -53,14 +54,6 @@ class Burst;
   longint alloc_done_cycle = -1;
   Burst waits[$];
 endclass
-
-// One R order entry, as offered to the table
-typedef struct {
-  int kind;
-  int id;
-  int len;
-  int opnd;
-} OrderEntry;
 
 // Bursts of one AXI ID awaiting B, oldest first
 class IdQueue;
@@ -85,6 +78,10 @@ module tb_ingress;
   localparam longint MAX_CYCLES = 600000;
   localparam int MAX_REPORTS = 30;
   localparam longint unsigned ADDR_MASK = (64'd1 << `TCB_AXI_ADDR_W) - 1;
+  localparam bit [`TCB_AXI_ID_W-1:0] STALL_ID = 8'd200;
+  localparam bit [`TCB_AXI_ADDR_W-1:0] STALL_ADDR = 48'h0000_0071_0008;
+  localparam int STALL_CYCLES = 30;
+  localparam longint MAP_CHANGE_CYCLES = 613;
 
   // Phases of the random run
   localparam int PHASE_FAST = 0;
@@ -111,11 +108,6 @@ module tb_ingress;
   localparam int REFUSE_ALIGN = 5;
   localparam int REFUSE_BURST = 6;
   localparam int NUM_REASONS = 7;
-
-  // R order entry kinds as the table stand-in sees them
-  localparam int ENTRY_READ = 0;
-  localparam int ENTRY_REFUSED = 1;
-  localparam int ENTRY_ATOMIC = 2;
 
   logic                          clk;
   logic                          rst_n;
@@ -369,6 +361,31 @@ module tb_ingress;
   bit [`TCB_MASK_W-1:0] slot_written[NUM_WT];
   LineOp retire_q[$];
 
+  // Atomics and ARs waiting for their R order entries, oldest first
+  Burst ord_q[$];
+
+  // Directed admission stall: operand buffer full, then R order table full
+  localparam int STALL_IDLE = 0;
+  localparam int STALL_ARMED = 1;
+  localparam int STALL_OPERAND = 2;
+  localparam int STALL_ROOM = 3;
+  localparam int STALL_DONE = 4;
+  int stall_state = STALL_IDLE;
+  int stall_left = 0;
+  Burst stall_ar;
+  int cov_stall_operand = 0;
+  int cov_stall_room = 0;
+  int cov_stall_plain_wait = 0;
+  int cov_stall_ar_behind = 0;
+
+  // Stream map changes while AWs of the changed ID are in flight
+  int cov_map_change = 0;
+  int cov_map_change_inflight = 0;
+  int cov_map_change_port = 0;
+  int cov_map_old_alloc = 0;
+  int cov_map_new_alloc = 0;
+  bit map_changed[NUM_IDS];
+
   // Operand buffer stand-in
   bit opnd_busy[OPND_ENTRIES];
   bit opnd_has_data[OPND_ENTRIES];
@@ -444,6 +461,9 @@ module tb_ingress;
   int cov_refused_atomic_tie = 0;
   int cov_atomic_lb_busy = 0;
   int cov_opnd_full = 0;
+  int cov_plain_behind_atomic = 0;
+  int cov_ar_behind_atomic = 0;
+  int cov_atomic_behind_ar = 0;
 
   // Throughput of single-line bursts with no backpressure
   bit throughput_mode = 0;
@@ -738,6 +758,11 @@ module tb_ingress;
     gen_q.push_back(directed(6, 48'h0000_0060_00C0, 1, 6, 2'b11, 0));
     gen_q.push_back(directed(6, 48'h0000_0060_0100, 2, 4, `TCB_BURST_WRAP, 0));
     gen_q.push_back(directed(6, 48'h0000_0060_0140, 0, 7, `TCB_BURST_INCR, 0));
+    // Fetch-add held at the skid output, then plain writes of other IDs behind it
+    gen_q.push_back(directed(STALL_ID, STALL_ADDR, 0, 3, `TCB_BURST_INCR, 8'h10));
+    for (int k = 0; k < 4; k++)
+    gen_q.push_back(
+        directed(STALL_ID + 1 + k, 48'h0000_0071_0040 + 48'(k * 64), 0, 6, `TCB_BURST_INCR, 0));
     // Longest burst
     gen_q.push_back(directed(7, 48'h0000_0070_0000, 255, 6, `TCB_BURST_INCR, 0));
     gen_q.push_back(directed(7, 48'h0000_0070_8000, 255, 0, `TCB_BURST_INCR, 0));
@@ -849,6 +874,7 @@ module tb_ingress;
     end
     rd_exp_q.delete();
     ar_err_q.delete();
+    ord_q.delete();
     wr_live_q.delete();
     ar_pending = 0;
     ar_index = ar_gen_q.size();
@@ -986,67 +1012,83 @@ module tb_ingress;
     LineOp op;
     Burst b;
 
-    OrderEntry order_exp[$];
-    OrderEntry order_got[$];
-    OrderEntry entry;
-
-    // Keep the AR port and the order entry in step
+    // Keep the AR port and the order entries in step with the table's room
     if (s_axi_arready) check(ord_room, "ARREADY without room in the R order table");
+    if (m_ord_valid || m_aord_valid) check(ord_room, "R order entry taken without room");
 
-    // Expect R order entries in acceptance order, an atomic AW ahead of an AR
-    if (aw_taken != null && opcode_of(aw_taken) != 0) begin
-      entry.kind = aw_taken.refused ? ENTRY_REFUSED : ENTRY_ATOMIC;
-      entry.id   = int'(aw_taken.id);
-      entry.len  = 0;
-      entry.opnd = aw_taken.refused ? 0 : aw_taken.opnd;
-      order_exp.push_back(entry);
-      if (aw_taken.refused) begin
-        cov_refused_atomic_entry++;
-        if (ar_fire) cov_refused_atomic_tie++;
-      end
-      if (ar_fire) begin
-        cov_order_tie++;
-        if (ar_cur.id == aw_taken.id) cov_order_tie_same_id++;
-      end
-    end
+    // Queue atomics and ARs in acceptance order, an atomic AW ahead of an AR of its cycle
+    if (aw_taken != null && opcode_of(aw_taken) != 0) ord_q.push_back(aw_taken);
     if (ar_fire) begin
-      entry.kind = ar_cur.refused ? ENTRY_REFUSED : ENTRY_READ;
-      entry.id   = int'(ar_cur.id);
-      entry.len  = int'(ar_cur.len);
-      entry.opnd = 0;
-      order_exp.push_back(entry);
+      foreach (ord_q[k]) if (!ord_q[k].is_read) cov_ar_behind_atomic++;
+      ord_q.push_back(ar_cur);
     end
 
-    // Collect what the table would record, the atomic port first
+    // Expect the entries taken this cycle to be the oldest queued, the atomic port first
     if (m_aord_valid) begin
-      entry.kind = m_aord_refused ? ENTRY_REFUSED : ENTRY_ATOMIC;
-      entry.id   = int'(m_aord_id);
-      entry.len  = 0;
-      entry.opnd = m_aord_refused ? 0 : int'(m_aord_opnd);
-      order_got.push_back(entry);
+      b = (ord_q.size() > 0) ? ord_q.pop_front() : null;
+      if (b == null || b.is_read) begin
+        check(0, $sformatf("atomic R order entry for ID %0d ahead of an older AR or with none queued",
+                           m_aord_id));
+      end else begin
+        check(m_aord_id == b.id && m_aord_refused == b.refused, $sformatf(
+              "R order entry of atomic %0d: ID %0d refused %0d", b.serial, m_aord_id, m_aord_refused
+              ));
+        check((m_aop_valid && m_aop_ready) == !b.refused, $sformatf(
+              "atomic %0d: operand entry %0d with refusal %0d", b.serial, m_aop_valid, b.refused));
+        if (!b.refused) begin
+          check(int'(m_aop_atop) == opcode_of(b
+                ) && m_aop_size == b.size && m_aop_offset == b.addr[`TCB_LINE_OFFSET_W-1:0] &&
+                m_aord_opnd == m_aop_idx, $sformatf(
+                "atomic %0d operand entry request: opcode %0d size %0d offset %h",
+                b.serial,
+                m_aop_atop,
+                m_aop_size,
+                m_aop_offset
+                ));
+          b.opnd = int'(m_aop_idx);
+          check(!opnd_busy[b.opnd], $sformatf("operand entry %0d given twice", b.opnd));
+          opnd_busy[b.opnd] = 1'b1;
+          opnd_has_data[b.opnd] = 1'b0;
+          opnd_owner[b.opnd] = b;
+          cov_atomic_good[opcode_of(b)][b.size]++;
+          cov_atomic_half[b.addr[5]]++;
+        end else begin
+          cov_refused_atomic_entry++;
+          if (m_ord_valid) cov_refused_atomic_tie++;
+        end
+        if (m_ord_valid) begin
+          cov_order_tie++;
+          if (m_ord_id == b.id) cov_order_tie_same_id++;
+        end
+      end
+    end else begin
+      check(!m_aop_valid, "operand entry asked without an atomic admission");
     end
     if (m_ord_valid) begin
-      entry.kind = m_ord_refused ? ENTRY_REFUSED : ENTRY_READ;
-      entry.id   = int'(m_ord_id);
-      entry.len  = int'(m_ord_len);
-      entry.opnd = 0;
-      order_got.push_back(entry);
+      b = (ord_q.size() > 0) ? ord_q.pop_front() : null;
+      if (b == null || !b.is_read) begin
+        check(0, $sformatf("AR R order entry for ID %0d ahead of an older atomic or with none queued",
+                           m_ord_id));
+      end else begin
+        check(m_ord_id == b.id && m_ord_refused == b.refused && m_ord_len == b.len, $sformatf(
+              "R order entry of AR %0d: ID %0d refused %0d len %0d",
+              b.serial,
+              m_ord_id,
+              m_ord_refused,
+              m_ord_len
+              ));
+        b.rtag = int'(ord_tag);
+        b.ordered = 1'b1;
+        if (b == stall_ar && stall_state == STALL_DONE) cov_stall_ar_behind++;
+      end
     end
-    check(order_got.size() == order_exp.size(), $sformatf(
-          "%0d R order entries, expected %0d", order_got.size(), order_exp.size()));
-    for (int k = 0; k < order_got.size() && k < order_exp.size(); k++) begin
-      check(order_got[k] == order_exp[k], $sformatf(
-            "R order entry %0d: kind %0d ID %0d len %0d opnd %0d, expected %0d %0d %0d %0d",
-            k,
-            order_got[k].kind,
-            order_got[k].id,
-            order_got[k].len,
-            order_got[k].opnd,
-            order_exp[k].kind,
-            order_exp[k].id,
-            order_exp[k].len,
-            order_exp[k].opnd
-            ));
+    if (dut.aw_admit_wait && dut.ar_order_first) cov_atomic_behind_ar++;
+    if (dut.aw_admit_wait && !dut.aw_admit) begin
+      if (!ord_room) cov_atomic_room_wait++;
+      else if (!dut.aw_refused && !m_aop_ready) cov_atomic_operand_wait++;
+      if (s_axi_awvalid && !s_axi_awready && aw_cur != null && opcode_of(aw_cur) == 0 &&
+          aw_cur.id != dut.aw_id)
+        cov_plain_behind_atomic++;
     end
     if (s_axi_arvalid && !ord_room) cov_ar_room_wait++;
     // Accept an AR in the first cycle after reset
@@ -1081,6 +1123,7 @@ module tb_ingress;
               $sformatf(
               "AR %0d op %0d first %0d last %0d", b.serial, op.index, m_ralloc_first, m_ralloc_last
               ));
+        check(b.ordered, $sformatf("AR %0d allocated before its R order entry", b.serial));
         check(m_ralloc_stream == b.stream && m_ralloc_id == b.id && int'(m_ralloc_rtag) == b.rtag,
               $sformatf("AR %0d stream, ID or tag", b.serial));
         check(
@@ -1118,14 +1161,6 @@ module tb_ingress;
       b.accepted = 1;
       b.accept_cycle = cycle;
       b.stream = stream_map[b.id];
-      b.rtag = int'(ord_tag);
-      check(m_ord_id == b.id && m_ord_refused == b.refused && m_ord_len == b.len, $sformatf(
-            "R order entry of AR %0d: ID %0d refused %0d len %0d",
-            b.serial,
-            m_ord_id,
-            m_ord_refused,
-            m_ord_len
-            ));
       foreach (wr_live_q[k]) begin
         if (wr_live_q[k].stream == b.stream && !b.refused) begin
           b.waits.push_back(wr_live_q[k]);
@@ -1212,6 +1247,10 @@ module tb_ingress;
               "burst %0d op %0d line %h, expected %h", b.serial, op.index, m_alloc_addr, op.line));
         check(m_alloc_stream == b.stream, $sformatf(
               "burst %0d stream %0d, expected %0d", b.serial, m_alloc_stream, b.stream));
+        if (map_changed[b.id] && op.index == 0) begin
+          if (b.stream != stream_map[b.id]) cov_map_old_alloc++;
+          else cov_map_new_alloc++;
+        end
         check(m_alloc_class == b.user[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB], "class");
         check(m_alloc_relaxed == (b.user[`TCB_USER_RELAXED] && !b.atomic), "relaxed bit");
         check(m_alloc_nosnoop == b.user[`TCB_USER_NOSNOOP], "no-snoop bit");
@@ -1317,40 +1356,11 @@ module tb_ingress;
       if (aw_fire) cov_first_cycle_aw++;
       first_after_reset = 0;
     end
+    // AWREADY follows the skid buffer alone, for plain writes and atomics
     aw_taken = aw_fire ? aw_cur : null;
-    if (s_axi_awvalid && aw_cur != null) begin
-      if (opcode_of(aw_cur) == 0) begin
-        if (!s_axi_awready)
-          check(dut.aw_hold_valid, "plain AW held while the skid buffer has room");
-        if (aw_fire && !m_aop_ready) cov_plain_past_full++;
-      end else if (!dut.aw_hold_valid) begin
-        if (!ord_room) cov_atomic_room_wait++;
-        else if (aw_cur.atomic && !m_aop_ready) cov_atomic_operand_wait++;
-      end
-    end
-    if (m_aop_valid) check(aw_cur != null && aw_cur.atomic, "operand entry asked for a non-atomic");
-    check((m_aop_valid && m_aop_ready) == (aw_fire && aw_cur.atomic),
-          "operand entry not taken exactly with a good atomic");
-    if (aw_fire && opcode_of(aw_cur) != 0) check(ord_room, "atomic accepted without R order room");
-    if (aw_fire && aw_cur.atomic) begin
-      b = aw_cur;
-      check(m_aop_ready, "atomic accepted without a free operand entry");
-      check(int'(m_aop_atop) == opcode_of(b
-            ) && m_aop_size == b.size && m_aop_offset == b.addr[`TCB_LINE_OFFSET_W-1:0], $sformatf(
-            "atomic %0d operand entry request: opcode %0d size %0d offset %h",
-            b.serial,
-            m_aop_atop,
-            m_aop_size,
-            m_aop_offset
-            ));
-      b.opnd = int'(m_aop_idx);
-      check(!opnd_busy[b.opnd], $sformatf("operand entry %0d given twice", b.opnd));
-      opnd_busy[b.opnd] = 1'b1;
-      opnd_has_data[b.opnd] = 1'b0;
-      opnd_owner[b.opnd] = b;
-      cov_atomic_good[opcode_of(b)][b.size]++;
-      cov_atomic_half[b.addr[5]]++;
-    end
+    check(s_axi_awready == !dut.aw_hold_valid, $sformatf(
+          "AWREADY %0d with the skid buffer's hold entry %0d", s_axi_awready, dut.aw_hold_valid));
+    if (aw_fire && opcode_of(aw_cur) == 0 && !m_aop_ready) cov_plain_past_full++;
     if (aw_fire) begin
       b = aw_cur;
       b.accepted = 1'b1;
@@ -1517,6 +1527,69 @@ module tb_ingress;
     m_aop_idx   <= (idx >= 0) ? OPND_W'(idx) : OPND_W'(start);
   endtask
 
+  // Hold the directed fetch-add at the skid output, first with every operand
+  // entry taken and then with the R order table full
+  task automatic drive_stall();
+    case (stall_state)
+      STALL_IDLE: begin
+        if (aw_cur != null && aw_cur.id == STALL_ID && aw_cur.addr == STALL_ADDR)
+          stall_state = STALL_ARMED;
+      end
+      STALL_ARMED: begin
+        if (dut.aw_admit_wait && dut.aw_id == STALL_ID && dut.aw_addr == STALL_ADDR) begin
+          $display("ingress: cycle %0d, fetch-add held at the skid output", cycle);
+          stall_state = STALL_OPERAND;
+          stall_left  = STALL_CYCLES;
+        end
+      end
+      STALL_OPERAND: begin
+        check(dut.aw_admit_wait && !dut.aw_admit && dut.aw_id == STALL_ID,
+              "held fetch-add left the skid output");
+        cov_stall_operand++;
+        stall_left--;
+        if (stall_left == 0) begin
+          stall_state = STALL_ROOM;
+          stall_left  = STALL_CYCLES;
+        end
+      end
+      STALL_ROOM: begin
+        check(dut.aw_admit_wait && !dut.aw_admit && dut.aw_id == STALL_ID,
+              "held fetch-add left the skid output");
+        cov_stall_room++;
+        stall_left--;
+        if (stall_left == 0) stall_state = STALL_DONE;
+      end
+      default: ;
+    endcase
+    if (stall_state == STALL_ARMED || stall_state == STALL_OPERAND) m_aop_ready <= 1'b0;
+    if (stall_state == STALL_OPERAND || stall_state == STALL_ROOM) begin
+      if (s_axi_awvalid && !s_axi_awready && aw_cur != null && aw_cur.id != STALL_ID &&
+          opcode_of(aw_cur) == 0)
+        cov_stall_plain_wait++;
+    end
+  endtask
+
+  // Move the ID of an AW in flight to another stream. An AW or AR keeps the
+  // stream of the cycle in which it was accepted.
+  task automatic change_map();
+    bit [`TCB_AXI_ID_W-1:0] id;
+    bit [`TCB_STREAM_W-1:0] stream;
+    if (throughput_mode || finishing || cycle % MAP_CHANGE_CYCLES != 0 || !dut.aw_valid) return;
+    id = dut.aw_id;
+    stream = stream_map[id] + `TCB_STREAM_W'($urandom_range(NUM_STREAMS - 1, 1));
+    // Change the stand-in after this edge, as a register would
+    stream_map[id] <= stream;
+    map_changed[id] = 1'b1;
+    cov_map_change++;
+    foreach (wr_live_q[k]) begin
+      if (wr_live_q[k].id == id && wr_live_q[k].stream != stream) begin
+        cov_map_change_inflight++;
+        break;
+      end
+    end
+    if (aw_cur != null && aw_cur.id == id && !aw_cur.accepted) cov_map_change_port++;
+  endtask
+
   // Drive the next cycle
   task automatic drive();
     bit [NUM_STREAMS-1:0] space;
@@ -1546,13 +1619,23 @@ module tb_ingress;
     drive_tracker();
     drive_retire();
     drive_operand();
+    drive_stall();
 
-    // AR master, tracker and R return stand-ins
+    // AR master, tracker and R return stand-ins. One new AR takes the held
+    // fetch-add's ID.
+    if (ar_cur == null && stall_state == STALL_OPERAND && stall_ar == null && !finishing) begin
+      ar_cur = ar_at(ar_index);
+      if (ar_cur != null) begin
+        ar_cur.id = STALL_ID;
+        stall_ar  = ar_cur;
+      end
+    end
     if (ar_cur == null && !finishing && chance(p_ar)) ar_cur = ar_at(ar_index);
     s_axi_arvalid <= (ar_cur != null);
     drive_ar(ar_cur);
     m_ralloc_ready <= chance(p_ralloc);
-    ord_room <= chance(93);
+    ord_room <= (stall_state == STALL_ROOM) ? 1'b0 : chance(93);
+    change_map();
     ord_tag <= RTAG_W'($urandom());
     s_rcur_valid <= chance(30);
     s_rcur_rtag <= chance(50) ? m_ralloc_rtag : RTAG_W'($urandom());
@@ -1762,10 +1845,26 @@ module tb_ingress;
     check(cov_opnd_full > 0 && cov_atomic_operand_wait > 0 && cov_plain_past_full > 0,
           "full operand buffer holding atomics and passing plain writes");
     check(cov_atomic_room_wait > 0, "atomic waiting for room in the R order table");
-    check(cov_order_tie > 0 && cov_order_tie_same_id > 0, "atomic and AR accepted in one cycle");
+    check(cov_plain_behind_atomic > 0, "plain write of another ID waiting behind an atomic");
+    check(cov_ar_behind_atomic > 0, "AR accepted behind an atomic without its R order entry");
+    check(cov_atomic_behind_ar > 0, "atomic waiting for an older AR's R order entry");
+    check(cov_order_tie > 0 && cov_order_tie_same_id > 0,
+          "atomic and AR taking R order entries in one cycle");
     check(cov_refused_atomic_entry > 0 && cov_refused_atomic_tie > 0,
           "refused atomic taking an R order entry ahead of an AR in one cycle");
     check(cov_atomic_lb_busy > 0, "atomic beat taken while the line buffer stalls");
+    check(stall_state == STALL_DONE && cov_stall_operand == STALL_CYCLES &&
+              cov_stall_room == STALL_CYCLES, $sformatf(
+          "fetch-add held %0d cycles for an operand entry and %0d for R order room",
+          cov_stall_operand,
+          cov_stall_room
+          ));
+    check(cov_stall_plain_wait > 0, "plain writes of other IDs waiting behind the held fetch-add");
+    check(cov_stall_ar_behind == 1, "AR of the held fetch-add's ID ordered behind it");
+    check(cov_map_change_inflight > 0 && cov_map_change_port > 0,
+          "stream map changed with AWs of the ID in flight and at the port");
+    check(cov_map_old_alloc > 0 && cov_map_new_alloc > 0,
+          "bursts of a remapped ID allocated on the old and the new stream");
     check(cov_table_full > 0, "burst table never full");
     check(cov_slot_queue_full > 0, "slot queue never full");
     check(cov_early_err > 0 && cov_err_retire > 0 && cov_err_b > 0, "failed line ops");
@@ -1813,12 +1912,22 @@ module tb_ingress;
         cov_refuse_reason[REFUSE_LENGTH], cov_refuse_reason[REFUSE_SIZE],
         cov_refuse_reason[REFUSE_ALIGN], cov_refuse_reason[REFUSE_BURST]);
     $display(
-        "ingress: atomics: operand buffer full %0d cycles, atomic held %0d, plain write past it %0d, room wait %0d",
-        cov_opnd_full, cov_atomic_operand_wait, cov_plain_past_full, cov_atomic_room_wait);
+        "ingress: atomics: operand buffer full %0d cycles, atomic held %0d, plain write past it %0d, room wait %0d, plain write behind %0d, AR behind %0d",
+        cov_opnd_full, cov_atomic_operand_wait, cov_plain_past_full, cov_atomic_room_wait,
+        cov_plain_behind_atomic, cov_ar_behind_atomic);
+    $display("ingress: atomics: waiting for an older AR's R order entry %0d cycles",
+             cov_atomic_behind_ar);
     $display(
         "ingress: atomics: tie with an AR %0d (same ID %0d), refused entries %0d (AR held %0d), beat past a busy line buffer %0d",
         cov_order_tie, cov_order_tie_same_id, cov_refused_atomic_entry, cov_refused_atomic_tie,
         cov_atomic_lb_busy);
+    $display(
+        "ingress: admission stall: operand %0d cycles, room %0d cycles, plain writes waiting %0d cycles, AR behind %0d",
+        cov_stall_operand, cov_stall_room, cov_stall_plain_wait, cov_stall_ar_behind);
+    $display(
+        "ingress: stream map: %0d changes, %0d with the ID in flight, %0d with it at the port, bursts on the old stream %0d, new %0d",
+        cov_map_change, cov_map_change_inflight, cov_map_change_port, cov_map_old_alloc,
+        cov_map_new_alloc);
     $display("ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ingress: %0d checks failed", failed);
     $finish;
