@@ -154,7 +154,7 @@ module tcb_csr #(
   localparam [CREDIT_RESERVE_W-1:0] CREDIT_RESERVE_RESET = 2;
   localparam [DATA_W-1:0] RESV_RESET = 32'h0400_0000;
 
-  // Decode the access; every access completes in its first access cycle
+  // Decode the access
   wire access = s_apb_psel & s_apb_penable;
   wire write = access & s_apb_pwrite;
   wire [9:0] word = s_apb_paddr[11:2];
@@ -559,9 +559,35 @@ module tcb_csr #(
     end
   end
 
-  // Zero-wait slave: unmapped reads return zero, and no access errors
-  assign s_apb_prdata = (s_apb_psel & ~s_apb_pwrite) ? read_data : {DATA_W{1'b0}};
-  assign s_apb_pready = rst_n;
+  // Load the read data in the read's first access cycle, which is its wait
+  // state, so PRDATA and PREADY come from registers. A read set up while
+  // rst_n is low loads in its setup cycle and has no wait state.
+  wire setup = s_apb_psel & ~s_apb_penable;
+  reg read_wait_reg;
+  reg read_wait_next;
+  reg read_load;
+  reg [DATA_W-1:0] prdata_reg;
+
+  always @(*) begin
+    read_wait_next = setup & ~s_apb_pwrite;
+    read_load = rst_n ? (access & read_wait_reg) : read_wait_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_wait_reg <= 1'b0;
+    end else begin
+      read_wait_reg <= read_wait_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_load) prdata_reg <= read_data;
+  end
+
+  // Writes have no wait state, and no access errors
+  assign s_apb_prdata = prdata_reg;
+  assign s_apb_pready = rst_n & ~read_wait_reg;
   assign s_apb_pslverr = 1'b0;
 
   // Control outputs

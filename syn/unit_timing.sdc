@@ -17,12 +17,3 @@ set_load 3.898 [all_outputs]
 # Leave reset untimed because it has no buffer tree before placement
 set_input_delay $io_delay -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
-
-# APB holds PADDR, PSEL and PWRITE from the setup phase, and the master takes
-# PRDATA at the end of the access phase, so a read has two cycles
-set apb_request [get_ports -quiet {s_apb_paddr* s_apb_psel s_apb_pwrite}]
-set apb_read_data [get_ports -quiet {s_apb_prdata*}]
-if {[llength $apb_request] > 0 && [llength $apb_read_data] > 0} {
-  set_multicycle_path 2 -setup -from $apb_request -to $apb_read_data
-  set_multicycle_path 1 -hold -from $apb_request -to $apb_read_data
-}

@@ -43,11 +43,17 @@ void ApbMaster::sample(const BridgeIn& in, const BridgeOut& out) {
     setup_now = false;
     return;
   }
-  // The bridge has no wait states
+  // Allow one wait state for a read and none for a write
   if (!out.pready) {
-    fail("apb: PREADY low in the access phase at offset 0x%03x", in.paddr);
+    if (in.pwrite || waits_ > 0) {
+      fail("apb: %s held by PREADY for %d cycles at offset 0x%03x", in.pwrite ? "write" : "read",
+           waits_ + 1, in.paddr);
+      return;
+    }
+    waits_++;
     return;
   }
+  waits_ = 0;
   if (out.pslverr) fail("apb: PSLVERR at offset 0x%03x", in.paddr);
   std::unique_ptr<ApbOp> op = std::move(queue_.front());
   queue_.pop_front();
@@ -64,6 +70,7 @@ void ApbMaster::reset() {
   queue_.clear();
   access_ = false;
   active_ = false;
+  waits_ = 0;
 }
 
 }  // namespace tb

@@ -8,6 +8,7 @@ module tcb_csr_chk (
 
     input logic s_apb_psel,
     input logic s_apb_penable,
+    input logic s_apb_pwrite,
     input logic s_apb_pready,
     input logic s_apb_pslverr,
     input logic m_ctx_wr_valid,
@@ -37,9 +38,20 @@ module tcb_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
 
-  // Zero-wait slave without access errors
-  a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready && !s_apb_pslverr);
+  // No access errors, and one wait state for a read only
+  a_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_apb_pslverr);
+
+  a_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable && s_apb_pwrite |=> s_apb_pready);
+
+  a_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable && !s_apb_pwrite |=> !s_apb_pready ##1 s_apb_pready);
+
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_apb_psel |-> s_apb_pready);
 
   // A context push lasts one cycle, and only a push is ignored
   a_push_pulse :
@@ -95,6 +107,7 @@ bind tcb_csr tcb_csr_chk u_tcb_csr_chk (
     .rst_n(rst_n),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .m_ctx_wr_valid(m_ctx_wr_valid),

@@ -325,6 +325,14 @@ module tb_csr;
   int writes;
   int errors_logged;
   logic [31:0] last_read;
+  bit last_ready;
+  int waited_reads;
+  int reset_reads;
+
+  // Read data register model: a read loads in its one wait state, or in its
+  // setup cycle while rst_n is low
+  bit m_read_wait;
+  logic [31:0] m_read_data;
 
   function automatic bit coin(int permille);
     return $urandom_range(999, 0) < permille;
@@ -567,6 +575,9 @@ module tb_csr;
 
   // One clock cycle: check, clock, update the model, check registered outputs
   task automatic step();
+    bit n_read_wait;
+    bit n_read_load;
+    logic [31:0] n_read_data;
     bit wr;
     logic [11:0] addr;
     logic [31:0] data;
@@ -576,8 +587,10 @@ module tb_csr;
     rmap_id = $urandom;
     #1;
 
-    // Combinational outputs
-    check(pready == rst_n, $sformatf("pready=%0d in reset state %0d", pready, rst_n));
+    // Outputs of this cycle
+    check(pready == (rst_n && !m_read_wait), $sformatf(
+          "pready=%0d in reset state %0d, read wait %0d", pready, rst_n, m_read_wait));
+    last_ready = pready;
     check(pslverr == 0, "pslverr raised");
     if (rst_n) begin
       check(wmap_stream == m_map[wmap_id] && rmap_stream == m_map[rmap_id], $sformatf(
@@ -597,14 +610,22 @@ module tb_csr;
     data = pwdata;
     strb = pstrb;
     n_push_valid = 0;
+    n_read_load = 0;
+    if (!rst_n && psel && !penable && !pwrite) begin
+      n_read_load = 1;
+      n_read_data = expect_read(paddr);
+      reset_reads++;
+    end
     if (rst_n && psel && penable) begin
-      if (!pwrite) begin
-        logic [31:0] expected;
-        expected = expect_read(paddr);
+      if (!pwrite && m_read_wait) begin
+        n_read_load = 1;
+        n_read_data = expect_read(paddr);
+        waited_reads++;
+      end else if (!pwrite) begin
         reads++;
         last_read = prdata;
-        check(prdata == expected, $sformatf(
-              "read 0x%03x = 0x%08x, expected 0x%08x", paddr, prdata, expected));
+        check(prdata == m_read_data, $sformatf(
+              "read 0x%03x = 0x%08x, expected 0x%08x", paddr, prdata, m_read_data));
       end else if (in_ring_ctx(paddr) && strb != 0) begin
         logic [31:0] merged;
         int s;
@@ -617,7 +638,10 @@ module tb_csr;
       end
     end
 
+    n_read_wait = rst_n && psel && !penable && !pwrite;
     @(posedge clk);
+    m_read_wait = n_read_wait;
+    if (n_read_load) m_read_data = n_read_data;
     if (!rst_n) begin
       model_reset();
     end else begin
@@ -676,6 +700,7 @@ module tb_csr;
     step();
     penable = 1;
     step();
+    for (int wait_state = 0; !last_ready && wait_state < 2; wait_state++) step();
     psel = 0;
     penable = 0;
     paddr = $urandom;
@@ -722,6 +747,9 @@ module tb_csr;
     failed = 0;
     cycle = 0;
     reads = 0;
+    waited_reads = 0;
+    reset_reads = 0;
+    m_read_wait = 0;
     writes = 0;
     errors_logged = 0;
     ev_on = 0;
@@ -1075,8 +1103,23 @@ module tb_csr;
     do_reset(2);
     read_all_mapped();
 
-    $display("csr: %0d cycles, %0d reads, %0d writes, %0d errors logged", cycle, reads, writes,
-             errors_logged);
+    // A read set up while rst_n is low completes in the first cycle after reset
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = VERSION;
+    pstrb = 4'h0;
+    do_reset(2);
+    penable = 1;
+    step();
+    check(last_ready && last_read == `TCB_VERSION, $sformatf(
+          "VERSION read across reset: ready %0d, 0x%08x", last_ready, last_read));
+    psel = 0;
+    penable = 0;
+    check(reset_reads > 0 && waited_reads > 0, "reads with and without a wait state");
+
+    $display("csr: %0d cycles, %0d reads (%0d with a wait state), %0d writes, %0d errors logged",
+             cycle, reads, waited_reads, writes, errors_logged);
     $display("csr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
