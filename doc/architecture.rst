@@ -122,19 +122,23 @@ Write path
 Ingress and allocation
 ----------------------
 
-AW passes through a two-entry skid buffer, whose ready comes from a register.
-The stream map gives the stream of AWID at the port in the handshake cycle, and
-the refusal checks, the format checks of atomics included, are made there too.
-A good atomic takes an operand entry from the atomic unit and an ATOMIC entry
-in the R order table in its handshake cycle. A refused atomic takes a REFUSED
-entry of one beat through the same atomic port of the table, flagged as
-refused, so the AR port carries ARs only. Because these
-entries must be taken in the handshake cycle, AWREADY for an atomic is the skid
-buffer's ready gated by the R order table's room and, unless the atomic is
-refused, by the operand buffer's ready.
-A plain write sees only the skid buffer's ready, so a full operand buffer never
-stalls it. The opcode and the operand entry travel with the AW into the split
-register and the beat walk.
+AW passes through a two-entry skid buffer, whose ready comes from a register
+and is the only condition on AWREADY, for atomics too. The stream map gives the
+stream of AWID at the port in the handshake cycle, and the refusal checks, the
+format checks of atomics included, are made there too. Both travel with the AW
+through the skid buffer.
+
+An atomic is admitted at the skid buffer's output. A good atomic takes an
+operand entry from the atomic unit and an ATOMIC entry in the R order table. A
+refused atomic takes a REFUSED entry of one beat through the same atomic port
+of the table, flagged as refused, so the AR port carries ARs only. The output
+is held while the table has no room, while a good atomic finds no free operand
+entry, or while an AR accepted before the atomic still waits for its own R
+order entry (see `Read ingress`_). Every AW behind a held atomic waits with it.
+An admitted atomic that the split register cannot take yet keeps its operand
+entry in a register beside the skid output, so it is admitted once. The opcode
+and the operand entry travel with the AW into the split register and the beat
+walk.
 
 The split logic then walks the burst one beat at a time and starts a line op
 whenever a beat enters a new line, so a 4 KB crossing needs no special case.
@@ -298,10 +302,19 @@ Read ingress
 
 AR passes through a two-entry buffer whose ready comes from registers. The
 stream map gives the stream of ARID at the port in the handshake cycle, and the
-refusal checks are made there too. In the same cycle the AR takes an entry of
-the R order table, so the order of the R channel is fixed at acceptance.
-ARREADY is held low while the table has fewer than two free entries, which
-leaves room for an AR and an atomic AW accepted in one cycle.
+refusal checks are made there too. ARREADY is held low while the R order table
+has fewer than two free entries, which leaves room for an AR and an atomic
+taking entries in one cycle.
+
+ARs and atomics take their R order entries in acceptance order, which fixes
+the order of the R channel. Each AR records how many atomics accepted before it
+are still unadmitted, counting the skid output, the skid hold entry and an
+atomic accepted in the same cycle, and the count falls with every admission.
+The oldest AR without an entry takes one once its count is zero, which can be
+in its handshake cycle or in the cycle of the last such admission, where the
+table places the atomic first. While an AR with a zero count has no entry, the
+atomic at the skid output waits, because it is younger. The AR buffer keeps
+the tag of each entry taken, and an AR leaves the buffer only with its tag.
 
 Each AR records how many AWs must still allocate their last line op before it
 may leave the buffer. The count runs up to and including the youngest older AW
@@ -891,7 +904,8 @@ The design is deadlock free for four reasons.
 
 * Every wait in the bridge points at an older allocation. A line op waits
   behind the older ops of its line chain, a non-relaxed write waits for the
-  older entries of its ring, a read waits for older writes of its stream, and
+  older entries of its ring, a read waits for older writes of its stream, an
+  AR or atomic waits for the R order entries of older atomics and ARs, and
   responses wait for older responses of their ID. Allocation order is total,
   so the wait graph has no cycle, and the oldest allocation waits only on the
   fabric.

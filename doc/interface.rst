@@ -60,7 +60,10 @@ Clock and reset
      - 1
      - Synchronous reset, active low.
 
-Reset is described in `Reset`_.
+No output of the bridge depends combinationally on an input, with one
+exception. While ``rst_n`` is low, the ready, valid and credit outputs are
+forced low, and that gating is the only combinational path from an input port
+to an output port. Reset is described in `Reset`_.
 
 
 AXI4 slave port
@@ -128,13 +131,10 @@ Write address
    * - ``s_axi_awready``
      - out
      - 1
-     - Low while ``rst_n`` is low. For a plain write it is driven from a
-       register and falls when two accepted bursts are waiting to be split,
-       for example while the burst table is full or a ring has no space. For
-       an atomic it is also low while the R order table has fewer than two
-       free entries and, unless the atomic is refused, while every operand
-       buffer entry is held (see `Atomics`_). For an atomic AWREADY therefore
-       depends on the AW payload of the same cycle.
+     - Driven from a register, and low while ``rst_n`` is low. It falls when
+       two accepted bursts are waiting to be split, for example while the
+       burst table is full, a ring has no space or an atomic waits for
+       admission (see `Atomics`_). It never depends on the AW payload.
 
 Write data
 ----------
@@ -257,8 +257,9 @@ Read address
    * - ``s_axi_arready``
      - out
      - 1
-     - Low while ``rst_n`` is low. It falls when two accepted ARs are waiting
-       in ingress, or when the R order table has fewer than two free entries.
+     - Driven from registers, and low while ``rst_n`` is low. It falls when
+       two accepted ARs are waiting in ingress, or when the R order table has
+       fewer than two free entries.
 
 Read data
 ---------
@@ -365,8 +366,11 @@ The stream of a burst is ``STREAM_MAP[ID]``, read in the cycle in which the
 address is accepted. A map write takes effect at the end of its APB access, so
 an AW accepted in the same cycle still uses the old entry. After reset the
 stream of ID *i* is *i* mod 64. Every line op of a burst belongs to the stream
-of its burst. Change the map entry of an ID only while that ID has no
-outstanding transaction. Otherwise the order between its
+of its burst. A burst keeps the stream it was given at acceptance while it
+waits in ingress, so a map write does not move AWs or ARs that were accepted
+before it, and the bursts of the ID accepted after it use the new stream.
+Change the map entry of an ID only while that ID has no outstanding
+transaction. Otherwise the order between its
 transactions on the old and the new stream is not defined.
 
 Each stream has a ring in the ring pool, and a line op takes one ring entry
@@ -407,8 +411,11 @@ writes cannot starve a read. Read line ops are allocated one per cycle in AR
 acceptance order, across every stream.
 
 Every accepted AR, and every atomic, takes an entry of the 128-entry R order
-table until its last R beat has been issued. Because ARREADY needs two free
-entries, up to 127 read bursts can be outstanding. R responses of one ID leave
+table and keeps it until its last R beat has been issued. ARREADY needs two
+free entries. The entries are taken in acceptance order, so an AR accepted
+behind an atomic that has not yet been admitted (see `Atomics`_) waits in
+ingress for its entry, and it takes the entry in the cycle of the atomic's
+admission at the earliest. R responses of one ID leave
 in acceptance order, counting reads (AR) and atomics (AW with an atomic opcode)
 together. When an AW and an AR are accepted in the same cycle, the AW is older.
 The beats of one burst leave contiguously. When bursts of several IDs are ready,
@@ -502,9 +509,23 @@ ignored), uses the class in AWUSER bits 3:2, and executes once, on the value the
 line holds when the atomic becomes visible.
 
 Up to 8 atomics that are not refused can be outstanding. Each holds an entry
-of the operand buffer from its AW handshake until its W beat has been taken and
-its R beat has been issued (see ``s_axi_awready`` for the wait on a full
-buffer). Plain writes and refused atomics need no entry.
+of the operand buffer from its admission until its W beat has been taken and
+its R beat has been issued. Plain writes and refused atomics need no entry.
+
+An atomic is accepted like any other AW, on room in the AW skid buffer alone.
+It is admitted when it reaches the front of the AW queue in ingress, where it
+takes its R order entry and, unless it is refused, an operand buffer entry. The
+atomic waits at the front of the queue while any of these holds:
+
+* every operand buffer entry is held and the atomic is not refused;
+* the R order table has fewer than two free entries;
+* an AR accepted before the atomic has not yet taken its R order entry.
+
+Every AW behind the atomic waits with it, whatever its ID, because AWs are
+split in acceptance order. So a plain write waits behind an atomic that is
+waiting for admission, and AWREADY falls once two accepted AWs are waiting.
+A plain write never waits for the operand buffer or the R order table
+otherwise.
 
 The W beat of an atomic is taken once its line op has a write tracker, like any
 other write beat, but it is not written into the line. Only the 32-byte half of
@@ -1446,19 +1467,24 @@ APB port and registers
    * - ``s_apb_prdata``
      - out
      - 32
-     - Read data, driven combinationally in the access phase.
+     - Read data, driven from a register. Valid in the cycle in which a read
+       completes.
    * - ``s_apb_pready``
      - out
      - 1
-     - Equal to ``rst_n``, so every access completes in its first access
-       cycle (no wait states).
+     - Driven from a register, and low while ``rst_n`` is low. Low in the
+       first access cycle of a read and high otherwise.
    * - ``s_apb_pslverr``
      - out
      - 1
      - Always low.
 
-A write takes effect at the end of its access phase. Offsets not in the map read
-as zero and ignore writes. Fields and bits not listed read as zero. The access
+A write has no wait state and takes effect at the end of its access phase. A
+read has one wait state. It returns the register values of its first access
+cycle, which are loaded into the read data register, and it completes in the
+second access cycle. A read whose setup phase falls while ``rst_n`` is low is
+loaded in its setup cycle instead and has no wait state. Offsets not in the map
+read as zero and ignore writes. Fields and bits not listed read as zero. The access
 types are RW (read and write), RO (read only, writes ignored) and W1C (write 1
 to clear).
 

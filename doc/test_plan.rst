@@ -187,6 +187,17 @@ Corner cases
    * - Reset in mid-traffic
      - ``reset_mid_traffic``, ``reset_under_reads``
      - ``cov_reset_mid_traffic``
+   * - An atomic held for admission by a full operand buffer, by a full R
+       order table and by an older AR, with plain writes of other IDs behind it
+     - ``tb_ingress``
+     - ``c_atomic_stall``, ``c_plain_behind_atomic``, ``c_atomic_behind_ar``,
+       ``c_ar_behind_atomic`` (ingress checker)
+   * - A stream map write while AWs of the ID are in flight
+     - ``tb_ingress``
+     -
+   * - An APB read with its wait state, and a read set up during reset
+     - ``csr_regs``, ``first_cycle_after_reset``, ``tb_csr``
+     -
    * - An access in the first cycle after reset
      - ``first_cycle_after_reset``, ``ar_first_cycle_after_reset``
      - ``cov_first_cycle_aw``, ``cov_first_cycle_ar``,

@@ -131,10 +131,10 @@ values, so bulk traffic has 124 trackers of each side.
 `make synth` maps the release build (128 write and 128 read trackers) onto the
 ASAP7 slow-corner RVT cells with Yosys, one process per unit, and times the
 linked netlist with OpenSTA at 2.22 ns before placement. Every port of the
-bridge gives 30% of the period to its neighbour. The APB read path from
-`PADDR`, `PSEL` and `PWRITE` to `PRDATA` has two cycles, because the protocol
-holds the request from the setup phase and the master takes `PRDATA` at the
-end of the access phase. This is the only timing exception. The figures are an
+bridge gives 30% of the period to its neighbour. No output depends
+combinationally on an input other than `rst_n`, and `PRDATA` comes from a
+register loaded in the read's wait state, so the only timing exception is
+reset, which stays untimed until placement has buffered it. The figures are an
 estimate before placement, not sign-off.
 
 The first complete run was made on the tree at the start of the work that
@@ -147,7 +147,7 @@ fixed in the RTL:
 | `tcb_wr_tracker` | 214,969 | -874 ps | ring space through the allocation into next-cycle popcounts of the free and class counts; the counts are now taken from the trackers that stay and the allocation only selects |
 | `tcb_rd_return` | 64,308 | -89 ps | AWLEN through the refused-atomic decode into the R order table's per-ID lookup; a refused atomic now takes its entry on the atomic port |
 | `tcb_qos_arb` | 67,575 | -77 ps | the fabric interface's acquire ready through the hold register's take into the latency age queue; the queue is packed with and without the taken entry and the take only selects, and the class allows likewise with and without the allocation |
-| ports | | -23 ps | `PADDR` to `PRDATA`, now the two-cycle APB read path above |
+| ports | | -23 ps | `PADDR` to `PRDATA`, now a read data register with one wait state |
 | `tcb_rd_tracker` | 135,787 | +93 ps | |
 | `tcb_order` | 119,696 | +286 ps | |
 | `tcb_conflict_cam` | 111,046 | +821 ps | |
@@ -220,9 +220,6 @@ No test is listed there now.
   first. A latency write behind three uncommitted writes of its stream can
   wait up to one round of the refill arbiter (`NUM_STREAMS` cycles) for its
   commit head.
-- For an atomic, AWREADY depends combinationally on the AW payload, because
-  the operand buffer and the R order table must have room for it. The path
-  runs from port to port and is timed by `make synth` with both port budgets.
 - `make synth` has not completed on the final tree: the write tracker's
   technology mapping alone runs for more than 50 minutes. The four failing
   paths of the first complete run and the two of a second run were fixed in
