@@ -60,6 +60,7 @@ test:
 	python3 dv/run_tests.py --build $(BUILD)
 
 -include dv/tb/tb.mk
+-include dv/tb/regress.mk
 -include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include syn/pnr.mk

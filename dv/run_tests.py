@@ -59,7 +59,8 @@ def main():
     build_dir = pathlib.Path(args.build).resolve()
     log_dir = build_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    known = set(read_list(ROOT / "dv/tests/known_issues.txt"))
+    # A known issue is the test's name as reported here, then the reason
+    known = set(e.split()[0] for e in read_list(ROOT / "dv/tests/known_issues.txt"))
     started = time.time()
 
     # With COVERAGE=1 every test writes its own data file, so remove those of an earlier run
@@ -81,13 +82,26 @@ def main():
 
     # Build the top-level testbench once, beside the unit tests
     top_list = read_list(ROOT / "dv/tests/top_tests.txt")
+
+    # A test listed again at another seed is named by that seed
+    top_names = []
+    seen = []
+    for entry in top_list:
+        test, _, plusargs = entry.partition(" ")
+        name = "top_" + test
+        if test in seen:
+            seed = [p for p in plusargs.split() if p.startswith("+seed=")]
+            name += "_seed" + seed[0].split("=", 1)[1] if seed else "_%d" % seen.count(test)
+        seen.append(test)
+        top_names.append(name)
+    top_list = list(zip(top_names, top_list))
     if args.only:
         units = [t for t in tests if args.only in t[0]]
-        top_list = [e for e in top_list if args.only in "top_" + e.partition(" ")[0]]
+        top_list = [(n, e) for n, e in top_list if args.only in n]
     else:
         units = tests
     if coverage:
-        names = [name for name, _ in units] + ["top_" + e.partition(" ")[0] for e in top_list]
+        names = [name for name, _ in units] + [n for n, _ in top_list]
         for name in names:
             (cov_dir / (name + ".dat")).unlink(missing_ok=True)
 
@@ -125,15 +139,15 @@ def main():
                     if not ok:
                         print("\n".join(output.splitlines()[-30:]))
                     # Queue the top-level tests now that their binary exists
-                    for entry in top_list:
+                    for top_name, entry in top_list:
                         test, _, plusargs = entry.partition(" ")
                         if ok:
                             cmd = "%s +verilator+rand+reset+2 +test=%s %s" % (top_binary, test, plusargs)
                             if coverage:
-                                cmd += " +verilator+coverage+file+%s/top_%s.dat" % (cov_dir, test)
+                                cmd += " +verilator+coverage+file+%s/%s.dat" % (cov_dir, top_name)
                         else:
                             cmd = "echo 'top-level testbench did not build'; false"
-                        pending.add(pool.submit(run, "top_" + test, [(cmd, args.timeout)], log_dir))
+                        pending.add(pool.submit(run, top_name, [(cmd, args.timeout)], log_dir))
                     continue
                 report(name, ok, reason, secs, output)
 

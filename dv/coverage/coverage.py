@@ -33,8 +33,16 @@ def expected_tests():
     names = []
     for flist in sorted((ROOT / "dv/unit").glob("*/files*.f")):
         names.append("unit_" + flist.parent.name + flist.stem[len("files"):])
+    seen = []
     for entry in read_list(ROOT / "dv/tests/top_tests.txt"):
-        names.append("top_" + entry.split()[0])
+        words = entry.split()
+        name = "top_" + words[0]
+        # A test listed again at another seed is named by that seed
+        if words[0] in seen:
+            seed = [w for w in words[1:] if w.startswith("+seed=")]
+            name += "_seed" + seed[0].split("=", 1)[1] if seed else "_%d" % seen.count(words[0])
+        seen.append(words[0])
+        names.append(name)
     return names
 
 
