@@ -13,7 +13,9 @@ of every unit in every run, and a failed assertion fails the test.
 
 Every test runs on a fixed seed from random initial state. The top-level tests
 are listed in ``dv/tests/top_tests.txt``, and tests that fail for a known
-reason are listed in ``dv/tests/known_issues.txt``.
+reason are listed in ``dv/tests/known_issues.txt``. A random test that fails
+at another seed is listed again with that seed, and the runner then names it
+``top_<test>_seed<n>``.
 
 
 Running
@@ -35,6 +37,12 @@ Running
        ``<dir>``, prints line and branch coverage per RTL file and in total
        and the count of every cover point, and fails if a figure is below
        90%, a cover point was never hit, or a test left no data file.
+   * - ``make regress SEEDS=<n>``
+     - Runs every top-level test of the list that takes ``+seed=`` at *n*
+       seeds drawn from a base it prints (``REGRESS_BASE`` repeats a set),
+       ``REGRESS_JOBS`` at a time (default ``nproc``). It lists every
+       failing or timed-out seed with its rerun command and fails if there
+       is one. It is not run in CI.
 
 A coverage build uses its own top-level binary (``Vtb_top_cov``), but the
 unit testbenches use the same folders as a plain build, so keep coverage runs
@@ -191,6 +199,12 @@ Corner cases
      - ``first_cycle_after_reset``, ``ar_first_cycle_after_reset``
      - ``cov_first_cycle_aw``, ``cov_first_cycle_ar``,
        ``cov_first_cycle_apb``
+   * - Every kind of traffic at once: writes, reads and atomics on many IDs
+       and streams, relaxed, no-snoop and latency-class writes, partial and
+       full lines across 4 KB, CPU loads, stores, evictions and atomics on
+       the same lines, Retry, Error and error data
+     - ``mixed_traffic``
+     - none of its own
 
 
 Design review cases

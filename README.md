@@ -56,6 +56,7 @@ OpenROAD flow in `$FLOW_HOME` only for the synthesis and layout targets.
 | `make model` | the rumur protocol models (outside CI) |
 | `make unit U=<unit> [F=files_4.f]` | one unit testbench |
 | `make top-selftest` | the top-level tests against a behavioural bridge in C++, with planted faults that must fail |
+| `make regress SEEDS=<n> [REGRESS_JOBS=<j>] [REGRESS_BASE=<b>]` | every top-level test that takes `+seed=` at `n` seeds drawn from a printed base, `j` at a time (default `nproc`), with the rerun command of every failing seed (outside CI) |
 | `make synth-units` | synthesis estimates of each unit on ASAP7 |
 | `make synth` | Yosys and OpenSTA on the whole release build at the ASAP7 slow corner, each unit mapped in its own process (`SYN_JOBS`, default 4), with cells per unit, every unit's worst path and every failing endpoint; fails on negative setup slack |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
@@ -213,8 +214,11 @@ final `tcb_progress` passes the same gate-level testbench from X in Icarus
 
 Each line is a missed target, a check not run, or a weakness found by a test,
 a model or review. A failing test would be listed in
-`dv/tests/known_issues.txt` and reported by `make test` without failing it.
-No test is listed there now.
+`dv/tests/known_issues.txt` and reported by `make test` without failing it. It
+lists three seeds of `reset_under_reads`, where an assertion of the line
+buffer checker fails after a one-cycle reset taken with reads outstanding, and
+three seeds of `qos_latency`, where a latency write commits 121 or 122 cycles
+after its last W beat against the 120-cycle target. `make regress` found them.
 
 - The ordering engine's refill arbiters do not serve latency-class streams
   first. A latency write behind three uncommitted writes of its stream can
