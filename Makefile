@@ -6,7 +6,9 @@ SLANG ?= slang
 YOSYS ?= yosys
 RUMUR ?= rumur
 SEED ?= 1
+NPROC := $(shell nproc)
 JOBS ?= 2
+TEST_JOBS ?= $(NPROC)
 
 BUILDS := release layout formal
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
@@ -15,7 +17,7 @@ COPT ?= -O1
 
 VFLAGS := --binary --assert --timing -j $(JOBS) -Wno-fatal -Irtl -CFLAGS $(COPT)
 
-.PHONY: all lint test elab model model-snoop-pipe unit unit-build unit-run clean
+.PHONY: all lint test closure elab model model-snoop-pipe unit unit-build unit-run clean
 
 all: lint test elab
 
@@ -57,7 +59,14 @@ unit-build:
 
 # Unit and top-level tests; known issues are reported without failing
 test:
-	python3 dv/run_tests.py --build $(BUILD)
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(TEST_JOBS)
+
+# Closure runs outside CI: every test on instrumented builds with the coverage
+# report, then the mutant table
+closure:
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(BUILD)
+	$(MAKE) --no-print-directory coverage BUILD=$(BUILD)
+	$(MAKE) --no-print-directory mutants BUILD=$(BUILD)
 
 -include dv/tb/tb.mk
 -include dv/tb/regress.mk

@@ -2,7 +2,7 @@
 
 SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(shell nproc)
 
 # Proofs that must pass
 FORMAL_PROOFS := order_commit order_issue order_bound snoop

@@ -1,6 +1,6 @@
 # Unit mutants
 
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants
