@@ -206,9 +206,10 @@ Corner cases
      - ``cov_first_cycle_aw``, ``cov_first_cycle_ar``,
        ``cov_first_cycle_apb``
    * - Latency-class writes on four streams, in bursts of four, while bulk
-       bursts keep uncommitted writes in the other 60 streams. The commit is
-       bounded by the earlier of B and the line's WriteBack at ``WINDOW`` 0,
-       over 8 seeds
+       bursts keep uncommitted writes in the other 60 streams, over 8 seeds.
+       A CPU load whose snoop reaches the bridge 120 cycles after the last W
+       beat must see the write, unless its B or WriteBack left by then. The
+       earlier of B and WriteBack at ``WINDOW`` 0 is printed as well
      - ``qos_latency_all_streams``
      - ``cov_acq_latency``
    * - Atomics arriving while eight atomics hold the operand buffer, with

@@ -25,6 +25,11 @@ constexpr int kOperandEntries = 8;
 constexpr int kROrderEntries = 128;
 constexpr Cycle kRPipeline = 6;
 
+// CPU agents that load latency lines, and how many cycles before its snoop
+// reaches the bridge a load is queued at the home
+constexpr int kLoadCpus = 16;
+constexpr Cycle kLoadLead = 1;
+
 // AW handshakes that may wait ahead of admission. The interface takes an
 // atomic's operand and R order entries at its AW handshake, so none may.
 constexpr int kAcceptedAhead = 0;
@@ -61,6 +66,8 @@ struct RefillLoad {
   std::unordered_map<int, uint64_t> txn_line;
   std::unordered_map<uint64_t, Cycle> granted;
   std::unordered_map<uint64_t, Cycle> written_back;
+  std::unordered_map<uint64_t, Cycle> snooped;
+  std::unordered_map<uint64_t, Cycle> acknowledged;
   struct Pending {
     int stream;
     uint64_t line;
@@ -82,6 +89,11 @@ struct RefillLoad {
     // Note grants and OK data of write-side acquires, and each line's first WriteBack
     if (out.wacq.valid) txn_line[out.wacq.txn] = out.wacq.addr;
     if (out.wrel.valid && out.wrel.op == REL_WRITE_BACK) written_back.emplace(out.wrel.addr, Log::cycle);
+    if (in.snp_valid) snooped.emplace(in.snp_addr, Log::cycle);
+    if (out.ack_valid[0]) {
+      auto it = txn_line.find(out.ack_txn[0]);
+      if (it != txn_line.end()) acknowledged[it->second] = Log::cycle;
+    }
     auto grant = [&](int txn) {
       auto it = txn_line.find(txn);
       if (it != txn_line.end()) granted[it->second] = Log::cycle;
@@ -125,6 +137,17 @@ struct RefillLoad {
   }
 };
 
+// A CPU load of a latency write's line, queued so that its snoop reaches the
+// bridge exactly kLatencyTarget cycles after the write's last W beat
+struct LoadCheck {
+  AxiWrite* w = nullptr;
+  uint64_t line = 0;
+  Cycle target = kNever;
+  bool issued = false;
+  bool done = false;
+  Line seen{};
+};
+
 struct LatencyFigure {
   uint64_t worst_b = 0;
   uint64_t worst = 0;
@@ -136,6 +159,17 @@ struct LatencyFigure {
   double sum = 0;
   AxiWrite* worst_write = nullptr;
   bool worst_is_first = false;
+
+  // Loads at the target: committed by a snoop's data, an earlier WriteBack or B, or missed
+  size_t loads = 0;
+  size_t by_snoop = 0;
+  size_t by_writeback = 0;
+  size_t by_b = 0;
+  size_t missed = 0;
+  uint64_t worst_ack = 0;
+  size_t snoops = 0;
+  int64_t snoop_early = 0;
+  int64_t snoop_late = 0;
 
   void add(AxiWrite* w, bool first_of_burst, Cycle granted, Cycle written_back) {
     worst_b = std::max<uint64_t>(worst_b, w->b_cycle - w->last_w_cycle);
@@ -222,28 +256,115 @@ LatencyFigure all_streams_run(Env& env, const std::vector<int>& latency_ids, int
   struct Stream {
     int id;
     std::vector<AxiWrite*> open;
+    std::vector<std::shared_ptr<LoadCheck>> checks;
     Cycle next;
     int issued;
     uint64_t line;
   };
   std::vector<Stream> streams;
   for (int id : latency_ids)
-    streams.push_back({id, {}, Log::cycle + env.rng.range(0, 200), 0, kLatencyBase + uint64_t(id) * kStreamLines});
+    streams.push_back(
+        {id, {}, {}, Log::cycle + env.rng.range(0, 200), 0, kLatencyBase + uint64_t(id) * kStreamLines});
   std::vector<AxiWrite*> all;
   LatencyFigure figure;
+  int next_cpu = 0;
+
+  // Queue the load of a write whose target is one lead away, on an idle CPU
+  auto issue_load = [&](LoadCheck& c) {
+    c.target = c.w->last_w_cycle + kLatencyTarget;
+    c.issued = true;
+    int cpu = next_cpu;
+    for (int k = 0; k < kLoadCpus; ++k) {
+      int candidate = (next_cpu + k) % kLoadCpus;
+      if (env.home.cpu_idle(candidate)) {
+        cpu = candidate;
+        break;
+      }
+    }
+    next_cpu = (cpu + 1) % kLoadCpus;
+    LoadCheck* check = &c;
+    CpuOp op;
+    op.kind = CpuOp::LOAD;
+    op.line = c.line;
+    op.on_done = [check](const Line& v) {
+      check->done = true;
+      check->seen = v;
+    };
+    env.home.cpu_op(cpu, op);
+
+    // Drop the shared copy, so that no later grant of the line waits for it
+    CpuOp evict;
+    evict.kind = CpuOp::EVICT;
+    evict.line = c.line;
+    env.home.cpu_op(cpu, evict);
+  };
+
+  // Judge a load: the write's data, and a snoop, WriteBack or B at the pins by the target
+  auto judge = [&](const LoadCheck& c) {
+    ++figure.loads;
+    auto snoop = load->snooped.find(c.line);
+    auto wb = load->written_back.find(c.line);
+    Cycle snooped = snoop == load->snooped.end() ? kNever : snoop->second;
+    Cycle written = wb == load->written_back.end() ? kNever : wb->second;
+    auto ack = load->acknowledged.find(c.line);
+    Cycle acked = ack == load->acknowledged.end() ? kNever : ack->second;
+    if (acked != kNever) figure.worst_ack = std::max<uint64_t>(figure.worst_ack, acked - c.w->last_w_cycle);
+    const WriteBeat& beat = c.w->beats.front();
+    bool has_data = merge(c.seen, beat.data, beat.strb) == c.seen;
+    if (snooped != kNever) {
+      int64_t offset = int64_t(snooped) - int64_t(c.target);
+      figure.snoop_early = figure.snoops ? std::min(figure.snoop_early, offset) : offset;
+      figure.snoop_late = figure.snoops ? std::max(figure.snoop_late, offset) : offset;
+      ++figure.snoops;
+    }
+    bool by_writeback = written != kNever && written <= c.target;
+    bool by_snoop = snooped != kNever && snooped <= c.target;
+    if (has_data && by_writeback) {
+      ++figure.by_writeback;
+      return;
+    }
+
+    // B never leaves before the commit
+    if (has_data && c.w->b_cycle <= c.target) {
+      ++figure.by_b;
+      return;
+    }
+    if (has_data && by_snoop) {
+      ++figure.by_snoop;
+      return;
+    }
+    // Count a miss and go on, so that every seed gives its figures
+    if (++figure.missed > 8) return;
+    info("%s: missed: write on ID 0x%02x to line 0x%llx, last W beat at %llu: a CPU load at cycle %llu saw %s, snoop at "
+         "%lld, WriteBack at %lld, B at %llu, grant at %lld, CompAck at %lld",
+         name, c.w->spec.id, (unsigned long long)c.line, (unsigned long long)c.w->last_w_cycle,
+         (unsigned long long)c.target, has_data ? "its data" : "older data",
+         snooped == kNever ? -1ll : (long long)snooped, written == kNever ? -1ll : (long long)written,
+         (unsigned long long)c.w->b_cycle, (long long)probe->granted(c.line),
+         acked == kNever ? -1ll : (long long)acked);
+  };
+
   Cycle start = Log::cycle;
   for (;;) {
     top_up();
     bool done = true;
     for (Stream& s : streams) {
-      bool answered = std::all_of(s.open.begin(), s.open.end(), [](AxiWrite* w) { return w->answered; });
+      for (auto& c : s.checks)
+        if (!c->issued && c->w->last_w_cycle != kNever &&
+            Log::cycle + kLoadLead >= c->w->last_w_cycle + kLatencyTarget)
+          issue_load(*c);
+      bool answered = std::all_of(s.open.begin(), s.open.end(), [](AxiWrite* w) { return w->answered; }) &&
+                      std::all_of(s.checks.begin(), s.checks.end(),
+                                  [](const std::shared_ptr<LoadCheck>& c) { return c->done; });
       if (answered && !s.open.empty()) {
         for (size_t k = 0; k < s.open.size(); ++k) {
           uint64_t line = line_of(s.open[k]->spec.addr);
           auto wb = load->written_back.find(line);
           figure.add(s.open[k], k == 0, probe->granted(line), wb == load->written_back.end() ? kNever : wb->second);
+          judge(*s.checks[k]);
         }
         s.open.clear();
+        s.checks.clear();
         s.next = Log::cycle + env.rng.range(20, 160);
       }
       if (s.issued < bursts || !s.open.empty()) done = false;
@@ -251,9 +372,13 @@ LatencyFigure all_streams_run(Env& env, const std::vector<int>& latency_ids, int
       // Start a burst only once every earlier write of the stream has its B
       if (s.open.empty() && s.issued < bursts && Log::cycle >= s.next) {
         for (int k = 0; k < burst; ++k) {
-          AxiWrite* w = env.axi.write_lines(s.id, (s.line++) * 64, 1, kLatencyClass);
+          AxiWrite* w = env.axi.write_lines(s.id, s.line * 64, 1, kLatencyClass);
+          auto check = std::make_shared<LoadCheck>();
+          check->w = w;
+          check->line = s.line++;
           load->w_order.push_back(w);
           s.open.push_back(w);
+          s.checks.push_back(check);
           all.push_back(w);
         }
         ++s.issued;
@@ -270,13 +395,18 @@ LatencyFigure all_streams_run(Env& env, const std::vector<int>& latency_ids, int
 
   double cycles = double(std::max<uint64_t>(1, load->cycles));
   double stalled = double(load->aw_stalled) / cycles;
-  printf("measure: %s: latency write committed %llu cycles at most after its last W beat (target %llu), "
-         "first of its burst %llu (%zu writes), behind older latency writes of its stream %llu (%zu writes), "
+  printf("measure: %s: CPU loads %llu cycles after the last W beat of %zu latency writes: %zu saw the write by a "
+         "snoop, %zu after its WriteBack, %zu after its B, %zu missed it; %zu snoops reached the bridge %lld to %lld cycles from the "
+         "target; CompAck %llu cycles at most after the last W beat\n",
+         name, (unsigned long long)kLatencyTarget, figure.loads, figure.by_snoop, figure.by_writeback, figure.by_b,
+         figure.missed, figure.snoops, (long long)figure.snoop_early, (long long)figure.snoop_late,
+         (unsigned long long)figure.worst_ack);
+  printf("measure: %s: earlier of B and WriteBack %llu cycles at most after the last W beat (an upper bound of "
+         "the commit), first of its burst %llu (%zu writes), behind older latency writes of its stream %llu (%zu writes), "
          "mean %.1f; grant %llu and B %llu cycles at most after the last W beat; bulk %llu lines on %zu streams, "
          "AW stalled %.0f%% of cycles; bulk streams with at least 3 ungranted line ops %.1f on average (%d at "
          "most), with at least 4 %.1f (%d at most)\n",
-         name, (unsigned long long)figure.worst, (unsigned long long)kLatencyTarget,
-         (unsigned long long)figure.worst_first, figure.first, (unsigned long long)figure.worst_later, figure.later,
+         name, (unsigned long long)figure.worst, (unsigned long long)figure.worst_first, figure.first, (unsigned long long)figure.worst_later, figure.later,
          figure.sum / double(std::max<size_t>(1, figure.first + figure.later)), (unsigned long long)figure.worst_grant,
          (unsigned long long)figure.worst_b, (unsigned long long)bulk_lines, bulk_ids.size(), 100.0 * stalled,
          double(load->streams_3) / cycles,
@@ -583,15 +713,19 @@ std::vector<Atomic> fill_operand_buffer(Env& env, AdmissionWatch& watch, std::se
 }  // namespace
 
 // Latency-class writes on four streams while bulk bursts keep the other 60
-// streams' rings and the refill arbiters busy. The commit is taken as the
-// earlier of B and the line's WriteBack. Neither can come before the commit,
-// and with WINDOW at 0 the WriteBack follows it at once, while B can wait
-// behind the B of many bulk IDs. A burst of a stream starts only after every
-// earlier write of the stream has its B, so its first write meets the bound's
-// conditions as the design review states them. Its later writes wait behind
-// older latency writes of their stream, as in DR-10, and are held to the same
-// target. Bulk lines are granted after +bulk_grant cycles, so that more bulk
-// writes stay uncommitted, and latency lines after the target runs' 80.
+// streams' rings and the refill arbiters busy. A CPU agent loads each latency
+// line so that its snoop reaches the bridge exactly kLatencyTarget cycles after
+// the write's last W beat. The write counts as committed by then when the load
+// returns its data through that snoop, or after a WriteBack or B sent by then. A
+// snoop that comes later, because the home may not snoop a line before the
+// bridge's CompAck for it, is a miss. The earlier of B and WriteBack is still
+// printed as an upper bound of the commit. A burst of a stream starts only
+// after every earlier write of the stream has its B and its load, so its first
+// write meets the bound's conditions as the design review states them. Its
+// later writes wait behind older latency writes of their stream, as in DR-10,
+// and are held to the same target. Bulk lines are granted after +bulk_grant
+// cycles, so that more bulk writes stay uncommitted, and latency lines after
+// the target runs' 80.
 
 TB_TEST(qos_latency_all_streams, 8000000) {
   target_home(env);
@@ -604,7 +738,8 @@ TB_TEST(qos_latency_all_streams, 8000000) {
   uint64_t bulk_grant = args.get_int("bulk_grant", 300);
   const std::vector<int> latency_ids = {60, 61, 62, 63};
   uint64_t worst = 0, worst_first = 0, worst_later = 0, worst_seed = 0;
-  size_t measured = 0;
+  size_t measured = 0, loads = 0, by_snoop = 0, by_writeback = 0, by_b = 0, missed = 0;
+  env.home.config.cpus = kLoadCpus;
   for (int k = 0; k < seeds && !Log::failed; ++k) {
     uint64_t seed = base_seed * 100 + uint64_t(k);
     env.rng.seed(seed);
@@ -617,6 +752,11 @@ TB_TEST(qos_latency_all_streams, 8000000) {
     LatencyFigure f = all_streams_run(env, latency_ids, bursts, burst, bulk_min, bulk_max, bulk_grant, name);
     env.finish();
     measured += f.first + f.later;
+    loads += f.loads;
+    by_snoop += f.by_snoop;
+    by_writeback += f.by_writeback;
+    by_b += f.by_b;
+    missed += f.missed;
     worst_first = std::max(worst_first, f.worst_first);
     worst_later = std::max(worst_later, f.worst_later);
     if (f.worst >= worst) {
@@ -624,19 +764,18 @@ TB_TEST(qos_latency_all_streams, 8000000) {
       worst_seed = seed;
     }
   }
-  printf("measure: qos_latency_all_streams: %llu cycles at most over %d seeds and %zu latency writes (target %llu, "
-         "worst seed %llu); first of a burst %llu, behind older latency writes of the stream %llu\n",
-         (unsigned long long)worst, seeds, measured, (unsigned long long)kLatencyTarget, (unsigned long long)worst_seed,
-         (unsigned long long)worst_first, (unsigned long long)worst_later);
-  if (measured == 0) fail("no latency write was measured");
-  if (worst_first > kLatencyTarget)
-    fail("a latency write whose stream had no write outstanding committed %llu cycles after its last W beat, the "
-         "target is %llu",
-         (unsigned long long)worst_first, (unsigned long long)kLatencyTarget);
-  if (worst_later > kLatencyTarget)
-    fail("a latency write behind older latency writes of its stream committed %llu cycles after its last W beat, the "
-         "target is %llu",
-         (unsigned long long)worst_later, (unsigned long long)kLatencyTarget);
+  printf("measure: qos_latency_all_streams: %zu of %zu latency writes over %d seeds committed by %llu cycles after "
+         "their last W beat (%zu seen by a snoop, %zu after a WriteBack, %zu after B, %zu missed)\n",
+         by_snoop + by_writeback + by_b, loads, seeds, (unsigned long long)kLatencyTarget, by_snoop, by_writeback, by_b,
+         missed);
+  printf("measure: qos_latency_all_streams: earlier of B and WriteBack %llu cycles at most after the last W beat "
+         "(worst seed %llu); first of a burst %llu, behind older latency writes of the stream %llu\n",
+         (unsigned long long)worst, (unsigned long long)worst_seed, (unsigned long long)worst_first,
+         (unsigned long long)worst_later);
+  if (measured == 0 || loads != measured) fail("%zu latency writes and %zu loads were measured", measured, loads);
+  if (missed)
+    fail("%zu latency writes showed no commit at the pins %llu cycles after their last W beat", missed,
+         (unsigned long long)kLatencyTarget);
   if (seeds < 8) fail("the target is taken over at least 8 seeds, %d were run", seeds);
 }
 

@@ -217,9 +217,13 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 One test is listed there now, `qos_latency_all_streams`.
 
-- `qos_latency_all_streams` measured up to 158 cycles over 8 seeds from the
-  last W beat to the earlier of B and the line's WriteBack (target 120)
-  before the refill arbiters served latency streams first.
+- `qos_latency_all_streams` loads each latency line from a CPU agent 120
+  cycles after its last W beat. In 12 of 1,536 writes over 8 seeds no pin
+  showed the commit by then: the Grant came at most 94 cycles after the last
+  W beat, but the write-side CompAck, picked round robin among all owed
+  CompAcks, left up to 167 cycles after it, and the home may not snoop the
+  line before the CompAck. B and WriteBack (which follows the CompAck) were
+  up to 153 cycles after the last W beat.
 - An R order table entry is freed before the last R beat of its burst is
   taken at the port, so up to 128 reads and 130 reads and atomics were seen
   outstanding at once (`atomic_r_order_full`).
