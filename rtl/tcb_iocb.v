@@ -343,6 +343,7 @@ module tcb_iocb #(
   wire [                         RT_IDX_W-1:0] rfill_done_idx;
   wire                                         copy_valid;
   wire                                         copy_ready;
+  wire                                         copy_slot_free;
   wire [                         WT_IDX_W-1:0] copy_src;
   wire [                         WT_IDX_W-1:0] copy_dst;
   wire [                      `TCB_MASK_W-1:0] copy_mask;
@@ -721,6 +722,7 @@ module tcb_iocb #(
       .fill_mask(fill_mask),
       .m_copy_valid(copy_valid),
       .m_copy_ready(copy_ready),
+      .m_copy_slot_free(copy_slot_free),
       .m_copy_src(copy_src),
       .m_copy_dst(copy_dst),
       .m_copy_mask(copy_mask),
@@ -1100,6 +1102,7 @@ module tcb_iocb #(
       .fill_free(fill_free),
       .s_copy_valid(copy_valid),
       .s_copy_ready(copy_ready),
+      .s_copy_slot_free(copy_slot_free),
       .s_copy_src(copy_src),
       .s_copy_dst(copy_dst),
       .s_copy_mask(copy_mask),

@@ -36,6 +36,7 @@ module tcb_line_buffer #(
     // Inheritance copy, landing a fixed latency after its read
     input  wire                      s_copy_valid,
     output wire                      s_copy_ready,
+    output wire                      s_copy_slot_free,
     input  wire [$clog2(NUM_WT)-1:0] s_copy_src,
     input  wire [$clog2(NUM_WT)-1:0] s_copy_dst,
     input  wire [   `TCB_MASK_W-1:0] s_copy_mask,
@@ -272,23 +273,29 @@ module tcb_line_buffer #(
     end
   end
 
+  // Give the atomic commit the copy ready as it is with no copy offered. An
+  // atomic is never offered with a copy, and leaving out the copy valid keeps
+  // the write tracker's copy offer out of its commit path.
+  assign s_copy_slot_free = rst_n & ~arw_wait_reg;
+
   // Arbitrate the write-side read port: snoop, then atomic or copy, then
   // release. The write tracker offers at most one of atomic and copy per
-  // cycle and commits an atomic on the copy ready, so that ready drops for a
-  // snoop read only while a copy is offered. A committed atomic that meets a
-  // snoop read of another slot waits for its read, and a snoop read of its
-  // own slot serves as that read. While one waits, the copy ready stays low
-  // and only an atomic read shared with the snoop read can go ahead of it.
-  assign arw_shared    = s_snprd_valid & (s_snprd_slot == s_arw_slot);
-  assign s_arw_ready   = rst_n & (~s_snprd_valid | arw_shared);
-  assign arw_fire      = s_arw_valid & s_arw_ready;
-  assign s_copy_ready  = rst_n & ~arw_wait_reg & ~(s_copy_valid & s_snprd_valid);
-  assign copy_fire     = s_copy_valid & s_copy_ready;
+  // cycle and commits an atomic on the slot free, and the copy ready drops
+  // for a snoop read only while a copy is offered. A committed atomic that
+  // meets a snoop read of another slot waits for its read, and a snoop read
+  // of its own slot serves as that read. While one waits, the copy ready
+  // stays low and only an atomic read shared with the snoop read can go
+  // ahead of it.
+  assign arw_shared       = s_snprd_valid & (s_snprd_slot == s_arw_slot);
+  assign s_arw_ready      = rst_n & (~s_snprd_valid | arw_shared);
+  assign arw_fire         = s_arw_valid & s_arw_ready;
+  assign s_copy_ready     = s_copy_slot_free & ~(s_copy_valid & s_snprd_valid);
+  assign copy_fire        = s_copy_valid & s_copy_ready;
 
   // Keep the cycle after a snoop read free of release reads, whose data
   // would meet the snoop data at the handover
-  assign s_relrd_ready = rst_n & ~s_snprd_valid & ~snoop_data_valid_reg & ~arw_fire & ~copy_fire;
-  assign relrd_fire    = s_relrd_valid & s_relrd_ready;
+  assign s_relrd_ready    = rst_n & ~s_snprd_valid & ~snoop_data_valid_reg & ~arw_fire & ~copy_fire;
+  assign relrd_fire       = s_relrd_valid & s_relrd_ready;
 
   always @(*) begin
     if (arw_wait_reg) begin

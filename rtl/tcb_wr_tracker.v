@@ -122,6 +122,7 @@ module tcb_wr_tracker #(
     // Inheritance copy through the line buffer
     output wire                      m_copy_valid,
     input  wire                      m_copy_ready,
+    input  wire                      m_copy_slot_free,
     output wire [$clog2(NUM_WT)-1:0] m_copy_src,
     output wire [$clog2(NUM_WT)-1:0] m_copy_dst,
     output wire [   `TCB_MASK_W-1:0] m_copy_mask,
@@ -287,7 +288,9 @@ module tcb_wr_tracker #(
   // trackers that stay and the allocation of this cycle, which carries its
   // class from the request because the entry's class loads at the edge. A
   // tracker freed now is counted free in the registered count, so the class
-  // allows follow one cycle later.
+  // allows follow one cycle later. The free trackers are counted on their own,
+  // not subtracted from the class counts, to keep four adders off the path
+  // from the copy landing.
   reg [4*CNT_W-1:0] class_stay;
   reg [CNT_W-1:0] free_stay;
   integer k;
@@ -301,8 +304,10 @@ module tcb_wr_tracker #(
             stay_vec[k] & (class_bus[k*CLASS_W+:CLASS_W] == c[CLASS_W-1:0])};
       end
     end
-    free_stay = NUM_WT[CNT_W-1:0] - class_stay[0+:CNT_W] - class_stay[CNT_W+:CNT_W] -
-        class_stay[2*CNT_W+:CNT_W] - class_stay[3*CNT_W+:CNT_W];
+    free_stay = {CNT_W{1'b0}};
+    for (k = 0; k < NUM_WT; k = k + 1) begin
+      free_stay = free_stay + {{(CNT_W - 1) {1'b0}}, free_stay_vec[k]};
+    end
   end
 
   // Add the allocation last
@@ -852,7 +857,7 @@ module tcb_wr_tracker #(
           .land_dst(land_dst_dec[i]),
           .land_snooped(snp_redirect),
           .aexe_grant(aexe_grant_dec[i]),
-          .aexe_slot_free(m_copy_ready),
+          .aexe_slot_free(m_copy_slot_free),
           .aexe_hold_off(aexe_force_valid_reg),
           .aexe_done(aexe_done_dec[i]),
           .snp_hit(snp_dec[i]),

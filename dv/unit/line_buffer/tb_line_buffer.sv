@@ -104,6 +104,7 @@ module tb_line_buffer_bench #(
   logic                       fill_free;
   logic                       s_copy_valid;
   logic                       s_copy_ready;
+  logic                       s_copy_slot_free;
   logic [          IDX_W-1:0] s_copy_src;
   logic [          IDX_W-1:0] s_copy_dst;
   logic [         MASK_W-1:0] s_copy_mask;
@@ -158,6 +159,7 @@ module tb_line_buffer_bench #(
       .fill_free(fill_free),
       .s_copy_valid(s_copy_valid),
       .s_copy_ready(s_copy_ready),
+      .s_copy_slot_free(s_copy_slot_free),
       .s_copy_src(s_copy_src),
       .s_copy_dst(s_copy_dst),
       .s_copy_mask(s_copy_mask),
@@ -629,6 +631,8 @@ module tb_line_buffer_bench #(
           "atomic ready is low exactly when a snoop reads another slot");
     check(s_copy_ready === (!arw_waiting && !(s_copy_valid && s_snprd_valid)),
           "copy ready is low exactly for a waiting atomic or a copy that meets a snoop read");
+    check(s_copy_slot_free === !arw_waiting,
+          "copy slot free is low exactly for a waiting atomic");
     check(s_relrd_ready === (!s_snprd_valid && !snoop_last && !(s_arw_valid && s_arw_ready) &&
                              !(s_copy_valid && s_copy_ready)),
           "release read ready is low when a snoop, atomic or copy reads or a snoop read before");

@@ -287,6 +287,7 @@ module tb_wr_tracker #(
       .fill_mask(fill_mask),
       .m_copy_valid(m_copy_valid),
       .m_copy_ready(m_copy_ready),
+      .m_copy_slot_free(m_copy_ready),
       .m_copy_src(m_copy_src),
       .m_copy_dst(m_copy_dst),
       .m_copy_mask(m_copy_mask),
