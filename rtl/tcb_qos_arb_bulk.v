@@ -72,14 +72,14 @@ module tcb_qos_arb_bulk #(
   wire [NUM_STREAMS-1:0] stream_mask = cand_dropped ? stream_mask_prev_reg : stream_mask_reg;
   wire stream_found_cur;
   wire stream_found_prev;
-  wire [NUM_STREAMS-1:0] stream_onehot_cur;
-  wire [NUM_STREAMS-1:0] stream_onehot_prev;
   wire [NUM_STREAMS-1:0] stream_mask_next_cur;
   wire [NUM_STREAMS-1:0] stream_mask_next_prev;
-  // verilator lint_off UNUSEDSIGNAL
-  // The stream is used one-hot and the tracker as an index
   wire [$clog2(NUM_STREAMS)-1:0] stream_idx_cur;
   wire [$clog2(NUM_STREAMS)-1:0] stream_idx_prev;
+  // verilator lint_off UNUSEDSIGNAL
+  // The stream and the tracker are used as indices
+  wire [NUM_STREAMS-1:0] stream_onehot_cur;
+  wire [NUM_STREAMS-1:0] stream_onehot_prev;
   wire [NUM-1:0] entry_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -109,21 +109,25 @@ module tcb_qos_arb_bulk #(
   wire [NUM_STREAMS-1:0] stream_mask_next =
       cand_dropped ? stream_mask_next_prev : stream_mask_next_cur;
 
-  // Choose its next tracker after the last one served
-  reg [STREAM_SPAN-1:0] stream_onehot_cur_all;
-  reg [STREAM_SPAN-1:0] stream_onehot_prev_all;
+  // Choose its next tracker after the last one served. Each tracker compares
+  // its stream with the picked stream's index rather than looking itself up in
+  // the one-hot pick, which takes a 64-input mux per tracker.
+  reg [STREAM_W-1:0] stream_pick_cur;
+  reg [STREAM_W-1:0] stream_pick_prev;
   reg [NUM-1:0] in_stream_cur;
   reg [NUM-1:0] in_stream_prev;
   integer member;
 
   always @(*) begin
-    stream_onehot_cur_all = {STREAM_SPAN{1'b0}};
-    stream_onehot_prev_all = {STREAM_SPAN{1'b0}};
-    stream_onehot_cur_all[NUM_STREAMS-1:0] = stream_onehot_cur;
-    stream_onehot_prev_all[NUM_STREAMS-1:0] = stream_onehot_prev;
+    stream_pick_cur = {STREAM_W{1'b0}};
+    stream_pick_prev = {STREAM_W{1'b0}};
+    stream_pick_cur[$clog2(NUM_STREAMS)-1:0] = stream_idx_cur;
+    stream_pick_prev[$clog2(NUM_STREAMS)-1:0] = stream_idx_prev;
     for (member = 0; member < NUM; member = member + 1) begin
-      in_stream_cur[member]  = stream_onehot_cur_all[stream_bus[member*STREAM_W+:STREAM_W]];
-      in_stream_prev[member] = stream_onehot_prev_all[stream_bus[member*STREAM_W+:STREAM_W]];
+      in_stream_cur[member] = stream_found_cur &
+          (stream_bus[member*STREAM_W+:STREAM_W] == stream_pick_cur);
+      in_stream_prev[member] = stream_found_prev &
+          (stream_bus[member*STREAM_W+:STREAM_W] == stream_pick_prev);
     end
   end
 
