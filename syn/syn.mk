@@ -29,7 +29,7 @@ SYN_PARAMS_wr_tracker := -GNUM_WT=128 -GNUM_RT=128 -GNUM_STREAMS=64
 # Release sources without the macro simulation model
 SYN_SRCS := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_sources.f)
 
-.PHONY: synth-units synth
+.PHONY: synth-units synth synth-area
 .SECONDARY: $(SYN_UNITS:%=$(SYN_DIR)/tcb_%.v)
 
 # Print the cell count and worst setup slack of every unit
@@ -71,29 +71,79 @@ $(SYN_DIR)/tcb_%.sta.log: $(SYN_DIR)/tcb_%.v syn/unit_timing.sdc
 	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
 	@mv $@.tmp $@
 
-# Synthesize the whole design at the release parameters. One elaboration is
-# written out; each unit the top instantiates is then synthesized flat from it
-# in its own Yosys process, SYN_JOBS at a time, and the top's own logic is
-# synthesized with the units as black boxes. OpenSTA links the netlists.
-SYN_TOP_DIR := $(SYN_DIR)/top
-SYN_TOP_PARAMS := $(shell grep '^-G' rtl/tcb_release.f)
-SYN_JOBS ?= 4
-SYN_ENV = TMPDIR=/tmp SYN_LIBS="$(SYN_LIBS)" SYN_SEQ_LIB=$(SYN_SEQ_LIB) \
+# Synthesize the whole design at the parameters of a file list, the release
+# build unless SYN_SIZE names another (SYN_SIZE=layout for rtl/tcb_layout.f).
+# One elaboration is written out; each unit the top instantiates is then
+# synthesized flat from it in its own Yosys process, SYN_JOBS at a time, and
+# the top's own logic is synthesized with the units as black boxes. OpenSTA
+# links the netlists.
+SYN_SIZE ?= release
+SYN_FILE_LIST := rtl/tcb_$(SYN_SIZE).f
+SYN_TOP_DIR := $(SYN_DIR)/$(SYN_SIZE)
+SYN_TOP_PARAMS = $(shell grep '^-G' $(SYN_FILE_LIST))
+SYN_JOBS ?= 3
+SYN_UNIT_TIMEOUT ?= 40m
+SYN_STA_TIMEOUT ?= 20m
+
+# Units that map longest start first
+SYN_LONG_UNITS := wr_tracker rd_tracker ingress order conflict_cam qos_arb rd_return
+
+# Run ABC with a plain terminal type and a short temporary path, because it
+# has been seen to stop at start-up with TERM unset or dumb and a long TMPDIR
+SYN_ENV = TERM=xterm TMPDIR=/tmp SYN_LIBS="$(SYN_LIBS)" SYN_SEQ_LIB=$(SYN_SEQ_LIB) \
   SYN_RAM_LIB=$(SYN_RAM_LIB) SYN_PERIOD_PS=$(SYN_PERIOD_PS)
 
-# Print cells per unit and the worst paths, failing on negative setup slack
+# Map units of the elaborated design with every sub-module kept, and print
+# the cells of each sub-module (SYN_AREA_UNITS, at SYN_SIZE)
+SYN_AREA_UNITS ?= qos_arb rd_return order
+
+synth-area: $(SYN_TOP_DIR)/elab.il syn/unit_timing.tcl $(SYN_LIBS)
+	@mkdir -p $(SYN_TOP_DIR)/area
+	@set -e; for u in $(SYN_AREA_UNITS); do \
+	  echo "synth-area: yosys tcb_$$u"; \
+	  $(SYN_ENV) SYN_HIERARCHY=1 SYN_RTLIL=$< SYN_TOP="tcb_$$u\$$tcb_iocb.u_$$u" \
+	    SYN_OUT=$(SYN_TOP_DIR)/area/u_$$u timeout $(SYN_UNIT_TIMEOUT) \
+	    $(YOSYS) -q -l $(SYN_TOP_DIR)/area/u_$$u.yosys.log -c syn/unit_timing.tcl; \
+	  awk '/^=== / { module = $$2 } /^ +[0-9]+ +cells$$/ && module != "design" { \
+	    printf "synth-area: %-60s %9s cells\n", module, $$1 }' $(SYN_TOP_DIR)/area/u_$$u.stat; \
+	done
+
+# Print cells, run time and worst slack per unit, the ten worst paths and the
+# port-to-port paths. Fail on negative setup slack, on a port-to-port path
+# other than from reset, and on a missing or unparsed section.
 synth: $(SYN_TOP_DIR)/tcb_iocb.sta.log
-	@sed -n '/^instance/,/^cells/p' $<
-	@awk '/^Startpoint/ { from = $$2 } /^Endpoint/ { to = $$2 } \
-	  /slack \(/ { printf "synth: path %s -> %s slack %s ps\n", from, to, $$1 }' $<
+	@echo "synth: $(SYN_SIZE) build, parameters $(SYN_TOP_PARAMS)"
+	@printf 'synth: %-20s %-20s %9s %7s %10s %8s\n' instance module cells macros slack_ps yosys_s
+	@awk 'FNR == NR { secs[$$1] = $$2; next } \
+	  /^unit / { printf "synth: %-20s %-20s %9s %7s %10s %8s\n", $$2, $$3, $$4, $$5, $$6, secs[$$2] }' \
+	  $(SYN_TOP_DIR)/seconds.txt $<
+	@sed -n 's/^\((top)\|cells \)/synth: &/p' $<
+	@sed -n 's/^path /synth: path /p' $<
+	@sed -n 's/^through /synth: port to port /p' $<
 	@echo "synth: estimate before placement at the ASAP7 slow corner, not sign-off"
-	@awk '/^worst slack max/ { print "synth: worst setup slack " $$4 " ps"; \
-	  if ($$4 < 0) bad = 1 } END { exit bad }' $<
+	@echo "synth: run started $$(cat $(SYN_TOP_DIR)/started.txt), $$(cat $(SYN_TOP_DIR)/minutes.txt) min" \
+	  "from mapping to the end of timing"
+	@awk -v units=$$(wc -l <$(SYN_TOP_DIR)/units.txt) ' \
+	  /^== / { section[$$2] = 1 } \
+	  /^unit / { n++; if ($$6 !~ /^-?[0-9]+\.[0-9]$$/) { print "synth: no slack for " $$2; bad = 1 } } \
+	  /^paths / { paths = $$2 } \
+	  /^port paths / { ports = $$3; port_seen = 1 } \
+	  /^worst slack max / { slack = $$4; slack_seen = 1 } \
+	  END { \
+	    if (!section["units"] || !section["worst"] || !section["port"] || !section["timing"] || \
+	        !section["end"]) { print "synth: a report section is missing"; bad = 1 } \
+	    if (n != units) { print "synth: " n " of " units " units timed"; bad = 1 } \
+	    if (paths < 1) { print "synth: no worst paths listed"; bad = 1 } \
+	    if (!port_seen) { print "synth: port-to-port search not reported"; bad = 1 } \
+	    else if (ports > 0) { print "synth: " ports " port-to-port paths"; bad = 1 } \
+	    if (!slack_seen || slack !~ /^-?[0-9]+\.[0-9]$$/) { print "synth: no worst slack"; bad = 1 } \
+	    else { print "synth: worst setup slack " slack " ps"; if (slack < 0) bad = 1 } \
+	    exit bad }' $<
 
 # Elaborate once, and list the units as "module instance" lines
-$(SYN_TOP_DIR)/elab.il: $(SYN_SRCS)
+$(SYN_TOP_DIR)/elab.il: $(SYN_SRCS) $(SYN_FILE_LIST)
 	@mkdir -p $(@D)
-	@echo "synth: elaborate tcb_iocb"
+	@echo "synth: elaborate tcb_iocb, $(SYN_SIZE) build"
 	TMPDIR=/tmp $(YOSYS) -q -l $(SYN_TOP_DIR)/elab.log -p "\
 	  read_liberty -lib $(SYN_RAM_LIB); \
 	  read_slang --keep-hierarchy -I rtl $(SYN_TOP_PARAMS) --top tcb_iocb $(SYN_SRCS); \
@@ -101,27 +151,42 @@ $(SYN_TOP_DIR)/elab.il: $(SYN_SRCS)
 	  tee -q -o $(SYN_TOP_DIR)/modules.txt ls; \
 	  write_rtlil $@"
 	sed -n 's/^ *\(tcb_[a-z0-9_]*\$$tcb_iocb\.\([a-z0-9_]*\)\)$$/\1 \2/p' \
-	  $(SYN_TOP_DIR)/modules.txt >$(SYN_TOP_DIR)/units.txt
+	  $(SYN_TOP_DIR)/modules.txt >$(SYN_TOP_DIR)/units.all
+	for u in $(SYN_LONG_UNITS); do grep " u_$$u$$" $(SYN_TOP_DIR)/units.all || true; done \
+	  >$(SYN_TOP_DIR)/units.txt
+	grep -v -F -x -f $(SYN_TOP_DIR)/units.txt $(SYN_TOP_DIR)/units.all >>$(SYN_TOP_DIR)/units.txt || true
 	@test -s $(SYN_TOP_DIR)/units.txt
 
 # Synthesize every unit flat, in parallel, then the top with the units as
-# black boxes; any failed process fails the target
+# black boxes. A process that fails, runs past SYN_UNIT_TIMEOUT or leaves no
+# netlist fails the target.
+SYN_RUN_UNIT = start=$$(date +%s); \
+  $(SYN_ENV) SYN_RTLIL=$< SYN_TOP="$$0" SYN_OUT=$(SYN_TOP_DIR)/$$1 \
+  timeout $(SYN_UNIT_TIMEOUT) $(YOSYS) -q -l $(SYN_TOP_DIR)/$$1.yosys.log -c syn/unit_timing.tcl \
+  && grep -q "^End of script" $(SYN_TOP_DIR)/$$1.yosys.log && test -s $(SYN_TOP_DIR)/$$1.v \
+  || { echo "synth: $$1 failed or timed out, see $(SYN_TOP_DIR)/$$1.yosys.log"; exit 1; }; \
+  echo "$$1 $$(( $$(date +%s) - start ))" >$(SYN_TOP_DIR)/$$1.seconds; \
+  echo "synth: $$1 mapped in $$(cat $(SYN_TOP_DIR)/$$1.seconds | cut -d" " -f2) s"
+
 $(SYN_TOP_DIR)/netlists.done: $(SYN_TOP_DIR)/elab.il syn/unit_timing.tcl $(SYN_LIBS)
 	@echo "synth: yosys, $$(wc -l <$(SYN_TOP_DIR)/units.txt) units, $(SYN_JOBS) at a time"
-	@rm -f $@
-	xargs -P $(SYN_JOBS) -L 1 sh -c '$(SYN_ENV) SYN_RTLIL=$< SYN_TOP="$$0" \
-	  SYN_OUT=$(SYN_TOP_DIR)/$$1 $(YOSYS) -q -l $(SYN_TOP_DIR)/$$1.yosys.log \
-	  -c syn/unit_timing.tcl || { echo "synth: $$1 failed"; exit 255; }' \
-	  <$(SYN_TOP_DIR)/units.txt
-	$(SYN_ENV) SYN_RTLIL=$< SYN_TOP=tcb_iocb SYN_OUT=$(SYN_TOP_DIR)/tcb_iocb \
-	  SYN_BLACKBOX="$$(cut -d' ' -f1 $(SYN_TOP_DIR)/units.txt)" \
-	  $(YOSYS) -q -l $(SYN_TOP_DIR)/tcb_iocb.yosys.log -c syn/unit_timing.tcl
+	@rm -f $@ $(SYN_TOP_DIR)/*.seconds
+	@date -u '+%Y-%m-%d %H:%M UTC' >$(SYN_TOP_DIR)/started.txt
+	@date +%s >$(SYN_TOP_DIR)/started.epoch
+	xargs -P $(SYN_JOBS) -L 1 sh -c '$(SYN_RUN_UNIT)' <$(SYN_TOP_DIR)/units.txt
+	echo "tcb_iocb u_top" | SYN_BLACKBOX="$$(cut -d' ' -f1 $(SYN_TOP_DIR)/units.txt)" \
+	  xargs -L 1 sh -c '$(SYN_RUN_UNIT)'
+	@cat $(SYN_TOP_DIR)/*.seconds >$(SYN_TOP_DIR)/seconds.txt
+	@test $$(wc -l <$(SYN_TOP_DIR)/seconds.txt) -eq $$(( $$(wc -l <$(SYN_TOP_DIR)/units.txt) + 1 ))
 	@touch $@
 
 $(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl syn/unit_timing.sdc
 	@echo "synth: sta tcb_iocb"
 	SYN_TOP=tcb_iocb SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIB)" \
-	  SYN_NETLIST="$$(cut -d' ' -f2 $(SYN_TOP_DIR)/units.txt | sed 's|^|$(SYN_TOP_DIR)/|; s|$$|.v|') $(SYN_TOP_DIR)/tcb_iocb.v" \
-	  $(STA) -no_init -no_splash -exit syn/top_timing.tcl >$@.tmp 2>&1
-	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
+	  SYN_NETLIST="$$(cut -d' ' -f2 $(SYN_TOP_DIR)/units.txt | sed 's|^|$(SYN_TOP_DIR)/|; s|$$|.v|') $(SYN_TOP_DIR)/u_top.v" \
+	  timeout $(SYN_STA_TIMEOUT) $(STA) -no_init -no_splash -exit syn/top_timing.tcl >$@.tmp 2>&1 \
+	  || (tail -20 $@.tmp; echo "synth: OpenSTA failed or timed out"; exit 1)
+	@grep -q '^== end' $@.tmp || (tail -20 $@.tmp; echo "synth: OpenSTA report incomplete"; exit 1)
+	@echo $$(( ($$(date +%s) - $$(cat $(SYN_TOP_DIR)/started.epoch) + 59) / 60 )) \
+	  >$(SYN_TOP_DIR)/minutes.txt
 	@mv $@.tmp $@

@@ -11,6 +11,8 @@ foreach lib $libs {
 }
 yosys read_liberty -lib $::env(SYN_RAM_LIB)
 
+set shared [dict create]
+
 # Read the design at its release parameters, or one module of an elaborated
 # design, with the modules in SYN_BLACKBOX left as black boxes
 if {[info exists ::env(SYN_RTLIL)]} {
@@ -22,15 +24,14 @@ if {[info exists ::env(SYN_RTLIL)]} {
   }
   yosys hierarchy -check -top $top
 
-  # Map one copy of each tracker entry and let every entry of the array use it.
-  # The elaboration gives each instance its own module, and mapping 128
-  # identical entries inside one flat array takes most of the run time.
+  # Synthesize one copy of each tracker entry and let every entry of the
+  # array use it. The elaboration gives each instance its own module, and the
+  # generic passes take minutes on 128 identical entries in one flat array.
+  # The name is matched anywhere in the line, because yosys -t prefixes a time.
   yosys tee -q -o $out.modules ls
   set modules [open $out.modules]
-  set shared [dict create]
   foreach line [split [read $modules] "\n"] {
-    set module [string trim $line]
-    if {[regexp {^(tcb_(wr|rd)_entry)\$} $module -> base]} {
+    if {[regexp {(tcb_(?:wr|rd)_entry)\$\S+} $line module base]} {
       if {![dict exists $shared $base]} {
         yosys rename $module $base
         yosys setattr -mod -set keep_hierarchy 1 $base
@@ -46,10 +47,26 @@ if {[info exists ::env(SYN_RTLIL)]} {
   yosys hierarchy -check -top $top
 }
 
+# Keep every sub-module for a report of cells per sub-module
+if {[info exists ::env(SYN_HIERARCHY)]} {
+  yosys setattr -mod -set keep_hierarchy 1 *
+}
+
 # Synthesize and name the flops after their registers. The generic ABC pass of
 # synth is skipped, because the Liberty mapping below maps the logic again and
 # the generic pass took most of the run time on the write tracker.
 yosys synth -flatten -noabc -top $top
+
+# Flatten the shared entries into the unit before mapping. Mapped as their
+# own module, the nets into the 128 entries reach ABC as single outputs with
+# one load and are left unbuffered.
+if {[dict size $shared] > 0 && ![info exists ::env(SYN_HIERARCHY)]} {
+  foreach base [dict keys $shared] {
+    yosys setattr -mod -unset keep_hierarchy $base
+  }
+  yosys flatten
+  yosys opt_clean
+}
 yosys rename -wire {t:$_*DFF*}
 
 # Map the flops to the slow-corner cells
@@ -66,7 +83,10 @@ set abc_libs {}
 foreach lib $libs {
   lappend abc_libs -liberty $lib
 }
-set abc_script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,{D};&put;buffer,-p;topo;upsize,{D};dnsize,{D};stime"
+# Leave out &fraig -x and scorr. On the write tracker's 184,000 AIG nodes
+# &fraig -x had not finished after nine minutes, where the rest of the script
+# takes two, and scorr does nothing on a combinational network.
+set abc_script "+strash;dc2;&get,-n;&dch,-f;&nf,{D};&put;buffer,-p;topo;upsize,{D};dnsize,{D};stime"
 yosys abc -D $::env(SYN_PERIOD_PS) -constr $out.constr -script $abc_script {*}$abc_libs {*}$dont_use
 
 # Clean up for OpenSTA
