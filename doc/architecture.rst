@@ -269,10 +269,12 @@ oldest, holds its line with the fill landed, and its stream is not in the error
 state. The request is taken from registered state, and the array grants the
 lowest requesting tracker in the next cycle. No grant is given in the cycle
 after an execution, so atomics execute at most every other cycle. The granted
-atomic commits once its commit condition holds and ``m_copy_ready`` is high,
-which is at the earliest two cycles after it has become oldest. While no copy
-is offered, ``m_copy_ready`` is low only while an earlier atomic still waits
-for its read, so a snoop read never holds off the commit. A snoop that decides
+atomic commits once its commit condition holds and ``m_copy_slot_free`` is
+high, which is at the earliest two cycles after it has become oldest. That
+signal is the line buffer's copy ready as it is with no copy offered, so it is
+low only while an earlier atomic still waits for its read, and a snoop read
+never holds off the commit. It leaves out the copy valid, which keeps the copy
+offer out of the commit path. A snoop that decides
 on an oldest atomic holding its line and data without the grant commits it in
 that cycle. The tracker then sends the execution in the next cycle with the
 snoop's read of the slot, and the ring entry is passed in the cycle after. In the commit
@@ -1101,8 +1103,9 @@ placement at the ASAP7 slow corner, not sign-off. ``make synth`` synthesizes
 the whole release build with Yosys and times it with OpenSTA. Each unit is
 kept as one module, so cells are counted per unit and no logic is optimized
 across unit boundaries. The register file macros are black boxes timed from
-their liberty models. The run reports the 20 worst paths and fails on negative
-setup slack. It has not yet completed on the release build. A reduced build
+their liberty models. The run reports each unit's worst path, the ten worst
+endpoints and every port-to-port path, and fails on negative setup slack or a
+port-to-port path. It completes on the release build. A reduced build
 with 4 write trackers, 4 read trackers, 4 streams and a 32-entry ring pool
 gives 202,454 cells and +368.5 ps of worst setup slack.
 

@@ -57,7 +57,8 @@ OpenROAD flow in `$FLOW_HOME` only for the synthesis and layout targets.
 | `make unit U=<unit> [F=files_4.f]` | one unit testbench |
 | `make top-selftest` | the top-level tests against a behavioural bridge in C++, with planted faults that must fail |
 | `make synth-units` | synthesis estimates of each unit on ASAP7 |
-| `make synth` | Yosys and OpenSTA on the whole release build at the ASAP7 slow corner, each unit mapped in its own process (`SYN_JOBS`, default 4), with cells per unit, every unit's worst path and every failing endpoint; fails on negative setup slack |
+| `make synth [SYN_SIZE=layout]` | Yosys and OpenSTA on the whole release build (or the layout build) at the ASAP7 slow corner, each unit mapped in its own process (`SYN_JOBS`, default 3), with cells, run time and worst slack per unit, the ten worst paths and every port-to-port path; fails on negative setup slack, on a port-to-port path, on a time-out and on a missing report section |
+| `make synth-area` | cells per sub-module of the QoS arbiter, the R return unit and the ordering engine (`SYN_AREA_UNITS`) |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
@@ -119,6 +120,7 @@ All twelve units are built and run at the top level:
 | Unit mutants killed or proved equivalent | 30 of 30, at most two waived | 30 of 30, none waived (M17 proved equivalent with eqy) | `make mutants` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean | `make model` |
 | Snoop pipeline model | no violation | 90,127 states, clean | `make model` |
+| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | -76.9 ps (CSR block), -19.6 ps (write tracker), -7.0 ps (fabric interface) | `make synth` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
@@ -128,53 +130,152 @@ values, so bulk traffic has 124 trackers of each side.
 
 ## Synthesis
 
-`make synth` maps the release build (128 write and 128 read trackers) onto the
-ASAP7 slow-corner RVT cells with Yosys, one process per unit, and times the
-linked netlist with OpenSTA at 2.22 ns before placement. Every port of the
-bridge gives 30% of the period to its neighbour. The APB read path from
-`PADDR`, `PSEL` and `PWRITE` to `PRDATA` has two cycles, because the protocol
-holds the request from the setup phase and the master takes `PRDATA` at the
-end of the access phase. This is the only timing exception. The figures are an
-estimate before placement, not sign-off.
+`make synth` maps the release build (128 write and 128 read trackers, 64
+streams, 512 ring entries) onto the ASAP7 slow-corner RVT cells with Yosys and
+times the linked netlist with OpenSTA at 2.22 ns before placement.
+`make synth SYN_SIZE=layout` does the same at the parameters of
+`rtl/tcb_layout.f` (32 write and 32 read trackers), in `syn/layout` of the
+build folder instead of `syn/release`. The design is elaborated once, each
+unit that `tcb_iocb` instantiates is mapped in its own Yosys process
+(`SYN_JOBS` at a time, default 3), and the top is mapped with the units as
+black boxes. Every port of the bridge gives 30% of the period to its
+neighbour. The APB read path from `PADDR`, `PSEL` and `PWRITE` to `PRDATA` has
+two cycles, because the protocol holds the request from the setup phase and
+the master takes `PRDATA` at the end of the access phase. This is the only
+timing exception. The figures are an estimate before placement, not sign-off.
 
-The first complete run was made on the tree at the start of the work that
-added the chain failure across the arrays, the shared acquire hold register
-and the snoop-forced atomic commit. It failed in four places, and each was
-fixed in the RTL:
+A tracker entry is synthesized once and its copy is used by all entries of the
+array, which saves the generic passes on 128 identical entries. The array is
+flattened before technology mapping, so that ABC sees the real fanout of the
+nets into the entries and buffers them. The ABC script leaves out `&fraig -x`
+and `scorr`. On the write tracker's array logic (184,000 AIG nodes)
+`&fraig -x` had not finished after 9.5 minutes, where the rest of the script
+takes under two, and `scorr` does nothing on a combinational network. With
+them, the write tracker's mapping had run for more than 50 minutes. ABC is
+started with `TERM=xterm` and `TMPDIR=/tmp`, because it has been seen to stop
+at start-up when `TERM` is unset or `dumb` and the temporary folder has a long
+path.
 
-| Unit | Cells | Worst setup slack | Path and fix |
+The target fails when a Yosys process fails, leaves no netlist or runs past
+`SYN_UNIT_TIMEOUT` (40 minutes), when OpenSTA fails or runs past
+`SYN_STA_TIMEOUT` (20 minutes), when a section of the report is missing or a
+unit has no slack, on negative setup slack, and on any combinational path from
+an input port other than `rst_n` to an output port. The port-to-port search
+runs in OpenSTA over the linked netlist, one input bus at a time, and names
+each pair of input bus and output bit.
+
+The table is from the runs of 2026-12-21, started at 00:28 UTC, which took 35
+minutes from the start of mapping to the end of timing at 128/128 and 32
+minutes at 32/32. Both ran at once on a shared 8-core machine with a load
+average near 20, with 3 and 2 Yosys processes. An earlier 128/128 run, with
+no second synthesis or test build beside it, took 17 minutes. Each unit's own Yosys time is in the
+`make synth` output. The line buffer has no register-file macros at 32/32,
+because the macro is used only for 128-entry arrays, so its slot arrays are
+flops there.
+
+| Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
+|---|---|---|---|---|
+| `tcb_wr_tracker` | 217,483 | -19.6 ps | 54,336 | +172.6 ps |
+| `tcb_rd_tracker` | 135,986 | +35.1 ps | 28,777 | +208.4 ps |
+| `tcb_order` | 120,225 | +391.9 ps | 85,488 | +372.6 ps |
+| `tcb_conflict_cam` | 109,694 | +877.6 ps | 27,749 | +1,162.2 ps |
+| `tcb_rd_return` | 65,998 | +270.7 ps | 59,531 | +369.5 ps |
+| `tcb_ingress` | 64,672 | +439.5 ps | 64,874 | +418.5 ps |
+| `tcb_fabric_if` | 50,305 (2 macros) | -7.0 ps | 31,566 | +91.6 ps |
+| `tcb_qos_arb` | 50,124 | +168.7 ps | 18,853 | +582.5 ps |
+| `tcb_line_buffer` | 32,298 (16 macros) | +201.0 ps | 219,910 | +381.5 ps |
+| `tcb_atomic` | 19,601 | +426.8 ps | 19,674 | +434.7 ps |
+| `tcb_csr` | 15,857 | -76.9 ps | 15,857 | -112.5 ps |
+| `tcb_progress` | 13,345 | +1,218.0 ps | 13,222 | +1,186.9 ps |
+| `tcb_snoop` | 726 | +1,069.4 ps | 347 | +1,184.2 ps |
+| top-level glue | 24 | | 24 | |
+| total | 896,338 | -76.9 ps | 640,208 | -112.5 ps |
+
+The ten worst endpoints of the 128/128 netlist:
+
+| | Slack | Startpoint | Endpoint |
 |---|---|---|---|
-| `tcb_wr_tracker` | 214,969 | -874 ps | ring space through the allocation into next-cycle popcounts of the free and class counts; the counts are now taken from the trackers that stay and the allocation only selects |
-| `tcb_rd_return` | 64,308 | -89 ps | AWLEN through the refused-atomic decode into the R order table's per-ID lookup; a refused atomic now takes its entry on the atomic port |
-| `tcb_qos_arb` | 67,575 | -77 ps | the fabric interface's acquire ready through the hold register's take into the latency age queue; the queue is packed with and without the taken entry and the take only selects, and the class allows likewise with and without the allocation |
-| ports | | -23 ps | `PADDR` to `PRDATA`, now the two-cycle APB read path above |
-| `tcb_rd_tracker` | 135,787 | +93 ps | |
-| `tcb_order` | 119,696 | +286 ps | |
-| `tcb_conflict_cam` | 111,046 | +821 ps | |
-| `tcb_ingress` | 63,400 | +448 ps | |
-| `tcb_fabric_if` | 50,109 (2 macros) | +343 ps | |
-| `tcb_line_buffer` | 29,193 (16 macros) | +405 ps | |
-| `tcb_atomic` | 19,221 | +417 ps | |
-| `tcb_csr` | 15,713 | +13 ps | |
-| `tcb_progress` | 13,118 | +1,229 ps | |
-| `tcb_snoop` | 709 | +957 ps | |
-| total | 905,004 | -874 ps, total negative slack -33.2 ns | |
+| 1 | -76.9 ps | `s_apb_paddr[3]` | `u_csr/window_reg[2]$_SDFFE_PN0P_/D` |
+| 2 | -75.7 ps | `s_apb_paddr[3]` | `u_csr/slot_table_hi_reg[2]$_SDFFE_PN0P_/D` |
+| 3 | -75.7 ps | `s_apb_paddr[3]` | `u_csr/slot_table_lo_reg[2]$_SDFFE_PN0P_/D` |
+| 4 | -75.6 ps | `s_apb_paddr[3]` | `u_csr/backoff_reg[2]$_SDFFE_PN0P_/D` |
+| 5 | -75.6 ps | `s_apb_paddr[3]` | `u_csr/loss_threshold_reg[2]$_SDFFE_PN0P_/D` |
+| 6 | -75.6 ps | `s_apb_paddr[3]` | `u_csr/timeout_reg[2]$_SDFFE_PN0P_/D` |
+| 7 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/credit_reserve_reg[2]$_SDFFE_PN0P_/D` |
+| 8 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/ctx_wr_base_reg[2]$_SDFFE_PN0P_/D` |
+| 9 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/resv_rd_reg[2]$_SDFFE_PN0P_/D` |
+| 10 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/resv_wr_reg[2]$_SDFFE_PN0P_/D` |
 
-A second run, with the new units linked against the earlier write tracker
-netlist, showed two more failing paths, which were fixed as well: the bulk
-picker's restart for a dropped candidate (-386 ps, now chosen from both
-stream masks) and `CNT_ERRORS` with an ignored context write (-89 ps, now a
-late select between two sums).
+Every failing path of both runs ends in the CSR block or in the chain
+described below. The CSR paths run from `PADDR` through the ordering
+engine's context read-back, a select over the 64 streams, and back into the
+CSR registers (-76.9 ps at 128/128, -112.5 ps at 32/32). The
+ordering engine and the CSR block are outside this round's changes. At
+128/128 the write tracker (-19.6 ps) and the fabric interface (-7.0 ps) miss
+on one chain through five units: a stream's commit head in the ordering
+engine, the write tracker's atomic commit and execution valid, the atomic
+unit's read request, the line buffer's release-read ready, the fabric
+interface's release accept, and the write tracker's release fire into its
+entries. It has not been fixed.
 
-A run on the final tree has mapped twelve units (ingress 65,380 cells,
-ordering engine 121,267, conflict CAM 109,694, QoS arbiter 92,273, R return
-65,670, fabric interface 49,994, line buffer 32,311, atomic unit 19,656, CSR
-15,872, progress monitor 13,359, snoop handler 726, read tracker 148,680 with
-one mapped entry shared by its 128 entries). The QoS arbiter grew by
-about 25,000 cells for its two timing fixes and the latency displacement. The
-write tracker was still in technology mapping after 50 minutes when these
-results were written, so the whole-design slack of the final tree has not
-been measured.
+Both netlists have 101 port-to-port paths, and `make synth` fails on
+them: `PADDR`, `PSEL` and `PWRITE` to each of the 32 `PRDATA` bits (96), and
+`AWADDR`, `AWBURST`, `AWLEN`, `AWSIZE` and `AWUSER` to `AWREADY` (5).
+
+### Timing fixes
+
+The first complete run at 128/128 failed by up to -799.3 ps. Part of that came
+from the flow, which then mapped the tracker entries as separate modules and
+left the nets into them unbuffered (one inverter driving 128 entries took
+1,078 ps). Flattening the array before mapping removed it. Most failing paths
+ran from the write tracker's copy offer through the line buffer's copy ready
+back into the atomic commit of the write tracker's entries, and from there
+through the atomic unit and the line buffer to the fabric interface, the
+ordering engine and the read tracker. The line buffer now gives the write
+tracker its copy ready as it is with no copy offered (`s_copy_slot_free`), and
+the atomic commit uses that. An atomic is never offered with a copy, so the
+commit sees the same value as before. The write tracker also counts its free
+trackers directly rather than subtracting the four class counts from 128,
+which took its path from the copy landing to the free count from -93.3 ps out
+of the failing paths. These two fixes keep the behaviour cycle for cycle: the
+top-level throughput, latency and snoop figures of the Results table did not
+change.
+
+### Area
+
+`make synth-area` maps the QoS arbiter, the R return unit and the ordering
+engine with every sub-module kept and prints the cells of each sub-module
+(`SYN_AREA_UNITS` chooses others). The sub-module counts below are from that
+report at 128/128, and they add up to somewhat more than the flat units.
+
+The QoS arbiter was 90,948 cells. Most of it was in the two bulk picks, where
+every tracker looked itself up in the one-hot pick of its stream, twice (for
+the current and the previous round-robin mask), which is 256 muxes of 64
+inputs per pick. The round-robin finder already gives the picked stream's
+index, so each tracker now compares its stream with that index. The arbiter is
+now 50,124 cells, with the same behaviour. Of what is left, each bulk pick has
+16,862 cells of its own logic, almost all of it the per-stream request vector
+(each of the 128 trackers' streams decoded to 64 bits and ORed), and 1,983 in
+its round-robin finders. Each latency pick is 3,627 cells with 2,787 more in
+its push finder and queue compaction, and each reservation block is 912.
+
+The R return unit is 65,998 cells, of which the R order table is 61,172 in the
+sub-module report, and 10,006 of the unit's cells are flops: the table's 128
+entries (4,992 bits of kind, ID, predecessor, length, operand and first line
+op), the youngest entry of each of the 256 AXI IDs (2,048), the tag of each
+read tracker's first line op (896) and the three-beat R queue (1,569). The
+logic is mostly the write decode of these fields from the AR and atomic AW
+ports and the lookups by tag and by ID. The per-ID youngest entry could be
+found from the IDs that the table's entries already hold, with a flag per
+entry, which would remove the 2,048 flops and three 256-way lookups. It moves
+the AR and atomic AW linking, whose path failed in an earlier run, so it was
+not made in this round.
+
+The ordering engine is 120,225 cells. The 64 stream blocks are 90,613 of them
+(1,416 each, 108 of which are flops), the 512-entry ring pool in flops is
+24,933 with its two read ports, the engine's own logic is 17,553 (mostly the
+decode of the 64 commit and issue heads into the 128-bit oldest and issue
+vectors) and the two refill arbiters are 1,872.
 
 ## Layout
 
@@ -222,14 +323,19 @@ No test is listed there now.
   commit head.
 - For an atomic, AWREADY depends combinationally on the AW payload, because
   the operand buffer and the R order table must have room for it. The path
-  runs from port to port and is timed by `make synth` with both port budgets.
-- `make synth` has not completed on the final tree: the write tracker's
-  technology mapping alone runs for more than 50 minutes. The four failing
-  paths of the first complete run and the two of a second run were fixed in
-  the RTL, but no run has shown the final tree free of negative slack.
-- The design is about 0.9 million cells at 128/128 trackers, against the
-  plan's 250,000. The write tracker, the read tracker, the ordering engine and
-  the conflict CAM are three quarters of it.
+  runs from port to port, and `make synth` lists it with the APB `PADDR` to
+  `PRDATA` paths and fails on them.
+- `make synth` fails on the final tree. The CSR block's APB paths through the
+  ordering engine's context read-back miss by 76.9 ps at 128/128 and 112.5 ps
+  at 32/32, and at 128/128 one chain from the ordering engine through the
+  write tracker, the atomic unit, the line buffer and the fabric interface
+  back into the write tracker misses by 19.6 ps. The 101 port-to-port paths
+  remain. All figures are estimates before placement.
+- `make synth` maps each unit in its own process, so a unit's outputs are
+  sized for a fixed load (3.9 fF) whatever they drive in other units.
+- The design is about 0.9 million cells at 128/128 trackers (896,338), against
+  the plan's 250,000. The write tracker, the read tracker, the ordering engine
+  and the conflict CAM are two thirds of it.
 - `make pnr` has been run on `tcb_snoop` and `tcb_progress` only, and the
   progress monitor's marks were given a reset after its gate-level check
   failed, without a second layout run. The other units have not been laid
