@@ -196,7 +196,7 @@ Corner cases
      - ``reset_all_busy``
      - ``cov_wt_all_busy``, ``cov_reset_all_busy``
    * - Reset in mid-traffic
-     - ``reset_mid_traffic``, ``reset_under_reads``
+     - ``reset_mid_traffic``, ``reset_under_reads``, ``tb_line_buffer``
      - ``cov_reset_mid_traffic``
    * - An atomic held for admission by a full operand buffer, by a full R
        order table and by an older AR, with plain writes of other IDs behind it

@@ -172,8 +172,10 @@ module tcb_line_buffer_chk #(
   ));
   a_rdat_only_after_read :
   assert property (m_rdat_valid |-> $past(s_snprd_valid, 2) || $past(relrd_fire));
+  // A beat requested in the cycle of a one-cycle reset must be dropped. The
+  // read return stage is still live in that cycle, so its request can be high.
   a_rbeat_latency :
-  assert property (m_rbeat_valid == $past(s_rbeat_valid));
+  assert property (m_rbeat_valid == ($past(rst_n) && $past(s_rbeat_valid)));
 
   // The line buffer never reads a slot in the cycle it writes it, except a
   // read in an atomic's landing cycle, which takes the result by bypass

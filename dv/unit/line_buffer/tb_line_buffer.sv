@@ -835,10 +835,16 @@ module tb_line_buffer_bench #(
     endcase
   endtask
 
-  task automatic apply_reset(input int length, input bit mid_traffic);
+  task automatic apply_reset(input int length, input bit mid_traffic, input bit rbeat_in_reset);
     rst_n = 0;
     idle_inputs();
     s_w_valid = 0;
+
+    // Request a beat in reset, as the read return stage can in a one-cycle reset
+    if (rbeat_in_reset) begin
+      s_rbeat_valid = 1;
+      s_rbeat_slot  = IDX_W'(pick_slot());
+    end
     for (int i = 0; i < length; i++) begin
       @(negedge clk);
       cycle++;
@@ -849,11 +855,12 @@ module tb_line_buffer_bench #(
     drop_state_on_reset();
     @(negedge clk);
     cycle++;
+    s_rbeat_valid = 0;
     rst_n = 1;
     #1;
     check(
         m_rdat_valid === 1'b0 && m_fill_done_valid === 1'b0 && m_copy_done_valid === 1'b0 &&
-          fill_free === 1'b0,
+          fill_free === 1'b0 && m_rbeat_valid === 1'b0,
         "no completion right after reset");
     // First cycle after reset: an access is taken at once
     if (mid_traffic) begin
@@ -932,7 +939,7 @@ module tb_line_buffer_bench #(
     s_rbeat_slot = 0;
     s_arw_slot = 0;
     set_mix(0);
-    apply_reset(4, 0);
+    apply_reset(4, 0, 0);
 
     while (cycle < CYCLES) begin
       @(negedge clk);
@@ -942,7 +949,14 @@ module tb_line_buffer_bench #(
       // Reset in mid-traffic once
       if (cycle == CYCLES / 2) begin
         $display("%s: reset in mid-traffic at cycle %0d", NAME, cycle);
-        apply_reset(3, 1);
+        apply_reset(3, 1, 0);
+        continue;
+      end
+
+      // One-cycle reset with an R beat requested in it
+      if (cycle == CYCLES * 3 / 4 + 1) begin
+        $display("%s: one-cycle reset with an R beat requested at cycle %0d", NAME, cycle);
+        apply_reset(0, 1, 1);
         continue;
       end
 
