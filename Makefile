@@ -63,6 +63,7 @@ test:
 -include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include syn/pnr.mk
+-include dv/gate/gate.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 

@@ -14,7 +14,8 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_DIR) \
   PNR_UNIT=$* NUM_CORES=$(NUM_CORES)
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-gate-,$(PNR_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-gate-,$(PNR_UNITS)) \
+  $(addprefix pnr-sim-,$(PNR_UNITS))
 
 # One unit with PNR_UNIT=<unit>, otherwise every unit in turn
 pnr: $(addprefix pnr-gate-,$(or $(PNR_UNIT),$(PNR_UNITS)))
@@ -36,15 +37,21 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@grep -q '^check: tcb_$* clean$$' $(PNR_DIR)/tcb_$*.check.log \
 	  || (grep -E '^(Startpoint|Endpoint)|slack \(' $(PNR_DIR)/tcb_$*.check.log; exit 1)
 
-# Simulate the routed netlist from X, failing where the unit has no gate-level testbench
+# Simulate the routed netlist from X with the unit's own netlist testbench where
+# it has one, then with the shared gate-level testbench
 $(addprefix pnr-gate-,$(PNR_UNITS)): pnr-gate-%: pnr-%
-	@if [ ! -f dv/gate/tb_gate_$*.v ]; then \
-	  echo "pnr: tcb_$* has no gate-level testbench, so its netlist cannot be checked from X"; \
-	  exit 1; \
-	else \
-	  echo "pnr: gate tcb_$*" && \
-	  $(IVERILOG) -g2012 -Irtl -o $(PNR_DIR)/tcb_$*.gate dv/gate/tb_gate_$*.v \
-	    $(PNR_DIR)/results/asap7/$*/base/6_final.v $(PNR_CELL_MODELS) && \
-	  $(VVP) -n $(PNR_DIR)/tcb_$*.gate | tee $(PNR_DIR)/tcb_$*.gate.log && \
-	  grep -q '^gate: tcb_$* PASS$$' $(PNR_DIR)/tcb_$*.gate.log; \
+	@$(MAKE) --no-print-directory pnr-sim-$*
+
+# The same checks on a routed netlist that is already there
+$(addprefix pnr-sim-,$(PNR_UNITS)): pnr-sim-%:
+	@rm -f $(PNR_DIR)/tcb_$*.unit_gate.log
+	@if [ -f dv/gate/tb_gate_$*.v ]; then \
+	  echo "pnr: netlist testbench of tcb_$*" && \
+	  $(IVERILOG) -g2012 -Irtl -o $(PNR_DIR)/tcb_$*.unit_gate dv/gate/tb_gate_$*.v \
+	    $(PNR_DIR)/results/asap7/$*/base/6_final.v $(PNR_CELL_MODELS) \
+	    >$(PNR_DIR)/tcb_$*.unit_gate.compile.log 2>&1; \
+	  $(VVP) -n $(PNR_DIR)/tcb_$*.unit_gate >$(PNR_DIR)/tcb_$*.unit_gate.log 2>&1; \
+	  grep '^gate:' $(PNR_DIR)/tcb_$*.unit_gate.log; \
 	fi
+	$(call gate_x_check,$*,$(PNR_DIR)/results/asap7/$*/base/6_final.v,tcb_$*,$(PNR_DIR)/tcb_$*.gate)
+	@test ! -f dv/gate/tb_gate_$*.v || grep -q '^gate: tcb_$* PASS$$' $(PNR_DIR)/tcb_$*.unit_gate.log
