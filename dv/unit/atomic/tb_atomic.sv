@@ -2,9 +2,10 @@
 
 `include "tcb_defines.vh"
 
-module tb_atomic;
+module tb_atomic #(
+    parameter NUM_WT = 128
+);
 
-  localparam NUM_WT = 128;
   localparam IDX_W = $clog2(NUM_WT);
   localparam LINE_W = `TCB_LINE_W;
   localparam MASK_W = `TCB_MASK_W;
@@ -773,7 +774,7 @@ module tb_atomic;
     request.mode = 1;
     make_values(request, line, wdata);
     slot = 5 + gap;
-    other = slot + 64;
+    other = (slot + NUM_WT / 2) % NUM_WT;
     $display("atomic: directed commit during a snoop read, op %0d size %0d offset %0d, gap %0d",
              atop, size, offset, gap);
 
