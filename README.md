@@ -59,6 +59,10 @@ OpenROAD flow in `$FLOW_HOME` only for the synthesis and layout targets.
 | `make synth-units` | synthesis estimates of each unit on ASAP7 |
 | `make synth` | Yosys and OpenSTA on the whole release build at the ASAP7 slow corner, each unit mapped in its own process (`SYN_JOBS`, default 4), with cells per unit, every unit's worst path and every failing endpoint; fails on negative setup slack |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
+| `make pnr-sim-<unit>` | the gate-level simulations of `make pnr` on a routed netlist that is already in the build folder |
+| `make gate-x` | the shared gate-level testbench on every unit netlist of the layout build's synthesis (outside CI) |
+| `make gate-unit-tb U=<unit>` | a unit testbench on the unit's routed netlist, or on `GATE_NETLIST` (outside CI) |
+| `make gate-test` | top-level tests on the synthesized netlist of the layout build (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants`. The test plan, with the
@@ -195,12 +199,13 @@ buffered it and is timed from clock tree synthesis on. After the flow, a
 check reads the routed database, its extracted parasitics and the router's
 report, and fails on an unrouted net, a router DRC violation, negative setup
 or hold slack at either corner, or a missing result. The routed netlist is
-then simulated in Icarus from unknown state, and every control output must be
-known after reset.
+then simulated in Icarus from unknown state, by the unit's own netlist
+testbench where it has one and by the shared gate-level testbench described
+below.
 
 | Unit | Cells | Area | Setup WC / BC | Hold WC / BC | Router DRC | Netlist from X |
 |---|---|---|---|---|---|---|
-| `tcb_snoop` | 534 | 88.7 um² | +608 / +762 ps | +10 / +16 ps | 0 | pass |
+| `tcb_snoop` | 534 | 88.7 um² | +608 / +762 ps | +10 / +16 ps | 0 | own testbench pass, shared testbench fail |
 | `tcb_progress` | 20,096 | 2,392 um² | +427 / +1,038 ps | +42 / +27 ps | 0 | failed (see known issues) |
 
 `tcb_snoop` was laid out from its final RTL. `tcb_progress` was laid out
@@ -208,6 +213,82 @@ before its marks were given a reset, which was the fix for the failed netlist
 check, and it has not been laid out again. The `make synth` netlist of the
 final `tcb_progress` passes the same gate-level testbench from X in Icarus
 (run by hand, not by a make target).
+
+## Gate-level checks
+
+The shared gate-level testbench is generated from the module header of any
+unit netlist by `dv/gate/gate_tb.py`. It starts every register at X in Icarus
+with the platform's RVT cell models and the register file macro model, holds
+`rst_n` low with random known values on every input, and requires every output
+to be known at the end of reset. It then releases reset, drives random known
+inputs for 200 cycles and requires every output to stay known. The reset
+length and the exclusions are listed with their reasons in
+`dv/gate/gate_rules.tsv`. Reset is held for the specification's minimum of
+one rising edge, and the only exclusions are the three RAM read data outputs
+of the line buffer.
+
+`make gate-x` runs it on the unit netlists of the layout build's synthesis
+(`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
+`make pnr` runs it on each routed netlist. With seed 1 it gave these results
+on the synthesized netlists:
+
+| Unit | Result | Outputs unknown |
+|---|---|---|
+| `tcb_csr`, `tcb_order`, `tcb_progress` | pass | |
+| `tcb_snoop` | fail | `m_cam_addr`, `m_lbrd_id`, `m_snprsp_op`, `m_snprsp_id` at the end of reset and in the first random cycles (the routed netlist gives the same) |
+| `tcb_qos_arb` | fail | `wt_acq_pick_idx`, `rt_acq_pick_idx` at the end of reset |
+| `tcb_atomic` | fail | 5 outputs at the end of reset (`aret_data`, `m_aexe_done_idx`, `m_arw_slot`, `m_awr_data`, `m_awr_mask`), 4 in random cycles |
+| `tcb_line_buffer` | fail | `fill_mask_idx`, `m_fill_done_idx`, `m_copy_done_dst` |
+| `tcb_conflict_cam` | fail | the six link outputs at the end of reset, `head_w` and `head_r` in every random cycle |
+| `tcb_rd_return` | fail | 10 outputs at the end of reset (R payload, return and done indices), 8 in random cycles |
+| `tcb_rd_tracker` | fail | 18 outputs, among them `acq_req_vec` in random cycles |
+| `tcb_ingress` | fail | 29 outputs (allocation payloads, B ID and response, error log payload) |
+| `tcb_fabric_if` | fail | 10 payload outputs at the end of reset, and in random cycles valids, readies and credits (`m_req_wacq_valid`, `m_rsp_ack0_valid`, `s_snp_credit`, `ev_timeout` and others) |
+| `tcb_wr_tracker` | fail | 26 payload outputs at the end of reset (fill mask, error log, acquire, release, copy and atomic payloads), 19 in random cycles |
+
+The same stimulus on the RTL in Icarus gives the same unknown outputs for the
+atomic unit, conflict CAM, QoS arbiter, R return, read tracker, snoop handler,
+ingress and write tracker (whose RTL also has `m_leave_valid` unknown), so they come from the RTL: payload registers without reset behind
+a low valid, pipeline data that needs one cycle per stage to fill, and storage
+that the random inputs read before it was written. The fabric interface
+netlist has more than its RTL, its acquire, acknowledge, response and timeout
+valids. The line buffer was not compared. With 8 reset cycles the snoop
+handler passes, the conflict CAM fails only in random cycles, and the atomic
+unit, fabric interface, ingress, QoS arbiter, R return and read tracker still
+have unknown outputs at the end of reset.
+
+`make gate-unit-tb U=<unit>` runs a unit testbench on a netlist at the layout
+size (`GATE_NETLIST` and `GATE_MODULE` select a netlist other than the routed
+one), without the unit's RTL and its bound checker:
+
+| Unit | Netlist | Result |
+|---|---|---|
+| `tcb_snoop` | routed | 499,938 checks passed, 0 failed in 100,000 cycles |
+| `tcb_atomic` | synthesized | 498,261 passed, 0 failed |
+| `tcb_fabric_if` | synthesized | 3,642,343 passed, 0 failed |
+| `tcb_line_buffer` | synthesized | not run, Verilator was killed for lack of memory at 7 GB |
+
+`make gate-test` runs top-level tests under the C++ harness, built for 32
+write and 32 read trackers, with each unit's synthesized netlist of the layout
+build in place of its RTL. The tests are `random_writes`, `random_reads`,
+`atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream`, each
+with the plusargs of its list line, the pass criteria of the RTL runs and a
+random register start (`--x-initial unique` with a random reset seed, which
+the summary prints). The top's own logic (the gating of outputs with `rst_n`)
+stays in RTL, and bound checkers are left out because they cannot bind into a
+netlist. `GATE_RTL_UNITS` keeps the named units in RTL. The whole netlist has
+not been run, because the line buffer alone did not fit in the memory of the
+shared machine. These runs, each with the named unit netlists in an otherwise
+RTL bridge, were made on 2026-12-21:
+
+| Unit netlists | Result |
+|---|---|
+| atomic unit, CSR, progress monitor, QoS arbiter, snoop handler | 6 of 6 pass |
+| conflict CAM, fabric interface, read tracker | 6 of 6 pass |
+| write tracker | 6 of 6 pass |
+
+The ingress, ordering engine, R return and line buffer netlists have not run
+under the harness.
 
 ## Known issues
 
@@ -233,8 +314,20 @@ No test is listed there now.
 - `make pnr` has been run on `tcb_snoop` and `tcb_progress` only, and the
   progress monitor's marks were given a reset after its gate-level check
   failed, without a second layout run. The other units have not been laid
-  out, they have no gate-level testbench (so `make pnr` fails for them), and
-  the top-level test on the synthesized whole netlist has not been run.
+  out by `make pnr` in this tree.
+- The shared gate-level testbench fails on ten of the thirteen unit
+  netlists, so `make pnr` fails at its netlist simulation for those units.
+  Most unknown outputs are payloads of registers without reset while their
+  valid is low. Whether they may be excluded, with a rule per output, has not
+  been decided. The random inputs are not legal traffic for the unit, so they
+  read storage that was never written, and the fabric interface netlist then
+  has unknown valids that its RTL does not have.
+- `make gate-test` has not run on the whole netlist. The line buffer netlist
+  is too large for a Verilator build on the shared machine, so only subsets of
+  unit netlists have run in the otherwise RTL bridge.
+- At the layout size (32 trackers) the line buffer's arrays are flops, not the
+  register file macro, which is used only at 128 entries. The unit netlist has
+  220,239 cells, and a Verilator build of it did not fit in memory.
 - The ordering engine proofs are bounded (9, 7 and 16 cycles), and the write
   tracker's freeing rule (DR-2) has no formal proof.
 - The snoop pipeline model of `make model` still follows six stages. The RTL
