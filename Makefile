@@ -73,6 +73,7 @@ closure:
 -include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include syn/pnr.mk
+-include dv/gate/gate.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 
