@@ -6,4 +6,5 @@ rtl/tcb_order.v
 rtl/checkers/tcb_order_stream_chk.sv
 rtl/checkers/tcb_order_chk.sv
 rtl/checkers/tcb_order_prop_chk.sv
+rtl/checkers/tcb_order_inv_chk.sv
 dv/unit/order/tb_order.sv

@@ -8,4 +8,5 @@ rtl/tcb_wr_tracker.v
 rtl/checkers/tcb_acq_hold_chk.sv
 rtl/checkers/tcb_wr_entry_chk.sv
 rtl/checkers/tcb_wr_tracker_chk.sv
+rtl/checkers/tcb_wr_inv_chk.sv
 dv/unit/wr_tracker/tb_wr_tracker.sv
