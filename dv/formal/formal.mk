@@ -5,7 +5,7 @@ FORMAL_DIR = $(BUILD)/formal
 FORMAL_JOBS ?= 2
 
 # Proofs that must pass
-FORMAL_PROOFS := order_commit order_issue order_bound snoop
+FORMAL_PROOFS := order_commit wr_order order_issue order_bound snoop
 
 # Proofs that fail on the current RTL, each with its reason in a comment.
 # They run and report, and do not fail the target.
@@ -32,6 +32,6 @@ formal-%: formal-tools
 	@sh -c '$(FORMAL_RUN)' $*
 
 formal-tools:
-	@for tool in $(SBY) yosys yosys-abc yices-smt2; do \
+	@for tool in $(SBY) yosys yosys-abc yices-smt2 bitwuzla; do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "formal: $$tool is missing"; exit 1; }; \
 	done

@@ -1,5 +1,7 @@
 # Ordering engine head bound at 4 trackers, 4 streams, 32 ring entries.
-# Bounded proof, depth 16 cycles from reset.
+# Bounded proof, depth 16 cycles from reset. An unbounded proof needs an
+# invariant that ranks the refill arbiter's round-robin state against every
+# waiting stream, and none has been written.
 [options]
 mode bmc
 depth 16
@@ -11,6 +13,7 @@ abc bmc3
 [script]
 read_slang -D TCB_FV_BOUND -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_fv.sv --top tcb_order_fv
 prep -top tcb_order_fv
+setundef -undriven -anyseq
 
 [files]
 rtl/tcb_defines.vh

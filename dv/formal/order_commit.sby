@@ -1,17 +1,25 @@
 # Ordering engine commit side at 4 trackers, 4 streams, 32 ring entries.
-# Bounded proof, depth 9 cycles from reset. PDR and k-induction did not
-# close within the time budget.
+# Unbounded, by k-induction of depth 1 over the commit-side invariants of the
+# ordering engine's invariant checker. The issue-side invariants are left to
+# the issue proof and to simulation.
 [options]
-mode bmc
-depth 9
+mode prove
+depth 1
 timeout 480
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_fv.sv --top tcb_order_fv
-prep -top tcb_order_fv
+read_slang -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_inv_chk.sv tcb_order_commit_fv.sv --top tcb_order_commit_fv
+prep -top tcb_order_commit_fv
+memory_map
+opt -fast
+setundef -undriven -anyseq
+async2sync
+chformal -lower
+chformal -assert -early
+chformal -remove */*a_iss_* */*a_live_issued*
 
 [files]
 rtl/tcb_defines.vh
@@ -19,4 +27,5 @@ rtl/tcb_order_ring.v
 rtl/tcb_order_arb.v
 rtl/tcb_order_stream.v
 rtl/tcb_order.v
-dv/formal/tcb_order_fv.sv
+rtl/checkers/tcb_order_inv_chk.sv
+dv/formal/tcb_order_commit_fv.sv

@@ -1,5 +1,7 @@
 # Ordering engine issue side at 4 trackers, 4 streams, 32 ring entries.
-# Bounded proof, depth 7 cycles from reset.
+# Bounded proof, depth 7 cycles from reset. k-induction of depth 1 over the
+# issue-side invariants of the ordering engine's invariant checker did not
+# return within 10 minutes, so those invariants are checked in simulation.
 [options]
 mode bmc
 depth 7
@@ -11,6 +13,7 @@ abc bmc3
 [script]
 read_slang -D TCB_FV_ISSUE -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_fv.sv --top tcb_order_fv
 prep -top tcb_order_fv
+setundef -undriven -anyseq
 
 [files]
 rtl/tcb_defines.vh
