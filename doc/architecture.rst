@@ -949,10 +949,14 @@ Formal proofs
 ``make formal`` runs SymbiYosys at the formal build's sizes: 4 write
 trackers, 4 streams and a 32-entry ring pool, with 4 read trackers on the
 snoop path. Every property is also a concurrent assertion in a bound
-checker, ``tcb_order_prop_chk`` on the ordering engine and
-``tcb_snoop_prop_chk`` on the top level, so every simulation that loads the
-checkers checks it too. The target fails on a failed, undecided or timed-out
-proof and on a missing tool, and takes about a minute.
+checker, so every simulation that loads the checkers checks it too. The
+ordering engine's properties are in ``tcb_order_prop_chk``, the helper
+invariants of the inductive proofs in ``tcb_order_inv_chk`` (ordering
+engine), ``tcb_wr_inv_chk`` (write tracker array, which also asserts commit
+order and the freeing rule) and ``tcb_wr_order_inv_chk`` (both units, bound
+on the top level), and the snoop bound in ``tcb_snoop_prop_chk``. The target
+fails on a failed, undecided or timed-out proof and on a missing tool, and
+takes about 4 minutes on two jobs and 6 minutes on one.
 
 .. list-table::
    :header-rows: 1
@@ -964,12 +968,12 @@ proof and on a missing tool, and takes about a minute.
      - Properties
    * - Commit order
      - ``tcb_order``
-     - BMC, 9 cycles
+     - k-induction, unbounded
      - The oldest flag and the fence name a tracker only while its own entry
        is at the commit pointer. A live entry stays between the commit and
        allocate pointers and is passed only with its fence. The entries of a
-       stream pass in allocation order. Ring space, busy, the allocate pointer
-       and the context write rule.
+       stream pass in allocation order. Ring space, busy and the context
+       write rule.
    * - Issue order
      - ``tcb_order``
      - BMC, 7 cycles
@@ -980,6 +984,15 @@ proof and on a missing tool, and takes about a minute.
      - BMC, 16 cycles
      - The entry at the commit pointer is shown as oldest within
        ``NUM_STREAMS`` + 3 cycles.
+   * - Write commit order and freeing rule
+     - ``tcb_order``, ``tcb_wr_tracker``
+     - BMC, 9 cycles
+     - A non-relaxed write never commits while an older non-relaxed write of
+       its stream is uncommitted and not failed, and no write commits twice.
+       Commits at the commit point, at an inheritance landing and at NsComp
+       all count. A tracker is freed only after its stream's commit pointer
+       has stepped past its ring entry, as seen from the pointers alone
+       (review case DR-2).
    * - Snoop bound
      - ``tcb_snoop``, ``tcb_line_buffer``, ``tcb_fabric_rel``
      - k-induction, unbounded
@@ -987,17 +1000,34 @@ proof and on a missing tool, and takes about a minute.
        backpressure, and exactly once. Snoop data leaves with its SnpRespData.
        No flit leaves without a credit, and at most 8 snoop credits are out.
 
-The ordering proofs assume what the tracker array and software guarantee. A
-tracker is appended only after its previous entry has been passed, to a
-stream with ring space, and every ring stays inside its stream's share of
-the pool. The checker asserts the first of these in simulation. The snoop
-proof assumes the home obligations of the interface specification, and
-leaves the CAM, the trackers, releases and every request-side credit free.
+The ordering engine proofs assume what the tracker array and software
+guarantee. A tracker is appended only while it has no live entry, to a
+stream with ring space, and an append never lands on a pool entry that holds
+a live entry of another stream, which is what a region of its own per stream
+gives. The commit proof allows any context write, and the bounded proofs keep
+every ring inside its stream's share of the pool. The write tracker proof
+connects the engine to the array and leaves W completions, links, chain
+heads, snoops, picks, readies, control inputs and context writes free. Fabric
+responses, data, timeouts, fill and atomic landings and read-side poison are
+constrained only as the interface specification and the fabric interface
+allow: a response or data flit only for a request outstanding on its ID,
+never two for one ID in a cycle, and no timeout in the cycle of its answer.
+The snoop proof assumes the home obligations of the interface
+specification, and leaves the CAM, the trackers, releases and every
+request-side credit free.
 
-The ordering proofs are bounded, because PDR and k-induction did not close
-within minutes. The head bound at 16 cycles does not detect an unfair refill
-arbiter. The rule that frees a write tracker only after its line is released
-is covered by simulation only.
+The commit proof closes by k-induction of depth 1 over the commit-side
+invariants of ``tcb_order_inv_chk``. The issue-side invariants did not close
+within 10 minutes and are checked in simulation and in the bounded proofs.
+The head bound at 16 cycles does not detect an unfair refill arbiter. The
+write tracker proof stays bounded, because k-induction over its invariants,
+with the engine's commit-side invariants taken from the commit proof as
+assumptions, did not return within 25 minutes. Its 9 cycles reach a freed tracker, and a
+free that ignores the fence fails at step 6, but a younger write that
+acquires for itself commits only after about 10 cycles, so most commit order
+faults across the two units are beyond the bound and are caught by
+simulation only. The line release part of the freeing rule follows from the
+tracker's own free condition and is checked in simulation only.
 
 
 Mutation testing

@@ -46,11 +46,14 @@ Architecture plan
      - A write tracker is freed only after its line is released and its
        stream's commit pointer has passed its ring entry.
      - ``dr2_relaxed_behind_retried``. ``make formal`` proves at 4 trackers,
-       bounded at 9 cycles, that the oldest flag and the fence name a tracker
-       only while its own entry is at the commit pointer, given that no
-       tracker is appended while its entry is live. ``tcb_order_prop_chk``
-       asserts both in every simulation. The freeing rule in the write
-       tracker has no formal proof.
+       unbounded, that the oldest flag and the fence name a tracker only
+       while its own entry is at the commit pointer, given that no tracker is
+       appended while its entry is live. With the write tracker array
+       connected it proves, bounded at 9 cycles, that a tracker is freed only
+       after its stream's commit pointer has passed its ring entry and that
+       no tracker is appended while its entry is live. ``tcb_order_prop_chk``,
+       ``tcb_wr_inv_chk`` and ``tcb_wr_order_inv_chk`` assert these in every
+       simulation. The freeing rule has no unbounded proof.
    * - DR-3
      - A 64-line AW is accepted, but only 8 of its line ops fit the ring. An AR
        of the same stream to line 62 finds neither a CAM entry nor a fence,

@@ -41,7 +41,7 @@ protocol models. Software sees the registers through `include/tcb_regs.h`.
 ## Running
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-Yices, eqy, g++ and Python 3. rumur is needed only for `make model`, and the
+Yices and Bitwuzla, eqy, g++ and Python 3. rumur is needed only for `make model`, and the
 OpenROAD flow in `$FLOW_HOME` only for the synthesis and layout targets.
 
 | Command | What it does |
@@ -50,7 +50,7 @@ OpenROAD flow in `$FLOW_HOME` only for the synthesis and layout targets.
 | `make test` | every unit testbench and the top-level test list |
 | `make test COVERAGE=1` | the same tests on builds instrumented for line, branch and cover-point coverage, one data file per test in the build folder's `coverage/` |
 | `make coverage` | merges those files, reports line and branch coverage per RTL file and every cover point, and fails below 90%, on an unhit cover point or on a missing data file |
-| `make formal` | SymbiYosys proofs of commit order and the snoop bound at the formal build's sizes |
+| `make formal` | SymbiYosys proofs of commit order, the write tracker's freeing rule and the snoop bound at the formal build's sizes |
 | `make elab` | Yosys reads the release build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | every row of the mutant table against its unit testbench, in copies of the sources |
 | `make model` | the rumur protocol models (outside CI) |
@@ -115,7 +115,9 @@ All twelve units are built and run at the top level:
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (374 of 374), branch 99.9% (737 of 738), 4 points excluded with reasons | `make coverage` |
 | Test plan cover points | every point hit | 68 of 68 | `make coverage` |
-| Commit order at 4 trackers (oldest flag and fence only at the commit pointer, allocation order, no skipped entry) | proved | bounded proofs, 9, 7 and 16 cycles | `make formal` |
+| Commit order at 4 trackers (oldest flag and fence only at the commit pointer, allocation order, no skipped entry) | proved | proved, unbounded (k-induction); issue order and head bound bounded at 7 and 16 cycles | `make formal` |
+| Write commit order end to end, ordering engine and 4 write trackers (no non-relaxed commit ahead of an older open write of its stream, no second commit) | proved | bounded proof, 9 cycles, too shallow for a younger write to acquire and commit | `make formal` |
+| Write tracker freeing rule (DR-2) at 4 trackers | proved | bounded proof, 9 cycles | `make formal` |
 | Unit mutants killed or proved equivalent | 30 of 30, at most two waived | 30 of 30, none waived (M17 proved equivalent with eqy) | `make mutants` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean | `make model` |
 | Snoop pipeline model | no violation | 90,127 states, clean | `make model` |
@@ -235,8 +237,13 @@ No test is listed there now.
   failed, without a second layout run. The other units have not been laid
   out, they have no gate-level testbench (so `make pnr` fails for them), and
   the top-level test on the synthesized whole netlist has not been run.
-- The ordering engine proofs are bounded (9, 7 and 16 cycles), and the write
-  tracker's freeing rule (DR-2) has no formal proof.
+- The issue order and head bound proofs of the ordering engine are bounded (7
+  and 16 cycles). The end-to-end write commit order and the freeing rule
+  (DR-2) are proved for 9 cycles from reset only, because k-induction over
+  their helper invariants did not return within 25 minutes. Nine cycles
+  reach a freed tracker but not a younger write that acquires and commits
+  after an older one, so commit order across the two units rests on
+  simulation, where `tcb_wr_inv_chk` asserts it in every test.
 - The snoop pipeline model of `make model` still follows six stages. The RTL
   has seven since the stage that merges an atomic's result into snoop data.
 - Verilator's line coverage counts blocks of statements, so logic written as
@@ -266,4 +273,6 @@ No test is listed there now.
 - `.ci/run` took 27 minutes in a fresh clone on a shared 8-core machine (test
   with coverage 14, mutants about 10, lint, elab, coverage and formal
   together about 3). A 2-core machine will take several times as long, past
-  the half hour that CI aims at.
+  the half hour that CI aims at. That run predates the unbounded commit
+  proof and the write tracker proof, and `make formal` alone now takes
+  4 minutes on two jobs and 6 minutes on one.
