@@ -7,4 +7,5 @@ rtl/checkers/tcb_order_stream_chk.sv
 rtl/checkers/tcb_order_chk.sv
 rtl/checkers/tcb_order_prop_chk.sv
 rtl/checkers/tcb_order_arb_chk.sv
+rtl/checkers/tcb_order_inv_chk.sv
 dv/unit/order/tb_order.sv
