@@ -248,11 +248,12 @@ module tcb_order_inv_chk #(
 
   // Every position between the commit and allocate pointers names the live
   // tracker whose entry it is. Each names a different tracker, so a ring
-  // never holds more entries than there are trackers.
+  // never holds more entries than there are trackers. The bound is compared
+  // one bit wider, because NUM_WT can equal the pointer range.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_window_inv
     a_window_trackers :
     assert property (@(posedge clk) disable iff (!rst_n)
-        PTR_W'(alloc_ptr[s] - commit_ptr[s]) <= PTR_W'(NUM_WT));
+        (PTR_W + 1)'(PTR_W'(alloc_ptr[s] - commit_ptr[s])) <= (PTR_W + 1)'(NUM_WT));
   end
 
   always @(posedge clk) begin
