@@ -63,6 +63,9 @@ def port_list(body):
 def read_rules(path, unit):
     reset_cycles = None
     exclusions = []
+    qualifiers = []
+    drives = []
+    tracks = []
     with open(path, encoding="utf-8") as rules:
         for number, line in enumerate(rules, 1):
             line = line.split("#", 1)[0].strip()
@@ -75,9 +78,18 @@ def read_rules(path, unit):
             elif fields[0] == "exclude" and len(fields) == 5:
                 if fields[1] == unit:
                     exclusions.append((fields[2], fields[3], fields[4]))
+            elif fields[0] == "qualify" and len(fields) == 5:
+                if fields[1] == unit:
+                    qualifiers.append((fields[2], fields[3], fields[4]))
+            elif fields[0] == "drive" and len(fields) == 5:
+                if fields[1] == unit:
+                    drives.append((fields[2], fields[3], fields[4]))
+            elif fields[0] == "track" and len(fields) == 6:
+                if fields[1] == unit:
+                    tracks.append((fields[2], int(fields[3]), fields[4], fields[5]))
             else:
                 fail(f"{path}:{number}: cannot parse the rule")
-    return reset_cycles, exclusions
+    return reset_cycles, exclusions, qualifiers, drives, tracks
 
 
 def random_value(width):
@@ -87,7 +99,8 @@ def random_value(width):
     return "{" + ", ".join(["$random(seed)"] * words) + "}"
 
 
-def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions):
+def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions, qualifiers,
+              drives, tracks):
     inputs = [(name, width) for name, direction, width in ports
               if direction == "input" and name not in (CLOCK, RESET)]
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
@@ -101,6 +114,22 @@ def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions):
     for output, _, _ in exclusions:
         if output not in dict(outputs):
             fail(f"an exclusion names {output}, which is no output of tcb_{unit}")
+    widths = dict(outputs)
+    for name, _, _, _ in tracks:
+        if name in names:
+            fail(f"a track rule names {name}, which is a port of tcb_{unit}")
+    for name, _, _ in drives:
+        if name not in dict(inputs):
+            fail(f"a drive rule names {name}, which is no input of tcb_{unit}")
+    qualified = {}
+    for output, valid, _ in qualifiers:
+        if output not in widths or valid not in widths:
+            fail(f"a qualifier names {output} or {valid}, which is no output of tcb_{unit}")
+        if widths[output] % widths[valid]:
+            fail(f"{output} has no whole element for each bit of {valid}")
+        if output in dict((name, None) for name, _, _ in exclusions):
+            fail(f"{output} has both a qualifier and an exclusion")
+        qualified[output] = (valid, widths[valid], widths[output] // widths[valid])
 
     lines = []
     add = lines.append
@@ -125,12 +154,16 @@ def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions):
     add(",\n".join(connections))
     add("  );")
     add("")
+    for name, width, _, _ in tracks:
+        add(f"  reg [{width - 1}:0] {name} = {width}'d0;")
     add("  always #1.11 clk = ~clk;")
     add("")
     count = len(outputs)
     add("  integer seed;")
     add("  integer cycle;")
     add("  integer index;")
+    add("  integer element;")
+    add("  reg element_unknown;")
     add("  integer errors = 0;")
     add("  integer excluded = 0;")
     add(f"  integer unknown_reset[0:{count - 1}];")
@@ -138,11 +171,26 @@ def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions):
     add(f"  integer first_random[0:{count - 1}];")
     add("")
 
-    add("  // Drive every input with a random known value")
+    add("  // Update the tracked values from the inputs of this cycle")
+    add("  task update_tracks;")
+    add("    begin")
+    if tracks:
+        add("      #0;")
+    for name, _, expression, _ in tracks:
+        add(f"      {name} = {expression};")
+    add("    end")
+    add("  endtask")
+    add("")
+    add("  // Drive every input with a random known value, then apply the drive rules")
     add("  task drive_inputs;")
     add("    begin")
     for name, width in inputs:
         add(f"      {identifier(name)} = {random_value(width)};")
+    if drives:
+        add("      #0;")
+    for name, expression, _ in drives:
+        add(f"      {identifier(name)} = {expression};")
+    add("      if (rst_n) update_tracks();")
     add("    end")
     add("  endtask")
     add("")
@@ -166,7 +214,16 @@ def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions):
     for index, (name, width) in enumerate(outputs):
         rules = [condition for output, condition, _ in exclusions if output == name]
         test = f"^{identifier(name)} === 1'bx"
-        if rules:
+        if name in qualified:
+            valid, elements, size = qualified[name]
+            add("      element_unknown = 1'b0;")
+            add(f"      for (element = 0; element < {elements}; element = element + 1)")
+            add(f"        if ({identifier(valid)}[element] !== 1'b0 &&")
+            add(f"            ^{identifier(name)}[element*{size}+:{size}] === 1'bx)")
+            add("          element_unknown = 1'b1;")
+            add(f"      if (element_unknown) unknown({index});")
+            add(f"      else if ({test}) excluded = excluded + 1;")
+        elif rules:
             exempt = " || ".join(f"({condition})" for condition in rules)
             add(f"      if ({test}) begin")
             add(f"        if ({exempt}) excluded = excluded + 1;")
@@ -197,6 +254,13 @@ def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions):
         "seed %0d\", seed);")
     for output, condition, reason in exclusions:
         add(f"    $display(\"gate: tcb_{unit} excludes {output} while {condition}, {reason}\");")
+    for name, _, expression, reason in tracks:
+        add(f"    $display(\"gate: tcb_{unit} tracks {name} = {expression}, {reason}\");")
+    for name, expression, reason in drives:
+        add(f"    $display(\"gate: tcb_{unit} drives {name} = {expression}, {reason}\");")
+    for output, valid, reason in qualifiers:
+        add(f"    $display(\"gate: tcb_{unit} checks {output} only where {valid} is set, "
+            f"{reason}\");")
     add(f"    for (index = 0; index < {count}; index = index + 1) begin")
     add("      unknown_reset[index] = 0;")
     add("      unknown_random[index] = 0;")
@@ -214,6 +278,7 @@ def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions):
     add("")
     add("    // Release reset and drive random inputs")
     add("    rst_n = 1'b1;")
+    add("    update_tracks();")
     add("    for (cycle = 1; cycle <= RANDOM_CYCLES; cycle = cycle + 1) begin")
     add("      @(negedge clk);")
     add("      drive_inputs();")
@@ -245,14 +310,15 @@ def main():
     top = args.top or f"tcb_{args.unit}"
     module, body = module_text(args.netlist, top)
     ports = port_list(body)
-    reset_cycles, exclusions = read_rules(args.rules, args.unit)
+    reset_cycles, exclusions, qualifiers, drives, tracks = read_rules(args.rules, args.unit)
     if reset_cycles is None:
         fail(f"the rules give no reset length for tcb_{args.unit}")
     with open(args.output, "w", encoding="utf-8") as output:
         output.write(testbench(module, args.unit, ports, reset_cycles, args.random_cycles,
-                               exclusions))
+                               exclusions, qualifiers, drives, tracks))
     print(f"gate_tb: tcb_{args.unit}, {len(ports)} ports, reset {reset_cycles} cycles, "
-          f"{len(exclusions)} exclusions, written to {args.output}")
+          f"{len(exclusions)} exclusions, {len(qualifiers)} qualified outputs, "
+          f"{len(drives)} driven inputs, {len(tracks)} tracked values, written to {args.output}")
 
 
 if __name__ == "__main__":

@@ -205,7 +205,7 @@ below.
 
 | Unit | Cells | Area | Setup WC / BC | Hold WC / BC | Router DRC | Netlist from X |
 |---|---|---|---|---|---|---|
-| `tcb_snoop` | 534 | 88.7 um² | +608 / +762 ps | +10 / +16 ps | 0 | own testbench pass, shared testbench fail |
+| `tcb_snoop` | 534 | 88.7 um² | +608 / +762 ps | +10 / +16 ps | 0 | own testbench pass, shared testbench pass |
 | `tcb_progress` | 20,096 | 2,392 um² | +427 / +1,038 ps | +42 / +27 ps | 0 | failed (see known issues) |
 
 `tcb_snoop` was laid out from its final RTL. `tcb_progress` was laid out
@@ -221,41 +221,70 @@ unit netlist by `dv/gate/gate_tb.py`. It starts every register at X in Icarus
 with the platform's RVT cell models and the register file macro model, holds
 `rst_n` low with random known values on every input, and requires every output
 to be known at the end of reset. It then releases reset, drives random known
-inputs for 200 cycles and requires every output to stay known. The reset
-length and the exclusions are listed with their reasons in
-`dv/gate/gate_rules.tsv`. Reset is held for the specification's minimum of
-one rising edge, and the only exclusions are the three RAM read data outputs
-of the line buffer.
+inputs for 200 cycles and requires every output to stay known. Reset is held
+for the specification's minimum of one rising edge.
 
-`make gate-x` runs it on the unit netlists of the layout build's synthesis
-(`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
-`make pnr` runs it on each routed netlist. With seed 1 it gave these results
-on the synthesized netlists:
+The rules in `dv/gate/gate_rules.tsv` give each exception with its reason:
 
-| Unit | Result | Outputs unknown |
+| Rule | Effect |
+|---|---|
+| `exclude` | An output need not be known while a condition on the ports holds. A payload output is excluded only while its valid is low (for example `m_acq_addr` while `!m_acq_valid`). A lookup output is excluded while its lookup is unused (`ret_beats` while `!ret_ready_vec[ret_idx]`). Control outputs are never excluded. |
+| `qualify` | Only the fields whose bit is set in a valid vector must be known (`acq_stream_bus` of the trackers by `acq_req_vec`). |
+| `drive` | An input is recomputed after each random draw, to keep the random stretch within an interface rule of the unit. |
+| `track` | A testbench register, updated once a cycle from the ports, which drive and exclude conditions can read (for example the transactions that have sent an acquire). |
+
+The random inputs alone are not legal traffic. In six units they broke an
+interface rule, and the unknown outputs that followed came from that. These
+drive rules keep the random stretch legal:
+
+| Unit | Interface rule kept | Unknown outputs without it |
 |---|---|---|
-| `tcb_csr`, `tcb_order`, `tcb_progress` | pass | |
-| `tcb_snoop` | fail | `m_cam_addr`, `m_lbrd_id`, `m_snprsp_op`, `m_snprsp_id` at the end of reset and in the first random cycles (the routed netlist gives the same) |
-| `tcb_qos_arb` | fail | `wt_acq_pick_idx`, `rt_acq_pick_idx` at the end of reset |
-| `tcb_atomic` | fail | 5 outputs at the end of reset (`aret_data`, `m_aexe_done_idx`, `m_arw_slot`, `m_awr_data`, `m_awr_mask`), 4 in random cycles |
-| `tcb_line_buffer` | fail | `fill_mask_idx`, `m_fill_done_idx`, `m_copy_done_dst` |
-| `tcb_conflict_cam` | fail | the six link outputs at the end of reset, `head_w` and `head_r` in every random cycle |
-| `tcb_rd_return` | fail | 10 outputs at the end of reset (R payload, return and done indices), 8 in random cycles |
-| `tcb_rd_tracker` | fail | 18 outputs, among them `acq_req_vec` in random cycles |
-| `tcb_ingress` | fail | 29 outputs (allocation payloads, B ID and response, error log payload) |
-| `tcb_fabric_if` | fail | 10 payload outputs at the end of reset, and in random cycles valids, readies and credits (`m_req_wacq_valid`, `m_rsp_ack0_valid`, `s_snp_credit`, `ev_timeout` and others) |
-| `tcb_wr_tracker` | fail | 26 payload outputs at the end of reset (fill mask, error log, acquire, release, copy and atomic payloads), 19 in random cycles |
+| `tcb_conflict_cam` | Only the head of a line chain leaves. | `head_w`, `head_r`, because a leave of another entry reads an unwritten successor link |
+| `tcb_rd_tracker` | A stream is busy only after a write was allocated on it. | `acq_req_vec`, because the read's fence index is read from an unwritten last-write entry |
+| `tcb_fabric_if` | The home answers and sends data only for a transaction whose acquire it has received. | valids, readies, credits and `ev_timeout`, because a Retry resends an unwritten request and data reads an unwritten coherent bit, which then sets a CompAck owed bit to X |
+| `tcb_rd_return` | The first line op of a burst names a return table entry that an AR or atomic has written. | `s_axi_rid` with `s_axi_rvalid` high |
+| `tcb_atomic` | An execution names an operand entry that was allocated and written. | `m_awr_data`, `m_awr_mask` and `aret_data` with their valids high |
+| `tcb_wr_tracker` | The W beats of a tracker are reported once, after its allocation. | `fill_mask`, because a report for a tracker that is not allocated writes no byte mask |
 
-The same stimulus on the RTL in Icarus gives the same unknown outputs for the
-atomic unit, conflict CAM, QoS arbiter, R return, read tracker, snoop handler,
-ingress and write tracker (whose RTL also has `m_leave_valid` unknown), so they come from the RTL: payload registers without reset behind
-a low valid, pipeline data that needs one cycle per stage to fill, and storage
-that the random inputs read before it was written. The fabric interface
-netlist has more than its RTL, its acquire, acknowledge, response and timeout
-valids. The line buffer was not compared. With 8 reset cycles the snoop
-handler passes, the conflict CAM fails only in random cycles, and the atomic
-unit, fabric interface, ingress, QoS arbiter, R return and read tracker still
-have unknown outputs at the end of reset.
+The RAM read data outputs of the line buffer (`m_ard_data`, `m_rdat_data`,
+`m_rbeat_data`) are still excluded in every cycle, because random reads reach
+words that were never written.
+
+`make gate-x` runs the testbench on the unit netlists of the layout build's
+synthesis (`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
+`make pnr` runs it on each routed netlist. With seed 1 and the rules above, on
+2026-12-21, it gave these results on the synthesized netlists:
+
+| Unit | Result | Rules |
+|---|---|---|
+| `tcb_csr`, `tcb_order`, `tcb_progress` | pass | none |
+| `tcb_snoop` | pass (the routed netlist also passes) | 5 exclusions |
+| `tcb_qos_arb` | pass | 2 exclusions |
+| `tcb_atomic` | pass | 5 exclusions, 1 drive |
+| `tcb_conflict_cam` | pass | 6 exclusions, 2 drives |
+| `tcb_fabric_if` | pass | 16 exclusions, 3 drives |
+| `tcb_ingress` | pass | 29 exclusions |
+| `tcb_line_buffer` | pass | 6 exclusions (3 of them the RAM read data) |
+| `tcb_rd_return` | pass | 10 exclusions, 1 drive |
+| `tcb_rd_tracker` | pass | 16 exclusions, 2 qualified vectors, 1 drive |
+| `tcb_wr_tracker` | pass | 25 exclusions, 2 qualified vectors, 1 drive |
+
+Seeds 2 and 3 pass as well on the ten units that have rules.
+
+No RTL change was needed. Every unknown control output of a netlist traced
+back to a random input that broke an interface rule, and the RTL under the
+same stimulus gave the same unknown outputs. Before the drive rules, the
+fabric interface netlist had more unknown outputs than its RTL (the timeout
+and acquire valids), which the gate models' X pessimism spread from the same
+unknown CompAck state. With the rules, the RTL of the units that had failed
+passes in Icarus as well (the line buffer's RTL was not run), except the
+write tracker, whose
+`m_leave_valid` and `m_leave_idx` become unknown in simulation only. Its
+`decode` function shifts a one-bit hit by an index, and Verilog makes the
+whole result unknown for an unknown index even when the hit is low. The copy
+pipeline's source index has no reset and is unknown while the pipeline is
+empty, so every entry sees an unknown `copy_src_busy`. The gates AND the hit
+into the decoder, and the netlist passes.
 
 `make gate-unit-tb U=<unit>` runs a unit testbench on a netlist at the layout
 size (`GATE_NETLIST` and `GATE_MODULE` select a netlist other than the routed
@@ -315,13 +344,16 @@ No test is listed there now.
   progress monitor's marks were given a reset after its gate-level check
   failed, without a second layout run. The other units have not been laid
   out by `make pnr` in this tree.
-- The shared gate-level testbench fails on ten of the thirteen unit
-  netlists, so `make pnr` fails at its netlist simulation for those units.
-  Most unknown outputs are payloads of registers without reset while their
-  valid is low. Whether they may be excluded, with a rule per output, has not
-  been decided. The random inputs are not legal traffic for the unit, so they
-  read storage that was never written, and the fabric interface netlist then
-  has unknown valids that its RTL does not have.
+- The shared gate-level testbench passes on every synthesized unit netlist
+  and on the routed snoop handler only with one seed (1) and 200 random
+  cycles. Its random stretch is kept legal by drive rules for six units, so
+  it covers less than fully random traffic (responses to releases are not
+  sent to the fabric interface). The line buffer's RAM read data is excluded
+  in every cycle, not only while its valid is low. Each unit is checked on
+  its own with known inputs, so an excluded payload that is unknown when it
+  reaches a neighbouring unit is checked only by `make gate-test`. The
+  routed netlists of the other units have not been checked, because they
+  have not been laid out.
 - `make gate-test` has not run on the whole netlist. The line buffer netlist
   is too large for a Verilator build on the shared machine, so only subsets of
   unit netlists have run in the otherwise RTL bridge.
