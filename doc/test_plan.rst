@@ -220,16 +220,21 @@ Corner cases
        earlier of B and WriteBack at ``WINDOW`` 0 is printed as well
      - ``qos_latency_all_streams``
      - ``cov_acq_latency``
-   * - Atomics arriving while eight atomics hold the operand buffer, with
-       plain writes ahead of and behind them and reads on other streams
+   * - Atomics arriving while eight atomics hold the operand buffer. Plain
+       writes and reads on other streams accepted ahead of them must be
+       answered, and writes, atomics and reads accepted behind them must wait
+       until an entry can have freed
      - ``atomic_operand_full``
      - none
    * - Atomics, one of them refused, arriving while reads and refused ARs
-       hold the R order table, with plain writes and reads behind them
+       hold the R order table. Plain writes ahead of them must be answered,
+       and writes and reads behind them must wait until an entry can have
+       freed
      - ``atomic_r_order_full``
      - none
    * - Refused atomics of every kind (no-snoop, misaligned, AWLEN above 0,
-       reserved size or opcode) while the operand buffer is full
+       reserved size or opcode) while the operand buffer is full, and a good
+       atomic behind them whose later writes wait with it
      - ``atomic_refused_when_full``
      - ``cov_atomic_malformed``
    * - Every kind of traffic at once: writes, reads and atomics on many IDs

@@ -30,9 +30,18 @@ constexpr Cycle kRPipeline = 6;
 constexpr int kLoadCpus = 16;
 constexpr Cycle kLoadLead = 1;
 
-// AW handshakes that may wait ahead of admission. The interface takes an
-// atomic's operand and R order entries at its AW handshake, so none may.
-constexpr int kAcceptedAhead = 0;
+// Accepted AWs and ARs that wait in ingress without their entries. An atomic
+// takes its entries at admission, AWREADY falls once two accepted AWs wait to
+// be split, and ARREADY once two accepted ARs wait in ingress.
+constexpr int kAwWaiting = 2;
+constexpr int kArWaiting = 2;
+
+// Entries held or awaited at the pins, at most: by others when an AR is
+// accepted (the table leaves two free for it), by atomics, by reads, by both
+constexpr int kArOthersLimit = kROrderEntries - 2 + kAwWaiting + kArWaiting - 1;
+constexpr int kOperandLimit = kOperandEntries + kAwWaiting;
+constexpr int kReadsLimit = kROrderEntries - 2 + kArWaiting;
+constexpr int kROrderLimit = kROrderEntries + kAwWaiting + kArWaiting;
 
 // Home of the target runs
 void target_home(Env& env) {
@@ -493,6 +502,7 @@ struct AdmissionWatch {
   uint64_t atomic_waits_operand = 0;
   uint64_t atomic_waits_r_order = 0;
   uint64_t ar_waits_r_order = 0;
+  uint64_t ar_waits_behind = 0;
 
   void add_atomic(AxiWrite* w) {
     if (!atomic_ids.insert(w->spec.id).second) fail("harness: atomic ID 0x%02x used twice", w->spec.id);
@@ -529,16 +539,30 @@ struct AdmissionWatch {
           ++beats;
           atomic_beats += b.second;
         }
-      if (p.r_order_others - beats > kROrderEntries - 2 + kAcceptedAhead)
-        add("cycle %llu: an atomic or an AR was accepted with %d of %d R order entries held by others (%d at the "
-            "pins), it needs two free",
-            (unsigned long long)p.cycle, p.r_order_others - beats, kROrderEntries, p.r_order_others);
-      if (p.operand - atomic_beats > kOperandEntries + kAcceptedAhead)
-        add("cycle %llu: %d atomics hold operand buffer entries (%d at the pins), the buffer has %d",
-            (unsigned long long)p.cycle, p.operand - atomic_beats, p.operand, kOperandEntries);
-      if (p.reads - beats > kROrderEntries - 1 + kAcceptedAhead)
-        add("cycle %llu: %d reads hold R order entries (%d at the pins), at most %d can", (unsigned long long)p.cycle,
-            p.reads - beats, p.reads, kROrderEntries - 1);
+      if (p.ar_others - beats > kArOthersLimit)
+        add("cycle %llu: an AR was accepted with %d R order entries held or awaited by others (%d at the pins), at "
+            "most %d in the table, %d atomics and %d ARs without an entry",
+            (unsigned long long)p.cycle, p.ar_others - beats, p.ar_others, kROrderEntries - 2, kAwWaiting,
+            kArWaiting - 1);
+      if (p.operand - atomic_beats > kOperandLimit)
+        add("cycle %llu: %d atomics hold or await operand buffer entries (%d at the pins), the buffer has %d and %d "
+            "can wait",
+            (unsigned long long)p.cycle, p.operand - atomic_beats, p.operand, kOperandEntries, kAwWaiting);
+      if (p.reads - beats > kReadsLimit)
+        add("cycle %llu: %d reads hold or await R order entries (%d at the pins), at most %d can",
+            (unsigned long long)p.cycle, p.reads - beats, p.reads, kReadsLimit);
+      if (p.r_order - beats > kROrderLimit)
+        add("cycle %llu: %d atomics and reads hold or await R order entries (%d at the pins), at most %d can",
+            (unsigned long long)p.cycle, p.r_order - beats, p.r_order, kROrderLimit);
+      int unadmitted = std::min(p.operand_before - atomic_beats - kOperandEntries, kOperandEntries);
+      if (unadmitted > 0 && p.aw_accepted && p.aw_waiting[unadmitted - 1] >= kAwWaiting)
+        add("cycle %llu: an AW was accepted while %d accepted AWs waited behind an atomic that cannot have been "
+            "admitted (%d atomics held or awaited operand entries)",
+            (unsigned long long)p.cycle, p.aw_waiting[unadmitted - 1], p.operand_before - atomic_beats);
+      if (unadmitted > 0 && p.ar_accepted && p.ar_waiting[unadmitted - 1] >= kArWaiting)
+        add("cycle %llu: an AR was accepted while %d accepted ARs waited for R order entries behind an atomic that "
+            "cannot have been admitted (%d atomics held or awaited operand entries)",
+            (unsigned long long)p.cycle, p.ar_waiting[unadmitted - 1], p.operand_before - atomic_beats);
       pending.pop_front();
     }
     while (!last_beats.empty() && last_beats.front().first + 2 * kRPipeline < Log::cycle) last_beats.pop_front();
@@ -554,12 +578,21 @@ struct AdmissionWatch {
   // Counts waiting for the R beats that follow them
   struct Pending {
     Cycle cycle;
-    int r_order_others;
+    int ar_others;
     int operand;
     int reads;
+    int r_order;
+    int operand_before;
+    bool aw_accepted;
+    bool ar_accepted;
+    int aw_waiting[kOperandEntries];
+    int ar_waiting[kOperandEntries];
   };
   std::deque<Pending> pending;
   std::deque<std::pair<Cycle, bool>> last_beats;
+  std::vector<Cycle> aw_accepts;
+  std::vector<Cycle> ar_accepts;
+  std::set<const AxiWrite*> accepted_r_full;
   bool r_waiting = false;
 
   void sample(const BridgeIn& in, const BridgeOut& out) {
@@ -578,43 +611,75 @@ struct AdmissionWatch {
     }
     r_waiting = out.rvalid && !in.rready;
 
-    // Count the entries held at the end of the cycle, and those taken in it
+    // Count the entries held or awaited at the end of the cycle, and those taken in it
     operand = 0;
     r_order = 0;
-    int taken = 0;
+    int atomics_taken = 0, reads_taken = 0;
+    std::vector<Cycle> holders;
     for (AxiWrite* w : atomics) {
       operand += holds_operand(w);
       r_order += w->aw_done && !r_issued(w);
-      taken += w->aw_cycle == Log::cycle;
+      atomics_taken += w->aw_cycle == Log::cycle;
+      if (holds_operand(w) && w->aw_cycle != Log::cycle) holders.push_back(w->aw_cycle);
     }
     int reads_held = 0;
     for (AxiRead* r : reads) {
       reads_held += r->ar_cycle != kNever && !r->done;
-      taken += r->ar_cycle == Log::cycle;
+      reads_taken += r->ar_cycle == Log::cycle;
     }
     r_order += reads_held;
     operand_peak = std::max(operand_peak, operand);
     r_order_peak = std::max(r_order_peak, r_order);
     reads_peak = std::max(reads_peak, reads_held);
 
-    // Hold counts above a limit until the beats of the next few cycles are seen
-    bool accepted =
-        (in.awvalid && out.awready && ((in.awuser >> kUserAtopShift) & 7) != 0) || (in.arvalid && out.arready);
-    if (accepted && taken == 0)
+    // Check that every atomic and AR handshake is tracked
+    bool aw_accepted = in.awvalid && out.awready;
+    bool atomic_accepted = aw_accepted && ((in.awuser >> kUserAtopShift) & 7) != 0;
+    bool ar_accepted = in.arvalid && out.arready;
+    if ((atomic_accepted && atomics_taken == 0) || (ar_accepted && reads_taken == 0))
       add("cycle %llu: an atomic AW or an AR was accepted that the test does not track",
           (unsigned long long)Log::cycle);
-    int others = accepted ? r_order - taken : 0;
-    if (others > kROrderEntries - 2 || operand > kOperandEntries || reads_held > kROrderEntries - 1)
-      pending.push_back({Log::cycle, others, operand, reads_held});
+
+    // Count AWs and ARs accepted since each of the youngest operand holders,
+    // which wait with it while it is unadmitted
+    Pending p{Log::cycle, 0, operand, reads_held, r_order, int(holders.size()), aw_accepted, ar_accepted, {}, {}};
+    std::sort(holders.begin(), holders.end());
+    for (int k = 1; k <= kOperandEntries && k <= int(holders.size()); ++k) {
+      Cycle since = holders[holders.size() - size_t(k)];
+      p.aw_waiting[k - 1] = int(aw_accepts.end() - std::lower_bound(aw_accepts.begin(), aw_accepts.end(), since));
+      p.ar_waiting[k - 1] = int(ar_accepts.end() - std::lower_bound(ar_accepts.begin(), ar_accepts.end(), since));
+    }
+    if (!aw_accepted && !ar_accepted) p.operand_before = 0;
+    if (aw_accepted) aw_accepts.push_back(Log::cycle);
+    if (ar_accepted) {
+      ar_accepts.push_back(Log::cycle);
+      p.ar_others = r_order - reads_taken;
+    }
+
+    // Hold counts above a limit until the beats of the next few cycles are seen
+    if (p.ar_others > kArOthersLimit || operand > kOperandLimit || reads_held > kReadsLimit ||
+        r_order > kROrderLimit || p.operand_before > kOperandEntries)
+      pending.push_back(p);
     check_pending(false);
 
-    // Count waits on a full buffer or table
+    // Note atomics accepted while the R order table is full at the pins
+    if (atomic_accepted && r_order - reads_taken - atomics_taken > kROrderEntries - 2)
+      for (AxiWrite* w : atomics)
+        if (w->aw_cycle == Log::cycle) accepted_r_full.insert(w);
+    bool r_full_atomic = false;
+    for (const AxiWrite* w : accepted_r_full) r_full_atomic = r_full_atomic || !r_issued(w);
+
+    // Count AWs held at the pins behind atomics waiting on a full buffer or table
     operand_full_cycles += operand_full;
     r_order_full_cycles += r_order_full;
-    bool atomic_waits = in.awvalid && !out.awready && ((in.awuser >> kUserAtopShift) & 7) != 0;
-    atomic_waits_operand += atomic_waits && operand_full;
-    atomic_waits_r_order += atomic_waits && r_order_full;
+    bool aw_waits = in.awvalid && !out.awready;
+    atomic_waits_operand += aw_waits && operand > kOperandEntries;
+    atomic_waits_r_order += aw_waits && r_order_full && r_full_atomic;
     ar_waits_r_order += in.arvalid && !out.arready && r_order_full;
+    if (operand > kOperandEntries && in.arvalid && !out.arready) {
+      Cycle since = holders.empty() ? kNever : *std::max_element(holders.begin(), holders.end());
+      ar_waits_behind += ar_accepts.end() - std::lower_bound(ar_accepts.begin(), ar_accepts.end(), since) >= kArWaiting;
+    }
   }
 };
 
@@ -686,6 +751,48 @@ void check_answered_once(Env& env, uint64_t b_base, uint64_t r_base, const std::
   if (b != writes.size() || r != r_beats)
     fail("%s: %llu B and %llu R beats, expected %zu and %llu", name, (unsigned long long)b, (unsigned long long)r,
          writes.size(), (unsigned long long)r_beats);
+}
+
+// First cycle in which an entry can have freed, from the R beats at the pins
+Cycle first_release(const RCapture& cap, const std::vector<int>& ids, Cycle from) {
+  Cycle first = kNever;
+  for (const RBeat& b : cap.beats)
+    if (b.last && b.cycle >= from && (ids.empty() || std::count(ids.begin(), ids.end(), b.id)))
+      first = std::min(first, b.cycle);
+  return first == kNever ? kNever : first - kRPipeline;
+}
+
+// Writes and reads accepted behind a waiting atomic wait with it, so none is
+// answered before an entry can have freed for the atomic
+void check_waited(const char* name, Cycle atomic_at, Cycle freed_at, const std::vector<AxiWrite*>& writes,
+                  const std::vector<AxiRead*>& reads) {
+  if (freed_at == kNever) {
+    fail("%s: no entry was released after the atomic at cycle %llu, the wait cannot be checked", name,
+         (unsigned long long)atomic_at);
+    return;
+  }
+  int checked = 0;
+  for (AxiWrite* w : writes) {
+    if (w->aw_cycle == kNever || w->aw_cycle < atomic_at) continue;
+    ++checked;
+    if (w->b_cycle < freed_at)
+      fail("%s: the AW on ID 0x%02x accepted at cycle %llu behind the atomic accepted at %llu got B at %llu, before "
+           "an entry could free at %llu",
+           name, w->spec.id, (unsigned long long)w->aw_cycle, (unsigned long long)atomic_at,
+           (unsigned long long)w->b_cycle, (unsigned long long)freed_at);
+  }
+  for (AxiRead* r : reads) {
+    if (r->ar_cycle == kNever || r->ar_cycle < atomic_at) continue;
+    ++checked;
+    if (r->first_r_cycle < freed_at)
+      fail("%s: the AR on ID 0x%02x accepted at cycle %llu behind the atomic accepted at %llu got R at %llu, before "
+           "an entry could free at %llu",
+           name, r->id, (unsigned long long)r->ar_cycle, (unsigned long long)atomic_at,
+           (unsigned long long)r->first_r_cycle, (unsigned long long)freed_at);
+  }
+  info("%s: %d bursts accepted behind the atomic at cycle %llu, none answered before cycle %llu", name, checked,
+       (unsigned long long)atomic_at, (unsigned long long)freed_at);
+  if (checked == 0) fail("%s: nothing was accepted behind the waiting atomic", name);
 }
 
 // Acquires of the given lines answered after a fixed delay
@@ -803,6 +910,21 @@ TB_TEST(atomic_operand_full, 1000000) {
         fill_operand_buffer(env, *watch, *held, 0xa0 + 8 * round, kAdmitBase + 0x40 + 8 * uint64_t(round));
     Cycle full_at = Log::cycle;
 
+    // Read on streams that hold no write, ahead of the waiting atomics
+    std::vector<AxiRead*> round_reads;
+    for (int k = 0; k < 8; ++k) {
+      round_reads.push_back(env.axi.read_lines(0x78 + k, read_line * 64, int(env.rng.range(1, 3))));
+      watch->reads.push_back(round_reads.back());
+      read_line += 4;
+    }
+    if (!env.run_until(
+            [&] {
+              return std::all_of(round_reads.begin(), round_reads.end(),
+                                 [](AxiRead* r) { return r->ar_cycle != kNever; });
+            },
+            2000, "the reads ahead of the waiting atomics to be accepted"))
+      break;
+
     // Queue plain writes ahead of the waiting atomics, then four atomics with plain writes behind each
     std::vector<AxiWrite*> ahead;
     for (int k = 0; k < 4; ++k) {
@@ -821,11 +943,14 @@ TB_TEST(atomic_operand_full, 1000000) {
       }
     }
 
-    // Read on streams that hold no write
-    std::vector<AxiRead*> round_reads;
-    for (int k = 0; k < 8; ++k) {
-      round_reads.push_back(env.axi.read_lines(0x78 + k, read_line * 64, int(env.rng.range(1, 3))));
-      watch->reads.push_back(round_reads.back());
+    // Read behind the first waiting atomic, which waits in ingress for its R order entry
+    if (!env.run_until([&] { return waiting.front().w->aw_done; }, 2000, "the first waiting atomic to be accepted"))
+      break;
+    uint64_t ar_waited = watch->ar_waits_behind;
+    std::vector<AxiRead*> late_reads;
+    for (int k = 0; k < kArWaiting + 1; ++k) {
+      late_reads.push_back(env.axi.read_lines(0x78 + k, read_line * 64, 1));
+      watch->reads.push_back(late_reads.back());
       read_line += 4;
     }
 
@@ -842,13 +967,25 @@ TB_TEST(atomic_operand_full, 1000000) {
     uint64_t waited = watch->atomic_waits_operand;
     env.run(100);
     if (watch->atomic_waits_operand <= waited)
-      fail("round %d: no atomic waited on the full operand buffer, the case was not reached", round);
+      fail("round %d: no AW waited at the pins behind an atomic accepted with the operand buffer full, the case was "
+           "not reached",
+           round);
     info("round %d: writes ahead and reads answered within %llu cycles of the buffer filling", round,
          (unsigned long long)(Log::cycle - full_at));
 
     if (!env.wait_axi_idle(20000)) break;
     for (const Atomic& a : holding) check_atomic(env, *cap, a, "held atomic");
     for (const Atomic& a : waiting) check_atomic(env, *cap, a, "atomic that waited");
+    std::vector<int> holding_ids;
+    for (const Atomic& a : holding) holding_ids.push_back(a.w->spec.id);
+    std::vector<AxiWrite*> after = behind;
+    for (const Atomic& a : waiting) after.push_back(a.w);
+    char label[64];
+    snprintf(label, sizeof label, "round %d", round);
+    check_waited(label, waiting.front().w->aw_cycle, first_release(*cap, holding_ids, full_at), after, late_reads);
+    if (watch->ar_waits_behind <= ar_waited)
+      fail("round %d: no AR waited at the pins behind ARs held by a waiting atomic, the case was not reached", round);
+    for (AxiRead* r : late_reads) reads.push_back(r);
     for (AxiWrite* w : ahead) writes.push_back(w);
     for (AxiWrite* w : behind) writes.push_back(w);
     for (const Atomic& a : holding) writes.push_back(a.w);
@@ -859,13 +996,15 @@ TB_TEST(atomic_operand_full, 1000000) {
         fail("round %d: a write on ID 0x%02x was answered SLVERR", round, w->spec.id);
     for (AxiRead* r : round_reads)
       if (r->failed()) fail("round %d: a read on ID 0x%02x was answered SLVERR", round, r->id);
+    for (AxiRead* r : late_reads)
+      if (r->failed()) fail("round %d: a read on ID 0x%02x was answered SLVERR", round, r->id);
     env.run(50);
   }
   env.home.acquire_hook = nullptr;
   if (!Log::failed) check_answered_once(env, b_base, r_base, writes, reads, "atomic_operand_full");
   printf("measure: atomic_operand_full: %d operand buffer entries held at most at the pins (the buffer has %d), "
          "full for %llu "
-         "cycles, an atomic waiting on it for %llu cycles\n",
+         "cycles, an AW waiting at the pins behind an atomic beyond it for %llu cycles\n",
          watch->operand_peak, kOperandEntries, (unsigned long long)watch->operand_full_cycles,
          (unsigned long long)watch->atomic_waits_operand);
   watch->report("atomic_operand_full");
@@ -964,12 +1103,20 @@ TB_TEST(atomic_r_order_full, 1000000) {
     if (watch->r_order < kROrderEntries - 1)
       fail("round %d: the R order table drained before the held reads were answered", round);
     if (watch->atomic_waits_r_order <= waited)
-      fail("round %d: no atomic waited on the full R order table, the case was not reached", round);
+      fail("round %d: no AW waited at the pins behind an atomic accepted with the R order table full, the case was "
+           "not reached",
+           round);
     info("round %d: writes ahead answered within %llu cycles of the table filling", round,
          (unsigned long long)(Log::cycle - full_at));
 
     if (!env.wait_axi_idle(20000)) break;
     for (const Atomic& a : waiting) check_atomic(env, *cap, a, "atomic that waited");
+    std::vector<AxiWrite*> after = behind;
+    for (const Atomic& a : waiting) after.push_back(a.w);
+    if (refused) after.push_back(refused);
+    char label[64];
+    snprintf(label, sizeof label, "round %d", round);
+    check_waited(label, waiting.front().w->aw_cycle, first_release(*cap, {}, full_at), after, late_reads);
     if (refused) {
       const RBeat* beat = cap->nth(refused->spec.id, 0);
       if (!refused->answered || refused->bresp != RESP_SLVERR)
@@ -996,7 +1143,8 @@ TB_TEST(atomic_r_order_full, 1000000) {
     check_answered_once(env, b_base, r_base, writes, reads, "atomic_r_order_full");
   }
   printf("measure: atomic_r_order_full: %d R order entries held at most at the pins (the table has %d), %d reads "
-         "outstanding at most, table full for %llu cycles, an atomic waiting on it for %llu cycles, an AR for %llu\n",
+         "outstanding at most, table full for %llu cycles, an AW waiting at the pins behind an atomic accepted "
+         "while it was full for %llu cycles, an AR for %llu\n",
          watch->r_order_peak, kROrderEntries, watch->reads_peak, (unsigned long long)watch->r_order_full_cycles,
          (unsigned long long)watch->atomic_waits_r_order, (unsigned long long)watch->ar_waits_r_order);
   watch->report("atomic_r_order_full");
@@ -1102,6 +1250,11 @@ TB_TEST(atomic_refused_when_full, 1000000) {
   if (!Log::failed && env.wait_axi_idle(20000)) {
     for (const Atomic& a : holding) check_atomic(env, *cap, a, "held atomic");
     check_atomic(env, *cap, late, "atomic behind the refused ones");
+    std::vector<int> holding_ids;
+    for (const Atomic& a : holding) holding_ids.push_back(a.w->spec.id);
+    std::vector<AxiWrite*> after = behind;
+    after.push_back(late.w);
+    check_waited("late atomic", late.w->aw_cycle, first_release(*cap, holding_ids, 0), after, {});
     for (AxiWrite* w : behind)
       if (w->bresp != RESP_OKAY) fail("a plain write behind the valid atomic was answered SLVERR");
     for (int k = 0; k < count; ++k) {
