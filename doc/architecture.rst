@@ -51,7 +51,8 @@ Units
      - Credit counters, acquire queues, two 128 x 64-bit request tables,
        4-bit ages and one prescaler
    * - ``tcb_snoop``
-     - Six-stage snoop pipeline.
+     - Snoop pipeline of six register stages. The response leaves in a
+       seventh, in the fabric interface.
      - Pipeline registers
    * - ``tcb_conflict_cam``
      - One line address per tracker, line chains and three search ports (write
