@@ -245,6 +245,14 @@ NsComp arrives.
 Each line op retires once, committed or failed, and the burst table returns B
 when every line op of the burst has retired.
 
+Retirement and error reports go to the burst table one per cycle. The report
+pick takes latency-class trackers first and goes round robin within each
+level. After 4 latency-class reports in a row have passed over a waiting bulk
+report, the next pick is bulk. Class 3 holds at most its reservation (4
+trackers by default), so a latency-class report waits at most 4 cycles, 3
+latency-class reports and one bulk report. A bulk report waits at most 5 *B* - 1
+cycles, where *B* is the number of bulk reports waiting.
+
 Window and WriteBack
 --------------------
 
@@ -678,6 +686,22 @@ placed ahead of its acquires. A response on ``s_rsp`` in cycle *c* reaches the
 trackers at *c*\ +1, and data on ``s_dat`` in cycle *c* gives the fill and the
 arrival event at *c*\ +1. Responses are routed by transaction ID bit 7 to the
 write or read trackers, two per cycle.
+
+Every Grant and every coherent OK data flit sets an owed CompAck bit for its
+tracker, and each CompAck slot sends one owed CompAck per cycle while a CompAck
+credit is free. The interface records the latency bit of each write-side
+acquire as its flit leaves and keeps a second owed vector for latency-class
+transactions. The bit is taken from the acquire and not from the tracker,
+because a tracker can be freed and allocated to another class before its
+CompAck leaves. The write-side pick takes latency-class CompAcks first, round
+robin within each level, and after 4 latency-class CompAcks in a row have
+passed over an owed bulk CompAck, the next send is bulk. With class 3 at its
+reservation of 4 trackers, a latency-class CompAck waits for at most 4 sends
+(3 latency-class and one bulk), so it leaves at most 7 cycles after its Grant
+while credits are free. A bulk CompAck waits for at most 5 *B* - 1 sends, where
+*B* is the number of owed bulk CompAcks. The read-side slot picks round robin
+over its own owed bits and has no levels, because read data goes to the R
+channel without waiting for its CompAck.
 
 
 QoS arbiter
@@ -1141,10 +1165,13 @@ Budgets
      - committed at most 120 cycles after its last W beat
      - 1 (W port) + 3 (line complete) + 1 (arbiter register) + 8 (slot
        table) + 3 (latency acquires ahead, class 3 capped at 4 trackers) + 2
-       (send) + 80 (Grant) + 3 (response, commit) = 101 cycles. Two acquire
-       credits are held back for the latency class, so it never waits for bulk
-       credits. The bound holds for a line that no other stream holds, with
-       the stream's older writes committed, an acquire that the home does not
+       (send) + 80 (Grant) + 3 (response, commit) = 101 cycles. The CompAck
+       leaves at most 7 cycles after the Grant, at 105 cycles, and the line
+       can be snooped from then on. Two acquire credits are held back for the
+       latency class, so it never waits for bulk credits. CompAck credits are
+       not held back, so the CompAck figure assumes a free CompAck credit.
+       The bound holds for a line that no other stream holds, with the
+       stream's older writes committed, an acquire that the home does not
        refuse, and a fabric interface that accepts latency-class acquires. A
        refused bulk acquire gives way to a latency pick and adds nothing.
        Under these conditions the write goes straight into its stream's head

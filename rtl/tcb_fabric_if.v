@@ -290,6 +290,8 @@ module tcb_fabric_if #(
   reg  [   `TCB_ACQ_OP_W-1:0] wacq_op_next;
   reg  [        WT_IDX_W-1:0] wacq_idx_reg;
   reg  [        WT_IDX_W-1:0] wacq_idx_next;
+  reg                         wacq_latency_reg;
+  reg                         wacq_latency_next;
   reg  [`TCB_LINE_ADDR_W-1:0] wacq_addr_reg;
   reg  [`TCB_LINE_ADDR_W-1:0] wacq_addr_next;
   reg                         racq_valid_reg;
@@ -328,6 +330,12 @@ module tcb_fabric_if #(
   wire [          NUM_RT-1:0] ack_owed_r;
   wire [          NUM_WT-1:0] ack_due_w;
   wire [          NUM_RT-1:0] ack_due_r;
+  reg  [          NUM_WT-1:0] ack_latency_w_reg;
+  reg  [          NUM_WT-1:0] ack_latency_w_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // The latency level of the owed CompAcks is read by the bound checker only
+  wire [          NUM_WT-1:0] ack_owed_lat_w;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Receiver credits
   wire [                 1:0] rsp_consumed;
@@ -575,6 +583,7 @@ module tcb_fabric_if #(
     wacq_valid_next = w_send;
     wacq_op_next    = w_cand_op;
     wacq_idx_next   = w_cand_idx;
+    wacq_latency_next = w_cand_latency;
     wacq_addr_next  = w_cand_addr;
     racq_valid_next = r_send;
     racq_op_next    = r_cand_op;
@@ -675,6 +684,24 @@ module tcb_fabric_if #(
     end
   endgenerate
 
+  // Record the class level of every write-side acquire as it is sent. The
+  // tracker's own bit is not used, because a tracker can be freed and taken
+  // by another class before its CompAck leaves.
+  always @(*) begin
+    ack_latency_w_next = ack_latency_w_reg;
+    if (wacq_valid_reg) begin
+      ack_latency_w_next[wacq_idx_reg] = wacq_latency_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_latency_w_reg <= {NUM_WT{1'b0}};
+    end else begin
+      ack_latency_w_reg <= ack_latency_w_next;
+    end
+  end
+
   tcb_fabric_ack #(
       .NUM_W  (NUM_WT),
       .NUM_R  (NUM_RT),
@@ -684,12 +711,14 @@ module tcb_fabric_if #(
       .rst_n(rst_n),
       .set_w(ack_set_w),
       .set_r(ack_set_r),
+      .latency_w(ack_latency_w_reg),
       .m_ack0_valid(m_rsp_ack0_valid),
       .m_ack0_txn(m_rsp_ack0_txn),
       .m_ack1_valid(m_rsp_ack1_valid),
       .m_ack1_txn(m_rsp_ack1_txn),
       .credit_return(m_rsp_ack_credit),
       .owed_w(ack_owed_w),
+      .owed_lat_w(ack_owed_lat_w),
       .owed_r(ack_owed_r),
       .credits(ack_count)
   );
@@ -828,6 +857,7 @@ module tcb_fabric_if #(
     tmo_ridx_reg   <= tmo_ridx_next;
     wacq_op_reg    <= wacq_op_next;
     wacq_idx_reg   <= wacq_idx_next;
+    wacq_latency_reg <= wacq_latency_next;
     wacq_addr_reg  <= wacq_addr_next;
     racq_op_reg    <= racq_op_next;
     racq_idx_reg   <= racq_idx_next;

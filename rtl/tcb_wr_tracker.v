@@ -655,16 +655,67 @@ module tcb_wr_tracker #(
   wire [IDX_W-1:0] report_idx;
   wire [NUM_WT-1:0] report_fire_dec = decode(report_found, report_idx);
 
+  // Pick latency-class reports first, round robin within each level
+  wire report_lat_found;
+  wire [IDX_W-1:0] report_lat_idx;
+  wire report_bulk_found;
+  wire [IDX_W-1:0] report_bulk_idx;
+  wire report_use_lat;
+
+  tcb_wr_pick #(
+      .N(NUM_WT)
+  ) u_report_pick_lat (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (report_req_vec & latency_vec),
+      .advance(report_use_lat),
+      .found  (report_lat_found),
+      .idx    (report_lat_idx)
+  );
+
   tcb_wr_pick #(
       .N(NUM_WT)
   ) u_report_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (report_req_vec),
-      .advance(report_found),
-      .found  (report_found),
-      .idx    (report_idx)
+      .req    (report_req_vec & ~latency_vec),
+      .advance(~report_use_lat),
+      .found  (report_bulk_found),
+      .idx    (report_bulk_idx)
   );
+
+  // Give a waiting bulk report the next pick after REPORT_LAT_RUN latency
+  // picks passed it over, so its wait is bounded whatever the latency load
+  localparam REPORT_LAT_RUN = 4;
+  localparam REPORT_RUN_W = $clog2(REPORT_LAT_RUN + 1);
+  reg [REPORT_RUN_W-1:0] report_run_reg;
+  reg [REPORT_RUN_W-1:0] report_run_next;
+  reg report_bulk_turn_reg;
+  reg report_bulk_turn_next;
+
+  assign report_use_lat = report_lat_found & ~(report_bulk_turn_reg & report_bulk_found);
+  assign report_found = report_lat_found | report_bulk_found;
+  assign report_idx = report_use_lat ? report_lat_idx : report_bulk_idx;
+
+  always @(*) begin
+    report_run_next = report_run_reg;
+    if (report_use_lat & report_bulk_found) begin
+      report_run_next = report_run_reg + 1'b1;
+    end else if (report_bulk_found) begin
+      report_run_next = {REPORT_RUN_W{1'b0}};
+    end
+    report_bulk_turn_next = report_run_next == REPORT_LAT_RUN[REPORT_RUN_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_run_reg       <= {REPORT_RUN_W{1'b0}};
+      report_bulk_turn_reg <= 1'b0;
+    end else begin
+      report_run_reg       <= report_run_next;
+      report_bulk_turn_reg <= report_bulk_turn_next;
+    end
+  end
 
   reg retire_valid_reg;
   reg [TAG_W-1:0] retire_tag_reg;

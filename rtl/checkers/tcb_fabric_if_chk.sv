@@ -96,6 +96,8 @@ module tcb_fabric_if_chk #(
     input wire [                    NUM_RT-1:0] ack_set_r,
     input wire [                    NUM_WT-1:0] ack_owed_w,
     input wire [                    NUM_RT-1:0] ack_owed_r,
+    input wire [                    NUM_WT-1:0] ack_owed_lat_w,
+    input wire                                  s_wacq_latency,
     input wire                                  resend0,
     input wire                                  resend1,
     input wire                                  side0,
@@ -297,6 +299,53 @@ module tcb_fabric_if_chk #(
       s_wacq_op == `TCB_ACQ_CLAIM_UNIQUE);
   a_ack0_write_side :
   assert property (m_rsp_ack0_valid |-> !m_rsp_ack0_txn[`TCB_TXN_READ_BIT]);
+  // Write-side CompAcks: latency level first, and a bulk CompAck passed
+  // over by at most ACK_LAT_RUN latency CompAcks in a row
+  localparam ACK_LAT_RUN = 4;
+  logic [NUM_WT-1:0] shadow_lat_w;
+  logic [NUM_WT-1:0] owed_lat_past;
+  logic [NUM_WT-1:0] owed_bulk_past;
+  int ack_lat_run;
+  logic ack_sent_lat;
+  logic ack_bulk_waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_lat_w <= '0;
+    end else if (s_wacq_valid && s_wacq_ready) begin
+      shadow_lat_w[s_wacq_idx] <= s_wacq_latency;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    owed_lat_past  <= ack_owed_w & shadow_lat_w;
+    owed_bulk_past <= ack_owed_w & ~shadow_lat_w;
+  end
+
+  assign ack_sent_lat = owed_lat_past[m_rsp_ack0_txn[$clog2(NUM_WT)-1:0]];
+  assign ack_bulk_waited = |owed_bulk_past;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_lat_run <= 0;
+    end else if (m_rsp_ack0_valid) begin
+      if (ack_sent_lat && ack_bulk_waited) begin
+        ack_lat_run <= ack_lat_run + 1;
+      end else if (!ack_sent_lat) begin
+        ack_lat_run <= 0;
+      end
+    end
+  end
+
+  a_ack_latency_level :
+  assert property (ack_owed_lat_w == (ack_owed_w & shadow_lat_w));
+  a_ack_latency_first :
+  assert property (m_rsp_ack0_valid && |owed_lat_past &&
+      (ack_lat_run < ACK_LAT_RUN || !ack_bulk_waited) |-> ack_sent_lat);
+  a_ack_bulk_bound :
+  assert property (m_rsp_ack0_valid && ack_lat_run == ACK_LAT_RUN && ack_bulk_waited
+      |-> !ack_sent_lat);
+
   a_ack1_read_side :
   assert property (m_rsp_ack1_valid |-> m_rsp_ack1_txn[`TCB_TXN_READ_BIT]);
   a_racq_read_side :

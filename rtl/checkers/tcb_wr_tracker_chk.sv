@@ -9,6 +9,10 @@ module tcb_wr_tracker_chk #(
     input logic                               clk,
     input logic                               rst_n,
     input logic [                 NUM_WT-1:0] valid_vec,
+    input logic [                 NUM_WT-1:0] report_req_vec,
+    input logic [                 NUM_WT-1:0] latency_vec,
+    input logic                               report_found,
+    input logic [         $clog2(NUM_WT)-1:0] report_idx,
     input logic [                 NUM_WT-1:0] holds_vec,
     input logic [                 NUM_WT-1:0] head_vec,
     input logic [NUM_WT*`TCB_LINE_ADDR_W-1:0] addr_bus,
@@ -214,6 +218,41 @@ module tcb_wr_tracker_chk #(
   a_pass_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (oldest_vec & pass_vec & ~valid_vec) == '0);
 
+  // Reports: latency class first, and a bulk report passed over by at most
+  // REPORT_LAT_RUN latency reports in a row
+  localparam REPORT_LAT_RUN = 4;
+  int report_lat_run;
+  logic report_lat_waiting;
+  logic report_bulk_waiting;
+  logic report_picked_lat;
+
+  assign report_lat_waiting = |(report_req_vec & latency_vec);
+  assign report_bulk_waiting = |(report_req_vec & ~latency_vec);
+  assign report_picked_lat = latency_vec[report_idx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_lat_run <= 0;
+    end else if (report_found) begin
+      if (report_picked_lat && report_bulk_waiting) begin
+        report_lat_run <= report_lat_run + 1;
+      end else if (!report_picked_lat) begin
+        report_lat_run <= 0;
+      end
+    end
+  end
+
+  a_report_any :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_found == |report_req_vec && (!report_found || report_req_vec[report_idx]));
+  a_report_latency_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_lat_waiting && (report_lat_run < REPORT_LAT_RUN || !report_bulk_waiting)
+      |-> report_picked_lat);
+  a_report_bulk_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_bulk_waiting && report_lat_run == REPORT_LAT_RUN |-> !report_picked_lat);
+
   // Never two trackers acquiring or holding one line
   always @(posedge clk) begin
     if (rst_n && m_acq_valid && m_acq_ready) begin
@@ -235,6 +274,10 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .valid_vec(valid_vec),
+    .report_req_vec(report_req_vec),
+    .latency_vec(latency_vec),
+    .report_found(report_found),
+    .report_idx(report_idx),
     .holds_vec(holds_vec),
     .head_vec(head_vec),
     .addr_bus(addr_bus),
