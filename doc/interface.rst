@@ -1473,7 +1473,8 @@ APB port and registers
      - out
      - 1
      - Driven from a register, and low while ``rst_n`` is low. Low in the
-       first access cycle of a read and high otherwise.
+       first access cycle of a read, and in the first cycle after reset for
+       an access set up during reset (below), and high otherwise.
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -1482,8 +1483,12 @@ APB port and registers
 A write has no wait state and takes effect at the end of its access phase. A
 read has one wait state. It returns the register values of its first access
 cycle, which are loaded into the read data register, and it completes in the
-second access cycle. A read whose setup phase falls while ``rst_n`` is low is
-loaded in its setup cycle instead and has no wait state. Offsets not in the map
+second access cycle. The bridge captures ``PADDR`` in the setup phase, so it
+must be held into the access phase as the protocol requires. An access whose
+setup phase falls in the last cycle with ``rst_n`` low, and a read whose access
+phase does, has a wait state in the first cycle after reset, so such an access
+completes in the second cycle after reset. A write set up that way takes
+effect once, at the end of that cycle. Offsets not in the map
 read as zero and ignore writes. Fields and bits not listed read as zero. The access
 types are RW (read and write), RO (read only, writes ignored) and W1C (write 1
 to clear).

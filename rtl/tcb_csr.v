@@ -154,13 +154,39 @@ module tcb_csr #(
   localparam [CREDIT_RESERVE_W-1:0] CREDIT_RESERVE_RESET = 2;
   localparam [DATA_W-1:0] RESV_RESET = 32'h0400_0000;
 
-  // Decode the access
+  // Capture the word address in the setup phase
+  wire setup = s_apb_psel & ~s_apb_penable;
+  reg [9:0] word_reg;
+
+  always @(posedge clk) begin
+    if (setup) word_reg <= s_apb_paddr[11:2];
+  end
+
+  // Hold the read wait state. An access set up in reset, or a read in its
+  // access phase there, also waits in the first cycle after reset, so its data
+  // and write decode come from the captured address.
+  reg read_wait_reg;
+  reg read_wait_next;
+
+  always @(*) begin
+    read_wait_next = setup & ~s_apb_pwrite;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_wait_reg <= s_apb_psel & ~(s_apb_penable & s_apb_pwrite);
+    end else begin
+      read_wait_reg <= read_wait_next;
+    end
+  end
+
+  // Decode the access from the captured address
   wire access = s_apb_psel & s_apb_penable;
-  wire write = access & s_apb_pwrite;
-  wire [9:0] word = s_apb_paddr[11:2];
-  wire in_map = s_apb_paddr[11:8] == ADDR_STREAM_MAP[11:8];
-  wire in_ctx = s_apb_paddr[11:8] == ADDR_RING_CTX[11:8];
-  wire [STREAM_W-1:0] ctx_stream = s_apb_paddr[STREAM_W+1:2];
+  wire write = access & s_apb_pwrite & ~read_wait_reg;
+  wire [9:0] word = word_reg;
+  wire in_map = word_reg[9:6] == ADDR_STREAM_MAP[11:8];
+  wire in_ctx = word_reg[9:6] == ADDR_RING_CTX[11:8];
+  wire [STREAM_W-1:0] ctx_stream = word_reg[STREAM_W-1:0];
   wire ctx_exists = {1'b0, ctx_stream} < STREAM_COUNT;
   wire [DATA_W-1:0] byte_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -216,9 +242,30 @@ module tcb_csr #(
     {(DATA_W - CREDIT_RESERVE_W) {1'b0}}, credit_reserve_reg
   };
 
-  // Write value: the addressed register's read view under the byte strobes
-  reg [DATA_W-1:0] read_data;
-  wire [DATA_W-1:0] write_word = (read_data & ~byte_mask) | (s_apb_pwdata & byte_mask);
+  // Merge the write data into a register's own read view under the byte strobes
+  function [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old_word;
+    input [DATA_W-1:0] new_word;
+    input [DATA_W-1:0] mask;
+    begin
+      merge = (old_word & ~mask) | (new_word & mask);
+    end
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The narrow registers take only their own bits of the merged word
+  wire [DATA_W-1:0] ctrl_merged = merge(ctrl_word, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] window_merged = merge(window_word, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] timeout_merged = merge(timeout_word, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] backoff_merged = merge(backoff_word, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] loss_threshold_merged = merge(loss_threshold_word, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] credit_reserve_merged = merge(credit_reserve_word, s_apb_pwdata, byte_mask);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [DATA_W-1:0] resv_wr_merged = merge(resv_wr_reg, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] resv_rd_merged = merge(resv_rd_reg, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] slot_table_lo_merged = merge(slot_table_lo_reg, s_apb_pwdata, byte_mask);
+  wire [DATA_W-1:0] slot_table_hi_merged = merge(slot_table_hi_reg, s_apb_pwdata, byte_mask);
+  reg  [DATA_W-1:0] read_data;
 
   always @(*) begin
     ctrl_next = ctrl_reg;
@@ -233,16 +280,18 @@ module tcb_csr #(
     slot_table_hi_next = slot_table_hi_reg;
     if (write) begin
       case (word)
-        ADDR_CTRL[11:2]: ctrl_next = write_word[CTRL_W-1:0];
-        ADDR_WINDOW[11:2]: window_next = write_word[`TCB_WINDOW_W-1:0];
-        ADDR_TIMEOUT[11:2]: timeout_next = write_word[`TCB_TIMEOUT_W-1:0];
-        ADDR_BACKOFF[11:2]: backoff_next = write_word[`TCB_BACKOFF_W-1:0];
-        ADDR_LOSS_THRESHOLD[11:2]: loss_threshold_next = write_word[LOSS_THRESHOLD_W-1:0];
-        ADDR_CREDIT_RESERVE[11:2]: credit_reserve_next = write_word[CREDIT_RESERVE_W-1:0];
-        ADDR_RESV_WR[11:2]: resv_wr_next = write_word;
-        ADDR_RESV_RD[11:2]: resv_rd_next = write_word;
-        ADDR_SLOT_TABLE_LO[11:2]: slot_table_lo_next = write_word & SLOT_TABLE_MASK;
-        ADDR_SLOT_TABLE_HI[11:2]: slot_table_hi_next = write_word & SLOT_TABLE_MASK;
+        ADDR_CTRL[11:2]: ctrl_next = ctrl_merged[CTRL_W-1:0];
+        ADDR_WINDOW[11:2]: window_next = window_merged[`TCB_WINDOW_W-1:0];
+        ADDR_TIMEOUT[11:2]: timeout_next = timeout_merged[`TCB_TIMEOUT_W-1:0];
+        ADDR_BACKOFF[11:2]: backoff_next = backoff_merged[`TCB_BACKOFF_W-1:0];
+        ADDR_LOSS_THRESHOLD[11:2]:
+        loss_threshold_next = loss_threshold_merged[LOSS_THRESHOLD_W-1:0];
+        ADDR_CREDIT_RESERVE[11:2]:
+        credit_reserve_next = credit_reserve_merged[CREDIT_RESERVE_W-1:0];
+        ADDR_RESV_WR[11:2]: resv_wr_next = resv_wr_merged;
+        ADDR_RESV_RD[11:2]: resv_rd_next = resv_rd_merged;
+        ADDR_SLOT_TABLE_LO[11:2]: slot_table_lo_next = slot_table_lo_merged & SLOT_TABLE_MASK;
+        ADDR_SLOT_TABLE_HI[11:2]: slot_table_hi_next = slot_table_hi_merged & SLOT_TABLE_MASK;
         default: ;
       endcase
     end
@@ -461,10 +510,10 @@ module tcb_csr #(
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(write & in_map),
-      .wr_word(s_apb_paddr[7:2]),
+      .wr_word(word_reg[5:0]),
       .wr_data(s_apb_pwdata),
       .wr_strb(s_apb_pstrb),
-      .rd_word(s_apb_paddr[7:2]),
+      .rd_word(word_reg[5:0]),
       .rd_data(map_rd_data),
       .wmap_id(wmap_id),
       .wmap_stream(wmap_stream),
@@ -473,7 +522,10 @@ module tcb_csr #(
   );
 
   // Push a ring context, merged with the engine's effective context
-  reg [DATA_W-1:0] ctx_word;
+  reg  [DATA_W-1:0] ctx_word;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [DATA_W-1:0] ctx_merged = merge(ctx_word, s_apb_pwdata, byte_mask);
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
     ctx_word = {DATA_W{1'b0}};
@@ -488,8 +540,8 @@ module tcb_csr #(
     ctx_wr_size_log2_next = ctx_wr_size_log2_reg;
     if (ctx_wr_valid_next) begin
       ctx_wr_stream_next = ctx_stream;
-      ctx_wr_base_next = write_word[POOL_W-1:0];
-      ctx_wr_size_log2_next = write_word[CTX_SIZE_LSB+:SIZE_W];
+      ctx_wr_base_next = ctx_merged[POOL_W-1:0];
+      ctx_wr_size_log2_next = ctx_merged[CTX_SIZE_LSB+:SIZE_W];
     end
   end
 
@@ -560,32 +612,15 @@ module tcb_csr #(
   end
 
   // Load the read data in the read's first access cycle, which is its wait
-  // state, so PRDATA and PREADY come from registers. A read set up while
-  // rst_n is low loads in its setup cycle and has no wait state.
-  wire setup = s_apb_psel & ~s_apb_penable;
-  reg read_wait_reg;
-  reg read_wait_next;
-  reg read_load;
+  // state, so PRDATA and PREADY come from registers
+  wire read_load = access & read_wait_reg;
   reg [DATA_W-1:0] prdata_reg;
-
-  always @(*) begin
-    read_wait_next = setup & ~s_apb_pwrite;
-    read_load = rst_n ? (access & read_wait_reg) : read_wait_next;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_wait_reg <= 1'b0;
-    end else begin
-      read_wait_reg <= read_wait_next;
-    end
-  end
 
   always @(posedge clk) begin
     if (read_load) prdata_reg <= read_data;
   end
 
-  // Writes have no wait state, and no access errors
+  // Writes have no wait state outside the first cycle after reset, and no access errors
   assign s_apb_prdata = prdata_reg;
   assign s_apb_pready = rst_n & ~read_wait_reg;
   assign s_apb_pslverr = 1'b0;

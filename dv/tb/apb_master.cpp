@@ -41,11 +41,12 @@ void ApbMaster::sample(const BridgeIn& in, const BridgeOut& out) {
   if (!in.penable) {
     access_ = true;
     setup_now = false;
+    setup_in_reset_ = !in.rst_n;
     return;
   }
-  // Allow one wait state for a read and none for a write
+  // Allow one wait state for a read or an access set up in reset, and none for a write
   if (!out.pready) {
-    if (in.pwrite || waits_ > 0) {
+    if ((in.pwrite && !setup_in_reset_) || waits_ > 0) {
       fail("apb: %s held by PREADY for %d cycles at offset 0x%03x", in.pwrite ? "write" : "read",
            waits_ + 1, in.paddr);
       return;
@@ -70,6 +71,7 @@ void ApbMaster::reset() {
   queue_.clear();
   access_ = false;
   active_ = false;
+  setup_in_reset_ = false;
   waits_ = 0;
 }
 

@@ -37,6 +37,7 @@ class ApbMaster {
   std::deque<std::unique_ptr<ApbOp>> completed_;
   bool access_ = false;
   bool active_ = false;
+  bool setup_in_reset_ = false;
   int waits_ = 0;
 };
 

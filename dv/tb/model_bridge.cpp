@@ -183,6 +183,8 @@ class ModelBridge : public Dut {
   std::string fault_;
   Cycle now_ = 0;
   bool in_reset_ = true;
+  // An access set up in reset waits in the first cycle after it
+  bool apb_reset_wait_ = false;
   BridgeIn in_;
   BridgeOut out_;
 
@@ -508,7 +510,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   }
 
   // APB
-  if (in.psel && in.penable) {
+  if (in.psel && in.penable && !apb_reset_wait_) {
     out.pready = true;
     out.prdata = in.pwrite ? 0 : csr_read(in.paddr);
   }
@@ -636,6 +638,7 @@ void ModelBridge::clock() {
   if (!in.rst_n) {
     clear();
     in_reset_ = true;
+    apb_reset_wait_ = in.psel && !(in.penable && in.pwrite);
     ++now_;
     return;
   }
@@ -777,7 +780,9 @@ void ModelBridge::clock() {
   allocate_read();
 
   // APB write at the end of its access phase, bytes without a strobe kept
-  if (in.psel && in.penable && in.pwrite && in.pstrb) {
+  bool apb_wait = apb_reset_wait_;
+  apb_reset_wait_ = false;
+  if (in.psel && in.penable && in.pwrite && in.pstrb && !apb_wait) {
     uint32_t bytes = 0;
     for (int b = 0; b < 4; ++b)
       if (in.pstrb >> b & 1) bytes |= 0xffu << (8 * b);

@@ -554,8 +554,9 @@ TB_TEST(first_cycle_after_reset, 100000) {
     env.monitor = nullptr;
     if (!aw_first) fail("round %d: AWREADY low in the first cycle after reset", round);
     if (access_first) {
-      if (!apb->done || apb->done_cycle != first) fail("round %d: APB access phase did not complete in the first cycle", round);
-      else if (apb->rdata != TCB_VERSION_VALUE) fail("round %d: VERSION reads 0x%08x in the first cycle", round, apb->rdata);
+      // The first cycle after reset is a wait state
+      if (!apb->done || apb->done_cycle != first + 1) fail("round %d: APB read set up in reset did not complete in the second cycle", round);
+      else if (apb->rdata != TCB_VERSION_VALUE) fail("round %d: VERSION reads 0x%08x right after reset", round, apb->rdata);
     } else {
       if (!apb->done || apb->done_cycle != first + 1) fail("round %d: APB write did not complete in the second cycle", round);
       expect_csr(env, TCB_WINDOW, 5, "WINDOW written right after reset");

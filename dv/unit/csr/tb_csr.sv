@@ -327,10 +327,11 @@ module tb_csr;
   logic [31:0] last_read;
   bit last_ready;
   int waited_reads;
-  int reset_reads;
+  int waited_writes;
 
-  // Read data register model: a read loads in its one wait state, or in its
-  // setup cycle while rst_n is low
+  // Read data register model: a read loads in its one wait state, and an
+  // access set up in reset, or a read in its access phase there, waits in the
+  // first cycle after reset
   bit m_read_wait;
   logic [31:0] m_read_data;
 
@@ -605,19 +606,16 @@ module tb_csr;
       check(m_ctx_wr_ignored == (m_push_valid && engine_busy), "ignored pulse differs");
     end
 
-    wr = rst_n && psel && penable && pwrite;
+    wr = rst_n && psel && penable && pwrite && !m_read_wait;
     addr = paddr;
     data = pwdata;
     strb = pstrb;
     n_push_valid = 0;
     n_read_load = 0;
-    if (!rst_n && psel && !penable && !pwrite) begin
-      n_read_load = 1;
-      n_read_data = expect_read(paddr);
-      reset_reads++;
-    end
     if (rst_n && psel && penable) begin
-      if (!pwrite && m_read_wait) begin
+      if (pwrite && m_read_wait) begin
+        waited_writes++;
+      end else if (!pwrite && m_read_wait) begin
         n_read_load = 1;
         n_read_data = expect_read(paddr);
         waited_reads++;
@@ -638,7 +636,7 @@ module tb_csr;
       end
     end
 
-    n_read_wait = rst_n && psel && !penable && !pwrite;
+    n_read_wait = rst_n ? psel && !penable && !pwrite : psel && !(penable && pwrite);
     @(posedge clk);
     m_read_wait = n_read_wait;
     if (n_read_load) m_read_data = n_read_data;
@@ -748,7 +746,7 @@ module tb_csr;
     cycle = 0;
     reads = 0;
     waited_reads = 0;
-    reset_reads = 0;
+    waited_writes = 0;
     m_read_wait = 0;
     writes = 0;
     errors_logged = 0;
@@ -1103,7 +1101,7 @@ module tb_csr;
     do_reset(2);
     read_all_mapped();
 
-    // A read set up while rst_n is low completes in the first cycle after reset
+    // A read set up while rst_n is low waits in the first cycle after reset
     psel = 1;
     penable = 0;
     pwrite = 0;
@@ -1112,14 +1110,54 @@ module tb_csr;
     do_reset(2);
     penable = 1;
     step();
+    check(!last_ready, "read set up in reset completes in the first cycle after reset");
+    step();
     check(last_ready && last_read == `TCB_VERSION, $sformatf(
           "VERSION read across reset: ready %0d, 0x%08x", last_ready, last_read));
     psel = 0;
     penable = 0;
-    check(reset_reads > 0 && waited_reads > 0, "reads with and without a wait state");
+    step();
 
-    $display("csr: %0d cycles, %0d reads (%0d with a wait state), %0d writes, %0d errors logged",
-             cycle, reads, waited_reads, writes, errors_logged);
+    // A read in its access phase while rst_n is low waits after reset too
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = BACKOFF;
+    pstrb = 4'h0;
+    rst_n = 0;
+    step();
+    penable = 1;
+    do_reset(1);
+    step();
+    check(!last_ready, "read in its access phase in reset completes in the first cycle after reset");
+    step();
+    check(last_ready && last_read == 16, $sformatf(
+          "BACKOFF read across reset: ready %0d, 0x%08x", last_ready, last_read));
+    psel = 0;
+    penable = 0;
+    step();
+
+    // A write set up while rst_n is low waits too and takes effect once
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = WINDOW;
+    pwdata = 32'h0000_0023;
+    pstrb = 4'hF;
+    do_reset(2);
+    penable = 1;
+    step();
+    check(!last_ready && window == 16, "write set up in reset applied in its wait state");
+    step();
+    check(last_ready && window == 32'h23, $sformatf(
+          "WINDOW write across reset: ready %0d, window %0d", last_ready, window));
+    psel = 0;
+    penable = 0;
+    step();
+    check(waited_reads > 0 && waited_writes > 0, "reads and writes with a wait state");
+
+    $display("csr: %0d cycles, %0d reads (%0d with a wait state), %0d writes (%0d waited), %0d errors logged",
+             cycle, reads, waited_reads, writes, waited_writes, errors_logged);
     $display("csr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
