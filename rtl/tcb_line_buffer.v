@@ -293,9 +293,12 @@ module tcb_line_buffer #(
   assign copy_fire        = s_copy_valid & s_copy_ready;
 
   // Keep the cycle after a snoop read free of release reads, whose data
-  // would meet the snoop data at the handover
-  assign s_relrd_ready    = rst_n & ~s_snprd_valid & ~snoop_data_valid_reg & ~arw_fire & ~copy_fire;
-  assign relrd_fire       = s_relrd_valid & s_relrd_ready;
+  // would meet the snoop data at the handover. Without a snoop read an
+  // offered atomic read always fires, so its valid stands in for its fire,
+  // which keeps the atomic slot compare off the release path.
+  wire relrd_free = ~s_snprd_valid & ~snoop_data_valid_reg;
+  assign s_relrd_ready = rst_n & relrd_free & ~s_arw_valid & ~copy_fire;
+  assign relrd_fire    = s_relrd_valid & s_relrd_ready;
 
   always @(*) begin
     if (arw_wait_reg) begin
