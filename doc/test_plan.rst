@@ -206,7 +206,7 @@ Corner cases
    * - A stream map write while AWs of the ID are in flight
      - ``tb_ingress``
      -
-   * - An APB read with its wait state, and a read set up during reset
+   * - An APB read with its wait state, and a read or write set up during reset
      - ``csr_regs``, ``first_cycle_after_reset``, ``tb_csr``
      -
    * - An access in the first cycle after reset

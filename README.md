@@ -122,7 +122,7 @@ All twelve units are built and run at the top level:
 | Unit mutants killed or proved equivalent | 34 of 34, at most two waived | 34 of 34, none waived (M17 proved equivalent with eqy) | `make mutants` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
-| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | -76.9 ps (CSR block), -19.6 ps (write tracker), -7.0 ps (fabric interface) | `make synth` |
+| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +75.6 ps | `make synth` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
@@ -141,10 +141,9 @@ build folder instead of `syn/release`. The design is elaborated once, each
 unit that `tcb_iocb` instantiates is mapped in its own Yosys process
 (`SYN_JOBS` at a time, default 3), and the top is mapped with the units as
 black boxes. Every port of the bridge gives 30% of the period to its
-neighbour. The APB read path from `PADDR`, `PSEL` and `PWRITE` to `PRDATA` has
-two cycles, because the protocol holds the request from the setup phase and
-the master takes `PRDATA` at the end of the access phase. This is the only
-timing exception. The figures are an estimate before placement, not sign-off.
+neighbour. The CSR block captures `PADDR` in the APB setup phase and decodes
+the access from that register, so `PADDR` reaches no further than it. The
+figures are an estimate before placement, not sign-off.
 
 A tracker entry is synthesized once and its copy is used by all entries of the
 array, which saves the generic passes on 128 identical entries. The array is
@@ -166,63 +165,54 @@ an input port other than `rst_n` to an output port. The port-to-port search
 runs in OpenSTA over the linked netlist, one input bus at a time, and names
 each pair of input bus and output bit.
 
-The table is from the runs of 2026-12-21, started at 00:28 UTC, which took 35
-minutes from the start of mapping to the end of timing at 128/128 and 32
-minutes at 32/32. Both ran at once on a shared 8-core machine with a load
-average near 20, with 3 and 2 Yosys processes. An earlier 128/128 run, with
-no second synthesis or test build beside it, took 17 minutes. Each unit's own Yosys time is in the
-`make synth` output. The line buffer has no register-file macros at 32/32,
-because the macro is used only for 128-entry arrays, so its slot arrays are
-flops there.
+The table is from the `make synth` runs of 2026-12-21 with `SYN_JOBS=2`,
+one after the other. The 128/128 run started at 02:03 UTC and took 12
+minutes from the start of mapping to the end of timing, and the 32/32 run
+started at 02:22 UTC and took 6 minutes. Both passed, with no negative slack
+and no port-to-port path. Each unit's own Yosys time is in the `make synth`
+output. The line buffer has no register-file macros at
+32/32, because the macro is used only for 128-entry arrays, so its slot
+arrays are flops there.
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
-| `tcb_wr_tracker` | 217,483 | -19.6 ps | 54,336 | +172.6 ps |
-| `tcb_rd_tracker` | 135,986 | +35.1 ps | 28,777 | +208.4 ps |
-| `tcb_order` | 120,225 | +391.9 ps | 85,488 | +372.6 ps |
-| `tcb_conflict_cam` | 109,694 | +877.6 ps | 27,749 | +1,162.2 ps |
-| `tcb_rd_return` | 65,998 | +270.7 ps | 59,531 | +369.5 ps |
-| `tcb_ingress` | 64,672 | +439.5 ps | 64,874 | +418.5 ps |
-| `tcb_fabric_if` | 50,305 (2 macros) | -7.0 ps | 31,566 | +91.6 ps |
-| `tcb_qos_arb` | 50,124 | +168.7 ps | 18,853 | +582.5 ps |
-| `tcb_line_buffer` | 32,298 (16 macros) | +201.0 ps | 219,910 | +381.5 ps |
-| `tcb_atomic` | 19,601 | +426.8 ps | 19,674 | +434.7 ps |
-| `tcb_csr` | 15,857 | -76.9 ps | 15,857 | -112.5 ps |
-| `tcb_progress` | 13,345 | +1,218.0 ps | 13,222 | +1,186.9 ps |
-| `tcb_snoop` | 726 | +1,069.4 ps | 347 | +1,184.2 ps |
+| `tcb_wr_tracker` | 216,769 | +89.0 ps | 54,596 | +357.6 ps |
+| `tcb_rd_tracker` | 136,011 | +109.7 ps | 28,747 | +415.5 ps |
+| `tcb_order` | 128,247 | +323.0 ps | 92,559 | +363.9 ps |
+| `tcb_conflict_cam` | 109,594 | +976.3 ps | 27,727 | +1,157.1 ps |
+| `tcb_rd_return` | 67,357 | +222.7 ps | 59,601 | +402.8 ps |
+| `tcb_ingress` | 65,064 | +508.4 ps | 65,386 | +481.9 ps |
+| `tcb_fabric_if` | 50,305 (2 macros) | +75.6 ps | 31,612 | +327.7 ps |
+| `tcb_qos_arb` | 50,124 | +250.4 ps | 18,853 | +581.5 ps |
+| `tcb_line_buffer` | 32,303 (16 macros) | +159.1 ps | 220,484 | +323.9 ps |
+| `tcb_atomic` | 19,563 | +445.6 ps | 19,556 | +441.5 ps |
+| `tcb_csr` | 16,096 | +259.6 ps | 16,096 | +278.0 ps |
+| `tcb_progress` | 13,264 | +1,248.9 ps | 13,318 | +1,240.6 ps |
+| `tcb_snoop` | 726 | +1,030.1 ps | 349 | +1,166.1 ps |
 | top-level glue | 24 | | 24 | |
-| total | 896,338 | -76.9 ps | 640,208 | -112.5 ps |
+| total | 905,447 | +75.6 ps | 648,908 | +278.0 ps |
 
 The ten worst endpoints of the 128/128 netlist:
 
 | | Slack | Startpoint | Endpoint |
 |---|---|---|---|
-| 1 | -76.9 ps | `s_apb_paddr[3]` | `u_csr/window_reg[2]$_SDFFE_PN0P_/D` |
-| 2 | -75.7 ps | `s_apb_paddr[3]` | `u_csr/slot_table_hi_reg[2]$_SDFFE_PN0P_/D` |
-| 3 | -75.7 ps | `s_apb_paddr[3]` | `u_csr/slot_table_lo_reg[2]$_SDFFE_PN0P_/D` |
-| 4 | -75.6 ps | `s_apb_paddr[3]` | `u_csr/backoff_reg[2]$_SDFFE_PN0P_/D` |
-| 5 | -75.6 ps | `s_apb_paddr[3]` | `u_csr/loss_threshold_reg[2]$_SDFFE_PN0P_/D` |
-| 6 | -75.6 ps | `s_apb_paddr[3]` | `u_csr/timeout_reg[2]$_SDFFE_PN0P_/D` |
-| 7 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/credit_reserve_reg[2]$_SDFFE_PN0P_/D` |
-| 8 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/ctx_wr_base_reg[2]$_SDFFE_PN0P_/D` |
-| 9 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/resv_rd_reg[2]$_SDFFE_PN0P_/D` |
-| 10 | -75.5 ps | `s_apb_paddr[3]` | `u_csr/resv_wr_reg[2]$_SDFFE_PN0P_/D` |
+| 1 | +75.6 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_fabric_if/rin0_reported_reg/D` |
+| 2 | +87.2 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_fabric_if/rin1_reported_reg/D` |
+| 3 | +89.0 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[112].u_entry.own_reg[1]/D` |
+| 4 | +105.3 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[123].u_entry.own_reg[1]/D` |
+| 5 | +105.5 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[62].u_entry.own_reg[1]/D` |
+| 6 | +108.2 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[95].u_entry.own_reg[1]/D` |
+| 7 | +108.5 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[23].u_entry.own_reg[1]/D` |
+| 8 | +109.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]/D` |
+| 9 | +110.2 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_fabric_if/u_rel.dat_free_reg[5]/D` |
+| 10 | +110.3 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_rd_tracker/g_entry[62].u_entry.own_reg[1]/D` |
 
-Every failing path of both runs ends in the CSR block or in the chain
-described below. The CSR paths run from `PADDR` through the ordering
-engine's context read-back, a select over the 64 streams, and back into the
-CSR registers (-76.9 ps at 128/128, -112.5 ps at 32/32). The
-ordering engine and the CSR block are outside this round's changes. At
-128/128 the write tracker (-19.6 ps) and the fabric interface (-7.0 ps) miss
-on one chain through five units: a stream's commit head in the ordering
-engine, the write tracker's atomic commit and execution valid, the atomic
-unit's read request, the line buffer's release-read ready, the fabric
-interface's release accept, and the write tracker's release fire into its
-entries. It has not been fixed.
-
-Both netlists have 101 port-to-port paths, and `make synth` fails on
-them: `PADDR`, `PSEL` and `PWRITE` to each of the 32 `PRDATA` bits (96), and
-`AWADDR`, `AWBURST`, `AWLEN`, `AWSIZE` and `AWUSER` to `AWREADY` (5).
+The worst path is still the chain from a stream's commit head in the
+ordering engine through the write tracker's atomic commit and execution
+valid, the atomic unit's read request, the line buffer's release-read ready
+and the fabric interface's release accept, now with 75.6 ps to spare. The
+CSR block has 259.6 ps. At 32/32 the worst path (+278.0 ps) runs from a
+stream's allocation in the ordering engine to the CSR block's error counter.
 
 ### Timing fixes
 
@@ -242,6 +232,19 @@ which took its path from the copy landing to the free count from -93.3 ps out
 of the failing paths. These two fixes keep the behaviour cycle for cycle: the
 top-level throughput, latency and snoop figures of the Results table did not
 change.
+
+The CSR block merged every register write with the full read select, which
+included the ring context read-back through the ordering engine, so `PADDR`
+ran through the context select over the 64 streams into every register
+(-76.9 ps at 128/128, -112.5 ps at 32/32). The block now captures the word
+address in the setup phase and merges a write into each register from that
+register's own value, and into a context push from the context read at the
+captured address. An access set up while `rst_n` is low now has a wait
+state in the first cycle after reset instead of loading in its setup cycle.
+The line buffer's release-read ready now takes the atomic read's valid in
+place of its fire, which is the same value whenever the ready can be high
+(no snoop read), and keeps the atomic slot compare off the chain that missed
+by 19.6 ps. It adds no cycle anywhere.
 
 ### Area
 
@@ -334,15 +337,14 @@ It also lists `qos_latency_all_streams`, whose latency writes exceed the
 - An R order table entry is freed before the last R beat of its burst is
   taken at the port, so up to 128 reads and 130 reads and atomics were seen
   outstanding at once (`atomic_r_order_full`).
-- `make synth` fails on the final tree. The CSR block's APB paths through the
-  ordering engine's context read-back miss by 76.9 ps at 128/128 and 112.5 ps
-  at 32/32, and at 128/128 one chain from the ordering engine through the
-  write tracker, the atomic unit, the line buffer and the fabric interface
-  back into the write tracker misses by 19.6 ps. The 101 port-to-port paths
-  remain. All figures are estimates before placement.
+- `make synth` passes with +75.6 ps at 128/128 and +278.0 ps at 32/32 (runs
+  of 2026-12-21, started at 02:03 and 02:22 UTC, 12 and 6 minutes). The
+  128/128 margin is on the chain from the ordering engine through the write
+  tracker, the atomic unit, the line buffer and the fabric interface. All
+  figures are estimates before placement.
 - `make synth` maps each unit in its own process, so a unit's outputs are
   sized for a fixed load (3.9 fF) whatever they drive in other units.
-- The design is about 0.9 million cells at 128/128 trackers (896,338), against
+- The design is about 0.9 million cells at 128/128 trackers (905,447), against
   the plan's 250,000. The write tracker, the read tracker, the ordering engine
   and the conflict CAM are two thirds of it.
 - `make pnr` has been run on `tcb_snoop` and `tcb_progress` only, and the
