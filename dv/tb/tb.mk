@@ -6,7 +6,11 @@ TB_HEADERS := $(wildcard $(TB_DIR)/*.h) include/tcb_regs.h rtl/tcb_defines.vh
 TB_LIST := $(wildcard rtl/tcb_release.f rtl/tcb_sources.f)
 TB_RTL := $(if $(TB_LIST),$(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(TB_LIST)),$(sort $(wildcard rtl/tcb_*.v rtl/sim/*.v)))
 TB_RTL_OPTS := $(if $(TB_LIST),$(shell sed -n 's/^\(+[a-z]*+.*\)$$/\1/p' $(TB_LIST)))
-TB_CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
+# Leave out the invariant checkers of the proofs. They scan every pair of
+# trackers and every ring position each cycle, which made the top-level runs
+# about five times slower, so they run in the ordering engine and write
+# tracker unit testbenches and in the proofs instead.
+TB_CHECKERS := $(filter-out %_inv_chk.sv,$(sort $(wildcard rtl/checkers/*.sv)))
 TB_OUT := $(BUILD)/tb
 
 # Tests of the list, and those that replay model counterexamples
