@@ -1040,8 +1040,11 @@ checker, so every simulation that loads the checkers checks it too. The
 ordering engine's properties are in ``tcb_order_prop_chk``, the helper
 invariants of the inductive proofs in ``tcb_order_inv_chk`` (ordering
 engine), ``tcb_wr_inv_chk`` (write tracker array, which also asserts commit
-order and the freeing rule) and ``tcb_wr_order_inv_chk`` (both units, bound
-on the top level), and the snoop bound in ``tcb_snoop_prop_chk``. The target
+order and the freeing rule) and ``tcb_wr_order_inv_chk`` (both units), and
+the snoop bound in ``tcb_snoop_prop_chk``. The three invariant checkers scan
+every pair of trackers and every ring position each cycle, so the top-level
+build leaves them out. The first two run in the ordering engine and write
+tracker unit testbenches, and the third is checked by the proof alone. The target
 fails on a failed, undecided or timed-out proof and on a missing tool, and
 takes about 4 minutes on two jobs and 6 minutes on one.
 
