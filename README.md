@@ -3,9 +3,17 @@
 Turnings-IOCB is an I/O-coherent bridge between one 512-bit AXI4 slave port
 and a CPU's coherent fabric. It splits AXI bursts into 64-byte line
 operations, claims unique ownership of many lines at once from the home node,
-and makes the writes of one ordering stream visible strictly in arrival order.
-The RTL is Verilog-2005, the assertions are bound SystemVerilog checkers, and
-the testbenches run on Verilator.
+and makes the writes of one ordering stream visible strictly in arrival order,
+at one line per cycle. The RTL is Verilog-2005, the assertions are bound
+SystemVerilog checkers, and the testbenches run on Verilator.
+
+This is the description of release 1.0. The design has every feature of the
+specification, and no test, model or review has shown data corruption or a
+hang. The release is not tagged yet, because a release must also pass
+`make pnr` on every unit and ten of the thirteen units have not been laid
+out. The results below say what was measured and what was not, and the known
+issues at the end list every missed target and every check that was not
+run.
 
 ```
               +--------------------------------------------------------------+
@@ -17,7 +25,7 @@ the testbenches run on Verilator.
               |  R order, R      fence, replay,      credits, retry,      |------------------->
               |                  CleanEvict          timeout              |
               |  tcb_order       tcb_conflict_cam <-- tcb_snoop <---------| s_snp  snoops
-              |  rings, fences   line chains          6-stage answer      |<-------------------
+              |  rings, fences   line chains          7-cycle answer      |<-------------------
               |  tcb_progress    tcb_line_buffer <--- tcb_atomic          | s_rsp  responses
   APB4        |  ordered mode    write/read slots     operands, ALU       |<-------------------
   ----------->|  tcb_csr         (fakeregfile_128x64)                     | s_dat  line data in
@@ -25,60 +33,73 @@ the testbenches run on Verilator.
               +--------------------------------------------------------------+
 ```
 
-The specification is in `doc/`: `interface.rst` (everything seen at the ports
-and registers), `architecture.rst` (the microarchitecture), `design_review.rst`
-(review findings and the tests that cover them) and the guides of the two
-protocol models. Software sees the registers through `include/tcb_regs.h`.
+## Interface
+
+The ports, the registers and every rule you need to verify the bridge are
+specified in `doc/interface.rst`. Software sees the registers through
+`include/tcb_regs.h`. The microarchitecture is in `doc/architecture.rst`, the
+review findings and the tests that cover them in `doc/design_review.rst`, the
+test plan in `doc/test_plan.rst`, and the guides of the two protocol models in
+`doc/protocol_model.rst` and `doc/snoop_pipeline_model.rst`.
+
+| Port group | Prefix | Use |
+|---|---|---|
+| AXI4 slave | `s_axi_` | 48-bit address, 8-bit ID, 512-bit data, AxUSER with relaxed ordering, no-snoop, class and atomic opcode |
+| APB4 slave | `s_apb_` | registers, zero-wait writes, reads with one wait state |
+| Fabric request, response and data out | `m_req_`, `m_rsp_`, `m_dat_` | acquires and releases (a write-side and a read-side slot each), CompAcks and snoop responses, line data |
+| Fabric snoop, response and data in | `s_snp_`, `s_rsp_`, `s_dat_` | snoops, two responses per cycle, line data |
+| Interrupt | `irq` | first error logged, when enabled |
+
+Every channel is valid/ready or credit based, every ready, valid and credit
+output comes from a register, and the gating of outputs with `rst_n` is the
+only combinational path from an input to an output.
 
 ## Builds
 
 | File list | Write / read trackers | Streams | Use |
 |---|---|---|---|
-| `rtl/tcb_release.f` | 128 / 128 | 64 | simulation, lint, elaboration |
-| `rtl/tcb_layout.f` | 32 / 32 | 64 | place and route (macros as black boxes) |
+| `rtl/tcb_release.f` | 128 / 128 | 64 | simulation, lint, elaboration, `make synth` |
+| `rtl/tcb_layout.f` | 32 / 32 | 64 | place and route, `make synth SYN_SIZE=layout`, gate-level runs |
 | `rtl/tcb_formal.f` | 4 / 4 | 4 | formal proofs |
 
 ## Running
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-Yices and Bitwuzla, eqy, g++ and Python 3. rumur is needed only for `make model`, and the
-OpenROAD flow in `$FLOW_HOME` only for the synthesis and layout targets.
+Yices and Bitwuzla, eqy, Icarus Verilog, g++ and Python 3. rumur is needed only
+for `make model`, and the OpenROAD flow in `$FLOW_HOME` only for the
+synthesis, gate-level and layout targets.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | every unit testbench and the top-level test list |
-| `make test COVERAGE=1` | the same tests on builds instrumented for line, branch and cover-point coverage, one data file per test in the build folder's `coverage/` |
-| `make coverage` | merges those files, reports line and branch coverage per RTL file and every cover point, and fails below 90%, on an unhit cover point or on a missing data file |
-| `make formal` | SymbiYosys proofs of commit order, the write tracker's freeing rule and the snoop bound at the formal build's sizes |
 | `make elab` | Yosys reads the release build and fails on latches, loops, undriven or multiply driven nets |
+| `make test` | every unit testbench and the top-level test list, `TEST_JOBS` at a time (default `nproc`) |
+| `make formal` | SymbiYosys proofs of commit order, the write tracker's freeing rule and the snoop bound at the formal build's sizes |
+| `make closure` | `make test COVERAGE=1`, `make coverage` and `make mutants` in turn (outside CI) |
+| `make test COVERAGE=1` | the tests on builds instrumented for line, branch and cover-point coverage, one data file per test |
+| `make coverage` | merges those files and fails below 90% line or branch coverage, on an unhit cover point or on a missing data file |
 | `make mutants` | every row of the mutant table against its unit testbench, in copies of the sources |
+| `make regress SEEDS=<n>` | every top-level test that takes `+seed=` at `n` seeds drawn from a printed base, with the rerun command of every failing seed (outside CI) |
 | `make model` | the rumur protocol models (outside CI) |
 | `make unit U=<unit> [F=files_4.f]` | one unit testbench |
 | `make top-selftest` | the top-level tests against a behavioural bridge in C++, with planted faults that must fail |
-| `make regress SEEDS=<n> [REGRESS_JOBS=<j>] [REGRESS_BASE=<b>]` | every top-level test that takes `+seed=` at `n` seeds drawn from a printed base, `j` at a time (default `nproc`), with the rerun command of every failing seed (outside CI) |
-| `make synth-units` | synthesis estimates of each unit on ASAP7 |
-| `make synth [SYN_SIZE=layout]` | Yosys and OpenSTA on the whole release build (or the layout build) at the ASAP7 slow corner, each unit mapped in its own process (`SYN_JOBS`, default 3), with cells, run time and worst slack per unit, the ten worst paths and every port-to-port path; fails on negative setup slack, on a port-to-port path, on a time-out and on a missing report section |
-| `make synth-area` | cells per sub-module of the QoS arbiter, the R return unit and the ordering engine (`SYN_AREA_UNITS`) |
+| `make synth [SYN_SIZE=layout]` | Yosys and OpenSTA on the whole release (or layout) build at the ASAP7 slow corner; fails on negative setup slack, on a port-to-port path, on a time-out or on a missing report section (outside CI) |
+| `make synth-units`, `make synth-area` | synthesis estimates of single units, and cells per sub-module of the largest units |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
-| `make pnr-sim-<unit>` | the gate-level simulations of `make pnr` on a routed netlist that is already in the build folder |
-| `make gate-x` | the shared gate-level testbench on every unit netlist of the layout build's synthesis (outside CI) |
-| `make gate-unit-tb U=<unit>` | a unit testbench on the unit's routed netlist, or on `GATE_NETLIST` (outside CI) |
-| `make gate-test` | top-level tests on the synthesized netlist of the layout build (outside CI) |
+| `make gate-x` | the shared gate-level X check on every unit netlist of the layout synthesis (outside CI) |
+| `make gate-unit-tb U=<unit>` | a unit testbench on the unit's netlist (outside CI) |
+| `make gate-test` | top-level tests with unit netlists of the layout synthesis in place of the RTL (outside CI) |
 
-`.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
-`make coverage`, `make formal` and `make mutants`. The test plan, with the
-test and cover point of every feature, corner case and review case, is in
-`doc/test_plan.rst`.
+`.ci/run` runs `make lint`, `make elab`, `make test` and `make formal`, with
+every job count taken from `nproc`.
 
 ## Features
 
-All twelve units are built and run at the top level:
-
-- AW, W and B with a skid buffer, splitting of INCR, WRAP and FIXED bursts
-  (narrow beats included) into line ops at every line boundary, so a 4 KB
-  crossing splits there, and a 128-entry burst table returning B in per-ID
-  order with SLVERR when a line failed.
+- AW, W and B with a skid buffer whose ready depends only on its own state,
+  splitting of INCR, WRAP and FIXED bursts (narrow beats included) into line
+  ops at every line boundary, so a 4 KB crossing splits there, and a
+  128-entry burst table returning B in per-ID order with SLVERR when a line
+  failed.
 - AR and R: the same split for reads, an AR that waits for the older AWs of
   its stream, 128 read trackers that read ahead of older writes as tracked
   shared copies, replay a read whose copy a snoop takes before its fence
@@ -90,51 +111,76 @@ All twelve units are built and run at the top level:
   line by slot copy, hold committed lines for the combining window and write
   them back with write-back pending until WbAck.
 - Atomics (fetch-add and swap on 4 and 8 bytes, compare-and-swap on 4, 8 and
-  16 bytes) executed in the line buffer under unique ownership at their
-  commit, with the old value on R and malformed atomics refused.
+  16 bytes) admitted at the front of the AW queue, executed in the line
+  buffer under unique ownership at their commit, with the old value on R and
+  malformed atomics refused.
 - 64 ordering streams on a shared 512-entry ring pool, refilled with the
-  streams that hold an uncommitted latency-class write first, with ring
-  contexts that software can resize while the bridge is idle, and a progress
-  monitor that puts a stream whose lines keep being taken into ordered mode
-  and takes it out at its exit mark.
-- Tracker reservations per class and an acquire arbiter with the latency
-  class first and an 8-slot table among latency streams. A latency acquire
-  takes the place of a bulk acquire that the fabric interface refuses.
-- The conflict CAM with line chains across all trackers, and a seven-stage
-  snoop pipeline that answers every snoop 7 cycles after it arrives.
+  streams that hold an uncommitted latency-class write first, ring contexts
+  that software can resize while the bridge is idle, and a progress monitor
+  that puts a stream whose lines keep being taken into ordered mode.
+- Tracker reservations per class, an acquire arbiter with the latency class
+  first and an 8-slot table among latency streams, and latency-class
+  CompAcks and write retirement reports ahead of bulk ones.
+- The conflict CAM with line chains across all trackers, and a snoop
+  pipeline that answers every snoop 7 cycles after it arrives.
 - Credits per message class with returns by count, Retry with backoff,
-  per-request timeouts with quarantine that fail every op behind the
-  quarantined line in both tracker arrays, the stream error state, and
+  per-request timeouts with quarantine, the stream error state, and
   non-snooped writes completed at NsComp.
 - The APB register file with the stream map, ring contexts, reservations,
   slot table, loss threshold, first-error log, counters and `irq`.
 
 ## Results
 
-| Figure | Target | Measured | Make target |
+Every target of the requirements, with the run that measured it:
+
+| Target | Required | Measured | Make target |
 |---|---|---|---|
 | Ordered full-line writes, one stream, 80-cycle grant, 20,000 lines | 0.9 lines per cycle | 0.945 lines per cycle (20,000 lines in 21,160 cycles) | `make test` (`top_perf_write`) |
 | Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 lines per cycle (20,000 lines in 21,376 cycles) | `make test` (`top_perf_read`) |
 | Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.941, reads 0.936 lines per cycle | `make test` (`top_dr6_writes_reads`) |
-| Latency-class write, commit after its last W beat, maximum over 8 seeds | 120 cycles | 111 cycles, taken at B, which never leaves before the commit | `make test` (`top_qos_latency`) |
-| Snoop answer, maximum over the run with back-to-back data snoops | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`) |
-| Snoop answer with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound_credit_stall`) |
+| Latency-class write under bulk saturation, commit after its last W beat, maximum over every seed | 120 cycles | 98 cycles, taken at B, over `qos_latency` at 8 seeds for each of its 7 list entries; 97 in `qos_latency_bulk_backpressure`, 96 in `dr10_latency_bursts`, 95 in `dr9_latency_behind_fills`; in `qos_latency_all_streams` 1,536 of 1,536 writes seen by a CPU load at 120 cycles, B or WriteBack at most 100 cycles | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`) |
+| Snoop answer, back-to-back data snoops, and with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`, `top_snoop_bound_credit_stall`) |
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
-| Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (374 of 374), branch 99.9% (737 of 738), 4 points excluded with reasons | `make coverage` |
-| Test plan cover points | every point hit | 68 of 68 | `make coverage` |
-| Commit order at 4 trackers (oldest flag and fence only at the commit pointer, allocation order, no skipped entry) | proved | proved, unbounded (k-induction); issue order and head bound bounded at 7 and 16 cycles | `make formal` |
-| Write commit order end to end, ordering engine and 4 write trackers (no non-relaxed commit ahead of an older open write of its stream, no second commit) | proved | bounded proof, 9 cycles, too shallow for a younger write to acquire and commit | `make formal` |
-| Write tracker freeing rule (DR-2) at 4 trackers | proved | bounded proof, 9 cycles | `make formal` |
-| Unit mutants killed or proved equivalent | 34 of 34, at most two waived | 34 of 34, none waived (M17 proved equivalent with eqy) | `make mutants` |
-| Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean | `make model` |
+| Commit order at 4 trackers | proved | ordering engine alone proved unbounded (k-induction); with 4 write trackers, commit order and the DR-2 freeing rule bounded at 9 cycles, which is too shallow for a younger write to acquire and commit; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
+| Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
+| Test plan cover points | every point hit | 72 of 72 | `make closure` |
+| Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run given under Verification | `make closure` |
+| Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
-| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +75.6 ps | `make synth` |
+| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +63.5 ps at 128/128 (914,464 cells) and +278.0 ps at 32/32, no port-to-port path | `make synth` |
+| Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 3 of 13 units laid out (snoop handler, progress monitor, atomic unit), each clean at both corners with its routed netlist known from X; the other 10 not run | `make pnr` |
+| Synthesized netlist under a top-level test | passes | missed: 6 of 6 pass with unit netlists in place of the RTL in three groups covering 9 units; the whole netlist has not run | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
 returns credits within 4 cycles, with the stream's ring resized to 128 entries
 and at least 16 credits per class. The class reservations keep their reset
-values, so bulk traffic has 124 trackers of each side.
+values, so bulk traffic has 124 trackers of each side. The latency runs
+(`qos_latency`, `qos_latency_all_streams`, `dr9_latency_behind_fills`,
+`dr10_latency_bursts`, `qos_latency_bulk_backpressure`) keep the bulk classes
+saturating the port. `qos_latency_all_streams` loads each latency line from a
+CPU agent whose snoop reaches the bridge 120 cycles after the last W beat and
+requires the load to see the write.
+
+## Verification
+
+The reference model and the top-level tests were written from the
+specification. The test plan in `doc/test_plan.rst` names the test and cover
+point of every feature, corner case and review case.
+
+| Check | What was run | Result | Make target |
+|---|---|---|---|
+| Unit and top-level tests | 19 unit testbench builds and 75 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 94 passed, 0 failed, none listed as known (`.ci/run` on 2026-12-21, 8 cores, 307 s for the tests) | `make test` |
+| Seed regression | Every randomized top-level test at fresh seeds. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run, on a later tree, took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix), and the tests that were changed after it started. Every failing seed is in the test list | `make regress` |
+| Coverage | Every unit and top-level test on instrumented builds, merged. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on the tree before the latency-first CompAck picks and the CSR timing fix, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
+| Formal | `order_commit` (ordering engine, k-induction depth 1), `snoop` (k-induction), `wr_order` (ordering engine with 4 write trackers, commit order and the DR-2 freeing rule, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams | 5 of 5 pass, 98 s with 8 jobs, about 5 minutes with 2 | `make formal` |
+| Mutants | 34 rows, 30 drawn once across the twelve units and 4 added for the R return unit and the acquire hold register, half in control logic | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run given under Verification | `make closure` |
+| Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
+| Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the three laid-out units, whose RTL is unchanged | 13 of 13 synthesized netlists and 3 of 3 routed netlists pass | `make gate-x`, `make pnr` |
+| Unit testbenches on netlists | snoop handler (routed), atomic unit and fabric interface (synthesized), at the layout size | all pass; the line buffer netlist did not fit in memory | `make gate-unit-tb` |
+| Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with unit netlists of the layout synthesis in place of the RTL, in three groups (atomic unit, CSR, progress monitor, QoS arbiter and snoop handler; conflict CAM, fabric interface and read tracker; write tracker), from the same synthesis | 6 of 6 pass for each group; the whole netlist has not run | `make gate-test` |
+| CI on two cores | `.ci/run` under `taskset -c 0,1` in a fresh clone, on a shared machine with other work running | 2,486 s (41 minutes) for lint, elab and the tests, on the tree before the last RTL changes, with three tests failing that were corrected afterwards; formal did not run in it, and takes about 5 minutes on two jobs | `.ci/run` |
+
 
 ## Synthesis
 
@@ -171,54 +217,56 @@ an input port other than `rst_n` to an output port. The port-to-port search
 runs in OpenSTA over the linked netlist, one input bus at a time, and names
 each pair of input bus and output bit.
 
-The table is from the `make synth` runs of 2026-12-21 with `SYN_JOBS=2`,
-one after the other. The 128/128 run started at 02:03 UTC and took 12
-minutes from the start of mapping to the end of timing, and the 32/32 run
-started at 02:22 UTC and took 6 minutes. Both passed, with no negative slack
-and no port-to-port path. Each unit's own Yosys time is in the `make synth`
-output. The line buffer has no register-file macros at
-32/32, because the macro is used only for 128-entry arrays, so its slot
-arrays are flops there.
+The 128/128 columns are from the `make synth` run of 2026-12-21 at 02:31 UTC
+on this release's RTL, with `SYN_JOBS=2`, which took 9 minutes from the start
+of mapping to the end of timing and passed with no negative slack and no
+port-to-port path. The 32/32 columns are from the `make synth SYN_SIZE=layout`
+run of 02:22 UTC, which took 6 minutes and passed as well. It ran on the RTL
+before the latency-first CompAck and report picks, which change only the
+fabric interface and the write tracker. Each unit's own Yosys time is in the
+`make synth` output. The line buffer has no register-file macros at 32/32,
+because the macro is used only for 128-entry arrays, so its slot arrays are
+flops there.
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
-| `tcb_wr_tracker` | 216,769 | +89.0 ps | 54,596 | +357.6 ps |
-| `tcb_rd_tracker` | 136,011 | +109.7 ps | 28,747 | +415.5 ps |
+| `tcb_wr_tracker` | 222,654 | +63.5 ps | 54,596 | +357.6 ps |
+| `tcb_rd_tracker` | 135,816 | +79.3 ps | 28,747 | +415.5 ps |
 | `tcb_order` | 128,247 | +323.0 ps | 92,559 | +363.9 ps |
-| `tcb_conflict_cam` | 109,594 | +976.3 ps | 27,727 | +1,157.1 ps |
+| `tcb_conflict_cam` | 109,594 | +906.6 ps | 27,727 | +1,157.1 ps |
 | `tcb_rd_return` | 67,357 | +222.7 ps | 59,601 | +402.8 ps |
 | `tcb_ingress` | 65,064 | +508.4 ps | 65,386 | +481.9 ps |
-| `tcb_fabric_if` | 50,305 (2 macros) | +75.6 ps | 31,612 | +327.7 ps |
-| `tcb_qos_arb` | 50,124 | +250.4 ps | 18,853 | +581.5 ps |
-| `tcb_line_buffer` | 32,303 (16 macros) | +159.1 ps | 220,484 | +323.9 ps |
+| `tcb_fabric_if` | 53,648 (2 macros) | +104.5 ps | 31,612 | +327.7 ps |
+| `tcb_qos_arb` | 50,124 | +237.1 ps | 18,853 | +581.5 ps |
+| `tcb_line_buffer` | 32,303 (16 macros) | +175.6 ps | 220,484 | +323.9 ps |
 | `tcb_atomic` | 19,563 | +445.6 ps | 19,556 | +441.5 ps |
 | `tcb_csr` | 16,096 | +259.6 ps | 16,096 | +278.0 ps |
-| `tcb_progress` | 13,264 | +1,248.9 ps | 13,318 | +1,240.6 ps |
-| `tcb_snoop` | 726 | +1,030.1 ps | 349 | +1,166.1 ps |
+| `tcb_progress` | 13,248 | +1,228.3 ps | 13,318 | +1,240.6 ps |
+| `tcb_snoop` | 726 | +1,032.3 ps | 349 | +1,166.1 ps |
 | top-level glue | 24 | | 24 | |
-| total | 905,447 | +75.6 ps | 648,908 | +278.0 ps |
+| total | 914,464 | +63.5 ps | 648,908 | +278.0 ps |
 
 The ten worst endpoints of the 128/128 netlist:
 
 | | Slack | Startpoint | Endpoint |
 |---|---|---|---|
-| 1 | +75.6 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_fabric_if/rin0_reported_reg/D` |
-| 2 | +87.2 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_fabric_if/rin1_reported_reg/D` |
-| 3 | +89.0 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[112].u_entry.own_reg[1]/D` |
-| 4 | +105.3 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[123].u_entry.own_reg[1]/D` |
-| 5 | +105.5 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[62].u_entry.own_reg[1]/D` |
-| 6 | +108.2 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[95].u_entry.own_reg[1]/D` |
-| 7 | +108.5 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_wr_tracker/g_entry[23].u_entry.own_reg[1]/D` |
-| 8 | +109.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]/D` |
-| 9 | +110.2 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_fabric_if/u_rel.dat_free_reg[5]/D` |
-| 10 | +110.3 ps | `u_order/gen_stream[17].u_stream.cmt_head_reg[1]` | `u_rd_tracker/g_entry[62].u_entry.own_reg[1]/D` |
+| 1 | +63.5 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[19].u_entry.own_reg[1]` |
+| 2 | +63.5 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[105].u_entry.own_reg[1]` |
+| 3 | +64.5 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[36].u_entry.own_reg[1]` |
+| 4 | +66.7 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[101].u_entry.own_reg[1]` |
+| 5 | +68.7 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[61].u_entry.own_reg[1]` |
+| 6 | +74.7 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[78].u_entry.own_reg[1]` |
+| 7 | +74.8 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[63].u_entry.own_reg[1]` |
+| 8 | +79.3 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]` |
+| 9 | +81.6 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[93].u_entry.own_reg[1]` |
+| 10 | +83.1 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[68].u_entry.own_reg[1]` |
 
-The worst path is still the chain from a stream's commit head in the
-ordering engine through the write tracker's atomic commit and execution
-valid, the atomic unit's read request, the line buffer's release-read ready
-and the fabric interface's release accept, now with 75.6 ps to spare. The
-CSR block has 259.6 ps. At 32/32 the worst path (+278.0 ps) runs from a
-stream's allocation in the ordering engine to the CSR block's error counter.
+The worst paths run from a stream's commit head in the ordering engine
+through the write tracker's atomic commit and execution valid, the atomic
+unit's read request, the line buffer's release-read ready and the fabric
+interface's release accept, back into the ownership state of the write
+tracker's entries. At 32/32 the worst path (+278.0 ps) runs from a stream's
+allocation in the ordering engine to the CSR block's error counter.
 
 ### Timing fixes
 
@@ -279,10 +327,11 @@ logic is mostly the write decode of these fields from the AR and atomic AW
 ports and the lookups by tag and by ID. The per-ID youngest entry could be
 found from the IDs that the table's entries already hold, with a flag per
 entry, which would remove the 2,048 flops and three 256-way lookups. It moves
-the AR and atomic AW linking, whose path failed in an earlier run, so it was
-not made in this round.
+the AR and atomic AW linking, whose path failed in an earlier run, so it has
+not been made.
 
-The ordering engine is 120,225 cells. The 64 stream blocks are 90,613 of them
+The ordering engine was 120,225 cells in this report, before the
+latency-first refill brought it to 128,247. The 64 stream blocks were 90,613 of them
 (1,416 each, 108 of which are flops), the 512-entry ring pool in flops is
 24,933 with its two read ports, the engine's own logic is 17,553 (mostly the
 decode of the 64 commit and issue heads into the 128-bit oldest and issue
@@ -311,16 +360,17 @@ then simulated in Icarus from unknown state, by the unit's own netlist
 testbench where it has one and by the shared gate-level testbench described
 below.
 
-| Unit | Cells | Area | Setup WC / BC | Hold WC / BC | Router DRC | Netlist from X |
-|---|---|---|---|---|---|---|
-| `tcb_snoop` | 534 | 88.7 um² | +608 / +762 ps | +10 / +16 ps | 0 | own testbench pass, shared testbench pass |
-| `tcb_progress` | 20,096 | 2,392 um² | +427 / +1,038 ps | +42 / +27 ps | 0 | failed (see known issues) |
+| Unit | Cells | Area | Setup WC / BC | Hold WC / BC | Router DRC | Netlist from X | Flow time |
+|---|---|---|---|---|---|---|---|
+| `tcb_snoop` | 534 | 88.7 um² | +608.3 / +762.3 ps | +10.2 / +16.5 ps | 0 | own and shared testbench pass | 5 minutes |
+| `tcb_progress` | 20,978 | 2,461.9 um² | +508.4 / +1,062.2 ps | +76.9 / +43.7 ps | 0 | own and shared testbench pass | 67 minutes |
+| `tcb_atomic` | 27,883 | 3,509.3 um² | +133.4 / +450.1 ps | +39.9 / +25.6 ps | 0 | shared testbench pass | 117 minutes |
 
-`tcb_snoop` was laid out from its final RTL. `tcb_progress` was laid out
-before its marks were given a reset, which was the fix for the failed netlist
-check, and it has not been laid out again. The `make synth` netlist of the
-final `tcb_progress` passes the same gate-level testbench from X in Icarus
-(run by hand, not by a make target).
+These runs were made on 2026-12-21 with `NUM_CORES=3` on the shared 8-core
+machine under a load average of 15 to 30, from RTL that is unchanged in this
+release. The progress monitor was laid out again on the RTL that resets its
+marks. The other units have not been through the flow (see the known
+issues).
 
 ## Gate-level checks
 
@@ -431,74 +481,70 @@ under the harness.
 
 Each line is a missed target, a check not run, or a weakness found by a test,
 a model or review. A failing test would be listed in
-`dv/tests/known_issues.txt` and reported by `make test` without failing it. It
-lists three seeds of `reset_under_reads`, where an assertion of the line
-buffer checker fails after a one-cycle reset taken with reads outstanding, and
-three seeds of `qos_latency`, where a latency write commits 121 or 122 cycles
-after its last W beat against the 120-cycle target. `make regress` found them.
-It also lists `qos_latency_all_streams`, whose latency writes exceed the
-120-cycle target with bulk writes on 60 other streams.
+`dv/tests/known_issues.txt` and reported by `make test` without failing it.
+No test is listed there now.
 
-- `qos_latency_all_streams` loads each latency line from a CPU agent 120
-  cycles after its last W beat. In 12 of 1,536 writes over 8 seeds no pin
-  showed the commit by then: the Grant came at most 94 cycles after the last
-  W beat, but the write-side CompAck, picked round robin among all owed
-  CompAcks, left up to 167 cycles after it, and the home may not snoop the
-  line before the CompAck. B and WriteBack (which follows the CompAck) were
-  up to 153 cycles after the last W beat.
-- An R order table entry is freed before the last R beat of its burst is
-  taken at the port, so up to 128 reads and 130 reads and atomics were seen
-  outstanding at once (`atomic_r_order_full`).
-- `make synth` passes with +75.6 ps at 128/128 and +278.0 ps at 32/32 (runs
-  of 2026-12-21, started at 02:03 and 02:22 UTC, 12 and 6 minutes). The
-  128/128 margin is on the chain from the ordering engine through the write
-  tracker, the atomic unit, the line buffer and the fabric interface. All
-  figures are estimates before placement.
-- `make synth` maps each unit in its own process, so a unit's outputs are
-  sized for a fixed load (3.9 fF) whatever they drive in other units.
-- The design is about 0.9 million cells at 128/128 trackers (905,447), against
-  the plan's 250,000. The write tracker, the read tracker, the ordering engine
-  and the conflict CAM are two thirds of it.
-- `make pnr` has been run on `tcb_snoop` and `tcb_progress` only, and the
-  progress monitor's marks were given a reset after its gate-level check
-  failed, without a second layout run. The other units have not been laid
-  out by `make pnr` in this tree.
-- The shared gate-level testbench passes on every synthesized unit netlist
-  and on the routed snoop handler only with one seed (1) and 200 random
-  cycles. Its random stretch is kept legal by drive rules for six units, so
-  it covers less than fully random traffic (responses to releases are not
-  sent to the fabric interface). The line buffer's RAM read data is excluded
-  in every cycle, not only while its valid is low. Each unit is checked on
-  its own with known inputs, so an excluded payload that is unknown when it
-  reaches a neighbouring unit is checked only by `make gate-test`. The
-  routed netlists of the other units have not been checked, because they
-  have not been laid out.
-- `make gate-test` has not run on the whole netlist. The line buffer netlist
-  is too large for a Verilator build on the shared machine, so only subsets of
-  unit netlists have run in the otherwise RTL bridge.
+- `make pnr` has laid out three of the thirteen units at the layout size.
+  The other units have not been through the flow, because a 30,000-cell unit
+  needs more than an hour and about 9 GB on the shared machine, and two
+  layout runs at once were killed for lack of memory. The release criterion
+  that every unit passes `make pnr` is therefore not met.
 - At the layout size (32 trackers) the line buffer's arrays are flops, not the
-  register file macro, which is used only at 128 entries. The unit netlist has
+  register file macro, which is used only at 128 entries. That unit netlist has
   220,239 cells, and a Verilator build of it did not fit in memory.
-- The issue order and head bound proofs of the ordering engine are bounded (7
-  and 16 cycles). The end-to-end write commit order and the freeing rule
-  (DR-2) are proved for 9 cycles from reset only, because k-induction over
-  their helper invariants did not return within 25 minutes. Nine cycles
-  reach a freed tracker but not a younger write that acquires and commits
-  after an older one, so commit order across the two units rests on
-  simulation, where `tcb_wr_inv_chk` asserts it in every test.
+- `make gate-test` has not run on the whole netlist of the bridge. Subsets of
+  unit netlists have run in an otherwise RTL bridge, and the ingress,
+  ordering engine, R return and line buffer netlists have not run under the
+  harness.
+- The shared gate-level X check drives its random stretch within six
+  interface rules and excludes payload outputs while their valid is low, so
+  it is narrower than fully random traffic. The line buffer's three RAM read
+  data outputs are excluded in every cycle. The write tracker's RTL (not its
+  netlist) gives an unknown `m_leave_valid` in Icarus, from a decode written
+  as a shift by an unreset index.
+- The end-to-end write commit order proof and the freeing rule (DR-2) are
+  bounded at 9 cycles, because k-induction over their helper invariants did
+  not return within 25 minutes. Nine cycles reach a freed tracker but not a
+  younger write that acquires and commits after an older one, so commit
+  order across the two units rests on simulation, where `tcb_wr_inv_chk`
+  asserts it in the write tracker unit testbenches. The issue order and head bound proofs of the
+  ordering engine are bounded at 7 and 16 cycles, and the head bound cannot
+  reach the 19-cycle bound that applies once a stream can be urgent.
+- The invariant checkers of the proofs are left out of the top-level build,
+  because their scans over every pair of trackers made the top-level runs
+  about five times slower. `tcb_order_inv_chk` and `tcb_wr_inv_chk` run in
+  the unit testbenches, and the invariants that span both units
+  (`tcb_wr_order_inv_chk`) are checked only by the bounded proof.
+- The ordering engine's commit proof passes 1-induction. It also passed with
+  every helper invariant removed, which has not been explained, so a vacuous
+  induction step has not been ruled out.
+- The write tracker's report pick asserts its bulk bound, but no unit test
+  reaches it: a planted fault in the bound passed both write tracker unit
+  builds. Latency CompAcks have no credits of their own, so their 7-cycle
+  bound after the Grant holds only while a CompAck credit is free.
+- While a stream holds an uncommitted latency-class write, every refill of
+  that stream is urgent, bulk entries included, and a bulk stream's commit
+  head may wait up to 4 x `NUM_STREAMS` + 3 cycles.
 - The snoop pipeline model has no atomics, so the merge of an atomic's result
-  into snoop data in S6 is not model-checked.
+  into snoop data is not model-checked. The fabric protocol model was not run
+  again for this release.
+- A plain write waits behind an atomic that waits for admission, whatever its
+  ID, because AWs are split in acceptance order.
+- APB reads take one wait state and PRDATA keeps the last read's data.
 - Verilator's line coverage counts blocks of statements, so logic written as
-  plain `assign` equations is measured only where it uses `?:`. A unit
-  testbench that stops on an assertion writes no coverage data, so
-  `make coverage` also fails while any unit test fails.
+  plain `assign` equations is measured only where it uses `?:`. The coverage
+  exclusions name lines, so an edit that moves an excluded line must move its
+  exclusion.
+- `make synth` maps each unit in its own process, so a unit's outputs are
+  sized for a fixed load (3.9 fF) whatever they drive in other units. The
+  design is about 0.9 million cells at 128/128 trackers, against the plan's
+  250,000.
 - The write trackers end their combining windows while fewer than a quarter
   of them are free, so under load a line is written back without waiting out
   `WINDOW`.
 - The acquire hold register has one mutant row, although its share by
   statement lines rounds to none. Two of the three R return mutants (M33,
-  M34) are caught only by assertions of its bound checker, not by the
-  testbench's comparison with its model.
+  M34) are caught only by assertions of its bound checker.
 - The stream-error rule for the next write (DR-12) has no cycle of margin.
   The write tracker checker asserts it in every test.
 - A fabric response that never comes holds its quarantined tracker, and the
@@ -513,9 +559,6 @@ It also lists `qos_latency_all_streams`, whose latency writes exceed the
 - The landing write of a cancelled inheritance copy still reaches the
   destination slot. It is harmless because the destination cannot acquire
   until the copy pipeline has passed.
-- `.ci/run` took 27 minutes in a fresh clone on a shared 8-core machine (test
-  with coverage 14, mutants about 10, lint, elab, coverage and formal
-  together about 3). A 2-core machine will take several times as long, past
-  the half hour that CI aims at. That run predates the unbounded commit
-  proof and the write tracker proof, and `make formal` alone now takes
-  4 minutes on two jobs and 6 minutes on one.
+- `mixed_traffic` keeps Error answers off the relaxed streams' region, so a
+  relaxed write behind a failing older write of its stream is not exercised
+  there, and it has no timeouts, ring resizing or reservation changes.
