@@ -383,3 +383,119 @@ open are on the known-issues list.
      - Fixed in the acquire hold register and the QoS arbiter.
      - ``tb_acq_hold``, ``tb_qos_arb`` (latency first under bulk refusals),
        ``qos_latency_bulk_backpressure``
+
+
+Closure changes
+===============
+
+Four late changes were worked through from the interface and architecture
+documents alone: urgent refill arbitration, latency-first CompAck and report
+picks, atomic admission at the front of the AW queue, and the APB wait state.
+The RTL was not read for this review and no simulation was run for it. A row
+with severity none records a case that was checked and found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 29 22
+
+   * - ID
+     - Failing case or case checked
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - CR-1
+     - Refill grant bounds recomputed. One urgent stream after three urgent
+       grants in a row loses one grant to the round robin over every
+       requester and wins the next, so 2 cycles. With one other urgent stream
+       the worst order is the other stream, the round-robin grant, then its
+       own, so 3 cycles. A request that is not urgent, with the other 63
+       streams urgent, waits for at most 63 round-robin grants to others,
+       each after at most three urgent ones, so 256 cycles, and the oldest
+       entry shows within 259 cycles. A failed write leaves the urgent count
+       through the commit pointer like one that commits.
+     - none
+     - The bounds in the table hold as stated. The urgent inputs come from
+       flops and a context write is applied only to an empty stream, so the
+       count starts from zero.
+     - ``tb_order``, ``qos_latency``, ``dr10_latency_bursts``,
+       ``c_refill_urgent_first``
+   * - CR-2
+     - Latency-first CompAck and report picks. A latency CompAck owed from
+       cycle *c*\ +3 meets a bulk turn counter at three. It waits for a
+       latency CompAck that completes the four, the bulk turn and the two
+       other latency CompAcks, and leaves at *c*\ +7. A bulk CompAck waits
+       for the other bulk ones, each behind at most four latency sends, and
+       its own four, so 5 *B* - 1 sends. The report pick gives the same
+       counts with four class 3 trackers.
+     - none
+     - The bounds hold under the stated conditions, a free CompAck credit and
+       class 3 at its default reservation. A tracker freed before its CompAck
+       leaves keeps its latency owed bit, so more than four latency CompAcks
+       can be owed only while CompAck credits are short, which the budget
+       already excludes.
+     - ``qos_latency`` (CompAck pick). The report pick bounds are not
+       covered.
+   * - CR-3
+     - An atomic at the front of the AW queue waits with the R order table
+       full, two ARs in the AR buffer behind it and plain AWs behind it.
+       Every entry it waits for belongs to an AR or atomic accepted before
+       it, and each of those waits only for AWs ahead of it in the queue and
+       for W beats that come before its own. An older AR takes its R order
+       entry before it leaves the AR buffer, so it never waits for the
+       atomic. An AR and an atomic that take entries in one cycle find the
+       two free entries that ARREADY and admission both require.
+     - none
+     - There is no cycle between the AW queue, the AR buffer and the R order
+       table, and an atomic waits for at most two older ARs.
+     - ``atomic_r_order_full``, ``atomic_read_r_order``,
+       ``atomic_operand_full``, ``c_ar_behind_atomic``
+   * - CR-4
+     - The count of unadmitted atomics in "Read ingress" names the skid
+       output and the skid hold entry. "Ingress and allocation" uses a hold
+       register for an atomic that is already admitted. Read that way, an
+       atomic in the second skid entry behind a plain AW held by a full ring
+       is not counted, and an AR of the same ID accepted next takes its R
+       order entry first, so its R leaves before the atomic's. An admitted
+       atomic in the hold register is counted but is never admitted again,
+       so the AR's count never reaches zero and every later atomic waits for
+       that AR. If that register holds the AW itself, the AW count of an AR
+       of its stream misses it too, and the read can pass the atomic.
+     - minor
+     - Name both entries of the AW skid buffer in the count and state that an
+       admitted atomic is not counted. The design is serious only if it
+       follows the literal reading, which this review did not check.
+     - not covered
+   * - CR-5
+     - An APB read followed at once by a write to the same register, and a
+       write followed at once by a read of it. The read's address is
+       captured in its setup phase and its values in its first access cycle,
+       and a write takes effect at the end of its only access cycle, before
+       the next setup phase.
+     - none
+     - Each access sees the register as the one before it left it.
+     - ``csr_regs``, ``tb_csr``
+   * - CR-6
+     - An APB write set up in the last cycle with ``rst_n`` low. "APB port and
+       registers" gives it a wait state in the first cycle after reset, but
+       "Reset" says that an APB transfer in its access phase completes in that
+       cycle. A write set up two cycles before the end of reset is in its
+       access phase in the last reset cycle. The ``s_apb_pready`` row holds
+       it low in the first cycle after reset because it was set up during
+       reset, but the paragraph gives a wait state only to a setup in the
+       last reset cycle and to a read, so it completes at once.
+     - minor
+     - State one rule in all three places. For example, every access that is
+       in its access phase in the first cycle after reset waits one cycle.
+     - ``first_cycle_after_reset``, ``tb_csr`` (a setup in the last reset
+       cycle). A setup earlier in reset is not covered.
+   * - CR-7
+     - An APB read of ``CNT_COMMITS`` has its first access cycle while the
+       count is nonzero, and then ``rst_n`` is low for one cycle. The read is
+       still in its access phase, so it waits in the first cycle after reset
+       and completes in the second. It is said to return the values of its
+       first access cycle, which came before the reset, while the register
+       now reads zero. A testbench cannot tell which value to expect.
+     - minor
+     - State that a read whose access phase spans reset returns the register
+       values of the first cycle after reset.
+     - not covered
