@@ -319,8 +319,10 @@ taking entries in one cycle.
 
 ARs and atomics take their R order entries in acceptance order, which fixes
 the order of the R channel. Each AR records how many atomics accepted before it
-are still unadmitted, counting the skid output, the skid hold entry and an
-atomic accepted in the same cycle, and the count falls with every admission.
+are still unadmitted. It counts an unadmitted atomic in either entry of the
+AW skid buffer (its output and its second entry) and an atomic accepted in the
+same cycle, but not an atomic at the skid output that was already admitted
+and waits for the write split, and the count falls with every admission.
 The oldest AR without an entry takes one once its count is zero, which can be
 in its handshake cycle or in the cycle of the last such admission, where the
 table places the atomic first. While an AR with a zero count has no entry, the
