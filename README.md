@@ -484,11 +484,12 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 No test is listed there now.
 
-- The architecture changes of this release (latency-first ring refill,
-  latency-first CompAck and report picks, atomic admission at the AW skid
-  output, registered APB reads with a wait state) have not had the separate
-  design review that the requirements ask for, so `doc/design_review.rst` has
-  no rows for them.
+- The review of this release's architecture changes (rows CR-1 to CR-7 of
+  `doc/design_review.rst`) left two findings in the interface document open:
+  it gives three different rules for an APB access set up while `rst_n` is
+  low (CR-6), and no value for a read whose access spans a one-cycle reset
+  (CR-7). The bounds of the report pick and of a bulk CompAck are covered by
+  no test.
 - `make pnr` has laid out three of the thirteen units at the layout size.
   The other units have not been through the flow, because a 30,000-cell unit
   needs more than an hour and about 9 GB on the shared machine, and two
