@@ -10,7 +10,7 @@ SystemVerilog checkers, and the testbenches run on Verilator.
 This is the description of release 1.0. The design has every feature of the
 specification, and no test, model or review has shown data corruption or a
 hang. The release is not tagged yet, because a release must also pass
-`make pnr` on every unit and ten of the thirteen units have not been laid
+`make pnr` on every unit, and nine of the thirteen units have not been laid
 out. The results below say what was measured and what was not, and the known
 issues at the end list every missed target and every check that was not
 run.
@@ -148,7 +148,7 @@ Every target of the requirements, with the run that measured it:
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +63.5 ps at 128/128 (914,464 cells) and +278.0 ps at 32/32, no port-to-port path | `make synth` |
-| Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 3 of 13 units laid out (snoop handler, progress monitor, atomic unit), each clean at both corners with its routed netlist known from X; the other 10 not run | `make pnr` |
+| Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners; the CSR netlist fails the X check; the other 9 not run | `make pnr` |
 | Synthesized netlist under a top-level test | passes | missed: 6 of 6 pass with unit netlists in place of the RTL in three groups covering 9 units; the whole netlist has not run | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
@@ -176,10 +176,10 @@ point of every feature, corner case and review case.
 | Formal | `order_commit` (ordering engine, k-induction depth 1), `snoop` (k-induction), `wr_order` (ordering engine with 4 write trackers, commit order and the DR-2 freeing rule, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams | 5 of 5 pass, 98 s with 8 jobs, about 5 minutes with 2 | `make formal` |
 | Mutants | 34 rows, 30 drawn once across the twelve units and 4 added for the R return unit and the acquire hold register, half in control logic | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run given under Verification | `make closure` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
-| Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the three laid-out units, whose RTL is unchanged | 13 of 13 synthesized netlists and 3 of 3 routed netlists pass | `make gate-x`, `make pnr` |
+| Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the four laid-out units | 13 of 13 synthesized netlists pass; 3 of 4 routed netlists pass, the CSR block fails (see known issues) | `make gate-x`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit and fabric interface (synthesized), at the layout size | all pass; the line buffer netlist did not fit in memory | `make gate-unit-tb` |
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with unit netlists of the layout synthesis in place of the RTL, in three groups (atomic unit, CSR, progress monitor, QoS arbiter and snoop handler; conflict CAM, fabric interface and read tracker; write tracker), from the same synthesis | 6 of 6 pass for each group; the whole netlist has not run | `make gate-test` |
-| CI on two cores | `.ci/run` under `taskset -c 0,1` in a fresh clone, on a shared machine with other work running | 2,486 s (41 minutes) for lint, elab and the tests, on the tree before the last RTL changes, with three tests failing that were corrected afterwards; formal did not run in it, and takes about 5 minutes on two jobs | `.ci/run` |
+| CI on two cores | `.ci/run` under `taskset -c 0,1` in a fresh clone, with a layout run on the other cores | passed in 1,129 s (19 minutes) on 2026-12-21 on this release's tree: lint 32 s, elab 28 s, 94 tests 963 s, 5 proofs 106 s | `.ci/run` |
 
 
 ## Synthesis
@@ -365,11 +365,11 @@ below.
 | `tcb_snoop` | 534 | 88.7 um² | +608.3 / +762.3 ps | +10.2 / +16.5 ps | 0 | own and shared testbench pass | 5 minutes |
 | `tcb_progress` | 20,978 | 2,461.9 um² | +508.4 / +1,062.2 ps | +76.9 / +43.7 ps | 0 | own and shared testbench pass | 67 minutes |
 | `tcb_atomic` | 27,883 | 3,509.3 um² | +133.4 / +450.1 ps | +39.9 / +25.6 ps | 0 | shared testbench pass | 117 minutes |
-
+| `tcb_csr` | 19,530 | 2,423.2 um² | +44.1 / +433.0 ps | +58.8 / +37.1 ps | 0 | shared testbench fails (see known issues) | 46 minutes |
 These runs were made on 2026-12-21 with `NUM_CORES=3` on the shared 8-core
-machine under a load average of 15 to 30, from RTL that is unchanged in this
-release. The progress monitor was laid out again on the RTL that resets its
-marks. The other units have not been through the flow (see the known
+machine under a load average of 15 to 30, from this release's RTL of each
+unit (the CSR block with `NUM_CORES=2`). The progress monitor was laid out
+again on the RTL that resets its marks. The other units have not been through the flow (see the known
 issues).
 
 ## Gate-level checks
@@ -490,7 +490,11 @@ No test is listed there now.
   low (CR-6), and no value for a read whose access spans a one-cycle reset
   (CR-7). The bounds of the report pick and of a bulk CompAck are covered by
   no test.
-- `make pnr` has laid out three of the thirteen units at the layout size.
+- `make pnr` has laid out four of the thirteen units at the layout size.
+  The routed CSR block is clean at both corners, but its netlist fails the
+  shared X check: `ctx_rd_stream` and `s_apb_prdata` come from the word
+  address and read data registers that the APB timing fix added without a
+  reset, and the check has no rule for them yet, so `make pnr` fails for it.
   The other units have not been through the flow, because a 30,000-cell unit
   needs more than an hour and about 9 GB on the shared machine, and two
   layout runs at once were killed for lack of memory. The release criterion
