@@ -144,7 +144,7 @@ Every target of the requirements, with the run that measured it:
 | Commit order at 4 trackers | proved | ordering engine alone proved unbounded (k-induction); with 4 write trackers, commit order and the DR-2 freeing rule bounded at 9 cycles, which is too shallow for a younger write to acquire and commit; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
 | Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
 | Test plan cover points | every point hit | 72 of 72 | `make closure` |
-| Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run given under Verification | `make closure` |
+| Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run of the coverage row under Verification | `make closure` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +63.5 ps at 128/128 (914,464 cells) and +278.0 ps at 32/32, no port-to-port path | `make synth` |
@@ -174,7 +174,7 @@ point of every feature, corner case and review case.
 | Seed regression | Every randomized top-level test at fresh seeds. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run, on a later tree, took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix), and the tests that were changed after it started. Every failing seed is in the test list | `make regress` |
 | Coverage | Every unit and top-level test on instrumented builds, merged. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on the tree before the latency-first CompAck picks and the CSR timing fix, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
 | Formal | `order_commit` (ordering engine, k-induction depth 1), `snoop` (k-induction), `wr_order` (ordering engine with 4 write trackers, commit order and the DR-2 freeing rule, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams | 5 of 5 pass, 98 s with 8 jobs, about 5 minutes with 2 | `make formal` |
-| Mutants | 34 rows, 30 drawn once across the twelve units and 4 added for the R return unit and the acquire hold register, half in control logic | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run given under Verification | `make closure` |
+| Mutants | 34 rows, 30 drawn once across the twelve units and 4 added for the R return unit and the acquire hold register, half in control logic | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run of the coverage row under Verification | `make closure` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
 | Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the four laid-out units | 13 of 13 synthesized netlists pass; 3 of 4 routed netlists pass, the CSR block fails (see known issues) | `make gate-x`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit and fabric interface (synthesized), at the layout size | all pass; the line buffer netlist did not fit in memory | `make gate-unit-tb` |
@@ -517,9 +517,10 @@ No test is listed there now.
   not return within 25 minutes. Nine cycles reach a freed tracker but not a
   younger write that acquires and commits after an older one, so commit
   order across the two units rests on simulation, where `tcb_wr_inv_chk`
-  asserts it in the write tracker unit testbenches. The issue order and head bound proofs of the
-  ordering engine are bounded at 7 and 16 cycles, and the head bound cannot
-  reach the 19-cycle bound that applies once a stream can be urgent.
+  asserts it in the write tracker unit testbenches. The issue order and head
+  bound proofs of the ordering engine are bounded at 7 and 16 cycles, and the
+  head bound cannot reach the 19-cycle bound that applies once a stream can
+  be urgent.
 - The invariant checkers of the proofs are left out of the top-level build,
   because their scans over every pair of trackers made the top-level runs
   about five times slower. `tcb_order_inv_chk` and `tcb_wr_inv_chk` run in
