@@ -12,6 +12,30 @@ void expect_csr(Env& env, uint16_t addr, uint32_t want, const char* what) {
   if (got != want) fail("check failed: %s: offset 0x%03x reads 0x%08x, expected 0x%08x", what, addr, got, want);
 }
 
+// Home of the target runs
+void target_home(Env& env) {
+  HomeConfig& c = env.home.config;
+  c.grant_latency = {80, 80};
+  c.data_latency = {100, 100};
+  c.wback_latency = {10, 20};
+  c.credit_latency = {1, 4};
+  c.request_delay = {0, 0};
+  c.ack_delay = {0, 0};
+  c.retry_prob = 0.0;
+  for (int cls = 0; cls < CC_COUNT; ++cls) c.credits[cls] = 16;
+}
+
+// Latency streams in every slot of the slot table, in turn
+void program_slots(Env& env, const std::vector<int>& streams) {
+  uint32_t words[2] = {0, 0};
+  for (unsigned slot = 0; slot < TCB_SLOTS; ++slot) {
+    uint32_t entry = TCB_SLOT_VALID | (uint32_t(streams[slot % streams.size()]) & TCB_SLOT_STREAM_MASK);
+    words[slot >> 2] |= entry << TCB_SLOT_SHIFT(slot);
+  }
+  env.csr_write(TCB_SLOT_TABLE_LO, words[0]);
+  env.csr_write(TCB_SLOT_TABLE_HI, words[1]);
+}
+
 size_t RCapture::count(int id) const {
   size_t n = 0;
   for (const RBeat& b : beats) n += b.id == id;

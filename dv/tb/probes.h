@@ -3,6 +3,7 @@
 
 #include <memory>
 #include <unordered_map>
+#include <vector>
 
 #include "tests.h"
 
@@ -10,6 +11,12 @@ namespace tb {
 
 void expect(bool ok, const char* what);
 void expect_csr(Env& env, uint16_t addr, uint32_t want, const char* what);
+
+// Home of the target runs: grant in 80 cycles, data in 100, 16 credits per class
+void target_home(Env& env);
+
+// Latency streams in every slot of the slot table, in turn
+void program_slots(Env& env, const std::vector<int>& streams);
 
 // R beats as they are taken
 struct RBeat {

@@ -43,30 +43,6 @@ constexpr int kOperandLimit = kOperandEntries + kAwWaiting;
 constexpr int kReadsLimit = kROrderEntries - 2 + kArWaiting;
 constexpr int kROrderLimit = kROrderEntries + kAwWaiting + kArWaiting;
 
-// Home of the target runs
-void target_home(Env& env) {
-  HomeConfig& c = env.home.config;
-  c.grant_latency = {80, 80};
-  c.data_latency = {100, 100};
-  c.wback_latency = {10, 20};
-  c.credit_latency = {1, 4};
-  c.request_delay = {0, 0};
-  c.ack_delay = {0, 0};
-  c.retry_prob = 0.0;
-  for (int cls = 0; cls < CC_COUNT; ++cls) c.credits[cls] = 16;
-}
-
-// Latency streams in the slot table, in turn
-void program_slots(Env& env, const std::vector<int>& streams) {
-  uint32_t words[2] = {0, 0};
-  for (unsigned slot = 0; slot < TCB_SLOTS; ++slot) {
-    uint32_t entry = TCB_SLOT_VALID | (uint32_t(streams[slot % streams.size()]) & TCB_SLOT_STREAM_MASK);
-    words[slot >> 2] |= entry << TCB_SLOT_SHIFT(slot);
-  }
-  env.csr_write(TCB_SLOT_TABLE_LO, words[0]);
-  env.csr_write(TCB_SLOT_TABLE_HI, words[1]);
-}
-
 // Uncommitted line ops per stream, counted from the pins. A line op whose W
 // beat has been taken and whose Grant or data has not come since cannot have
 // committed, so the count is a lower bound.

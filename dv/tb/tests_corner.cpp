@@ -134,17 +134,6 @@ AtomicCase draw_atomic(Rng& rng, const Line& before) {
   return c;
 }
 
-// Latency-class streams in every slot of the slot table, alternating
-void program_slots(Env& env, const std::vector<int>& streams) {
-  uint32_t words[2] = {0, 0};
-  for (unsigned slot = 0; slot < TCB_SLOTS; ++slot) {
-    uint32_t entry = TCB_SLOT_VALID | (uint32_t(streams[slot % streams.size()]) & TCB_SLOT_STREAM_MASK);
-    words[slot >> 2] |= entry << TCB_SLOT_SHIFT(slot);
-  }
-  env.csr_write(TCB_SLOT_TABLE_LO, words[0]);
-  env.csr_write(TCB_SLOT_TABLE_HI, words[1]);
-}
-
 }  // namespace
 
 // R3-8: a stream's oldest write is an atomic that holds its line with its

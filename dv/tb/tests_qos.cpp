@@ -17,30 +17,6 @@ constexpr uint64_t kHeldLine = 0x72000000ull >> 6;
 constexpr uint64_t kLatencyTarget = 120;
 constexpr uint8_t kLatencyClass = uint8_t(TCB_CLASS_LATENCY << kUserClassShift);
 
-// Home of the target runs
-void target_home(Env& env) {
-  HomeConfig& c = env.home.config;
-  c.grant_latency = {80, 80};
-  c.data_latency = {100, 100};
-  c.wback_latency = {10, 20};
-  c.credit_latency = {1, 4};
-  c.request_delay = {0, 0};
-  c.ack_delay = {0, 0};
-  c.retry_prob = 0.0;
-  for (int cls = 0; cls < CC_COUNT; ++cls) c.credits[cls] = 16;
-}
-
-// Latency streams in the slot table, alternating
-void program_slots(Env& env, const std::vector<int>& streams) {
-  uint32_t words[2] = {0, 0};
-  for (unsigned slot = 0; slot < TCB_SLOTS; ++slot) {
-    uint32_t entry = TCB_SLOT_VALID | (uint32_t(streams[slot % streams.size()]) & TCB_SLOT_STREAM_MASK);
-    words[slot >> 2] |= entry << TCB_SLOT_SHIFT(slot);
-  }
-  env.csr_write(TCB_SLOT_TABLE_LO, words[0]);
-  env.csr_write(TCB_SLOT_TABLE_HI, words[1]);
-}
-
 // Bulk writes of classes 0 to 2 kept waiting at the AXI port
 struct BulkLoad {
   std::vector<int> ids;
