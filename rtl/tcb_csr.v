@@ -103,6 +103,7 @@ module tcb_csr #(
   localparam CREDIT_RESERVE_W = 4;
   localparam COUNT_W = 32;
   localparam [STREAM_W:0] STREAM_COUNT = NUM_STREAMS[STREAM_W:0];
+  localparam WORD_W = `TCB_APB_ADDR_W - 2;
 
   // Register offsets
   localparam [11:0] ADDR_VERSION = `TCB_CSR_VERSION;
@@ -156,15 +157,23 @@ module tcb_csr #(
 
   // Capture the word address in the setup phase
   wire setup = s_apb_psel & ~s_apb_penable;
-  reg [9:0] word_reg;
+  reg [WORD_W-1:0] word_reg;
+  reg [WORD_W-1:0] word_next;
 
-  always @(posedge clk) begin
-    if (setup) word_reg <= s_apb_paddr[11:2];
+  always @(*) begin
+    word_next = word_reg;
+    if (setup) word_next = s_apb_paddr[`TCB_APB_ADDR_W-1:2];
   end
 
-  // Hold the read wait state. An access set up in reset, or a read in its
-  // access phase there, also waits in the first cycle after reset, so its data
-  // and write decode come from the captured address.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_reg <= {WORD_W{1'b0}};
+    end else begin
+      word_reg <= word_next;
+    end
+  end
+
+  // Hold the read wait state
   reg read_wait_reg;
   reg read_wait_next;
 
@@ -174,16 +183,28 @@ module tcb_csr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_wait_reg <= s_apb_psel & ~(s_apb_penable & s_apb_pwrite);
+      read_wait_reg <= 1'b0;
     end else begin
       read_wait_reg <= read_wait_next;
     end
   end
 
+  // Mark the first cycle after reset. An access phase in that cycle belongs to
+  // an access that overlapped reset, so it completes without a register write.
+  reg after_reset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      after_reset_reg <= 1'b1;
+    end else begin
+      after_reset_reg <= 1'b0;
+    end
+  end
+
   // Decode the access from the captured address
   wire access = s_apb_psel & s_apb_penable;
-  wire write = access & s_apb_pwrite & ~read_wait_reg;
-  wire [9:0] word = word_reg;
+  wire write = access & s_apb_pwrite & ~after_reset_reg;
+  wire [WORD_W-1:0] word = word_reg;
   wire in_map = word_reg[9:6] == ADDR_STREAM_MAP[11:8];
   wire in_ctx = word_reg[9:6] == ADDR_RING_CTX[11:8];
   wire [STREAM_W-1:0] ctx_stream = word_reg[STREAM_W-1:0];
@@ -615,12 +636,22 @@ module tcb_csr #(
   // state, so PRDATA and PREADY come from registers
   wire read_load = access & read_wait_reg;
   reg [DATA_W-1:0] prdata_reg;
+  reg [DATA_W-1:0] prdata_next;
 
-  always @(posedge clk) begin
-    if (read_load) prdata_reg <= read_data;
+  always @(*) begin
+    prdata_next = prdata_reg;
+    if (read_load) prdata_next = read_data;
   end
 
-  // Writes have no wait state outside the first cycle after reset, and no access errors
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prdata_reg <= {DATA_W{1'b0}};
+    end else begin
+      prdata_reg <= prdata_next;
+    end
+  end
+
+  // Only reads wait, and no access gives an error
   assign s_apb_prdata = prdata_reg;
   assign s_apb_pready = rst_n & ~read_wait_reg;
   assign s_apb_pslverr = 1'b0;
