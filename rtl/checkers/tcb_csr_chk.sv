@@ -11,6 +11,8 @@ module tcb_csr_chk (
     input logic s_apb_pwrite,
     input logic s_apb_pready,
     input logic s_apb_pslverr,
+    input logic [`TCB_APB_DATA_W-1:0] s_apb_prdata,
+    input logic write,
     input logic m_ctx_wr_valid,
     input logic m_ctx_wr_ignored,
     input logic irq,
@@ -52,6 +54,40 @@ module tcb_csr_chk (
 
   a_ready_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !s_apb_psel |-> s_apb_pready);
+
+  // Track an access that overlapped reset, and the first read that completes after it
+  logic read_ends;
+  logic overlap_reg;
+  logic read_done_reg;
+
+  assign read_ends = s_apb_psel && s_apb_penable && !s_apb_pwrite && s_apb_pready;
+
+  always_ff @(posedge clk) begin
+    overlap_reg   <= s_apb_psel && (!rst_n || overlap_reg && s_apb_penable && !s_apb_pready);
+    read_done_reg <= rst_n && (read_done_reg || read_ends);
+  end
+
+  // PREADY is low in reset and high in the first cycle after it
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> s_apb_pready);
+
+  // PRDATA reads zero after reset until the first read completes
+  a_prdata_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_done_reg && !read_ends |-> s_apb_prdata == '0);
+
+  // An access that overlapped reset writes no register
+  a_overlap_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) overlap_reg |-> !write);
+
+  c_overlap_read :
+  cover property (@(posedge clk) disable iff (!rst_n) overlap_reg && read_ends);
+
+  c_overlap_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      overlap_reg && s_apb_psel && s_apb_penable && s_apb_pwrite);
 
   // A context push lasts one cycle, and only a push is ignored
   a_push_pulse :
@@ -110,6 +146,8 @@ bind tcb_csr tcb_csr_chk u_tcb_csr_chk (
     .s_apb_pwrite(s_apb_pwrite),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
+    .s_apb_prdata(s_apb_prdata),
+    .write(write),
     .m_ctx_wr_valid(m_ctx_wr_valid),
     .m_ctx_wr_ignored(m_ctx_wr_ignored),
     .irq(irq),
