@@ -326,13 +326,16 @@ module tb_csr;
   int errors_logged;
   logic [31:0] last_read;
   bit last_ready;
+  logic [31:0] last_prdata;
   int waited_reads;
-  int waited_writes;
+  int reset_reads;
+  int reset_writes;
 
-  // Read data register model: a read loads in its one wait state, and an
-  // access set up in reset, or a read in its access phase there, waits in the
-  // first cycle after reset
+  // Read data register model. A read loads it in its one wait state. An access
+  // that overlapped reset is not performed, PREADY is high in the first cycle
+  // after reset, and PRDATA reads zero until the first read completes.
   bit m_read_wait;
+  bit m_after_reset;
   logic [31:0] m_read_data;
 
   function automatic bit coin(int permille);
@@ -380,6 +383,7 @@ module tb_csr;
     for (int c = 0; c < NUM_COUNTERS; c++) m_count[c] = 0;
     for (int i = 0; i < NUM_IDS; i++) m_map[i] = i % 64;
     m_push_valid = 0;
+    m_read_data  = 0;
   endfunction
 
   // Expected read data of an address, from the model and current inputs
@@ -591,9 +595,11 @@ module tb_csr;
     // Outputs of this cycle
     check(pready == (rst_n && !m_read_wait), $sformatf(
           "pready=%0d in reset state %0d, read wait %0d", pready, rst_n, m_read_wait));
-    last_ready = pready;
+    last_ready  = pready;
+    last_prdata = prdata;
     check(pslverr == 0, "pslverr raised");
     if (rst_n) begin
+      check(prdata == m_read_data, $sformatf("prdata 0x%08x, model 0x%08x", prdata, m_read_data));
       check(wmap_stream == m_map[wmap_id] && rmap_stream == m_map[rmap_id], $sformatf(
             "map lookup %0d->%0d, %0d->%0d, expected %0d, %0d",
             wmap_id,
@@ -606,21 +612,22 @@ module tb_csr;
       check(m_ctx_wr_ignored == (m_push_valid && engine_busy), "ignored pulse differs");
     end
 
-    wr = rst_n && psel && penable && pwrite && !m_read_wait;
+    wr = rst_n && psel && penable && pwrite && !m_after_reset;
     addr = paddr;
     data = pwdata;
     strb = pstrb;
     n_push_valid = 0;
     n_read_load = 0;
     if (rst_n && psel && penable) begin
-      if (pwrite && m_read_wait) begin
-        waited_writes++;
+      if (pwrite && m_after_reset) begin
+        reset_writes++;
       end else if (!pwrite && m_read_wait) begin
         n_read_load = 1;
         n_read_data = expect_read(paddr);
         waited_reads++;
       end else if (!pwrite) begin
         reads++;
+        if (m_after_reset) reset_reads++;
         last_read = prdata;
         check(prdata == m_read_data, $sformatf(
               "read 0x%03x = 0x%08x, expected 0x%08x", paddr, prdata, m_read_data));
@@ -636,9 +643,10 @@ module tb_csr;
       end
     end
 
-    n_read_wait = rst_n ? psel && !penable && !pwrite : psel && !(penable && pwrite);
+    n_read_wait = rst_n && psel && !penable && !pwrite;
     @(posedge clk);
-    m_read_wait = n_read_wait;
+    m_read_wait   = n_read_wait;
+    m_after_reset = !rst_n;
     if (n_read_load) m_read_data = n_read_data;
     if (!rst_n) begin
       model_reset();
@@ -719,6 +727,39 @@ module tb_csr;
     rst_n = 1;
   endtask
 
+  // Access with reset asserted in its setup or its access phase. The access
+  // phase is held into the first cycle after reset, where it must complete.
+  task automatic reset_access(input bit wr, input int addr, input logic [31:0] data,
+                              input bit in_access, input int cycles);
+    psel = 1;
+    penable = 0;
+    pwrite = wr;
+    paddr = addr[11:0];
+    pwdata = wr ? data : $urandom;
+    pstrb = wr ? 4'hF : 4'h0;
+    if (in_access) begin
+      step();
+      penable = 1;
+      do_reset(cycles);
+    end else begin
+      do_reset(cycles);
+      penable = 1;
+    end
+    step();
+    check(last_ready && last_prdata == 0, $sformatf(
+          "%s of 0x%03x across reset: ready %0d, prdata 0x%08x in the first cycle after reset",
+          wr ? "write" : "read",
+          addr,
+          last_ready,
+          last_prdata
+          ));
+    psel = 0;
+    penable = 0;
+    paddr = $urandom;
+    pwdata = $urandom;
+    step();
+  endtask
+
   // Words with a write effect: read-write, write-1-to-clear and pushes
   function automatic bit writable(int a);
     if (a >= STREAM_MAP && a < STREAM_MAP + 'h100) return 1;
@@ -746,8 +787,10 @@ module tb_csr;
     cycle = 0;
     reads = 0;
     waited_reads = 0;
-    waited_writes = 0;
+    reset_reads = 0;
+    reset_writes = 0;
     m_read_wait = 0;
+    m_after_reset = 0;
     writes = 0;
     errors_logged = 0;
     ev_on = 0;
@@ -1101,63 +1144,71 @@ module tb_csr;
     do_reset(2);
     read_all_mapped();
 
-    // A read set up while rst_n is low waits in the first cycle after reset
-    psel = 1;
-    penable = 0;
-    pwrite = 0;
-    paddr = VERSION;
-    pstrb = 4'h0;
-    do_reset(2);
-    penable = 1;
-    step();
-    check(!last_ready, "read set up in reset completes in the first cycle after reset");
-    step();
-    check(last_ready && last_read == `TCB_VERSION, $sformatf(
-          "VERSION read across reset: ready %0d, 0x%08x", last_ready, last_read));
-    psel = 0;
-    penable = 0;
-    step();
+    // Reset in the setup phase and in the access phase of reads and writes
+    $display("csr: accesses across reset");
+    for (int in_access = 0; in_access < 2; in_access++) begin
+      for (int cycles = 1; cycles <= 2; cycles++) begin
+        apb(0, VERSION);
+        reset_access(0, VERSION, 0, in_access, cycles);
+        apb(0, VERSION);
+        check(last_read == 32'h0001_0000, $sformatf("VERSION reads 0x%08x", last_read));
+        apb(0, TIMEOUT);
+        reset_access(0, TIMEOUT, 0, in_access, cycles);
+        apb(0, TIMEOUT);
+        check(last_read == 4096, $sformatf("TIMEOUT read after reset is %0d", last_read));
 
-    // A read in its access phase while rst_n is low waits after reset too
-    psel = 1;
-    penable = 0;
-    pwrite = 0;
-    paddr = BACKOFF;
-    pstrb = 4'h0;
-    rst_n = 0;
-    step();
-    penable = 1;
-    do_reset(1);
-    step();
-    check(!last_ready, "read in its access phase in reset completes in the first cycle after reset");
-    step();
-    check(last_ready && last_read == 16, $sformatf(
-          "BACKOFF read across reset: ready %0d, 0x%08x", last_ready, last_read));
-    psel = 0;
-    penable = 0;
-    step();
+        apb(0, BACKOFF);
+        reset_access(1, WINDOW, 32'h0000_0023, in_access, cycles);
+        check(window == 16, $sformatf("WINDOW written by an overlapped write, window %0d", window));
+        apb(1, WINDOW, 32'h0000_0023);
+        apb(0, WINDOW);
+        check(last_read == 32'h23, $sformatf("WINDOW write after reset reads %0d", last_read));
 
-    // A write set up while rst_n is low waits too and takes effect once
+        reset_access(1, RING_CTX + 4 * 5, 32'h0004_0100, in_access, cycles);
+        check(sb_base[5] == 40 && sb_log2[5] == 3, "ring context pushed by an overlapped write");
+        apb(1, RING_CTX + 4 * 5, 32'h0004_0100);
+        apb(0, RING_CTX + 4 * 5);
+        check(last_read == 32'h0004_0100, $sformatf(
+              "ring context write after reset reads 0x%08x", last_read));
+
+        reset_access(1, STREAM_MAP + 4 * 2, 32'h2A2A_2A2A, in_access, cycles);
+        apb(0, STREAM_MAP + 4 * 2);
+        check(last_read == 32'h0B0A_0908, $sformatf(
+              "stream map word 2 after an overlapped write reads 0x%08x", last_read));
+        apb(1, STREAM_MAP + 4 * 2, 32'h2A2A_2A2A);
+        apb(0, STREAM_MAP + 4 * 2);
+        check(last_read == 32'h2A2A_2A2A, $sformatf(
+              "stream map write after reset reads 0x%08x", last_read));
+      end
+    end
+
+    // A write set up in the first cycle after reset, by a master that held PSEL through reset
     psel = 1;
-    penable = 0;
+    penable = 1;
     pwrite = 1;
     paddr = WINDOW;
-    pwdata = 32'h0000_0023;
+    pwdata = 32'h0000_0031;
     pstrb = 4'hF;
-    do_reset(2);
+    do_reset(1);
+    penable = 0;
+    step();
     penable = 1;
     step();
-    check(!last_ready && window == 16, "write set up in reset applied in its wait state");
-    step();
-    check(last_ready && window == 32'h23, $sformatf(
-          "WINDOW write across reset: ready %0d, window %0d", last_ready, window));
+    check(last_ready && window == 32'h31, $sformatf(
+          "write set up right after reset: ready %0d, window %0d", last_ready, window));
     psel = 0;
     penable = 0;
     step();
-    check(waited_reads > 0 && waited_writes > 0, "reads and writes with a wait state");
 
-    $display("csr: %0d cycles, %0d reads (%0d with a wait state), %0d writes (%0d waited), %0d errors logged",
-             cycle, reads, waited_reads, writes, waited_writes, errors_logged);
+    check(waited_reads > 0 && reset_reads == 8 && reset_writes == 12, $sformatf(
+          "%0d overlapped reads and %0d overlapped writes completed after reset",
+          reset_reads,
+          reset_writes
+          ));
+
+    $display("csr: %0d cycles, %0d reads (%0d with a wait state), %0d writes, %0d errors logged",
+             cycle, reads, waited_reads, writes, errors_logged);
+    $display("csr: %0d reads and %0d writes overlapped reset", reset_reads, reset_writes);
     $display("csr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
