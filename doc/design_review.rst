@@ -484,10 +484,15 @@ with severity none records a case that was checked and found sound.
        reset, but the paragraph gives a wait state only to a setup in the
        last reset cycle and to a read, so it completes at once.
      - minor
-     - State one rule in all three places. For example, every access that is
-       in its access phase in the first cycle after reset waits one cycle.
-     - ``first_cycle_after_reset``, ``tb_csr`` (a setup in the last reset
-       cycle). A setup earlier in reset is not covered.
+     - Fixed. "APB port and registers" now states the only rule. An access
+       that overlaps reset is not performed, and one still in its access
+       phase in the first cycle after reset completes there, because
+       ``PREADY`` is high in that cycle. The CSR block resets its word
+       address, read wait and read data registers and blocks the write of
+       that cycle.
+     - ``tb_csr`` (reset in the setup phase and in the access phase of reads
+       and writes, one and two reset cycles), ``first_cycle_after_reset``,
+       ``a_overlap_no_write``, ``a_ready_after_reset``
    * - CR-7
      - An APB read of ``CNT_COMMITS`` has its first access cycle while the
        count is nonzero, and then ``rst_n`` is low for one cycle. The read is
@@ -496,6 +501,8 @@ with severity none records a case that was checked and found sound.
        first access cycle, which came before the reset, while the register
        now reads zero. A testbench cannot tell which value to expect.
      - minor
-     - State that a read whose access phase spans reset returns the register
-       values of the first cycle after reset.
-     - not covered
+     - Fixed. The read is not performed and completes in the first cycle
+       after reset with ``PRDATA`` zero. ``PRDATA`` reads zero from reset
+       until the first read completes.
+     - ``tb_csr`` (a read with reset in its access phase for one cycle),
+       ``a_prdata_after_reset``

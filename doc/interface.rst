@@ -1468,13 +1468,12 @@ APB port and registers
      - out
      - 32
      - Read data, driven from a register. Valid in the cycle in which a read
-       completes.
+       completes. Zero after reset until the first read completes.
    * - ``s_apb_pready``
      - out
      - 1
      - Driven from a register, and low while ``rst_n`` is low. Low in the
-       first access cycle of a read, and in the first cycle after reset for
-       an access set up during reset (below), and high otherwise.
+       first access cycle of a read, and high otherwise.
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -1484,14 +1483,16 @@ A write has no wait state and takes effect at the end of its access phase. A
 read has one wait state. It returns the register values of its first access
 cycle, which are loaded into the read data register, and it completes in the
 second access cycle. The bridge captures ``PADDR`` in the setup phase, so it
-must be held into the access phase as the protocol requires. An access whose
-setup phase falls in the last cycle with ``rst_n`` low, and a read whose access
-phase does, has a wait state in the first cycle after reset, so such an access
-completes in the second cycle after reset. A write set up that way takes
-effect once, at the end of that cycle. Offsets not in the map
-read as zero and ignore writes. Fields and bits not listed read as zero. The access
-types are RW (read and write), RO (read only, writes ignored) and W1C (write 1
-to clear).
+must be held into the access phase as the protocol requires. Offsets not in
+the map read as zero and ignore writes. Fields and bits not listed read as
+zero. The access types are RW (read and write), RO (read only, writes ignored)
+and W1C (write 1 to clear).
+
+An access with ``rst_n`` low in its setup phase or in any of its access cycles
+overlaps reset and is not performed. It writes no register and loads no read
+data. ``PREADY`` is high in the first cycle after reset, so an access still in
+its access phase in that cycle completes there, and a read returns zero. An
+access set up in the first cycle after reset is performed as usual.
 
 Register map
 ------------
@@ -1798,6 +1799,6 @@ lost. To avoid losing data, drain the bridge before a planned reset: set
 bridge from its directory when it is reset.
 
 In the first cycle after reset (the first rising edge at which ``rst_n`` is
-high), AWREADY and ARREADY are high and an APB transfer in its access phase
-completes. Both sides of every fabric channel start from zero credits, and the
-bridge begins to return its initial credits from that cycle on.
+high), AWREADY and ARREADY are high. Both sides of every fabric channel start
+from zero credits, and the bridge begins to return its initial credits from
+that cycle on.

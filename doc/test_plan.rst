@@ -206,9 +206,9 @@ Corner cases
    * - A stream map write while AWs of the ID are in flight
      - ``tb_ingress``
      -
-   * - An APB read with its wait state, and a read or write set up during reset
+   * - An APB read with its wait state, and reads and writes that overlap reset
      - ``csr_regs``, ``first_cycle_after_reset``, ``tb_csr``
-     -
+     - ``c_overlap_read``, ``c_overlap_write`` (CSR checker)
    * - An access in the first cycle after reset
      - ``first_cycle_after_reset``, ``ar_first_cycle_after_reset``
      - ``cov_first_cycle_aw``, ``cov_first_cycle_ar``,

@@ -293,8 +293,9 @@ ran through the context select over the 64 streams into every register
 (-76.9 ps at 128/128, -112.5 ps at 32/32). The block now captures the word
 address in the setup phase and merges a write into each register from that
 register's own value, and into a context push from the context read at the
-captured address. An access set up while `rst_n` is low now has a wait
-state in the first cycle after reset instead of loading in its setup cycle.
+captured address. The word address, read wait and read data registers that
+this added are reset to zero, and an APB access that overlaps reset is not
+performed.
 The line buffer's release-read ready now takes the atomic read's valid in
 place of its fire, which is the same value whenever the ready can be high
 (no snoop read), and keeps the atomic slot compare off the chain that missed
@@ -484,17 +485,15 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 No test is listed there now.
 
-- The review of this release's architecture changes (rows CR-1 to CR-7 of
-  `doc/design_review.rst`) left two findings in the interface document open:
-  it gives three different rules for an APB access set up while `rst_n` is
-  low (CR-6), and no value for a read whose access spans a one-cycle reset
-  (CR-7). The bounds of the report pick and of a bulk CompAck are covered by
-  no test.
+- The bounds of the report pick and of a bulk CompAck, worked out in the
+  review of this release's architecture changes (row CR-2 of
+  `doc/design_review.rst`), are covered by no test.
 - `make pnr` has laid out four of the thirteen units at the layout size.
   The routed CSR block is clean at both corners, but its netlist fails the
-  shared X check: `ctx_rd_stream` and `s_apb_prdata` come from the word
-  address and read data registers that the APB timing fix added without a
-  reset, and the check has no rule for them yet, so `make pnr` fails for it.
+  shared X check, because `ctx_rd_stream` and `s_apb_prdata` came from the
+  word address and read data registers that the APB timing fix added without
+  a reset. Those registers are now reset, and the RTL and its synthesized
+  netlist pass the check, but the block has not been laid out again.
   The other units have not been through the flow, because a 30,000-cell unit
   needs more than an hour and about 9 GB on the shared machine, and two
   layout runs at once were killed for lack of memory. The release criterion
@@ -541,7 +540,8 @@ No test is listed there now.
   again for this release.
 - A plain write waits behind an atomic that waits for admission, whatever its
   ID, because AWs are split in acceptance order.
-- APB reads take one wait state and PRDATA keeps the last read's data.
+- APB reads take one wait state, and PRDATA keeps the last read's data. After
+  reset it reads zero until the first read completes.
 - Verilator's line coverage counts blocks of statements, so logic written as
   plain `assign` equations is measured only where it uses `?:`. The coverage
   exclusions name lines, so an edit that moves an excluded line must move its
