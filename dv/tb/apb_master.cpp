@@ -44,9 +44,9 @@ void ApbMaster::sample(const BridgeIn& in, const BridgeOut& out) {
     setup_in_reset_ = !in.rst_n;
     return;
   }
-  // Allow one wait state for a read or an access set up in reset, and none for a write
+  // Allow one wait state for a read set up out of reset, and none otherwise
   if (!out.pready) {
-    if ((in.pwrite && !setup_in_reset_) || waits_ > 0) {
+    if (in.pwrite || setup_in_reset_ || waits_ > 0) {
       fail("apb: %s held by PREADY for %d cycles at offset 0x%03x", in.pwrite ? "write" : "read",
            waits_ + 1, in.paddr);
       return;

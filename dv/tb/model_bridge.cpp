@@ -183,8 +183,8 @@ class ModelBridge : public Dut {
   std::string fault_;
   Cycle now_ = 0;
   bool in_reset_ = true;
-  // An access set up in reset waits in the first cycle after it
-  bool apb_reset_wait_ = false;
+  // An access phase in the first cycle after reset overlapped reset and is not performed
+  bool apb_after_reset_ = false;
   BridgeIn in_;
   BridgeOut out_;
 
@@ -510,9 +510,9 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   }
 
   // APB
-  if (in.psel && in.penable && !apb_reset_wait_) {
+  if (in.psel && in.penable) {
     out.pready = true;
-    out.prdata = in.pwrite ? 0 : csr_read(in.paddr);
+    out.prdata = in.pwrite || apb_after_reset_ ? 0 : csr_read(in.paddr);
   }
   out.irq = (err_type_ & TCB_ERR_VALID) && (ctrl_ & TCB_CTRL_IRQ_EN);
 
@@ -638,7 +638,7 @@ void ModelBridge::clock() {
   if (!in.rst_n) {
     clear();
     in_reset_ = true;
-    apb_reset_wait_ = in.psel && !(in.penable && in.pwrite);
+    apb_after_reset_ = true;
     ++now_;
     return;
   }
@@ -780,9 +780,9 @@ void ModelBridge::clock() {
   allocate_read();
 
   // APB write at the end of its access phase, bytes without a strobe kept
-  bool apb_wait = apb_reset_wait_;
-  apb_reset_wait_ = false;
-  if (in.psel && in.penable && in.pwrite && in.pstrb && !apb_wait) {
+  bool apb_skip = apb_after_reset_;
+  apb_after_reset_ = false;
+  if (in.psel && in.penable && in.pwrite && in.pstrb && !apb_skip) {
     uint32_t bytes = 0;
     for (int b = 0; b < 4; ++b)
       if (in.pstrb >> b & 1) bytes |= 0xffu << (8 * b);

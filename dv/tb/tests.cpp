@@ -536,10 +536,11 @@ TB_TEST(first_cycle_after_reset, 100000) {
   for (int round = 0; round < 4 && !Log::failed; ++round) {
     // Access phase in the first cycle (setup in the last reset cycle), or setup in it
     bool access_first = round % 2 == 0;
+    bool write_first = round == 2;
     ApbOp* apb = nullptr;
     env.reset(lengths[round], [&] {
       if (access_first) {
-        apb = env.apb.read(TCB_VERSION);
+        apb = write_first ? env.apb.write(TCB_WINDOW, 7) : env.apb.read(TCB_VERSION);
         env.apb.setup_now = true;
       }
     });
@@ -554,9 +555,13 @@ TB_TEST(first_cycle_after_reset, 100000) {
     env.monitor = nullptr;
     if (!aw_first) fail("round %d: AWREADY low in the first cycle after reset", round);
     if (access_first) {
-      // The first cycle after reset is a wait state
-      if (!apb->done || apb->done_cycle != first + 1) fail("round %d: APB read set up in reset did not complete in the second cycle", round);
-      else if (apb->rdata != TCB_VERSION_VALUE) fail("round %d: VERSION reads 0x%08x right after reset", round, apb->rdata);
+      // An access set up in reset is not performed, and PRDATA reads zero until the first read
+      if (!apb->done || apb->done_cycle != first)
+        fail("round %d: APB %s set up in reset did not complete in the first cycle", round, write_first ? "write" : "read");
+      else if (!write_first && apb->rdata != 0)
+        fail("round %d: APB read set up in reset returned 0x%08x", round, apb->rdata);
+      if (write_first) expect_csr(env, TCB_WINDOW, TCB_WINDOW_RESET, "WINDOW kept by a write set up in reset");
+      else expect_csr(env, TCB_VERSION, TCB_VERSION_VALUE, "VERSION read after reset");
     } else {
       if (!apb->done || apb->done_cycle != first + 1) fail("round %d: APB write did not complete in the second cycle", round);
       expect_csr(env, TCB_WINDOW, 5, "WINDOW written right after reset");
