@@ -18,31 +18,66 @@ module tcb_ram_1r1w #(
     output wire [        WIDTH-1:0] rd_data
 );
 
-  localparam MACRO_DEPTH = 128;
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam FLOP_BITS_MAX = 4096;
   localparam MACRO_WIDTH = 64;
-  localparam USE_MACRO = (DEPTH == MACRO_DEPTH) && (WIDTH % MACRO_WIDTH == 0);
+
+  // Pick the smallest register file macro that holds the array. Up to 64
+  // words the 64x64 macro is used, because its footprint is 8.36 x 28.0 um
+  // against 33.6 um for the 128x64 macro, and fewer of its rows stay unused.
+  localparam MACRO_DEPTH = (DEPTH <= 64) ? 64 : (DEPTH <= 128) ? 128 : 0;
+  localparam MACRO_ADDR_W = (MACRO_DEPTH == 64) ? 6 : 7;
+  localparam USE_MACRO = DEPTH * WIDTH > FLOP_BITS_MAX;
+  localparam MACRO_FITS = (MACRO_DEPTH != 0) && (WIDTH % MACRO_WIDTH == 0);
 
   generate
-    if (USE_MACRO) begin : g_macro
+    if (USE_MACRO && !MACRO_FITS) begin : g_no_macro
+      // Stop elaboration rather than build a large array from flops. The
+      // elaboration task is SystemVerilog, which every tool of the flow reads.
+      $fatal(1, "tcb_ram_1r1w: no register file macro fits this array");
+    end else if (USE_MACRO) begin : g_macro
+      wire [MACRO_ADDR_W-1:0] macro_wr_addr;
+      wire [MACRO_ADDR_W-1:0] macro_rd_addr;
       genvar column;
+
+      // Leave the upper rows unused
+      assign macro_wr_addr[ADDR_W-1:0] = wr_addr;
+      assign macro_rd_addr[ADDR_W-1:0] = rd_addr;
+      if (ADDR_W < MACRO_ADDR_W) begin : g_pad
+        assign macro_wr_addr[MACRO_ADDR_W-1:ADDR_W] = {(MACRO_ADDR_W - ADDR_W) {1'b0}};
+        assign macro_rd_addr[MACRO_ADDR_W-1:ADDR_W] = {(MACRO_ADDR_W - ADDR_W) {1'b0}};
+      end
 
       // Place one 64-bit register file per column
       for (column = 0; column < WIDTH / MACRO_WIDTH; column = column + 1) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk(clk),
-            .wclk(clk),
-            .rdata_out(rd_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in(wr_en),
-            .ren_in(rd_en),
-            .raddr_in(rd_addr),
-            .waddr_in(wr_addr),
-            .wdata_in(wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in(wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (MACRO_DEPTH == 64) begin : g_64
+          fakeregfile_64x64 u_macro (
+              .rclk(clk),
+              .wclk(clk),
+              .rdata_out(rd_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wen_in(wr_en),
+              .ren_in(rd_en),
+              .raddr_in(macro_rd_addr),
+              .waddr_in(macro_wr_addr),
+              .wdata_in(wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in(wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_128
+          fakeregfile_128x64 u_macro (
+              .rclk(clk),
+              .wclk(clk),
+              .rdata_out(rd_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wen_in(wr_en),
+              .ren_in(rd_en),
+              .raddr_in(macro_rd_addr),
+              .waddr_in(macro_wr_addr),
+              .wdata_in(wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in(wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end else begin : g_array
-      // No macro of this size exists in the platform, so the array is
-      // behavioural and behaves like the macro on a same-address access.
+      // Small arrays are flops, and behave like the macro on a same-address access
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
 

@@ -3,7 +3,8 @@
 TB_DIR := dv/tb
 TB_COMMON := $(filter-out $(TB_DIR)/dut_verilated.cpp $(TB_DIR)/model_bridge.cpp,$(wildcard $(TB_DIR)/*.cpp))
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) include/tcb_regs.h rtl/tcb_defines.vh
-TB_LIST := $(wildcard rtl/tcb_release.f rtl/tcb_sources.f)
+# Sources with the macro models of the release and layout sizes
+TB_LIST := $(wildcard rtl/tcb_release.f rtl/tcb_layout.f rtl/tcb_sources.f)
 TB_RTL := $(if $(TB_LIST),$(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(TB_LIST)),$(sort $(wildcard rtl/tcb_*.v rtl/sim/*.v)))
 TB_RTL_OPTS := $(if $(TB_LIST),$(shell sed -n 's/^\(+[a-z]*+.*\)$$/\1/p' $(TB_LIST)))
 # Leave out the invariant checkers of the proofs. They scan every pair of

@@ -1,4 +1,5 @@
 -Irtl
+rtl/sim/fakeregfile_64x64.v
 rtl/sim/fakeregfile_128x64.v
 rtl/tcb_ram_1r1w.v
 rtl/tcb_fill_buffer.v

@@ -1,3 +1,4 @@
+rtl/sim/fakeregfile_64x64.v
 rtl/sim/fakeregfile_128x64.v
 rtl/tcb_ram_1r1w.v
 rtl/tcb_fill_buffer.v
