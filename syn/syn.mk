@@ -8,14 +8,22 @@ PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYN_DIR := $(BUILD)/syn
 SYN_PERIOD_PS := 2220
 
-# Slow-corner RVT cells and the register file macro
+# Slow-corner RVT cells and the register file macros
 SYN_CELL_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
   OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
 SYN_LIBS := $(SYN_CELL_LIBS:%=$(SYN_DIR)/lib/asap7sc7p5t_%.lib)
 SYN_SEQ_LIB := $(filter %_SEQ_RVT_SS_nldm_220123.lib,$(SYN_LIBS))
-SYN_RAM_LIB := $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+SYN_RAM_LIBS := $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
-# Units and their release parameters
+# Build size: the release build unless SYN_SIZE names another file list
+# (SYN_SIZE=layout for rtl/tcb_layout.f)
+SYN_SIZE ?= release
+SYN_FILE_LIST := rtl/tcb_$(SYN_SIZE).f
+SYN_TOP_DIR := $(SYN_DIR)/$(SYN_SIZE)
+SYN_TOP_PARAMS = $(shell grep '^-G' $(SYN_FILE_LIST))
+
+# Units and the parameters they take, shown at their release values
 SYN_UNITS := ingress order csr line_buffer fabric_if conflict_cam snoop wr_tracker
 SYN_PARAMS_ingress := -GNUM_WT=128 -GNUM_STREAMS=64
 SYN_PARAMS_order := -GNUM_WT=128 -GNUM_STREAMS=64 -GRING_ENTRIES=512
@@ -26,18 +34,27 @@ SYN_PARAMS_conflict_cam := -GNUM_WT=128 -GNUM_RT=128
 SYN_PARAMS_snoop := -GNUM_WT=128 -GNUM_RT=128
 SYN_PARAMS_wr_tracker := -GNUM_WT=128 -GNUM_RT=128 -GNUM_STREAMS=64
 
-# Release sources without the macro simulation model
+# Take each unit parameter at its value in the file list of SYN_SIZE
+syn_unit_params = $(foreach param,$(SYN_PARAMS_$(1)),$(or \
+  $(filter $(firstword $(subst =, ,$(param)))=%,$(SYN_TOP_PARAMS)),$(param)))
+
+# Release sources without the macro simulation models
 SYN_SRCS := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_sources.f)
 
-.PHONY: synth-units synth synth-area
-.SECONDARY: $(SYN_UNITS:%=$(SYN_DIR)/tcb_%.v)
+# Single units of one size (SYN_UNITS chooses which)
+SYN_UNIT_DIR := $(SYN_TOP_DIR)/units
 
-# Print the cell count and worst setup slack of every unit
-synth-units: $(SYN_UNITS:%=$(SYN_DIR)/tcb_%.sta.log)
+.PHONY: synth-units synth synth-area
+.SECONDARY: $(SYN_UNITS:%=$(SYN_UNIT_DIR)/tcb_%.v)
+
+# Print the cell and macro counts and worst setup slack of every unit
+synth-units: $(SYN_UNITS:%=$(SYN_UNIT_DIR)/tcb_%.sta.log)
+	@echo "synth-units: $(SYN_SIZE) build, parameters $(SYN_TOP_PARAMS)"
 	@for u in $(SYN_UNITS); do \
-	  printf 'synth-units: %-17s cells %7s  worst setup slack %8s ps\n' tcb_$$u \
-	    "$$(sed -n 's/^cells //p' $(SYN_DIR)/tcb_$$u.sta.log)" \
-	    "$$(sed -n 's/^worst slack max //p' $(SYN_DIR)/tcb_$$u.sta.log)"; \
+	  printf 'synth-units: %-17s cells %7s  macros %3s  worst setup slack %8s ps\n' tcb_$$u \
+	    "$$(sed -n 's/^cells //p' $(SYN_UNIT_DIR)/tcb_$$u.sta.log)" \
+	    "$$(sed -n 's/^macros //p' $(SYN_UNIT_DIR)/tcb_$$u.sta.log)" \
+	    "$$(sed -n 's/^worst slack max //p' $(SYN_UNIT_DIR)/tcb_$$u.sta.log)"; \
 	done
 
 # Decompress a cell library into the build folder
@@ -46,41 +63,38 @@ $(SYN_DIR)/lib/%.lib:
 	gzip -dcf $(wildcard $(PLATFORM_DIR)/lib/NLDM/$*.lib*) >$@
 
 # Synthesize one unit
-$(SYN_DIR)/tcb_%.v: syn/unit_timing.tcl $(SYN_SRCS) $(SYN_LIBS)
-	@echo "synth-units: yosys tcb_$*"
-	TMPDIR=/tmp SYN_TOP=tcb_$* SYN_OUT=$(SYN_DIR)/tcb_$* \
-	  SYN_PARAMS="$(SYN_PARAMS_$*)" SYN_SRCS="$(SYN_SRCS)" \
+$(SYN_UNIT_DIR)/tcb_%.v: syn/unit_timing.tcl $(SYN_SRCS) $(SYN_FILE_LIST) $(SYN_LIBS)
+	@mkdir -p $(@D)
+	@echo "synth-units: yosys tcb_$*, $(SYN_SIZE) build"
+	TMPDIR=/tmp SYN_TOP=tcb_$* SYN_OUT=$(SYN_UNIT_DIR)/tcb_$* \
+	  SYN_PARAMS="$(call syn_unit_params,$*)" SYN_SRCS="$(SYN_SRCS)" \
 	  SYN_LIBS="$(SYN_LIBS)" SYN_SEQ_LIB=$(SYN_SEQ_LIB) \
-	  SYN_RAM_LIB=$(SYN_RAM_LIB) SYN_PERIOD_PS=$(SYN_PERIOD_PS) \
-	  $(YOSYS) -q -l $(SYN_DIR)/tcb_$*.yosys.log -c syn/unit_timing.tcl
+	  SYN_RAM_LIBS="$(SYN_RAM_LIBS)" SYN_PERIOD_PS=$(SYN_PERIOD_PS) \
+	  $(YOSYS) -q -l $(SYN_UNIT_DIR)/tcb_$*.yosys.log -c syn/unit_timing.tcl
 
 # Time one unit at the slow corner, failing when no slack comes out
-$(SYN_DIR)/tcb_%.sta.log: $(SYN_DIR)/tcb_%.v syn/unit_timing.sdc
+$(SYN_UNIT_DIR)/tcb_%.sta.log: $(SYN_UNIT_DIR)/tcb_%.v syn/unit_timing.sdc
 	@echo "synth-units: sta tcb_$*"
 	@printf '%s\n' \
-	  'foreach lib {$(SYN_LIBS) $(SYN_RAM_LIB)} { read_liberty $$lib }' \
+	  'foreach lib {$(SYN_LIBS) $(SYN_RAM_LIBS)} { read_liberty $$lib }' \
 	  'read_verilog $<' \
 	  'link_design tcb_$*' \
 	  'read_sdc syn/unit_timing.sdc' \
 	  'puts "cells [llength [get_cells *]]"' \
+	  'puts "macros [llength [get_cells -filter {ref_name =~ fakeregfile*} *]]"' \
 	  'report_worst_slack -max -digits 1' \
 	  'report_tns -digits 1' \
 	  'report_checks -path_delay max -group_path_count 20 -fields {fanout} -digits 1' \
-	  >$(SYN_DIR)/tcb_$*.sta.tcl
-	$(STA) -no_init -no_splash -exit $(SYN_DIR)/tcb_$*.sta.tcl >$@.tmp 2>&1
+	  >$(SYN_UNIT_DIR)/tcb_$*.sta.tcl
+	$(STA) -no_init -no_splash -exit $(SYN_UNIT_DIR)/tcb_$*.sta.tcl >$@.tmp 2>&1
 	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
 	@mv $@.tmp $@
 
-# Synthesize the whole design at the parameters of a file list, the release
-# build unless SYN_SIZE names another (SYN_SIZE=layout for rtl/tcb_layout.f).
+# Synthesize the whole design at the parameters of the file list of SYN_SIZE.
 # One elaboration is written out; each unit the top instantiates is then
 # synthesized flat from it in its own Yosys process, SYN_JOBS at a time, and
 # the top's own logic is synthesized with the units as black boxes. OpenSTA
 # links the netlists.
-SYN_SIZE ?= release
-SYN_FILE_LIST := rtl/tcb_$(SYN_SIZE).f
-SYN_TOP_DIR := $(SYN_DIR)/$(SYN_SIZE)
-SYN_TOP_PARAMS = $(shell grep '^-G' $(SYN_FILE_LIST))
 SYN_JOBS ?= 3
 SYN_UNIT_TIMEOUT ?= 40m
 SYN_STA_TIMEOUT ?= 20m
@@ -91,7 +105,7 @@ SYN_LONG_UNITS := wr_tracker rd_tracker ingress order conflict_cam qos_arb rd_re
 # Run ABC with a plain terminal type and a short temporary path, because it
 # has been seen to stop at start-up with TERM unset or dumb and a long TMPDIR
 SYN_ENV = TERM=xterm TMPDIR=/tmp SYN_LIBS="$(SYN_LIBS)" SYN_SEQ_LIB=$(SYN_SEQ_LIB) \
-  SYN_RAM_LIB=$(SYN_RAM_LIB) SYN_PERIOD_PS=$(SYN_PERIOD_PS)
+  SYN_RAM_LIBS="$(SYN_RAM_LIBS)" SYN_PERIOD_PS=$(SYN_PERIOD_PS)
 
 # Map units of the elaborated design with every sub-module kept, and print
 # the cells of each sub-module (SYN_AREA_UNITS, at SYN_SIZE)
@@ -145,7 +159,7 @@ $(SYN_TOP_DIR)/elab.il: $(SYN_SRCS) $(SYN_FILE_LIST)
 	@mkdir -p $(@D)
 	@echo "synth: elaborate tcb_iocb, $(SYN_SIZE) build"
 	TMPDIR=/tmp $(YOSYS) -q -l $(SYN_TOP_DIR)/elab.log -p "\
-	  read_liberty -lib $(SYN_RAM_LIB); \
+	  $(foreach lib,$(SYN_RAM_LIBS),read_liberty -lib $(lib);) \
 	  read_slang --keep-hierarchy -I rtl $(SYN_TOP_PARAMS) --top tcb_iocb $(SYN_SRCS); \
 	  hierarchy -check -top tcb_iocb; \
 	  tee -q -o $(SYN_TOP_DIR)/modules.txt ls; \
@@ -182,7 +196,7 @@ $(SYN_TOP_DIR)/netlists.done: $(SYN_TOP_DIR)/elab.il syn/unit_timing.tcl $(SYN_L
 
 $(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl syn/unit_timing.sdc
 	@echo "synth: sta tcb_iocb"
-	SYN_TOP=tcb_iocb SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIB)" \
+	SYN_TOP=tcb_iocb SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" \
 	  SYN_NETLIST="$$(cut -d' ' -f2 $(SYN_TOP_DIR)/units.txt | sed 's|^|$(SYN_TOP_DIR)/|; s|$$|.v|') $(SYN_TOP_DIR)/u_top.v" \
 	  timeout $(SYN_STA_TIMEOUT) $(STA) -no_init -no_splash -exit syn/top_timing.tcl >$@.tmp 2>&1 \
 	  || (tail -20 $@.tmp; echo "synth: OpenSTA failed or timed out"; exit 1)

@@ -5,11 +5,10 @@ set out $::env(SYN_OUT)
 set libs $::env(SYN_LIBS)
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 
-# Load the cells and the register file macro as black boxes
-foreach lib $libs {
+# Load the cells and the register file macros as black boxes
+foreach lib [concat $libs $::env(SYN_RAM_LIBS)] {
   yosys read_liberty -lib $lib
 }
-yosys read_liberty -lib $::env(SYN_RAM_LIB)
 
 set shared [dict create]
 

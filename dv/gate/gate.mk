@@ -10,7 +10,7 @@ VVP ?= vvp
 
 GATE_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
-GATE_MACRO_MODELS := rtl/sim/fakeregfile_128x64.v
+GATE_MACRO_MODELS := rtl/sim/fakeregfile_64x64.v rtl/sim/fakeregfile_128x64.v
 GATE_RULES := dv/gate/gate_rules.tsv
 GATE_SEED ?= 1
 GATE_RANDOM_CYCLES ?= 200
@@ -78,7 +78,7 @@ GATE_VFLAGS := --cc --exe --build -Wno-fatal -Wno-PINNOTFOUND -j $(JOBS) -O2 \
 define gate_flatten
 TMPDIR=/tmp $(YOSYS) -q -l $(3).log -p "\
   $(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
-  read_liberty -lib $(SYN_RAM_LIB); \
+  $(foreach lib,$(SYN_RAM_LIBS),read_liberty -lib $(lib);) \
   read_verilog -lib $(GATE_STDCELL)/empty.v; \
   read_verilog $(1); \
   hierarchy -check -top $(subst $$,\$$,$(2)); \
@@ -140,7 +140,13 @@ GATE_UNIT_TOP_line_buffer := tb_gate_bench +define+GATE_BENCH=tb_line_buffer_ben
 GATE_UNIT_TOP_fabric_if := tb_gate_bench +define+GATE_BENCH=tb_fabric_if_bench \
   -GNUM=32 -GCYCLES=60000 -GNAME='"fabric_if[32]"' dv/gate/tb_gate_bench.sv
 
-.PHONY: gate-unit-tb
+.PHONY: gate-unit-tb gate-x-netlist
+
+# X check of the same netlist with the shared testbench
+gate-x-netlist: $(GATE_NETLIST)
+	@test -n "$(U)" || (echo "usage: make gate-x-netlist U=<unit> [GATE_NETLIST=<file>]"; exit 2)
+	@mkdir -p $(GATE_UNIT_DIR)
+	$(call gate_x_check,$(U),$(GATE_NETLIST),$(GATE_MODULE),$(GATE_UNIT_DIR)/x)
 
 gate-unit-tb: $(GATE_UNIT_DIR)/tcb_$(U).v
 	@test -n "$(GATE_UNIT_TOP_$(U))" || (echo "gate-unit-tb: no netlist run for U=$(U)"; exit 2)
