@@ -9,18 +9,23 @@ module tb_line_buffer;
 
   logic clk;
   logic done_large;
+  logic done_layout;
   logic done_small;
   int   passed_large;
   int   failed_large;
+  int   passed_layout;
+  int   failed_layout;
   int   passed_small;
   int   failed_small;
+  int   passed;
+  int   failed;
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
-  // Full size, built from macros
+  // Release size, built from 128x64 macros
   tb_line_buffer_bench #(
       .NUM(128),
       .FILL_DEPTH(`TCB_FILL_DEPTH),
@@ -31,6 +36,19 @@ module tb_line_buffer;
       .done(done_large),
       .passed(passed_large),
       .failed(failed_large)
+  );
+
+  // Layout size, built from 64x64 macros
+  tb_line_buffer_bench #(
+      .NUM(32),
+      .FILL_DEPTH(`TCB_FILL_DEPTH),
+      .CYCLES(CYCLES / 2),
+      .NAME("line_buffer[32]")
+  ) u_layout (
+      .clk(clk),
+      .done(done_layout),
+      .passed(passed_layout),
+      .failed(failed_layout)
   );
 
   // Formal size, behavioural arrays
@@ -46,24 +64,26 @@ module tb_line_buffer;
       .failed(failed_small)
   );
 
-  // Report when both benches finish
+  assign passed = passed_large + passed_layout + passed_small;
+  assign failed = failed_large + failed_layout + failed_small;
+
+  // Report when every bench finishes
   initial begin
     int cycle;
     cycle = 0;
     @(posedge clk);
-    while (!(done_large === 1'b1 && done_small === 1'b1) && cycle < WATCHDOG) begin
+    while (!(done_large === 1'b1 && done_layout === 1'b1 && done_small === 1'b1) &&
+           cycle < WATCHDOG) begin
       @(posedge clk);
       cycle++;
     end
     if (cycle >= WATCHDOG) begin
       $display("line_buffer: watchdog expired after %0d cycles", cycle);
-      $display("line_buffer: %0d passed, %0d failed", passed_large + passed_small,
-               failed_large + failed_small + 1);
+      $display("line_buffer: %0d passed, %0d failed", passed, failed + 1);
       $fatal(1);
     end
-    $display("line_buffer: %0d passed, %0d failed", passed_large + passed_small,
-             failed_large + failed_small);
-    if (failed_large + failed_small != 0) $fatal(1);
+    $display("line_buffer: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
     $finish;
   end
 
