@@ -63,7 +63,8 @@ Units
        counters.
      - Registers
    * - ``tcb_ram_1r1w``
-     - RAM wrapper with a behavioural model for simulation.
+     - RAM wrapper that maps an array onto register file macros, or onto
+       flops when it is small.
      -
    * - ``tcb_rd_tracker``
      - 128 read trackers: fence capture, ReadShared without waiting for the
@@ -846,16 +847,43 @@ Line buffer
      - Read data from the fabric
      - R beats
 
-The slot of a tracker is its index. Each array is a ``tcb_ram_1r1w`` of
-128 x 512 bits with a bit-mask write and read data one cycle after the read. A
-read and a write of one address in the same cycle return the old data. At 128
-entries the wrapper maps each array onto eight
-``fakeregfile_128x64`` macros side by side, 16 macros for the line buffer. The
-request tables of the fabric interface add two more, so the release build has
-18 macros. The macro pins are ``rclk``, ``wclk``, ``ren_in``, ``wen_in``,
-``raddr_in``, ``waddr_in``, ``wdata_in``, ``wmask_in`` and ``rdata_out``, with
-active-high enables. Other sizes, such as the layout build, use a behavioural
-array inside the wrapper.
+The slot of a tracker is its index. Each array is a ``tcb_ram_1r1w`` with one
+512-bit line per tracker, a bit-mask write and read data one cycle after the
+read. A read and a write of one address in the same cycle return the old data.
+
+The wrapper places every array of more than 4,096 bits in register file
+macros of the ASAP7 platform, one macro per 64 bits of width, side by side.
+An array of up to 64 words uses ``fakeregfile_64x64`` and one of up to 128
+words uses ``fakeregfile_128x64``, with the upper rows unused when the array
+is shorter. The 64-word macro is chosen whenever it fits, because it is
+smaller (8.36 x 28.0 um against 8.36 x 33.6 um). Arrays of 4,096 bits or less
+are flops inside the wrapper, and an array over 4,096 bits that no macro fits
+(more than 128 words, or a width that is not a multiple of 64) stops
+elaboration. Both macros have the pins ``rclk``, ``wclk``, ``ren_in``,
+``wen_in``, ``raddr_in``, ``waddr_in``, ``wdata_in``, ``wmask_in`` and
+``rdata_out``, with active-high enables, and differ only in the address width
+(6 and 7 bits).
+
+.. list-table:: Register file macros per build
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - Line buffer
+     - Fabric interface request tables
+     - Total
+   * - Release, 128/128
+     - 16 ``fakeregfile_128x64``
+     - 2 ``fakeregfile_128x64``
+     - 18
+   * - Layout, 32/32
+     - 16 ``fakeregfile_64x64``
+     - flops (32 x 64 bits each)
+     - 16
+   * - Formal, 4/4
+     - flops
+     - flops
+     - 0
 
 Write-side fills go through a fill buffer of 8 entries. Its space is covered by
 the 8 data-in credits, so fabric data is always accepted. A fill that reaches

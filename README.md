@@ -28,7 +28,7 @@ run.
               |  rings, fences   line chains          7-cycle answer      |<-------------------
               |  tcb_progress    tcb_line_buffer <--- tcb_atomic          | s_rsp  responses
   APB4        |  ordered mode    write/read slots     operands, ALU       |<-------------------
-  ----------->|  tcb_csr         (fakeregfile_128x64)                     | s_dat  line data in
+  ----------->|  tcb_csr         (fakeregfile macros)                     | s_dat  line data in
               |  registers, irq                                           |<-------------------
               +--------------------------------------------------------------+
 ```
@@ -84,10 +84,11 @@ synthesis, gate-level and layout targets.
 | `make unit U=<unit> [F=files_4.f]` | one unit testbench |
 | `make top-selftest` | the top-level tests against a behavioural bridge in C++, with planted faults that must fail |
 | `make synth [SYN_SIZE=layout]` | Yosys and OpenSTA on the whole release (or layout) build at the ASAP7 slow corner; fails on negative setup slack, on a port-to-port path, on a time-out or on a missing report section (outside CI) |
-| `make synth-units`, `make synth-area` | synthesis estimates of single units, and cells per sub-module of the largest units |
+| `make synth-units [SYN_SIZE=layout]`, `make synth-area` | synthesis estimates of single units (`SYN_UNITS` chooses them) at the release or layout size, and cells per sub-module of the largest units |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
 | `make gate-x` | the shared gate-level X check on every unit netlist of the layout synthesis (outside CI) |
 | `make gate-unit-tb U=<unit>` | a unit testbench on the unit's netlist (outside CI) |
+| `make gate-x-netlist U=<unit>` | the shared gate-level X check on the netlist that `make gate-unit-tb` takes (outside CI) |
 | `make gate-test` | top-level tests with unit netlists of the layout synthesis in place of the RTL (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test` and `make formal`, with
@@ -176,8 +177,8 @@ point of every feature, corner case and review case.
 | Formal | `order_commit` (ordering engine, k-induction depth 1), `snoop` (k-induction), `wr_order` (ordering engine with 4 write trackers, commit order and the DR-2 freeing rule, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams | 5 of 5 pass, 98 s with 8 jobs, about 5 minutes with 2 | `make formal` |
 | Mutants | 34 rows, 30 drawn once across the twelve units and 4 added for the R return unit and the acquire hold register, half in control logic | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run of the coverage row under Verification | `make closure` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
-| Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the four laid-out units | 13 of 13 synthesized netlists pass; 3 of 4 routed netlists pass, the CSR block fails (see known issues) | `make gate-x`, `make pnr` |
-| Unit testbenches on netlists | snoop handler (routed), atomic unit and fabric interface (synthesized), at the layout size | all pass; the line buffer netlist did not fit in memory | `make gate-unit-tb` |
+| Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the four laid-out units | 13 of 13 synthesized netlists pass; 3 of 4 routed netlists pass, the CSR block fails (see known issues); the line buffer's later netlist with macros fails seed 1 at the end of reset, as its RTL does (see Gate-level checks) | `make gate-x`, `make pnr`, `make gate-x-netlist` |
+| Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size | all pass | `make gate-unit-tb` |
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with unit netlists of the layout synthesis in place of the RTL, in three groups (atomic unit, CSR, progress monitor, QoS arbiter and snoop handler; conflict CAM, fabric interface and read tracker; write tracker), from the same synthesis | 6 of 6 pass for each group; the whole netlist has not run | `make gate-test` |
 | CI on two cores | `.ci/run` under `taskset -c 0,1` in a fresh clone, with a layout run on the other cores | passed in 1,129 s (19 minutes) on 2026-12-21 on this release's tree: lint 32 s, elab 28 s, 94 tests 963 s, 5 proofs 106 s | `.ci/run` |
 
@@ -224,9 +225,17 @@ port-to-port path. The 32/32 columns are from the `make synth SYN_SIZE=layout`
 run of 02:22 UTC, which took 6 minutes and passed as well. It ran on the RTL
 before the latency-first CompAck and report picks, which change only the
 fabric interface and the write tracker. Each unit's own Yosys time is in the
-`make synth` output. The line buffer has no register-file macros at 32/32,
-because the macro is used only for 128-entry arrays, so its slot arrays are
-flops there.
+`make synth` output.
+
+That run mapped the line buffer's slot arrays at 32/32 to flops (220,484
+cells), because the RAM wrapper then used the register file macro only for
+128-entry arrays. The wrapper now puts them in 16 `fakeregfile_64x64` macros,
+and the line buffer's 32/32 row below comes from
+`make synth-units SYN_UNITS=line_buffer SYN_SIZE=layout`, which maps the unit
+alone and times it with its ports at 30% of the period. The whole layout build
+has not been synthesized again, so the 32/32 total still counts the flop
+arrays. Mapped alone in the same way at 128/128, the line buffer is 32,399
+cells with 16 macros and +643.6 ps.
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
@@ -238,7 +247,7 @@ flops there.
 | `tcb_ingress` | 65,064 | +508.4 ps | 65,386 | +481.9 ps |
 | `tcb_fabric_if` | 53,648 (2 macros) | +104.5 ps | 31,612 | +327.7 ps |
 | `tcb_qos_arb` | 50,124 | +237.1 ps | 18,853 | +581.5 ps |
-| `tcb_line_buffer` | 32,303 (16 macros) | +175.6 ps | 220,484 | +323.9 ps |
+| `tcb_line_buffer` | 32,303 (16 macros) | +175.6 ps | 32,837 (16 macros) | +635.2 ps |
 | `tcb_atomic` | 19,563 | +445.6 ps | 19,556 | +441.5 ps |
 | `tcb_csr` | 16,096 | +259.6 ps | 16,096 | +278.0 ps |
 | `tcb_progress` | 13,248 | +1,228.3 ps | 13,318 | +1,240.6 ps |
@@ -404,9 +413,14 @@ drive rules keep the random stretch legal:
 | `tcb_atomic` | An execution names an operand entry that was allocated and written. | `m_awr_data`, `m_awr_mask` and `aret_data` with their valids high |
 | `tcb_wr_tracker` | The W beats of a tracker are reported once, after its allocation. | `fill_mask`, because a report for a tracker that is not allocated writes no byte mask |
 
-The RAM read data outputs of the line buffer (`m_ard_data`, `m_rdat_data`,
-`m_rbeat_data`) are still excluded in every cycle, because random reads reach
-words that were never written.
+The line buffer's R beat data (`m_rbeat_data`) is checked whenever its valid
+is high and the read found a read-side slot that a fill had written after
+reset. Three tracked values follow the written slots and the read of the
+previous cycle. The write array's outputs (`m_ard_data`, `m_rdat_data`) are
+still excluded in every cycle, because random reads reach words that were
+never written. The write array is written under byte masks by W beats, fills
+and atomics and copied between slots, so telling a known word from an
+unknown one would need a byte-level model of the array.
 
 `make gate-x` runs the testbench on the unit netlists of the layout build's
 synthesis (`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
@@ -422,12 +436,27 @@ synthesis (`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
 | `tcb_conflict_cam` | pass | 6 exclusions, 2 drives |
 | `tcb_fabric_if` | pass | 16 exclusions, 3 drives |
 | `tcb_ingress` | pass | 29 exclusions |
-| `tcb_line_buffer` | pass | 6 exclusions (3 of them the RAM read data) |
+| `tcb_line_buffer` | pass, with its slot arrays in flops | 6 exclusions (3 of them the RAM read data) |
 | `tcb_rd_return` | pass | 10 exclusions, 1 drive |
 | `tcb_rd_tracker` | pass | 16 exclusions, 2 qualified vectors, 1 drive |
 | `tcb_wr_tracker` | pass | 25 exclusions, 2 qualified vectors, 1 drive |
 
-Seeds 2 and 3 pass as well on the ten units that have rules.
+Seeds 2 and 3 pass as well on the ten units that have rules, on those
+netlists.
+
+The line buffer was checked again after its slot arrays moved into 64x64
+macros, on its netlist from `make synth-units SYN_UNITS=line_buffer
+SYN_SIZE=layout` (with `make gate-x-netlist`) and on its RTL in Icarus with
+the same generated testbench and `NUM_WT` and `NUM_RT` set to 32. With the
+rules above and seeds 1 to 5, both pass with seeds 2 and 4 and fail with
+seeds 1, 3 and 5, in the same way: `fill_mask_idx` is unknown at the end of
+reset. The fill buffer is empty then, but the exclusion compares the tracked
+fill count with the push of the current cycle, and tracked values are not
+updated while `rst_n` is low. A write-side fill offered in the reset cycle
+therefore leaves the output checked. The RTL from before the macro change
+fails the same seeds, so the gap is in the rule, which has not been changed.
+`m_rbeat_data` was checked in 36 to 52 of the 200 random cycles. With its
+valid as the only condition, the check fails (46 unknown cycles with seed 2).
 
 No RTL change was needed. Every unknown control output of a netlist traced
 back to a random input that broke an interface rule, and the RTL under the
@@ -435,8 +464,7 @@ same stimulus gave the same unknown outputs. Before the drive rules, the
 fabric interface netlist had more unknown outputs than its RTL (the timeout
 and acquire valids), which the gate models' X pessimism spread from the same
 unknown CompAck state. With the rules, the RTL of the units that had failed
-passes in Icarus as well (the line buffer's RTL was not run), except the
-write tracker, whose
+passes in Icarus as well, except the write tracker, whose
 `m_leave_valid` and `m_leave_idx` become unknown in simulation only. Its
 `decode` function shifts a one-bit hit by an index, and Verilog makes the
 whole result unknown for an unknown index even when the hit is low. The copy
@@ -453,7 +481,7 @@ one), without the unit's RTL and its bound checker:
 | `tcb_snoop` | routed | 499,938 checks passed, 0 failed in 100,000 cycles |
 | `tcb_atomic` | synthesized | 498,261 passed, 0 failed |
 | `tcb_fabric_if` | synthesized | 3,642,343 passed, 0 failed |
-| `tcb_line_buffer` | synthesized | not run, Verilator was killed for lack of memory at 7 GB |
+| `tcb_line_buffer` | synthesized alone, 16 macros | 521,325 passed, 0 failed, with a Verilator build that peaked at 0.4 GB |
 
 `make gate-test` runs top-level tests under the C++ harness, built for 32
 write and 32 read trackers, with each unit's synthesized netlist of the layout
@@ -464,8 +492,9 @@ random register start (`--x-initial unique` with a random reset seed, which
 the summary prints). The top's own logic (the gating of outputs with `rst_n`)
 stays in RTL, and bound checkers are left out because they cannot bind into a
 netlist. `GATE_RTL_UNITS` keeps the named units in RTL. The whole netlist has
-not been run, because the line buffer alone did not fit in the memory of the
-shared machine. These runs, each with the named unit netlists in an otherwise
+not been run. With its slot arrays in flops, the line buffer alone did not
+fit in the memory of the shared machine, and its netlist with macros has not
+run under the harness yet. These runs, each with the named unit netlists in an otherwise
 RTL bridge, were made on 2026-12-21:
 
 | Unit netlists | Result |
@@ -499,17 +528,22 @@ No test is listed there now.
   needs more than an hour and about 9 GB on the shared machine, and two
   layout runs at once were killed for lack of memory. The release criterion
   that every unit passes `make pnr` is therefore not met.
-- At the layout size (32 trackers) the line buffer's arrays are flops, not the
-  register file macro, which is used only at 128 entries. That unit netlist has
-  220,239 cells, and a Verilator build of it did not fit in memory.
+- The line buffer's slot arrays are now 64x64 register file macros at the
+  layout size (32,837 cells with 16 macros, synthesized alone), but the whole
+  layout build has not been synthesized again, `make gate-x` and
+  `make gate-test` have not run on its netlists, and the line buffer has not
+  been laid out with the macros.
 - `make gate-test` has not run on the whole netlist of the bridge. Subsets of
   unit netlists have run in an otherwise RTL bridge, and the ingress,
   ordering engine, R return and line buffer netlists have not run under the
   harness.
 - The shared gate-level X check drives its random stretch within six
   interface rules and excludes payload outputs while their valid is low, so
-  it is narrower than fully random traffic. The line buffer's three RAM read
-  data outputs are excluded in every cycle. The write tracker's RTL (not its
+  it is narrower than fully random traffic. The line buffer's two write array
+  data outputs are excluded in every cycle. Its `fill_mask_idx` rule fails at
+  the end of reset with seeds 1, 3 and 5 on the netlist and the RTL alike,
+  because the fill count it reads is not tracked during reset. The write
+  tracker's RTL (not its
   netlist) gives an unknown `m_leave_valid` in Icarus, from a decode written
   as a shift by an unreset index.
 - The end-to-end write commit order proof and the freeing rule (DR-2) are
