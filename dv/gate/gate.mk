@@ -1,7 +1,7 @@
 # Gate-level checks of the layout build
 
 GATE_DIR = $(BUILD)/gate
-GATE_SYN_DIR = $(GATE_DIR)/syn/top
+GATE_SYN_DIR = $(GATE_DIR)/syn/layout
 GATE_PARAMS := $(shell grep '^-G' rtl/tcb_layout.f)
 GATE_SYN_JOBS ?= 2
 PYTHON ?= python3
@@ -40,7 +40,7 @@ gate-netlists: $(GATE_SYN_DIR)/netlists.done
 
 $(GATE_SYN_DIR)/netlists.done: $(SYN_SRCS) syn/unit_timing.tcl
 	$(MAKE) --no-print-directory BUILD=$(GATE_DIR) SYN_JOBS=$(GATE_SYN_JOBS) \
-	  SYN_TOP_PARAMS="$(GATE_PARAMS)" $@
+	  SYN_SIZE=layout $@
 
 # X check of every unit netlist of the layout synthesis, before placement
 gate-x: $(addprefix gate-x-,$(GATE_UNITS))
