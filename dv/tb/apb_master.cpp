@@ -23,6 +23,7 @@ ApbOp* ApbMaster::write(uint16_t addr, uint32_t data, uint8_t strb) {
 }
 
 void ApbMaster::drive(BridgeIn& in) {
+  if (direct && direct(in)) return;
   if (queue_.empty()) return;
   if (!in.rst_n && !setup_now && !access_) return;
   const ApbOp& op = *queue_.front();

@@ -31,6 +31,8 @@ class ApbMaster {
   bool idle() const { return queue_.empty(); }
   // Start the setup phase of the next access now, even with rst_n low
   bool setup_now = false;
+  // While this returns true it has driven the pins itself, and the master neither drives nor samples
+  std::function<bool(BridgeIn&)> direct;
 
  private:
   std::deque<std::unique_ptr<ApbOp>> queue_;

@@ -539,7 +539,10 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
   for (int c = 0; c < int(cpus_.size()); ++c) cpu_step(c);
 }
 
-void Home::schedule_credit(int cls) { credit_due_[cls].insert(Log::cycle + config.credit_latency.draw(rng_)); }
+void Home::schedule_credit(int cls) {
+  const Range& latency = cls == CC_ACK && config.ack_credit_latency.hi ? config.ack_credit_latency : config.credit_latency;
+  credit_due_[cls].insert(Log::cycle + latency.draw(rng_));
+}
 
 void Home::take_ack(int txn) {
   auto it = acq_txn_.find(txn);

@@ -42,6 +42,8 @@ struct HomeConfig {
   Range wback_latency{1, 20};
   Range nscomp_latency{1, 20};
   Range credit_latency{1, 4};
+  // CompAck credits come back after this many cycles instead, when hi is not zero
+  Range ack_credit_latency{0, 0};
   Range request_delay{0, 2};
   Range ack_delay{0, 2};
   Range cpu_latency{2, 12};

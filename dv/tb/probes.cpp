@@ -80,6 +80,7 @@ std::shared_ptr<FabricProbe> probe_fabric(Env& env) {
     if (!in.rst_n) {
       probe->open.clear();
       probe->read_open.clear();
+      probe->compacks_open.clear();
       probe->snoops_open.clear();
       return;
     }
@@ -92,6 +93,10 @@ std::shared_ptr<FabricProbe> probe_fabric(Env& env) {
       a.answered = Log::cycle;
       a.answer = op;
       probe->open.erase(it);
+      if (op == RSP_GRANT || op == -1) {
+        probe->compacks_open[txn] = probe->compacks.size();
+        probe->compacks.push_back({txn, a.line, Log::cycle, kNever});
+      }
     };
     for (int k = 0; k < 2; ++k)
       if (in.rsp_valid[k] && in.rsp_txn[k] < kReadTxnBase && in.rsp_op[k] != RSP_WB_ACK &&
@@ -109,6 +114,16 @@ std::shared_ptr<FabricProbe> probe_fabric(Env& env) {
     for (int k = 0; k < 2; ++k)
       if (in.rsp_valid[k] && in.rsp_txn[k] >= kReadTxnBase) read_answer(in.rsp_txn[k], in.rsp_op[k]);
     if (in.dat_valid && in.dat_txn >= kReadTxnBase) read_answer(in.dat_txn, in.dat_status ? -2 : -1);
+
+    // Write-side CompAck sends
+    if (out.ack_valid[0]) {
+      probe->compack_sends.push_back(Log::cycle);
+      auto it = probe->compacks_open.find(out.ack_txn[0]);
+      if (it != probe->compacks_open.end()) {
+        probe->compacks[it->second].sent = Log::cycle;
+        probe->compacks_open.erase(it);
+      }
+    }
 
     if (out.wacq.valid) {
       AcquireRecord a;

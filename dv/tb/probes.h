@@ -62,6 +62,16 @@ struct FabricProbe {
   };
   std::vector<SnoopAnswer> snoops;
   std::unordered_map<int, std::pair<uint64_t, Cycle>> snoops_open;
+  // Write-side CompAcks: owed from the Grant or OK data of an acquire, sent on ack0
+  struct CompAck {
+    int txn = 0;
+    uint64_t line = 0;
+    Cycle owed = 0;
+    Cycle sent = kNever;
+  };
+  std::vector<CompAck> compacks;
+  std::unordered_map<int, size_t> compacks_open;
+  std::vector<Cycle> compack_sends;
   // Grant or OK data of the newest acquire of a line
   Cycle granted(uint64_t line) const;
 };
