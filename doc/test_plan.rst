@@ -213,6 +213,15 @@ Corner cases
      - ``first_cycle_after_reset``, ``ar_first_cycle_after_reset``
      - ``cov_first_cycle_aw``, ``cov_first_cycle_ar``,
        ``cov_first_cycle_apb``
+   * - An APB write or read of ``WINDOW`` cut by a reset of one to five
+       cycles in its setup or its access phase, the read after its first
+       access cycle. The access must have no effect, PREADY must be low while
+       ``rst_n`` is low and the same in the first cycle after every reset, and
+       PRDATA must read zero from that cycle until the first read completes.
+       A write or read set up in the first cycle after reset must complete in
+       its usual number of cycles
+     - ``apb_reset_overlap``
+     - none
    * - Latency-class writes on four streams, in bursts of four, while bulk
        bursts keep uncommitted writes in the other 60 streams, over 8 seeds.
        A CPU load whose snoop reaches the bridge 120 cycles after the last W
@@ -220,6 +229,15 @@ Corner cases
        earlier of B and WriteBack at ``WINDOW`` 0 is printed as well
      - ``qos_latency_all_streams``
      - ``cov_acq_latency``
+   * - Latency-class writes back to back on four streams with bulk writes,
+       while the home holds the bridge to one CompAck credit and returns it
+       after 40 to 60 cycles. Each bulk CompAck must leave within 5 *B* - 1
+       write-side CompAck sends, where *B* counts it and the bulk CompAcks
+       sent while it waited. Each latency CompAck must leave within 4 sends,
+       and each latency write must commit within 120 cycles of its last W
+       beat. A bulk CompAck must follow 4 latency ones in a row at least once
+     - ``compack_credit_one``
+     - none
    * - Atomics arriving while eight atomics hold the operand buffer. Plain
        writes and reads on other streams accepted ahead of them must be
        answered, and writes, atomics and reads accepted behind them must wait

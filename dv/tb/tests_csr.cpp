@@ -1,6 +1,8 @@
 // Top-level tests of the full register map
 #include <algorithm>
 #include <set>
+#include <string>
+#include <vector>
 
 #include "probes.h"
 
@@ -238,6 +240,127 @@ TB_TEST(csr_full_map, 600000) {
       fail("read-only offset 0x%03x changed from 0x%08x to 0x%08x on a write", a, before, after);
   }
   expect_csr(env, TCB_CNT_ERRORS, 2, "CNT_ERRORS counts the two fabric errors");
+  env.finish();
+}
+
+// APB accesses cut by reset in their setup or access phase are not performed,
+// PRDATA reads zero from the first cycle after reset until the first read
+// completes, and an access set up in the first cycle after reset works
+
+TB_TEST(apb_reset_overlap, 200000) {
+  env.reset(4);
+  env.run(2);
+  std::set<bool> pready_first;
+  std::string pready_low;
+  int prdata_held = 0;
+  int rounds = 0;
+  std::vector<std::string> misses;
+  auto miss = [&misses](const char* fmt, auto... values) {
+    char text[256];
+    snprintf(text, sizeof text, fmt, values...);
+    info("%s", text);
+    misses.push_back(text);
+  };
+
+  for (int round = 0; round < 16; ++round) {
+    bool cut_write = round & 1;
+    bool cut_in_access = round & 2;
+    int length = round & 4 ? int(env.rng.range(2, 5)) : 1;
+    bool first_write = round & 8;
+    const char* what = cut_write ? "write" : "read";
+    const char* phase = cut_in_access ? "access" : "setup";
+
+    // Leave a value in WINDOW and in the read data register
+    uint32_t marker = uint32_t(env.rng.range(17, TCB_WINDOW_MASK));
+    env.csr_write(TCB_WINDOW, marker);
+    expect_csr(env, TCB_WINDOW, marker, "WINDOW before the reset");
+
+    // Script the cut access, counted from the first cycle with rst_n low
+    Cycle reset_at = Log::cycle + (cut_in_access ? (cut_write ? 1 : 2) : 0);
+    Cycle setup_at = cut_in_access ? Cycle(Log::cycle) : reset_at;
+    Cycle first = reset_at + Cycle(length);
+    uint32_t written = marker ^ 0x5a5au;
+    if (written == TCB_WINDOW_RESET) written ^= 1;
+    env.apb.direct = [=](BridgeIn& in) {
+      if (Log::cycle < setup_at || Log::cycle >= first) return false;
+      in.psel = true;
+      in.penable = Log::cycle > setup_at;
+      in.pwrite = cut_write;
+      in.paddr = TCB_WINDOW;
+      in.pwdata = cut_write ? written : 0;
+      in.pstrb = cut_write ? 0xf : 0;
+      return true;
+    };
+
+    // Watch PREADY in reset and PRDATA until the first read after it completes
+    bool reading = true;
+    bool read_waited = false;
+    bool pready_now = false;
+    int ready_in_reset = 0, prdata_bad = 0;
+    uint32_t prdata_seen = 0;
+    auto previous = env.monitor;
+    env.monitor = [&, previous](const BridgeIn& in, const BridgeOut& out) {
+      if (previous) previous(in, out);
+      Cycle now = Log::cycle;
+      if (now == reset_at - 1) read_waited = !out.pready;
+      if (now == reset_at) prdata_held += out.prdata != 0;
+      if (!in.rst_n) ready_in_reset += out.pready;
+      if (now == first) {
+        pready_first.insert(out.pready);
+        pready_now = out.pready;
+      }
+      if (now < first || !reading) return;
+      if (in.psel && in.penable && !in.pwrite && out.pready) {
+        reading = false;
+        return;
+      }
+      if (out.prdata != 0 && prdata_bad++ == 0) prdata_seen = out.prdata;
+    };
+    while (Log::cycle < reset_at) env.step();
+    env.reset(length);
+    env.apb.direct = nullptr;
+
+    // An access set up in the first cycle after reset
+    uint32_t backoff = uint32_t(env.rng.range(TCB_BACKOFF_RESET + 1, TCB_BACKOFF_MASK));
+    ApbOp* op = first_write ? env.apb.write(TCB_BACKOFF, backoff) : env.apb.read(TCB_WINDOW);
+    env.run_until([op] { return op->done; }, 100, "the APB access set up in the first cycle after reset");
+    Cycle want_done = first + (first_write ? 1 : 2);
+    if (op->done_cycle != want_done)
+      miss("round %d: %s set up in the first cycle after reset (cycle %llu) completed at cycle %llu, expected %llu",
+           round, first_write ? "write" : "read", (unsigned long long)first, (unsigned long long)op->done_cycle,
+           (unsigned long long)want_done);
+    uint32_t window = first_write ? env.csr_read(TCB_WINDOW) : op->rdata;
+    uint32_t backoff_now = env.csr_read(TCB_BACKOFF);
+    env.monitor = previous;
+    ++rounds;
+    if (!pready_now) pready_low += (pready_low.empty() ? "" : " ") + std::to_string(round);
+    info("round %d: %s cut in its %s phase by a %d-cycle reset; first access after reset a %s; WINDOW 0x%x, BACKOFF "
+         "0x%x, PREADY %d in the first cycle",
+         round, what, phase, length, first_write ? "write" : "read", window, backoff_now, int(pready_now));
+
+    // The cut access left the reset values, the new one took effect
+    if (window != TCB_WINDOW_RESET)
+      miss("round %d: WINDOW reads 0x%x after a %s cut in its %s phase by reset, expected the reset value 0x%x", round,
+           window, what, phase, TCB_WINDOW_RESET);
+    uint32_t want_backoff = first_write ? backoff : TCB_BACKOFF_RESET;
+    if (backoff_now != want_backoff)
+      miss("round %d: BACKOFF reads 0x%x after reset, expected 0x%x", round, backoff_now, want_backoff);
+    if (ready_in_reset) miss("round %d: PREADY high in %d cycle(s) with rst_n low", round, ready_in_reset);
+    if (prdata_bad)
+      miss("round %d: PRDATA nonzero (0x%08x first) in %d cycle(s) between reset and the completion of the first "
+           "read, from cycle %llu",
+           round, prdata_seen, prdata_bad, (unsigned long long)first);
+    if (!cut_write && cut_in_access && !read_waited)
+      miss("round %d: the read completed in its first access cycle, before the reset", round);
+  }
+  if (pready_first.size() != 1)
+    miss("PREADY in the first cycle after reset depends on the access cut by the reset, low after rounds %s only",
+         pready_low.c_str());
+  printf("measure: apb_reset_overlap: %d accesses cut by reset, %zu failing checks, PREADY %s in the first cycle after "
+         "reset, PRDATA nonzero in the first reset cycle in %d\n",
+         rounds, misses.size(),
+         pready_first.size() == 1 ? (*pready_first.begin() ? "high" : "low") : "both high and low", prdata_held);
+  if (!misses.empty()) fail("%zu failing check(s), first: %s", misses.size(), misses.front().c_str());
   env.finish();
 }
 

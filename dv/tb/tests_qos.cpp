@@ -3,6 +3,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <string>
 
 #include "probes.h"
 
@@ -26,10 +27,12 @@ struct BulkLoad {
   bool running = true;
   uint64_t lines = 0;
   std::deque<AxiWrite*> waiting;
+  // Holds the load back while it returns true, so the load need not saturate the port
+  std::function<bool()> full;
 
   void top_up(Env& env) {
     while (!waiting.empty() && waiting.front()->aw_done) waiting.pop_front();
-    while (running && waiting.size() < queued) {
+    while (running && waiting.size() < queued && !(full && full())) {
       int id = env.rng.pick(ids);
       int n = int(env.rng.range(2, max_lines));
       uint64_t start = kBulkLine + env.rng.range(0, kBulkLines - n);
@@ -102,9 +105,9 @@ struct LatencyFigure {
 };
 
 // Latency writes of one line while bulk load runs; a stream's next write waits
-// for the B of its previous one unless burst is above 1
+// for the B of its previous one, and then for a gap, unless burst is above 1
 LatencyFigure latency_run(Env& env, BulkLoad& bulk, const std::vector<int>& latency_ids, int writes_per_id,
-                          int burst, const char* name) {
+                          int burst, const char* name, Range gap = Range{20, 160}) {
   auto saved_monitor = env.monitor;
   auto probe = probe_fabric(env);
   auto load = watch_port(env);
@@ -130,7 +133,7 @@ LatencyFigure latency_run(Env& env, BulkLoad& bulk, const std::vector<int>& late
       if (answered && !s.open.empty()) {
         for (AxiWrite* w : s.open) figure.add(w, *probe);
         s.open.clear();
-        s.next = Log::cycle + env.rng.range(20, 160);
+        s.next = Log::cycle + gap.draw(env.rng);
       }
       if (s.issued < writes_per_id) done = false;
       if (s.open.empty() && s.issued < writes_per_id && Log::cycle >= s.next) {
@@ -165,7 +168,7 @@ LatencyFigure latency_run(Env& env, BulkLoad& bulk, const std::vector<int>& late
          figure.worst_write->spec.id, (unsigned long long)line_of(figure.worst_write->spec.addr),
          (unsigned long long)figure.worst_write->aw_cycle, (unsigned long long)figure.worst_write->last_w_cycle,
          (unsigned long long)figure.worst_write->b_cycle);
-  if (!Log::failed && stalled < 0.2)
+  if (!Log::failed && !bulk.full && stalled < 0.2)
     fail("%s: AWREADY was low for only %.0f%% of the cycles, the bulk load did not saturate the bridge", name,
          100.0 * stalled);
   for (AxiWrite* w : all)
@@ -190,6 +193,107 @@ std::vector<int> bulk_ids() {
   std::vector<int> ids;
   for (int id = 0; id < 20; ++id) ids.push_back(id);
   return ids;
+}
+
+// Write-side CompAck sends that each CompAck waited for, after the cycle of its
+// Grant or data and before its own send
+struct CompAckFigure {
+  size_t bulk = 0;
+  size_t latency = 0;
+  uint64_t worst_bulk = 0;
+  uint64_t worst_bulk_owed = 0;
+  uint64_t worst_bulk_cycles = 0;
+  uint64_t worst_latency = 0;
+  uint64_t turns = 0;
+  size_t over_first_owed = 0;
+  std::string first_over;
+  size_t missed = 0;
+  std::vector<std::string> misses;
+};
+
+bool latency_line(uint64_t line) { return line >= kLatencyLine && line < kHeldLine; }
+
+CompAckFigure compack_waits(const FabricProbe& probe) {
+  CompAckFigure f;
+  const std::vector<Cycle>& sends = probe.compack_sends;
+  auto sends_between = [&sends](Cycle after, Cycle before) {
+    auto first = std::upper_bound(sends.begin(), sends.end(), after);
+    auto last = std::lower_bound(sends.begin(), sends.end(), before);
+    return last > first ? uint64_t(last - first) : 0;
+  };
+  auto miss = [&f](const char* fmt, auto... values) {
+    char text[256];
+    snprintf(text, sizeof text, fmt, values...);
+    ++f.missed;
+    if (f.misses.size() < 8) f.misses.push_back(text);
+    else if (f.misses.size() == 8) f.misses.push_back("...");
+  };
+
+  std::vector<const FabricProbe::CompAck*> bulk;
+  std::vector<Cycle> bulk_sends;
+  for (const FabricProbe::CompAck& c : probe.compacks) {
+    if (latency_line(c.line)) continue;
+    bulk.push_back(&c);
+    if (c.sent != kNever) bulk_sends.push_back(c.sent);
+  }
+  std::sort(bulk_sends.begin(), bulk_sends.end());
+
+  for (const FabricProbe::CompAck& c : probe.compacks) {
+    if (c.sent == kNever) {
+      miss("txn %d line 0x%llx: CompAck owed from cycle %llu never sent", c.txn, (unsigned long long)c.line,
+           (unsigned long long)c.owed);
+      continue;
+    }
+    uint64_t waited = sends_between(c.owed, c.sent);
+    if (latency_line(c.line)) {
+      ++f.latency;
+      f.worst_latency = std::max(f.worst_latency, waited);
+      if (waited > 4)
+        miss("latency txn %d line 0x%llx: owed at %llu, sent at %llu after %llu sends (bound 4)", c.txn,
+             (unsigned long long)c.line, (unsigned long long)c.owed, (unsigned long long)c.sent,
+             (unsigned long long)waited);
+      continue;
+    }
+
+    // B counts this CompAck and the bulk ones sent while it waited, all of them
+    // owed in that time; the count owed when it became owed is only reported,
+    // because round robin lets a bulk CompAck owed later go first
+    ++f.bulk;
+    auto first = std::upper_bound(bulk_sends.begin(), bulk_sends.end(), c.owed);
+    auto last = std::lower_bound(bulk_sends.begin(), bulk_sends.end(), c.sent);
+    uint64_t owed = 1 + uint64_t(last > first ? last - first : 0);
+    uint64_t owed_first = 0;
+    for (const FabricProbe::CompAck* q : bulk)
+      owed_first += q->owed <= c.owed && (q->sent == kNever || q->sent >= c.owed);
+    if (waited > 5 * owed_first - 1 && f.over_first_owed++ == 0) {
+      char text[200];
+      snprintf(text, sizeof text, "bulk txn %d owed at %llu with B = %llu, sent at %llu after %llu sends", c.txn,
+               (unsigned long long)c.owed, (unsigned long long)owed_first, (unsigned long long)c.sent,
+               (unsigned long long)waited);
+      f.first_over = text;
+    }
+    if (waited >= f.worst_bulk) {
+      f.worst_bulk = waited;
+      f.worst_bulk_owed = owed;
+    }
+    f.worst_bulk_cycles = std::max<uint64_t>(f.worst_bulk_cycles, c.sent - c.owed);
+    if (waited > 5 * owed - 1)
+      miss("bulk txn %d line 0x%llx: owed at %llu, sent at %llu after %llu sends with B = %llu (bound %llu)", c.txn,
+           (unsigned long long)c.line, (unsigned long long)c.owed, (unsigned long long)c.sent,
+           (unsigned long long)waited, (unsigned long long)owed, (unsigned long long)(5 * owed - 1));
+  }
+
+  // Count the bulk sends that end a run of 4 latency sends
+  std::vector<std::pair<Cycle, bool>> order;
+  for (const FabricProbe::CompAck& c : probe.compacks)
+    if (c.sent != kNever) order.push_back({c.sent, latency_line(c.line)});
+  std::sort(order.begin(), order.end());
+  int run = 0;
+  for (const auto& send : order) {
+    if (!send.second && run >= 4) ++f.turns;
+    run = send.second ? run + 1 : 0;
+  }
+  return f;
 }
 
 }  // namespace
@@ -232,6 +336,60 @@ TB_TEST(qos_latency, 6000000) {
          (unsigned long long)worst, seeds, measured, (unsigned long long)kLatencyTarget,
          (unsigned long long)worst_seed);
   if (seeds < 8) fail("the target is taken over at least 8 seeds, %d were run", seeds);
+}
+
+// CompAck credits held at one while latency writes keep latency CompAcks owed:
+// every bulk CompAck within 5 B - 1 sends, every latency CompAck within 4
+// sends, and the latency target, which does not wait for the CompAck
+
+TB_TEST(compack_credit_one, 3000000) {
+  target_home(env);
+  env.home.config.credits[CC_ACK] = 1;
+  env.home.config.ack_credit_latency = Range{40, 60};
+  env.reset(4);
+  const std::vector<int> latency_ids = {48, 49, 50, 51};
+  program_slots(env, latency_ids);
+  auto probe = probe_fabric(env);
+
+  // Latency writes back to back on four streams. Bulk lines are held to 32
+  // without a CompAck, because a full tracker pool would stop the latency AWs
+  // behind bulk ones at the AXI port and leave no latency CompAck owed.
+  BulkLoad bulk;
+  bulk.ids = bulk_ids();
+  bulk.queued = 4;
+  bulk.max_lines = 4;
+  bulk.full = [&bulk, probe] {
+    uint64_t acked = 0;
+    for (const FabricProbe::CompAck& c : probe->compacks) acked += c.sent != kNever && !latency_line(c.line);
+    return bulk.lines >= acked + 32;
+  };
+  int writes = int(args.get_int("writes", 24));
+  LatencyFigure latency = latency_run(env, bulk, latency_ids, writes, 1, "compack_credit_one", Range{0, 4});
+  env.wait_axi_idle(400000);
+  env.finish();
+  if (Log::failed) return;
+
+  // Count the sends each CompAck waited for
+  CompAckFigure f = compack_waits(*probe);
+  size_t sent = probe->compack_sends.size();
+  printf("measure: compack_credit_one: bulk CompAck waited %llu sends at most (B = %llu there, bound 5 B - 1), %llu "
+         "cycles at most, %zu bulk CompAcks, %zu over 5 B - 1 with B taken when owed; latency CompAck waited %llu "
+         "sends at most (bound 4), %zu latency CompAcks; %zu sends, %llu bulk after 4 latency in a row; latency "
+         "write committed %llu cycles at most after its last W beat (target %llu)\n",
+         (unsigned long long)f.worst_bulk, (unsigned long long)f.worst_bulk_owed,
+         (unsigned long long)f.worst_bulk_cycles, f.bulk, f.over_first_owed, (unsigned long long)f.worst_latency,
+         f.latency, sent, (unsigned long long)f.turns, (unsigned long long)latency.worst,
+         (unsigned long long)kLatencyTarget);
+  fflush(stdout);
+  if (f.over_first_owed) info("over 5 B - 1 with B taken when owed, first: %s", f.first_over.c_str());
+  for (const std::string& m : f.misses) info("%s", m.c_str());
+  if (f.missed)
+    fail("compack_credit_one: %zu CompAck(s) missed a bound or were never sent, first: %s", f.missed,
+         f.misses.front().c_str());
+  if (f.turns == 0)
+    fail("compack_credit_one: no bulk CompAck was sent after 4 latency CompAcks in a row, so the bulk bound was not "
+         "reached");
+  check_figure(latency, "compack_credit_one");
 }
 
 // DR-9: latency W beats behind a flood of fills from bulk partial writes
