@@ -28,6 +28,7 @@ struct Tracker {
   Line data{};
   bool relaxed = false;
   bool nosnoop = false;
+  bool latency = false;
   int beats_left = 0;
   bool in_chain = false;
   bool holding = false;
@@ -144,6 +145,7 @@ class ModelBridge : public Dut {
 
  private:
   bool fault(const char* f) const { return fault_ == f; }
+  int write_ack_pick() const;
   void clear();
   uint32_t csr_read(uint16_t addr);
   void csr_write(uint16_t addr, uint32_t data);
@@ -185,6 +187,14 @@ class ModelBridge : public Dut {
   bool in_reset_ = true;
   // An access set up in reset waits in the first cycle after it
   bool apb_reset_wait_ = false;
+  // A read completes in its second access cycle
+  bool apb_read_waited_ = false;
+  // Planted APB faults: read data kept across reset, a setup in the first cycle after reset dropped, or a
+  // read set up then without its wait state
+  uint32_t apb_rdata_ = 0;
+  bool apb_first_cycle_ = false;
+  bool apb_setup_lost_ = false;
+  bool apb_read_fast_ = false;
   BridgeIn in_;
   BridgeOut out_;
 
@@ -214,6 +224,10 @@ class ModelBridge : public Dut {
   std::unordered_map<uint64_t, std::deque<int>> chains_;
   std::deque<int> rings_[64];
   std::deque<std::pair<int, Cycle>> acks_;
+  // Latency-class CompAcks go first, and a bulk one goes after 4 latency ones have passed it
+  bool ack_latency_[kTrackers] = {};
+  int ack_pick_ = -1;
+  int acks_passed_ = 0;
   std::deque<DataOut> data_out_;
   std::deque<SnoopEntry> snoops_;
   int b_latched_ = -1;
@@ -276,6 +290,7 @@ void ModelBridge::clear() {
   chains_.clear();
   for (auto& r : rings_) r.clear();
   acks_.clear();
+  acks_passed_ = 0;
   data_out_.clear();
   snoops_.clear();
   b_latched_ = -1;
@@ -475,6 +490,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   in_ = in;
   out = BridgeOut();
   if (!in.rst_n) {
+    if (fault("pready_in_reset")) out.pready = in.psel && in.penable;
     out_ = out;
     return;
   }
@@ -510,10 +526,13 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   }
 
   // APB
-  if (in.psel && in.penable && !apb_reset_wait_) {
+  if (in.psel && in.penable && !apb_reset_wait_ && (in.pwrite || apb_read_waited_ || apb_read_fast_)) {
     out.pready = true;
-    out.prdata = in.pwrite ? 0 : csr_read(in.paddr);
+    out.prdata = in.pwrite || apb_setup_lost_ ? 0 : csr_read(in.paddr);
+  } else if (fault("prdata_after_reset")) {
+    out.prdata = apb_rdata_;
   }
+  if (fault("pready_first_varies") && apb_reset_wait_ && !in.penable) out.pready = true;
   out.irq = (err_type_ & TCB_ERR_VALID) && (ctrl_ & TCB_CTRL_IRQ_EN);
 
   // Snoop response with its data, from credits set aside
@@ -602,7 +621,8 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   }
 
   // CompAcks, write side on ack0 and read side on ack1, three cycles after the Grant or data at the earliest
-  bool ack_write = !acks_.empty() && acks_.front().second <= now_;
+  ack_pick_ = write_ack_pick();
+  bool ack_write = ack_pick_ >= 0;
   bool ack_read = !read_acks_.empty() && read_acks_.front().second <= now_;
   if (ack_credits_ == 1 && ack_write && ack_read) {
     if (ack_turn_read_)
@@ -612,7 +632,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   }
   if (ack_write && ack_credits_ > 0) {
     out.ack_valid[0] = true;
-    out.ack_txn[0] = uint8_t(acks_.front().first);
+    out.ack_txn[0] = uint8_t(acks_[size_t(ack_pick_)].first);
   }
   if (ack_read && ack_credits_ > 0) {
     out.ack_valid[1] = true;
@@ -639,6 +659,11 @@ void ModelBridge::clock() {
     clear();
     in_reset_ = true;
     apb_reset_wait_ = in.psel && !(in.penable && in.pwrite);
+    if (fault("apb_write_in_reset") && in.psel && in.penable && in.pwrite) csr_write(in.paddr, in.pwdata);
+    apb_read_waited_ = false;
+    apb_first_cycle_ = true;
+    apb_setup_lost_ = false;
+    apb_read_fast_ = false;
     ++now_;
     return;
   }
@@ -659,7 +684,11 @@ void ModelBridge::clock() {
   if (out.mdat_valid && out.mdat_kind != DAT_SNOOP) data_out_.pop_front();
   if (out.ack_valid[0]) {
     --ack_credits_;
-    acks_.pop_front();
+    bool latency = ack_latency_[acks_[size_t(ack_pick_)].first];
+    acks_.erase(acks_.begin() + ack_pick_);
+    bool bulk_owed = false;
+    for (const auto& a : acks_) bulk_owed |= !ack_latency_[a.first] && a.second <= now_;
+    acks_passed_ = latency && bulk_owed ? acks_passed_ + 1 : 0;
   }
   if (out.ack_valid[1]) {
     --ack_credits_;
@@ -782,7 +811,15 @@ void ModelBridge::clock() {
   // APB write at the end of its access phase, bytes without a strobe kept
   bool apb_wait = apb_reset_wait_;
   apb_reset_wait_ = false;
-  if (in.psel && in.penable && in.pwrite && in.pstrb && !apb_wait) {
+  bool apb_lost = apb_setup_lost_;
+  if (out.pready && !in.pwrite) apb_rdata_ = out.prdata;
+  if (out.pready) apb_setup_lost_ = false;
+  apb_read_waited_ = in.psel && in.penable && !in.pwrite && !out.pready;
+  if (apb_first_cycle_ && in.psel && !in.penable && fault("apb_first_setup_lost")) apb_setup_lost_ = true;
+  if (out.pready) apb_read_fast_ = false;
+  if (apb_first_cycle_ && in.psel && !in.penable && fault("apb_first_read_fast")) apb_read_fast_ = true;
+  apb_first_cycle_ = false;
+  if (in.psel && in.penable && in.pwrite && in.pstrb && !apb_wait && !apb_lost) {
     uint32_t bytes = 0;
     for (int b = 0; b < 4; ++b)
       if (in.pstrb >> b & 1) bytes |= 0xffu << (8 * b);
@@ -859,6 +896,20 @@ void ModelBridge::accept_w(const BridgeIn& in) {
   }
 }
 
+// Oldest due latency CompAck, unless 4 have passed a due bulk one. The planted
+// faults let latency CompAcks always pass, or send bulk ones first.
+int ModelBridge::write_ack_pick() const {
+  int latency = -1, bulk = -1;
+  for (size_t i = 0; i < acks_.size(); ++i) {
+    if (acks_[i].second > now_) continue;
+    int& pick = ack_latency_[acks_[i].first] ? latency : bulk;
+    if (pick < 0) pick = int(i);
+  }
+  if (fault("compack_bulk_first") && bulk >= 0) return bulk;
+  if (latency >= 0 && (bulk < 0 || acks_passed_ < 4 || fault("compack_latency_always"))) return latency;
+  return bulk;
+}
+
 void ModelBridge::allocate() {
   if (alloc_queue_.empty()) return;
   uint64_t uid = alloc_queue_.front().first;
@@ -867,6 +918,12 @@ void ModelBridge::allocate() {
   uint32_t ctx = ring_ctx_[b.stream];
   size_t ring_size = size_t(1) << ((ctx >> 16) & 0xf);
   if (rings_[b.stream].size() >= ring_size) return;
+  bool latency = ((b.spec.user >> kUserClassShift) & 3) == TCB_CLASS_LATENCY;
+  if (latency) {
+    int held = 0;
+    for (const Tracker& k : trackers_) held += k.used && k.latency;
+    if (held >= int((resv_wr_ >> TCB_RESV_SHIFT(TCB_CLASS_LATENCY)) & TCB_RESV_MASK)) return;
+  }
   int t = -1;
   for (int i = 0; i < kTrackers; ++i)
     if (!trackers_[i].used) {
@@ -895,6 +952,7 @@ void ModelBridge::allocate() {
   k.beats_left = beats;
   k.relaxed = b.spec.user & USER_RELAXED;
   k.nosnoop = b.spec.user & USER_NOSNOOP;
+  k.latency = latency;
   b.op_tracker[op] = t;
   ++b.ops_allocated;
   rings_[b.stream].push_back(t);
@@ -928,6 +986,7 @@ void ModelBridge::take_response(int op, int txn) {
       k.acq_out = false;
       k.holding = true;
       acks_.push_back({txn, now_ + 3});
+      ack_latency_[txn] = k.latency;
       if (k.quarantined) k.quarantined = false;
       break;
     case RSP_RETRY:
@@ -984,6 +1043,7 @@ void ModelBridge::take_data(int txn, bool error, const Line& data) {
   k.data = merge(data, k.data, k.mask);
   k.holding = true;
   acks_.push_back({txn, now_ + 3});
+  ack_latency_[txn] = k.latency;
   if (k.quarantined) k.quarantined = false;
 }
 
@@ -1009,7 +1069,9 @@ void ModelBridge::commit_streams() {
           leave_chain(h);
         }
       }
-      if (ready && turn && k.holding) {
+      // The commit_waits_compack fault holds the commit until the CompAck has left
+      bool acked = !fault("commit_waits_compack") || !ack_pending(t);
+      if (ready && turn && k.holding && acked) {
         k.committed = true;
         k.window_end = now_ + window_;
         ++cnt_commits_;
