@@ -204,6 +204,7 @@ struct CompAckFigure {
   uint64_t worst_bulk_owed = 0;
   uint64_t worst_bulk_cycles = 0;
   uint64_t worst_latency = 0;
+  uint64_t worst_latency_cycles = 0;
   uint64_t turns = 0;
   size_t over_first_owed = 0;
   std::string first_over;
@@ -248,6 +249,7 @@ CompAckFigure compack_waits(const FabricProbe& probe) {
     if (latency_line(c.line)) {
       ++f.latency;
       f.worst_latency = std::max(f.worst_latency, waited);
+      f.worst_latency_cycles = std::max<uint64_t>(f.worst_latency_cycles, c.sent - c.owed);
       if (waited > 4)
         miss("latency txn %d line 0x%llx: owed at %llu, sent at %llu after %llu sends (bound 4)", c.txn,
              (unsigned long long)c.line, (unsigned long long)c.owed, (unsigned long long)c.sent,
@@ -374,11 +376,11 @@ TB_TEST(compack_credit_one, 3000000) {
   size_t sent = probe->compack_sends.size();
   printf("measure: compack_credit_one: bulk CompAck waited %llu sends at most (B = %llu there, bound 5 B - 1), %llu "
          "cycles at most, %zu bulk CompAcks, %zu over 5 B - 1 with B taken when owed; latency CompAck waited %llu "
-         "sends at most (bound 4), %zu latency CompAcks; %zu sends, %llu bulk after 4 latency in a row; latency "
-         "write committed %llu cycles at most after its last W beat (target %llu)\n",
+         "sends (bound 4) and %llu cycles at most, %zu latency CompAcks; %zu sends, %llu bulk after 4 latency in a "
+         "row; latency write committed %llu cycles at most after its last W beat (target %llu)\n",
          (unsigned long long)f.worst_bulk, (unsigned long long)f.worst_bulk_owed,
          (unsigned long long)f.worst_bulk_cycles, f.bulk, f.over_first_owed, (unsigned long long)f.worst_latency,
-         f.latency, sent, (unsigned long long)f.turns, (unsigned long long)latency.worst,
+         (unsigned long long)f.worst_latency_cycles, f.latency, sent, (unsigned long long)f.turns, (unsigned long long)latency.worst,
          (unsigned long long)kLatencyTarget);
   fflush(stdout);
   if (f.over_first_owed) info("over 5 B - 1 with B taken when owed, first: %s", f.first_over.c_str());
