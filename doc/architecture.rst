@@ -418,11 +418,12 @@ R order table
 -------------
 
 The table in ``tcb_rd_return`` has one entry per outstanding read burst,
-refused AR or atomic. Like the write burst table, it keeps the youngest entry
-of every ID, and a new entry links behind it unless that entry leaves in the
-same cycle or left in the previous one. An AR takes the lowest free entry and
-an atomic AW the highest, so both can be taken in one cycle. The AR then links
-behind the atomic when the IDs are equal.
+refused AR or atomic. Every entry holds its ID and a flag that marks the
+youngest entry of that ID. A new entry compares its ID with the flagged live
+entries, links behind the one that matches unless it leaves in the same cycle,
+and takes the flag over. An AR takes the lowest free entry and an atomic AW the
+highest, so both can be taken in one cycle. The AR then links behind the
+atomic when the IDs are equal, and only the AR keeps the flag.
 
 The allocation handshake of a first line op records the read tracker of the
 burst. A burst is offered to the R channel while it is the oldest of its ID. A

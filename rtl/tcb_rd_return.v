@@ -198,7 +198,6 @@ module tcb_rd_return #(
       .m_start_opnd(start_opnd),
       .s_leave_valid(leave_valid),
       .s_leave_tag(leave_rtag),
-      .s_leave_id(op_id_reg),
       .empty(table_empty)
   );
 

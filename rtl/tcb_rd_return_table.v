@@ -40,10 +40,9 @@ module tcb_rd_return_table #(
     output wire [`TCB_AXI_LEN_W-1:0] m_start_len,
     output wire [   `TCB_OPND_W-1:0] m_start_opnd,
 
-    // Last beat of a burst issued
-    input wire                     s_leave_valid,
-    input wire [  `TCB_RTAG_W-1:0] s_leave_tag,
-    input wire [`TCB_AXI_ID_W-1:0] s_leave_id,
+    // Last line op of a burst moved on
+    input wire                   s_leave_valid,
+    input wire [`TCB_RTAG_W-1:0] s_leave_tag,
 
     output wire empty
 );
@@ -52,7 +51,6 @@ module tcb_rd_return_table #(
   localparam TAG_W = `TCB_RTAG_W;
   localparam RT_IDX_W = $clog2(NUM_RT);
   localparam ID_W = `TCB_AXI_ID_W;
-  localparam IDS = 1 << ID_W;
   localparam LEN_W = `TCB_AXI_LEN_W;
   localparam KIND_W = `TCB_RKIND_W;
   localparam OPND_W = `TCB_OPND_W;
@@ -84,15 +82,8 @@ module tcb_rd_return_table #(
   reg  [         ENTRIES-1:0] first_valid_next;
   reg  [ENTRIES*RT_IDX_W-1:0] first_idx_reg;
   reg  [ENTRIES*RT_IDX_W-1:0] first_idx_next;
-
-  // Youngest entry per ID, and the entry that left in the previous cycle
-  reg  [             IDS-1:0] tail_valid_reg;
-  reg  [             IDS-1:0] tail_valid_next;
-  reg  [       IDS*TAG_W-1:0] tail_reg;
-  reg  [       IDS*TAG_W-1:0] tail_next;
-  reg                         leave_valid_reg;
-  reg  [           TAG_W-1:0] leave_tag_reg;
-  reg  [            ID_W-1:0] leave_id_reg;
+  reg  [         ENTRIES-1:0] young_reg;
+  reg  [         ENTRIES-1:0] young_next;
 
   // Read trackers holding the first line op of a burst that is oldest of its ID
   reg  [          NUM_RT-1:0] cand_read_reg;
@@ -124,18 +115,21 @@ module tcb_rd_return_table #(
   wire [           CANDS-1:0] rr_mask_next;
   wire                        pick_read;
   wire [           TAG_W-1:0] pick_tag;
-  wire [           TAG_W-1:0] aw_tail;
-  wire [           TAG_W-1:0] ar_tail;
+  wire [         ENTRIES-1:0] leave_hot;
+  wire [         ENTRIES-1:0] aw_match;
+  wire [         ENTRIES-1:0] ar_match;
+  reg  [           TAG_W-1:0] aw_tail;
+  reg  [           TAG_W-1:0] ar_tail;
   wire                        aw_linked;
   wire                        ar_linked;
   wire                        ar_behind_aw;
-  wire [           TAG_W-1:0] leave_tail;
   wire                        first_head;
   reg                         succ_read;
   reg  [        RT_IDX_W-1:0] succ_idx;
 
   genvar entry;
   integer index;
+  integer scan;
 
   // Find free entries from both ends
   tcb_wr_find_first #(
@@ -202,15 +196,38 @@ module tcb_rd_return_table #(
   assign m_start_len = len_reg[pick_tag*LEN_W+:LEN_W];
   assign m_start_opnd = opnd_reg[pick_tag*OPND_W+:OPND_W];
 
-  // Link behind the youngest entry of the ID unless it leaves now or just left
-  assign aw_tail = tail_reg[s_aord_id*TAG_W+:TAG_W];
-  assign aw_linked = tail_valid_reg[s_aord_id] & ~(s_leave_valid & (aw_tail == s_leave_tag)) &
-      ~(leave_valid_reg & (aw_tail == leave_tag_reg));
-  assign ar_tail = tail_reg[s_ord_id*TAG_W+:TAG_W];
+  // Match each port's ID against the live youngest entries, one at most per ID
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_young
+      localparam [TAG_W-1:0] TAG = entry;
+      wire [ID_W-1:0] id = id_reg[entry*ID_W+:ID_W];
+      wire youngest = live_reg[entry] & young_reg[entry];
+      assign aw_match[entry]  = youngest & (id == s_aord_id);
+      assign ar_match[entry]  = youngest & (id == s_ord_id);
+      assign leave_hot[entry] = (s_leave_tag == TAG);
+    end
+  endgenerate
+
+  // Encode the matched entry
+  always @(*) begin
+    aw_tail = {TAG_W{1'b0}};
+    ar_tail = {TAG_W{1'b0}};
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      if (aw_match[scan]) begin
+        aw_tail = aw_tail | scan[TAG_W-1:0];
+      end
+      if (ar_match[scan]) begin
+        ar_tail = ar_tail | scan[TAG_W-1:0];
+      end
+    end
+  end
+
+  // Link behind the youngest entry of the ID unless it leaves now. The leave
+  // arrives late, so it selects between two reductions instead of gating
+  // the match vector.
+  assign aw_linked = s_leave_valid ? |(aw_match & ~leave_hot) : |aw_match;
   assign ar_behind_aw = s_aord_valid & (s_aord_id == s_ord_id);
-  assign ar_linked = ar_behind_aw | (tail_valid_reg[s_ord_id] &
-      ~(s_leave_valid & (ar_tail == s_leave_tag)) & ~(leave_valid_reg & (ar_tail == leave_tag_reg)));
-  assign leave_tail = tail_reg[leave_id_reg*TAG_W+:TAG_W];
+  assign ar_linked = ar_behind_aw | (s_leave_valid ? |(ar_match & ~leave_hot) : |ar_match);
 
   // Find the first line op of the successor of a leaving read burst
   always @(*) begin
@@ -270,20 +287,15 @@ module tcb_rd_return_table #(
     end
   end
 
-  // Track the youngest entry per ID
+  // Mark the youngest entry of each ID, the AR in a tie
   always @(*) begin
-    tail_valid_next = tail_valid_reg;
-    tail_next       = tail_reg;
-    if (leave_valid_reg & (leave_tail == leave_tag_reg)) begin
-      tail_valid_next[leave_id_reg] = 1'b0;
-    end
+    young_next = young_reg & ~(aw_match & {ENTRIES{s_aord_valid}}) &
+        ~(ar_match & {ENTRIES{s_ord_valid}});
     if (s_aord_valid) begin
-      tail_valid_next[s_aord_id]        = 1'b1;
-      tail_next[s_aord_id*TAG_W+:TAG_W] = aord_tag;
+      young_next[aord_tag] = ~(s_ord_valid & ar_behind_aw);
     end
     if (s_ord_valid) begin
-      tail_valid_next[s_ord_id]        = 1'b1;
-      tail_next[s_ord_id*TAG_W+:TAG_W] = ord_tag;
+      young_next[ord_tag] = 1'b1;
     end
   end
 
@@ -309,22 +321,20 @@ module tcb_rd_return_table #(
   // Update control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_reg        <= {ENTRIES{1'b0}};
-      has_pred_reg    <= {ENTRIES{1'b0}};
-      tail_valid_reg  <= {IDS{1'b0}};
-      leave_valid_reg <= 1'b0;
-      cand_read_reg   <= {NUM_RT{1'b0}};
-      free_count_reg  <= ALL_FREE;
-      room_reg        <= 1'b1;
-      rr_mask_reg     <= {CANDS{1'b1}};
+      live_reg       <= {ENTRIES{1'b0}};
+      has_pred_reg   <= {ENTRIES{1'b0}};
+      young_reg      <= {ENTRIES{1'b0}};
+      cand_read_reg  <= {NUM_RT{1'b0}};
+      free_count_reg <= ALL_FREE;
+      room_reg       <= 1'b1;
+      rr_mask_reg    <= {CANDS{1'b1}};
     end else begin
-      live_reg        <= live_next;
-      has_pred_reg    <= has_pred_next;
-      tail_valid_reg  <= tail_valid_next;
-      leave_valid_reg <= s_leave_valid;
-      cand_read_reg   <= cand_read_next;
-      free_count_reg  <= free_count_next;
-      room_reg        <= (free_count_next >= ROOM);
+      live_reg       <= live_next;
+      has_pred_reg   <= has_pred_next;
+      young_reg      <= young_next;
+      cand_read_reg  <= cand_read_next;
+      free_count_reg <= free_count_next;
+      room_reg       <= (free_count_next >= ROOM);
       if (m_start_take) begin
         rr_mask_reg <= rr_mask_next;
       end
@@ -341,10 +351,7 @@ module tcb_rd_return_table #(
     picked_reg      <= picked_next;
     first_valid_reg <= first_valid_next;
     first_idx_reg   <= first_idx_next;
-    tail_reg        <= tail_next;
     track_tag_reg   <= track_tag_next;
-    leave_tag_reg   <= s_leave_tag;
-    leave_id_reg    <= s_leave_id;
   end
 
   assign empty = (free_count_reg == ALL_FREE);

@@ -122,7 +122,7 @@ module tcb_rd_return_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> !s_axi_rvalid && u_table.live_reg == '0);
 
-  // Wait only on a live entry of the same ID
+  // Wait only on a live entry of the same ID that is no longer the youngest
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     logic [TAG_W-1:0] pred;
     assign pred = u_table.pred_reg[entry*TAG_W+:TAG_W];
@@ -131,6 +131,9 @@ module tcb_rd_return_chk #(
         u_table.live_reg[entry] && u_table.has_pred_reg[entry] |->
         u_table.live_reg[pred] && pred != entry &&
         u_table.id_reg[pred*ID_W+:ID_W] == u_table.id_reg[entry*ID_W+:ID_W]);
+    a_pred_not_young :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_table.live_reg[entry] && u_table.has_pred_reg[entry] |-> !u_table.young_reg[pred]);
   end
 
   // Cover corner cases
