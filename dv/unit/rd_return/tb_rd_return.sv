@@ -68,7 +68,8 @@ module tb_rd_return #(
   localparam int PHASE_LONG = 4;
   localparam int PHASE_SLOW_DATA = 5;
   localparam int PHASE_STREAM = 6;
-  localparam int NUM_PHASES = 7;
+  localparam int PHASE_SPARSE = 7;
+  localparam int NUM_PHASES = 8;
 
   logic                        clk;
   logic                        rst_n;
@@ -260,6 +261,10 @@ module tb_rd_return #(
   int cov_long_burst = 0;
   int cov_alloc_catch = 0;
   int cov_room_low = 0;
+  int cov_take_leave = 0;
+  int cov_take_left = 0;
+  int leave_id = -1;
+  int left_id = -1;
   int beats_seen = 0;
 
   function automatic void check(bit ok, string what);
@@ -285,21 +290,23 @@ module tb_rd_return #(
   function automatic RBurst random_burst();
     RBurst b = new;
     int pick = $urandom_range(99, 0);
+    bit sparse = (phase == PHASE_SPARSE);
     b.serial = serial_count++;
     b.id = `TCB_AXI_ID_W'($urandom_range(id_range - 1, 0));
     if (chance(10)) b.id = `TCB_AXI_ID_W'($urandom());
     b.kind = pick < 74 ? KIND_READ : pick < 87 ? KIND_REFUSED : KIND_ATOMIC;
     if (throughput_mode) b.kind = KIND_READ;
-    b.len = chance(80) ? $urandom_range(3, 0) : $urandom_range(255, 0);
+    b.len = (sparse || chance(80)) ? $urandom_range(3, 0) : $urandom_range(255, 0);
     b.refused_atomic = (b.kind == KIND_REFUSED) && chance(40);
     if (b.refused_atomic) b.len = 0;
     b.num_ops = $urandom_range(max_ops, 1);
-    if (!throughput_mode && chance(3)) b.num_ops = $urandom_range(NUM_RT + 24, NUM_RT / 2);
+    if (!throughput_mode && !sparse && chance(3))
+      b.num_ops = $urandom_range(NUM_RT + 24, NUM_RT / 2);
     for (int k = 0; k < b.num_ops; k++) begin
       ReadOp op = new;
       op.index = k;
       op.beats = throughput_mode ? 1 : $urandom_range(max_beats, 1);
-      if (chance(2)) op.beats = $urandom_range(256, 1);
+      if (!sparse && chance(2)) op.beats = $urandom_range(256, 1);
       op.err = !throughput_mode && chance(4);
       op.last = (k == b.num_ops - 1);
       op.data = random_line();
@@ -355,6 +362,14 @@ module tb_rd_return #(
         p_alloc = 60;
         p_rready = 100;
       end
+      PHASE_SPARSE: begin
+        p_new = 20;
+        p_alloc = 100;
+        p_ready = 100;
+        id_range = 1;
+        max_ops = 2;
+        max_beats = 2;
+      end
       default: begin
         p_new = 100;
         p_alloc = 100;
@@ -392,6 +407,7 @@ module tb_rd_return #(
     link_q.delete();
     outstanding = 0;
     cur_burst = null;
+    leave_id = -1;
     gen_index = gen_q.size();
     r_prev_stalled = 0;
   endtask
@@ -535,6 +551,19 @@ module tb_rd_return #(
     free_tags = 0;
     for (int t = 0; t < 128; t++) if (!tag_busy[t]) free_tags++;
     check(ord_room == (free_tags >= 2), $sformatf("room %0d with %0d tags free", ord_room, free_tags));
+
+    // Count entries taken for an ID whose youngest burst leaves now or left a cycle ago
+    left_id  = leave_id;
+    leave_id = -1;
+    if (dut.leave_valid && rtag_burst[dut.leave_rtag] != null) begin
+      b = rtag_burst[dut.leave_rtag];
+      if (r_exp[b.id].q.size() > 0 && r_exp[b.id].q[$] == b) leave_id = int'(b.id);
+    end
+    if ((s_ord_valid && int'(s_ord_id) == leave_id) ||
+        (s_aord_valid && int'(s_aord_id) == leave_id))
+      cov_take_leave++;
+    if ((s_ord_valid && int'(s_ord_id) == left_id) || (s_aord_valid && int'(s_aord_id) == left_id))
+      cov_take_left++;
 
     // A burst leaves the table as its last line op moves to the beat stage
     if (dut.leave_valid) begin
@@ -865,6 +894,8 @@ module tb_rd_return #(
           "every kind of burst");
     check(cov_atomic_err > 0 && cov_failed_op > 0, "failed line ops and atomics");
     check(cov_same_cycle_id > 0, "atomic and read of one ID in one cycle");
+    check(cov_take_leave > 0 && cov_take_left > 0,
+          "entry taken as the youngest of its ID leaves, and a cycle after");
     check(cov_rcur_alloc > 0, "line op allocated past the reserve for the waiting burst");
     check(cov_long_burst > 0, "burst with more line ops than trackers");
     check(cov_alloc_catch > 0, "next line op taken from its allocation handshake");
@@ -880,6 +911,9 @@ module tb_rd_return #(
     $display(
         "rd_return: cases: AW and AR in one cycle %0d (one ID %0d), waiting for allocation %0d cycles, past the reserve %0d, next op from the handshake %0d",
         cov_same_cycle, cov_same_cycle_id, cov_wait_alloc, cov_rcur_alloc, cov_alloc_catch);
+    $display(
+        "rd_return: cases: entry of an ID taken as its youngest burst leaves %0d, a cycle after %0d",
+        cov_take_leave, cov_take_left);
     $display(
         "rd_return: cases: most line ops in flight on one ID %0d, bursts longer than the trackers %0d, R stalled %0d cycles, table full %0d cycles",
         cov_max_ops_id, cov_long_burst, cov_r_stall, cov_room_low);
