@@ -318,17 +318,48 @@ now 50,124 cells, with the same behaviour. Of what is left, each bulk pick has
 its round-robin finders. Each latency pick is 3,627 cells with 2,787 more in
 its push finder and queue compaction, and each reservation block is 912.
 
-The R return unit is 65,998 cells, of which the R order table is 61,172 in the
-sub-module report, and 10,006 of the unit's cells are flops: the table's 128
-entries (4,992 bits of kind, ID, predecessor, length, operand and first line
-op), the youngest entry of each of the 256 AXI IDs (2,048), the tag of each
-read tracker's first line op (896) and the three-beat R queue (1,569). The
-logic is mostly the write decode of these fields from the AR and atomic AW
-ports and the lookups by tag and by ID. The per-ID youngest entry could be
-found from the IDs that the table's entries already hold, with a flag per
-entry, which would remove the 2,048 flops and three 256-way lookups. It moves
-the AR and atomic AW linking, whose path failed in an earlier run, so it has
-not been made.
+The R return unit was 65,998 cells, of which the R order table was 61,172 in
+the sub-module report, and 10,006 of the unit's cells were flops: the table's
+128 entries (4,992 bits of kind, ID, predecessor, length, operand and first
+line op), the youngest entry of each of the 256 AXI IDs (2,048), the tag of
+each read tracker's first line op (896) and the three-beat R queue (1,569).
+The logic is mostly the write decode of these fields from the AR and atomic AW
+ports and the lookups by tag and by ID. The table now marks the youngest entry
+of each ID with a flag per entry and finds it by comparing the AR and atomic
+AW IDs with the IDs that its entries already hold. This removes the per-ID
+table, the copy of the last leave that it needed and the three 256-way
+lookups, and adds 128 flags and two 128-entry ID compares. The behaviour at
+the ports is the same cycle for cycle.
+
+`make synth-units SYN_UNITS=rd_return` with `SYN_PARAMS_rd_return=-GNUM_RT=128`
+(or `32`) maps the unit alone with the port delays of `syn/unit_timing.sdc`:
+
+| Youngest entry | Cells, 128/128 | Flops, 128/128 | Cells, 32/32 | Flops, 32/32 |
+|---|---|---|---|---|
+| Per-ID table | 68,668 | 10,006 | 61,195 | 8,880 |
+| Flag per entry | 56,801 | 8,070 | 50,101 | 6,944 |
+
+| Worst setup slack, unit alone | 128/128 before | 128/128 after | 32/32 before | 32/32 after |
+|---|---|---|---|---|
+| Whole unit | -98.8 ps | -164.7 ps | -45.4 ps | -53.2 ps |
+| AR and atomic AW ports to the link (`has_pred_reg`, `pred_reg`) | +511.6 ps | +648.7 ps | +529.6 ps | +667.2 ps |
+| AR and atomic AW ports to the flags (`young_reg`) | | +974.2 ps | | +932.0 ps |
+
+The link path gained slack, because the ID compares run in parallel where the
+per-ID table was read through a 256-way multiplexer. The unit's worst path
+is the same before and after. It runs from `s_aret_ready_vec` through the
+start pick into the line op stage, which this change does not touch. It is
+negative in the unit alone because the unit SDC gives the logic before
+`s_aret_ready_vec` 30% of the period, and in the whole design below every path
+into the unit has positive slack. Its slack at 128/128 moved although its
+logic did not, because ABC maps the whole netlist afresh.
+
+The `make synth` run of 2026-12-21 at 04:43 UTC at 128/128 on this RTL, with
+`SYN_JOBS=2`, passed with no port-to-port path. It gives the unit 55,789 cells and +289.5 ps
+of worst setup slack in the whole design, where the run in the unit table
+above gave 67,357 cells and +222.7 ps. The bridge's worst slack stays at
++63.5 ps, and it is 902,896 cells in all. `make synth SYN_SIZE=layout` has not
+been run on this RTL.
 
 The ordering engine was 120,225 cells in this report, before the
 latency-first refill brought it to 128,247. The 64 stream blocks were 90,613 of them
