@@ -1,7 +1,10 @@
 # Ordering engine commit side at 4 trackers, 4 streams, 32 ring entries.
 # Unbounded, by k-induction of depth 1 over the commit-side invariants of the
 # ordering engine's invariant checker. The issue-side invariants are left to
-# the issue proof and to simulation.
+# the issue proof and to simulation. The base case at depth 1 checks only the
+# reset state, so the induction step carries the proof, and order_commit_cover
+# shows that the commit events it covers are reachable under the same
+# assumptions. Without the invariant checker's assertions the step fails.
 [options]
 mode prove
 depth 1

@@ -164,6 +164,34 @@ module tcb_order_commit_fv #(
     end
   end
 
+  // Reach the commit events under the environment above. The cover proof
+  // runs these from reset, so the induction step of the commit proof is
+  // known to hold over states that the assumptions allow.
+  logic [NUM_STREAMS-1:0] stream_fence;
+  logic [NUM_STREAMS-1:0] stream_fence_q;
+
+  always_comb begin
+    stream_fence = '0;
+    for (int t = 0; t < NUM_WT; t++) if (fence_vec[t]) stream_fence[watch_stream[t]] = 1'b1;
+  end
+
+  always_ff @(posedge clk) stream_fence_q <= rst_n ? stream_fence : '0;
+
+  always_comb begin
+    if (started && rst_n) begin
+      c_fence : cover (fence_vec != '0);
+      c_head_waits : cover (oldest_vec != '0 && fence_vec == '0);
+      c_fence_two_streams : cover ($countones(stream_fence) >= 2);
+      c_fence_back_to_back : cover ((stream_fence & stream_fence_q) != '0);
+      c_tracker_reused : cover (stream_fence[0] && commit_ptr[0] == PTR_W'(NUM_WT + 1));
+      c_ring_wrapped :
+      cover (stream_fence[0] &&
+             commit_ptr[0] == (PTR_W'(1) << dut.u_tcb_order_inv_chk.size_log2[0]) + PTR_W'(1));
+      c_fence_after_ctx_write :
+      cover (stream_fence[1] && dut.u_tcb_order_inv_chk.size_log2[1] == '0);
+    end
+  end
+
   // A context write is applied only while every ring is empty and nothing
   // is appended
   always_comb begin
