@@ -1047,8 +1047,10 @@ the snoop bound in ``tcb_snoop_prop_chk``. The three invariant checkers scan
 every pair of trackers and every ring position each cycle, so the top-level
 build leaves them out. The first two run in the ordering engine and write
 tracker unit testbenches, and the third is checked by the proof alone. The target
-fails on a failed, undecided or timed-out proof and on a missing tool, and
-takes about 4 minutes on two jobs and 6 minutes on one.
+fails on a failed, undecided or timed-out proof and on a missing tool. It
+took about 4 minutes on two jobs and 6 minutes on one before the commit
+order, commit-once and cover proofs were added, which took 78, 35 and 21 s
+of a later run on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -1060,7 +1062,7 @@ takes about 4 minutes on two jobs and 6 minutes on one.
      - Properties
    * - Commit order
      - ``tcb_order``
-     - k-induction, unbounded
+     - 1-induction, unbounded
      - The oldest flag and the fence name a tracker only while its own entry
        is at the commit pointer. A live entry stays between the commit and
        allocate pointers and is passed only with its fence. The entries of a
@@ -1077,15 +1079,31 @@ takes about 4 minutes on two jobs and 6 minutes on one.
      - The entry at the commit pointer is shown as oldest within
        ``NUM_STREAMS`` + 3 cycles until a latency-class write is appended,
        and within 4 × ``NUM_STREAMS`` + 3 cycles after that.
-   * - Write commit order and freeing rule
+   * - Commit reachability
+     - ``tcb_order``
+     - cover, 16 cycles
+     - Under the commit proof's assumptions, a fence, a head that waits,
+       fences on two streams and back to back, a reused tracker, a wrapped
+       ring and a ring resized by a context write are each reached from
+       reset.
+   * - Write commit once
      - ``tcb_order``, ``tcb_wr_tracker``
-     - BMC, 9 cycles
+     - abc pdr, unbounded
+     - No write commits twice. Commits at the commit point, at an
+       inheritance landing and at NsComp all count.
+   * - Write commit order
+     - ``tcb_order``, ``tcb_wr_tracker``
+     - BMC, 12 cycles
      - A non-relaxed write never commits while an older non-relaxed write of
        its stream is uncommitted and not failed, and no write commits twice.
-       Commits at the commit point, at an inheritance landing and at NsComp
-       all count. A tracker is freed only after its stream's commit pointer
-       has stepped past its ring entry, as seen from the pointers alone
-       (review case DR-2).
+       Every kind of commit counts.
+   * - Freeing rule and helper invariants
+     - ``tcb_order``, ``tcb_wr_tracker``
+     - BMC, 9 cycles
+     - The commit order above, and a tracker is freed only after its
+       stream's commit pointer has stepped past its ring entry, as seen from
+       the pointers alone (review case DR-2). Every assertion of the three
+       invariant checkers.
    * - Snoop bound
      - ``tcb_snoop``, ``tcb_line_buffer``, ``tcb_fabric_rel``
      - k-induction, unbounded
@@ -1110,19 +1128,40 @@ specification, and leaves the CAM, the trackers, releases and every
 request-side credit free.
 
 The commit proof closes by k-induction of depth 1 over the commit-side
-invariants of ``tcb_order_inv_chk``. The issue-side invariants did not close
-within 10 minutes and are checked in simulation and in the bounded proofs.
-The head bound at 16 cycles does not detect an unfair refill arbiter, and it
-cannot reach the 19-cycle bound that applies once a stream can be urgent, so
-the refill grant bounds are checked in simulation only. The
-write tracker proof stays bounded, because k-induction over its invariants,
-with the engine's commit-side invariants taken from the commit proof as
-assumptions, did not return within 25 minutes. Its 9 cycles reach a freed tracker, and a
-free that ignores the fence fails at step 6, but a younger write that
-acquires for itself commits only after about 10 cycles, so most commit order
-faults across the two units are beyond the bound and are caught by
-simulation only. The line release part of the freeing rule follows from the
-tracker's own free condition and is checked in simulation only.
+invariants of ``tcb_order_inv_chk``. Its base case checks only the reset
+state, so the proof rests on the induction step, and the step is known not
+to be vacuous. The reachability proof reaches every commit event above under
+the same assumptions. The step fails once the invariant checker's assertions
+are removed, and it fails on an added assertion that is false in a reachable
+state. A fault planted in a copy of the stream context, which lands a commit
+refill in the slot given by the count before a pass of the same cycle, fails
+the step and has a counterexample from reset at step 7. Note that
+``read_slang`` flattens the design into one module, so a ``chformal``
+selection by the checker's module name or by an instance name without the
+``dut.`` prefix matches no cell and removes nothing, without a warning.
+
+The issue-side invariants did not close within 10 minutes and are checked in
+simulation and in the bounded proofs. The head bound at 16 cycles does not
+detect an unfair refill arbiter, and it cannot reach the 19-cycle bound that
+applies once a stream can be urgent, so the refill grant bounds are checked
+in simulation only.
+
+The commit order and freeing rule proofs stay bounded. k-induction of depth
+1 over the three invariant checkers did not return within 15 minutes (and
+within 25 minutes in an earlier run with the engine's commit-side invariants
+assumed), and abc pdr over all 236 assertions proved 68 of them in 13
+minutes and was stopped. On the commit order and commit-once assertions
+alone, pdr proved the commit-once ones in under a minute and none of the
+commit order ones in 15 minutes. The model that pdr reads must hold no
+undefined bits, so the commit-once proof maps the netlist to gates and makes
+those bits free, which only widens what the proof covers. The freeing rule
+proof checks every helper invariant at each step, and its 9 cycles reach a
+freed tracker, where a free that ignores the fence fails at step 6. A
+younger write that acquires for itself commits as chain head no earlier than
+step 9, so the commit order proof checks only the commit order assertions,
+which reach 12 cycles in about a minute. With every invariant checked, step
+8 alone took minutes. The line release part of the freeing rule follows from
+the tracker's own free condition and is checked in simulation only.
 
 
 Mutation testing

@@ -1,12 +1,12 @@
 # Commit order end to end and the freeing rule of review case DR-2, with the
 # ordering engine and 4 write trackers at 4 streams and 32 ring entries.
 # Bounded proof, depth 9 cycles from reset, which also checks every helper
-# invariant of the three invariant checkers. k-induction over those
-# invariants, with the engine's commit-side invariants taken from the
-# unbounded commit proof, did not return within 25 minutes. The depth
-# reaches a freed tracker (a free that ignores the fence fails at step 6),
-# but a younger write that acquires for itself commits only after about
-# 10 cycles, so most commit order faults are beyond it.
+# invariant of the three invariant checkers. No unbounded proof returned.
+# k-induction of depth 1 over those invariants ran 15 minutes without an
+# answer, and abc pdr proved 68 of the 236 assertions in 13 minutes. The
+# depth reaches a freed tracker (a free that ignores the fence fails at step
+# 6). A younger write that commits as chain head appears at step 9, so commit
+# order is checked deeper, and alone, by wr_commit_order.
 [options]
 mode bmc
 depth 9

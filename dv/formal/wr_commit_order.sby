@@ -1,0 +1,42 @@
+# Commit order end to end, with the ordering engine and 4 write trackers at
+# 4 streams and 32 ring entries. Bounded proof, depth 12 cycles from reset,
+# of the commit order assertions of the write tracker's invariant checker
+# alone. A younger write that acquires for itself commits as chain head no
+# earlier than step 9, so the depth covers that fault with two cycles to
+# spare. The helper invariants are left to wr_order, because checking them
+# at every step made step 8 alone take minutes.
+[options]
+mode bmc
+depth 12
+timeout 480
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D TCB_FV_WRAPPER -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_wr_find_first.v tcb_wr_pick.v tcb_wr_hold_pick.v tcb_acq_hold.v tcb_wr_entry.v tcb_wr_tracker.v tcb_order_inv_chk.sv tcb_wr_inv_chk.sv tcb_wr_order_inv_chk.sv tcb_wr_order_fv.sv --top tcb_wr_order_fv
+prep -top tcb_wr_order_fv
+memory_map
+opt -fast
+setundef -undriven -anyseq
+async2sync
+chformal -lower
+chformal -assert -early
+chformal -assert -remove t:$assert c:*a_commit_order* c:*a_commit_once* %u %d
+
+[files]
+rtl/tcb_defines.vh
+rtl/tcb_order_ring.v
+rtl/tcb_order_arb.v
+rtl/tcb_order_stream.v
+rtl/tcb_order.v
+rtl/tcb_wr_find_first.v
+rtl/tcb_wr_pick.v
+rtl/tcb_wr_hold_pick.v
+rtl/tcb_acq_hold.v
+rtl/tcb_wr_entry.v
+rtl/tcb_wr_tracker.v
+rtl/checkers/tcb_order_inv_chk.sv
+rtl/checkers/tcb_wr_inv_chk.sv
+rtl/checkers/tcb_wr_order_inv_chk.sv
+dv/formal/tcb_wr_order_fv.sv

@@ -141,7 +141,7 @@ Every target of the requirements, with the run that measured it:
 | Latency-class write under bulk saturation, commit after its last W beat, maximum over every seed | 120 cycles | 98 cycles, taken at B, over `qos_latency` at 8 seeds for each of its 7 list entries; 97 in `qos_latency_bulk_backpressure`, 96 in `dr10_latency_bursts`, 95 in `dr9_latency_behind_fills`; in `qos_latency_all_streams` 1,536 of 1,536 writes seen by a CPU load at 120 cycles, B or WriteBack at most 100 cycles | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`) |
 | Snoop answer, back-to-back data snoops, and with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`, `top_snoop_bound_credit_stall`) |
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
-| Commit order at 4 trackers | proved | ordering engine alone proved unbounded (k-induction); with 4 write trackers, commit order and the DR-2 freeing rule bounded at 9 cycles, which is too shallow for a younger write to acquire and commit; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
+| Commit order at 4 trackers | proved | missed as an unbounded proof across both units: the ordering engine alone is proved unbounded (1-induction, its commit events covered from reset); with 4 write trackers, that no write commits twice is proved unbounded (abc pdr), commit order is bounded at 12 cycles, which catches a younger write committing as chain head at step 9, and the DR-2 freeing rule with every helper invariant at 9 cycles, because neither abc pdr nor k-induction returned for them; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
 | Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
 | Test plan cover points | every point hit | 72 of 72 | `make closure` |
 | Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run of the coverage row under Verification | `make closure` |
@@ -173,7 +173,7 @@ point of every feature, corner case and review case.
 | Unit and top-level tests | 19 unit testbench builds and 75 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 94 passed, 0 failed, none listed as known (`.ci/run` on 2026-12-21, 8 cores, 307 s for the tests) | `make test` |
 | Seed regression | Every randomized top-level test at fresh seeds. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run, on a later tree, took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix), and the tests that were changed after it started. Every failing seed is in the test list | `make regress` |
 | Coverage | Every unit and top-level test on instrumented builds, merged. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on the tree before the latency-first CompAck picks and the CSR timing fix, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
-| Formal | `order_commit` (ordering engine, k-induction depth 1), `snoop` (k-induction), `wr_order` (ordering engine with 4 write trackers, commit order and the DR-2 freeing rule, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams | 5 of 5 pass, 98 s with 8 jobs, about 5 minutes with 2 | `make formal` |
+| Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | 7 of 8 pass on 2026-12-21 with 1 job, 19 minutes, on a machine that other runs loaded about twice over: `wr_order` timed out at its 480 s limit, as it did there on the tree before this change, and `order_commit` took 382 s. An earlier run of the same tree without `wr_commit_once` took 10 minutes with 2 jobs and failed the same way. Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and `wr_commit_once` times out while a bounded run fails at step 9 | `make formal` |
 | Mutants | 34 rows, 30 drawn once across the twelve units and 4 added for the R return unit and the acquire hold register, half in control logic | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run of the coverage row under Verification | `make closure` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
 | Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the four laid-out units | 13 of 13 synthesized netlists pass; 3 of 4 routed netlists pass, the CSR block fails (see known issues) | `make gate-x`, `make pnr` |
@@ -512,23 +512,29 @@ No test is listed there now.
   data outputs are excluded in every cycle. The write tracker's RTL (not its
   netlist) gives an unknown `m_leave_valid` in Icarus, from a decode written
   as a shift by an unreset index.
-- The end-to-end write commit order proof and the freeing rule (DR-2) are
-  bounded at 9 cycles, because k-induction over their helper invariants did
-  not return within 25 minutes. Nine cycles reach a freed tracker but not a
-  younger write that acquires and commits after an older one, so commit
-  order across the two units rests on simulation, where `tcb_wr_inv_chk`
-  asserts it in the write tracker unit testbenches. The issue order and head
-  bound proofs of the ordering engine are bounded at 7 and 16 cycles, and the
-  head bound cannot reach the 19-cycle bound that applies once a stream can
-  be urgent.
+- Commit order across the ordering engine and the write trackers has no
+  unbounded proof. `wr_commit_order` proves it bounded at 12 cycles, which
+  catches a planted fault that lets a younger write commit as chain head
+  (it fails at step 9), and `wr_order` proves the freeing rule (DR-2) with
+  every helper invariant at 9 cycles. abc pdr over the 236 assertions of
+  `wr_order` proved 68 of them in 13 minutes and was stopped. On the commit
+  order and commit-once assertions alone it proved the four commit-once
+  assertions in under a minute, which is `wr_commit_once`, and none of the
+  four commit order ones in 15 minutes. k-induction of depth 1 over the
+  helper invariants did not return within 15 minutes. Deeper runs of commit
+  order alone took 3.5 minutes for step 13 on a loaded machine, so the depth
+  is kept at 12. The issue order and head bound proofs of the ordering
+  engine are bounded at 7 and 16 cycles, and the head bound cannot reach the
+  19-cycle bound that applies once a stream can be urgent.
+- `wr_order` and `order_commit` ran close to or past their 480 s limit in
+  the last `make formal`, on a machine that other runs loaded about twice
+  over, and `wr_order` timed out, so `make formal` failed there. Their time
+  on an idle two-core machine was not measured again.
 - The invariant checkers of the proofs are left out of the top-level build,
   because their scans over every pair of trackers made the top-level runs
   about five times slower. `tcb_order_inv_chk` and `tcb_wr_inv_chk` run in
   the unit testbenches, and the invariants that span both units
   (`tcb_wr_order_inv_chk`) are checked only by the bounded proof.
-- The ordering engine's commit proof passes 1-induction. It also passed with
-  every helper invariant removed, which has not been explained, so a vacuous
-  induction step has not been ruled out.
 - The write tracker's report pick asserts its bulk bound, but no unit test
   reaches it: a planted fault in the bound passed both write tracker unit
   builds. Latency CompAcks have no credits of their own, so their 7-cycle
