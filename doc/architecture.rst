@@ -1151,17 +1151,18 @@ The commit order and freeing rule proofs stay bounded. k-induction of depth
 within 25 minutes in an earlier run with the engine's commit-side invariants
 assumed), and abc pdr over all 236 assertions proved 68 of them in 13
 minutes and was stopped. On the commit order and commit-once assertions
-alone, pdr proved the commit-once ones in under a minute and none of the
-commit order ones in 15 minutes. The model that pdr reads must hold no
-undefined bits, so the commit-once proof maps the netlist to gates and makes
-those bits free, which only widens what the proof covers. The freeing rule
-proof checks every helper invariant at each step, and its 9 cycles reach a
-freed tracker, where a free that ignores the fence fails at step 6. A
-younger write that acquires for itself commits as chain head no earlier than
-step 9, so the commit order proof checks only the commit order assertions,
-which reach 12 cycles in about a minute. With every invariant checked, step
-8 alone took minutes. The line release part of the freeing rule follows from
-the tracker's own free condition and is checked in simulation only.
+alone, pdr proved the commit-once ones in under a minute, and on the commit
+order ones alone it gave no answer in 35 minutes. The model that pdr reads
+must hold no undefined bits, so the commit-once proof maps the netlist to
+gates and makes those bits free, which only widens what the proof covers.
+The freeing rule proof checks every helper invariant at each step, and its 9
+cycles reach a freed tracker, where a free that ignores the fence fails at
+step 6. A younger write that acquires for itself commits as chain head no
+earlier than step 9, so the commit order proof checks only the commit order
+assertions, which reach 12 cycles in about a minute. With every invariant
+checked, step 8 alone took minutes. The line release part of the freeing
+rule follows from the tracker's own free condition and is checked in
+simulation only.
 
 
 Mutation testing

@@ -2,6 +2,7 @@
 # Bounded proof, depth 16 cycles from reset. An unbounded proof needs an
 # invariant that ranks the refill arbiter's round-robin state against every
 # waiting stream, and none has been written.
+# abc pdr on the proof's assertions gave no answer in 8 minutes.
 [options]
 mode bmc
 depth 16

@@ -2,6 +2,7 @@
 # Bounded proof, depth 7 cycles from reset. k-induction of depth 1 over the
 # issue-side invariants of the ordering engine's invariant checker did not
 # return within 10 minutes, so those invariants are checked in simulation.
+# abc pdr on the proof's assertions gave no answer in 10 minutes either.
 [options]
 mode bmc
 depth 7

@@ -514,18 +514,19 @@ No test is listed there now.
   as a shift by an unreset index.
 - Commit order across the ordering engine and the write trackers has no
   unbounded proof. `wr_commit_order` proves it bounded at 12 cycles, which
-  catches a planted fault that lets a younger write commit as chain head
-  (it fails at step 9), and `wr_order` proves the freeing rule (DR-2) with
-  every helper invariant at 9 cycles. abc pdr over the 236 assertions of
-  `wr_order` proved 68 of them in 13 minutes and was stopped. On the commit
-  order and commit-once assertions alone it proved the four commit-once
-  assertions in under a minute, which is `wr_commit_once`, and none of the
-  four commit order ones in 15 minutes. k-induction of depth 1 over the
-  helper invariants did not return within 15 minutes. Deeper runs of commit
-  order alone took 3.5 minutes for step 13 on a loaded machine, so the depth
-  is kept at 12. The issue order and head bound proofs of the ordering
-  engine are bounded at 7 and 16 cycles, and the head bound cannot reach the
-  19-cycle bound that applies once a stream can be urgent.
+  catches a planted fault that lets a younger write commit as chain head (it
+  fails at step 9), and `wr_order` proves the freeing rule (DR-2) with every
+  helper invariant at 9 cycles. abc pdr over the 236 assertions of `wr_order`
+  proved 68 of them in 13 minutes and was stopped. On the commit order and
+  commit-once assertions alone it proved the four commit-once assertions in
+  under a minute, which is `wr_commit_once`, and the four commit order ones
+  alone gave no answer in 35 minutes. k-induction of depth 1 over the helper
+  invariants did not return within 15 minutes. Deeper runs of commit order
+  alone took 3.5 minutes for step 13 on a loaded machine, so the depth is
+  kept at 12. The issue order and head bound proofs of the ordering engine
+  are bounded at 7 and 16 cycles, and abc pdr gave no answer for them in 10
+  and 8 minutes. The head bound cannot reach the 19-cycle bound that applies
+  once a stream can be urgent.
 - `wr_order` and `order_commit` ran close to or past their 480 s limit in
   the last `make formal`, on a machine that other runs loaded about twice
   over, and `wr_order` timed out, so `make formal` failed there. Their time
