@@ -89,7 +89,10 @@ Units
        bulk candidates and round-robin pointers
 
 Shared widths and encodings are in ``rtl/tcb_defines.vh``. The tracker counts
-and the stream count are parameters of ``tcb_iocb``.
+and the stream count are parameters of ``tcb_iocb``. The rule of latency first
+with one bulk turn after a run of latency picks is kept by one module,
+``tcb_turn_count``, in the ring refill arbiter (a run of 3), the write-side
+CompAck pick and the report pick (4 each).
 
 .. list-table:: Builds
    :header-rows: 1

@@ -33,7 +33,6 @@ module tcb_fabric_ack #(
   localparam R_IDX_W = $clog2(NUM_R);
   localparam W_PAD_W = `TCB_TXN_W - 1 - W_IDX_W;
   localparam R_PAD_W = `TCB_TXN_W - 1 - R_IDX_W;
-  localparam RUN_W = $clog2(LAT_RUN + 1);
 
   reg  [  NUM_W-1:0] owed_w_reg;
   reg  [  NUM_W-1:0] owed_w_next;
@@ -45,10 +44,6 @@ module tcb_fabric_ack #(
   reg  [W_IDX_W-1:0] pointer_w_next;
   reg  [W_IDX_W-1:0] pointer_lat_reg;
   reg  [W_IDX_W-1:0] pointer_lat_next;
-  reg  [  RUN_W-1:0] lat_run_reg;
-  reg  [  RUN_W-1:0] lat_run_next;
-  reg                bulk_turn_reg;
-  reg                bulk_turn_next;
   reg  [R_IDX_W-1:0] pointer_r_reg;
   reg  [R_IDX_W-1:0] pointer_r_next;
   wire [  NUM_W-1:0] mask_w;
@@ -135,7 +130,17 @@ module tcb_fabric_ack #(
   // Latency first, but after LAT_RUN latency sends that passed over a bulk
   // CompAck the next send is bulk, so the bulk wait is bounded whatever the
   // latency load
-  assign use_lat    = want_lat & ~(bulk_turn_reg & want_bulk);
+  tcb_turn_count #(
+      .RUN(LAT_RUN)
+  ) u_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat_found (want_lat),
+      .bulk_found(want_bulk),
+      .taken     (send_w),
+      .use_lat   (use_lat)
+  );
+
   assign want_w     = want_lat | want_bulk;
   assign pick_w     = use_lat ? pick_lat : pick_bulk;
   assign pick_w_idx = use_lat ? pick_lat_idx : pick_bulk_idx;
@@ -191,19 +196,12 @@ module tcb_fabric_ack #(
     owed_r_next      = (owed_r_reg & ~clear_r) | set_r;
     pointer_w_next   = (send_w & ~use_lat) ? pick_w_idx + 1'b1 : pointer_w_reg;
     pointer_lat_next = (send_w & use_lat) ? pick_w_idx + 1'b1 : pointer_lat_reg;
-    lat_run_next     = lat_run_reg;
-    if (send_w & use_lat & want_bulk) begin
-      lat_run_next = lat_run_reg + 1'b1;
-    end else if (send_w & ~use_lat) begin
-      lat_run_next = {RUN_W{1'b0}};
-    end
-    bulk_turn_next  = lat_run_next == LAT_RUN[RUN_W-1:0];
-    pointer_r_next  = send_r ? pick_r_idx + 1'b1 : pointer_r_reg;
-    prefer_r_next   = (want_w & want_r & one_credit) ? ~prefer_r_reg : prefer_r_reg;
-    ack0_valid_next = send_w;
-    ack0_idx_next   = pick_w_idx;
-    ack1_valid_next = send_r;
-    ack1_idx_next   = pick_r_idx;
+    pointer_r_next   = send_r ? pick_r_idx + 1'b1 : pointer_r_reg;
+    prefer_r_next    = (want_w & want_r & one_credit) ? ~prefer_r_reg : prefer_r_reg;
+    ack0_valid_next  = send_w;
+    ack0_idx_next    = pick_w_idx;
+    ack1_valid_next  = send_r;
+    ack1_idx_next    = pick_r_idx;
   end
 
   always @(posedge clk) begin
@@ -213,8 +211,6 @@ module tcb_fabric_ack #(
       owed_r_reg      <= {NUM_R{1'b0}};
       pointer_w_reg   <= {W_IDX_W{1'b0}};
       pointer_lat_reg <= {W_IDX_W{1'b0}};
-      lat_run_reg     <= {RUN_W{1'b0}};
-      bulk_turn_reg   <= 1'b0;
       pointer_r_reg   <= {R_IDX_W{1'b0}};
       prefer_r_reg    <= 1'b0;
       ack0_valid_reg  <= 1'b0;
@@ -225,8 +221,6 @@ module tcb_fabric_ack #(
       owed_r_reg      <= owed_r_next;
       pointer_w_reg   <= pointer_w_next;
       pointer_lat_reg <= pointer_lat_next;
-      lat_run_reg     <= lat_run_next;
-      bulk_turn_reg   <= bulk_turn_next;
       pointer_r_reg   <= pointer_r_next;
       prefer_r_reg    <= prefer_r_next;
       ack0_valid_reg  <= ack0_valid_next;

@@ -12,25 +12,30 @@ module tcb_order_arb #(
     output wire [WIDTH-1:0] grant
 );
 
-  localparam RUN_W = $clog2(URGENT_RUN + 1);
-  localparam [RUN_W-1:0] RUN_LAST = URGENT_RUN;
-  localparam [RUN_W-1:0] RUN_ONE = 1;
-
   // Round-robin masks, one per level: requesters above the level's last grant
-  reg     [WIDTH-1:0] urgent_mask_reg;
-  reg     [WIDTH-1:0] urgent_mask_next;
-  reg     [WIDTH-1:0] plain_mask_reg;
-  reg     [WIDTH-1:0] plain_mask_next;
-
-  // Urgent grants since the last round-robin grant over every requester
-  reg     [RUN_W-1:0] run_reg;
-  reg     [RUN_W-1:0] run_next;
+  reg  [WIDTH-1:0] urgent_mask_reg;
+  reg  [WIDTH-1:0] urgent_mask_next;
+  reg  [WIDTH-1:0] plain_mask_reg;
+  reg  [WIDTH-1:0] plain_mask_next;
 
   // After URGENT_RUN urgent grants in a row, one grant goes round robin over
   // every requester, so a stream that is not urgent still gets its turn.
-  wire                plain_turn = run_reg == RUN_LAST;
-  wire    [WIDTH-1:0] urgent_req = req & urgent;
-  wire                urgent_level = (|urgent_req) & ~plain_turn;
+  wire [WIDTH-1:0] urgent_req = req & urgent;
+  wire             urgent_any = |urgent_req;
+  wire             req_any = |req;
+  wire             urgent_level;
+
+  tcb_turn_count #(
+      .RUN(URGENT_RUN)
+  ) u_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat_found (urgent_any),
+      .bulk_found(req_any),
+      .taken     (1'b1),
+      .use_lat   (urgent_level)
+  );
+
   wire    [WIDTH-1:0] level_req = urgent_level ? urgent_req : req;
   wire    [WIDTH-1:0] level_mask = urgent_level ? urgent_mask_reg : plain_mask_reg;
   wire    [WIDTH-1:0] masked_req = level_req & level_mask;
@@ -62,26 +67,21 @@ module tcb_order_arb #(
   // Move the mask of the level that granted
   always @(*) begin
     urgent_mask_next = urgent_mask_reg;
-    plain_mask_next = plain_mask_reg;
-    run_next = run_reg;
+    plain_mask_next  = plain_mask_reg;
     if (urgent_level) begin
       urgent_mask_next = pick_above;
-      run_next = run_reg + RUN_ONE;
-    end else if (|req) begin
+    end else if (req_any) begin
       plain_mask_next = pick_above;
-      run_next = {RUN_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       urgent_mask_reg <= {WIDTH{1'b1}};
-      plain_mask_reg <= {WIDTH{1'b1}};
-      run_reg <= {RUN_W{1'b0}};
+      plain_mask_reg  <= {WIDTH{1'b1}};
     end else begin
       urgent_mask_reg <= urgent_mask_next;
-      plain_mask_reg <= plain_mask_next;
-      run_reg <= run_next;
+      plain_mask_reg  <= plain_mask_next;
     end
   end
 

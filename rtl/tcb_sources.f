@@ -44,6 +44,7 @@ rtl/tcb_rd_return_table.v
 rtl/tcb_rd_tracker.v
 rtl/tcb_skid.v
 rtl/tcb_snoop.v
+rtl/tcb_turn_count.v
 rtl/tcb_wr_entry.v
 rtl/tcb_wr_find_first.v
 rtl/tcb_wr_hold_pick.v

@@ -692,35 +692,20 @@ module tcb_wr_tracker #(
   // Give a waiting bulk report the next pick after REPORT_LAT_RUN latency
   // picks passed it over, so its wait is bounded whatever the latency load
   localparam REPORT_LAT_RUN = 4;
-  localparam REPORT_RUN_W = $clog2(REPORT_LAT_RUN + 1);
-  reg [REPORT_RUN_W-1:0] report_run_reg;
-  reg [REPORT_RUN_W-1:0] report_run_next;
-  reg report_bulk_turn_reg;
-  reg report_bulk_turn_next;
 
-  assign report_use_lat = report_lat_found & ~(report_bulk_turn_reg & report_bulk_found);
+  tcb_turn_count #(
+      .RUN(REPORT_LAT_RUN)
+  ) u_report_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat_found (report_lat_found),
+      .bulk_found(report_bulk_found),
+      .taken     (1'b1),
+      .use_lat   (report_use_lat)
+  );
+
   assign report_found = report_lat_found | report_bulk_found;
-  assign report_idx = report_use_lat ? report_lat_idx : report_bulk_idx;
-
-  always @(*) begin
-    report_run_next = report_run_reg;
-    if (report_use_lat & report_bulk_found) begin
-      report_run_next = report_run_reg + 1'b1;
-    end else if (report_bulk_found) begin
-      report_run_next = {REPORT_RUN_W{1'b0}};
-    end
-    report_bulk_turn_next = report_run_next == REPORT_LAT_RUN[REPORT_RUN_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      report_run_reg       <= {REPORT_RUN_W{1'b0}};
-      report_bulk_turn_reg <= 1'b0;
-    end else begin
-      report_run_reg       <= report_run_next;
-      report_bulk_turn_reg <= report_bulk_turn_next;
-    end
-  end
+  assign report_idx   = report_use_lat ? report_lat_idx : report_bulk_idx;
 
   reg retire_valid_reg;
   reg [TAG_W-1:0] retire_tag_reg;

@@ -11,7 +11,7 @@ timeout 480
 smtbmc bitwuzla
 
 [script]
-read_slang -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_inv_chk.sv tcb_order_commit_fv.sv --top tcb_order_commit_fv
+read_slang -I . tcb_order_ring.v tcb_turn_count.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_inv_chk.sv tcb_order_commit_fv.sv --top tcb_order_commit_fv
 prep -top tcb_order_commit_fv
 memory_map
 opt -fast
@@ -24,6 +24,7 @@ chformal -remove */*a_iss_* */*a_live_issued*
 [files]
 rtl/tcb_defines.vh
 rtl/tcb_order_ring.v
+rtl/tcb_turn_count.v
 rtl/tcb_order_arb.v
 rtl/tcb_order_stream.v
 rtl/tcb_order.v

@@ -11,13 +11,14 @@ timeout 480
 abc bmc3
 
 [script]
-read_slang -D TCB_FV_ISSUE -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_fv.sv --top tcb_order_fv
+read_slang -D TCB_FV_ISSUE -I . tcb_order_ring.v tcb_turn_count.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_fv.sv --top tcb_order_fv
 prep -top tcb_order_fv
 setundef -undriven -anyseq
 
 [files]
 rtl/tcb_defines.vh
 rtl/tcb_order_ring.v
+rtl/tcb_turn_count.v
 rtl/tcb_order_arb.v
 rtl/tcb_order_stream.v
 rtl/tcb_order.v
