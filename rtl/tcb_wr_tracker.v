@@ -190,12 +190,14 @@ module tcb_wr_tracker #(
   localparam CLASS_W = `TCB_CLASS_W;
   localparam OPND_W = `TCB_OPND_W;
 
-  // One-hot of an index
+  // One-hot of an index, gated by its hit. The hit is ANDed in after the
+  // shift, because an index without reset (the copy pipeline's) would
+  // otherwise give an unknown vector in simulation while the hit is low.
   function [NUM_WT-1:0] decode;
     input hit;
     input [IDX_W-1:0] index;
     begin
-      decode = {{(NUM_WT - 1) {1'b0}}, hit} << index;
+      decode = {NUM_WT{hit}} & ({{(NUM_WT - 1) {1'b0}}, 1'b1} << index);
     end
   endfunction
 

@@ -35,6 +35,32 @@ $(VVP) -n $(4).vvp +seed=$(GATE_SEED) >$(4).log 2>&1 || true
 @grep -q '^gate: tcb_$(1) PASS$$' $(4).log
 endef
 
+# X check of a unit's RTL in Icarus, with the testbench and rules of its netlist.
+# Yosys writes the unit's ports at the layout size, and the testbench sets the
+# layout parameters that the unit declares, which tcb_iocb passes on unchanged.
+GATE_RTL_DIR = $(GATE_DIR)/x_rtl
+
+.PHONY: $(addprefix gate-x-rtl-,$(GATE_UNITS))
+
+$(addprefix gate-x-rtl-,$(GATE_UNITS)): gate-x-rtl-%:
+	@mkdir -p $(GATE_RTL_DIR)
+	@params="$$(for p in $(GATE_PARAMS:-G%=%); do \
+	  grep -Eq "parameter +$${p%%=*}\b" rtl/tcb_$*.v && echo $$p; done)"; \
+	echo "gate: tcb_$* RTL with" $$params; \
+	$(YOSYS) -q -l $(GATE_RTL_DIR)/tcb_$*.ports.log -p "read_slang -I rtl $(SYN_SRCS) \
+	  $$(for p in $$params; do printf -- '-G %s ' $$p; done) --top tcb_$*; \
+	  hierarchy -top tcb_$*; blackbox tcb_$*; \
+	  write_verilog -blackboxes $(GATE_RTL_DIR)/tcb_$*.ports.v" && \
+	$(PYTHON) dv/gate/gate_tb.py $(GATE_RTL_DIR)/tcb_$*.ports.v --unit $* --rules $(GATE_RULES) \
+	  --random-cycles $(GATE_RANDOM_CYCLES) $$(for p in $$params; do printf -- '--parameter %s ' $$p; done) \
+	  --output $(GATE_RTL_DIR)/tcb_$*.tb.v
+	$(IVERILOG) -g2012 -Irtl -s tb_gate -o $(GATE_RTL_DIR)/tcb_$*.vvp $(GATE_RTL_DIR)/tcb_$*.tb.v \
+	  $(SYN_SRCS) $(GATE_MACRO_MODELS) >$(GATE_RTL_DIR)/tcb_$*.compile.log 2>&1 \
+	  || (tail -20 $(GATE_RTL_DIR)/tcb_$*.compile.log; exit 1)
+	$(VVP) -n $(GATE_RTL_DIR)/tcb_$*.vvp +seed=$(GATE_SEED) >$(GATE_RTL_DIR)/tcb_$*.log 2>&1 || true
+	@grep '^gate:' $(GATE_RTL_DIR)/tcb_$*.log || tail -20 $(GATE_RTL_DIR)/tcb_$*.log
+	@grep -q '^gate: tcb_$* PASS$$' $(GATE_RTL_DIR)/tcb_$*.log
+
 # Map the layout build with the synthesis flow, one netlist per unit
 gate-netlists: $(GATE_SYN_DIR)/netlists.done
 

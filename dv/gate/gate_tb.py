@@ -100,7 +100,7 @@ def random_value(width):
 
 
 def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions, qualifiers,
-              drives, tracks):
+              drives, tracks, parameters):
     inputs = [(name, width) for name, direction, width in ports
               if direction == "input" and name not in (CLOCK, RESET)]
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
@@ -149,7 +149,11 @@ def testbench(module, unit, ports, reset_cycles, random_cycles, exclusions, qual
     for name, width in outputs:
         add(f"  wire [{width - 1}:0] {identifier(name)};")
     add("")
-    add(f"  {identifier(module)} dut (")
+    if parameters:
+        overrides = ", ".join(f".{name}({value})" for name, value in parameters)
+        add(f"  {identifier(module)} #({overrides}) dut (")
+    else:
+        add(f"  {identifier(module)} dut (")
     connections = [f"      .{identifier(name)}({identifier(name)})" for name, _, _ in ports]
     add(",\n".join(connections))
     add("  );")
@@ -304,8 +308,17 @@ def main():
     parser.add_argument("--top", help="module name in the netlist, tcb_<unit> by default")
     parser.add_argument("--rules", required=True, help="reset lengths and exclusions")
     parser.add_argument("--random-cycles", type=int, default=200)
+    parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
+                        help="parameter of the instance, for a unit's RTL in place of its netlist")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
+
+    parameters = []
+    for text in args.parameter:
+        name, _, value = text.partition("=")
+        if not re.fullmatch(r"[A-Za-z_]\w*", name) or not value:
+            fail(f"a parameter is given as {text}, not as NAME=VALUE")
+        parameters.append((name, value))
 
     top = args.top or f"tcb_{args.unit}"
     module, body = module_text(args.netlist, top)
@@ -315,7 +328,7 @@ def main():
         fail(f"the rules give no reset length for tcb_{args.unit}")
     with open(args.output, "w", encoding="utf-8") as output:
         output.write(testbench(module, args.unit, ports, reset_cycles, args.random_cycles,
-                               exclusions, qualifiers, drives, tracks))
+                               exclusions, qualifiers, drives, tracks, parameters))
     print(f"gate_tb: tcb_{args.unit}, {len(ports)} ports, reset {reset_cycles} cycles, "
           f"{len(exclusions)} exclusions, {len(qualifiers)} qualified outputs, "
           f"{len(drives)} driven inputs, {len(tracks)} tracked values, written to {args.output}")

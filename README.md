@@ -87,6 +87,7 @@ synthesis, gate-level and layout targets.
 | `make synth-units`, `make synth-area` | synthesis estimates of single units, and cells per sub-module of the largest units |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
 | `make gate-x` | the shared gate-level X check on every unit netlist of the layout synthesis (outside CI) |
+| `make gate-x-rtl-<unit>` | the same X check on the unit's RTL in Icarus, at the layout size (outside CI) |
 | `make gate-unit-tb U=<unit>` | a unit testbench on the unit's netlist (outside CI) |
 | `make gate-test` | top-level tests with unit netlists of the layout synthesis in place of the RTL (outside CI) |
 
@@ -429,20 +430,25 @@ synthesis (`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
 
 Seeds 2 and 3 pass as well on the ten units that have rules.
 
-No RTL change was needed. Every unknown control output of a netlist traced
-back to a random input that broke an interface rule, and the RTL under the
-same stimulus gave the same unknown outputs. Before the drive rules, the
-fabric interface netlist had more unknown outputs than its RTL (the timeout
-and acquire valids), which the gate models' X pessimism spread from the same
-unknown CompAck state. With the rules, the RTL of the units that had failed
-passes in Icarus as well (the line buffer's RTL was not run), except the
-write tracker, whose
-`m_leave_valid` and `m_leave_idx` become unknown in simulation only. Its
-`decode` function shifts a one-bit hit by an index, and Verilog makes the
-whole result unknown for an unknown index even when the hit is low. The copy
-pipeline's source index has no reset and is unknown while the pipeline is
-empty, so every entry sees an unknown `copy_src_busy`. The gates AND the hit
-into the decoder, and the netlist passes.
+Every unknown control output of a netlist traced back to a random input that
+broke an interface rule, and the RTL under the same stimulus gave the same
+unknown outputs. Before the drive rules, the fabric interface netlist had more
+unknown outputs than its RTL (the timeout and acquire valids), which the gate
+models' X pessimism spread from the same unknown CompAck state. With the
+rules, the RTL of the units that had failed passes in Icarus as well (the line
+buffer's RTL was not run).
+
+The write tracker's RTL needed one change. Its `decode` function shifted a
+one-bit hit by an index, and Verilog makes the whole result unknown for an
+unknown index even when the hit is low. The copy pipeline's source index has
+no reset and is unknown while the pipeline is empty, so every entry saw an
+unknown `copy_src_busy`, and `m_leave_valid` and `m_leave_idx` became unknown
+in 181 of the 200 random cycles, in simulation only. The function now shifts a
+one and ANDs the hit into the result, as the gates do.
+`make gate-x-rtl-wr_tracker` runs the check on the RTL in Icarus: Yosys
+writes the unit's ports at the layout size, and the testbench sets the layout
+parameters that the unit declares. It passes at seeds 1, 2 and 3 with the
+rules of the netlist.
 
 `make gate-unit-tb U=<unit>` runs a unit testbench on a netlist at the layout
 size (`GATE_NETLIST` and `GATE_MODULE` select a netlist other than the routed
@@ -509,9 +515,7 @@ No test is listed there now.
 - The shared gate-level X check drives its random stretch within six
   interface rules and excludes payload outputs while their valid is low, so
   it is narrower than fully random traffic. The line buffer's three RAM read
-  data outputs are excluded in every cycle. The write tracker's RTL (not its
-  netlist) gives an unknown `m_leave_valid` in Icarus, from a decode written
-  as a shift by an unreset index.
+  data outputs are excluded in every cycle.
 - The end-to-end write commit order proof and the freeing rule (DR-2) are
   bounded at 9 cycles, because k-induction over their helper invariants did
   not return within 25 minutes. Nine cycles reach a freed tracker but not a
