@@ -252,10 +252,11 @@ when every line op of the burst has retired.
 Retirement and error reports go to the burst table one per cycle. The report
 pick takes latency-class trackers first and goes round robin within each
 level. After 4 latency-class reports in a row have passed over a waiting bulk
-report, the next pick is bulk. Class 3 holds at most its reservation (4
-trackers by default), so a latency-class report waits at most 4 cycles, 3
-latency-class reports and one bulk report. A bulk report waits at most 5 *B* - 1
-cycles, where *B* is the number of bulk reports waiting.
+report, the next pick is bulk. A report is picked in every cycle in which one
+waits. Class 3 holds at most its reservation (4 trackers by default), so a
+latency-class report waits at most 4 cycles, 3 latency-class reports and one
+bulk report. A bulk report waits for at most 5 *B* - 1 picks, where *B* is the
+number of bulk reports waiting.
 
 Window and WriteBack
 --------------------

@@ -433,8 +433,8 @@ with severity none records a case that was checked and found sound.
        leaves keeps its latency owed bit, so more than four latency CompAcks
        can be owed only while CompAck credits are short, which the budget
        already excludes.
-     - ``qos_latency`` (CompAck pick). The report pick bounds are not
-       covered.
+     - ``qos_latency`` (CompAck pick), ``tb_wr_tracker`` (report pick,
+       bulk bound)
    * - CR-3
      - An atomic at the front of the AW queue waits with the R order table
        full, two ARs in the AR buffer behind it and plain AWs behind it.

@@ -141,6 +141,10 @@ Features
      - ``qos_reservations``, ``qos_latency``, ``tb_qos_arb``
      - ``cov_aw_latency_class``, ``cov_acq_latency``,
        ``cov_alloc_class_refused``
+   * - Retirement reports with the latency class first, and a bulk report
+       after 4 latency-class reports have passed over it
+     - ``tb_wr_tracker``
+     - none
    * - Ring refills with urgent streams first, and the refill grant bounds
      - ``tb_order``, ``qos_latency``, ``dr10_latency_bursts``
      - ``c_refill_urgent_first`` (ordering engine checker)

@@ -31,6 +31,7 @@ module tb_wr_tracker #(
   localparam int LINK_LATENCY = 3;
   localparam int SNOOP_QUIET = 4;
   localparam int MAX_REPORTS = 30;
+  localparam int REPORT_LAT_RUN = 4;
   localparam [41:0] LINE_BASE = 42'h1_2340;
 
   typedef logic [511:0] line_t;
@@ -84,6 +85,8 @@ module tb_wr_tracker #(
     longint alloc_at;
     int late_delay;
     longint answer_at;
+    longint grant_at;
+    longint commit_at;
   } op_t;
 
   typedef struct {
@@ -479,6 +482,16 @@ module tb_wr_tracker #(
   int force_due_idx = -1;
   int force_due_opnd;
   int n_rpoison, n_err_log;
+
+  // Report pick check: the ops under check, the latency reports that passed over a waiting
+  // bulk report since the last bulk report, and the bulk reports that each bulk report saw
+  bit turn_check;
+  bit turn_op[int];
+  int turn_passed;
+  int turn_reached;
+  int turn_bulk_reports;
+  int turn_wait_max;
+  bit turn_peer[int][int];
   int tmo_open;
   bit ordered_model[STREAMS_USED];
   longint ordered_since[STREAMS_USED];
@@ -728,6 +741,7 @@ module tb_wr_tracker #(
       n_atomic++;
     end
     ops[o].committed = 1;
+    ops[o].commit_at = cycle;
     ref_value[ops[o].line] = expect_value;
     dirty[ops[o].line] = 1;
     n_commit++;
@@ -913,6 +927,7 @@ module tb_wr_tracker #(
         int l = ops[o].line;
         longint due = cycle + (run_mode ? RUN_GRANT : $urandom_range(30, 3));
         if (ops[o].rsp_delay > 0) due = cycle + ops[o].rsp_delay;
+        if (ops[o].grant_at > cycle + 1) due = ops[o].grant_at;
         // A directed late answer: time out at the due cycle, answer late_delay cycles later
         if (ops[o].late_delay > 0) begin
           ops[o].must_fail = 1;
@@ -1011,6 +1026,8 @@ module tb_wr_tracker #(
     if (u_dut.snp_redirect) n_redirect++;
     if (s_snp_valid && s_snp_data && m_rel_valid && m_rel_ready && m_rel_idx == s_snp_idx)
       n_snp_wb++;
+
+    if (turn_check) report_turn_check();
 
     // Retirement
     if (m_retire_valid) begin
@@ -1643,6 +1660,8 @@ module tb_wr_tracker #(
     drain_all();
     directed_cross_poison();
     drain_all();
+    directed_report_turn();
+    drain_all();
     for (int l = 0; l < LINES; l++) begin
       check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
       check(!owned[l], $sformatf("line %0d still held after drain", l));
@@ -1873,6 +1892,163 @@ module tb_wr_tracker #(
     repeat (4) tick();
     void'(chain[line].pop_front());
     check(n_rpoison == 2, $sformatf("cross poison: %0d reads failed, expected 2", n_rpoison));
+  endtask
+
+  // Report pick of the last cycle against the rule: latency-class reports first, and after
+  // REPORT_LAT_RUN latency-class reports in a row have passed over a waiting bulk report,
+  // the next report is bulk. A committed op asks to report from the cycle after its commit,
+  // and its retirement shows in the cycle after the pick.
+  function automatic bit turn_waiting(int q);
+    return ops[q].committed && !ops[q].retired && ops[q].commit_at <= cycle - 2;
+  endfunction
+
+  function automatic void report_turn_check();
+    int o = -1;
+    int lat_waiting = 0;
+    int bulk_waiting[$];
+    bit any_waiting = 0;
+    int t = int'(m_retire_tag);
+    if (m_retire_valid && tag_busy[t] && turn_op.exists(tag_op[t])) o = tag_op[t];
+
+    // Find the reports that waited at the pick
+    foreach (turn_op[q]) begin
+      if (!turn_waiting(q)) continue;
+      any_waiting = 1;
+      if (ops[q].qos_class == int'(`TCB_CLASS_LATENCY)) begin
+        if (q != o) lat_waiting++;
+      end else begin
+        bulk_waiting.push_back(q);
+      end
+    end
+    foreach (bulk_waiting[a]) begin
+      foreach (bulk_waiting[b]) turn_peer[bulk_waiting[a]][bulk_waiting[b]] = 1;
+    end
+    check(!any_waiting || m_retire_valid, "report pick: a report waited and none was taken");
+    if (o < 0) return;
+    check(turn_waiting(o), $sformatf("report pick: op %0d retired before it could ask", o));
+
+    // Count a latency report over a waiting bulk one, and close the run at a bulk report
+    if (ops[o].qos_class == int'(`TCB_CLASS_LATENCY)) begin
+      if (bulk_waiting.size() > 0) begin
+        check(turn_passed < REPORT_LAT_RUN, $sformatf(
+              "report pick: latency op %0d passed over a waiting bulk report after %0d latency reports",
+              o,
+              turn_passed
+              ));
+        turn_passed++;
+      end
+    end else begin
+      int picks = int'(cycle - 2 - ops[o].commit_at);
+      int peers = turn_peer[o].num();
+      if (lat_waiting > 0) begin
+        check(turn_passed == REPORT_LAT_RUN, $sformatf(
+              "report pick: bulk op %0d taken ahead of %0d latency reports after %0d latency reports",
+              o,
+              lat_waiting,
+              turn_passed
+              ));
+        turn_reached++;
+      end
+      check(picks <= 5 * peers - 1, $sformatf(
+            "report pick: bulk op %0d waited %0d picks with %0d bulk reports, bound %0d",
+            o,
+            picks,
+            peers,
+            5 * peers - 1
+            ));
+      if (picks > turn_wait_max) turn_wait_max = picks;
+      turn_passed = 0;
+      turn_bulk_reports++;
+    end
+  endfunction
+
+  // Offer one relaxed full-line write of a class, granted at a set cycle
+  task automatic report_alloc(output int o, input int stream, input int line, input int qos_class,
+                              input longint grant_at);
+    int t = free_tag();
+    o = op_count++;
+    ops[o] = '{default: 0};
+    ops[o].idx = -1;
+    ops[o].stream = stream;
+    ops[o].line = line;
+    ops[o].mask = '1;
+    ops[o].relaxed = 1;
+    ops[o].data = rand_line();
+    ops[o].tag = t;
+    ops[o].qos_class = qos_class;
+    ops[o].grant_at = grant_at;
+    if (t < 0) fail("report turn op finds no free tag");
+    pending_op = o;
+    pending_valid = 1;
+    while (pending_valid) begin
+      @(stepped);
+    end
+  endtask
+
+  // Directed: latency-class reports come faster than one a cycle while bulk reports wait.
+  // Latency-class writes to distinct lines are granted two a cycle from one cycle on, and the
+  // bulk writes are granted three cycles later, into the backlog of latency-class reports.
+  task automatic directed_report_turn();
+    int lat_sizes [3] = '{12, 24, 40};
+    int bulk_sizes[3] = '{1, 3, 6};
+    $display("wr_tracker: directed: bulk reports behind a backlog of latency-class reports");
+    turn_check = 1;
+    turn_passed = 0;
+    turn_reached = 0;
+    turn_bulk_reports = 0;
+    turn_wait_max = 0;
+    for (int trial = 0; trial < 3; trial++) begin
+      int n_bulk = (bulk_sizes[trial] < NUM_WT / 4) ? bulk_sizes[trial] : NUM_WT / 4;
+      int n_lat = (lat_sizes[trial] < NUM_WT - n_bulk) ? lat_sizes[trial] : NUM_WT - n_bulk;
+      int trial_ops[$];
+      int reached_before = turn_reached;
+      longint grant = cycle + 3 * (n_lat + n_bulk) + 60;
+      longint start;
+      bit all_acquired = 1;
+      bit all_retired = 1;
+      allow_alloc = 0;
+      snoop_pct = 0;
+      err_pct = 0;
+      tmo_pct = 0;
+      acq_ready_pct = 100;
+      rel_ready_pct = 100;
+      drain  <= 0;
+      window <= 16'd16;
+
+      // Allocate the bulk writes first, so their grants come first once due
+      for (int k = 0; k < n_bulk + n_lat; k++) begin
+        int o;
+        bit bulk = k < n_bulk;
+        report_alloc(o, k % STREAMS_USED, HOT_LINES + k, bulk ? k % 3 : int'(`TCB_CLASS_LATENCY),
+                     bulk ? grant + 3 : grant);
+        trial_ops.push_back(o);
+        turn_op[o] = 1;
+      end
+      while (cycle < grant - 1) tick();
+      foreach (trial_ops[k]) if (!ops[trial_ops[k]].acquired) all_acquired = 0;
+      check(all_acquired, $sformatf(
+            "report turn trial %0d: every write acquired before its grant", trial));
+
+      // Run until every write has retired
+      start = cycle;
+      do begin
+        tick();
+        all_retired = 1;
+        foreach (trial_ops[k]) if (!ops[trial_ops[k]].retired) all_retired = 0;
+      end while (!all_retired && cycle - start < 400);
+      foreach (trial_ops[k])
+      check(ops[trial_ops[k]].committed && ops[trial_ops[k]].retired, $sformatf(
+            "report turn trial %0d: op %0d committed and retired", trial, trial_ops[k]));
+      $display(
+          "wr_tracker: report turn trial %0d: %0d latency-class and %0d bulk writes, %0d bulk turns after %0d latency-class reports",
+          trial, n_lat, n_bulk, turn_reached - reached_before, REPORT_LAT_RUN);
+      drain_all();
+    end
+    turn_check = 0;
+    $display(
+        "wr_tracker: report turn: %0d bulk reports, %0d of them after %0d latency-class reports, longest bulk wait %0d picks",
+        turn_bulk_reports, turn_reached, REPORT_LAT_RUN, turn_wait_max);
+    check(NUM_WT < 32 || turn_reached >= 5, "report turn: the bulk turn was needed and taken");
   endtask
 
   // Run with no new ops until every op has retired and the tracker is idle

@@ -494,8 +494,7 @@ No test is listed there now.
   `doc/design_review.rst`) left two findings in the interface document open:
   it gives three different rules for an APB access set up while `rst_n` is
   low (CR-6), and no value for a read whose access spans a one-cycle reset
-  (CR-7). The bounds of the report pick and of a bulk CompAck are covered by
-  no test.
+  (CR-7). The bound of a bulk CompAck is covered by no test.
 - `make pnr` has laid out four of the thirteen units at the layout size.
   The routed CSR block is clean at both corners, but its netlist fails the
   shared X check: `ctx_rd_stream` and `s_apb_prdata` come from the word
@@ -533,10 +532,12 @@ No test is listed there now.
 - The ordering engine's commit proof passes 1-induction. It also passed with
   every helper invariant removed, which has not been explained, so a vacuous
   induction step has not been ruled out.
-- The write tracker's report pick asserts its bulk bound, but no unit test
-  reaches it: a planted fault in the bound passed both write tracker unit
-  builds. Latency CompAcks have no credits of their own, so their 7-cycle
-  bound after the Grant holds only while a CompAck credit is free.
+- The report pick's bulk bound is reached only by the 128-tracker build of
+  the write tracker unit testbench. Its 4-tracker build cannot hold enough
+  latency-class reports at once, so there its directed report test checks the
+  rule without a bulk turn. Latency CompAcks have no credits of their own, so
+  their 7-cycle bound after the Grant holds only while a CompAck credit is
+  free.
 - While a stream holds an uncommitted latency-class write, every refill of
   that stream is urgent, bulk entries included, and a bulk stream's commit
   head may wait up to 4 x `NUM_STREAMS` + 3 cycles.
