@@ -229,6 +229,23 @@ fabric interface and the write tracker. Each unit's own Yosys time is in the
 because the macro is used only for 128-entry arrays, so its slot arrays are
 flops there.
 
+The shared turn counter and the write tracker's gated decode came after both
+runs, and `make synth` has not been run on them. `make synth-units` at
+128/128 on the two smaller units that the counter changes gave these figures
+before and after it:
+
+| Unit | Cells before | Cells after | Worst slack before | Worst slack after | Refill or CompAck pick paths, before and after |
+|---|---|---|---|---|---|
+| `tcb_fabric_if` | 53,206 | 53,316 | +327.0 ps | +279.7 ps | +954.7 and +934.4 ps |
+| `tcb_order` | 128,202 | 128,387 | -538.4 ps | -485.4 ps | +715.8 and +723.0 ps |
+
+A unit run gives each port 30% of the period, so its worst paths are input to
+output paths of the unit alone (the release accept of the fabric interface,
+and the ring context read-back from `ctx_rd_stream` to `ctx_rd_base` of the
+ordering engine), and the ordering engine's fails before and after the change.
+The last column is the worst path into or out of the registers of
+`u_ack` and of the two refill arbiters, from OpenSTA on the same netlists.
+
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
 | `tcb_wr_tracker` | 222,654 | +63.5 ps | 54,596 | +357.6 ps |
