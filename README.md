@@ -182,6 +182,20 @@ point of every feature, corner case and review case.
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with unit netlists of the layout synthesis in place of the RTL, in three groups (atomic unit, CSR, progress monitor, QoS arbiter and snoop handler; conflict CAM, fabric interface and read tracker; write tracker), from the same synthesis | 6 of 6 pass for each group; the whole netlist has not run | `make gate-test` |
 | CI on two cores | `.ci/run` under `taskset -c 0,1` in a fresh clone, with a layout run on the other cores | passed in 1,129 s (19 minutes) on 2026-12-21 on this release's tree: lint 32 s, elab 28 s, 94 tests 963 s, 5 proofs 106 s | `.ci/run` |
 
+The shared turn counter, the write tracker's gated decode and its report pick
+test came after the runs above. On that tree, these were run on a machine
+loaded to about 20 on 8 cores:
+
+| Check | Result |
+|---|---|
+| Unit testbenches of the ordering engine, fabric interface, acquire hold register and write tracker (both file lists) | all pass, and the write tracker's 128-tracker build takes the report pick's bulk turn 10 times |
+| `make lint`, `make elab` | clean |
+| `random_writes`, `perf_write`, `qos_latency` (first list entry), `qos_latency_all_streams`, `qos_latency_bulk_backpressure`, `dr10_latency_bursts` | 6 of 6 pass. `perf_write` gives 0.945 lines per cycle, and the latency maxima are 97 cycles (`qos_latency` at this entry), 100, 97 and 96 cycles, as before |
+| `make formal` | `snoop`, `order_issue` and `order_bound` pass. `order_commit` and `wr_order` ran past their 480-second limit. With a 900-second limit `order_commit` passed in 621 s, where the tree before the change took 592 s under the same load |
+
+The other unit testbenches and top-level tests, `make closure`, `make synth`
+and `make mutants` were not run on it.
+
 
 ## Synthesis
 
