@@ -188,10 +188,11 @@ loaded to about 20 on 8 cores:
 
 | Check | Result |
 |---|---|
-| Unit testbenches of the ordering engine, fabric interface, acquire hold register and write tracker (both file lists) | all pass, and the write tracker's 128-tracker build takes the report pick's bulk turn 10 times |
+| Unit testbenches of the ordering engine, fabric interface, acquire hold register and write tracker (both file lists) | all pass, and the write tracker's 128-tracker build takes the report pick's bulk turn 10 times, with a longest bulk wait of 29 picks for 6 bulk reports |
+| `make gate-x-rtl-wr_tracker` | passes at seeds 1, 2 and 3, and fails on the decode before the change |
 | `make lint`, `make elab` | clean |
 | `random_writes`, `perf_write`, `qos_latency` (first list entry), `qos_latency_all_streams`, `qos_latency_bulk_backpressure`, `dr10_latency_bursts` | 6 of 6 pass. `perf_write` gives 0.945 lines per cycle, and the latency maxima are 97 cycles (`qos_latency` at this entry), 100, 97 and 96 cycles, as before |
-| `make formal` | `snoop`, `order_issue` and `order_bound` pass. `order_commit` and `wr_order` ran past their 480-second limit. With a 900-second limit `order_commit` passed in 621 s, where the tree before the change took 592 s under the same load |
+| `make formal` | `snoop`, `order_issue` and `order_bound` pass. `order_commit` and `wr_order` ran past their 480-second limit. Run again with a 900-second limit, `order_commit` passed in 621 s, where the tree before the change took 592 s under the same load, and `wr_order` passed in 446 s |
 
 The other unit testbenches and top-level tests, `make closure`, `make synth`
 and `make mutants` were not run on it.
