@@ -192,7 +192,7 @@ loaded to about 20 on 8 cores:
 | `make gate-x-rtl-wr_tracker` | passes at seeds 1, 2 and 3, and fails on the decode before the change |
 | `make lint`, `make elab` | clean |
 | `random_writes`, `perf_write`, `qos_latency` (first list entry), `qos_latency_all_streams`, `qos_latency_bulk_backpressure`, `dr10_latency_bursts` | 6 of 6 pass. `perf_write` gives 0.945 lines per cycle, and the latency maxima are 97 cycles (`qos_latency` at this entry), 100, 97 and 96 cycles, as before |
-| `make formal` | `snoop`, `order_issue` and `order_bound` pass. `order_commit` and `wr_order` ran past their 480-second limit. Run again with a 900-second limit, `order_commit` passed in 621 s, where the tree before the change took 592 s under the same load, and `wr_order` passed in 446 s |
+| `make formal` | `snoop`, `order_issue` and `order_bound` pass. `order_commit` and `wr_order` ran past their 480-second limit. Run again with a 900-second limit, `order_commit` passed in 621 s, where the tree before the change took 592 s under the same load, and `wr_order` passed in 446 s (378 s before, in a later run) |
 
 The other unit testbenches and top-level tests, `make closure`, `make synth`
 and `make mutants` were not run on it.
