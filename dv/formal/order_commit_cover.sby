@@ -10,7 +10,7 @@ timeout 480
 smtbmc bitwuzla
 
 [script]
-read_slang -I . tcb_order_ring.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_inv_chk.sv tcb_order_commit_fv.sv --top tcb_order_commit_fv
+read_slang -I . tcb_order_ring.v tcb_turn_count.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_order_inv_chk.sv tcb_order_commit_fv.sv --top tcb_order_commit_fv
 prep -top tcb_order_commit_fv
 memory_map
 opt -fast
@@ -22,6 +22,7 @@ chformal -assert -early
 [files]
 rtl/tcb_defines.vh
 rtl/tcb_order_ring.v
+rtl/tcb_turn_count.v
 rtl/tcb_order_arb.v
 rtl/tcb_order_stream.v
 rtl/tcb_order.v

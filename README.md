@@ -87,6 +87,7 @@ synthesis, gate-level and layout targets.
 | `make synth-units [SYN_SIZE=layout]`, `make synth-area` | synthesis estimates of single units (`SYN_UNITS` chooses them) at the release or layout size, and cells per sub-module of the largest units |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow at the layout size, checked at both corners and simulated from X (outside CI) |
 | `make gate-x` | the shared gate-level X check on every unit netlist of the layout synthesis (outside CI) |
+| `make gate-x-rtl-<unit>` | the same X check on the unit's RTL in Icarus, at the layout size (outside CI) |
 | `make gate-unit-tb U=<unit>` | a unit testbench on the unit's netlist (outside CI) |
 | `make gate-x-netlist U=<unit>` | the shared gate-level X check on the netlist that `make gate-unit-tb` takes (outside CI) |
 | `make gate-test` | top-level tests with unit netlists of the layout synthesis in place of the RTL (outside CI) |
@@ -182,6 +183,21 @@ point of every feature, corner case and review case.
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with unit netlists of the layout synthesis in place of the RTL, in three groups (atomic unit, CSR, progress monitor, QoS arbiter and snoop handler; conflict CAM, fabric interface and read tracker; write tracker), from the same synthesis | 6 of 6 pass for each group; the whole netlist has not run | `make gate-test` |
 | CI on two cores | `.ci/run` under `taskset -c 0,1` in a fresh clone, with a layout run on the other cores | passed in 1,129 s (19 minutes) on 2026-12-21 on this release's tree: lint 32 s, elab 28 s, 94 tests 963 s, 5 proofs 106 s | `.ci/run` |
 
+The shared turn counter, the write tracker's gated decode and its report pick
+test came after the runs above. On that tree, these were run on a machine
+loaded to about 20 on 8 cores:
+
+| Check | Result |
+|---|---|
+| Unit testbenches of the ordering engine, fabric interface, acquire hold register and write tracker (both file lists) | all pass, and the write tracker's 128-tracker build takes the report pick's bulk turn 10 times, with a longest bulk wait of 29 picks for 6 bulk reports |
+| `make gate-x-rtl-wr_tracker` | passes at seeds 1, 2 and 3, and fails on the decode before the change |
+| `make lint`, `make elab` | clean |
+| `random_writes`, `perf_write`, `qos_latency` (first list entry), `qos_latency_all_streams`, `qos_latency_bulk_backpressure`, `dr10_latency_bursts` | 6 of 6 pass. `perf_write` gives 0.945 lines per cycle, and the latency maxima are 97 cycles (`qos_latency` at this entry), 100, 97 and 96 cycles, as before |
+| `make formal` | `snoop`, `order_issue` and `order_bound` pass. `order_commit` and `wr_order` ran past their 480-second limit. Run again with a 900-second limit, `order_commit` passed in 621 s, where the tree before the change took 592 s under the same load, and `wr_order` passed in 446 s (378 s before, in a later run) |
+
+The other unit testbenches and top-level tests, `make closure`, `make synth`
+and `make mutants` were not run on it.
+
 
 ## Synthesis
 
@@ -236,6 +252,23 @@ alone and times it with its ports at 30% of the period. The whole layout build
 has not been synthesized again, so the 32/32 total still counts the flop
 arrays. Mapped alone in the same way at 128/128, the line buffer is 32,399
 cells with 16 macros and +643.6 ps.
+
+The shared turn counter and the write tracker's gated decode came after both
+runs, and `make synth` has not been run on them. `make synth-units` at
+128/128 on the two smaller units that the counter changes gave these figures
+before and after it:
+
+| Unit | Cells before | Cells after | Worst slack before | Worst slack after | Refill or CompAck pick paths, before and after |
+|---|---|---|---|---|---|
+| `tcb_fabric_if` | 53,206 | 53,316 | +327.0 ps | +279.7 ps | +954.7 and +934.4 ps |
+| `tcb_order` | 128,202 | 128,387 | -538.4 ps | -485.4 ps | +715.8 and +723.0 ps |
+
+A unit run gives each port 30% of the period, so its worst paths are input to
+output paths of the unit alone (the release accept of the fabric interface,
+and the ring context read-back from `ctx_rd_stream` to `ctx_rd_base` of the
+ordering engine), and the ordering engine's fails before and after the change.
+The last column is the worst path into or out of the registers of
+`u_ack` and of the two refill arbiters, from OpenSTA on the same netlists.
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
@@ -490,19 +523,24 @@ fails the same seeds, so the gap is in the rule, which has not been changed.
 `m_rbeat_data` was checked in 36 to 52 of the 200 random cycles. With its
 valid as the only condition, the check fails (46 unknown cycles with seed 2).
 
-No RTL change was needed. Every unknown control output of a netlist traced
-back to a random input that broke an interface rule, and the RTL under the
-same stimulus gave the same unknown outputs. Before the drive rules, the
-fabric interface netlist had more unknown outputs than its RTL (the timeout
-and acquire valids), which the gate models' X pessimism spread from the same
-unknown CompAck state. With the rules, the RTL of the units that had failed
-passes in Icarus as well, except the write tracker, whose
-`m_leave_valid` and `m_leave_idx` become unknown in simulation only. Its
-`decode` function shifts a one-bit hit by an index, and Verilog makes the
-whole result unknown for an unknown index even when the hit is low. The copy
-pipeline's source index has no reset and is unknown while the pipeline is
-empty, so every entry sees an unknown `copy_src_busy`. The gates AND the hit
-into the decoder, and the netlist passes.
+Every unknown control output of a netlist traced back to a random input that
+broke an interface rule, and the RTL under the same stimulus gave the same
+unknown outputs. Before the drive rules, the fabric interface netlist had more
+unknown outputs than its RTL (the timeout and acquire valids), which the gate
+models' X pessimism spread from the same unknown CompAck state. With the
+rules, the RTL of the units that had failed passes in Icarus as well.
+
+The write tracker's RTL needed one change. Its `decode` function shifted a
+one-bit hit by an index, and Verilog makes the whole result unknown for an
+unknown index even when the hit is low. The copy pipeline's source index has
+no reset and is unknown while the pipeline is empty, so every entry saw an
+unknown `copy_src_busy`, and `m_leave_valid` and `m_leave_idx` became unknown
+in 181 of the 200 random cycles, in simulation only. The function now shifts a
+one and ANDs the hit into the result, as the gates do.
+`make gate-x-rtl-wr_tracker` runs the check on the RTL in Icarus: Yosys
+writes the unit's ports at the layout size, and the testbench sets the layout
+parameters that the unit declares. It passes at seeds 1, 2 and 3 with the
+rules of the netlist.
 
 `make gate-unit-tb U=<unit>` runs a unit testbench on a netlist at the layout
 size (`GATE_NETLIST` and `GATE_MODULE` select a netlist other than the routed
@@ -545,9 +583,6 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 No test is listed there now.
 
-- The bounds of the report pick and of a bulk CompAck, worked out in the
-  review of this release's architecture changes (row CR-2 of
-  `doc/design_review.rst`), are covered by no test.
 - `make pnr` has laid out four of the thirteen units at the layout size.
   The routed CSR block is clean at both corners, but its netlist fails the
   shared X check, because `ctx_rd_stream` and `s_apb_prdata` came from the
@@ -570,12 +605,7 @@ No test is listed there now.
 - The shared gate-level X check drives its random stretch within six
   interface rules and excludes payload outputs while their valid is low, so
   it is narrower than fully random traffic. The line buffer's two write array
-  data outputs are excluded in every cycle. Its `fill_mask_idx` rule fails at
-  the end of reset with seeds 1, 3 and 5 on the netlist and the RTL alike,
-  because the fill count it reads is not tracked during reset. The write
-  tracker's RTL (not its
-  netlist) gives an unknown `m_leave_valid` in Icarus, from a decode written
-  as a shift by an unreset index.
+  data outputs are excluded in every cycle.
 - Commit order across the ordering engine and the write trackers has no
   unbounded proof. `wr_commit_order` proves it bounded at 12 cycles, which
   catches a planted fault that lets a younger write commit as chain head (it
@@ -600,10 +630,12 @@ No test is listed there now.
   about five times slower. `tcb_order_inv_chk` and `tcb_wr_inv_chk` run in
   the unit testbenches, and the invariants that span both units
   (`tcb_wr_order_inv_chk`) are checked only by the bounded proof.
-- The write tracker's report pick asserts its bulk bound, but no unit test
-  reaches it: a planted fault in the bound passed both write tracker unit
-  builds. Latency CompAcks have no credits of their own, so their 7-cycle
-  bound after the Grant holds only while a CompAck credit is free.
+- The report pick's bulk bound is reached only by the 128-tracker build of
+  the write tracker unit testbench. Its 4-tracker build cannot hold enough
+  latency-class reports at once, so there its directed report test checks the
+  rule without a bulk turn. Latency CompAcks have no credits of their own, so
+  their 7-cycle bound after the Grant holds only while a CompAck credit is
+  free.
 - While a stream holds an uncommitted latency-class write, every refill of
   that stream is urgent, bulk entries included, and a bulk stream's commit
   head may wait up to 4 x `NUM_STREAMS` + 3 cycles.
