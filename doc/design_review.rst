@@ -436,8 +436,10 @@ with severity none records a case that was checked and found sound.
        leaves keeps its latency owed bit, so more than four latency CompAcks
        can be owed only while CompAck credits are short, which the budget
        already excludes.
-     - ``qos_latency`` (CompAck pick), ``tb_wr_tracker`` (report pick,
-       bulk bound)
+     - ``qos_latency`` (CompAck pick), ``compack_credit_one`` (bulk
+       CompAck bound with one CompAck credit), ``tb_wr_tracker`` (report
+       pick, bulk bound, and the bulk turn behind a backlog of latency
+       reports)
    * - CR-3
      - An atomic at the front of the AW queue waits with the R order table
        full, two ARs in the AR buffer behind it and plain AWs behind it.
@@ -509,3 +511,88 @@ with severity none records a case that was checked and found sound.
        until the first read completes.
      - ``tb_csr`` (a read with reset in its access phase for one cycle),
        ``a_prdata_after_reset``
+
+
+Code review of the closure release
+==================================
+
+A code review of the RTL and the flow of the closure release found the cases
+below. Each was fixed in the RTL or the flow, and the last column names the
+test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 29 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CL-1
+     - At 32 write and 32 read trackers the RAM wrapper built the line
+       buffer's two 32 x 512 slot arrays from flops, because it used the
+       register file macro only for 128-entry arrays. The unit netlist had
+       220,484 cells, which did not fit in memory under Verilator and could
+       not be laid out, so the layout build was not the release design.
+     - serious
+     - Every array over 4,096 bits is mapped to a register file macro at
+       every size (``fakeregfile_64x64`` up to 64 words, with unused rows),
+       and an array over 4,096 bits that no macro fits stops elaboration.
+     - ``tb_line_buffer`` at 4, 32 and 128 slots, ``make gate-unit-tb
+       U=line_buffer``, ``make pnr PNR_UNIT=line_buffer``
+   * - CL-2
+     - No top-level test had run with every unit netlist at once. The
+       ingress, ordering engine, R return and line buffer netlists had
+       never run under the harness.
+     - minor
+     - The whole layout netlist runs under ``make gate-test``.
+     - ``make gate-test``
+   * - CL-3
+     - The word address, read data and read wait registers of the APB path
+       had no reset, and the read wait register loaded an input-dependent
+       value while ``rst_n`` was low. The routed CSR netlist left reset with
+       ``s_apb_prdata`` and ``ctx_rd_stream`` unknown. See also CR-6 and
+       CR-7.
+     - serious
+     - The registers reset to zero, and an access that overlaps reset is
+       not performed.
+     - ``tb_csr``, ``apb_reset_overlap``, ``first_cycle_after_reset``,
+       ``make gate-x-rtl-csr``, ``make pnr PNR_UNIT=csr``
+   * - CL-4
+     - The write tracker's ``decode`` shifted a one-bit hit by the copy
+       pipeline's source index, which has no reset. Verilog makes the result
+       unknown for an unknown index even with the hit low, so the RTL gave
+       an unknown ``m_leave_valid`` in simulation while the netlist did not.
+     - minor
+     - The decode shifts a one and ANDs the hit into the result.
+     - ``make gate-x-rtl-wr_tracker``
+   * - CL-5
+     - The rule "latency first, one bulk turn after a run of latency picks"
+       was written three times with small differences, in the refill
+       arbiter, the CompAck pick and the report pick, and two of them kept a
+       register that always equalled the run compare.
+     - minor
+     - One module, ``tcb_turn_count``, serves all three, with its bound
+       asserted once in ``tcb_turn_count_chk``. The behaviour is the same
+       cycle for cycle.
+     - ``tb_order``, ``tb_fabric_if``, ``tb_wr_tracker``, ``make synth``
+   * - CL-6
+     - The report pick's bulk bound was asserted, but no unit test reached
+       it, so a planted fault that never gave the bulk turn passed both
+       write tracker builds. No test reached the bulk CompAck bound either.
+     - minor
+     - A directed unit test saturates the latency reports, and a top-level
+       test holds the bridge to one CompAck credit under continuous latency
+       writes. The planted fault, applied to a copy, fails the unit test.
+     - ``tb_wr_tracker`` (128 trackers), ``compack_credit_one``
+   * - CL-7
+     - The R return unit kept the youngest R order entry of each of the 256
+       AXI IDs in a table of 2,048 flops with three 256-way lookups, which
+       duplicated the IDs that the entries already hold.
+     - minor
+     - Each entry carries a flag that marks it the youngest of its ID, and
+       the AR and atomic ports compare their ID with the flagged entries.
+       The ports behave the same cycle for cycle.
+     - ``tb_rd_return``, ``r_order_one_id``, ``random_reads``,
+       ``make synth``
