@@ -47,7 +47,8 @@ $(addprefix gate-x-rtl-,$(GATE_UNITS)): gate-x-rtl-%:
 	@params="$$(for p in $(GATE_PARAMS:-G%=%); do \
 	  grep -Eq "parameter +$${p%%=*}\b" rtl/tcb_$*.v && echo $$p; done)"; \
 	echo "gate: tcb_$* RTL with" $$params; \
-	$(YOSYS) -q -l $(GATE_RTL_DIR)/tcb_$*.ports.log -p "read_slang -I rtl $(SYN_SRCS) \
+	$(YOSYS) -q -l $(GATE_RTL_DIR)/tcb_$*.ports.log -p "$(foreach lib,$(SYN_RAM_LIBS),read_liberty -lib $(lib);) \
+	  read_slang -I rtl $(SYN_SRCS) \
 	  $$(for p in $$params; do printf -- '-G %s ' $$p; done) --top tcb_$*; \
 	  hierarchy -top tcb_$*; blackbox tcb_$*; \
 	  write_verilog -blackboxes $(GATE_RTL_DIR)/tcb_$*.ports.v" && \
