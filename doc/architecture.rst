@@ -710,7 +710,12 @@ passed over an owed bulk CompAck, the next send is bulk. With class 3 at its
 reservation of 4 trackers, a latency-class CompAck waits for at most 4 sends
 (3 latency-class and one bulk), so it leaves at most 7 cycles after its Grant
 while credits are free. A bulk CompAck waits for at most 5 *B* - 1 sends, where
-*B* is the number of owed bulk CompAcks. The read-side slot picks round robin
+*B* is the number of bulk CompAcks sent up to and including its own. Bulk
+CompAcks go round robin by tracker, so every other tracker sends at most one
+ahead of it, and *B* is at most the number of write trackers outside class 3
+(124 with the reset reservations), so the wait is at most 619 sends. Bulk
+CompAcks owed after it can count in *B*, so the number owed when it became
+owed does not bound its wait. The read-side slot picks round robin
 over its own owed bits and has no levels, because read data goes to the R
 channel without waiting for its CompAck.
 

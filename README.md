@@ -234,81 +234,64 @@ an input port other than `rst_n` to an output port. The port-to-port search
 runs in OpenSTA over the linked netlist, one input bus at a time, and names
 each pair of input bus and output bit.
 
-The 128/128 columns are from the `make synth` run of 2026-12-21 at 02:31 UTC
-on this release's RTL, with `SYN_JOBS=2`, which took 9 minutes from the start
-of mapping to the end of timing and passed with no negative slack and no
-port-to-port path. The 32/32 columns are from the `make synth SYN_SIZE=layout`
-run of 02:22 UTC, which took 6 minutes and passed as well. It ran on the RTL
-before the latency-first CompAck and report picks, which change only the
-fabric interface and the write tracker. Each unit's own Yosys time is in the
-`make synth` output.
-
-That run mapped the line buffer's slot arrays at 32/32 to flops (220,484
-cells), because the RAM wrapper then used the register file macro only for
-128-entry arrays. The wrapper now puts them in 16 `fakeregfile_64x64` macros,
-and the line buffer's 32/32 row below comes from
-`make synth-units SYN_UNITS=line_buffer SYN_SIZE=layout`, which maps the unit
-alone and times it with its ports at 30% of the period. The whole layout build
-has not been synthesized again, so the 32/32 total still counts the flop
-arrays. Mapped alone in the same way at 128/128, the line buffer is 32,399
-cells with 16 macros and +643.6 ps.
-
-The shared turn counter and the write tracker's gated decode came after both
-runs, and `make synth` has not been run on them. `make synth-units` at
-128/128 on the two smaller units that the counter changes gave these figures
-before and after it:
-
-| Unit | Cells before | Cells after | Worst slack before | Worst slack after | Refill or CompAck pick paths, before and after |
-|---|---|---|---|---|---|
-| `tcb_fabric_if` | 53,206 | 53,316 | +327.0 ps | +279.7 ps | +954.7 and +934.4 ps |
-| `tcb_order` | 128,202 | 128,387 | -538.4 ps | -485.4 ps | +715.8 and +723.0 ps |
-
-A unit run gives each port 30% of the period, so its worst paths are input to
-output paths of the unit alone (the release accept of the fabric interface,
-and the ring context read-back from `ctx_rd_stream` to `ctx_rd_base` of the
-ordering engine), and the ordering engine's fails before and after the change.
-The last column is the worst path into or out of the registers of
-`u_ack` and of the two refill arbiters, from OpenSTA on the same netlists.
+The 128/128 columns are from the `make synth` run of 2026-12-21 at 06:10 UTC,
+and the 32/32 columns from the `make synth SYN_SIZE=layout` run of 06:00 UTC,
+both on this release's RTL with `SYN_JOBS=2`, on a machine that layout runs
+loaded about twice over. They took 23 and 13 minutes from the start of mapping
+to the end of timing, and both passed with no negative slack and no
+port-to-port path. Each unit's own Yosys time is in the `make synth` output.
+At 32/32 the RAM wrapper puts the line buffer's slot arrays in 16
+`fakeregfile_64x64` macros, where an earlier run had mapped them to flops
+(220,484 cells), and the R return unit marks the youngest R order entry of
+each AXI ID with a flag per entry (see Area).
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
-| `tcb_wr_tracker` | 222,654 | +63.5 ps | 54,596 | +357.6 ps |
-| `tcb_rd_tracker` | 135,816 | +79.3 ps | 28,747 | +415.5 ps |
-| `tcb_order` | 128,247 | +323.0 ps | 92,559 | +363.9 ps |
-| `tcb_conflict_cam` | 109,594 | +906.6 ps | 27,727 | +1,157.1 ps |
-| `tcb_rd_return` | 67,357 | +222.7 ps | 59,601 | +402.8 ps |
-| `tcb_ingress` | 65,064 | +508.4 ps | 65,386 | +481.9 ps |
-| `tcb_fabric_if` | 53,648 (2 macros) | +104.5 ps | 31,612 | +327.7 ps |
-| `tcb_qos_arb` | 50,124 | +237.1 ps | 18,853 | +581.5 ps |
-| `tcb_line_buffer` | 32,303 (16 macros) | +175.6 ps | 32,837 (16 macros) | +635.2 ps |
-| `tcb_atomic` | 19,563 | +445.6 ps | 19,556 | +441.5 ps |
-| `tcb_csr` | 16,096 | +259.6 ps | 16,096 | +278.0 ps |
-| `tcb_progress` | 13,248 | +1,228.3 ps | 13,318 | +1,240.6 ps |
-| `tcb_snoop` | 726 | +1,032.3 ps | 349 | +1,166.1 ps |
+| `tcb_wr_tracker` | 213,720 | +154.3 ps | 53,967 | +486.8 ps |
+| `tcb_rd_tracker` | 135,953 | +116.5 ps | 28,747 | +504.4 ps |
+| `tcb_order` | 128,322 | +293.6 ps | 92,766 | +340.4 ps |
+| `tcb_conflict_cam` | 109,594 | +1,006.7 ps | 27,727 | +1,169.5 ps |
+| `tcb_ingress` | 65,064 | +509.7 ps | 65,386 | +483.2 ps |
+| `tcb_rd_return` | 55,789 | +289.5 ps | 48,842 | +404.4 ps |
+| `tcb_fabric_if` | 52,890 (2 macros) | +186.8 ps | 32,404 | +404.0 ps |
+| `tcb_qos_arb` | 50,124 | +230.0 ps | 18,853 | +557.7 ps |
+| `tcb_line_buffer` | 32,303 (16 macros) | +242.1 ps | 32,175 (16 macros) | +405.6 ps |
+| `tcb_atomic` | 19,563 | +445.6 ps | 19,556 | +414.4 ps |
+| `tcb_csr` | 16,055 | +358.2 ps | 16,055 | +322.0 ps |
+| `tcb_progress` | 13,305 | +1,194.0 ps | 13,318 | +1,240.2 ps |
+| `tcb_snoop` | 726 | +1,085.9 ps | 349 | +1,140.3 ps |
 | top-level glue | 24 | | 24 | |
-| total | 914,464 | +63.5 ps | 648,908 | +278.0 ps |
+| total | 893,432 | +116.5 ps | 450,169 | +322.0 ps |
 
 The ten worst endpoints of the 128/128 netlist:
 
 | | Slack | Startpoint | Endpoint |
 |---|---|---|---|
-| 1 | +63.5 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[19].u_entry.own_reg[1]` |
-| 2 | +63.5 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[105].u_entry.own_reg[1]` |
-| 3 | +64.5 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[36].u_entry.own_reg[1]` |
-| 4 | +66.7 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[101].u_entry.own_reg[1]` |
-| 5 | +68.7 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[61].u_entry.own_reg[1]` |
-| 6 | +74.7 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[78].u_entry.own_reg[1]` |
-| 7 | +74.8 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[63].u_entry.own_reg[1]` |
-| 8 | +79.3 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]` |
-| 9 | +81.6 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[93].u_entry.own_reg[1]` |
-| 10 | +83.1 ps | `u_order/gen_stream[36].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[68].u_entry.own_reg[1]` |
+| 1 | +116.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]` |
+| 2 | +122.6 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[22]` |
+| 3 | +127.9 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[15]` |
+| 4 | +134.9 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[13]` |
+| 5 | +151.4 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[6]` |
+| 6 | +152.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[7]` |
+| 7 | +154.3 ps | `u_order/gen_stream[58].u_stream.cmt_head_reg[2]` | `u_wr_tracker/g_entry[102].u_entry.own_reg[1]` |
+| 8 | +155.0 ps | `u_order/gen_stream[58].u_stream.cmt_head_reg[2]` | `u_wr_tracker/g_entry[60].u_entry.own_reg[1]` |
+| 9 | +158.0 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[23]` |
+| 10 | +166.4 ps | `u_order/gen_stream[58].u_stream.cmt_head_reg[2]` | `u_wr_tracker/g_entry[1].u_entry.own_reg[1]` |
 
-The worst paths run from a stream's commit head in the ordering engine
-through the write tracker's atomic commit and execution valid, the atomic
-unit's read request, the line buffer's release-read ready and the fabric
-interface's release accept, back into the ownership state of the write
-tracker's entries. At 32/32 the worst path (+278.0 ps) runs from a stream's
-allocation in the ordering engine to the CSR block's error counter.
+The worst paths run from the R return unit's `op_valid_reg` into the read
+tracker's per-class counts of held trackers (`class_held_reg`), and from a stream's commit head in the ordering engine through
+the write tracker's atomic commit, the atomic unit, the line buffer and the
+fabric interface back into the ownership state of the write tracker's
+entries. At 32/32 the worst path (+322.0 ps) runs from a stream's allocation
+in the ordering engine to the CSR block's error counter.
+
+The shared latency-first turn counter replaced three hand-written copies of
+the same rule and now derives the bulk turn from its run count, where the
+CompAck and report picks had kept it in a register of its own. Mapped alone
+with `make synth-units` at 128/128, the fabric interface's paths into and out
+of its CompAck pick went from +954.7 to +934.4 ps and the ordering engine's
+paths into its refill arbiters from +900.5 to +799.5 ps, far from the worst
+paths of the linked netlist.
 
 ### Timing fixes
 
