@@ -712,8 +712,8 @@ reservation of 4 trackers, a latency-class CompAck waits for at most 4 sends
 while credits are free. A bulk CompAck waits for at most 5 *B* - 1 sends, where
 *B* is the number of bulk CompAcks sent up to and including its own. Bulk
 CompAcks go round robin by tracker, so every other tracker sends at most one
-ahead of it, and *B* is at most the number of write trackers outside class 3
-(124 with the reset reservations), so the wait is at most 619 sends. Bulk
+ahead of it, and *B* is at most the number of write trackers, so the wait is
+at most 639 sends at 128 trackers. Bulk
 CompAcks owed after it can count in *B*, so the number owed when it became
 owed does not bound its wait. The read-side slot picks round robin
 over its own owed bits and has no levels, because read data goes to the R
