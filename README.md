@@ -144,14 +144,14 @@ Every target of the requirements, with the run that measured it:
 | Snoop answer, back-to-back data snoops, and with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`, `top_snoop_bound_credit_stall`) |
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
 | Commit order at 4 trackers | proved | missed as an unbounded proof across both units: the ordering engine alone is proved unbounded (1-induction, its commit events covered from reset); with 4 write trackers, that no write commits twice is proved unbounded (abc pdr), commit order is bounded at 12 cycles, which catches a younger write committing as chain head at step 9, and the DR-2 freeing rule with every helper invariant at 9 cycles, because neither abc pdr nor k-induction returned for them; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
-| Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
-| Test plan cover points | every point hit | 72 of 72 | `make closure` |
-| Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run of the coverage row under Verification | `make closure` |
+| Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, on an earlier tree of this release (not measured on the final tree) | `make closure` |
+| Test plan cover points | every point hit | 72 of 72, on the same earlier tree | `make closure` |
+| Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, on the same earlier tree | `make closure` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
-| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +63.5 ps at 128/128 (914,464 cells) and +278.0 ps at 32/32, no port-to-port path | `make synth` |
+| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +116.5 ps at 128/128 (893,432 cells) and +322.0 ps at 32/32 (450,169 cells), no port-to-port path | `make synth` |
 | Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners; the CSR netlist fails the X check; the other 9 not run | `make pnr` |
-| Synthesized netlist under a top-level test | passes | missed: 6 of 6 pass with unit netlists in place of the RTL in three groups covering 9 units; the whole netlist has not run | `make gate-test` |
+| Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
@@ -172,32 +172,15 @@ point of every feature, corner case and review case.
 
 | Check | What was run | Result | Make target |
 |---|---|---|---|
-| Unit and top-level tests | 19 unit testbench builds and 75 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 94 passed, 0 failed, none listed as known (`.ci/run` on 2026-12-21, 8 cores, 307 s for the tests) | `make test` |
-| Seed regression | Every randomized top-level test at fresh seeds. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run, on a later tree, took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix), and the tests that were changed after it started. Every failing seed is in the test list | `make regress` |
-| Coverage | Every unit and top-level test on instrumented builds, merged. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on the tree before the latency-first CompAck picks and the CSR timing fix, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons | `make closure` |
-| Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | 7 of 8 pass on 2026-12-21 with 1 job, 19 minutes, on a machine that other runs loaded about twice over: `wr_order` timed out at its 480 s limit, as it did there on the tree before this change, and `order_commit` took 382 s. An earlier run of the same tree without `wr_commit_once` took 10 minutes with 2 jobs and failed the same way. Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and `wr_commit_once` times out while a bounded run fails at step 9 | `make formal` |
-| Mutants | 34 rows, 30 drawn once across the twelve units and 4 added for the R return unit and the acquire hold register, half in control logic | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, in the `make closure` run of the coverage row under Verification | `make closure` |
+| Unit and top-level tests | 19 unit testbench builds and 77 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | CI_TESTS_RESULT | `make test` |
+| Seed regression | Every randomized top-level test at fresh seeds, on earlier trees of this release. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix). Every failing seed is in the test list. The final tree has had no regression run | `make regress` |
+| Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on a tree before the latency-first CompAck picks, the APB reset change, the shared turn counter, the R order table flag and the macro wrapper, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, 72 of 72 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived | `make closure` |
+| Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | CI_FORMAL_RESULT Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and a bounded run of the commit-once assertions at step 9 (`wr_commit_once` itself times out on that fault) | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
-| Gate-level X check | every unit netlist of a layout synthesis made before the ingress, CSR, line buffer, fabric interface and write tracker changes of this release, and the routed netlists of the four laid-out units | 13 of 13 synthesized netlists pass; 3 of 4 routed netlists pass, the CSR block fails (see known issues); the line buffer's later netlist with macros fails seed 1 at the end of reset, as its RTL does (see Gate-level checks) | `make gate-x`, `make pnr`, `make gate-x-netlist` |
+| Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | GATE_X_RESULT | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size | all pass | `make gate-unit-tb` |
-| Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with unit netlists of the layout synthesis in place of the RTL, in three groups (atomic unit, CSR, progress monitor, QoS arbiter and snoop handler; conflict CAM, fabric interface and read tracker; write tracker), from the same synthesis | 6 of 6 pass for each group; the whole netlist has not run | `make gate-test` |
-| CI on two cores | `.ci/run` under `taskset -c 0,1` in a fresh clone, with a layout run on the other cores | passed in 1,129 s (19 minutes) on 2026-12-21 on this release's tree: lint 32 s, elab 28 s, 94 tests 963 s, 5 proofs 106 s | `.ci/run` |
-
-The shared turn counter, the write tracker's gated decode and its report pick
-test came after the runs above. On that tree, these were run on a machine
-loaded to about 20 on 8 cores:
-
-| Check | Result |
-|---|---|
-| Unit testbenches of the ordering engine, fabric interface, acquire hold register and write tracker (both file lists) | all pass, and the write tracker's 128-tracker build takes the report pick's bulk turn 10 times, with a longest bulk wait of 29 picks for 6 bulk reports |
-| `make gate-x-rtl-wr_tracker` | passes at seeds 1, 2 and 3, and fails on the decode before the change |
-| `make lint`, `make elab` | clean |
-| `random_writes`, `perf_write`, `qos_latency` (first list entry), `qos_latency_all_streams`, `qos_latency_bulk_backpressure`, `dr10_latency_bursts` | 6 of 6 pass. `perf_write` gives 0.945 lines per cycle, and the latency maxima are 97 cycles (`qos_latency` at this entry), 100, 97 and 96 cycles, as before |
-| `make formal` | `snoop`, `order_issue` and `order_bound` pass. `order_commit` and `wr_order` ran past their 480-second limit. Run again with a 900-second limit, `order_commit` passed in 621 s, where the tree before the change took 592 s under the same load, and `wr_order` passed in 446 s (378 s before, in a later run) |
-
-The other unit testbenches and top-level tests, `make closure`, `make synth`
-and `make mutants` were not run on it.
-
+| Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
+| CI | `.ci/run` in a fresh clone with an empty HOME, on this release's tree | CI_RUN_RESULT | `.ci/run` |
 
 ## Synthesis
 
@@ -492,19 +475,11 @@ synthesis (`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
 Seeds 2 and 3 pass as well on the ten units that have rules, on those
 netlists.
 
-The line buffer was checked again after its slot arrays moved into 64x64
-macros, on its netlist from `make synth-units SYN_UNITS=line_buffer
-SYN_SIZE=layout` (with `make gate-x-netlist`) and on its RTL in Icarus with
-the same generated testbench and `NUM_WT` and `NUM_RT` set to 32. With the
-rules above and seeds 1 to 5, both pass with seeds 2 and 4 and fail with
-seeds 1, 3 and 5, in the same way: `fill_mask_idx` is unknown at the end of
-reset. The fill buffer is empty then, but the exclusion compares the tracked
-fill count with the push of the current cycle, and tracked values are not
-updated while `rst_n` is low. A write-side fill offered in the reset cycle
-therefore leaves the output checked. The RTL from before the macro change
-fails the same seeds, so the gap is in the rule, which has not been changed.
-`m_rbeat_data` was checked in 36 to 52 of the 200 random cycles. With its
-valid as the only condition, the check fails (46 unknown cycles with seed 2).
+The line buffer's `fill_mask_idx` is excluded while the fill buffer is empty.
+The rule counts a fill pushed in the current cycle only while `rst_n` is
+high, because a fill offered in a reset cycle is not taken. Before that, seeds
+1, 3 and 5 failed at the end of reset on the line buffer's RTL and netlist
+alike.
 
 Every unknown control output of a netlist traced back to a random input that
 broke an interface rule, and the RTL under the same stimulus gave the same
@@ -544,20 +519,21 @@ with the plusargs of its list line, the pass criteria of the RTL runs and a
 random register start (`--x-initial unique` with a random reset seed, which
 the summary prints). The top's own logic (the gating of outputs with `rst_n`)
 stays in RTL, and bound checkers are left out because they cannot bind into a
-netlist. `GATE_RTL_UNITS` keeps the named units in RTL. The whole netlist has
-not been run. With its slot arrays in flops, the line buffer alone did not
-fit in the memory of the shared machine, and its netlist with macros has not
-run under the harness yet. These runs, each with the named unit netlists in an otherwise
-RTL bridge, were made on 2026-12-21:
+netlist. `GATE_RTL_UNITS` keeps the named units in RTL.
 
-| Unit netlists | Result |
-|---|---|
-| atomic unit, CSR, progress monitor, QoS arbiter, snoop handler | 6 of 6 pass |
-| conflict CAM, fabric interface, read tracker | 6 of 6 pass |
-| write tracker | 6 of 6 pass |
+The whole netlist, with every one of the 13 units as its netlist from the
+`make synth SYN_SIZE=layout` run of 06:00 UTC on this release's RTL, ran on
+2026-12-21 at 06:54 UTC. The Verilator build took 44 minutes on a loaded
+machine and peaked at 5.4 GB.
 
-The ingress, ordering engine, R return and line buffer netlists have not run
-under the harness.
+| Test | Result | Reset seed | Run time |
+|---|---|---|---|
+| `random_writes` | pass | 1615188684 | 68 s |
+| `random_reads` | pass | 2052106666 | 26 s |
+| `atomic_ops` | pass | 1028974380 | 3 s |
+| `snoop_bound` | pass | 1930113787 | 13 s |
+| `reset_all_busy` | pass | 1618001202 | 14 s |
+| `error_mid_stream` | pass | 1620582969 | 9 s |
 
 ## Known issues
 
