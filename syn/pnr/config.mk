@@ -31,8 +31,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The line buffer drives about 2,700 output ports, and at 40% its die edge is
-# too short to place their buffers beside the pins
+# The line buffer has about 3,600 port bits, and at 40% its die edge is too
+# short to place their buffers beside the pins
 export CORE_UTILIZATION ?= $(if $(filter line_buffer,$(PNR_UNIT)),30,40)
 
 # Time the reset once placement has buffered it

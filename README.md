@@ -177,7 +177,7 @@ point of every feature, corner case and review case.
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on a tree before the latency-first CompAck picks, the APB reset change, the shared turn counter, the R order table flag and the macro wrapper, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, 72 of 72 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived | `make closure` |
 | Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | CI_FORMAL_RESULT Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and a bounded run of the commit-once assertions at step 9 (`wr_commit_once` itself times out on that fault) | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
-| Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | GATE_X_RESULT | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
+| Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and LAYOUT_X_RESULT | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size | all pass | `make gate-unit-tb` |
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
 | CI | `.ci/run` in a fresh clone with an empty HOME, on this release's tree | CI_RUN_RESULT | `.ci/run` |
@@ -405,12 +405,36 @@ below.
 | `tcb_snoop` | 534 | 88.7 um² | +608.3 / +762.3 ps | +10.2 / +16.5 ps | 0 | own and shared testbench pass | 5 minutes |
 | `tcb_progress` | 20,978 | 2,461.9 um² | +508.4 / +1,062.2 ps | +76.9 / +43.7 ps | 0 | own and shared testbench pass | 67 minutes |
 | `tcb_atomic` | 27,883 | 3,509.3 um² | +133.4 / +450.1 ps | +39.9 / +25.6 ps | 0 | shared testbench pass | 117 minutes |
-| `tcb_csr` | 19,530 | 2,423.2 um² | +44.1 / +433.0 ps | +58.8 / +37.1 ps | 0 | shared testbench fails (see known issues) | 46 minutes |
+CSR_ROW
 These runs were made on 2026-12-21 with `NUM_CORES=3` on the shared 8-core
 machine under a load average of 15 to 30, from this release's RTL of each
-unit (the CSR block with `NUM_CORES=2`). The progress monitor was laid out
-again on the RTL that resets its marks. The other units have not been through the flow (see the known
-issues).
+unit (the CSR block with `NUM_CORES=3`, on the RTL that resets its APB
+registers). The progress monitor was laid out again on the RTL that resets
+its marks.
+
+The line buffer is laid out at 30% core utilization, where every other unit
+uses 40%. It has about 3,600 port bits (1,926 in and 1,641 out), and at 40%
+detailed placement could not place two of the port buffers beside their pins. This is the only
+setting that differs between units, and `syn/pnr/config.mk` sets it by unit
+name.
+
+The other units have not been laid out:
+
+| Unit | Cells, layout synthesis | Reached |
+|---|---|---|
+| `tcb_line_buffer` | 32,175 and 16 macros | LBUF_REACHED |
+| `tcb_conflict_cam` | 27,727 | detailed routing, stopped after 130 minutes of the flow in the router's second iteration, with 9,031 violations left by its first, to free memory and cores for the CSR block and the line buffer |
+| `tcb_qos_arb` | 18,853 | detailed routing, killed by the kernel for lack of memory at 5.1 GB after 60% of the router's first iteration, 76 minutes into the flow, while other runs filled the machine; not run again |
+| `tcb_fabric_if` | 32,404 | not run |
+| `tcb_rd_tracker` | 28,747 | not run |
+| `tcb_rd_return` | 48,842 | not run, over 40,000 cells |
+| `tcb_wr_tracker` | 53,967 | not run, over 40,000 cells |
+| `tcb_ingress` | 65,386 | not run, over 40,000 cells |
+| `tcb_order` | 92,766 | not run, over 40,000 cells |
+
+The four units over 40,000 cells need the flow at reduced sizes or split into
+their largest sub-block and the rest, and each needs most of the machine's
+memory for several hours.
 
 ## Gate-level checks
 
@@ -454,26 +478,31 @@ and atomics and copied between slots, so telling a known word from an
 unknown one would need a byte-level model of the array.
 
 `make gate-x` runs the testbench on the unit netlists of the layout build's
-synthesis (`syn/syn.mk` called with the parameters of `rtl/tcb_layout.f`), and
+synthesis (`make synth SYN_SIZE=layout` in the build folder's `gate/`), and
 `make pnr` runs it on each routed netlist. With seed 1 and the rules above, on
-2026-12-21, it gave these results on the synthesized netlists:
+2026-12-21, it gave these results on the netlists of the 06:00 UTC layout
+synthesis of this release's RTL:
 
 | Unit | Result | Rules |
 |---|---|---|
 | `tcb_csr`, `tcb_order`, `tcb_progress` | pass | none |
-| `tcb_snoop` | pass (the routed netlist also passes) | 5 exclusions |
+| `tcb_snoop` | pass | 5 exclusions |
 | `tcb_qos_arb` | pass | 2 exclusions |
 | `tcb_atomic` | pass | 5 exclusions, 1 drive |
 | `tcb_conflict_cam` | pass | 6 exclusions, 2 drives |
 | `tcb_fabric_if` | pass | 16 exclusions, 3 drives |
-| `tcb_ingress` | pass | 29 exclusions |
-| `tcb_line_buffer` | pass, with its slot arrays in flops | 6 exclusions (3 of them the RAM read data) |
+| `tcb_ingress` | pass, at seeds 1, 2 and 3 | 34 exclusions |
+| `tcb_line_buffer` | pass, with its slot arrays in 16 macros | 6 exclusions, 4 tracked values |
 | `tcb_rd_return` | pass | 10 exclusions, 1 drive |
 | `tcb_rd_tracker` | pass | 16 exclusions, 2 qualified vectors, 1 drive |
 | `tcb_wr_tracker` | pass | 25 exclusions, 2 qualified vectors, 1 drive |
 
-Seeds 2 and 3 pass as well on the ten units that have rules, on those
-netlists.
+The ingress first failed at the end of reset, with `m_aord_id`,
+`m_aord_refused`, `m_aop_atop`, `m_aop_size` and `m_aop_offset` unknown. These
+are the payloads of the atomic admission ports that this release added, which
+carry the AW skid buffer's unreset data while `m_aord_valid` and
+`m_aop_valid` are low. They had no rule yet, and they are now excluded while
+their valids are low, as every other payload is.
 
 The line buffer's `fill_mask_idx` is excluded while the fill buffer is empty.
 The rule counts a fill pushed in the current cycle only while `rst_n` is
