@@ -150,7 +150,7 @@ Every target of the requirements, with the run that measured it:
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +116.5 ps at 128/128 (893,432 cells) and +322.0 ps at 32/32 (450,169 cells), no port-to-port path | `make synth` |
-| Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners; the CSR netlist fails the X check; the other 9 not run | `make pnr` |
+| Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the line buffer, conflict CAM and QoS arbiter reached detailed routing (see Layout), the other 6 not run | `make pnr` |
 | Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
@@ -177,7 +177,7 @@ point of every feature, corner case and review case.
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on a tree before the latency-first CompAck picks, the APB reset change, the shared turn counter, the R order table flag and the macro wrapper, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, 72 of 72 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived | `make closure` |
 | Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | CI_FORMAL_RESULT Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and a bounded run of the commit-once assertions at step 9 (`wr_commit_once` itself times out on that fault) | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
-| Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and LAYOUT_X_RESULT | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
+| Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size | all pass | `make gate-unit-tb` |
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
 | CI | `.ci/run` in a fresh clone with an empty HOME, on this release's tree | CI_RUN_RESULT | `.ci/run` |
@@ -405,7 +405,7 @@ below.
 | `tcb_snoop` | 534 | 88.7 um² | +608.3 / +762.3 ps | +10.2 / +16.5 ps | 0 | own and shared testbench pass | 5 minutes |
 | `tcb_progress` | 20,978 | 2,461.9 um² | +508.4 / +1,062.2 ps | +76.9 / +43.7 ps | 0 | own and shared testbench pass | 67 minutes |
 | `tcb_atomic` | 27,883 | 3,509.3 um² | +133.4 / +450.1 ps | +39.9 / +25.6 ps | 0 | shared testbench pass | 117 minutes |
-CSR_ROW
+| `tcb_csr` | 19,656 | 2,438.3 um² | +1.8 / +429.5 ps | +53.8 / +36.0 ps | 0 | shared testbench pass | 119 minutes |
 These runs were made on 2026-12-21 with `NUM_CORES=3` on the shared 8-core
 machine under a load average of 15 to 30, from this release's RTL of each
 unit (the CSR block with `NUM_CORES=3`, on the RTL that resets its APB
@@ -571,25 +571,24 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 No test is listed there now.
 
-- `make pnr` has laid out four of the thirteen units at the layout size.
-  The routed CSR block is clean at both corners, but its netlist fails the
-  shared X check, because `ctx_rd_stream` and `s_apb_prdata` came from the
-  word address and read data registers that the APB timing fix added without
-  a reset. Those registers are now reset, and the RTL and its synthesized
-  netlist pass the check, but the block has not been laid out again.
-  The other units have not been through the flow, because a 30,000-cell unit
-  needs more than an hour and about 9 GB on the shared machine, and two
-  layout runs at once were killed for lack of memory. The release criterion
-  that every unit passes `make pnr` is therefore not met.
-- The line buffer's slot arrays are now 64x64 register file macros at the
-  layout size (32,837 cells with 16 macros, synthesized alone), but the whole
-  layout build has not been synthesized again, `make gate-x` and
-  `make gate-test` have not run on its netlists, and the line buffer has not
-  been laid out with the macros.
-- `make gate-test` has not run on the whole netlist of the bridge. Subsets of
-  unit netlists have run in an otherwise RTL bridge, and the ingress,
-  ordering engine, R return and line buffer netlists have not run under the
-  harness.
+- `make pnr` has not laid out every unit, so the release criterion that every
+  unit passes it is not met, and the release is not tagged. Four of the thirteen units are laid out, each routed with
+  no DRC and no negative slack at both corners, with its netlist known from X:
+  the snoop handler, the progress monitor, the atomic unit and the CSR block.
+  The CSR block's worst setup slack at the slow corner is +1.8 ps.
+  The Layout section lists the others with the stage each reached. Two runs
+  were lost to memory or stopped for time when several layouts, syntheses and
+  test builds shared the machine.
+- Coverage and the mutant table were last measured on an earlier tree of this
+  release. The APB reset logic, the shared turn counter, the R order table's
+  youngest flags and the macro wrapper have not been measured, and
+  `dv/mutants/units.tsv` neither assigns `tcb_turn_count.v` to a unit nor
+  counts the wrapper's new lines.
+- The final tree has had no seed regression, and no run has reached 100
+  seeds per test.
+- Some tests have wall-clock limits as well as cycle watchdogs. In a
+  `make test` run on a machine loaded about twice over, `unit_ingress` and
+  `unit_order` failed on those limits, and both passed when run again alone.
 - The shared gate-level X check drives its random stretch within six
   interface rules and excludes payload outputs while their valid is low, so
   it is narrower than fully random traffic. The line buffer's two write array
@@ -609,10 +608,9 @@ No test is listed there now.
   are bounded at 7 and 16 cycles, and abc pdr gave no answer for them in 10
   and 8 minutes. The head bound cannot reach the 19-cycle bound that applies
   once a stream can be urgent.
-- `wr_order` and `order_commit` ran close to or past their 480 s limit in
-  the last `make formal`, on a machine that other runs loaded about twice
-  over, and `wr_order` timed out, so `make formal` failed there. Their time
-  on an idle two-core machine was not measured again.
+- `wr_order` and `order_commit` run close to or past their 480 s limit on a
+  loaded machine. In a `make formal` run with three jobs beside layout runs,
+  `wr_order` timed out and `order_commit` took 7 minutes.
 - The invariant checkers of the proofs are left out of the top-level build,
   because their scans over every pair of trackers made the top-level runs
   about five times slower. `tcb_order_inv_chk` and `tcb_wr_inv_chk` run in
