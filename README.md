@@ -140,7 +140,7 @@ Every target of the requirements, with the run that measured it:
 | Ordered full-line writes, one stream, 80-cycle grant, 20,000 lines | 0.9 lines per cycle | 0.945 lines per cycle (20,000 lines in 21,160 cycles) | `make test` (`top_perf_write`) |
 | Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 lines per cycle (20,000 lines in 21,376 cycles) | `make test` (`top_perf_read`) |
 | Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.941, reads 0.936 lines per cycle | `make test` (`top_dr6_writes_reads`) |
-| Latency-class write under bulk saturation, commit after its last W beat, maximum over every seed | 120 cycles | 98 cycles, taken at B, over `qos_latency` at 8 seeds for each of its 7 list entries; 97 in `qos_latency_bulk_backpressure`, 96 in `dr10_latency_bursts`, 95 in `dr9_latency_behind_fills`; in `qos_latency_all_streams` 1,536 of 1,536 writes seen by a CPU load at 120 cycles, B or WriteBack at most 100 cycles | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`) |
+| Latency-class write under bulk saturation, commit after its last W beat, maximum over every seed | 120 cycles | 98 cycles, taken at B, over `qos_latency` at 8 seeds for each of its 7 list entries; 97 in `qos_latency_bulk_backpressure`, 96 in `dr10_latency_bursts`, 95 in `dr9_latency_behind_fills`, 95 in `compack_credit_one` with the bridge held to one CompAck credit; in `qos_latency_all_streams` 1,536 of 1,536 writes seen by a CPU load at 120 cycles, B or WriteBack at most 100 cycles | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`) |
 | Snoop answer, back-to-back data snoops, and with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`, `top_snoop_bound_credit_stall`) |
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
 | Commit order at 4 trackers | proved | missed as an unbounded proof across both units: the ordering engine alone is proved unbounded (1-induction, its commit events covered from reset); with 4 write trackers, that no write commits twice is proved unbounded (abc pdr), commit order is bounded at 12 cycles, which catches a younger write committing as chain head at step 9, and the DR-2 freeing rule with every helper invariant at 9 cycles, because neither abc pdr nor k-induction returned for them; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
@@ -172,15 +172,15 @@ point of every feature, corner case and review case.
 
 | Check | What was run | Result | Make target |
 |---|---|---|---|
-| Unit and top-level tests | 19 unit testbench builds and 77 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | CI_TESTS_RESULT | `make test` |
+| Unit and top-level tests | 19 unit testbench builds and 77 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 96 passed, 0 failed, none listed as known (`.ci/run` on 2026-12-21, 8 cores, 613 s for the tests) | `make test` |
 | Seed regression | Every randomized top-level test at fresh seeds, on earlier trees of this release. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix). Every failing seed is in the test list. The final tree has had no regression run | `make regress` |
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on a tree before the latency-first CompAck picks, the APB reset change, the shared turn counter, the R order table flag and the macro wrapper, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, 72 of 72 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived | `make closure` |
-| Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | CI_FORMAL_RESULT Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and a bounded run of the commit-once assertions at step 9 (`wr_commit_once` itself times out on that fault) | `make formal` |
+| Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | 8 of 8 pass in the `.ci/run` of 2026-12-21, 289 s with 8 jobs. In an earlier run with 3 jobs beside layout runs, `wr_order` timed out at its 480 s limit. Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and a bounded run of the commit-once assertions at step 9 (`wr_commit_once` itself times out on that fault) | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
 | Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size | all pass | `make gate-unit-tb` |
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
-| CI | `.ci/run` in a fresh clone with an empty HOME, on this release's tree | CI_RUN_RESULT | `.ci/run` |
+| CI | `.ci/run` in a fresh clone with an empty HOME, on this release's tree | passed in 1,089 s on 2026-12-21 with 8 cores: lint 105 s, elab 82 s, 96 tests 613 s, 8 proofs 289 s. It was not measured on two cores for this tree; the previous tree took 1,129 s under `taskset -c 0,1` | `.ci/run` |
 
 ## Synthesis
 
@@ -422,7 +422,7 @@ The other units have not been laid out:
 
 | Unit | Cells, layout synthesis | Reached |
 |---|---|---|
-| `tcb_line_buffer` | 32,175 and 16 macros | LBUF_REACHED |
+| `tcb_line_buffer` | 32,175 and 16 macros | detailed routing at 30% utilization (42,102 instances after placement), stopped for time at 10% of the router's first iteration, 86 minutes into the flow. The first attempt, at 40%, failed in detailed placement |
 | `tcb_conflict_cam` | 27,727 | detailed routing, stopped after 130 minutes of the flow in the router's second iteration, with 9,031 violations left by its first, to free memory and cores for the CSR block and the line buffer |
 | `tcb_qos_arb` | 18,853 | detailed routing, killed by the kernel for lack of memory at 5.1 GB after 60% of the router's first iteration, 76 minutes into the flow, while other runs filled the machine; not run again |
 | `tcb_fabric_if` | 32,404 | not run |
