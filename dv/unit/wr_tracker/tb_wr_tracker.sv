@@ -1695,12 +1695,11 @@ module tb_wr_tracker #(
     $finish;
   end
 
-  // Offer one op with a fixed answer to its acquire and wait for its allocation
-  task automatic directed_alloc(output int o, input int stream, input int line,
-                                input logic [63:0] mask, input int delay, input bit error,
-                                input int late = 0);
+  // Start a directed op on a free tag
+  function automatic int directed_op(input int stream, input int line, input logic [63:0] mask,
+                                     input string name);
     int t = free_tag();
-    o = op_count++;
+    int o = op_count++;
     ops[o] = '{default: 0};
     ops[o].idx = -1;
     ops[o].stream = stream;
@@ -1708,15 +1707,28 @@ module tb_wr_tracker #(
     ops[o].mask = mask;
     ops[o].data = rand_line();
     ops[o].tag = t;
-    ops[o].rsp_delay = delay;
-    ops[o].rsp_error = error;
-    ops[o].late_delay = late;
-    if (t < 0) fail("directed op finds no free tag");
+    if (t < 0) fail({name, " finds no free tag"});
+    return o;
+  endfunction
+
+  // Offer a directed op and wait for its allocation
+  task automatic offer_op(input int o);
     pending_op = o;
     pending_valid = 1;
     while (pending_valid) begin
       @(stepped);
     end
+  endtask
+
+  // Offer one op with a fixed answer to its acquire and wait for its allocation
+  task automatic directed_alloc(output int o, input int stream, input int line,
+                                input logic [63:0] mask, input int delay, input bit error,
+                                input int late = 0);
+    o = directed_op(stream, line, mask, "directed op");
+    ops[o].rsp_delay = delay;
+    ops[o].rsp_error = error;
+    ops[o].late_delay = late;
+    offer_op(o);
   endtask
 
   // Directed: an acquire Error fails the oldest write of a stream while younger writes of the
@@ -1965,24 +1977,11 @@ module tb_wr_tracker #(
   // Offer one relaxed full-line write of a class, granted at a set cycle
   task automatic report_alloc(output int o, input int stream, input int line, input int qos_class,
                               input longint grant_at);
-    int t = free_tag();
-    o = op_count++;
-    ops[o] = '{default: 0};
-    ops[o].idx = -1;
-    ops[o].stream = stream;
-    ops[o].line = line;
-    ops[o].mask = '1;
+    o = directed_op(stream, line, '1, "report turn op");
     ops[o].relaxed = 1;
-    ops[o].data = rand_line();
-    ops[o].tag = t;
     ops[o].qos_class = qos_class;
     ops[o].grant_at = grant_at;
-    if (t < 0) fail("report turn op finds no free tag");
-    pending_op = o;
-    pending_valid = 1;
-    while (pending_valid) begin
-      @(stepped);
-    end
+    offer_op(o);
   endtask
 
   // Directed: latency-class reports come faster than one a cycle while bulk reports wait.
