@@ -114,6 +114,20 @@ bool wait_b(Env& env, AxiWrite* w, uint64_t max_cycles) {
   return env.run_until([w] { return w->answered; }, max_cycles, "a write response");
 }
 
+uint64_t wrap_address(Rng& rng, uint64_t first, uint64_t end, int len, int& size) {
+  // Narrow the beats until an aligned container fits, since a region may be
+  // smaller than the container or not aligned to it
+  uint64_t wrap = uint64_t(len + 1) << size;
+  uint64_t low = (first + wrap - 1) / wrap * wrap;
+  while (size > 0 && low + wrap > end) {
+    --size;
+    wrap >>= 1;
+    low = (first + wrap - 1) / wrap * wrap;
+  }
+  uint64_t lower = low + wrap * rng.range(0, (end - wrap - low) / wrap);
+  return lower + (1ull << size) * rng.range(0, len);
+}
+
 AxiWrite* random_write(Env& env, const Traffic& t) {
   Rng& r = env.rng;
   int id = r.pick(t.ids);
@@ -151,12 +165,7 @@ AxiWrite* random_write(Env& env, const Traffic& t) {
     static const int lens[] = {1, 3, 7, 15};
     int size = int(r.range(0, 6));
     int len = lens[r.range(0, 3)];
-    while ((uint64_t(len + 1) << size) > uint64_t(lines) * 64) --size;
-    uint64_t bytes = 1ull << size;
-    uint64_t wrap = uint64_t(len + 1) * bytes;
-    uint64_t low = (first + wrap - 1) / wrap * wrap;
-    uint64_t lower = low + wrap * r.range(0, (end - wrap - low) / wrap);
-    uint64_t addr = lower + bytes * r.range(0, len);
+    uint64_t addr = wrap_address(r, first, end, len, size);
     return env.axi.write(id, addr, len, size, BURST_WRAP, user, mode, t.outside_lane);
   }
   // FIXED: every beat to one address

@@ -56,6 +56,8 @@ struct Traffic {
   double empty = 0.01;
   int max_lines = 4;
 };
+// Address of a WRAP burst of len + 1 beats whose container lies in [first, end); size may be narrowed
+uint64_t wrap_address(Rng& rng, uint64_t first, uint64_t end, int len, int& size);
 AxiWrite* random_write(Env& env, const Traffic& t);
 AxiRead* random_read(Env& env, const Traffic& t);
 void randomize_fabric(Env& env, bool faults);

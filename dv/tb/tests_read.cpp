@@ -102,12 +102,7 @@ AxiRead* random_read(Env& env, const Traffic& t) {
     static const int lens[] = {1, 3, 7, 15};
     int size = int(r.range(0, 6));
     int len = lens[r.range(0, 3)];
-    while ((uint64_t(len + 1) << size) > uint64_t(lines) * 64) --size;
-    uint64_t bytes = 1ull << size;
-    uint64_t wrap = uint64_t(len + 1) * bytes;
-    uint64_t low = (first + wrap - 1) / wrap * wrap;
-    uint64_t lower = low + wrap * r.range(0, (end - wrap - low) / wrap);
-    uint64_t addr = lower + bytes * r.range(0, len);
+    uint64_t addr = wrap_address(r, first, end, len, size);
     return env.axi.read(id, addr, len, size, BURST_WRAP, user);
   }
   // FIXED: every beat from one address
