@@ -298,6 +298,7 @@ void Home::dat_sent(Txn* t, bool error) {
   if (--line_acquiring_[t->line] <= 0) line_acquiring_.erase(t->line);
   if (error) {
     ++stats.errors;
+    ++stats.error_data;
     if (t->late)
       ref_.late_answer(t->txn);
     else
@@ -908,11 +909,13 @@ void Home::cpu_complete(Txn* t) {
       ref_.cpu_store(t->cpu, t->line, data, op.mask);
       seen = c.data;
       ++stats.cpu_stores;
+      if (op.kind == CpuOp::ATOMIC) ++stats.cpu_atomics;
       break;
     }
     default: {
       seen = l.mem;
       ++stats.cpu_loads;
+      ++stats.cpu_uncached_loads;
       std::string name = std::string(cpu_name(t->cpu)) + " uncached";
       ref_.observe(name.c_str(), t->line, seen);
       break;
@@ -967,12 +970,16 @@ void Home::cpu_step(int index) {
     it->second.data = merge(it->second.data, data, op.mask);
     ref_.cpu_store(index, op.line, data, op.mask);
     ++stats.cpu_stores;
+    if (op.kind == CpuOp::ATOMIC) ++stats.cpu_atomics;
     if (op.on_done) op.on_done(it->second.data);
     return;
   }
   if (op.kind == CpuOp::EVICT) {
     if (state == C_M) l.mem = it->second.data;
-    if (state != C_I) cpu.cache.erase(it);
+    if (state != C_I) {
+      cpu.cache.erase(it);
+      ++stats.cpu_evicts;
+    }
     l.sharers &= ~(1u << index);
     if (l.owner == index) l.owner = -1;
     if (op.on_done) op.on_done(l.mem);

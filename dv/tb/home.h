@@ -84,6 +84,10 @@ struct HomeStats {
   uint64_t writebacks = 0, wb_dropped = 0, clean_evicts = 0, write_no_snoops = 0, compacks = 0;
   uint64_t snoops = 0, snoop_data = 0, losses = 0, shared_snoops = 0, read_data = 0;
   uint64_t cpu_loads = 0, cpu_stores = 0, cpu_misses = 0;
+  // Subsets of the counts above: uncached loads, atomics among the stores, and error data among the errors
+  uint64_t cpu_uncached_loads = 0, cpu_atomics = 0, error_data = 0;
+  // Evictions that dropped a cached copy
+  uint64_t cpu_evicts = 0;
   uint64_t max_snoop_latency = 0;
 };
 
