@@ -262,7 +262,10 @@ Corner cases
    * - Every kind of traffic at once: writes, reads and atomics on many IDs
        and streams, relaxed, no-snoop and latency-class writes, partial and
        full lines across 4 KB, CPU loads, stores, evictions and atomics on
-       the same lines, Retry, Error and error data
+       the same lines, Retry, Error and error data. The test prints a count
+       for each of these items and fails when one of them is zero, or when
+       fewer than two IDs or streams carried writes, reads or atomics. Every
+       snoop must also be answered within the bound of 8 cycles
      - ``mixed_traffic``
      - none of its own
 
