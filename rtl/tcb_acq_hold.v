@@ -33,8 +33,9 @@ module tcb_acq_hold #(
   reg [PAYLOAD_W-1:0] hold_payload_reg;
   reg hold_latency_reg;
 
-  // Hide the held tracker from the arbiter
-  wire [NUM-1:0] hold_onehot = {{(NUM - 1) {1'b0}}, hold_valid_reg} << hold_idx_reg;
+  // Hide the held tracker from the arbiter. The valid is ANDed in after the shift, because
+  // the index has no reset and holds the arbiter's unknown pick until its first bulk load.
+  wire [NUM-1:0] hold_onehot = {NUM{hold_valid_reg}} & ({{(NUM - 1) {1'b0}}, 1'b1} << hold_idx_reg);
 
   assign req_vec = want_vec & ~hold_onehot;
 

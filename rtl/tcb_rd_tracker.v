@@ -143,12 +143,14 @@ module tcb_rd_tracker #(
   localparam CNT_W = $clog2(NUM_RT + 1);
   localparam SEL_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
-  // One-hot of an index
+  // One-hot of an index, gated by its hit. The hit is ANDed in after the shift, because
+  // an index without reset would otherwise give an unknown vector in simulation while the
+  // hit is low.
   function [NUM_RT-1:0] decode;
     input hit;
     input [RT_IDX_W-1:0] index;
     begin
-      decode = {{(NUM_RT - 1) {1'b0}}, hit} << index;
+      decode = {NUM_RT{hit}} & ({{(NUM_RT - 1) {1'b0}}, 1'b1} << index);
     end
   endfunction
 

@@ -32,13 +32,16 @@ module tcb_wr_hold_pick #(
   wire found;
   wire load = ~valid | fire;
 
-  // Leave the held entry out of the next pick
+  // Leave the held entry out of the next pick. The valid is ANDed in after the shift,
+  // because the index has no reset.
+  wire [N-1:0] hold_onehot = {N{hold_valid_reg}} & ({{(N - 1) {1'b0}}, 1'b1} << hold_idx_reg);
+
   tcb_wr_pick #(
       .N(N)
   ) u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (req & ~({{(N - 1) {1'b0}}, hold_valid_reg} << hold_idx_reg)),
+      .req    (req & ~hold_onehot),
       .advance(load),
       .found  (found),
       .idx    (pick_idx)

@@ -747,9 +747,10 @@ module tcb_wr_tracker #(
   end
 
   // Stream errors as the entries see them. Add the set of this cycle at once, because the
-  // error register shows it a cycle after the commit pointer reaches the next write.
-  wire [NUM_STREAMS-1:0] err_set_dec = {{(NUM_STREAMS - 1) {1'b0}}, err_set_valid_reg} <<
-      err_stream_reg;
+  // error register shows it a cycle after the commit pointer reaches the next write. The
+  // valid is ANDed in after the shift, because the stream register has no reset.
+  wire [NUM_STREAMS-1:0] err_set_dec = {NUM_STREAMS{err_set_valid_reg}} &
+      ({{(NUM_STREAMS - 1) {1'b0}}, 1'b1} << err_stream_reg);
   wire [NUM_STREAMS-1:0] stream_err_seen = stream_err | err_set_dec;
 
   assign m_retire_valid = retire_valid_reg;
