@@ -172,6 +172,11 @@ module tcb_fabric_if #(
   localparam RSP_OWED_W = $clog2(`TCB_RSP_CREDITS + 1) + 1;
   localparam DAT_OWED_W = $clog2(`TCB_FILL_DEPTH + 1) + 1;
 
+  // Reset the timeout clock to the CSR's TIMEOUT reset value of 4096 cycles. With a
+  // one-cycle reset, the CSR register is still unknown at the reset edge.
+  localparam [`TCB_TIMEOUT_W-1:0] TIMEOUT_RESET = 4096;
+  localparam [PERIOD_W-1:0] PERIOD_LAST_RESET = TIMEOUT_RESET[`TCB_TIMEOUT_W-1:AGE_W-1] - 1;
+
   // Response and data inputs, registered
   reg                         rin0_valid_reg;
   reg  [   `TCB_RSP_OP_W-1:0] rin0_op_reg;
@@ -833,6 +838,8 @@ module tcb_fabric_if #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tick_count_reg   <= {PERIOD_W{1'b0}};
+      period_last_reg  <= PERIOD_LAST_RESET;
+      timeout_on_reg   <= 1'b1;
       tmo_valid_reg    <= 1'b0;
       tmo_prefer_r_reg <= 1'b0;
       acq_prefer_r_reg <= 1'b0;
@@ -840,6 +847,8 @@ module tcb_fabric_if #(
       racq_valid_reg   <= 1'b0;
     end else begin
       tick_count_reg   <= tick_count_next;
+      period_last_reg  <= period_last_next;
+      timeout_on_reg   <= timeout_on_next;
       tmo_valid_reg    <= tmo_valid_next;
       tmo_prefer_r_reg <= tmo_prefer_r_next;
       acq_prefer_r_reg <= acq_prefer_r_next;
@@ -850,8 +859,6 @@ module tcb_fabric_if #(
 
   // Flit fields
   always @(posedge clk) begin
-    period_last_reg <= period_last_next;
-    timeout_on_reg <= timeout_on_next;
     tmo_side_reg   <= tmo_side_next;
     tmo_widx_reg   <= tmo_widx_next;
     tmo_ridx_reg   <= tmo_ridx_next;
