@@ -61,9 +61,9 @@ Clock and reset
      - Synchronous reset, active low.
 
 No output of the bridge depends combinationally on an input, with one
-exception. While ``rst_n`` is low, the ready, valid and credit outputs are
-forced low, and that gating is the only combinational path from an input port
-to an output port. Reset is described in `Reset`_.
+exception. While ``rst_n`` is low, the ready, valid and credit outputs and
+``irq`` are forced low, and that gating is the only combinational path from an
+input port to an output port. Reset is described in `Reset`_.
 
 
 AXI4 slave port
@@ -1775,8 +1775,8 @@ Interrupt
    * - ``irq``
      - out
      - 1
-     - Level, driven from a register. High while ``ERR_TYPE.VALID`` and
-       ``CTRL.IRQ_EN`` are both set. It rises in the cycle after the report,
+     - Level, driven from a register and forced low while ``rst_n`` is low.
+       High while ``ERR_TYPE.VALID`` and ``CTRL.IRQ_EN`` are both set. It rises in the cycle after the report,
        together with ``VALID``, and falls in the cycle after the clearing
        write.
 

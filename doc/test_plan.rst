@@ -226,6 +226,11 @@ Corner cases
        its usual number of cycles
      - ``apb_reset_overlap``
      - none
+   * - A one-cycle reset while ``irq`` is high. The testbench checks in every
+       cycle with ``rst_n`` low, the first one included, that every ready,
+       valid and credit output and ``irq`` are low
+     - ``apb_reset_overlap``, and every test that resets the bridge
+     - none
    * - Latency-class writes on four streams, in bursts of four, while bulk
        bursts keep uncommitted writes in the other 60 streams, over 8 seeds.
        A CPU load whose snoop reaches the bridge 120 cycles after the last W

@@ -480,9 +480,9 @@ module tcb_iocb #(
   assign alloc_fire  = alloc_valid & alloc_ready;
   assign ralloc_fire = ralloc_valid & ralloc_ready;
 
-  // Hold every valid, ready and credit return low while in reset, including
-  // the first reset cycle, before the synchronous reset has cleared the
-  // registers behind them
+  // Hold every valid, ready and credit return and the interrupt low while in
+  // reset, including the first reset cycle, before the synchronous reset has
+  // cleared the registers behind them
   wire unit_m_req_wacq_valid;
   wire unit_m_req_racq_valid;
   wire unit_m_req_wrel_valid;
@@ -499,6 +499,7 @@ module tcb_iocb #(
   wire unit_s_axi_bvalid;
   wire unit_s_axi_arready;
   wire unit_s_axi_rvalid;
+  wire unit_irq;
 
   assign m_req_wacq_valid = unit_m_req_wacq_valid & rst_n;
   assign m_req_racq_valid = unit_m_req_racq_valid & rst_n;
@@ -516,6 +517,7 @@ module tcb_iocb #(
   assign s_axi_bvalid = unit_s_axi_bvalid & rst_n;
   assign s_axi_arready = unit_s_axi_arready & rst_n;
   assign s_axi_rvalid = unit_s_axi_rvalid & rst_n;
+  assign irq = unit_irq & rst_n;
 
   // Collect the signals whose consumers are not built yet and the AXI
   // attributes the bridge ignores
@@ -1296,7 +1298,7 @@ module tcb_iocb #(
       .resv_rd(resv_rd),
       .slot_table(slot_table),
       .stream_err(stream_err),
-      .irq(irq),
+      .irq(unit_irq),
       .s_err_set_valid(err_set_valid),
       .s_err_set_stream(err_set_stream),
       .s_wtrk_err_valid(wt_err_valid),

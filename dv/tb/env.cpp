@@ -57,10 +57,9 @@ void Env::step() {
                 out.ack_valid[1] || out.snprsp_valid || out.mdat_valid || in.snp_valid || in.rsp_valid[0] ||
                 in.rsp_valid[1] || in.dat_valid || in.psel;
   if (active || in_reset) last_activity_ = Log::cycle;
-  // Outputs are checked from the first rising edge with rst_n low, or from the
-  // first cycle of reset with +strict_reset
+  // Check the outputs in every cycle with rst_n low, the first one included
   if (in_reset) {
-    if (Log::cycle > reset_start_ || (strict_reset && Log::cycle > 0)) check_reset_outputs(out);
+    check_reset_outputs(out);
   } else {
     axi.sample(in, out);
     home.sample(in, out, false);

@@ -61,7 +61,6 @@ class Env {
   uint64_t stall_limit = 20000;
   // Report RTL assertions without failing, to look past them while debugging
   bool rtl_errors_warn = false;
-  bool strict_reset = false;
   bool in_reset = false;
   Cycle reset_end = 0;
   // The first cycle after the last reset (rst_n high at its rising edge)

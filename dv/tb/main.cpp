@@ -47,7 +47,6 @@ int main(int argc, char** argv) {
   env.watchdog = args.get_int("cycles", entry->watchdog);
   env.wall_limit = double(args.get_int("seconds", 120));
   env.rtl_errors_warn = args.get("rtl_errors") == "warn";
-  env.strict_reset = args.has("strict_reset");
   try {
     env.reset(8);
     entry->fn(env, args);

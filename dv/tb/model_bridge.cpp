@@ -490,6 +490,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   out = BridgeOut();
   if (!in.rst_n) {
     if (fault("pready_in_reset")) out.pready = in.psel && in.penable;
+    if (fault("irq_in_reset")) out.irq = (err_type_ & TCB_ERR_VALID) && (ctrl_ & TCB_CTRL_IRQ_EN);
     out_ = out;
     return;
   }

@@ -353,6 +353,28 @@ TB_TEST(apb_reset_overlap, 200000) {
     if (!cut_write && cut_in_access && !read_waited)
       miss("round %d: the read completed in its first access cycle, before the reset", round);
   }
+
+  // Log a fabric error with IRQ_EN set, then reset for one cycle. The environment
+  // checks that irq is low from the first reset cycle on.
+  info("reset with irq high");
+  env.ref.faults_expected = true;
+  uint64_t error_line = kCsrLine + 64;
+  env.home.acquire_hook = [error_line](const RequestInfo& r, Decision& d) {
+    if (r.line != error_line) return false;
+    d.answer = Answer::ERROR;
+    return true;
+  };
+  AxiWrite* w = env.axi.write(3, error_line * 64, 1, 4, BURST_INCR, 0, STROBE_FULL);
+  if (!wait_b(env, w, 20000)) return;
+  env.home.acquire_hook = nullptr;
+  env.csr_write(TCB_CTRL, TCB_CTRL_IRQ_EN);
+  env.run(1);
+  if (!env.last_out.irq) miss("irq low with IRQ_EN and a logged error before the reset");
+  env.reset(1);
+  env.run(1);
+  if (env.last_out.irq) miss("irq high in the first cycle after reset");
+  expect_csr(env, TCB_ERR_TYPE, 0, "ERR_TYPE cleared by the reset");
+
   if (pready_first.size() != 1)
     miss("PREADY in the first cycle after reset depends on the access cut by the reset, low after rounds %s only",
          pready_low.c_str());
