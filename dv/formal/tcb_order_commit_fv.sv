@@ -164,6 +164,36 @@ module tcb_order_commit_fv #(
     end
   end
 
+`ifdef TCB_FV_ISSUE
+  // Issue offers a live entry once, in allocation order, and in ordered
+  // mode only at the commit pointer
+  logic [NUM_WT-1:0] watch_issued;
+
+  always_comb begin
+    for (int t = 0; t < NUM_WT; t++) watch_issued[t] = dut.u_tcb_order_inv_chk.watch_issued[t];
+  end
+
+  for (genvar t = 0; t < NUM_WT; t++) begin : gen_issue
+    always_comb begin
+      if (started && rst_n) begin
+        a_issue_live :
+        assert (!issue_vec[t] || (watch_live[t] && !watch_issued[t] &&
+                                  (!ordered_mode[watch_stream[t]] || at_commit[t])));
+      end
+    end
+
+    for (genvar u = 0; u < NUM_WT; u++) begin : gen_older
+      if (u != t) begin : gen_pair
+        always_comb begin
+          if (started && rst_n && watch_live[t] && watch_live[u] &&
+              watch_stream[t] == watch_stream[u] && distance[u] < distance[t] && !watch_issued[u])
+            a_issue_order : assert (!issue_vec[t]);
+        end
+      end
+    end
+  end
+`endif
+
   // Reach the commit events under the environment above. The cover proof
   // runs these from reset, so the induction step of the commit proof is
   // known to hold over states that the assumptions allow.

@@ -1,13 +1,20 @@
 # Commit order end to end, with the ordering engine and 4 write trackers at
-# 4 streams and 32 ring entries. Bounded proof, depth 12 cycles from reset,
-# of the commit order assertions of the write tracker's invariant checker
-# alone. A younger write that acquires for itself commits as chain head no
-# earlier than step 9, so the depth covers that fault with two cycles to
-# spare. The helper invariants are left to wr_order, because checking them
-# at every step made step 8 alone take minutes.
+# 4 streams and 32 ring entries. Unbounded, by k-induction of depth 1 over
+# the assertions of the write tracker's invariant checker: commit order,
+# commit-once, the tracker side of the freeing rule and every tracker state
+# invariant. The commit-side assertions of the ordering engine's checker and
+# the assertions of the cross-unit checker are assumed one cycle late, and
+# order_commit and wr_order prove them. Each of the three proofs assumes
+# every assertion in the step before and checks its own in the last step,
+# so together they form the induction step over all of them. The issue-side
+# invariants are left to order_issue_inv.
+#
+# The delay registers are mapped to gates, because the model script of sby
+# moves a delayed assumption back to the current cycle (chformal -assume
+# -early), which would make the proofs assume each other in the same cycle.
 [options]
-mode bmc
-depth 12
+mode prove
+depth 1
 timeout 480
 
 [engines]
@@ -22,7 +29,10 @@ setundef -undriven -anyseq
 async2sync
 chformal -lower
 chformal -assert -early
-chformal -assert -remove t:$assert c:*a_commit_order* c:*a_commit_once* %u %d
+chformal -remove */*a_iss_* */*a_live_issued*
+chformal -assert -delay 1 t:$assert a:src=tcb_wr_inv_chk.sv* %d
+chformal -assert -assert2assume t:$assert a:src=tcb_wr_inv_chk.sv* %d
+simplemap t:$ff
 
 [files]
 rtl/tcb_defines.vh

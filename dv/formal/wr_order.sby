@@ -1,15 +1,17 @@
-# Commit order end to end and the freeing rule of review case DR-2, with the
-# ordering engine and 4 write trackers at 4 streams and 32 ring entries.
-# Bounded proof, depth 9 cycles from reset, which also checks every helper
-# invariant of the three invariant checkers. No unbounded proof returned.
-# k-induction of depth 1 over those invariants ran 15 minutes without an
-# answer, and abc pdr proved 68 of the 236 assertions in 13 minutes. The
-# depth reaches a freed tracker (a free that ignores the fence fails at step
-# 6). A younger write that commits as chain head appears at step 9, so commit
-# order is checked deeper, and alone, by wr_commit_order.
+# The freeing rule of review case DR-2 end to end, with the ordering engine
+# and 4 write trackers at 4 streams and 32 ring entries. Unbounded, by
+# k-induction of depth 1 over the assertions of the cross-unit invariant
+# checker and the append rules of the ordering engine's checker: a tracker
+# is freed only after its stream's commit pointer has stepped past its ring
+# entry, and is appended only while it has no live entry, to a ring with
+# space and outside the live entries of other streams. Those append rules
+# are the environment under which order_commit and order_issue_inv prove
+# the engine alone. The other assertions of the three checkers are assumed
+# one cycle late, as in wr_commit_order, and the issue-side invariants are
+# left out.
 [options]
-mode bmc
-depth 9
+mode prove
+depth 1
 timeout 480
 
 [engines]
@@ -24,6 +26,10 @@ setundef -undriven -anyseq
 async2sync
 chformal -lower
 chformal -assert -early
+chformal -remove */*a_iss_* */*a_live_issued*
+chformal -assert -delay 1 t:$assert a:src=tcb_wr_order_inv_chk.sv* */*a_app_* %u %d
+chformal -assert -assert2assume t:$assert a:src=tcb_wr_order_inv_chk.sv* */*a_app_* %u %d
+simplemap t:$ff
 
 [files]
 rtl/tcb_defines.vh
