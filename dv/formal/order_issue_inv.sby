@@ -2,10 +2,10 @@
 # under the environment of the commit proof. Unbounded, by k-induction of
 # depth 1 over the issue-side invariants of the ordering engine's invariant
 # checker, less the head buffer contents, which order_issue_buf proves. The
-# commit-side assertions, which order_commit proves, and the head buffer
-# contents are assumed one cycle late, as in wr_commit_order. The issue
-# order assertions of order_issue_offer are removed, because that proof
-# assumes these invariants in the same cycle.
+# commit-side assertions, which order_commit and order_commit_ring prove,
+# and the head buffer contents are assumed one cycle late, as in
+# wr_commit_order. The issue order assertions of order_issue_offer are
+# removed, because that proof assumes these invariants in the same cycle.
 #
 # The environment is narrower than that of order_issue, which lets any
 # tracker without a watched entry be appended, so order_issue stays as a

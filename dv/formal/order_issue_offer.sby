@@ -2,9 +2,9 @@
 # under the environment of the commit proof: an entry is offered once, in
 # allocation order, and in ordered mode only at the commit pointer.
 # Unbounded. Every other assertion is assumed in the same cycle, which is
-# sound because order_commit, order_issue_inv and order_issue_buf prove them
-# without these, so the proof checks that the invariants imply the issue
-# order in every cycle.
+# sound because order_commit, order_commit_ring, order_issue_inv and
+# order_issue_buf prove them without these, so the proof checks that the
+# invariants imply the issue order in every cycle.
 [options]
 mode prove
 depth 1

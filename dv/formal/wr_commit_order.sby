@@ -4,10 +4,10 @@
 # commit-once, the tracker side of the freeing rule and every tracker state
 # invariant. The commit-side assertions of the ordering engine's checker and
 # the assertions of the cross-unit checker are assumed one cycle late, and
-# order_commit and wr_order prove them. Each of the three proofs assumes
-# every assertion in the step before and checks its own in the last step,
-# so together they form the induction step over all of them. The issue-side
-# invariants are left to order_issue_inv.
+# order_commit, order_commit_ring and wr_order prove them. Each of these
+# proofs assumes every assertion in the step before and checks its own in
+# the last step, so together they form the induction step over all of them.
+# The issue-side invariants are left to order_issue_inv and order_issue_buf.
 #
 # The delay registers are mapped to gates, because the model script of sby
 # moves a delayed assumption back to the current cycle (chformal -assume
