@@ -1084,11 +1084,10 @@ order and the freeing rule) and ``tcb_wr_order_inv_chk`` (both units), and
 the snoop bound in ``tcb_snoop_prop_chk``. The three invariant checkers scan
 every pair of trackers and every ring position each cycle, so the top-level
 build leaves them out. The first two run in the ordering engine and write
-tracker unit testbenches, and the third is checked by the proof alone. The target
-fails on a failed, undecided or timed-out proof and on a missing tool. It
-took about 4 minutes on two jobs and 6 minutes on one before the commit
-order, commit-once and cover proofs were added, which took 78, 35 and 21 s
-of a later run on a loaded machine.
+tracker unit testbenches, and the third is checked by the proofs alone. The
+target fails on a failed, undecided or timed-out proof and on a missing
+tool. With 2 jobs it took 5.5 minutes on a machine loaded about twice over,
+and no proof took more than 155 s.
 
 .. list-table::
    :header-rows: 1
@@ -1111,6 +1110,11 @@ of a later run on a loaded machine.
      - BMC, 7 cycles
      - An entry is offered once, in allocation order, and in ordered mode
        only at the commit pointer.
+   * - Issue order under the append rules
+     - ``tcb_order``
+     - 1-induction, unbounded
+     - The issue order above for every tracker, under the environment of the
+       commit proof, with the issue-side invariants of ``tcb_order_inv_chk``.
    * - Head bound
      - ``tcb_order``
      - BMC, 16 cycles
@@ -1131,17 +1135,17 @@ of a later run on a loaded machine.
        inheritance landing and at NsComp all count.
    * - Write commit order
      - ``tcb_order``, ``tcb_wr_tracker``
-     - BMC, 12 cycles
+     - 1-induction, unbounded
      - A non-relaxed write never commits while an older non-relaxed write of
        its stream is uncommitted and not failed, and no write commits twice.
-       Every kind of commit counts.
-   * - Freeing rule and helper invariants
+       Every kind of commit counts. Every assertion of ``tcb_wr_inv_chk``.
+   * - Freeing rule
      - ``tcb_order``, ``tcb_wr_tracker``
-     - BMC, 9 cycles
-     - The commit order above, and a tracker is freed only after its
-       stream's commit pointer has stepped past its ring entry, as seen from
-       the pointers alone (review case DR-2). Every assertion of the three
-       invariant checkers.
+     - 1-induction, unbounded
+     - A tracker is freed only after its stream's commit pointer has stepped
+       past its ring entry, as seen from the pointers alone (review case
+       DR-2), and a tracker is appended only while it has no live entry.
+       Every assertion of ``tcb_wr_order_inv_chk``.
    * - Snoop bound
      - ``tcb_snoop``, ``tcb_line_buffer``, ``tcb_fabric_rel``
      - k-induction, unbounded
@@ -1166,40 +1170,129 @@ specification, and leaves the CAM, the trackers, releases and every
 request-side credit free.
 
 The commit proof closes by k-induction of depth 1 over the commit-side
-invariants of ``tcb_order_inv_chk``. Its base case checks only the reset
-state, so the proof rests on the induction step, and the step is known not
-to be vacuous. The reachability proof reaches every commit event above under
-the same assumptions. The step fails once the invariant checker's assertions
-are removed, and it fails on an added assertion that is false in a reachable
-state. A fault planted in a copy of the stream context, which lands a commit
-refill in the slot given by the count before a pass of the same cycle, fails
-the step and has a counterexample from reset at step 7. Note that
+invariants of ``tcb_order_inv_chk``, split into ``order_commit`` and
+``order_commit_ring`` (see `Split induction`_). Its base case checks only
+the reset state, so the proof rests on the induction step, and the step is
+known not to be vacuous. The reachability proof reaches every commit event
+above under the same assumptions. The step failed once the invariant
+checker's assertions were removed, and it failed on an added assertion that
+is false in a reachable state, both before the split. A fault planted in a
+copy of the stream context, which lands a commit refill in the slot given by
+the count before a pass of the same cycle, has a counterexample from reset
+at step 7 and fails both induction steps. Note that
 ``read_slang`` flattens the design into one module, so a ``chformal``
 selection by the checker's module name or by an instance name without the
 ``dut.`` prefix matches no cell and removes nothing, without a warning.
 
-The issue-side invariants did not close within 10 minutes and are checked in
-simulation and in the bounded proofs. The head bound at 16 cycles does not
-detect an unfair refill arbiter, and it cannot reach the 19-cycle bound that
-applies once a stream can be urgent, so the refill grant bounds are checked
-in simulation only.
+The head bound at 16 cycles does not detect an unfair refill arbiter, and it
+cannot reach the 19-cycle bound that applies once a stream can be urgent, so
+the refill grant bounds are checked in simulation only. An unbounded head
+bound needs an invariant that ranks the refill arbiter's round-robin state
+against every waiting stream, and none has been written.
 
-The commit order and freeing rule proofs stay bounded. k-induction of depth
-1 over the three invariant checkers did not return within 15 minutes (and
-within 25 minutes in an earlier run with the engine's commit-side invariants
-assumed), and abc pdr over all 236 assertions proved 68 of them in 13
-minutes and was stopped. On the commit order and commit-once assertions
-alone, pdr proved the commit-once ones in under a minute, and on the commit
-order ones alone it gave no answer in 35 minutes. The model that pdr reads
-must hold no undefined bits, so the commit-once proof maps the netlist to
-gates and makes those bits free, which only widens what the proof covers.
-The freeing rule proof checks every helper invariant at each step, and its 9
-cycles reach a freed tracker, where a free that ignores the fence fails at
-step 6. A younger write that acquires for itself commits as chain head no
-earlier than step 9, so the commit order proof checks only the commit order
-assertions, which reach 12 cycles in about a minute. With every invariant
-checked, step 8 alone took minutes. The line release part of the freeing
-rule follows from the tracker's own free condition and is checked in
+Split induction
+---------------
+
+One induction step over all three invariant checkers did not return within
+25 minutes, and abc pdr proved 68 of their 236 assertions in 13 minutes.
+The commit proof of the engine alone took up to 7 minutes and timed out at
+480 s on a loaded machine. The proofs therefore split the assertions into
+groups. Each proof checks its own group in the last step of a depth-1
+induction and assumes every other group one cycle late, that is, in the
+step before. Together the proofs form the induction step over every
+assertion, and each base case starts from reset. A proof may assume a group
+in the same cycle only if that group is proved without it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 40 24
+
+   * - Proof
+     - Model
+     - Checks
+     - Assumes
+   * - ``order_commit``
+     - engine
+     - the commit-side invariants of ``tcb_order_inv_chk`` and the commit
+       proof's own assertions, less the ring contents (82)
+     - the append rules, the rest one cycle late
+   * - ``order_commit_ring``
+     - engine
+     - the ring contents: the window assertion, ``a_live_entry`` and the
+       commit head buffers (32)
+     - the append rules, the rest one cycle late
+   * - ``order_issue_inv``
+     - engine
+     - the issue-side invariants, less the issue head buffers (29)
+     - the append rules, the rest one cycle late
+   * - ``order_issue_buf``
+     - engine
+     - the issue head buffers (12)
+     - the append rules, the rest one cycle late
+   * - ``order_issue_offer``
+     - engine
+     - the issue order of every tracker (16)
+     - the append rules, the rest in the same cycle
+   * - ``wr_commit_order``
+     - both units
+     - every assertion of ``tcb_wr_inv_chk`` (86)
+     - the rest one cycle late
+   * - ``wr_order``
+     - both units
+     - every assertion of ``tcb_wr_order_inv_chk`` and the append rules of
+       ``tcb_order_inv_chk`` (32)
+     - the rest one cycle late
+
+The proofs of the engine alone take the append rules as their environment.
+``wr_order`` proves those rules in the connected model from the state of the
+cycle before, so the engine proofs hold for the engine inside it. The
+connected proofs leave the issue-side invariants out, because none of their
+groups needs them.
+
+``chformal -delay`` adds one register per delayed assumption. The proofs map
+these registers to gates, because the model script of SymbiYosys runs
+``chformal -assume -early``, which would move a delayed assumption back into
+the current cycle and let two proofs assume each other in the same cycle.
+The groups are selected by source file and by label. A selection that
+matches nothing changes nothing without a warning, so after you change one,
+compare the count of ``yosys-smt2-assert`` lines in the proof's
+``model/design_smt2.smt2`` with the table.
+
+Each split proof fails on a fault planted in a copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Fault
+     - Result
+   * - A write commits as chain head as well as when it is oldest
+     - ``wr_commit_order`` fails its induction step at ``a_commit_order``,
+       and a bounded run of the commit order assertions fails from reset at
+       step 9
+   * - A tracker is freed without its fence
+     - ``wr_order`` fails its induction step at ``a_free_after_pass``, and
+       a bounded run of every assertion fails from reset at step 6
+   * - The issue head is offered in ordered mode away from the commit
+       pointer
+     - ``order_issue_offer`` fails its induction step at ``a_issue_live``,
+       and ``order_issue`` fails from reset at step 3
+   * - The commit pointer no longer pushes the issue pointer when it
+       passes the issue head
+     - ``order_issue_inv`` fails its induction step at ``a_iss_lead``
+   * - An issue refill lands in the slot given by the count before a shift
+       of the same cycle
+     - ``order_issue_buf`` fails its induction step at ``a_iss_buf``
+   * - A commit refill lands in the slot given by the count before a pass
+       of the same cycle
+     - ``order_commit`` fails its induction step at
+       ``a_oldest_at_commit``, and ``order_commit_ring`` at ``a_cmt_buf``
+
+The commit-once proof runs abc pdr on the commit-once assertions alone,
+without helper invariants. The model that pdr reads must hold no undefined
+bits, so the proof maps the netlist to gates and makes those bits free,
+which only widens what the proof covers. The line release part of the
+freeing rule follows from the tracker's own free condition and is checked in
 simulation only.
 
 

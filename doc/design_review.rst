@@ -49,14 +49,12 @@ Architecture plan
        unbounded, that the oldest flag and the fence name a tracker only
        while its own entry is at the commit pointer, given that no tracker is
        appended while its entry is live. With the write tracker array
-       connected it proves, bounded at 9 cycles, that a tracker is freed only
-       after its stream's commit pointer has passed its ring entry and that
-       no tracker is appended while its entry is live, and bounded at 12
-       cycles that writes of a stream commit in order. ``tcb_order_prop_chk``
-       asserts these in every simulation and ``tcb_wr_inv_chk`` in the write
-       tracker unit testbenches. The freeing rule and commit order across
-       both units have no unbounded proof, because neither abc pdr nor
-       k-induction returned.
+       connected it proves, also unbounded, that a tracker is freed only
+       after its stream's commit pointer has passed its ring entry, that no
+       tracker is appended while its entry is live, and that writes of a
+       stream commit in order. ``tcb_order_prop_chk`` asserts these in every
+       simulation and ``tcb_wr_inv_chk`` in the write tracker unit
+       testbenches.
    * - DR-3
      - A 64-line AW is accepted, but only 8 of its line ops fit the ring. An AR
        of the same stream to line 62 finds neither a CAM entry nor a fence,

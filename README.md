@@ -143,7 +143,7 @@ Every target of the requirements, with the run that measured it:
 | Latency-class write under bulk saturation, commit after its last W beat, maximum over every seed | 120 cycles | 98 cycles, taken at B, over `qos_latency` at 8 seeds for each of its 7 list entries; 97 in `qos_latency_bulk_backpressure`, 96 in `dr10_latency_bursts`, 95 in `dr9_latency_behind_fills`, 95 in `compack_credit_one` with the bridge held to one CompAck credit; in `qos_latency_all_streams` 1,536 of 1,536 writes seen by a CPU load at 120 cycles, B or WriteBack at most 100 cycles | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`) |
 | Snoop answer, back-to-back data snoops, and with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`, `top_snoop_bound_credit_stall`) |
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
-| Commit order at 4 trackers | proved | missed as an unbounded proof across both units: the ordering engine alone is proved unbounded (1-induction, its commit events covered from reset); with 4 write trackers, that no write commits twice is proved unbounded (abc pdr), commit order is bounded at 12 cycles, which catches a younger write committing as chain head at step 9, and the DR-2 freeing rule with every helper invariant at 9 cycles, because neither abc pdr nor k-induction returned for them; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
+| Commit order at 4 trackers | proved | proved, unbounded, across the ordering engine and 4 write trackers by a 1-induction split by group of assertions, with the DR-2 freeing rule and every helper invariant. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment. The head bound is bounded at 16 cycles | `make formal` |
 | Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, on an earlier tree of this release (not measured on the final tree) | `make closure` |
 | Test plan cover points | every point hit | 72 of 72, on the same earlier tree | `make closure` |
 | Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, on the same earlier tree | `make closure` |
@@ -175,7 +175,7 @@ point of every feature, corner case and review case.
 | Unit and top-level tests | 19 unit testbench builds and 77 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 96 passed, 0 failed, none listed as known (`.ci/run` on 2026-12-21, 8 cores, 613 s for the tests) | `make test` |
 | Seed regression | Every randomized top-level test at fresh seeds, on earlier trees of this release. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix). Every failing seed is in the test list. The final tree has had no regression run | `make regress` |
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on a tree before the latency-first CompAck picks, the APB reset change, the shared turn counter, the R order table flag and the macro wrapper, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, 72 of 72 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived | `make closure` |
-| Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | 8 of 8 pass in the `.ci/run` of 2026-12-21, 289 s with 8 jobs. In an earlier run with 3 jobs beside layout runs, `wr_order` timed out at its 480 s limit. Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and a bounded run of the commit-once assertions at step 9 (`wr_commit_once` itself times out on that fault) | `make formal` |
+| Formal | The ordering engine alone: `order_commit` and `order_commit_ring` (commit side, unbounded), `order_issue_inv`, `order_issue_buf` and `order_issue_offer` (issue side and the issue order of every tracker, unbounded, under the write trackers' append rules), `order_commit_cover` (its commit events reached from reset), `order_issue` (issue order in a wider environment, 7 cycles) and `order_bound` (16 cycles). With 4 write trackers: `wr_commit_order` (commit order, commit-once and every tracker invariant) and `wr_order` (the DR-2 freeing rule and the append rules), both unbounded, and `wr_commit_once` (abc pdr, unbounded). `snoop` (k-induction). The unbounded proofs other than `snoop` and `wr_commit_once` are one depth-1 induction split by group of assertions ("Turnings-IOCB architecture", Split induction). At 4 trackers and 4 streams. Faults planted in copies of the RTL: a younger write committing as chain head, a free without the fence, an issue offer in ordered mode away from the commit pointer, an issue pointer that the commit pointer no longer pushes, and an issue and a commit refill landing in the wrong head slot | 12 of 12 pass in `make formal FORMAL_JOBS=2` on 2026-12-21, 328 s on a machine loaded about twice over. The longest proofs were `order_commit_ring` (154 s) and `order_issue_inv` (149 s), and `wr_commit_order` and `wr_order` took 27 and 35 s. In an earlier run of the same kind, `order_commit` as one proof timed out at 480 s. `.ci/run` was not run again on this tree. Each planted fault fails: `wr_commit_order` at its induction step (and a bounded run of commit order from reset at step 9), `wr_order` at its induction step (from reset at step 6), `order_issue_offer` at its induction step (`order_issue` from reset at step 3), `order_issue_inv` and `order_issue_buf` at their induction steps, and `order_commit` and `order_commit_ring` both at their induction steps | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
 | Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size | all pass | `make gate-unit-tb` |
@@ -593,29 +593,34 @@ No test is listed there now.
   interface rules and excludes payload outputs while their valid is low, so
   it is narrower than fully random traffic. The line buffer's two write array
   data outputs are excluded in every cycle.
-- Commit order across the ordering engine and the write trackers has no
-  unbounded proof. `wr_commit_order` proves it bounded at 12 cycles, which
-  catches a planted fault that lets a younger write commit as chain head (it
-  fails at step 9), and `wr_order` proves the freeing rule (DR-2) with every
-  helper invariant at 9 cycles. abc pdr over the 236 assertions of `wr_order`
-  proved 68 of them in 13 minutes and was stopped. On the commit order and
-  commit-once assertions alone it proved the four commit-once assertions in
-  under a minute, which is `wr_commit_once`, and the four commit order ones
-  alone gave no answer in 35 minutes. k-induction of depth 1 over the helper
-  invariants did not return within 15 minutes. Deeper runs of commit order
-  alone took 3.5 minutes for step 13 on a loaded machine, so the depth is
-  kept at 12. The issue order and head bound proofs of the ordering engine
-  are bounded at 7 and 16 cycles, and abc pdr gave no answer for them in 10
-  and 8 minutes. The head bound cannot reach the 19-cycle bound that applies
-  once a stream can be urgent.
-- `wr_order` and `order_commit` run close to or past their 480 s limit on a
-  loaded machine. In a `make formal` run with three jobs beside layout runs,
-  `wr_order` timed out and `order_commit` took 7 minutes.
+- The unbounded proofs across the ordering engine and the write trackers,
+  and those of the engine's issue side, are split by group of assertions.
+  Each proof checks its group and assumes the others one cycle late, so the
+  proofs hold only together, and a proof that fails or is left out of
+  `make formal` leaves the others without a basis. One induction step over
+  all three invariant checkers did not return within 25 minutes, and
+  `order_commit` as one proof timed out at its 480 s limit in a
+  `make formal` run with 2 jobs on a loaded machine, which is why it is
+  split into `order_commit` and `order_commit_ring`. The proofs of the
+  engine alone assume the append rules that `wr_order` proves for the write
+  trackers. `order_issue` keeps a wider environment and stays bounded at 7
+  cycles. The head bound stays bounded at 16 cycles, and it cannot reach the
+  19-cycle bound that applies once a stream can be urgent. abc pdr gave no
+  answer for it in 8 minutes. A k-induction of depth 24 under the append
+  rules, with every invariant assumed, failed its step on a helper of its
+  own harness (no urgent stream before a latency-class append) after 5.5
+  minutes, and its base case took over 9 minutes to reach step 16, so it was
+  stopped.
+- A failed induction step in a split proof stops yosys-smtbmc while it
+  writes the witness file of the counterexample, after the VCD trace, so
+  SymbiYosys reports ERROR rather than UNKNOWN. The log still names the
+  failing assertion. The proofs without delayed assumptions report UNKNOWN
+  as before.
 - The invariant checkers of the proofs are left out of the top-level build,
   because their scans over every pair of trackers made the top-level runs
   about five times slower. `tcb_order_inv_chk` and `tcb_wr_inv_chk` run in
   the unit testbenches, and the invariants that span both units
-  (`tcb_wr_order_inv_chk`) are checked only by the bounded proof.
+  (`tcb_wr_order_inv_chk`) are checked only by the proofs.
 - The report pick's bulk bound is reached only by the 128-tracker build of
   the write tracker unit testbench. Its 4-tracker build cannot hold enough
   latency-class reports at once, so there its directed report test checks the
