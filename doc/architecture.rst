@@ -1194,7 +1194,8 @@ Split induction
 ---------------
 
 One induction step over all three invariant checkers did not return within
-25 minutes, and abc pdr proved 68 of their 236 assertions in 13 minutes.
+15 minutes, nor within 25 minutes with the engine's commit-side invariants
+assumed, and abc pdr proved 68 of their 236 assertions in 13 minutes.
 The commit proof of the engine alone took up to 7 minutes and timed out at
 480 s on a loaded machine. The proofs therefore split the assertions into
 groups. Each proof checks its own group in the last step of a depth-1

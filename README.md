@@ -598,7 +598,7 @@ No test is listed there now.
   Each proof checks its group and assumes the others one cycle late, so the
   proofs hold only together, and a proof that fails or is left out of
   `make formal` leaves the others without a basis. One induction step over
-  all three invariant checkers did not return within 25 minutes, and
+  all three invariant checkers did not return within 15 minutes, and
   `order_commit` as one proof timed out at its 480 s limit in a
   `make formal` run with 2 jobs on a loaded machine, which is why it is
   split into `order_commit` and `order_commit_ring`. The proofs of the
