@@ -5,10 +5,10 @@
 # is freed only after its stream's commit pointer has stepped past its ring
 # entry, and is appended only while it has no live entry, to a ring with
 # space and outside the live entries of other streams. Those append rules
-# are the environment under which the order_commit and order_issue proofs
-# other than order_issue itself prove the engine alone. The other assertions of the three checkers are assumed
-# one cycle late, as in wr_commit_order, and the issue-side invariants are
-# left out.
+# are the environment of order_commit, order_commit_ring, order_issue_inv,
+# order_issue_buf and order_issue_offer, which prove the engine alone. The
+# other assertions of the three checkers are assumed one cycle late, as in
+# wr_commit_order, and the issue-side invariants are left out.
 [options]
 mode prove
 depth 1
