@@ -610,7 +610,7 @@ No test is listed there now.
   rules, with every invariant assumed, failed its step on a helper of its
   own harness (no urgent stream before a latency-class append) after 5.5
   minutes, and its base case took over 9 minutes to reach step 16, so it was
-  stopped.
+  stopped. abc pdr on the same model gave no answer in 20 minutes.
 - A failed induction step in a split proof stops yosys-smtbmc while it
   writes the witness file of the counterexample, after the VCD trace, so
   SymbiYosys reports ERROR rather than UNKNOWN. The log still names the
