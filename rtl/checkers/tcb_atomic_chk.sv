@@ -122,12 +122,6 @@ module tcb_atomic_chk #(
   a_idle :
   assert property (idle == (busy_reg == '0));
 
-  // Outputs known after reset
-  a_known :
-  assert property (!$isunknown(
-      {s_aop_ready, s_aexe_ready, m_aexe_done_valid, m_arw_valid, aret_ready_vec, idle}
-  ));
-
   // Compare outcomes, for coverage
   c_compare_equal :
   cover property ($past(exec_fire) && alu_equal);

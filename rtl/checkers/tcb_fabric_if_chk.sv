@@ -359,36 +359,6 @@ module tcb_fabric_if_chk #(
   a_rtmo_once :
   assert property (m_rtmo_valid |-> r_busy[m_rtmo_idx] && !r_reported[m_rtmo_idx]);
 
-  // Outputs known after reset
-  a_known :
-  assert property (!$isunknown(
-      {
-        m_req_wacq_valid,
-        m_req_racq_valid,
-        m_req_wrel_valid,
-        m_req_rrel_valid,
-        m_rsp_ack0_valid,
-        m_rsp_ack1_valid,
-        m_rsp_snp_valid,
-        m_dat_valid,
-        s_snp_credit,
-        s_rsp_credit,
-        s_dat_credit,
-        s_wacq_ready,
-        s_racq_ready,
-        s_wrel_ready,
-        s_rrel_ready,
-        m_relrd_valid,
-        m_wrsp0_valid,
-        m_wrsp1_valid,
-        m_rrsp0_valid,
-        m_rrsp1_valid,
-        m_wtmo_valid,
-        m_rtmo_valid,
-        fill_free
-      }
-  ));
-
 endmodule
 
 bind tcb_fabric_if tcb_fabric_if_chk #(

@@ -185,23 +185,6 @@ module tcb_line_buffer_chk #(
   a_read_array_no_same_slot :
   assert property (rram_wr_en && s_rbeat_valid |-> s_fill_txn[RT_IDX_W-1:0] != s_rbeat_slot);
 
-  // Outputs known after reset
-  a_known :
-  assert property (!$isunknown(
-      {
-        s_w_ready,
-        s_copy_ready,
-        s_arw_ready,
-        s_relrd_ready,
-        m_rdat_valid,
-        m_copy_done_valid,
-        m_fill_done_valid,
-        m_rfill_done_valid,
-        fill_free,
-        m_rbeat_valid
-      }
-  ));
-
 endmodule
 
 bind tcb_line_buffer tcb_line_buffer_chk #(

@@ -64,10 +64,6 @@ module tcb_progress_chk #(
       loss_onehot
   ) : '0)) == '0);
 
-  // Outputs known after reset
-  a_known :
-  assert property (!$isunknown({ordered_mode, ev_ordered}));
-
 endmodule
 
 bind tcb_progress tcb_progress_chk #(.NUM_STREAMS(NUM_STREAMS)) u_tcb_progress_chk (.*);

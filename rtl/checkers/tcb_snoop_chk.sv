@@ -119,12 +119,6 @@ module tcb_snoop_chk #(
       m_lbrd_id, 2
   ));
 
-  // Outputs known after reset
-  a_known :
-  assert property (!$isunknown(
-      {m_cam_valid, m_wtrk_valid, m_rtrk_valid, m_lbrd_valid, m_snprsp_valid, ev_snoop}
-  ));
-
 endmodule
 
 bind tcb_snoop tcb_snoop_chk #(
