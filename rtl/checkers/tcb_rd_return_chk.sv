@@ -11,8 +11,10 @@ module tcb_rd_return_chk #(
     input logic                      ord_room,
     input logic [   `TCB_RTAG_W-1:0] ord_tag,
     input logic                      s_ord_valid,
+    input logic [ `TCB_AXI_ID_W-1:0] s_ord_id,
     input logic [   `TCB_RTAG_W-1:0] aord_tag,
     input logic                      s_aord_valid,
+    input logic [ `TCB_AXI_ID_W-1:0] s_aord_id,
     input logic                      s_ralloc_valid,
     input logic [   `TCB_RTAG_W-1:0] s_ralloc_rtag,
     input logic                      s_ralloc_first,
@@ -135,6 +137,72 @@ module tcb_rd_return_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         u_table.live_reg[entry] && u_table.has_pred_reg[entry] |-> !u_table.young_reg[pred]);
   end
+
+  // Find the live youngest entries of the AR and atomic AW IDs. The encoders of the
+  // table OR the matching tags together, which is right only with one match at most.
+  logic [ENTRIES-1:0] ar_youngest;
+  logic [ENTRIES-1:0] aw_youngest;
+  logic [  TAG_W-1:0] ar_youngest_tag;
+  logic [  TAG_W-1:0] aw_youngest_tag;
+  always_comb begin
+    ar_youngest = '0;
+    aw_youngest = '0;
+    ar_youngest_tag = '0;
+    aw_youngest_tag = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (u_table.live_reg[entry] && u_table.young_reg[entry]) begin
+        ar_youngest[entry] = u_table.id_reg[entry*ID_W+:ID_W] == s_ord_id;
+        aw_youngest[entry] = u_table.id_reg[entry*ID_W+:ID_W] == s_aord_id;
+      end
+      if (ar_youngest[entry]) ar_youngest_tag = TAG_W'(entry);
+      if (aw_youngest[entry]) aw_youngest_tag = TAG_W'(entry);
+    end
+  end
+
+  a_ar_one_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_youngest));
+  a_aw_one_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_youngest));
+
+  // Expect a new entry to link behind the live youngest entry of its ID, unless that
+  // entry leaves in the same cycle. An AR links behind an atomic AW of its ID taken in
+  // the same cycle.
+  logic ar_behind_aw;
+  logic ar_link;
+  logic aw_link;
+  logic [TAG_W-1:0] ar_pred;
+  assign ar_behind_aw = s_aord_valid && s_aord_id == s_ord_id;
+  assign ar_link = ar_behind_aw || (|ar_youngest && !(leave_valid && ar_youngest[leave_rtag]));
+  assign aw_link = |aw_youngest && !(leave_valid && aw_youngest[leave_rtag]);
+  assign ar_pred = ar_behind_aw ? aord_tag : ar_youngest_tag;
+
+  logic ar_new_reg = 1'b0;
+  logic aw_new_reg = 1'b0;
+  logic ar_link_reg;
+  logic aw_link_reg;
+  logic [TAG_W-1:0] ar_tag_reg;
+  logic [TAG_W-1:0] aw_tag_reg;
+  logic [TAG_W-1:0] ar_pred_reg;
+  logic [TAG_W-1:0] aw_pred_reg;
+  always @(posedge clk) begin
+    ar_new_reg  <= rst_n && s_ord_valid;
+    aw_new_reg  <= rst_n && s_aord_valid;
+    ar_link_reg <= ar_link;
+    aw_link_reg <= aw_link;
+    ar_tag_reg  <= ord_tag;
+    aw_tag_reg  <= aord_tag;
+    ar_pred_reg <= ar_pred;
+    aw_pred_reg <= aw_youngest_tag;
+  end
+
+  a_ar_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_new_reg |-> u_table.has_pred_reg[ar_tag_reg] == ar_link_reg &&
+      (!ar_link_reg || u_table.pred_reg[ar_tag_reg*TAG_W+:TAG_W] == ar_pred_reg));
+  a_aw_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_new_reg |-> u_table.has_pred_reg[aw_tag_reg] == aw_link_reg &&
+      (!aw_link_reg || u_table.pred_reg[aw_tag_reg*TAG_W+:TAG_W] == aw_pred_reg));
 
   // Cover corner cases
   c_rcur :
