@@ -142,9 +142,6 @@ module tcb_ingress #(
     output wire [  `TCB_AXI_ID_W-1:0] m_err_id,
     output wire [`TCB_AXI_ADDR_W-1:0] m_err_addr,
 
-    // Streams with an accepted AW that still has line ops to allocate
-    output wire [NUM_STREAMS-1:0] aw_pending,
-
     output wire idle
 );
 
@@ -527,17 +524,6 @@ module tcb_ingress #(
       .m_b_ready(s_axi_bready),
       .empty(bt_empty)
   );
-
-  // Flag streams with line ops still to allocate, in the skid buffer or the split register
-  genvar stream;
-  generate
-    for (stream = 0; stream < NUM_STREAMS; stream = stream + 1) begin : g_pending
-      assign aw_pending[stream] =
-          (aw_valid & ~aw_refused & (aw_stream == stream)) |
-          (aw_hold_valid & ~aw_hold_refused & (aw_hold_stream == stream)) |
-          (op_valid & (op_stream == stream));
-    end
-  endgenerate
 
   // Look the read stream up at the port
   assign m_rmap_id = s_axi_arid;

@@ -254,7 +254,6 @@ module tcb_iocb #(
   wire [                    `TCB_STREAM_W-1:0] ing_err_stream;
   wire [                    `TCB_AXI_ID_W-1:0] ing_err_id;
   wire [                  `TCB_AXI_ADDR_W-1:0] ing_err_addr;
-  wire [                      NUM_STREAMS-1:0] aw_pending;
   wire                                         ingress_idle;
 
   // Chains
@@ -519,10 +518,13 @@ module tcb_iocb #(
   assign s_axi_rvalid = unit_s_axi_rvalid & rst_n;
   assign irq = unit_irq & rst_n;
 
-  // Collect the signals whose consumers are not built yet and the AXI
-  // attributes the bridge ignores
+  // Collect the AXI attributes the bridge ignores and the unit outputs that no
+  // other unit takes. The R return unit takes the read array's data one cycle
+  // after its read without a valid, the atomic unit takes an execution in every
+  // cycle, and the R order tag of an atomic stays inside the R return unit.
+  // Their checkers and the gate-level X rules still use these outputs.
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_until_later = &{
+  wire unused_inputs_and_outputs = &{
     1'b0,
     s_axi_awcache,
     s_axi_awprot,
@@ -531,7 +533,6 @@ module tcb_iocb #(
     s_axi_arcache,
     s_axi_arprot,
     s_axi_arqos,
-    aw_pending,
     rbeat_valid,
     aord_tag,
     aexe_ready
@@ -636,7 +637,6 @@ module tcb_iocb #(
       .m_err_stream(ing_err_stream),
       .m_err_id(ing_err_id),
       .m_err_addr(ing_err_addr),
-      .aw_pending(aw_pending),
       .idle(ingress_idle)
   );
 

@@ -78,8 +78,7 @@ module tcb_ingress_chk #(
     input logic [  `TCB_AXI_ID_W-1:0] m_err_id,
     input logic [`TCB_AXI_ADDR_W-1:0] m_err_addr,
 
-    input logic [NUM_STREAMS-1:0] aw_pending,
-    input logic                   idle,
+    input logic idle,
 
     input logic [   `TCB_AXI_ID_W-1:0] s_axi_arid,
     input logic [ `TCB_AXI_ADDR_W-1:0] s_axi_araddr,
@@ -123,7 +122,6 @@ module tcb_ingress_chk #(
     input logic [        `TCB_AXI_ID_W-1:0] aw_id,
     input logic                             aw_hold_valid,
     input logic                             op_valid,
-    input logic [        `TCB_STREAM_W-1:0] op_stream,
     input logic                             alloc_fire,
     input logic                             walk_valid,
     input logic                             wlast_valid,
@@ -338,12 +336,10 @@ module tcb_ingress_chk #(
         u_burst_table.id_reg[pred*ID_W+:ID_W] == u_burst_table.id_reg[entry*ID_W+:ID_W]);
   end
 
-  // Check pending streams and idle
-  a_pending_op :
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> aw_pending[op_stream]);
+  // Check idle
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> !s_axi_bvalid && !m_alloc_valid && !m_lbw_valid && aw_pending == '0);
+      idle |-> !s_axi_bvalid && !m_alloc_valid && !m_lbw_valid);
 
   // Check AR from the master and the R order entry taken with it
   a_ar_hold :

@@ -159,7 +159,6 @@ module tb_ingress;
   logic [     `TCB_STREAM_W-1:0] m_err_stream;
   logic [     `TCB_AXI_ID_W-1:0] m_err_id;
   logic [   `TCB_AXI_ADDR_W-1:0] m_err_addr;
-  logic [       NUM_STREAMS-1:0] aw_pending;
   logic                          idle;
   logic [     `TCB_AXI_ID_W-1:0] s_axi_arid;
   logic [   `TCB_AXI_ADDR_W-1:0] s_axi_araddr;
@@ -310,7 +309,6 @@ module tb_ingress;
       .m_err_stream(m_err_stream),
       .m_err_id(m_err_id),
       .m_err_addr(m_err_addr),
-      .aw_pending(aw_pending),
       .idle(idle)
   );
 
@@ -335,7 +333,6 @@ module tb_ingress;
   LineOp exp_op_q[$];
   Burst err_exp_q[$];
   IdQueue b_exp[NUM_IDS];
-  int pend_count[NUM_STREAMS];
   int outstanding = 0;
   bit tag_busy[BURST_ENTRIES];
   LineOp wdone_exp;
@@ -860,7 +857,6 @@ module tb_ingress;
     exp_op_q.delete();
     err_exp_q.delete();
     for (int id = 0; id < NUM_IDS; id++) b_exp[id].q.delete();
-    for (int s = 0; s < NUM_STREAMS; s++) pend_count[s] = 0;
     for (int t = 0; t < BURST_ENTRIES; t++) tag_busy[t] = 1'b0;
     for (int i = 0; i < NUM_WT; i++) begin
       slot_busy[i] = 1'b0;
@@ -1188,7 +1184,6 @@ module tb_ingress;
 
   // Check outputs and handshakes of the cycle that ends at this edge
   task automatic sample ();
-    bit [NUM_STREAMS-1:0] pending_exp;
     bit aw_fire = s_axi_awvalid && s_axi_awready;
     bit w_fire = s_axi_wvalid && s_axi_wready;
     bit lbw_fire = m_lbw_valid && m_lbw_ready;
@@ -1197,10 +1192,7 @@ module tb_ingress;
     LineOp op;
     Burst b;
 
-    // Streams with line ops still to allocate, and idle
-    for (int s = 0; s < NUM_STREAMS; s++) pending_exp[s] = pend_count[s] > 0;
-    check(aw_pending == pending_exp, $sformatf("aw_pending %h, expected %h", aw_pending, pending_exp
-          ));
+    // Idle
     check(idle == (outstanding == 0 && ar_pending == 0), $sformatf(
           "idle %0d with %0d bursts and %0d ARs outstanding", idle, outstanding, ar_pending));
 
@@ -1275,7 +1267,6 @@ module tb_ingress;
         slot_written[op.slot] = '0;
         slot_data[op.slot] = random_line();
         if (op.index == b.ops.size() - 1) begin
-          pend_count[b.stream]--;
           b.alloc_done_cycle = cycle;
           foreach (wr_live_q[k]) begin
             if (wr_live_q[k] == b) begin
@@ -1370,7 +1361,6 @@ module tb_ingress;
         err_exp_q.push_back(b);
       end else begin
         foreach (b.ops[k]) exp_op_q.push_back(b.ops[k]);
-        pend_count[b.stream]++;
         wr_live_q.push_back(b);
       end
       b_exp[b.id].q.push_back(b);
