@@ -262,6 +262,8 @@ module tcb_burst_table #(
     if (!rst_n) begin
       live_reg        <= {ENTRIES{1'b0}};
       has_pred_reg    <= {ENTRIES{1'b0}};
+      wdone_reg       <= {ENTRIES{1'b0}};
+      ops_reg         <= {(ENTRIES * OPS_W) {1'b0}};
       tail_valid_reg  <= {IDS{1'b0}};
       leave_valid_reg <= 1'b0;
       b_valid_reg     <= 1'b0;
@@ -269,6 +271,8 @@ module tcb_burst_table #(
     end else begin
       live_reg        <= live_next;
       has_pred_reg    <= has_pred_next;
+      wdone_reg       <= wdone_next;
+      ops_reg         <= ops_next;
       tail_valid_reg  <= tail_valid_next;
       leave_valid_reg <= leave_valid_next;
       b_valid_reg     <= b_valid_next;
@@ -278,12 +282,10 @@ module tcb_burst_table #(
 
   // Update entry fields
   always @(posedge clk) begin
-    err_reg   <= err_next;
-    wdone_reg <= wdone_next;
-    pred_reg  <= pred_next;
-    ops_reg   <= ops_next;
-    id_reg    <= id_next;
-    tail_reg  <= tail_next;
+    err_reg  <= err_next;
+    pred_reg <= pred_next;
+    id_reg   <= id_next;
+    tail_reg <= tail_next;
   end
 
   // Update response fields

@@ -175,31 +175,35 @@ module tcb_ingress_ar #(
     end
   end
 
-  // Update valid flags
+  // Update valid flags and counts
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg    <= 1'b0;
       out_ordered_reg  <= 1'b0;
+      out_wait_reg     <= {WAIT_W{1'b0}};
+      out_order_reg    <= {ORDER_W{1'b0}};
       hold_valid_reg   <= 1'b0;
       hold_ordered_reg <= 1'b0;
+      hold_wait_reg    <= {WAIT_W{1'b0}};
+      hold_order_reg   <= {ORDER_W{1'b0}};
     end else begin
       out_valid_reg    <= out_valid_next;
       out_ordered_reg  <= out_ordered_next;
+      out_wait_reg     <= out_wait_next;
+      out_order_reg    <= out_order_next;
       hold_valid_reg   <= hold_valid_next;
       hold_ordered_reg <= hold_ordered_next;
+      hold_wait_reg    <= hold_wait_next;
+      hold_order_reg   <= hold_order_next;
     end
   end
 
-  // Load payload, waits and tags
+  // Load payload and tags
   always @(posedge clk) begin
-    out_data_reg   <= out_data_next;
-    out_wait_reg   <= out_wait_next;
-    out_order_reg  <= out_order_next;
-    out_tag_reg    <= out_tag_next;
-    hold_data_reg  <= hold_data_next;
-    hold_wait_reg  <= hold_wait_next;
-    hold_order_reg <= hold_order_next;
-    hold_tag_reg   <= hold_tag_next;
+    out_data_reg  <= out_data_next;
+    out_tag_reg   <= out_tag_next;
+    hold_data_reg <= hold_data_next;
+    hold_tag_reg  <= hold_tag_next;
   end
 
   assign m_valid    = out_valid_reg;

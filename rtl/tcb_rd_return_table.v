@@ -321,20 +321,24 @@ module tcb_rd_return_table #(
   // Update control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_reg       <= {ENTRIES{1'b0}};
-      has_pred_reg   <= {ENTRIES{1'b0}};
-      young_reg      <= {ENTRIES{1'b0}};
-      cand_read_reg  <= {NUM_RT{1'b0}};
-      free_count_reg <= ALL_FREE;
-      room_reg       <= 1'b1;
-      rr_mask_reg    <= {CANDS{1'b1}};
+      live_reg        <= {ENTRIES{1'b0}};
+      has_pred_reg    <= {ENTRIES{1'b0}};
+      young_reg       <= {ENTRIES{1'b0}};
+      picked_reg      <= {ENTRIES{1'b0}};
+      first_valid_reg <= {ENTRIES{1'b0}};
+      cand_read_reg   <= {NUM_RT{1'b0}};
+      free_count_reg  <= ALL_FREE;
+      room_reg        <= 1'b1;
+      rr_mask_reg     <= {CANDS{1'b1}};
     end else begin
-      live_reg       <= live_next;
-      has_pred_reg   <= has_pred_next;
-      young_reg      <= young_next;
-      cand_read_reg  <= cand_read_next;
-      free_count_reg <= free_count_next;
-      room_reg       <= (free_count_next >= ROOM);
+      live_reg        <= live_next;
+      has_pred_reg    <= has_pred_next;
+      young_reg       <= young_next;
+      picked_reg      <= picked_next;
+      first_valid_reg <= first_valid_next;
+      cand_read_reg   <= cand_read_next;
+      free_count_reg  <= free_count_next;
+      room_reg        <= (free_count_next >= ROOM);
       if (m_start_take) begin
         rr_mask_reg <= rr_mask_next;
       end
@@ -343,15 +347,13 @@ module tcb_rd_return_table #(
 
   // Update entry fields
   always @(posedge clk) begin
-    kind_reg        <= kind_next;
-    id_reg          <= id_next;
-    pred_reg        <= pred_next;
-    len_reg         <= len_next;
-    opnd_reg        <= opnd_next;
-    picked_reg      <= picked_next;
-    first_valid_reg <= first_valid_next;
-    first_idx_reg   <= first_idx_next;
-    track_tag_reg   <= track_tag_next;
+    kind_reg      <= kind_next;
+    id_reg        <= id_next;
+    pred_reg      <= pred_next;
+    len_reg       <= len_next;
+    opnd_reg      <= opnd_next;
+    first_idx_reg <= first_idx_next;
+    track_tag_reg <= track_tag_next;
   end
 
   assign empty = (free_count_reg == ALL_FREE);
