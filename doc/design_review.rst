@@ -467,9 +467,16 @@ with severity none records a case that was checked and found sound.
        of its stream misses it too, and the read can pass the atomic.
      - minor
      - Name both entries of the AW skid buffer in the count and state that an
-       admitted atomic is not counted. The design is serious only if it
-       follows the literal reading, which this review did not check.
-     - not covered
+       admitted atomic is not counted, as "Read ingress" in the architecture
+       document now does. The RTL follows that reading. The count adds an
+       unadmitted atomic at the skid output and an atomic in the skid hold
+       entry, and leaves out an atomic at the skid output that was already
+       admitted.
+     - ``tb_ingress``, which checks that the R order entries are taken in
+       acceptance order. Two planted faults, applied to a copy, fail it. A
+       count without the skid hold entry lets an AR take its entry ahead of
+       an older atomic, and a count that includes an admitted atomic stops
+       all progress.
    * - CR-5
      - An APB read followed at once by a write to the same register, and a
        write followed at once by a read of it. The read's address is
@@ -596,3 +603,97 @@ test or run that covers it.
        The ports behave the same cycle for cycle.
      - ``tb_rd_return``, ``r_order_one_id``, ``random_reads``,
        ``make synth``
+   * - CL-8
+     - Four decodes shifted a valid bit by an index register without reset:
+       the write tracker's stream error decode (``err_stream_reg``), the
+       acquire hold register's mask (``hold_idx_reg``), the read tracker's
+       ``decode`` and the hold pick's mask. In 4-state simulation the whole
+       vector was unknown while the valid was low. The write tracker's
+       ``stream_err_seen`` was unknown for about 110 cycles after reset, so
+       an entry reaching its commit point with the grant in that time would
+       give an unknown ``commit`` and ``pass_vec`` bit. ``acq_req_vec`` and
+       ``m_acq_valid`` were unknown until the QoS arbiter first loaded a
+       bulk pick. The netlists were correct.
+     - minor
+     - Each decode shifts a one and ANDs the valid into the result, as in
+       CL-4.
+     - ``tb_acq_hold``, ``tb_wr_tracker`` and ``tb_rd_tracker`` (4 and 128
+       trackers), ``make gate-x-rtl-wr_tracker`` and ``make
+       gate-x-rtl-rd_tracker``. These X checks drive every input with known
+       values and passed before the fix as well. The unknown outputs were
+       shown, and their fix checked, in one-off Icarus runs of the same
+       testbenches with the arbiter's pick index unknown while its valid
+       is low.
+   * - CL-9
+     - The fabric interface's timeout period and enable registers
+       (``period_last_reg``, ``timeout_on_reg``) drive the timeout tick and
+       the age counters' enable but had no reset. With a one-cycle reset
+       they loaded the CSR's ``TIMEOUT`` register before it was reset, and
+       the tick counter stayed unknown in 4-state simulation.
+     - minor
+     - Both reset to the values of the ``TIMEOUT`` reset value of 4096
+       cycles (a period of 512 cycles, enabled). A longer reset behaves as
+       before.
+     - ``tb_fabric_if``, ``make gate-x-rtl-fabric_if`` (which drives a
+       known ``TIMEOUT`` in reset and passed before the fix as well),
+       ``reset_all_busy``, ``apb_reset_overlap``. The unknown tick counter
+       was shown in a one-off Icarus run with ``TIMEOUT`` unknown at the
+       reset edge.
+   * - CL-10
+     - ``irq`` came straight from the CSR block's register, which clears
+       only at the first reset edge, so it could be high in the first cycle
+       with ``rst_n`` low. The top-level testbench checked the outputs in
+       reset only from the second reset cycle.
+     - minor
+     - The top gates ``irq`` with ``rst_n`` like the valids, readies and
+       credit returns. The testbench checks those outputs and ``irq`` in
+       every cycle with ``rst_n`` low.
+     - ``apb_reset_overlap`` (a one-cycle reset while ``irq`` is high), the
+       self-test fault ``irq_in_reset``
+   * - CL-11
+     - Five checker assertions required the outputs of the fabric
+       interface, atomic unit, line buffer, progress monitor and snoop
+       handler to be known. The checkers are compiled only into Verilator
+       builds and the proofs, which are 2-state, so these assertions could
+       not fail.
+     - minor
+     - The assertions are removed. Unknown outputs are checked by the
+       gate-level X checks in Icarus.
+     - ``make gate-x``, ``make gate-x-rtl-<unit>``
+   * - CL-12
+     - The R return unit's youngest-entry encoders OR the tags of the
+       matching entries together, which is right only if each ID has at
+       most one live entry flagged youngest. Nothing asserted that, nor
+       that a new entry links behind that entry.
+     - minor
+     - ``tcb_rd_return_chk`` asserts in every cycle that the IDs on the AR
+       and atomic ports match at most one live youngest entry, and that a
+       new entry links behind the live youngest entry of its ID unless that
+       entry leaves in the same cycle (an AR behind an atomic of its ID
+       taken in the same cycle links behind the atomic).
+     - ``tb_rd_return`` (32 and 128 read trackers), ``random_reads``.
+       Planted faults, applied to a copy, fail ``tb_rd_return``. An AR that
+       does not link behind the youngest entry of its ID fails
+       ``a_ar_link``. A youngest flag that a newer AR does not clear fails
+       ``a_pred_not_young`` and, with that assertion left out,
+       ``a_aw_one_youngest``.
+   * - CL-13
+     - The ingress output ``aw_pending`` (64 stream compares) had no
+       consumer, and the top's comment on its unconnected outputs said
+       their consumers were not built yet.
+     - minor
+     - ``aw_pending`` and the testbench model behind its check are removed.
+       The comment gives the reasons for the outputs still left
+       unconnected (``rbeat_valid``, ``aexe_ready``, ``aord_tag``), which
+       their checkers and the X rules use.
+     - ``make lint``, ``tb_ingress``
+   * - CL-14
+     - Control registers without reset, masked by valid bits: the R order
+       table's picked and first line op flags, the AR buffer's wait and
+       order counts, and the burst table's W done flags and line op counts.
+       They were safe in simulation and in the gates, but control state
+       must be reset.
+     - minor
+     - The registers reset to zero.
+     - ``tb_rd_return``, ``tb_ingress``, ``make gate-x-rtl-rd_return``,
+       ``make gate-x-rtl-ingress``
