@@ -422,9 +422,9 @@ The other units have not been laid out:
 
 | Unit | Cells, layout synthesis | Reached |
 |---|---|---|
-| `tcb_line_buffer` | 32,175 and 16 macros | detailed routing at 30% utilization (42,102 instances after placement), stopped for time at 10% of the router's first iteration, 86 minutes into the flow. The first attempt, at 40%, failed in detailed placement |
-| `tcb_conflict_cam` | 27,727 | detailed routing, stopped after 130 minutes of the flow in the router's second iteration, with 9,031 violations left by its first, to free memory and cores for the CSR block and the line buffer |
-| `tcb_qos_arb` | 18,853 | detailed routing, killed by the kernel for lack of memory at 5.1 GB after 60% of the router's first iteration, 76 minutes into the flow, while other runs filled the machine; not run again |
+| `tcb_line_buffer` | 32,175 and 16 macros | detailed routing at 30% utilization (42,102 instances after placement). The run was taken up again from its stored global route, of the same RTL and configuration, with 4 threads under a load average of about 15. The router's first iteration took 85 minutes and left 8,604 violations at 15.7 GB peak, and the run was stopped 16 minutes into the second iteration to free the machine for the seed regression. The first attempt, at 40%, failed in detailed placement |
+| `tcb_conflict_cam` | 27,727 | detailed routing, twice. The first run was stopped after 130 minutes of the flow in the router's second iteration, with 9,031 violations left by its first. The second, taken up from the first run's global route, was stopped after 28 minutes at half of the router's first iteration (1,843 violations so far, 7.7 GB), because the line buffer's router needed the memory |
+| `tcb_qos_arb` | 18,853 | detailed routing, killed by the kernel for lack of memory at 5.1 GB after 60% of the router's first iteration, 76 minutes into the flow, while other runs filled the machine. A second run was stopped in synthesis to keep memory for the line buffer's router |
 | `tcb_fabric_if` | 32,404 | not run |
 | `tcb_rd_tracker` | 28,747 | not run |
 | `tcb_rd_return` | 48,842 | not run, over 40,000 cells |
