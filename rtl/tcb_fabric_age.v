@@ -81,6 +81,17 @@ module tcb_fabric_age #(
 
   genvar i;
 
+  // Reported bit of one entry after this cycle's events
+  function lookup_next;
+    input [$clog2(NUM)-1:0] index;
+    begin
+      lookup_next = (reported_reg[index] | (reported_valid & (reported_idx == index))) &
+          ~(start0_valid & (start0_idx == index)) & ~(start1_valid & (start1_idx == index)) &
+          ~(final0_valid & (final0_idx == index)) & ~(final1_valid & (final1_idx == index)) &
+          ~(final2_valid & (final2_idx == index));
+    end
+  endfunction
+
   // Decode events per entry
   generate
     for (i = 0; i < NUM; i = i + 1) begin : g_decode
@@ -174,8 +185,11 @@ module tcb_fabric_age #(
   assign coherent         = coherent_reg;
   assign reported         = reported_reg;
 
-  // Look up the reported bits for responses arriving this cycle
-  assign lookup0_reported = reported_next[lookup0_idx];
-  assign lookup1_reported = reported_next[lookup1_idx];
+  // Look up the reported bits for responses arriving this cycle, as they will
+  // be next cycle. Compare this cycle's events with the index rather than look
+  // up the next-state vector, because a start comes late in the cycle and the
+  // vector put it in front of the lookup mux.
+  assign lookup0_reported = lookup_next(lookup0_idx);
+  assign lookup1_reported = lookup_next(lookup1_idx);
 
 endmodule
