@@ -144,9 +144,9 @@ Every target of the requirements, with the run that measured it:
 | Snoop answer, back-to-back data snoops, and with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`, `top_snoop_bound_credit_stall`) |
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
 | Commit order at 4 trackers | proved | missed as an unbounded proof across both units: the ordering engine alone is proved unbounded (1-induction, its commit events covered from reset); with 4 write trackers, that no write commits twice is proved unbounded (abc pdr), commit order is bounded at 12 cycles, which catches a younger write committing as chain head at step 9, and the DR-2 freeing rule with every helper invariant at 9 cycles, because neither abc pdr nor k-induction returned for them; issue order and head bound bounded at 7 and 16 cycles | `make formal` |
-| Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, on an earlier tree of this release (not measured on the final tree) | `make closure` |
-| Test plan cover points | every point hit | 72 of 72, on the same earlier tree | `make closure` |
-| Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, on the same earlier tree | `make closure` |
+| Line and branch coverage of `rtl/*.v`, unit and top-level runs merged | 90% each | line 100.0% (399 of 399), branch 100.0% (799 of 799), 3 points excluded with reasons, on the final tree on 2026-12-21 | `make closure` |
+| Test plan cover points | every point hit | 74 of 74, on the final tree on 2026-12-21 | `make closure` |
+| Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, on the final tree on 2026-12-21 | `make closure` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +116.5 ps at 128/128 (893,432 cells) and +322.0 ps at 32/32 (450,169 cells), no port-to-port path | `make synth` |
@@ -174,7 +174,7 @@ point of every feature, corner case and review case.
 |---|---|---|---|
 | Unit and top-level tests | 19 unit testbench builds and 77 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 96 passed, 0 failed, none listed as known (`.ci/run` on 2026-12-21, 8 cores, 613 s for the tests) | `make test` |
 | Seed regression | Every randomized top-level test at fresh seeds, on earlier trees of this release. A first run took 55 to 57 seeds per test for 27 tests (base 515476904, 1,516 runs). A second run took 31 seeds per test for 31 tests (base 1440382690, 962 runs) before it was stopped to free the machine. | First run: 6 failing seeds, three of `reset_under_reads` (a checker that missed a one-cycle reset, fixed) and three of `qos_latency` (121 and 122 cycles, fixed by latency-first CompAcks). Second run: three more `qos_latency` seeds (121, 122 and 125 cycles, before the same fix). Every failing seed is in the test list. The final tree has had no regression run | `make regress` |
-| Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 in 36 minutes with 3 jobs, on a tree before the latency-first CompAck picks, the APB reset change, the shared turn counter, the R order table flag and the macro wrapper, so the final tree's coverage and mutants were not measured | line 100.0% (388 of 388), branch 100.0% (771 of 771), 3 points excluded with reasons, 72 of 72 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived | `make closure` |
+| Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table, on the final tree. `make closure` ran on 2026-12-21 under `taskset -c 0,1` with 2 jobs. Its test step took 4,366 s and passed 95 of 96 tests, because the ordering engine's unit build ran past the 1,200 s build limit (see Known issues), so the closure stopped there. That unit was built again at `COPT=-O0` and run alone, and `make coverage` and the mutant runner were then run by hand, the runner in three parts split by rows, two of them on other cores | line 100.0% (399 of 399), branch 100.0% (799 of 799), 3 points excluded with reasons, 74 of 74 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived, with every unmutated testbench passing | `make closure` |
 | Formal | `order_commit` (ordering engine, k-induction depth 1) and `order_commit_cover` (its commit events reached from reset), `snoop` (k-induction), with 4 write trackers `wr_commit_once` (abc pdr, unbounded), `wr_commit_order` (commit order, 12 cycles) and `wr_order` (the DR-2 freeing rule and every helper invariant, 9 cycles), `order_issue` (7 cycles) and `order_bound` (16 cycles), at 4 trackers and 4 streams. Faults planted in copies of the RTL: a commit refill landing in the wrong head slot, a younger write committing as chain head and a write committing twice | 8 of 8 pass in the `.ci/run` of 2026-12-21, 289 s with 8 jobs. In an earlier run with 3 jobs beside layout runs, `wr_order` timed out at its 480 s limit. Each planted fault fails: `order_commit` at its induction step, with a trace from reset at step 7, `wr_commit_order` at step 9, and a bounded run of the commit-once assertions at step 9 (`wr_commit_once` itself times out on that fault) | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
 | Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
@@ -579,11 +579,18 @@ No test is listed there now.
   The Layout section lists the others with the stage each reached. Two runs
   were lost to memory or stopped for time when several layouts, syntheses and
   test builds shared the machine.
-- Coverage and the mutant table were last measured on an earlier tree of this
-  release. The APB reset logic, the shared turn counter, the R order table's
-  youngest flags and the macro wrapper have not been measured, and
-  `dv/mutants/units.tsv` neither assigns `tcb_turn_count.v` to a unit nor
-  counts the wrapper's new lines.
+- The unit testbenches of `make test COVERAGE=1` are compiled at `COPT`
+  (-O1), and gcc can take longer than the runner's 1,200 s build limit on a
+  unit's slow-path code, which holds the registration of its coverage points.
+  In the `make closure` run of 2026-12-21 on two cores, gcc was still
+  compiling the ordering engine's slow-path code after 28 minutes, and the
+  closure stopped after its test step. The unit's coverage data comes from a
+  build at `COPT=-O0`, which took about 6 minutes, and `make coverage` and the
+  mutant table were run by hand after it. The top-level coverage build
+  already compiles its slow-path code at -O0.
+- The mutant shares are those of each unit's first draw. The units have grown
+  since (the ingress from 330 to 574 statement lines), and the shared turn
+  counter and the RAM wrapper's macro lines add no row.
 - The final tree has had no seed regression, and no run has reached 100
   seeds per test.
 - Some tests have wall-clock limits as well as cycle watchdogs. In a
