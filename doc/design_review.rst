@@ -523,7 +523,8 @@ Code review of the closure release
 
 A code review of the RTL and the flow of the closure release found the cases
 below. Each was fixed in the RTL or the flow, and the last column names the
-test or run that covers it.
+test or run that covers it. CL-15 was found by the seed regression and is
+still open.
 
 .. list-table::
    :header-rows: 1
@@ -695,3 +696,16 @@ test or run that covers it.
      - The registers reset to zero.
      - ``tb_rd_return``, ``tb_ingress``, ``make gate-x-rtl-rd_return``,
        ``make gate-x-rtl-ingress``
+   * - CL-15
+     - A write tracker can hand its bulk line to a younger write while its
+       own bulk CompAck is still owed, and then take a latency-class line
+       op. The new acquire reuses the transaction ID and waits for that
+       CompAck, which the CompAck pick still treats as bulk. With one
+       CompAck credit the latency write committed 682 cycles after its last
+       W beat, and every acquire waited behind it in acquire order.
+     - serious
+     - Not fixed. Promoting the owed CompAck to the latency class when a
+       latency op waits on its transaction ID bounds the wait by one credit
+       return, which alone still misses the 120-cycle budget, so allocation
+       would also have to pass over trackers that owe a CompAck.
+     - ``compack_credit_one`` at seed 180590879, listed as a known issue
