@@ -708,4 +708,5 @@ still open.
        latency op waits on its transaction ID bounds the wait by one credit
        return, which alone still misses the 120-cycle budget, so allocation
        would also have to pass over trackers that owe a CompAck.
-     - ``compack_credit_one`` at seed 180590879, listed as a known issue
+     - ``compack_credit_one`` at seeds 180590879 and 358112028 (traced) and
+       1710607027 and 203561987 (not traced), listed as known issues
