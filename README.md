@@ -150,7 +150,7 @@ Every target of the requirements, with the run that measured it:
 | Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, on the same tree | `make closure` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
-| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +116.5 ps at 128/128 (893,432 cells) and +322.0 ps at 32/32 (450,169 cells), no port-to-port path | `make synth` |
+| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +91.7 ps at 128/128 (895,785 cells) and +261.6 ps at 32/32 (453,444 cells), no port-to-port path, on the final RTL | `make synth` |
 | Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the line buffer, conflict CAM and QoS arbiter reached detailed routing (see Layout), the other 6 not run | `make pnr` |
 | Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values | `make gate-test` |
 
@@ -218,12 +218,12 @@ an input port other than `rst_n` to an output port. The port-to-port search
 runs in OpenSTA over the linked netlist, one input bus at a time, and names
 each pair of input bus and output bit.
 
-The 128/128 columns are from the `make synth` run of 2026-12-21 at 06:10 UTC,
-and the 32/32 columns from the `make synth SYN_SIZE=layout` run of 06:00 UTC,
-both on this release's RTL with `SYN_JOBS=2`, on a machine that layout runs
-loaded about twice over. They took 23 and 13 minutes from the start of mapping
-to the end of timing, and both passed with no negative slack and no
-port-to-port path. Each unit's own Yosys time is in the `make synth` output.
+The 128/128 columns are from the `make synth` run of 2026-12-21 at 11:07 UTC,
+and the 32/32 columns from the `make synth SYN_SIZE=layout` run of 11:29 UTC,
+both on the final RTL of this release, with `SYN_JOBS=4` and 3 on a machine
+that test runs loaded about twice over. They took 20 and 7 minutes from the
+start of mapping to the end of timing, and both passed with no negative slack
+and no port-to-port path. Each unit's own Yosys time is in the `make synth` output.
 At 32/32 the RAM wrapper puts the line buffer's slot arrays in 16
 `fakeregfile_64x64` macros, where an earlier run had mapped them to flops
 (220,484 cells), and the R return unit marks the youngest R order entry of
@@ -231,43 +231,51 @@ each AXI ID with a flag per entry (see Area).
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
-| `tcb_wr_tracker` | 213,720 | +154.3 ps | 53,967 | +486.8 ps |
-| `tcb_rd_tracker` | 135,953 | +116.5 ps | 28,747 | +504.4 ps |
-| `tcb_order` | 128,322 | +293.6 ps | 92,766 | +340.4 ps |
-| `tcb_conflict_cam` | 109,594 | +1,006.7 ps | 27,727 | +1,169.5 ps |
-| `tcb_ingress` | 65,064 | +509.7 ps | 65,386 | +483.2 ps |
-| `tcb_rd_return` | 55,789 | +289.5 ps | 48,842 | +404.4 ps |
-| `tcb_fabric_if` | 52,890 (2 macros) | +186.8 ps | 32,404 | +404.0 ps |
-| `tcb_qos_arb` | 50,124 | +230.0 ps | 18,853 | +557.7 ps |
-| `tcb_line_buffer` | 32,303 (16 macros) | +242.1 ps | 32,175 (16 macros) | +405.6 ps |
-| `tcb_atomic` | 19,563 | +445.6 ps | 19,556 | +414.4 ps |
-| `tcb_csr` | 16,055 | +358.2 ps | 16,055 | +322.0 ps |
-| `tcb_progress` | 13,305 | +1,194.0 ps | 13,318 | +1,240.2 ps |
-| `tcb_snoop` | 726 | +1,085.9 ps | 349 | +1,140.3 ps |
-| top-level glue | 24 | | 24 | |
-| total | 893,432 | +116.5 ps | 450,169 | +322.0 ps |
+| `tcb_wr_tracker` | 214,617 | +206.7 ps | 54,832 | +500.0 ps |
+| `tcb_rd_tracker` | 135,481 | +91.7 ps | 28,775 | +435.4 ps |
+| `tcb_order` | 128,417 | +262.5 ps | 92,782 | +266.0 ps |
+| `tcb_conflict_cam` | 111,591 | +913.9 ps | 27,876 | +1,075.1 ps |
+| `tcb_ingress` | 65,903 | +472.8 ps | 65,658 | +538.1 ps |
+| `tcb_rd_return` | 55,054 | +347.4 ps | 50,373 | +489.3 ps |
+| `tcb_fabric_if` | 52,649 (2 macros) | +196.6 ps | 32,296 | +355.9 ps |
+| `tcb_qos_arb` | 50,124 | +160.4 ps | 18,853 | +553.5 ps |
+| `tcb_line_buffer` | 32,303 (16 macros) | +207.6 ps | 32,685 (16 macros) | +380.5 ps |
+| `tcb_atomic` | 19,594 | +424.5 ps | 19,553 | +427.1 ps |
+| `tcb_csr` | 16,055 | +260.4 ps | 16,053 | +261.6 ps |
+| `tcb_progress` | 13,246 | +1,250.3 ps | 13,334 | +1,211.5 ps |
+| `tcb_snoop` | 726 | +1,035.8 ps | 349 | +1,194.5 ps |
+| top-level glue | 25 | | 25 | |
+| total | 895,785 | +91.7 ps | 453,444 | +261.6 ps |
 
 The ten worst endpoints of the 128/128 netlist:
 
 | | Slack | Startpoint | Endpoint |
 |---|---|---|---|
-| 1 | +116.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]` |
-| 2 | +122.6 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[22]` |
-| 3 | +127.9 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[15]` |
-| 4 | +134.9 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[13]` |
-| 5 | +151.4 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[6]` |
-| 6 | +152.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[7]` |
-| 7 | +154.3 ps | `u_order/gen_stream[58].u_stream.cmt_head_reg[2]` | `u_wr_tracker/g_entry[102].u_entry.own_reg[1]` |
-| 8 | +155.0 ps | `u_order/gen_stream[58].u_stream.cmt_head_reg[2]` | `u_wr_tracker/g_entry[60].u_entry.own_reg[1]` |
-| 9 | +158.0 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[23]` |
-| 10 | +166.4 ps | `u_order/gen_stream[58].u_stream.cmt_head_reg[2]` | `u_wr_tracker/g_entry[1].u_entry.own_reg[1]` |
+| 1 | +91.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[6]` |
+| 2 | +95.1 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[22]` |
+| 3 | +99.9 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]` |
+| 4 | +121.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[5]` |
+| 5 | +127.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/free_count_reg[6]` |
+| 6 | +127.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[13]` |
+| 7 | +129.4 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[7]` |
+| 8 | +129.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[15]` |
+| 9 | +130.6 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[23]` |
+| 10 | +141.2 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[30]` |
 
 The worst paths run from the R return unit's `op_valid_reg` into the read
-tracker's per-class counts of held trackers (`class_held_reg`), and from a stream's commit head in the ordering engine through
-the write tracker's atomic commit, the atomic unit, the line buffer and the
-fabric interface back into the ownership state of the write tracker's
-entries. At 32/32 the worst path (+322.0 ps) runs from a stream's allocation
-in the ordering engine to the CSR block's error counter.
+tracker's per-class counts of held trackers (`class_held_reg`). At 32/32 the
+worst path (+261.6 ps) runs from a stream's allocation in the ordering engine
+to the CSR block's error counter.
+
+A run at 10:31 UTC on the same RTL but for the timeout unit's lookup failed
+at -10.1 ps. Its worst path ran from a stream's commit head in the ordering
+engine through the write tracker's atomic commit, the atomic unit and the
+line buffer into the release data start of the fabric interface's timeout
+unit, and on through that unit's lookup of the next-state reported bits
+into `rin1_reported_reg`. In the run before the review fixes this path was
+not among the ten worst, the last of which was at +166.4 ps. The lookup now reads the registered bit and compares this cycle's start,
+final and report events with the index, which `yosys equiv_induct` proves
+equivalent to the old lookup at 128 entries, and the path left the ten worst.
 
 The shared latency-first turn counter replaced three hand-written copies of
 the same rule and now derives the bulk turn from its run count, where the
