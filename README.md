@@ -615,9 +615,15 @@ No test is listed there now.
   cycles) and 203561987 (1,184 cycles) were not traced. The four seeds are in
   the test list and in `dv/tests/known_issues.txt`, so `make test` reports
   them without failing.
-- Some tests have wall-clock limits as well as cycle watchdogs. In a
-  `make test` run on a machine loaded about twice over, `unit_ingress` and
-  `unit_order` failed on those limits, and both passed when run again alone.
+- Some tests have wall-clock limits as well as cycle watchdogs, and the unit
+  and top-level builds a 1,200 s limit. In a `make test` run on a machine
+  loaded about twice over, `unit_ingress` and `unit_order` failed on those
+  limits, and both passed when run again alone. In a `.ci/run` of the final
+  tree on 8 cores beside a synthesis and a seed regression (load about 20),
+  the ingress unit build ran past 1,200 s, and the other 95 tests passed
+  with the one known issue then listed. `mixed_traffic` once hit its 120 s
+  limit beside another test and a build, and took 70 s alone on that
+  machine.
 - The shared gate-level X check drives its random stretch within six
   interface rules and excludes payload outputs while their valid is low, so
   it is narrower than fully random traffic. The line buffer's two write array
