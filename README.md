@@ -152,7 +152,7 @@ Every target of the requirements, with the run that measured it:
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +91.7 ps at 128/128 (895,785 cells) and +261.6 ps at 32/32 (453,444 cells), no port-to-port path, on the final RTL | `make synth` |
 | Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the line buffer, conflict CAM and QoS arbiter reached detailed routing (see Layout), the other 6 not run | `make pnr` |
-| Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values | `make gate-test` |
+| Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the RTL before the last review fixes | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
