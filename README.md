@@ -181,7 +181,7 @@ point of every feature, corner case and review case.
 | Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL before the last review fixes (not run on the final RTL), the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
 | Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size, on the RTL before the last review fixes | all pass | `make gate-unit-tb` |
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis of the RTL before the last review fixes in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
-| CI | `.ci/run` in a fresh clone with an empty HOME | passed on the final tree on 2026-12-21 with 8 cores on a quiet machine: lint 80 s, elab 60 s, tests 616 s, 12 proofs 96 s. A first run of the same code beside a synthesis and the seed regression failed only on the ingress unit build's 1,200 s limit. Under `taskset -c 0,1`, with the other six cores loaded, the tree at the start of the last review round took 53 minutes (lint 101 s, elab 79 s, 96 tests 2,641 s, 8 proofs 359 s); the final tree, with 4 more proofs and 4 more seeds, was not measured on two cores | `.ci/run` |
+| CI | `.ci/run` in a fresh clone with an empty HOME | passed on the final tree on 2026-12-21 with 8 cores on a quiet machine: lint 80 s, elab 60 s, tests 616 s, 12 proofs 96 s. A first run on the same RTL, before three failing seeds were added to the list, failed beside a synthesis and the seed regression only on the ingress unit build's 1,200 s limit. Under `taskset -c 0,1`, with the other six cores loaded, the tree at the start of the last review round took 53 minutes (lint 101 s, elab 79 s, 96 tests 2,641 s, 8 proofs 359 s); the final tree, with 4 more proofs and 4 more seeds, was not measured on two cores | `.ci/run` |
 
 ## Synthesis
 
@@ -619,7 +619,7 @@ No test is listed there now.
   and top-level builds a 1,200 s limit. In a `make test` run on a machine
   loaded about twice over, `unit_ingress` and `unit_order` failed on those
   limits, and both passed when run again alone. In a `.ci/run` of the final
-  tree on 8 cores beside a synthesis and a seed regression (load about 20),
+  RTL on 8 cores beside a synthesis and a seed regression (load about 20),
   the ingress unit build ran past 1,200 s, and the other 95 tests passed
   with the one known issue then listed. `mixed_traffic` once hit its 120 s
   limit beside another test and a build, and took 70 s alone on that
