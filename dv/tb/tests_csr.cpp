@@ -55,6 +55,19 @@ const Register kRegisters[] = {
     {TCB_CNT_ORDERED, "CNT_ORDERED", 0, 0, RO},
 };
 
+// Write a line whose acquire the home answers with Error, and wait for its B
+AxiWrite* write_failing_line(Env& env, int id, uint64_t line, uint64_t addr) {
+  env.home.acquire_hook = [line](const RequestInfo& r, Decision& d) {
+    if (r.line != line) return false;
+    d.answer = Answer::ERROR;
+    return true;
+  };
+  AxiWrite* w = env.axi.write(id, addr, 1, 4, BURST_INCR, 0, STROBE_FULL);
+  bool answered = wait_b(env, w, 20000);
+  env.home.acquire_hook = nullptr;
+  return answered ? w : nullptr;
+}
+
 bool mapped(uint16_t addr) {
   for (const Register& r : kRegisters)
     if (r.addr == addr) return true;
@@ -181,14 +194,8 @@ TB_TEST(csr_full_map, 600000) {
     uint32_t err_bit = 1u << (stream % 32);
     uint64_t line = kCsrLine + 16 * n;
     uint64_t addr = line * 64 + 0x10;
-    env.home.acquire_hook = [line](const RequestInfo& r, Decision& d) {
-      if (r.line != line) return false;
-      d.answer = Answer::ERROR;
-      return true;
-    };
-    AxiWrite* w = env.axi.write(id, addr, 1, 4, BURST_INCR, 0, STROBE_FULL);
-    if (!wait_b(env, w, 20000)) break;
-    env.home.acquire_hook = nullptr;
+    AxiWrite* w = write_failing_line(env, id, line, addr);
+    if (!w) break;
     expect(w->bresp == RESP_SLVERR, "the write whose acquire got Error is answered SLVERR");
     expect_csr(env, err_reg, err_bit, "the stream's error bit is set");
     expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_FABRIC, "a fabric error is logged");
@@ -359,14 +366,7 @@ TB_TEST(apb_reset_overlap, 200000) {
   info("reset with irq high");
   env.ref.faults_expected = true;
   uint64_t error_line = kCsrLine + 64;
-  env.home.acquire_hook = [error_line](const RequestInfo& r, Decision& d) {
-    if (r.line != error_line) return false;
-    d.answer = Answer::ERROR;
-    return true;
-  };
-  AxiWrite* w = env.axi.write(3, error_line * 64, 1, 4, BURST_INCR, 0, STROBE_FULL);
-  if (!wait_b(env, w, 20000)) return;
-  env.home.acquire_hook = nullptr;
+  if (!write_failing_line(env, 3, error_line, error_line * 64)) return;
   env.csr_write(TCB_CTRL, TCB_CTRL_IRQ_EN);
   env.run(1);
   if (!env.last_out.irq) miss("irq low with IRQ_EN and a logged error before the reset");
