@@ -33,8 +33,8 @@ module tcb_ram_1r1w #(
   generate
     if (USE_MACRO && !MACRO_FITS) begin : g_no_macro
       // Stop elaboration rather than build a large array from flops. The
-      // elaboration task is SystemVerilog, which every tool of the flow reads.
-      $fatal(1, "tcb_ram_1r1w: no register file macro fits this array");
+      // module below does not exist, so every tool names it in its error.
+      tcb_ram_no_macro_fits u_stop ();
     end else if (USE_MACRO) begin : g_macro
       wire [MACRO_ADDR_W-1:0] macro_wr_addr;
       wire [MACRO_ADDR_W-1:0] macro_rd_addr;
