@@ -3,6 +3,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
+IVERILOG ?= iverilog
 YOSYS ?= yosys
 RUMUR ?= rumur
 SEED ?= 1
@@ -12,6 +13,8 @@ TEST_JOBS ?= $(NPROC)
 
 BUILDS := release layout formal
 CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
+RTL_SOURCES := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_sources.f)
+MACRO_MODELS := $(sort $(wildcard rtl/sim/*.v))
 
 COPT ?= -O1
 
@@ -21,13 +24,17 @@ VFLAGS := --binary --assert --timing -j $(JOBS) -Wno-fatal -Irtl -CFLAGS $(COPT)
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang
+# Lint every shipped build with Verilator and slang, and check that the RTL
+# is Verilog-2005 with Icarus
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
 	  $(VERILATOR) --lint-only -Wall --top-module tcb_iocb -f rtl/tcb_$$b.f; \
 	  echo "lint: slang $$b"; \
 	  $(SLANG) -q --top tcb_iocb -f rtl/tcb_$$b.f $(CHECKERS); \
+	  echo "lint: icarus -g2005 $$b"; \
+	  $(IVERILOG) -g2005 -Irtl -s tcb_iocb -o /dev/null \
+	    $$(sed -n 's/^-G\(.*\)/-Ptcb_iocb.\1/p' rtl/tcb_$$b.f) $(MACRO_MODELS) $(RTL_SOURCES); \
 	done
 	@echo "lint: clean"
 
