@@ -72,7 +72,7 @@ synthesis, gate-level and layout targets.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build, and Icarus in Verilog-2005 mode, which rejects SystemVerilog keywords in the RTL |
+| `make lint` | Verilator `-Wall` and slang on each shipped build, and Icarus elaborating the RTL in Verilog-2005 mode (`-g2005`) |
 | `make elab` | Yosys reads the release build and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | every unit testbench and the top-level test list, `TEST_JOBS` at a time (default `nproc`) |
 | `make formal` | SymbiYosys proofs of commit order, the write tracker's freeing rule and the snoop bound at the formal build's sizes |
