@@ -247,6 +247,19 @@ Corner cases
        beat. A bulk CompAck must follow 4 latency ones in a row at least once
      - ``compack_credit_one``
      - none
+   * - Latency-class writes on write trackers that handed their line to a
+       younger write and were freed while their bulk CompAck was still owed.
+       The home holds the bridge to one CompAck credit and returns it 150 to
+       250 cycles after each send. In each of six rounds, bulk writes acquire
+       one line per eight write trackers, and younger bulk writes of the same
+       IDs take the lines over after their Grants. Latency writes then run one
+       at a time on lines of their own, and each must commit within 120
+       cycles of its last W beat. At least half of the bulk Grants must be
+       handed over before their CompAck leaves, or the test has not reached
+       the case and fails. No acquire may leave while its transaction ID still
+       owes a CompAck
+     - ``compack_inherited_latency``
+     - none
    * - Atomics arriving while eight atomics hold the operand buffer. Plain
        writes and reads on other streams accepted ahead of them must be
        answered, and writes, atomics and reads accepted behind them must wait

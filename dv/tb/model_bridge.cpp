@@ -437,8 +437,10 @@ bool ModelBridge::acquire_candidate(int t) const {
     auto c = chains_.find(k.line);
     head_or_pass = c != chains_.end() && c->second.size() > 1 && c->second[0] >= kReadBase && c->second[1] == t;
   }
+  // The acquire_reuses_owed fault sends an acquire while its ID still owes a CompAck
+  bool acked = fault("acquire_reuses_owed") || !ack_pending(t);
   return k.used && k.in_chain && head_or_pass && !k.nosnoop && k.beats_left == 0 && !k.holding && !k.acq_out &&
-         !k.failed && !k.committed && now_ >= k.retry_at && !snoop_owed(k.line);
+         !k.failed && !k.committed && now_ >= k.retry_at && !snoop_owed(k.line) && acked;
 }
 
 bool ModelBridge::ns_candidate(int t) const {
@@ -922,12 +924,15 @@ void ModelBridge::allocate() {
     for (const Tracker& k : trackers_) held += k.used && k.latency;
     if (held >= int((resv_wr_ >> TCB_RESV_SHIFT(TCB_CLASS_LATENCY)) & TCB_RESV_MASK)) return;
   }
+  // Prefer a tracker whose last transaction owes no CompAck, since a new acquire
+  // on that ID waits for the CompAck. The alloc_owed_tracker and
+  // acquire_reuses_owed faults take the lowest free tracker.
+  bool any_free = fault("alloc_owed_tracker") || fault("acquire_reuses_owed");
   int t = -1;
-  for (int i = 0; i < kTrackers; ++i)
-    if (!trackers_[i].used) {
-      t = i;
-      break;
-    }
+  for (int i = 0; i < kTrackers && t < 0; ++i)
+    if (!trackers_[i].used && (any_free || !ack_pending(i))) t = i;
+  for (int i = 0; i < kTrackers && t < 0; ++i)
+    if (!trackers_[i].used) t = i;
   if (t < 0) return;
   alloc_queue_.pop_front();
   ++write_ops_allocated_;
@@ -1060,7 +1065,9 @@ void ModelBridge::commit_streams() {
           c->second[1] == t && c->second.front() < kReadBase) {
         int h = c->second.front();
         Tracker& a = trackers_[h];
-        if (a.committed && a.holding && !a.wb_out && !a.failed && !a.nosnoop && !ack_pending(h)) {
+        // The handover_waits_compack fault keeps the line until the CompAck of its Grant has left
+        bool acked = !fault("handover_waits_compack") || !ack_pending(h);
+        if (a.committed && a.holding && !a.wb_out && !a.failed && !a.nosnoop && acked) {
           k.data = merge(a.data, k.data, k.mask);
           k.holding = true;
           a.holding = false;

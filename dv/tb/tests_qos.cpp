@@ -394,6 +394,164 @@ TB_TEST(compack_credit_one, 3000000) {
   check_figure(latency, "compack_credit_one");
 }
 
+// Latency writes given write trackers that handed their line to a younger
+// write and were freed with their bulk CompAck still owed, while one CompAck
+// credit comes back 150 to 250 cycles after each send. Each round, bulk writes
+// acquire a few lines, younger bulk writes to the same lines take them over,
+// and then latency writes run one at a time on lines of their own.
+
+TB_TEST(compack_inherited_latency, 1000000) {
+  target_home(env);
+  env.home.config.credits[CC_ACK] = 1;
+  env.home.config.ack_credit_latency = Range{150, 250};
+  env.reset(4);
+  const std::vector<int> latency_ids = {48, 49};
+  program_slots(env, latency_ids);
+  env.set_window(2000);
+  auto probe = probe_fabric(env);
+
+  // Hold the owed CompAcks to a quarter of the trackers, so that clean ones stay free
+  const int trackers = env.dut.num_wt();
+  const int lines = std::max(2, trackers / 8);
+  const size_t owed_limit = size_t(trackers / 4);
+  const int rounds = int(args.get_int("rounds", 6));
+  const int writes = int(args.get_int("writes", 4));
+  const size_t least_handovers = size_t(rounds * lines / 2);
+  auto owed_now = [probe] {
+    size_t owed = 0;
+    for (const FabricProbe::CompAck& c : probe->compacks) owed += c.sent == kNever;
+    return owed;
+  };
+
+  std::vector<AxiWrite*> bulk;
+  std::vector<AxiWrite*> latency;
+  LatencyFigure figure;
+  uint64_t next_line = kLatencyLine;
+  for (int round = 0; round < rounds && !Log::failed; ++round) {
+    env.run_until([&] { return owed_now() + size_t(lines) <= owed_limit; }, 200000, "the owed CompAcks to drain");
+
+    // Acquire each bulk line
+    Cycle start = Log::cycle;
+    std::vector<int> ids;
+    for (int k = 0; k < lines; ++k) {
+      ids.push_back(env.rng.pick(bulk_ids()));
+      bulk.push_back(env.axi.write_lines(ids.back(), (kBulkLine + uint64_t(k)) * 64, 1));
+    }
+    env.run_until(
+        [&] {
+          for (int k = 0; k < lines; ++k) {
+            Cycle granted = probe->granted(kBulkLine + uint64_t(k));
+            if (granted == kNever || granted < start) return false;
+          }
+          return true;
+        },
+        5000, "the Grants of the bulk lines");
+
+    // Take every line over with a younger write of the same ID
+    std::vector<AxiWrite*> takers;
+    for (int k = 0; k < lines; ++k) {
+      takers.push_back(env.axi.write_lines(ids[size_t(k)], (kBulkLine + uint64_t(k)) * 64, 1));
+      bulk.push_back(takers.back());
+    }
+    for (AxiWrite* w : takers) wait_b(env, w, 5000);
+    info("round %d: %d younger bulk writes answered by cycle %llu, %zu CompAcks owed", round, lines,
+         (unsigned long long)Log::cycle, owed_now());
+
+    // Latency writes, each after the B of the one before
+    for (int n = 0; n < writes && !Log::failed; ++n) {
+      int id = latency_ids[size_t(n) % latency_ids.size()];
+      AxiWrite* w = env.axi.write_lines(id, (next_line++) * 64, 1, kLatencyClass);
+      latency.push_back(w);
+      wait_b(env, w, 200000);
+      figure.add(w, *probe);
+      env.run(Range{20, 160}.draw(env.rng));
+    }
+
+    // Write every line back before the next round acquires it again
+    env.csr_write(TCB_CTRL, TCB_CTRL_DRAIN);
+    env.run_until(
+        [&] {
+          for (int k = 0; k < lines; ++k)
+            if (env.home.bridge_holds(kBulkLine + uint64_t(k))) return false;
+          return true;
+        },
+        200000, "the bulk lines to be written back");
+    env.csr_write(TCB_CTRL, 0);
+  }
+  env.wait_axi_idle(400000);
+  env.finish();
+  if (Log::failed) return;
+
+  // Count the Grants whose line a younger write committed before the CompAck left
+  auto compack_of = [probe](int txn, Cycle owed) -> const FabricProbe::CompAck* {
+    for (const FabricProbe::CompAck& c : probe->compacks)
+      if (c.txn == txn && c.owed == owed) return &c;
+    return nullptr;
+  };
+  size_t handovers = 0;
+  for (const AcquireRecord& a : probe->acquires) {
+    const FabricProbe::CompAck* c = a.answered == kNever ? nullptr : compack_of(a.txn, a.answered);
+    if (!c || latency_line(a.line)) continue;
+    handovers += std::any_of(bulk.begin(), bulk.end(), [&](AxiWrite* w) {
+      return line_of(w->spec.addr) == a.line && w->aw_cycle > c->owed && w->b_cycle < c->sent;
+    });
+  }
+
+  // Check that no acquire left while its ID still owed a CompAck
+  size_t early = 0;
+  for (const AcquireRecord& a : probe->acquires)
+    for (const FabricProbe::CompAck& c : probe->compacks)
+      early += c.txn == a.txn && c.owed < a.sent && c.sent >= a.sent;
+
+  // Count the latency acquires whose ID still owed a CompAck at the last W beat
+  size_t reused = 0;
+  for (AxiWrite* w : latency) {
+    uint64_t line = line_of(w->spec.addr);
+    auto a = std::find_if(probe->acquires.begin(), probe->acquires.end(),
+                          [line](const AcquireRecord& r) { return r.line == line; });
+    if (a == probe->acquires.end()) {
+      fail("compack_inherited_latency: no acquire was seen for the latency write to line 0x%llx",
+           (unsigned long long)line);
+      continue;
+    }
+    bool owed = std::any_of(probe->compacks.begin(), probe->compacks.end(), [&](const FabricProbe::CompAck& c) {
+      return c.txn == a->txn && c.owed < w->last_w_cycle && c.sent > w->last_w_cycle;
+    });
+    reused += owed;
+    info("latency write to line 0x%llx: txn %d%s, acquire %llu and B %llu cycles after the last W beat",
+         (unsigned long long)line, a->txn, owed ? " with a CompAck owed" : "",
+         (unsigned long long)(a->sent - w->last_w_cycle), (unsigned long long)(w->b_cycle - w->last_w_cycle));
+  }
+
+  // Find the most CompAcks owed at once
+  std::vector<std::pair<Cycle, int>> events;
+  for (const FabricProbe::CompAck& c : probe->compacks) {
+    events.push_back({c.owed, 1});
+    events.push_back({c.sent, -1});
+  }
+  std::sort(events.begin(), events.end());
+  long owed = 0, most_owed = 0;
+  for (const auto& e : events) {
+    owed += e.second;
+    most_owed = std::max(most_owed, owed);
+  }
+
+  printf("measure: compack_inherited_latency: latency write committed %llu cycles at most after its last W beat "
+         "(target %llu), mean %.1f, %zu writes; %zu bulk Grants handed over with the CompAck owed (at least %zu "
+         "required); %zu latency acquires reused a transaction ID that owed a CompAck at the last W beat; %ld "
+         "CompAcks owed at most, %d write trackers\n",
+         (unsigned long long)figure.worst, (unsigned long long)kLatencyTarget,
+         figure.count ? figure.sum / double(figure.count) : 0.0, figure.count, handovers, least_handovers, reused,
+         most_owed, trackers);
+  fflush(stdout);
+  if (early) fail("compack_inherited_latency: %zu acquire(s) left before the CompAck that their ID still owed", early);
+  if (handovers < least_handovers)
+    fail("compack_inherited_latency: only %zu bulk lines were taken over while their CompAck was owed, at least %zu "
+         "are needed to reach the case",
+         handovers, least_handovers);
+  check_figure(figure, "compack_inherited_latency");
+}
+
 // DR-9: latency W beats behind a flood of fills from bulk partial writes
 
 TB_TEST(dr9_latency_behind_fills, 2000000) {
