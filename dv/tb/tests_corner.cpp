@@ -1073,4 +1073,32 @@ TB_TEST(r38_atomic_becomes_oldest, 3000000) {
     fail("the sweep did not reach both a snoop before the atomic was oldest and one after");
 }
 
+// B of two IDs that are ready together leave by turns
+
+TB_TEST(b_id_turns, 400000) {
+  env.reset(4);
+  env.axi.bready_prob = 0.0;
+  uint64_t base = 0x76000000ull >> 6;
+
+  // Three writes on ID 1, the first of which waits on the B port
+  std::vector<AxiWrite*> first_id;
+  for (int k = 0; k < 3; ++k) first_id.push_back(env.axi.write_lines(1, (base + k) * 64, 1));
+  if (!env.run_until([&env] { return env.last_out.bvalid; }, 20000, "the first B on the port")) return;
+  info("B of ID %d waits on the port", int(env.last_out.bid));
+
+  // One write on ID 2, given time to commit while the B port is held
+  AxiWrite* second_id = env.axi.write_lines(2, (base + 8) * 64, 1);
+  env.run(4000);
+  env.axi.bready_prob = 1.0;
+  if (!env.wait_axi_idle(20000)) return;
+  info("B cycles ID 1 %llu %llu %llu, ID 2 %llu", (unsigned long long)first_id[0]->b_cycle,
+       (unsigned long long)first_id[1]->b_cycle, (unsigned long long)first_id[2]->b_cycle,
+       (unsigned long long)second_id->b_cycle);
+  if (first_id[0]->b_cycle > second_id->b_cycle) fail("the B of ID 2 passed the B that waited on the port");
+  if (second_id->b_cycle > first_id[1]->b_cycle)
+    fail("ID 1 was served again at cycle %llu while ID 2 had been ready since before cycle %llu",
+         (unsigned long long)first_id[1]->b_cycle, (unsigned long long)first_id[0]->b_cycle);
+  env.finish();
+}
+
 }  // namespace tb
