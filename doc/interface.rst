@@ -355,7 +355,9 @@ line op whose mask is empty still takes its place in stream order and is
 answered like any other write. WLAST is not checked, because AWLEN gives the
 beat count.
 
-Up to 128 write bursts can be outstanding (accepted and not yet answered on B).
+The burst table holds 128 write bursts. Two more can wait in the AW skid
+buffer and one B in its output register, so up to 131 bursts can be accepted
+and not yet answered on B.
 Line ops are allocated one per cycle in AW acceptance order, across every
 stream.
 
