@@ -101,6 +101,11 @@ GATE_VFLAGS := --cc --exe --build -Wno-fatal -Wno-PINNOTFOUND -j $(JOBS) -O2 \
   -CFLAGS -I$(abspath include) -CFLAGS -I$(abspath $(TB_DIR)) \
   -CFLAGS -DTB_NUM_WT=32 -CFLAGS -DTB_NUM_RT=32
 
+# Decompress a cell library for the flattening, also without a synthesis run
+$(GATE_DIR)/syn/lib/%.lib:
+	@mkdir -p $(@D)
+	gzip -dcf $(wildcard $(PLATFORM_DIR)/lib/NLDM/$*.lib*) >$@
+
 # Flatten a netlist with the cell functions: netlist, module, output
 define gate_flatten
 TMPDIR=/tmp $(YOSYS) -q -l $(3).log -p "\
@@ -188,7 +193,7 @@ gate-unit-tb: $(GATE_UNIT_DIR)/tcb_$(U).v
 	  test $$status -eq 0
 
 # Flatten the netlist with the cell functions of the Liberty files
-$(GATE_UNIT_DIR)/tcb_$(U).v: $(GATE_NETLIST)
+$(GATE_UNIT_DIR)/tcb_$(U).v: $(GATE_NETLIST) $(GATE_LIBS)
 	@test -n "$(U)" || (echo "usage: make gate-unit-tb U=<unit>"; exit 2)
 	@mkdir -p $(@D)
 	@echo "gate-unit-tb: flatten tcb_$(U) from $(GATE_NETLIST)"
