@@ -415,11 +415,16 @@ below.
 | `tcb_progress` | 20,978 | 2,461.9 um² | +508.4 / +1,062.2 ps | +76.9 / +43.7 ps | 0 | own and shared testbench pass | 67 minutes |
 | `tcb_atomic` | 27,883 | 3,509.3 um² | +133.4 / +450.1 ps | +39.9 / +25.6 ps | 0 | shared testbench pass | 117 minutes |
 | `tcb_csr` | 19,656 | 2,438.3 um² | +1.8 / +429.5 ps | +53.8 / +36.0 ps | 0 | shared testbench pass | 119 minutes |
+| `tcb_line_buffer` | 40,360 and 16 macros | 9,064.9 um² | +360.2 / +647.6 ps | +5.7 / +11.1 ps | 0 | shared testbench pass, unit testbench on the routed netlist 521,325 checks passed, 0 failed | 106 minutes |
 These runs were made on 2026-12-21 with `NUM_CORES=3` on the shared 8-core
 machine under a load average of 15 to 30, from this release's RTL of each
 unit (the CSR block with `NUM_CORES=3`, on the RTL that resets its APB
 registers). The progress monitor was laid out again on the RTL that resets
-its marks.
+its marks. The line buffer was laid out from 12:17 to 14:03 UTC with
+`NUM_CORES=8` beside unit test builds. Its detailed router needed five
+iterations (10,489 violations after the first, 1,421 after the second) and
+peaked at 18.3 GB, and `make gate-unit-tb U=line_buffer` ran its unit
+testbench on the routed netlist.
 
 The line buffer is laid out at 30% core utilization, where every other unit
 uses 40%. It has about 3,600 port bits (1,926 in and 1,641 out), and at 40%
@@ -431,7 +436,6 @@ The other units have not been laid out:
 
 | Unit | Cells, layout synthesis | Reached |
 |---|---|---|
-| `tcb_line_buffer` | 32,175 and 16 macros | detailed routing at 30% utilization (42,102 instances after placement). The run was taken up again from its stored global route, of the same RTL and configuration, with 4 threads under a load average of about 15. The router's first iteration took 85 minutes and left 8,604 violations at 15.7 GB peak, and the run was stopped 16 minutes into the second iteration to free the machine for the seed regression. The first attempt, at 40%, failed in detailed placement |
 | `tcb_conflict_cam` | 27,727 | detailed routing, twice. The first run was stopped after 130 minutes of the flow in the router's second iteration, with 9,031 violations left by its first. The second, taken up from the first run's global route, was stopped after 28 minutes at half of the router's first iteration (1,843 violations so far, 7.7 GB), because the line buffer's router needed the memory |
 | `tcb_qos_arb` | 18,853 | detailed routing, killed by the kernel for lack of memory at 5.1 GB after 60% of the router's first iteration, 76 minutes into the flow, while other runs filled the machine. A second run was stopped in synthesis to keep memory for the line buffer's router |
 | `tcb_fabric_if` | 32,404 | not run |
