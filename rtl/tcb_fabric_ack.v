@@ -16,6 +16,9 @@ module tcb_fabric_ack #(
     input wire [NUM_R-1:0] set_r,
     input wire [NUM_W-1:0] latency_w,
 
+    // Owed write-side CompAcks raised to the latency level
+    input wire [NUM_W-1:0] promote_w,
+
     // Write-side acknowledges on slot 0, read-side on slot 1
     output wire                      m_ack0_valid,
     output wire [    `TCB_TXN_W-1:0] m_ack0_txn,
@@ -192,7 +195,8 @@ module tcb_fabric_ack #(
 
   always @(*) begin
     owed_w_next      = (owed_w_reg & ~clear_w) | set_w;
-    owed_lat_next    = (owed_lat_reg & ~clear_w) | (set_w & latency_w);
+    owed_lat_next    = ((owed_lat_reg & ~clear_w) | (set_w & latency_w) | promote_w) &
+        owed_w_next;
     owed_r_next      = (owed_r_reg & ~clear_r) | set_r;
     pointer_w_next   = (send_w & ~use_lat) ? pick_w_idx + 1'b1 : pointer_w_reg;
     pointer_lat_next = (send_w & use_lat) ? pick_w_idx + 1'b1 : pointer_lat_reg;

@@ -155,6 +155,9 @@ module tcb_fabric_if #(
     input wire [`TCB_BACKOFF_W-1:0] backoff,
     input wire [               3:0] credit_reserve,
 
+    // Write transactions that owe a CompAck, for the write tracker allocation
+    output wire [NUM_WT-1:0] ack_due_w,
+
     // Event counts
     output wire [1:0] ev_retry,
     output wire       ev_timeout
@@ -333,10 +336,10 @@ module tcb_fabric_if #(
   wire [          NUM_RT-1:0] ack_set_r;
   wire [          NUM_WT-1:0] ack_owed_w;
   wire [          NUM_RT-1:0] ack_owed_r;
-  wire [          NUM_WT-1:0] ack_due_w;
   wire [          NUM_RT-1:0] ack_due_r;
   reg  [          NUM_WT-1:0] ack_latency_w_reg;
   reg  [          NUM_WT-1:0] ack_latency_w_next;
+  wire [          NUM_WT-1:0] ack_promote_w;
   // verilator lint_off UNUSEDSIGNAL
   // The latency level of the owed CompAcks is read by the bound checker only
   wire [          NUM_WT-1:0] ack_owed_lat_w;
@@ -596,7 +599,9 @@ module tcb_fabric_if #(
     racq_addr_next  = r_cand_addr;
   end
 
-  // Transactions that owe a CompAck, counting answers taken this cycle
+  // Transactions that owe a CompAck, counting answers taken this cycle. The
+  // write tracker allocation reads the write side too, so that it passes over
+  // every tracker whose next acquire would be held here.
   assign ack_due_w = ack_owed_w | ack_set_w;
   assign ack_due_r = ack_owed_r | ack_set_r;
 
@@ -689,6 +694,15 @@ module tcb_fabric_if #(
     end
   endgenerate
 
+  // Raise an owed CompAck to the latency level while a latency-class acquire
+  // waits on its transaction. The acknowledge unit keeps only the bits that
+  // stay owed, so an acquire that is not held changes nothing.
+  generate
+    for (i = 0; i < NUM_WT; i = i + 1) begin : g_promote_w
+      assign ack_promote_w[i] = s_wacq_valid & s_wacq_latency & (s_wacq_idx == i);
+    end
+  endgenerate
+
   // Record the class level of every write-side acquire as it is sent. The
   // tracker's own bit is not used, because a tracker can be freed and taken
   // by another class before its CompAck leaves.
@@ -717,6 +731,7 @@ module tcb_fabric_if #(
       .set_w(ack_set_w),
       .set_r(ack_set_r),
       .latency_w(ack_latency_w_reg),
+      .promote_w(ack_promote_w),
       .m_ack0_valid(m_rsp_ack0_valid),
       .m_ack0_txn(m_rsp_ack0_txn),
       .m_ack1_valid(m_rsp_ack1_valid),

@@ -231,6 +231,7 @@ module tcb_iocb #(
   wire [                            TAG_W-1:0] alloc_tag;
   wire [                 `TCB_LINE_ADDR_W-1:0] alloc_addr;
   wire [                 $clog2(NUM_WT+1)-1:0] wt_free_count;
+  wire [                           NUM_WT-1:0] wt_ack_due;
   wire                                         alloc_fire;
   wire [                      NUM_STREAMS-1:0] ring_space;
 
@@ -661,6 +662,7 @@ module tcb_iocb #(
       .s_alloc_addr(alloc_addr),
       .s_alloc_opnd(alloc_opnd),
       .free_count(wt_free_count),
+      .ack_due_vec(wt_ack_due),
       .class_held(wt_class_held),
       .class_allow(wt_class_allow),
       .s_wdone_valid(wdone_valid),
@@ -1256,6 +1258,7 @@ module tcb_iocb #(
       .timeout(timeout),
       .backoff(backoff),
       .credit_reserve(credit_reserve),
+      .ack_due_w(wt_ack_due),
       .ev_retry(ev_retry),
       .ev_timeout(ev_timeout)
   );

@@ -26,6 +26,9 @@ module tcb_wr_tracker #(
     input  wire [     `TCB_LINE_ADDR_W-1:0] s_alloc_addr,
     output wire [     $clog2(NUM_WT+1)-1:0] free_count,
 
+    // Trackers whose transaction owes a CompAck, from the fabric interface
+    input wire [NUM_WT-1:0] ack_due_vec,
+
     // Reservations
     output wire [4*$clog2(NUM_WT+1)-1:0] class_held,
     input  wire [                   3:0] class_allow,
@@ -264,11 +267,20 @@ module tcb_wr_tracker #(
   // Find the next free tracker with and without the one allocated now. The
   // allocation arrives late through ingress from the ordering engine's ring
   // space, so it only selects between results taken from the staying trackers.
+  // A free tracker that still owes a CompAck is taken only when no other is
+  // free, because the fabric interface holds its next acquire until that
+  // CompAck leaves, which can take hundreds of cycles with few CompAck credits.
   wire [NUM_WT-1:0] free_stay_vec = ~stay_vec;
+  wire [NUM_WT-1:0] free_clear_vec = free_stay_vec & ~ack_due_vec;
+  wire [NUM_WT-1:0] alloc_now_dec = decode(1'b1, alloc_idx_reg);
   wire free_found_all;
   wire [IDX_W-1:0] free_idx_all;
   wire free_found_other;
   wire [IDX_W-1:0] free_idx_other;
+  wire clear_found_all;
+  wire [IDX_W-1:0] clear_idx_all;
+  wire clear_found_other;
+  wire [IDX_W-1:0] clear_idx_other;
 
   tcb_wr_find_first #(
       .N(NUM_WT)
@@ -281,10 +293,30 @@ module tcb_wr_tracker #(
   tcb_wr_find_first #(
       .N(NUM_WT)
   ) u_free_other (
-      .req  (free_stay_vec & ~decode(1'b1, alloc_idx_reg)),
+      .req  (free_stay_vec & ~alloc_now_dec),
       .found(free_found_other),
       .idx  (free_idx_other)
   );
+
+  tcb_wr_find_first #(
+      .N(NUM_WT)
+  ) u_clear (
+      .req  (free_clear_vec),
+      .found(clear_found_all),
+      .idx  (clear_idx_all)
+  );
+
+  tcb_wr_find_first #(
+      .N(NUM_WT)
+  ) u_clear_other (
+      .req  (free_clear_vec & ~alloc_now_dec),
+      .found(clear_found_other),
+      .idx  (clear_idx_other)
+  );
+
+  // Prefer a tracker that owes no CompAck
+  wire [IDX_W-1:0] pick_idx_all = clear_found_all ? clear_idx_all : free_idx_all;
+  wire [IDX_W-1:0] pick_idx_other = clear_found_other ? clear_idx_other : free_idx_other;
 
   // Count held trackers per class as they will be in the next cycle, from the
   // trackers that stay and the allocation of this cycle, which carries its
@@ -315,7 +347,7 @@ module tcb_wr_tracker #(
   // Add the allocation last
   always @(*) begin
     alloc_ready_next = alloc_fire ? free_found_other : free_found_all;
-    alloc_idx_next   = alloc_fire ? free_idx_other : free_idx_all;
+    alloc_idx_next   = alloc_fire ? pick_idx_other : pick_idx_all;
     for (class_id = 0; class_id < 4; class_id = class_id + 1) begin
       class_held_next[class_id*CNT_W+:CNT_W] =
           (alloc_fire && s_alloc_class == class_id[CLASS_W-1:0]) ?

@@ -23,6 +23,7 @@ module tcb_wr_order_fv #(
     input logic [                 6:0] s_alloc_tag,
     input logic [`TCB_LINE_ADDR_W-1:0] s_alloc_addr,
     input logic [                 3:0] class_allow,
+    input logic [          NUM_WT-1:0] ack_due_vec,
 
     // W completion
     input logic                      s_wdone_valid,
@@ -177,6 +178,7 @@ module tcb_wr_order_fv #(
       .s_alloc_tag(s_alloc_tag),
       .s_alloc_addr(s_alloc_addr),
       .free_count(free_count),
+      .ack_due_vec(ack_due_vec),
       .class_held(class_held),
       .class_allow(class_allow),
       .s_wdone_valid(s_wdone_valid),

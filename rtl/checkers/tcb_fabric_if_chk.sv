@@ -300,7 +300,9 @@ module tcb_fabric_if_chk #(
   a_ack0_write_side :
   assert property (m_rsp_ack0_valid |-> !m_rsp_ack0_txn[`TCB_TXN_READ_BIT]);
   // Write-side CompAcks: latency level first, and a bulk CompAck passed
-  // over by at most ACK_LAT_RUN latency CompAcks in a row
+  // over by at most ACK_LAT_RUN latency CompAcks in a row. A CompAck is at the
+  // level of its acquire, or at the latency level once a latency-class
+  // acquire waits on its transaction.
   localparam ACK_LAT_RUN = 4;
   logic [NUM_WT-1:0] shadow_lat_w;
   logic [NUM_WT-1:0] owed_lat_past;
@@ -314,6 +316,9 @@ module tcb_fabric_if_chk #(
       shadow_lat_w <= '0;
     end else if (s_wacq_valid && s_wacq_ready) begin
       shadow_lat_w[s_wacq_idx] <= s_wacq_latency;
+    end else if (s_wacq_valid && s_wacq_latency &&
+                 (ack_owed_w[s_wacq_idx] || ack_set_w[s_wacq_idx])) begin
+      shadow_lat_w[s_wacq_idx] <= 1'b1;
     end
   end
 

@@ -19,6 +19,8 @@ module tcb_wr_tracker_chk #(
     input logic                               s_alloc_valid,
     input logic                               s_alloc_ready,
     input logic [         $clog2(NUM_WT)-1:0] s_alloc_idx,
+    input logic [                 NUM_WT-1:0] stay_vec,
+    input logic [                 NUM_WT-1:0] ack_due_vec,
     input logic                               m_acq_valid,
     input logic                               m_acq_ready,
     input logic [         $clog2(NUM_WT)-1:0] m_acq_idx,
@@ -169,6 +171,24 @@ module tcb_wr_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_alloc_valid && s_alloc_ready |-> !valid_vec[s_alloc_idx]);
 
+  // Allocation passes over trackers that owe a CompAck while another is free.
+  // The pick is registered, so it is judged against the free trackers and
+  // owed CompAcks of the cycle before, less the tracker allocated then.
+  logic [NUM_WT-1:0] pick_free_q;
+  logic [NUM_WT-1:0] pick_clear_q;
+
+  always_ff @(posedge clk) begin
+    automatic logic [NUM_WT-1:0] taken = (s_alloc_valid && s_alloc_ready) ?
+        (NUM_WT'(1) << s_alloc_idx) : '0;
+    pick_free_q  <= ~stay_vec & ~taken;
+    pick_clear_q <= ~stay_vec & ~taken & ~ack_due_vec;
+  end
+
+  a_alloc_owes_no_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_alloc_valid && s_alloc_ready |-> pick_free_q[s_alloc_idx] &&
+      (pick_clear_q[s_alloc_idx] || pick_clear_q == '0));
+
   // Requests come from valid heads
   a_acq_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -284,6 +304,8 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .s_alloc_valid(s_alloc_valid),
     .s_alloc_ready(s_alloc_ready),
     .s_alloc_idx(s_alloc_idx),
+    .stay_vec(stay_vec),
+    .ack_due_vec(ack_due_vec),
     .m_acq_valid(m_acq_valid),
     .m_acq_ready(m_acq_ready),
     .m_acq_idx(m_acq_idx),

@@ -253,6 +253,7 @@ module tb_fabric_if_bench #(
   logic [                  3:0] credit_reserve;
   logic [                  1:0] ev_retry;
   logic                         ev_timeout;
+  logic [              NUM-1:0] ack_due_w;
 
   tcb_fabric_if #(
       .NUM_WT(NUM),
@@ -373,6 +374,7 @@ module tb_fabric_if_bench #(
       .timeout(timeout),
       .backoff(backoff),
       .credit_reserve(credit_reserve),
+      .ack_due_w(ack_due_w),
       .ev_retry(ev_retry),
       .ev_timeout(ev_timeout)
   );
@@ -524,6 +526,7 @@ module tb_fabric_if_bench #(
   int                          n_both_acq;
   int                          n_both_rel;
   int                          n_both_ack;
+  int                          n_due_cycles;
   bit                          full_rate;
   bit                          fast_returns;
   bit                          write_idle;
@@ -788,6 +791,21 @@ module tb_fabric_if_bench #(
     end
     used_ack += int'(m_rsp_ack0_valid === 1'b1) + int'(m_rsp_ack1_valid === 1'b1);
     if (m_rsp_ack0_valid === 1'b1 && m_rsp_ack1_valid === 1'b1) n_both_ack++;
+
+    // Owed write-side CompAcks, from the cycle the Grant or data is taken
+    // until the cycle the CompAck leaves
+    if (rst_n === 1'b1) begin
+      string wrong;
+      wrong = "";
+      for (int k = 0; k < NUM; k++) begin
+        bit owed;
+        owed = ack_expected[k] && ack_flit_cycle[k] < cycle;
+        if (owed) n_due_cycles++;
+        if (ack_due_w[k] !== owed && wrong == "")
+          wrong = $sformatf("tracker %0d shows %b, expected %b", k, ack_due_w[k], owed);
+      end
+      check(wrong == "", {"owed CompAck output: ", wrong});
+    end
     if (m_req_wacq_valid === 1'b1 && m_req_racq_valid === 1'b1) n_both_acq++;
     if (m_req_wrel_valid === 1'b1 && m_req_rrel_valid === 1'b1) n_both_rel++;
     check(used_ack <= given_ack, "CompAck sent without a credit");
@@ -1651,6 +1669,63 @@ module tb_fabric_if_bench #(
     handover_key = -1;
   endtask
 
+  // Two write trackers owe bulk CompAcks while the bridge holds no CompAck
+  // credit, and the higher one hands its line over and acquires again in the
+  // latency class. Its CompAck must take the first credit, ahead of the bulk
+  // CompAck of the lower tracker, and its acquire must follow.
+  task automatic directed_ack_promotion();
+    int keys[2];
+    int start;
+    $display("%s: directed, latency acquire behind an owed bulk CompAck", NAME);
+    p_acq = 0;
+    p_rel = 0;
+    p_snoop = 0;
+    p_retry = 0;
+    p_error = 0;
+    p_withhold = 0;
+    p_handover = 0;
+    delay_max = 0;
+    hold_ack = 1;
+    keys = '{0, NUM - 1};
+
+    // Acquire both lines in the bulk class
+    foreach (keys[n]) begin
+      while (wacq_present) one_cycle();
+      tr_op[keys[n]] = `TCB_ACQ_CLAIM_UNIQUE;
+      present_acquire(keys[n]);
+      s_wacq_latency = 0;
+      start = cycle;
+      while (tr_state[keys[n]] != T_HOLD && cycle < start + 100) one_cycle();
+      check(tr_state[keys[n]] == T_HOLD && ack_expected[keys[n]], $sformatf(
+            "promotion: tracker %0d granted and owes its CompAck", keys[n]));
+    end
+
+    // Acquire again on the higher transaction, in the latency class
+    hand_over(keys[1], 0);
+    tr_op[keys[1]] = `TCB_ACQ_CLAIM_UNIQUE;
+    present_acquire(keys[1]);
+    s_wacq_latency = 1;
+    repeat (20) one_cycle();
+    check(wacq_present && ack_expected[keys[0]] && ack_expected[keys[1]],
+          "promotion: latency acquire held while both CompAcks wait for a credit");
+
+    // Return one credit: the promoted CompAck leaves first
+    ret_ack.delete();
+    ret_ack.push_back('{due: cycle, count: 1});
+    hold_ack = 0;
+    start = cycle;
+    while (ack_expected[keys[0]] && ack_expected[keys[1]] && cycle < start + 50) one_cycle();
+    check(!ack_expected[keys[1]] && ack_expected[keys[0]],
+          "promotion: the CompAck of the held latency acquire takes the first credit");
+    start = cycle;
+    while ((wacq_present || tr_state[keys[1]] != T_HOLD || ack_expected[keys[0]]) &&
+           cycle < start + 100) begin
+      one_cycle();
+    end
+    check(!wacq_present && tr_state[keys[1]] == T_HOLD && !ack_expected[keys[0]],
+          "promotion: latency acquire answered and the bulk CompAck sent");
+  endtask
+
   // Both sides at full rate together: every acquire, release and CompAck slot
   // and the data-in channel carry a flit in every cycle of the window
   task automatic directed_full_rate();
@@ -1846,6 +1921,7 @@ module tb_fabric_if_bench #(
     n_both_acq = 0;
     n_both_rel = 0;
     n_both_ack = 0;
+    n_due_cycles = 0;
     foreach (n_read[i]) n_read[i] = 0;
     full_rate = 0;
     fast_returns = 0;
@@ -1901,6 +1977,9 @@ module tb_fabric_if_bench #(
       apply_reset(4, 0);
       directed_acquire_behind_ack(c[1], c[0]);
     end
+
+    apply_reset(4, 0);
+    directed_ack_promotion();
 
     // Directed: both sides at full rate, which needs more trackers than the
     // small bench has to cover the round trip
@@ -1973,6 +2052,7 @@ module tb_fabric_if_bench #(
              n_latency_acq, n_same_cycle_rel_acq);
     $display("%s: %0d lines handed over, %0d acquires presented behind an owed CompAck", NAME,
              n_handover, n_acq_behind_ack);
+    $display("%s: %0d tracker cycles with a write-side CompAck owed", NAME, n_due_cycles);
     $display("%s: cycles with both acquire slots %0d, both release slots %0d, both CompAck slots %0d",
              NAME, n_both_acq, n_both_rel, n_both_ack);
     $display("%s: read side: %0d ReadShared data, %0d ReadNoSnoop data, %0d CleanEvict, %0d resends",
@@ -1985,7 +2065,8 @@ module tb_fabric_if_bench #(
              NAME, n_read[R_ACK], n_read[R_LATE_ACK], n_read[R_TWO_RSP]);
     check(
         n_acq > 1000 && n_resend > 50 && n_tmo > 10 && n_late > 5 && n_retry_late > 0 &&
-          n_snoop > 500 && n_rel_data > 200 && n_same_cycle_rel_acq > 20 && n_acq_behind_ack > 20,
+          n_snoop > 500 && n_rel_data > 200 && n_same_cycle_rel_acq > 20 && n_acq_behind_ack > 20 &&
+          n_due_cycles > 1000,
         "traffic covered every case");
     check(n_both_acq > 100 && n_both_rel > 100 && n_both_ack > 50,
           "traffic used both slots of acquires, releases and CompAcks together");

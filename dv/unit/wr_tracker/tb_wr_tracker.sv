@@ -154,12 +154,15 @@ module tb_wr_tracker #(
   logic [NUM_WT-1:0] issue_adv_vec;
   logic m_acq_valid;
   logic m_acq_ready;
+  logic acq_ready_rand;
   logic [`TCB_ACQ_OP_W-1:0] m_acq_op;
   logic [IDX_W-1:0] m_acq_idx;
   logic [`TCB_LINE_ADDR_W-1:0] m_acq_addr;
   logic m_acq_latency;
   logic m_rel_valid;
   logic m_rel_ready;
+  logic rel_ready_rand;
+  logic [NUM_WT-1:0] ack_due_vec;
   logic [`TCB_REL_OP_W-1:0] m_rel_op;
   logic [IDX_W-1:0] m_rel_idx;
   logic [`TCB_LINE_ADDR_W-1:0] m_rel_addr;
@@ -227,6 +230,7 @@ module tb_wr_tracker #(
       .s_alloc_tag(s_alloc_tag),
       .s_alloc_addr(s_alloc_addr),
       .free_count(free_count),
+      .ack_due_vec(ack_due_vec),
       .class_held(class_held),
       .class_allow(class_allow),
       .s_wdone_valid(s_wdone_valid),
@@ -324,6 +328,11 @@ module tb_wr_tracker #(
       .idle(idle)
   );
 
+  // The fabric interface holds an acquire or a release back while its
+  // transaction owes a CompAck
+  assign m_acq_ready = acq_ready_rand & ~ack_due_vec[m_acq_idx];
+  assign m_rel_ready = rel_ready_rand & ~ack_due_vec[m_rel_idx];
+
   // Ordering engine stand-in passes the oldest entry in the same cycle
   assign fence_vec = oldest_vec & pass_vec;
 
@@ -406,6 +415,13 @@ module tb_wr_tracker #(
   longint fail_seq[STREAMS_USED];
   bit err_model[STREAMS_USED];
   longint err_since[STREAMS_USED];
+
+  // CompAcks owed by the fabric interface: the last cycle of each, and the
+  // longest hold after its Grant or data (none while it is 0)
+  longint ack_until[NUM_WT];
+  int ack_hold_max;
+  int n_due_cycles;
+  int n_alloc_owing;
 
   // Home model
   line_t mem[LINES];
@@ -520,6 +536,7 @@ module tb_wr_tracker #(
   task automatic model_reset();
     force_due_idx = -1;
     for (int i = 0; i < NUM_WT; i++) begin
+      ack_until[i] = -1;
       trk_op[i] = -1;
       link_at[i] = -1;
       acq_line[i] = -1;
@@ -586,8 +603,9 @@ module tb_wr_tracker #(
     head_vec <= '0;
     oldest_vec <= '0;
     issue_vec <= '0;
-    m_acq_ready <= 0;
-    m_rel_ready <= 0;
+    acq_ready_rand <= 0;
+    rel_ready_rand <= 0;
+    ack_due_vec <= '0;
     s_rsp0_valid <= 0;
     s_rsp1_valid <= 0;
     s_dat_valid <= 0;
@@ -661,6 +679,11 @@ module tb_wr_tracker #(
     if (is_read(chain[line][0])) return -1;
     if (link_at[chain[line][0]] > cycle + 1) return -1;
     return chain[line][0];
+  endfunction
+
+  // A Grant or coherent data reaches the tracker in the next cycle
+  function automatic void owe_ack(int idx);
+    if (ack_hold_max > 0) ack_until[idx] = cycle + 1 + $urandom_range(ack_hold_max, 1);
   endfunction
 
   function automatic void schedule(longint when, ev_kind_t kind, int idx, int line, logic [2:0] op,
@@ -760,6 +783,7 @@ module tb_wr_tracker #(
     bit [NUM_WT-1:0] next_issue;
     int rsp_n;
     int o;
+    bit forced;
     line_t snp_value;
 
     // Reads of this cycle. The snoop handler delays a read of a slot whose atomic result has
@@ -822,17 +846,21 @@ module tb_wr_tracker #(
       n_copy++;
     end
 
-    // Atomic execution: the atomic unit reads the slot now and lands two cycles later
+    // Atomic execution: the atomic unit reads the slot now and lands two cycles later. An
+    // execution that a snoop committed goes with the snoop's read of the slot, so only the
+    // others need a free copy slot.
+    forced = 0;
     if (force_due_idx >= 0) begin
       check(
           m_aexe_valid && int'(m_aexe_idx) == force_due_idx && int'(m_aexe_opnd) == force_due_opnd,
           $sformatf("no execution after a snoop committed the atomic of tracker %0d", force_due_idx
           ));
+      forced = m_aexe_valid && int'(m_aexe_idx) == force_due_idx;
       force_due_idx = -1;
     end
     if (m_aexe_valid) begin
       int ao = trk_op[m_aexe_idx];
-      check(m_copy_ready, "atomic execution without a free copy slot");
+      check(m_copy_ready || forced, "atomic execution without a free copy slot");
       check(ao >= 0 && ops[ao].atomic && !ops[ao].executed, $sformatf(
             "execution from tracker %0d that holds no atomic waiting to execute", m_aexe_idx));
       if (ao >= 0) begin
@@ -1186,6 +1214,7 @@ module tb_wr_tracker #(
     if (s_alloc_valid && s_alloc_ready) begin
       int i = int'(s_alloc_idx);
       o = pending_op;
+      if (ack_due_vec[i]) n_alloc_owing++;
       check(class_allow[s_alloc_class], $sformatf(
             "allocation for class %0d, which is not allowed", s_alloc_class));
       ops[o].alloc_at = cycle;
@@ -1247,6 +1276,7 @@ module tb_wr_tracker #(
                 rsp_n++;
                 done = 1;
                 if (ev.op == `TCB_RSP_GRANT) begin
+                  owe_ack(ev.idx);
                   owned[ev.line] = 1;
                   last_grant[ev.line] = cycle + 1;
                   acq_out[ev.line] = 0;
@@ -1276,6 +1306,7 @@ module tb_wr_tracker #(
                 acq_line[ev.idx] = -1;
                 acq_tmo[ev.idx] = 0;
                 if (!ev.err) begin
+                  owe_ack(ev.idx);
                   owned[ev.line] = 1;
                   last_grant[ev.line] = cycle + 1;
                 end
@@ -1504,8 +1535,18 @@ module tb_wr_tracker #(
     end
 
     // Handshakes and stream errors, cleared once a stream has no op outstanding
-    m_acq_ready <= chance(acq_ready_pct);
-    m_rel_ready <= chance(rel_ready_pct);
+    acq_ready_rand <= chance(acq_ready_pct);
+    rel_ready_rand <= chance(rel_ready_pct);
+
+    // CompAcks owed from the cycle of the Grant or data
+    begin
+      logic [NUM_WT-1:0] due = '0;
+      for (int i = 0; i < NUM_WT; i++) begin
+        due[i] = ack_until[i] >= cycle + 1;
+        if (due[i]) n_due_cycles++;
+      end
+      ack_due_vec <= due;
+    end
     for (int s = 0; s < STREAMS_USED; s++) begin
       if (err_model[s] && stream_out[s] == 0 && !(pending_valid && ops[pending_op].stream == s)
           && chance(
@@ -1535,6 +1576,8 @@ module tb_wr_tracker #(
     {n_wb_tmo, n_poison, tmo_open, best_run} = '0;
     {n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic} = '0;
     n_aexe_forced = 0;
+    {n_due_cycles, n_alloc_owing} = '0;
+    ack_hold_max = 0;
     force_due_idx = -1;
     {n_rpoison, n_err_log} = '0;
     atomic_pct = 0;
@@ -1594,6 +1637,12 @@ module tb_wr_tracker #(
         rel_ready_pct = $urandom_range(100, 30);
         atomic_pct = (cycle < 2000) ? 0 : $urandom_range(12, 0);
         allow_random = (cycle >= 3000) && chance(60);
+        case ($urandom_range(3, 0))
+          0: ack_hold_max = 0;
+          1: ack_hold_max = 4;
+          2: ack_hold_max = 30;
+          default: ack_hold_max = 90;
+        endcase
       end
       if (cycle % PROGRESS_CYCLES == 0) begin
         $display(
@@ -1638,6 +1687,7 @@ module tb_wr_tracker #(
     tmo_pct = 0;
     acq_ready_pct = 100;
     rel_ready_pct = 100;
+    ack_hold_max = 3;
     drain <= 0;
     window <= 16'd16;
     ordered_mode <= '0;
@@ -1653,6 +1703,7 @@ module tb_wr_tracker #(
     check(NUM_WT < 128 || real'(run_commits) / real'(run_last - run_first + 1) >= 0.9,
           "throughput run reaches 0.9 lines per cycle");
     run_mode = 0;
+    ack_hold_max = 0;
     drain_all();
     directed_error_window();
     drain_all();
@@ -1661,6 +1712,8 @@ module tb_wr_tracker #(
     directed_cross_poison();
     drain_all();
     directed_report_turn();
+    drain_all();
+    directed_alloc_owed();
     drain_all();
     for (int l = 0; l < LINES; l++) begin
       check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
@@ -1686,6 +1739,11 @@ module tb_wr_tracker #(
     $display(
         "wr_tracker: reservations: %0d cycles of an allocation refused for its class, class counts checked in %0d cycles",
         n_class_block, n_class_checked);
+    $display(
+        "wr_tracker: CompAcks: %0d tracker cycles owed, %0d allocations of a tracker that still owed one",
+        n_due_cycles, n_alloc_owing);
+    check(n_due_cycles > 1000 && n_alloc_owing > 0,
+          "traffic reached owed CompAcks and allocations that had to take a tracker owing one");
     $display(
         "wr_tracker: longest run of non-relaxed commits on consecutive cycles in one stream: %0d",
         best_run);
@@ -2048,6 +2106,72 @@ module tb_wr_tracker #(
         "wr_tracker: report turn: %0d bulk reports, %0d of them after %0d latency-class reports, longest bulk wait %0d picks",
         turn_bulk_reports, turn_reached, REPORT_LAT_RUN, turn_wait_max);
     check(NUM_WT < 32 || turn_reached >= 5, "report turn: the bulk turn was needed and taken");
+  endtask
+
+  // Directed: with every tracker free, most of them owe a CompAck, among them
+  // tracker 0. Allocation must take the trackers that owe none while one of
+  // them is free, and only then one that owes. The ops hold their trackers
+  // until the end of the case, so none is freed on the way.
+  task automatic directed_alloc_owed();
+    bit clear[NUM_WT];
+    bit taken[NUM_WT];
+    int clear_count;
+    int wanted;
+    int o;
+    longint start;
+    $display("wr_tracker: directed: allocation among free trackers that owe a CompAck");
+    allow_alloc = 0;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 100;
+    rel_ready_pct = 100;
+    drain  <= 0;
+    window <= 16'd64;
+    check(idle, "directed owed CompAcks: every tracker free at the start");
+
+    // A quarter of the trackers owe none, tracker 0 never among them
+    clear_count = (NUM_WT / 4 > 1) ? NUM_WT / 4 : 1;
+    foreach (clear[i]) begin
+      clear[i] = 0;
+      taken[i] = 0;
+    end
+    for (int n = 0; n < clear_count; n++) begin
+      int i;
+      do i = $urandom_range(NUM_WT - 1, 1); while (clear[i]);
+      clear[i] = 1;
+    end
+    for (int i = 0; i < NUM_WT; i++) ack_until[i] = clear[i] ? -1 : cycle + 100000;
+    repeat (3) @(stepped);
+
+    // One op more than there are trackers that owe none
+    for (int n = 0; n <= clear_count; n++) begin
+      int i;
+      o = directed_op(n % STREAMS_USED, HOT_LINES + n, '1, "directed owed CompAck op");
+      ops[o].rsp_delay = 400;
+      pending_op = o;
+      pending_valid = 1;
+      start = cycle;
+      while (pending_valid && cycle - start < 50) @(stepped);
+      check(!pending_valid, $sformatf("directed owed CompAcks: op %0d allocated", n));
+      if (pending_valid) break;
+      i = ops[o].idx;
+      wanted = 0;
+      foreach (clear[k]) if (clear[k] && !taken[k]) wanted++;
+      if (wanted > 0) begin
+        check(clear[i] && !taken[i], $sformatf(
+              "directed owed CompAcks: op %0d took tracker %0d, which owes a CompAck, while %0d free trackers owe none",
+              n, i, wanted));
+      end else begin
+        check(!clear[i] && !taken[i], $sformatf(
+              "directed owed CompAcks: op %0d took tracker %0d, which is not a free tracker that owes",
+              n, i));
+      end
+      taken[i] = 1;
+    end
+
+    // Let the CompAcks leave and the ops finish
+    for (int i = 0; i < NUM_WT; i++) ack_until[i] = -1;
   endtask
 
   // Run with no new ops until every op has retired and the tracker is idle
