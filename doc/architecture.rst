@@ -164,6 +164,17 @@ allocated per cycle. An allocation that is refused, for lack of a tracker or
 because its class is not allowed, stays visible to the tracker array, which
 ends combining windows early to free trackers.
 
+The free index is taken from a tracker whose transaction owes no CompAck
+whenever one is free. A tracker that handed its line to a younger write leaves
+without a fabric message and can be freed before its CompAck has left. The
+fabric interface holds the next acquire of that transaction ID until the
+CompAck leaves (see `Fabric interface`_), which takes hundreds of cycles when
+the home returns few CompAck credits. The array reads the owed CompAcks on
+``ack_due_vec`` and takes a tracker that still owes one only when every free
+tracker does. Two find-first trees over the free trackers that owe nothing sit
+beside the two over all free trackers, and a select between their results is
+the only level this adds before the index register.
+
 W beats are accepted only for line ops that have a tracker. A beat is written
 into the tracker's line buffer slot in its accept cycle, under its lane-masked
 strobes, and the tracker's byte mask is the union of those strobes. The beat
@@ -704,7 +715,13 @@ credit is free. The interface records the latency bit of each write-side
 acquire as its flit leaves and keeps a second owed vector for latency-class
 transactions. The bit is taken from the acquire and not from the tracker,
 because a tracker can be freed and allocated to another class before its
-CompAck leaves. The write-side pick takes latency-class CompAcks first, round
+CompAck leaves. While a latency-class acquire is held because its
+transaction still owes a CompAck, that CompAck is raised to the latency level.
+This covers a write tracker that was allocated while every free tracker owed
+a CompAck. Because a transaction owes at most one CompAck and the held
+acquire belongs to a latency-class tracker, the latency level holds no more
+than one raised CompAck per class 3 tracker. Only the order of the write-side
+sends changes. The write-side pick takes latency-class CompAcks first, round
 robin within each level, and after 4 latency-class CompAcks in a row have
 passed over an owed bulk CompAck, the next send is bulk. With class 3 at its
 reservation of 4 trackers, a latency-class CompAck waits for at most 4 sends
@@ -718,6 +735,12 @@ CompAcks owed after it can count in *B*, so the number owed when it became
 owed does not bound its wait. The read-side slot picks round robin
 over its own owed bits and has no levels, because read data goes to the R
 channel without waiting for its CompAck.
+
+The write-side owed bits, with the Grants and data taken in the current cycle
+included, go to the write tracker array as ``ack_due_w``. They are the bits
+that hold an acquire back, and the allocation sees a tracker as owing from the
+cycle its answer reaches it. The vector is formed from registers and the
+registered response inputs and adds no path from a port.
 
 
 QoS arbiter
@@ -1382,7 +1405,12 @@ Budgets
        not held back, so the CompAck figure assumes a free CompAck credit.
        The bound holds for a line that no other stream holds, with the
        stream's older writes committed, an acquire that the home does not
-       refuse, and a fabric interface that accepts latency-class acquires. A
+       refuse, a fabric interface that accepts latency-class acquires, and a
+       free write tracker that owes no CompAck when the write is allocated.
+       Because the allocation prefers such a tracker, the last condition
+       fails only when every free tracker owes a CompAck. The acquire then
+       waits for that CompAck at the latency level, which with one CompAck
+       credit returned every 40 to 60 cycles can exceed the budget. A
        refused bulk acquire gives way to a latency pick and adds nothing.
        Under these conditions the write goes straight into its stream's head
        registers and never waits for a ring refill. Behind uncommitted writes

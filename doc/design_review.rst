@@ -523,8 +523,7 @@ Code review of the closure release
 
 A code review of the RTL and the flow of the closure release found the cases
 below. Each was fixed in the RTL or the flow, and the last column names the
-test or run that covers it. CL-15 was found by the seed regression and is
-still open.
+test or run that covers it. CL-15 was found by the seed regression.
 
 .. list-table::
    :header-rows: 1
@@ -704,9 +703,15 @@ still open.
        CompAck credit the latency write committed 682 cycles after its last
        W beat, and every acquire waited behind it in acquire order.
      - serious
-     - Not fixed. Promoting the owed CompAck to the latency class when a
-       latency op waits on its transaction ID bounds the wait by one credit
-       return, which alone still misses the 120-cycle budget, so allocation
-       would also have to pass over trackers that owe a CompAck.
-     - ``compack_credit_one`` at seeds 180590879 and 358112028 (traced) and
-       1710607027 and 203561987 (not traced), listed as known issues
+     - Fixed. The fabric interface exports its owed write-side CompAcks
+       (``ack_due_w``), and the write tracker allocation takes a free
+       tracker that owes one only when every free tracker does. An owed
+       CompAck is raised to the latency level while a latency-class acquire
+       waits on its transaction, which shortens the wait when every free
+       tracker owes a CompAck. That case can still miss the budget with one
+       CompAck credit ("Turnings-IOCB architecture", section "Budgets").
+     - ``compack_credit_one`` at seeds 180590879, 358112028, 1710607027 and
+       203561987 (95 and 96 cycles), ``tb_wr_tracker`` (directed allocation
+       among free trackers that owe a CompAck, ``a_alloc_owes_no_ack``),
+       ``tb_fabric_if`` (owed CompAcks every cycle, directed promotion,
+       ``a_ack_latency_level``)

@@ -145,6 +145,11 @@ Features
        after 4 latency-class reports have passed over it
      - ``tb_wr_tracker``
      - none
+   * - Allocation of a free write tracker that owes no CompAck ahead of one
+       that owes, and an owed CompAck raised to the latency level while a
+       latency-class acquire waits on its transaction
+     - ``tb_wr_tracker``, ``tb_fabric_if``, ``compack_credit_one``
+     - none
    * - Ring refills with urgent streams first, and the refill grant bounds
      - ``tb_order``, ``qos_latency``, ``dr10_latency_bursts``
      - ``c_refill_urgent_first`` (ordering engine checker)

@@ -9,8 +9,8 @@ SystemVerilog checkers, and the testbenches run on Verilator.
 
 This is the description of release 1.0. The design has every feature of the
 specification, and no test, model or review has shown data corruption or a
-hang. Four regression seeds of one test miss the latency target when the
-home holds the bridge to one CompAck credit. The release is not tagged yet, because a
+hang. A latency-class write can still miss its target when the home holds the
+bridge to one CompAck credit and every free write tracker owes a CompAck. The release is not tagged yet, because a
 release must also pass `make pnr` on every unit, and nine of the thirteen
 units have not been laid out. The results below say what was measured and what was not, and the known
 issues at the end list every missed target and every check that was not
@@ -141,7 +141,7 @@ Every target of the requirements, with the run that measured it:
 | Ordered full-line writes, one stream, 80-cycle grant, 20,000 lines | 0.9 lines per cycle | 0.945 lines per cycle (20,000 lines in 21,160 cycles) | `make test` (`top_perf_write`) |
 | Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 lines per cycle (20,000 lines in 21,376 cycles) | `make test` (`top_perf_read`) |
 | Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.941, reads 0.936 lines per cycle | `make test` (`top_dr6_writes_reads`) |
-| Latency-class write under bulk saturation, commit after its last W beat, maximum over every seed | 120 cycles | 98 cycles, taken at B, over `qos_latency` at 8 seeds for each of its 7 list entries; 97 in `qos_latency_bulk_backpressure`, 96 in `dr10_latency_bursts`, 95 in `dr9_latency_behind_fills`, 95 in `compack_credit_one` with the bridge held to one CompAck credit. Over the first 50 seeds of the seed regression the worst were 99 cycles in `qos_latency`, `dr9_latency_behind_fills` and `dr10_latency_bursts`, and 96 in `compack_credit_one` apart from its failing seeds. Over all 100 seeds, `compack_credit_one` misses at 4 seeds, at up to 1,184 cycles (see Known issues). `qos_latency_bulk_backpressure`, where the home also withholds acquire credits and the test sets no bound, reached 122 cycles at one seed; in `qos_latency_all_streams` 1,536 of 1,536 writes seen by a CPU load at 120 cycles, B or WriteBack at most 100 cycles | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`) |
+| Latency-class write under bulk saturation, commit after its last W beat, maximum over every seed | 120 cycles | 98 cycles, taken at B, over `qos_latency` at 8 seeds for each of its 7 list entries; 97 in `qos_latency_bulk_backpressure`, 96 in `dr10_latency_bursts`, 95 in `dr9_latency_behind_fills`, 95 in `compack_credit_one` with the bridge held to one CompAck credit. Over the first 50 seeds of the seed regression the worst were 99 cycles in `qos_latency`, `dr9_latency_behind_fills` and `dr10_latency_bursts`, and 96 in `compack_credit_one` apart from 4 failing seeds. Over all 100 seeds, `compack_credit_one` missed at those 4 seeds, at up to 1,184 cycles, before the fix of review case CL-15, and after it they reach 95 and 96 cycles. After the fix, 30 fresh seeds (base 971285706) of `compack_credit_one`, `qos_latency`, `qos_latency_bulk_backpressure` and `qos_latency_all_streams` all pass, with at most 96 cycles in `compack_credit_one` and 100 in `qos_latency`. `qos_latency_bulk_backpressure` reached 152 cycles to B at seed 692295908 there, as the RTL before the fix does at that seed, and 95 counting only cycles with a free acquire credit. `qos_latency_bulk_backpressure`, where the home also withholds acquire credits and the test sets no bound, reached 122 cycles at one seed; in `qos_latency_all_streams` 1,536 of 1,536 writes seen by a CPU load at 120 cycles, B or WriteBack at most 100 cycles | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`) |
 | Snoop answer, back-to-back data snoops, and with acquire and release credits withheld | 8 cycles | 7 cycles | `make test` (`top_snoop_bound`, `top_snoop_bound_credit_stall`) |
 | Snoop answer, every accepted snoop under any request backpressure, 4 trackers | 8 cycles | proved, unbounded (k-induction) | `make formal` |
 | Commit order at 4 trackers | proved | proved, unbounded, across the ordering engine and 4 write trackers by a 1-induction split by group of assertions, with the DR-2 freeing rule and every helper invariant. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment. The head bound is bounded at 16 cycles | `make formal` |
@@ -173,8 +173,8 @@ point of every feature, corner case and review case.
 
 | Check | What was run | Result | Make target |
 |---|---|---|---|
-| Unit and top-level tests | 19 unit testbench builds and 81 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 96 passed, 0 failed, and the 4 failing `compack_credit_one` seeds reported as known issues (`.ci/run` on 2026-12-21, 8 cores, 616 s for the tests) | `make test` |
-| Seed regression | Every randomized top-level test (33 tests) at 100 fresh seeds, 3,307 runs, on 2026-12-21, on the tree at the start of the last review fixes (its RTL differs from the final tree by the X-safe decodes, the resets of masked control registers, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup, none of which changes behaviour after reset in Verilator, and its testbench predates the item counts of `mixed_traffic` and the output check in the first reset cycle). Five runs with fresh bases: 1761679399 (25 seeds, 2 jobs, 4,470 s), 406174222 (25 seeds, 4 jobs, 3,362 s), 1587749618 (stopped after 15 seeds of every test, 502 runs), 629909205 (25 seeds, 3 jobs, 2,183 s) and 300636400 (10 seeds, 2 jobs, 1,175 s). Earlier runs on earlier trees took 55 to 57 and 31 seeds per test | 3,303 passed, 4 failed, none timed out. Every failure is `compack_credit_one` with the bridge held to one CompAck credit: a latency write commits 682, 259, 336 and 1,184 cycles after its last W beat at seeds 180590879, 358112028, 1710607027 and 203561987 (see Known issues). The four seeds are in the test list as known issues. The earlier runs found 9 failing seeds, all fixed and in the test list | `make regress` |
+| Unit and top-level tests | 19 unit testbench builds and 81 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 96 passed, 0 failed, and the 4 failing `compack_credit_one` seeds reported as known issues (`.ci/run` on 2026-12-21, 8 cores, 616 s for the tests). After the fix of review case CL-15, 100 passed, 0 failed, with no known issue (`make test` with 2 jobs on a loaded machine, where two unit builds killed for lack of memory passed when run again alone) | `make test` |
+| Seed regression | Every randomized top-level test (33 tests) at 100 fresh seeds, 3,307 runs, on 2026-12-21, on the tree at the start of the last review fixes (its RTL differs from the final tree by the X-safe decodes, the resets of masked control registers, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup, none of which changes behaviour after reset in Verilator, and its testbench predates the item counts of `mixed_traffic` and the output check in the first reset cycle). Five runs with fresh bases: 1761679399 (25 seeds, 2 jobs, 4,470 s), 406174222 (25 seeds, 4 jobs, 3,362 s), 1587749618 (stopped after 15 seeds of every test, 502 runs), 629909205 (25 seeds, 3 jobs, 2,183 s) and 300636400 (10 seeds, 2 jobs, 1,175 s). Earlier runs on earlier trees took 55 to 57 and 31 seeds per test | 3,303 passed, 4 failed, none timed out. Every failure is `compack_credit_one` with the bridge held to one CompAck credit: a latency write commits 682, 259, 336 and 1,184 cycles after its last W beat at seeds 180590879, 358112028, 1710607027 and 203561987 (see Known issues). The four seeds stay in the test list and pass since the fix of review case CL-15, after which the 4 QoS and CompAck tests passed 120 of 120 runs at 30 fresh seeds (base 971285706, 3 jobs, 1,125 s). The earlier runs found 9 failing seeds, all fixed and in the test list | `make regress` |
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 under `taskset -c 0,1` with 2 jobs, on the tree before the last review fixes (the X-safe decodes, the resets of control registers masked by valid bits, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup of the timeout unit), which were not measured. Its test step took 4,366 s and passed 95 of 96 tests, because the ordering engine's unit build ran past the 1,200 s build limit (see Known issues), so the closure stopped there. That unit was built again at `COPT=-O0` and run alone, and `make coverage` and the mutant runner were then run by hand, the runner in three parts split by rows, two of them on other cores | line 100.0% (399 of 399), branch 100.0% (799 of 799), 3 points excluded with reasons, 74 of 74 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived, with every unmutated testbench passing | `make closure` |
 | Formal | The ordering engine alone: `order_commit` and `order_commit_ring` (commit side, unbounded), `order_issue_inv`, `order_issue_buf` and `order_issue_offer` (issue side and the issue order of every tracker, unbounded, under the write trackers' append rules), `order_commit_cover` (its commit events reached from reset), `order_issue` (issue order in a wider environment, 7 cycles) and `order_bound` (16 cycles). With 4 write trackers: `wr_commit_order` (commit order, commit-once and every tracker invariant) and `wr_order` (the DR-2 freeing rule and the append rules), both unbounded, and `wr_commit_once` (abc pdr, unbounded). `snoop` (k-induction). The unbounded proofs other than `snoop` and `wr_commit_once` are one depth-1 induction split by group of assertions ("Turnings-IOCB architecture", Split induction). At 4 trackers and 4 streams. Faults planted in copies of the RTL: a younger write committing as chain head, a free without the fence, an issue offer in ordered mode away from the commit pointer, an issue pointer that the commit pointer no longer pushes, an issue and a commit refill landing in the wrong head slot, and, in an earlier run, a write committing twice | 12 of 12 pass in `make formal FORMAL_JOBS=2` on 2026-12-21, 328 s on a machine loaded about twice over. The longest proofs were `order_commit_ring` (154 s) and `order_issue_inv` (149 s), and `wr_commit_order` and `wr_order` took 27 and 35 s. In an earlier run of the same kind, `order_commit` as one proof timed out at 480 s. In the final `.ci/run` with 8 jobs on a quiet machine, all 12 took 96 s. Each planted fault fails: `wr_commit_order` at its induction step (and a bounded run of commit order from reset at step 9), `wr_order` at its induction step (from reset at step 6), `order_issue_offer` at its induction step (`order_issue` from reset at step 3), `order_issue_inv` and `order_issue_buf` at their induction steps, and `order_commit` and `order_commit_ring` both at their induction steps. In the earlier run, a bounded run of the commit-once assertions failed on a write committing twice at step 9, and `wr_commit_once` itself timed out on it | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
@@ -600,21 +600,16 @@ No test is listed there now.
 - The mutant shares are those of each unit's first draw. The units have grown
   since (the ingress from 330 to 574 statement lines), and the shared turn
   counter and the RAM wrapper's macro lines add no row.
-- `compack_credit_one` misses the 120-cycle latency target at 4 of its 100
-  regression seeds, by far. At seed 180590879 a latency write commits 682
-  cycles after its last W beat. Its line op takes a write tracker that handed its bulk line to a younger write while
-  its own bulk CompAck was still owed. The new acquire reuses that
-  transaction ID, so it waits for that CompAck, which the latency-first pick
-  treats as bulk, and with one CompAck credit returned every 40 to 60 cycles
-  it leaves about 600 cycles later. Two more latency acquires and every bulk
-  acquire wait behind it in acquire order. Treating an owed CompAck as latency
-  class once a latency op waits on its transaction ID would shorten the wait
-  to one credit return, which is still more than the budget allows, so the
-  write tracker would also have to keep such trackers out of allocation. Seed
-  358112028 (259 cycles) was traced to the same wait. Seeds 1710607027 (336
-  cycles) and 203561987 (1,184 cycles) were not traced. The four seeds are in
-  the test list and in `dv/tests/known_issues.txt`, so `make test` reports
-  them without failing.
+- The 120-cycle latency target is not guaranteed when the home returns few
+  CompAck credits and a latency-class write is allocated while every free
+  write tracker still owes a CompAck. Its acquire reuses the tracker's
+  transaction ID and waits for that CompAck, which is raised to the latency
+  level. With one CompAck credit returned every 40 to 60 cycles this wait can
+  take most of the budget. The write tracker takes such a tracker only when no
+  other is free. Before it passed over them, `compack_credit_one` missed the
+  target at 4 of its 100 regression seeds (682, 259, 336 and 1,184 cycles at
+  seeds 180590879, 358112028, 1710607027 and 203561987). Those seeds now pass
+  at 95 and 96 cycles, and stay in the test list.
 - Some tests have wall-clock limits as well as cycle watchdogs, and the unit
   and top-level builds a 1,200 s limit. In a `make test` run on a machine
   loaded about twice over, `unit_ingress` and `unit_order` failed on those
