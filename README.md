@@ -178,8 +178,8 @@ point of every feature, corner case and review case.
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 under `taskset -c 0,1` with 2 jobs, on the tree before the last review fixes (the X-safe decodes, the resets of control registers masked by valid bits, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup of the timeout unit), which were not measured. Its test step took 4,366 s and passed 95 of 96 tests, because the ordering engine's unit build ran past the 1,200 s build limit (see Known issues), so the closure stopped there. That unit was built again at `COPT=-O0` and run alone, and `make coverage` and the mutant runner were then run by hand, the runner in three parts split by rows, two of them on other cores | line 100.0% (399 of 399), branch 100.0% (799 of 799), 3 points excluded with reasons, 74 of 74 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived, with every unmutated testbench passing | `make closure` |
 | Formal | The ordering engine alone: `order_commit` and `order_commit_ring` (commit side, unbounded), `order_issue_inv`, `order_issue_buf` and `order_issue_offer` (issue side and the issue order of every tracker, unbounded, under the write trackers' append rules), `order_commit_cover` (its commit events reached from reset), `order_issue` (issue order in a wider environment, 7 cycles) and `order_bound` (16 cycles). With 4 write trackers: `wr_commit_order` (commit order, commit-once and every tracker invariant) and `wr_order` (the DR-2 freeing rule and the append rules), both unbounded, and `wr_commit_once` (abc pdr, unbounded). `snoop` (k-induction). The unbounded proofs other than `snoop` and `wr_commit_once` are one depth-1 induction split by group of assertions ("Turnings-IOCB architecture", Split induction). At 4 trackers and 4 streams. Faults planted in copies of the RTL: a younger write committing as chain head, a free without the fence, an issue offer in ordered mode away from the commit pointer, an issue pointer that the commit pointer no longer pushes, an issue and a commit refill landing in the wrong head slot, and, in an earlier run, a write committing twice | 12 of 12 pass in `make formal FORMAL_JOBS=2` on 2026-12-21, 328 s on a machine loaded about twice over. The longest proofs were `order_commit_ring` (154 s) and `order_issue_inv` (149 s), and `wr_commit_order` and `wr_order` took 27 and 35 s. In an earlier run of the same kind, `order_commit` as one proof timed out at 480 s. In the final `.ci/run` with 8 jobs on a quiet machine, all 12 took 96 s. Each planted fault fails: `wr_commit_order` at its induction step (and a bounded run of commit order from reset at step 9), `wr_order` at its induction step (from reset at step 6), `order_issue_offer` at its induction step (`order_issue` from reset at step 3), `order_issue_inv` and `order_issue_buf` at their induction steps, and `order_commit` and `order_commit_ring` both at their induction steps. In the earlier run, a bounded run of the commit-once assertions failed on a write committing twice at step 9, and `wr_commit_once` itself timed out on it | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
-| Gate-level X check | the 13 unit netlists of the layout synthesis of this release's RTL before the last review fixes (not run on the final RTL), the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
-| Unit testbenches on netlists | snoop handler (routed), atomic unit, fabric interface and line buffer (synthesized), at the layout size, on the RTL before the last review fixes | all pass | `make gate-unit-tb` |
+| Gate-level X check | the 13 unit netlists of the layout synthesis of the final RTL at seeds 1, 2 and 3, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass at every seed (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
+| Unit testbenches on netlists | snoop handler, atomic unit, fabric interface and line buffer, each on its netlist of the layout synthesis of the final RTL | all pass | `make gate-unit-tb` |
 | Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis of the RTL before the last review fixes in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
 | CI | `.ci/run` in a fresh clone with an empty HOME | passed on the final tree on 2026-12-21 with 8 cores on a quiet machine: lint 80 s, elab 60 s, tests 616 s, 12 proofs 96 s. A first run on the same RTL, before three failing seeds were added to the list, failed beside a synthesis and the seed regression only on the ingress unit build's 1,200 s limit. Under `taskset -c 0,1`, with the other six cores loaded, the tree at the start of the last review round took 53 minutes (lint 101 s, elab 79 s, 96 tests 2,641 s, 8 proofs 359 s); the final tree, with 4 more proofs and 4 more seeds, was not measured on two cores | `.ci/run` |
 
@@ -488,23 +488,28 @@ unknown one would need a byte-level model of the array.
 
 `make gate-x` runs the testbench on the unit netlists of the layout build's
 synthesis (`make synth SYN_SIZE=layout` in the build folder's `gate/`), and
-`make pnr` runs it on each routed netlist. With seed 1 and the rules above, on
-2026-12-21, it gave these results on the netlists of the 06:00 UTC layout
-synthesis of this release's RTL:
+`make pnr` runs it on each routed netlist. The results below are from
+`make gate-x` at seeds 1, 2 and 3 (`GATE_SEED`) on 2026-12-21 between 12:34
+and 12:38 UTC, on the netlists of the `make synth SYN_SIZE=layout` run of
+12:25 UTC on the final RTL. The build folder's `gate/syn` was a link to its
+`syn`, so the check read that run's netlists instead of mapping the design
+again. Every unit passed at every seed, with no unknown output at the end of
+reset or in the 200 random cycles. The third column counts the output cycles
+that were unknown but covered by a rule.
 
-| Unit | Result | Rules |
-|---|---|---|
-| `tcb_csr`, `tcb_order`, `tcb_progress` | pass | none |
-| `tcb_snoop` | pass | 5 exclusions |
-| `tcb_qos_arb` | pass | 2 exclusions |
-| `tcb_atomic` | pass | 5 exclusions, 1 drive |
-| `tcb_conflict_cam` | pass | 6 exclusions, 2 drives |
-| `tcb_fabric_if` | pass | 16 exclusions, 3 drives |
-| `tcb_ingress` | pass, at seeds 1, 2 and 3 | 34 exclusions |
-| `tcb_line_buffer` | pass, with its slot arrays in 16 macros | 6 exclusions, 4 tracked values |
-| `tcb_rd_return` | pass | 10 exclusions, 1 drive |
-| `tcb_rd_tracker` | pass | 16 exclusions, 2 qualified vectors, 1 drive |
-| `tcb_wr_tracker` | pass | 25 exclusions, 2 qualified vectors, 1 drive |
+| Unit | Result | Unknown output cycles covered by a rule, seeds 1 / 2 / 3 | Rules |
+|---|---|---|---|
+| `tcb_csr`, `tcb_order`, `tcb_progress` | pass | 0 / 0 / 0 | none |
+| `tcb_snoop` | pass | 12 / 11 / 12 | 5 exclusions |
+| `tcb_qos_arb` | pass | 2 / 2 / 2 | 2 exclusions |
+| `tcb_atomic` | pass | 30 / 54 / 37 | 5 exclusions, 1 drive |
+| `tcb_conflict_cam` | pass | 12 / 12 / 12 | 6 exclusions, 2 drives |
+| `tcb_fabric_if` | pass | 19 / 49 / 31 | 16 exclusions, 3 drives |
+| `tcb_ingress` | pass | 1,843 / 1,348 / 1,274 | 34 exclusions |
+| `tcb_line_buffer` | pass, with its slot arrays in 16 macros | 520 / 491 / 548 | 6 exclusions, 4 tracked values |
+| `tcb_rd_return` | pass | 45 / 45 / 57 | 10 exclusions, 1 drive |
+| `tcb_rd_tracker` | pass | 1,038 / 1,036 / 2,230 | 16 exclusions, 2 qualified vectors, 1 drive |
+| `tcb_wr_tracker` | pass | 3,138 / 2,352 / 3,253 | 25 exclusions, 2 qualified vectors, 1 drive |
 
 The ingress first failed at the end of reset, with `m_aord_id`,
 `m_aord_refused`, `m_aop_atop`, `m_aop_size` and `m_aop_offset` unknown. These
@@ -540,14 +545,21 @@ rules of the netlist.
 
 `make gate-unit-tb U=<unit>` runs a unit testbench on a netlist at the layout
 size (`GATE_NETLIST` and `GATE_MODULE` select a netlist other than the routed
-one), without the unit's RTL and its bound checker:
+one), without the unit's RTL and its bound checker. The runs below were made
+on 2026-12-21 between 12:47 and 12:52 UTC at seed 1, each on its unit's
+netlist from the 12:25 UTC layout synthesis of the final RTL, selected with
+`GATE_NETLIST=build/syn/layout/u_<unit>.v` and
+`GATE_MODULE='tcb_<unit>$$tcb_iocb.u_<unit>'`. The snoop handler has a routed
+netlist only in a build folder where `make pnr` has laid it out, so it ran on
+its synthesized netlist as well. The last column gives the time of the whole
+target and the peak memory of its largest process.
 
-| Unit | Netlist | Result |
-|---|---|---|
-| `tcb_snoop` | routed | 499,938 checks passed, 0 failed in 100,000 cycles |
-| `tcb_atomic` | synthesized | 498,261 passed, 0 failed |
-| `tcb_fabric_if` | synthesized | 3,642,343 passed, 0 failed |
-| `tcb_line_buffer` | synthesized alone, 16 macros | 521,325 passed, 0 failed, with a Verilator build that peaked at 0.4 GB |
+| Unit | Netlist | Result | Flatten, build and run |
+|---|---|---|---|
+| `tcb_snoop` | synthesized | 499,938 checks passed, 0 failed in 100,000 cycles | 16 s, 0.3 GB |
+| `tcb_atomic` | synthesized | 498,261 passed, 0 failed | 82 s, 0.9 GB |
+| `tcb_fabric_if` | synthesized | 3,645,209 passed, 0 failed | 117 s, 0.8 GB |
+| `tcb_line_buffer` | synthesized, 16 macros | 521,325 passed, 0 failed | 87 s, 0.4 GB |
 
 `make gate-test` runs top-level tests under the C++ harness, built for 32
 write and 32 read trackers, with each unit's synthesized netlist of the layout
