@@ -152,7 +152,7 @@ Every target of the requirements, with the run that measured it:
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +91.7 ps at 128/128 (895,785 cells) and +261.6 ps at 32/32 (453,444 cells), no port-to-port path, on the final RTL | `make synth` |
 | Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the line buffer, conflict CAM and QoS arbiter reached detailed routing (see Layout), the other 6 not run | `make pnr` |
-| Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the RTL before the last review fixes | `make gate-test` |
+| Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the final RTL | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
@@ -180,7 +180,7 @@ point of every feature, corner case and review case.
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
 | Gate-level X check | the 13 unit netlists of the layout synthesis of the final RTL at seeds 1, 2 and 3, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass at every seed (the ingress after its new atomic admission payloads got the payload rule), the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3, and the routed netlists of the four laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
 | Unit testbenches on netlists | snoop handler, atomic unit, fabric interface and line buffer, each on its netlist of the layout synthesis of the final RTL | all pass | `make gate-unit-tb` |
-| Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis of the RTL before the last review fixes in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
+| Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis of the final RTL in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
 | CI | `.ci/run` in a fresh clone with an empty HOME | passed on the final tree on 2026-12-21 with 8 cores on a quiet machine: lint 80 s, elab 60 s, tests 616 s, 12 proofs 96 s. A first run on the same RTL, before three failing seeds were added to the list, failed beside a synthesis and the seed regression only on the ingress unit build's 1,200 s limit. Under `taskset -c 0,1`, with the other six cores loaded, the tree at the start of the last review round took 53 minutes (lint 101 s, elab 79 s, 96 tests 2,641 s, 8 proofs 359 s); the final tree, with 4 more proofs and 4 more seeds, was not measured on two cores | `.ci/run` |
 
 ## Synthesis
@@ -572,18 +572,20 @@ stays in RTL, and bound checkers are left out because they cannot bind into a
 netlist. `GATE_RTL_UNITS` keeps the named units in RTL.
 
 The whole netlist, with every one of the 13 units as its netlist from the
-`make synth SYN_SIZE=layout` run of 06:00 UTC on this release's RTL, ran on
-2026-12-21 at 06:54 UTC. The Verilator build took 44 minutes on a loaded
-machine and peaked at 5.4 GB.
+`make synth SYN_SIZE=layout` run of 12:25 UTC on the final RTL, ran on
+2026-12-21 at 14:23 UTC. The Verilator build with `JOBS=2`, from unit netlists
+that were already flattened, took 20 minutes. Verilator itself peaked at
+5.4 GB and holds that memory while the C++ compiler runs, so the build as a
+whole peaked at 9.3 GB.
 
 | Test | Result | Reset seed | Run time |
 |---|---|---|---|
-| `random_writes` | pass | 1615188684 | 68 s |
-| `random_reads` | pass | 2052106666 | 26 s |
-| `atomic_ops` | pass | 1028974380 | 3 s |
-| `snoop_bound` | pass | 1930113787 | 13 s |
-| `reset_all_busy` | pass | 1618001202 | 14 s |
-| `error_mid_stream` | pass | 1620582969 | 9 s |
+| `random_writes` | pass | 2081291245 | 28 s |
+| `random_reads` | pass | 1249441617 | 29 s |
+| `atomic_ops` | pass | 1181216709 | 3 s |
+| `snoop_bound` | pass | 1378802658 | 5 s |
+| `reset_all_busy` | pass | 1688586942 | 5 s |
+| `error_mid_stream` | pass | 1928183829 | 5 s |
 
 ## Known issues
 
