@@ -1801,6 +1801,54 @@ module tb_rd_tracker #(
     end
   endtask
 
+  // Directed: a write links behind a failed read as the read is picked to leave (early 0)
+  // or as it leaves (early 1)
+  task automatic directed_leave_link(int early);
+    int r, w;
+    longint start, error_at, leave_at, poison_at;
+    $display("rd_tracker: directed: link in the %0s cycle of a failed read",
+             early ? "leave" : "leave pick");
+    quiet_knobs();
+    directed_read(r, 0, 17 + early * 2, 0, ANS_TMO);
+    rops[r].late_plan = ANS_ERR_RSP;
+    start = cycle;
+    while (!rops[r].timed_out && cycle - start < DIRECTED_BOUND) tick();
+    check(rops[r].timed_out, "directed: read timed out");
+
+    // Hold the late Error back, then time it from the write allocation in cycle c. The
+    // link arrives at c+3. An Error at c+2 frees the line, so the leave is picked at c+3 and
+    // sent at c+4. An Error at c+1 moves both one cycle earlier.
+    foreach (events[k]) if (events[k].op == r) events[k].when = NEVER;
+    w = new_wop(1, 17 + early * 2);
+    wops[w].hold = 2;
+    wops[w].quar = 0;
+    wops[w].widx = wpool[0];
+    wpool.delete(0);
+    widx_op[wops[w].widx] = w;
+    forced_wop = w;
+    tick();
+    error_at = cycle + 3 - early;
+    foreach (events[k]) if (events[k].op == r) events[k].when = error_at;
+    while (!wops[w].allocated) tick();
+    check(wops[w].alloc_at == error_at - 2 + early, "directed: write allocated as planned");
+    leave_at  = -1;
+    poison_at = -1;
+    start = cycle;
+    while ((leave_at < 0 || poison_at < 0) && cycle - start < 40) begin
+      tick();
+      if (m_leave_valid && m_leave_idx == RT_IDX_W'(rops[r].idx) && leave_at < 0) leave_at = cycle;
+      if (m_poison_valid && m_poison_idx == WT_IDX_W'(wops[w].widx) && poison_at < 0)
+        poison_at = cycle;
+    end
+    check(wops[w].link_at == error_at + 1 + early && leave_at == error_at + 2, $sformatf(
+          "directed: Error at %0d, write linked at %0d, read left at %0d", error_at,
+          wops[w].link_at, leave_at));
+    check(poison_at >= 0 && leave_at > poison_at, $sformatf(
+          "directed: failed read left at %0d, before the failure to the write linked behind it (%0s)",
+          leave_at, poison_at >= 0 ? $sformatf("sent at %0d", poison_at) : "never sent"));
+    drain_all(early ? "link at leave" : "link at leave pick");
+  endtask
+
   // Directed: the tracker stays until CleanEvict and R done, both orders
   task automatic directed_free();
     int r1, r2;
@@ -1888,6 +1936,8 @@ module tb_rd_tracker #(
     directed_replay();
     directed_chains();
     directed_errors();
+    directed_leave_link(0);
+    directed_leave_link(1);
     directed_free();
 
     // Random traffic on a fixed seed, with one reset in mid-traffic
