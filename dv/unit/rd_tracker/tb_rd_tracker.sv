@@ -1726,6 +1726,42 @@ module tb_rd_tracker #(
     drain_all("replay");
   endtask
 
+  // Directed: a snoop in the fill done cycle of a read with no fence
+  task automatic directed_snoop_at_fill();
+    int r;
+    int drops;
+    longint start, dat_at, fill_at, snp_at;
+    $display("rd_tracker: directed: snoop in the fill done cycle, fence open");
+    quiet_knobs();
+    drops = n_drop;
+    directed_read(r, 2, 23, 0, ANS_OK);
+    check(!rops[r].fenced, "directed: read has no fence");
+    start = cycle;
+    while (rops[r].acqs == 0 && cycle - start < DIRECTED_BOUND) tick();
+    check(rops[r].acqs == 1 && rops[r].ans_at > cycle + 1, "directed: ReadShared sent, data due");
+
+    // Data arrives in the cycle before the snoop, which then meets the fill done
+    while (cycle < rops[r].ans_at - 1) tick();
+    forced_snp = rops[r].idx;
+    dat_at = -1;
+    fill_at = -1;
+    snp_at = -1;
+    repeat (4) begin
+      tick();
+      if (s_dat_valid && s_dat_idx == RT_IDX_W'(rops[r].idx) && dat_at < 0) dat_at = cycle;
+      if (s_fill_done_valid && s_fill_done_idx == RT_IDX_W'(rops[r].idx) && fill_at < 0)
+        fill_at = cycle;
+      if (s_snp_valid && s_snp_idx == RT_IDX_W'(rops[r].idx) && snp_at < 0) snp_at = cycle;
+    end
+    check(dat_at >= 0 && fill_at == dat_at + 1 && snp_at == fill_at, $sformatf(
+          "directed: data at %0d, fill done at %0d, snoop at %0d", dat_at, fill_at, snp_at));
+    run_cycles(40);
+    check(n_drop == drops && rops[r].acqs == 1, $sformatf(
+          "directed: read with an open fence and its data written replayed (%0d drops, %0d ReadShared)",
+          n_drop - drops, rops[r].acqs));
+    drain_all("snoop at fill");
+  endtask
+
   // Directed: read behind write, read behind read, write behind read
   task automatic directed_chains();
     int w, r1, r2, w2;
@@ -1934,6 +1970,7 @@ module tb_rd_tracker #(
     // Directed cases
     directed_fence();
     directed_replay();
+    directed_snoop_at_fill();
     directed_chains();
     directed_errors();
     directed_leave_link(0);
