@@ -370,9 +370,11 @@ allocation cycle is bypassed, so the read then has no fence. The fence opens in
 the first later cycle in which ``fence_vec`` shows the write.
 
 A coherent read sends ReadShared as soon as it is head of its line chain, and
-its data lands in its slot of the read-side array. The read is linearized once
-its fence is open and its data is in the slot. From then on a snoop no longer
-affects its data. It is offered to the R return unit, sends CleanEvict and
+its data lands in its slot of the read-side array. The data is in the slot from
+the cycle after its arrival, which is the cycle of its fill done. The read is
+linearized once its fence is open and its data is in the slot. From then on a
+snoop no longer affects its data, also a snoop that decides in the fill done
+cycle. It is offered to the R return unit, sends CleanEvict and
 leaves the chain when the CleanEvict is accepted. If a snoop takes the line
 first, it leaves without CleanEvict. A snoop that arrives while the fence is
 still closed drops the data, and the read sends ReadShared again (a replay,
@@ -964,7 +966,15 @@ failed from its own array. A write puts its stream in the error state when it
 retires, and a read is offered to R with SLVERR. A failed head leaves its chain
 only after its successor has been sent the failure, so the successor cannot
 become head and acquire first. An op that links after the head has left is not
-failed and acquires as usual.
+failed and acquires as usual. A link returned in the head's leave cycle was
+resolved before the leave, so that op is linked behind the head and must fail.
+
+A read tracker sees a link only when the CAM returns it, three cycles after the
+insert, and its leave goes out in the cycle after the pick. A chain-failed read
+that has no successor yet therefore picks its leave only when no insert was
+made two or three cycles before the pick, because such an insert can still
+link behind it in the pick or the leave cycle. This delays only the freeing of
+that tracker, since an op that does link behind it ends the wait.
 
 The CSR block has an error port for each tracker array. It counts every report
 of a cycle in ``CNT_ERRORS`` and logs the first by a fixed order: write

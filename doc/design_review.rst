@@ -710,3 +710,54 @@ still open.
        would also have to pass over trackers that owe a CompAck.
      - ``compack_credit_one`` at seeds 180590879 and 358112028 (traced) and
        1710607027 and 203561987 (not traced), listed as known issues
+
+
+Tape-out review
+===============
+
+A review of the RTL for tape-out found the cases below. Each was first shown
+by a directed unit test that failed on the RTL of the time. Where the
+testbench model had the same timing as the RTL, the model was corrected to
+the rule as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 29 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-1
+     - A read times out, and its late Error frees the line while a write to
+       the same line links behind it. If the link arrives in the cycle in
+       which the read's leave is picked, the read leaves one cycle before the
+       failure is sent to the write. If it arrives in the leave cycle, the
+       failure is never sent, so the write gets OKAY instead of SLVERR and
+       its stream does not enter the error state.
+     - minor
+     - A chain-failed read with no successor picks its leave only when no
+       CAM insert was made two or three cycles before, because the link of
+       such an insert can still arrive in the pick or the leave cycle. An op
+       that links behind it ends the wait, and the read leaves after the
+       failure has been sent. The entry checker asserts that a chain-failed
+       read leaves only after its successor was sent the failure and that no
+       op links behind it in its leave cycle (``a_leave_after_failure``).
+     - ``tb_rd_tracker`` at 4 and 128 trackers (a link in the pick cycle and
+       in the leave cycle, and on every leave of the random traffic the
+       model checks that a write behind a failed read was sent the failure)
+   * - RV-3
+     - A read with no fence gets its data, and a snoop of its line decides
+       in the next cycle, when the fill done arrives. The data is already in
+       the slot and the fence is open, but the tracker counted the data only
+       from the cycle after the fill done. It dropped the data, sent a second
+       ReadShared and counted a replay in ``CNT_REPLAYS``.
+     - minor
+     - Good data counts as in the slot from the cycle after its arrival, in
+       which the read array has been written. The entry checker asserts that
+       a read that holds its line and has not failed has valid data
+       (``a_held_data``), and that a snoop drops data only while the fence is
+       closed (``a_drop_fence_closed``).
+     - ``tb_rd_tracker`` at 4 and 128 trackers (a snoop in the fill done
+       cycle with the fence open)

@@ -30,9 +30,10 @@ module tcb_rd_entry #(
     input wire                        succ_link,
     input wire [$clog2(NUM_WT)+1-1:0] succ_link_entry,
 
-    // Chain and ring position
+    // Chain and ring position, and an insert whose link may still name this entry
     input wire              head,
     input wire [NUM_WT-1:0] fence_vec,
+    input wire              insert_pending,
 
     // Port grants
     input wire acq_fire,
@@ -125,8 +126,6 @@ module tcb_rd_entry #(
   reg [1:0] own_next;
   reg fill_pending_reg;
   reg fill_pending_next;
-  reg fill_ok_reg;
-  reg fill_ok_next;
   reg data_valid_reg;
   reg data_valid_next;
   reg lin_reg;
@@ -166,7 +165,12 @@ module tcb_rd_entry #(
   // Outstanding answers
   wire line_idle = (own_reg == OWN_NONE) & ~fill_pending_reg & ~quarantined_reg;
   wire answer = error | dat;
-  wire poison_due = (timed_out_reg | poisoned_reg) & succ_valid_reg & ~poison_sent_reg;
+  wire chain_fail = timed_out_reg | poisoned_reg;
+  wire poison_due = chain_fail & succ_valid_reg & ~poison_sent_reg;
+
+  // A chain-failed tail waits for the links of recent inserts, because a link that
+  // names it in its pick or leave cycle would come too late for the failure to be sent
+  wire link_wait = chain_fail & ~succ_valid_reg & insert_pending;
 
   // Acquire as head, after the fence for a non-snooped read
   assign acq_req = valid_reg & linked_reg & head_q_reg & ~failed_reg & ~left_reg &
@@ -177,7 +181,7 @@ module tcb_rd_entry #(
 
   // Leave the chain with no line held and the successors told of a failure
   assign leave_req = valid_reg & linked_reg & head & ~left_reg & line_idle &
-      (lin_reg | failed_reg) & ~poison_due;
+      (lin_reg | failed_reg) & ~poison_due & ~link_wait;
 
   assign log_req = valid_reg & log_pending_reg;
   assign poison_req = valid_reg & poison_due & ~left_reg;
@@ -210,7 +214,6 @@ module tcb_rd_entry #(
     fence_wait_next = fence_wait_reg;
     own_next = own_reg;
     fill_pending_next = fill_pending_reg;
-    fill_ok_next = fill_ok_reg;
     data_valid_next = data_valid_reg;
     lin_next = lin_reg;
     failed_next = failed_reg;
@@ -239,7 +242,6 @@ module tcb_rd_entry #(
       fence_wait_next = alloc_fenced;
       own_next = OWN_NONE;
       fill_pending_next = 1'b0;
-      fill_ok_next = 1'b0;
       data_valid_next = 1'b0;
       lin_next = 1'b0;
       failed_next = 1'b0;
@@ -282,19 +284,19 @@ module tcb_rd_entry #(
       // Snoop, ahead of data of the same cycle
       if (snp_drop) begin
         own_next = OWN_NONE;
-        fill_ok_next = 1'b0;
         data_valid_next = 1'b0;
       end
       if (snp_exit) begin
         own_next = OWN_NONE;
       end
 
-      // Data and responses
+      // Data and responses. The slot is written in the arrival cycle, so good data
+      // counts from the next cycle, the one with fill done.
       if (dat & (own_reg == OWN_REQ)) begin
         fill_pending_next = 1'b1;
         quarantined_next = 1'b0;
         own_next = (dat_err | nosnoop_reg) ? OWN_NONE : OWN_HELD;
-        fill_ok_next = ~dat_err & ~failed_reg;
+        data_valid_next = ~dat_err & ~failed_reg;
         if (dat_err & ~failed_reg) begin
           failed_next = 1'b1;
           log_pending_next = 1'b1;
@@ -303,9 +305,6 @@ module tcb_rd_entry #(
       end
       if (fill_done) begin
         fill_pending_next = 1'b0;
-        if (fill_ok_reg & ~snp_drop) begin
-          data_valid_next = 1'b1;
-        end
       end
       if (error & (own_reg == OWN_REQ)) begin
         own_next = OWN_NONE;
@@ -364,7 +363,6 @@ module tcb_rd_entry #(
       fence_wait_reg <= 1'b0;
       own_reg <= OWN_NONE;
       fill_pending_reg <= 1'b0;
-      fill_ok_reg <= 1'b0;
       data_valid_reg <= 1'b0;
       lin_reg <= 1'b0;
       failed_reg <= 1'b0;
@@ -384,7 +382,6 @@ module tcb_rd_entry #(
       fence_wait_reg <= fence_wait_next;
       own_reg <= own_next;
       fill_pending_reg <= fill_pending_next;
-      fill_ok_reg <= fill_ok_next;
       data_valid_reg <= data_valid_next;
       lin_reg <= lin_next;
       failed_reg <= failed_next;

@@ -276,6 +276,21 @@ module tcb_rd_tracker #(
   wire [ENTRY_W-1:0] succ_r_entry = {1'b1, {(WT_IDX_W - RT_IDX_W) {1'b0}}, s_rlink_idx};
   wire [ENTRY_W-1:0] succ_w_entry = {1'b0, s_wlink_idx};
 
+  // Track CAM inserts of the last three cycles. A link returns three cycles after its
+  // insert, so an insert two or three cycles before a leave pick can still link behind
+  // the picked entry in the pick or the leave cycle.
+  reg [2:0] insert_history_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      insert_history_reg <= 3'b000;
+    end else begin
+      insert_history_reg <= {insert_history_reg[1:0], s_walloc_valid | alloc_fire};
+    end
+  end
+
+  wire insert_pending = insert_history_reg[1] | insert_history_reg[2];
+
   // Acquire picked outside and kept in a hold register
   localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W;
   wire [`TCB_ACQ_OP_W-1:0] acq_pick_op = nosnoop_vec[acq_pick_idx] ? `TCB_ACQ_READ_NO_SNOOP :
@@ -512,6 +527,7 @@ module tcb_rd_tracker #(
           .succ_link_entry(succ_r_dec[i] ? succ_r_entry : succ_w_entry),
           .head(head_vec[i]),
           .fence_vec(fence_vec),
+          .insert_pending(insert_pending),
           .acq_fire(acq_fire_dec[i]),
           .rel_fire(rel_fire_dec[i]),
           .leave_fire(leave_fire_dec[i]),

@@ -18,6 +18,12 @@ module tcb_rd_entry_chk (
     input logic       left_reg,
     input logic       done_reg,
     input logic       quarantined_reg,
+    input logic       timed_out_reg,
+    input logic       poisoned_reg,
+    input logic       succ_valid_reg,
+    input logic       poison_sent_reg,
+    input logic       succ_link,
+    input logic       replay,
     input logic       fill_pending_reg,
     input logic [1:0] own_reg,
     input logic       free_now,
@@ -48,6 +54,15 @@ module tcb_rd_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_reg && !alloc && !lin_reg && lin_next |-> data_valid_reg && !failed_reg &&
       (!fence_wait_reg || fence_hit));
+
+  // Good data counts as in the slot from the first cycle the line is held
+  a_held_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg && own_reg == OWN_HELD && !failed_reg |-> data_valid_reg);
+
+  // A snoop drops the data only while the fence is closed
+  a_drop_fence_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> fence_wait_reg && !fence_hit);
 
   a_lin_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,6 +106,13 @@ module tcb_rd_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       leave_fire |-> valid_reg && head && !left_reg && own_reg == OWN_NONE && !quarantined_reg);
 
+  // A chain-failed head leaves only after its successor was sent the failure, and no
+  // successor links behind it in its leave cycle
+  a_leave_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_fire && (timed_out_reg || poisoned_reg) |-> !succ_link &&
+      (!succ_valid_reg || poison_sent_reg));
+
   // Free only after the chain exit and the last R beat
   a_free_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,6 +152,12 @@ bind tcb_rd_entry tcb_rd_entry_chk u_tcb_rd_entry_chk (
     .left_reg(left_reg),
     .done_reg(done_reg),
     .quarantined_reg(quarantined_reg),
+    .timed_out_reg(timed_out_reg),
+    .poisoned_reg(poisoned_reg),
+    .succ_valid_reg(succ_valid_reg),
+    .poison_sent_reg(poison_sent_reg),
+    .succ_link(succ_link),
+    .replay(replay),
     .fill_pending_reg(fill_pending_reg),
     .own_reg(own_reg),
     .free_now(free_now),

@@ -759,6 +759,15 @@ module tb_rd_tracker #(
       pending_valid = 0;
     end
 
+    // Data written in the previous cycle is in the slot from the fill done on, also for a
+    // snoop that decides in this cycle
+    if (s_fill_done_valid) begin
+      o = trk_op[s_fill_done_idx];
+      if (o >= 0 && rops[o].data_at == cycle - 1 && rops[o].own != 1) begin
+        if (rops[o].version >= 0 && !rops[o].failed) rops[o].land_at = cycle;
+      end
+    end
+
     // Snoop decided in this cycle
     if (s_snp_valid) begin
       int i = int'(s_snp_idx);
@@ -794,13 +803,7 @@ module tb_rd_tracker #(
       end
     end
 
-    // Data and fills
-    if (s_fill_done_valid) begin
-      o = trk_op[s_fill_done_idx];
-      if (o >= 0 && rops[o].data_at == cycle - 1 && rops[o].own != 1) begin
-        if (rops[o].version >= 0 && !rops[o].failed) rops[o].land_at = cycle + 1;
-      end
-    end
+    // Data and responses
     if (s_dat_valid) begin
       o = trk_op[s_dat_idx];
       if (o < 0) begin
@@ -955,6 +958,9 @@ module tb_rd_tracker #(
             rops[o].failed || rops[o].ce || rops[o].snp_exit ||
                   (rops[o].nosnoop && rops[o].land_at >= 0 && rops[o].land_at < cycle),
             $sformatf("leave of op %0d before CleanEvict or snoop exit", o));
+        if ((rops[o].timed_out || rops[o].doomed) && rops[o].has_succ && !rops[o].succ.rd)
+          check(wops[rops[o].succ.op].poison_seen, $sformatf(
+                "failed op %0d left before the failure to the write linked behind it", o));
         if (chain[l].size() > 0 && chain[l][0].rd && chain[l][0].op == o) chain[l].pop_front();
         rops[o].left = 1;
         rops[o].left_at = cycle;
@@ -1046,7 +1052,8 @@ module tb_rd_tracker #(
       end
     end
 
-    // Link results driven in this cycle
+    // Link results driven in this cycle. A link in the leave cycle of its predecessor
+    // was resolved before the leave, so it still counts as linked behind it.
     if (s_rlink_valid) begin
       o = link_now_r;
       rops[o].link_at = cycle;
@@ -1054,7 +1061,9 @@ module tb_rd_tracker #(
         link_t p = rops[o].pred;
         if (p.rd) begin
           n_read_behind_read++;
-          if (!rops[p.op].left) begin
+          check(!(rops[p.op].left_at == cycle && (rops[p.op].timed_out || rops[p.op].doomed)),
+                $sformatf("read op %0d linked behind failed op %0d as it left", o, p.op));
+          if (!rops[p.op].left || rops[p.op].left_at == cycle) begin
             rops[p.op].has_succ = 1;
             rops[p.op].succ = '{rd: 1, op: o};
             if (rops[p.op].timed_out || rops[p.op].doomed)
@@ -1076,7 +1085,9 @@ module tb_rd_tracker #(
       if (s_wlink_pred[WT_IDX_W] && !s_wlink_head) begin
         int p = trk_op[s_wlink_pred[RT_IDX_W-1:0]];
         n_write_behind_read++;
-        if (p >= 0 && !rops[p].left) begin
+        check(!(p >= 0 && rops[p].left_at == cycle && (rops[p].timed_out || rops[p].doomed)),
+              $sformatf("write linked behind failed op %0d as it left", p));
+        if (p >= 0 && (!rops[p].left || rops[p].left_at == cycle)) begin
           rops[p].has_succ = 1;
           rops[p].succ = '{rd: 0, op: w};
           if (rops[p].timed_out || rops[p].doomed) doom_succ(rops[p].succ);
@@ -1851,9 +1862,10 @@ module tb_rd_tracker #(
     while (!rops[r].timed_out && cycle - start < DIRECTED_BOUND) tick();
     check(rops[r].timed_out, "directed: read timed out");
 
-    // Hold the late Error back, then time it from the write allocation in cycle c. The
-    // link arrives at c+3. An Error at c+2 frees the line, so the leave is picked at c+3 and
-    // sent at c+4. An Error at c+1 moves both one cycle earlier.
+    // Hold the late Error back, then time it from the write allocation in cycle c, whose
+    // link arrives at c+3. The line is free from the cycle after the Error, the first in
+    // which a leave can be picked, and a leave goes out one cycle after its pick. An Error
+    // at c+2 puts the link in that pick cycle, and an Error at c+1 in the leave cycle.
     foreach (events[k]) if (events[k].op == r) events[k].when = NEVER;
     w = new_wop(1, 17 + early * 2);
     wops[w].hold = 2;
@@ -1876,7 +1888,7 @@ module tb_rd_tracker #(
       if (m_poison_valid && m_poison_idx == WT_IDX_W'(wops[w].widx) && poison_at < 0)
         poison_at = cycle;
     end
-    check(wops[w].link_at == error_at + 1 + early && leave_at == error_at + 2, $sformatf(
+    check(wops[w].link_at == error_at + 1 + early && leave_at > error_at, $sformatf(
           "directed: Error at %0d, write linked at %0d, read left at %0d", error_at,
           wops[w].link_at, leave_at));
     check(poison_at >= 0 && leave_at > poison_at, $sformatf(
