@@ -759,6 +759,15 @@ module tb_rd_tracker #(
       pending_valid = 0;
     end
 
+    // Data written in the previous cycle is in the slot from the fill done on, also for a
+    // snoop that decides in this cycle
+    if (s_fill_done_valid) begin
+      o = trk_op[s_fill_done_idx];
+      if (o >= 0 && rops[o].data_at == cycle - 1 && rops[o].own != 1) begin
+        if (rops[o].version >= 0 && !rops[o].failed) rops[o].land_at = cycle;
+      end
+    end
+
     // Snoop decided in this cycle
     if (s_snp_valid) begin
       int i = int'(s_snp_idx);
@@ -794,13 +803,7 @@ module tb_rd_tracker #(
       end
     end
 
-    // Data and fills
-    if (s_fill_done_valid) begin
-      o = trk_op[s_fill_done_idx];
-      if (o >= 0 && rops[o].data_at == cycle - 1 && rops[o].own != 1) begin
-        if (rops[o].version >= 0 && !rops[o].failed) rops[o].land_at = cycle + 1;
-      end
-    end
+    // Data and responses
     if (s_dat_valid) begin
       o = trk_op[s_dat_idx];
       if (o < 0) begin
@@ -955,6 +958,9 @@ module tb_rd_tracker #(
             rops[o].failed || rops[o].ce || rops[o].snp_exit ||
                   (rops[o].nosnoop && rops[o].land_at >= 0 && rops[o].land_at < cycle),
             $sformatf("leave of op %0d before CleanEvict or snoop exit", o));
+        if ((rops[o].timed_out || rops[o].doomed) && rops[o].has_succ && !rops[o].succ.rd)
+          check(wops[rops[o].succ.op].poison_seen, $sformatf(
+                "failed op %0d left before the failure to the write linked behind it", o));
         if (chain[l].size() > 0 && chain[l][0].rd && chain[l][0].op == o) chain[l].pop_front();
         rops[o].left = 1;
         rops[o].left_at = cycle;
@@ -1046,7 +1052,8 @@ module tb_rd_tracker #(
       end
     end
 
-    // Link results driven in this cycle
+    // Link results driven in this cycle. A link in the leave cycle of its predecessor
+    // was resolved before the leave, so it still counts as linked behind it.
     if (s_rlink_valid) begin
       o = link_now_r;
       rops[o].link_at = cycle;
@@ -1054,7 +1061,9 @@ module tb_rd_tracker #(
         link_t p = rops[o].pred;
         if (p.rd) begin
           n_read_behind_read++;
-          if (!rops[p.op].left) begin
+          check(!(rops[p.op].left_at == cycle && (rops[p.op].timed_out || rops[p.op].doomed)),
+                $sformatf("read op %0d linked behind failed op %0d as it left", o, p.op));
+          if (!rops[p.op].left || rops[p.op].left_at == cycle) begin
             rops[p.op].has_succ = 1;
             rops[p.op].succ = '{rd: 1, op: o};
             if (rops[p.op].timed_out || rops[p.op].doomed)
@@ -1076,7 +1085,9 @@ module tb_rd_tracker #(
       if (s_wlink_pred[WT_IDX_W] && !s_wlink_head) begin
         int p = trk_op[s_wlink_pred[RT_IDX_W-1:0]];
         n_write_behind_read++;
-        if (p >= 0 && !rops[p].left) begin
+        check(!(p >= 0 && rops[p].left_at == cycle && (rops[p].timed_out || rops[p].doomed)),
+              $sformatf("write linked behind failed op %0d as it left", p));
+        if (p >= 0 && (!rops[p].left || rops[p].left_at == cycle)) begin
           rops[p].has_succ = 1;
           rops[p].succ = '{rd: 0, op: w};
           if (rops[p].timed_out || rops[p].doomed) doom_succ(rops[p].succ);
@@ -1726,6 +1737,42 @@ module tb_rd_tracker #(
     drain_all("replay");
   endtask
 
+  // Directed: a snoop in the fill done cycle of a read with no fence
+  task automatic directed_snoop_at_fill();
+    int r;
+    int drops;
+    longint start, dat_at, fill_at, snp_at;
+    $display("rd_tracker: directed: snoop in the fill done cycle, fence open");
+    quiet_knobs();
+    drops = n_drop;
+    directed_read(r, 2, 23, 0, ANS_OK);
+    check(!rops[r].fenced, "directed: read has no fence");
+    start = cycle;
+    while (rops[r].acqs == 0 && cycle - start < DIRECTED_BOUND) tick();
+    check(rops[r].acqs == 1 && rops[r].ans_at > cycle + 1, "directed: ReadShared sent, data due");
+
+    // Data arrives in the cycle before the snoop, which then meets the fill done
+    while (cycle < rops[r].ans_at - 1) tick();
+    forced_snp = rops[r].idx;
+    dat_at = -1;
+    fill_at = -1;
+    snp_at = -1;
+    repeat (4) begin
+      tick();
+      if (s_dat_valid && s_dat_idx == RT_IDX_W'(rops[r].idx) && dat_at < 0) dat_at = cycle;
+      if (s_fill_done_valid && s_fill_done_idx == RT_IDX_W'(rops[r].idx) && fill_at < 0)
+        fill_at = cycle;
+      if (s_snp_valid && s_snp_idx == RT_IDX_W'(rops[r].idx) && snp_at < 0) snp_at = cycle;
+    end
+    check(dat_at >= 0 && fill_at == dat_at + 1 && snp_at == fill_at, $sformatf(
+          "directed: data at %0d, fill done at %0d, snoop at %0d", dat_at, fill_at, snp_at));
+    run_cycles(40);
+    check(n_drop == drops && rops[r].acqs == 1, $sformatf(
+          "directed: read with an open fence and its data written replayed (%0d drops, %0d ReadShared)",
+          n_drop - drops, rops[r].acqs));
+    drain_all("snoop at fill");
+  endtask
+
   // Directed: read behind write, read behind read, write behind read
   task automatic directed_chains();
     int w, r1, r2, w2;
@@ -1799,6 +1846,55 @@ module tb_rd_tracker #(
             "directed: read behind a quarantined write fails");
       check(rops[r7].doomed && rops[r7].acqs == 0, "directed: the chain behind it fails too");
     end
+  endtask
+
+  // Directed: a write links behind a failed read as the read is picked to leave (early 0)
+  // or as it leaves (early 1)
+  task automatic directed_leave_link(int early);
+    int r, w;
+    longint start, error_at, leave_at, poison_at;
+    $display("rd_tracker: directed: link in the %0s cycle of a failed read",
+             early ? "leave" : "leave pick");
+    quiet_knobs();
+    directed_read(r, 0, 17 + early * 2, 0, ANS_TMO);
+    rops[r].late_plan = ANS_ERR_RSP;
+    start = cycle;
+    while (!rops[r].timed_out && cycle - start < DIRECTED_BOUND) tick();
+    check(rops[r].timed_out, "directed: read timed out");
+
+    // Hold the late Error back, then time it from the write allocation in cycle c, whose
+    // link arrives at c+3. The line is free from the cycle after the Error, the first in
+    // which a leave can be picked, and a leave goes out one cycle after its pick. An Error
+    // at c+2 puts the link in that pick cycle, and an Error at c+1 in the leave cycle.
+    foreach (events[k]) if (events[k].op == r) events[k].when = NEVER;
+    w = new_wop(1, 17 + early * 2);
+    wops[w].hold = 2;
+    wops[w].quar = 0;
+    wops[w].widx = wpool[0];
+    wpool.delete(0);
+    widx_op[wops[w].widx] = w;
+    forced_wop = w;
+    tick();
+    error_at = cycle + 3 - early;
+    foreach (events[k]) if (events[k].op == r) events[k].when = error_at;
+    while (!wops[w].allocated) tick();
+    check(wops[w].alloc_at == error_at - 2 + early, "directed: write allocated as planned");
+    leave_at  = -1;
+    poison_at = -1;
+    start = cycle;
+    while ((leave_at < 0 || poison_at < 0) && cycle - start < 40) begin
+      tick();
+      if (m_leave_valid && m_leave_idx == RT_IDX_W'(rops[r].idx) && leave_at < 0) leave_at = cycle;
+      if (m_poison_valid && m_poison_idx == WT_IDX_W'(wops[w].widx) && poison_at < 0)
+        poison_at = cycle;
+    end
+    check(wops[w].link_at == error_at + 1 + early && leave_at > error_at, $sformatf(
+          "directed: Error at %0d, write linked at %0d, read left at %0d", error_at,
+          wops[w].link_at, leave_at));
+    check(poison_at >= 0 && leave_at > poison_at, $sformatf(
+          "directed: failed read left at %0d, before the failure to the write linked behind it (%0s)",
+          leave_at, poison_at >= 0 ? $sformatf("sent at %0d", poison_at) : "never sent"));
+    drain_all(early ? "link at leave" : "link at leave pick");
   endtask
 
   // Directed: the tracker stays until CleanEvict and R done, both orders
@@ -1886,8 +1982,11 @@ module tb_rd_tracker #(
     // Directed cases
     directed_fence();
     directed_replay();
+    directed_snoop_at_fill();
     directed_chains();
     directed_errors();
+    directed_leave_link(0);
+    directed_leave_link(1);
     directed_free();
 
     // Random traffic on a fixed seed, with one reset in mid-traffic
