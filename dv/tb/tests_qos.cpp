@@ -405,6 +405,11 @@ TB_TEST(compack_inherited_latency, 1000000) {
   env.home.config.credits[CC_ACK] = 1;
   env.home.config.ack_credit_latency = Range{150, 250};
   env.reset(4);
+
+  // Disable TIMEOUT. A bulk CompAck can wait 5 B - 1 sends at one credit per
+  // 150 to 250 cycles, and the home holds the next acquire of its line until
+  // that CompAck arrives, so the acquire may time out legally at 4096 cycles.
+  env.set_timeout(0);
   const std::vector<int> latency_ids = {48, 49};
   program_slots(env, latency_ids);
   env.set_window(2000);
@@ -437,6 +442,10 @@ TB_TEST(compack_inherited_latency, 1000000) {
       ids.push_back(env.rng.pick(bulk_ids()));
       bulk.push_back(env.axi.write_lines(ids.back(), (kBulkLine + uint64_t(k)) * 64, 1));
     }
+
+    // Wait for the Grants as long as for the owed CompAcks. The home holds an
+    // acquire until the CompAck of the line's last Grant arrives, and that
+    // CompAck can wait 5 B - 1 sends.
     env.run_until(
         [&] {
           for (int k = 0; k < lines; ++k) {
@@ -445,7 +454,7 @@ TB_TEST(compack_inherited_latency, 1000000) {
           }
           return true;
         },
-        5000, "the Grants of the bulk lines");
+        200000, "the Grants of the bulk lines");
 
     // Take every line over with a younger write of the same ID
     std::vector<AxiWrite*> takers;
