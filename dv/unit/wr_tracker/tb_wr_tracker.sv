@@ -4,7 +4,8 @@
 
 module tb_wr_tracker #(
     parameter NUM_WT = 128,
-    parameter NUM_RT = 128
+    parameter NUM_RT = 128,
+    parameter bit LEAVE_LINK = 0
 );
 
   localparam IDX_W = $clog2(NUM_WT);
@@ -977,7 +978,9 @@ module tb_wr_tracker #(
         acq_out[l] = 1;
         ops[o].acquired = 1;
         acq_line[m_acq_idx] = l;
-        acq_tmo[m_acq_idx] = 0;
+        // Keep a directed late answer marked as timed out, so a late Error leaves the op failed
+        // by its timeout
+        acq_tmo[m_acq_idx] = ops[o].late_delay > 0;
         if (ops[o].late_delay == 0 && chance(tmo_pct)) begin
           ops[o].must_fail = 1;
           ops[o].fail_type = `TCB_ERR_TIMEOUT;
@@ -1614,6 +1617,21 @@ module tb_wr_tracker #(
              LINES, CYCLES);
     @(negedge clk);
     env_on = 1;
+
+    // Run only the leave link cases. They have their own file lists, so their result is
+    // reported apart from the rest of this testbench.
+    if (LEAVE_LINK) begin
+      directed_leave_link(0, 0);
+      directed_leave_link(1, 0);
+      directed_leave_link(0, 1);
+      directed_leave_link(1, 1);
+      check(idle && free_count == CNT_W'(NUM_WT), "tracker idle after drain");
+      check(tmo_open == 0, $sformatf("%0d timeouts never logged", tmo_open));
+      $display("wr_tracker: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1);
+      $finish;
+    end
+
     while (cycle < CYCLES) begin
       @(stepped);
       if (cycle % PHASE_CYCLES == 0) begin
@@ -1962,6 +1980,102 @@ module tb_wr_tracker #(
     repeat (4) tick();
     void'(chain[line].pop_front());
     check(n_rpoison == 2, $sformatf("cross poison: %0d reads failed, expected 2", n_rpoison));
+  endtask
+
+  // Directed: a younger op links behind a failed write head in the cycle in which the head's
+  // leave is picked (in_leave 0) or in its leave cycle (in_leave 1). Write A times out on its
+  // acquire and its late Error frees the line. The op behind it is write B of another stream,
+  // or a read when to_read is set. Either links before A has left, so it must fail, and A must
+  // leave only after the failure was sent to it.
+  task automatic directed_leave_link(input bit in_leave, input bit to_read);
+    int a, b;
+    int a_idx;
+    int r = 0;
+    int line = HOT_LINES - 2;
+    string what;
+    longint start, error_at, link_cycle, leave_at, poison_at;
+    what = $sformatf("leave link: %0s link in the %0s cycle", to_read ? "read" : "write",
+                     in_leave ? "leave" : "leave pick");
+    $display("wr_tracker: directed: %s of a failed write", what);
+    allow_alloc = 0;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 100;
+    rel_ready_pct = 100;
+    drain  <= 0;
+    window <= 16'd16;
+    start = cycle;
+    while ((err_model[2] || err_model[3] || stream_err[2] || stream_err[3]) && cycle - start < 400)
+      tick();
+    check(!err_model[2] && !err_model[3], {what, ": streams 2 and 3 start without an error"});
+
+    // Time out A and hold its late Error back
+    directed_alloc(a, 2, line, '1, 20, 1, 100000);
+    a_idx = ops[a].idx;
+    start = cycle;
+    while (!ops[a].retired && cycle - start < 200) tick();
+    check(ops[a].acquired && tmo_wait[a_idx] == 0 && ops[a].retired && !ops[a].committed,
+          {what, ": write A times out and retires failed"});
+
+    // Insert the op behind A two cycles from now, so its link arrives at link_cycle
+    link_cycle = cycle + 2 + LINK_LATENCY;
+    if (to_read) begin
+      rd_doomed[r] = 1;
+      rd_poisoned_at[r] = -1;
+      chain[line].push_back(NUM_WT + r);
+      rlink_q.push_back(NUM_WT + r);
+      rlink_q_at.push_back(link_cycle);
+    end else begin
+      b = directed_op(3, line, '1, "leave link op");
+      ops[b].chain_fail = 1;
+      pending_op = b;
+      pending_valid = 1;
+    end
+
+    // Time the Error from the link. The line is free from the cycle after the Error, the
+    // first in which a leave can be picked, and a leave goes out one cycle after its pick.
+    error_at = link_cycle - 1 - in_leave;
+    foreach (events[k])
+      if (events[k].kind == EV_RSP && events[k].idx == a_idx) events[k].when = error_at;
+
+    // Watch for the leave of A and the failure sent to the op behind it
+    leave_at = -1;
+    poison_at = -1;
+    start = cycle;
+    while ((leave_at < 0 || poison_at < 0) && cycle - start < 40) begin
+      tick();
+      if (m_leave_valid && int'(m_leave_idx) == a_idx && leave_at < 0) leave_at = cycle;
+      if (to_read && m_poison_valid && int'(m_poison_idx) == r && poison_at < 0) poison_at = cycle;
+      if (!to_read && u_dut.poison_valid_reg && !u_dut.poison_target_reg[IDX_W] &&
+          int'(u_dut.poison_target_reg[IDX_W-1:0]) == ops[b].idx && poison_at < 0)
+        poison_at = cycle;
+    end
+    if (!to_read)
+      check(ops[b].alloc_at == link_cycle - LINK_LATENCY, $sformatf(
+            "%s: write B allocated at %0d, planned for %0d", what, ops[b].alloc_at,
+            link_cycle - LINK_LATENCY));
+    check(leave_at > error_at, $sformatf(
+          "%s: Error at %0d, link at %0d, A left at %0d", what, error_at, link_cycle, leave_at));
+    check(poison_at >= 0 && leave_at > poison_at, $sformatf(
+          "%s: Error at %0d, link at %0d, failed write A left at %0d and the failure to the op behind it was %0s",
+          what, error_at, link_cycle, leave_at,
+          poison_at >= 0 ? $sformatf("sent at %0d", poison_at) : "never sent"));
+
+    // Let the read leave as head, then check that B failed
+    if (to_read) begin
+      repeat (6) tick();
+      check(head_vec == '0, {what, ": no write tracker is head while the read is"});
+      void'(chain[line].pop_front());
+      rd_doomed[r] = 0;
+    end
+    drain_all();
+    if (!to_read) begin
+      check(ops[b].retired && !ops[b].committed && !ops[b].acquired, $sformatf(
+            "%s: write B behind the failed write A %0s", what,
+            ops[b].committed ? "acquired, committed and retired OKAY" : "did not fail"));
+      check(err_since[3] > start, {what, ": write B puts its stream in the error state"});
+    end
   endtask
 
   // Report pick of the last cycle against the rule: latency-class reports first, and after

@@ -1,0 +1,2 @@
+-f dv/unit/wr_tracker/files.f
+-GLEAVE_LINK=1
