@@ -631,9 +631,10 @@ a model or review. A failing test would be listed in
   the home holds the next acquire of its line until that CompAck arrives, so
   that acquire can time out at the reset value of `TIMEOUT` and its write
   answer SLVERR. `compack_inherited_latency` disables `TIMEOUT` for this
-  reason. `compack_credit_one` keeps it, and its longest acquire wait was
-  below 4,096 cycles at every seed run, but the reference model does not
-  predict such timeouts, so a seed that reached one would fail it.
+  reason. `compack_credit_one` keeps it. Its bulk CompAcks waited at most
+  2,259 cycles in the five runs of its list lines on this release, but the
+  reference model does not predict such timeouts, so a seed that reached one
+  would fail the test.
 - The mutant shares are those of each unit's first draw. The units have grown
   since (the ingress from 330 to 574 statement lines), and the shared turn
   counter and the RAM wrapper's macro lines add no row.
