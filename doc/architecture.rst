@@ -992,12 +992,16 @@ become head and acquire first. An op that links after the head has left is not
 failed and acquires as usual. A link returned in the head's leave cycle was
 resolved before the leave, so that op is linked behind the head and must fail.
 
-A read tracker sees a link only when the CAM returns it, three cycles after the
-insert, and its leave goes out in the cycle after the pick. A chain-failed read
-that has no successor yet therefore picks its leave only when no insert was
-made two or three cycles before the pick, because such an insert can still
-link behind it in the pick or the leave cycle. This delays only the freeing of
-that tracker, since an op that does link behind it ends the wait.
+A tracker sees a link only when the CAM returns it, three cycles after the
+insert, and its leave goes out in the cycle after the pick. A chain-failed
+read or write that has no successor yet therefore picks its leave only when no
+insert (a write or read allocation) was made two or three cycles before the
+pick, because such an insert can still link behind it in the pick or the leave
+cycle. This delays only the freeing of that tracker, since an op that does link
+behind it ends the wait. In the write tracker a copy landing takes the leave
+port ahead of a picked leave. A picked leave of a chain-failed write that a
+landing holds back is dropped and picked again, because the insert check
+covers only a leave in the cycle after the pick.
 
 The CSR block has an error port for each tracker array. It counts every report
 of a cycle in ``CNT_ERRORS`` and logs the first by a fixed order: write

@@ -766,3 +766,20 @@ the rule as well.
        closed (``a_drop_fence_closed``).
      - ``tb_rd_tracker`` at 4 and 128 trackers (a snoop in the fill done
        cycle with the fence open)
+   * - RV-4
+     - The write tracker had the fault of RV-1. A write times out and its
+       late Error frees the line while a write or a read links behind it. A
+       link in the leave pick cycle reaches the successor one cycle after the
+       failed write has left, and a link in the leave cycle is never sent
+       the failure, so a younger write acquires, commits, gets OKAY and its
+       stream does not enter the error state.
+     - minor
+     - The write tracker keeps the CAM inserts of the last three cycles, its
+       own allocations and the read allocations from a new input
+       (``s_ralloc_valid``). A chain-failed write with no successor picks its
+       leave only when no insert was made two or three cycles before. A
+       picked leave of a chain-failed write that a copy landing holds back is
+       dropped and picked again. The entry checker asserts
+       ``a_leave_after_failure`` as on the read side.
+     - ``unit_wr_tracker_leave_link`` and ``unit_wr_tracker_leave_link_4``
+       (a write or a read linking in the pick cycle and in the leave cycle)

@@ -679,6 +679,7 @@ module tcb_iocb #(
       .s_rlink_idx(rlink_idx),
       .s_rlink_head(rlink_head),
       .s_rlink_pred(rlink_pred),
+      .s_ralloc_valid(ralloc_fire),
       .head_vec(head_w),
       .m_leave_valid(wleave_valid),
       .m_leave_idx(wleave_idx),

@@ -41,8 +41,9 @@ module tcb_wr_entry #(
     input wire                      leave_valid,
     input wire [$clog2(NUM_WT)-1:0] leave_idx,
 
-    // Chain and ring position
+    // Chain and ring position, and an insert whose link may still name this entry
     input wire head,
+    input wire insert_pending,
     input wire oldest,
     input wire issue,
     input wire fence,
@@ -105,6 +106,7 @@ module tcb_wr_entry #(
     output wire [      `TCB_ERR_TYPE_W-1:0] err_type,
     output wire [       $clog2(NUM_WT)-1:0] pred_idx,
     output wire [     $clog2(NUM_WT)+1-1:0] succ_entry,
+    output wire                             chain_failed,
 
     // Requests
     output wire                     commit,
@@ -329,13 +331,18 @@ module tcb_wr_entry #(
 
   // Chain failure behind a quarantined head, to a write or a read successor. An op that
   // links behind it after the late answer but before it leaves fails as well.
-  wire poison_due = (timed_out_reg | poisoned_reg) & succ_valid_reg & ~poison_sent_reg;
+  wire chain_fail = timed_out_reg | poisoned_reg;
+  wire poison_due = chain_fail & succ_valid_reg & ~poison_sent_reg;
   assign poison_req = valid_reg & poison_due & ~left_reg;
+
+  // A chain-failed tail waits for the links of recent inserts, because a link that names
+  // it in its pick or leave cycle would come too late for the failure to be sent
+  wire link_wait = chain_fail & ~succ_valid_reg & insert_pending;
 
   // Leave the chain only after the successor has been told of the failure, so it never
   // becomes head and acquires before the poison reaches it
   assign leave_req = valid_reg & linked_reg & head & ~left_reg & (committed_reg | failed_reg) &
-      line_idle & ~copy_src_busy & ~copy_dst_busy & ~poison_due;
+      line_idle & ~copy_src_busy & ~copy_dst_busy & ~poison_due & ~link_wait;
 
   // Snoop answer, after a commit of this cycle
   wire snp_take = snp_hit & held & committed_eff & ~wb_pending_reg;
@@ -709,6 +716,7 @@ module tcb_wr_entry #(
   assign err_type = err_type_reg;
   assign pred_idx = pred_idx_reg;
   assign succ_entry = succ_entry_reg;
+  assign chain_failed = chain_fail;
   assign holds = valid_reg & ((own_reg != OWN_NONE) | wb_pending_reg | ns_pending_reg);
 
 endmodule

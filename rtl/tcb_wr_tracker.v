@@ -54,6 +54,9 @@ module tcb_wr_tracker #(
     input wire                        s_rlink_head,
     input wire [$clog2(NUM_WT)+1-1:0] s_rlink_pred,
 
+    // Read allocation, a CAM insert whose link can name a write tracker
+    input wire s_ralloc_valid,
+
     // Chain heads and removal
     input  wire [        NUM_WT-1:0] head_vec,
     output wire                      m_leave_valid,
@@ -220,6 +223,7 @@ module tcb_wr_tracker #(
   wire [NUM_WT*ERR_W-1:0] err_type_bus;
   wire [NUM_WT*IDX_W-1:0] pred_bus;
   wire [NUM_WT*ENTRY_W-1:0] succ_bus;
+  wire [NUM_WT-1:0] chain_failed_vec;
 
   // Entry requests
   // verilator lint_off UNUSEDSIGNAL
@@ -415,6 +419,21 @@ module tcb_wr_tracker #(
       rlink_dec;
   wire [ENTRY_W-1:0] succ_w_entry = {1'b0, s_wlink_idx};
   wire [ENTRY_W-1:0] succ_r_entry = {1'b1, {(IDX_W - RT_IDX_W) {1'b0}}, s_rlink_idx};
+
+  // Track CAM inserts of the last three cycles. A link returns three cycles after its
+  // insert, so an insert two or three cycles before a leave pick can still link behind
+  // the picked entry in the pick or the leave cycle.
+  reg [2:0] insert_history_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      insert_history_reg <= 3'b000;
+    end else begin
+      insert_history_reg <= {insert_history_reg[1:0], alloc_fire | s_ralloc_valid};
+    end
+  end
+
+  wire insert_pending = insert_history_reg[1] | insert_history_reg[2];
 
   // Inheritance copy: pick a destination into a hold register, check its source there
   wire [IDX_W-1:0] copy_pick;
@@ -653,7 +672,11 @@ module tcb_wr_tracker #(
   wire leave_found;
   wire [IDX_W-1:0] leave_idx;
   wire leave_hold_fire = leave_hold_valid_reg & ~landing;
-  wire leave_load = ~leave_hold_valid_reg | leave_hold_fire;
+
+  // Drop a held leave of a chain-failed entry that a landing delays. The insert window
+  // checked at its pick covers only a leave in the next cycle, so it is picked again.
+  wire leave_hold_drop = leave_hold_valid_reg & landing & chain_failed_vec[leave_hold_idx_reg];
+  wire leave_load = ~leave_hold_valid_reg | leave_hold_fire | leave_hold_drop;
 
   tcb_wr_pick #(
       .N(NUM_WT)
@@ -667,7 +690,7 @@ module tcb_wr_tracker #(
   );
 
   always @(*) begin
-    leave_hold_valid_next = leave_hold_valid_reg & ~leave_hold_fire;
+    leave_hold_valid_next = leave_hold_valid_reg & ~leave_hold_fire & ~leave_hold_drop;
     leave_hold_idx_next   = leave_hold_idx_reg;
     if (leave_load) begin
       leave_hold_valid_next = leave_found;
@@ -896,6 +919,7 @@ module tcb_wr_tracker #(
           .leave_valid(m_leave_valid),
           .leave_idx(m_leave_idx),
           .head(head_vec[i]),
+          .insert_pending(insert_pending),
           .oldest(oldest_vec[i]),
           .issue(issue_vec[i]),
           .fence(fence_vec[i]),
@@ -944,6 +968,7 @@ module tcb_wr_tracker #(
           .err_type(err_type_bus[i*ERR_W+:ERR_W]),
           .pred_idx(pred_bus[i*IDX_W+:IDX_W]),
           .succ_entry(succ_bus[i*ENTRY_W+:ENTRY_W]),
+          .chain_failed(chain_failed_vec[i]),
           .commit(commit_vec[i]),
           .aexe(aexe_vec[i]),
           .aexe_force(aexe_force_vec[i]),

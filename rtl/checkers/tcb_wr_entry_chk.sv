@@ -41,7 +41,12 @@ module tcb_wr_entry_chk (
     input logic       copy_src_ok,
     input logic       poison,
     input logic       poison_req,
-    input logic       leave_req
+    input logic       leave_req,
+    input logic       timed_out_reg,
+    input logic       poisoned_reg,
+    input logic       succ_valid_reg,
+    input logic       poison_sent_reg,
+    input logic       succ_link
 );
 
   localparam logic [1:0] OWN_NONE = 2'd0;
@@ -132,6 +137,13 @@ module tcb_wr_entry_chk (
   a_poison_before_leave :
   assert property (@(posedge clk) disable iff (!rst_n) !(poison_req && leave_req));
 
+  // A chain-failed head leaves only after its successor was sent the failure, and no
+  // successor links behind it in its leave cycle
+  a_leave_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_fire && (timed_out_reg || poisoned_reg) |-> !succ_link &&
+      (!succ_valid_reg || poison_sent_reg));
+
 endmodule
 
 bind tcb_wr_entry tcb_wr_entry_chk u_tcb_wr_entry_chk (
@@ -175,5 +187,10 @@ bind tcb_wr_entry tcb_wr_entry_chk u_tcb_wr_entry_chk (
     .copy_src_ok(copy_src_ok),
     .poison(poison),
     .poison_req(poison_req),
-    .leave_req(leave_req)
+    .leave_req(leave_req),
+    .timed_out_reg(timed_out_reg),
+    .poisoned_reg(poisoned_reg),
+    .succ_valid_reg(succ_valid_reg),
+    .poison_sent_reg(poison_sent_reg),
+    .succ_link(succ_link)
 );

@@ -127,6 +127,7 @@ module tb_wr_tracker #(
   logic [RT_IDX_W-1:0] s_rlink_idx;
   logic s_rlink_head;
   logic [IDX_W:0] s_rlink_pred;
+  logic s_ralloc_valid;
   logic m_poison_valid;
   logic [RT_IDX_W-1:0] m_poison_idx;
   logic s_poison_valid;
@@ -248,6 +249,7 @@ module tb_wr_tracker #(
       .s_rlink_idx(s_rlink_idx),
       .s_rlink_head(s_rlink_head),
       .s_rlink_pred(s_rlink_pred),
+      .s_ralloc_valid(s_ralloc_valid),
       .head_vec(head_vec),
       .m_leave_valid(m_leave_valid),
       .m_leave_idx(m_leave_idx),
@@ -598,6 +600,7 @@ module tb_wr_tracker #(
     s_wdone_valid <= 0;
     s_wlink_valid <= 0;
     s_rlink_valid <= 0;
+    s_ralloc_valid <= 0;
     s_poison_valid <= 0;
     s_aexe_done_valid <= 0;
     class_allow <= '1;
@@ -1445,6 +1448,11 @@ module tb_wr_tracker #(
       s_rlink_head  <= pos == 0;
       s_rlink_pred  <= (pos > 0) ? pred_code(chain[l][pos-1]) : '0;
     end
+
+    // Insert a queued read into the CAM in time for its link
+    s_ralloc_valid <= 0;
+    foreach (rlink_q_at[k]) if (rlink_q_at[k] == cycle + 1 + LINK_LATENCY) s_ralloc_valid <= 1;
+
     next_head = '0;
     for (int l = 0; l < LINES; l++) begin
       int h = head_of(l);

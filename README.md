@@ -614,18 +614,6 @@ a model or review. A failing test would be listed in
   build at `COPT=-O0`, which took about 6 minutes, and `make coverage` and the
   mutant table were run by hand after it. The top-level coverage build
   already compiles its slow-path code at -O0.
-- A write tracker head that failed (an acquire timeout answered late with
-  Error, for example) can leave its line chain in the cycle in which the CAM
-  links a younger op behind it. If the link arrives in the leave pick cycle,
-  the younger op is sent the failure one cycle after the head has left. If it
-  arrives in the leave cycle, the failure is never sent, so a younger write
-  acquires, commits and gets OKAY instead of SLVERR, and its stream does not
-  enter the error state. The read tracker had the same fault (review case
-  RV-1) and now holds such a leave while a CAM insert of the last three
-  cycles may still link behind it. The write tracker has no such guard, and
-  a fix for read successors needs the read allocations as a new input.
-  `unit_wr_tracker_leave_link` and `unit_wr_tracker_leave_link_4` show it at
-  128 and 4 trackers and are listed in `dv/tests/known_issues.txt`.
 - With the home held to one CompAck credit returned slowly, a bulk CompAck
   can legally wait thousands of cycles (the bound is 5 *B* - 1 sends), and
   the home holds the next acquire of its line until that CompAck arrives, so
