@@ -436,9 +436,9 @@ The other units have not been laid out:
 
 | Unit | Cells, layout synthesis | Reached |
 |---|---|---|
-| `tcb_conflict_cam` | 27,727 | detailed routing, twice. The first run was stopped after 130 minutes of the flow in the router's second iteration, with 9,031 violations left by its first. The second, taken up from the first run's global route, was stopped after 28 minutes at half of the router's first iteration (1,843 violations so far, 7.7 GB), because the line buffer's router needed the memory |
-| `tcb_qos_arb` | 18,853 | detailed routing, killed by the kernel for lack of memory at 5.1 GB after 60% of the router's first iteration, 76 minutes into the flow, while other runs filled the machine. A second run was stopped in synthesis to keep memory for the line buffer's router |
-| `tcb_fabric_if` | 32,404 | not run |
+| `tcb_conflict_cam` | 27,727 | detailed routing, four times. The first run was stopped after 130 minutes of the flow in the router's second iteration, with 9,031 violations left by its first. The second, taken up from the first run's global route, was stopped after 28 minutes at half of the router's first iteration (1,843 violations so far, 7.7 GB), because the line buffer's router needed the memory. A third run from synthesis on this release's RTL was killed by the kernel for lack of memory at half of the router's first iteration (7.9 GB), beside a synthesis and two other layouts. The fourth, taken up from its global route, was stopped at 70% of the router's first iteration (3,720 violations so far, 8.9 GB, 25 minutes) because it could not finish before this release was landed |
+| `tcb_qos_arb` | 18,853 | detailed routing, three times. The first run was killed by the kernel for lack of memory at 5.1 GB after 60% of the router's first iteration, 76 minutes into the flow, while other runs filled the machine. A second run was stopped in synthesis to keep memory for the line buffer's router. A third run reached the router in 20 minutes and was stopped at 90% of its first iteration to keep memory for the line buffer's router. A fourth, from synthesis, was stopped after 56 minutes at the start of the router's third iteration, with 14,362 and then 5,960 violations left by the first two (6.8 GB peak), because it could not finish before this release was landed |
+| `tcb_fabric_if` | 32,404 | clock tree synthesis. Stopped after 12 minutes to give its memory to `make synth` |
 | `tcb_rd_tracker` | 28,747 | not run |
 | `tcb_rd_return` | 48,842 | not run, over 40,000 cells |
 | `tcb_wr_tracker` | 53,967 | not run, over 40,000 cells |
