@@ -710,3 +710,41 @@ still open.
        would also have to pass over trackers that owe a CompAck.
      - ``compack_credit_one`` at seeds 180590879 and 358112028 (traced) and
        1710607027 and 203561987 (not traced), listed as known issues
+
+
+Code review of the final RTL
+============================
+
+A code review of the final RTL found the cases below. Each was fixed in the
+RTL, and the last column names the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 29 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-2
+     - Three writes on ID 1 are followed by one on ID 2, and the first B of
+       ID 1 is held on the port until the ID 2 write has committed. The burst
+       table picked B round robin over its entries from a pointer, and the
+       later bursts of ID 1 sat in the entries above it, so ID 1 was answered
+       three times in a row before ID 2 (B in cycles 4052, 4053 and 4054 for
+       ID 1, 4055 for ID 2). A ready ID could wait for as many B as the table
+       has entries, where "Write responses" in the interface serves the IDs of
+       ready bursts round robin.
+     - minor
+     - The pick is a tree over the ready bursts, which have distinct IDs. Its
+       key puts the IDs up to the last one served behind the others, so the
+       first ready ID after the last one served is answered, wrapping at the
+       top ID. To meet the period the tree has four-way nodes and an
+       eight-way root, and the picked burst is cleared from the table in the
+       next cycle, so the tree ends at registers. The burst table alone
+       synthesizes to 46,543 cells with +290.7 ps of setup slack, against
+       35,655 cells and +494.8 ps before.
+     - ``b_id_turns``, ``tb_ingress`` (the case of the finding, with the
+       order worked out from the rule), ``a_bt_turn``. The old pick, applied
+       to a copy, fails ``tb_ingress`` and ``a_bt_turn``.

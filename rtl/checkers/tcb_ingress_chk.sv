@@ -319,21 +319,47 @@ module tcb_ingress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       wlast_valid |-> u_burst_table.live_reg[wlast_tag] && !u_burst_table.wdone_reg[wlast_tag]);
   a_bt_pick_live :
-  assert property (@(posedge clk) disable iff (!rst_n) u_burst_table.pick_fire |-> $onehot(
-      u_burst_table.pick
-  ) && (u_burst_table.pick & ~u_burst_table.ready_vec) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_burst_table.pick_fire |-> u_burst_table.ready_vec[u_burst_table.pick_tag]);
   a_bt_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bt_empty == (u_burst_table.live_reg == '0));
+  a_bt_pick_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) u_burst_table.pick_fire |->
+      u_burst_table.pick_id == u_burst_table.id_reg[u_burst_table.pick_tag*ID_W+:ID_W] &&
+      u_burst_table.pick_err == u_burst_table.err_reg[u_burst_table.pick_tag]);
+
+  // Track the last ID picked for B since reset
+  logic            turn_valid;
+  logic [ID_W-1:0] turn_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_valid <= 1'b0;
+    end else if (u_burst_table.pick_fire) begin
+      turn_valid <= 1'b1;
+      turn_id    <= u_burst_table.pick_id;
+    end
+  end
 
   // Wait only on a live entry of the same ID
   for (genvar entry = 0; entry < BURST_ENTRIES; entry++) begin : g_entry
     logic [TAG_W-1:0] pred;
+    logic [ID_W-1:0] id;
     assign pred = u_burst_table.pred_reg[entry*TAG_W+:TAG_W];
+    assign id = u_burst_table.id_reg[entry*ID_W+:ID_W];
     a_bt_pred :
     assert property (@(posedge clk) disable iff (!rst_n)
         u_burst_table.live_reg[entry] && u_burst_table.has_pred_reg[entry] |->
         u_burst_table.live_reg[pred] && pred != entry &&
-        u_burst_table.id_reg[pred*ID_W+:ID_W] == u_burst_table.id_reg[entry*ID_W+:ID_W]);
+        u_burst_table.id_reg[pred*ID_W+:ID_W] == id);
+
+    // Serve IDs round robin. Counted upward from the last ID picked and
+    // wrapping at the top ID, no ready burst comes before the pick, so the
+    // last ID goes again only when no other ID is ready.
+    a_bt_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_burst_table.pick_fire && turn_valid && u_burst_table.ready_vec[entry] |->
+        ID_W'(id - turn_id - 1'b1) >= ID_W'(u_burst_table.pick_id - turn_id - 1'b1));
   end
 
   // Check idle

@@ -391,6 +391,21 @@ module tb_ingress;
   int p_opnd_free = 30;
   int p_opnd_ready = 95;
 
+  // Directed B turns: three bursts of ID 1, then one of ID 2 while the first
+  // B of ID 1 is held on the port
+  localparam int TURN_BURSTS = 4;
+  localparam int TURN_SETTLE = 8;
+  localparam int TURN_FIRST = 0;
+  localparam int TURN_SECOND = 1;
+  localparam int TURN_RUN = 2;
+  localparam int TURN_DONE = 3;
+  int turn_state = TURN_FIRST;
+  int turn_open = TURN_BURSTS - 1;
+  int turn_settle = 0;
+  Burst turn_q[$];
+  Burst turn_exp[$];
+  Burst turn_seen[$];
+
   // Run control
   int phase = PHASE_FAST;
   int p_aw = 90;
@@ -714,6 +729,12 @@ module tb_ingress;
 
   // Directed cases first
   function automatic void add_directed();
+    // B turns between two IDs, ahead of every other burst
+    for (int k = 0; k < TURN_BURSTS; k++) begin
+      turn_q.push_back(directed(k < TURN_BURSTS - 1 ? 1 : 2, 48'h0000_0077_0000 + 48'(k * 64), 0,
+                                6, `TCB_BURST_INCR, 0));
+      gen_q.push_back(turn_q[k]);
+    end
     // INCR across a 4 KB boundary, full and narrow
     gen_q.push_back(directed(1, 48'h0000_1234_5F80, 7, 6, `TCB_BURST_INCR, 0));
     gen_q.push_back(directed(1, 48'h0000_0000_2FF3, 40, 2, `TCB_BURST_INCR, 0));
@@ -1393,6 +1414,7 @@ module tb_ingress;
         check(0, $sformatf("B for ID %0d with no burst outstanding", s_axi_bid));
       end else begin
         b = b_exp[s_axi_bid].q.pop_front();
+        if (turn_state == TURN_RUN) turn_seen.push_back(b);
         check(b.beats_accepted == int'(b.len) + 1, $sformatf(
               "B of burst %0d before its last W beat", b.serial));
         check(b.ops_retired == b.ops.size(), $sformatf(
@@ -1559,6 +1581,98 @@ module tb_ingress;
     end
   endtask
 
+  // Order the held B and the bursts behind it by the round robin rule. Each
+  // turn goes to the oldest burst of the first ID above the last one served,
+  // wrapping at the top ID.
+  function automatic void expect_turns();
+    Burst left[$] = turn_q;
+    bit [`TCB_AXI_ID_W-1:0] last = s_axi_bid;
+    turn_exp.delete();
+    foreach (left[k]) begin
+      if (left[k].id == last) begin
+        turn_exp.push_back(left[k]);
+        left.delete(k);
+        break;
+      end
+    end
+    while (left.size() > 0) begin
+      int best = -1;
+      int best_turn = NUM_IDS;
+      foreach (left[k]) begin
+        bit oldest = 1;
+        int turn = int'(`TCB_AXI_ID_W'(left[k].id - last - 1'b1));
+        for (int j = 0; j < k; j++) if (left[j].id == left[k].id) oldest = 0;
+        if (oldest && turn < best_turn) begin
+          best = k;
+          best_turn = turn;
+        end
+      end
+      last = left[best].id;
+      turn_exp.push_back(left[best]);
+      left.delete(best);
+    end
+  endfunction
+
+  function automatic bit turns_answerable();
+    foreach (turn_q[k]) begin
+      if (!turn_q[k].accepted || turn_q[k].beats_accepted != int'(turn_q[k].len) + 1 ||
+          turn_q[k].ops_retired != turn_q[k].ops.size())
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic string turn_ids(Burst list[$]);
+    string text = "";
+    foreach (list[k]) text = {text, $sformatf(" %0d", list[k].id)};
+    return text;
+  endfunction
+
+  // Hold BREADY low until the first B of ID 1 waits on the port and the
+  // burst of ID 2 behind it has retired, then take every B and compare
+  task automatic drive_turns();
+    case (turn_state)
+      TURN_FIRST: begin
+        if (s_axi_bvalid) begin
+          check(s_axi_bid == turn_q[0].id, $sformatf(
+                "B of ID %0d held first in the turn case, expected ID %0d", s_axi_bid, turn_q[0].id
+                ));
+          $display("ingress: cycle %0d, B turns: B of ID %0d held, AW of ID %0d sent", cycle,
+                   s_axi_bid, turn_q[TURN_BURSTS-1].id);
+          turn_open  = TURN_BURSTS;
+          turn_state = TURN_SECOND;
+        end
+      end
+      TURN_SECOND: begin
+        if (turns_answerable()) turn_settle++;
+        if (turn_settle == TURN_SETTLE) begin
+          expect_turns();
+          $display("ingress: cycle %0d, B turns: every burst answerable, BREADY raised", cycle);
+          turn_state = TURN_RUN;
+        end
+      end
+      TURN_RUN: begin
+        if (turn_seen.size() == TURN_BURSTS) begin
+          foreach (turn_seen[k])
+          check(turn_seen[k] == turn_exp[k], $sformatf(
+                "B turn %0d went to burst %0d of ID %0d, expected burst %0d of ID %0d",
+                k,
+                turn_seen[k].serial,
+                turn_seen[k].id,
+                turn_exp[k].serial,
+                turn_exp[k].id
+                ));
+          $display("ingress: cycle %0d, B turns: IDs%s, expected%s", cycle, turn_ids(turn_seen),
+                   turn_ids(turn_exp));
+          turn_state = TURN_DONE;
+        end
+      end
+      default: ;
+    endcase
+    if (turn_state == TURN_FIRST || turn_state == TURN_SECOND) s_axi_bready <= 1'b0;
+    if (turn_state == TURN_RUN) s_axi_bready <= 1'b1;
+  endtask
+
   // Move the ID of an AW in flight to another stream. An AW or AR keeps the
   // stream of the cycle in which it was accepted.
   task automatic change_map();
@@ -1587,6 +1701,8 @@ module tb_ingress;
     // AW master
     if (aw_cur == null) begin
       if (!finishing && chance(p_aw)) aw_cur = burst_at(aw_index);
+      // Hold later bursts while the B turn case runs
+      if (aw_cur != null && turn_state != TURN_DONE && aw_index >= turn_open) aw_cur = null;
       // Hold the throughput run until earlier traffic has drained
       if (aw_cur != null && !throughput_mode && aw_cur.serial >= TOTAL_BURSTS) aw_cur = null;
       if (aw_cur != null && aw_cur.accepted) aw_cur = null;
@@ -1610,6 +1726,7 @@ module tb_ingress;
     drive_retire();
     drive_operand();
     drive_stall();
+    drive_turns();
 
     // AR master, tracker and R return stand-ins. One new AR takes the held
     // fetch-add's ID.
@@ -1861,6 +1978,7 @@ module tb_ingress;
     check(cov_first_cycle_aw == resets_done + 1, "AW in the first cycle after every reset");
     check(cov_alloc_wait > 0 && cov_ring_wait > 0 && cov_b_stall > 0, "backpressure");
     check(cov_w_before_aw > 0, "W presented before its AW");
+    check(turn_state == TURN_DONE, "B turn case not finished");
     check(cov_link_leaving > 0 && cov_link_left > 0, "burst linked behind a tail that leaves");
     check(tp_alloc * 100 >= THROUGHPUT_MIN_PERCENT * THROUGHPUT_WINDOW, $sformatf(
           "allocation rate %0d per 1000 cycles", tp_alloc));
