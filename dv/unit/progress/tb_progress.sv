@@ -262,6 +262,21 @@ module tb_progress;
     end
     s_loss_valid = 1'b0;
 
+    // Threshold of 12: the twelfth loss enters. Random phases rarely reach it.
+    threshold = 12;
+    alloc_seq[9] = 1;
+    for (int loss = 1; loss <= 12; loss++) begin
+      s_loss_valid = 1'b1;
+      s_loss_stream = 6'd9;
+      drive_pointers();
+      model_step();
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      check(ordered_mode[9] === (loss == 12), $sformatf("stream 9 ordered after %0d losses", loss));
+    end
+    s_loss_valid = 1'b0;
+
     new_phase();
     for (; cycle < CYCLES; cycle++) begin
       if (cycle % PHASE_CYCLES == 0) new_phase();
