@@ -1137,6 +1137,7 @@ module tb_csr;
     end
     ev_on  = 0;
     err_on = 0;
+    engine_busy = 0;
     quiet_inputs();
     read_all_mapped();
 
