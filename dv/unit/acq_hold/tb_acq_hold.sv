@@ -86,6 +86,7 @@ module tb_acq_hold;
   int stale_permille;
   bit gen_on;
   bit bound_on;
+  int bound_start;
 
   // Results
   int passed;
@@ -200,7 +201,7 @@ module tb_acq_hold;
         lat_fired++;
         waited = cycle - raised_at[model_idx];
         if (waited > lat_worst) lat_worst = waited;
-        if (bound_on) begin
+        if (bound_on && raised_at[model_idx] >= bound_start) begin
           bound_checked++;
           if (waited > bound_worst) bound_worst = waited;
           check(waited <= LAT_DELAY + ahead_at_raise[model_idx], $sformatf(
@@ -298,6 +299,13 @@ module tb_acq_hold;
     rst_n = 1;
   endtask
 
+  // Check the wait bound from here on. Requests raised earlier may have met
+  // refusals of latency acquires, so they are left out.
+  task automatic start_bound();
+    bound_on = 1;
+    bound_start = cycle + 1;
+  endtask
+
   task automatic quiesce();
     gen_on = 0;
     lat_ready_permille = 1000;
@@ -379,7 +387,7 @@ module tb_acq_hold;
     // Run latency acquires against a bulk queue that stays full and check the wait bound
     $display("acq_hold: latency under a full bulk queue");
     gen_on = 1;
-    bound_on = 1;
+    start_bound();
     raise_permille = 200;
     lat_permille = 300;
     lat_cap = 4;
@@ -410,7 +418,7 @@ module tb_acq_hold;
     $display("acq_hold: random traffic");
     for (int round = 0; round < 8; round++) begin
       gen_on = 1;
-      bound_on = (round % 4) == 0;
+      if (round % 4 == 0) start_bound();
       raise_permille = $urandom_range(500, 20);
       lat_permille = $urandom_range(600, 0);
       lat_cap = 4;
