@@ -342,8 +342,9 @@ module tb_qos_arb;
         wait_start[p][taken] = -1;
       end
 
-      // Fairness tallies of a taken bulk acquire
-      if (taken >= 0 && !lat_pick) begin
+      // Fairness tallies of a taken bulk acquire. A stale pick, whose request
+      // dropped before its take, is no service, and its stream keeps its turn.
+      if (taken >= 0 && !lat_pick && req_vec[p][taken]) begin
         int s;
         s = stream_of[p][taken];
         bulk_taken++;
