@@ -480,6 +480,7 @@ module tb_wr_tracker #(
   int n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic;
   int n_aexe_forced;
   int force_due_idx = -1;
+  bit snoop_exe;
   int force_due_opnd;
   int n_rpoison, n_err_log;
 
@@ -823,16 +824,21 @@ module tb_wr_tracker #(
     end
 
     // Atomic execution: the atomic unit reads the slot now and lands two cycles later
+    snoop_exe = 0;
     if (force_due_idx >= 0) begin
       check(
           m_aexe_valid && int'(m_aexe_idx) == force_due_idx && int'(m_aexe_opnd) == force_due_opnd,
           $sformatf("no execution after a snoop committed the atomic of tracker %0d", force_due_idx
           ));
+      snoop_exe = m_aexe_valid && int'(m_aexe_idx) == force_due_idx;
       force_due_idx = -1;
     end
     if (m_aexe_valid) begin
       int ao = trk_op[m_aexe_idx];
-      check(m_copy_ready, "atomic execution without a free copy slot");
+
+      // An atomic that a snoop committed executes with the snoop's read of its
+      // slot, so only a granted execution waits for a free copy slot
+      if (!snoop_exe) check(m_copy_ready, "atomic execution without a free copy slot");
       check(ao >= 0 && ops[ao].atomic && !ops[ao].executed, $sformatf(
             "execution from tracker %0d that holds no atomic waiting to execute", m_aexe_idx));
       if (ao >= 0) begin
