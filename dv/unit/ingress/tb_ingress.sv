@@ -369,6 +369,7 @@ module tb_ingress;
   localparam int STALL_DONE = 4;
   int stall_state = STALL_IDLE;
   int stall_left = 0;
+  Burst stall_aw;
   Burst stall_ar;
   int cov_stall_operand = 0;
   int cov_stall_room = 0;
@@ -407,6 +408,9 @@ module tb_ingress;
   int reset_plan[3] = '{700, 1800, 2900};
   int bursts_done = 0;
   longint last_progress = 0;
+  longint wait_cycles = 0;
+  longint b_held_cycles = 0;
+  bit b_held = 0;
   bit finishing = 0;
   int finish_wait = 0;
 
@@ -1387,7 +1391,8 @@ module tb_ingress;
     if (m_alloc_valid == 0 && dut.op_valid) cov_ring_wait++;
 
     // Write responses, per ID in AW order
-    if (s_axi_bvalid && !s_axi_bready) cov_b_stall++;
+    b_held = s_axi_bvalid && !s_axi_bready;
+    if (b_held) cov_b_stall++;
     if (b_fire) begin
       if (b_exp[s_axi_bid].q.size() == 0) begin
         check(0, $sformatf("B for ID %0d with no burst outstanding", s_axi_bid));
@@ -1518,15 +1523,20 @@ module tb_ingress;
   endtask
 
   // Hold the directed fetch-add at the skid output, first with every operand
-  // entry taken and then with the R order table full
+  // entry taken and then with the R order table full. The timed stall starts
+  // only once an AR of its ID has been accepted behind it, because earlier ARs
+  // can keep ARREADY low for hundreds of cycles.
   task automatic drive_stall();
     case (stall_state)
       STALL_IDLE: begin
-        if (aw_cur != null && aw_cur.id == STALL_ID && aw_cur.addr == STALL_ADDR)
+        if (aw_cur != null && aw_cur.id == STALL_ID && aw_cur.addr == STALL_ADDR) begin
           stall_state = STALL_ARMED;
+          stall_aw = aw_cur;
+        end
       end
       STALL_ARMED: begin
-        if (dut.aw_admit_wait && dut.aw_id == STALL_ID && dut.aw_addr == STALL_ADDR) begin
+        if (dut.aw_admit_wait && dut.aw_id == STALL_ID && dut.aw_addr == STALL_ADDR &&
+            stall_ar != null && stall_ar.accepted) begin
           $display("ingress: cycle %0d, fetch-add held at the skid output", cycle);
           stall_state = STALL_OPERAND;
           stall_left  = STALL_CYCLES;
@@ -1583,6 +1593,7 @@ module tb_ingress;
   // Drive the next cycle
   task automatic drive();
     bit [NUM_STREAMS-1:0] space;
+    bit stall_ar_due;
 
     // AW master
     if (aw_cur == null) begin
@@ -1611,16 +1622,22 @@ module tb_ingress;
     drive_operand();
     drive_stall();
 
-    // AR master, tracker and R return stand-ins. One new AR takes the held
-    // fetch-add's ID.
-    if (ar_cur == null && stall_state == STALL_OPERAND && stall_ar == null && !finishing) begin
+    // AR master, tracker and R return stand-ins. No random AR starts between
+    // the offer of the directed fetch-add and the issue of an AR of its ID
+    // behind it. Random ARs accepted behind the held fetch-add cannot take
+    // their R order entries, and two of them fill the AR buffer for the whole
+    // stall.
+    stall_ar_due = stall_state == STALL_ARMED && stall_ar == null;
+    if (ar_cur == null && stall_ar_due && stall_aw.accepted && !finishing) begin
       ar_cur = ar_at(ar_index);
       if (ar_cur != null) begin
         ar_cur.id = STALL_ID;
         stall_ar  = ar_cur;
+        $display("ingress: cycle %0d, AR %0d of the fetch-add's ID issued behind it", cycle,
+                 ar_cur.serial);
       end
     end
-    if (ar_cur == null && !finishing && chance(p_ar)) ar_cur = ar_at(ar_index);
+    if (ar_cur == null && !stall_ar_due && !finishing && chance(p_ar)) ar_cur = ar_at(ar_index);
     s_axi_arvalid <= (ar_cur != null);
     drive_ar(ar_cur);
     m_ralloc_ready <= chance(p_ralloc);
@@ -1785,10 +1802,23 @@ module tb_ingress;
         finish_wait++;
         if (finish_wait > 20) break;
       end
-      if (cycle - last_progress > WATCHDOG_CYCLES || cycle > MAX_CYCLES) begin
+
+      // Count cycles without progress, leaving out those in which the
+      // testbench itself holds BREADY low against a waiting B. Back-to-back
+      // B stall phases last longer than the watchdog with a full burst table.
+      if (last_progress == cycle) begin
+        wait_cycles   = 0;
+        b_held_cycles = 0;
+      end else if (b_held) begin
+        b_held_cycles++;
+      end else begin
+        wait_cycles++;
+      end
+      if (wait_cycles > WATCHDOG_CYCLES || cycle > MAX_CYCLES) begin
         check(0, $sformatf(
-              "watchdog: no progress for %0d cycles, %0d bursts outstanding, %0d line ops unallocated, %0d ARs outstanding",
-              cycle - last_progress,
+              "watchdog: no progress for %0d cycles (%0d more with B held), %0d bursts outstanding, %0d line ops unallocated, %0d ARs outstanding",
+              wait_cycles,
+              b_held_cycles,
               outstanding,
               exp_op_q.size(),
               ar_pending
