@@ -636,6 +636,27 @@ a model or review. A failing test would be listed in
   target at 4 of its 100 regression seeds (682, 259, 336 and 1,184 cycles at
   seeds 180590879, 358112028, 1710607027 and 203561987). Those seeds now pass
   at 95 and 96 cycles, and stay in the test list.
+- CI runs every unit testbench at seed 1. At seeds 1 to 20, on the RTL
+  before the read tracker fixes, ten builds failed at one or more seeds on
+  testbench faults (a cover point left to chance, a watchdog shorter than a
+  stall the testbench makes, checks applied outside the conditions of their
+  bound), which are fixed. The 128-tracker read tracker build then failed at
+  seed 17 on a link behind a failed head in its leave pick cycle, the case
+  that review case RV-1 fixed, and it was not run again on the fixed RTL.
+  The CSR testbench fails at seed 31 because a 3% random input moved a
+  counter only 4 times in 500 cycles against a check of more than 5. Seeds
+  above 20 were run only for the ingress (to 60) and the progress monitor,
+  CSR block, acquire hold and QoS arbiter (to 40).
+- The architecture says that a failed head leaves its line chain only after
+  its successor has been sent the failure, so the failure passes along the
+  chain. The interface's timeout rules name only the ops that link before
+  the timed-out op itself leaves. The RTL, the unit testbench models and the
+  checkers follow the architecture. The interface text has not been aligned.
+- Round robin by ID in the burst table costs about 31% more cells there
+  (46,543 against 35,655 mapped alone at 128 entries), and a picked burst's
+  entry is cleared one cycle after its pick. The ready logic passes over the
+  leaving entry and treats its successor as ready in that cycle, so one ID
+  can still send a B every cycle.
 - Some tests have wall-clock limits as well as cycle watchdogs, and the unit
   and top-level builds a 1,200 s limit. In a `make test` run on a machine
   loaded about twice over, `unit_ingress` and `unit_order` failed on those
