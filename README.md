@@ -637,7 +637,7 @@ a model or review. A failing test would be listed in
   seeds 180590879, 358112028, 1710607027 and 203561987). Those seeds now pass
   at 95 and 96 cycles, and stay in the test list.
 - CI runs every unit testbench at seed 1. At seeds 1 to 20, on the RTL
-  before the read tracker fixes, ten builds failed at one or more seeds on
+  before the read tracker fixes, seven builds failed at one or more seeds on
   testbench faults (a cover point left to chance, a watchdog shorter than a
   stall the testbench makes, checks applied outside the conditions of their
   bound), which are fixed. The 128-tracker read tracker build then failed at
