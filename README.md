@@ -11,7 +11,7 @@ This is the description of release 1.0. The design has every feature of the
 specification, and no test, model or review has shown data corruption or a
 hang. A latency-class write can still miss its target when the home holds the
 bridge to one CompAck credit and every free write tracker owes a CompAck. The release is not tagged yet, because a
-release must also pass `make pnr` on every unit, and nine of the thirteen
+release must also pass `make pnr` on every unit, and eight of the thirteen
 units have not been laid out. The results below say what was measured and what was not, and the known
 issues at the end list every missed target and every check that was not
 run.
@@ -151,7 +151,7 @@ Every target of the requirements, with the run that measured it:
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +91.7 ps at 128/128 (895,785 cells) and +261.6 ps at 32/32 (453,444 cells), no port-to-port path, on the final RTL | `make synth` |
-| Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 4 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the line buffer, conflict CAM and QoS arbiter reached detailed routing (see Layout), the other 6 not run | `make pnr` |
+| Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 5 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block, line buffer), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the conflict CAM and QoS arbiter reached detailed routing and the fabric interface clock tree synthesis (see Layout), the other 5 not run | `make pnr` |
 | Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the final RTL | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
@@ -598,13 +598,14 @@ a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
 
 - `make pnr` has not laid out every unit, so the release criterion that every
-  unit passes it is not met, and the release is not tagged. Four of the thirteen units are laid out, each routed with
+  unit passes it is not met, and the release is not tagged. Five of the thirteen units are laid out, each routed with
   no DRC and no negative slack at both corners, with its netlist known from X:
-  the snoop handler, the progress monitor, the atomic unit and the CSR block.
+  the snoop handler, the progress monitor, the atomic unit, the CSR block and
+  the line buffer.
   The CSR block's worst setup slack at the slow corner is +1.8 ps.
-  The Layout section lists the others with the stage each reached. Two runs
-  were lost to memory or stopped for time when several layouts, syntheses and
-  test builds shared the machine.
+  The Layout section lists the others with the stage each reached. Three runs
+  were lost to memory, and several were stopped for time or memory, when
+  layouts, syntheses and test builds shared the machine.
 - The unit testbenches of `make test COVERAGE=1` are compiled at `COPT`
   (-O1), and gcc can take longer than the runner's 1,200 s build limit on a
   unit's slow-path code, which holds the registration of its coverage points.
