@@ -150,7 +150,7 @@ Every target of the requirements, with the run that measured it:
 | Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, on the same tree | `make closure` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
-| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +91.7 ps at 128/128 (895,785 cells) and +261.6 ps at 32/32 (453,444 cells), no port-to-port path, on the final RTL | `make synth` |
+| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +153.7 ps at 128/128 (911,424 cells) and +252.7 ps at 32/32 (464,921 cells), no port-to-port path, on the final RTL | `make synth` |
 | Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 5 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block, line buffer), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the conflict CAM and QoS arbiter reached detailed routing and the fabric interface clock tree synthesis (see Layout), the other 5 not run | `make pnr` |
 | Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the final RTL | `make gate-test` |
 
@@ -218,56 +218,57 @@ an input port other than `rst_n` to an output port. The port-to-port search
 runs in OpenSTA over the linked netlist, one input bus at a time, and names
 each pair of input bus and output bit.
 
-The 128/128 columns are from the `make synth` run of 2026-12-21 at 11:07 UTC,
-and the 32/32 columns from the `make synth SYN_SIZE=layout` run of 11:29 UTC,
-both on the final RTL of this release, with `SYN_JOBS=4` and 3 on a machine
-that test runs loaded about twice over. They took 20 and 7 minutes from the
-start of mapping to the end of timing, and both passed with no negative slack
-and no port-to-port path. Each unit's own Yosys time is in the `make synth` output.
-At 32/32 the RAM wrapper puts the line buffer's slot arrays in 16
-`fakeregfile_64x64` macros, where an earlier run had mapped them to flops
-(220,484 cells), and the R return unit marks the youngest R order entry of
-each AXI ID with a flag per entry (see Area).
+The 128/128 columns are from the `make synth` run of 2026-12-21 at 15:24 UTC,
+and the 32/32 columns from the `make synth SYN_SIZE=layout` run of 15:35 UTC,
+both on the final RTL of this release, with `SYN_JOBS=3` and 2 beside the CI
+run. They took 11 and 4 minutes from the start of mapping to the end of
+timing, and both passed with no negative slack and no port-to-port path. Each
+unit's own Yosys time is in the `make synth` output. At 32/32 the RAM wrapper
+puts the line buffer's slot arrays in 16 `fakeregfile_64x64` macros, where an
+earlier run had mapped them to flops (220,484 cells), and the R return unit
+marks the youngest R order entry of each AXI ID with a flag per entry (see
+Area). The burst table's pick by ID added about 12,000 cells to the ingress.
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
-| `tcb_wr_tracker` | 214,617 | +206.7 ps | 54,832 | +500.0 ps |
-| `tcb_rd_tracker` | 135,481 | +91.7 ps | 28,775 | +435.4 ps |
-| `tcb_order` | 128,417 | +262.5 ps | 92,782 | +266.0 ps |
-| `tcb_conflict_cam` | 111,591 | +913.9 ps | 27,876 | +1,075.1 ps |
-| `tcb_ingress` | 65,903 | +472.8 ps | 65,658 | +538.1 ps |
+| `tcb_wr_tracker` | 217,669 | +193.2 ps | 54,114 | +479.7 ps |
+| `tcb_rd_tracker` | 135,729 | +153.7 ps | 28,697 | +539.7 ps |
+| `tcb_order` | 128,417 | +348.4 ps | 93,256 | +270.7 ps |
+| `tcb_conflict_cam` | 111,591 | +1,026.5 ps | 27,876 | +1,063.0 ps |
+| `tcb_ingress` | 77,937 | +245.3 ps | 77,991 | +366.7 ps |
 | `tcb_rd_return` | 55,054 | +347.4 ps | 50,373 | +489.3 ps |
-| `tcb_fabric_if` | 52,649 (2 macros) | +196.6 ps | 32,296 | +355.9 ps |
-| `tcb_qos_arb` | 50,124 | +160.4 ps | 18,853 | +553.5 ps |
-| `tcb_line_buffer` | 32,303 (16 macros) | +207.6 ps | 32,685 (16 macros) | +380.5 ps |
-| `tcb_atomic` | 19,594 | +424.5 ps | 19,553 | +427.1 ps |
-| `tcb_csr` | 16,055 | +260.4 ps | 16,053 | +261.6 ps |
-| `tcb_progress` | 13,246 | +1,250.3 ps | 13,334 | +1,211.5 ps |
-| `tcb_snoop` | 726 | +1,035.8 ps | 349 | +1,194.5 ps |
+| `tcb_fabric_if` | 52,893 (2 macros) | +180.8 ps | 32,378 | +438.2 ps |
+| `tcb_qos_arb` | 50,124 | +192.2 ps | 18,853 | +529.8 ps |
+| `tcb_line_buffer` | 32,303 (16 macros) | +225.4 ps | 32,173 (16 macros) | +417.3 ps |
+| `tcb_atomic` | 19,594 | +424.5 ps | 19,548 | +400.8 ps |
+| `tcb_csr` | 16,055 | +301.2 ps | 16,055 | +252.7 ps |
+| `tcb_progress` | 13,307 | +1,213.2 ps | 13,233 | +1,190.1 ps |
+| `tcb_snoop` | 726 | +1,041.6 ps | 349 | +1,139.8 ps |
 | top-level glue | 25 | | 25 | |
-| total | 895,785 | +91.7 ps | 453,444 | +261.6 ps |
+| total | 911,424 | +153.7 ps | 464,921 | +252.7 ps |
 
 The ten worst endpoints of the 128/128 netlist:
 
 | | Slack | Startpoint | Endpoint |
 |---|---|---|---|
-| 1 | +91.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[6]` |
-| 2 | +95.1 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[22]` |
-| 3 | +99.9 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[14]` |
-| 4 | +121.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[5]` |
-| 5 | +127.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/free_count_reg[6]` |
-| 6 | +127.7 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[13]` |
-| 7 | +129.4 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[7]` |
-| 8 | +129.5 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[15]` |
-| 9 | +130.6 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[23]` |
-| 10 | +141.2 ps | `u_rd_return/op_valid_reg` | `u_rd_tracker/class_held_reg[30]` |
+| 1 | +153.7 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[6]` |
+| 2 | +155.4 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[14]` |
+| 3 | +174.6 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[22]` |
+| 4 | +180.8 ps | `u_order/gen_stream[59].u_stream.cmt_head_reg[0]` | `u_fabric_if/u_rel.u_rel_credit.count_reg[5]` |
+| 5 | +181.4 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[5]` |
+| 6 | +189.1 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[7]` |
+| 7 | +190.1 ps | `u_order/gen_stream[59].u_stream.cmt_head_reg[0]` | `u_fabric_if/u_rel.u_rel_credit.count_reg[4]` |
+| 8 | +190.7 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[15]` |
+| 9 | +192.2 ps | `u_wr_tracker/copy2_valid_reg` | `u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[107]` |
+| 10 | +193.2 ps | `u_order/gen_stream[59].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[105].u_entry.own_reg[1]` |
 
-The worst paths run from the R return unit's `op_valid_reg` into the read
-tracker's per-class counts of held trackers (`class_held_reg`). At 32/32 the
-worst path (+261.6 ps) runs from a stream's allocation in the ordering engine
-to the CSR block's error counter.
+The worst paths run from the R return unit's line op registers into the read
+tracker's per-class counts of held trackers (`class_held_reg`), and from a
+stream's commit head in the ordering engine into the fabric interface's
+release credits. At 32/32 the worst path (+252.7 ps) runs from a stream's
+allocation in the ordering engine to the CSR block's error counter.
 
-A run at 10:31 UTC on the same RTL but for the timeout unit's lookup failed
+A run of 2026-12-21 at 10:31 UTC, on an earlier RTL with the old timeout unit lookup, failed
 at -10.1 ps. Its worst path ran from a stream's commit head in the ordering
 engine through the write tracker's atomic commit, the atomic unit and the
 line buffer into the release data start of the fabric interface's timeout
