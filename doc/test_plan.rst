@@ -182,6 +182,14 @@ Corner cases
    * - A partial write to a line that a CPU holds dirty
      - ``partial_write_cpu_dirty``
      - ``cov_acq_read_unique``
+   * - A write links behind a committed write that holds its line, in the
+       cycle that write tracker 0 leaves another chain at an inheritance
+       landing. The younger write's tracker has linked as a head before, which
+       leaves index 0 in its predecessor field. The younger write must inherit
+       the line without an acquire (write tracker unit testbench, 8 trackers
+       or more)
+     - ``tb_wr_tracker``
+     - none
    * - A flag and an MSI after 4 KB of data crossing a page
      - ``flag_msi_after_page`` (the buffer in 1 KB bursts),
        ``dr13_refused_then_write`` (one burst across the boundary)

@@ -436,7 +436,9 @@ module tcb_wr_entry #(
         pred_write_next = ~link_head & ~link_pred_read;
         pred_idx_next = link_pred_idx;
       end
-      if (leave_valid & (leave_idx == pred_idx_reg)) begin
+      // Match a leave against the predecessor that this cycle's link writes. The field is
+      // stale until the link, with its start value or 0 from the last occupant's head link.
+      if (leave_valid & (leave_idx == pred_idx_next)) begin
         pred_write_next = 1'b0;
       end
       if (succ_link & ~left_reg) begin

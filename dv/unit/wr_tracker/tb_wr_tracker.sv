@@ -87,6 +87,7 @@ module tb_wr_tracker #(
     longint answer_at;
     longint grant_at;
     longint commit_at;
+    longint left_at;
   } op_t;
 
   typedef struct {
@@ -484,6 +485,7 @@ module tb_wr_tracker #(
   int tmo_pct;
   int acq_ready_pct;
   int rel_ready_pct;
+  int copy_ready_pct;
   int atomic_pct;
   bit allow_random;
   bit pending_valid;
@@ -1166,6 +1168,7 @@ module tb_wr_tracker #(
         if (chain[ops[o].line].size() > 0 && chain[ops[o].line][0] == int'(m_leave_idx))
           void'(chain[ops[o].line].pop_front());
         ops[o].left = 1;
+        ops[o].left_at = cycle;
       end
     end
 
@@ -1391,7 +1394,7 @@ module tb_wr_tracker #(
     copy_v[0] = 0;
     s_copy_done_valid <= copy_v[2];
     s_copy_done_dst <= IDX_W'(copy_dst_p[2]);
-    m_copy_ready <= chance(85);
+    m_copy_ready <= chance(copy_ready_pct);
 
     // Atomic unit pipeline
     aexe_v[2] = aexe_v[1];
@@ -1610,6 +1613,7 @@ module tb_wr_tracker #(
     tmo_pct = 0;
     acq_ready_pct = 80;
     rel_ready_pct = 80;
+    copy_ready_pct = 85;
     $display("wr_tracker: %0d trackers, %0d streams, %0d lines, %0d cycles", NUM_WT, STREAMS_USED,
              LINES, CYCLES);
     @(negedge clk);
@@ -1714,6 +1718,8 @@ module tb_wr_tracker #(
     directed_report_turn();
     drain_all();
     directed_alloc_owed();
+    drain_all();
+    directed_inherit_leave();
     drain_all();
     for (int l = 0; l < LINES; l++) begin
       check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
@@ -2172,6 +2178,69 @@ module tb_wr_tracker #(
 
     // Let the CompAcks leave and the ops finish
     for (int i = 0; i < NUM_WT; i++) ack_until[i] = -1;
+  endtask
+
+  // Directed: a write links behind a committed holder in the cycle that tracker 0 leaves its
+  // chain at an inheritance landing. A head link leaves index 0 in the predecessor field, so a
+  // field that is still stale at the link matches the leave. The write must still inherit.
+  task automatic directed_inherit_leave();
+    int h[4];
+    int l, a, c, b;
+    longint start;
+    // Skip below 8 trackers, where the fourth allocation ends every window
+    if (NUM_WT < 8) return;
+    $display("wr_tracker: directed: a link behind a holder in the cycle another tracker leaves");
+    allow_alloc = 0;
+    snoop_pct = 0;
+    err_pct = 0;
+    tmo_pct = 0;
+    acq_ready_pct = 100;
+    rel_ready_pct = 100;
+    drain  <= 0;
+    window <= 16'd1000;
+
+    // Link trackers 0 to 3 as heads
+    for (int k = 0; k < 4; k++) directed_alloc(h[k], 2, k, '1, 3, 0);
+    drain_all();
+    drain <= 0;
+    snoop_pct = 0;
+
+    // Hold line 4 in tracker 0 and line 5 in tracker 1
+    directed_alloc(l, 0, 4, '1, 3, 0);
+    directed_alloc(a, 1, 5, '1, 3, 0);
+    start = cycle;
+    while (!(ops[l].committed && ops[a].committed) && cycle - start < 200) tick();
+    check(ops[l].committed && ops[a].committed, "inherit leave: both holders commit");
+
+    // Queue a write behind tracker 0 and hold its copy
+    copy_ready_pct = 0;
+    directed_alloc(c, 0, 4, 64'h0000_ffff_0000_ffff, 3, 0);
+    start = cycle;
+    while (!(m_copy_valid && int'(m_copy_dst) == ops[c].idx) && cycle - start < 200) tick();
+    check(m_copy_valid && int'(m_copy_dst) == ops[c].idx, "inherit leave: the copy is offered");
+
+    // Allocate a write behind tracker 1 and let the copy go one cycle later, so that the
+    // landing and the link of the new write fall in the same cycle
+    b = directed_op(1, 5, 64'hffff_0000_ffff_0000, "inherit leave op");
+    ops[b].rsp_delay = 3;
+    pending_op = b;
+    pending_valid = 1;
+    tick();
+    copy_ready_pct = 100;
+    tick();
+    check(!pending_valid && ops[l].idx == 0 && ops[b].idx == 3, $sformatf(
+          "inherit leave: trackers %0d and %0d, expected 0 and 3", ops[l].idx, ops[b].idx));
+
+    // Expect the copy, not an acquire after the window of tracker 1
+    start = cycle;
+    while (!ops[b].committed && cycle - start < 1500) tick();
+    check(ops[l].left && ops[l].left_at == link_at[ops[b].idx], $sformatf(
+          "inherit leave: tracker 0 left in cycle %0d, the link came in cycle %0d",
+          ops[l].left_at, link_at[ops[b].idx]));
+    check(ops[b].committed && !ops[b].acquired && cycle - start < 100, $sformatf(
+          "inherit leave: the write behind tracker 1 %s %0d cycles after its allocation",
+          ops[b].acquired ? "acquired and committed" : "committed", cycle - start));
+    copy_ready_pct = 85;
   endtask
 
   // Run with no new ops until every op has retired and the tracker is idle
