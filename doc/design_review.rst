@@ -804,3 +804,18 @@ the rule as well.
        ``a_leave_after_failure`` as on the read side.
      - ``unit_wr_tracker_leave_link`` and ``unit_wr_tracker_leave_link_4``
        (a write or a read linking in the pick cycle and in the leave cycle)
+   * - RV-5
+     - A write that links behind a committed holder of its line, in the
+       cycle in which another chain's tracker leaves with the index that the
+       write's entry still holds as its predecessor from an earlier
+       occupant (0 after a head link, or its start value), loses its
+       write-predecessor flag. It then does not inherit the line, waits out
+       the holder's combining window and acquires the line itself. Found by
+       a top-level run with every register starting at zero.
+     - minor
+     - The leave is compared with the predecessor that the link of the same
+       cycle writes, so a stale field is never read, and a predecessor that
+       leaves in the link cycle also clears the flag.
+     - ``tb_wr_tracker`` at 128 trackers (``directed_inherit_leave``: tracker
+       0 leaves at a copy landing in the cycle a write links behind tracker
+       1, and the write must inherit), at every register start value
