@@ -733,6 +733,11 @@ a model or review. A failing test would be listed in
   M34) are caught only by assertions of its bound checker.
 - The stream-error rule for the next write (DR-12) has no cycle of margin.
   The write tracker checker asserts it in every test.
+- A review of the read path suspects, without a test, that the R channel can
+  stop when line op *k*-1 of a burst is quarantined by a fabric response that
+  never comes and every other read tracker holds an older line op that waits
+  for R, so line op *k* never gets a tracker. It needs a lost response and
+  nearly every read tracker busy.
 - A fabric response that never comes holds its quarantined tracker, and the
   trackers of every op failed behind it on that line, until reset
   (`r2_lost_response` shows the AXI port going on meanwhile).
