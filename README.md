@@ -150,7 +150,7 @@ Every target of the requirements, with the run that measured it:
 | Unit mutants, 30 drawn at least | every row killed or proved equivalent, at most two waived | 34 of 34: 33 killed and M17 proved equivalent with eqy, none waived, on the same tree | `make closure` |
 | Fabric protocol model, four sizes | no violation | 3,756,697 / 4,587,595 / 9,498,364 / 110,015 states, clean (run before this release, model unchanged) | `make model` |
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
-| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +153.7 ps at 128/128 (911,424 cells) and +252.7 ps at 32/32 (464,921 cells), no port-to-port path, on the final RTL | `make synth` |
+| Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +153.7 ps at 128/128 (911,169 cells) and +252.7 ps at 32/32 (465,131 cells), no port-to-port path, on the final RTL | `make synth` |
 | Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 5 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block, line buffer), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the conflict CAM and QoS arbiter reached detailed routing and the fabric interface clock tree synthesis (see Layout), the other 5 not run | `make pnr` |
 | Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4 | `make gate-test` |
 
@@ -173,7 +173,7 @@ point of every feature, corner case and review case.
 
 | Check | What was run | Result | Make target |
 |---|---|---|---|
-| Unit and top-level tests | 21 unit testbench builds and 83 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 104 passed, 0 failed, no known issue (`.ci/run` on 2026-12-21 at 15:24 UTC on the final tree, 8 cores beside `make synth`, 791 s for the tests). Every unit testbench build also passed seeds 1 to 20 on the final RTL (`make unit-run` with `SEED`) | `make test` |
+| Unit and top-level tests | 21 unit testbench builds and 83 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 104 passed, 0 failed, no known issue (`.ci/run` on 2026-12-21 at 15:24 UTC on the final tree, 8 cores beside `make synth`, 791 s for the tests). Seeds 1 to 20 of 17 unit testbench builds passed on the final RTL of their units (`make unit-run` with `SEED`). The four write tracker builds ran at seed 1 only after the last write tracker fix | `make test` |
 | Seed regression | Every randomized top-level test (33 tests) at 100 fresh seeds, 3,307 runs, on 2026-12-21, on the tree at the start of the last review fixes (its RTL differs from the final tree by the X-safe decodes, the resets of masked control registers, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup, none of which changes behaviour after reset in Verilator, and its testbench predates the item counts of `mixed_traffic` and the output check in the first reset cycle). Five runs with fresh bases: 1761679399 (25 seeds, 2 jobs, 4,470 s), 406174222 (25 seeds, 4 jobs, 3,362 s), 1587749618 (stopped after 15 seeds of every test, 502 runs), 629909205 (25 seeds, 3 jobs, 2,183 s) and 300636400 (10 seeds, 2 jobs, 1,175 s). Earlier runs on earlier trees took 55 to 57 and 31 seeds per test | 3,303 passed, 4 failed, none timed out. Every failure is `compack_credit_one` with the bridge held to one CompAck credit: a latency write commits 682, 259, 336 and 1,184 cycles after its last W beat at seeds 180590879, 358112028, 1710607027 and 203561987 (see Known issues). The four seeds stay in the test list and pass since the fix of review case CL-15, after which the 4 QoS and CompAck tests passed 120 of 120 runs at 30 fresh seeds (base 971285706, 3 jobs, 1,125 s). The earlier runs found 9 failing seeds, all fixed and in the test list | `make regress` |
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 under `taskset -c 0,1` with 2 jobs, on the tree before the last review fixes (the X-safe decodes, the resets of control registers masked by valid bits, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup of the timeout unit), which were not measured. Its test step took 4,366 s and passed 95 of 96 tests, because the ordering engine's unit build ran past the 1,200 s build limit (see Known issues), so the closure stopped there. That unit was built again at `COPT=-O0` and run alone, and `make coverage` and the mutant runner were then run by hand, the runner in three parts split by rows, two of them on other cores | line 100.0% (399 of 399), branch 100.0% (799 of 799), 3 points excluded with reasons, 74 of 74 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived, with every unmutated testbench passing | `make closure` |
 | Formal | The ordering engine alone: `order_commit` and `order_commit_ring` (commit side, unbounded), `order_issue_inv`, `order_issue_buf` and `order_issue_offer` (issue side and the issue order of every tracker, unbounded, under the write trackers' append rules), `order_commit_cover` (its commit events reached from reset), `order_issue` (issue order in a wider environment, 7 cycles) and `order_bound` (16 cycles). With 4 write trackers: `wr_commit_order` (commit order, commit-once and every tracker invariant) and `wr_order` (the DR-2 freeing rule and the append rules), both unbounded, and `wr_commit_once` (abc pdr, unbounded). `snoop` (k-induction). The unbounded proofs other than `snoop` and `wr_commit_once` are one depth-1 induction split by group of assertions ("Turnings-IOCB architecture", Split induction). At 4 trackers and 4 streams. Faults planted in copies of the RTL: a younger write committing as chain head, a free without the fence, an issue offer in ordered mode away from the commit pointer, an issue pointer that the commit pointer no longer pushes, an issue and a commit refill landing in the wrong head slot, and, in an earlier run, a write committing twice | 12 of 12 pass in `make formal FORMAL_JOBS=2` on 2026-12-21, 328 s on a machine loaded about twice over. The longest proofs were `order_commit_ring` (154 s) and `order_issue_inv` (149 s), and `wr_commit_order` and `wr_order` took 27 and 35 s. In an earlier run of the same kind, `order_commit` as one proof timed out at 480 s. In the final `.ci/run` with 8 jobs on a quiet machine, all 12 took 96 s. Each planted fault fails: `wr_commit_order` at its induction step (and a bounded run of commit order from reset at step 9), `wr_order` at its induction step (from reset at step 6), `order_issue_offer` at its induction step (`order_issue` from reset at step 3), `order_issue_inv` and `order_issue_buf` at their induction steps, and `order_commit` and `order_commit_ring` both at their induction steps. In the earlier run, a bounded run of the commit-once assertions failed on a write committing twice at step 9, and `wr_commit_once` itself timed out on it | `make formal` |
@@ -218,10 +218,10 @@ an input port other than `rst_n` to an output port. The port-to-port search
 runs in OpenSTA over the linked netlist, one input bus at a time, and names
 each pair of input bus and output bit.
 
-The 128/128 columns are from the `make synth` run of 2026-12-21 at 15:24 UTC,
-and the 32/32 columns from the `make synth SYN_SIZE=layout` run of 15:35 UTC,
+The 128/128 columns are from the `make synth` run of 2026-12-21 at 15:42 UTC,
+and the 32/32 columns from the `make synth SYN_SIZE=layout` run of 15:49 UTC,
 both on the final RTL of this release, with `SYN_JOBS=3` and 2 beside the CI
-run. They took 11 and 4 minutes from the start of mapping to the end of
+run. They took 7 and 4 minutes from the start of mapping to the end of
 timing, and both passed with no negative slack and no port-to-port path. Each
 unit's own Yosys time is in the `make synth` output. At 32/32 the RAM wrapper
 puts the line buffer's slot arrays in 16 `fakeregfile_64x64` macros, where an
@@ -231,21 +231,21 @@ Area). The burst table's pick by ID added about 12,000 cells to the ingress.
 
 | Unit | Cells, 128/128 | Worst setup slack, 128/128 | Cells, 32/32 | Worst setup slack, 32/32 |
 |---|---|---|---|---|
-| `tcb_wr_tracker` | 217,669 | +193.2 ps | 54,114 | +479.7 ps |
-| `tcb_rd_tracker` | 135,729 | +153.7 ps | 28,697 | +539.7 ps |
+| `tcb_wr_tracker` | 217,414 | +219.3 ps | 54,324 | +501.3 ps |
+| `tcb_rd_tracker` | 135,729 | +153.7 ps | 28,697 | +553.6 ps |
 | `tcb_order` | 128,417 | +348.4 ps | 93,256 | +270.7 ps |
-| `tcb_conflict_cam` | 111,591 | +1,026.5 ps | 27,876 | +1,063.0 ps |
+| `tcb_conflict_cam` | 111,591 | +892.2 ps | 27,876 | +1,063.0 ps |
 | `tcb_ingress` | 77,937 | +245.3 ps | 77,991 | +366.7 ps |
 | `tcb_rd_return` | 55,054 | +347.4 ps | 50,373 | +489.3 ps |
-| `tcb_fabric_if` | 52,893 (2 macros) | +180.8 ps | 32,378 | +438.2 ps |
-| `tcb_qos_arb` | 50,124 | +192.2 ps | 18,853 | +529.8 ps |
-| `tcb_line_buffer` | 32,303 (16 macros) | +225.4 ps | 32,173 (16 macros) | +417.3 ps |
+| `tcb_fabric_if` | 52,893 (2 macros) | +205.3 ps | 32,378 | +452.1 ps |
+| `tcb_qos_arb` | 50,124 | +190.3 ps | 18,853 | +570.8 ps |
+| `tcb_line_buffer` | 32,303 (16 macros) | +255.7 ps | 32,173 (16 macros) | +437.0 ps |
 | `tcb_atomic` | 19,594 | +424.5 ps | 19,548 | +400.8 ps |
 | `tcb_csr` | 16,055 | +301.2 ps | 16,055 | +252.7 ps |
 | `tcb_progress` | 13,307 | +1,213.2 ps | 13,233 | +1,190.1 ps |
-| `tcb_snoop` | 726 | +1,041.6 ps | 349 | +1,139.8 ps |
+| `tcb_snoop` | 726 | +1,024.6 ps | 349 | +1,187.1 ps |
 | top-level glue | 25 | | 25 | |
-| total | 911,424 | +153.7 ps | 464,921 | +252.7 ps |
+| total | 911,169 | +153.7 ps | 465,131 | +252.7 ps |
 
 The ten worst endpoints of the 128/128 netlist:
 
@@ -254,13 +254,13 @@ The ten worst endpoints of the 128/128 netlist:
 | 1 | +153.7 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[6]` |
 | 2 | +155.4 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[14]` |
 | 3 | +174.6 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[22]` |
-| 4 | +180.8 ps | `u_order/gen_stream[59].u_stream.cmt_head_reg[0]` | `u_fabric_if/u_rel.u_rel_credit.count_reg[5]` |
-| 5 | +181.4 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[5]` |
-| 6 | +189.1 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[7]` |
-| 7 | +190.1 ps | `u_order/gen_stream[59].u_stream.cmt_head_reg[0]` | `u_fabric_if/u_rel.u_rel_credit.count_reg[4]` |
-| 8 | +190.7 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[15]` |
-| 9 | +192.2 ps | `u_wr_tracker/copy2_valid_reg` | `u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[107]` |
-| 10 | +193.2 ps | `u_order/gen_stream[59].u_stream.cmt_head_reg[0]` | `u_wr_tracker/g_entry[105].u_entry.own_reg[1]` |
+| 4 | +181.4 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[5]` |
+| 5 | +189.1 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[7]` |
+| 6 | +190.3 ps | `u_wr_tracker/copy2_valid_reg` | `u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[107]` |
+| 7 | +190.7 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[15]` |
+| 8 | +192.0 ps | `u_wr_tracker/copy2_valid_reg` | `u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[111]` |
+| 9 | +203.5 ps | `u_wr_tracker/copy2_valid_reg` | `u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[39]` |
+| 10 | +204.0 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[13]` |
 
 The worst paths run from the R return unit's line op registers into the read
 tracker's per-class counts of held trackers (`class_held_reg`), and from a
@@ -645,7 +645,9 @@ a model or review. A failing test would be listed in
   stall the testbench makes, checks applied outside the conditions of their
   bound), which are fixed. The 128-tracker read tracker build then failed at
   seed 17 on a link behind a failed head in its leave pick cycle, the case
-  that review case RV-1 fixed, and it was not run again on the fixed RTL.
+  that review case RV-1 fixed, and it passes on the fixed RTL. On the final
+  RTL 17 builds passed seeds 1 to 20, and the four write tracker builds were
+  run at seed 1 only after the last write tracker fix.
   The CSR testbench fails at seed 31 because a 3% random input moved a
   counter only 4 times in 500 cycles against a check of more than 5. Seeds
   above 20 were run only for the ingress (to 60) and the progress monitor,
