@@ -173,7 +173,7 @@ point of every feature, corner case and review case.
 
 | Check | What was run | Result | Make target |
 |---|---|---|---|
-| Unit and top-level tests | 21 unit testbench builds and 83 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 104 passed, 0 failed, no known issue (`.ci/run` on 2026-12-21 at 15:42 UTC on the final RTL, 8 cores beside `make synth`, 669 s for the tests). Seeds 1 to 20 of 17 unit testbench builds passed on the final RTL of their units (`make unit-run` with `SEED`). The four write tracker builds ran at seed 1 only after the last write tracker fix | `make test` |
+| Unit and top-level tests | 21 unit testbench builds and 83 top-level tests (directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with the bound checkers on) | 104 passed, 0 failed, no known issue (`.ci/run` on 2026-12-21 at 15:42 UTC on the final RTL, 8 cores beside `make synth`, 669 s for the tests). Every one of the 21 unit testbench builds also passed seeds 1 to 20 on the final RTL of its unit (`make unit-run` with `SEED`) | `make test` |
 | Seed regression | Every randomized top-level test (33 tests) at 100 fresh seeds, 3,307 runs, on 2026-12-21, on the tree at the start of the last review fixes (its RTL differs from the final tree by the X-safe decodes, the resets of masked control registers, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup, none of which changes behaviour after reset in Verilator, and its testbench predates the item counts of `mixed_traffic` and the output check in the first reset cycle). Five runs with fresh bases: 1761679399 (25 seeds, 2 jobs, 4,470 s), 406174222 (25 seeds, 4 jobs, 3,362 s), 1587749618 (stopped after 15 seeds of every test, 502 runs), 629909205 (25 seeds, 3 jobs, 2,183 s) and 300636400 (10 seeds, 2 jobs, 1,175 s). Earlier runs on earlier trees took 55 to 57 and 31 seeds per test | 3,303 passed, 4 failed, none timed out. Every failure is `compack_credit_one` with the bridge held to one CompAck credit: a latency write commits 682, 259, 336 and 1,184 cycles after its last W beat at seeds 180590879, 358112028, 1710607027 and 203561987 (see Known issues). The four seeds stay in the test list and pass since the fix of review case CL-15, after which the 4 QoS and CompAck tests passed 120 of 120 runs at 30 fresh seeds (base 971285706, 3 jobs, 1,125 s). The earlier runs found 9 failing seeds, all fixed and in the test list | `make regress` |
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 under `taskset -c 0,1` with 2 jobs, on the tree before the last review fixes (the X-safe decodes, the resets of control registers masked by valid bits, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup of the timeout unit), which were not measured. Its test step took 4,366 s and passed 95 of 96 tests, because the ordering engine's unit build ran past the 1,200 s build limit (see Known issues), so the closure stopped there. That unit was built again at `COPT=-O0` and run alone, and `make coverage` and the mutant runner were then run by hand, the runner in three parts split by rows, two of them on other cores | line 100.0% (399 of 399), branch 100.0% (799 of 799), 3 points excluded with reasons, 74 of 74 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived, with every unmutated testbench passing | `make closure` |
 | Formal | The ordering engine alone: `order_commit` and `order_commit_ring` (commit side, unbounded), `order_issue_inv`, `order_issue_buf` and `order_issue_offer` (issue side and the issue order of every tracker, unbounded, under the write trackers' append rules), `order_commit_cover` (its commit events reached from reset), `order_issue` (issue order in a wider environment, 7 cycles) and `order_bound` (16 cycles). With 4 write trackers: `wr_commit_order` (commit order, commit-once and every tracker invariant) and `wr_order` (the DR-2 freeing rule and the append rules), both unbounded, and `wr_commit_once` (abc pdr, unbounded). `snoop` (k-induction). The unbounded proofs other than `snoop` and `wr_commit_once` are one depth-1 induction split by group of assertions ("Turnings-IOCB architecture", Split induction). At 4 trackers and 4 streams. Faults planted in copies of the RTL: a younger write committing as chain head, a free without the fence, an issue offer in ordered mode away from the commit pointer, an issue pointer that the commit pointer no longer pushes, an issue and a commit refill landing in the wrong head slot, and, in an earlier run, a write committing twice | 12 of 12 pass in `make formal FORMAL_JOBS=2` on 2026-12-21, 328 s on a machine loaded about twice over. The longest proofs were `order_commit_ring` (154 s) and `order_issue_inv` (149 s), and `wr_commit_order` and `wr_order` took 27 and 35 s. In an earlier run of the same kind, `order_commit` as one proof timed out at 480 s. In the final `.ci/run` with 8 jobs on a quiet machine, all 12 took 96 s. Each planted fault fails: `wr_commit_order` at its induction step (and a bounded run of commit order from reset at step 9), `wr_order` at its induction step (from reset at step 6), `order_issue_offer` at its induction step (`order_issue` from reset at step 3), `order_issue_inv` and `order_issue_buf` at their induction steps, and `order_commit` and `order_commit_ring` both at their induction steps. In the earlier run, a bounded run of the commit-once assertions failed on a write committing twice at step 9, and `wr_commit_once` itself timed out on it | `make formal` |
@@ -646,8 +646,7 @@ a model or review. A failing test would be listed in
   bound), which are fixed. The 128-tracker read tracker build then failed at
   seed 17 on a link behind a failed head in its leave pick cycle, the case
   that review case RV-1 fixed, and it passes on the fixed RTL. On the final
-  RTL 17 builds passed seeds 1 to 20, and the four write tracker builds were
-  run at seed 1 only after the last write tracker fix.
+  RTL all 21 builds passed seeds 1 to 20.
   The CSR testbench fails at seed 31 because a 3% random input moved a
   counter only 4 times in 500 cycles against a check of more than 5. Seeds
   above 20 were run only for the ingress (to 60) and the progress monitor,
