@@ -263,9 +263,8 @@ The ten worst endpoints of the 128/128 netlist:
 | 10 | +204.0 ps | `u_rd_return/op_rtag_reg[6]` | `u_rd_tracker/class_held_reg[13]` |
 
 The worst paths run from the R return unit's line op registers into the read
-tracker's per-class counts of held trackers (`class_held_reg`), and from a
-stream's commit head in the ordering engine into the fabric interface's
-release credits. At 32/32 the worst path (+252.7 ps) runs from a stream's
+tracker's per-class counts of held trackers (`class_held_reg`), and from the
+write tracker's copy valid into the QoS arbiter's bulk pick masks. At 32/32 the worst path (+252.7 ps) runs from a stream's
 allocation in the ordering engine to the CSR block's error counter.
 
 A run of 2026-12-21 at 10:31 UTC, on an earlier RTL with the old timeout unit lookup, failed
