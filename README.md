@@ -499,7 +499,7 @@ and 12:38 UTC, on the netlists of the `make synth SYN_SIZE=layout` run of
 `syn`, so the check read that run's netlists instead of mapping the design
 again. Every unit passed at every seed, with no unknown output at the end of
 reset or in the 200 random cycles. On the final RTL, `make gate-x` at seed 1
-ran at 15:30 UTC on its own layout synthesis, and all 13 units passed. The third column counts the output cycles
+ran at 16:00 UTC on its own layout synthesis, and all 13 units passed. The third column counts the output cycles
 that were unknown but covered by a rule.
 
 | Unit | Result | Unknown output cycles covered by a rule, seeds 1 / 2 / 3 | Rules |
