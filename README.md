@@ -152,7 +152,7 @@ Every target of the requirements, with the run that measured it:
 | Snoop pipeline model, seven stages | no violation | 120,648 states, clean | `make model` |
 | Setup slack of the linked 128/128 netlist at 2.22 ns, ASAP7 slow corner, before placement | no negative slack | +153.7 ps at 128/128 (911,169 cells) and +252.7 ps at 32/32 (465,131 cells), no port-to-port path, on the final RTL | `make synth` |
 | Every unit routed at the layout size, no DRC, no negative setup or hold slack at WC and BC, netlist known from X | every unit | missed: 5 of 13 units laid out (snoop handler, progress monitor, atomic unit, CSR block, line buffer), each routed with no DRC and no negative slack at both corners, with its netlist known from X; the conflict CAM and QoS arbiter reached detailed routing and the fabric interface clock tree synthesis (see Layout), the other 5 not run | `make pnr` |
-| Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4 | `make gate-test` |
+| Synthesized netlist under a top-level test | passes | 6 of 6 pass with the whole netlist, all 13 units, from unknown register values, on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-5 | `make gate-test` |
 
 The throughput runs use a home that grants in 80 cycles, returns read data in
 100 cycles, acknowledges WriteBack within 20 cycles, accepts every request and
@@ -178,9 +178,9 @@ point of every feature, corner case and review case.
 | Coverage and mutants | Every unit and top-level test on instrumented builds, merged, then the mutant table. `make closure` ran on 2026-12-21 under `taskset -c 0,1` with 2 jobs, on the tree before the last review fixes (the X-safe decodes, the resets of control registers masked by valid bits, the `irq` reset gating, the removal of `aw_pending` and the reported-bit lookup of the timeout unit), which were not measured. Its test step took 4,366 s and passed 95 of 96 tests, because the ordering engine's unit build ran past the 1,200 s build limit (see Known issues), so the closure stopped there. That unit was built again at `COPT=-O0` and run alone, and `make coverage` and the mutant runner were then run by hand, the runner in three parts split by rows, two of them on other cores | line 100.0% (399 of 399), branch 100.0% (799 of 799), 3 points excluded with reasons, 74 of 74 cover points; 34 mutant rows, 33 killed and M17 proved equivalent with eqy, none waived, with every unmutated testbench passing | `make closure` |
 | Formal | The ordering engine alone: `order_commit` and `order_commit_ring` (commit side, unbounded), `order_issue_inv`, `order_issue_buf` and `order_issue_offer` (issue side and the issue order of every tracker, unbounded, under the write trackers' append rules), `order_commit_cover` (its commit events reached from reset), `order_issue` (issue order in a wider environment, 7 cycles) and `order_bound` (16 cycles). With 4 write trackers: `wr_commit_order` (commit order, commit-once and every tracker invariant) and `wr_order` (the DR-2 freeing rule and the append rules), both unbounded, and `wr_commit_once` (abc pdr, unbounded). `snoop` (k-induction). The unbounded proofs other than `snoop` and `wr_commit_once` are one depth-1 induction split by group of assertions ("Turnings-IOCB architecture", Split induction). At 4 trackers and 4 streams. Faults planted in copies of the RTL: a younger write committing as chain head, a free without the fence, an issue offer in ordered mode away from the commit pointer, an issue pointer that the commit pointer no longer pushes, an issue and a commit refill landing in the wrong head slot, and, in an earlier run, a write committing twice | 12 of 12 pass in `make formal FORMAL_JOBS=2` on 2026-12-21, 328 s on a machine loaded about twice over. The longest proofs were `order_commit_ring` (154 s) and `order_issue_inv` (149 s), and `wr_commit_order` and `wr_order` took 27 and 35 s. In an earlier run of the same kind, `order_commit` as one proof timed out at 480 s. In the final `.ci/run` with 8 jobs on a quiet machine, all 12 took 96 s. Each planted fault fails: `wr_commit_order` at its induction step (and a bounded run of commit order from reset at step 9), `wr_order` at its induction step (from reset at step 6), `order_issue_offer` at its induction step (`order_issue` from reset at step 3), `order_issue_inv` and `order_issue_buf` at their induction steps, and `order_commit` and `order_commit_ring` both at their induction steps. In the earlier run, a bounded run of the commit-once assertions failed on a write committing twice at step 9, and `wr_commit_once` itself timed out on it | `make formal` |
 | Protocol models | the fabric protocol model at four sizes, and the seven-stage snoop pipeline model | fabric model clean at every size (run before this release, unchanged since), snoop pipeline model 120,648 states, clean, in 107 s | `make model` |
-| Gate-level X check | the 13 unit netlists of the layout synthesis at seed 1 on the final RTL, and at seeds 1, 2 and 3 on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass at every seed on both RTLs, the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3 (run before this release's last fixes), and the routed netlists of the five laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
-| Unit testbenches on netlists | snoop handler, atomic unit, fabric interface and line buffer, each on its netlist of the layout synthesis of the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4, and the line buffer on its routed netlist (its RTL is unchanged since) | all pass | `make gate-unit-tb` |
-| Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis of the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4 in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
+| Gate-level X check | the 13 unit netlists of the layout synthesis at seed 1 on the final RTL, and at seeds 1, 2 and 3 on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-5, the RTL of the CSR block, line buffer and write tracker in Icarus, and the routed netlists of the laid-out units | 13 of 13 synthesized unit netlists pass at every seed on both RTLs, the RTL of the CSR block, line buffer and write tracker passes at seeds 1, 2 and 3 (run before this release's last fixes), and the routed netlists of the five laid-out units pass | `make gate-x`, `make gate-x-rtl-<unit>`, `make pnr` |
+| Unit testbenches on netlists | snoop handler, atomic unit, fabric interface and line buffer, each on its netlist of the layout synthesis of the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-5, and the line buffer on its routed netlist (its RTL is unchanged since) | all pass | `make gate-unit-tb` |
+| Top-level tests on netlists | `random_writes`, `random_reads`, `atomic_ops`, `snoop_bound`, `reset_all_busy` and `error_mid_stream` with all 13 unit netlists of the layout synthesis of the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-5 in place of the RTL | 6 of 6 pass (see Gate-level checks) | `make gate-test` |
 | CI | `.ci/run` in a fresh clone with an empty HOME | passed on the final RTL on 2026-12-21 with 8 cores, beside the two `make synth` runs and unit seed runs: lint 57 s, elab 37 s, tests 669 s, 12 proofs 55 s. Later commits change documents only. Under `taskset -c 0,1`, with the other six cores loaded, an earlier tree took 53 minutes (lint 101 s, elab 79 s, 96 tests 2,641 s, 8 proofs 359 s); the final tree, with 4 more proofs, 8 more tests and the Icarus lint step, was not measured on two cores | `.ci/run` |
 
 ## Synthesis
@@ -495,7 +495,7 @@ synthesis (`make synth SYN_SIZE=layout` in the build folder's `gate/`), and
 `make pnr` runs it on each routed netlist. The results below are from
 `make gate-x` at seeds 1, 2 and 3 (`GATE_SEED`) on 2026-12-21 between 12:34
 and 12:38 UTC, on the netlists of the `make synth SYN_SIZE=layout` run of
-12:25 UTC on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4. The build folder's `gate/syn` was a link to its
+12:25 UTC on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-5. The build folder's `gate/syn` was a link to its
 `syn`, so the check read that run's netlists instead of mapping the design
 again. Every unit passed at every seed, with no unknown output at the end of
 reset or in the 200 random cycles. On the final RTL, `make gate-x` at seed 1
@@ -552,7 +552,7 @@ rules of the netlist.
 size (`GATE_NETLIST` and `GATE_MODULE` select a netlist other than the routed
 one), without the unit's RTL and its bound checker. The runs below were made
 on 2026-12-21 between 12:47 and 12:52 UTC at seed 1, each on its unit's
-netlist from the 12:25 UTC layout synthesis of the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4, selected with
+netlist from the 12:25 UTC layout synthesis of the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-5, selected with
 `GATE_NETLIST=build/syn/layout/u_<unit>.v` and
 `GATE_MODULE='tcb_<unit>$$tcb_iocb.u_<unit>'`. The snoop handler has a routed
 netlist only in a build folder where `make pnr` has laid it out, so it ran on
@@ -577,7 +577,7 @@ stays in RTL, and bound checkers are left out because they cannot bind into a
 netlist. `GATE_RTL_UNITS` keeps the named units in RTL.
 
 The whole netlist, with every one of the 13 units as its netlist from the
-`make synth SYN_SIZE=layout` run of 12:25 UTC on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-4, ran on
+`make synth SYN_SIZE=layout` run of 12:25 UTC on the RTL before the CompAck allocation change and the fixes of review cases RV-1 to RV-5, ran on
 2026-12-21 at 14:23 UTC. The Verilator build with `JOBS=2`, from unit netlists
 that were already flattened, took 20 minutes. Verilator itself peaked at
 5.4 GB and holds that memory while the C++ compiler runs, so the build as a
@@ -597,6 +597,7 @@ whole peaked at 9.3 GB.
 Each line is a missed target, a check not run, or a weakness found by a test,
 a model or review. A failing test would be listed in
 `dv/tests/known_issues.txt` and reported by `make test` without failing it.
+No test is listed there now.
 
 - `make pnr` has not laid out every unit, so the release criterion that every
   unit passes it is not met, and the release is not tagged. Five of the thirteen units are laid out, each routed with
