@@ -261,6 +261,14 @@ NsComp arrives.
 Each line op retires once, committed or failed, and the burst table returns B
 when every line op of the burst has retired.
 
+Only the oldest burst of each AWID can be ready, so the ready bursts have
+distinct IDs. The burst table picks the ready burst whose ID comes first after
+the last ID served, wrapping at the top ID, in a tree of four-way nodes that
+compare a 9-bit key (a wrap flag and the ID). The picked entry, and the link
+of its successor, are cleared in the next cycle from the registered pick.
+In that cycle the ready logic passes over the leaving entry and treats its
+successor as ready, so one ID can still send a B in every cycle.
+
 Retirement and error reports go to the burst table one per cycle. The report
 pick takes latency-class trackers first and goes round robin within each
 level. After 4 latency-class reports in a row have passed over a waiting bulk
