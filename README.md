@@ -9,7 +9,8 @@ SystemVerilog checkers, and the testbenches run on Verilator.
 
 This is the description of release 1.0. The design has every feature of the
 specification, and no test, model or review has shown data corruption or a
-hang. A latency-class write can still miss its target when the home holds the
+hang. A review suspects, without a test, that the R channel can stop behind a
+fabric response that never comes while every read tracker is busy. A latency-class write can still miss its target when the home holds the
 bridge to one CompAck credit and every free write tracker owes a CompAck. The release is not tagged yet, because a
 release must also pass `make pnr` on every unit, and eight of the thirteen
 units have not been laid out. The results below say what was measured and what was not, and the known
