@@ -108,7 +108,7 @@ module tcb_fabric_ack #(
   // Pick round robin per side, and on the write side per level
   assign owed_bulk = owed_w_reg & ~owed_lat_reg;
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM_W)
   ) u_pick_lat (
       .request(owed_lat_reg),
@@ -119,7 +119,7 @@ module tcb_fabric_ack #(
       .mask_next(above_lat)
   );
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM_W)
   ) u_pick_w (
       .request(owed_bulk),
@@ -148,7 +148,7 @@ module tcb_fabric_ack #(
   assign pick_w     = use_lat ? pick_lat : pick_bulk;
   assign pick_w_idx = use_lat ? pick_lat_idx : pick_bulk_idx;
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM_R)
   ) u_pick_r (
       .request(owed_r_reg),

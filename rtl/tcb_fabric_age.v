@@ -141,7 +141,7 @@ module tcb_fabric_age #(
   // Pick the lowest pending entry not answered this cycle
   assign candidates = pending_reg & ~final_vec;
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM)
   ) u_pick (
       .request(candidates),

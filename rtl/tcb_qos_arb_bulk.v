@@ -83,7 +83,7 @@ module tcb_qos_arb_bulk #(
   wire [NUM-1:0] entry_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM_STREAMS)
   ) u_stream (
       .request  (stream_req_reg),
@@ -94,7 +94,7 @@ module tcb_qos_arb_bulk #(
       .mask_next(stream_mask_next_cur)
   );
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM_STREAMS)
   ) u_stream_prev (
       .request  (stream_req_reg),
@@ -137,7 +137,7 @@ module tcb_qos_arb_bulk #(
   wire [IDX_W-1:0] entry_idx;
   wire [NUM-1:0] entry_mask_next;
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM)
   ) u_entry (
       .request  (open_req & in_stream),

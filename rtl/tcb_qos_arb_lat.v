@@ -81,7 +81,7 @@ module tcb_qos_arb_lat #(
   reg [STREAM_W-1:0] push_stream;
   integer k;
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(NUM)
   ) u_push (
       .request  (waiting),

@@ -132,7 +132,7 @@ module tcb_rd_return_table #(
   integer scan;
 
   // Find free entries from both ends
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(ENTRIES)
   ) u_free_low (
       .req  (~live_reg),
@@ -146,7 +146,7 @@ module tcb_rd_return_table #(
     end
   endgenerate
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(ENTRIES)
   ) u_free_high (
       .req  (free_rev),
@@ -172,7 +172,7 @@ module tcb_rd_return_table #(
 
   assign request = {cand_entry, ret_ready_vec & cand_read_reg};
 
-  tcb_fabric_rr_pick #(
+  tcb_rr_pick #(
       .NUM(CANDS)
   ) u_pick (
       .request(request),

@@ -201,7 +201,7 @@ module tcb_rd_tracker #(
   wire alloc_fire = s_alloc_valid & s_alloc_ready;
   wire [NUM_RT-1:0] alloc_dec = decode(alloc_fire, alloc_idx_reg);
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(NUM_RT)
   ) u_free (
       .req  (~busy_next_vec),

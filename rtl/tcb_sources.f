@@ -18,7 +18,7 @@ rtl/tcb_fabric_age.v
 rtl/tcb_fabric_if.v
 rtl/tcb_fabric_queue.v
 rtl/tcb_fabric_rel.v
-rtl/tcb_fabric_rr_pick.v
+rtl/tcb_rr_pick.v
 rtl/tcb_fill_buffer.v
 rtl/tcb_ingress.v
 rtl/tcb_ingress_ar.v
@@ -46,7 +46,7 @@ rtl/tcb_skid.v
 rtl/tcb_snoop.v
 rtl/tcb_turn_count.v
 rtl/tcb_wr_entry.v
-rtl/tcb_wr_find_first.v
+rtl/tcb_find_first.v
 rtl/tcb_wr_hold_pick.v
 rtl/tcb_wr_pick.v
 rtl/tcb_wr_tracker.v

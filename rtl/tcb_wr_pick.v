@@ -23,7 +23,7 @@ module tcb_wr_pick #(
   wire         any_found;
   wire [W-1:0] any_idx;
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(N)
   ) u_upper (
       .req  (req & upper_reg),
@@ -31,7 +31,7 @@ module tcb_wr_pick #(
       .idx  (upper_idx)
   );
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(N)
   ) u_any (
       .req  (req),

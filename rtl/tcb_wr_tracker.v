@@ -286,7 +286,7 @@ module tcb_wr_tracker #(
   wire clear_found_other;
   wire [IDX_W-1:0] clear_idx_other;
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(NUM_WT)
   ) u_free (
       .req  (free_stay_vec),
@@ -294,7 +294,7 @@ module tcb_wr_tracker #(
       .idx  (free_idx_all)
   );
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(NUM_WT)
   ) u_free_other (
       .req  (free_stay_vec & ~alloc_now_dec),
@@ -302,7 +302,7 @@ module tcb_wr_tracker #(
       .idx  (free_idx_other)
   );
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(NUM_WT)
   ) u_clear (
       .req  (free_clear_vec),
@@ -310,7 +310,7 @@ module tcb_wr_tracker #(
       .idx  (clear_idx_all)
   );
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(NUM_WT)
   ) u_clear_other (
       .req  (free_clear_vec & ~alloc_now_dec),
@@ -469,7 +469,7 @@ module tcb_wr_tracker #(
   reg [IDX_W-1:0] aexe_grant_idx_reg;
   reg [OPND_W-1:0] aexe_grant_opnd_reg;
 
-  tcb_wr_find_first #(
+  tcb_find_first #(
       .N(NUM_WT)
   ) u_aexe_pick (
       .req  (aexe_want_vec),

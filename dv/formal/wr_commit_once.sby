@@ -11,7 +11,7 @@ timeout 480
 abc pdr
 
 [script]
-read_slang -D TCB_FV_WRAPPER -I . tcb_order_ring.v tcb_turn_count.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_wr_find_first.v tcb_wr_pick.v tcb_wr_hold_pick.v tcb_acq_hold.v tcb_wr_entry.v tcb_wr_tracker.v tcb_order_inv_chk.sv tcb_wr_inv_chk.sv tcb_wr_order_inv_chk.sv tcb_wr_order_fv.sv --top tcb_wr_order_fv
+read_slang -D TCB_FV_WRAPPER -I . tcb_order_ring.v tcb_turn_count.v tcb_order_arb.v tcb_order_stream.v tcb_order.v tcb_find_first.v tcb_wr_pick.v tcb_wr_hold_pick.v tcb_acq_hold.v tcb_wr_entry.v tcb_wr_tracker.v tcb_order_inv_chk.sv tcb_wr_inv_chk.sv tcb_wr_order_inv_chk.sv tcb_wr_order_fv.sv --top tcb_wr_order_fv
 prep -top tcb_wr_order_fv
 memory_map
 opt -fast
@@ -31,7 +31,7 @@ rtl/tcb_turn_count.v
 rtl/tcb_order_arb.v
 rtl/tcb_order_stream.v
 rtl/tcb_order.v
-rtl/tcb_wr_find_first.v
+rtl/tcb_find_first.v
 rtl/tcb_wr_pick.v
 rtl/tcb_wr_hold_pick.v
 rtl/tcb_acq_hold.v

@@ -3,7 +3,7 @@ rtl/tcb_ram_1r1w.v
 rtl/tcb_credit_count.v
 rtl/tcb_credit_return.v
 rtl/tcb_fabric_queue.v
-rtl/tcb_fabric_rr_pick.v
+rtl/tcb_rr_pick.v
 rtl/tcb_fabric_acq.v
 rtl/tcb_fabric_age.v
 rtl/tcb_turn_count.v

@@ -1,5 +1,5 @@
 -Irtl
-rtl/tcb_fabric_rr_pick.v
+rtl/tcb_rr_pick.v
 rtl/tcb_qos_arb_resv.v
 rtl/tcb_qos_arb_compact.v
 rtl/tcb_qos_arb_lat.v

@@ -1,6 +1,6 @@
 +incdir+rtl
-rtl/tcb_wr_find_first.v
-rtl/tcb_fabric_rr_pick.v
+rtl/tcb_find_first.v
+rtl/tcb_rr_pick.v
 rtl/tcb_rd_return_table.v
 rtl/tcb_rd_return.v
 rtl/checkers/tcb_rd_return_chk.sv

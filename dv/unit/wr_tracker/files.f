@@ -1,5 +1,5 @@
 -Irtl
-rtl/tcb_wr_find_first.v
+rtl/tcb_find_first.v
 rtl/tcb_wr_pick.v
 rtl/tcb_wr_hold_pick.v
 rtl/tcb_acq_hold.v

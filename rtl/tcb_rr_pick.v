@@ -1,6 +1,6 @@
 // Round-robin pick
 
-module tcb_fabric_rr_pick #(
+module tcb_rr_pick #(
     parameter NUM = 128
 ) (
     input  wire [        NUM-1:0] request,

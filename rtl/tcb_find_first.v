@@ -1,6 +1,6 @@
 // Find-first tree
 
-module tcb_wr_find_first #(
+module tcb_find_first #(
     parameter N = 128
 ) (
     input  wire [        N-1:0] req,
