@@ -1345,28 +1345,63 @@ simulation only.
 Mutation testing
 ================
 
-The unit testbenches are checked against 34 one-line faults. Thirty of them
-are shared among the twelve units by their statement lines, and 15 of those
-are placed in control logic. The R return unit and the acquire hold register
-were added later at the same density, which gives the R return unit three
-rows. The hold register's share rounds to none, and it has one row so that no
-unit is left without one. Of the 34 faults, 17 are in control logic. Each
-fault is a deliberate test bug. It is applied to a copy of the sources in the
-build folder, and the sources themselves are not changed.
+The unit testbenches are checked against 34 one-line faults in the mutant
+table (``dv/mutants/table.tsv``). Thirty of them are shared among the twelve
+units by their statement lines, and 15 of those are placed in control logic.
+The R return unit and the acquire hold register were added later at the same
+density, which gives the R return unit three rows. The hold register's share
+rounds to none, and it has one row so that no unit is left without one. Of
+the 34 faults, 17 are in control logic. Each fault is a deliberate test bug.
+It is applied to a copy of the sources in the build folder, and the sources
+themselves are not changed.
 
 A unit's share is drawn with ``dv/mutants/draw.py`` once the unit's own tests
 pass. The lines are drawn with ``shuf`` from a fixed random source, so the same
 sources always give the same draw, and each line takes the first fault from a
 fixed list of operators that changes it. A draw only appends rows to the
-mutant table, and the table is fixed before any run.
+mutant table, and the table is fixed before any run. A row is matched by its
+exact old text, and its line number is only a hint, so a row still applies
+after an edit has moved its line.
+
+A row leaves the table only when it does not build or its line is gone. It is
+then commented out with its reason, so that no later draw takes its line
+again. Two rows have left, both because their lines are gone. Both were
+killed in the runs before they left:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Row
+     - Reason
+     - Drawn in its place
+   * - M06
+     - The write tracker now chooses its next free tracker with and without
+       the allocation of the cycle.
+     - M32 (write tracker, control)
+   * - M26
+     - The acquire hold register moved out of the read tracker into
+       ``tcb_acq_hold``.
+     - M31 (read tracker, data)
+
+No row has been drawn again or had its fault changed. Edits since the draws
+have changed only line-number hints, and the file of M17, which was renamed
+with its module from ``tcb_fabric_rr_pick.v`` to ``tcb_rr_pick.v``.
 
 The mutation run (``make mutants``) builds every mutant against the unit
 testbench and file list that its row names, with up to ``MUTANT_JOBS`` builds
-at a time. A mutant is killed when the testbench fails on a check, an assertion
-or its cycle watchdog. A build error or a wall-clock time-out is not a kill and
-fails the run, as does a survivor. A survivor is settled by a new unit test, by
-an equivalence proof that the run repeats, or by a waiver with its reason. At
-most two rows may be waived.
+at a time (default ``nproc``), and CI runs the whole table. A mutant is killed
+when the testbench fails on a check, an assertion or its cycle watchdog. A
+build error or a wall-clock time-out is not a kill and fails the run, as does
+a survivor. A survivor is settled by a new unit test, by an equivalence proof
+that the run repeats, or by a waiver with its reason. At most two rows may be
+waived, and no row is waived.
+
+M17 survives its testbench. It changes a padding leaf of the round-robin pick,
+which is elaborated only when the entry count is not a power of two, and
+``dv/mutants/M17.eqy`` proves it equivalent with eqy at the shipped size of
+128. M33 and M34 are killed by assertions of the R return unit's bound checker
+(``tcb_rd_return_chk``).
 
 .. list-table:: Mutant table
    :header-rows: 1
@@ -1378,14 +1413,15 @@ most two rows may be waived.
    * - Ingress 4, write tracker 4, line buffer 2, ordering engine 2, fabric
        interface 6, snoop pipeline 1, conflict CAM 1, CSRs 2
      - 22
-     - 21 killed, 1 proved equivalent (M17, a line that is elaborated only
-       when the entry count is not a power of two)
+     - FILL: killed count, and M17 proved equivalent
    * - Read tracker 4, progress monitor 1, atomic unit 2, QoS arbiter 1
      - 8
-     - 8 killed
+     - FILL: killed count
    * - R return 3, acquire hold register 1
      - 4
-     - 4 killed
+     - FILL: killed count
+
+FILL: the date, core count and run time of the CI run that gave these counts.
 
 
 Budgets
@@ -1466,30 +1502,5 @@ kept as one module, so cells are counted per unit and no logic is optimized
 across unit boundaries. The register file macros are black boxes timed from
 their liberty models. The run reports each unit's worst path, the ten worst
 endpoints and every port-to-port path, and fails on negative setup slack or a
-port-to-port path. It completes on the release build. A reduced build
-with 4 write trackers, 4 read trackers, 4 streams and a 32-entry ring pool
-gives 202,454 cells and +368.5 ps of worst setup slack.
-
-.. list-table:: Unit estimates at 128/128 trackers
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Unit
-     - Cells
-     - Worst setup slack
-   * - ``tcb_fabric_if``
-     - 50,235
-     - +237.3 ps
-   * - ``tcb_line_buffer``
-     - 29,191
-     - +657.9 ps
-   * - ``tcb_qos_arb``
-     - 68,305
-     - +58.7 ps (latency request to age queue)
-   * - ``tcb_atomic``
-     - 19,205
-     - +446.8 ps, with the 0.22 ns clock-to-output of the register file
-       macro as the launch of the ALU path
-   * - ``tcb_progress``
-     - 13,142
-     - +695.4 ps
+port-to-port path. The cells and slack of every unit at 128/128 and 32/32 are
+given in "Turnings-IOCB implementation", section "Synthesis results".

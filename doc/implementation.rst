@@ -1,0 +1,629 @@
+==============================
+Turnings-IOCB implementation
+==============================
+
+The bridge is implemented on ASAP7 with one clock of 2.22 ns. The whole
+design is synthesized and timed before placement at the release size (128
+write and 128 read trackers) and at the layout size (32 and 32). It is laid
+out unit by unit at the layout size, because it is far past the 40,000 cells
+that the stock OpenROAD flow takes in one piece. The netlists are then
+simulated from unknown state in Icarus and under the top-level testbench.
+
+Every target on this page needs the OpenROAD flow in ``$FLOW_HOME``, and the
+gate-level targets also need Icarus Verilog. None of them runs in CI.
+
+
+Synthesis
+=========
+
+``make synth`` maps the release build onto the ASAP7 slow-corner RVT cells with
+Yosys and times the linked netlist with OpenSTA at 2.22 ns.
+``make synth SYN_SIZE=layout`` does the same at the layout size, in
+``syn/layout`` of the build folder instead of ``syn/release``. The design is
+elaborated once, each unit that ``tcb_iocb`` instantiates is mapped in its own
+Yosys process (``SYN_JOBS`` at a time, default 3), and the top is mapped with
+the units as black boxes. Every port of the bridge gives 30% of the period to
+its neighbour. The CSR block captures ``PADDR`` in the APB setup phase and
+decodes the access from that register, so ``PADDR`` reaches no further than
+it. The figures are estimates before placement, not sign-off.
+
+The target fails when a Yosys process fails, leaves no netlist or runs past
+``SYN_UNIT_TIMEOUT`` (40 minutes), when OpenSTA fails or runs past
+``SYN_STA_TIMEOUT`` (20 minutes), when a section of the report is missing or a
+unit has no slack, on negative setup slack, and on any combinational path from
+an input port other than ``rst_n`` to an output port. The port-to-port search
+runs in OpenSTA over the linked netlist, one input bus at a time, and names
+each pair of input bus and output bit.
+
+A tracker entry is synthesized once, and its copy is used by every entry of
+the array. The array is flattened before technology mapping, so that ABC sees
+the real fanout of the nets into the entries and buffers them. The ABC script
+leaves out ``&fraig -x`` and ``scorr``, because ``&fraig -x`` had not finished
+after 9.5 minutes on the write tracker's array logic (184,000 AIG nodes) and
+``scorr`` does nothing on a combinational network. ABC is started with
+``TERM=xterm`` and ``TMPDIR=/tmp``, because it can stop at start-up when
+``TERM`` is unset or ``dumb`` and the temporary folder has a long path.
+
+Synthesis results
+-----------------
+
+Both runs were made on 2026-12-21 on the release RTL, with ``SYN_JOBS=3`` at
+128/128 and 2 at 32/32. They took 7 and 4 minutes from the start of mapping to
+the end of timing, and neither has a port-to-port path. Each unit's own Yosys
+time is printed by ``make synth``.
+
+.. list-table:: Cells and worst setup slack per unit at 2.22 ns, slow corner
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Unit
+     - Cells, 128/128
+     - Slack, 128/128
+     - Cells, 32/32
+     - Slack, 32/32
+   * - ``tcb_wr_tracker``
+     - 217,414
+     - +219.3 ps
+     - 54,324
+     - +501.3 ps
+   * - ``tcb_rd_tracker``
+     - 135,729
+     - +153.7 ps
+     - 28,697
+     - +553.6 ps
+   * - ``tcb_order``
+     - 128,417
+     - +348.4 ps
+     - 93,256
+     - +270.7 ps
+   * - ``tcb_conflict_cam``
+     - 111,591
+     - +892.2 ps
+     - 27,876
+     - +1,063.0 ps
+   * - ``tcb_ingress``
+     - 77,937
+     - +245.3 ps
+     - 77,991
+     - +366.7 ps
+   * - ``tcb_rd_return``
+     - 55,054
+     - +347.4 ps
+     - 50,373
+     - +489.3 ps
+   * - ``tcb_fabric_if``
+     - 52,893 and 2 macros
+     - +205.3 ps
+     - 32,378
+     - +452.1 ps
+   * - ``tcb_qos_arb``
+     - 50,124
+     - +190.3 ps
+     - 18,853
+     - +570.8 ps
+   * - ``tcb_line_buffer``
+     - 32,303 and 16 macros
+     - +255.7 ps
+     - 32,173 and 16 macros
+     - +437.0 ps
+   * - ``tcb_atomic``
+     - 19,594
+     - +424.5 ps
+     - 19,548
+     - +400.8 ps
+   * - ``tcb_csr``
+     - 16,055
+     - +301.2 ps
+     - 16,055
+     - +252.7 ps
+   * - ``tcb_progress``
+     - 13,307
+     - +1,213.2 ps
+     - 13,233
+     - +1,190.1 ps
+   * - ``tcb_snoop``
+     - 726
+     - +1,024.6 ps
+     - 349
+     - +1,187.1 ps
+   * - Top-level glue
+     - 25
+     -
+     - 25
+     -
+   * - Total
+     - 911,169
+     - +153.7 ps
+     - 465,131
+     - +252.7 ps
+
+.. list-table:: Ten worst endpoints at 128/128
+   :header-rows: 1
+   :widths: 6 14 36 44
+
+   * - #
+     - Slack
+     - Startpoint
+     - Endpoint
+   * - 1
+     - +153.7 ps
+     - ``u_rd_return/op_rtag_reg[6]``
+     - ``u_rd_tracker/class_held_reg[6]``
+   * - 2
+     - +155.4 ps
+     - ``u_rd_return/op_rtag_reg[6]``
+     - ``u_rd_tracker/class_held_reg[14]``
+   * - 3
+     - +174.6 ps
+     - ``u_rd_return/op_rtag_reg[6]``
+     - ``u_rd_tracker/class_held_reg[22]``
+   * - 4
+     - +181.4 ps
+     - ``u_rd_return/op_rtag_reg[6]``
+     - ``u_rd_tracker/class_held_reg[5]``
+   * - 5
+     - +189.1 ps
+     - ``u_rd_return/op_rtag_reg[6]``
+     - ``u_rd_tracker/class_held_reg[7]``
+   * - 6
+     - +190.3 ps
+     - ``u_wr_tracker/copy2_valid_reg``
+     - ``u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[107]``
+   * - 7
+     - +190.7 ps
+     - ``u_rd_return/op_rtag_reg[6]``
+     - ``u_rd_tracker/class_held_reg[15]``
+   * - 8
+     - +192.0 ps
+     - ``u_wr_tracker/copy2_valid_reg``
+     - ``u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[111]``
+   * - 9
+     - +203.5 ps
+     - ``u_wr_tracker/copy2_valid_reg``
+     - ``u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[39]``
+   * - 10
+     - +204.0 ps
+     - ``u_rd_return/op_rtag_reg[6]``
+     - ``u_rd_tracker/class_held_reg[13]``
+
+The worst paths at 128/128 fall in two groups. The first runs from the R return
+unit's line op registers into the read tracker's per-class counts of held
+trackers (``class_held_reg``), and the second from the write tracker's copy
+valid into the QoS arbiter's bulk pick masks. At 32/32 the worst path
+(+252.7 ps) runs from a stream's allocation in the ordering engine to the CSR
+block's error counter.
+
+Single units
+------------
+
+``make synth-units`` maps single units (``SYN_UNITS`` chooses them) with the
+port delays of ``syn/unit_timing.sdc``, at the release size or, with
+``SYN_SIZE=layout``, at the layout size. Note that a unit mapped alone can
+show negative slack where the whole design has none. Mapped alone, the R
+return unit has 56,801 cells (8,070 flops) at 128/128 and 50,101 (6,944
+flops) at 32/32, with a worst slack of -164.7 ps and -53.2 ps. That path runs
+from ``s_aret_ready_vec`` through the start pick into the line op stage, and
+the unit SDC gives the logic before ``s_aret_ready_vec`` 30% of the period. In
+the whole design every path into the unit has positive slack.
+
+``make synth-area`` maps the QoS arbiter, the R return unit and the ordering
+engine with every sub-module kept and prints the cells of each sub-module
+(``SYN_AREA_UNITS`` chooses others). Its counts add up to somewhat more than
+the flat units. In the QoS arbiter at 128/128, each bulk pick has 16,862 cells
+of its own logic, almost all of it the per-stream request vector (each
+tracker's stream decoded to 64 bits and ORed), and 1,983 in its round-robin
+finders. Each latency pick has 3,627 cells and 2,787 more in its push finder
+and queue compaction, and each reservation block has 912.
+
+
+Layout
+======
+
+``make pnr`` takes each unit that ``tcb_iocb`` instantiates through the stock
+OpenROAD flow on ASAP7, one unit at a time, at the parameters of
+``rtl/tcb_layout.f`` (32 write and 32 read trackers, 64 streams, 512 ring
+entries). ``make pnr PNR_UNIT=<unit>`` runs one unit, and ``NUM_CORES``
+(default 2) sets the threads of the flow. Every unit uses the configuration in
+``syn/pnr/config.mk`` and the SDC in ``syn/pnr/constraint.sdc``. Results are
+written under the build folder's ``pnr/``.
+
+The clock is 2.22 ns at the slow (WC) and fast (BC) corners. Every port has
+30% of the period as its maximum delay and 20 ps as its minimum, measured from
+the clock at one of the unit's own registers, so a neighbouring unit is
+modelled on a balanced clock tree. Reset is untimed until placement has
+buffered it, and is timed from clock tree synthesis on.
+
+After the flow, a check reads the routed database, its extracted parasitics
+and the router's report. It fails on an unrouted net, a router DRC violation,
+negative setup or hold slack at either corner, or a missing result. The routed
+netlist is then simulated in Icarus from unknown state, by the unit's own
+netlist testbench where it has one (``tcb_snoop`` and ``tcb_progress``) and by
+the shared gate-level testbench (see `Gate-level checks`_).
+
+Settings by unit
+----------------
+
+One setting differs between units. The line buffer is laid out at 30% core
+utilization, and every other unit at 40%. The line buffer has about 3,600 port
+bits (1,926 in and 1,641 out), and at 40% detailed placement could not place
+two of its port buffers beside their pins. ``syn/pnr/config.mk`` sets the
+utilization by unit name.
+
+Layout results
+--------------
+
+Every unit below was laid out on 2026-12-21 from the release RTL of that unit
+with ``make pnr PNR_UNIT=<unit>``. The flow times were taken with
+``NUM_CORES=3`` (the line buffer with 8) on a shared 8-core machine under a
+load average of 15 to 30. Peak memory is known only for the line buffer,
+whose detailed router needed five iterations.
+
+.. list-table:: Layout at 32/32 trackers, 2.22 ns
+   :header-rows: 1
+   :widths: 13 10 9 11 10 6 8 8 17 8
+
+   * - Unit
+     - Cells
+     - Area
+     - Setup WC / BC
+     - Hold WC / BC
+     - Router DRC
+     - Flow time
+     - Peak memory
+     - Netlist from X
+     - Date
+   * - ``tcb_snoop``
+     - 534
+     - 88.7 um²
+     - +608.3 / +762.3 ps
+     - +10.2 / +16.5 ps
+     - 0
+     - 5 min
+     - not recorded
+     - own and shared testbench pass
+     - 2026-12-21
+   * - ``tcb_progress``
+     - 20,978
+     - 2,461.9 um²
+     - +508.4 / +1,062.2 ps
+     - +76.9 / +43.7 ps
+     - 0
+     - 67 min
+     - not recorded
+     - own and shared testbench pass
+     - 2026-12-21
+   * - ``tcb_atomic``
+     - 27,883
+     - 3,509.3 um²
+     - +133.4 / +450.1 ps
+     - +39.9 / +25.6 ps
+     - 0
+     - 117 min
+     - not recorded
+     - shared testbench passes
+     - 2026-12-21
+   * - ``tcb_csr``
+     - 19,656
+     - 2,438.3 um²
+     - +1.8 / +429.5 ps
+     - +53.8 / +36.0 ps
+     - 0
+     - 119 min
+     - not recorded
+     - shared testbench passes
+     - 2026-12-21
+   * - ``tcb_line_buffer``
+     - 40,360 and 16 macros
+     - 9,064.9 um²
+     - +360.2 / +647.6 ps
+     - +5.7 / +11.1 ps
+     - 0
+     - 106 min
+     - 18.3 GB
+     - shared testbench passes, unit testbench on the routed netlist passes
+       (521,325 checks)
+     - 2026-12-21
+   * - ``tcb_qos_arb``
+     - FILL: cells
+     - FILL: area
+     - FILL: setup slack WC / BC
+     - FILL: hold slack WC / BC
+     - FILL: router DRC
+     - FILL: flow time
+     - FILL: peak memory
+     - FILL: netlist from X
+     - FILL: date
+   * - ``tcb_fabric_if``
+     - FILL: cells
+     - FILL: area
+     - FILL: setup slack WC / BC
+     - FILL: hold slack WC / BC
+     - FILL: router DRC
+     - FILL: flow time
+     - FILL: peak memory
+     - FILL: netlist from X
+     - FILL: date
+   * - ``tcb_conflict_cam``
+     - reached detailed routing, not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``tcb_rd_tracker``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``tcb_rd_return``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``tcb_wr_tracker``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``tcb_ingress``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``tcb_order``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+The R return unit, the write tracker, the ingress and the ordering engine are
+over 40,000 cells at 32/32 (see `Synthesis results`_). They need the
+flow at reduced sizes or split into their largest sub-block and the rest, and
+each needs most of a machine's memory for several hours.
+
+
+Gate-level checks
+=================
+
+The shared gate-level testbench is generated from the module header of any
+unit netlist by ``dv/gate/gate_tb.py``. It starts every register at X in
+Icarus with the platform's RVT cell models and the register file macro model,
+holds ``rst_n`` low with random known values on every input, and requires
+every output to be known at the end of reset. It then releases reset, drives
+random known inputs for 200 cycles and requires every output to stay known.
+Reset is held for the specification's minimum of one rising edge.
+
+The rules in ``dv/gate/gate_rules.tsv`` give each exception with its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Rule
+     - Effect
+   * - ``exclude``
+     - An output need not be known while a condition on the ports holds. A
+       payload output is excluded only while its valid is low (for example
+       ``m_acq_addr`` while ``!m_acq_valid``). A lookup output is excluded
+       while its lookup is unused (``ret_beats`` while
+       ``!ret_ready_vec[ret_idx]``). Control outputs are never excluded.
+   * - ``qualify``
+     - Only the fields whose bit is set in a valid vector must be known
+       (``acq_stream_bus`` of the trackers by ``acq_req_vec``).
+   * - ``drive``
+     - An input is recomputed after each random draw, to keep the random
+       stretch within an interface rule of the unit.
+   * - ``track``
+     - A testbench register, updated once a cycle from the ports, which drive
+       and exclude conditions can read (for example the transactions that have
+       sent an acquire).
+
+Random inputs alone are not legal traffic, and in six units they broke an
+interface rule and made outputs unknown. These drive rules keep the random
+stretch legal:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Interface rule kept
+     - Unknown outputs without it
+   * - ``tcb_conflict_cam``
+     - Only the head of a line chain leaves.
+     - ``head_w``, ``head_r``, because a leave of another entry reads an
+       unwritten successor link
+   * - ``tcb_rd_tracker``
+     - A stream is busy only after a write was allocated on it.
+     - ``acq_req_vec``, because the read's fence index is read from an
+       unwritten last-write entry
+   * - ``tcb_fabric_if``
+     - The home answers and sends data only for a transaction whose acquire it
+       has received.
+     - Valids, readies, credits and ``ev_timeout``, because a Retry resends an
+       unwritten request and data reads an unwritten coherent bit, which then
+       sets a CompAck owed bit to X
+   * - ``tcb_rd_return``
+     - The first line op of a burst names a return table entry that an AR or
+       atomic has written.
+     - ``s_axi_rid`` with ``s_axi_rvalid`` high
+   * - ``tcb_atomic``
+     - An execution names an operand entry that was allocated and written.
+     - ``m_awr_data``, ``m_awr_mask`` and ``aret_data`` with their valids high
+   * - ``tcb_wr_tracker``
+     - The W beats of a tracker are reported once, after its allocation.
+     - ``fill_mask``, because a report for a tracker that is not allocated
+       writes no byte mask
+
+The line buffer's R beat data (``m_rbeat_data``) is checked whenever its valid
+is high and the read found a read-side slot that a fill had written after
+reset. Three tracked values follow the written slots and the read of the
+previous cycle. The write array's outputs (``m_ard_data``, ``m_rdat_data``)
+are excluded in every cycle, because random reads reach words that were never
+written, and telling a known word from an unknown one would need a byte-level
+model of an array that W beats, fills, atomics and copies write under byte
+masks. The line buffer's ``fill_mask_idx`` is excluded while the fill buffer
+is empty, and the rule counts a fill pushed in the current cycle only while
+``rst_n`` is high, because a fill offered in a reset cycle is not taken.
+
+Unit netlists from X
+--------------------
+
+``make gate-x`` runs the shared testbench on every unit netlist of the layout
+synthesis (``make synth SYN_SIZE=layout``, in the build folder's ``gate/``),
+and ``GATE_SEED`` sets the seed. ``make gate-x-netlist U=<unit>`` runs it on
+one netlist, and ``make pnr`` on each routed netlist.
+``make gate-x-rtl-<unit>`` runs the same check on the unit's RTL in Icarus at
+the layout size, with the rules of the netlist.
+
+On the release RTL, ``make gate-x`` at seed 1 passes for all 13 units, and
+the routed netlists of the five laid-out units pass. Seeds 2 and 3 and
+``make gate-x-rtl-<unit>`` were not run on the release RTL.
+
+.. list-table:: Rules per unit
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Unit
+     - Exclusions, qualified vectors and drives
+   * - ``tcb_csr``, ``tcb_order``, ``tcb_progress``
+     - none
+   * - ``tcb_snoop``
+     - 5 exclusions
+   * - ``tcb_qos_arb``
+     - 2 exclusions
+   * - ``tcb_atomic``
+     - 5 exclusions, 1 drive
+   * - ``tcb_conflict_cam``
+     - 6 exclusions, 2 drives
+   * - ``tcb_fabric_if``
+     - 16 exclusions, 3 drives
+   * - ``tcb_ingress``
+     - 34 exclusions
+   * - ``tcb_line_buffer``
+     - 6 exclusions (and the tracked values above)
+   * - ``tcb_rd_return``
+     - 10 exclusions, 1 drive
+   * - ``tcb_rd_tracker``
+     - 16 exclusions, 2 qualified vectors, 1 drive
+   * - ``tcb_wr_tracker``
+     - 25 exclusions, 2 qualified vectors, 1 drive
+
+Unit testbenches on netlists
+----------------------------
+
+``make gate-unit-tb U=<unit>`` runs a unit testbench on a netlist at the layout
+size, without the unit's RTL and its bound checker. It takes the routed
+netlist by default, and ``GATE_NETLIST`` and ``GATE_MODULE`` select another
+(for example ``GATE_NETLIST=build/syn/layout/u_<unit>.v`` and
+``GATE_MODULE='tcb_<unit>$$tcb_iocb.u_<unit>'`` for a netlist of the layout
+synthesis). The runs below were made at seed 1 on the netlists of the layout
+synthesis of the RTL before review cases RV-1 to RV-5. The line buffer, whose
+RTL has not changed since, also passes on its routed netlist (see
+`Layout results`_). The last column gives the time of the whole target
+and the peak memory of its largest process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Result
+     - Flatten, build and run
+   * - ``tcb_snoop``
+     - 499,938 checks passed, 0 failed in 100,000 cycles
+     - 16 s, 0.3 GB
+   * - ``tcb_atomic``
+     - 498,261 passed, 0 failed
+     - 82 s, 0.9 GB
+   * - ``tcb_fabric_if``
+     - 3,645,209 passed, 0 failed
+     - 117 s, 0.8 GB
+   * - ``tcb_line_buffer``
+     - 521,325 passed, 0 failed, with 16 macros
+     - 87 s, 0.4 GB
+
+Top-level tests on the netlist
+------------------------------
+
+``make gate-test`` runs top-level tests under the C++ harness, built for 32
+write and 32 read trackers, with each unit's netlist of the layout synthesis
+in place of its RTL. The tests are ``random_writes``, ``random_reads``,
+``atomic_ops``, ``snoop_bound``, ``reset_all_busy`` and ``error_mid_stream``
+(``GATE_TESTS``), each with the plusargs of its list line, the pass criteria
+of the RTL runs and a random register start (``--x-initial unique`` with a
+random reset seed, which the summary prints). The top's own logic (the gating
+of outputs with ``rst_n``) stays in RTL, and the bound checkers are left out
+because they cannot bind into a netlist. ``GATE_RTL_UNITS`` keeps the named
+units in RTL.
+
+The Verilator build with ``JOBS=2``, from unit netlists that were already
+flattened, took 20 minutes. Verilator itself peaked at 5.4 GB and held that
+memory while the C++ compiler ran, so the build as a whole peaked at 9.3 GB.
+
+FILL: ``make gate-test`` on the release RTL (result, reset seed and run time
+of each test).
+
+The results below are from the whole netlist of the RTL before review cases
+RV-1 to RV-5, with all 13 units as netlists:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Test
+     - Result
+     - Reset seed
+     - Run time
+   * - ``random_writes``
+     - pass
+     - 2081291245
+     - 28 s
+   * - ``random_reads``
+     - pass
+     - 1249441617
+     - 29 s
+   * - ``atomic_ops``
+     - pass
+     - 1181216709
+     - 3 s
+   * - ``snoop_bound``
+     - pass
+     - 1378802658
+     - 5 s
+   * - ``reset_all_busy``
+     - pass
+     - 1688586942
+     - 5 s
+   * - ``error_mid_stream``
+     - pass
+     - 1928183829
+     - 5 s
