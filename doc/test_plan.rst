@@ -205,6 +205,21 @@ Corner cases
      - ``dr11_late_response``, ``r2_lost_response``, ``read_errors``
      - ``cov_write_timeout``, ``cov_read_timeout``,
        ``cov_rel_write_clean_evict``
+   * - A read line op whose response never comes while the other 127 read
+       trackers hold reads of one stream. Their fence is kept closed by a write
+       whose W beat is held back. The lost response falls on the first, a
+       middle or the last line op of a burst of 4 to 8 lines, and reads of
+       other IDs wait behind it. Every read transaction ID must be between its
+       ReadShared and its CleanEvict throughout the timeout window of the lost
+       acquire, or the test has not reached the case and fails. The W beat is
+       then released. Every R beat is checked against the reference model, the
+       quarantined line op must answer SLVERR, and R must not stay idle for
+       5,000 cycles while a read is outstanding. With ``+ids=1`` the 127 reads
+       use one ID instead of four, and with ``+resv=reset`` the reset value of
+       ``RESV_RD`` is kept and class 3 is filled instead
+     - ``r_stall_lost_response``, ``r_stall_lost_middle``,
+       ``r_stall_lost_last``
+     - ``cov_read_timeout``
    * - Refused bursts and malformed atomics
      - ``dr13_refused_then_write``, ``atomic_refused``, ``refused_ar``
      - ``cov_aw_refused_burst``, ``cov_atomic_malformed``,

@@ -1,7 +1,9 @@
 // Top-level tests of the read path
 #include <algorithm>
+#include <map>
 #include <memory>
 #include <set>
+#include <string>
 
 #include "tests.h"
 
@@ -536,6 +538,232 @@ TB_TEST(read_errors, 800000) {
   expect(!again->failed(), "read after the quarantine answered OKAY");
   env.finish();
 }
+
+// A read line op quarantined by a lost response while every other read
+// tracker holds a read that waits for R
+
+namespace {
+
+enum class LostOp { FIRST, MIDDLE, LAST };
+
+// Read transaction IDs, acquires and R beats as the pins show them
+struct StallProbe {
+  std::set<int> busy;
+  std::map<uint64_t, Cycle> first_acquire;
+  std::set<uint64_t> released;
+  int lost_txn = -1;
+  int withheld = 0;
+  size_t least_busy = ~size_t(0);
+  uint64_t window_cycles = 0;
+  uint64_t arready_low_cycles = 0;
+  Cycle arready_low_since = kNever;
+  Cycle last_r = 0;
+};
+
+std::string id_list(const std::vector<int>& ids) {
+  std::string s;
+  for (int id : ids) s += (s.empty() ? "" : ", ") + std::to_string(id);
+  return s;
+}
+
+void r_stall_run(Env& env, const Args& args, LostOp where) {
+  env.axi.reads_built = true;
+  env.home.config.data_latency = {4, env.rng.range(8, 60)};
+  env.reset(4);
+  env.ref.faults_expected = true;
+  env.axi.rready_prob = 0.6 + 0.1 * double(env.rng.range(0, 4));
+  const uint32_t kTimeout = 200;
+  const uint64_t period = (kTimeout + 7) / 8;
+  const uint64_t window_lo = 8 * period + 2;
+  const uint64_t window_hi = 9 * period + 1;
+  env.set_timeout(kTimeout);
+  env.set_window(4);
+  const int trackers = env.dut.num_rt();
+  const int id_count = int(std::min<uint64_t>(4, std::max<uint64_t>(1, args.get_int("ids", 4))));
+  // +resv=reset keeps RESV_RD and fills class 3 instead, so every tracker can be taken
+  const bool reset_resv = args.get("resv") == "reset";
+  const uint8_t latency = uint8_t(TCB_CLASS_LATENCY << kUserClassShift);
+  if (!reset_resv) env.csr_write(TCB_RESV_RD, 0);
+
+  const uint64_t base = kDirected + 0x8000;
+  const uint64_t gate_line = base;
+  const uint64_t blocker_line = base + 0x10;
+  const uint64_t x_line = base + 0x200;
+  const uint64_t other_line = base + 0x300;
+  const int x_id = 2;
+  std::vector<int> blocker_ids;
+  for (int k = 0; k < id_count; ++k) blocker_ids.push_back(1 + 64 * k);
+
+  // Hold back the W beat of a write on stream 1, which keeps the fence of younger reads of stream 1 closed
+  env.axi.wvalid_prob = 0.0;
+  AxiWrite* gate = env.axi.write_lines(1, gate_line * 64, 1);
+
+  // Fill every read tracker but one with reads of stream 1
+  std::vector<AxiRead*> blockers;
+  int held = 0;
+  for (; reset_resv && held < 3; ++held)
+    blockers.push_back(env.axi.read_lines(blocker_ids[held % id_count], (blocker_line + held) * 64, 1, latency));
+  while (held < trackers - 1) {
+    int n = std::min(int(env.rng.range(1, 16)), trackers - 1 - held);
+    int id = blocker_ids[env.rng.range(0, id_count - 1)];
+    blockers.push_back(env.axi.read_lines(id, (blocker_line + held) * 64, n));
+    held += n;
+  }
+
+  // Read a burst on ID 2 whose line op at the chosen place is never answered
+  int x_lines = int(env.rng.range(4, 8));
+  int lost = where == LostOp::FIRST ? 0 : where == LostOp::LAST ? x_lines - 1 : int(env.rng.range(1, x_lines - 2));
+  const uint64_t lost_line = x_line + uint64_t(lost);
+  AxiRead* x = env.axi.read_lines(x_id, x_line * 64, x_lines, reset_resv ? latency : 0);
+
+  // Queue reads of other IDs behind it
+  std::vector<AxiRead*> others;
+  for (int k = 0; k < 6; ++k)
+    others.push_back(env.axi.read_lines(3 + k % 3, (other_line + 4 * uint64_t(k)) * 64, int(env.rng.range(1, 3))));
+
+  auto p = std::make_shared<StallProbe>();
+  env.home.acquire_hook = [p, lost_line](const RequestInfo& r, Decision& d) {
+    if (r.line != lost_line) return false;
+    ++p->withheld;
+    d.answer = Answer::LATE;
+    d.late_delay = kNever;
+    return true;
+  };
+  env.monitor = [p, lost_line, window_lo, window_hi](const BridgeIn& in, const BridgeOut& out) {
+    // Count a read transaction ID busy from its acquire to its CleanEvict
+    if (out.racq.valid) {
+      p->busy.insert(out.racq.txn);
+      p->first_acquire.emplace(out.racq.addr, Log::cycle);
+      if (out.racq.addr == lost_line && p->lost_txn < 0) p->lost_txn = out.racq.txn;
+    }
+    if (out.rrel.valid && out.rrel.op == REL_CLEAN_EVICT) {
+      p->busy.erase(out.rrel.txn);
+      p->released.insert(out.rrel.addr);
+    }
+    if (out.arready)
+      p->arready_low_since = kNever;
+    else if (p->arready_low_since == kNever)
+      p->arready_low_since = Log::cycle;
+
+    // Sample the timeout window of the lost acquire
+    auto flit = p->first_acquire.find(lost_line);
+    if (flit != p->first_acquire.end()) {
+      Cycle age = Log::cycle - flit->second;
+      if (age >= window_lo && age <= window_hi) {
+        p->least_busy = std::min(p->least_busy, p->busy.size());
+        ++p->window_cycles;
+        if (!out.arready) ++p->arready_low_cycles;
+      }
+    }
+    if (out.rvalid && in.rready) p->last_r = Log::cycle;
+  };
+  info("%zu reads of %d lines on ID %s hold %d read trackers, their fence closed by a write whose W beat is held back",
+       blockers.size(), held, id_list(blocker_ids).c_str(), held);
+  info("ID %d reads %d lines and the home never answers line op %d (line 0x%llx); %zu reads of IDs 3 to 5 follow",
+       x_id, x_lines, lost, (unsigned long long)lost_line, others.size());
+
+  // Wait past the timeout window of the lost acquire
+  if (!env.run_until([&] { return p->first_acquire.count(lost_line) != 0; }, 20000, "the acquire of the lost line op"))
+    return;
+  Cycle flit = p->first_acquire[lost_line];
+  env.run(flit + window_hi + 100 - Log::cycle);
+  info("lost acquire at cycle %llu on transaction 0x%02x, timeout due at cycles %llu to %llu", (unsigned long long)flit,
+       p->lost_txn, (unsigned long long)(flit + window_lo), (unsigned long long)(flit + window_hi));
+  info("at least %zu of %d read transaction IDs busy in that window; ARREADY low in %llu of its %llu cycles; "
+       "%llu of %zu ARs accepted",
+       p->least_busy, trackers, (unsigned long long)p->arready_low_cycles, (unsigned long long)p->window_cycles,
+       (unsigned long long)env.axi.ar_count(), blockers.size() + 1 + others.size());
+  if (p->window_cycles == 0 || p->least_busy < size_t(trackers))
+    fail("the stimulus missed the case: only %zu of %d read transaction IDs were busy when the lost response timed out",
+         p->least_busy, trackers);
+
+  // Release the W beat, so that the reads of stream 1 can return
+  Cycle released = Log::cycle;
+  env.axi.wvalid_prob = 1.0;
+  info("W beat released; ID %d has %d of %d beats", x_id, x->beats_received, x->len + 1);
+
+  // Wait for every read, and describe where R stopped if it does
+  const uint64_t kQuiet = 5000;
+  while (!env.axi.idle()) {
+    if (Log::cycle - std::max(p->last_r, released) > kQuiet) {
+      int next = x->beats_received <= x->len ? x->beat_op[size_t(x->beats_received)] : -1;
+      uint64_t next_line = x_line + uint64_t(std::max(next, 0));
+      auto acquired = p->first_acquire.find(next_line);
+      std::string next_state = acquired == p->first_acquire.end()
+                                   ? "no ReadShared sent"
+                                   : "ReadShared at cycle " + std::to_string(acquired->second);
+      size_t blocked = std::count_if(blockers.begin(), blockers.end(), [](AxiRead* r) { return !r->done; });
+      size_t waiting = std::count_if(others.begin(), others.end(), [](AxiRead* r) { return !r->done; });
+      int evicted = 0;
+      for (int l = 0; l < held; ++l) evicted += int(p->released.count(blocker_line + uint64_t(l)));
+      fail("R stopped after cycle %llu: ID %d has %d of %d beats and waits for line op %d (line 0x%llx, %s); "
+           "%zu of %zu reads of stream 1 and %zu of %zu reads of IDs 3 to 5 unanswered, the write %s; expected every "
+           "beat, OKAY but for line op %d; ARREADY low since cycle %llu, CleanEvict sent for %d of the %d lines of "
+           "stream 1",
+           (unsigned long long)p->last_r, x_id, x->beats_received, x->len + 1, next, (unsigned long long)next_line,
+           next_state.c_str(), blocked, blockers.size(), waiting, others.size(),
+           gate->answered ? "answered" : "unanswered", lost, (unsigned long long)p->arready_low_since, evicted,
+           held);
+      return;
+    }
+    env.step();
+  }
+  info("every read answered by cycle %llu", (unsigned long long)p->last_r);
+
+  // Check the burst line op by line op, then every other read
+  for (int n = 0; n < x_lines; ++n) {
+    int want = n == lost ? RESP_SLVERR : RESP_OKAY;
+    int got = x->lines[size_t(n)].resp;
+    if (got != want)
+      fail("line op %d of ID %d answered %s, expected %s", n, x_id, got == RESP_OKAY ? "OKAY" : "SLVERR",
+           want == RESP_OKAY ? "OKAY" : "SLVERR");
+  }
+  Cycle slverr = x->lines[size_t(lost)].first_beat;
+  if (slverr < flit + window_lo)
+    fail("SLVERR %llu cycles after the lost acquire, before the timeout", (unsigned long long)(slverr - flit));
+  for (AxiRead* r : blockers) expect(!r->failed(), "every read of stream 1 answered OKAY");
+  for (AxiRead* r : others) expect(!r->failed(), "every read of IDs 3 to 5 answered OKAY");
+  expect(gate->answered && gate->bresp == RESP_OKAY, "the held write answered OKAY");
+  info("line op %d answered SLVERR at cycle %llu, %llu cycles after its acquire; %llu R beats, %llu of them SLVERR",
+       lost, (unsigned long long)slverr, (unsigned long long)(slverr - flit), (unsigned long long)env.axi.r_count(),
+       (unsigned long long)env.axi.r_slverr());
+
+  // Check the log and the quarantined tracker
+  expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_TIMEOUT, "read timeout logged");
+  expect_csr(env, TCB_ERR_ID, uint32_t(x_id), "ERR_ID holds the ARID");
+  expect_csr(env, TCB_ERR_STREAM, uint32_t(x_id & 63), "ERR_STREAM holds the read's stream");
+  expect_csr(env, TCB_ERR_ADDR_LO, uint32_t(lost_line * 64), "ERR_ADDR_LO holds the lost line");
+  expect_csr(env, TCB_ERR_ADDR_HI, uint32_t((lost_line * 64) >> 32), "ERR_ADDR_HI holds the lost line");
+  expect_csr(env, TCB_CNT_TIMEOUTS, 1, "CNT_TIMEOUTS counts one timeout");
+  expect_csr(env, TCB_CNT_ERRORS, 1, "CNT_ERRORS counts the timeout only");
+  expect(env.read_stream_errors() == 0, "a timed-out read leaves the stream error state alone");
+  expect(p->withheld == 1 && p->busy.count(p->lost_txn) == 1, "one acquire and no CleanEvict for the lost line");
+  expect((env.csr_read(TCB_STATUS) & TCB_STATUS_IDLE) == 0, "STATUS.IDLE low with a quarantined read tracker");
+
+  // Drain the write, then check what the home holds
+  env.csr_write(TCB_CTRL, TCB_CTRL_DRAIN);
+  env.run_until([&] { return !env.home.bridge_holds(gate_line); }, 20000, "the held write to be written back");
+  env.axi.final_check();
+  env.ref.final_check();
+  env.csr_write(TCB_CTRL, 0);
+
+  // Reset to end the quarantine, then read the lost line again
+  env.home.acquire_hook = nullptr;
+  env.monitor = nullptr;
+  env.reset(4);
+  AxiRead* again = env.axi.read_lines(x_id, lost_line * 64, 1);
+  if (!wait_r(env, again, 20000)) return;
+  expect(!again->failed(), "read of the lost line after reset answered OKAY");
+  env.finish();
+}
+
+}  // namespace
+
+TB_TEST(r_stall_lost_response, 400000) { r_stall_run(env, args, LostOp::FIRST); }
+
+TB_TEST(r_stall_lost_middle, 400000) { r_stall_run(env, args, LostOp::MIDDLE); }
+
+TB_TEST(r_stall_lost_last, 400000) { r_stall_run(env, args, LostOp::LAST); }
 
 // Reset under read traffic, and an AR in the first cycle after reset
 
