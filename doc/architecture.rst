@@ -1006,10 +1006,12 @@ read or write that has no successor yet therefore picks its leave only when no
 insert (a write or read allocation) was made two or three cycles before the
 pick, because such an insert can still link behind it in the pick or the leave
 cycle. This delays only the freeing of that tracker, since an op that does link
-behind it ends the wait. In the write tracker a copy landing takes the leave
-port ahead of a picked leave. A picked leave of a chain-failed write that a
-landing holds back is dropped and picked again, because the insert check
-covers only a leave in the cycle after the pick.
+behind it ends the wait. The CAM signals these inserts to both tracker arrays
+on ``insert_pending``, which is set while an insert is in its resolve stage or
+returns its link. In the write tracker a copy landing takes the leave port
+ahead of a picked leave. A picked leave of a chain-failed write that a landing
+holds back is dropped and picked again, because the insert check covers only a
+leave in the cycle after the pick.
 
 The CSR block has an error port for each tracker array. It counts every report
 of a cycle in ``CNT_ERRORS`` and logs the first by a fixed order: write
@@ -1038,6 +1040,11 @@ trackers, read trackers, ingress, ring context.
      - in
      - Read tracker of a read link, recorded as the successor of its write
        predecessor.
+   * - ``insert_pending``
+     - ``tcb_conflict_cam``
+     - out
+     - A write or read insert has its link still to come. It drives
+       ``insert_pending`` of both tracker arrays.
    * - ``m_poison_valid``, ``m_poison_idx``
      - ``tcb_rd_tracker``
      - out

@@ -29,9 +29,10 @@ module tcb_conflict_cam #(
     output wire                        m_rlink_head,
     output wire [$clog2(NUM_WT)+1-1:0] m_rlink_pred,
 
-    // Chain heads
+    // Chain heads, and an insert whose link is still on its way
     output wire [NUM_WT-1:0] head_w,
     output wire [NUM_RT-1:0] head_r,
+    output wire              insert_pending,
 
     // Head removal
     input wire                      s_wleave_valid,
@@ -409,6 +410,13 @@ module tcb_conflict_cam #(
     rlink_pred_reg <= rlink_pred_next;
   end
 
+  // Flag recent inserts
+  // An insert made two or three cycles ago is in the resolve stage or returns
+  // its link now, so it can still link behind a tail whose leave a tracker
+  // picks in this cycle.
+  wire insert_resolving = res_w_valid_reg | res_r_valid_reg;
+  wire insert_linking = wlink_valid_reg | rlink_valid_reg;
+
   // Search for the snoop
   // The vector shows the table as it stands in the next cycle: entries that
   // leave now are dropped and entries the resolve stage writes now are added.
@@ -453,6 +461,7 @@ module tcb_conflict_cam #(
   assign m_rlink_pred = rlink_pred_reg;
   assign head_w = head_reg[NUM_WT-1:0];
   assign head_r = head_reg[NUM_ENTRIES-1:NUM_WT];
+  assign insert_pending = insert_resolving | insert_linking;
   assign snp_match_w = snp_match_reg[NUM_WT-1:0];
   assign snp_match_r = snp_match_reg[NUM_ENTRIES-1:NUM_WT];
 

@@ -51,6 +51,9 @@ module tcb_rd_tracker #(
     input wire                        s_wlink_head,
     input wire [$clog2(NUM_WT)+1-1:0] s_wlink_pred,
 
+    // CAM insert two or three cycles ago, whose link is still due
+    input wire insert_pending,
+
     // Chain heads and removal
     input  wire [        NUM_RT-1:0] head_vec,
     output wire                      m_leave_valid,
@@ -275,21 +278,6 @@ module tcb_rd_tracker #(
   );
   wire [ENTRY_W-1:0] succ_r_entry = {1'b1, {(WT_IDX_W - RT_IDX_W) {1'b0}}, s_rlink_idx};
   wire [ENTRY_W-1:0] succ_w_entry = {1'b0, s_wlink_idx};
-
-  // Track CAM inserts of the last three cycles. A link returns three cycles after its
-  // insert, so an insert two or three cycles before a leave pick can still link behind
-  // the picked entry in the pick or the leave cycle.
-  reg [2:0] insert_history_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      insert_history_reg <= 3'b000;
-    end else begin
-      insert_history_reg <= {insert_history_reg[1:0], s_walloc_valid | alloc_fire};
-    end
-  end
-
-  wire insert_pending = insert_history_reg[1] | insert_history_reg[2];
 
   // Acquire picked outside and kept in a hold register
   localparam ACQ_W = `TCB_ACQ_OP_W + ADDR_W;

@@ -54,8 +54,8 @@ module tcb_wr_tracker #(
     input wire                        s_rlink_head,
     input wire [$clog2(NUM_WT)+1-1:0] s_rlink_pred,
 
-    // Read allocation, a CAM insert whose link can name a write tracker
-    input wire s_ralloc_valid,
+    // CAM insert two or three cycles ago, whose link is still due
+    input wire insert_pending,
 
     // Chain heads and removal
     input  wire [        NUM_WT-1:0] head_vec,
@@ -419,21 +419,6 @@ module tcb_wr_tracker #(
       rlink_dec;
   wire [ENTRY_W-1:0] succ_w_entry = {1'b0, s_wlink_idx};
   wire [ENTRY_W-1:0] succ_r_entry = {1'b1, {(IDX_W - RT_IDX_W) {1'b0}}, s_rlink_idx};
-
-  // Track CAM inserts of the last three cycles. A link returns three cycles after its
-  // insert, so an insert two or three cycles before a leave pick can still link behind
-  // the picked entry in the pick or the leave cycle.
-  reg [2:0] insert_history_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      insert_history_reg <= 3'b000;
-    end else begin
-      insert_history_reg <= {insert_history_reg[1:0], alloc_fire | s_ralloc_valid};
-    end
-  end
-
-  wire insert_pending = insert_history_reg[1] | insert_history_reg[2];
 
   // Inheritance copy: pick a destination into a hold register, check its source there
   wire [IDX_W-1:0] copy_pick;

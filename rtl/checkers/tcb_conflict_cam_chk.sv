@@ -24,6 +24,7 @@ module tcb_conflict_cam_chk #(
     input logic              m_rlink_head,
     input logic [NUM_WT-1:0] head_w,
     input logic [NUM_RT-1:0] head_r,
+    input logic              insert_pending,
     input logic              s_wleave_valid,
     input logic [ IDX_W-1:0] s_wleave_idx,
     input logic              s_rleave_valid,
@@ -269,6 +270,21 @@ module tcb_conflict_cam_chk #(
                    m_rlink_valid |-> valid_reg[{1'b1, m_rlink_idx}] &&
                    head_r[m_rlink_idx] == m_rlink_head);
 
+  // Recent inserts
+  // An insert made out of reset sets the flag two and three cycles later
+  // unless a reset comes first, and nothing else sets it.
+  logic insert_made;
+  assign insert_made = rst_n && (s_wins_valid || s_rins_valid);
+
+  a_insert_pending_set :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_made |-> ##2 insert_pending [* 2]);
+
+  a_insert_pending_clear :
+  assert property (@(posedge clk) !insert_made [* 2] |-> ##2 !insert_pending);
+
+  a_insert_pending_reset :
+  assert property (@(posedge clk) !rst_n |=> !insert_pending [* 2]);
+
   // Snoop match
   a_snoop_exact :
   assert property (@(posedge clk) disable iff (!rst_n) {snp_match_r, snp_match_w} == snp_expect);
@@ -293,6 +309,7 @@ bind tcb_conflict_cam tcb_conflict_cam_chk #(
     .m_rlink_head(m_rlink_head),
     .head_w(head_w),
     .head_r(head_r),
+    .insert_pending(insert_pending),
     .s_wleave_valid(s_wleave_valid),
     .s_wleave_idx(s_wleave_idx),
     .s_rleave_valid(s_rleave_valid),

@@ -39,6 +39,7 @@ module tb_conflict_cam #(
   logic  [ENTRY_W-1:0] m_rlink_pred;
   logic  [ NUM_WT-1:0] head_w;
   logic  [ NUM_RT-1:0] head_r;
+  logic                insert_pending;
   logic                s_wleave_valid;
   logic  [  IDX_W-1:0] s_wleave_idx;
   logic                s_rleave_valid;
@@ -70,6 +71,7 @@ module tb_conflict_cam #(
       .m_rlink_pred(m_rlink_pred),
       .head_w(head_w),
       .head_r(head_r),
+      .insert_pending(insert_pending),
       .s_wleave_valid(s_wleave_valid),
       .s_wleave_idx(s_wleave_idx),
       .s_rleave_valid(s_rleave_valid),
@@ -98,6 +100,7 @@ module tb_conflict_cam #(
   int    line_tail              [     line_t];
   int    wlink_due              [          $];
   int    rlink_due              [          $];
+  int    insert_cycles          [          $];
   bit    snp_pending;
   line_t snp_pending_addr;
 
@@ -139,6 +142,7 @@ module tb_conflict_cam #(
   int    cov_snoop_resolving;
   int    cov_snoop_leave;
   int    cov_insert_after_reset;
+  int    cov_insert_pending;
 
   function automatic bit chance(int percent);
     return $urandom_range(99, 0) < percent;
@@ -171,6 +175,7 @@ module tb_conflict_cam #(
     line_tail.delete();
     wlink_due.delete();
     rlink_due.delete();
+    insert_cycles.delete();
     snp_pending = 1'b0;
   endfunction
 
@@ -216,6 +221,7 @@ module tb_conflict_cam #(
       head_from[entry] = cycle + LINK_LATENCY;
     end
     line_tail[line] = entry;
+    if (insert_cycles.size() == 0 || insert_cycles[$] != cycle) insert_cycles.push_back(cycle);
     if (entry < NUM_WT) wlink_due.push_back(entry);
     else rlink_due.push_back(entry);
   endfunction
@@ -306,6 +312,7 @@ module tb_conflict_cam #(
   task automatic check_outputs();
     logic [NUM_ENTRIES-1:0] expect_head;
     logic [NUM_ENTRIES-1:0] expect_match;
+    logic                   expect_pending;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       expect_head[e] = model_head(e);
       expect_match[e] = snp_pending && present[e] &&
@@ -325,6 +332,22 @@ module tb_conflict_cam #(
 
     check_link(1'b0);
     check_link(1'b1);
+
+    // An insert two or three cycles ago still has its link to come
+    while (insert_cycles.size() != 0 && insert_cycles[0] < cycle - LINK_LATENCY) begin
+      void'(insert_cycles.pop_front());
+    end
+    expect_pending = 1'b0;
+    foreach (insert_cycles[k]) begin
+      if (insert_cycles[k] >= cycle - LINK_LATENCY && insert_cycles[k] < cycle - 1)
+        expect_pending = 1'b1;
+    end
+    if (insert_pending !== expect_pending) begin
+      fail($sformatf("insert_pending %b, expected %b", insert_pending, expect_pending));
+    end else begin
+      passed++;
+    end
+    if (expect_pending) cov_insert_pending++;
 
     if ({snp_match_r, snp_match_w} !== expect_match) begin
       fail($sformatf("snoop match %h, expected %h", {snp_match_r, snp_match_w}, expect_match));
@@ -493,6 +516,7 @@ module tb_conflict_cam #(
     check_cover("snoop_resolving", cov_snoop_resolving);
     check_cover("snoop_leave", cov_snoop_leave);
     check_cover("insert_after_reset", cov_insert_after_reset);
+    check_cover("insert_pending", cov_insert_pending);
 
     $display("conflict_cam: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "conflict_cam: failed");

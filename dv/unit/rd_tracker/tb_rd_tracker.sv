@@ -158,6 +158,7 @@ module tb_rd_tracker #(
   logic [WT_IDX_W-1:0] s_wlink_idx;
   logic s_wlink_head;
   logic [WT_IDX_W:0] s_wlink_pred;
+  logic insert_pending;
   logic [NUM_RT-1:0] head_vec;
   logic m_leave_valid;
   logic [RT_IDX_W-1:0] m_leave_idx;
@@ -250,6 +251,7 @@ module tb_rd_tracker #(
       .s_wlink_idx(s_wlink_idx),
       .s_wlink_head(s_wlink_head),
       .s_wlink_pred(s_wlink_pred),
+      .insert_pending(insert_pending),
       .head_vec(head_vec),
       .m_leave_valid(m_leave_valid),
       .m_leave_idx(m_leave_idx),
@@ -376,6 +378,7 @@ module tb_rd_tracker #(
   longint resolve_at[$];
   int link_now_r;
   int link_now_w;
+  longint insert_cycles[$];
   int poison_q[$];
   int err_expect[$];
   int err_expect_type[$];
@@ -474,6 +477,7 @@ module tb_rd_tracker #(
     ret_op = -1;
     link_now_r = -1;
     link_now_w = -1;
+    insert_cycles.delete();
   endtask
 
   task automatic drive_idle();
@@ -484,6 +488,7 @@ module tb_rd_tracker #(
     fence_vec <= '0;
     s_rlink_valid <= 0;
     s_wlink_valid <= 0;
+    insert_pending <= 0;
     head_vec <= '0;
     s_poison_valid <= 0;
     m_acq_ready <= 0;
@@ -746,6 +751,7 @@ module tb_rd_tracker #(
       resolve_q.push_back(w);
       resolve_rd.push_back(0);
       resolve_at.push_back(cycle + 2);
+      insert_cycles.push_back(cycle);
       n_walloc++;
     end
 
@@ -756,6 +762,7 @@ module tb_rd_tracker #(
             "allocation of class %0d that is not allowed", s_alloc_class));
       if (s_alloc_rcur) n_rcur++;
       on_alloc(pending_op, int'(s_alloc_idx));
+      insert_cycles.push_back(cycle);
       pending_valid = 0;
     end
 
@@ -1207,6 +1214,11 @@ module tb_rd_tracker #(
         else s_wlink_pred <= '0;
       end
     end
+
+    // Flag an insert of two or three cycles before the next cycle, whose link is still due
+    while (insert_cycles.size() > 0 && insert_cycles[0] < cycle - 2)
+      void'(insert_cycles.pop_front());
+    insert_pending <= insert_cycles.size() > 0 && insert_cycles[0] < cycle;
 
     // Head bits of the next cycle
     next_head = '0;

@@ -128,7 +128,7 @@ module tb_wr_tracker #(
   logic [RT_IDX_W-1:0] s_rlink_idx;
   logic s_rlink_head;
   logic [IDX_W:0] s_rlink_pred;
-  logic s_ralloc_valid;
+  logic insert_pending;
   logic m_poison_valid;
   logic [RT_IDX_W-1:0] m_poison_idx;
   logic s_poison_valid;
@@ -250,7 +250,7 @@ module tb_wr_tracker #(
       .s_rlink_idx(s_rlink_idx),
       .s_rlink_head(s_rlink_head),
       .s_rlink_pred(s_rlink_pred),
-      .s_ralloc_valid(s_ralloc_valid),
+      .insert_pending(insert_pending),
       .head_vec(head_vec),
       .m_leave_valid(m_leave_valid),
       .m_leave_idx(m_leave_idx),
@@ -481,6 +481,9 @@ module tb_wr_tracker #(
   int spoison_q[$];
   longint spoison_at[$];
 
+  // Cycles of CAM inserts, write allocations and reads, whose links may still be due
+  longint insert_cycles[$];
+
   // Traffic knobs
   int alloc_pct;
   int snoop_pct;
@@ -593,6 +596,7 @@ module tb_wr_tracker #(
     end
     spoison_q.delete();
     spoison_at.delete();
+    insert_cycles.delete();
     fill_done_next = -1;
     pending_valid  = 0;
   endtask
@@ -602,7 +606,7 @@ module tb_wr_tracker #(
     s_wdone_valid <= 0;
     s_wlink_valid <= 0;
     s_rlink_valid <= 0;
-    s_ralloc_valid <= 0;
+    insert_pending <= 0;
     s_poison_valid <= 0;
     s_aexe_done_valid <= 0;
     class_allow <= '1;
@@ -1244,6 +1248,7 @@ module tb_wr_tracker #(
       link_at[i] = cycle + LINK_LATENCY;
       link_q.push_back(i);
       link_q_at.push_back(cycle + LINK_LATENCY);
+      insert_cycles.push_back(cycle);
       wdone_q.push_back(i);
       wdone_at.push_back(cycle + (run_mode ? 2 : $urandom_range(10, 2)));
       if (run_mode) run_alloc++;
@@ -1452,9 +1457,14 @@ module tb_wr_tracker #(
       s_rlink_pred  <= (pos > 0) ? pred_code(chain[l][pos-1]) : '0;
     end
 
-    // Insert a queued read into the CAM in time for its link
-    s_ralloc_valid <= 0;
-    foreach (rlink_q_at[k]) if (rlink_q_at[k] == cycle + 1 + LINK_LATENCY) s_ralloc_valid <= 1;
+    // Record the CAM insert of a queued read, made three cycles before its link
+    foreach (rlink_q_at[k])
+    if (rlink_q_at[k] == cycle + 1 + LINK_LATENCY) insert_cycles.push_back(cycle + 1);
+
+    // Flag an insert of two or three cycles before the next cycle, whose link is still due
+    while (insert_cycles.size() > 0 && insert_cycles[0] < cycle + 1 - LINK_LATENCY)
+      void'(insert_cycles.pop_front());
+    insert_pending <= insert_cycles.size() > 0 && insert_cycles[0] < cycle;
 
     next_head = '0;
     for (int l = 0; l < LINES; l++) begin
