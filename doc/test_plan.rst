@@ -220,6 +220,21 @@ Corner cases
      - ``r_stall_lost_response``, ``r_stall_lost_middle``,
        ``r_stall_lost_last``
      - ``cov_read_timeout``
+   * - A begun read burst that gives up R to other IDs while a read line op
+       is quarantined. The AXI master accepts an R beat of another ID inside a
+       begun burst only between two line ops of that burst, and only if a read
+       acquire could have timed out at some cycle since the burst's latest
+       beat. It counts a ReadShared or ReadNoSnoop as possibly timed out from
+       the lower end of its timeout window (interface specification, Timeout
+       and quarantine) until its answer or reset, with the age counted from
+       the first flit through retries and ``TIMEOUT`` taken from the APB
+       writes. After a change of ``TIMEOUT`` the shortest tick period wins,
+       and an acquire that was outstanding while ``TIMEOUT`` was 0 may time
+       out as soon as it is set again. The paused burst keeps the head of its
+       ID, so no younger response of the ID can pass it
+     - ``r_stall_lost_response``, ``r_stall_lost_middle``,
+       ``r_stall_lost_last``
+     - none
    * - Refused bursts and malformed atomics
      - ``dr13_refused_then_write``, ``atomic_refused``, ``refused_ar``
      - ``cov_aw_refused_burst``, ``cov_atomic_malformed``,

@@ -317,17 +317,37 @@ void AxiMaster::sample(const BridgeIn& in, const BridgeOut& out) {
           (unsigned long long)r->addr, r->len, r->size, r->burst, r->user, r->spec.refused ? " (refused)" : "");
   }
 
-  // Read data, in per-ID order and contiguous within a burst
+  // Note the latest cycle in which a read line op may have been quarantined
+  if (reads_outstanding_ && read_timeout_possible && read_timeout_possible()) quarantine_seen_ = Log::cycle;
+
+  // Read data, in per-ID order
   if (out.rvalid && in.rready) {
+    for (AxiRead* open : r_open_)
+      if (open->id != out.rid && !open->paused) pass_over(open, out.rid);
     std::deque<AxiRead*>& wait = r_wait_[out.rid];
-    if (r_open_id_ >= 0 && r_open_id_ != out.rid) {
-      fail("axi: R beat on ID 0x%02x inside the burst of ID 0x%02x, whose beats must be contiguous", out.rid,
-           r_open_id_);
-    } else if (!reads_built || wait.empty()) {
+    if (!reads_built || wait.empty())
       fail("axi: R beat on ID 0x%02x with no read outstanding on that ID (answered twice, or never asked)", out.rid);
-    } else {
+    else
       read_beat(wait.front(), out);
-    }
+  }
+}
+
+// A begun burst may give up R to other IDs only between two of its line ops,
+// and only if a read line op may have been quarantined at some cycle since its
+// latest beat. It then stays at the head of its ID until it ends.
+void AxiMaster::pass_over(AxiRead* r, int rid) {
+  int next = r->beats_received;
+  r->paused = true;
+  if (r->spec.refused || r->atomic || r->beat_op[next] == r->beat_op[next - 1]) {
+    fail("axi: R beat on ID 0x%02x inside a line op of the burst of ID 0x%02x, after beat %d of %d", rid, r->id, next,
+         r->len + 1);
+  } else if (quarantine_seen_ == kNever || quarantine_seen_ < r->latest_r_cycle) {
+    fail("axi: R beat on ID 0x%02x inside the burst of ID 0x%02x, after beat %d of %d, with no read line op that "
+         "could be quarantined since cycle %llu",
+         rid, r->id, next, r->len + 1, (unsigned long long)r->latest_r_cycle);
+  } else {
+    ++r_pauses_;
+    debug(1, "axi: burst of ID 0x%02x gives up R to ID 0x%02x after beat %d of %d", r->id, rid, next, r->len + 1);
   }
 }
 
@@ -338,8 +358,14 @@ void AxiMaster::read_beat(AxiRead* r, const BridgeOut& out) {
   ++r_count_;
   last_r_cycle_ = Log::cycle;
   if (r->first_r_cycle == kNever) r->first_r_cycle = Log::cycle;
+  r->latest_r_cycle = Log::cycle;
   bool last = r->beats_received == r->len + 1;
-  r_open_id_ = last ? -1 : r->id;
+  if (r->paused) debug(1, "axi: burst of ID 0x%02x takes R back at beat %d of %d", r->id, beat + 1, r->len + 1);
+  r->paused = false;
+  if (last && beat > 0)
+    r_open_.erase(std::find(r_open_.begin(), r_open_.end(), r));
+  else if (!last && beat == 0)
+    r_open_.push_back(r);
   if (out.rlast != last) fail("axi: RLAST %d on beat %d of a %d-beat read on ID 0x%02x", out.rlast, beat + 1, r->len + 1, r->id);
   if (out.rresp != RESP_OKAY) ++r_slverr_;
   bool zero = std::all_of(out.rdata.begin(), out.rdata.end(), [](uint8_t b) { return b == 0; });
@@ -387,7 +413,8 @@ void AxiMaster::reset() {
   ar_queue_.clear();
   for (auto& q : r_wait_) q.clear();
   reads_outstanding_ = 0;
-  r_open_id_ = -1;
+  r_open_.clear();
+  quarantine_seen_ = kNever;
   aw_presented_ = false;
   w_presented_ = false;
   ar_presented_ = false;

@@ -58,7 +58,10 @@ struct AxiRead {
   Cycle ar_cycle = kNever;
   Cycle first_r_cycle = kNever;
   Cycle last_r_cycle = kNever;
+  Cycle latest_r_cycle = kNever;
   int beats_received = 0;
+  // Begun, and passed over on R by another ID since its latest beat
+  bool paused = false;
   bool done = false;
   std::vector<Line> data;
   std::vector<int> resp;
@@ -110,7 +113,11 @@ class AxiMaster {
   Cycle last_r_cycle() const { return last_r_cycle_; }
   Cycle last_b_cycle() const { return last_b_cycle_; }
   Cycle first_aw_cycle() const { return first_aw_cycle_; }
+  uint64_t r_pauses() const { return r_pauses_; }
   void final_check();
+
+  // Whether a read line op may be quarantined after a timeout, from the home's view of the pins
+  std::function<bool()> read_timeout_possible;
 
   // Backpressure and pacing
   double bready_prob = 1.0;
@@ -146,8 +153,11 @@ class AxiMaster {
   Line r_held_data_{};
   uint8_t r_held_resp_ = 0;
   bool r_held_last_ = false;
-  // ID whose burst has started on R and not ended
-  int r_open_id_ = -1;
+  // Bursts that have started on R and not ended
+  std::vector<AxiRead*> r_open_;
+  Cycle quarantine_seen_ = kNever;
+  uint64_t r_pauses_ = 0;
+  void pass_over(AxiRead* r, int rid);
   uint64_t ar_count_ = 0;
   uint64_t r_count_ = 0;
   uint64_t r_slverr_ = 0;

@@ -10,6 +10,7 @@ Env::Env(Dut& d, uint64_t seed)
   wall_start_ = std::chrono::steady_clock::now();
   ref.bridge_holds = [this](uint64_t line) { return home.bridge_holds(line); };
   ref.home_value = [this](uint64_t line) { return home.coherent_value(line); };
+  axi.read_timeout_possible = [this] { return home.read_timeout_possible(); };
   home.config.num_wt = dut.num_wt();
   home.config.num_rt = dut.num_rt();
 }
@@ -262,6 +263,9 @@ void Env::print_summary() {
   info("snoop answer: max %llu cycles (bound 8), %llu observations checked, %llu line ops applied",
        (unsigned long long)home.stats.max_snoop_latency, (unsigned long long)ref.observations(),
        (unsigned long long)ref.applied_ops());
+  if (axi.r_pauses())
+    info("%llu read bursts gave up R to other IDs while a read line op could be quarantined",
+         (unsigned long long)axi.r_pauses());
 }
 
 }  // namespace tb

@@ -3,6 +3,8 @@
 
 #include <algorithm>
 
+#include "tcb_regs.h"
+
 namespace tb {
 
 namespace {
@@ -132,6 +134,10 @@ void Home::bridge_reset() {
   ns_txn_line_.clear();
   acq_txn_.clear();
   shared_txn_.clear();
+  for (ReadAge& a : read_age_) a = ReadAge();
+  read_waiting_ = 0;
+  timeout_seen_ = TCB_TIMEOUT_RESET;
+  apb_setup_seen_ = false;
 }
 
 // Outputs to the bridge
@@ -426,6 +432,43 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
     debug(2, "home: %s txn %d line 0x%llx", rel_name(r.op), txn, (unsigned long long)r.addr);
   }
 
+  // Age the read acquires from their first flit through retries, until their answer
+  for (int k = 0; k < 2; ++k)
+    if (in.rsp_valid[k] && in.rsp_txn[k] >= kReadTxnBase && in.rsp_op[k] != RSP_RETRY) {
+      ReadAge& a = read_age_[in.rsp_txn[k]];
+      read_waiting_ -= a.waiting;
+      a.waiting = a.expired = false;
+    }
+  if (in.dat_valid && in.dat_txn >= kReadTxnBase) {
+    ReadAge& a = read_age_[in.dat_txn];
+    read_waiting_ -= a.waiting;
+    a.waiting = a.expired = false;
+  }
+  if (out.racq.valid) {
+    ReadAge& a = read_age_[out.racq.txn];
+    if (!a.waiting || a.line != out.racq.addr) {
+      read_waiting_ += !a.waiting;
+      a.waiting = true;
+      a.expired = false;
+      a.line = out.racq.addr;
+      a.first_flit = Log::cycle;
+      a.period = (timeout_seen_ + 7) / 8;
+    }
+  }
+
+  // Follow TIMEOUT through the APB writes the bridge performs
+  if (in.psel && !in.penable) {
+    apb_setup_seen_ = true;
+  } else if (in.psel && in.penable && out.pready) {
+    if (apb_setup_seen_ && in.pwrite && (in.paddr & 0xffc) == TCB_TIMEOUT) {
+      uint32_t value = timeout_seen_;
+      for (int b = 0; b < 2; ++b)
+        if (in.pstrb >> b & 1) value = (value & ~(0xffu << 8 * b)) | (in.pwdata & (0xffu << 8 * b));
+      timeout_written(value & TCB_TIMEOUT_MASK);
+    }
+    apb_setup_seen_ = false;
+  }
+
   const AcqFlit* acqs[2] = {&out.wacq, &out.racq};
   for (int k = 0; k < 2; ++k) {
     const AcqFlit& a = *acqs[k];
@@ -538,6 +581,30 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
 
   // CPU agents
   for (int c = 0; c < int(cpus_.size()); ++c) cpu_step(c);
+}
+
+bool Home::read_age_expired(const ReadAge& a) const {
+  if (!a.waiting) return false;
+  return a.expired || (timeout_seen_ && Log::cycle - a.first_flit >= 8 * a.period + 2);
+}
+
+bool Home::read_timeout_possible() const {
+  if (!read_waiting_) return false;
+  for (int txn = kReadTxnBase; txn < 256; ++txn)
+    if (read_age_expired(read_age_[txn])) return true;
+  return false;
+}
+
+void Home::timeout_written(uint32_t value) {
+  // Keep the shortest tick period each read acquire has seen, so that its window never opens late.
+  // Ages count on while TIMEOUT is 0 at a rate the pins do not show, so such a request may time out
+  // as soon as TIMEOUT is set again.
+  for (ReadAge& a : read_age_) {
+    if (!a.waiting) continue;
+    a.expired = read_age_expired(a);
+    a.period = std::min<uint64_t>(a.period, (value + 7) / 8);
+  }
+  timeout_seen_ = value;
 }
 
 void Home::schedule_credit(int cls) {

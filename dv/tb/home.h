@@ -123,6 +123,8 @@ class Home {
   void final_check();
   std::string pending_summary() const;
   uint64_t snoops_outstanding() const { return snoops_out_.size(); }
+  // A read acquire has had no answer and is old enough to have timed out, as the pins show it
+  bool read_timeout_possible() const;
 
   // Sent by the bridge and not yet credited, for the credit checks
   int credits_held(int cls) const { return int(given_[cls] - used_[cls]); }
@@ -291,6 +293,21 @@ class Home {
   std::unordered_map<int, uint64_t> ns_txn_line_;
   std::unordered_map<int, std::deque<Txn*>> acq_txn_;
   std::unordered_map<uint64_t, int> shared_txn_;
+
+  // Read acquires and TIMEOUT as the pins show them, for the timeout window
+  struct ReadAge {
+    bool waiting = false;
+    bool expired = false;
+    uint64_t line = 0;
+    Cycle first_flit = 0;
+    uint64_t period = 0;
+  };
+  ReadAge read_age_[256];
+  int read_waiting_ = 0;
+  uint32_t timeout_seen_ = 0;
+  bool apb_setup_seen_ = false;
+  void timeout_written(uint32_t value);
+  bool read_age_expired(const ReadAge& a) const;
 };
 
 }  // namespace tb

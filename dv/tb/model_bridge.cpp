@@ -180,6 +180,7 @@ class ModelBridge : public Dut {
   void read_progress();
   void report_read(int r);
   int r_candidate() const;
+  bool read_quarantined() const;
   void read_housekeeping();
 
   std::string fault_;
@@ -245,6 +246,8 @@ class ModelBridge : public Dut {
   uint64_t stream_writes_allocated_[64] = {};
   int last_r_id_ = -1;
   int r_current_ = -1;
+  // The burst that gave up R under the r_yield fault
+  int r_parked_ = -1;
   bool acq_turn_read_ = false;
   bool ack_turn_read_ = false;
   bool answered_twice_ = false;
@@ -302,6 +305,7 @@ void ModelBridge::clear() {
   for (int st = 0; st < 64; ++st) stream_writes_queued_[st] = stream_passed_[st] = stream_writes_allocated_[st] = 0;
   last_r_id_ = -1;
   r_current_ = -1;
+  r_parked_ = -1;
   acq_turn_read_ = ack_turn_read_ = false;
 }
 
@@ -508,6 +512,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   }
   out.arready = read_bursts_.size() < size_t(kBursts) && read_alloc_queue_.size() < 16;
   if (r_current_ < 0) r_current_ = r_candidate();
+  if (r_current_ >= 0 && r_current_ == r_parked_) r_parked_ = -1;
   if (r_current_ >= 0) {
     const ReadBurst& rb = read_bursts_[uint64_t(r_current_)];
     int op = rb.refused ? 0 : rb.beat_op[rb.beats_sent];
@@ -709,6 +714,7 @@ void ModelBridge::clock() {
   }
   if (out.rvalid && in.rready) {
     ReadBurst& rb = read_bursts_[uint64_t(r_current_)];
+    last_r_id_ = rb.id;
     if (++rb.beats_sent == rb.beats_total) {
       r_order_[rb.id].erase(std::find(r_order_[rb.id].begin(), r_order_[rb.id].end(), rb.uid));
       // The r_twice fault answers one burst a second time
@@ -719,11 +725,16 @@ void ModelBridge::clock() {
       } else {
         read_bursts_.erase(rb.uid);
       }
+      r_current_ = r_parked_;
+      r_parked_ = -1;
+    } else if (fault("r_interleave") && !read_quarantined()) {
       r_current_ = -1;
-    } else if (fault("r_interleave")) {
+    } else if (fault("r_yield") && r_parked_ < 0 && !rb.refused && read_quarantined() &&
+               rb.beat_op[rb.beats_sent] != rb.beat_op[rb.beats_sent - 1]) {
+      // Give up R between two line ops, and take it back when the next burst ends
+      r_parked_ = r_current_;
       r_current_ = -1;
     }
-    last_r_id_ = rb.id;
   }
   if (out.wacq.valid) {
     --acq_credits_;
@@ -1402,13 +1413,20 @@ int ModelBridge::r_candidate() const {
       bool ready = b.refused || b.ops_reported == b.ops;
       if (ready) {
         bool better = pick < 0 || b.uid < uint64_t(pick);
-        if (fault("r_interleave") && pick >= 0) better = better ? id != last_r_id_ : read_bursts_.at(uint64_t(pick)).id == last_r_id_;
+        bool other_id = (fault("r_interleave") && !read_quarantined()) || r_parked_ >= 0;
+        if (other_id && pick >= 0) better = better ? id != last_r_id_ : read_bursts_.at(uint64_t(pick)).id == last_r_id_;
         if (better) pick = int(b.uid);
       }
       if (!fault("r_order") || ready) break;
     }
   }
   return pick;
+}
+
+bool ModelBridge::read_quarantined() const {
+  for (const ReadTracker& k : readers_)
+    if (k.used && k.quarantined) return true;
+  return false;
 }
 
 }  // namespace
