@@ -665,8 +665,8 @@ predecessor has left the chain.
      - The write waits until the atomic has executed and its new bytes have
        landed. It can then inherit the line like a write behind a committed
        write.
-   * - Any op behind a quarantined head
-     - Fails at once with SLVERR (see `Timeout and quarantine`_).
+   * - Any op behind a quarantined or chain-failed op
+     - Fails with SLVERR (see `Timeout and quarantine`_).
    * - AW and AR accepted in the same cycle
      - The AW is older, for stream order, chain order and per-ID R order.
    * - WriteBack and the home
@@ -1272,7 +1272,7 @@ Errors
      - SLVERR on B
      - stays in error state
      - Held line released with CleanEvict. Not logged.
-   * - Op behind a quarantined head
+   * - Op behind a quarantined or chain-failed op
      - SLVERR on B (or R)
      - error state (writes)
      - No fabric message. Not logged.
@@ -1351,42 +1351,66 @@ outstanding, and the ticks they have counted are kept. Ages go on counting
 while the timeout is disabled, so when you enable it, a request that has been
 outstanding for more than 65,536 cycles times out at the next tick.
 
-When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, a
-write or atomic puts its stream in the error state, and the stream's commit
-pointer may pass its ring entry, so the AXI port goes on. The tracker stays
-allocated as the head of its line with its transaction ID. It is quarantined
-until the late answer arrives or until reset:
+When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, and a
+write or atomic puts its stream in the error state. A timed-out acquire has no
+memory effect, while a timed-out WriteNoSnoop may still have written the line
+(see the late NsComp below). The stream's commit pointer may pass the failed
+entry, so the AXI port goes on. The tracker is quarantined. It stays allocated
+as the head of its line with its transaction ID until the late answer arrives
+or until reset, so the bridge never has two requests for one line on the
+fabric. A snoop to a line whose quarantined head is an acquire or a
+WriteNoSnoop is answered SnpRespI.
 
-* a late Grant, or late OK data of a ReadShared or ReadUnique, is
-  acknowledged with CompAck, and the line is then released with CleanEvict,
-  which leaves after the CompAck;
-* late data of a ReadNoSnoop ends the quarantine;
-* a late NsComp or WbAck ends the quarantine. A late NsComp means that the
-  home wrote the line after all, so the memory effect of a WriteNoSnoop that
-  timed out is unknown to software even though its B was SLVERR;
-* a late Retry or Error ends the quarantine, and the acquire is not resent.
+The failure passes along the line's chain. An op fails when the tail it links
+behind is a quarantined tracker or an op that has itself failed this way. This
+holds for reads and writes alike, for an op that linked before the timeout and
+for one that links later, also after the late answer. Such an op fails without
+waiting for the late answer, in the same way as a timed-out one. A write
+answers SLVERR on B, an atomic SLVERR on B and on R, and a read SLVERR on R with
+zero data. None of them has a memory effect. A failed write or atomic puts its
+stream in the error state, and a failed read leaves its stream alone. For
+example, a write behind a timed-out read fails and puts its stream in the error
+state, and a read that links behind that write fails as well.
 
-Every op already linked behind a quarantined head, and every op that links
-behind it later (also after the late answer, until the head has left), fails
-at once with SLVERR and no memory effect. A write or
-atomic failed this way puts its stream in the error state. A read failed this
-way returns SLVERR and leaves its stream alone. Such an op keeps its tracker
-until it becomes head and then leaves the chain with no fabric message (a
-failed op that holds a line releases it with CleanEvict). A snoop to a
-line whose quarantined head is an acquire or a WriteNoSnoop is answered
-SnpRespI.
+An op failed this way sends no fabric message and is not logged. It keeps its
+tracker until it is head of its line and its successor, if it has one, has been
+sent the failure, and it then leaves the chain. The quarantined tracker leaves
+in the same way once its late answer has been handled. The line therefore goes
+on failing every op that links into it until the last quarantined or failed
+tracker has left, and an op that links after that acquires as usual. If the
+late answer never comes, the quarantined tracker and every tracker failed
+behind it stay until reset, and every later op to that line fails.
 
-The failure passes between reads and writes in the same way. A write behind a
-timed-out read fails at once, answers SLVERR on B and puts its stream in the
-error state, and a read linked behind that write fails as well.
+The late answer ends the quarantine. It changes no AXI response and is not
+logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Late answer
+     - Effect
+   * - Grant, or OK data of ReadShared or ReadUnique
+     - Acknowledged with CompAck. The line is then released with CleanEvict,
+       which leaves after the CompAck.
+   * - Data of ReadNoSnoop
+     - None.
+   * - NsComp
+     - None on the fabric. The home wrote the line after all, so the memory
+       effect of the timed-out WriteNoSnoop is unknown to software even
+       though its B was SLVERR.
+   * - Retry, Error or error data
+     - None. The acquire is not resent.
+   * - WbAck, after a WriteBack timeout
+     - None.
 
 A WriteBack that times out belongs to a line op that has already become
-visible and retired, so no AXI response changes. The stream still enters the
-error state, and the tracker is quarantined as the head of its line, with the
-same effect on the ops behind it. Unlike other quarantined trackers it stays
-write-back pending and keeps answering snoops with SnpRespData until its WbAck,
-because the WriteBack may never reach the home and the tracker may hold the
-only copy of the line. The late WbAck ends the quarantine.
+visible and retired, so no AXI response changes and the line op keeps its
+memory effect. The stream still enters the error state, and the tracker is
+quarantined as the head of its line, with the same effect on the ops behind it.
+Unlike other quarantined trackers it stays write-back pending and keeps
+answering snoops with SnpRespData until its WbAck, because the WriteBack may
+never reach the home and the tracker may hold the only copy of the line.
 
 Refused bursts
 --------------
@@ -1746,8 +1770,8 @@ and the log is empty, for example, the write tracker's error is logged and
 ``CNT_ERRORS`` grows by 2. Later errors are counted in ``CNT_ERRORS`` but do not
 change the log. The clear is applied first, so an error reported in the cycle in
 which software clears the log is logged. ``CNT_ERRORS`` counts every report, and
-not the follow-on failures of a stream in the error state or behind a
-quarantined head.
+not the follow-on failures of a stream in the error state or of a line chain
+behind a timeout.
 
 A ``RING_CTX`` write is passed to the ordering engine in the cycle after the
 APB access. Bytes without a strobe are taken from the context in use, and a

@@ -202,7 +202,9 @@ Corner cases
      - ``cov_rsp_error``, ``cov_dat_error``, ``cov_stream_error``,
        ``cov_b_slverr``, ``cov_r_slverr``
    * - Timeouts and quarantine
-     - ``dr11_late_response``, ``r2_lost_response``, ``read_errors``
+     - ``dr11_late_response``, ``r2_lost_response``, ``read_errors``,
+       ``late_answer_chain`` (a write or WriteNoSnoop head, ops before,
+       across and after the late answer)
      - ``cov_write_timeout``, ``cov_read_timeout``,
        ``cov_rel_write_clean_evict``
    * - Refused bursts and malformed atomics

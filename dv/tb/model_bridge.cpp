@@ -40,6 +40,7 @@ struct Tracker {
   bool wb_out = false;
   bool quarantined = false;
   bool wb_timed_out = false;
+  bool chain_failed = false;
   Cycle retry_at = 0;
   Cycle first_sent = kNever;
   Cycle window_end = 0;
@@ -81,6 +82,7 @@ struct ReadTracker {
   bool failed = false;
   bool reported = false;
   bool quarantined = false;
+  bool chain_failed = false;
   Cycle retry_at = 0;
   Cycle first_sent = kNever;
   Line data{};
@@ -168,7 +170,7 @@ class ModelBridge : public Dut {
   bool wb_candidate(int t) const;
   bool ce_candidate(int t) const;
   int b_candidate() const;
-  bool entry_quarantined(int e) const;
+  bool fails_successor(int e) const;
   void fail_entry(int e);
   void accept_ar(const BridgeIn& in);
   void allocate_read();
@@ -960,10 +962,10 @@ void ModelBridge::allocate() {
   ++b.ops_allocated;
   rings_[b.stream].push_back(t);
 
-  // Link behind the chain; a quarantined head or a stream in error fails it at once
+  // Link behind the chain. A timed-out or chain-failed tracker in it, or a stream in error, fails the op
   std::deque<int>& chain = chains_[line];
-  bool quarantined = false;
-  for (int e : chain) quarantined |= entry_quarantined(e);
+  bool doomed = false;
+  for (int e : chain) doomed |= fails_successor(e);
   // The chain_lifo fault lets a younger write overtake an idle older one
   const Tracker* front = chain.empty() || chain.front() >= kReadBase ? nullptr : &trackers_[chain.front()];
   if (fault("chain_lifo") && front && !front->holding && !front->acq_out && !front->committed)
@@ -971,7 +973,8 @@ void ModelBridge::allocate() {
   else
     chain.push_back(t);
   k.in_chain = true;
-  if (quarantined || (stream_err_ >> b.stream & 1)) fail_tracker(t);
+  if (doomed) fail_entry(t);
+  if (stream_err_ >> b.stream & 1) fail_tracker(t);
 }
 
 void ModelBridge::fail_tracker(int t) {
@@ -1170,12 +1173,14 @@ void ModelBridge::housekeeping() {
           continue;
         }
         k.quarantined = true;
+        k.chain_failed = true;
         std::deque<int>& chain = chains_[k.line];
         for (int e : chain)
           if (e != t) fail_entry(e);
       } else if (k.wb_out && !k.wb_timed_out) {
         ++cnt_timeouts_;
         k.wb_timed_out = true;
+        k.chain_failed = true;
         log_error(TCB_ERR_TIMEOUT, k.stream, k.id, k.line * 64);
         stream_err_ |= 1ull << k.stream;
         for (int e : rings_[k.stream]) fail_tracker(e);
@@ -1200,18 +1205,26 @@ void ModelBridge::housekeeping() {
 
 // Read path
 
-bool ModelBridge::entry_quarantined(int e) const {
-  if (e >= kReadBase) return readers_[e - kReadBase].quarantined;
-  return trackers_[e].quarantined || trackers_[e].wb_timed_out;
+// A timed-out tracker, and every op failed behind one, fails whatever links behind it
+// until it leaves the chain, also after the late answer
+bool ModelBridge::fails_successor(int e) const {
+  if (e >= kReadBase) return readers_[e - kReadBase].quarantined || readers_[e - kReadBase].chain_failed;
+  const Tracker& k = trackers_[e];
+  return k.quarantined || k.wb_timed_out || k.chain_failed;
 }
 
 void ModelBridge::fail_entry(int e) {
   if (e < kReadBase) {
+    Tracker& k = trackers_[e];
+    if (k.committed) return;
     fail_tracker(e);
+    k.chain_failed = true;
     return;
   }
   ReadTracker& r = readers_[e - kReadBase];
-  if (!r.done && !r.reported) r.failed = true;
+  if (r.done) return;
+  if (!r.reported) r.failed = true;
+  r.chain_failed = true;
 }
 
 bool ModelBridge::fence_passed(const ReadTracker& k) const {
@@ -1283,9 +1296,11 @@ void ModelBridge::allocate_read() {
   k.nosnoop = b.spec.user & USER_NOSNOOP;
   k.fence = skip ? stream_writes_allocated_[b.stream] : a.fence;
   std::deque<int>& chain = chains_[k.line];
-  for (int e : chain) k.failed |= entry_quarantined(e);
+  bool doomed = false;
+  for (int e : chain) doomed |= fails_successor(e);
   chain.push_back(kReadBase + r);
   k.in_chain = true;
+  if (doomed) fail_entry(kReadBase + r);
 }
 
 bool ModelBridge::read_acquire_candidate(int r) const {
@@ -1378,6 +1393,7 @@ void ModelBridge::read_housekeeping() {
       log_error(TCB_ERR_TIMEOUT, k.stream, k.id, k.line * 64);
       k.failed = true;
       k.quarantined = true;
+      k.chain_failed = true;
       for (int e : chains_[k.line])
         if (e != txn) fail_entry(e);
       report_read(r);

@@ -7,6 +7,12 @@ namespace tb {
 
 namespace {
 
+// Cycles a line's chain may take to drain of failed trackers after the late
+// answer: a base, and a share for every failed op in the chain. Failed trackers
+// were seen to leave about two cycles apart, so each is given four.
+constexpr Cycle kChainDrain = 64;
+constexpr Cycle kChainLeave = 4;
+
 std::string op_text(const OpRecord& o) {
   char buffer[160];
   snprintf(buffer, sizeof buffer, "#%llu(stream %d seq %llu line 0x%llx%s%s)", (unsigned long long)o.uid,
@@ -81,6 +87,29 @@ void RefModel::enter_error(int stream, uint64_t after_seq, uint64_t cause) {
   }
 }
 
+// The stream entered the error state when a write retired that failed behind
+// failed trackers of its line. It is seen only at its B, so the younger writes
+// may have failed or not.
+void RefModel::enter_error_late(int stream, uint64_t after_seq, uint64_t cause) {
+  StreamRecord& s = streams_[stream];
+  s.error = true;
+  s.cause = cause;
+  for (auto it = s.invisible.upper_bound(after_seq); it != s.invisible.end(); ++it) {
+    OpRecord& o = ops_[it->second];
+    if (o.applied || o.must_fail) continue;
+    o.may_fail = true;
+    fence_changed(o);
+  }
+}
+
+// Whether an op that links now may find failed trackers left in the chain. If
+// so, it may fail and lengthen the chain itself.
+bool RefModel::behind_drain(LineRecord& r) {
+  if (r.quarantined || Log::cycle > r.quarantine_tail) return false;
+  r.quarantine_tail = std::max(r.quarantine_tail + kChainLeave, Log::cycle + kChainDrain);
+  return true;
+}
+
 bool RefModel::may_still_acquire(const OpRecord& o, Cycle sent) const {
   if (!o.must_fail) return true;
   if (o.doomed_by == o.uid || o.doomed_by == kNever) return false;
@@ -141,6 +170,10 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
         s.block_dirty[o.seq / 256] = true;
       }
       bool behind_quarantine = r.quarantined;
+      if (behind_drain(r) && !o.may_fail && !o.must_fail) {
+        o.may_fail = true;
+        o.chain_may_fail = true;
+      }
       r.pending.push_back(o.uid);
       r.all_ops.push_back(o.uid);
       s.invisible[o.seq] = o.uid;
@@ -203,6 +236,19 @@ void RefModel::b_received(uint64_t burst_uid, int resp) {
     for (uint64_t uid : b.ops) fence_changed(ops_[uid]);
     if (!any_must && !any_may)
       fail("ref: burst on ID 0x%02x stream %d answered SLVERR, none of its line ops can fail", b.id, b.stream);
+
+    // Only a line op that linked behind failed trackers can explain the failure
+    uint64_t cause = kNever;
+    bool other_may = false;
+    for (uint64_t uid : b.ops) {
+      const OpRecord& o = ops_[uid];
+      if (o.chain_may_fail && cause == kNever) cause = uid;
+      other_may |= o.may_fail && !o.chain_may_fail;
+    }
+    if (!any_must && !other_may && cause != kNever) {
+      debug(1, "ref: line op %s failed behind failed trackers", op_text(ops_[cause]).c_str());
+      enter_error_late(b.stream, ops_[cause].seq, cause);
+    }
   }
 
   // Settle ops that were missing from a release
@@ -478,6 +524,7 @@ void RefModel::acquire_timed_out(int txn) {
   LineRecord& r = line_record(head.line);
   r.quarantined = true;
   r.quarantine_txn = txn;
+  r.quarantine_order = head.order;
 
   // Every op linked behind the quarantined head fails
   bool behind = false;
@@ -509,6 +556,7 @@ void RefModel::writeback_timed_out(uint64_t line, int txn) {
   enter_error(head.stream, head.seq, head.uid);
   r.quarantined = true;
   r.quarantine_txn = txn;
+  r.quarantine_order = head.order;
   bool behind = false;
   for (uint64_t p : r.pending) {
     if (p == head.uid) {
@@ -521,12 +569,18 @@ void RefModel::writeback_timed_out(uint64_t line, int txn) {
 }
 
 void RefModel::late_answer(int txn) {
-  // Ops that link before the head has left still fail; allow them a short tail
-  for (auto& entry : lines_)
-    if (entry.second.quarantined && entry.second.quarantine_txn == txn) {
-      entry.second.quarantined = false;
-      entry.second.quarantine_tail = Log::cycle + 64;
-    }
+  // The quarantined tracker and those failed behind it leave the chain one by
+  // one after the answer, and an op that links behind any of them still fails
+  for (auto& entry : lines_) {
+    LineRecord& r = entry.second;
+    if (!r.quarantined || r.quarantine_txn != txn) continue;
+    uint64_t failed = 0;
+    for (uint64_t uid : r.all_ops) failed += ops_[uid].order > r.quarantine_order && ops_[uid].must_fail;
+    for (uint64_t uid : r.reads) failed += reads_[uid].order > r.quarantine_order && reads_[uid].must_fail;
+    r.quarantined = false;
+    r.quarantine_tail = Log::cycle + kChainDrain + kChainLeave * failed;
+    debug(1, "ref: late answer on txn %d, %llu failed ops behind it", txn, (unsigned long long)failed);
+  }
 }
 
 void RefModel::ns_data(uint64_t line, int txn, const Line& data, Mask be, bool performed) {
@@ -534,6 +588,9 @@ void RefModel::ns_data(uint64_t line, int txn, const Line& data, Mask be, bool p
   int uid = -1;
   for (uint64_t p : r.pending) {
     const OpRecord& o = ops_[p];
+    // A write that may have failed and does not match has failed
+    bool matches = be == o.mask && equal_under(data, o.data, o.mask);
+    if (o.nosnoop && !o.ns_sent && o.may_fail && !matches) continue;
     if (o.nosnoop && !o.ns_sent && (!o.must_fail || o.may_fail)) {
       uid = int(p);
       break;
@@ -596,6 +653,12 @@ void RefModel::ns_timed_out(int txn) {
   LineRecord& r = line_record(o.line);
   r.quarantined = true;
   r.quarantine_txn = txn;
+  r.quarantine_order = o.order;
+
+  // Every op linked behind the quarantined WriteNoSnoop fails
+  for (uint64_t uid : r.pending)
+    if (ops_[uid].order > o.order && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined WriteNoSnoop");
+  fail_reads_behind(r, o.order, "behind a quarantined WriteNoSnoop");
 }
 
 void RefModel::cpu_store(int cpu, uint64_t line, const Line& data, Mask mask) {
@@ -628,6 +691,7 @@ void RefModel::reset() {
     r.epoch = false;
     r.obligations.clear();
     r.quarantined = false;
+    r.quarantine_tail = 0;
   }
   for (StreamRecord& s : streams_) {
     s.invisible.clear();
@@ -745,7 +809,7 @@ uint64_t RefModel::ar_accepted(const BurstSpec& spec) {
       LineRecord& r = line_record(l.line);
       if (r.quarantined)
         o.must_fail = true;
-      else if (Log::cycle <= r.quarantine_tail)
+      else if (behind_drain(r))
         o.may_fail = true;
       r.reads.push_back(o.uid);
       b.ops.push_back(o.uid);
@@ -872,6 +936,7 @@ void RefModel::read_timed_out(int txn) {
   LineRecord& r = line_record(head.line);
   r.quarantined = true;
   r.quarantine_txn = txn;
+  r.quarantine_order = head.order;
   for (uint64_t uid : r.pending)
     if (ops_[uid].order > head.order && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined read");
   fail_reads_behind(r, head.order, "behind a quarantined read");

@@ -34,6 +34,8 @@ struct OpRecord {
   bool abandoned = false;
   bool must_fail = false;
   bool may_fail = false;
+  // Linked while failed trackers may still have held the line's chain
+  bool chain_may_fail = false;
   bool nscomp = false;
   bool ns_sent = false;
   bool obligated = false;
@@ -194,6 +196,7 @@ class RefModel {
     std::map<int, uint64_t> newest;
     bool quarantined = false;
     int quarantine_txn = -1;
+    uint64_t quarantine_order = 0;
     Cycle quarantine_tail = 0;
     std::vector<uint64_t> reads;
   };
@@ -218,6 +221,8 @@ class RefModel {
   void resolve_obligations(uint64_t line, const char* source);
   void fail_op(OpRecord& o, const char* why);
   void enter_error(int stream, uint64_t after_seq, uint64_t cause);
+  void enter_error_late(int stream, uint64_t after_seq, uint64_t cause);
+  bool behind_drain(LineRecord& r);
   bool may_still_acquire(const OpRecord& o, Cycle sent) const;
   void set_value(LineRecord& r, const Line& v);
   void raise_visible(OpRecord& o, Cycle at);

@@ -537,6 +537,107 @@ TB_TEST(read_errors, 800000) {
   env.finish();
 }
 
+// Ops that reach a line before, across and after the late answer of its timed-out
+// head, a write that acquires or, with +nosnoop, a WriteNoSnoop
+
+TB_TEST(late_answer_chain, 800000) {
+  env.axi.reads_built = true;
+  env.reset(4);
+  env.ref.faults_expected = true;
+  const uint32_t kTimeout = 200;
+  env.set_timeout(kTimeout);
+  env.set_window(4);
+  bool nosnoop = args.has("nosnoop");
+  uint8_t user = nosnoop ? USER_NOSNOOP : 0;
+  uint64_t x = nosnoop ? kReadNsLine + 8 : kDirected + 0x7000;
+  const uint64_t late_delay = 3 * kTimeout + 150;
+  Cycle decided = kNever;
+  auto withhold = [&, x](const RequestInfo& r, Decision& d) {
+    if (r.line != x || decided != kNever) return false;
+    if (nosnoop && r.op != REL_WRITE_NO_SNOOP) return false;
+    decided = Log::cycle;
+    d.answer = Answer::LATE;
+    d.late_delay = late_delay;
+    d.late_answer = Answer::NORMAL;
+    return true;
+  };
+  if (nosnoop)
+    env.home.release_hook = withhold;
+  else
+    env.home.acquire_hook = withhold;
+
+  // Queue writes and reads behind the head, some before its request reaches the home
+  AxiWrite* head = env.axi.write_lines(0, x * 64, 1, user);
+  std::vector<AxiWrite*> piled_writes;
+  std::vector<AxiRead*> piled_reads;
+  for (int k = 0; k < 6; ++k) {
+    piled_writes.push_back(env.axi.write_lines(1 + k, x * 64, 1, user));
+    piled_reads.push_back(env.axi.read_lines(16 + k, x * 64, 1, user));
+  }
+  if (!wait_b(env, head, 20000)) return;
+  expect(head->bresp == RESP_SLVERR, "timed-out head answered SLVERR");
+  if (decided == kNever) {
+    fail("the head's request never reached the home");
+    return;
+  }
+  Cycle answered = decided + late_delay;
+  Cycle piled_before = 0;
+  for (AxiWrite* w : piled_writes) piled_before += w->aw_cycle < decided;
+  for (AxiRead* r : piled_reads) piled_before += r->ar_cycle < decided;
+  info("head timed out, late answer due at cycle %llu, %llu of 12 piled ops accepted before its request reached the "
+       "home",
+       (unsigned long long)answered, (unsigned long long)piled_before);
+
+  // Send one op every few cycles from shortly before the late answer until well after it
+  env.run_until([&] { return Log::cycle + 40 >= answered; }, late_delay + 2000, "the late answer");
+  std::vector<AxiWrite*> writes;
+  std::vector<AxiRead*> reads;
+  while (Log::cycle < answered + 240) {
+    if ((writes.size() + reads.size()) % 2)
+      reads.push_back(env.axi.read_lines(128 + int(reads.size() % 100), x * 64, 1, user));
+    else
+      writes.push_back(env.axi.write_lines(24 + int(writes.size() % 40), x * 64, 1, user));
+    env.run(env.rng.range(3, 14));
+  }
+  if (!env.wait_axi_idle(40000)) return;
+
+  // Every op piled behind the head fails, and the line serves ops again later
+  for (AxiWrite* w : piled_writes) expect(w->bresp == RESP_SLVERR, "write piled behind the head answered SLVERR");
+  for (AxiRead* r : piled_reads) expect(r->failed(), "read piled behind the head answered SLVERR");
+  int before = 0, failed_before = 0, failed_after = 0, ok_after = 0;
+  Cycle last_failed = 0;
+  auto tally = [&](Cycle accepted, bool failed) {
+    if (accepted < answered) {
+      ++before;
+      failed_before += failed;
+      return;
+    }
+    if (failed) {
+      ++failed_after;
+      last_failed = std::max(last_failed, accepted - answered);
+    } else {
+      ++ok_after;
+    }
+  };
+  for (AxiWrite* w : writes) tally(w->aw_cycle, w->bresp == RESP_SLVERR);
+  for (AxiRead* r : reads) tally(r->ar_cycle, r->failed());
+  info("%zu ops across the late answer: %d of %d failed before it, %d failed after it (the last %llu cycles after), "
+       "%d OKAY",
+       writes.size() + reads.size(), failed_before, before, failed_after, (unsigned long long)last_failed, ok_after);
+
+  // The line works again once every failed tracker has left
+  env.run_until([&] { return (env.csr_read(TCB_STATUS) & TCB_STATUS_IDLE) != 0; }, 5000, "STATUS.IDLE after quarantine");
+  env.clear_stream_errors(env.read_stream_errors());
+  env.home.acquire_hook = nullptr;
+  env.home.release_hook = nullptr;
+  AxiWrite* again = env.axi.write_lines(0, x * 64, 1, user);
+  AxiRead* read_again = env.axi.read_lines(16, x * 64, 1, user);
+  if (!wait_b(env, again, 20000) || !wait_r(env, read_again, 20000)) return;
+  expect(again->bresp == RESP_OKAY, "write after the chain drained answered OKAY");
+  expect(!read_again->failed(), "read after the chain drained answered OKAY");
+  env.finish();
+}
+
 // Reset under read traffic, and an AR in the first cycle after reset
 
 TB_TEST(reset_under_reads, 2000000) {

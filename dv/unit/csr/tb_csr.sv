@@ -331,6 +331,11 @@ module tb_csr;
   int reset_reads;
   int reset_writes;
 
+  // Counter events as driven, kept apart from the model
+  logic [31:0] tally[NUM_COUNTERS];
+  logic [31:0] count_base[NUM_COUNTERS];
+  logic [31:0] count_read[NUM_COUNTERS];
+
   // Read data register model. A read loads it in its one wait state. An access
   // that overlapped reset is not performed, PREADY is high in the first cycle
   // after reset, and PRDATA reads zero until the first read completes.
@@ -563,6 +568,34 @@ module tb_csr;
     end
   endfunction
 
+  // Add the events applied at this edge to the tally
+  function automatic void tally_events();
+    tally[0] += ev_commit;
+    tally[1] += ev_writeback;
+    tally[2] += ev_snoop;
+    tally[3] += ev_loss;
+    tally[4] += ev_replay;
+    tally[5] += ev_retry;
+    tally[6] += ev_timeout;
+    tally[7] += s_wtrk_err_valid + s_rtrk_err_valid + s_ing_err_valid + (m_push_valid && engine_busy);
+    tally[8] += ev_ordered;
+  endfunction
+
+  // Raise every counter event and error report for one cycle
+  function automatic void every_event();
+    ev_commit = 1;
+    ev_writeback = 1;
+    ev_snoop = 1;
+    ev_loss = 1;
+    ev_replay = 1;
+    ev_retry = 2;
+    ev_timeout = 1;
+    ev_ordered = 1;
+    s_wtrk_err_valid = 1;
+    s_rtrk_err_valid = 1;
+    s_ing_err_valid = 1;
+  endfunction
+
   function automatic void quiet_inputs();
     ev_commit = 0;
     ev_writeback = 0;
@@ -651,6 +684,7 @@ module tb_csr;
     if (!rst_n) begin
       model_reset();
     end else begin
+      tally_events();
       model_edge(wr, addr, data, strb);
     end
     cycle++;
@@ -713,6 +747,31 @@ module tb_csr;
     pwdata = $urandom;
     pwrite = $urandom;
     if (coin(500)) step();
+  endtask
+
+  // Read the counters as the base of a tally; inputs must be quiet
+  task automatic start_tally();
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      apb(0, CNT_BASE + 4 * c);
+      count_base[c] = last_read;
+      tally[c] = 0;
+    end
+  endtask
+
+  // Every counter must have moved by exactly the events driven since the base
+  task automatic check_tally(string when);
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      apb(0, CNT_BASE + 4 * c);
+      count_read[c] = last_read;
+      check(last_read == count_base[c] + tally[c], $sformatf(
+            "counter %0d reads 0x%08x %s, expected 0x%08x plus %0d events",
+            c,
+            last_read,
+            when,
+            count_base[c],
+            tally[c]
+            ));
+    end
   endtask
 
   task automatic read_all_mapped();
@@ -1080,11 +1139,19 @@ module tb_csr;
 
     // Counters
     $display("csr: counters");
+    quiet_inputs();
+    start_tally();
     ev_on = 1;
     repeat (500) step();
     ev_on = 0;
-    for (int c = 0; c < NUM_COUNTERS; c++) apb(0, CNT_BASE + 4 * c);
-    check(m_count[0] > 100 && m_count[5] > 100 && m_count[8] > 5, "counters barely moved");
+
+    // Raise every event once more, so that a stuck counter shows whatever the draw
+    every_event();
+    step();
+    quiet_inputs();
+    check_tally("after 500 cycles of events");
+    $display("csr: %0d commits, %0d retries, %0d timeouts and %0d ordered passes counted",
+             tally[0], tally[5], tally[6], tally[8]);
 
     // Counters wrap: preset near the top through the hierarchy
     dut.commits_reg = 32'hFFFF_FFFE;
@@ -1095,17 +1162,24 @@ module tb_csr;
     m_count[0] = 32'hFFFF_FFFE;
     m_count[5] = 32'hFFFF_FFFF;
     m_count[7] = 32'hFFFF_FFFD;
-    ev_on = 1;
+    start_tally();
+    ev_on  = 1;
     err_on = 1;
     repeat (20) step();
     ev_on  = 0;
     err_on = 0;
+
+    // Raise every event twice, which carries each preset counter past the top
+    repeat (2) begin
+      every_event();
+      step();
+    end
     quiet_inputs();
-    apb(0, CNT_BASE + 'h00);
-    apb(0, CNT_BASE + 'h14);
-    apb(0, CNT_BASE + 'h1C);
-    apb(0, CNT_BASE + 'h20);
-    check(m_count[0] < 32'h100 && m_count[5] < 32'h100, "counters did not wrap");
+    check_tally("after the wrap");
+    check(
+        count_read[0] < 32'h100 && count_read[5] < 32'h100 && count_read[7] < 32'h100 &&
+              count_read[8] < 32'h100,
+        "counters did not wrap");
 
     // Random accesses with background events, errors and busy contexts
     $display("csr: random accesses");

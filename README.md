@@ -652,11 +652,6 @@ No test is listed there now.
   counter only 4 times in 500 cycles against a check of more than 5. Seeds
   above 20 were run only for the ingress (to 60) and the progress monitor,
   CSR block, acquire hold and QoS arbiter (to 40).
-- The architecture says that a failed head leaves its line chain only after
-  its successor has been sent the failure, so the failure passes along the
-  chain. The interface's timeout rules name only the ops that link before
-  the timed-out op itself leaves. The RTL, the unit testbench models and the
-  checkers follow the architecture. The interface text has not been aligned.
 - Round robin by ID in the burst table costs about 31% more cells there
   (46,543 against 35,655 mapped alone at 128 entries), and a picked burst's
   entry is cleared one cycle after its pick. The ready logic passes over the
