@@ -255,8 +255,10 @@ Layout results
 Every unit below was laid out on 2026-12-21 from the release RTL of that unit
 with ``make pnr PNR_UNIT=<unit>``. The flow times were taken with
 ``NUM_CORES=3`` (the line buffer with 8) on a shared 8-core machine under a
-load average of 15 to 30. Peak memory is known only for the line buffer,
-whose detailed router needed five iterations.
+load average of 15 to 30. The QoS arbiter and the fabric interface were laid
+out together with ``NUM_CORES=8`` each on the same machine, and their peak
+memory is the largest resident size of one process of the flow. Peak memory
+is not recorded for the first four units.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns
    :header-rows: 1
@@ -324,25 +326,25 @@ whose detailed router needed five iterations.
        (521,325 checks)
      - 2026-12-21
    * - ``tcb_qos_arb``
-     - FILL: cells
-     - FILL: area
-     - FILL: setup slack WC / BC
-     - FILL: hold slack WC / BC
-     - FILL: router DRC
-     - FILL: flow time
-     - FILL: peak memory
-     - FILL: netlist from X
-     - FILL: date
+     - 18,029
+     - 2,066.6 um²
+     - +157.1 / +907.0 ps
+     - +95.1 / +46.3 ps
+     - 0
+     - 122 min
+     - 12.0 GB
+     - shared testbench passes
+     - 2026-12-21
    * - ``tcb_fabric_if``
-     - FILL: cells
-     - FILL: area
-     - FILL: setup slack WC / BC
-     - FILL: hold slack WC / BC
-     - FILL: router DRC
-     - FILL: flow time
-     - FILL: peak memory
-     - FILL: netlist from X
-     - FILL: date
+     - 33,682
+     - 5,053.7 um²
+     - +41.7 / +492.4 ps
+     - +3.0 / +5.9 ps
+     - 0
+     - 121 min
+     - 13.2 GB
+     - shared testbench passes
+     - 2026-12-21
    * - ``tcb_conflict_cam``
      - reached detailed routing, not finished
      -
