@@ -30,7 +30,7 @@ Units
        ops, writes W beats into the line buffer, refuses malformed bursts, and
        returns B in per-ID order from its burst table.
      - Skid buffers, AR buffer, write and read split state, burst table
-       (128 entries)
+       (``NUM_WT`` entries)
    * - ``tcb_wr_tracker``
      - 128 write trackers: acquire, fill, commit, combining window,
        WriteBack, re-acquire after a loss, inheritance, hand-off of atomic
@@ -74,8 +74,8 @@ Units
    * - ``tcb_rd_return``
      - Keeps the R order per ID for reads, refused ARs and atomics, and drives
        the R channel from the read-side line buffer.
-     - R order table (128 entries), line op and beat stages, R output queue
-       (3)
+     - R order table (``NUM_RT`` entries), line op and beat stages, R output
+       queue (3)
    * - ``tcb_atomic``
      - Operand buffer, ALU, execution on the write-side line buffer port at
        commit, old value to the R return unit.

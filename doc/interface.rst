@@ -22,11 +22,13 @@ The top module is ``tcb_iocb``. Widths and encodings are defined in
      - Meaning
    * - ``NUM_WT``
      - 128
-     - Write trackers. Fabric transaction IDs 0 to ``NUM_WT``-1.
+     - Write trackers, and entries of the burst table. Fabric transaction
+       IDs 0 to ``NUM_WT``-1.
    * - ``NUM_RT``
      - 128
-     - Read trackers, equal to ``NUM_WT``. Both counts must be powers of
-       two. Transaction IDs 128 to 128+``NUM_RT``-1.
+     - Read trackers, and entries of the R order table, equal to
+       ``NUM_WT``. Both counts must be powers of two. Transaction IDs 128 to
+       128+``NUM_RT``-1.
    * - ``NUM_STREAMS``
      - 64
      - Ordering streams.
@@ -355,9 +357,9 @@ line op whose mask is empty still takes its place in stream order and is
 answered like any other write. WLAST is not checked, because AWLEN gives the
 beat count.
 
-The burst table holds 128 write bursts. Two more can wait in the AW skid
-buffer and one B in its output register, so up to 131 bursts can be accepted
-and not yet answered on B.
+The burst table holds ``NUM_WT`` write bursts. Two more can wait in the AW
+skid buffer and one B in its output register, so up to ``NUM_WT`` + 3 bursts
+can be accepted and not yet answered on B.
 Line ops are allocated one per cycle in AW acceptance order, across every
 stream.
 
@@ -412,9 +414,10 @@ last line op. AWs accepted after the AR never hold it back, so a stream of
 writes cannot starve a read. Read line ops are allocated one per cycle in AR
 acceptance order, across every stream.
 
-Every accepted AR, and every atomic, takes an entry of the 128-entry R order
-table and keeps it until its last R beat has been issued. ARREADY needs two
-free entries. The entries are taken in acceptance order, so an AR accepted
+Every accepted AR, and every atomic, takes one of the ``NUM_RT`` entries of
+the R order table and keeps it until its last R beat has been issued. ARREADY
+needs two free entries, so ARs alone take at most ``NUM_RT`` - 1 entries. The
+entries are taken in acceptance order, so an AR accepted
 behind an atomic that has not yet been admitted (see `Atomics`_) waits in
 ingress for its entry, and it takes the entry in the cycle of the atomic's
 admission at the earliest. R responses of one ID leave

@@ -223,6 +223,13 @@ Corner cases
    * - A stream map write while AWs of the ID are in flight
      - ``tb_ingress``
      -
+   * - The burst table and the R order table filled, at 32 and at 128
+       entries. With BREADY low, AWs must stop exactly at the write limit of
+       the interface and be taken again after the first B. With RREADY low and
+       only reads offered, R order entries must stop exactly at the limit for
+       ARs alone and be taken again once R moves
+     - ``tb_ingress``, ``tb_rd_return``
+     - ``c_table_full`` (ingress and R return checkers)
    * - An APB read with its wait state, and reads and writes that overlap reset
      - ``csr_regs``, ``first_cycle_after_reset``, ``tb_csr``
      - ``c_overlap_read``, ``c_overlap_write`` (CSR checker)

@@ -122,9 +122,7 @@
 `define TCB_RSP_CREDITS 16
 `define TCB_FILL_DEPTH 8
 
-// R order table and atomic operand buffer
-`define TCB_RTAG_ENTRIES 128
-`define TCB_RTAG_W 7
+// Atomic operand buffer
 `define TCB_OPND_ENTRIES 8
 `define TCB_OPND_W 3
 `define TCB_OPND_DATA_W 256

@@ -5,7 +5,8 @@
 module tcb_ingress #(
     parameter NUM_WT = 128,
     parameter NUM_STREAMS = 64,
-    parameter BURST_ENTRIES = 128
+    parameter BURST_ENTRIES = NUM_WT,
+    parameter RTAG_ENTRIES = 128
 ) (
     input wire clk,
     input wire rst_n,
@@ -60,16 +61,16 @@ module tcb_ingress #(
     input  wire [`TCB_STREAM_W-1:0] m_rmap_stream,
 
     // R order entries of ARs and atomic AWs, taken in acceptance order
-    input  wire                      ord_room,
-    input  wire [   `TCB_RTAG_W-1:0] ord_tag,
-    output wire                      m_ord_valid,
-    output wire [ `TCB_AXI_ID_W-1:0] m_ord_id,
-    output wire                      m_ord_refused,
-    output wire [`TCB_AXI_LEN_W-1:0] m_ord_len,
-    output wire                      m_aord_valid,
-    output wire [ `TCB_AXI_ID_W-1:0] m_aord_id,
-    output wire                      m_aord_refused,
-    output wire [   `TCB_OPND_W-1:0] m_aord_opnd,
+    input  wire                            ord_room,
+    input  wire [$clog2(RTAG_ENTRIES)-1:0] ord_tag,
+    output wire                            m_ord_valid,
+    output wire [       `TCB_AXI_ID_W-1:0] m_ord_id,
+    output wire                            m_ord_refused,
+    output wire [      `TCB_AXI_LEN_W-1:0] m_ord_len,
+    output wire                            m_aord_valid,
+    output wire [       `TCB_AXI_ID_W-1:0] m_aord_id,
+    output wire                            m_aord_refused,
+    output wire [         `TCB_OPND_W-1:0] m_aord_opnd,
 
     // Atomic operand entry, taken at the AW skid buffer's output
     output wire                          m_aop_valid,
@@ -85,22 +86,22 @@ module tcb_ingress #(
     output wire [`TCB_OPND_DATA_W-1:0] m_aopw_data,
 
     // Read tracker allocation
-    output wire                        m_ralloc_valid,
-    input  wire                        m_ralloc_ready,
-    output wire [   `TCB_STREAM_W-1:0] m_ralloc_stream,
-    output wire [    `TCB_CLASS_W-1:0] m_ralloc_class,
-    output wire                        m_ralloc_nosnoop,
-    output wire [   `TCB_AXI_ID_W-1:0] m_ralloc_id,
-    output wire [     `TCB_RTAG_W-1:0] m_ralloc_rtag,
-    output wire                        m_ralloc_first,
-    output wire                        m_ralloc_last,
-    output wire [  `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
-    output wire [`TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
-    output wire                        m_ralloc_rcur,
+    output wire                            m_ralloc_valid,
+    input  wire                            m_ralloc_ready,
+    output wire [       `TCB_STREAM_W-1:0] m_ralloc_stream,
+    output wire [        `TCB_CLASS_W-1:0] m_ralloc_class,
+    output wire                            m_ralloc_nosnoop,
+    output wire [       `TCB_AXI_ID_W-1:0] m_ralloc_id,
+    output wire [$clog2(RTAG_ENTRIES)-1:0] m_ralloc_rtag,
+    output wire                            m_ralloc_first,
+    output wire                            m_ralloc_last,
+    output wire [      `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
+    output wire [    `TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
+    output wire                            m_ralloc_rcur,
 
     // Burst holding the R channel while its next line op waits for a tracker
-    input wire                   s_rcur_valid,
-    input wire [`TCB_RTAG_W-1:0] s_rcur_rtag,
+    input wire                            s_rcur_valid,
+    input wire [$clog2(RTAG_ENTRIES)-1:0] s_rcur_rtag,
 
     // Write tracker allocation
     output wire                             m_alloc_valid,
@@ -146,6 +147,7 @@ module tcb_ingress #(
 );
 
   localparam TAG_W = $clog2(BURST_ENTRIES);
+  localparam RTAG_W = $clog2(RTAG_ENTRIES);
   localparam OPS_W = `TCB_AXI_LEN_W + 1;
   localparam WALK_ADDR_W = `TCB_LINE_OFFSET_W + 4;
   localparam SLOT_QUEUE_DEPTH = 16;
@@ -278,7 +280,7 @@ module tcb_ingress #(
   wire                          ar_nosnoop;
   wire [     `TCB_STREAM_W-1:0] ar_stream;
   wire                          ar_refused;
-  wire [       `TCB_RTAG_W-1:0] ar_rtag;
+  wire [            RTAG_W-1:0] ar_rtag;
   wire                          ar_split_ready;
   wire                          ar_refuse_ok;
   wire                          rd_op_valid;
@@ -579,7 +581,7 @@ module tcb_ingress #(
       .WIDTH  (AR_W),
       .WAIT_W (AR_WAIT_W),
       .ORDER_W(AR_ORDER_W),
-      .TAG_W  (`TCB_RTAG_W)
+      .TAG_W  (RTAG_W)
   ) u_ar_buffer (
       .clk(clk),
       .rst_n(rst_n),
@@ -613,7 +615,9 @@ module tcb_ingress #(
   assign ar_refuse_ok = ~(aw_take & aw_refused);
   assign ar_ready = ar_clear & ar_ordered & (ar_refused ? ar_refuse_ok : ar_split_ready);
 
-  tcb_ingress_rsplit u_rsplit (
+  tcb_ingress_rsplit #(
+      .RTAG_ENTRIES(RTAG_ENTRIES)
+  ) u_rsplit (
       .clk(clk),
       .rst_n(rst_n),
       .s_ar_valid(ar_valid & ar_clear & ar_ordered & ~ar_refused),

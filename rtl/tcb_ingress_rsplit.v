@@ -2,35 +2,37 @@
 
 `include "tcb_defines.vh"
 
-module tcb_ingress_rsplit (
+module tcb_ingress_rsplit #(
+    parameter RTAG_ENTRIES = 128
+) (
     input wire clk,
     input wire rst_n,
 
     // AR leaving the AR buffer
-    input  wire                        s_ar_valid,
-    output wire                        s_ar_ready,
-    input  wire [   `TCB_AXI_ID_W-1:0] s_ar_id,
-    input  wire [ `TCB_AXI_ADDR_W-1:0] s_ar_addr,
-    input  wire [  `TCB_AXI_LEN_W-1:0] s_ar_len,
-    input  wire [ `TCB_AXI_SIZE_W-1:0] s_ar_size,
-    input  wire [`TCB_AXI_BURST_W-1:0] s_ar_burst,
-    input  wire [    `TCB_CLASS_W-1:0] s_ar_class,
-    input  wire                        s_ar_nosnoop,
-    input  wire [   `TCB_STREAM_W-1:0] s_ar_stream,
-    input  wire [     `TCB_RTAG_W-1:0] s_ar_rtag,
+    input  wire                            s_ar_valid,
+    output wire                            s_ar_ready,
+    input  wire [       `TCB_AXI_ID_W-1:0] s_ar_id,
+    input  wire [     `TCB_AXI_ADDR_W-1:0] s_ar_addr,
+    input  wire [      `TCB_AXI_LEN_W-1:0] s_ar_len,
+    input  wire [     `TCB_AXI_SIZE_W-1:0] s_ar_size,
+    input  wire [    `TCB_AXI_BURST_W-1:0] s_ar_burst,
+    input  wire [        `TCB_CLASS_W-1:0] s_ar_class,
+    input  wire                            s_ar_nosnoop,
+    input  wire [       `TCB_STREAM_W-1:0] s_ar_stream,
+    input  wire [$clog2(RTAG_ENTRIES)-1:0] s_ar_rtag,
 
     // Read tracker allocation
-    output wire                        m_ralloc_valid,
-    input  wire                        m_ralloc_ready,
-    output wire [   `TCB_STREAM_W-1:0] m_ralloc_stream,
-    output wire [    `TCB_CLASS_W-1:0] m_ralloc_class,
-    output wire                        m_ralloc_nosnoop,
-    output wire [   `TCB_AXI_ID_W-1:0] m_ralloc_id,
-    output wire [     `TCB_RTAG_W-1:0] m_ralloc_rtag,
-    output wire                        m_ralloc_first,
-    output wire                        m_ralloc_last,
-    output wire [  `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
-    output wire [`TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
+    output wire                            m_ralloc_valid,
+    input  wire                            m_ralloc_ready,
+    output wire [       `TCB_STREAM_W-1:0] m_ralloc_stream,
+    output wire [        `TCB_CLASS_W-1:0] m_ralloc_class,
+    output wire                            m_ralloc_nosnoop,
+    output wire [       `TCB_AXI_ID_W-1:0] m_ralloc_id,
+    output wire [$clog2(RTAG_ENTRIES)-1:0] m_ralloc_rtag,
+    output wire                            m_ralloc_first,
+    output wire                            m_ralloc_last,
+    output wire [      `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
+    output wire [    `TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
 
     output wire op_valid
 );
@@ -44,54 +46,54 @@ module tcb_ingress_rsplit (
   localparam [SPAN_W-1:0] LINE_BYTES = `TCB_LINE_BYTES;
 
   // Line op register
-  reg                        valid_reg;
-  reg                        valid_next;
-  reg  [         LINE_W-1:0] line_reg;
-  reg  [         LINE_W-1:0] line_next;
-  reg  [        COUNT_W-1:0] left_reg;
-  reg  [        COUNT_W-1:0] left_next;
-  reg  [`TCB_AXI_SIZE_W-1:0] size_reg;
-  reg  [`TCB_AXI_SIZE_W-1:0] size_next;
-  reg  [       OFFSET_W-1:0] start_reg;
-  reg  [       OFFSET_W-1:0] start_next;
-  reg                        first_reg;
-  reg                        first_next;
-  reg                        whole_reg;
-  reg                        whole_next;
-  reg                        wrap_reg;
-  reg                        wrap_next;
-  reg  [         WRAP_W-1:0] wrap_mask_reg;
-  reg  [         WRAP_W-1:0] wrap_mask_next;
-  reg  [  `TCB_STREAM_W-1:0] stream_reg;
-  reg  [  `TCB_STREAM_W-1:0] stream_next;
-  reg  [   `TCB_CLASS_W-1:0] class_reg;
-  reg  [   `TCB_CLASS_W-1:0] class_next;
-  reg                        nosnoop_reg;
-  reg                        nosnoop_next;
-  reg  [  `TCB_AXI_ID_W-1:0] id_reg;
-  reg  [  `TCB_AXI_ID_W-1:0] id_next;
-  reg  [    `TCB_RTAG_W-1:0] rtag_reg;
-  reg  [    `TCB_RTAG_W-1:0] rtag_next;
+  reg                             valid_reg;
+  reg                             valid_next;
+  reg  [              LINE_W-1:0] line_reg;
+  reg  [              LINE_W-1:0] line_next;
+  reg  [             COUNT_W-1:0] left_reg;
+  reg  [             COUNT_W-1:0] left_next;
+  reg  [     `TCB_AXI_SIZE_W-1:0] size_reg;
+  reg  [     `TCB_AXI_SIZE_W-1:0] size_next;
+  reg  [            OFFSET_W-1:0] start_reg;
+  reg  [            OFFSET_W-1:0] start_next;
+  reg                             first_reg;
+  reg                             first_next;
+  reg                             whole_reg;
+  reg                             whole_next;
+  reg                             wrap_reg;
+  reg                             wrap_next;
+  reg  [              WRAP_W-1:0] wrap_mask_reg;
+  reg  [              WRAP_W-1:0] wrap_mask_next;
+  reg  [       `TCB_STREAM_W-1:0] stream_reg;
+  reg  [       `TCB_STREAM_W-1:0] stream_next;
+  reg  [        `TCB_CLASS_W-1:0] class_reg;
+  reg  [        `TCB_CLASS_W-1:0] class_next;
+  reg                             nosnoop_reg;
+  reg                             nosnoop_next;
+  reg  [       `TCB_AXI_ID_W-1:0] id_reg;
+  reg  [       `TCB_AXI_ID_W-1:0] id_next;
+  reg  [$clog2(RTAG_ENTRIES)-1:0] rtag_reg;
+  reg  [$clog2(RTAG_ENTRIES)-1:0] rtag_next;
 
-  wire [        COUNT_W-1:0] in_beats;
+  wire [             COUNT_W-1:0] in_beats;
   // verilator lint_off UNUSEDSIGNAL
   // The wrap container is counted in whole lines
-  wire [        BYTES_W-1:0] in_bytes;
+  wire [             BYTES_W-1:0] in_bytes;
   // verilator lint_on UNUSEDSIGNAL
-  wire [       OFFSET_W-1:0] in_size_low;
-  wire                       in_wrap;
-  wire                       in_whole;
-  wire [         WRAP_W-1:0] in_wrap_mask;
+  wire [            OFFSET_W-1:0] in_size_low;
+  wire                            in_wrap;
+  wire                            in_whole;
+  wire [              WRAP_W-1:0] in_wrap_mask;
 
-  wire [         SPAN_W-1:0] span;
-  wire [         SPAN_W-1:0] fit;
-  wire [        COUNT_W-1:0] fit_beats;
-  wire                       last_op;
-  wire [        COUNT_W-1:0] op_beats;
-  wire [         WRAP_W-1:0] line_step;
-  wire [         LINE_W-1:0] line_after;
-  wire                       fire;
-  wire                       take;
+  wire [              SPAN_W-1:0] span;
+  wire [              SPAN_W-1:0] fit;
+  wire [             COUNT_W-1:0] fit_beats;
+  wire                            last_op;
+  wire [             COUNT_W-1:0] op_beats;
+  wire [              WRAP_W-1:0] line_step;
+  wire [              LINE_W-1:0] line_after;
+  wire                            fire;
+  wire                            take;
 
   // Size the new burst. A wrap container of at most one line, or any FIXED
   // burst, stays one line op however its beats fall.

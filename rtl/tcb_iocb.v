@@ -141,8 +141,10 @@ module tcb_iocb #(
   localparam WT_IDX_W = $clog2(NUM_WT);
   localparam RT_IDX_W = $clog2(NUM_RT);
   localparam ENTRY_W = WT_IDX_W + 1;
-  localparam BURST_ENTRIES = 128;
+  localparam BURST_ENTRIES = NUM_WT;
   localparam TAG_W = $clog2(BURST_ENTRIES);
+  localparam RTAG_ENTRIES = NUM_RT;
+  localparam RTAG_W = $clog2(RTAG_ENTRIES);
   localparam RING_IDX_W = $clog2(RING_ENTRIES);
   localparam RT_CNT_W = $clog2(NUM_RT + 1);
 
@@ -154,12 +156,12 @@ module tcb_iocb #(
 
   // Read allocation and R order
   wire                                         ord_room;
-  wire [                      `TCB_RTAG_W-1:0] ord_tag;
+  wire [                           RTAG_W-1:0] ord_tag;
   wire                                         ord_valid;
   wire [                    `TCB_AXI_ID_W-1:0] ord_id;
   wire                                         ord_refused;
   wire [                   `TCB_AXI_LEN_W-1:0] ord_len;
-  wire [                      `TCB_RTAG_W-1:0] aord_tag;
+  wire [                           RTAG_W-1:0] aord_tag;
   wire                                         ralloc_valid;
   wire                                         ralloc_ready;
   wire [                         RT_IDX_W-1:0] ralloc_idx;
@@ -167,7 +169,7 @@ module tcb_iocb #(
   wire [                     `TCB_CLASS_W-1:0] ralloc_class;
   wire                                         ralloc_nosnoop;
   wire [                    `TCB_AXI_ID_W-1:0] ralloc_id;
-  wire [                      `TCB_RTAG_W-1:0] ralloc_rtag;
+  wire [                           RTAG_W-1:0] ralloc_rtag;
   wire                                         ralloc_first;
   wire                                         ralloc_last;
   wire [                   `TCB_AXI_LEN_W-1:0] ralloc_beats;
@@ -175,7 +177,7 @@ module tcb_iocb #(
   wire                                         ralloc_rcur;
   wire                                         ralloc_fire;
   wire                                         rcur_valid;
-  wire [                      `TCB_RTAG_W-1:0] rcur_rtag;
+  wire [                           RTAG_W-1:0] rcur_rtag;
   wire [                         RT_CNT_W-1:0] rt_free_count;
 
   // Read trackers held per class
@@ -543,7 +545,8 @@ module tcb_iocb #(
   tcb_ingress #(
       .NUM_WT(NUM_WT),
       .NUM_STREAMS(NUM_STREAMS),
-      .BURST_ENTRIES(BURST_ENTRIES)
+      .BURST_ENTRIES(BURST_ENTRIES),
+      .RTAG_ENTRIES(RTAG_ENTRIES)
   ) u_ingress (
       .clk(clk),
       .rst_n(rst_n),
@@ -850,7 +853,8 @@ module tcb_iocb #(
   tcb_rd_tracker #(
       .NUM_RT(NUM_RT),
       .NUM_WT(NUM_WT),
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .RTAG_ENTRIES(RTAG_ENTRIES)
   ) u_rd_tracker (
       .clk(clk),
       .rst_n(rst_n),
@@ -941,7 +945,8 @@ module tcb_iocb #(
   );
 
   tcb_rd_return #(
-      .NUM_RT(NUM_RT)
+      .NUM_RT(NUM_RT),
+      .RTAG_ENTRIES(RTAG_ENTRIES)
   ) u_rd_return (
       .clk(clk),
       .rst_n(rst_n),

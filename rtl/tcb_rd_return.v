@@ -3,33 +3,34 @@
 `include "tcb_defines.vh"
 
 module tcb_rd_return #(
-    parameter NUM_RT = 128
+    parameter NUM_RT = 128,
+    parameter RTAG_ENTRIES = NUM_RT
 ) (
     input wire clk,
     input wire rst_n,
 
     // R order entries, taken at AR and atomic AW acceptance
-    output wire                      ord_room,
-    output wire [   `TCB_RTAG_W-1:0] ord_tag,
-    input  wire                      s_ord_valid,
-    input  wire [ `TCB_AXI_ID_W-1:0] s_ord_id,
-    input  wire                      s_ord_refused,
-    input  wire [`TCB_AXI_LEN_W-1:0] s_ord_len,
-    output wire [   `TCB_RTAG_W-1:0] aord_tag,
-    input  wire                      s_aord_valid,
-    input  wire [ `TCB_AXI_ID_W-1:0] s_aord_id,
-    input  wire                      s_aord_refused,
-    input  wire [   `TCB_OPND_W-1:0] s_aord_opnd,
+    output wire                            ord_room,
+    output wire [$clog2(RTAG_ENTRIES)-1:0] ord_tag,
+    input  wire                            s_ord_valid,
+    input  wire [       `TCB_AXI_ID_W-1:0] s_ord_id,
+    input  wire                            s_ord_refused,
+    input  wire [      `TCB_AXI_LEN_W-1:0] s_ord_len,
+    output wire [$clog2(RTAG_ENTRIES)-1:0] aord_tag,
+    input  wire                            s_aord_valid,
+    input  wire [       `TCB_AXI_ID_W-1:0] s_aord_id,
+    input  wire                            s_aord_refused,
+    input  wire [         `TCB_OPND_W-1:0] s_aord_opnd,
 
     // Read allocation handshake
-    input wire                      s_ralloc_valid,
-    input wire [$clog2(NUM_RT)-1:0] s_ralloc_idx,
-    input wire [   `TCB_RTAG_W-1:0] s_ralloc_rtag,
-    input wire                      s_ralloc_first,
+    input wire                            s_ralloc_valid,
+    input wire [      $clog2(NUM_RT)-1:0] s_ralloc_idx,
+    input wire [$clog2(RTAG_ENTRIES)-1:0] s_ralloc_rtag,
+    input wire                            s_ralloc_first,
 
     // Burst holding the R channel while its next line op is not allocated
-    output wire                   m_rcur_valid,
-    output wire [`TCB_RTAG_W-1:0] m_rcur_rtag,
+    output wire                            m_rcur_valid,
+    output wire [$clog2(RTAG_ENTRIES)-1:0] m_rcur_rtag,
 
     // Read tracker lookup and line op done
     input  wire [        NUM_RT-1:0] ret_ready_vec,
@@ -67,7 +68,7 @@ module tcb_rd_return #(
 );
 
   localparam RT_IDX_W = $clog2(NUM_RT);
-  localparam TAG_W = `TCB_RTAG_W;
+  localparam TAG_W = $clog2(RTAG_ENTRIES);
   localparam ID_W = `TCB_AXI_ID_W;
   localparam LEN_W = `TCB_AXI_LEN_W;
   localparam KIND_W = `TCB_RKIND_W;
@@ -168,7 +169,8 @@ module tcb_rd_return #(
   wire [       QUEUE-1:0] push_at;
 
   tcb_rd_return_table #(
-      .NUM_RT(NUM_RT)
+      .NUM_RT (NUM_RT),
+      .ENTRIES(RTAG_ENTRIES)
   ) u_table (
       .clk(clk),
       .rst_n(rst_n),

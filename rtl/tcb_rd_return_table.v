@@ -3,52 +3,52 @@
 `include "tcb_defines.vh"
 
 module tcb_rd_return_table #(
-    parameter NUM_RT = 128
+    parameter NUM_RT  = 128,
+    parameter ENTRIES = NUM_RT
 ) (
     input wire clk,
     input wire rst_n,
 
     // Entries taken at acceptance, the atomic AW older in a tie
-    output wire                      ord_room,
-    output wire [   `TCB_RTAG_W-1:0] ord_tag,
-    input  wire                      s_ord_valid,
-    input  wire [ `TCB_AXI_ID_W-1:0] s_ord_id,
-    input  wire                      s_ord_refused,
-    input  wire [`TCB_AXI_LEN_W-1:0] s_ord_len,
-    output wire [   `TCB_RTAG_W-1:0] aord_tag,
-    input  wire                      s_aord_valid,
-    input  wire [ `TCB_AXI_ID_W-1:0] s_aord_id,
-    input  wire                      s_aord_refused,
-    input  wire [   `TCB_OPND_W-1:0] s_aord_opnd,
+    output wire                       ord_room,
+    output wire [$clog2(ENTRIES)-1:0] ord_tag,
+    input  wire                       s_ord_valid,
+    input  wire [  `TCB_AXI_ID_W-1:0] s_ord_id,
+    input  wire                       s_ord_refused,
+    input  wire [ `TCB_AXI_LEN_W-1:0] s_ord_len,
+    output wire [$clog2(ENTRIES)-1:0] aord_tag,
+    input  wire                       s_aord_valid,
+    input  wire [  `TCB_AXI_ID_W-1:0] s_aord_id,
+    input  wire                       s_aord_refused,
+    input  wire [    `TCB_OPND_W-1:0] s_aord_opnd,
 
     // First line op of a read burst allocated
-    input wire                      s_first_valid,
-    input wire [   `TCB_RTAG_W-1:0] s_first_rtag,
-    input wire [$clog2(NUM_RT)-1:0] s_first_idx,
+    input wire                       s_first_valid,
+    input wire [$clog2(ENTRIES)-1:0] s_first_rtag,
+    input wire [ $clog2(NUM_RT)-1:0] s_first_idx,
 
     // Line ops and operand entries with their data
     input wire [           NUM_RT-1:0] ret_ready_vec,
     input wire [`TCB_OPND_ENTRIES-1:0] aret_ready_vec,
 
     // Next burst for the R channel
-    output wire                      m_start_valid,
-    input  wire                      m_start_take,
-    output wire [  `TCB_RKIND_W-1:0] m_start_kind,
-    output wire [   `TCB_RTAG_W-1:0] m_start_rtag,
-    output wire [ `TCB_AXI_ID_W-1:0] m_start_id,
-    output wire [$clog2(NUM_RT)-1:0] m_start_idx,
-    output wire [`TCB_AXI_LEN_W-1:0] m_start_len,
-    output wire [   `TCB_OPND_W-1:0] m_start_opnd,
+    output wire                       m_start_valid,
+    input  wire                       m_start_take,
+    output wire [   `TCB_RKIND_W-1:0] m_start_kind,
+    output wire [$clog2(ENTRIES)-1:0] m_start_rtag,
+    output wire [  `TCB_AXI_ID_W-1:0] m_start_id,
+    output wire [ $clog2(NUM_RT)-1:0] m_start_idx,
+    output wire [ `TCB_AXI_LEN_W-1:0] m_start_len,
+    output wire [    `TCB_OPND_W-1:0] m_start_opnd,
 
     // Last line op of a burst moved on
-    input wire                   s_leave_valid,
-    input wire [`TCB_RTAG_W-1:0] s_leave_tag,
+    input wire                       s_leave_valid,
+    input wire [$clog2(ENTRIES)-1:0] s_leave_tag,
 
     output wire empty
 );
 
-  localparam ENTRIES = `TCB_RTAG_ENTRIES;
-  localparam TAG_W = `TCB_RTAG_W;
+  localparam TAG_W = $clog2(ENTRIES);
   localparam RT_IDX_W = $clog2(NUM_RT);
   localparam ID_W = `TCB_AXI_ID_W;
   localparam LEN_W = `TCB_AXI_LEN_W;
@@ -57,7 +57,7 @@ module tcb_rd_return_table #(
   localparam COUNT_W = TAG_W + 1;
   localparam CANDS = NUM_RT + ENTRIES;
   localparam CAND_W = $clog2(CANDS);
-  localparam [COUNT_W-1:0] ALL_FREE = ENTRIES;
+  localparam [COUNT_W-1:0] ALL_FREE = ENTRIES[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ROOM = 2;
   localparam [CAND_W-1:0] ENTRY_BASE = NUM_RT[CAND_W-1:0];
 
@@ -156,6 +156,9 @@ module tcb_rd_return_table #(
 
   assign ord_room = room_reg;
   assign ord_tag  = low_tag;
+
+  // Complement the reversed index to name the entry, which holds only at a
+  // power-of-two depth
   assign aord_tag = ~high_rev;
 
   // Offer the oldest entry of each ID. A refused AR goes at once, an atomic

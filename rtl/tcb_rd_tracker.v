@@ -5,7 +5,8 @@
 module tcb_rd_tracker #(
     parameter NUM_RT = 128,
     parameter NUM_WT = 128,
-    parameter NUM_STREAMS = 64
+    parameter NUM_STREAMS = 64,
+    parameter RTAG_ENTRIES = NUM_RT
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,7 +21,7 @@ module tcb_rd_tracker #(
     input  wire [                    `TCB_AXI_ID_W-1:0] s_alloc_id,
     // verilator lint_off UNUSEDSIGNAL
     // The R return unit records the order tag from the same handshake
-    input  wire [                      `TCB_RTAG_W-1:0] s_alloc_rtag,
+    input  wire [             $clog2(RTAG_ENTRIES)-1:0] s_alloc_rtag,
     // verilator lint_on UNUSEDSIGNAL
     input  wire                                         s_alloc_first,
     input  wire                                         s_alloc_last,

@@ -22,7 +22,6 @@ constexpr uint64_t kLatencyTarget = 120;
 constexpr uint8_t kLatencyClass = uint8_t(TCB_CLASS_LATENCY << kUserClassShift);
 constexpr int kStreams = 64;
 constexpr int kOperandEntries = 8;
-constexpr int kROrderEntries = 128;
 constexpr Cycle kRPipeline = 6;
 
 // CPU agents that load latency lines, and how many cycles before its snoop
@@ -36,12 +35,8 @@ constexpr Cycle kLoadLead = 1;
 constexpr int kAwWaiting = 2;
 constexpr int kArWaiting = 2;
 
-// Entries held or awaited at the pins, at most: by others when an AR is
-// accepted (the table leaves two free for it), by atomics, by reads, by both
-constexpr int kArOthersLimit = kROrderEntries - 2 + kAwWaiting + kArWaiting - 1;
+// Operand entries held or awaited at the pins, at most
 constexpr int kOperandLimit = kOperandEntries + kAwWaiting;
-constexpr int kReadsLimit = kROrderEntries - 2 + kArWaiting;
-constexpr int kROrderLimit = kROrderEntries + kAwWaiting + kArWaiting;
 
 // Uncommitted line ops per stream, counted from the pins. A line op whose W
 // beat has been taken and whose Grant or data has not come since cannot have
@@ -464,6 +459,14 @@ struct Atomic {
 // Operand buffer and R order table entries held, counted from the pins.
 // Every atomic has an ID of its own, and reads use other IDs.
 struct AdmissionWatch {
+  // R order entries, one per read tracker, and the entries held or awaited
+  // at the pins, at most: by others when an AR is accepted (the table leaves
+  // two free for it), by reads, by both
+  int r_order_entries = 0;
+  int ar_others_limit() const { return r_order_entries - 2 + kAwWaiting + kArWaiting - 1; }
+  int reads_limit() const { return r_order_entries - 2 + kArWaiting; }
+  int r_order_limit() const { return r_order_entries + kAwWaiting + kArWaiting; }
+
   std::vector<AxiWrite*> atomics;
   std::vector<AxiRead*> reads;
   std::set<int> atomic_ids;
@@ -515,21 +518,21 @@ struct AdmissionWatch {
           ++beats;
           atomic_beats += b.second;
         }
-      if (p.ar_others - beats > kArOthersLimit)
+      if (p.ar_others - beats > ar_others_limit())
         add("cycle %llu: an AR was accepted with %d R order entries held or awaited by others (%d at the pins), at "
             "most %d in the table, %d atomics and %d ARs without an entry",
-            (unsigned long long)p.cycle, p.ar_others - beats, p.ar_others, kROrderEntries - 2, kAwWaiting,
+            (unsigned long long)p.cycle, p.ar_others - beats, p.ar_others, r_order_entries - 2, kAwWaiting,
             kArWaiting - 1);
       if (p.operand - atomic_beats > kOperandLimit)
         add("cycle %llu: %d atomics hold or await operand buffer entries (%d at the pins), the buffer has %d and %d "
             "can wait",
             (unsigned long long)p.cycle, p.operand - atomic_beats, p.operand, kOperandEntries, kAwWaiting);
-      if (p.reads - beats > kReadsLimit)
+      if (p.reads - beats > reads_limit())
         add("cycle %llu: %d reads hold or await R order entries (%d at the pins), at most %d can",
-            (unsigned long long)p.cycle, p.reads - beats, p.reads, kReadsLimit);
-      if (p.r_order - beats > kROrderLimit)
+            (unsigned long long)p.cycle, p.reads - beats, p.reads, reads_limit());
+      if (p.r_order - beats > r_order_limit())
         add("cycle %llu: %d atomics and reads hold or await R order entries (%d at the pins), at most %d can",
-            (unsigned long long)p.cycle, p.r_order - beats, p.r_order, kROrderLimit);
+            (unsigned long long)p.cycle, p.r_order - beats, p.r_order, r_order_limit());
       int unadmitted = std::min(p.operand_before - atomic_beats - kOperandEntries, kOperandEntries);
       if (unadmitted > 0 && p.aw_accepted && p.aw_waiting[unadmitted - 1] >= kAwWaiting)
         add("cycle %llu: an AW was accepted while %d accepted AWs waited behind an atomic that cannot have been "
@@ -574,7 +577,7 @@ struct AdmissionWatch {
   void sample(const BridgeIn& in, const BridgeOut& out) {
     if (!in.rst_n) return;
     bool operand_full = operand >= kOperandEntries;
-    bool r_order_full = r_order > kROrderEntries - 2;
+    bool r_order_full = r_order > r_order_entries - 2;
     if (in.rready != 1 && out.rvalid) add("harness: RREADY was low, the entry counts need it high");
     if (out.rvalid && in.rready && out.rlast) ++r_ends[out.rid];
 
@@ -633,13 +636,13 @@ struct AdmissionWatch {
     }
 
     // Hold counts above a limit until the beats of the next few cycles are seen
-    if (p.ar_others > kArOthersLimit || operand > kOperandLimit || reads_held > kReadsLimit ||
-        r_order > kROrderLimit || p.operand_before > kOperandEntries)
+    if (p.ar_others > ar_others_limit() || operand > kOperandLimit || reads_held > reads_limit() ||
+        r_order > r_order_limit() || p.operand_before > kOperandEntries)
       pending.push_back(p);
     check_pending(false);
 
     // Note atomics accepted while the R order table is full at the pins
-    if (atomic_accepted && r_order - reads_taken - atomics_taken > kROrderEntries - 2)
+    if (atomic_accepted && r_order - reads_taken - atomics_taken > r_order_entries - 2)
       for (AxiWrite* w : atomics)
         if (w->aw_cycle == Log::cycle) accepted_r_full.insert(w);
     bool r_full_atomic = false;
@@ -661,6 +664,7 @@ struct AdmissionWatch {
 
 std::shared_ptr<AdmissionWatch> watch_admission(Env& env) {
   auto watch = std::make_shared<AdmissionWatch>();
+  watch->r_order_entries = env.dut.num_rt();
   auto previous = env.monitor;
   env.monitor = [watch, previous](const BridgeIn& in, const BridgeOut& out) {
     if (previous) previous(in, out);
@@ -1016,7 +1020,7 @@ TB_TEST(atomic_r_order_full, 1000000) {
       reads.push_back(r);
       watch->reads.push_back(r);
     }
-    for (int k = 0; k < kROrderEntries - 8 + 4; ++k) {
+    for (int k = 0; k < watch->r_order_entries - 8 + 4; ++k) {
       int id = 0x40 + k % 8;
       AxiRead* r;
       if (k % 2)
@@ -1027,7 +1031,7 @@ TB_TEST(atomic_r_order_full, 1000000) {
       reads.push_back(r);
       watch->reads.push_back(r);
     }
-    if (!env.run_until([&watch] { return watch->r_order >= kROrderEntries - 1; }, kHold / 2,
+    if (!env.run_until([&watch] { return watch->r_order >= watch->r_order_entries - 1; }, kHold / 2,
                        "the R order table to fill"))
       break;
     Cycle full_at = Log::cycle;
@@ -1076,7 +1080,7 @@ TB_TEST(atomic_r_order_full, 1000000) {
     if (!early) break;
     uint64_t waited = watch->atomic_waits_r_order;
     env.run(100);
-    if (watch->r_order < kROrderEntries - 1)
+    if (watch->r_order < watch->r_order_entries - 1)
       fail("round %d: the R order table drained before the held reads were answered", round);
     if (watch->atomic_waits_r_order <= waited)
       fail("round %d: no AW waited at the pins behind an atomic accepted with the R order table full, the case was "
@@ -1121,7 +1125,7 @@ TB_TEST(atomic_r_order_full, 1000000) {
   printf("measure: atomic_r_order_full: %d R order entries held at most at the pins (the table has %d), %d reads "
          "outstanding at most, table full for %llu cycles, an AW waiting at the pins behind an atomic accepted "
          "while it was full for %llu cycles, an AR for %llu\n",
-         watch->r_order_peak, kROrderEntries, watch->reads_peak, (unsigned long long)watch->r_order_full_cycles,
+         watch->r_order_peak, watch->r_order_entries, watch->reads_peak, (unsigned long long)watch->r_order_full_cycles,
          (unsigned long long)watch->atomic_waits_r_order, (unsigned long long)watch->ar_waits_r_order);
   watch->report("atomic_r_order_full");
   env.finish();

@@ -6,6 +6,7 @@ module tcb_ingress_chk #(
     parameter NUM_WT = 128,
     parameter NUM_STREAMS = 64,
     parameter BURST_ENTRIES = 128,
+    parameter RTAG_ENTRIES = 128,
     parameter SLOT_QUEUE_DEPTH = 16
 ) (
     input logic clk,
@@ -80,34 +81,34 @@ module tcb_ingress_chk #(
 
     input logic idle,
 
-    input logic [   `TCB_AXI_ID_W-1:0] s_axi_arid,
-    input logic [ `TCB_AXI_ADDR_W-1:0] s_axi_araddr,
-    input logic [  `TCB_AXI_LEN_W-1:0] s_axi_arlen,
-    input logic [ `TCB_AXI_SIZE_W-1:0] s_axi_arsize,
-    input logic [`TCB_AXI_BURST_W-1:0] s_axi_arburst,
-    input logic [ `TCB_AXI_USER_W-1:0] s_axi_aruser,
-    input logic                        s_axi_arvalid,
-    input logic                        s_axi_arready,
-    input logic [   `TCB_AXI_ID_W-1:0] m_rmap_id,
-    input logic                        ord_room,
-    input logic                        m_ord_valid,
-    input logic [   `TCB_AXI_ID_W-1:0] m_ord_id,
-    input logic                        m_ord_refused,
-    input logic [  `TCB_AXI_LEN_W-1:0] m_ord_len,
-    input logic                        m_ralloc_valid,
-    input logic                        m_ralloc_ready,
-    input logic [   `TCB_STREAM_W-1:0] m_ralloc_stream,
-    input logic [    `TCB_CLASS_W-1:0] m_ralloc_class,
-    input logic                        m_ralloc_nosnoop,
-    input logic [   `TCB_AXI_ID_W-1:0] m_ralloc_id,
-    input logic [     `TCB_RTAG_W-1:0] m_ralloc_rtag,
-    input logic                        m_ralloc_first,
-    input logic                        m_ralloc_last,
-    input logic [  `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
-    input logic [`TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
-    input logic                        m_ralloc_rcur,
-    input logic                        s_rcur_valid,
-    input logic [     `TCB_RTAG_W-1:0] s_rcur_rtag,
+    input logic [       `TCB_AXI_ID_W-1:0] s_axi_arid,
+    input logic [     `TCB_AXI_ADDR_W-1:0] s_axi_araddr,
+    input logic [      `TCB_AXI_LEN_W-1:0] s_axi_arlen,
+    input logic [     `TCB_AXI_SIZE_W-1:0] s_axi_arsize,
+    input logic [    `TCB_AXI_BURST_W-1:0] s_axi_arburst,
+    input logic [     `TCB_AXI_USER_W-1:0] s_axi_aruser,
+    input logic                            s_axi_arvalid,
+    input logic                            s_axi_arready,
+    input logic [       `TCB_AXI_ID_W-1:0] m_rmap_id,
+    input logic                            ord_room,
+    input logic                            m_ord_valid,
+    input logic [       `TCB_AXI_ID_W-1:0] m_ord_id,
+    input logic                            m_ord_refused,
+    input logic [      `TCB_AXI_LEN_W-1:0] m_ord_len,
+    input logic                            m_ralloc_valid,
+    input logic                            m_ralloc_ready,
+    input logic [       `TCB_STREAM_W-1:0] m_ralloc_stream,
+    input logic [        `TCB_CLASS_W-1:0] m_ralloc_class,
+    input logic                            m_ralloc_nosnoop,
+    input logic [       `TCB_AXI_ID_W-1:0] m_ralloc_id,
+    input logic [$clog2(RTAG_ENTRIES)-1:0] m_ralloc_rtag,
+    input logic                            m_ralloc_first,
+    input logic                            m_ralloc_last,
+    input logic [      `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
+    input logic [    `TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
+    input logic                            m_ralloc_rcur,
+    input logic                            s_rcur_valid,
+    input logic [$clog2(RTAG_ENTRIES)-1:0] s_rcur_rtag,
 
     // Internal
     input logic                             aw_in_atomic,
@@ -328,6 +329,22 @@ module tcb_ingress_chk #(
       u_burst_table.pick_id == u_burst_table.id_reg[u_burst_table.pick_tag*ID_W+:ID_W] &&
       u_burst_table.pick_err == u_burst_table.err_reg[u_burst_table.pick_tag]);
 
+  // Count bursts accepted and not yet answered on B. The table, the two AW
+  // skid entries and the B register hold them all.
+  int unanswered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unanswered <= 0;
+    end else begin
+      unanswered <= unanswered + int'(s_axi_awvalid && s_axi_awready) -
+          int'(s_axi_bvalid && s_axi_bready);
+    end
+  end
+
+  a_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n) unanswered <= BURST_ENTRIES + 3);
+
   // Track the last ID picked for B since reset
   logic            turn_valid;
   logic [ID_W-1:0] turn_id;
@@ -450,5 +467,6 @@ bind tcb_ingress tcb_ingress_chk #(
     .NUM_WT(NUM_WT),
     .NUM_STREAMS(NUM_STREAMS),
     .BURST_ENTRIES(BURST_ENTRIES),
+    .RTAG_ENTRIES(RTAG_ENTRIES),
     .SLOT_QUEUE_DEPTH(SLOT_QUEUE_DEPTH)
 ) u_chk (.*);

@@ -3,28 +3,29 @@
 `include "tcb_defines.vh"
 
 module tcb_rd_return_chk #(
-    parameter NUM_RT = 128
+    parameter NUM_RT = 128,
+    parameter RTAG_ENTRIES = 128
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                      ord_room,
-    input logic [   `TCB_RTAG_W-1:0] ord_tag,
-    input logic                      s_ord_valid,
-    input logic [ `TCB_AXI_ID_W-1:0] s_ord_id,
-    input logic [   `TCB_RTAG_W-1:0] aord_tag,
-    input logic                      s_aord_valid,
-    input logic [ `TCB_AXI_ID_W-1:0] s_aord_id,
-    input logic                      s_ralloc_valid,
-    input logic [   `TCB_RTAG_W-1:0] s_ralloc_rtag,
-    input logic                      s_ralloc_first,
-    input logic                      m_rcur_valid,
-    input logic [        NUM_RT-1:0] ret_ready_vec,
-    input logic                      m_ret_done_valid,
-    input logic [$clog2(NUM_RT)-1:0] m_ret_done_idx,
-    input logic                      m_rbeat_valid,
-    input logic [$clog2(NUM_RT)-1:0] m_rbeat_slot,
-    input logic                      m_aret_done_valid,
+    input logic                            ord_room,
+    input logic [$clog2(RTAG_ENTRIES)-1:0] ord_tag,
+    input logic                            s_ord_valid,
+    input logic [       `TCB_AXI_ID_W-1:0] s_ord_id,
+    input logic [$clog2(RTAG_ENTRIES)-1:0] aord_tag,
+    input logic                            s_aord_valid,
+    input logic [       `TCB_AXI_ID_W-1:0] s_aord_id,
+    input logic                            s_ralloc_valid,
+    input logic [$clog2(RTAG_ENTRIES)-1:0] s_ralloc_rtag,
+    input logic                            s_ralloc_first,
+    input logic                            m_rcur_valid,
+    input logic [              NUM_RT-1:0] ret_ready_vec,
+    input logic                            m_ret_done_valid,
+    input logic [      $clog2(NUM_RT)-1:0] m_ret_done_idx,
+    input logic                            m_rbeat_valid,
+    input logic [      $clog2(NUM_RT)-1:0] m_rbeat_slot,
+    input logic                            m_aret_done_valid,
 
     input logic [  `TCB_AXI_ID_W-1:0] s_axi_rid,
     input logic [`TCB_AXI_DATA_W-1:0] s_axi_rdata,
@@ -35,23 +36,23 @@ module tcb_rd_return_chk #(
     input logic                       idle,
 
     // Internal
-    input logic                      op_valid_reg,
-    input logic                      op_wait_reg,
-    input logic                      op_go,
-    input logic                      beat_valid_reg,
-    input logic [  `TCB_RKIND_W-1:0] beat_kind_reg,
-    input logic [$clog2(NUM_RT)-1:0] beat_idx_reg,
-    input logic                      beat_err_reg,
-    input logic                      issue,
-    input logic                      leave_valid,
-    input logic [   `TCB_RTAG_W-1:0] leave_rtag,
-    input logic                      fly_valid_reg,
-    input logic [               2:0] queue_valid_reg,
-    input logic [               2:0] push_at
+    input logic                            op_valid_reg,
+    input logic                            op_wait_reg,
+    input logic                            op_go,
+    input logic                            beat_valid_reg,
+    input logic [        `TCB_RKIND_W-1:0] beat_kind_reg,
+    input logic [      $clog2(NUM_RT)-1:0] beat_idx_reg,
+    input logic                            beat_err_reg,
+    input logic                            issue,
+    input logic                            leave_valid,
+    input logic [$clog2(RTAG_ENTRIES)-1:0] leave_rtag,
+    input logic                            fly_valid_reg,
+    input logic [                     2:0] queue_valid_reg,
+    input logic [                     2:0] push_at
 );
 
-  localparam int ENTRIES = `TCB_RTAG_ENTRIES;
-  localparam int TAG_W = `TCB_RTAG_W;
+  localparam int ENTRIES = RTAG_ENTRIES;
+  localparam int TAG_W = $clog2(RTAG_ENTRIES);
   localparam int ID_W = `TCB_AXI_ID_W;
 
   logic past_valid = 1'b0;
@@ -99,9 +100,9 @@ module tcb_rd_return_chk #(
 
   // Check the order table
   a_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ord_room |-> ENTRIES - $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) ord_room == (ENTRIES - $countones(
       u_table.live_reg
-  ) >= 2);
+  ) >= 2));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_ord_valid |-> ord_room && !u_table.live_reg[ord_tag]);
@@ -216,4 +217,7 @@ module tcb_rd_return_chk #(
 
 endmodule
 
-bind tcb_rd_return tcb_rd_return_chk #(.NUM_RT(NUM_RT)) u_chk (.*);
+bind tcb_rd_return tcb_rd_return_chk #(
+    .NUM_RT(NUM_RT),
+    .RTAG_ENTRIES(RTAG_ENTRIES)
+) u_chk (.*);

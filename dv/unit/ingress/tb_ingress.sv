@@ -60,11 +60,14 @@ class IdQueue;
   Burst q[$];
 endclass
 
-module tb_ingress;
+module tb_ingress #(
+    parameter int NUM_WT = 128,
+    parameter int NUM_RT = NUM_WT
+);
 
-  localparam int NUM_WT = 128;
   localparam int NUM_STREAMS = 64;
-  localparam int BURST_ENTRIES = 128;
+  localparam int BURST_ENTRIES = NUM_WT;
+  localparam int RTAG_ENTRIES = NUM_RT;
   localparam int IDX_W = $clog2(NUM_WT);
   localparam int TAG_W = $clog2(BURST_ENTRIES);
   localparam int NUM_IDS = 1 << `TCB_AXI_ID_W;
@@ -73,6 +76,10 @@ module tb_ingress;
   localparam longint THROUGHPUT_WARMUP = 200;
   localparam longint THROUGHPUT_WINDOW = 1000;
   localparam int THROUGHPUT_MIN_PERCENT = 95;
+  localparam int UNANSWERED_LIMIT = BURST_ENTRIES + 3;
+  localparam int FILL_BURSTS = UNANSWERED_LIMIT + 8;
+  localparam int FILL_SETTLE = 100;
+  localparam int FILL_RESUME = 8;
   localparam longint PHASE_CYCLES = 1200;
   localparam longint WATCHDOG_CYCLES = 4000;
   localparam longint MAX_CYCLES = 600000;
@@ -94,7 +101,7 @@ module tb_ingress;
   localparam int PHASE_OPERAND_FULL = 7;
   localparam int NUM_PHASES = 8;
   localparam int TOTAL_READS = 3000;
-  localparam int RTAG_W = `TCB_RTAG_W;
+  localparam int RTAG_W = $clog2(RTAG_ENTRIES);
   localparam int OPND_ENTRIES = `TCB_OPND_ENTRIES;
   localparam int OPND_W = `TCB_OPND_W;
   localparam int HALF_W = `TCB_OPND_DATA_W;
@@ -214,7 +221,8 @@ module tb_ingress;
   tcb_ingress #(
       .NUM_WT(NUM_WT),
       .NUM_STREAMS(NUM_STREAMS),
-      .BURST_ENTRIES(BURST_ENTRIES)
+      .BURST_ENTRIES(BURST_ENTRIES),
+      .RTAG_ENTRIES(RTAG_ENTRIES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -406,6 +414,15 @@ module tb_ingress;
   Burst turn_q[$];
   Burst turn_exp[$];
   Burst turn_seen[$];
+
+  // Burst table fill: BREADY held until AWREADY stays low, then raised
+  localparam int FILL_IDLE = 0;
+  localparam int FILL_RUN = 1;
+  localparam int FILL_RESUMING = 2;
+  localparam int FILL_DONE = 3;
+  int fill_state = FILL_IDLE;
+  int fill_wait = 0;
+  int unanswered_peak = 0;
 
   // Run control
   int phase = PHASE_FAST;
@@ -838,7 +855,7 @@ module tb_ingress;
   // Burst at a position of the generated list, generated on demand
   function automatic Burst burst_at(int index);
     while (gen_q.size() <= index) begin
-      if (serial_count >= TOTAL_BURSTS + THROUGHPUT_BURSTS) return null;
+      if (serial_count >= TOTAL_BURSTS + FILL_BURSTS + THROUGHPUT_BURSTS) return null;
       if (serial_count < TOTAL_BURSTS) gen_q.push_back(random_burst());
       else gen_q.push_back(line_burst());
     end
@@ -1466,8 +1483,52 @@ module tb_ingress;
       end
     end
 
+    // Bursts accepted and not answered fit in the table, the skid buffer and the B register
+    check(outstanding <= UNANSWERED_LIMIT, $sformatf(
+          "%0d bursts accepted and not answered, at most %0d can be", outstanding, UNANSWERED_LIMIT
+          ));
+    if (outstanding > unanswered_peak) unanswered_peak = outstanding;
+    sample_fill(aw_fire, b_fire);
+
     if (aw_fire || w_fire || alloc_fire) last_progress = cycle;
     sample_read(aw_fire);
+  endtask
+
+  // Hold BREADY until AWREADY has stayed low for a while, and expect exactly
+  // the table, the two skid entries and the B register to be taken. Then
+  // raise BREADY and expect an AW to be taken soon after the first B.
+  task automatic sample_fill(bit aw_fire, bit b_fire);
+    case (fill_state)
+      FILL_RUN: begin
+        fill_wait = (s_axi_awvalid && !s_axi_awready) ? fill_wait + 1 : 0;
+        if (fill_wait == FILL_SETTLE) begin
+          check(outstanding == UNANSWERED_LIMIT, $sformatf(
+                "AW stopped with %0d bursts accepted and not answered, expected %0d",
+                outstanding,
+                UNANSWERED_LIMIT
+                ));
+          check(s_axi_bvalid, "no B waiting with the burst table full");
+          $display(
+              "ingress: cycle %0d, AWREADY low for %0d cycles with %0d bursts unanswered, BREADY raised",
+              cycle, FILL_SETTLE, outstanding);
+          fill_state = FILL_RESUMING;
+          fill_wait  = 0;
+        end
+      end
+      FILL_RESUMING: begin
+        if (b_fire || fill_wait > 0) fill_wait++;
+        if (aw_fire) begin
+          check(fill_wait > 0, "AW taken before a B left the full burst table");
+          $display("ingress: cycle %0d, AW taken again %0d cycles after the first B", cycle,
+                   fill_wait - 1);
+          fill_state = FILL_DONE;
+        end else if (fill_wait > FILL_RESUME) begin
+          check(0, $sformatf("no AW taken within %0d cycles of the first B", FILL_RESUME));
+          fill_state = FILL_DONE;
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // Retire one line op in random order, some failed, a few before their data
@@ -1714,8 +1775,10 @@ module tb_ingress;
       if (!finishing && chance(p_aw)) aw_cur = burst_at(aw_index);
       // Hold later bursts while the B turn case runs
       if (aw_cur != null && turn_state != TURN_DONE && aw_index >= turn_open) aw_cur = null;
-      // Hold the throughput run until earlier traffic has drained
-      if (aw_cur != null && !throughput_mode && aw_cur.serial >= TOTAL_BURSTS) aw_cur = null;
+      // Hold the table fill and the throughput run until earlier traffic has drained
+      if (aw_cur != null && !throughput_mode && aw_cur.serial >= TOTAL_BURSTS &&
+          (fill_state == FILL_IDLE || aw_cur.serial >= TOTAL_BURSTS + FILL_BURSTS))
+        aw_cur = null;
       if (aw_cur != null && aw_cur.accepted) aw_cur = null;
     end
     s_axi_awvalid <= (aw_cur != null);
@@ -1738,6 +1801,7 @@ module tb_ingress;
     drive_operand();
     drive_stall();
     drive_turns();
+    if (fill_state == FILL_RUN) s_axi_bready <= 1'b0;
 
     // AR master, tracker and R return stand-ins. No random AR starts between
     // the offer of the directed fetch-add and the issue of an AR of its ID
@@ -1893,23 +1957,31 @@ module tb_ingress;
       sample ();
 
       // Phase, reset and end of run
-      if (!throughput_mode && aw_index < gen_q.size() && gen_q[aw_index].serial >= TOTAL_BURSTS &&
-          outstanding == 0) begin
+      if (fill_state == FILL_IDLE && aw_index < gen_q.size() &&
+          gen_q[aw_index].serial >= TOTAL_BURSTS && outstanding == 0) begin
+        $display(
+            "ingress: cycle %0d, BREADY held while %0d single-line bursts fill the burst table",
+            cycle, FILL_BURSTS);
+        fill_state = FILL_RUN;
+        set_phase(PHASE_FAST);
+      end
+      if (!throughput_mode && fill_state == FILL_DONE && aw_index < gen_q.size() &&
+          gen_q[aw_index].serial >= TOTAL_BURSTS + FILL_BURSTS && outstanding == 0) begin
         $display("ingress: cycle %0d, throughput run of %0d single-line bursts", cycle,
                  THROUGHPUT_BURSTS);
         throughput_mode  = 1;
         throughput_start = cycle;
         set_phase(PHASE_FAST);
       end
-      if (!throughput_mode && cycle % PHASE_CYCLES == 0)
+      if (!throughput_mode && fill_state == FILL_IDLE && cycle % PHASE_CYCLES == 0)
         set_phase($urandom_range(NUM_PHASES - 1, 0));
       if (resets_done < 3 && bursts_done >= reset_plan[resets_done] && outstanding >= 8 &&
-          exp_op_q.size() > 0) begin
+          exp_op_q.size() > 0 && fill_state != FILL_RUN && fill_state != FILL_RESUMING) begin
         start_reset($urandom_range(4, 1));
         drive_reset_cycle();
         continue;
       end
-      if (serial_count >= TOTAL_BURSTS + THROUGHPUT_BURSTS && aw_index >= gen_q.size() && w_index >= gen_q.size() &&
+      if (serial_count >= TOTAL_BURSTS + FILL_BURSTS + THROUGHPUT_BURSTS && aw_index >= gen_q.size() && w_index >= gen_q.size() &&
           outstanding == 0 && ar_serial >= TOTAL_READS && ar_index >= ar_gen_q.size() &&
           ar_pending == 0 && !finishing) begin
         finishing = 1;
@@ -2003,6 +2075,7 @@ module tb_ingress;
     check(cov_map_old_alloc > 0 && cov_map_new_alloc > 0,
           "bursts of a remapped ID allocated on the old and the new stream");
     check(cov_table_full > 0, "burst table never full");
+    check(fill_state == FILL_DONE, "burst table fill case not finished");
     check(cov_slot_queue_full > 0, "slot queue never full");
     check(cov_early_err > 0 && cov_err_retire > 0 && cov_err_b > 0, "failed line ops");
     check(cov_first_cycle_aw == resets_done + 1, "AW in the first cycle after every reset");
@@ -2028,6 +2101,8 @@ module tb_ingress;
     $display(
         "ingress: cases: table full %0d cycles, slot queue full %0d cycles, B stalled %0d cycles, resets %0d",
         cov_table_full, cov_slot_queue_full, cov_b_stall, resets_done);
+    $display("ingress: burst table of %0d entries, at most %0d bursts unanswered", BURST_ENTRIES,
+             unanswered_peak);
     $display("ingress: throughput over %0d cycles: %0d line ops, %0d W beats, %0d B",
              THROUGHPUT_WINDOW, tp_alloc, tp_beats, tp_b);
     $display("ingress: cases: linked behind a leaving tail %0d, behind a tail that just left %0d",

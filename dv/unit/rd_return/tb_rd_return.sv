@@ -42,8 +42,9 @@ module tb_rd_return #(
     parameter int NUM_RT = 32
 );
 
+  localparam int RTAG_ENTRIES = NUM_RT;
   localparam int IDX_W = $clog2(NUM_RT);
-  localparam int TAG_W = `TCB_RTAG_W;
+  localparam int TAG_W = $clog2(RTAG_ENTRIES);
   localparam int OPND = `TCB_OPND_ENTRIES;
   localparam int NUM_IDS = 1 << `TCB_AXI_ID_W;
   localparam int TOTAL_BURSTS = 6000;
@@ -56,6 +57,9 @@ module tb_rd_return #(
   localparam longint THROUGHPUT_WARMUP = 100;
   localparam longint THROUGHPUT_WINDOW = 800;
   localparam int THROUGHPUT_MIN_PERCENT = 95;
+  localparam int FILL_BURSTS = RTAG_ENTRIES + 16;
+  localparam int FILL_SETTLE = 64;
+  localparam int FILL_RESUME = 16;
 
   localparam int KIND_READ = 0;
   localparam int KIND_REFUSED = 1;
@@ -70,6 +74,12 @@ module tb_rd_return #(
   localparam int PHASE_STREAM = 6;
   localparam int PHASE_SPARSE = 7;
   localparam int NUM_PHASES = 8;
+
+  // Table fill: R held until the table refuses entries, then released
+  localparam int FILL_IDLE = 0;
+  localparam int FILL_RUN = 1;
+  localparam int FILL_RESUMING = 2;
+  localparam int FILL_DONE = 3;
 
   logic                        clk;
   logic                        rst_n;
@@ -142,7 +152,8 @@ module tb_rd_return #(
   assign aret_err = opnd_err[aret_idx];
 
   tcb_rd_return #(
-      .NUM_RT(NUM_RT)
+      .NUM_RT(NUM_RT),
+      .RTAG_ENTRIES(RTAG_ENTRIES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -204,8 +215,8 @@ module tb_rd_return #(
   RBurst alloc_owner_q[$];
   int outstanding = 0;
   RBurst cur_burst;
-  bit tag_busy[128];
-  RBurst rtag_burst[128];
+  bit tag_busy[RTAG_ENTRIES];
+  RBurst rtag_burst[RTAG_ENTRIES];
 
   // Stand-in state
   ReadOp trk_op[NUM_RT];
@@ -244,6 +255,9 @@ module tb_rd_return #(
   int reset_cycle = 0;
   int bursts_done = 0;
   longint last_progress = 0;
+  int fill_state = FILL_IDLE;
+  int fill_wait = 0;
+  int fill_peak = 0;
 
   // Coverage
   int cov_read = 0;
@@ -314,6 +328,24 @@ module tb_rd_return #(
     end
     b.atomic_data = random_line();
     b.atomic_err = chance(15);
+    return b;
+  endfunction
+
+  // Single-beat read of one line op, for the table fill
+  function automatic RBurst fill_burst();
+    RBurst b = new;
+    ReadOp op = new;
+    b.serial = serial_count++;
+    b.id = `TCB_AXI_ID_W'($urandom_range(id_range - 1, 0));
+    b.kind = KIND_READ;
+    b.len = 0;
+    b.num_ops = 1;
+    op.index = 0;
+    op.beats = 1;
+    op.last = 1;
+    op.data = random_line();
+    b.ops.push_back(op);
+    b.atomic_data = random_line();
     return b;
   endfunction
 
@@ -399,7 +431,7 @@ module tb_rd_return #(
       opnd_burst[e] = null;
       opnd_err[e] <= 0;
     end
-    for (int t = 0; t < 128; t++) begin
+    for (int t = 0; t < RTAG_ENTRIES; t++) begin
       tag_busy[t] = 0;
       rtag_burst[t] = null;
     end
@@ -549,7 +581,7 @@ module tb_rd_return #(
 
     // Room for two entries, counted from the model's live tags
     free_tags = 0;
-    for (int t = 0; t < 128; t++) if (!tag_busy[t]) free_tags++;
+    for (int t = 0; t < RTAG_ENTRIES; t++) if (!tag_busy[t]) free_tags++;
     check(ord_room == (free_tags >= 2), $sformatf("room %0d with %0d tags free", ord_room, free_tags));
 
     // Count entries taken for an ID whose youngest burst leaves now or left a cycle ago
@@ -628,6 +660,40 @@ module tb_rd_return #(
     end
   endtask
 
+  // Hold R until the table refuses entries and expect exactly one entry left
+  // free, because ARs alone take one entry per cycle. Then release R and
+  // expect entries to be taken again.
+  task automatic check_fill();
+    int live = 0;
+    if (fill_state != FILL_RUN && fill_state != FILL_RESUMING) return;
+    for (int t = 0; t < RTAG_ENTRIES; t++) live += int'(tag_busy[t]);
+    if (live > fill_peak) fill_peak = live;
+    if (fill_state == FILL_RUN) begin
+      fill_wait = ord_room ? 0 : fill_wait + 1;
+      if (fill_wait == FILL_SETTLE) begin
+        check(live == RTAG_ENTRIES - 1, $sformatf(
+              "R order table stopped taking entries with %0d of %0d taken", live, RTAG_ENTRIES));
+        check(ord_want, "no read offered while the table was full");
+        $display(
+            "rd_return: cycle %0d, table full with %0d of %0d entries for %0d cycles, R released",
+            cycle, live, RTAG_ENTRIES, FILL_SETTLE);
+        fill_state = FILL_RESUMING;
+        fill_wait  = 0;
+        p_rready   = 100;
+      end
+    end else begin
+      fill_wait++;
+      if (s_ord_valid) begin
+        $display("rd_return: cycle %0d, entries taken again %0d cycles after R was released",
+                 cycle, fill_wait);
+        fill_state = FILL_DONE;
+      end else if (fill_wait > FILL_RESUME) begin
+        check(0, $sformatf("no entry taken within %0d cycles of R being released", FILL_RESUME));
+        fill_state = FILL_DONE;
+      end
+    end
+  endtask
+
   // Drive the next cycle
   task automatic drive();
     RBurst b;
@@ -641,9 +707,13 @@ module tb_rd_return #(
     bit [NUM_RT-1:0] ready;
 
     // Offer up to two new bursts, an atomic ahead of a read
-    while (gen_q.size() <= gen_index + 1 && serial_count < TOTAL_BURSTS + THROUGHPUT_BURSTS) begin
-      if (serial_count == TOTAL_BURSTS && !throughput_mode) break;
-      gen_q.push_back(random_burst());
+    while (gen_q.size() <= gen_index + 1 &&
+           serial_count < TOTAL_BURSTS + FILL_BURSTS + THROUGHPUT_BURSTS) begin
+      if (serial_count == TOTAL_BURSTS && fill_state == FILL_IDLE) break;
+      if (serial_count == TOTAL_BURSTS + FILL_BURSTS && !throughput_mode) break;
+      if (serial_count >= TOTAL_BURSTS && serial_count < TOTAL_BURSTS + FILL_BURSTS)
+        gen_q.push_back(fill_burst());
+      else gen_q.push_back(random_burst());
     end
     if (gen_index < gen_q.size() && chance(p_new)) begin
       b = gen_q[gen_index];
@@ -854,8 +924,18 @@ module tb_rd_return #(
       sample();
       take_entries();
       claim_operand();
+      check_fill();
 
-      if (!throughput_mode && serial_count >= TOTAL_BURSTS && gen_index >= gen_q.size() &&
+      if (fill_state == FILL_IDLE && serial_count >= TOTAL_BURSTS && gen_index >= gen_q.size() &&
+          outstanding == 0) begin
+        $display("rd_return: cycle %0d, R held while %0d single-beat reads fill the R order table",
+                 cycle, FILL_BURSTS);
+        fill_state = FILL_RUN;
+        set_phase(PHASE_FAST);
+        p_rready = 0;
+      end
+      if (!throughput_mode && fill_state == FILL_DONE &&
+          serial_count >= TOTAL_BURSTS + FILL_BURSTS && gen_index >= gen_q.size() &&
           outstanding == 0) begin
         $display("rd_return: cycle %0d, throughput run of %0d single-beat reads", cycle,
                  THROUGHPUT_BURSTS);
@@ -864,14 +944,15 @@ module tb_rd_return #(
         set_phase(PHASE_FAST);
         id_range = 32;
       end
-      if (!throughput_mode && cycle % PHASE_CYCLES == 0)
+      if (!throughput_mode && fill_state == FILL_IDLE && cycle % PHASE_CYCLES == 0)
         set_phase($urandom_range(NUM_PHASES - 1, 0));
-      if (resets_done < 3 && bursts_done >= reset_plan[resets_done] && outstanding >= 6) begin
+      if (resets_done < 3 && bursts_done >= reset_plan[resets_done] && outstanding >= 6 &&
+          fill_state != FILL_RUN && fill_state != FILL_RESUMING) begin
         start_reset($urandom_range(4, 2));
         drive_reset_cycle();
         continue;
       end
-      if (throughput_mode && serial_count >= TOTAL_BURSTS + THROUGHPUT_BURSTS &&
+      if (throughput_mode && serial_count >= TOTAL_BURSTS + FILL_BURSTS + THROUGHPUT_BURSTS &&
           gen_index >= gen_q.size() && outstanding == 0)
         break;
       if (cycle - last_progress > WATCHDOG_CYCLES || cycle > MAX_CYCLES) begin
@@ -902,6 +983,7 @@ module tb_rd_return #(
     check(cov_max_ops_id >= 16, $sformatf("at most %0d line ops in flight on one ID", cov_max_ops_id));
     check(cov_r_stall > 0, "R backpressure");
     check(cov_room_low > 0, "R order table full");
+    check(fill_state == FILL_DONE, "table fill case not finished");
     check(tp_beats * 100 >= THROUGHPUT_MIN_PERCENT * THROUGHPUT_WINDOW, $sformatf(
           "R rate %0d per %0d cycles", tp_beats, THROUGHPUT_WINDOW));
     $display("rd_return: %0d bursts returned, %0d beats, %0d cycles", bursts_done, beats_seen, cycle);
@@ -917,6 +999,7 @@ module tb_rd_return #(
     $display(
         "rd_return: cases: most line ops in flight on one ID %0d, bursts longer than the trackers %0d, R stalled %0d cycles, table full %0d cycles",
         cov_max_ops_id, cov_long_burst, cov_r_stall, cov_room_low);
+    $display("rd_return: table fill: %0d entries, %0d taken at most", RTAG_ENTRIES, fill_peak);
     $display("rd_return: throughput over %0d cycles: %0d R beats", THROUGHPUT_WINDOW, tp_beats);
     $display("rd_return: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rd_return: %0d checks failed", failed);

@@ -136,7 +136,7 @@ module tb_rd_tracker #(
   logic [`TCB_CLASS_W-1:0] s_alloc_class;
   logic s_alloc_nosnoop;
   logic [`TCB_AXI_ID_W-1:0] s_alloc_id;
-  logic [`TCB_RTAG_W-1:0] s_alloc_rtag;
+  logic [$clog2(NUM_RT)-1:0] s_alloc_rtag;
   logic s_alloc_first;
   logic s_alloc_last;
   logic [`TCB_AXI_LEN_W-1:0] s_alloc_beats;
@@ -1298,7 +1298,7 @@ module tb_rd_tracker #(
       s_alloc_class <= 2'(rops[o].cls);
       s_alloc_nosnoop <= rops[o].nosnoop;
       s_alloc_id <= 8'(rops[o].id);
-      s_alloc_rtag <= 7'(o);
+      s_alloc_rtag <= $bits(s_alloc_rtag)'(o);
       s_alloc_first <= rops[o].first;
       s_alloc_last <= rops[o].last;
       s_alloc_beats <= 8'(rops[o].beats);
