@@ -4,9 +4,10 @@
 
 module tcb_ingress #(
     parameter NUM_WT = 128,
+    parameter NUM_RT = 128,
     parameter NUM_STREAMS = 64,
     parameter BURST_ENTRIES = NUM_WT,
-    parameter RTAG_ENTRIES = 128
+    parameter RTAG_ENTRIES = NUM_RT
 ) (
     input wire clk,
     input wire rst_n,

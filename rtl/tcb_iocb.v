@@ -545,6 +545,7 @@ module tcb_iocb #(
 
   tcb_ingress #(
       .NUM_WT(NUM_WT),
+      .NUM_RT(NUM_RT),
       .NUM_STREAMS(NUM_STREAMS),
       .BURST_ENTRIES(BURST_ENTRIES),
       .RTAG_ENTRIES(RTAG_ENTRIES)

@@ -25,7 +25,7 @@ SYN_TOP_PARAMS = $(shell grep '^-G' $(SYN_FILE_LIST))
 
 # Units and the parameters they take, shown at their release values
 SYN_UNITS := ingress order csr line_buffer fabric_if conflict_cam snoop wr_tracker
-SYN_PARAMS_ingress := -GNUM_WT=128 -GNUM_STREAMS=64
+SYN_PARAMS_ingress := -GNUM_WT=128 -GNUM_RT=128 -GNUM_STREAMS=64
 SYN_PARAMS_order := -GNUM_WT=128 -GNUM_STREAMS=64 -GRING_ENTRIES=512
 SYN_PARAMS_csr := -GNUM_STREAMS=64 -GRING_ENTRIES=512
 SYN_PARAMS_line_buffer := -GNUM_WT=128 -GNUM_RT=128
