@@ -474,6 +474,33 @@ even when the class reservations would refuse it. The burst waiting for it
 holds the R channel, and the tracker freed by its previous line op lets the
 waiting line op allocate, so reservations cannot deadlock a long burst.
 
+That tracker may not free. A quarantined read tracker stays allocated after
+its SLVERR beats, and so does a read that failed behind a quarantined op until
+that op leaves the chain. If every other read tracker then holds a read that
+waits for R, the waiting burst holds R for ever. The read tracker array
+therefore exports a flag, registered from next-cycle state, that is high while
+any of its trackers is held by a quarantine in this way. When the line op
+stage waits for an allocation, the free count is zero and the flag is high,
+the burst moves to a park register, and in the same cycle the stage takes the
+next burst from the R order table. The order table clears a burst's offer when
+the stage takes it, so a parked burst is not offered again, and the later
+bursts of its ID wait for it as before. The park register catches the
+allocation handshake of the burst's next line op by its R tag, also in the
+cycle of the park, and ``m_rcur_valid`` names the parked burst while it waits.
+At the first burst boundary after the allocation, the parked burst returns to
+the line op stage ahead of the order table and waits there for the line op's
+data as usual.
+
+The parked burst does not wait for the data before it returns, because a
+burst that began after the allocation could be partly allocated itself and
+then wait for a tracker while the park register is full. One park register is
+enough. Read line ops are allocated one AR at a time in acceptance order, so
+until the parked burst's next line op is allocated, every other burst with an
+allocated line op is fully allocated and never waits for an allocation. From
+the cycle after the allocation, no burst begins before the parked one returns.
+While no tracker is held by a quarantine, the flag is low, no burst is parked,
+and the R channel has the same timing as without the park register.
+
 The beat stage issues one beat per cycle while the queue has room for the beat
 and for the beat in flight. A good read beat reads the tracker's slot of the
 read-side array, and its data arrives in the next cycle. A failed line op and a
@@ -1079,8 +1106,11 @@ The design is deadlock free for four reasons.
 * Reservations keep bulk classes from taking every tracker, so a latency write
   can always allocate. Windows end early when an allocation waits, so held
   trackers return to the pool. The read line op that the R channel waits for
-  is allocated past the reservations, so a burst that has started on R always
-  finishes.
+  is allocated past the reservations, so a burst that has started on R
+  finishes unless a quarantine keeps the tracker of its previous line op. In
+  that case the burst is parked and gives up R while every read tracker is
+  busy, so the reads of other IDs return and free their trackers, and the
+  burst finishes after its next line op is allocated.
 
 A tracker lost to a missing fabric response stays quarantined. Its ring entry
 is passed, so its stream goes on, and only later ops to that line fail.

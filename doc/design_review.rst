@@ -819,3 +819,31 @@ the rule as well.
      - ``tb_wr_tracker`` at 128 trackers (``directed_inherit_leave``: tracker
        0 leaves at a copy landing in the cycle a write links behind tracker
        1, and the write must inherit), at every register start value
+   * - RV-6
+     - A read line op times out while every other read tracker holds a read
+       of another ID. Its SLVERR begins its burst on R, and the burst's next
+       line op waits for a tracker. The quarantined tracker is not freed
+       before the late answer, the other reads wait for R behind the burst,
+       and R stops for every ID. A read failed behind a quarantined op holds
+       its tracker in the same way.
+     - serious
+     - The R return unit parks such a burst. While a read tracker is
+       quarantined, or holds a read failed behind a quarantined op, a begun
+       burst whose next line op finds no read tracker free moves to a park
+       register and gives up R. It takes R back at the first burst boundary
+       after that line op is allocated, ahead of any burst that has not
+       begun. The interface allows this one exception to contiguous bursts.
+       Returning at the allocation rather than at the data keeps a second
+       burst from waiting for a tracker while one is parked. The R
+       return checker asserts the cause of a park, that no other burst waits
+       for an allocation meanwhile, that a burst that begins meanwhile goes
+       whole, and that the parked burst resumes before a new burst.
+     - ``r_stall_lost_response``, ``r_stall_lost_middle``,
+       ``r_stall_lost_last``, ``tb_rd_return`` at 32 and 128 read trackers
+       (the stall built with a kept tracker and the flag first low, then
+       high, and random traffic with trackers held out and the flag
+       toggling), ``tb_rd_tracker`` at 4 and 128 trackers (the flag against
+       the model's quarantined and chain-failed reads). A park without the
+       flag, no park, or a resume behind new bursts, each applied to a
+       copy, fails ``tb_rd_return``, and a flag without the chain-failed
+       reads fails ``tb_rd_tracker``.

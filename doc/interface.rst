@@ -421,20 +421,22 @@ admission at the earliest. R responses of one ID leave
 in acceptance order, counting reads (AR) and atomics (AW with an atomic opcode)
 together. When an AW and an AR are accepted in the same cycle, the AW is older.
 The beats of one burst leave contiguously. When bursts of several IDs are ready,
-the IDs are served round robin at burst boundaries.
+the IDs are served round robin at burst boundaries. With ``s_axi_rready`` held
+high, the bridge can return one beat per cycle, also when every burst is one
+beat long.
 
 There is one exception to contiguous bursts. A burst that has begun on R can
 find every read tracker busy when its next line op is to be allocated. While
-any read line op is quarantined (see `Timeout and quarantine`_), such a burst
+any read line op is quarantined, or has failed behind a quarantined op and has
+not yet left its line's chain (see `Timeout and quarantine`_), such a burst
 gives up R, and bursts of other IDs are returned meanwhile. The burst takes R
-back at the first burst boundary after its next line op has its data or has
-failed, ahead of any burst that has not begun. Its beats stay in order, and
-R responses of its ID still leave in acceptance order. AXI4 allows read data
-of different IDs to be interleaved. Without the exception, a quarantined
-tracker could leave a begun burst without a tracker for its next line op,
-while every other tracker waits for R, and R would stop for every ID. With ``s_axi_rready`` held
-high, the bridge can return one beat per cycle, also when every burst is one
-beat long.
+back at the first burst boundary after its next line op is allocated, ahead of
+any burst that has not begun, and then waits for that line op's data as any
+burst does. Its beats stay in order, and R responses of its ID still leave in
+acceptance order. AXI4 allows read data of different IDs to be interleaved.
+Without the exception, a quarantined tracker could leave a begun burst without
+a tracker for its next line op, while every other tracker waits for R, and R
+would stop for every ID.
 
 Atomics
 -------

@@ -177,6 +177,7 @@ module tcb_iocb #(
   wire                                         rcur_valid;
   wire [                      `TCB_RTAG_W-1:0] rcur_rtag;
   wire [                         RT_CNT_W-1:0] rt_free_count;
+  wire                                         rt_quarantined;
 
   // Read trackers held per class
   wire [        `TCB_NUM_CLASSES*RT_CNT_W-1:0] rt_class_held;
@@ -868,6 +869,7 @@ module tcb_iocb #(
       .s_alloc_addr(ralloc_addr),
       .s_alloc_rcur(ralloc_rcur),
       .free_count(rt_free_count),
+      .quarantined(rt_quarantined),
       .class_held(rt_class_held),
       .class_allow(rt_class_allow),
       .s_walloc_valid(alloc_fire),
@@ -963,6 +965,8 @@ module tcb_iocb #(
       .s_ralloc_first(ralloc_first),
       .m_rcur_valid(rcur_valid),
       .m_rcur_rtag(rcur_rtag),
+      .rt_free_count(rt_free_count),
+      .rt_quarantined(rt_quarantined),
       .ret_ready_vec(ret_ready_vec),
       .ret_idx(ret_idx),
       .ret_beats(ret_beats),

@@ -57,6 +57,7 @@ module tcb_rd_entry #(
     // State
     output wire                        valid,
     output wire                        busy_next,
+    output wire                        quarantine_next,
     output wire [   `TCB_STREAM_W-1:0] stream,
     output wire [    `TCB_CLASS_W-1:0] class_out,
     output wire                        nosnoop,
@@ -427,5 +428,8 @@ module tcb_rd_entry #(
   assign err_type = err_type_reg;
   assign succ_entry = succ_entry_reg;
   assign holds = valid_reg & (own_reg != OWN_NONE);
+
+  // Quarantined, or failed behind a quarantined head and still in its chain
+  assign quarantine_next = valid_next & (quarantined_next | (poisoned_next & ~left_next));
 
 endmodule

@@ -27,9 +27,13 @@ module tcb_rd_return #(
     input wire [   `TCB_RTAG_W-1:0] s_ralloc_rtag,
     input wire                      s_ralloc_first,
 
-    // Burst holding the R channel while its next line op is not allocated
+    // Begun burst, on R or parked, whose next line op is not allocated
     output wire                   m_rcur_valid,
     output wire [`TCB_RTAG_W-1:0] m_rcur_rtag,
+
+    // Read tracker occupancy
+    input wire [$clog2(NUM_RT+1)-1:0] rt_free_count,
+    input wire                        rt_quarantined,
 
     // Read tracker lookup and line op done
     input  wire [        NUM_RT-1:0] ret_ready_vec,
@@ -67,6 +71,7 @@ module tcb_rd_return #(
 );
 
   localparam RT_IDX_W = $clog2(NUM_RT);
+  localparam RT_CNT_W = $clog2(NUM_RT + 1);
   localparam TAG_W = `TCB_RTAG_W;
   localparam ID_W = `TCB_AXI_ID_W;
   localparam LEN_W = `TCB_AXI_LEN_W;
@@ -106,6 +111,20 @@ module tcb_rd_return #(
   reg  [       LEN_W-1:0] op_len_next;
   reg  [      OPND_W-1:0] op_opnd_reg;
   reg  [      OPND_W-1:0] op_opnd_next;
+
+  // Park register, a begun burst that gave up R
+  reg                     park_valid_reg;
+  reg                     park_valid_next;
+  reg                     park_wait_reg;
+  reg                     park_wait_next;
+  reg  [       TAG_W-1:0] park_rtag_reg;
+  reg  [       TAG_W-1:0] park_rtag_next;
+  reg  [        ID_W-1:0] park_id_reg;
+  reg  [        ID_W-1:0] park_id_next;
+  reg  [    RT_IDX_W-1:0] park_idx_reg;
+  reg  [    RT_IDX_W-1:0] park_idx_next;
+  reg                     rcur_valid_reg;
+  reg  [       TAG_W-1:0] rcur_rtag_reg;
 
   // Beat stage, whose beats are issued
   reg                     beat_valid_reg;
@@ -153,6 +172,9 @@ module tcb_rd_return #(
   wire                    op_more;
   wire                    op_free;
   wire                    alloc_match;
+  wire                    park;
+  wire                    park_match;
+  wire                    resume;
   wire                    beat_take;
   wire                    issue;
   wire                    beat_finish;
@@ -208,7 +230,7 @@ module tcb_rd_return #(
   assign op_go = op_ready & beat_take;
   assign op_more = op_read & ~ret_last;
   assign op_free = ~op_valid_reg | (op_go & ~op_more);
-  assign start_take = start_valid & op_free;
+  assign start_take = start_valid & (op_free | park) & ~resume;
   assign ret_idx = op_idx_reg;
 
   // Free the table entry as the last line op moves on, not at its last beat.
@@ -220,6 +242,19 @@ module tcb_rd_return #(
   // Catch the next line op of the burst at its allocation if the tracker
   // has not linked it yet
   assign alloc_match = s_ralloc_valid & ~s_ralloc_first & (s_ralloc_rtag == op_rtag_reg);
+
+  // Park a begun burst whose next line op finds every read tracker busy while
+  // one is quarantined. A quarantined tracker may never free, and every other
+  // tracker can hold a read that waits for R, so R would stop for every ID.
+  assign park = op_valid_reg & op_wait_reg & ~park_valid_reg & rt_quarantined &
+      (rt_free_count == {RT_CNT_W{1'b0}});
+  assign park_match = s_ralloc_valid & ~s_ralloc_first & (s_ralloc_rtag == park_rtag_reg);
+
+  // Resume at the first burst boundary after the allocation, ahead of new
+  // bursts, without waiting for the data. Once the allocation has passed, a new
+  // burst could be partly allocated and wait for a tracker itself, and a second
+  // burst would then need parking.
+  assign resume = park_valid_reg & ~park_wait_reg & op_free;
 
   always @(*) begin
     op_valid_next = op_valid_reg;
@@ -237,7 +272,7 @@ module tcb_rd_return #(
       op_idx_next  = s_ralloc_idx;
       op_wait_next = 1'b0;
     end
-    if (op_free) begin
+    if (op_free | park) begin
       op_valid_next = start_take;
       op_kind_next  = start_kind;
       op_rtag_next  = start_rtag;
@@ -247,10 +282,36 @@ module tcb_rd_return #(
       op_len_next   = start_len;
       op_opnd_next  = start_opnd;
     end
+    if (resume) begin
+      op_valid_next = 1'b1;
+      op_kind_next  = `TCB_RKIND_READ;
+      op_rtag_next  = park_rtag_reg;
+      op_id_next    = park_id_reg;
+      op_idx_next   = park_idx_reg;
+    end
   end
 
-  assign m_rcur_valid = op_valid_reg & op_wait_reg;
-  assign m_rcur_rtag = op_rtag_reg;
+  // Move the burst into the park register and catch its next line op there
+  always @(*) begin
+    park_valid_next = park_valid_reg & ~resume;
+    park_wait_next  = park_wait_reg;
+    park_rtag_next  = park_rtag_reg;
+    park_id_next    = park_id_reg;
+    park_idx_next   = park_idx_reg;
+    if (park) begin
+      park_valid_next = 1'b1;
+      park_wait_next  = ~alloc_match;
+      park_rtag_next  = op_rtag_reg;
+      park_id_next    = op_id_reg;
+      park_idx_next   = s_ralloc_idx;
+    end else if (park_wait_reg & park_match) begin
+      park_wait_next = 1'b0;
+      park_idx_next  = s_ralloc_idx;
+    end
+  end
+
+  assign m_rcur_valid = rcur_valid_reg;
+  assign m_rcur_rtag = rcur_rtag_reg;
 
   // Issue a beat while the queue has room for it and the beat in flight
   assign issue = beat_valid_reg & ~queue_valid_reg[2] & ~(queue_valid_reg[1] & fly_valid_reg);
@@ -340,12 +401,18 @@ module tcb_rd_return #(
     if (!rst_n) begin
       op_valid_reg    <= 1'b0;
       op_wait_reg     <= 1'b0;
+      park_valid_reg  <= 1'b0;
+      park_wait_reg   <= 1'b0;
+      rcur_valid_reg  <= 1'b0;
       beat_valid_reg  <= 1'b0;
       fly_valid_reg   <= 1'b0;
       queue_valid_reg <= {QUEUE{1'b0}};
     end else begin
       op_valid_reg    <= op_valid_next;
       op_wait_reg     <= op_wait_next;
+      park_valid_reg  <= park_valid_next;
+      park_wait_reg   <= park_wait_next;
+      rcur_valid_reg  <= (op_valid_next & op_wait_next) | (park_valid_next & park_wait_next);
       beat_valid_reg  <= beat_valid_next;
       fly_valid_reg   <= issue;
       queue_valid_reg <= queue_valid_next;
@@ -360,6 +427,10 @@ module tcb_rd_return #(
     op_idx_reg     <= op_idx_next;
     op_len_reg     <= op_len_next;
     op_opnd_reg    <= op_opnd_next;
+    park_rtag_reg  <= park_rtag_next;
+    park_id_reg    <= park_id_next;
+    park_idx_reg   <= park_idx_next;
+    rcur_rtag_reg  <= (park_valid_next & park_wait_next) ? park_rtag_next : op_rtag_next;
     beat_kind_reg  <= beat_kind_next;
     beat_id_reg    <= beat_id_next;
     beat_idx_reg   <= beat_idx_next;
@@ -390,7 +461,7 @@ module tcb_rd_return #(
   assign s_axi_rresp = queue_err_reg[0] ? `TCB_RESP_SLVERR : `TCB_RESP_OKAY;
   assign s_axi_rlast = queue_last_reg[0];
 
-  assign idle = table_empty & ~op_valid_reg & ~beat_valid_reg & ~fly_valid_reg &
-      ~queue_valid_reg[0];
+  assign idle = table_empty & ~op_valid_reg & ~park_valid_reg & ~beat_valid_reg &
+      ~fly_valid_reg & ~queue_valid_reg[0];
 
 endmodule

@@ -28,6 +28,7 @@ module tcb_rd_tracker #(
     input  wire [                 `TCB_LINE_ADDR_W-1:0] s_alloc_addr,
     input  wire                                         s_alloc_rcur,
     output wire [                 $clog2(NUM_RT+1)-1:0] free_count,
+    output wire                                         quarantined,
     output wire [`TCB_NUM_CLASSES*$clog2(NUM_RT+1)-1:0] class_held,
     input  wire [                 `TCB_NUM_CLASSES-1:0] class_allow,
 
@@ -157,6 +158,7 @@ module tcb_rd_tracker #(
   // Entry state
   wire [NUM_RT-1:0] valid_vec;
   wire [NUM_RT-1:0] busy_next_vec;
+  wire [NUM_RT-1:0] quarantine_next_vec;
   wire [NUM_RT-1:0] nosnoop_vec;
   wire [NUM_RT-1:0] last_vec;
   wire [NUM_RT-1:0] next_valid_vec;
@@ -501,6 +503,20 @@ module tcb_rd_tracker #(
   assign ev_replay = replay_reg;
   assign idle = ~(|valid_vec);
 
+  // Flag a tracker held by a quarantine, from next-cycle state so that the
+  // register matches the entries of its own cycle
+  reg quarantined_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quarantined_reg <= 1'b0;
+    end else begin
+      quarantined_reg <= |quarantine_next_vec;
+    end
+  end
+
+  assign quarantined = quarantined_reg;
+
   // Entries
   generate
     for (i = 0; i < NUM_RT; i = i + 1) begin : g_entry
@@ -543,6 +559,7 @@ module tcb_rd_tracker #(
           .ret_done(ret_done_dec[i]),
           .valid(valid_vec[i]),
           .busy_next(busy_next_vec[i]),
+          .quarantine_next(quarantine_next_vec[i]),
           .stream(stream_bus[i*STREAM_W+:STREAM_W]),
           .class_out(class_bus[i*CLASS_W+:CLASS_W]),
           .nosnoop(nosnoop_vec[i]),

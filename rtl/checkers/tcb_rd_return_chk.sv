@@ -8,23 +8,26 @@ module tcb_rd_return_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic                      ord_room,
-    input logic [   `TCB_RTAG_W-1:0] ord_tag,
-    input logic                      s_ord_valid,
-    input logic [ `TCB_AXI_ID_W-1:0] s_ord_id,
-    input logic [   `TCB_RTAG_W-1:0] aord_tag,
-    input logic                      s_aord_valid,
-    input logic [ `TCB_AXI_ID_W-1:0] s_aord_id,
-    input logic                      s_ralloc_valid,
-    input logic [   `TCB_RTAG_W-1:0] s_ralloc_rtag,
-    input logic                      s_ralloc_first,
-    input logic                      m_rcur_valid,
-    input logic [        NUM_RT-1:0] ret_ready_vec,
-    input logic                      m_ret_done_valid,
-    input logic [$clog2(NUM_RT)-1:0] m_ret_done_idx,
-    input logic                      m_rbeat_valid,
-    input logic [$clog2(NUM_RT)-1:0] m_rbeat_slot,
-    input logic                      m_aret_done_valid,
+    input logic                        ord_room,
+    input logic [     `TCB_RTAG_W-1:0] ord_tag,
+    input logic                        s_ord_valid,
+    input logic [   `TCB_AXI_ID_W-1:0] s_ord_id,
+    input logic [     `TCB_RTAG_W-1:0] aord_tag,
+    input logic                        s_aord_valid,
+    input logic [   `TCB_AXI_ID_W-1:0] s_aord_id,
+    input logic                        s_ralloc_valid,
+    input logic [     `TCB_RTAG_W-1:0] s_ralloc_rtag,
+    input logic                        s_ralloc_first,
+    input logic                        m_rcur_valid,
+    input logic [     `TCB_RTAG_W-1:0] m_rcur_rtag,
+    input logic [$clog2(NUM_RT+1)-1:0] rt_free_count,
+    input logic                        rt_quarantined,
+    input logic [          NUM_RT-1:0] ret_ready_vec,
+    input logic                        m_ret_done_valid,
+    input logic [  $clog2(NUM_RT)-1:0] m_ret_done_idx,
+    input logic                        m_rbeat_valid,
+    input logic [  $clog2(NUM_RT)-1:0] m_rbeat_slot,
+    input logic                        m_aret_done_valid,
 
     input logic [  `TCB_AXI_ID_W-1:0] s_axi_rid,
     input logic [`TCB_AXI_DATA_W-1:0] s_axi_rdata,
@@ -37,7 +40,22 @@ module tcb_rd_return_chk #(
     // Internal
     input logic                      op_valid_reg,
     input logic                      op_wait_reg,
+    input logic [   `TCB_RTAG_W-1:0] op_rtag_reg,
+    input logic [ `TCB_AXI_ID_W-1:0] op_id_reg,
     input logic                      op_go,
+    input logic                      op_more,
+    input logic                      op_free,
+    input logic                      start_take,
+    input logic [   `TCB_RTAG_W-1:0] start_rtag,
+    input logic [ `TCB_AXI_ID_W-1:0] start_id,
+    input logic                      park,
+    input logic                      resume,
+    input logic                      park_valid_reg,
+    input logic                      park_wait_reg,
+    input logic [   `TCB_RTAG_W-1:0] park_rtag_reg,
+    input logic [ `TCB_AXI_ID_W-1:0] park_id_reg,
+    input logic [$clog2(NUM_RT)-1:0] park_idx_reg,
+    input logic [$clog2(NUM_RT)-1:0] op_idx_reg,
     input logic                      beat_valid_reg,
     input logic [  `TCB_RKIND_W-1:0] beat_kind_reg,
     input logic [$clog2(NUM_RT)-1:0] beat_idx_reg,
@@ -92,10 +110,84 @@ module tcb_rd_return_chk #(
   a_done_after_beat :
   assert property (@(posedge clk) disable iff (!rst_n) m_ret_done_valid |-> $past(issue));
 
-  // Wait for an allocation only with the line op stage holding a read
+  // Wait for an allocation only with a begun read burst in the line op stage or parked
   a_rcur_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rcur_valid |-> op_valid_reg && op_wait_reg && !op_go);
+      m_rcur_valid |-> op_valid_reg && op_wait_reg && !op_go && !park_valid_reg &&
+      m_rcur_rtag == op_rtag_reg || park_valid_reg && park_wait_reg && m_rcur_rtag == park_rtag_reg);
+  a_rcur_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_reg && op_wait_reg || park_valid_reg && park_wait_reg |-> m_rcur_valid);
+
+  // Park only a burst that waits for an allocation with every read tracker busy and
+  // one quarantined. One park register is enough. The read split allocates one AR at
+  // a time, so a burst that begins before the parked burst's next line op is allocated
+  // is fully allocated, and after that allocation no burst begins before the resume.
+  a_park_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !park_valid_reg ##1 park_valid_reg |-> $past(
+      op_valid_reg && op_wait_reg && rt_quarantined && rt_free_count == '0
+  ) && park_rtag_reg == $past(
+      op_rtag_reg
+  ) && park_id_reg == $past(
+      op_id_reg
+  ));
+  a_park_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid_reg |-> !(op_valid_reg && op_wait_reg));
+  a_park_stage_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park |=> !op_valid_reg || op_rtag_reg != park_rtag_reg);
+
+  // Return only other IDs meanwhile, and never offer the parked burst again
+  a_park_other_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take && (park || park_valid_reg) |->
+      start_id != (park ? op_id_reg : park_id_reg) &&
+      start_rtag != (park ? op_rtag_reg : park_rtag_reg));
+  a_park_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid_reg |-> u_table.live_reg[park_rtag_reg] && !u_table.has_pred_reg[park_rtag_reg]);
+
+  // Resume ahead of any new burst once the next line op is allocated and the stage frees
+  a_resume_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid_reg && !park_wait_reg && op_free |-> !start_take ##1 op_valid_reg &&
+      !op_wait_reg && op_rtag_reg == $past(
+      park_rtag_reg
+  ) && op_idx_reg == $past(
+      park_idx_reg
+  ) && !park_valid_reg);
+
+  // Follow bursts into the beat stage. A begun burst gives way only while parked,
+  // and a burst that begins meanwhile goes whole.
+  logic             open_valid_reg;
+  logic [TAG_W-1:0] open_rtag_reg;
+  logic             inner_valid_reg;
+  logic [TAG_W-1:0] inner_rtag_reg;
+  logic             open_go;
+  assign open_go = !open_valid_reg || op_rtag_reg == open_rtag_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid_reg  <= 1'b0;
+      inner_valid_reg <= 1'b0;
+    end else if (op_go && open_go) begin
+      open_valid_reg <= op_more;
+      open_rtag_reg  <= op_rtag_reg;
+    end else if (op_go) begin
+      inner_valid_reg <= op_more;
+      inner_rtag_reg  <= op_rtag_reg;
+    end
+  end
+
+  a_burst_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_go && !open_go |-> park_valid_reg && park_rtag_reg == open_rtag_reg &&
+      (!inner_valid_reg || inner_rtag_reg == op_rtag_reg));
+  a_burst_back_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) op_go && open_go |-> !inner_valid_reg);
+  a_park_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park |-> open_valid_reg && open_rtag_reg == op_rtag_reg && !inner_valid_reg);
 
   // Check the order table
   a_room :
@@ -207,6 +299,10 @@ module tcb_rd_return_chk #(
   // Cover corner cases
   c_rcur :
   cover property (@(posedge clk) disable iff (!rst_n) m_rcur_valid);
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) park);
+  c_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) resume);
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) queue_valid_reg == 3'b111);
   c_table_full :

@@ -14,6 +14,7 @@ module tcb_rd_tracker_chk #(
     input logic                               s_alloc_valid,
     input logic                               s_alloc_ready,
     input logic [         $clog2(NUM_RT)-1:0] s_alloc_idx,
+    input logic                               quarantined,
     input logic                               m_acq_valid,
     input logic                               m_acq_ready,
     input logic [         $clog2(NUM_RT)-1:0] m_acq_idx,
@@ -112,6 +113,16 @@ module tcb_rd_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_ret_done_valid |-> ret_ready_vec[s_ret_done_idx]);
 
+  // Flag the trackers held by a quarantine in their own cycle
+  logic [NUM_RT-1:0] held_vec;
+  for (genvar i = 0; i < NUM_RT; i++) begin : g_held
+    assign held_vec[i] = g_entry[i].u_entry.valid_reg && (g_entry[i].u_entry.quarantined_reg ||
+        g_entry[i].u_entry.poisoned_reg && !g_entry[i].u_entry.left_reg);
+  end
+
+  a_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n) quarantined == |held_vec);
+
   // Never two read trackers requesting or holding one line
   always @(posedge clk) begin
     if (rst_n && m_acq_valid && m_acq_ready) begin
@@ -137,6 +148,7 @@ bind tcb_rd_tracker tcb_rd_tracker_chk #(
     .s_alloc_valid(s_alloc_valid),
     .s_alloc_ready(s_alloc_ready),
     .s_alloc_idx(s_alloc_idx),
+    .quarantined(quarantined),
     .m_acq_valid(m_acq_valid),
     .m_acq_ready(m_acq_ready),
     .m_acq_idx(m_acq_idx),

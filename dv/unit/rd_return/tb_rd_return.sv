@@ -14,6 +14,10 @@ class ReadOp;
   bit allocated;
   bit done;
   int beats_read;
+  bit hold_alloc;
+  bit hold_ready;
+  bit keep;
+  longint alloc_at = -1;
 endclass
 
 // One R burst in acceptance order
@@ -32,6 +36,9 @@ class RBurst;
   int op_cursor;
   int beat_cursor;
   int beats_seen;
+  bit finished;
+  bit yield_ok[int];
+  int yield_op;
 endclass
 
 class RQueue;
@@ -69,7 +76,9 @@ module tb_rd_return #(
   localparam int PHASE_SLOW_DATA = 5;
   localparam int PHASE_STREAM = 6;
   localparam int PHASE_SPARSE = 7;
-  localparam int NUM_PHASES = 8;
+  localparam int PHASE_QUARANTINE = 8;
+  localparam int NUM_PHASES = 9;
+  localparam int PIPE_BURSTS = 6;
 
   logic                        clk;
   logic                        rst_n;
@@ -91,6 +100,8 @@ module tb_rd_return #(
   logic                        s_ralloc_first;
   logic                        m_rcur_valid;
   logic [           TAG_W-1:0] m_rcur_rtag;
+  logic [$clog2(NUM_RT+1)-1:0] rt_free_count;
+  logic                        rt_quarantined;
   logic [          NUM_RT-1:0] ret_ready_vec;
   logic [           IDX_W-1:0] ret_idx;
   logic [  `TCB_AXI_LEN_W-1:0] ret_beats;
@@ -163,6 +174,8 @@ module tb_rd_return #(
       .s_ralloc_first(s_ralloc_first),
       .m_rcur_valid(m_rcur_valid),
       .m_rcur_rtag(m_rcur_rtag),
+      .rt_free_count(rt_free_count),
+      .rt_quarantined(rt_quarantined),
       .ret_ready_vec(ret_ready_vec),
       .ret_idx(ret_idx),
       .ret_beats(ret_beats),
@@ -217,6 +230,19 @@ module tb_rd_return #(
   RBurst opnd_burst[OPND];
   int free_trackers = NUM_RT;
   int link_q[$];
+  int reserve = RESERVE;
+
+  // Quarantine stand-in: trackers taken out of the pool, one line op whose tracker is
+  // kept after its done, and the flag
+  int held_out[$];
+  int hold_target = 0;
+  ReadOp kept_op;
+  bit quarantine_toggle = 0;
+  bit quarantine_drive = 0;
+
+  // Begun burst that gave up R, and the bursts that began after its line op was allocated
+  RBurst held_burst;
+  int held_starts = 0;
 
   // R output as seen in the previous cycle
   bit r_prev_stalled = 0;
@@ -235,6 +261,7 @@ module tb_rd_return #(
   int id_range = 8;
   int max_ops = 4;
   int max_beats = 4;
+  int max_wait = 60;
   bit throughput_mode = 0;
   longint throughput_start = 0;
   int tp_beats = 0;
@@ -244,6 +271,9 @@ module tb_rd_return #(
   int reset_cycle = 0;
   int bursts_done = 0;
   longint last_progress = 0;
+  int directed_parks = 0;
+  bit in_directed = 0;
+  int directed_serial = 0;
 
   // Coverage
   int cov_read = 0;
@@ -260,6 +290,10 @@ module tb_rd_return #(
   int cov_max_ops_id = 0;
   int cov_long_burst = 0;
   int cov_alloc_catch = 0;
+  int cov_park = 0;
+  int cov_yield = 0;
+  int cov_yield_random = 0;
+  int cov_resume = 0;
   int cov_room_low = 0;
   int cov_take_leave = 0;
   int cov_take_left = 0;
@@ -317,6 +351,46 @@ module tb_rd_return #(
     return b;
   endfunction
 
+  // Read burst of a directed case, numbered apart from the random ones
+  function automatic RBurst directed_burst(int id, int num_ops, int beats, bit hold_ready);
+    RBurst b = new;
+    b.serial = 1000000 + directed_serial++;
+    b.kind = KIND_READ;
+    b.id = `TCB_AXI_ID_W'(id);
+    b.num_ops = num_ops;
+    for (int k = 0; k < num_ops; k++) begin
+      ReadOp op = new;
+      op.index = k;
+      op.beats = beats;
+      op.last = (k == num_ops - 1);
+      op.data = random_line();
+      op.hold_ready = hold_ready;
+      b.ops.push_back(op);
+    end
+    return b;
+  endfunction
+
+  // Take free trackers out of the pool, or put them all back
+  function automatic void hold_out_trackers(int count);
+    for (int t = 0; t < NUM_RT && count > 0; t++) begin
+      if (!trk_busy[t]) begin
+        trk_busy[t] = 1;
+        trk_op[t] = null;
+        held_out.push_back(t);
+        free_trackers--;
+        count--;
+      end
+    end
+  endfunction
+
+  function automatic void release_trackers();
+    foreach (held_out[k]) begin
+      trk_busy[held_out[k]] = 0;
+      free_trackers++;
+    end
+    held_out.delete();
+  endfunction
+
   function automatic int count_free_opnd();
     int n = 0;
     for (int e = 0; e < OPND; e++) if (!opnd_busy[e]) n++;
@@ -325,6 +399,13 @@ module tb_rd_return #(
 
   function automatic void set_phase(int next);
     phase = next;
+    release_trackers();
+    hold_target = 0;
+    if (kept_op != null) kept_op.keep = 0;
+    kept_op = null;
+    reserve = RESERVE;
+    quarantine_toggle = 0;
+    quarantine_drive = 0;
     p_new = 90;
     p_alloc = 90;
     p_ready = 30;
@@ -333,6 +414,7 @@ module tb_rd_return #(
     id_range = 8;
     max_ops = 4;
     max_beats = 4;
+    max_wait = 60;
     case (phase)
       PHASE_MIXED: begin
         p_new = $urandom_range(95, 30);
@@ -370,6 +452,17 @@ module tb_rd_return #(
         max_ops = 2;
         max_beats = 2;
       end
+      PHASE_QUARANTINE: begin
+        p_new = $urandom_range(40, 5);
+        p_ready = 50;
+        max_wait = 200;
+        max_ops = 12;
+        id_range = 6;
+        reserve = 0;
+        quarantine_toggle = 1;
+        quarantine_drive = 1;
+        hold_target = $urandom_range(NUM_RT - 4, NUM_RT - 12);
+      end
       default: begin
         p_new = 100;
         p_alloc = 100;
@@ -405,8 +498,11 @@ module tb_rd_return #(
     end
     free_trackers = NUM_RT;
     link_q.delete();
+    held_out.delete();
+    kept_op = null;
     outstanding = 0;
     cur_burst = null;
+    held_burst = null;
     leave_id = -1;
     gen_index = gen_q.size();
     r_prev_stalled = 0;
@@ -448,6 +544,7 @@ module tb_rd_return #(
           "%s beat %0d RLAST %0d, expected %0d", what, b.beats_seen, s_axi_rlast, exp_last));
     b.beats_seen++;
     if (exp_last) begin
+      b.finished = 1;
       void'(r_exp[b.id].q.pop_front());
       cur_burst = null;
       outstanding--;
@@ -487,10 +584,39 @@ module tb_rd_return #(
       if (throughput_mode && cycle > throughput_start + THROUGHPUT_WARMUP &&
           cycle <= throughput_start + THROUGHPUT_WARMUP + THROUGHPUT_WINDOW)
         tp_beats++;
+      // A begun burst gives up R only ahead of a line op that found every tracker busy
+      // while one was quarantined, and only one burst at a time
       if (cur_burst != null && s_axi_rid != cur_burst.id) begin
-        check(0, $sformatf("ID %0d beat inside burst %0d of ID %0d", s_axi_rid, cur_burst.serial,
-                           cur_burst.id));
+        if (held_burst == null && cur_burst.yield_ok.exists(cur_burst.op_cursor) &&
+            cur_burst.beat_cursor == 0) begin
+          held_burst = cur_burst;
+          held_burst.yield_op = cur_burst.op_cursor;
+          held_starts = 0;
+          cur_burst = null;
+          cov_yield++;
+          if (!in_directed) cov_yield_random++;
+        end else begin
+          check(0, $sformatf("ID %0d beat inside burst %0d of ID %0d", s_axi_rid, cur_burst.serial,
+                             cur_burst.id));
+        end
       end
+
+      // The burst takes R back at a burst boundary. Once its line op is allocated, only
+      // the bursts already between the line op stage and the port may begin ahead of it.
+      if (held_burst != null && r_exp[s_axi_rid].q.size() > 0) begin
+        b = r_exp[s_axi_rid].q[0];
+        op = held_burst.ops[held_burst.yield_op];
+        if (b == held_burst) begin
+          held_burst = null;
+          cov_resume++;
+        end else if (b.beats_seen == 0 && op.allocated && op.alloc_at <= cycle) begin
+          held_starts++;
+          check(held_starts <= PIPE_BURSTS, $sformatf(
+                "burst %0d of ID %0d begins %0d bursts after the line op of parked burst %0d was allocated",
+                b.serial, b.id, held_starts, held_burst.serial));
+        end
+      end
+
       if (r_exp[s_axi_rid].q.size() == 0) begin
         check(0, $sformatf("R beat for ID %0d with nothing outstanding", s_axi_rid));
       end else begin
@@ -579,7 +705,7 @@ module tb_rd_return #(
     if (s_ralloc_valid) begin
       op = alloc_q.pop_front();
       b = alloc_owner_q.pop_front();
-      if (m_rcur_valid && m_rcur_rtag == b.rtag && free_trackers <= RESERVE) cov_rcur_alloc++;
+      if (m_rcur_valid && m_rcur_rtag == b.rtag && free_trackers <= reserve) cov_rcur_alloc++;
     end
 
     if (s_ord_valid && s_aord_valid) begin
@@ -589,6 +715,7 @@ module tb_rd_return #(
     if (m_rcur_valid) cov_wait_alloc++;
     if (dut.op_go && dut.op_more && !ret_next_valid && dut.alloc_match) cov_alloc_catch++;
     if (!ord_room) cov_room_low++;
+    if (dut.park) cov_park++;
   endtask
 
   // Take order entries for the bursts offered in this cycle
@@ -692,15 +819,23 @@ module tb_rd_return #(
       s_ord_len     <= `TCB_AXI_LEN_W'($urandom());
     end
 
+    // Show the free trackers of the next cycle and the quarantine flag. A burst whose next
+    // line op finds none free while the flag is high may give up R ahead of that op.
+    if (quarantine_toggle && chance(3)) quarantine_drive = !quarantine_drive;
+    rt_free_count  <= ($clog2(NUM_RT + 1))'(free_trackers);
+    rt_quarantined <= quarantine_drive;
+    if (free_trackers == 0 && quarantine_drive && alloc_q.size() > 0 && alloc_q[0].index > 0)
+      alloc_owner_q[0].yield_ok[alloc_q[0].index] = 1;
+
     // Allocate the oldest line op; the last trackers only to the op the R channel waits for
     s_ralloc_valid <= 0;
     s_ralloc_first <= 1'($urandom());
     s_ralloc_rtag  <= TAG_W'($urandom());
     s_ralloc_idx   <= IDX_W'($urandom());
-    if (alloc_q.size() > 0 && chance(p_alloc) && free_trackers > 0) begin
+    if (alloc_q.size() > 0 && chance(p_alloc) && free_trackers > 0 && !alloc_q[0].hold_alloc) begin
       op = alloc_q[0];
       b  = alloc_owner_q[0];
-      if (free_trackers > RESERVE || (m_rcur_valid && m_rcur_rtag == b.rtag)) begin
+      if (free_trackers > reserve || (m_rcur_valid && m_rcur_rtag == b.rtag)) begin
         start = $urandom_range(NUM_RT - 1, 0);
         for (int k = 0; k < NUM_RT; k++) begin
           idx = (start + k) % NUM_RT;
@@ -717,7 +852,7 @@ module tb_rd_return #(
         trk_last[idx] <= op.last;
         trk_next_valid[idx] <= 0;
         trk_data[idx] <= op.data;
-        trk_ready_wait[idx] = chance(p_ready) ? 0 : $urandom_range(60, 1);
+        trk_ready_wait[idx] = chance(p_ready) ? 0 : $urandom_range(max_wait, 1);
         // A tracker freed by the previous line op and taken again here is not linked,
         // because the allocation clears the link in the tracker
         if (op.index > 0 && b.ops[op.index-1].idx != idx) begin
@@ -727,6 +862,11 @@ module tb_rd_return #(
         end
         op.idx = idx;
         op.allocated = 1;
+        op.alloc_at = cycle + 1;
+        if (phase == PHASE_QUARANTINE && kept_op == null && chance(10)) begin
+          op.keep = 1;
+          kept_op = op;
+        end
         if (op.err) cov_failed_op++;
         free_trackers--;
         ops_on_id = 0;
@@ -740,26 +880,28 @@ module tb_rd_return #(
       end
     end
 
-    // Line ops become ready, some out of age order; trackers free after done
+    // Line ops become ready, some out of age order; trackers free after done, except a
+    // kept one
     for (int t = 0; t < NUM_RT; t++) begin
       ready[t] = 0;
       if (trk_busy[t] && trk_op[t] != null) begin
         if (trk_op[t].done) begin
-          if (trk_free_wait[t] == 0 || chance(p_free)) begin
+          if (!trk_op[t].keep && (trk_free_wait[t] == 0 || chance(p_free))) begin
             trk_busy[t] = 0;
             trk_op[t] = null;
             trk_next_valid[t] <= 0;
             free_trackers++;
-          end else begin
+          end else if (trk_free_wait[t] > 0) begin
             trk_free_wait[t]--;
           end
         end else begin
           if (trk_ready_wait[t] > 0) trk_ready_wait[t]--;
-          ready[t] = (trk_ready_wait[t] == 0);
+          ready[t] = (trk_ready_wait[t] == 0) && !trk_op[t].hold_ready;
         end
       end
     end
     ret_ready_vec <= ready;
+    if (held_out.size() < hold_target) hold_out_trackers(hold_target - held_out.size());
 
     // Operand entries get their old value after a while
     for (int e = 0; e < OPND; e++) begin
@@ -784,6 +926,116 @@ module tb_rd_return #(
     end
   endtask
 
+  // Run one cycle outside the main loop, driving first
+  task automatic run_cycle();
+    drive();
+    @(posedge clk);
+    cycle++;
+    sample();
+    take_entries();
+    claim_operand();
+  endtask
+
+  function automatic bit all_finished(RBurst bursts[$]);
+    foreach (bursts[k]) if (!bursts[k].finished) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit any_begun(RBurst bursts[$]);
+    foreach (bursts[k]) if (bursts[k].beats_seen > 0) return 1;
+    return 0;
+  endfunction
+
+  // Build the R stall: a begun burst waits for its next line op while its previous line
+  // op stays quarantined and every other tracker holds a read of another ID
+  task automatic directed_park();
+    RBurst early[$];
+    RBurst late[$];
+    RBurst x;
+    RBurst young;
+    int ops_before;
+    longint limit;
+
+    $display("rd_return: cycle %0d, directed park of a begun burst", cycle);
+    set_phase(PHASE_FAST);
+    in_directed = 1;
+    p_rready = 70;
+    reserve = 0;
+
+    // Wait for the trackers of the random traffic to free
+    limit = cycle + 200;
+    while (free_trackers < NUM_RT && cycle < limit) run_cycle();
+
+    // Queue three older bursts and two later ones of other IDs, all held back from R,
+    // then the burst whose line op 0 fails and stays quarantined, then a younger one
+    for (int k = 0; k < 3; k++) early.push_back(directed_burst(1 + k, 1 + k % 2, 2 + k, 1));
+    for (int k = 0; k < 2; k++) late.push_back(directed_burst(4 + k, 1, 2, 1));
+    x = directed_burst(6, 3, 2, 0);
+    x.ops[0].err = 1;
+    x.ops[0].keep = 1;
+    x.ops[1].hold_alloc = 1;
+    x.ops[1].hold_ready = 1;
+    young = directed_burst(7, 1, 1, 0);
+    ops_before = 1;
+    foreach (early[k]) ops_before += early[k].num_ops;
+    foreach (late[k]) ops_before += late[k].num_ops;
+    hold_out_trackers(free_trackers - ops_before);
+    foreach (early[k]) gen_q.push_back(early[k]);
+    foreach (late[k]) gen_q.push_back(late[k]);
+    gen_q.push_back(x);
+    gen_q.push_back(young);
+
+    // Return line op 0 of the burst, which then waits with every tracker busy
+    limit = cycle + 2000;
+    while (x.op_cursor < 1 && cycle < limit) run_cycle();
+    check(x.op_cursor == 1 && free_trackers == 0 && !any_begun(early) && !any_begun(late),
+          "directed park: burst begun with every tracker busy");
+
+    // Make the older bursts ready with the flag low, and R stays with the burst
+    foreach (early[k]) foreach (early[k].ops[j]) early[k].ops[j].hold_ready = 0;
+    repeat (200) run_cycle();
+    check(!any_begun(early) && x.op_cursor == 1,
+          "directed park: R kept by the begun burst while no tracker is quarantined");
+    check(m_rcur_valid && m_rcur_rtag == TAG_W'(x.rtag),
+          "directed park: waiting burst named for its allocation");
+
+    // Raise the flag, and the older bursts are returned while the burst is parked
+    quarantine_drive = 1;
+    limit = cycle + 2000;
+    while (!all_finished(early) && cycle < limit) run_cycle();
+    check(all_finished(early) && x.op_cursor == 1 && held_burst == x,
+          "directed park: older bursts returned while the burst is parked");
+    check(m_rcur_valid && m_rcur_rtag == TAG_W'(x.rtag),
+          "directed park: parked burst named for its allocation");
+
+    // Allocate the next line op and then make the later bursts ready. The burst takes R
+    // back at its allocation, ahead of them, and keeps it until its data comes.
+    x.ops[1].hold_alloc = 0;
+    limit = cycle + 200;
+    while (!x.ops[1].allocated && cycle < limit) run_cycle();
+    check(x.ops[1].allocated && !any_begun(late), "directed park: next line op allocated");
+    foreach (late[k]) late[k].ops[0].hold_ready = 0;
+    repeat (100) run_cycle();
+    check(!any_begun(late) && x.op_cursor == 1 && !m_rcur_valid,
+          "directed park: burst holds R again while its data is outstanding");
+    x.ops[1].hold_ready = 0;
+    limit = cycle + 2000;
+    while (!x.finished && cycle < limit) run_cycle();
+    check(x.finished && !any_begun(late),
+          "directed park: parked burst completes ahead of bursts that had not begun");
+
+    // Free the quarantined tracker, drop the flag and drain
+    x.ops[0].keep = 0;
+    quarantine_drive = 0;
+    limit = cycle + 5000;
+    while (outstanding > 0 && cycle < limit) run_cycle();
+    check(outstanding == 0 && all_finished(late) && young.finished,
+          "directed park: every burst returned");
+    set_phase(PHASE_FAST);
+    in_directed = 0;
+    directed_parks++;
+  endtask
+
   task automatic start_reset(int cycles);
     $display("rd_return: cycle %0d, reset for %0d cycles with %0d bursts outstanding", cycle, cycles,
              outstanding);
@@ -800,6 +1052,8 @@ module tb_rd_return #(
     ret_ready_vec  <= '0;
     s_aret_ready_vec <= '0;
     s_axi_rready   <= 1'($urandom());
+    rt_free_count  <= ($clog2(NUM_RT + 1))'($urandom_range(NUM_RT, 0));
+    rt_quarantined <= 1'($urandom());
   endtask
 
   initial begin
@@ -825,6 +1079,8 @@ module tb_rd_return #(
     rbeat_data = '0;
     s_aret_ready_vec = '0;
     s_axi_rready = 0;
+    rt_free_count = ($clog2(NUM_RT + 1))'(NUM_RT);
+    rt_quarantined = 0;
     for (int id = 0; id < NUM_IDS; id++) r_exp[id] = new;
     clear_model();
     set_phase(PHASE_FAST);
@@ -857,6 +1113,7 @@ module tb_rd_return #(
 
       if (!throughput_mode && serial_count >= TOTAL_BURSTS && gen_index >= gen_q.size() &&
           outstanding == 0) begin
+        directed_park();
         $display("rd_return: cycle %0d, throughput run of %0d single-beat reads", cycle,
                  THROUGHPUT_BURSTS);
         throughput_mode = 1;
@@ -902,6 +1159,10 @@ module tb_rd_return #(
     check(cov_max_ops_id >= 16, $sformatf("at most %0d line ops in flight on one ID", cov_max_ops_id));
     check(cov_r_stall > 0, "R backpressure");
     check(cov_room_low > 0, "R order table full");
+    check(directed_parks == 1, "directed park of a begun burst");
+    check(cov_yield_random > 0 && cov_resume > 0, $sformatf(
+          "begun bursts gave up R %0d times in random traffic and took it back %0d times",
+          cov_yield_random, cov_resume));
     check(tp_beats * 100 >= THROUGHPUT_MIN_PERCENT * THROUGHPUT_WINDOW, $sformatf(
           "R rate %0d per %0d cycles", tp_beats, THROUGHPUT_WINDOW));
     $display("rd_return: %0d bursts returned, %0d beats, %0d cycles", bursts_done, beats_seen, cycle);
@@ -917,6 +1178,9 @@ module tb_rd_return #(
     $display(
         "rd_return: cases: most line ops in flight on one ID %0d, bursts longer than the trackers %0d, R stalled %0d cycles, table full %0d cycles",
         cov_max_ops_id, cov_long_burst, cov_r_stall, cov_room_low);
+    $display(
+        "rd_return: cases: parks %0d, R given up %0d times (%0d in random traffic), taken back %0d times",
+        cov_park, cov_yield, cov_yield_random, cov_resume);
     $display("rd_return: throughput over %0d cycles: %0d R beats", THROUGHPUT_WINDOW, tp_beats);
     $display("rd_return: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rd_return: %0d checks failed", failed);

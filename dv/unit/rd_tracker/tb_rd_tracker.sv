@@ -91,6 +91,8 @@ module tb_rd_tracker #(
     bit quar;
     bit timed_out;
     bit doomed;
+    longint doom_at;
+    bit doom_walker;
     bit ce;
     bit snp_exit;
     longint snp_at;
@@ -143,6 +145,7 @@ module tb_rd_tracker #(
   logic [`TCB_LINE_ADDR_W-1:0] s_alloc_addr;
   logic s_alloc_rcur;
   logic [CNT_W-1:0] free_count;
+  logic quarantined;
   logic [4*CNT_W-1:0] class_held;
   logic [3:0] class_allow;
   logic s_walloc_valid;
@@ -235,6 +238,7 @@ module tb_rd_tracker #(
       .s_alloc_addr(s_alloc_addr),
       .s_alloc_rcur(s_alloc_rcur),
       .free_count(free_count),
+      .quarantined(quarantined),
       .class_held(class_held),
       .class_allow(class_allow),
       .s_walloc_valid(s_walloc_valid),
@@ -429,7 +433,7 @@ module tb_rd_tracker #(
   int n_alloc, n_walloc, n_acq, n_ce, n_leave, n_snp, n_drop, n_exit, n_stray, n_ret, n_ret_err;
   int n_tmo, n_late_ok, n_late_err, n_err_rsp, n_err_dat, n_poison_in, n_poison_out, n_doomed;
   int n_fenced, n_bypass, n_nosnoop_wait, n_read_behind_write, n_read_behind_read, n_log;
-  int n_replay_seen, n_write_behind_read, n_rcur, n_next_checked;
+  int n_replay_seen, n_write_behind_read, n_rcur, n_next_checked, n_quar_held, n_quar_chain;
 
   // Reset every model to an empty bridge
   task automatic model_reset();
@@ -518,6 +522,8 @@ module tb_rd_tracker #(
     if (walker) rops[r].fail_bound = NUM_RT + 8;
     if (trace) $display("trace %0d: op %0d tracker %0d doomed (%s)", cycle, r, rops[r].idx, why);
     rops[r].doomed = 1;
+    rops[r].doom_at = cycle;
+    rops[r].doom_walker = walker;
     if (!rops[r].failed) begin
       rops[r].failed  = 1;
       rops[r].fail_at = cycle;
@@ -718,6 +724,31 @@ module tb_rd_tracker #(
     bit [NUM_RT-1:0] next_head;
     logic [NUM_STREAMS-1:0] busy;
     logic [NUM_WT-1:0] fv;
+    bit quar_must = 0;
+    bit quar_may = 0;
+    bit quar_chain = 0;
+
+    // Quarantine flag against the model up to the previous cycle. It must be high for a
+    // quarantined op or one failed behind a quarantine and still in its chain, where a
+    // failure passed on by the walker may come up to its bound late.
+    for (int i = 0; i < NUM_RT; i++) begin
+      o = trk_op[i];
+      if (o >= 0 && rops[o].quar) begin
+        quar_must = 1;
+        quar_may  = 1;
+      end
+      if (o >= 0 && rops[o].doomed && !rops[o].left) begin
+        quar_may = 1;
+        if (!rops[o].doom_walker || rops[o].doom_at <= cycle - rops[o].fail_bound) begin
+          quar_must  = 1;
+          quar_chain = 1;
+        end
+      end
+    end
+    if (quar_must) n_quar_held++;
+    if (quar_chain) n_quar_chain++;
+    check(quarantined || !quar_must, "quarantine flag low while a tracker is held by a quarantine");
+    check(!quarantined || quar_may, "quarantine flag high while no tracker is held by a quarantine");
 
     // Fence events of this cycle
     foreach (pass_q[k]) begin
@@ -1962,6 +1993,7 @@ module tb_rd_tracker #(
     {n_ret_err, n_tmo, n_late_ok, n_late_err, n_err_rsp, n_err_dat, n_poison_in} = '0;
     {n_poison_out, n_doomed, n_fenced, n_bypass, n_nosnoop_wait, n_read_behind_write} = '0;
     {n_read_behind_read, n_log, n_replay_seen, n_write_behind_read, n_rcur, n_next_checked} = '0;
+    {n_quar_held, n_quar_chain} = '0;
     for (int l = 0; l < LINES; l++) ver_start[l].push_back(0);
     model_reset();
     rst_n = 0;
@@ -2042,7 +2074,8 @@ module tb_rd_tracker #(
         n_drop > 0 && n_exit > 0 && n_tmo > 0 && n_late_ok > 0 && n_err_rsp > 0 &&
               n_err_dat > 0 && n_doomed > 0 && n_bypass > 0 && n_nosnoop_wait > 0 &&
               n_read_behind_read > 0 && n_read_behind_write > 0 && n_write_behind_read > 0 &&
-              n_poison_in > 0 && n_poison_out > 0 && n_next_checked > 0 && n_late_err > 0,
+              n_poison_in > 0 && n_poison_out > 0 && n_next_checked > 0 && n_late_err > 0 &&
+              n_quar_held > 0 && n_quar_chain > 0,
         $sformatf(
         "traffic reached every case (replays %0d, exits %0d, timeouts %0d, late %0d/%0d, errors %0d/%0d, chain failures %0d/%0d/%0d, bypasses %0d, waits %0d, next links %0d)",
         n_drop,
@@ -2076,6 +2109,9 @@ module tb_rd_tracker #(
         n_log);
     $display("rd_tracker: %0d next links checked, %0d allocations past the class limits",
              n_next_checked, n_rcur);
+    $display(
+        "rd_tracker: quarantine flag due in %0d cycles, %0d of them for an op failed behind a quarantine",
+        n_quar_held, n_quar_chain);
     $display("rd_tracker: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
