@@ -317,8 +317,8 @@ void AxiMaster::sample(const BridgeIn& in, const BridgeOut& out) {
           (unsigned long long)r->addr, r->len, r->size, r->burst, r->user, r->spec.refused ? " (refused)" : "");
   }
 
-  // Note the latest cycle in which a read line op may have been quarantined
-  if (reads_outstanding_ && read_timeout_possible && read_timeout_possible()) quarantine_seen_ = Log::cycle;
+  // Note the latest cycle in which a read may have been held by a quarantine
+  if (reads_outstanding_ && quarantine_possible && quarantine_possible()) quarantine_seen_ = Log::cycle;
 
   // Read data, in per-ID order
   if (out.rvalid && in.rready) {
@@ -342,8 +342,8 @@ void AxiMaster::pass_over(AxiRead* r, int rid) {
     fail("axi: R beat on ID 0x%02x inside a line op of the burst of ID 0x%02x, after beat %d of %d", rid, r->id, next,
          r->len + 1);
   } else if (quarantine_seen_ == kNever || quarantine_seen_ < r->latest_r_cycle) {
-    fail("axi: R beat on ID 0x%02x inside the burst of ID 0x%02x, after beat %d of %d, with no read line op that "
-         "could be quarantined since cycle %llu",
+    fail("axi: R beat on ID 0x%02x inside the burst of ID 0x%02x, after beat %d of %d, with no request that could "
+         "have timed out since cycle %llu",
          rid, r->id, next, r->len + 1, (unsigned long long)r->latest_r_cycle);
   } else {
     ++r_pauses_;

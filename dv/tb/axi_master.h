@@ -116,8 +116,8 @@ class AxiMaster {
   uint64_t r_pauses() const { return r_pauses_; }
   void final_check();
 
-  // Whether a read line op may be quarantined after a timeout, from the home's view of the pins
-  std::function<bool()> read_timeout_possible;
+  // Whether a read may be held by a quarantine after a timeout, from the home's view of the pins
+  std::function<bool()> quarantine_possible;
 
   // Backpressure and pacing
   double bready_prob = 1.0;

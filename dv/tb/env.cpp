@@ -10,7 +10,7 @@ Env::Env(Dut& d, uint64_t seed)
   wall_start_ = std::chrono::steady_clock::now();
   ref.bridge_holds = [this](uint64_t line) { return home.bridge_holds(line); };
   ref.home_value = [this](uint64_t line) { return home.coherent_value(line); };
-  axi.read_timeout_possible = [this] { return home.read_timeout_possible(); };
+  axi.quarantine_possible = [this] { return home.quarantine_possible(); };
   home.config.num_wt = dut.num_wt();
   home.config.num_rt = dut.num_rt();
 }
@@ -264,7 +264,7 @@ void Env::print_summary() {
        (unsigned long long)home.stats.max_snoop_latency, (unsigned long long)ref.observations(),
        (unsigned long long)ref.applied_ops());
   if (axi.r_pauses())
-    info("%llu read bursts gave up R to other IDs while a read line op could be quarantined",
+    info("%llu read bursts gave up R to other IDs while a request could have timed out",
          (unsigned long long)axi.r_pauses());
 }
 

@@ -134,8 +134,8 @@ void Home::bridge_reset() {
   ns_txn_line_.clear();
   acq_txn_.clear();
   shared_txn_.clear();
-  for (ReadAge& a : read_age_) a = ReadAge();
-  read_waiting_ = 0;
+  for (ReqAge& a : req_age_) a = ReqAge();
+  req_waiting_ = 0;
   timeout_seen_ = TCB_TIMEOUT_RESET;
   apb_setup_seen_ = false;
 }
@@ -432,29 +432,13 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
     debug(2, "home: %s txn %d line 0x%llx", rel_name(r.op), txn, (unsigned long long)r.addr);
   }
 
-  // Age the read acquires from their first flit through retries, until their answer
+  // Age every request that can time out from its first flit through retries, until its answer
   for (int k = 0; k < 2; ++k)
-    if (in.rsp_valid[k] && in.rsp_txn[k] >= kReadTxnBase && in.rsp_op[k] != RSP_RETRY) {
-      ReadAge& a = read_age_[in.rsp_txn[k]];
-      read_waiting_ -= a.waiting;
-      a.waiting = a.expired = false;
-    }
-  if (in.dat_valid && in.dat_txn >= kReadTxnBase) {
-    ReadAge& a = read_age_[in.dat_txn];
-    read_waiting_ -= a.waiting;
-    a.waiting = a.expired = false;
-  }
-  if (out.racq.valid) {
-    ReadAge& a = read_age_[out.racq.txn];
-    if (!a.waiting || a.line != out.racq.addr) {
-      read_waiting_ += !a.waiting;
-      a.waiting = true;
-      a.expired = false;
-      a.line = out.racq.addr;
-      a.first_flit = Log::cycle;
-      a.period = (timeout_seen_ + 7) / 8;
-    }
-  }
+    if (in.rsp_valid[k] && in.rsp_op[k] != RSP_RETRY) end_age(in.rsp_txn[k]);
+  if (in.dat_valid) end_age(in.dat_txn);
+  if (out.wacq.valid) start_age(out.wacq.txn, out.wacq.addr);
+  if (out.racq.valid) start_age(out.racq.txn, out.racq.addr);
+  if (out.wrel.valid && out.wrel.op != REL_CLEAN_EVICT) start_age(out.wrel.txn, out.wrel.addr);
 
   // Follow TIMEOUT through the APB writes the bridge performs
   if (in.psel && !in.penable) {
@@ -583,25 +567,44 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
   for (int c = 0; c < int(cpus_.size()); ++c) cpu_step(c);
 }
 
-bool Home::read_age_expired(const ReadAge& a) const {
+bool Home::age_expired(const ReqAge& a) const {
   if (!a.waiting) return false;
   return a.expired || (timeout_seen_ && Log::cycle - a.first_flit >= 8 * a.period + 2);
 }
 
-bool Home::read_timeout_possible() const {
-  if (!read_waiting_) return false;
-  for (int txn = kReadTxnBase; txn < 256; ++txn)
-    if (read_age_expired(read_age_[txn])) return true;
+// A read can be held by a quarantine when any request, on either side, may
+// have timed out: a read fails behind a quarantined write as well
+bool Home::quarantine_possible() const {
+  if (!req_waiting_) return false;
+  for (const ReqAge& a : req_age_)
+    if (age_expired(a)) return true;
   return false;
+}
+
+void Home::start_age(int txn, uint64_t line) {
+  ReqAge& a = req_age_[txn];
+  if (a.waiting && a.line == line) return;
+  req_waiting_ += !a.waiting;
+  a.waiting = true;
+  a.expired = false;
+  a.line = line;
+  a.first_flit = Log::cycle;
+  a.period = (timeout_seen_ + 7) / 8;
+}
+
+void Home::end_age(int txn) {
+  ReqAge& a = req_age_[txn];
+  req_waiting_ -= a.waiting;
+  a.waiting = a.expired = false;
 }
 
 void Home::timeout_written(uint32_t value) {
   // Keep the shortest tick period each read acquire has seen, so that its window never opens late.
   // Ages count on while TIMEOUT is 0 at a rate the pins do not show, so such a request may time out
   // as soon as TIMEOUT is set again.
-  for (ReadAge& a : read_age_) {
+  for (ReqAge& a : req_age_) {
     if (!a.waiting) continue;
-    a.expired = read_age_expired(a);
+    a.expired = age_expired(a);
     a.period = std::min<uint64_t>(a.period, (value + 7) / 8);
   }
   timeout_seen_ = value;
