@@ -18,7 +18,28 @@ MACRO_MODELS := $(sort $(wildcard rtl/sim/*.v))
 
 COPT ?= -O1
 
-VFLAGS := --binary --assert --timing -j $(JOBS) -Wno-fatal -Irtl -CFLAGS $(COPT)
+# Build these unit testbenches at -O0 unless COPT is given. Each runs for seconds,
+# while gcc at -O1 spent minutes on its testbench's initial process, a coroutine.
+COPT_O0_UNITS := csr fabric_if ingress
+UNIT_COPT := $(if $(and $(filter $(U),$(COPT_O0_UNITS)),$(filter file,$(origin COPT))),-O0,$(COPT))
+
+# Compile the cold code of a unit build without optimization, as Verilator's own
+# makefile does. It holds the constructors and the registration of every coverage
+# point, on which gcc at -O1 took longer than the 1,200 s build limit.
+COPT_SLOW ?= -O0
+
+# Compile every generated file on its own. Verilator otherwise joins them into one
+# file per job, which gcc compiled more slowly and in nearly twice the memory.
+VFLAGS := --binary --assert --timing -j $(JOBS) --output-groups 0 -Wno-fatal -Irtl \
+  -MAKEFLAGS "OPT_FAST=$(UNIT_COPT) OPT_SLOW=$(COPT_SLOW) OPT_GLOBAL=$(UNIT_COPT)"
+
+# Cache C++ objects with ccache when it is installed, by default in the build folder.
+# Without this sloppiness ccache does not cache a compile that takes Verilator's
+# precompiled header, which is nearly every compile of a build.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 
 .PHONY: all lint test closure elab model model-snoop-pipe unit unit-build unit-run clean
 
@@ -49,7 +70,9 @@ elab:
 F ?= files.f
 UNIT_DIR = $(BUILD)/unit/$(U)_$(basename $(F))
 
-UNIT_RUN = $(UNIT_DIR)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# PLUSARGS go to the unit run, for example +stop_on_fail to stop at the first failed check
+PLUSARGS ?=
+UNIT_RUN = $(UNIT_DIR)/tb_$(U) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
 
 unit: unit-build
 	$(UNIT_RUN)

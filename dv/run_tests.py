@@ -23,6 +23,15 @@ def read_list(path):
     return entries
 
 
+# Seconds that each test took, to start the longest first. A test not listed counts as the longest.
+def read_durations(path):
+    durations = {}
+    for entry in read_list(path):
+        name, seconds = entry.split()
+        durations[name] = float(seconds)
+    return durations
+
+
 # Run the steps of one test, each (command, time-out), stopping at the first failure
 def run(name, steps, log_dir):
     start = time.time()
@@ -100,6 +109,11 @@ def main():
         top_list = [(n, e) for n, e in top_list if args.only in n]
     else:
         units = tests
+
+    # Start the longest tests first, so that no long one is left alone at the end
+    durations = read_durations(ROOT / "dv/tests/durations.txt")
+    units.sort(key=lambda test: -durations.get(test[0], float("inf")))
+    top_list.sort(key=lambda test: -durations.get(test[0], float("inf")))
     if coverage:
         names = [name for name, _ in units] + [n for n, _ in top_list]
         for name in names:
@@ -115,7 +129,7 @@ def main():
                 print("    " + line)
         if tag == "FAIL":
             print("\n".join("    | " + l for l in output.splitlines()[-20:]))
-        results.append((name, tag))
+        results.append((name, tag, secs))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = set()
@@ -151,17 +165,19 @@ def main():
                     continue
                 report(name, ok, reason, secs, output)
 
-    passed = sum(1 for _, tag in results if tag == "PASS")
-    failed = sum(1 for _, tag in results if tag == "FAIL")
-    known_failed = sorted(name for name, tag in results if tag == "KNOWN")
-    fixed = sorted(name for name, tag in results if tag == "PASS" and name in known)
-    missing = [] if args.only else sorted(known - {name for name, _ in results})
+    passed = sum(1 for _, tag, _ in results if tag == "PASS")
+    failed = sum(1 for _, tag, _ in results if tag == "FAIL")
+    known_failed = sorted(name for name, tag, _ in results if tag == "KNOWN")
+    fixed = sorted(name for name, tag, _ in results if tag == "PASS" and name in known)
+    missing = [] if args.only else sorted(known - {name for name, _, _ in results})
     if known_failed:
         print("known issues still failing: " + ", ".join(known_failed))
     if fixed:
         print("known issues now passing: " + ", ".join(fixed))
     if missing:
         print("known issues naming no test: " + ", ".join(missing))
+    # Keep this run's times beside the logs, in the form of the durations list
+    (log_dir / "durations.txt").write_text("".join("%s %.0f\n" % (name, secs) for name, _, secs in results))
     print("known issues: %d" % len(known_failed))
     print("%d passed, %d failed in %.0f s" % (passed, failed, time.time() - started))
     if not results:

@@ -46,7 +46,8 @@ def locate(row, tree):
 # Build and run one unit testbench in a copy with the unit target of the Makefile
 def run_test(work, bench, flist, args):
     command = ["make", "--no-print-directory", "-f", str(ROOT / "Makefile"), "unit", "U=" + bench,
-               "F=" + flist, "BUILD=obj", "JOBS=%d" % args.build_jobs, "COPT=" + args.copt]
+               "F=" + flist, "BUILD=obj", "JOBS=%d" % args.build_jobs, "COPT=" + args.copt,
+               "PLUSARGS=+stop_on_fail"]
     binary = work / "obj/unit" / ("%s_%s" % (bench, flist.rsplit(".", 1)[0])) / ("tb_" + bench)
     start = time.time()
     proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -80,6 +81,23 @@ def prove(name, args):
     return "survived", "equivalence proof failed: " + proof.stdout.strip().splitlines()[-1][:80]
 
 
+# Seconds that each test took in make test, to start the longest first
+def read_durations():
+    durations = {}
+    path = ROOT / "dv/tests/durations.txt"
+    for line in path.read_text().splitlines() if path.exists() else []:
+        words = line.split("#", 1)[0].split()
+        if len(words) == 2:
+            durations[words[0]] = float(words[1])
+    return durations
+
+
+# Name a unit test as make test does, for example unit_wr_tracker_4 for "wr_tracker files_4.f"
+def test_name(test):
+    bench, flist = test.split()
+    return "unit_" + bench + flist.rsplit(".", 1)[0][len("files"):]
+
+
 def snapshot(build):
     tree = build / "tree"
     shutil.rmtree(tree, ignore_errors=True)
@@ -104,7 +122,6 @@ def main():
     args = parser.parse_args()
 
     build = pathlib.Path(args.build).resolve() / "mutants"
-    build.mkdir(parents=True, exist_ok=True)
     rows = read_table(pathlib.Path(args.table))
     waivers = [row["id"] for row in rows if row["waiver"]]
     if args.only:
@@ -138,7 +155,9 @@ def main():
             print("%s applied to a copy in %s" % (row["id"], target))
         return 0
 
-    # Copy the sources once so every mutant sees the same tree
+    # Copy the sources once so every mutant sees the same tree, and share one compile cache
+    build.mkdir(parents=True, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", str(build.parent / "ccache"))
     tree = snapshot(build)
     print("mutants: %d rows, %d jobs, sources copied to %s" % (len(rows), args.jobs, tree), flush=True)
     counts = {}
@@ -157,44 +176,58 @@ def main():
         (build / (name + ".log")).write_text(log)
         return outcome, seconds, detail
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Run every unmutated test once, so that a failing test counts no kill
-        tests = sorted({row["test"] for row in rows})
-        baselines = {test: pool.submit(job, "base_" + test.replace(" ", "_"), test, None) for test in tests}
-        pending = {}
-        for row in rows:
-            text, note = locate(row, tree)
-            if text is None:
-                print("%-4s %-13s not applied  %s" % (row["id"], row["unit"], note), flush=True)
-                counts["not applied"] = counts.get("not applied", 0) + 1
-                failures.append(row["id"] + " not applied")
-                continue
-            future = pool.submit(job, row["id"], row["test"], (row["file"], text))
-            pending[future] = (row, note)
+    # Queue the rows of each test behind its unmutated run
+    waiting = {}
+    for row in rows:
+        text, note = locate(row, tree)
+        if text is None:
+            print("%-4s %-13s not applied  %s" % (row["id"], row["unit"], note), flush=True)
+            counts["not applied"] = counts.get("not applied", 0) + 1
+            failures.append(row["id"] + " not applied")
+            continue
+        waiting.setdefault(row["test"], []).append((row, text, note))
 
-        names = {future: test for test, future in baselines.items()}
-        for future in concurrent.futures.as_completed(list(names) + list(pending)):
-            outcome, seconds, detail = future.result()
-            if future in names:
-                print("base %-18s %-12s %5.0f s %s" % (names[future], outcome, seconds, detail), flush=True)
-                if outcome != "passed":
-                    failures.append("unmutated %s %s" % (names[future], outcome))
-                continue
-            row, note = pending[future]
-            if baselines[row["test"]].result()[0] != "passed":
-                outcome, detail = "no verdict", "unmutated test does not pass"
-            elif outcome == "failed":
-                outcome = "killed" if detail else "no verdict"
-            elif outcome == "passed" and (HERE / (row["id"] + ".eqy")).exists():
-                outcome, detail = prove(row["id"], args)
-            elif outcome == "passed":
-                outcome = "waived" if row["waiver"] else "survived"
-                detail = row["waiver"]
-            counts[outcome] = counts.get(outcome, 0) + 1
-            if outcome not in ("killed", "equivalent", "waived"):
-                failures.append("%s %s" % (row["id"], outcome))
-            print("%-4s %-13s %-12s %5.0f s %s%s" % (row["id"], row["unit"], outcome, seconds, detail, note),
-                  flush=True)
+    def record(row, outcome, seconds, detail, note):
+        counts[outcome] = counts.get(outcome, 0) + 1
+        if outcome not in ("killed", "equivalent", "waived"):
+            failures.append("%s %s" % (row["id"], outcome))
+        print("%-4s %-13s %-12s %5.0f s %s%s" % (row["id"], row["unit"], outcome, seconds, detail, note),
+              flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Run every unmutated test once, the longest first, so that a failing test counts
+        # no kill. Its rows start only after it, so their builds find its objects in the cache.
+        durations = read_durations()
+        tests = sorted({row["test"] for row in rows}, key=lambda test: (-durations.get(test_name(test), 1e9), test))
+        baselines = {pool.submit(job, "base_" + test.replace(" ", "_"), test, None): test for test in tests}
+        pending = set(baselines)
+        mutants = {}
+        while pending:
+            done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                outcome, seconds, detail = future.result()
+                if future in baselines:
+                    test = baselines[future]
+                    print("base %-18s %-12s %5.0f s %s" % (test, outcome, seconds, detail), flush=True)
+                    if outcome != "passed":
+                        failures.append("unmutated %s %s" % (test, outcome))
+                    for row, text, note in waiting.get(test, []):
+                        if outcome != "passed":
+                            record(row, "no verdict", 0, "unmutated test does not pass", note)
+                            continue
+                        mutant = pool.submit(job, row["id"], test, (row["file"], text))
+                        mutants[mutant] = (row, note)
+                        pending.add(mutant)
+                    continue
+                row, note = mutants[future]
+                if outcome == "failed":
+                    outcome = "killed" if detail else "no verdict"
+                elif outcome == "passed" and (HERE / (row["id"] + ".eqy")).exists():
+                    outcome, detail = prove(row["id"], args)
+                elif outcome == "passed":
+                    outcome = "waived" if row["waiver"] else "survived"
+                    detail = row["waiver"]
+                record(row, outcome, seconds, detail, note)
 
     order = ["killed", "equivalent", "survived", "waived", "build error", "time-out", "not applied", "no verdict"]
     print("mutants: " + ", ".join("%d %s" % (counts.get(name, 0), name) for name in order))

@@ -18,7 +18,7 @@ TB_OUT := $(BUILD)/tb
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt | awk 'NF {print $$1}')
 TOP_TESTS_MODEL := $(filter model_% pipe_%,$(TOP_TESTS))
 
-TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Irtl -j $(JOBS) -O2 \
+TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Irtl -j $(JOBS) --output-groups 0 -O2 \
   --x-assign unique --x-initial unique --top-module tcb_iocb \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
   -CFLAGS -I$(abspath include) -CFLAGS -I$(abspath $(TB_DIR))

@@ -104,12 +104,15 @@ module tb_acq_hold;
     return $urandom_range(999, 0) < permille;
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed <= 20) $display("acq_hold: FAIL cycle %0d: %s", cycle, what);
+      if (stop_on_fail) $fatal(1, "acq_hold: stopped at the first failed check");
     end
   endfunction
 

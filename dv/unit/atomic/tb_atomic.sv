@@ -272,6 +272,8 @@ module tb_atomic #(
     return value;
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -281,6 +283,7 @@ module tb_atomic #(
         reports++;
         $display("atomic: FAIL cycle %0d: %s", cycle, what);
       end
+      if (stop_on_fail) $fatal(1, "atomic: stopped at the first failed check");
     end
   endfunction
 

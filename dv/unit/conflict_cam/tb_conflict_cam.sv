@@ -156,12 +156,15 @@ module tb_conflict_cam #(
     return a > b ? a : b;
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void fail(string what);
     failed++;
     if (reports < MAX_REPORTS) begin
       reports++;
       $display("conflict_cam: FAIL cycle %0d: %s", cycle, what);
     end
+    if (stop_on_fail) $fatal(1, "conflict_cam: stopped at the first failed check");
   endfunction
 
   function automatic void model_reset();

@@ -347,12 +347,15 @@ module tb_csr;
     return $urandom_range(999, 0) < permille;
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed <= 20) $display("csr: FAIL cycle %0d: %s", cycle, what);
+      if (stop_on_fail) $fatal(1, "csr: stopped at the first failed check");
     end
   endfunction
 

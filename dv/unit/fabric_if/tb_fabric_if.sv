@@ -569,12 +569,15 @@ module tb_fabric_if_bench #(
     return txn[`TCB_TXN_READ_BIT] ? NUM + int'(txn[R_IDX_W-1:0]) : int'(txn[IDX_W-1:0]);
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed < 30) $display("%s: FAIL cycle %0d: %s", NAME, cycle, what);
+      if (stop_on_fail) $fatal(1, "%s: stopped at the first failed check", NAME);
     end
   endtask
 

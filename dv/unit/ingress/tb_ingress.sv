@@ -505,6 +505,8 @@ module tb_ingress #(
   int tp_beats = 0;
   int tp_b = 0;
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   // Check and count
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -512,6 +514,7 @@ module tb_ingress #(
     end else begin
       failed++;
       if (failed <= MAX_REPORTS) $display("ingress: FAIL cycle %0d: %s", cycle, what);
+      if (stop_on_fail) $fatal(1, "ingress: stopped at the first failed check");
     end
   endfunction
 

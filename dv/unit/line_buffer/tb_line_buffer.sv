@@ -344,12 +344,15 @@ module tb_line_buffer_bench #(
     return $urandom_range(0, 99) < percent;
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed < 20) $display("%s: FAIL cycle %0d: %s", NAME, cycle, what);
+      if (stop_on_fail) $fatal(1, "%s: stopped at the first failed check", NAME);
     end
   endtask
 

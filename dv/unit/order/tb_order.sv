@@ -228,12 +228,15 @@ module tb_order_env #(
     return r;
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed <= 20) $display("order[%s]: FAIL cycle %0d: %s", NAME, cycle, what);
+      if (stop_on_fail) $fatal(1, "order[%s]: stopped at the first failed check", NAME);
     end
   endfunction
 

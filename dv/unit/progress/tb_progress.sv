@@ -88,6 +88,8 @@ module tb_progress;
     return $urandom_range(99, 0) < percent;
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -97,6 +99,7 @@ module tb_progress;
         reports++;
         $display("progress: FAIL cycle %0d: %s", cycle, what);
       end
+      if (stop_on_fail) $fatal(1, "progress: stopped at the first failed check");
     end
   endfunction
 

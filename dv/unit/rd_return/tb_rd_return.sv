@@ -315,12 +315,15 @@ module tb_rd_return #(
   int left_id = -1;
   int beats_seen = 0;
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed <= MAX_REPORTS) $display("rd_return: FAIL cycle %0d: %s", cycle, what);
+      if (stop_on_fail) $fatal(1, "rd_return: stopped at the first failed check");
     end
   endfunction
 

@@ -341,11 +341,13 @@ module tb_rd_tracker #(
   int reports;
   longint cycle;
   bit trace = $test$plusargs("trace");
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
 
   function automatic void fail(string what);
     failed++;
     if (reports < MAX_REPORTS) $display("rd_tracker: FAIL cycle %0d: %s", cycle, what);
     reports++;
+    if (stop_on_fail) $fatal(1, "rd_tracker: stopped at the first failed check");
   endfunction
 
   function automatic void check(bit ok, string what);

@@ -172,12 +172,15 @@ module tb_snoop #(
     return line_t'({$urandom(), $urandom()});
   endfunction
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void fail(string what);
     failed++;
     if (reports < MAX_REPORTS) begin
       reports++;
       $display("snoop: FAIL cycle %0d: %s", cycle, what);
     end
+    if (stop_on_fail) $fatal(1, "snoop: stopped at the first failed check");
   endfunction
 
   function automatic void check(bit ok, string what);

@@ -374,12 +374,15 @@ module tb_wr_tracker #(
   int reports;
   longint cycle;
 
+  bit stop_on_fail = $test$plusargs("stop_on_fail");
+
   function automatic void fail(string what);
     failed++;
     if (reports < MAX_REPORTS) begin
       $display("wr_tracker: FAIL cycle %0d: %s", cycle, what);
     end
     reports++;
+    if (stop_on_fail) $fatal(1, "wr_tracker: stopped at the first failed check");
   endfunction
 
   function automatic void check(bit ok, string what);
