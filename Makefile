@@ -91,8 +91,8 @@ unit-build:
 test:
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(TEST_JOBS)
 
-# Closure runs outside CI: every test on instrumented builds with the coverage
-# report, then the mutant table
+# Every test on instrumented builds with the coverage report, then the mutant
+# table, as CI runs them
 closure:
 	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(BUILD)
 	$(MAKE) --no-print-directory coverage BUILD=$(BUILD)

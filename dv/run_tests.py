@@ -135,9 +135,10 @@ def main():
         pending = set()
         build = None
         if top_list:
+            # Give the top-level build every job, because its tests wait for it
             print("building top-level testbench", flush=True)
             build = pool.submit(run, "top_build",
-                                [("make --no-print-directory top-build BUILD=%s" % build_dir,
+                                [("make --no-print-directory top-build BUILD=%s JOBS=%d" % (build_dir, args.jobs),
                                   args.build_timeout)], log_dir)
             pending.add(build)
         for name, cmd in units:

@@ -165,6 +165,8 @@ and reported by `make test` without failing it. No test is listed there now.
 - Under load a line can be written back before `WINDOW` has passed, because the write trackers end their combining windows while fewer than a quarter of them are free.
 - A bulk stream's commit head may wait up to 4 x `NUM_STREAMS` + 3 cycles, because every refill of a stream that holds an uncommitted latency-class write is urgent, bulk entries included.
 - A plain write waits behind an atomic that waits for admission, whatever its ID, because AWs are split in acceptance order.
+- The reference model lets an op that reaches a line after the late answer of its timed-out head fail for 64 cycles plus 4 cycles per op failed behind the head, because the interface gives no bound on how fast the failed trackers leave, and that allowance was set from runs of the bridge.
+- The AXI master accepts a begun R burst giving up R whenever a request of either side may have timed out, because the pins do not show whether every read tracker is busy or whether the burst resumed ahead of every new burst (the R return checker asserts both).
 - A fabric response that never comes holds its quarantined tracker, and the trackers of the ops failed behind it on that line, until reset, because the tracker keeps its transaction ID for a late answer.
 - A WriteNoSnoop that times out is answered SLVERR although a late NsComp can show that the home wrote it, because the write may already have reached the home.
 - A write of a stream in the error state may still acquire its line before it fails and releases the line with CleanEvict, because the error is applied at its commit point.
@@ -174,9 +176,8 @@ and reported by `make test` without failing it. No test is listed there now.
 - The burst table takes about 31% more cells (46,543 against 35,655 at 128 entries, mapped alone), because it picks B round robin by ID.
 - `make synth` sizes the outputs of each unit for a fixed load of 3.9 fF, because every unit is mapped in its own process.
 - The design is about 0.9 million cells at 128/128 trackers against the 250,000 planned, mostly in the tracker arrays, the ordering engine and the conflict CAM.
-- The unit builds of `make test COVERAGE=1` can run past the 1,200 s build limit on a loaded or two-core machine, because they compile their slow-path code at -O1 (gcc took over 28 minutes on the ordering engine's).
 - Under heavy load `unit_ingress`, `unit_order` and `mixed_traffic` have failed on their wall-clock limits and passed when run again alone, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
-- CI runs every unit testbench at seed 1 only. Seeds 1 to 20 were run by hand on all 21 builds and passed.
+- CI runs every unit testbench at seed 1 only, because each build runs once per list. Seeds 1 to 20 passed on all 21 builds of the RTL before the R park, the table depths and the shared insert flag, and were not run again on this release.
 - `tcb_wr_order_inv_chk` is checked only by the proofs, because the invariant checkers are left out of the top-level build, where their scans over every pair of trackers made runs about five times slower.
 - The split unbounded proofs hold only together, because each assumes the other groups one cycle late.
 - The head bound is proved only to 16 cycles, short of the 19-cycle bound that applies once a stream can be urgent, because neither abc pdr nor k-induction returned an answer for it.
