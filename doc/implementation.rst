@@ -47,9 +47,9 @@ after 9.5 minutes on the write tracker's array logic (184,000 AIG nodes) and
 Synthesis results
 -----------------
 
-Both runs were made on 2026-12-21 on the release RTL, with ``SYN_JOBS=3`` at
-128/128 and 2 at 32/32. They took 7 and 4 minutes from the start of mapping to
-the end of timing, and neither has a port-to-port path. Each unit's own Yosys
+Both runs were made on 2026-12-21 on the release RTL, with ``SYN_JOBS=4`` on
+six cores. They took 8 and 4 minutes from the start of mapping to the end of
+timing, and neither has a port-to-port path. Each unit's own Yosys
 time is printed by ``make synth``.
 
 .. list-table:: Cells and worst setup slack per unit at 2.22 ns, slow corner
@@ -62,80 +62,80 @@ time is printed by ``make synth``.
      - Cells, 32/32
      - Slack, 32/32
    * - ``tcb_wr_tracker``
-     - 217,414
-     - +219.3 ps
-     - 54,324
-     - +501.3 ps
+     - 217,535
+     - +128.7 ps
+     - 54,016
+     - +382.1 ps
    * - ``tcb_rd_tracker``
-     - 135,729
-     - +153.7 ps
-     - 28,697
-     - +553.6 ps
+     - 136,028
+     - +151.4 ps
+     - 28,872
+     - +438.9 ps
    * - ``tcb_order``
      - 128,417
-     - +348.4 ps
-     - 93,256
-     - +270.7 ps
+     - +334.6 ps
+     - 92,817
+     - +253.2 ps
    * - ``tcb_conflict_cam``
-     - 111,591
-     - +892.2 ps
-     - 27,876
-     - +1,063.0 ps
+     - 109,653
+     - +918.3 ps
+     - 27,832
+     - +1,105.0 ps
    * - ``tcb_ingress``
      - 77,937
      - +245.3 ps
-     - 77,991
-     - +366.7 ps
+     - 29,847
+     - +476.9 ps
    * - ``tcb_rd_return``
-     - 55,054
-     - +347.4 ps
-     - 50,373
-     - +489.3 ps
+     - 56,524
+     - +335.0 ps
+     - 18,647
+     - +717.9 ps
    * - ``tcb_fabric_if``
-     - 52,893 and 2 macros
-     - +205.3 ps
-     - 32,378
-     - +452.1 ps
+     - 52,898 and 2 macros
+     - +188.4 ps
+     - 32,205
+     - +373.5 ps
    * - ``tcb_qos_arb``
      - 50,124
-     - +190.3 ps
+     - +186.8 ps
      - 18,853
-     - +570.8 ps
+     - +539.7 ps
    * - ``tcb_line_buffer``
      - 32,303 and 16 macros
-     - +255.7 ps
-     - 32,173 and 16 macros
-     - +437.0 ps
+     - +232.4 ps
+     - 32,688 and 16 macros
+     - +360.8 ps
    * - ``tcb_atomic``
      - 19,594
      - +424.5 ps
-     - 19,548
-     - +400.8 ps
+     - 19,588
+     - +387.7 ps
    * - ``tcb_csr``
      - 16,055
-     - +301.2 ps
-     - 16,055
-     - +252.7 ps
+     - +283.2 ps
+     - 16,053
+     - +174.8 ps
    * - ``tcb_progress``
-     - 13,307
-     - +1,213.2 ps
-     - 13,233
-     - +1,190.1 ps
+     - 13,261
+     - +1,217.0 ps
+     - 13,305
+     - +1,232.4 ps
    * - ``tcb_snoop``
      - 726
-     - +1,024.6 ps
+     - +1,037.9 ps
      - 349
-     - +1,187.1 ps
+     - +1,153.6 ps
    * - Top-level glue
      - 25
      -
      - 25
      -
    * - Total
-     - 911,169
-     - +153.7 ps
-     - 465,131
-     - +252.7 ps
+     - 911,080
+     - +128.7 ps
+     - 385,097
+     - +174.8 ps
 
 .. list-table:: Ten worst endpoints at 128/128
    :header-rows: 1
@@ -146,51 +146,49 @@ time is printed by ``make synth``.
      - Startpoint
      - Endpoint
    * - 1
-     - +153.7 ps
-     - ``u_rd_return/op_rtag_reg[6]``
-     - ``u_rd_tracker/class_held_reg[6]``
+     - +128.7 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_addr_reg[28]``
    * - 2
-     - +155.4 ps
-     - ``u_rd_return/op_rtag_reg[6]``
-     - ``u_rd_tracker/class_held_reg[14]``
+     - +128.7 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_addr_reg[29]``
    * - 3
-     - +174.6 ps
-     - ``u_rd_return/op_rtag_reg[6]``
-     - ``u_rd_tracker/class_held_reg[22]``
+     - +128.7 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_type_reg[0]``
    * - 4
-     - +181.4 ps
-     - ``u_rd_return/op_rtag_reg[6]``
-     - ``u_rd_tracker/class_held_reg[5]``
+     - +129.0 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_addr_reg[14]``
    * - 5
-     - +189.1 ps
-     - ``u_rd_return/op_rtag_reg[6]``
-     - ``u_rd_tracker/class_held_reg[7]``
+     - +135.6 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_addr_reg[8]``
    * - 6
-     - +190.3 ps
-     - ``u_wr_tracker/copy2_valid_reg``
-     - ``u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[107]``
+     - +135.9 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_addr_reg[33]``
    * - 7
-     - +190.7 ps
-     - ``u_rd_return/op_rtag_reg[6]``
-     - ``u_rd_tracker/class_held_reg[15]``
+     - +135.9 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_set_valid_reg``
    * - 8
-     - +192.0 ps
-     - ``u_wr_tracker/copy2_valid_reg``
-     - ``u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[111]``
+     - +136.2 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_addr_reg[16]``
    * - 9
-     - +203.5 ps
-     - ``u_wr_tracker/copy2_valid_reg``
-     - ``u_qos_arb/u_wt_pick.u_bulk.entry_mask_reg[39]``
+     - +136.2 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_addr_reg[41]``
    * - 10
-     - +204.0 ps
-     - ``u_rd_return/op_rtag_reg[6]``
-     - ``u_rd_tracker/class_held_reg[13]``
+     - +136.2 ps
+     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/err_id_reg[0]``
 
-The worst paths at 128/128 fall in two groups. The first runs from the R return
-unit's line op registers into the read tracker's per-class counts of held
-trackers (``class_held_reg``), and the second from the write tracker's copy
-valid into the QoS arbiter's bulk pick masks. At 32/32 the worst path
-(+252.7 ps) runs from a stream's allocation in the ordering engine to the CSR
+The ten worst paths at 128/128 run from a stream's commit head in the ordering
+engine to the write tracker's first-error registers. At 32/32 the worst path
+(+174.8 ps) runs from a stream's allocation in the ordering engine to the CSR
 block's error counter.
 
 Single units
@@ -406,10 +404,12 @@ is not recorded for the first four units.
      -
      -
 
-The R return unit, the write tracker, the ingress and the ordering engine are
-over 40,000 cells at 32/32 (see `Synthesis results`_). They need the
-flow at reduced sizes or split into their largest sub-block and the rest, and
-each needs most of a machine's memory for several hours.
+The ingress and the R return unit size their burst table and R order table
+by the tracker counts, so both are under 40,000 cells at 32/32 and can be laid
+out flat. The write tracker (54,016 cells) and the ordering engine (92,817
+cells, most of it in the 64 stream contexts) are over 40,000 cells at 32/32
+(see `Synthesis results`_). They need a split into their replicated block and
+the rest, and each needs most of a machine's memory for several hours.
 
 
 Gate-level checks

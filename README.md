@@ -98,18 +98,18 @@ configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
 |---|---|---|---|
 | Ordered full-line writes, one stream, 80-cycle grant, 20,000 lines | 0.9 lines per cycle | 0.945 (20,000 lines in 21,160 cycles) | `make test` (`top_perf_write`) |
 | Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 (20,000 lines in 21,376 cycles) | `make test` (`top_perf_read`) |
-| Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.941, reads 0.936 | `make test` (`top_dr6_writes_reads`) |
+| Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.936, reads 0.936 | `make test` (`top_dr6_writes_reads`) |
 | Latency-class write under bulk saturation, last W beat to commit, maximum over seeds | 120 cycles | 98 at the listed seeds, at most 100 over 30 fresh seeds of the QoS and CompAck tests | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`), `make regress` |
 | Snoop answer under any request backpressure | 8 cycles | 7 cycles, and proved at 4 trackers (k-induction, unbounded) | `make test` (`top_snoop_bound*`), `make formal` |
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Unit and top-level tests | every test passes | 104 passed (21 unit testbench builds, 83 top-level tests) | `make test` |
-| Coverage | 90% of lines and branches, every cover point | FILL: line and branch coverage, cover points hit, exclusions | `make test COVERAGE=1`, `make coverage` |
+| Unit and top-level tests | every test passes | 110 passed (22 unit testbench builds, 88 top-level tests), none listed as known | `make test COVERAGE=1` |
+| Coverage | 90% of lines and branches, every cover point | line 100.0% (405 of 405), branch 100.0% (803 of 803), 3 points excluded with reasons, 76 of 76 cover points | `make test COVERAGE=1`, `make coverage` |
 | Formal | commit order and snoop bound proved at 4 trackers | 12 of 12 proofs pass at 4 trackers. Commit order and the snoop bound are unbounded. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment, and the head bound is bounded at 16 cycles | `make formal` |
-| Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows, FILL: killed count, M17 proved equivalent with eqy, none waived | `make mutants` |
+| Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
-| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +153.7 ps, 911,169 cells, no port-to-port path | `make synth` |
-| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +252.7 ps, 465,131 cells, no port-to-port path | `make synth SYN_SIZE=layout` |
+| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +128.7 ps, 911,080 cells, no port-to-port path | `make synth` |
+| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +174.8 ps, 385,097 cells, no port-to-port path | `make synth SYN_SIZE=layout` |
 | Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: 7 of 13 units pass (snoop handler, progress monitor, atomic unit, CSR block, line buffer, QoS arbiter, fabric interface), with the worst setup slack +1.8 ps (CSR block, WC) and the worst hold slack +3.0 ps (fabric interface, WC) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists at seed 1, and the routed netlists of the laid-out units | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | FILL: `make gate-test` on the release RTL (6 of 6 tests passed on the RTL before review cases RV-1 to RV-5) | `make gate-test` |
@@ -158,7 +158,7 @@ synthesis, layout and gate-level targets run outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. No test is listed there now.
 
-- Only 7 of the 13 units have passed `make pnr` (the conflict CAM, read tracker, R return, write tracker, ingress and ordering engine have not), because the other layouts have not finished within the machine's time and memory, and the four units over 40,000 cells need reduced sizes or a split.
+- Only 7 of the 13 units have passed `make pnr` (the conflict CAM, read tracker, R return, write tracker, ingress and ordering engine have not), because each layout takes about two hours and most of the machine's memory, so only two run at a time, and the write tracker and the ordering engine, over 40,000 cells at 32/32, need a split into their replicated block and the rest.
 - The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
 - `qos_latency_bulk_backpressure` took 152 cycles to B at seed 692295908, because its home also withholds acquire credits, which the bound does not cover (95 cycles counting only cycles with a free acquire credit).
 - With one CompAck credit returned slowly, the next acquire of a line whose bulk CompAck is owed can time out at the reset value of `TIMEOUT`, because the home holds that acquire until the CompAck arrives, which can take thousands of cycles (`compack_credit_one` keeps `TIMEOUT` and would fail at such a seed).
