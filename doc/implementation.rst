@@ -548,8 +548,10 @@ netlist by default, and ``GATE_NETLIST`` and ``GATE_MODULE`` select another
 (for example ``GATE_NETLIST=build/syn/layout/u_<unit>.v`` and
 ``GATE_MODULE='tcb_<unit>$$tcb_iocb.u_<unit>'`` for a netlist of the layout
 synthesis). The runs below were made at seed 1 on the netlists of the layout
-synthesis of the RTL before review cases RV-1 to RV-5. The line buffer, whose
-RTL has not changed since, also passes on its routed netlist (see
+synthesis of the RTL before review cases RV-1 to RV-6, the table depths that
+follow the tracker counts and the shared CAM insert flag, and were not run
+again on the release RTL. The line buffer, whose RTL has not changed since,
+also passes on its routed netlist (see
 `Layout results`_). The last column gives the time of the whole target
 and the peak memory of its largest process.
 
@@ -591,11 +593,8 @@ The Verilator build with ``JOBS=2``, from unit netlists that were already
 flattened, took 20 minutes. Verilator itself peaked at 5.4 GB and held that
 memory while the C++ compiler ran, so the build as a whole peaked at 9.3 GB.
 
-FILL: ``make gate-test`` on the release RTL (result, reset seed and run time
-of each test).
-
-The results below are from the whole netlist of the RTL before review cases
-RV-1 to RV-5, with all 13 units as netlists:
+On the release RTL, with all 13 units as netlists of the layout synthesis, the
+build took about 10 minutes with ``JOBS=6`` and every test passed:
 
 .. list-table::
    :header-rows: 1
@@ -607,25 +606,25 @@ RV-1 to RV-5, with all 13 units as netlists:
      - Run time
    * - ``random_writes``
      - pass
-     - 2081291245
-     - 28 s
+     - 33213888
+     - 8 s
    * - ``random_reads``
      - pass
-     - 1249441617
-     - 29 s
+     - 1538382329
+     - 9 s
    * - ``atomic_ops``
      - pass
-     - 1181216709
-     - 3 s
+     - 106779905
+     - 1 s
    * - ``snoop_bound``
      - pass
-     - 1378802658
-     - 5 s
+     - 604387710
+     - 3 s
    * - ``reset_all_busy``
      - pass
-     - 1688586942
-     - 5 s
+     - 2128863091
+     - 3 s
    * - ``error_mid_stream``
      - pass
-     - 1928183829
-     - 5 s
+     - 1574164215
+     - 3 s

@@ -97,9 +97,9 @@ configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Ordered full-line writes, one stream, 80-cycle grant, 20,000 lines | 0.9 lines per cycle | 0.945 (20,000 lines in 21,160 cycles) | `make test` (`top_perf_write`) |
-| Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 (20,000 lines in 21,376 cycles) | `make test` (`top_perf_read`) |
+| Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 (20,000 lines in 21,375 cycles) | `make test` (`top_perf_read`) |
 | Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.936, reads 0.936 | `make test` (`top_dr6_writes_reads`) |
-| Latency-class write under bulk saturation, last W beat to commit, maximum over seeds | 120 cycles | 98 at the listed seeds, at most 100 over 30 fresh seeds of the QoS and CompAck tests | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`), `make regress` |
+| Latency-class write under bulk saturation, last W beat to commit, maximum over seeds | 120 cycles | 98 at the listed seeds; at most 100 over 30 fresh seeds of the QoS and CompAck tests on the RTL before the R park and the table depths | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`), `make regress` |
 | Snoop answer under any request backpressure | 8 cycles | 7 cycles, and proved at 4 trackers (k-induction, unbounded) | `make test` (`top_snoop_bound*`), `make formal` |
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
@@ -112,7 +112,7 @@ configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
 | Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +174.8 ps, 385,097 cells, no port-to-port path | `make synth SYN_SIZE=layout` |
 | Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: 7 of 13 units pass (snoop handler, progress monitor, atomic unit, CSR block, line buffer, QoS arbiter, fabric interface), with the worst setup slack +1.8 ps (CSR block, WC) and the worst hold slack +3.0 ps (fabric interface, WC) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists at seed 1, and the routed netlists of the laid-out units | `make gate-x`, `make pnr` |
-| Netlist under a top-level test | passes | FILL: `make gate-test` on the release RTL (6 of 6 tests passed on the RTL before review cases RV-1 to RV-5) | `make gate-test` |
+| Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
 `qos_latency_all_streams` a CPU agent loads every latency line with a snoop
@@ -149,8 +149,12 @@ synthesis, layout and gate-level targets.
 
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants` (the whole mutant table),
-with every job count taken from `nproc`. A run takes FILL: CI time on 8 cores
-and FILL: CI time on 2 cores. `make regress`, `make model` and the
+with every job count taken from `nproc`. On 2026-12-21 two full runs of the
+release in fresh clones, made at the same time on one 8-core machine, passed
+in 1,436 s on six cores (`taskset -c 2-7`: lint 81 s, elab 59 s, tests 613 s,
+coverage 4 s, formal 77 s, mutants 602 s) and in 3,528 s on two cores
+(`taskset -c 0,1`: lint 78 s, elab 60 s, tests 1,784 s, coverage 4 s, formal
+135 s, mutants 1,467 s). A run on all eight cores was not timed alone. `make regress`, `make model` and the
 synthesis, layout and gate-level targets run outside CI.
 
 ## Known issues
