@@ -124,6 +124,10 @@ module tcb_rd_return #(
   reg  [        ID_W-1:0] park_id_next;
   reg  [    RT_IDX_W-1:0] park_idx_reg;
   reg  [    RT_IDX_W-1:0] park_idx_next;
+
+  // Burst waiting for its next line op, registered from the next state. Its tag
+  // reaches the read tracker's class counts, which were the worst path at
+  // 128/128 while the tag came from the line op stage.
   reg                     rcur_valid_reg;
   reg  [       TAG_W-1:0] rcur_rtag_reg;
 

@@ -333,8 +333,8 @@ void AxiMaster::sample(const BridgeIn& in, const BridgeOut& out) {
 }
 
 // A begun burst may give up R to other IDs only between two of its line ops,
-// and only if a read line op may have been quarantined at some cycle since its
-// latest beat. It then stays at the head of its ID until it ends.
+// and only if a request may have timed out at some cycle since its latest beat.
+// It then stays at the head of its ID until it ends.
 void AxiMaster::pass_over(AxiRead* r, int rid) {
   int next = r->beats_received;
   r->paused = true;

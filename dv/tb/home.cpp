@@ -599,7 +599,7 @@ void Home::end_age(int txn) {
 }
 
 void Home::timeout_written(uint32_t value) {
-  // Keep the shortest tick period each read acquire has seen, so that its window never opens late.
+  // Keep the shortest tick period each request has seen, so that its window never opens late.
   // Ages count on while TIMEOUT is 0 at a rate the pins do not show, so such a request may time out
   // as soon as TIMEOUT is set again.
   for (ReqAge& a : req_age_) {
