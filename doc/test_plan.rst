@@ -262,6 +262,18 @@ Corner cases
        ARs alone and be taken again once R moves
      - ``tb_ingress``, ``tb_rd_return``
      - ``c_table_full`` (ingress and R return checkers)
+   * - RVALID low while a burst can go, at 32 and at 128 read trackers. The
+       testbench decides in each cycle from its own model whether a beat can
+       go. That is the case when the begun burst's next line op is ready, when
+       a parked burst's line op is allocated and ready, or, with no burst
+       begun, when the oldest burst of some ID can start. A refused AR can
+       start at once, an atomic once its operand entry is ready, and a read
+       once its first line op is allocated and ready. RVALID must then not
+       stay low for more than 5 cycles in a row, one each for the offer
+       register, the line op stage, the beat stage, the data read and the
+       output queue
+     - ``tb_rd_return``
+     - none
    * - An APB read with its wait state, and reads and writes that overlap reset
      - ``csr_regs``, ``first_cycle_after_reset``, ``tb_csr``
      - ``c_overlap_read``, ``c_overlap_write`` (CSR checker)

@@ -68,6 +68,10 @@ module tb_rd_return #(
   localparam int FILL_SETTLE = 64;
   localparam int FILL_RESUME = 16;
 
+  // Cycles from a burst that can go to RVALID: offer register, line op stage, beat stage,
+  // data read and output queue
+  localparam int START_CYCLES = 5;
+
   localparam int KIND_READ = 0;
   localparam int KIND_REFUSED = 1;
   localparam int KIND_ATOMIC = 2;
@@ -261,6 +265,10 @@ module tb_rd_return #(
   bit [`TCB_AXI_DATA_W-1:0] r_prev_data;
   bit [`TCB_AXI_RESP_W-1:0] r_prev_resp;
   bit r_prev_last;
+
+  // Cycles in a row with RVALID low while a burst could go
+  int r_idle = 0;
+  int r_idle_most = 0;
 
   // Run control
   int phase = PHASE_FAST;
@@ -541,7 +549,36 @@ module tb_rd_return #(
     leave_id = -1;
     gen_index = gen_q.size();
     r_prev_stalled = 0;
+    r_idle = 0;
   endtask
+
+  // A line op whose tracker shows it ready and not done
+  function automatic bit op_ready(ReadOp op);
+    return op.allocated && !op.done && trk_op[op.idx] == op && ret_ready_vec[op.idx];
+  endfunction
+
+  // A burst that has not begun and can begin now
+  function automatic bit can_begin(RBurst b);
+    if (b.beats_seen > 0) return 0;
+    if (b.kind == KIND_REFUSED) return 1;
+    if (b.kind == KIND_ATOMIC) return s_aret_ready_vec[b.opnd];
+    return op_ready(b.ops[0]);
+  endfunction
+
+  // R has a beat to send: the next line op of the begun burst, the parked burst once its
+  // line op is allocated, or else the oldest burst of any ID
+  function automatic bit r_can_go();
+    ReadOp op;
+    if (cur_burst != null)
+      return cur_burst.kind == KIND_REFUSED || op_ready(cur_burst.ops[cur_burst.op_cursor]);
+    if (held_burst != null) begin
+      op = held_burst.ops[held_burst.yield_op];
+      if (op.allocated && op.alloc_at <= cycle) return op_ready(op);
+    end
+    for (int id = 0; id < NUM_IDS; id++)
+      if (r_exp[id].q.size() > 0 && can_begin(r_exp[id].q[0])) return 1;
+    return 0;
+  endfunction
 
   // Expected beat of a burst at its cursor
   task automatic check_beat(RBurst b);
@@ -658,6 +695,17 @@ module tb_rd_return #(
         b = r_exp[s_axi_rid].q[0];
         check_beat(b);
       end
+    end
+
+    // R idles no longer than the pipeline while a burst can go
+    if (r_can_go() && !s_axi_rvalid) begin
+      r_idle++;
+      if (r_idle > r_idle_most) r_idle_most = r_idle;
+      check(r_idle <= START_CYCLES, $sformatf(
+            "RVALID low for %0d cycles while a burst can go, %0d bursts outstanding", r_idle,
+            outstanding));
+    end else begin
+      r_idle = 0;
     end
 
     // Line buffer reads name a live, ready line op with beats left
@@ -1248,6 +1296,7 @@ module tb_rd_return #(
     check(cov_yield_random > 0 && cov_resume > 0, $sformatf(
           "begun bursts gave up R %0d times in random traffic and took it back %0d times",
           cov_yield_random, cov_resume));
+    check(r_idle_most > 0, "R never idle while a burst could go");
     check(tp_beats * 100 >= THROUGHPUT_MIN_PERCENT * THROUGHPUT_WINDOW, $sformatf(
           "R rate %0d per %0d cycles", tp_beats, THROUGHPUT_WINDOW));
     $display("rd_return: %0d bursts returned, %0d beats, %0d cycles", bursts_done, beats_seen, cycle);
@@ -1268,6 +1317,7 @@ module tb_rd_return #(
         "rd_return: cases: parks %0d, R given up %0d times (%0d in random traffic), taken back %0d times",
         cov_park, cov_yield, cov_yield_random, cov_resume);
     $display("rd_return: throughput over %0d cycles: %0d R beats", THROUGHPUT_WINDOW, tp_beats);
+    $display("rd_return: R idle while a burst could go: at most %0d cycles in a row", r_idle_most);
     $display("rd_return: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rd_return: %0d checks failed", failed);
     $finish;
