@@ -207,6 +207,15 @@ Corner cases
        across and after the late answer)
      - ``cov_write_timeout``, ``cov_read_timeout``,
        ``cov_rel_write_clean_evict``
+   * - ``TIMEOUT`` written by software while acquires are outstanding. It is
+       set to 120, then to 0 while an acquire is answered after 300 cycles,
+       and to 120 again while an acquire sent at 0 waits. After a reset the
+       reset value of 4096 applies. The home takes every timeout window from
+       the ``TIMEOUT`` writes it sees on the APB pins and from the reset
+       value, and each SLVERR must fall inside the window, with 64 cycles more
+       for the B path
+     - ``timeout_rewritten``
+     - ``cov_write_timeout``
    * - A read line op whose response never comes while the other 127 read
        trackers hold reads of one stream. Their fence is kept closed by a write
        whose W beat is held back. The lost response falls on the first, a

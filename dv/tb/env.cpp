@@ -109,7 +109,6 @@ void Env::reset(int cycles, const std::function<void()>& last_cycle) {
   first_cycle = Log::cycle;
   stats_base_ = home.stats;
   ops_base_ = ref.op_count();
-  home.config.timeout = TCB_TIMEOUT_RESET;
   home.config.backoff = TCB_BACKOFF_RESET;
 }
 
@@ -147,10 +146,7 @@ void Env::csr_write(uint16_t addr, uint32_t data, uint8_t strb) {
 
 void Env::set_window(uint32_t cycles) { csr_write(TCB_WINDOW, cycles); }
 
-void Env::set_timeout(uint32_t cycles) {
-  csr_write(TCB_TIMEOUT, cycles);
-  home.config.timeout = cycles;
-}
+void Env::set_timeout(uint32_t cycles) { csr_write(TCB_TIMEOUT, cycles); }
 
 void Env::set_backoff(uint32_t cycles) {
   csr_write(TCB_BACKOFF, cycles);

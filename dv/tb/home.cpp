@@ -19,6 +19,11 @@ const char* class_name(int cls) {
   return names[cls];
 }
 
+// A withheld answer must leave this long after the latest timeout of its
+// request, because every timeout handled ahead of it delays a timeout by a
+// cycle and the bridge takes a few cycles to see an answer
+constexpr Cycle kTimeoutSlack = 32;
+
 }  // namespace
 
 Home::Home(RefModel& ref, Rng& rng, DataGen& gen) : ref_(ref), rng_(rng), gen_(gen) {}
@@ -136,6 +141,7 @@ void Home::bridge_reset() {
   shared_txn_.clear();
   for (ReqAge& a : req_age_) a = ReqAge();
   req_waiting_ = 0;
+  req_withheld_ = 0;
   timeout_seen_ = TCB_TIMEOUT_RESET;
   apb_setup_seen_ = false;
 }
@@ -225,18 +231,17 @@ void Home::drive(BridgeIn& in, bool reset_active) {
   }
 }
 
-void Home::queue_rsp(int op, int txn, Cycle ready, Txn* owner, uint64_t line, bool late) {
+void Home::queue_rsp(int op, int txn, Cycle ready, Txn* owner, uint64_t line) {
   OutRsp r;
   r.op = op;
   r.txn = txn;
   r.ready = ready;
   r.owner = owner;
   r.line = line;
-  r.late = late;
   out_rsp_.push_back(r);
 }
 
-void Home::granted(Txn* t, uint64_t line) {
+void Home::granted(Txn* t, uint64_t line, bool timed_out) {
   HomeLine& l = home_line(line);
   if (l.bridge != B_NONE) fail("home: grants line 0x%llx to the bridge twice", (unsigned long long)line);
   l.bridge = t->op == ACQ_READ_SHARED ? B_SHARED : B_UNIQUE;
@@ -250,12 +255,13 @@ void Home::granted(Txn* t, uint64_t line) {
   acq_txn_[t->txn].push_back(t);
   t->phase = Txn::WAIT_ACK;
   if (l.bridge == B_UNIQUE) ref_.bridge_granted(line, l.mem);
-  if (t->late) ref_.late_answer(t->txn);
+  if (timed_out) ref_.late_answer(t->txn);
   check_directory(line);
 }
 
 void Home::rsp_sent(const OutRsp& r) {
   debug(2, "home: %s txn %d", rsp_name(r.op), r.txn);
+  bool timed_out = answered_after_timeout(r.txn);
   Txn* t = r.owner;
   if (t) {
     // Answer to an acquire
@@ -264,19 +270,19 @@ void Home::rsp_sent(const OutRsp& r) {
     switch (r.op) {
       case RSP_GRANT:
         ++stats.grants;
-        granted(t, t->line);
+        granted(t, t->line, timed_out);
         break;
       case RSP_RETRY:
         ++stats.retries;
         retried_[r.txn] = true;
         retry_cycle_[r.txn] = Log::cycle;
         retry_line_[r.txn] = t->line;
-        if (t->late) ref_.late_answer(t->txn);
+        if (timed_out) ref_.late_answer(t->txn);
         finish_txn(t);
         break;
       default:
         ++stats.errors;
-        if (t->late)
+        if (timed_out)
           ref_.late_answer(t->txn);
         else
           ref_.acquire_failed(r.txn, "Error response");
@@ -290,22 +296,23 @@ void Home::rsp_sent(const OutRsp& r) {
   txn_busy_[r.txn] = false;
   if (r.op == RSP_WB_ACK) {
     if (--line_wb_out_[r.line] <= 0) line_wb_out_.erase(r.line);
-    if (r.late) ref_.late_answer(r.txn);
+    if (timed_out) ref_.late_answer(r.txn);
   } else if (r.op == RSP_NS_COMP) {
     ref_.ns_complete(r.txn);
-    if (r.late) ref_.late_answer(r.txn);
-  } else if (r.late) {
+    if (timed_out) ref_.late_answer(r.txn);
+  } else if (timed_out) {
     ref_.late_answer(r.txn);
   }
 }
 
 void Home::dat_sent(Txn* t, bool error) {
+  bool timed_out = answered_after_timeout(t->txn);
   txn_busy_[t->txn] = false;
   if (--line_acquiring_[t->line] <= 0) line_acquiring_.erase(t->line);
   if (error) {
     ++stats.errors;
     ++stats.error_data;
-    if (t->late)
+    if (timed_out)
       ref_.late_answer(t->txn);
     else
       ref_.acquire_failed(t->txn, "Error data");
@@ -318,11 +325,11 @@ void Home::dat_sent(Txn* t, bool error) {
     ref_.read_data(t->txn);
   }
   if (t->op == ACQ_READ_NO_SNOOP) {
-    if (t->late) ref_.late_answer(t->txn);
+    if (timed_out) ref_.late_answer(t->txn);
     finish_txn(t);
     return;
   }
-  granted(t, t->line);
+  granted(t, t->line, timed_out);
 }
 
 // Inputs from the bridge
@@ -432,9 +439,11 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
     debug(2, "home: %s txn %d line 0x%llx", rel_name(r.op), txn, (unsigned long long)r.addr);
   }
 
-  // Age every request that can time out from its first flit through retries, until its answer
+  // Age every request that can time out from its first flit through retries, until its answer.
+  // A Retry after the timeout is taken as Error, so it ends the age too.
   for (int k = 0; k < 2; ++k)
-    if (in.rsp_valid[k] && in.rsp_op[k] != RSP_RETRY) end_age(in.rsp_txn[k]);
+    if (in.rsp_valid[k] && (in.rsp_op[k] != RSP_RETRY || req_age_[in.rsp_txn[k]].timed_out))
+      end_age(in.rsp_txn[k]);
   if (in.dat_valid) end_age(in.dat_txn);
   if (out.wacq.valid) start_age(out.wacq.txn, out.wacq.addr);
   if (out.racq.valid) start_age(out.racq.txn, out.racq.addr);
@@ -565,6 +574,8 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
 
   // CPU agents
   for (int c = 0; c < int(cpus_.size()); ++c) cpu_step(c);
+
+  predict_timeouts();
 }
 
 bool Home::age_expired(const ReqAge& a) const {
@@ -587,27 +598,102 @@ void Home::start_age(int txn, uint64_t line) {
   req_waiting_ += !a.waiting;
   a.waiting = true;
   a.expired = false;
+  a.timed_out = false;
   a.line = line;
   a.first_flit = Log::cycle;
   a.period = (timeout_seen_ + 7) / 8;
+  a.latest = timeout_seen_ ? Log::cycle + 9 * a.period + 1 : kNever;
 }
 
 void Home::end_age(int txn) {
   ReqAge& a = req_age_[txn];
   req_waiting_ -= a.waiting;
-  a.waiting = a.expired = false;
+  a.waiting = a.expired = a.timed_out = false;
 }
 
 void Home::timeout_written(uint32_t value) {
   // Keep the shortest tick period each request has seen, so that its window never opens late.
   // Ages count on while TIMEOUT is 0 at a rate the pins do not show, so such a request may time out
   // as soon as TIMEOUT is set again.
-  for (ReqAge& a : req_age_) {
+  uint64_t period = (value + 7) / 8;
+  uint64_t old_period = (timeout_seen_ + 7) / 8;
+  for (int txn = 0; txn < 256; ++txn) {
+    ReqAge& a = req_age_[txn];
     if (!a.waiting) continue;
     a.expired = age_expired(a);
-    a.period = std::min<uint64_t>(a.period, (value + 7) / 8);
+    a.period = std::min(a.period, period);
+
+    // Close the window within nine new periods, because the ticks counted are
+    // kept. A shorter period never closes it later than before.
+    bool certain = a.latest != kNever && Log::cycle > a.latest + kTimeoutSlack;
+    Cycle bound = Log::cycle + 9 * period + 1;
+    if (!value)
+      a.latest = kNever;
+    else if (timeout_seen_ && period <= old_period)
+      a.latest = std::min(a.latest, bound);
+    else
+      a.latest = bound;
+
+    // Check that a timeout already predicted still comes ahead of its withheld answer
+    if (!a.withheld || !a.timed_out || certain) continue;
+    if (!value)
+      fail("home: TIMEOUT written to 0 while txn %d may not have timed out yet, so its outcome is unknown", txn);
+    else if (a.answer_at <= a.latest + kTimeoutSlack)
+      fail("home: TIMEOUT written to %u moves the timeout of txn %d to cycle %llu, too close to its withheld answer "
+           "at cycle %llu",
+           value, txn, (unsigned long long)a.latest, (unsigned long long)a.answer_at);
   }
   timeout_seen_ = value;
+}
+
+void Home::withhold(int txn, Withheld kind, Cycle answer_at) {
+  ReqAge& a = req_age_[txn];
+  req_withheld_ += !a.withheld;
+  a.withheld = true;
+  a.timed_out = false;
+  a.kind = kind;
+  a.answer_at = answer_at;
+  a.order_limit = ref_.next_order();
+}
+
+// Tell the reference that a withheld request times out as soon as the pins
+// show that it may have, and check that its answer comes after the window
+void Home::predict_timeouts() {
+  if (!req_withheld_) return;
+  for (int txn = 0; txn < 256; ++txn) {
+    ReqAge& a = req_age_[txn];
+    if (!a.withheld || a.timed_out || !age_expired(a)) continue;
+    if (a.latest == kNever) {
+      fail("home: txn %d may have timed out, but TIMEOUT is 0 now, so its outcome is unknown", txn);
+      return;
+    }
+    if (a.answer_at <= a.latest + kTimeoutSlack) {
+      fail("home: the answer withheld from txn %d is due at cycle %llu, within %llu cycles of its latest timeout at "
+           "cycle %llu",
+           txn, (unsigned long long)a.answer_at, (unsigned long long)kTimeoutSlack, (unsigned long long)a.latest);
+      return;
+    }
+    a.timed_out = true;
+    debug(1, "home: txn %d times out by cycle %llu", txn, (unsigned long long)a.latest);
+    if (a.kind == Withheld::ACQUIRE)
+      ref_.acquire_timed_out(txn);
+    else if (a.kind == Withheld::WRITE_BACK)
+      ref_.writeback_timed_out(a.line, txn, a.order_limit);
+    else
+      ref_.ns_timed_out(txn);
+  }
+}
+
+// Whether the answer about to leave reaches a request that has timed out
+bool Home::answered_after_timeout(int txn) {
+  ReqAge& a = req_age_[txn];
+  if (!a.withheld) return false;
+  a.withheld = false;
+  --req_withheld_;
+  if (!a.timed_out && age_expired(a))
+    fail("home: the answer withheld from txn %d leaves at cycle %llu, when the request may have timed out", txn,
+         (unsigned long long)Log::cycle);
+  return a.timed_out;
 }
 
 void Home::schedule_credit(int cls) {
@@ -677,9 +763,10 @@ void Home::take_release(ReqFlit& f) {
       fail("home: WriteBack (txn %d) for line 0x%llx, which the bridge does not hold%s", f.txn,
            (unsigned long long)f.line, l.released_by_snoop ? " (it answered SnpRespI for the line)" : "");
     }
-    if (d.answer == Answer::LATE && config.timeout) ref_.writeback_timed_out(f.line, f.txn);
     uint64_t latency = d.answer == Answer::LATE ? d.late_delay : (d.latency ? d.latency : config.wback_latency.draw(rng_));
-    queue_rsp(RSP_WB_ACK, f.txn, Log::cycle + latency, nullptr, f.line, d.answer == Answer::LATE);
+    Cycle ready = latency == kNever ? kNever : Log::cycle + latency;
+    if (d.answer == Answer::LATE) withhold(f.txn, Withheld::WRITE_BACK, ready);
+    queue_rsp(RSP_WB_ACK, f.txn, ready, nullptr, f.line);
     check_directory(f.line);
     return;
   }
@@ -697,8 +784,9 @@ void Home::take_release(ReqFlit& f) {
   l.mem = merge(l.mem, data.data, data.be);
   ref_.ns_data(f.line, f.txn, data.data, data.be, true);
   if (d.answer == Answer::LATE) {
-    ref_.ns_timed_out(f.txn);
-    queue_rsp(RSP_NS_COMP, f.txn, Log::cycle + d.late_delay, nullptr, f.line, true);
+    Cycle ready = d.late_delay == kNever ? kNever : Log::cycle + d.late_delay;
+    withhold(f.txn, Withheld::WRITE_NO_SNOOP, ready);
+    queue_rsp(RSP_NS_COMP, f.txn, ready, nullptr, f.line);
   } else {
     uint64_t latency = d.latency ? d.latency : config.nscomp_latency.draw(rng_);
     queue_rsp(RSP_NS_COMP, f.txn, Log::cycle + latency, nullptr, f.line);
@@ -861,14 +949,11 @@ void Home::begin_bridge_acquire(Txn* t) {
   t->decision = d;
 
   if (d.answer == Answer::LATE) {
-    if (config.timeout && d.late_delay <= config.timeout + 32)
-      fail("home: late answer after %llu cycles is inside TIMEOUT + 32", (unsigned long long)d.late_delay);
     ++stats.late;
-    t->late = true;
     t->send = d.late_answer;
     t->phase = Txn::LATE_WAIT;
     t->ready = d.late_delay == kNever ? kNever : Log::cycle + d.late_delay;
-    if (config.timeout) ref_.acquire_timed_out(t->txn);
+    withhold(t->txn, Withheld::ACQUIRE, t->ready);
     return;
   }
   uint64_t latency = d.latency;

@@ -62,7 +62,6 @@ struct HomeConfig {
   std::vector<uint64_t> cpu_uncached_lines;
 
   // Bridge CSRs and sizes the home has to respect
-  uint64_t timeout = 4096;
   uint64_t backoff = 16;
   int num_wt = 128;
   int num_rt = 128;
@@ -158,7 +157,6 @@ class Home {
     Cycle ready = 0;
     Decision decision;
     Answer send = Answer::NORMAL;
-    bool late = false;
     uint64_t serial = 0;
     Cycle sent = 0;
     CpuOp cpu_op;
@@ -193,7 +191,6 @@ class Home {
     Cycle ready = 0;
     Txn* owner = nullptr;
     uint64_t line = 0;
-    bool late = false;
   };
   void rsp_sent(const OutRsp& r);
   void dat_sent(Txn* t, bool error);
@@ -228,7 +225,7 @@ class Home {
   void finish_txn(Txn* t);
   void begin_bridge_acquire(Txn* t);
   void send_answer(Txn* t, Answer a);
-  void granted(Txn* t, uint64_t line);
+  void granted(Txn* t, uint64_t line, bool timed_out);
   void take_request(ReqFlit& f);
   void take_release(ReqFlit& f);
   void take_ack(int txn);
@@ -238,7 +235,7 @@ class Home {
   void cpu_complete(Txn* t);
   void check_directory(uint64_t line);
   void schedule_credit(int cls);
-  void queue_rsp(int op, int txn, Cycle ready, Txn* owner, uint64_t line, bool late = false);
+  void queue_rsp(int op, int txn, Cycle ready, Txn* owner, uint64_t line);
   void enqueue(Txn* t);
   void begin(Txn* t);
   void cpu_side(Txn* t);
@@ -295,21 +292,34 @@ class Home {
   std::unordered_map<uint64_t, int> shared_txn_;
 
   // Requests and TIMEOUT as the pins show them, for the timeout window
+  enum class Withheld { ACQUIRE, WRITE_BACK, WRITE_NO_SNOOP };
   struct ReqAge {
     bool waiting = false;
     bool expired = false;
     uint64_t line = 0;
     Cycle first_flit = 0;
     uint64_t period = 0;
+    // By this cycle the request has timed out for certain (kNever while TIMEOUT is 0)
+    Cycle latest = kNever;
+    // Answer held back by the home until answer_at, and whether the reference knows of the timeout
+    bool withheld = false;
+    bool timed_out = false;
+    Withheld kind = Withheld::ACQUIRE;
+    Cycle answer_at = kNever;
+    uint64_t order_limit = 0;
   };
   ReqAge req_age_[256];
   int req_waiting_ = 0;
+  int req_withheld_ = 0;
   uint32_t timeout_seen_ = 0;
   bool apb_setup_seen_ = false;
   void timeout_written(uint32_t value);
   bool age_expired(const ReqAge& a) const;
   void start_age(int txn, uint64_t line);
   void end_age(int txn);
+  void withhold(int txn, Withheld kind, Cycle answer_at);
+  void predict_timeouts();
+  bool answered_after_timeout(int txn);
 };
 
 }  // namespace tb

@@ -538,15 +538,16 @@ void RefModel::acquire_timed_out(int txn) {
   fail_reads_behind(r, head.order, "behind a quarantined head");
 }
 
-void RefModel::writeback_timed_out(uint64_t line, int txn) {
+void RefModel::writeback_timed_out(uint64_t line, int txn, uint64_t order_limit) {
   LineRecord& r = line_record(line);
 
   // The WriteBack carries the newest write of the line that can have committed
+  // when it left. Writes allocated since then wait behind it.
   int uid = -1;
   for (auto it = r.pending.rbegin(); it != r.pending.rend() && uid < 0; ++it)
-    if (!ops_[*it].must_fail) uid = int(*it);
+    if (!ops_[*it].must_fail && ops_[*it].order < order_limit) uid = int(*it);
   for (auto it = r.all_ops.rbegin(); it != r.all_ops.rend() && uid < 0; ++it)
-    if (ops_[*it].applied) uid = int(*it);
+    if (ops_[*it].applied && ops_[*it].order < order_limit) uid = int(*it);
   if (uid < 0) {
     fail("ref: WriteBack timeout on line 0x%llx, which has no write", (unsigned long long)line);
     return;

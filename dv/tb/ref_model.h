@@ -136,6 +136,8 @@ class RefModel {
   const BurstRecord& burst(uint64_t uid) const { return bursts_[uid]; }
   const OpRecord& op(uint64_t uid) const { return ops_[uid]; }
   size_t op_count() const { return ops_.size(); }
+  // Allocation order that the next line op or read line op will take
+  uint64_t next_order() const { return next_order_; }
 
   // AXI reads; the spec's ops give the line of each line op
   uint64_t ar_accepted(const BurstSpec& spec);
@@ -155,7 +157,8 @@ class RefModel {
   void acquire_failed(int txn, const char* why);
   void acquire_timed_out(int txn);
   void late_answer(int txn);
-  void writeback_timed_out(uint64_t line, int txn);
+  // The WriteBack carries a write allocated before order_limit
+  void writeback_timed_out(uint64_t line, int txn, uint64_t order_limit = kNever);
   void ns_data(uint64_t line, int txn, const Line& data, Mask be, bool performed);
   void ns_complete(int txn);
   void ns_failed(int txn, const char* why);

@@ -1560,6 +1560,147 @@ TB_TEST(r2_lost_response, 800000) {
   env.finish();
 }
 
+// TIMEOUT written by the APB master while the bridge works: a small value, 0,
+// a value again while an acquire is outstanding, and the reset value after a
+// reset. The home withholds the answer to one acquire in each phase.
+
+TB_TEST(timeout_rewritten, 800000) {
+  restart(env);
+  env.home.config.cpus = 2;
+  env.set_window(4);
+  env.ref.faults_expected = true;
+  const uint64_t base = 0x10900000ull >> 6;
+  const uint32_t kTimeout = 120;
+  const uint64_t period = (kTimeout + 7) / 8;
+  const uint64_t reset_period = (TCB_TIMEOUT_RESET + 7) / 8;
+
+  // Withhold the answer to the first acquire of held_line for held_delay cycles
+  uint64_t held_line = 0;
+  uint64_t held_delay = 0;
+  Cycle flit = kNever;
+  Cycle decided = kNever;
+  env.home.acquire_hook = [&](const RequestInfo& r, Decision& d) {
+    if (r.line != held_line || decided != kNever) return false;
+    decided = Log::cycle;
+    d.answer = Answer::LATE;
+    d.late_delay = held_delay;
+    d.late_answer = Answer::NORMAL;
+    return true;
+  };
+  env.monitor = [&](const BridgeIn&, const BridgeOut& out) {
+    if (out.wacq.valid && out.wacq.addr == held_line && flit == kNever) flit = Log::cycle;
+  };
+  auto hold = [&](uint64_t line, uint64_t delay) {
+    held_line = line;
+    held_delay = delay;
+    flit = kNever;
+    decided = kNever;
+  };
+
+  // Write TIMEOUT through the APB master, with junk in the bytes that have no strobe
+  auto write_timeout = [&](uint32_t value) {
+    ApbOp* op = env.apb.write(TCB_TIMEOUT, 0xa5a50000u | value, 0x3);
+    env.run_until([op] { return op->done; }, 1000, "the TIMEOUT write");
+    Cycle done = op->done_cycle;
+    expect_csr(env, TCB_TIMEOUT, value, "TIMEOUT reads back the value written");
+    return done;
+  };
+
+  // Expect SLVERR from least to most cycles after start, and 64 more for the B path
+  auto expect_slverr = [&](AxiWrite* w, Cycle start, uint64_t least, uint64_t most, const char* what) {
+    if (w->bresp != RESP_SLVERR) {
+      fail("check failed: %s: B on ID %d is OKAY, expected SLVERR from the timeout", what, w->spec.id);
+      return;
+    }
+    if (start == kNever || w->b_cycle <= start) {
+      fail("check failed: %s: SLVERR at cycle %llu, before the timeout could start", what,
+           (unsigned long long)w->b_cycle);
+      return;
+    }
+    uint64_t waited = w->b_cycle - start;
+    info("%s: SLVERR %llu cycles after cycle %llu (timeout due %llu to %llu)", what, (unsigned long long)waited,
+         (unsigned long long)start, (unsigned long long)least, (unsigned long long)most);
+    if (waited < least || waited > most + 64)
+      fail("check failed: %s: SLVERR %llu cycles after cycle %llu, expected %llu to %llu plus at most 64", what,
+           (unsigned long long)waited, (unsigned long long)start, (unsigned long long)least,
+           (unsigned long long)most);
+  };
+
+  // Wait for the late answer and the quarantine to end, then write the line again
+  auto recover = [&](uint64_t line, int id, const char* what) {
+    Cycle answered = decided + held_delay;
+    if (!env.run_until([&] { return Log::cycle > answered + 20 && env.home.quiet(); }, held_delay + 4000,
+                       "the late answer"))
+      return;
+    env.run_until([&] { return (env.csr_read(TCB_STATUS) & TCB_STATUS_IDLE) != 0; }, 5000,
+                  "STATUS.IDLE after the quarantine");
+    env.csr_write(TCB_ERR_TYPE, TCB_ERR_VALID);
+    env.clear_stream_errors(env.read_stream_errors());
+    AxiWrite* again = env.axi.write_lines(id, line * 64, 1);
+    if (!wait_b(env, again, 20000)) return;
+    if (again->bresp != RESP_OKAY) fail("check failed: %s: the write after the quarantine answered SLVERR", what);
+  };
+
+  // Phase 1: a small TIMEOUT, and an acquire answered long after it
+  info("phase 1: TIMEOUT written to %u by the APB master, an acquire answered after %u cycles", kTimeout,
+       3 * kTimeout + 150);
+  write_timeout(kTimeout);
+  hold(base, 3 * kTimeout + 150);
+  AxiWrite* first = env.axi.write_lines(0, base * 64, 1);
+  if (!wait_b(env, first, 20000)) return;
+  expect_slverr(first, flit, 8 * period + 2, 9 * period + 1, "phase 1");
+  expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_TIMEOUT, "phase 1: timeout logged");
+  expect_csr(env, TCB_CNT_TIMEOUTS, 1, "phase 1: CNT_TIMEOUTS counts the timeout");
+  recover(base, 0, "phase 1");
+  if (Log::failed) return;
+
+  // Phase 2: TIMEOUT 0, and an acquire answered after many periods
+  const uint64_t disabled_delay = 20 * period;
+  info("phase 2: TIMEOUT written to 0, an acquire answered after %llu cycles", (unsigned long long)disabled_delay);
+  write_timeout(0);
+  hold(base + 1, disabled_delay);
+  AxiWrite* second = env.axi.write_lines(1, (base + 1) * 64, 1);
+  if (!wait_b(env, second, 20000)) return;
+  if (second->bresp != RESP_OKAY) fail("check failed: phase 2: B is SLVERR with TIMEOUT at 0");
+  if (decided == kNever || second->b_cycle < decided + disabled_delay)
+    fail("check failed: phase 2: B at cycle %llu, before the withheld Grant", (unsigned long long)second->b_cycle);
+  expect_csr(env, TCB_CNT_TIMEOUTS, 1, "phase 2: no timeout while TIMEOUT is 0");
+  if (Log::failed) return;
+
+  // Phase 3: TIMEOUT set again while an acquire sent with TIMEOUT at 0 is outstanding
+  const uint64_t disabled_wait = 4 * kTimeout;
+  info("phase 3: TIMEOUT written to %u while an acquire has been outstanding for %llu cycles at 0", kTimeout,
+       (unsigned long long)disabled_wait);
+  if (!env.run_until([&] { return env.home.quiet(); }, 20000, "the fabric to go quiet")) return;
+  hold(base + 2, disabled_wait + 3 * kTimeout + 150);
+  AxiWrite* third = env.axi.write_lines(2, (base + 2) * 64, 1);
+  if (!env.run_until([&] { return decided != kNever; }, 20000, "the withheld acquire")) return;
+  env.run(disabled_wait);
+  if (third->answered) fail("check failed: phase 3: B before TIMEOUT was set");
+  Cycle enabled = write_timeout(kTimeout);
+  if (!wait_b(env, third, 20000)) return;
+  expect_slverr(third, enabled, 1, 9 * period + 1, "phase 3");
+  expect_csr(env, TCB_CNT_TIMEOUTS, 2, "phase 3: CNT_TIMEOUTS counts the timeout");
+  recover(base + 2, 2, "phase 3");
+  if (Log::failed) return;
+
+  // Phase 4: reset, then the reset value times out an acquire
+  info("phase 4: reset, TIMEOUT back at %u, an acquire answered after %llu cycles", TCB_TIMEOUT_RESET,
+       (unsigned long long)(9 * reset_period + 600));
+  env.reset(4);
+  expect_csr(env, TCB_TIMEOUT, TCB_TIMEOUT_RESET, "TIMEOUT back to its reset value");
+  env.set_window(4);
+  hold(base + 3, 9 * reset_period + 600);
+  AxiWrite* fourth = env.axi.write_lines(3, (base + 3) * 64, 1);
+  if (!wait_b(env, fourth, 20000)) return;
+  expect_slverr(fourth, flit, 8 * reset_period + 2, 9 * reset_period + 1, "phase 4");
+  expect_csr(env, TCB_CNT_TIMEOUTS, 1, "phase 4: CNT_TIMEOUTS counts the timeout after reset");
+  recover(base + 3, 3, "phase 4");
+  env.home.acquire_hook = nullptr;
+  env.monitor = nullptr;
+  env.finish();
+}
+
 // DR-14: a ring context written while another stream has traffic
 
 TB_TEST(dr14_ctx_write_busy, 800000) {
