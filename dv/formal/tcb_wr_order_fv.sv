@@ -162,7 +162,8 @@ module tcb_wr_order_fv #(
   tcb_wr_tracker #(
       .NUM_WT(NUM_WT),
       .NUM_RT(NUM_RT),
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .BURST_ENTRIES(128)
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
