@@ -795,9 +795,9 @@ the rule as well.
        the failure, so a younger write acquires, commits, gets OKAY and its
        stream does not enter the error state.
      - minor
-     - The write tracker keeps the CAM inserts of the last three cycles, its
-       own allocations and the read allocations from a new input
-       (``s_ralloc_valid``). A chain-failed write with no successor picks its
+     - The conflict CAM flags an insert of either tracker in the last three
+       cycles (``insert_pending``), and the write tracker takes that flag as
+       the read tracker does. A chain-failed write with no successor picks its
        leave only when no insert was made two or three cycles before. A
        picked leave of a chain-failed write that a copy landing holds back is
        dropped and picked again. The entry checker asserts
