@@ -1040,6 +1040,39 @@ ahead of a picked leave. A picked leave of a chain-failed write that a landing
 holds back is dropped and picked again, because the insert check covers only a
 leave in the cycle after the pick.
 
+The leave bound of the interface comes from these stages. A late answer on the
+fabric port in cycle *c* reaches the tracker at *c*\ +1, and the quarantine
+ends at the next edge. The leave request is up at *c*\ +2, the pick loads the
+leave register, and the CAM takes the leave at *c*\ +3. Read data that ends a
+quarantine holds the read tracker until its fill done, one cycle more, which
+gives the 4 cycles. A tracker that holds a line after its late answer sends its
+CompAck first, because the fabric interface holds its release until then, and
+then its CleanEvict. The line is let go at the edge after the CleanEvict is
+accepted, in the cycle its flit leaves, and the leave follows a cycle later.
+
+When a failed head leaves in cycle *L*, the CAM makes its successor head at
+*L*\ +1, and the successor leaves at *L*\ +2 if the failure of its own
+successor has already been sent. The walker does not wait for a tracker to be
+head, so along a chain linked before the late answer the failures are sent
+ahead of the leaves. A send in cycle *P* fails its target at *P*\ +2, while
+the sender leaves at *P*\ +2 at the earliest and makes the target head at
+*P*\ +3, so the successor always knows of the failure before it is head.
+
+The delays come from three shared resources. Each side leaves one tracker per
+cycle through a round-robin pick, so a waiting tracker loses a cycle for every
+other leave of its side, and a read tracker waits for at most ``NUM_RT`` - 1 of
+them. On the write side a landing takes the leave port first, and a chain-failed
+leave that a landing drops is picked again, which costs it a second cycle. Each
+side's walker sends one failure per cycle, round robin, so a tracker whose
+successor links late waits a cycle for its own send and one for every other
+send, of which there are at most one fewer than the trackers of the side. A
+tracker without a successor waits while ``insert_pending`` is high, two cycles
+for every allocation cycle. The landings and the allocations have no limit of
+their own, so no fixed number of cycles holds for every traffic pattern. The
+tracker checkers count each of these delays as it happens and assert the bound
+for every chain-failed tracker, counted from the end of its quarantine, from the
+release of its line, or from the cycle in which it becomes head.
+
 The CSR block has an error port for each tracker array. It counts every report
 of a cycle in ``CNT_ERRORS`` and logs the first by a fixed order: write
 trackers, read trackers, ingress, ring context.

@@ -1420,6 +1420,36 @@ logged.
    * - WbAck, after a WriteBack timeout
      - None.
 
+After a late answer that needs no fabric message, the quarantined tracker
+leaves the chain within 4 cycles of the answer. After a late Grant or OK data it
+leaves within 1 cycle of the CleanEvict flit that releases the line, or of its
+answer to a snoop that takes the line first. Each op failed behind it leaves
+within 2 cycles of the op ahead of it leaving. While a tracker waits to leave,
+these times grow by the delays in the table below, where the side of a tracker
+is the write tracker array or the read tracker array.
+
+.. list-table:: Delays of a failed tracker's leave
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Event while the tracker waits
+     - Added cycles
+   * - Another tracker of its side leaves its chain, other than at an
+       inheritance landing
+     - 1
+   * - A write leaves its chain at an inheritance landing (write side only)
+     - 2
+   * - Its side sends a failure to a successor while its own successor has not
+       yet been sent the failure
+     - 1
+   * - A line op of either side is allocated while the tracker has no
+       successor
+     - 2
+
+Because allocations to any line delay the last op of the chain, that op stays
+in the chain while line ops are allocated in at least every other cycle, and
+its line fails every new op until two cycles in a row pass with no allocation.
+
 A WriteBack that times out belongs to a line op that has already become
 visible and retired, so no AXI response changes and the line op keeps its
 memory effect. The stream still enters the error state, and the tracker is

@@ -40,7 +40,9 @@ module tcb_rd_tracker_chk #(
     input logic [         $clog2(NUM_RT)-1:0] s_snp_idx,
     input logic [                 NUM_RT-1:0] ret_ready_vec,
     input logic                               s_ret_done_valid,
-    input logic [         $clog2(NUM_RT)-1:0] s_ret_done_idx
+    input logic [         $clog2(NUM_RT)-1:0] s_ret_done_idx,
+    input logic                               insert_pending,
+    input logic                               poison_found
 );
 
   localparam ADDR_W = `TCB_LINE_ADDR_W;
@@ -123,6 +125,73 @@ module tcb_rd_tracker_chk #(
   a_quarantined :
   assert property (@(posedge clk) disable iff (!rst_n) quarantined == |held_vec);
 
+  // Leave bound of the chain-failed trackers
+  // Count as on the write side, which alone has landings. Read data that ends a quarantine
+  // holds the tracker for one more cycle until its fill done, within the 2 cycles.
+  localparam logic [1:0] OWN_NONE = 2'd0;
+  localparam logic [1:0] OWN_HELD = 2'd2;
+  localparam int LEAVE_AFTER_ANSWER = 2;
+  localparam int LEAVE_AFTER_RELEASE = 1;
+  localparam int LEAVE_AFTER_HEAD = 1;
+
+  for (genvar i = 0; i < NUM_RT; i++) begin : g_leave_bound
+    logic chain_failed;
+    logic leaving;
+    logic start_answer;
+    logic start_release;
+    logic start_head;
+    logic quarantined_q;
+    logic held_q;
+    logic head_q;
+    logic armed;
+    int   excused;
+    int   slack;
+    int   slack_q;
+
+    always_comb begin
+      chain_failed = g_entry[i].u_entry.valid_reg && !g_entry[i].u_entry.left_reg &&
+          (g_entry[i].u_entry.timed_out_reg || g_entry[i].u_entry.poisoned_reg);
+      leaving = m_leave_valid && m_leave_idx == i;
+      start_answer = chain_failed && quarantined_q && !g_entry[i].u_entry.quarantined_reg &&
+          g_entry[i].u_entry.own_reg == OWN_NONE;
+      start_release = chain_failed && held_q && !quarantined_q &&
+          g_entry[i].u_entry.own_reg == OWN_NONE;
+      start_head = chain_failed && g_entry[i].u_entry.poisoned_reg && head_vec[i] && !head_q;
+      excused = int'(m_leave_valid && !leaving) +
+          int'(insert_pending && !g_entry[i].u_entry.succ_valid_reg) +
+          int'(poison_found && g_entry[i].u_entry.succ_valid_reg &&
+               !g_entry[i].u_entry.poison_sent_reg);
+      if (armed) slack = slack_q + excused;
+      else if (start_answer) slack = LEAVE_AFTER_ANSWER + excused;
+      else if (start_release) slack = LEAVE_AFTER_RELEASE + excused;
+      else slack = LEAVE_AFTER_HEAD + excused;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        quarantined_q <= 1'b0;
+        held_q <= 1'b0;
+        head_q <= 1'b0;
+        armed <= 1'b0;
+        slack_q <= 0;
+      end else begin
+        quarantined_q <= g_entry[i].u_entry.quarantined_reg;
+        held_q <= g_entry[i].u_entry.own_reg == OWN_HELD;
+        head_q <= head_vec[i];
+        armed <= chain_failed && !leaving && (armed || start_answer || start_release || start_head);
+        slack_q <= slack - 1;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && (armed || start_answer || start_release || start_head) && !leaving) begin
+        a_leave_bound :
+        assert (slack > 0)
+        else $error("chain-failed read tracker %0d has not left its chain in its bound", i);
+      end
+    end
+  end
+
   // Never two read trackers requesting or holding one line
   always @(posedge clk) begin
     if (rst_n && m_acq_valid && m_acq_ready) begin
@@ -174,5 +243,7 @@ bind tcb_rd_tracker tcb_rd_tracker_chk #(
     .s_snp_idx(s_snp_idx),
     .ret_ready_vec(ret_ready_vec),
     .s_ret_done_valid(s_ret_done_valid),
-    .s_ret_done_idx(s_ret_done_idx)
+    .s_ret_done_idx(s_ret_done_idx),
+    .insert_pending(insert_pending),
+    .poison_found(poison_found)
 );

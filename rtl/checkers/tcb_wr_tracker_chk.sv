@@ -72,7 +72,9 @@ module tcb_wr_tracker_chk #(
     input logic [                 NUM_WT-1:0] succ_link_dec,
     input logic [                 NUM_WT-1:0] rlink_dec,
     input logic                               s_poison_valid,
-    input logic [         $clog2(NUM_WT)-1:0] s_poison_idx
+    input logic [         $clog2(NUM_WT)-1:0] s_poison_idx,
+    input logic                               insert_pending,
+    input logic                               poison_found
 );
 
   localparam ADDR_W = `TCB_LINE_ADDR_W;
@@ -273,6 +275,75 @@ module tcb_wr_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       report_bulk_waiting && report_lat_run == REPORT_LAT_RUN |-> !report_picked_lat);
 
+  // Leave bound of the chain-failed trackers
+  // Count from the edge that ends the quarantine (2 cycles), from letting go of a line that
+  // the late answer granted (1 cycle) or from becoming head (1 cycle). Give back one cycle for
+  // every leave of another tracker, every failure sent while this tracker's own is still due
+  // and every pending insert cycle while it has no successor, and two for a landing.
+  localparam logic [1:0] OWN_NONE = 2'd0;
+  localparam logic [1:0] OWN_HELD = 2'd2;
+  localparam int LEAVE_AFTER_ANSWER = 2;
+  localparam int LEAVE_AFTER_RELEASE = 1;
+  localparam int LEAVE_AFTER_HEAD = 1;
+
+  for (genvar i = 0; i < NUM_WT; i++) begin : g_leave_bound
+    logic chain_failed;
+    logic leaving;
+    logic start_answer;
+    logic start_release;
+    logic start_head;
+    logic quarantined_q;
+    logic held_q;
+    logic head_q;
+    logic armed;
+    int   excused;
+    int   slack;
+    int   slack_q;
+
+    always_comb begin
+      chain_failed = g_entry[i].u_entry.valid_reg && !g_entry[i].u_entry.left_reg &&
+          (g_entry[i].u_entry.timed_out_reg || g_entry[i].u_entry.poisoned_reg);
+      leaving = m_leave_valid && m_leave_idx == i;
+      start_answer = chain_failed && quarantined_q && !g_entry[i].u_entry.quarantined_reg &&
+          g_entry[i].u_entry.own_reg == OWN_NONE;
+      start_release = chain_failed && held_q && !quarantined_q &&
+          g_entry[i].u_entry.own_reg == OWN_NONE;
+      start_head = chain_failed && g_entry[i].u_entry.poisoned_reg && head_vec[i] && !head_q;
+      excused = int'(m_leave_valid && !leaving) + int'(landing) +
+          int'(insert_pending && !g_entry[i].u_entry.succ_valid_reg) +
+          int'(poison_found && g_entry[i].u_entry.succ_valid_reg &&
+               !g_entry[i].u_entry.poison_sent_reg);
+      if (armed) slack = slack_q + excused;
+      else if (start_answer) slack = LEAVE_AFTER_ANSWER + excused;
+      else if (start_release) slack = LEAVE_AFTER_RELEASE + excused;
+      else slack = LEAVE_AFTER_HEAD + excused;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        quarantined_q <= 1'b0;
+        held_q <= 1'b0;
+        head_q <= 1'b0;
+        armed <= 1'b0;
+        slack_q <= 0;
+      end else begin
+        quarantined_q <= g_entry[i].u_entry.quarantined_reg;
+        held_q <= g_entry[i].u_entry.own_reg == OWN_HELD;
+        head_q <= head_vec[i];
+        armed <= chain_failed && !leaving && (armed || start_answer || start_release || start_head);
+        slack_q <= slack - 1;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && (armed || start_answer || start_release || start_head) && !leaving) begin
+        a_leave_bound :
+        assert (slack > 0)
+        else $error("chain-failed write tracker %0d has not left its chain in its bound", i);
+      end
+    end
+  end
+
   // Never two trackers acquiring or holding one line
   always @(posedge clk) begin
     if (rst_n && m_acq_valid && m_acq_ready) begin
@@ -357,5 +428,7 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .succ_link_dec(succ_link_dec),
     .rlink_dec(rlink_dec),
     .s_poison_valid(s_poison_valid),
-    .s_poison_idx(s_poison_idx)
+    .s_poison_idx(s_poison_idx),
+    .insert_pending(insert_pending),
+    .poison_found(poison_found)
 );
