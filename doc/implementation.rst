@@ -222,8 +222,9 @@ OpenROAD flow on ASAP7, one unit at a time, at the parameters of
 ``rtl/tcb_layout.f`` (32 write and 32 read trackers, 64 streams, 512 ring
 entries). ``make pnr PNR_UNIT=<unit>`` runs one unit, and ``NUM_CORES``
 (default 2) sets the threads of the flow. Every unit uses the configuration in
-``syn/pnr/config.mk`` and the SDC in ``syn/pnr/constraint.sdc``. Results are
-written under the build folder's ``pnr/``.
+``syn/pnr/config.mk`` and the SDC in ``syn/pnr/constraint.sdc``. A hardened
+block has its own configuration in ``syn/pnr/<block>/config.mk``, which
+includes the unit's. Results are written under the build folder's ``pnr/``.
 
 The clock is 2.22 ns at the slow (WC) and fast (BC) corners. Every port has
 30% of the period as its maximum delay and 20 ps as its minimum, measured from
@@ -241,11 +242,91 @@ the shared gate-level testbench (see `Gate-level checks`_).
 Settings by unit
 ----------------
 
-One setting differs between units. The line buffer is laid out at 30% core
-utilization, and every other unit at 40%. The line buffer has about 3,600 port
-bits (1,926 in and 1,641 out), and at 40% detailed placement could not place
-two of its port buffers beside their pins. ``syn/pnr/config.mk`` sets the
-utilization by unit name.
+One setting differs between the flat units. The line buffer is laid out at
+30% core utilization, and every other unit at 40%. The line buffer has about
+3,600 port bits (1,926 in and 1,641 out), and at 40% detailed placement could
+not place two of its port buffers beside their pins. ``syn/pnr/config.mk``
+sets the utilization by unit name.
+
+The ordering engine is laid out hierarchically. Its stream context
+(``tcb_order_stream``) is hardened once by its own run of the flow, and the
+unit's run places it as a macro at each of the 64 stream instances through the
+flow's ``BLOCKS`` setting. The block is built with the unit SDC and with the
+parameters that ``tcb_order`` gives every stream at the layout size (32
+trackers, 512 ring entries, a reset ring of 8 entries). The stream's reset
+ring base is an input (``reset_base``) that ``tcb_order`` ties to a constant,
+so one block serves all 64 streams. ``PNR_BLOCK`` chooses the block of
+``PNR_UNIT``. ``PNR_BLOCK=tcb_wr_entry`` lays out the write tracker the same
+way, which is meant for the case where its flat run runs out of memory, and
+an empty ``PNR_BLOCK`` lays the ordering engine out flat.
+
+``make pnr PNR_UNIT=order`` takes these steps before the unit's own run:
+
+#. It elaborates the unit with the block as a black box and requires every
+   instance to have the same parameters, and the block's parameters where the
+   block's configuration sets them.
+#. It lays out the block and runs the layout check on it.
+#. It writes the block's abstract (a LEF and a Liberty model per corner) and
+   a declaration of the block's ports, read from its routed netlist.
+
+The unit's check then prints the macros with the cells of the block's routed
+netlist, and the unit's cells with every macro filled in. The X check compiles
+the block's routed netlist with the unit's. The flow's ``BLOCKS`` setting
+finds these files only after ``make pnr`` has written them, so start the
+unit's run with ``make pnr`` and not from the flow's own makefile.
+
+These settings differ from the flat units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Setting
+     - Run
+     - Value and reason
+   * - ``PDN_TCL``
+     - Block
+     - The platform's ``BLOCK_grid_strategy.tcl``, whose ring and straps end
+       on M5, so that the parent's M6 straps connect to each macro.
+   * - ``MAX_ROUTING_LAYER``
+     - Block
+     - M5. The abstract blocks every layer the block uses, so the parent
+       routes over the macros on M6 and M7.
+   * - ``VERILOG_FILES``
+     - Parent
+     - The block's port declaration in place of its RTL, and
+       ``SYNTH_SLANG_ARGS`` lets the instances' parameters go unmatched.
+       Synthesis stops on an instance that sets parameters its module lacks,
+       and the block's Liberty cell has none. The first step above checks
+       those parameters instead.
+   * - ``PDN_TCL``
+     - Parent
+     - The platform's ``BLOCKS_grid_strategy.tcl``, its default when
+       ``BLOCKS`` is set, which adds a core ring and a grid over the macros.
+   * - ``CORE_MARGIN``
+     - Parent
+     - 2 um instead of 1 um, to leave room for that core ring.
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - Parent
+     - The block's own model of each corner. The block's run with two corners
+       writes ``<block>_WC.lib`` and ``<block>_BC.lib``, while ``BLOCKS``
+       reads ``<block>_typ.lib``, so ``make pnr`` copies the WC model to that
+       name for the parent's synthesis.
+
+The parent keeps flat synthesis, because the block is already a Liberty cell
+there and the remaining logic is small. Macro placement is left to the flow's
+automatic macro placer with the 2 um halo of every unit.
+
+The block's input and output delays follow the unit SDC, 30% of the period on
+each side. A path that leaves one stream, passes through the engine's
+arbiters and ring and enters another stream is timed end to end only in the
+parent's run, against the block's model.
+
+In the flow's synthesis the block has 1,214 cells (151.8 um², 106 flops and
+185 port bits), so the 64 streams hold about 77,700 cells. The write tracker
+entry has 1,055 cells (150.5 um²). These figures come from the
+synthesis step of each block alone, which took under 30 seconds. Nothing past
+synthesis has been run for either hierarchical layout.
 
 Layout results
 --------------
@@ -408,8 +489,9 @@ The ingress and the R return unit size their burst table and R order table
 by the tracker counts, so both are under 40,000 cells at 32/32 and can be laid
 out flat. The write tracker (54,016 cells) and the ordering engine (92,817
 cells, most of it in the 64 stream contexts) are over 40,000 cells at 32/32
-(see `Synthesis results`_). They need a split into their replicated block and
-the rest, and each needs most of a machine's memory for several hours.
+(see `Synthesis results`_). The ordering engine is therefore laid out with a
+hardened stream context, and the write tracker can be laid out with a hardened
+entry (see `Settings by unit`_).
 
 
 Gate-level checks

@@ -99,13 +99,13 @@ module tcb_order #(
   generate
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin : gen_stream
       localparam [`TCB_STREAM_W-1:0] STREAM = s;
+      localparam RESET_BASE = (s * SHARE) % RING_ENTRIES;
 
       assign app_hit[s] = s_app_valid & (s_app_stream == STREAM);
 
       tcb_order_stream #(
           .NUM_WT(NUM_WT),
           .RING_ENTRIES(RING_ENTRIES),
-          .RESET_BASE((s * SHARE) % RING_ENTRIES),
           .RESET_SIZE_LOG2(RESET_SIZE_LOG2)
       ) u_stream (
           .clk(clk),
@@ -134,6 +134,7 @@ module tcb_order #(
           .iss_fetch_addr(iss_fetch_addr[s*POOL_W+:POOL_W]),
           .iss_grant(iss_grant[s]),
           .iss_fetch_idx(iss_rd_data[IDX_W-1:0]),
+          .reset_base(RESET_BASE[POOL_W-1:0]),
           .ctx_wr(ctx_wr_accept & (s_ctx_wr_stream == STREAM)),
           .ctx_wr_base(s_ctx_wr_base),
           .ctx_wr_size_log2(ctx_wr_size_log2),

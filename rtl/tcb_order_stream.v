@@ -5,7 +5,6 @@
 module tcb_order_stream #(
     parameter NUM_WT = 128,
     parameter RING_ENTRIES = 512,
-    parameter RESET_BASE = 0,
     parameter RESET_SIZE_LOG2 = 3
 ) (
     input wire clk,
@@ -44,6 +43,7 @@ module tcb_order_stream #(
     input  wire [      $clog2(NUM_WT)-1:0] iss_fetch_idx,
 
     // Context
+    input  wire [ $clog2(RING_ENTRIES)-1:0] reset_base,
     input  wire                             ctx_wr,
     input  wire [ $clog2(RING_ENTRIES)-1:0] ctx_wr_base,
     input  wire [`TCB_RING_SIZE_LOG2_W-1:0] ctx_wr_size_log2,
@@ -315,7 +315,7 @@ module tcb_order_stream #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      base_reg <= RESET_BASE[POOL_W-1:0];
+      base_reg <= reset_base;
       size_log2_reg <= RESET_SIZE_LOG2[SIZE_W-1:0];
       alloc_reg <= {PTR_W{1'b0}};
       issue_reg <= {PTR_W{1'b0}};

@@ -5,7 +5,7 @@
 module tcb_wr_entry #(
     parameter NUM_WT = 128,
     parameter NUM_STREAMS = 64,
-    parameter BURST_ENTRIES = 128
+    parameter BURST_ENTRIES = NUM_WT
 ) (
     input wire clk,
     input wire rst_n,

@@ -21,14 +21,16 @@ GATE_UNITS := ingress wr_tracker qos_arb progress atomic rd_tracker rd_return \
 .PHONY: gate-netlists gate-x $(addprefix gate-x-,$(GATE_UNITS)) gate-test
 
 # X check of one unit netlist, from a testbench generated from its ports.
-# Arguments: unit, netlist, module name, file prefix for the outputs.
+# Arguments: unit, netlist, module name, file prefix for the outputs, and the
+# netlists of any hardened blocks that the unit netlist instantiates.
 define gate_x_check
 @test -n "$(FLOW_HOME)" || (echo "gate: FLOW_HOME is not set"; exit 1)
 @test -f $(2) || (echo "gate: no netlist $(2)"; exit 1)
-@echo "gate: tcb_$(1) from $(2)"
+$(if $(5),@for netlist in $(5); do test -f $$netlist || { echo "gate: no netlist $$netlist"; exit 1; }; done)
+@echo "gate: tcb_$(1) from $(2)$(if $(5), with $(5))"
 $(PYTHON) dv/gate/gate_tb.py $(2) --unit $(1) --top '$(3)' --rules $(GATE_RULES) \
   --random-cycles $(GATE_RANDOM_CYCLES) --output $(4).tb.v
-$(IVERILOG) -g2012 -o $(4).vvp $(4).tb.v $(2) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
+$(IVERILOG) -g2012 -o $(4).vvp $(4).tb.v $(2) $(5) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
   >$(4).compile.log 2>&1 || (grep -v '^.*: sorry: ifnone' $(4).compile.log | tail -20; exit 1)
 $(VVP) -n $(4).vvp +seed=$(GATE_SEED) >$(4).log 2>&1 || true
 @grep '^gate:' $(4).log || tail -20 $(4).log

@@ -45,6 +45,45 @@ foreach inst [$block getInsts] {
 }
 puts [format "check: %s cells %d, area %.1f um2" $unit $cells $area]
 
+# Count the cells of each hardened block in its own routed netlist, with the
+# same exclusions, and give the unit's cells with every macro filled in
+set macros [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] eq "BLOCK"} {
+    dict incr macros [$master getName]
+  }
+}
+set total $cells
+dict for {macro count} $macros {
+  set netlist [file join $::env(WORK_HOME) results $::env(PLATFORM) \
+    $::env(DESIGN_NICKNAME)_$macro $::env(FLOW_VARIANT) 6_final.v]
+  if {![file exists $netlist]} {
+    continue
+  }
+  set macro_cells 0
+  set macro_area 0.0
+  set file [open $netlist]
+  while {[gets $file line] >= 0} {
+    if {![regexp {^\s*([A-Za-z_][A-Za-z0-9_]*)\s} $line -> name]} {
+      continue
+    }
+    set master [[ord::get_db] findMaster $name]
+    if {$master eq "NULL" || [$master getType] in {CORE_SPACER CORE_WELLTAP}} {
+      continue
+    }
+    incr macro_cells
+    set macro_area [expr {$macro_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  }
+  close $file
+  puts [format "check: %s macro %s, %d instances of %d cells, area %.1f um2 each" \
+    $unit $macro $count $macro_cells $macro_area]
+  set total [expr {$total - $count + $count * $macro_cells}]
+}
+if {$total != $cells} {
+  puts [format "check: %s cells with the macros filled in %d" $unit $total]
+}
+
 # Count signal nets with two or more pins and no wire
 set unrouted 0
 foreach net [$block getNets] {

@@ -37,3 +37,31 @@ export CORE_UTILIZATION ?= $(if $(filter line_buffer,$(PNR_UNIT)),30,40)
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/reset_timed.tcl
+
+# With PNR_BLOCK set, the block is laid out once from its own config in
+# syn/pnr/<block>/ and placed as a macro at each of its instances. A block's
+# config includes this file, so these settings apply only to the parent.
+ifneq ($(PNR_BLOCK),)
+ifeq ($(abspath $(DESIGN_CONFIG)),$(PNR_ROOT)/syn/pnr/config.mk)
+BLOCKS = $(PNR_BLOCK)
+PNR_BLOCK_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(PNR_BLOCK)/$(FLOW_VARIANT)
+
+# Declare the block by its ports alone, from its routed netlist. Its Liberty
+# cell has no parameters, and synthesis stops on an instance that sets
+# parameters its module lacks. make pnr checks the instances' parameters
+# against the block's before the block is laid out.
+PNR_SOURCES := $(VERILOG_FILES)
+export VERILOG_FILES = $(filter-out $(PNR_ROOT)/rtl/$(PNR_BLOCK).v,$(PNR_SOURCES)) \
+  $(PNR_BLOCK_RESULTS)/$(PNR_BLOCK)_ports.v
+export SYNTH_SLANG_ARGS = -Wno-undefined-param-override
+
+# Time each corner with the block's own model of that corner
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(filter-out $(PNR_BLOCK_RESULTS)/%,$(ADDITIONAL_LIBS)) \
+  $(PNR_BLOCK_RESULTS)/$(PNR_BLOCK)_WC.lib
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(PNR_BLOCK_RESULTS)/%,$(ADDITIONAL_LIBS)) \
+  $(PNR_BLOCK_RESULTS)/$(PNR_BLOCK)_BC.lib
+
+# Leave room outside the core for the power ring of the macro grid
+export CORE_MARGIN = 2
+endif
+endif
