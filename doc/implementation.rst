@@ -325,7 +325,7 @@ parent's run, against the block's model.
 In the flow's synthesis the block has 1,214 cells (151.8 um², 106 flops and
 185 port bits), so the 64 streams hold about 77,700 cells. The write tracker
 entry has 1,055 cells (150.5 um²). These figures come from the
-synthesis step of each block alone, which took under 30 seconds. Nothing past
+synthesis step of each block alone, which took about a minute. Nothing past
 synthesis has been run for either hierarchical layout.
 
 Layout results
