@@ -1199,10 +1199,11 @@ order and the freeing rule) and ``tcb_wr_order_inv_chk`` (both units), and
 the snoop bound in ``tcb_snoop_prop_chk``. The three invariant checkers scan
 every pair of trackers and every ring position each cycle, so the top-level
 build leaves them out. The first two run in the ordering engine and write
-tracker unit testbenches, and the third is checked by the proofs alone. The
+tracker unit testbenches, and the third is checked by the proofs alone, as
+are the helper invariants of the head bound, which are in its harness. The
 target fails on a failed, undecided or timed-out proof and on a missing
-tool. With 2 jobs it took 5.5 minutes on a machine loaded about twice over,
-and no proof took more than 155 s.
+tool. With 2 jobs it took 2.2 minutes on a machine loaded about three times
+over, and no proof took more than 60 s.
 
 .. list-table::
    :header-rows: 1
@@ -1232,10 +1233,19 @@ and no proof took more than 155 s.
        commit proof, with the issue-side invariants of ``tcb_order_inv_chk``.
    * - Head bound
      - ``tcb_order``
-     - BMC, 16 cycles
+     - 1-induction, unbounded
      - The entry at the commit pointer is shown as oldest within
        ``NUM_STREAMS`` + 3 cycles until a latency-class write is appended,
-       and within 4 × ``NUM_STREAMS`` + 3 cycles after that.
+       and within 4 × ``NUM_STREAMS`` + 3 cycles after that. It is also shown
+       within ``NUM_STREAMS`` + 3 cycles in any wait during which no stream
+       holds a latency-class write.
+   * - Head wait reachability
+     - ``tcb_order``
+     - cover, 40 cycles
+     - On fixed input schedules from reset, the longest waits that the head
+       bound proof allows are reached: 3 cycles before any latency-class
+       write, 5 cycles in a wait after the last one has passed, and 15
+       cycles while a stream is urgent.
    * - Commit reachability
      - ``tcb_order``
      - cover, 16 cycles
@@ -1299,11 +1309,36 @@ at step 7 and fails both induction steps. Note that
 selection by the checker's module name or by an instance name without the
 ``dut.`` prefix matches no cell and removes nothing, without a warning.
 
-The head bound at 16 cycles does not detect an unfair refill arbiter, and it
-cannot reach the 19-cycle bound that applies once a stream can be urgent, so
-the refill grant bounds are checked in simulation only. An unbounded head
-bound needs an invariant that ranks the refill arbiter's round-robin state
-against every waiting stream, and none has been written.
+The head bound closes by induction over its helper invariants. Each commit
+refill request has an age, the cycles it has waited for its grant, and a
+rank, the number of streams that the round-robin mask of the refill arbiter
+puts ahead of it. The age plus four times the rank is at most 12 plus the
+arbiter's count of urgent grants in a row, so a request is granted within 16
+cycles, and within 4 before any latency-class write. A request rises only
+with a ring read landing or two entries buffered, so the wait of an entry at
+the commit pointer with an empty head buffer is at least two cycles shorter
+than the age of its stream's request. While no stream holds a latency-class
+write, every grant goes round robin and the rank of the waiting stream falls
+each cycle. The harness also restates the head buffer, ring window
+and latency count invariants for its own environment. The entry at the
+commit pointer is therefore shown as oldest within 3 cycles before any
+latency-class write, within 5 cycles in a wait without a latency-class write
+held and within 15 cycles otherwise, against 7 and 19 cycles in `Refill
+arbitration`_. The reachability proof reaches each of these waits.
+
+The induction step fails on three faults planted in copies of the refill
+arbiter: no round-robin turn after three urgent grants, a round-robin mask
+that never moves, and five urgent grants in a row. With the mask that never
+moves, a bounded run of the bound alone fails from reset at step 19, which
+the earlier bounded proof of 16 cycles could not reach.
+
+Note that the bound harness lets trackers other than the two watched ones be
+appended again while live. A stream can then hold more latency-class entries
+than its 3-bit count at 4 trackers can hold, and the count wraps, so the
+reachability schedule gives a stream at most seven of them. A free input of
+a harness must be a port. ``prep`` folds logic on an undriven internal net to
+x, and ``setundef`` then turns the enable of every assumption that depends on
+it into a free input, without a warning.
 
 Split induction
 ---------------

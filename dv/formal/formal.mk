@@ -5,7 +5,7 @@ FORMAL_DIR = $(BUILD)/formal
 FORMAL_JOBS ?= $(shell nproc)
 
 # Proofs that must pass
-FORMAL_PROOFS := order_commit order_commit_ring wr_order wr_commit_order wr_commit_once order_issue order_issue_inv order_issue_buf order_issue_offer order_bound snoop order_commit_cover
+FORMAL_PROOFS := order_commit order_commit_ring wr_order wr_commit_order wr_commit_once order_issue order_issue_inv order_issue_buf order_issue_offer order_bound order_bound_cover snoop order_commit_cover
 
 # Proofs that fail on the current RTL, each with its reason in a comment.
 # They run and report, and do not fail the target.
