@@ -153,7 +153,10 @@ Features
    * - Ring refills with urgent streams first, and the refill grant bounds
      - ``tb_order``, ``qos_latency``, ``dr10_latency_bursts``
      - ``c_refill_urgent_first`` (ordering engine checker)
-   * - Credits, Retry, two responses in one cycle
+   * - Credits, Retry, two responses in one cycle. The home checks every
+       resend of a retried acquire against the least ``BACKOFF`` value in
+       force since the Retry, taken from the reset value and from the APB
+       writes it sees on the pins
      - ``random_writes``, ``random_errors``, ``dr2_relaxed_behind_retried``,
        ``tb_fabric_if``
      - ``cov_rsp_retry``, ``cov_rsp_two``, ``cov_snoop_no_acquire_credit``
@@ -201,12 +204,34 @@ Corner cases
      - ``error_mid_stream``, ``random_errors``, ``random_read_errors``
      - ``cov_rsp_error``, ``cov_dat_error``, ``cov_stream_error``,
        ``cov_b_slverr``, ``cov_r_slverr``
-   * - Timeouts and quarantine
+   * - Timeouts and quarantine. In ``r2_lost_response`` and ``read_errors``
+       no other timeout is handled ahead of the lost request, so its SLVERR
+       must come between 8\ *P*\ +2 and 9\ *P*\ +1 cycles after its first
+       flit, with *P* = ``TIMEOUT``/8 rounded up and 64 cycles more for the B
+       or R path. The home uses the same window to tell the reference model
+       when a withheld request has timed out
      - ``dr11_late_response``, ``r2_lost_response``, ``read_errors``,
        ``late_answer_chain`` (a write or WriteNoSnoop head, ops before,
        across and after the late answer)
      - ``cov_write_timeout``, ``cov_read_timeout``,
        ``cov_rel_write_clean_evict``
+   * - Ops that link into a line after its late answer. An op accepted while
+       the failed trackers may still be in the chain may fail or not, and an
+       op accepted after that must not fail. The reference model bounds the
+       last leave with the figures of the interface specification (Timeout and
+       quarantine). It starts 4 cycles after an answer that needs no fabric
+       message, or 1 cycle after the CleanEvict flit or snoop answer that
+       releases a line held after a late Grant or OK data. It adds 2 cycles
+       for every op behind the quarantined tracker and 2 for every line op
+       that may be allocated after the answer. For each side in the chain it
+       adds the leaves and failure sends of that side, one of each for every
+       tracker that may be held at the answer or allocated since, where a
+       write leave counts 2 for a landing. The trackers of a chain wait to
+       leave in turn, so each delay is counted once. The bound grows with
+       every line op accepted on AW or AR
+     - ``late_answer_chain``, ``dr11_late_response``, ``read_errors``,
+       ``atomic_errors``, ``timeout_rewritten``, ``model_wb_timeout_snoop``
+     - ``cov_rel_write_clean_evict``
    * - ``TIMEOUT`` written by software while acquires are outstanding. It is
        set to 120, then to 0 while an acquire is answered after 300 cycles,
        and to 120 again while an acquire sent at 0 waits. After a reset the

@@ -13,6 +13,7 @@ Env::Env(Dut& d, uint64_t seed)
   axi.quarantine_possible = [this] { return home.quarantine_possible(); };
   home.config.num_wt = dut.num_wt();
   home.config.num_rt = dut.num_rt();
+  ref.set_trackers(dut.num_wt(), dut.num_rt());
 }
 
 void Env::check_reset_outputs(const BridgeOut& o) {
@@ -109,7 +110,6 @@ void Env::reset(int cycles, const std::function<void()>& last_cycle) {
   first_cycle = Log::cycle;
   stats_base_ = home.stats;
   ops_base_ = ref.op_count();
-  home.config.backoff = TCB_BACKOFF_RESET;
 }
 
 void Env::run(uint64_t cycles) {
@@ -148,10 +148,7 @@ void Env::set_window(uint32_t cycles) { csr_write(TCB_WINDOW, cycles); }
 
 void Env::set_timeout(uint32_t cycles) { csr_write(TCB_TIMEOUT, cycles); }
 
-void Env::set_backoff(uint32_t cycles) {
-  csr_write(TCB_BACKOFF, cycles);
-  home.config.backoff = cycles;
-}
+void Env::set_backoff(uint32_t cycles) { csr_write(TCB_BACKOFF, cycles); }
 
 void Env::set_stream(int id, int stream) {
   uint16_t addr = uint16_t(TCB_STREAM_MAP(id));

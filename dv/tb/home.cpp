@@ -143,6 +143,7 @@ void Home::bridge_reset() {
   req_waiting_ = 0;
   req_withheld_ = 0;
   timeout_seen_ = TCB_TIMEOUT_RESET;
+  backoff_seen_ = TCB_BACKOFF_RESET;
   apb_setup_seen_ = false;
 }
 
@@ -255,7 +256,7 @@ void Home::granted(Txn* t, uint64_t line, bool timed_out) {
   acq_txn_[t->txn].push_back(t);
   t->phase = Txn::WAIT_ACK;
   if (l.bridge == B_UNIQUE) ref_.bridge_granted(line, l.mem);
-  if (timed_out) ref_.late_answer(t->txn);
+  if (timed_out) ref_.late_answer(t->txn, true);
   check_directory(line);
 }
 
@@ -276,14 +277,15 @@ void Home::rsp_sent(const OutRsp& r) {
         ++stats.retries;
         retried_[r.txn] = true;
         retry_cycle_[r.txn] = Log::cycle;
+        retry_backoff_[r.txn] = backoff_seen_;
         retry_line_[r.txn] = t->line;
-        if (timed_out) ref_.late_answer(t->txn);
+        if (timed_out) ref_.late_answer(t->txn, false);
         finish_txn(t);
         break;
       default:
         ++stats.errors;
         if (timed_out)
-          ref_.late_answer(t->txn);
+          ref_.late_answer(t->txn, false);
         else
           ref_.acquire_failed(r.txn, "Error response");
         finish_txn(t);
@@ -296,12 +298,12 @@ void Home::rsp_sent(const OutRsp& r) {
   txn_busy_[r.txn] = false;
   if (r.op == RSP_WB_ACK) {
     if (--line_wb_out_[r.line] <= 0) line_wb_out_.erase(r.line);
-    if (timed_out) ref_.late_answer(r.txn);
+    if (timed_out) ref_.late_answer(r.txn, false);
   } else if (r.op == RSP_NS_COMP) {
     ref_.ns_complete(r.txn);
-    if (timed_out) ref_.late_answer(r.txn);
+    if (timed_out) ref_.late_answer(r.txn, false);
   } else if (timed_out) {
-    ref_.late_answer(r.txn);
+    ref_.late_answer(r.txn, false);
   }
 }
 
@@ -313,7 +315,7 @@ void Home::dat_sent(Txn* t, bool error) {
     ++stats.errors;
     ++stats.error_data;
     if (timed_out)
-      ref_.late_answer(t->txn);
+      ref_.late_answer(t->txn, false);
     else
       ref_.acquire_failed(t->txn, "Error data");
     finish_txn(t);
@@ -325,7 +327,7 @@ void Home::dat_sent(Txn* t, bool error) {
     ref_.read_data(t->txn);
   }
   if (t->op == ACQ_READ_NO_SNOOP) {
-    if (timed_out) ref_.late_answer(t->txn);
+    if (timed_out) ref_.late_answer(t->txn, false);
     finish_txn(t);
     return;
   }
@@ -414,6 +416,7 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
     if (r.op == REL_WRITE_NO_SNOOP) ++stats.write_no_snoops;
     if (r.op == REL_CLEAN_EVICT) ++stats.clean_evicts;
     if (r.op == REL_CLEAN_EVICT && !write_side) ref_.read_released(txn);
+    if (r.op == REL_CLEAN_EVICT) ref_.line_released(r.addr, txn);
     line_held_view_.erase(r.addr);
 
     ReqFlit f;
@@ -449,15 +452,20 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
   if (out.racq.valid) start_age(out.racq.txn, out.racq.addr);
   if (out.wrel.valid && out.wrel.op != REL_CLEAN_EVICT) start_age(out.wrel.txn, out.wrel.addr);
 
-  // Follow TIMEOUT through the APB writes the bridge performs
+  // Follow TIMEOUT and BACKOFF through the APB writes the bridge performs
   if (in.psel && !in.penable) {
     apb_setup_seen_ = true;
   } else if (in.psel && in.penable && out.pready) {
-    if (apb_setup_seen_ && in.pwrite && (in.paddr & 0xffc) == TCB_TIMEOUT) {
-      uint32_t value = timeout_seen_;
-      for (int b = 0; b < 2; ++b)
-        if (in.pstrb >> b & 1) value = (value & ~(0xffu << 8 * b)) | (in.pwdata & (0xffu << 8 * b));
-      timeout_written(value & TCB_TIMEOUT_MASK);
+    auto written = [&in](uint32_t old) {
+      for (int b = 0; b < 4; ++b)
+        if (in.pstrb >> b & 1) old = (old & ~(0xffu << 8 * b)) | (in.pwdata & (0xffu << 8 * b));
+      return old;
+    };
+    if (apb_setup_seen_ && in.pwrite && (in.paddr & 0xffc) == TCB_TIMEOUT)
+      timeout_written(written(timeout_seen_) & TCB_TIMEOUT_MASK);
+    if (apb_setup_seen_ && in.pwrite && (in.paddr & 0xffc) == TCB_BACKOFF) {
+      backoff_seen_ = written(backoff_seen_) & TCB_BACKOFF_MASK;
+      for (int txn = 0; txn < 256; ++txn) retry_backoff_[txn] = std::min(retry_backoff_[txn], backoff_seen_);
     }
     apb_setup_seen_ = false;
   }
@@ -484,11 +492,11 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
            (unsigned long long)a.addr, txn);
     if (retried_[txn]) {
       if (retry_line_[txn] == a.addr) {
-        uint64_t least = std::max<uint64_t>(config.backoff, 1) + 5;
+        uint64_t least = std::max<uint64_t>(retry_backoff_[txn], 1) + 5;
         if (Log::cycle - retry_cycle_[txn] < least)
-          fail("home: txn %d resent %llu cycles after its Retry, expected %llu or more (BACKOFF %llu)", txn,
+          fail("home: txn %d resent %llu cycles after its Retry, expected %llu or more (BACKOFF %u)", txn,
                (unsigned long long)(Log::cycle - retry_cycle_[txn]), (unsigned long long)least,
-               (unsigned long long)config.backoff);
+               retry_backoff_[txn]);
         ++attempts_[txn];
       } else {
         attempts_[txn] = 0;
@@ -580,7 +588,7 @@ void Home::sample(const BridgeIn& in, const BridgeOut& out, bool reset_active) {
 
 bool Home::age_expired(const ReqAge& a) const {
   if (!a.waiting) return false;
-  return a.expired || (timeout_seen_ && Log::cycle - a.first_flit >= 8 * a.period + 2);
+  return a.expired || (timeout_seen_ && Log::cycle - a.first_flit >= timeout_earliest(a.period));
 }
 
 // A read can be held by a quarantine when any request, on either side, may
@@ -601,8 +609,8 @@ void Home::start_age(int txn, uint64_t line) {
   a.timed_out = false;
   a.line = line;
   a.first_flit = Log::cycle;
-  a.period = (timeout_seen_ + 7) / 8;
-  a.latest = timeout_seen_ ? Log::cycle + 9 * a.period + 1 : kNever;
+  a.period = timeout_period(timeout_seen_);
+  a.latest = timeout_seen_ ? Log::cycle + timeout_latest(a.period) : kNever;
 }
 
 void Home::end_age(int txn) {
@@ -615,8 +623,8 @@ void Home::timeout_written(uint32_t value) {
   // Keep the shortest tick period each request has seen, so that its window never opens late.
   // Ages count on while TIMEOUT is 0 at a rate the pins do not show, so such a request may time out
   // as soon as TIMEOUT is set again.
-  uint64_t period = (value + 7) / 8;
-  uint64_t old_period = (timeout_seen_ + 7) / 8;
+  uint64_t period = timeout_period(value);
+  uint64_t old_period = timeout_period(timeout_seen_);
   for (int txn = 0; txn < 256; ++txn) {
     ReqAge& a = req_age_[txn];
     if (!a.waiting) continue;
@@ -626,7 +634,7 @@ void Home::timeout_written(uint32_t value) {
     // Close the window within nine new periods, because the ticks counted are
     // kept. A shorter period never closes it later than before.
     bool certain = a.latest != kNever && Log::cycle > a.latest + kTimeoutSlack;
-    Cycle bound = Log::cycle + 9 * period + 1;
+    Cycle bound = Log::cycle + timeout_latest(period);
     if (!value)
       a.latest = kNever;
     else if (timeout_seen_ && period <= old_period)
@@ -806,6 +814,7 @@ void Home::take_snoop_response(int id, int op, const BridgeOut& out) {
       break;
     }
   snoops_out_.erase(it);
+  ref_.line_released(s.line, -1);
   uint64_t latency = Log::cycle - s.sent;
   stats.max_snoop_latency = std::max(stats.max_snoop_latency, latency);
   HomeLine& l = home_line(s.line);

@@ -16,6 +16,13 @@ namespace tb {
 // Credit classes of the bridge's outbound channels
 enum CreditClass { CC_ACQ = 0, CC_REL, CC_ACK, CC_SNPRSP, CC_DAT, CC_COUNT };
 
+// Tick period of a request's age for a TIMEOUT value, and the first and last
+// cycle after its first flit in which the request times out when no other
+// timeout is handled ahead of it
+inline uint64_t timeout_period(uint32_t timeout) { return (uint64_t(timeout) + 7) / 8; }
+inline uint64_t timeout_earliest(uint64_t period) { return 8 * period + 2; }
+inline uint64_t timeout_latest(uint64_t period) { return 9 * period + 1; }
+
 // How the home answers one request
 enum class Answer { NORMAL, RETRY, ERROR, ERROR_DATA, LATE };
 
@@ -61,8 +68,7 @@ struct HomeConfig {
   std::vector<uint64_t> cpu_lines;
   std::vector<uint64_t> cpu_uncached_lines;
 
-  // Bridge CSRs and sizes the home has to respect
-  uint64_t backoff = 16;
+  // Bridge sizes the home has to respect
   int num_wt = 128;
   int num_rt = 128;
   // Present random credit returns while rst_n is low (the bridge ignores them)
@@ -280,6 +286,8 @@ class Home {
   Cycle last_ack_cycle_[256] = {};
   bool noted_reuse_ = false;
   Cycle retry_cycle_[256] = {};
+  // Least BACKOFF in force since the Retry
+  uint32_t retry_backoff_[256] = {};
   uint64_t retry_line_[256] = {};
   bool retried_[256] = {};
   int attempts_[256] = {};
@@ -312,6 +320,7 @@ class Home {
   int req_waiting_ = 0;
   int req_withheld_ = 0;
   uint32_t timeout_seen_ = 0;
+  uint32_t backoff_seen_ = 0;
   bool apb_setup_seen_ = false;
   void timeout_written(uint32_t value);
   bool age_expired(const ReqAge& a) const;

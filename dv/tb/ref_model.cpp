@@ -7,12 +7,6 @@ namespace tb {
 
 namespace {
 
-// Cycles a line's chain may take to drain of failed trackers after the late
-// answer: a base, and a share for every failed op in the chain. Failed trackers
-// were seen to leave about two cycles apart, so each is given four.
-constexpr Cycle kChainDrain = 64;
-constexpr Cycle kChainLeave = 4;
-
 std::string op_text(const OpRecord& o) {
   char buffer[160];
   snprintf(buffer, sizeof buffer, "#%llu(stream %d seq %llu line 0x%llx%s%s)", (unsigned long long)o.uid,
@@ -102,12 +96,56 @@ void RefModel::enter_error_late(int stream, uint64_t after_seq, uint64_t cause) 
   }
 }
 
+void RefModel::quarantine(LineRecord& r, int txn, uint64_t order) {
+  r.quarantined = true;
+  r.quarantine_txn = txn;
+  r.quarantine_order = order;
+  r.drain = ChainDrain();
+}
+
 // Whether an op that links now may find failed trackers left in the chain. If
-// so, it may fail and lengthen the chain itself.
-bool RefModel::behind_drain(LineRecord& r) {
-  if (r.quarantined || Log::cycle > r.quarantine_tail) return false;
-  r.quarantine_tail = std::max(r.quarantine_tail + kChainLeave, Log::cycle + kChainDrain);
+// so, it may fail and lengthen the chain itself. Once the bound has passed with
+// the delays counted so far, the chain has drained for good.
+bool RefModel::behind_drain(LineRecord& r, bool write) {
+  ChainDrain& d = r.drain;
+  if (r.quarantined || !d.open) return false;
+  if (Log::cycle > drain_tail(d)) {
+    d.open = false;
+    debug(1, "ref: failed trackers have left the chain by cycle %llu", (unsigned long long)Log::cycle);
+    return false;
+  }
+  ++d.failed;
+  (write ? d.writes : d.reads) = true;
   return true;
+}
+
+// Latest cycle in which the last failed tracker may leave, with the delays
+// that the AXI acceptances so far allow (interface specification, Timeout and
+// quarantine). The trackers of a chain wait to leave in turn, each from the
+// cycle it becomes head, so every delay is counted once. A tracker is held by
+// at most one line op at a time, so it leaves and sends a failure at most once
+// for each op held at the answer or allocated since.
+Cycle RefModel::drain_tail(const ChainDrain& d) const {
+  if (d.base == kNever) return kNever;
+  uint64_t write_allocs = d.write_pending + writes_accepted_ - d.writes_accepted;
+  uint64_t read_allocs = d.read_pending + reads_accepted_ - d.reads_accepted;
+  uint64_t write_trackers = d.write_held + write_allocs;
+  uint64_t read_trackers = d.read_held + read_allocs;
+
+  // Each failed op, 2 after the op ahead
+  Cycle tail = d.base + 2 * d.failed;
+
+  // Allocation while it has no successor, 2
+  tail += 2 * (write_allocs + read_allocs);
+
+  // Other leave of its side 1, landing 2
+  if (d.writes) tail += 2 * write_trackers;
+  if (d.reads) tail += read_trackers;
+
+  // Failure sent ahead of its own, 1
+  if (d.writes) tail += write_trackers;
+  if (d.reads) tail += read_trackers;
+  return tail;
 }
 
 bool RefModel::may_still_acquire(const OpRecord& o, Cycle sent) const {
@@ -136,6 +174,7 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
   if (!spec.refused) {
     StreamRecord& s = streams_[b.stream];
     for (const LineOpSpec& l : spec.ops) {
+      ++writes_accepted_;
       OpRecord o;
       o.uid = ops_.size();
       o.burst = b.uid;
@@ -170,7 +209,7 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
         s.block_dirty[o.seq / 256] = true;
       }
       bool behind_quarantine = r.quarantined;
-      if (behind_drain(r) && !o.may_fail && !o.must_fail) {
+      if (behind_drain(r, true) && !o.may_fail && !o.must_fail) {
         o.may_fail = true;
         o.chain_may_fail = true;
       }
@@ -522,9 +561,7 @@ void RefModel::acquire_timed_out(int txn) {
   OpRecord& head = ops_[it->second];
   fail_op(head, "timeout");
   LineRecord& r = line_record(head.line);
-  r.quarantined = true;
-  r.quarantine_txn = txn;
-  r.quarantine_order = head.order;
+  quarantine(r, txn, head.order);
 
   // Every op linked behind the quarantined head fails
   bool behind = false;
@@ -555,9 +592,7 @@ void RefModel::writeback_timed_out(uint64_t line, int txn, uint64_t order_limit)
   OpRecord& head = ops_[uid];
   debug(1, "ref: WriteBack of %s times out", op_text(head).c_str());
   enter_error(head.stream, head.seq, head.uid);
-  r.quarantined = true;
-  r.quarantine_txn = txn;
-  r.quarantine_order = head.order;
+  quarantine(r, txn, head.order);
   bool behind = false;
   for (uint64_t p : r.pending) {
     if (p == head.uid) {
@@ -569,19 +604,57 @@ void RefModel::writeback_timed_out(uint64_t line, int txn, uint64_t order_limit)
   fail_reads_behind(r, head.order, "behind a quarantined WriteBack");
 }
 
-void RefModel::late_answer(int txn) {
+void RefModel::late_answer(int txn, bool holds_line) {
   // The quarantined tracker and those failed behind it leave the chain one by
   // one after the answer, and an op that links behind any of them still fails
   for (auto& entry : lines_) {
     LineRecord& r = entry.second;
     if (!r.quarantined || r.quarantine_txn != txn) continue;
-    uint64_t failed = 0;
-    for (uint64_t uid : r.all_ops) failed += ops_[uid].order > r.quarantine_order && ops_[uid].must_fail;
-    for (uint64_t uid : r.reads) failed += reads_[uid].order > r.quarantine_order && reads_[uid].must_fail;
+    ChainDrain& d = r.drain;
+    d = ChainDrain();
+    d.open = true;
+    d.txn = txn;
+    // Answer with no fabric message, 4
+    d.base = holds_line ? kNever : Log::cycle + 4;
+    (txn < kReadTxnBase ? d.writes : d.reads) = true;
+
+    // Count every op behind the quarantined tracker
+    for (uint64_t uid : r.all_ops)
+      if (ops_[uid].order > r.quarantine_order) {
+        ++d.failed;
+        d.writes = true;
+      }
+    for (uint64_t uid : r.reads)
+      if (reads_[uid].order > r.quarantine_order) {
+        ++d.failed;
+        d.reads = true;
+      }
+
+    // Bound the trackers held now and the line ops not yet allocated
+    d.write_held = std::min(write_trackers_, writes_accepted_ - writes_at_reset_);
+    d.read_held = std::min(read_trackers_, reads_accepted_ - reads_at_reset_);
+    for (const BurstRecord& b : bursts_)
+      if (!b.refused && !b.answered && !b.abandoned) d.write_pending += b.ops.size();
+    for (const ReadOpRecord& o : reads_) d.read_pending += !o.answered && !o.abandoned;
+    d.writes_accepted = writes_accepted_;
+    d.reads_accepted = reads_accepted_;
     r.quarantined = false;
-    r.quarantine_tail = Log::cycle + kChainDrain + kChainLeave * failed;
-    debug(1, "ref: late answer on txn %d, %llu failed ops behind it", txn, (unsigned long long)failed);
+    debug(1, "ref: late answer on txn %d, %llu ops behind it, %llu write and %llu read line ops unanswered%s", txn,
+          (unsigned long long)d.failed, (unsigned long long)d.write_pending, (unsigned long long)d.read_pending,
+          holds_line ? ", the line is held until its release" : "");
   }
+}
+
+// The quarantined tracker leaves within a cycle of the CleanEvict or snoop
+// answer that releases the line after its late answer
+void RefModel::line_released(uint64_t line, int txn) {
+  auto it = lines_.find(line);
+  if (it == lines_.end()) return;
+  ChainDrain& d = it->second.drain;
+  if (!d.open || d.base != kNever || (txn >= 0 && txn != d.txn)) return;
+  // CleanEvict flit or snoop answer, 1
+  d.base = Log::cycle + 1;
+  debug(1, "ref: line 0x%llx released after the late answer on txn %d", (unsigned long long)line, d.txn);
 }
 
 void RefModel::ns_data(uint64_t line, int txn, const Line& data, Mask be, bool performed) {
@@ -652,9 +725,7 @@ void RefModel::ns_timed_out(int txn) {
   o.may_fail = true;
   fail_op(o, "WriteNoSnoop timeout");
   LineRecord& r = line_record(o.line);
-  r.quarantined = true;
-  r.quarantine_txn = txn;
-  r.quarantine_order = o.order;
+  quarantine(r, txn, o.order);
 
   // Every op linked behind the quarantined WriteNoSnoop fails
   for (uint64_t uid : r.pending)
@@ -692,13 +763,15 @@ void RefModel::reset() {
     r.epoch = false;
     r.obligations.clear();
     r.quarantined = false;
-    r.quarantine_tail = 0;
+    r.drain = ChainDrain();
   }
   for (StreamRecord& s : streams_) {
     s.invisible.clear();
     s.error = false;
   }
   for (int id = 0; id < 256; ++id) stream_map_[id] = id & 63;
+  writes_at_reset_ = writes_accepted_;
+  reads_at_reset_ = reads_accepted_;
   txn_op_.clear();
   suspects_.clear();
   // Reset empties every chain, answered or not
@@ -797,6 +870,7 @@ uint64_t RefModel::ar_accepted(const BurstSpec& spec) {
   b.ar_cycle = Log::cycle;
   if (!spec.refused) {
     for (const LineOpSpec& l : spec.ops) {
+      ++reads_accepted_;
       ReadOpRecord o;
       o.uid = reads_.size();
       o.burst = b.uid;
@@ -810,7 +884,7 @@ uint64_t RefModel::ar_accepted(const BurstSpec& spec) {
       LineRecord& r = line_record(l.line);
       if (r.quarantined)
         o.must_fail = true;
-      else if (behind_drain(r))
+      else if (behind_drain(r, false))
         o.may_fail = true;
       r.reads.push_back(o.uid);
       b.ops.push_back(o.uid);
@@ -935,9 +1009,7 @@ void RefModel::read_timed_out(int txn) {
   read_failed(txn, "timeout");
   ReadOpRecord& head = reads_[it->second.front()];
   LineRecord& r = line_record(head.line);
-  r.quarantined = true;
-  r.quarantine_txn = txn;
-  r.quarantine_order = head.order;
+  quarantine(r, txn, head.order);
   for (uint64_t uid : r.pending)
     if (ops_[uid].order > head.order && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined read");
   fail_reads_behind(r, head.order, "behind a quarantined read");

@@ -124,6 +124,10 @@ class RefModel {
   std::function<Line(uint64_t line)> home_value;
 
   // Software-visible configuration
+  void set_trackers(int write_trackers, int read_trackers) {
+    write_trackers_ = uint64_t(write_trackers);
+    read_trackers_ = uint64_t(read_trackers);
+  }
   void set_stream_map(int id, int stream) { stream_map_[id & 255] = stream & 63; }
   int stream_of(int id) const { return stream_map_[id & 255]; }
   void stream_error_cleared(uint64_t streams_lo, uint64_t streams_hi);
@@ -156,7 +160,10 @@ class RefModel {
   void bridge_dropped(uint64_t line, const char* source);
   void acquire_failed(int txn, const char* why);
   void acquire_timed_out(int txn);
-  void late_answer(int txn);
+  // A Grant or OK data of ReadShared or ReadUnique leaves the line held until its release
+  void late_answer(int txn, bool holds_line);
+  // A CleanEvict flit of txn, or a snoop answer (txn -1), for the line
+  void line_released(uint64_t line, int txn);
   // The WriteBack carries a write allocated before order_limit
   void writeback_timed_out(uint64_t line, int txn, uint64_t order_limit = kNever);
   void ns_data(uint64_t line, int txn, const Line& data, Mask be, bool performed);
@@ -188,6 +195,24 @@ class RefModel {
   bool faults_expected = false;
 
  private:
+  // Failed trackers that may still be in a line's chain after its late answer
+  struct ChainDrain {
+    bool open = false;
+    int txn = -1;
+    // Leave of the quarantined tracker before any delay, kNever until a held line is released
+    Cycle base = kNever;
+    uint64_t failed = 0;
+    bool writes = false;
+    bool reads = false;
+    // Trackers that may be held at the answer, line ops that may still be allocated then, and the count of
+    // line ops accepted by then
+    uint64_t write_held = 0;
+    uint64_t read_held = 0;
+    uint64_t write_pending = 0;
+    uint64_t read_pending = 0;
+    uint64_t writes_accepted = 0;
+    uint64_t reads_accepted = 0;
+  };
   struct LineRecord {
     Line value{};
     std::deque<uint64_t> pending;
@@ -200,7 +225,7 @@ class RefModel {
     bool quarantined = false;
     int quarantine_txn = -1;
     uint64_t quarantine_order = 0;
-    Cycle quarantine_tail = 0;
+    ChainDrain drain;
     std::vector<uint64_t> reads;
   };
   struct StreamRecord {
@@ -225,7 +250,9 @@ class RefModel {
   void fail_op(OpRecord& o, const char* why);
   void enter_error(int stream, uint64_t after_seq, uint64_t cause);
   void enter_error_late(int stream, uint64_t after_seq, uint64_t cause);
-  bool behind_drain(LineRecord& r);
+  void quarantine(LineRecord& r, int txn, uint64_t order);
+  bool behind_drain(LineRecord& r, bool write);
+  Cycle drain_tail(const ChainDrain& d) const;
   bool may_still_acquire(const OpRecord& o, Cycle sent) const;
   void set_value(LineRecord& r, const Line& v);
   void raise_visible(OpRecord& o, Cycle at);
@@ -256,6 +283,12 @@ class RefModel {
   uint64_t applied_count_ = 0;
   uint64_t failed_bursts_ = 0;
   bool noted_failed_acquire_ = false;
+  uint64_t write_trackers_ = 128;
+  uint64_t read_trackers_ = 128;
+  uint64_t writes_accepted_ = 0;
+  uint64_t reads_accepted_ = 0;
+  uint64_t writes_at_reset_ = 0;
+  uint64_t reads_at_reset_ = 0;
 };
 
 }  // namespace tb

@@ -1119,7 +1119,7 @@ TB_TEST(model_wb_timeout_snoop, 200000) {
   uint64_t dropped = env.home.stats.wb_dropped;
   hold = false;
   env.run_until([&] { return env.home.quiet(); }, 2000, "the WbAck");
-  env.ref.late_answer(0);
+  env.ref.late_answer(0, false);
   expect(env.home.stats.wb_dropped == dropped + 1, "step 12: WriteBack data dropped");
   env.home.hold_request = nullptr;
 
@@ -1431,15 +1431,18 @@ TB_TEST(r2_lost_response, 800000) {
   info("stream 1 writes line 0x%llx, the home never answers", (unsigned long long)x);
   AxiWrite* head = env.axi.write_lines(1, x * 64, 1);
   expect_resp(head, RESP_SLVERR, "the write whose acquire is never answered");
-  // Expect the timeout 16k+2 to 16k+17 cycles after the flit (k is TIMEOUT/16 rounded up); the B path has no
-  // stated latency, so 64 more cycles are allowed
-  uint64_t least = 16 * ((kTimeout + 15) / 16) + 2;
+  // Expect the timeout in its window after the flit, with no other timeout ahead of it. The B path has no
+  // stated latency, so 64 more cycles are allowed.
+  const uint64_t period = timeout_period(kTimeout);
+  const uint64_t least = timeout_earliest(period);
+  const uint64_t most = timeout_latest(period);
   uint64_t waited = head->b_cycle - first_flit;
   info("SLVERR %llu cycles after the acquire flit (timeout due %llu to %llu)", (unsigned long long)waited,
-       (unsigned long long)least, (unsigned long long)(least + 15));
-  if (first_flit == kNever || waited < least || waited > least + 15 + 64)
-    fail("check failed: SLVERR %llu cycles after the acquire, expected %llu to %llu plus at most 64",
-         (unsigned long long)waited, (unsigned long long)least, (unsigned long long)(least + 15));
+       (unsigned long long)least, (unsigned long long)most);
+  if (first_flit == kNever || waited < least || waited > most + 64)
+    fail("check failed: TIMEOUT %u and a write whose acquire is never answered: SLVERR %llu cycles after the acquire "
+         "flit, expected %llu to %llu plus at most 64",
+         kTimeout, (unsigned long long)waited, (unsigned long long)least, (unsigned long long)most);
 
   // Check the log: timeout with the head's stream, ID and line
   expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_TIMEOUT, "timeout logged");
@@ -1571,8 +1574,8 @@ TB_TEST(timeout_rewritten, 800000) {
   env.ref.faults_expected = true;
   const uint64_t base = 0x10900000ull >> 6;
   const uint32_t kTimeout = 120;
-  const uint64_t period = (kTimeout + 7) / 8;
-  const uint64_t reset_period = (TCB_TIMEOUT_RESET + 7) / 8;
+  const uint64_t period = timeout_period(kTimeout);
+  const uint64_t reset_period = timeout_period(TCB_TIMEOUT_RESET);
 
   // Withhold the answer to the first acquire of held_line for held_delay cycles
   uint64_t held_line = 0;
@@ -1648,7 +1651,7 @@ TB_TEST(timeout_rewritten, 800000) {
   hold(base, 3 * kTimeout + 150);
   AxiWrite* first = env.axi.write_lines(0, base * 64, 1);
   if (!wait_b(env, first, 20000)) return;
-  expect_slverr(first, flit, 8 * period + 2, 9 * period + 1, "phase 1");
+  expect_slverr(first, flit, timeout_earliest(period), timeout_latest(period), "phase 1");
   expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_TIMEOUT, "phase 1: timeout logged");
   expect_csr(env, TCB_CNT_TIMEOUTS, 1, "phase 1: CNT_TIMEOUTS counts the timeout");
   recover(base, 0, "phase 1");
@@ -1679,7 +1682,7 @@ TB_TEST(timeout_rewritten, 800000) {
   if (third->answered) fail("check failed: phase 3: B before TIMEOUT was set");
   Cycle enabled = write_timeout(kTimeout);
   if (!wait_b(env, third, 20000)) return;
-  expect_slverr(third, enabled, 1, 9 * period + 1, "phase 3");
+  expect_slverr(third, enabled, 1, timeout_latest(period), "phase 3");
   expect_csr(env, TCB_CNT_TIMEOUTS, 2, "phase 3: CNT_TIMEOUTS counts the timeout");
   recover(base + 2, 2, "phase 3");
   if (Log::failed) return;
@@ -1693,7 +1696,7 @@ TB_TEST(timeout_rewritten, 800000) {
   hold(base + 3, 9 * reset_period + 600);
   AxiWrite* fourth = env.axi.write_lines(3, (base + 3) * 64, 1);
   if (!wait_b(env, fourth, 20000)) return;
-  expect_slverr(fourth, flit, 8 * reset_period + 2, 9 * reset_period + 1, "phase 4");
+  expect_slverr(fourth, flit, timeout_earliest(reset_period), timeout_latest(reset_period), "phase 4");
   expect_csr(env, TCB_CNT_TIMEOUTS, 1, "phase 4: CNT_TIMEOUTS counts the timeout after reset");
   recover(base + 3, 3, "phase 4");
   env.home.acquire_hook = nullptr;

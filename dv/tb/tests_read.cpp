@@ -506,13 +506,16 @@ TB_TEST(read_errors, 800000) {
   AxiRead* slow = env.axi.read_lines(20, x * 64, 1);
   if (!wait_r(env, slow, 20000)) return;
   expect(slow->failed(), "timed-out read answered SLVERR");
-  uint64_t least = 16 * ((kTimeout + 15) / 16) + 2;
+  const uint64_t period = timeout_period(kTimeout);
+  const uint64_t least = timeout_earliest(period);
+  const uint64_t most = timeout_latest(period);
   uint64_t waited = slow->first_r_cycle - first_sent;
   info("read timeout: SLVERR %llu cycles after the acquire (timeout due %llu to %llu)", (unsigned long long)waited,
-       (unsigned long long)least, (unsigned long long)(least + 15));
-  if (first_sent == kNever || waited < least || waited > least + 15 + 64)
-    fail("check failed: SLVERR %llu cycles after the acquire, expected %llu to %llu plus at most 64",
-         (unsigned long long)waited, (unsigned long long)least, (unsigned long long)(least + 15));
+       (unsigned long long)least, (unsigned long long)most);
+  if (first_sent == kNever || waited < least || waited > most + 64)
+    fail("check failed: TIMEOUT %u and a read whose data is withheld: SLVERR %llu cycles after the acquire, expected "
+         "%llu to %llu plus at most 64",
+         kTimeout, (unsigned long long)waited, (unsigned long long)least, (unsigned long long)most);
   expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_TIMEOUT, "read timeout logged");
   expect_csr(env, TCB_CNT_TIMEOUTS, 1, "CNT_TIMEOUTS counts the read timeout");
 
@@ -573,9 +576,9 @@ void r_stall_run(Env& env, const Args& args, LostOp where) {
   env.ref.faults_expected = true;
   env.axi.rready_prob = 0.6 + 0.1 * double(env.rng.range(0, 4));
   const uint32_t kTimeout = 200;
-  const uint64_t period = (kTimeout + 7) / 8;
-  const uint64_t window_lo = 8 * period + 2;
-  const uint64_t window_hi = 9 * period + 1;
+  const uint64_t period = timeout_period(kTimeout);
+  const uint64_t window_lo = timeout_earliest(period);
+  const uint64_t window_hi = timeout_latest(period);
   env.set_timeout(kTimeout);
   env.set_window(4);
   const int trackers = env.dut.num_rt();
