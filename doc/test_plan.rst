@@ -126,6 +126,9 @@ Features
    * - Per-ID R order for reads, refused ARs and atomics
      - ``r_order_one_id``, ``atomic_read_r_order``, ``tb_rd_return``
      - ``cov_atomic_and_ar_one_id``, ``cov_r_backpressure``
+   * - Round robin by ID on B, and on R at burst boundaries
+     - ``b_id_turns``, ``b_round_robin``, ``r_round_robin``
+     - none
    * - Atomics of every opcode and size
      - ``atomic_ops``, ``atomic_counter``, ``tb_atomic``
      - ``cov_atomic_fetch_add``, ``cov_atomic_swap``,
@@ -289,6 +292,26 @@ Corner cases
    * - A stream map write while AWs of the ID are in flight
      - ``tb_ingress``
      -
+   * - A ``STREAM_MAP`` write that moves an ID between a clean stream and one
+       in the error state, with AWs of the ID from the write's setup cycle to
+       two cycles after its access. An AW accepted up to the access cycle must
+       be answered for the old stream, and a later one for the new stream, as
+       BRESP tells
+     - ``stream_map_same_cycle``
+     - none
+   * - An AW and an AR accepted in one cycle, as an atomic and a read of its
+       line on one ID, a write and a read of one line on two streams, and a
+       write and a read of one line on two IDs of one stream. The read must
+       return the AW's data, R must return the atomic first, and the
+       ReadShared must not leave before the write's WriteBack. At least a
+       sixth of the rounds of each kind must have both in one cycle
+     - ``aw_ar_same_cycle``
+     - none
+   * - W offered ahead of AW for full-line, narrow, FIXED, refused and atomic
+       bursts, from the first cycle after a reset. No W beat may be taken
+       earlier than 3 cycles after the AW of its burst
+     - ``w_after_aw``
+     - none
    * - The burst table and the R order table filled, at 32 and at 128
        entries. With BREADY low, AWs must stop exactly at the write limit of
        the interface and be taken again after the first B. With RREADY low and
@@ -296,6 +319,28 @@ Corner cases
        ARs alone and be taken again once R moves
      - ``tb_ingress``, ``tb_rd_return``
      - ``c_table_full`` (ingress and R return checkers)
+   * - The burst table and the R order table filled at the top level. With
+       BREADY low, exactly ``NUM_WT`` + 3 bursts must be accepted and not
+       answered, and each B taken must let exactly one more AW in. With RREADY
+       low, the reads have 64 one-byte beats each, so that none can have its
+       last beat issued. Between ``NUM_RT`` - 1 and ``NUM_RT`` + 1 ARs must
+       then be accepted and not answered, because up to two can wait in
+       ingress, and ARs must be taken again as reads complete. ``RESV_RD`` is
+       cleared so that every read finds a tracker
+     - ``aw_accept_limit``, ``ar_accept_limit``
+     - none
+   * - B and R of three to eight IDs, every response ready before BREADY or
+       RREADY rises, with BREADY or RREADY paced in half the rounds. R is
+       first held by a 256-beat burst, so that the other bursts are ready by
+       the next pick. Between two turns of one ID, every other ID that still
+       has a response must be served exactly once
+     - ``b_round_robin``, ``r_round_robin``
+     - none
+   * - RREADY held high while every read burst is ready, with bursts of 1 to
+       8 beats, and in the last rounds one-beat bursts only. No cycle may pass
+       without an R beat between the first beat and the last
+     - ``r_beat_per_cycle``
+     - none
    * - RVALID low while a burst can go, at 32 and at 128 read trackers. The
        testbench decides in each cycle from its own model whether a beat can
        go. That is the case when the begun burst's next line op is ready, when
@@ -328,6 +373,13 @@ Corner cases
        cycle with ``rst_n`` low, the first one included, that every ready,
        valid and credit output and ``irq`` are low
      - ``apb_reset_overlap``, and every test that resets the bridge
+     - none
+   * - Inputs replaced in every cycle of mixed traffic and through a reset,
+       one channel's inputs at a time or all of them, while the bridge is
+       evaluated again before the clock edge. No output may change. With
+       ``rst_n`` taken low instead, the ready, valid and credit outputs and
+       ``irq`` must fall and every other output must hold
+     - ``no_comb_path``
      - none
    * - Latency-class writes on four streams, in bursts of four, while bulk
        bursts keep uncommitted writes in the other 60 streams, over 8 seeds.
