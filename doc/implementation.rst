@@ -335,9 +335,10 @@ Every unit below was laid out on 2026-12-21 from the release RTL of that unit
 with ``make pnr PNR_UNIT=<unit>``. The flow times were taken with
 ``NUM_CORES=3`` (the line buffer with 8) on a shared 8-core machine under a
 load average of 15 to 30. The QoS arbiter and the fabric interface were laid
-out together with ``NUM_CORES=8`` each on the same machine, and their peak
-memory is the largest resident size of one process of the flow. Peak memory
-is not recorded for the first four units.
+out together with ``NUM_CORES=8`` each on the same machine, and so were the
+conflict CAM and the read tracker. Their peak memory is the largest resident
+size of one process of the flow. Peak memory is not recorded for the first
+four units.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns
    :header-rows: 1
@@ -425,25 +426,25 @@ is not recorded for the first four units.
      - shared testbench passes
      - 2026-12-21
    * - ``tcb_conflict_cam``
-     - reached detailed routing, not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 25,470
+     - 4,037.6 um²
+     - +661.0 / +1,115.5 ps
+     - +13.7 / +7.9 ps
+     - 0
+     - 86 min
+     - 11.4 GB
+     - shared testbench passes
+     - 2026-12-21
    * - ``tcb_rd_tracker``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 31,407
+     - 4,100.1 um²
+     - +171.4 / +554.7 ps
+     - +45.1 / +28.6 ps
+     - 0
+     - 87 min
+     - 11.6 GB
+     - shared testbench passes
+     - 2026-12-21
    * - ``tcb_rd_return``
      - not run
      -

@@ -110,7 +110,7 @@ configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
 | Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +128.7 ps, 911,080 cells, no port-to-port path | `make synth` |
 | Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +174.8 ps, 385,097 cells, no port-to-port path | `make synth SYN_SIZE=layout` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: 7 of 13 units pass (snoop handler, progress monitor, atomic unit, CSR block, line buffer, QoS arbiter, fabric interface), with the worst setup slack +1.8 ps (CSR block, WC) and the worst hold slack +3.0 ps (fabric interface, WC) | `make pnr` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: 9 of 13 units pass (snoop handler, progress monitor, atomic unit, CSR block, line buffer, QoS arbiter, fabric interface, conflict CAM, read tracker), with the worst setup slack +1.8 ps (CSR block, WC) and the worst hold slack +3.0 ps (fabric interface, WC) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists at seed 1, and the routed netlists of the laid-out units | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis | `make gate-test` |
 
@@ -162,7 +162,7 @@ synthesis, layout and gate-level targets run outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. No test is listed there now.
 
-- Only 7 of the 13 units have passed `make pnr` (the conflict CAM, read tracker, R return, write tracker, ingress and ordering engine have not), because each layout takes about two hours and most of the machine's memory, so only two run at a time, and the write tracker and the ordering engine, over 40,000 cells at 32/32, need a split into their replicated block and the rest.
+- Only 9 of the 13 units have passed `make pnr` (the R return unit, write tracker, ingress and ordering engine have not), because each layout takes one and a half to two hours and most of the machine's memory, so at most two run at a time. The ordering engine, over 40,000 cells at 32/32, is laid out with its stream context hardened as a block, a route that has not yet run past the block's synthesis.
 - The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
 - `qos_latency_bulk_backpressure` took 152 cycles to B at seed 692295908, because its home also withholds acquire credits, which the bound does not cover (95 cycles counting only cycles with a free acquire credit).
 - With one CompAck credit returned slowly, the next acquire of a line whose bulk CompAck is owed can time out at the reset value of `TIMEOUT`, because the home holds that acquire until the CompAck arrives, which can take thousands of cycles (`compack_credit_one` keeps `TIMEOUT` and would fail at such a seed).
