@@ -433,8 +433,15 @@ Corner cases
        the same lines, Retry, Error and error data. The test prints a count
        for each of these items and fails when one of them is zero, or when
        fewer than two IDs or streams carried writes, reads or atomics. Every
-       snoop must also be answered within the bound of 8 cycles
-     - ``mixed_traffic``
+       snoop must also be answered within the bound of 8 cycles.
+       ``mixed_traffic_faults`` adds Error answers on every region, relaxed
+       streams included, and acquires and WriteNoSnoops that the home
+       withholds past a lowered ``TIMEOUT`` and answers late or only at the
+       end of a segment. It also changes the reservations under load and the
+       ring layout on the idle bridge, and checks that a ring context write
+       is ignored while a write holds a ring entry and that ``CNT_TIMEOUTS``
+       counts exactly the withheld requests
+     - ``mixed_traffic``, ``mixed_traffic_faults``
      - none of its own
 
 

@@ -101,6 +101,9 @@ class AxiMaster {
 
   bool idle() const;
   size_t outstanding_writes() const { return writes_outstanding_; }
+  // Queued and not yet presented on AW or AR
+  size_t queued_writes() const { return aw_queue_.size(); }
+  size_t queued_reads() const { return ar_queue_.size(); }
   uint64_t aw_count() const { return aw_count_; }
   uint64_t b_count() const { return b_count_; }
   uint64_t b_slverr() const { return b_slverr_; }

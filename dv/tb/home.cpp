@@ -953,6 +953,7 @@ void Home::begin_bridge_acquire(Txn* t) {
     info.txn = t->txn;
     info.op = t->op;
     info.attempt = attempts_[t->txn];
+    info.certain = certain;
     acquire_hook(info, d);
   }
   t->decision = d;
@@ -1004,6 +1005,13 @@ void Home::send_answer(Txn* t, Answer a) {
         out_dat_.push_back({t->txn, false, Log::cycle, t});
       return;
   }
+}
+
+void Home::answer_withheld() {
+  for (Txn* t : live_)
+    if (t->phase == Txn::LATE_WAIT && t->ready == kNever) t->ready = Log::cycle;
+  for (OutRsp& r : out_rsp_)
+    if (r.ready == kNever && req_age_[r.txn].withheld) r.ready = Log::cycle;
 }
 
 void Home::finish_txn(Txn* t) {

@@ -40,6 +40,8 @@ struct RequestInfo {
   int txn = 0;
   int op = 0;
   int attempt = 0;
+  // The reference knows which line op the acquire is for
+  bool certain = true;
 };
 
 struct HomeConfig {
@@ -111,6 +113,8 @@ class Home {
 
   // Withhold the credit returns of one class until the given cycle
   void stall_credits(int cls, Cycle until) { stall_until_[cls] = until; }
+  // Send every answer withheld for good (late_delay kNever) now
+  void answer_withheld();
 
   // Directed CPU work
   void cpu_op(int cpu, CpuOp op);

@@ -70,8 +70,8 @@ void RefModel::enter_error(int stream, uint64_t after_seq, uint64_t cause) {
   for (auto it = s.invisible.upper_bound(after_seq); it != s.invisible.end(); ++it) {
     OpRecord& o = ops_[it->second];
     if (o.applied || o.must_fail) continue;
-    // A relaxed write may have committed before the failure retired
-    if (o.relaxed && !o.nosnoop) {
+    // A relaxed write may have committed before the failure retired, a WriteNoSnoop included
+    if (o.relaxed) {
       o.may_fail = true;
     } else {
       o.must_fail = true;
@@ -158,10 +158,69 @@ bool RefModel::may_still_acquire(const OpRecord& o, Cycle sent) const {
 
 void RefModel::fail_op(OpRecord& o, const char* why) {
   debug(1, "ref: line op %s fails (%s)", op_text(o).c_str(), why);
+  o.error_before = streams_[o.stream].error;
+  o.cause_before = streams_[o.stream].cause;
   o.must_fail = true;
   o.doomed_by = o.uid;
   fence_changed(o);
   enter_error(o.stream, o.seq, o.uid);
+}
+
+void RefModel::fail_behind(OpRecord& o, const char* why) {
+  // An op already answered has become visible or failed and retired, perhaps long ago.
+  // The burst of an op being accepted is not recorded yet.
+  if (o.burst < bursts_.size() && bursts_[o.burst].answered) return;
+  o.quarantine_failed = true;
+  if (!o.must_fail) fail_op(o, why);
+}
+
+// A line op links at its allocation, which can come well after its AXI
+// handshake, so one failed behind a quarantine and not yet answered may link
+// only after the late answer, once the chain has drained, and then acquire as
+// usual. It may fail or not, and so may the writes its failure doomed.
+void RefModel::reopen_behind(LineRecord& r) {
+  std::vector<uint64_t> reopened;
+  for (uint64_t uid : r.all_ops) {
+    OpRecord& o = ops_[uid];
+    if (!o.quarantine_failed) continue;
+    o.quarantine_failed = false;
+    const BurstRecord& b = bursts_[o.burst];
+    if (b.answered || b.abandoned || (o.must_fail && o.doomed_by != o.uid)) continue;
+    debug(1, "ref: line op %s may link after the late answer", op_text(o).c_str());
+    o.must_fail = false;
+    o.may_fail = true;
+    o.chain_may_fail = true;
+    o.doomed_by = kNever;
+    fence_changed(o);
+    for (auto& entry : streams_[o.stream].invisible) {
+      OpRecord& younger = ops_[entry.second];
+      if (younger.doomed_by != uid) continue;
+      younger.must_fail = false;
+      younger.may_fail = true;
+      younger.doomed_by = kNever;
+      fence_changed(younger);
+    }
+    reopened.push_back(uid);
+  }
+
+  // Undo the error states the reopened ops entered, newest first
+  for (auto it = reopened.rbegin(); it != reopened.rend(); ++it) {
+    const OpRecord& o = ops_[*it];
+    StreamRecord& s = streams_[o.stream];
+    if (s.cause != o.uid) continue;
+    s.error = o.error_before;
+    s.cause = o.cause_before;
+  }
+
+  for (uint64_t uid : r.reads) {
+    ReadOpRecord& o = reads_[uid];
+    if (!o.quarantine_failed) continue;
+    o.quarantine_failed = false;
+    if (o.answered || o.abandoned) continue;
+    o.must_fail = false;
+    o.may_fail = true;
+    o.left = false;
+  }
 }
 
 uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
@@ -200,7 +259,7 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
       // The bridge enters the error state when the failed write retires, so a
       // relaxed write that arrives before that may still commit
       if (s.error) {
-        if (o.relaxed && !o.nosnoop) {
+        if (o.relaxed) {
           o.may_fail = true;
         } else {
           o.must_fail = true;
@@ -221,8 +280,8 @@ uint64_t RefModel::aw_accepted(const BurstSpec& spec) {
       debug(3, "ref: line op %s mask %016llx%s", op_text(o).c_str(), (unsigned long long)o.mask,
             o.must_fail ? " (fails)" : "");
       if (behind_quarantine) {
-        fail_op(ops_.back(), "behind a quarantined head");
-        fail_reads_behind(r, ops_.back().order, "behind a write that failed behind a quarantined head");
+        fail_behind(ops_.back(), "behind a quarantined head");
+        fail_reads_behind(r, ops_.back().order, false, "behind a write that failed behind a quarantined head");
       }
     }
   }
@@ -276,16 +335,12 @@ void RefModel::b_received(uint64_t burst_uid, int resp) {
     if (!any_must && !any_may)
       fail("ref: burst on ID 0x%02x stream %d answered SLVERR, none of its line ops can fail", b.id, b.stream);
 
-    // Only a line op that linked behind failed trackers can explain the failure
+    // A failed write puts its stream in the error state when it retires, which is before its B
     uint64_t cause = kNever;
-    bool other_may = false;
-    for (uint64_t uid : b.ops) {
-      const OpRecord& o = ops_[uid];
-      if (o.chain_may_fail && cause == kNever) cause = uid;
-      other_may |= o.may_fail && !o.chain_may_fail;
-    }
-    if (!any_must && !other_may && cause != kNever) {
-      debug(1, "ref: line op %s failed behind failed trackers", op_text(ops_[cause]).c_str());
+    for (uint64_t uid : b.ops)
+      if (ops_[uid].may_fail && cause == kNever) cause = uid;
+    if (!any_must && cause != kNever) {
+      debug(1, "ref: line op %s or a younger one of its burst failed", op_text(ops_[cause]).c_str());
       enter_error_late(b.stream, ops_[cause].seq, cause);
     }
   }
@@ -570,9 +625,9 @@ void RefModel::acquire_timed_out(int txn) {
       behind = true;
       continue;
     }
-    if (behind && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined head");
+    if (behind && !ops_[uid].must_fail) fail_behind(ops_[uid], "behind a quarantined head");
   }
-  fail_reads_behind(r, head.order, "behind a quarantined head");
+  fail_reads_behind(r, head.order, true, "behind a quarantined head");
 }
 
 void RefModel::writeback_timed_out(uint64_t line, int txn, uint64_t order_limit) {
@@ -599,9 +654,9 @@ void RefModel::writeback_timed_out(uint64_t line, int txn, uint64_t order_limit)
       behind = true;
       continue;
     }
-    if (behind && !ops_[p].must_fail) fail_op(ops_[p], "behind a quarantined head");
+    if (behind && !ops_[p].must_fail) fail_behind(ops_[p], "behind a quarantined head");
   }
-  fail_reads_behind(r, head.order, "behind a quarantined WriteBack");
+  fail_reads_behind(r, head.order, true, "behind a quarantined WriteBack");
 }
 
 void RefModel::late_answer(int txn, bool holds_line) {
@@ -642,6 +697,7 @@ void RefModel::late_answer(int txn, bool holds_line) {
     debug(1, "ref: late answer on txn %d, %llu ops behind it, %llu write and %llu read line ops unanswered%s", txn,
           (unsigned long long)d.failed, (unsigned long long)d.write_pending, (unsigned long long)d.read_pending,
           holds_line ? ", the line is held until its release" : "");
+    reopen_behind(r);
   }
 }
 
@@ -729,8 +785,8 @@ void RefModel::ns_timed_out(int txn) {
 
   // Every op linked behind the quarantined WriteNoSnoop fails
   for (uint64_t uid : r.pending)
-    if (ops_[uid].order > o.order && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined WriteNoSnoop");
-  fail_reads_behind(r, o.order, "behind a quarantined WriteNoSnoop");
+    if (ops_[uid].order > o.order && !ops_[uid].must_fail) fail_behind(ops_[uid], "behind a quarantined WriteNoSnoop");
+  fail_reads_behind(r, o.order, true, "behind a quarantined WriteNoSnoop");
 }
 
 void RefModel::cpu_store(int cpu, uint64_t line, const Line& data, Mask mask) {
@@ -883,7 +939,7 @@ uint64_t RefModel::ar_accepted(const BurstSpec& spec) {
       o.nosnoop = spec.user & USER_NOSNOOP;
       LineRecord& r = line_record(l.line);
       if (r.quarantined)
-        o.must_fail = true;
+        o.must_fail = o.quarantine_failed = true;
       else if (behind_drain(r, false))
         o.may_fail = true;
       r.reads.push_back(o.uid);
@@ -897,14 +953,25 @@ uint64_t RefModel::ar_accepted(const BurstSpec& spec) {
   return b.uid;
 }
 
-void RefModel::fail_reads_behind(LineRecord& r, uint64_t order, const char* why) {
+void RefModel::fail_reads_behind(LineRecord& r, uint64_t order, bool cross, const char* why) {
   for (uint64_t uid : r.reads) {
     ReadOpRecord& o = reads_[uid];
-    if (o.order <= order || o.answered || o.abandoned || o.must_fail) continue;
+    if (o.answered || o.abandoned || o.must_fail) continue;
+    // Reads are allocated apart from writes, so a read accepted on either side
+    // of a write may have linked behind it, unless it has left the chain
+    if (cross) {
+      if (o.left) continue;
+      debug(1, "ref: read line op %llu of line 0x%llx may fail (%s)", (unsigned long long)uid,
+            (unsigned long long)o.line, why);
+      o.may_fail = true;
+      continue;
+    }
+    if (o.order <= order) continue;
     debug(1, "ref: read line op %llu of line 0x%llx fails (%s)", (unsigned long long)uid, (unsigned long long)o.line,
           why);
     o.must_fail = true;
     o.left = true;
+    o.quarantine_failed = true;
   }
 }
 
@@ -1010,9 +1077,22 @@ void RefModel::read_timed_out(int txn) {
   ReadOpRecord& head = reads_[it->second.front()];
   LineRecord& r = line_record(head.line);
   quarantine(r, txn, head.order);
-  for (uint64_t uid : r.pending)
-    if (ops_[uid].order > head.order && !ops_[uid].must_fail) fail_op(ops_[uid], "behind a quarantined read");
-  fail_reads_behind(r, head.order, "behind a quarantined read");
+  // Writes are allocated apart from reads, so a write accepted on either side of
+  // the read may be ahead of it or behind it. Every op ahead of the read left the
+  // chain before the read acquired, so a write that no release has shown is behind it.
+  for (uint64_t uid : r.pending) {
+    OpRecord& o = ops_[uid];
+    if (o.must_fail || o.ns_sent) continue;
+    if (!o.maybe_applied) {
+      fail_behind(o, "behind a quarantined read");
+      continue;
+    }
+    debug(1, "ref: line op %s may fail behind a quarantined read", op_text(o).c_str());
+    o.may_fail = true;
+    o.chain_may_fail = true;
+    fence_changed(o);
+  }
+  fail_reads_behind(r, head.order, false, "behind a quarantined read");
 }
 
 void RefModel::read_returned(uint64_t read_uid, int resp, const Line& v, Mask mask, Cycle first_beat) {
@@ -1031,6 +1111,8 @@ void RefModel::read_returned(uint64_t read_uid, int resp, const Line& v, Mask ma
     if (!o.must_fail && !o.may_fail)
       fail("ref: read of line 0x%llx on ID 0x%02x answered SLVERR, but no Error, timeout or quarantine hit it",
            (unsigned long long)o.line, o.id);
+    // A failed read never acquires again
+    o.left = true;
     return;
   }
   if (o.must_fail) {

@@ -41,6 +41,10 @@ struct OpRecord {
   bool obligated = false;
   int acquires = 0;
   uint64_t doomed_by = kNever;
+  // Failed behind a quarantine, and the stream's error state before its own failure
+  bool quarantine_failed = false;
+  bool error_before = false;
+  uint64_t cause_before = kNever;
 
   // Atomic: opcode and location, the old values the reference allows, and R
   int atop = 0;
@@ -71,6 +75,7 @@ struct ReadOpRecord {
   bool maybe_left = false;
   bool answered = false;
   bool abandoned = false;
+  bool quarantine_failed = false;
 };
 
 struct ReadBurstRecord {
@@ -248,6 +253,8 @@ class RefModel {
   void check_older_visible(const OpRecord& w, const char* where);
   void resolve_obligations(uint64_t line, const char* source);
   void fail_op(OpRecord& o, const char* why);
+  void fail_behind(OpRecord& o, const char* why);
+  void reopen_behind(LineRecord& r);
   void enter_error(int stream, uint64_t after_seq, uint64_t cause);
   void enter_error_late(int stream, uint64_t after_seq, uint64_t cause);
   void quarantine(LineRecord& r, int txn, uint64_t order);
@@ -258,7 +265,7 @@ class RefModel {
   void raise_visible(OpRecord& o, Cycle at);
   void fence_changed(const OpRecord& o);
   Cycle fence_bound(int stream, uint64_t seq_bound);
-  void fail_reads_behind(LineRecord& r, uint64_t order, const char* why);
+  void fail_reads_behind(LineRecord& r, uint64_t order, bool cross, const char* why);
   void read_failed(int txn, const char* why);
   void read_timed_out(int txn);
   void setup_atomic(OpRecord& o, const BurstSpec& spec);
