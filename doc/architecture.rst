@@ -1027,18 +1027,34 @@ become head and acquire first. An op that links after the head has left is not
 failed and acquires as usual. A link returned in the head's leave cycle was
 resolved before the leave, so that op is linked behind the head and must fail.
 
-A tracker sees a link only when the CAM returns it, three cycles after the
-insert, and its leave goes out in the cycle after the pick. A chain-failed
-read or write that has no successor yet therefore picks its leave only when no
-insert (a write or read allocation) was made two or three cycles before the
-pick, because such an insert can still link behind it in the pick or the leave
-cycle. This delays only the freeing of that tracker, since an op that does link
-behind it ends the wait. The CAM signals these inserts to both tracker arrays
-on ``insert_pending``, which is set while an insert is in its resolve stage or
-returns its link. In the write tracker a copy landing takes the leave port
-ahead of a picked leave. A picked leave of a chain-failed write that a landing
-holds back is dropped and picked again, because the insert check covers only a
-leave in the cycle after the pick.
+A tracker sees a link only when the CAM returns it. An insert made in cycle
+*i* is compared with the table in *i*\ +1, finds its tail and sees the leaves
+of *i*\ +2, and returns its link in *i*\ +3. A tracker that picks its leave
+in cycle *p* leaves in *p*\ +1. A link that names it in *p* is recorded only
+at the end of the pick cycle, and one in *p*\ +1 arrives as it leaves, so in
+either case the failure would reach the new successor late or never. These
+links belong to inserts made in *p*\ -3 and *p*\ -2. An insert made in
+*p*\ -1 resolves in the leave cycle and becomes head, and a later one no
+longer finds the tracker in the table.
+
+A chain-failed read or write that has no successor yet therefore picks its
+leave only when no insert to its line was made two or three cycles before the
+pick. The CAM flags these inserts per entry on ``insert_match_w`` and
+``insert_match_r``. An entry is flagged in the resolve stage of an insert
+whose compare matched it in the table, and again in the next cycle, in which
+the insert returns its link. A linked tracker has been in the table since
+before its link, so every insert to its line matches it. The predecessor that
+the compare stage bypasses is an insert of the cycle before, which is not yet
+linked and cannot pick a leave. Inserts to other lines do not delay the
+tracker. An insert to its line links behind it, or behind an op whose link to
+it is on its way, so the wait lasts two cycles and then the tracker waits for
+its failure to be sent. A tracker that has not failed ignores the flags, so
+they change nothing until a request times out.
+
+In the write tracker a copy landing takes the leave port ahead of a picked
+leave. A picked leave of a chain-failed write that a landing holds back is
+dropped and picked again, because the insert check covers only a leave in the
+cycle after the pick.
 
 The leave bound of the interface comes from these stages. A late answer on the
 fabric port in cycle *c* reaches the tracker at *c*\ +1, and the quarantine
@@ -1066,12 +1082,13 @@ leave that a landing drops is picked again, which costs it a second cycle. Each
 side's walker sends one failure per cycle, round robin, so a tracker whose
 successor links late waits a cycle for its own send and one for every other
 send, of which there are at most one fewer than the trackers of the side. A
-tracker without a successor waits while ``insert_pending`` is high, two cycles
-for every allocation cycle. The landings and the allocations have no limit of
-their own, so no fixed number of cycles holds for every traffic pattern. The
-tracker checkers count each of these delays as it happens and assert the bound
-for every chain-failed tracker, counted from the end of its quarantine, from the
-release of its line, or from the cycle in which it becomes head.
+tracker without a successor waits two cycles after each insert to its line,
+and the op of that insert then fails behind it. The landings and the
+allocations to the line have no limit of their own, so no fixed number of
+cycles holds for every traffic pattern. The tracker checkers count each of
+these delays as it happens and assert the bound for every chain-failed
+tracker, counted from the end of its quarantine, from the release of its line,
+or from the cycle in which it becomes head.
 
 The CSR block has an error port for each tracker array. It counts every report
 of a cycle in ``CNT_ERRORS`` and logs the first by a fixed order: write
@@ -1100,11 +1117,12 @@ trackers, read trackers, ingress, ring context.
      - in
      - Read tracker of a read link, recorded as the successor of its write
        predecessor.
-   * - ``insert_pending``
+   * - ``insert_match_w``, ``insert_match_r``
      - ``tcb_conflict_cam``
      - out
-     - A write or read insert has its link still to come. It drives
-       ``insert_pending`` of both tracker arrays.
+     - Entries whose line a write or read insert of two or three cycles
+       before matched in the table, while its link is still to come. They
+       drive ``insert_match_vec`` of the write and of the read tracker array.
    * - ``m_poison_valid``, ``m_poison_idx``
      - ``tcb_rd_tracker``
      - out

@@ -743,12 +743,13 @@ the rule as well.
        its stream does not enter the error state.
      - minor
      - A chain-failed read with no successor picks its leave only when no
-       CAM insert was made two or three cycles before, because the link of
-       such an insert can still arrive in the pick or the leave cycle. An op
-       that links behind it ends the wait, and the read leaves after the
-       failure has been sent. The entry checker asserts that a chain-failed
-       read leaves only after its successor was sent the failure and that no
-       op links behind it in its leave cycle (``a_leave_after_failure``).
+       CAM insert to its line was made two or three cycles before, because
+       the link of such an insert can still arrive in the pick or the leave
+       cycle. An op that links behind it ends the wait, and the read leaves
+       after the failure has been sent. The entry checker asserts that a
+       chain-failed read leaves only after its successor was sent the failure
+       and that no op links behind it in its leave cycle
+       (``a_leave_after_failure``).
      - ``tb_rd_tracker`` at 4 and 128 trackers (a link in the pick cycle and
        in the leave cycle, and on every leave of the random traffic the
        model checks that a write behind a failed read was sent the failure)
@@ -795,10 +796,11 @@ the rule as well.
        the failure, so a younger write acquires, commits, gets OKAY and its
        stream does not enter the error state.
      - minor
-     - The conflict CAM flags an insert of either tracker in the last three
-       cycles (``insert_pending``), and the write tracker takes that flag as
-       the read tracker does. A chain-failed write with no successor picks its
-       leave only when no insert was made two or three cycles before. A
+     - The conflict CAM flags the entries of the line of an insert of either
+       tracker made two or three cycles before (``insert_match_w``,
+       ``insert_match_r``), and the write tracker takes that flag as the read
+       tracker does. A chain-failed write with no successor picks its leave
+       only when no insert to its line was made two or three cycles before. A
        picked leave of a chain-failed write that a copy landing holds back is
        dropped and picked again. The entry checker asserts
        ``a_leave_after_failure`` as on the read side.
@@ -847,3 +849,21 @@ the rule as well.
        flag, no park, or a resume behind new bursts, each applied to a
        copy, fails ``tb_rd_return``, and a flag without the chain-failed
        reads fails ``tb_rd_tracker``.
+   * - RV-7
+     - Working out the leave bound of failed trackers after a late answer
+       showed that a chain-failed tail without a successor waited while an
+       insert to any line was pending. A write times out, six writes fail
+       behind it, and its late Error comes while reads of other lines
+       allocate a line op in nearly every cycle. The last failed write never
+       leaves, and a write to the line accepted long after the Error still
+       gets SLVERR.
+     - serious
+     - The conflict CAM flags, for two cycles, the entries that an insert
+       matched in the table (``insert_match_w``, ``insert_match_r``), and a
+       chain-failed tail waits only while its own flag is high. An op that
+       links in the pick or leave cycle still matched the tail in the table,
+       so the rule of RV-1 and RV-4 holds. The CAM checker recomputes the
+       flags from the insert addresses (``a_insert_match``), and the tracker
+       checkers assert the leave bound of the interface (``a_leave_bound``).
+     - ``late_answer_under_load`` (fails on the earlier RTL at seeds 1 to 8),
+       ``tb_conflict_cam``, ``tb_wr_tracker`` and ``tb_rd_tracker``

@@ -1442,13 +1442,16 @@ is the write tracker array or the read tracker array.
    * - Its side sends a failure to a successor while its own successor has not
        yet been sent the failure
      - 1
-   * - A line op of either side is allocated while the tracker has no
-       successor
+   * - A line op of either side to the same line is allocated while the
+       tracker has no successor
      - 2
 
-Because allocations to any line delay the last op of the chain, that op stays
-in the chain while line ops are allocated in at least every other cycle, and
-its line fails every new op until two cycles in a row pass with no allocation.
+Line ops to other lines delay a failed tracker only through the leaves and
+landings of its side. For example, when a late Error ends the quarantine of a
+write with six failed writes behind it and no other event of the table comes
+on the write side, a write to the line that is accepted more than 16 cycles
+after the Error gets OKAY, however many reads of other lines are allocated in
+that time.
 
 A WriteBack that times out belongs to a line op that has already become
 visible and retired, so no AXI response changes and the line op keeps its

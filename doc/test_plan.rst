@@ -235,6 +235,14 @@ Corner cases
      - ``late_answer_chain``, ``dr11_late_response``, ``read_errors``,
        ``atomic_errors``, ``timeout_rewritten``, ``model_wb_timeout_snoop``
      - ``cov_rel_write_clean_evict``
+   * - A write times out with six writes failed behind it, and its late Error
+       comes while reads of other lines allocate a line op in nearly every
+       cycle. Read acquires must come at most 2 cycles apart from the Error
+       until a write to the line that is accepted more than 16 cycles after
+       the Error, and that write must get OKAY. The line is then read back
+       against the reference model
+     - ``late_answer_under_load``
+     - ``cov_write_timeout``
    * - ``TIMEOUT`` written by software while acquires are outstanding. It is
        set to 120, then to 0 while an acquire is answered after 300 cycles,
        and to 120 again while an acquire sent at 0 waits. After a reset the

@@ -29,10 +29,11 @@ module tcb_conflict_cam #(
     output wire                        m_rlink_head,
     output wire [$clog2(NUM_WT)+1-1:0] m_rlink_pred,
 
-    // Chain heads, and an insert whose link is still on its way
+    // Chain heads, and the entries of a line whose insert has its link still on its way
     output wire [NUM_WT-1:0] head_w,
     output wire [NUM_RT-1:0] head_r,
-    output wire              insert_pending,
+    output wire [NUM_WT-1:0] insert_match_w,
+    output wire [NUM_RT-1:0] insert_match_r,
 
     // Head removal
     input wire                      s_wleave_valid,
@@ -410,12 +411,24 @@ module tcb_conflict_cam #(
     rlink_pred_reg <= rlink_pred_next;
   end
 
-  // Flag recent inserts
+  // Flag the lines of recent inserts
   // An insert made two or three cycles ago is in the resolve stage or returns
-  // its link now, so it can still link behind a tail whose leave a tracker
-  // picks in this cycle.
-  wire insert_resolving = res_w_valid_reg | res_r_valid_reg;
-  wire insert_linking = wlink_valid_reg | rlink_valid_reg;
+  // its link now, so it can still link behind a tail of its line whose leave a
+  // tracker picks in this cycle. The entries it matched in the table are
+  // flagged for both cycles.
+  wire [NUM_ENTRIES-1:0] match_resolving = (res_w_match_reg & {NUM_ENTRIES{res_w_valid_reg}}) |
+                                           (res_r_match_reg & {NUM_ENTRIES{res_r_valid_reg}});
+  reg [NUM_ENTRIES-1:0] match_linking_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_linking_reg <= {NUM_ENTRIES{1'b0}};
+    end else begin
+      match_linking_reg <= match_resolving;
+    end
+  end
+
+  wire [NUM_ENTRIES-1:0] insert_match = match_resolving | match_linking_reg;
 
   // Search for the snoop
   // The vector shows the table as it stands in the next cycle: entries that
@@ -461,7 +474,8 @@ module tcb_conflict_cam #(
   assign m_rlink_pred = rlink_pred_reg;
   assign head_w = head_reg[NUM_WT-1:0];
   assign head_r = head_reg[NUM_ENTRIES-1:NUM_WT];
-  assign insert_pending = insert_resolving | insert_linking;
+  assign insert_match_w = insert_match[NUM_WT-1:0];
+  assign insert_match_r = insert_match[NUM_ENTRIES-1:NUM_WT];
   assign snp_match_w = snp_match_reg[NUM_WT-1:0];
   assign snp_match_r = snp_match_reg[NUM_ENTRIES-1:NUM_WT];
 

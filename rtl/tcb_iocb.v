@@ -271,7 +271,8 @@ module tcb_iocb #(
   wire [                          ENTRY_W-1:0] rlink_pred;
   wire [                           NUM_WT-1:0] head_w;
   wire [                           NUM_RT-1:0] head_r;
-  wire                                         insert_pending;
+  wire [                           NUM_WT-1:0] insert_match_w;
+  wire [                           NUM_RT-1:0] insert_match_r;
   wire                                         wleave_valid;
   wire [                         WT_IDX_W-1:0] wleave_idx;
 
@@ -685,7 +686,7 @@ module tcb_iocb #(
       .s_rlink_idx(rlink_idx),
       .s_rlink_head(rlink_head),
       .s_rlink_pred(rlink_pred),
-      .insert_pending(insert_pending),
+      .insert_match_vec(insert_match_w),
       .head_vec(head_w),
       .m_leave_valid(wleave_valid),
       .m_leave_idx(wleave_idx),
@@ -891,7 +892,7 @@ module tcb_iocb #(
       .s_wlink_idx(wlink_idx),
       .s_wlink_head(wlink_head),
       .s_wlink_pred(wlink_pred),
-      .insert_pending(insert_pending),
+      .insert_match_vec(insert_match_r),
       .head_vec(head_r),
       .m_leave_valid(rleave_valid),
       .m_leave_idx(rleave_idx),
@@ -1056,7 +1057,8 @@ module tcb_iocb #(
       .m_rlink_pred(rlink_pred),
       .head_w(head_w),
       .head_r(head_r),
-      .insert_pending(insert_pending),
+      .insert_match_w(insert_match_w),
+      .insert_match_r(insert_match_r),
       .s_wleave_valid(wleave_valid),
       .s_wleave_idx(wleave_idx),
       .s_rleave_valid(rleave_valid),

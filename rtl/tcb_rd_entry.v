@@ -30,10 +30,10 @@ module tcb_rd_entry #(
     input wire                        succ_link,
     input wire [$clog2(NUM_WT)+1-1:0] succ_link_entry,
 
-    // Chain and ring position, and an insert whose link may still name this entry
+    // Chain and ring position, and an insert to this line whose link may still name this entry
     input wire              head,
     input wire [NUM_WT-1:0] fence_vec,
-    input wire              insert_pending,
+    input wire              insert_match,
 
     // Port grants
     input wire acq_fire,
@@ -169,9 +169,9 @@ module tcb_rd_entry #(
   wire chain_fail = timed_out_reg | poisoned_reg;
   wire poison_due = chain_fail & succ_valid_reg & ~poison_sent_reg;
 
-  // A chain-failed tail waits for the links of recent inserts, because a link that
-  // names it in its pick or leave cycle would come too late for the failure to be sent
-  wire link_wait = chain_fail & ~succ_valid_reg & insert_pending;
+  // A chain-failed tail waits for the links of recent inserts to its line, because a link
+  // that names it in its pick or leave cycle would come too late for the failure to be sent
+  wire link_wait = chain_fail & ~succ_valid_reg & insert_match;
 
   // Acquire as head, after the fence for a non-snooped read
   assign acq_req = valid_reg & linked_reg & head_q_reg & ~failed_reg & ~left_reg &

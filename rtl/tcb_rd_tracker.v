@@ -53,8 +53,8 @@ module tcb_rd_tracker #(
     input wire                        s_wlink_head,
     input wire [$clog2(NUM_WT)+1-1:0] s_wlink_pred,
 
-    // CAM insert two or three cycles ago, whose link is still due
-    input wire insert_pending,
+    // Entries of the line of a CAM insert two or three cycles ago, whose link is still due
+    input wire [NUM_RT-1:0] insert_match_vec,
 
     // Chain heads and removal
     input  wire [        NUM_RT-1:0] head_vec,
@@ -532,7 +532,7 @@ module tcb_rd_tracker #(
           .succ_link_entry(succ_r_dec[i] ? succ_r_entry : succ_w_entry),
           .head(head_vec[i]),
           .fence_vec(fence_vec),
-          .insert_pending(insert_pending),
+          .insert_match(insert_match_vec[i]),
           .acq_fire(acq_fire_dec[i]),
           .rel_fire(rel_fire_dec[i]),
           .leave_fire(leave_fire_dec[i]),

@@ -41,9 +41,9 @@ module tcb_wr_entry #(
     input wire                      leave_valid,
     input wire [$clog2(NUM_WT)-1:0] leave_idx,
 
-    // Chain and ring position, and an insert whose link may still name this entry
+    // Chain and ring position, and an insert to this line whose link may still name this entry
     input wire head,
-    input wire insert_pending,
+    input wire insert_match,
     input wire oldest,
     input wire issue,
     input wire fence,
@@ -335,9 +335,9 @@ module tcb_wr_entry #(
   wire poison_due = chain_fail & succ_valid_reg & ~poison_sent_reg;
   assign poison_req = valid_reg & poison_due & ~left_reg;
 
-  // A chain-failed tail waits for the links of recent inserts, because a link that names
-  // it in its pick or leave cycle would come too late for the failure to be sent
-  wire link_wait = chain_fail & ~succ_valid_reg & insert_pending;
+  // A chain-failed tail waits for the links of recent inserts to its line, because a link
+  // that names it in its pick or leave cycle would come too late for the failure to be sent
+  wire link_wait = chain_fail & ~succ_valid_reg & insert_match;
 
   // Leave the chain only after the successor has been told of the failure, so it never
   // becomes head and acquires before the poison reaches it

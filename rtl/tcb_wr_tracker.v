@@ -54,8 +54,8 @@ module tcb_wr_tracker #(
     input wire                        s_rlink_head,
     input wire [$clog2(NUM_WT)+1-1:0] s_rlink_pred,
 
-    // CAM insert two or three cycles ago, whose link is still due
-    input wire insert_pending,
+    // Entries of the line of a CAM insert two or three cycles ago, whose link is still due
+    input wire [NUM_WT-1:0] insert_match_vec,
 
     // Chain heads and removal
     input  wire [        NUM_WT-1:0] head_vec,
@@ -904,7 +904,7 @@ module tcb_wr_tracker #(
           .leave_valid(m_leave_valid),
           .leave_idx(m_leave_idx),
           .head(head_vec[i]),
-          .insert_pending(insert_pending),
+          .insert_match(insert_match_vec[i]),
           .oldest(oldest_vec[i]),
           .issue(issue_vec[i]),
           .fence(fence_vec[i]),

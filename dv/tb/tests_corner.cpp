@@ -21,6 +21,8 @@ constexpr uint64_t kBulkLine = 0x74000000ull >> 6;
 constexpr uint64_t kLatencyLine = 0x75000000ull >> 6;
 constexpr uint64_t kResetReadLine = 0x67000000ull >> 6;
 constexpr uint64_t kAtomicErrorLine = 0x68000000ull >> 6;
+constexpr uint64_t kLateLine = 0x69000000ull >> 6;
+constexpr uint64_t kLoadRegion = 0x6A000000ull >> 6;
 constexpr uint8_t kLatencyClass = uint8_t(TCB_CLASS_LATENCY << kUserClassShift);
 
 // Failures gathered over a sweep, reported together at the end
@@ -1098,6 +1100,117 @@ TB_TEST(b_id_turns, 400000) {
   if (second_id->b_cycle > first_id[1]->b_cycle)
     fail("ID 1 was served again at cycle %llu while ID 2 had been ready since before cycle %llu",
          (unsigned long long)first_id[1]->b_cycle, (unsigned long long)first_id[0]->b_cycle);
+  env.finish();
+}
+
+// A write times out, and its late Error comes while reads of other lines allocate a
+// line op in nearly every cycle. Allocations to other lines must not hold the failed
+// trackers of its line in their chain past the leave bound.
+
+TB_TEST(late_answer_under_load, 800000) {
+  env.axi.reads_built = true;
+  env.reset(4);
+  env.ref.faults_expected = true;
+  auto probe = probe_fabric(env);
+  const uint32_t kTimeout = 200;
+  const uint64_t kLateDelay = 3 * kTimeout + 150;
+  const int kPiled = 6;
+  const int kBurstLines = 16;
+  const size_t kLoadsQueued = 16;
+  env.set_timeout(kTimeout);
+  env.set_window(4);
+  Cycle decided = kNever;
+  env.home.acquire_hook = [&](const RequestInfo& r, Decision& d) {
+    if (r.line != kLateLine || decided != kNever) return false;
+    decided = Log::cycle;
+    d.answer = Answer::LATE;
+    d.late_delay = kLateDelay;
+    d.late_answer = Answer::ERROR;
+    return true;
+  };
+
+  // Time out a write, with writes of other streams failed behind it
+  AxiWrite* head = env.axi.write_lines(0, kLateLine * 64, 1);
+  std::vector<AxiWrite*> piled;
+  for (int k = 1; k <= kPiled; ++k) piled.push_back(env.axi.write_lines(k, kLateLine * 64, 1));
+  if (!wait_b(env, head, 20000)) return;
+  for (AxiWrite* w : piled)
+    if (!wait_b(env, w, 20000)) return;
+  expect(head->bresp == RESP_SLVERR, "timed-out write answered SLVERR");
+  for (AxiWrite* w : piled) expect(w->bresp == RESP_SLVERR, "write piled behind the timed-out write answered SLVERR");
+  size_t lost = probe->acquires.size();
+  for (size_t k = 0; k < probe->acquires.size(); ++k)
+    if (probe->acquires[k].line == kLateLine) lost = k;
+  if (decided == kNever || lost == probe->acquires.size()) {
+    fail("the acquire of the timed-out write never reached the home");
+    return;
+  }
+  info("write timed out with %d writes failed behind it, late Error due at cycle %llu", kPiled,
+       (unsigned long long)(decided + kLateDelay));
+
+  // Keep reads of other lines queued, so that the read side allocates a line op a cycle
+  std::vector<AxiRead*> loads;
+  uint64_t next_line = 0;
+  bool feeding = true;
+  auto feed = [&] {
+    size_t open = 0;
+    for (AxiRead* r : loads) open += !r->done;
+    for (; feeding && open < kLoadsQueued; ++open) {
+      int id = 32 + int(loads.size() % 16);
+      loads.push_back(env.axi.read_lines(id, (kLoadRegion + next_line) * 64, kBurstLines));
+      next_line = (next_line + kBurstLines) % 0x10000;
+    }
+    return false;
+  };
+  env.run_until([&] { return Log::cycle + 200 >= decided + kLateDelay; }, kLateDelay + 2000,
+                "shortly before the late Error");
+  info("reads of other lines start at cycle %llu", (unsigned long long)Log::cycle);
+  env.run_until([&] { return feed() || probe->acquires[lost].answered != kNever; }, 2000, "the late Error");
+  Cycle answered = probe->acquires[lost].answered;
+
+  // Write the line once the failed trackers are due to have left. The timed-out write
+  // leaves within 4 cycles of a late Error and each write behind it within 2 cycles
+  // of the one ahead, and nothing else on the write side delays them here.
+  Cycle bound = answered + 4 + 2 * kPiled;
+  info("late Error at cycle %llu, the failed trackers leave by cycle %llu", (unsigned long long)answered,
+       (unsigned long long)bound);
+  env.run_until([&] { return feed() || Log::cycle > bound; }, 100, "the leave bound");
+  AxiWrite* again = env.axi.write_lines(kPiled + 1, kLateLine * 64, 1);
+  env.run_until([&] { return feed() || again->answered; }, 20000, "the write after the leave bound");
+  feeding = false;
+
+  // Check that the reads kept the read side allocating up to the write
+  Cycle previous = answered;
+  Cycle longest_gap = 0;
+  uint64_t acquires = 0;
+  for (const AcquireRecord& a : probe->read_acquires) {
+    if (a.sent < answered || a.sent > again->aw_cycle) continue;
+    longest_gap = std::max(longest_gap, a.sent - previous);
+    previous = a.sent;
+    ++acquires;
+  }
+  longest_gap = std::max(longest_gap, again->aw_cycle - previous);
+  info("write to the line accepted at cycle %llu and answered %s at cycle %llu; %llu read acquires in the %llu "
+       "cycles from the late Error, at most %llu cycles apart",
+       (unsigned long long)again->aw_cycle, again->bresp == RESP_OKAY ? "OKAY" : "SLVERR",
+       (unsigned long long)again->b_cycle, (unsigned long long)acquires,
+       (unsigned long long)(again->aw_cycle - answered), (unsigned long long)longest_gap);
+  if (longest_gap > 2)
+    fail("reads of other lines went %llu cycles without an acquire after the late Error, so allocations did not "
+         "come in every other cycle",
+         (unsigned long long)longest_gap);
+  if (again->aw_cycle <= bound)
+    fail("the write to the line was accepted at cycle %llu, within the leave bound",
+         (unsigned long long)again->aw_cycle);
+  expect(again->bresp == RESP_OKAY, "write to the line after the leave bound answered OKAY");
+
+  // Read the line back against the reference model, then drain
+  env.home.acquire_hook = nullptr;
+  if (!env.wait_axi_idle(40000)) return;
+  AxiRead* back = env.axi.read_lines(kPiled + 1, kLateLine * 64, 1);
+  if (!wait_read(env, back, 20000)) return;
+  expect(!back->failed(), "read of the line after the write answered OKAY");
+  info("%zu reads of other lines, %llu R beats", loads.size(), (unsigned long long)env.axi.r_count());
   env.finish();
 }
 

@@ -14,8 +14,10 @@ module tcb_conflict_cam_chk #(
     // Ports
     input logic              s_wins_valid,
     input logic [ IDX_W-1:0] s_wins_idx,
+    input logic [ADDR_W-1:0] s_wins_addr,
     input logic              s_rins_valid,
     input logic [ IDX_W-1:0] s_rins_idx,
+    input logic [ADDR_W-1:0] s_rins_addr,
     input logic              m_wlink_valid,
     input logic [ IDX_W-1:0] m_wlink_idx,
     input logic              m_wlink_head,
@@ -24,7 +26,8 @@ module tcb_conflict_cam_chk #(
     input logic              m_rlink_head,
     input logic [NUM_WT-1:0] head_w,
     input logic [NUM_RT-1:0] head_r,
-    input logic              insert_pending,
+    input logic [NUM_WT-1:0] insert_match_w,
+    input logic [NUM_RT-1:0] insert_match_r,
     input logic              s_wleave_valid,
     input logic [ IDX_W-1:0] s_wleave_idx,
     input logic              s_rleave_valid,
@@ -270,20 +273,36 @@ module tcb_conflict_cam_chk #(
                    m_rlink_valid |-> valid_reg[{1'b1, m_rlink_idx}] &&
                    head_r[m_rlink_idx] == m_rlink_head);
 
-  // Recent inserts
-  // An insert made out of reset sets the flag two and three cycles later
-  // unless a reset comes first, and nothing else sets it.
-  logic insert_made;
-  assign insert_made = rst_n && (s_wins_valid || s_rins_valid);
+  // Lines of recent inserts
+  // An insert made out of reset flags, two and three cycles later, every
+  // entry that held its line in the table in the cycle after the insert.
+  logic                   ins_w_valid_q;
+  logic [     ADDR_W-1:0] ins_w_addr_q;
+  logic                   ins_r_valid_q;
+  logic [     ADDR_W-1:0] ins_r_addr_q;
+  logic [NUM_ENTRIES-1:0] ins_table_hit;
+  logic [NUM_ENTRIES-1:0] ins_resolving_q;
+  logic [NUM_ENTRIES-1:0] ins_linking_q;
 
-  a_insert_pending_set :
-  assert property (@(posedge clk) disable iff (!rst_n) insert_made |-> ##2 insert_pending [* 2]);
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ins_table_hit[e] = valid_reg[e] && (ins_w_valid_q && addr_of(e) == ins_w_addr_q ||
+                                          ins_r_valid_q && addr_of(e) == ins_r_addr_q);
+    end
+  end
 
-  a_insert_pending_clear :
-  assert property (@(posedge clk) !insert_made [* 2] |-> ##2 !insert_pending);
+  always_ff @(posedge clk) begin
+    ins_w_valid_q <= rst_n && s_wins_valid;
+    ins_w_addr_q <= s_wins_addr;
+    ins_r_valid_q <= rst_n && s_rins_valid;
+    ins_r_addr_q <= s_rins_addr;
+    ins_resolving_q <= rst_n ? ins_table_hit : '0;
+    ins_linking_q <= rst_n ? ins_resolving_q : '0;
+  end
 
-  a_insert_pending_reset :
-  assert property (@(posedge clk) !rst_n |=> !insert_pending [* 2]);
+  a_insert_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   {insert_match_r, insert_match_w} == (ins_resolving_q | ins_linking_q));
 
   // Snoop match
   a_snoop_exact :
@@ -299,8 +318,10 @@ bind tcb_conflict_cam tcb_conflict_cam_chk #(
     .rst_n(rst_n),
     .s_wins_valid(s_wins_valid),
     .s_wins_idx(s_wins_idx),
+    .s_wins_addr(s_wins_addr),
     .s_rins_valid(s_rins_valid),
     .s_rins_idx(s_rins_idx),
+    .s_rins_addr(s_rins_addr),
     .m_wlink_valid(m_wlink_valid),
     .m_wlink_idx(m_wlink_idx),
     .m_wlink_head(m_wlink_head),
@@ -309,7 +330,8 @@ bind tcb_conflict_cam tcb_conflict_cam_chk #(
     .m_rlink_head(m_rlink_head),
     .head_w(head_w),
     .head_r(head_r),
-    .insert_pending(insert_pending),
+    .insert_match_w(insert_match_w),
+    .insert_match_r(insert_match_r),
     .s_wleave_valid(s_wleave_valid),
     .s_wleave_idx(s_wleave_idx),
     .s_rleave_valid(s_rleave_valid),

@@ -41,7 +41,7 @@ module tcb_rd_tracker_chk #(
     input logic [                 NUM_RT-1:0] ret_ready_vec,
     input logic                               s_ret_done_valid,
     input logic [         $clog2(NUM_RT)-1:0] s_ret_done_idx,
-    input logic                               insert_pending,
+    input logic [                 NUM_RT-1:0] insert_match_vec,
     input logic                               poison_found
 );
 
@@ -158,7 +158,7 @@ module tcb_rd_tracker_chk #(
           g_entry[i].u_entry.own_reg == OWN_NONE;
       start_head = chain_failed && g_entry[i].u_entry.poisoned_reg && head_vec[i] && !head_q;
       excused = int'(m_leave_valid && !leaving) +
-          int'(insert_pending && !g_entry[i].u_entry.succ_valid_reg) +
+          int'(insert_match_vec[i] && !g_entry[i].u_entry.succ_valid_reg) +
           int'(poison_found && g_entry[i].u_entry.succ_valid_reg &&
                !g_entry[i].u_entry.poison_sent_reg);
       if (armed) slack = slack_q + excused;
@@ -244,6 +244,6 @@ bind tcb_rd_tracker tcb_rd_tracker_chk #(
     .ret_ready_vec(ret_ready_vec),
     .s_ret_done_valid(s_ret_done_valid),
     .s_ret_done_idx(s_ret_done_idx),
-    .insert_pending(insert_pending),
+    .insert_match_vec(insert_match_vec),
     .poison_found(poison_found)
 );

@@ -73,7 +73,7 @@ module tcb_wr_tracker_chk #(
     input logic [                 NUM_WT-1:0] rlink_dec,
     input logic                               s_poison_valid,
     input logic [         $clog2(NUM_WT)-1:0] s_poison_idx,
-    input logic                               insert_pending,
+    input logic [                 NUM_WT-1:0] insert_match_vec,
     input logic                               poison_found
 );
 
@@ -279,7 +279,8 @@ module tcb_wr_tracker_chk #(
   // Count from the edge that ends the quarantine (2 cycles), from letting go of a line that
   // the late answer granted (1 cycle) or from becoming head (1 cycle). Give back one cycle for
   // every leave of another tracker, every failure sent while this tracker's own is still due
-  // and every pending insert cycle while it has no successor, and two for a landing.
+  // and every cycle of a pending insert to its line while it has no successor, and two for a
+  // landing.
   localparam logic [1:0] OWN_NONE = 2'd0;
   localparam logic [1:0] OWN_HELD = 2'd2;
   localparam int LEAVE_AFTER_ANSWER = 2;
@@ -310,7 +311,7 @@ module tcb_wr_tracker_chk #(
           g_entry[i].u_entry.own_reg == OWN_NONE;
       start_head = chain_failed && g_entry[i].u_entry.poisoned_reg && head_vec[i] && !head_q;
       excused = int'(m_leave_valid && !leaving) + int'(landing) +
-          int'(insert_pending && !g_entry[i].u_entry.succ_valid_reg) +
+          int'(insert_match_vec[i] && !g_entry[i].u_entry.succ_valid_reg) +
           int'(poison_found && g_entry[i].u_entry.succ_valid_reg &&
                !g_entry[i].u_entry.poison_sent_reg);
       if (armed) slack = slack_q + excused;
@@ -429,6 +430,6 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .rlink_dec(rlink_dec),
     .s_poison_valid(s_poison_valid),
     .s_poison_idx(s_poison_idx),
-    .insert_pending(insert_pending),
+    .insert_match_vec(insert_match_vec),
     .poison_found(poison_found)
 );

@@ -19,6 +19,7 @@ module tb_conflict_cam #(
   localparam int MAX_REPORTS = 20;
 
   typedef logic [ADDR_W-1:0] line_t;
+  typedef logic [NUM_ENTRIES-1:0] vec_t;
 
   // Device under test
   logic                clk;
@@ -39,7 +40,8 @@ module tb_conflict_cam #(
   logic  [ENTRY_W-1:0] m_rlink_pred;
   logic  [ NUM_WT-1:0] head_w;
   logic  [ NUM_RT-1:0] head_r;
-  logic                insert_pending;
+  logic  [ NUM_WT-1:0] insert_match_w;
+  logic  [ NUM_RT-1:0] insert_match_r;
   logic                s_wleave_valid;
   logic  [  IDX_W-1:0] s_wleave_idx;
   logic                s_rleave_valid;
@@ -71,7 +73,8 @@ module tb_conflict_cam #(
       .m_rlink_pred(m_rlink_pred),
       .head_w(head_w),
       .head_r(head_r),
-      .insert_pending(insert_pending),
+      .insert_match_w(insert_match_w),
+      .insert_match_r(insert_match_r),
       .s_wleave_valid(s_wleave_valid),
       .s_wleave_idx(s_wleave_idx),
       .s_rleave_valid(s_rleave_valid),
@@ -100,7 +103,8 @@ module tb_conflict_cam #(
   int    line_tail              [     line_t];
   int    wlink_due              [          $];
   int    rlink_due              [          $];
-  int    insert_cycles          [          $];
+  line_t insert_lines           [          $];
+  vec_t  line_hits              [          2];
   bit    snp_pending;
   line_t snp_pending_addr;
 
@@ -142,7 +146,7 @@ module tb_conflict_cam #(
   int    cov_snoop_resolving;
   int    cov_snoop_leave;
   int    cov_insert_after_reset;
-  int    cov_insert_pending;
+  int    cov_insert_match;
 
   function automatic bit chance(int percent);
     return $urandom_range(99, 0) < percent;
@@ -178,8 +182,10 @@ module tb_conflict_cam #(
     line_tail.delete();
     wlink_due.delete();
     rlink_due.delete();
-    insert_cycles.delete();
-    snp_pending = 1'b0;
+    insert_lines.delete();
+    line_hits[0] = '0;
+    line_hits[1] = '0;
+    snp_pending  = 1'b0;
   endfunction
 
   function automatic bit model_head(int entry);
@@ -224,7 +230,7 @@ module tb_conflict_cam #(
       head_from[entry] = cycle + LINK_LATENCY;
     end
     line_tail[line] = entry;
-    if (insert_cycles.size() == 0 || insert_cycles[$] != cycle) insert_cycles.push_back(cycle);
+    insert_lines.push_back(line);
     if (entry < NUM_WT) wlink_due.push_back(entry);
     else rlink_due.push_back(entry);
   endfunction
@@ -315,7 +321,8 @@ module tb_conflict_cam #(
   task automatic check_outputs();
     logic [NUM_ENTRIES-1:0] expect_head;
     logic [NUM_ENTRIES-1:0] expect_match;
-    logic                   expect_pending;
+    logic [NUM_ENTRIES-1:0] expect_lines;
+    logic [NUM_ENTRIES-1:0] hits;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       expect_head[e] = model_head(e);
       expect_match[e] = snp_pending && present[e] &&
@@ -336,21 +343,28 @@ module tb_conflict_cam #(
     check_link(1'b0);
     check_link(1'b1);
 
-    // An insert two or three cycles ago still has its link to come
-    while (insert_cycles.size() != 0 && insert_cycles[0] < cycle - LINK_LATENCY) begin
-      void'(insert_cycles.pop_front());
-    end
-    expect_pending = 1'b0;
-    foreach (insert_cycles[k]) begin
-      if (insert_cycles[k] >= cycle - LINK_LATENCY && insert_cycles[k] < cycle - 1)
-        expect_pending = 1'b1;
-    end
-    if (insert_pending !== expect_pending) begin
-      fail($sformatf("insert_pending %b, expected %b", insert_pending, expect_pending));
+    // An insert two or three cycles ago still has its link to come. It flags the
+    // entries of its line that were in the table in the cycle after the insert.
+    expect_lines = line_hits[0] | line_hits[1];
+    if ({insert_match_r, insert_match_w} !== expect_lines) begin
+      fail($sformatf("insert match %h, expected %h", {insert_match_r, insert_match_w}, expect_lines
+           ));
     end else begin
       passed++;
     end
-    if (expect_pending) cov_insert_pending++;
+    if (expect_lines != '0) cov_insert_match++;
+
+    // Find the table entries on the lines of last cycle's inserts
+    hits = '0;
+    foreach (insert_lines[k]) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (present[e] && inserted_at[e] + LINK_LATENCY <= cycle && line_of[e] == insert_lines[k])
+          hits[e] = 1'b1;
+      end
+    end
+    insert_lines.delete();
+    line_hits[1] = line_hits[0];
+    line_hits[0] = hits;
 
     if ({snp_match_r, snp_match_w} !== expect_match) begin
       fail($sformatf("snoop match %h, expected %h", {snp_match_r, snp_match_w}, expect_match));
@@ -519,7 +533,7 @@ module tb_conflict_cam #(
     check_cover("snoop_resolving", cov_snoop_resolving);
     check_cover("snoop_leave", cov_snoop_leave);
     check_cover("insert_after_reset", cov_insert_after_reset);
-    check_cover("insert_pending", cov_insert_pending);
+    check_cover("insert_match", cov_insert_match);
 
     $display("conflict_cam: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "conflict_cam: failed");

@@ -161,7 +161,7 @@ module tb_rd_tracker #(
   logic [WT_IDX_W-1:0] s_wlink_idx;
   logic s_wlink_head;
   logic [WT_IDX_W:0] s_wlink_pred;
-  logic insert_pending;
+  logic [NUM_RT-1:0] insert_match_vec;
   logic [NUM_RT-1:0] head_vec;
   logic m_leave_valid;
   logic [RT_IDX_W-1:0] m_leave_idx;
@@ -255,7 +255,7 @@ module tb_rd_tracker #(
       .s_wlink_idx(s_wlink_idx),
       .s_wlink_head(s_wlink_head),
       .s_wlink_pred(s_wlink_pred),
-      .insert_pending(insert_pending),
+      .insert_match_vec(insert_match_vec),
       .head_vec(head_vec),
       .m_leave_valid(m_leave_valid),
       .m_leave_idx(m_leave_idx),
@@ -384,7 +384,9 @@ module tb_rd_tracker #(
   longint resolve_at[$];
   int link_now_r;
   int link_now_w;
-  longint insert_cycles[$];
+  int insert_lines[$];
+  int resolve_lines[$];
+  logic [NUM_RT-1:0] resolve_match;
   int poison_q[$];
   int err_expect[$];
   int err_expect_type[$];
@@ -483,7 +485,9 @@ module tb_rd_tracker #(
     ret_op = -1;
     link_now_r = -1;
     link_now_w = -1;
-    insert_cycles.delete();
+    insert_lines.delete();
+    resolve_lines.delete();
+    resolve_match = '0;
   endtask
 
   task automatic drive_idle();
@@ -494,7 +498,7 @@ module tb_rd_tracker #(
     fence_vec <= '0;
     s_rlink_valid <= 0;
     s_wlink_valid <= 0;
-    insert_pending <= 0;
+    insert_match_vec <= '0;
     head_vec <= '0;
     s_poison_valid <= 0;
     m_acq_ready <= 0;
@@ -784,7 +788,7 @@ module tb_rd_tracker #(
       resolve_q.push_back(w);
       resolve_rd.push_back(0);
       resolve_at.push_back(cycle + 2);
-      insert_cycles.push_back(cycle);
+      insert_lines.push_back(wops[w].line);
       n_walloc++;
     end
 
@@ -795,7 +799,7 @@ module tb_rd_tracker #(
             "allocation of class %0d that is not allowed", s_alloc_class));
       if (s_alloc_rcur) n_rcur++;
       on_alloc(pending_op, int'(s_alloc_idx));
-      insert_cycles.push_back(cycle);
+      insert_lines.push_back(rops[pending_op].line);
       pending_valid = 0;
     end
 
@@ -1248,10 +1252,21 @@ module tb_rd_tracker #(
       end
     end
 
-    // Flag an insert of two or three cycles before the next cycle, whose link is still due
-    while (insert_cycles.size() > 0 && insert_cycles[0] < cycle - 2)
-      void'(insert_cycles.pop_front());
-    insert_pending <= insert_cycles.size() > 0 && insert_cycles[0] < cycle;
+    // Flag the reads on the line of an insert of two or three cycles before the next cycle,
+    // whose link is still due. An insert matches the reads in the CAM table in the cycle
+    // after it, which holds the reads inserted three or more cycles before that cycle.
+    begin
+      logic [NUM_RT-1:0] match_now = '0;
+      foreach (resolve_lines[k])
+      foreach (chain[resolve_lines[k]][j]) begin
+        link_t n = chain[resolve_lines[k]][j];
+        if (n.rd && rops[n.op].alloc_at <= cycle - 3) match_now[rops[n.op].idx] = 1;
+      end
+      insert_match_vec <= match_now | resolve_match;
+      resolve_match = match_now;
+      resolve_lines = insert_lines;
+      insert_lines.delete();
+    end
 
     // Head bits of the next cycle
     next_head = '0;

@@ -128,7 +128,7 @@ module tb_wr_tracker #(
   logic [RT_IDX_W-1:0] s_rlink_idx;
   logic s_rlink_head;
   logic [IDX_W:0] s_rlink_pred;
-  logic insert_pending;
+  logic [NUM_WT-1:0] insert_match_vec;
   logic m_poison_valid;
   logic [RT_IDX_W-1:0] m_poison_idx;
   logic s_poison_valid;
@@ -250,7 +250,7 @@ module tb_wr_tracker #(
       .s_rlink_idx(s_rlink_idx),
       .s_rlink_head(s_rlink_head),
       .s_rlink_pred(s_rlink_pred),
-      .insert_pending(insert_pending),
+      .insert_match_vec(insert_match_vec),
       .head_vec(head_vec),
       .m_leave_valid(m_leave_valid),
       .m_leave_idx(m_leave_idx),
@@ -484,8 +484,8 @@ module tb_wr_tracker #(
   int spoison_q[$];
   longint spoison_at[$];
 
-  // Cycles of CAM inserts, write allocations and reads, whose links may still be due
-  longint insert_cycles[$];
+  // Writes on the line of the resolving CAM insert, flagged again in the cycle of its link
+  logic [NUM_WT-1:0] resolve_match;
 
   // Traffic knobs
   int alloc_pct;
@@ -599,7 +599,7 @@ module tb_wr_tracker #(
     end
     spoison_q.delete();
     spoison_at.delete();
-    insert_cycles.delete();
+    resolve_match = '0;
     fill_done_next = -1;
     pending_valid  = 0;
   endtask
@@ -609,7 +609,7 @@ module tb_wr_tracker #(
     s_wdone_valid <= 0;
     s_wlink_valid <= 0;
     s_rlink_valid <= 0;
-    insert_pending <= 0;
+    insert_match_vec <= '0;
     s_poison_valid <= 0;
     s_aexe_done_valid <= 0;
     class_allow <= '1;
@@ -1251,7 +1251,6 @@ module tb_wr_tracker #(
       link_at[i] = cycle + LINK_LATENCY;
       link_q.push_back(i);
       link_q_at.push_back(cycle + LINK_LATENCY);
-      insert_cycles.push_back(cycle);
       wdone_q.push_back(i);
       wdone_at.push_back(cycle + (run_mode ? 2 : $urandom_range(10, 2)));
       if (run_mode) run_alloc++;
@@ -1460,14 +1459,27 @@ module tb_wr_tracker #(
       s_rlink_pred  <= (pos > 0) ? pred_code(chain[l][pos-1]) : '0;
     end
 
-    // Record the CAM insert of a queued read, made three cycles before its link
-    foreach (rlink_q_at[k])
-    if (rlink_q_at[k] == cycle + 1 + LINK_LATENCY) insert_cycles.push_back(cycle + 1);
-
-    // Flag an insert of two or three cycles before the next cycle, whose link is still due
-    while (insert_cycles.size() > 0 && insert_cycles[0] < cycle + 1 - LINK_LATENCY)
-      void'(insert_cycles.pop_front());
-    insert_pending <= insert_cycles.size() > 0 && insert_cycles[0] < cycle;
+    // Flag the writes on the line of an insert of two or three cycles before the next cycle,
+    // whose link is still due. An insert of the last cycle, a write or a queued read, links
+    // two cycles from now and matches the writes in the CAM table in this cycle, those
+    // linked by now.
+    begin
+      logic [NUM_WT-1:0] match_now = '0;
+      int lines[$];
+      foreach (link_q_at[k])
+      if (link_q_at[k] == cycle + 2) lines.push_back(ops[trk_op[link_q[k]]].line);
+      foreach (rlink_q_at[k])
+      if (rlink_q_at[k] == cycle + 2)
+        for (int ln = 0; ln < LINES; ln++)
+        foreach (chain[ln][j]) if (chain[ln][j] == rlink_q[k]) lines.push_back(ln);
+      foreach (lines[k])
+      foreach (chain[lines[k]][j]) begin
+        int node = chain[lines[k]][j];
+        if (!is_read(node) && link_at[node] <= cycle) match_now[node] = 1;
+      end
+      insert_match_vec <= match_now | resolve_match;
+      resolve_match = match_now;
+    end
 
     next_head = '0;
     for (int l = 0; l < LINES; l++) begin
