@@ -453,12 +453,14 @@ atomic when the IDs are equal, and only the AR keeps the flag.
 
 The allocation handshake of a first line op records the read tracker of the
 burst. A burst is offered to the R channel while it is the oldest of its ID. A
-burst leaves the table when its last line op moves to the beat stage, so the
-next burst of its ID can be offered in the following cycle.
+burst leaves the table when its last line op moves to the beat stage, and the
+next burst of its ID is offered from the following cycle.
 A read is offered once its first line op is ready in the read tracker, a
 refused AR at once, and an atomic once its operand entry holds the old value or
 has failed. The offers are registered per read tracker and per entry and picked
-round robin.
+round robin. When a burst leaves in a cycle in which the round robin has no
+offer, its successor goes straight to the line op stage if it is ready. One-beat
+bursts of one ID then follow each other on R without an idle cycle.
 
 R channel
 ---------

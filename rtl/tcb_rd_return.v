@@ -240,8 +240,9 @@ module tcb_rd_return #(
   assign ret_idx = op_idx_reg;
 
   // Free the table entry as the last line op moves on, not at its last beat.
-  // The successor burst of the ID then starts one cycle after it, which keeps
-  // R busy across bursts. The beat stage keeps its own copy of the ID.
+  // The successor burst of the ID can then take the line op stage in the same
+  // cycle, which keeps R busy across bursts. The beat stage keeps its own copy
+  // of the ID.
   assign leave_valid = op_go & ~op_more;
   assign leave_rtag = op_rtag_reg;
 

@@ -107,6 +107,7 @@ module tcb_rd_return_table #(
   wire [           TAG_W-1:0] high_rev;
   wire [         ENTRIES-1:0] free_rev;
   wire [         ENTRIES-1:0] pred_clear;
+  wire [         ENTRIES-1:0] entry_ready;
   wire [         ENTRIES-1:0] cand_entry;
   wire [           CANDS-1:0] request;
   wire                        pick_found;
@@ -114,6 +115,7 @@ module tcb_rd_return_table #(
   wire [          CAND_W-1:0] pick_idx;
   wire [           CANDS-1:0] rr_mask_next;
   wire                        pick_read;
+  wire [           TAG_W-1:0] rr_tag;
   wire [           TAG_W-1:0] pick_tag;
   wire [         ENTRIES-1:0] leave_hot;
   wire [         ENTRIES-1:0] aw_match;
@@ -124,8 +126,14 @@ module tcb_rd_return_table #(
   wire                        ar_linked;
   wire                        ar_behind_aw;
   wire                        first_head;
+  wire [         ENTRIES-1:0] succ_hit;
+  reg  [           TAG_W-1:0] succ_tag;
   reg                         succ_read;
   reg  [        RT_IDX_W-1:0] succ_idx;
+  wire                        succ_ready;
+  wire                        succ_go;
+  wire                        succ_take;
+  wire [         ENTRIES-1:0] take_entry;
 
   genvar entry;
   integer index;
@@ -166,9 +174,11 @@ module tcb_rd_return_table #(
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_cand
       wire [KIND_W-1:0] kind = kind_reg[entry*KIND_W+:KIND_W];
+      assign entry_ready[entry] = (kind == `TCB_RKIND_REFUSED) |
+          ((kind == `TCB_RKIND_ATOMIC) & aret_ready_vec[opnd_reg[entry*OPND_W+:OPND_W]]);
       assign cand_entry[entry] = live_reg[entry] & ~has_pred_reg[entry] & ~picked_reg[entry] &
-          ((kind == `TCB_RKIND_REFUSED) |
-           ((kind == `TCB_RKIND_ATOMIC) & aret_ready_vec[opnd_reg[entry*OPND_W+:OPND_W]]));
+          entry_ready[entry];
+      assign succ_hit[entry] = has_pred_reg[entry] & (pred_reg[entry*TAG_W+:TAG_W] == s_leave_tag);
       assign pred_clear[entry] = s_leave_valid & (pred_reg[entry*TAG_W+:TAG_W] == s_leave_tag);
     end
   endgenerate
@@ -188,14 +198,44 @@ module tcb_rd_return_table #(
 
   assign pick_read = (pick_idx < ENTRY_BASE);
   assign pick_entry = pick_idx - ENTRY_BASE;
-  assign pick_tag = pick_read ? track_tag_reg[pick_idx[RT_IDX_W-1:0]*TAG_W+:TAG_W] :
+  assign rr_tag = pick_read ? track_tag_reg[pick_idx[RT_IDX_W-1:0]*TAG_W+:TAG_W] :
       pick_entry[TAG_W-1:0];
 
-  assign m_start_valid = pick_found;
-  assign m_start_kind = pick_read ? `TCB_RKIND_READ : kind_reg[pick_tag*KIND_W+:KIND_W];
+  // Find the entry linked behind the leaving burst. It is looked up from the
+  // leave tag alone, and the late leave valid only gates the result.
+  always @(*) begin
+    succ_tag  = {TAG_W{1'b0}};
+    succ_read = 1'b0;
+    succ_idx  = {RT_IDX_W{1'b0}};
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      if (succ_hit[index]) begin
+        succ_tag = succ_tag | index[TAG_W-1:0];
+      end
+      if (succ_hit[index] & first_valid_reg[index] &
+          (kind_reg[index*KIND_W+:KIND_W] == `TCB_RKIND_READ)) begin
+        succ_read = 1'b1;
+        succ_idx  = succ_idx | first_idx_reg[index*RT_IDX_W+:RT_IDX_W];
+      end
+    end
+  end
+
+  // Hand a ready successor straight to the line op stage as its predecessor
+  // leaves. Its own offer rises a cycle later, and R would idle for a cycle
+  // after every one-beat burst of the ID. It goes only when the round robin
+  // finds no other offer, so the IDs keep their turns.
+  assign succ_ready = (succ_read & ret_ready_vec[succ_idx]) | (|(succ_hit & entry_ready));
+  assign succ_go = s_leave_valid & succ_ready & ~pick_found;
+  assign succ_take = m_start_take & ~pick_found;
+  assign take_entry = (pick[CANDS-1:NUM_RT] & {ENTRIES{m_start_take}}) |
+      (succ_hit & {ENTRIES{succ_take}});
+
+  assign pick_tag = pick_found ? rr_tag : succ_tag;
+  assign m_start_valid = pick_found | succ_go;
+  assign m_start_kind = (pick_found & pick_read) ? `TCB_RKIND_READ :
+      kind_reg[pick_tag*KIND_W+:KIND_W];
   assign m_start_rtag = pick_tag;
   assign m_start_id = id_reg[pick_tag*ID_W+:ID_W];
-  assign m_start_idx = pick_idx[RT_IDX_W-1:0];
+  assign m_start_idx = pick_found ? pick_idx[RT_IDX_W-1:0] : succ_idx;
   assign m_start_len = len_reg[pick_tag*LEN_W+:LEN_W];
   assign m_start_opnd = opnd_reg[pick_tag*OPND_W+:OPND_W];
 
@@ -232,19 +272,6 @@ module tcb_rd_return_table #(
   assign ar_behind_aw = s_aord_valid & (s_aord_id == s_ord_id);
   assign ar_linked = ar_behind_aw | (s_leave_valid ? |(ar_match & ~leave_hot) : |ar_match);
 
-  // Find the first line op of the successor of a leaving read burst
-  always @(*) begin
-    succ_read = 1'b0;
-    succ_idx  = {RT_IDX_W{1'b0}};
-    for (index = 0; index < ENTRIES; index = index + 1) begin
-      if (pred_clear[index] & has_pred_reg[index] & first_valid_reg[index] &
-          (kind_reg[index*KIND_W+:KIND_W] == `TCB_RKIND_READ)) begin
-        succ_read = 1'b1;
-        succ_idx  = succ_idx | first_idx_reg[index*RT_IDX_W+:RT_IDX_W];
-      end
-    end
-  end
-
   assign first_head = ~has_pred_reg[s_first_rtag] | pred_clear[s_first_rtag];
 
   // Update entries
@@ -256,7 +283,7 @@ module tcb_rd_return_table #(
     pred_next        = pred_reg;
     len_next         = len_reg;
     opnd_next        = opnd_reg;
-    picked_next      = picked_reg | (pick[CANDS-1:NUM_RT] & {ENTRIES{m_start_take}});
+    picked_next      = picked_reg | take_entry;
     first_valid_next = first_valid_reg;
     first_idx_next   = first_idx_reg;
     if (s_leave_valid) begin
@@ -306,7 +333,7 @@ module tcb_rd_return_table #(
   always @(*) begin
     cand_read_next = cand_read_reg & ~(pick[NUM_RT-1:0] &{NUM_RT{m_start_take}});
     track_tag_next = track_tag_reg;
-    if (succ_read) begin
+    if (s_leave_valid & succ_read & ~succ_take) begin
       cand_read_next[succ_idx] = 1'b1;
     end
     if (s_first_valid) begin
@@ -342,7 +369,7 @@ module tcb_rd_return_table #(
       cand_read_reg   <= cand_read_next;
       free_count_reg  <= free_count_next;
       room_reg        <= (free_count_next >= ROOM);
-      if (m_start_take) begin
+      if (m_start_take & pick_found) begin
         rr_mask_reg <= rr_mask_next;
       end
     end

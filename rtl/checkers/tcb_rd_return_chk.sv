@@ -209,6 +209,13 @@ module tcb_rd_return_chk #(
       s_ralloc_valid && s_ralloc_first |-> u_table.live_reg[s_ralloc_rtag] &&
       !u_table.first_valid_reg[s_ralloc_rtag] &&
       u_table.kind_reg[s_ralloc_rtag*`TCB_RKIND_W+:`TCB_RKIND_W] == `TCB_RKIND_READ);
+  a_succ_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_table.succ_hit));
+  a_succ_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take && !u_table.pick_found |-> leave_valid && start_id == op_id_reg &&
+      u_table.live_reg[start_rtag] && u_table.has_pred_reg[start_rtag] &&
+      u_table.pred_reg[start_rtag*TAG_W+:TAG_W] == leave_rtag);
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) u_table.pick_found |-> $onehot(
       u_table.pick
@@ -310,6 +317,8 @@ module tcb_rd_return_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) !ord_room);
   c_two_entries :
   cover property (@(posedge clk) disable iff (!rst_n) s_ord_valid && s_aord_valid);
+  c_succ_take :
+  cover property (@(posedge clk) disable iff (!rst_n) start_take && !u_table.pick_found);
 
 endmodule
 
