@@ -63,5 +63,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(PNR_BLOCK_RESULTS)/%,$
 
 # Leave room outside the core for the power ring of the macro grid
 export CORE_MARGIN = 2
+
+# Place the clock buffers that land over a block
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/cts_blocks.tcl
 endif
 endif
