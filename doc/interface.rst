@@ -1368,8 +1368,10 @@ while the timeout is disabled, so when you enable it, a request that has been
 outstanding for more than 65,536 cycles times out at the next tick.
 
 When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, and a
-write or atomic puts its stream in the error state. A timed-out acquire has no
-memory effect, while a timed-out WriteNoSnoop may still have written the line
+write or atomic puts its stream in the error state. A line op that has already
+failed when its request times out does not put its stream in the error state
+again, although its timeout is still counted and logged. A timed-out acquire has
+no memory effect, while a timed-out WriteNoSnoop may still have written the line
 (see the late NsComp below). The stream's commit pointer may pass the failed
 entry, so the AXI port goes on. The tracker is quarantined. It stays allocated
 as the head of its line with its transaction ID until the late answer arrives

@@ -252,6 +252,17 @@ Corner cases
        for the B path
      - ``timeout_rewritten``
      - ``cov_write_timeout``
+   * - A write's acquire gets Error, and the acquire of the next write of its
+       stream is withheld, so that write fails in the error state and answers
+       SLVERR before its acquire times out. Software clears ``STREAM_ERR`` and
+       the log after both B. The late timeout must be counted in
+       ``CNT_TIMEOUTS`` and ``CNT_ERRORS`` and logged with its stream and
+       line, ``STREAM_ERR`` must stay 0, and a write of the stream to a fresh
+       line must get OKAY. The write tracker checker asserts that a stream
+       error set without a failed retirement comes from a committed write
+       (``a_err_set_writeback``)
+     - ``timeout_after_failure``, ``mixed_traffic_faults`` (seed 127)
+     - ``cov_write_timeout``, ``cov_stream_error``
    * - A read line op whose response never comes while the other 127 read
        trackers hold reads of one stream. Their fence is kept closed by a write
        whose W beat is held back. The lost response falls on the first, a

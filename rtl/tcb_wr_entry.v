@@ -326,7 +326,11 @@ module tcb_wr_entry #(
       (committed_reg | (failed_reg & data_done_reg & oldest));
   assign retire_err = failed_reg;
   assign log_req = (retire_req & failed_reg & err_own_reg) | report_reg;
-  assign err_set_req = (retire_req & failed_reg & (err_own_reg | poisoned_reg)) | report_reg;
+  // A late report sets the stream error only for a WriteBack timeout. A failed op whose request
+  // times out after its retirement has already answered SLVERR, and software may have cleared
+  // the error state since, so its report is only logged.
+  assign err_set_req = (retire_req & failed_reg & (err_own_reg | poisoned_reg)) |
+      (report_reg & ~failed_reg);
   assign report_req = retire_req | report_reg;
 
   // Chain failure behind a quarantined head, to a write or a read successor. An op that

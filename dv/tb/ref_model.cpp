@@ -166,6 +166,13 @@ void RefModel::fail_op(OpRecord& o, const char* why) {
   enter_error(o.stream, o.seq, o.uid);
 }
 
+// Whether a line op whose request times out has already failed. One answered
+// on B with its request still outstanding cannot have committed, so it failed
+// and retired, even a relaxed write that the reference only knew might fail.
+bool RefModel::failed_already(const OpRecord& o) const {
+  return o.must_fail || (o.burst < bursts_.size() && bursts_[o.burst].answered);
+}
+
 void RefModel::fail_behind(OpRecord& o, const char* why) {
   // An op already answered has become visible or failed and retired, perhaps long ago.
   // The burst of an op being accepted is not recorded yet.
@@ -613,8 +620,12 @@ void RefModel::acquire_timed_out(int txn) {
     fail("ref: timeout of txn %d that has no acquire", txn);
     return;
   }
+  // A line op that has already failed leaves its stream's error state alone
   OpRecord& head = ops_[it->second];
-  fail_op(head, "timeout");
+  if (failed_already(head))
+    debug(1, "ref: line op %s times out after its failure", op_text(head).c_str());
+  else
+    fail_op(head, "timeout");
   LineRecord& r = line_record(head.line);
   quarantine(r, txn, head.order);
 
@@ -778,8 +789,12 @@ void RefModel::ns_timed_out(int txn) {
   if (it == txn_op_.end()) return;
   OpRecord& o = ops_[it->second];
   // The data already reached memory, but the bridge answers SLVERR
+  bool failed = failed_already(o);
   o.may_fail = true;
-  fail_op(o, "WriteNoSnoop timeout");
+  if (failed)
+    fence_changed(o);
+  else
+    fail_op(o, "WriteNoSnoop timeout");
   LineRecord& r = line_record(o.line);
   quarantine(r, txn, o.order);
 

@@ -253,6 +253,7 @@ class RefModel {
   void check_older_visible(const OpRecord& w, const char* where);
   void resolve_obligations(uint64_t line, const char* source);
   void fail_op(OpRecord& o, const char* why);
+  bool failed_already(const OpRecord& o) const;
   void fail_behind(OpRecord& o, const char* why);
   void reopen_behind(LineRecord& r);
   void enter_error(int stream, uint64_t after_seq, uint64_t cause);

@@ -23,6 +23,7 @@ constexpr uint64_t kResetReadLine = 0x67000000ull >> 6;
 constexpr uint64_t kAtomicErrorLine = 0x68000000ull >> 6;
 constexpr uint64_t kLateLine = 0x69000000ull >> 6;
 constexpr uint64_t kLoadRegion = 0x6A000000ull >> 6;
+constexpr uint64_t kStaleTimeoutLine = 0x6B000000ull >> 6;
 constexpr uint8_t kLatencyClass = uint8_t(TCB_CLASS_LATENCY << kUserClassShift);
 
 // Failures gathered over a sweep, reported together at the end
@@ -1211,6 +1212,123 @@ TB_TEST(late_answer_under_load, 800000) {
   if (!wait_read(env, back, 20000)) return;
   expect(!back->failed(), "read of the line after the write answered OKAY");
   info("%zu reads of other lines, %llu R beats", loads.size(), (unsigned long long)env.axi.r_count());
+  env.finish();
+}
+
+// A write's acquire gets Error, and the home withholds the acquire of the next
+// write of its stream, which then fails in the stream's error state and
+// answers SLVERR before its acquire times out. Software clears STREAM_ERR and
+// the log once both B have come. The later timeout is counted and logged, but
+// must leave STREAM_ERR at 0, so a write of the stream to a fresh line gets
+// OKAY.
+
+TB_TEST(timeout_after_failure, 400000) {
+  env.reset(4);
+  env.ref.faults_expected = true;
+  const uint32_t kTimeout = 200;
+  const uint64_t period = timeout_period(kTimeout);
+  const uint64_t kErrorDelay = 40;
+  const uint64_t kLateDelay = 3 * kTimeout + 150;
+  const int id = 0x21;
+  const int stream = env.ref.stream_of(id);
+  const uint64_t failed_line = kStaleTimeoutLine;
+  const uint64_t held_line = kStaleTimeoutLine + 1;
+  const uint64_t fresh_line = kStaleTimeoutLine + 2;
+  env.set_timeout(kTimeout);
+  env.set_window(4);
+
+  // Answer the first line with a late Error and withhold the second past the timeout
+  Cycle error_decided = kNever;
+  Cycle held_decided = kNever;
+  Cycle held_flit = kNever;
+  env.home.acquire_hook = [&](const RequestInfo& r, Decision& d) {
+    if (r.line == failed_line && error_decided == kNever) {
+      error_decided = Log::cycle;
+      d.answer = Answer::LATE;
+      d.late_delay = kErrorDelay;
+      d.late_answer = Answer::ERROR;
+      return true;
+    }
+    if (r.line == held_line && held_decided == kNever) {
+      held_decided = Log::cycle;
+      d.answer = Answer::LATE;
+      d.late_delay = kLateDelay;
+      d.late_answer = Answer::NORMAL;
+      return true;
+    }
+    return false;
+  };
+  env.monitor = [&](const BridgeIn&, const BridgeOut& out) {
+    if (out.wacq.valid && out.wacq.addr == held_line && held_flit == kNever) held_flit = Log::cycle;
+  };
+
+  // Send both writes and wait for their B
+  AxiWrite* failed = env.axi.write_lines(id, failed_line * 64, 1);
+  AxiWrite* doomed = env.axi.write_lines(id, held_line * 64, 1);
+  if (!wait_b(env, failed, 20000) || !wait_b(env, doomed, 20000)) return;
+  expect(failed->bresp == RESP_SLVERR, "write whose acquire got Error answered SLVERR");
+  expect(doomed->bresp == RESP_SLVERR, "write behind it answered SLVERR in the error state");
+  if (held_decided == kNever || held_flit == kNever || error_decided == kNever) {
+    fail("the withheld acquire never reached the home");
+    return;
+  }
+  if (held_decided > error_decided + kErrorDelay)
+    fail("the withheld acquire reached the home at cycle %llu, after the Error at cycle %llu",
+         (unsigned long long)held_decided, (unsigned long long)(error_decided + kErrorDelay));
+  Cycle earliest = held_flit + timeout_earliest(period);
+  Cycle latest = held_flit + timeout_latest(period);
+  if (doomed->b_cycle >= earliest)
+    fail("the second write answered at cycle %llu, not before its acquire could time out at cycle %llu",
+         (unsigned long long)doomed->b_cycle, (unsigned long long)earliest);
+  info("B SLVERR at cycles %llu and %llu, the withheld acquire times out between cycles %llu and %llu",
+       (unsigned long long)failed->b_cycle, (unsigned long long)doomed->b_cycle, (unsigned long long)earliest,
+       (unsigned long long)latest);
+
+  // Check the Error's log, then clear it and the stream's error bit
+  expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_FABRIC, "Error logged");
+  expect_csr(env, TCB_CNT_ERRORS, 1, "CNT_ERRORS counts the Error only");
+  expect_csr(env, TCB_CNT_TIMEOUTS, 0, "no timeout before the window");
+  if (env.read_stream_errors() != (1ull << stream))
+    fail("STREAM_ERR reads 0x%016llx, expected stream %d only", (unsigned long long)env.read_stream_errors(),
+         stream);
+  env.csr_write(TCB_ERR_TYPE, TCB_ERR_VALID);
+  env.clear_stream_errors(1ull << stream);
+  expect(env.read_stream_errors() == 0, "STREAM_ERR cleared");
+  if (Log::cycle >= earliest) {
+    fail("the clear came at cycle %llu, after the timeout window opened", (unsigned long long)Log::cycle);
+    return;
+  }
+
+  // Wait past the timeout window, before the late answer
+  env.run_until([&] { return Log::cycle > latest + 20; }, latest + 40 - Log::cycle, "the end of the timeout window");
+  if (Log::cycle >= held_decided + kLateDelay) {
+    fail("the timeout window outlasted the withheld acquire");
+    return;
+  }
+  expect_csr(env, TCB_CNT_TIMEOUTS, 1, "CNT_TIMEOUTS counts the late timeout");
+  expect_csr(env, TCB_CNT_ERRORS, 2, "CNT_ERRORS counts the late timeout");
+  expect_csr(env, TCB_ERR_TYPE, TCB_ERR_VALID | TCB_ERR_TIMEOUT, "late timeout logged");
+  expect_csr(env, TCB_ERR_STREAM, uint32_t(stream), "late timeout logged with its stream");
+  expect_csr(env, TCB_ERR_ADDR_LO, uint32_t(held_line * 64), "late timeout logged with its line");
+  uint64_t bits = env.read_stream_errors();
+  if (bits != 0) fail("STREAM_ERR reads 0x%016llx after the late timeout, expected 0", (unsigned long long)bits);
+  if (bits != env.ref.stream_error_bits())
+    fail("STREAM_ERR 0x%016llx differs from the reference 0x%016llx", (unsigned long long)bits,
+         (unsigned long long)env.ref.stream_error_bits());
+
+  // Write a fresh line of the stream
+  AxiWrite* fresh = env.axi.write_lines(id, fresh_line * 64, 1);
+  if (!wait_b(env, fresh, 20000)) return;
+  expect(fresh->bresp == RESP_OKAY, "write of the stream to a fresh line answered OKAY");
+  info("STREAM_ERR stayed 0 through the late timeout, the fresh write answered %s at cycle %llu",
+       fresh->bresp == RESP_OKAY ? "OKAY" : "SLVERR", (unsigned long long)fresh->b_cycle);
+
+  // Let the late Grant end the quarantine, then drain
+  if (!env.run_until([&] { return Log::cycle > held_decided + kLateDelay + 20 && env.home.quiet(); },
+                     kLateDelay + 4000, "the late answer"))
+    return;
+  env.home.acquire_hook = nullptr;
+  env.monitor = nullptr;
   env.finish();
 }
 

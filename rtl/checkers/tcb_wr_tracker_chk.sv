@@ -125,6 +125,21 @@ module tcb_wr_tracker_chk #(
     end
   end
 
+  // Check that an error set without a failed retirement comes from a WriteBack timeout. The
+  // late timeout of an op that has already failed and retired is only logged.
+  logic [NUM_WT-1:0] committed_vec;
+  logic report_committed_q;
+
+  for (genvar i = 0; i < NUM_WT; i++) begin : g_committed
+    assign committed_vec[i] = g_entry[i].u_entry.committed_reg;
+  end
+
+  always_ff @(posedge clk) report_committed_q <= committed_vec[report_idx];
+
+  a_err_set_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_err_set_valid && !(m_retire_valid && m_retire_err) |-> report_committed_q);
+
   // A write has one successor, so a write and a read never link behind it in one cycle
   a_one_successor :
   assert property (@(posedge clk) disable iff (!rst_n) (succ_link_dec & rlink_dec) == '0);
