@@ -1368,15 +1368,15 @@ while the timeout is disabled, so when you enable it, a request that has been
 outstanding for more than 65,536 cycles times out at the next tick.
 
 When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, and a
-write or atomic puts its stream in the error state. A line op that has already
-failed when its request times out does not put its stream in the error state
-again, although its timeout is still counted and logged. A timed-out acquire has
-no memory effect, while a timed-out WriteNoSnoop may still have written the line
-(see the late NsComp below). The stream's commit pointer may pass the failed
-entry, so the AXI port goes on. The tracker is quarantined. It stays allocated
-as the head of its line with its transaction ID until the late answer arrives
-or until reset, so the bridge never has two requests for one line on the
-fabric. A snoop to a line whose quarantined head is an acquire or a
+write or atomic puts its stream in the error state. A write that has already
+failed and retired when its request times out leaves the error state of its
+stream as it is, although its timeout is still counted and logged. A timed-out
+acquire has no memory effect, while a timed-out WriteNoSnoop may still have
+written the line (see the late NsComp below). The stream's commit pointer may
+pass the failed entry, so the AXI port goes on. The tracker is quarantined. It
+stays allocated as the head of its line with its transaction ID until the late
+answer arrives or until reset, so the bridge never has two requests for one
+line on the fabric. A snoop to a line whose quarantined head is an acquire or a
 WriteNoSnoop is answered SnpRespI.
 
 The failure passes along the line's chain. An op fails when the tail it links
@@ -1448,12 +1448,13 @@ is the write tracker array or the read tracker array.
        tracker has no successor
      - 2
 
-Line ops to other lines delay a failed tracker only through the leaves and
-landings of its side. For example, when a late Error ends the quarantine of a
-write with six failed writes behind it and no other event of the table comes
-on the write side, a write to the line that is accepted more than 16 cycles
-after the Error gets OKAY, however many reads of other lines are allocated in
-that time.
+Line ops to other lines delay a failed tracker only through the leaves,
+landings and failure sends of its side. For example, when a late Error ends
+the quarantine of a write with six failed writes behind it and no other event
+of the table comes on the write side, a write to the line that is accepted
+more than 16 cycles after the Error links behind none of them, however many
+reads of other lines are allocated in that time. It gets OKAY unless its own
+stream is in the error state.
 
 A WriteBack that times out belongs to a line op that has already become
 visible and retired, so no AXI response changes and the line op keeps its
