@@ -77,9 +77,9 @@ or top-level run, at any parameter size.
 
 The cover points below (``cov_`` prefix) are ``cover property`` statements in
 ``rtl/checkers/tcb_iocb_cover.sv``, which is bound into ``tcb_iocb`` and
-watches its ports and the signals between its units. The unit checkers add a
-few of their own (``c_`` prefix). Every cover point of the checkers must be
-hit at least once over the same runs.
+watches its ports and the signals between its units. The unit checkers add
+24 ``cover property`` statements of their own (``c_`` prefix). Every cover
+point of the checkers must be hit at least once over the same runs.
 
 A point that cannot be reached is excluded in
 ``dv/coverage/exclusions.txt``, one line per point or range of lines, with
@@ -134,7 +134,7 @@ Features
      - ``cov_atomic_fetch_add``, ``cov_atomic_swap``,
        ``cov_atomic_cas_16``, ``cov_atomic_execute``
    * - Snoop answers, ownership loss and re-acquire
-     - ``random_writes``, ``dr4_reacquire_after_loss``
+     - ``random_writes``, ``dr4_reacquire_after_loss``, ``tb_snoop``
      - ``cov_snoop_resp_data``, ``cov_snoop_resp_inv``,
        ``cov_snoop_loss``
    * - Ordered mode
@@ -196,6 +196,23 @@ Corner cases
        or more)
      - ``tb_wr_tracker``
      - none
+   * - A write that links behind the last write of its line in the cycle in
+       which that write leaves. A write of ID 0 is followed 0 to 5 cycles
+       after its WriteBack by a write of ID 1 to the same line, with
+       ``WINDOW`` 0 and the WbAck 1 to 3 cycles after the WriteBack, over 48
+       rounds on four lines. The younger write must get OKAY
+     - ``pipe_link_tail``
+     - ``cov_rel_writeback``
+   * - A snoop whose data is read from a write tracker that is released in
+       the snoop's decide cycle and taken again at once by a waiting write.
+       Every write tracker is busy and 16 more writes wait. The home answers
+       the acquire of the snooped line in 2 cycles and every other acquire in
+       300, and a CPU load of the line is issued once its data has arrived.
+       ``WINDOW``, the CompAck delay and the CPU latency are swept over 24
+       rounds, and the load and every B are checked against the reference
+       model. The test does not check that a round reached the release cycle
+     - ``pipe_free_read``
+     - ``cov_wt_all_busy``
    * - A flag and an MSI after 4 KB of data crossing a page
      - ``flag_msi_after_page`` (the buffer in 1 KB bursts),
        ``dr13_refused_then_write`` (one burst across the boundary)
@@ -203,10 +220,31 @@ Corner cases
    * - Compare-and-swap racing a CPU store to the same line
      - ``dr8_cas_store_race``, ``atomic_snoops``
      - ``cov_atomic_snooped_in_flight``
+   * - Two atomics on one ID behind two writes of that ID, with the older
+       write's acquire held for 300 cycles. One atomic is on the younger
+       write's line and one on a line of its own, and in every other round
+       both have the AWUSER relaxed bit set. While the older write is held,
+       CPU loads must see neither the younger write nor either atomic, and
+       loads that end after its Grant mean the test has not reached the case
+       and fails. Every B must then be OKAY, each atomic must return the old
+       value left by the writes ahead of it, and the CPU must see both
+       results. The test runs eight rounds
+     - ``atomic_behind_writes``
+     - none
    * - A fabric error in mid-stream
      - ``error_mid_stream``, ``random_errors``, ``random_read_errors``
      - ``cov_rsp_error``, ``cov_dat_error``, ``cov_stream_error``,
        ``cov_b_slverr``, ``cov_r_slverr``
+   * - A write and a read that fail a few cycles apart. The read's failure
+       reaches the fabric port from 4 cycles before to 3 cycles after the
+       write's, with Error responses on both, a write Error with read error
+       data, and write error data with a read Error. Both must answer SLVERR
+       and count in ``CNT_ERRORS``, and only the write's stream may enter the
+       error state. The error log must hold exactly one of the two. Either
+       one is accepted, because the cycle in which the bridge reports a
+       failure is not tied to the fabric port
+     - ``errors_same_cycle``
+     - ``cov_rsp_error``, ``cov_dat_error``, ``cov_stream_error``
    * - Timeouts and quarantine. In ``r2_lost_response`` and ``read_errors``
        no other timeout is handled ahead of the lost request, so its SLVERR
        must come between 8\ *P*\ +2 and 9\ *P*\ +1 cycles after its first
@@ -221,19 +259,20 @@ Corner cases
    * - Ops that link into a line after its late answer. An op accepted while
        the failed trackers may still be in the chain may fail or not, and an
        op accepted after that must not fail. The reference model bounds the
-       last leave with the figures of the interface specification (Timeout and
-       quarantine). It starts 4 cycles after an answer that needs no fabric
-       message, or 1 cycle after the CleanEvict flit or snoop answer that
-       releases a line held after a late Grant or OK data. It adds 2 cycles
-       for every op behind the quarantined tracker and 2 for every line op
-       that may be allocated after the answer. For each side in the chain it
-       adds the leaves and failure sends of that side, one of each for every
-       tracker that may be held at the answer or allocated since, where a
-       write leave counts 2 for a landing. The trackers of a chain wait to
+       last leave with the figures of "Turnings-IOCB interface", section
+       "Timeout and quarantine". It starts 4 cycles after an answer that needs
+       no fabric message, or 1 cycle after the CleanEvict flit or snoop answer
+       that releases a line held after a late Grant or OK data. It adds 2
+       cycles for every op behind the quarantined tracker and 2 for every line
+       op that may be allocated after the answer. For each side in the chain
+       it adds the leaves and failure sends of that side, one of each for
+       every tracker that may be held at the answer or allocated since, where
+       a write leave counts 2 for a landing. The trackers of a chain wait to
        leave in turn, so each delay is counted once. The bound grows with
        every line op accepted on AW or AR
      - ``late_answer_chain``, ``dr11_late_response``, ``read_errors``,
-       ``atomic_errors``, ``timeout_rewritten``, ``model_wb_timeout_snoop``
+       ``atomic_errors``, ``timeout_rewritten``, ``model_wb_timeout_snoop``,
+       ``tb_conflict_cam``
      - ``cov_rel_write_clean_evict``
    * - A write times out with six writes failed behind it, and its late Error
        comes while reads of other lines allocate a line op in nearly every
@@ -278,18 +317,18 @@ Corner cases
      - ``r_stall_lost_response``, ``r_stall_lost_middle``,
        ``r_stall_lost_last``
      - ``cov_read_timeout``
-   * - A begun read burst that gives up R to other IDs while a read line op
-       is quarantined. The AXI master accepts an R beat of another ID inside a
+   * - A begun read burst that gives up R to other IDs while a read line op is
+       quarantined. The AXI master accepts an R beat of another ID inside a
        begun burst only between two line ops of that burst, and only if a read
        acquire could have timed out at some cycle since the burst's latest
        beat. It counts a ReadShared or ReadNoSnoop as possibly timed out from
-       the lower end of its timeout window (interface specification, Timeout
-       and quarantine) until its answer or reset, with the age counted from
-       the first flit through retries and ``TIMEOUT`` taken from the APB
-       writes. After a change of ``TIMEOUT`` the shortest tick period wins,
-       and an acquire that was outstanding while ``TIMEOUT`` was 0 may time
-       out as soon as it is set again. The paused burst keeps the head of its
-       ID, so no younger response of the ID can pass it
+       the lower end of its timeout window ("Turnings-IOCB interface", section
+       "Timeout and quarantine") until its answer or reset, with the age
+       counted from the first flit through retries and ``TIMEOUT`` taken from
+       the APB writes. After a change of ``TIMEOUT`` the shortest tick period
+       wins, and an acquire that was outstanding while ``TIMEOUT`` was 0 may
+       time out as soon as it is set again. The paused burst keeps the head of
+       its ID, so no younger response of the ID can pass it
      - ``r_stall_lost_response``, ``r_stall_lost_middle``,
        ``r_stall_lost_last``
      - none
@@ -300,8 +339,24 @@ Corner cases
    * - Reset with every tracker busy
      - ``reset_all_busy``
      - ``cov_wt_all_busy``, ``cov_reset_all_busy``
+   * - Reset with every read tracker holding a ReadShared that the home never
+       answers, with ``TIMEOUT`` 0 and latency-class reads first, so that no
+       class reservation keeps a tracker free. The home drives random credit
+       returns during the reset. After it ``STATUS.IDLE`` must be set and
+       ``TIMEOUT`` and ``CNT_ERRORS`` must read their reset values. Reads and
+       writes to the same lines, with CPU traffic on them, must then complete
+       against the reference model
+     - ``reset_all_reads_busy``
+     - none
    * - Reset in mid-traffic
      - ``reset_mid_traffic``, ``reset_under_reads``, ``tb_line_buffer``
+     - ``cov_reset_mid_traffic``
+   * - Reset in mid-traffic of atomics. Atomics, writes and reads on eight
+       IDs go to 16 lines that three CPU agents load and store, with random
+       fabric timing and AXI pacing, and the bridge is reset three times in
+       the traffic for 1 to 20 cycles. At least one reset must come while
+       writes are outstanding, or the test fails
+     - ``reset_atomics_mid_traffic``
      - ``cov_reset_mid_traffic``
    * - An atomic held for admission by a full operand buffer, by a full R
        order table and by an older AR, with plain writes of other IDs behind it
@@ -489,7 +544,8 @@ the RTL.
      - ``dr3_long_aw_small_ring``, ``tb_ingress``
      - ``c_ar_wait`` (ingress checker)
    * - DR-4
-     - ``dr4_reacquire_after_loss``, ``dr4_read_write_same_line``
+     - ``dr4_reacquire_after_loss``, ``dr4_read_write_same_line``,
+       ``tb_conflict_cam``
      - ``cov_snoop_loss``
    * - DR-5
      - ``dr5_partial_chain_snoop``, ``pipe_land_head``
@@ -523,7 +579,8 @@ the RTL.
      - ``perf_write``
      - none
    * - R2-1
-     - ``pipe_land_head``, ``dr5_partial_chain_snoop``, ``tb_wr_tracker``
+     - ``pipe_land_head``, ``dr5_partial_chain_snoop``, ``tb_wr_tracker``,
+       ``tb_snoop``
      - ``cov_inherit_copy``
    * - R2-3
      - ``atomic_read_r_order``, ``r_order_one_id``, ``tb_rd_return``
@@ -559,3 +616,26 @@ the RTL.
    * - R3-9
      - ``qos_latency_bulk_backpressure``, ``tb_acq_hold``, ``tb_qos_arb``
      - none
+   * - RV-1
+     - ``tb_rd_tracker``
+     - none
+   * - RV-2
+     - ``b_id_turns``, ``tb_ingress``
+     - none
+   * - RV-3
+     - ``tb_rd_tracker``
+     - none
+   * - RV-4
+     - ``tb_wr_tracker`` (its leave link runs, at 128 and at 4 trackers)
+     - none
+   * - RV-5
+     - ``tb_wr_tracker``
+     - none
+   * - RV-6
+     - ``r_stall_lost_response``, ``r_stall_lost_middle``,
+       ``r_stall_lost_last``, ``tb_rd_return``, ``tb_rd_tracker``
+     - ``cov_read_timeout``, ``c_park``, ``c_resume`` (R return checker)
+   * - RV-7
+     - ``late_answer_under_load``, ``tb_conflict_cam``, ``tb_wr_tracker``,
+       ``tb_rd_tracker``
+     - ``cov_write_timeout``
