@@ -517,6 +517,66 @@ Corner cases
        counts exactly the withheld requests
      - ``mixed_traffic``, ``mixed_traffic_faults``
      - none of its own
+   * - AWLOCK and ARLOCK high on half the bursts, with random AxCACHE,
+       AxPROT and AxQOS: an exclusive read, locked and plain writes of one ID
+       to its lines, and an exclusive read of them all, then locked bursts
+       whose acquire gets Error, then random traffic with CPU agents. Every
+       exclusive burst must be answered OKAY, or SLVERR where its acquire got
+       Error, and no response may be EXOKAY or DECERR. B must follow AW order
+       on the ID, the read-back must return every write before it, and every
+       line must read back the writes in AW order
+     - ``axlock_ignored``
+     - none
+   * - ``LOSS_THRESHOLD`` 0. Writes without a loss must leave ``ORDERED_LO``,
+       ``ORDERED_HI`` and ``CNT_ORDERED`` unchanged. Then the oldest write of
+       a stream waits for ownership while a younger one holds its line, and
+       one CPU store takes that line. The stream must be in ordered mode after
+       that one loss, as at a threshold of 1, and ``CNT_ORDERED`` must count
+       one entry. The younger write must re-acquire only after the oldest is
+       granted, and a write allocated after the loss only after that. With the
+       threshold at 2, the same single loss must not enter ordered mode
+     - ``loss_threshold_zero``
+     - ``cov_ordered_mode``
+   * - A ``STREAM_ERR`` clear in the cycle in which a new failure of the
+       stream retires. A lone write's ClaimUnique gets Error on an idle
+       bridge. Reads of ``STREAM_ERR`` with their first access cycle at every
+       cycle after the Error find the retirement, the cycle before the bit
+       first reads 1. Clearing writes then take effect from three cycles before
+       the retirement to three cycles after, three times each. A clear up to
+       and in the retirement cycle must leave the bit set, and a later one
+       must clear it
+     - ``stream_err_clear_race``
+     - ``cov_stream_error``
+   * - ``WINDOW`` 0, for a full and a partial write. A lone write on an idle
+       bridge commits at a fixed time after its acquire. Reads of
+       ``CNT_WRITEBACKS`` at every cycle around the WriteBack flit give the
+       delay of a counter, and reads of ``CNT_COMMITS`` with the same delay
+       give the commit cycle. The WriteBack flit must leave in the cycle after
+       the commit, and not after BVALID. With ``WINDOW`` 16 it must leave at
+       least 16 cycles after the commit
+     - ``window_zero_writeback``
+     - ``cov_rel_writeback``
+   * - Ring regions that wrap past the top of the pool: stream 63 at entries
+       508 to 511 and 0 to 3 beside stream 0 at entries 4 to 7, then stream 5
+       at 256 entries from entry 400 with every other stream at one entry.
+       ``RING_CTX`` must read back each context. With the oldest write of a
+       stream held, exactly as many line ops as its ring has entries must
+       acquire and take their W beat. Traffic with CPU agents then goes round
+       the rings many times, and every value is checked by the reference model
+       and read back by CPU loads
+     - ``ring_region_wraps``
+     - none
+   * - WRAP bursts whose address is not aligned to their size, sizes 2 to 64
+       bytes and every WRAP length, with the strobes below AWADDR of the first
+       beat set over data that differs from the line. Each must be answered
+       OKAY and, unless a line op has an empty mask, commit one line op per
+       line change in beat order (``CNT_COMMITS``), three for
+       the example of 32-byte beats from line offset 0x28 in a 128-byte
+       container. The bytes below AWADDR must keep their value, and an AR of
+       the same shape must return OKAY and the written data. The error log
+       and ``CNT_ERRORS`` must stay clear
+     - ``wrap_unaligned``
+     - ``cov_aw_wrap``
 
 
 Design review cases

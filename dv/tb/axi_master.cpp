@@ -173,7 +173,8 @@ void AxiMaster::drive(BridgeIn& in) {
   if (!aw_presented_ && !aw_queue_.empty() && writes_outstanding_ < max_outstanding && rng_.chance(awvalid_prob))
     aw_presented_ = true;
   if (aw_presented_) {
-    const BurstSpec& s = aw_queue_.front()->spec;
+    const AxiWrite* w = aw_queue_.front();
+    const BurstSpec& s = w->spec;
     in.awvalid = true;
     in.awid = uint8_t(s.id);
     in.awaddr = s.addr;
@@ -181,7 +182,10 @@ void AxiMaster::drive(BridgeIn& in) {
     in.awsize = uint8_t(s.size);
     in.awburst = uint8_t(s.burst);
     in.awuser = s.user;
-    in.awcache = 0x3;
+    in.awlock = w->lock;
+    in.awcache = w->cache;
+    in.awprot = w->prot;
+    in.awqos = w->qos;
   }
 
   // Write data, in AW order, optionally ahead of its AW
@@ -213,6 +217,10 @@ void AxiMaster::drive(BridgeIn& in) {
     in.arsize = uint8_t(r->size);
     in.arburst = uint8_t(r->burst);
     in.aruser = r->user;
+    in.arlock = r->lock;
+    in.arcache = r->cache;
+    in.arprot = r->prot;
+    in.arqos = r->qos;
   }
   in.rready = rng_.chance(rready_prob);
 }

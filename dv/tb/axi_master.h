@@ -28,6 +28,11 @@ struct AxiWrite {
   bool aw_done = false;
   bool answered = false;
   int bresp = -1;
+  // AWLOCK, AWCACHE, AWPROT and AWQOS, which the bridge ignores
+  bool lock = false;
+  uint8_t cache = 0x3;
+  uint8_t prot = 0;
+  uint8_t qos = 0;
   std::function<void(AxiWrite&)> on_b;
 };
 
@@ -48,6 +53,11 @@ struct AxiRead {
   int size = 6;
   int burst = BURST_INCR;
   uint8_t user = 0;
+  // ARLOCK, ARCACHE, ARPROT and ARQOS, which the bridge ignores
+  bool lock = false;
+  uint8_t cache = 0;
+  uint8_t prot = 0;
+  uint8_t qos = 0;
   // An atomic's one R beat, which takes its place in the ID's R order at its AW
   bool atomic = false;
   BurstSpec spec;

@@ -1,7 +1,25 @@
 // Port probes and checks shared by the atomic, QoS, progress and register tests
 #include "probes.h"
 
+#include <cstdarg>
+#include <cstdio>
+
 namespace tb {
+
+void Findings::add(const char* fmt, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  info("%s", buffer);
+  lines.push_back(buffer);
+}
+
+void Findings::report(const char* what) const {
+  if (lines.empty()) return;
+  fail("%s: %zu failing check(s), first: %s", what, lines.size(), lines.front().c_str());
+}
 
 void expect(bool ok, const char* what) {
   if (!ok) fail("check failed: %s", what);

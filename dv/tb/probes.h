@@ -2,6 +2,7 @@
 #pragma once
 
 #include <memory>
+#include <string>
 #include <unordered_map>
 #include <vector>
 
@@ -10,6 +11,13 @@
 namespace tb {
 
 void expect(bool ok, const char* what);
+
+// Failures gathered over a run, reported together at the end
+struct Findings {
+  std::vector<std::string> lines;
+  void add(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  void report(const char* what) const;
+};
 void expect_csr(Env& env, uint16_t addr, uint32_t want, const char* what);
 
 // Home of the target runs: grant in 80 cycles, data in 100, 16 credits per class

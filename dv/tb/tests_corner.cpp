@@ -26,24 +26,6 @@ constexpr uint64_t kLoadRegion = 0x6A000000ull >> 6;
 constexpr uint64_t kStaleTimeoutLine = 0x6B000000ull >> 6;
 constexpr uint8_t kLatencyClass = uint8_t(TCB_CLASS_LATENCY << kUserClassShift);
 
-// Failures gathered over a sweep, reported together at the end
-struct Findings {
-  std::vector<std::string> lines;
-  __attribute__((format(printf, 2, 3))) void add(const char* fmt, ...) {
-    char buffer[512];
-    va_list args;
-    va_start(args, fmt);
-    vsnprintf(buffer, sizeof buffer, fmt, args);
-    va_end(args);
-    info("%s", buffer);
-    lines.push_back(buffer);
-  }
-  void report(const char* what) const {
-    if (lines.empty()) return;
-    fail("%s: %zu failing case(s), first: %s", what, lines.size(), lines.front().c_str());
-  }
-};
-
 bool wait_read(Env& env, AxiRead* r, uint64_t max_cycles) {
   return env.run_until([r] { return r->done; }, max_cycles, "a read response");
 }

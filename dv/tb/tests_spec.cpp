@@ -16,24 +16,6 @@ namespace {
 
 constexpr uint64_t kSpecLine = 0x7A000000ull >> 6;
 
-// Failures gathered over a run, reported together at the end
-struct Findings {
-  std::vector<std::string> lines;
-  __attribute__((format(printf, 2, 3))) void add(const char* fmt, ...) {
-    char buffer[512];
-    va_list args;
-    va_start(args, fmt);
-    vsnprintf(buffer, sizeof buffer, fmt, args);
-    va_end(args);
-    info("%s", buffer);
-    lines.push_back(buffer);
-  }
-  void report(const char* what) const {
-    if (lines.empty()) return;
-    fail("%s: %zu failing check(s), first: %s", what, lines.size(), lines.front().c_str());
-  }
-};
-
 std::vector<int> distinct_ids(Rng& rng, int count, int except = -1) {
   std::vector<int> ids;
   while (int(ids.size()) < count) {
