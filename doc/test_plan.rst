@@ -484,6 +484,48 @@ Corner cases
        owes a CompAck
      - ``compack_inherited_latency``
      - none
+   * - ``CREDIT_RESERVE`` from 0 to 15 against 1 to 63 acquire credits, with
+       every credit return withheld after the first. Bulk writes and reads
+       must send exactly the credits above the reserve, and latency-class
+       writes and reads queued after them must take every credit still free.
+       In every cycle, here and in random traffic with credits returned at
+       random, the bulk acquire flits must leave at least ``CREDIT_RESERVE``
+       of the credits free at the pins. At least 20 bulk acquires must leave
+       exactly the reserve and 20 latency acquires must take a reserved credit
+     - ``acquire_credit_reserve``
+     - none
+   * - ``BACKOFF`` from 0 to 255 with writes and reads answered Retry one to
+       three times, so that Retries of one side arrive in adjacent cycles.
+       Each resend must leave max(``BACKOFF``, 1) + 5 cycles or more after its
+       Retry, with the opcode and line of the retried acquire, and the resends
+       of one side must be at least 2 cycles apart. A Retry that arrives
+       after a ``TIMEOUT`` of 64 must not be resent, on either side. At least
+       30 pairs of Retries of one side must arrive within a cycle of each
+       other
+     - ``retry_backoff``
+     - none
+   * - Random writes and reads with Retry, Error and error data while the
+       home holds the bridge to one or two CompAck credits, write trackers
+       filled so that new writes get trackers that still owe a CompAck, and
+       late Grants, OK data, ReadNoSnoop data and error data after a
+       ``TIMEOUT`` of 200. Every Grant and every OK data flit of ReadShared or
+       ReadUnique must get one CompAck 3 or more cycles later, on ``ack0`` for
+       a write-side ID and ``ack1`` for a read-side one, and no other answer
+       may get one. No release or acquire of the ID may leave until the cycle
+       after its CompAck, and a late Grant or OK data must be followed by a
+       CleanEvict after its CompAck. At least 5 releases and one acquire must
+       leave within 3 cycles of a CompAck that waited 8 cycles or more
+     - ``compack_rules``
+     - none
+   * - Snoops under random stretches of withheld acquire, release, CompAck and
+       data-out credits, with BREADY and RREADY mostly low, CPU stores back to
+       back on lines the bridge holds, and snoops that meet an atomic as the
+       oldest write of its stream and behind an older write. Every snoop
+       presented in cycle *t* must be answered in cycle *t* + 7, in arrival
+       order, with its data flit beside SnpRespData. At least 4 snoops that
+       meet an atomic must be answered with data and 4 with SnpRespI
+     - ``snoop_answer_cycle``
+     - none
    * - Atomics arriving while eight atomics hold the operand buffer. Plain
        writes and reads on other streams accepted ahead of them must be
        answered, and writes, atomics and reads accepted behind them must wait
