@@ -414,19 +414,23 @@ last line op. AWs accepted after the AR never hold it back, so a stream of
 writes cannot starve a read. Read line ops are allocated one per cycle in AR
 acceptance order, across every stream.
 
-Every accepted AR, and every atomic, takes one of the ``NUM_RT`` entries of
-the R order table and keeps it until its last R beat has been issued. ARREADY
-needs two free entries, so ARs alone take at most ``NUM_RT`` - 1 entries. The
-entries are taken in acceptance order, so an AR accepted
-behind an atomic that has not yet been admitted (see `Atomics`_) waits in
-ingress for its entry, and it takes the entry in the cycle of the atomic's
-admission at the earliest. R responses of one ID leave
-in acceptance order, counting reads (AR) and atomics (AW with an atomic opcode)
-together. When an AW and an AR are accepted in the same cycle, the AW is older.
-The beats of one burst leave contiguously. When bursts of several IDs are ready,
-the IDs are served round robin at burst boundaries. With ``s_axi_rready`` held
-high, the bridge can return one beat per cycle, also when every burst is one
-beat long.
+Every accepted AR, and every atomic, takes one of the ``NUM_RT`` entries of the
+R order table and keeps it until the bridge starts to issue the R beats of its
+last line op, which is before the first of them is shown on R. ARREADY needs
+two free entries, so ARs alone take at most ``NUM_RT`` - 1 entries. The entries
+are taken in acceptance order, so an AR accepted behind an atomic that has not
+yet been admitted (see `Atomics`_) waits in ingress for its entry, and it takes
+the entry in the cycle of the atomic's admission at the earliest. R responses
+of one ID leave in acceptance order, counting reads (AR) and atomics (AW with
+an atomic opcode) together. When an AW and an AR are accepted in the same
+cycle, the AW is older. The beats of one burst leave contiguously. When bursts
+of several IDs are ready, they are served round robin at burst boundaries, over
+the read trackers that hold their first line ops and the R order entries of
+refused ARs and atomics. An ID can therefore be served more than once while another ID
+waits, but a ready burst waits for at most one burst of each other read tracker
+and entry, besides the bursts already picked when it became ready. With
+``s_axi_rready`` held high, the bridge can return one beat per cycle, also when
+every burst is one beat long.
 
 There is one exception to contiguous bursts. A burst that has begun on R can
 find every read tracker busy when its next line op is to be allocated. While
