@@ -3,8 +3,11 @@
 
 `include "tcb_defines.vh"
 
+typedef class RBurst;
+
 // One line op of a read burst
 class ReadOp;
+  RBurst owner;
   int index;
   int idx;
   int beats;
@@ -18,6 +21,9 @@ class ReadOp;
   bit hold_ready;
   bit keep;
   longint alloc_at = -1;
+  longint ready_at = -1;
+  longint issue_at = -1;
+  longint done_at = -1;
 endclass
 
 // One R burst in acceptance order
@@ -39,6 +45,15 @@ class RBurst;
   bit finished;
   bit yield_ok[int];
   int yield_op;
+  longint accept_at = -1;
+  longint ready_at = -1;
+  longint done_at = -1;
+  longint shown_at = -1;
+  longint left_at = -1;
+  longint left_by = -1;
+  longint wait_from = -1;
+  int starts_ahead;
+  int starts_by_id[int];
 endclass
 
 class RQueue;
@@ -87,6 +102,17 @@ module tb_rd_return #(
   localparam int PHASE_QUARANTINE = 8;
   localparam int NUM_PHASES = 9;
   localparam int PIPE_BURSTS = 6;
+
+  // Bursts that may begin ahead of a burst that can begin. The pick goes round robin
+  // over read trackers and order entries, so each other one can be picked once, and up
+  // to PIPE_BURSTS bursts were picked before the burst could be.
+  localparam int WAIT_STARTS = NUM_RT + RTAG_ENTRIES - 1 + PIPE_BURSTS;
+
+  // Leave cycle of a burst whose last line op has not been seen ready
+  localparam longint LEAVE_UNSEEN = 64'h7fff_ffff_ffff_ffff;
+
+  // Gaps in cycles between two entries of one ID in the directed take at a leave
+  localparam int TAKE_SWEEP = 8;
 
   // Table fill: R held until the table refuses entries, then released
   localparam int FILL_IDLE = 0;
@@ -258,6 +284,14 @@ module tb_rd_return #(
   // Begun burst that gave up R, and the bursts that began after its line op was allocated
   RBurst held_burst;
   int held_starts = 0;
+
+  // Latest burst to begin on R, and the cycle in which the beat on R was first shown
+  RBurst last_start;
+  longint r_shown_at = 0;
+
+  // Bursts begun ahead of a waiting burst, in all and of one ID
+  int ahead_most = 0;
+  int ahead_one_id_most = 0;
 
   // R output as seen in the previous cycle
   bit r_prev_stalled = 0;
@@ -516,6 +550,16 @@ module tb_rd_return #(
     endcase
   endfunction
 
+  // Pick the next random phase. Until a begun burst has given up R in random traffic,
+  // pick the quarantine phase at half the phase changes from half the bursts on, because
+  // one quarantine phase in three or so gives no such case.
+  function automatic int next_phase();
+    int next = $urandom_range(NUM_PHASES - 1, 0);
+    if (cov_yield_random == 0 && serial_count >= TOTAL_BURSTS / 2 && chance(50))
+      next = PHASE_QUARANTINE;
+    return next;
+  endfunction
+
   // Clear the model and the stand-ins, for a reset
   task automatic clear_model();
     for (int id = 0; id < NUM_IDS; id++) r_exp[id].q.delete();
@@ -546,6 +590,7 @@ module tb_rd_return #(
     outstanding = 0;
     cur_burst = null;
     held_burst = null;
+    last_start = null;
     leave_id = -1;
     gen_index = gen_q.size();
     r_prev_stalled = 0;
@@ -580,12 +625,117 @@ module tb_rd_return #(
     return 0;
   endfunction
 
+  // Earliest cycle in which the burst's tag can leave the R order table, from what the
+  // ports have shown so far, or LEAVE_UNSEEN. The tag leaves as the last line op moves
+  // to the beat stage. The op is ready then, and the op before it has issued its last
+  // beat, a cycle before its done. A burst can be picked a cycle after its entry is taken
+  // and move on a cycle after that.
+  function automatic longint leave_low(RBurst b);
+    longint low = b.accept_at + 2;
+    ReadOp op;
+    if (b.kind == KIND_READ) begin
+      op = b.ops[b.num_ops-1];
+      if (op.ready_at < 0) return LEAVE_UNSEEN;
+      if (op.ready_at > low) low = op.ready_at;
+      if (b.num_ops > 1) begin
+        if (b.ops[b.num_ops-2].done_at < 0) return LEAVE_UNSEEN;
+        if (b.ops[b.num_ops-2].done_at - 1 > low) low = b.ops[b.num_ops-2].done_at - 1;
+      end
+    end else if (b.kind == KIND_ATOMIC) begin
+      if (b.ready_at < 0) return LEAVE_UNSEEN;
+      if (b.ready_at > low) low = b.ready_at;
+    end
+    return low;
+  endfunction
+
+  // A taken tag whose burst may have left the table before this cycle
+  function automatic bit may_have_left(int tag);
+    return tag_busy[tag] && leave_low(rtag_burst[tag]) < cycle;
+  endfunction
+
+  // Free the burst's tag in the model once the ports show that the burst has left the
+  // table, at the latest in cycle by, and check that it could have left by then
+  function automatic void free_tag(RBurst b, longint by, string how);
+    longint low;
+    if (b.left_by >= 0) return;
+    low = leave_low(b);
+    check(low <= by, $sformatf(
+          "burst %0d ID %0d tag %0d %s, so it left by cycle %0d, but it can leave from cycle %0d",
+          b.serial, b.id, b.rtag, how, by, low));
+    b.left_by = by;
+    if (rtag_burst[b.rtag] == b) tag_busy[b.rtag] = 0;
+  endfunction
+
+  // Check the cycle in which the table gave up the burst's tag, at the burst's last beat.
+  // The op issues its first beat a cycle after it moved on at the earliest, and that beat
+  // is shown on R three cycles later at the earliest.
+  function automatic void check_leave(RBurst b);
+    longint low = leave_low(b);
+    longint high = b.shown_at - 3;
+    ReadOp op;
+    if (b.kind == KIND_READ) begin
+      op = b.ops[b.num_ops-1];
+      if (op.issue_at >= 0 && op.issue_at - 1 < high) high = op.issue_at - 1;
+      if (op.done_at >= 0 && op.done_at - longint'(op.beats) - 1 < high)
+        high = op.done_at - longint'(op.beats) - 1;
+    end else if (b.kind == KIND_ATOMIC) begin
+      if (b.done_at >= 0 && b.done_at - 2 < high) high = b.done_at - 2;
+    end
+    if (b.left_by < high) high = b.left_by;
+    check(b.left_at >= low && b.left_at <= high, $sformatf(
+          "burst %0d ID %0d tag %0d left in cycle %0d, expected from %0d to %0d", b.serial, b.id,
+          b.rtag, b.left_at, low, high));
+  endfunction
+
+  // Earliest cycle of the pick after a begun burst. Its last line op has moved on by
+  // then, or for a burst that gave up R, the line op before the one it waits for.
+  function automatic longint pick_floor(RBurst b);
+    if (b.finished) return leave_low(b);
+    if (b.kind == KIND_READ && b.op_cursor > 0) return b.ops[b.op_cursor-1].ready_at;
+    return b.accept_at + 2;
+  endfunction
+
+  // Count a burst that begins on R against every burst of another ID that could begin
+  // before this cycle and has not. Such a burst asks for the pick a cycle after it can
+  // begin at the latest, so from then on each other read tracker and order entry is
+  // picked once at most ahead of it.
+  function automatic void note_start(RBurst s);
+    RBurst w;
+    longint floor = -1;
+    int id;
+    int count;
+    if (last_start != null) floor = pick_floor(last_start);
+    for (id = 0; id < NUM_IDS; id++) begin
+      if (id == int'(s.id) || r_exp[id].q.size() == 0) continue;
+      w = r_exp[id].q[0];
+      if (w.beats_seen > 0 || w.wait_from < 0 || w.wait_from >= cycle) continue;
+      w.starts_ahead++;
+      if (w.starts_ahead > ahead_most) ahead_most = w.starts_ahead;
+      check(w.starts_ahead <= WAIT_STARTS, $sformatf(
+            "%0d bursts, the last burst %0d of ID %0d, began ahead of burst %0d of ID %0d, which could begin from cycle %0d",
+            w.starts_ahead, s.serial, s.id, w.serial, w.id, w.wait_from));
+
+      // Count the bursts of each ID surely picked while the waiting burst asked
+      if (floor >= 0 && w.wait_from + 1 <= floor) begin
+        count = w.starts_by_id.exists(int'(s.id)) ? w.starts_by_id[int'(s.id)] + 1 : 1;
+        w.starts_by_id[int'(s.id)] = count;
+        if (count > ahead_one_id_most) ahead_one_id_most = count;
+      end
+    end
+
+    last_start = s;
+  endfunction
+
   // Expected beat of a burst at its cursor
   task automatic check_beat(RBurst b);
     bit [`TCB_AXI_DATA_W-1:0] exp_data;
     bit exp_err;
     bit exp_last;
     string what = $sformatf("burst %0d ID %0d kind %0d", b.serial, b.id, b.kind);
+    if (b.kind != KIND_READ && b.beats_seen == 0) begin
+      b.shown_at = r_shown_at;
+      free_tag(b, b.shown_at - 3, "showed its first beat on R");
+    end
     if (b.kind == KIND_REFUSED) begin
       exp_data = '0;
       exp_err  = 1;
@@ -603,6 +753,10 @@ module tb_rd_return #(
       exp_err  = op.err;
       exp_data = op.err ? '0 : op.data;
       exp_last = op.last && (b.beat_cursor == op.beats - 1);
+      if (op.last && b.beat_cursor == 0) begin
+        b.shown_at = r_shown_at;
+        free_tag(b, b.shown_at - 3, "showed the first beat of its last line op on R");
+      end
       b.beat_cursor++;
       if (b.beat_cursor == op.beats) begin
         b.beat_cursor = 0;
@@ -617,6 +771,7 @@ module tb_rd_return #(
     b.beats_seen++;
     if (exp_last) begin
       b.finished = 1;
+      check_leave(b);
       void'(r_exp[b.id].q.pop_front());
       cur_burst = null;
       outstanding--;
@@ -636,8 +791,22 @@ module tb_rd_return #(
     RBurst b;
     ReadOp op;
     int free_tags;
+    int maybe_tags;
+    ReadOp last_read;
+
+    // Note when line ops and operand entries are first seen ready
+    for (int t = 0; t < NUM_RT; t++) begin
+      op = trk_op[t];
+      if (trk_busy[t] && op != null && !op.done && ret_ready_vec[t] && op.ready_at < 0)
+        op.ready_at = cycle;
+    end
+    for (int e = 0; e < OPND; e++) begin
+      b = opnd_burst[e];
+      if (opnd_busy[e] && b != null && s_aret_ready_vec[e] && b.ready_at < 0) b.ready_at = cycle;
+    end
 
     // R stays stable while stalled
+    if (s_axi_rvalid && !r_prev_stalled) r_shown_at = cycle;
     if (r_prev_stalled) begin
       check(s_axi_rvalid, "RVALID dropped while stalled");
       check(s_axi_rid == r_prev_id && s_axi_rdata == r_prev_data && s_axi_rresp == r_prev_resp &&
@@ -693,6 +862,7 @@ module tb_rd_return #(
         check(0, $sformatf("R beat for ID %0d with nothing outstanding", s_axi_rid));
       end else begin
         b = r_exp[s_axi_rid].q[0];
+        if (b.beats_seen == 0) note_start(b);
         check_beat(b);
       end
     end
@@ -718,6 +888,8 @@ module tb_rd_return #(
               "beat read of tracker %0d not ready or done", m_rbeat_slot));
         check(!op.err, "beat read of a failed line op");
         op.beats_read++;
+        if (op.issue_at < 0) op.issue_at = cycle;
+        if (op.last && op.beats_read == 1) last_read = op;
         check(op.beats_read <= op.beats, $sformatf(
               "tracker %0d read %0d times for %0d beats", m_rbeat_slot, op.beats_read, op.beats));
       end
@@ -735,15 +907,24 @@ module tb_rd_return #(
               "done for tracker %0d after %0d of %0d beats", m_ret_done_idx, op.beats_read,
               op.beats));
         op.done = 1;
+        op.done_at = cycle;
+        if (op.last)
+          free_tag(op.owner, cycle - longint'(op.beats) - 1, "signalled done of its last line op");
         trk_free_wait[m_ret_done_idx] = $urandom_range(6, 0);
       end
     end
+
+    // The first beat read of a last line op, after the done of the op before it
+    if (last_read != null)
+      free_tag(last_read.owner, cycle - 1, "read the first beat of its last line op");
 
     // Operand entry done once, after its beat
     if (m_aret_done_valid) begin
       if (!opnd_busy[m_aret_done_idx] || opnd_burst[m_aret_done_idx] == null) begin
         check(0, $sformatf("done for free operand entry %0d", m_aret_done_idx));
       end else begin
+        opnd_burst[m_aret_done_idx].done_at = cycle;
+        free_tag(opnd_burst[m_aret_done_idx], cycle - 2, "signalled done of its operand entry");
         opnd_busy[m_aret_done_idx] = 0;
         opnd_burst[m_aret_done_idx] = null;
       end
@@ -756,29 +937,38 @@ module tb_rd_return #(
             m_rcur_rtag));
     end
 
-    // Room for two entries, counted from the model's live tags
+    // Room for two entries, counted from the model's free tags and the taken tags whose
+    // bursts may have left
     free_tags = 0;
-    for (int t = 0; t < RTAG_ENTRIES; t++) if (!tag_busy[t]) free_tags++;
-    check(ord_room == (free_tags >= 2), $sformatf("room %0d with %0d tags free", ord_room, free_tags));
+    maybe_tags = 0;
+    for (int t = 0; t < RTAG_ENTRIES; t++) begin
+      if (!tag_busy[t]) free_tags++;
+      else if (may_have_left(t)) maybe_tags++;
+    end
+    check(ord_room ? free_tags + maybe_tags >= 2 : free_tags < 2, $sformatf(
+          "room %0d with %0d tags free and %0d that may have left", ord_room, free_tags,
+          maybe_tags));
 
-    // Count entries taken for an ID whose youngest burst leaves now or left a cycle ago
+    // Note the cycle in which the table gives up a tag, which is checked at the burst's
+    // last beat. The model frees its tags from what the ports show.
     left_id  = leave_id;
     leave_id = -1;
-    if (dut.leave_valid && rtag_burst[dut.leave_rtag] != null) begin
+    if (dut.leave_valid) begin
       b = rtag_burst[dut.leave_rtag];
-      if (r_exp[b.id].q.size() > 0 && r_exp[b.id].q[$] == b) leave_id = int'(b.id);
+      check(tag_busy[dut.leave_rtag] && b != null && b.left_at < 0, $sformatf(
+            "tag %0d left while free", dut.leave_rtag));
+      if (b != null && b.left_at < 0) begin
+        b.left_at = cycle;
+        if (r_exp[b.id].q.size() > 0 && r_exp[b.id].q[$] == b) leave_id = int'(b.id);
+      end
     end
+
+    // Count entries taken for an ID whose youngest burst leaves now or left a cycle ago
     if ((s_ord_valid && int'(s_ord_id) == leave_id) ||
         (s_aord_valid && int'(s_aord_id) == leave_id))
       cov_take_leave++;
     if ((s_ord_valid && int'(s_ord_id) == left_id) || (s_aord_valid && int'(s_aord_id) == left_id))
       cov_take_left++;
-
-    // A burst leaves the table as its last line op moves to the beat stage
-    if (dut.leave_valid) begin
-      check(tag_busy[dut.leave_rtag], $sformatf("tag %0d left while free", dut.leave_rtag));
-      tag_busy[dut.leave_rtag] = 0;
-    end
 
     // Line ops linked in the previous cycle show in the tracker lookup now
     foreach (link_q[k]) trk_next_valid[link_q[k]] <= 1;
@@ -799,15 +989,35 @@ module tb_rd_return #(
     if (dut.op_go && dut.op_more && !ret_next_valid && dut.alloc_match) cov_alloc_catch++;
     if (!ord_room) cov_room_low++;
     if (dut.park) cov_park++;
+
+    // Note from which cycle the oldest burst of each ID can begin
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (r_exp[id].q.size() == 0) continue;
+      b = r_exp[id].q[0];
+      if (!can_begin(b)) b.wait_from = -1;
+      else if (b.wait_from < 0) b.wait_from = cycle;
+    end
   endtask
 
-  // Take order entries for the bursts offered in this cycle
+  // Take order entries for the bursts offered in this cycle. An AR takes the lowest free
+  // tag and an atomic AW the highest. A tag taken again shows that its burst has left.
   task automatic take_entries();
     RBurst b;
+    int free_low = RTAG_ENTRIES;
+    int free_high = -1;
+    for (int t = RTAG_ENTRIES - 1; t >= 0; t--) if (!tag_busy[t]) free_low = t;
+    for (int t = 0; t < RTAG_ENTRIES; t++) if (!tag_busy[t]) free_high = t;
+    if (s_ord_valid)
+      check(int'(ord_tag) <= free_low, $sformatf(
+            "AR given tag %0d while tag %0d is free", ord_tag, free_low));
+    if (s_aord_valid)
+      check(int'(aord_tag) >= free_high, $sformatf(
+            "AW given tag %0d while tag %0d is free", aord_tag, free_high));
     if (s_aord_valid) begin
       b = gen_q[gen_index];
-      check(!tag_busy[aord_tag], $sformatf("R order tag %0d given twice", aord_tag));
+      if (tag_busy[aord_tag]) free_tag(rtag_burst[aord_tag], cycle - 1, "had its tag given again");
       b.rtag = int'(aord_tag);
+      b.accept_at = cycle;
       tag_busy[b.rtag] = 1;
       rtag_burst[b.rtag] = b;
       r_exp[b.id].q.push_back(b);
@@ -818,9 +1028,10 @@ module tb_rd_return #(
     end
     if (s_ord_valid) begin
       b = gen_q[gen_index];
-      check(!tag_busy[ord_tag], $sformatf("R order tag %0d given twice", ord_tag));
       check(!s_aord_valid || ord_tag != aord_tag, "AW and AR given one tag");
+      if (tag_busy[ord_tag]) free_tag(rtag_burst[ord_tag], cycle - 1, "had its tag given again");
       b.rtag = int'(ord_tag);
+      b.accept_at = cycle;
       tag_busy[b.rtag] = 1;
       rtag_burst[b.rtag] = b;
       r_exp[b.id].q.push_back(b);
@@ -828,6 +1039,7 @@ module tb_rd_return #(
       gen_index++;
       if (b.kind == KIND_READ) begin
         foreach (b.ops[k]) begin
+          b.ops[k].owner = b;
           alloc_q.push_back(b.ops[k]);
           alloc_owner_q.push_back(b);
         end
@@ -840,21 +1052,28 @@ module tb_rd_return #(
 
   // Hold R until the table refuses entries and expect exactly one entry left
   // free, because ARs alone take one entry per cycle. Then release R and
-  // expect entries to be taken again.
+  // expect entries to be taken again. Taken entries are counted from those surely
+  // live to those that may have left in this cycle or before.
   task automatic check_fill();
     int live = 0;
+    int sure = 0;
     if (fill_state != FILL_RUN && fill_state != FILL_RESUMING) return;
-    for (int t = 0; t < RTAG_ENTRIES; t++) live += int'(tag_busy[t]);
-    if (live > fill_peak) fill_peak = live;
+    for (int t = 0; t < RTAG_ENTRIES; t++) begin
+      if (!tag_busy[t]) continue;
+      live++;
+      if (leave_low(rtag_burst[t]) > cycle) sure++;
+    end
+    if (sure > fill_peak) fill_peak = sure;
     if (fill_state == FILL_RUN) begin
       fill_wait = ord_room ? 0 : fill_wait + 1;
       if (fill_wait == FILL_SETTLE) begin
-        check(live == RTAG_ENTRIES - 1, $sformatf(
-              "R order table stopped taking entries with %0d of %0d taken", live, RTAG_ENTRIES));
+        check(sure <= RTAG_ENTRIES - 1 && live >= RTAG_ENTRIES - 1, $sformatf(
+              "R order table stopped taking entries with %0d to %0d of %0d taken", sure, live,
+              RTAG_ENTRIES));
         check(ord_want, "no read offered while the table was full");
         $display(
-            "rd_return: cycle %0d, table full with %0d of %0d entries for %0d cycles, R released",
-            cycle, live, RTAG_ENTRIES, FILL_SETTLE);
+            "rd_return: cycle %0d, table full with %0d to %0d of %0d entries for %0d cycles, R released",
+            cycle, sure, live, RTAG_ENTRIES, FILL_SETTLE);
         fill_state = FILL_RESUMING;
         fill_wait  = 0;
         p_rready   = 100;
@@ -1157,6 +1376,51 @@ module tb_rd_return #(
     directed_parks++;
   endtask
 
+  // Take an entry of an ID a few cycles after its only burst was taken, for every gap
+  // up to TAKE_SWEEP, once for an AR and once for a refused atomic. With data and R
+  // always ready, the burst leaves a fixed number of cycles after it was taken, so one
+  // gap takes the entry in the leave cycle and the next gap one cycle after it.
+  task automatic directed_take_leave();
+    RBurst first;
+    RBurst second;
+    longint limit;
+    int leave_before = cov_take_leave;
+    int left_before = cov_take_left;
+
+    $display("rd_return: cycle %0d, directed take of entries as the youngest of their ID leaves",
+             cycle);
+    set_phase(PHASE_FAST);
+    in_directed = 1;
+    for (int atomic = 0; atomic < 2; atomic++) begin
+      for (int gap = 1; gap <= TAKE_SWEEP; gap++) begin
+        first  = directed_burst(9, 1, 1, 0);
+        second = directed_burst(9, 1, 1, 0);
+        if (atomic == 1) begin
+          second.kind = KIND_REFUSED;
+          second.refused_atomic = 1;
+        end
+
+        // Offer the second burst the given number of cycles after the first is taken
+        gen_q.push_back(first);
+        limit = cycle + 100;
+        while (first.accept_at < 0 && cycle < limit) run_cycle();
+        repeat (gap - 1) run_cycle();
+        gen_q.push_back(second);
+
+        // Drain
+        limit = cycle + 500;
+        while ((second.accept_at < 0 || outstanding > 0) && cycle < limit) run_cycle();
+        check(first.finished && second.finished && second.accept_at == first.accept_at + longint'(gap),
+              $sformatf("directed take: second entry taken %0d cycles after the first, not %0d",
+                        second.accept_at - first.accept_at, gap));
+      end
+    end
+    $display("rd_return: cycle %0d, directed take: %0d entries taken at a leave, %0d a cycle after",
+             cycle, cov_take_leave - leave_before, cov_take_left - left_before);
+    set_phase(PHASE_FAST);
+    in_directed = 0;
+  endtask
+
   task automatic start_reset(int cycles);
     $display("rd_return: cycle %0d, reset for %0d cycles with %0d bursts outstanding", cycle, cycles,
              outstanding);
@@ -1245,6 +1509,7 @@ module tb_rd_return #(
           serial_count >= TOTAL_BURSTS + FILL_BURSTS && gen_index >= gen_q.size() &&
           outstanding == 0) begin
         directed_park();
+        directed_take_leave();
         $display("rd_return: cycle %0d, throughput run of %0d single-beat reads", cycle,
                  THROUGHPUT_BURSTS);
         throughput_mode = 1;
@@ -1253,7 +1518,7 @@ module tb_rd_return #(
         id_range = 32;
       end
       if (!throughput_mode && fill_state == FILL_IDLE && cycle % PHASE_CYCLES == 0)
-        set_phase($urandom_range(NUM_PHASES - 1, 0));
+        set_phase(next_phase());
       if (resets_done < 3 && bursts_done >= reset_plan[resets_done] && outstanding >= 6 &&
           fill_state != FILL_RUN && fill_state != FILL_RESUMING) begin
         start_reset($urandom_range(4, 2));
@@ -1297,6 +1562,7 @@ module tb_rd_return #(
           "begun bursts gave up R %0d times in random traffic and took it back %0d times",
           cov_yield_random, cov_resume));
     check(r_idle_most > 0, "R never idle while a burst could go");
+    check(ahead_most > 0, "no burst began while a burst of another ID could begin");
     check(tp_beats * 100 >= THROUGHPUT_MIN_PERCENT * THROUGHPUT_WINDOW, $sformatf(
           "R rate %0d per %0d cycles", tp_beats, THROUGHPUT_WINDOW));
     $display("rd_return: %0d bursts returned, %0d beats, %0d cycles", bursts_done, beats_seen, cycle);
@@ -1312,12 +1578,15 @@ module tb_rd_return #(
     $display(
         "rd_return: cases: most line ops in flight on one ID %0d, bursts longer than the trackers %0d, R stalled %0d cycles, table full %0d cycles",
         cov_max_ops_id, cov_long_burst, cov_r_stall, cov_room_low);
-    $display("rd_return: table fill: %0d entries, %0d taken at most", RTAG_ENTRIES, fill_peak);
+    $display("rd_return: table fill: %0d entries, %0d surely taken at most", RTAG_ENTRIES, fill_peak);
     $display(
         "rd_return: cases: parks %0d, R given up %0d times (%0d in random traffic), taken back %0d times",
         cov_park, cov_yield, cov_yield_random, cov_resume);
     $display("rd_return: throughput over %0d cycles: %0d R beats", THROUGHPUT_WINDOW, tp_beats);
     $display("rd_return: R idle while a burst could go: at most %0d cycles in a row", r_idle_most);
+    $display(
+        "rd_return: bursts begun ahead of one that could begin: at most %0d of %0d allowed, and %0d of one ID picked while it asked",
+        ahead_most, WAIT_STARTS, ahead_one_id_most);
     $display("rd_return: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rd_return: %0d checks failed", failed);
     $finish;
