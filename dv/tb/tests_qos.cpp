@@ -16,6 +16,8 @@ constexpr int kBulkLines = 4096;
 constexpr uint64_t kLatencyLine = 0x71000000ull >> 6;
 constexpr uint64_t kHeldLine = 0x72000000ull >> 6;
 constexpr uint64_t kLatencyTarget = 120;
+// A CompAck leaves at the earliest this many cycles after its Grant or data
+constexpr Cycle kAckFirst = 3;
 constexpr uint8_t kLatencyClass = uint8_t(TCB_CLASS_LATENCY << kUserClassShift);
 
 // Bulk writes of classes 0 to 2 kept waiting at the AXI port
@@ -195,7 +197,7 @@ std::vector<int> bulk_ids() {
   return ids;
 }
 
-// Write-side CompAck sends that each CompAck waited for, after the cycle of its
+// Write-side CompAck sends that each CompAck waited for, from 3 cycles after its
 // Grant or data and before its own send
 struct CompAckFigure {
   size_t bulk = 0;
@@ -245,7 +247,10 @@ CompAckFigure compack_waits(const FabricProbe& probe) {
            (unsigned long long)c.owed);
       continue;
     }
-    uint64_t waited = sends_between(c.owed, c.sent);
+    // Count the sends from its earliest send cycle on. The sends of the two
+    // cycles after its Grant were picked before the CompAck was owed.
+    Cycle waits_from = c.owed + kAckFirst - 1;
+    uint64_t waited = sends_between(waits_from, c.sent);
     if (latency_line(c.line)) {
       ++f.latency;
       f.worst_latency = std::max(f.worst_latency, waited);
@@ -261,7 +266,7 @@ CompAckFigure compack_waits(const FabricProbe& probe) {
     // owed in that time; the count owed when it became owed is only reported,
     // because round robin lets a bulk CompAck owed later go first
     ++f.bulk;
-    auto first = std::upper_bound(bulk_sends.begin(), bulk_sends.end(), c.owed);
+    auto first = std::upper_bound(bulk_sends.begin(), bulk_sends.end(), waits_from);
     auto last = std::lower_bound(bulk_sends.begin(), bulk_sends.end(), c.sent);
     uint64_t owed = 1 + uint64_t(last > first ? last - first : 0);
     uint64_t owed_first = 0;
