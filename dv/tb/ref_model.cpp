@@ -350,6 +350,17 @@ void RefModel::b_received(uint64_t burst_uid, int resp) {
       debug(1, "ref: line op %s or a younger one of its burst failed", op_text(ops_[cause]).c_str());
       enter_error_late(b.stream, ops_[cause].seq, cause);
     }
+
+    // Drop the no-snoop line ops that sent no WriteNoSnoop, because they can only
+    // have failed. Left pending, an empty one would match a younger empty
+    // WriteNoSnoop of its line.
+    for (uint64_t uid : b.ops) {
+      const OpRecord& o = ops_[uid];
+      if (!o.nosnoop || o.ns_sent) continue;
+      LineRecord& r = line_record(o.line);
+      auto p = std::find(r.pending.begin(), r.pending.end(), uid);
+      if (p != r.pending.end()) r.pending.erase(p);
+    }
   }
 
   // Settle ops that were missing from a release
