@@ -1,3 +1,4 @@
+--unroll-count 8
 +incdir+rtl
 rtl/tcb_find_first.v
 rtl/tcb_rr_pick.v
