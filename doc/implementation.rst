@@ -306,6 +306,13 @@ These settings differ from the flat units:
    * - ``CORE_MARGIN``
      - Parent
      - 2 um instead of 1 um, to leave room for that core ring.
+   * - ``PRE_CTS_TCL``
+     - Parent
+     - ``syn/pnr/cts_blocks.tcl``, which runs the reset timing step of every
+       unit and lets the legalizer search 100 um for a cell's site. A leaf
+       clock buffer of a group of block clock pins can be put over the macro
+       array, farther from a free row than the default search of 500 sites by
+       100 rows.
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - Parent
      - The block's own model of each corner. The block's run with two corners
@@ -325,19 +332,33 @@ parent's run, against the block's model.
 In the flow's synthesis the block has 1,214 cells (151.8 um², 106 flops and
 185 port bits), so the 64 streams hold about 77,700 cells. The write tracker
 entry has 1,055 cells (150.5 um²). These figures come from the
-synthesis step of each block alone, which took about a minute. Nothing past
-synthesis has been run for either hierarchical layout.
+synthesis step of each block alone, which took about a minute.
+
+The routed stream context has 1,329 cells (160.1 um²), setup slack of
++747.8 / +824.0 ps and hold slack of +48.8 / +33.8 ps at WC / BC, and no
+router DRC violation. The ordering engine itself has not passed. Its first
+run stopped in clock tree synthesis, because the legalizer found no site for
+one leaf clock buffer within its default search (DPL-0036), which led to the
+``PRE_CTS_TCL`` setting above. In the second run every clock buffer was
+placed (the farthest 78.8 um from where clock tree synthesis put it), but the
+worst setup slack at WC after clock tree synthesis was -184.3 ps (total
+-6,490.9 ps). The clock skew report gives a latency of 660.5 ps at a register
+of the issue arbiter and -336.3 ps at a block clock pin, a setup skew of
+319.7 ps, so the skew between the parent's registers and the blocks sets the
+worst paths. Global routing still had overflow in 451 grid cells after 15 of
+its 30 extra iterations (2,046 after 5), and the run was stopped 35 minutes
+into global routing. The write tracker has not been laid out.
 
 Layout results
 --------------
 
-Every unit below was laid out on 2026-12-21 from the release RTL of that unit
-with ``make pnr PNR_UNIT=<unit>``. The flow times were taken with
-``NUM_CORES=3`` (the line buffer with 8) on a shared 8-core machine under a
-load average of 15 to 30. The QoS arbiter and the fabric interface were laid
-out together with ``NUM_CORES=8`` each on the same machine, and so were the
-conflict CAM and the read tracker. Their peak memory is the largest resident
-size of one process of the flow. Peak memory is not recorded for the first
+The units below were laid out with ``make pnr PNR_UNIT=<unit>`` from the
+release RTL of each unit, on an 8-core machine. The snoop handler, progress
+monitor, atomic unit and CSR block were run with ``NUM_CORES=3`` under a load
+average of 15 to 30, and the other units with ``NUM_CORES=8``, mostly two at a
+time (the QoS arbiter with the fabric interface, the ingress with the R return
+unit, and the conflict CAM with the read tracker). Peak memory is the largest
+resident size of one process of the flow, and was not recorded for the first
 four units.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns
@@ -426,35 +447,35 @@ four units.
      - shared testbench passes
      - 2026-12-21
    * - ``tcb_conflict_cam``
-     - 25,470
-     - 4,037.6 um²
-     - +661.0 / +1,115.5 ps
-     - +13.7 / +7.9 ps
+     - 25,919
+     - 4,080.8 um²
+     - +751.9 / +1,166.4 ps
+     - +0.3 / +4.5 ps
      - 0
-     - 86 min
-     - 11.4 GB
+     - 55 min
+     - 11.8 GB
      - shared testbench passes
-     - 2026-12-21
+     - 2026-12-22
    * - ``tcb_rd_tracker``
-     - 31,407
-     - 4,100.1 um²
-     - +171.4 / +554.7 ps
-     - +45.1 / +28.6 ps
+     - 31,575
+     - 4,108.4 um²
+     - +176.8 / +517.6 ps
+     - +33.2 / +23.4 ps
      - 0
-     - 87 min
-     - 11.6 GB
+     - 57 min
+     - 12.2 GB
+     - shared testbench passes
+     - 2026-12-22
+   * - ``tcb_rd_return``
+     - 21,837
+     - 2,924.8 um²
+     - +41.2 / +834.9 ps
+     - +62.0 / +31.0 ps
+     - 0
+     - 43 min
+     - 9.3 GB
      - shared testbench passes
      - 2026-12-21
-   * - ``tcb_rd_return``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
    * - ``tcb_wr_tracker``
      - not run
      -
@@ -466,25 +487,25 @@ four units.
      -
      -
    * - ``tcb_ingress``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 32,902
+     - 4,345.0 um²
+     - +187.4 / +657.5 ps
+     - +55.7 / +31.6 ps
+     - 0
+     - 59 min
+     - 12.2 GB
+     - shared testbench passes
+     - 2026-12-22
    * - ``tcb_order``
+     - 47,247 and 64 blocks after clock tree synthesis
+     - 34,678.8 um²
+     - -184.3 ps at WC after clock tree synthesis
+     - +0.1 ps at WC after clock tree synthesis
+     - not routed
+     - stopped in global routing after 52 min
+     - not recorded
      - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 2026-12-22
 
 The ingress and the R return unit size their burst table and R order table
 by the tracker counts, so both are under 40,000 cells at 32/32 and can be laid
@@ -589,9 +610,12 @@ one netlist, and ``make pnr`` on each routed netlist.
 ``make gate-x-rtl-<unit>`` runs the same check on the unit's RTL in Icarus at
 the layout size, with the rules of the netlist.
 
-On the release RTL, ``make gate-x`` at seed 1 passes for all 13 units, and
-the routed netlists of the five laid-out units pass. Seeds 2 and 3 and
-``make gate-x-rtl-<unit>`` were not run on the release RTL.
+``make gate-x`` at seed 1 passed for all 13 unit netlists of the layout
+synthesis on the RTL before three late changes (the per-line insert wait of
+the conflict CAM and both trackers, the R return unit's successor hand-over
+and the write entry's error rule for a timeout after failure), and was not run
+again after them. The routed netlist of each laid-out unit passes (see
+`Layout results`_). Seeds 2 and 3 and ``make gate-x-rtl-<unit>`` were not run.
 
 .. list-table:: Rules per unit
    :header-rows: 1
