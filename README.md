@@ -65,6 +65,8 @@ only combinational path from an input to an output.
 The bridge is far past the 40,000 cells that the OpenROAD flow takes in one
 piece, so `make pnr` lays it out unit by unit at the layout size, from one
 configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
+A unit laid out with a hardened block also reads the block's configuration in
+`syn/pnr/<block>/`.
 
 ## Features
 
@@ -97,22 +99,22 @@ configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Ordered full-line writes, one stream, 80-cycle grant, 20,000 lines | 0.9 lines per cycle | 0.945 (20,000 lines in 21,160 cycles) | `make test` (`top_perf_write`) |
-| Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.936 (20,000 lines in 21,375 cycles) | `make test` (`top_perf_read`) |
-| Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.936, reads 0.936 | `make test` (`top_dr6_writes_reads`) |
-| Latency-class write under bulk saturation, last W beat to commit, maximum over seeds | 120 cycles | 98 at the listed seeds; at most 100 over 30 fresh seeds of the QoS and CompAck tests on the RTL before the R park and the table depths | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`), `make regress` |
+| Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.994 (20,000 lines in 20,120 cycles) | `make test` (`top_perf_read`) |
+| Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.941, reads 0.993 | `make test` (`top_dr6_writes_reads`) |
+| Latency-class write under bulk saturation, last W beat to commit, maximum over seeds | 120 cycles | 98 at the listed seeds, and at most 103 over 28 fresh seeds of each QoS and CompAck test | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`), `make regress` |
 | Snoop answer under any request backpressure | 8 cycles | 7 cycles, and proved at 4 trackers (k-induction, unbounded) | `make test` (`top_snoop_bound*`), `make formal` |
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Unit and top-level tests | every test passes | 110 passed (22 unit testbench builds, 88 top-level tests), none listed as known | `make test COVERAGE=1` |
-| Coverage | 90% of lines and branches, every cover point | line 100.0% (405 of 405), branch 100.0% (803 of 803), 3 points excluded with reasons, 76 of 76 cover points | `make test COVERAGE=1`, `make coverage` |
-| Formal | commit order and snoop bound proved at 4 trackers | 12 of 12 proofs pass at 4 trackers. Commit order and the snoop bound are unbounded. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment, and the head bound is bounded at 16 cycles | `make formal` |
+| Unit and top-level tests | every test passes | 138 passed (22 unit testbench builds, 116 top-level runs of 97 tests), none listed as known | `make test COVERAGE=1` |
+| Coverage | 90% of lines and branches, every cover point | line 100.0% (406 of 406), branch 100.0% (812 of 812), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
+| Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
-| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +128.7 ps, 911,080 cells, no port-to-port path | `make synth` |
-| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +174.8 ps, 385,097 cells, no port-to-port path | `make synth SYN_SIZE=layout` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: 9 of 13 units pass (snoop handler, progress monitor, atomic unit, CSR block, line buffer, QoS arbiter, fabric interface, conflict CAM, read tracker), with the worst setup slack +1.8 ps (CSR block, WC) and the worst hold slack +3.0 ps (fabric interface, WC) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists at seed 1, and the routed netlists of the laid-out units | `make gate-x`, `make pnr` |
-| Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis | `make gate-test` |
+| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +128.7 ps, 911,080 cells, no port-to-port path, on earlier RTL (see Known issues) | `make synth` |
+| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +174.8 ps, 385,097 cells, no port-to-port path, on earlier RTL | `make synth SYN_SIZE=layout` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: 11 of 13 units pass (all but the ordering engine and the write tracker), with the worst setup slack +1.8 ps (CSR block, WC) and the worst hold slack +0.3 ps (conflict CAM, WC) | `make pnr` |
+| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, on earlier RTL, and the routed netlist of every laid-out unit | `make gate-x`, `make pnr` |
+| Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis, on earlier RTL | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
 `qos_latency_all_streams` a CPU agent loads every latency line with a snoop
@@ -123,7 +125,7 @@ the target runs are given in "Turnings-IOCB architecture", section "Budgets".
 ## Running
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-Yices and Bitwuzla, eqy, Icarus Verilog, g++ and Python 3. rumur is needed only
+Yices and Bitwuzla, eqy, Verible, Icarus Verilog, g++ and Python 3. rumur is needed only
 for `make model`, and the OpenROAD flow in `$FLOW_HOME` only for the
 synthesis, layout and gate-level targets.
 
@@ -149,12 +151,13 @@ synthesis, layout and gate-level targets.
 
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants` (the whole mutant table),
-with every job count taken from `nproc`. On 2026-12-21 two full runs of the
-release in fresh clones, made at the same time on one 8-core machine, passed
-in 1,436 s on six cores (`taskset -c 2-7`: lint 81 s, elab 59 s, tests 613 s,
-coverage 4 s, formal 77 s, mutants 602 s) and in 3,528 s on two cores
-(`taskset -c 0,1`: lint 78 s, elab 60 s, tests 1,784 s, coverage 4 s, formal
-135 s, mutants 1,467 s). A run on all eight cores was not timed alone. `make regress`, `make model` and the
+with every job count taken from `nproc`. On 2026-12-22, on an 8-core machine
+with nothing else running, its steps took 1,347 s in all: lint 64 s, elab
+47 s, tests 620 s, coverage 2 s, formal 63 s and mutants 551 s. That run
+stopped at coverage on a stale exclusion, so coverage was run again in its
+build after the fix, followed there by formal and mutants. The two-core
+time, 3,528 s under `taskset -c 0,1`, is from an earlier tree with 28 fewer
+test runs and was not measured again. `make regress`, `make model` and the
 synthesis, layout and gate-level targets run outside CI.
 
 ## Known issues
@@ -162,14 +165,16 @@ synthesis, layout and gate-level targets run outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. No test is listed there now.
 
-- Only 9 of the 13 units have passed `make pnr` (the R return unit, write tracker, ingress and ordering engine have not), because each layout takes one and a half to two hours and most of the machine's memory, so at most two run at a time. The ordering engine, over 40,000 cells at 32/32, is laid out with its stream context hardened as a block, a route that has not yet run past the block's synthesis.
+- `make synth`, `make gate-x` and `make gate-test` were last run on the RTL before three late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over and the write entry's error rule for a late timeout), because each needs the machine to itself, so their figures above come from that RTL.
+- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
+- The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
 - The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
 - `qos_latency_bulk_backpressure` took 152 cycles to B at seed 692295908, because its home also withholds acquire credits, which the bound does not cover (95 cycles counting only cycles with a free acquire credit).
-- With one CompAck credit returned slowly, the next acquire of a line whose bulk CompAck is owed can time out at the reset value of `TIMEOUT`, because the home holds that acquire until the CompAck arrives, which can take thousands of cycles (`compack_credit_one` keeps `TIMEOUT` and would fail at such a seed).
+- With one CompAck credit returned slowly, the next acquire of a line whose bulk CompAck is owed can time out at the reset value of `TIMEOUT`, because the home holds that acquire until the CompAck arrives, which can take thousands of cycles (`compack_credit_one` keeps that value of `TIMEOUT`, so it could fail at such a seed).
 - Under load a line can be written back before `WINDOW` has passed, because the write trackers end their combining windows while fewer than a quarter of them are free.
 - A bulk stream's commit head may wait up to 4 x `NUM_STREAMS` + 3 cycles, because every refill of a stream that holds an uncommitted latency-class write is urgent, bulk entries included.
 - A plain write waits behind an atomic that waits for admission, whatever its ID, because AWs are split in acceptance order.
-- The reference model lets an op that reaches a line after the late answer of its timed-out head fail for 64 cycles plus 4 cycles per op failed behind the head, because the interface gives no bound on how fast the failed trackers leave, and that allowance was set from runs of the bridge.
+- The reference model lets an op that reaches a line after a late answer fail within a window that counts every delay of the interface's leave bound from the AXI acceptances, because the leaves, landings and failure sends that make up the delays are not visible on the pins. The window can be much longer than the bridge needs under traffic.
 - The AXI master accepts a begun R burst giving up R whenever a request of either side may have timed out, because the pins do not show whether every read tracker is busy or whether the burst resumed ahead of every new burst (the R return checker asserts both).
 - A fabric response that never comes holds its quarantined tracker, and the trackers of the ops failed behind it on that line, until reset, because the tracker keeps its transaction ID for a late answer.
 - A WriteNoSnoop that times out is answered SLVERR although a late NsComp can show that the home wrote it, because the write may already have reached the home.
@@ -180,20 +185,24 @@ and reported by `make test` without failing it. No test is listed there now.
 - The burst table takes about 31% more cells (46,543 against 35,655 at 128 entries, mapped alone), because it picks B round robin by ID.
 - `make synth` sizes the outputs of each unit for a fixed load of 3.9 fF, because every unit is mapped in its own process.
 - The design is about 0.9 million cells at 128/128 trackers against the 250,000 planned, mostly in the tracker arrays, the ordering engine and the conflict CAM.
-- Under heavy load `unit_ingress`, `unit_order` and `mixed_traffic` have failed on their wall-clock limits and passed when run again alone, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
-- CI runs every unit testbench at seed 1 only, because each build runs once per list. Seeds 1 to 20 passed on all 21 builds of the RTL before the R park, the table depths and the shared insert flag, and were not run again on this release.
+- Under heavy load `unit_ingress`, `unit_order` and `mixed_traffic` can exceed their wall-clock limits, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
+- `make regress` at 100 seeds was not completed on this RTL. Its first 1,645 runs (28 or 29 fresh seeds of each of the 58 randomized tests) were made, because the run was stopped for CI, and the two that failed (a CompAck count and the reference model's NsComp matching, both testbench faults) are in the list and pass.
+- CI runs every unit testbench at seed 1 only, because each build runs once per list. Seeds 1 to 20 passed on both R return builds of this RTL, and the other builds passed them on earlier RTL and were not run again.
 - `tcb_wr_order_inv_chk` is checked only by the proofs, because the invariant checkers are left out of the top-level build, where their scans over every pair of trackers made runs about five times slower.
 - The split unbounded proofs hold only together, because each assumes the other groups one cycle late.
-- The head bound is proved only to 16 cycles, short of the 19-cycle bound that applies once a stream can be urgent, because neither abc pdr nor k-induction returned an answer for it.
+- The head bound's auxiliary invariants are checked by the proofs alone, because they are in the proof's harness rather than in a bound checker.
 - A failed induction step in a split proof is reported as ERROR rather than UNKNOWN, because yosys-smtbmc stops while it writes the witness file. The log still names the failing assertion.
 - The report pick's bulk bound is reached only by the 128-tracker build of the write tracker testbench, because the 4-tracker build cannot hold enough latency-class reports at once.
 - A latency CompAck leaves within 7 cycles of its Grant only while a CompAck credit is free, because latency CompAcks have no credits of their own.
 - The merge of an atomic's result into snoop data is not model-checked, because the snoop pipeline model has no atomics.
-- The fabric protocol model was not run again for this release, because it has not changed since its last clean run.
-- A relaxed write behind a failing older write of its stream is not exercised by `mixed_traffic`, because that test keeps Error answers off the relaxed streams' region. It also has no timeouts, ring resizing or reservation changes.
+- `mixed_traffic_faults` does not time out WriteBacks, because its home withholds only acquires and WriteNoSnoops.
+- The reference model can credit an empty WriteNoSnoop to an older empty no-snoop line op of the same line that may fail and whose burst has not been answered yet, because the two cannot be told apart at the pins.
+- `r_round_robin` expects strict turns by ID, which is more than the interface's turns by read tracker and R order entry, so a fresh seed could fail it without a fault.
+- `snoop_answer_cycle` reaches the write entry's branch for an Error response while its WriteBack is pending, which a WriteBack's answer (WbAck only) does not explain, because which answer of its home leads there was not traced.
+- `pipe_free_read` does not check that a round reached the cycle in which the snooped tracker is released, because that cycle is not visible at the pins.
+- `stream_err_clear_race` and `window_zero_writeback` find the retirement and commit cycles from register reads at every cycle, because neither is visible at the pins, and `window_zero_writeback` assumes that `CNT_COMMITS` and `CNT_WRITEBACKS` are read with the same delay.
 - Logic written as plain `assign` equations is measured by line coverage only where it uses `?:`, because Verilator counts blocks of statements.
 - An edit that moves a line with a coverage exclusion must move its exclusion, because the exclusions name lines.
 - The gate-level X check is narrower than fully random traffic, because it keeps its random stretch within six interface rules and excludes payload outputs while their valid is low.
 - The line buffer's two write array data outputs are excluded from the X check in every cycle, because random reads reach words that were never written.
 - The mutant shares are those of each unit's first draw (the ingress has grown from 330 to 574 statement lines since), because the table is drawn once and later draws only add rows.
-- Two of the three R return mutants (M33, M34) are killed only by assertions of the unit's bound checker, because the unit testbench's own checks miss them.
