@@ -99,15 +99,20 @@ Line cpu_load(Env& env, int cpu, uint64_t line, bool uncached) {
   return result->second;
 }
 
-void cpu_store(Env& env, int cpu, uint64_t line, Mask mask) {
-  auto done = std::make_shared<bool>(false);
+bool cpu_store(Env& env, int cpu, uint64_t line, Mask mask, Line* seen, uint64_t max_cycles) {
+  auto result = std::make_shared<std::pair<bool, Line>>();
   CpuOp op;
   op.kind = CpuOp::STORE;
   op.line = line;
   op.mask = mask;
-  op.on_done = [done](const Line&) { *done = true; };
+  op.on_done = [result](const Line& v) {
+    result->first = true;
+    result->second = v;
+  };
   env.home.cpu_op(cpu, op);
-  env.run_until([done] { return *done; }, 50000, "a CPU store");
+  if (!env.run_until([result] { return result->first; }, max_cycles, "a CPU store")) return false;
+  if (seen) *seen = result->second;
+  return true;
 }
 
 bool wait_b(Env& env, AxiWrite* w, uint64_t max_cycles) {

@@ -41,7 +41,8 @@ struct TestRegistrar {
 
 // Shared helpers for the tests
 Line cpu_load(Env& env, int cpu, uint64_t line, bool uncached = false);
-void cpu_store(Env& env, int cpu, uint64_t line, Mask mask);
+// Store from a CPU agent and wait for it. seen, when given, takes the line as the store left it.
+bool cpu_store(Env& env, int cpu, uint64_t line, Mask mask, Line* seen = nullptr, uint64_t max_cycles = 50000);
 bool wait_b(Env& env, AxiWrite* w, uint64_t max_cycles);
 
 struct Traffic {

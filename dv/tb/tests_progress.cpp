@@ -263,19 +263,11 @@ TB_TEST(progress_younger_loss, 600000) {
     env.run(10);
 
     // A CPU store takes B from the uncommitted W1
-    auto stored = std::make_shared<std::pair<bool, Line>>();
-    CpuOp store;
-    store.kind = CpuOp::STORE;
-    store.line = line_b;
-    store.mask = 0x00ff00ff00ff00ffull;
-    store.on_done = [stored](const Line& v) {
-      stored->first = true;
-      stored->second = v;
-    };
-    env.home.cpu_op(0, store);
-    if (!env.run_until([stored] { return stored->first; }, 2000, "the CPU store")) break;
+    const Mask store_mask = 0x00ff00ff00ff00ffull;
+    Line after_store;
+    if (!cpu_store(env, 0, line_b, store_mask, &after_store, 2000)) break;
     Cycle loss_cycle = Log::cycle;
-    expect(equal_under(stored->second, before_b, ~store.mask), "the store took B without W1's bytes");
+    expect(equal_under(after_store, before_b, ~store_mask), "the store took B without W1's bytes");
 
     // A younger write of the stream, allocated after the loss
     env.run(4);
@@ -317,7 +309,7 @@ TB_TEST(progress_younger_loss, 600000) {
 
     // B holds the store, then W1's bytes; A holds W0
     const LineOpSpec& op1 = w1->spec.ops[0];
-    Line want_b = merge(stored->second, op1.data, op1.mask);
+    Line want_b = merge(after_store, op1.data, op1.mask);
     Line seen_b = cpu_load(env, 1, line_b);
     if (seen_b != want_b) fail("round %d: B afterwards is wrong:%s", round, diff_lines(seen_b, want_b).c_str());
     env.home.acquire_hook = nullptr;

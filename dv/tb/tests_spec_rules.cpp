@@ -285,18 +285,10 @@ TB_TEST(loss_threshold_zero, 800000) {
     uint64_t losses = env.home.stats.losses;
 
     // One CPU store takes B from the uncommitted W1: one loss
-    auto stored = std::make_shared<std::pair<bool, Line>>();
-    CpuOp store;
-    store.kind = CpuOp::STORE;
-    store.line = line_b;
-    store.mask = 0x00ff00ff00ff00ffull;
-    store.on_done = [stored](const Line& v) {
-      stored->first = true;
-      stored->second = v;
-    };
-    env.home.cpu_op(0, store);
-    if (!env.run_until([stored] { return stored->first; }, 2000, "the CPU store")) break;
-    if (!equal_under(stored->second, before_b, ~store.mask))
+    const Mask store_mask = 0x00ff00ff00ff00ffull;
+    Line after_store;
+    if (!cpu_store(env, 0, line_b, store_mask, &after_store, 2000)) break;
+    if (!equal_under(after_store, before_b, ~store_mask))
       findings.add("round %d: the store saw W1's uncommitted bytes", round);
     if (env.home.stats.losses != losses + 1)
       findings.add("round %d: %llu losses, expected exactly one", round,
@@ -338,7 +330,7 @@ TB_TEST(loss_threshold_zero, 800000) {
     // Mode left once W1, the last write allocated before the entry, has passed
     env.run(16);
     if (read_ordered(env) >> stream & 1) findings.add("round %d: still in ordered mode after the writes passed", round);
-    Line want_b = merge(stored->second, w1->spec.ops[0].data, w1->spec.ops[0].mask);
+    Line want_b = merge(after_store, w1->spec.ops[0].data, w1->spec.ops[0].mask);
     Line seen_b = cpu_load(env, 1, line_b);
     if (seen_b != want_b) findings.add("round %d: B afterwards is wrong:%s", round, diff_lines(seen_b, want_b).c_str());
     env.home.acquire_hook = nullptr;
