@@ -2,12 +2,12 @@
 
 # Units follow the ASAP7 Liberty (ps, fF)
 set clock_period 2220
-set io_fraction 0.30
+set io_fraction 0.50
 set io_delay [expr {$io_fraction * $clock_period}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Give each neighbouring unit 30% of the period on its side of a boundary
+# Split the period evenly at every boundary between units
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay $io_delay -clock clk $data_inputs
 set_output_delay $io_delay -clock clk [all_outputs]

@@ -2,7 +2,7 @@
 
 # ASAP7 Liberty units (ps, fF)
 set clock_period 2220
-set io_max_delay [expr {0.30 * $clock_period}]
+set io_max_delay [expr {0.50 * $clock_period}]
 set io_min_delay 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -13,7 +13,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set reference [lindex [all_registers -clock_pins] 0]
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-# Give each neighbouring unit 30% of the period on its side of a boundary
+# Split the period evenly at every boundary between units, so the driving
+# unit's output delay and the receiving unit's input delay add up to one period
 set_input_delay -max $io_max_delay -clock clk -reference_pin $reference $inputs
 set_output_delay -max $io_max_delay -clock clk -reference_pin $reference [all_outputs]
 
