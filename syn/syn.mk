@@ -41,6 +41,9 @@ syn_unit_params = $(foreach param,$(SYN_PARAMS_$(1)),$(or \
 # Release sources without the macro simulation models
 SYN_SRCS := $(shell sed -n 's/^\(rtl\/tcb_[a-z0-9_]*\.v\)$$/\1/p' rtl/tcb_sources.f)
 
+# Unit port delays: the boundary table written by make budgets
+SYN_UNIT_SDC := syn/unit_timing.sdc syn/unit_ports.tcl syn/port_boundaries.tcl
+
 # Single units of one size (SYN_UNITS chooses which)
 SYN_UNIT_DIR := $(SYN_TOP_DIR)/units
 
@@ -73,7 +76,7 @@ $(SYN_UNIT_DIR)/tcb_%.v: syn/unit_timing.tcl $(SYN_SRCS) $(SYN_FILE_LIST) $(SYN_
 	  $(YOSYS) -q -l $(SYN_UNIT_DIR)/tcb_$*.yosys.log -c syn/unit_timing.tcl
 
 # Time one unit at the slow corner, failing when no slack comes out
-$(SYN_UNIT_DIR)/tcb_%.sta.log: $(SYN_UNIT_DIR)/tcb_%.v syn/unit_timing.sdc
+$(SYN_UNIT_DIR)/tcb_%.sta.log: $(SYN_UNIT_DIR)/tcb_%.v $(SYN_UNIT_SDC)
 	@echo "synth-units: sta tcb_$*"
 	@printf '%s\n' \
 	  'foreach lib {$(SYN_LIBS) $(SYN_RAM_LIBS)} { read_liberty $$lib }' \
@@ -86,7 +89,7 @@ $(SYN_UNIT_DIR)/tcb_%.sta.log: $(SYN_UNIT_DIR)/tcb_%.v syn/unit_timing.sdc
 	  'report_tns -digits 1' \
 	  'report_checks -path_delay max -group_path_count 20 -fields {fanout} -digits 1' \
 	  >$(SYN_UNIT_DIR)/tcb_$*.sta.tcl
-	$(STA) -no_init -no_splash -exit $(SYN_UNIT_DIR)/tcb_$*.sta.tcl >$@.tmp 2>&1
+	UNIT_PORTS=syn/unit_ports.tcl $(STA) -no_init -no_splash -exit $(SYN_UNIT_DIR)/tcb_$*.sta.tcl >$@.tmp 2>&1
 	@grep -q '^worst slack' $@.tmp || (tail -20 $@.tmp; exit 1)
 	@mv $@.tmp $@
 
@@ -194,7 +197,7 @@ $(SYN_TOP_DIR)/netlists.done: $(SYN_TOP_DIR)/elab.il syn/unit_timing.tcl $(SYN_L
 	@test $$(wc -l <$(SYN_TOP_DIR)/seconds.txt) -eq $$(( $$(wc -l <$(SYN_TOP_DIR)/units.txt) + 1 ))
 	@touch $@
 
-$(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl syn/unit_timing.sdc
+$(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl syn/top_timing.sdc
 	@echo "synth: sta tcb_iocb"
 	SYN_TOP=tcb_iocb SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" \
 	  SYN_NETLIST="$$(cut -d' ' -f2 $(SYN_TOP_DIR)/units.txt | sed 's|^|$(SYN_TOP_DIR)/|; s|$$|.v|') $(SYN_TOP_DIR)/u_top.v" \
@@ -204,3 +207,39 @@ $(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl
 	@echo $$(( ($$(date +%s) - $$(cat $(SYN_TOP_DIR)/started.epoch) + 59) / 60 )) \
 	  >$(SYN_TOP_DIR)/minutes.txt
 	@mv $@.tmp $@
+
+# Write the boundary table of the unit port budgets from the whole-design
+# timing at the layout size, then time every unit netlist of that synthesis
+# alone with its budgets and fail on negative slack
+BUDGET_DIR := $(SYN_DIR)/layout
+
+.PHONY: budgets
+budgets:
+	@$(MAKE) --no-print-directory $(BUDGET_DIR)/netlists.done SYN_SIZE=layout
+	@echo "budgets: combinational paths through each unit"
+	@SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" xargs -P $(SYN_JOBS) -L 1 sh -c \
+	  'SYN_TOP="$$0" SYN_NETLIST=$(BUDGET_DIR)/$$1.v $(STA) -no_init -no_splash -exit syn/unit_feeds.tcl \
+	    >$(BUDGET_DIR)/$$1.feed 2>&1 && grep -q "^feeds " $(BUDGET_DIR)/$$1.feed \
+	    || { tail -5 $(BUDGET_DIR)/$$1.feed; echo "budgets: $$1 failed"; exit 1; }' <$(BUDGET_DIR)/units.txt
+	@echo "budgets: sta tcb_iocb, layout build"
+	SYN_BUDGETS=syn/port_boundaries.tcl SYN_FEEDS=$(BUDGET_DIR) SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" \
+	  SYN_NETLIST="$$(cut -d' ' -f2 $(BUDGET_DIR)/units.txt | sed 's|^|$(BUDGET_DIR)/|; s|$$|.v|') $(BUDGET_DIR)/u_top.v" \
+	  timeout $(SYN_STA_TIMEOUT) $(STA) -no_init -no_splash -exit syn/port_budgets.tcl \
+	  >$(BUDGET_DIR)/budgets.log 2>&1 || (tail -20 $(BUDGET_DIR)/budgets.log; exit 1)
+	@grep '^budgets:' $(BUDGET_DIR)/budgets.log
+	@set -e; while read module unit; do \
+	  printf '%s\n' \
+	    'foreach lib {$(SYN_LIBS) $(SYN_RAM_LIBS)} { read_liberty $$lib }' \
+	    "read_verilog $(BUDGET_DIR)/$$unit.v" \
+	    "link_design {$$module}" \
+	    'read_sdc syn/unit_timing.sdc' \
+	    'report_worst_slack -max -digits 1' \
+	    'report_checks -path_delay max -group_path_count 5 -digits 1' \
+	    >$(BUDGET_DIR)/$$unit.budget.tcl; \
+	  UNIT_PORTS=syn/unit_ports.tcl $(STA) -no_init -no_splash -exit $(BUDGET_DIR)/$$unit.budget.tcl \
+	    >$(BUDGET_DIR)/$$unit.budget.log 2>&1; \
+	  slack=$$(sed -n 's/^worst slack max //p' $(BUDGET_DIR)/$$unit.budget.log); \
+	  test -n "$$slack" || { tail -20 $(BUDGET_DIR)/$$unit.budget.log; exit 1; }; \
+	  printf 'budgets: %-20s worst setup slack %8s ps\n' $$unit "$$slack"; \
+	done <$(BUDGET_DIR)/units.txt
+	@! grep -l '^worst slack max -' $(BUDGET_DIR)/*.budget.log

@@ -10,7 +10,7 @@ foreach netlist $::env(SYN_NETLIST) {
   read_verilog $netlist
 }
 link_design $top
-read_sdc syn/unit_timing.sdc
+read_sdc syn/top_timing.sdc
 
 # Count the leaf cells and macros of each unit, and the cells left at the top
 set units {}

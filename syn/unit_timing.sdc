@@ -2,18 +2,15 @@
 
 # Units follow the ASAP7 Liberty (ps, fF)
 set clock_period 2220
-set io_fraction 0.50
-set io_delay [expr {$io_fraction * $clock_period}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Split the period evenly at every boundary between units
+# Give each port its budget from the boundary table
+source $::env(UNIT_PORTS)
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay $io_delay -clock clk $data_inputs
-set_output_delay $io_delay -clock clk [all_outputs]
+set_unit_port_delays $clock_period $data_inputs [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
 # Leave reset untimed because it has no buffer tree before placement
-set_input_delay $io_delay -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]

@@ -12,6 +12,7 @@ export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell sed -n 's/^\(rtl\/tcb_[a
 export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
 export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(PNR_ROOT)/rtl/tcb_layout.f)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
+export UNIT_PORTS = $(PNR_ROOT)/syn/unit_ports.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -2,7 +2,6 @@
 
 # ASAP7 Liberty units (ps, fF)
 set clock_period 2220
-set io_max_delay [expr {0.50 * $clock_period}]
 set io_min_delay 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -13,10 +12,15 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set reference [lindex [all_registers -clock_pins] 0]
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-# Split the period evenly at every boundary between units, so the driving
-# unit's output delay and the receiving unit's input delay add up to one period
-set_input_delay -max $io_max_delay -clock clk -reference_pin $reference $inputs
-set_output_delay -max $io_max_delay -clock clk -reference_pin $reference [all_outputs]
+# Give each port its budget from the boundary table, so the driving unit's
+# output delay and the receiving unit's input delay add up to one period
+source $::env(UNIT_PORTS)
+set_unit_port_delays $clock_period [delete_from_list $inputs [get_ports rst_n]] [all_outputs] \
+  -reference_pin $reference
+
+# Reset comes from the bridge's own port, whose neighbour takes 30% of the period
+set_input_delay -max [expr {0.30 * $clock_period}] -clock clk -reference_pin $reference \
+  [get_ports rst_n]
 
 # A neighbouring register changes its output no earlier than 20 ps after its
 # clock, below any clock-to-output at the fast corner, and needs the same
