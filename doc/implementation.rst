@@ -195,14 +195,87 @@ Single units
 ------------
 
 ``make synth-units`` maps single units (``SYN_UNITS`` chooses them) with the
-port delays of ``syn/unit_timing.sdc``, at the release size or, with
-``SYN_SIZE=layout``, at the layout size. Note that a unit mapped alone can
-show negative slack where the whole design has none. Mapped alone, the R
-return unit has 56,801 cells (8,070 flops) at 128/128 and 50,101 (6,944
-flops) at 32/32, with a worst slack of -164.7 ps and -53.2 ps. That path runs
-from ``s_aret_ready_vec`` through the start pick into the line op stage, and
-the unit SDC gives the logic before ``s_aret_ready_vec`` 30% of the period. In
-the whole design every path into the unit has positive slack.
+port budgets of `Port budgets`_, at the release size or, with
+``SYN_SIZE=layout``, at the layout size. The budgets are taken from the
+layout size, so at the release size they are an estimate only.
+
+Port budgets
+------------
+
+A path between two units is timed whole only in the whole-design timing, so
+each unit's own runs need a share of the period at every port, and the two
+shares of a boundary must add up to one period. ``make budgets`` derives them
+from the whole-design timing of the layout size and writes them to
+``syn/port_boundaries.tcl``, a generated table that is committed with its
+generator ``syn/port_budgets.tcl``. Each entry gives a port (or a whole bus)
+of a unit and its boundary time, the time after the clock at which the
+signal crosses the boundary. The driving unit's output delay is the period
+less the boundary time, and the receiving unit's input delay is the
+boundary time, so the two add up to exactly one period, less the delay of
+any top-level gate between them. ``syn/unit_ports.tcl`` applies the table in
+both unit SDCs. A port with no entry gets half the period, and a port that no
+timed path of the bridge uses (an unused output or a tied input) is left
+untimed.
+
+The boundary time is set as follows:
+
+* The slack of the worst path through a unit input is shared between the
+  driving and the receiving side in proportion to their delays on that path,
+  which scales both sides' delays by the same factor.
+* A unit output gets its own arrival plus the smallest share that the
+  inputs it feeds leave to the driving side.
+* An output that a unit input reaches without a register (there are 22,209
+  such paths, mostly in the line buffer's bypass and the ordering engine's
+  pass vector) is moved no earlier than that input's boundary time plus the
+  path's delay, and the inputs it feeds are moved with it.
+* A unit input fed only from a bridge input keeps all of its slack, and so
+  does a unit output read only at a bridge output. The bridge's own ports
+  keep 30% of the period (``syn/top_timing.sdc``).
+
+``make budgets`` then times every unit netlist alone with its budgets and
+fails on negative slack. The committed table comes from the layout
+synthesis of the RTL at commit fe5e06a, and the table below from the same
+run. Every unit has positive slack except the CSR block:
+
+.. list-table:: Worst setup slack of each unit alone with its budgets, 32/32, before placement
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Unit
+     - Slack
+   * - ``tcb_wr_tracker``
+     - +0.2 ps
+   * - ``tcb_rd_tracker``
+     - +79.3 ps
+   * - ``tcb_ingress``
+     - +16.1 ps
+   * - ``tcb_order``
+     - +0.4 ps
+   * - ``tcb_conflict_cam``
+     - +81.1 ps
+   * - ``tcb_qos_arb``
+     - +48.0 ps
+   * - ``tcb_rd_return``
+     - +35.6 ps
+   * - ``tcb_atomic``
+     - +31.0 ps
+   * - ``tcb_csr``
+     - -27.4 ps
+   * - ``tcb_fabric_if``
+     - +32.0 ps
+   * - ``tcb_line_buffer``
+     - +1.1 ps
+   * - ``tcb_progress``
+     - +63.2 ps
+   * - ``tcb_snoop``
+     - +34.6 ps
+
+The CSR block's worst path starts at ``m_ctx_wr_ignored``, which the
+ordering engine drives without a register from a tracker's append
+(``s_app_valid``), and ends in the error counter. Alone, each unit sees a
+driving cell at its inputs and a fixed load at its outputs in place of its
+neighbours, and that difference costs this three-unit path its share of the
+slack.
 
 ``make synth-area`` maps the QoS arbiter, the R return unit and the ordering
 engine with every sub-module kept and prints the cells of each sub-module
@@ -227,10 +300,12 @@ block has its own configuration in ``syn/pnr/<block>/config.mk``, which
 includes the unit's. Results are written under the build folder's ``pnr/``.
 
 The clock is 2.22 ns at the slow (WC) and fast (BC) corners. Every port has
-30% of the period as its maximum delay and 20 ps as its minimum, measured from
-the clock at one of the unit's own registers, so a neighbouring unit is
-modelled on a balanced clock tree. Reset is untimed until placement has
-buffered it, and is timed from clock tree synthesis on.
+its budget from `Port budgets`_ as its maximum delay and 20 ps as its minimum,
+measured from the clock at one of the unit's own registers, so a neighbouring
+unit is modelled on a balanced clock tree. Reset comes from the bridge's own
+port and has 30% of the period. It is untimed until placement has buffered it,
+and is timed from clock tree synthesis on. No wire between units is modelled
+in either budget.
 
 After the flow, a check reads the routed database, its extracted parasitics
 and the router's report. It fails on an unrouted net, a router DRC violation,
@@ -324,8 +399,8 @@ The parent keeps flat synthesis, because the block is already a Liberty cell
 there and the remaining logic is small. Macro placement is left to the flow's
 automatic macro placer with the 2 um halo of every unit.
 
-The block's input and output delays follow the unit SDC, 30% of the period on
-each side. A path that leaves one stream, passes through the engine's
+The block's ports have no entries in the budget table, so each has half the
+period. A path that leaves one stream, passes through the engine's
 arbiters and ring and enters another stream is timed end to end only in the
 parent's run, against the block's model.
 
