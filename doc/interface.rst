@@ -1196,12 +1196,14 @@ Bridge behaviour
 ----------------
 
 * Acquires. A write line op acquires with ClaimUnique when its byte mask is
-  full and with ReadUnique when it is partial. An atomic always uses
-  ReadUnique. A coherent read uses ReadShared and a non-snooped read uses
-  ReadNoSnoop. Only the head of a line's chain acquires, so a line has at most
-  one acquire in flight, and the bridge never acquires a line that the home
-  still records it as holding. A home model may treat such an acquire as a
-  protocol error.
+  full and with ReadUnique when it is partial. A line op with an empty byte
+  mask is handled as a partial write. It acquires with ReadUnique, or sends
+  WriteNoSnoop with no byte enabled when it is non-snooped, and it is counted
+  in ``CNT_COMMITS``. An atomic always uses ReadUnique. A coherent read uses
+  ReadShared and a non-snooped read uses ReadNoSnoop. Only the head of a line's
+  chain acquires, so a line has at most one acquire in flight, and the bridge
+  never acquires a line that the home still records it as holding. A home model
+  may treat such an acquire as a protocol error.
 * Acquire priority. Each side sends its acquires in the order given in
   `Quality of service`_. A bulk acquire is sent only while more than
   ``CREDIT_RESERVE`` acquire credits are free.
