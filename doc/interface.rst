@@ -369,18 +369,18 @@ Streams
 The stream of a burst is ``STREAM_MAP[ID]``, read in the cycle in which the
 address is accepted. A map write takes effect at the end of its APB access, so
 an AW accepted in the same cycle still uses the old entry. After reset the
-stream of ID *i* is *i* mod 64. Every line op of a burst belongs to the stream
-of its burst. A burst keeps the stream it was given at acceptance while it
-waits in ingress, so a map write does not move AWs or ARs that were accepted
-before it, and the bursts of the ID accepted after it use the new stream.
-Change the map entry of an ID only while that ID has no outstanding
-transaction. Otherwise the order between its
-transactions on the old and the new stream is not defined.
+stream of ID *i* is *i* mod ``NUM_STREAMS``. Every line op of a burst belongs
+to the stream of its burst. A burst keeps the stream it was given at acceptance
+while it waits in ingress, so a map write does not move AWs or ARs that were
+accepted before it, and the bursts of the ID accepted after it use the new
+stream. Change the map entry of an ID only while that ID has no outstanding
+transaction. Otherwise the order between its transactions on the old and the
+new stream is not defined.
 
-Each stream has a ring in the ring pool, and a line op takes one ring entry
-from allocation until its stream's commit pointer passes it. After reset every
-stream has 8 entries. A burst waits while the ring of its stream is full, which
-can hold AWREADY low.
+Each stream has a ring in the ring pool, and a write line op takes one ring
+entry from allocation until its stream's commit pointer passes it. Read line
+ops take no ring entry. After reset every stream has 8 entries. A burst waits
+while the ring of its stream is full, which can hold AWREADY low.
 
 Write responses
 ---------------
