@@ -1209,8 +1209,10 @@ Bridge behaviour
   ``CREDIT_RESERVE`` acquire credits are free.
 * Retry. The bridge resends a retried acquire no earlier than
   max(``BACKOFF``, 1) + 5 cycles after the Retry arrives, and sends at most one
-  resend every 2 cycles on each side. A Retry that arrives after the acquire
-  has timed out is taken as Error, and the acquire is not resent.
+  resend every 2 cycles on each side. A ``BACKOFF`` write applies at once to
+  the retried acquires still waiting out their backoff, which goes on counting
+  from their Retry. A Retry that arrives after the acquire has timed out is
+  taken as Error, and the acquire is not resent.
 * CompAck. The bridge sends CompAck for every Grant and for every OK data flit
   of ReadShared or ReadUnique, late ones after a timeout included. It sends no
   CompAck for ReadNoSnoop data or for Error data. A CompAck leaves 3 or more
