@@ -1253,6 +1253,9 @@ The home, and any model of it, must:
   unanswered;
 * accept every release, and process the bridge's messages for one line in
   request-channel order, with the releases of a cycle before its acquires;
+* accept a release of a line whose grant's CompAck, sent under another
+  transaction ID, has not yet arrived, because after an inheritance the
+  younger write releases the line under its own ID;
 * take over the line when it takes a WriteBack from the bridge as the owner;
 * record that it took SnpRespData for a line, clear the record at its next
   grant of the line to the bridge, and, while the record is set, drop a
