@@ -420,17 +420,24 @@ last line op, which is before the first of them is shown on R. ARREADY needs
 two free entries, so ARs alone take at most ``NUM_RT`` - 1 entries. The entries
 are taken in acceptance order, so an AR accepted behind an atomic that has not
 yet been admitted (see `Atomics`_) waits in ingress for its entry, and it takes
-the entry in the cycle of the atomic's admission at the earliest. R responses
-of one ID leave in acceptance order, counting reads (AR) and atomics (AW with
-an atomic opcode) together. When an AW and an AR are accepted in the same
-cycle, the AW is older. The beats of one burst leave contiguously. When bursts
-of several IDs are ready, they are served round robin at burst boundaries, over
-the read trackers that hold their first line ops and the R order entries of
-refused ARs and atomics. An ID can therefore be served more than once while another ID
-waits, but a ready burst waits for at most one burst of each other read tracker
-and entry, besides the bursts already picked when it became ready. With
-``s_axi_rready`` held high, the bridge can return one beat per cycle, also when
-every burst is one beat long.
+the entry in the cycle of the atomic's admission at the earliest. The R output
+stages hold up to four more one-beat ARs whose issue has begun and whose
+entries have been freed. So in every build up to ``NUM_RT`` + 3 ARs can be
+accepted and not yet answered on R, and ``NUM_RT`` + 4 when two of them wait in
+ingress for their entries behind an atomic. Fewer are accepted while ARs wait
+for read trackers. With the reset value of ``RESV_RD``, for example, one-beat
+ARs of a bulk class reach ``NUM_RT`` + 2 in the release and layout builds.
+
+R responses of one ID leave in acceptance order, counting reads (AR) and
+atomics (AW with an atomic opcode) together. When an AW and an AR are accepted
+in the same cycle, the AW is older. The beats of one burst leave contiguously.
+When bursts of several IDs are ready, they are served round robin at burst
+boundaries, over the read trackers that hold their first line ops and the R
+order entries of refused ARs and atomics. An ID can therefore be served more
+than once while another ID waits, but a ready burst waits for at most one burst
+of each other read tracker and entry, besides the bursts already picked when it
+became ready. With ``s_axi_rready`` held high, the bridge can return one beat
+per cycle, also when every burst is one beat long.
 
 There is one exception to contiguous bursts. A burst that has begun on R can
 find every read tracker busy when its next line op is to be allocated. While
