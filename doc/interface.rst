@@ -1381,9 +1381,10 @@ disables the timeout. An acquire that is still waiting for an acquire credit
 has sent no flit, so it never times out.
 
 A new ``TIMEOUT`` value takes effect at once for the requests already
-outstanding, and the ticks they have counted are kept. Ages go on counting
-while the timeout is disabled, so when you enable it, a request that has been
-outstanding for more than 65,536 cycles times out at the next tick.
+outstanding, and the ticks they have counted are kept. While ``TIMEOUT`` is 0,
+ages go on counting in ticks of 8,192 cycles, so when you enable the timeout, a
+request that has been outstanding for more than 65,536 cycles times out at the
+next tick.
 
 When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, and a
 write or atomic puts its stream in the error state. A write that has already
