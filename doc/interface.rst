@@ -1386,6 +1386,19 @@ ages go on counting in ticks of 8,192 cycles, so when you enable the timeout, a
 request that has been outstanding for more than 65,536 cycles times out at the
 next tick.
 
+A timeout is counted in ``CNT_TIMEOUTS`` from the cycle after it. Its tracker
+reports it 2 cycles after the timeout at the earliest, and the error log,
+``ERR_TYPE.VALID``, ``irq`` and, for a write, the stream's error bit change in
+the cycle after the report. At ``TIMEOUT`` = 8, for example, a request times
+out 10 cycles after its first flit and ``irq`` rises 13 cycles after that flit.
+A write whose line op fails at the timeout reports it only when the line op
+retires at its stream's commit pointer. Each tracker array sends at most one
+report per cycle, so a report also waits one cycle for each report of its array
+picked ahead of it. The read trackers pick their failed reads round robin, so a
+read waits at most ``NUM_RT`` - 1 cycles for its pick. The write trackers pick
+among every retirement, latency class first but a bulk report at least every
+fifth pick, so a write waits at most 5 × ``NUM_WT`` - 1 cycles for its pick.
+
 When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, and a
 write or atomic puts its stream in the error state. A write that has already
 failed and retired when its request times out leaves the error state of its
