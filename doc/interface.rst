@@ -1432,7 +1432,8 @@ late answer never comes, the quarantined tracker and every tracker failed
 behind it stay until reset, and every later op to that line fails.
 
 The late answer ends the quarantine. It changes no AXI response and is not
-logged.
+logged. An acquire that times out while it waits for its resend is still
+resent, and the answer to the resend is its late answer.
 
 .. list-table::
    :header-rows: 1
