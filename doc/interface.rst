@@ -632,9 +632,10 @@ snoop answered with SnpRespI by a write that held the line. When the count
 reaches ``LOSS_THRESHOLD``, the stream enters ordered mode. Its bit in
 ``ORDERED_LO`` or ``ORDERED_HI`` is set, and ``CNT_ORDERED`` counts the entry.
 A threshold of 0 acts as 1. In ordered mode the stream sends an acquire,
-re-acquires included, only for the write at its commit pointer, and its losses
-are not counted. Writes that held lines when the mode began may lose them once
-more and re-acquire when they become oldest.
+re-acquires included, only for the write at its commit pointer. Its losses do
+not add to its count, and ``CNT_LOSSES`` still counts them. Writes that held
+lines when the mode began may lose them once more and re-acquire when they
+become oldest.
 
 On entering ordered mode the stream saves its allocate pointer as the exit
 mark. It leaves ordered mode, and its count clears, when the commit pointer
