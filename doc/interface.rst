@@ -1853,11 +1853,17 @@ trackers, ingress (a refused AW or AR) and the ring context (an ignored write).
 The log takes them in that order of precedence, and ``CNT_ERRORS`` counts every
 one of them. When a write tracker and a read tracker report in the same cycle
 and the log is empty, for example, the write tracker's error is logged and
-``CNT_ERRORS`` grows by 2. Later errors are counted in ``CNT_ERRORS`` but do not
-change the log. The clear is applied first, so an error reported in the cycle in
-which software clears the log is logged. ``CNT_ERRORS`` counts every report, and
-not the follow-on failures of a stream in the error state or of a line chain
-behind a timeout.
+``CNT_ERRORS`` grows by 2. A tracker reports an Error or error data 3 cycles
+after the flit at the earliest, and a write reports it only when it retires at
+its stream's commit pointer. When a write and a read are answered with Error in
+the same cycle, the log therefore takes the earlier of their two reports, or
+the write's when they come in one cycle. They do when the write is already at
+its commit pointer and neither report waits for its pick (see `Timeout and
+quarantine`_). Later errors are counted in ``CNT_ERRORS`` but do not change the
+log. The clear is applied first, so an error reported in the cycle in which
+software clears the log is logged. ``CNT_ERRORS`` counts every report, and not
+the follow-on failures of a stream in the error state or of a line chain behind
+a timeout.
 
 A ``RING_CTX`` write is passed to the ordering engine in the cycle after the
 APB access. Bytes without a strobe are taken from the context in use, and a
