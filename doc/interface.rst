@@ -1844,8 +1844,9 @@ Register fields
        zero.
    * - ``RING_CTX``
      - The word at 0x600 + 4\ *s* holds the ring of stream *s*: base entry in
-       the pool and size 2\ :sup:`size_log2` (size_log2 0 to 8). Reads
-       return the context in use.
+       the pool, in bits log2(``RING_ENTRIES``)-1:0 (bits 8:0 at 512
+       entries), and size 2\ :sup:`size_log2` (size_log2 0 to min(8,
+       log2(``RING_ENTRIES``))). Reads return the context in use.
 
 The error log holds the first error after it was last cleared. Up to four
 errors can be reported in one cycle, one each from the write trackers, the read
@@ -1870,13 +1871,13 @@ APB access. Bytes without a strobe are taken from the context in use, and a
 write with no strobe set passes nothing. The engine applies the context only if
 no stream has an entry in its ring and no line op is allocated in that cycle.
 An applied context restarts the stream's pointers at its base, and a size_log2
-above 8 is clamped to 8. The new context reads back from the second cycle after
-the access. Any other context write is ignored, leaves the old context in use
-and is logged as context ignored.
+above min(8, log2(``RING_ENTRIES``)) is clamped to that value. The new context
+reads back from the second cycle after the access. Any other context write is
+ignored, leaves the old context in use and is logged as context ignored.
 
-Ring entries are taken modulo 512, so a region may wrap past the end of the
-pool. The bridge does not check that regions overlap. Give each stream a region
-of its own, because overlapping regions corrupt the rings.
+Ring entries are taken modulo ``RING_ENTRIES``, so a region may wrap past the
+end of the pool. The bridge does not check that regions overlap. Give each
+stream a region of its own, because overlapping regions corrupt the rings.
 
 
 Interrupt
