@@ -369,18 +369,18 @@ Streams
 The stream of a burst is ``STREAM_MAP[ID]``, read in the cycle in which the
 address is accepted. A map write takes effect at the end of its APB access, so
 an AW accepted in the same cycle still uses the old entry. After reset the
-stream of ID *i* is *i* mod 64. Every line op of a burst belongs to the stream
-of its burst. A burst keeps the stream it was given at acceptance while it
-waits in ingress, so a map write does not move AWs or ARs that were accepted
-before it, and the bursts of the ID accepted after it use the new stream.
-Change the map entry of an ID only while that ID has no outstanding
-transaction. Otherwise the order between its
-transactions on the old and the new stream is not defined.
+stream of ID *i* is *i* mod ``NUM_STREAMS``. Every line op of a burst belongs
+to the stream of its burst. A burst keeps the stream it was given at acceptance
+while it waits in ingress, so a map write does not move AWs or ARs that were
+accepted before it, and the bursts of the ID accepted after it use the new
+stream. Change the map entry of an ID only while that ID has no outstanding
+transaction. Otherwise the order between its transactions on the old and the
+new stream is not defined.
 
-Each stream has a ring in the ring pool, and a line op takes one ring entry
-from allocation until its stream's commit pointer passes it. After reset every
-stream has 8 entries. A burst waits while the ring of its stream is full, which
-can hold AWREADY low.
+Each stream has a ring in the ring pool, and a write line op takes one ring
+entry from allocation until its stream's commit pointer passes it. Read line
+ops take no ring entry. After reset every stream has 8 entries. A burst waits
+while the ring of its stream is full, which can hold AWREADY low.
 
 Write responses
 ---------------
@@ -420,17 +420,24 @@ last line op, which is before the first of them is shown on R. ARREADY needs
 two free entries, so ARs alone take at most ``NUM_RT`` - 1 entries. The entries
 are taken in acceptance order, so an AR accepted behind an atomic that has not
 yet been admitted (see `Atomics`_) waits in ingress for its entry, and it takes
-the entry in the cycle of the atomic's admission at the earliest. R responses
-of one ID leave in acceptance order, counting reads (AR) and atomics (AW with
-an atomic opcode) together. When an AW and an AR are accepted in the same
-cycle, the AW is older. The beats of one burst leave contiguously. When bursts
-of several IDs are ready, they are served round robin at burst boundaries, over
-the read trackers that hold their first line ops and the R order entries of
-refused ARs and atomics. An ID can therefore be served more than once while another ID
-waits, but a ready burst waits for at most one burst of each other read tracker
-and entry, besides the bursts already picked when it became ready. With
-``s_axi_rready`` held high, the bridge can return one beat per cycle, also when
-every burst is one beat long.
+the entry in the cycle of the atomic's admission at the earliest. The R output
+stages hold up to four more one-beat ARs whose issue has begun and whose
+entries have been freed. So in every build up to ``NUM_RT`` + 3 ARs can be
+accepted and not yet answered on R, and ``NUM_RT`` + 4 when two of them wait in
+ingress for their entries behind an atomic. Fewer are accepted while ARs wait
+for read trackers. With the reset value of ``RESV_RD``, for example, one-beat
+ARs of a bulk class reach ``NUM_RT`` + 2 in the release and layout builds.
+
+R responses of one ID leave in acceptance order, counting reads (AR) and
+atomics (AW with an atomic opcode) together. When an AW and an AR are accepted
+in the same cycle, the AW is older. The beats of one burst leave contiguously.
+When bursts of several IDs are ready, they are served round robin at burst
+boundaries, over the read trackers that hold their first line ops and the R
+order entries of refused ARs and atomics. An ID can therefore be served more
+than once while another ID waits, but a ready burst waits for at most one burst
+of each other read tracker and entry, besides the bursts already picked when it
+became ready. With ``s_axi_rready`` held high, the bridge can return one beat
+per cycle, also when every burst is one beat long.
 
 There is one exception to contiguous bursts. A burst that has begun on R can
 find every read tracker busy when its next line op is to be allocated. While
@@ -625,9 +632,10 @@ snoop answered with SnpRespI by a write that held the line. When the count
 reaches ``LOSS_THRESHOLD``, the stream enters ordered mode. Its bit in
 ``ORDERED_LO`` or ``ORDERED_HI`` is set, and ``CNT_ORDERED`` counts the entry.
 A threshold of 0 acts as 1. In ordered mode the stream sends an acquire,
-re-acquires included, only for the write at its commit pointer, and its losses
-are not counted. Writes that held lines when the mode began may lose them once
-more and re-acquire when they become oldest.
+re-acquires included, only for the write at its commit pointer. Its losses do
+not add to its count, and ``CNT_LOSSES`` still counts them. Writes that held
+lines when the mode began may lose them once more and re-acquire when they
+become oldest.
 
 On entering ordered mode the stream saves its allocate pointer as the exit
 mark. It leaves ordered mode, and its count clears, when the commit pointer
@@ -1196,19 +1204,23 @@ Bridge behaviour
 ----------------
 
 * Acquires. A write line op acquires with ClaimUnique when its byte mask is
-  full and with ReadUnique when it is partial. An atomic always uses
-  ReadUnique. A coherent read uses ReadShared and a non-snooped read uses
-  ReadNoSnoop. Only the head of a line's chain acquires, so a line has at most
-  one acquire in flight, and the bridge never acquires a line that the home
-  still records it as holding. A home model may treat such an acquire as a
-  protocol error.
+  full and with ReadUnique when it is partial. A line op with an empty byte
+  mask is handled as a partial write. It acquires with ReadUnique, or sends
+  WriteNoSnoop with no byte enabled when it is non-snooped, and it is counted
+  in ``CNT_COMMITS``. An atomic always uses ReadUnique. A coherent read uses
+  ReadShared and a non-snooped read uses ReadNoSnoop. Only the head of a line's
+  chain acquires, so a line has at most one acquire in flight, and the bridge
+  never acquires a line that the home still records it as holding. A home model
+  may treat such an acquire as a protocol error.
 * Acquire priority. Each side sends its acquires in the order given in
   `Quality of service`_. A bulk acquire is sent only while more than
   ``CREDIT_RESERVE`` acquire credits are free.
 * Retry. The bridge resends a retried acquire no earlier than
   max(``BACKOFF``, 1) + 5 cycles after the Retry arrives, and sends at most one
-  resend every 2 cycles on each side. A Retry that arrives after the acquire
-  has timed out is taken as Error, and the acquire is not resent.
+  resend every 2 cycles on each side. A ``BACKOFF`` write applies at once to
+  the retried acquires still waiting out their backoff, which goes on counting
+  from their Retry. A Retry that arrives after the acquire has timed out is
+  taken as Error, and the acquire is not resent.
 * CompAck. The bridge sends CompAck for every Grant and for every OK data flit
   of ReadShared or ReadUnique, late ones after a timeout included. It sends no
   CompAck for ReadNoSnoop data or for Error data. A CompAck leaves 3 or more
@@ -1249,6 +1261,9 @@ The home, and any model of it, must:
   unanswered;
 * accept every release, and process the bridge's messages for one line in
   request-channel order, with the releases of a cycle before its acquires;
+* accept a release of a line whose grant's CompAck, sent under another
+  transaction ID, has not yet arrived, because after an inheritance the
+  younger write releases the line under its own ID;
 * take over the line when it takes a WriteBack from the bridge as the owner;
 * record that it took SnpRespData for a line, clear the record at its next
   grant of the line to the bridge, and, while the record is set, drop a
@@ -1367,9 +1382,23 @@ disables the timeout. An acquire that is still waiting for an acquire credit
 has sent no flit, so it never times out.
 
 A new ``TIMEOUT`` value takes effect at once for the requests already
-outstanding, and the ticks they have counted are kept. Ages go on counting
-while the timeout is disabled, so when you enable it, a request that has been
-outstanding for more than 65,536 cycles times out at the next tick.
+outstanding, and the ticks they have counted are kept. While ``TIMEOUT`` is 0,
+ages go on counting in ticks of 8,192 cycles, so when you enable the timeout, a
+request that has been outstanding for more than 65,536 cycles times out at the
+next tick.
+
+A timeout is counted in ``CNT_TIMEOUTS`` from the cycle after it. Its tracker
+reports it 2 cycles after the timeout at the earliest, and the error log,
+``ERR_TYPE.VALID``, ``irq`` and, for a write, the stream's error bit change in
+the cycle after the report. At ``TIMEOUT`` = 8, for example, a request times
+out 10 cycles after its first flit and ``irq`` rises 13 cycles after that flit.
+A write whose line op fails at the timeout reports it only when the line op
+retires at its stream's commit pointer. Each tracker array sends at most one
+report per cycle, so a report also waits one cycle for each report of its array
+picked ahead of it. The read trackers pick their failed reads round robin, so a
+read waits at most ``NUM_RT`` - 1 cycles for its pick. The write trackers pick
+among every retirement, latency class first but a bulk report at least every
+fifth pick, so a write waits at most 5 × ``NUM_WT`` - 1 cycles for its pick.
 
 When an acquire or WriteNoSnoop times out, its line op fails with SLVERR, and a
 write or atomic puts its stream in the error state. A write that has already
@@ -1404,7 +1433,8 @@ late answer never comes, the quarantined tracker and every tracker failed
 behind it stay until reset, and every later op to that line fails.
 
 The late answer ends the quarantine. It changes no AXI response and is not
-logged.
+logged. An acquire that times out while it waits for its resend is still
+resent, and the answer to the resend is its late answer.
 
 .. list-table::
    :header-rows: 1
@@ -1814,8 +1844,9 @@ Register fields
        zero.
    * - ``RING_CTX``
      - The word at 0x600 + 4\ *s* holds the ring of stream *s*: base entry in
-       the pool and size 2\ :sup:`size_log2` (size_log2 0 to 8). Reads
-       return the context in use.
+       the pool, in bits log2(``RING_ENTRIES``)-1:0 (bits 8:0 at 512
+       entries), and size 2\ :sup:`size_log2` (size_log2 0 to min(8,
+       log2(``RING_ENTRIES``))). Reads return the context in use.
 
 The error log holds the first error after it was last cleared. Up to four
 errors can be reported in one cycle, one each from the write trackers, the read
@@ -1823,24 +1854,30 @@ trackers, ingress (a refused AW or AR) and the ring context (an ignored write).
 The log takes them in that order of precedence, and ``CNT_ERRORS`` counts every
 one of them. When a write tracker and a read tracker report in the same cycle
 and the log is empty, for example, the write tracker's error is logged and
-``CNT_ERRORS`` grows by 2. Later errors are counted in ``CNT_ERRORS`` but do not
-change the log. The clear is applied first, so an error reported in the cycle in
-which software clears the log is logged. ``CNT_ERRORS`` counts every report, and
-not the follow-on failures of a stream in the error state or of a line chain
-behind a timeout.
+``CNT_ERRORS`` grows by 2. A tracker reports an Error or error data 3 cycles
+after the flit at the earliest, and a write reports it only when it retires at
+its stream's commit pointer. When a write and a read are answered with Error in
+the same cycle, the log therefore takes the earlier of their two reports, or
+the write's when they come in one cycle. They do when the write is already at
+its commit pointer and neither report waits for its pick (see `Timeout and
+quarantine`_). Later errors are counted in ``CNT_ERRORS`` but do not change the
+log. The clear is applied first, so an error reported in the cycle in which
+software clears the log is logged. ``CNT_ERRORS`` counts every report, and not
+the follow-on failures of a stream in the error state or of a line chain behind
+a timeout.
 
 A ``RING_CTX`` write is passed to the ordering engine in the cycle after the
 APB access. Bytes without a strobe are taken from the context in use, and a
 write with no strobe set passes nothing. The engine applies the context only if
 no stream has an entry in its ring and no line op is allocated in that cycle.
 An applied context restarts the stream's pointers at its base, and a size_log2
-above 8 is clamped to 8. The new context reads back from the second cycle after
-the access. Any other context write is ignored, leaves the old context in use
-and is logged as context ignored.
+above min(8, log2(``RING_ENTRIES``)) is clamped to that value. The new context
+reads back from the second cycle after the access. Any other context write is
+ignored, leaves the old context in use and is logged as context ignored.
 
-Ring entries are taken modulo 512, so a region may wrap past the end of the
-pool. The bridge does not check that regions overlap. Give each stream a region
-of its own, because overlapping regions corrupt the rings.
+Ring entries are taken modulo ``RING_ENTRIES``, so a region may wrap past the
+end of the pool. The bridge does not check that regions overlap. Give each
+stream a region of its own, because overlapping regions corrupt the rings.
 
 
 Interrupt
