@@ -1869,7 +1869,7 @@ a timeout.
 A ``RING_CTX`` write is passed to the ordering engine in the cycle after the
 APB access. Bytes without a strobe are taken from the context in use, and a
 write with no strobe set passes nothing. The engine applies the context only if
-no stream has an entry in its ring and no line op is allocated in that cycle.
+no stream has an entry in its ring and no write line op is allocated in that cycle.
 An applied context restarts the stream's pointers at its base, and a size_log2
 above min(8, log2(``RING_ENTRIES``)) is clamped to that value. The new context
 reads back from the second cycle after the access. Any other context write is
