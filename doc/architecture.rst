@@ -730,8 +730,10 @@ hands out the bridge's own credits on the inbound channels. Each side has two
 latency-class and two bulk acquire queue entries, and a request table that
 records every outstanding acquire for resends. An acquire accepted in cycle *t*
 leaves at *t*\ +2 or later, latency-class acquires first. A Retry marks it for
-resend after the backoff. Every outstanding request has a 4-bit age that starts
-at its first flit and runs through retries. All ages count the ticks of one
+resend after the backoff. When both sides offer an acquire of the same class
+and one credit is left for that class, the side that lost the last such
+contest sends. Every outstanding request has a 4-bit age that starts at its
+first flit and runs through retries. All ages count the ticks of one
 shared prescaler, which cuts ``TIMEOUT`` into eight periods. The first tick
 after a request's first flit ends a partial period, so it is not counted
 toward the timeout. On timeout

@@ -567,8 +567,11 @@ module tcb_fabric_if #(
       w_send = rst_n & send_first;
       r_send = rst_n & send_second;
     end
+
+    // Pass the turn only when exactly one of two same-class candidates leaves,
+    // so that the cycles between credit returns do not pick the winner
     acq_prefer_r_next = acq_prefer_r_reg;
-    if (w_cand_valid & r_cand_valid & (w_cand_latency == r_cand_latency)) begin
+    if (w_cand_valid & r_cand_valid & (w_cand_latency == r_cand_latency) & (w_send ^ r_send)) begin
       acq_prefer_r_next = ~acq_prefer_r_reg;
     end
   end

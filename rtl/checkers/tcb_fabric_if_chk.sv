@@ -86,6 +86,8 @@ module tcb_fabric_if_chk #(
     input wire                                  rrel_fire,
     input wire                                  w_send,
     input wire                                  r_send,
+    input wire                                  w_cand_valid,
+    input wire                                  r_cand_valid,
     input wire                                  w_cand_latency,
     input wire                                  r_cand_latency,
     input wire [                    NUM_WT-1:0] w_busy,
@@ -191,6 +193,32 @@ module tcb_fabric_if_chk #(
   a_bulk_reserve :
   assert property ((w_send && !w_cand_latency) || (r_send && !r_cand_latency) |->
       int'(acq_count) - int'(acq_use) >= int'(credit_reserve));
+
+  // Turns for the last shared credit. A pair of slots is contested when both
+  // could send and one credit is left for them. Exactly one of them sends
+  // then, and never the winner of the pair's last contest.
+  logic acq_contest;
+  logic acq_seen;
+  logic acq_last_r;
+  int   acq_sendable;
+
+  assign acq_sendable = w_cand_latency ? int'(acq_count) : int'(acq_count) - int'(credit_reserve);
+  assign acq_contest = w_cand_valid && r_cand_valid && w_cand_latency == r_cand_latency &&
+      acq_sendable == 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_seen <= 1'b0;
+    end else if (acq_contest) begin
+      acq_seen   <= 1'b1;
+      acq_last_r <= r_send;
+    end
+  end
+
+  a_acq_contest_one :
+  assert property (acq_contest |-> w_send != r_send);
+  a_acq_turns :
+  assert property (acq_contest && acq_seen |-> r_send != acq_last_r);
 
   // Snoop credits only while a data-out and a snoop-response credit are set aside
   a_snp_out_max :

@@ -136,6 +136,15 @@ module tb_fabric_if_bench #(
   // Timeout register values tried one request at a time
   localparam int TIMEOUT_VALUES[4] = '{4096, 1, 9, 65535};
 
+  // Acquire turn cases, each at an even and an odd credit interval
+  localparam TURN_BULK = 0;
+  localparam TURN_LATENCY = 1;
+  localparam TURN_RESERVE = 2;
+  localparam TURN_MIXED = 3;
+  localparam TURN_RETRY = 4;
+  localparam TURN_CASES = 5;
+  localparam int TURN_INTERVALS[2] = '{12, 13};
+
   // DUT ports
   logic                         rst_n;
   logic                         m_req_wacq_valid;
@@ -498,6 +507,11 @@ module tb_fabric_if_bench #(
   int                          relrd_data_count;
   int                          p_handover;
   bit                          hold_ack;
+  bit                          hold_acq;
+  int                          paced_at;
+  int                          paced_count;
+  int                          paced_interval;
+  bit                          retry_first;
   int                          handover_key;
   int                          handover_at;
 
@@ -872,14 +886,16 @@ module tb_fabric_if_bench #(
   task automatic take_acquire(input logic [`TCB_TXN_W-1:0] txn, input logic [`TCB_ACQ_OP_W-1:0] op,
                               input logic [`TCB_LINE_ADDR_W-1:0] addr, input bit read_side);
     int   key;
+    bit   resend;
     msg_t msg;
     key = key_of(txn);
+    resend = h_state[key] == H_RETRY;
     check(txn[`TCB_TXN_READ_BIT] == read_side, "acquire on the slot of its side");
     check((txn & ~(8'h80 | 8'(side_size(read_side) - 1))) == 0, "transaction padding zero");
     check(tr_state[key] == T_ACQ && !tr_is_release[key], $sformatf(
           "acquire for key %0d not outstanding", key));
     check(op == tr_op[key] && addr == tr_addr[key], "acquire fields");
-    if (h_state[key] == H_RETRY) begin
+    if (resend) begin
       if (h_retry_epoch[key] == epoch) begin
         check(cycle >= h_retry_cycle[key] + (backoff == 0 ? 1 : int'(backoff)) + 5,
               "resend before max(BACKOFF, 1) + 5 cycles");
@@ -913,7 +929,7 @@ module tb_fabric_if_bench #(
       msg.due = cycle + withheld_delay();
       h_withheld[key] = 1;
     end
-    if (chance(p_retry)) begin
+    if (retry_first ? !resend : chance(p_retry)) begin
       msg.is_data = 0;
       msg.op = `TCB_RSP_RETRY;
     end else if (chance(p_error)) begin
@@ -990,7 +1006,16 @@ module tb_fabric_if_bench #(
     snp_t snoop;
 
     // Credit returns, limited by the field widths
-    count = take_returns(ret_acq, 3);
+    if (hold_acq) begin
+      count = 0;
+      if (cycle == paced_at) begin
+        count = paced_count;
+        paced_count = 1;
+        paced_at += paced_interval;
+      end
+    end else begin
+      count = take_returns(ret_acq, 3);
+    end
     m_req_acq_credit = count[1:0];
     given_acq += count;
     count = take_returns(ret_rel, 3);
@@ -1885,6 +1910,167 @@ module tb_fabric_if_bench #(
     check(tr_state[keys[0]] != T_ACQ && tr_state[keys[1]] != T_ACQ, "late answers after the timeout");
   endtask
 
+  // Both acquire slots hold acquires of different lines while the home keeps
+  // every acquire credit back and then returns one every interval cycles.
+  // Whenever both slots wait with acquires of one class and one credit is
+  // left for that class, the credit must go to the other slot than the last
+  // such credit did. A latency-class acquire takes a credit ahead of a bulk
+  // one, and that is no turn. The sends are listed as W and R for turns and
+  // as w and r for latency-class acquires sent ahead of bulk ones.
+  task automatic directed_acquire_turns(input int interval, input int turn_case);
+    bit                         latency_of    [KEYS];
+    bit                         want          [   2];
+    bit                         want_latency  [   2];
+    logic  [               3:0] reserve_saved;
+    logic  [`TCB_BACKOFF_W-1:0] backoff_saved;
+    string                      name;
+    string                      order;
+    int                         count_w;
+    int                         count_r;
+    int                         next_w;
+    int                         next_r;
+    int                         reserve;
+    int                         held;
+    int                         sendable;
+    int                         granted;
+    int                         turns;
+    int                         latency_first;
+    int                         resend_turns;
+    int                         resends;
+    int                         last_winner;
+    bit                         expect_turn;
+    bit                         expect_first;
+    bit                         expect_read;
+    int                         limit;
+    int                         minimum;
+
+    case (turn_case)
+      TURN_LATENCY: name = "latency class";
+      TURN_RESERVE: name = "bulk above a reserve of 2";
+      TURN_MIXED: name = "bulk with one latency-class write";
+      TURN_RETRY: name = "bulk, every acquire retried once";
+      default: name = "bulk";
+    endcase
+    name = $sformatf("acquire turns, %s, a credit every %0d cycles", name, interval);
+    $display("%s: directed, %s", NAME, name);
+    p_acq = 0;
+    p_rel = 0;
+    p_snoop = 0;
+    p_retry = 0;
+    p_error = 0;
+    p_withhold = 0;
+    p_handover = 0;
+    delay_max = 0;
+    hold_ack = 0;
+    reserve_saved = credit_reserve;
+    backoff_saved = backoff;
+
+    // Ten acquires a side, four in the latency class, as far as the side has trackers
+    count_w = (turn_case == TURN_LATENCY) ? 4 : 10;
+    count_r = count_w;
+    if (count_w > NUM) count_w = NUM;
+    if (count_r > NUM_R) count_r = NUM_R;
+    for (int k = 0; k < KEYS; k++) latency_of[k] = (turn_case == TURN_LATENCY);
+    if (turn_case == TURN_MIXED) latency_of[2] = 1;
+    reserve = (turn_case == TURN_RESERVE) ? 2 : (turn_case == TURN_LATENCY) ? 1 : 0;
+    credit_reserve = 4'(reserve);
+    backoff = 8'd3;
+    retry_first = (turn_case == TURN_RETRY);
+
+    // Return the bulk reserve with the first credit
+    hold_acq = 1;
+    paced_interval = interval;
+    paced_at = cycle + interval;
+    paced_count = (turn_case == TURN_LATENCY) ? 1 : reserve + 1;
+
+    next_w = 0;
+    next_r = 0;
+    granted = 0;
+    turns = 0;
+    latency_first = 0;
+    resend_turns = 0;
+    last_winner = -1;
+    expect_turn = 0;
+    expect_first = 0;
+    expect_read = 0;
+    order = "";
+    limit = cycle + (count_w + count_r) * interval * (retry_first ? 2 : 1) + 100;
+    while (granted < count_w + count_r && cycle < limit) begin
+      // Present the next acquire of each side once the last one has dropped
+      if (!wacq_present && s_wacq_valid === 1'b0 && next_w < count_w) begin
+        tr_op[next_w] = `TCB_ACQ_CLAIM_UNIQUE;
+        present_acquire(next_w);
+        s_wacq_latency = latency_of[next_w];
+        next_w++;
+      end
+      if (!racq_present && s_racq_valid === 1'b0 && next_r < count_r) begin
+        tr_op[NUM+next_r] = `TCB_ACQ_READ_SHARED;
+        present_acquire(NUM + next_r);
+        s_racq_latency = latency_of[NUM+next_r];
+        next_r++;
+      end
+      resends = n_resend;
+      one_cycle();
+
+      // Check the flits of the send decided in the cycle before
+      if (expect_turn) begin
+        check(m_req_wacq_valid !== m_req_racq_valid, {
+              name, ": one acquire leaves for the last credit"});
+        if (m_req_wacq_valid !== m_req_racq_valid) begin
+          order = {order, (m_req_racq_valid === 1'b1) ? "R" : "W"};
+          check(last_winner != int'(m_req_racq_valid === 1'b1), $sformatf(
+                "%s: the slots take turns, sends so far %s", name, order));
+          last_winner = int'(m_req_racq_valid === 1'b1);
+          if (n_resend != resends) resend_turns++;
+          turns++;
+        end
+      end else if (expect_first) begin
+        check((expect_read ? m_req_racq_valid : m_req_wacq_valid) === 1'b1, {
+              name, ": latency-class acquire ahead of a bulk one"});
+        order = {order, expect_read ? "r" : "w"};
+        latency_first++;
+      end
+
+      // Find the waiting acquires and the credits of this cycle's send
+      held = given_acq - int'(m_req_acq_credit) - used_acq;
+      want = '{0, 0};
+      want_latency = '{0, 0};
+      granted = 0;
+      for (int k = 0; k < KEYS; k++) begin
+        int side;
+        side = int'(k >= NUM);
+        if (tr_state[k] == T_HOLD) granted++;
+        if (tr_state[k] != T_ACQ) continue;
+        if ((!tr_sent_valid[k] && tr_accept[k] < cycle) || (h_state[k] == H_RETRY &&
+            h_retry_cycle[k] + (backoff == 0 ? 1 : int'(backoff)) + 5 <= cycle + 1)) begin
+          want[side] = 1;
+          if (latency_of[k]) want_latency[side] = 1;
+        end
+      end
+      sendable = want_latency[0] ? held : held - reserve;
+      expect_turn = want[0] && want[1] && want_latency[0] == want_latency[1] && sendable == 1;
+      expect_first = want[0] && want[1] && want_latency[0] != want_latency[1] && held >= 1;
+      expect_read = want_latency[1];
+    end
+
+    $display("%s: %s: %0d turns (%0d by resends), %0d latency first: %s", NAME, name, turns,
+             resend_turns, latency_first, order);
+    check(granted == count_w + count_r, {name, ": every acquire granted"});
+
+    // Turns while both wait: twice the same-class acquires of the shorter side, less one
+    minimum = (turn_case == TURN_MIXED) ? count_w - 1 : count_w;
+    if (count_r < minimum) minimum = count_r;
+    minimum = 2 * minimum - 1;
+    check(turns >= minimum, $sformatf(
+          "%s: %0d turns while both slots wait, expected %0d or more", name, turns, minimum));
+    if (turn_case == TURN_MIXED) check(latency_first >= 1, {name, ": latency first once"});
+    if (turn_case == TURN_RETRY) check(resend_turns >= 1, {name, ": a resend takes a turn"});
+    hold_acq = 0;
+    retry_first = 0;
+    credit_reserve = reserve_saved;
+    backoff = backoff_saved;
+  endtask
+
   task automatic one_cycle();
     @(negedge clk);
     cycle++;
@@ -1933,6 +2119,11 @@ module tb_fabric_if_bench #(
     next_key_at = '{0, 0};
     last_resend = '{-10, -10};
     hold_ack = 0;
+    hold_acq = 0;
+    paced_at = 0;
+    paced_count = 0;
+    paced_interval = 0;
+    retry_first = 0;
     handover_key = -1;
     handover_at = 0;
     resend_min = 1 << 30;
@@ -1983,6 +2174,15 @@ module tb_fabric_if_bench #(
 
     apply_reset(4, 0);
     directed_ack_promotion();
+
+    // Directed: the acquire slots take turns, each case from reset so that
+    // the bridge holds no acquire credit
+    foreach (TURN_INTERVALS[i]) begin
+      for (int c = 0; c < TURN_CASES; c++) begin
+        apply_reset(4, 0);
+        directed_acquire_turns(TURN_INTERVALS[i], c);
+      end
+    end
 
     // Directed: both sides at full rate, which needs more trackers than the
     // small bench has to cover the round trip
