@@ -744,11 +744,13 @@ A release is accepted when a release credit is free, when no CompAck of its
 transaction is still owed and, for WriteBack and WriteNoSnoop, when a data-out
 credit outside the snoop reserve is free and the line buffer's release read is
 free. A release accepted in cycle *t* reads the line buffer in *t*, its flit
-leaves at *t*\ +1 and its data flit at *t*\ +2. The releases of a cycle are
-placed ahead of its acquires. A response on ``s_rsp`` in cycle *c* reaches the
-trackers at *c*\ +1, and data on ``s_dat`` in cycle *c* gives the fill and the
-arrival event at *c*\ +1. Responses are routed by transaction ID bit 7 to the
-write or read trackers, two per cycle.
+leaves at *t*\ +1 and its data flit at *t*\ +2. The two release slots, and
+the two CompAck slots, take turns for a last credit in the same way, and a
+release that cannot be accepted for another reason keeps its turn. The
+releases of a cycle are placed ahead of its acquires. A response on ``s_rsp``
+in cycle *c* reaches the trackers at *c*\ +1, and data on ``s_dat`` in cycle
+*c* gives the fill and the arrival event at *c*\ +1. Responses are routed by
+transaction ID bit 7 to the write or read trackers, two per cycle.
 
 Every Grant and every coherent OK data flit sets an owed CompAck bit for its
 tracker, and each CompAck slot sends one owed CompAck per cycle while a CompAck

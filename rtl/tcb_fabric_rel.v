@@ -92,6 +92,7 @@ module tcb_fabric_rel #(
   wire                        rel_two;
   wire                        rel_one;
   wire                        wrel_needs_data;
+  wire                        wrel_eligible;
   wire                        rrel_eligible;
   wire                        wrel_slot;
   wire                        dat_ok;
@@ -146,6 +147,8 @@ module tcb_fabric_rel #(
   assign rel_two = rel_count >= 2;
   assign rel_one = rel_count == 1;
   assign wrel_needs_data = (s_wrel_op != `TCB_REL_CLEAN_EVICT);
+  assign wrel_eligible = s_wrel_valid & ~wrel_ack_block &
+      (~wrel_needs_data | (dat_ok & m_relrd_ready));
   assign rrel_eligible = s_rrel_valid & ~rrel_ack_block;
   assign dat_ok = dat_free_reg > {{(CREDIT_W - 1) {1'b0}}, snp_reserve};
   assign wrel_slot = rst_n & (rel_two | (rel_one & ~(rel_prefer_r_reg & rrel_eligible)));
@@ -166,7 +169,7 @@ module tcb_fabric_rel #(
 
   always @(*) begin
     rel_prefer_r_next = rel_prefer_r_reg;
-    if (rel_one & s_wrel_valid & rrel_eligible) begin
+    if (rel_one & wrel_eligible & rrel_eligible) begin
       rel_prefer_r_next = ~rel_prefer_r_reg;
     end
   end

@@ -45,7 +45,9 @@ module tcb_fabric_if_chk #(
     input wire                         s_racq_ready,
     input wire [    `TCB_ACQ_OP_W-1:0] s_racq_op,
     input wire [   $clog2(NUM_RT)-1:0] s_racq_idx,
+    input wire                         s_wrel_valid,
     input wire                         s_wrel_ready,
+    input wire [    `TCB_REL_OP_W-1:0] s_wrel_op,
     input wire [   $clog2(NUM_WT)-1:0] s_wrel_idx,
     input wire                         s_rrel_valid,
     input wire                         s_rrel_ready,
@@ -201,17 +203,45 @@ module tcb_fabric_if_chk #(
   logic acq_seen;
   logic acq_last_r;
   int   acq_sendable;
+  logic wrel_could;
+  logic rrel_could;
+  logic rel_contest;
+  logic rel_seen;
+  logic rel_last_r;
+  logic ack_contest;
+  logic ack_contest_q;
+  logic ack_seen;
+  logic ack_last_r;
 
   assign acq_sendable = w_cand_latency ? int'(acq_count) : int'(acq_count) - int'(credit_reserve);
   assign acq_contest = w_cand_valid && r_cand_valid && w_cand_latency == r_cand_latency &&
       acq_sendable == 1;
+  assign wrel_could = s_wrel_valid && !ack_owed_w[s_wrel_idx] && !ack_set_w[s_wrel_idx] &&
+      (s_wrel_op == `TCB_REL_CLEAN_EVICT || (int'(dat_free) > int'(snp_reserve) && m_relrd_ready));
+  assign rrel_could = s_rrel_valid && !ack_owed_r[s_rrel_idx] && !ack_set_r[s_rrel_idx];
+  assign rel_contest = wrel_could && rrel_could && rel_count == 1;
+  assign ack_contest = |ack_owed_w && |ack_owed_r && ack_count == 1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acq_seen <= 1'b0;
-    end else if (acq_contest) begin
-      acq_seen   <= 1'b1;
-      acq_last_r <= r_send;
+      rel_seen <= 1'b0;
+      ack_seen <= 1'b0;
+      ack_contest_q <= 1'b0;
+    end else begin
+      if (acq_contest) begin
+        acq_seen   <= 1'b1;
+        acq_last_r <= r_send;
+      end
+      if (rel_contest) begin
+        rel_seen   <= 1'b1;
+        rel_last_r <= rrel_fire;
+      end
+      if (ack_contest_q) begin
+        ack_seen   <= 1'b1;
+        ack_last_r <= m_rsp_ack1_valid;
+      end
+      ack_contest_q <= ack_contest;
     end
   end
 
@@ -219,6 +249,14 @@ module tcb_fabric_if_chk #(
   assert property (acq_contest |-> w_send != r_send);
   a_acq_turns :
   assert property (acq_contest && acq_seen |-> r_send != acq_last_r);
+  a_rel_contest_one :
+  assert property (rel_contest |-> wrel_fire != rrel_fire);
+  a_rel_turns :
+  assert property (rel_contest && rel_seen |-> rrel_fire != rel_last_r);
+  a_ack_contest_one :
+  assert property (ack_contest_q |-> m_rsp_ack0_valid != m_rsp_ack1_valid);
+  a_ack_turns :
+  assert property (ack_contest_q && ack_seen |-> m_rsp_ack1_valid != ack_last_r);
 
   // Snoop credits only while a data-out and a snoop-response credit are set aside
   a_snp_out_max :
