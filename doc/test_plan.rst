@@ -494,6 +494,18 @@ Corner cases
        exactly the reserve and 20 latency acquires must take a reserved credit
      - ``acquire_credit_reserve``
      - none
+   * - Ten full-line writes and ten reads of class 0, each on a stream and
+       line of its own, queued with ``CREDIT_RESERVE`` 0 while the home
+       withholds every acquire credit, and then four writes and four reads of
+       class 3 the same way. The home then returns one acquire credit every 12
+       cycles, once from an even and once from an odd cycle after reset, and
+       every 13 cycles in a third run. Each credit must be taken before the
+       next one comes. While both acquire slots have acquires waiting, every
+       two consecutive acquires must come from different slots, which are told
+       apart by opcode. Every acquire must leave once, and every access must
+       complete with the data of the reference model
+     - ``acquire_slot_turns``
+     - none
    * - ``BACKOFF`` from 0 to 255 with writes and reads answered Retry one to
        three times, so that Retries of one side arrive in adjacent cycles.
        Each resend must leave max(``BACKOFF``, 1) + 5 cycles or more after its

@@ -121,6 +121,7 @@ void Home::bridge_reset() {
     given_[cls] = used_[cls] = 0;
     credit_due_[cls].clear();
     stall_until_[cls] = 0;
+    pace_interval_[cls] = 0;
     credit_now_[cls] = 0;
     if (config.credits[cls] > 63) fail("home: more than 63 %s credits configured", class_name(cls));
     for (int i = 0; i < config.credits[cls]; ++i) credit_due_[cls].insert(Log::cycle);
@@ -165,6 +166,7 @@ void Home::drive(BridgeIn& in, bool reset_active) {
   // Credit returns, two per cycle on the classes with two slots
   for (int cls = 0; cls < CC_COUNT; ++cls) {
     int limit = cls <= CC_ACK ? 2 : 1;
+    if (pace_interval_[cls]) limit = Log::cycle >= pace_next_[cls] ? 1 : 0;
     int n = 0;
     if (Log::cycle >= stall_until_[cls]) {
       while (n < limit && !credit_due_[cls].empty() && *credit_due_[cls].begin() <= Log::cycle) {
@@ -173,6 +175,7 @@ void Home::drive(BridgeIn& in, bool reset_active) {
       }
       if (rng_.chance(config.stall_prob)) stall_until_[cls] = Log::cycle + config.stall_length.draw(rng_);
     }
+    if (pace_interval_[cls] && n) pace_next_[cls] = Log::cycle + pace_interval_[cls];
     credit_now_[cls] = uint8_t(n);
   }
   in.acq_credit = credit_now_[CC_ACQ];

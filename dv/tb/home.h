@@ -113,6 +113,11 @@ class Home {
 
   // Withhold the credit returns of one class until the given cycle
   void stall_credits(int cls, Cycle until) { stall_until_[cls] = until; }
+  // Return at most one credit of a class every interval cycles, the first from this cycle on (0 ends it)
+  void pace_credits(int cls, uint64_t interval) {
+    pace_interval_[cls] = interval;
+    pace_next_[cls] = Log::cycle;
+  }
   // Send every answer withheld for good (late_delay kNever) now
   void answer_withheld();
 
@@ -281,6 +286,8 @@ class Home {
   uint64_t used_[CC_COUNT] = {};
   std::multiset<Cycle> credit_due_[CC_COUNT];
   Cycle stall_until_[CC_COUNT] = {};
+  uint64_t pace_interval_[CC_COUNT] = {};
+  Cycle pace_next_[CC_COUNT] = {};
   uint8_t credit_now_[CC_COUNT] = {};
 
   // Send-time view of the bridge's transactions

@@ -703,7 +703,11 @@ void ModelBridge::clock() {
     read_acks_.pop_front();
   }
   if (out.ack_valid[0] != out.ack_valid[1]) ack_turn_read_ = out.ack_valid[0];
-  if (out.wacq.valid != out.racq.valid) acq_turn_read_ = out.wacq.valid;
+  // The acq_turn_cycle fault flips the acquire turn every cycle instead of after each single send
+  if (fault("acq_turn_cycle"))
+    acq_turn_read_ = !acq_turn_read_;
+  else if (out.wacq.valid != out.racq.valid)
+    acq_turn_read_ = out.wacq.valid;
   if (out.racq.valid) {
     --acq_credits_;
     ReadTracker& k = readers_[out.racq.txn - kReadBase];

@@ -1008,4 +1008,197 @@ TB_TEST(snoop_answer_cycle, 3000000) {
          "atomic");
 }
 
+namespace {
+
+// Acquire flits in send order, with the credits free at the pins before each
+struct TurnWatch {
+  struct Send {
+    Cycle cycle = 0;
+    int port = 0;
+    int op = 0;
+    int txn = 0;
+    uint64_t line = 0;
+    int free = 0;
+  };
+  std::vector<Send> sends;
+  int free = 0;
+
+  void sample(const BridgeIn& in, const BridgeOut& out) {
+    if (!in.rst_n) {
+      free = 0;
+      return;
+    }
+    int before = free;
+    const AcqFlit* flits[2] = {&out.wacq, &out.racq};
+    for (int port = 0; port < 2; ++port) {
+      const AcqFlit& a = *flits[port];
+      if (!a.valid) continue;
+      sends.push_back({Log::cycle, port, a.op, a.txn, a.addr, before});
+      --free;
+    }
+    free += in.acq_credit;
+  }
+};
+
+bool write_side(int op) { return op == ACQ_CLAIM_UNIQUE || op == ACQ_READ_UNIQUE; }
+
+}  // namespace
+
+// Let the write and read acquire slots take turns for the last acquire credit
+//
+// With CREDIT_RESERVE 0, ten full-line writes and ten reads of class 0, each
+// on a stream and line of its own, queue while the home withholds every
+// acquire credit. The home then returns one credit every 12 cycles, once from
+// an even and once from an odd cycle after reset, and in a third run every 13
+// cycles. The same runs follow with four writes and four reads of class 3.
+// Each credit must be taken before the next one comes, and while both slots
+// still have acquires waiting, consecutive sends must come from different
+// slots. Sides are told apart by opcode, ClaimUnique and ReadUnique for the
+// write slot and ReadShared and ReadNoSnoop for the read slot. Every write
+// must then answer OKAY and every read must return the value the reference
+// holds for its line.
+
+TB_TEST(acquire_slot_turns, 600000) {
+  env.axi.reads_built = true;
+  HomeConfig& c = env.home.config;
+  c.cpus = 2;
+  c.retry_prob = 0.0;
+  c.request_delay = {0, 0};
+  c.credits[CC_ACQ] = 4;
+  Findings findings;
+  auto watch = std::make_shared<TurnWatch>();
+  chain_monitor(env, [watch](const BridgeIn& in, const BridgeOut& out) { watch->sample(in, out); });
+
+  struct Run {
+    int cls;
+    int count;
+    uint64_t interval;
+    int parity;
+  };
+  const Run runs[] = {{0, 10, 12, 0}, {0, 10, 12, 1}, {0, 10, 13, 0}, {TCB_CLASS_LATENCY, 4, 12, 0},
+                      {TCB_CLASS_LATENCY, 4, 12, 1}, {TCB_CLASS_LATENCY, 4, 13, 0}};
+  uint64_t next_line = kFabricLine;
+  int alternated = 0;
+  uint64_t contested = 0;
+  for (const Run& run : runs) {
+    if (Log::failed) break;
+    char what[128];
+    snprintf(what, sizeof what,
+             "class %d, %d writes and %d reads, one credit every %llu cycles from an %s cycle after reset", run.cls,
+             run.count, run.count, (unsigned long long)run.interval, run.parity ? "odd" : "even");
+
+    // Queue the accesses with every acquire credit withheld
+    env.reset(4);
+    env.home.stall_credits(CC_ACQ, kNever);
+    env.csr_write(TCB_CREDIT_RESERVE, 0);
+    watch->sends.clear();
+    uint8_t user = uint8_t(run.cls << kUserClassShift);
+    std::map<uint64_t, int> want_op;
+    std::vector<AxiWrite*> writes;
+    std::vector<std::pair<AxiRead*, uint64_t>> reads;
+    for (int k = 0; k < run.count; ++k) {
+      want_op[next_line] = ACQ_CLAIM_UNIQUE;
+      writes.push_back(env.axi.write_lines(k, next_line++ * 64, 1, user));
+    }
+    for (int k = 0; k < run.count; ++k) {
+      want_op[next_line] = ACQ_READ_SHARED;
+      reads.push_back({env.axi.read_lines(16 + k, next_line * 64, 1, user), next_line});
+      ++next_line;
+    }
+    auto queued = [&] {
+      for (AxiWrite* w : writes)
+        if (w->last_w_cycle == kNever) return false;
+      for (auto& r : reads)
+        if (r.first->ar_cycle == kNever) return false;
+      return true;
+    };
+    if (!env.run_until(queued, 5000, "every AW, W beat and AR to be taken")) break;
+    env.run(100);
+    info("%s: every burst taken, %zu acquires sent with no credit returned", what, watch->sends.size());
+    if (!watch->sends.empty())
+      findings.add("%s: %zu acquires sent while the home withheld every acquire credit", what, watch->sends.size());
+
+    // Return one credit per interval until every acquire has left
+    size_t total = size_t(2 * run.count);
+    if (int((Log::cycle - env.first_cycle) & 1) != run.parity) env.step();
+    env.home.stall_credits(CC_ACQ, 0);
+    env.home.pace_credits(CC_ACQ, run.interval);
+    if (!env.run_until([&] { return watch->sends.size() >= total; }, total * run.interval + 2000,
+                       "every acquire to be sent"))
+      break;
+    env.run(4 * run.interval);
+    env.home.pace_credits(CC_ACQ, 0);
+
+    // Check the flits against the stimulus
+    std::string order;
+    std::map<uint64_t, int> sent_of_line;
+    bool reached = watch->sends.size() == total;
+    for (size_t i = 0; i < watch->sends.size(); ++i) {
+      const TurnWatch::Send& s = watch->sends[i];
+      bool write = write_side(s.op);
+      order += write ? 'W' : 'R';
+      auto it = want_op.find(s.line);
+      if (it == want_op.end()) {
+        findings.add("%s: cycle %llu: %s of line 0x%llx, which no burst of the run accessed", what,
+                     (unsigned long long)s.cycle, acq_name(s.op), (unsigned long long)s.line);
+      } else if (s.op != it->second) {
+        findings.add("%s: cycle %llu: %s of line 0x%llx, expected %s", what, (unsigned long long)s.cycle,
+                     acq_name(s.op), (unsigned long long)s.line, acq_name(it->second));
+      }
+      if (++sent_of_line[s.line] == 2)
+        findings.add("%s: line 0x%llx acquired more than once", what, (unsigned long long)s.line);
+      if (write != (s.port == 0) || write != (s.txn < kReadTxnBase))
+        findings.add("%s: cycle %llu: %s on m_req_%s with txn %d", what, (unsigned long long)s.cycle,
+                     acq_name(s.op), s.port ? "racq" : "wacq", s.txn);
+      if (s.free != 1 || (i > 0 && watch->sends[i - 1].cycle == s.cycle)) {
+        reached = false;
+        findings.add("%s: the case was not reached: acquire %zu left at cycle %llu with %d credits free, expected "
+                     "exactly one",
+                     what, i, (unsigned long long)s.cycle, s.free);
+      }
+    }
+    if (watch->sends.size() != total)
+      findings.add("%s: %zu acquires sent, expected %zu", what, watch->sends.size(), total);
+
+    // Compare consecutive sends while both slots wait
+    int waiting[2] = {run.count, run.count};
+    size_t first_repeat = 0, pairs = 0, repeats = 0;
+    for (size_t i = 0; i < order.size(); ++i) {
+      int side = order[i] == 'R';
+      if (i > 0 && waiting[0] > 0 && waiting[1] > 0) {
+        ++pairs;
+        if (order[i] == order[i - 1] && !repeats++) first_repeat = i;
+      }
+      --waiting[side];
+    }
+    std::string cycles;
+    for (const TurnWatch::Send& s : watch->sends) cycles += " " + std::to_string(s.cycle);
+    info("%s: acquire order %s, at cycles%s", what, order.c_str(), cycles.c_str());
+    if (repeats)
+      findings.add("%s: acquires sent in the order %s, expected the write (W) and read (R) slots to alternate while "
+                   "both wait (WRWR... or RWRW...); %zu of %zu consecutive pairs came from one slot, the first at "
+                   "sends %zu and %zu (%c)",
+                   what, order.c_str(), repeats, pairs, first_repeat - 1, first_repeat, order[first_repeat]);
+    alternated += reached && !repeats;
+    contested += pairs;
+
+    // Let every access finish and compare it with the reference
+    if (!env.wait_axi_idle(40000)) break;
+    for (AxiWrite* w : writes)
+      if (w->bresp != RESP_OKAY)
+        findings.add("%s: write of line 0x%llx answered SLVERR", what, (unsigned long long)(w->spec.addr >> 6));
+    for (auto& r : reads) {
+      if (r.first->failed())
+        findings.add("%s: read of line 0x%llx answered SLVERR", what, (unsigned long long)r.second);
+      else if (r.first->lines.empty() || r.first->lines[0].data != env.ref.value(r.second))
+        findings.add("%s: read of line 0x%llx returned data the reference does not hold for it", what,
+                     (unsigned long long)r.second);
+    }
+    env.finish();
+  }
+  printf("measure: acquire_slot_turns: %d of %zu runs alternated, %llu send pairs with both slots waiting\n",
+         alternated, sizeof runs / sizeof runs[0], (unsigned long long)contested);
+  findings.report("acquire_slot_turns");
+}
+
 }  // namespace tb
