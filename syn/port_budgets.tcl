@@ -6,14 +6,17 @@
 # driving unit sees the boundary time as its output's required time and every
 # receiving unit sees it as its input's arrival time, so the two budgets of a
 # boundary add up to exactly one period, less any top-level gates between
-# them. The slack of the worst path through a boundary is shared in
-# proportion to the delay on each side of it. A unit input fed only from a bridge input keeps all of its
-# slack, and so does a unit output read only at a bridge output. An output
+# them. Each side of a boundary first gets up to 150 ps of the slack of the
+# worst path through it for the wires and buffers that placement adds, and the
+# rest of the slack is shared in proportion to the delay on each side. A unit
+# input fed only from a bridge input keeps all of its slack, and so does a
+# unit output read only at a bridge output. An output
 # that a unit input reaches without a register is then moved no earlier than
 # the input's boundary time plus the delay between them, and the inputs it
 # feeds are moved with it.
 
 set period 2220.0
+set allowance 150.0
 set out_file $::env(SYN_BUDGETS)
 
 foreach lib $::env(SYN_STA_LIBS) {
@@ -185,7 +188,9 @@ foreach bit $bits {
   set share 0.0
   if {[fed_by_unit [get_full_name $net] {}] && $slack > 0} {
     set after [expr {$period - $required}]
-    set share [expr {$slack * max($arrival, 0.0) / max($arrival + $after, 1.0)}]
+    set each [expr {min($allowance, 0.5 * $slack)}]
+    set rest [expr {$slack - 2.0 * $each}]
+    set share [expr {$each + $rest * max($arrival, 0.0) / max($arrival + $after, 1.0)}]
   }
   set boundary($unit,$port) [expr {$arrival + $share}]
   set arrival_at($unit,$port) $arrival
