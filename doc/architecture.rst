@@ -27,10 +27,11 @@ Units
      - State
    * - ``tcb_ingress``
      - Accepts AW, W and AR, looks up the streams, splits bursts into line
-       ops, writes W beats into the line buffer, refuses malformed bursts, and
-       returns B in per-ID order from its burst table.
-     - Skid buffers, AR buffer, write and read split state, burst table
-       (``NUM_WT`` entries)
+       ops, writes W beats into the line buffer, refuses malformed bursts,
+       takes the fence of each AR, and returns B in per-ID order from its
+       burst table.
+     - Skid buffers, AR buffer, write and read split state, last write of
+       each stream, burst table (``NUM_WT`` entries)
    * - ``tcb_wr_tracker``
      - 128 write trackers: acquire, fill, commit, combining window,
        WriteBack, re-acquire after a loss, inheritance, hand-off of atomic
@@ -67,9 +68,8 @@ Units
        flops when it is small.
      -
    * - ``tcb_rd_tracker``
-     - 128 read trackers: fence capture, ReadShared without waiting for the
-       fence, replay, fence wait for non-snooped reads, CleanEvict, failure
-       and quarantine.
+     - 128 read trackers: ReadShared without waiting for the fence, replay,
+       fence wait for non-snooped reads, CleanEvict, failure and quarantine.
      - Per-entry state, fence index, next line op link
    * - ``tcb_rd_return``
      - Keeps the R order per ID for reads, refused ARs and atomics, and drives
@@ -367,24 +367,40 @@ line op and raises its error report in the next cycle. It waits one cycle if a
 refused AW reports in that cycle, so ingress never reports two refusals at
 once.
 
+Each AR carries a fence, the write tracker of the youngest write of its stream
+that is older than the AR by acceptance and has not committed. The fence is
+taken in the cycle in which the AR's count reaches zero, from the write
+tracker that the write split allocates in that cycle, which holds the last
+line op of the youngest older AW. An AR whose count is zero at its handshake
+has no older AW left in ingress. It reads a table of the last write tracker
+allocated in each stream in the next cycle and takes that tracker as its fence
+if ``stream_busy`` of its stream is high and the tracker has no fence event in
+that cycle. The table read is placed one cycle after the handshake to keep it
+off the AR port. No write of the AR's stream can allocate in the handshake
+cycle or the next, so the table still holds the youngest older write. AWs
+accepted after the AR never become its fence, also when they alone hold
+``stream_busy`` high.
+
+The AR buffer and the read split drop a fence in the cycle of its fence event.
+A write tracker is freed only after its fence event, so a fence never names a
+tracker that a younger write has taken since.
+
 The read split takes one AR at a time and offers one line op per cycle to the
-read trackers. It counts the beats left in the burst. A line op holds the beats
-that fit between its start and the end of the line, so the first line op of an
-unaligned or narrow burst is shorter, and the line op that revisits the first
-line of a WRAP burst gets the beats that are left. A FIXED burst, and a WRAP
-burst whose container is at most one line, stays one line op. A line op carries
-the burst's R order tag and its first and last flags.
+read trackers, each with the AR's fence as it stands in that cycle. It counts
+the beats left in the burst. A line op holds the beats that fit between its
+start and the end of the line, so the first line op of an unaligned or narrow
+burst is shorter, and the line op that revisits the first line of a WRAP burst
+gets the beats that are left. A FIXED burst, and a WRAP burst whose container
+is at most one line, stays one line op. A line op carries the burst's R order
+tag and its first and last flags.
 
 Read trackers
 -------------
 
 A read line op is allocated when a read tracker is free and either the QoS
 arbiter allows its class or the R channel is waiting for that line op (see
-`R channel`_). At allocation the tracker records its fence, the
-youngest older write of its stream that the commit pointer has not passed. The
-fence is read from a table of the last write tracker allocated in each stream,
-as the table stood before the allocation cycle, and it is kept only while
-``stream_busy`` of the stream is high. A fence event of that write in the
+`R channel`_). At allocation the tracker records the fence that ingress offers
+with the line op (see `Read ingress`_). A fence event of that write in the
 allocation cycle is bypassed, so the read then has no fence. The fence opens in
 the first later cycle in which ``fence_vec`` shows the write.
 

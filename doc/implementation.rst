@@ -567,10 +567,10 @@ stretch legal:
      - Only the head of a line chain leaves.
      - ``head_w``, ``head_r``, because a leave of another entry reads an
        unwritten successor link
-   * - ``tcb_rd_tracker``
+   * - ``tcb_ingress``
      - A stream is busy only after a write was allocated on it.
-     - ``acq_req_vec``, because the read's fence index is read from an
-       unwritten last-write entry
+     - ``m_ralloc_fence_valid`` with ``m_ralloc_valid`` high, because an AR's
+       fence is read from an unwritten last-write entry
    * - ``tcb_fabric_if``
      - The home answers and sends data only for a transaction whose acquire it
        has received.
@@ -611,11 +611,14 @@ one netlist, and ``make pnr`` on each routed netlist.
 the layout size, with the rules of the netlist.
 
 ``make gate-x`` at seed 1 passed for all 13 unit netlists of the layout
-synthesis on the RTL before three late changes (the per-line insert wait of
-the conflict CAM and both trackers, the R return unit's successor hand-over
-and the write entry's error rule for a timeout after failure), and was not run
-again after them. The routed netlist of each laid-out unit passes (see
-`Layout results`_). Seeds 2 and 3 and ``make gate-x-rtl-<unit>`` were not run.
+synthesis on the RTL before four late changes (the per-line insert wait of
+the conflict CAM and both trackers, the R return unit's successor hand-over,
+the write entry's error rule for a timeout after failure and the read fence
+taken in ingress), and was not run again after them. The routed netlist of
+each laid-out unit passes (see `Layout results`_). Seeds 2 and 3 were not run
+on the netlists. ``make gate-x-rtl-<unit>`` passes at seeds 1 to 3 for the
+ingress and the read tracker on the current RTL, and was not run for the other
+units.
 
 .. list-table:: Rules per unit
    :header-rows: 1
@@ -636,13 +639,13 @@ again after them. The routed netlist of each laid-out unit passes (see
    * - ``tcb_fabric_if``
      - 16 exclusions, 3 drives
    * - ``tcb_ingress``
-     - 34 exclusions
+     - 36 exclusions, 1 drive
    * - ``tcb_line_buffer``
      - 6 exclusions (and the tracked values above)
    * - ``tcb_rd_return``
      - 10 exclusions, 1 drive
    * - ``tcb_rd_tracker``
-     - 16 exclusions, 2 qualified vectors, 1 drive
+     - 16 exclusions, 2 qualified vectors
    * - ``tcb_wr_tracker``
      - 25 exclusions, 2 qualified vectors, 1 drive
 

@@ -619,6 +619,18 @@ Corner cases
        and ``CNT_ERRORS`` must stay clear
      - ``wrap_unaligned``
      - ``cov_aw_wrap``
+   * - A read whose fence is a write accepted with its AR, while younger
+       writes of its stream are allocated between the AR and each of its line
+       ops and stay uncommitted. Every line op, of a one-line and of a
+       three-line burst, must be returned once the older write commits. A
+       read with no older write must keep its data when snooped before R
+       runs, with no replay and no second ReadShared, and a non-snooped read
+       must send ReadNoSnoop at once. A fence that commits before the line op
+       is allocated, with its write tracker taken by a younger write, must
+       leave the read without a fence. The ingress checker asserts the fence
+       offered with every read line op (``a_ralloc_fence``)
+     - ``tb_rd_tracker``, ``tb_ingress``
+     - none
 
 
 Design review cases

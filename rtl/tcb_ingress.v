@@ -99,6 +99,8 @@ module tcb_ingress #(
     output wire [      `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
     output wire [    `TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
     output wire                            m_ralloc_rcur,
+    output wire                            m_ralloc_fence_valid,
+    output wire [      $clog2(NUM_WT)-1:0] m_ralloc_fence_idx,
 
     // Burst holding the R channel while its next line op waits for a tracker
     input wire                            s_rcur_valid,
@@ -118,8 +120,10 @@ module tcb_ingress #(
     output wire [$clog2(BURST_ENTRIES)-1:0] m_alloc_tag,
     output wire [     `TCB_LINE_ADDR_W-1:0] m_alloc_addr,
 
-    // Ring space per stream, from the ordering engine
+    // Ring space and uncommitted writes per stream, and commit events, from the ordering engine
     input wire [NUM_STREAMS-1:0] ring_space,
+    input wire [NUM_STREAMS-1:0] stream_busy,
+    input wire [     NUM_WT-1:0] fence_vec,
 
     // Line data complete, one cycle after the last beat was written
     output wire                      m_wdone_valid,
@@ -169,6 +173,7 @@ module tcb_ingress #(
       `TCB_AXI_LEN_W + `TCB_AXI_ADDR_W + `TCB_AXI_ID_W;
   localparam AR_WAIT_W = 3;
   localparam AR_ORDER_W = 2;
+  localparam AR_STREAM_LSB = AR_W - 1 - `TCB_STREAM_W;
 
   // AW skid buffer, carrying the stream and refusal decided at the port
   wire                          wrap_len_ok;
@@ -271,6 +276,8 @@ module tcb_ingress #(
   wire [              AR_W-1:0] ar_order_data;
   wire                          ar_order_first;
   wire                          ar_ordered;
+  wire                          ar_fence_valid;
+  wire [    $clog2(NUM_WT)-1:0] ar_fence_idx;
 
   wire [     `TCB_AXI_ID_W-1:0] ar_id;
   wire [   `TCB_AXI_ADDR_W-1:0] ar_addr;
@@ -579,10 +586,14 @@ module tcb_ingress #(
   };
 
   tcb_ingress_ar #(
-      .WIDTH  (AR_W),
-      .WAIT_W (AR_WAIT_W),
-      .ORDER_W(AR_ORDER_W),
-      .TAG_W  (RTAG_W)
+      .WIDTH      (AR_W),
+      .WAIT_W     (AR_WAIT_W),
+      .ORDER_W    (AR_ORDER_W),
+      .TAG_W      (RTAG_W),
+      .NUM_WT     (NUM_WT),
+      .NUM_STREAMS(NUM_STREAMS),
+      .STREAM_W   (`TCB_STREAM_W),
+      .STREAM_LSB (AR_STREAM_LSB)
   ) u_ar_buffer (
       .clk(clk),
       .rst_n(rst_n),
@@ -591,7 +602,12 @@ module tcb_ingress #(
       .s_data(ar_in_data),
       .s_wait(ar_in_wait),
       .s_order(ar_in_order),
+      .write_valid(alloc_fire),
+      .write_stream(m_alloc_stream),
+      .write_idx(m_alloc_idx),
       .write_done(op_done),
+      .stream_busy(stream_busy),
+      .fence_vec(fence_vec),
       .order_done(aw_admit),
       .order_room(ord_room),
       .order_tag(ord_tag),
@@ -604,6 +620,8 @@ module tcb_ingress #(
       .m_tag(ar_rtag),
       .m_clear(ar_clear),
       .m_ordered(ar_ordered),
+      .m_fence_valid(ar_fence_valid),
+      .m_fence_idx(ar_fence_idx),
       .hold_valid(ar_hold_valid)
   );
 
@@ -617,6 +635,7 @@ module tcb_ingress #(
   assign ar_ready = ar_clear & ar_ordered & (ar_refused ? ar_refuse_ok : ar_split_ready);
 
   tcb_ingress_rsplit #(
+      .NUM_WT      (NUM_WT),
       .RTAG_ENTRIES(RTAG_ENTRIES)
   ) u_rsplit (
       .clk(clk),
@@ -632,6 +651,9 @@ module tcb_ingress #(
       .s_ar_nosnoop(ar_nosnoop),
       .s_ar_stream(ar_stream),
       .s_ar_rtag(ar_rtag),
+      .s_ar_fence_valid(ar_fence_valid),
+      .s_ar_fence_idx(ar_fence_idx),
+      .fence_vec(fence_vec),
       .m_ralloc_valid(m_ralloc_valid),
       .m_ralloc_ready(m_ralloc_ready),
       .m_ralloc_stream(m_ralloc_stream),
@@ -643,6 +665,8 @@ module tcb_ingress #(
       .m_ralloc_last(m_ralloc_last),
       .m_ralloc_beats(m_ralloc_beats),
       .m_ralloc_addr(m_ralloc_addr),
+      .m_ralloc_fence_valid(m_ralloc_fence_valid),
+      .m_ralloc_fence_idx(m_ralloc_fence_idx),
       .op_valid(rd_op_valid)
   );
 

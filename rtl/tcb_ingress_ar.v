@@ -1,10 +1,14 @@
 // Read address buffer
 
 module tcb_ingress_ar #(
-    parameter WIDTH   = 8,
-    parameter WAIT_W  = 3,
-    parameter ORDER_W = 2,
-    parameter TAG_W   = 7
+    parameter WIDTH       = 8,
+    parameter WAIT_W      = 3,
+    parameter ORDER_W     = 2,
+    parameter TAG_W       = 7,
+    parameter NUM_WT      = 128,
+    parameter NUM_STREAMS = 64,
+    parameter STREAM_W    = 6,
+    parameter STREAM_LSB  = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,6 +22,16 @@ module tcb_ingress_ar #(
 
     // Oldest write of the AW pipe allocated its last line op
     input wire write_done,
+
+    // Write allocations, streams with an uncommitted write, and commit events
+    input wire                      write_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Stream bits above the stream count are zero in builds with fewer streams
+    input wire [      STREAM_W-1:0] write_stream,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [$clog2(NUM_WT)-1:0] write_idx,
+    input wire [   NUM_STREAMS-1:0] stream_busy,
+    input wire [        NUM_WT-1:0] fence_vec,
 
     // Oldest atomic of the AW pipe took its R order entry
     input wire order_done,
@@ -37,6 +51,10 @@ module tcb_ingress_ar #(
     output wire             m_clear,
     output wire             m_ordered,
 
+    // Fence of the oldest AR, with this cycle's commit event applied
+    output wire                      m_fence_valid,
+    output wire [$clog2(NUM_WT)-1:0] m_fence_idx,
+
     output wire hold_valid
 );
 
@@ -44,6 +62,9 @@ module tcb_ingress_ar #(
   localparam [1:0] PICK_OUT = 2'd1;
   localparam [1:0] PICK_HOLD = 2'd2;
   localparam [1:0] PICK_IN = 2'd3;
+  localparam FENCE_W = $clog2(NUM_WT);
+  localparam SEL_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam [WAIT_W-1:0] WAIT_ONE = {{(WAIT_W - 1) {1'b0}}, 1'b1};
 
   reg                out_valid_reg;
   reg                out_valid_next;
@@ -70,6 +91,22 @@ module tcb_ingress_ar #(
   reg  [  TAG_W-1:0] hold_tag_reg;
   reg  [  TAG_W-1:0] hold_tag_next;
 
+  // Fence of each entry, the youngest uncommitted write accepted no later than its AR, and
+  // a table read due for an AR taken in the previous cycle
+  reg  [FENCE_W-1:0] last_write_reg      [0:NUM_STREAMS-1];
+  reg                out_fence_reg;
+  reg                out_fence_next;
+  reg  [FENCE_W-1:0] out_fence_idx_reg;
+  reg  [FENCE_W-1:0] out_fence_idx_next;
+  reg                out_lookup_reg;
+  reg                out_lookup_next;
+  reg                hold_fence_reg;
+  reg                hold_fence_next;
+  reg  [FENCE_W-1:0] hold_fence_idx_reg;
+  reg  [FENCE_W-1:0] hold_fence_idx_next;
+  reg                hold_lookup_reg;
+  reg                hold_lookup_next;
+
   wire               in_fire;
   wire               out_fire;
   wire [ WAIT_W-1:0] in_left;
@@ -82,6 +119,17 @@ module tcb_ingress_ar #(
   wire               take_out;
   wire               take_hold;
   wire               take_in;
+  wire               in_fence;
+  wire               in_lookup;
+  wire [  SEL_W-1:0] lookup_stream;
+  wire [FENCE_W-1:0] lookup_idx;
+  wire               lookup_fence;
+  wire               out_capture;
+  wire               out_fence;
+  wire [FENCE_W-1:0] out_fence_idx;
+  wire               hold_capture;
+  wire               hold_fence;
+  wire [FENCE_W-1:0] hold_fence_idx;
 
   // Count down without passing zero
   function [WAIT_W-1:0] count_down;
@@ -204,6 +252,80 @@ module tcb_ingress_ar #(
     out_tag_reg   <= out_tag_next;
     hold_data_reg <= hold_data_next;
     hold_tag_reg  <= hold_tag_next;
+  end
+
+  // Record the last write allocated in each stream
+  always @(posedge clk) begin
+    if (write_valid) begin
+      last_write_reg[write_stream[SEL_W-1:0]] <= write_idx;
+    end
+  end
+
+  // Take the write whose last line op brings the wait to zero. An AR with no older write
+  // left to allocate reads the table one cycle after its handshake, which keeps the read off
+  // the port. No write of its stream allocates in the handshake cycle or the next, so the
+  // table still holds the youngest older write then.
+  assign in_fence = write_done & (s_wait == WAIT_ONE);
+  assign in_lookup = (s_wait == {WAIT_W{1'b0}});
+  assign lookup_stream = hold_lookup_reg ? hold_data_reg[STREAM_LSB+:SEL_W] :
+      out_data_reg[STREAM_LSB+:SEL_W];
+  assign lookup_idx = last_write_reg[lookup_stream];
+  assign lookup_fence = stream_busy[lookup_stream] & ~fence_vec[lookup_idx];
+
+  // Drop a fence at its commit event, before its index can be reused
+  assign out_capture = write_done & (out_wait_reg == WAIT_ONE);
+  assign out_fence = out_capture | (out_lookup_reg ? lookup_fence :
+      out_fence_reg & ~fence_vec[out_fence_idx_reg]);
+  assign out_fence_idx = out_capture ? write_idx : out_lookup_reg ? lookup_idx : out_fence_idx_reg;
+  assign hold_capture = write_done & (hold_wait_reg == WAIT_ONE);
+  assign hold_fence = hold_capture | (hold_lookup_reg ? lookup_fence :
+      hold_fence_reg & ~fence_vec[hold_fence_idx_reg]);
+  assign hold_fence_idx = hold_capture ? write_idx : hold_lookup_reg ? lookup_idx :
+      hold_fence_idx_reg;
+  assign m_fence_valid = out_fence;
+  assign m_fence_idx = out_fence_idx;
+
+  // Move fences with their entries
+  always @(*) begin
+    out_fence_next      = out_fence;
+    out_fence_idx_next  = out_fence_idx;
+    out_lookup_next     = 1'b0;
+    hold_fence_next     = hold_fence;
+    hold_fence_idx_next = hold_fence_idx;
+    hold_lookup_next    = 1'b0;
+    if (out_fire | ~out_valid_reg) begin
+      if (hold_valid_reg) begin
+        out_fence_next     = hold_fence;
+        out_fence_idx_next = hold_fence_idx;
+      end else begin
+        out_fence_next     = in_fence;
+        out_fence_idx_next = write_idx;
+        out_lookup_next    = in_fire & in_lookup;
+      end
+    end else if (in_fire) begin
+      hold_fence_next     = in_fence;
+      hold_fence_idx_next = write_idx;
+      hold_lookup_next    = in_lookup;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_fence_reg   <= 1'b0;
+      out_lookup_reg  <= 1'b0;
+      hold_fence_reg  <= 1'b0;
+      hold_lookup_reg <= 1'b0;
+    end else begin
+      out_fence_reg   <= out_fence_next;
+      out_lookup_reg  <= out_lookup_next;
+      hold_fence_reg  <= hold_fence_next;
+      hold_lookup_reg <= hold_lookup_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_fence_idx_reg  <= out_fence_idx_next;
+    hold_fence_idx_reg <= hold_fence_idx_next;
   end
 
   assign m_valid    = out_valid_reg;

@@ -3,6 +3,7 @@
 `include "tcb_defines.vh"
 
 module tcb_ingress_rsplit #(
+    parameter NUM_WT       = 128,
     parameter RTAG_ENTRIES = 128
 ) (
     input wire clk,
@@ -20,6 +21,11 @@ module tcb_ingress_rsplit #(
     input  wire                            s_ar_nosnoop,
     input  wire [       `TCB_STREAM_W-1:0] s_ar_stream,
     input  wire [$clog2(RTAG_ENTRIES)-1:0] s_ar_rtag,
+    input  wire                            s_ar_fence_valid,
+    input  wire [      $clog2(NUM_WT)-1:0] s_ar_fence_idx,
+
+    // Commit events
+    input wire [NUM_WT-1:0] fence_vec,
 
     // Read tracker allocation
     output wire                            m_ralloc_valid,
@@ -33,6 +39,8 @@ module tcb_ingress_rsplit #(
     output wire                            m_ralloc_last,
     output wire [      `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
     output wire [    `TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
+    output wire                            m_ralloc_fence_valid,
+    output wire [      $clog2(NUM_WT)-1:0] m_ralloc_fence_idx,
 
     output wire op_valid
 );
@@ -44,6 +52,7 @@ module tcb_ingress_rsplit #(
   localparam WRAP_W = 4;
   localparam BYTES_W = COUNT_W + OFFSET_W;
   localparam [SPAN_W-1:0] LINE_BYTES = `TCB_LINE_BYTES;
+  localparam FENCE_W = $clog2(NUM_WT);
 
   // Line op register
   reg                             valid_reg;
@@ -74,6 +83,10 @@ module tcb_ingress_rsplit #(
   reg  [       `TCB_AXI_ID_W-1:0] id_next;
   reg  [$clog2(RTAG_ENTRIES)-1:0] rtag_reg;
   reg  [$clog2(RTAG_ENTRIES)-1:0] rtag_next;
+  reg                             fence_reg;
+  reg                             fence_next;
+  reg  [             FENCE_W-1:0] fence_idx_reg;
+  reg  [             FENCE_W-1:0] fence_idx_next;
 
   wire [             COUNT_W-1:0] in_beats;
   // verilator lint_off UNUSEDSIGNAL
@@ -122,6 +135,16 @@ module tcb_ingress_rsplit #(
   assign s_ar_ready = ~valid_reg | (fire & last_op);
   assign take = s_ar_valid & s_ar_ready;
 
+  // Keep the burst's fence for all its line ops until the fence's commit event
+  always @(*) begin
+    fence_next = fence_reg & ~fence_vec[fence_idx_reg];
+    fence_idx_next = fence_idx_reg;
+    if (take) begin
+      fence_next = s_ar_fence_valid;
+      fence_idx_next = s_ar_fence_idx;
+    end
+  end
+
   // Load a burst or advance by one line op
   always @(*) begin
     valid_next     = valid_reg;
@@ -168,8 +191,10 @@ module tcb_ingress_rsplit #(
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= 1'b0;
+      fence_reg <= 1'b0;
     end else begin
       valid_reg <= valid_next;
+      fence_reg <= fence_next;
     end
   end
 
@@ -188,6 +213,7 @@ module tcb_ingress_rsplit #(
     nosnoop_reg   <= nosnoop_next;
     id_reg        <= id_next;
     rtag_reg      <= rtag_next;
+    fence_idx_reg <= fence_idx_next;
   end
 
   assign m_ralloc_valid = valid_reg;
@@ -200,6 +226,8 @@ module tcb_ingress_rsplit #(
   assign m_ralloc_last = last_op;
   assign m_ralloc_beats = op_beats[`TCB_AXI_LEN_W-1:0] - 1'b1;
   assign m_ralloc_addr = line_reg;
+  assign m_ralloc_fence_valid = fence_reg;
+  assign m_ralloc_fence_idx = fence_idx_reg;
   assign op_valid = valid_reg;
 
 endmodule

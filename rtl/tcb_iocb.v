@@ -175,6 +175,8 @@ module tcb_iocb #(
   wire [                   `TCB_AXI_LEN_W-1:0] ralloc_beats;
   wire [                 `TCB_LINE_ADDR_W-1:0] ralloc_addr;
   wire                                         ralloc_rcur;
+  wire                                         ralloc_fence_valid;
+  wire [                         WT_IDX_W-1:0] ralloc_fence_idx;
   wire                                         ralloc_fire;
   wire                                         rcur_valid;
   wire [                           RTAG_W-1:0] rcur_rtag;
@@ -615,6 +617,8 @@ module tcb_iocb #(
       .m_ralloc_beats(ralloc_beats),
       .m_ralloc_addr(ralloc_addr),
       .m_ralloc_rcur(ralloc_rcur),
+      .m_ralloc_fence_valid(ralloc_fence_valid),
+      .m_ralloc_fence_idx(ralloc_fence_idx),
       .s_rcur_valid(rcur_valid),
       .s_rcur_rtag(rcur_rtag),
       .m_alloc_valid(alloc_valid),
@@ -630,6 +634,8 @@ module tcb_iocb #(
       .m_alloc_tag(alloc_tag),
       .m_alloc_addr(alloc_addr),
       .ring_space(ring_space),
+      .stream_busy(stream_busy),
+      .fence_vec(fence_vec),
       .m_wdone_valid(wdone_valid),
       .m_wdone_idx(wdone_idx),
       .m_wdone_mask(wdone_mask),
@@ -857,7 +863,6 @@ module tcb_iocb #(
   tcb_rd_tracker #(
       .NUM_RT(NUM_RT),
       .NUM_WT(NUM_WT),
-      .NUM_STREAMS(NUM_STREAMS),
       .RTAG_ENTRIES(RTAG_ENTRIES)
   ) u_rd_tracker (
       .clk(clk),
@@ -875,14 +880,12 @@ module tcb_iocb #(
       .s_alloc_beats(ralloc_beats),
       .s_alloc_addr(ralloc_addr),
       .s_alloc_rcur(ralloc_rcur),
+      .s_alloc_fence_valid(ralloc_fence_valid),
+      .s_alloc_fence_idx(ralloc_fence_idx),
       .free_count(rt_free_count),
       .quarantined(rt_quarantined),
       .class_held(rt_class_held),
       .class_allow(rt_class_allow),
-      .s_walloc_valid(alloc_fire),
-      .s_walloc_stream(alloc_stream),
-      .s_walloc_idx(alloc_idx),
-      .stream_busy(stream_busy),
       .fence_vec(fence_vec),
       .s_rlink_valid(rlink_valid),
       .s_rlink_idx(rlink_idx),

@@ -5,7 +5,6 @@
 module tcb_rd_tracker #(
     parameter NUM_RT = 128,
     parameter NUM_WT = 128,
-    parameter NUM_STREAMS = 64,
     parameter RTAG_ENTRIES = NUM_RT
 ) (
     input wire clk,
@@ -28,20 +27,15 @@ module tcb_rd_tracker #(
     input  wire [                   `TCB_AXI_LEN_W-1:0] s_alloc_beats,
     input  wire [                 `TCB_LINE_ADDR_W-1:0] s_alloc_addr,
     input  wire                                         s_alloc_rcur,
+    input  wire                                         s_alloc_fence_valid,
+    input  wire [                   $clog2(NUM_WT)-1:0] s_alloc_fence_idx,
     output wire [                 $clog2(NUM_RT+1)-1:0] free_count,
     output wire                                         quarantined,
     output wire [`TCB_NUM_CLASSES*$clog2(NUM_RT+1)-1:0] class_held,
     input  wire [                 `TCB_NUM_CLASSES-1:0] class_allow,
 
-    // Fence from write allocations and the ordering engine
-    input wire                      s_walloc_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // Stream bits above the stream count are zero in builds with fewer streams
-    input wire [ `TCB_STREAM_W-1:0] s_walloc_stream,
-    // verilator lint_on UNUSEDSIGNAL
-    input wire [$clog2(NUM_WT)-1:0] s_walloc_idx,
-    input wire [   NUM_STREAMS-1:0] stream_busy,
-    input wire [        NUM_WT-1:0] fence_vec,
+    // Commit events from the ordering engine
+    input wire [NUM_WT-1:0] fence_vec,
 
     // Chain links from the CAM, {read, index} predecessor
     input wire                        s_rlink_valid,
@@ -146,7 +140,6 @@ module tcb_rd_tracker #(
   localparam ERR_W = `TCB_ERR_TYPE_W;
   localparam NUM_CLASSES = `TCB_NUM_CLASSES;
   localparam CNT_W = $clog2(NUM_RT + 1);
-  localparam SEL_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   // One-hot of an index, gated by its hit. The hit is ANDed in after the shift, because
   // an index without reset would otherwise give an unknown vector in simulation while the
@@ -258,18 +251,8 @@ module tcb_rd_tracker #(
 
   wire [NUM_RT-1:0] next_set_dec = decode(alloc_fire & ~s_alloc_first, prev_idx_reg);
 
-  // Last write allocation of every stream
-  reg [WT_IDX_W-1:0] last_write_reg[0:NUM_STREAMS-1];
-
-  always @(posedge clk) begin
-    if (s_walloc_valid) begin
-      last_write_reg[s_walloc_stream[SEL_W-1:0]] <= s_walloc_idx;
-    end
-  end
-
   // Fence of a new read, none if its event falls in the allocation cycle
-  wire [WT_IDX_W-1:0] alloc_fence_idx = last_write_reg[s_alloc_stream[SEL_W-1:0]];
-  wire alloc_fenced = stream_busy[s_alloc_stream[SEL_W-1:0]] & ~fence_vec[alloc_fence_idx];
+  wire alloc_fenced = s_alloc_fence_valid & ~fence_vec[s_alloc_fence_idx];
 
   // Link results, with reads or writes as successors of a read
   wire [NUM_RT-1:0] link_dec = decode(s_rlink_valid, s_rlink_idx);
@@ -524,7 +507,7 @@ module tcb_rd_tracker #(
           .alloc_beats(s_alloc_beats),
           .alloc_addr(s_alloc_addr),
           .alloc_fenced(alloc_fenced),
-          .alloc_fence_idx(alloc_fence_idx),
+          .alloc_fence_idx(s_alloc_fence_idx),
           .next_set(next_set_dec[i]),
           .next_set_idx(alloc_idx_reg),
           .link(link_dec[i]),

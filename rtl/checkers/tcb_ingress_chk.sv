@@ -46,6 +46,8 @@ module tcb_ingress_chk #(
     input logic [$clog2(BURST_ENTRIES)-1:0] m_alloc_tag,
     input logic [     `TCB_LINE_ADDR_W-1:0] m_alloc_addr,
     input logic [          NUM_STREAMS-1:0] ring_space,
+    input logic [          NUM_STREAMS-1:0] stream_busy,
+    input logic [               NUM_WT-1:0] fence_vec,
 
     input logic                      m_wdone_valid,
     input logic [$clog2(NUM_WT)-1:0] m_wdone_idx,
@@ -107,6 +109,8 @@ module tcb_ingress_chk #(
     input logic [      `TCB_AXI_LEN_W-1:0] m_ralloc_beats,
     input logic [    `TCB_LINE_ADDR_W-1:0] m_ralloc_addr,
     input logic                            m_ralloc_rcur,
+    input logic                            m_ralloc_fence_valid,
+    input logic [      $clog2(NUM_WT)-1:0] m_ralloc_fence_idx,
     input logic                            s_rcur_valid,
     input logic [$clog2(RTAG_ENTRIES)-1:0] s_rcur_rtag,
 
@@ -123,6 +127,7 @@ module tcb_ingress_chk #(
     input logic [        `TCB_AXI_ID_W-1:0] aw_id,
     input logic                             aw_hold_valid,
     input logic                             op_valid,
+    input logic                             op_done,
     input logic                             alloc_fire,
     input logic                             walk_valid,
     input logic                             wlast_valid,
@@ -428,6 +433,80 @@ module tcb_ingress_chk #(
   a_idle_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> !ar_valid && !rd_op_valid && !m_ralloc_valid);
+
+  // Follow every write from its AW's acceptance until its commit event, and every AR
+  // from its acceptance into the read split
+  longint unsigned now;
+  longint unsigned aw_accept_q[$];
+  longint unsigned ar_accept_q[$];
+  longint unsigned split_accept;
+  longint unsigned write_serial;
+  logic [NUM_WT-1:0] write_open;
+  logic [`TCB_STREAM_W-1:0] write_stream[NUM_WT];
+  longint unsigned write_accept[NUM_WT];
+  longint unsigned write_order[NUM_WT];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_accept_q.delete();
+      ar_accept_q.delete();
+      write_open <= '0;
+      write_serial <= 0;
+      now <= 0;
+    end else begin
+      if (s_axi_awvalid && s_axi_awready && !aw_in_refused) aw_accept_q.push_back(now);
+      if (s_axi_arvalid && s_axi_arready) ar_accept_q.push_back(now);
+      if (alloc_fire && aw_accept_q.size() > 0) begin
+        write_stream[m_alloc_idx] <= m_alloc_stream;
+        write_accept[m_alloc_idx] <= aw_accept_q[0];
+        write_order[m_alloc_idx] <= write_serial;
+        write_serial <= write_serial + 1;
+      end
+      if (op_done && aw_accept_q.size() > 0) void'(aw_accept_q.pop_front());
+      if (ar_valid && ar_ready && ar_accept_q.size() > 0) begin
+        if (!ar_refused) split_accept <= ar_accept_q[0];
+        void'(ar_accept_q.pop_front());
+      end
+      write_open <= (write_open & ~fence_vec) |
+          ({{(NUM_WT - 1) {1'b0}}, alloc_fire} << m_alloc_idx);
+      now <= now + 1;
+    end
+  end
+
+  // Streams with an open write, and the youngest open write of the read split's stream
+  // whose AW was accepted no later than the split's AR
+  logic [NUM_STREAMS-1:0] busy_expect;
+  logic fence_expect_valid;
+  logic [$clog2(NUM_WT)-1:0] fence_expect_idx;
+
+  always_comb begin
+    busy_expect = '0;
+    fence_expect_valid = 1'b0;
+    fence_expect_idx = '0;
+    for (int w = 0; w < NUM_WT; w++) begin
+      if (write_open[w]) begin
+        busy_expect[int'(write_stream[w])%NUM_STREAMS] = 1'b1;
+        if (write_stream[w] == m_ralloc_stream && write_accept[w] <= split_accept &&
+            (!fence_expect_valid || write_order[w] > write_order[fence_expect_idx])) begin
+          fence_expect_valid = 1'b1;
+          fence_expect_idx   = w[$clog2(NUM_WT)-1:0];
+        end
+      end
+    end
+  end
+
+  // Commit events come only for open writes, and a stream is busy exactly while it has one
+  a_fence_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (fence_vec & ~write_open) == '0);
+  a_stream_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_busy == busy_expect);
+
+  // A read line op fences on the youngest uncommitted write older than its AR by
+  // acceptance, and never on one accepted after it
+  a_ralloc_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ralloc_valid |-> m_ralloc_fence_valid == fence_expect_valid &&
+      (!fence_expect_valid || m_ralloc_fence_idx == fence_expect_idx));
 
   // Cover corner cases
   c_table_full :

@@ -18,6 +18,8 @@ class LineOp;
   bit allocated;
   bit wdone;
   bit retired;
+  longint alloc_cycle = -1;
+  longint pass_cycle = -1;
 endclass
 
 // One AXI write burst and its expected line ops
@@ -53,6 +55,7 @@ class Burst;
   longint accept_cycle;
   longint alloc_done_cycle = -1;
   Burst waits[$];
+  Burst older_aw;
 endclass
 
 // Bursts of one AXI ID awaiting B, oldest first
@@ -151,6 +154,8 @@ module tb_ingress #(
   logic [             TAG_W-1:0] m_alloc_tag;
   logic [  `TCB_LINE_ADDR_W-1:0] m_alloc_addr;
   logic [       NUM_STREAMS-1:0] ring_space;
+  logic [       NUM_STREAMS-1:0] stream_busy;
+  logic [            NUM_WT-1:0] fence_vec;
   logic                          m_wdone_valid;
   logic [             IDX_W-1:0] m_wdone_idx;
   logic [       `TCB_MASK_W-1:0] m_wdone_mask;
@@ -195,6 +200,8 @@ module tb_ingress #(
   logic [    `TCB_AXI_LEN_W-1:0] m_ralloc_beats;
   logic [  `TCB_LINE_ADDR_W-1:0] m_ralloc_addr;
   logic                          m_ralloc_rcur;
+  logic                          m_ralloc_fence_valid;
+  logic [             IDX_W-1:0] m_ralloc_fence_idx;
   logic                          s_rcur_valid;
   logic [            RTAG_W-1:0] s_rcur_rtag;
   logic                          m_aord_valid;
@@ -213,7 +220,7 @@ module tb_ingress #(
   logic [            OPND_W-1:0] m_alloc_opnd;
 
   // Stream map, as the CSR block would hold it
-  logic [     `TCB_STREAM_W-1:0] stream_map       [NUM_IDS];
+  logic [     `TCB_STREAM_W-1:0] stream_map           [NUM_IDS];
 
   assign m_map_stream  = stream_map[m_map_id];
   assign m_rmap_stream = stream_map[m_rmap_id];
@@ -287,6 +294,8 @@ module tb_ingress #(
       .m_ralloc_beats(m_ralloc_beats),
       .m_ralloc_addr(m_ralloc_addr),
       .m_ralloc_rcur(m_ralloc_rcur),
+      .m_ralloc_fence_valid(m_ralloc_fence_valid),
+      .m_ralloc_fence_idx(m_ralloc_fence_idx),
       .s_rcur_valid(s_rcur_valid),
       .s_rcur_rtag(s_rcur_rtag),
       .m_alloc_valid(m_alloc_valid),
@@ -302,6 +311,8 @@ module tb_ingress #(
       .m_alloc_tag(m_alloc_tag),
       .m_alloc_addr(m_alloc_addr),
       .ring_space(ring_space),
+      .stream_busy(stream_busy),
+      .fence_vec(fence_vec),
       .m_wdone_valid(m_wdone_valid),
       .m_wdone_idx(m_wdone_idx),
       .m_wdone_mask(m_wdone_mask),
@@ -358,6 +369,13 @@ module tb_ingress #(
   int p_ar = 60;
   int p_ralloc = 80;
   bit first_ar_after_reset = 0;
+
+  // Ordering engine stand-in, with the uncommitted write line ops of each stream in
+  // allocation order, and the last write burst accepted on each stream
+  LineOp commit_q[NUM_STREAMS][$];
+  Burst last_aw[NUM_STREAMS];
+  int p_pass = 100;
+  int p_low_slot = 0;
 
   // Write tracker and line buffer stand-ins
   LineOp slot_op[NUM_WT];
@@ -482,6 +500,12 @@ module tb_ingress #(
   int cov_ar_rcur = 0;
   int cov_ar_first_cycle = 0;
   int cov_ar_remap = 0;
+  int cov_fence_held = 0;
+  int cov_fence_younger = 0;
+  int cov_fence_passed = 0;
+  int cov_fence_in_flight = 0;
+  int cov_fence_reused = 0;
+  int cov_fence_burst = 0;
   int cov_atomic_good[4][8];
   int cov_atomic_half[2];
   int cov_refuse_reason[NUM_REASONS];
@@ -890,9 +914,9 @@ module tb_ingress #(
     end
   endfunction
 
-  // Free a tracker once its line op is retired and its data landed
+  // Free a tracker once its line op is retired, its data landed and its commit event passed
   function automatic void release_slot(LineOp op);
-    if (op.retired && op.wdone) begin
+    if (op.retired && op.wdone && op.pass_cycle >= 0 && op.pass_cycle <= cycle) begin
       slot_busy[op.slot] = 1'b0;
       slot_op[op.slot]   = null;
     end
@@ -917,6 +941,10 @@ module tb_ingress #(
     ar_err_q.delete();
     ord_q.delete();
     wr_live_q.delete();
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      commit_q[s].delete();
+      last_aw[s] = null;
+    end
     ar_pending = 0;
     ar_index = ar_gen_q.size();
     ar_cur = null;
@@ -949,6 +977,8 @@ module tb_ingress #(
     p_atomic = 6;
     p_opnd_free = 30;
     p_opnd_ready = 95;
+    p_pass = 60;
+    p_low_slot = 0;
     for (int s = 0; s < NUM_STREAMS; s++) ring_blocked[s] = 1'b0;
     case (phase)
       PHASE_MIXED: begin
@@ -961,6 +991,8 @@ module tb_ingress #(
         p_ring = $urandom_range(95, 60);
         p_ar = $urandom_range(95, 10);
         p_ralloc = $urandom_range(95, 20);
+        p_pass = $urandom_range(90, 10);
+        p_low_slot = 50;
       end
       PHASE_B_STALL: begin
         p_b = 0;
@@ -970,8 +1002,11 @@ module tb_ingress #(
         p_lbw = 100;
         short_mode = 1;
       end
-      PHASE_TRACKER_STARVE: p_alloc = 8;
-      PHASE_W_LAG: p_w = 4;
+      PHASE_TRACKER_STARVE: begin
+        p_alloc = 8;
+        p_low_slot = 100;
+      end
+      PHASE_W_LAG:   p_w = 4;
       PHASE_RING_BLOCK: begin
         for (int k = 0; k < 16; k++) ring_blocked[$urandom_range(NUM_STREAMS-1, 0)] = 1'b1;
         p_ring = 70;
@@ -990,6 +1025,7 @@ module tb_ingress #(
         p_retire = 100;
         p_lbw = 100;
         p_ring = 100;
+        p_pass = 100;
       end
     endcase
   endfunction
@@ -1188,6 +1224,38 @@ module tb_ingress #(
               cov_ar_pass_younger++;
           end
         end
+
+        // The fence is the last line op of the youngest write burst accepted no later than
+        // the AR, until the cycle after its commit event
+        begin
+          LineOp fence_op = null;
+          bit younger = 0;
+          if (b.older_aw != null) fence_op = b.older_aw.ops[b.older_aw.ops.size()-1];
+          if (fence_op != null && fence_op.pass_cycle >= 0 && fence_op.pass_cycle < cycle) begin
+            cov_fence_passed++;
+            if (fence_op.pass_cycle > b.accept_cycle + 1) cov_fence_in_flight++;
+            if (slot_busy[fence_op.slot] && slot_op[fence_op.slot] != fence_op) cov_fence_reused++;
+            fence_op = null;
+          end
+          check(
+              m_ralloc_fence_valid == (fence_op != null) &&
+                (fence_op == null || int'(m_ralloc_fence_idx) == fence_op.slot),
+              $sformatf(
+              "AR %0d op %0d fence %0d on tracker %0d, expected %0s",
+              b.serial,
+              op.index,
+              m_ralloc_fence_valid,
+              m_ralloc_fence_idx,
+              fence_op == null ? "none" : $sformatf(
+                  "tracker %0d of burst %0d", fence_op.slot, fence_op.owner.serial
+              )
+              ));
+          foreach (commit_q[b.stream][k])
+          if (commit_q[b.stream][k].owner.accept_cycle > b.accept_cycle) younger = 1;
+          if (fence_op != null) cov_fence_held++;
+          if (younger) cov_fence_younger++;
+          if (fence_op != null && op.index > 0 && younger) cov_fence_burst++;
+        end
         if (op.index == b.ops.size() - 1) begin
           ar_pending--;
           reads_done++;
@@ -1202,6 +1270,7 @@ module tb_ingress #(
       b.accepted = 1;
       b.accept_cycle = cycle;
       b.stream = stream_map[b.id];
+      b.older_aw = b.refused ? null : last_aw[b.stream];
       foreach (wr_live_q[k]) begin
         if (wr_live_q[k].stream == b.stream && !b.refused) begin
           b.waits.push_back(wr_live_q[k]);
@@ -1307,6 +1376,8 @@ module tb_ingress #(
         check(!slot_busy[m_alloc_idx], "tracker stand-in granted a busy index");
         op.slot = int'(m_alloc_idx);
         op.allocated = 1'b1;
+        op.alloc_cycle = cycle;
+        commit_q[b.stream].push_back(op);
         slot_busy[op.slot] = 1'b1;
         slot_op[op.slot] = op;
         slot_written[op.slot] = '0;
@@ -1407,6 +1478,7 @@ module tb_ingress #(
       end else begin
         foreach (b.ops[k]) exp_op_q.push_back(b.ops[k]);
         wr_live_q.push_back(b);
+        last_aw[b.stream] = b;
       end
       b_exp[b.id].q.push_back(b);
       outstanding++;
@@ -1569,10 +1641,32 @@ module tb_ingress #(
     end
   endtask
 
-  // Offer a free tracker index from registered state
+  // Commit the oldest open write of a stream at random, one per stream and cycle, and show
+  // the streams with an open write. A committed tracker may be freed for a younger write.
+  task automatic drive_order();
+    bit [NUM_STREAMS-1:0] busy = '0;
+    bit [NUM_WT-1:0] commits = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      while (commit_q[s].size() > 0 && commit_q[s][0].pass_cycle >= 0 &&
+             commit_q[s][0].pass_cycle <= cycle) begin
+        LineOp op = commit_q[s].pop_front();
+        release_slot(op);
+      end
+      busy[s] = commit_q[s].size() > 0;
+      if (busy[s] && commit_q[s][0].alloc_cycle < cycle && chance(p_pass)) begin
+        commit_q[s][0].pass_cycle = cycle + 1;
+        commits[commit_q[s][0].slot] = 1'b1;
+      end
+    end
+    stream_busy <= busy;
+    fence_vec   <= commits;
+  endtask
+
+  // Offer a free tracker index from registered state, the lowest at times so that a
+  // committed tracker is soon reused
   task automatic drive_tracker();
     int idx = -1;
-    int start = $urandom_range(NUM_WT - 1, 0);
+    int start = chance(p_low_slot) ? 0 : $urandom_range(NUM_WT - 1, 0);
     for (int k = 0; k < NUM_WT; k++) begin
       if (!slot_busy[(start+k)%NUM_WT]) begin
         idx = (start + k) % NUM_WT;
@@ -1799,6 +1893,7 @@ module tb_ingress #(
     m_lbw_ready  <= chance(p_lbw);
     for (int s = 0; s < NUM_STREAMS; s++) space[s] = !ring_blocked[s] && chance(p_ring);
     ring_space <= space;
+    drive_order();
     drive_tracker();
     drive_retire();
     drive_operand();
@@ -1855,6 +1950,8 @@ module tb_ingress #(
     m_alloc_idx <= IDX_W'($urandom());
     s_retire_valid <= 1'b0;
     ring_space <= {$urandom(), $urandom()};
+    stream_busy <= {$urandom(), $urandom()};
+    fence_vec <= NUM_WT'({$urandom(), $urandom(), $urandom(), $urandom()});
     m_aop_ready <= 1'($urandom());
     m_aop_idx <= OPND_W'($urandom());
     s_axi_arvalid <= 1'b1;
@@ -1879,6 +1976,8 @@ module tb_ingress #(
     s_axi_bready <= 1'b1;
     m_lbw_ready  <= 1'b1;
     ring_space   <= '1;
+    stream_busy  <= '0;
+    fence_vec    <= '0;
     drive_tracker();
     m_aop_ready <= 1'b1;
     m_aop_idx <= OPND_W'($urandom());
@@ -1920,6 +2019,8 @@ module tb_ingress #(
     s_retire_tag = '0;
     s_retire_err = 1'b0;
     ring_space = '0;
+    stream_busy = '0;
+    fence_vec = '0;
     s_axi_arvalid = 1'b0;
     m_ralloc_ready = 1'b0;
     ord_room = 1'b0;
@@ -2034,6 +2135,10 @@ module tb_ingress #(
           "WRAP revisit, FIXED and narrow multi-line ARs");
     check(cov_ar_room_wait > 0, "AR waiting for room in the R order table");
     check(cov_ar_rcur > 0, "read allocation marked for the waiting burst");
+    check(cov_fence_held > 0 && cov_fence_younger > 0 && cov_fence_burst > 0,
+          "read line ops fenced, allocated behind younger writes, and in multi-line bursts");
+    check(cov_fence_in_flight > 0 && cov_fence_reused > 0,
+          "fence committed between the AR and its line op, and its tracker reused");
     check(cov_ar_first_cycle == resets_done + 1, $sformatf(
           "AR in the first cycle after every reset: %0d of %0d", cov_ar_first_cycle, resets_done + 1
           ));
@@ -2117,6 +2222,10 @@ module tb_ingress #(
         cov_ar_wait, cov_ar_tie, cov_ar_pass_younger, cov_ar_wrap_revisit, cov_ar_fixed,
         cov_ar_narrow_multi);
     $display("ingress: reads: table full %0d cycles, rcur %0d", cov_ar_room_wait, cov_ar_rcur);
+    $display(
+        "ingress: fences: %0d line ops fenced, %0d behind a younger write (%0d fenced in multi-line bursts), %0d after the fence committed (%0d after the AR, %0d with its tracker reused)",
+        cov_fence_held, cov_fence_younger, cov_fence_burst, cov_fence_passed, cov_fence_in_flight,
+        cov_fence_reused);
     $display(
         "ingress: atomics: fetch-add 4/8 %0d/%0d, swap 4/8 %0d/%0d, CAS 4/8/16 %0d/%0d/%0d, low half %0d, high half %0d",
         cov_atomic_good[1][2], cov_atomic_good[1][3], cov_atomic_good[2][2], cov_atomic_good[2][3],

@@ -9,7 +9,6 @@ module tb_rd_tracker #(
 
   localparam RT_IDX_W = $clog2(NUM_RT);
   localparam WT_IDX_W = $clog2(NUM_WT);
-  localparam NUM_STREAMS = 64;
   localparam CNT_W = $clog2(NUM_RT + 1);
   localparam int STREAMS_USED = 4;
   localparam int HOT_LINES = 4;
@@ -73,6 +72,7 @@ module tb_rd_tracker #(
     link_t succ;
     bit has_succ;
     longint succ_link_at;
+    int older_wop;
     bit fenced;
     int fence_wop;
     longint open_at;
@@ -144,14 +144,12 @@ module tb_rd_tracker #(
   logic [`TCB_AXI_LEN_W-1:0] s_alloc_beats;
   logic [`TCB_LINE_ADDR_W-1:0] s_alloc_addr;
   logic s_alloc_rcur;
+  logic s_alloc_fence_valid;
+  logic [WT_IDX_W-1:0] s_alloc_fence_idx;
   logic [CNT_W-1:0] free_count;
   logic quarantined;
   logic [4*CNT_W-1:0] class_held;
   logic [3:0] class_allow;
-  logic s_walloc_valid;
-  logic [`TCB_STREAM_W-1:0] s_walloc_stream;
-  logic [WT_IDX_W-1:0] s_walloc_idx;
-  logic [NUM_STREAMS-1:0] stream_busy;
   logic [NUM_WT-1:0] fence_vec;
   logic s_rlink_valid;
   logic [RT_IDX_W-1:0] s_rlink_idx;
@@ -220,8 +218,7 @@ module tb_rd_tracker #(
 
   tcb_rd_tracker #(
       .NUM_RT(NUM_RT),
-      .NUM_WT(NUM_WT),
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_WT(NUM_WT)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -238,14 +235,12 @@ module tb_rd_tracker #(
       .s_alloc_beats(s_alloc_beats),
       .s_alloc_addr(s_alloc_addr),
       .s_alloc_rcur(s_alloc_rcur),
+      .s_alloc_fence_valid(s_alloc_fence_valid),
+      .s_alloc_fence_idx(s_alloc_fence_idx),
       .free_count(free_count),
       .quarantined(quarantined),
       .class_held(class_held),
       .class_allow(class_allow),
-      .s_walloc_valid(s_walloc_valid),
-      .s_walloc_stream(s_walloc_stream),
-      .s_walloc_idx(s_walloc_idx),
-      .stream_busy(stream_busy),
       .fence_vec(fence_vec),
       .s_rlink_valid(s_rlink_valid),
       .s_rlink_idx(s_rlink_idx),
@@ -370,9 +365,6 @@ module tb_rd_tracker #(
   link_t chain[LINES][$];
   int stream_w[STREAMS_USED][$];
   int last_wop[STREAMS_USED];
-  int prev_last_wop[STREAMS_USED];
-  int w_alloc_n[STREAMS_USED];
-  int w_pass_n[STREAMS_USED];
   int wpool[$];
   int widx_op[NUM_WT];
   int pass_q[$];
@@ -393,11 +385,16 @@ module tb_rd_tracker #(
   longint replay_expect[$];
   int poison_expect[$];
 
+  // Write allocation of the cycle, which the read tracker does not see
+  logic walloc_valid;
+  logic [WT_IDX_W-1:0] walloc_idx;
+
   // Ingress stand-in
   int burst_left;
   int burst_stream;
   int burst_cls;
   bit burst_nosnoop;
+  int burst_older;
   int burst_id;
   int burst_line;
   bit burst_first;
@@ -441,6 +438,7 @@ module tb_rd_tracker #(
   int n_tmo, n_late_ok, n_late_err, n_err_rsp, n_err_dat, n_poison_in, n_poison_out, n_doomed;
   int n_fenced, n_bypass, n_nosnoop_wait, n_read_behind_write, n_read_behind_read, n_log;
   int n_replay_seen, n_write_behind_read, n_rcur, n_next_checked, n_quar_held, n_quar_chain;
+  int n_younger_open, n_fence_reused;
 
   // Reset every model to an empty bridge
   task automatic model_reset();
@@ -456,9 +454,6 @@ module tb_rd_tracker #(
     for (int s = 0; s < STREAMS_USED; s++) begin
       stream_w[s].delete();
       last_wop[s] = -1;
-      prev_last_wop[s] = -1;
-      w_alloc_n[s] = 0;
-      w_pass_n[s] = 0;
     end
     wpool.delete();
     for (int w = 0; w < NUM_WT; w++) begin
@@ -493,8 +488,8 @@ module tb_rd_tracker #(
   task automatic drive_idle();
     s_alloc_valid <= 0;
     s_alloc_rcur <= 0;
-    s_walloc_valid <= 0;
-    stream_busy <= '0;
+    s_alloc_fence_valid <= 0;
+    walloc_valid <= 0;
     fence_vec <= '0;
     s_rlink_valid <= 0;
     s_wlink_valid <= 0;
@@ -588,7 +583,7 @@ module tb_rd_tracker #(
   // Allocation of a read line op by the tracker
   function automatic void on_alloc(int o, int i);
     int s = rops[o].stream;
-    int w = prev_last_wop[s];
+    int w = rops[o].older_wop;
     int p = trk_op[i];
     if (p >= 0 && !rops[p].freed) begin
       check(
@@ -602,7 +597,12 @@ module tb_rd_tracker #(
     rops[o].alloc_at = cycle;
     n_alloc++;
 
-    // Take the youngest older write of the stream not passed by this cycle as the fence
+    // Count reads allocated behind open younger writes, and behind a passed fence whose
+    // tracker a younger write holds
+    if (stream_w[s].size() > 0 && stream_w[s][$] > w) n_younger_open++;
+    if (w >= 0 && wops[w].pass_at >= 0 && widx_op[wops[w].widx] > w) n_fence_reused++;
+
+    // Fence on the youngest write accepted no later than the AR, unless it has passed
     if (w >= 0 && (wops[w].pass_at < 0 || wops[w].pass_at > cycle)) begin
       rops[o].fenced = 1;
       rops[o].fence_wop = w;
@@ -645,6 +645,7 @@ module tb_rd_tracker #(
     rops[o].next_op = -1;
     rops[o].link_at = -1;
     rops[o].open_at = -1;
+    rops[o].older_wop = -1;
     rops[o].fence_wop = -1;
     rops[o].data_at = -1;
     rops[o].land_at = -1;
@@ -670,6 +671,7 @@ module tb_rd_tracker #(
       burst_stream = $urandom_range(STREAMS_USED - 1, 0);
       burst_cls = $urandom_range(3, 0);
       burst_nosnoop = chance(nosnoop_pct);
+      burst_older = last_wop[burst_stream];
       burst_id = $urandom_range(255, 0);
       burst_line = chance(hot_pct) ? $urandom_range(HOT_LINES - 1, 0) :
           $urandom_range(LINES - 1, HOT_LINES);
@@ -679,6 +681,7 @@ module tb_rd_tracker #(
     rops[o].stream = burst_stream;
     rops[o].cls = burst_cls;
     rops[o].nosnoop = burst_nosnoop;
+    rops[o].older_wop = burst_older;
     rops[o].id = burst_id;
     rops[o].line = burst_line;
     rops[o].beats = $urandom_range(3, 0);
@@ -733,7 +736,6 @@ module tb_rd_tracker #(
     int o;
     bit snoop_driven = 0;
     bit [NUM_RT-1:0] next_head;
-    logic [NUM_STREAMS-1:0] busy;
     logic [NUM_WT-1:0] fv;
     bit quar_must = 0;
     bit quar_may = 0;
@@ -773,16 +775,14 @@ module tb_rd_tracker #(
       end
     end
     pass_q.delete();
-    for (int st = 0; st < STREAMS_USED; st++) prev_last_wop[st] = last_wop[st];
 
     // Write allocation of this cycle, inserted ahead of a read of the same cycle
-    if (s_walloc_valid) begin
-      int w = widx_op[s_walloc_idx];
+    if (walloc_valid) begin
+      int w = widx_op[walloc_idx];
       wops[w].alloc_at = cycle;
       wops[w].allocated = 1;
       last_wop[wops[w].stream] = w;
       stream_w[wops[w].stream].push_back(w);
-      w_alloc_n[wops[w].stream]++;
       chain[wops[w].line].push_back('{rd: 0, op: w});
       wops[w].in_chain = 1;
       resolve_q.push_back(w);
@@ -1290,7 +1290,6 @@ module tb_rd_tracker #(
       void'(stream_w[s].pop_front());
       pass_q.push_back(w);
       fv[wops[w].widx] = 1;
-      w_pass_n[s]++;
       forced_pass = -1;
     end
     for (int s = 0; s < STREAMS_USED; s++) begin
@@ -1300,27 +1299,16 @@ module tb_rd_tracker #(
           void'(stream_w[s].pop_front());
           pass_q.push_back(w);
           fv[wops[w].widx] = 1;
-          w_pass_n[s]++;
         end
       end
     end
     fence_vec <= fv;
 
-    // Drive stream busy while writes allocated up to this cycle are not all passed
-    busy = '0;
-    for (int s = 0; s < STREAMS_USED; s++) begin
-      int passed_now = 0;
-      foreach (pass_q[k]) if (wops[pass_q[k]].stream == s) passed_now++;
-      busy[s] = w_alloc_n[s] != (w_pass_n[s] - passed_now);
-    end
-    stream_busy <= busy;
-
     // Write allocation for the next cycle
-    s_walloc_valid <= 0;
+    walloc_valid <= 0;
     if (forced_wop >= 0) begin
-      s_walloc_valid <= 1;
-      s_walloc_stream <= 6'(wops[forced_wop].stream);
-      s_walloc_idx <= WT_IDX_W'(wops[forced_wop].widx);
+      walloc_valid <= 1;
+      walloc_idx   <= WT_IDX_W'(wops[forced_wop].widx);
       forced_wop = -1;
     end else if (allow_walloc && wpool.size() > 0 && chance(walloc_pct)) begin
       int s = $urandom_range(STREAMS_USED - 1, 0);
@@ -1337,9 +1325,8 @@ module tb_rd_tracker #(
       wpool.delete(k);
       wops[w].widx  = widx;
       widx_op[widx] = w;
-      s_walloc_valid <= 1;
-      s_walloc_stream <= 6'(s);
-      s_walloc_idx <= WT_IDX_W'(widx);
+      walloc_valid <= 1;
+      walloc_idx   <= WT_IDX_W'(widx);
     end
 
     // Offer a read for the next cycle and keep it until taken
@@ -1364,6 +1351,15 @@ module tb_rd_tracker #(
       s_alloc_beats <= 8'(rops[o].beats);
       s_alloc_addr <= LINE_BASE + 42'(rops[o].line);
       s_alloc_rcur <= !rops[o].first && prev_rop >= 0 && rops[prev_rop].done;
+      // Offer the AR's fence until its commit event, and after it the index alone, which
+      // a younger write may hold by then
+      if (rops[o].older_wop >= 0) begin
+        s_alloc_fence_valid <= wops[rops[o].older_wop].pass_at < 0;
+        s_alloc_fence_idx   <= WT_IDX_W'(wops[rops[o].older_wop].widx);
+      end else begin
+        s_alloc_fence_valid <= 0;
+        s_alloc_fence_idx   <= WT_IDX_W'($urandom());
+      end
     end
 
     // Drive one data, two responses and one timeout for the next cycle
@@ -1623,6 +1619,7 @@ module tb_rd_tracker #(
     rops[o].last = 1;
     rops[o].plan = plan;
     rops[o].late_plan = ANS_OK;
+    rops[o].older_wop = last_wop[stream];
     forced_op = o;
     while ((forced_op >= 0 || pending_valid) && cycle - start < DIRECTED_BOUND) begin
       tick();
@@ -1630,14 +1627,18 @@ module tb_rd_tracker #(
     check(rops[o].idx >= 0, $sformatf("directed read op %0d allocated", o));
   endtask
 
-  // Allocate one write of a stream on a line, in the next cycle
+  // Allocate one write of a stream on a line, in the next cycle, on the given write
+  // tracker or the first free one
   task automatic directed_write(output int w, input int stream, input int line, input int hold,
-                                input bit quar);
-    int widx = wpool[0];
+                                input bit quar, input int tracker = -1);
+    int k = 0;
+    int widx;
+    foreach (wpool[j]) if (wpool[j] == tracker) k = j;
+    widx = wpool[k];
     w = new_wop(stream, line);
     wops[w].hold = hold;
     wops[w].quar = quar;
-    wpool.delete(0);
+    wpool.delete(k);
     wops[w].widx = widx;
     widx_op[widx] = w;
     forced_wop = w;
@@ -1697,6 +1698,7 @@ module tb_rd_tracker #(
       rops[o].cls = 0;
       rops[o].nosnoop = 1;
       rops[o].id = 7;
+      rops[o].older_wop = last_wop[1];
       rops[o].line = 33;
       rops[o].beats = 0;
       rops[o].first = 1;
@@ -1721,6 +1723,7 @@ module tb_rd_tracker #(
       rops[o].cls = 3;
       rops[o].nosnoop = 1;
       rops[o].id = 9;
+      rops[o].older_wop = last_wop[2];
       rops[o].line = 34;
       rops[o].beats = 1;
       rops[o].first = 1;
@@ -1759,6 +1762,148 @@ module tb_rd_tracker #(
       pass_write(w5);
     end
     drain_all("fence");
+  endtask
+
+  // Accept the AR of a burst on consecutive lines behind the writes of its stream allocated
+  // so far, and return its first line op
+  function automatic int accept_read(int stream, int line, int lines, bit nosnoop);
+    int first = rop_count;
+    for (int k = 0; k < lines; k++) begin
+      int o = new_rop();
+      rops[o].stream = stream;
+      rops[o].cls = 1;
+      rops[o].nosnoop = nosnoop;
+      rops[o].id = 61;
+      rops[o].line = line + k;
+      rops[o].beats = 0;
+      rops[o].first = (k == 0);
+      rops[o].last = (k == lines - 1);
+      rops[o].older_wop = last_wop[stream];
+    end
+    return first;
+  endfunction
+
+  function automatic bit tracker_free(int widx);
+    foreach (wpool[k]) if (wpool[k] == widx) return 1;
+    return 0;
+  endfunction
+
+  // Wait until a read line op is returned on R, or give up after the bound
+  task automatic wait_returned(int o, int bound);
+    longint start = cycle;
+    while (!rops[o].done && cycle - start < bound) tick();
+  endtask
+
+  // Directed: writes whose AWs were accepted after the AR never fence it
+  task automatic directed_younger_writes();
+    int w0, y0, y1, y2, r, drops;
+    int ys[3];
+    $display("rd_tracker: directed: writes accepted after the AR do not fence it");
+    quiet_knobs();
+
+    // The AW of W0 was accepted with the AR, and three younger writes follow. The read line
+    // op is allocated in the cycle of the second, and only W0 may hold it back.
+    directed_write(w0, 1, 24, 1, 0);
+    r = accept_read(1, 25, 1, 0);
+    directed_write(y0, 1, 26, 1, 0);
+    forced_op = r;
+    directed_write(y1, 1, 27, 1, 0);
+    directed_write(y2, 1, 28, 1, 0);
+    check(rops[r].idx >= 0 && rops[r].alloc_at == wops[y1].alloc_at,
+          "directed: read allocated with the second younger write");
+    check(rops[r].fenced && rops[r].fence_wop == w0, "directed: the model fences on W0 alone");
+    run_cycles(60);
+    check(rops[r].land_at >= 0 && !rops[r].done, "directed: read holds its data behind W0");
+    pass_write(w0);
+    wait_returned(r, 400);
+    check(rops[r].done && rops[r].done_at <= wops[w0].pass_at + 20, $sformatf(
+          "directed: read returned %0d cycles after W0 passed, younger writes open",
+          rops[r].done ? rops[r].done_at - wops[w0].pass_at : -1));
+    check(stream_w[1].size() == 3, "directed: the younger writes are still open");
+    drain_all("younger writes");
+
+    // Every line op of a three-line burst fences on the one older write, with a younger
+    // write allocated ahead of each line op
+    quiet_knobs();
+    directed_write(w0, 2, 29, 1, 0);
+    r = accept_read(2, 30, 3, 0);
+    for (int k = 0; k < 3; k++) begin
+      directed_write(ys[k], 2, 33 + k, 1, 0);
+      forced_op = r + k;
+      while (rops[r+k].idx < 0) tick();
+      check(rops[r+k].fenced && rops[r+k].fence_wop == w0, $sformatf(
+            "directed: the model fences line op %0d on the older write", k));
+    end
+    run_cycles(60);
+    for (int k = 0; k < 3; k++) begin
+      check(!rops[r+k].done, $sformatf("directed: line op %0d waits for the older write", k));
+    end
+    pass_write(w0);
+    for (int k = 0; k < 3; k++) wait_returned(r + k, 400);
+    for (int k = 0; k < 3; k++) begin
+      check(rops[r+k].done && rops[r+k].done_at <= wops[w0].pass_at + 40, $sformatf(
+            "directed: line op %0d of the burst returned after the older write alone", k));
+    end
+    check(stream_w[2].size() == 3, "directed: the younger writes of the burst are still open");
+    drain_all("younger writes, burst");
+
+    // No older write. A younger write is allocated two cycles after the AR and before the
+    // read. A snoop of the held copy with R stalled must leave the data in place.
+    quiet_knobs();
+    r = accept_read(3, 36, 1, 0);
+    run_cycles(1);
+    directed_write(y0, 3, 37, 1, 0);
+    forced_op = r;
+    while (rops[r].idx < 0) tick();
+    check(!rops[r].fenced, "directed: the model gives the read no fence");
+    ret_pct = 0;
+    rel_ready_pct = 0;
+    drops = n_drop;
+    while (!(rops[r].own == 2 && rops[r].land_at >= 0 && rops[r].land_at < cycle) &&
+           cycle - rops[r].alloc_at < DIRECTED_BOUND)
+      tick();
+    forced_snp = rops[r].idx;
+    run_cycles(40);
+    check(n_drop == drops && rops[r].snp_exit && rops[r].acqs == 1, $sformatf(
+          "directed: read without a fence kept its data on a snoop (%0d replays, %0d ReadShared)",
+          n_drop - drops, rops[r].acqs));
+    ret_pct = 100;
+    wait_returned(r, 40);
+    check(rops[r].done && !rops[r].ce, "directed: read returned once R ran, without CleanEvict");
+    check(stream_w[3].size() == 1, "directed: the younger write is still open");
+    rel_ready_pct = 100;
+    drain_all("younger write, snoop");
+
+    // A non-snooped read sends ReadNoSnoop without waiting for a younger write
+    quiet_knobs();
+    r = accept_read(0, 38, 1, 1);
+    directed_write(y0, 0, 39, 1, 0);
+    forced_op = r;
+    while (rops[r].idx < 0) tick();
+    run_cycles(20);
+    check(rops[r].acqs == 1, "directed: ReadNoSnoop sent ahead of a younger write");
+    wait_returned(r, 100);
+    check(rops[r].done && stream_w[0].size() == 1,
+          "directed: non-snooped read returned with the younger write open");
+    drain_all("younger write, no snoop");
+
+    // The older write passes and its tracker goes to a younger write before the read is
+    // allocated, so the read has no fence
+    quiet_knobs();
+    directed_write(w0, 1, 24, 1, 0);
+    r = accept_read(1, 25, 1, 0);
+    pass_write(w0);
+    while (!tracker_free(wops[w0].widx) && cycle - wops[w0].pass_at < DIRECTED_BOUND) tick();
+    directed_write(y0, 1, 26, 1, 0, wops[w0].widx);
+    check(wops[y0].widx == wops[w0].widx,
+          "directed: the younger write took the older one's tracker");
+    forced_op = r;
+    while (rops[r].idx < 0) tick();
+    check(!rops[r].fenced, "directed: the model gives the read no fence after W0 passed");
+    wait_returned(r, 200);
+    check(rops[r].done && stream_w[1].size() == 1,
+          "directed: read returned while the write on the reused tracker is open");
+    drain_all("reused write tracker");
   endtask
 
   // Directed: replay before the fence opens, none after
@@ -2022,7 +2167,7 @@ module tb_rd_tracker #(
     {n_ret_err, n_tmo, n_late_ok, n_late_err, n_err_rsp, n_err_dat, n_poison_in} = '0;
     {n_poison_out, n_doomed, n_fenced, n_bypass, n_nosnoop_wait, n_read_behind_write} = '0;
     {n_read_behind_read, n_log, n_replay_seen, n_write_behind_read, n_rcur, n_next_checked} = '0;
-    {n_quar_held, n_quar_chain} = '0;
+    {n_quar_held, n_quar_chain, n_younger_open, n_fence_reused} = '0;
     for (int l = 0; l < LINES; l++) ver_start[l].push_back(0);
     model_reset();
     rst_n = 0;
@@ -2042,6 +2187,7 @@ module tb_rd_tracker #(
 
     // Directed cases
     directed_fence();
+    directed_younger_writes();
     directed_replay();
     directed_snoop_at_fill();
     directed_chains();
@@ -2104,9 +2250,9 @@ module tb_rd_tracker #(
               n_err_dat > 0 && n_doomed > 0 && n_bypass > 0 && n_nosnoop_wait > 0 &&
               n_read_behind_read > 0 && n_read_behind_write > 0 && n_write_behind_read > 0 &&
               n_poison_in > 0 && n_poison_out > 0 && n_next_checked > 0 && n_late_err > 0 &&
-              n_quar_held > 0 && n_quar_chain > 0,
+              n_quar_held > 0 && n_quar_chain > 0 && n_younger_open > 0,
         $sformatf(
-        "traffic reached every case (replays %0d, exits %0d, timeouts %0d, late %0d/%0d, errors %0d/%0d, chain failures %0d/%0d/%0d, bypasses %0d, waits %0d, next links %0d)",
+        "traffic reached every case (replays %0d, exits %0d, timeouts %0d, late %0d/%0d, errors %0d/%0d, chain failures %0d/%0d/%0d, bypasses %0d, waits %0d, next links %0d, behind younger writes %0d)",
         n_drop,
         n_exit,
         n_tmo,
@@ -2119,7 +2265,8 @@ module tb_rd_tracker #(
         n_poison_out,
         n_bypass,
         n_nosnoop_wait,
-        n_next_checked
+        n_next_checked,
+        n_younger_open
         ));
     check(n_replay_seen == n_drop, "replay events match the model");
     $display(
@@ -2127,6 +2274,9 @@ module tb_rd_tracker #(
         n_alloc, n_walloc, n_acq, n_ce, n_leave, n_ret, n_ret_err);
     $display("rd_tracker: fences: %0d captured, %0d bypassed, %0d non-snooped reads waited",
              n_fenced, n_bypass, n_nosnoop_wait);
+    $display(
+        "rd_tracker: fences: %0d reads allocated behind open younger writes, %0d behind a passed fence whose tracker was reused",
+        n_younger_open, n_fence_reused);
     $display("rd_tracker: snoops: %0d, %0d replays, %0d exits after the fence, %0d with no line",
              n_snp, n_drop, n_exit, n_stray);
     $display(

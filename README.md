@@ -165,7 +165,7 @@ synthesis, layout and gate-level targets run outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. No test is listed there now.
 
-- `make synth`, `make gate-x` and `make gate-test` were last run on the RTL before three late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over and the write entry's error rule for a late timeout), because each needs the machine to itself, so their figures above come from that RTL.
+- `make synth`, `make gate-x` and `make gate-test` were last run on the RTL before four late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over, the write entry's error rule for a late timeout and the read fence taken in ingress), because each needs the machine to itself, so their figures above come from that RTL.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
 - The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
 - The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
