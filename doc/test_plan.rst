@@ -120,7 +120,8 @@ Features
      - ``random_writes``, ``random_read_errors``, ``read_errors``
      - ``cov_rel_write_no_snoop``, ``cov_acq_read_no_snoop``
    * - Reads ahead of older writes, CleanEvict, replay
-     - ``random_reads``, ``read_replay``
+     - ``random_reads``, ``read_replay``, ``read_fence_older_only``,
+       ``read_no_fence_snooped``
      - ``cov_acq_read_shared``, ``cov_rel_read_clean_evict``,
        ``cov_read_replay``
    * - Per-ID R order for reads, refused ARs and atomics
@@ -380,6 +381,33 @@ Corner cases
        ReadShared must not leave before the write's WriteBack. At least a
        sixth of the rounds of each kind must have both in one cycle
      - ``aw_ar_same_cycle``
+     - none
+   * - A read that fences only on the writes of its stream whose AW was
+       accepted before its AR or in the same cycle. On ID 61, a full-line
+       write W0 is accepted with the AR of line L, one or two cycles ahead of
+       it, or not at all, and writes to lines Y, Y+1 and Y+2 are accepted in
+       the three cycles after the AR. The home answers W0 and L in 10 cycles
+       and holds the Grants of Y to Y+2 for 400. R must come within 100
+       cycles of the AR, after W0's Grant and W beat, with the value of L. In
+       a fifth round L is W0's line, and R must return W0's data within 150
+       cycles
+     - ``read_fence_older_only``
+     - none
+   * - A read with no older write whose line a CPU store takes while R is
+       stalled. Every read tracker is reserved for class 3, so that a bulk AR
+       of line L on ID 61 waits for a tracker. In the second of two rounds a
+       write of ID 61 to another line is accepted 2 cycles after the AR and
+       sends its ClaimUnique, whose Grant the home holds for 3,000 cycles.
+       ``RESV_RD`` is then restored with RREADY low, and a CPU store to L is
+       queued behind the read's ReadShared, so that its snoop reaches the
+       bridge in the cycle after the read's CompAck, the earliest the home
+       may send it. The snoop must be answered SnpRespI, ``CNT_REPLAYS`` must
+       not change, and the bridge must send no second ReadShared of L and no
+       CleanEvict of L after the snoop. R must return the data of L before
+       the store within 8 cycles of RREADY rising, and before the write's
+       Grant. The test prints whether the snoop met the read's copy, because
+       a read with no fence may release its copy before the home can snoop it
+     - ``read_no_fence_snooped``
      - none
    * - W offered ahead of AW for full-line, narrow, FIXED, refused and atomic
        bursts, from the first cycle after a reset. No W beat may be taken
