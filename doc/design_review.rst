@@ -721,7 +721,7 @@ Tape-out review
 ===============
 
 A review of the RTL for tape-out found the cases below. Each was first shown
-by a directed test that failed on the RTL of the time. Where the
+by a test or an assertion that failed on the RTL of the time. Where the
 testbench model had the same timing as the RTL, the model was corrected to
 the rule as well.
 
@@ -867,3 +867,40 @@ the rule as well.
        checkers assert the leave bound of the interface (``a_leave_bound``).
      - ``late_answer_under_load`` (fails on the earlier RTL at seeds 1 to 8),
        ``tb_conflict_cam``, ``tb_wr_tracker`` and ``tb_rd_tracker``
+   * - RV-8
+     - A write and a read of one stream are accepted in the same cycle, and
+       three more writes of the stream in the next three cycles. The read
+       line op is allocated two cycles after ingress lets its AR go, and by
+       then a younger write has allocated, so the read fences on it. With the
+       younger write's Grant withheld, R waits as long. A read with no older
+       write that is snooped after a younger write allocated replays and
+       waits for that write too.
+     - serious
+     - Ingress takes each AR's fence at the point where it knows the
+       acceptance order: from the allocation of the youngest older write, or
+       from the per-stream table in the cycle after the handshake, and drops
+       it at its fence event. The read tracker records the fence offered with
+       each line op (``a_ralloc_fence`` in the ingress checker).
+     - ``read_fence_older_only``, ``read_no_fence_snooped``,
+       ``tb_rd_tracker`` (fails on the earlier RTL), ``tb_ingress``
+   * - RV-9
+     - Ten writes and ten reads of one class wait for acquires with
+       ``CREDIT_RESERVE`` 0, and the home returns one acquire credit every 12
+       cycles. The acquire preference flipped in every cycle in which both
+       slots held a candidate, so the parity of the return interval chose the
+       winner, and one slot took every credit while the other waited.
+     - minor
+     - The preference passes only when exactly one of two same-class
+       candidates is sent (``a_acq_turns``).
+     - ``acquire_slot_turns`` (fails on the earlier RTL), ``tb_fabric_if``
+   * - RV-10
+     - With one release credit left, a write release that could not be
+       accepted (its CompAck owed, no data-out credit outside the snoop
+       reserve, or the line buffer's release read busy) still passed the
+       release turn, so the read release could take two contested credits in
+       a row.
+     - minor
+     - The release turn passes only when both releases could be accepted
+       (``a_rel_turns``).
+     - ``tb_fabric_if`` random traffic (the assertion fails on the earlier
+       RTL at seed 1)
