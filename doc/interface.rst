@@ -410,8 +410,10 @@ its stream is visible. A failed read returns SLVERR with zero data on every
 beat of the line op that failed.
 
 An AR waits in ingress until every older AW of its stream has allocated its
-last line op. AWs accepted after the AR never hold it back, so a stream of
-writes cannot starve a read. Read line ops are allocated one per cycle in AR
+last line op. AWs accepted after the AR never hold it back in ingress and
+never become its fence, so a stream of writes cannot starve a read. A younger
+write to the read's own line whose line op is allocated first is ahead of the
+read in the line's chain (see `Lines and trackers`_). Read line ops are allocated one per cycle in AR
 acceptance order, across every stream.
 
 Every accepted AR, and every atomic, takes one of the ``NUM_RT`` entries of the
