@@ -145,8 +145,12 @@ entry in a register beside the skid output, so it is admitted once. The opcode
 and the operand entry travel with the AW into the split register and the beat
 walk.
 
-The split logic then walks the burst one beat at a time and starts a line op
-whenever a beat enters a new line, so a 4 KB crossing needs no special case.
+The split register counts the line ops of the burst from its address, size
+and length, and offers one line op per cycle, starting a new one on every line
+the beats enter, so a 4 KB crossing needs no special case. The W data path
+walks the beats of the same burst separately, from its own queue. The split
+register therefore frees in the cycle in which the last line op of its burst
+is allocated, however many beats are still to come.
 Each line op is offered to the write tracker array on the allocation handshake.
 It is offered only when its stream's ring has space and its burst holds a burst
 table entry. An atomic is one line op that carries its opcode and operand
@@ -358,14 +362,20 @@ may leave the buffer. The count runs up to and including the youngest older AW
 of the AR's stream, and AWs of other streams ahead of that one are counted as
 well, because AWs leave the write split in order. It covers the write split
 register, both entries of the AW skid buffer and an AW accepted in the same
-cycle. It counts down each time the write split allocates the last line op of
-a burst. Refused AWs are not counted, because they leave the AW skid buffer
-ahead of the split register. The AR leaves the buffer only when its count is
-zero, so its first read line op is allocated at least two cycles after the last
-line op of the youngest older write. A refused AR leaves the buffer without a
-line op and raises its error report in the next cycle. It waits one cycle if a
-refused AW reports in that cycle, so ingress never reports two refusals at
-once.
+cycle. It counts down each time the write split allocates the last line op of a
+burst. The split register is counted only while its AW has a line op left to
+allocate, because the register frees with that last allocation. An AR accepted
+in the cycle of that allocation has the count-down of the same cycle applied.
+Refused AWs are not counted, because they leave the AW skid buffer ahead of the
+split register. An atomic that waits at the skid output for its admission is
+counted like any other AW. Its admission does not depend on the count, so it
+cannot hold the AR forever. A line op is allocated from its AW alone, so a
+burst whose byte mask stays empty counts down like any other. The AR leaves the
+buffer only when its count is zero, so its first read line op is allocated at
+least two cycles after the last line op of the youngest older write. A refused
+AR leaves the buffer without a line op and raises its error report in the next
+cycle. It waits one cycle if a refused AW reports in that cycle, so ingress
+never reports two refusals at once.
 
 Each AR carries a fence, the write tracker of the youngest write of its stream
 that is older than the AR by acceptance and has not committed. The fence is
@@ -381,9 +391,18 @@ cycle or the next, so the table still holds the youngest older write. AWs
 accepted after the AR never become its fence, also when they alone hold
 ``stream_busy`` high.
 
+The ordering engine registers ``stream_busy`` from its allocation and commit
+pointers. In the cycle after the handshake it therefore shows every allocation
+and every commit event up to the handshake cycle, and ``fence_vec`` adds the
+events of the table read cycle itself. A tracker that passed in the handshake
+cycle or earlier is never taken as a fence.
+
 The AR buffer and the read split drop a fence in the cycle of its fence event.
 A write tracker is freed only after its fence event, so a fence never names a
-tracker that a younger write has taken since.
+tracker that a younger write has taken since. The read split loads the fence
+that the AR buffer presents in the cycle the AR moves, which already has that
+cycle's fence event applied. For an AR that moves in the cycle after its
+handshake, it is the result of that cycle's table read.
 
 The read split takes one AR at a time and offers one line op per cycle to the
 read trackers, each with the AR's fence as it stands in that cycle. It counts

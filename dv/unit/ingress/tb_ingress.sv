@@ -2000,6 +2000,413 @@ module tb_ingress #(
     first_ar_after_reset = (ar_cur != null);
   endtask
 
+  // Directed read fence cases. Each runs from its own reset with every input driven here,
+  // and its expected fences come from the rule, not from the random run's model.
+  localparam int CASE_LIMIT = 40;
+  localparam bit [`TCB_AXI_USER_W-1:0] CASE_FETCH_ADD = 8'h10;
+  longint case_cycle = 0;
+  string case_name;
+  bit [NUM_WT-1:0] case_open;
+  bit [`TCB_STREAM_W-1:0] case_stream[NUM_WT];
+  longint case_aw_cycle[$];
+  longint case_ar_cycle[$];
+  longint case_move_cycle[$];
+  int case_alloc_idx[$];
+  longint case_alloc_cycle[$];
+  int case_rd_fence[$];
+  longint case_rd_cycle[$];
+  bit [`TCB_AXI_ID_W-1:0] case_rd_id[$];
+  Burst case_w;
+  int case_w_beat = 0;
+  bit case_aop_ready = 1'b1;
+  int cases_done = 0;
+
+  // Build a burst for a case without taking a serial number or a random value
+  function automatic Burst case_burst(
+      bit [`TCB_AXI_ID_W-1:0] id, bit [`TCB_AXI_ADDR_W-1:0] addr, bit [`TCB_AXI_LEN_W-1:0] len,
+      bit [`TCB_AXI_SIZE_W-1:0] size, bit [`TCB_AXI_BURST_W-1:0] kind,
+      bit [`TCB_AXI_USER_W-1:0] user, bit [`TCB_AXI_STRB_W-1:0] strobe);
+    Burst b = new;
+    b.id    = id;
+    b.addr  = addr;
+    b.len   = len;
+    b.size  = size;
+    b.kind  = kind;
+    b.user  = user;
+    b.wdata = new[int'(len) + 1];
+    b.wstrb = new[int'(len) + 1];
+    for (int n = 0; n <= len; n++) begin
+      b.wdata[n] = {`TCB_AXI_DATA_W / 32{32'(n) ^ 32'hC0DE_0000}};
+      b.wstrb[n] = strobe;
+    end
+    return b;
+  endfunction
+
+  // Drive every input of the next cycle to rest, with stream_busy from the open writes
+  task automatic case_rest();
+    bit [NUM_STREAMS-1:0] busy = '0;
+    for (int i = 0; i < NUM_WT; i++) if (case_open[i]) busy[case_stream[i]] = 1'b1;
+    s_axi_awvalid  <= 1'b0;
+    s_axi_arvalid  <= 1'b0;
+    s_axi_bready   <= 1'b1;
+    m_alloc_ready  <= 1'b0;
+    m_lbw_ready    <= 1'b1;
+    ring_space     <= '1;
+    m_aop_ready    <= case_aop_ready;
+    m_aop_idx      <= '0;
+    s_retire_valid <= 1'b0;
+    m_ralloc_ready <= 1'b1;
+    ord_room       <= 1'b1;
+    ord_tag        <= RTAG_W'(case_cycle);
+    s_rcur_valid   <= 1'b0;
+    fence_vec      <= '0;
+    stream_busy    <= busy;
+    s_axi_wvalid   <= (case_w != null);
+    if (case_w != null) drive_w(case_w, case_w_beat);
+  endtask
+
+  // End the current cycle and record its handshakes
+  task automatic case_step();
+    @(posedge clk);
+    if (rst_n) begin
+      if (s_axi_awvalid && s_axi_awready) case_aw_cycle.push_back(case_cycle);
+      if (s_axi_arvalid && s_axi_arready) case_ar_cycle.push_back(case_cycle);
+      if (dut.ar_valid && dut.ar_ready) case_move_cycle.push_back(case_cycle);
+      case_open = case_open & ~fence_vec;
+      if (m_alloc_valid && m_alloc_ready) begin
+        case_alloc_idx.push_back(int'(m_alloc_idx));
+        case_alloc_cycle.push_back(case_cycle);
+        case_open[m_alloc_idx]   = 1'b1;
+        case_stream[m_alloc_idx] = m_alloc_stream;
+      end
+      if (m_ralloc_valid && m_ralloc_ready) begin
+        case_rd_fence.push_back(m_ralloc_fence_valid ? int'(m_ralloc_fence_idx) : -1);
+        case_rd_cycle.push_back(case_cycle);
+        case_rd_id.push_back(m_ralloc_id);
+      end
+      if (s_axi_wvalid && s_axi_wready && case_w != null) begin
+        case_w_beat++;
+        if (case_w_beat > int'(case_w.len)) case_w = null;
+      end
+      case_cycle++;
+    end
+    case_rest();
+  endtask
+
+  task automatic case_run(int cycles);
+    repeat (cycles) case_step();
+  endtask
+
+  // Reset the unit and start a case at cycle 0
+  task automatic case_start(string name);
+    case_name = name;
+    case_open = '0;
+    case_w = null;
+    case_w_beat = 0;
+    case_aop_ready = 1'b1;
+    rst_n <= 1'b0;
+    case_rest();
+    case_run(3);
+    rst_n <= 1'b1;
+    case_cycle = 0;
+    case_aw_cycle.delete();
+    case_ar_cycle.delete();
+    case_move_cycle.delete();
+    case_alloc_idx.delete();
+    case_alloc_cycle.delete();
+    case_rd_fence.delete();
+    case_rd_cycle.delete();
+    case_rd_id.delete();
+  endtask
+
+  // Present an AW, an AR or a write tracker for the current cycle
+  task automatic case_aw(Burst b);
+    s_axi_awvalid <= 1'b1;
+    drive_aw(b);
+  endtask
+
+  task automatic case_ar(Burst b);
+    s_axi_arvalid <= 1'b1;
+    drive_ar(b);
+  endtask
+
+  task automatic case_alloc(int idx);
+    m_alloc_ready <= 1'b1;
+    m_alloc_idx   <= IDX_W'(idx);
+  endtask
+
+  task automatic case_pass(int idx);
+    fence_vec <= NUM_WT'(1) << idx;
+  endtask
+
+  task automatic case_write(Burst b);
+    case_w = b;
+    case_w_beat = 0;
+    s_axi_wvalid <= 1'b1;
+    drive_w(b, 0);
+  endtask
+
+  // Check the handshake cycles a case was built on
+  function automatic void case_setup(string what, longint seen[$], longint expected[$]);
+    bit same = seen.size() == expected.size();
+    foreach (expected[k]) if (same && seen[k] != expected[k]) same = 0;
+    check(same, $sformatf(
+          "fence case %s: %s in cycles %p, expected %p", case_name, what, seen, expected));
+  endfunction
+
+  // Check the read line op k: its AR's ID, its fence (-1 for none) and its cycle range
+  function automatic void case_read(int k, bit [`TCB_AXI_ID_W-1:0] id, int fence, longint first,
+                                    longint last);
+    if (k >= case_rd_fence.size()) begin
+      check(0, $sformatf(
+            "fence case %s: read line op %0d never allocated (%0d seen)",
+            case_name,
+            k,
+            case_rd_fence.size()
+            ));
+      return;
+    end
+    check(
+        case_rd_id[k] == id && case_rd_fence[k] == fence && case_rd_cycle[k] >= first &&
+          case_rd_cycle[k] <= last,
+        $sformatf(
+        "fence case %s: read line op %0d of ID %0d in cycle %0d with fence %0d, expected ID %0d in cycles %0d to %0d with fence %0d",
+        case_name,
+        k,
+        case_rd_id[k],
+        case_rd_cycle[k],
+        case_rd_fence[k],
+        id,
+        first,
+        last,
+        fence
+        ));
+  endfunction
+
+  function automatic void case_end(int reads);
+    string fences = "";
+    check(case_rd_fence.size() == reads, $sformatf(
+          "fence case %s: %0d read line ops, expected %0d", case_name, case_rd_fence.size(), reads
+          ));
+    foreach (case_rd_fence[k])
+    fences = {fences, case_rd_fence[k] < 0 ? " none" : $sformatf(" %0d", case_rd_fence[k])};
+    $display("ingress: fence case %s, %0d read line ops, fences%s", case_name,
+             case_rd_fence.size(), fences);
+    cases_done++;
+  endfunction
+
+  // Run the cases of the count of older AWs
+  task automatic fence_count_cases();
+    Burst a, b, x, r0, r1;
+
+    // AR accepted after the only line op of a two-beat burst has allocated
+    case_start("AR after the last line op");
+    a  = case_burst(1, 48'h0000_0081_0000, 1, 5, `TCB_BURST_INCR, 0, '1);
+    r0 = case_burst(1, 48'h0000_0082_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    case_aw(a);
+    case_write(a);
+    case_run(2);
+    case_alloc(7);
+    case_step();
+    case_ar(r0);
+    case_run(CASE_LIMIT);
+    case_setup("AR", case_ar_cycle, '{3});
+    case_setup("write allocation", case_alloc_cycle, '{2});
+    case_read(0, 1, 7, 4, 8);
+    case_end(1);
+
+    // AR accepted in the cycle of that allocation
+    case_start("AR in the cycle of the last line op");
+    a = case_burst(1, 48'h0000_0081_0000, 1, 5, `TCB_BURST_INCR, 0, '1);
+    case_aw(a);
+    case_run(2);
+    case_alloc(7);
+    case_ar(r0);
+    case_run(CASE_LIMIT);
+    case_setup("AR", case_ar_cycle, '{2});
+    case_setup("write allocation", case_alloc_cycle, '{2});
+    case_read(0, 1, 7, 4, 7);
+    case_end(1);
+
+    // AR accepted while another stream's AW allocates its last line op and an AW of its own
+    // stream waits at the skid output
+    case_start("AR behind another stream's last line op");
+    b = case_burst(2, 48'h0000_0083_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    a = case_burst(1, 48'h0000_0084_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    case_aw(b);
+    case_step();
+    case_aw(a);
+    case_run(2);
+    case_alloc(5);
+    case_ar(r0);
+    case_step();
+    case_alloc(7);
+    case_run(CASE_LIMIT);
+    case_setup("AW", case_aw_cycle, '{0, 1});
+    case_setup("AR", case_ar_cycle, '{3});
+    case_setup("write allocation", case_alloc_cycle, '{3, 4});
+    case_read(0, 1, 7, 6, 9);
+    case_end(1);
+
+    // ARs accepted during and after the four line ops of a 256-beat burst of single bytes
+    case_start("ARs during and after a narrow burst");
+    a  = case_burst(1, 48'h0000_0085_0000, 255, 0, `TCB_BURST_INCR, 0, '1);
+    r1 = case_burst(1, 48'h0000_0086_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    case_aw(a);
+    case_run(2);
+    case_alloc(10);
+    case_step();
+    case_alloc(11);
+    case_step();
+    case_alloc(12);
+    case_ar(r0);
+    case_step();
+    case_alloc(13);
+    case_step();
+    case_ar(r1);
+    case_run(CASE_LIMIT);
+    case_setup("AR", case_ar_cycle, '{4, 6});
+    case_setup("write allocation", case_alloc_cycle, '{2, 3, 4, 5});
+    case_read(0, 1, 13, 7, 9);
+    case_read(1, 1, 13, 8, 11);
+    case_end(2);
+
+    // ARs accepted with and after a refused AW of their stream, which never allocates
+    case_start("ARs beside a refused AW");
+    a = case_burst(1, 48'h0000_0081_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    x = case_burst(1, 48'h0000_0087_0000, 1, 6, 2'b11, 0, '1);
+    case_aw(a);
+    case_run(2);
+    case_alloc(7);
+    case_step();
+    case_aw(x);
+    case_ar(r0);
+    case_step();
+    case_ar(r1);
+    case_run(CASE_LIMIT);
+    case_setup("AW", case_aw_cycle, '{0, 3});
+    case_setup("AR", case_ar_cycle, '{3, 4});
+    case_read(0, 1, 7, 4, 8);
+    case_read(1, 1, 7, 5, 9);
+    case_end(2);
+
+    // AR accepted behind an atomic that waits six cycles for an operand entry
+    case_start("AR behind an atomic waiting for admission");
+    x = case_burst(1, 48'h0000_0088_0008, 0, 3, `TCB_BURST_INCR, CASE_FETCH_ADD, '1);
+    case_aop_ready = 1'b0;
+    m_aop_ready <= 1'b0;
+    case_aw(x);
+    case_run(2);
+    case_ar(r0);
+    case_run(6);
+    case_aop_ready = 1'b1;
+    m_aop_ready <= 1'b1;
+    case_step();
+    case_alloc(7);
+    case_run(CASE_LIMIT);
+    case_setup("AR", case_ar_cycle, '{2});
+    case_setup("write allocation", case_alloc_cycle, '{9});
+    case_read(0, 1, 7, 11, 14);
+    case_end(1);
+
+    // AR accepted after a two-line write whose strobes are all low
+    case_start("AR after a write with an empty byte mask");
+    a = case_burst(1, 48'h0000_0089_0000, 1, 6, `TCB_BURST_INCR, 0, '0);
+    case_aw(a);
+    case_write(a);
+    case_run(2);
+    case_alloc(7);
+    case_step();
+    case_alloc(8);
+    case_step();
+    case_ar(r0);
+    case_run(CASE_LIMIT);
+    case_setup("write allocation", case_alloc_cycle, '{2, 3});
+    check(case_w == null, "fence case AR after a write with an empty byte mask: W beats left");
+    case_read(0, 1, 8, 5, 9);
+    case_end(1);
+  endtask
+
+  // Run the cases of the fence handed to the read split and of the table read
+  task automatic fence_move_cases();
+    Burst w1, w2, wide, r0;
+    w1   = case_burst(1, 48'h0000_008A_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    w2   = case_burst(1, 48'h0000_008B_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    wide = case_burst(3, 48'h0000_008C_0000, 15, 6, `TCB_BURST_INCR, 0, '1);
+    r0   = case_burst(1, 48'h0000_008D_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+
+    // Hold an AR of stream 1 with fence 9 in the buffer while a 16-line read splits. In the
+    // second round tracker 9 passes in the cycle the AR moves to the read split, and a
+    // younger write takes it in the next cycle.
+    for (int round = 0; round < 2; round++) begin
+      case_start(
+          round == 0 ? "fence kept from the AR buffer to the read split" :
+                 "fence event as the AR moves to the read split");
+      case_aw(w1);
+      case_run(2);
+      case_alloc(9);
+      case_step();
+      case_ar(wide);
+      case_step();
+      case_ar(r0);
+      case_run(2);
+      case_aw(w2);
+      case_run(14);
+      if (round == 1) case_pass(9);
+      case_step();
+      if (round == 1) case_alloc(9);
+      m_ralloc_ready <= 1'b0;
+      case_step();
+      m_ralloc_ready <= 1'b0;
+      case_run(CASE_LIMIT);
+      case_setup("AR", case_ar_cycle, '{3, 4});
+      case_setup("AR move to the read split", case_move_cycle, '{4, 20});
+      if (round == 1) case_setup("write allocation", case_alloc_cycle, '{2, 21});
+      else case_setup("write allocation", case_alloc_cycle, '{2});
+      for (int k = 0; k < 16; k++) case_read(k, 3, -1, 5 + k, 5 + k);
+      case_read(16, 1, round == 1 ? -1 : 9, 23, 23);
+      case_end(17);
+    end
+
+    // Move an AR with no older AW left to the read split in the cycle of its table read. The
+    // fence event comes never, in that cycle, in the handshake cycle or a cycle earlier.
+    for (int round = 0; round < 4; round++) begin
+      string names[4] = '{
+          "table read in the cycle the AR moves",
+          "fence event in the table read cycle",
+          "fence event in the handshake cycle",
+          "fence event before the handshake"
+      };
+      case_start(names[round]);
+      case_aw(w1);
+      case_run(2);
+      case_alloc(9);
+      case_step();
+      if (round == 3) case_pass(9);
+      case_step();
+      if (round == 2) case_pass(9);
+      case_ar(r0);
+      case_step();
+      if (round == 1) case_pass(9);
+      case_run(CASE_LIMIT);
+      case_setup("AR", case_ar_cycle, '{4});
+      case_setup("AR move to the read split", case_move_cycle, '{5});
+      case_read(0, 1, round == 0 ? 9 : -1, 6, 6);
+      case_end(1);
+    end
+  endtask
+
+  task automatic fence_cases();
+    stream_map[1] = 1;
+    stream_map[2] = 2;
+    stream_map[3] = 3;
+    fence_count_cases();
+    fence_move_cases();
+    rst_n <= 1'b0;
+    case_rest();
+    $display("ingress: %0d directed fence cases run", cases_done);
+  endtask
+
   // Clock
   initial begin
     clk = 1'b0;
@@ -2033,6 +2440,7 @@ module tb_ingress #(
     drive_aw(null);
     drive_w(null, 0);
     for (int id = 0; id < NUM_IDS; id++) b_exp[id] = new;
+    fence_cases();
     randomize_map();
     clear_model();
     set_phase(PHASE_FAST);
