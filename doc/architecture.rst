@@ -369,7 +369,7 @@ in the cycle of that allocation has the count-down of the same cycle applied.
 Refused AWs are not counted, because they leave the AW skid buffer ahead of the
 split register. An atomic that waits at the skid output for its admission is
 counted like any other AW. Its admission does not depend on the count, so it
-cannot hold the AR forever. A line op is allocated from its AW alone, so a
+cannot hold the AR forever. The byte mask plays no part in the allocation, so a
 burst whose byte mask stays empty counts down like any other. The AR leaves the
 buffer only when its count is zero, so its first read line op is allocated at
 least two cycles after the last line op of the youngest older write. A refused
