@@ -142,8 +142,7 @@ entry, or while an AR accepted before the atomic still waits for its own R
 order entry (see `Read ingress`_). Every AW behind a held atomic waits with it.
 An admitted atomic that the split register cannot take yet keeps its operand
 entry in a register beside the skid output, so it is admitted once. The opcode
-and the operand entry travel with the AW into the split register and the beat
-walk.
+and the operand entry travel with the AW into the split register.
 
 The split register counts the line ops of the burst from its address, size
 and length, and offers one line op per cycle, starting a new one on every line
@@ -378,7 +377,8 @@ cycle. It waits one cycle if a refused AW reports in that cycle, so ingress
 never reports two refusals at once.
 
 Each AR carries a fence, the write tracker of the youngest write of its stream
-that is older than the AR by acceptance and has not committed. The fence is
+that is older than the AR by acceptance and whose entry the commit pointer
+has not yet passed. The fence is
 taken in the cycle in which the AR's count reaches zero, from the write
 tracker that the write split allocates in that cycle, which holds the last
 line op of the youngest older AW. An AR whose count is zero at its handshake
