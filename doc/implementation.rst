@@ -219,9 +219,10 @@ untimed.
 
 The boundary time is set as follows:
 
-* The slack of the worst path through a unit input is shared between the
-  driving and the receiving side in proportion to their delays on that path,
-  which scales both sides' delays by the same factor.
+* Each side of a unit input first gets up to 150 ps of the slack of the
+  worst path through it, for the wires and buffers that placement adds. The
+  rest of the slack is shared in proportion to the delay on each side of the
+  boundary.
 * A unit output gets its own arrival plus the smallest share that the
   inputs it feeds leave to the driving side.
 * An output that a unit input reaches without a register (there are 22,209
@@ -244,47 +245,38 @@ run. Every unit has positive slack except the CSR block:
    * - Unit
      - Slack
    * - ``tcb_wr_tracker``
-     - +0.2 ps
+     - +0.1 ps
    * - ``tcb_rd_tracker``
-     - +79.3 ps
+     - +67.7 ps
    * - ``tcb_ingress``
-     - +16.1 ps
+     - +1.1 ps
    * - ``tcb_order``
      - +0.4 ps
    * - ``tcb_conflict_cam``
-     - +81.1 ps
+     - +214.1 ps
    * - ``tcb_qos_arb``
-     - +48.0 ps
+     - +173.0 ps
    * - ``tcb_rd_return``
-     - +35.6 ps
+     - +165.6 ps
    * - ``tcb_atomic``
-     - +31.0 ps
+     - +5.8 ps
    * - ``tcb_csr``
-     - -27.4 ps
+     - -122.4 ps
    * - ``tcb_fabric_if``
-     - +32.0 ps
+     - +1.0 ps
    * - ``tcb_line_buffer``
      - +1.1 ps
    * - ``tcb_progress``
-     - +63.2 ps
+     - +186.2 ps
    * - ``tcb_snoop``
-     - +34.6 ps
+     - +176.6 ps
 
 The CSR block's worst path starts at ``m_ctx_wr_ignored``, which the
 ordering engine drives without a register from a tracker's append
-(``s_app_valid``), and ends in the error counter. Alone, each unit sees a
-driving cell at its inputs and a fixed load at its outputs in place of its
-neighbours, and that difference costs this three-unit path its share of the
-slack.
-
-``make synth-area`` maps the QoS arbiter, the R return unit and the ordering
-engine with every sub-module kept and prints the cells of each sub-module
-(``SYN_AREA_UNITS`` chooses others). Its counts add up to somewhat more than
-the flat units. In the QoS arbiter at 128/128, each bulk pick has 16,862 cells
-of its own logic, almost all of it the per-stream request vector (each
-tracker's stream decoded to 64 bits and ORed), and 1,983 in its round-robin
-finders. Each latency pick has 3,627 cells and 2,787 more in its push finder
-and queue compaction, and each reservation block has 912.
+(``s_app_valid``), and ends in ``CNT_ERRORS``. The engine's side of that
+path is moved behind its own input, and the CSR block is left too little of
+the period for the counter's adder. Alone, each unit also sees a driving cell
+at its inputs and a fixed load at its outputs in place of its neighbours.
 
 
 Layout
