@@ -748,8 +748,16 @@ records every outstanding acquire for resends. An acquire accepted in cycle *t*
 leaves at *t*\ +2 or later, latency-class acquires first. A Retry marks it for
 resend after the backoff. When both sides offer an acquire of the same class
 and one credit is left for that class, the side that lost the last such
-contest sends. Every outstanding request has a 4-bit age that starts at its
-first flit and runs through retries. All ages count the ticks of one
+contest sends. When the sides offer acquires of different classes, the
+latency-class acquire is sent first and the turn does not pass. The bulk
+acquire then needs more than ``CREDIT_RESERVE`` credits beyond the one just
+taken, so two acquires never leave on one credit. A side offers an acquire
+only when nothing but credits holds it back. The next resend is loaded from
+the request table in the cycle after the last resend of its side leaves, and
+the side offers no resend during the load. An acquire whose transaction still
+owes a CompAck is refused at the queue. Neither takes part in a contest, so the
+turn stays where it was. Every outstanding request has a 4-bit age that starts
+at its first flit and runs through retries. All ages count the ticks of one
 shared prescaler, which cuts ``TIMEOUT`` into eight periods. The first tick
 after a request's first flit ends a partial period, so it is not counted
 toward the timeout. On timeout

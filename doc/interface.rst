@@ -1214,7 +1214,14 @@ Bridge behaviour
   may treat such an acquire as a protocol error.
 * Acquire priority. Each side sends its acquires in the order given in
   `Quality of service`_. A bulk acquire is sent only while more than
-  ``CREDIT_RESERVE`` acquire credits are free.
+  ``CREDIT_RESERVE`` acquire credits are free besides the credit of any
+  acquire that the other side sends in the same cycle. When one side offers a
+  latency-class acquire and the other a bulk one, the latency-class acquire
+  is sent first and the turn for the last credit does not pass. The acquire
+  slots take turns only between acquires of one class, with one credit left
+  for that class. A slot that cannot send for another reason (a resend within
+  2 cycles of the last resend of its side, or an acquire that waits for a
+  CompAck) does not contest the credit, and the turn does not pass.
 * Retry. The bridge resends a retried acquire no earlier than
   max(``BACKOFF``, 1) + 5 cycles after the Retry arrives, and sends at most one
   resend every 2 cycles on each side. A ``BACKOFF`` write applies at once to

@@ -196,6 +196,22 @@ module tcb_fabric_if_chk #(
   assert property ((w_send && !w_cand_latency) || (r_send && !r_cand_latency) |->
       int'(acq_count) - int'(acq_use) >= int'(credit_reserve));
 
+  // An offered acquire waits only for credits, and a bulk acquire never
+  // leaves while the other side's latency-class acquire waits
+  int w_need;
+  int r_need;
+
+  assign w_need = w_cand_latency ? 0 : int'(credit_reserve);
+  assign r_need = r_cand_latency ? 0 : int'(credit_reserve);
+
+  a_wacq_offer_sends :
+  assert property (w_cand_valid && int'(acq_count) - int'(r_send) > w_need |-> w_send);
+  a_racq_offer_sends :
+  assert property (r_cand_valid && int'(acq_count) - int'(w_send) > r_need |-> r_send);
+  a_acq_latency_ahead :
+  assert property (!(w_send && !w_cand_latency && r_cand_valid && r_cand_latency && !r_send) &&
+      !(r_send && !r_cand_latency && w_cand_valid && w_cand_latency && !w_send));
+
   // Turns for the last shared credit. A pair of slots is contested when both
   // could send and one credit is left for them. Exactly one of them sends
   // then, and never the winner of the pair's last contest.

@@ -512,6 +512,7 @@ module tb_fabric_if_bench #(
   int                          paced_count;
   int                          paced_interval;
   bit                          retry_first;
+  bit                          retry_once           [   KEYS];
   int                          handover_key;
   int                          handover_at;
 
@@ -929,9 +930,10 @@ module tb_fabric_if_bench #(
       msg.due = cycle + withheld_delay();
       h_withheld[key] = 1;
     end
-    if (retry_first ? !resend : chance(p_retry)) begin
+    if (retry_first ? !resend : (retry_once[key] || chance(p_retry))) begin
       msg.is_data = 0;
       msg.op = `TCB_RSP_RETRY;
+      retry_once[key] = 0;
     end else if (chance(p_error)) begin
       msg.is_data = 0;
       msg.op = `TCB_RSP_ERROR;
@@ -1513,6 +1515,7 @@ module tb_fabric_if_bench #(
       tr_sent_valid[k] = 0;
       h_state[k] = H_NONE;
       ack_expected[k] = 0;
+      retry_once[k] = 0;
     end
     outbox.delete();
     rsp_expect.delete();
@@ -2071,6 +2074,389 @@ module tb_fabric_if_bench #(
     backoff = backoff_saved;
   endtask
 
+  // Return acquire credits in the next cycle only
+  task automatic return_acquire_credits(input int count);
+    paced_at = cycle + 1;
+    paced_count = count;
+    paced_interval = 1 << 20;
+  endtask
+
+  // Run one cycle and report the acquire flits that leave in it
+  task automatic acquire_cycle(output bit write_flit, output bit read_flit);
+    one_cycle();
+    write_flit = m_req_wacq_valid === 1'b1;
+    read_flit  = m_req_racq_valid === 1'b1;
+  endtask
+
+  // Run until acquire flits leave, for at most limit cycles
+  task automatic wait_acquire_flits(input int limit, output bit write_flit, output bit read_flit);
+    int start;
+    start = cycle;
+    write_flit = 0;
+    read_flit = 0;
+    while (!write_flit && !read_flit && cycle < start + limit) acquire_cycle(write_flit, read_flit);
+  endtask
+
+  // Run cycles in which no acquire may leave
+  task automatic expect_no_acquire(input int count, input string what);
+    bit write_flit;
+    bit read_flit;
+    repeat (count) begin
+      acquire_cycle(write_flit, read_flit);
+      check(!write_flit && !read_flit, what);
+    end
+  endtask
+
+  // Find an idle tracker of a side, dropping a held line whose CompAck has left
+  task automatic free_key(input bit read_side, output int key);
+    int start;
+    start = cycle;
+    key   = -1;
+    while (key < 0 && cycle < start + 100) begin
+      for (int n = 0; n < side_size(read_side) && key < 0; n++) begin
+        int k;
+        k = (read_side ? NUM : 0) + n;
+        if (tr_state[k] == T_IDLE && !ack_expected[k] && !(wacq_present && wacq_key == k) &&
+            !(racq_present && racq_key == k)) begin
+          key = k;
+        end
+      end
+      for (int n = 0; n < side_size(read_side) && key < 0; n++) begin
+        int k;
+        k = (read_side ? NUM : 0) + n;
+        if (tr_state[k] == T_HOLD && !ack_expected[k]) begin
+          hand_over(k, 0);
+          key = k;
+        end
+      end
+      if (key < 0) one_cycle();
+    end
+    check(key >= 0, "directed test found an idle tracker");
+    if (key < 0) key = read_side ? NUM : 0;
+  endtask
+
+  // Present an acquire of one class on a side. An acquire taken in this
+  // cycle still drives the port until the next cycle, so wait for that.
+  task automatic offer_acquire(input bit read_side, input int key, input bit latency);
+    while ((read_side ? s_racq_valid : s_wacq_valid) === 1'b1 &&
+           !(read_side ? racq_present : wacq_present)) begin
+      one_cycle();
+    end
+    tr_op[key] = read_side ? `TCB_ACQ_READ_SHARED : `TCB_ACQ_CLAIM_UNIQUE;
+    present_acquire(key);
+    if (read_side) begin
+      s_racq_latency = latency;
+    end else begin
+      s_wacq_latency = latency;
+    end
+  endtask
+
+  task automatic wait_accepted(input bit read_side, input string what);
+    int start;
+    start = cycle;
+    while ((read_side ? racq_present : wacq_present) && cycle < start + 50) one_cycle();
+    check(!(read_side ? racq_present : wacq_present), what);
+  endtask
+
+  // Queue an acquire of one class on each side and let both become candidates
+  task automatic offer_pair(input bit write_latency, input bit read_latency, input string name);
+    int key;
+    free_key(0, key);
+    offer_acquire(0, key, write_latency);
+    free_key(1, key);
+    offer_acquire(1, key, read_latency);
+    wait_accepted(0, {name, ": write acquire accepted"});
+    wait_accepted(1, {name, ": read acquire accepted"});
+    repeat (2) one_cycle();
+  endtask
+
+  // Give one credit to two waiting bulk acquires and return the side that
+  // sends, then send the other one
+  task automatic bulk_contest(input string name, output bit winner);
+    bit write_flit;
+    bit read_flit;
+    offer_pair(0, 0, name);
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check(write_flit != read_flit, {name, ": one bulk acquire leaves for the last credit"});
+    winner = read_flit;
+    expect_no_acquire(4, {name, ": no acquire leaves without a credit"});
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check(read_flit == !winner && write_flit == winner, {
+          name, ": the other bulk acquire takes the next credit"});
+  endtask
+
+  task automatic directed_contest_setup(input int reserve);
+    p_acq = 0;
+    p_rel = 0;
+    p_snoop = 0;
+    p_retry = 0;
+    p_error = 0;
+    p_withhold = 0;
+    p_handover = 0;
+    delay_max = 0;
+    hold_ack = 0;
+    hold_acq = 1;
+    paced_at = -1;
+    credit_reserve = 4'(reserve);
+    backoff = 8'd3;
+  endtask
+
+  // CREDIT_RESERVE 0 and one credit: a latency-class acquire of one side
+  // and a bulk acquire of the other. The latency-class acquire takes the
+  // credit, the bulk one waits, and the turn between same-class acquires
+  // stays where the last same-class contest left it. Each side offers the
+  // latency-class acquire once.
+  task automatic directed_mixed_last_credit();
+    string name;
+    bit    winner;
+    bit    latency_side;
+    bit    write_flit;
+    bit    read_flit;
+    int    key;
+    name = "mixed-class contest for the last credit";
+    $display("%s: directed, %s", NAME, name);
+    directed_contest_setup(0);
+
+    // Set the turn with a bulk contest
+    bulk_contest(name, winner);
+
+    for (int round = 0; round < 2; round++) begin
+      // Latency class on the side whose turn it is, bulk on the other
+      latency_side = !winner;
+      offer_pair(!latency_side, latency_side, name);
+      return_acquire_credits(1);
+      wait_acquire_flits(10, write_flit, read_flit);
+      check(read_flit == latency_side && write_flit == !latency_side, $sformatf(
+            "%s: round %0d, the latency-class acquire takes the last credit", name, round));
+      expect_no_acquire(4, {name, ": the bulk acquire waits with no credit left"});
+
+      // Bulk on both sides: the turn is still with the latency side
+      free_key(latency_side, key);
+      offer_acquire(latency_side, key, 0);
+      wait_accepted(latency_side, {name, ": second acquire accepted"});
+      repeat (2) one_cycle();
+      return_acquire_credits(1);
+      wait_acquire_flits(10, write_flit, read_flit);
+      check(read_flit == latency_side && write_flit == !latency_side, $sformatf(
+            "%s: round %0d, the mixed contest leaves the turn where it was", name, round));
+      winner = latency_side;
+      return_acquire_credits(1);
+      wait_acquire_flits(10, write_flit, read_flit);
+      check(read_flit == !latency_side && write_flit == latency_side, {
+            name, ": the waiting bulk acquire takes the next credit"});
+    end
+    hold_acq = 0;
+  endtask
+
+  // CREDIT_RESERVE 2 and three credits: a latency-class acquire of one side
+  // and a bulk acquire of the other. The bulk acquire counts the
+  // latency-class send of the same cycle and waits. In the next cycle both
+  // sides offer latency-class acquires, and both leave on the two credits
+  // left.
+  task automatic directed_mixed_reserve(input bit latency_side);
+    string name;
+    bit    write_flit;
+    bit    read_flit;
+    int    key;
+    int    late_key;
+    name = "mixed-class contest above a reserve of 2, latency class on the write side";
+    if (latency_side) begin
+      name = "mixed-class contest above a reserve of 2, latency class on the read side";
+    end
+    $display("%s: directed, %s", NAME, name);
+    directed_contest_setup(2);
+
+    // Two latency-class acquires on one side, a bulk acquire on the other
+    repeat (2) begin
+      free_key(latency_side, key);
+      offer_acquire(latency_side, key, 1);
+      wait_accepted(latency_side, {name, ": latency-class acquire accepted"});
+    end
+    free_key(!latency_side, key);
+    offer_acquire(!latency_side, key, 0);
+    wait_accepted(!latency_side, {name, ": bulk acquire accepted"});
+    repeat (2) one_cycle();
+
+    // Return three credits, and a latency-class acquire on the bulk side
+    // while they arrive
+    return_acquire_credits(3);
+    one_cycle();
+    free_key(!latency_side, late_key);
+    offer_acquire(!latency_side, late_key, 1);
+    one_cycle();
+    check(!(latency_side ? wacq_present : racq_present), {
+          name, ": late latency-class acquire accepted with the credits"});
+
+    acquire_cycle(write_flit, read_flit);
+    check(read_flit == latency_side && write_flit == !latency_side, {
+          name, ": the latency-class acquire leaves and the bulk one leaves the reserve"});
+    acquire_cycle(write_flit, read_flit);
+    check(write_flit && read_flit, {
+          name, ": both latency-class acquires leave on the two credits left"});
+    expect_no_acquire(4, {name, ": the bulk acquire waits for credits beyond the reserve"});
+
+    // Credits beyond the reserve release the bulk acquire
+    return_acquire_credits(3);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check(read_flit == !latency_side && write_flit == latency_side, {
+          name, ": the bulk acquire leaves above the reserve"});
+    hold_acq = 0;
+  endtask
+
+  // One side holds the turn after lead bulk contests, and two of its bulk
+  // acquires are retried. The other side queues three bulk acquires. Credits
+  // 2, 1 and 1 in consecutive cycles: both sides send, then the other side
+  // sends alone while the second resend waits out the 2-cycle limit, then
+  // both wait with one credit and the side with the turn must send.
+  task automatic directed_turn_held_resend(input int lead);
+    string name;
+    bit    winner;
+    bit    preferred;
+    bit    write_flit;
+    bit    read_flit;
+    bit    flits      [3] [2];
+    int    retried    [2];
+    int    key;
+    int    start;
+    int    first;
+    name = $sformatf("acquire turn over a held-back resend, after %0d bulk contests", lead);
+    $display("%s: directed, %s", NAME, name);
+    directed_contest_setup(0);
+
+    // Give the turn to one side
+    for (int n = 0; n < lead; n++) bulk_contest(name, winner);
+    preferred = !winner;
+
+    // Send two acquires of that side and have both retried
+    foreach (retried[n]) begin
+      free_key(preferred, key);
+      retried[n] = key;
+      retry_once[key] = 1;
+      offer_acquire(preferred, key, 0);
+      wait_accepted(preferred, {name, ": acquire to retry accepted"});
+    end
+    repeat (2) one_cycle();
+    return_acquire_credits(2);
+    start = cycle;
+    while (!(h_state[retried[0]] == H_RETRY && h_state[retried[1]] == H_RETRY) &&
+           cycle < start + 30) begin
+      one_cycle();
+    end
+    check(h_state[retried[0]] == H_RETRY && h_state[retried[1]] == H_RETRY, {
+          name, ": both acquires retried"});
+
+    // Queue three bulk acquires on the other side, the third left presented
+    for (int n = 0; n < 3; n++) begin
+      free_key(winner, key);
+      offer_acquire(winner, key, 0);
+      if (n < 2) wait_accepted(winner, {name, ": bulk acquire accepted"});
+    end
+
+    // Wait out the backoff of both retries
+    while (cycle < h_retry_cycle[retried[1]] + int'(backoff) + 10) one_cycle();
+    check(winner ? racq_present : wacq_present, {name, ": third bulk acquire waits for room"});
+
+    // Return 2, 1 and 1 credits in consecutive cycles
+    return_acquire_credits(2);
+    paced_interval = 1;
+    first = -1;
+    start = cycle;
+    while (cycle < start + 12) begin
+      acquire_cycle(write_flit, read_flit);
+      if (cycle == start + 3) paced_at = -1;
+      if (first < 0 && (write_flit || read_flit)) first = cycle;
+      if (first >= 0 && cycle - first < 3) begin
+        flits[cycle-first][0] = write_flit;
+        flits[cycle-first][1] = read_flit;
+        if (cycle == first + 1) begin
+          check(h_state[retried[0]] == H_RETRY || h_state[retried[1]] == H_RETRY, {
+                name, ": a resend is due while the other side sends alone"});
+        end
+      end else if (first >= 0) begin
+        check(!write_flit && !read_flit, {name, ": no acquire leaves without a credit"});
+      end
+    end
+    check(first >= 0 && flits[0][0] && flits[0][1], {name, ": both sides send on two credits"});
+    check(first >= 0 && flits[1][winner] && !flits[1][preferred], {
+          name, ": the other side sends alone while the resend is held back"});
+    check(first >= 0 && flits[2][preferred] && !flits[2][winner], {
+          name, ": the side with the held-back resend keeps its turn"});
+
+    // Let the last bulk acquire go
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
+          name, ": the last bulk acquire leaves"});
+    hold_acq = 0;
+  endtask
+
+  // One side holds the turn, and its next acquire reuses a transaction whose
+  // CompAck has no credit. The other side sends alone on one credit. Once the
+  // CompAck has left, both wait with one credit and the held side must send.
+  task automatic directed_turn_owed_ack();
+    string name;
+    bit    winner;
+    bit    preferred;
+    bit    write_flit;
+    bit    read_flit;
+    int    key;
+    int    held_key;
+    int    start;
+    name = "acquire turn over an acquire held by its CompAck";
+    $display("%s: directed, %s", NAME, name);
+    directed_contest_setup(0);
+    hold_ack = 1;
+
+    // Give the turn to one side, whose acquire is granted and owes its CompAck
+    bulk_contest(name, winner);
+    preferred = !winner;
+    held_key = preferred ? racq_key : wacq_key;
+    start = cycle;
+    while (!(tr_state[held_key] == T_HOLD && ack_expected[held_key]) && cycle < start + 30) begin
+      one_cycle();
+    end
+    check(tr_state[held_key] == T_HOLD && ack_expected[held_key], {
+          name, ": acquire granted, CompAck owed"});
+
+    // Acquire the transaction again behind its CompAck
+    hand_over(held_key, 0);
+    offer_acquire(preferred, held_key, 0);
+    repeat (4) one_cycle();
+    check(preferred ? racq_present : wacq_present, {name, ": acquire waits for its CompAck"});
+
+    // The other side sends alone on one credit
+    free_key(winner, key);
+    offer_acquire(winner, key, 0);
+    wait_accepted(winner, {name, ": bulk acquire accepted"});
+    repeat (2) one_cycle();
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
+          name, ": the other side sends alone"});
+    check(preferred ? racq_present : wacq_present, {name, ": acquire still waits for its CompAck"});
+
+    // Let the CompAck leave and queue another bulk acquire on the other side
+    free_key(winner, key);
+    offer_acquire(winner, key, 0);
+    wait_accepted(winner, {name, ": second bulk acquire accepted"});
+    hold_ack = 0;
+    wait_accepted(preferred, {name, ": acquire accepted after its CompAck"});
+    repeat (2) one_cycle();
+
+    // One credit: the side that waited for its CompAck sends
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check((preferred ? read_flit : write_flit) && !(preferred ? write_flit : read_flit), {
+          name, ": the side held by its CompAck keeps its turn"});
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
+          name, ": the other side takes the next credit"});
+    hold_acq = 0;
+  endtask
+
   task automatic one_cycle();
     @(negedge clk);
     cycle++;
@@ -2182,6 +2568,28 @@ module tb_fabric_if_bench #(
         apply_reset(4, 0);
         directed_acquire_turns(TURN_INTERVALS[i], c);
       end
+    end
+
+    // Directed: mixed-class contests, and turns kept by a slot that cannot send
+    begin
+      logic [               3:0] reserve_saved;
+      logic [`TCB_BACKOFF_W-1:0] backoff_saved;
+      reserve_saved = credit_reserve;
+      backoff_saved = backoff;
+      apply_reset(4, 0);
+      directed_mixed_last_credit();
+      for (int side = 0; side < 2; side++) begin
+        apply_reset(4, 0);
+        directed_mixed_reserve(side[0]);
+      end
+      for (int lead = 1; lead <= 2; lead++) begin
+        apply_reset(4, 0);
+        directed_turn_held_resend(lead);
+      end
+      apply_reset(4, 0);
+      directed_turn_owed_ack();
+      credit_reserve = reserve_saved;
+      backoff = backoff_saved;
     end
 
     // Directed: both sides at full rate, which needs more trackers than the
