@@ -2347,6 +2347,18 @@ module tb_fabric_if_bench #(
     check(h_state[retried[0]] == H_RETRY && h_state[retried[1]] == H_RETRY, {
           name, ": both acquires retried"});
 
+    // Send one bulk acquire of the other side alone, so that the lone sends
+    // since the last contest are odd in number and a turn passed by every
+    // lone send would show
+    free_key(winner, key);
+    offer_acquire(winner, key, 0);
+    wait_accepted(winner, {name, ": bulk acquire accepted"});
+    repeat (2) one_cycle();
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
+          name, ": the other side sends alone"});
+
     // Queue three bulk acquires on the other side, the third left presented
     for (int n = 0; n < 3; n++) begin
       free_key(winner, key);
@@ -2426,16 +2438,19 @@ module tb_fabric_if_bench #(
     repeat (4) one_cycle();
     check(preferred ? racq_present : wacq_present, {name, ": acquire waits for its CompAck"});
 
-    // The other side sends alone on one credit
-    free_key(winner, key);
-    offer_acquire(winner, key, 0);
-    wait_accepted(winner, {name, ": bulk acquire accepted"});
-    repeat (2) one_cycle();
-    return_acquire_credits(1);
-    wait_acquire_flits(10, write_flit, read_flit);
-    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
-          name, ": the other side sends alone"});
-    check(preferred ? racq_present : wacq_present, {name, ": acquire still waits for its CompAck"});
+    // The other side sends alone on one credit, twice, so that the turn
+    // would come back if every lone send passed it
+    repeat (2) begin
+      free_key(winner, key);
+      offer_acquire(winner, key, 0);
+      wait_accepted(winner, {name, ": bulk acquire accepted"});
+      repeat (2) one_cycle();
+      return_acquire_credits(1);
+      wait_acquire_flits(10, write_flit, read_flit);
+      check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
+            name, ": the other side sends alone"});
+      check(preferred ? racq_present : wacq_present, {name, ": acquire still held"});
+    end
 
     // Let the CompAck leave and queue another bulk acquire on the other side
     free_key(winner, key);
