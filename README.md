@@ -65,7 +65,10 @@ only combinational path from an input to an output.
 The bridge is far past the 40,000 cells that the OpenROAD flow takes in one
 piece, so `make pnr` lays it out unit by unit at the layout size, from one
 configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
-A unit laid out with a hardened block also reads the block's configuration in
+Each unit port takes its delay from a table of boundary times
+(`syn/port_boundaries.tcl`), which `make budgets` derives from the
+whole-design timing so that the driver's and the receiver's budgets of every
+boundary add up to one period. A unit laid out with a hardened block also reads the block's configuration in
 `syn/pnr/<block>/`.
 
 ## Features
@@ -144,6 +147,7 @@ synthesis, layout and gate-level targets.
 | `make top-selftest` | the top-level tests against a behavioural bridge with planted faults that must fail |
 | `make synth [SYN_SIZE=layout]` | Yosys and OpenSTA on the whole release (or layout) build |
 | `make synth-units`, `make synth-area` | single units, and the cells of each sub-module |
+| `make budgets` | the unit port budgets from the whole-design timing at the layout size, then each unit alone against them |
 | `make pnr [PNR_UNIT=<unit>]` | each unit through the OpenROAD flow, checked at both corners and simulated from X |
 | `make gate-x` | the gate-level X check on every unit netlist of the layout synthesis |
 | `make gate-unit-tb U=<unit>` | a unit testbench on the unit's netlist |
