@@ -419,8 +419,80 @@ into global routing. The write tracker has not been laid out.
 Layout results
 --------------
 
-The units below were laid out with ``make pnr PNR_UNIT=<unit>`` from the
-release RTL of each unit, on an 8-core machine. The snoop handler, progress
+The units below were laid out with the port budgets of `Port budgets`_, one at
+a time with ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23. The CSR block
+was run with the first budget table, which shared the slack of a boundary in
+proportion to the delay on each side and had no placement allowance, and the
+other units with the committed table.
+
+.. list-table:: Layout at 32/32 trackers, 2.22 ns, with composed port budgets
+   :header-rows: 1
+   :widths: 16 11 11 14 12 8 9 9 10
+
+   * - Unit
+     - Cells
+     - Area
+     - Setup WC / BC
+     - Hold WC / BC
+     - Router DRC
+     - Flow time
+     - Peak memory
+     - Netlist from X
+   * - ``tcb_snoop``
+     - 537
+     - 89.7 um²
+     - +142.0 / +172.6 ps
+     - +8.9 / +16.2 ps
+     - 0
+     - 4 min
+     - 1.5 GB
+     - own and shared testbench pass
+   * - ``tcb_fabric_if``
+     - 33,964 and 2 macros
+     - 5,070.5 um²
+     - -35.7 / +46.0 ps
+     - +6.7 / +5.9 ps
+     - 0
+     - 58 min
+     - 13.1 GB
+     - shared testbench passes
+   * - ``tcb_csr``
+     - 19,897
+     - 2,471.3 um²
+     - -170.6 / +6.6 ps
+     - +46.9 / +30.5 ps
+     - 0
+     - 38 min
+     - 8.2 GB
+     - not run
+   * - ``tcb_rd_tracker``
+     - 29,817
+     - 3,846.8 um²
+     - -56.2 / +98.5 ps
+     - +33.9 / +23.5 ps
+     - 0
+     - 42 min
+     - 11.4 GB
+     - shared testbench passes
+
+The fabric interface and the read tracker miss at WC on paths that pass
+through the unit without a register, whose budget gives the unit only its
+delay before placement plus 2 ps, with no placement allowance. In the fabric
+interface they run from the line buffer's release-read ready
+(``m_relrd_ready``) through the release slots to ``s_rrel_ready`` (-35.7 ps)
+and ``s_wrel_ready`` (-25.7 ps), and in the read tracker from the QoS
+arbiter's pick (``acq_pick_idx``) to ``acq_pick_ready`` (-56.2 ps). Every
+other path of both units meets its budget. The ingress run was stopped in
+synthesis, and the other units have not been laid out with these budgets. The CSR block misses on the ring context read-back from the
+ordering engine (``ctx_rd_base`` and ``ctx_rd_size_log2`` into the PRDATA
+register), which the first table left about 190 ps for three gates and the
+wire across the block. That shortfall led to the placement allowance, and the
+CSR block has not been laid out again since.
+
+Before these budgets, every unit but the write tracker was laid out with 30%
+of the period as the delay of every port, budgets that do not add up to one
+period across a boundary, so those runs are not sign-off. They are listed
+below as run, from the RTL of their date, on an 8-core machine. The snoop handler, progress
 monitor, atomic unit and CSR block were run with ``NUM_CORES=3`` under a load
 average of 15 to 30, and the other units with ``NUM_CORES=8``, mostly two at a
 time (the QoS arbiter with the fabric interface, the ingress with the R return

@@ -115,8 +115,8 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
 | Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +128.7 ps, 911,080 cells, no port-to-port path, on earlier RTL (see Known issues) | `make synth` |
 | Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +174.8 ps, 385,097 cells, no port-to-port path, on earlier RTL | `make synth SYN_SIZE=layout` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: 11 of 13 units pass (all but the ordering engine and the write tracker), with the worst setup slack +1.8 ps (CSR block, WC) and the worst hold slack +0.3 ps (conflict CAM, WC) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, on earlier RTL, and the routed netlist of every laid-out unit | `make gate-x`, `make pnr` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with port budgets that add up to one period, 1 of 13 units passes (snoop handler, +142.0 ps setup and +8.9 ps hold at WC). The fabric interface (-35.7 ps), the read tracker (-56.2 ps) and the CSR block (-170.6 ps, earlier table) miss WC setup, and 9 units have not been run with them (2026-12-23) | `make pnr` |
+| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, on earlier RTL, and the routed netlists of the snoop handler, fabric interface and read tracker of this RTL | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis, on earlier RTL | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
@@ -169,8 +169,10 @@ synthesis, layout and gate-level targets run outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. No test is listed there now.
 
-- `make synth`, `make gate-x` and `make gate-test` were last run on the RTL before four late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over, the write entry's error rule for a late timeout and the read fence taken in ingress), because each needs the machine to itself, so their figures above come from that RTL.
-- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
+- `make synth`, `make gate-x` and `make gate-test` were last run on the RTL before six late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over, the write entry's error rule for a late timeout, the read fence taken in ingress, and the acquire and release turns), because each needs the machine to itself, so their figures above come from that RTL.
+- Only the snoop handler passes `make pnr` with the composed port budgets. The fabric interface misses WC setup by -35.7 ps on `m_relrd_ready` to `s_rrel_ready`, and the read tracker by -56.2 ps on `acq_pick_idx` to `acq_pick_ready`, because the budget of a path through a unit without a register has no placement allowance. The CSR block missed by -170.6 ps on the ring context read-back with the first budget table, which had no placement allowance, and has not been run again. The ingress run was stopped in synthesis, and the other eight units have not been laid out with these budgets. Their earlier passes used 30% of the period at every port, which does not add up to one period across a boundary.
+- `make budgets` fails on the CSR block, which timed alone with its budgets before placement has -122.4 ps from `m_ctx_wr_ignored` to `CNT_ERRORS`, because the ordering engine drives that flag without a register from a write allocation and the counter's adder follows it.
+- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
 - The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
 - The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
 - `qos_latency_bulk_backpressure` took 152 cycles to B at seed 692295908, because its home also withholds acquire credits, which the bound does not cover (95 cycles counting only cycles with a free acquire credit).
@@ -189,7 +191,7 @@ and reported by `make test` without failing it. No test is listed there now.
 - The burst table takes about 31% more cells (46,543 against 35,655 at 128 entries, mapped alone), because it picks B round robin by ID.
 - `make synth` sizes the outputs of each unit for a fixed load of 3.9 fF, because every unit is mapped in its own process.
 - The design is about 0.9 million cells at 128/128 trackers against the 250,000 planned, mostly in the tracker arrays, the ordering engine and the conflict CAM.
-- Under heavy load `unit_ingress`, `unit_order` and `mixed_traffic` can exceed their wall-clock limits, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
+- Under heavy load `unit_ingress`, `unit_order`, `mixed_traffic` and `compack_rules` (118.8 s against 120 s once, beside other jobs) can exceed their wall-clock limits, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
 - `make regress` at 100 seeds was not completed on this RTL. Its first 1,645 runs (28 or 29 fresh seeds of each of the 58 randomized tests) were made, because the run was stopped for CI, and the two that failed (a CompAck count and the reference model's NsComp matching, both testbench faults) are in the list and pass.
 - CI runs every unit testbench at seed 1 only, because each build runs once per list. Seeds 1 to 20 passed on both R return builds of this RTL, and the other builds passed them on earlier RTL and were not run again.
 - `tcb_wr_order_inv_chk` is checked only by the proofs, because the invariant checkers are left out of the top-level build, where their scans over every pair of trackers made runs about five times slower.
@@ -210,3 +212,6 @@ and reported by `make test` without failing it. No test is listed there now.
 - The gate-level X check is narrower than fully random traffic, because it keeps its random stretch within six interface rules and excludes payload outputs while their valid is low.
 - The line buffer's two write array data outputs are excluded from the X check in every cycle, because random reads reach words that were never written.
 - The mutant shares are those of each unit's first draw (the ingress has grown from 330 to 574 statement lines since), because the table is drawn once and later draws only add rows.
+- `read_no_fence_snooped` may meet a read whose copy was already dropped by CleanEvict, so it checks the outcomes at the pins (no replay, one ReadShared, R on time with the data from before the store) and prints whether the snoop met the copy, rather than requiring it.
+- The release and CompAck slots' turns are checked by assertions and the fabric interface testbench only, because no top-level test builds a contested release or CompAck credit at the pins.
+- A read whose count of older AWs never reaches zero would be found only by the testbench's watchdog, because the ingress checker has no liveness assertion for it.
