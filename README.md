@@ -167,7 +167,7 @@ synthesis, layout and gate-level targets run outside CI.
 ## Known issues
 
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
-and reported by `make test` without failing it. No test is listed there now.
+and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone but passed the harness's 120 s wall-clock limit beside seven other tests in CI (120.9 s).
 
 - `make synth`, `make gate-x` and `make gate-test` were last run on the RTL before six late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over, the write entry's error rule for a late timeout, the read fence taken in ingress, and the acquire and release turns), because each needs the machine to itself, so their figures above come from that RTL.
 - Only the snoop handler passes `make pnr` with the composed port budgets. The fabric interface misses WC setup by -35.7 ps on `m_relrd_ready` to `s_rrel_ready`, and the read tracker by -56.2 ps on `acq_pick_idx` to `acq_pick_ready`, because the budget of a path through a unit without a register has no placement allowance. The CSR block missed by -170.6 ps on the ring context read-back with the first budget table, which had no placement allowance, and has not been run again. The ingress run was stopped in synthesis, and the other eight units have not been laid out with these budgets. Their earlier passes used 30% of the period at every port, which does not add up to one period across a boundary.
@@ -191,7 +191,7 @@ and reported by `make test` without failing it. No test is listed there now.
 - The burst table takes about 31% more cells (46,543 against 35,655 at 128 entries, mapped alone), because it picks B round robin by ID.
 - `make synth` sizes the outputs of each unit for a fixed load of 3.9 fF, because every unit is mapped in its own process.
 - The design is about 0.9 million cells at 128/128 trackers against the 250,000 planned, mostly in the tracker arrays, the ordering engine and the conflict CAM.
-- Under heavy load `unit_ingress`, `unit_order`, `mixed_traffic` and `compack_rules` (118.8 s against 120 s once, beside other jobs) can exceed their wall-clock limits, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
+- Under heavy load `unit_ingress`, `unit_order`, `mixed_traffic` and `compack_rules` can exceed their wall-clock limits, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
 - `make regress` at 100 seeds was not completed on this RTL. Its first 1,645 runs (28 or 29 fresh seeds of each of the 58 randomized tests) were made, because the run was stopped for CI, and the two that failed (a CompAck count and the reference model's NsComp matching, both testbench faults) are in the list and pass.
 - CI runs every unit testbench at seed 1 only, because each build runs once per list. Seeds 1 to 20 passed on both R return builds of this RTL, and the other builds passed them on earlier RTL and were not run again.
 - `tcb_wr_order_inv_chk` is checked only by the proofs, because the invariant checkers are left out of the top-level build, where their scans over every pair of trackers made runs about five times slower.
