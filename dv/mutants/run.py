@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -18,6 +19,9 @@ TABLE = HERE / "table.tsv"
 COLUMNS = ["id", "unit", "class", "file", "line", "test", "operator", "old", "new", "waiver"]
 MAX_WAIVERS = 2
 VERDICT = re.compile(r"FAIL|watchdog|Assertion|%Error|%Fatal")
+# Memory to allow for one testbench build. The fabric interface bench took 2.5 GB in
+# Verilator alone, and eight builds at once ran a 24 GiB machine out of memory.
+BUILD_GIB = 5
 
 
 def read_table(table):
@@ -43,22 +47,36 @@ def locate(row, tree):
     return "".join(lines), moved
 
 
-# Build and run one unit testbench in a copy with the unit target of the Makefile
-def run_test(work, bench, flist, args):
-    command = ["make", "--no-print-directory", "-f", str(ROOT / "Makefile"), "unit", "U=" + bench,
+# Build and then run one unit testbench in a copy with the unit targets of the Makefile.
+# Builds take one of the build slots, so that parallel builds fit in memory, and the
+# timeout counts from the start of the build.
+def run_test(work, bench, flist, args, build_slots):
+    command = ["make", "--no-print-directory", "-f", str(ROOT / "Makefile"), "U=" + bench,
                "F=" + flist, "BUILD=obj", "JOBS=%d" % args.build_jobs, "COPT=" + args.copt,
                "PLUSARGS=+stop_on_fail"]
     binary = work / "obj/unit" / ("%s_%s" % (bench, flist.rsplit(".", 1)[0])) / ("tb_" + bench)
-    start = time.time()
-    proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=args.timeout)
-        outcome = "passed" if proc.returncode == 0 else "failed"
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        output, _ = proc.communicate()
-        outcome = "time-out"
+    output = ""
+    outcome = "passed"
+    with build_slots:
+        start = time.time()
+        for target in ("unit-build", "unit-run"):
+            if target == "unit-run":
+                build_slots.release()
+            proc = subprocess.Popen(command + [target], cwd=work, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
+            try:
+                part, _ = proc.communicate(timeout=max(1.0, args.timeout - (time.time() - start)))
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                part, _ = proc.communicate()
+                outcome = "time-out"
+            output += part
+            if target == "unit-run":
+                build_slots.acquire()
+            if outcome == "time-out" or proc.returncode != 0:
+                if outcome != "time-out":
+                    outcome = "failed"
+                break
     if not binary.exists():
         outcome = "time-out" if outcome == "time-out" else "build error"
     build_log = pathlib.Path(str(binary.parent) + ".build.log")
@@ -69,6 +87,16 @@ def run_test(work, bench, flist, args):
         detail = "after %d s, in the %s" % (args.timeout, "run" if binary.exists() else "build")
     shutil.rmtree(work / "obj", ignore_errors=True)
     return outcome, time.time() - start, detail, log
+
+
+# Builds that fit in the memory of this machine at once, at least one
+def build_slot_count(jobs):
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith("MemTotal:"):
+                total_gib = int(line.split()[1]) / (1024 * 1024)
+                return max(1, min(jobs, int(total_gib // BUILD_GIB)))
+    return 1
 
 
 # Settle a survivor by its equivalence proof
@@ -159,7 +187,10 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     os.environ.setdefault("CCACHE_DIR", str(build.parent / "ccache"))
     tree = snapshot(build)
-    print("mutants: %d rows, %d jobs, sources copied to %s" % (len(rows), args.jobs, tree), flush=True)
+    slots = build_slot_count(args.jobs)
+    build_slots = threading.Semaphore(slots)
+    print("mutants: %d rows, %d jobs, %d builds at once, sources copied to %s" %
+          (len(rows), args.jobs, slots, tree), flush=True)
     counts = {}
     failures = []
     if len(waivers) > MAX_WAIVERS:
@@ -172,7 +203,7 @@ def main():
         if source is not None:
             (work / source[0]).write_text(source[1])
         bench, flist = test.split()
-        outcome, seconds, detail, log = run_test(work, bench, flist, args)
+        outcome, seconds, detail, log = run_test(work, bench, flist, args, build_slots)
         (build / (name + ".log")).write_text(log)
         return outcome, seconds, detail
 
