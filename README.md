@@ -108,8 +108,8 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 | Snoop answer under any request backpressure | 8 cycles | 7 cycles, and proved at 4 trackers (k-induction, unbounded) | `make test` (`top_snoop_bound*`), `make formal` |
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Unit and top-level tests | every test passes | 138 passed (22 unit testbench builds, 116 top-level runs of 97 tests), none listed as known | `make test COVERAGE=1` |
-| Coverage | 90% of lines and branches, every cover point | line 100.0% (406 of 406), branch 100.0% (812 of 812), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
+| Unit and top-level tests | every test passes | 140 passed (22 unit testbench builds, 118 of the 119 top-level runs of 100 tests), and `compack_rules` passed the wall-clock limit and is listed as known (see Known issues) | `make test COVERAGE=1` |
+| Coverage | 90% of lines and branches, every cover point | line 100.0% (411 of 411), branch 100.0% (830 of 830), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
@@ -139,7 +139,7 @@ synthesis, layout and gate-level targets.
 | `make test [COVERAGE=1]` | every unit testbench and top-level test, `TEST_JOBS` at a time, with `COVERAGE=1` on instrumented builds |
 | `make coverage` | merges the coverage data and fails below 90% line or branch coverage or on an unhit cover point |
 | `make formal` | the SymbiYosys proofs at the formal build's sizes |
-| `make mutants` | every row of the mutant table against its unit testbench, `MUTANT_JOBS` at a time |
+| `make mutants` | every row of the mutant table against its unit testbench, `MUTANT_JOBS` at a time, with as many builds at once as fit in memory |
 | `make closure` | `make test COVERAGE=1`, `make coverage` and `make mutants` in turn |
 | `make regress SEEDS=<n>` | every randomized top-level test at `n` fresh seeds, with the rerun command of each failing seed |
 | `make model` | the rumur protocol models |
@@ -155,14 +155,14 @@ synthesis, layout and gate-level targets.
 
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants` (the whole mutant table),
-with every job count taken from `nproc`. On 2026-12-22, on an 8-core machine
-with nothing else running, its steps took 1,347 s in all: lint 64 s, elab
-47 s, tests 620 s, coverage 2 s, formal 63 s and mutants 551 s. That run
-stopped at coverage on a stale exclusion, so coverage was run again in its
-build after the fix, followed there by formal and mutants. The two-core
-time, 3,528 s under `taskset -c 0,1`, is from an earlier tree with 28 fewer
-test runs and was not measured again. `make regress`, `make model` and the
-synthesis, layout and gate-level targets run outside CI.
+with every job count taken from `nproc`. On 2026-12-23, on an 8-core machine
+with nothing else running, it passed in 2,834 s: lint 62 s, elab 43 s, tests
+1,005 s, coverage 2 s, formal 107 s and mutants 1,615 s. The mutant builds
+share the machine's memory, four at a time there, and the fabric interface
+testbench alone ran 608 s unmutated. The two-core time was not measured on
+this tree (3,528 s on an earlier tree with 31 fewer test runs). `make
+regress`, `make model` and the synthesis, layout and gate-level targets run
+outside CI.
 
 ## Known issues
 
@@ -215,3 +215,4 @@ and reported by `make test` without failing it. One test is listed there: `compa
 - `read_no_fence_snooped` may meet a read whose copy was already dropped by CleanEvict, so it checks the outcomes at the pins (no replay, one ReadShared, R on time with the data from before the store) and prints whether the snoop met the copy, rather than requiring it.
 - The release and CompAck slots' turns are checked by assertions and the fabric interface testbench only, because no top-level test builds a contested release or CompAck credit at the pins.
 - A read whose count of older AWs never reaches zero would be found only by the testbench's watchdog, because the ingress checker has no liveness assertion for it.
+- A two-core CI run may come near the two-hour aim, because on this tree the 8-core run took 2,834 s against 1,347 s before, mostly in the mutant table's fabric interface builds and runs, and the two-core time was not measured.
