@@ -2097,6 +2097,16 @@ module tb_fabric_if_bench #(
     while (!write_flit && !read_flit && cycle < start + limit) acquire_cycle(write_flit, read_flit);
   endtask
 
+  // Return one acquire credit and expect one acquire flit, from the given side alone
+  // (1 for the read side)
+  task automatic expect_lone_acquire(input bit read_side, input string what);
+    bit write_flit;
+    bit read_flit;
+    return_acquire_credits(1);
+    wait_acquire_flits(10, write_flit, read_flit);
+    check((read_side ? read_flit : write_flit) && !(read_side ? write_flit : read_flit), what);
+  endtask
+
   // Run cycles in which no acquire may leave
   task automatic expect_no_acquire(input int count, input string what);
     bit write_flit;
@@ -2354,10 +2364,7 @@ module tb_fabric_if_bench #(
     offer_acquire(winner, key, 0);
     wait_accepted(winner, {name, ": bulk acquire accepted"});
     repeat (2) one_cycle();
-    return_acquire_credits(1);
-    wait_acquire_flits(10, write_flit, read_flit);
-    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
-          name, ": the other side sends alone"});
+    expect_lone_acquire(winner, {name, ": the other side sends alone"});
 
     // Queue three bulk acquires on the other side, the third left presented
     for (int n = 0; n < 3; n++) begin
@@ -2397,10 +2404,7 @@ module tb_fabric_if_bench #(
           name, ": the side with the held-back resend keeps its turn"});
 
     // Let the last bulk acquire go
-    return_acquire_credits(1);
-    wait_acquire_flits(10, write_flit, read_flit);
-    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
-          name, ": the last bulk acquire leaves"});
+    expect_lone_acquire(winner, {name, ": the last bulk acquire leaves"});
     hold_acq = 0;
   endtask
 
@@ -2411,8 +2415,6 @@ module tb_fabric_if_bench #(
     string name;
     bit    winner;
     bit    preferred;
-    bit    write_flit;
-    bit    read_flit;
     int    key;
     int    held_key;
     int    start;
@@ -2445,10 +2447,7 @@ module tb_fabric_if_bench #(
       offer_acquire(winner, key, 0);
       wait_accepted(winner, {name, ": bulk acquire accepted"});
       repeat (2) one_cycle();
-      return_acquire_credits(1);
-      wait_acquire_flits(10, write_flit, read_flit);
-      check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
-            name, ": the other side sends alone"});
+      expect_lone_acquire(winner, {name, ": the other side sends alone"});
       check(preferred ? racq_present : wacq_present, {name, ": acquire still held"});
     end
 
@@ -2461,14 +2460,8 @@ module tb_fabric_if_bench #(
     repeat (2) one_cycle();
 
     // One credit: the side that waited for its CompAck sends
-    return_acquire_credits(1);
-    wait_acquire_flits(10, write_flit, read_flit);
-    check((preferred ? read_flit : write_flit) && !(preferred ? write_flit : read_flit), {
-          name, ": the side held by its CompAck keeps its turn"});
-    return_acquire_credits(1);
-    wait_acquire_flits(10, write_flit, read_flit);
-    check((winner ? read_flit : write_flit) && !(winner ? write_flit : read_flit), {
-          name, ": the other side takes the next credit"});
+    expect_lone_acquire(preferred, {name, ": the side held by its CompAck keeps its turn"});
+    expect_lone_acquire(winner, {name, ": the other side takes the next credit"});
     hold_acq = 0;
   endtask
 
