@@ -55,28 +55,25 @@ def run_test(work, bench, flist, args, build_slots):
                "F=" + flist, "BUILD=obj", "JOBS=%d" % args.build_jobs, "COPT=" + args.copt,
                "PLUSARGS=+stop_on_fail"]
     binary = work / "obj/unit" / ("%s_%s" % (bench, flist.rsplit(".", 1)[0])) / ("tb_" + bench)
-    output = ""
-    outcome = "passed"
+
+    # Run one target of the unit within what is left of the timeout
+    def step(target, start):
+        proc = subprocess.Popen(command + [target], cwd=work, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        try:
+            output, _ = proc.communicate(timeout=max(1.0, args.timeout - (time.time() - start)))
+            return ("passed" if proc.returncode == 0 else "failed"), output
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            output, _ = proc.communicate()
+            return "time-out", output
+
     with build_slots:
         start = time.time()
-        for target in ("unit-build", "unit-run"):
-            if target == "unit-run":
-                build_slots.release()
-            proc = subprocess.Popen(command + [target], cwd=work, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
-            try:
-                part, _ = proc.communicate(timeout=max(1.0, args.timeout - (time.time() - start)))
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                part, _ = proc.communicate()
-                outcome = "time-out"
-            output += part
-            if target == "unit-run":
-                build_slots.acquire()
-            if outcome == "time-out" or proc.returncode != 0:
-                if outcome != "time-out":
-                    outcome = "failed"
-                break
+        outcome, output = step("unit-build", start)
+    if outcome == "passed":
+        outcome, part = step("unit-run", start)
+        output += part
     if not binary.exists():
         outcome = "time-out" if outcome == "time-out" else "build error"
     build_log = pathlib.Path(str(binary.parent) + ".build.log")
