@@ -195,7 +195,6 @@ foreach bit $bits {
   set boundary($unit,$port) [expr {$arrival + $share}]
   set arrival_at($unit,$port) $arrival
   set driver_share($unit,$port) $share
-  set input_slack($unit,$port) $slack
   incr timed
 }
 
