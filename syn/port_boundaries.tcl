@@ -5,7 +5,7 @@
 # boundary time in ps after the clock, or none where no timed path of the
 # bridge uses the port. Edit the generator, not this file.
 array set port_boundary {
-  {tcb_atomic:aret_idx[2]} 483
+  {tcb_atomic:aret_idx[2]} 457
   {tcb_atomic:aret_idx[1]} 510
   {tcb_atomic:aret_idx[0]} 498
   {tcb_atomic:ard_data[511]} 657
@@ -528,804 +528,804 @@ array set port_boundary {
   {tcb_atomic:aret_ready_vec[2]} 375
   {tcb_atomic:aret_ready_vec[1]} 375
   {tcb_atomic:aret_ready_vec[0]} 381
-  {tcb_atomic:aret_data[511]} 1569
-  {tcb_atomic:aret_data[510]} 1583
-  {tcb_atomic:aret_data[509]} 1607
-  {tcb_atomic:aret_data[508]} 1600
-  {tcb_atomic:aret_data[507]} 1607
-  {tcb_atomic:aret_data[506]} 1607
-  {tcb_atomic:aret_data[505]} 1600
-  {tcb_atomic:aret_data[504]} 1600
-  {tcb_atomic:aret_data[503]} 1600
-  {tcb_atomic:aret_data[502]} 1607
-  {tcb_atomic:aret_data[501]} 1607
-  {tcb_atomic:aret_data[500]} 1600
-  {tcb_atomic:aret_data[499]} 1600
-  {tcb_atomic:aret_data[498]} 1607
-  {tcb_atomic:aret_data[497]} 1600
-  {tcb_atomic:aret_data[496]} 1607
-  {tcb_atomic:aret_data[495]} 1600
-  {tcb_atomic:aret_data[494]} 1600
-  {tcb_atomic:aret_data[493]} 1600
-  {tcb_atomic:aret_data[492]} 1607
-  {tcb_atomic:aret_data[491]} 1600
-  {tcb_atomic:aret_data[490]} 1607
-  {tcb_atomic:aret_data[489]} 1600
-  {tcb_atomic:aret_data[488]} 1600
-  {tcb_atomic:aret_data[487]} 1600
-  {tcb_atomic:aret_data[486]} 1600
-  {tcb_atomic:aret_data[485]} 1607
-  {tcb_atomic:aret_data[484]} 1607
-  {tcb_atomic:aret_data[483]} 1607
-  {tcb_atomic:aret_data[482]} 1607
-  {tcb_atomic:aret_data[481]} 1600
-  {tcb_atomic:aret_data[480]} 1599
-  {tcb_atomic:aret_data[479]} 1606
-  {tcb_atomic:aret_data[478]} 1606
-  {tcb_atomic:aret_data[477]} 1606
-  {tcb_atomic:aret_data[476]} 1599
-  {tcb_atomic:aret_data[475]} 1606
-  {tcb_atomic:aret_data[474]} 1599
-  {tcb_atomic:aret_data[473]} 1599
-  {tcb_atomic:aret_data[472]} 1599
-  {tcb_atomic:aret_data[471]} 1606
-  {tcb_atomic:aret_data[470]} 1599
-  {tcb_atomic:aret_data[469]} 1606
-  {tcb_atomic:aret_data[468]} 1599
-  {tcb_atomic:aret_data[467]} 1606
-  {tcb_atomic:aret_data[466]} 1599
-  {tcb_atomic:aret_data[465]} 1599
-  {tcb_atomic:aret_data[464]} 1599
-  {tcb_atomic:aret_data[463]} 1606
-  {tcb_atomic:aret_data[462]} 1599
-  {tcb_atomic:aret_data[461]} 1606
-  {tcb_atomic:aret_data[460]} 1606
-  {tcb_atomic:aret_data[459]} 1606
-  {tcb_atomic:aret_data[458]} 1599
-  {tcb_atomic:aret_data[457]} 1599
-  {tcb_atomic:aret_data[456]} 1599
-  {tcb_atomic:aret_data[455]} 1599
-  {tcb_atomic:aret_data[454]} 1606
-  {tcb_atomic:aret_data[453]} 1599
-  {tcb_atomic:aret_data[452]} 1606
-  {tcb_atomic:aret_data[451]} 1599
-  {tcb_atomic:aret_data[450]} 1606
-  {tcb_atomic:aret_data[449]} 1599
-  {tcb_atomic:aret_data[448]} 1606
-  {tcb_atomic:aret_data[447]} 1606
-  {tcb_atomic:aret_data[446]} 1606
-  {tcb_atomic:aret_data[445]} 1599
-  {tcb_atomic:aret_data[444]} 1599
-  {tcb_atomic:aret_data[443]} 1599
-  {tcb_atomic:aret_data[442]} 1606
-  {tcb_atomic:aret_data[441]} 1599
-  {tcb_atomic:aret_data[440]} 1606
-  {tcb_atomic:aret_data[439]} 1599
-  {tcb_atomic:aret_data[438]} 1606
-  {tcb_atomic:aret_data[437]} 1606
-  {tcb_atomic:aret_data[436]} 1606
-  {tcb_atomic:aret_data[435]} 1599
-  {tcb_atomic:aret_data[434]} 1599
-  {tcb_atomic:aret_data[433]} 1599
-  {tcb_atomic:aret_data[432]} 1606
-  {tcb_atomic:aret_data[431]} 1606
-  {tcb_atomic:aret_data[430]} 1599
-  {tcb_atomic:aret_data[429]} 1599
-  {tcb_atomic:aret_data[428]} 1599
-  {tcb_atomic:aret_data[427]} 1606
-  {tcb_atomic:aret_data[426]} 1599
-  {tcb_atomic:aret_data[425]} 1599
-  {tcb_atomic:aret_data[424]} 1599
-  {tcb_atomic:aret_data[423]} 1606
-  {tcb_atomic:aret_data[422]} 1599
-  {tcb_atomic:aret_data[421]} 1606
-  {tcb_atomic:aret_data[420]} 1599
-  {tcb_atomic:aret_data[419]} 1606
-  {tcb_atomic:aret_data[418]} 1599
-  {tcb_atomic:aret_data[417]} 1599
-  {tcb_atomic:aret_data[416]} 1599
-  {tcb_atomic:aret_data[415]} 1606
-  {tcb_atomic:aret_data[414]} 1606
-  {tcb_atomic:aret_data[413]} 1606
-  {tcb_atomic:aret_data[412]} 1599
-  {tcb_atomic:aret_data[411]} 1599
-  {tcb_atomic:aret_data[410]} 1599
-  {tcb_atomic:aret_data[409]} 1599
-  {tcb_atomic:aret_data[408]} 1606
-  {tcb_atomic:aret_data[407]} 1599
-  {tcb_atomic:aret_data[406]} 1606
-  {tcb_atomic:aret_data[405]} 1599
-  {tcb_atomic:aret_data[404]} 1606
-  {tcb_atomic:aret_data[403]} 1599
-  {tcb_atomic:aret_data[402]} 1606
-  {tcb_atomic:aret_data[401]} 1599
-  {tcb_atomic:aret_data[400]} 1606
-  {tcb_atomic:aret_data[399]} 1599
-  {tcb_atomic:aret_data[398]} 1599
-  {tcb_atomic:aret_data[397]} 1606
-  {tcb_atomic:aret_data[396]} 1606
-  {tcb_atomic:aret_data[395]} 1599
-  {tcb_atomic:aret_data[394]} 1606
-  {tcb_atomic:aret_data[393]} 1599
-  {tcb_atomic:aret_data[392]} 1599
-  {tcb_atomic:aret_data[391]} 1606
-  {tcb_atomic:aret_data[390]} 1606
-  {tcb_atomic:aret_data[389]} 1599
-  {tcb_atomic:aret_data[388]} 1606
-  {tcb_atomic:aret_data[387]} 1599
-  {tcb_atomic:aret_data[386]} 1606
-  {tcb_atomic:aret_data[385]} 1599
-  {tcb_atomic:aret_data[384]} 1606
-  {tcb_atomic:aret_data[383]} 1599
-  {tcb_atomic:aret_data[382]} 1599
-  {tcb_atomic:aret_data[381]} 1599
-  {tcb_atomic:aret_data[380]} 1599
-  {tcb_atomic:aret_data[379]} 1606
-  {tcb_atomic:aret_data[378]} 1599
-  {tcb_atomic:aret_data[377]} 1599
-  {tcb_atomic:aret_data[376]} 1599
-  {tcb_atomic:aret_data[375]} 1606
-  {tcb_atomic:aret_data[374]} 1606
-  {tcb_atomic:aret_data[373]} 1606
-  {tcb_atomic:aret_data[372]} 1599
-  {tcb_atomic:aret_data[371]} 1606
-  {tcb_atomic:aret_data[370]} 1599
-  {tcb_atomic:aret_data[369]} 1599
-  {tcb_atomic:aret_data[368]} 1606
-  {tcb_atomic:aret_data[367]} 1606
-  {tcb_atomic:aret_data[366]} 1599
-  {tcb_atomic:aret_data[365]} 1606
-  {tcb_atomic:aret_data[364]} 1599
-  {tcb_atomic:aret_data[363]} 1606
-  {tcb_atomic:aret_data[362]} 1606
-  {tcb_atomic:aret_data[361]} 1599
-  {tcb_atomic:aret_data[360]} 1599
-  {tcb_atomic:aret_data[359]} 1599
-  {tcb_atomic:aret_data[358]} 1606
-  {tcb_atomic:aret_data[357]} 1606
-  {tcb_atomic:aret_data[356]} 1606
-  {tcb_atomic:aret_data[355]} 1606
-  {tcb_atomic:aret_data[354]} 1599
-  {tcb_atomic:aret_data[353]} 1599
-  {tcb_atomic:aret_data[352]} 1606
-  {tcb_atomic:aret_data[351]} 1606
-  {tcb_atomic:aret_data[350]} 1606
-  {tcb_atomic:aret_data[349]} 1606
-  {tcb_atomic:aret_data[348]} 1599
-  {tcb_atomic:aret_data[347]} 1599
-  {tcb_atomic:aret_data[346]} 1599
-  {tcb_atomic:aret_data[345]} 1599
-  {tcb_atomic:aret_data[344]} 1606
-  {tcb_atomic:aret_data[343]} 1599
-  {tcb_atomic:aret_data[342]} 1606
-  {tcb_atomic:aret_data[341]} 1599
-  {tcb_atomic:aret_data[340]} 1606
-  {tcb_atomic:aret_data[339]} 1599
-  {tcb_atomic:aret_data[338]} 1599
-  {tcb_atomic:aret_data[337]} 1599
-  {tcb_atomic:aret_data[336]} 1606
-  {tcb_atomic:aret_data[335]} 1599
-  {tcb_atomic:aret_data[334]} 1599
-  {tcb_atomic:aret_data[333]} 1606
-  {tcb_atomic:aret_data[332]} 1606
-  {tcb_atomic:aret_data[331]} 1599
-  {tcb_atomic:aret_data[330]} 1599
-  {tcb_atomic:aret_data[329]} 1599
-  {tcb_atomic:aret_data[328]} 1599
-  {tcb_atomic:aret_data[327]} 1606
-  {tcb_atomic:aret_data[326]} 1606
-  {tcb_atomic:aret_data[325]} 1606
-  {tcb_atomic:aret_data[324]} 1599
-  {tcb_atomic:aret_data[323]} 1599
-  {tcb_atomic:aret_data[322]} 1599
-  {tcb_atomic:aret_data[321]} 1599
-  {tcb_atomic:aret_data[320]} 1599
-  {tcb_atomic:aret_data[319]} 1606
-  {tcb_atomic:aret_data[318]} 1599
-  {tcb_atomic:aret_data[317]} 1606
-  {tcb_atomic:aret_data[316]} 1599
-  {tcb_atomic:aret_data[315]} 1606
-  {tcb_atomic:aret_data[314]} 1599
-  {tcb_atomic:aret_data[313]} 1599
-  {tcb_atomic:aret_data[312]} 1606
-  {tcb_atomic:aret_data[311]} 1606
-  {tcb_atomic:aret_data[310]} 1606
-  {tcb_atomic:aret_data[309]} 1606
-  {tcb_atomic:aret_data[308]} 1599
-  {tcb_atomic:aret_data[307]} 1599
-  {tcb_atomic:aret_data[306]} 1606
-  {tcb_atomic:aret_data[305]} 1599
-  {tcb_atomic:aret_data[304]} 1606
-  {tcb_atomic:aret_data[303]} 1599
-  {tcb_atomic:aret_data[302]} 1599
-  {tcb_atomic:aret_data[301]} 1599
-  {tcb_atomic:aret_data[300]} 1599
-  {tcb_atomic:aret_data[299]} 1606
-  {tcb_atomic:aret_data[298]} 1606
-  {tcb_atomic:aret_data[297]} 1599
-  {tcb_atomic:aret_data[296]} 1599
-  {tcb_atomic:aret_data[295]} 1599
-  {tcb_atomic:aret_data[294]} 1606
-  {tcb_atomic:aret_data[293]} 1606
-  {tcb_atomic:aret_data[292]} 1606
-  {tcb_atomic:aret_data[291]} 1599
-  {tcb_atomic:aret_data[290]} 1606
-  {tcb_atomic:aret_data[289]} 1599
-  {tcb_atomic:aret_data[288]} 1606
-  {tcb_atomic:aret_data[287]} 1606
-  {tcb_atomic:aret_data[286]} 1606
-  {tcb_atomic:aret_data[285]} 1599
-  {tcb_atomic:aret_data[284]} 1599
-  {tcb_atomic:aret_data[283]} 1599
-  {tcb_atomic:aret_data[282]} 1606
-  {tcb_atomic:aret_data[281]} 1599
-  {tcb_atomic:aret_data[280]} 1590
-  {tcb_atomic:aret_data[279]} 1597
-  {tcb_atomic:aret_data[278]} 1590
-  {tcb_atomic:aret_data[277]} 1597
-  {tcb_atomic:aret_data[276]} 1590
-  {tcb_atomic:aret_data[275]} 1597
-  {tcb_atomic:aret_data[274]} 1590
-  {tcb_atomic:aret_data[273]} 1590
-  {tcb_atomic:aret_data[272]} 1590
-  {tcb_atomic:aret_data[271]} 1597
-  {tcb_atomic:aret_data[270]} 1590
-  {tcb_atomic:aret_data[269]} 1597
-  {tcb_atomic:aret_data[268]} 1590
-  {tcb_atomic:aret_data[267]} 1597
-  {tcb_atomic:aret_data[266]} 1590
-  {tcb_atomic:aret_data[265]} 1590
-  {tcb_atomic:aret_data[264]} 1590
-  {tcb_atomic:aret_data[263]} 1590
-  {tcb_atomic:aret_data[262]} 1597
-  {tcb_atomic:aret_data[261]} 1590
-  {tcb_atomic:aret_data[260]} 1593
-  {tcb_atomic:aret_data[259]} 1586
-  {tcb_atomic:aret_data[258]} 1593
-  {tcb_atomic:aret_data[257]} 1586
-  {tcb_atomic:aret_data[256]} 1593
-  {tcb_atomic:aret_data[255]} 1566
-  {tcb_atomic:aret_data[254]} 1594
-  {tcb_atomic:aret_data[253]} 1600
-  {tcb_atomic:aret_data[252]} 1600
-  {tcb_atomic:aret_data[251]} 1600
-  {tcb_atomic:aret_data[250]} 1607
-  {tcb_atomic:aret_data[249]} 1600
-  {tcb_atomic:aret_data[248]} 1600
-  {tcb_atomic:aret_data[247]} 1600
-  {tcb_atomic:aret_data[246]} 1600
-  {tcb_atomic:aret_data[245]} 1607
-  {tcb_atomic:aret_data[244]} 1600
-  {tcb_atomic:aret_data[243]} 1607
-  {tcb_atomic:aret_data[242]} 1600
-  {tcb_atomic:aret_data[241]} 1600
-  {tcb_atomic:aret_data[240]} 1600
-  {tcb_atomic:aret_data[239]} 1607
-  {tcb_atomic:aret_data[238]} 1600
-  {tcb_atomic:aret_data[237]} 1607
-  {tcb_atomic:aret_data[236]} 1607
-  {tcb_atomic:aret_data[235]} 1607
-  {tcb_atomic:aret_data[234]} 1600
-  {tcb_atomic:aret_data[233]} 1600
-  {tcb_atomic:aret_data[232]} 1600
-  {tcb_atomic:aret_data[231]} 1607
-  {tcb_atomic:aret_data[230]} 1607
-  {tcb_atomic:aret_data[229]} 1607
-  {tcb_atomic:aret_data[228]} 1600
-  {tcb_atomic:aret_data[227]} 1607
-  {tcb_atomic:aret_data[226]} 1600
-  {tcb_atomic:aret_data[225]} 1600
-  {tcb_atomic:aret_data[224]} 1606
-  {tcb_atomic:aret_data[223]} 1606
-  {tcb_atomic:aret_data[222]} 1599
-  {tcb_atomic:aret_data[221]} 1599
-  {tcb_atomic:aret_data[220]} 1599
-  {tcb_atomic:aret_data[219]} 1599
-  {tcb_atomic:aret_data[218]} 1606
-  {tcb_atomic:aret_data[217]} 1599
-  {tcb_atomic:aret_data[216]} 1599
-  {tcb_atomic:aret_data[215]} 1599
-  {tcb_atomic:aret_data[214]} 1606
-  {tcb_atomic:aret_data[213]} 1606
-  {tcb_atomic:aret_data[212]} 1606
-  {tcb_atomic:aret_data[211]} 1599
-  {tcb_atomic:aret_data[210]} 1599
-  {tcb_atomic:aret_data[209]} 1599
-  {tcb_atomic:aret_data[208]} 1606
-  {tcb_atomic:aret_data[207]} 1606
-  {tcb_atomic:aret_data[206]} 1599
-  {tcb_atomic:aret_data[205]} 1599
-  {tcb_atomic:aret_data[204]} 1599
-  {tcb_atomic:aret_data[203]} 1606
-  {tcb_atomic:aret_data[202]} 1599
-  {tcb_atomic:aret_data[201]} 1599
-  {tcb_atomic:aret_data[200]} 1599
-  {tcb_atomic:aret_data[199]} 1606
-  {tcb_atomic:aret_data[198]} 1599
-  {tcb_atomic:aret_data[197]} 1606
-  {tcb_atomic:aret_data[196]} 1599
-  {tcb_atomic:aret_data[195]} 1606
-  {tcb_atomic:aret_data[194]} 1599
-  {tcb_atomic:aret_data[193]} 1599
-  {tcb_atomic:aret_data[192]} 1599
-  {tcb_atomic:aret_data[191]} 1606
-  {tcb_atomic:aret_data[190]} 1606
-  {tcb_atomic:aret_data[189]} 1606
-  {tcb_atomic:aret_data[188]} 1599
-  {tcb_atomic:aret_data[187]} 1599
-  {tcb_atomic:aret_data[186]} 1599
-  {tcb_atomic:aret_data[185]} 1599
-  {tcb_atomic:aret_data[184]} 1606
-  {tcb_atomic:aret_data[183]} 1599
-  {tcb_atomic:aret_data[182]} 1606
-  {tcb_atomic:aret_data[181]} 1599
-  {tcb_atomic:aret_data[180]} 1606
-  {tcb_atomic:aret_data[179]} 1599
-  {tcb_atomic:aret_data[178]} 1606
-  {tcb_atomic:aret_data[177]} 1599
-  {tcb_atomic:aret_data[176]} 1606
-  {tcb_atomic:aret_data[175]} 1599
-  {tcb_atomic:aret_data[174]} 1599
-  {tcb_atomic:aret_data[173]} 1606
-  {tcb_atomic:aret_data[172]} 1606
-  {tcb_atomic:aret_data[171]} 1599
-  {tcb_atomic:aret_data[170]} 1606
-  {tcb_atomic:aret_data[169]} 1599
-  {tcb_atomic:aret_data[168]} 1599
-  {tcb_atomic:aret_data[167]} 1606
-  {tcb_atomic:aret_data[166]} 1606
-  {tcb_atomic:aret_data[165]} 1599
-  {tcb_atomic:aret_data[164]} 1606
-  {tcb_atomic:aret_data[163]} 1599
-  {tcb_atomic:aret_data[162]} 1606
-  {tcb_atomic:aret_data[161]} 1599
-  {tcb_atomic:aret_data[160]} 1606
-  {tcb_atomic:aret_data[159]} 1599
-  {tcb_atomic:aret_data[158]} 1599
-  {tcb_atomic:aret_data[157]} 1599
-  {tcb_atomic:aret_data[156]} 1599
-  {tcb_atomic:aret_data[155]} 1606
-  {tcb_atomic:aret_data[154]} 1599
-  {tcb_atomic:aret_data[153]} 1599
-  {tcb_atomic:aret_data[152]} 1599
-  {tcb_atomic:aret_data[151]} 1606
-  {tcb_atomic:aret_data[150]} 1606
-  {tcb_atomic:aret_data[149]} 1606
-  {tcb_atomic:aret_data[148]} 1599
-  {tcb_atomic:aret_data[147]} 1606
-  {tcb_atomic:aret_data[146]} 1599
-  {tcb_atomic:aret_data[145]} 1599
-  {tcb_atomic:aret_data[144]} 1606
-  {tcb_atomic:aret_data[143]} 1606
-  {tcb_atomic:aret_data[142]} 1599
-  {tcb_atomic:aret_data[141]} 1606
-  {tcb_atomic:aret_data[140]} 1599
-  {tcb_atomic:aret_data[139]} 1606
-  {tcb_atomic:aret_data[138]} 1606
-  {tcb_atomic:aret_data[137]} 1599
-  {tcb_atomic:aret_data[136]} 1599
-  {tcb_atomic:aret_data[135]} 1599
-  {tcb_atomic:aret_data[134]} 1606
-  {tcb_atomic:aret_data[133]} 1606
-  {tcb_atomic:aret_data[132]} 1606
-  {tcb_atomic:aret_data[131]} 1606
-  {tcb_atomic:aret_data[130]} 1599
-  {tcb_atomic:aret_data[129]} 1599
-  {tcb_atomic:aret_data[128]} 1606
-  {tcb_atomic:aret_data[127]} 1606
-  {tcb_atomic:aret_data[126]} 1606
-  {tcb_atomic:aret_data[125]} 1606
-  {tcb_atomic:aret_data[124]} 1599
-  {tcb_atomic:aret_data[123]} 1599
-  {tcb_atomic:aret_data[122]} 1599
-  {tcb_atomic:aret_data[121]} 1599
-  {tcb_atomic:aret_data[120]} 1606
-  {tcb_atomic:aret_data[119]} 1599
-  {tcb_atomic:aret_data[118]} 1606
-  {tcb_atomic:aret_data[117]} 1599
-  {tcb_atomic:aret_data[116]} 1606
-  {tcb_atomic:aret_data[115]} 1599
-  {tcb_atomic:aret_data[114]} 1599
-  {tcb_atomic:aret_data[113]} 1599
-  {tcb_atomic:aret_data[112]} 1606
-  {tcb_atomic:aret_data[111]} 1599
-  {tcb_atomic:aret_data[110]} 1599
-  {tcb_atomic:aret_data[109]} 1606
-  {tcb_atomic:aret_data[108]} 1606
-  {tcb_atomic:aret_data[107]} 1599
-  {tcb_atomic:aret_data[106]} 1599
-  {tcb_atomic:aret_data[105]} 1599
-  {tcb_atomic:aret_data[104]} 1599
-  {tcb_atomic:aret_data[103]} 1606
-  {tcb_atomic:aret_data[102]} 1606
-  {tcb_atomic:aret_data[101]} 1606
-  {tcb_atomic:aret_data[100]} 1599
-  {tcb_atomic:aret_data[99]} 1599
-  {tcb_atomic:aret_data[98]} 1599
-  {tcb_atomic:aret_data[97]} 1599
-  {tcb_atomic:aret_data[96]} 1599
-  {tcb_atomic:aret_data[95]} 1606
-  {tcb_atomic:aret_data[94]} 1599
-  {tcb_atomic:aret_data[93]} 1606
-  {tcb_atomic:aret_data[92]} 1599
-  {tcb_atomic:aret_data[91]} 1606
-  {tcb_atomic:aret_data[90]} 1599
-  {tcb_atomic:aret_data[89]} 1599
-  {tcb_atomic:aret_data[88]} 1606
-  {tcb_atomic:aret_data[87]} 1606
-  {tcb_atomic:aret_data[86]} 1606
-  {tcb_atomic:aret_data[85]} 1606
-  {tcb_atomic:aret_data[84]} 1599
-  {tcb_atomic:aret_data[83]} 1599
-  {tcb_atomic:aret_data[82]} 1606
-  {tcb_atomic:aret_data[81]} 1599
-  {tcb_atomic:aret_data[80]} 1606
-  {tcb_atomic:aret_data[79]} 1599
-  {tcb_atomic:aret_data[78]} 1599
-  {tcb_atomic:aret_data[77]} 1599
-  {tcb_atomic:aret_data[76]} 1599
-  {tcb_atomic:aret_data[75]} 1606
-  {tcb_atomic:aret_data[74]} 1606
-  {tcb_atomic:aret_data[73]} 1599
-  {tcb_atomic:aret_data[72]} 1599
-  {tcb_atomic:aret_data[71]} 1599
-  {tcb_atomic:aret_data[70]} 1606
-  {tcb_atomic:aret_data[69]} 1606
-  {tcb_atomic:aret_data[68]} 1606
-  {tcb_atomic:aret_data[67]} 1599
-  {tcb_atomic:aret_data[66]} 1606
-  {tcb_atomic:aret_data[65]} 1599
-  {tcb_atomic:aret_data[64]} 1606
-  {tcb_atomic:aret_data[63]} 1606
-  {tcb_atomic:aret_data[62]} 1606
-  {tcb_atomic:aret_data[61]} 1599
-  {tcb_atomic:aret_data[60]} 1599
-  {tcb_atomic:aret_data[59]} 1599
-  {tcb_atomic:aret_data[58]} 1606
-  {tcb_atomic:aret_data[57]} 1599
-  {tcb_atomic:aret_data[56]} 1599
-  {tcb_atomic:aret_data[55]} 1606
-  {tcb_atomic:aret_data[54]} 1599
-  {tcb_atomic:aret_data[53]} 1606
-  {tcb_atomic:aret_data[52]} 1599
-  {tcb_atomic:aret_data[51]} 1606
-  {tcb_atomic:aret_data[50]} 1599
-  {tcb_atomic:aret_data[49]} 1599
-  {tcb_atomic:aret_data[48]} 1599
-  {tcb_atomic:aret_data[47]} 1606
-  {tcb_atomic:aret_data[46]} 1599
-  {tcb_atomic:aret_data[45]} 1606
-  {tcb_atomic:aret_data[44]} 1599
-  {tcb_atomic:aret_data[43]} 1606
-  {tcb_atomic:aret_data[42]} 1599
-  {tcb_atomic:aret_data[41]} 1599
-  {tcb_atomic:aret_data[40]} 1599
-  {tcb_atomic:aret_data[39]} 1599
-  {tcb_atomic:aret_data[38]} 1606
-  {tcb_atomic:aret_data[37]} 1599
-  {tcb_atomic:aret_data[36]} 1606
-  {tcb_atomic:aret_data[35]} 1599
-  {tcb_atomic:aret_data[34]} 1606
-  {tcb_atomic:aret_data[33]} 1599
-  {tcb_atomic:aret_data[32]} 1606
-  {tcb_atomic:aret_data[31]} 1599
-  {tcb_atomic:aret_data[30]} 1606
-  {tcb_atomic:aret_data[29]} 1599
-  {tcb_atomic:aret_data[28]} 1599
-  {tcb_atomic:aret_data[27]} 1599
-  {tcb_atomic:aret_data[26]} 1606
-  {tcb_atomic:aret_data[25]} 1599
-  {tcb_atomic:aret_data[24]} 1586
-  {tcb_atomic:aret_data[23]} 1586
-  {tcb_atomic:aret_data[22]} 1586
-  {tcb_atomic:aret_data[21]} 1593
-  {tcb_atomic:aret_data[20]} 1586
-  {tcb_atomic:aret_data[19]} 1593
-  {tcb_atomic:aret_data[18]} 1586
-  {tcb_atomic:aret_data[17]} 1586
-  {tcb_atomic:aret_data[16]} 1586
-  {tcb_atomic:aret_data[15]} 1593
-  {tcb_atomic:aret_data[14]} 1586
-  {tcb_atomic:aret_data[13]} 1593
-  {tcb_atomic:aret_data[12]} 1593
-  {tcb_atomic:aret_data[11]} 1593
-  {tcb_atomic:aret_data[10]} 1586
-  {tcb_atomic:aret_data[9]} 1586
-  {tcb_atomic:aret_data[8]} 1586
-  {tcb_atomic:aret_data[7]} 1593
-  {tcb_atomic:aret_data[6]} 1593
-  {tcb_atomic:aret_data[5]} 1593
-  {tcb_atomic:aret_data[4]} 1586
-  {tcb_atomic:aret_data[3]} 1593
-  {tcb_atomic:aret_data[2]} 1586
-  {tcb_atomic:aret_data[1]} 1586
-  {tcb_atomic:aret_data[0]} 1593
-  tcb_atomic:aret_err 1241
-  tcb_atomic:idle 1151
-  tcb_atomic:s_aop_valid 1174
-  tcb_atomic:s_aop_ready 525
-  {tcb_atomic:s_aop_idx[2]} 1263
-  {tcb_atomic:s_aop_idx[1]} 1280
-  {tcb_atomic:s_aop_idx[0]} 1309
+  {tcb_atomic:aret_data[511]} 1608
+  {tcb_atomic:aret_data[510]} 1621
+  {tcb_atomic:aret_data[509]} 1643
+  {tcb_atomic:aret_data[508]} 1637
+  {tcb_atomic:aret_data[507]} 1643
+  {tcb_atomic:aret_data[506]} 1643
+  {tcb_atomic:aret_data[505]} 1637
+  {tcb_atomic:aret_data[504]} 1637
+  {tcb_atomic:aret_data[503]} 1637
+  {tcb_atomic:aret_data[502]} 1643
+  {tcb_atomic:aret_data[501]} 1643
+  {tcb_atomic:aret_data[500]} 1636
+  {tcb_atomic:aret_data[499]} 1636
+  {tcb_atomic:aret_data[498]} 1643
+  {tcb_atomic:aret_data[497]} 1636
+  {tcb_atomic:aret_data[496]} 1643
+  {tcb_atomic:aret_data[495]} 1636
+  {tcb_atomic:aret_data[494]} 1636
+  {tcb_atomic:aret_data[493]} 1636
+  {tcb_atomic:aret_data[492]} 1643
+  {tcb_atomic:aret_data[491]} 1636
+  {tcb_atomic:aret_data[490]} 1643
+  {tcb_atomic:aret_data[489]} 1636
+  {tcb_atomic:aret_data[488]} 1636
+  {tcb_atomic:aret_data[487]} 1636
+  {tcb_atomic:aret_data[486]} 1636
+  {tcb_atomic:aret_data[485]} 1643
+  {tcb_atomic:aret_data[484]} 1643
+  {tcb_atomic:aret_data[483]} 1643
+  {tcb_atomic:aret_data[482]} 1643
+  {tcb_atomic:aret_data[481]} 1636
+  {tcb_atomic:aret_data[480]} 1636
+  {tcb_atomic:aret_data[479]} 1642
+  {tcb_atomic:aret_data[478]} 1642
+  {tcb_atomic:aret_data[477]} 1642
+  {tcb_atomic:aret_data[476]} 1636
+  {tcb_atomic:aret_data[475]} 1642
+  {tcb_atomic:aret_data[474]} 1636
+  {tcb_atomic:aret_data[473]} 1636
+  {tcb_atomic:aret_data[472]} 1636
+  {tcb_atomic:aret_data[471]} 1642
+  {tcb_atomic:aret_data[470]} 1636
+  {tcb_atomic:aret_data[469]} 1642
+  {tcb_atomic:aret_data[468]} 1636
+  {tcb_atomic:aret_data[467]} 1642
+  {tcb_atomic:aret_data[466]} 1636
+  {tcb_atomic:aret_data[465]} 1636
+  {tcb_atomic:aret_data[464]} 1636
+  {tcb_atomic:aret_data[463]} 1642
+  {tcb_atomic:aret_data[462]} 1636
+  {tcb_atomic:aret_data[461]} 1642
+  {tcb_atomic:aret_data[460]} 1642
+  {tcb_atomic:aret_data[459]} 1642
+  {tcb_atomic:aret_data[458]} 1636
+  {tcb_atomic:aret_data[457]} 1636
+  {tcb_atomic:aret_data[456]} 1636
+  {tcb_atomic:aret_data[455]} 1636
+  {tcb_atomic:aret_data[454]} 1642
+  {tcb_atomic:aret_data[453]} 1636
+  {tcb_atomic:aret_data[452]} 1642
+  {tcb_atomic:aret_data[451]} 1636
+  {tcb_atomic:aret_data[450]} 1642
+  {tcb_atomic:aret_data[449]} 1636
+  {tcb_atomic:aret_data[448]} 1642
+  {tcb_atomic:aret_data[447]} 1642
+  {tcb_atomic:aret_data[446]} 1642
+  {tcb_atomic:aret_data[445]} 1636
+  {tcb_atomic:aret_data[444]} 1636
+  {tcb_atomic:aret_data[443]} 1636
+  {tcb_atomic:aret_data[442]} 1642
+  {tcb_atomic:aret_data[441]} 1636
+  {tcb_atomic:aret_data[440]} 1642
+  {tcb_atomic:aret_data[439]} 1636
+  {tcb_atomic:aret_data[438]} 1642
+  {tcb_atomic:aret_data[437]} 1642
+  {tcb_atomic:aret_data[436]} 1642
+  {tcb_atomic:aret_data[435]} 1636
+  {tcb_atomic:aret_data[434]} 1636
+  {tcb_atomic:aret_data[433]} 1636
+  {tcb_atomic:aret_data[432]} 1642
+  {tcb_atomic:aret_data[431]} 1642
+  {tcb_atomic:aret_data[430]} 1636
+  {tcb_atomic:aret_data[429]} 1636
+  {tcb_atomic:aret_data[428]} 1636
+  {tcb_atomic:aret_data[427]} 1642
+  {tcb_atomic:aret_data[426]} 1636
+  {tcb_atomic:aret_data[425]} 1636
+  {tcb_atomic:aret_data[424]} 1636
+  {tcb_atomic:aret_data[423]} 1642
+  {tcb_atomic:aret_data[422]} 1636
+  {tcb_atomic:aret_data[421]} 1642
+  {tcb_atomic:aret_data[420]} 1636
+  {tcb_atomic:aret_data[419]} 1642
+  {tcb_atomic:aret_data[418]} 1636
+  {tcb_atomic:aret_data[417]} 1636
+  {tcb_atomic:aret_data[416]} 1636
+  {tcb_atomic:aret_data[415]} 1642
+  {tcb_atomic:aret_data[414]} 1642
+  {tcb_atomic:aret_data[413]} 1642
+  {tcb_atomic:aret_data[412]} 1636
+  {tcb_atomic:aret_data[411]} 1636
+  {tcb_atomic:aret_data[410]} 1636
+  {tcb_atomic:aret_data[409]} 1636
+  {tcb_atomic:aret_data[408]} 1642
+  {tcb_atomic:aret_data[407]} 1636
+  {tcb_atomic:aret_data[406]} 1642
+  {tcb_atomic:aret_data[405]} 1636
+  {tcb_atomic:aret_data[404]} 1642
+  {tcb_atomic:aret_data[403]} 1636
+  {tcb_atomic:aret_data[402]} 1642
+  {tcb_atomic:aret_data[401]} 1636
+  {tcb_atomic:aret_data[400]} 1642
+  {tcb_atomic:aret_data[399]} 1636
+  {tcb_atomic:aret_data[398]} 1636
+  {tcb_atomic:aret_data[397]} 1642
+  {tcb_atomic:aret_data[396]} 1642
+  {tcb_atomic:aret_data[395]} 1636
+  {tcb_atomic:aret_data[394]} 1642
+  {tcb_atomic:aret_data[393]} 1636
+  {tcb_atomic:aret_data[392]} 1636
+  {tcb_atomic:aret_data[391]} 1642
+  {tcb_atomic:aret_data[390]} 1642
+  {tcb_atomic:aret_data[389]} 1636
+  {tcb_atomic:aret_data[388]} 1642
+  {tcb_atomic:aret_data[387]} 1636
+  {tcb_atomic:aret_data[386]} 1642
+  {tcb_atomic:aret_data[385]} 1636
+  {tcb_atomic:aret_data[384]} 1642
+  {tcb_atomic:aret_data[383]} 1636
+  {tcb_atomic:aret_data[382]} 1636
+  {tcb_atomic:aret_data[381]} 1636
+  {tcb_atomic:aret_data[380]} 1636
+  {tcb_atomic:aret_data[379]} 1642
+  {tcb_atomic:aret_data[378]} 1636
+  {tcb_atomic:aret_data[377]} 1636
+  {tcb_atomic:aret_data[376]} 1636
+  {tcb_atomic:aret_data[375]} 1642
+  {tcb_atomic:aret_data[374]} 1642
+  {tcb_atomic:aret_data[373]} 1642
+  {tcb_atomic:aret_data[372]} 1636
+  {tcb_atomic:aret_data[371]} 1642
+  {tcb_atomic:aret_data[370]} 1636
+  {tcb_atomic:aret_data[369]} 1636
+  {tcb_atomic:aret_data[368]} 1642
+  {tcb_atomic:aret_data[367]} 1642
+  {tcb_atomic:aret_data[366]} 1636
+  {tcb_atomic:aret_data[365]} 1642
+  {tcb_atomic:aret_data[364]} 1636
+  {tcb_atomic:aret_data[363]} 1642
+  {tcb_atomic:aret_data[362]} 1642
+  {tcb_atomic:aret_data[361]} 1636
+  {tcb_atomic:aret_data[360]} 1636
+  {tcb_atomic:aret_data[359]} 1636
+  {tcb_atomic:aret_data[358]} 1642
+  {tcb_atomic:aret_data[357]} 1642
+  {tcb_atomic:aret_data[356]} 1642
+  {tcb_atomic:aret_data[355]} 1642
+  {tcb_atomic:aret_data[354]} 1636
+  {tcb_atomic:aret_data[353]} 1636
+  {tcb_atomic:aret_data[352]} 1642
+  {tcb_atomic:aret_data[351]} 1642
+  {tcb_atomic:aret_data[350]} 1642
+  {tcb_atomic:aret_data[349]} 1642
+  {tcb_atomic:aret_data[348]} 1636
+  {tcb_atomic:aret_data[347]} 1636
+  {tcb_atomic:aret_data[346]} 1636
+  {tcb_atomic:aret_data[345]} 1636
+  {tcb_atomic:aret_data[344]} 1642
+  {tcb_atomic:aret_data[343]} 1636
+  {tcb_atomic:aret_data[342]} 1642
+  {tcb_atomic:aret_data[341]} 1636
+  {tcb_atomic:aret_data[340]} 1642
+  {tcb_atomic:aret_data[339]} 1636
+  {tcb_atomic:aret_data[338]} 1636
+  {tcb_atomic:aret_data[337]} 1636
+  {tcb_atomic:aret_data[336]} 1642
+  {tcb_atomic:aret_data[335]} 1636
+  {tcb_atomic:aret_data[334]} 1636
+  {tcb_atomic:aret_data[333]} 1642
+  {tcb_atomic:aret_data[332]} 1642
+  {tcb_atomic:aret_data[331]} 1636
+  {tcb_atomic:aret_data[330]} 1636
+  {tcb_atomic:aret_data[329]} 1636
+  {tcb_atomic:aret_data[328]} 1636
+  {tcb_atomic:aret_data[327]} 1642
+  {tcb_atomic:aret_data[326]} 1642
+  {tcb_atomic:aret_data[325]} 1642
+  {tcb_atomic:aret_data[324]} 1636
+  {tcb_atomic:aret_data[323]} 1636
+  {tcb_atomic:aret_data[322]} 1636
+  {tcb_atomic:aret_data[321]} 1636
+  {tcb_atomic:aret_data[320]} 1636
+  {tcb_atomic:aret_data[319]} 1642
+  {tcb_atomic:aret_data[318]} 1636
+  {tcb_atomic:aret_data[317]} 1642
+  {tcb_atomic:aret_data[316]} 1636
+  {tcb_atomic:aret_data[315]} 1642
+  {tcb_atomic:aret_data[314]} 1636
+  {tcb_atomic:aret_data[313]} 1636
+  {tcb_atomic:aret_data[312]} 1642
+  {tcb_atomic:aret_data[311]} 1642
+  {tcb_atomic:aret_data[310]} 1642
+  {tcb_atomic:aret_data[309]} 1642
+  {tcb_atomic:aret_data[308]} 1636
+  {tcb_atomic:aret_data[307]} 1636
+  {tcb_atomic:aret_data[306]} 1642
+  {tcb_atomic:aret_data[305]} 1636
+  {tcb_atomic:aret_data[304]} 1642
+  {tcb_atomic:aret_data[303]} 1636
+  {tcb_atomic:aret_data[302]} 1636
+  {tcb_atomic:aret_data[301]} 1636
+  {tcb_atomic:aret_data[300]} 1636
+  {tcb_atomic:aret_data[299]} 1642
+  {tcb_atomic:aret_data[298]} 1642
+  {tcb_atomic:aret_data[297]} 1636
+  {tcb_atomic:aret_data[296]} 1636
+  {tcb_atomic:aret_data[295]} 1636
+  {tcb_atomic:aret_data[294]} 1642
+  {tcb_atomic:aret_data[293]} 1642
+  {tcb_atomic:aret_data[292]} 1642
+  {tcb_atomic:aret_data[291]} 1636
+  {tcb_atomic:aret_data[290]} 1642
+  {tcb_atomic:aret_data[289]} 1636
+  {tcb_atomic:aret_data[288]} 1642
+  {tcb_atomic:aret_data[287]} 1642
+  {tcb_atomic:aret_data[286]} 1642
+  {tcb_atomic:aret_data[285]} 1636
+  {tcb_atomic:aret_data[284]} 1636
+  {tcb_atomic:aret_data[283]} 1636
+  {tcb_atomic:aret_data[282]} 1642
+  {tcb_atomic:aret_data[281]} 1636
+  {tcb_atomic:aret_data[280]} 1627
+  {tcb_atomic:aret_data[279]} 1634
+  {tcb_atomic:aret_data[278]} 1627
+  {tcb_atomic:aret_data[277]} 1634
+  {tcb_atomic:aret_data[276]} 1627
+  {tcb_atomic:aret_data[275]} 1634
+  {tcb_atomic:aret_data[274]} 1627
+  {tcb_atomic:aret_data[273]} 1627
+  {tcb_atomic:aret_data[272]} 1627
+  {tcb_atomic:aret_data[271]} 1634
+  {tcb_atomic:aret_data[270]} 1627
+  {tcb_atomic:aret_data[269]} 1634
+  {tcb_atomic:aret_data[268]} 1627
+  {tcb_atomic:aret_data[267]} 1634
+  {tcb_atomic:aret_data[266]} 1627
+  {tcb_atomic:aret_data[265]} 1627
+  {tcb_atomic:aret_data[264]} 1627
+  {tcb_atomic:aret_data[263]} 1627
+  {tcb_atomic:aret_data[262]} 1634
+  {tcb_atomic:aret_data[261]} 1627
+  {tcb_atomic:aret_data[260]} 1631
+  {tcb_atomic:aret_data[259]} 1624
+  {tcb_atomic:aret_data[258]} 1631
+  {tcb_atomic:aret_data[257]} 1624
+  {tcb_atomic:aret_data[256]} 1631
+  {tcb_atomic:aret_data[255]} 1605
+  {tcb_atomic:aret_data[254]} 1631
+  {tcb_atomic:aret_data[253]} 1637
+  {tcb_atomic:aret_data[252]} 1637
+  {tcb_atomic:aret_data[251]} 1637
+  {tcb_atomic:aret_data[250]} 1643
+  {tcb_atomic:aret_data[249]} 1637
+  {tcb_atomic:aret_data[248]} 1637
+  {tcb_atomic:aret_data[247]} 1637
+  {tcb_atomic:aret_data[246]} 1637
+  {tcb_atomic:aret_data[245]} 1643
+  {tcb_atomic:aret_data[244]} 1636
+  {tcb_atomic:aret_data[243]} 1643
+  {tcb_atomic:aret_data[242]} 1636
+  {tcb_atomic:aret_data[241]} 1636
+  {tcb_atomic:aret_data[240]} 1636
+  {tcb_atomic:aret_data[239]} 1643
+  {tcb_atomic:aret_data[238]} 1636
+  {tcb_atomic:aret_data[237]} 1643
+  {tcb_atomic:aret_data[236]} 1643
+  {tcb_atomic:aret_data[235]} 1643
+  {tcb_atomic:aret_data[234]} 1636
+  {tcb_atomic:aret_data[233]} 1636
+  {tcb_atomic:aret_data[232]} 1636
+  {tcb_atomic:aret_data[231]} 1643
+  {tcb_atomic:aret_data[230]} 1643
+  {tcb_atomic:aret_data[229]} 1643
+  {tcb_atomic:aret_data[228]} 1636
+  {tcb_atomic:aret_data[227]} 1643
+  {tcb_atomic:aret_data[226]} 1636
+  {tcb_atomic:aret_data[225]} 1636
+  {tcb_atomic:aret_data[224]} 1642
+  {tcb_atomic:aret_data[223]} 1642
+  {tcb_atomic:aret_data[222]} 1636
+  {tcb_atomic:aret_data[221]} 1636
+  {tcb_atomic:aret_data[220]} 1636
+  {tcb_atomic:aret_data[219]} 1636
+  {tcb_atomic:aret_data[218]} 1642
+  {tcb_atomic:aret_data[217]} 1636
+  {tcb_atomic:aret_data[216]} 1636
+  {tcb_atomic:aret_data[215]} 1636
+  {tcb_atomic:aret_data[214]} 1642
+  {tcb_atomic:aret_data[213]} 1642
+  {tcb_atomic:aret_data[212]} 1642
+  {tcb_atomic:aret_data[211]} 1636
+  {tcb_atomic:aret_data[210]} 1636
+  {tcb_atomic:aret_data[209]} 1636
+  {tcb_atomic:aret_data[208]} 1642
+  {tcb_atomic:aret_data[207]} 1642
+  {tcb_atomic:aret_data[206]} 1636
+  {tcb_atomic:aret_data[205]} 1636
+  {tcb_atomic:aret_data[204]} 1636
+  {tcb_atomic:aret_data[203]} 1642
+  {tcb_atomic:aret_data[202]} 1636
+  {tcb_atomic:aret_data[201]} 1636
+  {tcb_atomic:aret_data[200]} 1636
+  {tcb_atomic:aret_data[199]} 1642
+  {tcb_atomic:aret_data[198]} 1636
+  {tcb_atomic:aret_data[197]} 1642
+  {tcb_atomic:aret_data[196]} 1636
+  {tcb_atomic:aret_data[195]} 1642
+  {tcb_atomic:aret_data[194]} 1636
+  {tcb_atomic:aret_data[193]} 1636
+  {tcb_atomic:aret_data[192]} 1636
+  {tcb_atomic:aret_data[191]} 1642
+  {tcb_atomic:aret_data[190]} 1642
+  {tcb_atomic:aret_data[189]} 1642
+  {tcb_atomic:aret_data[188]} 1636
+  {tcb_atomic:aret_data[187]} 1636
+  {tcb_atomic:aret_data[186]} 1636
+  {tcb_atomic:aret_data[185]} 1636
+  {tcb_atomic:aret_data[184]} 1642
+  {tcb_atomic:aret_data[183]} 1636
+  {tcb_atomic:aret_data[182]} 1642
+  {tcb_atomic:aret_data[181]} 1636
+  {tcb_atomic:aret_data[180]} 1642
+  {tcb_atomic:aret_data[179]} 1636
+  {tcb_atomic:aret_data[178]} 1642
+  {tcb_atomic:aret_data[177]} 1636
+  {tcb_atomic:aret_data[176]} 1642
+  {tcb_atomic:aret_data[175]} 1636
+  {tcb_atomic:aret_data[174]} 1636
+  {tcb_atomic:aret_data[173]} 1642
+  {tcb_atomic:aret_data[172]} 1642
+  {tcb_atomic:aret_data[171]} 1636
+  {tcb_atomic:aret_data[170]} 1642
+  {tcb_atomic:aret_data[169]} 1636
+  {tcb_atomic:aret_data[168]} 1636
+  {tcb_atomic:aret_data[167]} 1642
+  {tcb_atomic:aret_data[166]} 1642
+  {tcb_atomic:aret_data[165]} 1636
+  {tcb_atomic:aret_data[164]} 1642
+  {tcb_atomic:aret_data[163]} 1636
+  {tcb_atomic:aret_data[162]} 1642
+  {tcb_atomic:aret_data[161]} 1636
+  {tcb_atomic:aret_data[160]} 1642
+  {tcb_atomic:aret_data[159]} 1636
+  {tcb_atomic:aret_data[158]} 1636
+  {tcb_atomic:aret_data[157]} 1636
+  {tcb_atomic:aret_data[156]} 1636
+  {tcb_atomic:aret_data[155]} 1642
+  {tcb_atomic:aret_data[154]} 1636
+  {tcb_atomic:aret_data[153]} 1636
+  {tcb_atomic:aret_data[152]} 1636
+  {tcb_atomic:aret_data[151]} 1642
+  {tcb_atomic:aret_data[150]} 1642
+  {tcb_atomic:aret_data[149]} 1642
+  {tcb_atomic:aret_data[148]} 1636
+  {tcb_atomic:aret_data[147]} 1642
+  {tcb_atomic:aret_data[146]} 1636
+  {tcb_atomic:aret_data[145]} 1636
+  {tcb_atomic:aret_data[144]} 1642
+  {tcb_atomic:aret_data[143]} 1642
+  {tcb_atomic:aret_data[142]} 1636
+  {tcb_atomic:aret_data[141]} 1642
+  {tcb_atomic:aret_data[140]} 1636
+  {tcb_atomic:aret_data[139]} 1642
+  {tcb_atomic:aret_data[138]} 1642
+  {tcb_atomic:aret_data[137]} 1636
+  {tcb_atomic:aret_data[136]} 1636
+  {tcb_atomic:aret_data[135]} 1636
+  {tcb_atomic:aret_data[134]} 1642
+  {tcb_atomic:aret_data[133]} 1642
+  {tcb_atomic:aret_data[132]} 1642
+  {tcb_atomic:aret_data[131]} 1642
+  {tcb_atomic:aret_data[130]} 1636
+  {tcb_atomic:aret_data[129]} 1636
+  {tcb_atomic:aret_data[128]} 1642
+  {tcb_atomic:aret_data[127]} 1642
+  {tcb_atomic:aret_data[126]} 1642
+  {tcb_atomic:aret_data[125]} 1642
+  {tcb_atomic:aret_data[124]} 1636
+  {tcb_atomic:aret_data[123]} 1636
+  {tcb_atomic:aret_data[122]} 1636
+  {tcb_atomic:aret_data[121]} 1636
+  {tcb_atomic:aret_data[120]} 1642
+  {tcb_atomic:aret_data[119]} 1636
+  {tcb_atomic:aret_data[118]} 1642
+  {tcb_atomic:aret_data[117]} 1636
+  {tcb_atomic:aret_data[116]} 1642
+  {tcb_atomic:aret_data[115]} 1636
+  {tcb_atomic:aret_data[114]} 1636
+  {tcb_atomic:aret_data[113]} 1636
+  {tcb_atomic:aret_data[112]} 1642
+  {tcb_atomic:aret_data[111]} 1636
+  {tcb_atomic:aret_data[110]} 1636
+  {tcb_atomic:aret_data[109]} 1642
+  {tcb_atomic:aret_data[108]} 1642
+  {tcb_atomic:aret_data[107]} 1636
+  {tcb_atomic:aret_data[106]} 1636
+  {tcb_atomic:aret_data[105]} 1636
+  {tcb_atomic:aret_data[104]} 1636
+  {tcb_atomic:aret_data[103]} 1642
+  {tcb_atomic:aret_data[102]} 1642
+  {tcb_atomic:aret_data[101]} 1642
+  {tcb_atomic:aret_data[100]} 1636
+  {tcb_atomic:aret_data[99]} 1636
+  {tcb_atomic:aret_data[98]} 1636
+  {tcb_atomic:aret_data[97]} 1636
+  {tcb_atomic:aret_data[96]} 1636
+  {tcb_atomic:aret_data[95]} 1642
+  {tcb_atomic:aret_data[94]} 1636
+  {tcb_atomic:aret_data[93]} 1642
+  {tcb_atomic:aret_data[92]} 1636
+  {tcb_atomic:aret_data[91]} 1642
+  {tcb_atomic:aret_data[90]} 1636
+  {tcb_atomic:aret_data[89]} 1636
+  {tcb_atomic:aret_data[88]} 1642
+  {tcb_atomic:aret_data[87]} 1642
+  {tcb_atomic:aret_data[86]} 1642
+  {tcb_atomic:aret_data[85]} 1642
+  {tcb_atomic:aret_data[84]} 1636
+  {tcb_atomic:aret_data[83]} 1636
+  {tcb_atomic:aret_data[82]} 1642
+  {tcb_atomic:aret_data[81]} 1636
+  {tcb_atomic:aret_data[80]} 1642
+  {tcb_atomic:aret_data[79]} 1636
+  {tcb_atomic:aret_data[78]} 1636
+  {tcb_atomic:aret_data[77]} 1636
+  {tcb_atomic:aret_data[76]} 1636
+  {tcb_atomic:aret_data[75]} 1642
+  {tcb_atomic:aret_data[74]} 1642
+  {tcb_atomic:aret_data[73]} 1636
+  {tcb_atomic:aret_data[72]} 1636
+  {tcb_atomic:aret_data[71]} 1636
+  {tcb_atomic:aret_data[70]} 1642
+  {tcb_atomic:aret_data[69]} 1642
+  {tcb_atomic:aret_data[68]} 1642
+  {tcb_atomic:aret_data[67]} 1636
+  {tcb_atomic:aret_data[66]} 1642
+  {tcb_atomic:aret_data[65]} 1636
+  {tcb_atomic:aret_data[64]} 1642
+  {tcb_atomic:aret_data[63]} 1642
+  {tcb_atomic:aret_data[62]} 1642
+  {tcb_atomic:aret_data[61]} 1636
+  {tcb_atomic:aret_data[60]} 1636
+  {tcb_atomic:aret_data[59]} 1636
+  {tcb_atomic:aret_data[58]} 1642
+  {tcb_atomic:aret_data[57]} 1636
+  {tcb_atomic:aret_data[56]} 1636
+  {tcb_atomic:aret_data[55]} 1642
+  {tcb_atomic:aret_data[54]} 1636
+  {tcb_atomic:aret_data[53]} 1642
+  {tcb_atomic:aret_data[52]} 1636
+  {tcb_atomic:aret_data[51]} 1642
+  {tcb_atomic:aret_data[50]} 1636
+  {tcb_atomic:aret_data[49]} 1636
+  {tcb_atomic:aret_data[48]} 1636
+  {tcb_atomic:aret_data[47]} 1642
+  {tcb_atomic:aret_data[46]} 1636
+  {tcb_atomic:aret_data[45]} 1642
+  {tcb_atomic:aret_data[44]} 1636
+  {tcb_atomic:aret_data[43]} 1642
+  {tcb_atomic:aret_data[42]} 1636
+  {tcb_atomic:aret_data[41]} 1636
+  {tcb_atomic:aret_data[40]} 1636
+  {tcb_atomic:aret_data[39]} 1636
+  {tcb_atomic:aret_data[38]} 1642
+  {tcb_atomic:aret_data[37]} 1636
+  {tcb_atomic:aret_data[36]} 1642
+  {tcb_atomic:aret_data[35]} 1636
+  {tcb_atomic:aret_data[34]} 1642
+  {tcb_atomic:aret_data[33]} 1636
+  {tcb_atomic:aret_data[32]} 1642
+  {tcb_atomic:aret_data[31]} 1636
+  {tcb_atomic:aret_data[30]} 1642
+  {tcb_atomic:aret_data[29]} 1636
+  {tcb_atomic:aret_data[28]} 1636
+  {tcb_atomic:aret_data[27]} 1636
+  {tcb_atomic:aret_data[26]} 1642
+  {tcb_atomic:aret_data[25]} 1636
+  {tcb_atomic:aret_data[24]} 1624
+  {tcb_atomic:aret_data[23]} 1624
+  {tcb_atomic:aret_data[22]} 1624
+  {tcb_atomic:aret_data[21]} 1631
+  {tcb_atomic:aret_data[20]} 1624
+  {tcb_atomic:aret_data[19]} 1631
+  {tcb_atomic:aret_data[18]} 1624
+  {tcb_atomic:aret_data[17]} 1624
+  {tcb_atomic:aret_data[16]} 1624
+  {tcb_atomic:aret_data[15]} 1631
+  {tcb_atomic:aret_data[14]} 1624
+  {tcb_atomic:aret_data[13]} 1631
+  {tcb_atomic:aret_data[12]} 1631
+  {tcb_atomic:aret_data[11]} 1631
+  {tcb_atomic:aret_data[10]} 1624
+  {tcb_atomic:aret_data[9]} 1624
+  {tcb_atomic:aret_data[8]} 1624
+  {tcb_atomic:aret_data[7]} 1631
+  {tcb_atomic:aret_data[6]} 1631
+  {tcb_atomic:aret_data[5]} 1631
+  {tcb_atomic:aret_data[4]} 1624
+  {tcb_atomic:aret_data[3]} 1631
+  {tcb_atomic:aret_data[2]} 1624
+  {tcb_atomic:aret_data[1]} 1624
+  {tcb_atomic:aret_data[0]} 1631
+  tcb_atomic:aret_err 1305
+  tcb_atomic:idle 1152
+  tcb_atomic:s_aop_valid 1250
+  tcb_atomic:s_aop_ready 509
+  {tcb_atomic:s_aop_idx[2]} 1176
+  {tcb_atomic:s_aop_idx[1]} 1192
+  {tcb_atomic:s_aop_idx[0]} 1219
   {tcb_atomic:s_aop_atop[2]} 493
   {tcb_atomic:s_aop_atop[1]} 460
   {tcb_atomic:s_aop_atop[0]} 461
-  {tcb_atomic:s_aop_size[2]} 511
-  {tcb_atomic:s_aop_size[1]} 496
-  {tcb_atomic:s_aop_size[0]} 503
+  {tcb_atomic:s_aop_size[2]} 500
+  {tcb_atomic:s_aop_size[1]} 513
+  {tcb_atomic:s_aop_size[0]} 511
   {tcb_atomic:s_aop_offset[5]} 1432
   {tcb_atomic:s_aop_offset[4]} 621
-  {tcb_atomic:s_aop_offset[3]} 597
+  {tcb_atomic:s_aop_offset[3]} 624
   {tcb_atomic:s_aop_offset[2]} 543
-  {tcb_atomic:s_aop_offset[1]} 533
-  {tcb_atomic:s_aop_offset[0]} 574
-  tcb_atomic:s_aopw_valid 1433
+  {tcb_atomic:s_aop_offset[1]} 534
+  {tcb_atomic:s_aop_offset[0]} 573
+  tcb_atomic:s_aopw_valid 1483
   {tcb_atomic:s_aopw_idx[2]} 701
   {tcb_atomic:s_aopw_idx[1]} 690
   {tcb_atomic:s_aopw_idx[0]} 706
-  {tcb_atomic:s_aopw_data[255]} 1875
-  {tcb_atomic:s_aopw_data[254]} 1880
-  {tcb_atomic:s_aopw_data[253]} 1900
-  {tcb_atomic:s_aopw_data[252]} 1900
-  {tcb_atomic:s_aopw_data[251]} 1900
-  {tcb_atomic:s_aopw_data[250]} 1900
-  {tcb_atomic:s_aopw_data[249]} 1876
-  {tcb_atomic:s_aopw_data[248]} 1900
-  {tcb_atomic:s_aopw_data[247]} 1900
-  {tcb_atomic:s_aopw_data[246]} 1900
-  {tcb_atomic:s_aopw_data[245]} 1900
-  {tcb_atomic:s_aopw_data[244]} 1881
-  {tcb_atomic:s_aopw_data[243]} 1900
-  {tcb_atomic:s_aopw_data[242]} 1875
-  {tcb_atomic:s_aopw_data[241]} 1900
-  {tcb_atomic:s_aopw_data[240]} 1900
-  {tcb_atomic:s_aopw_data[239]} 1900
-  {tcb_atomic:s_aopw_data[238]} 1900
-  {tcb_atomic:s_aopw_data[237]} 1899
-  {tcb_atomic:s_aopw_data[236]} 1876
-  {tcb_atomic:s_aopw_data[235]} 1876
-  {tcb_atomic:s_aopw_data[234]} 1900
-  {tcb_atomic:s_aopw_data[233]} 1900
-  {tcb_atomic:s_aopw_data[232]} 1906
-  {tcb_atomic:s_aopw_data[231]} 1899
-  {tcb_atomic:s_aopw_data[230]} 1900
-  {tcb_atomic:s_aopw_data[229]} 1899
-  {tcb_atomic:s_aopw_data[228]} 1900
-  {tcb_atomic:s_aopw_data[227]} 1899
-  {tcb_atomic:s_aopw_data[226]} 1899
-  {tcb_atomic:s_aopw_data[225]} 1900
-  {tcb_atomic:s_aopw_data[224]} 1900
-  {tcb_atomic:s_aopw_data[223]} 1900
-  {tcb_atomic:s_aopw_data[222]} 1899
-  {tcb_atomic:s_aopw_data[221]} 1900
-  {tcb_atomic:s_aopw_data[220]} 1900
-  {tcb_atomic:s_aopw_data[219]} 1900
-  {tcb_atomic:s_aopw_data[218]} 1880
-  {tcb_atomic:s_aopw_data[217]} 1880
-  {tcb_atomic:s_aopw_data[216]} 1876
-  {tcb_atomic:s_aopw_data[215]} 1900
-  {tcb_atomic:s_aopw_data[214]} 1900
-  {tcb_atomic:s_aopw_data[213]} 1880
-  {tcb_atomic:s_aopw_data[212]} 1876
-  {tcb_atomic:s_aopw_data[211]} 1900
-  {tcb_atomic:s_aopw_data[210]} 1906
-  {tcb_atomic:s_aopw_data[209]} 1900
-  {tcb_atomic:s_aopw_data[208]} 1900
-  {tcb_atomic:s_aopw_data[207]} 1900
-  {tcb_atomic:s_aopw_data[206]} 1906
-  {tcb_atomic:s_aopw_data[205]} 1900
-  {tcb_atomic:s_aopw_data[204]} 1941
-  {tcb_atomic:s_aopw_data[203]} 1900
-  {tcb_atomic:s_aopw_data[202]} 1881
-  {tcb_atomic:s_aopw_data[201]} 1900
-  {tcb_atomic:s_aopw_data[200]} 1900
-  {tcb_atomic:s_aopw_data[199]} 1900
-  {tcb_atomic:s_aopw_data[198]} 1899
-  {tcb_atomic:s_aopw_data[197]} 1881
-  {tcb_atomic:s_aopw_data[196]} 1900
-  {tcb_atomic:s_aopw_data[195]} 1899
-  {tcb_atomic:s_aopw_data[194]} 1876
-  {tcb_atomic:s_aopw_data[193]} 1876
-  {tcb_atomic:s_aopw_data[192]} 1900
-  {tcb_atomic:s_aopw_data[191]} 1877
-  {tcb_atomic:s_aopw_data[190]} 1900
-  {tcb_atomic:s_aopw_data[189]} 1900
-  {tcb_atomic:s_aopw_data[188]} 1899
-  {tcb_atomic:s_aopw_data[187]} 1906
-  {tcb_atomic:s_aopw_data[186]} 1900
-  {tcb_atomic:s_aopw_data[185]} 1900
-  {tcb_atomic:s_aopw_data[184]} 1900
-  {tcb_atomic:s_aopw_data[183]} 1900
-  {tcb_atomic:s_aopw_data[182]} 1877
-  {tcb_atomic:s_aopw_data[181]} 1941
-  {tcb_atomic:s_aopw_data[180]} 1881
-  {tcb_atomic:s_aopw_data[179]} 1877
-  {tcb_atomic:s_aopw_data[178]} 1900
-  {tcb_atomic:s_aopw_data[177]} 1900
-  {tcb_atomic:s_aopw_data[176]} 1900
-  {tcb_atomic:s_aopw_data[175]} 1900
-  {tcb_atomic:s_aopw_data[174]} 1899
-  {tcb_atomic:s_aopw_data[173]} 1899
-  {tcb_atomic:s_aopw_data[172]} 1899
-  {tcb_atomic:s_aopw_data[171]} 1899
-  {tcb_atomic:s_aopw_data[170]} 1906
-  {tcb_atomic:s_aopw_data[169]} 1900
-  {tcb_atomic:s_aopw_data[168]} 1899
-  {tcb_atomic:s_aopw_data[167]} 1906
-  {tcb_atomic:s_aopw_data[166]} 1900
-  {tcb_atomic:s_aopw_data[165]} 1906
-  {tcb_atomic:s_aopw_data[164]} 1900
-  {tcb_atomic:s_aopw_data[163]} 1876
-  {tcb_atomic:s_aopw_data[162]} 1900
-  {tcb_atomic:s_aopw_data[161]} 1900
-  {tcb_atomic:s_aopw_data[160]} 1876
-  {tcb_atomic:s_aopw_data[159]} 1900
-  {tcb_atomic:s_aopw_data[158]} 1900
-  {tcb_atomic:s_aopw_data[157]} 1900
-  {tcb_atomic:s_aopw_data[156]} 1900
-  {tcb_atomic:s_aopw_data[155]} 1899
-  {tcb_atomic:s_aopw_data[154]} 1876
-  {tcb_atomic:s_aopw_data[153]} 1900
-  {tcb_atomic:s_aopw_data[152]} 1876
-  {tcb_atomic:s_aopw_data[151]} 1900
-  {tcb_atomic:s_aopw_data[150]} 1900
-  {tcb_atomic:s_aopw_data[149]} 1900
-  {tcb_atomic:s_aopw_data[148]} 1877
-  {tcb_atomic:s_aopw_data[147]} 1900
-  {tcb_atomic:s_aopw_data[146]} 1900
-  {tcb_atomic:s_aopw_data[145]} 1880
-  {tcb_atomic:s_aopw_data[144]} 1900
-  {tcb_atomic:s_aopw_data[143]} 1900
-  {tcb_atomic:s_aopw_data[142]} 1906
-  {tcb_atomic:s_aopw_data[141]} 1899
-  {tcb_atomic:s_aopw_data[140]} 1906
-  {tcb_atomic:s_aopw_data[139]} 1875
-  {tcb_atomic:s_aopw_data[138]} 1876
-  {tcb_atomic:s_aopw_data[137]} 1876
-  {tcb_atomic:s_aopw_data[136]} 1900
-  {tcb_atomic:s_aopw_data[135]} 1906
-  {tcb_atomic:s_aopw_data[134]} 1900
-  {tcb_atomic:s_aopw_data[133]} 1900
-  {tcb_atomic:s_aopw_data[132]} 1876
-  {tcb_atomic:s_aopw_data[131]} 1906
-  {tcb_atomic:s_aopw_data[130]} 1900
-  {tcb_atomic:s_aopw_data[129]} 1881
-  {tcb_atomic:s_aopw_data[128]} 1900
-  {tcb_atomic:s_aopw_data[127]} 1876
-  {tcb_atomic:s_aopw_data[126]} 1876
-  {tcb_atomic:s_aopw_data[125]} 1899
-  {tcb_atomic:s_aopw_data[124]} 1900
-  {tcb_atomic:s_aopw_data[123]} 1900
-  {tcb_atomic:s_aopw_data[122]} 1900
-  {tcb_atomic:s_aopw_data[121]} 1900
-  {tcb_atomic:s_aopw_data[120]} 1906
-  {tcb_atomic:s_aopw_data[119]} 1906
-  {tcb_atomic:s_aopw_data[118]} 1900
-  {tcb_atomic:s_aopw_data[117]} 1900
-  {tcb_atomic:s_aopw_data[116]} 1900
-  {tcb_atomic:s_aopw_data[115]} 1906
-  {tcb_atomic:s_aopw_data[114]} 1899
-  {tcb_atomic:s_aopw_data[113]} 1899
-  {tcb_atomic:s_aopw_data[112]} 1876
-  {tcb_atomic:s_aopw_data[111]} 1881
-  {tcb_atomic:s_aopw_data[110]} 1900
-  {tcb_atomic:s_aopw_data[109]} 1876
-  {tcb_atomic:s_aopw_data[108]} 1941
-  {tcb_atomic:s_aopw_data[107]} 1899
-  {tcb_atomic:s_aopw_data[106]} 1900
-  {tcb_atomic:s_aopw_data[105]} 1876
-  {tcb_atomic:s_aopw_data[104]} 1941
-  {tcb_atomic:s_aopw_data[103]} 1899
-  {tcb_atomic:s_aopw_data[102]} 1900
-  {tcb_atomic:s_aopw_data[101]} 1900
-  {tcb_atomic:s_aopw_data[100]} 1906
-  {tcb_atomic:s_aopw_data[99]} 1900
-  {tcb_atomic:s_aopw_data[98]} 1900
-  {tcb_atomic:s_aopw_data[97]} 1900
-  {tcb_atomic:s_aopw_data[96]} 1906
-  {tcb_atomic:s_aopw_data[95]} 1899
-  {tcb_atomic:s_aopw_data[94]} 1900
-  {tcb_atomic:s_aopw_data[93]} 1900
-  {tcb_atomic:s_aopw_data[92]} 1876
-  {tcb_atomic:s_aopw_data[91]} 1876
-  {tcb_atomic:s_aopw_data[90]} 1899
-  {tcb_atomic:s_aopw_data[89]} 1900
-  {tcb_atomic:s_aopw_data[88]} 1881
-  {tcb_atomic:s_aopw_data[87]} 1899
-  {tcb_atomic:s_aopw_data[86]} 1900
-  {tcb_atomic:s_aopw_data[85]} 1899
-  {tcb_atomic:s_aopw_data[84]} 1906
-  {tcb_atomic:s_aopw_data[83]} 1900
-  {tcb_atomic:s_aopw_data[82]} 1900
-  {tcb_atomic:s_aopw_data[81]} 1900
-  {tcb_atomic:s_aopw_data[80]} 1899
-  {tcb_atomic:s_aopw_data[79]} 1899
-  {tcb_atomic:s_aopw_data[78]} 1900
-  {tcb_atomic:s_aopw_data[77]} 1906
-  {tcb_atomic:s_aopw_data[76]} 1899
-  {tcb_atomic:s_aopw_data[75]} 1900
-  {tcb_atomic:s_aopw_data[74]} 1900
-  {tcb_atomic:s_aopw_data[73]} 1906
-  {tcb_atomic:s_aopw_data[72]} 1941
-  {tcb_atomic:s_aopw_data[71]} 1941
-  {tcb_atomic:s_aopw_data[70]} 1900
-  {tcb_atomic:s_aopw_data[69]} 1899
-  {tcb_atomic:s_aopw_data[68]} 1900
-  {tcb_atomic:s_aopw_data[67]} 1900
-  {tcb_atomic:s_aopw_data[66]} 1900
-  {tcb_atomic:s_aopw_data[65]} 1899
-  {tcb_atomic:s_aopw_data[64]} 1900
-  {tcb_atomic:s_aopw_data[63]} 1900
-  {tcb_atomic:s_aopw_data[62]} 1900
-  {tcb_atomic:s_aopw_data[61]} 1900
-  {tcb_atomic:s_aopw_data[60]} 1900
-  {tcb_atomic:s_aopw_data[59]} 1899
-  {tcb_atomic:s_aopw_data[58]} 1900
-  {tcb_atomic:s_aopw_data[57]} 1900
-  {tcb_atomic:s_aopw_data[56]} 1875
-  {tcb_atomic:s_aopw_data[55]} 1899
-  {tcb_atomic:s_aopw_data[54]} 1900
-  {tcb_atomic:s_aopw_data[53]} 1900
-  {tcb_atomic:s_aopw_data[52]} 1876
-  {tcb_atomic:s_aopw_data[51]} 1900
-  {tcb_atomic:s_aopw_data[50]} 1900
-  {tcb_atomic:s_aopw_data[49]} 1899
-  {tcb_atomic:s_aopw_data[48]} 1876
-  {tcb_atomic:s_aopw_data[47]} 1899
-  {tcb_atomic:s_aopw_data[46]} 1880
-  {tcb_atomic:s_aopw_data[45]} 1880
-  {tcb_atomic:s_aopw_data[44]} 1881
-  {tcb_atomic:s_aopw_data[43]} 1876
-  {tcb_atomic:s_aopw_data[42]} 1900
-  {tcb_atomic:s_aopw_data[41]} 1899
-  {tcb_atomic:s_aopw_data[40]} 1900
-  {tcb_atomic:s_aopw_data[39]} 1906
-  {tcb_atomic:s_aopw_data[38]} 1900
-  {tcb_atomic:s_aopw_data[37]} 1881
-  {tcb_atomic:s_aopw_data[36]} 1900
-  {tcb_atomic:s_aopw_data[35]} 1880
-  {tcb_atomic:s_aopw_data[34]} 1900
-  {tcb_atomic:s_aopw_data[33]} 1876
-  {tcb_atomic:s_aopw_data[32]} 1900
-  {tcb_atomic:s_aopw_data[31]} 1881
-  {tcb_atomic:s_aopw_data[30]} 1900
-  {tcb_atomic:s_aopw_data[29]} 1899
-  {tcb_atomic:s_aopw_data[28]} 1900
-  {tcb_atomic:s_aopw_data[27]} 1900
-  {tcb_atomic:s_aopw_data[26]} 1881
-  {tcb_atomic:s_aopw_data[25]} 1876
-  {tcb_atomic:s_aopw_data[24]} 1900
-  {tcb_atomic:s_aopw_data[23]} 1907
-  {tcb_atomic:s_aopw_data[22]} 1900
-  {tcb_atomic:s_aopw_data[21]} 1900
-  {tcb_atomic:s_aopw_data[20]} 1900
-  {tcb_atomic:s_aopw_data[19]} 1900
-  {tcb_atomic:s_aopw_data[18]} 1900
-  {tcb_atomic:s_aopw_data[17]} 1900
-  {tcb_atomic:s_aopw_data[16]} 1900
-  {tcb_atomic:s_aopw_data[15]} 1881
-  {tcb_atomic:s_aopw_data[14]} 1899
-  {tcb_atomic:s_aopw_data[13]} 1899
-  {tcb_atomic:s_aopw_data[12]} 1900
-  {tcb_atomic:s_aopw_data[11]} 1900
-  {tcb_atomic:s_aopw_data[10]} 1900
-  {tcb_atomic:s_aopw_data[9]} 1900
-  {tcb_atomic:s_aopw_data[8]} 1900
-  {tcb_atomic:s_aopw_data[7]} 1899
-  {tcb_atomic:s_aopw_data[6]} 1900
-  {tcb_atomic:s_aopw_data[5]} 1881
-  {tcb_atomic:s_aopw_data[4]} 1880
-  {tcb_atomic:s_aopw_data[3]} 1899
-  {tcb_atomic:s_aopw_data[2]} 1876
-  {tcb_atomic:s_aopw_data[1]} 1900
-  {tcb_atomic:s_aopw_data[0]} 1906
-  tcb_atomic:s_aexe_valid 1205
+  {tcb_atomic:s_aopw_data[255]} 1891
+  {tcb_atomic:s_aopw_data[254]} 1895
+  {tcb_atomic:s_aopw_data[253]} 1913
+  {tcb_atomic:s_aopw_data[252]} 1913
+  {tcb_atomic:s_aopw_data[251]} 1913
+  {tcb_atomic:s_aopw_data[250]} 1913
+  {tcb_atomic:s_aopw_data[249]} 1892
+  {tcb_atomic:s_aopw_data[248]} 1913
+  {tcb_atomic:s_aopw_data[247]} 1913
+  {tcb_atomic:s_aopw_data[246]} 1913
+  {tcb_atomic:s_aopw_data[245]} 1913
+  {tcb_atomic:s_aopw_data[244]} 1896
+  {tcb_atomic:s_aopw_data[243]} 1913
+  {tcb_atomic:s_aopw_data[242]} 1891
+  {tcb_atomic:s_aopw_data[241]} 1913
+  {tcb_atomic:s_aopw_data[240]} 1913
+  {tcb_atomic:s_aopw_data[239]} 1913
+  {tcb_atomic:s_aopw_data[238]} 1913
+  {tcb_atomic:s_aopw_data[237]} 1913
+  {tcb_atomic:s_aopw_data[236]} 1892
+  {tcb_atomic:s_aopw_data[235]} 1891
+  {tcb_atomic:s_aopw_data[234]} 1913
+  {tcb_atomic:s_aopw_data[233]} 1913
+  {tcb_atomic:s_aopw_data[232]} 1919
+  {tcb_atomic:s_aopw_data[231]} 1913
+  {tcb_atomic:s_aopw_data[230]} 1913
+  {tcb_atomic:s_aopw_data[229]} 1913
+  {tcb_atomic:s_aopw_data[228]} 1913
+  {tcb_atomic:s_aopw_data[227]} 1913
+  {tcb_atomic:s_aopw_data[226]} 1913
+  {tcb_atomic:s_aopw_data[225]} 1913
+  {tcb_atomic:s_aopw_data[224]} 1913
+  {tcb_atomic:s_aopw_data[223]} 1913
+  {tcb_atomic:s_aopw_data[222]} 1913
+  {tcb_atomic:s_aopw_data[221]} 1913
+  {tcb_atomic:s_aopw_data[220]} 1913
+  {tcb_atomic:s_aopw_data[219]} 1913
+  {tcb_atomic:s_aopw_data[218]} 1895
+  {tcb_atomic:s_aopw_data[217]} 1895
+  {tcb_atomic:s_aopw_data[216]} 1891
+  {tcb_atomic:s_aopw_data[215]} 1913
+  {tcb_atomic:s_aopw_data[214]} 1913
+  {tcb_atomic:s_aopw_data[213]} 1895
+  {tcb_atomic:s_aopw_data[212]} 1891
+  {tcb_atomic:s_aopw_data[211]} 1913
+  {tcb_atomic:s_aopw_data[210]} 1919
+  {tcb_atomic:s_aopw_data[209]} 1913
+  {tcb_atomic:s_aopw_data[208]} 1913
+  {tcb_atomic:s_aopw_data[207]} 1913
+  {tcb_atomic:s_aopw_data[206]} 1919
+  {tcb_atomic:s_aopw_data[205]} 1913
+  {tcb_atomic:s_aopw_data[204]} 1951
+  {tcb_atomic:s_aopw_data[203]} 1913
+  {tcb_atomic:s_aopw_data[202]} 1896
+  {tcb_atomic:s_aopw_data[201]} 1913
+  {tcb_atomic:s_aopw_data[200]} 1913
+  {tcb_atomic:s_aopw_data[199]} 1913
+  {tcb_atomic:s_aopw_data[198]} 1913
+  {tcb_atomic:s_aopw_data[197]} 1896
+  {tcb_atomic:s_aopw_data[196]} 1913
+  {tcb_atomic:s_aopw_data[195]} 1913
+  {tcb_atomic:s_aopw_data[194]} 1892
+  {tcb_atomic:s_aopw_data[193]} 1891
+  {tcb_atomic:s_aopw_data[192]} 1913
+  {tcb_atomic:s_aopw_data[191]} 1892
+  {tcb_atomic:s_aopw_data[190]} 1913
+  {tcb_atomic:s_aopw_data[189]} 1913
+  {tcb_atomic:s_aopw_data[188]} 1913
+  {tcb_atomic:s_aopw_data[187]} 1919
+  {tcb_atomic:s_aopw_data[186]} 1913
+  {tcb_atomic:s_aopw_data[185]} 1913
+  {tcb_atomic:s_aopw_data[184]} 1913
+  {tcb_atomic:s_aopw_data[183]} 1913
+  {tcb_atomic:s_aopw_data[182]} 1892
+  {tcb_atomic:s_aopw_data[181]} 1951
+  {tcb_atomic:s_aopw_data[180]} 1896
+  {tcb_atomic:s_aopw_data[179]} 1892
+  {tcb_atomic:s_aopw_data[178]} 1913
+  {tcb_atomic:s_aopw_data[177]} 1913
+  {tcb_atomic:s_aopw_data[176]} 1913
+  {tcb_atomic:s_aopw_data[175]} 1913
+  {tcb_atomic:s_aopw_data[174]} 1913
+  {tcb_atomic:s_aopw_data[173]} 1913
+  {tcb_atomic:s_aopw_data[172]} 1913
+  {tcb_atomic:s_aopw_data[171]} 1913
+  {tcb_atomic:s_aopw_data[170]} 1919
+  {tcb_atomic:s_aopw_data[169]} 1913
+  {tcb_atomic:s_aopw_data[168]} 1913
+  {tcb_atomic:s_aopw_data[167]} 1919
+  {tcb_atomic:s_aopw_data[166]} 1913
+  {tcb_atomic:s_aopw_data[165]} 1919
+  {tcb_atomic:s_aopw_data[164]} 1913
+  {tcb_atomic:s_aopw_data[163]} 1891
+  {tcb_atomic:s_aopw_data[162]} 1913
+  {tcb_atomic:s_aopw_data[161]} 1913
+  {tcb_atomic:s_aopw_data[160]} 1891
+  {tcb_atomic:s_aopw_data[159]} 1913
+  {tcb_atomic:s_aopw_data[158]} 1913
+  {tcb_atomic:s_aopw_data[157]} 1913
+  {tcb_atomic:s_aopw_data[156]} 1913
+  {tcb_atomic:s_aopw_data[155]} 1913
+  {tcb_atomic:s_aopw_data[154]} 1891
+  {tcb_atomic:s_aopw_data[153]} 1913
+  {tcb_atomic:s_aopw_data[152]} 1891
+  {tcb_atomic:s_aopw_data[151]} 1913
+  {tcb_atomic:s_aopw_data[150]} 1913
+  {tcb_atomic:s_aopw_data[149]} 1913
+  {tcb_atomic:s_aopw_data[148]} 1892
+  {tcb_atomic:s_aopw_data[147]} 1913
+  {tcb_atomic:s_aopw_data[146]} 1913
+  {tcb_atomic:s_aopw_data[145]} 1895
+  {tcb_atomic:s_aopw_data[144]} 1913
+  {tcb_atomic:s_aopw_data[143]} 1913
+  {tcb_atomic:s_aopw_data[142]} 1919
+  {tcb_atomic:s_aopw_data[141]} 1913
+  {tcb_atomic:s_aopw_data[140]} 1919
+  {tcb_atomic:s_aopw_data[139]} 1891
+  {tcb_atomic:s_aopw_data[138]} 1891
+  {tcb_atomic:s_aopw_data[137]} 1891
+  {tcb_atomic:s_aopw_data[136]} 1913
+  {tcb_atomic:s_aopw_data[135]} 1919
+  {tcb_atomic:s_aopw_data[134]} 1913
+  {tcb_atomic:s_aopw_data[133]} 1913
+  {tcb_atomic:s_aopw_data[132]} 1891
+  {tcb_atomic:s_aopw_data[131]} 1919
+  {tcb_atomic:s_aopw_data[130]} 1913
+  {tcb_atomic:s_aopw_data[129]} 1896
+  {tcb_atomic:s_aopw_data[128]} 1913
+  {tcb_atomic:s_aopw_data[127]} 1891
+  {tcb_atomic:s_aopw_data[126]} 1892
+  {tcb_atomic:s_aopw_data[125]} 1913
+  {tcb_atomic:s_aopw_data[124]} 1913
+  {tcb_atomic:s_aopw_data[123]} 1913
+  {tcb_atomic:s_aopw_data[122]} 1913
+  {tcb_atomic:s_aopw_data[121]} 1913
+  {tcb_atomic:s_aopw_data[120]} 1919
+  {tcb_atomic:s_aopw_data[119]} 1919
+  {tcb_atomic:s_aopw_data[118]} 1913
+  {tcb_atomic:s_aopw_data[117]} 1913
+  {tcb_atomic:s_aopw_data[116]} 1913
+  {tcb_atomic:s_aopw_data[115]} 1919
+  {tcb_atomic:s_aopw_data[114]} 1913
+  {tcb_atomic:s_aopw_data[113]} 1913
+  {tcb_atomic:s_aopw_data[112]} 1891
+  {tcb_atomic:s_aopw_data[111]} 1895
+  {tcb_atomic:s_aopw_data[110]} 1913
+  {tcb_atomic:s_aopw_data[109]} 1891
+  {tcb_atomic:s_aopw_data[108]} 1951
+  {tcb_atomic:s_aopw_data[107]} 1913
+  {tcb_atomic:s_aopw_data[106]} 1913
+  {tcb_atomic:s_aopw_data[105]} 1892
+  {tcb_atomic:s_aopw_data[104]} 1951
+  {tcb_atomic:s_aopw_data[103]} 1913
+  {tcb_atomic:s_aopw_data[102]} 1913
+  {tcb_atomic:s_aopw_data[101]} 1913
+  {tcb_atomic:s_aopw_data[100]} 1919
+  {tcb_atomic:s_aopw_data[99]} 1913
+  {tcb_atomic:s_aopw_data[98]} 1913
+  {tcb_atomic:s_aopw_data[97]} 1913
+  {tcb_atomic:s_aopw_data[96]} 1919
+  {tcb_atomic:s_aopw_data[95]} 1913
+  {tcb_atomic:s_aopw_data[94]} 1913
+  {tcb_atomic:s_aopw_data[93]} 1913
+  {tcb_atomic:s_aopw_data[92]} 1891
+  {tcb_atomic:s_aopw_data[91]} 1891
+  {tcb_atomic:s_aopw_data[90]} 1913
+  {tcb_atomic:s_aopw_data[89]} 1913
+  {tcb_atomic:s_aopw_data[88]} 1896
+  {tcb_atomic:s_aopw_data[87]} 1913
+  {tcb_atomic:s_aopw_data[86]} 1913
+  {tcb_atomic:s_aopw_data[85]} 1913
+  {tcb_atomic:s_aopw_data[84]} 1919
+  {tcb_atomic:s_aopw_data[83]} 1913
+  {tcb_atomic:s_aopw_data[82]} 1913
+  {tcb_atomic:s_aopw_data[81]} 1913
+  {tcb_atomic:s_aopw_data[80]} 1913
+  {tcb_atomic:s_aopw_data[79]} 1913
+  {tcb_atomic:s_aopw_data[78]} 1913
+  {tcb_atomic:s_aopw_data[77]} 1919
+  {tcb_atomic:s_aopw_data[76]} 1913
+  {tcb_atomic:s_aopw_data[75]} 1913
+  {tcb_atomic:s_aopw_data[74]} 1913
+  {tcb_atomic:s_aopw_data[73]} 1919
+  {tcb_atomic:s_aopw_data[72]} 1951
+  {tcb_atomic:s_aopw_data[71]} 1951
+  {tcb_atomic:s_aopw_data[70]} 1913
+  {tcb_atomic:s_aopw_data[69]} 1913
+  {tcb_atomic:s_aopw_data[68]} 1913
+  {tcb_atomic:s_aopw_data[67]} 1913
+  {tcb_atomic:s_aopw_data[66]} 1913
+  {tcb_atomic:s_aopw_data[65]} 1913
+  {tcb_atomic:s_aopw_data[64]} 1913
+  {tcb_atomic:s_aopw_data[63]} 1913
+  {tcb_atomic:s_aopw_data[62]} 1913
+  {tcb_atomic:s_aopw_data[61]} 1913
+  {tcb_atomic:s_aopw_data[60]} 1913
+  {tcb_atomic:s_aopw_data[59]} 1913
+  {tcb_atomic:s_aopw_data[58]} 1913
+  {tcb_atomic:s_aopw_data[57]} 1913
+  {tcb_atomic:s_aopw_data[56]} 1891
+  {tcb_atomic:s_aopw_data[55]} 1913
+  {tcb_atomic:s_aopw_data[54]} 1913
+  {tcb_atomic:s_aopw_data[53]} 1913
+  {tcb_atomic:s_aopw_data[52]} 1891
+  {tcb_atomic:s_aopw_data[51]} 1913
+  {tcb_atomic:s_aopw_data[50]} 1913
+  {tcb_atomic:s_aopw_data[49]} 1913
+  {tcb_atomic:s_aopw_data[48]} 1891
+  {tcb_atomic:s_aopw_data[47]} 1913
+  {tcb_atomic:s_aopw_data[46]} 1895
+  {tcb_atomic:s_aopw_data[45]} 1895
+  {tcb_atomic:s_aopw_data[44]} 1896
+  {tcb_atomic:s_aopw_data[43]} 1891
+  {tcb_atomic:s_aopw_data[42]} 1913
+  {tcb_atomic:s_aopw_data[41]} 1913
+  {tcb_atomic:s_aopw_data[40]} 1913
+  {tcb_atomic:s_aopw_data[39]} 1919
+  {tcb_atomic:s_aopw_data[38]} 1913
+  {tcb_atomic:s_aopw_data[37]} 1896
+  {tcb_atomic:s_aopw_data[36]} 1913
+  {tcb_atomic:s_aopw_data[35]} 1895
+  {tcb_atomic:s_aopw_data[34]} 1913
+  {tcb_atomic:s_aopw_data[33]} 1892
+  {tcb_atomic:s_aopw_data[32]} 1913
+  {tcb_atomic:s_aopw_data[31]} 1895
+  {tcb_atomic:s_aopw_data[30]} 1913
+  {tcb_atomic:s_aopw_data[29]} 1913
+  {tcb_atomic:s_aopw_data[28]} 1913
+  {tcb_atomic:s_aopw_data[27]} 1913
+  {tcb_atomic:s_aopw_data[26]} 1896
+  {tcb_atomic:s_aopw_data[25]} 1892
+  {tcb_atomic:s_aopw_data[24]} 1913
+  {tcb_atomic:s_aopw_data[23]} 1919
+  {tcb_atomic:s_aopw_data[22]} 1913
+  {tcb_atomic:s_aopw_data[21]} 1913
+  {tcb_atomic:s_aopw_data[20]} 1913
+  {tcb_atomic:s_aopw_data[19]} 1913
+  {tcb_atomic:s_aopw_data[18]} 1913
+  {tcb_atomic:s_aopw_data[17]} 1913
+  {tcb_atomic:s_aopw_data[16]} 1913
+  {tcb_atomic:s_aopw_data[15]} 1896
+  {tcb_atomic:s_aopw_data[14]} 1913
+  {tcb_atomic:s_aopw_data[13]} 1913
+  {tcb_atomic:s_aopw_data[12]} 1913
+  {tcb_atomic:s_aopw_data[11]} 1913
+  {tcb_atomic:s_aopw_data[10]} 1913
+  {tcb_atomic:s_aopw_data[9]} 1913
+  {tcb_atomic:s_aopw_data[8]} 1913
+  {tcb_atomic:s_aopw_data[7]} 1913
+  {tcb_atomic:s_aopw_data[6]} 1913
+  {tcb_atomic:s_aopw_data[5]} 1896
+  {tcb_atomic:s_aopw_data[4]} 1895
+  {tcb_atomic:s_aopw_data[3]} 1913
+  {tcb_atomic:s_aopw_data[2]} 1891
+  {tcb_atomic:s_aopw_data[1]} 1913
+  {tcb_atomic:s_aopw_data[0]} 1919
+  tcb_atomic:s_aexe_valid 1160
   tcb_atomic:s_aexe_ready none
-  {tcb_atomic:s_aexe_idx[4]} 600
-  {tcb_atomic:s_aexe_idx[3]} 613
-  {tcb_atomic:s_aexe_idx[2]} 600
-  {tcb_atomic:s_aexe_idx[1]} 613
-  {tcb_atomic:s_aexe_idx[0]} 598
+  {tcb_atomic:s_aexe_idx[4]} 565
+  {tcb_atomic:s_aexe_idx[3]} 576
+  {tcb_atomic:s_aexe_idx[2]} 565
+  {tcb_atomic:s_aexe_idx[1]} 577
+  {tcb_atomic:s_aexe_idx[0]} 563
   {tcb_atomic:s_aexe_opnd[2]} 746
   {tcb_atomic:s_aexe_opnd[1]} 797
   {tcb_atomic:s_aexe_opnd[0]} 762
@@ -1339,249 +1339,249 @@ array set port_boundary {
   {tcb_atomic:s_afail_opnd[2]} 1009
   {tcb_atomic:s_afail_opnd[1]} 1088
   {tcb_atomic:s_afail_opnd[0]} 1084
-  tcb_atomic:m_arw_valid 1336
-  tcb_atomic:m_arw_ready 1977
-  {tcb_atomic:m_arw_slot[4]} 1391
-  {tcb_atomic:m_arw_slot[3]} 1414
-  {tcb_atomic:m_arw_slot[2]} 1390
-  {tcb_atomic:m_arw_slot[1]} 1412
-  {tcb_atomic:m_arw_slot[0]} 1390
+  tcb_atomic:m_arw_valid 1351
+  tcb_atomic:m_arw_ready 1999
+  {tcb_atomic:m_arw_slot[4]} 1477
+  {tcb_atomic:m_arw_slot[3]} 1501
+  {tcb_atomic:m_arw_slot[2]} 1475
+  {tcb_atomic:m_arw_slot[1]} 1499
+  {tcb_atomic:m_arw_slot[0]} 1476
   {tcb_atomic:m_awr_data[511]} 992
   {tcb_atomic:m_awr_data[510]} 993
-  {tcb_atomic:m_awr_data[509]} 1132
+  {tcb_atomic:m_awr_data[509]} 1055
   {tcb_atomic:m_awr_data[508]} 993
-  {tcb_atomic:m_awr_data[507]} 1132
+  {tcb_atomic:m_awr_data[507]} 1055
   {tcb_atomic:m_awr_data[506]} 993
-  {tcb_atomic:m_awr_data[505]} 1132
+  {tcb_atomic:m_awr_data[505]} 1055
   {tcb_atomic:m_awr_data[504]} 993
-  {tcb_atomic:m_awr_data[503]} 1043
+  {tcb_atomic:m_awr_data[503]} 973
   {tcb_atomic:m_awr_data[502]} 993
   {tcb_atomic:m_awr_data[501]} 993
   {tcb_atomic:m_awr_data[500]} 993
-  {tcb_atomic:m_awr_data[499]} 1131
-  {tcb_atomic:m_awr_data[498]} 1043
+  {tcb_atomic:m_awr_data[499]} 1054
+  {tcb_atomic:m_awr_data[498]} 973
   {tcb_atomic:m_awr_data[497]} 993
-  {tcb_atomic:m_awr_data[496]} 1043
+  {tcb_atomic:m_awr_data[496]} 973
   {tcb_atomic:m_awr_data[495]} 993
-  {tcb_atomic:m_awr_data[494]} 1131
-  {tcb_atomic:m_awr_data[493]} 1131
-  {tcb_atomic:m_awr_data[492]} 1043
-  {tcb_atomic:m_awr_data[491]} 1131
+  {tcb_atomic:m_awr_data[494]} 1054
+  {tcb_atomic:m_awr_data[493]} 1054
+  {tcb_atomic:m_awr_data[492]} 973
+  {tcb_atomic:m_awr_data[491]} 1054
   {tcb_atomic:m_awr_data[490]} 993
-  {tcb_atomic:m_awr_data[489]} 1043
-  {tcb_atomic:m_awr_data[488]} 1131
-  {tcb_atomic:m_awr_data[487]} 1043
-  {tcb_atomic:m_awr_data[486]} 1131
+  {tcb_atomic:m_awr_data[489]} 973
+  {tcb_atomic:m_awr_data[488]} 1054
+  {tcb_atomic:m_awr_data[487]} 973
+  {tcb_atomic:m_awr_data[486]} 1054
   {tcb_atomic:m_awr_data[485]} 993
-  {tcb_atomic:m_awr_data[484]} 1131
-  {tcb_atomic:m_awr_data[483]} 1131
-  {tcb_atomic:m_awr_data[482]} 1131
-  {tcb_atomic:m_awr_data[481]} 1131
-  {tcb_atomic:m_awr_data[480]} 1131
-  {tcb_atomic:m_awr_data[479]} 1131
-  {tcb_atomic:m_awr_data[478]} 1051
-  {tcb_atomic:m_awr_data[477]} 1043
+  {tcb_atomic:m_awr_data[484]} 1054
+  {tcb_atomic:m_awr_data[483]} 1054
+  {tcb_atomic:m_awr_data[482]} 1054
+  {tcb_atomic:m_awr_data[481]} 1054
+  {tcb_atomic:m_awr_data[480]} 1054
+  {tcb_atomic:m_awr_data[479]} 1055
+  {tcb_atomic:m_awr_data[478]} 981
+  {tcb_atomic:m_awr_data[477]} 973
   {tcb_atomic:m_awr_data[476]} 993
-  {tcb_atomic:m_awr_data[475]} 1131
+  {tcb_atomic:m_awr_data[475]} 1054
   {tcb_atomic:m_awr_data[474]} 993
-  {tcb_atomic:m_awr_data[473]} 1131
+  {tcb_atomic:m_awr_data[473]} 1054
   {tcb_atomic:m_awr_data[472]} 993
-  {tcb_atomic:m_awr_data[471]} 1043
+  {tcb_atomic:m_awr_data[471]} 973
   {tcb_atomic:m_awr_data[470]} 993
   {tcb_atomic:m_awr_data[469]} 993
   {tcb_atomic:m_awr_data[468]} 952
-  {tcb_atomic:m_awr_data[467]} 1043
+  {tcb_atomic:m_awr_data[467]} 973
   {tcb_atomic:m_awr_data[466]} 993
   {tcb_atomic:m_awr_data[465]} 993
   {tcb_atomic:m_awr_data[464]} 993
   {tcb_atomic:m_awr_data[463]} 993
-  {tcb_atomic:m_awr_data[462]} 1131
-  {tcb_atomic:m_awr_data[461]} 1131
+  {tcb_atomic:m_awr_data[462]} 1054
+  {tcb_atomic:m_awr_data[461]} 1054
   {tcb_atomic:m_awr_data[460]} 952
-  {tcb_atomic:m_awr_data[459]} 1131
+  {tcb_atomic:m_awr_data[459]} 1054
   {tcb_atomic:m_awr_data[458]} 993
   {tcb_atomic:m_awr_data[457]} 993
-  {tcb_atomic:m_awr_data[456]} 1131
+  {tcb_atomic:m_awr_data[456]} 1054
   {tcb_atomic:m_awr_data[455]} 952
-  {tcb_atomic:m_awr_data[454]} 1131
+  {tcb_atomic:m_awr_data[454]} 1054
   {tcb_atomic:m_awr_data[453]} 993
-  {tcb_atomic:m_awr_data[452]} 1131
-  {tcb_atomic:m_awr_data[451]} 1131
-  {tcb_atomic:m_awr_data[450]} 1131
-  {tcb_atomic:m_awr_data[449]} 1131
-  {tcb_atomic:m_awr_data[448]} 1131
-  {tcb_atomic:m_awr_data[447]} 1131
+  {tcb_atomic:m_awr_data[452]} 1054
+  {tcb_atomic:m_awr_data[451]} 1054
+  {tcb_atomic:m_awr_data[450]} 1054
+  {tcb_atomic:m_awr_data[449]} 1054
+  {tcb_atomic:m_awr_data[448]} 1054
+  {tcb_atomic:m_awr_data[447]} 1055
   {tcb_atomic:m_awr_data[446]} 993
   {tcb_atomic:m_awr_data[445]} 952
   {tcb_atomic:m_awr_data[444]} 993
-  {tcb_atomic:m_awr_data[443]} 1131
+  {tcb_atomic:m_awr_data[443]} 1054
   {tcb_atomic:m_awr_data[442]} 952
   {tcb_atomic:m_awr_data[441]} 952
   {tcb_atomic:m_awr_data[440]} 993
   {tcb_atomic:m_awr_data[439]} 952
   {tcb_atomic:m_awr_data[438]} 993
   {tcb_atomic:m_awr_data[437]} 993
-  {tcb_atomic:m_awr_data[436]} 1131
+  {tcb_atomic:m_awr_data[436]} 1054
   {tcb_atomic:m_awr_data[435]} 952
   {tcb_atomic:m_awr_data[434]} 952
   {tcb_atomic:m_awr_data[433]} 993
-  {tcb_atomic:m_awr_data[432]} 1131
+  {tcb_atomic:m_awr_data[432]} 1054
   {tcb_atomic:m_awr_data[431]} 952
   {tcb_atomic:m_awr_data[430]} 952
   {tcb_atomic:m_awr_data[429]} 993
   {tcb_atomic:m_awr_data[428]} 952
-  {tcb_atomic:m_awr_data[427]} 1131
+  {tcb_atomic:m_awr_data[427]} 1054
   {tcb_atomic:m_awr_data[426]} 993
   {tcb_atomic:m_awr_data[425]} 952
-  {tcb_atomic:m_awr_data[424]} 1131
+  {tcb_atomic:m_awr_data[424]} 1054
   {tcb_atomic:m_awr_data[423]} 952
-  {tcb_atomic:m_awr_data[422]} 1131
+  {tcb_atomic:m_awr_data[422]} 1054
   {tcb_atomic:m_awr_data[421]} 952
-  {tcb_atomic:m_awr_data[420]} 1131
-  {tcb_atomic:m_awr_data[419]} 1131
-  {tcb_atomic:m_awr_data[418]} 1131
-  {tcb_atomic:m_awr_data[417]} 1131
-  {tcb_atomic:m_awr_data[416]} 1131
-  {tcb_atomic:m_awr_data[415]} 1131
+  {tcb_atomic:m_awr_data[420]} 1054
+  {tcb_atomic:m_awr_data[419]} 1054
+  {tcb_atomic:m_awr_data[418]} 1054
+  {tcb_atomic:m_awr_data[417]} 1054
+  {tcb_atomic:m_awr_data[416]} 1054
+  {tcb_atomic:m_awr_data[415]} 1055
   {tcb_atomic:m_awr_data[414]} 993
-  {tcb_atomic:m_awr_data[413]} 1131
+  {tcb_atomic:m_awr_data[413]} 1054
   {tcb_atomic:m_awr_data[412]} 993
-  {tcb_atomic:m_awr_data[411]} 1131
+  {tcb_atomic:m_awr_data[411]} 1054
   {tcb_atomic:m_awr_data[410]} 993
-  {tcb_atomic:m_awr_data[409]} 1131
+  {tcb_atomic:m_awr_data[409]} 1054
   {tcb_atomic:m_awr_data[408]} 993
   {tcb_atomic:m_awr_data[407]} 993
   {tcb_atomic:m_awr_data[406]} 993
   {tcb_atomic:m_awr_data[405]} 993
-  {tcb_atomic:m_awr_data[404]} 1131
-  {tcb_atomic:m_awr_data[403]} 1131
+  {tcb_atomic:m_awr_data[404]} 1054
+  {tcb_atomic:m_awr_data[403]} 1054
   {tcb_atomic:m_awr_data[402]} 993
   {tcb_atomic:m_awr_data[401]} 952
-  {tcb_atomic:m_awr_data[400]} 1131
+  {tcb_atomic:m_awr_data[400]} 1054
   {tcb_atomic:m_awr_data[399]} 993
   {tcb_atomic:m_awr_data[398]} 993
-  {tcb_atomic:m_awr_data[397]} 1131
+  {tcb_atomic:m_awr_data[397]} 1054
   {tcb_atomic:m_awr_data[396]} 993
-  {tcb_atomic:m_awr_data[395]} 1131
+  {tcb_atomic:m_awr_data[395]} 1054
   {tcb_atomic:m_awr_data[394]} 993
   {tcb_atomic:m_awr_data[393]} 952
-  {tcb_atomic:m_awr_data[392]} 1131
+  {tcb_atomic:m_awr_data[392]} 1054
   {tcb_atomic:m_awr_data[391]} 952
-  {tcb_atomic:m_awr_data[390]} 1131
+  {tcb_atomic:m_awr_data[390]} 1054
   {tcb_atomic:m_awr_data[389]} 993
-  {tcb_atomic:m_awr_data[388]} 1131
-  {tcb_atomic:m_awr_data[387]} 1131
-  {tcb_atomic:m_awr_data[386]} 1131
-  {tcb_atomic:m_awr_data[385]} 1131
-  {tcb_atomic:m_awr_data[384]} 1131
-  {tcb_atomic:m_awr_data[383]} 1131
+  {tcb_atomic:m_awr_data[388]} 1054
+  {tcb_atomic:m_awr_data[387]} 1054
+  {tcb_atomic:m_awr_data[386]} 1054
+  {tcb_atomic:m_awr_data[385]} 1054
+  {tcb_atomic:m_awr_data[384]} 1054
+  {tcb_atomic:m_awr_data[383]} 1055
   {tcb_atomic:m_awr_data[382]} 993
-  {tcb_atomic:m_awr_data[381]} 1131
+  {tcb_atomic:m_awr_data[381]} 1054
   {tcb_atomic:m_awr_data[380]} 993
-  {tcb_atomic:m_awr_data[379]} 1131
+  {tcb_atomic:m_awr_data[379]} 1054
   {tcb_atomic:m_awr_data[378]} 952
   {tcb_atomic:m_awr_data[377]} 993
-  {tcb_atomic:m_awr_data[376]} 1131
+  {tcb_atomic:m_awr_data[376]} 1054
   {tcb_atomic:m_awr_data[375]} 952
   {tcb_atomic:m_awr_data[374]} 993
   {tcb_atomic:m_awr_data[373]} 952
-  {tcb_atomic:m_awr_data[372]} 1131
-  {tcb_atomic:m_awr_data[371]} 1131
+  {tcb_atomic:m_awr_data[372]} 1054
+  {tcb_atomic:m_awr_data[371]} 1054
   {tcb_atomic:m_awr_data[370]} 993
   {tcb_atomic:m_awr_data[369]} 993
-  {tcb_atomic:m_awr_data[368]} 1131
+  {tcb_atomic:m_awr_data[368]} 1054
   {tcb_atomic:m_awr_data[367]} 993
   {tcb_atomic:m_awr_data[366]} 993
   {tcb_atomic:m_awr_data[365]} 952
   {tcb_atomic:m_awr_data[364]} 952
-  {tcb_atomic:m_awr_data[363]} 1131
+  {tcb_atomic:m_awr_data[363]} 1054
   {tcb_atomic:m_awr_data[362]} 993
   {tcb_atomic:m_awr_data[361]} 952
-  {tcb_atomic:m_awr_data[360]} 1131
+  {tcb_atomic:m_awr_data[360]} 1054
   {tcb_atomic:m_awr_data[359]} 952
-  {tcb_atomic:m_awr_data[358]} 1131
+  {tcb_atomic:m_awr_data[358]} 1054
   {tcb_atomic:m_awr_data[357]} 993
-  {tcb_atomic:m_awr_data[356]} 1131
-  {tcb_atomic:m_awr_data[355]} 1131
-  {tcb_atomic:m_awr_data[354]} 1131
-  {tcb_atomic:m_awr_data[353]} 1131
-  {tcb_atomic:m_awr_data[352]} 1131
-  {tcb_atomic:m_awr_data[351]} 1131
+  {tcb_atomic:m_awr_data[356]} 1054
+  {tcb_atomic:m_awr_data[355]} 1054
+  {tcb_atomic:m_awr_data[354]} 1054
+  {tcb_atomic:m_awr_data[353]} 1054
+  {tcb_atomic:m_awr_data[352]} 1054
+  {tcb_atomic:m_awr_data[351]} 1055
   {tcb_atomic:m_awr_data[350]} 993
-  {tcb_atomic:m_awr_data[349]} 1131
+  {tcb_atomic:m_awr_data[349]} 1054
   {tcb_atomic:m_awr_data[348]} 993
-  {tcb_atomic:m_awr_data[347]} 1131
+  {tcb_atomic:m_awr_data[347]} 1054
   {tcb_atomic:m_awr_data[346]} 993
-  {tcb_atomic:m_awr_data[345]} 1131
+  {tcb_atomic:m_awr_data[345]} 1054
   {tcb_atomic:m_awr_data[344]} 993
   {tcb_atomic:m_awr_data[343]} 993
   {tcb_atomic:m_awr_data[342]} 993
   {tcb_atomic:m_awr_data[341]} 952
-  {tcb_atomic:m_awr_data[340]} 1131
-  {tcb_atomic:m_awr_data[339]} 1131
+  {tcb_atomic:m_awr_data[340]} 1054
+  {tcb_atomic:m_awr_data[339]} 1054
   {tcb_atomic:m_awr_data[338]} 952
   {tcb_atomic:m_awr_data[337]} 993
-  {tcb_atomic:m_awr_data[336]} 1131
+  {tcb_atomic:m_awr_data[336]} 1054
   {tcb_atomic:m_awr_data[335]} 952
   {tcb_atomic:m_awr_data[334]} 952
-  {tcb_atomic:m_awr_data[333]} 1131
+  {tcb_atomic:m_awr_data[333]} 1054
   {tcb_atomic:m_awr_data[332]} 993
-  {tcb_atomic:m_awr_data[331]} 1131
+  {tcb_atomic:m_awr_data[331]} 1054
   {tcb_atomic:m_awr_data[330]} 993
   {tcb_atomic:m_awr_data[329]} 952
-  {tcb_atomic:m_awr_data[328]} 1131
+  {tcb_atomic:m_awr_data[328]} 1054
   {tcb_atomic:m_awr_data[327]} 952
-  {tcb_atomic:m_awr_data[326]} 1131
+  {tcb_atomic:m_awr_data[326]} 1054
   {tcb_atomic:m_awr_data[325]} 993
-  {tcb_atomic:m_awr_data[324]} 1131
-  {tcb_atomic:m_awr_data[323]} 1131
-  {tcb_atomic:m_awr_data[322]} 1131
-  {tcb_atomic:m_awr_data[321]} 1131
-  {tcb_atomic:m_awr_data[320]} 1131
-  {tcb_atomic:m_awr_data[319]} 1131
+  {tcb_atomic:m_awr_data[324]} 1054
+  {tcb_atomic:m_awr_data[323]} 1054
+  {tcb_atomic:m_awr_data[322]} 1054
+  {tcb_atomic:m_awr_data[321]} 1054
+  {tcb_atomic:m_awr_data[320]} 1054
+  {tcb_atomic:m_awr_data[319]} 1055
   {tcb_atomic:m_awr_data[318]} 993
-  {tcb_atomic:m_awr_data[317]} 1131
+  {tcb_atomic:m_awr_data[317]} 1054
   {tcb_atomic:m_awr_data[316]} 993
-  {tcb_atomic:m_awr_data[315]} 1131
+  {tcb_atomic:m_awr_data[315]} 1054
   {tcb_atomic:m_awr_data[314]} 993
   {tcb_atomic:m_awr_data[313]} 993
   {tcb_atomic:m_awr_data[312]} 993
   {tcb_atomic:m_awr_data[311]} 952
   {tcb_atomic:m_awr_data[310]} 993
   {tcb_atomic:m_awr_data[309]} 993
-  {tcb_atomic:m_awr_data[308]} 1131
+  {tcb_atomic:m_awr_data[308]} 1054
   {tcb_atomic:m_awr_data[307]} 952
   {tcb_atomic:m_awr_data[306]} 993
   {tcb_atomic:m_awr_data[305]} 993
-  {tcb_atomic:m_awr_data[304]} 1131
+  {tcb_atomic:m_awr_data[304]} 1054
   {tcb_atomic:m_awr_data[303]} 952
   {tcb_atomic:m_awr_data[302]} 952
   {tcb_atomic:m_awr_data[301]} 952
   {tcb_atomic:m_awr_data[300]} 952
-  {tcb_atomic:m_awr_data[299]} 1131
+  {tcb_atomic:m_awr_data[299]} 1054
   {tcb_atomic:m_awr_data[298]} 993
   {tcb_atomic:m_awr_data[297]} 993
-  {tcb_atomic:m_awr_data[296]} 1131
+  {tcb_atomic:m_awr_data[296]} 1054
   {tcb_atomic:m_awr_data[295]} 952
-  {tcb_atomic:m_awr_data[294]} 1131
+  {tcb_atomic:m_awr_data[294]} 1054
   {tcb_atomic:m_awr_data[293]} 993
-  {tcb_atomic:m_awr_data[292]} 1131
-  {tcb_atomic:m_awr_data[291]} 1131
-  {tcb_atomic:m_awr_data[290]} 1131
-  {tcb_atomic:m_awr_data[289]} 1131
-  {tcb_atomic:m_awr_data[288]} 1131
-  {tcb_atomic:m_awr_data[287]} 1131
+  {tcb_atomic:m_awr_data[292]} 1054
+  {tcb_atomic:m_awr_data[291]} 1054
+  {tcb_atomic:m_awr_data[290]} 1054
+  {tcb_atomic:m_awr_data[289]} 1054
+  {tcb_atomic:m_awr_data[288]} 1054
+  {tcb_atomic:m_awr_data[287]} 1055
   {tcb_atomic:m_awr_data[286]} 952
-  {tcb_atomic:m_awr_data[285]} 1131
+  {tcb_atomic:m_awr_data[285]} 1054
   {tcb_atomic:m_awr_data[284]} 952
-  {tcb_atomic:m_awr_data[283]} 1131
+  {tcb_atomic:m_awr_data[283]} 1054
   {tcb_atomic:m_awr_data[282]} 993
-  {tcb_atomic:m_awr_data[281]} 1131
-  {tcb_atomic:m_awr_data[280]} 1131
+  {tcb_atomic:m_awr_data[281]} 1054
+  {tcb_atomic:m_awr_data[280]} 1054
   {tcb_atomic:m_awr_data[279]} 952
   {tcb_atomic:m_awr_data[278]} 993
   {tcb_atomic:m_awr_data[277]} 952
-  {tcb_atomic:m_awr_data[276]} 1131
+  {tcb_atomic:m_awr_data[276]} 1054
   {tcb_atomic:m_awr_data[275]} 993
   {tcb_atomic:m_awr_data[274]} 993
   {tcb_atomic:m_awr_data[273]} 993
@@ -1590,26 +1590,26 @@ array set port_boundary {
   {tcb_atomic:m_awr_data[270]} 952
   {tcb_atomic:m_awr_data[269]} 993
   {tcb_atomic:m_awr_data[268]} 952
-  {tcb_atomic:m_awr_data[267]} 1131
+  {tcb_atomic:m_awr_data[267]} 1054
   {tcb_atomic:m_awr_data[266]} 993
   {tcb_atomic:m_awr_data[265]} 952
-  {tcb_atomic:m_awr_data[264]} 1131
+  {tcb_atomic:m_awr_data[264]} 1054
   {tcb_atomic:m_awr_data[263]} 993
-  {tcb_atomic:m_awr_data[262]} 1131
+  {tcb_atomic:m_awr_data[262]} 1054
   {tcb_atomic:m_awr_data[261]} 993
-  {tcb_atomic:m_awr_data[260]} 1131
-  {tcb_atomic:m_awr_data[259]} 1131
-  {tcb_atomic:m_awr_data[258]} 1131
-  {tcb_atomic:m_awr_data[257]} 1131
-  {tcb_atomic:m_awr_data[256]} 1131
-  {tcb_atomic:m_awr_data[255]} 1131
+  {tcb_atomic:m_awr_data[260]} 1054
+  {tcb_atomic:m_awr_data[259]} 1054
+  {tcb_atomic:m_awr_data[258]} 1054
+  {tcb_atomic:m_awr_data[257]} 1054
+  {tcb_atomic:m_awr_data[256]} 1054
+  {tcb_atomic:m_awr_data[255]} 1055
   {tcb_atomic:m_awr_data[254]} 952
-  {tcb_atomic:m_awr_data[253]} 1131
+  {tcb_atomic:m_awr_data[253]} 1054
   {tcb_atomic:m_awr_data[252]} 952
-  {tcb_atomic:m_awr_data[251]} 1131
+  {tcb_atomic:m_awr_data[251]} 1054
   {tcb_atomic:m_awr_data[250]} 993
   {tcb_atomic:m_awr_data[249]} 993
-  {tcb_atomic:m_awr_data[248]} 1131
+  {tcb_atomic:m_awr_data[248]} 1054
   {tcb_atomic:m_awr_data[247]} 952
   {tcb_atomic:m_awr_data[246]} 993
   {tcb_atomic:m_awr_data[245]} 993
@@ -1617,30 +1617,30 @@ array set port_boundary {
   {tcb_atomic:m_awr_data[243]} 993
   {tcb_atomic:m_awr_data[242]} 993
   {tcb_atomic:m_awr_data[241]} 993
-  {tcb_atomic:m_awr_data[240]} 1131
+  {tcb_atomic:m_awr_data[240]} 1054
   {tcb_atomic:m_awr_data[239]} 993
   {tcb_atomic:m_awr_data[238]} 952
-  {tcb_atomic:m_awr_data[237]} 1131
+  {tcb_atomic:m_awr_data[237]} 1054
   {tcb_atomic:m_awr_data[236]} 952
-  {tcb_atomic:m_awr_data[235]} 1131
+  {tcb_atomic:m_awr_data[235]} 1054
   {tcb_atomic:m_awr_data[234]} 993
   {tcb_atomic:m_awr_data[233]} 993
-  {tcb_atomic:m_awr_data[232]} 1131
+  {tcb_atomic:m_awr_data[232]} 1054
   {tcb_atomic:m_awr_data[231]} 952
-  {tcb_atomic:m_awr_data[230]} 1131
+  {tcb_atomic:m_awr_data[230]} 1054
   {tcb_atomic:m_awr_data[229]} 952
-  {tcb_atomic:m_awr_data[228]} 1131
-  {tcb_atomic:m_awr_data[227]} 1131
-  {tcb_atomic:m_awr_data[226]} 1131
-  {tcb_atomic:m_awr_data[225]} 1131
-  {tcb_atomic:m_awr_data[224]} 1131
-  {tcb_atomic:m_awr_data[223]} 1131
+  {tcb_atomic:m_awr_data[228]} 1054
+  {tcb_atomic:m_awr_data[227]} 1054
+  {tcb_atomic:m_awr_data[226]} 1054
+  {tcb_atomic:m_awr_data[225]} 1054
+  {tcb_atomic:m_awr_data[224]} 1054
+  {tcb_atomic:m_awr_data[223]} 1055
   {tcb_atomic:m_awr_data[222]} 993
   {tcb_atomic:m_awr_data[221]} 952
   {tcb_atomic:m_awr_data[220]} 993
-  {tcb_atomic:m_awr_data[219]} 1131
+  {tcb_atomic:m_awr_data[219]} 1054
   {tcb_atomic:m_awr_data[218]} 993
-  {tcb_atomic:m_awr_data[217]} 1131
+  {tcb_atomic:m_awr_data[217]} 1054
   {tcb_atomic:m_awr_data[216]} 993
   {tcb_atomic:m_awr_data[215]} 952
   {tcb_atomic:m_awr_data[214]} 993
@@ -1649,30 +1649,30 @@ array set port_boundary {
   {tcb_atomic:m_awr_data[211]} 952
   {tcb_atomic:m_awr_data[210]} 993
   {tcb_atomic:m_awr_data[209]} 993
-  {tcb_atomic:m_awr_data[208]} 1131
+  {tcb_atomic:m_awr_data[208]} 1054
   {tcb_atomic:m_awr_data[207]} 952
-  {tcb_atomic:m_awr_data[206]} 1131
-  {tcb_atomic:m_awr_data[205]} 1131
+  {tcb_atomic:m_awr_data[206]} 1054
+  {tcb_atomic:m_awr_data[205]} 1054
   {tcb_atomic:m_awr_data[204]} 952
-  {tcb_atomic:m_awr_data[203]} 1131
+  {tcb_atomic:m_awr_data[203]} 1054
   {tcb_atomic:m_awr_data[202]} 993
   {tcb_atomic:m_awr_data[201]} 993
-  {tcb_atomic:m_awr_data[200]} 1131
+  {tcb_atomic:m_awr_data[200]} 1054
   {tcb_atomic:m_awr_data[199]} 952
-  {tcb_atomic:m_awr_data[198]} 1131
+  {tcb_atomic:m_awr_data[198]} 1054
   {tcb_atomic:m_awr_data[197]} 952
-  {tcb_atomic:m_awr_data[196]} 1131
-  {tcb_atomic:m_awr_data[195]} 1131
-  {tcb_atomic:m_awr_data[194]} 1131
-  {tcb_atomic:m_awr_data[193]} 1131
-  {tcb_atomic:m_awr_data[192]} 1131
-  {tcb_atomic:m_awr_data[191]} 1131
+  {tcb_atomic:m_awr_data[196]} 1054
+  {tcb_atomic:m_awr_data[195]} 1054
+  {tcb_atomic:m_awr_data[194]} 1054
+  {tcb_atomic:m_awr_data[193]} 1054
+  {tcb_atomic:m_awr_data[192]} 1054
+  {tcb_atomic:m_awr_data[191]} 1055
   {tcb_atomic:m_awr_data[190]} 993
-  {tcb_atomic:m_awr_data[189]} 1131
+  {tcb_atomic:m_awr_data[189]} 1054
   {tcb_atomic:m_awr_data[188]} 993
-  {tcb_atomic:m_awr_data[187]} 1131
+  {tcb_atomic:m_awr_data[187]} 1054
   {tcb_atomic:m_awr_data[186]} 993
-  {tcb_atomic:m_awr_data[185]} 1131
+  {tcb_atomic:m_awr_data[185]} 1054
   {tcb_atomic:m_awr_data[184]} 993
   {tcb_atomic:m_awr_data[183]} 952
   {tcb_atomic:m_awr_data[182]} 993
@@ -1681,67 +1681,67 @@ array set port_boundary {
   {tcb_atomic:m_awr_data[179]} 952
   {tcb_atomic:m_awr_data[178]} 993
   {tcb_atomic:m_awr_data[177]} 993
-  {tcb_atomic:m_awr_data[176]} 1131
+  {tcb_atomic:m_awr_data[176]} 1054
   {tcb_atomic:m_awr_data[175]} 993
-  {tcb_atomic:m_awr_data[174]} 1131
+  {tcb_atomic:m_awr_data[174]} 1054
   {tcb_atomic:m_awr_data[173]} 952
   {tcb_atomic:m_awr_data[172]} 952
-  {tcb_atomic:m_awr_data[171]} 1131
+  {tcb_atomic:m_awr_data[171]} 1054
   {tcb_atomic:m_awr_data[170]} 993
   {tcb_atomic:m_awr_data[169]} 993
-  {tcb_atomic:m_awr_data[168]} 1131
+  {tcb_atomic:m_awr_data[168]} 1054
   {tcb_atomic:m_awr_data[167]} 952
-  {tcb_atomic:m_awr_data[166]} 1131
+  {tcb_atomic:m_awr_data[166]} 1054
   {tcb_atomic:m_awr_data[165]} 993
-  {tcb_atomic:m_awr_data[164]} 1131
-  {tcb_atomic:m_awr_data[163]} 1131
-  {tcb_atomic:m_awr_data[162]} 1131
-  {tcb_atomic:m_awr_data[161]} 1131
-  {tcb_atomic:m_awr_data[160]} 1131
-  {tcb_atomic:m_awr_data[159]} 1131
+  {tcb_atomic:m_awr_data[164]} 1054
+  {tcb_atomic:m_awr_data[163]} 1054
+  {tcb_atomic:m_awr_data[162]} 1054
+  {tcb_atomic:m_awr_data[161]} 1054
+  {tcb_atomic:m_awr_data[160]} 1054
+  {tcb_atomic:m_awr_data[159]} 1055
   {tcb_atomic:m_awr_data[158]} 993
   {tcb_atomic:m_awr_data[157]} 952
   {tcb_atomic:m_awr_data[156]} 993
-  {tcb_atomic:m_awr_data[155]} 1131
+  {tcb_atomic:m_awr_data[155]} 1054
   {tcb_atomic:m_awr_data[154]} 952
-  {tcb_atomic:m_awr_data[153]} 1131
+  {tcb_atomic:m_awr_data[153]} 1054
   {tcb_atomic:m_awr_data[152]} 993
   {tcb_atomic:m_awr_data[151]} 993
   {tcb_atomic:m_awr_data[150]} 993
   {tcb_atomic:m_awr_data[149]} 993
-  {tcb_atomic:m_awr_data[148]} 1131
+  {tcb_atomic:m_awr_data[148]} 1054
   {tcb_atomic:m_awr_data[147]} 993
   {tcb_atomic:m_awr_data[146]} 993
   {tcb_atomic:m_awr_data[145]} 993
   {tcb_atomic:m_awr_data[144]} 993
   {tcb_atomic:m_awr_data[143]} 952
   {tcb_atomic:m_awr_data[142]} 993
-  {tcb_atomic:m_awr_data[141]} 1131
+  {tcb_atomic:m_awr_data[141]} 1054
   {tcb_atomic:m_awr_data[140]} 952
-  {tcb_atomic:m_awr_data[139]} 1131
+  {tcb_atomic:m_awr_data[139]} 1054
   {tcb_atomic:m_awr_data[138]} 993
   {tcb_atomic:m_awr_data[137]} 993
-  {tcb_atomic:m_awr_data[136]} 1131
+  {tcb_atomic:m_awr_data[136]} 1054
   {tcb_atomic:m_awr_data[135]} 952
-  {tcb_atomic:m_awr_data[134]} 1131
+  {tcb_atomic:m_awr_data[134]} 1054
   {tcb_atomic:m_awr_data[133]} 952
-  {tcb_atomic:m_awr_data[132]} 1131
-  {tcb_atomic:m_awr_data[131]} 1131
-  {tcb_atomic:m_awr_data[130]} 1131
-  {tcb_atomic:m_awr_data[129]} 1131
-  {tcb_atomic:m_awr_data[128]} 1131
-  {tcb_atomic:m_awr_data[127]} 1131
+  {tcb_atomic:m_awr_data[132]} 1054
+  {tcb_atomic:m_awr_data[131]} 1054
+  {tcb_atomic:m_awr_data[130]} 1054
+  {tcb_atomic:m_awr_data[129]} 1054
+  {tcb_atomic:m_awr_data[128]} 1054
+  {tcb_atomic:m_awr_data[127]} 1055
   {tcb_atomic:m_awr_data[126]} 952
   {tcb_atomic:m_awr_data[125]} 952
   {tcb_atomic:m_awr_data[124]} 952
-  {tcb_atomic:m_awr_data[123]} 1131
+  {tcb_atomic:m_awr_data[123]} 1054
   {tcb_atomic:m_awr_data[122]} 993
-  {tcb_atomic:m_awr_data[121]} 1131
-  {tcb_atomic:m_awr_data[120]} 1131
+  {tcb_atomic:m_awr_data[121]} 1054
+  {tcb_atomic:m_awr_data[120]} 1054
   {tcb_atomic:m_awr_data[119]} 952
   {tcb_atomic:m_awr_data[118]} 993
   {tcb_atomic:m_awr_data[117]} 993
-  {tcb_atomic:m_awr_data[116]} 1131
+  {tcb_atomic:m_awr_data[116]} 1054
   {tcb_atomic:m_awr_data[115]} 993
   {tcb_atomic:m_awr_data[114]} 993
   {tcb_atomic:m_awr_data[113]} 993
@@ -1750,114 +1750,114 @@ array set port_boundary {
   {tcb_atomic:m_awr_data[110]} 952
   {tcb_atomic:m_awr_data[109]} 952
   {tcb_atomic:m_awr_data[108]} 952
-  {tcb_atomic:m_awr_data[107]} 1131
+  {tcb_atomic:m_awr_data[107]} 1054
   {tcb_atomic:m_awr_data[106]} 993
   {tcb_atomic:m_awr_data[105]} 993
-  {tcb_atomic:m_awr_data[104]} 1131
+  {tcb_atomic:m_awr_data[104]} 1054
   {tcb_atomic:m_awr_data[103]} 993
-  {tcb_atomic:m_awr_data[102]} 1131
+  {tcb_atomic:m_awr_data[102]} 1054
   {tcb_atomic:m_awr_data[101]} 993
-  {tcb_atomic:m_awr_data[100]} 1131
-  {tcb_atomic:m_awr_data[99]} 1131
-  {tcb_atomic:m_awr_data[98]} 1131
-  {tcb_atomic:m_awr_data[97]} 1131
-  {tcb_atomic:m_awr_data[96]} 1131
-  {tcb_atomic:m_awr_data[95]} 1131
+  {tcb_atomic:m_awr_data[100]} 1054
+  {tcb_atomic:m_awr_data[99]} 1054
+  {tcb_atomic:m_awr_data[98]} 1054
+  {tcb_atomic:m_awr_data[97]} 1054
+  {tcb_atomic:m_awr_data[96]} 1054
+  {tcb_atomic:m_awr_data[95]} 1055
   {tcb_atomic:m_awr_data[94]} 952
-  {tcb_atomic:m_awr_data[93]} 1131
+  {tcb_atomic:m_awr_data[93]} 1054
   {tcb_atomic:m_awr_data[92]} 993
-  {tcb_atomic:m_awr_data[91]} 1131
+  {tcb_atomic:m_awr_data[91]} 1054
   {tcb_atomic:m_awr_data[90]} 952
   {tcb_atomic:m_awr_data[89]} 993
-  {tcb_atomic:m_awr_data[88]} 1131
+  {tcb_atomic:m_awr_data[88]} 1054
   {tcb_atomic:m_awr_data[87]} 952
   {tcb_atomic:m_awr_data[86]} 993
   {tcb_atomic:m_awr_data[85]} 952
-  {tcb_atomic:m_awr_data[84]} 1131
+  {tcb_atomic:m_awr_data[84]} 1054
   {tcb_atomic:m_awr_data[83]} 952
   {tcb_atomic:m_awr_data[82]} 993
   {tcb_atomic:m_awr_data[81]} 993
-  {tcb_atomic:m_awr_data[80]} 1131
+  {tcb_atomic:m_awr_data[80]} 1054
   {tcb_atomic:m_awr_data[79]} 993
   {tcb_atomic:m_awr_data[78]} 993
-  {tcb_atomic:m_awr_data[77]} 1131
+  {tcb_atomic:m_awr_data[77]} 1054
   {tcb_atomic:m_awr_data[76]} 952
-  {tcb_atomic:m_awr_data[75]} 1131
+  {tcb_atomic:m_awr_data[75]} 1054
   {tcb_atomic:m_awr_data[74]} 993
   {tcb_atomic:m_awr_data[73]} 952
-  {tcb_atomic:m_awr_data[72]} 1131
+  {tcb_atomic:m_awr_data[72]} 1054
   {tcb_atomic:m_awr_data[71]} 952
-  {tcb_atomic:m_awr_data[70]} 1131
+  {tcb_atomic:m_awr_data[70]} 1054
   {tcb_atomic:m_awr_data[69]} 993
-  {tcb_atomic:m_awr_data[68]} 1131
-  {tcb_atomic:m_awr_data[67]} 1131
-  {tcb_atomic:m_awr_data[66]} 1131
-  {tcb_atomic:m_awr_data[65]} 1131
-  {tcb_atomic:m_awr_data[64]} 1131
-  {tcb_atomic:m_awr_data[63]} 1131
+  {tcb_atomic:m_awr_data[68]} 1054
+  {tcb_atomic:m_awr_data[67]} 1054
+  {tcb_atomic:m_awr_data[66]} 1054
+  {tcb_atomic:m_awr_data[65]} 1054
+  {tcb_atomic:m_awr_data[64]} 1054
+  {tcb_atomic:m_awr_data[63]} 1055
   {tcb_atomic:m_awr_data[62]} 993
-  {tcb_atomic:m_awr_data[61]} 1131
+  {tcb_atomic:m_awr_data[61]} 1054
   {tcb_atomic:m_awr_data[60]} 993
-  {tcb_atomic:m_awr_data[59]} 1131
+  {tcb_atomic:m_awr_data[59]} 1054
   {tcb_atomic:m_awr_data[58]} 993
-  {tcb_atomic:m_awr_data[57]} 1131
+  {tcb_atomic:m_awr_data[57]} 1054
   {tcb_atomic:m_awr_data[56]} 993
   {tcb_atomic:m_awr_data[55]} 952
   {tcb_atomic:m_awr_data[54]} 993
   {tcb_atomic:m_awr_data[53]} 952
-  {tcb_atomic:m_awr_data[52]} 1131
+  {tcb_atomic:m_awr_data[52]} 1054
   {tcb_atomic:m_awr_data[51]} 993
   {tcb_atomic:m_awr_data[50]} 952
   {tcb_atomic:m_awr_data[49]} 952
-  {tcb_atomic:m_awr_data[48]} 1131
+  {tcb_atomic:m_awr_data[48]} 1054
   {tcb_atomic:m_awr_data[47]} 993
-  {tcb_atomic:m_awr_data[46]} 1131
-  {tcb_atomic:m_awr_data[45]} 1131
+  {tcb_atomic:m_awr_data[46]} 1054
+  {tcb_atomic:m_awr_data[45]} 1054
   {tcb_atomic:m_awr_data[44]} 952
-  {tcb_atomic:m_awr_data[43]} 1131
+  {tcb_atomic:m_awr_data[43]} 1054
   {tcb_atomic:m_awr_data[42]} 993
   {tcb_atomic:m_awr_data[41]} 993
-  {tcb_atomic:m_awr_data[40]} 1131
+  {tcb_atomic:m_awr_data[40]} 1054
   {tcb_atomic:m_awr_data[39]} 952
-  {tcb_atomic:m_awr_data[38]} 1131
+  {tcb_atomic:m_awr_data[38]} 1054
   {tcb_atomic:m_awr_data[37]} 952
-  {tcb_atomic:m_awr_data[36]} 1131
-  {tcb_atomic:m_awr_data[35]} 1131
-  {tcb_atomic:m_awr_data[34]} 1131
-  {tcb_atomic:m_awr_data[33]} 1131
-  {tcb_atomic:m_awr_data[32]} 1131
-  {tcb_atomic:m_awr_data[31]} 1131
+  {tcb_atomic:m_awr_data[36]} 1054
+  {tcb_atomic:m_awr_data[35]} 1054
+  {tcb_atomic:m_awr_data[34]} 1054
+  {tcb_atomic:m_awr_data[33]} 1054
+  {tcb_atomic:m_awr_data[32]} 1054
+  {tcb_atomic:m_awr_data[31]} 1055
   {tcb_atomic:m_awr_data[30]} 993
-  {tcb_atomic:m_awr_data[29]} 1131
+  {tcb_atomic:m_awr_data[29]} 1055
   {tcb_atomic:m_awr_data[28]} 993
-  {tcb_atomic:m_awr_data[27]} 1131
+  {tcb_atomic:m_awr_data[27]} 1055
   {tcb_atomic:m_awr_data[26]} 993
-  {tcb_atomic:m_awr_data[25]} 1131
+  {tcb_atomic:m_awr_data[25]} 1055
   {tcb_atomic:m_awr_data[24]} 993
   {tcb_atomic:m_awr_data[23]} 952
   {tcb_atomic:m_awr_data[22]} 993
   {tcb_atomic:m_awr_data[21]} 993
-  {tcb_atomic:m_awr_data[20]} 1131
+  {tcb_atomic:m_awr_data[20]} 1055
   {tcb_atomic:m_awr_data[19]} 993
   {tcb_atomic:m_awr_data[18]} 993
   {tcb_atomic:m_awr_data[17]} 993
-  {tcb_atomic:m_awr_data[16]} 1131
+  {tcb_atomic:m_awr_data[16]} 1055
   {tcb_atomic:m_awr_data[15]} 993
-  {tcb_atomic:m_awr_data[14]} 1131
+  {tcb_atomic:m_awr_data[14]} 1055
   {tcb_atomic:m_awr_data[13]} 952
   {tcb_atomic:m_awr_data[12]} 952
-  {tcb_atomic:m_awr_data[11]} 1131
+  {tcb_atomic:m_awr_data[11]} 1055
   {tcb_atomic:m_awr_data[10]} 993
   {tcb_atomic:m_awr_data[9]} 993
-  {tcb_atomic:m_awr_data[8]} 1131
+  {tcb_atomic:m_awr_data[8]} 1055
   {tcb_atomic:m_awr_data[7]} 952
-  {tcb_atomic:m_awr_data[6]} 1131
+  {tcb_atomic:m_awr_data[6]} 1055
   {tcb_atomic:m_awr_data[5]} 993
-  {tcb_atomic:m_awr_data[4]} 1131
-  {tcb_atomic:m_awr_data[3]} 1131
-  {tcb_atomic:m_awr_data[2]} 1134
-  {tcb_atomic:m_awr_data[1]} 1133
-  {tcb_atomic:m_awr_data[0]} 1133
+  {tcb_atomic:m_awr_data[4]} 1055
+  {tcb_atomic:m_awr_data[3]} 1055
+  {tcb_atomic:m_awr_data[2]} 1057
+  {tcb_atomic:m_awr_data[1]} 1056
+  {tcb_atomic:m_awr_data[0]} 1056
   tcb_atomic:m_awr_mask 544
   tcb_atomic:s_aret_done_valid 1387
   {tcb_atomic:s_aret_done_idx[2]} 960
@@ -1906,70 +1906,70 @@ array set port_boundary {
   {tcb_conflict_cam:s_snp_addr[2]} 587
   {tcb_conflict_cam:s_snp_addr[1]} 594
   {tcb_conflict_cam:s_snp_addr[0]} 588
-  {tcb_conflict_cam:head_w[31]} 440
-  {tcb_conflict_cam:head_w[30]} 441
-  {tcb_conflict_cam:head_w[29]} 441
-  {tcb_conflict_cam:head_w[28]} 442
-  {tcb_conflict_cam:head_w[27]} 440
-  {tcb_conflict_cam:head_w[26]} 440
-  {tcb_conflict_cam:head_w[25]} 440
-  {tcb_conflict_cam:head_w[24]} 441
-  {tcb_conflict_cam:head_w[23]} 442
-  {tcb_conflict_cam:head_w[22]} 442
-  {tcb_conflict_cam:head_w[21]} 440
-  {tcb_conflict_cam:head_w[20]} 443
-  {tcb_conflict_cam:head_w[19]} 442
-  {tcb_conflict_cam:head_w[18]} 441
-  {tcb_conflict_cam:head_w[17]} 441
-  {tcb_conflict_cam:head_w[16]} 442
-  {tcb_conflict_cam:head_w[15]} 446
-  {tcb_conflict_cam:head_w[14]} 447
-  {tcb_conflict_cam:head_w[13]} 446
-  {tcb_conflict_cam:head_w[12]} 453
-  {tcb_conflict_cam:head_w[11]} 446
-  {tcb_conflict_cam:head_w[10]} 447
-  {tcb_conflict_cam:head_w[9]} 444
+  {tcb_conflict_cam:head_w[31]} 417
+  {tcb_conflict_cam:head_w[30]} 418
+  {tcb_conflict_cam:head_w[29]} 418
+  {tcb_conflict_cam:head_w[28]} 419
+  {tcb_conflict_cam:head_w[27]} 418
+  {tcb_conflict_cam:head_w[26]} 418
+  {tcb_conflict_cam:head_w[25]} 418
+  {tcb_conflict_cam:head_w[24]} 418
+  {tcb_conflict_cam:head_w[23]} 419
+  {tcb_conflict_cam:head_w[22]} 419
+  {tcb_conflict_cam:head_w[21]} 418
+  {tcb_conflict_cam:head_w[20]} 420
+  {tcb_conflict_cam:head_w[19]} 419
+  {tcb_conflict_cam:head_w[18]} 418
+  {tcb_conflict_cam:head_w[17]} 419
+  {tcb_conflict_cam:head_w[16]} 419
+  {tcb_conflict_cam:head_w[15]} 423
+  {tcb_conflict_cam:head_w[14]} 424
+  {tcb_conflict_cam:head_w[13]} 423
+  {tcb_conflict_cam:head_w[12]} 429
+  {tcb_conflict_cam:head_w[11]} 423
+  {tcb_conflict_cam:head_w[10]} 423
+  {tcb_conflict_cam:head_w[9]} 424
   {tcb_conflict_cam:head_w[8]} 428
-  {tcb_conflict_cam:head_w[7]} 447
-  {tcb_conflict_cam:head_w[6]} 452
-  {tcb_conflict_cam:head_w[5]} 451
-  {tcb_conflict_cam:head_w[4]} 453
-  {tcb_conflict_cam:head_w[3]} 444
-  {tcb_conflict_cam:head_w[2]} 445
-  {tcb_conflict_cam:head_w[1]} 446
-  {tcb_conflict_cam:head_w[0]} 455
-  {tcb_conflict_cam:head_r[31]} 479
-  {tcb_conflict_cam:head_r[30]} 476
-  {tcb_conflict_cam:head_r[29]} 480
-  {tcb_conflict_cam:head_r[28]} 479
-  {tcb_conflict_cam:head_r[27]} 475
-  {tcb_conflict_cam:head_r[26]} 479
-  {tcb_conflict_cam:head_r[25]} 461
-  {tcb_conflict_cam:head_r[24]} 460
-  {tcb_conflict_cam:head_r[23]} 466
-  {tcb_conflict_cam:head_r[22]} 474
-  {tcb_conflict_cam:head_r[21]} 441
-  {tcb_conflict_cam:head_r[20]} 456
-  {tcb_conflict_cam:head_r[19]} 457
-  {tcb_conflict_cam:head_r[18]} 466
-  {tcb_conflict_cam:head_r[17]} 456
-  {tcb_conflict_cam:head_r[16]} 460
-  {tcb_conflict_cam:head_r[15]} 468
-  {tcb_conflict_cam:head_r[14]} 452
-  {tcb_conflict_cam:head_r[13]} 463
-  {tcb_conflict_cam:head_r[12]} 465
-  {tcb_conflict_cam:head_r[11]} 455
-  {tcb_conflict_cam:head_r[10]} 455
-  {tcb_conflict_cam:head_r[9]} 450
-  {tcb_conflict_cam:head_r[8]} 454
-  {tcb_conflict_cam:head_r[7]} 479
-  {tcb_conflict_cam:head_r[6]} 450
-  {tcb_conflict_cam:head_r[5]} 465
-  {tcb_conflict_cam:head_r[4]} 458
-  {tcb_conflict_cam:head_r[3]} 482
-  {tcb_conflict_cam:head_r[2]} 454
-  {tcb_conflict_cam:head_r[1]} 480
-  {tcb_conflict_cam:head_r[0]} 476
+  {tcb_conflict_cam:head_w[7]} 423
+  {tcb_conflict_cam:head_w[6]} 428
+  {tcb_conflict_cam:head_w[5]} 427
+  {tcb_conflict_cam:head_w[4]} 429
+  {tcb_conflict_cam:head_w[3]} 421
+  {tcb_conflict_cam:head_w[2]} 422
+  {tcb_conflict_cam:head_w[1]} 422
+  {tcb_conflict_cam:head_w[0]} 431
+  {tcb_conflict_cam:head_r[31]} 451
+  {tcb_conflict_cam:head_r[30]} 448
+  {tcb_conflict_cam:head_r[29]} 452
+  {tcb_conflict_cam:head_r[28]} 453
+  {tcb_conflict_cam:head_r[27]} 452
+  {tcb_conflict_cam:head_r[26]} 451
+  {tcb_conflict_cam:head_r[25]} 454
+  {tcb_conflict_cam:head_r[24]} 452
+  {tcb_conflict_cam:head_r[23]} 444
+  {tcb_conflict_cam:head_r[22]} 446
+  {tcb_conflict_cam:head_r[21]} 454
+  {tcb_conflict_cam:head_r[20]} 444
+  {tcb_conflict_cam:head_r[19]} 461
+  {tcb_conflict_cam:head_r[18]} 478
+  {tcb_conflict_cam:head_r[17]} 454
+  {tcb_conflict_cam:head_r[16]} 484
+  {tcb_conflict_cam:head_r[15]} 445
+  {tcb_conflict_cam:head_r[14]} 441
+  {tcb_conflict_cam:head_r[13]} 447
+  {tcb_conflict_cam:head_r[12]} 444
+  {tcb_conflict_cam:head_r[11]} 447
+  {tcb_conflict_cam:head_r[10]} 441
+  {tcb_conflict_cam:head_r[9]} 447
+  {tcb_conflict_cam:head_r[8]} 440
+  {tcb_conflict_cam:head_r[7]} 452
+  {tcb_conflict_cam:head_r[6]} 443
+  {tcb_conflict_cam:head_r[5]} 439
+  {tcb_conflict_cam:head_r[4]} 436
+  {tcb_conflict_cam:head_r[3]} 456
+  {tcb_conflict_cam:head_r[2]} 444
+  {tcb_conflict_cam:head_r[1]} 455
+  {tcb_conflict_cam:head_r[0]} 469
   {tcb_conflict_cam:insert_match_w[31]} 855
   {tcb_conflict_cam:insert_match_w[30]} 801
   {tcb_conflict_cam:insert_match_w[29]} 759
@@ -2002,196 +2002,196 @@ array set port_boundary {
   {tcb_conflict_cam:insert_match_w[2]} 734
   {tcb_conflict_cam:insert_match_w[1]} 749
   {tcb_conflict_cam:insert_match_w[0]} 772
-  {tcb_conflict_cam:insert_match_r[31]} 817
-  {tcb_conflict_cam:insert_match_r[30]} 777
-  {tcb_conflict_cam:insert_match_r[29]} 802
-  {tcb_conflict_cam:insert_match_r[28]} 803
-  {tcb_conflict_cam:insert_match_r[27]} 709
-  {tcb_conflict_cam:insert_match_r[26]} 715
-  {tcb_conflict_cam:insert_match_r[25]} 736
-  {tcb_conflict_cam:insert_match_r[24]} 728
-  {tcb_conflict_cam:insert_match_r[23]} 772
-  {tcb_conflict_cam:insert_match_r[22]} 757
-  {tcb_conflict_cam:insert_match_r[21]} 762
-  {tcb_conflict_cam:insert_match_r[20]} 727
-  {tcb_conflict_cam:insert_match_r[19]} 774
-  {tcb_conflict_cam:insert_match_r[18]} 764
-  {tcb_conflict_cam:insert_match_r[17]} 787
-  {tcb_conflict_cam:insert_match_r[16]} 782
-  {tcb_conflict_cam:insert_match_r[15]} 817
-  {tcb_conflict_cam:insert_match_r[14]} 806
-  {tcb_conflict_cam:insert_match_r[13]} 759
-  {tcb_conflict_cam:insert_match_r[12]} 794
-  {tcb_conflict_cam:insert_match_r[11]} 746
-  {tcb_conflict_cam:insert_match_r[10]} 750
-  {tcb_conflict_cam:insert_match_r[9]} 753
-  {tcb_conflict_cam:insert_match_r[8]} 749
-  {tcb_conflict_cam:insert_match_r[7]} 781
-  {tcb_conflict_cam:insert_match_r[6]} 762
-  {tcb_conflict_cam:insert_match_r[5]} 778
-  {tcb_conflict_cam:insert_match_r[4]} 785
-  {tcb_conflict_cam:insert_match_r[3]} 818
-  {tcb_conflict_cam:insert_match_r[2]} 810
-  {tcb_conflict_cam:insert_match_r[1]} 799
-  {tcb_conflict_cam:insert_match_r[0]} 767
-  {tcb_conflict_cam:snp_match_w[31]} 431
-  {tcb_conflict_cam:snp_match_w[30]} 432
-  {tcb_conflict_cam:snp_match_w[29]} 431
-  {tcb_conflict_cam:snp_match_w[28]} 432
-  {tcb_conflict_cam:snp_match_w[27]} 431
-  {tcb_conflict_cam:snp_match_w[26]} 431
-  {tcb_conflict_cam:snp_match_w[25]} 432
-  {tcb_conflict_cam:snp_match_w[24]} 432
-  {tcb_conflict_cam:snp_match_w[23]} 433
-  {tcb_conflict_cam:snp_match_w[22]} 433
-  {tcb_conflict_cam:snp_match_w[21]} 432
-  {tcb_conflict_cam:snp_match_w[20]} 433
-  {tcb_conflict_cam:snp_match_w[19]} 432
-  {tcb_conflict_cam:snp_match_w[18]} 432
-  {tcb_conflict_cam:snp_match_w[17]} 433
-  {tcb_conflict_cam:snp_match_w[16]} 433
-  {tcb_conflict_cam:snp_match_w[15]} 435
-  {tcb_conflict_cam:snp_match_w[14]} 438
-  {tcb_conflict_cam:snp_match_w[13]} 436
-  {tcb_conflict_cam:snp_match_w[12]} 440
-  {tcb_conflict_cam:snp_match_w[11]} 438
-  {tcb_conflict_cam:snp_match_w[10]} 438
-  {tcb_conflict_cam:snp_match_w[9]} 438
-  {tcb_conflict_cam:snp_match_w[8]} 443
-  {tcb_conflict_cam:snp_match_w[7]} 437
-  {tcb_conflict_cam:snp_match_w[6]} 439
-  {tcb_conflict_cam:snp_match_w[5]} 438
-  {tcb_conflict_cam:snp_match_w[4]} 443
-  {tcb_conflict_cam:snp_match_w[3]} 435
-  {tcb_conflict_cam:snp_match_w[2]} 437
-  {tcb_conflict_cam:snp_match_w[1]} 437
-  {tcb_conflict_cam:snp_match_w[0]} 445
-  {tcb_conflict_cam:snp_match_r[31]} 465
-  {tcb_conflict_cam:snp_match_r[30]} 465
-  {tcb_conflict_cam:snp_match_r[29]} 466
-  {tcb_conflict_cam:snp_match_r[28]} 468
-  {tcb_conflict_cam:snp_match_r[27]} 465
-  {tcb_conflict_cam:snp_match_r[26]} 466
-  {tcb_conflict_cam:snp_match_r[25]} 466
-  {tcb_conflict_cam:snp_match_r[24]} 469
-  {tcb_conflict_cam:snp_match_r[23]} 471
-  {tcb_conflict_cam:snp_match_r[22]} 461
-  {tcb_conflict_cam:snp_match_r[21]} 468
-  {tcb_conflict_cam:snp_match_r[20]} 458
-  {tcb_conflict_cam:snp_match_r[19]} 462
-  {tcb_conflict_cam:snp_match_r[18]} 480
-  {tcb_conflict_cam:snp_match_r[17]} 470
-  {tcb_conflict_cam:snp_match_r[16]} 497
-  {tcb_conflict_cam:snp_match_r[15]} 457
-  {tcb_conflict_cam:snp_match_r[14]} 442
-  {tcb_conflict_cam:snp_match_r[13]} 459
-  {tcb_conflict_cam:snp_match_r[12]} 458
-  {tcb_conflict_cam:snp_match_r[11]} 458
-  {tcb_conflict_cam:snp_match_r[10]} 442
-  {tcb_conflict_cam:snp_match_r[9]} 459
-  {tcb_conflict_cam:snp_match_r[8]} 460
-  {tcb_conflict_cam:snp_match_r[7]} 466
-  {tcb_conflict_cam:snp_match_r[6]} 440
-  {tcb_conflict_cam:snp_match_r[5]} 467
-  {tcb_conflict_cam:snp_match_r[4]} 458
-  {tcb_conflict_cam:snp_match_r[3]} 469
-  {tcb_conflict_cam:snp_match_r[2]} 441
-  {tcb_conflict_cam:snp_match_r[1]} 485
-  {tcb_conflict_cam:snp_match_r[0]} 475
-  tcb_conflict_cam:s_wins_valid 1959
-  {tcb_conflict_cam:s_wins_idx[4]} 1757
-  {tcb_conflict_cam:s_wins_idx[3]} 1758
-  {tcb_conflict_cam:s_wins_idx[2]} 1739
-  {tcb_conflict_cam:s_wins_idx[1]} 1756
-  {tcb_conflict_cam:s_wins_idx[0]} 1756
+  {tcb_conflict_cam:insert_match_r[31]} 822
+  {tcb_conflict_cam:insert_match_r[30]} 757
+  {tcb_conflict_cam:insert_match_r[29]} 729
+  {tcb_conflict_cam:insert_match_r[28]} 769
+  {tcb_conflict_cam:insert_match_r[27]} 764
+  {tcb_conflict_cam:insert_match_r[26]} 784
+  {tcb_conflict_cam:insert_match_r[25]} 752
+  {tcb_conflict_cam:insert_match_r[24]} 741
+  {tcb_conflict_cam:insert_match_r[23]} 745
+  {tcb_conflict_cam:insert_match_r[22]} 791
+  {tcb_conflict_cam:insert_match_r[21]} 795
+  {tcb_conflict_cam:insert_match_r[20]} 809
+  {tcb_conflict_cam:insert_match_r[19]} 786
+  {tcb_conflict_cam:insert_match_r[18]} 811
+  {tcb_conflict_cam:insert_match_r[17]} 808
+  {tcb_conflict_cam:insert_match_r[16]} 811
+  {tcb_conflict_cam:insert_match_r[15]} 832
+  {tcb_conflict_cam:insert_match_r[14]} 803
+  {tcb_conflict_cam:insert_match_r[13]} 813
+  {tcb_conflict_cam:insert_match_r[12]} 765
+  {tcb_conflict_cam:insert_match_r[11]} 793
+  {tcb_conflict_cam:insert_match_r[10]} 748
+  {tcb_conflict_cam:insert_match_r[9]} 730
+  {tcb_conflict_cam:insert_match_r[8]} 753
+  {tcb_conflict_cam:insert_match_r[7]} 791
+  {tcb_conflict_cam:insert_match_r[6]} 799
+  {tcb_conflict_cam:insert_match_r[5]} 747
+  {tcb_conflict_cam:insert_match_r[4]} 744
+  {tcb_conflict_cam:insert_match_r[3]} 784
+  {tcb_conflict_cam:insert_match_r[2]} 783
+  {tcb_conflict_cam:insert_match_r[1]} 774
+  {tcb_conflict_cam:insert_match_r[0]} 766
+  {tcb_conflict_cam:snp_match_w[31]} 409
+  {tcb_conflict_cam:snp_match_w[30]} 410
+  {tcb_conflict_cam:snp_match_w[29]} 409
+  {tcb_conflict_cam:snp_match_w[28]} 410
+  {tcb_conflict_cam:snp_match_w[27]} 409
+  {tcb_conflict_cam:snp_match_w[26]} 409
+  {tcb_conflict_cam:snp_match_w[25]} 409
+  {tcb_conflict_cam:snp_match_w[24]} 410
+  {tcb_conflict_cam:snp_match_w[23]} 410
+  {tcb_conflict_cam:snp_match_w[22]} 411
+  {tcb_conflict_cam:snp_match_w[21]} 410
+  {tcb_conflict_cam:snp_match_w[20]} 411
+  {tcb_conflict_cam:snp_match_w[19]} 410
+  {tcb_conflict_cam:snp_match_w[18]} 410
+  {tcb_conflict_cam:snp_match_w[17]} 410
+  {tcb_conflict_cam:snp_match_w[16]} 411
+  {tcb_conflict_cam:snp_match_w[15]} 413
+  {tcb_conflict_cam:snp_match_w[14]} 415
+  {tcb_conflict_cam:snp_match_w[13]} 414
+  {tcb_conflict_cam:snp_match_w[12]} 417
+  {tcb_conflict_cam:snp_match_w[11]} 415
+  {tcb_conflict_cam:snp_match_w[10]} 415
+  {tcb_conflict_cam:snp_match_w[9]} 415
+  {tcb_conflict_cam:snp_match_w[8]} 420
+  {tcb_conflict_cam:snp_match_w[7]} 415
+  {tcb_conflict_cam:snp_match_w[6]} 416
+  {tcb_conflict_cam:snp_match_w[5]} 415
+  {tcb_conflict_cam:snp_match_w[4]} 420
+  {tcb_conflict_cam:snp_match_w[3]} 413
+  {tcb_conflict_cam:snp_match_w[2]} 414
+  {tcb_conflict_cam:snp_match_w[1]} 414
+  {tcb_conflict_cam:snp_match_w[0]} 422
+  {tcb_conflict_cam:snp_match_r[31]} 441
+  {tcb_conflict_cam:snp_match_r[30]} 438
+  {tcb_conflict_cam:snp_match_r[29]} 442
+  {tcb_conflict_cam:snp_match_r[28]} 440
+  {tcb_conflict_cam:snp_match_r[27]} 440
+  {tcb_conflict_cam:snp_match_r[26]} 439
+  {tcb_conflict_cam:snp_match_r[25]} 442
+  {tcb_conflict_cam:snp_match_r[24]} 440
+  {tcb_conflict_cam:snp_match_r[23]} 446
+  {tcb_conflict_cam:snp_match_r[22]} 436
+  {tcb_conflict_cam:snp_match_r[21]} 444
+  {tcb_conflict_cam:snp_match_r[20]} 434
+  {tcb_conflict_cam:snp_match_r[19]} 438
+  {tcb_conflict_cam:snp_match_r[18]} 466
+  {tcb_conflict_cam:snp_match_r[17]} 446
+  {tcb_conflict_cam:snp_match_r[16]} 482
+  {tcb_conflict_cam:snp_match_r[15]} 433
+  {tcb_conflict_cam:snp_match_r[14]} 431
+  {tcb_conflict_cam:snp_match_r[13]} 434
+  {tcb_conflict_cam:snp_match_r[12]} 431
+  {tcb_conflict_cam:snp_match_r[11]} 434
+  {tcb_conflict_cam:snp_match_r[10]} 431
+  {tcb_conflict_cam:snp_match_r[9]} 435
+  {tcb_conflict_cam:snp_match_r[8]} 431
+  {tcb_conflict_cam:snp_match_r[7]} 442
+  {tcb_conflict_cam:snp_match_r[6]} 431
+  {tcb_conflict_cam:snp_match_r[5]} 443
+  {tcb_conflict_cam:snp_match_r[4]} 433
+  {tcb_conflict_cam:snp_match_r[3]} 457
+  {tcb_conflict_cam:snp_match_r[2]} 434
+  {tcb_conflict_cam:snp_match_r[1]} 459
+  {tcb_conflict_cam:snp_match_r[0]} 456
+  tcb_conflict_cam:s_wins_valid 1983
+  {tcb_conflict_cam:s_wins_idx[4]} 1792
+  {tcb_conflict_cam:s_wins_idx[3]} 1793
+  {tcb_conflict_cam:s_wins_idx[2]} 1775
+  {tcb_conflict_cam:s_wins_idx[1]} 1792
+  {tcb_conflict_cam:s_wins_idx[0]} 1792
   {tcb_conflict_cam:s_wins_addr[41]} 1810
   {tcb_conflict_cam:s_wins_addr[40]} 1808
   {tcb_conflict_cam:s_wins_addr[39]} 1811
-  {tcb_conflict_cam:s_wins_addr[38]} 1807
+  {tcb_conflict_cam:s_wins_addr[38]} 1805
   {tcb_conflict_cam:s_wins_addr[37]} 1809
-  {tcb_conflict_cam:s_wins_addr[36]} 1809
-  {tcb_conflict_cam:s_wins_addr[35]} 1806
+  {tcb_conflict_cam:s_wins_addr[36]} 1808
+  {tcb_conflict_cam:s_wins_addr[35]} 1811
   {tcb_conflict_cam:s_wins_addr[34]} 1808
-  {tcb_conflict_cam:s_wins_addr[33]} 1805
-  {tcb_conflict_cam:s_wins_addr[32]} 1809
-  {tcb_conflict_cam:s_wins_addr[31]} 1804
-  {tcb_conflict_cam:s_wins_addr[30]} 1809
-  {tcb_conflict_cam:s_wins_addr[29]} 1804
-  {tcb_conflict_cam:s_wins_addr[28]} 1809
-  {tcb_conflict_cam:s_wins_addr[27]} 1805
-  {tcb_conflict_cam:s_wins_addr[26]} 1811
-  {tcb_conflict_cam:s_wins_addr[25]} 1809
-  {tcb_conflict_cam:s_wins_addr[24]} 1807
-  {tcb_conflict_cam:s_wins_addr[23]} 1812
-  {tcb_conflict_cam:s_wins_addr[22]} 1807
-  {tcb_conflict_cam:s_wins_addr[21]} 1810
+  {tcb_conflict_cam:s_wins_addr[33]} 1811
+  {tcb_conflict_cam:s_wins_addr[32]} 1808
+  {tcb_conflict_cam:s_wins_addr[31]} 1811
+  {tcb_conflict_cam:s_wins_addr[30]} 1808
+  {tcb_conflict_cam:s_wins_addr[29]} 1811
+  {tcb_conflict_cam:s_wins_addr[28]} 1806
+  {tcb_conflict_cam:s_wins_addr[27]} 1809
+  {tcb_conflict_cam:s_wins_addr[26]} 1814
+  {tcb_conflict_cam:s_wins_addr[25]} 1810
+  {tcb_conflict_cam:s_wins_addr[24]} 1813
+  {tcb_conflict_cam:s_wins_addr[23]} 1817
+  {tcb_conflict_cam:s_wins_addr[22]} 1809
+  {tcb_conflict_cam:s_wins_addr[21]} 1807
   {tcb_conflict_cam:s_wins_addr[20]} 1814
-  {tcb_conflict_cam:s_wins_addr[19]} 1813
-  {tcb_conflict_cam:s_wins_addr[18]} 1816
-  {tcb_conflict_cam:s_wins_addr[17]} 1810
-  {tcb_conflict_cam:s_wins_addr[16]} 1816
+  {tcb_conflict_cam:s_wins_addr[19]} 1814
+  {tcb_conflict_cam:s_wins_addr[18]} 1807
+  {tcb_conflict_cam:s_wins_addr[17]} 1814
+  {tcb_conflict_cam:s_wins_addr[16]} 1806
   {tcb_conflict_cam:s_wins_addr[15]} 1804
   {tcb_conflict_cam:s_wins_addr[14]} 1804
-  {tcb_conflict_cam:s_wins_addr[13]} 1805
+  {tcb_conflict_cam:s_wins_addr[13]} 1804
   {tcb_conflict_cam:s_wins_addr[12]} 1806
-  {tcb_conflict_cam:s_wins_addr[11]} 1810
-  {tcb_conflict_cam:s_wins_addr[10]} 1809
-  {tcb_conflict_cam:s_wins_addr[9]} 1812
-  {tcb_conflict_cam:s_wins_addr[8]} 1804
-  {tcb_conflict_cam:s_wins_addr[7]} 1808
-  {tcb_conflict_cam:s_wins_addr[6]} 1807
-  {tcb_conflict_cam:s_wins_addr[5]} 1811
-  {tcb_conflict_cam:s_wins_addr[4]} 1804
+  {tcb_conflict_cam:s_wins_addr[11]} 1808
+  {tcb_conflict_cam:s_wins_addr[10]} 1811
+  {tcb_conflict_cam:s_wins_addr[9]} 1805
+  {tcb_conflict_cam:s_wins_addr[8]} 1809
+  {tcb_conflict_cam:s_wins_addr[7]} 1806
+  {tcb_conflict_cam:s_wins_addr[6]} 1810
+  {tcb_conflict_cam:s_wins_addr[5]} 1814
+  {tcb_conflict_cam:s_wins_addr[4]} 1803
   {tcb_conflict_cam:s_wins_addr[3]} 1806
   {tcb_conflict_cam:s_wins_addr[2]} 1807
-  {tcb_conflict_cam:s_wins_addr[1]} 1808
-  {tcb_conflict_cam:s_wins_addr[0]} 1810
-  tcb_conflict_cam:s_rins_valid 1844
-  {tcb_conflict_cam:s_rins_idx[4]} 1775
+  {tcb_conflict_cam:s_wins_addr[1]} 1810
+  {tcb_conflict_cam:s_wins_addr[0]} 1813
+  tcb_conflict_cam:s_rins_valid 1884
+  {tcb_conflict_cam:s_rins_idx[4]} 1781
   {tcb_conflict_cam:s_rins_idx[3]} 1820
-  {tcb_conflict_cam:s_rins_idx[2]} 1827
-  {tcb_conflict_cam:s_rins_idx[1]} 1834
+  {tcb_conflict_cam:s_rins_idx[2]} 1810
+  {tcb_conflict_cam:s_rins_idx[1]} 1835
   {tcb_conflict_cam:s_rins_idx[0]} 1788
-  {tcb_conflict_cam:s_rins_addr[41]} 1803
-  {tcb_conflict_cam:s_rins_addr[40]} 1808
-  {tcb_conflict_cam:s_rins_addr[39]} 1811
-  {tcb_conflict_cam:s_rins_addr[38]} 1805
-  {tcb_conflict_cam:s_rins_addr[37]} 1809
-  {tcb_conflict_cam:s_rins_addr[36]} 1807
-  {tcb_conflict_cam:s_rins_addr[35]} 1811
-  {tcb_conflict_cam:s_rins_addr[34]} 1803
-  {tcb_conflict_cam:s_rins_addr[33]} 1808
-  {tcb_conflict_cam:s_rins_addr[32]} 1807
+  {tcb_conflict_cam:s_rins_addr[41]} 1804
+  {tcb_conflict_cam:s_rins_addr[40]} 1807
+  {tcb_conflict_cam:s_rins_addr[39]} 1806
+  {tcb_conflict_cam:s_rins_addr[38]} 1809
+  {tcb_conflict_cam:s_rins_addr[37]} 1808
+  {tcb_conflict_cam:s_rins_addr[36]} 1812
+  {tcb_conflict_cam:s_rins_addr[35]} 1801
+  {tcb_conflict_cam:s_rins_addr[34]} 1807
+  {tcb_conflict_cam:s_rins_addr[33]} 1804
+  {tcb_conflict_cam:s_rins_addr[32]} 1804
   {tcb_conflict_cam:s_rins_addr[31]} 1807
-  {tcb_conflict_cam:s_rins_addr[30]} 1810
+  {tcb_conflict_cam:s_rins_addr[30]} 1801
   {tcb_conflict_cam:s_rins_addr[29]} 1804
   {tcb_conflict_cam:s_rins_addr[28]} 1810
   {tcb_conflict_cam:s_rins_addr[27]} 1804
-  {tcb_conflict_cam:s_rins_addr[26]} 1809
+  {tcb_conflict_cam:s_rins_addr[26]} 1810
   {tcb_conflict_cam:s_rins_addr[25]} 1804
-  {tcb_conflict_cam:s_rins_addr[24]} 1812
-  {tcb_conflict_cam:s_rins_addr[23]} 1801
-  {tcb_conflict_cam:s_rins_addr[22]} 1805
-  {tcb_conflict_cam:s_rins_addr[21]} 1807
-  {tcb_conflict_cam:s_rins_addr[20]} 1811
-  {tcb_conflict_cam:s_rins_addr[19]} 1806
-  {tcb_conflict_cam:s_rins_addr[18]} 1809
-  {tcb_conflict_cam:s_rins_addr[17]} 1812
+  {tcb_conflict_cam:s_rins_addr[24]} 1810
+  {tcb_conflict_cam:s_rins_addr[23]} 1805
+  {tcb_conflict_cam:s_rins_addr[22]} 1807
+  {tcb_conflict_cam:s_rins_addr[21]} 1811
+  {tcb_conflict_cam:s_rins_addr[20]} 1804
+  {tcb_conflict_cam:s_rins_addr[19]} 1809
+  {tcb_conflict_cam:s_rins_addr[18]} 1804
+  {tcb_conflict_cam:s_rins_addr[17]} 1809
   {tcb_conflict_cam:s_rins_addr[16]} 1808
-  {tcb_conflict_cam:s_rins_addr[15]} 1806
-  {tcb_conflict_cam:s_rins_addr[14]} 1809
-  {tcb_conflict_cam:s_rins_addr[13]} 1812
+  {tcb_conflict_cam:s_rins_addr[15]} 1804
+  {tcb_conflict_cam:s_rins_addr[14]} 1810
+  {tcb_conflict_cam:s_rins_addr[13]} 1813
   {tcb_conflict_cam:s_rins_addr[12]} 1804
-  {tcb_conflict_cam:s_rins_addr[11]} 1808
-  {tcb_conflict_cam:s_rins_addr[10]} 1809
-  {tcb_conflict_cam:s_rins_addr[9]} 1811
-  {tcb_conflict_cam:s_rins_addr[8]} 1804
+  {tcb_conflict_cam:s_rins_addr[11]} 1809
+  {tcb_conflict_cam:s_rins_addr[10]} 1804
+  {tcb_conflict_cam:s_rins_addr[9]} 1809
+  {tcb_conflict_cam:s_rins_addr[8]} 1806
   {tcb_conflict_cam:s_rins_addr[7]} 1808
   {tcb_conflict_cam:s_rins_addr[6]} 1809
   {tcb_conflict_cam:s_rins_addr[5]} 1811
   {tcb_conflict_cam:s_rins_addr[4]} 1804
   {tcb_conflict_cam:s_rins_addr[3]} 1806
-  {tcb_conflict_cam:s_rins_addr[2]} 1806
+  {tcb_conflict_cam:s_rins_addr[2]} 1807
   {tcb_conflict_cam:s_rins_addr[1]} 1808
   {tcb_conflict_cam:s_rins_addr[0]} 1810
   tcb_conflict_cam:m_wlink_valid 480
@@ -2200,19 +2200,19 @@ array set port_boundary {
   {tcb_conflict_cam:m_wlink_idx[2]} 563
   {tcb_conflict_cam:m_wlink_idx[1]} 564
   {tcb_conflict_cam:m_wlink_idx[0]} 571
-  tcb_conflict_cam:m_wlink_head 588
-  {tcb_conflict_cam:m_wlink_pred[5]} 661
+  tcb_conflict_cam:m_wlink_head 591
+  {tcb_conflict_cam:m_wlink_pred[5]} 666
   {tcb_conflict_cam:m_wlink_pred[4]} 702
-  {tcb_conflict_cam:m_wlink_pred[3]} 681
-  {tcb_conflict_cam:m_wlink_pred[2]} 705
-  {tcb_conflict_cam:m_wlink_pred[1]} 724
-  {tcb_conflict_cam:m_wlink_pred[0]} 722
+  {tcb_conflict_cam:m_wlink_pred[3]} 679
+  {tcb_conflict_cam:m_wlink_pred[2]} 709
+  {tcb_conflict_cam:m_wlink_pred[1]} 730
+  {tcb_conflict_cam:m_wlink_pred[0]} 725
   tcb_conflict_cam:m_rlink_valid 519
   {tcb_conflict_cam:m_rlink_idx[4]} 965
   {tcb_conflict_cam:m_rlink_idx[3]} 955
   {tcb_conflict_cam:m_rlink_idx[2]} 915
   {tcb_conflict_cam:m_rlink_idx[1]} 943
-  {tcb_conflict_cam:m_rlink_idx[0]} 843
+  {tcb_conflict_cam:m_rlink_idx[0]} 904
   tcb_conflict_cam:m_rlink_head 508
   {tcb_conflict_cam:m_rlink_pred[5]} 580
   {tcb_conflict_cam:m_rlink_pred[4]} 650
@@ -2228,10 +2228,10 @@ array set port_boundary {
   {tcb_conflict_cam:s_wleave_idx[0]} 1005
   tcb_conflict_cam:s_rleave_valid 621
   {tcb_conflict_cam:s_rleave_idx[4]} 600
-  {tcb_conflict_cam:s_rleave_idx[3]} 570
-  {tcb_conflict_cam:s_rleave_idx[2]} 560
-  {tcb_conflict_cam:s_rleave_idx[1]} 520
-  {tcb_conflict_cam:s_rleave_idx[0]} 516
+  {tcb_conflict_cam:s_rleave_idx[3]} 597
+  {tcb_conflict_cam:s_rleave_idx[2]} 561
+  {tcb_conflict_cam:s_rleave_idx[1]} 523
+  {tcb_conflict_cam:s_rleave_idx[0]} 521
   tcb_csr:s_apb_psel 679
   tcb_csr:s_apb_penable 677
   tcb_csr:s_apb_pwrite 670
@@ -2285,118 +2285,118 @@ array set port_boundary {
   tcb_csr:s_apb_pready none
   tcb_csr:s_apb_pslverr none
   tcb_csr:irq 1513
-  {tcb_csr:wmap_id[7]} 1132
-  {tcb_csr:wmap_id[6]} 1134
-  {tcb_csr:wmap_id[5]} 1085
-  {tcb_csr:wmap_id[4]} 1056
-  {tcb_csr:wmap_id[3]} 1014
-  {tcb_csr:wmap_id[2]} 937
-  {tcb_csr:wmap_id[1]} 967
-  {tcb_csr:wmap_id[0]} 976
-  {tcb_csr:wmap_stream[5]} 1554
-  {tcb_csr:wmap_stream[4]} 1616
-  {tcb_csr:wmap_stream[3]} 1614
-  {tcb_csr:wmap_stream[2]} 1548
-  {tcb_csr:wmap_stream[1]} 1615
-  {tcb_csr:wmap_stream[0]} 1572
-  {tcb_csr:rmap_id[7]} 1079
-  {tcb_csr:rmap_id[6]} 1061
-  {tcb_csr:rmap_id[5]} 1063
-  {tcb_csr:rmap_id[4]} 985
-  {tcb_csr:rmap_id[3]} 957
-  {tcb_csr:rmap_id[2]} 931
-  {tcb_csr:rmap_id[1]} 952
-  {tcb_csr:rmap_id[0]} 926
-  {tcb_csr:rmap_stream[5]} 1512
-  {tcb_csr:rmap_stream[4]} 1541
-  {tcb_csr:rmap_stream[3]} 1496
-  {tcb_csr:rmap_stream[2]} 1495
-  {tcb_csr:rmap_stream[1]} 1457
-  {tcb_csr:rmap_stream[0]} 1478
+  {tcb_csr:wmap_id[7]} 1175
+  {tcb_csr:wmap_id[6]} 1179
+  {tcb_csr:wmap_id[5]} 1135
+  {tcb_csr:wmap_id[4]} 1098
+  {tcb_csr:wmap_id[3]} 1066
+  {tcb_csr:wmap_id[2]} 926
+  {tcb_csr:wmap_id[1]} 1036
+  {tcb_csr:wmap_id[0]} 1032
+  {tcb_csr:wmap_stream[5]} 1602
+  {tcb_csr:wmap_stream[4]} 1592
+  {tcb_csr:wmap_stream[3]} 1643
+  {tcb_csr:wmap_stream[2]} 1611
+  {tcb_csr:wmap_stream[1]} 1606
+  {tcb_csr:wmap_stream[0]} 1603
+  {tcb_csr:rmap_id[7]} 1160
+  {tcb_csr:rmap_id[6]} 1136
+  {tcb_csr:rmap_id[5]} 1138
+  {tcb_csr:rmap_id[4]} 1073
+  {tcb_csr:rmap_id[3]} 1049
+  {tcb_csr:rmap_id[2]} 941
+  {tcb_csr:rmap_id[1]} 1036
+  {tcb_csr:rmap_id[0]} 937
+  {tcb_csr:rmap_stream[5]} 1553
+  {tcb_csr:rmap_stream[4]} 1558
+  {tcb_csr:rmap_stream[3]} 1567
+  {tcb_csr:rmap_stream[2]} 1584
+  {tcb_csr:rmap_stream[1]} 1550
+  {tcb_csr:rmap_stream[0]} 1560
   tcb_csr:ev_replay 367
-  {tcb_csr:ordered_mode[63]} 876
+  {tcb_csr:ordered_mode[63]} 880
   {tcb_csr:ordered_mode[62]} 910
-  {tcb_csr:ordered_mode[61]} 848
-  {tcb_csr:ordered_mode[60]} 767
-  {tcb_csr:ordered_mode[59]} 955
+  {tcb_csr:ordered_mode[61]} 847
+  {tcb_csr:ordered_mode[60]} 758
+  {tcb_csr:ordered_mode[59]} 952
   {tcb_csr:ordered_mode[58]} 877
-  {tcb_csr:ordered_mode[57]} 932
-  {tcb_csr:ordered_mode[56]} 891
-  {tcb_csr:ordered_mode[55]} 800
-  {tcb_csr:ordered_mode[54]} 910
-  {tcb_csr:ordered_mode[53]} 968
-  {tcb_csr:ordered_mode[52]} 984
-  {tcb_csr:ordered_mode[51]} 901
+  {tcb_csr:ordered_mode[57]} 936
+  {tcb_csr:ordered_mode[56]} 882
+  {tcb_csr:ordered_mode[55]} 804
+  {tcb_csr:ordered_mode[54]} 914
+  {tcb_csr:ordered_mode[53]} 970
+  {tcb_csr:ordered_mode[52]} 976
+  {tcb_csr:ordered_mode[51]} 902
   {tcb_csr:ordered_mode[50]} 861
-  {tcb_csr:ordered_mode[49]} 868
+  {tcb_csr:ordered_mode[49]} 867
   {tcb_csr:ordered_mode[48]} 870
-  {tcb_csr:ordered_mode[47]} 778
+  {tcb_csr:ordered_mode[47]} 781
   {tcb_csr:ordered_mode[46]} 993
-  {tcb_csr:ordered_mode[45]} 732
+  {tcb_csr:ordered_mode[45]} 736
   {tcb_csr:ordered_mode[44]} 983
   {tcb_csr:ordered_mode[43]} 919
-  {tcb_csr:ordered_mode[42]} 879
-  {tcb_csr:ordered_mode[41]} 770
-  {tcb_csr:ordered_mode[40]} 906
-  {tcb_csr:ordered_mode[39]} 890
-  {tcb_csr:ordered_mode[38]} 925
-  {tcb_csr:ordered_mode[37]} 839
-  {tcb_csr:ordered_mode[36]} 891
-  {tcb_csr:ordered_mode[35]} 804
-  {tcb_csr:ordered_mode[34]} 772
+  {tcb_csr:ordered_mode[42]} 883
+  {tcb_csr:ordered_mode[41]} 767
+  {tcb_csr:ordered_mode[40]} 897
+  {tcb_csr:ordered_mode[39]} 894
+  {tcb_csr:ordered_mode[38]} 934
+  {tcb_csr:ordered_mode[37]} 836
+  {tcb_csr:ordered_mode[36]} 887
+  {tcb_csr:ordered_mode[35]} 800
+  {tcb_csr:ordered_mode[34]} 781
   {tcb_csr:ordered_mode[33]} 901
   {tcb_csr:ordered_mode[32]} 839
   {tcb_csr:ordered_mode[31]} 871
-  {tcb_csr:ordered_mode[30]} 865
-  {tcb_csr:ordered_mode[29]} 887
+  {tcb_csr:ordered_mode[30]} 857
+  {tcb_csr:ordered_mode[29]} 890
   {tcb_csr:ordered_mode[28]} 925
-  {tcb_csr:ordered_mode[27]} 956
-  {tcb_csr:ordered_mode[26]} 837
-  {tcb_csr:ordered_mode[25]} 756
-  {tcb_csr:ordered_mode[24]} 838
+  {tcb_csr:ordered_mode[27]} 957
+  {tcb_csr:ordered_mode[26]} 833
+  {tcb_csr:ordered_mode[25]} 760
+  {tcb_csr:ordered_mode[24]} 839
   {tcb_csr:ordered_mode[23]} 908
   {tcb_csr:ordered_mode[22]} 888
-  {tcb_csr:ordered_mode[21]} 838
-  {tcb_csr:ordered_mode[20]} 831
+  {tcb_csr:ordered_mode[21]} 835
+  {tcb_csr:ordered_mode[20]} 822
   {tcb_csr:ordered_mode[19]} 928
   {tcb_csr:ordered_mode[18]} 890
-  {tcb_csr:ordered_mode[17]} 937
+  {tcb_csr:ordered_mode[17]} 939
   {tcb_csr:ordered_mode[16]} 932
-  {tcb_csr:ordered_mode[15]} 861
-  {tcb_csr:ordered_mode[14]} 791
-  {tcb_csr:ordered_mode[13]} 745
+  {tcb_csr:ordered_mode[15]} 858
+  {tcb_csr:ordered_mode[14]} 786
+  {tcb_csr:ordered_mode[13]} 748
   {tcb_csr:ordered_mode[12]} 819
-  {tcb_csr:ordered_mode[11]} 819
+  {tcb_csr:ordered_mode[11]} 816
   {tcb_csr:ordered_mode[10]} 828
-  {tcb_csr:ordered_mode[9]} 813
-  {tcb_csr:ordered_mode[8]} 912
+  {tcb_csr:ordered_mode[9]} 809
+  {tcb_csr:ordered_mode[8]} 911
   {tcb_csr:ordered_mode[7]} 879
-  {tcb_csr:ordered_mode[6]} 936
-  {tcb_csr:ordered_mode[5]} 862
-  {tcb_csr:ordered_mode[4]} 992
-  {tcb_csr:ordered_mode[3]} 1000
-  {tcb_csr:ordered_mode[2]} 751
-  {tcb_csr:ordered_mode[1]} 744
-  {tcb_csr:ordered_mode[0]} 858
-  {tcb_csr:ctx_rd_stream[5]} 319
-  {tcb_csr:ctx_rd_stream[4]} 321
-  {tcb_csr:ctx_rd_stream[3]} 322
-  {tcb_csr:ctx_rd_stream[2]} 304
-  {tcb_csr:ctx_rd_stream[1]} 319
-  {tcb_csr:ctx_rd_stream[0]} 311
-  {tcb_csr:ctx_rd_base[8]} 1938
-  {tcb_csr:ctx_rd_base[7]} 1893
-  {tcb_csr:ctx_rd_base[6]} 1898
-  {tcb_csr:ctx_rd_base[5]} 1937
-  {tcb_csr:ctx_rd_base[4]} 1932
-  {tcb_csr:ctx_rd_base[3]} 1940
-  {tcb_csr:ctx_rd_base[2]} 1884
-  {tcb_csr:ctx_rd_base[1]} 1898
-  {tcb_csr:ctx_rd_base[0]} 1881
-  {tcb_csr:ctx_rd_size_log2[3]} 1941
-  {tcb_csr:ctx_rd_size_log2[2]} 1927
-  {tcb_csr:ctx_rd_size_log2[1]} 1951
-  {tcb_csr:ctx_rd_size_log2[0]} 1924
+  {tcb_csr:ordered_mode[6]} 932
+  {tcb_csr:ordered_mode[5]} 863
+  {tcb_csr:ordered_mode[4]} 993
+  {tcb_csr:ordered_mode[3]} 998
+  {tcb_csr:ordered_mode[2]} 747
+  {tcb_csr:ordered_mode[1]} 741
+  {tcb_csr:ordered_mode[0]} 853
+  {tcb_csr:ctx_rd_stream[5]} 302
+  {tcb_csr:ctx_rd_stream[4]} 306
+  {tcb_csr:ctx_rd_stream[3]} 310
+  {tcb_csr:ctx_rd_stream[2]} 291
+  {tcb_csr:ctx_rd_stream[1]} 296
+  {tcb_csr:ctx_rd_stream[0]} 295
+  {tcb_csr:ctx_rd_base[8]} 1946
+  {tcb_csr:ctx_rd_base[7]} 1914
+  {tcb_csr:ctx_rd_base[6]} 1912
+  {tcb_csr:ctx_rd_base[5]} 1949
+  {tcb_csr:ctx_rd_base[4]} 1947
+  {tcb_csr:ctx_rd_base[3]} 1942
+  {tcb_csr:ctx_rd_base[2]} 1899
+  {tcb_csr:ctx_rd_base[1]} 1911
+  {tcb_csr:ctx_rd_base[0]} 1895
+  {tcb_csr:ctx_rd_size_log2[3]} 1947
+  {tcb_csr:ctx_rd_size_log2[2]} 1940
+  {tcb_csr:ctx_rd_size_log2[1]} 1953
+  {tcb_csr:ctx_rd_size_log2[0]} 1941
   tcb_csr:drain 1459
   {tcb_csr:window[15]} 907
   {tcb_csr:window[14]} 907
@@ -2414,34 +2414,34 @@ array set port_boundary {
   {tcb_csr:window[2]} 433
   {tcb_csr:window[1]} 419
   {tcb_csr:window[0]} 406
-  {tcb_csr:timeout[15]} 1292
-  {tcb_csr:timeout[14]} 1087
-  {tcb_csr:timeout[13]} 943
-  {tcb_csr:timeout[12]} 943
-  {tcb_csr:timeout[11]} 841
-  {tcb_csr:timeout[10]} 739
-  {tcb_csr:timeout[9]} 740
-  {tcb_csr:timeout[8]} 660
-  {tcb_csr:timeout[7]} 670
-  {tcb_csr:timeout[6]} 625
-  {tcb_csr:timeout[5]} 570
-  {tcb_csr:timeout[4]} 583
-  {tcb_csr:timeout[3]} 545
-  {tcb_csr:timeout[2]} 510
-  {tcb_csr:timeout[1]} 506
-  {tcb_csr:timeout[0]} 508
-  {tcb_csr:backoff[7]} 730
-  {tcb_csr:backoff[6]} 677
-  {tcb_csr:backoff[5]} 634
-  {tcb_csr:backoff[4]} 598
-  {tcb_csr:backoff[3]} 536
-  {tcb_csr:backoff[2]} 534
-  {tcb_csr:backoff[1]} 506
-  {tcb_csr:backoff[0]} 488
-  {tcb_csr:credit_reserve[3]} 394
-  {tcb_csr:credit_reserve[2]} 387
-  {tcb_csr:credit_reserve[1]} 391
-  {tcb_csr:credit_reserve[0]} 369
+  {tcb_csr:timeout[15]} 1308
+  {tcb_csr:timeout[14]} 1300
+  {tcb_csr:timeout[13]} 1020
+  {tcb_csr:timeout[12]} 1022
+  {tcb_csr:timeout[11]} 885
+  {tcb_csr:timeout[10]} 784
+  {tcb_csr:timeout[9]} 783
+  {tcb_csr:timeout[8]} 695
+  {tcb_csr:timeout[7]} 705
+  {tcb_csr:timeout[6]} 655
+  {tcb_csr:timeout[5]} 596
+  {tcb_csr:timeout[4]} 604
+  {tcb_csr:timeout[3]} 565
+  {tcb_csr:timeout[2]} 527
+  {tcb_csr:timeout[1]} 523
+  {tcb_csr:timeout[0]} 525
+  {tcb_csr:backoff[7]} 746
+  {tcb_csr:backoff[6]} 691
+  {tcb_csr:backoff[5]} 646
+  {tcb_csr:backoff[4]} 607
+  {tcb_csr:backoff[3]} 574
+  {tcb_csr:backoff[2]} 546
+  {tcb_csr:backoff[1]} 500
+  {tcb_csr:backoff[0]} 499
+  {tcb_csr:credit_reserve[3]} 383
+  {tcb_csr:credit_reserve[2]} 386
+  {tcb_csr:credit_reserve[1]} 401
+  {tcb_csr:credit_reserve[0]} 403
   {tcb_csr:stream_err[63]} 665
   {tcb_csr:stream_err[62]} 647
   {tcb_csr:stream_err[61]} 676
@@ -2508,9 +2508,9 @@ array set port_boundary {
   {tcb_csr:stream_err[0]} 678
   tcb_csr:ev_writeback 367
   tcb_csr:ev_snoop 370
-  {tcb_csr:ev_retry[1]} 606
-  {tcb_csr:ev_retry[0]} 632
-  tcb_csr:ev_timeout 996
+  {tcb_csr:ev_retry[1]} 621
+  {tcb_csr:ev_retry[0]} 645
+  tcb_csr:ev_timeout 924
   {tcb_csr:resv_wr[31]} 476
   {tcb_csr:resv_wr[30]} 468
   {tcb_csr:resv_wr[29]} 471
@@ -2648,19 +2648,19 @@ array set port_boundary {
   {tcb_csr:loss_threshold[1]} 431
   {tcb_csr:loss_threshold[0]} 460
   tcb_csr:ev_ordered 368
-  tcb_csr:m_ctx_wr_valid 326
-  {tcb_csr:m_ctx_wr_stream[5]} 618
-  {tcb_csr:m_ctx_wr_stream[4]} 624
-  {tcb_csr:m_ctx_wr_stream[3]} 618
-  {tcb_csr:m_ctx_wr_stream[2]} 628
-  {tcb_csr:m_ctx_wr_stream[1]} 621
-  {tcb_csr:m_ctx_wr_stream[0]} 613
-  tcb_csr:m_ctx_wr_base 947
+  tcb_csr:m_ctx_wr_valid 315
+  {tcb_csr:m_ctx_wr_stream[5]} 608
+  {tcb_csr:m_ctx_wr_stream[4]} 593
+  {tcb_csr:m_ctx_wr_stream[3]} 634
+  {tcb_csr:m_ctx_wr_stream[2]} 636
+  {tcb_csr:m_ctx_wr_stream[1]} 627
+  {tcb_csr:m_ctx_wr_stream[0]} 629
+  tcb_csr:m_ctx_wr_base 946
   {tcb_csr:m_ctx_wr_size_log2[3]} 951
   {tcb_csr:m_ctx_wr_size_log2[2]} 1021
   {tcb_csr:m_ctx_wr_size_log2[1]} 1035
   {tcb_csr:m_ctx_wr_size_log2[0]} 1035
-  tcb_csr:m_ctx_wr_ignored 1540
+  tcb_csr:m_ctx_wr_ignored 1651
   tcb_csr:s_err_set_valid 824
   {tcb_csr:s_err_set_stream[5]} 897
   {tcb_csr:s_err_set_stream[4]} 927
@@ -2804,7 +2804,7 @@ array set port_boundary {
   {tcb_csr:s_ing_err_id[1]} 1423
   {tcb_csr:s_ing_err_id[0]} 1423
   tcb_csr:s_ing_err_addr 1424
-  tcb_csr:bridge_idle 1402
+  tcb_csr:bridge_idle 1384
   tcb_csr:ev_commit 442
   tcb_csr:ev_loss 376
   tcb_fabric_if:m_req_wacq_valid 1510
@@ -2823,8 +2823,9 @@ array set port_boundary {
   tcb_fabric_if:m_req_rrel_op none
   tcb_fabric_if:m_req_rrel_txn none
   tcb_fabric_if:m_req_rrel_addr none
-  tcb_fabric_if:m_req_acq_credit 679
-  tcb_fabric_if:m_req_rel_credit 679
+  tcb_fabric_if:m_req_acq_credit 678
+  {tcb_fabric_if:m_req_rel_credit[1]} 679
+  {tcb_fabric_if:m_req_rel_credit[0]} 669
   tcb_fabric_if:m_rsp_ack0_valid 1513
   tcb_fabric_if:m_rsp_ack0_txn none
   tcb_fabric_if:m_rsp_ack1_valid 1513
@@ -2832,7 +2833,7 @@ array set port_boundary {
   tcb_fabric_if:m_rsp_snp_valid 1513
   tcb_fabric_if:m_rsp_snp_op none
   tcb_fabric_if:m_rsp_snp_id none
-  tcb_fabric_if:m_rsp_ack_credit 679
+  tcb_fabric_if:m_rsp_ack_credit 678
   tcb_fabric_if:m_rsp_snp_credit 672
   tcb_fabric_if:m_dat_valid 1513
   tcb_fabric_if:m_dat_kind none
@@ -2844,754 +2845,244 @@ array set port_boundary {
   tcb_fabric_if:s_snp_credit 1513
   tcb_fabric_if:s_rsp0_valid 668
   tcb_fabric_if:s_rsp0_op 668
-  {tcb_fabric_if:s_rsp0_txn[7]} 671
+  {tcb_fabric_if:s_rsp0_txn[7]} 674
   {tcb_fabric_if:s_rsp0_txn[6]} none
   {tcb_fabric_if:s_rsp0_txn[5]} none
-  {tcb_fabric_if:s_rsp0_txn[4]} 670
-  {tcb_fabric_if:s_rsp0_txn[3]} 676
-  {tcb_fabric_if:s_rsp0_txn[2]} 672
-  {tcb_fabric_if:s_rsp0_txn[1]} 681
-  {tcb_fabric_if:s_rsp0_txn[0]} 670
+  {tcb_fabric_if:s_rsp0_txn[4]} 678
+  {tcb_fabric_if:s_rsp0_txn[3]} 672
+  {tcb_fabric_if:s_rsp0_txn[2]} 676
+  {tcb_fabric_if:s_rsp0_txn[1]} 670
+  {tcb_fabric_if:s_rsp0_txn[0]} 681
   tcb_fabric_if:s_rsp1_valid 668
   tcb_fabric_if:s_rsp1_op 668
-  {tcb_fabric_if:s_rsp1_txn[7]} 674
+  {tcb_fabric_if:s_rsp1_txn[7]} 672
   {tcb_fabric_if:s_rsp1_txn[6]} none
   {tcb_fabric_if:s_rsp1_txn[5]} none
   {tcb_fabric_if:s_rsp1_txn[4]} 672
-  {tcb_fabric_if:s_rsp1_txn[3]} 679
+  {tcb_fabric_if:s_rsp1_txn[3]} 675
   {tcb_fabric_if:s_rsp1_txn[2]} 670
-  {tcb_fabric_if:s_rsp1_txn[1]} 683
-  {tcb_fabric_if:s_rsp1_txn[0]} 670
+  {tcb_fabric_if:s_rsp1_txn[1]} 681
+  {tcb_fabric_if:s_rsp1_txn[0]} 676
   tcb_fabric_if:s_rsp_credit 1514
   tcb_fabric_if:s_dat_valid 668
   tcb_fabric_if:s_dat_txn 668
   tcb_fabric_if:s_dat_status 668
   tcb_fabric_if:s_dat_data 668
-  tcb_fabric_if:s_dat_credit 1514
-  tcb_fabric_if:fill_free 762
-  {tcb_fabric_if:timeout[15]} 1293
-  {tcb_fabric_if:timeout[14]} 1088
-  {tcb_fabric_if:timeout[13]} 944
-  {tcb_fabric_if:timeout[12]} 944
-  {tcb_fabric_if:timeout[11]} 842
-  {tcb_fabric_if:timeout[10]} 740
-  {tcb_fabric_if:timeout[9]} 741
-  {tcb_fabric_if:timeout[8]} 661
-  {tcb_fabric_if:timeout[7]} 671
-  {tcb_fabric_if:timeout[6]} 626
-  {tcb_fabric_if:timeout[5]} 571
-  {tcb_fabric_if:timeout[4]} 584
-  {tcb_fabric_if:timeout[3]} 546
-  {tcb_fabric_if:timeout[2]} 511
-  {tcb_fabric_if:timeout[1]} 507
-  {tcb_fabric_if:timeout[0]} 509
-  {tcb_fabric_if:backoff[7]} 731
-  {tcb_fabric_if:backoff[6]} 678
-  {tcb_fabric_if:backoff[5]} 635
-  {tcb_fabric_if:backoff[4]} 599
-  {tcb_fabric_if:backoff[3]} 537
-  {tcb_fabric_if:backoff[2]} 535
-  {tcb_fabric_if:backoff[1]} 507
-  {tcb_fabric_if:backoff[0]} 489
-  {tcb_fabric_if:credit_reserve[3]} 395
-  {tcb_fabric_if:credit_reserve[2]} 388
-  {tcb_fabric_if:credit_reserve[1]} 392
-  {tcb_fabric_if:credit_reserve[0]} 370
-  {tcb_fabric_if:ev_retry[1]} 605
-  {tcb_fabric_if:ev_retry[0]} 631
-  tcb_fabric_if:ev_timeout 995
-  tcb_fabric_if:s_wacq_valid 1483
-  tcb_fabric_if:s_wacq_ready 1398
-  tcb_fabric_if:s_wacq_op 1181
-  {tcb_fabric_if:s_wacq_idx[4]} 404
-  {tcb_fabric_if:s_wacq_idx[3]} 413
-  {tcb_fabric_if:s_wacq_idx[2]} 396
-  {tcb_fabric_if:s_wacq_idx[1]} 369
-  {tcb_fabric_if:s_wacq_idx[0]} 352
-  tcb_fabric_if:s_wacq_addr 1181
-  tcb_fabric_if:s_wacq_latency 379
-  tcb_fabric_if:s_racq_valid 1349
-  tcb_fabric_if:s_racq_ready 1383
-  tcb_fabric_if:s_racq_op 1187
-  {tcb_fabric_if:s_racq_idx[4]} 395
-  {tcb_fabric_if:s_racq_idx[3]} 380
-  {tcb_fabric_if:s_racq_idx[2]} 396
-  {tcb_fabric_if:s_racq_idx[1]} 375
-  {tcb_fabric_if:s_racq_idx[0]} 375
-  tcb_fabric_if:s_racq_addr 1181
-  tcb_fabric_if:s_racq_latency 388
-  tcb_fabric_if:s_wrel_valid 1339
-  tcb_fabric_if:s_wrel_ready 1583
-  {tcb_fabric_if:s_wrel_op[1]} 488
-  {tcb_fabric_if:s_wrel_op[0]} 503
-  {tcb_fabric_if:s_wrel_idx[4]} 490
-  {tcb_fabric_if:s_wrel_idx[3]} 442
-  {tcb_fabric_if:s_wrel_idx[2]} 443
-  {tcb_fabric_if:s_wrel_idx[1]} 404
-  {tcb_fabric_if:s_wrel_idx[0]} 420
+  tcb_fabric_if:s_dat_credit 1513
+  tcb_fabric_if:fill_free 763
+  {tcb_fabric_if:timeout[15]} 1309
+  {tcb_fabric_if:timeout[14]} 1301
+  {tcb_fabric_if:timeout[13]} 1021
+  {tcb_fabric_if:timeout[12]} 1023
+  {tcb_fabric_if:timeout[11]} 886
+  {tcb_fabric_if:timeout[10]} 785
+  {tcb_fabric_if:timeout[9]} 784
+  {tcb_fabric_if:timeout[8]} 696
+  {tcb_fabric_if:timeout[7]} 706
+  {tcb_fabric_if:timeout[6]} 656
+  {tcb_fabric_if:timeout[5]} 597
+  {tcb_fabric_if:timeout[4]} 605
+  {tcb_fabric_if:timeout[3]} 566
+  {tcb_fabric_if:timeout[2]} 528
+  {tcb_fabric_if:timeout[1]} 524
+  {tcb_fabric_if:timeout[0]} 526
+  {tcb_fabric_if:backoff[7]} 747
+  {tcb_fabric_if:backoff[6]} 692
+  {tcb_fabric_if:backoff[5]} 647
+  {tcb_fabric_if:backoff[4]} 608
+  {tcb_fabric_if:backoff[3]} 575
+  {tcb_fabric_if:backoff[2]} 547
+  {tcb_fabric_if:backoff[1]} 501
+  {tcb_fabric_if:backoff[0]} 500
+  {tcb_fabric_if:credit_reserve[3]} 384
+  {tcb_fabric_if:credit_reserve[2]} 387
+  {tcb_fabric_if:credit_reserve[1]} 402
+  {tcb_fabric_if:credit_reserve[0]} 404
+  {tcb_fabric_if:ev_retry[1]} 620
+  {tcb_fabric_if:ev_retry[0]} 644
+  tcb_fabric_if:ev_timeout 923
+  tcb_fabric_if:s_wacq_valid 1489
+  tcb_fabric_if:s_wacq_ready 1314
+  tcb_fabric_if:s_wacq_op 1182
+  {tcb_fabric_if:s_wacq_idx[4]} 392
+  {tcb_fabric_if:s_wacq_idx[3]} 417
+  {tcb_fabric_if:s_wacq_idx[2]} 401
+  {tcb_fabric_if:s_wacq_idx[1]} 344
+  {tcb_fabric_if:s_wacq_idx[0]} 330
+  tcb_fabric_if:s_wacq_addr 1182
+  tcb_fabric_if:s_wacq_latency 347
+  tcb_fabric_if:s_racq_valid 1441
+  tcb_fabric_if:s_racq_ready 1275
+  tcb_fabric_if:s_racq_op 967
+  {tcb_fabric_if:s_racq_idx[4]} 417
+  {tcb_fabric_if:s_racq_idx[3]} 420
+  {tcb_fabric_if:s_racq_idx[2]} 407
+  {tcb_fabric_if:s_racq_idx[1]} 350
+  {tcb_fabric_if:s_racq_idx[0]} 410
+  tcb_fabric_if:s_racq_addr 961
+  tcb_fabric_if:s_racq_latency 348
+  tcb_fabric_if:s_wrel_valid 1332
+  tcb_fabric_if:s_wrel_ready 1692
+  tcb_fabric_if:s_wrel_op 480
+  {tcb_fabric_if:s_wrel_idx[4]} 468
+  {tcb_fabric_if:s_wrel_idx[3]} 462
+  {tcb_fabric_if:s_wrel_idx[2]} 473
+  {tcb_fabric_if:s_wrel_idx[1]} 423
+  {tcb_fabric_if:s_wrel_idx[0]} 439
   tcb_fabric_if:s_wrel_addr 1824
-  tcb_fabric_if:s_wrel_be 1593
-  tcb_fabric_if:s_rrel_valid 1053
-  tcb_fabric_if:s_rrel_ready 1694
+  tcb_fabric_if:s_wrel_be 1481
+  tcb_fabric_if:s_rrel_valid 1008
+  tcb_fabric_if:s_rrel_ready 1795
   tcb_fabric_if:s_rrel_op none
-  {tcb_fabric_if:s_rrel_idx[4]} 462
-  {tcb_fabric_if:s_rrel_idx[3]} 456
-  {tcb_fabric_if:s_rrel_idx[2]} 417
+  {tcb_fabric_if:s_rrel_idx[4]} 450
+  {tcb_fabric_if:s_rrel_idx[3]} 476
+  {tcb_fabric_if:s_rrel_idx[2]} 411
   {tcb_fabric_if:s_rrel_idx[1]} 449
-  {tcb_fabric_if:s_rrel_idx[0]} 395
+  {tcb_fabric_if:s_rrel_idx[0]} 437
   tcb_fabric_if:s_rrel_addr 1824
-  tcb_fabric_if:m_relrd_valid 1542
-  tcb_fabric_if:m_relrd_ready 1473
-  {tcb_fabric_if:m_relrd_slot[4]} 725
-  {tcb_fabric_if:m_relrd_slot[3]} 698
-  {tcb_fabric_if:m_relrd_slot[2]} 677
-  {tcb_fabric_if:m_relrd_slot[1]} 732
-  {tcb_fabric_if:m_relrd_slot[0]} 665
+  tcb_fabric_if:m_relrd_valid 1578
+  tcb_fabric_if:m_relrd_ready 1524
+  {tcb_fabric_if:m_relrd_slot[4]} 818
+  {tcb_fabric_if:m_relrd_slot[3]} 829
+  {tcb_fabric_if:m_relrd_slot[2]} 823
+  {tcb_fabric_if:m_relrd_slot[1]} 860
+  {tcb_fabric_if:m_relrd_slot[0]} 793
   {tcb_fabric_if:m_relrd_kind[1]} none
-  {tcb_fabric_if:m_relrd_kind[0]} 1899
+  {tcb_fabric_if:m_relrd_kind[0]} 1910
   {tcb_fabric_if:m_relrd_txn[7]} none
   {tcb_fabric_if:m_relrd_txn[6]} none
   {tcb_fabric_if:m_relrd_txn[5]} none
-  {tcb_fabric_if:m_relrd_txn[4]} 1886
-  {tcb_fabric_if:m_relrd_txn[3]} 1880
-  {tcb_fabric_if:m_relrd_txn[2]} 1881
-  {tcb_fabric_if:m_relrd_txn[1]} 1872
-  {tcb_fabric_if:m_relrd_txn[0]} 1881
-  tcb_fabric_if:m_relrd_be 1857
+  {tcb_fabric_if:m_relrd_txn[4]} 1896
+  {tcb_fabric_if:m_relrd_txn[3]} 1904
+  {tcb_fabric_if:m_relrd_txn[2]} 1910
+  {tcb_fabric_if:m_relrd_txn[1]} 1897
+  {tcb_fabric_if:m_relrd_txn[0]} 1903
+  tcb_fabric_if:m_relrd_be 1874
   tcb_fabric_if:s_rdat_valid 1800
   {tcb_fabric_if:s_rdat_kind[1]} 1949
   {tcb_fabric_if:s_rdat_kind[0]} 1917
   tcb_fabric_if:s_rdat_id 1930
-  {tcb_fabric_if:s_rdat_data[511]} 1974
-  {tcb_fabric_if:s_rdat_data[510]} 1987
-  {tcb_fabric_if:s_rdat_data[509]} 1987
-  {tcb_fabric_if:s_rdat_data[508]} 1987
-  {tcb_fabric_if:s_rdat_data[507]} 1987
-  {tcb_fabric_if:s_rdat_data[506]} 1987
-  {tcb_fabric_if:s_rdat_data[505]} 1987
-  {tcb_fabric_if:s_rdat_data[504]} 1987
-  {tcb_fabric_if:s_rdat_data[503]} 1987
-  {tcb_fabric_if:s_rdat_data[502]} 1987
-  {tcb_fabric_if:s_rdat_data[501]} 1987
-  {tcb_fabric_if:s_rdat_data[500]} 1987
-  {tcb_fabric_if:s_rdat_data[499]} 1987
-  {tcb_fabric_if:s_rdat_data[498]} 1987
-  {tcb_fabric_if:s_rdat_data[497]} 1987
-  {tcb_fabric_if:s_rdat_data[496]} 1987
-  {tcb_fabric_if:s_rdat_data[495]} 1987
-  {tcb_fabric_if:s_rdat_data[494]} 1987
-  {tcb_fabric_if:s_rdat_data[493]} 1987
-  {tcb_fabric_if:s_rdat_data[492]} 1987
-  {tcb_fabric_if:s_rdat_data[491]} 1987
-  {tcb_fabric_if:s_rdat_data[490]} 1987
-  {tcb_fabric_if:s_rdat_data[489]} 1987
-  {tcb_fabric_if:s_rdat_data[488]} 1987
-  {tcb_fabric_if:s_rdat_data[487]} 1987
-  {tcb_fabric_if:s_rdat_data[486]} 1987
-  {tcb_fabric_if:s_rdat_data[485]} 1987
-  {tcb_fabric_if:s_rdat_data[484]} 1987
-  {tcb_fabric_if:s_rdat_data[483]} 1987
-  {tcb_fabric_if:s_rdat_data[482]} 1987
-  {tcb_fabric_if:s_rdat_data[481]} 1987
-  {tcb_fabric_if:s_rdat_data[480]} 1987
-  {tcb_fabric_if:s_rdat_data[479]} 1987
-  {tcb_fabric_if:s_rdat_data[478]} 1987
-  {tcb_fabric_if:s_rdat_data[477]} 1987
-  {tcb_fabric_if:s_rdat_data[476]} 1987
-  {tcb_fabric_if:s_rdat_data[475]} 1987
-  {tcb_fabric_if:s_rdat_data[474]} 1987
-  {tcb_fabric_if:s_rdat_data[473]} 1987
-  {tcb_fabric_if:s_rdat_data[472]} 1987
-  {tcb_fabric_if:s_rdat_data[471]} 1987
-  {tcb_fabric_if:s_rdat_data[470]} 1987
-  {tcb_fabric_if:s_rdat_data[469]} 1987
-  {tcb_fabric_if:s_rdat_data[468]} 1987
-  {tcb_fabric_if:s_rdat_data[467]} 1987
-  {tcb_fabric_if:s_rdat_data[466]} 1987
-  {tcb_fabric_if:s_rdat_data[465]} 1987
-  {tcb_fabric_if:s_rdat_data[464]} 1987
-  {tcb_fabric_if:s_rdat_data[463]} 1987
-  {tcb_fabric_if:s_rdat_data[462]} 1987
-  {tcb_fabric_if:s_rdat_data[461]} 1987
-  {tcb_fabric_if:s_rdat_data[460]} 1987
-  {tcb_fabric_if:s_rdat_data[459]} 1987
-  {tcb_fabric_if:s_rdat_data[458]} 1987
-  {tcb_fabric_if:s_rdat_data[457]} 1987
-  {tcb_fabric_if:s_rdat_data[456]} 1987
-  {tcb_fabric_if:s_rdat_data[455]} 1987
-  {tcb_fabric_if:s_rdat_data[454]} 1987
-  {tcb_fabric_if:s_rdat_data[453]} 1987
-  {tcb_fabric_if:s_rdat_data[452]} 1987
-  {tcb_fabric_if:s_rdat_data[451]} 1987
-  {tcb_fabric_if:s_rdat_data[450]} 1987
-  {tcb_fabric_if:s_rdat_data[449]} 1987
-  {tcb_fabric_if:s_rdat_data[448]} 1987
-  {tcb_fabric_if:s_rdat_data[447]} 1987
-  {tcb_fabric_if:s_rdat_data[446]} 1987
-  {tcb_fabric_if:s_rdat_data[445]} 1987
-  {tcb_fabric_if:s_rdat_data[444]} 1987
-  {tcb_fabric_if:s_rdat_data[443]} 1987
-  {tcb_fabric_if:s_rdat_data[442]} 1987
-  {tcb_fabric_if:s_rdat_data[441]} 1987
-  {tcb_fabric_if:s_rdat_data[440]} 1987
-  {tcb_fabric_if:s_rdat_data[439]} 1987
-  {tcb_fabric_if:s_rdat_data[438]} 1987
-  {tcb_fabric_if:s_rdat_data[437]} 1987
-  {tcb_fabric_if:s_rdat_data[436]} 1987
-  {tcb_fabric_if:s_rdat_data[435]} 1987
-  {tcb_fabric_if:s_rdat_data[434]} 1987
-  {tcb_fabric_if:s_rdat_data[433]} 1987
-  {tcb_fabric_if:s_rdat_data[432]} 1987
-  {tcb_fabric_if:s_rdat_data[431]} 1987
-  {tcb_fabric_if:s_rdat_data[430]} 1987
-  {tcb_fabric_if:s_rdat_data[429]} 1987
-  {tcb_fabric_if:s_rdat_data[428]} 1987
-  {tcb_fabric_if:s_rdat_data[427]} 1987
-  {tcb_fabric_if:s_rdat_data[426]} 1987
-  {tcb_fabric_if:s_rdat_data[425]} 1987
-  {tcb_fabric_if:s_rdat_data[424]} 1987
-  {tcb_fabric_if:s_rdat_data[423]} 1987
-  {tcb_fabric_if:s_rdat_data[422]} 1987
-  {tcb_fabric_if:s_rdat_data[421]} 1987
-  {tcb_fabric_if:s_rdat_data[420]} 1987
-  {tcb_fabric_if:s_rdat_data[419]} 1987
-  {tcb_fabric_if:s_rdat_data[418]} 1987
-  {tcb_fabric_if:s_rdat_data[417]} 1987
-  {tcb_fabric_if:s_rdat_data[416]} 1987
-  {tcb_fabric_if:s_rdat_data[415]} 1987
-  {tcb_fabric_if:s_rdat_data[414]} 1987
-  {tcb_fabric_if:s_rdat_data[413]} 1987
-  {tcb_fabric_if:s_rdat_data[412]} 1987
-  {tcb_fabric_if:s_rdat_data[411]} 1987
-  {tcb_fabric_if:s_rdat_data[410]} 1987
-  {tcb_fabric_if:s_rdat_data[409]} 1987
-  {tcb_fabric_if:s_rdat_data[408]} 1987
-  {tcb_fabric_if:s_rdat_data[407]} 1987
-  {tcb_fabric_if:s_rdat_data[406]} 1987
-  {tcb_fabric_if:s_rdat_data[405]} 1987
-  {tcb_fabric_if:s_rdat_data[404]} 1987
-  {tcb_fabric_if:s_rdat_data[403]} 1987
-  {tcb_fabric_if:s_rdat_data[402]} 1987
-  {tcb_fabric_if:s_rdat_data[401]} 1987
-  {tcb_fabric_if:s_rdat_data[400]} 1987
-  {tcb_fabric_if:s_rdat_data[399]} 1987
-  {tcb_fabric_if:s_rdat_data[398]} 1987
-  {tcb_fabric_if:s_rdat_data[397]} 1987
-  {tcb_fabric_if:s_rdat_data[396]} 1987
-  {tcb_fabric_if:s_rdat_data[395]} 1987
-  {tcb_fabric_if:s_rdat_data[394]} 1987
-  {tcb_fabric_if:s_rdat_data[393]} 1987
-  {tcb_fabric_if:s_rdat_data[392]} 1987
-  {tcb_fabric_if:s_rdat_data[391]} 1987
-  {tcb_fabric_if:s_rdat_data[390]} 1987
-  {tcb_fabric_if:s_rdat_data[389]} 1987
-  {tcb_fabric_if:s_rdat_data[388]} 1987
-  {tcb_fabric_if:s_rdat_data[387]} 1987
-  {tcb_fabric_if:s_rdat_data[386]} 1987
-  {tcb_fabric_if:s_rdat_data[385]} 1987
-  {tcb_fabric_if:s_rdat_data[384]} 1987
-  {tcb_fabric_if:s_rdat_data[383]} 1987
-  {tcb_fabric_if:s_rdat_data[382]} 1987
-  {tcb_fabric_if:s_rdat_data[381]} 1987
-  {tcb_fabric_if:s_rdat_data[380]} 1987
-  {tcb_fabric_if:s_rdat_data[379]} 1987
-  {tcb_fabric_if:s_rdat_data[378]} 1987
-  {tcb_fabric_if:s_rdat_data[377]} 1987
-  {tcb_fabric_if:s_rdat_data[376]} 1987
-  {tcb_fabric_if:s_rdat_data[375]} 1987
-  {tcb_fabric_if:s_rdat_data[374]} 1987
-  {tcb_fabric_if:s_rdat_data[373]} 1987
-  {tcb_fabric_if:s_rdat_data[372]} 1987
-  {tcb_fabric_if:s_rdat_data[371]} 1987
-  {tcb_fabric_if:s_rdat_data[370]} 1987
-  {tcb_fabric_if:s_rdat_data[369]} 1987
-  {tcb_fabric_if:s_rdat_data[368]} 1987
-  {tcb_fabric_if:s_rdat_data[367]} 1987
-  {tcb_fabric_if:s_rdat_data[366]} 1987
-  {tcb_fabric_if:s_rdat_data[365]} 1987
-  {tcb_fabric_if:s_rdat_data[364]} 1987
-  {tcb_fabric_if:s_rdat_data[363]} 1987
-  {tcb_fabric_if:s_rdat_data[362]} 1987
-  {tcb_fabric_if:s_rdat_data[361]} 1987
-  {tcb_fabric_if:s_rdat_data[360]} 1987
-  {tcb_fabric_if:s_rdat_data[359]} 1987
-  {tcb_fabric_if:s_rdat_data[358]} 1987
-  {tcb_fabric_if:s_rdat_data[357]} 1987
-  {tcb_fabric_if:s_rdat_data[356]} 1987
-  {tcb_fabric_if:s_rdat_data[355]} 1987
-  {tcb_fabric_if:s_rdat_data[354]} 1987
-  {tcb_fabric_if:s_rdat_data[353]} 1987
-  {tcb_fabric_if:s_rdat_data[352]} 1987
-  {tcb_fabric_if:s_rdat_data[351]} 1987
-  {tcb_fabric_if:s_rdat_data[350]} 1987
-  {tcb_fabric_if:s_rdat_data[349]} 1987
-  {tcb_fabric_if:s_rdat_data[348]} 1987
-  {tcb_fabric_if:s_rdat_data[347]} 1987
-  {tcb_fabric_if:s_rdat_data[346]} 1987
-  {tcb_fabric_if:s_rdat_data[345]} 1987
-  {tcb_fabric_if:s_rdat_data[344]} 1987
-  {tcb_fabric_if:s_rdat_data[343]} 1987
-  {tcb_fabric_if:s_rdat_data[342]} 1987
-  {tcb_fabric_if:s_rdat_data[341]} 1987
-  {tcb_fabric_if:s_rdat_data[340]} 1987
-  {tcb_fabric_if:s_rdat_data[339]} 1987
-  {tcb_fabric_if:s_rdat_data[338]} 1987
-  {tcb_fabric_if:s_rdat_data[337]} 1987
-  {tcb_fabric_if:s_rdat_data[336]} 1987
-  {tcb_fabric_if:s_rdat_data[335]} 1987
-  {tcb_fabric_if:s_rdat_data[334]} 1987
-  {tcb_fabric_if:s_rdat_data[333]} 1987
-  {tcb_fabric_if:s_rdat_data[332]} 1987
-  {tcb_fabric_if:s_rdat_data[331]} 1987
-  {tcb_fabric_if:s_rdat_data[330]} 1987
-  {tcb_fabric_if:s_rdat_data[329]} 1987
-  {tcb_fabric_if:s_rdat_data[328]} 1987
-  {tcb_fabric_if:s_rdat_data[327]} 1987
-  {tcb_fabric_if:s_rdat_data[326]} 1987
-  {tcb_fabric_if:s_rdat_data[325]} 1987
-  {tcb_fabric_if:s_rdat_data[324]} 1987
-  {tcb_fabric_if:s_rdat_data[323]} 1987
-  {tcb_fabric_if:s_rdat_data[322]} 1987
-  {tcb_fabric_if:s_rdat_data[321]} 1987
-  {tcb_fabric_if:s_rdat_data[320]} 1987
-  {tcb_fabric_if:s_rdat_data[319]} 1987
-  {tcb_fabric_if:s_rdat_data[318]} 1987
-  {tcb_fabric_if:s_rdat_data[317]} 1987
-  {tcb_fabric_if:s_rdat_data[316]} 1987
-  {tcb_fabric_if:s_rdat_data[315]} 1987
-  {tcb_fabric_if:s_rdat_data[314]} 1987
-  {tcb_fabric_if:s_rdat_data[313]} 1987
-  {tcb_fabric_if:s_rdat_data[312]} 1987
-  {tcb_fabric_if:s_rdat_data[311]} 1987
-  {tcb_fabric_if:s_rdat_data[310]} 1987
-  {tcb_fabric_if:s_rdat_data[309]} 1987
-  {tcb_fabric_if:s_rdat_data[308]} 1987
-  {tcb_fabric_if:s_rdat_data[307]} 1987
-  {tcb_fabric_if:s_rdat_data[306]} 1987
-  {tcb_fabric_if:s_rdat_data[305]} 1987
-  {tcb_fabric_if:s_rdat_data[304]} 1987
-  {tcb_fabric_if:s_rdat_data[303]} 1987
-  {tcb_fabric_if:s_rdat_data[302]} 1987
-  {tcb_fabric_if:s_rdat_data[301]} 1987
-  {tcb_fabric_if:s_rdat_data[300]} 1987
-  {tcb_fabric_if:s_rdat_data[299]} 1987
-  {tcb_fabric_if:s_rdat_data[298]} 1987
-  {tcb_fabric_if:s_rdat_data[297]} 1987
-  {tcb_fabric_if:s_rdat_data[296]} 1987
-  {tcb_fabric_if:s_rdat_data[295]} 1987
-  {tcb_fabric_if:s_rdat_data[294]} 1987
-  {tcb_fabric_if:s_rdat_data[293]} 1987
-  {tcb_fabric_if:s_rdat_data[292]} 1987
-  {tcb_fabric_if:s_rdat_data[291]} 1987
-  {tcb_fabric_if:s_rdat_data[290]} 1987
-  {tcb_fabric_if:s_rdat_data[289]} 1987
-  {tcb_fabric_if:s_rdat_data[288]} 1987
-  {tcb_fabric_if:s_rdat_data[287]} 1987
-  {tcb_fabric_if:s_rdat_data[286]} 1987
-  {tcb_fabric_if:s_rdat_data[285]} 1987
-  {tcb_fabric_if:s_rdat_data[284]} 1987
-  {tcb_fabric_if:s_rdat_data[283]} 1987
-  {tcb_fabric_if:s_rdat_data[282]} 1987
-  {tcb_fabric_if:s_rdat_data[281]} 1987
-  {tcb_fabric_if:s_rdat_data[280]} 1987
-  {tcb_fabric_if:s_rdat_data[279]} 1987
-  {tcb_fabric_if:s_rdat_data[278]} 1987
-  {tcb_fabric_if:s_rdat_data[277]} 1987
-  {tcb_fabric_if:s_rdat_data[276]} 1987
-  {tcb_fabric_if:s_rdat_data[275]} 1987
-  {tcb_fabric_if:s_rdat_data[274]} 1987
-  {tcb_fabric_if:s_rdat_data[273]} 1987
-  {tcb_fabric_if:s_rdat_data[272]} 1987
-  {tcb_fabric_if:s_rdat_data[271]} 1987
-  {tcb_fabric_if:s_rdat_data[270]} 1987
-  {tcb_fabric_if:s_rdat_data[269]} 1987
-  {tcb_fabric_if:s_rdat_data[268]} 1987
-  {tcb_fabric_if:s_rdat_data[267]} 1987
-  {tcb_fabric_if:s_rdat_data[266]} 1987
-  {tcb_fabric_if:s_rdat_data[265]} 1987
-  {tcb_fabric_if:s_rdat_data[264]} 1987
-  {tcb_fabric_if:s_rdat_data[263]} 1987
-  {tcb_fabric_if:s_rdat_data[262]} 1987
-  {tcb_fabric_if:s_rdat_data[261]} 1987
-  {tcb_fabric_if:s_rdat_data[260]} 1987
-  {tcb_fabric_if:s_rdat_data[259]} 1987
-  {tcb_fabric_if:s_rdat_data[258]} 1987
-  {tcb_fabric_if:s_rdat_data[257]} 1987
-  {tcb_fabric_if:s_rdat_data[256]} 1987
-  {tcb_fabric_if:s_rdat_data[255]} 1987
-  {tcb_fabric_if:s_rdat_data[254]} 1987
-  {tcb_fabric_if:s_rdat_data[253]} 1987
-  {tcb_fabric_if:s_rdat_data[252]} 1987
-  {tcb_fabric_if:s_rdat_data[251]} 1987
-  {tcb_fabric_if:s_rdat_data[250]} 1987
-  {tcb_fabric_if:s_rdat_data[249]} 1987
-  {tcb_fabric_if:s_rdat_data[248]} 1987
-  {tcb_fabric_if:s_rdat_data[247]} 1987
-  {tcb_fabric_if:s_rdat_data[246]} 1987
-  {tcb_fabric_if:s_rdat_data[245]} 1987
-  {tcb_fabric_if:s_rdat_data[244]} 1987
-  {tcb_fabric_if:s_rdat_data[243]} 1987
-  {tcb_fabric_if:s_rdat_data[242]} 1987
-  {tcb_fabric_if:s_rdat_data[241]} 1987
-  {tcb_fabric_if:s_rdat_data[240]} 1987
-  {tcb_fabric_if:s_rdat_data[239]} 1987
-  {tcb_fabric_if:s_rdat_data[238]} 1987
-  {tcb_fabric_if:s_rdat_data[237]} 1987
-  {tcb_fabric_if:s_rdat_data[236]} 1987
-  {tcb_fabric_if:s_rdat_data[235]} 1987
-  {tcb_fabric_if:s_rdat_data[234]} 1987
-  {tcb_fabric_if:s_rdat_data[233]} 1987
-  {tcb_fabric_if:s_rdat_data[232]} 1987
-  {tcb_fabric_if:s_rdat_data[231]} 1987
-  {tcb_fabric_if:s_rdat_data[230]} 1987
-  {tcb_fabric_if:s_rdat_data[229]} 1987
-  {tcb_fabric_if:s_rdat_data[228]} 1987
-  {tcb_fabric_if:s_rdat_data[227]} 1987
-  {tcb_fabric_if:s_rdat_data[226]} 1987
-  {tcb_fabric_if:s_rdat_data[225]} 1987
-  {tcb_fabric_if:s_rdat_data[224]} 1987
-  {tcb_fabric_if:s_rdat_data[223]} 1987
-  {tcb_fabric_if:s_rdat_data[222]} 1987
-  {tcb_fabric_if:s_rdat_data[221]} 1987
-  {tcb_fabric_if:s_rdat_data[220]} 1987
-  {tcb_fabric_if:s_rdat_data[219]} 1987
-  {tcb_fabric_if:s_rdat_data[218]} 1987
-  {tcb_fabric_if:s_rdat_data[217]} 1987
-  {tcb_fabric_if:s_rdat_data[216]} 1987
-  {tcb_fabric_if:s_rdat_data[215]} 1987
-  {tcb_fabric_if:s_rdat_data[214]} 1987
-  {tcb_fabric_if:s_rdat_data[213]} 1987
-  {tcb_fabric_if:s_rdat_data[212]} 1987
-  {tcb_fabric_if:s_rdat_data[211]} 1987
-  {tcb_fabric_if:s_rdat_data[210]} 1987
-  {tcb_fabric_if:s_rdat_data[209]} 1987
-  {tcb_fabric_if:s_rdat_data[208]} 1987
-  {tcb_fabric_if:s_rdat_data[207]} 1987
-  {tcb_fabric_if:s_rdat_data[206]} 1987
-  {tcb_fabric_if:s_rdat_data[205]} 1987
-  {tcb_fabric_if:s_rdat_data[204]} 1987
-  {tcb_fabric_if:s_rdat_data[203]} 1987
-  {tcb_fabric_if:s_rdat_data[202]} 1987
-  {tcb_fabric_if:s_rdat_data[201]} 1987
-  {tcb_fabric_if:s_rdat_data[200]} 1987
-  {tcb_fabric_if:s_rdat_data[199]} 1987
-  {tcb_fabric_if:s_rdat_data[198]} 1987
-  {tcb_fabric_if:s_rdat_data[197]} 1987
-  {tcb_fabric_if:s_rdat_data[196]} 1987
-  {tcb_fabric_if:s_rdat_data[195]} 1987
-  {tcb_fabric_if:s_rdat_data[194]} 1987
-  {tcb_fabric_if:s_rdat_data[193]} 1987
-  {tcb_fabric_if:s_rdat_data[192]} 1987
-  {tcb_fabric_if:s_rdat_data[191]} 1987
-  {tcb_fabric_if:s_rdat_data[190]} 1987
-  {tcb_fabric_if:s_rdat_data[189]} 1987
-  {tcb_fabric_if:s_rdat_data[188]} 1987
-  {tcb_fabric_if:s_rdat_data[187]} 1987
-  {tcb_fabric_if:s_rdat_data[186]} 1987
-  {tcb_fabric_if:s_rdat_data[185]} 1987
-  {tcb_fabric_if:s_rdat_data[184]} 1987
-  {tcb_fabric_if:s_rdat_data[183]} 1987
-  {tcb_fabric_if:s_rdat_data[182]} 1987
-  {tcb_fabric_if:s_rdat_data[181]} 1987
-  {tcb_fabric_if:s_rdat_data[180]} 1987
-  {tcb_fabric_if:s_rdat_data[179]} 1987
-  {tcb_fabric_if:s_rdat_data[178]} 1987
-  {tcb_fabric_if:s_rdat_data[177]} 1987
-  {tcb_fabric_if:s_rdat_data[176]} 1987
-  {tcb_fabric_if:s_rdat_data[175]} 1987
-  {tcb_fabric_if:s_rdat_data[174]} 1987
-  {tcb_fabric_if:s_rdat_data[173]} 1987
-  {tcb_fabric_if:s_rdat_data[172]} 1987
-  {tcb_fabric_if:s_rdat_data[171]} 1987
-  {tcb_fabric_if:s_rdat_data[170]} 1987
-  {tcb_fabric_if:s_rdat_data[169]} 1987
-  {tcb_fabric_if:s_rdat_data[168]} 1987
-  {tcb_fabric_if:s_rdat_data[167]} 1987
-  {tcb_fabric_if:s_rdat_data[166]} 1987
-  {tcb_fabric_if:s_rdat_data[165]} 1987
-  {tcb_fabric_if:s_rdat_data[164]} 1987
-  {tcb_fabric_if:s_rdat_data[163]} 1987
-  {tcb_fabric_if:s_rdat_data[162]} 1987
-  {tcb_fabric_if:s_rdat_data[161]} 1987
-  {tcb_fabric_if:s_rdat_data[160]} 1987
-  {tcb_fabric_if:s_rdat_data[159]} 1987
-  {tcb_fabric_if:s_rdat_data[158]} 1987
-  {tcb_fabric_if:s_rdat_data[157]} 1987
-  {tcb_fabric_if:s_rdat_data[156]} 1987
-  {tcb_fabric_if:s_rdat_data[155]} 1987
-  {tcb_fabric_if:s_rdat_data[154]} 1987
-  {tcb_fabric_if:s_rdat_data[153]} 1987
-  {tcb_fabric_if:s_rdat_data[152]} 1987
-  {tcb_fabric_if:s_rdat_data[151]} 1987
-  {tcb_fabric_if:s_rdat_data[150]} 1977
-  {tcb_fabric_if:s_rdat_data[149]} 1977
-  {tcb_fabric_if:s_rdat_data[148]} 1977
-  {tcb_fabric_if:s_rdat_data[147]} 1977
-  {tcb_fabric_if:s_rdat_data[146]} 1977
-  {tcb_fabric_if:s_rdat_data[145]} 1977
-  {tcb_fabric_if:s_rdat_data[144]} 1977
-  {tcb_fabric_if:s_rdat_data[143]} 1977
-  {tcb_fabric_if:s_rdat_data[142]} 1977
-  {tcb_fabric_if:s_rdat_data[141]} 1977
-  {tcb_fabric_if:s_rdat_data[140]} 1977
-  {tcb_fabric_if:s_rdat_data[139]} 1977
-  {tcb_fabric_if:s_rdat_data[138]} 1977
-  {tcb_fabric_if:s_rdat_data[137]} 1977
-  {tcb_fabric_if:s_rdat_data[136]} 1977
-  {tcb_fabric_if:s_rdat_data[135]} 1977
-  {tcb_fabric_if:s_rdat_data[134]} 1977
-  {tcb_fabric_if:s_rdat_data[133]} 1977
-  {tcb_fabric_if:s_rdat_data[132]} 1977
-  {tcb_fabric_if:s_rdat_data[131]} 1977
-  {tcb_fabric_if:s_rdat_data[130]} 1977
-  {tcb_fabric_if:s_rdat_data[129]} 1977
-  {tcb_fabric_if:s_rdat_data[128]} 1977
-  {tcb_fabric_if:s_rdat_data[127]} 1977
-  {tcb_fabric_if:s_rdat_data[126]} 1977
-  {tcb_fabric_if:s_rdat_data[125]} 1977
-  {tcb_fabric_if:s_rdat_data[124]} 1977
-  {tcb_fabric_if:s_rdat_data[123]} 1977
-  {tcb_fabric_if:s_rdat_data[122]} 1977
-  {tcb_fabric_if:s_rdat_data[121]} 1977
-  {tcb_fabric_if:s_rdat_data[120]} 1977
-  {tcb_fabric_if:s_rdat_data[119]} 1977
-  {tcb_fabric_if:s_rdat_data[118]} 1977
-  {tcb_fabric_if:s_rdat_data[117]} 1977
-  {tcb_fabric_if:s_rdat_data[116]} 1977
-  {tcb_fabric_if:s_rdat_data[115]} 1977
-  {tcb_fabric_if:s_rdat_data[114]} 1977
-  {tcb_fabric_if:s_rdat_data[113]} 1977
-  {tcb_fabric_if:s_rdat_data[112]} 1977
-  {tcb_fabric_if:s_rdat_data[111]} 1977
-  {tcb_fabric_if:s_rdat_data[110]} 1977
-  {tcb_fabric_if:s_rdat_data[109]} 1977
-  {tcb_fabric_if:s_rdat_data[108]} 1977
-  {tcb_fabric_if:s_rdat_data[107]} 1977
-  {tcb_fabric_if:s_rdat_data[106]} 1977
-  {tcb_fabric_if:s_rdat_data[105]} 1977
-  {tcb_fabric_if:s_rdat_data[104]} 1977
-  {tcb_fabric_if:s_rdat_data[103]} 1977
-  {tcb_fabric_if:s_rdat_data[102]} 1977
-  {tcb_fabric_if:s_rdat_data[101]} 1977
-  {tcb_fabric_if:s_rdat_data[100]} 1977
-  {tcb_fabric_if:s_rdat_data[99]} 1977
-  {tcb_fabric_if:s_rdat_data[98]} 1977
-  {tcb_fabric_if:s_rdat_data[97]} 1977
-  {tcb_fabric_if:s_rdat_data[96]} 1977
-  {tcb_fabric_if:s_rdat_data[95]} 1977
-  {tcb_fabric_if:s_rdat_data[94]} 1977
-  {tcb_fabric_if:s_rdat_data[93]} 1977
-  {tcb_fabric_if:s_rdat_data[92]} 1977
-  {tcb_fabric_if:s_rdat_data[91]} 1977
-  {tcb_fabric_if:s_rdat_data[90]} 1977
-  {tcb_fabric_if:s_rdat_data[89]} 1977
-  {tcb_fabric_if:s_rdat_data[88]} 1977
-  {tcb_fabric_if:s_rdat_data[87]} 1977
-  {tcb_fabric_if:s_rdat_data[86]} 1977
-  {tcb_fabric_if:s_rdat_data[85]} 1977
-  {tcb_fabric_if:s_rdat_data[84]} 1977
-  {tcb_fabric_if:s_rdat_data[83]} 1977
-  {tcb_fabric_if:s_rdat_data[82]} 1977
-  {tcb_fabric_if:s_rdat_data[81]} 1977
-  {tcb_fabric_if:s_rdat_data[80]} 1977
-  {tcb_fabric_if:s_rdat_data[79]} 1977
-  {tcb_fabric_if:s_rdat_data[78]} 1977
-  {tcb_fabric_if:s_rdat_data[77]} 1977
-  {tcb_fabric_if:s_rdat_data[76]} 1977
-  {tcb_fabric_if:s_rdat_data[75]} 1977
-  {tcb_fabric_if:s_rdat_data[74]} 1977
-  {tcb_fabric_if:s_rdat_data[73]} 1977
-  {tcb_fabric_if:s_rdat_data[72]} 1977
-  {tcb_fabric_if:s_rdat_data[71]} 1977
-  {tcb_fabric_if:s_rdat_data[70]} 1977
-  {tcb_fabric_if:s_rdat_data[69]} 1977
-  {tcb_fabric_if:s_rdat_data[68]} 1977
-  {tcb_fabric_if:s_rdat_data[67]} 1977
-  {tcb_fabric_if:s_rdat_data[66]} 1977
-  {tcb_fabric_if:s_rdat_data[65]} 1977
-  {tcb_fabric_if:s_rdat_data[64]} 1977
-  {tcb_fabric_if:s_rdat_data[63]} 1977
-  {tcb_fabric_if:s_rdat_data[62]} 1977
-  {tcb_fabric_if:s_rdat_data[61]} 1977
-  {tcb_fabric_if:s_rdat_data[60]} 1977
-  {tcb_fabric_if:s_rdat_data[59]} 1977
-  {tcb_fabric_if:s_rdat_data[58]} 1977
-  {tcb_fabric_if:s_rdat_data[57]} 1977
-  {tcb_fabric_if:s_rdat_data[56]} 1977
-  {tcb_fabric_if:s_rdat_data[55]} 1977
-  {tcb_fabric_if:s_rdat_data[54]} 1977
-  {tcb_fabric_if:s_rdat_data[53]} 1977
-  {tcb_fabric_if:s_rdat_data[52]} 1977
-  {tcb_fabric_if:s_rdat_data[51]} 1977
-  {tcb_fabric_if:s_rdat_data[50]} 1977
-  {tcb_fabric_if:s_rdat_data[49]} 1977
-  {tcb_fabric_if:s_rdat_data[48]} 1977
-  {tcb_fabric_if:s_rdat_data[47]} 1977
-  {tcb_fabric_if:s_rdat_data[46]} 1977
-  {tcb_fabric_if:s_rdat_data[45]} 1977
-  {tcb_fabric_if:s_rdat_data[44]} 1977
-  {tcb_fabric_if:s_rdat_data[43]} 1977
-  {tcb_fabric_if:s_rdat_data[42]} 1977
-  {tcb_fabric_if:s_rdat_data[41]} 1977
-  {tcb_fabric_if:s_rdat_data[40]} 1977
-  {tcb_fabric_if:s_rdat_data[39]} 1977
-  {tcb_fabric_if:s_rdat_data[38]} 1977
-  {tcb_fabric_if:s_rdat_data[37]} 1977
-  {tcb_fabric_if:s_rdat_data[36]} 1977
-  {tcb_fabric_if:s_rdat_data[35]} 1977
-  {tcb_fabric_if:s_rdat_data[34]} 1977
-  {tcb_fabric_if:s_rdat_data[33]} 1977
-  {tcb_fabric_if:s_rdat_data[32]} 1977
-  {tcb_fabric_if:s_rdat_data[31]} 1977
-  {tcb_fabric_if:s_rdat_data[30]} 1977
-  {tcb_fabric_if:s_rdat_data[29]} 1977
-  {tcb_fabric_if:s_rdat_data[28]} 1977
-  {tcb_fabric_if:s_rdat_data[27]} 1977
-  {tcb_fabric_if:s_rdat_data[26]} 1977
-  {tcb_fabric_if:s_rdat_data[25]} 1977
-  {tcb_fabric_if:s_rdat_data[24]} 1977
-  {tcb_fabric_if:s_rdat_data[23]} 1977
-  {tcb_fabric_if:s_rdat_data[22]} 1977
-  {tcb_fabric_if:s_rdat_data[21]} 1977
-  {tcb_fabric_if:s_rdat_data[20]} 1977
-  {tcb_fabric_if:s_rdat_data[19]} 1977
-  {tcb_fabric_if:s_rdat_data[18]} 1977
-  {tcb_fabric_if:s_rdat_data[17]} 1977
-  {tcb_fabric_if:s_rdat_data[16]} 1977
-  {tcb_fabric_if:s_rdat_data[15]} 1977
-  {tcb_fabric_if:s_rdat_data[14]} 1977
-  {tcb_fabric_if:s_rdat_data[13]} 1977
-  {tcb_fabric_if:s_rdat_data[12]} 1977
-  {tcb_fabric_if:s_rdat_data[11]} 1977
-  {tcb_fabric_if:s_rdat_data[10]} 1977
-  {tcb_fabric_if:s_rdat_data[9]} 1977
-  {tcb_fabric_if:s_rdat_data[8]} 1977
-  {tcb_fabric_if:s_rdat_data[7]} 1977
-  {tcb_fabric_if:s_rdat_data[6]} 1977
-  {tcb_fabric_if:s_rdat_data[5]} 1977
-  {tcb_fabric_if:s_rdat_data[4]} 1977
-  {tcb_fabric_if:s_rdat_data[3]} 1977
-  {tcb_fabric_if:s_rdat_data[2]} 1977
-  {tcb_fabric_if:s_rdat_data[1]} 1977
-  {tcb_fabric_if:s_rdat_data[0]} 1971
+  tcb_fabric_if:s_rdat_data 1987
   tcb_fabric_if:s_rdat_be 1949
-  tcb_fabric_if:s_snprsp_valid 592
-  tcb_fabric_if:s_snprsp_op 569
+  tcb_fabric_if:s_snprsp_valid 609
+  tcb_fabric_if:s_snprsp_op 584
   tcb_fabric_if:s_snprsp_id 1821
-  tcb_fabric_if:m_fill_valid 607
-  {tcb_fabric_if:m_fill_txn[7]} 670
+  tcb_fabric_if:m_fill_valid 601
+  {tcb_fabric_if:m_fill_txn[7]} 662
   {tcb_fabric_if:m_fill_txn[6]} none
   {tcb_fabric_if:m_fill_txn[5]} none
-  {tcb_fabric_if:m_fill_txn[4]} 1461
+  {tcb_fabric_if:m_fill_txn[4]} 1478
   {tcb_fabric_if:m_fill_txn[3]} 1461
   {tcb_fabric_if:m_fill_txn[2]} 1461
-  {tcb_fabric_if:m_fill_txn[1]} 1468
-  {tcb_fabric_if:m_fill_txn[0]} 1463
+  {tcb_fabric_if:m_fill_txn[1]} 1461
+  {tcb_fabric_if:m_fill_txn[0]} 1475
   tcb_fabric_if:m_fill_data 1358
-  tcb_fabric_if:m_wrsp0_valid 1050
+  tcb_fabric_if:m_wrsp0_valid 1074
   {tcb_fabric_if:m_wrsp0_op[2]} 818
   {tcb_fabric_if:m_wrsp0_op[1]} 741
-  {tcb_fabric_if:m_wrsp0_op[0]} 878
-  {tcb_fabric_if:m_wrsp0_idx[4]} 593
-  {tcb_fabric_if:m_wrsp0_idx[3]} 577
-  {tcb_fabric_if:m_wrsp0_idx[2]} 584
-  {tcb_fabric_if:m_wrsp0_idx[1]} 575
-  {tcb_fabric_if:m_wrsp0_idx[0]} 578
-  tcb_fabric_if:m_wrsp1_valid 1032
-  {tcb_fabric_if:m_wrsp1_op[2]} 835
-  {tcb_fabric_if:m_wrsp1_op[1]} 732
-  {tcb_fabric_if:m_wrsp1_op[0]} 851
-  {tcb_fabric_if:m_wrsp1_idx[4]} 567
-  {tcb_fabric_if:m_wrsp1_idx[3]} 594
-  {tcb_fabric_if:m_wrsp1_idx[2]} 600
-  {tcb_fabric_if:m_wrsp1_idx[1]} 584
-  {tcb_fabric_if:m_wrsp1_idx[0]} 593
-  tcb_fabric_if:m_wdat_valid 1163
-  {tcb_fabric_if:m_wdat_idx[4]} 616
+  {tcb_fabric_if:m_wrsp0_op[0]} 879
+  {tcb_fabric_if:m_wrsp0_idx[4]} 589
+  {tcb_fabric_if:m_wrsp0_idx[3]} 581
+  {tcb_fabric_if:m_wrsp0_idx[2]} 588
+  {tcb_fabric_if:m_wrsp0_idx[1]} 604
+  {tcb_fabric_if:m_wrsp0_idx[0]} 573
+  tcb_fabric_if:m_wrsp1_valid 1053
+  {tcb_fabric_if:m_wrsp1_op[2]} 877
+  {tcb_fabric_if:m_wrsp1_op[1]} 893
+  {tcb_fabric_if:m_wrsp1_op[0]} 891
+  {tcb_fabric_if:m_wrsp1_idx[4]} 572
+  {tcb_fabric_if:m_wrsp1_idx[3]} 597
+  {tcb_fabric_if:m_wrsp1_idx[2]} 599
+  {tcb_fabric_if:m_wrsp1_idx[1]} 595
+  {tcb_fabric_if:m_wrsp1_idx[0]} 596
+  tcb_fabric_if:m_wdat_valid 1026
+  {tcb_fabric_if:m_wdat_idx[4]} 646
   {tcb_fabric_if:m_wdat_idx[3]} 624
   {tcb_fabric_if:m_wdat_idx[2]} 618
-  {tcb_fabric_if:m_wdat_idx[1]} 630
-  {tcb_fabric_if:m_wdat_idx[0]} 598
-  tcb_fabric_if:m_wdat_err 678
-  tcb_fabric_if:m_wtmo_valid 1415
+  {tcb_fabric_if:m_wdat_idx[1]} 617
+  {tcb_fabric_if:m_wdat_idx[0]} 618
+  tcb_fabric_if:m_wdat_err 645
+  tcb_fabric_if:m_wtmo_valid 1335
   {tcb_fabric_if:m_wtmo_idx[4]} 738
-  {tcb_fabric_if:m_wtmo_idx[3]} 768
+  {tcb_fabric_if:m_wtmo_idx[3]} 733
   {tcb_fabric_if:m_wtmo_idx[2]} 733
   {tcb_fabric_if:m_wtmo_idx[1]} 727
-  {tcb_fabric_if:m_wtmo_idx[0]} 739
-  tcb_fabric_if:m_rrsp0_valid 1001
-  {tcb_fabric_if:m_rrsp0_op[2]} 752
-  {tcb_fabric_if:m_rrsp0_op[1]} 649
-  {tcb_fabric_if:m_rrsp0_op[0]} 782
-  {tcb_fabric_if:m_rrsp0_idx[4]} 551
-  {tcb_fabric_if:m_rrsp0_idx[3]} 533
-  {tcb_fabric_if:m_rrsp0_idx[2]} 527
-  {tcb_fabric_if:m_rrsp0_idx[1]} 523
-  {tcb_fabric_if:m_rrsp0_idx[0]} 527
-  tcb_fabric_if:m_rrsp1_valid 980
-  {tcb_fabric_if:m_rrsp1_op[2]} 725
-  {tcb_fabric_if:m_rrsp1_op[1]} 640
-  {tcb_fabric_if:m_rrsp1_op[0]} 755
-  {tcb_fabric_if:m_rrsp1_idx[4]} 545
-  {tcb_fabric_if:m_rrsp1_idx[3]} 524
-  {tcb_fabric_if:m_rrsp1_idx[2]} 527
-  {tcb_fabric_if:m_rrsp1_idx[1]} 489
-  {tcb_fabric_if:m_rrsp1_idx[0]} 499
-  tcb_fabric_if:m_rdat_evt_valid 853
-  {tcb_fabric_if:m_rdat_evt_idx[4]} 532
-  {tcb_fabric_if:m_rdat_evt_idx[3]} 498
-  {tcb_fabric_if:m_rdat_evt_idx[2]} 520
-  {tcb_fabric_if:m_rdat_evt_idx[1]} 490
-  {tcb_fabric_if:m_rdat_evt_idx[0]} 498
-  tcb_fabric_if:m_rdat_evt_err 641
-  tcb_fabric_if:m_rtmo_valid 1171
-  {tcb_fabric_if:m_rtmo_idx[4]} 554
-  {tcb_fabric_if:m_rtmo_idx[3]} 533
-  {tcb_fabric_if:m_rtmo_idx[2]} 552
-  {tcb_fabric_if:m_rtmo_idx[1]} 555
-  {tcb_fabric_if:m_rtmo_idx[0]} 561
-  {tcb_fabric_if:ack_due_w[31]} 1400
-  {tcb_fabric_if:ack_due_w[30]} 1291
-  {tcb_fabric_if:ack_due_w[29]} 1246
-  {tcb_fabric_if:ack_due_w[28]} 1300
-  {tcb_fabric_if:ack_due_w[27]} 1342
-  {tcb_fabric_if:ack_due_w[26]} 1219
-  {tcb_fabric_if:ack_due_w[25]} 1212
-  {tcb_fabric_if:ack_due_w[24]} 1227
-  {tcb_fabric_if:ack_due_w[23]} 1325
-  {tcb_fabric_if:ack_due_w[22]} 1327
-  {tcb_fabric_if:ack_due_w[21]} 1305
-  {tcb_fabric_if:ack_due_w[20]} 1308
-  {tcb_fabric_if:ack_due_w[19]} 1344
-  {tcb_fabric_if:ack_due_w[18]} 1345
-  {tcb_fabric_if:ack_due_w[17]} 1343
-  {tcb_fabric_if:ack_due_w[16]} 1347
-  {tcb_fabric_if:ack_due_w[15]} 1362
-  {tcb_fabric_if:ack_due_w[14]} 1280
-  {tcb_fabric_if:ack_due_w[13]} 1244
-  {tcb_fabric_if:ack_due_w[12]} 1285
-  {tcb_fabric_if:ack_due_w[11]} 1287
-  {tcb_fabric_if:ack_due_w[10]} 1263
-  {tcb_fabric_if:ack_due_w[9]} 1286
-  {tcb_fabric_if:ack_due_w[8]} 1281
-  {tcb_fabric_if:ack_due_w[7]} 1381
-  {tcb_fabric_if:ack_due_w[6]} 1297
-  {tcb_fabric_if:ack_due_w[5]} 1296
-  {tcb_fabric_if:ack_due_w[4]} 1331
-  {tcb_fabric_if:ack_due_w[3]} 1405
-  {tcb_fabric_if:ack_due_w[2]} 1392
-  {tcb_fabric_if:ack_due_w[1]} 1373
-  {tcb_fabric_if:ack_due_w[0]} 1397
+  {tcb_fabric_if:m_wtmo_idx[0]} 711
+  tcb_fabric_if:m_rrsp0_valid 1046
+  {tcb_fabric_if:m_rrsp0_op[2]} 762
+  {tcb_fabric_if:m_rrsp0_op[1]} 643
+  {tcb_fabric_if:m_rrsp0_op[0]} 774
+  {tcb_fabric_if:m_rrsp0_idx[4]} 543
+  {tcb_fabric_if:m_rrsp0_idx[3]} 555
+  {tcb_fabric_if:m_rrsp0_idx[2]} 542
+  {tcb_fabric_if:m_rrsp0_idx[1]} 581
+  {tcb_fabric_if:m_rrsp0_idx[0]} 545
+  tcb_fabric_if:m_rrsp1_valid 897
+  {tcb_fabric_if:m_rrsp1_op[2]} 777
+  {tcb_fabric_if:m_rrsp1_op[1]} 788
+  {tcb_fabric_if:m_rrsp1_op[0]} 790
+  {tcb_fabric_if:m_rrsp1_idx[4]} 549
+  {tcb_fabric_if:m_rrsp1_idx[3]} 534
+  {tcb_fabric_if:m_rrsp1_idx[2]} 533
+  {tcb_fabric_if:m_rrsp1_idx[1]} 504
+  {tcb_fabric_if:m_rrsp1_idx[0]} 508
+  tcb_fabric_if:m_rdat_evt_valid 724
+  {tcb_fabric_if:m_rdat_evt_idx[4]} 558
+  {tcb_fabric_if:m_rdat_evt_idx[3]} 508
+  {tcb_fabric_if:m_rdat_evt_idx[2]} 528
+  {tcb_fabric_if:m_rdat_evt_idx[1]} 519
+  {tcb_fabric_if:m_rdat_evt_idx[0]} 537
+  tcb_fabric_if:m_rdat_evt_err 584
+  tcb_fabric_if:m_rtmo_valid 1124
+  {tcb_fabric_if:m_rtmo_idx[4]} 576
+  {tcb_fabric_if:m_rtmo_idx[3]} 556
+  {tcb_fabric_if:m_rtmo_idx[2]} 525
+  {tcb_fabric_if:m_rtmo_idx[1]} 507
+  {tcb_fabric_if:m_rtmo_idx[0]} 506
+  {tcb_fabric_if:ack_due_w[31]} 1379
+  {tcb_fabric_if:ack_due_w[30]} 1341
+  {tcb_fabric_if:ack_due_w[29]} 1222
+  {tcb_fabric_if:ack_due_w[28]} 1277
+  {tcb_fabric_if:ack_due_w[27]} 1318
+  {tcb_fabric_if:ack_due_w[26]} 1320
+  {tcb_fabric_if:ack_due_w[25]} 1240
+  {tcb_fabric_if:ack_due_w[24]} 1253
+  {tcb_fabric_if:ack_due_w[23]} 1301
+  {tcb_fabric_if:ack_due_w[22]} 1344
+  {tcb_fabric_if:ack_due_w[21]} 1266
+  {tcb_fabric_if:ack_due_w[20]} 1270
+  {tcb_fabric_if:ack_due_w[19]} 1358
+  {tcb_fabric_if:ack_due_w[18]} 1395
+  {tcb_fabric_if:ack_due_w[17]} 1328
+  {tcb_fabric_if:ack_due_w[16]} 1332
+  {tcb_fabric_if:ack_due_w[15]} 1308
+  {tcb_fabric_if:ack_due_w[14]} 1337
+  {tcb_fabric_if:ack_due_w[13]} 1303
+  {tcb_fabric_if:ack_due_w[12]} 1278
+  {tcb_fabric_if:ack_due_w[11]} 1280
+  {tcb_fabric_if:ack_due_w[10]} 1375
+  {tcb_fabric_if:ack_due_w[9]} 1353
+  {tcb_fabric_if:ack_due_w[8]} 1357
+  {tcb_fabric_if:ack_due_w[7]} 1375
+  {tcb_fabric_if:ack_due_w[6]} 1411
+  {tcb_fabric_if:ack_due_w[5]} 1362
+  {tcb_fabric_if:ack_due_w[4]} 1404
+  {tcb_fabric_if:ack_due_w[3]} 1373
+  {tcb_fabric_if:ack_due_w[2]} 1358
+  {tcb_fabric_if:ack_due_w[1]} 1339
+  {tcb_fabric_if:ack_due_w[0]} 1364
   tcb_ingress:s_axi_awid 672
   tcb_ingress:s_axi_awaddr 674
-  tcb_ingress:s_axi_awlen 678
-  tcb_ingress:s_axi_awsize 677
+  tcb_ingress:s_axi_awlen 677
+  {tcb_ingress:s_axi_awsize[2]} 679
+  {tcb_ingress:s_axi_awsize[1]} 668
+  {tcb_ingress:s_axi_awsize[0]} 676
   tcb_ingress:s_axi_awburst 672
   tcb_ingress:s_axi_awlock none
   {tcb_ingress:s_axi_awuser[7]} none
   {tcb_ingress:s_axi_awuser[6]} 674
-  {tcb_ingress:s_axi_awuser[5]} 677
-  {tcb_ingress:s_axi_awuser[4]} 677
+  {tcb_ingress:s_axi_awuser[5]} 679
+  {tcb_ingress:s_axi_awuser[4]} 679
   {tcb_ingress:s_axi_awuser[3]} 670
   {tcb_ingress:s_axi_awuser[2]} 670
   {tcb_ingress:s_axi_awuser[1]} 672
@@ -3611,7 +3102,7 @@ array set port_boundary {
   tcb_ingress:s_axi_araddr 670
   tcb_ingress:s_axi_arlen 677
   tcb_ingress:s_axi_arsize 672
-  tcb_ingress:s_axi_arburst 674
+  tcb_ingress:s_axi_arburst 672
   {tcb_ingress:s_axi_aruser[7]} none
   {tcb_ingress:s_axi_aruser[6]} none
   {tcb_ingress:s_axi_aruser[5]} none
@@ -3620,424 +3111,515 @@ array set port_boundary {
   {tcb_ingress:s_axi_aruser[2]} 670
   {tcb_ingress:s_axi_aruser[1]} 670
   {tcb_ingress:s_axi_aruser[0]} none
-  tcb_ingress:s_axi_arvalid 670
-  tcb_ingress:s_axi_arready 1512
-  tcb_ingress:ord_room 372
-  {tcb_ingress:ord_tag[4]} 1479
-  {tcb_ingress:ord_tag[3]} 1631
-  {tcb_ingress:ord_tag[2]} 1578
-  {tcb_ingress:ord_tag[1]} 1630
-  {tcb_ingress:ord_tag[0]} 1612
-  {tcb_ingress:ring_space[63]} 852
-  {tcb_ingress:ring_space[62]} 813
-  {tcb_ingress:ring_space[61]} 805
-  {tcb_ingress:ring_space[60]} 777
-  {tcb_ingress:ring_space[59]} 850
-  {tcb_ingress:ring_space[58]} 835
-  {tcb_ingress:ring_space[57]} 839
-  {tcb_ingress:ring_space[56]} 804
-  {tcb_ingress:ring_space[55]} 796
-  {tcb_ingress:ring_space[54]} 805
-  {tcb_ingress:ring_space[53]} 812
-  {tcb_ingress:ring_space[52]} 836
-  {tcb_ingress:ring_space[51]} 790
-  {tcb_ingress:ring_space[50]} 803
-  {tcb_ingress:ring_space[49]} 808
-  {tcb_ingress:ring_space[48]} 827
-  {tcb_ingress:ring_space[47]} 804
-  {tcb_ingress:ring_space[46]} 831
+  tcb_ingress:s_axi_arvalid 668
+  tcb_ingress:s_axi_arready 1513
+  tcb_ingress:ord_room 366
+  {tcb_ingress:ord_tag[4]} 1550
+  {tcb_ingress:ord_tag[3]} 1686
+  {tcb_ingress:ord_tag[2]} 1638
+  {tcb_ingress:ord_tag[1]} 1686
+  {tcb_ingress:ord_tag[0]} 1669
+  {tcb_ingress:ring_space[63]} 697
+  {tcb_ingress:ring_space[62]} 765
+  {tcb_ingress:ring_space[61]} 798
+  {tcb_ingress:ring_space[60]} 813
+  {tcb_ingress:ring_space[59]} 840
+  {tcb_ingress:ring_space[58]} 758
+  {tcb_ingress:ring_space[57]} 866
+  {tcb_ingress:ring_space[56]} 756
+  {tcb_ingress:ring_space[55]} 836
+  {tcb_ingress:ring_space[54]} 827
+  {tcb_ingress:ring_space[53]} 839
+  {tcb_ingress:ring_space[52]} 794
+  {tcb_ingress:ring_space[51]} 805
+  {tcb_ingress:ring_space[50]} 850
+  {tcb_ingress:ring_space[49]} 843
+  {tcb_ingress:ring_space[48]} 825
+  {tcb_ingress:ring_space[47]} 814
+  {tcb_ingress:ring_space[46]} 812
   {tcb_ingress:ring_space[45]} 799
-  {tcb_ingress:ring_space[44]} 815
-  {tcb_ingress:ring_space[43]} 839
-  {tcb_ingress:ring_space[42]} 795
-  {tcb_ingress:ring_space[41]} 840
-  {tcb_ingress:ring_space[40]} 821
-  {tcb_ingress:ring_space[39]} 808
-  {tcb_ingress:ring_space[38]} 783
-  {tcb_ingress:ring_space[37]} 814
-  {tcb_ingress:ring_space[36]} 790
-  {tcb_ingress:ring_space[35]} 831
-  {tcb_ingress:ring_space[34]} 832
-  {tcb_ingress:ring_space[33]} 809
-  {tcb_ingress:ring_space[32]} 812
-  {tcb_ingress:ring_space[31]} 795
-  {tcb_ingress:ring_space[30]} 804
-  {tcb_ingress:ring_space[29]} 833
-  {tcb_ingress:ring_space[28]} 858
-  {tcb_ingress:ring_space[27]} 792
-  {tcb_ingress:ring_space[26]} 808
-  {tcb_ingress:ring_space[25]} 826
-  {tcb_ingress:ring_space[24]} 787
-  {tcb_ingress:ring_space[23]} 789
-  {tcb_ingress:ring_space[22]} 816
-  {tcb_ingress:ring_space[21]} 825
-  {tcb_ingress:ring_space[20]} 832
-  {tcb_ingress:ring_space[19]} 835
-  {tcb_ingress:ring_space[18]} 807
-  {tcb_ingress:ring_space[17]} 854
-  {tcb_ingress:ring_space[16]} 838
-  {tcb_ingress:ring_space[15]} 799
-  {tcb_ingress:ring_space[14]} 798
-  {tcb_ingress:ring_space[13]} 803
-  {tcb_ingress:ring_space[12]} 835
-  {tcb_ingress:ring_space[11]} 807
-  {tcb_ingress:ring_space[10]} 828
-  {tcb_ingress:ring_space[9]} 818
-  {tcb_ingress:ring_space[8]} 815
-  {tcb_ingress:ring_space[7]} 831
-  {tcb_ingress:ring_space[6]} 836
-  {tcb_ingress:ring_space[5]} 802
-  {tcb_ingress:ring_space[4]} 807
-  {tcb_ingress:ring_space[3]} 809
-  {tcb_ingress:ring_space[2]} 825
-  {tcb_ingress:ring_space[1]} 830
-  {tcb_ingress:ring_space[0]} 801
-  {tcb_ingress:m_map_id[7]} 1131
-  {tcb_ingress:m_map_id[6]} 1133
-  {tcb_ingress:m_map_id[5]} 1084
-  {tcb_ingress:m_map_id[4]} 1055
-  {tcb_ingress:m_map_id[3]} 1013
-  {tcb_ingress:m_map_id[2]} 936
-  {tcb_ingress:m_map_id[1]} 966
-  {tcb_ingress:m_map_id[0]} 975
-  {tcb_ingress:m_map_stream[5]} 1555
-  {tcb_ingress:m_map_stream[4]} 1617
-  {tcb_ingress:m_map_stream[3]} 1615
-  {tcb_ingress:m_map_stream[2]} 1549
-  {tcb_ingress:m_map_stream[1]} 1616
-  {tcb_ingress:m_map_stream[0]} 1573
-  {tcb_ingress:m_rmap_id[7]} 1078
-  {tcb_ingress:m_rmap_id[6]} 1060
-  {tcb_ingress:m_rmap_id[5]} 1062
-  {tcb_ingress:m_rmap_id[4]} 984
-  {tcb_ingress:m_rmap_id[3]} 956
-  {tcb_ingress:m_rmap_id[2]} 930
-  {tcb_ingress:m_rmap_id[1]} 951
-  {tcb_ingress:m_rmap_id[0]} 925
-  {tcb_ingress:m_rmap_stream[5]} 1513
-  {tcb_ingress:m_rmap_stream[4]} 1542
-  {tcb_ingress:m_rmap_stream[3]} 1497
-  {tcb_ingress:m_rmap_stream[2]} 1496
-  {tcb_ingress:m_rmap_stream[1]} 1458
-  {tcb_ingress:m_rmap_stream[0]} 1479
-  tcb_ingress:m_ord_valid 1443
-  {tcb_ingress:m_ord_id[7]} 1177
-  {tcb_ingress:m_ord_id[6]} 1137
-  {tcb_ingress:m_ord_id[5]} 1114
-  {tcb_ingress:m_ord_id[4]} 1125
-  {tcb_ingress:m_ord_id[3]} 1124
-  {tcb_ingress:m_ord_id[2]} 1150
-  {tcb_ingress:m_ord_id[1]} 1169
-  {tcb_ingress:m_ord_id[0]} 1131
-  tcb_ingress:m_ord_refused 1732
-  {tcb_ingress:m_ord_len[7]} 1721
-  {tcb_ingress:m_ord_len[6]} 1720
-  {tcb_ingress:m_ord_len[5]} 1763
-  {tcb_ingress:m_ord_len[4]} 1721
-  {tcb_ingress:m_ord_len[3]} 1717
-  {tcb_ingress:m_ord_len[2]} 1723
-  {tcb_ingress:m_ord_len[1]} 1692
-  {tcb_ingress:m_ord_len[0]} 1697
-  tcb_ingress:m_aord_valid 857
-  {tcb_ingress:m_aord_id[7]} 457
-  {tcb_ingress:m_aord_id[6]} 443
-  {tcb_ingress:m_aord_id[5]} 441
-  {tcb_ingress:m_aord_id[4]} 471
+  {tcb_ingress:ring_space[44]} 807
+  {tcb_ingress:ring_space[43]} 860
+  {tcb_ingress:ring_space[42]} 834
+  {tcb_ingress:ring_space[41]} 821
+  {tcb_ingress:ring_space[40]} 823
+  {tcb_ingress:ring_space[39]} 801
+  {tcb_ingress:ring_space[38]} 860
+  {tcb_ingress:ring_space[37]} 777
+  {tcb_ingress:ring_space[36]} 819
+  {tcb_ingress:ring_space[35]} 843
+  {tcb_ingress:ring_space[34]} 770
+  {tcb_ingress:ring_space[33]} 728
+  {tcb_ingress:ring_space[32]} 800
+  {tcb_ingress:ring_space[31]} 786
+  {tcb_ingress:ring_space[30]} 847
+  {tcb_ingress:ring_space[29]} 802
+  {tcb_ingress:ring_space[28]} 797
+  {tcb_ingress:ring_space[27]} 835
+  {tcb_ingress:ring_space[26]} 813
+  {tcb_ingress:ring_space[25]} 842
+  {tcb_ingress:ring_space[24]} 847
+  {tcb_ingress:ring_space[23]} 778
+  {tcb_ingress:ring_space[22]} 738
+  {tcb_ingress:ring_space[21]} 753
+  {tcb_ingress:ring_space[20]} 772
+  {tcb_ingress:ring_space[19]} 807
+  {tcb_ingress:ring_space[18]} 813
+  {tcb_ingress:ring_space[17]} 765
+  {tcb_ingress:ring_space[16]} 771
+  {tcb_ingress:ring_space[15]} 848
+  {tcb_ingress:ring_space[14]} 835
+  {tcb_ingress:ring_space[13]} 822
+  {tcb_ingress:ring_space[12]} 853
+  {tcb_ingress:ring_space[11]} 834
+  {tcb_ingress:ring_space[10]} 801
+  {tcb_ingress:ring_space[9]} 843
+  {tcb_ingress:ring_space[8]} 820
+  {tcb_ingress:ring_space[7]} 766
+  {tcb_ingress:ring_space[6]} 750
+  {tcb_ingress:ring_space[5]} 763
+  {tcb_ingress:ring_space[4]} 815
+  {tcb_ingress:ring_space[3]} 790
+  {tcb_ingress:ring_space[2]} 742
+  {tcb_ingress:ring_space[1]} 707
+  {tcb_ingress:ring_space[0]} 720
+  {tcb_ingress:fence_vec[31]} 1587
+  {tcb_ingress:fence_vec[30]} 1589
+  {tcb_ingress:fence_vec[29]} 1601
+  {tcb_ingress:fence_vec[28]} 1595
+  {tcb_ingress:fence_vec[27]} 1584
+  {tcb_ingress:fence_vec[26]} 1630
+  {tcb_ingress:fence_vec[25]} 1579
+  {tcb_ingress:fence_vec[24]} 1621
+  {tcb_ingress:fence_vec[23]} 1617
+  {tcb_ingress:fence_vec[22]} 1632
+  {tcb_ingress:fence_vec[21]} 1611
+  {tcb_ingress:fence_vec[20]} 1650
+  {tcb_ingress:fence_vec[19]} 1628
+  {tcb_ingress:fence_vec[18]} 1648
+  {tcb_ingress:fence_vec[17]} 1645
+  {tcb_ingress:fence_vec[16]} 1627
+  {tcb_ingress:fence_vec[15]} 1628
+  {tcb_ingress:fence_vec[14]} 1609
+  {tcb_ingress:fence_vec[13]} 1618
+  {tcb_ingress:fence_vec[12]} 1627
+  {tcb_ingress:fence_vec[11]} 1642
+  {tcb_ingress:fence_vec[10]} 1620
+  {tcb_ingress:fence_vec[9]} 1637
+  {tcb_ingress:fence_vec[8]} 1629
+  {tcb_ingress:fence_vec[7]} 1627
+  {tcb_ingress:fence_vec[6]} 1643
+  {tcb_ingress:fence_vec[5]} 1633
+  {tcb_ingress:fence_vec[4]} 1621
+  {tcb_ingress:fence_vec[3]} 1632
+  {tcb_ingress:fence_vec[2]} 1668
+  {tcb_ingress:fence_vec[1]} 1643
+  {tcb_ingress:fence_vec[0]} 1652
+  {tcb_ingress:stream_busy[63]} 1056
+  {tcb_ingress:stream_busy[62]} 1103
+  {tcb_ingress:stream_busy[61]} 1140
+  {tcb_ingress:stream_busy[60]} 1130
+  {tcb_ingress:stream_busy[59]} 1082
+  {tcb_ingress:stream_busy[58]} 1096
+  {tcb_ingress:stream_busy[57]} 1142
+  {tcb_ingress:stream_busy[56]} 1148
+  {tcb_ingress:stream_busy[55]} 1123
+  {tcb_ingress:stream_busy[54]} 1060
+  {tcb_ingress:stream_busy[53]} 1082
+  {tcb_ingress:stream_busy[52]} 1129
+  {tcb_ingress:stream_busy[51]} 1031
+  {tcb_ingress:stream_busy[50]} 1131
+  {tcb_ingress:stream_busy[49]} 1106
+  {tcb_ingress:stream_busy[48]} 1053
+  {tcb_ingress:stream_busy[47]} 1077
+  {tcb_ingress:stream_busy[46]} 1104
+  {tcb_ingress:stream_busy[45]} 1134
+  {tcb_ingress:stream_busy[44]} 1095
+  {tcb_ingress:stream_busy[43]} 1077
+  {tcb_ingress:stream_busy[42]} 1111
+  {tcb_ingress:stream_busy[41]} 1124
+  {tcb_ingress:stream_busy[40]} 1128
+  {tcb_ingress:stream_busy[39]} 1119
+  {tcb_ingress:stream_busy[38]} 1078
+  {tcb_ingress:stream_busy[37]} 997
+  {tcb_ingress:stream_busy[36]} 1025
+  {tcb_ingress:stream_busy[35]} 1101
+  {tcb_ingress:stream_busy[34]} 1155
+  {tcb_ingress:stream_busy[33]} 1088
+  {tcb_ingress:stream_busy[32]} 1050
+  {tcb_ingress:stream_busy[31]} 1083
+  {tcb_ingress:stream_busy[30]} 1123
+  {tcb_ingress:stream_busy[29]} 1094
+  {tcb_ingress:stream_busy[28]} 1097
+  {tcb_ingress:stream_busy[27]} 1089
+  {tcb_ingress:stream_busy[26]} 1036
+  {tcb_ingress:stream_busy[25]} 1081
+  {tcb_ingress:stream_busy[24]} 1107
+  {tcb_ingress:stream_busy[23]} 1040
+  {tcb_ingress:stream_busy[22]} 1091
+  {tcb_ingress:stream_busy[21]} 1068
+  {tcb_ingress:stream_busy[20]} 1135
+  {tcb_ingress:stream_busy[19]} 1033
+  {tcb_ingress:stream_busy[18]} 1031
+  {tcb_ingress:stream_busy[17]} 1042
+  {tcb_ingress:stream_busy[16]} 1048
+  {tcb_ingress:stream_busy[15]} 1090
+  {tcb_ingress:stream_busy[14]} 1100
+  {tcb_ingress:stream_busy[13]} 1140
+  {tcb_ingress:stream_busy[12]} 1081
+  {tcb_ingress:stream_busy[11]} 1168
+  {tcb_ingress:stream_busy[10]} 1056
+  {tcb_ingress:stream_busy[9]} 1046
+  {tcb_ingress:stream_busy[8]} 1111
+  {tcb_ingress:stream_busy[7]} 1130
+  {tcb_ingress:stream_busy[6]} 1077
+  {tcb_ingress:stream_busy[5]} 1012
+  {tcb_ingress:stream_busy[4]} 1048
+  {tcb_ingress:stream_busy[3]} 1015
+  {tcb_ingress:stream_busy[2]} 1044
+  {tcb_ingress:stream_busy[1]} 1079
+  {tcb_ingress:stream_busy[0]} 1082
+  {tcb_ingress:m_map_id[7]} 1174
+  {tcb_ingress:m_map_id[6]} 1178
+  {tcb_ingress:m_map_id[5]} 1134
+  {tcb_ingress:m_map_id[4]} 1097
+  {tcb_ingress:m_map_id[3]} 1065
+  {tcb_ingress:m_map_id[2]} 925
+  {tcb_ingress:m_map_id[1]} 1035
+  {tcb_ingress:m_map_id[0]} 1031
+  {tcb_ingress:m_map_stream[5]} 1603
+  {tcb_ingress:m_map_stream[4]} 1593
+  {tcb_ingress:m_map_stream[3]} 1644
+  {tcb_ingress:m_map_stream[2]} 1612
+  {tcb_ingress:m_map_stream[1]} 1607
+  {tcb_ingress:m_map_stream[0]} 1604
+  {tcb_ingress:m_rmap_id[7]} 1159
+  {tcb_ingress:m_rmap_id[6]} 1135
+  {tcb_ingress:m_rmap_id[5]} 1137
+  {tcb_ingress:m_rmap_id[4]} 1072
+  {tcb_ingress:m_rmap_id[3]} 1048
+  {tcb_ingress:m_rmap_id[2]} 940
+  {tcb_ingress:m_rmap_id[1]} 1035
+  {tcb_ingress:m_rmap_id[0]} 936
+  {tcb_ingress:m_rmap_stream[5]} 1554
+  {tcb_ingress:m_rmap_stream[4]} 1559
+  {tcb_ingress:m_rmap_stream[3]} 1568
+  {tcb_ingress:m_rmap_stream[2]} 1585
+  {tcb_ingress:m_rmap_stream[1]} 1551
+  {tcb_ingress:m_rmap_stream[0]} 1561
+  tcb_ingress:m_ord_valid 1511
+  {tcb_ingress:m_ord_id[7]} 1239
+  {tcb_ingress:m_ord_id[6]} 1210
+  {tcb_ingress:m_ord_id[5]} 1188
+  {tcb_ingress:m_ord_id[4]} 1191
+  {tcb_ingress:m_ord_id[3]} 1190
+  {tcb_ingress:m_ord_id[2]} 1229
+  {tcb_ingress:m_ord_id[1]} 1239
+  {tcb_ingress:m_ord_id[0]} 1212
+  tcb_ingress:m_ord_refused 1757
+  {tcb_ingress:m_ord_len[7]} 1749
+  {tcb_ingress:m_ord_len[6]} 1748
+  {tcb_ingress:m_ord_len[5]} 1787
+  {tcb_ingress:m_ord_len[4]} 1749
+  {tcb_ingress:m_ord_len[3]} 1744
+  {tcb_ingress:m_ord_len[2]} 1755
+  {tcb_ingress:m_ord_len[1]} 1726
+  {tcb_ingress:m_ord_len[0]} 1726
+  tcb_ingress:m_aord_valid 940
+  {tcb_ingress:m_aord_id[7]} 448
+  {tcb_ingress:m_aord_id[6]} 435
+  {tcb_ingress:m_aord_id[5]} 451
+  {tcb_ingress:m_aord_id[4]} 455
   {tcb_ingress:m_aord_id[3]} 434
-  {tcb_ingress:m_aord_id[2]} 484
-  {tcb_ingress:m_aord_id[1]} 447
-  {tcb_ingress:m_aord_id[0]} 477
-  tcb_ingress:m_aord_refused 649
-  {tcb_ingress:m_aord_opnd[2]} 1402
-  {tcb_ingress:m_aord_opnd[1]} 1413
-  {tcb_ingress:m_aord_opnd[0]} 1424
-  tcb_ingress:m_aop_valid 1173
-  tcb_ingress:m_aop_ready 526
-  {tcb_ingress:m_aop_idx[2]} 1264
-  {tcb_ingress:m_aop_idx[1]} 1281
-  {tcb_ingress:m_aop_idx[0]} 1310
+  {tcb_ingress:m_aord_id[2]} 490
+  {tcb_ingress:m_aord_id[1]} 453
+  {tcb_ingress:m_aord_id[0]} 474
+  tcb_ingress:m_aord_refused 640
+  {tcb_ingress:m_aord_opnd[2]} 1454
+  {tcb_ingress:m_aord_opnd[1]} 1465
+  {tcb_ingress:m_aord_opnd[0]} 1475
+  tcb_ingress:m_aop_valid 1249
+  tcb_ingress:m_aop_ready 510
+  {tcb_ingress:m_aop_idx[2]} 1177
+  {tcb_ingress:m_aop_idx[1]} 1193
+  {tcb_ingress:m_aop_idx[0]} 1220
   {tcb_ingress:m_aop_atop[2]} 492
   {tcb_ingress:m_aop_atop[1]} 459
   {tcb_ingress:m_aop_atop[0]} 460
-  {tcb_ingress:m_aop_size[2]} 510
-  {tcb_ingress:m_aop_size[1]} 495
-  {tcb_ingress:m_aop_size[0]} 502
+  {tcb_ingress:m_aop_size[2]} 499
+  {tcb_ingress:m_aop_size[1]} 512
+  {tcb_ingress:m_aop_size[0]} 510
   {tcb_ingress:m_aop_offset[5]} 1431
   {tcb_ingress:m_aop_offset[4]} 620
-  {tcb_ingress:m_aop_offset[3]} 596
+  {tcb_ingress:m_aop_offset[3]} 623
   {tcb_ingress:m_aop_offset[2]} 542
-  {tcb_ingress:m_aop_offset[1]} 532
-  {tcb_ingress:m_aop_offset[0]} 573
-  tcb_ingress:m_aopw_valid 1432
+  {tcb_ingress:m_aop_offset[1]} 533
+  {tcb_ingress:m_aop_offset[0]} 572
+  tcb_ingress:m_aopw_valid 1482
   {tcb_ingress:m_aopw_idx[2]} 700
   {tcb_ingress:m_aopw_idx[1]} 689
   {tcb_ingress:m_aopw_idx[0]} 705
-  {tcb_ingress:m_aopw_data[255]} 1874
-  {tcb_ingress:m_aopw_data[254]} 1879
-  {tcb_ingress:m_aopw_data[253]} 1899
-  {tcb_ingress:m_aopw_data[252]} 1899
-  {tcb_ingress:m_aopw_data[251]} 1899
-  {tcb_ingress:m_aopw_data[250]} 1899
-  {tcb_ingress:m_aopw_data[249]} 1875
-  {tcb_ingress:m_aopw_data[248]} 1899
-  {tcb_ingress:m_aopw_data[247]} 1899
-  {tcb_ingress:m_aopw_data[246]} 1899
-  {tcb_ingress:m_aopw_data[245]} 1899
-  {tcb_ingress:m_aopw_data[244]} 1880
-  {tcb_ingress:m_aopw_data[243]} 1899
-  {tcb_ingress:m_aopw_data[242]} 1874
-  {tcb_ingress:m_aopw_data[241]} 1899
-  {tcb_ingress:m_aopw_data[240]} 1899
-  {tcb_ingress:m_aopw_data[239]} 1899
-  {tcb_ingress:m_aopw_data[238]} 1899
-  {tcb_ingress:m_aopw_data[237]} 1898
-  {tcb_ingress:m_aopw_data[236]} 1875
-  {tcb_ingress:m_aopw_data[235]} 1875
-  {tcb_ingress:m_aopw_data[234]} 1899
-  {tcb_ingress:m_aopw_data[233]} 1899
-  {tcb_ingress:m_aopw_data[232]} 1905
-  {tcb_ingress:m_aopw_data[231]} 1898
-  {tcb_ingress:m_aopw_data[230]} 1899
-  {tcb_ingress:m_aopw_data[229]} 1898
-  {tcb_ingress:m_aopw_data[228]} 1899
-  {tcb_ingress:m_aopw_data[227]} 1898
-  {tcb_ingress:m_aopw_data[226]} 1898
-  {tcb_ingress:m_aopw_data[225]} 1899
-  {tcb_ingress:m_aopw_data[224]} 1899
-  {tcb_ingress:m_aopw_data[223]} 1899
-  {tcb_ingress:m_aopw_data[222]} 1898
-  {tcb_ingress:m_aopw_data[221]} 1899
-  {tcb_ingress:m_aopw_data[220]} 1899
-  {tcb_ingress:m_aopw_data[219]} 1899
-  {tcb_ingress:m_aopw_data[218]} 1879
-  {tcb_ingress:m_aopw_data[217]} 1879
-  {tcb_ingress:m_aopw_data[216]} 1875
-  {tcb_ingress:m_aopw_data[215]} 1899
-  {tcb_ingress:m_aopw_data[214]} 1899
-  {tcb_ingress:m_aopw_data[213]} 1879
-  {tcb_ingress:m_aopw_data[212]} 1875
-  {tcb_ingress:m_aopw_data[211]} 1899
-  {tcb_ingress:m_aopw_data[210]} 1905
-  {tcb_ingress:m_aopw_data[209]} 1899
-  {tcb_ingress:m_aopw_data[208]} 1899
-  {tcb_ingress:m_aopw_data[207]} 1899
-  {tcb_ingress:m_aopw_data[206]} 1905
-  {tcb_ingress:m_aopw_data[205]} 1899
-  {tcb_ingress:m_aopw_data[204]} 1940
-  {tcb_ingress:m_aopw_data[203]} 1899
-  {tcb_ingress:m_aopw_data[202]} 1880
-  {tcb_ingress:m_aopw_data[201]} 1899
-  {tcb_ingress:m_aopw_data[200]} 1899
-  {tcb_ingress:m_aopw_data[199]} 1899
-  {tcb_ingress:m_aopw_data[198]} 1898
-  {tcb_ingress:m_aopw_data[197]} 1880
-  {tcb_ingress:m_aopw_data[196]} 1899
-  {tcb_ingress:m_aopw_data[195]} 1898
-  {tcb_ingress:m_aopw_data[194]} 1875
-  {tcb_ingress:m_aopw_data[193]} 1875
-  {tcb_ingress:m_aopw_data[192]} 1899
-  {tcb_ingress:m_aopw_data[191]} 1876
-  {tcb_ingress:m_aopw_data[190]} 1899
-  {tcb_ingress:m_aopw_data[189]} 1899
-  {tcb_ingress:m_aopw_data[188]} 1898
-  {tcb_ingress:m_aopw_data[187]} 1905
-  {tcb_ingress:m_aopw_data[186]} 1899
-  {tcb_ingress:m_aopw_data[185]} 1899
-  {tcb_ingress:m_aopw_data[184]} 1899
-  {tcb_ingress:m_aopw_data[183]} 1899
-  {tcb_ingress:m_aopw_data[182]} 1876
-  {tcb_ingress:m_aopw_data[181]} 1940
-  {tcb_ingress:m_aopw_data[180]} 1880
-  {tcb_ingress:m_aopw_data[179]} 1876
-  {tcb_ingress:m_aopw_data[178]} 1899
-  {tcb_ingress:m_aopw_data[177]} 1899
-  {tcb_ingress:m_aopw_data[176]} 1899
-  {tcb_ingress:m_aopw_data[175]} 1899
-  {tcb_ingress:m_aopw_data[174]} 1898
-  {tcb_ingress:m_aopw_data[173]} 1898
-  {tcb_ingress:m_aopw_data[172]} 1898
-  {tcb_ingress:m_aopw_data[171]} 1898
-  {tcb_ingress:m_aopw_data[170]} 1905
-  {tcb_ingress:m_aopw_data[169]} 1899
-  {tcb_ingress:m_aopw_data[168]} 1898
-  {tcb_ingress:m_aopw_data[167]} 1905
-  {tcb_ingress:m_aopw_data[166]} 1899
-  {tcb_ingress:m_aopw_data[165]} 1905
-  {tcb_ingress:m_aopw_data[164]} 1899
-  {tcb_ingress:m_aopw_data[163]} 1875
-  {tcb_ingress:m_aopw_data[162]} 1899
-  {tcb_ingress:m_aopw_data[161]} 1899
-  {tcb_ingress:m_aopw_data[160]} 1875
-  {tcb_ingress:m_aopw_data[159]} 1899
-  {tcb_ingress:m_aopw_data[158]} 1899
-  {tcb_ingress:m_aopw_data[157]} 1899
-  {tcb_ingress:m_aopw_data[156]} 1899
-  {tcb_ingress:m_aopw_data[155]} 1898
-  {tcb_ingress:m_aopw_data[154]} 1875
-  {tcb_ingress:m_aopw_data[153]} 1899
-  {tcb_ingress:m_aopw_data[152]} 1875
-  {tcb_ingress:m_aopw_data[151]} 1899
-  {tcb_ingress:m_aopw_data[150]} 1899
-  {tcb_ingress:m_aopw_data[149]} 1899
-  {tcb_ingress:m_aopw_data[148]} 1876
-  {tcb_ingress:m_aopw_data[147]} 1899
-  {tcb_ingress:m_aopw_data[146]} 1899
-  {tcb_ingress:m_aopw_data[145]} 1879
-  {tcb_ingress:m_aopw_data[144]} 1899
-  {tcb_ingress:m_aopw_data[143]} 1899
-  {tcb_ingress:m_aopw_data[142]} 1905
-  {tcb_ingress:m_aopw_data[141]} 1898
-  {tcb_ingress:m_aopw_data[140]} 1905
-  {tcb_ingress:m_aopw_data[139]} 1874
-  {tcb_ingress:m_aopw_data[138]} 1875
-  {tcb_ingress:m_aopw_data[137]} 1875
-  {tcb_ingress:m_aopw_data[136]} 1899
-  {tcb_ingress:m_aopw_data[135]} 1905
-  {tcb_ingress:m_aopw_data[134]} 1899
-  {tcb_ingress:m_aopw_data[133]} 1899
-  {tcb_ingress:m_aopw_data[132]} 1875
-  {tcb_ingress:m_aopw_data[131]} 1905
-  {tcb_ingress:m_aopw_data[130]} 1899
-  {tcb_ingress:m_aopw_data[129]} 1880
-  {tcb_ingress:m_aopw_data[128]} 1899
-  {tcb_ingress:m_aopw_data[127]} 1875
-  {tcb_ingress:m_aopw_data[126]} 1875
-  {tcb_ingress:m_aopw_data[125]} 1898
-  {tcb_ingress:m_aopw_data[124]} 1899
-  {tcb_ingress:m_aopw_data[123]} 1899
-  {tcb_ingress:m_aopw_data[122]} 1899
-  {tcb_ingress:m_aopw_data[121]} 1899
-  {tcb_ingress:m_aopw_data[120]} 1905
-  {tcb_ingress:m_aopw_data[119]} 1905
-  {tcb_ingress:m_aopw_data[118]} 1899
-  {tcb_ingress:m_aopw_data[117]} 1899
-  {tcb_ingress:m_aopw_data[116]} 1899
-  {tcb_ingress:m_aopw_data[115]} 1905
-  {tcb_ingress:m_aopw_data[114]} 1898
-  {tcb_ingress:m_aopw_data[113]} 1898
-  {tcb_ingress:m_aopw_data[112]} 1875
-  {tcb_ingress:m_aopw_data[111]} 1880
-  {tcb_ingress:m_aopw_data[110]} 1899
-  {tcb_ingress:m_aopw_data[109]} 1875
-  {tcb_ingress:m_aopw_data[108]} 1940
-  {tcb_ingress:m_aopw_data[107]} 1898
-  {tcb_ingress:m_aopw_data[106]} 1899
-  {tcb_ingress:m_aopw_data[105]} 1875
-  {tcb_ingress:m_aopw_data[104]} 1940
-  {tcb_ingress:m_aopw_data[103]} 1898
-  {tcb_ingress:m_aopw_data[102]} 1899
-  {tcb_ingress:m_aopw_data[101]} 1899
-  {tcb_ingress:m_aopw_data[100]} 1905
-  {tcb_ingress:m_aopw_data[99]} 1899
-  {tcb_ingress:m_aopw_data[98]} 1899
-  {tcb_ingress:m_aopw_data[97]} 1899
-  {tcb_ingress:m_aopw_data[96]} 1905
-  {tcb_ingress:m_aopw_data[95]} 1898
-  {tcb_ingress:m_aopw_data[94]} 1899
-  {tcb_ingress:m_aopw_data[93]} 1899
-  {tcb_ingress:m_aopw_data[92]} 1875
-  {tcb_ingress:m_aopw_data[91]} 1875
-  {tcb_ingress:m_aopw_data[90]} 1898
-  {tcb_ingress:m_aopw_data[89]} 1899
-  {tcb_ingress:m_aopw_data[88]} 1880
-  {tcb_ingress:m_aopw_data[87]} 1898
-  {tcb_ingress:m_aopw_data[86]} 1899
-  {tcb_ingress:m_aopw_data[85]} 1898
-  {tcb_ingress:m_aopw_data[84]} 1905
-  {tcb_ingress:m_aopw_data[83]} 1899
-  {tcb_ingress:m_aopw_data[82]} 1899
-  {tcb_ingress:m_aopw_data[81]} 1899
-  {tcb_ingress:m_aopw_data[80]} 1898
-  {tcb_ingress:m_aopw_data[79]} 1898
-  {tcb_ingress:m_aopw_data[78]} 1899
-  {tcb_ingress:m_aopw_data[77]} 1905
-  {tcb_ingress:m_aopw_data[76]} 1898
-  {tcb_ingress:m_aopw_data[75]} 1899
-  {tcb_ingress:m_aopw_data[74]} 1899
-  {tcb_ingress:m_aopw_data[73]} 1905
-  {tcb_ingress:m_aopw_data[72]} 1940
-  {tcb_ingress:m_aopw_data[71]} 1940
-  {tcb_ingress:m_aopw_data[70]} 1899
-  {tcb_ingress:m_aopw_data[69]} 1898
-  {tcb_ingress:m_aopw_data[68]} 1899
-  {tcb_ingress:m_aopw_data[67]} 1899
-  {tcb_ingress:m_aopw_data[66]} 1899
-  {tcb_ingress:m_aopw_data[65]} 1898
-  {tcb_ingress:m_aopw_data[64]} 1899
-  {tcb_ingress:m_aopw_data[63]} 1899
-  {tcb_ingress:m_aopw_data[62]} 1899
-  {tcb_ingress:m_aopw_data[61]} 1899
-  {tcb_ingress:m_aopw_data[60]} 1899
-  {tcb_ingress:m_aopw_data[59]} 1898
-  {tcb_ingress:m_aopw_data[58]} 1899
-  {tcb_ingress:m_aopw_data[57]} 1899
-  {tcb_ingress:m_aopw_data[56]} 1874
-  {tcb_ingress:m_aopw_data[55]} 1898
-  {tcb_ingress:m_aopw_data[54]} 1899
-  {tcb_ingress:m_aopw_data[53]} 1899
-  {tcb_ingress:m_aopw_data[52]} 1875
-  {tcb_ingress:m_aopw_data[51]} 1899
-  {tcb_ingress:m_aopw_data[50]} 1899
-  {tcb_ingress:m_aopw_data[49]} 1898
-  {tcb_ingress:m_aopw_data[48]} 1875
-  {tcb_ingress:m_aopw_data[47]} 1898
-  {tcb_ingress:m_aopw_data[46]} 1879
-  {tcb_ingress:m_aopw_data[45]} 1879
-  {tcb_ingress:m_aopw_data[44]} 1880
-  {tcb_ingress:m_aopw_data[43]} 1875
-  {tcb_ingress:m_aopw_data[42]} 1899
-  {tcb_ingress:m_aopw_data[41]} 1898
-  {tcb_ingress:m_aopw_data[40]} 1899
-  {tcb_ingress:m_aopw_data[39]} 1905
-  {tcb_ingress:m_aopw_data[38]} 1899
-  {tcb_ingress:m_aopw_data[37]} 1880
-  {tcb_ingress:m_aopw_data[36]} 1899
-  {tcb_ingress:m_aopw_data[35]} 1879
-  {tcb_ingress:m_aopw_data[34]} 1899
-  {tcb_ingress:m_aopw_data[33]} 1875
-  {tcb_ingress:m_aopw_data[32]} 1899
-  {tcb_ingress:m_aopw_data[31]} 1880
-  {tcb_ingress:m_aopw_data[30]} 1899
-  {tcb_ingress:m_aopw_data[29]} 1898
-  {tcb_ingress:m_aopw_data[28]} 1899
-  {tcb_ingress:m_aopw_data[27]} 1899
-  {tcb_ingress:m_aopw_data[26]} 1880
-  {tcb_ingress:m_aopw_data[25]} 1875
-  {tcb_ingress:m_aopw_data[24]} 1899
-  {tcb_ingress:m_aopw_data[23]} 1906
-  {tcb_ingress:m_aopw_data[22]} 1899
-  {tcb_ingress:m_aopw_data[21]} 1899
-  {tcb_ingress:m_aopw_data[20]} 1899
-  {tcb_ingress:m_aopw_data[19]} 1899
-  {tcb_ingress:m_aopw_data[18]} 1899
-  {tcb_ingress:m_aopw_data[17]} 1899
-  {tcb_ingress:m_aopw_data[16]} 1899
-  {tcb_ingress:m_aopw_data[15]} 1880
-  {tcb_ingress:m_aopw_data[14]} 1898
-  {tcb_ingress:m_aopw_data[13]} 1898
-  {tcb_ingress:m_aopw_data[12]} 1899
-  {tcb_ingress:m_aopw_data[11]} 1899
-  {tcb_ingress:m_aopw_data[10]} 1899
-  {tcb_ingress:m_aopw_data[9]} 1899
-  {tcb_ingress:m_aopw_data[8]} 1899
-  {tcb_ingress:m_aopw_data[7]} 1898
-  {tcb_ingress:m_aopw_data[6]} 1899
-  {tcb_ingress:m_aopw_data[5]} 1880
-  {tcb_ingress:m_aopw_data[4]} 1879
-  {tcb_ingress:m_aopw_data[3]} 1898
-  {tcb_ingress:m_aopw_data[2]} 1875
-  {tcb_ingress:m_aopw_data[1]} 1899
-  {tcb_ingress:m_aopw_data[0]} 1905
-  tcb_ingress:m_ralloc_valid 298
-  tcb_ingress:m_ralloc_ready 1082
-  {tcb_ingress:m_ralloc_stream[5]} 512
-  {tcb_ingress:m_ralloc_stream[4]} 454
-  {tcb_ingress:m_ralloc_stream[3]} 460
-  {tcb_ingress:m_ralloc_stream[2]} 436
-  {tcb_ingress:m_ralloc_stream[1]} 474
-  {tcb_ingress:m_ralloc_stream[0]} 437
-  {tcb_ingress:m_ralloc_class[1]} 336
-  {tcb_ingress:m_ralloc_class[0]} 321
+  {tcb_ingress:m_aopw_data[255]} 1890
+  {tcb_ingress:m_aopw_data[254]} 1894
+  {tcb_ingress:m_aopw_data[253]} 1912
+  {tcb_ingress:m_aopw_data[252]} 1912
+  {tcb_ingress:m_aopw_data[251]} 1912
+  {tcb_ingress:m_aopw_data[250]} 1912
+  {tcb_ingress:m_aopw_data[249]} 1891
+  {tcb_ingress:m_aopw_data[248]} 1912
+  {tcb_ingress:m_aopw_data[247]} 1912
+  {tcb_ingress:m_aopw_data[246]} 1912
+  {tcb_ingress:m_aopw_data[245]} 1912
+  {tcb_ingress:m_aopw_data[244]} 1895
+  {tcb_ingress:m_aopw_data[243]} 1912
+  {tcb_ingress:m_aopw_data[242]} 1890
+  {tcb_ingress:m_aopw_data[241]} 1912
+  {tcb_ingress:m_aopw_data[240]} 1912
+  {tcb_ingress:m_aopw_data[239]} 1912
+  {tcb_ingress:m_aopw_data[238]} 1912
+  {tcb_ingress:m_aopw_data[237]} 1912
+  {tcb_ingress:m_aopw_data[236]} 1891
+  {tcb_ingress:m_aopw_data[235]} 1890
+  {tcb_ingress:m_aopw_data[234]} 1912
+  {tcb_ingress:m_aopw_data[233]} 1912
+  {tcb_ingress:m_aopw_data[232]} 1918
+  {tcb_ingress:m_aopw_data[231]} 1912
+  {tcb_ingress:m_aopw_data[230]} 1912
+  {tcb_ingress:m_aopw_data[229]} 1912
+  {tcb_ingress:m_aopw_data[228]} 1912
+  {tcb_ingress:m_aopw_data[227]} 1912
+  {tcb_ingress:m_aopw_data[226]} 1912
+  {tcb_ingress:m_aopw_data[225]} 1912
+  {tcb_ingress:m_aopw_data[224]} 1912
+  {tcb_ingress:m_aopw_data[223]} 1912
+  {tcb_ingress:m_aopw_data[222]} 1912
+  {tcb_ingress:m_aopw_data[221]} 1912
+  {tcb_ingress:m_aopw_data[220]} 1912
+  {tcb_ingress:m_aopw_data[219]} 1912
+  {tcb_ingress:m_aopw_data[218]} 1894
+  {tcb_ingress:m_aopw_data[217]} 1894
+  {tcb_ingress:m_aopw_data[216]} 1890
+  {tcb_ingress:m_aopw_data[215]} 1912
+  {tcb_ingress:m_aopw_data[214]} 1912
+  {tcb_ingress:m_aopw_data[213]} 1894
+  {tcb_ingress:m_aopw_data[212]} 1890
+  {tcb_ingress:m_aopw_data[211]} 1912
+  {tcb_ingress:m_aopw_data[210]} 1918
+  {tcb_ingress:m_aopw_data[209]} 1912
+  {tcb_ingress:m_aopw_data[208]} 1912
+  {tcb_ingress:m_aopw_data[207]} 1912
+  {tcb_ingress:m_aopw_data[206]} 1918
+  {tcb_ingress:m_aopw_data[205]} 1912
+  {tcb_ingress:m_aopw_data[204]} 1950
+  {tcb_ingress:m_aopw_data[203]} 1912
+  {tcb_ingress:m_aopw_data[202]} 1895
+  {tcb_ingress:m_aopw_data[201]} 1912
+  {tcb_ingress:m_aopw_data[200]} 1912
+  {tcb_ingress:m_aopw_data[199]} 1912
+  {tcb_ingress:m_aopw_data[198]} 1912
+  {tcb_ingress:m_aopw_data[197]} 1895
+  {tcb_ingress:m_aopw_data[196]} 1912
+  {tcb_ingress:m_aopw_data[195]} 1912
+  {tcb_ingress:m_aopw_data[194]} 1891
+  {tcb_ingress:m_aopw_data[193]} 1890
+  {tcb_ingress:m_aopw_data[192]} 1912
+  {tcb_ingress:m_aopw_data[191]} 1891
+  {tcb_ingress:m_aopw_data[190]} 1912
+  {tcb_ingress:m_aopw_data[189]} 1912
+  {tcb_ingress:m_aopw_data[188]} 1912
+  {tcb_ingress:m_aopw_data[187]} 1918
+  {tcb_ingress:m_aopw_data[186]} 1912
+  {tcb_ingress:m_aopw_data[185]} 1912
+  {tcb_ingress:m_aopw_data[184]} 1912
+  {tcb_ingress:m_aopw_data[183]} 1912
+  {tcb_ingress:m_aopw_data[182]} 1891
+  {tcb_ingress:m_aopw_data[181]} 1950
+  {tcb_ingress:m_aopw_data[180]} 1895
+  {tcb_ingress:m_aopw_data[179]} 1891
+  {tcb_ingress:m_aopw_data[178]} 1912
+  {tcb_ingress:m_aopw_data[177]} 1912
+  {tcb_ingress:m_aopw_data[176]} 1912
+  {tcb_ingress:m_aopw_data[175]} 1912
+  {tcb_ingress:m_aopw_data[174]} 1912
+  {tcb_ingress:m_aopw_data[173]} 1912
+  {tcb_ingress:m_aopw_data[172]} 1912
+  {tcb_ingress:m_aopw_data[171]} 1912
+  {tcb_ingress:m_aopw_data[170]} 1918
+  {tcb_ingress:m_aopw_data[169]} 1912
+  {tcb_ingress:m_aopw_data[168]} 1912
+  {tcb_ingress:m_aopw_data[167]} 1918
+  {tcb_ingress:m_aopw_data[166]} 1912
+  {tcb_ingress:m_aopw_data[165]} 1918
+  {tcb_ingress:m_aopw_data[164]} 1912
+  {tcb_ingress:m_aopw_data[163]} 1890
+  {tcb_ingress:m_aopw_data[162]} 1912
+  {tcb_ingress:m_aopw_data[161]} 1912
+  {tcb_ingress:m_aopw_data[160]} 1890
+  {tcb_ingress:m_aopw_data[159]} 1912
+  {tcb_ingress:m_aopw_data[158]} 1912
+  {tcb_ingress:m_aopw_data[157]} 1912
+  {tcb_ingress:m_aopw_data[156]} 1912
+  {tcb_ingress:m_aopw_data[155]} 1912
+  {tcb_ingress:m_aopw_data[154]} 1890
+  {tcb_ingress:m_aopw_data[153]} 1912
+  {tcb_ingress:m_aopw_data[152]} 1890
+  {tcb_ingress:m_aopw_data[151]} 1912
+  {tcb_ingress:m_aopw_data[150]} 1912
+  {tcb_ingress:m_aopw_data[149]} 1912
+  {tcb_ingress:m_aopw_data[148]} 1891
+  {tcb_ingress:m_aopw_data[147]} 1912
+  {tcb_ingress:m_aopw_data[146]} 1912
+  {tcb_ingress:m_aopw_data[145]} 1894
+  {tcb_ingress:m_aopw_data[144]} 1912
+  {tcb_ingress:m_aopw_data[143]} 1912
+  {tcb_ingress:m_aopw_data[142]} 1918
+  {tcb_ingress:m_aopw_data[141]} 1912
+  {tcb_ingress:m_aopw_data[140]} 1918
+  {tcb_ingress:m_aopw_data[139]} 1890
+  {tcb_ingress:m_aopw_data[138]} 1890
+  {tcb_ingress:m_aopw_data[137]} 1890
+  {tcb_ingress:m_aopw_data[136]} 1912
+  {tcb_ingress:m_aopw_data[135]} 1918
+  {tcb_ingress:m_aopw_data[134]} 1912
+  {tcb_ingress:m_aopw_data[133]} 1912
+  {tcb_ingress:m_aopw_data[132]} 1890
+  {tcb_ingress:m_aopw_data[131]} 1918
+  {tcb_ingress:m_aopw_data[130]} 1912
+  {tcb_ingress:m_aopw_data[129]} 1895
+  {tcb_ingress:m_aopw_data[128]} 1912
+  {tcb_ingress:m_aopw_data[127]} 1890
+  {tcb_ingress:m_aopw_data[126]} 1891
+  {tcb_ingress:m_aopw_data[125]} 1912
+  {tcb_ingress:m_aopw_data[124]} 1912
+  {tcb_ingress:m_aopw_data[123]} 1912
+  {tcb_ingress:m_aopw_data[122]} 1912
+  {tcb_ingress:m_aopw_data[121]} 1912
+  {tcb_ingress:m_aopw_data[120]} 1918
+  {tcb_ingress:m_aopw_data[119]} 1918
+  {tcb_ingress:m_aopw_data[118]} 1912
+  {tcb_ingress:m_aopw_data[117]} 1912
+  {tcb_ingress:m_aopw_data[116]} 1912
+  {tcb_ingress:m_aopw_data[115]} 1918
+  {tcb_ingress:m_aopw_data[114]} 1912
+  {tcb_ingress:m_aopw_data[113]} 1912
+  {tcb_ingress:m_aopw_data[112]} 1890
+  {tcb_ingress:m_aopw_data[111]} 1894
+  {tcb_ingress:m_aopw_data[110]} 1912
+  {tcb_ingress:m_aopw_data[109]} 1890
+  {tcb_ingress:m_aopw_data[108]} 1950
+  {tcb_ingress:m_aopw_data[107]} 1912
+  {tcb_ingress:m_aopw_data[106]} 1912
+  {tcb_ingress:m_aopw_data[105]} 1891
+  {tcb_ingress:m_aopw_data[104]} 1950
+  {tcb_ingress:m_aopw_data[103]} 1912
+  {tcb_ingress:m_aopw_data[102]} 1912
+  {tcb_ingress:m_aopw_data[101]} 1912
+  {tcb_ingress:m_aopw_data[100]} 1918
+  {tcb_ingress:m_aopw_data[99]} 1912
+  {tcb_ingress:m_aopw_data[98]} 1912
+  {tcb_ingress:m_aopw_data[97]} 1912
+  {tcb_ingress:m_aopw_data[96]} 1918
+  {tcb_ingress:m_aopw_data[95]} 1912
+  {tcb_ingress:m_aopw_data[94]} 1912
+  {tcb_ingress:m_aopw_data[93]} 1912
+  {tcb_ingress:m_aopw_data[92]} 1890
+  {tcb_ingress:m_aopw_data[91]} 1890
+  {tcb_ingress:m_aopw_data[90]} 1912
+  {tcb_ingress:m_aopw_data[89]} 1912
+  {tcb_ingress:m_aopw_data[88]} 1895
+  {tcb_ingress:m_aopw_data[87]} 1912
+  {tcb_ingress:m_aopw_data[86]} 1912
+  {tcb_ingress:m_aopw_data[85]} 1912
+  {tcb_ingress:m_aopw_data[84]} 1918
+  {tcb_ingress:m_aopw_data[83]} 1912
+  {tcb_ingress:m_aopw_data[82]} 1912
+  {tcb_ingress:m_aopw_data[81]} 1912
+  {tcb_ingress:m_aopw_data[80]} 1912
+  {tcb_ingress:m_aopw_data[79]} 1912
+  {tcb_ingress:m_aopw_data[78]} 1912
+  {tcb_ingress:m_aopw_data[77]} 1918
+  {tcb_ingress:m_aopw_data[76]} 1912
+  {tcb_ingress:m_aopw_data[75]} 1912
+  {tcb_ingress:m_aopw_data[74]} 1912
+  {tcb_ingress:m_aopw_data[73]} 1918
+  {tcb_ingress:m_aopw_data[72]} 1950
+  {tcb_ingress:m_aopw_data[71]} 1950
+  {tcb_ingress:m_aopw_data[70]} 1912
+  {tcb_ingress:m_aopw_data[69]} 1912
+  {tcb_ingress:m_aopw_data[68]} 1912
+  {tcb_ingress:m_aopw_data[67]} 1912
+  {tcb_ingress:m_aopw_data[66]} 1912
+  {tcb_ingress:m_aopw_data[65]} 1912
+  {tcb_ingress:m_aopw_data[64]} 1912
+  {tcb_ingress:m_aopw_data[63]} 1912
+  {tcb_ingress:m_aopw_data[62]} 1912
+  {tcb_ingress:m_aopw_data[61]} 1912
+  {tcb_ingress:m_aopw_data[60]} 1912
+  {tcb_ingress:m_aopw_data[59]} 1912
+  {tcb_ingress:m_aopw_data[58]} 1912
+  {tcb_ingress:m_aopw_data[57]} 1912
+  {tcb_ingress:m_aopw_data[56]} 1890
+  {tcb_ingress:m_aopw_data[55]} 1912
+  {tcb_ingress:m_aopw_data[54]} 1912
+  {tcb_ingress:m_aopw_data[53]} 1912
+  {tcb_ingress:m_aopw_data[52]} 1890
+  {tcb_ingress:m_aopw_data[51]} 1912
+  {tcb_ingress:m_aopw_data[50]} 1912
+  {tcb_ingress:m_aopw_data[49]} 1912
+  {tcb_ingress:m_aopw_data[48]} 1890
+  {tcb_ingress:m_aopw_data[47]} 1912
+  {tcb_ingress:m_aopw_data[46]} 1894
+  {tcb_ingress:m_aopw_data[45]} 1894
+  {tcb_ingress:m_aopw_data[44]} 1895
+  {tcb_ingress:m_aopw_data[43]} 1890
+  {tcb_ingress:m_aopw_data[42]} 1912
+  {tcb_ingress:m_aopw_data[41]} 1912
+  {tcb_ingress:m_aopw_data[40]} 1912
+  {tcb_ingress:m_aopw_data[39]} 1918
+  {tcb_ingress:m_aopw_data[38]} 1912
+  {tcb_ingress:m_aopw_data[37]} 1895
+  {tcb_ingress:m_aopw_data[36]} 1912
+  {tcb_ingress:m_aopw_data[35]} 1894
+  {tcb_ingress:m_aopw_data[34]} 1912
+  {tcb_ingress:m_aopw_data[33]} 1891
+  {tcb_ingress:m_aopw_data[32]} 1912
+  {tcb_ingress:m_aopw_data[31]} 1894
+  {tcb_ingress:m_aopw_data[30]} 1912
+  {tcb_ingress:m_aopw_data[29]} 1912
+  {tcb_ingress:m_aopw_data[28]} 1912
+  {tcb_ingress:m_aopw_data[27]} 1912
+  {tcb_ingress:m_aopw_data[26]} 1895
+  {tcb_ingress:m_aopw_data[25]} 1891
+  {tcb_ingress:m_aopw_data[24]} 1912
+  {tcb_ingress:m_aopw_data[23]} 1918
+  {tcb_ingress:m_aopw_data[22]} 1912
+  {tcb_ingress:m_aopw_data[21]} 1912
+  {tcb_ingress:m_aopw_data[20]} 1912
+  {tcb_ingress:m_aopw_data[19]} 1912
+  {tcb_ingress:m_aopw_data[18]} 1912
+  {tcb_ingress:m_aopw_data[17]} 1912
+  {tcb_ingress:m_aopw_data[16]} 1912
+  {tcb_ingress:m_aopw_data[15]} 1895
+  {tcb_ingress:m_aopw_data[14]} 1912
+  {tcb_ingress:m_aopw_data[13]} 1912
+  {tcb_ingress:m_aopw_data[12]} 1912
+  {tcb_ingress:m_aopw_data[11]} 1912
+  {tcb_ingress:m_aopw_data[10]} 1912
+  {tcb_ingress:m_aopw_data[9]} 1912
+  {tcb_ingress:m_aopw_data[8]} 1912
+  {tcb_ingress:m_aopw_data[7]} 1912
+  {tcb_ingress:m_aopw_data[6]} 1912
+  {tcb_ingress:m_aopw_data[5]} 1895
+  {tcb_ingress:m_aopw_data[4]} 1894
+  {tcb_ingress:m_aopw_data[3]} 1912
+  {tcb_ingress:m_aopw_data[2]} 1890
+  {tcb_ingress:m_aopw_data[1]} 1912
+  {tcb_ingress:m_aopw_data[0]} 1918
+  tcb_ingress:m_ralloc_valid 299
+  tcb_ingress:m_ralloc_ready 1264
+  tcb_ingress:m_ralloc_stream 1123
+  {tcb_ingress:m_ralloc_class[1]} 333
+  {tcb_ingress:m_ralloc_class[0]} 318
   tcb_ingress:m_ralloc_nosnoop 1014
   tcb_ingress:m_ralloc_id 1123
   {tcb_ingress:m_ralloc_rtag[4]} 578
@@ -4045,79 +3627,85 @@ array set port_boundary {
   {tcb_ingress:m_ralloc_rtag[2]} 591
   {tcb_ingress:m_ralloc_rtag[1]} 510
   {tcb_ingress:m_ralloc_rtag[0]} 503
-  tcb_ingress:m_ralloc_first 623
-  tcb_ingress:m_ralloc_last 1744
-  {tcb_ingress:m_ralloc_beats[7]} 1856
-  {tcb_ingress:m_ralloc_beats[6]} 1852
+  tcb_ingress:m_ralloc_first 641
+  tcb_ingress:m_ralloc_last 1767
+  {tcb_ingress:m_ralloc_beats[7]} 1852
+  {tcb_ingress:m_ralloc_beats[6]} 1848
   {tcb_ingress:m_ralloc_beats[5]} 1846
-  {tcb_ingress:m_ralloc_beats[4]} 1841
-  {tcb_ingress:m_ralloc_beats[3]} 1833
-  {tcb_ingress:m_ralloc_beats[2]} 1829
-  {tcb_ingress:m_ralloc_beats[1]} 1820
-  {tcb_ingress:m_ralloc_beats[0]} 1810
-  {tcb_ingress:m_ralloc_addr[41]} 1135
-  {tcb_ingress:m_ralloc_addr[40]} 1146
-  {tcb_ingress:m_ralloc_addr[39]} 1153
-  {tcb_ingress:m_ralloc_addr[38]} 1139
-  {tcb_ingress:m_ralloc_addr[37]} 1148
-  {tcb_ingress:m_ralloc_addr[36]} 1143
-  {tcb_ingress:m_ralloc_addr[35]} 1152
-  {tcb_ingress:m_ralloc_addr[34]} 1135
-  {tcb_ingress:m_ralloc_addr[33]} 1145
-  {tcb_ingress:m_ralloc_addr[32]} 1144
+  {tcb_ingress:m_ralloc_beats[4]} 1838
+  {tcb_ingress:m_ralloc_beats[3]} 1830
+  {tcb_ingress:m_ralloc_beats[2]} 1827
+  {tcb_ingress:m_ralloc_beats[1]} 1818
+  {tcb_ingress:m_ralloc_beats[0]} 1805
+  {tcb_ingress:m_ralloc_addr[41]} 1137
+  {tcb_ingress:m_ralloc_addr[40]} 1143
+  {tcb_ingress:m_ralloc_addr[39]} 1142
+  {tcb_ingress:m_ralloc_addr[38]} 1148
+  {tcb_ingress:m_ralloc_addr[37]} 1145
+  {tcb_ingress:m_ralloc_addr[36]} 1155
+  {tcb_ingress:m_ralloc_addr[35]} 1131
+  {tcb_ingress:m_ralloc_addr[34]} 1145
+  {tcb_ingress:m_ralloc_addr[33]} 1137
+  {tcb_ingress:m_ralloc_addr[32]} 1138
   {tcb_ingress:m_ralloc_addr[31]} 1144
-  {tcb_ingress:m_ralloc_addr[30]} 1150
-  {tcb_ingress:m_ralloc_addr[29]} 1137
-  {tcb_ingress:m_ralloc_addr[28]} 1150
+  {tcb_ingress:m_ralloc_addr[30]} 1131
+  {tcb_ingress:m_ralloc_addr[29]} 1138
+  {tcb_ingress:m_ralloc_addr[28]} 1151
   {tcb_ingress:m_ralloc_addr[27]} 1138
-  {tcb_ingress:m_ralloc_addr[26]} 1149
+  {tcb_ingress:m_ralloc_addr[26]} 1151
   {tcb_ingress:m_ralloc_addr[25]} 1138
-  {tcb_ingress:m_ralloc_addr[24]} 1155
-  {tcb_ingress:m_ralloc_addr[23]} 1131
-  {tcb_ingress:m_ralloc_addr[22]} 1139
-  {tcb_ingress:m_ralloc_addr[21]} 1144
-  {tcb_ingress:m_ralloc_addr[20]} 1153
-  {tcb_ingress:m_ralloc_addr[19]} 1141
-  {tcb_ingress:m_ralloc_addr[18]} 1149
-  {tcb_ingress:m_ralloc_addr[17]} 1154
-  {tcb_ingress:m_ralloc_addr[16]} 1146
-  {tcb_ingress:m_ralloc_addr[15]} 1141
-  {tcb_ingress:m_ralloc_addr[14]} 1149
-  {tcb_ingress:m_ralloc_addr[13]} 1154
-  {tcb_ingress:m_ralloc_addr[12]} 1137
+  {tcb_ingress:m_ralloc_addr[24]} 1151
+  {tcb_ingress:m_ralloc_addr[23]} 1139
+  {tcb_ingress:m_ralloc_addr[22]} 1144
+  {tcb_ingress:m_ralloc_addr[21]} 1153
+  {tcb_ingress:m_ralloc_addr[20]} 1138
+  {tcb_ingress:m_ralloc_addr[19]} 1147
+  {tcb_ingress:m_ralloc_addr[18]} 1138
+  {tcb_ingress:m_ralloc_addr[17]} 1147
+  {tcb_ingress:m_ralloc_addr[16]} 1147
+  {tcb_ingress:m_ralloc_addr[15]} 1136
+  {tcb_ingress:m_ralloc_addr[14]} 1151
+  {tcb_ingress:m_ralloc_addr[13]} 1158
+  {tcb_ingress:m_ralloc_addr[12]} 1138
   {tcb_ingress:m_ralloc_addr[11]} 1147
-  {tcb_ingress:m_ralloc_addr[10]} 1148
-  {tcb_ingress:m_ralloc_addr[9]} 1153
-  {tcb_ingress:m_ralloc_addr[8]} 1137
+  {tcb_ingress:m_ralloc_addr[10]} 1138
+  {tcb_ingress:m_ralloc_addr[9]} 1147
+  {tcb_ingress:m_ralloc_addr[8]} 1141
   {tcb_ingress:m_ralloc_addr[7]} 1147
   {tcb_ingress:m_ralloc_addr[6]} 1148
-  {tcb_ingress:m_ralloc_addr[5]} 1152
+  {tcb_ingress:m_ralloc_addr[5]} 1153
   {tcb_ingress:m_ralloc_addr[4]} 1137
   {tcb_ingress:m_ralloc_addr[3]} 1141
   {tcb_ingress:m_ralloc_addr[2]} 1143
-  {tcb_ingress:m_ralloc_addr[1]} 1145
-  {tcb_ingress:m_ralloc_addr[0]} 1150
-  tcb_ingress:m_ralloc_rcur 461
-  tcb_ingress:s_rcur_valid 274
-  {tcb_ingress:s_rcur_rtag[4]} 308
-  {tcb_ingress:s_rcur_rtag[3]} 306
-  {tcb_ingress:s_rcur_rtag[2]} 310
-  {tcb_ingress:s_rcur_rtag[1]} 305
-  {tcb_ingress:s_rcur_rtag[0]} 307
-  tcb_ingress:m_alloc_valid 1113
-  tcb_ingress:m_alloc_ready 883
-  {tcb_ingress:m_alloc_idx[4]} 1174
-  {tcb_ingress:m_alloc_idx[3]} 1179
-  {tcb_ingress:m_alloc_idx[2]} 1142
-  {tcb_ingress:m_alloc_idx[1]} 1173
-  {tcb_ingress:m_alloc_idx[0]} 1173
-  {tcb_ingress:m_alloc_stream[5]} 439
-  {tcb_ingress:m_alloc_stream[4]} 434
-  {tcb_ingress:m_alloc_stream[3]} 405
-  {tcb_ingress:m_alloc_stream[2]} 435
-  {tcb_ingress:m_alloc_stream[1]} 390
-  {tcb_ingress:m_alloc_stream[0]} 407
-  tcb_ingress:m_alloc_class 351
+  {tcb_ingress:m_ralloc_addr[1]} 1146
+  {tcb_ingress:m_ralloc_addr[0]} 1151
+  tcb_ingress:m_ralloc_rcur 577
+  tcb_ingress:m_ralloc_fence_valid 868
+  {tcb_ingress:m_ralloc_fence_idx[4]} 872
+  {tcb_ingress:m_ralloc_fence_idx[3]} 689
+  {tcb_ingress:m_ralloc_fence_idx[2]} 637
+  {tcb_ingress:m_ralloc_fence_idx[1]} 700
+  {tcb_ingress:m_ralloc_fence_idx[0]} 615
+  tcb_ingress:s_rcur_valid 263
+  {tcb_ingress:s_rcur_rtag[4]} 306
+  {tcb_ingress:s_rcur_rtag[3]} 304
+  {tcb_ingress:s_rcur_rtag[2]} 295
+  {tcb_ingress:s_rcur_rtag[1]} 291
+  {tcb_ingress:s_rcur_rtag[0]} 293
+  tcb_ingress:m_alloc_valid 1125
+  tcb_ingress:m_alloc_ready 981
+  {tcb_ingress:m_alloc_idx[4]} 1015
+  {tcb_ingress:m_alloc_idx[3]} 1012
+  {tcb_ingress:m_alloc_idx[2]} 981
+  {tcb_ingress:m_alloc_idx[1]} 1014
+  {tcb_ingress:m_alloc_idx[0]} 1008
+  {tcb_ingress:m_alloc_stream[5]} 421
+  {tcb_ingress:m_alloc_stream[4]} 429
+  {tcb_ingress:m_alloc_stream[3]} 393
+  {tcb_ingress:m_alloc_stream[2]} 444
+  {tcb_ingress:m_alloc_stream[1]} 410
+  {tcb_ingress:m_alloc_stream[0]} 410
+  tcb_ingress:m_alloc_class 317
   tcb_ingress:m_alloc_relaxed 1014
   tcb_ingress:m_alloc_nosnoop 1014
   tcb_ingress:m_alloc_atop 936
@@ -4125,47 +3713,47 @@ array set port_boundary {
   tcb_ingress:m_alloc_id 1123
   tcb_ingress:m_alloc_tag 1122
   {tcb_ingress:m_alloc_addr[41]} 1150
-  {tcb_ingress:m_alloc_addr[40]} 1145
-  {tcb_ingress:m_alloc_addr[39]} 1154
-  {tcb_ingress:m_alloc_addr[38]} 1145
+  {tcb_ingress:m_alloc_addr[40]} 1146
+  {tcb_ingress:m_alloc_addr[39]} 1153
+  {tcb_ingress:m_alloc_addr[38]} 1139
   {tcb_ingress:m_alloc_addr[37]} 1148
-  {tcb_ingress:m_alloc_addr[36]} 1148
-  {tcb_ingress:m_alloc_addr[35]} 1142
-  {tcb_ingress:m_alloc_addr[34]} 1147
-  {tcb_ingress:m_alloc_addr[33]} 1139
-  {tcb_ingress:m_alloc_addr[32]} 1148
-  {tcb_ingress:m_alloc_addr[31]} 1138
-  {tcb_ingress:m_alloc_addr[30]} 1148
-  {tcb_ingress:m_alloc_addr[29]} 1138
-  {tcb_ingress:m_alloc_addr[28]} 1148
-  {tcb_ingress:m_alloc_addr[27]} 1139
-  {tcb_ingress:m_alloc_addr[26]} 1152
+  {tcb_ingress:m_alloc_addr[36]} 1146
+  {tcb_ingress:m_alloc_addr[35]} 1153
+  {tcb_ingress:m_alloc_addr[34]} 1146
+  {tcb_ingress:m_alloc_addr[33]} 1153
+  {tcb_ingress:m_alloc_addr[32]} 1145
+  {tcb_ingress:m_alloc_addr[31]} 1154
+  {tcb_ingress:m_alloc_addr[30]} 1146
+  {tcb_ingress:m_alloc_addr[29]} 1153
+  {tcb_ingress:m_alloc_addr[28]} 1142
+  {tcb_ingress:m_alloc_addr[27]} 1148
+  {tcb_ingress:m_alloc_addr[26]} 1159
   {tcb_ingress:m_alloc_addr[25]} 1149
-  {tcb_ingress:m_alloc_addr[24]} 1144
-  {tcb_ingress:m_alloc_addr[23]} 1155
-  {tcb_ingress:m_alloc_addr[22]} 1145
-  {tcb_ingress:m_alloc_addr[21]} 1151
+  {tcb_ingress:m_alloc_addr[24]} 1156
+  {tcb_ingress:m_alloc_addr[23]} 1166
+  {tcb_ingress:m_alloc_addr[22]} 1149
+  {tcb_ingress:m_alloc_addr[21]} 1144
   {tcb_ingress:m_alloc_addr[20]} 1160
-  {tcb_ingress:m_alloc_addr[19]} 1156
-  {tcb_ingress:m_alloc_addr[18]} 1164
-  {tcb_ingress:m_alloc_addr[17]} 1151
-  {tcb_ingress:m_alloc_addr[16]} 1163
+  {tcb_ingress:m_alloc_addr[19]} 1160
+  {tcb_ingress:m_alloc_addr[18]} 1145
+  {tcb_ingress:m_alloc_addr[17]} 1159
+  {tcb_ingress:m_alloc_addr[16]} 1142
   {tcb_ingress:m_alloc_addr[15]} 1138
-  {tcb_ingress:m_alloc_addr[14]} 1137
-  {tcb_ingress:m_alloc_addr[13]} 1139
-  {tcb_ingress:m_alloc_addr[12]} 1143
-  {tcb_ingress:m_alloc_addr[11]} 1151
-  {tcb_ingress:m_alloc_addr[10]} 1148
-  {tcb_ingress:m_alloc_addr[9]} 1154
-  {tcb_ingress:m_alloc_addr[8]} 1138
-  {tcb_ingress:m_alloc_addr[7]} 1147
-  {tcb_ingress:m_alloc_addr[6]} 1144
-  {tcb_ingress:m_alloc_addr[5]} 1152
-  {tcb_ingress:m_alloc_addr[4]} 1138
+  {tcb_ingress:m_alloc_addr[14]} 1138
+  {tcb_ingress:m_alloc_addr[13]} 1138
+  {tcb_ingress:m_alloc_addr[12]} 1142
+  {tcb_ingress:m_alloc_addr[11]} 1145
+  {tcb_ingress:m_alloc_addr[10]} 1153
+  {tcb_ingress:m_alloc_addr[9]} 1139
+  {tcb_ingress:m_alloc_addr[8]} 1148
+  {tcb_ingress:m_alloc_addr[7]} 1142
+  {tcb_ingress:m_alloc_addr[6]} 1151
+  {tcb_ingress:m_alloc_addr[5]} 1159
+  {tcb_ingress:m_alloc_addr[4]} 1136
   {tcb_ingress:m_alloc_addr[3]} 1141
   {tcb_ingress:m_alloc_addr[2]} 1143
-  {tcb_ingress:m_alloc_addr[1]} 1147
-  {tcb_ingress:m_alloc_addr[0]} 1151
+  {tcb_ingress:m_alloc_addr[1]} 1151
+  {tcb_ingress:m_alloc_addr[0]} 1158
   tcb_ingress:m_wdone_valid 632
   {tcb_ingress:m_wdone_idx[4]} 700
   {tcb_ingress:m_wdone_idx[3]} 619
@@ -4236,596 +3824,596 @@ array set port_boundary {
   {tcb_ingress:m_wdone_mask[2]} 1124
   {tcb_ingress:m_wdone_mask[1]} 1124
   {tcb_ingress:m_wdone_mask[0]} 1124
-  tcb_ingress:m_lbw_valid 1211
+  tcb_ingress:m_lbw_valid 1278
   tcb_ingress:m_lbw_ready 589
-  {tcb_ingress:m_lbw_slot[4]} 1404
-  {tcb_ingress:m_lbw_slot[3]} 1342
-  {tcb_ingress:m_lbw_slot[2]} 1339
-  {tcb_ingress:m_lbw_slot[1]} 1329
-  {tcb_ingress:m_lbw_slot[0]} 1339
-  {tcb_ingress:m_lbw_data[511]} 1785
-  {tcb_ingress:m_lbw_data[510]} 1785
-  {tcb_ingress:m_lbw_data[509]} 1785
-  {tcb_ingress:m_lbw_data[508]} 1785
-  {tcb_ingress:m_lbw_data[507]} 1785
-  {tcb_ingress:m_lbw_data[506]} 1785
-  {tcb_ingress:m_lbw_data[505]} 1785
-  {tcb_ingress:m_lbw_data[504]} 1785
-  {tcb_ingress:m_lbw_data[503]} 1819
-  {tcb_ingress:m_lbw_data[502]} 1785
-  {tcb_ingress:m_lbw_data[501]} 1785
-  {tcb_ingress:m_lbw_data[500]} 1785
-  {tcb_ingress:m_lbw_data[499]} 1785
-  {tcb_ingress:m_lbw_data[498]} 1819
-  {tcb_ingress:m_lbw_data[497]} 1785
-  {tcb_ingress:m_lbw_data[496]} 1819
-  {tcb_ingress:m_lbw_data[495]} 1785
-  {tcb_ingress:m_lbw_data[494]} 1785
-  {tcb_ingress:m_lbw_data[493]} 1785
-  {tcb_ingress:m_lbw_data[492]} 1819
-  {tcb_ingress:m_lbw_data[491]} 1785
-  {tcb_ingress:m_lbw_data[490]} 1785
-  {tcb_ingress:m_lbw_data[489]} 1819
-  {tcb_ingress:m_lbw_data[488]} 1785
-  {tcb_ingress:m_lbw_data[487]} 1819
-  {tcb_ingress:m_lbw_data[486]} 1785
-  {tcb_ingress:m_lbw_data[485]} 1785
-  {tcb_ingress:m_lbw_data[484]} 1785
-  {tcb_ingress:m_lbw_data[483]} 1785
-  {tcb_ingress:m_lbw_data[482]} 1785
-  {tcb_ingress:m_lbw_data[481]} 1785
-  {tcb_ingress:m_lbw_data[480]} 1785
-  {tcb_ingress:m_lbw_data[479]} 1785
-  {tcb_ingress:m_lbw_data[478]} 1749
-  {tcb_ingress:m_lbw_data[477]} 1819
-  {tcb_ingress:m_lbw_data[476]} 1785
-  {tcb_ingress:m_lbw_data[475]} 1785
-  {tcb_ingress:m_lbw_data[474]} 1785
-  {tcb_ingress:m_lbw_data[473]} 1785
-  {tcb_ingress:m_lbw_data[472]} 1785
-  {tcb_ingress:m_lbw_data[471]} 1819
-  {tcb_ingress:m_lbw_data[470]} 1785
-  {tcb_ingress:m_lbw_data[469]} 1785
-  {tcb_ingress:m_lbw_data[468]} 1785
-  {tcb_ingress:m_lbw_data[467]} 1819
-  {tcb_ingress:m_lbw_data[466]} 1785
-  {tcb_ingress:m_lbw_data[465]} 1785
-  {tcb_ingress:m_lbw_data[464]} 1785
-  {tcb_ingress:m_lbw_data[463]} 1785
-  {tcb_ingress:m_lbw_data[462]} 1785
-  {tcb_ingress:m_lbw_data[461]} 1785
-  {tcb_ingress:m_lbw_data[460]} 1785
-  {tcb_ingress:m_lbw_data[459]} 1785
-  {tcb_ingress:m_lbw_data[458]} 1785
-  {tcb_ingress:m_lbw_data[457]} 1785
-  {tcb_ingress:m_lbw_data[456]} 1785
-  {tcb_ingress:m_lbw_data[455]} 1785
-  {tcb_ingress:m_lbw_data[454]} 1785
-  {tcb_ingress:m_lbw_data[453]} 1785
-  {tcb_ingress:m_lbw_data[452]} 1785
-  {tcb_ingress:m_lbw_data[451]} 1785
-  {tcb_ingress:m_lbw_data[450]} 1785
-  {tcb_ingress:m_lbw_data[449]} 1785
-  {tcb_ingress:m_lbw_data[448]} 1785
-  {tcb_ingress:m_lbw_data[447]} 1785
-  {tcb_ingress:m_lbw_data[446]} 1785
-  {tcb_ingress:m_lbw_data[445]} 1785
-  {tcb_ingress:m_lbw_data[444]} 1785
-  {tcb_ingress:m_lbw_data[443]} 1785
-  {tcb_ingress:m_lbw_data[442]} 1785
-  {tcb_ingress:m_lbw_data[441]} 1785
-  {tcb_ingress:m_lbw_data[440]} 1785
-  {tcb_ingress:m_lbw_data[439]} 1785
-  {tcb_ingress:m_lbw_data[438]} 1785
-  {tcb_ingress:m_lbw_data[437]} 1785
-  {tcb_ingress:m_lbw_data[436]} 1785
-  {tcb_ingress:m_lbw_data[435]} 1785
-  {tcb_ingress:m_lbw_data[434]} 1785
-  {tcb_ingress:m_lbw_data[433]} 1785
-  {tcb_ingress:m_lbw_data[432]} 1785
-  {tcb_ingress:m_lbw_data[431]} 1785
-  {tcb_ingress:m_lbw_data[430]} 1785
-  {tcb_ingress:m_lbw_data[429]} 1785
-  {tcb_ingress:m_lbw_data[428]} 1785
-  {tcb_ingress:m_lbw_data[427]} 1785
-  {tcb_ingress:m_lbw_data[426]} 1785
-  {tcb_ingress:m_lbw_data[425]} 1785
-  {tcb_ingress:m_lbw_data[424]} 1785
-  {tcb_ingress:m_lbw_data[423]} 1785
-  {tcb_ingress:m_lbw_data[422]} 1785
-  {tcb_ingress:m_lbw_data[421]} 1785
-  {tcb_ingress:m_lbw_data[420]} 1785
-  {tcb_ingress:m_lbw_data[419]} 1785
-  {tcb_ingress:m_lbw_data[418]} 1785
-  {tcb_ingress:m_lbw_data[417]} 1785
-  {tcb_ingress:m_lbw_data[416]} 1785
-  {tcb_ingress:m_lbw_data[415]} 1785
-  {tcb_ingress:m_lbw_data[414]} 1785
-  {tcb_ingress:m_lbw_data[413]} 1785
-  {tcb_ingress:m_lbw_data[412]} 1785
-  {tcb_ingress:m_lbw_data[411]} 1785
-  {tcb_ingress:m_lbw_data[410]} 1785
-  {tcb_ingress:m_lbw_data[409]} 1785
-  {tcb_ingress:m_lbw_data[408]} 1785
-  {tcb_ingress:m_lbw_data[407]} 1785
-  {tcb_ingress:m_lbw_data[406]} 1785
-  {tcb_ingress:m_lbw_data[405]} 1785
-  {tcb_ingress:m_lbw_data[404]} 1785
-  {tcb_ingress:m_lbw_data[403]} 1785
-  {tcb_ingress:m_lbw_data[402]} 1785
-  {tcb_ingress:m_lbw_data[401]} 1785
-  {tcb_ingress:m_lbw_data[400]} 1785
-  {tcb_ingress:m_lbw_data[399]} 1785
-  {tcb_ingress:m_lbw_data[398]} 1785
-  {tcb_ingress:m_lbw_data[397]} 1785
-  {tcb_ingress:m_lbw_data[396]} 1785
-  {tcb_ingress:m_lbw_data[395]} 1785
-  {tcb_ingress:m_lbw_data[394]} 1785
-  {tcb_ingress:m_lbw_data[393]} 1785
-  {tcb_ingress:m_lbw_data[392]} 1785
-  {tcb_ingress:m_lbw_data[391]} 1785
-  {tcb_ingress:m_lbw_data[390]} 1785
-  {tcb_ingress:m_lbw_data[389]} 1785
-  {tcb_ingress:m_lbw_data[388]} 1785
-  {tcb_ingress:m_lbw_data[387]} 1785
-  {tcb_ingress:m_lbw_data[386]} 1785
-  {tcb_ingress:m_lbw_data[385]} 1785
-  {tcb_ingress:m_lbw_data[384]} 1785
-  {tcb_ingress:m_lbw_data[383]} 1785
-  {tcb_ingress:m_lbw_data[382]} 1785
-  {tcb_ingress:m_lbw_data[381]} 1785
-  {tcb_ingress:m_lbw_data[380]} 1785
-  {tcb_ingress:m_lbw_data[379]} 1785
-  {tcb_ingress:m_lbw_data[378]} 1785
-  {tcb_ingress:m_lbw_data[377]} 1785
-  {tcb_ingress:m_lbw_data[376]} 1785
-  {tcb_ingress:m_lbw_data[375]} 1785
-  {tcb_ingress:m_lbw_data[374]} 1785
-  {tcb_ingress:m_lbw_data[373]} 1785
-  {tcb_ingress:m_lbw_data[372]} 1785
-  {tcb_ingress:m_lbw_data[371]} 1785
-  {tcb_ingress:m_lbw_data[370]} 1785
-  {tcb_ingress:m_lbw_data[369]} 1785
-  {tcb_ingress:m_lbw_data[368]} 1785
-  {tcb_ingress:m_lbw_data[367]} 1785
-  {tcb_ingress:m_lbw_data[366]} 1785
-  {tcb_ingress:m_lbw_data[365]} 1785
-  {tcb_ingress:m_lbw_data[364]} 1785
-  {tcb_ingress:m_lbw_data[363]} 1785
-  {tcb_ingress:m_lbw_data[362]} 1785
-  {tcb_ingress:m_lbw_data[361]} 1785
-  {tcb_ingress:m_lbw_data[360]} 1785
-  {tcb_ingress:m_lbw_data[359]} 1785
-  {tcb_ingress:m_lbw_data[358]} 1785
-  {tcb_ingress:m_lbw_data[357]} 1785
-  {tcb_ingress:m_lbw_data[356]} 1785
-  {tcb_ingress:m_lbw_data[355]} 1785
-  {tcb_ingress:m_lbw_data[354]} 1785
-  {tcb_ingress:m_lbw_data[353]} 1785
-  {tcb_ingress:m_lbw_data[352]} 1785
-  {tcb_ingress:m_lbw_data[351]} 1785
-  {tcb_ingress:m_lbw_data[350]} 1785
-  {tcb_ingress:m_lbw_data[349]} 1785
-  {tcb_ingress:m_lbw_data[348]} 1785
-  {tcb_ingress:m_lbw_data[347]} 1785
-  {tcb_ingress:m_lbw_data[346]} 1785
-  {tcb_ingress:m_lbw_data[345]} 1785
-  {tcb_ingress:m_lbw_data[344]} 1785
-  {tcb_ingress:m_lbw_data[343]} 1785
-  {tcb_ingress:m_lbw_data[342]} 1785
-  {tcb_ingress:m_lbw_data[341]} 1785
-  {tcb_ingress:m_lbw_data[340]} 1785
-  {tcb_ingress:m_lbw_data[339]} 1785
-  {tcb_ingress:m_lbw_data[338]} 1785
-  {tcb_ingress:m_lbw_data[337]} 1785
-  {tcb_ingress:m_lbw_data[336]} 1785
-  {tcb_ingress:m_lbw_data[335]} 1785
-  {tcb_ingress:m_lbw_data[334]} 1785
-  {tcb_ingress:m_lbw_data[333]} 1785
-  {tcb_ingress:m_lbw_data[332]} 1785
-  {tcb_ingress:m_lbw_data[331]} 1785
-  {tcb_ingress:m_lbw_data[330]} 1785
-  {tcb_ingress:m_lbw_data[329]} 1785
-  {tcb_ingress:m_lbw_data[328]} 1785
-  {tcb_ingress:m_lbw_data[327]} 1785
-  {tcb_ingress:m_lbw_data[326]} 1785
-  {tcb_ingress:m_lbw_data[325]} 1785
-  {tcb_ingress:m_lbw_data[324]} 1785
-  {tcb_ingress:m_lbw_data[323]} 1785
-  {tcb_ingress:m_lbw_data[322]} 1785
-  {tcb_ingress:m_lbw_data[321]} 1785
-  {tcb_ingress:m_lbw_data[320]} 1785
-  {tcb_ingress:m_lbw_data[319]} 1785
-  {tcb_ingress:m_lbw_data[318]} 1785
-  {tcb_ingress:m_lbw_data[317]} 1785
-  {tcb_ingress:m_lbw_data[316]} 1785
-  {tcb_ingress:m_lbw_data[315]} 1785
-  {tcb_ingress:m_lbw_data[314]} 1785
-  {tcb_ingress:m_lbw_data[313]} 1785
-  {tcb_ingress:m_lbw_data[312]} 1785
-  {tcb_ingress:m_lbw_data[311]} 1785
-  {tcb_ingress:m_lbw_data[310]} 1785
-  {tcb_ingress:m_lbw_data[309]} 1785
-  {tcb_ingress:m_lbw_data[308]} 1785
-  {tcb_ingress:m_lbw_data[307]} 1785
-  {tcb_ingress:m_lbw_data[306]} 1785
-  {tcb_ingress:m_lbw_data[305]} 1785
-  {tcb_ingress:m_lbw_data[304]} 1785
-  {tcb_ingress:m_lbw_data[303]} 1785
-  {tcb_ingress:m_lbw_data[302]} 1785
-  {tcb_ingress:m_lbw_data[301]} 1785
-  {tcb_ingress:m_lbw_data[300]} 1785
-  {tcb_ingress:m_lbw_data[299]} 1785
-  {tcb_ingress:m_lbw_data[298]} 1785
-  {tcb_ingress:m_lbw_data[297]} 1785
-  {tcb_ingress:m_lbw_data[296]} 1785
-  {tcb_ingress:m_lbw_data[295]} 1785
-  {tcb_ingress:m_lbw_data[294]} 1785
-  {tcb_ingress:m_lbw_data[293]} 1785
-  {tcb_ingress:m_lbw_data[292]} 1785
-  {tcb_ingress:m_lbw_data[291]} 1785
-  {tcb_ingress:m_lbw_data[290]} 1785
-  {tcb_ingress:m_lbw_data[289]} 1785
-  {tcb_ingress:m_lbw_data[288]} 1785
-  {tcb_ingress:m_lbw_data[287]} 1785
-  {tcb_ingress:m_lbw_data[286]} 1785
-  {tcb_ingress:m_lbw_data[285]} 1785
-  {tcb_ingress:m_lbw_data[284]} 1785
-  {tcb_ingress:m_lbw_data[283]} 1785
-  {tcb_ingress:m_lbw_data[282]} 1785
-  {tcb_ingress:m_lbw_data[281]} 1785
-  {tcb_ingress:m_lbw_data[280]} 1785
-  {tcb_ingress:m_lbw_data[279]} 1785
-  {tcb_ingress:m_lbw_data[278]} 1785
-  {tcb_ingress:m_lbw_data[277]} 1785
-  {tcb_ingress:m_lbw_data[276]} 1785
-  {tcb_ingress:m_lbw_data[275]} 1785
-  {tcb_ingress:m_lbw_data[274]} 1785
-  {tcb_ingress:m_lbw_data[273]} 1785
-  {tcb_ingress:m_lbw_data[272]} 1785
-  {tcb_ingress:m_lbw_data[271]} 1785
-  {tcb_ingress:m_lbw_data[270]} 1785
-  {tcb_ingress:m_lbw_data[269]} 1785
-  {tcb_ingress:m_lbw_data[268]} 1785
-  {tcb_ingress:m_lbw_data[267]} 1785
-  {tcb_ingress:m_lbw_data[266]} 1785
-  {tcb_ingress:m_lbw_data[265]} 1785
-  {tcb_ingress:m_lbw_data[264]} 1785
-  {tcb_ingress:m_lbw_data[263]} 1785
-  {tcb_ingress:m_lbw_data[262]} 1785
-  {tcb_ingress:m_lbw_data[261]} 1785
-  {tcb_ingress:m_lbw_data[260]} 1785
-  {tcb_ingress:m_lbw_data[259]} 1785
-  {tcb_ingress:m_lbw_data[258]} 1785
-  {tcb_ingress:m_lbw_data[257]} 1785
-  {tcb_ingress:m_lbw_data[256]} 1785
-  {tcb_ingress:m_lbw_data[255]} 1785
-  {tcb_ingress:m_lbw_data[254]} 1785
-  {tcb_ingress:m_lbw_data[253]} 1785
-  {tcb_ingress:m_lbw_data[252]} 1785
-  {tcb_ingress:m_lbw_data[251]} 1785
-  {tcb_ingress:m_lbw_data[250]} 1785
-  {tcb_ingress:m_lbw_data[249]} 1785
-  {tcb_ingress:m_lbw_data[248]} 1785
-  {tcb_ingress:m_lbw_data[247]} 1785
-  {tcb_ingress:m_lbw_data[246]} 1785
-  {tcb_ingress:m_lbw_data[245]} 1785
-  {tcb_ingress:m_lbw_data[244]} 1785
-  {tcb_ingress:m_lbw_data[243]} 1785
-  {tcb_ingress:m_lbw_data[242]} 1785
-  {tcb_ingress:m_lbw_data[241]} 1785
-  {tcb_ingress:m_lbw_data[240]} 1785
-  {tcb_ingress:m_lbw_data[239]} 1785
-  {tcb_ingress:m_lbw_data[238]} 1785
-  {tcb_ingress:m_lbw_data[237]} 1785
-  {tcb_ingress:m_lbw_data[236]} 1785
-  {tcb_ingress:m_lbw_data[235]} 1785
-  {tcb_ingress:m_lbw_data[234]} 1785
-  {tcb_ingress:m_lbw_data[233]} 1785
-  {tcb_ingress:m_lbw_data[232]} 1785
-  {tcb_ingress:m_lbw_data[231]} 1785
-  {tcb_ingress:m_lbw_data[230]} 1785
-  {tcb_ingress:m_lbw_data[229]} 1785
-  {tcb_ingress:m_lbw_data[228]} 1785
-  {tcb_ingress:m_lbw_data[227]} 1785
-  {tcb_ingress:m_lbw_data[226]} 1785
-  {tcb_ingress:m_lbw_data[225]} 1785
-  {tcb_ingress:m_lbw_data[224]} 1785
-  {tcb_ingress:m_lbw_data[223]} 1785
-  {tcb_ingress:m_lbw_data[222]} 1785
-  {tcb_ingress:m_lbw_data[221]} 1785
-  {tcb_ingress:m_lbw_data[220]} 1785
-  {tcb_ingress:m_lbw_data[219]} 1785
-  {tcb_ingress:m_lbw_data[218]} 1785
-  {tcb_ingress:m_lbw_data[217]} 1785
-  {tcb_ingress:m_lbw_data[216]} 1785
-  {tcb_ingress:m_lbw_data[215]} 1785
-  {tcb_ingress:m_lbw_data[214]} 1785
-  {tcb_ingress:m_lbw_data[213]} 1785
-  {tcb_ingress:m_lbw_data[212]} 1785
-  {tcb_ingress:m_lbw_data[211]} 1785
-  {tcb_ingress:m_lbw_data[210]} 1785
-  {tcb_ingress:m_lbw_data[209]} 1785
-  {tcb_ingress:m_lbw_data[208]} 1785
-  {tcb_ingress:m_lbw_data[207]} 1785
-  {tcb_ingress:m_lbw_data[206]} 1785
-  {tcb_ingress:m_lbw_data[205]} 1785
-  {tcb_ingress:m_lbw_data[204]} 1785
-  {tcb_ingress:m_lbw_data[203]} 1785
-  {tcb_ingress:m_lbw_data[202]} 1785
-  {tcb_ingress:m_lbw_data[201]} 1785
-  {tcb_ingress:m_lbw_data[200]} 1785
-  {tcb_ingress:m_lbw_data[199]} 1785
-  {tcb_ingress:m_lbw_data[198]} 1785
-  {tcb_ingress:m_lbw_data[197]} 1785
-  {tcb_ingress:m_lbw_data[196]} 1785
-  {tcb_ingress:m_lbw_data[195]} 1785
-  {tcb_ingress:m_lbw_data[194]} 1785
-  {tcb_ingress:m_lbw_data[193]} 1785
-  {tcb_ingress:m_lbw_data[192]} 1785
-  {tcb_ingress:m_lbw_data[191]} 1785
-  {tcb_ingress:m_lbw_data[190]} 1785
-  {tcb_ingress:m_lbw_data[189]} 1785
-  {tcb_ingress:m_lbw_data[188]} 1785
-  {tcb_ingress:m_lbw_data[187]} 1785
-  {tcb_ingress:m_lbw_data[186]} 1785
-  {tcb_ingress:m_lbw_data[185]} 1785
-  {tcb_ingress:m_lbw_data[184]} 1785
-  {tcb_ingress:m_lbw_data[183]} 1785
-  {tcb_ingress:m_lbw_data[182]} 1785
-  {tcb_ingress:m_lbw_data[181]} 1785
-  {tcb_ingress:m_lbw_data[180]} 1785
-  {tcb_ingress:m_lbw_data[179]} 1785
-  {tcb_ingress:m_lbw_data[178]} 1785
-  {tcb_ingress:m_lbw_data[177]} 1785
-  {tcb_ingress:m_lbw_data[176]} 1785
-  {tcb_ingress:m_lbw_data[175]} 1785
-  {tcb_ingress:m_lbw_data[174]} 1785
-  {tcb_ingress:m_lbw_data[173]} 1785
-  {tcb_ingress:m_lbw_data[172]} 1785
-  {tcb_ingress:m_lbw_data[171]} 1785
-  {tcb_ingress:m_lbw_data[170]} 1785
-  {tcb_ingress:m_lbw_data[169]} 1785
-  {tcb_ingress:m_lbw_data[168]} 1785
-  {tcb_ingress:m_lbw_data[167]} 1785
-  {tcb_ingress:m_lbw_data[166]} 1785
-  {tcb_ingress:m_lbw_data[165]} 1785
-  {tcb_ingress:m_lbw_data[164]} 1785
-  {tcb_ingress:m_lbw_data[163]} 1785
-  {tcb_ingress:m_lbw_data[162]} 1785
-  {tcb_ingress:m_lbw_data[161]} 1785
-  {tcb_ingress:m_lbw_data[160]} 1785
-  {tcb_ingress:m_lbw_data[159]} 1785
-  {tcb_ingress:m_lbw_data[158]} 1785
-  {tcb_ingress:m_lbw_data[157]} 1785
-  {tcb_ingress:m_lbw_data[156]} 1785
-  {tcb_ingress:m_lbw_data[155]} 1785
-  {tcb_ingress:m_lbw_data[154]} 1785
-  {tcb_ingress:m_lbw_data[153]} 1785
-  {tcb_ingress:m_lbw_data[152]} 1785
-  {tcb_ingress:m_lbw_data[151]} 1785
-  {tcb_ingress:m_lbw_data[150]} 1785
-  {tcb_ingress:m_lbw_data[149]} 1785
-  {tcb_ingress:m_lbw_data[148]} 1785
-  {tcb_ingress:m_lbw_data[147]} 1785
-  {tcb_ingress:m_lbw_data[146]} 1785
-  {tcb_ingress:m_lbw_data[145]} 1785
-  {tcb_ingress:m_lbw_data[144]} 1785
-  {tcb_ingress:m_lbw_data[143]} 1785
-  {tcb_ingress:m_lbw_data[142]} 1785
-  {tcb_ingress:m_lbw_data[141]} 1785
-  {tcb_ingress:m_lbw_data[140]} 1785
-  {tcb_ingress:m_lbw_data[139]} 1785
-  {tcb_ingress:m_lbw_data[138]} 1785
-  {tcb_ingress:m_lbw_data[137]} 1785
-  {tcb_ingress:m_lbw_data[136]} 1785
-  {tcb_ingress:m_lbw_data[135]} 1785
-  {tcb_ingress:m_lbw_data[134]} 1785
-  {tcb_ingress:m_lbw_data[133]} 1785
-  {tcb_ingress:m_lbw_data[132]} 1785
-  {tcb_ingress:m_lbw_data[131]} 1785
-  {tcb_ingress:m_lbw_data[130]} 1785
-  {tcb_ingress:m_lbw_data[129]} 1785
-  {tcb_ingress:m_lbw_data[128]} 1785
-  {tcb_ingress:m_lbw_data[127]} 1785
-  {tcb_ingress:m_lbw_data[126]} 1785
-  {tcb_ingress:m_lbw_data[125]} 1785
-  {tcb_ingress:m_lbw_data[124]} 1785
-  {tcb_ingress:m_lbw_data[123]} 1785
-  {tcb_ingress:m_lbw_data[122]} 1785
-  {tcb_ingress:m_lbw_data[121]} 1785
-  {tcb_ingress:m_lbw_data[120]} 1785
-  {tcb_ingress:m_lbw_data[119]} 1785
-  {tcb_ingress:m_lbw_data[118]} 1785
-  {tcb_ingress:m_lbw_data[117]} 1785
-  {tcb_ingress:m_lbw_data[116]} 1785
-  {tcb_ingress:m_lbw_data[115]} 1785
-  {tcb_ingress:m_lbw_data[114]} 1785
-  {tcb_ingress:m_lbw_data[113]} 1785
-  {tcb_ingress:m_lbw_data[112]} 1785
-  {tcb_ingress:m_lbw_data[111]} 1785
-  {tcb_ingress:m_lbw_data[110]} 1785
-  {tcb_ingress:m_lbw_data[109]} 1785
-  {tcb_ingress:m_lbw_data[108]} 1785
-  {tcb_ingress:m_lbw_data[107]} 1785
-  {tcb_ingress:m_lbw_data[106]} 1785
-  {tcb_ingress:m_lbw_data[105]} 1785
-  {tcb_ingress:m_lbw_data[104]} 1785
-  {tcb_ingress:m_lbw_data[103]} 1785
-  {tcb_ingress:m_lbw_data[102]} 1785
-  {tcb_ingress:m_lbw_data[101]} 1785
-  {tcb_ingress:m_lbw_data[100]} 1785
-  {tcb_ingress:m_lbw_data[99]} 1785
-  {tcb_ingress:m_lbw_data[98]} 1785
-  {tcb_ingress:m_lbw_data[97]} 1785
-  {tcb_ingress:m_lbw_data[96]} 1785
-  {tcb_ingress:m_lbw_data[95]} 1785
-  {tcb_ingress:m_lbw_data[94]} 1785
-  {tcb_ingress:m_lbw_data[93]} 1785
-  {tcb_ingress:m_lbw_data[92]} 1785
-  {tcb_ingress:m_lbw_data[91]} 1785
-  {tcb_ingress:m_lbw_data[90]} 1785
-  {tcb_ingress:m_lbw_data[89]} 1785
-  {tcb_ingress:m_lbw_data[88]} 1785
-  {tcb_ingress:m_lbw_data[87]} 1785
-  {tcb_ingress:m_lbw_data[86]} 1785
-  {tcb_ingress:m_lbw_data[85]} 1785
-  {tcb_ingress:m_lbw_data[84]} 1785
-  {tcb_ingress:m_lbw_data[83]} 1785
-  {tcb_ingress:m_lbw_data[82]} 1785
-  {tcb_ingress:m_lbw_data[81]} 1785
-  {tcb_ingress:m_lbw_data[80]} 1785
-  {tcb_ingress:m_lbw_data[79]} 1785
-  {tcb_ingress:m_lbw_data[78]} 1785
-  {tcb_ingress:m_lbw_data[77]} 1785
-  {tcb_ingress:m_lbw_data[76]} 1785
-  {tcb_ingress:m_lbw_data[75]} 1785
-  {tcb_ingress:m_lbw_data[74]} 1785
-  {tcb_ingress:m_lbw_data[73]} 1785
-  {tcb_ingress:m_lbw_data[72]} 1785
-  {tcb_ingress:m_lbw_data[71]} 1785
-  {tcb_ingress:m_lbw_data[70]} 1785
-  {tcb_ingress:m_lbw_data[69]} 1785
-  {tcb_ingress:m_lbw_data[68]} 1785
-  {tcb_ingress:m_lbw_data[67]} 1785
-  {tcb_ingress:m_lbw_data[66]} 1785
-  {tcb_ingress:m_lbw_data[65]} 1785
-  {tcb_ingress:m_lbw_data[64]} 1785
-  {tcb_ingress:m_lbw_data[63]} 1785
-  {tcb_ingress:m_lbw_data[62]} 1785
-  {tcb_ingress:m_lbw_data[61]} 1785
-  {tcb_ingress:m_lbw_data[60]} 1785
-  {tcb_ingress:m_lbw_data[59]} 1785
-  {tcb_ingress:m_lbw_data[58]} 1785
-  {tcb_ingress:m_lbw_data[57]} 1785
-  {tcb_ingress:m_lbw_data[56]} 1785
-  {tcb_ingress:m_lbw_data[55]} 1785
-  {tcb_ingress:m_lbw_data[54]} 1785
-  {tcb_ingress:m_lbw_data[53]} 1785
-  {tcb_ingress:m_lbw_data[52]} 1785
-  {tcb_ingress:m_lbw_data[51]} 1785
-  {tcb_ingress:m_lbw_data[50]} 1785
-  {tcb_ingress:m_lbw_data[49]} 1785
-  {tcb_ingress:m_lbw_data[48]} 1785
-  {tcb_ingress:m_lbw_data[47]} 1785
-  {tcb_ingress:m_lbw_data[46]} 1785
-  {tcb_ingress:m_lbw_data[45]} 1785
-  {tcb_ingress:m_lbw_data[44]} 1785
-  {tcb_ingress:m_lbw_data[43]} 1785
-  {tcb_ingress:m_lbw_data[42]} 1785
-  {tcb_ingress:m_lbw_data[41]} 1785
-  {tcb_ingress:m_lbw_data[40]} 1785
-  {tcb_ingress:m_lbw_data[39]} 1785
-  {tcb_ingress:m_lbw_data[38]} 1785
-  {tcb_ingress:m_lbw_data[37]} 1785
-  {tcb_ingress:m_lbw_data[36]} 1785
-  {tcb_ingress:m_lbw_data[35]} 1785
-  {tcb_ingress:m_lbw_data[34]} 1785
-  {tcb_ingress:m_lbw_data[33]} 1785
-  {tcb_ingress:m_lbw_data[32]} 1785
-  {tcb_ingress:m_lbw_data[31]} 1785
-  {tcb_ingress:m_lbw_data[30]} 1785
-  {tcb_ingress:m_lbw_data[29]} 1785
-  {tcb_ingress:m_lbw_data[28]} 1785
-  {tcb_ingress:m_lbw_data[27]} 1785
-  {tcb_ingress:m_lbw_data[26]} 1785
-  {tcb_ingress:m_lbw_data[25]} 1785
-  {tcb_ingress:m_lbw_data[24]} 1785
-  {tcb_ingress:m_lbw_data[23]} 1785
-  {tcb_ingress:m_lbw_data[22]} 1785
-  {tcb_ingress:m_lbw_data[21]} 1785
-  {tcb_ingress:m_lbw_data[20]} 1785
-  {tcb_ingress:m_lbw_data[19]} 1785
-  {tcb_ingress:m_lbw_data[18]} 1785
-  {tcb_ingress:m_lbw_data[17]} 1785
-  {tcb_ingress:m_lbw_data[16]} 1785
-  {tcb_ingress:m_lbw_data[15]} 1785
-  {tcb_ingress:m_lbw_data[14]} 1785
-  {tcb_ingress:m_lbw_data[13]} 1785
-  {tcb_ingress:m_lbw_data[12]} 1785
-  {tcb_ingress:m_lbw_data[11]} 1785
-  {tcb_ingress:m_lbw_data[10]} 1785
-  {tcb_ingress:m_lbw_data[9]} 1785
-  {tcb_ingress:m_lbw_data[8]} 1785
-  {tcb_ingress:m_lbw_data[7]} 1785
-  {tcb_ingress:m_lbw_data[6]} 1785
-  {tcb_ingress:m_lbw_data[5]} 1785
-  {tcb_ingress:m_lbw_data[4]} 1785
-  {tcb_ingress:m_lbw_data[3]} 1785
-  {tcb_ingress:m_lbw_data[2]} 1785
-  {tcb_ingress:m_lbw_data[1]} 1785
-  {tcb_ingress:m_lbw_data[0]} 1785
-  {tcb_ingress:m_lbw_strb[63]} 1427
-  {tcb_ingress:m_lbw_strb[62]} 1436
-  {tcb_ingress:m_lbw_strb[61]} 1436
-  {tcb_ingress:m_lbw_strb[60]} 1449
-  {tcb_ingress:m_lbw_strb[59]} 1436
-  {tcb_ingress:m_lbw_strb[58]} 1436
-  {tcb_ingress:m_lbw_strb[57]} 1436
-  {tcb_ingress:m_lbw_strb[56]} 1436
-  {tcb_ingress:m_lbw_strb[55]} 1436
-  {tcb_ingress:m_lbw_strb[54]} 1431
-  {tcb_ingress:m_lbw_strb[53]} 1449
-  {tcb_ingress:m_lbw_strb[52]} 1436
-  {tcb_ingress:m_lbw_strb[51]} 1449
-  {tcb_ingress:m_lbw_strb[50]} 1436
-  {tcb_ingress:m_lbw_strb[49]} 1436
-  {tcb_ingress:m_lbw_strb[48]} 1456
-  {tcb_ingress:m_lbw_strb[47]} 1449
-  {tcb_ingress:m_lbw_strb[46]} 1436
-  {tcb_ingress:m_lbw_strb[45]} 1431
-  {tcb_ingress:m_lbw_strb[44]} 1436
-  {tcb_ingress:m_lbw_strb[43]} 1436
-  {tcb_ingress:m_lbw_strb[42]} 1436
-  {tcb_ingress:m_lbw_strb[41]} 1436
-  {tcb_ingress:m_lbw_strb[40]} 1436
-  {tcb_ingress:m_lbw_strb[39]} 1436
-  {tcb_ingress:m_lbw_strb[38]} 1436
-  {tcb_ingress:m_lbw_strb[37]} 1436
-  {tcb_ingress:m_lbw_strb[36]} 1436
-  {tcb_ingress:m_lbw_strb[35]} 1454
-  {tcb_ingress:m_lbw_strb[34]} 1436
-  {tcb_ingress:m_lbw_strb[33]} 1436
-  {tcb_ingress:m_lbw_strb[32]} 1431
-  {tcb_ingress:m_lbw_strb[31]} 1431
-  {tcb_ingress:m_lbw_strb[30]} 1436
-  {tcb_ingress:m_lbw_strb[29]} 1436
-  {tcb_ingress:m_lbw_strb[28]} 1436
-  {tcb_ingress:m_lbw_strb[27]} 1436
-  {tcb_ingress:m_lbw_strb[26]} 1436
-  {tcb_ingress:m_lbw_strb[25]} 1436
-  {tcb_ingress:m_lbw_strb[24]} 1462
-  {tcb_ingress:m_lbw_strb[23]} 1436
-  {tcb_ingress:m_lbw_strb[22]} 1436
-  {tcb_ingress:m_lbw_strb[21]} 1436
-  {tcb_ingress:m_lbw_strb[20]} 1436
-  {tcb_ingress:m_lbw_strb[19]} 1449
-  {tcb_ingress:m_lbw_strb[18]} 1436
-  {tcb_ingress:m_lbw_strb[17]} 1436
-  {tcb_ingress:m_lbw_strb[16]} 1457
-  {tcb_ingress:m_lbw_strb[15]} 1431
-  {tcb_ingress:m_lbw_strb[14]} 1436
-  {tcb_ingress:m_lbw_strb[13]} 1436
-  {tcb_ingress:m_lbw_strb[12]} 1436
-  {tcb_ingress:m_lbw_strb[11]} 1436
-  {tcb_ingress:m_lbw_strb[10]} 1436
-  {tcb_ingress:m_lbw_strb[9]} 1436
-  {tcb_ingress:m_lbw_strb[8]} 1454
-  {tcb_ingress:m_lbw_strb[7]} 1455
-  {tcb_ingress:m_lbw_strb[6]} 1436
-  {tcb_ingress:m_lbw_strb[5]} 1436
-  {tcb_ingress:m_lbw_strb[4]} 1431
-  {tcb_ingress:m_lbw_strb[3]} 1436
-  {tcb_ingress:m_lbw_strb[2]} 1436
-  {tcb_ingress:m_lbw_strb[1]} 1442
-  {tcb_ingress:m_lbw_strb[0]} 1438
-  tcb_ingress:s_retire_valid 551
-  {tcb_ingress:s_retire_tag[4]} 436
-  {tcb_ingress:s_retire_tag[3]} 402
-  {tcb_ingress:s_retire_tag[2]} 405
+  {tcb_ingress:m_lbw_slot[4]} 1414
+  {tcb_ingress:m_lbw_slot[3]} 1339
+  {tcb_ingress:m_lbw_slot[2]} 1321
+  {tcb_ingress:m_lbw_slot[1]} 1321
+  {tcb_ingress:m_lbw_slot[0]} 1350
+  {tcb_ingress:m_lbw_data[511]} 1807
+  {tcb_ingress:m_lbw_data[510]} 1807
+  {tcb_ingress:m_lbw_data[509]} 1807
+  {tcb_ingress:m_lbw_data[508]} 1807
+  {tcb_ingress:m_lbw_data[507]} 1807
+  {tcb_ingress:m_lbw_data[506]} 1807
+  {tcb_ingress:m_lbw_data[505]} 1807
+  {tcb_ingress:m_lbw_data[504]} 1807
+  {tcb_ingress:m_lbw_data[503]} 1839
+  {tcb_ingress:m_lbw_data[502]} 1807
+  {tcb_ingress:m_lbw_data[501]} 1807
+  {tcb_ingress:m_lbw_data[500]} 1807
+  {tcb_ingress:m_lbw_data[499]} 1807
+  {tcb_ingress:m_lbw_data[498]} 1839
+  {tcb_ingress:m_lbw_data[497]} 1807
+  {tcb_ingress:m_lbw_data[496]} 1839
+  {tcb_ingress:m_lbw_data[495]} 1807
+  {tcb_ingress:m_lbw_data[494]} 1807
+  {tcb_ingress:m_lbw_data[493]} 1807
+  {tcb_ingress:m_lbw_data[492]} 1839
+  {tcb_ingress:m_lbw_data[491]} 1807
+  {tcb_ingress:m_lbw_data[490]} 1807
+  {tcb_ingress:m_lbw_data[489]} 1839
+  {tcb_ingress:m_lbw_data[488]} 1807
+  {tcb_ingress:m_lbw_data[487]} 1839
+  {tcb_ingress:m_lbw_data[486]} 1807
+  {tcb_ingress:m_lbw_data[485]} 1807
+  {tcb_ingress:m_lbw_data[484]} 1807
+  {tcb_ingress:m_lbw_data[483]} 1807
+  {tcb_ingress:m_lbw_data[482]} 1807
+  {tcb_ingress:m_lbw_data[481]} 1807
+  {tcb_ingress:m_lbw_data[480]} 1807
+  {tcb_ingress:m_lbw_data[479]} 1807
+  {tcb_ingress:m_lbw_data[478]} 1774
+  {tcb_ingress:m_lbw_data[477]} 1839
+  {tcb_ingress:m_lbw_data[476]} 1807
+  {tcb_ingress:m_lbw_data[475]} 1807
+  {tcb_ingress:m_lbw_data[474]} 1807
+  {tcb_ingress:m_lbw_data[473]} 1807
+  {tcb_ingress:m_lbw_data[472]} 1807
+  {tcb_ingress:m_lbw_data[471]} 1839
+  {tcb_ingress:m_lbw_data[470]} 1807
+  {tcb_ingress:m_lbw_data[469]} 1807
+  {tcb_ingress:m_lbw_data[468]} 1807
+  {tcb_ingress:m_lbw_data[467]} 1839
+  {tcb_ingress:m_lbw_data[466]} 1807
+  {tcb_ingress:m_lbw_data[465]} 1807
+  {tcb_ingress:m_lbw_data[464]} 1807
+  {tcb_ingress:m_lbw_data[463]} 1807
+  {tcb_ingress:m_lbw_data[462]} 1807
+  {tcb_ingress:m_lbw_data[461]} 1807
+  {tcb_ingress:m_lbw_data[460]} 1807
+  {tcb_ingress:m_lbw_data[459]} 1807
+  {tcb_ingress:m_lbw_data[458]} 1807
+  {tcb_ingress:m_lbw_data[457]} 1807
+  {tcb_ingress:m_lbw_data[456]} 1807
+  {tcb_ingress:m_lbw_data[455]} 1807
+  {tcb_ingress:m_lbw_data[454]} 1807
+  {tcb_ingress:m_lbw_data[453]} 1807
+  {tcb_ingress:m_lbw_data[452]} 1807
+  {tcb_ingress:m_lbw_data[451]} 1807
+  {tcb_ingress:m_lbw_data[450]} 1807
+  {tcb_ingress:m_lbw_data[449]} 1807
+  {tcb_ingress:m_lbw_data[448]} 1807
+  {tcb_ingress:m_lbw_data[447]} 1807
+  {tcb_ingress:m_lbw_data[446]} 1807
+  {tcb_ingress:m_lbw_data[445]} 1807
+  {tcb_ingress:m_lbw_data[444]} 1807
+  {tcb_ingress:m_lbw_data[443]} 1807
+  {tcb_ingress:m_lbw_data[442]} 1807
+  {tcb_ingress:m_lbw_data[441]} 1807
+  {tcb_ingress:m_lbw_data[440]} 1807
+  {tcb_ingress:m_lbw_data[439]} 1807
+  {tcb_ingress:m_lbw_data[438]} 1807
+  {tcb_ingress:m_lbw_data[437]} 1807
+  {tcb_ingress:m_lbw_data[436]} 1807
+  {tcb_ingress:m_lbw_data[435]} 1807
+  {tcb_ingress:m_lbw_data[434]} 1807
+  {tcb_ingress:m_lbw_data[433]} 1807
+  {tcb_ingress:m_lbw_data[432]} 1807
+  {tcb_ingress:m_lbw_data[431]} 1807
+  {tcb_ingress:m_lbw_data[430]} 1807
+  {tcb_ingress:m_lbw_data[429]} 1807
+  {tcb_ingress:m_lbw_data[428]} 1807
+  {tcb_ingress:m_lbw_data[427]} 1807
+  {tcb_ingress:m_lbw_data[426]} 1807
+  {tcb_ingress:m_lbw_data[425]} 1807
+  {tcb_ingress:m_lbw_data[424]} 1807
+  {tcb_ingress:m_lbw_data[423]} 1807
+  {tcb_ingress:m_lbw_data[422]} 1807
+  {tcb_ingress:m_lbw_data[421]} 1807
+  {tcb_ingress:m_lbw_data[420]} 1807
+  {tcb_ingress:m_lbw_data[419]} 1807
+  {tcb_ingress:m_lbw_data[418]} 1807
+  {tcb_ingress:m_lbw_data[417]} 1807
+  {tcb_ingress:m_lbw_data[416]} 1807
+  {tcb_ingress:m_lbw_data[415]} 1807
+  {tcb_ingress:m_lbw_data[414]} 1807
+  {tcb_ingress:m_lbw_data[413]} 1807
+  {tcb_ingress:m_lbw_data[412]} 1807
+  {tcb_ingress:m_lbw_data[411]} 1807
+  {tcb_ingress:m_lbw_data[410]} 1807
+  {tcb_ingress:m_lbw_data[409]} 1807
+  {tcb_ingress:m_lbw_data[408]} 1807
+  {tcb_ingress:m_lbw_data[407]} 1807
+  {tcb_ingress:m_lbw_data[406]} 1807
+  {tcb_ingress:m_lbw_data[405]} 1807
+  {tcb_ingress:m_lbw_data[404]} 1807
+  {tcb_ingress:m_lbw_data[403]} 1807
+  {tcb_ingress:m_lbw_data[402]} 1807
+  {tcb_ingress:m_lbw_data[401]} 1807
+  {tcb_ingress:m_lbw_data[400]} 1807
+  {tcb_ingress:m_lbw_data[399]} 1807
+  {tcb_ingress:m_lbw_data[398]} 1807
+  {tcb_ingress:m_lbw_data[397]} 1807
+  {tcb_ingress:m_lbw_data[396]} 1807
+  {tcb_ingress:m_lbw_data[395]} 1807
+  {tcb_ingress:m_lbw_data[394]} 1807
+  {tcb_ingress:m_lbw_data[393]} 1807
+  {tcb_ingress:m_lbw_data[392]} 1807
+  {tcb_ingress:m_lbw_data[391]} 1807
+  {tcb_ingress:m_lbw_data[390]} 1807
+  {tcb_ingress:m_lbw_data[389]} 1807
+  {tcb_ingress:m_lbw_data[388]} 1807
+  {tcb_ingress:m_lbw_data[387]} 1807
+  {tcb_ingress:m_lbw_data[386]} 1807
+  {tcb_ingress:m_lbw_data[385]} 1807
+  {tcb_ingress:m_lbw_data[384]} 1807
+  {tcb_ingress:m_lbw_data[383]} 1807
+  {tcb_ingress:m_lbw_data[382]} 1807
+  {tcb_ingress:m_lbw_data[381]} 1807
+  {tcb_ingress:m_lbw_data[380]} 1807
+  {tcb_ingress:m_lbw_data[379]} 1807
+  {tcb_ingress:m_lbw_data[378]} 1807
+  {tcb_ingress:m_lbw_data[377]} 1807
+  {tcb_ingress:m_lbw_data[376]} 1807
+  {tcb_ingress:m_lbw_data[375]} 1807
+  {tcb_ingress:m_lbw_data[374]} 1807
+  {tcb_ingress:m_lbw_data[373]} 1807
+  {tcb_ingress:m_lbw_data[372]} 1807
+  {tcb_ingress:m_lbw_data[371]} 1807
+  {tcb_ingress:m_lbw_data[370]} 1807
+  {tcb_ingress:m_lbw_data[369]} 1807
+  {tcb_ingress:m_lbw_data[368]} 1807
+  {tcb_ingress:m_lbw_data[367]} 1807
+  {tcb_ingress:m_lbw_data[366]} 1807
+  {tcb_ingress:m_lbw_data[365]} 1807
+  {tcb_ingress:m_lbw_data[364]} 1807
+  {tcb_ingress:m_lbw_data[363]} 1807
+  {tcb_ingress:m_lbw_data[362]} 1807
+  {tcb_ingress:m_lbw_data[361]} 1807
+  {tcb_ingress:m_lbw_data[360]} 1807
+  {tcb_ingress:m_lbw_data[359]} 1807
+  {tcb_ingress:m_lbw_data[358]} 1807
+  {tcb_ingress:m_lbw_data[357]} 1807
+  {tcb_ingress:m_lbw_data[356]} 1807
+  {tcb_ingress:m_lbw_data[355]} 1807
+  {tcb_ingress:m_lbw_data[354]} 1807
+  {tcb_ingress:m_lbw_data[353]} 1807
+  {tcb_ingress:m_lbw_data[352]} 1807
+  {tcb_ingress:m_lbw_data[351]} 1807
+  {tcb_ingress:m_lbw_data[350]} 1807
+  {tcb_ingress:m_lbw_data[349]} 1807
+  {tcb_ingress:m_lbw_data[348]} 1807
+  {tcb_ingress:m_lbw_data[347]} 1807
+  {tcb_ingress:m_lbw_data[346]} 1807
+  {tcb_ingress:m_lbw_data[345]} 1807
+  {tcb_ingress:m_lbw_data[344]} 1807
+  {tcb_ingress:m_lbw_data[343]} 1807
+  {tcb_ingress:m_lbw_data[342]} 1807
+  {tcb_ingress:m_lbw_data[341]} 1807
+  {tcb_ingress:m_lbw_data[340]} 1807
+  {tcb_ingress:m_lbw_data[339]} 1807
+  {tcb_ingress:m_lbw_data[338]} 1807
+  {tcb_ingress:m_lbw_data[337]} 1807
+  {tcb_ingress:m_lbw_data[336]} 1807
+  {tcb_ingress:m_lbw_data[335]} 1807
+  {tcb_ingress:m_lbw_data[334]} 1807
+  {tcb_ingress:m_lbw_data[333]} 1807
+  {tcb_ingress:m_lbw_data[332]} 1807
+  {tcb_ingress:m_lbw_data[331]} 1807
+  {tcb_ingress:m_lbw_data[330]} 1807
+  {tcb_ingress:m_lbw_data[329]} 1807
+  {tcb_ingress:m_lbw_data[328]} 1807
+  {tcb_ingress:m_lbw_data[327]} 1807
+  {tcb_ingress:m_lbw_data[326]} 1807
+  {tcb_ingress:m_lbw_data[325]} 1807
+  {tcb_ingress:m_lbw_data[324]} 1807
+  {tcb_ingress:m_lbw_data[323]} 1807
+  {tcb_ingress:m_lbw_data[322]} 1807
+  {tcb_ingress:m_lbw_data[321]} 1807
+  {tcb_ingress:m_lbw_data[320]} 1807
+  {tcb_ingress:m_lbw_data[319]} 1807
+  {tcb_ingress:m_lbw_data[318]} 1807
+  {tcb_ingress:m_lbw_data[317]} 1807
+  {tcb_ingress:m_lbw_data[316]} 1807
+  {tcb_ingress:m_lbw_data[315]} 1807
+  {tcb_ingress:m_lbw_data[314]} 1807
+  {tcb_ingress:m_lbw_data[313]} 1807
+  {tcb_ingress:m_lbw_data[312]} 1807
+  {tcb_ingress:m_lbw_data[311]} 1807
+  {tcb_ingress:m_lbw_data[310]} 1807
+  {tcb_ingress:m_lbw_data[309]} 1807
+  {tcb_ingress:m_lbw_data[308]} 1807
+  {tcb_ingress:m_lbw_data[307]} 1807
+  {tcb_ingress:m_lbw_data[306]} 1807
+  {tcb_ingress:m_lbw_data[305]} 1807
+  {tcb_ingress:m_lbw_data[304]} 1807
+  {tcb_ingress:m_lbw_data[303]} 1807
+  {tcb_ingress:m_lbw_data[302]} 1807
+  {tcb_ingress:m_lbw_data[301]} 1807
+  {tcb_ingress:m_lbw_data[300]} 1807
+  {tcb_ingress:m_lbw_data[299]} 1807
+  {tcb_ingress:m_lbw_data[298]} 1807
+  {tcb_ingress:m_lbw_data[297]} 1807
+  {tcb_ingress:m_lbw_data[296]} 1807
+  {tcb_ingress:m_lbw_data[295]} 1807
+  {tcb_ingress:m_lbw_data[294]} 1807
+  {tcb_ingress:m_lbw_data[293]} 1807
+  {tcb_ingress:m_lbw_data[292]} 1807
+  {tcb_ingress:m_lbw_data[291]} 1807
+  {tcb_ingress:m_lbw_data[290]} 1807
+  {tcb_ingress:m_lbw_data[289]} 1807
+  {tcb_ingress:m_lbw_data[288]} 1807
+  {tcb_ingress:m_lbw_data[287]} 1807
+  {tcb_ingress:m_lbw_data[286]} 1807
+  {tcb_ingress:m_lbw_data[285]} 1807
+  {tcb_ingress:m_lbw_data[284]} 1807
+  {tcb_ingress:m_lbw_data[283]} 1807
+  {tcb_ingress:m_lbw_data[282]} 1807
+  {tcb_ingress:m_lbw_data[281]} 1807
+  {tcb_ingress:m_lbw_data[280]} 1807
+  {tcb_ingress:m_lbw_data[279]} 1807
+  {tcb_ingress:m_lbw_data[278]} 1807
+  {tcb_ingress:m_lbw_data[277]} 1807
+  {tcb_ingress:m_lbw_data[276]} 1807
+  {tcb_ingress:m_lbw_data[275]} 1807
+  {tcb_ingress:m_lbw_data[274]} 1807
+  {tcb_ingress:m_lbw_data[273]} 1807
+  {tcb_ingress:m_lbw_data[272]} 1807
+  {tcb_ingress:m_lbw_data[271]} 1807
+  {tcb_ingress:m_lbw_data[270]} 1807
+  {tcb_ingress:m_lbw_data[269]} 1807
+  {tcb_ingress:m_lbw_data[268]} 1807
+  {tcb_ingress:m_lbw_data[267]} 1807
+  {tcb_ingress:m_lbw_data[266]} 1807
+  {tcb_ingress:m_lbw_data[265]} 1807
+  {tcb_ingress:m_lbw_data[264]} 1807
+  {tcb_ingress:m_lbw_data[263]} 1807
+  {tcb_ingress:m_lbw_data[262]} 1807
+  {tcb_ingress:m_lbw_data[261]} 1807
+  {tcb_ingress:m_lbw_data[260]} 1807
+  {tcb_ingress:m_lbw_data[259]} 1807
+  {tcb_ingress:m_lbw_data[258]} 1807
+  {tcb_ingress:m_lbw_data[257]} 1807
+  {tcb_ingress:m_lbw_data[256]} 1807
+  {tcb_ingress:m_lbw_data[255]} 1807
+  {tcb_ingress:m_lbw_data[254]} 1807
+  {tcb_ingress:m_lbw_data[253]} 1807
+  {tcb_ingress:m_lbw_data[252]} 1807
+  {tcb_ingress:m_lbw_data[251]} 1807
+  {tcb_ingress:m_lbw_data[250]} 1807
+  {tcb_ingress:m_lbw_data[249]} 1807
+  {tcb_ingress:m_lbw_data[248]} 1807
+  {tcb_ingress:m_lbw_data[247]} 1807
+  {tcb_ingress:m_lbw_data[246]} 1807
+  {tcb_ingress:m_lbw_data[245]} 1807
+  {tcb_ingress:m_lbw_data[244]} 1807
+  {tcb_ingress:m_lbw_data[243]} 1807
+  {tcb_ingress:m_lbw_data[242]} 1807
+  {tcb_ingress:m_lbw_data[241]} 1807
+  {tcb_ingress:m_lbw_data[240]} 1807
+  {tcb_ingress:m_lbw_data[239]} 1807
+  {tcb_ingress:m_lbw_data[238]} 1807
+  {tcb_ingress:m_lbw_data[237]} 1807
+  {tcb_ingress:m_lbw_data[236]} 1807
+  {tcb_ingress:m_lbw_data[235]} 1807
+  {tcb_ingress:m_lbw_data[234]} 1807
+  {tcb_ingress:m_lbw_data[233]} 1807
+  {tcb_ingress:m_lbw_data[232]} 1807
+  {tcb_ingress:m_lbw_data[231]} 1807
+  {tcb_ingress:m_lbw_data[230]} 1807
+  {tcb_ingress:m_lbw_data[229]} 1807
+  {tcb_ingress:m_lbw_data[228]} 1807
+  {tcb_ingress:m_lbw_data[227]} 1807
+  {tcb_ingress:m_lbw_data[226]} 1807
+  {tcb_ingress:m_lbw_data[225]} 1807
+  {tcb_ingress:m_lbw_data[224]} 1807
+  {tcb_ingress:m_lbw_data[223]} 1807
+  {tcb_ingress:m_lbw_data[222]} 1807
+  {tcb_ingress:m_lbw_data[221]} 1807
+  {tcb_ingress:m_lbw_data[220]} 1807
+  {tcb_ingress:m_lbw_data[219]} 1807
+  {tcb_ingress:m_lbw_data[218]} 1807
+  {tcb_ingress:m_lbw_data[217]} 1807
+  {tcb_ingress:m_lbw_data[216]} 1807
+  {tcb_ingress:m_lbw_data[215]} 1807
+  {tcb_ingress:m_lbw_data[214]} 1807
+  {tcb_ingress:m_lbw_data[213]} 1807
+  {tcb_ingress:m_lbw_data[212]} 1807
+  {tcb_ingress:m_lbw_data[211]} 1807
+  {tcb_ingress:m_lbw_data[210]} 1807
+  {tcb_ingress:m_lbw_data[209]} 1807
+  {tcb_ingress:m_lbw_data[208]} 1807
+  {tcb_ingress:m_lbw_data[207]} 1807
+  {tcb_ingress:m_lbw_data[206]} 1807
+  {tcb_ingress:m_lbw_data[205]} 1807
+  {tcb_ingress:m_lbw_data[204]} 1807
+  {tcb_ingress:m_lbw_data[203]} 1807
+  {tcb_ingress:m_lbw_data[202]} 1807
+  {tcb_ingress:m_lbw_data[201]} 1807
+  {tcb_ingress:m_lbw_data[200]} 1807
+  {tcb_ingress:m_lbw_data[199]} 1807
+  {tcb_ingress:m_lbw_data[198]} 1807
+  {tcb_ingress:m_lbw_data[197]} 1807
+  {tcb_ingress:m_lbw_data[196]} 1807
+  {tcb_ingress:m_lbw_data[195]} 1807
+  {tcb_ingress:m_lbw_data[194]} 1807
+  {tcb_ingress:m_lbw_data[193]} 1807
+  {tcb_ingress:m_lbw_data[192]} 1807
+  {tcb_ingress:m_lbw_data[191]} 1807
+  {tcb_ingress:m_lbw_data[190]} 1807
+  {tcb_ingress:m_lbw_data[189]} 1807
+  {tcb_ingress:m_lbw_data[188]} 1807
+  {tcb_ingress:m_lbw_data[187]} 1807
+  {tcb_ingress:m_lbw_data[186]} 1807
+  {tcb_ingress:m_lbw_data[185]} 1807
+  {tcb_ingress:m_lbw_data[184]} 1807
+  {tcb_ingress:m_lbw_data[183]} 1807
+  {tcb_ingress:m_lbw_data[182]} 1807
+  {tcb_ingress:m_lbw_data[181]} 1807
+  {tcb_ingress:m_lbw_data[180]} 1807
+  {tcb_ingress:m_lbw_data[179]} 1807
+  {tcb_ingress:m_lbw_data[178]} 1807
+  {tcb_ingress:m_lbw_data[177]} 1807
+  {tcb_ingress:m_lbw_data[176]} 1807
+  {tcb_ingress:m_lbw_data[175]} 1807
+  {tcb_ingress:m_lbw_data[174]} 1807
+  {tcb_ingress:m_lbw_data[173]} 1807
+  {tcb_ingress:m_lbw_data[172]} 1807
+  {tcb_ingress:m_lbw_data[171]} 1807
+  {tcb_ingress:m_lbw_data[170]} 1807
+  {tcb_ingress:m_lbw_data[169]} 1807
+  {tcb_ingress:m_lbw_data[168]} 1807
+  {tcb_ingress:m_lbw_data[167]} 1807
+  {tcb_ingress:m_lbw_data[166]} 1807
+  {tcb_ingress:m_lbw_data[165]} 1807
+  {tcb_ingress:m_lbw_data[164]} 1807
+  {tcb_ingress:m_lbw_data[163]} 1807
+  {tcb_ingress:m_lbw_data[162]} 1807
+  {tcb_ingress:m_lbw_data[161]} 1807
+  {tcb_ingress:m_lbw_data[160]} 1807
+  {tcb_ingress:m_lbw_data[159]} 1807
+  {tcb_ingress:m_lbw_data[158]} 1807
+  {tcb_ingress:m_lbw_data[157]} 1807
+  {tcb_ingress:m_lbw_data[156]} 1807
+  {tcb_ingress:m_lbw_data[155]} 1807
+  {tcb_ingress:m_lbw_data[154]} 1807
+  {tcb_ingress:m_lbw_data[153]} 1807
+  {tcb_ingress:m_lbw_data[152]} 1807
+  {tcb_ingress:m_lbw_data[151]} 1807
+  {tcb_ingress:m_lbw_data[150]} 1807
+  {tcb_ingress:m_lbw_data[149]} 1807
+  {tcb_ingress:m_lbw_data[148]} 1807
+  {tcb_ingress:m_lbw_data[147]} 1807
+  {tcb_ingress:m_lbw_data[146]} 1807
+  {tcb_ingress:m_lbw_data[145]} 1807
+  {tcb_ingress:m_lbw_data[144]} 1807
+  {tcb_ingress:m_lbw_data[143]} 1807
+  {tcb_ingress:m_lbw_data[142]} 1807
+  {tcb_ingress:m_lbw_data[141]} 1807
+  {tcb_ingress:m_lbw_data[140]} 1807
+  {tcb_ingress:m_lbw_data[139]} 1807
+  {tcb_ingress:m_lbw_data[138]} 1807
+  {tcb_ingress:m_lbw_data[137]} 1807
+  {tcb_ingress:m_lbw_data[136]} 1807
+  {tcb_ingress:m_lbw_data[135]} 1807
+  {tcb_ingress:m_lbw_data[134]} 1807
+  {tcb_ingress:m_lbw_data[133]} 1807
+  {tcb_ingress:m_lbw_data[132]} 1807
+  {tcb_ingress:m_lbw_data[131]} 1807
+  {tcb_ingress:m_lbw_data[130]} 1807
+  {tcb_ingress:m_lbw_data[129]} 1807
+  {tcb_ingress:m_lbw_data[128]} 1807
+  {tcb_ingress:m_lbw_data[127]} 1807
+  {tcb_ingress:m_lbw_data[126]} 1807
+  {tcb_ingress:m_lbw_data[125]} 1807
+  {tcb_ingress:m_lbw_data[124]} 1807
+  {tcb_ingress:m_lbw_data[123]} 1807
+  {tcb_ingress:m_lbw_data[122]} 1807
+  {tcb_ingress:m_lbw_data[121]} 1807
+  {tcb_ingress:m_lbw_data[120]} 1807
+  {tcb_ingress:m_lbw_data[119]} 1807
+  {tcb_ingress:m_lbw_data[118]} 1807
+  {tcb_ingress:m_lbw_data[117]} 1807
+  {tcb_ingress:m_lbw_data[116]} 1807
+  {tcb_ingress:m_lbw_data[115]} 1807
+  {tcb_ingress:m_lbw_data[114]} 1807
+  {tcb_ingress:m_lbw_data[113]} 1807
+  {tcb_ingress:m_lbw_data[112]} 1807
+  {tcb_ingress:m_lbw_data[111]} 1807
+  {tcb_ingress:m_lbw_data[110]} 1807
+  {tcb_ingress:m_lbw_data[109]} 1807
+  {tcb_ingress:m_lbw_data[108]} 1807
+  {tcb_ingress:m_lbw_data[107]} 1807
+  {tcb_ingress:m_lbw_data[106]} 1807
+  {tcb_ingress:m_lbw_data[105]} 1807
+  {tcb_ingress:m_lbw_data[104]} 1807
+  {tcb_ingress:m_lbw_data[103]} 1807
+  {tcb_ingress:m_lbw_data[102]} 1807
+  {tcb_ingress:m_lbw_data[101]} 1807
+  {tcb_ingress:m_lbw_data[100]} 1807
+  {tcb_ingress:m_lbw_data[99]} 1807
+  {tcb_ingress:m_lbw_data[98]} 1807
+  {tcb_ingress:m_lbw_data[97]} 1807
+  {tcb_ingress:m_lbw_data[96]} 1807
+  {tcb_ingress:m_lbw_data[95]} 1807
+  {tcb_ingress:m_lbw_data[94]} 1807
+  {tcb_ingress:m_lbw_data[93]} 1807
+  {tcb_ingress:m_lbw_data[92]} 1807
+  {tcb_ingress:m_lbw_data[91]} 1807
+  {tcb_ingress:m_lbw_data[90]} 1807
+  {tcb_ingress:m_lbw_data[89]} 1807
+  {tcb_ingress:m_lbw_data[88]} 1807
+  {tcb_ingress:m_lbw_data[87]} 1807
+  {tcb_ingress:m_lbw_data[86]} 1807
+  {tcb_ingress:m_lbw_data[85]} 1807
+  {tcb_ingress:m_lbw_data[84]} 1807
+  {tcb_ingress:m_lbw_data[83]} 1807
+  {tcb_ingress:m_lbw_data[82]} 1807
+  {tcb_ingress:m_lbw_data[81]} 1807
+  {tcb_ingress:m_lbw_data[80]} 1807
+  {tcb_ingress:m_lbw_data[79]} 1807
+  {tcb_ingress:m_lbw_data[78]} 1807
+  {tcb_ingress:m_lbw_data[77]} 1807
+  {tcb_ingress:m_lbw_data[76]} 1807
+  {tcb_ingress:m_lbw_data[75]} 1807
+  {tcb_ingress:m_lbw_data[74]} 1807
+  {tcb_ingress:m_lbw_data[73]} 1807
+  {tcb_ingress:m_lbw_data[72]} 1807
+  {tcb_ingress:m_lbw_data[71]} 1807
+  {tcb_ingress:m_lbw_data[70]} 1807
+  {tcb_ingress:m_lbw_data[69]} 1807
+  {tcb_ingress:m_lbw_data[68]} 1807
+  {tcb_ingress:m_lbw_data[67]} 1807
+  {tcb_ingress:m_lbw_data[66]} 1807
+  {tcb_ingress:m_lbw_data[65]} 1807
+  {tcb_ingress:m_lbw_data[64]} 1807
+  {tcb_ingress:m_lbw_data[63]} 1807
+  {tcb_ingress:m_lbw_data[62]} 1807
+  {tcb_ingress:m_lbw_data[61]} 1807
+  {tcb_ingress:m_lbw_data[60]} 1807
+  {tcb_ingress:m_lbw_data[59]} 1807
+  {tcb_ingress:m_lbw_data[58]} 1807
+  {tcb_ingress:m_lbw_data[57]} 1807
+  {tcb_ingress:m_lbw_data[56]} 1807
+  {tcb_ingress:m_lbw_data[55]} 1807
+  {tcb_ingress:m_lbw_data[54]} 1807
+  {tcb_ingress:m_lbw_data[53]} 1807
+  {tcb_ingress:m_lbw_data[52]} 1807
+  {tcb_ingress:m_lbw_data[51]} 1807
+  {tcb_ingress:m_lbw_data[50]} 1807
+  {tcb_ingress:m_lbw_data[49]} 1807
+  {tcb_ingress:m_lbw_data[48]} 1807
+  {tcb_ingress:m_lbw_data[47]} 1807
+  {tcb_ingress:m_lbw_data[46]} 1807
+  {tcb_ingress:m_lbw_data[45]} 1807
+  {tcb_ingress:m_lbw_data[44]} 1807
+  {tcb_ingress:m_lbw_data[43]} 1807
+  {tcb_ingress:m_lbw_data[42]} 1807
+  {tcb_ingress:m_lbw_data[41]} 1807
+  {tcb_ingress:m_lbw_data[40]} 1807
+  {tcb_ingress:m_lbw_data[39]} 1807
+  {tcb_ingress:m_lbw_data[38]} 1807
+  {tcb_ingress:m_lbw_data[37]} 1807
+  {tcb_ingress:m_lbw_data[36]} 1807
+  {tcb_ingress:m_lbw_data[35]} 1807
+  {tcb_ingress:m_lbw_data[34]} 1807
+  {tcb_ingress:m_lbw_data[33]} 1807
+  {tcb_ingress:m_lbw_data[32]} 1807
+  {tcb_ingress:m_lbw_data[31]} 1807
+  {tcb_ingress:m_lbw_data[30]} 1807
+  {tcb_ingress:m_lbw_data[29]} 1807
+  {tcb_ingress:m_lbw_data[28]} 1807
+  {tcb_ingress:m_lbw_data[27]} 1807
+  {tcb_ingress:m_lbw_data[26]} 1807
+  {tcb_ingress:m_lbw_data[25]} 1807
+  {tcb_ingress:m_lbw_data[24]} 1807
+  {tcb_ingress:m_lbw_data[23]} 1807
+  {tcb_ingress:m_lbw_data[22]} 1807
+  {tcb_ingress:m_lbw_data[21]} 1807
+  {tcb_ingress:m_lbw_data[20]} 1807
+  {tcb_ingress:m_lbw_data[19]} 1807
+  {tcb_ingress:m_lbw_data[18]} 1807
+  {tcb_ingress:m_lbw_data[17]} 1807
+  {tcb_ingress:m_lbw_data[16]} 1807
+  {tcb_ingress:m_lbw_data[15]} 1807
+  {tcb_ingress:m_lbw_data[14]} 1807
+  {tcb_ingress:m_lbw_data[13]} 1807
+  {tcb_ingress:m_lbw_data[12]} 1807
+  {tcb_ingress:m_lbw_data[11]} 1807
+  {tcb_ingress:m_lbw_data[10]} 1807
+  {tcb_ingress:m_lbw_data[9]} 1807
+  {tcb_ingress:m_lbw_data[8]} 1807
+  {tcb_ingress:m_lbw_data[7]} 1807
+  {tcb_ingress:m_lbw_data[6]} 1807
+  {tcb_ingress:m_lbw_data[5]} 1807
+  {tcb_ingress:m_lbw_data[4]} 1807
+  {tcb_ingress:m_lbw_data[3]} 1807
+  {tcb_ingress:m_lbw_data[2]} 1807
+  {tcb_ingress:m_lbw_data[1]} 1807
+  {tcb_ingress:m_lbw_data[0]} 1807
+  {tcb_ingress:m_lbw_strb[63]} 1481
+  {tcb_ingress:m_lbw_strb[62]} 1485
+  {tcb_ingress:m_lbw_strb[61]} 1485
+  {tcb_ingress:m_lbw_strb[60]} 1485
+  {tcb_ingress:m_lbw_strb[59]} 1485
+  {tcb_ingress:m_lbw_strb[58]} 1485
+  {tcb_ingress:m_lbw_strb[57]} 1485
+  {tcb_ingress:m_lbw_strb[56]} 1485
+  {tcb_ingress:m_lbw_strb[55]} 1485
+  {tcb_ingress:m_lbw_strb[54]} 1485
+  {tcb_ingress:m_lbw_strb[53]} 1485
+  {tcb_ingress:m_lbw_strb[52]} 1505
+  {tcb_ingress:m_lbw_strb[51]} 1497
+  {tcb_ingress:m_lbw_strb[50]} 1485
+  {tcb_ingress:m_lbw_strb[49]} 1485
+  {tcb_ingress:m_lbw_strb[48]} 1504
+  {tcb_ingress:m_lbw_strb[47]} 1498
+  {tcb_ingress:m_lbw_strb[46]} 1485
+  {tcb_ingress:m_lbw_strb[45]} 1481
+  {tcb_ingress:m_lbw_strb[44]} 1485
+  {tcb_ingress:m_lbw_strb[43]} 1485
+  {tcb_ingress:m_lbw_strb[42]} 1485
+  {tcb_ingress:m_lbw_strb[41]} 1485
+  {tcb_ingress:m_lbw_strb[40]} 1485
+  {tcb_ingress:m_lbw_strb[39]} 1485
+  {tcb_ingress:m_lbw_strb[38]} 1485
+  {tcb_ingress:m_lbw_strb[37]} 1485
+  {tcb_ingress:m_lbw_strb[36]} 1485
+  {tcb_ingress:m_lbw_strb[35]} 1502
+  {tcb_ingress:m_lbw_strb[34]} 1485
+  {tcb_ingress:m_lbw_strb[33]} 1485
+  {tcb_ingress:m_lbw_strb[32]} 1481
+  {tcb_ingress:m_lbw_strb[31]} 1481
+  {tcb_ingress:m_lbw_strb[30]} 1485
+  {tcb_ingress:m_lbw_strb[29]} 1485
+  {tcb_ingress:m_lbw_strb[28]} 1485
+  {tcb_ingress:m_lbw_strb[27]} 1485
+  {tcb_ingress:m_lbw_strb[26]} 1485
+  {tcb_ingress:m_lbw_strb[25]} 1485
+  {tcb_ingress:m_lbw_strb[24]} 1502
+  {tcb_ingress:m_lbw_strb[23]} 1485
+  {tcb_ingress:m_lbw_strb[22]} 1485
+  {tcb_ingress:m_lbw_strb[21]} 1485
+  {tcb_ingress:m_lbw_strb[20]} 1485
+  {tcb_ingress:m_lbw_strb[19]} 1485
+  {tcb_ingress:m_lbw_strb[18]} 1485
+  {tcb_ingress:m_lbw_strb[17]} 1485
+  {tcb_ingress:m_lbw_strb[16]} 1505
+  {tcb_ingress:m_lbw_strb[15]} 1481
+  {tcb_ingress:m_lbw_strb[14]} 1485
+  {tcb_ingress:m_lbw_strb[13]} 1485
+  {tcb_ingress:m_lbw_strb[12]} 1485
+  {tcb_ingress:m_lbw_strb[11]} 1485
+  {tcb_ingress:m_lbw_strb[10]} 1485
+  {tcb_ingress:m_lbw_strb[9]} 1485
+  {tcb_ingress:m_lbw_strb[8]} 1502
+  {tcb_ingress:m_lbw_strb[7]} 1503
+  {tcb_ingress:m_lbw_strb[6]} 1485
+  {tcb_ingress:m_lbw_strb[5]} 1485
+  {tcb_ingress:m_lbw_strb[4]} 1481
+  {tcb_ingress:m_lbw_strb[3]} 1485
+  {tcb_ingress:m_lbw_strb[2]} 1491
+  {tcb_ingress:m_lbw_strb[1]} 1491
+  {tcb_ingress:m_lbw_strb[0]} 1487
+  tcb_ingress:s_retire_valid 548
+  {tcb_ingress:s_retire_tag[4]} 410
+  {tcb_ingress:s_retire_tag[3]} 439
+  {tcb_ingress:s_retire_tag[2]} 418
   {tcb_ingress:s_retire_tag[1]} 420
-  {tcb_ingress:s_retire_tag[0]} 424
-  tcb_ingress:s_retire_err 619
+  {tcb_ingress:s_retire_tag[0]} 431
+  tcb_ingress:s_retire_err 618
   tcb_ingress:m_err_valid 552
   {tcb_ingress:m_err_stream[5]} 1245
   {tcb_ingress:m_err_stream[4]} 1340
@@ -4842,670 +4430,670 @@ array set port_boundary {
   {tcb_ingress:m_err_id[1]} 1422
   {tcb_ingress:m_err_id[0]} 1422
   tcb_ingress:m_err_addr 1419
-  tcb_ingress:idle 1322
-  tcb_line_buffer:fill_free 761
+  tcb_ingress:idle 1294
+  tcb_line_buffer:fill_free 762
   {tcb_line_buffer:fill_mask_idx[4]} 889
   {tcb_line_buffer:fill_mask_idx[3]} 899
-  {tcb_line_buffer:fill_mask_idx[2]} 827
+  {tcb_line_buffer:fill_mask_idx[2]} 774
   {tcb_line_buffer:fill_mask_idx[1]} 865
   {tcb_line_buffer:fill_mask_idx[0]} 864
-  {tcb_line_buffer:fill_mask[63]} 1458
-  {tcb_line_buffer:fill_mask[62]} 1460
-  {tcb_line_buffer:fill_mask[61]} 1467
-  {tcb_line_buffer:fill_mask[60]} 1469
-  {tcb_line_buffer:fill_mask[59]} 1454
-  {tcb_line_buffer:fill_mask[58]} 1460
-  {tcb_line_buffer:fill_mask[57]} 1460
-  {tcb_line_buffer:fill_mask[56]} 1460
-  {tcb_line_buffer:fill_mask[55]} 1466
-  {tcb_line_buffer:fill_mask[54]} 1460
-  {tcb_line_buffer:fill_mask[53]} 1471
-  {tcb_line_buffer:fill_mask[52]} 1466
-  {tcb_line_buffer:fill_mask[51]} 1466
-  {tcb_line_buffer:fill_mask[50]} 1468
-  {tcb_line_buffer:fill_mask[49]} 1460
-  {tcb_line_buffer:fill_mask[48]} 1469
-  {tcb_line_buffer:fill_mask[47]} 1507
-  {tcb_line_buffer:fill_mask[46]} 1460
-  {tcb_line_buffer:fill_mask[45]} 1457
-  {tcb_line_buffer:fill_mask[44]} 1460
-  {tcb_line_buffer:fill_mask[43]} 1457
-  {tcb_line_buffer:fill_mask[42]} 1466
-  {tcb_line_buffer:fill_mask[41]} 1463
-  {tcb_line_buffer:fill_mask[40]} 1471
-  {tcb_line_buffer:fill_mask[39]} 1463
-  {tcb_line_buffer:fill_mask[38]} 1471
-  {tcb_line_buffer:fill_mask[37]} 1463
-  {tcb_line_buffer:fill_mask[36]} 1468
-  {tcb_line_buffer:fill_mask[35]} 1508
-  {tcb_line_buffer:fill_mask[34]} 1460
-  {tcb_line_buffer:fill_mask[33]} 1460
-  {tcb_line_buffer:fill_mask[32]} 1478
-  {tcb_line_buffer:fill_mask[31]} 1470
-  {tcb_line_buffer:fill_mask[30]} 1463
-  {tcb_line_buffer:fill_mask[29]} 1460
-  {tcb_line_buffer:fill_mask[28]} 1460
-  {tcb_line_buffer:fill_mask[27]} 1468
-  {tcb_line_buffer:fill_mask[26]} 1460
-  {tcb_line_buffer:fill_mask[25]} 1460
-  {tcb_line_buffer:fill_mask[24]} 1497
-  {tcb_line_buffer:fill_mask[23]} 1460
-  {tcb_line_buffer:fill_mask[22]} 1460
-  {tcb_line_buffer:fill_mask[21]} 1457
-  {tcb_line_buffer:fill_mask[20]} 1471
-  {tcb_line_buffer:fill_mask[19]} 1457
-  {tcb_line_buffer:fill_mask[18]} 1460
-  {tcb_line_buffer:fill_mask[17]} 1468
-  {tcb_line_buffer:fill_mask[16]} 1460
-  {tcb_line_buffer:fill_mask[15]} 1460
-  {tcb_line_buffer:fill_mask[14]} 1460
-  {tcb_line_buffer:fill_mask[13]} 1463
-  {tcb_line_buffer:fill_mask[12]} 1469
-  {tcb_line_buffer:fill_mask[11]} 1471
-  {tcb_line_buffer:fill_mask[10]} 1453
-  {tcb_line_buffer:fill_mask[9]} 1460
-  {tcb_line_buffer:fill_mask[8]} 1491
-  {tcb_line_buffer:fill_mask[7]} 1497
-  {tcb_line_buffer:fill_mask[6]} 1460
-  {tcb_line_buffer:fill_mask[5]} 1463
-  {tcb_line_buffer:fill_mask[4]} 1457
-  {tcb_line_buffer:fill_mask[3]} 1470
-  {tcb_line_buffer:fill_mask[2]} 1460
-  {tcb_line_buffer:fill_mask[1]} 1460
-  {tcb_line_buffer:fill_mask[0]} 1463
+  {tcb_line_buffer:fill_mask[63]} 1506
+  {tcb_line_buffer:fill_mask[62]} 1508
+  {tcb_line_buffer:fill_mask[61]} 1514
+  {tcb_line_buffer:fill_mask[60]} 1516
+  {tcb_line_buffer:fill_mask[59]} 1502
+  {tcb_line_buffer:fill_mask[58]} 1508
+  {tcb_line_buffer:fill_mask[57]} 1507
+  {tcb_line_buffer:fill_mask[56]} 1507
+  {tcb_line_buffer:fill_mask[55]} 1513
+  {tcb_line_buffer:fill_mask[54]} 1507
+  {tcb_line_buffer:fill_mask[53]} 1518
+  {tcb_line_buffer:fill_mask[52]} 1513
+  {tcb_line_buffer:fill_mask[51]} 1513
+  {tcb_line_buffer:fill_mask[50]} 1515
+  {tcb_line_buffer:fill_mask[49]} 1507
+  {tcb_line_buffer:fill_mask[48]} 1516
+  {tcb_line_buffer:fill_mask[47]} 1551
+  {tcb_line_buffer:fill_mask[46]} 1507
+  {tcb_line_buffer:fill_mask[45]} 1505
+  {tcb_line_buffer:fill_mask[44]} 1507
+  {tcb_line_buffer:fill_mask[43]} 1505
+  {tcb_line_buffer:fill_mask[42]} 1513
+  {tcb_line_buffer:fill_mask[41]} 1510
+  {tcb_line_buffer:fill_mask[40]} 1518
+  {tcb_line_buffer:fill_mask[39]} 1510
+  {tcb_line_buffer:fill_mask[38]} 1518
+  {tcb_line_buffer:fill_mask[37]} 1510
+  {tcb_line_buffer:fill_mask[36]} 1515
+  {tcb_line_buffer:fill_mask[35]} 1552
+  {tcb_line_buffer:fill_mask[34]} 1507
+  {tcb_line_buffer:fill_mask[33]} 1507
+  {tcb_line_buffer:fill_mask[32]} 1525
+  {tcb_line_buffer:fill_mask[31]} 1517
+  {tcb_line_buffer:fill_mask[30]} 1510
+  {tcb_line_buffer:fill_mask[29]} 1507
+  {tcb_line_buffer:fill_mask[28]} 1507
+  {tcb_line_buffer:fill_mask[27]} 1515
+  {tcb_line_buffer:fill_mask[26]} 1507
+  {tcb_line_buffer:fill_mask[25]} 1507
+  {tcb_line_buffer:fill_mask[24]} 1542
+  {tcb_line_buffer:fill_mask[23]} 1507
+  {tcb_line_buffer:fill_mask[22]} 1507
+  {tcb_line_buffer:fill_mask[21]} 1505
+  {tcb_line_buffer:fill_mask[20]} 1518
+  {tcb_line_buffer:fill_mask[19]} 1505
+  {tcb_line_buffer:fill_mask[18]} 1507
+  {tcb_line_buffer:fill_mask[17]} 1515
+  {tcb_line_buffer:fill_mask[16]} 1507
+  {tcb_line_buffer:fill_mask[15]} 1507
+  {tcb_line_buffer:fill_mask[14]} 1507
+  {tcb_line_buffer:fill_mask[13]} 1510
+  {tcb_line_buffer:fill_mask[12]} 1516
+  {tcb_line_buffer:fill_mask[11]} 1518
+  {tcb_line_buffer:fill_mask[10]} 1501
+  {tcb_line_buffer:fill_mask[9]} 1507
+  {tcb_line_buffer:fill_mask[8]} 1536
+  {tcb_line_buffer:fill_mask[7]} 1542
+  {tcb_line_buffer:fill_mask[6]} 1507
+  {tcb_line_buffer:fill_mask[5]} 1511
+  {tcb_line_buffer:fill_mask[4]} 1505
+  {tcb_line_buffer:fill_mask[3]} 1517
+  {tcb_line_buffer:fill_mask[2]} 1508
+  {tcb_line_buffer:fill_mask[1]} 1508
+  {tcb_line_buffer:fill_mask[0]} 1511
   tcb_line_buffer:m_rbeat_valid none
-  tcb_line_buffer:s_w_valid 1212
+  tcb_line_buffer:s_w_valid 1279
   tcb_line_buffer:s_w_ready 588
-  {tcb_line_buffer:s_w_slot[4]} 1405
-  {tcb_line_buffer:s_w_slot[3]} 1343
-  {tcb_line_buffer:s_w_slot[2]} 1340
-  {tcb_line_buffer:s_w_slot[1]} 1330
-  {tcb_line_buffer:s_w_slot[0]} 1340
-  {tcb_line_buffer:s_w_data[511]} 1786
-  {tcb_line_buffer:s_w_data[510]} 1786
-  {tcb_line_buffer:s_w_data[509]} 1786
-  {tcb_line_buffer:s_w_data[508]} 1786
-  {tcb_line_buffer:s_w_data[507]} 1786
-  {tcb_line_buffer:s_w_data[506]} 1786
-  {tcb_line_buffer:s_w_data[505]} 1786
-  {tcb_line_buffer:s_w_data[504]} 1786
-  {tcb_line_buffer:s_w_data[503]} 1820
-  {tcb_line_buffer:s_w_data[502]} 1786
-  {tcb_line_buffer:s_w_data[501]} 1786
-  {tcb_line_buffer:s_w_data[500]} 1786
-  {tcb_line_buffer:s_w_data[499]} 1786
-  {tcb_line_buffer:s_w_data[498]} 1820
-  {tcb_line_buffer:s_w_data[497]} 1786
-  {tcb_line_buffer:s_w_data[496]} 1820
-  {tcb_line_buffer:s_w_data[495]} 1786
-  {tcb_line_buffer:s_w_data[494]} 1786
-  {tcb_line_buffer:s_w_data[493]} 1786
-  {tcb_line_buffer:s_w_data[492]} 1820
-  {tcb_line_buffer:s_w_data[491]} 1786
-  {tcb_line_buffer:s_w_data[490]} 1786
-  {tcb_line_buffer:s_w_data[489]} 1820
-  {tcb_line_buffer:s_w_data[488]} 1786
-  {tcb_line_buffer:s_w_data[487]} 1820
-  {tcb_line_buffer:s_w_data[486]} 1786
-  {tcb_line_buffer:s_w_data[485]} 1786
-  {tcb_line_buffer:s_w_data[484]} 1786
-  {tcb_line_buffer:s_w_data[483]} 1786
-  {tcb_line_buffer:s_w_data[482]} 1786
-  {tcb_line_buffer:s_w_data[481]} 1786
-  {tcb_line_buffer:s_w_data[480]} 1786
-  {tcb_line_buffer:s_w_data[479]} 1786
-  {tcb_line_buffer:s_w_data[478]} 1750
-  {tcb_line_buffer:s_w_data[477]} 1820
-  {tcb_line_buffer:s_w_data[476]} 1786
-  {tcb_line_buffer:s_w_data[475]} 1786
-  {tcb_line_buffer:s_w_data[474]} 1786
-  {tcb_line_buffer:s_w_data[473]} 1786
-  {tcb_line_buffer:s_w_data[472]} 1786
-  {tcb_line_buffer:s_w_data[471]} 1820
-  {tcb_line_buffer:s_w_data[470]} 1786
-  {tcb_line_buffer:s_w_data[469]} 1786
-  {tcb_line_buffer:s_w_data[468]} 1786
-  {tcb_line_buffer:s_w_data[467]} 1820
-  {tcb_line_buffer:s_w_data[466]} 1786
-  {tcb_line_buffer:s_w_data[465]} 1786
-  {tcb_line_buffer:s_w_data[464]} 1786
-  {tcb_line_buffer:s_w_data[463]} 1786
-  {tcb_line_buffer:s_w_data[462]} 1786
-  {tcb_line_buffer:s_w_data[461]} 1786
-  {tcb_line_buffer:s_w_data[460]} 1786
-  {tcb_line_buffer:s_w_data[459]} 1786
-  {tcb_line_buffer:s_w_data[458]} 1786
-  {tcb_line_buffer:s_w_data[457]} 1786
-  {tcb_line_buffer:s_w_data[456]} 1786
-  {tcb_line_buffer:s_w_data[455]} 1786
-  {tcb_line_buffer:s_w_data[454]} 1786
-  {tcb_line_buffer:s_w_data[453]} 1786
-  {tcb_line_buffer:s_w_data[452]} 1786
-  {tcb_line_buffer:s_w_data[451]} 1786
-  {tcb_line_buffer:s_w_data[450]} 1786
-  {tcb_line_buffer:s_w_data[449]} 1786
-  {tcb_line_buffer:s_w_data[448]} 1786
-  {tcb_line_buffer:s_w_data[447]} 1786
-  {tcb_line_buffer:s_w_data[446]} 1786
-  {tcb_line_buffer:s_w_data[445]} 1786
-  {tcb_line_buffer:s_w_data[444]} 1786
-  {tcb_line_buffer:s_w_data[443]} 1786
-  {tcb_line_buffer:s_w_data[442]} 1786
-  {tcb_line_buffer:s_w_data[441]} 1786
-  {tcb_line_buffer:s_w_data[440]} 1786
-  {tcb_line_buffer:s_w_data[439]} 1786
-  {tcb_line_buffer:s_w_data[438]} 1786
-  {tcb_line_buffer:s_w_data[437]} 1786
-  {tcb_line_buffer:s_w_data[436]} 1786
-  {tcb_line_buffer:s_w_data[435]} 1786
-  {tcb_line_buffer:s_w_data[434]} 1786
-  {tcb_line_buffer:s_w_data[433]} 1786
-  {tcb_line_buffer:s_w_data[432]} 1786
-  {tcb_line_buffer:s_w_data[431]} 1786
-  {tcb_line_buffer:s_w_data[430]} 1786
-  {tcb_line_buffer:s_w_data[429]} 1786
-  {tcb_line_buffer:s_w_data[428]} 1786
-  {tcb_line_buffer:s_w_data[427]} 1786
-  {tcb_line_buffer:s_w_data[426]} 1786
-  {tcb_line_buffer:s_w_data[425]} 1786
-  {tcb_line_buffer:s_w_data[424]} 1786
-  {tcb_line_buffer:s_w_data[423]} 1786
-  {tcb_line_buffer:s_w_data[422]} 1786
-  {tcb_line_buffer:s_w_data[421]} 1786
-  {tcb_line_buffer:s_w_data[420]} 1786
-  {tcb_line_buffer:s_w_data[419]} 1786
-  {tcb_line_buffer:s_w_data[418]} 1786
-  {tcb_line_buffer:s_w_data[417]} 1786
-  {tcb_line_buffer:s_w_data[416]} 1786
-  {tcb_line_buffer:s_w_data[415]} 1786
-  {tcb_line_buffer:s_w_data[414]} 1786
-  {tcb_line_buffer:s_w_data[413]} 1786
-  {tcb_line_buffer:s_w_data[412]} 1786
-  {tcb_line_buffer:s_w_data[411]} 1786
-  {tcb_line_buffer:s_w_data[410]} 1786
-  {tcb_line_buffer:s_w_data[409]} 1786
-  {tcb_line_buffer:s_w_data[408]} 1786
-  {tcb_line_buffer:s_w_data[407]} 1786
-  {tcb_line_buffer:s_w_data[406]} 1786
-  {tcb_line_buffer:s_w_data[405]} 1786
-  {tcb_line_buffer:s_w_data[404]} 1786
-  {tcb_line_buffer:s_w_data[403]} 1786
-  {tcb_line_buffer:s_w_data[402]} 1786
-  {tcb_line_buffer:s_w_data[401]} 1786
-  {tcb_line_buffer:s_w_data[400]} 1786
-  {tcb_line_buffer:s_w_data[399]} 1786
-  {tcb_line_buffer:s_w_data[398]} 1786
-  {tcb_line_buffer:s_w_data[397]} 1786
-  {tcb_line_buffer:s_w_data[396]} 1786
-  {tcb_line_buffer:s_w_data[395]} 1786
-  {tcb_line_buffer:s_w_data[394]} 1786
-  {tcb_line_buffer:s_w_data[393]} 1786
-  {tcb_line_buffer:s_w_data[392]} 1786
-  {tcb_line_buffer:s_w_data[391]} 1786
-  {tcb_line_buffer:s_w_data[390]} 1786
-  {tcb_line_buffer:s_w_data[389]} 1786
-  {tcb_line_buffer:s_w_data[388]} 1786
-  {tcb_line_buffer:s_w_data[387]} 1786
-  {tcb_line_buffer:s_w_data[386]} 1786
-  {tcb_line_buffer:s_w_data[385]} 1786
-  {tcb_line_buffer:s_w_data[384]} 1786
-  {tcb_line_buffer:s_w_data[383]} 1786
-  {tcb_line_buffer:s_w_data[382]} 1786
-  {tcb_line_buffer:s_w_data[381]} 1786
-  {tcb_line_buffer:s_w_data[380]} 1786
-  {tcb_line_buffer:s_w_data[379]} 1786
-  {tcb_line_buffer:s_w_data[378]} 1786
-  {tcb_line_buffer:s_w_data[377]} 1786
-  {tcb_line_buffer:s_w_data[376]} 1786
-  {tcb_line_buffer:s_w_data[375]} 1786
-  {tcb_line_buffer:s_w_data[374]} 1786
-  {tcb_line_buffer:s_w_data[373]} 1786
-  {tcb_line_buffer:s_w_data[372]} 1786
-  {tcb_line_buffer:s_w_data[371]} 1786
-  {tcb_line_buffer:s_w_data[370]} 1786
-  {tcb_line_buffer:s_w_data[369]} 1786
-  {tcb_line_buffer:s_w_data[368]} 1786
-  {tcb_line_buffer:s_w_data[367]} 1786
-  {tcb_line_buffer:s_w_data[366]} 1786
-  {tcb_line_buffer:s_w_data[365]} 1786
-  {tcb_line_buffer:s_w_data[364]} 1786
-  {tcb_line_buffer:s_w_data[363]} 1786
-  {tcb_line_buffer:s_w_data[362]} 1786
-  {tcb_line_buffer:s_w_data[361]} 1786
-  {tcb_line_buffer:s_w_data[360]} 1786
-  {tcb_line_buffer:s_w_data[359]} 1786
-  {tcb_line_buffer:s_w_data[358]} 1786
-  {tcb_line_buffer:s_w_data[357]} 1786
-  {tcb_line_buffer:s_w_data[356]} 1786
-  {tcb_line_buffer:s_w_data[355]} 1786
-  {tcb_line_buffer:s_w_data[354]} 1786
-  {tcb_line_buffer:s_w_data[353]} 1786
-  {tcb_line_buffer:s_w_data[352]} 1786
-  {tcb_line_buffer:s_w_data[351]} 1786
-  {tcb_line_buffer:s_w_data[350]} 1786
-  {tcb_line_buffer:s_w_data[349]} 1786
-  {tcb_line_buffer:s_w_data[348]} 1786
-  {tcb_line_buffer:s_w_data[347]} 1786
-  {tcb_line_buffer:s_w_data[346]} 1786
-  {tcb_line_buffer:s_w_data[345]} 1786
-  {tcb_line_buffer:s_w_data[344]} 1786
-  {tcb_line_buffer:s_w_data[343]} 1786
-  {tcb_line_buffer:s_w_data[342]} 1786
-  {tcb_line_buffer:s_w_data[341]} 1786
-  {tcb_line_buffer:s_w_data[340]} 1786
-  {tcb_line_buffer:s_w_data[339]} 1786
-  {tcb_line_buffer:s_w_data[338]} 1786
-  {tcb_line_buffer:s_w_data[337]} 1786
-  {tcb_line_buffer:s_w_data[336]} 1786
-  {tcb_line_buffer:s_w_data[335]} 1786
-  {tcb_line_buffer:s_w_data[334]} 1786
-  {tcb_line_buffer:s_w_data[333]} 1786
-  {tcb_line_buffer:s_w_data[332]} 1786
-  {tcb_line_buffer:s_w_data[331]} 1786
-  {tcb_line_buffer:s_w_data[330]} 1786
-  {tcb_line_buffer:s_w_data[329]} 1786
-  {tcb_line_buffer:s_w_data[328]} 1786
-  {tcb_line_buffer:s_w_data[327]} 1786
-  {tcb_line_buffer:s_w_data[326]} 1786
-  {tcb_line_buffer:s_w_data[325]} 1786
-  {tcb_line_buffer:s_w_data[324]} 1786
-  {tcb_line_buffer:s_w_data[323]} 1786
-  {tcb_line_buffer:s_w_data[322]} 1786
-  {tcb_line_buffer:s_w_data[321]} 1786
-  {tcb_line_buffer:s_w_data[320]} 1786
-  {tcb_line_buffer:s_w_data[319]} 1786
-  {tcb_line_buffer:s_w_data[318]} 1786
-  {tcb_line_buffer:s_w_data[317]} 1786
-  {tcb_line_buffer:s_w_data[316]} 1786
-  {tcb_line_buffer:s_w_data[315]} 1786
-  {tcb_line_buffer:s_w_data[314]} 1786
-  {tcb_line_buffer:s_w_data[313]} 1786
-  {tcb_line_buffer:s_w_data[312]} 1786
-  {tcb_line_buffer:s_w_data[311]} 1786
-  {tcb_line_buffer:s_w_data[310]} 1786
-  {tcb_line_buffer:s_w_data[309]} 1786
-  {tcb_line_buffer:s_w_data[308]} 1786
-  {tcb_line_buffer:s_w_data[307]} 1786
-  {tcb_line_buffer:s_w_data[306]} 1786
-  {tcb_line_buffer:s_w_data[305]} 1786
-  {tcb_line_buffer:s_w_data[304]} 1786
-  {tcb_line_buffer:s_w_data[303]} 1786
-  {tcb_line_buffer:s_w_data[302]} 1786
-  {tcb_line_buffer:s_w_data[301]} 1786
-  {tcb_line_buffer:s_w_data[300]} 1786
-  {tcb_line_buffer:s_w_data[299]} 1786
-  {tcb_line_buffer:s_w_data[298]} 1786
-  {tcb_line_buffer:s_w_data[297]} 1786
-  {tcb_line_buffer:s_w_data[296]} 1786
-  {tcb_line_buffer:s_w_data[295]} 1786
-  {tcb_line_buffer:s_w_data[294]} 1786
-  {tcb_line_buffer:s_w_data[293]} 1786
-  {tcb_line_buffer:s_w_data[292]} 1786
-  {tcb_line_buffer:s_w_data[291]} 1786
-  {tcb_line_buffer:s_w_data[290]} 1786
-  {tcb_line_buffer:s_w_data[289]} 1786
-  {tcb_line_buffer:s_w_data[288]} 1786
-  {tcb_line_buffer:s_w_data[287]} 1786
-  {tcb_line_buffer:s_w_data[286]} 1786
-  {tcb_line_buffer:s_w_data[285]} 1786
-  {tcb_line_buffer:s_w_data[284]} 1786
-  {tcb_line_buffer:s_w_data[283]} 1786
-  {tcb_line_buffer:s_w_data[282]} 1786
-  {tcb_line_buffer:s_w_data[281]} 1786
-  {tcb_line_buffer:s_w_data[280]} 1786
-  {tcb_line_buffer:s_w_data[279]} 1786
-  {tcb_line_buffer:s_w_data[278]} 1786
-  {tcb_line_buffer:s_w_data[277]} 1786
-  {tcb_line_buffer:s_w_data[276]} 1786
-  {tcb_line_buffer:s_w_data[275]} 1786
-  {tcb_line_buffer:s_w_data[274]} 1786
-  {tcb_line_buffer:s_w_data[273]} 1786
-  {tcb_line_buffer:s_w_data[272]} 1786
-  {tcb_line_buffer:s_w_data[271]} 1786
-  {tcb_line_buffer:s_w_data[270]} 1786
-  {tcb_line_buffer:s_w_data[269]} 1786
-  {tcb_line_buffer:s_w_data[268]} 1786
-  {tcb_line_buffer:s_w_data[267]} 1786
-  {tcb_line_buffer:s_w_data[266]} 1786
-  {tcb_line_buffer:s_w_data[265]} 1786
-  {tcb_line_buffer:s_w_data[264]} 1786
-  {tcb_line_buffer:s_w_data[263]} 1786
-  {tcb_line_buffer:s_w_data[262]} 1786
-  {tcb_line_buffer:s_w_data[261]} 1786
-  {tcb_line_buffer:s_w_data[260]} 1786
-  {tcb_line_buffer:s_w_data[259]} 1786
-  {tcb_line_buffer:s_w_data[258]} 1786
-  {tcb_line_buffer:s_w_data[257]} 1786
-  {tcb_line_buffer:s_w_data[256]} 1786
-  {tcb_line_buffer:s_w_data[255]} 1786
-  {tcb_line_buffer:s_w_data[254]} 1786
-  {tcb_line_buffer:s_w_data[253]} 1786
-  {tcb_line_buffer:s_w_data[252]} 1786
-  {tcb_line_buffer:s_w_data[251]} 1786
-  {tcb_line_buffer:s_w_data[250]} 1786
-  {tcb_line_buffer:s_w_data[249]} 1786
-  {tcb_line_buffer:s_w_data[248]} 1786
-  {tcb_line_buffer:s_w_data[247]} 1786
-  {tcb_line_buffer:s_w_data[246]} 1786
-  {tcb_line_buffer:s_w_data[245]} 1786
-  {tcb_line_buffer:s_w_data[244]} 1786
-  {tcb_line_buffer:s_w_data[243]} 1786
-  {tcb_line_buffer:s_w_data[242]} 1786
-  {tcb_line_buffer:s_w_data[241]} 1786
-  {tcb_line_buffer:s_w_data[240]} 1786
-  {tcb_line_buffer:s_w_data[239]} 1786
-  {tcb_line_buffer:s_w_data[238]} 1786
-  {tcb_line_buffer:s_w_data[237]} 1786
-  {tcb_line_buffer:s_w_data[236]} 1786
-  {tcb_line_buffer:s_w_data[235]} 1786
-  {tcb_line_buffer:s_w_data[234]} 1786
-  {tcb_line_buffer:s_w_data[233]} 1786
-  {tcb_line_buffer:s_w_data[232]} 1786
-  {tcb_line_buffer:s_w_data[231]} 1786
-  {tcb_line_buffer:s_w_data[230]} 1786
-  {tcb_line_buffer:s_w_data[229]} 1786
-  {tcb_line_buffer:s_w_data[228]} 1786
-  {tcb_line_buffer:s_w_data[227]} 1786
-  {tcb_line_buffer:s_w_data[226]} 1786
-  {tcb_line_buffer:s_w_data[225]} 1786
-  {tcb_line_buffer:s_w_data[224]} 1786
-  {tcb_line_buffer:s_w_data[223]} 1786
-  {tcb_line_buffer:s_w_data[222]} 1786
-  {tcb_line_buffer:s_w_data[221]} 1786
-  {tcb_line_buffer:s_w_data[220]} 1786
-  {tcb_line_buffer:s_w_data[219]} 1786
-  {tcb_line_buffer:s_w_data[218]} 1786
-  {tcb_line_buffer:s_w_data[217]} 1786
-  {tcb_line_buffer:s_w_data[216]} 1786
-  {tcb_line_buffer:s_w_data[215]} 1786
-  {tcb_line_buffer:s_w_data[214]} 1786
-  {tcb_line_buffer:s_w_data[213]} 1786
-  {tcb_line_buffer:s_w_data[212]} 1786
-  {tcb_line_buffer:s_w_data[211]} 1786
-  {tcb_line_buffer:s_w_data[210]} 1786
-  {tcb_line_buffer:s_w_data[209]} 1786
-  {tcb_line_buffer:s_w_data[208]} 1786
-  {tcb_line_buffer:s_w_data[207]} 1786
-  {tcb_line_buffer:s_w_data[206]} 1786
-  {tcb_line_buffer:s_w_data[205]} 1786
-  {tcb_line_buffer:s_w_data[204]} 1786
-  {tcb_line_buffer:s_w_data[203]} 1786
-  {tcb_line_buffer:s_w_data[202]} 1786
-  {tcb_line_buffer:s_w_data[201]} 1786
-  {tcb_line_buffer:s_w_data[200]} 1786
-  {tcb_line_buffer:s_w_data[199]} 1786
-  {tcb_line_buffer:s_w_data[198]} 1786
-  {tcb_line_buffer:s_w_data[197]} 1786
-  {tcb_line_buffer:s_w_data[196]} 1786
-  {tcb_line_buffer:s_w_data[195]} 1786
-  {tcb_line_buffer:s_w_data[194]} 1786
-  {tcb_line_buffer:s_w_data[193]} 1786
-  {tcb_line_buffer:s_w_data[192]} 1786
-  {tcb_line_buffer:s_w_data[191]} 1786
-  {tcb_line_buffer:s_w_data[190]} 1786
-  {tcb_line_buffer:s_w_data[189]} 1786
-  {tcb_line_buffer:s_w_data[188]} 1786
-  {tcb_line_buffer:s_w_data[187]} 1786
-  {tcb_line_buffer:s_w_data[186]} 1786
-  {tcb_line_buffer:s_w_data[185]} 1786
-  {tcb_line_buffer:s_w_data[184]} 1786
-  {tcb_line_buffer:s_w_data[183]} 1786
-  {tcb_line_buffer:s_w_data[182]} 1786
-  {tcb_line_buffer:s_w_data[181]} 1786
-  {tcb_line_buffer:s_w_data[180]} 1786
-  {tcb_line_buffer:s_w_data[179]} 1786
-  {tcb_line_buffer:s_w_data[178]} 1786
-  {tcb_line_buffer:s_w_data[177]} 1786
-  {tcb_line_buffer:s_w_data[176]} 1786
-  {tcb_line_buffer:s_w_data[175]} 1786
-  {tcb_line_buffer:s_w_data[174]} 1786
-  {tcb_line_buffer:s_w_data[173]} 1786
-  {tcb_line_buffer:s_w_data[172]} 1786
-  {tcb_line_buffer:s_w_data[171]} 1786
-  {tcb_line_buffer:s_w_data[170]} 1786
-  {tcb_line_buffer:s_w_data[169]} 1786
-  {tcb_line_buffer:s_w_data[168]} 1786
-  {tcb_line_buffer:s_w_data[167]} 1786
-  {tcb_line_buffer:s_w_data[166]} 1786
-  {tcb_line_buffer:s_w_data[165]} 1786
-  {tcb_line_buffer:s_w_data[164]} 1786
-  {tcb_line_buffer:s_w_data[163]} 1786
-  {tcb_line_buffer:s_w_data[162]} 1786
-  {tcb_line_buffer:s_w_data[161]} 1786
-  {tcb_line_buffer:s_w_data[160]} 1786
-  {tcb_line_buffer:s_w_data[159]} 1786
-  {tcb_line_buffer:s_w_data[158]} 1786
-  {tcb_line_buffer:s_w_data[157]} 1786
-  {tcb_line_buffer:s_w_data[156]} 1786
-  {tcb_line_buffer:s_w_data[155]} 1786
-  {tcb_line_buffer:s_w_data[154]} 1786
-  {tcb_line_buffer:s_w_data[153]} 1786
-  {tcb_line_buffer:s_w_data[152]} 1786
-  {tcb_line_buffer:s_w_data[151]} 1786
-  {tcb_line_buffer:s_w_data[150]} 1786
-  {tcb_line_buffer:s_w_data[149]} 1786
-  {tcb_line_buffer:s_w_data[148]} 1786
-  {tcb_line_buffer:s_w_data[147]} 1786
-  {tcb_line_buffer:s_w_data[146]} 1786
-  {tcb_line_buffer:s_w_data[145]} 1786
-  {tcb_line_buffer:s_w_data[144]} 1786
-  {tcb_line_buffer:s_w_data[143]} 1786
-  {tcb_line_buffer:s_w_data[142]} 1786
-  {tcb_line_buffer:s_w_data[141]} 1786
-  {tcb_line_buffer:s_w_data[140]} 1786
-  {tcb_line_buffer:s_w_data[139]} 1786
-  {tcb_line_buffer:s_w_data[138]} 1786
-  {tcb_line_buffer:s_w_data[137]} 1786
-  {tcb_line_buffer:s_w_data[136]} 1786
-  {tcb_line_buffer:s_w_data[135]} 1786
-  {tcb_line_buffer:s_w_data[134]} 1786
-  {tcb_line_buffer:s_w_data[133]} 1786
-  {tcb_line_buffer:s_w_data[132]} 1786
-  {tcb_line_buffer:s_w_data[131]} 1786
-  {tcb_line_buffer:s_w_data[130]} 1786
-  {tcb_line_buffer:s_w_data[129]} 1786
-  {tcb_line_buffer:s_w_data[128]} 1786
-  {tcb_line_buffer:s_w_data[127]} 1786
-  {tcb_line_buffer:s_w_data[126]} 1786
-  {tcb_line_buffer:s_w_data[125]} 1786
-  {tcb_line_buffer:s_w_data[124]} 1786
-  {tcb_line_buffer:s_w_data[123]} 1786
-  {tcb_line_buffer:s_w_data[122]} 1786
-  {tcb_line_buffer:s_w_data[121]} 1786
-  {tcb_line_buffer:s_w_data[120]} 1786
-  {tcb_line_buffer:s_w_data[119]} 1786
-  {tcb_line_buffer:s_w_data[118]} 1786
-  {tcb_line_buffer:s_w_data[117]} 1786
-  {tcb_line_buffer:s_w_data[116]} 1786
-  {tcb_line_buffer:s_w_data[115]} 1786
-  {tcb_line_buffer:s_w_data[114]} 1786
-  {tcb_line_buffer:s_w_data[113]} 1786
-  {tcb_line_buffer:s_w_data[112]} 1786
-  {tcb_line_buffer:s_w_data[111]} 1786
-  {tcb_line_buffer:s_w_data[110]} 1786
-  {tcb_line_buffer:s_w_data[109]} 1786
-  {tcb_line_buffer:s_w_data[108]} 1786
-  {tcb_line_buffer:s_w_data[107]} 1786
-  {tcb_line_buffer:s_w_data[106]} 1786
-  {tcb_line_buffer:s_w_data[105]} 1786
-  {tcb_line_buffer:s_w_data[104]} 1786
-  {tcb_line_buffer:s_w_data[103]} 1786
-  {tcb_line_buffer:s_w_data[102]} 1786
-  {tcb_line_buffer:s_w_data[101]} 1786
-  {tcb_line_buffer:s_w_data[100]} 1786
-  {tcb_line_buffer:s_w_data[99]} 1786
-  {tcb_line_buffer:s_w_data[98]} 1786
-  {tcb_line_buffer:s_w_data[97]} 1786
-  {tcb_line_buffer:s_w_data[96]} 1786
-  {tcb_line_buffer:s_w_data[95]} 1786
-  {tcb_line_buffer:s_w_data[94]} 1786
-  {tcb_line_buffer:s_w_data[93]} 1786
-  {tcb_line_buffer:s_w_data[92]} 1786
-  {tcb_line_buffer:s_w_data[91]} 1786
-  {tcb_line_buffer:s_w_data[90]} 1786
-  {tcb_line_buffer:s_w_data[89]} 1786
-  {tcb_line_buffer:s_w_data[88]} 1786
-  {tcb_line_buffer:s_w_data[87]} 1786
-  {tcb_line_buffer:s_w_data[86]} 1786
-  {tcb_line_buffer:s_w_data[85]} 1786
-  {tcb_line_buffer:s_w_data[84]} 1786
-  {tcb_line_buffer:s_w_data[83]} 1786
-  {tcb_line_buffer:s_w_data[82]} 1786
-  {tcb_line_buffer:s_w_data[81]} 1786
-  {tcb_line_buffer:s_w_data[80]} 1786
-  {tcb_line_buffer:s_w_data[79]} 1786
-  {tcb_line_buffer:s_w_data[78]} 1786
-  {tcb_line_buffer:s_w_data[77]} 1786
-  {tcb_line_buffer:s_w_data[76]} 1786
-  {tcb_line_buffer:s_w_data[75]} 1786
-  {tcb_line_buffer:s_w_data[74]} 1786
-  {tcb_line_buffer:s_w_data[73]} 1786
-  {tcb_line_buffer:s_w_data[72]} 1786
-  {tcb_line_buffer:s_w_data[71]} 1786
-  {tcb_line_buffer:s_w_data[70]} 1786
-  {tcb_line_buffer:s_w_data[69]} 1786
-  {tcb_line_buffer:s_w_data[68]} 1786
-  {tcb_line_buffer:s_w_data[67]} 1786
-  {tcb_line_buffer:s_w_data[66]} 1786
-  {tcb_line_buffer:s_w_data[65]} 1786
-  {tcb_line_buffer:s_w_data[64]} 1786
-  {tcb_line_buffer:s_w_data[63]} 1786
-  {tcb_line_buffer:s_w_data[62]} 1786
-  {tcb_line_buffer:s_w_data[61]} 1786
-  {tcb_line_buffer:s_w_data[60]} 1786
-  {tcb_line_buffer:s_w_data[59]} 1786
-  {tcb_line_buffer:s_w_data[58]} 1786
-  {tcb_line_buffer:s_w_data[57]} 1786
-  {tcb_line_buffer:s_w_data[56]} 1786
-  {tcb_line_buffer:s_w_data[55]} 1786
-  {tcb_line_buffer:s_w_data[54]} 1786
-  {tcb_line_buffer:s_w_data[53]} 1786
-  {tcb_line_buffer:s_w_data[52]} 1786
-  {tcb_line_buffer:s_w_data[51]} 1786
-  {tcb_line_buffer:s_w_data[50]} 1786
-  {tcb_line_buffer:s_w_data[49]} 1786
-  {tcb_line_buffer:s_w_data[48]} 1786
-  {tcb_line_buffer:s_w_data[47]} 1786
-  {tcb_line_buffer:s_w_data[46]} 1786
-  {tcb_line_buffer:s_w_data[45]} 1786
-  {tcb_line_buffer:s_w_data[44]} 1786
-  {tcb_line_buffer:s_w_data[43]} 1786
-  {tcb_line_buffer:s_w_data[42]} 1786
-  {tcb_line_buffer:s_w_data[41]} 1786
-  {tcb_line_buffer:s_w_data[40]} 1786
-  {tcb_line_buffer:s_w_data[39]} 1786
-  {tcb_line_buffer:s_w_data[38]} 1786
-  {tcb_line_buffer:s_w_data[37]} 1786
-  {tcb_line_buffer:s_w_data[36]} 1786
-  {tcb_line_buffer:s_w_data[35]} 1786
-  {tcb_line_buffer:s_w_data[34]} 1786
-  {tcb_line_buffer:s_w_data[33]} 1786
-  {tcb_line_buffer:s_w_data[32]} 1786
-  {tcb_line_buffer:s_w_data[31]} 1786
-  {tcb_line_buffer:s_w_data[30]} 1786
-  {tcb_line_buffer:s_w_data[29]} 1786
-  {tcb_line_buffer:s_w_data[28]} 1786
-  {tcb_line_buffer:s_w_data[27]} 1786
-  {tcb_line_buffer:s_w_data[26]} 1786
-  {tcb_line_buffer:s_w_data[25]} 1786
-  {tcb_line_buffer:s_w_data[24]} 1786
-  {tcb_line_buffer:s_w_data[23]} 1786
-  {tcb_line_buffer:s_w_data[22]} 1786
-  {tcb_line_buffer:s_w_data[21]} 1786
-  {tcb_line_buffer:s_w_data[20]} 1786
-  {tcb_line_buffer:s_w_data[19]} 1786
-  {tcb_line_buffer:s_w_data[18]} 1786
-  {tcb_line_buffer:s_w_data[17]} 1786
-  {tcb_line_buffer:s_w_data[16]} 1786
-  {tcb_line_buffer:s_w_data[15]} 1786
-  {tcb_line_buffer:s_w_data[14]} 1786
-  {tcb_line_buffer:s_w_data[13]} 1786
-  {tcb_line_buffer:s_w_data[12]} 1786
-  {tcb_line_buffer:s_w_data[11]} 1786
-  {tcb_line_buffer:s_w_data[10]} 1786
-  {tcb_line_buffer:s_w_data[9]} 1786
-  {tcb_line_buffer:s_w_data[8]} 1786
-  {tcb_line_buffer:s_w_data[7]} 1786
-  {tcb_line_buffer:s_w_data[6]} 1786
-  {tcb_line_buffer:s_w_data[5]} 1786
-  {tcb_line_buffer:s_w_data[4]} 1786
-  {tcb_line_buffer:s_w_data[3]} 1786
-  {tcb_line_buffer:s_w_data[2]} 1786
-  {tcb_line_buffer:s_w_data[1]} 1786
-  {tcb_line_buffer:s_w_data[0]} 1786
-  {tcb_line_buffer:s_w_strb[63]} 1428
-  {tcb_line_buffer:s_w_strb[62]} 1437
-  {tcb_line_buffer:s_w_strb[61]} 1437
-  {tcb_line_buffer:s_w_strb[60]} 1450
-  {tcb_line_buffer:s_w_strb[59]} 1437
-  {tcb_line_buffer:s_w_strb[58]} 1437
-  {tcb_line_buffer:s_w_strb[57]} 1437
-  {tcb_line_buffer:s_w_strb[56]} 1437
-  {tcb_line_buffer:s_w_strb[55]} 1437
-  {tcb_line_buffer:s_w_strb[54]} 1432
-  {tcb_line_buffer:s_w_strb[53]} 1450
-  {tcb_line_buffer:s_w_strb[52]} 1437
-  {tcb_line_buffer:s_w_strb[51]} 1450
-  {tcb_line_buffer:s_w_strb[50]} 1437
-  {tcb_line_buffer:s_w_strb[49]} 1437
-  {tcb_line_buffer:s_w_strb[48]} 1457
-  {tcb_line_buffer:s_w_strb[47]} 1450
-  {tcb_line_buffer:s_w_strb[46]} 1437
-  {tcb_line_buffer:s_w_strb[45]} 1432
-  {tcb_line_buffer:s_w_strb[44]} 1437
-  {tcb_line_buffer:s_w_strb[43]} 1437
-  {tcb_line_buffer:s_w_strb[42]} 1437
-  {tcb_line_buffer:s_w_strb[41]} 1437
-  {tcb_line_buffer:s_w_strb[40]} 1437
-  {tcb_line_buffer:s_w_strb[39]} 1437
-  {tcb_line_buffer:s_w_strb[38]} 1437
-  {tcb_line_buffer:s_w_strb[37]} 1437
-  {tcb_line_buffer:s_w_strb[36]} 1437
-  {tcb_line_buffer:s_w_strb[35]} 1455
-  {tcb_line_buffer:s_w_strb[34]} 1437
-  {tcb_line_buffer:s_w_strb[33]} 1437
-  {tcb_line_buffer:s_w_strb[32]} 1432
-  {tcb_line_buffer:s_w_strb[31]} 1432
-  {tcb_line_buffer:s_w_strb[30]} 1437
-  {tcb_line_buffer:s_w_strb[29]} 1437
-  {tcb_line_buffer:s_w_strb[28]} 1437
-  {tcb_line_buffer:s_w_strb[27]} 1437
-  {tcb_line_buffer:s_w_strb[26]} 1437
-  {tcb_line_buffer:s_w_strb[25]} 1437
-  {tcb_line_buffer:s_w_strb[24]} 1463
-  {tcb_line_buffer:s_w_strb[23]} 1437
-  {tcb_line_buffer:s_w_strb[22]} 1437
-  {tcb_line_buffer:s_w_strb[21]} 1437
-  {tcb_line_buffer:s_w_strb[20]} 1437
-  {tcb_line_buffer:s_w_strb[19]} 1450
-  {tcb_line_buffer:s_w_strb[18]} 1437
-  {tcb_line_buffer:s_w_strb[17]} 1437
-  {tcb_line_buffer:s_w_strb[16]} 1458
-  {tcb_line_buffer:s_w_strb[15]} 1432
-  {tcb_line_buffer:s_w_strb[14]} 1437
-  {tcb_line_buffer:s_w_strb[13]} 1437
-  {tcb_line_buffer:s_w_strb[12]} 1437
-  {tcb_line_buffer:s_w_strb[11]} 1437
-  {tcb_line_buffer:s_w_strb[10]} 1437
-  {tcb_line_buffer:s_w_strb[9]} 1437
-  {tcb_line_buffer:s_w_strb[8]} 1455
-  {tcb_line_buffer:s_w_strb[7]} 1456
-  {tcb_line_buffer:s_w_strb[6]} 1437
-  {tcb_line_buffer:s_w_strb[5]} 1437
-  {tcb_line_buffer:s_w_strb[4]} 1432
-  {tcb_line_buffer:s_w_strb[3]} 1437
-  {tcb_line_buffer:s_w_strb[2]} 1437
-  {tcb_line_buffer:s_w_strb[1]} 1443
-  {tcb_line_buffer:s_w_strb[0]} 1439
-  tcb_line_buffer:s_fill_valid 608
-  {tcb_line_buffer:s_fill_txn[7]} 671
+  {tcb_line_buffer:s_w_slot[4]} 1415
+  {tcb_line_buffer:s_w_slot[3]} 1340
+  {tcb_line_buffer:s_w_slot[2]} 1322
+  {tcb_line_buffer:s_w_slot[1]} 1322
+  {tcb_line_buffer:s_w_slot[0]} 1351
+  {tcb_line_buffer:s_w_data[511]} 1808
+  {tcb_line_buffer:s_w_data[510]} 1808
+  {tcb_line_buffer:s_w_data[509]} 1808
+  {tcb_line_buffer:s_w_data[508]} 1808
+  {tcb_line_buffer:s_w_data[507]} 1808
+  {tcb_line_buffer:s_w_data[506]} 1808
+  {tcb_line_buffer:s_w_data[505]} 1808
+  {tcb_line_buffer:s_w_data[504]} 1808
+  {tcb_line_buffer:s_w_data[503]} 1840
+  {tcb_line_buffer:s_w_data[502]} 1808
+  {tcb_line_buffer:s_w_data[501]} 1808
+  {tcb_line_buffer:s_w_data[500]} 1808
+  {tcb_line_buffer:s_w_data[499]} 1808
+  {tcb_line_buffer:s_w_data[498]} 1840
+  {tcb_line_buffer:s_w_data[497]} 1808
+  {tcb_line_buffer:s_w_data[496]} 1840
+  {tcb_line_buffer:s_w_data[495]} 1808
+  {tcb_line_buffer:s_w_data[494]} 1808
+  {tcb_line_buffer:s_w_data[493]} 1808
+  {tcb_line_buffer:s_w_data[492]} 1840
+  {tcb_line_buffer:s_w_data[491]} 1808
+  {tcb_line_buffer:s_w_data[490]} 1808
+  {tcb_line_buffer:s_w_data[489]} 1840
+  {tcb_line_buffer:s_w_data[488]} 1808
+  {tcb_line_buffer:s_w_data[487]} 1840
+  {tcb_line_buffer:s_w_data[486]} 1808
+  {tcb_line_buffer:s_w_data[485]} 1808
+  {tcb_line_buffer:s_w_data[484]} 1808
+  {tcb_line_buffer:s_w_data[483]} 1808
+  {tcb_line_buffer:s_w_data[482]} 1808
+  {tcb_line_buffer:s_w_data[481]} 1808
+  {tcb_line_buffer:s_w_data[480]} 1808
+  {tcb_line_buffer:s_w_data[479]} 1808
+  {tcb_line_buffer:s_w_data[478]} 1775
+  {tcb_line_buffer:s_w_data[477]} 1840
+  {tcb_line_buffer:s_w_data[476]} 1808
+  {tcb_line_buffer:s_w_data[475]} 1808
+  {tcb_line_buffer:s_w_data[474]} 1808
+  {tcb_line_buffer:s_w_data[473]} 1808
+  {tcb_line_buffer:s_w_data[472]} 1808
+  {tcb_line_buffer:s_w_data[471]} 1840
+  {tcb_line_buffer:s_w_data[470]} 1808
+  {tcb_line_buffer:s_w_data[469]} 1808
+  {tcb_line_buffer:s_w_data[468]} 1808
+  {tcb_line_buffer:s_w_data[467]} 1840
+  {tcb_line_buffer:s_w_data[466]} 1808
+  {tcb_line_buffer:s_w_data[465]} 1808
+  {tcb_line_buffer:s_w_data[464]} 1808
+  {tcb_line_buffer:s_w_data[463]} 1808
+  {tcb_line_buffer:s_w_data[462]} 1808
+  {tcb_line_buffer:s_w_data[461]} 1808
+  {tcb_line_buffer:s_w_data[460]} 1808
+  {tcb_line_buffer:s_w_data[459]} 1808
+  {tcb_line_buffer:s_w_data[458]} 1808
+  {tcb_line_buffer:s_w_data[457]} 1808
+  {tcb_line_buffer:s_w_data[456]} 1808
+  {tcb_line_buffer:s_w_data[455]} 1808
+  {tcb_line_buffer:s_w_data[454]} 1808
+  {tcb_line_buffer:s_w_data[453]} 1808
+  {tcb_line_buffer:s_w_data[452]} 1808
+  {tcb_line_buffer:s_w_data[451]} 1808
+  {tcb_line_buffer:s_w_data[450]} 1808
+  {tcb_line_buffer:s_w_data[449]} 1808
+  {tcb_line_buffer:s_w_data[448]} 1808
+  {tcb_line_buffer:s_w_data[447]} 1808
+  {tcb_line_buffer:s_w_data[446]} 1808
+  {tcb_line_buffer:s_w_data[445]} 1808
+  {tcb_line_buffer:s_w_data[444]} 1808
+  {tcb_line_buffer:s_w_data[443]} 1808
+  {tcb_line_buffer:s_w_data[442]} 1808
+  {tcb_line_buffer:s_w_data[441]} 1808
+  {tcb_line_buffer:s_w_data[440]} 1808
+  {tcb_line_buffer:s_w_data[439]} 1808
+  {tcb_line_buffer:s_w_data[438]} 1808
+  {tcb_line_buffer:s_w_data[437]} 1808
+  {tcb_line_buffer:s_w_data[436]} 1808
+  {tcb_line_buffer:s_w_data[435]} 1808
+  {tcb_line_buffer:s_w_data[434]} 1808
+  {tcb_line_buffer:s_w_data[433]} 1808
+  {tcb_line_buffer:s_w_data[432]} 1808
+  {tcb_line_buffer:s_w_data[431]} 1808
+  {tcb_line_buffer:s_w_data[430]} 1808
+  {tcb_line_buffer:s_w_data[429]} 1808
+  {tcb_line_buffer:s_w_data[428]} 1808
+  {tcb_line_buffer:s_w_data[427]} 1808
+  {tcb_line_buffer:s_w_data[426]} 1808
+  {tcb_line_buffer:s_w_data[425]} 1808
+  {tcb_line_buffer:s_w_data[424]} 1808
+  {tcb_line_buffer:s_w_data[423]} 1808
+  {tcb_line_buffer:s_w_data[422]} 1808
+  {tcb_line_buffer:s_w_data[421]} 1808
+  {tcb_line_buffer:s_w_data[420]} 1808
+  {tcb_line_buffer:s_w_data[419]} 1808
+  {tcb_line_buffer:s_w_data[418]} 1808
+  {tcb_line_buffer:s_w_data[417]} 1808
+  {tcb_line_buffer:s_w_data[416]} 1808
+  {tcb_line_buffer:s_w_data[415]} 1808
+  {tcb_line_buffer:s_w_data[414]} 1808
+  {tcb_line_buffer:s_w_data[413]} 1808
+  {tcb_line_buffer:s_w_data[412]} 1808
+  {tcb_line_buffer:s_w_data[411]} 1808
+  {tcb_line_buffer:s_w_data[410]} 1808
+  {tcb_line_buffer:s_w_data[409]} 1808
+  {tcb_line_buffer:s_w_data[408]} 1808
+  {tcb_line_buffer:s_w_data[407]} 1808
+  {tcb_line_buffer:s_w_data[406]} 1808
+  {tcb_line_buffer:s_w_data[405]} 1808
+  {tcb_line_buffer:s_w_data[404]} 1808
+  {tcb_line_buffer:s_w_data[403]} 1808
+  {tcb_line_buffer:s_w_data[402]} 1808
+  {tcb_line_buffer:s_w_data[401]} 1808
+  {tcb_line_buffer:s_w_data[400]} 1808
+  {tcb_line_buffer:s_w_data[399]} 1808
+  {tcb_line_buffer:s_w_data[398]} 1808
+  {tcb_line_buffer:s_w_data[397]} 1808
+  {tcb_line_buffer:s_w_data[396]} 1808
+  {tcb_line_buffer:s_w_data[395]} 1808
+  {tcb_line_buffer:s_w_data[394]} 1808
+  {tcb_line_buffer:s_w_data[393]} 1808
+  {tcb_line_buffer:s_w_data[392]} 1808
+  {tcb_line_buffer:s_w_data[391]} 1808
+  {tcb_line_buffer:s_w_data[390]} 1808
+  {tcb_line_buffer:s_w_data[389]} 1808
+  {tcb_line_buffer:s_w_data[388]} 1808
+  {tcb_line_buffer:s_w_data[387]} 1808
+  {tcb_line_buffer:s_w_data[386]} 1808
+  {tcb_line_buffer:s_w_data[385]} 1808
+  {tcb_line_buffer:s_w_data[384]} 1808
+  {tcb_line_buffer:s_w_data[383]} 1808
+  {tcb_line_buffer:s_w_data[382]} 1808
+  {tcb_line_buffer:s_w_data[381]} 1808
+  {tcb_line_buffer:s_w_data[380]} 1808
+  {tcb_line_buffer:s_w_data[379]} 1808
+  {tcb_line_buffer:s_w_data[378]} 1808
+  {tcb_line_buffer:s_w_data[377]} 1808
+  {tcb_line_buffer:s_w_data[376]} 1808
+  {tcb_line_buffer:s_w_data[375]} 1808
+  {tcb_line_buffer:s_w_data[374]} 1808
+  {tcb_line_buffer:s_w_data[373]} 1808
+  {tcb_line_buffer:s_w_data[372]} 1808
+  {tcb_line_buffer:s_w_data[371]} 1808
+  {tcb_line_buffer:s_w_data[370]} 1808
+  {tcb_line_buffer:s_w_data[369]} 1808
+  {tcb_line_buffer:s_w_data[368]} 1808
+  {tcb_line_buffer:s_w_data[367]} 1808
+  {tcb_line_buffer:s_w_data[366]} 1808
+  {tcb_line_buffer:s_w_data[365]} 1808
+  {tcb_line_buffer:s_w_data[364]} 1808
+  {tcb_line_buffer:s_w_data[363]} 1808
+  {tcb_line_buffer:s_w_data[362]} 1808
+  {tcb_line_buffer:s_w_data[361]} 1808
+  {tcb_line_buffer:s_w_data[360]} 1808
+  {tcb_line_buffer:s_w_data[359]} 1808
+  {tcb_line_buffer:s_w_data[358]} 1808
+  {tcb_line_buffer:s_w_data[357]} 1808
+  {tcb_line_buffer:s_w_data[356]} 1808
+  {tcb_line_buffer:s_w_data[355]} 1808
+  {tcb_line_buffer:s_w_data[354]} 1808
+  {tcb_line_buffer:s_w_data[353]} 1808
+  {tcb_line_buffer:s_w_data[352]} 1808
+  {tcb_line_buffer:s_w_data[351]} 1808
+  {tcb_line_buffer:s_w_data[350]} 1808
+  {tcb_line_buffer:s_w_data[349]} 1808
+  {tcb_line_buffer:s_w_data[348]} 1808
+  {tcb_line_buffer:s_w_data[347]} 1808
+  {tcb_line_buffer:s_w_data[346]} 1808
+  {tcb_line_buffer:s_w_data[345]} 1808
+  {tcb_line_buffer:s_w_data[344]} 1808
+  {tcb_line_buffer:s_w_data[343]} 1808
+  {tcb_line_buffer:s_w_data[342]} 1808
+  {tcb_line_buffer:s_w_data[341]} 1808
+  {tcb_line_buffer:s_w_data[340]} 1808
+  {tcb_line_buffer:s_w_data[339]} 1808
+  {tcb_line_buffer:s_w_data[338]} 1808
+  {tcb_line_buffer:s_w_data[337]} 1808
+  {tcb_line_buffer:s_w_data[336]} 1808
+  {tcb_line_buffer:s_w_data[335]} 1808
+  {tcb_line_buffer:s_w_data[334]} 1808
+  {tcb_line_buffer:s_w_data[333]} 1808
+  {tcb_line_buffer:s_w_data[332]} 1808
+  {tcb_line_buffer:s_w_data[331]} 1808
+  {tcb_line_buffer:s_w_data[330]} 1808
+  {tcb_line_buffer:s_w_data[329]} 1808
+  {tcb_line_buffer:s_w_data[328]} 1808
+  {tcb_line_buffer:s_w_data[327]} 1808
+  {tcb_line_buffer:s_w_data[326]} 1808
+  {tcb_line_buffer:s_w_data[325]} 1808
+  {tcb_line_buffer:s_w_data[324]} 1808
+  {tcb_line_buffer:s_w_data[323]} 1808
+  {tcb_line_buffer:s_w_data[322]} 1808
+  {tcb_line_buffer:s_w_data[321]} 1808
+  {tcb_line_buffer:s_w_data[320]} 1808
+  {tcb_line_buffer:s_w_data[319]} 1808
+  {tcb_line_buffer:s_w_data[318]} 1808
+  {tcb_line_buffer:s_w_data[317]} 1808
+  {tcb_line_buffer:s_w_data[316]} 1808
+  {tcb_line_buffer:s_w_data[315]} 1808
+  {tcb_line_buffer:s_w_data[314]} 1808
+  {tcb_line_buffer:s_w_data[313]} 1808
+  {tcb_line_buffer:s_w_data[312]} 1808
+  {tcb_line_buffer:s_w_data[311]} 1808
+  {tcb_line_buffer:s_w_data[310]} 1808
+  {tcb_line_buffer:s_w_data[309]} 1808
+  {tcb_line_buffer:s_w_data[308]} 1808
+  {tcb_line_buffer:s_w_data[307]} 1808
+  {tcb_line_buffer:s_w_data[306]} 1808
+  {tcb_line_buffer:s_w_data[305]} 1808
+  {tcb_line_buffer:s_w_data[304]} 1808
+  {tcb_line_buffer:s_w_data[303]} 1808
+  {tcb_line_buffer:s_w_data[302]} 1808
+  {tcb_line_buffer:s_w_data[301]} 1808
+  {tcb_line_buffer:s_w_data[300]} 1808
+  {tcb_line_buffer:s_w_data[299]} 1808
+  {tcb_line_buffer:s_w_data[298]} 1808
+  {tcb_line_buffer:s_w_data[297]} 1808
+  {tcb_line_buffer:s_w_data[296]} 1808
+  {tcb_line_buffer:s_w_data[295]} 1808
+  {tcb_line_buffer:s_w_data[294]} 1808
+  {tcb_line_buffer:s_w_data[293]} 1808
+  {tcb_line_buffer:s_w_data[292]} 1808
+  {tcb_line_buffer:s_w_data[291]} 1808
+  {tcb_line_buffer:s_w_data[290]} 1808
+  {tcb_line_buffer:s_w_data[289]} 1808
+  {tcb_line_buffer:s_w_data[288]} 1808
+  {tcb_line_buffer:s_w_data[287]} 1808
+  {tcb_line_buffer:s_w_data[286]} 1808
+  {tcb_line_buffer:s_w_data[285]} 1808
+  {tcb_line_buffer:s_w_data[284]} 1808
+  {tcb_line_buffer:s_w_data[283]} 1808
+  {tcb_line_buffer:s_w_data[282]} 1808
+  {tcb_line_buffer:s_w_data[281]} 1808
+  {tcb_line_buffer:s_w_data[280]} 1808
+  {tcb_line_buffer:s_w_data[279]} 1808
+  {tcb_line_buffer:s_w_data[278]} 1808
+  {tcb_line_buffer:s_w_data[277]} 1808
+  {tcb_line_buffer:s_w_data[276]} 1808
+  {tcb_line_buffer:s_w_data[275]} 1808
+  {tcb_line_buffer:s_w_data[274]} 1808
+  {tcb_line_buffer:s_w_data[273]} 1808
+  {tcb_line_buffer:s_w_data[272]} 1808
+  {tcb_line_buffer:s_w_data[271]} 1808
+  {tcb_line_buffer:s_w_data[270]} 1808
+  {tcb_line_buffer:s_w_data[269]} 1808
+  {tcb_line_buffer:s_w_data[268]} 1808
+  {tcb_line_buffer:s_w_data[267]} 1808
+  {tcb_line_buffer:s_w_data[266]} 1808
+  {tcb_line_buffer:s_w_data[265]} 1808
+  {tcb_line_buffer:s_w_data[264]} 1808
+  {tcb_line_buffer:s_w_data[263]} 1808
+  {tcb_line_buffer:s_w_data[262]} 1808
+  {tcb_line_buffer:s_w_data[261]} 1808
+  {tcb_line_buffer:s_w_data[260]} 1808
+  {tcb_line_buffer:s_w_data[259]} 1808
+  {tcb_line_buffer:s_w_data[258]} 1808
+  {tcb_line_buffer:s_w_data[257]} 1808
+  {tcb_line_buffer:s_w_data[256]} 1808
+  {tcb_line_buffer:s_w_data[255]} 1808
+  {tcb_line_buffer:s_w_data[254]} 1808
+  {tcb_line_buffer:s_w_data[253]} 1808
+  {tcb_line_buffer:s_w_data[252]} 1808
+  {tcb_line_buffer:s_w_data[251]} 1808
+  {tcb_line_buffer:s_w_data[250]} 1808
+  {tcb_line_buffer:s_w_data[249]} 1808
+  {tcb_line_buffer:s_w_data[248]} 1808
+  {tcb_line_buffer:s_w_data[247]} 1808
+  {tcb_line_buffer:s_w_data[246]} 1808
+  {tcb_line_buffer:s_w_data[245]} 1808
+  {tcb_line_buffer:s_w_data[244]} 1808
+  {tcb_line_buffer:s_w_data[243]} 1808
+  {tcb_line_buffer:s_w_data[242]} 1808
+  {tcb_line_buffer:s_w_data[241]} 1808
+  {tcb_line_buffer:s_w_data[240]} 1808
+  {tcb_line_buffer:s_w_data[239]} 1808
+  {tcb_line_buffer:s_w_data[238]} 1808
+  {tcb_line_buffer:s_w_data[237]} 1808
+  {tcb_line_buffer:s_w_data[236]} 1808
+  {tcb_line_buffer:s_w_data[235]} 1808
+  {tcb_line_buffer:s_w_data[234]} 1808
+  {tcb_line_buffer:s_w_data[233]} 1808
+  {tcb_line_buffer:s_w_data[232]} 1808
+  {tcb_line_buffer:s_w_data[231]} 1808
+  {tcb_line_buffer:s_w_data[230]} 1808
+  {tcb_line_buffer:s_w_data[229]} 1808
+  {tcb_line_buffer:s_w_data[228]} 1808
+  {tcb_line_buffer:s_w_data[227]} 1808
+  {tcb_line_buffer:s_w_data[226]} 1808
+  {tcb_line_buffer:s_w_data[225]} 1808
+  {tcb_line_buffer:s_w_data[224]} 1808
+  {tcb_line_buffer:s_w_data[223]} 1808
+  {tcb_line_buffer:s_w_data[222]} 1808
+  {tcb_line_buffer:s_w_data[221]} 1808
+  {tcb_line_buffer:s_w_data[220]} 1808
+  {tcb_line_buffer:s_w_data[219]} 1808
+  {tcb_line_buffer:s_w_data[218]} 1808
+  {tcb_line_buffer:s_w_data[217]} 1808
+  {tcb_line_buffer:s_w_data[216]} 1808
+  {tcb_line_buffer:s_w_data[215]} 1808
+  {tcb_line_buffer:s_w_data[214]} 1808
+  {tcb_line_buffer:s_w_data[213]} 1808
+  {tcb_line_buffer:s_w_data[212]} 1808
+  {tcb_line_buffer:s_w_data[211]} 1808
+  {tcb_line_buffer:s_w_data[210]} 1808
+  {tcb_line_buffer:s_w_data[209]} 1808
+  {tcb_line_buffer:s_w_data[208]} 1808
+  {tcb_line_buffer:s_w_data[207]} 1808
+  {tcb_line_buffer:s_w_data[206]} 1808
+  {tcb_line_buffer:s_w_data[205]} 1808
+  {tcb_line_buffer:s_w_data[204]} 1808
+  {tcb_line_buffer:s_w_data[203]} 1808
+  {tcb_line_buffer:s_w_data[202]} 1808
+  {tcb_line_buffer:s_w_data[201]} 1808
+  {tcb_line_buffer:s_w_data[200]} 1808
+  {tcb_line_buffer:s_w_data[199]} 1808
+  {tcb_line_buffer:s_w_data[198]} 1808
+  {tcb_line_buffer:s_w_data[197]} 1808
+  {tcb_line_buffer:s_w_data[196]} 1808
+  {tcb_line_buffer:s_w_data[195]} 1808
+  {tcb_line_buffer:s_w_data[194]} 1808
+  {tcb_line_buffer:s_w_data[193]} 1808
+  {tcb_line_buffer:s_w_data[192]} 1808
+  {tcb_line_buffer:s_w_data[191]} 1808
+  {tcb_line_buffer:s_w_data[190]} 1808
+  {tcb_line_buffer:s_w_data[189]} 1808
+  {tcb_line_buffer:s_w_data[188]} 1808
+  {tcb_line_buffer:s_w_data[187]} 1808
+  {tcb_line_buffer:s_w_data[186]} 1808
+  {tcb_line_buffer:s_w_data[185]} 1808
+  {tcb_line_buffer:s_w_data[184]} 1808
+  {tcb_line_buffer:s_w_data[183]} 1808
+  {tcb_line_buffer:s_w_data[182]} 1808
+  {tcb_line_buffer:s_w_data[181]} 1808
+  {tcb_line_buffer:s_w_data[180]} 1808
+  {tcb_line_buffer:s_w_data[179]} 1808
+  {tcb_line_buffer:s_w_data[178]} 1808
+  {tcb_line_buffer:s_w_data[177]} 1808
+  {tcb_line_buffer:s_w_data[176]} 1808
+  {tcb_line_buffer:s_w_data[175]} 1808
+  {tcb_line_buffer:s_w_data[174]} 1808
+  {tcb_line_buffer:s_w_data[173]} 1808
+  {tcb_line_buffer:s_w_data[172]} 1808
+  {tcb_line_buffer:s_w_data[171]} 1808
+  {tcb_line_buffer:s_w_data[170]} 1808
+  {tcb_line_buffer:s_w_data[169]} 1808
+  {tcb_line_buffer:s_w_data[168]} 1808
+  {tcb_line_buffer:s_w_data[167]} 1808
+  {tcb_line_buffer:s_w_data[166]} 1808
+  {tcb_line_buffer:s_w_data[165]} 1808
+  {tcb_line_buffer:s_w_data[164]} 1808
+  {tcb_line_buffer:s_w_data[163]} 1808
+  {tcb_line_buffer:s_w_data[162]} 1808
+  {tcb_line_buffer:s_w_data[161]} 1808
+  {tcb_line_buffer:s_w_data[160]} 1808
+  {tcb_line_buffer:s_w_data[159]} 1808
+  {tcb_line_buffer:s_w_data[158]} 1808
+  {tcb_line_buffer:s_w_data[157]} 1808
+  {tcb_line_buffer:s_w_data[156]} 1808
+  {tcb_line_buffer:s_w_data[155]} 1808
+  {tcb_line_buffer:s_w_data[154]} 1808
+  {tcb_line_buffer:s_w_data[153]} 1808
+  {tcb_line_buffer:s_w_data[152]} 1808
+  {tcb_line_buffer:s_w_data[151]} 1808
+  {tcb_line_buffer:s_w_data[150]} 1808
+  {tcb_line_buffer:s_w_data[149]} 1808
+  {tcb_line_buffer:s_w_data[148]} 1808
+  {tcb_line_buffer:s_w_data[147]} 1808
+  {tcb_line_buffer:s_w_data[146]} 1808
+  {tcb_line_buffer:s_w_data[145]} 1808
+  {tcb_line_buffer:s_w_data[144]} 1808
+  {tcb_line_buffer:s_w_data[143]} 1808
+  {tcb_line_buffer:s_w_data[142]} 1808
+  {tcb_line_buffer:s_w_data[141]} 1808
+  {tcb_line_buffer:s_w_data[140]} 1808
+  {tcb_line_buffer:s_w_data[139]} 1808
+  {tcb_line_buffer:s_w_data[138]} 1808
+  {tcb_line_buffer:s_w_data[137]} 1808
+  {tcb_line_buffer:s_w_data[136]} 1808
+  {tcb_line_buffer:s_w_data[135]} 1808
+  {tcb_line_buffer:s_w_data[134]} 1808
+  {tcb_line_buffer:s_w_data[133]} 1808
+  {tcb_line_buffer:s_w_data[132]} 1808
+  {tcb_line_buffer:s_w_data[131]} 1808
+  {tcb_line_buffer:s_w_data[130]} 1808
+  {tcb_line_buffer:s_w_data[129]} 1808
+  {tcb_line_buffer:s_w_data[128]} 1808
+  {tcb_line_buffer:s_w_data[127]} 1808
+  {tcb_line_buffer:s_w_data[126]} 1808
+  {tcb_line_buffer:s_w_data[125]} 1808
+  {tcb_line_buffer:s_w_data[124]} 1808
+  {tcb_line_buffer:s_w_data[123]} 1808
+  {tcb_line_buffer:s_w_data[122]} 1808
+  {tcb_line_buffer:s_w_data[121]} 1808
+  {tcb_line_buffer:s_w_data[120]} 1808
+  {tcb_line_buffer:s_w_data[119]} 1808
+  {tcb_line_buffer:s_w_data[118]} 1808
+  {tcb_line_buffer:s_w_data[117]} 1808
+  {tcb_line_buffer:s_w_data[116]} 1808
+  {tcb_line_buffer:s_w_data[115]} 1808
+  {tcb_line_buffer:s_w_data[114]} 1808
+  {tcb_line_buffer:s_w_data[113]} 1808
+  {tcb_line_buffer:s_w_data[112]} 1808
+  {tcb_line_buffer:s_w_data[111]} 1808
+  {tcb_line_buffer:s_w_data[110]} 1808
+  {tcb_line_buffer:s_w_data[109]} 1808
+  {tcb_line_buffer:s_w_data[108]} 1808
+  {tcb_line_buffer:s_w_data[107]} 1808
+  {tcb_line_buffer:s_w_data[106]} 1808
+  {tcb_line_buffer:s_w_data[105]} 1808
+  {tcb_line_buffer:s_w_data[104]} 1808
+  {tcb_line_buffer:s_w_data[103]} 1808
+  {tcb_line_buffer:s_w_data[102]} 1808
+  {tcb_line_buffer:s_w_data[101]} 1808
+  {tcb_line_buffer:s_w_data[100]} 1808
+  {tcb_line_buffer:s_w_data[99]} 1808
+  {tcb_line_buffer:s_w_data[98]} 1808
+  {tcb_line_buffer:s_w_data[97]} 1808
+  {tcb_line_buffer:s_w_data[96]} 1808
+  {tcb_line_buffer:s_w_data[95]} 1808
+  {tcb_line_buffer:s_w_data[94]} 1808
+  {tcb_line_buffer:s_w_data[93]} 1808
+  {tcb_line_buffer:s_w_data[92]} 1808
+  {tcb_line_buffer:s_w_data[91]} 1808
+  {tcb_line_buffer:s_w_data[90]} 1808
+  {tcb_line_buffer:s_w_data[89]} 1808
+  {tcb_line_buffer:s_w_data[88]} 1808
+  {tcb_line_buffer:s_w_data[87]} 1808
+  {tcb_line_buffer:s_w_data[86]} 1808
+  {tcb_line_buffer:s_w_data[85]} 1808
+  {tcb_line_buffer:s_w_data[84]} 1808
+  {tcb_line_buffer:s_w_data[83]} 1808
+  {tcb_line_buffer:s_w_data[82]} 1808
+  {tcb_line_buffer:s_w_data[81]} 1808
+  {tcb_line_buffer:s_w_data[80]} 1808
+  {tcb_line_buffer:s_w_data[79]} 1808
+  {tcb_line_buffer:s_w_data[78]} 1808
+  {tcb_line_buffer:s_w_data[77]} 1808
+  {tcb_line_buffer:s_w_data[76]} 1808
+  {tcb_line_buffer:s_w_data[75]} 1808
+  {tcb_line_buffer:s_w_data[74]} 1808
+  {tcb_line_buffer:s_w_data[73]} 1808
+  {tcb_line_buffer:s_w_data[72]} 1808
+  {tcb_line_buffer:s_w_data[71]} 1808
+  {tcb_line_buffer:s_w_data[70]} 1808
+  {tcb_line_buffer:s_w_data[69]} 1808
+  {tcb_line_buffer:s_w_data[68]} 1808
+  {tcb_line_buffer:s_w_data[67]} 1808
+  {tcb_line_buffer:s_w_data[66]} 1808
+  {tcb_line_buffer:s_w_data[65]} 1808
+  {tcb_line_buffer:s_w_data[64]} 1808
+  {tcb_line_buffer:s_w_data[63]} 1808
+  {tcb_line_buffer:s_w_data[62]} 1808
+  {tcb_line_buffer:s_w_data[61]} 1808
+  {tcb_line_buffer:s_w_data[60]} 1808
+  {tcb_line_buffer:s_w_data[59]} 1808
+  {tcb_line_buffer:s_w_data[58]} 1808
+  {tcb_line_buffer:s_w_data[57]} 1808
+  {tcb_line_buffer:s_w_data[56]} 1808
+  {tcb_line_buffer:s_w_data[55]} 1808
+  {tcb_line_buffer:s_w_data[54]} 1808
+  {tcb_line_buffer:s_w_data[53]} 1808
+  {tcb_line_buffer:s_w_data[52]} 1808
+  {tcb_line_buffer:s_w_data[51]} 1808
+  {tcb_line_buffer:s_w_data[50]} 1808
+  {tcb_line_buffer:s_w_data[49]} 1808
+  {tcb_line_buffer:s_w_data[48]} 1808
+  {tcb_line_buffer:s_w_data[47]} 1808
+  {tcb_line_buffer:s_w_data[46]} 1808
+  {tcb_line_buffer:s_w_data[45]} 1808
+  {tcb_line_buffer:s_w_data[44]} 1808
+  {tcb_line_buffer:s_w_data[43]} 1808
+  {tcb_line_buffer:s_w_data[42]} 1808
+  {tcb_line_buffer:s_w_data[41]} 1808
+  {tcb_line_buffer:s_w_data[40]} 1808
+  {tcb_line_buffer:s_w_data[39]} 1808
+  {tcb_line_buffer:s_w_data[38]} 1808
+  {tcb_line_buffer:s_w_data[37]} 1808
+  {tcb_line_buffer:s_w_data[36]} 1808
+  {tcb_line_buffer:s_w_data[35]} 1808
+  {tcb_line_buffer:s_w_data[34]} 1808
+  {tcb_line_buffer:s_w_data[33]} 1808
+  {tcb_line_buffer:s_w_data[32]} 1808
+  {tcb_line_buffer:s_w_data[31]} 1808
+  {tcb_line_buffer:s_w_data[30]} 1808
+  {tcb_line_buffer:s_w_data[29]} 1808
+  {tcb_line_buffer:s_w_data[28]} 1808
+  {tcb_line_buffer:s_w_data[27]} 1808
+  {tcb_line_buffer:s_w_data[26]} 1808
+  {tcb_line_buffer:s_w_data[25]} 1808
+  {tcb_line_buffer:s_w_data[24]} 1808
+  {tcb_line_buffer:s_w_data[23]} 1808
+  {tcb_line_buffer:s_w_data[22]} 1808
+  {tcb_line_buffer:s_w_data[21]} 1808
+  {tcb_line_buffer:s_w_data[20]} 1808
+  {tcb_line_buffer:s_w_data[19]} 1808
+  {tcb_line_buffer:s_w_data[18]} 1808
+  {tcb_line_buffer:s_w_data[17]} 1808
+  {tcb_line_buffer:s_w_data[16]} 1808
+  {tcb_line_buffer:s_w_data[15]} 1808
+  {tcb_line_buffer:s_w_data[14]} 1808
+  {tcb_line_buffer:s_w_data[13]} 1808
+  {tcb_line_buffer:s_w_data[12]} 1808
+  {tcb_line_buffer:s_w_data[11]} 1808
+  {tcb_line_buffer:s_w_data[10]} 1808
+  {tcb_line_buffer:s_w_data[9]} 1808
+  {tcb_line_buffer:s_w_data[8]} 1808
+  {tcb_line_buffer:s_w_data[7]} 1808
+  {tcb_line_buffer:s_w_data[6]} 1808
+  {tcb_line_buffer:s_w_data[5]} 1808
+  {tcb_line_buffer:s_w_data[4]} 1808
+  {tcb_line_buffer:s_w_data[3]} 1808
+  {tcb_line_buffer:s_w_data[2]} 1808
+  {tcb_line_buffer:s_w_data[1]} 1808
+  {tcb_line_buffer:s_w_data[0]} 1808
+  {tcb_line_buffer:s_w_strb[63]} 1482
+  {tcb_line_buffer:s_w_strb[62]} 1486
+  {tcb_line_buffer:s_w_strb[61]} 1486
+  {tcb_line_buffer:s_w_strb[60]} 1486
+  {tcb_line_buffer:s_w_strb[59]} 1486
+  {tcb_line_buffer:s_w_strb[58]} 1486
+  {tcb_line_buffer:s_w_strb[57]} 1486
+  {tcb_line_buffer:s_w_strb[56]} 1486
+  {tcb_line_buffer:s_w_strb[55]} 1486
+  {tcb_line_buffer:s_w_strb[54]} 1486
+  {tcb_line_buffer:s_w_strb[53]} 1486
+  {tcb_line_buffer:s_w_strb[52]} 1506
+  {tcb_line_buffer:s_w_strb[51]} 1498
+  {tcb_line_buffer:s_w_strb[50]} 1486
+  {tcb_line_buffer:s_w_strb[49]} 1486
+  {tcb_line_buffer:s_w_strb[48]} 1505
+  {tcb_line_buffer:s_w_strb[47]} 1499
+  {tcb_line_buffer:s_w_strb[46]} 1486
+  {tcb_line_buffer:s_w_strb[45]} 1482
+  {tcb_line_buffer:s_w_strb[44]} 1486
+  {tcb_line_buffer:s_w_strb[43]} 1486
+  {tcb_line_buffer:s_w_strb[42]} 1486
+  {tcb_line_buffer:s_w_strb[41]} 1486
+  {tcb_line_buffer:s_w_strb[40]} 1486
+  {tcb_line_buffer:s_w_strb[39]} 1486
+  {tcb_line_buffer:s_w_strb[38]} 1486
+  {tcb_line_buffer:s_w_strb[37]} 1486
+  {tcb_line_buffer:s_w_strb[36]} 1486
+  {tcb_line_buffer:s_w_strb[35]} 1503
+  {tcb_line_buffer:s_w_strb[34]} 1486
+  {tcb_line_buffer:s_w_strb[33]} 1486
+  {tcb_line_buffer:s_w_strb[32]} 1482
+  {tcb_line_buffer:s_w_strb[31]} 1482
+  {tcb_line_buffer:s_w_strb[30]} 1486
+  {tcb_line_buffer:s_w_strb[29]} 1486
+  {tcb_line_buffer:s_w_strb[28]} 1486
+  {tcb_line_buffer:s_w_strb[27]} 1486
+  {tcb_line_buffer:s_w_strb[26]} 1486
+  {tcb_line_buffer:s_w_strb[25]} 1486
+  {tcb_line_buffer:s_w_strb[24]} 1503
+  {tcb_line_buffer:s_w_strb[23]} 1486
+  {tcb_line_buffer:s_w_strb[22]} 1486
+  {tcb_line_buffer:s_w_strb[21]} 1486
+  {tcb_line_buffer:s_w_strb[20]} 1486
+  {tcb_line_buffer:s_w_strb[19]} 1486
+  {tcb_line_buffer:s_w_strb[18]} 1486
+  {tcb_line_buffer:s_w_strb[17]} 1486
+  {tcb_line_buffer:s_w_strb[16]} 1506
+  {tcb_line_buffer:s_w_strb[15]} 1482
+  {tcb_line_buffer:s_w_strb[14]} 1486
+  {tcb_line_buffer:s_w_strb[13]} 1486
+  {tcb_line_buffer:s_w_strb[12]} 1486
+  {tcb_line_buffer:s_w_strb[11]} 1486
+  {tcb_line_buffer:s_w_strb[10]} 1486
+  {tcb_line_buffer:s_w_strb[9]} 1486
+  {tcb_line_buffer:s_w_strb[8]} 1503
+  {tcb_line_buffer:s_w_strb[7]} 1504
+  {tcb_line_buffer:s_w_strb[6]} 1486
+  {tcb_line_buffer:s_w_strb[5]} 1486
+  {tcb_line_buffer:s_w_strb[4]} 1482
+  {tcb_line_buffer:s_w_strb[3]} 1486
+  {tcb_line_buffer:s_w_strb[2]} 1492
+  {tcb_line_buffer:s_w_strb[1]} 1492
+  {tcb_line_buffer:s_w_strb[0]} 1488
+  tcb_line_buffer:s_fill_valid 602
+  {tcb_line_buffer:s_fill_txn[7]} 663
   {tcb_line_buffer:s_fill_txn[6]} none
   {tcb_line_buffer:s_fill_txn[5]} none
-  {tcb_line_buffer:s_fill_txn[4]} 1462
+  {tcb_line_buffer:s_fill_txn[4]} 1479
   {tcb_line_buffer:s_fill_txn[3]} 1462
   {tcb_line_buffer:s_fill_txn[2]} 1462
-  {tcb_line_buffer:s_fill_txn[1]} 1469
-  {tcb_line_buffer:s_fill_txn[0]} 1464
+  {tcb_line_buffer:s_fill_txn[1]} 1462
+  {tcb_line_buffer:s_fill_txn[0]} 1476
   tcb_line_buffer:s_fill_data 1359
   tcb_line_buffer:m_fill_done_valid 728
   {tcb_line_buffer:m_fill_done_idx[4]} 706
@@ -5513,15 +5101,15 @@ array set port_boundary {
   {tcb_line_buffer:m_fill_done_idx[2]} 741
   {tcb_line_buffer:m_fill_done_idx[1]} 721
   {tcb_line_buffer:m_fill_done_idx[0]} 667
-  tcb_line_buffer:m_rfill_done_valid 855
-  {tcb_line_buffer:m_rfill_done_idx[4]} 927
-  {tcb_line_buffer:m_rfill_done_idx[3]} 778
-  {tcb_line_buffer:m_rfill_done_idx[2]} 897
-  {tcb_line_buffer:m_rfill_done_idx[1]} 796
+  tcb_line_buffer:m_rfill_done_valid 854
+  {tcb_line_buffer:m_rfill_done_idx[4]} 926
+  {tcb_line_buffer:m_rfill_done_idx[3]} 725
+  {tcb_line_buffer:m_rfill_done_idx[2]} 807
+  {tcb_line_buffer:m_rfill_done_idx[1]} 755
   {tcb_line_buffer:m_rfill_done_idx[0]} 757
-  tcb_line_buffer:s_copy_valid 1188
-  tcb_line_buffer:s_copy_ready 1532
-  tcb_line_buffer:s_copy_slot_free 436
+  tcb_line_buffer:s_copy_valid 1092
+  tcb_line_buffer:s_copy_ready 1574
+  tcb_line_buffer:s_copy_slot_free 363
   {tcb_line_buffer:s_copy_src[4]} 658
   {tcb_line_buffer:s_copy_src[3]} 581
   {tcb_line_buffer:s_copy_src[2]} 544
@@ -5535,13 +5123,13 @@ array set port_boundary {
   tcb_line_buffer:s_copy_mask 1824
   tcb_line_buffer:m_copy_done_valid none
   tcb_line_buffer:m_copy_done_dst none
-  tcb_line_buffer:s_arw_valid 1337
-  tcb_line_buffer:s_arw_ready 1976
-  {tcb_line_buffer:s_arw_slot[4]} 1392
-  {tcb_line_buffer:s_arw_slot[3]} 1415
-  {tcb_line_buffer:s_arw_slot[2]} 1391
-  {tcb_line_buffer:s_arw_slot[1]} 1413
-  {tcb_line_buffer:s_arw_slot[0]} 1391
+  tcb_line_buffer:s_arw_valid 1352
+  tcb_line_buffer:s_arw_ready 1998
+  {tcb_line_buffer:s_arw_slot[4]} 1478
+  {tcb_line_buffer:s_arw_slot[3]} 1502
+  {tcb_line_buffer:s_arw_slot[2]} 1476
+  {tcb_line_buffer:s_arw_slot[1]} 1500
+  {tcb_line_buffer:s_arw_slot[0]} 1477
   {tcb_line_buffer:m_ard_data[511]} 656
   {tcb_line_buffer:m_ard_data[510]} 622
   {tcb_line_buffer:m_ard_data[509]} 655
@@ -6056,240 +5644,240 @@ array set port_boundary {
   {tcb_line_buffer:m_ard_data[0]} 388
   {tcb_line_buffer:s_awr_data[511]} 993
   {tcb_line_buffer:s_awr_data[510]} 994
-  {tcb_line_buffer:s_awr_data[509]} 1133
+  {tcb_line_buffer:s_awr_data[509]} 1056
   {tcb_line_buffer:s_awr_data[508]} 994
-  {tcb_line_buffer:s_awr_data[507]} 1133
+  {tcb_line_buffer:s_awr_data[507]} 1056
   {tcb_line_buffer:s_awr_data[506]} 994
-  {tcb_line_buffer:s_awr_data[505]} 1133
+  {tcb_line_buffer:s_awr_data[505]} 1056
   {tcb_line_buffer:s_awr_data[504]} 994
-  {tcb_line_buffer:s_awr_data[503]} 1044
+  {tcb_line_buffer:s_awr_data[503]} 974
   {tcb_line_buffer:s_awr_data[502]} 994
   {tcb_line_buffer:s_awr_data[501]} 994
   {tcb_line_buffer:s_awr_data[500]} 994
-  {tcb_line_buffer:s_awr_data[499]} 1132
-  {tcb_line_buffer:s_awr_data[498]} 1044
+  {tcb_line_buffer:s_awr_data[499]} 1055
+  {tcb_line_buffer:s_awr_data[498]} 974
   {tcb_line_buffer:s_awr_data[497]} 994
-  {tcb_line_buffer:s_awr_data[496]} 1044
+  {tcb_line_buffer:s_awr_data[496]} 974
   {tcb_line_buffer:s_awr_data[495]} 994
-  {tcb_line_buffer:s_awr_data[494]} 1132
-  {tcb_line_buffer:s_awr_data[493]} 1132
-  {tcb_line_buffer:s_awr_data[492]} 1044
-  {tcb_line_buffer:s_awr_data[491]} 1132
+  {tcb_line_buffer:s_awr_data[494]} 1055
+  {tcb_line_buffer:s_awr_data[493]} 1055
+  {tcb_line_buffer:s_awr_data[492]} 974
+  {tcb_line_buffer:s_awr_data[491]} 1055
   {tcb_line_buffer:s_awr_data[490]} 994
-  {tcb_line_buffer:s_awr_data[489]} 1044
-  {tcb_line_buffer:s_awr_data[488]} 1132
-  {tcb_line_buffer:s_awr_data[487]} 1044
-  {tcb_line_buffer:s_awr_data[486]} 1132
+  {tcb_line_buffer:s_awr_data[489]} 974
+  {tcb_line_buffer:s_awr_data[488]} 1055
+  {tcb_line_buffer:s_awr_data[487]} 974
+  {tcb_line_buffer:s_awr_data[486]} 1055
   {tcb_line_buffer:s_awr_data[485]} 994
-  {tcb_line_buffer:s_awr_data[484]} 1132
-  {tcb_line_buffer:s_awr_data[483]} 1132
-  {tcb_line_buffer:s_awr_data[482]} 1132
-  {tcb_line_buffer:s_awr_data[481]} 1132
-  {tcb_line_buffer:s_awr_data[480]} 1132
-  {tcb_line_buffer:s_awr_data[479]} 1132
-  {tcb_line_buffer:s_awr_data[478]} 1052
-  {tcb_line_buffer:s_awr_data[477]} 1044
+  {tcb_line_buffer:s_awr_data[484]} 1055
+  {tcb_line_buffer:s_awr_data[483]} 1055
+  {tcb_line_buffer:s_awr_data[482]} 1055
+  {tcb_line_buffer:s_awr_data[481]} 1055
+  {tcb_line_buffer:s_awr_data[480]} 1055
+  {tcb_line_buffer:s_awr_data[479]} 1056
+  {tcb_line_buffer:s_awr_data[478]} 982
+  {tcb_line_buffer:s_awr_data[477]} 974
   {tcb_line_buffer:s_awr_data[476]} 994
-  {tcb_line_buffer:s_awr_data[475]} 1132
+  {tcb_line_buffer:s_awr_data[475]} 1055
   {tcb_line_buffer:s_awr_data[474]} 994
-  {tcb_line_buffer:s_awr_data[473]} 1132
+  {tcb_line_buffer:s_awr_data[473]} 1055
   {tcb_line_buffer:s_awr_data[472]} 994
-  {tcb_line_buffer:s_awr_data[471]} 1044
+  {tcb_line_buffer:s_awr_data[471]} 974
   {tcb_line_buffer:s_awr_data[470]} 994
   {tcb_line_buffer:s_awr_data[469]} 994
   {tcb_line_buffer:s_awr_data[468]} 953
-  {tcb_line_buffer:s_awr_data[467]} 1044
+  {tcb_line_buffer:s_awr_data[467]} 974
   {tcb_line_buffer:s_awr_data[466]} 994
   {tcb_line_buffer:s_awr_data[465]} 994
   {tcb_line_buffer:s_awr_data[464]} 994
   {tcb_line_buffer:s_awr_data[463]} 994
-  {tcb_line_buffer:s_awr_data[462]} 1132
-  {tcb_line_buffer:s_awr_data[461]} 1132
+  {tcb_line_buffer:s_awr_data[462]} 1055
+  {tcb_line_buffer:s_awr_data[461]} 1055
   {tcb_line_buffer:s_awr_data[460]} 953
-  {tcb_line_buffer:s_awr_data[459]} 1132
+  {tcb_line_buffer:s_awr_data[459]} 1055
   {tcb_line_buffer:s_awr_data[458]} 994
   {tcb_line_buffer:s_awr_data[457]} 994
-  {tcb_line_buffer:s_awr_data[456]} 1132
+  {tcb_line_buffer:s_awr_data[456]} 1055
   {tcb_line_buffer:s_awr_data[455]} 953
-  {tcb_line_buffer:s_awr_data[454]} 1132
+  {tcb_line_buffer:s_awr_data[454]} 1055
   {tcb_line_buffer:s_awr_data[453]} 994
-  {tcb_line_buffer:s_awr_data[452]} 1132
-  {tcb_line_buffer:s_awr_data[451]} 1132
-  {tcb_line_buffer:s_awr_data[450]} 1132
-  {tcb_line_buffer:s_awr_data[449]} 1132
-  {tcb_line_buffer:s_awr_data[448]} 1132
-  {tcb_line_buffer:s_awr_data[447]} 1132
+  {tcb_line_buffer:s_awr_data[452]} 1055
+  {tcb_line_buffer:s_awr_data[451]} 1055
+  {tcb_line_buffer:s_awr_data[450]} 1055
+  {tcb_line_buffer:s_awr_data[449]} 1055
+  {tcb_line_buffer:s_awr_data[448]} 1055
+  {tcb_line_buffer:s_awr_data[447]} 1056
   {tcb_line_buffer:s_awr_data[446]} 994
   {tcb_line_buffer:s_awr_data[445]} 953
   {tcb_line_buffer:s_awr_data[444]} 994
-  {tcb_line_buffer:s_awr_data[443]} 1132
+  {tcb_line_buffer:s_awr_data[443]} 1055
   {tcb_line_buffer:s_awr_data[442]} 953
   {tcb_line_buffer:s_awr_data[441]} 953
   {tcb_line_buffer:s_awr_data[440]} 994
   {tcb_line_buffer:s_awr_data[439]} 953
   {tcb_line_buffer:s_awr_data[438]} 994
   {tcb_line_buffer:s_awr_data[437]} 994
-  {tcb_line_buffer:s_awr_data[436]} 1132
+  {tcb_line_buffer:s_awr_data[436]} 1055
   {tcb_line_buffer:s_awr_data[435]} 953
   {tcb_line_buffer:s_awr_data[434]} 953
   {tcb_line_buffer:s_awr_data[433]} 994
-  {tcb_line_buffer:s_awr_data[432]} 1132
+  {tcb_line_buffer:s_awr_data[432]} 1055
   {tcb_line_buffer:s_awr_data[431]} 953
   {tcb_line_buffer:s_awr_data[430]} 953
   {tcb_line_buffer:s_awr_data[429]} 994
   {tcb_line_buffer:s_awr_data[428]} 953
-  {tcb_line_buffer:s_awr_data[427]} 1132
+  {tcb_line_buffer:s_awr_data[427]} 1055
   {tcb_line_buffer:s_awr_data[426]} 994
   {tcb_line_buffer:s_awr_data[425]} 953
-  {tcb_line_buffer:s_awr_data[424]} 1132
+  {tcb_line_buffer:s_awr_data[424]} 1055
   {tcb_line_buffer:s_awr_data[423]} 953
-  {tcb_line_buffer:s_awr_data[422]} 1132
+  {tcb_line_buffer:s_awr_data[422]} 1055
   {tcb_line_buffer:s_awr_data[421]} 953
-  {tcb_line_buffer:s_awr_data[420]} 1132
-  {tcb_line_buffer:s_awr_data[419]} 1132
-  {tcb_line_buffer:s_awr_data[418]} 1132
-  {tcb_line_buffer:s_awr_data[417]} 1132
-  {tcb_line_buffer:s_awr_data[416]} 1132
-  {tcb_line_buffer:s_awr_data[415]} 1132
+  {tcb_line_buffer:s_awr_data[420]} 1055
+  {tcb_line_buffer:s_awr_data[419]} 1055
+  {tcb_line_buffer:s_awr_data[418]} 1055
+  {tcb_line_buffer:s_awr_data[417]} 1055
+  {tcb_line_buffer:s_awr_data[416]} 1055
+  {tcb_line_buffer:s_awr_data[415]} 1056
   {tcb_line_buffer:s_awr_data[414]} 994
-  {tcb_line_buffer:s_awr_data[413]} 1132
+  {tcb_line_buffer:s_awr_data[413]} 1055
   {tcb_line_buffer:s_awr_data[412]} 994
-  {tcb_line_buffer:s_awr_data[411]} 1132
+  {tcb_line_buffer:s_awr_data[411]} 1055
   {tcb_line_buffer:s_awr_data[410]} 994
-  {tcb_line_buffer:s_awr_data[409]} 1132
+  {tcb_line_buffer:s_awr_data[409]} 1055
   {tcb_line_buffer:s_awr_data[408]} 994
   {tcb_line_buffer:s_awr_data[407]} 994
   {tcb_line_buffer:s_awr_data[406]} 994
   {tcb_line_buffer:s_awr_data[405]} 994
-  {tcb_line_buffer:s_awr_data[404]} 1132
-  {tcb_line_buffer:s_awr_data[403]} 1132
+  {tcb_line_buffer:s_awr_data[404]} 1055
+  {tcb_line_buffer:s_awr_data[403]} 1055
   {tcb_line_buffer:s_awr_data[402]} 994
   {tcb_line_buffer:s_awr_data[401]} 953
-  {tcb_line_buffer:s_awr_data[400]} 1132
+  {tcb_line_buffer:s_awr_data[400]} 1055
   {tcb_line_buffer:s_awr_data[399]} 994
   {tcb_line_buffer:s_awr_data[398]} 994
-  {tcb_line_buffer:s_awr_data[397]} 1132
+  {tcb_line_buffer:s_awr_data[397]} 1055
   {tcb_line_buffer:s_awr_data[396]} 994
-  {tcb_line_buffer:s_awr_data[395]} 1132
+  {tcb_line_buffer:s_awr_data[395]} 1055
   {tcb_line_buffer:s_awr_data[394]} 994
   {tcb_line_buffer:s_awr_data[393]} 953
-  {tcb_line_buffer:s_awr_data[392]} 1132
+  {tcb_line_buffer:s_awr_data[392]} 1055
   {tcb_line_buffer:s_awr_data[391]} 953
-  {tcb_line_buffer:s_awr_data[390]} 1132
+  {tcb_line_buffer:s_awr_data[390]} 1055
   {tcb_line_buffer:s_awr_data[389]} 994
-  {tcb_line_buffer:s_awr_data[388]} 1132
-  {tcb_line_buffer:s_awr_data[387]} 1132
-  {tcb_line_buffer:s_awr_data[386]} 1132
-  {tcb_line_buffer:s_awr_data[385]} 1132
-  {tcb_line_buffer:s_awr_data[384]} 1132
-  {tcb_line_buffer:s_awr_data[383]} 1132
+  {tcb_line_buffer:s_awr_data[388]} 1055
+  {tcb_line_buffer:s_awr_data[387]} 1055
+  {tcb_line_buffer:s_awr_data[386]} 1055
+  {tcb_line_buffer:s_awr_data[385]} 1055
+  {tcb_line_buffer:s_awr_data[384]} 1055
+  {tcb_line_buffer:s_awr_data[383]} 1056
   {tcb_line_buffer:s_awr_data[382]} 994
-  {tcb_line_buffer:s_awr_data[381]} 1132
+  {tcb_line_buffer:s_awr_data[381]} 1055
   {tcb_line_buffer:s_awr_data[380]} 994
-  {tcb_line_buffer:s_awr_data[379]} 1132
+  {tcb_line_buffer:s_awr_data[379]} 1055
   {tcb_line_buffer:s_awr_data[378]} 953
   {tcb_line_buffer:s_awr_data[377]} 994
-  {tcb_line_buffer:s_awr_data[376]} 1132
+  {tcb_line_buffer:s_awr_data[376]} 1055
   {tcb_line_buffer:s_awr_data[375]} 953
   {tcb_line_buffer:s_awr_data[374]} 994
   {tcb_line_buffer:s_awr_data[373]} 953
-  {tcb_line_buffer:s_awr_data[372]} 1132
-  {tcb_line_buffer:s_awr_data[371]} 1132
+  {tcb_line_buffer:s_awr_data[372]} 1055
+  {tcb_line_buffer:s_awr_data[371]} 1055
   {tcb_line_buffer:s_awr_data[370]} 994
   {tcb_line_buffer:s_awr_data[369]} 994
-  {tcb_line_buffer:s_awr_data[368]} 1132
+  {tcb_line_buffer:s_awr_data[368]} 1055
   {tcb_line_buffer:s_awr_data[367]} 994
   {tcb_line_buffer:s_awr_data[366]} 994
   {tcb_line_buffer:s_awr_data[365]} 953
   {tcb_line_buffer:s_awr_data[364]} 953
-  {tcb_line_buffer:s_awr_data[363]} 1132
+  {tcb_line_buffer:s_awr_data[363]} 1055
   {tcb_line_buffer:s_awr_data[362]} 994
   {tcb_line_buffer:s_awr_data[361]} 953
-  {tcb_line_buffer:s_awr_data[360]} 1132
+  {tcb_line_buffer:s_awr_data[360]} 1055
   {tcb_line_buffer:s_awr_data[359]} 953
-  {tcb_line_buffer:s_awr_data[358]} 1132
+  {tcb_line_buffer:s_awr_data[358]} 1055
   {tcb_line_buffer:s_awr_data[357]} 994
-  {tcb_line_buffer:s_awr_data[356]} 1132
-  {tcb_line_buffer:s_awr_data[355]} 1132
-  {tcb_line_buffer:s_awr_data[354]} 1132
-  {tcb_line_buffer:s_awr_data[353]} 1132
-  {tcb_line_buffer:s_awr_data[352]} 1132
-  {tcb_line_buffer:s_awr_data[351]} 1132
+  {tcb_line_buffer:s_awr_data[356]} 1055
+  {tcb_line_buffer:s_awr_data[355]} 1055
+  {tcb_line_buffer:s_awr_data[354]} 1055
+  {tcb_line_buffer:s_awr_data[353]} 1055
+  {tcb_line_buffer:s_awr_data[352]} 1055
+  {tcb_line_buffer:s_awr_data[351]} 1056
   {tcb_line_buffer:s_awr_data[350]} 994
-  {tcb_line_buffer:s_awr_data[349]} 1132
+  {tcb_line_buffer:s_awr_data[349]} 1055
   {tcb_line_buffer:s_awr_data[348]} 994
-  {tcb_line_buffer:s_awr_data[347]} 1132
+  {tcb_line_buffer:s_awr_data[347]} 1055
   {tcb_line_buffer:s_awr_data[346]} 994
-  {tcb_line_buffer:s_awr_data[345]} 1132
+  {tcb_line_buffer:s_awr_data[345]} 1055
   {tcb_line_buffer:s_awr_data[344]} 994
   {tcb_line_buffer:s_awr_data[343]} 994
   {tcb_line_buffer:s_awr_data[342]} 994
   {tcb_line_buffer:s_awr_data[341]} 953
-  {tcb_line_buffer:s_awr_data[340]} 1132
-  {tcb_line_buffer:s_awr_data[339]} 1132
+  {tcb_line_buffer:s_awr_data[340]} 1055
+  {tcb_line_buffer:s_awr_data[339]} 1055
   {tcb_line_buffer:s_awr_data[338]} 953
   {tcb_line_buffer:s_awr_data[337]} 994
-  {tcb_line_buffer:s_awr_data[336]} 1132
+  {tcb_line_buffer:s_awr_data[336]} 1055
   {tcb_line_buffer:s_awr_data[335]} 953
   {tcb_line_buffer:s_awr_data[334]} 953
-  {tcb_line_buffer:s_awr_data[333]} 1132
+  {tcb_line_buffer:s_awr_data[333]} 1055
   {tcb_line_buffer:s_awr_data[332]} 994
-  {tcb_line_buffer:s_awr_data[331]} 1132
+  {tcb_line_buffer:s_awr_data[331]} 1055
   {tcb_line_buffer:s_awr_data[330]} 994
   {tcb_line_buffer:s_awr_data[329]} 953
-  {tcb_line_buffer:s_awr_data[328]} 1132
+  {tcb_line_buffer:s_awr_data[328]} 1055
   {tcb_line_buffer:s_awr_data[327]} 953
-  {tcb_line_buffer:s_awr_data[326]} 1132
+  {tcb_line_buffer:s_awr_data[326]} 1055
   {tcb_line_buffer:s_awr_data[325]} 994
-  {tcb_line_buffer:s_awr_data[324]} 1132
-  {tcb_line_buffer:s_awr_data[323]} 1132
-  {tcb_line_buffer:s_awr_data[322]} 1132
-  {tcb_line_buffer:s_awr_data[321]} 1132
-  {tcb_line_buffer:s_awr_data[320]} 1132
-  {tcb_line_buffer:s_awr_data[319]} 1132
+  {tcb_line_buffer:s_awr_data[324]} 1055
+  {tcb_line_buffer:s_awr_data[323]} 1055
+  {tcb_line_buffer:s_awr_data[322]} 1055
+  {tcb_line_buffer:s_awr_data[321]} 1055
+  {tcb_line_buffer:s_awr_data[320]} 1055
+  {tcb_line_buffer:s_awr_data[319]} 1056
   {tcb_line_buffer:s_awr_data[318]} 994
-  {tcb_line_buffer:s_awr_data[317]} 1132
+  {tcb_line_buffer:s_awr_data[317]} 1055
   {tcb_line_buffer:s_awr_data[316]} 994
-  {tcb_line_buffer:s_awr_data[315]} 1132
+  {tcb_line_buffer:s_awr_data[315]} 1055
   {tcb_line_buffer:s_awr_data[314]} 994
   {tcb_line_buffer:s_awr_data[313]} 994
   {tcb_line_buffer:s_awr_data[312]} 994
   {tcb_line_buffer:s_awr_data[311]} 953
   {tcb_line_buffer:s_awr_data[310]} 994
   {tcb_line_buffer:s_awr_data[309]} 994
-  {tcb_line_buffer:s_awr_data[308]} 1132
+  {tcb_line_buffer:s_awr_data[308]} 1055
   {tcb_line_buffer:s_awr_data[307]} 953
   {tcb_line_buffer:s_awr_data[306]} 994
   {tcb_line_buffer:s_awr_data[305]} 994
-  {tcb_line_buffer:s_awr_data[304]} 1132
+  {tcb_line_buffer:s_awr_data[304]} 1055
   {tcb_line_buffer:s_awr_data[303]} 953
   {tcb_line_buffer:s_awr_data[302]} 953
   {tcb_line_buffer:s_awr_data[301]} 953
   {tcb_line_buffer:s_awr_data[300]} 953
-  {tcb_line_buffer:s_awr_data[299]} 1132
+  {tcb_line_buffer:s_awr_data[299]} 1055
   {tcb_line_buffer:s_awr_data[298]} 994
   {tcb_line_buffer:s_awr_data[297]} 994
-  {tcb_line_buffer:s_awr_data[296]} 1132
+  {tcb_line_buffer:s_awr_data[296]} 1055
   {tcb_line_buffer:s_awr_data[295]} 953
-  {tcb_line_buffer:s_awr_data[294]} 1132
+  {tcb_line_buffer:s_awr_data[294]} 1055
   {tcb_line_buffer:s_awr_data[293]} 994
-  {tcb_line_buffer:s_awr_data[292]} 1132
-  {tcb_line_buffer:s_awr_data[291]} 1132
-  {tcb_line_buffer:s_awr_data[290]} 1132
-  {tcb_line_buffer:s_awr_data[289]} 1132
-  {tcb_line_buffer:s_awr_data[288]} 1132
-  {tcb_line_buffer:s_awr_data[287]} 1132
+  {tcb_line_buffer:s_awr_data[292]} 1055
+  {tcb_line_buffer:s_awr_data[291]} 1055
+  {tcb_line_buffer:s_awr_data[290]} 1055
+  {tcb_line_buffer:s_awr_data[289]} 1055
+  {tcb_line_buffer:s_awr_data[288]} 1055
+  {tcb_line_buffer:s_awr_data[287]} 1056
   {tcb_line_buffer:s_awr_data[286]} 953
-  {tcb_line_buffer:s_awr_data[285]} 1132
+  {tcb_line_buffer:s_awr_data[285]} 1055
   {tcb_line_buffer:s_awr_data[284]} 953
-  {tcb_line_buffer:s_awr_data[283]} 1132
+  {tcb_line_buffer:s_awr_data[283]} 1055
   {tcb_line_buffer:s_awr_data[282]} 994
-  {tcb_line_buffer:s_awr_data[281]} 1132
-  {tcb_line_buffer:s_awr_data[280]} 1132
+  {tcb_line_buffer:s_awr_data[281]} 1055
+  {tcb_line_buffer:s_awr_data[280]} 1055
   {tcb_line_buffer:s_awr_data[279]} 953
   {tcb_line_buffer:s_awr_data[278]} 994
   {tcb_line_buffer:s_awr_data[277]} 953
-  {tcb_line_buffer:s_awr_data[276]} 1132
+  {tcb_line_buffer:s_awr_data[276]} 1055
   {tcb_line_buffer:s_awr_data[275]} 994
   {tcb_line_buffer:s_awr_data[274]} 994
   {tcb_line_buffer:s_awr_data[273]} 994
@@ -6298,26 +5886,26 @@ array set port_boundary {
   {tcb_line_buffer:s_awr_data[270]} 953
   {tcb_line_buffer:s_awr_data[269]} 994
   {tcb_line_buffer:s_awr_data[268]} 953
-  {tcb_line_buffer:s_awr_data[267]} 1132
+  {tcb_line_buffer:s_awr_data[267]} 1055
   {tcb_line_buffer:s_awr_data[266]} 994
   {tcb_line_buffer:s_awr_data[265]} 953
-  {tcb_line_buffer:s_awr_data[264]} 1132
+  {tcb_line_buffer:s_awr_data[264]} 1055
   {tcb_line_buffer:s_awr_data[263]} 994
-  {tcb_line_buffer:s_awr_data[262]} 1132
+  {tcb_line_buffer:s_awr_data[262]} 1055
   {tcb_line_buffer:s_awr_data[261]} 994
-  {tcb_line_buffer:s_awr_data[260]} 1132
-  {tcb_line_buffer:s_awr_data[259]} 1132
-  {tcb_line_buffer:s_awr_data[258]} 1132
-  {tcb_line_buffer:s_awr_data[257]} 1132
-  {tcb_line_buffer:s_awr_data[256]} 1132
-  {tcb_line_buffer:s_awr_data[255]} 1132
+  {tcb_line_buffer:s_awr_data[260]} 1055
+  {tcb_line_buffer:s_awr_data[259]} 1055
+  {tcb_line_buffer:s_awr_data[258]} 1055
+  {tcb_line_buffer:s_awr_data[257]} 1055
+  {tcb_line_buffer:s_awr_data[256]} 1055
+  {tcb_line_buffer:s_awr_data[255]} 1056
   {tcb_line_buffer:s_awr_data[254]} 953
-  {tcb_line_buffer:s_awr_data[253]} 1132
+  {tcb_line_buffer:s_awr_data[253]} 1055
   {tcb_line_buffer:s_awr_data[252]} 953
-  {tcb_line_buffer:s_awr_data[251]} 1132
+  {tcb_line_buffer:s_awr_data[251]} 1055
   {tcb_line_buffer:s_awr_data[250]} 994
   {tcb_line_buffer:s_awr_data[249]} 994
-  {tcb_line_buffer:s_awr_data[248]} 1132
+  {tcb_line_buffer:s_awr_data[248]} 1055
   {tcb_line_buffer:s_awr_data[247]} 953
   {tcb_line_buffer:s_awr_data[246]} 994
   {tcb_line_buffer:s_awr_data[245]} 994
@@ -6325,30 +5913,30 @@ array set port_boundary {
   {tcb_line_buffer:s_awr_data[243]} 994
   {tcb_line_buffer:s_awr_data[242]} 994
   {tcb_line_buffer:s_awr_data[241]} 994
-  {tcb_line_buffer:s_awr_data[240]} 1132
+  {tcb_line_buffer:s_awr_data[240]} 1055
   {tcb_line_buffer:s_awr_data[239]} 994
   {tcb_line_buffer:s_awr_data[238]} 953
-  {tcb_line_buffer:s_awr_data[237]} 1132
+  {tcb_line_buffer:s_awr_data[237]} 1055
   {tcb_line_buffer:s_awr_data[236]} 953
-  {tcb_line_buffer:s_awr_data[235]} 1132
+  {tcb_line_buffer:s_awr_data[235]} 1055
   {tcb_line_buffer:s_awr_data[234]} 994
   {tcb_line_buffer:s_awr_data[233]} 994
-  {tcb_line_buffer:s_awr_data[232]} 1132
+  {tcb_line_buffer:s_awr_data[232]} 1055
   {tcb_line_buffer:s_awr_data[231]} 953
-  {tcb_line_buffer:s_awr_data[230]} 1132
+  {tcb_line_buffer:s_awr_data[230]} 1055
   {tcb_line_buffer:s_awr_data[229]} 953
-  {tcb_line_buffer:s_awr_data[228]} 1132
-  {tcb_line_buffer:s_awr_data[227]} 1132
-  {tcb_line_buffer:s_awr_data[226]} 1132
-  {tcb_line_buffer:s_awr_data[225]} 1132
-  {tcb_line_buffer:s_awr_data[224]} 1132
-  {tcb_line_buffer:s_awr_data[223]} 1132
+  {tcb_line_buffer:s_awr_data[228]} 1055
+  {tcb_line_buffer:s_awr_data[227]} 1055
+  {tcb_line_buffer:s_awr_data[226]} 1055
+  {tcb_line_buffer:s_awr_data[225]} 1055
+  {tcb_line_buffer:s_awr_data[224]} 1055
+  {tcb_line_buffer:s_awr_data[223]} 1056
   {tcb_line_buffer:s_awr_data[222]} 994
   {tcb_line_buffer:s_awr_data[221]} 953
   {tcb_line_buffer:s_awr_data[220]} 994
-  {tcb_line_buffer:s_awr_data[219]} 1132
+  {tcb_line_buffer:s_awr_data[219]} 1055
   {tcb_line_buffer:s_awr_data[218]} 994
-  {tcb_line_buffer:s_awr_data[217]} 1132
+  {tcb_line_buffer:s_awr_data[217]} 1055
   {tcb_line_buffer:s_awr_data[216]} 994
   {tcb_line_buffer:s_awr_data[215]} 953
   {tcb_line_buffer:s_awr_data[214]} 994
@@ -6357,30 +5945,30 @@ array set port_boundary {
   {tcb_line_buffer:s_awr_data[211]} 953
   {tcb_line_buffer:s_awr_data[210]} 994
   {tcb_line_buffer:s_awr_data[209]} 994
-  {tcb_line_buffer:s_awr_data[208]} 1132
+  {tcb_line_buffer:s_awr_data[208]} 1055
   {tcb_line_buffer:s_awr_data[207]} 953
-  {tcb_line_buffer:s_awr_data[206]} 1132
-  {tcb_line_buffer:s_awr_data[205]} 1132
+  {tcb_line_buffer:s_awr_data[206]} 1055
+  {tcb_line_buffer:s_awr_data[205]} 1055
   {tcb_line_buffer:s_awr_data[204]} 953
-  {tcb_line_buffer:s_awr_data[203]} 1132
+  {tcb_line_buffer:s_awr_data[203]} 1055
   {tcb_line_buffer:s_awr_data[202]} 994
   {tcb_line_buffer:s_awr_data[201]} 994
-  {tcb_line_buffer:s_awr_data[200]} 1132
+  {tcb_line_buffer:s_awr_data[200]} 1055
   {tcb_line_buffer:s_awr_data[199]} 953
-  {tcb_line_buffer:s_awr_data[198]} 1132
+  {tcb_line_buffer:s_awr_data[198]} 1055
   {tcb_line_buffer:s_awr_data[197]} 953
-  {tcb_line_buffer:s_awr_data[196]} 1132
-  {tcb_line_buffer:s_awr_data[195]} 1132
-  {tcb_line_buffer:s_awr_data[194]} 1132
-  {tcb_line_buffer:s_awr_data[193]} 1132
-  {tcb_line_buffer:s_awr_data[192]} 1132
-  {tcb_line_buffer:s_awr_data[191]} 1132
+  {tcb_line_buffer:s_awr_data[196]} 1055
+  {tcb_line_buffer:s_awr_data[195]} 1055
+  {tcb_line_buffer:s_awr_data[194]} 1055
+  {tcb_line_buffer:s_awr_data[193]} 1055
+  {tcb_line_buffer:s_awr_data[192]} 1055
+  {tcb_line_buffer:s_awr_data[191]} 1056
   {tcb_line_buffer:s_awr_data[190]} 994
-  {tcb_line_buffer:s_awr_data[189]} 1132
+  {tcb_line_buffer:s_awr_data[189]} 1055
   {tcb_line_buffer:s_awr_data[188]} 994
-  {tcb_line_buffer:s_awr_data[187]} 1132
+  {tcb_line_buffer:s_awr_data[187]} 1055
   {tcb_line_buffer:s_awr_data[186]} 994
-  {tcb_line_buffer:s_awr_data[185]} 1132
+  {tcb_line_buffer:s_awr_data[185]} 1055
   {tcb_line_buffer:s_awr_data[184]} 994
   {tcb_line_buffer:s_awr_data[183]} 953
   {tcb_line_buffer:s_awr_data[182]} 994
@@ -6389,67 +5977,67 @@ array set port_boundary {
   {tcb_line_buffer:s_awr_data[179]} 953
   {tcb_line_buffer:s_awr_data[178]} 994
   {tcb_line_buffer:s_awr_data[177]} 994
-  {tcb_line_buffer:s_awr_data[176]} 1132
+  {tcb_line_buffer:s_awr_data[176]} 1055
   {tcb_line_buffer:s_awr_data[175]} 994
-  {tcb_line_buffer:s_awr_data[174]} 1132
+  {tcb_line_buffer:s_awr_data[174]} 1055
   {tcb_line_buffer:s_awr_data[173]} 953
   {tcb_line_buffer:s_awr_data[172]} 953
-  {tcb_line_buffer:s_awr_data[171]} 1132
+  {tcb_line_buffer:s_awr_data[171]} 1055
   {tcb_line_buffer:s_awr_data[170]} 994
   {tcb_line_buffer:s_awr_data[169]} 994
-  {tcb_line_buffer:s_awr_data[168]} 1132
+  {tcb_line_buffer:s_awr_data[168]} 1055
   {tcb_line_buffer:s_awr_data[167]} 953
-  {tcb_line_buffer:s_awr_data[166]} 1132
+  {tcb_line_buffer:s_awr_data[166]} 1055
   {tcb_line_buffer:s_awr_data[165]} 994
-  {tcb_line_buffer:s_awr_data[164]} 1132
-  {tcb_line_buffer:s_awr_data[163]} 1132
-  {tcb_line_buffer:s_awr_data[162]} 1132
-  {tcb_line_buffer:s_awr_data[161]} 1132
-  {tcb_line_buffer:s_awr_data[160]} 1132
-  {tcb_line_buffer:s_awr_data[159]} 1132
+  {tcb_line_buffer:s_awr_data[164]} 1055
+  {tcb_line_buffer:s_awr_data[163]} 1055
+  {tcb_line_buffer:s_awr_data[162]} 1055
+  {tcb_line_buffer:s_awr_data[161]} 1055
+  {tcb_line_buffer:s_awr_data[160]} 1055
+  {tcb_line_buffer:s_awr_data[159]} 1056
   {tcb_line_buffer:s_awr_data[158]} 994
   {tcb_line_buffer:s_awr_data[157]} 953
   {tcb_line_buffer:s_awr_data[156]} 994
-  {tcb_line_buffer:s_awr_data[155]} 1132
+  {tcb_line_buffer:s_awr_data[155]} 1055
   {tcb_line_buffer:s_awr_data[154]} 953
-  {tcb_line_buffer:s_awr_data[153]} 1132
+  {tcb_line_buffer:s_awr_data[153]} 1055
   {tcb_line_buffer:s_awr_data[152]} 994
   {tcb_line_buffer:s_awr_data[151]} 994
   {tcb_line_buffer:s_awr_data[150]} 994
   {tcb_line_buffer:s_awr_data[149]} 994
-  {tcb_line_buffer:s_awr_data[148]} 1132
+  {tcb_line_buffer:s_awr_data[148]} 1055
   {tcb_line_buffer:s_awr_data[147]} 994
   {tcb_line_buffer:s_awr_data[146]} 994
   {tcb_line_buffer:s_awr_data[145]} 994
   {tcb_line_buffer:s_awr_data[144]} 994
   {tcb_line_buffer:s_awr_data[143]} 953
   {tcb_line_buffer:s_awr_data[142]} 994
-  {tcb_line_buffer:s_awr_data[141]} 1132
+  {tcb_line_buffer:s_awr_data[141]} 1055
   {tcb_line_buffer:s_awr_data[140]} 953
-  {tcb_line_buffer:s_awr_data[139]} 1132
+  {tcb_line_buffer:s_awr_data[139]} 1055
   {tcb_line_buffer:s_awr_data[138]} 994
   {tcb_line_buffer:s_awr_data[137]} 994
-  {tcb_line_buffer:s_awr_data[136]} 1132
+  {tcb_line_buffer:s_awr_data[136]} 1055
   {tcb_line_buffer:s_awr_data[135]} 953
-  {tcb_line_buffer:s_awr_data[134]} 1132
+  {tcb_line_buffer:s_awr_data[134]} 1055
   {tcb_line_buffer:s_awr_data[133]} 953
-  {tcb_line_buffer:s_awr_data[132]} 1132
-  {tcb_line_buffer:s_awr_data[131]} 1132
-  {tcb_line_buffer:s_awr_data[130]} 1132
-  {tcb_line_buffer:s_awr_data[129]} 1132
-  {tcb_line_buffer:s_awr_data[128]} 1132
-  {tcb_line_buffer:s_awr_data[127]} 1132
+  {tcb_line_buffer:s_awr_data[132]} 1055
+  {tcb_line_buffer:s_awr_data[131]} 1055
+  {tcb_line_buffer:s_awr_data[130]} 1055
+  {tcb_line_buffer:s_awr_data[129]} 1055
+  {tcb_line_buffer:s_awr_data[128]} 1055
+  {tcb_line_buffer:s_awr_data[127]} 1056
   {tcb_line_buffer:s_awr_data[126]} 953
   {tcb_line_buffer:s_awr_data[125]} 953
   {tcb_line_buffer:s_awr_data[124]} 953
-  {tcb_line_buffer:s_awr_data[123]} 1132
+  {tcb_line_buffer:s_awr_data[123]} 1055
   {tcb_line_buffer:s_awr_data[122]} 994
-  {tcb_line_buffer:s_awr_data[121]} 1132
-  {tcb_line_buffer:s_awr_data[120]} 1132
+  {tcb_line_buffer:s_awr_data[121]} 1055
+  {tcb_line_buffer:s_awr_data[120]} 1055
   {tcb_line_buffer:s_awr_data[119]} 953
   {tcb_line_buffer:s_awr_data[118]} 994
   {tcb_line_buffer:s_awr_data[117]} 994
-  {tcb_line_buffer:s_awr_data[116]} 1132
+  {tcb_line_buffer:s_awr_data[116]} 1055
   {tcb_line_buffer:s_awr_data[115]} 994
   {tcb_line_buffer:s_awr_data[114]} 994
   {tcb_line_buffer:s_awr_data[113]} 994
@@ -6458,656 +6046,145 @@ array set port_boundary {
   {tcb_line_buffer:s_awr_data[110]} 953
   {tcb_line_buffer:s_awr_data[109]} 953
   {tcb_line_buffer:s_awr_data[108]} 953
-  {tcb_line_buffer:s_awr_data[107]} 1132
+  {tcb_line_buffer:s_awr_data[107]} 1055
   {tcb_line_buffer:s_awr_data[106]} 994
   {tcb_line_buffer:s_awr_data[105]} 994
-  {tcb_line_buffer:s_awr_data[104]} 1132
+  {tcb_line_buffer:s_awr_data[104]} 1055
   {tcb_line_buffer:s_awr_data[103]} 994
-  {tcb_line_buffer:s_awr_data[102]} 1132
+  {tcb_line_buffer:s_awr_data[102]} 1055
   {tcb_line_buffer:s_awr_data[101]} 994
-  {tcb_line_buffer:s_awr_data[100]} 1132
-  {tcb_line_buffer:s_awr_data[99]} 1132
-  {tcb_line_buffer:s_awr_data[98]} 1132
-  {tcb_line_buffer:s_awr_data[97]} 1132
-  {tcb_line_buffer:s_awr_data[96]} 1132
-  {tcb_line_buffer:s_awr_data[95]} 1132
+  {tcb_line_buffer:s_awr_data[100]} 1055
+  {tcb_line_buffer:s_awr_data[99]} 1055
+  {tcb_line_buffer:s_awr_data[98]} 1055
+  {tcb_line_buffer:s_awr_data[97]} 1055
+  {tcb_line_buffer:s_awr_data[96]} 1055
+  {tcb_line_buffer:s_awr_data[95]} 1056
   {tcb_line_buffer:s_awr_data[94]} 953
-  {tcb_line_buffer:s_awr_data[93]} 1132
+  {tcb_line_buffer:s_awr_data[93]} 1055
   {tcb_line_buffer:s_awr_data[92]} 994
-  {tcb_line_buffer:s_awr_data[91]} 1132
+  {tcb_line_buffer:s_awr_data[91]} 1055
   {tcb_line_buffer:s_awr_data[90]} 953
   {tcb_line_buffer:s_awr_data[89]} 994
-  {tcb_line_buffer:s_awr_data[88]} 1132
+  {tcb_line_buffer:s_awr_data[88]} 1055
   {tcb_line_buffer:s_awr_data[87]} 953
   {tcb_line_buffer:s_awr_data[86]} 994
   {tcb_line_buffer:s_awr_data[85]} 953
-  {tcb_line_buffer:s_awr_data[84]} 1132
+  {tcb_line_buffer:s_awr_data[84]} 1055
   {tcb_line_buffer:s_awr_data[83]} 953
   {tcb_line_buffer:s_awr_data[82]} 994
   {tcb_line_buffer:s_awr_data[81]} 994
-  {tcb_line_buffer:s_awr_data[80]} 1132
+  {tcb_line_buffer:s_awr_data[80]} 1055
   {tcb_line_buffer:s_awr_data[79]} 994
   {tcb_line_buffer:s_awr_data[78]} 994
-  {tcb_line_buffer:s_awr_data[77]} 1132
+  {tcb_line_buffer:s_awr_data[77]} 1055
   {tcb_line_buffer:s_awr_data[76]} 953
-  {tcb_line_buffer:s_awr_data[75]} 1132
+  {tcb_line_buffer:s_awr_data[75]} 1055
   {tcb_line_buffer:s_awr_data[74]} 994
   {tcb_line_buffer:s_awr_data[73]} 953
-  {tcb_line_buffer:s_awr_data[72]} 1132
+  {tcb_line_buffer:s_awr_data[72]} 1055
   {tcb_line_buffer:s_awr_data[71]} 953
-  {tcb_line_buffer:s_awr_data[70]} 1132
+  {tcb_line_buffer:s_awr_data[70]} 1055
   {tcb_line_buffer:s_awr_data[69]} 994
-  {tcb_line_buffer:s_awr_data[68]} 1132
-  {tcb_line_buffer:s_awr_data[67]} 1132
-  {tcb_line_buffer:s_awr_data[66]} 1132
-  {tcb_line_buffer:s_awr_data[65]} 1132
-  {tcb_line_buffer:s_awr_data[64]} 1132
-  {tcb_line_buffer:s_awr_data[63]} 1132
+  {tcb_line_buffer:s_awr_data[68]} 1055
+  {tcb_line_buffer:s_awr_data[67]} 1055
+  {tcb_line_buffer:s_awr_data[66]} 1055
+  {tcb_line_buffer:s_awr_data[65]} 1055
+  {tcb_line_buffer:s_awr_data[64]} 1055
+  {tcb_line_buffer:s_awr_data[63]} 1056
   {tcb_line_buffer:s_awr_data[62]} 994
-  {tcb_line_buffer:s_awr_data[61]} 1132
+  {tcb_line_buffer:s_awr_data[61]} 1055
   {tcb_line_buffer:s_awr_data[60]} 994
-  {tcb_line_buffer:s_awr_data[59]} 1132
+  {tcb_line_buffer:s_awr_data[59]} 1055
   {tcb_line_buffer:s_awr_data[58]} 994
-  {tcb_line_buffer:s_awr_data[57]} 1132
+  {tcb_line_buffer:s_awr_data[57]} 1055
   {tcb_line_buffer:s_awr_data[56]} 994
   {tcb_line_buffer:s_awr_data[55]} 953
   {tcb_line_buffer:s_awr_data[54]} 994
   {tcb_line_buffer:s_awr_data[53]} 953
-  {tcb_line_buffer:s_awr_data[52]} 1132
+  {tcb_line_buffer:s_awr_data[52]} 1055
   {tcb_line_buffer:s_awr_data[51]} 994
   {tcb_line_buffer:s_awr_data[50]} 953
   {tcb_line_buffer:s_awr_data[49]} 953
-  {tcb_line_buffer:s_awr_data[48]} 1132
+  {tcb_line_buffer:s_awr_data[48]} 1055
   {tcb_line_buffer:s_awr_data[47]} 994
-  {tcb_line_buffer:s_awr_data[46]} 1132
-  {tcb_line_buffer:s_awr_data[45]} 1132
+  {tcb_line_buffer:s_awr_data[46]} 1055
+  {tcb_line_buffer:s_awr_data[45]} 1055
   {tcb_line_buffer:s_awr_data[44]} 953
-  {tcb_line_buffer:s_awr_data[43]} 1132
+  {tcb_line_buffer:s_awr_data[43]} 1055
   {tcb_line_buffer:s_awr_data[42]} 994
   {tcb_line_buffer:s_awr_data[41]} 994
-  {tcb_line_buffer:s_awr_data[40]} 1132
+  {tcb_line_buffer:s_awr_data[40]} 1055
   {tcb_line_buffer:s_awr_data[39]} 953
-  {tcb_line_buffer:s_awr_data[38]} 1132
+  {tcb_line_buffer:s_awr_data[38]} 1055
   {tcb_line_buffer:s_awr_data[37]} 953
-  {tcb_line_buffer:s_awr_data[36]} 1132
-  {tcb_line_buffer:s_awr_data[35]} 1132
-  {tcb_line_buffer:s_awr_data[34]} 1132
-  {tcb_line_buffer:s_awr_data[33]} 1132
-  {tcb_line_buffer:s_awr_data[32]} 1132
-  {tcb_line_buffer:s_awr_data[31]} 1132
+  {tcb_line_buffer:s_awr_data[36]} 1055
+  {tcb_line_buffer:s_awr_data[35]} 1055
+  {tcb_line_buffer:s_awr_data[34]} 1055
+  {tcb_line_buffer:s_awr_data[33]} 1055
+  {tcb_line_buffer:s_awr_data[32]} 1055
+  {tcb_line_buffer:s_awr_data[31]} 1056
   {tcb_line_buffer:s_awr_data[30]} 994
-  {tcb_line_buffer:s_awr_data[29]} 1132
+  {tcb_line_buffer:s_awr_data[29]} 1056
   {tcb_line_buffer:s_awr_data[28]} 994
-  {tcb_line_buffer:s_awr_data[27]} 1132
+  {tcb_line_buffer:s_awr_data[27]} 1056
   {tcb_line_buffer:s_awr_data[26]} 994
-  {tcb_line_buffer:s_awr_data[25]} 1132
+  {tcb_line_buffer:s_awr_data[25]} 1056
   {tcb_line_buffer:s_awr_data[24]} 994
   {tcb_line_buffer:s_awr_data[23]} 953
   {tcb_line_buffer:s_awr_data[22]} 994
   {tcb_line_buffer:s_awr_data[21]} 994
-  {tcb_line_buffer:s_awr_data[20]} 1132
+  {tcb_line_buffer:s_awr_data[20]} 1056
   {tcb_line_buffer:s_awr_data[19]} 994
   {tcb_line_buffer:s_awr_data[18]} 994
   {tcb_line_buffer:s_awr_data[17]} 994
-  {tcb_line_buffer:s_awr_data[16]} 1132
+  {tcb_line_buffer:s_awr_data[16]} 1056
   {tcb_line_buffer:s_awr_data[15]} 994
-  {tcb_line_buffer:s_awr_data[14]} 1132
+  {tcb_line_buffer:s_awr_data[14]} 1056
   {tcb_line_buffer:s_awr_data[13]} 953
   {tcb_line_buffer:s_awr_data[12]} 953
-  {tcb_line_buffer:s_awr_data[11]} 1132
+  {tcb_line_buffer:s_awr_data[11]} 1056
   {tcb_line_buffer:s_awr_data[10]} 994
   {tcb_line_buffer:s_awr_data[9]} 994
-  {tcb_line_buffer:s_awr_data[8]} 1132
+  {tcb_line_buffer:s_awr_data[8]} 1056
   {tcb_line_buffer:s_awr_data[7]} 953
-  {tcb_line_buffer:s_awr_data[6]} 1132
+  {tcb_line_buffer:s_awr_data[6]} 1056
   {tcb_line_buffer:s_awr_data[5]} 994
-  {tcb_line_buffer:s_awr_data[4]} 1132
-  {tcb_line_buffer:s_awr_data[3]} 1132
-  {tcb_line_buffer:s_awr_data[2]} 1135
-  {tcb_line_buffer:s_awr_data[1]} 1134
-  {tcb_line_buffer:s_awr_data[0]} 1134
+  {tcb_line_buffer:s_awr_data[4]} 1056
+  {tcb_line_buffer:s_awr_data[3]} 1056
+  {tcb_line_buffer:s_awr_data[2]} 1058
+  {tcb_line_buffer:s_awr_data[1]} 1057
+  {tcb_line_buffer:s_awr_data[0]} 1057
   tcb_line_buffer:s_awr_mask 549
-  tcb_line_buffer:s_snprd_valid 437
+  tcb_line_buffer:s_snprd_valid 409
   {tcb_line_buffer:s_snprd_slot[4]} 468
   {tcb_line_buffer:s_snprd_slot[3]} 480
   {tcb_line_buffer:s_snprd_slot[2]} 466
   {tcb_line_buffer:s_snprd_slot[1]} 480
   {tcb_line_buffer:s_snprd_slot[0]} 466
   tcb_line_buffer:s_snprd_id 1825
-  tcb_line_buffer:s_relrd_valid 1543
-  tcb_line_buffer:s_relrd_ready 1472
-  {tcb_line_buffer:s_relrd_slot[4]} 726
-  {tcb_line_buffer:s_relrd_slot[3]} 699
-  {tcb_line_buffer:s_relrd_slot[2]} 678
-  {tcb_line_buffer:s_relrd_slot[1]} 733
-  {tcb_line_buffer:s_relrd_slot[0]} 666
+  tcb_line_buffer:s_relrd_valid 1579
+  tcb_line_buffer:s_relrd_ready 1523
+  {tcb_line_buffer:s_relrd_slot[4]} 819
+  {tcb_line_buffer:s_relrd_slot[3]} 830
+  {tcb_line_buffer:s_relrd_slot[2]} 824
+  {tcb_line_buffer:s_relrd_slot[1]} 861
+  {tcb_line_buffer:s_relrd_slot[0]} 794
   {tcb_line_buffer:s_relrd_kind[1]} none
-  {tcb_line_buffer:s_relrd_kind[0]} 1900
+  {tcb_line_buffer:s_relrd_kind[0]} 1911
   {tcb_line_buffer:s_relrd_txn[7]} none
   {tcb_line_buffer:s_relrd_txn[6]} none
   {tcb_line_buffer:s_relrd_txn[5]} none
-  {tcb_line_buffer:s_relrd_txn[4]} 1887
-  {tcb_line_buffer:s_relrd_txn[3]} 1881
-  {tcb_line_buffer:s_relrd_txn[2]} 1882
-  {tcb_line_buffer:s_relrd_txn[1]} 1873
-  {tcb_line_buffer:s_relrd_txn[0]} 1882
-  tcb_line_buffer:s_relrd_be 1858
+  {tcb_line_buffer:s_relrd_txn[4]} 1897
+  {tcb_line_buffer:s_relrd_txn[3]} 1905
+  {tcb_line_buffer:s_relrd_txn[2]} 1911
+  {tcb_line_buffer:s_relrd_txn[1]} 1898
+  {tcb_line_buffer:s_relrd_txn[0]} 1904
+  tcb_line_buffer:s_relrd_be 1875
   tcb_line_buffer:m_rdat_valid 1799
   {tcb_line_buffer:m_rdat_kind[1]} 1948
   {tcb_line_buffer:m_rdat_kind[0]} 1916
   tcb_line_buffer:m_rdat_id 1929
-  {tcb_line_buffer:m_rdat_data[511]} 1973
-  {tcb_line_buffer:m_rdat_data[510]} 1986
-  {tcb_line_buffer:m_rdat_data[509]} 1986
-  {tcb_line_buffer:m_rdat_data[508]} 1986
-  {tcb_line_buffer:m_rdat_data[507]} 1986
-  {tcb_line_buffer:m_rdat_data[506]} 1986
-  {tcb_line_buffer:m_rdat_data[505]} 1986
-  {tcb_line_buffer:m_rdat_data[504]} 1986
-  {tcb_line_buffer:m_rdat_data[503]} 1986
-  {tcb_line_buffer:m_rdat_data[502]} 1986
-  {tcb_line_buffer:m_rdat_data[501]} 1986
-  {tcb_line_buffer:m_rdat_data[500]} 1986
-  {tcb_line_buffer:m_rdat_data[499]} 1986
-  {tcb_line_buffer:m_rdat_data[498]} 1986
-  {tcb_line_buffer:m_rdat_data[497]} 1986
-  {tcb_line_buffer:m_rdat_data[496]} 1986
-  {tcb_line_buffer:m_rdat_data[495]} 1986
-  {tcb_line_buffer:m_rdat_data[494]} 1986
-  {tcb_line_buffer:m_rdat_data[493]} 1986
-  {tcb_line_buffer:m_rdat_data[492]} 1986
-  {tcb_line_buffer:m_rdat_data[491]} 1986
-  {tcb_line_buffer:m_rdat_data[490]} 1986
-  {tcb_line_buffer:m_rdat_data[489]} 1986
-  {tcb_line_buffer:m_rdat_data[488]} 1986
-  {tcb_line_buffer:m_rdat_data[487]} 1986
-  {tcb_line_buffer:m_rdat_data[486]} 1986
-  {tcb_line_buffer:m_rdat_data[485]} 1986
-  {tcb_line_buffer:m_rdat_data[484]} 1986
-  {tcb_line_buffer:m_rdat_data[483]} 1986
-  {tcb_line_buffer:m_rdat_data[482]} 1986
-  {tcb_line_buffer:m_rdat_data[481]} 1986
-  {tcb_line_buffer:m_rdat_data[480]} 1986
-  {tcb_line_buffer:m_rdat_data[479]} 1986
-  {tcb_line_buffer:m_rdat_data[478]} 1986
-  {tcb_line_buffer:m_rdat_data[477]} 1986
-  {tcb_line_buffer:m_rdat_data[476]} 1986
-  {tcb_line_buffer:m_rdat_data[475]} 1986
-  {tcb_line_buffer:m_rdat_data[474]} 1986
-  {tcb_line_buffer:m_rdat_data[473]} 1986
-  {tcb_line_buffer:m_rdat_data[472]} 1986
-  {tcb_line_buffer:m_rdat_data[471]} 1986
-  {tcb_line_buffer:m_rdat_data[470]} 1986
-  {tcb_line_buffer:m_rdat_data[469]} 1986
-  {tcb_line_buffer:m_rdat_data[468]} 1986
-  {tcb_line_buffer:m_rdat_data[467]} 1986
-  {tcb_line_buffer:m_rdat_data[466]} 1986
-  {tcb_line_buffer:m_rdat_data[465]} 1986
-  {tcb_line_buffer:m_rdat_data[464]} 1986
-  {tcb_line_buffer:m_rdat_data[463]} 1986
-  {tcb_line_buffer:m_rdat_data[462]} 1986
-  {tcb_line_buffer:m_rdat_data[461]} 1986
-  {tcb_line_buffer:m_rdat_data[460]} 1986
-  {tcb_line_buffer:m_rdat_data[459]} 1986
-  {tcb_line_buffer:m_rdat_data[458]} 1986
-  {tcb_line_buffer:m_rdat_data[457]} 1986
-  {tcb_line_buffer:m_rdat_data[456]} 1986
-  {tcb_line_buffer:m_rdat_data[455]} 1986
-  {tcb_line_buffer:m_rdat_data[454]} 1986
-  {tcb_line_buffer:m_rdat_data[453]} 1986
-  {tcb_line_buffer:m_rdat_data[452]} 1986
-  {tcb_line_buffer:m_rdat_data[451]} 1986
-  {tcb_line_buffer:m_rdat_data[450]} 1986
-  {tcb_line_buffer:m_rdat_data[449]} 1986
-  {tcb_line_buffer:m_rdat_data[448]} 1986
-  {tcb_line_buffer:m_rdat_data[447]} 1986
-  {tcb_line_buffer:m_rdat_data[446]} 1986
-  {tcb_line_buffer:m_rdat_data[445]} 1986
-  {tcb_line_buffer:m_rdat_data[444]} 1986
-  {tcb_line_buffer:m_rdat_data[443]} 1986
-  {tcb_line_buffer:m_rdat_data[442]} 1986
-  {tcb_line_buffer:m_rdat_data[441]} 1986
-  {tcb_line_buffer:m_rdat_data[440]} 1986
-  {tcb_line_buffer:m_rdat_data[439]} 1986
-  {tcb_line_buffer:m_rdat_data[438]} 1986
-  {tcb_line_buffer:m_rdat_data[437]} 1986
-  {tcb_line_buffer:m_rdat_data[436]} 1986
-  {tcb_line_buffer:m_rdat_data[435]} 1986
-  {tcb_line_buffer:m_rdat_data[434]} 1986
-  {tcb_line_buffer:m_rdat_data[433]} 1986
-  {tcb_line_buffer:m_rdat_data[432]} 1986
-  {tcb_line_buffer:m_rdat_data[431]} 1986
-  {tcb_line_buffer:m_rdat_data[430]} 1986
-  {tcb_line_buffer:m_rdat_data[429]} 1986
-  {tcb_line_buffer:m_rdat_data[428]} 1986
-  {tcb_line_buffer:m_rdat_data[427]} 1986
-  {tcb_line_buffer:m_rdat_data[426]} 1986
-  {tcb_line_buffer:m_rdat_data[425]} 1986
-  {tcb_line_buffer:m_rdat_data[424]} 1986
-  {tcb_line_buffer:m_rdat_data[423]} 1986
-  {tcb_line_buffer:m_rdat_data[422]} 1986
-  {tcb_line_buffer:m_rdat_data[421]} 1986
-  {tcb_line_buffer:m_rdat_data[420]} 1986
-  {tcb_line_buffer:m_rdat_data[419]} 1986
-  {tcb_line_buffer:m_rdat_data[418]} 1986
-  {tcb_line_buffer:m_rdat_data[417]} 1986
-  {tcb_line_buffer:m_rdat_data[416]} 1986
-  {tcb_line_buffer:m_rdat_data[415]} 1986
-  {tcb_line_buffer:m_rdat_data[414]} 1986
-  {tcb_line_buffer:m_rdat_data[413]} 1986
-  {tcb_line_buffer:m_rdat_data[412]} 1986
-  {tcb_line_buffer:m_rdat_data[411]} 1986
-  {tcb_line_buffer:m_rdat_data[410]} 1986
-  {tcb_line_buffer:m_rdat_data[409]} 1986
-  {tcb_line_buffer:m_rdat_data[408]} 1986
-  {tcb_line_buffer:m_rdat_data[407]} 1986
-  {tcb_line_buffer:m_rdat_data[406]} 1986
-  {tcb_line_buffer:m_rdat_data[405]} 1986
-  {tcb_line_buffer:m_rdat_data[404]} 1986
-  {tcb_line_buffer:m_rdat_data[403]} 1986
-  {tcb_line_buffer:m_rdat_data[402]} 1986
-  {tcb_line_buffer:m_rdat_data[401]} 1986
-  {tcb_line_buffer:m_rdat_data[400]} 1986
-  {tcb_line_buffer:m_rdat_data[399]} 1986
-  {tcb_line_buffer:m_rdat_data[398]} 1986
-  {tcb_line_buffer:m_rdat_data[397]} 1986
-  {tcb_line_buffer:m_rdat_data[396]} 1986
-  {tcb_line_buffer:m_rdat_data[395]} 1986
-  {tcb_line_buffer:m_rdat_data[394]} 1986
-  {tcb_line_buffer:m_rdat_data[393]} 1986
-  {tcb_line_buffer:m_rdat_data[392]} 1986
-  {tcb_line_buffer:m_rdat_data[391]} 1986
-  {tcb_line_buffer:m_rdat_data[390]} 1986
-  {tcb_line_buffer:m_rdat_data[389]} 1986
-  {tcb_line_buffer:m_rdat_data[388]} 1986
-  {tcb_line_buffer:m_rdat_data[387]} 1986
-  {tcb_line_buffer:m_rdat_data[386]} 1986
-  {tcb_line_buffer:m_rdat_data[385]} 1986
-  {tcb_line_buffer:m_rdat_data[384]} 1986
-  {tcb_line_buffer:m_rdat_data[383]} 1986
-  {tcb_line_buffer:m_rdat_data[382]} 1986
-  {tcb_line_buffer:m_rdat_data[381]} 1986
-  {tcb_line_buffer:m_rdat_data[380]} 1986
-  {tcb_line_buffer:m_rdat_data[379]} 1986
-  {tcb_line_buffer:m_rdat_data[378]} 1986
-  {tcb_line_buffer:m_rdat_data[377]} 1986
-  {tcb_line_buffer:m_rdat_data[376]} 1986
-  {tcb_line_buffer:m_rdat_data[375]} 1986
-  {tcb_line_buffer:m_rdat_data[374]} 1986
-  {tcb_line_buffer:m_rdat_data[373]} 1986
-  {tcb_line_buffer:m_rdat_data[372]} 1986
-  {tcb_line_buffer:m_rdat_data[371]} 1986
-  {tcb_line_buffer:m_rdat_data[370]} 1986
-  {tcb_line_buffer:m_rdat_data[369]} 1986
-  {tcb_line_buffer:m_rdat_data[368]} 1986
-  {tcb_line_buffer:m_rdat_data[367]} 1986
-  {tcb_line_buffer:m_rdat_data[366]} 1986
-  {tcb_line_buffer:m_rdat_data[365]} 1986
-  {tcb_line_buffer:m_rdat_data[364]} 1986
-  {tcb_line_buffer:m_rdat_data[363]} 1986
-  {tcb_line_buffer:m_rdat_data[362]} 1986
-  {tcb_line_buffer:m_rdat_data[361]} 1986
-  {tcb_line_buffer:m_rdat_data[360]} 1986
-  {tcb_line_buffer:m_rdat_data[359]} 1986
-  {tcb_line_buffer:m_rdat_data[358]} 1986
-  {tcb_line_buffer:m_rdat_data[357]} 1986
-  {tcb_line_buffer:m_rdat_data[356]} 1986
-  {tcb_line_buffer:m_rdat_data[355]} 1986
-  {tcb_line_buffer:m_rdat_data[354]} 1986
-  {tcb_line_buffer:m_rdat_data[353]} 1986
-  {tcb_line_buffer:m_rdat_data[352]} 1986
-  {tcb_line_buffer:m_rdat_data[351]} 1986
-  {tcb_line_buffer:m_rdat_data[350]} 1986
-  {tcb_line_buffer:m_rdat_data[349]} 1986
-  {tcb_line_buffer:m_rdat_data[348]} 1986
-  {tcb_line_buffer:m_rdat_data[347]} 1986
-  {tcb_line_buffer:m_rdat_data[346]} 1986
-  {tcb_line_buffer:m_rdat_data[345]} 1986
-  {tcb_line_buffer:m_rdat_data[344]} 1986
-  {tcb_line_buffer:m_rdat_data[343]} 1986
-  {tcb_line_buffer:m_rdat_data[342]} 1986
-  {tcb_line_buffer:m_rdat_data[341]} 1986
-  {tcb_line_buffer:m_rdat_data[340]} 1986
-  {tcb_line_buffer:m_rdat_data[339]} 1986
-  {tcb_line_buffer:m_rdat_data[338]} 1986
-  {tcb_line_buffer:m_rdat_data[337]} 1986
-  {tcb_line_buffer:m_rdat_data[336]} 1986
-  {tcb_line_buffer:m_rdat_data[335]} 1986
-  {tcb_line_buffer:m_rdat_data[334]} 1986
-  {tcb_line_buffer:m_rdat_data[333]} 1986
-  {tcb_line_buffer:m_rdat_data[332]} 1986
-  {tcb_line_buffer:m_rdat_data[331]} 1986
-  {tcb_line_buffer:m_rdat_data[330]} 1986
-  {tcb_line_buffer:m_rdat_data[329]} 1986
-  {tcb_line_buffer:m_rdat_data[328]} 1986
-  {tcb_line_buffer:m_rdat_data[327]} 1986
-  {tcb_line_buffer:m_rdat_data[326]} 1986
-  {tcb_line_buffer:m_rdat_data[325]} 1986
-  {tcb_line_buffer:m_rdat_data[324]} 1986
-  {tcb_line_buffer:m_rdat_data[323]} 1986
-  {tcb_line_buffer:m_rdat_data[322]} 1986
-  {tcb_line_buffer:m_rdat_data[321]} 1986
-  {tcb_line_buffer:m_rdat_data[320]} 1986
-  {tcb_line_buffer:m_rdat_data[319]} 1986
-  {tcb_line_buffer:m_rdat_data[318]} 1986
-  {tcb_line_buffer:m_rdat_data[317]} 1986
-  {tcb_line_buffer:m_rdat_data[316]} 1986
-  {tcb_line_buffer:m_rdat_data[315]} 1986
-  {tcb_line_buffer:m_rdat_data[314]} 1986
-  {tcb_line_buffer:m_rdat_data[313]} 1986
-  {tcb_line_buffer:m_rdat_data[312]} 1986
-  {tcb_line_buffer:m_rdat_data[311]} 1986
-  {tcb_line_buffer:m_rdat_data[310]} 1986
-  {tcb_line_buffer:m_rdat_data[309]} 1986
-  {tcb_line_buffer:m_rdat_data[308]} 1986
-  {tcb_line_buffer:m_rdat_data[307]} 1986
-  {tcb_line_buffer:m_rdat_data[306]} 1986
-  {tcb_line_buffer:m_rdat_data[305]} 1986
-  {tcb_line_buffer:m_rdat_data[304]} 1986
-  {tcb_line_buffer:m_rdat_data[303]} 1986
-  {tcb_line_buffer:m_rdat_data[302]} 1986
-  {tcb_line_buffer:m_rdat_data[301]} 1986
-  {tcb_line_buffer:m_rdat_data[300]} 1986
-  {tcb_line_buffer:m_rdat_data[299]} 1986
-  {tcb_line_buffer:m_rdat_data[298]} 1986
-  {tcb_line_buffer:m_rdat_data[297]} 1986
-  {tcb_line_buffer:m_rdat_data[296]} 1986
-  {tcb_line_buffer:m_rdat_data[295]} 1986
-  {tcb_line_buffer:m_rdat_data[294]} 1986
-  {tcb_line_buffer:m_rdat_data[293]} 1986
-  {tcb_line_buffer:m_rdat_data[292]} 1986
-  {tcb_line_buffer:m_rdat_data[291]} 1986
-  {tcb_line_buffer:m_rdat_data[290]} 1986
-  {tcb_line_buffer:m_rdat_data[289]} 1986
-  {tcb_line_buffer:m_rdat_data[288]} 1986
-  {tcb_line_buffer:m_rdat_data[287]} 1986
-  {tcb_line_buffer:m_rdat_data[286]} 1986
-  {tcb_line_buffer:m_rdat_data[285]} 1986
-  {tcb_line_buffer:m_rdat_data[284]} 1986
-  {tcb_line_buffer:m_rdat_data[283]} 1986
-  {tcb_line_buffer:m_rdat_data[282]} 1986
-  {tcb_line_buffer:m_rdat_data[281]} 1986
-  {tcb_line_buffer:m_rdat_data[280]} 1986
-  {tcb_line_buffer:m_rdat_data[279]} 1986
-  {tcb_line_buffer:m_rdat_data[278]} 1986
-  {tcb_line_buffer:m_rdat_data[277]} 1986
-  {tcb_line_buffer:m_rdat_data[276]} 1986
-  {tcb_line_buffer:m_rdat_data[275]} 1986
-  {tcb_line_buffer:m_rdat_data[274]} 1986
-  {tcb_line_buffer:m_rdat_data[273]} 1986
-  {tcb_line_buffer:m_rdat_data[272]} 1986
-  {tcb_line_buffer:m_rdat_data[271]} 1986
-  {tcb_line_buffer:m_rdat_data[270]} 1986
-  {tcb_line_buffer:m_rdat_data[269]} 1986
-  {tcb_line_buffer:m_rdat_data[268]} 1986
-  {tcb_line_buffer:m_rdat_data[267]} 1986
-  {tcb_line_buffer:m_rdat_data[266]} 1986
-  {tcb_line_buffer:m_rdat_data[265]} 1986
-  {tcb_line_buffer:m_rdat_data[264]} 1986
-  {tcb_line_buffer:m_rdat_data[263]} 1986
-  {tcb_line_buffer:m_rdat_data[262]} 1986
-  {tcb_line_buffer:m_rdat_data[261]} 1986
-  {tcb_line_buffer:m_rdat_data[260]} 1986
-  {tcb_line_buffer:m_rdat_data[259]} 1986
-  {tcb_line_buffer:m_rdat_data[258]} 1986
-  {tcb_line_buffer:m_rdat_data[257]} 1986
-  {tcb_line_buffer:m_rdat_data[256]} 1986
-  {tcb_line_buffer:m_rdat_data[255]} 1986
-  {tcb_line_buffer:m_rdat_data[254]} 1986
-  {tcb_line_buffer:m_rdat_data[253]} 1986
-  {tcb_line_buffer:m_rdat_data[252]} 1986
-  {tcb_line_buffer:m_rdat_data[251]} 1986
-  {tcb_line_buffer:m_rdat_data[250]} 1986
-  {tcb_line_buffer:m_rdat_data[249]} 1986
-  {tcb_line_buffer:m_rdat_data[248]} 1986
-  {tcb_line_buffer:m_rdat_data[247]} 1986
-  {tcb_line_buffer:m_rdat_data[246]} 1986
-  {tcb_line_buffer:m_rdat_data[245]} 1986
-  {tcb_line_buffer:m_rdat_data[244]} 1986
-  {tcb_line_buffer:m_rdat_data[243]} 1986
-  {tcb_line_buffer:m_rdat_data[242]} 1986
-  {tcb_line_buffer:m_rdat_data[241]} 1986
-  {tcb_line_buffer:m_rdat_data[240]} 1986
-  {tcb_line_buffer:m_rdat_data[239]} 1986
-  {tcb_line_buffer:m_rdat_data[238]} 1986
-  {tcb_line_buffer:m_rdat_data[237]} 1986
-  {tcb_line_buffer:m_rdat_data[236]} 1986
-  {tcb_line_buffer:m_rdat_data[235]} 1986
-  {tcb_line_buffer:m_rdat_data[234]} 1986
-  {tcb_line_buffer:m_rdat_data[233]} 1986
-  {tcb_line_buffer:m_rdat_data[232]} 1986
-  {tcb_line_buffer:m_rdat_data[231]} 1986
-  {tcb_line_buffer:m_rdat_data[230]} 1986
-  {tcb_line_buffer:m_rdat_data[229]} 1986
-  {tcb_line_buffer:m_rdat_data[228]} 1986
-  {tcb_line_buffer:m_rdat_data[227]} 1986
-  {tcb_line_buffer:m_rdat_data[226]} 1986
-  {tcb_line_buffer:m_rdat_data[225]} 1986
-  {tcb_line_buffer:m_rdat_data[224]} 1986
-  {tcb_line_buffer:m_rdat_data[223]} 1986
-  {tcb_line_buffer:m_rdat_data[222]} 1986
-  {tcb_line_buffer:m_rdat_data[221]} 1986
-  {tcb_line_buffer:m_rdat_data[220]} 1986
-  {tcb_line_buffer:m_rdat_data[219]} 1986
-  {tcb_line_buffer:m_rdat_data[218]} 1986
-  {tcb_line_buffer:m_rdat_data[217]} 1986
-  {tcb_line_buffer:m_rdat_data[216]} 1986
-  {tcb_line_buffer:m_rdat_data[215]} 1986
-  {tcb_line_buffer:m_rdat_data[214]} 1986
-  {tcb_line_buffer:m_rdat_data[213]} 1986
-  {tcb_line_buffer:m_rdat_data[212]} 1986
-  {tcb_line_buffer:m_rdat_data[211]} 1986
-  {tcb_line_buffer:m_rdat_data[210]} 1986
-  {tcb_line_buffer:m_rdat_data[209]} 1986
-  {tcb_line_buffer:m_rdat_data[208]} 1986
-  {tcb_line_buffer:m_rdat_data[207]} 1986
-  {tcb_line_buffer:m_rdat_data[206]} 1986
-  {tcb_line_buffer:m_rdat_data[205]} 1986
-  {tcb_line_buffer:m_rdat_data[204]} 1986
-  {tcb_line_buffer:m_rdat_data[203]} 1986
-  {tcb_line_buffer:m_rdat_data[202]} 1986
-  {tcb_line_buffer:m_rdat_data[201]} 1986
-  {tcb_line_buffer:m_rdat_data[200]} 1986
-  {tcb_line_buffer:m_rdat_data[199]} 1986
-  {tcb_line_buffer:m_rdat_data[198]} 1986
-  {tcb_line_buffer:m_rdat_data[197]} 1986
-  {tcb_line_buffer:m_rdat_data[196]} 1986
-  {tcb_line_buffer:m_rdat_data[195]} 1986
-  {tcb_line_buffer:m_rdat_data[194]} 1986
-  {tcb_line_buffer:m_rdat_data[193]} 1986
-  {tcb_line_buffer:m_rdat_data[192]} 1986
-  {tcb_line_buffer:m_rdat_data[191]} 1986
-  {tcb_line_buffer:m_rdat_data[190]} 1986
-  {tcb_line_buffer:m_rdat_data[189]} 1986
-  {tcb_line_buffer:m_rdat_data[188]} 1986
-  {tcb_line_buffer:m_rdat_data[187]} 1986
-  {tcb_line_buffer:m_rdat_data[186]} 1986
-  {tcb_line_buffer:m_rdat_data[185]} 1986
-  {tcb_line_buffer:m_rdat_data[184]} 1986
-  {tcb_line_buffer:m_rdat_data[183]} 1986
-  {tcb_line_buffer:m_rdat_data[182]} 1986
-  {tcb_line_buffer:m_rdat_data[181]} 1986
-  {tcb_line_buffer:m_rdat_data[180]} 1986
-  {tcb_line_buffer:m_rdat_data[179]} 1986
-  {tcb_line_buffer:m_rdat_data[178]} 1986
-  {tcb_line_buffer:m_rdat_data[177]} 1986
-  {tcb_line_buffer:m_rdat_data[176]} 1986
-  {tcb_line_buffer:m_rdat_data[175]} 1986
-  {tcb_line_buffer:m_rdat_data[174]} 1986
-  {tcb_line_buffer:m_rdat_data[173]} 1986
-  {tcb_line_buffer:m_rdat_data[172]} 1986
-  {tcb_line_buffer:m_rdat_data[171]} 1986
-  {tcb_line_buffer:m_rdat_data[170]} 1986
-  {tcb_line_buffer:m_rdat_data[169]} 1986
-  {tcb_line_buffer:m_rdat_data[168]} 1986
-  {tcb_line_buffer:m_rdat_data[167]} 1986
-  {tcb_line_buffer:m_rdat_data[166]} 1986
-  {tcb_line_buffer:m_rdat_data[165]} 1986
-  {tcb_line_buffer:m_rdat_data[164]} 1986
-  {tcb_line_buffer:m_rdat_data[163]} 1986
-  {tcb_line_buffer:m_rdat_data[162]} 1986
-  {tcb_line_buffer:m_rdat_data[161]} 1986
-  {tcb_line_buffer:m_rdat_data[160]} 1986
-  {tcb_line_buffer:m_rdat_data[159]} 1986
-  {tcb_line_buffer:m_rdat_data[158]} 1986
-  {tcb_line_buffer:m_rdat_data[157]} 1986
-  {tcb_line_buffer:m_rdat_data[156]} 1986
-  {tcb_line_buffer:m_rdat_data[155]} 1986
-  {tcb_line_buffer:m_rdat_data[154]} 1986
-  {tcb_line_buffer:m_rdat_data[153]} 1986
-  {tcb_line_buffer:m_rdat_data[152]} 1986
-  {tcb_line_buffer:m_rdat_data[151]} 1986
-  {tcb_line_buffer:m_rdat_data[150]} 1976
-  {tcb_line_buffer:m_rdat_data[149]} 1976
-  {tcb_line_buffer:m_rdat_data[148]} 1976
-  {tcb_line_buffer:m_rdat_data[147]} 1976
-  {tcb_line_buffer:m_rdat_data[146]} 1976
-  {tcb_line_buffer:m_rdat_data[145]} 1976
-  {tcb_line_buffer:m_rdat_data[144]} 1976
-  {tcb_line_buffer:m_rdat_data[143]} 1976
-  {tcb_line_buffer:m_rdat_data[142]} 1976
-  {tcb_line_buffer:m_rdat_data[141]} 1976
-  {tcb_line_buffer:m_rdat_data[140]} 1976
-  {tcb_line_buffer:m_rdat_data[139]} 1976
-  {tcb_line_buffer:m_rdat_data[138]} 1976
-  {tcb_line_buffer:m_rdat_data[137]} 1976
-  {tcb_line_buffer:m_rdat_data[136]} 1976
-  {tcb_line_buffer:m_rdat_data[135]} 1976
-  {tcb_line_buffer:m_rdat_data[134]} 1976
-  {tcb_line_buffer:m_rdat_data[133]} 1976
-  {tcb_line_buffer:m_rdat_data[132]} 1976
-  {tcb_line_buffer:m_rdat_data[131]} 1976
-  {tcb_line_buffer:m_rdat_data[130]} 1976
-  {tcb_line_buffer:m_rdat_data[129]} 1976
-  {tcb_line_buffer:m_rdat_data[128]} 1976
-  {tcb_line_buffer:m_rdat_data[127]} 1976
-  {tcb_line_buffer:m_rdat_data[126]} 1976
-  {tcb_line_buffer:m_rdat_data[125]} 1976
-  {tcb_line_buffer:m_rdat_data[124]} 1976
-  {tcb_line_buffer:m_rdat_data[123]} 1976
-  {tcb_line_buffer:m_rdat_data[122]} 1976
-  {tcb_line_buffer:m_rdat_data[121]} 1976
-  {tcb_line_buffer:m_rdat_data[120]} 1976
-  {tcb_line_buffer:m_rdat_data[119]} 1976
-  {tcb_line_buffer:m_rdat_data[118]} 1976
-  {tcb_line_buffer:m_rdat_data[117]} 1976
-  {tcb_line_buffer:m_rdat_data[116]} 1976
-  {tcb_line_buffer:m_rdat_data[115]} 1976
-  {tcb_line_buffer:m_rdat_data[114]} 1976
-  {tcb_line_buffer:m_rdat_data[113]} 1976
-  {tcb_line_buffer:m_rdat_data[112]} 1976
-  {tcb_line_buffer:m_rdat_data[111]} 1976
-  {tcb_line_buffer:m_rdat_data[110]} 1976
-  {tcb_line_buffer:m_rdat_data[109]} 1976
-  {tcb_line_buffer:m_rdat_data[108]} 1976
-  {tcb_line_buffer:m_rdat_data[107]} 1976
-  {tcb_line_buffer:m_rdat_data[106]} 1976
-  {tcb_line_buffer:m_rdat_data[105]} 1976
-  {tcb_line_buffer:m_rdat_data[104]} 1976
-  {tcb_line_buffer:m_rdat_data[103]} 1976
-  {tcb_line_buffer:m_rdat_data[102]} 1976
-  {tcb_line_buffer:m_rdat_data[101]} 1976
-  {tcb_line_buffer:m_rdat_data[100]} 1976
-  {tcb_line_buffer:m_rdat_data[99]} 1976
-  {tcb_line_buffer:m_rdat_data[98]} 1976
-  {tcb_line_buffer:m_rdat_data[97]} 1976
-  {tcb_line_buffer:m_rdat_data[96]} 1976
-  {tcb_line_buffer:m_rdat_data[95]} 1976
-  {tcb_line_buffer:m_rdat_data[94]} 1976
-  {tcb_line_buffer:m_rdat_data[93]} 1976
-  {tcb_line_buffer:m_rdat_data[92]} 1976
-  {tcb_line_buffer:m_rdat_data[91]} 1976
-  {tcb_line_buffer:m_rdat_data[90]} 1976
-  {tcb_line_buffer:m_rdat_data[89]} 1976
-  {tcb_line_buffer:m_rdat_data[88]} 1976
-  {tcb_line_buffer:m_rdat_data[87]} 1976
-  {tcb_line_buffer:m_rdat_data[86]} 1976
-  {tcb_line_buffer:m_rdat_data[85]} 1976
-  {tcb_line_buffer:m_rdat_data[84]} 1976
-  {tcb_line_buffer:m_rdat_data[83]} 1976
-  {tcb_line_buffer:m_rdat_data[82]} 1976
-  {tcb_line_buffer:m_rdat_data[81]} 1976
-  {tcb_line_buffer:m_rdat_data[80]} 1976
-  {tcb_line_buffer:m_rdat_data[79]} 1976
-  {tcb_line_buffer:m_rdat_data[78]} 1976
-  {tcb_line_buffer:m_rdat_data[77]} 1976
-  {tcb_line_buffer:m_rdat_data[76]} 1976
-  {tcb_line_buffer:m_rdat_data[75]} 1976
-  {tcb_line_buffer:m_rdat_data[74]} 1976
-  {tcb_line_buffer:m_rdat_data[73]} 1976
-  {tcb_line_buffer:m_rdat_data[72]} 1976
-  {tcb_line_buffer:m_rdat_data[71]} 1976
-  {tcb_line_buffer:m_rdat_data[70]} 1976
-  {tcb_line_buffer:m_rdat_data[69]} 1976
-  {tcb_line_buffer:m_rdat_data[68]} 1976
-  {tcb_line_buffer:m_rdat_data[67]} 1976
-  {tcb_line_buffer:m_rdat_data[66]} 1976
-  {tcb_line_buffer:m_rdat_data[65]} 1976
-  {tcb_line_buffer:m_rdat_data[64]} 1976
-  {tcb_line_buffer:m_rdat_data[63]} 1976
-  {tcb_line_buffer:m_rdat_data[62]} 1976
-  {tcb_line_buffer:m_rdat_data[61]} 1976
-  {tcb_line_buffer:m_rdat_data[60]} 1976
-  {tcb_line_buffer:m_rdat_data[59]} 1976
-  {tcb_line_buffer:m_rdat_data[58]} 1976
-  {tcb_line_buffer:m_rdat_data[57]} 1976
-  {tcb_line_buffer:m_rdat_data[56]} 1976
-  {tcb_line_buffer:m_rdat_data[55]} 1976
-  {tcb_line_buffer:m_rdat_data[54]} 1976
-  {tcb_line_buffer:m_rdat_data[53]} 1976
-  {tcb_line_buffer:m_rdat_data[52]} 1976
-  {tcb_line_buffer:m_rdat_data[51]} 1976
-  {tcb_line_buffer:m_rdat_data[50]} 1976
-  {tcb_line_buffer:m_rdat_data[49]} 1976
-  {tcb_line_buffer:m_rdat_data[48]} 1976
-  {tcb_line_buffer:m_rdat_data[47]} 1976
-  {tcb_line_buffer:m_rdat_data[46]} 1976
-  {tcb_line_buffer:m_rdat_data[45]} 1976
-  {tcb_line_buffer:m_rdat_data[44]} 1976
-  {tcb_line_buffer:m_rdat_data[43]} 1976
-  {tcb_line_buffer:m_rdat_data[42]} 1976
-  {tcb_line_buffer:m_rdat_data[41]} 1976
-  {tcb_line_buffer:m_rdat_data[40]} 1976
-  {tcb_line_buffer:m_rdat_data[39]} 1976
-  {tcb_line_buffer:m_rdat_data[38]} 1976
-  {tcb_line_buffer:m_rdat_data[37]} 1976
-  {tcb_line_buffer:m_rdat_data[36]} 1976
-  {tcb_line_buffer:m_rdat_data[35]} 1976
-  {tcb_line_buffer:m_rdat_data[34]} 1976
-  {tcb_line_buffer:m_rdat_data[33]} 1976
-  {tcb_line_buffer:m_rdat_data[32]} 1976
-  {tcb_line_buffer:m_rdat_data[31]} 1976
-  {tcb_line_buffer:m_rdat_data[30]} 1976
-  {tcb_line_buffer:m_rdat_data[29]} 1976
-  {tcb_line_buffer:m_rdat_data[28]} 1976
-  {tcb_line_buffer:m_rdat_data[27]} 1976
-  {tcb_line_buffer:m_rdat_data[26]} 1976
-  {tcb_line_buffer:m_rdat_data[25]} 1976
-  {tcb_line_buffer:m_rdat_data[24]} 1976
-  {tcb_line_buffer:m_rdat_data[23]} 1976
-  {tcb_line_buffer:m_rdat_data[22]} 1976
-  {tcb_line_buffer:m_rdat_data[21]} 1976
-  {tcb_line_buffer:m_rdat_data[20]} 1976
-  {tcb_line_buffer:m_rdat_data[19]} 1976
-  {tcb_line_buffer:m_rdat_data[18]} 1976
-  {tcb_line_buffer:m_rdat_data[17]} 1976
-  {tcb_line_buffer:m_rdat_data[16]} 1976
-  {tcb_line_buffer:m_rdat_data[15]} 1976
-  {tcb_line_buffer:m_rdat_data[14]} 1976
-  {tcb_line_buffer:m_rdat_data[13]} 1976
-  {tcb_line_buffer:m_rdat_data[12]} 1976
-  {tcb_line_buffer:m_rdat_data[11]} 1976
-  {tcb_line_buffer:m_rdat_data[10]} 1976
-  {tcb_line_buffer:m_rdat_data[9]} 1976
-  {tcb_line_buffer:m_rdat_data[8]} 1976
-  {tcb_line_buffer:m_rdat_data[7]} 1976
-  {tcb_line_buffer:m_rdat_data[6]} 1976
-  {tcb_line_buffer:m_rdat_data[5]} 1976
-  {tcb_line_buffer:m_rdat_data[4]} 1976
-  {tcb_line_buffer:m_rdat_data[3]} 1976
-  {tcb_line_buffer:m_rdat_data[2]} 1976
-  {tcb_line_buffer:m_rdat_data[1]} 1976
-  {tcb_line_buffer:m_rdat_data[0]} 1970
+  tcb_line_buffer:m_rdat_data 1978
   tcb_line_buffer:m_rdat_be 1947
   tcb_line_buffer:s_rbeat_valid 1696
   tcb_line_buffer:s_rbeat_slot 1757
@@ -7623,386 +6700,386 @@ array set port_boundary {
   {tcb_line_buffer:m_rbeat_data[2]} 1392
   {tcb_line_buffer:m_rbeat_data[1]} 1392
   {tcb_line_buffer:m_rbeat_data[0]} 1185
-  {tcb_order:ring_space[63]} 851
-  {tcb_order:ring_space[62]} 812
-  {tcb_order:ring_space[61]} 804
-  {tcb_order:ring_space[60]} 776
-  {tcb_order:ring_space[59]} 849
-  {tcb_order:ring_space[58]} 834
-  {tcb_order:ring_space[57]} 838
-  {tcb_order:ring_space[56]} 803
-  {tcb_order:ring_space[55]} 795
-  {tcb_order:ring_space[54]} 804
-  {tcb_order:ring_space[53]} 811
-  {tcb_order:ring_space[52]} 835
-  {tcb_order:ring_space[51]} 789
-  {tcb_order:ring_space[50]} 802
-  {tcb_order:ring_space[49]} 807
-  {tcb_order:ring_space[48]} 826
-  {tcb_order:ring_space[47]} 803
-  {tcb_order:ring_space[46]} 830
+  {tcb_order:ring_space[63]} 696
+  {tcb_order:ring_space[62]} 764
+  {tcb_order:ring_space[61]} 797
+  {tcb_order:ring_space[60]} 812
+  {tcb_order:ring_space[59]} 839
+  {tcb_order:ring_space[58]} 757
+  {tcb_order:ring_space[57]} 865
+  {tcb_order:ring_space[56]} 755
+  {tcb_order:ring_space[55]} 835
+  {tcb_order:ring_space[54]} 826
+  {tcb_order:ring_space[53]} 838
+  {tcb_order:ring_space[52]} 793
+  {tcb_order:ring_space[51]} 804
+  {tcb_order:ring_space[50]} 849
+  {tcb_order:ring_space[49]} 842
+  {tcb_order:ring_space[48]} 824
+  {tcb_order:ring_space[47]} 813
+  {tcb_order:ring_space[46]} 811
   {tcb_order:ring_space[45]} 798
-  {tcb_order:ring_space[44]} 814
-  {tcb_order:ring_space[43]} 838
-  {tcb_order:ring_space[42]} 794
-  {tcb_order:ring_space[41]} 839
-  {tcb_order:ring_space[40]} 820
-  {tcb_order:ring_space[39]} 807
-  {tcb_order:ring_space[38]} 782
-  {tcb_order:ring_space[37]} 813
-  {tcb_order:ring_space[36]} 789
-  {tcb_order:ring_space[35]} 830
-  {tcb_order:ring_space[34]} 831
-  {tcb_order:ring_space[33]} 808
-  {tcb_order:ring_space[32]} 811
-  {tcb_order:ring_space[31]} 794
-  {tcb_order:ring_space[30]} 803
-  {tcb_order:ring_space[29]} 832
-  {tcb_order:ring_space[28]} 857
-  {tcb_order:ring_space[27]} 791
-  {tcb_order:ring_space[26]} 807
-  {tcb_order:ring_space[25]} 825
-  {tcb_order:ring_space[24]} 786
-  {tcb_order:ring_space[23]} 788
-  {tcb_order:ring_space[22]} 815
-  {tcb_order:ring_space[21]} 824
-  {tcb_order:ring_space[20]} 831
-  {tcb_order:ring_space[19]} 834
-  {tcb_order:ring_space[18]} 806
-  {tcb_order:ring_space[17]} 853
-  {tcb_order:ring_space[16]} 837
-  {tcb_order:ring_space[15]} 798
-  {tcb_order:ring_space[14]} 797
-  {tcb_order:ring_space[13]} 802
-  {tcb_order:ring_space[12]} 834
-  {tcb_order:ring_space[11]} 806
-  {tcb_order:ring_space[10]} 827
-  {tcb_order:ring_space[9]} 817
-  {tcb_order:ring_space[8]} 814
-  {tcb_order:ring_space[7]} 830
-  {tcb_order:ring_space[6]} 835
-  {tcb_order:ring_space[5]} 801
-  {tcb_order:ring_space[4]} 806
-  {tcb_order:ring_space[3]} 808
-  {tcb_order:ring_space[2]} 824
-  {tcb_order:ring_space[1]} 829
-  {tcb_order:ring_space[0]} 800
-  {tcb_order:oldest_vec[31]} 829
-  {tcb_order:oldest_vec[30]} 845
-  {tcb_order:oldest_vec[29]} 844
-  {tcb_order:oldest_vec[28]} 788
-  {tcb_order:oldest_vec[27]} 816
-  {tcb_order:oldest_vec[26]} 847
-  {tcb_order:oldest_vec[25]} 876
-  {tcb_order:oldest_vec[24]} 828
-  {tcb_order:oldest_vec[23]} 834
-  {tcb_order:oldest_vec[22]} 853
-  {tcb_order:oldest_vec[21]} 811
-  {tcb_order:oldest_vec[20]} 838
-  {tcb_order:oldest_vec[19]} 737
-  {tcb_order:oldest_vec[18]} 801
-  {tcb_order:oldest_vec[17]} 756
-  {tcb_order:oldest_vec[16]} 727
-  {tcb_order:oldest_vec[15]} 819
-  {tcb_order:oldest_vec[14]} 774
-  {tcb_order:oldest_vec[13]} 828
-  {tcb_order:oldest_vec[12]} 835
-  {tcb_order:oldest_vec[11]} 825
-  {tcb_order:oldest_vec[10]} 773
-  {tcb_order:oldest_vec[9]} 798
-  {tcb_order:oldest_vec[8]} 831
-  {tcb_order:oldest_vec[7]} 761
-  {tcb_order:oldest_vec[6]} 790
-  {tcb_order:oldest_vec[5]} 797
-  {tcb_order:oldest_vec[4]} 759
-  {tcb_order:oldest_vec[3]} 726
-  {tcb_order:oldest_vec[2]} 798
-  {tcb_order:oldest_vec[1]} 792
-  {tcb_order:oldest_vec[0]} 724
-  {tcb_order:pass_vec[31]} 1097
-  {tcb_order:pass_vec[30]} 1093
-  {tcb_order:pass_vec[29]} 1112
-  {tcb_order:pass_vec[28]} 1069
-  {tcb_order:pass_vec[27]} 1084
-  {tcb_order:pass_vec[26]} 1116
-  {tcb_order:pass_vec[25]} 1118
-  {tcb_order:pass_vec[24]} 1100
-  {tcb_order:pass_vec[23]} 1085
-  {tcb_order:pass_vec[22]} 1110
-  {tcb_order:pass_vec[21]} 1069
-  {tcb_order:pass_vec[20]} 1129
-  {tcb_order:pass_vec[19]} 972
-  {tcb_order:pass_vec[18]} 1078
-  {tcb_order:pass_vec[17]} 1055
-  {tcb_order:pass_vec[16]} 1032
-  {tcb_order:pass_vec[15]} 1104
-  {tcb_order:pass_vec[14]} 1068
-  {tcb_order:pass_vec[13]} 1115
-  {tcb_order:pass_vec[12]} 1125
-  {tcb_order:pass_vec[11]} 1106
-  {tcb_order:pass_vec[10]} 1055
-  {tcb_order:pass_vec[9]} 1071
-  {tcb_order:pass_vec[8]} 1102
-  {tcb_order:pass_vec[7]} 1086
-  {tcb_order:pass_vec[6]} 1111
-  {tcb_order:pass_vec[5]} 1107
-  {tcb_order:pass_vec[4]} 1074
-  {tcb_order:pass_vec[3]} 1043
-  {tcb_order:pass_vec[2]} 1095
-  {tcb_order:pass_vec[1]} 1082
-  {tcb_order:pass_vec[0]} 1050
-  {tcb_order:fence_vec[31]} 1317
-  {tcb_order:fence_vec[30]} 1326
-  {tcb_order:fence_vec[29]} 1312
-  {tcb_order:fence_vec[28]} 1302
-  {tcb_order:fence_vec[27]} 1300
-  {tcb_order:fence_vec[26]} 1308
-  {tcb_order:fence_vec[25]} 1369
-  {tcb_order:fence_vec[24]} 1349
-  {tcb_order:fence_vec[23]} 1277
-  {tcb_order:fence_vec[22]} 1292
-  {tcb_order:fence_vec[21]} 1278
-  {tcb_order:fence_vec[20]} 1333
-  {tcb_order:fence_vec[19]} 1178
-  {tcb_order:fence_vec[18]} 1266
-  {tcb_order:fence_vec[17]} 1273
-  {tcb_order:fence_vec[16]} 1239
-  {tcb_order:fence_vec[15]} 1323
-  {tcb_order:fence_vec[14]} 1269
-  {tcb_order:fence_vec[13]} 1374
-  {tcb_order:fence_vec[12]} 1319
-  {tcb_order:fence_vec[11]} 1350
-  {tcb_order:fence_vec[10]} 1267
-  {tcb_order:fence_vec[9]} 1332
-  {tcb_order:fence_vec[8]} 1351
-  {tcb_order:fence_vec[7]} 1314
-  {tcb_order:fence_vec[6]} 1325
-  {tcb_order:fence_vec[5]} 1351
-  {tcb_order:fence_vec[4]} 1275
-  {tcb_order:fence_vec[3]} 1262
-  {tcb_order:fence_vec[2]} 1314
-  {tcb_order:fence_vec[1]} 1344
-  {tcb_order:fence_vec[0]} 1313
-  {tcb_order:issue_vec[31]} 1067
-  {tcb_order:issue_vec[30]} 1044
-  {tcb_order:issue_vec[29]} 1084
-  {tcb_order:issue_vec[28]} 1117
-  {tcb_order:issue_vec[27]} 1057
-  {tcb_order:issue_vec[26]} 1051
-  {tcb_order:issue_vec[25]} 1051
-  {tcb_order:issue_vec[24]} 1085
-  {tcb_order:issue_vec[23]} 1041
-  {tcb_order:issue_vec[22]} 1044
-  {tcb_order:issue_vec[21]} 1065
-  {tcb_order:issue_vec[20]} 1070
-  {tcb_order:issue_vec[19]} 1066
-  {tcb_order:issue_vec[18]} 1067
-  {tcb_order:issue_vec[17]} 1037
-  {tcb_order:issue_vec[16]} 1063
-  {tcb_order:issue_vec[15]} 1103
-  {tcb_order:issue_vec[14]} 1101
-  {tcb_order:issue_vec[13]} 1062
-  {tcb_order:issue_vec[12]} 1069
-  {tcb_order:issue_vec[11]} 1044
-  {tcb_order:issue_vec[10]} 1073
-  {tcb_order:issue_vec[9]} 1050
-  {tcb_order:issue_vec[8]} 1061
-  {tcb_order:issue_vec[7]} 1023
-  {tcb_order:issue_vec[6]} 1036
-  {tcb_order:issue_vec[5]} 1048
-  {tcb_order:issue_vec[4]} 1027
-  {tcb_order:issue_vec[3]} 1050
-  {tcb_order:issue_vec[2]} 1041
-  {tcb_order:issue_vec[1]} 1053
-  {tcb_order:issue_vec[0]} 1054
-  {tcb_order:issue_adv_vec[31]} 1163
-  {tcb_order:issue_adv_vec[30]} 1140
-  {tcb_order:issue_adv_vec[29]} 1152
-  {tcb_order:issue_adv_vec[28]} 1215
-  {tcb_order:issue_adv_vec[27]} 1155
-  {tcb_order:issue_adv_vec[26]} 1169
-  {tcb_order:issue_adv_vec[25]} 1147
-  {tcb_order:issue_adv_vec[24]} 1180
-  {tcb_order:issue_adv_vec[23]} 1136
-  {tcb_order:issue_adv_vec[22]} 1140
-  {tcb_order:issue_adv_vec[21]} 1161
-  {tcb_order:issue_adv_vec[20]} 1165
-  {tcb_order:issue_adv_vec[19]} 1166
-  {tcb_order:issue_adv_vec[18]} 1163
-  {tcb_order:issue_adv_vec[17]} 1139
-  {tcb_order:issue_adv_vec[16]} 1159
+  {tcb_order:ring_space[44]} 806
+  {tcb_order:ring_space[43]} 859
+  {tcb_order:ring_space[42]} 833
+  {tcb_order:ring_space[41]} 820
+  {tcb_order:ring_space[40]} 822
+  {tcb_order:ring_space[39]} 800
+  {tcb_order:ring_space[38]} 859
+  {tcb_order:ring_space[37]} 776
+  {tcb_order:ring_space[36]} 818
+  {tcb_order:ring_space[35]} 842
+  {tcb_order:ring_space[34]} 769
+  {tcb_order:ring_space[33]} 727
+  {tcb_order:ring_space[32]} 799
+  {tcb_order:ring_space[31]} 785
+  {tcb_order:ring_space[30]} 846
+  {tcb_order:ring_space[29]} 801
+  {tcb_order:ring_space[28]} 796
+  {tcb_order:ring_space[27]} 834
+  {tcb_order:ring_space[26]} 812
+  {tcb_order:ring_space[25]} 841
+  {tcb_order:ring_space[24]} 846
+  {tcb_order:ring_space[23]} 777
+  {tcb_order:ring_space[22]} 737
+  {tcb_order:ring_space[21]} 752
+  {tcb_order:ring_space[20]} 771
+  {tcb_order:ring_space[19]} 806
+  {tcb_order:ring_space[18]} 812
+  {tcb_order:ring_space[17]} 764
+  {tcb_order:ring_space[16]} 770
+  {tcb_order:ring_space[15]} 847
+  {tcb_order:ring_space[14]} 834
+  {tcb_order:ring_space[13]} 821
+  {tcb_order:ring_space[12]} 852
+  {tcb_order:ring_space[11]} 833
+  {tcb_order:ring_space[10]} 800
+  {tcb_order:ring_space[9]} 842
+  {tcb_order:ring_space[8]} 819
+  {tcb_order:ring_space[7]} 765
+  {tcb_order:ring_space[6]} 749
+  {tcb_order:ring_space[5]} 762
+  {tcb_order:ring_space[4]} 814
+  {tcb_order:ring_space[3]} 789
+  {tcb_order:ring_space[2]} 741
+  {tcb_order:ring_space[1]} 706
+  {tcb_order:ring_space[0]} 719
+  {tcb_order:oldest_vec[31]} 680
+  {tcb_order:oldest_vec[30]} 704
+  {tcb_order:oldest_vec[29]} 710
+  {tcb_order:oldest_vec[28]} 691
+  {tcb_order:oldest_vec[27]} 714
+  {tcb_order:oldest_vec[26]} 763
+  {tcb_order:oldest_vec[25]} 711
+  {tcb_order:oldest_vec[24]} 735
+  {tcb_order:oldest_vec[23]} 696
+  {tcb_order:oldest_vec[22]} 719
+  {tcb_order:oldest_vec[21]} 674
+  {tcb_order:oldest_vec[20]} 733
+  {tcb_order:oldest_vec[19]} 662
+  {tcb_order:oldest_vec[18]} 674
+  {tcb_order:oldest_vec[17]} 661
+  {tcb_order:oldest_vec[16]} 616
+  {tcb_order:oldest_vec[15]} 722
+  {tcb_order:oldest_vec[14]} 672
+  {tcb_order:oldest_vec[13]} 701
+  {tcb_order:oldest_vec[12]} 702
+  {tcb_order:oldest_vec[11]} 671
+  {tcb_order:oldest_vec[10]} 621
+  {tcb_order:oldest_vec[9]} 673
+  {tcb_order:oldest_vec[8]} 643
+  {tcb_order:oldest_vec[7]} 678
+  {tcb_order:oldest_vec[6]} 684
+  {tcb_order:oldest_vec[5]} 699
+  {tcb_order:oldest_vec[4]} 639
+  {tcb_order:oldest_vec[3]} 599
+  {tcb_order:oldest_vec[2]} 686
+  {tcb_order:oldest_vec[1]} 631
+  {tcb_order:oldest_vec[0]} 612
+  {tcb_order:pass_vec[31]} 1148
+  {tcb_order:pass_vec[30]} 1148
+  {tcb_order:pass_vec[29]} 1169
+  {tcb_order:pass_vec[28]} 1158
+  {tcb_order:pass_vec[27]} 1168
+  {tcb_order:pass_vec[26]} 1203
+  {tcb_order:pass_vec[25]} 1157
+  {tcb_order:pass_vec[24]} 1185
+  {tcb_order:pass_vec[23]} 1157
+  {tcb_order:pass_vec[22]} 1175
+  {tcb_order:pass_vec[21]} 1143
+  {tcb_order:pass_vec[20]} 1205
+  {tcb_order:pass_vec[19]} 1113
+  {tcb_order:pass_vec[18]} 1145
+  {tcb_order:pass_vec[17]} 1140
+  {tcb_order:pass_vec[16]} 1105
+  {tcb_order:pass_vec[15]} 1184
+  {tcb_order:pass_vec[14]} 1146
+  {tcb_order:pass_vec[13]} 1173
+  {tcb_order:pass_vec[12]} 1174
+  {tcb_order:pass_vec[11]} 1139
+  {tcb_order:pass_vec[10]} 1097
+  {tcb_order:pass_vec[9]} 1136
+  {tcb_order:pass_vec[8]} 1112
+  {tcb_order:pass_vec[7]} 1164
+  {tcb_order:pass_vec[6]} 1167
+  {tcb_order:pass_vec[5]} 1174
+  {tcb_order:pass_vec[4]} 1128
+  {tcb_order:pass_vec[3]} 1096
+  {tcb_order:pass_vec[2]} 1156
+  {tcb_order:pass_vec[1]} 1112
+  {tcb_order:pass_vec[0]} 1116
+  {tcb_order:fence_vec[31]} 1508
+  {tcb_order:fence_vec[30]} 1494
+  {tcb_order:fence_vec[29]} 1514
+  {tcb_order:fence_vec[28]} 1493
+  {tcb_order:fence_vec[27]} 1495
+  {tcb_order:fence_vec[26]} 1520
+  {tcb_order:fence_vec[25]} 1502
+  {tcb_order:fence_vec[24]} 1495
+  {tcb_order:fence_vec[23]} 1518
+  {tcb_order:fence_vec[22]} 1539
+  {tcb_order:fence_vec[21]} 1496
+  {tcb_order:fence_vec[20]} 1536
+  {tcb_order:fence_vec[19]} 1475
+  {tcb_order:fence_vec[18]} 1503
+  {tcb_order:fence_vec[17]} 1489
+  {tcb_order:fence_vec[16]} 1490
+  {tcb_order:fence_vec[15]} 1499
+  {tcb_order:fence_vec[14]} 1469
+  {tcb_order:fence_vec[13]} 1528
+  {tcb_order:fence_vec[12]} 1498
+  {tcb_order:fence_vec[11]} 1470
+  {tcb_order:fence_vec[10]} 1446
+  {tcb_order:fence_vec[9]} 1498
+  {tcb_order:fence_vec[8]} 1493
+  {tcb_order:fence_vec[7]} 1502
+  {tcb_order:fence_vec[6]} 1499
+  {tcb_order:fence_vec[5]} 1531
+  {tcb_order:fence_vec[4]} 1510
+  {tcb_order:fence_vec[3]} 1441
+  {tcb_order:fence_vec[2]} 1510
+  {tcb_order:fence_vec[1]} 1493
+  {tcb_order:fence_vec[0]} 1482
+  {tcb_order:issue_vec[31]} 983
+  {tcb_order:issue_vec[30]} 1007
+  {tcb_order:issue_vec[29]} 1018
+  {tcb_order:issue_vec[28]} 994
+  {tcb_order:issue_vec[27]} 998
+  {tcb_order:issue_vec[26]} 977
+  {tcb_order:issue_vec[25]} 978
+  {tcb_order:issue_vec[24]} 966
+  {tcb_order:issue_vec[23]} 1002
+  {tcb_order:issue_vec[22]} 1001
+  {tcb_order:issue_vec[21]} 1002
+  {tcb_order:issue_vec[20]} 1025
+  {tcb_order:issue_vec[19]} 951
+  {tcb_order:issue_vec[18]} 975
+  {tcb_order:issue_vec[17]} 969
+  {tcb_order:issue_vec[16]} 1020
+  {tcb_order:issue_vec[15]} 962
+  {tcb_order:issue_vec[14]} 971
+  {tcb_order:issue_vec[13]} 971
+  {tcb_order:issue_vec[12]} 985
+  {tcb_order:issue_vec[11]} 973
+  {tcb_order:issue_vec[10]} 997
+  {tcb_order:issue_vec[9]} 961
+  {tcb_order:issue_vec[8]} 984
+  {tcb_order:issue_vec[7]} 973
+  {tcb_order:issue_vec[6]} 1019
+  {tcb_order:issue_vec[5]} 1001
+  {tcb_order:issue_vec[4]} 988
+  {tcb_order:issue_vec[3]} 957
+  {tcb_order:issue_vec[2]} 1003
+  {tcb_order:issue_vec[1]} 1017
+  {tcb_order:issue_vec[0]} 962
+  {tcb_order:issue_adv_vec[31]} 1215
+  {tcb_order:issue_adv_vec[30]} 1236
+  {tcb_order:issue_adv_vec[29]} 1231
+  {tcb_order:issue_adv_vec[28]} 1225
+  {tcb_order:issue_adv_vec[27]} 1224
+  {tcb_order:issue_adv_vec[26]} 1237
+  {tcb_order:issue_adv_vec[25]} 1231
+  {tcb_order:issue_adv_vec[24]} 1216
+  {tcb_order:issue_adv_vec[23]} 1233
+  {tcb_order:issue_adv_vec[22]} 1230
+  {tcb_order:issue_adv_vec[21]} 1233
+  {tcb_order:issue_adv_vec[20]} 1252
+  {tcb_order:issue_adv_vec[19]} 1188
+  {tcb_order:issue_adv_vec[18]} 1209
+  {tcb_order:issue_adv_vec[17]} 1204
+  {tcb_order:issue_adv_vec[16]} 1250
   {tcb_order:issue_adv_vec[15]} 1198
-  {tcb_order:issue_adv_vec[14]} 1197
-  {tcb_order:issue_adv_vec[13]} 1180
-  {tcb_order:issue_adv_vec[12]} 1188
-  {tcb_order:issue_adv_vec[11]} 1169
-  {tcb_order:issue_adv_vec[10]} 1169
-  {tcb_order:issue_adv_vec[9]} 1176
-  {tcb_order:issue_adv_vec[8]} 1156
-  {tcb_order:issue_adv_vec[7]} 1133
-  {tcb_order:issue_adv_vec[6]} 1156
-  {tcb_order:issue_adv_vec[5]} 1146
-  {tcb_order:issue_adv_vec[4]} 1132
-  {tcb_order:issue_adv_vec[3]} 1163
-  {tcb_order:issue_adv_vec[2]} 1154
-  {tcb_order:issue_adv_vec[1]} 1166
-  {tcb_order:issue_adv_vec[0]} 1165
-  {tcb_order:stream_busy[63]} 1189
-  {tcb_order:stream_busy[62]} 1094
-  {tcb_order:stream_busy[61]} 1033
-  {tcb_order:stream_busy[60]} 1059
-  {tcb_order:stream_busy[59]} 1123
-  {tcb_order:stream_busy[58]} 1118
-  {tcb_order:stream_busy[57]} 1077
-  {tcb_order:stream_busy[56]} 969
-  {tcb_order:stream_busy[55]} 1022
-  {tcb_order:stream_busy[54]} 1056
-  {tcb_order:stream_busy[53]} 1014
-  {tcb_order:stream_busy[52]} 1043
-  {tcb_order:stream_busy[51]} 1000
-  {tcb_order:stream_busy[50]} 1015
-  {tcb_order:stream_busy[49]} 1050
-  {tcb_order:stream_busy[48]} 1028
-  {tcb_order:stream_busy[47]} 1089
-  {tcb_order:stream_busy[46]} 1097
-  {tcb_order:stream_busy[45]} 1053
-  {tcb_order:stream_busy[44]} 1081
-  {tcb_order:stream_busy[43]} 1106
-  {tcb_order:stream_busy[42]} 1060
-  {tcb_order:stream_busy[41]} 1108
-  {tcb_order:stream_busy[40]} 1159
-  {tcb_order:stream_busy[39]} 1084
-  {tcb_order:stream_busy[38]} 1031
-  {tcb_order:stream_busy[37]} 1074
-  {tcb_order:stream_busy[36]} 1069
-  {tcb_order:stream_busy[35]} 1116
-  {tcb_order:stream_busy[34]} 1083
-  {tcb_order:stream_busy[33]} 1114
-  {tcb_order:stream_busy[32]} 1009
-  {tcb_order:stream_busy[31]} 1012
-  {tcb_order:stream_busy[30]} 1014
-  {tcb_order:stream_busy[29]} 1006
-  {tcb_order:stream_busy[28]} 1079
-  {tcb_order:stream_busy[27]} 1044
-  {tcb_order:stream_busy[26]} 1055
-  {tcb_order:stream_busy[25]} 1064
-  {tcb_order:stream_busy[24]} 923
-  {tcb_order:stream_busy[23]} 1046
-  {tcb_order:stream_busy[22]} 1162
-  {tcb_order:stream_busy[21]} 1103
-  {tcb_order:stream_busy[20]} 1148
-  {tcb_order:stream_busy[19]} 1047
-  {tcb_order:stream_busy[18]} 1084
-  {tcb_order:stream_busy[17]} 1105
-  {tcb_order:stream_busy[16]} 1178
-  {tcb_order:stream_busy[15]} 1040
-  {tcb_order:stream_busy[14]} 1101
-  {tcb_order:stream_busy[13]} 1039
-  {tcb_order:stream_busy[12]} 1050
-  {tcb_order:stream_busy[11]} 1111
-  {tcb_order:stream_busy[10]} 1097
-  {tcb_order:stream_busy[9]} 1154
-  {tcb_order:stream_busy[8]} 1030
-  {tcb_order:stream_busy[7]} 1102
-  {tcb_order:stream_busy[6]} 1100
-  {tcb_order:stream_busy[5]} 1069
-  {tcb_order:stream_busy[4]} 1119
-  {tcb_order:stream_busy[3]} 1116
-  {tcb_order:stream_busy[2]} 1184
-  {tcb_order:stream_busy[1]} 1110
-  {tcb_order:stream_busy[0]} 1029
-  {tcb_order:ordered_mode[63]} 342
-  {tcb_order:ordered_mode[62]} 346
-  {tcb_order:ordered_mode[61]} 350
-  {tcb_order:ordered_mode[60]} 348
-  {tcb_order:ordered_mode[59]} 350
-  {tcb_order:ordered_mode[58]} 347
-  {tcb_order:ordered_mode[57]} 336
-  {tcb_order:ordered_mode[56]} 348
-  {tcb_order:ordered_mode[55]} 340
-  {tcb_order:ordered_mode[54]} 338
-  {tcb_order:ordered_mode[53]} 336
-  {tcb_order:ordered_mode[52]} 353
-  {tcb_order:ordered_mode[51]} 343
-  {tcb_order:ordered_mode[50]} 340
-  {tcb_order:ordered_mode[49]} 351
-  {tcb_order:ordered_mode[48]} 338
-  {tcb_order:ordered_mode[47]} 327
-  {tcb_order:ordered_mode[46]} 342
-  {tcb_order:ordered_mode[45]} 335
-  {tcb_order:ordered_mode[44]} 336
-  {tcb_order:ordered_mode[43]} 339
-  {tcb_order:ordered_mode[42]} 338
-  {tcb_order:ordered_mode[41]} 350
-  {tcb_order:ordered_mode[40]} 350
-  {tcb_order:ordered_mode[39]} 347
-  {tcb_order:ordered_mode[38]} 341
-  {tcb_order:ordered_mode[37]} 347
-  {tcb_order:ordered_mode[36]} 343
-  {tcb_order:ordered_mode[35]} 343
-  {tcb_order:ordered_mode[34]} 340
-  {tcb_order:ordered_mode[33]} 336
-  {tcb_order:ordered_mode[32]} 342
-  {tcb_order:ordered_mode[31]} 338
-  {tcb_order:ordered_mode[30]} 348
-  {tcb_order:ordered_mode[29]} 340
-  {tcb_order:ordered_mode[28]} 337
-  {tcb_order:ordered_mode[27]} 346
-  {tcb_order:ordered_mode[26]} 341
-  {tcb_order:ordered_mode[25]} 329
-  {tcb_order:ordered_mode[24]} 339
-  {tcb_order:ordered_mode[23]} 336
-  {tcb_order:ordered_mode[22]} 340
-  {tcb_order:ordered_mode[21]} 344
-  {tcb_order:ordered_mode[20]} 355
-  {tcb_order:ordered_mode[19]} 341
-  {tcb_order:ordered_mode[18]} 338
-  {tcb_order:ordered_mode[17]} 336
-  {tcb_order:ordered_mode[16]} 334
-  {tcb_order:ordered_mode[15]} 350
-  {tcb_order:ordered_mode[14]} 343
-  {tcb_order:ordered_mode[13]} 340
-  {tcb_order:ordered_mode[12]} 332
-  {tcb_order:ordered_mode[11]} 349
-  {tcb_order:ordered_mode[10]} 335
-  {tcb_order:ordered_mode[9]} 349
-  {tcb_order:ordered_mode[8]} 343
-  {tcb_order:ordered_mode[7]} 348
-  {tcb_order:ordered_mode[6]} 341
-  {tcb_order:ordered_mode[5]} 347
-  {tcb_order:ordered_mode[4]} 338
-  {tcb_order:ordered_mode[3]} 332
-  {tcb_order:ordered_mode[2]} 343
-  {tcb_order:ordered_mode[1]} 338
-  {tcb_order:ordered_mode[0]} 341
-  {tcb_order:ctx_rd_stream[5]} 320
-  {tcb_order:ctx_rd_stream[4]} 322
-  {tcb_order:ctx_rd_stream[3]} 323
-  {tcb_order:ctx_rd_stream[2]} 305
-  {tcb_order:ctx_rd_stream[1]} 320
-  {tcb_order:ctx_rd_stream[0]} 312
-  {tcb_order:ctx_rd_base[8]} 1937
-  {tcb_order:ctx_rd_base[7]} 1892
-  {tcb_order:ctx_rd_base[6]} 1897
-  {tcb_order:ctx_rd_base[5]} 1936
-  {tcb_order:ctx_rd_base[4]} 1931
-  {tcb_order:ctx_rd_base[3]} 1939
-  {tcb_order:ctx_rd_base[2]} 1883
-  {tcb_order:ctx_rd_base[1]} 1897
-  {tcb_order:ctx_rd_base[0]} 1880
-  {tcb_order:ctx_rd_size_log2[3]} 1940
-  {tcb_order:ctx_rd_size_log2[2]} 1926
-  {tcb_order:ctx_rd_size_log2[1]} 1950
-  {tcb_order:ctx_rd_size_log2[0]} 1923
-  {tcb_order:alloc_ptr_bus[575]} 581
+  {tcb_order:issue_adv_vec[14]} 1207
+  {tcb_order:issue_adv_vec[13]} 1232
+  {tcb_order:issue_adv_vec[12]} 1247
+  {tcb_order:issue_adv_vec[11]} 1239
+  {tcb_order:issue_adv_vec[10]} 1238
+  {tcb_order:issue_adv_vec[9]} 1228
+  {tcb_order:issue_adv_vec[8]} 1238
+  {tcb_order:issue_adv_vec[7]} 1184
+  {tcb_order:issue_adv_vec[6]} 1275
+  {tcb_order:issue_adv_vec[5]} 1240
+  {tcb_order:issue_adv_vec[4]} 1237
+  {tcb_order:issue_adv_vec[3]} 1205
+  {tcb_order:issue_adv_vec[2]} 1243
+  {tcb_order:issue_adv_vec[1]} 1255
+  {tcb_order:issue_adv_vec[0]} 1209
+  {tcb_order:stream_busy[63]} 1055
+  {tcb_order:stream_busy[62]} 1102
+  {tcb_order:stream_busy[61]} 1139
+  {tcb_order:stream_busy[60]} 1129
+  {tcb_order:stream_busy[59]} 1081
+  {tcb_order:stream_busy[58]} 1095
+  {tcb_order:stream_busy[57]} 1141
+  {tcb_order:stream_busy[56]} 1147
+  {tcb_order:stream_busy[55]} 1122
+  {tcb_order:stream_busy[54]} 1059
+  {tcb_order:stream_busy[53]} 1081
+  {tcb_order:stream_busy[52]} 1128
+  {tcb_order:stream_busy[51]} 1030
+  {tcb_order:stream_busy[50]} 1130
+  {tcb_order:stream_busy[49]} 1105
+  {tcb_order:stream_busy[48]} 1052
+  {tcb_order:stream_busy[47]} 1076
+  {tcb_order:stream_busy[46]} 1103
+  {tcb_order:stream_busy[45]} 1133
+  {tcb_order:stream_busy[44]} 1094
+  {tcb_order:stream_busy[43]} 1076
+  {tcb_order:stream_busy[42]} 1110
+  {tcb_order:stream_busy[41]} 1123
+  {tcb_order:stream_busy[40]} 1127
+  {tcb_order:stream_busy[39]} 1118
+  {tcb_order:stream_busy[38]} 1077
+  {tcb_order:stream_busy[37]} 996
+  {tcb_order:stream_busy[36]} 1024
+  {tcb_order:stream_busy[35]} 1100
+  {tcb_order:stream_busy[34]} 1154
+  {tcb_order:stream_busy[33]} 1087
+  {tcb_order:stream_busy[32]} 1049
+  {tcb_order:stream_busy[31]} 1082
+  {tcb_order:stream_busy[30]} 1122
+  {tcb_order:stream_busy[29]} 1093
+  {tcb_order:stream_busy[28]} 1096
+  {tcb_order:stream_busy[27]} 1088
+  {tcb_order:stream_busy[26]} 1035
+  {tcb_order:stream_busy[25]} 1080
+  {tcb_order:stream_busy[24]} 1106
+  {tcb_order:stream_busy[23]} 1039
+  {tcb_order:stream_busy[22]} 1090
+  {tcb_order:stream_busy[21]} 1067
+  {tcb_order:stream_busy[20]} 1134
+  {tcb_order:stream_busy[19]} 1032
+  {tcb_order:stream_busy[18]} 1030
+  {tcb_order:stream_busy[17]} 1041
+  {tcb_order:stream_busy[16]} 1047
+  {tcb_order:stream_busy[15]} 1089
+  {tcb_order:stream_busy[14]} 1099
+  {tcb_order:stream_busy[13]} 1139
+  {tcb_order:stream_busy[12]} 1080
+  {tcb_order:stream_busy[11]} 1167
+  {tcb_order:stream_busy[10]} 1055
+  {tcb_order:stream_busy[9]} 1045
+  {tcb_order:stream_busy[8]} 1110
+  {tcb_order:stream_busy[7]} 1129
+  {tcb_order:stream_busy[6]} 1076
+  {tcb_order:stream_busy[5]} 1011
+  {tcb_order:stream_busy[4]} 1047
+  {tcb_order:stream_busy[3]} 1014
+  {tcb_order:stream_busy[2]} 1043
+  {tcb_order:stream_busy[1]} 1078
+  {tcb_order:stream_busy[0]} 1081
+  {tcb_order:ordered_mode[63]} 316
+  {tcb_order:ordered_mode[62]} 316
+  {tcb_order:ordered_mode[61]} 319
+  {tcb_order:ordered_mode[60]} 314
+  {tcb_order:ordered_mode[59]} 317
+  {tcb_order:ordered_mode[58]} 313
+  {tcb_order:ordered_mode[57]} 320
+  {tcb_order:ordered_mode[56]} 313
+  {tcb_order:ordered_mode[55]} 313
+  {tcb_order:ordered_mode[54]} 314
+  {tcb_order:ordered_mode[53]} 311
+  {tcb_order:ordered_mode[52]} 309
+  {tcb_order:ordered_mode[51]} 309
+  {tcb_order:ordered_mode[50]} 309
+  {tcb_order:ordered_mode[49]} 314
+  {tcb_order:ordered_mode[48]} 306
+  {tcb_order:ordered_mode[47]} 318
+  {tcb_order:ordered_mode[46]} 310
+  {tcb_order:ordered_mode[45]} 310
+  {tcb_order:ordered_mode[44]} 314
+  {tcb_order:ordered_mode[43]} 311
+  {tcb_order:ordered_mode[42]} 315
+  {tcb_order:ordered_mode[41]} 317
+  {tcb_order:ordered_mode[40]} 307
+  {tcb_order:ordered_mode[39]} 322
+  {tcb_order:ordered_mode[38]} 325
+  {tcb_order:ordered_mode[37]} 303
+  {tcb_order:ordered_mode[36]} 314
+  {tcb_order:ordered_mode[35]} 307
+  {tcb_order:ordered_mode[34]} 315
+  {tcb_order:ordered_mode[33]} 304
+  {tcb_order:ordered_mode[32]} 307
+  {tcb_order:ordered_mode[31]} 315
+  {tcb_order:ordered_mode[30]} 312
+  {tcb_order:ordered_mode[29]} 318
+  {tcb_order:ordered_mode[28]} 311
+  {tcb_order:ordered_mode[27]} 317
+  {tcb_order:ordered_mode[26]} 313
+  {tcb_order:ordered_mode[25]} 315
+  {tcb_order:ordered_mode[24]} 314
+  {tcb_order:ordered_mode[23]} 311
+  {tcb_order:ordered_mode[22]} 310
+  {tcb_order:ordered_mode[21]} 302
+  {tcb_order:ordered_mode[20]} 314
+  {tcb_order:ordered_mode[19]} 315
+  {tcb_order:ordered_mode[18]} 305
+  {tcb_order:ordered_mode[17]} 310
+  {tcb_order:ordered_mode[16]} 313
+  {tcb_order:ordered_mode[15]} 312
+  {tcb_order:ordered_mode[14]} 306
+  {tcb_order:ordered_mode[13]} 314
+  {tcb_order:ordered_mode[12]} 306
+  {tcb_order:ordered_mode[11]} 312
+  {tcb_order:ordered_mode[10]} 311
+  {tcb_order:ordered_mode[9]} 319
+  {tcb_order:ordered_mode[8]} 309
+  {tcb_order:ordered_mode[7]} 322
+  {tcb_order:ordered_mode[6]} 317
+  {tcb_order:ordered_mode[5]} 321
+  {tcb_order:ordered_mode[4]} 310
+  {tcb_order:ordered_mode[3]} 308
+  {tcb_order:ordered_mode[2]} 313
+  {tcb_order:ordered_mode[1]} 308
+  {tcb_order:ordered_mode[0]} 311
+  {tcb_order:ctx_rd_stream[5]} 303
+  {tcb_order:ctx_rd_stream[4]} 307
+  {tcb_order:ctx_rd_stream[3]} 311
+  {tcb_order:ctx_rd_stream[2]} 292
+  {tcb_order:ctx_rd_stream[1]} 297
+  {tcb_order:ctx_rd_stream[0]} 296
+  {tcb_order:ctx_rd_base[8]} 1945
+  {tcb_order:ctx_rd_base[7]} 1913
+  {tcb_order:ctx_rd_base[6]} 1911
+  {tcb_order:ctx_rd_base[5]} 1948
+  {tcb_order:ctx_rd_base[4]} 1946
+  {tcb_order:ctx_rd_base[3]} 1941
+  {tcb_order:ctx_rd_base[2]} 1898
+  {tcb_order:ctx_rd_base[1]} 1910
+  {tcb_order:ctx_rd_base[0]} 1894
+  {tcb_order:ctx_rd_size_log2[3]} 1946
+  {tcb_order:ctx_rd_size_log2[2]} 1939
+  {tcb_order:ctx_rd_size_log2[1]} 1952
+  {tcb_order:ctx_rd_size_log2[0]} 1940
+  {tcb_order:alloc_ptr_bus[575]} 580
   {tcb_order:alloc_ptr_bus[574]} 547
-  {tcb_order:alloc_ptr_bus[573]} 521
+  {tcb_order:alloc_ptr_bus[573]} 526
   {tcb_order:alloc_ptr_bus[572]} 508
   {tcb_order:alloc_ptr_bus[571]} 465
   {tcb_order:alloc_ptr_bus[570]} 455
   {tcb_order:alloc_ptr_bus[569]} 436
   {tcb_order:alloc_ptr_bus[568]} 425
-  {tcb_order:alloc_ptr_bus[567]} 449
+  {tcb_order:alloc_ptr_bus[567]} 441
   {tcb_order:alloc_ptr_bus[566]} 562
   {tcb_order:alloc_ptr_bus[565]} 534
   {tcb_order:alloc_ptr_bus[564]} 513
@@ -8021,22 +7098,22 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[551]} 449
   {tcb_order:alloc_ptr_bus[550]} 437
   {tcb_order:alloc_ptr_bus[549]} 455
-  {tcb_order:alloc_ptr_bus[548]} 576
+  {tcb_order:alloc_ptr_bus[548]} 575
   {tcb_order:alloc_ptr_bus[547]} 534
   {tcb_order:alloc_ptr_bus[546]} 525
-  {tcb_order:alloc_ptr_bus[545]} 501
+  {tcb_order:alloc_ptr_bus[545]} 505
   {tcb_order:alloc_ptr_bus[544]} 482
   {tcb_order:alloc_ptr_bus[543]} 464
-  {tcb_order:alloc_ptr_bus[542]} 446
+  {tcb_order:alloc_ptr_bus[542]} 440
   {tcb_order:alloc_ptr_bus[541]} 429
   {tcb_order:alloc_ptr_bus[540]} 445
   {tcb_order:alloc_ptr_bus[539]} 591
   {tcb_order:alloc_ptr_bus[538]} 547
   {tcb_order:alloc_ptr_bus[537]} 536
   {tcb_order:alloc_ptr_bus[536]} 511
-  {tcb_order:alloc_ptr_bus[535]} 495
+  {tcb_order:alloc_ptr_bus[535]} 491
   {tcb_order:alloc_ptr_bus[534]} 472
-  {tcb_order:alloc_ptr_bus[533]} 453
+  {tcb_order:alloc_ptr_bus[533]} 449
   {tcb_order:alloc_ptr_bus[532]} 437
   {tcb_order:alloc_ptr_bus[531]} 453
   {tcb_order:alloc_ptr_bus[530]} 552
@@ -8047,7 +7124,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[525]} 436
   {tcb_order:alloc_ptr_bus[524]} 418
   {tcb_order:alloc_ptr_bus[523]} 407
-  {tcb_order:alloc_ptr_bus[522]} 429
+  {tcb_order:alloc_ptr_bus[522]} 421
   {tcb_order:alloc_ptr_bus[521]} 569
   {tcb_order:alloc_ptr_bus[520]} 528
   {tcb_order:alloc_ptr_bus[519]} 518
@@ -8056,7 +7133,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[516]} 459
   {tcb_order:alloc_ptr_bus[515]} 439
   {tcb_order:alloc_ptr_bus[514]} 429
-  {tcb_order:alloc_ptr_bus[513]} 446
+  {tcb_order:alloc_ptr_bus[513]} 454
   {tcb_order:alloc_ptr_bus[512]} 572
   {tcb_order:alloc_ptr_bus[511]} 528
   {tcb_order:alloc_ptr_bus[510]} 505
@@ -8066,49 +7143,49 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[506]} 430
   {tcb_order:alloc_ptr_bus[505]} 418
   {tcb_order:alloc_ptr_bus[504]} 429
-  {tcb_order:alloc_ptr_bus[503]} 560
+  {tcb_order:alloc_ptr_bus[503]} 561
   {tcb_order:alloc_ptr_bus[502]} 541
-  {tcb_order:alloc_ptr_bus[501]} 527
+  {tcb_order:alloc_ptr_bus[501]} 516
   {tcb_order:alloc_ptr_bus[500]} 493
-  {tcb_order:alloc_ptr_bus[499]} 485
+  {tcb_order:alloc_ptr_bus[499]} 472
   {tcb_order:alloc_ptr_bus[498]} 443
-  {tcb_order:alloc_ptr_bus[497]} 432
+  {tcb_order:alloc_ptr_bus[497]} 426
   {tcb_order:alloc_ptr_bus[496]} 414
-  {tcb_order:alloc_ptr_bus[495]} 437
-  {tcb_order:alloc_ptr_bus[494]} 570
+  {tcb_order:alloc_ptr_bus[495]} 429
+  {tcb_order:alloc_ptr_bus[494]} 573
   {tcb_order:alloc_ptr_bus[493]} 540
   {tcb_order:alloc_ptr_bus[492]} 505
   {tcb_order:alloc_ptr_bus[491]} 512
-  {tcb_order:alloc_ptr_bus[490]} 489
+  {tcb_order:alloc_ptr_bus[490]} 501
   {tcb_order:alloc_ptr_bus[489]} 457
-  {tcb_order:alloc_ptr_bus[488]} 439
+  {tcb_order:alloc_ptr_bus[488]} 442
   {tcb_order:alloc_ptr_bus[487]} 426
   {tcb_order:alloc_ptr_bus[486]} 442
-  {tcb_order:alloc_ptr_bus[485]} 610
+  {tcb_order:alloc_ptr_bus[485]} 609
   {tcb_order:alloc_ptr_bus[484]} 570
   {tcb_order:alloc_ptr_bus[483]} 552
   {tcb_order:alloc_ptr_bus[482]} 525
-  {tcb_order:alloc_ptr_bus[481]} 503
+  {tcb_order:alloc_ptr_bus[481]} 507
   {tcb_order:alloc_ptr_bus[480]} 484
   {tcb_order:alloc_ptr_bus[479]} 456
   {tcb_order:alloc_ptr_bus[478]} 444
-  {tcb_order:alloc_ptr_bus[477]} 477
-  {tcb_order:alloc_ptr_bus[476]} 564
+  {tcb_order:alloc_ptr_bus[477]} 471
+  {tcb_order:alloc_ptr_bus[476]} 565
   {tcb_order:alloc_ptr_bus[475]} 520
   {tcb_order:alloc_ptr_bus[474]} 519
   {tcb_order:alloc_ptr_bus[473]} 498
-  {tcb_order:alloc_ptr_bus[472]} 496
+  {tcb_order:alloc_ptr_bus[472]} 479
   {tcb_order:alloc_ptr_bus[471]} 479
-  {tcb_order:alloc_ptr_bus[470]} 462
+  {tcb_order:alloc_ptr_bus[470]} 451
   {tcb_order:alloc_ptr_bus[469]} 435
   {tcb_order:alloc_ptr_bus[468]} 443
-  {tcb_order:alloc_ptr_bus[467]} 592
+  {tcb_order:alloc_ptr_bus[467]} 593
   {tcb_order:alloc_ptr_bus[466]} 565
   {tcb_order:alloc_ptr_bus[465]} 532
   {tcb_order:alloc_ptr_bus[464]} 513
   {tcb_order:alloc_ptr_bus[463]} 493
   {tcb_order:alloc_ptr_bus[462]} 474
-  {tcb_order:alloc_ptr_bus[461]} 448
+  {tcb_order:alloc_ptr_bus[461]} 455
   {tcb_order:alloc_ptr_bus[460]} 435
   {tcb_order:alloc_ptr_bus[459]} 454
   {tcb_order:alloc_ptr_bus[458]} 571
@@ -8122,70 +7199,70 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[450]} 442
   {tcb_order:alloc_ptr_bus[449]} 576
   {tcb_order:alloc_ptr_bus[448]} 548
-  {tcb_order:alloc_ptr_bus[447]} 525
+  {tcb_order:alloc_ptr_bus[447]} 548
   {tcb_order:alloc_ptr_bus[446]} 501
-  {tcb_order:alloc_ptr_bus[445]} 479
+  {tcb_order:alloc_ptr_bus[445]} 502
   {tcb_order:alloc_ptr_bus[444]} 469
-  {tcb_order:alloc_ptr_bus[443]} 444
+  {tcb_order:alloc_ptr_bus[443]} 457
   {tcb_order:alloc_ptr_bus[442]} 431
-  {tcb_order:alloc_ptr_bus[441]} 462
-  {tcb_order:alloc_ptr_bus[440]} 578
-  {tcb_order:alloc_ptr_bus[439]} 536
+  {tcb_order:alloc_ptr_bus[441]} 461
+  {tcb_order:alloc_ptr_bus[440]} 577
+  {tcb_order:alloc_ptr_bus[439]} 565
   {tcb_order:alloc_ptr_bus[438]} 526
   {tcb_order:alloc_ptr_bus[437]} 502
   {tcb_order:alloc_ptr_bus[436]} 483
   {tcb_order:alloc_ptr_bus[435]} 465
-  {tcb_order:alloc_ptr_bus[434]} 440
+  {tcb_order:alloc_ptr_bus[434]} 465
   {tcb_order:alloc_ptr_bus[433]} 429
-  {tcb_order:alloc_ptr_bus[432]} 454
+  {tcb_order:alloc_ptr_bus[432]} 446
   {tcb_order:alloc_ptr_bus[431]} 590
   {tcb_order:alloc_ptr_bus[430]} 551
-  {tcb_order:alloc_ptr_bus[429]} 540
+  {tcb_order:alloc_ptr_bus[429]} 544
   {tcb_order:alloc_ptr_bus[428]} 514
   {tcb_order:alloc_ptr_bus[427]} 494
   {tcb_order:alloc_ptr_bus[426]} 475
-  {tcb_order:alloc_ptr_bus[425]} 449
+  {tcb_order:alloc_ptr_bus[425]} 459
   {tcb_order:alloc_ptr_bus[424]} 437
   {tcb_order:alloc_ptr_bus[423]} 454
-  {tcb_order:alloc_ptr_bus[422]} 578
+  {tcb_order:alloc_ptr_bus[422]} 579
   {tcb_order:alloc_ptr_bus[421]} 542
   {tcb_order:alloc_ptr_bus[420]} 532
   {tcb_order:alloc_ptr_bus[419]} 507
-  {tcb_order:alloc_ptr_bus[418]} 505
+  {tcb_order:alloc_ptr_bus[418]} 494
   {tcb_order:alloc_ptr_bus[417]} 469
   {tcb_order:alloc_ptr_bus[416]} 444
   {tcb_order:alloc_ptr_bus[415]} 432
-  {tcb_order:alloc_ptr_bus[414]} 461
-  {tcb_order:alloc_ptr_bus[413]} 632
+  {tcb_order:alloc_ptr_bus[414]} 458
+  {tcb_order:alloc_ptr_bus[413]} 633
   {tcb_order:alloc_ptr_bus[412]} 596
-  {tcb_order:alloc_ptr_bus[411]} 569
+  {tcb_order:alloc_ptr_bus[411]} 565
   {tcb_order:alloc_ptr_bus[410]} 519
-  {tcb_order:alloc_ptr_bus[409]} 518
+  {tcb_order:alloc_ptr_bus[409]} 514
   {tcb_order:alloc_ptr_bus[408]} 477
   {tcb_order:alloc_ptr_bus[407]} 456
   {tcb_order:alloc_ptr_bus[406]} 442
   {tcb_order:alloc_ptr_bus[405]} 463
-  {tcb_order:alloc_ptr_bus[404]} 590
+  {tcb_order:alloc_ptr_bus[404]} 591
   {tcb_order:alloc_ptr_bus[403]} 547
-  {tcb_order:alloc_ptr_bus[402]} 541
+  {tcb_order:alloc_ptr_bus[402]} 537
   {tcb_order:alloc_ptr_bus[401]} 511
-  {tcb_order:alloc_ptr_bus[400]} 491
+  {tcb_order:alloc_ptr_bus[400]} 495
   {tcb_order:alloc_ptr_bus[399]} 473
   {tcb_order:alloc_ptr_bus[398]} 447
   {tcb_order:alloc_ptr_bus[397]} 435
   {tcb_order:alloc_ptr_bus[396]} 452
-  {tcb_order:alloc_ptr_bus[395]} 584
+  {tcb_order:alloc_ptr_bus[395]} 586
   {tcb_order:alloc_ptr_bus[394]} 547
-  {tcb_order:alloc_ptr_bus[393]} 536
+  {tcb_order:alloc_ptr_bus[393]} 543
   {tcb_order:alloc_ptr_bus[392]} 510
-  {tcb_order:alloc_ptr_bus[391]} 501
+  {tcb_order:alloc_ptr_bus[391]} 494
   {tcb_order:alloc_ptr_bus[390]} 472
   {tcb_order:alloc_ptr_bus[389]} 446
   {tcb_order:alloc_ptr_bus[388]} 435
   {tcb_order:alloc_ptr_bus[387]} 463
-  {tcb_order:alloc_ptr_bus[386]} 520
+  {tcb_order:alloc_ptr_bus[386]} 521
   {tcb_order:alloc_ptr_bus[385]} 513
-  {tcb_order:alloc_ptr_bus[384]} 491
+  {tcb_order:alloc_ptr_bus[384]} 480
   {tcb_order:alloc_ptr_bus[383]} 485
   {tcb_order:alloc_ptr_bus[382]} 466
   {tcb_order:alloc_ptr_bus[381]} 438
@@ -8196,83 +7273,83 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[376]} 565
   {tcb_order:alloc_ptr_bus[375]} 538
   {tcb_order:alloc_ptr_bus[374]} 518
-  {tcb_order:alloc_ptr_bus[373]} 493
-  {tcb_order:alloc_ptr_bus[372]} 490
-  {tcb_order:alloc_ptr_bus[371]} 453
+  {tcb_order:alloc_ptr_bus[373]} 522
+  {tcb_order:alloc_ptr_bus[372]} 465
+  {tcb_order:alloc_ptr_bus[371]} 444
   {tcb_order:alloc_ptr_bus[370]} 432
-  {tcb_order:alloc_ptr_bus[369]} 444
-  {tcb_order:alloc_ptr_bus[368]} 551
+  {tcb_order:alloc_ptr_bus[369]} 452
+  {tcb_order:alloc_ptr_bus[368]} 553
   {tcb_order:alloc_ptr_bus[367]} 525
-  {tcb_order:alloc_ptr_bus[366]} 527
+  {tcb_order:alloc_ptr_bus[366]} 505
   {tcb_order:alloc_ptr_bus[365]} 483
   {tcb_order:alloc_ptr_bus[364]} 466
   {tcb_order:alloc_ptr_bus[363]} 450
-  {tcb_order:alloc_ptr_bus[362]} 434
+  {tcb_order:alloc_ptr_bus[362]} 428
   {tcb_order:alloc_ptr_bus[361]} 417
-  {tcb_order:alloc_ptr_bus[360]} 441
-  {tcb_order:alloc_ptr_bus[359]} 626
+  {tcb_order:alloc_ptr_bus[360]} 433
+  {tcb_order:alloc_ptr_bus[359]} 627
   {tcb_order:alloc_ptr_bus[358]} 584
-  {tcb_order:alloc_ptr_bus[357]} 574
+  {tcb_order:alloc_ptr_bus[357]} 569
   {tcb_order:alloc_ptr_bus[356]} 525
   {tcb_order:alloc_ptr_bus[355]} 514
   {tcb_order:alloc_ptr_bus[354]} 480
   {tcb_order:alloc_ptr_bus[353]} 458
   {tcb_order:alloc_ptr_bus[352]} 445
   {tcb_order:alloc_ptr_bus[351]} 463
-  {tcb_order:alloc_ptr_bus[350]} 561
+  {tcb_order:alloc_ptr_bus[350]} 562
   {tcb_order:alloc_ptr_bus[349]} 526
-  {tcb_order:alloc_ptr_bus[348]} 513
+  {tcb_order:alloc_ptr_bus[348]} 520
   {tcb_order:alloc_ptr_bus[347]} 490
-  {tcb_order:alloc_ptr_bus[346]} 470
+  {tcb_order:alloc_ptr_bus[346]} 473
   {tcb_order:alloc_ptr_bus[345]} 461
   {tcb_order:alloc_ptr_bus[344]} 437
   {tcb_order:alloc_ptr_bus[343]} 424
   {tcb_order:alloc_ptr_bus[342]} 442
-  {tcb_order:alloc_ptr_bus[341]} 567
+  {tcb_order:alloc_ptr_bus[341]} 569
   {tcb_order:alloc_ptr_bus[340]} 543
-  {tcb_order:alloc_ptr_bus[339]} 530
+  {tcb_order:alloc_ptr_bus[339]} 519
   {tcb_order:alloc_ptr_bus[338]} 497
-  {tcb_order:alloc_ptr_bus[337]} 486
+  {tcb_order:alloc_ptr_bus[337]} 475
   {tcb_order:alloc_ptr_bus[336]} 466
-  {tcb_order:alloc_ptr_bus[335]} 450
+  {tcb_order:alloc_ptr_bus[335]} 433
   {tcb_order:alloc_ptr_bus[334]} 424
-  {tcb_order:alloc_ptr_bus[333]} 455
-  {tcb_order:alloc_ptr_bus[332]} 550
+  {tcb_order:alloc_ptr_bus[333]} 451
+  {tcb_order:alloc_ptr_bus[332]} 551
   {tcb_order:alloc_ptr_bus[331]} 528
-  {tcb_order:alloc_ptr_bus[330]} 523
+  {tcb_order:alloc_ptr_bus[330]} 515
   {tcb_order:alloc_ptr_bus[329]} 482
-  {tcb_order:alloc_ptr_bus[328]} 472
+  {tcb_order:alloc_ptr_bus[328]} 484
   {tcb_order:alloc_ptr_bus[327]} 449
   {tcb_order:alloc_ptr_bus[326]} 430
   {tcb_order:alloc_ptr_bus[325]} 421
   {tcb_order:alloc_ptr_bus[324]} 436
-  {tcb_order:alloc_ptr_bus[323]} 579
+  {tcb_order:alloc_ptr_bus[323]} 581
   {tcb_order:alloc_ptr_bus[322]} 550
-  {tcb_order:alloc_ptr_bus[321]} 532
+  {tcb_order:alloc_ptr_bus[321]} 525
   {tcb_order:alloc_ptr_bus[320]} 502
-  {tcb_order:alloc_ptr_bus[319]} 488
+  {tcb_order:alloc_ptr_bus[319]} 476
   {tcb_order:alloc_ptr_bus[318]} 470
-  {tcb_order:alloc_ptr_bus[317]} 451
+  {tcb_order:alloc_ptr_bus[317]} 442
   {tcb_order:alloc_ptr_bus[316]} 429
-  {tcb_order:alloc_ptr_bus[315]} 440
-  {tcb_order:alloc_ptr_bus[314]} 578
+  {tcb_order:alloc_ptr_bus[315]} 448
+  {tcb_order:alloc_ptr_bus[314]} 579
   {tcb_order:alloc_ptr_bus[313]} 537
-  {tcb_order:alloc_ptr_bus[312]} 536
+  {tcb_order:alloc_ptr_bus[312]} 534
   {tcb_order:alloc_ptr_bus[311]} 502
   {tcb_order:alloc_ptr_bus[310]} 483
   {tcb_order:alloc_ptr_bus[309]} 466
   {tcb_order:alloc_ptr_bus[308]} 441
   {tcb_order:alloc_ptr_bus[307]} 430
   {tcb_order:alloc_ptr_bus[306]} 454
-  {tcb_order:alloc_ptr_bus[305]} 565
+  {tcb_order:alloc_ptr_bus[305]} 566
   {tcb_order:alloc_ptr_bus[304]} 523
-  {tcb_order:alloc_ptr_bus[303]} 514
+  {tcb_order:alloc_ptr_bus[303]} 500
   {tcb_order:alloc_ptr_bus[302]} 491
-  {tcb_order:alloc_ptr_bus[301]} 479
+  {tcb_order:alloc_ptr_bus[301]} 482
   {tcb_order:alloc_ptr_bus[300]} 456
   {tcb_order:alloc_ptr_bus[299]} 436
   {tcb_order:alloc_ptr_bus[298]} 417
-  {tcb_order:alloc_ptr_bus[297]} 442
+  {tcb_order:alloc_ptr_bus[297]} 445
   {tcb_order:alloc_ptr_bus[296]} 558
   {tcb_order:alloc_ptr_bus[295]} 534
   {tcb_order:alloc_ptr_bus[294]} 517
@@ -8281,7 +7358,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[291]} 458
   {tcb_order:alloc_ptr_bus[290]} 435
   {tcb_order:alloc_ptr_bus[289]} 422
-  {tcb_order:alloc_ptr_bus[288]} 449
+  {tcb_order:alloc_ptr_bus[288]} 441
   {tcb_order:alloc_ptr_bus[287]} 570
   {tcb_order:alloc_ptr_bus[286]} 545
   {tcb_order:alloc_ptr_bus[285]} 521
@@ -8291,11 +7368,11 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[281]} 438
   {tcb_order:alloc_ptr_bus[280]} 425
   {tcb_order:alloc_ptr_bus[279]} 435
-  {tcb_order:alloc_ptr_bus[278]} 600
+  {tcb_order:alloc_ptr_bus[278]} 601
   {tcb_order:alloc_ptr_bus[277]} 556
-  {tcb_order:alloc_ptr_bus[276]} 545
+  {tcb_order:alloc_ptr_bus[276]} 559
   {tcb_order:alloc_ptr_bus[275]} 519
-  {tcb_order:alloc_ptr_bus[274]} 498
+  {tcb_order:alloc_ptr_bus[274]} 502
   {tcb_order:alloc_ptr_bus[273]} 478
   {tcb_order:alloc_ptr_bus[272]} 456
   {tcb_order:alloc_ptr_bus[271]} 444
@@ -8304,65 +7381,65 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[268]} 574
   {tcb_order:alloc_ptr_bus[267]} 544
   {tcb_order:alloc_ptr_bus[266]} 517
-  {tcb_order:alloc_ptr_bus[265]} 497
+  {tcb_order:alloc_ptr_bus[265]} 508
   {tcb_order:alloc_ptr_bus[264]} 477
-  {tcb_order:alloc_ptr_bus[263]} 455
+  {tcb_order:alloc_ptr_bus[263]} 458
   {tcb_order:alloc_ptr_bus[262]} 444
   {tcb_order:alloc_ptr_bus[261]} 471
-  {tcb_order:alloc_ptr_bus[260]} 605
+  {tcb_order:alloc_ptr_bus[260]} 607
   {tcb_order:alloc_ptr_bus[259]} 561
-  {tcb_order:alloc_ptr_bus[258]} 570
+  {tcb_order:alloc_ptr_bus[258]} 558
   {tcb_order:alloc_ptr_bus[257]} 523
   {tcb_order:alloc_ptr_bus[256]} 509
   {tcb_order:alloc_ptr_bus[255]} 482
   {tcb_order:alloc_ptr_bus[254]} 455
   {tcb_order:alloc_ptr_bus[253]} 442
   {tcb_order:alloc_ptr_bus[252]} 454
-  {tcb_order:alloc_ptr_bus[251]} 577
+  {tcb_order:alloc_ptr_bus[251]} 578
   {tcb_order:alloc_ptr_bus[250]} 539
-  {tcb_order:alloc_ptr_bus[249]} 526
+  {tcb_order:alloc_ptr_bus[249]} 530
   {tcb_order:alloc_ptr_bus[248]} 502
-  {tcb_order:alloc_ptr_bus[247]} 483
+  {tcb_order:alloc_ptr_bus[247]} 506
   {tcb_order:alloc_ptr_bus[246]} 465
-  {tcb_order:alloc_ptr_bus[245]} 441
+  {tcb_order:alloc_ptr_bus[245]} 449
   {tcb_order:alloc_ptr_bus[244]} 429
   {tcb_order:alloc_ptr_bus[243]} 446
   {tcb_order:alloc_ptr_bus[242]} 606
   {tcb_order:alloc_ptr_bus[241]} 562
-  {tcb_order:alloc_ptr_bus[240]} 554
+  {tcb_order:alloc_ptr_bus[240]} 550
   {tcb_order:alloc_ptr_bus[239]} 522
   {tcb_order:alloc_ptr_bus[238]} 501
   {tcb_order:alloc_ptr_bus[237]} 482
   {tcb_order:alloc_ptr_bus[236]} 455
   {tcb_order:alloc_ptr_bus[235]} 442
-  {tcb_order:alloc_ptr_bus[234]} 477
+  {tcb_order:alloc_ptr_bus[234]} 466
   {tcb_order:alloc_ptr_bus[233]} 618
   {tcb_order:alloc_ptr_bus[232]} 586
-  {tcb_order:alloc_ptr_bus[231]} 572
+  {tcb_order:alloc_ptr_bus[231]} 564
   {tcb_order:alloc_ptr_bus[230]} 531
-  {tcb_order:alloc_ptr_bus[229]} 516
+  {tcb_order:alloc_ptr_bus[229]} 509
   {tcb_order:alloc_ptr_bus[228]} 488
-  {tcb_order:alloc_ptr_bus[227]} 464
+  {tcb_order:alloc_ptr_bus[227]} 467
   {tcb_order:alloc_ptr_bus[226]} 452
-  {tcb_order:alloc_ptr_bus[225]} 472
-  {tcb_order:alloc_ptr_bus[224]} 601
+  {tcb_order:alloc_ptr_bus[225]} 480
+  {tcb_order:alloc_ptr_bus[224]} 602
   {tcb_order:alloc_ptr_bus[223]} 540
-  {tcb_order:alloc_ptr_bus[222]} 541
+  {tcb_order:alloc_ptr_bus[222]} 545
   {tcb_order:alloc_ptr_bus[221]} 510
-  {tcb_order:alloc_ptr_bus[220]} 488
+  {tcb_order:alloc_ptr_bus[220]} 499
   {tcb_order:alloc_ptr_bus[219]} 471
   {tcb_order:alloc_ptr_bus[218]} 444
   {tcb_order:alloc_ptr_bus[217]} 431
-  {tcb_order:alloc_ptr_bus[216]} 443
-  {tcb_order:alloc_ptr_bus[215]} 580
+  {tcb_order:alloc_ptr_bus[216]} 460
+  {tcb_order:alloc_ptr_bus[215]} 581
   {tcb_order:alloc_ptr_bus[214]} 548
-  {tcb_order:alloc_ptr_bus[213]} 523
+  {tcb_order:alloc_ptr_bus[213]} 535
   {tcb_order:alloc_ptr_bus[212]} 501
-  {tcb_order:alloc_ptr_bus[211]} 485
+  {tcb_order:alloc_ptr_bus[211]} 499
   {tcb_order:alloc_ptr_bus[210]} 451
-  {tcb_order:alloc_ptr_bus[209]} 436
+  {tcb_order:alloc_ptr_bus[209]} 433
   {tcb_order:alloc_ptr_bus[208]} 420
-  {tcb_order:alloc_ptr_bus[207]} 436
+  {tcb_order:alloc_ptr_bus[207]} 444
   {tcb_order:alloc_ptr_bus[206]} 606
   {tcb_order:alloc_ptr_bus[205]} 577
   {tcb_order:alloc_ptr_bus[204]} 550
@@ -8371,12 +7448,12 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[201]} 481
   {tcb_order:alloc_ptr_bus[200]} 458
   {tcb_order:alloc_ptr_bus[199]} 447
-  {tcb_order:alloc_ptr_bus[198]} 462
-  {tcb_order:alloc_ptr_bus[197]} 628
+  {tcb_order:alloc_ptr_bus[198]} 476
+  {tcb_order:alloc_ptr_bus[197]} 629
   {tcb_order:alloc_ptr_bus[196]} 603
-  {tcb_order:alloc_ptr_bus[195]} 590
+  {tcb_order:alloc_ptr_bus[195]} 574
   {tcb_order:alloc_ptr_bus[194]} 539
-  {tcb_order:alloc_ptr_bus[193]} 516
+  {tcb_order:alloc_ptr_bus[193]} 520
   {tcb_order:alloc_ptr_bus[192]} 494
   {tcb_order:alloc_ptr_bus[191]} 470
   {tcb_order:alloc_ptr_bus[190]} 457
@@ -8385,57 +7462,57 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[187]} 561
   {tcb_order:alloc_ptr_bus[186]} 562
   {tcb_order:alloc_ptr_bus[185]} 522
-  {tcb_order:alloc_ptr_bus[184]} 519
+  {tcb_order:alloc_ptr_bus[184]} 512
   {tcb_order:alloc_ptr_bus[183]} 481
-  {tcb_order:alloc_ptr_bus[182]} 461
+  {tcb_order:alloc_ptr_bus[182]} 458
   {tcb_order:alloc_ptr_bus[181]} 447
-  {tcb_order:alloc_ptr_bus[180]} 471
-  {tcb_order:alloc_ptr_bus[179]} 583
+  {tcb_order:alloc_ptr_bus[180]} 463
+  {tcb_order:alloc_ptr_bus[179]} 584
   {tcb_order:alloc_ptr_bus[178]} 563
-  {tcb_order:alloc_ptr_bus[177]} 550
+  {tcb_order:alloc_ptr_bus[177]} 538
   {tcb_order:alloc_ptr_bus[176]} 514
-  {tcb_order:alloc_ptr_bus[175]} 496
+  {tcb_order:alloc_ptr_bus[175]} 492
   {tcb_order:alloc_ptr_bus[174]} 496
   {tcb_order:alloc_ptr_bus[173]} 467
   {tcb_order:alloc_ptr_bus[172]} 450
-  {tcb_order:alloc_ptr_bus[171]} 486
-  {tcb_order:alloc_ptr_bus[170]} 565
+  {tcb_order:alloc_ptr_bus[171]} 482
+  {tcb_order:alloc_ptr_bus[170]} 564
   {tcb_order:alloc_ptr_bus[169]} 545
   {tcb_order:alloc_ptr_bus[168]} 530
   {tcb_order:alloc_ptr_bus[167]} 500
-  {tcb_order:alloc_ptr_bus[166]} 497
+  {tcb_order:alloc_ptr_bus[166]} 505
   {tcb_order:alloc_ptr_bus[165]} 484
   {tcb_order:alloc_ptr_bus[164]} 448
   {tcb_order:alloc_ptr_bus[163]} 443
-  {tcb_order:alloc_ptr_bus[162]} 467
+  {tcb_order:alloc_ptr_bus[162]} 475
   {tcb_order:alloc_ptr_bus[161]} 582
   {tcb_order:alloc_ptr_bus[160]} 552
-  {tcb_order:alloc_ptr_bus[159]} 533
+  {tcb_order:alloc_ptr_bus[159]} 545
   {tcb_order:alloc_ptr_bus[158]} 507
-  {tcb_order:alloc_ptr_bus[157]} 469
+  {tcb_order:alloc_ptr_bus[157]} 474
   {tcb_order:alloc_ptr_bus[156]} 457
   {tcb_order:alloc_ptr_bus[155]} 438
   {tcb_order:alloc_ptr_bus[154]} 426
-  {tcb_order:alloc_ptr_bus[153]} 449
-  {tcb_order:alloc_ptr_bus[152]} 552
+  {tcb_order:alloc_ptr_bus[153]} 437
+  {tcb_order:alloc_ptr_bus[152]} 553
   {tcb_order:alloc_ptr_bus[151]} 514
-  {tcb_order:alloc_ptr_bus[150]} 506
+  {tcb_order:alloc_ptr_bus[150]} 513
   {tcb_order:alloc_ptr_bus[149]} 484
   {tcb_order:alloc_ptr_bus[148]} 467
   {tcb_order:alloc_ptr_bus[147]} 451
   {tcb_order:alloc_ptr_bus[146]} 428
   {tcb_order:alloc_ptr_bus[145]} 418
   {tcb_order:alloc_ptr_bus[144]} 433
-  {tcb_order:alloc_ptr_bus[143]} 592
+  {tcb_order:alloc_ptr_bus[143]} 591
   {tcb_order:alloc_ptr_bus[142]} 549
   {tcb_order:alloc_ptr_bus[141]} 537
   {tcb_order:alloc_ptr_bus[140]} 511
-  {tcb_order:alloc_ptr_bus[139]} 507
+  {tcb_order:alloc_ptr_bus[139]} 488
   {tcb_order:alloc_ptr_bus[138]} 456
-  {tcb_order:alloc_ptr_bus[137]} 437
+  {tcb_order:alloc_ptr_bus[137]} 433
   {tcb_order:alloc_ptr_bus[136]} 429
-  {tcb_order:alloc_ptr_bus[135]} 452
-  {tcb_order:alloc_ptr_bus[134]} 592
+  {tcb_order:alloc_ptr_bus[135]} 460
+  {tcb_order:alloc_ptr_bus[134]} 594
   {tcb_order:alloc_ptr_bus[133]} 565
   {tcb_order:alloc_ptr_bus[132]} 554
   {tcb_order:alloc_ptr_bus[131]} 518
@@ -8444,51 +7521,51 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[128]} 455
   {tcb_order:alloc_ptr_bus[127]} 442
   {tcb_order:alloc_ptr_bus[126]} 454
-  {tcb_order:alloc_ptr_bus[125]} 545
+  {tcb_order:alloc_ptr_bus[125]} 546
   {tcb_order:alloc_ptr_bus[124]} 519
   {tcb_order:alloc_ptr_bus[123]} 499
   {tcb_order:alloc_ptr_bus[122]} 478
-  {tcb_order:alloc_ptr_bus[121]} 462
+  {tcb_order:alloc_ptr_bus[121]} 466
   {tcb_order:alloc_ptr_bus[120]} 446
   {tcb_order:alloc_ptr_bus[119]} 427
   {tcb_order:alloc_ptr_bus[118]} 418
   {tcb_order:alloc_ptr_bus[117]} 433
   {tcb_order:alloc_ptr_bus[116]} 583
   {tcb_order:alloc_ptr_bus[115]} 544
-  {tcb_order:alloc_ptr_bus[114]} 538
+  {tcb_order:alloc_ptr_bus[114]} 542
   {tcb_order:alloc_ptr_bus[113]} 506
-  {tcb_order:alloc_ptr_bus[112]} 486
+  {tcb_order:alloc_ptr_bus[112]} 506
   {tcb_order:alloc_ptr_bus[111]} 469
   {tcb_order:alloc_ptr_bus[110]} 443
   {tcb_order:alloc_ptr_bus[109]} 432
-  {tcb_order:alloc_ptr_bus[108]} 444
-  {tcb_order:alloc_ptr_bus[107]} 565
+  {tcb_order:alloc_ptr_bus[108]} 461
+  {tcb_order:alloc_ptr_bus[107]} 566
   {tcb_order:alloc_ptr_bus[106]} 526
-  {tcb_order:alloc_ptr_bus[105]} 523
+  {tcb_order:alloc_ptr_bus[105]} 528
   {tcb_order:alloc_ptr_bus[104]} 493
-  {tcb_order:alloc_ptr_bus[103]} 475
+  {tcb_order:alloc_ptr_bus[103]} 489
   {tcb_order:alloc_ptr_bus[102]} 459
-  {tcb_order:alloc_ptr_bus[101]} 443
+  {tcb_order:alloc_ptr_bus[101]} 435
   {tcb_order:alloc_ptr_bus[100]} 424
-  {tcb_order:alloc_ptr_bus[99]} 440
-  {tcb_order:alloc_ptr_bus[98]} 529
+  {tcb_order:alloc_ptr_bus[99]} 448
+  {tcb_order:alloc_ptr_bus[98]} 530
   {tcb_order:alloc_ptr_bus[97]} 507
-  {tcb_order:alloc_ptr_bus[96]} 488
+  {tcb_order:alloc_ptr_bus[96]} 471
   {tcb_order:alloc_ptr_bus[95]} 474
-  {tcb_order:alloc_ptr_bus[94]} 456
+  {tcb_order:alloc_ptr_bus[94]} 462
   {tcb_order:alloc_ptr_bus[93]} 460
-  {tcb_order:alloc_ptr_bus[92]} 444
+  {tcb_order:alloc_ptr_bus[92]} 436
   {tcb_order:alloc_ptr_bus[91]} 422
-  {tcb_order:alloc_ptr_bus[90]} 445
-  {tcb_order:alloc_ptr_bus[89]} 568
+  {tcb_order:alloc_ptr_bus[90]} 437
+  {tcb_order:alloc_ptr_bus[89]} 569
   {tcb_order:alloc_ptr_bus[88]} 545
-  {tcb_order:alloc_ptr_bus[87]} 526
+  {tcb_order:alloc_ptr_bus[87]} 519
   {tcb_order:alloc_ptr_bus[86]} 495
   {tcb_order:alloc_ptr_bus[85]} 477
   {tcb_order:alloc_ptr_bus[84]} 459
   {tcb_order:alloc_ptr_bus[83]} 438
   {tcb_order:alloc_ptr_bus[82]} 425
-  {tcb_order:alloc_ptr_bus[81]} 447
+  {tcb_order:alloc_ptr_bus[81]} 444
   {tcb_order:alloc_ptr_bus[80]} 590
   {tcb_order:alloc_ptr_bus[79]} 568
   {tcb_order:alloc_ptr_bus[78]} 544
@@ -8498,12 +7575,12 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[74]} 461
   {tcb_order:alloc_ptr_bus[73]} 446
   {tcb_order:alloc_ptr_bus[72]} 465
-  {tcb_order:alloc_ptr_bus[71]} 579
+  {tcb_order:alloc_ptr_bus[71]} 582
   {tcb_order:alloc_ptr_bus[70]} 554
-  {tcb_order:alloc_ptr_bus[69]} 535
+  {tcb_order:alloc_ptr_bus[69]} 528
   {tcb_order:alloc_ptr_bus[68]} 505
-  {tcb_order:alloc_ptr_bus[67]} 497
-  {tcb_order:alloc_ptr_bus[66]} 498
+  {tcb_order:alloc_ptr_bus[67]} 483
+  {tcb_order:alloc_ptr_bus[66]} 472
   {tcb_order:alloc_ptr_bus[65]} 442
   {tcb_order:alloc_ptr_bus[64]} 430
   {tcb_order:alloc_ptr_bus[63]} 439
@@ -8513,18 +7590,18 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[59]} 489
   {tcb_order:alloc_ptr_bus[58]} 475
   {tcb_order:alloc_ptr_bus[57]} 457
-  {tcb_order:alloc_ptr_bus[56]} 439
+  {tcb_order:alloc_ptr_bus[56]} 445
   {tcb_order:alloc_ptr_bus[55]} 426
-  {tcb_order:alloc_ptr_bus[54]} 450
-  {tcb_order:alloc_ptr_bus[53]} 621
+  {tcb_order:alloc_ptr_bus[54]} 457
+  {tcb_order:alloc_ptr_bus[53]} 620
   {tcb_order:alloc_ptr_bus[52]} 590
-  {tcb_order:alloc_ptr_bus[51]} 561
+  {tcb_order:alloc_ptr_bus[51]} 573
   {tcb_order:alloc_ptr_bus[50]} 533
-  {tcb_order:alloc_ptr_bus[49]} 510
+  {tcb_order:alloc_ptr_bus[49]} 514
   {tcb_order:alloc_ptr_bus[48]} 489
   {tcb_order:alloc_ptr_bus[47]} 461
   {tcb_order:alloc_ptr_bus[46]} 447
-  {tcb_order:alloc_ptr_bus[45]} 470
+  {tcb_order:alloc_ptr_bus[45]} 456
   {tcb_order:alloc_ptr_bus[44]} 587
   {tcb_order:alloc_ptr_bus[43]} 562
   {tcb_order:alloc_ptr_bus[42]} 542
@@ -8533,718 +7610,718 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[39]} 468
   {tcb_order:alloc_ptr_bus[38]} 446
   {tcb_order:alloc_ptr_bus[37]} 433
-  {tcb_order:alloc_ptr_bus[36]} 455
-  {tcb_order:alloc_ptr_bus[35]} 619
+  {tcb_order:alloc_ptr_bus[36]} 441
+  {tcb_order:alloc_ptr_bus[35]} 620
   {tcb_order:alloc_ptr_bus[34]} 576
-  {tcb_order:alloc_ptr_bus[33]} 575
+  {tcb_order:alloc_ptr_bus[33]} 561
   {tcb_order:alloc_ptr_bus[32]} 532
   {tcb_order:alloc_ptr_bus[31]} 510
   {tcb_order:alloc_ptr_bus[30]} 489
   {tcb_order:alloc_ptr_bus[29]} 469
   {tcb_order:alloc_ptr_bus[28]} 453
   {tcb_order:alloc_ptr_bus[27]} 478
-  {tcb_order:alloc_ptr_bus[26]} 601
+  {tcb_order:alloc_ptr_bus[26]} 600
   {tcb_order:alloc_ptr_bus[25]} 573
-  {tcb_order:alloc_ptr_bus[24]} 564
+  {tcb_order:alloc_ptr_bus[24]} 551
   {tcb_order:alloc_ptr_bus[23]} 524
   {tcb_order:alloc_ptr_bus[22]} 489
   {tcb_order:alloc_ptr_bus[21]} 481
-  {tcb_order:alloc_ptr_bus[20]} 462
+  {tcb_order:alloc_ptr_bus[20]} 471
   {tcb_order:alloc_ptr_bus[19]} 445
-  {tcb_order:alloc_ptr_bus[18]} 476
+  {tcb_order:alloc_ptr_bus[18]} 468
   {tcb_order:alloc_ptr_bus[17]} 580
   {tcb_order:alloc_ptr_bus[16]} 551
-  {tcb_order:alloc_ptr_bus[15]} 530
+  {tcb_order:alloc_ptr_bus[15]} 525
   {tcb_order:alloc_ptr_bus[14]} 503
-  {tcb_order:alloc_ptr_bus[13]} 488
+  {tcb_order:alloc_ptr_bus[13]} 485
   {tcb_order:alloc_ptr_bus[12]} 467
-  {tcb_order:alloc_ptr_bus[11]} 445
+  {tcb_order:alloc_ptr_bus[11]} 442
   {tcb_order:alloc_ptr_bus[10]} 430
   {tcb_order:alloc_ptr_bus[9]} 447
   {tcb_order:alloc_ptr_bus[8]} 542
   {tcb_order:alloc_ptr_bus[7]} 522
-  {tcb_order:alloc_ptr_bus[6]} 509
+  {tcb_order:alloc_ptr_bus[6]} 508
   {tcb_order:alloc_ptr_bus[5]} 476
-  {tcb_order:alloc_ptr_bus[4]} 478
+  {tcb_order:alloc_ptr_bus[4]} 464
   {tcb_order:alloc_ptr_bus[3]} 444
-  {tcb_order:alloc_ptr_bus[2]} 432
-  {tcb_order:alloc_ptr_bus[1]} 417
+  {tcb_order:alloc_ptr_bus[2]} 426
+  {tcb_order:alloc_ptr_bus[1]} 440
   {tcb_order:alloc_ptr_bus[0]} 432
-  {tcb_order:commit_ptr_bus[575]} 571
+  {tcb_order:commit_ptr_bus[575]} 573
   {tcb_order:commit_ptr_bus[574]} 568
-  {tcb_order:commit_ptr_bus[573]} 540
-  {tcb_order:commit_ptr_bus[572]} 514
+  {tcb_order:commit_ptr_bus[573]} 539
+  {tcb_order:commit_ptr_bus[572]} 513
   {tcb_order:commit_ptr_bus[571]} 462
-  {tcb_order:commit_ptr_bus[570]} 470
-  {tcb_order:commit_ptr_bus[569]} 458
+  {tcb_order:commit_ptr_bus[570]} 465
+  {tcb_order:commit_ptr_bus[569]} 461
   {tcb_order:commit_ptr_bus[568]} 443
-  {tcb_order:commit_ptr_bus[567]} 444
-  {tcb_order:commit_ptr_bus[566]} 554
-  {tcb_order:commit_ptr_bus[565]} 539
-  {tcb_order:commit_ptr_bus[564]} 523
-  {tcb_order:commit_ptr_bus[563]} 511
+  {tcb_order:commit_ptr_bus[567]} 441
+  {tcb_order:commit_ptr_bus[566]} 555
+  {tcb_order:commit_ptr_bus[565]} 543
+  {tcb_order:commit_ptr_bus[564]} 529
+  {tcb_order:commit_ptr_bus[563]} 508
   {tcb_order:commit_ptr_bus[562]} 465
-  {tcb_order:commit_ptr_bus[561]} 467
-  {tcb_order:commit_ptr_bus[560]} 455
-  {tcb_order:commit_ptr_bus[559]} 445
-  {tcb_order:commit_ptr_bus[558]} 438
-  {tcb_order:commit_ptr_bus[557]} 573
-  {tcb_order:commit_ptr_bus[556]} 571
-  {tcb_order:commit_ptr_bus[555]} 549
-  {tcb_order:commit_ptr_bus[554]} 531
+  {tcb_order:commit_ptr_bus[561]} 465
+  {tcb_order:commit_ptr_bus[560]} 458
+  {tcb_order:commit_ptr_bus[559]} 442
+  {tcb_order:commit_ptr_bus[558]} 461
+  {tcb_order:commit_ptr_bus[557]} 583
+  {tcb_order:commit_ptr_bus[556]} 575
+  {tcb_order:commit_ptr_bus[555]} 556
+  {tcb_order:commit_ptr_bus[554]} 528
   {tcb_order:commit_ptr_bus[553]} 486
-  {tcb_order:commit_ptr_bus[552]} 482
-  {tcb_order:commit_ptr_bus[551]} 475
+  {tcb_order:commit_ptr_bus[552]} 488
+  {tcb_order:commit_ptr_bus[551]} 473
   {tcb_order:commit_ptr_bus[550]} 456
-  {tcb_order:commit_ptr_bus[549]} 473
+  {tcb_order:commit_ptr_bus[549]} 474
   {tcb_order:commit_ptr_bus[548]} 564
-  {tcb_order:commit_ptr_bus[547]} 558
-  {tcb_order:commit_ptr_bus[546]} 514
-  {tcb_order:commit_ptr_bus[545]} 521
+  {tcb_order:commit_ptr_bus[547]} 553
+  {tcb_order:commit_ptr_bus[546]} 535
+  {tcb_order:commit_ptr_bus[545]} 517
   {tcb_order:commit_ptr_bus[544]} 474
-  {tcb_order:commit_ptr_bus[543]} 472
-  {tcb_order:commit_ptr_bus[542]} 466
-  {tcb_order:commit_ptr_bus[541]} 450
-  {tcb_order:commit_ptr_bus[540]} 464
+  {tcb_order:commit_ptr_bus[543]} 478
+  {tcb_order:commit_ptr_bus[542]} 464
+  {tcb_order:commit_ptr_bus[541]} 449
+  {tcb_order:commit_ptr_bus[540]} 446
   {tcb_order:commit_ptr_bus[539]} 580
-  {tcb_order:commit_ptr_bus[538]} 577
-  {tcb_order:commit_ptr_bus[537]} 554
+  {tcb_order:commit_ptr_bus[538]} 571
+  {tcb_order:commit_ptr_bus[537]} 555
   {tcb_order:commit_ptr_bus[536]} 536
   {tcb_order:commit_ptr_bus[535]} 481
   {tcb_order:commit_ptr_bus[534]} 486
-  {tcb_order:commit_ptr_bus[533]} 475
+  {tcb_order:commit_ptr_bus[533]} 472
   {tcb_order:commit_ptr_bus[532]} 459
-  {tcb_order:commit_ptr_bus[531]} 448
+  {tcb_order:commit_ptr_bus[531]} 473
   {tcb_order:commit_ptr_bus[530]} 537
-  {tcb_order:commit_ptr_bus[529]} 524
-  {tcb_order:commit_ptr_bus[528]} 507
-  {tcb_order:commit_ptr_bus[527]} 485
+  {tcb_order:commit_ptr_bus[529]} 518
+  {tcb_order:commit_ptr_bus[528]} 514
+  {tcb_order:commit_ptr_bus[527]} 493
   {tcb_order:commit_ptr_bus[526]} 455
   {tcb_order:commit_ptr_bus[525]} 451
-  {tcb_order:commit_ptr_bus[524]} 421
-  {tcb_order:commit_ptr_bus[523]} 427
-  {tcb_order:commit_ptr_bus[522]} 440
-  {tcb_order:commit_ptr_bus[521]} 555
-  {tcb_order:commit_ptr_bus[520]} 546
-  {tcb_order:commit_ptr_bus[519]} 529
+  {tcb_order:commit_ptr_bus[524]} 441
+  {tcb_order:commit_ptr_bus[523]} 422
+  {tcb_order:commit_ptr_bus[522]} 422
+  {tcb_order:commit_ptr_bus[521]} 557
+  {tcb_order:commit_ptr_bus[520]} 550
+  {tcb_order:commit_ptr_bus[519]} 532
   {tcb_order:commit_ptr_bus[518]} 515
   {tcb_order:commit_ptr_bus[517]} 470
   {tcb_order:commit_ptr_bus[516]} 474
-  {tcb_order:commit_ptr_bus[515]} 462
-  {tcb_order:commit_ptr_bus[514]} 446
+  {tcb_order:commit_ptr_bus[515]} 463
+  {tcb_order:commit_ptr_bus[514]} 449
   {tcb_order:commit_ptr_bus[513]} 466
-  {tcb_order:commit_ptr_bus[512]} 548
+  {tcb_order:commit_ptr_bus[512]} 546
   {tcb_order:commit_ptr_bus[511]} 543
-  {tcb_order:commit_ptr_bus[510]} 503
+  {tcb_order:commit_ptr_bus[510]} 527
   {tcb_order:commit_ptr_bus[509]} 511
   {tcb_order:commit_ptr_bus[508]} 464
-  {tcb_order:commit_ptr_bus[507]} 471
-  {tcb_order:commit_ptr_bus[506]} 456
+  {tcb_order:commit_ptr_bus[507]} 466
+  {tcb_order:commit_ptr_bus[506]} 455
   {tcb_order:commit_ptr_bus[505]} 438
-  {tcb_order:commit_ptr_bus[504]} 432
+  {tcb_order:commit_ptr_bus[504]} 451
   {tcb_order:commit_ptr_bus[503]} 544
-  {tcb_order:commit_ptr_bus[502]} 532
-  {tcb_order:commit_ptr_bus[501]} 522
-  {tcb_order:commit_ptr_bus[500]} 501
+  {tcb_order:commit_ptr_bus[502]} 539
+  {tcb_order:commit_ptr_bus[501]} 519
+  {tcb_order:commit_ptr_bus[500]} 506
   {tcb_order:commit_ptr_bus[499]} 466
-  {tcb_order:commit_ptr_bus[498]} 459
-  {tcb_order:commit_ptr_bus[497]} 451
-  {tcb_order:commit_ptr_bus[496]} 433
-  {tcb_order:commit_ptr_bus[495]} 453
-  {tcb_order:commit_ptr_bus[494]} 564
+  {tcb_order:commit_ptr_bus[498]} 457
+  {tcb_order:commit_ptr_bus[497]} 449
+  {tcb_order:commit_ptr_bus[496]} 436
+  {tcb_order:commit_ptr_bus[495]} 451
+  {tcb_order:commit_ptr_bus[494]} 562
   {tcb_order:commit_ptr_bus[493]} 571
-  {tcb_order:commit_ptr_bus[492]} 534
-  {tcb_order:commit_ptr_bus[491]} 515
+  {tcb_order:commit_ptr_bus[492]} 536
+  {tcb_order:commit_ptr_bus[491]} 518
   {tcb_order:commit_ptr_bus[490]} 474
   {tcb_order:commit_ptr_bus[489]} 466
-  {tcb_order:commit_ptr_bus[488]} 436
+  {tcb_order:commit_ptr_bus[488]} 457
   {tcb_order:commit_ptr_bus[487]} 441
   {tcb_order:commit_ptr_bus[486]} 421
   {tcb_order:commit_ptr_bus[485]} 603
-  {tcb_order:commit_ptr_bus[484]} 602
-  {tcb_order:commit_ptr_bus[483]} 583
-  {tcb_order:commit_ptr_bus[482]} 534
+  {tcb_order:commit_ptr_bus[484]} 601
+  {tcb_order:commit_ptr_bus[483]} 587
+  {tcb_order:commit_ptr_bus[482]} 532
   {tcb_order:commit_ptr_bus[481]} 490
-  {tcb_order:commit_ptr_bus[480]} 496
-  {tcb_order:commit_ptr_bus[479]} 458
+  {tcb_order:commit_ptr_bus[480]} 495
+  {tcb_order:commit_ptr_bus[479]} 479
   {tcb_order:commit_ptr_bus[478]} 462
-  {tcb_order:commit_ptr_bus[477]} 463
-  {tcb_order:commit_ptr_bus[476]} 555
+  {tcb_order:commit_ptr_bus[477]} 461
+  {tcb_order:commit_ptr_bus[476]} 552
   {tcb_order:commit_ptr_bus[475]} 550
-  {tcb_order:commit_ptr_bus[474]} 534
-  {tcb_order:commit_ptr_bus[473]} 506
+  {tcb_order:commit_ptr_bus[474]} 530
+  {tcb_order:commit_ptr_bus[473]} 503
   {tcb_order:commit_ptr_bus[472]} 465
   {tcb_order:commit_ptr_bus[471]} 455
   {tcb_order:commit_ptr_bus[470]} 451
   {tcb_order:commit_ptr_bus[469]} 438
   {tcb_order:commit_ptr_bus[468]} 427
-  {tcb_order:commit_ptr_bus[467]} 583
-  {tcb_order:commit_ptr_bus[466]} 598
-  {tcb_order:commit_ptr_bus[465]} 551
-  {tcb_order:commit_ptr_bus[464]} 528
+  {tcb_order:commit_ptr_bus[467]} 581
+  {tcb_order:commit_ptr_bus[466]} 604
+  {tcb_order:commit_ptr_bus[465]} 552
+  {tcb_order:commit_ptr_bus[464]} 531
   {tcb_order:commit_ptr_bus[463]} 483
-  {tcb_order:commit_ptr_bus[462]} 482
-  {tcb_order:commit_ptr_bus[461]} 469
-  {tcb_order:commit_ptr_bus[460]} 456
+  {tcb_order:commit_ptr_bus[462]} 473
+  {tcb_order:commit_ptr_bus[461]} 472
+  {tcb_order:commit_ptr_bus[460]} 455
   {tcb_order:commit_ptr_bus[459]} 466
   {tcb_order:commit_ptr_bus[458]} 559
   {tcb_order:commit_ptr_bus[457]} 549
-  {tcb_order:commit_ptr_bus[456]} 531
-  {tcb_order:commit_ptr_bus[455]} 513
+  {tcb_order:commit_ptr_bus[456]} 532
+  {tcb_order:commit_ptr_bus[455]} 511
   {tcb_order:commit_ptr_bus[454]} 471
-  {tcb_order:commit_ptr_bus[453]} 475
-  {tcb_order:commit_ptr_bus[452]} 460
-  {tcb_order:commit_ptr_bus[451]} 446
-  {tcb_order:commit_ptr_bus[450]} 442
-  {tcb_order:commit_ptr_bus[449]} 566
-  {tcb_order:commit_ptr_bus[448]} 560
+  {tcb_order:commit_ptr_bus[453]} 466
+  {tcb_order:commit_ptr_bus[452]} 465
+  {tcb_order:commit_ptr_bus[451]} 450
+  {tcb_order:commit_ptr_bus[450]} 464
+  {tcb_order:commit_ptr_bus[449]} 567
+  {tcb_order:commit_ptr_bus[448]} 554
   {tcb_order:commit_ptr_bus[447]} 543
-  {tcb_order:commit_ptr_bus[446]} 519
+  {tcb_order:commit_ptr_bus[446]} 514
   {tcb_order:commit_ptr_bus[445]} 482
-  {tcb_order:commit_ptr_bus[444]} 472
-  {tcb_order:commit_ptr_bus[443]} 444
+  {tcb_order:commit_ptr_bus[444]} 474
+  {tcb_order:commit_ptr_bus[443]} 465
   {tcb_order:commit_ptr_bus[442]} 452
-  {tcb_order:commit_ptr_bus[441]} 467
-  {tcb_order:commit_ptr_bus[440]} 568
-  {tcb_order:commit_ptr_bus[439]} 572
-  {tcb_order:commit_ptr_bus[438]} 546
-  {tcb_order:commit_ptr_bus[437]} 522
+  {tcb_order:commit_ptr_bus[441]} 470
+  {tcb_order:commit_ptr_bus[440]} 571
+  {tcb_order:commit_ptr_bus[439]} 571
+  {tcb_order:commit_ptr_bus[438]} 518
+  {tcb_order:commit_ptr_bus[437]} 525
   {tcb_order:commit_ptr_bus[436]} 475
   {tcb_order:commit_ptr_bus[435]} 479
   {tcb_order:commit_ptr_bus[434]} 444
-  {tcb_order:commit_ptr_bus[433]} 450
-  {tcb_order:commit_ptr_bus[432]} 448
+  {tcb_order:commit_ptr_bus[433]} 449
+  {tcb_order:commit_ptr_bus[432]} 428
   {tcb_order:commit_ptr_bus[431]} 581
-  {tcb_order:commit_ptr_bus[430]} 570
-  {tcb_order:commit_ptr_bus[429]} 547
-  {tcb_order:commit_ptr_bus[428]} 534
+  {tcb_order:commit_ptr_bus[430]} 563
+  {tcb_order:commit_ptr_bus[429]} 541
+  {tcb_order:commit_ptr_bus[428]} 531
   {tcb_order:commit_ptr_bus[427]} 486
   {tcb_order:commit_ptr_bus[426]} 489
   {tcb_order:commit_ptr_bus[425]} 473
-  {tcb_order:commit_ptr_bus[424]} 458
-  {tcb_order:commit_ptr_bus[423]} 459
-  {tcb_order:commit_ptr_bus[422]} 566
-  {tcb_order:commit_ptr_bus[421]} 555
-  {tcb_order:commit_ptr_bus[420]} 544
-  {tcb_order:commit_ptr_bus[419]} 516
+  {tcb_order:commit_ptr_bus[424]} 453
+  {tcb_order:commit_ptr_bus[423]} 455
+  {tcb_order:commit_ptr_bus[422]} 565
+  {tcb_order:commit_ptr_bus[421]} 566
+  {tcb_order:commit_ptr_bus[420]} 516
+  {tcb_order:commit_ptr_bus[419]} 524
   {tcb_order:commit_ptr_bus[418]} 478
-  {tcb_order:commit_ptr_bus[417]} 477
-  {tcb_order:commit_ptr_bus[416]} 463
-  {tcb_order:commit_ptr_bus[415]} 456
-  {tcb_order:commit_ptr_bus[414]} 466
-  {tcb_order:commit_ptr_bus[413]} 612
-  {tcb_order:commit_ptr_bus[412]} 589
-  {tcb_order:commit_ptr_bus[411]} 572
-  {tcb_order:commit_ptr_bus[410]} 544
+  {tcb_order:commit_ptr_bus[417]} 482
+  {tcb_order:commit_ptr_bus[416]} 471
+  {tcb_order:commit_ptr_bus[415]} 453
+  {tcb_order:commit_ptr_bus[414]} 471
+  {tcb_order:commit_ptr_bus[413]} 611
+  {tcb_order:commit_ptr_bus[412]} 594
+  {tcb_order:commit_ptr_bus[411]} 546
+  {tcb_order:commit_ptr_bus[410]} 545
   {tcb_order:commit_ptr_bus[409]} 502
-  {tcb_order:commit_ptr_bus[408]} 491
+  {tcb_order:commit_ptr_bus[408]} 494
   {tcb_order:commit_ptr_bus[407]} 459
-  {tcb_order:commit_ptr_bus[406]} 463
-  {tcb_order:commit_ptr_bus[405]} 444
-  {tcb_order:commit_ptr_bus[404]} 575
-  {tcb_order:commit_ptr_bus[403]} 563
+  {tcb_order:commit_ptr_bus[406]} 467
+  {tcb_order:commit_ptr_bus[405]} 466
+  {tcb_order:commit_ptr_bus[404]} 576
+  {tcb_order:commit_ptr_bus[403]} 568
   {tcb_order:commit_ptr_bus[402]} 548
-  {tcb_order:commit_ptr_bus[401]} 528
+  {tcb_order:commit_ptr_bus[401]} 525
   {tcb_order:commit_ptr_bus[400]} 480
-  {tcb_order:commit_ptr_bus[399]} 487
-  {tcb_order:commit_ptr_bus[398]} 450
-  {tcb_order:commit_ptr_bus[397]} 455
+  {tcb_order:commit_ptr_bus[399]} 486
+  {tcb_order:commit_ptr_bus[398]} 471
+  {tcb_order:commit_ptr_bus[397]} 458
   {tcb_order:commit_ptr_bus[396]} 476
-  {tcb_order:commit_ptr_bus[395]} 571
-  {tcb_order:commit_ptr_bus[394]} 568
-  {tcb_order:commit_ptr_bus[393]} 549
-  {tcb_order:commit_ptr_bus[392]} 528
+  {tcb_order:commit_ptr_bus[395]} 570
+  {tcb_order:commit_ptr_bus[394]} 561
+  {tcb_order:commit_ptr_bus[393]} 542
+  {tcb_order:commit_ptr_bus[392]} 529
   {tcb_order:commit_ptr_bus[391]} 482
   {tcb_order:commit_ptr_bus[390]} 485
   {tcb_order:commit_ptr_bus[389]} 470
   {tcb_order:commit_ptr_bus[388]} 456
-  {tcb_order:commit_ptr_bus[387]} 473
-  {tcb_order:commit_ptr_bus[386]} 518
+  {tcb_order:commit_ptr_bus[387]} 475
+  {tcb_order:commit_ptr_bus[386]} 514
   {tcb_order:commit_ptr_bus[385]} 524
-  {tcb_order:commit_ptr_bus[384]} 503
-  {tcb_order:commit_ptr_bus[383]} 495
+  {tcb_order:commit_ptr_bus[384]} 498
+  {tcb_order:commit_ptr_bus[383]} 497
   {tcb_order:commit_ptr_bus[382]} 456
-  {tcb_order:commit_ptr_bus[381]} 451
+  {tcb_order:commit_ptr_bus[381]} 450
   {tcb_order:commit_ptr_bus[380]} 441
-  {tcb_order:commit_ptr_bus[379]} 427
-  {tcb_order:commit_ptr_bus[378]} 433
-  {tcb_order:commit_ptr_bus[377]} 581
-  {tcb_order:commit_ptr_bus[376]} 565
+  {tcb_order:commit_ptr_bus[379]} 430
+  {tcb_order:commit_ptr_bus[378]} 411
+  {tcb_order:commit_ptr_bus[377]} 584
+  {tcb_order:commit_ptr_bus[376]} 554
   {tcb_order:commit_ptr_bus[375]} 525
-  {tcb_order:commit_ptr_bus[374]} 527
+  {tcb_order:commit_ptr_bus[374]} 528
   {tcb_order:commit_ptr_bus[373]} 485
-  {tcb_order:commit_ptr_bus[372]} 479
+  {tcb_order:commit_ptr_bus[372]} 480
   {tcb_order:commit_ptr_bus[371]} 468
-  {tcb_order:commit_ptr_bus[370]} 452
-  {tcb_order:commit_ptr_bus[369]} 470
-  {tcb_order:commit_ptr_bus[368]} 539
-  {tcb_order:commit_ptr_bus[367]} 535
-  {tcb_order:commit_ptr_bus[366]} 516
+  {tcb_order:commit_ptr_bus[370]} 451
+  {tcb_order:commit_ptr_bus[369]} 463
+  {tcb_order:commit_ptr_bus[368]} 541
+  {tcb_order:commit_ptr_bus[367]} 533
+  {tcb_order:commit_ptr_bus[366]} 523
   {tcb_order:commit_ptr_bus[365]} 503
   {tcb_order:commit_ptr_bus[364]} 459
-  {tcb_order:commit_ptr_bus[363]} 463
-  {tcb_order:commit_ptr_bus[362]} 450
-  {tcb_order:commit_ptr_bus[361]} 436
-  {tcb_order:commit_ptr_bus[360]} 445
+  {tcb_order:commit_ptr_bus[363]} 464
+  {tcb_order:commit_ptr_bus[362]} 453
+  {tcb_order:commit_ptr_bus[361]} 438
+  {tcb_order:commit_ptr_bus[360]} 427
   {tcb_order:commit_ptr_bus[359]} 617
-  {tcb_order:commit_ptr_bus[358]} 619
-  {tcb_order:commit_ptr_bus[357]} 582
+  {tcb_order:commit_ptr_bus[358]} 624
+  {tcb_order:commit_ptr_bus[357]} 555
   {tcb_order:commit_ptr_bus[356]} 541
   {tcb_order:commit_ptr_bus[355]} 506
-  {tcb_order:commit_ptr_bus[354]} 493
-  {tcb_order:commit_ptr_bus[353]} 461
+  {tcb_order:commit_ptr_bus[354]} 494
+  {tcb_order:commit_ptr_bus[353]} 465
   {tcb_order:commit_ptr_bus[352]} 459
-  {tcb_order:commit_ptr_bus[351]} 449
-  {tcb_order:commit_ptr_bus[350]} 556
-  {tcb_order:commit_ptr_bus[349]} 561
-  {tcb_order:commit_ptr_bus[348]} 549
-  {tcb_order:commit_ptr_bus[347]} 508
+  {tcb_order:commit_ptr_bus[351]} 472
+  {tcb_order:commit_ptr_bus[350]} 554
+  {tcb_order:commit_ptr_bus[349]} 555
+  {tcb_order:commit_ptr_bus[348]} 551
+  {tcb_order:commit_ptr_bus[347]} 507
   {tcb_order:commit_ptr_bus[346]} 469
-  {tcb_order:commit_ptr_bus[345]} 463
-  {tcb_order:commit_ptr_bus[344]} 457
-  {tcb_order:commit_ptr_bus[343]} 442
+  {tcb_order:commit_ptr_bus[345]} 459
+  {tcb_order:commit_ptr_bus[344]} 459
+  {tcb_order:commit_ptr_bus[343]} 447
   {tcb_order:commit_ptr_bus[342]} 445
-  {tcb_order:commit_ptr_bus[341]} 552
-  {tcb_order:commit_ptr_bus[340]} 554
-  {tcb_order:commit_ptr_bus[339]} 530
-  {tcb_order:commit_ptr_bus[338]} 505
+  {tcb_order:commit_ptr_bus[341]} 554
+  {tcb_order:commit_ptr_bus[340]} 551
+  {tcb_order:commit_ptr_bus[339]} 533
+  {tcb_order:commit_ptr_bus[338]} 514
   {tcb_order:commit_ptr_bus[337]} 481
-  {tcb_order:commit_ptr_bus[336]} 469
-  {tcb_order:commit_ptr_bus[335]} 452
-  {tcb_order:commit_ptr_bus[334]} 447
-  {tcb_order:commit_ptr_bus[333]} 433
-  {tcb_order:commit_ptr_bus[332]} 535
-  {tcb_order:commit_ptr_bus[331]} 527
-  {tcb_order:commit_ptr_bus[330]} 514
-  {tcb_order:commit_ptr_bus[329]} 497
-  {tcb_order:commit_ptr_bus[328]} 457
-  {tcb_order:commit_ptr_bus[327]} 463
-  {tcb_order:commit_ptr_bus[326]} 450
-  {tcb_order:commit_ptr_bus[325]} 436
-  {tcb_order:commit_ptr_bus[324]} 432
-  {tcb_order:commit_ptr_bus[323]} 574
-  {tcb_order:commit_ptr_bus[322]} 559
-  {tcb_order:commit_ptr_bus[321]} 543
-  {tcb_order:commit_ptr_bus[320]} 530
+  {tcb_order:commit_ptr_bus[336]} 470
+  {tcb_order:commit_ptr_bus[335]} 456
+  {tcb_order:commit_ptr_bus[334]} 441
+  {tcb_order:commit_ptr_bus[333]} 436
+  {tcb_order:commit_ptr_bus[332]} 536
+  {tcb_order:commit_ptr_bus[331]} 530
+  {tcb_order:commit_ptr_bus[330]} 519
+  {tcb_order:commit_ptr_bus[329]} 494
+  {tcb_order:commit_ptr_bus[328]} 483
+  {tcb_order:commit_ptr_bus[327]} 461
+  {tcb_order:commit_ptr_bus[326]} 453
+  {tcb_order:commit_ptr_bus[325]} 440
+  {tcb_order:commit_ptr_bus[324]} 450
+  {tcb_order:commit_ptr_bus[323]} 575
+  {tcb_order:commit_ptr_bus[322]} 573
+  {tcb_order:commit_ptr_bus[321]} 522
+  {tcb_order:commit_ptr_bus[320]} 529
   {tcb_order:commit_ptr_bus[319]} 479
   {tcb_order:commit_ptr_bus[318]} 485
-  {tcb_order:commit_ptr_bus[317]} 468
-  {tcb_order:commit_ptr_bus[316]} 450
-  {tcb_order:commit_ptr_bus[315]} 466
-  {tcb_order:commit_ptr_bus[314]} 569
-  {tcb_order:commit_ptr_bus[313]} 564
-  {tcb_order:commit_ptr_bus[312]} 546
-  {tcb_order:commit_ptr_bus[311]} 517
+  {tcb_order:commit_ptr_bus[317]} 465
+  {tcb_order:commit_ptr_bus[316]} 449
+  {tcb_order:commit_ptr_bus[315]} 464
+  {tcb_order:commit_ptr_bus[314]} 568
+  {tcb_order:commit_ptr_bus[313]} 561
+  {tcb_order:commit_ptr_bus[312]} 518
+  {tcb_order:commit_ptr_bus[311]} 522
   {tcb_order:commit_ptr_bus[310]} 476
-  {tcb_order:commit_ptr_bus[309]} 477
+  {tcb_order:commit_ptr_bus[309]} 480
   {tcb_order:commit_ptr_bus[308]} 465
-  {tcb_order:commit_ptr_bus[307]} 451
-  {tcb_order:commit_ptr_bus[306]} 470
-  {tcb_order:commit_ptr_bus[305]} 543
-  {tcb_order:commit_ptr_bus[304]} 505
-  {tcb_order:commit_ptr_bus[303]} 510
-  {tcb_order:commit_ptr_bus[302]} 464
+  {tcb_order:commit_ptr_bus[307]} 450
+  {tcb_order:commit_ptr_bus[306]} 467
+  {tcb_order:commit_ptr_bus[305]} 544
+  {tcb_order:commit_ptr_bus[304]} 509
+  {tcb_order:commit_ptr_bus[303]} 515
+  {tcb_order:commit_ptr_bus[302]} 484
   {tcb_order:commit_ptr_bus[301]} 459
-  {tcb_order:commit_ptr_bus[300]} 467
-  {tcb_order:commit_ptr_bus[299]} 451
-  {tcb_order:commit_ptr_bus[298]} 441
-  {tcb_order:commit_ptr_bus[297]} 439
+  {tcb_order:commit_ptr_bus[300]} 469
+  {tcb_order:commit_ptr_bus[299]} 452
+  {tcb_order:commit_ptr_bus[298]} 435
+  {tcb_order:commit_ptr_bus[297]} 444
   {tcb_order:commit_ptr_bus[296]} 546
-  {tcb_order:commit_ptr_bus[295]} 534
+  {tcb_order:commit_ptr_bus[295]} 540
   {tcb_order:commit_ptr_bus[294]} 527
-  {tcb_order:commit_ptr_bus[293]} 500
+  {tcb_order:commit_ptr_bus[293]} 510
   {tcb_order:commit_ptr_bus[292]} 470
-  {tcb_order:commit_ptr_bus[291]} 464
-  {tcb_order:commit_ptr_bus[290]} 458
-  {tcb_order:commit_ptr_bus[289]} 442
-  {tcb_order:commit_ptr_bus[288]} 448
+  {tcb_order:commit_ptr_bus[291]} 461
+  {tcb_order:commit_ptr_bus[290]} 455
+  {tcb_order:commit_ptr_bus[289]} 446
+  {tcb_order:commit_ptr_bus[288]} 431
   {tcb_order:commit_ptr_bus[287]} 561
-  {tcb_order:commit_ptr_bus[286]} 544
-  {tcb_order:commit_ptr_bus[285]} 535
-  {tcb_order:commit_ptr_bus[284]} 519
+  {tcb_order:commit_ptr_bus[286]} 551
+  {tcb_order:commit_ptr_bus[285]} 536
+  {tcb_order:commit_ptr_bus[284]} 516
   {tcb_order:commit_ptr_bus[283]} 470
   {tcb_order:commit_ptr_bus[282]} 476
   {tcb_order:commit_ptr_bus[281]} 460
-  {tcb_order:commit_ptr_bus[280]} 441
-  {tcb_order:commit_ptr_bus[279]} 460
+  {tcb_order:commit_ptr_bus[280]} 449
+  {tcb_order:commit_ptr_bus[279]} 463
   {tcb_order:commit_ptr_bus[278]} 587
   {tcb_order:commit_ptr_bus[277]} 575
-  {tcb_order:commit_ptr_bus[276]} 554
-  {tcb_order:commit_ptr_bus[275]} 535
+  {tcb_order:commit_ptr_bus[276]} 555
+  {tcb_order:commit_ptr_bus[275]} 538
   {tcb_order:commit_ptr_bus[274]} 490
   {tcb_order:commit_ptr_bus[273]} 492
   {tcb_order:commit_ptr_bus[272]} 479
   {tcb_order:commit_ptr_bus[271]} 462
   {tcb_order:commit_ptr_bus[270]} 459
-  {tcb_order:commit_ptr_bus[269]} 575
-  {tcb_order:commit_ptr_bus[268]} 565
-  {tcb_order:commit_ptr_bus[267]} 554
+  {tcb_order:commit_ptr_bus[269]} 574
+  {tcb_order:commit_ptr_bus[268]} 567
+  {tcb_order:commit_ptr_bus[267]} 555
   {tcb_order:commit_ptr_bus[266]} 534
   {tcb_order:commit_ptr_bus[265]} 486
-  {tcb_order:commit_ptr_bus[264]} 492
-  {tcb_order:commit_ptr_bus[263]} 455
-  {tcb_order:commit_ptr_bus[262]} 462
+  {tcb_order:commit_ptr_bus[264]} 486
+  {tcb_order:commit_ptr_bus[263]} 478
+  {tcb_order:commit_ptr_bus[262]} 464
   {tcb_order:commit_ptr_bus[261]} 476
-  {tcb_order:commit_ptr_bus[260]} 595
-  {tcb_order:commit_ptr_bus[259]} 580
-  {tcb_order:commit_ptr_bus[258]} 559
-  {tcb_order:commit_ptr_bus[257]} 543
+  {tcb_order:commit_ptr_bus[260]} 594
+  {tcb_order:commit_ptr_bus[259]} 587
+  {tcb_order:commit_ptr_bus[258]} 566
+  {tcb_order:commit_ptr_bus[257]} 542
   {tcb_order:commit_ptr_bus[256]} 493
-  {tcb_order:commit_ptr_bus[255]} 493
+  {tcb_order:commit_ptr_bus[255]} 496
   {tcb_order:commit_ptr_bus[254]} 480
-  {tcb_order:commit_ptr_bus[253]} 467
-  {tcb_order:commit_ptr_bus[252]} 482
-  {tcb_order:commit_ptr_bus[251]} 572
-  {tcb_order:commit_ptr_bus[250]} 565
-  {tcb_order:commit_ptr_bus[249]} 550
-  {tcb_order:commit_ptr_bus[248]} 529
-  {tcb_order:commit_ptr_bus[247]} 475
-  {tcb_order:commit_ptr_bus[246]} 479
-  {tcb_order:commit_ptr_bus[245]} 464
-  {tcb_order:commit_ptr_bus[244]} 446
-  {tcb_order:commit_ptr_bus[243]} 460
-  {tcb_order:commit_ptr_bus[242]} 597
-  {tcb_order:commit_ptr_bus[241]} 589
-  {tcb_order:commit_ptr_bus[240]} 542
-  {tcb_order:commit_ptr_bus[239]} 552
+  {tcb_order:commit_ptr_bus[253]} 466
+  {tcb_order:commit_ptr_bus[252]} 460
+  {tcb_order:commit_ptr_bus[251]} 571
+  {tcb_order:commit_ptr_bus[250]} 571
+  {tcb_order:commit_ptr_bus[249]} 525
+  {tcb_order:commit_ptr_bus[248]} 530
+  {tcb_order:commit_ptr_bus[247]} 502
+  {tcb_order:commit_ptr_bus[246]} 476
+  {tcb_order:commit_ptr_bus[245]} 465
+  {tcb_order:commit_ptr_bus[244]} 451
+  {tcb_order:commit_ptr_bus[243]} 440
+  {tcb_order:commit_ptr_bus[242]} 596
+  {tcb_order:commit_ptr_bus[241]} 575
+  {tcb_order:commit_ptr_bus[240]} 558
+  {tcb_order:commit_ptr_bus[239]} 549
   {tcb_order:commit_ptr_bus[238]} 493
   {tcb_order:commit_ptr_bus[237]} 496
   {tcb_order:commit_ptr_bus[236]} 458
-  {tcb_order:commit_ptr_bus[235]} 464
-  {tcb_order:commit_ptr_bus[234]} 482
-  {tcb_order:commit_ptr_bus[233]} 601
-  {tcb_order:commit_ptr_bus[232]} 588
-  {tcb_order:commit_ptr_bus[231]} 572
-  {tcb_order:commit_ptr_bus[230]} 532
+  {tcb_order:commit_ptr_bus[235]} 462
+  {tcb_order:commit_ptr_bus[234]} 485
+  {tcb_order:commit_ptr_bus[233]} 602
+  {tcb_order:commit_ptr_bus[232]} 589
+  {tcb_order:commit_ptr_bus[231]} 576
+  {tcb_order:commit_ptr_bus[230]} 558
   {tcb_order:commit_ptr_bus[229]} 500
-  {tcb_order:commit_ptr_bus[228]} 502
-  {tcb_order:commit_ptr_bus[227]} 468
-  {tcb_order:commit_ptr_bus[226]} 474
-  {tcb_order:commit_ptr_bus[225]} 453
-  {tcb_order:commit_ptr_bus[224]} 567
-  {tcb_order:commit_ptr_bus[223]} 561
-  {tcb_order:commit_ptr_bus[222]} 545
-  {tcb_order:commit_ptr_bus[221]} 522
+  {tcb_order:commit_ptr_bus[228]} 503
+  {tcb_order:commit_ptr_bus[227]} 490
+  {tcb_order:commit_ptr_bus[226]} 478
+  {tcb_order:commit_ptr_bus[225]} 475
+  {tcb_order:commit_ptr_bus[224]} 569
+  {tcb_order:commit_ptr_bus[223]} 564
+  {tcb_order:commit_ptr_bus[222]} 518
+  {tcb_order:commit_ptr_bus[221]} 524
   {tcb_order:commit_ptr_bus[220]} 479
-  {tcb_order:commit_ptr_bus[219]} 488
-  {tcb_order:commit_ptr_bus[218]} 447
-  {tcb_order:commit_ptr_bus[217]} 454
-  {tcb_order:commit_ptr_bus[216]} 471
-  {tcb_order:commit_ptr_bus[215]} 569
-  {tcb_order:commit_ptr_bus[214]} 563
-  {tcb_order:commit_ptr_bus[213]} 538
-  {tcb_order:commit_ptr_bus[212]} 511
+  {tcb_order:commit_ptr_bus[219]} 485
+  {tcb_order:commit_ptr_bus[218]} 470
+  {tcb_order:commit_ptr_bus[217]} 452
+  {tcb_order:commit_ptr_bus[216]} 468
+  {tcb_order:commit_ptr_bus[215]} 564
+  {tcb_order:commit_ptr_bus[214]} 558
+  {tcb_order:commit_ptr_bus[213]} 531
+  {tcb_order:commit_ptr_bus[212]} 508
   {tcb_order:commit_ptr_bus[211]} 470
-  {tcb_order:commit_ptr_bus[210]} 463
-  {tcb_order:commit_ptr_bus[209]} 454
+  {tcb_order:commit_ptr_bus[210]} 461
+  {tcb_order:commit_ptr_bus[209]} 456
   {tcb_order:commit_ptr_bus[208]} 439
-  {tcb_order:commit_ptr_bus[207]} 419
-  {tcb_order:commit_ptr_bus[206]} 595
-  {tcb_order:commit_ptr_bus[205]} 583
-  {tcb_order:commit_ptr_bus[204]} 564
+  {tcb_order:commit_ptr_bus[207]} 436
+  {tcb_order:commit_ptr_bus[206]} 597
+  {tcb_order:commit_ptr_bus[205]} 581
+  {tcb_order:commit_ptr_bus[204]} 560
   {tcb_order:commit_ptr_bus[203]} 535
   {tcb_order:commit_ptr_bus[202]} 493
-  {tcb_order:commit_ptr_bus[201]} 490
-  {tcb_order:commit_ptr_bus[200]} 461
-  {tcb_order:commit_ptr_bus[199]} 469
-  {tcb_order:commit_ptr_bus[198]} 487
-  {tcb_order:commit_ptr_bus[197]} 611
-  {tcb_order:commit_ptr_bus[196]} 601
-  {tcb_order:commit_ptr_bus[195]} 579
-  {tcb_order:commit_ptr_bus[194]} 555
+  {tcb_order:commit_ptr_bus[201]} 496
+  {tcb_order:commit_ptr_bus[200]} 483
+  {tcb_order:commit_ptr_bus[199]} 464
+  {tcb_order:commit_ptr_bus[198]} 463
+  {tcb_order:commit_ptr_bus[197]} 609
+  {tcb_order:commit_ptr_bus[196]} 594
+  {tcb_order:commit_ptr_bus[195]} 575
+  {tcb_order:commit_ptr_bus[194]} 556
   {tcb_order:commit_ptr_bus[193]} 504
-  {tcb_order:commit_ptr_bus[192]} 507
-  {tcb_order:commit_ptr_bus[191]} 493
-  {tcb_order:commit_ptr_bus[190]} 473
-  {tcb_order:commit_ptr_bus[189]} 471
+  {tcb_order:commit_ptr_bus[192]} 508
+  {tcb_order:commit_ptr_bus[191]} 469
+  {tcb_order:commit_ptr_bus[190]} 476
+  {tcb_order:commit_ptr_bus[189]} 496
   {tcb_order:commit_ptr_bus[188]} 595
   {tcb_order:commit_ptr_bus[187]} 580
-  {tcb_order:commit_ptr_bus[186]} 558
+  {tcb_order:commit_ptr_bus[186]} 555
   {tcb_order:commit_ptr_bus[185]} 540
-  {tcb_order:commit_ptr_bus[184]} 521
-  {tcb_order:commit_ptr_bus[183]} 493
-  {tcb_order:commit_ptr_bus[182]} 483
-  {tcb_order:commit_ptr_bus[181]} 464
-  {tcb_order:commit_ptr_bus[180]} 478
-  {tcb_order:commit_ptr_bus[179]} 572
+  {tcb_order:commit_ptr_bus[184]} 493
+  {tcb_order:commit_ptr_bus[183]} 499
+  {tcb_order:commit_ptr_bus[182]} 486
+  {tcb_order:commit_ptr_bus[181]} 467
+  {tcb_order:commit_ptr_bus[180]} 462
+  {tcb_order:commit_ptr_bus[179]} 571
   {tcb_order:commit_ptr_bus[178]} 584
   {tcb_order:commit_ptr_bus[177]} 518
-  {tcb_order:commit_ptr_bus[176]} 510
+  {tcb_order:commit_ptr_bus[176]} 507
   {tcb_order:commit_ptr_bus[175]} 493
-  {tcb_order:commit_ptr_bus[174]} 478
-  {tcb_order:commit_ptr_bus[173]} 480
-  {tcb_order:commit_ptr_bus[172]} 464
-  {tcb_order:commit_ptr_bus[171]} 473
+  {tcb_order:commit_ptr_bus[174]} 483
+  {tcb_order:commit_ptr_bus[173]} 477
+  {tcb_order:commit_ptr_bus[172]} 469
+  {tcb_order:commit_ptr_bus[171]} 472
   {tcb_order:commit_ptr_bus[170]} 560
-  {tcb_order:commit_ptr_bus[169]} 577
-  {tcb_order:commit_ptr_bus[168]} 504
-  {tcb_order:commit_ptr_bus[167]} 502
+  {tcb_order:commit_ptr_bus[169]} 574
+  {tcb_order:commit_ptr_bus[168]} 528
+  {tcb_order:commit_ptr_bus[167]} 500
   {tcb_order:commit_ptr_bus[166]} 480
   {tcb_order:commit_ptr_bus[165]} 477
   {tcb_order:commit_ptr_bus[164]} 448
-  {tcb_order:commit_ptr_bus[163]} 452
+  {tcb_order:commit_ptr_bus[163]} 456
   {tcb_order:commit_ptr_bus[162]} 428
-  {tcb_order:commit_ptr_bus[161]} 564
-  {tcb_order:commit_ptr_bus[160]} 550
-  {tcb_order:commit_ptr_bus[159]} 534
-  {tcb_order:commit_ptr_bus[158]} 494
+  {tcb_order:commit_ptr_bus[161]} 565
+  {tcb_order:commit_ptr_bus[160]} 556
+  {tcb_order:commit_ptr_bus[159]} 538
+  {tcb_order:commit_ptr_bus[158]} 518
   {tcb_order:commit_ptr_bus[157]} 467
   {tcb_order:commit_ptr_bus[156]} 472
-  {tcb_order:commit_ptr_bus[155]} 461
+  {tcb_order:commit_ptr_bus[155]} 464
   {tcb_order:commit_ptr_bus[154]} 446
-  {tcb_order:commit_ptr_bus[153]} 447
+  {tcb_order:commit_ptr_bus[153]} 444
   {tcb_order:commit_ptr_bus[152]} 548
   {tcb_order:commit_ptr_bus[151]} 546
-  {tcb_order:commit_ptr_bus[150]} 533
-  {tcb_order:commit_ptr_bus[149]} 511
+  {tcb_order:commit_ptr_bus[150]} 530
+  {tcb_order:commit_ptr_bus[149]} 510
   {tcb_order:commit_ptr_bus[148]} 460
-  {tcb_order:commit_ptr_bus[147]} 465
+  {tcb_order:commit_ptr_bus[147]} 464
   {tcb_order:commit_ptr_bus[146]} 451
-  {tcb_order:commit_ptr_bus[145]} 441
-  {tcb_order:commit_ptr_bus[144]} 434
+  {tcb_order:commit_ptr_bus[145]} 437
+  {tcb_order:commit_ptr_bus[144]} 456
   {tcb_order:commit_ptr_bus[143]} 582
-  {tcb_order:commit_ptr_bus[142]} 550
+  {tcb_order:commit_ptr_bus[142]} 556
   {tcb_order:commit_ptr_bus[141]} 544
-  {tcb_order:commit_ptr_bus[140]} 511
+  {tcb_order:commit_ptr_bus[140]} 520
   {tcb_order:commit_ptr_bus[139]} 479
-  {tcb_order:commit_ptr_bus[138]} 473
-  {tcb_order:commit_ptr_bus[137]} 456
-  {tcb_order:commit_ptr_bus[136]} 444
-  {tcb_order:commit_ptr_bus[135]} 459
+  {tcb_order:commit_ptr_bus[138]} 472
+  {tcb_order:commit_ptr_bus[137]} 436
+  {tcb_order:commit_ptr_bus[136]} 447
+  {tcb_order:commit_ptr_bus[135]} 462
   {tcb_order:commit_ptr_bus[134]} 583
   {tcb_order:commit_ptr_bus[133]} 573
   {tcb_order:commit_ptr_bus[132]} 557
-  {tcb_order:commit_ptr_bus[131]} 533
+  {tcb_order:commit_ptr_bus[131]} 512
   {tcb_order:commit_ptr_bus[130]} 488
   {tcb_order:commit_ptr_bus[129]} 492
-  {tcb_order:commit_ptr_bus[128]} 477
+  {tcb_order:commit_ptr_bus[128]} 457
   {tcb_order:commit_ptr_bus[127]} 464
   {tcb_order:commit_ptr_bus[126]} 458
-  {tcb_order:commit_ptr_bus[125]} 536
-  {tcb_order:commit_ptr_bus[124]} 534
-  {tcb_order:commit_ptr_bus[123]} 494
-  {tcb_order:commit_ptr_bus[122]} 497
+  {tcb_order:commit_ptr_bus[125]} 537
+  {tcb_order:commit_ptr_bus[124]} 527
+  {tcb_order:commit_ptr_bus[123]} 521
+  {tcb_order:commit_ptr_bus[122]} 498
   {tcb_order:commit_ptr_bus[121]} 455
-  {tcb_order:commit_ptr_bus[120]} 461
-  {tcb_order:commit_ptr_bus[119]} 450
-  {tcb_order:commit_ptr_bus[118]} 436
-  {tcb_order:commit_ptr_bus[117]} 454
-  {tcb_order:commit_ptr_bus[116]} 571
-  {tcb_order:commit_ptr_bus[115]} 557
-  {tcb_order:commit_ptr_bus[114]} 551
-  {tcb_order:commit_ptr_bus[113]} 535
-  {tcb_order:commit_ptr_bus[112]} 479
-  {tcb_order:commit_ptr_bus[111]} 481
-  {tcb_order:commit_ptr_bus[110]} 462
-  {tcb_order:commit_ptr_bus[109]} 452
-  {tcb_order:commit_ptr_bus[108]} 449
+  {tcb_order:commit_ptr_bus[120]} 460
+  {tcb_order:commit_ptr_bus[119]} 451
+  {tcb_order:commit_ptr_bus[118]} 439
+  {tcb_order:commit_ptr_bus[117]} 452
+  {tcb_order:commit_ptr_bus[116]} 572
+  {tcb_order:commit_ptr_bus[115]} 563
+  {tcb_order:commit_ptr_bus[114]} 547
+  {tcb_order:commit_ptr_bus[113]} 530
+  {tcb_order:commit_ptr_bus[112]} 506
+  {tcb_order:commit_ptr_bus[111]} 479
+  {tcb_order:commit_ptr_bus[110]} 446
+  {tcb_order:commit_ptr_bus[109]} 454
+  {tcb_order:commit_ptr_bus[108]} 465
   {tcb_order:commit_ptr_bus[107]} 558
-  {tcb_order:commit_ptr_bus[106]} 550
-  {tcb_order:commit_ptr_bus[105]} 509
-  {tcb_order:commit_ptr_bus[104]} 513
+  {tcb_order:commit_ptr_bus[106]} 544
+  {tcb_order:commit_ptr_bus[105]} 533
+  {tcb_order:commit_ptr_bus[104]} 511
   {tcb_order:commit_ptr_bus[103]} 468
-  {tcb_order:commit_ptr_bus[102]} 473
-  {tcb_order:commit_ptr_bus[101]} 458
+  {tcb_order:commit_ptr_bus[102]} 472
+  {tcb_order:commit_ptr_bus[101]} 460
   {tcb_order:commit_ptr_bus[100]} 447
-  {tcb_order:commit_ptr_bus[99]} 463
-  {tcb_order:commit_ptr_bus[98]} 524
-  {tcb_order:commit_ptr_bus[97]} 532
-  {tcb_order:commit_ptr_bus[96]} 492
-  {tcb_order:commit_ptr_bus[95]} 478
+  {tcb_order:commit_ptr_bus[99]} 458
+  {tcb_order:commit_ptr_bus[98]} 526
+  {tcb_order:commit_ptr_bus[97]} 535
+  {tcb_order:commit_ptr_bus[96]} 495
+  {tcb_order:commit_ptr_bus[95]} 470
   {tcb_order:commit_ptr_bus[94]} 457
-  {tcb_order:commit_ptr_bus[93]} 452
+  {tcb_order:commit_ptr_bus[93]} 447
   {tcb_order:commit_ptr_bus[92]} 445
-  {tcb_order:commit_ptr_bus[91]} 431
-  {tcb_order:commit_ptr_bus[90]} 432
-  {tcb_order:commit_ptr_bus[89]} 558
-  {tcb_order:commit_ptr_bus[88]} 550
-  {tcb_order:commit_ptr_bus[87]} 533
-  {tcb_order:commit_ptr_bus[86]} 509
+  {tcb_order:commit_ptr_bus[91]} 427
+  {tcb_order:commit_ptr_bus[90]} 429
+  {tcb_order:commit_ptr_bus[89]} 557
+  {tcb_order:commit_ptr_bus[88]} 547
+  {tcb_order:commit_ptr_bus[87]} 530
+  {tcb_order:commit_ptr_bus[86]} 511
   {tcb_order:commit_ptr_bus[85]} 469
-  {tcb_order:commit_ptr_bus[84]} 471
+  {tcb_order:commit_ptr_bus[84]} 474
   {tcb_order:commit_ptr_bus[83]} 440
-  {tcb_order:commit_ptr_bus[82]} 447
-  {tcb_order:commit_ptr_bus[81]} 464
+  {tcb_order:commit_ptr_bus[82]} 446
+  {tcb_order:commit_ptr_bus[81]} 462
   {tcb_order:commit_ptr_bus[80]} 584
-  {tcb_order:commit_ptr_bus[79]} 602
-  {tcb_order:commit_ptr_bus[78]} 549
-  {tcb_order:commit_ptr_bus[77]} 529
+  {tcb_order:commit_ptr_bus[79]} 598
+  {tcb_order:commit_ptr_bus[78]} 550
+  {tcb_order:commit_ptr_bus[77]} 527
   {tcb_order:commit_ptr_bus[76]} 489
-  {tcb_order:commit_ptr_bus[75]} 497
-  {tcb_order:commit_ptr_bus[74]} 486
-  {tcb_order:commit_ptr_bus[73]} 466
-  {tcb_order:commit_ptr_bus[72]} 471
-  {tcb_order:commit_ptr_bus[71]} 568
-  {tcb_order:commit_ptr_bus[70]} 554
-  {tcb_order:commit_ptr_bus[69]} 539
-  {tcb_order:commit_ptr_bus[68]} 502
+  {tcb_order:commit_ptr_bus[75]} 494
+  {tcb_order:commit_ptr_bus[74]} 485
+  {tcb_order:commit_ptr_bus[73]} 468
+  {tcb_order:commit_ptr_bus[72]} 469
+  {tcb_order:commit_ptr_bus[71]} 570
+  {tcb_order:commit_ptr_bus[70]} 557
+  {tcb_order:commit_ptr_bus[69]} 546
+  {tcb_order:commit_ptr_bus[68]} 526
   {tcb_order:commit_ptr_bus[67]} 486
   {tcb_order:commit_ptr_bus[66]} 478
-  {tcb_order:commit_ptr_bus[65]} 441
-  {tcb_order:commit_ptr_bus[64]} 449
-  {tcb_order:commit_ptr_bus[63]} 447
+  {tcb_order:commit_ptr_bus[65]} 464
+  {tcb_order:commit_ptr_bus[64]} 451
+  {tcb_order:commit_ptr_bus[63]} 471
   {tcb_order:commit_ptr_bus[62]} 576
   {tcb_order:commit_ptr_bus[61]} 570
   {tcb_order:commit_ptr_bus[60]} 542
-  {tcb_order:commit_ptr_bus[59]} 515
+  {tcb_order:commit_ptr_bus[59]} 492
   {tcb_order:commit_ptr_bus[58]} 478
   {tcb_order:commit_ptr_bus[57]} 470
-  {tcb_order:commit_ptr_bus[56]} 439
-  {tcb_order:commit_ptr_bus[55]} 443
-  {tcb_order:commit_ptr_bus[54]} 446
+  {tcb_order:commit_ptr_bus[56]} 460
+  {tcb_order:commit_ptr_bus[55]} 444
+  {tcb_order:commit_ptr_bus[54]} 448
   {tcb_order:commit_ptr_bus[53]} 608
-  {tcb_order:commit_ptr_bus[52]} 601
-  {tcb_order:commit_ptr_bus[51]} 552
-  {tcb_order:commit_ptr_bus[50]} 554
+  {tcb_order:commit_ptr_bus[52]} 592
+  {tcb_order:commit_ptr_bus[51]} 573
+  {tcb_order:commit_ptr_bus[50]} 551
   {tcb_order:commit_ptr_bus[49]} 502
   {tcb_order:commit_ptr_bus[48]} 504
-  {tcb_order:commit_ptr_bus[47]} 464
+  {tcb_order:commit_ptr_bus[47]} 486
   {tcb_order:commit_ptr_bus[46]} 468
-  {tcb_order:commit_ptr_bus[45]} 487
+  {tcb_order:commit_ptr_bus[45]} 465
   {tcb_order:commit_ptr_bus[44]} 579
-  {tcb_order:commit_ptr_bus[43]} 586
-  {tcb_order:commit_ptr_bus[42]} 538
-  {tcb_order:commit_ptr_bus[41]} 525
+  {tcb_order:commit_ptr_bus[43]} 582
+  {tcb_order:commit_ptr_bus[42]} 563
+  {tcb_order:commit_ptr_bus[41]} 521
   {tcb_order:commit_ptr_bus[40]} 481
   {tcb_order:commit_ptr_bus[39]} 472
-  {tcb_order:commit_ptr_bus[38]} 461
-  {tcb_order:commit_ptr_bus[37]} 446
-  {tcb_order:commit_ptr_bus[36]} 450
-  {tcb_order:commit_ptr_bus[35]} 613
-  {tcb_order:commit_ptr_bus[34]} 611
-  {tcb_order:commit_ptr_bus[33]} 585
+  {tcb_order:commit_ptr_bus[38]} 462
+  {tcb_order:commit_ptr_bus[37]} 449
+  {tcb_order:commit_ptr_bus[36]} 449
+  {tcb_order:commit_ptr_bus[35]} 614
+  {tcb_order:commit_ptr_bus[34]} 613
+  {tcb_order:commit_ptr_bus[33]} 559
   {tcb_order:commit_ptr_bus[32]} 561
   {tcb_order:commit_ptr_bus[31]} 501
   {tcb_order:commit_ptr_bus[30]} 504
-  {tcb_order:commit_ptr_bus[29]} 490
+  {tcb_order:commit_ptr_bus[29]} 468
   {tcb_order:commit_ptr_bus[28]} 475
-  {tcb_order:commit_ptr_bus[27]} 497
-  {tcb_order:commit_ptr_bus[26]} 588
-  {tcb_order:commit_ptr_bus[25]} 604
-  {tcb_order:commit_ptr_bus[24]} 559
-  {tcb_order:commit_ptr_bus[23]} 543
+  {tcb_order:commit_ptr_bus[27]} 494
+  {tcb_order:commit_ptr_bus[26]} 590
+  {tcb_order:commit_ptr_bus[25]} 612
+  {tcb_order:commit_ptr_bus[24]} 537
+  {tcb_order:commit_ptr_bus[23]} 540
   {tcb_order:commit_ptr_bus[22]} 492
-  {tcb_order:commit_ptr_bus[21]} 496
+  {tcb_order:commit_ptr_bus[21]} 497
   {tcb_order:commit_ptr_bus[20]} 484
-  {tcb_order:commit_ptr_bus[19]} 464
-  {tcb_order:commit_ptr_bus[18]} 473
-  {tcb_order:commit_ptr_bus[17]} 569
-  {tcb_order:commit_ptr_bus[16]} 555
-  {tcb_order:commit_ptr_bus[15]} 545
-  {tcb_order:commit_ptr_bus[14]} 502
+  {tcb_order:commit_ptr_bus[19]} 465
+  {tcb_order:commit_ptr_bus[18]} 452
+  {tcb_order:commit_ptr_bus[17]} 568
+  {tcb_order:commit_ptr_bus[16]} 556
+  {tcb_order:commit_ptr_bus[15]} 542
+  {tcb_order:commit_ptr_bus[14]} 516
   {tcb_order:commit_ptr_bus[13]} 477
-  {tcb_order:commit_ptr_bus[12]} 479
-  {tcb_order:commit_ptr_bus[11]} 445
+  {tcb_order:commit_ptr_bus[12]} 480
+  {tcb_order:commit_ptr_bus[11]} 466
   {tcb_order:commit_ptr_bus[10]} 451
-  {tcb_order:commit_ptr_bus[9]} 447
+  {tcb_order:commit_ptr_bus[9]} 466
   {tcb_order:commit_ptr_bus[8]} 537
-  {tcb_order:commit_ptr_bus[7]} 527
-  {tcb_order:commit_ptr_bus[6]} 514
-  {tcb_order:commit_ptr_bus[5]} 498
+  {tcb_order:commit_ptr_bus[7]} 531
+  {tcb_order:commit_ptr_bus[6]} 518
+  {tcb_order:commit_ptr_bus[5]} 496
   {tcb_order:commit_ptr_bus[4]} 454
   {tcb_order:commit_ptr_bus[3]} 459
-  {tcb_order:commit_ptr_bus[2]} 449
+  {tcb_order:commit_ptr_bus[2]} 448
   {tcb_order:commit_ptr_bus[1]} 437
-  {tcb_order:commit_ptr_bus[0]} 454
-  tcb_order:s_app_valid 1264
-  {tcb_order:s_app_stream[5]} 440
-  {tcb_order:s_app_stream[4]} 435
-  {tcb_order:s_app_stream[3]} 406
-  {tcb_order:s_app_stream[2]} 436
-  {tcb_order:s_app_stream[1]} 391
-  {tcb_order:s_app_stream[0]} 408
-  {tcb_order:s_app_idx[4]} 918
-  {tcb_order:s_app_idx[3]} 920
-  {tcb_order:s_app_idx[2]} 887
-  {tcb_order:s_app_idx[1]} 917
-  {tcb_order:s_app_idx[0]} 917
-  tcb_order:s_app_class 530
-  tcb_order:s_ctx_wr_valid 327
-  {tcb_order:s_ctx_wr_stream[5]} 619
-  {tcb_order:s_ctx_wr_stream[4]} 625
-  {tcb_order:s_ctx_wr_stream[3]} 619
-  {tcb_order:s_ctx_wr_stream[2]} 629
-  {tcb_order:s_ctx_wr_stream[1]} 622
-  {tcb_order:s_ctx_wr_stream[0]} 614
+  {tcb_order:commit_ptr_bus[0]} 455
+  tcb_order:s_app_valid 1310
+  {tcb_order:s_app_stream[5]} 422
+  {tcb_order:s_app_stream[4]} 430
+  {tcb_order:s_app_stream[3]} 394
+  {tcb_order:s_app_stream[2]} 445
+  {tcb_order:s_app_stream[1]} 411
+  {tcb_order:s_app_stream[0]} 411
+  {tcb_order:s_app_idx[4]} 957
+  {tcb_order:s_app_idx[3]} 960
+  {tcb_order:s_app_idx[2]} 924
+  {tcb_order:s_app_idx[1]} 957
+  {tcb_order:s_app_idx[0]} 956
+  tcb_order:s_app_class 552
+  tcb_order:s_ctx_wr_valid 316
+  {tcb_order:s_ctx_wr_stream[5]} 609
+  {tcb_order:s_ctx_wr_stream[4]} 594
+  {tcb_order:s_ctx_wr_stream[3]} 635
+  {tcb_order:s_ctx_wr_stream[2]} 637
+  {tcb_order:s_ctx_wr_stream[1]} 628
+  {tcb_order:s_ctx_wr_stream[0]} 630
   tcb_order:s_ctx_wr_base 949
   {tcb_order:s_ctx_wr_size_log2[3]} 952
   {tcb_order:s_ctx_wr_size_log2[2]} 1022
   {tcb_order:s_ctx_wr_size_log2[1]} 1036
   {tcb_order:s_ctx_wr_size_log2[0]} 1036
-  tcb_order:s_ctx_wr_ignored 1539
-  {tcb_progress:ordered_mode[63]} 341
-  {tcb_progress:ordered_mode[62]} 345
-  {tcb_progress:ordered_mode[61]} 349
-  {tcb_progress:ordered_mode[60]} 347
-  {tcb_progress:ordered_mode[59]} 349
-  {tcb_progress:ordered_mode[58]} 346
-  {tcb_progress:ordered_mode[57]} 335
-  {tcb_progress:ordered_mode[56]} 347
-  {tcb_progress:ordered_mode[55]} 339
-  {tcb_progress:ordered_mode[54]} 337
-  {tcb_progress:ordered_mode[53]} 335
-  {tcb_progress:ordered_mode[52]} 352
-  {tcb_progress:ordered_mode[51]} 342
-  {tcb_progress:ordered_mode[50]} 339
-  {tcb_progress:ordered_mode[49]} 350
-  {tcb_progress:ordered_mode[48]} 337
-  {tcb_progress:ordered_mode[47]} 326
-  {tcb_progress:ordered_mode[46]} 341
-  {tcb_progress:ordered_mode[45]} 334
-  {tcb_progress:ordered_mode[44]} 335
-  {tcb_progress:ordered_mode[43]} 338
-  {tcb_progress:ordered_mode[42]} 337
-  {tcb_progress:ordered_mode[41]} 349
-  {tcb_progress:ordered_mode[40]} 349
-  {tcb_progress:ordered_mode[39]} 346
-  {tcb_progress:ordered_mode[38]} 340
-  {tcb_progress:ordered_mode[37]} 346
-  {tcb_progress:ordered_mode[36]} 342
-  {tcb_progress:ordered_mode[35]} 342
-  {tcb_progress:ordered_mode[34]} 339
-  {tcb_progress:ordered_mode[33]} 335
-  {tcb_progress:ordered_mode[32]} 341
-  {tcb_progress:ordered_mode[31]} 337
-  {tcb_progress:ordered_mode[30]} 347
-  {tcb_progress:ordered_mode[29]} 339
-  {tcb_progress:ordered_mode[28]} 336
-  {tcb_progress:ordered_mode[27]} 345
-  {tcb_progress:ordered_mode[26]} 340
-  {tcb_progress:ordered_mode[25]} 328
-  {tcb_progress:ordered_mode[24]} 338
-  {tcb_progress:ordered_mode[23]} 335
-  {tcb_progress:ordered_mode[22]} 339
-  {tcb_progress:ordered_mode[21]} 343
-  {tcb_progress:ordered_mode[20]} 354
-  {tcb_progress:ordered_mode[19]} 340
-  {tcb_progress:ordered_mode[18]} 337
-  {tcb_progress:ordered_mode[17]} 335
-  {tcb_progress:ordered_mode[16]} 333
-  {tcb_progress:ordered_mode[15]} 349
-  {tcb_progress:ordered_mode[14]} 342
-  {tcb_progress:ordered_mode[13]} 339
-  {tcb_progress:ordered_mode[12]} 331
-  {tcb_progress:ordered_mode[11]} 348
-  {tcb_progress:ordered_mode[10]} 334
-  {tcb_progress:ordered_mode[9]} 348
-  {tcb_progress:ordered_mode[8]} 342
-  {tcb_progress:ordered_mode[7]} 347
-  {tcb_progress:ordered_mode[6]} 340
-  {tcb_progress:ordered_mode[5]} 346
-  {tcb_progress:ordered_mode[4]} 337
-  {tcb_progress:ordered_mode[3]} 331
-  {tcb_progress:ordered_mode[2]} 342
-  {tcb_progress:ordered_mode[1]} 337
-  {tcb_progress:ordered_mode[0]} 340
-  {tcb_progress:alloc_ptr_bus[575]} 582
+  tcb_order:s_ctx_wr_ignored 1650
+  {tcb_progress:ordered_mode[63]} 315
+  {tcb_progress:ordered_mode[62]} 315
+  {tcb_progress:ordered_mode[61]} 318
+  {tcb_progress:ordered_mode[60]} 313
+  {tcb_progress:ordered_mode[59]} 316
+  {tcb_progress:ordered_mode[58]} 312
+  {tcb_progress:ordered_mode[57]} 319
+  {tcb_progress:ordered_mode[56]} 312
+  {tcb_progress:ordered_mode[55]} 312
+  {tcb_progress:ordered_mode[54]} 313
+  {tcb_progress:ordered_mode[53]} 310
+  {tcb_progress:ordered_mode[52]} 308
+  {tcb_progress:ordered_mode[51]} 308
+  {tcb_progress:ordered_mode[50]} 308
+  {tcb_progress:ordered_mode[49]} 313
+  {tcb_progress:ordered_mode[48]} 305
+  {tcb_progress:ordered_mode[47]} 317
+  {tcb_progress:ordered_mode[46]} 309
+  {tcb_progress:ordered_mode[45]} 309
+  {tcb_progress:ordered_mode[44]} 313
+  {tcb_progress:ordered_mode[43]} 310
+  {tcb_progress:ordered_mode[42]} 314
+  {tcb_progress:ordered_mode[41]} 316
+  {tcb_progress:ordered_mode[40]} 306
+  {tcb_progress:ordered_mode[39]} 321
+  {tcb_progress:ordered_mode[38]} 324
+  {tcb_progress:ordered_mode[37]} 302
+  {tcb_progress:ordered_mode[36]} 313
+  {tcb_progress:ordered_mode[35]} 306
+  {tcb_progress:ordered_mode[34]} 314
+  {tcb_progress:ordered_mode[33]} 303
+  {tcb_progress:ordered_mode[32]} 306
+  {tcb_progress:ordered_mode[31]} 314
+  {tcb_progress:ordered_mode[30]} 311
+  {tcb_progress:ordered_mode[29]} 317
+  {tcb_progress:ordered_mode[28]} 310
+  {tcb_progress:ordered_mode[27]} 316
+  {tcb_progress:ordered_mode[26]} 312
+  {tcb_progress:ordered_mode[25]} 314
+  {tcb_progress:ordered_mode[24]} 313
+  {tcb_progress:ordered_mode[23]} 310
+  {tcb_progress:ordered_mode[22]} 309
+  {tcb_progress:ordered_mode[21]} 301
+  {tcb_progress:ordered_mode[20]} 313
+  {tcb_progress:ordered_mode[19]} 314
+  {tcb_progress:ordered_mode[18]} 304
+  {tcb_progress:ordered_mode[17]} 309
+  {tcb_progress:ordered_mode[16]} 312
+  {tcb_progress:ordered_mode[15]} 311
+  {tcb_progress:ordered_mode[14]} 305
+  {tcb_progress:ordered_mode[13]} 313
+  {tcb_progress:ordered_mode[12]} 305
+  {tcb_progress:ordered_mode[11]} 311
+  {tcb_progress:ordered_mode[10]} 310
+  {tcb_progress:ordered_mode[9]} 318
+  {tcb_progress:ordered_mode[8]} 308
+  {tcb_progress:ordered_mode[7]} 321
+  {tcb_progress:ordered_mode[6]} 316
+  {tcb_progress:ordered_mode[5]} 320
+  {tcb_progress:ordered_mode[4]} 309
+  {tcb_progress:ordered_mode[3]} 307
+  {tcb_progress:ordered_mode[2]} 312
+  {tcb_progress:ordered_mode[1]} 307
+  {tcb_progress:ordered_mode[0]} 310
+  {tcb_progress:alloc_ptr_bus[575]} 581
   {tcb_progress:alloc_ptr_bus[574]} 548
-  {tcb_progress:alloc_ptr_bus[573]} 522
+  {tcb_progress:alloc_ptr_bus[573]} 527
   {tcb_progress:alloc_ptr_bus[572]} 509
   {tcb_progress:alloc_ptr_bus[571]} 466
   {tcb_progress:alloc_ptr_bus[570]} 456
   {tcb_progress:alloc_ptr_bus[569]} 437
   {tcb_progress:alloc_ptr_bus[568]} 426
-  {tcb_progress:alloc_ptr_bus[567]} 450
+  {tcb_progress:alloc_ptr_bus[567]} 442
   {tcb_progress:alloc_ptr_bus[566]} 563
   {tcb_progress:alloc_ptr_bus[565]} 535
   {tcb_progress:alloc_ptr_bus[564]} 514
@@ -9263,22 +8340,22 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[551]} 450
   {tcb_progress:alloc_ptr_bus[550]} 438
   {tcb_progress:alloc_ptr_bus[549]} 456
-  {tcb_progress:alloc_ptr_bus[548]} 577
+  {tcb_progress:alloc_ptr_bus[548]} 576
   {tcb_progress:alloc_ptr_bus[547]} 535
   {tcb_progress:alloc_ptr_bus[546]} 526
-  {tcb_progress:alloc_ptr_bus[545]} 502
+  {tcb_progress:alloc_ptr_bus[545]} 506
   {tcb_progress:alloc_ptr_bus[544]} 483
   {tcb_progress:alloc_ptr_bus[543]} 465
-  {tcb_progress:alloc_ptr_bus[542]} 447
+  {tcb_progress:alloc_ptr_bus[542]} 441
   {tcb_progress:alloc_ptr_bus[541]} 430
   {tcb_progress:alloc_ptr_bus[540]} 446
   {tcb_progress:alloc_ptr_bus[539]} 592
   {tcb_progress:alloc_ptr_bus[538]} 548
   {tcb_progress:alloc_ptr_bus[537]} 537
   {tcb_progress:alloc_ptr_bus[536]} 512
-  {tcb_progress:alloc_ptr_bus[535]} 496
+  {tcb_progress:alloc_ptr_bus[535]} 492
   {tcb_progress:alloc_ptr_bus[534]} 473
-  {tcb_progress:alloc_ptr_bus[533]} 454
+  {tcb_progress:alloc_ptr_bus[533]} 450
   {tcb_progress:alloc_ptr_bus[532]} 438
   {tcb_progress:alloc_ptr_bus[531]} 454
   {tcb_progress:alloc_ptr_bus[530]} 553
@@ -9289,7 +8366,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[525]} 437
   {tcb_progress:alloc_ptr_bus[524]} 419
   {tcb_progress:alloc_ptr_bus[523]} 408
-  {tcb_progress:alloc_ptr_bus[522]} 430
+  {tcb_progress:alloc_ptr_bus[522]} 422
   {tcb_progress:alloc_ptr_bus[521]} 570
   {tcb_progress:alloc_ptr_bus[520]} 529
   {tcb_progress:alloc_ptr_bus[519]} 519
@@ -9298,7 +8375,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[516]} 460
   {tcb_progress:alloc_ptr_bus[515]} 440
   {tcb_progress:alloc_ptr_bus[514]} 430
-  {tcb_progress:alloc_ptr_bus[513]} 447
+  {tcb_progress:alloc_ptr_bus[513]} 455
   {tcb_progress:alloc_ptr_bus[512]} 573
   {tcb_progress:alloc_ptr_bus[511]} 529
   {tcb_progress:alloc_ptr_bus[510]} 506
@@ -9308,49 +8385,49 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[506]} 431
   {tcb_progress:alloc_ptr_bus[505]} 419
   {tcb_progress:alloc_ptr_bus[504]} 430
-  {tcb_progress:alloc_ptr_bus[503]} 561
+  {tcb_progress:alloc_ptr_bus[503]} 562
   {tcb_progress:alloc_ptr_bus[502]} 542
-  {tcb_progress:alloc_ptr_bus[501]} 528
+  {tcb_progress:alloc_ptr_bus[501]} 517
   {tcb_progress:alloc_ptr_bus[500]} 494
-  {tcb_progress:alloc_ptr_bus[499]} 486
+  {tcb_progress:alloc_ptr_bus[499]} 473
   {tcb_progress:alloc_ptr_bus[498]} 444
-  {tcb_progress:alloc_ptr_bus[497]} 433
+  {tcb_progress:alloc_ptr_bus[497]} 427
   {tcb_progress:alloc_ptr_bus[496]} 415
-  {tcb_progress:alloc_ptr_bus[495]} 438
-  {tcb_progress:alloc_ptr_bus[494]} 571
+  {tcb_progress:alloc_ptr_bus[495]} 430
+  {tcb_progress:alloc_ptr_bus[494]} 574
   {tcb_progress:alloc_ptr_bus[493]} 541
   {tcb_progress:alloc_ptr_bus[492]} 506
   {tcb_progress:alloc_ptr_bus[491]} 513
-  {tcb_progress:alloc_ptr_bus[490]} 490
+  {tcb_progress:alloc_ptr_bus[490]} 502
   {tcb_progress:alloc_ptr_bus[489]} 458
-  {tcb_progress:alloc_ptr_bus[488]} 440
+  {tcb_progress:alloc_ptr_bus[488]} 443
   {tcb_progress:alloc_ptr_bus[487]} 427
   {tcb_progress:alloc_ptr_bus[486]} 443
-  {tcb_progress:alloc_ptr_bus[485]} 611
+  {tcb_progress:alloc_ptr_bus[485]} 610
   {tcb_progress:alloc_ptr_bus[484]} 571
   {tcb_progress:alloc_ptr_bus[483]} 553
   {tcb_progress:alloc_ptr_bus[482]} 526
-  {tcb_progress:alloc_ptr_bus[481]} 504
+  {tcb_progress:alloc_ptr_bus[481]} 508
   {tcb_progress:alloc_ptr_bus[480]} 485
   {tcb_progress:alloc_ptr_bus[479]} 457
   {tcb_progress:alloc_ptr_bus[478]} 445
-  {tcb_progress:alloc_ptr_bus[477]} 478
-  {tcb_progress:alloc_ptr_bus[476]} 565
+  {tcb_progress:alloc_ptr_bus[477]} 472
+  {tcb_progress:alloc_ptr_bus[476]} 566
   {tcb_progress:alloc_ptr_bus[475]} 521
   {tcb_progress:alloc_ptr_bus[474]} 520
   {tcb_progress:alloc_ptr_bus[473]} 499
-  {tcb_progress:alloc_ptr_bus[472]} 497
+  {tcb_progress:alloc_ptr_bus[472]} 480
   {tcb_progress:alloc_ptr_bus[471]} 480
-  {tcb_progress:alloc_ptr_bus[470]} 463
+  {tcb_progress:alloc_ptr_bus[470]} 452
   {tcb_progress:alloc_ptr_bus[469]} 436
   {tcb_progress:alloc_ptr_bus[468]} 444
-  {tcb_progress:alloc_ptr_bus[467]} 593
+  {tcb_progress:alloc_ptr_bus[467]} 594
   {tcb_progress:alloc_ptr_bus[466]} 566
   {tcb_progress:alloc_ptr_bus[465]} 533
   {tcb_progress:alloc_ptr_bus[464]} 514
   {tcb_progress:alloc_ptr_bus[463]} 494
   {tcb_progress:alloc_ptr_bus[462]} 475
-  {tcb_progress:alloc_ptr_bus[461]} 449
+  {tcb_progress:alloc_ptr_bus[461]} 456
   {tcb_progress:alloc_ptr_bus[460]} 436
   {tcb_progress:alloc_ptr_bus[459]} 455
   {tcb_progress:alloc_ptr_bus[458]} 572
@@ -9364,70 +8441,70 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[450]} 443
   {tcb_progress:alloc_ptr_bus[449]} 577
   {tcb_progress:alloc_ptr_bus[448]} 549
-  {tcb_progress:alloc_ptr_bus[447]} 526
+  {tcb_progress:alloc_ptr_bus[447]} 549
   {tcb_progress:alloc_ptr_bus[446]} 502
-  {tcb_progress:alloc_ptr_bus[445]} 480
+  {tcb_progress:alloc_ptr_bus[445]} 503
   {tcb_progress:alloc_ptr_bus[444]} 470
-  {tcb_progress:alloc_ptr_bus[443]} 445
+  {tcb_progress:alloc_ptr_bus[443]} 458
   {tcb_progress:alloc_ptr_bus[442]} 432
-  {tcb_progress:alloc_ptr_bus[441]} 463
-  {tcb_progress:alloc_ptr_bus[440]} 579
-  {tcb_progress:alloc_ptr_bus[439]} 537
+  {tcb_progress:alloc_ptr_bus[441]} 462
+  {tcb_progress:alloc_ptr_bus[440]} 578
+  {tcb_progress:alloc_ptr_bus[439]} 566
   {tcb_progress:alloc_ptr_bus[438]} 527
   {tcb_progress:alloc_ptr_bus[437]} 503
   {tcb_progress:alloc_ptr_bus[436]} 484
   {tcb_progress:alloc_ptr_bus[435]} 466
-  {tcb_progress:alloc_ptr_bus[434]} 441
+  {tcb_progress:alloc_ptr_bus[434]} 466
   {tcb_progress:alloc_ptr_bus[433]} 430
-  {tcb_progress:alloc_ptr_bus[432]} 455
+  {tcb_progress:alloc_ptr_bus[432]} 447
   {tcb_progress:alloc_ptr_bus[431]} 591
   {tcb_progress:alloc_ptr_bus[430]} 552
-  {tcb_progress:alloc_ptr_bus[429]} 541
+  {tcb_progress:alloc_ptr_bus[429]} 545
   {tcb_progress:alloc_ptr_bus[428]} 515
   {tcb_progress:alloc_ptr_bus[427]} 495
   {tcb_progress:alloc_ptr_bus[426]} 476
-  {tcb_progress:alloc_ptr_bus[425]} 450
+  {tcb_progress:alloc_ptr_bus[425]} 460
   {tcb_progress:alloc_ptr_bus[424]} 438
   {tcb_progress:alloc_ptr_bus[423]} 455
-  {tcb_progress:alloc_ptr_bus[422]} 579
+  {tcb_progress:alloc_ptr_bus[422]} 580
   {tcb_progress:alloc_ptr_bus[421]} 543
   {tcb_progress:alloc_ptr_bus[420]} 533
   {tcb_progress:alloc_ptr_bus[419]} 508
-  {tcb_progress:alloc_ptr_bus[418]} 506
+  {tcb_progress:alloc_ptr_bus[418]} 495
   {tcb_progress:alloc_ptr_bus[417]} 470
   {tcb_progress:alloc_ptr_bus[416]} 445
   {tcb_progress:alloc_ptr_bus[415]} 433
-  {tcb_progress:alloc_ptr_bus[414]} 462
-  {tcb_progress:alloc_ptr_bus[413]} 633
+  {tcb_progress:alloc_ptr_bus[414]} 459
+  {tcb_progress:alloc_ptr_bus[413]} 634
   {tcb_progress:alloc_ptr_bus[412]} 597
-  {tcb_progress:alloc_ptr_bus[411]} 570
+  {tcb_progress:alloc_ptr_bus[411]} 566
   {tcb_progress:alloc_ptr_bus[410]} 520
-  {tcb_progress:alloc_ptr_bus[409]} 519
+  {tcb_progress:alloc_ptr_bus[409]} 515
   {tcb_progress:alloc_ptr_bus[408]} 478
   {tcb_progress:alloc_ptr_bus[407]} 457
   {tcb_progress:alloc_ptr_bus[406]} 443
   {tcb_progress:alloc_ptr_bus[405]} 464
-  {tcb_progress:alloc_ptr_bus[404]} 591
+  {tcb_progress:alloc_ptr_bus[404]} 592
   {tcb_progress:alloc_ptr_bus[403]} 548
-  {tcb_progress:alloc_ptr_bus[402]} 542
+  {tcb_progress:alloc_ptr_bus[402]} 538
   {tcb_progress:alloc_ptr_bus[401]} 512
-  {tcb_progress:alloc_ptr_bus[400]} 492
+  {tcb_progress:alloc_ptr_bus[400]} 496
   {tcb_progress:alloc_ptr_bus[399]} 474
   {tcb_progress:alloc_ptr_bus[398]} 448
   {tcb_progress:alloc_ptr_bus[397]} 436
   {tcb_progress:alloc_ptr_bus[396]} 453
-  {tcb_progress:alloc_ptr_bus[395]} 585
+  {tcb_progress:alloc_ptr_bus[395]} 587
   {tcb_progress:alloc_ptr_bus[394]} 548
-  {tcb_progress:alloc_ptr_bus[393]} 537
+  {tcb_progress:alloc_ptr_bus[393]} 544
   {tcb_progress:alloc_ptr_bus[392]} 511
-  {tcb_progress:alloc_ptr_bus[391]} 502
+  {tcb_progress:alloc_ptr_bus[391]} 495
   {tcb_progress:alloc_ptr_bus[390]} 473
   {tcb_progress:alloc_ptr_bus[389]} 447
   {tcb_progress:alloc_ptr_bus[388]} 436
   {tcb_progress:alloc_ptr_bus[387]} 464
-  {tcb_progress:alloc_ptr_bus[386]} 521
+  {tcb_progress:alloc_ptr_bus[386]} 522
   {tcb_progress:alloc_ptr_bus[385]} 514
-  {tcb_progress:alloc_ptr_bus[384]} 492
+  {tcb_progress:alloc_ptr_bus[384]} 481
   {tcb_progress:alloc_ptr_bus[383]} 486
   {tcb_progress:alloc_ptr_bus[382]} 467
   {tcb_progress:alloc_ptr_bus[381]} 439
@@ -9438,83 +8515,83 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[376]} 566
   {tcb_progress:alloc_ptr_bus[375]} 539
   {tcb_progress:alloc_ptr_bus[374]} 519
-  {tcb_progress:alloc_ptr_bus[373]} 494
-  {tcb_progress:alloc_ptr_bus[372]} 491
-  {tcb_progress:alloc_ptr_bus[371]} 454
+  {tcb_progress:alloc_ptr_bus[373]} 523
+  {tcb_progress:alloc_ptr_bus[372]} 466
+  {tcb_progress:alloc_ptr_bus[371]} 445
   {tcb_progress:alloc_ptr_bus[370]} 433
-  {tcb_progress:alloc_ptr_bus[369]} 445
-  {tcb_progress:alloc_ptr_bus[368]} 552
+  {tcb_progress:alloc_ptr_bus[369]} 453
+  {tcb_progress:alloc_ptr_bus[368]} 554
   {tcb_progress:alloc_ptr_bus[367]} 526
-  {tcb_progress:alloc_ptr_bus[366]} 528
+  {tcb_progress:alloc_ptr_bus[366]} 506
   {tcb_progress:alloc_ptr_bus[365]} 484
   {tcb_progress:alloc_ptr_bus[364]} 467
   {tcb_progress:alloc_ptr_bus[363]} 451
-  {tcb_progress:alloc_ptr_bus[362]} 435
+  {tcb_progress:alloc_ptr_bus[362]} 429
   {tcb_progress:alloc_ptr_bus[361]} 418
-  {tcb_progress:alloc_ptr_bus[360]} 442
-  {tcb_progress:alloc_ptr_bus[359]} 627
+  {tcb_progress:alloc_ptr_bus[360]} 434
+  {tcb_progress:alloc_ptr_bus[359]} 628
   {tcb_progress:alloc_ptr_bus[358]} 585
-  {tcb_progress:alloc_ptr_bus[357]} 575
+  {tcb_progress:alloc_ptr_bus[357]} 570
   {tcb_progress:alloc_ptr_bus[356]} 526
   {tcb_progress:alloc_ptr_bus[355]} 515
   {tcb_progress:alloc_ptr_bus[354]} 481
   {tcb_progress:alloc_ptr_bus[353]} 459
   {tcb_progress:alloc_ptr_bus[352]} 446
   {tcb_progress:alloc_ptr_bus[351]} 464
-  {tcb_progress:alloc_ptr_bus[350]} 562
+  {tcb_progress:alloc_ptr_bus[350]} 563
   {tcb_progress:alloc_ptr_bus[349]} 527
-  {tcb_progress:alloc_ptr_bus[348]} 514
+  {tcb_progress:alloc_ptr_bus[348]} 521
   {tcb_progress:alloc_ptr_bus[347]} 491
-  {tcb_progress:alloc_ptr_bus[346]} 471
+  {tcb_progress:alloc_ptr_bus[346]} 474
   {tcb_progress:alloc_ptr_bus[345]} 462
   {tcb_progress:alloc_ptr_bus[344]} 438
   {tcb_progress:alloc_ptr_bus[343]} 425
   {tcb_progress:alloc_ptr_bus[342]} 443
-  {tcb_progress:alloc_ptr_bus[341]} 568
+  {tcb_progress:alloc_ptr_bus[341]} 570
   {tcb_progress:alloc_ptr_bus[340]} 544
-  {tcb_progress:alloc_ptr_bus[339]} 531
+  {tcb_progress:alloc_ptr_bus[339]} 520
   {tcb_progress:alloc_ptr_bus[338]} 498
-  {tcb_progress:alloc_ptr_bus[337]} 487
+  {tcb_progress:alloc_ptr_bus[337]} 476
   {tcb_progress:alloc_ptr_bus[336]} 467
-  {tcb_progress:alloc_ptr_bus[335]} 451
+  {tcb_progress:alloc_ptr_bus[335]} 434
   {tcb_progress:alloc_ptr_bus[334]} 425
-  {tcb_progress:alloc_ptr_bus[333]} 456
-  {tcb_progress:alloc_ptr_bus[332]} 551
+  {tcb_progress:alloc_ptr_bus[333]} 452
+  {tcb_progress:alloc_ptr_bus[332]} 552
   {tcb_progress:alloc_ptr_bus[331]} 529
-  {tcb_progress:alloc_ptr_bus[330]} 524
+  {tcb_progress:alloc_ptr_bus[330]} 516
   {tcb_progress:alloc_ptr_bus[329]} 483
-  {tcb_progress:alloc_ptr_bus[328]} 473
+  {tcb_progress:alloc_ptr_bus[328]} 485
   {tcb_progress:alloc_ptr_bus[327]} 450
   {tcb_progress:alloc_ptr_bus[326]} 431
   {tcb_progress:alloc_ptr_bus[325]} 422
   {tcb_progress:alloc_ptr_bus[324]} 437
-  {tcb_progress:alloc_ptr_bus[323]} 580
+  {tcb_progress:alloc_ptr_bus[323]} 582
   {tcb_progress:alloc_ptr_bus[322]} 551
-  {tcb_progress:alloc_ptr_bus[321]} 533
+  {tcb_progress:alloc_ptr_bus[321]} 526
   {tcb_progress:alloc_ptr_bus[320]} 503
-  {tcb_progress:alloc_ptr_bus[319]} 489
+  {tcb_progress:alloc_ptr_bus[319]} 477
   {tcb_progress:alloc_ptr_bus[318]} 471
-  {tcb_progress:alloc_ptr_bus[317]} 452
+  {tcb_progress:alloc_ptr_bus[317]} 443
   {tcb_progress:alloc_ptr_bus[316]} 430
-  {tcb_progress:alloc_ptr_bus[315]} 441
-  {tcb_progress:alloc_ptr_bus[314]} 579
+  {tcb_progress:alloc_ptr_bus[315]} 449
+  {tcb_progress:alloc_ptr_bus[314]} 580
   {tcb_progress:alloc_ptr_bus[313]} 538
-  {tcb_progress:alloc_ptr_bus[312]} 537
+  {tcb_progress:alloc_ptr_bus[312]} 535
   {tcb_progress:alloc_ptr_bus[311]} 503
   {tcb_progress:alloc_ptr_bus[310]} 484
   {tcb_progress:alloc_ptr_bus[309]} 467
   {tcb_progress:alloc_ptr_bus[308]} 442
   {tcb_progress:alloc_ptr_bus[307]} 431
   {tcb_progress:alloc_ptr_bus[306]} 455
-  {tcb_progress:alloc_ptr_bus[305]} 566
+  {tcb_progress:alloc_ptr_bus[305]} 567
   {tcb_progress:alloc_ptr_bus[304]} 524
-  {tcb_progress:alloc_ptr_bus[303]} 515
+  {tcb_progress:alloc_ptr_bus[303]} 501
   {tcb_progress:alloc_ptr_bus[302]} 492
-  {tcb_progress:alloc_ptr_bus[301]} 480
+  {tcb_progress:alloc_ptr_bus[301]} 483
   {tcb_progress:alloc_ptr_bus[300]} 457
   {tcb_progress:alloc_ptr_bus[299]} 437
   {tcb_progress:alloc_ptr_bus[298]} 418
-  {tcb_progress:alloc_ptr_bus[297]} 443
+  {tcb_progress:alloc_ptr_bus[297]} 446
   {tcb_progress:alloc_ptr_bus[296]} 559
   {tcb_progress:alloc_ptr_bus[295]} 535
   {tcb_progress:alloc_ptr_bus[294]} 518
@@ -9523,7 +8600,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[291]} 459
   {tcb_progress:alloc_ptr_bus[290]} 436
   {tcb_progress:alloc_ptr_bus[289]} 423
-  {tcb_progress:alloc_ptr_bus[288]} 450
+  {tcb_progress:alloc_ptr_bus[288]} 442
   {tcb_progress:alloc_ptr_bus[287]} 571
   {tcb_progress:alloc_ptr_bus[286]} 546
   {tcb_progress:alloc_ptr_bus[285]} 522
@@ -9533,11 +8610,11 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[281]} 439
   {tcb_progress:alloc_ptr_bus[280]} 426
   {tcb_progress:alloc_ptr_bus[279]} 436
-  {tcb_progress:alloc_ptr_bus[278]} 601
+  {tcb_progress:alloc_ptr_bus[278]} 602
   {tcb_progress:alloc_ptr_bus[277]} 557
-  {tcb_progress:alloc_ptr_bus[276]} 546
+  {tcb_progress:alloc_ptr_bus[276]} 560
   {tcb_progress:alloc_ptr_bus[275]} 520
-  {tcb_progress:alloc_ptr_bus[274]} 499
+  {tcb_progress:alloc_ptr_bus[274]} 503
   {tcb_progress:alloc_ptr_bus[273]} 479
   {tcb_progress:alloc_ptr_bus[272]} 457
   {tcb_progress:alloc_ptr_bus[271]} 445
@@ -9546,65 +8623,65 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[268]} 575
   {tcb_progress:alloc_ptr_bus[267]} 545
   {tcb_progress:alloc_ptr_bus[266]} 518
-  {tcb_progress:alloc_ptr_bus[265]} 498
+  {tcb_progress:alloc_ptr_bus[265]} 509
   {tcb_progress:alloc_ptr_bus[264]} 478
-  {tcb_progress:alloc_ptr_bus[263]} 456
+  {tcb_progress:alloc_ptr_bus[263]} 459
   {tcb_progress:alloc_ptr_bus[262]} 445
   {tcb_progress:alloc_ptr_bus[261]} 472
-  {tcb_progress:alloc_ptr_bus[260]} 606
+  {tcb_progress:alloc_ptr_bus[260]} 608
   {tcb_progress:alloc_ptr_bus[259]} 562
-  {tcb_progress:alloc_ptr_bus[258]} 571
+  {tcb_progress:alloc_ptr_bus[258]} 559
   {tcb_progress:alloc_ptr_bus[257]} 524
   {tcb_progress:alloc_ptr_bus[256]} 510
   {tcb_progress:alloc_ptr_bus[255]} 483
   {tcb_progress:alloc_ptr_bus[254]} 456
   {tcb_progress:alloc_ptr_bus[253]} 443
   {tcb_progress:alloc_ptr_bus[252]} 455
-  {tcb_progress:alloc_ptr_bus[251]} 578
+  {tcb_progress:alloc_ptr_bus[251]} 579
   {tcb_progress:alloc_ptr_bus[250]} 540
-  {tcb_progress:alloc_ptr_bus[249]} 527
+  {tcb_progress:alloc_ptr_bus[249]} 531
   {tcb_progress:alloc_ptr_bus[248]} 503
-  {tcb_progress:alloc_ptr_bus[247]} 484
+  {tcb_progress:alloc_ptr_bus[247]} 507
   {tcb_progress:alloc_ptr_bus[246]} 466
-  {tcb_progress:alloc_ptr_bus[245]} 442
+  {tcb_progress:alloc_ptr_bus[245]} 450
   {tcb_progress:alloc_ptr_bus[244]} 430
   {tcb_progress:alloc_ptr_bus[243]} 447
   {tcb_progress:alloc_ptr_bus[242]} 607
   {tcb_progress:alloc_ptr_bus[241]} 563
-  {tcb_progress:alloc_ptr_bus[240]} 555
+  {tcb_progress:alloc_ptr_bus[240]} 551
   {tcb_progress:alloc_ptr_bus[239]} 523
   {tcb_progress:alloc_ptr_bus[238]} 502
   {tcb_progress:alloc_ptr_bus[237]} 483
   {tcb_progress:alloc_ptr_bus[236]} 456
   {tcb_progress:alloc_ptr_bus[235]} 443
-  {tcb_progress:alloc_ptr_bus[234]} 478
+  {tcb_progress:alloc_ptr_bus[234]} 467
   {tcb_progress:alloc_ptr_bus[233]} 619
   {tcb_progress:alloc_ptr_bus[232]} 587
-  {tcb_progress:alloc_ptr_bus[231]} 573
+  {tcb_progress:alloc_ptr_bus[231]} 565
   {tcb_progress:alloc_ptr_bus[230]} 532
-  {tcb_progress:alloc_ptr_bus[229]} 517
+  {tcb_progress:alloc_ptr_bus[229]} 510
   {tcb_progress:alloc_ptr_bus[228]} 489
-  {tcb_progress:alloc_ptr_bus[227]} 465
+  {tcb_progress:alloc_ptr_bus[227]} 468
   {tcb_progress:alloc_ptr_bus[226]} 453
-  {tcb_progress:alloc_ptr_bus[225]} 473
-  {tcb_progress:alloc_ptr_bus[224]} 602
+  {tcb_progress:alloc_ptr_bus[225]} 481
+  {tcb_progress:alloc_ptr_bus[224]} 603
   {tcb_progress:alloc_ptr_bus[223]} 541
-  {tcb_progress:alloc_ptr_bus[222]} 542
+  {tcb_progress:alloc_ptr_bus[222]} 546
   {tcb_progress:alloc_ptr_bus[221]} 511
-  {tcb_progress:alloc_ptr_bus[220]} 489
+  {tcb_progress:alloc_ptr_bus[220]} 500
   {tcb_progress:alloc_ptr_bus[219]} 472
   {tcb_progress:alloc_ptr_bus[218]} 445
   {tcb_progress:alloc_ptr_bus[217]} 432
-  {tcb_progress:alloc_ptr_bus[216]} 444
-  {tcb_progress:alloc_ptr_bus[215]} 581
+  {tcb_progress:alloc_ptr_bus[216]} 461
+  {tcb_progress:alloc_ptr_bus[215]} 582
   {tcb_progress:alloc_ptr_bus[214]} 549
-  {tcb_progress:alloc_ptr_bus[213]} 524
+  {tcb_progress:alloc_ptr_bus[213]} 536
   {tcb_progress:alloc_ptr_bus[212]} 502
-  {tcb_progress:alloc_ptr_bus[211]} 486
+  {tcb_progress:alloc_ptr_bus[211]} 500
   {tcb_progress:alloc_ptr_bus[210]} 452
-  {tcb_progress:alloc_ptr_bus[209]} 437
+  {tcb_progress:alloc_ptr_bus[209]} 434
   {tcb_progress:alloc_ptr_bus[208]} 421
-  {tcb_progress:alloc_ptr_bus[207]} 437
+  {tcb_progress:alloc_ptr_bus[207]} 445
   {tcb_progress:alloc_ptr_bus[206]} 607
   {tcb_progress:alloc_ptr_bus[205]} 578
   {tcb_progress:alloc_ptr_bus[204]} 551
@@ -9613,12 +8690,12 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[201]} 482
   {tcb_progress:alloc_ptr_bus[200]} 459
   {tcb_progress:alloc_ptr_bus[199]} 448
-  {tcb_progress:alloc_ptr_bus[198]} 463
-  {tcb_progress:alloc_ptr_bus[197]} 629
+  {tcb_progress:alloc_ptr_bus[198]} 477
+  {tcb_progress:alloc_ptr_bus[197]} 630
   {tcb_progress:alloc_ptr_bus[196]} 604
-  {tcb_progress:alloc_ptr_bus[195]} 591
+  {tcb_progress:alloc_ptr_bus[195]} 575
   {tcb_progress:alloc_ptr_bus[194]} 540
-  {tcb_progress:alloc_ptr_bus[193]} 517
+  {tcb_progress:alloc_ptr_bus[193]} 521
   {tcb_progress:alloc_ptr_bus[192]} 495
   {tcb_progress:alloc_ptr_bus[191]} 471
   {tcb_progress:alloc_ptr_bus[190]} 458
@@ -9627,57 +8704,57 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[187]} 562
   {tcb_progress:alloc_ptr_bus[186]} 563
   {tcb_progress:alloc_ptr_bus[185]} 523
-  {tcb_progress:alloc_ptr_bus[184]} 520
+  {tcb_progress:alloc_ptr_bus[184]} 513
   {tcb_progress:alloc_ptr_bus[183]} 482
-  {tcb_progress:alloc_ptr_bus[182]} 462
+  {tcb_progress:alloc_ptr_bus[182]} 459
   {tcb_progress:alloc_ptr_bus[181]} 448
-  {tcb_progress:alloc_ptr_bus[180]} 472
-  {tcb_progress:alloc_ptr_bus[179]} 584
+  {tcb_progress:alloc_ptr_bus[180]} 464
+  {tcb_progress:alloc_ptr_bus[179]} 585
   {tcb_progress:alloc_ptr_bus[178]} 564
-  {tcb_progress:alloc_ptr_bus[177]} 551
+  {tcb_progress:alloc_ptr_bus[177]} 539
   {tcb_progress:alloc_ptr_bus[176]} 515
-  {tcb_progress:alloc_ptr_bus[175]} 497
+  {tcb_progress:alloc_ptr_bus[175]} 493
   {tcb_progress:alloc_ptr_bus[174]} 497
   {tcb_progress:alloc_ptr_bus[173]} 468
   {tcb_progress:alloc_ptr_bus[172]} 451
-  {tcb_progress:alloc_ptr_bus[171]} 487
-  {tcb_progress:alloc_ptr_bus[170]} 566
+  {tcb_progress:alloc_ptr_bus[171]} 483
+  {tcb_progress:alloc_ptr_bus[170]} 565
   {tcb_progress:alloc_ptr_bus[169]} 546
   {tcb_progress:alloc_ptr_bus[168]} 531
   {tcb_progress:alloc_ptr_bus[167]} 501
-  {tcb_progress:alloc_ptr_bus[166]} 498
+  {tcb_progress:alloc_ptr_bus[166]} 506
   {tcb_progress:alloc_ptr_bus[165]} 485
   {tcb_progress:alloc_ptr_bus[164]} 449
   {tcb_progress:alloc_ptr_bus[163]} 444
-  {tcb_progress:alloc_ptr_bus[162]} 468
+  {tcb_progress:alloc_ptr_bus[162]} 476
   {tcb_progress:alloc_ptr_bus[161]} 583
   {tcb_progress:alloc_ptr_bus[160]} 553
-  {tcb_progress:alloc_ptr_bus[159]} 534
+  {tcb_progress:alloc_ptr_bus[159]} 546
   {tcb_progress:alloc_ptr_bus[158]} 508
-  {tcb_progress:alloc_ptr_bus[157]} 470
+  {tcb_progress:alloc_ptr_bus[157]} 475
   {tcb_progress:alloc_ptr_bus[156]} 458
   {tcb_progress:alloc_ptr_bus[155]} 439
   {tcb_progress:alloc_ptr_bus[154]} 427
-  {tcb_progress:alloc_ptr_bus[153]} 450
-  {tcb_progress:alloc_ptr_bus[152]} 553
+  {tcb_progress:alloc_ptr_bus[153]} 438
+  {tcb_progress:alloc_ptr_bus[152]} 554
   {tcb_progress:alloc_ptr_bus[151]} 515
-  {tcb_progress:alloc_ptr_bus[150]} 507
+  {tcb_progress:alloc_ptr_bus[150]} 514
   {tcb_progress:alloc_ptr_bus[149]} 485
   {tcb_progress:alloc_ptr_bus[148]} 468
   {tcb_progress:alloc_ptr_bus[147]} 452
   {tcb_progress:alloc_ptr_bus[146]} 429
   {tcb_progress:alloc_ptr_bus[145]} 419
   {tcb_progress:alloc_ptr_bus[144]} 434
-  {tcb_progress:alloc_ptr_bus[143]} 593
+  {tcb_progress:alloc_ptr_bus[143]} 592
   {tcb_progress:alloc_ptr_bus[142]} 550
   {tcb_progress:alloc_ptr_bus[141]} 538
   {tcb_progress:alloc_ptr_bus[140]} 512
-  {tcb_progress:alloc_ptr_bus[139]} 508
+  {tcb_progress:alloc_ptr_bus[139]} 489
   {tcb_progress:alloc_ptr_bus[138]} 457
-  {tcb_progress:alloc_ptr_bus[137]} 438
+  {tcb_progress:alloc_ptr_bus[137]} 434
   {tcb_progress:alloc_ptr_bus[136]} 430
-  {tcb_progress:alloc_ptr_bus[135]} 453
-  {tcb_progress:alloc_ptr_bus[134]} 593
+  {tcb_progress:alloc_ptr_bus[135]} 461
+  {tcb_progress:alloc_ptr_bus[134]} 595
   {tcb_progress:alloc_ptr_bus[133]} 566
   {tcb_progress:alloc_ptr_bus[132]} 555
   {tcb_progress:alloc_ptr_bus[131]} 519
@@ -9686,51 +8763,51 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[128]} 456
   {tcb_progress:alloc_ptr_bus[127]} 443
   {tcb_progress:alloc_ptr_bus[126]} 455
-  {tcb_progress:alloc_ptr_bus[125]} 546
+  {tcb_progress:alloc_ptr_bus[125]} 547
   {tcb_progress:alloc_ptr_bus[124]} 520
   {tcb_progress:alloc_ptr_bus[123]} 500
   {tcb_progress:alloc_ptr_bus[122]} 479
-  {tcb_progress:alloc_ptr_bus[121]} 463
+  {tcb_progress:alloc_ptr_bus[121]} 467
   {tcb_progress:alloc_ptr_bus[120]} 447
   {tcb_progress:alloc_ptr_bus[119]} 428
   {tcb_progress:alloc_ptr_bus[118]} 419
   {tcb_progress:alloc_ptr_bus[117]} 434
   {tcb_progress:alloc_ptr_bus[116]} 584
   {tcb_progress:alloc_ptr_bus[115]} 545
-  {tcb_progress:alloc_ptr_bus[114]} 539
+  {tcb_progress:alloc_ptr_bus[114]} 543
   {tcb_progress:alloc_ptr_bus[113]} 507
-  {tcb_progress:alloc_ptr_bus[112]} 487
+  {tcb_progress:alloc_ptr_bus[112]} 507
   {tcb_progress:alloc_ptr_bus[111]} 470
   {tcb_progress:alloc_ptr_bus[110]} 444
   {tcb_progress:alloc_ptr_bus[109]} 433
-  {tcb_progress:alloc_ptr_bus[108]} 445
-  {tcb_progress:alloc_ptr_bus[107]} 566
+  {tcb_progress:alloc_ptr_bus[108]} 462
+  {tcb_progress:alloc_ptr_bus[107]} 567
   {tcb_progress:alloc_ptr_bus[106]} 527
-  {tcb_progress:alloc_ptr_bus[105]} 524
+  {tcb_progress:alloc_ptr_bus[105]} 529
   {tcb_progress:alloc_ptr_bus[104]} 494
-  {tcb_progress:alloc_ptr_bus[103]} 476
+  {tcb_progress:alloc_ptr_bus[103]} 490
   {tcb_progress:alloc_ptr_bus[102]} 460
-  {tcb_progress:alloc_ptr_bus[101]} 444
+  {tcb_progress:alloc_ptr_bus[101]} 436
   {tcb_progress:alloc_ptr_bus[100]} 425
-  {tcb_progress:alloc_ptr_bus[99]} 441
-  {tcb_progress:alloc_ptr_bus[98]} 530
+  {tcb_progress:alloc_ptr_bus[99]} 449
+  {tcb_progress:alloc_ptr_bus[98]} 531
   {tcb_progress:alloc_ptr_bus[97]} 508
-  {tcb_progress:alloc_ptr_bus[96]} 489
+  {tcb_progress:alloc_ptr_bus[96]} 472
   {tcb_progress:alloc_ptr_bus[95]} 475
-  {tcb_progress:alloc_ptr_bus[94]} 457
+  {tcb_progress:alloc_ptr_bus[94]} 463
   {tcb_progress:alloc_ptr_bus[93]} 461
-  {tcb_progress:alloc_ptr_bus[92]} 445
+  {tcb_progress:alloc_ptr_bus[92]} 437
   {tcb_progress:alloc_ptr_bus[91]} 423
-  {tcb_progress:alloc_ptr_bus[90]} 446
-  {tcb_progress:alloc_ptr_bus[89]} 569
+  {tcb_progress:alloc_ptr_bus[90]} 438
+  {tcb_progress:alloc_ptr_bus[89]} 570
   {tcb_progress:alloc_ptr_bus[88]} 546
-  {tcb_progress:alloc_ptr_bus[87]} 527
+  {tcb_progress:alloc_ptr_bus[87]} 520
   {tcb_progress:alloc_ptr_bus[86]} 496
   {tcb_progress:alloc_ptr_bus[85]} 478
   {tcb_progress:alloc_ptr_bus[84]} 460
   {tcb_progress:alloc_ptr_bus[83]} 439
   {tcb_progress:alloc_ptr_bus[82]} 426
-  {tcb_progress:alloc_ptr_bus[81]} 448
+  {tcb_progress:alloc_ptr_bus[81]} 445
   {tcb_progress:alloc_ptr_bus[80]} 591
   {tcb_progress:alloc_ptr_bus[79]} 569
   {tcb_progress:alloc_ptr_bus[78]} 545
@@ -9740,12 +8817,12 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[74]} 462
   {tcb_progress:alloc_ptr_bus[73]} 447
   {tcb_progress:alloc_ptr_bus[72]} 466
-  {tcb_progress:alloc_ptr_bus[71]} 580
+  {tcb_progress:alloc_ptr_bus[71]} 583
   {tcb_progress:alloc_ptr_bus[70]} 555
-  {tcb_progress:alloc_ptr_bus[69]} 536
+  {tcb_progress:alloc_ptr_bus[69]} 529
   {tcb_progress:alloc_ptr_bus[68]} 506
-  {tcb_progress:alloc_ptr_bus[67]} 498
-  {tcb_progress:alloc_ptr_bus[66]} 499
+  {tcb_progress:alloc_ptr_bus[67]} 484
+  {tcb_progress:alloc_ptr_bus[66]} 473
   {tcb_progress:alloc_ptr_bus[65]} 443
   {tcb_progress:alloc_ptr_bus[64]} 431
   {tcb_progress:alloc_ptr_bus[63]} 440
@@ -9755,18 +8832,18 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[59]} 490
   {tcb_progress:alloc_ptr_bus[58]} 476
   {tcb_progress:alloc_ptr_bus[57]} 458
-  {tcb_progress:alloc_ptr_bus[56]} 440
+  {tcb_progress:alloc_ptr_bus[56]} 446
   {tcb_progress:alloc_ptr_bus[55]} 427
-  {tcb_progress:alloc_ptr_bus[54]} 451
-  {tcb_progress:alloc_ptr_bus[53]} 622
+  {tcb_progress:alloc_ptr_bus[54]} 458
+  {tcb_progress:alloc_ptr_bus[53]} 621
   {tcb_progress:alloc_ptr_bus[52]} 591
-  {tcb_progress:alloc_ptr_bus[51]} 562
+  {tcb_progress:alloc_ptr_bus[51]} 574
   {tcb_progress:alloc_ptr_bus[50]} 534
-  {tcb_progress:alloc_ptr_bus[49]} 511
+  {tcb_progress:alloc_ptr_bus[49]} 515
   {tcb_progress:alloc_ptr_bus[48]} 490
   {tcb_progress:alloc_ptr_bus[47]} 462
   {tcb_progress:alloc_ptr_bus[46]} 448
-  {tcb_progress:alloc_ptr_bus[45]} 471
+  {tcb_progress:alloc_ptr_bus[45]} 457
   {tcb_progress:alloc_ptr_bus[44]} 588
   {tcb_progress:alloc_ptr_bus[43]} 563
   {tcb_progress:alloc_ptr_bus[42]} 543
@@ -9775,619 +8852,619 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[39]} 469
   {tcb_progress:alloc_ptr_bus[38]} 447
   {tcb_progress:alloc_ptr_bus[37]} 434
-  {tcb_progress:alloc_ptr_bus[36]} 456
-  {tcb_progress:alloc_ptr_bus[35]} 620
+  {tcb_progress:alloc_ptr_bus[36]} 442
+  {tcb_progress:alloc_ptr_bus[35]} 621
   {tcb_progress:alloc_ptr_bus[34]} 577
-  {tcb_progress:alloc_ptr_bus[33]} 576
+  {tcb_progress:alloc_ptr_bus[33]} 562
   {tcb_progress:alloc_ptr_bus[32]} 533
   {tcb_progress:alloc_ptr_bus[31]} 511
   {tcb_progress:alloc_ptr_bus[30]} 490
   {tcb_progress:alloc_ptr_bus[29]} 470
   {tcb_progress:alloc_ptr_bus[28]} 454
   {tcb_progress:alloc_ptr_bus[27]} 479
-  {tcb_progress:alloc_ptr_bus[26]} 602
+  {tcb_progress:alloc_ptr_bus[26]} 601
   {tcb_progress:alloc_ptr_bus[25]} 574
-  {tcb_progress:alloc_ptr_bus[24]} 565
+  {tcb_progress:alloc_ptr_bus[24]} 552
   {tcb_progress:alloc_ptr_bus[23]} 525
   {tcb_progress:alloc_ptr_bus[22]} 490
   {tcb_progress:alloc_ptr_bus[21]} 482
-  {tcb_progress:alloc_ptr_bus[20]} 463
+  {tcb_progress:alloc_ptr_bus[20]} 472
   {tcb_progress:alloc_ptr_bus[19]} 446
-  {tcb_progress:alloc_ptr_bus[18]} 477
+  {tcb_progress:alloc_ptr_bus[18]} 469
   {tcb_progress:alloc_ptr_bus[17]} 581
   {tcb_progress:alloc_ptr_bus[16]} 552
-  {tcb_progress:alloc_ptr_bus[15]} 531
+  {tcb_progress:alloc_ptr_bus[15]} 526
   {tcb_progress:alloc_ptr_bus[14]} 504
-  {tcb_progress:alloc_ptr_bus[13]} 489
+  {tcb_progress:alloc_ptr_bus[13]} 486
   {tcb_progress:alloc_ptr_bus[12]} 468
-  {tcb_progress:alloc_ptr_bus[11]} 446
+  {tcb_progress:alloc_ptr_bus[11]} 443
   {tcb_progress:alloc_ptr_bus[10]} 431
   {tcb_progress:alloc_ptr_bus[9]} 448
   {tcb_progress:alloc_ptr_bus[8]} 543
   {tcb_progress:alloc_ptr_bus[7]} 523
-  {tcb_progress:alloc_ptr_bus[6]} 510
+  {tcb_progress:alloc_ptr_bus[6]} 509
   {tcb_progress:alloc_ptr_bus[5]} 477
-  {tcb_progress:alloc_ptr_bus[4]} 479
+  {tcb_progress:alloc_ptr_bus[4]} 465
   {tcb_progress:alloc_ptr_bus[3]} 445
-  {tcb_progress:alloc_ptr_bus[2]} 433
-  {tcb_progress:alloc_ptr_bus[1]} 418
+  {tcb_progress:alloc_ptr_bus[2]} 427
+  {tcb_progress:alloc_ptr_bus[1]} 441
   {tcb_progress:alloc_ptr_bus[0]} 433
-  {tcb_progress:commit_ptr_bus[575]} 572
+  {tcb_progress:commit_ptr_bus[575]} 574
   {tcb_progress:commit_ptr_bus[574]} 569
-  {tcb_progress:commit_ptr_bus[573]} 541
-  {tcb_progress:commit_ptr_bus[572]} 515
+  {tcb_progress:commit_ptr_bus[573]} 540
+  {tcb_progress:commit_ptr_bus[572]} 514
   {tcb_progress:commit_ptr_bus[571]} 463
-  {tcb_progress:commit_ptr_bus[570]} 471
-  {tcb_progress:commit_ptr_bus[569]} 459
+  {tcb_progress:commit_ptr_bus[570]} 466
+  {tcb_progress:commit_ptr_bus[569]} 462
   {tcb_progress:commit_ptr_bus[568]} 444
-  {tcb_progress:commit_ptr_bus[567]} 445
-  {tcb_progress:commit_ptr_bus[566]} 555
-  {tcb_progress:commit_ptr_bus[565]} 540
-  {tcb_progress:commit_ptr_bus[564]} 524
-  {tcb_progress:commit_ptr_bus[563]} 512
+  {tcb_progress:commit_ptr_bus[567]} 442
+  {tcb_progress:commit_ptr_bus[566]} 556
+  {tcb_progress:commit_ptr_bus[565]} 544
+  {tcb_progress:commit_ptr_bus[564]} 530
+  {tcb_progress:commit_ptr_bus[563]} 509
   {tcb_progress:commit_ptr_bus[562]} 466
-  {tcb_progress:commit_ptr_bus[561]} 468
-  {tcb_progress:commit_ptr_bus[560]} 456
-  {tcb_progress:commit_ptr_bus[559]} 446
-  {tcb_progress:commit_ptr_bus[558]} 439
-  {tcb_progress:commit_ptr_bus[557]} 574
-  {tcb_progress:commit_ptr_bus[556]} 572
-  {tcb_progress:commit_ptr_bus[555]} 550
-  {tcb_progress:commit_ptr_bus[554]} 532
+  {tcb_progress:commit_ptr_bus[561]} 466
+  {tcb_progress:commit_ptr_bus[560]} 459
+  {tcb_progress:commit_ptr_bus[559]} 443
+  {tcb_progress:commit_ptr_bus[558]} 462
+  {tcb_progress:commit_ptr_bus[557]} 584
+  {tcb_progress:commit_ptr_bus[556]} 576
+  {tcb_progress:commit_ptr_bus[555]} 557
+  {tcb_progress:commit_ptr_bus[554]} 529
   {tcb_progress:commit_ptr_bus[553]} 487
-  {tcb_progress:commit_ptr_bus[552]} 483
-  {tcb_progress:commit_ptr_bus[551]} 476
+  {tcb_progress:commit_ptr_bus[552]} 489
+  {tcb_progress:commit_ptr_bus[551]} 474
   {tcb_progress:commit_ptr_bus[550]} 457
-  {tcb_progress:commit_ptr_bus[549]} 474
+  {tcb_progress:commit_ptr_bus[549]} 475
   {tcb_progress:commit_ptr_bus[548]} 565
-  {tcb_progress:commit_ptr_bus[547]} 559
-  {tcb_progress:commit_ptr_bus[546]} 515
-  {tcb_progress:commit_ptr_bus[545]} 522
+  {tcb_progress:commit_ptr_bus[547]} 554
+  {tcb_progress:commit_ptr_bus[546]} 536
+  {tcb_progress:commit_ptr_bus[545]} 518
   {tcb_progress:commit_ptr_bus[544]} 475
-  {tcb_progress:commit_ptr_bus[543]} 473
-  {tcb_progress:commit_ptr_bus[542]} 467
-  {tcb_progress:commit_ptr_bus[541]} 451
-  {tcb_progress:commit_ptr_bus[540]} 465
+  {tcb_progress:commit_ptr_bus[543]} 479
+  {tcb_progress:commit_ptr_bus[542]} 465
+  {tcb_progress:commit_ptr_bus[541]} 450
+  {tcb_progress:commit_ptr_bus[540]} 447
   {tcb_progress:commit_ptr_bus[539]} 581
-  {tcb_progress:commit_ptr_bus[538]} 578
-  {tcb_progress:commit_ptr_bus[537]} 555
+  {tcb_progress:commit_ptr_bus[538]} 572
+  {tcb_progress:commit_ptr_bus[537]} 556
   {tcb_progress:commit_ptr_bus[536]} 537
   {tcb_progress:commit_ptr_bus[535]} 482
   {tcb_progress:commit_ptr_bus[534]} 487
-  {tcb_progress:commit_ptr_bus[533]} 476
+  {tcb_progress:commit_ptr_bus[533]} 473
   {tcb_progress:commit_ptr_bus[532]} 460
-  {tcb_progress:commit_ptr_bus[531]} 449
+  {tcb_progress:commit_ptr_bus[531]} 474
   {tcb_progress:commit_ptr_bus[530]} 538
-  {tcb_progress:commit_ptr_bus[529]} 525
-  {tcb_progress:commit_ptr_bus[528]} 508
-  {tcb_progress:commit_ptr_bus[527]} 486
+  {tcb_progress:commit_ptr_bus[529]} 519
+  {tcb_progress:commit_ptr_bus[528]} 515
+  {tcb_progress:commit_ptr_bus[527]} 494
   {tcb_progress:commit_ptr_bus[526]} 456
   {tcb_progress:commit_ptr_bus[525]} 452
-  {tcb_progress:commit_ptr_bus[524]} 422
-  {tcb_progress:commit_ptr_bus[523]} 428
-  {tcb_progress:commit_ptr_bus[522]} 441
-  {tcb_progress:commit_ptr_bus[521]} 556
-  {tcb_progress:commit_ptr_bus[520]} 547
-  {tcb_progress:commit_ptr_bus[519]} 530
+  {tcb_progress:commit_ptr_bus[524]} 442
+  {tcb_progress:commit_ptr_bus[523]} 423
+  {tcb_progress:commit_ptr_bus[522]} 423
+  {tcb_progress:commit_ptr_bus[521]} 558
+  {tcb_progress:commit_ptr_bus[520]} 551
+  {tcb_progress:commit_ptr_bus[519]} 533
   {tcb_progress:commit_ptr_bus[518]} 516
   {tcb_progress:commit_ptr_bus[517]} 471
   {tcb_progress:commit_ptr_bus[516]} 475
-  {tcb_progress:commit_ptr_bus[515]} 463
-  {tcb_progress:commit_ptr_bus[514]} 447
+  {tcb_progress:commit_ptr_bus[515]} 464
+  {tcb_progress:commit_ptr_bus[514]} 450
   {tcb_progress:commit_ptr_bus[513]} 467
-  {tcb_progress:commit_ptr_bus[512]} 549
+  {tcb_progress:commit_ptr_bus[512]} 547
   {tcb_progress:commit_ptr_bus[511]} 544
-  {tcb_progress:commit_ptr_bus[510]} 504
+  {tcb_progress:commit_ptr_bus[510]} 528
   {tcb_progress:commit_ptr_bus[509]} 512
   {tcb_progress:commit_ptr_bus[508]} 465
-  {tcb_progress:commit_ptr_bus[507]} 472
-  {tcb_progress:commit_ptr_bus[506]} 457
+  {tcb_progress:commit_ptr_bus[507]} 467
+  {tcb_progress:commit_ptr_bus[506]} 456
   {tcb_progress:commit_ptr_bus[505]} 439
-  {tcb_progress:commit_ptr_bus[504]} 433
+  {tcb_progress:commit_ptr_bus[504]} 452
   {tcb_progress:commit_ptr_bus[503]} 545
-  {tcb_progress:commit_ptr_bus[502]} 533
-  {tcb_progress:commit_ptr_bus[501]} 523
-  {tcb_progress:commit_ptr_bus[500]} 502
+  {tcb_progress:commit_ptr_bus[502]} 540
+  {tcb_progress:commit_ptr_bus[501]} 520
+  {tcb_progress:commit_ptr_bus[500]} 507
   {tcb_progress:commit_ptr_bus[499]} 467
-  {tcb_progress:commit_ptr_bus[498]} 460
-  {tcb_progress:commit_ptr_bus[497]} 452
-  {tcb_progress:commit_ptr_bus[496]} 434
-  {tcb_progress:commit_ptr_bus[495]} 454
-  {tcb_progress:commit_ptr_bus[494]} 565
+  {tcb_progress:commit_ptr_bus[498]} 458
+  {tcb_progress:commit_ptr_bus[497]} 450
+  {tcb_progress:commit_ptr_bus[496]} 437
+  {tcb_progress:commit_ptr_bus[495]} 452
+  {tcb_progress:commit_ptr_bus[494]} 563
   {tcb_progress:commit_ptr_bus[493]} 572
-  {tcb_progress:commit_ptr_bus[492]} 535
-  {tcb_progress:commit_ptr_bus[491]} 516
+  {tcb_progress:commit_ptr_bus[492]} 537
+  {tcb_progress:commit_ptr_bus[491]} 519
   {tcb_progress:commit_ptr_bus[490]} 475
   {tcb_progress:commit_ptr_bus[489]} 467
-  {tcb_progress:commit_ptr_bus[488]} 437
+  {tcb_progress:commit_ptr_bus[488]} 458
   {tcb_progress:commit_ptr_bus[487]} 442
   {tcb_progress:commit_ptr_bus[486]} 422
   {tcb_progress:commit_ptr_bus[485]} 604
-  {tcb_progress:commit_ptr_bus[484]} 603
-  {tcb_progress:commit_ptr_bus[483]} 584
-  {tcb_progress:commit_ptr_bus[482]} 535
+  {tcb_progress:commit_ptr_bus[484]} 602
+  {tcb_progress:commit_ptr_bus[483]} 588
+  {tcb_progress:commit_ptr_bus[482]} 533
   {tcb_progress:commit_ptr_bus[481]} 491
-  {tcb_progress:commit_ptr_bus[480]} 497
-  {tcb_progress:commit_ptr_bus[479]} 459
+  {tcb_progress:commit_ptr_bus[480]} 496
+  {tcb_progress:commit_ptr_bus[479]} 480
   {tcb_progress:commit_ptr_bus[478]} 463
-  {tcb_progress:commit_ptr_bus[477]} 464
-  {tcb_progress:commit_ptr_bus[476]} 556
+  {tcb_progress:commit_ptr_bus[477]} 462
+  {tcb_progress:commit_ptr_bus[476]} 553
   {tcb_progress:commit_ptr_bus[475]} 551
-  {tcb_progress:commit_ptr_bus[474]} 535
-  {tcb_progress:commit_ptr_bus[473]} 507
+  {tcb_progress:commit_ptr_bus[474]} 531
+  {tcb_progress:commit_ptr_bus[473]} 504
   {tcb_progress:commit_ptr_bus[472]} 466
   {tcb_progress:commit_ptr_bus[471]} 456
   {tcb_progress:commit_ptr_bus[470]} 452
   {tcb_progress:commit_ptr_bus[469]} 439
   {tcb_progress:commit_ptr_bus[468]} 428
-  {tcb_progress:commit_ptr_bus[467]} 584
-  {tcb_progress:commit_ptr_bus[466]} 599
-  {tcb_progress:commit_ptr_bus[465]} 552
-  {tcb_progress:commit_ptr_bus[464]} 529
+  {tcb_progress:commit_ptr_bus[467]} 582
+  {tcb_progress:commit_ptr_bus[466]} 605
+  {tcb_progress:commit_ptr_bus[465]} 553
+  {tcb_progress:commit_ptr_bus[464]} 532
   {tcb_progress:commit_ptr_bus[463]} 484
-  {tcb_progress:commit_ptr_bus[462]} 483
-  {tcb_progress:commit_ptr_bus[461]} 470
-  {tcb_progress:commit_ptr_bus[460]} 457
+  {tcb_progress:commit_ptr_bus[462]} 474
+  {tcb_progress:commit_ptr_bus[461]} 473
+  {tcb_progress:commit_ptr_bus[460]} 456
   {tcb_progress:commit_ptr_bus[459]} 467
   {tcb_progress:commit_ptr_bus[458]} 560
   {tcb_progress:commit_ptr_bus[457]} 550
-  {tcb_progress:commit_ptr_bus[456]} 532
-  {tcb_progress:commit_ptr_bus[455]} 514
+  {tcb_progress:commit_ptr_bus[456]} 533
+  {tcb_progress:commit_ptr_bus[455]} 512
   {tcb_progress:commit_ptr_bus[454]} 472
-  {tcb_progress:commit_ptr_bus[453]} 476
-  {tcb_progress:commit_ptr_bus[452]} 461
-  {tcb_progress:commit_ptr_bus[451]} 447
-  {tcb_progress:commit_ptr_bus[450]} 443
-  {tcb_progress:commit_ptr_bus[449]} 567
-  {tcb_progress:commit_ptr_bus[448]} 561
+  {tcb_progress:commit_ptr_bus[453]} 467
+  {tcb_progress:commit_ptr_bus[452]} 466
+  {tcb_progress:commit_ptr_bus[451]} 451
+  {tcb_progress:commit_ptr_bus[450]} 465
+  {tcb_progress:commit_ptr_bus[449]} 568
+  {tcb_progress:commit_ptr_bus[448]} 555
   {tcb_progress:commit_ptr_bus[447]} 544
-  {tcb_progress:commit_ptr_bus[446]} 520
+  {tcb_progress:commit_ptr_bus[446]} 515
   {tcb_progress:commit_ptr_bus[445]} 483
-  {tcb_progress:commit_ptr_bus[444]} 473
-  {tcb_progress:commit_ptr_bus[443]} 445
+  {tcb_progress:commit_ptr_bus[444]} 475
+  {tcb_progress:commit_ptr_bus[443]} 466
   {tcb_progress:commit_ptr_bus[442]} 453
-  {tcb_progress:commit_ptr_bus[441]} 468
-  {tcb_progress:commit_ptr_bus[440]} 569
-  {tcb_progress:commit_ptr_bus[439]} 573
-  {tcb_progress:commit_ptr_bus[438]} 547
-  {tcb_progress:commit_ptr_bus[437]} 523
+  {tcb_progress:commit_ptr_bus[441]} 471
+  {tcb_progress:commit_ptr_bus[440]} 572
+  {tcb_progress:commit_ptr_bus[439]} 572
+  {tcb_progress:commit_ptr_bus[438]} 519
+  {tcb_progress:commit_ptr_bus[437]} 526
   {tcb_progress:commit_ptr_bus[436]} 476
   {tcb_progress:commit_ptr_bus[435]} 480
   {tcb_progress:commit_ptr_bus[434]} 445
-  {tcb_progress:commit_ptr_bus[433]} 451
-  {tcb_progress:commit_ptr_bus[432]} 449
+  {tcb_progress:commit_ptr_bus[433]} 450
+  {tcb_progress:commit_ptr_bus[432]} 429
   {tcb_progress:commit_ptr_bus[431]} 582
-  {tcb_progress:commit_ptr_bus[430]} 571
-  {tcb_progress:commit_ptr_bus[429]} 548
-  {tcb_progress:commit_ptr_bus[428]} 535
+  {tcb_progress:commit_ptr_bus[430]} 564
+  {tcb_progress:commit_ptr_bus[429]} 542
+  {tcb_progress:commit_ptr_bus[428]} 532
   {tcb_progress:commit_ptr_bus[427]} 487
   {tcb_progress:commit_ptr_bus[426]} 490
   {tcb_progress:commit_ptr_bus[425]} 474
-  {tcb_progress:commit_ptr_bus[424]} 459
-  {tcb_progress:commit_ptr_bus[423]} 460
-  {tcb_progress:commit_ptr_bus[422]} 567
-  {tcb_progress:commit_ptr_bus[421]} 556
-  {tcb_progress:commit_ptr_bus[420]} 545
-  {tcb_progress:commit_ptr_bus[419]} 517
+  {tcb_progress:commit_ptr_bus[424]} 454
+  {tcb_progress:commit_ptr_bus[423]} 456
+  {tcb_progress:commit_ptr_bus[422]} 566
+  {tcb_progress:commit_ptr_bus[421]} 567
+  {tcb_progress:commit_ptr_bus[420]} 517
+  {tcb_progress:commit_ptr_bus[419]} 525
   {tcb_progress:commit_ptr_bus[418]} 479
-  {tcb_progress:commit_ptr_bus[417]} 478
-  {tcb_progress:commit_ptr_bus[416]} 464
-  {tcb_progress:commit_ptr_bus[415]} 457
-  {tcb_progress:commit_ptr_bus[414]} 467
-  {tcb_progress:commit_ptr_bus[413]} 613
-  {tcb_progress:commit_ptr_bus[412]} 590
-  {tcb_progress:commit_ptr_bus[411]} 573
-  {tcb_progress:commit_ptr_bus[410]} 545
+  {tcb_progress:commit_ptr_bus[417]} 483
+  {tcb_progress:commit_ptr_bus[416]} 472
+  {tcb_progress:commit_ptr_bus[415]} 454
+  {tcb_progress:commit_ptr_bus[414]} 472
+  {tcb_progress:commit_ptr_bus[413]} 612
+  {tcb_progress:commit_ptr_bus[412]} 595
+  {tcb_progress:commit_ptr_bus[411]} 547
+  {tcb_progress:commit_ptr_bus[410]} 546
   {tcb_progress:commit_ptr_bus[409]} 503
-  {tcb_progress:commit_ptr_bus[408]} 492
+  {tcb_progress:commit_ptr_bus[408]} 495
   {tcb_progress:commit_ptr_bus[407]} 460
-  {tcb_progress:commit_ptr_bus[406]} 464
-  {tcb_progress:commit_ptr_bus[405]} 445
-  {tcb_progress:commit_ptr_bus[404]} 576
-  {tcb_progress:commit_ptr_bus[403]} 564
+  {tcb_progress:commit_ptr_bus[406]} 468
+  {tcb_progress:commit_ptr_bus[405]} 467
+  {tcb_progress:commit_ptr_bus[404]} 577
+  {tcb_progress:commit_ptr_bus[403]} 569
   {tcb_progress:commit_ptr_bus[402]} 549
-  {tcb_progress:commit_ptr_bus[401]} 529
+  {tcb_progress:commit_ptr_bus[401]} 526
   {tcb_progress:commit_ptr_bus[400]} 481
-  {tcb_progress:commit_ptr_bus[399]} 488
-  {tcb_progress:commit_ptr_bus[398]} 451
-  {tcb_progress:commit_ptr_bus[397]} 456
+  {tcb_progress:commit_ptr_bus[399]} 487
+  {tcb_progress:commit_ptr_bus[398]} 472
+  {tcb_progress:commit_ptr_bus[397]} 459
   {tcb_progress:commit_ptr_bus[396]} 477
-  {tcb_progress:commit_ptr_bus[395]} 572
-  {tcb_progress:commit_ptr_bus[394]} 569
-  {tcb_progress:commit_ptr_bus[393]} 550
-  {tcb_progress:commit_ptr_bus[392]} 529
+  {tcb_progress:commit_ptr_bus[395]} 571
+  {tcb_progress:commit_ptr_bus[394]} 562
+  {tcb_progress:commit_ptr_bus[393]} 543
+  {tcb_progress:commit_ptr_bus[392]} 530
   {tcb_progress:commit_ptr_bus[391]} 483
   {tcb_progress:commit_ptr_bus[390]} 486
   {tcb_progress:commit_ptr_bus[389]} 471
   {tcb_progress:commit_ptr_bus[388]} 457
-  {tcb_progress:commit_ptr_bus[387]} 474
-  {tcb_progress:commit_ptr_bus[386]} 519
+  {tcb_progress:commit_ptr_bus[387]} 476
+  {tcb_progress:commit_ptr_bus[386]} 515
   {tcb_progress:commit_ptr_bus[385]} 525
-  {tcb_progress:commit_ptr_bus[384]} 504
-  {tcb_progress:commit_ptr_bus[383]} 496
+  {tcb_progress:commit_ptr_bus[384]} 499
+  {tcb_progress:commit_ptr_bus[383]} 498
   {tcb_progress:commit_ptr_bus[382]} 457
-  {tcb_progress:commit_ptr_bus[381]} 452
+  {tcb_progress:commit_ptr_bus[381]} 451
   {tcb_progress:commit_ptr_bus[380]} 442
-  {tcb_progress:commit_ptr_bus[379]} 428
-  {tcb_progress:commit_ptr_bus[378]} 434
-  {tcb_progress:commit_ptr_bus[377]} 582
-  {tcb_progress:commit_ptr_bus[376]} 566
+  {tcb_progress:commit_ptr_bus[379]} 431
+  {tcb_progress:commit_ptr_bus[378]} 412
+  {tcb_progress:commit_ptr_bus[377]} 585
+  {tcb_progress:commit_ptr_bus[376]} 555
   {tcb_progress:commit_ptr_bus[375]} 526
-  {tcb_progress:commit_ptr_bus[374]} 528
+  {tcb_progress:commit_ptr_bus[374]} 529
   {tcb_progress:commit_ptr_bus[373]} 486
-  {tcb_progress:commit_ptr_bus[372]} 480
+  {tcb_progress:commit_ptr_bus[372]} 481
   {tcb_progress:commit_ptr_bus[371]} 469
-  {tcb_progress:commit_ptr_bus[370]} 453
-  {tcb_progress:commit_ptr_bus[369]} 471
-  {tcb_progress:commit_ptr_bus[368]} 540
-  {tcb_progress:commit_ptr_bus[367]} 536
-  {tcb_progress:commit_ptr_bus[366]} 517
+  {tcb_progress:commit_ptr_bus[370]} 452
+  {tcb_progress:commit_ptr_bus[369]} 464
+  {tcb_progress:commit_ptr_bus[368]} 542
+  {tcb_progress:commit_ptr_bus[367]} 534
+  {tcb_progress:commit_ptr_bus[366]} 524
   {tcb_progress:commit_ptr_bus[365]} 504
   {tcb_progress:commit_ptr_bus[364]} 460
-  {tcb_progress:commit_ptr_bus[363]} 464
-  {tcb_progress:commit_ptr_bus[362]} 451
-  {tcb_progress:commit_ptr_bus[361]} 437
-  {tcb_progress:commit_ptr_bus[360]} 446
+  {tcb_progress:commit_ptr_bus[363]} 465
+  {tcb_progress:commit_ptr_bus[362]} 454
+  {tcb_progress:commit_ptr_bus[361]} 439
+  {tcb_progress:commit_ptr_bus[360]} 428
   {tcb_progress:commit_ptr_bus[359]} 618
-  {tcb_progress:commit_ptr_bus[358]} 620
-  {tcb_progress:commit_ptr_bus[357]} 583
+  {tcb_progress:commit_ptr_bus[358]} 625
+  {tcb_progress:commit_ptr_bus[357]} 556
   {tcb_progress:commit_ptr_bus[356]} 542
   {tcb_progress:commit_ptr_bus[355]} 507
-  {tcb_progress:commit_ptr_bus[354]} 494
-  {tcb_progress:commit_ptr_bus[353]} 462
+  {tcb_progress:commit_ptr_bus[354]} 495
+  {tcb_progress:commit_ptr_bus[353]} 466
   {tcb_progress:commit_ptr_bus[352]} 460
-  {tcb_progress:commit_ptr_bus[351]} 450
-  {tcb_progress:commit_ptr_bus[350]} 557
-  {tcb_progress:commit_ptr_bus[349]} 562
-  {tcb_progress:commit_ptr_bus[348]} 550
-  {tcb_progress:commit_ptr_bus[347]} 509
+  {tcb_progress:commit_ptr_bus[351]} 473
+  {tcb_progress:commit_ptr_bus[350]} 555
+  {tcb_progress:commit_ptr_bus[349]} 556
+  {tcb_progress:commit_ptr_bus[348]} 552
+  {tcb_progress:commit_ptr_bus[347]} 508
   {tcb_progress:commit_ptr_bus[346]} 470
-  {tcb_progress:commit_ptr_bus[345]} 464
-  {tcb_progress:commit_ptr_bus[344]} 458
-  {tcb_progress:commit_ptr_bus[343]} 443
+  {tcb_progress:commit_ptr_bus[345]} 460
+  {tcb_progress:commit_ptr_bus[344]} 460
+  {tcb_progress:commit_ptr_bus[343]} 448
   {tcb_progress:commit_ptr_bus[342]} 446
-  {tcb_progress:commit_ptr_bus[341]} 553
-  {tcb_progress:commit_ptr_bus[340]} 555
-  {tcb_progress:commit_ptr_bus[339]} 531
-  {tcb_progress:commit_ptr_bus[338]} 506
+  {tcb_progress:commit_ptr_bus[341]} 555
+  {tcb_progress:commit_ptr_bus[340]} 552
+  {tcb_progress:commit_ptr_bus[339]} 534
+  {tcb_progress:commit_ptr_bus[338]} 515
   {tcb_progress:commit_ptr_bus[337]} 482
-  {tcb_progress:commit_ptr_bus[336]} 470
-  {tcb_progress:commit_ptr_bus[335]} 453
-  {tcb_progress:commit_ptr_bus[334]} 448
-  {tcb_progress:commit_ptr_bus[333]} 434
-  {tcb_progress:commit_ptr_bus[332]} 536
-  {tcb_progress:commit_ptr_bus[331]} 528
-  {tcb_progress:commit_ptr_bus[330]} 515
-  {tcb_progress:commit_ptr_bus[329]} 498
-  {tcb_progress:commit_ptr_bus[328]} 458
-  {tcb_progress:commit_ptr_bus[327]} 464
-  {tcb_progress:commit_ptr_bus[326]} 451
-  {tcb_progress:commit_ptr_bus[325]} 437
-  {tcb_progress:commit_ptr_bus[324]} 433
-  {tcb_progress:commit_ptr_bus[323]} 575
-  {tcb_progress:commit_ptr_bus[322]} 560
-  {tcb_progress:commit_ptr_bus[321]} 544
-  {tcb_progress:commit_ptr_bus[320]} 531
+  {tcb_progress:commit_ptr_bus[336]} 471
+  {tcb_progress:commit_ptr_bus[335]} 457
+  {tcb_progress:commit_ptr_bus[334]} 442
+  {tcb_progress:commit_ptr_bus[333]} 437
+  {tcb_progress:commit_ptr_bus[332]} 537
+  {tcb_progress:commit_ptr_bus[331]} 531
+  {tcb_progress:commit_ptr_bus[330]} 520
+  {tcb_progress:commit_ptr_bus[329]} 495
+  {tcb_progress:commit_ptr_bus[328]} 484
+  {tcb_progress:commit_ptr_bus[327]} 462
+  {tcb_progress:commit_ptr_bus[326]} 454
+  {tcb_progress:commit_ptr_bus[325]} 441
+  {tcb_progress:commit_ptr_bus[324]} 451
+  {tcb_progress:commit_ptr_bus[323]} 576
+  {tcb_progress:commit_ptr_bus[322]} 574
+  {tcb_progress:commit_ptr_bus[321]} 523
+  {tcb_progress:commit_ptr_bus[320]} 530
   {tcb_progress:commit_ptr_bus[319]} 480
   {tcb_progress:commit_ptr_bus[318]} 486
-  {tcb_progress:commit_ptr_bus[317]} 469
-  {tcb_progress:commit_ptr_bus[316]} 451
-  {tcb_progress:commit_ptr_bus[315]} 467
-  {tcb_progress:commit_ptr_bus[314]} 570
-  {tcb_progress:commit_ptr_bus[313]} 565
-  {tcb_progress:commit_ptr_bus[312]} 547
-  {tcb_progress:commit_ptr_bus[311]} 518
+  {tcb_progress:commit_ptr_bus[317]} 466
+  {tcb_progress:commit_ptr_bus[316]} 450
+  {tcb_progress:commit_ptr_bus[315]} 465
+  {tcb_progress:commit_ptr_bus[314]} 569
+  {tcb_progress:commit_ptr_bus[313]} 562
+  {tcb_progress:commit_ptr_bus[312]} 519
+  {tcb_progress:commit_ptr_bus[311]} 523
   {tcb_progress:commit_ptr_bus[310]} 477
-  {tcb_progress:commit_ptr_bus[309]} 478
+  {tcb_progress:commit_ptr_bus[309]} 481
   {tcb_progress:commit_ptr_bus[308]} 466
-  {tcb_progress:commit_ptr_bus[307]} 452
-  {tcb_progress:commit_ptr_bus[306]} 471
-  {tcb_progress:commit_ptr_bus[305]} 544
-  {tcb_progress:commit_ptr_bus[304]} 506
-  {tcb_progress:commit_ptr_bus[303]} 511
-  {tcb_progress:commit_ptr_bus[302]} 465
+  {tcb_progress:commit_ptr_bus[307]} 451
+  {tcb_progress:commit_ptr_bus[306]} 468
+  {tcb_progress:commit_ptr_bus[305]} 545
+  {tcb_progress:commit_ptr_bus[304]} 510
+  {tcb_progress:commit_ptr_bus[303]} 516
+  {tcb_progress:commit_ptr_bus[302]} 485
   {tcb_progress:commit_ptr_bus[301]} 460
-  {tcb_progress:commit_ptr_bus[300]} 468
-  {tcb_progress:commit_ptr_bus[299]} 452
-  {tcb_progress:commit_ptr_bus[298]} 442
-  {tcb_progress:commit_ptr_bus[297]} 440
+  {tcb_progress:commit_ptr_bus[300]} 470
+  {tcb_progress:commit_ptr_bus[299]} 453
+  {tcb_progress:commit_ptr_bus[298]} 436
+  {tcb_progress:commit_ptr_bus[297]} 445
   {tcb_progress:commit_ptr_bus[296]} 547
-  {tcb_progress:commit_ptr_bus[295]} 535
+  {tcb_progress:commit_ptr_bus[295]} 541
   {tcb_progress:commit_ptr_bus[294]} 528
-  {tcb_progress:commit_ptr_bus[293]} 501
+  {tcb_progress:commit_ptr_bus[293]} 511
   {tcb_progress:commit_ptr_bus[292]} 471
-  {tcb_progress:commit_ptr_bus[291]} 465
-  {tcb_progress:commit_ptr_bus[290]} 459
-  {tcb_progress:commit_ptr_bus[289]} 443
-  {tcb_progress:commit_ptr_bus[288]} 449
+  {tcb_progress:commit_ptr_bus[291]} 462
+  {tcb_progress:commit_ptr_bus[290]} 456
+  {tcb_progress:commit_ptr_bus[289]} 447
+  {tcb_progress:commit_ptr_bus[288]} 432
   {tcb_progress:commit_ptr_bus[287]} 562
-  {tcb_progress:commit_ptr_bus[286]} 545
-  {tcb_progress:commit_ptr_bus[285]} 536
-  {tcb_progress:commit_ptr_bus[284]} 520
+  {tcb_progress:commit_ptr_bus[286]} 552
+  {tcb_progress:commit_ptr_bus[285]} 537
+  {tcb_progress:commit_ptr_bus[284]} 517
   {tcb_progress:commit_ptr_bus[283]} 471
   {tcb_progress:commit_ptr_bus[282]} 477
   {tcb_progress:commit_ptr_bus[281]} 461
-  {tcb_progress:commit_ptr_bus[280]} 442
-  {tcb_progress:commit_ptr_bus[279]} 461
+  {tcb_progress:commit_ptr_bus[280]} 450
+  {tcb_progress:commit_ptr_bus[279]} 464
   {tcb_progress:commit_ptr_bus[278]} 588
   {tcb_progress:commit_ptr_bus[277]} 576
-  {tcb_progress:commit_ptr_bus[276]} 555
-  {tcb_progress:commit_ptr_bus[275]} 536
+  {tcb_progress:commit_ptr_bus[276]} 556
+  {tcb_progress:commit_ptr_bus[275]} 539
   {tcb_progress:commit_ptr_bus[274]} 491
   {tcb_progress:commit_ptr_bus[273]} 493
   {tcb_progress:commit_ptr_bus[272]} 480
   {tcb_progress:commit_ptr_bus[271]} 463
   {tcb_progress:commit_ptr_bus[270]} 460
-  {tcb_progress:commit_ptr_bus[269]} 576
-  {tcb_progress:commit_ptr_bus[268]} 566
-  {tcb_progress:commit_ptr_bus[267]} 555
+  {tcb_progress:commit_ptr_bus[269]} 575
+  {tcb_progress:commit_ptr_bus[268]} 568
+  {tcb_progress:commit_ptr_bus[267]} 556
   {tcb_progress:commit_ptr_bus[266]} 535
   {tcb_progress:commit_ptr_bus[265]} 487
-  {tcb_progress:commit_ptr_bus[264]} 493
-  {tcb_progress:commit_ptr_bus[263]} 456
-  {tcb_progress:commit_ptr_bus[262]} 463
+  {tcb_progress:commit_ptr_bus[264]} 487
+  {tcb_progress:commit_ptr_bus[263]} 479
+  {tcb_progress:commit_ptr_bus[262]} 465
   {tcb_progress:commit_ptr_bus[261]} 477
-  {tcb_progress:commit_ptr_bus[260]} 596
-  {tcb_progress:commit_ptr_bus[259]} 581
-  {tcb_progress:commit_ptr_bus[258]} 560
-  {tcb_progress:commit_ptr_bus[257]} 544
+  {tcb_progress:commit_ptr_bus[260]} 595
+  {tcb_progress:commit_ptr_bus[259]} 588
+  {tcb_progress:commit_ptr_bus[258]} 567
+  {tcb_progress:commit_ptr_bus[257]} 543
   {tcb_progress:commit_ptr_bus[256]} 494
-  {tcb_progress:commit_ptr_bus[255]} 494
+  {tcb_progress:commit_ptr_bus[255]} 497
   {tcb_progress:commit_ptr_bus[254]} 481
-  {tcb_progress:commit_ptr_bus[253]} 468
-  {tcb_progress:commit_ptr_bus[252]} 483
-  {tcb_progress:commit_ptr_bus[251]} 573
-  {tcb_progress:commit_ptr_bus[250]} 566
-  {tcb_progress:commit_ptr_bus[249]} 551
-  {tcb_progress:commit_ptr_bus[248]} 530
-  {tcb_progress:commit_ptr_bus[247]} 476
-  {tcb_progress:commit_ptr_bus[246]} 480
-  {tcb_progress:commit_ptr_bus[245]} 465
-  {tcb_progress:commit_ptr_bus[244]} 447
-  {tcb_progress:commit_ptr_bus[243]} 461
-  {tcb_progress:commit_ptr_bus[242]} 598
-  {tcb_progress:commit_ptr_bus[241]} 590
-  {tcb_progress:commit_ptr_bus[240]} 543
-  {tcb_progress:commit_ptr_bus[239]} 553
+  {tcb_progress:commit_ptr_bus[253]} 467
+  {tcb_progress:commit_ptr_bus[252]} 461
+  {tcb_progress:commit_ptr_bus[251]} 572
+  {tcb_progress:commit_ptr_bus[250]} 572
+  {tcb_progress:commit_ptr_bus[249]} 526
+  {tcb_progress:commit_ptr_bus[248]} 531
+  {tcb_progress:commit_ptr_bus[247]} 503
+  {tcb_progress:commit_ptr_bus[246]} 477
+  {tcb_progress:commit_ptr_bus[245]} 466
+  {tcb_progress:commit_ptr_bus[244]} 452
+  {tcb_progress:commit_ptr_bus[243]} 441
+  {tcb_progress:commit_ptr_bus[242]} 597
+  {tcb_progress:commit_ptr_bus[241]} 576
+  {tcb_progress:commit_ptr_bus[240]} 559
+  {tcb_progress:commit_ptr_bus[239]} 550
   {tcb_progress:commit_ptr_bus[238]} 494
   {tcb_progress:commit_ptr_bus[237]} 497
   {tcb_progress:commit_ptr_bus[236]} 459
-  {tcb_progress:commit_ptr_bus[235]} 465
-  {tcb_progress:commit_ptr_bus[234]} 483
-  {tcb_progress:commit_ptr_bus[233]} 602
-  {tcb_progress:commit_ptr_bus[232]} 589
-  {tcb_progress:commit_ptr_bus[231]} 573
-  {tcb_progress:commit_ptr_bus[230]} 533
+  {tcb_progress:commit_ptr_bus[235]} 463
+  {tcb_progress:commit_ptr_bus[234]} 486
+  {tcb_progress:commit_ptr_bus[233]} 603
+  {tcb_progress:commit_ptr_bus[232]} 590
+  {tcb_progress:commit_ptr_bus[231]} 577
+  {tcb_progress:commit_ptr_bus[230]} 559
   {tcb_progress:commit_ptr_bus[229]} 501
-  {tcb_progress:commit_ptr_bus[228]} 503
-  {tcb_progress:commit_ptr_bus[227]} 469
-  {tcb_progress:commit_ptr_bus[226]} 475
-  {tcb_progress:commit_ptr_bus[225]} 454
-  {tcb_progress:commit_ptr_bus[224]} 568
-  {tcb_progress:commit_ptr_bus[223]} 562
-  {tcb_progress:commit_ptr_bus[222]} 546
-  {tcb_progress:commit_ptr_bus[221]} 523
+  {tcb_progress:commit_ptr_bus[228]} 504
+  {tcb_progress:commit_ptr_bus[227]} 491
+  {tcb_progress:commit_ptr_bus[226]} 479
+  {tcb_progress:commit_ptr_bus[225]} 476
+  {tcb_progress:commit_ptr_bus[224]} 570
+  {tcb_progress:commit_ptr_bus[223]} 565
+  {tcb_progress:commit_ptr_bus[222]} 519
+  {tcb_progress:commit_ptr_bus[221]} 525
   {tcb_progress:commit_ptr_bus[220]} 480
-  {tcb_progress:commit_ptr_bus[219]} 489
-  {tcb_progress:commit_ptr_bus[218]} 448
-  {tcb_progress:commit_ptr_bus[217]} 455
-  {tcb_progress:commit_ptr_bus[216]} 472
-  {tcb_progress:commit_ptr_bus[215]} 570
-  {tcb_progress:commit_ptr_bus[214]} 564
-  {tcb_progress:commit_ptr_bus[213]} 539
-  {tcb_progress:commit_ptr_bus[212]} 512
+  {tcb_progress:commit_ptr_bus[219]} 486
+  {tcb_progress:commit_ptr_bus[218]} 471
+  {tcb_progress:commit_ptr_bus[217]} 453
+  {tcb_progress:commit_ptr_bus[216]} 469
+  {tcb_progress:commit_ptr_bus[215]} 565
+  {tcb_progress:commit_ptr_bus[214]} 559
+  {tcb_progress:commit_ptr_bus[213]} 532
+  {tcb_progress:commit_ptr_bus[212]} 509
   {tcb_progress:commit_ptr_bus[211]} 471
-  {tcb_progress:commit_ptr_bus[210]} 464
-  {tcb_progress:commit_ptr_bus[209]} 455
+  {tcb_progress:commit_ptr_bus[210]} 462
+  {tcb_progress:commit_ptr_bus[209]} 457
   {tcb_progress:commit_ptr_bus[208]} 440
-  {tcb_progress:commit_ptr_bus[207]} 420
-  {tcb_progress:commit_ptr_bus[206]} 596
-  {tcb_progress:commit_ptr_bus[205]} 584
-  {tcb_progress:commit_ptr_bus[204]} 565
+  {tcb_progress:commit_ptr_bus[207]} 437
+  {tcb_progress:commit_ptr_bus[206]} 598
+  {tcb_progress:commit_ptr_bus[205]} 582
+  {tcb_progress:commit_ptr_bus[204]} 561
   {tcb_progress:commit_ptr_bus[203]} 536
   {tcb_progress:commit_ptr_bus[202]} 494
-  {tcb_progress:commit_ptr_bus[201]} 491
-  {tcb_progress:commit_ptr_bus[200]} 462
-  {tcb_progress:commit_ptr_bus[199]} 470
-  {tcb_progress:commit_ptr_bus[198]} 488
-  {tcb_progress:commit_ptr_bus[197]} 612
-  {tcb_progress:commit_ptr_bus[196]} 602
-  {tcb_progress:commit_ptr_bus[195]} 580
-  {tcb_progress:commit_ptr_bus[194]} 556
+  {tcb_progress:commit_ptr_bus[201]} 497
+  {tcb_progress:commit_ptr_bus[200]} 484
+  {tcb_progress:commit_ptr_bus[199]} 465
+  {tcb_progress:commit_ptr_bus[198]} 464
+  {tcb_progress:commit_ptr_bus[197]} 610
+  {tcb_progress:commit_ptr_bus[196]} 595
+  {tcb_progress:commit_ptr_bus[195]} 576
+  {tcb_progress:commit_ptr_bus[194]} 557
   {tcb_progress:commit_ptr_bus[193]} 505
-  {tcb_progress:commit_ptr_bus[192]} 508
-  {tcb_progress:commit_ptr_bus[191]} 494
-  {tcb_progress:commit_ptr_bus[190]} 474
-  {tcb_progress:commit_ptr_bus[189]} 472
+  {tcb_progress:commit_ptr_bus[192]} 509
+  {tcb_progress:commit_ptr_bus[191]} 470
+  {tcb_progress:commit_ptr_bus[190]} 477
+  {tcb_progress:commit_ptr_bus[189]} 497
   {tcb_progress:commit_ptr_bus[188]} 596
   {tcb_progress:commit_ptr_bus[187]} 581
-  {tcb_progress:commit_ptr_bus[186]} 559
+  {tcb_progress:commit_ptr_bus[186]} 556
   {tcb_progress:commit_ptr_bus[185]} 541
-  {tcb_progress:commit_ptr_bus[184]} 522
-  {tcb_progress:commit_ptr_bus[183]} 494
-  {tcb_progress:commit_ptr_bus[182]} 484
-  {tcb_progress:commit_ptr_bus[181]} 465
-  {tcb_progress:commit_ptr_bus[180]} 479
-  {tcb_progress:commit_ptr_bus[179]} 573
+  {tcb_progress:commit_ptr_bus[184]} 494
+  {tcb_progress:commit_ptr_bus[183]} 500
+  {tcb_progress:commit_ptr_bus[182]} 487
+  {tcb_progress:commit_ptr_bus[181]} 468
+  {tcb_progress:commit_ptr_bus[180]} 463
+  {tcb_progress:commit_ptr_bus[179]} 572
   {tcb_progress:commit_ptr_bus[178]} 585
   {tcb_progress:commit_ptr_bus[177]} 519
-  {tcb_progress:commit_ptr_bus[176]} 511
+  {tcb_progress:commit_ptr_bus[176]} 508
   {tcb_progress:commit_ptr_bus[175]} 494
-  {tcb_progress:commit_ptr_bus[174]} 479
-  {tcb_progress:commit_ptr_bus[173]} 481
-  {tcb_progress:commit_ptr_bus[172]} 465
-  {tcb_progress:commit_ptr_bus[171]} 474
+  {tcb_progress:commit_ptr_bus[174]} 484
+  {tcb_progress:commit_ptr_bus[173]} 478
+  {tcb_progress:commit_ptr_bus[172]} 470
+  {tcb_progress:commit_ptr_bus[171]} 473
   {tcb_progress:commit_ptr_bus[170]} 561
-  {tcb_progress:commit_ptr_bus[169]} 578
-  {tcb_progress:commit_ptr_bus[168]} 505
-  {tcb_progress:commit_ptr_bus[167]} 503
+  {tcb_progress:commit_ptr_bus[169]} 575
+  {tcb_progress:commit_ptr_bus[168]} 529
+  {tcb_progress:commit_ptr_bus[167]} 501
   {tcb_progress:commit_ptr_bus[166]} 481
   {tcb_progress:commit_ptr_bus[165]} 478
   {tcb_progress:commit_ptr_bus[164]} 449
-  {tcb_progress:commit_ptr_bus[163]} 453
+  {tcb_progress:commit_ptr_bus[163]} 457
   {tcb_progress:commit_ptr_bus[162]} 429
-  {tcb_progress:commit_ptr_bus[161]} 565
-  {tcb_progress:commit_ptr_bus[160]} 551
-  {tcb_progress:commit_ptr_bus[159]} 535
-  {tcb_progress:commit_ptr_bus[158]} 495
+  {tcb_progress:commit_ptr_bus[161]} 566
+  {tcb_progress:commit_ptr_bus[160]} 557
+  {tcb_progress:commit_ptr_bus[159]} 539
+  {tcb_progress:commit_ptr_bus[158]} 519
   {tcb_progress:commit_ptr_bus[157]} 468
   {tcb_progress:commit_ptr_bus[156]} 473
-  {tcb_progress:commit_ptr_bus[155]} 462
+  {tcb_progress:commit_ptr_bus[155]} 465
   {tcb_progress:commit_ptr_bus[154]} 447
-  {tcb_progress:commit_ptr_bus[153]} 448
+  {tcb_progress:commit_ptr_bus[153]} 445
   {tcb_progress:commit_ptr_bus[152]} 549
   {tcb_progress:commit_ptr_bus[151]} 547
-  {tcb_progress:commit_ptr_bus[150]} 534
-  {tcb_progress:commit_ptr_bus[149]} 512
+  {tcb_progress:commit_ptr_bus[150]} 531
+  {tcb_progress:commit_ptr_bus[149]} 511
   {tcb_progress:commit_ptr_bus[148]} 461
-  {tcb_progress:commit_ptr_bus[147]} 466
+  {tcb_progress:commit_ptr_bus[147]} 465
   {tcb_progress:commit_ptr_bus[146]} 452
-  {tcb_progress:commit_ptr_bus[145]} 442
-  {tcb_progress:commit_ptr_bus[144]} 435
+  {tcb_progress:commit_ptr_bus[145]} 438
+  {tcb_progress:commit_ptr_bus[144]} 457
   {tcb_progress:commit_ptr_bus[143]} 583
-  {tcb_progress:commit_ptr_bus[142]} 551
+  {tcb_progress:commit_ptr_bus[142]} 557
   {tcb_progress:commit_ptr_bus[141]} 545
-  {tcb_progress:commit_ptr_bus[140]} 512
+  {tcb_progress:commit_ptr_bus[140]} 521
   {tcb_progress:commit_ptr_bus[139]} 480
-  {tcb_progress:commit_ptr_bus[138]} 474
-  {tcb_progress:commit_ptr_bus[137]} 457
-  {tcb_progress:commit_ptr_bus[136]} 445
-  {tcb_progress:commit_ptr_bus[135]} 460
+  {tcb_progress:commit_ptr_bus[138]} 473
+  {tcb_progress:commit_ptr_bus[137]} 437
+  {tcb_progress:commit_ptr_bus[136]} 448
+  {tcb_progress:commit_ptr_bus[135]} 463
   {tcb_progress:commit_ptr_bus[134]} 584
   {tcb_progress:commit_ptr_bus[133]} 574
   {tcb_progress:commit_ptr_bus[132]} 558
-  {tcb_progress:commit_ptr_bus[131]} 534
+  {tcb_progress:commit_ptr_bus[131]} 513
   {tcb_progress:commit_ptr_bus[130]} 489
   {tcb_progress:commit_ptr_bus[129]} 493
-  {tcb_progress:commit_ptr_bus[128]} 478
+  {tcb_progress:commit_ptr_bus[128]} 458
   {tcb_progress:commit_ptr_bus[127]} 465
   {tcb_progress:commit_ptr_bus[126]} 459
-  {tcb_progress:commit_ptr_bus[125]} 537
-  {tcb_progress:commit_ptr_bus[124]} 535
-  {tcb_progress:commit_ptr_bus[123]} 495
-  {tcb_progress:commit_ptr_bus[122]} 498
+  {tcb_progress:commit_ptr_bus[125]} 538
+  {tcb_progress:commit_ptr_bus[124]} 528
+  {tcb_progress:commit_ptr_bus[123]} 522
+  {tcb_progress:commit_ptr_bus[122]} 499
   {tcb_progress:commit_ptr_bus[121]} 456
-  {tcb_progress:commit_ptr_bus[120]} 462
-  {tcb_progress:commit_ptr_bus[119]} 451
-  {tcb_progress:commit_ptr_bus[118]} 437
-  {tcb_progress:commit_ptr_bus[117]} 455
-  {tcb_progress:commit_ptr_bus[116]} 572
-  {tcb_progress:commit_ptr_bus[115]} 558
-  {tcb_progress:commit_ptr_bus[114]} 552
-  {tcb_progress:commit_ptr_bus[113]} 536
-  {tcb_progress:commit_ptr_bus[112]} 480
-  {tcb_progress:commit_ptr_bus[111]} 482
-  {tcb_progress:commit_ptr_bus[110]} 463
-  {tcb_progress:commit_ptr_bus[109]} 453
-  {tcb_progress:commit_ptr_bus[108]} 450
+  {tcb_progress:commit_ptr_bus[120]} 461
+  {tcb_progress:commit_ptr_bus[119]} 452
+  {tcb_progress:commit_ptr_bus[118]} 440
+  {tcb_progress:commit_ptr_bus[117]} 453
+  {tcb_progress:commit_ptr_bus[116]} 573
+  {tcb_progress:commit_ptr_bus[115]} 564
+  {tcb_progress:commit_ptr_bus[114]} 548
+  {tcb_progress:commit_ptr_bus[113]} 531
+  {tcb_progress:commit_ptr_bus[112]} 507
+  {tcb_progress:commit_ptr_bus[111]} 480
+  {tcb_progress:commit_ptr_bus[110]} 447
+  {tcb_progress:commit_ptr_bus[109]} 455
+  {tcb_progress:commit_ptr_bus[108]} 466
   {tcb_progress:commit_ptr_bus[107]} 559
-  {tcb_progress:commit_ptr_bus[106]} 551
-  {tcb_progress:commit_ptr_bus[105]} 510
-  {tcb_progress:commit_ptr_bus[104]} 514
+  {tcb_progress:commit_ptr_bus[106]} 545
+  {tcb_progress:commit_ptr_bus[105]} 534
+  {tcb_progress:commit_ptr_bus[104]} 512
   {tcb_progress:commit_ptr_bus[103]} 469
-  {tcb_progress:commit_ptr_bus[102]} 474
-  {tcb_progress:commit_ptr_bus[101]} 459
+  {tcb_progress:commit_ptr_bus[102]} 473
+  {tcb_progress:commit_ptr_bus[101]} 461
   {tcb_progress:commit_ptr_bus[100]} 448
-  {tcb_progress:commit_ptr_bus[99]} 464
-  {tcb_progress:commit_ptr_bus[98]} 525
-  {tcb_progress:commit_ptr_bus[97]} 533
-  {tcb_progress:commit_ptr_bus[96]} 493
-  {tcb_progress:commit_ptr_bus[95]} 479
+  {tcb_progress:commit_ptr_bus[99]} 459
+  {tcb_progress:commit_ptr_bus[98]} 527
+  {tcb_progress:commit_ptr_bus[97]} 536
+  {tcb_progress:commit_ptr_bus[96]} 496
+  {tcb_progress:commit_ptr_bus[95]} 471
   {tcb_progress:commit_ptr_bus[94]} 458
-  {tcb_progress:commit_ptr_bus[93]} 453
+  {tcb_progress:commit_ptr_bus[93]} 448
   {tcb_progress:commit_ptr_bus[92]} 446
-  {tcb_progress:commit_ptr_bus[91]} 432
-  {tcb_progress:commit_ptr_bus[90]} 433
-  {tcb_progress:commit_ptr_bus[89]} 559
-  {tcb_progress:commit_ptr_bus[88]} 551
-  {tcb_progress:commit_ptr_bus[87]} 534
-  {tcb_progress:commit_ptr_bus[86]} 510
+  {tcb_progress:commit_ptr_bus[91]} 428
+  {tcb_progress:commit_ptr_bus[90]} 430
+  {tcb_progress:commit_ptr_bus[89]} 558
+  {tcb_progress:commit_ptr_bus[88]} 548
+  {tcb_progress:commit_ptr_bus[87]} 531
+  {tcb_progress:commit_ptr_bus[86]} 512
   {tcb_progress:commit_ptr_bus[85]} 470
-  {tcb_progress:commit_ptr_bus[84]} 472
+  {tcb_progress:commit_ptr_bus[84]} 475
   {tcb_progress:commit_ptr_bus[83]} 441
-  {tcb_progress:commit_ptr_bus[82]} 448
-  {tcb_progress:commit_ptr_bus[81]} 465
+  {tcb_progress:commit_ptr_bus[82]} 447
+  {tcb_progress:commit_ptr_bus[81]} 463
   {tcb_progress:commit_ptr_bus[80]} 585
-  {tcb_progress:commit_ptr_bus[79]} 603
-  {tcb_progress:commit_ptr_bus[78]} 550
-  {tcb_progress:commit_ptr_bus[77]} 530
+  {tcb_progress:commit_ptr_bus[79]} 599
+  {tcb_progress:commit_ptr_bus[78]} 551
+  {tcb_progress:commit_ptr_bus[77]} 528
   {tcb_progress:commit_ptr_bus[76]} 490
-  {tcb_progress:commit_ptr_bus[75]} 498
-  {tcb_progress:commit_ptr_bus[74]} 487
-  {tcb_progress:commit_ptr_bus[73]} 467
-  {tcb_progress:commit_ptr_bus[72]} 472
-  {tcb_progress:commit_ptr_bus[71]} 569
-  {tcb_progress:commit_ptr_bus[70]} 555
-  {tcb_progress:commit_ptr_bus[69]} 540
-  {tcb_progress:commit_ptr_bus[68]} 503
+  {tcb_progress:commit_ptr_bus[75]} 495
+  {tcb_progress:commit_ptr_bus[74]} 486
+  {tcb_progress:commit_ptr_bus[73]} 469
+  {tcb_progress:commit_ptr_bus[72]} 470
+  {tcb_progress:commit_ptr_bus[71]} 571
+  {tcb_progress:commit_ptr_bus[70]} 558
+  {tcb_progress:commit_ptr_bus[69]} 547
+  {tcb_progress:commit_ptr_bus[68]} 527
   {tcb_progress:commit_ptr_bus[67]} 487
   {tcb_progress:commit_ptr_bus[66]} 479
-  {tcb_progress:commit_ptr_bus[65]} 442
-  {tcb_progress:commit_ptr_bus[64]} 450
-  {tcb_progress:commit_ptr_bus[63]} 448
+  {tcb_progress:commit_ptr_bus[65]} 465
+  {tcb_progress:commit_ptr_bus[64]} 452
+  {tcb_progress:commit_ptr_bus[63]} 472
   {tcb_progress:commit_ptr_bus[62]} 577
   {tcb_progress:commit_ptr_bus[61]} 571
   {tcb_progress:commit_ptr_bus[60]} 543
-  {tcb_progress:commit_ptr_bus[59]} 516
+  {tcb_progress:commit_ptr_bus[59]} 493
   {tcb_progress:commit_ptr_bus[58]} 479
   {tcb_progress:commit_ptr_bus[57]} 471
-  {tcb_progress:commit_ptr_bus[56]} 440
-  {tcb_progress:commit_ptr_bus[55]} 444
-  {tcb_progress:commit_ptr_bus[54]} 447
+  {tcb_progress:commit_ptr_bus[56]} 461
+  {tcb_progress:commit_ptr_bus[55]} 445
+  {tcb_progress:commit_ptr_bus[54]} 449
   {tcb_progress:commit_ptr_bus[53]} 609
-  {tcb_progress:commit_ptr_bus[52]} 602
-  {tcb_progress:commit_ptr_bus[51]} 553
-  {tcb_progress:commit_ptr_bus[50]} 555
+  {tcb_progress:commit_ptr_bus[52]} 593
+  {tcb_progress:commit_ptr_bus[51]} 574
+  {tcb_progress:commit_ptr_bus[50]} 552
   {tcb_progress:commit_ptr_bus[49]} 503
   {tcb_progress:commit_ptr_bus[48]} 505
-  {tcb_progress:commit_ptr_bus[47]} 465
+  {tcb_progress:commit_ptr_bus[47]} 487
   {tcb_progress:commit_ptr_bus[46]} 469
-  {tcb_progress:commit_ptr_bus[45]} 488
+  {tcb_progress:commit_ptr_bus[45]} 466
   {tcb_progress:commit_ptr_bus[44]} 580
-  {tcb_progress:commit_ptr_bus[43]} 587
-  {tcb_progress:commit_ptr_bus[42]} 539
-  {tcb_progress:commit_ptr_bus[41]} 526
+  {tcb_progress:commit_ptr_bus[43]} 583
+  {tcb_progress:commit_ptr_bus[42]} 564
+  {tcb_progress:commit_ptr_bus[41]} 522
   {tcb_progress:commit_ptr_bus[40]} 482
   {tcb_progress:commit_ptr_bus[39]} 473
-  {tcb_progress:commit_ptr_bus[38]} 462
-  {tcb_progress:commit_ptr_bus[37]} 447
-  {tcb_progress:commit_ptr_bus[36]} 451
-  {tcb_progress:commit_ptr_bus[35]} 614
-  {tcb_progress:commit_ptr_bus[34]} 612
-  {tcb_progress:commit_ptr_bus[33]} 586
+  {tcb_progress:commit_ptr_bus[38]} 463
+  {tcb_progress:commit_ptr_bus[37]} 450
+  {tcb_progress:commit_ptr_bus[36]} 450
+  {tcb_progress:commit_ptr_bus[35]} 615
+  {tcb_progress:commit_ptr_bus[34]} 614
+  {tcb_progress:commit_ptr_bus[33]} 560
   {tcb_progress:commit_ptr_bus[32]} 562
   {tcb_progress:commit_ptr_bus[31]} 502
   {tcb_progress:commit_ptr_bus[30]} 505
-  {tcb_progress:commit_ptr_bus[29]} 491
+  {tcb_progress:commit_ptr_bus[29]} 469
   {tcb_progress:commit_ptr_bus[28]} 476
-  {tcb_progress:commit_ptr_bus[27]} 498
-  {tcb_progress:commit_ptr_bus[26]} 589
-  {tcb_progress:commit_ptr_bus[25]} 605
-  {tcb_progress:commit_ptr_bus[24]} 560
-  {tcb_progress:commit_ptr_bus[23]} 544
+  {tcb_progress:commit_ptr_bus[27]} 495
+  {tcb_progress:commit_ptr_bus[26]} 591
+  {tcb_progress:commit_ptr_bus[25]} 613
+  {tcb_progress:commit_ptr_bus[24]} 538
+  {tcb_progress:commit_ptr_bus[23]} 541
   {tcb_progress:commit_ptr_bus[22]} 493
-  {tcb_progress:commit_ptr_bus[21]} 497
+  {tcb_progress:commit_ptr_bus[21]} 498
   {tcb_progress:commit_ptr_bus[20]} 485
-  {tcb_progress:commit_ptr_bus[19]} 465
-  {tcb_progress:commit_ptr_bus[18]} 474
-  {tcb_progress:commit_ptr_bus[17]} 570
-  {tcb_progress:commit_ptr_bus[16]} 556
-  {tcb_progress:commit_ptr_bus[15]} 546
-  {tcb_progress:commit_ptr_bus[14]} 503
+  {tcb_progress:commit_ptr_bus[19]} 466
+  {tcb_progress:commit_ptr_bus[18]} 453
+  {tcb_progress:commit_ptr_bus[17]} 569
+  {tcb_progress:commit_ptr_bus[16]} 557
+  {tcb_progress:commit_ptr_bus[15]} 543
+  {tcb_progress:commit_ptr_bus[14]} 517
   {tcb_progress:commit_ptr_bus[13]} 478
-  {tcb_progress:commit_ptr_bus[12]} 480
-  {tcb_progress:commit_ptr_bus[11]} 446
+  {tcb_progress:commit_ptr_bus[12]} 481
+  {tcb_progress:commit_ptr_bus[11]} 467
   {tcb_progress:commit_ptr_bus[10]} 452
-  {tcb_progress:commit_ptr_bus[9]} 448
+  {tcb_progress:commit_ptr_bus[9]} 467
   {tcb_progress:commit_ptr_bus[8]} 538
-  {tcb_progress:commit_ptr_bus[7]} 528
-  {tcb_progress:commit_ptr_bus[6]} 515
-  {tcb_progress:commit_ptr_bus[5]} 499
+  {tcb_progress:commit_ptr_bus[7]} 532
+  {tcb_progress:commit_ptr_bus[6]} 519
+  {tcb_progress:commit_ptr_bus[5]} 497
   {tcb_progress:commit_ptr_bus[4]} 455
   {tcb_progress:commit_ptr_bus[3]} 460
-  {tcb_progress:commit_ptr_bus[2]} 450
+  {tcb_progress:commit_ptr_bus[2]} 449
   {tcb_progress:commit_ptr_bus[1]} 438
-  {tcb_progress:commit_ptr_bus[0]} 455
+  {tcb_progress:commit_ptr_bus[0]} 456
   tcb_progress:ev_ordered 367
   tcb_progress:s_loss_valid 540
   {tcb_progress:s_loss_stream[5]} 597
@@ -10464,8 +9541,8 @@ array set port_boundary {
   {tcb_qos_arb:wt_class_held[2]} 389
   {tcb_qos_arb:wt_class_held[1]} 377
   {tcb_qos_arb:wt_class_held[0]} 381
-  tcb_qos_arb:wt_class_allow 337
-  tcb_qos_arb:rt_class_allow 309
+  tcb_qos_arb:wt_class_allow 306
+  tcb_qos_arb:rt_class_allow 307
   {tcb_qos_arb:resv_wr[31]} 477
   {tcb_qos_arb:resv_wr[30]} 469
   {tcb_qos_arb:resv_wr[29]} 472
@@ -10594,7 +9671,7 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[2]} 1164
   {tcb_qos_arb:slot_table[1]} 1164
   {tcb_qos_arb:slot_table[0]} 1061
-  tcb_qos_arb:wt_alloc_valid 1680
+  tcb_qos_arb:wt_alloc_valid 1737
   {tcb_qos_arb:wt_alloc_class[1]} 374
   {tcb_qos_arb:wt_alloc_class[0]} 364
   {tcb_qos_arb:wt_acq_req_vec[31]} 687
@@ -10853,102 +9930,102 @@ array set port_boundary {
   {tcb_qos_arb:wt_acq_stream_bus[2]} 485
   {tcb_qos_arb:wt_acq_stream_bus[1]} 448
   {tcb_qos_arb:wt_acq_stream_bus[0]} 469
-  tcb_qos_arb:wt_acq_pick_valid 652
+  tcb_qos_arb:wt_acq_pick_valid 613
   {tcb_qos_arb:wt_acq_pick_idx[4]} 1132
   {tcb_qos_arb:wt_acq_pick_idx[3]} 1065
-  {tcb_qos_arb:wt_acq_pick_idx[2]} 1002
+  {tcb_qos_arb:wt_acq_pick_idx[2]} 935
   {tcb_qos_arb:wt_acq_pick_idx[1]} 1092
   {tcb_qos_arb:wt_acq_pick_idx[0]} 1008
-  tcb_qos_arb:wt_acq_pick_take 1578
-  tcb_qos_arb:rt_alloc_valid 1262
+  tcb_qos_arb:wt_acq_pick_take 1626
+  tcb_qos_arb:rt_alloc_valid 1399
   {tcb_qos_arb:rt_alloc_class[1]} 388
   {tcb_qos_arb:rt_alloc_class[0]} 375
-  {tcb_qos_arb:rt_acq_req_vec[31]} 665
-  {tcb_qos_arb:rt_acq_req_vec[30]} 599
-  {tcb_qos_arb:rt_acq_req_vec[29]} 590
-  {tcb_qos_arb:rt_acq_req_vec[28]} 640
-  {tcb_qos_arb:rt_acq_req_vec[27]} 590
-  {tcb_qos_arb:rt_acq_req_vec[26]} 621
-  {tcb_qos_arb:rt_acq_req_vec[25]} 649
-  {tcb_qos_arb:rt_acq_req_vec[24]} 649
-  {tcb_qos_arb:rt_acq_req_vec[23]} 613
-  {tcb_qos_arb:rt_acq_req_vec[22]} 577
-  {tcb_qos_arb:rt_acq_req_vec[21]} 597
-  {tcb_qos_arb:rt_acq_req_vec[20]} 618
-  {tcb_qos_arb:rt_acq_req_vec[19]} 620
-  {tcb_qos_arb:rt_acq_req_vec[18]} 625
-  {tcb_qos_arb:rt_acq_req_vec[17]} 644
-  {tcb_qos_arb:rt_acq_req_vec[16]} 641
-  {tcb_qos_arb:rt_acq_req_vec[15]} 644
-  {tcb_qos_arb:rt_acq_req_vec[14]} 651
-  {tcb_qos_arb:rt_acq_req_vec[13]} 612
-  {tcb_qos_arb:rt_acq_req_vec[12]} 624
-  {tcb_qos_arb:rt_acq_req_vec[11]} 636
-  {tcb_qos_arb:rt_acq_req_vec[10]} 676
-  {tcb_qos_arb:rt_acq_req_vec[9]} 621
-  {tcb_qos_arb:rt_acq_req_vec[8]} 596
-  {tcb_qos_arb:rt_acq_req_vec[7]} 584
-  {tcb_qos_arb:rt_acq_req_vec[6]} 672
-  {tcb_qos_arb:rt_acq_req_vec[5]} 685
-  {tcb_qos_arb:rt_acq_req_vec[4]} 622
-  {tcb_qos_arb:rt_acq_req_vec[3]} 629
-  {tcb_qos_arb:rt_acq_req_vec[2]} 600
-  {tcb_qos_arb:rt_acq_req_vec[1]} 626
-  {tcb_qos_arb:rt_acq_req_vec[0]} 600
+  {tcb_qos_arb:rt_acq_req_vec[31]} 593
+  {tcb_qos_arb:rt_acq_req_vec[30]} 652
+  {tcb_qos_arb:rt_acq_req_vec[29]} 625
+  {tcb_qos_arb:rt_acq_req_vec[28]} 616
+  {tcb_qos_arb:rt_acq_req_vec[27]} 634
+  {tcb_qos_arb:rt_acq_req_vec[26]} 661
+  {tcb_qos_arb:rt_acq_req_vec[25]} 629
+  {tcb_qos_arb:rt_acq_req_vec[24]} 680
+  {tcb_qos_arb:rt_acq_req_vec[23]} 619
+  {tcb_qos_arb:rt_acq_req_vec[22]} 641
+  {tcb_qos_arb:rt_acq_req_vec[21]} 638
+  {tcb_qos_arb:rt_acq_req_vec[20]} 681
+  {tcb_qos_arb:rt_acq_req_vec[19]} 591
+  {tcb_qos_arb:rt_acq_req_vec[18]} 603
+  {tcb_qos_arb:rt_acq_req_vec[17]} 624
+  {tcb_qos_arb:rt_acq_req_vec[16]} 576
+  {tcb_qos_arb:rt_acq_req_vec[15]} 638
+  {tcb_qos_arb:rt_acq_req_vec[14]} 599
+  {tcb_qos_arb:rt_acq_req_vec[13]} 632
+  {tcb_qos_arb:rt_acq_req_vec[12]} 655
+  {tcb_qos_arb:rt_acq_req_vec[11]} 640
+  {tcb_qos_arb:rt_acq_req_vec[10]} 628
+  {tcb_qos_arb:rt_acq_req_vec[9]} 657
+  {tcb_qos_arb:rt_acq_req_vec[8]} 659
+  {tcb_qos_arb:rt_acq_req_vec[7]} 629
+  {tcb_qos_arb:rt_acq_req_vec[6]} 615
+  {tcb_qos_arb:rt_acq_req_vec[5]} 626
+  {tcb_qos_arb:rt_acq_req_vec[4]} 623
+  {tcb_qos_arb:rt_acq_req_vec[3]} 625
+  {tcb_qos_arb:rt_acq_req_vec[2]} 684
+  {tcb_qos_arb:rt_acq_req_vec[1]} 623
+  {tcb_qos_arb:rt_acq_req_vec[0]} 609
   {tcb_qos_arb:rt_acq_lat_vec[31]} 352
-  {tcb_qos_arb:rt_acq_lat_vec[30]} 363
-  {tcb_qos_arb:rt_acq_lat_vec[29]} 357
-  {tcb_qos_arb:rt_acq_lat_vec[28]} 357
-  {tcb_qos_arb:rt_acq_lat_vec[27]} 361
+  {tcb_qos_arb:rt_acq_lat_vec[30]} 361
+  {tcb_qos_arb:rt_acq_lat_vec[29]} 355
+  {tcb_qos_arb:rt_acq_lat_vec[28]} 358
+  {tcb_qos_arb:rt_acq_lat_vec[27]} 359
   {tcb_qos_arb:rt_acq_lat_vec[26]} 362
-  {tcb_qos_arb:rt_acq_lat_vec[25]} 360
+  {tcb_qos_arb:rt_acq_lat_vec[25]} 359
   {tcb_qos_arb:rt_acq_lat_vec[24]} 367
-  {tcb_qos_arb:rt_acq_lat_vec[23]} 362
-  {tcb_qos_arb:rt_acq_lat_vec[22]} 362
-  {tcb_qos_arb:rt_acq_lat_vec[21]} 360
+  {tcb_qos_arb:rt_acq_lat_vec[23]} 360
+  {tcb_qos_arb:rt_acq_lat_vec[22]} 360
+  {tcb_qos_arb:rt_acq_lat_vec[21]} 357
   {tcb_qos_arb:rt_acq_lat_vec[20]} 369
   {tcb_qos_arb:rt_acq_lat_vec[19]} 365
   {tcb_qos_arb:rt_acq_lat_vec[18]} 368
-  {tcb_qos_arb:rt_acq_lat_vec[17]} 364
-  {tcb_qos_arb:rt_acq_lat_vec[16]} 356
-  {tcb_qos_arb:rt_acq_lat_vec[15]} 364
-  {tcb_qos_arb:rt_acq_lat_vec[14]} 359
+  {tcb_qos_arb:rt_acq_lat_vec[17]} 363
+  {tcb_qos_arb:rt_acq_lat_vec[16]} 353
+  {tcb_qos_arb:rt_acq_lat_vec[15]} 366
+  {tcb_qos_arb:rt_acq_lat_vec[14]} 360
   {tcb_qos_arb:rt_acq_lat_vec[13]} 359
-  {tcb_qos_arb:rt_acq_lat_vec[12]} 351
+  {tcb_qos_arb:rt_acq_lat_vec[12]} 350
   {tcb_qos_arb:rt_acq_lat_vec[11]} 353
   {tcb_qos_arb:rt_acq_lat_vec[10]} 350
-  {tcb_qos_arb:rt_acq_lat_vec[9]} 364
-  {tcb_qos_arb:rt_acq_lat_vec[8]} 345
+  {tcb_qos_arb:rt_acq_lat_vec[9]} 365
+  {tcb_qos_arb:rt_acq_lat_vec[8]} 344
   {tcb_qos_arb:rt_acq_lat_vec[7]} 360
-  {tcb_qos_arb:rt_acq_lat_vec[6]} 357
-  {tcb_qos_arb:rt_acq_lat_vec[5]} 361
+  {tcb_qos_arb:rt_acq_lat_vec[6]} 358
+  {tcb_qos_arb:rt_acq_lat_vec[5]} 363
   {tcb_qos_arb:rt_acq_lat_vec[4]} 352
   {tcb_qos_arb:rt_acq_lat_vec[3]} 365
   {tcb_qos_arb:rt_acq_lat_vec[2]} 359
   {tcb_qos_arb:rt_acq_lat_vec[1]} 363
-  {tcb_qos_arb:rt_acq_lat_vec[0]} 344
+  {tcb_qos_arb:rt_acq_lat_vec[0]} 345
   {tcb_qos_arb:rt_acq_stream_bus[191]} 501
   {tcb_qos_arb:rt_acq_stream_bus[190]} 478
-  {tcb_qos_arb:rt_acq_stream_bus[189]} 471
-  {tcb_qos_arb:rt_acq_stream_bus[188]} 493
+  {tcb_qos_arb:rt_acq_stream_bus[189]} 472
+  {tcb_qos_arb:rt_acq_stream_bus[188]} 491
   {tcb_qos_arb:rt_acq_stream_bus[187]} 491
   {tcb_qos_arb:rt_acq_stream_bus[186]} 551
   {tcb_qos_arb:rt_acq_stream_bus[185]} 519
   {tcb_qos_arb:rt_acq_stream_bus[184]} 505
-  {tcb_qos_arb:rt_acq_stream_bus[183]} 504
-  {tcb_qos_arb:rt_acq_stream_bus[182]} 513
+  {tcb_qos_arb:rt_acq_stream_bus[183]} 505
+  {tcb_qos_arb:rt_acq_stream_bus[182]} 512
   {tcb_qos_arb:rt_acq_stream_bus[181]} 504
   {tcb_qos_arb:rt_acq_stream_bus[180]} 536
   {tcb_qos_arb:rt_acq_stream_bus[179]} 490
   {tcb_qos_arb:rt_acq_stream_bus[178]} 450
-  {tcb_qos_arb:rt_acq_stream_bus[177]} 487
+  {tcb_qos_arb:rt_acq_stream_bus[177]} 488
   {tcb_qos_arb:rt_acq_stream_bus[176]} 502
   {tcb_qos_arb:rt_acq_stream_bus[175]} 470
   {tcb_qos_arb:rt_acq_stream_bus[174]} 530
   {tcb_qos_arb:rt_acq_stream_bus[173]} 487
   {tcb_qos_arb:rt_acq_stream_bus[172]} 497
-  {tcb_qos_arb:rt_acq_stream_bus[171]} 482
-  {tcb_qos_arb:rt_acq_stream_bus[170]} 523
+  {tcb_qos_arb:rt_acq_stream_bus[171]} 483
+  {tcb_qos_arb:rt_acq_stream_bus[170]} 522
   {tcb_qos_arb:rt_acq_stream_bus[169]} 454
   {tcb_qos_arb:rt_acq_stream_bus[168]} 509
   {tcb_qos_arb:rt_acq_stream_bus[167]} 442
@@ -11023,53 +10100,53 @@ array set port_boundary {
   {tcb_qos_arb:rt_acq_stream_bus[98]} 487
   {tcb_qos_arb:rt_acq_stream_bus[97]} 468
   {tcb_qos_arb:rt_acq_stream_bus[96]} 518
-  {tcb_qos_arb:rt_acq_stream_bus[95]} 445
+  {tcb_qos_arb:rt_acq_stream_bus[95]} 444
   {tcb_qos_arb:rt_acq_stream_bus[94]} 412
   {tcb_qos_arb:rt_acq_stream_bus[93]} 409
   {tcb_qos_arb:rt_acq_stream_bus[92]} 430
   {tcb_qos_arb:rt_acq_stream_bus[91]} 424
-  {tcb_qos_arb:rt_acq_stream_bus[90]} 473
-  {tcb_qos_arb:rt_acq_stream_bus[89]} 452
+  {tcb_qos_arb:rt_acq_stream_bus[90]} 472
+  {tcb_qos_arb:rt_acq_stream_bus[89]} 451
   {tcb_qos_arb:rt_acq_stream_bus[88]} 402
   {tcb_qos_arb:rt_acq_stream_bus[87]} 409
   {tcb_qos_arb:rt_acq_stream_bus[86]} 452
   {tcb_qos_arb:rt_acq_stream_bus[85]} 420
-  {tcb_qos_arb:rt_acq_stream_bus[84]} 482
-  {tcb_qos_arb:rt_acq_stream_bus[83]} 473
+  {tcb_qos_arb:rt_acq_stream_bus[84]} 481
+  {tcb_qos_arb:rt_acq_stream_bus[83]} 472
   {tcb_qos_arb:rt_acq_stream_bus[82]} 467
   {tcb_qos_arb:rt_acq_stream_bus[81]} 419
   {tcb_qos_arb:rt_acq_stream_bus[80]} 454
   {tcb_qos_arb:rt_acq_stream_bus[79]} 456
-  {tcb_qos_arb:rt_acq_stream_bus[78]} 479
-  {tcb_qos_arb:rt_acq_stream_bus[77]} 474
+  {tcb_qos_arb:rt_acq_stream_bus[78]} 478
+  {tcb_qos_arb:rt_acq_stream_bus[77]} 473
   {tcb_qos_arb:rt_acq_stream_bus[76]} 451
   {tcb_qos_arb:rt_acq_stream_bus[75]} 423
   {tcb_qos_arb:rt_acq_stream_bus[74]} 448
   {tcb_qos_arb:rt_acq_stream_bus[73]} 471
-  {tcb_qos_arb:rt_acq_stream_bus[72]} 457
+  {tcb_qos_arb:rt_acq_stream_bus[72]} 456
   {tcb_qos_arb:rt_acq_stream_bus[71]} 420
   {tcb_qos_arb:rt_acq_stream_bus[70]} 411
   {tcb_qos_arb:rt_acq_stream_bus[69]} 395
-  {tcb_qos_arb:rt_acq_stream_bus[68]} 402
-  {tcb_qos_arb:rt_acq_stream_bus[67]} 441
+  {tcb_qos_arb:rt_acq_stream_bus[68]} 403
+  {tcb_qos_arb:rt_acq_stream_bus[67]} 440
   {tcb_qos_arb:rt_acq_stream_bus[66]} 459
   {tcb_qos_arb:rt_acq_stream_bus[65]} 455
   {tcb_qos_arb:rt_acq_stream_bus[64]} 423
   {tcb_qos_arb:rt_acq_stream_bus[63]} 420
-  {tcb_qos_arb:rt_acq_stream_bus[62]} 458
-  {tcb_qos_arb:rt_acq_stream_bus[61]} 445
+  {tcb_qos_arb:rt_acq_stream_bus[62]} 459
+  {tcb_qos_arb:rt_acq_stream_bus[61]} 444
   {tcb_qos_arb:rt_acq_stream_bus[60]} 478
   {tcb_qos_arb:rt_acq_stream_bus[59]} 455
   {tcb_qos_arb:rt_acq_stream_bus[58]} 431
   {tcb_qos_arb:rt_acq_stream_bus[57]} 487
-  {tcb_qos_arb:rt_acq_stream_bus[56]} 456
-  {tcb_qos_arb:rt_acq_stream_bus[55]} 436
+  {tcb_qos_arb:rt_acq_stream_bus[56]} 457
+  {tcb_qos_arb:rt_acq_stream_bus[55]} 435
   {tcb_qos_arb:rt_acq_stream_bus[54]} 485
   {tcb_qos_arb:rt_acq_stream_bus[53]} 472
   {tcb_qos_arb:rt_acq_stream_bus[52]} 422
   {tcb_qos_arb:rt_acq_stream_bus[51]} 436
-  {tcb_qos_arb:rt_acq_stream_bus[50]} 488
-  {tcb_qos_arb:rt_acq_stream_bus[49]} 444
+  {tcb_qos_arb:rt_acq_stream_bus[50]} 489
+  {tcb_qos_arb:rt_acq_stream_bus[49]} 443
   {tcb_qos_arb:rt_acq_stream_bus[48]} 452
   {tcb_qos_arb:rt_acq_stream_bus[47]} 437
   {tcb_qos_arb:rt_acq_stream_bus[46]} 468
@@ -11119,25 +10196,25 @@ array set port_boundary {
   {tcb_qos_arb:rt_acq_stream_bus[2]} 497
   {tcb_qos_arb:rt_acq_stream_bus[1]} 454
   {tcb_qos_arb:rt_acq_stream_bus[0]} 478
-  tcb_qos_arb:rt_acq_pick_valid 693
-  {tcb_qos_arb:rt_acq_pick_idx[4]} 1205
-  {tcb_qos_arb:rt_acq_pick_idx[3]} 1098
-  {tcb_qos_arb:rt_acq_pick_idx[2]} 1046
-  {tcb_qos_arb:rt_acq_pick_idx[1]} 1113
-  {tcb_qos_arb:rt_acq_pick_idx[0]} 1048
-  tcb_qos_arb:rt_acq_pick_take 1590
+  tcb_qos_arb:rt_acq_pick_valid 651
+  {tcb_qos_arb:rt_acq_pick_idx[4]} 1221
+  {tcb_qos_arb:rt_acq_pick_idx[3]} 1072
+  {tcb_qos_arb:rt_acq_pick_idx[2]} 931
+  {tcb_qos_arb:rt_acq_pick_idx[1]} 1089
+  {tcb_qos_arb:rt_acq_pick_idx[0]} 1050
+  tcb_qos_arb:rt_acq_pick_take 1644
   tcb_rd_return:s_axi_rid none
   tcb_rd_return:s_axi_rdata none
   tcb_rd_return:s_axi_rresp none
   tcb_rd_return:s_axi_rlast none
   tcb_rd_return:s_axi_rvalid 1509
   tcb_rd_return:s_axi_rready 676
-  tcb_rd_return:ord_room 371
-  {tcb_rd_return:ord_tag[4]} 1478
-  {tcb_rd_return:ord_tag[3]} 1630
-  {tcb_rd_return:ord_tag[2]} 1577
-  {tcb_rd_return:ord_tag[1]} 1629
-  {tcb_rd_return:ord_tag[0]} 1611
+  tcb_rd_return:ord_room 365
+  {tcb_rd_return:ord_tag[4]} 1549
+  {tcb_rd_return:ord_tag[3]} 1685
+  {tcb_rd_return:ord_tag[2]} 1637
+  {tcb_rd_return:ord_tag[1]} 1685
+  {tcb_rd_return:ord_tag[0]} 1668
   tcb_rd_return:aord_tag none
   {tcb_rd_return:rt_free_count[5]} 507
   {tcb_rd_return:rt_free_count[4]} 502
@@ -11146,60 +10223,56 @@ array set port_boundary {
   {tcb_rd_return:rt_free_count[1]} 506
   {tcb_rd_return:rt_free_count[0]} 545
   tcb_rd_return:rt_quarantined 429
-  {tcb_rd_return:ret_ready_vec[31]} 508
-  {tcb_rd_return:ret_ready_vec[30]} 488
-  {tcb_rd_return:ret_ready_vec[29]} 480
-  {tcb_rd_return:ret_ready_vec[28]} 513
-  {tcb_rd_return:ret_ready_vec[27]} 525
-  {tcb_rd_return:ret_ready_vec[26]} 495
-  {tcb_rd_return:ret_ready_vec[25]} 486
-  {tcb_rd_return:ret_ready_vec[24]} 513
-  {tcb_rd_return:ret_ready_vec[23]} 528
-  {tcb_rd_return:ret_ready_vec[22]} 531
-  {tcb_rd_return:ret_ready_vec[21]} 537
-  {tcb_rd_return:ret_ready_vec[20]} 488
-  {tcb_rd_return:ret_ready_vec[19]} 484
-  {tcb_rd_return:ret_ready_vec[18]} 491
-  {tcb_rd_return:ret_ready_vec[17]} 523
-  {tcb_rd_return:ret_ready_vec[16]} 473
-  {tcb_rd_return:ret_ready_vec[15]} 528
-  {tcb_rd_return:ret_ready_vec[14]} 479
-  {tcb_rd_return:ret_ready_vec[13]} 494
-  {tcb_rd_return:ret_ready_vec[12]} 491
-  {tcb_rd_return:ret_ready_vec[11]} 474
+  {tcb_rd_return:ret_ready_vec[31]} 492
+  {tcb_rd_return:ret_ready_vec[30]} 456
+  {tcb_rd_return:ret_ready_vec[29]} 493
+  {tcb_rd_return:ret_ready_vec[28]} 526
+  {tcb_rd_return:ret_ready_vec[27]} 524
+  {tcb_rd_return:ret_ready_vec[26]} 536
+  {tcb_rd_return:ret_ready_vec[25]} 516
+  {tcb_rd_return:ret_ready_vec[24]} 431
+  {tcb_rd_return:ret_ready_vec[23]} 465
+  {tcb_rd_return:ret_ready_vec[22]} 498
+  {tcb_rd_return:ret_ready_vec[21]} 470
+  {tcb_rd_return:ret_ready_vec[20]} 478
+  {tcb_rd_return:ret_ready_vec[19]} 468
+  {tcb_rd_return:ret_ready_vec[18]} 487
+  {tcb_rd_return:ret_ready_vec[17]} 539
+  {tcb_rd_return:ret_ready_vec[16]} 496
+  {tcb_rd_return:ret_ready_vec[15]} 529
+  {tcb_rd_return:ret_ready_vec[14]} 441
+  {tcb_rd_return:ret_ready_vec[13]} 477
+  {tcb_rd_return:ret_ready_vec[12]} 539
+  {tcb_rd_return:ret_ready_vec[11]} 516
   {tcb_rd_return:ret_ready_vec[10]} 477
-  {tcb_rd_return:ret_ready_vec[9]} 484
-  {tcb_rd_return:ret_ready_vec[8]} 572
-  {tcb_rd_return:ret_ready_vec[7]} 502
-  {tcb_rd_return:ret_ready_vec[6]} 445
-  {tcb_rd_return:ret_ready_vec[5]} 522
-  {tcb_rd_return:ret_ready_vec[4]} 468
-  {tcb_rd_return:ret_ready_vec[3]} 498
-  {tcb_rd_return:ret_ready_vec[2]} 474
-  {tcb_rd_return:ret_ready_vec[1]} 449
-  {tcb_rd_return:ret_ready_vec[0]} 443
-  {tcb_rd_return:ret_idx[4]} 459
-  {tcb_rd_return:ret_idx[3]} 444
-  {tcb_rd_return:ret_idx[2]} 398
-  {tcb_rd_return:ret_idx[1]} 438
-  {tcb_rd_return:ret_idx[0]} 425
-  {tcb_rd_return:ret_beats[7]} 1710
-  {tcb_rd_return:ret_beats[6]} 1663
-  {tcb_rd_return:ret_beats[5]} 1651
-  {tcb_rd_return:ret_beats[4]} 1706
-  {tcb_rd_return:ret_beats[3]} 1647
-  {tcb_rd_return:ret_beats[2]} 1662
-  {tcb_rd_return:ret_beats[1]} 1658
-  {tcb_rd_return:ret_beats[0]} 1790
-  tcb_rd_return:ret_err 1786
-  tcb_rd_return:ret_last 1066
-  tcb_rd_return:ret_next_valid 1448
-  {tcb_rd_return:ret_next_idx[4]} 1521
-  {tcb_rd_return:ret_next_idx[3]} 1530
-  {tcb_rd_return:ret_next_idx[2]} 1537
-  {tcb_rd_return:ret_next_idx[1]} 1524
-  {tcb_rd_return:ret_next_idx[0]} 1537
-  {tcb_rd_return:aret_idx[2]} 482
+  {tcb_rd_return:ret_ready_vec[9]} 522
+  {tcb_rd_return:ret_ready_vec[8]} 574
+  {tcb_rd_return:ret_ready_vec[7]} 523
+  {tcb_rd_return:ret_ready_vec[6]} 508
+  {tcb_rd_return:ret_ready_vec[5]} 448
+  {tcb_rd_return:ret_ready_vec[4]} 450
+  {tcb_rd_return:ret_ready_vec[3]} 524
+  {tcb_rd_return:ret_ready_vec[2]} 518
+  {tcb_rd_return:ret_ready_vec[1]} 442
+  {tcb_rd_return:ret_ready_vec[0]} 446
+  {tcb_rd_return:ret_idx[4]} 460
+  {tcb_rd_return:ret_idx[3]} 473
+  {tcb_rd_return:ret_idx[2]} 396
+  {tcb_rd_return:ret_idx[1]} 437
+  {tcb_rd_return:ret_idx[0]} 420
+  {tcb_rd_return:ret_beats[7]} 1728
+  {tcb_rd_return:ret_beats[6]} 1681
+  {tcb_rd_return:ret_beats[5]} 1677
+  {tcb_rd_return:ret_beats[4]} 1737
+  {tcb_rd_return:ret_beats[3]} 1676
+  {tcb_rd_return:ret_beats[2]} 1670
+  {tcb_rd_return:ret_beats[1]} 1676
+  {tcb_rd_return:ret_beats[0]} 1792
+  tcb_rd_return:ret_err 1793
+  tcb_rd_return:ret_last 1128
+  tcb_rd_return:ret_next_valid 1500
+  tcb_rd_return:ret_next_idx 1556
+  {tcb_rd_return:aret_idx[2]} 456
   {tcb_rd_return:aret_idx[1]} 509
   {tcb_rd_return:aret_idx[0]} 497
   {tcb_rd_return:rbeat_data[511]} 1395
@@ -11714,571 +10787,575 @@ array set port_boundary {
   {tcb_rd_return:rbeat_data[2]} 1393
   {tcb_rd_return:rbeat_data[1]} 1393
   {tcb_rd_return:rbeat_data[0]} 1186
-  {tcb_rd_return:aret_data[511]} 1570
-  {tcb_rd_return:aret_data[510]} 1584
-  {tcb_rd_return:aret_data[509]} 1608
-  {tcb_rd_return:aret_data[508]} 1601
-  {tcb_rd_return:aret_data[507]} 1608
-  {tcb_rd_return:aret_data[506]} 1608
-  {tcb_rd_return:aret_data[505]} 1601
-  {tcb_rd_return:aret_data[504]} 1601
-  {tcb_rd_return:aret_data[503]} 1601
-  {tcb_rd_return:aret_data[502]} 1608
-  {tcb_rd_return:aret_data[501]} 1608
-  {tcb_rd_return:aret_data[500]} 1601
-  {tcb_rd_return:aret_data[499]} 1601
-  {tcb_rd_return:aret_data[498]} 1608
-  {tcb_rd_return:aret_data[497]} 1601
-  {tcb_rd_return:aret_data[496]} 1608
-  {tcb_rd_return:aret_data[495]} 1601
-  {tcb_rd_return:aret_data[494]} 1601
-  {tcb_rd_return:aret_data[493]} 1601
-  {tcb_rd_return:aret_data[492]} 1608
-  {tcb_rd_return:aret_data[491]} 1601
-  {tcb_rd_return:aret_data[490]} 1608
-  {tcb_rd_return:aret_data[489]} 1601
-  {tcb_rd_return:aret_data[488]} 1601
-  {tcb_rd_return:aret_data[487]} 1601
-  {tcb_rd_return:aret_data[486]} 1601
-  {tcb_rd_return:aret_data[485]} 1608
-  {tcb_rd_return:aret_data[484]} 1608
-  {tcb_rd_return:aret_data[483]} 1608
-  {tcb_rd_return:aret_data[482]} 1608
-  {tcb_rd_return:aret_data[481]} 1601
-  {tcb_rd_return:aret_data[480]} 1600
-  {tcb_rd_return:aret_data[479]} 1607
-  {tcb_rd_return:aret_data[478]} 1607
-  {tcb_rd_return:aret_data[477]} 1607
-  {tcb_rd_return:aret_data[476]} 1600
-  {tcb_rd_return:aret_data[475]} 1607
-  {tcb_rd_return:aret_data[474]} 1600
-  {tcb_rd_return:aret_data[473]} 1600
-  {tcb_rd_return:aret_data[472]} 1600
-  {tcb_rd_return:aret_data[471]} 1607
-  {tcb_rd_return:aret_data[470]} 1600
-  {tcb_rd_return:aret_data[469]} 1607
-  {tcb_rd_return:aret_data[468]} 1600
-  {tcb_rd_return:aret_data[467]} 1607
-  {tcb_rd_return:aret_data[466]} 1600
-  {tcb_rd_return:aret_data[465]} 1600
-  {tcb_rd_return:aret_data[464]} 1600
-  {tcb_rd_return:aret_data[463]} 1607
-  {tcb_rd_return:aret_data[462]} 1600
-  {tcb_rd_return:aret_data[461]} 1607
-  {tcb_rd_return:aret_data[460]} 1607
-  {tcb_rd_return:aret_data[459]} 1607
-  {tcb_rd_return:aret_data[458]} 1600
-  {tcb_rd_return:aret_data[457]} 1600
-  {tcb_rd_return:aret_data[456]} 1600
-  {tcb_rd_return:aret_data[455]} 1600
-  {tcb_rd_return:aret_data[454]} 1607
-  {tcb_rd_return:aret_data[453]} 1600
-  {tcb_rd_return:aret_data[452]} 1607
-  {tcb_rd_return:aret_data[451]} 1600
-  {tcb_rd_return:aret_data[450]} 1607
-  {tcb_rd_return:aret_data[449]} 1600
-  {tcb_rd_return:aret_data[448]} 1607
-  {tcb_rd_return:aret_data[447]} 1607
-  {tcb_rd_return:aret_data[446]} 1607
-  {tcb_rd_return:aret_data[445]} 1600
-  {tcb_rd_return:aret_data[444]} 1600
-  {tcb_rd_return:aret_data[443]} 1600
-  {tcb_rd_return:aret_data[442]} 1607
-  {tcb_rd_return:aret_data[441]} 1600
-  {tcb_rd_return:aret_data[440]} 1607
-  {tcb_rd_return:aret_data[439]} 1600
-  {tcb_rd_return:aret_data[438]} 1607
-  {tcb_rd_return:aret_data[437]} 1607
-  {tcb_rd_return:aret_data[436]} 1607
-  {tcb_rd_return:aret_data[435]} 1600
-  {tcb_rd_return:aret_data[434]} 1600
-  {tcb_rd_return:aret_data[433]} 1600
-  {tcb_rd_return:aret_data[432]} 1607
-  {tcb_rd_return:aret_data[431]} 1607
-  {tcb_rd_return:aret_data[430]} 1600
-  {tcb_rd_return:aret_data[429]} 1600
-  {tcb_rd_return:aret_data[428]} 1600
-  {tcb_rd_return:aret_data[427]} 1607
-  {tcb_rd_return:aret_data[426]} 1600
-  {tcb_rd_return:aret_data[425]} 1600
-  {tcb_rd_return:aret_data[424]} 1600
-  {tcb_rd_return:aret_data[423]} 1607
-  {tcb_rd_return:aret_data[422]} 1600
-  {tcb_rd_return:aret_data[421]} 1607
-  {tcb_rd_return:aret_data[420]} 1600
-  {tcb_rd_return:aret_data[419]} 1607
-  {tcb_rd_return:aret_data[418]} 1600
-  {tcb_rd_return:aret_data[417]} 1600
-  {tcb_rd_return:aret_data[416]} 1600
-  {tcb_rd_return:aret_data[415]} 1607
-  {tcb_rd_return:aret_data[414]} 1607
-  {tcb_rd_return:aret_data[413]} 1607
-  {tcb_rd_return:aret_data[412]} 1600
-  {tcb_rd_return:aret_data[411]} 1600
-  {tcb_rd_return:aret_data[410]} 1600
-  {tcb_rd_return:aret_data[409]} 1600
-  {tcb_rd_return:aret_data[408]} 1607
-  {tcb_rd_return:aret_data[407]} 1600
-  {tcb_rd_return:aret_data[406]} 1607
-  {tcb_rd_return:aret_data[405]} 1600
-  {tcb_rd_return:aret_data[404]} 1607
-  {tcb_rd_return:aret_data[403]} 1600
-  {tcb_rd_return:aret_data[402]} 1607
-  {tcb_rd_return:aret_data[401]} 1600
-  {tcb_rd_return:aret_data[400]} 1607
-  {tcb_rd_return:aret_data[399]} 1600
-  {tcb_rd_return:aret_data[398]} 1600
-  {tcb_rd_return:aret_data[397]} 1607
-  {tcb_rd_return:aret_data[396]} 1607
-  {tcb_rd_return:aret_data[395]} 1600
-  {tcb_rd_return:aret_data[394]} 1607
-  {tcb_rd_return:aret_data[393]} 1600
-  {tcb_rd_return:aret_data[392]} 1600
-  {tcb_rd_return:aret_data[391]} 1607
-  {tcb_rd_return:aret_data[390]} 1607
-  {tcb_rd_return:aret_data[389]} 1600
-  {tcb_rd_return:aret_data[388]} 1607
-  {tcb_rd_return:aret_data[387]} 1600
-  {tcb_rd_return:aret_data[386]} 1607
-  {tcb_rd_return:aret_data[385]} 1600
-  {tcb_rd_return:aret_data[384]} 1607
-  {tcb_rd_return:aret_data[383]} 1600
-  {tcb_rd_return:aret_data[382]} 1600
-  {tcb_rd_return:aret_data[381]} 1600
-  {tcb_rd_return:aret_data[380]} 1600
-  {tcb_rd_return:aret_data[379]} 1607
-  {tcb_rd_return:aret_data[378]} 1600
-  {tcb_rd_return:aret_data[377]} 1600
-  {tcb_rd_return:aret_data[376]} 1600
-  {tcb_rd_return:aret_data[375]} 1607
-  {tcb_rd_return:aret_data[374]} 1607
-  {tcb_rd_return:aret_data[373]} 1607
-  {tcb_rd_return:aret_data[372]} 1600
-  {tcb_rd_return:aret_data[371]} 1607
-  {tcb_rd_return:aret_data[370]} 1600
-  {tcb_rd_return:aret_data[369]} 1600
-  {tcb_rd_return:aret_data[368]} 1607
-  {tcb_rd_return:aret_data[367]} 1607
-  {tcb_rd_return:aret_data[366]} 1600
-  {tcb_rd_return:aret_data[365]} 1607
-  {tcb_rd_return:aret_data[364]} 1600
-  {tcb_rd_return:aret_data[363]} 1607
-  {tcb_rd_return:aret_data[362]} 1607
-  {tcb_rd_return:aret_data[361]} 1600
-  {tcb_rd_return:aret_data[360]} 1600
-  {tcb_rd_return:aret_data[359]} 1600
-  {tcb_rd_return:aret_data[358]} 1607
-  {tcb_rd_return:aret_data[357]} 1607
-  {tcb_rd_return:aret_data[356]} 1607
-  {tcb_rd_return:aret_data[355]} 1607
-  {tcb_rd_return:aret_data[354]} 1600
-  {tcb_rd_return:aret_data[353]} 1600
-  {tcb_rd_return:aret_data[352]} 1607
-  {tcb_rd_return:aret_data[351]} 1607
-  {tcb_rd_return:aret_data[350]} 1607
-  {tcb_rd_return:aret_data[349]} 1607
-  {tcb_rd_return:aret_data[348]} 1600
-  {tcb_rd_return:aret_data[347]} 1600
-  {tcb_rd_return:aret_data[346]} 1600
-  {tcb_rd_return:aret_data[345]} 1600
-  {tcb_rd_return:aret_data[344]} 1607
-  {tcb_rd_return:aret_data[343]} 1600
-  {tcb_rd_return:aret_data[342]} 1607
-  {tcb_rd_return:aret_data[341]} 1600
-  {tcb_rd_return:aret_data[340]} 1607
-  {tcb_rd_return:aret_data[339]} 1600
-  {tcb_rd_return:aret_data[338]} 1600
-  {tcb_rd_return:aret_data[337]} 1600
-  {tcb_rd_return:aret_data[336]} 1607
-  {tcb_rd_return:aret_data[335]} 1600
-  {tcb_rd_return:aret_data[334]} 1600
-  {tcb_rd_return:aret_data[333]} 1607
-  {tcb_rd_return:aret_data[332]} 1607
-  {tcb_rd_return:aret_data[331]} 1600
-  {tcb_rd_return:aret_data[330]} 1600
-  {tcb_rd_return:aret_data[329]} 1600
-  {tcb_rd_return:aret_data[328]} 1600
-  {tcb_rd_return:aret_data[327]} 1607
-  {tcb_rd_return:aret_data[326]} 1607
-  {tcb_rd_return:aret_data[325]} 1607
-  {tcb_rd_return:aret_data[324]} 1600
-  {tcb_rd_return:aret_data[323]} 1600
-  {tcb_rd_return:aret_data[322]} 1600
-  {tcb_rd_return:aret_data[321]} 1600
-  {tcb_rd_return:aret_data[320]} 1600
-  {tcb_rd_return:aret_data[319]} 1607
-  {tcb_rd_return:aret_data[318]} 1600
-  {tcb_rd_return:aret_data[317]} 1607
-  {tcb_rd_return:aret_data[316]} 1600
-  {tcb_rd_return:aret_data[315]} 1607
-  {tcb_rd_return:aret_data[314]} 1600
-  {tcb_rd_return:aret_data[313]} 1600
-  {tcb_rd_return:aret_data[312]} 1607
-  {tcb_rd_return:aret_data[311]} 1607
-  {tcb_rd_return:aret_data[310]} 1607
-  {tcb_rd_return:aret_data[309]} 1607
-  {tcb_rd_return:aret_data[308]} 1600
-  {tcb_rd_return:aret_data[307]} 1600
-  {tcb_rd_return:aret_data[306]} 1607
-  {tcb_rd_return:aret_data[305]} 1600
-  {tcb_rd_return:aret_data[304]} 1607
-  {tcb_rd_return:aret_data[303]} 1600
-  {tcb_rd_return:aret_data[302]} 1600
-  {tcb_rd_return:aret_data[301]} 1600
-  {tcb_rd_return:aret_data[300]} 1600
-  {tcb_rd_return:aret_data[299]} 1607
-  {tcb_rd_return:aret_data[298]} 1607
-  {tcb_rd_return:aret_data[297]} 1600
-  {tcb_rd_return:aret_data[296]} 1600
-  {tcb_rd_return:aret_data[295]} 1600
-  {tcb_rd_return:aret_data[294]} 1607
-  {tcb_rd_return:aret_data[293]} 1607
-  {tcb_rd_return:aret_data[292]} 1607
-  {tcb_rd_return:aret_data[291]} 1600
-  {tcb_rd_return:aret_data[290]} 1607
-  {tcb_rd_return:aret_data[289]} 1600
-  {tcb_rd_return:aret_data[288]} 1607
-  {tcb_rd_return:aret_data[287]} 1607
-  {tcb_rd_return:aret_data[286]} 1607
-  {tcb_rd_return:aret_data[285]} 1600
-  {tcb_rd_return:aret_data[284]} 1600
-  {tcb_rd_return:aret_data[283]} 1600
-  {tcb_rd_return:aret_data[282]} 1607
-  {tcb_rd_return:aret_data[281]} 1600
-  {tcb_rd_return:aret_data[280]} 1591
-  {tcb_rd_return:aret_data[279]} 1598
-  {tcb_rd_return:aret_data[278]} 1591
-  {tcb_rd_return:aret_data[277]} 1598
-  {tcb_rd_return:aret_data[276]} 1591
-  {tcb_rd_return:aret_data[275]} 1598
-  {tcb_rd_return:aret_data[274]} 1591
-  {tcb_rd_return:aret_data[273]} 1591
-  {tcb_rd_return:aret_data[272]} 1591
-  {tcb_rd_return:aret_data[271]} 1598
-  {tcb_rd_return:aret_data[270]} 1591
-  {tcb_rd_return:aret_data[269]} 1598
-  {tcb_rd_return:aret_data[268]} 1591
-  {tcb_rd_return:aret_data[267]} 1598
-  {tcb_rd_return:aret_data[266]} 1591
-  {tcb_rd_return:aret_data[265]} 1591
-  {tcb_rd_return:aret_data[264]} 1591
-  {tcb_rd_return:aret_data[263]} 1591
-  {tcb_rd_return:aret_data[262]} 1598
-  {tcb_rd_return:aret_data[261]} 1591
-  {tcb_rd_return:aret_data[260]} 1594
-  {tcb_rd_return:aret_data[259]} 1587
-  {tcb_rd_return:aret_data[258]} 1594
-  {tcb_rd_return:aret_data[257]} 1587
-  {tcb_rd_return:aret_data[256]} 1594
-  {tcb_rd_return:aret_data[255]} 1567
-  {tcb_rd_return:aret_data[254]} 1595
-  {tcb_rd_return:aret_data[253]} 1601
-  {tcb_rd_return:aret_data[252]} 1601
-  {tcb_rd_return:aret_data[251]} 1601
-  {tcb_rd_return:aret_data[250]} 1608
-  {tcb_rd_return:aret_data[249]} 1601
-  {tcb_rd_return:aret_data[248]} 1601
-  {tcb_rd_return:aret_data[247]} 1601
-  {tcb_rd_return:aret_data[246]} 1601
-  {tcb_rd_return:aret_data[245]} 1608
-  {tcb_rd_return:aret_data[244]} 1601
-  {tcb_rd_return:aret_data[243]} 1608
-  {tcb_rd_return:aret_data[242]} 1601
-  {tcb_rd_return:aret_data[241]} 1601
-  {tcb_rd_return:aret_data[240]} 1601
-  {tcb_rd_return:aret_data[239]} 1608
-  {tcb_rd_return:aret_data[238]} 1601
-  {tcb_rd_return:aret_data[237]} 1608
-  {tcb_rd_return:aret_data[236]} 1608
-  {tcb_rd_return:aret_data[235]} 1608
-  {tcb_rd_return:aret_data[234]} 1601
-  {tcb_rd_return:aret_data[233]} 1601
-  {tcb_rd_return:aret_data[232]} 1601
-  {tcb_rd_return:aret_data[231]} 1608
-  {tcb_rd_return:aret_data[230]} 1608
-  {tcb_rd_return:aret_data[229]} 1608
-  {tcb_rd_return:aret_data[228]} 1601
-  {tcb_rd_return:aret_data[227]} 1608
-  {tcb_rd_return:aret_data[226]} 1601
-  {tcb_rd_return:aret_data[225]} 1601
-  {tcb_rd_return:aret_data[224]} 1607
-  {tcb_rd_return:aret_data[223]} 1607
-  {tcb_rd_return:aret_data[222]} 1600
-  {tcb_rd_return:aret_data[221]} 1600
-  {tcb_rd_return:aret_data[220]} 1600
-  {tcb_rd_return:aret_data[219]} 1600
-  {tcb_rd_return:aret_data[218]} 1607
-  {tcb_rd_return:aret_data[217]} 1600
-  {tcb_rd_return:aret_data[216]} 1600
-  {tcb_rd_return:aret_data[215]} 1600
-  {tcb_rd_return:aret_data[214]} 1607
-  {tcb_rd_return:aret_data[213]} 1607
-  {tcb_rd_return:aret_data[212]} 1607
-  {tcb_rd_return:aret_data[211]} 1600
-  {tcb_rd_return:aret_data[210]} 1600
-  {tcb_rd_return:aret_data[209]} 1600
-  {tcb_rd_return:aret_data[208]} 1607
-  {tcb_rd_return:aret_data[207]} 1607
-  {tcb_rd_return:aret_data[206]} 1600
-  {tcb_rd_return:aret_data[205]} 1600
-  {tcb_rd_return:aret_data[204]} 1600
-  {tcb_rd_return:aret_data[203]} 1607
-  {tcb_rd_return:aret_data[202]} 1600
-  {tcb_rd_return:aret_data[201]} 1600
-  {tcb_rd_return:aret_data[200]} 1600
-  {tcb_rd_return:aret_data[199]} 1607
-  {tcb_rd_return:aret_data[198]} 1600
-  {tcb_rd_return:aret_data[197]} 1607
-  {tcb_rd_return:aret_data[196]} 1600
-  {tcb_rd_return:aret_data[195]} 1607
-  {tcb_rd_return:aret_data[194]} 1600
-  {tcb_rd_return:aret_data[193]} 1600
-  {tcb_rd_return:aret_data[192]} 1600
-  {tcb_rd_return:aret_data[191]} 1607
-  {tcb_rd_return:aret_data[190]} 1607
-  {tcb_rd_return:aret_data[189]} 1607
-  {tcb_rd_return:aret_data[188]} 1600
-  {tcb_rd_return:aret_data[187]} 1600
-  {tcb_rd_return:aret_data[186]} 1600
-  {tcb_rd_return:aret_data[185]} 1600
-  {tcb_rd_return:aret_data[184]} 1607
-  {tcb_rd_return:aret_data[183]} 1600
-  {tcb_rd_return:aret_data[182]} 1607
-  {tcb_rd_return:aret_data[181]} 1600
-  {tcb_rd_return:aret_data[180]} 1607
-  {tcb_rd_return:aret_data[179]} 1600
-  {tcb_rd_return:aret_data[178]} 1607
-  {tcb_rd_return:aret_data[177]} 1600
-  {tcb_rd_return:aret_data[176]} 1607
-  {tcb_rd_return:aret_data[175]} 1600
-  {tcb_rd_return:aret_data[174]} 1600
-  {tcb_rd_return:aret_data[173]} 1607
-  {tcb_rd_return:aret_data[172]} 1607
-  {tcb_rd_return:aret_data[171]} 1600
-  {tcb_rd_return:aret_data[170]} 1607
-  {tcb_rd_return:aret_data[169]} 1600
-  {tcb_rd_return:aret_data[168]} 1600
-  {tcb_rd_return:aret_data[167]} 1607
-  {tcb_rd_return:aret_data[166]} 1607
-  {tcb_rd_return:aret_data[165]} 1600
-  {tcb_rd_return:aret_data[164]} 1607
-  {tcb_rd_return:aret_data[163]} 1600
-  {tcb_rd_return:aret_data[162]} 1607
-  {tcb_rd_return:aret_data[161]} 1600
-  {tcb_rd_return:aret_data[160]} 1607
-  {tcb_rd_return:aret_data[159]} 1600
-  {tcb_rd_return:aret_data[158]} 1600
-  {tcb_rd_return:aret_data[157]} 1600
-  {tcb_rd_return:aret_data[156]} 1600
-  {tcb_rd_return:aret_data[155]} 1607
-  {tcb_rd_return:aret_data[154]} 1600
-  {tcb_rd_return:aret_data[153]} 1600
-  {tcb_rd_return:aret_data[152]} 1600
-  {tcb_rd_return:aret_data[151]} 1607
-  {tcb_rd_return:aret_data[150]} 1607
-  {tcb_rd_return:aret_data[149]} 1607
-  {tcb_rd_return:aret_data[148]} 1600
-  {tcb_rd_return:aret_data[147]} 1607
-  {tcb_rd_return:aret_data[146]} 1600
-  {tcb_rd_return:aret_data[145]} 1600
-  {tcb_rd_return:aret_data[144]} 1607
-  {tcb_rd_return:aret_data[143]} 1607
-  {tcb_rd_return:aret_data[142]} 1600
-  {tcb_rd_return:aret_data[141]} 1607
-  {tcb_rd_return:aret_data[140]} 1600
-  {tcb_rd_return:aret_data[139]} 1607
-  {tcb_rd_return:aret_data[138]} 1607
-  {tcb_rd_return:aret_data[137]} 1600
-  {tcb_rd_return:aret_data[136]} 1600
-  {tcb_rd_return:aret_data[135]} 1600
-  {tcb_rd_return:aret_data[134]} 1607
-  {tcb_rd_return:aret_data[133]} 1607
-  {tcb_rd_return:aret_data[132]} 1607
-  {tcb_rd_return:aret_data[131]} 1607
-  {tcb_rd_return:aret_data[130]} 1600
-  {tcb_rd_return:aret_data[129]} 1600
-  {tcb_rd_return:aret_data[128]} 1607
-  {tcb_rd_return:aret_data[127]} 1607
-  {tcb_rd_return:aret_data[126]} 1607
-  {tcb_rd_return:aret_data[125]} 1607
-  {tcb_rd_return:aret_data[124]} 1600
-  {tcb_rd_return:aret_data[123]} 1600
-  {tcb_rd_return:aret_data[122]} 1600
-  {tcb_rd_return:aret_data[121]} 1600
-  {tcb_rd_return:aret_data[120]} 1607
-  {tcb_rd_return:aret_data[119]} 1600
-  {tcb_rd_return:aret_data[118]} 1607
-  {tcb_rd_return:aret_data[117]} 1600
-  {tcb_rd_return:aret_data[116]} 1607
-  {tcb_rd_return:aret_data[115]} 1600
-  {tcb_rd_return:aret_data[114]} 1600
-  {tcb_rd_return:aret_data[113]} 1600
-  {tcb_rd_return:aret_data[112]} 1607
-  {tcb_rd_return:aret_data[111]} 1600
-  {tcb_rd_return:aret_data[110]} 1600
-  {tcb_rd_return:aret_data[109]} 1607
-  {tcb_rd_return:aret_data[108]} 1607
-  {tcb_rd_return:aret_data[107]} 1600
-  {tcb_rd_return:aret_data[106]} 1600
-  {tcb_rd_return:aret_data[105]} 1600
-  {tcb_rd_return:aret_data[104]} 1600
-  {tcb_rd_return:aret_data[103]} 1607
-  {tcb_rd_return:aret_data[102]} 1607
-  {tcb_rd_return:aret_data[101]} 1607
-  {tcb_rd_return:aret_data[100]} 1600
-  {tcb_rd_return:aret_data[99]} 1600
-  {tcb_rd_return:aret_data[98]} 1600
-  {tcb_rd_return:aret_data[97]} 1600
-  {tcb_rd_return:aret_data[96]} 1600
-  {tcb_rd_return:aret_data[95]} 1607
-  {tcb_rd_return:aret_data[94]} 1600
-  {tcb_rd_return:aret_data[93]} 1607
-  {tcb_rd_return:aret_data[92]} 1600
-  {tcb_rd_return:aret_data[91]} 1607
-  {tcb_rd_return:aret_data[90]} 1600
-  {tcb_rd_return:aret_data[89]} 1600
-  {tcb_rd_return:aret_data[88]} 1607
-  {tcb_rd_return:aret_data[87]} 1607
-  {tcb_rd_return:aret_data[86]} 1607
-  {tcb_rd_return:aret_data[85]} 1607
-  {tcb_rd_return:aret_data[84]} 1600
-  {tcb_rd_return:aret_data[83]} 1600
-  {tcb_rd_return:aret_data[82]} 1607
-  {tcb_rd_return:aret_data[81]} 1600
-  {tcb_rd_return:aret_data[80]} 1607
-  {tcb_rd_return:aret_data[79]} 1600
-  {tcb_rd_return:aret_data[78]} 1600
-  {tcb_rd_return:aret_data[77]} 1600
-  {tcb_rd_return:aret_data[76]} 1600
-  {tcb_rd_return:aret_data[75]} 1607
-  {tcb_rd_return:aret_data[74]} 1607
-  {tcb_rd_return:aret_data[73]} 1600
-  {tcb_rd_return:aret_data[72]} 1600
-  {tcb_rd_return:aret_data[71]} 1600
-  {tcb_rd_return:aret_data[70]} 1607
-  {tcb_rd_return:aret_data[69]} 1607
-  {tcb_rd_return:aret_data[68]} 1607
-  {tcb_rd_return:aret_data[67]} 1600
-  {tcb_rd_return:aret_data[66]} 1607
-  {tcb_rd_return:aret_data[65]} 1600
-  {tcb_rd_return:aret_data[64]} 1607
-  {tcb_rd_return:aret_data[63]} 1607
-  {tcb_rd_return:aret_data[62]} 1607
-  {tcb_rd_return:aret_data[61]} 1600
-  {tcb_rd_return:aret_data[60]} 1600
-  {tcb_rd_return:aret_data[59]} 1600
-  {tcb_rd_return:aret_data[58]} 1607
-  {tcb_rd_return:aret_data[57]} 1600
-  {tcb_rd_return:aret_data[56]} 1600
-  {tcb_rd_return:aret_data[55]} 1607
-  {tcb_rd_return:aret_data[54]} 1600
-  {tcb_rd_return:aret_data[53]} 1607
-  {tcb_rd_return:aret_data[52]} 1600
-  {tcb_rd_return:aret_data[51]} 1607
-  {tcb_rd_return:aret_data[50]} 1600
-  {tcb_rd_return:aret_data[49]} 1600
-  {tcb_rd_return:aret_data[48]} 1600
-  {tcb_rd_return:aret_data[47]} 1607
-  {tcb_rd_return:aret_data[46]} 1600
-  {tcb_rd_return:aret_data[45]} 1607
-  {tcb_rd_return:aret_data[44]} 1600
-  {tcb_rd_return:aret_data[43]} 1607
-  {tcb_rd_return:aret_data[42]} 1600
-  {tcb_rd_return:aret_data[41]} 1600
-  {tcb_rd_return:aret_data[40]} 1600
-  {tcb_rd_return:aret_data[39]} 1600
-  {tcb_rd_return:aret_data[38]} 1607
-  {tcb_rd_return:aret_data[37]} 1600
-  {tcb_rd_return:aret_data[36]} 1607
-  {tcb_rd_return:aret_data[35]} 1600
-  {tcb_rd_return:aret_data[34]} 1607
-  {tcb_rd_return:aret_data[33]} 1600
-  {tcb_rd_return:aret_data[32]} 1607
-  {tcb_rd_return:aret_data[31]} 1600
-  {tcb_rd_return:aret_data[30]} 1607
-  {tcb_rd_return:aret_data[29]} 1600
-  {tcb_rd_return:aret_data[28]} 1600
-  {tcb_rd_return:aret_data[27]} 1600
-  {tcb_rd_return:aret_data[26]} 1607
-  {tcb_rd_return:aret_data[25]} 1600
-  {tcb_rd_return:aret_data[24]} 1587
-  {tcb_rd_return:aret_data[23]} 1587
-  {tcb_rd_return:aret_data[22]} 1587
-  {tcb_rd_return:aret_data[21]} 1594
-  {tcb_rd_return:aret_data[20]} 1587
-  {tcb_rd_return:aret_data[19]} 1594
-  {tcb_rd_return:aret_data[18]} 1587
-  {tcb_rd_return:aret_data[17]} 1587
-  {tcb_rd_return:aret_data[16]} 1587
-  {tcb_rd_return:aret_data[15]} 1594
-  {tcb_rd_return:aret_data[14]} 1587
-  {tcb_rd_return:aret_data[13]} 1594
-  {tcb_rd_return:aret_data[12]} 1594
-  {tcb_rd_return:aret_data[11]} 1594
-  {tcb_rd_return:aret_data[10]} 1587
-  {tcb_rd_return:aret_data[9]} 1587
-  {tcb_rd_return:aret_data[8]} 1587
-  {tcb_rd_return:aret_data[7]} 1594
-  {tcb_rd_return:aret_data[6]} 1594
-  {tcb_rd_return:aret_data[5]} 1594
-  {tcb_rd_return:aret_data[4]} 1587
-  {tcb_rd_return:aret_data[3]} 1594
-  {tcb_rd_return:aret_data[2]} 1587
-  {tcb_rd_return:aret_data[1]} 1587
-  {tcb_rd_return:aret_data[0]} 1594
-  tcb_rd_return:aret_err 1242
-  tcb_rd_return:idle 1208
-  tcb_rd_return:s_ord_valid 1444
-  {tcb_rd_return:s_ord_id[7]} 1178
-  {tcb_rd_return:s_ord_id[6]} 1138
-  {tcb_rd_return:s_ord_id[5]} 1115
-  {tcb_rd_return:s_ord_id[4]} 1126
-  {tcb_rd_return:s_ord_id[3]} 1125
-  {tcb_rd_return:s_ord_id[2]} 1151
-  {tcb_rd_return:s_ord_id[1]} 1170
-  {tcb_rd_return:s_ord_id[0]} 1132
-  tcb_rd_return:s_ord_refused 1733
-  {tcb_rd_return:s_ord_len[7]} 1722
-  {tcb_rd_return:s_ord_len[6]} 1721
-  {tcb_rd_return:s_ord_len[5]} 1764
-  {tcb_rd_return:s_ord_len[4]} 1722
-  {tcb_rd_return:s_ord_len[3]} 1718
-  {tcb_rd_return:s_ord_len[2]} 1724
-  {tcb_rd_return:s_ord_len[1]} 1693
-  {tcb_rd_return:s_ord_len[0]} 1698
-  tcb_rd_return:s_aord_valid 858
-  {tcb_rd_return:s_aord_id[7]} 458
-  {tcb_rd_return:s_aord_id[6]} 444
-  {tcb_rd_return:s_aord_id[5]} 442
-  {tcb_rd_return:s_aord_id[4]} 472
+  {tcb_rd_return:aret_data[511]} 1609
+  {tcb_rd_return:aret_data[510]} 1622
+  {tcb_rd_return:aret_data[509]} 1644
+  {tcb_rd_return:aret_data[508]} 1638
+  {tcb_rd_return:aret_data[507]} 1644
+  {tcb_rd_return:aret_data[506]} 1644
+  {tcb_rd_return:aret_data[505]} 1638
+  {tcb_rd_return:aret_data[504]} 1638
+  {tcb_rd_return:aret_data[503]} 1638
+  {tcb_rd_return:aret_data[502]} 1644
+  {tcb_rd_return:aret_data[501]} 1644
+  {tcb_rd_return:aret_data[500]} 1637
+  {tcb_rd_return:aret_data[499]} 1637
+  {tcb_rd_return:aret_data[498]} 1644
+  {tcb_rd_return:aret_data[497]} 1637
+  {tcb_rd_return:aret_data[496]} 1644
+  {tcb_rd_return:aret_data[495]} 1637
+  {tcb_rd_return:aret_data[494]} 1637
+  {tcb_rd_return:aret_data[493]} 1637
+  {tcb_rd_return:aret_data[492]} 1644
+  {tcb_rd_return:aret_data[491]} 1637
+  {tcb_rd_return:aret_data[490]} 1644
+  {tcb_rd_return:aret_data[489]} 1637
+  {tcb_rd_return:aret_data[488]} 1637
+  {tcb_rd_return:aret_data[487]} 1637
+  {tcb_rd_return:aret_data[486]} 1637
+  {tcb_rd_return:aret_data[485]} 1644
+  {tcb_rd_return:aret_data[484]} 1644
+  {tcb_rd_return:aret_data[483]} 1644
+  {tcb_rd_return:aret_data[482]} 1644
+  {tcb_rd_return:aret_data[481]} 1637
+  {tcb_rd_return:aret_data[480]} 1637
+  {tcb_rd_return:aret_data[479]} 1643
+  {tcb_rd_return:aret_data[478]} 1643
+  {tcb_rd_return:aret_data[477]} 1643
+  {tcb_rd_return:aret_data[476]} 1637
+  {tcb_rd_return:aret_data[475]} 1643
+  {tcb_rd_return:aret_data[474]} 1637
+  {tcb_rd_return:aret_data[473]} 1637
+  {tcb_rd_return:aret_data[472]} 1637
+  {tcb_rd_return:aret_data[471]} 1643
+  {tcb_rd_return:aret_data[470]} 1637
+  {tcb_rd_return:aret_data[469]} 1643
+  {tcb_rd_return:aret_data[468]} 1637
+  {tcb_rd_return:aret_data[467]} 1643
+  {tcb_rd_return:aret_data[466]} 1637
+  {tcb_rd_return:aret_data[465]} 1637
+  {tcb_rd_return:aret_data[464]} 1637
+  {tcb_rd_return:aret_data[463]} 1643
+  {tcb_rd_return:aret_data[462]} 1637
+  {tcb_rd_return:aret_data[461]} 1643
+  {tcb_rd_return:aret_data[460]} 1643
+  {tcb_rd_return:aret_data[459]} 1643
+  {tcb_rd_return:aret_data[458]} 1637
+  {tcb_rd_return:aret_data[457]} 1637
+  {tcb_rd_return:aret_data[456]} 1637
+  {tcb_rd_return:aret_data[455]} 1637
+  {tcb_rd_return:aret_data[454]} 1643
+  {tcb_rd_return:aret_data[453]} 1637
+  {tcb_rd_return:aret_data[452]} 1643
+  {tcb_rd_return:aret_data[451]} 1637
+  {tcb_rd_return:aret_data[450]} 1643
+  {tcb_rd_return:aret_data[449]} 1637
+  {tcb_rd_return:aret_data[448]} 1643
+  {tcb_rd_return:aret_data[447]} 1643
+  {tcb_rd_return:aret_data[446]} 1643
+  {tcb_rd_return:aret_data[445]} 1637
+  {tcb_rd_return:aret_data[444]} 1637
+  {tcb_rd_return:aret_data[443]} 1637
+  {tcb_rd_return:aret_data[442]} 1643
+  {tcb_rd_return:aret_data[441]} 1637
+  {tcb_rd_return:aret_data[440]} 1643
+  {tcb_rd_return:aret_data[439]} 1637
+  {tcb_rd_return:aret_data[438]} 1643
+  {tcb_rd_return:aret_data[437]} 1643
+  {tcb_rd_return:aret_data[436]} 1643
+  {tcb_rd_return:aret_data[435]} 1637
+  {tcb_rd_return:aret_data[434]} 1637
+  {tcb_rd_return:aret_data[433]} 1637
+  {tcb_rd_return:aret_data[432]} 1643
+  {tcb_rd_return:aret_data[431]} 1643
+  {tcb_rd_return:aret_data[430]} 1637
+  {tcb_rd_return:aret_data[429]} 1637
+  {tcb_rd_return:aret_data[428]} 1637
+  {tcb_rd_return:aret_data[427]} 1643
+  {tcb_rd_return:aret_data[426]} 1637
+  {tcb_rd_return:aret_data[425]} 1637
+  {tcb_rd_return:aret_data[424]} 1637
+  {tcb_rd_return:aret_data[423]} 1643
+  {tcb_rd_return:aret_data[422]} 1637
+  {tcb_rd_return:aret_data[421]} 1643
+  {tcb_rd_return:aret_data[420]} 1637
+  {tcb_rd_return:aret_data[419]} 1643
+  {tcb_rd_return:aret_data[418]} 1637
+  {tcb_rd_return:aret_data[417]} 1637
+  {tcb_rd_return:aret_data[416]} 1637
+  {tcb_rd_return:aret_data[415]} 1643
+  {tcb_rd_return:aret_data[414]} 1643
+  {tcb_rd_return:aret_data[413]} 1643
+  {tcb_rd_return:aret_data[412]} 1637
+  {tcb_rd_return:aret_data[411]} 1637
+  {tcb_rd_return:aret_data[410]} 1637
+  {tcb_rd_return:aret_data[409]} 1637
+  {tcb_rd_return:aret_data[408]} 1643
+  {tcb_rd_return:aret_data[407]} 1637
+  {tcb_rd_return:aret_data[406]} 1643
+  {tcb_rd_return:aret_data[405]} 1637
+  {tcb_rd_return:aret_data[404]} 1643
+  {tcb_rd_return:aret_data[403]} 1637
+  {tcb_rd_return:aret_data[402]} 1643
+  {tcb_rd_return:aret_data[401]} 1637
+  {tcb_rd_return:aret_data[400]} 1643
+  {tcb_rd_return:aret_data[399]} 1637
+  {tcb_rd_return:aret_data[398]} 1637
+  {tcb_rd_return:aret_data[397]} 1643
+  {tcb_rd_return:aret_data[396]} 1643
+  {tcb_rd_return:aret_data[395]} 1637
+  {tcb_rd_return:aret_data[394]} 1643
+  {tcb_rd_return:aret_data[393]} 1637
+  {tcb_rd_return:aret_data[392]} 1637
+  {tcb_rd_return:aret_data[391]} 1643
+  {tcb_rd_return:aret_data[390]} 1643
+  {tcb_rd_return:aret_data[389]} 1637
+  {tcb_rd_return:aret_data[388]} 1643
+  {tcb_rd_return:aret_data[387]} 1637
+  {tcb_rd_return:aret_data[386]} 1643
+  {tcb_rd_return:aret_data[385]} 1637
+  {tcb_rd_return:aret_data[384]} 1643
+  {tcb_rd_return:aret_data[383]} 1637
+  {tcb_rd_return:aret_data[382]} 1637
+  {tcb_rd_return:aret_data[381]} 1637
+  {tcb_rd_return:aret_data[380]} 1637
+  {tcb_rd_return:aret_data[379]} 1643
+  {tcb_rd_return:aret_data[378]} 1637
+  {tcb_rd_return:aret_data[377]} 1637
+  {tcb_rd_return:aret_data[376]} 1637
+  {tcb_rd_return:aret_data[375]} 1643
+  {tcb_rd_return:aret_data[374]} 1643
+  {tcb_rd_return:aret_data[373]} 1643
+  {tcb_rd_return:aret_data[372]} 1637
+  {tcb_rd_return:aret_data[371]} 1643
+  {tcb_rd_return:aret_data[370]} 1637
+  {tcb_rd_return:aret_data[369]} 1637
+  {tcb_rd_return:aret_data[368]} 1643
+  {tcb_rd_return:aret_data[367]} 1643
+  {tcb_rd_return:aret_data[366]} 1637
+  {tcb_rd_return:aret_data[365]} 1643
+  {tcb_rd_return:aret_data[364]} 1637
+  {tcb_rd_return:aret_data[363]} 1643
+  {tcb_rd_return:aret_data[362]} 1643
+  {tcb_rd_return:aret_data[361]} 1637
+  {tcb_rd_return:aret_data[360]} 1637
+  {tcb_rd_return:aret_data[359]} 1637
+  {tcb_rd_return:aret_data[358]} 1643
+  {tcb_rd_return:aret_data[357]} 1643
+  {tcb_rd_return:aret_data[356]} 1643
+  {tcb_rd_return:aret_data[355]} 1643
+  {tcb_rd_return:aret_data[354]} 1637
+  {tcb_rd_return:aret_data[353]} 1637
+  {tcb_rd_return:aret_data[352]} 1643
+  {tcb_rd_return:aret_data[351]} 1643
+  {tcb_rd_return:aret_data[350]} 1643
+  {tcb_rd_return:aret_data[349]} 1643
+  {tcb_rd_return:aret_data[348]} 1637
+  {tcb_rd_return:aret_data[347]} 1637
+  {tcb_rd_return:aret_data[346]} 1637
+  {tcb_rd_return:aret_data[345]} 1637
+  {tcb_rd_return:aret_data[344]} 1643
+  {tcb_rd_return:aret_data[343]} 1637
+  {tcb_rd_return:aret_data[342]} 1643
+  {tcb_rd_return:aret_data[341]} 1637
+  {tcb_rd_return:aret_data[340]} 1643
+  {tcb_rd_return:aret_data[339]} 1637
+  {tcb_rd_return:aret_data[338]} 1637
+  {tcb_rd_return:aret_data[337]} 1637
+  {tcb_rd_return:aret_data[336]} 1643
+  {tcb_rd_return:aret_data[335]} 1637
+  {tcb_rd_return:aret_data[334]} 1637
+  {tcb_rd_return:aret_data[333]} 1643
+  {tcb_rd_return:aret_data[332]} 1643
+  {tcb_rd_return:aret_data[331]} 1637
+  {tcb_rd_return:aret_data[330]} 1637
+  {tcb_rd_return:aret_data[329]} 1637
+  {tcb_rd_return:aret_data[328]} 1637
+  {tcb_rd_return:aret_data[327]} 1643
+  {tcb_rd_return:aret_data[326]} 1643
+  {tcb_rd_return:aret_data[325]} 1643
+  {tcb_rd_return:aret_data[324]} 1637
+  {tcb_rd_return:aret_data[323]} 1637
+  {tcb_rd_return:aret_data[322]} 1637
+  {tcb_rd_return:aret_data[321]} 1637
+  {tcb_rd_return:aret_data[320]} 1637
+  {tcb_rd_return:aret_data[319]} 1643
+  {tcb_rd_return:aret_data[318]} 1637
+  {tcb_rd_return:aret_data[317]} 1643
+  {tcb_rd_return:aret_data[316]} 1637
+  {tcb_rd_return:aret_data[315]} 1643
+  {tcb_rd_return:aret_data[314]} 1637
+  {tcb_rd_return:aret_data[313]} 1637
+  {tcb_rd_return:aret_data[312]} 1643
+  {tcb_rd_return:aret_data[311]} 1643
+  {tcb_rd_return:aret_data[310]} 1643
+  {tcb_rd_return:aret_data[309]} 1643
+  {tcb_rd_return:aret_data[308]} 1637
+  {tcb_rd_return:aret_data[307]} 1637
+  {tcb_rd_return:aret_data[306]} 1643
+  {tcb_rd_return:aret_data[305]} 1637
+  {tcb_rd_return:aret_data[304]} 1643
+  {tcb_rd_return:aret_data[303]} 1637
+  {tcb_rd_return:aret_data[302]} 1637
+  {tcb_rd_return:aret_data[301]} 1637
+  {tcb_rd_return:aret_data[300]} 1637
+  {tcb_rd_return:aret_data[299]} 1643
+  {tcb_rd_return:aret_data[298]} 1643
+  {tcb_rd_return:aret_data[297]} 1637
+  {tcb_rd_return:aret_data[296]} 1637
+  {tcb_rd_return:aret_data[295]} 1637
+  {tcb_rd_return:aret_data[294]} 1643
+  {tcb_rd_return:aret_data[293]} 1643
+  {tcb_rd_return:aret_data[292]} 1643
+  {tcb_rd_return:aret_data[291]} 1637
+  {tcb_rd_return:aret_data[290]} 1643
+  {tcb_rd_return:aret_data[289]} 1637
+  {tcb_rd_return:aret_data[288]} 1643
+  {tcb_rd_return:aret_data[287]} 1643
+  {tcb_rd_return:aret_data[286]} 1643
+  {tcb_rd_return:aret_data[285]} 1637
+  {tcb_rd_return:aret_data[284]} 1637
+  {tcb_rd_return:aret_data[283]} 1637
+  {tcb_rd_return:aret_data[282]} 1643
+  {tcb_rd_return:aret_data[281]} 1637
+  {tcb_rd_return:aret_data[280]} 1628
+  {tcb_rd_return:aret_data[279]} 1635
+  {tcb_rd_return:aret_data[278]} 1628
+  {tcb_rd_return:aret_data[277]} 1635
+  {tcb_rd_return:aret_data[276]} 1628
+  {tcb_rd_return:aret_data[275]} 1635
+  {tcb_rd_return:aret_data[274]} 1628
+  {tcb_rd_return:aret_data[273]} 1628
+  {tcb_rd_return:aret_data[272]} 1628
+  {tcb_rd_return:aret_data[271]} 1635
+  {tcb_rd_return:aret_data[270]} 1628
+  {tcb_rd_return:aret_data[269]} 1635
+  {tcb_rd_return:aret_data[268]} 1628
+  {tcb_rd_return:aret_data[267]} 1635
+  {tcb_rd_return:aret_data[266]} 1628
+  {tcb_rd_return:aret_data[265]} 1628
+  {tcb_rd_return:aret_data[264]} 1628
+  {tcb_rd_return:aret_data[263]} 1628
+  {tcb_rd_return:aret_data[262]} 1635
+  {tcb_rd_return:aret_data[261]} 1628
+  {tcb_rd_return:aret_data[260]} 1632
+  {tcb_rd_return:aret_data[259]} 1625
+  {tcb_rd_return:aret_data[258]} 1632
+  {tcb_rd_return:aret_data[257]} 1625
+  {tcb_rd_return:aret_data[256]} 1632
+  {tcb_rd_return:aret_data[255]} 1606
+  {tcb_rd_return:aret_data[254]} 1632
+  {tcb_rd_return:aret_data[253]} 1638
+  {tcb_rd_return:aret_data[252]} 1638
+  {tcb_rd_return:aret_data[251]} 1638
+  {tcb_rd_return:aret_data[250]} 1644
+  {tcb_rd_return:aret_data[249]} 1638
+  {tcb_rd_return:aret_data[248]} 1638
+  {tcb_rd_return:aret_data[247]} 1638
+  {tcb_rd_return:aret_data[246]} 1638
+  {tcb_rd_return:aret_data[245]} 1644
+  {tcb_rd_return:aret_data[244]} 1637
+  {tcb_rd_return:aret_data[243]} 1644
+  {tcb_rd_return:aret_data[242]} 1637
+  {tcb_rd_return:aret_data[241]} 1637
+  {tcb_rd_return:aret_data[240]} 1637
+  {tcb_rd_return:aret_data[239]} 1644
+  {tcb_rd_return:aret_data[238]} 1637
+  {tcb_rd_return:aret_data[237]} 1644
+  {tcb_rd_return:aret_data[236]} 1644
+  {tcb_rd_return:aret_data[235]} 1644
+  {tcb_rd_return:aret_data[234]} 1637
+  {tcb_rd_return:aret_data[233]} 1637
+  {tcb_rd_return:aret_data[232]} 1637
+  {tcb_rd_return:aret_data[231]} 1644
+  {tcb_rd_return:aret_data[230]} 1644
+  {tcb_rd_return:aret_data[229]} 1644
+  {tcb_rd_return:aret_data[228]} 1637
+  {tcb_rd_return:aret_data[227]} 1644
+  {tcb_rd_return:aret_data[226]} 1637
+  {tcb_rd_return:aret_data[225]} 1637
+  {tcb_rd_return:aret_data[224]} 1643
+  {tcb_rd_return:aret_data[223]} 1643
+  {tcb_rd_return:aret_data[222]} 1637
+  {tcb_rd_return:aret_data[221]} 1637
+  {tcb_rd_return:aret_data[220]} 1637
+  {tcb_rd_return:aret_data[219]} 1637
+  {tcb_rd_return:aret_data[218]} 1643
+  {tcb_rd_return:aret_data[217]} 1637
+  {tcb_rd_return:aret_data[216]} 1637
+  {tcb_rd_return:aret_data[215]} 1637
+  {tcb_rd_return:aret_data[214]} 1643
+  {tcb_rd_return:aret_data[213]} 1643
+  {tcb_rd_return:aret_data[212]} 1643
+  {tcb_rd_return:aret_data[211]} 1637
+  {tcb_rd_return:aret_data[210]} 1637
+  {tcb_rd_return:aret_data[209]} 1637
+  {tcb_rd_return:aret_data[208]} 1643
+  {tcb_rd_return:aret_data[207]} 1643
+  {tcb_rd_return:aret_data[206]} 1637
+  {tcb_rd_return:aret_data[205]} 1637
+  {tcb_rd_return:aret_data[204]} 1637
+  {tcb_rd_return:aret_data[203]} 1643
+  {tcb_rd_return:aret_data[202]} 1637
+  {tcb_rd_return:aret_data[201]} 1637
+  {tcb_rd_return:aret_data[200]} 1637
+  {tcb_rd_return:aret_data[199]} 1643
+  {tcb_rd_return:aret_data[198]} 1637
+  {tcb_rd_return:aret_data[197]} 1643
+  {tcb_rd_return:aret_data[196]} 1637
+  {tcb_rd_return:aret_data[195]} 1643
+  {tcb_rd_return:aret_data[194]} 1637
+  {tcb_rd_return:aret_data[193]} 1637
+  {tcb_rd_return:aret_data[192]} 1637
+  {tcb_rd_return:aret_data[191]} 1643
+  {tcb_rd_return:aret_data[190]} 1643
+  {tcb_rd_return:aret_data[189]} 1643
+  {tcb_rd_return:aret_data[188]} 1637
+  {tcb_rd_return:aret_data[187]} 1637
+  {tcb_rd_return:aret_data[186]} 1637
+  {tcb_rd_return:aret_data[185]} 1637
+  {tcb_rd_return:aret_data[184]} 1643
+  {tcb_rd_return:aret_data[183]} 1637
+  {tcb_rd_return:aret_data[182]} 1643
+  {tcb_rd_return:aret_data[181]} 1637
+  {tcb_rd_return:aret_data[180]} 1643
+  {tcb_rd_return:aret_data[179]} 1637
+  {tcb_rd_return:aret_data[178]} 1643
+  {tcb_rd_return:aret_data[177]} 1637
+  {tcb_rd_return:aret_data[176]} 1643
+  {tcb_rd_return:aret_data[175]} 1637
+  {tcb_rd_return:aret_data[174]} 1637
+  {tcb_rd_return:aret_data[173]} 1643
+  {tcb_rd_return:aret_data[172]} 1643
+  {tcb_rd_return:aret_data[171]} 1637
+  {tcb_rd_return:aret_data[170]} 1643
+  {tcb_rd_return:aret_data[169]} 1637
+  {tcb_rd_return:aret_data[168]} 1637
+  {tcb_rd_return:aret_data[167]} 1643
+  {tcb_rd_return:aret_data[166]} 1643
+  {tcb_rd_return:aret_data[165]} 1637
+  {tcb_rd_return:aret_data[164]} 1643
+  {tcb_rd_return:aret_data[163]} 1637
+  {tcb_rd_return:aret_data[162]} 1643
+  {tcb_rd_return:aret_data[161]} 1637
+  {tcb_rd_return:aret_data[160]} 1643
+  {tcb_rd_return:aret_data[159]} 1637
+  {tcb_rd_return:aret_data[158]} 1637
+  {tcb_rd_return:aret_data[157]} 1637
+  {tcb_rd_return:aret_data[156]} 1637
+  {tcb_rd_return:aret_data[155]} 1643
+  {tcb_rd_return:aret_data[154]} 1637
+  {tcb_rd_return:aret_data[153]} 1637
+  {tcb_rd_return:aret_data[152]} 1637
+  {tcb_rd_return:aret_data[151]} 1643
+  {tcb_rd_return:aret_data[150]} 1643
+  {tcb_rd_return:aret_data[149]} 1643
+  {tcb_rd_return:aret_data[148]} 1637
+  {tcb_rd_return:aret_data[147]} 1643
+  {tcb_rd_return:aret_data[146]} 1637
+  {tcb_rd_return:aret_data[145]} 1637
+  {tcb_rd_return:aret_data[144]} 1643
+  {tcb_rd_return:aret_data[143]} 1643
+  {tcb_rd_return:aret_data[142]} 1637
+  {tcb_rd_return:aret_data[141]} 1643
+  {tcb_rd_return:aret_data[140]} 1637
+  {tcb_rd_return:aret_data[139]} 1643
+  {tcb_rd_return:aret_data[138]} 1643
+  {tcb_rd_return:aret_data[137]} 1637
+  {tcb_rd_return:aret_data[136]} 1637
+  {tcb_rd_return:aret_data[135]} 1637
+  {tcb_rd_return:aret_data[134]} 1643
+  {tcb_rd_return:aret_data[133]} 1643
+  {tcb_rd_return:aret_data[132]} 1643
+  {tcb_rd_return:aret_data[131]} 1643
+  {tcb_rd_return:aret_data[130]} 1637
+  {tcb_rd_return:aret_data[129]} 1637
+  {tcb_rd_return:aret_data[128]} 1643
+  {tcb_rd_return:aret_data[127]} 1643
+  {tcb_rd_return:aret_data[126]} 1643
+  {tcb_rd_return:aret_data[125]} 1643
+  {tcb_rd_return:aret_data[124]} 1637
+  {tcb_rd_return:aret_data[123]} 1637
+  {tcb_rd_return:aret_data[122]} 1637
+  {tcb_rd_return:aret_data[121]} 1637
+  {tcb_rd_return:aret_data[120]} 1643
+  {tcb_rd_return:aret_data[119]} 1637
+  {tcb_rd_return:aret_data[118]} 1643
+  {tcb_rd_return:aret_data[117]} 1637
+  {tcb_rd_return:aret_data[116]} 1643
+  {tcb_rd_return:aret_data[115]} 1637
+  {tcb_rd_return:aret_data[114]} 1637
+  {tcb_rd_return:aret_data[113]} 1637
+  {tcb_rd_return:aret_data[112]} 1643
+  {tcb_rd_return:aret_data[111]} 1637
+  {tcb_rd_return:aret_data[110]} 1637
+  {tcb_rd_return:aret_data[109]} 1643
+  {tcb_rd_return:aret_data[108]} 1643
+  {tcb_rd_return:aret_data[107]} 1637
+  {tcb_rd_return:aret_data[106]} 1637
+  {tcb_rd_return:aret_data[105]} 1637
+  {tcb_rd_return:aret_data[104]} 1637
+  {tcb_rd_return:aret_data[103]} 1643
+  {tcb_rd_return:aret_data[102]} 1643
+  {tcb_rd_return:aret_data[101]} 1643
+  {tcb_rd_return:aret_data[100]} 1637
+  {tcb_rd_return:aret_data[99]} 1637
+  {tcb_rd_return:aret_data[98]} 1637
+  {tcb_rd_return:aret_data[97]} 1637
+  {tcb_rd_return:aret_data[96]} 1637
+  {tcb_rd_return:aret_data[95]} 1643
+  {tcb_rd_return:aret_data[94]} 1637
+  {tcb_rd_return:aret_data[93]} 1643
+  {tcb_rd_return:aret_data[92]} 1637
+  {tcb_rd_return:aret_data[91]} 1643
+  {tcb_rd_return:aret_data[90]} 1637
+  {tcb_rd_return:aret_data[89]} 1637
+  {tcb_rd_return:aret_data[88]} 1643
+  {tcb_rd_return:aret_data[87]} 1643
+  {tcb_rd_return:aret_data[86]} 1643
+  {tcb_rd_return:aret_data[85]} 1643
+  {tcb_rd_return:aret_data[84]} 1637
+  {tcb_rd_return:aret_data[83]} 1637
+  {tcb_rd_return:aret_data[82]} 1643
+  {tcb_rd_return:aret_data[81]} 1637
+  {tcb_rd_return:aret_data[80]} 1643
+  {tcb_rd_return:aret_data[79]} 1637
+  {tcb_rd_return:aret_data[78]} 1637
+  {tcb_rd_return:aret_data[77]} 1637
+  {tcb_rd_return:aret_data[76]} 1637
+  {tcb_rd_return:aret_data[75]} 1643
+  {tcb_rd_return:aret_data[74]} 1643
+  {tcb_rd_return:aret_data[73]} 1637
+  {tcb_rd_return:aret_data[72]} 1637
+  {tcb_rd_return:aret_data[71]} 1637
+  {tcb_rd_return:aret_data[70]} 1643
+  {tcb_rd_return:aret_data[69]} 1643
+  {tcb_rd_return:aret_data[68]} 1643
+  {tcb_rd_return:aret_data[67]} 1637
+  {tcb_rd_return:aret_data[66]} 1643
+  {tcb_rd_return:aret_data[65]} 1637
+  {tcb_rd_return:aret_data[64]} 1643
+  {tcb_rd_return:aret_data[63]} 1643
+  {tcb_rd_return:aret_data[62]} 1643
+  {tcb_rd_return:aret_data[61]} 1637
+  {tcb_rd_return:aret_data[60]} 1637
+  {tcb_rd_return:aret_data[59]} 1637
+  {tcb_rd_return:aret_data[58]} 1643
+  {tcb_rd_return:aret_data[57]} 1637
+  {tcb_rd_return:aret_data[56]} 1637
+  {tcb_rd_return:aret_data[55]} 1643
+  {tcb_rd_return:aret_data[54]} 1637
+  {tcb_rd_return:aret_data[53]} 1643
+  {tcb_rd_return:aret_data[52]} 1637
+  {tcb_rd_return:aret_data[51]} 1643
+  {tcb_rd_return:aret_data[50]} 1637
+  {tcb_rd_return:aret_data[49]} 1637
+  {tcb_rd_return:aret_data[48]} 1637
+  {tcb_rd_return:aret_data[47]} 1643
+  {tcb_rd_return:aret_data[46]} 1637
+  {tcb_rd_return:aret_data[45]} 1643
+  {tcb_rd_return:aret_data[44]} 1637
+  {tcb_rd_return:aret_data[43]} 1643
+  {tcb_rd_return:aret_data[42]} 1637
+  {tcb_rd_return:aret_data[41]} 1637
+  {tcb_rd_return:aret_data[40]} 1637
+  {tcb_rd_return:aret_data[39]} 1637
+  {tcb_rd_return:aret_data[38]} 1643
+  {tcb_rd_return:aret_data[37]} 1637
+  {tcb_rd_return:aret_data[36]} 1643
+  {tcb_rd_return:aret_data[35]} 1637
+  {tcb_rd_return:aret_data[34]} 1643
+  {tcb_rd_return:aret_data[33]} 1637
+  {tcb_rd_return:aret_data[32]} 1643
+  {tcb_rd_return:aret_data[31]} 1637
+  {tcb_rd_return:aret_data[30]} 1643
+  {tcb_rd_return:aret_data[29]} 1637
+  {tcb_rd_return:aret_data[28]} 1637
+  {tcb_rd_return:aret_data[27]} 1637
+  {tcb_rd_return:aret_data[26]} 1643
+  {tcb_rd_return:aret_data[25]} 1637
+  {tcb_rd_return:aret_data[24]} 1625
+  {tcb_rd_return:aret_data[23]} 1625
+  {tcb_rd_return:aret_data[22]} 1625
+  {tcb_rd_return:aret_data[21]} 1632
+  {tcb_rd_return:aret_data[20]} 1625
+  {tcb_rd_return:aret_data[19]} 1632
+  {tcb_rd_return:aret_data[18]} 1625
+  {tcb_rd_return:aret_data[17]} 1625
+  {tcb_rd_return:aret_data[16]} 1625
+  {tcb_rd_return:aret_data[15]} 1632
+  {tcb_rd_return:aret_data[14]} 1625
+  {tcb_rd_return:aret_data[13]} 1632
+  {tcb_rd_return:aret_data[12]} 1632
+  {tcb_rd_return:aret_data[11]} 1632
+  {tcb_rd_return:aret_data[10]} 1625
+  {tcb_rd_return:aret_data[9]} 1625
+  {tcb_rd_return:aret_data[8]} 1625
+  {tcb_rd_return:aret_data[7]} 1632
+  {tcb_rd_return:aret_data[6]} 1632
+  {tcb_rd_return:aret_data[5]} 1632
+  {tcb_rd_return:aret_data[4]} 1625
+  {tcb_rd_return:aret_data[3]} 1632
+  {tcb_rd_return:aret_data[2]} 1625
+  {tcb_rd_return:aret_data[1]} 1625
+  {tcb_rd_return:aret_data[0]} 1632
+  tcb_rd_return:aret_err 1306
+  tcb_rd_return:idle 1210
+  tcb_rd_return:s_ord_valid 1512
+  {tcb_rd_return:s_ord_id[7]} 1240
+  {tcb_rd_return:s_ord_id[6]} 1211
+  {tcb_rd_return:s_ord_id[5]} 1189
+  {tcb_rd_return:s_ord_id[4]} 1192
+  {tcb_rd_return:s_ord_id[3]} 1191
+  {tcb_rd_return:s_ord_id[2]} 1230
+  {tcb_rd_return:s_ord_id[1]} 1240
+  {tcb_rd_return:s_ord_id[0]} 1213
+  tcb_rd_return:s_ord_refused 1758
+  {tcb_rd_return:s_ord_len[7]} 1750
+  {tcb_rd_return:s_ord_len[6]} 1749
+  {tcb_rd_return:s_ord_len[5]} 1788
+  {tcb_rd_return:s_ord_len[4]} 1750
+  {tcb_rd_return:s_ord_len[3]} 1745
+  {tcb_rd_return:s_ord_len[2]} 1756
+  {tcb_rd_return:s_ord_len[1]} 1727
+  {tcb_rd_return:s_ord_len[0]} 1727
+  tcb_rd_return:s_aord_valid 941
+  {tcb_rd_return:s_aord_id[7]} 449
+  {tcb_rd_return:s_aord_id[6]} 436
+  {tcb_rd_return:s_aord_id[5]} 452
+  {tcb_rd_return:s_aord_id[4]} 456
   {tcb_rd_return:s_aord_id[3]} 435
-  {tcb_rd_return:s_aord_id[2]} 485
-  {tcb_rd_return:s_aord_id[1]} 448
-  {tcb_rd_return:s_aord_id[0]} 478
-  tcb_rd_return:s_aord_refused 650
-  {tcb_rd_return:s_aord_opnd[2]} 1403
-  {tcb_rd_return:s_aord_opnd[1]} 1414
-  {tcb_rd_return:s_aord_opnd[0]} 1425
-  tcb_rd_return:s_ralloc_valid 1215
-  {tcb_rd_return:s_ralloc_idx[4]} 771
+  {tcb_rd_return:s_aord_id[2]} 491
+  {tcb_rd_return:s_aord_id[1]} 454
+  {tcb_rd_return:s_aord_id[0]} 475
+  tcb_rd_return:s_aord_refused 641
+  {tcb_rd_return:s_aord_opnd[2]} 1455
+  {tcb_rd_return:s_aord_opnd[1]} 1466
+  {tcb_rd_return:s_aord_opnd[0]} 1476
+  tcb_rd_return:s_ralloc_valid 1359
+  {tcb_rd_return:s_ralloc_idx[4]} 781
   {tcb_rd_return:s_ralloc_idx[3]} 649
-  {tcb_rd_return:s_ralloc_idx[2]} 703
-  {tcb_rd_return:s_ralloc_idx[1]} 690
+  {tcb_rd_return:s_ralloc_idx[2]} 672
+  {tcb_rd_return:s_ralloc_idx[1]} 692
   {tcb_rd_return:s_ralloc_idx[0]} 688
   {tcb_rd_return:s_ralloc_rtag[4]} 579
   {tcb_rd_return:s_ralloc_rtag[3]} 558
   {tcb_rd_return:s_ralloc_rtag[2]} 592
   {tcb_rd_return:s_ralloc_rtag[1]} 511
   {tcb_rd_return:s_ralloc_rtag[0]} 504
-  tcb_rd_return:s_ralloc_first 624
-  tcb_rd_return:m_rcur_valid 273
-  tcb_rd_return:m_rcur_rtag 304
-  tcb_rd_return:m_ret_done_valid 548
-  {tcb_rd_return:m_ret_done_idx[4]} 330
-  {tcb_rd_return:m_ret_done_idx[3]} 333
-  {tcb_rd_return:m_ret_done_idx[2]} 331
-  {tcb_rd_return:m_ret_done_idx[1]} 315
-  {tcb_rd_return:m_ret_done_idx[0]} 320
+  tcb_rd_return:s_ralloc_first 642
+  tcb_rd_return:m_rcur_valid 262
+  {tcb_rd_return:m_rcur_rtag[4]} 305
+  {tcb_rd_return:m_rcur_rtag[3]} 303
+  {tcb_rd_return:m_rcur_rtag[2]} 294
+  {tcb_rd_return:m_rcur_rtag[1]} 290
+  {tcb_rd_return:m_rcur_rtag[0]} 292
+  tcb_rd_return:m_ret_done_valid 541
+  {tcb_rd_return:m_ret_done_idx[4]} 327
+  {tcb_rd_return:m_ret_done_idx[3]} 328
+  {tcb_rd_return:m_ret_done_idx[2]} 329
+  {tcb_rd_return:m_ret_done_idx[1]} 316
+  {tcb_rd_return:m_ret_done_idx[0]} 311
   tcb_rd_return:m_rbeat_valid 1695
   tcb_rd_return:m_rbeat_slot 1756
   {tcb_rd_return:s_aret_ready_vec[7]} 373
@@ -12293,166 +11370,98 @@ array set port_boundary {
   {tcb_rd_return:m_aret_done_idx[2]} 959
   {tcb_rd_return:m_aret_done_idx[1]} 1008
   {tcb_rd_return:m_aret_done_idx[0]} 969
-  tcb_rd_tracker:s_snp_valid 1088
-  tcb_rd_tracker:s_rsp0_valid 1002
-  {tcb_rd_tracker:s_rsp0_op[2]} 753
-  {tcb_rd_tracker:s_rsp0_op[1]} 650
-  {tcb_rd_tracker:s_rsp0_op[0]} 783
-  tcb_rd_tracker:s_rsp1_valid 981
-  {tcb_rd_tracker:s_rsp1_op[2]} 726
-  {tcb_rd_tracker:s_rsp1_op[1]} 641
-  {tcb_rd_tracker:s_rsp1_op[0]} 756
-  tcb_rd_tracker:s_dat_valid 854
-  {tcb_rd_tracker:ret_ready_vec[31]} 507
-  {tcb_rd_tracker:ret_ready_vec[30]} 487
-  {tcb_rd_tracker:ret_ready_vec[29]} 479
-  {tcb_rd_tracker:ret_ready_vec[28]} 512
-  {tcb_rd_tracker:ret_ready_vec[27]} 524
-  {tcb_rd_tracker:ret_ready_vec[26]} 494
-  {tcb_rd_tracker:ret_ready_vec[25]} 485
-  {tcb_rd_tracker:ret_ready_vec[24]} 512
-  {tcb_rd_tracker:ret_ready_vec[23]} 527
-  {tcb_rd_tracker:ret_ready_vec[22]} 530
-  {tcb_rd_tracker:ret_ready_vec[21]} 536
-  {tcb_rd_tracker:ret_ready_vec[20]} 487
-  {tcb_rd_tracker:ret_ready_vec[19]} 483
-  {tcb_rd_tracker:ret_ready_vec[18]} 490
-  {tcb_rd_tracker:ret_ready_vec[17]} 522
-  {tcb_rd_tracker:ret_ready_vec[16]} 472
-  {tcb_rd_tracker:ret_ready_vec[15]} 527
-  {tcb_rd_tracker:ret_ready_vec[14]} 478
-  {tcb_rd_tracker:ret_ready_vec[13]} 493
-  {tcb_rd_tracker:ret_ready_vec[12]} 490
-  {tcb_rd_tracker:ret_ready_vec[11]} 473
+  tcb_rd_tracker:s_snp_valid 1123
+  tcb_rd_tracker:s_rsp0_valid 1047
+  {tcb_rd_tracker:s_rsp0_op[2]} 763
+  {tcb_rd_tracker:s_rsp0_op[1]} 644
+  {tcb_rd_tracker:s_rsp0_op[0]} 775
+  tcb_rd_tracker:s_rsp1_valid 898
+  {tcb_rd_tracker:s_rsp1_op[2]} 778
+  {tcb_rd_tracker:s_rsp1_op[1]} 789
+  {tcb_rd_tracker:s_rsp1_op[0]} 791
+  tcb_rd_tracker:s_dat_valid 725
+  {tcb_rd_tracker:ret_ready_vec[31]} 491
+  {tcb_rd_tracker:ret_ready_vec[30]} 455
+  {tcb_rd_tracker:ret_ready_vec[29]} 492
+  {tcb_rd_tracker:ret_ready_vec[28]} 525
+  {tcb_rd_tracker:ret_ready_vec[27]} 523
+  {tcb_rd_tracker:ret_ready_vec[26]} 535
+  {tcb_rd_tracker:ret_ready_vec[25]} 515
+  {tcb_rd_tracker:ret_ready_vec[24]} 430
+  {tcb_rd_tracker:ret_ready_vec[23]} 464
+  {tcb_rd_tracker:ret_ready_vec[22]} 497
+  {tcb_rd_tracker:ret_ready_vec[21]} 469
+  {tcb_rd_tracker:ret_ready_vec[20]} 477
+  {tcb_rd_tracker:ret_ready_vec[19]} 467
+  {tcb_rd_tracker:ret_ready_vec[18]} 486
+  {tcb_rd_tracker:ret_ready_vec[17]} 538
+  {tcb_rd_tracker:ret_ready_vec[16]} 495
+  {tcb_rd_tracker:ret_ready_vec[15]} 528
+  {tcb_rd_tracker:ret_ready_vec[14]} 440
+  {tcb_rd_tracker:ret_ready_vec[13]} 476
+  {tcb_rd_tracker:ret_ready_vec[12]} 538
+  {tcb_rd_tracker:ret_ready_vec[11]} 515
   {tcb_rd_tracker:ret_ready_vec[10]} 476
-  {tcb_rd_tracker:ret_ready_vec[9]} 483
-  {tcb_rd_tracker:ret_ready_vec[8]} 571
-  {tcb_rd_tracker:ret_ready_vec[7]} 501
-  {tcb_rd_tracker:ret_ready_vec[6]} 444
-  {tcb_rd_tracker:ret_ready_vec[5]} 521
-  {tcb_rd_tracker:ret_ready_vec[4]} 467
-  {tcb_rd_tracker:ret_ready_vec[3]} 497
-  {tcb_rd_tracker:ret_ready_vec[2]} 473
-  {tcb_rd_tracker:ret_ready_vec[1]} 448
-  {tcb_rd_tracker:ret_ready_vec[0]} 442
-  {tcb_rd_tracker:ret_idx[4]} 460
-  {tcb_rd_tracker:ret_idx[3]} 445
-  {tcb_rd_tracker:ret_idx[2]} 399
-  {tcb_rd_tracker:ret_idx[1]} 439
-  {tcb_rd_tracker:ret_idx[0]} 426
-  {tcb_rd_tracker:ret_beats[7]} 1709
-  {tcb_rd_tracker:ret_beats[6]} 1662
-  {tcb_rd_tracker:ret_beats[5]} 1650
-  {tcb_rd_tracker:ret_beats[4]} 1705
-  {tcb_rd_tracker:ret_beats[3]} 1646
-  {tcb_rd_tracker:ret_beats[2]} 1661
-  {tcb_rd_tracker:ret_beats[1]} 1657
-  {tcb_rd_tracker:ret_beats[0]} 1789
-  tcb_rd_tracker:ret_err 1785
-  tcb_rd_tracker:ret_last 1065
-  tcb_rd_tracker:ret_next_valid 1447
-  {tcb_rd_tracker:ret_next_idx[4]} 1520
-  {tcb_rd_tracker:ret_next_idx[3]} 1529
-  {tcb_rd_tracker:ret_next_idx[2]} 1536
-  {tcb_rd_tracker:ret_next_idx[1]} 1523
-  {tcb_rd_tracker:ret_next_idx[0]} 1536
+  {tcb_rd_tracker:ret_ready_vec[9]} 521
+  {tcb_rd_tracker:ret_ready_vec[8]} 573
+  {tcb_rd_tracker:ret_ready_vec[7]} 522
+  {tcb_rd_tracker:ret_ready_vec[6]} 507
+  {tcb_rd_tracker:ret_ready_vec[5]} 447
+  {tcb_rd_tracker:ret_ready_vec[4]} 449
+  {tcb_rd_tracker:ret_ready_vec[3]} 523
+  {tcb_rd_tracker:ret_ready_vec[2]} 517
+  {tcb_rd_tracker:ret_ready_vec[1]} 441
+  {tcb_rd_tracker:ret_ready_vec[0]} 445
+  {tcb_rd_tracker:ret_idx[4]} 461
+  {tcb_rd_tracker:ret_idx[3]} 474
+  {tcb_rd_tracker:ret_idx[2]} 397
+  {tcb_rd_tracker:ret_idx[1]} 438
+  {tcb_rd_tracker:ret_idx[0]} 421
+  {tcb_rd_tracker:ret_beats[7]} 1727
+  {tcb_rd_tracker:ret_beats[6]} 1680
+  {tcb_rd_tracker:ret_beats[5]} 1676
+  {tcb_rd_tracker:ret_beats[4]} 1736
+  {tcb_rd_tracker:ret_beats[3]} 1675
+  {tcb_rd_tracker:ret_beats[2]} 1669
+  {tcb_rd_tracker:ret_beats[1]} 1675
+  {tcb_rd_tracker:ret_beats[0]} 1791
+  tcb_rd_tracker:ret_err 1792
+  tcb_rd_tracker:ret_last 1127
+  tcb_rd_tracker:ret_next_valid 1499
+  tcb_rd_tracker:ret_next_idx 1549
   tcb_rd_tracker:ev_replay 366
-  {tcb_rd_tracker:fence_vec[31]} 1318
-  {tcb_rd_tracker:fence_vec[30]} 1327
-  {tcb_rd_tracker:fence_vec[29]} 1313
-  {tcb_rd_tracker:fence_vec[28]} 1303
-  {tcb_rd_tracker:fence_vec[27]} 1301
-  {tcb_rd_tracker:fence_vec[26]} 1309
-  {tcb_rd_tracker:fence_vec[25]} 1370
-  {tcb_rd_tracker:fence_vec[24]} 1350
-  {tcb_rd_tracker:fence_vec[23]} 1278
-  {tcb_rd_tracker:fence_vec[22]} 1293
-  {tcb_rd_tracker:fence_vec[21]} 1279
-  {tcb_rd_tracker:fence_vec[20]} 1334
-  {tcb_rd_tracker:fence_vec[19]} 1179
-  {tcb_rd_tracker:fence_vec[18]} 1267
-  {tcb_rd_tracker:fence_vec[17]} 1274
-  {tcb_rd_tracker:fence_vec[16]} 1240
-  {tcb_rd_tracker:fence_vec[15]} 1324
-  {tcb_rd_tracker:fence_vec[14]} 1270
-  {tcb_rd_tracker:fence_vec[13]} 1375
-  {tcb_rd_tracker:fence_vec[12]} 1320
-  {tcb_rd_tracker:fence_vec[11]} 1351
-  {tcb_rd_tracker:fence_vec[10]} 1268
-  {tcb_rd_tracker:fence_vec[9]} 1333
-  {tcb_rd_tracker:fence_vec[8]} 1352
-  {tcb_rd_tracker:fence_vec[7]} 1315
-  {tcb_rd_tracker:fence_vec[6]} 1326
-  {tcb_rd_tracker:fence_vec[5]} 1352
-  {tcb_rd_tracker:fence_vec[4]} 1276
-  {tcb_rd_tracker:fence_vec[3]} 1263
-  {tcb_rd_tracker:fence_vec[2]} 1315
-  {tcb_rd_tracker:fence_vec[1]} 1345
-  {tcb_rd_tracker:fence_vec[0]} 1314
-  {tcb_rd_tracker:stream_busy[63]} 1190
-  {tcb_rd_tracker:stream_busy[62]} 1095
-  {tcb_rd_tracker:stream_busy[61]} 1034
-  {tcb_rd_tracker:stream_busy[60]} 1060
-  {tcb_rd_tracker:stream_busy[59]} 1124
-  {tcb_rd_tracker:stream_busy[58]} 1119
-  {tcb_rd_tracker:stream_busy[57]} 1078
-  {tcb_rd_tracker:stream_busy[56]} 970
-  {tcb_rd_tracker:stream_busy[55]} 1023
-  {tcb_rd_tracker:stream_busy[54]} 1057
-  {tcb_rd_tracker:stream_busy[53]} 1015
-  {tcb_rd_tracker:stream_busy[52]} 1044
-  {tcb_rd_tracker:stream_busy[51]} 1001
-  {tcb_rd_tracker:stream_busy[50]} 1016
-  {tcb_rd_tracker:stream_busy[49]} 1051
-  {tcb_rd_tracker:stream_busy[48]} 1029
-  {tcb_rd_tracker:stream_busy[47]} 1090
-  {tcb_rd_tracker:stream_busy[46]} 1098
-  {tcb_rd_tracker:stream_busy[45]} 1054
-  {tcb_rd_tracker:stream_busy[44]} 1082
-  {tcb_rd_tracker:stream_busy[43]} 1107
-  {tcb_rd_tracker:stream_busy[42]} 1061
-  {tcb_rd_tracker:stream_busy[41]} 1109
-  {tcb_rd_tracker:stream_busy[40]} 1160
-  {tcb_rd_tracker:stream_busy[39]} 1085
-  {tcb_rd_tracker:stream_busy[38]} 1032
-  {tcb_rd_tracker:stream_busy[37]} 1075
-  {tcb_rd_tracker:stream_busy[36]} 1070
-  {tcb_rd_tracker:stream_busy[35]} 1117
-  {tcb_rd_tracker:stream_busy[34]} 1084
-  {tcb_rd_tracker:stream_busy[33]} 1115
-  {tcb_rd_tracker:stream_busy[32]} 1010
-  {tcb_rd_tracker:stream_busy[31]} 1013
-  {tcb_rd_tracker:stream_busy[30]} 1015
-  {tcb_rd_tracker:stream_busy[29]} 1007
-  {tcb_rd_tracker:stream_busy[28]} 1080
-  {tcb_rd_tracker:stream_busy[27]} 1045
-  {tcb_rd_tracker:stream_busy[26]} 1056
-  {tcb_rd_tracker:stream_busy[25]} 1065
-  {tcb_rd_tracker:stream_busy[24]} 924
-  {tcb_rd_tracker:stream_busy[23]} 1047
-  {tcb_rd_tracker:stream_busy[22]} 1163
-  {tcb_rd_tracker:stream_busy[21]} 1104
-  {tcb_rd_tracker:stream_busy[20]} 1149
-  {tcb_rd_tracker:stream_busy[19]} 1048
-  {tcb_rd_tracker:stream_busy[18]} 1085
-  {tcb_rd_tracker:stream_busy[17]} 1106
-  {tcb_rd_tracker:stream_busy[16]} 1179
-  {tcb_rd_tracker:stream_busy[15]} 1041
-  {tcb_rd_tracker:stream_busy[14]} 1102
-  {tcb_rd_tracker:stream_busy[13]} 1040
-  {tcb_rd_tracker:stream_busy[12]} 1051
-  {tcb_rd_tracker:stream_busy[11]} 1112
-  {tcb_rd_tracker:stream_busy[10]} 1098
-  {tcb_rd_tracker:stream_busy[9]} 1155
-  {tcb_rd_tracker:stream_busy[8]} 1031
-  {tcb_rd_tracker:stream_busy[7]} 1103
-  {tcb_rd_tracker:stream_busy[6]} 1101
-  {tcb_rd_tracker:stream_busy[5]} 1070
-  {tcb_rd_tracker:stream_busy[4]} 1120
-  {tcb_rd_tracker:stream_busy[3]} 1117
-  {tcb_rd_tracker:stream_busy[2]} 1185
-  {tcb_rd_tracker:stream_busy[1]} 1111
-  {tcb_rd_tracker:stream_busy[0]} 1030
+  {tcb_rd_tracker:fence_vec[31]} 1509
+  {tcb_rd_tracker:fence_vec[30]} 1495
+  {tcb_rd_tracker:fence_vec[29]} 1515
+  {tcb_rd_tracker:fence_vec[28]} 1494
+  {tcb_rd_tracker:fence_vec[27]} 1496
+  {tcb_rd_tracker:fence_vec[26]} 1521
+  {tcb_rd_tracker:fence_vec[25]} 1503
+  {tcb_rd_tracker:fence_vec[24]} 1496
+  {tcb_rd_tracker:fence_vec[23]} 1519
+  {tcb_rd_tracker:fence_vec[22]} 1540
+  {tcb_rd_tracker:fence_vec[21]} 1497
+  {tcb_rd_tracker:fence_vec[20]} 1537
+  {tcb_rd_tracker:fence_vec[19]} 1476
+  {tcb_rd_tracker:fence_vec[18]} 1504
+  {tcb_rd_tracker:fence_vec[17]} 1490
+  {tcb_rd_tracker:fence_vec[16]} 1491
+  {tcb_rd_tracker:fence_vec[15]} 1500
+  {tcb_rd_tracker:fence_vec[14]} 1470
+  {tcb_rd_tracker:fence_vec[13]} 1529
+  {tcb_rd_tracker:fence_vec[12]} 1499
+  {tcb_rd_tracker:fence_vec[11]} 1471
+  {tcb_rd_tracker:fence_vec[10]} 1447
+  {tcb_rd_tracker:fence_vec[9]} 1499
+  {tcb_rd_tracker:fence_vec[8]} 1494
+  {tcb_rd_tracker:fence_vec[7]} 1503
+  {tcb_rd_tracker:fence_vec[6]} 1500
+  {tcb_rd_tracker:fence_vec[5]} 1532
+  {tcb_rd_tracker:fence_vec[4]} 1511
+  {tcb_rd_tracker:fence_vec[3]} 1442
+  {tcb_rd_tracker:fence_vec[2]} 1511
+  {tcb_rd_tracker:fence_vec[1]} 1494
+  {tcb_rd_tracker:fence_vec[0]} 1483
   tcb_rd_tracker:m_err_valid 337
   {tcb_rd_tracker:m_err_stream[5]} 974
   {tcb_rd_tracker:m_err_stream[4]} 895
@@ -12462,66 +11471,61 @@ array set port_boundary {
   {tcb_rd_tracker:m_err_stream[0]} 974
   tcb_rd_tracker:m_err_id 1061
   tcb_rd_tracker:m_err_addr 1061
-  tcb_rd_tracker:idle 1344
-  tcb_rd_tracker:s_alloc_valid 299
-  tcb_rd_tracker:s_alloc_ready 1081
-  {tcb_rd_tracker:s_alloc_idx[4]} 770
+  tcb_rd_tracker:idle 1300
+  tcb_rd_tracker:s_alloc_valid 300
+  tcb_rd_tracker:s_alloc_ready 1263
+  {tcb_rd_tracker:s_alloc_idx[4]} 780
   {tcb_rd_tracker:s_alloc_idx[3]} 648
-  {tcb_rd_tracker:s_alloc_idx[2]} 702
-  {tcb_rd_tracker:s_alloc_idx[1]} 689
+  {tcb_rd_tracker:s_alloc_idx[2]} 671
+  {tcb_rd_tracker:s_alloc_idx[1]} 691
   {tcb_rd_tracker:s_alloc_idx[0]} 687
-  {tcb_rd_tracker:s_alloc_stream[5]} 513
-  {tcb_rd_tracker:s_alloc_stream[4]} 455
-  {tcb_rd_tracker:s_alloc_stream[3]} 461
-  {tcb_rd_tracker:s_alloc_stream[2]} 437
-  {tcb_rd_tracker:s_alloc_stream[1]} 475
-  {tcb_rd_tracker:s_alloc_stream[0]} 438
-  {tcb_rd_tracker:s_alloc_class[1]} 337
-  {tcb_rd_tracker:s_alloc_class[0]} 322
+  tcb_rd_tracker:s_alloc_stream 1124
+  {tcb_rd_tracker:s_alloc_class[1]} 334
+  {tcb_rd_tracker:s_alloc_class[0]} 319
   tcb_rd_tracker:s_alloc_nosnoop 1015
   tcb_rd_tracker:s_alloc_id 1124
-  {tcb_rd_tracker:s_alloc_addr[41]} 1136
-  {tcb_rd_tracker:s_alloc_addr[40]} 1147
-  {tcb_rd_tracker:s_alloc_addr[39]} 1154
-  {tcb_rd_tracker:s_alloc_addr[38]} 1140
-  {tcb_rd_tracker:s_alloc_addr[37]} 1149
-  {tcb_rd_tracker:s_alloc_addr[36]} 1144
-  {tcb_rd_tracker:s_alloc_addr[35]} 1153
-  {tcb_rd_tracker:s_alloc_addr[34]} 1136
-  {tcb_rd_tracker:s_alloc_addr[33]} 1146
-  {tcb_rd_tracker:s_alloc_addr[32]} 1145
+  {tcb_rd_tracker:s_alloc_addr[41]} 1138
+  {tcb_rd_tracker:s_alloc_addr[40]} 1144
+  {tcb_rd_tracker:s_alloc_addr[39]} 1143
+  {tcb_rd_tracker:s_alloc_addr[38]} 1149
+  {tcb_rd_tracker:s_alloc_addr[37]} 1146
+  {tcb_rd_tracker:s_alloc_addr[36]} 1156
+  {tcb_rd_tracker:s_alloc_addr[35]} 1132
+  {tcb_rd_tracker:s_alloc_addr[34]} 1146
+  {tcb_rd_tracker:s_alloc_addr[33]} 1138
+  {tcb_rd_tracker:s_alloc_addr[32]} 1139
   {tcb_rd_tracker:s_alloc_addr[31]} 1145
-  {tcb_rd_tracker:s_alloc_addr[30]} 1151
-  {tcb_rd_tracker:s_alloc_addr[29]} 1138
-  {tcb_rd_tracker:s_alloc_addr[28]} 1151
+  {tcb_rd_tracker:s_alloc_addr[30]} 1132
+  {tcb_rd_tracker:s_alloc_addr[29]} 1139
+  {tcb_rd_tracker:s_alloc_addr[28]} 1152
   {tcb_rd_tracker:s_alloc_addr[27]} 1139
-  {tcb_rd_tracker:s_alloc_addr[26]} 1150
+  {tcb_rd_tracker:s_alloc_addr[26]} 1152
   {tcb_rd_tracker:s_alloc_addr[25]} 1139
-  {tcb_rd_tracker:s_alloc_addr[24]} 1156
-  {tcb_rd_tracker:s_alloc_addr[23]} 1132
-  {tcb_rd_tracker:s_alloc_addr[22]} 1140
-  {tcb_rd_tracker:s_alloc_addr[21]} 1145
-  {tcb_rd_tracker:s_alloc_addr[20]} 1154
-  {tcb_rd_tracker:s_alloc_addr[19]} 1142
-  {tcb_rd_tracker:s_alloc_addr[18]} 1150
-  {tcb_rd_tracker:s_alloc_addr[17]} 1155
-  {tcb_rd_tracker:s_alloc_addr[16]} 1147
-  {tcb_rd_tracker:s_alloc_addr[15]} 1142
-  {tcb_rd_tracker:s_alloc_addr[14]} 1150
-  {tcb_rd_tracker:s_alloc_addr[13]} 1155
-  {tcb_rd_tracker:s_alloc_addr[12]} 1138
+  {tcb_rd_tracker:s_alloc_addr[24]} 1152
+  {tcb_rd_tracker:s_alloc_addr[23]} 1140
+  {tcb_rd_tracker:s_alloc_addr[22]} 1145
+  {tcb_rd_tracker:s_alloc_addr[21]} 1154
+  {tcb_rd_tracker:s_alloc_addr[20]} 1139
+  {tcb_rd_tracker:s_alloc_addr[19]} 1148
+  {tcb_rd_tracker:s_alloc_addr[18]} 1139
+  {tcb_rd_tracker:s_alloc_addr[17]} 1148
+  {tcb_rd_tracker:s_alloc_addr[16]} 1148
+  {tcb_rd_tracker:s_alloc_addr[15]} 1137
+  {tcb_rd_tracker:s_alloc_addr[14]} 1152
+  {tcb_rd_tracker:s_alloc_addr[13]} 1159
+  {tcb_rd_tracker:s_alloc_addr[12]} 1139
   {tcb_rd_tracker:s_alloc_addr[11]} 1148
-  {tcb_rd_tracker:s_alloc_addr[10]} 1149
-  {tcb_rd_tracker:s_alloc_addr[9]} 1154
-  {tcb_rd_tracker:s_alloc_addr[8]} 1138
+  {tcb_rd_tracker:s_alloc_addr[10]} 1139
+  {tcb_rd_tracker:s_alloc_addr[9]} 1148
+  {tcb_rd_tracker:s_alloc_addr[8]} 1142
   {tcb_rd_tracker:s_alloc_addr[7]} 1148
   {tcb_rd_tracker:s_alloc_addr[6]} 1149
-  {tcb_rd_tracker:s_alloc_addr[5]} 1153
+  {tcb_rd_tracker:s_alloc_addr[5]} 1154
   {tcb_rd_tracker:s_alloc_addr[4]} 1138
   {tcb_rd_tracker:s_alloc_addr[3]} 1142
   {tcb_rd_tracker:s_alloc_addr[2]} 1144
-  {tcb_rd_tracker:s_alloc_addr[1]} 1146
-  {tcb_rd_tracker:s_alloc_addr[0]} 1151
+  {tcb_rd_tracker:s_alloc_addr[1]} 1147
+  {tcb_rd_tracker:s_alloc_addr[0]} 1152
   {tcb_rd_tracker:free_count[5]} 506
   {tcb_rd_tracker:free_count[4]} 501
   {tcb_rd_tracker:free_count[3]} 540
@@ -12552,201 +11556,201 @@ array set port_boundary {
   {tcb_rd_tracker:class_held[2]} 390
   {tcb_rd_tracker:class_held[1]} 376
   {tcb_rd_tracker:class_held[0]} 374
-  tcb_rd_tracker:class_allow 311
-  tcb_rd_tracker:s_wlink_valid 569
-  {tcb_rd_tracker:s_wlink_idx[4]} 975
+  tcb_rd_tracker:class_allow 309
+  tcb_rd_tracker:s_wlink_valid 573
+  {tcb_rd_tracker:s_wlink_idx[4]} 976
   {tcb_rd_tracker:s_wlink_idx[3]} 983
   {tcb_rd_tracker:s_wlink_idx[2]} 971
   {tcb_rd_tracker:s_wlink_idx[1]} 979
-  {tcb_rd_tracker:s_wlink_idx[0]} 975
-  tcb_rd_tracker:s_wlink_head 589
-  {tcb_rd_tracker:s_wlink_pred[5]} 662
+  {tcb_rd_tracker:s_wlink_idx[0]} 976
+  tcb_rd_tracker:s_wlink_head 593
+  {tcb_rd_tracker:s_wlink_pred[5]} 667
   {tcb_rd_tracker:s_wlink_pred[4]} 758
-  {tcb_rd_tracker:s_wlink_pred[3]} 682
-  {tcb_rd_tracker:s_wlink_pred[2]} 729
-  {tcb_rd_tracker:s_wlink_pred[1]} 743
-  {tcb_rd_tracker:s_wlink_pred[0]} 742
-  tcb_rd_tracker:s_rlink_valid 531
+  {tcb_rd_tracker:s_wlink_pred[3]} 680
+  {tcb_rd_tracker:s_wlink_pred[2]} 746
+  {tcb_rd_tracker:s_wlink_pred[1]} 792
+  {tcb_rd_tracker:s_wlink_pred[0]} 751
+  tcb_rd_tracker:s_rlink_valid 529
   {tcb_rd_tracker:s_rlink_idx[4]} 966
   {tcb_rd_tracker:s_rlink_idx[3]} 956
   {tcb_rd_tracker:s_rlink_idx[2]} 916
   {tcb_rd_tracker:s_rlink_idx[1]} 944
-  {tcb_rd_tracker:s_rlink_idx[0]} 844
-  tcb_rd_tracker:s_rlink_head 539
-  {tcb_rd_tracker:s_rlink_pred[5]} 606
-  {tcb_rd_tracker:s_rlink_pred[4]} 658
+  {tcb_rd_tracker:s_rlink_idx[0]} 905
+  tcb_rd_tracker:s_rlink_head 536
+  {tcb_rd_tracker:s_rlink_pred[5]} 603
+  {tcb_rd_tracker:s_rlink_pred[4]} 654
   {tcb_rd_tracker:s_rlink_pred[3]} 632
   {tcb_rd_tracker:s_rlink_pred[2]} 655
   {tcb_rd_tracker:s_rlink_pred[1]} 620
   {tcb_rd_tracker:s_rlink_pred[0]} 618
-  {tcb_rd_tracker:insert_match_vec[31]} 818
-  {tcb_rd_tracker:insert_match_vec[30]} 778
-  {tcb_rd_tracker:insert_match_vec[29]} 803
-  {tcb_rd_tracker:insert_match_vec[28]} 804
-  {tcb_rd_tracker:insert_match_vec[27]} 710
-  {tcb_rd_tracker:insert_match_vec[26]} 716
-  {tcb_rd_tracker:insert_match_vec[25]} 737
-  {tcb_rd_tracker:insert_match_vec[24]} 729
-  {tcb_rd_tracker:insert_match_vec[23]} 773
-  {tcb_rd_tracker:insert_match_vec[22]} 758
-  {tcb_rd_tracker:insert_match_vec[21]} 763
-  {tcb_rd_tracker:insert_match_vec[20]} 728
-  {tcb_rd_tracker:insert_match_vec[19]} 775
-  {tcb_rd_tracker:insert_match_vec[18]} 765
-  {tcb_rd_tracker:insert_match_vec[17]} 788
-  {tcb_rd_tracker:insert_match_vec[16]} 783
-  {tcb_rd_tracker:insert_match_vec[15]} 818
-  {tcb_rd_tracker:insert_match_vec[14]} 807
-  {tcb_rd_tracker:insert_match_vec[13]} 760
-  {tcb_rd_tracker:insert_match_vec[12]} 795
-  {tcb_rd_tracker:insert_match_vec[11]} 747
-  {tcb_rd_tracker:insert_match_vec[10]} 751
-  {tcb_rd_tracker:insert_match_vec[9]} 754
-  {tcb_rd_tracker:insert_match_vec[8]} 750
-  {tcb_rd_tracker:insert_match_vec[7]} 782
-  {tcb_rd_tracker:insert_match_vec[6]} 763
-  {tcb_rd_tracker:insert_match_vec[5]} 779
-  {tcb_rd_tracker:insert_match_vec[4]} 786
-  {tcb_rd_tracker:insert_match_vec[3]} 819
-  {tcb_rd_tracker:insert_match_vec[2]} 811
-  {tcb_rd_tracker:insert_match_vec[1]} 800
-  {tcb_rd_tracker:insert_match_vec[0]} 768
-  {tcb_rd_tracker:head_vec[31]} 522
-  {tcb_rd_tracker:head_vec[30]} 480
-  {tcb_rd_tracker:head_vec[29]} 484
-  {tcb_rd_tracker:head_vec[28]} 522
-  {tcb_rd_tracker:head_vec[27]} 486
-  {tcb_rd_tracker:head_vec[26]} 492
-  {tcb_rd_tracker:head_vec[25]} 462
-  {tcb_rd_tracker:head_vec[24]} 461
-  {tcb_rd_tracker:head_vec[23]} 467
-  {tcb_rd_tracker:head_vec[22]} 480
-  {tcb_rd_tracker:head_vec[21]} 442
-  {tcb_rd_tracker:head_vec[20]} 457
-  {tcb_rd_tracker:head_vec[19]} 458
-  {tcb_rd_tracker:head_vec[18]} 467
-  {tcb_rd_tracker:head_vec[17]} 457
-  {tcb_rd_tracker:head_vec[16]} 461
-  {tcb_rd_tracker:head_vec[15]} 481
-  {tcb_rd_tracker:head_vec[14]} 484
-  {tcb_rd_tracker:head_vec[13]} 464
-  {tcb_rd_tracker:head_vec[12]} 466
+  {tcb_rd_tracker:insert_match_vec[31]} 823
+  {tcb_rd_tracker:insert_match_vec[30]} 758
+  {tcb_rd_tracker:insert_match_vec[29]} 730
+  {tcb_rd_tracker:insert_match_vec[28]} 770
+  {tcb_rd_tracker:insert_match_vec[27]} 765
+  {tcb_rd_tracker:insert_match_vec[26]} 785
+  {tcb_rd_tracker:insert_match_vec[25]} 753
+  {tcb_rd_tracker:insert_match_vec[24]} 742
+  {tcb_rd_tracker:insert_match_vec[23]} 746
+  {tcb_rd_tracker:insert_match_vec[22]} 792
+  {tcb_rd_tracker:insert_match_vec[21]} 796
+  {tcb_rd_tracker:insert_match_vec[20]} 810
+  {tcb_rd_tracker:insert_match_vec[19]} 787
+  {tcb_rd_tracker:insert_match_vec[18]} 812
+  {tcb_rd_tracker:insert_match_vec[17]} 809
+  {tcb_rd_tracker:insert_match_vec[16]} 812
+  {tcb_rd_tracker:insert_match_vec[15]} 833
+  {tcb_rd_tracker:insert_match_vec[14]} 804
+  {tcb_rd_tracker:insert_match_vec[13]} 814
+  {tcb_rd_tracker:insert_match_vec[12]} 766
+  {tcb_rd_tracker:insert_match_vec[11]} 794
+  {tcb_rd_tracker:insert_match_vec[10]} 749
+  {tcb_rd_tracker:insert_match_vec[9]} 731
+  {tcb_rd_tracker:insert_match_vec[8]} 754
+  {tcb_rd_tracker:insert_match_vec[7]} 792
+  {tcb_rd_tracker:insert_match_vec[6]} 800
+  {tcb_rd_tracker:insert_match_vec[5]} 748
+  {tcb_rd_tracker:insert_match_vec[4]} 745
+  {tcb_rd_tracker:insert_match_vec[3]} 785
+  {tcb_rd_tracker:insert_match_vec[2]} 784
+  {tcb_rd_tracker:insert_match_vec[1]} 775
+  {tcb_rd_tracker:insert_match_vec[0]} 767
+  {tcb_rd_tracker:head_vec[31]} 511
+  {tcb_rd_tracker:head_vec[30]} 490
+  {tcb_rd_tracker:head_vec[29]} 453
+  {tcb_rd_tracker:head_vec[28]} 484
+  {tcb_rd_tracker:head_vec[27]} 472
+  {tcb_rd_tracker:head_vec[26]} 486
+  {tcb_rd_tracker:head_vec[25]} 466
+  {tcb_rd_tracker:head_vec[24]} 465
+  {tcb_rd_tracker:head_vec[23]} 462
+  {tcb_rd_tracker:head_vec[22]} 459
+  {tcb_rd_tracker:head_vec[21]} 461
+  {tcb_rd_tracker:head_vec[20]} 465
+  {tcb_rd_tracker:head_vec[19]} 497
+  {tcb_rd_tracker:head_vec[18]} 479
+  {tcb_rd_tracker:head_vec[17]} 478
+  {tcb_rd_tracker:head_vec[16]} 485
+  {tcb_rd_tracker:head_vec[15]} 466
+  {tcb_rd_tracker:head_vec[14]} 468
+  {tcb_rd_tracker:head_vec[13]} 465
+  {tcb_rd_tracker:head_vec[12]} 487
   {tcb_rd_tracker:head_vec[11]} 456
-  {tcb_rd_tracker:head_vec[10]} 458
-  {tcb_rd_tracker:head_vec[9]} 451
-  {tcb_rd_tracker:head_vec[8]} 455
-  {tcb_rd_tracker:head_vec[7]} 488
-  {tcb_rd_tracker:head_vec[6]} 473
-  {tcb_rd_tracker:head_vec[5]} 466
-  {tcb_rd_tracker:head_vec[4]} 459
-  {tcb_rd_tracker:head_vec[3]} 483
-  {tcb_rd_tracker:head_vec[2]} 477
-  {tcb_rd_tracker:head_vec[1]} 481
-  {tcb_rd_tracker:head_vec[0]} 477
+  {tcb_rd_tracker:head_vec[10]} 461
+  {tcb_rd_tracker:head_vec[9]} 460
+  {tcb_rd_tracker:head_vec[8]} 458
+  {tcb_rd_tracker:head_vec[7]} 461
+  {tcb_rd_tracker:head_vec[6]} 458
+  {tcb_rd_tracker:head_vec[5]} 440
+  {tcb_rd_tracker:head_vec[4]} 437
+  {tcb_rd_tracker:head_vec[3]} 457
+  {tcb_rd_tracker:head_vec[2]} 467
+  {tcb_rd_tracker:head_vec[1]} 456
+  {tcb_rd_tracker:head_vec[0]} 488
   tcb_rd_tracker:m_leave_valid 620
   {tcb_rd_tracker:m_leave_idx[4]} 599
-  {tcb_rd_tracker:m_leave_idx[3]} 569
-  {tcb_rd_tracker:m_leave_idx[2]} 559
-  {tcb_rd_tracker:m_leave_idx[1]} 519
-  {tcb_rd_tracker:m_leave_idx[0]} 515
+  {tcb_rd_tracker:m_leave_idx[3]} 596
+  {tcb_rd_tracker:m_leave_idx[2]} 560
+  {tcb_rd_tracker:m_leave_idx[1]} 522
+  {tcb_rd_tracker:m_leave_idx[0]} 520
   tcb_rd_tracker:m_poison_valid 795
   {tcb_rd_tracker:m_poison_idx[4]} 734
-  {tcb_rd_tracker:m_poison_idx[3]} 741
-  {tcb_rd_tracker:m_poison_idx[2]} 725
+  {tcb_rd_tracker:m_poison_idx[3]} 750
+  {tcb_rd_tracker:m_poison_idx[2]} 738
   {tcb_rd_tracker:m_poison_idx[1]} 680
-  {tcb_rd_tracker:m_poison_idx[0]} 709
-  tcb_rd_tracker:s_poison_valid 545
-  {tcb_rd_tracker:s_poison_idx[4]} 575
-  {tcb_rd_tracker:s_poison_idx[3]} 584
-  {tcb_rd_tracker:s_poison_idx[2]} 602
-  {tcb_rd_tracker:s_poison_idx[1]} 528
-  {tcb_rd_tracker:s_poison_idx[0]} 576
-  {tcb_rd_tracker:acq_req_vec[31]} 664
-  {tcb_rd_tracker:acq_req_vec[30]} 598
-  {tcb_rd_tracker:acq_req_vec[29]} 589
-  {tcb_rd_tracker:acq_req_vec[28]} 639
-  {tcb_rd_tracker:acq_req_vec[27]} 589
-  {tcb_rd_tracker:acq_req_vec[26]} 620
-  {tcb_rd_tracker:acq_req_vec[25]} 648
-  {tcb_rd_tracker:acq_req_vec[24]} 648
-  {tcb_rd_tracker:acq_req_vec[23]} 612
-  {tcb_rd_tracker:acq_req_vec[22]} 576
-  {tcb_rd_tracker:acq_req_vec[21]} 596
-  {tcb_rd_tracker:acq_req_vec[20]} 617
-  {tcb_rd_tracker:acq_req_vec[19]} 619
-  {tcb_rd_tracker:acq_req_vec[18]} 624
-  {tcb_rd_tracker:acq_req_vec[17]} 643
-  {tcb_rd_tracker:acq_req_vec[16]} 640
-  {tcb_rd_tracker:acq_req_vec[15]} 643
-  {tcb_rd_tracker:acq_req_vec[14]} 650
-  {tcb_rd_tracker:acq_req_vec[13]} 611
-  {tcb_rd_tracker:acq_req_vec[12]} 623
-  {tcb_rd_tracker:acq_req_vec[11]} 635
-  {tcb_rd_tracker:acq_req_vec[10]} 675
-  {tcb_rd_tracker:acq_req_vec[9]} 620
-  {tcb_rd_tracker:acq_req_vec[8]} 595
-  {tcb_rd_tracker:acq_req_vec[7]} 583
-  {tcb_rd_tracker:acq_req_vec[6]} 671
-  {tcb_rd_tracker:acq_req_vec[5]} 684
-  {tcb_rd_tracker:acq_req_vec[4]} 621
-  {tcb_rd_tracker:acq_req_vec[3]} 628
-  {tcb_rd_tracker:acq_req_vec[2]} 599
-  {tcb_rd_tracker:acq_req_vec[1]} 625
-  {tcb_rd_tracker:acq_req_vec[0]} 599
+  {tcb_rd_tracker:m_poison_idx[0]} 717
+  tcb_rd_tracker:s_poison_valid 562
+  {tcb_rd_tracker:s_poison_idx[4]} 570
+  {tcb_rd_tracker:s_poison_idx[3]} 583
+  {tcb_rd_tracker:s_poison_idx[2]} 542
+  {tcb_rd_tracker:s_poison_idx[1]} 596
+  {tcb_rd_tracker:s_poison_idx[0]} 533
+  {tcb_rd_tracker:acq_req_vec[31]} 592
+  {tcb_rd_tracker:acq_req_vec[30]} 651
+  {tcb_rd_tracker:acq_req_vec[29]} 624
+  {tcb_rd_tracker:acq_req_vec[28]} 615
+  {tcb_rd_tracker:acq_req_vec[27]} 633
+  {tcb_rd_tracker:acq_req_vec[26]} 660
+  {tcb_rd_tracker:acq_req_vec[25]} 628
+  {tcb_rd_tracker:acq_req_vec[24]} 679
+  {tcb_rd_tracker:acq_req_vec[23]} 618
+  {tcb_rd_tracker:acq_req_vec[22]} 640
+  {tcb_rd_tracker:acq_req_vec[21]} 637
+  {tcb_rd_tracker:acq_req_vec[20]} 680
+  {tcb_rd_tracker:acq_req_vec[19]} 590
+  {tcb_rd_tracker:acq_req_vec[18]} 602
+  {tcb_rd_tracker:acq_req_vec[17]} 623
+  {tcb_rd_tracker:acq_req_vec[16]} 575
+  {tcb_rd_tracker:acq_req_vec[15]} 637
+  {tcb_rd_tracker:acq_req_vec[14]} 598
+  {tcb_rd_tracker:acq_req_vec[13]} 631
+  {tcb_rd_tracker:acq_req_vec[12]} 654
+  {tcb_rd_tracker:acq_req_vec[11]} 639
+  {tcb_rd_tracker:acq_req_vec[10]} 627
+  {tcb_rd_tracker:acq_req_vec[9]} 656
+  {tcb_rd_tracker:acq_req_vec[8]} 658
+  {tcb_rd_tracker:acq_req_vec[7]} 628
+  {tcb_rd_tracker:acq_req_vec[6]} 614
+  {tcb_rd_tracker:acq_req_vec[5]} 625
+  {tcb_rd_tracker:acq_req_vec[4]} 622
+  {tcb_rd_tracker:acq_req_vec[3]} 624
+  {tcb_rd_tracker:acq_req_vec[2]} 683
+  {tcb_rd_tracker:acq_req_vec[1]} 622
+  {tcb_rd_tracker:acq_req_vec[0]} 608
   {tcb_rd_tracker:acq_lat_vec[31]} 351
-  {tcb_rd_tracker:acq_lat_vec[30]} 362
-  {tcb_rd_tracker:acq_lat_vec[29]} 356
-  {tcb_rd_tracker:acq_lat_vec[28]} 356
-  {tcb_rd_tracker:acq_lat_vec[27]} 360
+  {tcb_rd_tracker:acq_lat_vec[30]} 360
+  {tcb_rd_tracker:acq_lat_vec[29]} 354
+  {tcb_rd_tracker:acq_lat_vec[28]} 357
+  {tcb_rd_tracker:acq_lat_vec[27]} 358
   {tcb_rd_tracker:acq_lat_vec[26]} 361
-  {tcb_rd_tracker:acq_lat_vec[25]} 359
+  {tcb_rd_tracker:acq_lat_vec[25]} 358
   {tcb_rd_tracker:acq_lat_vec[24]} 366
-  {tcb_rd_tracker:acq_lat_vec[23]} 361
-  {tcb_rd_tracker:acq_lat_vec[22]} 361
-  {tcb_rd_tracker:acq_lat_vec[21]} 359
+  {tcb_rd_tracker:acq_lat_vec[23]} 359
+  {tcb_rd_tracker:acq_lat_vec[22]} 359
+  {tcb_rd_tracker:acq_lat_vec[21]} 356
   {tcb_rd_tracker:acq_lat_vec[20]} 368
   {tcb_rd_tracker:acq_lat_vec[19]} 364
   {tcb_rd_tracker:acq_lat_vec[18]} 367
-  {tcb_rd_tracker:acq_lat_vec[17]} 363
-  {tcb_rd_tracker:acq_lat_vec[16]} 355
-  {tcb_rd_tracker:acq_lat_vec[15]} 363
-  {tcb_rd_tracker:acq_lat_vec[14]} 358
+  {tcb_rd_tracker:acq_lat_vec[17]} 362
+  {tcb_rd_tracker:acq_lat_vec[16]} 352
+  {tcb_rd_tracker:acq_lat_vec[15]} 365
+  {tcb_rd_tracker:acq_lat_vec[14]} 359
   {tcb_rd_tracker:acq_lat_vec[13]} 358
-  {tcb_rd_tracker:acq_lat_vec[12]} 350
+  {tcb_rd_tracker:acq_lat_vec[12]} 349
   {tcb_rd_tracker:acq_lat_vec[11]} 352
   {tcb_rd_tracker:acq_lat_vec[10]} 349
-  {tcb_rd_tracker:acq_lat_vec[9]} 363
-  {tcb_rd_tracker:acq_lat_vec[8]} 344
+  {tcb_rd_tracker:acq_lat_vec[9]} 364
+  {tcb_rd_tracker:acq_lat_vec[8]} 343
   {tcb_rd_tracker:acq_lat_vec[7]} 359
-  {tcb_rd_tracker:acq_lat_vec[6]} 356
-  {tcb_rd_tracker:acq_lat_vec[5]} 360
+  {tcb_rd_tracker:acq_lat_vec[6]} 357
+  {tcb_rd_tracker:acq_lat_vec[5]} 362
   {tcb_rd_tracker:acq_lat_vec[4]} 351
   {tcb_rd_tracker:acq_lat_vec[3]} 364
   {tcb_rd_tracker:acq_lat_vec[2]} 358
   {tcb_rd_tracker:acq_lat_vec[1]} 362
-  {tcb_rd_tracker:acq_lat_vec[0]} 343
+  {tcb_rd_tracker:acq_lat_vec[0]} 344
   {tcb_rd_tracker:acq_stream_bus[191]} 500
   {tcb_rd_tracker:acq_stream_bus[190]} 477
-  {tcb_rd_tracker:acq_stream_bus[189]} 470
-  {tcb_rd_tracker:acq_stream_bus[188]} 492
+  {tcb_rd_tracker:acq_stream_bus[189]} 471
+  {tcb_rd_tracker:acq_stream_bus[188]} 490
   {tcb_rd_tracker:acq_stream_bus[187]} 490
   {tcb_rd_tracker:acq_stream_bus[186]} 550
   {tcb_rd_tracker:acq_stream_bus[185]} 518
   {tcb_rd_tracker:acq_stream_bus[184]} 504
-  {tcb_rd_tracker:acq_stream_bus[183]} 503
-  {tcb_rd_tracker:acq_stream_bus[182]} 512
+  {tcb_rd_tracker:acq_stream_bus[183]} 504
+  {tcb_rd_tracker:acq_stream_bus[182]} 511
   {tcb_rd_tracker:acq_stream_bus[181]} 503
   {tcb_rd_tracker:acq_stream_bus[180]} 535
   {tcb_rd_tracker:acq_stream_bus[179]} 489
   {tcb_rd_tracker:acq_stream_bus[178]} 449
-  {tcb_rd_tracker:acq_stream_bus[177]} 486
+  {tcb_rd_tracker:acq_stream_bus[177]} 487
   {tcb_rd_tracker:acq_stream_bus[176]} 501
   {tcb_rd_tracker:acq_stream_bus[175]} 469
   {tcb_rd_tracker:acq_stream_bus[174]} 529
   {tcb_rd_tracker:acq_stream_bus[173]} 486
   {tcb_rd_tracker:acq_stream_bus[172]} 496
-  {tcb_rd_tracker:acq_stream_bus[171]} 481
-  {tcb_rd_tracker:acq_stream_bus[170]} 522
+  {tcb_rd_tracker:acq_stream_bus[171]} 482
+  {tcb_rd_tracker:acq_stream_bus[170]} 521
   {tcb_rd_tracker:acq_stream_bus[169]} 453
   {tcb_rd_tracker:acq_stream_bus[168]} 508
   {tcb_rd_tracker:acq_stream_bus[167]} 441
@@ -12821,53 +11825,53 @@ array set port_boundary {
   {tcb_rd_tracker:acq_stream_bus[98]} 486
   {tcb_rd_tracker:acq_stream_bus[97]} 467
   {tcb_rd_tracker:acq_stream_bus[96]} 517
-  {tcb_rd_tracker:acq_stream_bus[95]} 444
+  {tcb_rd_tracker:acq_stream_bus[95]} 443
   {tcb_rd_tracker:acq_stream_bus[94]} 411
   {tcb_rd_tracker:acq_stream_bus[93]} 408
   {tcb_rd_tracker:acq_stream_bus[92]} 429
   {tcb_rd_tracker:acq_stream_bus[91]} 423
-  {tcb_rd_tracker:acq_stream_bus[90]} 472
-  {tcb_rd_tracker:acq_stream_bus[89]} 451
+  {tcb_rd_tracker:acq_stream_bus[90]} 471
+  {tcb_rd_tracker:acq_stream_bus[89]} 450
   {tcb_rd_tracker:acq_stream_bus[88]} 401
   {tcb_rd_tracker:acq_stream_bus[87]} 408
   {tcb_rd_tracker:acq_stream_bus[86]} 451
   {tcb_rd_tracker:acq_stream_bus[85]} 419
-  {tcb_rd_tracker:acq_stream_bus[84]} 481
-  {tcb_rd_tracker:acq_stream_bus[83]} 472
+  {tcb_rd_tracker:acq_stream_bus[84]} 480
+  {tcb_rd_tracker:acq_stream_bus[83]} 471
   {tcb_rd_tracker:acq_stream_bus[82]} 466
   {tcb_rd_tracker:acq_stream_bus[81]} 418
   {tcb_rd_tracker:acq_stream_bus[80]} 453
   {tcb_rd_tracker:acq_stream_bus[79]} 455
-  {tcb_rd_tracker:acq_stream_bus[78]} 478
-  {tcb_rd_tracker:acq_stream_bus[77]} 473
+  {tcb_rd_tracker:acq_stream_bus[78]} 477
+  {tcb_rd_tracker:acq_stream_bus[77]} 472
   {tcb_rd_tracker:acq_stream_bus[76]} 450
   {tcb_rd_tracker:acq_stream_bus[75]} 422
   {tcb_rd_tracker:acq_stream_bus[74]} 447
   {tcb_rd_tracker:acq_stream_bus[73]} 470
-  {tcb_rd_tracker:acq_stream_bus[72]} 456
+  {tcb_rd_tracker:acq_stream_bus[72]} 455
   {tcb_rd_tracker:acq_stream_bus[71]} 419
   {tcb_rd_tracker:acq_stream_bus[70]} 410
   {tcb_rd_tracker:acq_stream_bus[69]} 394
-  {tcb_rd_tracker:acq_stream_bus[68]} 401
-  {tcb_rd_tracker:acq_stream_bus[67]} 440
+  {tcb_rd_tracker:acq_stream_bus[68]} 402
+  {tcb_rd_tracker:acq_stream_bus[67]} 439
   {tcb_rd_tracker:acq_stream_bus[66]} 458
   {tcb_rd_tracker:acq_stream_bus[65]} 454
   {tcb_rd_tracker:acq_stream_bus[64]} 422
   {tcb_rd_tracker:acq_stream_bus[63]} 419
-  {tcb_rd_tracker:acq_stream_bus[62]} 457
-  {tcb_rd_tracker:acq_stream_bus[61]} 444
+  {tcb_rd_tracker:acq_stream_bus[62]} 458
+  {tcb_rd_tracker:acq_stream_bus[61]} 443
   {tcb_rd_tracker:acq_stream_bus[60]} 477
   {tcb_rd_tracker:acq_stream_bus[59]} 454
   {tcb_rd_tracker:acq_stream_bus[58]} 430
   {tcb_rd_tracker:acq_stream_bus[57]} 486
-  {tcb_rd_tracker:acq_stream_bus[56]} 455
-  {tcb_rd_tracker:acq_stream_bus[55]} 435
+  {tcb_rd_tracker:acq_stream_bus[56]} 456
+  {tcb_rd_tracker:acq_stream_bus[55]} 434
   {tcb_rd_tracker:acq_stream_bus[54]} 484
   {tcb_rd_tracker:acq_stream_bus[53]} 471
   {tcb_rd_tracker:acq_stream_bus[52]} 421
   {tcb_rd_tracker:acq_stream_bus[51]} 435
-  {tcb_rd_tracker:acq_stream_bus[50]} 487
-  {tcb_rd_tracker:acq_stream_bus[49]} 443
+  {tcb_rd_tracker:acq_stream_bus[50]} 488
+  {tcb_rd_tracker:acq_stream_bus[49]} 442
   {tcb_rd_tracker:acq_stream_bus[48]} 451
   {tcb_rd_tracker:acq_stream_bus[47]} 436
   {tcb_rd_tracker:acq_stream_bus[46]} 467
@@ -12917,168 +11921,162 @@ array set port_boundary {
   {tcb_rd_tracker:acq_stream_bus[2]} 496
   {tcb_rd_tracker:acq_stream_bus[1]} 453
   {tcb_rd_tracker:acq_stream_bus[0]} 477
-  tcb_rd_tracker:acq_pick_valid 694
-  {tcb_rd_tracker:acq_pick_idx[4]} 1206
-  {tcb_rd_tracker:acq_pick_idx[3]} 1099
-  {tcb_rd_tracker:acq_pick_idx[2]} 1047
-  {tcb_rd_tracker:acq_pick_idx[1]} 1114
-  {tcb_rd_tracker:acq_pick_idx[0]} 1049
-  tcb_rd_tracker:acq_pick_ready 1589
-  tcb_rd_tracker:m_acq_valid 1348
-  tcb_rd_tracker:m_acq_ready 1384
-  tcb_rd_tracker:m_acq_op 1186
-  {tcb_rd_tracker:m_acq_idx[4]} 394
-  {tcb_rd_tracker:m_acq_idx[3]} 379
-  {tcb_rd_tracker:m_acq_idx[2]} 395
-  {tcb_rd_tracker:m_acq_idx[1]} 374
-  {tcb_rd_tracker:m_acq_idx[0]} 374
-  tcb_rd_tracker:m_acq_addr 1178
-  tcb_rd_tracker:m_acq_latency 387
-  tcb_rd_tracker:m_rel_valid 1052
-  tcb_rd_tracker:m_rel_ready 1695
+  tcb_rd_tracker:acq_pick_valid 652
+  {tcb_rd_tracker:acq_pick_idx[4]} 1222
+  {tcb_rd_tracker:acq_pick_idx[3]} 1073
+  {tcb_rd_tracker:acq_pick_idx[2]} 932
+  {tcb_rd_tracker:acq_pick_idx[1]} 1090
+  {tcb_rd_tracker:acq_pick_idx[0]} 1051
+  tcb_rd_tracker:acq_pick_ready 1643
+  tcb_rd_tracker:m_acq_valid 1440
+  tcb_rd_tracker:m_acq_ready 1276
+  tcb_rd_tracker:m_acq_op 966
+  {tcb_rd_tracker:m_acq_idx[4]} 416
+  {tcb_rd_tracker:m_acq_idx[3]} 419
+  {tcb_rd_tracker:m_acq_idx[2]} 406
+  {tcb_rd_tracker:m_acq_idx[1]} 349
+  {tcb_rd_tracker:m_acq_idx[0]} 409
+  tcb_rd_tracker:m_acq_addr 959
+  tcb_rd_tracker:m_acq_latency 347
+  tcb_rd_tracker:m_rel_valid 1007
+  tcb_rd_tracker:m_rel_ready 1796
   tcb_rd_tracker:m_rel_op none
-  {tcb_rd_tracker:m_rel_idx[4]} 461
-  {tcb_rd_tracker:m_rel_idx[3]} 455
-  {tcb_rd_tracker:m_rel_idx[2]} 416
+  {tcb_rd_tracker:m_rel_idx[4]} 449
+  {tcb_rd_tracker:m_rel_idx[3]} 475
+  {tcb_rd_tracker:m_rel_idx[2]} 410
   {tcb_rd_tracker:m_rel_idx[1]} 448
-  {tcb_rd_tracker:m_rel_idx[0]} 394
+  {tcb_rd_tracker:m_rel_idx[0]} 436
   tcb_rd_tracker:m_rel_addr 1823
-  {tcb_rd_tracker:s_rsp0_idx[4]} 552
-  {tcb_rd_tracker:s_rsp0_idx[3]} 534
-  {tcb_rd_tracker:s_rsp0_idx[2]} 528
-  {tcb_rd_tracker:s_rsp0_idx[1]} 524
-  {tcb_rd_tracker:s_rsp0_idx[0]} 528
-  {tcb_rd_tracker:s_rsp1_idx[4]} 546
-  {tcb_rd_tracker:s_rsp1_idx[3]} 525
-  {tcb_rd_tracker:s_rsp1_idx[2]} 528
-  {tcb_rd_tracker:s_rsp1_idx[1]} 490
-  {tcb_rd_tracker:s_rsp1_idx[0]} 500
-  {tcb_rd_tracker:s_dat_idx[4]} 533
-  {tcb_rd_tracker:s_dat_idx[3]} 499
-  {tcb_rd_tracker:s_dat_idx[2]} 521
-  {tcb_rd_tracker:s_dat_idx[1]} 491
-  {tcb_rd_tracker:s_dat_idx[0]} 499
-  tcb_rd_tracker:s_dat_err 642
-  tcb_rd_tracker:s_tmo_valid 1172
-  {tcb_rd_tracker:s_tmo_idx[4]} 555
-  {tcb_rd_tracker:s_tmo_idx[3]} 534
-  {tcb_rd_tracker:s_tmo_idx[2]} 553
-  {tcb_rd_tracker:s_tmo_idx[1]} 556
-  {tcb_rd_tracker:s_tmo_idx[0]} 562
-  tcb_rd_tracker:s_fill_done_valid 856
-  {tcb_rd_tracker:s_fill_done_idx[4]} 928
-  {tcb_rd_tracker:s_fill_done_idx[3]} 779
-  {tcb_rd_tracker:s_fill_done_idx[2]} 898
-  {tcb_rd_tracker:s_fill_done_idx[1]} 797
+  {tcb_rd_tracker:s_rsp0_idx[4]} 544
+  {tcb_rd_tracker:s_rsp0_idx[3]} 556
+  {tcb_rd_tracker:s_rsp0_idx[2]} 543
+  {tcb_rd_tracker:s_rsp0_idx[1]} 582
+  {tcb_rd_tracker:s_rsp0_idx[0]} 546
+  {tcb_rd_tracker:s_rsp1_idx[4]} 550
+  {tcb_rd_tracker:s_rsp1_idx[3]} 535
+  {tcb_rd_tracker:s_rsp1_idx[2]} 534
+  {tcb_rd_tracker:s_rsp1_idx[1]} 505
+  {tcb_rd_tracker:s_rsp1_idx[0]} 509
+  {tcb_rd_tracker:s_dat_idx[4]} 559
+  {tcb_rd_tracker:s_dat_idx[3]} 509
+  {tcb_rd_tracker:s_dat_idx[2]} 529
+  {tcb_rd_tracker:s_dat_idx[1]} 520
+  {tcb_rd_tracker:s_dat_idx[0]} 538
+  tcb_rd_tracker:s_dat_err 585
+  tcb_rd_tracker:s_tmo_valid 1125
+  {tcb_rd_tracker:s_tmo_idx[4]} 577
+  {tcb_rd_tracker:s_tmo_idx[3]} 557
+  {tcb_rd_tracker:s_tmo_idx[2]} 526
+  {tcb_rd_tracker:s_tmo_idx[1]} 508
+  {tcb_rd_tracker:s_tmo_idx[0]} 507
+  tcb_rd_tracker:s_fill_done_valid 855
+  {tcb_rd_tracker:s_fill_done_idx[4]} 927
+  {tcb_rd_tracker:s_fill_done_idx[3]} 726
+  {tcb_rd_tracker:s_fill_done_idx[2]} 808
+  {tcb_rd_tracker:s_fill_done_idx[1]} 756
   {tcb_rd_tracker:s_fill_done_idx[0]} 758
-  {tcb_rd_tracker:s_snp_idx[4]} 1129
-  {tcb_rd_tracker:s_snp_idx[3]} 1023
-  {tcb_rd_tracker:s_snp_idx[2]} 1084
-  {tcb_rd_tracker:s_snp_idx[1]} 1019
-  {tcb_rd_tracker:s_snp_idx[0]} 1070
+  {tcb_rd_tracker:s_snp_idx[4]} 1159
+  {tcb_rd_tracker:s_snp_idx[3]} 1071
+  {tcb_rd_tracker:s_snp_idx[2]} 1069
+  {tcb_rd_tracker:s_snp_idx[1]} 1141
+  {tcb_rd_tracker:s_snp_idx[0]} 1064
   {tcb_rd_tracker:m_err_type[3]} 1159
   {tcb_rd_tracker:m_err_type[2]} 915
   {tcb_rd_tracker:m_err_type[1]} 1164
   {tcb_rd_tracker:m_err_type[0]} 979
   tcb_rd_tracker:s_alloc_rtag none
-  tcb_rd_tracker:s_alloc_first 663
-  tcb_rd_tracker:s_alloc_last 1745
-  {tcb_rd_tracker:s_alloc_beats[7]} 1857
-  {tcb_rd_tracker:s_alloc_beats[6]} 1853
+  tcb_rd_tracker:s_alloc_first 680
+  tcb_rd_tracker:s_alloc_last 1768
+  {tcb_rd_tracker:s_alloc_beats[7]} 1853
+  {tcb_rd_tracker:s_alloc_beats[6]} 1849
   {tcb_rd_tracker:s_alloc_beats[5]} 1847
-  {tcb_rd_tracker:s_alloc_beats[4]} 1842
-  {tcb_rd_tracker:s_alloc_beats[3]} 1834
-  {tcb_rd_tracker:s_alloc_beats[2]} 1830
-  {tcb_rd_tracker:s_alloc_beats[1]} 1821
-  {tcb_rd_tracker:s_alloc_beats[0]} 1811
-  tcb_rd_tracker:s_alloc_rcur 462
+  {tcb_rd_tracker:s_alloc_beats[4]} 1839
+  {tcb_rd_tracker:s_alloc_beats[3]} 1831
+  {tcb_rd_tracker:s_alloc_beats[2]} 1828
+  {tcb_rd_tracker:s_alloc_beats[1]} 1819
+  {tcb_rd_tracker:s_alloc_beats[0]} 1806
+  tcb_rd_tracker:s_alloc_rcur 578
+  tcb_rd_tracker:s_alloc_fence_valid 869
+  {tcb_rd_tracker:s_alloc_fence_idx[4]} 873
+  {tcb_rd_tracker:s_alloc_fence_idx[3]} 690
+  {tcb_rd_tracker:s_alloc_fence_idx[2]} 638
+  {tcb_rd_tracker:s_alloc_fence_idx[1]} 701
+  {tcb_rd_tracker:s_alloc_fence_idx[0]} 616
   tcb_rd_tracker:quarantined 428
-  tcb_rd_tracker:s_walloc_valid 1664
-  {tcb_rd_tracker:s_walloc_stream[5]} 789
-  {tcb_rd_tracker:s_walloc_stream[4]} 788
-  {tcb_rd_tracker:s_walloc_stream[3]} 804
-  {tcb_rd_tracker:s_walloc_stream[2]} 805
-  {tcb_rd_tracker:s_walloc_stream[1]} 741
-  {tcb_rd_tracker:s_walloc_stream[0]} 795
-  {tcb_rd_tracker:s_walloc_idx[4]} 1031
-  {tcb_rd_tracker:s_walloc_idx[3]} 1033
-  {tcb_rd_tracker:s_walloc_idx[2]} 998
-  {tcb_rd_tracker:s_walloc_idx[1]} 1030
-  {tcb_rd_tracker:s_walloc_idx[0]} 1030
-  tcb_rd_tracker:s_ret_done_valid 549
-  {tcb_rd_tracker:s_ret_done_idx[4]} 331
-  {tcb_rd_tracker:s_ret_done_idx[3]} 334
-  {tcb_rd_tracker:s_ret_done_idx[2]} 332
-  {tcb_rd_tracker:s_ret_done_idx[1]} 316
-  {tcb_rd_tracker:s_ret_done_idx[0]} 321
+  tcb_rd_tracker:s_ret_done_valid 542
+  {tcb_rd_tracker:s_ret_done_idx[4]} 328
+  {tcb_rd_tracker:s_ret_done_idx[3]} 329
+  {tcb_rd_tracker:s_ret_done_idx[2]} 330
+  {tcb_rd_tracker:s_ret_done_idx[1]} 317
+  {tcb_rd_tracker:s_ret_done_idx[0]} 312
   tcb_snoop:s_snp_valid 668
   tcb_snoop:s_snp_op none
   tcb_snoop:s_snp_id 668
   tcb_snoop:s_snp_addr 668
-  {tcb_snoop:head_w[31]} 441
-  {tcb_snoop:head_w[30]} 442
-  {tcb_snoop:head_w[29]} 442
-  {tcb_snoop:head_w[28]} 443
-  {tcb_snoop:head_w[27]} 441
-  {tcb_snoop:head_w[26]} 441
-  {tcb_snoop:head_w[25]} 441
-  {tcb_snoop:head_w[24]} 442
-  {tcb_snoop:head_w[23]} 443
-  {tcb_snoop:head_w[22]} 443
-  {tcb_snoop:head_w[21]} 441
-  {tcb_snoop:head_w[20]} 444
-  {tcb_snoop:head_w[19]} 443
-  {tcb_snoop:head_w[18]} 442
-  {tcb_snoop:head_w[17]} 442
-  {tcb_snoop:head_w[16]} 443
-  {tcb_snoop:head_w[15]} 447
-  {tcb_snoop:head_w[14]} 448
-  {tcb_snoop:head_w[13]} 447
-  {tcb_snoop:head_w[12]} 454
-  {tcb_snoop:head_w[11]} 447
-  {tcb_snoop:head_w[10]} 448
-  {tcb_snoop:head_w[9]} 449
-  {tcb_snoop:head_w[8]} 455
-  {tcb_snoop:head_w[7]} 448
-  {tcb_snoop:head_w[6]} 453
-  {tcb_snoop:head_w[5]} 452
-  {tcb_snoop:head_w[4]} 454
-  {tcb_snoop:head_w[3]} 445
-  {tcb_snoop:head_w[2]} 446
-  {tcb_snoop:head_w[1]} 447
-  {tcb_snoop:head_w[0]} 456
-  {tcb_snoop:head_r[31]} 480
-  {tcb_snoop:head_r[30]} 477
-  {tcb_snoop:head_r[29]} 481
-  {tcb_snoop:head_r[28]} 480
-  {tcb_snoop:head_r[27]} 476
-  {tcb_snoop:head_r[26]} 480
-  {tcb_snoop:head_r[25]} 480
-  {tcb_snoop:head_r[24]} 480
-  {tcb_snoop:head_r[23]} 472
-  {tcb_snoop:head_r[22]} 475
-  {tcb_snoop:head_r[21]} 480
-  {tcb_snoop:head_r[20]} 470
-  {tcb_snoop:head_r[19]} 487
-  {tcb_snoop:head_r[18]} 495
-  {tcb_snoop:head_r[17]} 484
-  {tcb_snoop:head_r[16]} 512
-  {tcb_snoop:head_r[15]} 469
-  {tcb_snoop:head_r[14]} 453
-  {tcb_snoop:head_r[13]} 471
-  {tcb_snoop:head_r[12]} 472
-  {tcb_snoop:head_r[11]} 472
-  {tcb_snoop:head_r[10]} 456
-  {tcb_snoop:head_r[9]} 472
-  {tcb_snoop:head_r[8]} 471
-  {tcb_snoop:head_r[7]} 480
-  {tcb_snoop:head_r[6]} 451
-  {tcb_snoop:head_r[5]} 479
-  {tcb_snoop:head_r[4]} 470
-  {tcb_snoop:head_r[3]} 485
-  {tcb_snoop:head_r[2]} 455
-  {tcb_snoop:head_r[1]} 500
-  {tcb_snoop:head_r[0]} 491
+  {tcb_snoop:head_w[31]} 418
+  {tcb_snoop:head_w[30]} 419
+  {tcb_snoop:head_w[29]} 419
+  {tcb_snoop:head_w[28]} 420
+  {tcb_snoop:head_w[27]} 419
+  {tcb_snoop:head_w[26]} 419
+  {tcb_snoop:head_w[25]} 419
+  {tcb_snoop:head_w[24]} 419
+  {tcb_snoop:head_w[23]} 420
+  {tcb_snoop:head_w[22]} 420
+  {tcb_snoop:head_w[21]} 419
+  {tcb_snoop:head_w[20]} 421
+  {tcb_snoop:head_w[19]} 420
+  {tcb_snoop:head_w[18]} 419
+  {tcb_snoop:head_w[17]} 420
+  {tcb_snoop:head_w[16]} 420
+  {tcb_snoop:head_w[15]} 424
+  {tcb_snoop:head_w[14]} 425
+  {tcb_snoop:head_w[13]} 424
+  {tcb_snoop:head_w[12]} 430
+  {tcb_snoop:head_w[11]} 424
+  {tcb_snoop:head_w[10]} 424
+  {tcb_snoop:head_w[9]} 425
+  {tcb_snoop:head_w[8]} 431
+  {tcb_snoop:head_w[7]} 424
+  {tcb_snoop:head_w[6]} 429
+  {tcb_snoop:head_w[5]} 428
+  {tcb_snoop:head_w[4]} 430
+  {tcb_snoop:head_w[3]} 422
+  {tcb_snoop:head_w[2]} 423
+  {tcb_snoop:head_w[1]} 423
+  {tcb_snoop:head_w[0]} 432
+  {tcb_snoop:head_r[31]} 452
+  {tcb_snoop:head_r[30]} 449
+  {tcb_snoop:head_r[29]} 454
+  {tcb_snoop:head_r[28]} 454
+  {tcb_snoop:head_r[27]} 453
+  {tcb_snoop:head_r[26]} 452
+  {tcb_snoop:head_r[25]} 455
+  {tcb_snoop:head_r[24]} 453
+  {tcb_snoop:head_r[23]} 445
+  {tcb_snoop:head_r[22]} 447
+  {tcb_snoop:head_r[21]} 455
+  {tcb_snoop:head_r[20]} 445
+  {tcb_snoop:head_r[19]} 462
+  {tcb_snoop:head_r[18]} 479
+  {tcb_snoop:head_r[17]} 455
+  {tcb_snoop:head_r[16]} 494
+  {tcb_snoop:head_r[15]} 446
+  {tcb_snoop:head_r[14]} 442
+  {tcb_snoop:head_r[13]} 448
+  {tcb_snoop:head_r[12]} 445
+  {tcb_snoop:head_r[11]} 448
+  {tcb_snoop:head_r[10]} 442
+  {tcb_snoop:head_r[9]} 448
+  {tcb_snoop:head_r[8]} 441
+  {tcb_snoop:head_r[7]} 453
+  {tcb_snoop:head_r[6]} 444
+  {tcb_snoop:head_r[5]} 457
+  {tcb_snoop:head_r[4]} 446
+  {tcb_snoop:head_r[3]} 469
+  {tcb_snoop:head_r[2]} 445
+  {tcb_snoop:head_r[1]} 474
+  {tcb_snoop:head_r[0]} 470
   tcb_snoop:ev_snoop 369
   tcb_snoop:m_cam_valid 819
   {tcb_snoop:m_cam_addr[41]} 544
@@ -13123,397 +12121,397 @@ array set port_boundary {
   {tcb_snoop:m_cam_addr[2]} 586
   {tcb_snoop:m_cam_addr[1]} 593
   {tcb_snoop:m_cam_addr[0]} 587
-  {tcb_snoop:cam_match_w[31]} 432
-  {tcb_snoop:cam_match_w[30]} 433
-  {tcb_snoop:cam_match_w[29]} 432
-  {tcb_snoop:cam_match_w[28]} 433
-  {tcb_snoop:cam_match_w[27]} 432
-  {tcb_snoop:cam_match_w[26]} 432
-  {tcb_snoop:cam_match_w[25]} 433
-  {tcb_snoop:cam_match_w[24]} 433
-  {tcb_snoop:cam_match_w[23]} 434
-  {tcb_snoop:cam_match_w[22]} 434
-  {tcb_snoop:cam_match_w[21]} 433
-  {tcb_snoop:cam_match_w[20]} 434
-  {tcb_snoop:cam_match_w[19]} 433
-  {tcb_snoop:cam_match_w[18]} 433
-  {tcb_snoop:cam_match_w[17]} 434
-  {tcb_snoop:cam_match_w[16]} 434
-  {tcb_snoop:cam_match_w[15]} 436
-  {tcb_snoop:cam_match_w[14]} 439
-  {tcb_snoop:cam_match_w[13]} 437
-  {tcb_snoop:cam_match_w[12]} 441
-  {tcb_snoop:cam_match_w[11]} 439
-  {tcb_snoop:cam_match_w[10]} 439
-  {tcb_snoop:cam_match_w[9]} 439
-  {tcb_snoop:cam_match_w[8]} 444
-  {tcb_snoop:cam_match_w[7]} 438
-  {tcb_snoop:cam_match_w[6]} 440
-  {tcb_snoop:cam_match_w[5]} 439
-  {tcb_snoop:cam_match_w[4]} 444
-  {tcb_snoop:cam_match_w[3]} 436
-  {tcb_snoop:cam_match_w[2]} 438
-  {tcb_snoop:cam_match_w[1]} 438
-  {tcb_snoop:cam_match_w[0]} 446
-  {tcb_snoop:cam_match_r[31]} 466
-  {tcb_snoop:cam_match_r[30]} 466
-  {tcb_snoop:cam_match_r[29]} 467
-  {tcb_snoop:cam_match_r[28]} 469
-  {tcb_snoop:cam_match_r[27]} 466
-  {tcb_snoop:cam_match_r[26]} 467
-  {tcb_snoop:cam_match_r[25]} 467
-  {tcb_snoop:cam_match_r[24]} 470
-  {tcb_snoop:cam_match_r[23]} 472
-  {tcb_snoop:cam_match_r[22]} 462
-  {tcb_snoop:cam_match_r[21]} 469
-  {tcb_snoop:cam_match_r[20]} 459
-  {tcb_snoop:cam_match_r[19]} 463
-  {tcb_snoop:cam_match_r[18]} 481
-  {tcb_snoop:cam_match_r[17]} 471
-  {tcb_snoop:cam_match_r[16]} 498
-  {tcb_snoop:cam_match_r[15]} 458
-  {tcb_snoop:cam_match_r[14]} 443
-  {tcb_snoop:cam_match_r[13]} 460
-  {tcb_snoop:cam_match_r[12]} 459
-  {tcb_snoop:cam_match_r[11]} 459
-  {tcb_snoop:cam_match_r[10]} 443
-  {tcb_snoop:cam_match_r[9]} 460
-  {tcb_snoop:cam_match_r[8]} 461
-  {tcb_snoop:cam_match_r[7]} 467
-  {tcb_snoop:cam_match_r[6]} 441
-  {tcb_snoop:cam_match_r[5]} 468
-  {tcb_snoop:cam_match_r[4]} 459
-  {tcb_snoop:cam_match_r[3]} 470
-  {tcb_snoop:cam_match_r[2]} 442
-  {tcb_snoop:cam_match_r[1]} 486
-  {tcb_snoop:cam_match_r[0]} 476
+  {tcb_snoop:cam_match_w[31]} 410
+  {tcb_snoop:cam_match_w[30]} 411
+  {tcb_snoop:cam_match_w[29]} 410
+  {tcb_snoop:cam_match_w[28]} 411
+  {tcb_snoop:cam_match_w[27]} 410
+  {tcb_snoop:cam_match_w[26]} 410
+  {tcb_snoop:cam_match_w[25]} 410
+  {tcb_snoop:cam_match_w[24]} 411
+  {tcb_snoop:cam_match_w[23]} 411
+  {tcb_snoop:cam_match_w[22]} 412
+  {tcb_snoop:cam_match_w[21]} 411
+  {tcb_snoop:cam_match_w[20]} 412
+  {tcb_snoop:cam_match_w[19]} 411
+  {tcb_snoop:cam_match_w[18]} 411
+  {tcb_snoop:cam_match_w[17]} 411
+  {tcb_snoop:cam_match_w[16]} 412
+  {tcb_snoop:cam_match_w[15]} 414
+  {tcb_snoop:cam_match_w[14]} 416
+  {tcb_snoop:cam_match_w[13]} 415
+  {tcb_snoop:cam_match_w[12]} 418
+  {tcb_snoop:cam_match_w[11]} 416
+  {tcb_snoop:cam_match_w[10]} 416
+  {tcb_snoop:cam_match_w[9]} 416
+  {tcb_snoop:cam_match_w[8]} 421
+  {tcb_snoop:cam_match_w[7]} 416
+  {tcb_snoop:cam_match_w[6]} 417
+  {tcb_snoop:cam_match_w[5]} 416
+  {tcb_snoop:cam_match_w[4]} 421
+  {tcb_snoop:cam_match_w[3]} 414
+  {tcb_snoop:cam_match_w[2]} 415
+  {tcb_snoop:cam_match_w[1]} 415
+  {tcb_snoop:cam_match_w[0]} 423
+  {tcb_snoop:cam_match_r[31]} 442
+  {tcb_snoop:cam_match_r[30]} 439
+  {tcb_snoop:cam_match_r[29]} 443
+  {tcb_snoop:cam_match_r[28]} 441
+  {tcb_snoop:cam_match_r[27]} 441
+  {tcb_snoop:cam_match_r[26]} 440
+  {tcb_snoop:cam_match_r[25]} 443
+  {tcb_snoop:cam_match_r[24]} 441
+  {tcb_snoop:cam_match_r[23]} 447
+  {tcb_snoop:cam_match_r[22]} 437
+  {tcb_snoop:cam_match_r[21]} 445
+  {tcb_snoop:cam_match_r[20]} 435
+  {tcb_snoop:cam_match_r[19]} 439
+  {tcb_snoop:cam_match_r[18]} 467
+  {tcb_snoop:cam_match_r[17]} 447
+  {tcb_snoop:cam_match_r[16]} 483
+  {tcb_snoop:cam_match_r[15]} 434
+  {tcb_snoop:cam_match_r[14]} 432
+  {tcb_snoop:cam_match_r[13]} 435
+  {tcb_snoop:cam_match_r[12]} 432
+  {tcb_snoop:cam_match_r[11]} 435
+  {tcb_snoop:cam_match_r[10]} 432
+  {tcb_snoop:cam_match_r[9]} 436
+  {tcb_snoop:cam_match_r[8]} 432
+  {tcb_snoop:cam_match_r[7]} 443
+  {tcb_snoop:cam_match_r[6]} 432
+  {tcb_snoop:cam_match_r[5]} 444
+  {tcb_snoop:cam_match_r[4]} 434
+  {tcb_snoop:cam_match_r[3]} 458
+  {tcb_snoop:cam_match_r[2]} 435
+  {tcb_snoop:cam_match_r[1]} 460
+  {tcb_snoop:cam_match_r[0]} 457
   tcb_snoop:m_wtrk_valid 995
-  {tcb_snoop:m_wtrk_idx[4]} 929
+  {tcb_snoop:m_wtrk_idx[4]} 1018
   {tcb_snoop:m_wtrk_idx[3]} 1002
   {tcb_snoop:m_wtrk_idx[2]} 937
   {tcb_snoop:m_wtrk_idx[1]} 925
   {tcb_snoop:m_wtrk_idx[0]} 937
-  tcb_snoop:m_wtrk_data 1983
-  tcb_snoop:m_wtrk_slot 2023
-  tcb_snoop:m_rtrk_valid 1087
-  {tcb_snoop:m_rtrk_idx[4]} 1128
-  {tcb_snoop:m_rtrk_idx[3]} 1022
-  {tcb_snoop:m_rtrk_idx[2]} 1083
-  {tcb_snoop:m_rtrk_idx[1]} 1018
-  {tcb_snoop:m_rtrk_idx[0]} 1069
-  tcb_snoop:m_lbrd_valid 436
+  tcb_snoop:m_wtrk_data 1991
+  tcb_snoop:m_wtrk_slot 2026
+  tcb_snoop:m_rtrk_valid 1122
+  {tcb_snoop:m_rtrk_idx[4]} 1158
+  {tcb_snoop:m_rtrk_idx[3]} 1070
+  {tcb_snoop:m_rtrk_idx[2]} 1068
+  {tcb_snoop:m_rtrk_idx[1]} 1140
+  {tcb_snoop:m_rtrk_idx[0]} 1063
+  tcb_snoop:m_lbrd_valid 408
   {tcb_snoop:m_lbrd_slot[4]} 467
   {tcb_snoop:m_lbrd_slot[3]} 479
   {tcb_snoop:m_lbrd_slot[2]} 465
   {tcb_snoop:m_lbrd_slot[1]} 479
   {tcb_snoop:m_lbrd_slot[0]} 465
   tcb_snoop:m_lbrd_id 1824
-  tcb_snoop:m_snprsp_valid 591
-  tcb_snoop:m_snprsp_op 568
+  tcb_snoop:m_snprsp_valid 608
+  tcb_snoop:m_snprsp_op 583
   tcb_snoop:m_snprsp_id 1820
   tcb_wr_tracker:s_snp_valid 996
-  tcb_wr_tracker:s_rsp0_valid 1051
+  tcb_wr_tracker:s_rsp0_valid 1075
   {tcb_wr_tracker:s_rsp0_op[2]} 819
   {tcb_wr_tracker:s_rsp0_op[1]} 742
-  {tcb_wr_tracker:s_rsp0_op[0]} 879
-  tcb_wr_tracker:s_rsp1_valid 1033
-  {tcb_wr_tracker:s_rsp1_op[2]} 836
-  {tcb_wr_tracker:s_rsp1_op[1]} 733
-  {tcb_wr_tracker:s_rsp1_op[0]} 852
-  tcb_wr_tracker:s_dat_valid 1164
-  {tcb_wr_tracker:oldest_vec[31]} 830
-  {tcb_wr_tracker:oldest_vec[30]} 846
-  {tcb_wr_tracker:oldest_vec[29]} 845
-  {tcb_wr_tracker:oldest_vec[28]} 789
-  {tcb_wr_tracker:oldest_vec[27]} 817
-  {tcb_wr_tracker:oldest_vec[26]} 848
-  {tcb_wr_tracker:oldest_vec[25]} 877
-  {tcb_wr_tracker:oldest_vec[24]} 829
-  {tcb_wr_tracker:oldest_vec[23]} 835
-  {tcb_wr_tracker:oldest_vec[22]} 854
-  {tcb_wr_tracker:oldest_vec[21]} 812
-  {tcb_wr_tracker:oldest_vec[20]} 839
-  {tcb_wr_tracker:oldest_vec[19]} 738
-  {tcb_wr_tracker:oldest_vec[18]} 802
-  {tcb_wr_tracker:oldest_vec[17]} 757
-  {tcb_wr_tracker:oldest_vec[16]} 728
-  {tcb_wr_tracker:oldest_vec[15]} 820
-  {tcb_wr_tracker:oldest_vec[14]} 775
-  {tcb_wr_tracker:oldest_vec[13]} 829
-  {tcb_wr_tracker:oldest_vec[12]} 836
-  {tcb_wr_tracker:oldest_vec[11]} 826
-  {tcb_wr_tracker:oldest_vec[10]} 774
-  {tcb_wr_tracker:oldest_vec[9]} 799
-  {tcb_wr_tracker:oldest_vec[8]} 832
-  {tcb_wr_tracker:oldest_vec[7]} 762
-  {tcb_wr_tracker:oldest_vec[6]} 791
-  {tcb_wr_tracker:oldest_vec[5]} 798
-  {tcb_wr_tracker:oldest_vec[4]} 760
-  {tcb_wr_tracker:oldest_vec[3]} 727
-  {tcb_wr_tracker:oldest_vec[2]} 799
-  {tcb_wr_tracker:oldest_vec[1]} 793
-  {tcb_wr_tracker:oldest_vec[0]} 725
-  {tcb_wr_tracker:pass_vec[31]} 1096
-  {tcb_wr_tracker:pass_vec[30]} 1092
-  {tcb_wr_tracker:pass_vec[29]} 1111
-  {tcb_wr_tracker:pass_vec[28]} 1068
-  {tcb_wr_tracker:pass_vec[27]} 1083
-  {tcb_wr_tracker:pass_vec[26]} 1115
-  {tcb_wr_tracker:pass_vec[25]} 1117
-  {tcb_wr_tracker:pass_vec[24]} 1099
-  {tcb_wr_tracker:pass_vec[23]} 1084
-  {tcb_wr_tracker:pass_vec[22]} 1109
-  {tcb_wr_tracker:pass_vec[21]} 1068
-  {tcb_wr_tracker:pass_vec[20]} 1128
-  {tcb_wr_tracker:pass_vec[19]} 971
-  {tcb_wr_tracker:pass_vec[18]} 1077
-  {tcb_wr_tracker:pass_vec[17]} 1054
-  {tcb_wr_tracker:pass_vec[16]} 1031
-  {tcb_wr_tracker:pass_vec[15]} 1103
-  {tcb_wr_tracker:pass_vec[14]} 1067
-  {tcb_wr_tracker:pass_vec[13]} 1114
-  {tcb_wr_tracker:pass_vec[12]} 1124
-  {tcb_wr_tracker:pass_vec[11]} 1105
-  {tcb_wr_tracker:pass_vec[10]} 1054
-  {tcb_wr_tracker:pass_vec[9]} 1070
-  {tcb_wr_tracker:pass_vec[8]} 1101
-  {tcb_wr_tracker:pass_vec[7]} 1085
-  {tcb_wr_tracker:pass_vec[6]} 1110
-  {tcb_wr_tracker:pass_vec[5]} 1106
-  {tcb_wr_tracker:pass_vec[4]} 1073
-  {tcb_wr_tracker:pass_vec[3]} 1042
-  {tcb_wr_tracker:pass_vec[2]} 1094
-  {tcb_wr_tracker:pass_vec[1]} 1081
-  {tcb_wr_tracker:pass_vec[0]} 1049
-  {tcb_wr_tracker:fence_vec[31]} 1913
-  {tcb_wr_tracker:fence_vec[30]} 1910
-  {tcb_wr_tracker:fence_vec[29]} 1921
-  {tcb_wr_tracker:fence_vec[28]} 1898
-  {tcb_wr_tracker:fence_vec[27]} 1914
-  {tcb_wr_tracker:fence_vec[26]} 1920
-  {tcb_wr_tracker:fence_vec[25]} 1914
-  {tcb_wr_tracker:fence_vec[24]} 1906
-  {tcb_wr_tracker:fence_vec[23]} 1918
-  {tcb_wr_tracker:fence_vec[22]} 1922
-  {tcb_wr_tracker:fence_vec[21]} 1904
-  {tcb_wr_tracker:fence_vec[20]} 1922
-  {tcb_wr_tracker:fence_vec[19]} 1894
-  {tcb_wr_tracker:fence_vec[18]} 1913
-  {tcb_wr_tracker:fence_vec[17]} 1897
-  {tcb_wr_tracker:fence_vec[16]} 1895
-  {tcb_wr_tracker:fence_vec[15]} 1912
-  {tcb_wr_tracker:fence_vec[14]} 1909
-  {tcb_wr_tracker:fence_vec[13]} 1913
-  {tcb_wr_tracker:fence_vec[12]} 1923
-  {tcb_wr_tracker:fence_vec[11]} 1909
-  {tcb_wr_tracker:fence_vec[10]} 1905
-  {tcb_wr_tracker:fence_vec[9]} 1903
-  {tcb_wr_tracker:fence_vec[8]} 1907
-  {tcb_wr_tracker:fence_vec[7]} 1908
-  {tcb_wr_tracker:fence_vec[6]} 1914
-  {tcb_wr_tracker:fence_vec[5]} 1917
-  {tcb_wr_tracker:fence_vec[4]} 1909
-  {tcb_wr_tracker:fence_vec[3]} 1904
-  {tcb_wr_tracker:fence_vec[2]} 1916
-  {tcb_wr_tracker:fence_vec[1]} 1904
-  {tcb_wr_tracker:fence_vec[0]} 1894
-  {tcb_wr_tracker:issue_vec[31]} 1068
-  {tcb_wr_tracker:issue_vec[30]} 1045
-  {tcb_wr_tracker:issue_vec[29]} 1085
-  {tcb_wr_tracker:issue_vec[28]} 1118
-  {tcb_wr_tracker:issue_vec[27]} 1058
-  {tcb_wr_tracker:issue_vec[26]} 1052
-  {tcb_wr_tracker:issue_vec[25]} 1052
-  {tcb_wr_tracker:issue_vec[24]} 1086
-  {tcb_wr_tracker:issue_vec[23]} 1042
-  {tcb_wr_tracker:issue_vec[22]} 1045
-  {tcb_wr_tracker:issue_vec[21]} 1066
-  {tcb_wr_tracker:issue_vec[20]} 1071
-  {tcb_wr_tracker:issue_vec[19]} 1067
-  {tcb_wr_tracker:issue_vec[18]} 1068
-  {tcb_wr_tracker:issue_vec[17]} 1038
-  {tcb_wr_tracker:issue_vec[16]} 1064
-  {tcb_wr_tracker:issue_vec[15]} 1104
-  {tcb_wr_tracker:issue_vec[14]} 1102
-  {tcb_wr_tracker:issue_vec[13]} 1063
-  {tcb_wr_tracker:issue_vec[12]} 1070
-  {tcb_wr_tracker:issue_vec[11]} 1045
-  {tcb_wr_tracker:issue_vec[10]} 1074
-  {tcb_wr_tracker:issue_vec[9]} 1051
-  {tcb_wr_tracker:issue_vec[8]} 1062
-  {tcb_wr_tracker:issue_vec[7]} 1024
-  {tcb_wr_tracker:issue_vec[6]} 1037
-  {tcb_wr_tracker:issue_vec[5]} 1049
-  {tcb_wr_tracker:issue_vec[4]} 1028
-  {tcb_wr_tracker:issue_vec[3]} 1051
-  {tcb_wr_tracker:issue_vec[2]} 1042
-  {tcb_wr_tracker:issue_vec[1]} 1054
-  {tcb_wr_tracker:issue_vec[0]} 1055
-  {tcb_wr_tracker:issue_adv_vec[31]} 1162
-  {tcb_wr_tracker:issue_adv_vec[30]} 1139
-  {tcb_wr_tracker:issue_adv_vec[29]} 1151
-  {tcb_wr_tracker:issue_adv_vec[28]} 1214
-  {tcb_wr_tracker:issue_adv_vec[27]} 1154
-  {tcb_wr_tracker:issue_adv_vec[26]} 1168
-  {tcb_wr_tracker:issue_adv_vec[25]} 1146
-  {tcb_wr_tracker:issue_adv_vec[24]} 1179
-  {tcb_wr_tracker:issue_adv_vec[23]} 1135
-  {tcb_wr_tracker:issue_adv_vec[22]} 1139
-  {tcb_wr_tracker:issue_adv_vec[21]} 1160
-  {tcb_wr_tracker:issue_adv_vec[20]} 1164
-  {tcb_wr_tracker:issue_adv_vec[19]} 1165
-  {tcb_wr_tracker:issue_adv_vec[18]} 1162
-  {tcb_wr_tracker:issue_adv_vec[17]} 1138
-  {tcb_wr_tracker:issue_adv_vec[16]} 1158
+  {tcb_wr_tracker:s_rsp0_op[0]} 880
+  tcb_wr_tracker:s_rsp1_valid 1054
+  {tcb_wr_tracker:s_rsp1_op[2]} 878
+  {tcb_wr_tracker:s_rsp1_op[1]} 894
+  {tcb_wr_tracker:s_rsp1_op[0]} 892
+  tcb_wr_tracker:s_dat_valid 1027
+  {tcb_wr_tracker:oldest_vec[31]} 681
+  {tcb_wr_tracker:oldest_vec[30]} 705
+  {tcb_wr_tracker:oldest_vec[29]} 711
+  {tcb_wr_tracker:oldest_vec[28]} 692
+  {tcb_wr_tracker:oldest_vec[27]} 715
+  {tcb_wr_tracker:oldest_vec[26]} 764
+  {tcb_wr_tracker:oldest_vec[25]} 712
+  {tcb_wr_tracker:oldest_vec[24]} 736
+  {tcb_wr_tracker:oldest_vec[23]} 697
+  {tcb_wr_tracker:oldest_vec[22]} 720
+  {tcb_wr_tracker:oldest_vec[21]} 675
+  {tcb_wr_tracker:oldest_vec[20]} 734
+  {tcb_wr_tracker:oldest_vec[19]} 663
+  {tcb_wr_tracker:oldest_vec[18]} 675
+  {tcb_wr_tracker:oldest_vec[17]} 662
+  {tcb_wr_tracker:oldest_vec[16]} 617
+  {tcb_wr_tracker:oldest_vec[15]} 723
+  {tcb_wr_tracker:oldest_vec[14]} 673
+  {tcb_wr_tracker:oldest_vec[13]} 702
+  {tcb_wr_tracker:oldest_vec[12]} 703
+  {tcb_wr_tracker:oldest_vec[11]} 672
+  {tcb_wr_tracker:oldest_vec[10]} 622
+  {tcb_wr_tracker:oldest_vec[9]} 674
+  {tcb_wr_tracker:oldest_vec[8]} 644
+  {tcb_wr_tracker:oldest_vec[7]} 679
+  {tcb_wr_tracker:oldest_vec[6]} 685
+  {tcb_wr_tracker:oldest_vec[5]} 700
+  {tcb_wr_tracker:oldest_vec[4]} 640
+  {tcb_wr_tracker:oldest_vec[3]} 600
+  {tcb_wr_tracker:oldest_vec[2]} 687
+  {tcb_wr_tracker:oldest_vec[1]} 632
+  {tcb_wr_tracker:oldest_vec[0]} 613
+  {tcb_wr_tracker:pass_vec[31]} 1147
+  {tcb_wr_tracker:pass_vec[30]} 1147
+  {tcb_wr_tracker:pass_vec[29]} 1168
+  {tcb_wr_tracker:pass_vec[28]} 1157
+  {tcb_wr_tracker:pass_vec[27]} 1167
+  {tcb_wr_tracker:pass_vec[26]} 1202
+  {tcb_wr_tracker:pass_vec[25]} 1156
+  {tcb_wr_tracker:pass_vec[24]} 1184
+  {tcb_wr_tracker:pass_vec[23]} 1156
+  {tcb_wr_tracker:pass_vec[22]} 1174
+  {tcb_wr_tracker:pass_vec[21]} 1142
+  {tcb_wr_tracker:pass_vec[20]} 1204
+  {tcb_wr_tracker:pass_vec[19]} 1112
+  {tcb_wr_tracker:pass_vec[18]} 1144
+  {tcb_wr_tracker:pass_vec[17]} 1139
+  {tcb_wr_tracker:pass_vec[16]} 1104
+  {tcb_wr_tracker:pass_vec[15]} 1183
+  {tcb_wr_tracker:pass_vec[14]} 1145
+  {tcb_wr_tracker:pass_vec[13]} 1172
+  {tcb_wr_tracker:pass_vec[12]} 1173
+  {tcb_wr_tracker:pass_vec[11]} 1138
+  {tcb_wr_tracker:pass_vec[10]} 1096
+  {tcb_wr_tracker:pass_vec[9]} 1135
+  {tcb_wr_tracker:pass_vec[8]} 1111
+  {tcb_wr_tracker:pass_vec[7]} 1163
+  {tcb_wr_tracker:pass_vec[6]} 1166
+  {tcb_wr_tracker:pass_vec[5]} 1173
+  {tcb_wr_tracker:pass_vec[4]} 1127
+  {tcb_wr_tracker:pass_vec[3]} 1095
+  {tcb_wr_tracker:pass_vec[2]} 1155
+  {tcb_wr_tracker:pass_vec[1]} 1111
+  {tcb_wr_tracker:pass_vec[0]} 1115
+  {tcb_wr_tracker:fence_vec[31]} 1937
+  {tcb_wr_tracker:fence_vec[30]} 1936
+  {tcb_wr_tracker:fence_vec[29]} 1941
+  {tcb_wr_tracker:fence_vec[28]} 1938
+  {tcb_wr_tracker:fence_vec[27]} 1936
+  {tcb_wr_tracker:fence_vec[26]} 1939
+  {tcb_wr_tracker:fence_vec[25]} 1934
+  {tcb_wr_tracker:fence_vec[24]} 1941
+  {tcb_wr_tracker:fence_vec[23]} 1934
+  {tcb_wr_tracker:fence_vec[22]} 1937
+  {tcb_wr_tracker:fence_vec[21]} 1934
+  {tcb_wr_tracker:fence_vec[20]} 1946
+  {tcb_wr_tracker:fence_vec[19]} 1931
+  {tcb_wr_tracker:fence_vec[18]} 1933
+  {tcb_wr_tracker:fence_vec[17]} 1939
+  {tcb_wr_tracker:fence_vec[16]} 1923
+  {tcb_wr_tracker:fence_vec[15]} 1940
+  {tcb_wr_tracker:fence_vec[14]} 1930
+  {tcb_wr_tracker:fence_vec[13]} 1934
+  {tcb_wr_tracker:fence_vec[12]} 1938
+  {tcb_wr_tracker:fence_vec[11]} 1931
+  {tcb_wr_tracker:fence_vec[10]} 1917
+  {tcb_wr_tracker:fence_vec[9]} 1927
+  {tcb_wr_tracker:fence_vec[8]} 1920
+  {tcb_wr_tracker:fence_vec[7]} 1944
+  {tcb_wr_tracker:fence_vec[6]} 1943
+  {tcb_wr_tracker:fence_vec[5]} 1944
+  {tcb_wr_tracker:fence_vec[4]} 1933
+  {tcb_wr_tracker:fence_vec[3]} 1930
+  {tcb_wr_tracker:fence_vec[2]} 1936
+  {tcb_wr_tracker:fence_vec[1]} 1927
+  {tcb_wr_tracker:fence_vec[0]} 1927
+  {tcb_wr_tracker:issue_vec[31]} 984
+  {tcb_wr_tracker:issue_vec[30]} 1008
+  {tcb_wr_tracker:issue_vec[29]} 1019
+  {tcb_wr_tracker:issue_vec[28]} 995
+  {tcb_wr_tracker:issue_vec[27]} 999
+  {tcb_wr_tracker:issue_vec[26]} 978
+  {tcb_wr_tracker:issue_vec[25]} 979
+  {tcb_wr_tracker:issue_vec[24]} 967
+  {tcb_wr_tracker:issue_vec[23]} 1003
+  {tcb_wr_tracker:issue_vec[22]} 1002
+  {tcb_wr_tracker:issue_vec[21]} 1003
+  {tcb_wr_tracker:issue_vec[20]} 1026
+  {tcb_wr_tracker:issue_vec[19]} 952
+  {tcb_wr_tracker:issue_vec[18]} 976
+  {tcb_wr_tracker:issue_vec[17]} 970
+  {tcb_wr_tracker:issue_vec[16]} 1021
+  {tcb_wr_tracker:issue_vec[15]} 963
+  {tcb_wr_tracker:issue_vec[14]} 972
+  {tcb_wr_tracker:issue_vec[13]} 972
+  {tcb_wr_tracker:issue_vec[12]} 986
+  {tcb_wr_tracker:issue_vec[11]} 974
+  {tcb_wr_tracker:issue_vec[10]} 998
+  {tcb_wr_tracker:issue_vec[9]} 962
+  {tcb_wr_tracker:issue_vec[8]} 985
+  {tcb_wr_tracker:issue_vec[7]} 974
+  {tcb_wr_tracker:issue_vec[6]} 1020
+  {tcb_wr_tracker:issue_vec[5]} 1002
+  {tcb_wr_tracker:issue_vec[4]} 989
+  {tcb_wr_tracker:issue_vec[3]} 958
+  {tcb_wr_tracker:issue_vec[2]} 1004
+  {tcb_wr_tracker:issue_vec[1]} 1018
+  {tcb_wr_tracker:issue_vec[0]} 963
+  {tcb_wr_tracker:issue_adv_vec[31]} 1214
+  {tcb_wr_tracker:issue_adv_vec[30]} 1235
+  {tcb_wr_tracker:issue_adv_vec[29]} 1230
+  {tcb_wr_tracker:issue_adv_vec[28]} 1224
+  {tcb_wr_tracker:issue_adv_vec[27]} 1223
+  {tcb_wr_tracker:issue_adv_vec[26]} 1236
+  {tcb_wr_tracker:issue_adv_vec[25]} 1230
+  {tcb_wr_tracker:issue_adv_vec[24]} 1215
+  {tcb_wr_tracker:issue_adv_vec[23]} 1232
+  {tcb_wr_tracker:issue_adv_vec[22]} 1229
+  {tcb_wr_tracker:issue_adv_vec[21]} 1232
+  {tcb_wr_tracker:issue_adv_vec[20]} 1251
+  {tcb_wr_tracker:issue_adv_vec[19]} 1187
+  {tcb_wr_tracker:issue_adv_vec[18]} 1208
+  {tcb_wr_tracker:issue_adv_vec[17]} 1203
+  {tcb_wr_tracker:issue_adv_vec[16]} 1249
   {tcb_wr_tracker:issue_adv_vec[15]} 1197
-  {tcb_wr_tracker:issue_adv_vec[14]} 1196
-  {tcb_wr_tracker:issue_adv_vec[13]} 1179
-  {tcb_wr_tracker:issue_adv_vec[12]} 1187
-  {tcb_wr_tracker:issue_adv_vec[11]} 1168
-  {tcb_wr_tracker:issue_adv_vec[10]} 1168
-  {tcb_wr_tracker:issue_adv_vec[9]} 1175
-  {tcb_wr_tracker:issue_adv_vec[8]} 1155
-  {tcb_wr_tracker:issue_adv_vec[7]} 1132
-  {tcb_wr_tracker:issue_adv_vec[6]} 1155
-  {tcb_wr_tracker:issue_adv_vec[5]} 1145
-  {tcb_wr_tracker:issue_adv_vec[4]} 1131
-  {tcb_wr_tracker:issue_adv_vec[3]} 1162
-  {tcb_wr_tracker:issue_adv_vec[2]} 1153
-  {tcb_wr_tracker:issue_adv_vec[1]} 1165
-  {tcb_wr_tracker:issue_adv_vec[0]} 1164
-  {tcb_wr_tracker:ordered_mode[63]} 737
+  {tcb_wr_tracker:issue_adv_vec[14]} 1206
+  {tcb_wr_tracker:issue_adv_vec[13]} 1231
+  {tcb_wr_tracker:issue_adv_vec[12]} 1246
+  {tcb_wr_tracker:issue_adv_vec[11]} 1238
+  {tcb_wr_tracker:issue_adv_vec[10]} 1237
+  {tcb_wr_tracker:issue_adv_vec[9]} 1227
+  {tcb_wr_tracker:issue_adv_vec[8]} 1237
+  {tcb_wr_tracker:issue_adv_vec[7]} 1183
+  {tcb_wr_tracker:issue_adv_vec[6]} 1274
+  {tcb_wr_tracker:issue_adv_vec[5]} 1239
+  {tcb_wr_tracker:issue_adv_vec[4]} 1236
+  {tcb_wr_tracker:issue_adv_vec[3]} 1204
+  {tcb_wr_tracker:issue_adv_vec[2]} 1242
+  {tcb_wr_tracker:issue_adv_vec[1]} 1254
+  {tcb_wr_tracker:issue_adv_vec[0]} 1208
+  {tcb_wr_tracker:ordered_mode[63]} 741
   {tcb_wr_tracker:ordered_mode[62]} 733
-  {tcb_wr_tracker:ordered_mode[61]} 760
-  {tcb_wr_tracker:ordered_mode[60]} 734
-  {tcb_wr_tracker:ordered_mode[59]} 731
+  {tcb_wr_tracker:ordered_mode[61]} 759
+  {tcb_wr_tracker:ordered_mode[60]} 726
+  {tcb_wr_tracker:ordered_mode[59]} 728
   {tcb_wr_tracker:ordered_mode[58]} 722
-  {tcb_wr_tracker:ordered_mode[57]} 730
-  {tcb_wr_tracker:ordered_mode[56]} 745
-  {tcb_wr_tracker:ordered_mode[55]} 733
-  {tcb_wr_tracker:ordered_mode[54]} 728
-  {tcb_wr_tracker:ordered_mode[53]} 764
-  {tcb_wr_tracker:ordered_mode[52]} 727
-  {tcb_wr_tracker:ordered_mode[51]} 720
+  {tcb_wr_tracker:ordered_mode[57]} 733
+  {tcb_wr_tracker:ordered_mode[56]} 738
+  {tcb_wr_tracker:ordered_mode[55]} 736
+  {tcb_wr_tracker:ordered_mode[54]} 731
+  {tcb_wr_tracker:ordered_mode[53]} 766
+  {tcb_wr_tracker:ordered_mode[52]} 720
+  {tcb_wr_tracker:ordered_mode[51]} 721
   {tcb_wr_tracker:ordered_mode[50]} 714
-  {tcb_wr_tracker:ordered_mode[49]} 763
+  {tcb_wr_tracker:ordered_mode[49]} 762
   {tcb_wr_tracker:ordered_mode[48]} 724
-  {tcb_wr_tracker:ordered_mode[47]} 749
+  {tcb_wr_tracker:ordered_mode[47]} 752
   {tcb_wr_tracker:ordered_mode[46]} 721
-  {tcb_wr_tracker:ordered_mode[45]} 690
+  {tcb_wr_tracker:ordered_mode[45]} 693
   {tcb_wr_tracker:ordered_mode[44]} 717
   {tcb_wr_tracker:ordered_mode[43]} 731
-  {tcb_wr_tracker:ordered_mode[42]} 743
-  {tcb_wr_tracker:ordered_mode[41]} 709
-  {tcb_wr_tracker:ordered_mode[40]} 735
-  {tcb_wr_tracker:ordered_mode[39]} 760
-  {tcb_wr_tracker:ordered_mode[38]} 734
-  {tcb_wr_tracker:ordered_mode[37]} 733
-  {tcb_wr_tracker:ordered_mode[36]} 738
-  {tcb_wr_tracker:ordered_mode[35]} 748
-  {tcb_wr_tracker:ordered_mode[34]} 736
+  {tcb_wr_tracker:ordered_mode[42]} 747
+  {tcb_wr_tracker:ordered_mode[41]} 706
+  {tcb_wr_tracker:ordered_mode[40]} 727
+  {tcb_wr_tracker:ordered_mode[39]} 763
+  {tcb_wr_tracker:ordered_mode[38]} 742
+  {tcb_wr_tracker:ordered_mode[37]} 731
+  {tcb_wr_tracker:ordered_mode[36]} 734
+  {tcb_wr_tracker:ordered_mode[35]} 744
+  {tcb_wr_tracker:ordered_mode[34]} 744
   {tcb_wr_tracker:ordered_mode[33]} 725
   {tcb_wr_tracker:ordered_mode[32]} 757
   {tcb_wr_tracker:ordered_mode[31]} 748
-  {tcb_wr_tracker:ordered_mode[30]} 743
-  {tcb_wr_tracker:ordered_mode[29]} 719
+  {tcb_wr_tracker:ordered_mode[30]} 735
+  {tcb_wr_tracker:ordered_mode[29]} 721
   {tcb_wr_tracker:ordered_mode[28]} 710
-  {tcb_wr_tracker:ordered_mode[27]} 715
-  {tcb_wr_tracker:ordered_mode[26]} 712
-  {tcb_wr_tracker:ordered_mode[25]} 720
+  {tcb_wr_tracker:ordered_mode[27]} 716
+  {tcb_wr_tracker:ordered_mode[26]} 709
+  {tcb_wr_tracker:ordered_mode[25]} 724
   {tcb_wr_tracker:ordered_mode[24]} 710
   {tcb_wr_tracker:ordered_mode[23]} 738
   {tcb_wr_tracker:ordered_mode[22]} 743
-  {tcb_wr_tracker:ordered_mode[21]} 746
-  {tcb_wr_tracker:ordered_mode[20]} 735
+  {tcb_wr_tracker:ordered_mode[21]} 742
+  {tcb_wr_tracker:ordered_mode[20]} 726
   {tcb_wr_tracker:ordered_mode[19]} 713
   {tcb_wr_tracker:ordered_mode[18]} 740
-  {tcb_wr_tracker:ordered_mode[17]} 750
+  {tcb_wr_tracker:ordered_mode[17]} 752
   {tcb_wr_tracker:ordered_mode[16]} 745
-  {tcb_wr_tracker:ordered_mode[15]} 744
-  {tcb_wr_tracker:ordered_mode[14]} 747
-  {tcb_wr_tracker:ordered_mode[13]} 739
+  {tcb_wr_tracker:ordered_mode[15]} 741
+  {tcb_wr_tracker:ordered_mode[14]} 743
+  {tcb_wr_tracker:ordered_mode[13]} 741
   {tcb_wr_tracker:ordered_mode[12]} 730
-  {tcb_wr_tracker:ordered_mode[11]} 743
+  {tcb_wr_tracker:ordered_mode[11]} 740
   {tcb_wr_tracker:ordered_mode[10]} 732
-  {tcb_wr_tracker:ordered_mode[9]} 744
-  {tcb_wr_tracker:ordered_mode[8]} 755
-  {tcb_wr_tracker:ordered_mode[7]} 747
-  {tcb_wr_tracker:ordered_mode[6]} 739
-  {tcb_wr_tracker:ordered_mode[5]} 697
-  {tcb_wr_tracker:ordered_mode[4]} 725
-  {tcb_wr_tracker:ordered_mode[3]} 741
-  {tcb_wr_tracker:ordered_mode[2]} 753
-  {tcb_wr_tracker:ordered_mode[1]} 696
-  {tcb_wr_tracker:ordered_mode[0]} 760
+  {tcb_wr_tracker:ordered_mode[9]} 740
+  {tcb_wr_tracker:ordered_mode[8]} 754
+  {tcb_wr_tracker:ordered_mode[7]} 748
+  {tcb_wr_tracker:ordered_mode[6]} 735
+  {tcb_wr_tracker:ordered_mode[5]} 698
+  {tcb_wr_tracker:ordered_mode[4]} 726
+  {tcb_wr_tracker:ordered_mode[3]} 739
+  {tcb_wr_tracker:ordered_mode[2]} 750
+  {tcb_wr_tracker:ordered_mode[1]} 694
+  {tcb_wr_tracker:ordered_mode[0]} 755
   {tcb_wr_tracker:fill_mask_idx[4]} 890
   {tcb_wr_tracker:fill_mask_idx[3]} 900
-  {tcb_wr_tracker:fill_mask_idx[2]} 828
+  {tcb_wr_tracker:fill_mask_idx[2]} 775
   {tcb_wr_tracker:fill_mask_idx[1]} 866
   {tcb_wr_tracker:fill_mask_idx[0]} 865
-  {tcb_wr_tracker:fill_mask[63]} 1457
-  {tcb_wr_tracker:fill_mask[62]} 1459
-  {tcb_wr_tracker:fill_mask[61]} 1466
-  {tcb_wr_tracker:fill_mask[60]} 1468
-  {tcb_wr_tracker:fill_mask[59]} 1453
-  {tcb_wr_tracker:fill_mask[58]} 1459
-  {tcb_wr_tracker:fill_mask[57]} 1459
-  {tcb_wr_tracker:fill_mask[56]} 1459
-  {tcb_wr_tracker:fill_mask[55]} 1465
-  {tcb_wr_tracker:fill_mask[54]} 1459
-  {tcb_wr_tracker:fill_mask[53]} 1470
-  {tcb_wr_tracker:fill_mask[52]} 1465
-  {tcb_wr_tracker:fill_mask[51]} 1465
-  {tcb_wr_tracker:fill_mask[50]} 1467
-  {tcb_wr_tracker:fill_mask[49]} 1459
-  {tcb_wr_tracker:fill_mask[48]} 1468
-  {tcb_wr_tracker:fill_mask[47]} 1506
-  {tcb_wr_tracker:fill_mask[46]} 1459
-  {tcb_wr_tracker:fill_mask[45]} 1456
-  {tcb_wr_tracker:fill_mask[44]} 1459
-  {tcb_wr_tracker:fill_mask[43]} 1456
-  {tcb_wr_tracker:fill_mask[42]} 1465
-  {tcb_wr_tracker:fill_mask[41]} 1462
-  {tcb_wr_tracker:fill_mask[40]} 1470
-  {tcb_wr_tracker:fill_mask[39]} 1462
-  {tcb_wr_tracker:fill_mask[38]} 1470
-  {tcb_wr_tracker:fill_mask[37]} 1462
-  {tcb_wr_tracker:fill_mask[36]} 1467
-  {tcb_wr_tracker:fill_mask[35]} 1507
-  {tcb_wr_tracker:fill_mask[34]} 1459
-  {tcb_wr_tracker:fill_mask[33]} 1459
-  {tcb_wr_tracker:fill_mask[32]} 1477
-  {tcb_wr_tracker:fill_mask[31]} 1469
-  {tcb_wr_tracker:fill_mask[30]} 1462
-  {tcb_wr_tracker:fill_mask[29]} 1459
-  {tcb_wr_tracker:fill_mask[28]} 1459
-  {tcb_wr_tracker:fill_mask[27]} 1467
-  {tcb_wr_tracker:fill_mask[26]} 1459
-  {tcb_wr_tracker:fill_mask[25]} 1459
-  {tcb_wr_tracker:fill_mask[24]} 1496
-  {tcb_wr_tracker:fill_mask[23]} 1459
-  {tcb_wr_tracker:fill_mask[22]} 1459
-  {tcb_wr_tracker:fill_mask[21]} 1456
-  {tcb_wr_tracker:fill_mask[20]} 1470
-  {tcb_wr_tracker:fill_mask[19]} 1456
-  {tcb_wr_tracker:fill_mask[18]} 1459
-  {tcb_wr_tracker:fill_mask[17]} 1467
-  {tcb_wr_tracker:fill_mask[16]} 1459
-  {tcb_wr_tracker:fill_mask[15]} 1459
-  {tcb_wr_tracker:fill_mask[14]} 1459
-  {tcb_wr_tracker:fill_mask[13]} 1462
-  {tcb_wr_tracker:fill_mask[12]} 1468
-  {tcb_wr_tracker:fill_mask[11]} 1470
-  {tcb_wr_tracker:fill_mask[10]} 1452
-  {tcb_wr_tracker:fill_mask[9]} 1459
-  {tcb_wr_tracker:fill_mask[8]} 1490
-  {tcb_wr_tracker:fill_mask[7]} 1496
-  {tcb_wr_tracker:fill_mask[6]} 1459
-  {tcb_wr_tracker:fill_mask[5]} 1462
-  {tcb_wr_tracker:fill_mask[4]} 1456
-  {tcb_wr_tracker:fill_mask[3]} 1469
-  {tcb_wr_tracker:fill_mask[2]} 1459
-  {tcb_wr_tracker:fill_mask[1]} 1459
-  {tcb_wr_tracker:fill_mask[0]} 1462
+  {tcb_wr_tracker:fill_mask[63]} 1505
+  {tcb_wr_tracker:fill_mask[62]} 1507
+  {tcb_wr_tracker:fill_mask[61]} 1513
+  {tcb_wr_tracker:fill_mask[60]} 1515
+  {tcb_wr_tracker:fill_mask[59]} 1501
+  {tcb_wr_tracker:fill_mask[58]} 1507
+  {tcb_wr_tracker:fill_mask[57]} 1506
+  {tcb_wr_tracker:fill_mask[56]} 1506
+  {tcb_wr_tracker:fill_mask[55]} 1512
+  {tcb_wr_tracker:fill_mask[54]} 1506
+  {tcb_wr_tracker:fill_mask[53]} 1517
+  {tcb_wr_tracker:fill_mask[52]} 1512
+  {tcb_wr_tracker:fill_mask[51]} 1512
+  {tcb_wr_tracker:fill_mask[50]} 1514
+  {tcb_wr_tracker:fill_mask[49]} 1506
+  {tcb_wr_tracker:fill_mask[48]} 1515
+  {tcb_wr_tracker:fill_mask[47]} 1550
+  {tcb_wr_tracker:fill_mask[46]} 1506
+  {tcb_wr_tracker:fill_mask[45]} 1504
+  {tcb_wr_tracker:fill_mask[44]} 1506
+  {tcb_wr_tracker:fill_mask[43]} 1504
+  {tcb_wr_tracker:fill_mask[42]} 1512
+  {tcb_wr_tracker:fill_mask[41]} 1509
+  {tcb_wr_tracker:fill_mask[40]} 1517
+  {tcb_wr_tracker:fill_mask[39]} 1509
+  {tcb_wr_tracker:fill_mask[38]} 1517
+  {tcb_wr_tracker:fill_mask[37]} 1509
+  {tcb_wr_tracker:fill_mask[36]} 1514
+  {tcb_wr_tracker:fill_mask[35]} 1551
+  {tcb_wr_tracker:fill_mask[34]} 1506
+  {tcb_wr_tracker:fill_mask[33]} 1506
+  {tcb_wr_tracker:fill_mask[32]} 1524
+  {tcb_wr_tracker:fill_mask[31]} 1516
+  {tcb_wr_tracker:fill_mask[30]} 1509
+  {tcb_wr_tracker:fill_mask[29]} 1506
+  {tcb_wr_tracker:fill_mask[28]} 1506
+  {tcb_wr_tracker:fill_mask[27]} 1514
+  {tcb_wr_tracker:fill_mask[26]} 1506
+  {tcb_wr_tracker:fill_mask[25]} 1506
+  {tcb_wr_tracker:fill_mask[24]} 1541
+  {tcb_wr_tracker:fill_mask[23]} 1506
+  {tcb_wr_tracker:fill_mask[22]} 1506
+  {tcb_wr_tracker:fill_mask[21]} 1504
+  {tcb_wr_tracker:fill_mask[20]} 1517
+  {tcb_wr_tracker:fill_mask[19]} 1504
+  {tcb_wr_tracker:fill_mask[18]} 1506
+  {tcb_wr_tracker:fill_mask[17]} 1514
+  {tcb_wr_tracker:fill_mask[16]} 1506
+  {tcb_wr_tracker:fill_mask[15]} 1506
+  {tcb_wr_tracker:fill_mask[14]} 1506
+  {tcb_wr_tracker:fill_mask[13]} 1509
+  {tcb_wr_tracker:fill_mask[12]} 1515
+  {tcb_wr_tracker:fill_mask[11]} 1517
+  {tcb_wr_tracker:fill_mask[10]} 1500
+  {tcb_wr_tracker:fill_mask[9]} 1506
+  {tcb_wr_tracker:fill_mask[8]} 1535
+  {tcb_wr_tracker:fill_mask[7]} 1541
+  {tcb_wr_tracker:fill_mask[6]} 1506
+  {tcb_wr_tracker:fill_mask[5]} 1510
+  {tcb_wr_tracker:fill_mask[4]} 1504
+  {tcb_wr_tracker:fill_mask[3]} 1516
+  {tcb_wr_tracker:fill_mask[2]} 1507
+  {tcb_wr_tracker:fill_mask[1]} 1507
+  {tcb_wr_tracker:fill_mask[0]} 1510
   tcb_wr_tracker:drain 1460
   {tcb_wr_tracker:window[15]} 908
   {tcb_wr_tracker:window[14]} 908
@@ -13605,22 +12603,22 @@ array set port_boundary {
   {tcb_wr_tracker:m_err_stream[0]} 926
   tcb_wr_tracker:m_err_id 1054
   tcb_wr_tracker:m_err_addr 1054
-  tcb_wr_tracker:idle 1321
-  tcb_wr_tracker:s_alloc_valid 1497
-  tcb_wr_tracker:s_alloc_ready 560
-  {tcb_wr_tracker:s_alloc_idx[4]} 917
-  {tcb_wr_tracker:s_alloc_idx[3]} 919
-  {tcb_wr_tracker:s_alloc_idx[2]} 886
-  {tcb_wr_tracker:s_alloc_idx[1]} 916
-  {tcb_wr_tracker:s_alloc_idx[0]} 916
-  {tcb_wr_tracker:s_alloc_stream[5]} 1168
-  {tcb_wr_tracker:s_alloc_stream[4]} 1167
-  {tcb_wr_tracker:s_alloc_stream[3]} 1143
-  {tcb_wr_tracker:s_alloc_stream[2]} 1180
-  {tcb_wr_tracker:s_alloc_stream[1]} 1128
-  {tcb_wr_tracker:s_alloc_stream[0]} 1146
-  {tcb_wr_tracker:s_alloc_class[1]} 356
-  {tcb_wr_tracker:s_alloc_class[0]} 352
+  tcb_wr_tracker:idle 1323
+  tcb_wr_tracker:s_alloc_valid 1568
+  tcb_wr_tracker:s_alloc_ready 525
+  {tcb_wr_tracker:s_alloc_idx[4]} 956
+  {tcb_wr_tracker:s_alloc_idx[3]} 959
+  {tcb_wr_tracker:s_alloc_idx[2]} 923
+  {tcb_wr_tracker:s_alloc_idx[1]} 956
+  {tcb_wr_tracker:s_alloc_idx[0]} 955
+  {tcb_wr_tracker:s_alloc_stream[5]} 1165
+  {tcb_wr_tracker:s_alloc_stream[4]} 1171
+  {tcb_wr_tracker:s_alloc_stream[3]} 1126
+  {tcb_wr_tracker:s_alloc_stream[2]} 1175
+  {tcb_wr_tracker:s_alloc_stream[1]} 1162
+  {tcb_wr_tracker:s_alloc_stream[0]} 1161
+  {tcb_wr_tracker:s_alloc_class[1]} 322
+  {tcb_wr_tracker:s_alloc_class[0]} 318
   tcb_wr_tracker:s_alloc_relaxed 1015
   tcb_wr_tracker:s_alloc_nosnoop 1015
   tcb_wr_tracker:s_alloc_atop 946
@@ -13628,85 +12626,85 @@ array set port_boundary {
   tcb_wr_tracker:s_alloc_id 1124
   tcb_wr_tracker:s_alloc_tag 1124
   {tcb_wr_tracker:s_alloc_addr[41]} 1151
-  {tcb_wr_tracker:s_alloc_addr[40]} 1146
-  {tcb_wr_tracker:s_alloc_addr[39]} 1155
-  {tcb_wr_tracker:s_alloc_addr[38]} 1146
+  {tcb_wr_tracker:s_alloc_addr[40]} 1147
+  {tcb_wr_tracker:s_alloc_addr[39]} 1154
+  {tcb_wr_tracker:s_alloc_addr[38]} 1140
   {tcb_wr_tracker:s_alloc_addr[37]} 1149
-  {tcb_wr_tracker:s_alloc_addr[36]} 1149
-  {tcb_wr_tracker:s_alloc_addr[35]} 1143
-  {tcb_wr_tracker:s_alloc_addr[34]} 1148
-  {tcb_wr_tracker:s_alloc_addr[33]} 1140
-  {tcb_wr_tracker:s_alloc_addr[32]} 1149
-  {tcb_wr_tracker:s_alloc_addr[31]} 1139
-  {tcb_wr_tracker:s_alloc_addr[30]} 1149
-  {tcb_wr_tracker:s_alloc_addr[29]} 1139
-  {tcb_wr_tracker:s_alloc_addr[28]} 1149
-  {tcb_wr_tracker:s_alloc_addr[27]} 1140
-  {tcb_wr_tracker:s_alloc_addr[26]} 1153
+  {tcb_wr_tracker:s_alloc_addr[36]} 1147
+  {tcb_wr_tracker:s_alloc_addr[35]} 1154
+  {tcb_wr_tracker:s_alloc_addr[34]} 1147
+  {tcb_wr_tracker:s_alloc_addr[33]} 1154
+  {tcb_wr_tracker:s_alloc_addr[32]} 1146
+  {tcb_wr_tracker:s_alloc_addr[31]} 1155
+  {tcb_wr_tracker:s_alloc_addr[30]} 1147
+  {tcb_wr_tracker:s_alloc_addr[29]} 1154
+  {tcb_wr_tracker:s_alloc_addr[28]} 1143
+  {tcb_wr_tracker:s_alloc_addr[27]} 1149
+  {tcb_wr_tracker:s_alloc_addr[26]} 1160
   {tcb_wr_tracker:s_alloc_addr[25]} 1150
-  {tcb_wr_tracker:s_alloc_addr[24]} 1145
-  {tcb_wr_tracker:s_alloc_addr[23]} 1156
-  {tcb_wr_tracker:s_alloc_addr[22]} 1146
-  {tcb_wr_tracker:s_alloc_addr[21]} 1152
+  {tcb_wr_tracker:s_alloc_addr[24]} 1157
+  {tcb_wr_tracker:s_alloc_addr[23]} 1167
+  {tcb_wr_tracker:s_alloc_addr[22]} 1150
+  {tcb_wr_tracker:s_alloc_addr[21]} 1145
   {tcb_wr_tracker:s_alloc_addr[20]} 1161
-  {tcb_wr_tracker:s_alloc_addr[19]} 1157
-  {tcb_wr_tracker:s_alloc_addr[18]} 1165
-  {tcb_wr_tracker:s_alloc_addr[17]} 1152
-  {tcb_wr_tracker:s_alloc_addr[16]} 1164
+  {tcb_wr_tracker:s_alloc_addr[19]} 1161
+  {tcb_wr_tracker:s_alloc_addr[18]} 1146
+  {tcb_wr_tracker:s_alloc_addr[17]} 1160
+  {tcb_wr_tracker:s_alloc_addr[16]} 1143
   {tcb_wr_tracker:s_alloc_addr[15]} 1139
-  {tcb_wr_tracker:s_alloc_addr[14]} 1138
-  {tcb_wr_tracker:s_alloc_addr[13]} 1140
-  {tcb_wr_tracker:s_alloc_addr[12]} 1144
-  {tcb_wr_tracker:s_alloc_addr[11]} 1152
-  {tcb_wr_tracker:s_alloc_addr[10]} 1149
-  {tcb_wr_tracker:s_alloc_addr[9]} 1155
-  {tcb_wr_tracker:s_alloc_addr[8]} 1139
-  {tcb_wr_tracker:s_alloc_addr[7]} 1148
-  {tcb_wr_tracker:s_alloc_addr[6]} 1145
-  {tcb_wr_tracker:s_alloc_addr[5]} 1153
-  {tcb_wr_tracker:s_alloc_addr[4]} 1139
+  {tcb_wr_tracker:s_alloc_addr[14]} 1139
+  {tcb_wr_tracker:s_alloc_addr[13]} 1139
+  {tcb_wr_tracker:s_alloc_addr[12]} 1143
+  {tcb_wr_tracker:s_alloc_addr[11]} 1146
+  {tcb_wr_tracker:s_alloc_addr[10]} 1154
+  {tcb_wr_tracker:s_alloc_addr[9]} 1140
+  {tcb_wr_tracker:s_alloc_addr[8]} 1149
+  {tcb_wr_tracker:s_alloc_addr[7]} 1143
+  {tcb_wr_tracker:s_alloc_addr[6]} 1152
+  {tcb_wr_tracker:s_alloc_addr[5]} 1160
+  {tcb_wr_tracker:s_alloc_addr[4]} 1137
   {tcb_wr_tracker:s_alloc_addr[3]} 1142
   {tcb_wr_tracker:s_alloc_addr[2]} 1144
-  {tcb_wr_tracker:s_alloc_addr[1]} 1148
-  {tcb_wr_tracker:s_alloc_addr[0]} 1152
+  {tcb_wr_tracker:s_alloc_addr[1]} 1152
+  {tcb_wr_tracker:s_alloc_addr[0]} 1159
   {tcb_wr_tracker:free_count[5]} 814
   {tcb_wr_tracker:free_count[4]} 747
   {tcb_wr_tracker:free_count[3]} 751
   {tcb_wr_tracker:free_count[2]} 669
   {tcb_wr_tracker:free_count[1]} 603
   {tcb_wr_tracker:free_count[0]} 602
-  {tcb_wr_tracker:ack_due_vec[31]} 1401
-  {tcb_wr_tracker:ack_due_vec[30]} 1292
-  {tcb_wr_tracker:ack_due_vec[29]} 1247
-  {tcb_wr_tracker:ack_due_vec[28]} 1301
-  {tcb_wr_tracker:ack_due_vec[27]} 1343
-  {tcb_wr_tracker:ack_due_vec[26]} 1220
-  {tcb_wr_tracker:ack_due_vec[25]} 1213
-  {tcb_wr_tracker:ack_due_vec[24]} 1228
-  {tcb_wr_tracker:ack_due_vec[23]} 1326
-  {tcb_wr_tracker:ack_due_vec[22]} 1328
-  {tcb_wr_tracker:ack_due_vec[21]} 1306
-  {tcb_wr_tracker:ack_due_vec[20]} 1309
-  {tcb_wr_tracker:ack_due_vec[19]} 1345
-  {tcb_wr_tracker:ack_due_vec[18]} 1346
-  {tcb_wr_tracker:ack_due_vec[17]} 1344
-  {tcb_wr_tracker:ack_due_vec[16]} 1348
-  {tcb_wr_tracker:ack_due_vec[15]} 1363
-  {tcb_wr_tracker:ack_due_vec[14]} 1281
-  {tcb_wr_tracker:ack_due_vec[13]} 1245
-  {tcb_wr_tracker:ack_due_vec[12]} 1286
-  {tcb_wr_tracker:ack_due_vec[11]} 1288
-  {tcb_wr_tracker:ack_due_vec[10]} 1264
-  {tcb_wr_tracker:ack_due_vec[9]} 1287
-  {tcb_wr_tracker:ack_due_vec[8]} 1282
-  {tcb_wr_tracker:ack_due_vec[7]} 1382
-  {tcb_wr_tracker:ack_due_vec[6]} 1298
-  {tcb_wr_tracker:ack_due_vec[5]} 1297
-  {tcb_wr_tracker:ack_due_vec[4]} 1332
-  {tcb_wr_tracker:ack_due_vec[3]} 1406
-  {tcb_wr_tracker:ack_due_vec[2]} 1393
-  {tcb_wr_tracker:ack_due_vec[1]} 1374
-  {tcb_wr_tracker:ack_due_vec[0]} 1398
+  {tcb_wr_tracker:ack_due_vec[31]} 1380
+  {tcb_wr_tracker:ack_due_vec[30]} 1342
+  {tcb_wr_tracker:ack_due_vec[29]} 1223
+  {tcb_wr_tracker:ack_due_vec[28]} 1278
+  {tcb_wr_tracker:ack_due_vec[27]} 1319
+  {tcb_wr_tracker:ack_due_vec[26]} 1321
+  {tcb_wr_tracker:ack_due_vec[25]} 1241
+  {tcb_wr_tracker:ack_due_vec[24]} 1254
+  {tcb_wr_tracker:ack_due_vec[23]} 1302
+  {tcb_wr_tracker:ack_due_vec[22]} 1345
+  {tcb_wr_tracker:ack_due_vec[21]} 1267
+  {tcb_wr_tracker:ack_due_vec[20]} 1271
+  {tcb_wr_tracker:ack_due_vec[19]} 1359
+  {tcb_wr_tracker:ack_due_vec[18]} 1396
+  {tcb_wr_tracker:ack_due_vec[17]} 1329
+  {tcb_wr_tracker:ack_due_vec[16]} 1333
+  {tcb_wr_tracker:ack_due_vec[15]} 1309
+  {tcb_wr_tracker:ack_due_vec[14]} 1338
+  {tcb_wr_tracker:ack_due_vec[13]} 1304
+  {tcb_wr_tracker:ack_due_vec[12]} 1279
+  {tcb_wr_tracker:ack_due_vec[11]} 1281
+  {tcb_wr_tracker:ack_due_vec[10]} 1376
+  {tcb_wr_tracker:ack_due_vec[9]} 1354
+  {tcb_wr_tracker:ack_due_vec[8]} 1358
+  {tcb_wr_tracker:ack_due_vec[7]} 1376
+  {tcb_wr_tracker:ack_due_vec[6]} 1412
+  {tcb_wr_tracker:ack_due_vec[5]} 1363
+  {tcb_wr_tracker:ack_due_vec[4]} 1405
+  {tcb_wr_tracker:ack_due_vec[3]} 1374
+  {tcb_wr_tracker:ack_due_vec[2]} 1359
+  {tcb_wr_tracker:ack_due_vec[1]} 1340
+  {tcb_wr_tracker:ack_due_vec[0]} 1365
   {tcb_wr_tracker:class_held[23]} 456
   {tcb_wr_tracker:class_held[22]} 449
   {tcb_wr_tracker:class_held[21]} 436
@@ -13731,7 +12729,7 @@ array set port_boundary {
   {tcb_wr_tracker:class_held[2]} 388
   {tcb_wr_tracker:class_held[1]} 376
   {tcb_wr_tracker:class_held[0]} 380
-  tcb_wr_tracker:class_allow 343
+  tcb_wr_tracker:class_allow 311
   tcb_wr_tracker:s_wdone_valid 633
   {tcb_wr_tracker:s_wdone_idx[4]} 701
   {tcb_wr_tracker:s_wdone_idx[3]} 620
@@ -13802,12 +12800,12 @@ array set port_boundary {
   {tcb_wr_tracker:s_wdone_mask[2]} 1125
   {tcb_wr_tracker:s_wdone_mask[1]} 1125
   {tcb_wr_tracker:s_wdone_mask[0]} 1125
-  tcb_wr_tracker:m_retire_valid 396
-  {tcb_wr_tracker:m_retire_tag[4]} 435
-  {tcb_wr_tracker:m_retire_tag[3]} 401
-  {tcb_wr_tracker:m_retire_tag[2]} 404
+  tcb_wr_tracker:m_retire_valid 395
+  {tcb_wr_tracker:m_retire_tag[4]} 409
+  {tcb_wr_tracker:m_retire_tag[3]} 438
+  {tcb_wr_tracker:m_retire_tag[2]} 417
   {tcb_wr_tracker:m_retire_tag[1]} 419
-  {tcb_wr_tracker:m_retire_tag[0]} 423
+  {tcb_wr_tracker:m_retire_tag[0]} 430
   tcb_wr_tracker:m_retire_err 393
   tcb_wr_tracker:s_wlink_valid 481
   {tcb_wr_tracker:s_wlink_idx[4]} 562
@@ -13819,15 +12817,15 @@ array set port_boundary {
   {tcb_wr_tracker:s_wlink_pred[5]} 676
   {tcb_wr_tracker:s_wlink_pred[4]} 703
   {tcb_wr_tracker:s_wlink_pred[3]} 690
-  {tcb_wr_tracker:s_wlink_pred[2]} 706
-  {tcb_wr_tracker:s_wlink_pred[1]} 725
-  {tcb_wr_tracker:s_wlink_pred[0]} 723
+  {tcb_wr_tracker:s_wlink_pred[2]} 710
+  {tcb_wr_tracker:s_wlink_pred[1]} 731
+  {tcb_wr_tracker:s_wlink_pred[0]} 726
   tcb_wr_tracker:s_rlink_valid 520
   {tcb_wr_tracker:s_rlink_idx[4]} 991
   {tcb_wr_tracker:s_rlink_idx[3]} 983
   {tcb_wr_tracker:s_rlink_idx[2]} 986
   {tcb_wr_tracker:s_rlink_idx[1]} 989
-  {tcb_wr_tracker:s_rlink_idx[0]} 974
+  {tcb_wr_tracker:s_rlink_idx[0]} 980
   tcb_wr_tracker:s_rlink_head 509
   {tcb_wr_tracker:s_rlink_pred[5]} 581
   {tcb_wr_tracker:s_rlink_pred[4]} 651
@@ -13905,18 +12903,18 @@ array set port_boundary {
   {tcb_wr_tracker:m_leave_idx[2]} 1031
   {tcb_wr_tracker:m_leave_idx[1]} 999
   {tcb_wr_tracker:m_leave_idx[0]} 1004
-  tcb_wr_tracker:m_poison_valid 544
-  {tcb_wr_tracker:m_poison_idx[4]} 574
-  {tcb_wr_tracker:m_poison_idx[3]} 583
-  {tcb_wr_tracker:m_poison_idx[2]} 601
-  {tcb_wr_tracker:m_poison_idx[1]} 527
-  {tcb_wr_tracker:m_poison_idx[0]} 575
+  tcb_wr_tracker:m_poison_valid 561
+  {tcb_wr_tracker:m_poison_idx[4]} 569
+  {tcb_wr_tracker:m_poison_idx[3]} 582
+  {tcb_wr_tracker:m_poison_idx[2]} 541
+  {tcb_wr_tracker:m_poison_idx[1]} 595
+  {tcb_wr_tracker:m_poison_idx[0]} 532
   tcb_wr_tracker:s_poison_valid 796
   {tcb_wr_tracker:s_poison_idx[4]} 735
-  {tcb_wr_tracker:s_poison_idx[3]} 742
-  {tcb_wr_tracker:s_poison_idx[2]} 726
+  {tcb_wr_tracker:s_poison_idx[3]} 751
+  {tcb_wr_tracker:s_poison_idx[2]} 739
   {tcb_wr_tracker:s_poison_idx[1]} 681
-  {tcb_wr_tracker:s_poison_idx[0]} 710
+  {tcb_wr_tracker:s_poison_idx[0]} 718
   {tcb_wr_tracker:acq_req_vec[31]} 686
   {tcb_wr_tracker:acq_req_vec[30]} 645
   {tcb_wr_tracker:acq_req_vec[29]} 714
@@ -14173,65 +13171,64 @@ array set port_boundary {
   {tcb_wr_tracker:acq_stream_bus[2]} 484
   {tcb_wr_tracker:acq_stream_bus[1]} 447
   {tcb_wr_tracker:acq_stream_bus[0]} 468
-  tcb_wr_tracker:acq_pick_valid 653
+  tcb_wr_tracker:acq_pick_valid 614
   {tcb_wr_tracker:acq_pick_idx[4]} 1133
   {tcb_wr_tracker:acq_pick_idx[3]} 1066
-  {tcb_wr_tracker:acq_pick_idx[2]} 1003
+  {tcb_wr_tracker:acq_pick_idx[2]} 936
   {tcb_wr_tracker:acq_pick_idx[1]} 1093
   {tcb_wr_tracker:acq_pick_idx[0]} 1009
-  tcb_wr_tracker:acq_pick_ready 1577
-  tcb_wr_tracker:m_acq_valid 1482
-  tcb_wr_tracker:m_acq_ready 1399
-  tcb_wr_tracker:m_acq_op 1180
-  {tcb_wr_tracker:m_acq_idx[4]} 403
-  {tcb_wr_tracker:m_acq_idx[3]} 412
-  {tcb_wr_tracker:m_acq_idx[2]} 395
-  {tcb_wr_tracker:m_acq_idx[1]} 368
-  {tcb_wr_tracker:m_acq_idx[0]} 351
-  tcb_wr_tracker:m_acq_addr 1179
-  tcb_wr_tracker:m_acq_latency 378
-  tcb_wr_tracker:m_rel_valid 1338
-  tcb_wr_tracker:m_rel_ready 1584
-  {tcb_wr_tracker:m_rel_op[1]} 487
-  {tcb_wr_tracker:m_rel_op[0]} 502
-  {tcb_wr_tracker:m_rel_idx[4]} 489
-  {tcb_wr_tracker:m_rel_idx[3]} 441
-  {tcb_wr_tracker:m_rel_idx[2]} 442
-  {tcb_wr_tracker:m_rel_idx[1]} 403
-  {tcb_wr_tracker:m_rel_idx[0]} 419
+  tcb_wr_tracker:acq_pick_ready 1625
+  tcb_wr_tracker:m_acq_valid 1488
+  tcb_wr_tracker:m_acq_ready 1315
+  tcb_wr_tracker:m_acq_op 1181
+  {tcb_wr_tracker:m_acq_idx[4]} 391
+  {tcb_wr_tracker:m_acq_idx[3]} 416
+  {tcb_wr_tracker:m_acq_idx[2]} 400
+  {tcb_wr_tracker:m_acq_idx[1]} 343
+  {tcb_wr_tracker:m_acq_idx[0]} 329
+  tcb_wr_tracker:m_acq_addr 1180
+  tcb_wr_tracker:m_acq_latency 346
+  tcb_wr_tracker:m_rel_valid 1331
+  tcb_wr_tracker:m_rel_ready 1693
+  tcb_wr_tracker:m_rel_op 471
+  {tcb_wr_tracker:m_rel_idx[4]} 467
+  {tcb_wr_tracker:m_rel_idx[3]} 461
+  {tcb_wr_tracker:m_rel_idx[2]} 472
+  {tcb_wr_tracker:m_rel_idx[1]} 422
+  {tcb_wr_tracker:m_rel_idx[0]} 438
   tcb_wr_tracker:m_rel_addr 1822
-  tcb_wr_tracker:m_rel_be 1592
-  {tcb_wr_tracker:s_rsp0_idx[4]} 594
-  {tcb_wr_tracker:s_rsp0_idx[3]} 578
-  {tcb_wr_tracker:s_rsp0_idx[2]} 585
-  {tcb_wr_tracker:s_rsp0_idx[1]} 576
-  {tcb_wr_tracker:s_rsp0_idx[0]} 579
-  {tcb_wr_tracker:s_rsp1_idx[4]} 568
-  {tcb_wr_tracker:s_rsp1_idx[3]} 595
-  {tcb_wr_tracker:s_rsp1_idx[2]} 601
-  {tcb_wr_tracker:s_rsp1_idx[1]} 585
-  {tcb_wr_tracker:s_rsp1_idx[0]} 594
-  {tcb_wr_tracker:s_dat_idx[4]} 617
+  tcb_wr_tracker:m_rel_be 1480
+  {tcb_wr_tracker:s_rsp0_idx[4]} 590
+  {tcb_wr_tracker:s_rsp0_idx[3]} 582
+  {tcb_wr_tracker:s_rsp0_idx[2]} 589
+  {tcb_wr_tracker:s_rsp0_idx[1]} 605
+  {tcb_wr_tracker:s_rsp0_idx[0]} 574
+  {tcb_wr_tracker:s_rsp1_idx[4]} 573
+  {tcb_wr_tracker:s_rsp1_idx[3]} 598
+  {tcb_wr_tracker:s_rsp1_idx[2]} 600
+  {tcb_wr_tracker:s_rsp1_idx[1]} 596
+  {tcb_wr_tracker:s_rsp1_idx[0]} 597
+  {tcb_wr_tracker:s_dat_idx[4]} 647
   {tcb_wr_tracker:s_dat_idx[3]} 625
   {tcb_wr_tracker:s_dat_idx[2]} 619
-  {tcb_wr_tracker:s_dat_idx[1]} 631
-  {tcb_wr_tracker:s_dat_idx[0]} 599
-  tcb_wr_tracker:s_dat_err 679
-  tcb_wr_tracker:s_tmo_valid 1416
+  {tcb_wr_tracker:s_dat_idx[1]} 618
+  {tcb_wr_tracker:s_dat_idx[0]} 619
+  tcb_wr_tracker:s_dat_err 646
+  tcb_wr_tracker:s_tmo_valid 1336
   {tcb_wr_tracker:s_tmo_idx[4]} 739
-  {tcb_wr_tracker:s_tmo_idx[3]} 769
+  {tcb_wr_tracker:s_tmo_idx[3]} 734
   {tcb_wr_tracker:s_tmo_idx[2]} 734
   {tcb_wr_tracker:s_tmo_idx[1]} 728
-  {tcb_wr_tracker:s_tmo_idx[0]} 740
+  {tcb_wr_tracker:s_tmo_idx[0]} 712
   tcb_wr_tracker:s_fill_done_valid 729
   {tcb_wr_tracker:s_fill_done_idx[4]} 707
   {tcb_wr_tracker:s_fill_done_idx[3]} 638
   {tcb_wr_tracker:s_fill_done_idx[2]} 742
   {tcb_wr_tracker:s_fill_done_idx[1]} 722
   {tcb_wr_tracker:s_fill_done_idx[0]} 668
-  tcb_wr_tracker:m_copy_valid 1187
-  tcb_wr_tracker:m_copy_ready 1533
-  tcb_wr_tracker:m_copy_slot_free 437
+  tcb_wr_tracker:m_copy_valid 1091
+  tcb_wr_tracker:m_copy_ready 1575
+  tcb_wr_tracker:m_copy_slot_free 364
   {tcb_wr_tracker:m_copy_src[4]} 657
   {tcb_wr_tracker:m_copy_src[3]} 580
   {tcb_wr_tracker:m_copy_src[2]} 543
@@ -14245,12 +13242,12 @@ array set port_boundary {
   tcb_wr_tracker:m_copy_mask 1822
   tcb_wr_tracker:s_copy_done_valid none
   tcb_wr_tracker:s_copy_done_dst none
-  tcb_wr_tracker:m_aexe_valid 1204
-  {tcb_wr_tracker:m_aexe_idx[4]} 599
-  {tcb_wr_tracker:m_aexe_idx[3]} 612
-  {tcb_wr_tracker:m_aexe_idx[2]} 599
-  {tcb_wr_tracker:m_aexe_idx[1]} 612
-  {tcb_wr_tracker:m_aexe_idx[0]} 597
+  tcb_wr_tracker:m_aexe_valid 1159
+  {tcb_wr_tracker:m_aexe_idx[4]} 564
+  {tcb_wr_tracker:m_aexe_idx[3]} 575
+  {tcb_wr_tracker:m_aexe_idx[2]} 564
+  {tcb_wr_tracker:m_aexe_idx[1]} 576
+  {tcb_wr_tracker:m_aexe_idx[0]} 562
   {tcb_wr_tracker:m_aexe_opnd[2]} 745
   {tcb_wr_tracker:m_aexe_opnd[1]} 796
   {tcb_wr_tracker:m_aexe_opnd[0]} 761
@@ -14264,13 +13261,13 @@ array set port_boundary {
   {tcb_wr_tracker:s_aexe_done_idx[2]} 823
   {tcb_wr_tracker:s_aexe_done_idx[1]} 816
   {tcb_wr_tracker:s_aexe_done_idx[0]} 799
-  {tcb_wr_tracker:s_snp_idx[4]} 930
+  {tcb_wr_tracker:s_snp_idx[4]} 1019
   {tcb_wr_tracker:s_snp_idx[3]} 1003
   {tcb_wr_tracker:s_snp_idx[2]} 938
   {tcb_wr_tracker:s_snp_idx[1]} 926
   {tcb_wr_tracker:s_snp_idx[0]} 938
-  tcb_wr_tracker:s_snp_data 1982
-  tcb_wr_tracker:s_snp_slot 2020
+  tcb_wr_tracker:s_snp_data 1990
+  tcb_wr_tracker:s_snp_slot 2024
   tcb_wr_tracker:m_loss_valid 375
   {tcb_wr_tracker:m_loss_stream[5]} 596
   {tcb_wr_tracker:m_loss_stream[4]} 597

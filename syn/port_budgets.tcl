@@ -6,9 +6,12 @@
 # driving unit sees the boundary time as its output's required time and every
 # receiving unit sees it as its input's arrival time, so the two budgets of a
 # boundary add up to exactly one period, less any top-level gates between
-# them. Each side of a boundary first gets up to 150 ps of the slack of the
-# worst path through it for the wires and buffers that placement adds, and the
-# rest of the slack is shared in proportion to the delay on each side. A unit
+# them. Every unit on the worst path through a boundary first gets up to
+# 150 ps of the path's slack for the wires and buffers that placement adds, an
+# equal part of it when the slack is smaller, and the rest of the slack is
+# shared in proportion to the delay on each side. The units of a path are its
+# driving and receiving unit and every unit that it crosses without a
+# register, as the feedthrough lists of make budgets give them. A unit
 # input fed only from a bridge input keeps all of its slack, and so does a
 # unit output read only at a bridge output. An output
 # that a unit input reaches without a register is then moved no earlier than
@@ -164,9 +167,25 @@ proc reached_inputs {net seen} {
   return $found
 }
 
-# Boundary time of every unit input bit, and the share of its slack that the
-# driving side may use
-set timed 0
+# Paths through each unit without a register, read from the feedthrough lists
+# of make budgets ("feed input output delay" per line)
+set feeds {}
+foreach unit $units {
+  set file [open [file join $::env(SYN_FEEDS) $unit.feed]]
+  foreach line [split [read $file] "\n"] {
+    if {[lindex $line 0] eq "feed"} {
+      lappend feeds [list $unit {*}[lrange $line 1 3]]
+    }
+  }
+  close $file
+}
+foreach feed $feeds {
+  lassign $feed unit input output delay
+  lappend feed_in($unit,$output) [list $input $delay]
+  lappend feed_out($unit,$input) [list $output $delay]
+}
+
+# Arrival and required time of every unit input bit
 foreach bit $bits {
   lassign $bit unit port direction net
   if {$direction eq "output"} {
@@ -184,23 +203,13 @@ foreach bit $bits {
     set boundary($unit,$port) none
     continue
   }
-  set slack [expr {$required - $arrival}]
-  set share 0.0
-  if {[fed_by_unit [get_full_name $net] {}] && $slack > 0} {
-    set after [expr {$period - $required}]
-    set each [expr {min($allowance, 0.5 * $slack)}]
-    set rest [expr {$slack - 2.0 * $each}]
-    set share [expr {$each + $rest * max($arrival, 0.0) / max($arrival + $after, 1.0)}]
-  }
-  set boundary($unit,$port) [expr {$arrival + $share}]
   set arrival_at($unit,$port) $arrival
-  set driver_share($unit,$port) $share
-  incr timed
+  set required_at($unit,$port) $required
+  set from_unit($unit,$port) [fed_by_unit [get_full_name $net] {}]
 }
 
-# Boundary time of every unit output bit: its own arrival plus the smallest
-# share left to it by the inputs it reaches, or all of its slack when it
-# reaches only bridge outputs
+# Arrival and required time of every unit output bit, and the unit inputs
+# that it reaches
 foreach bit $bits {
   lassign $bit unit port direction net
   if {$direction ne "output"} {
@@ -222,31 +231,121 @@ foreach bit $bits {
     set boundary($unit,$port) none
     continue
   }
-  set share [expr {$required - $arrival}]
   set arrival_at($unit,$port) $arrival
+  set required_at($unit,$port) $required
   set fed($unit,$port) [reached_inputs [get_full_name $net] {}]
+  foreach input $fed($unit,$port) {
+    lassign $input other other_port
+    lappend drivers($other,$other_port) "$unit,$port"
+  }
+}
+
+# Unit boundaries that the worst path through a port crosses before and after
+# it. A path goes on through a unit from an input to an output when that output
+# is reached from it without a register and the two times agree within 20 ps:
+# backwards from the input whose arrival plus the delay is latest, if it comes
+# that near the output's arrival, and forwards through every output whose
+# required time less the delay comes that near the input's.
+proc crossed_before {key} {
+  global drivers feed_in arrival_at crossed_earlier
+  if {[info exists crossed_earlier($key)]} {
+    return $crossed_earlier($key)
+  }
+  set crossed_earlier($key) 0
+  set count 0
+  if {[info exists drivers($key)]} {
+    foreach source $drivers($key) {
+      lassign [split $source ,] unit port
+      set latest ""
+      if {[info exists feed_in($source)]} {
+        foreach entry $feed_in($source) {
+          lassign $entry input delay
+          if {[info exists arrival_at($unit,$input)] &&
+              ($latest eq "" || $arrival_at($unit,$input) + $delay > $latest)} {
+            set latest [expr {$arrival_at($unit,$input) + $delay}]
+            set through $unit,$input
+          }
+        }
+      }
+      if {$latest ne "" && $latest >= $arrival_at($source) - 20.0} {
+        set count [expr {max($count, 1 + [crossed_before $through])}]
+      }
+    }
+  }
+  set crossed_earlier($key) $count
+  return $count
+}
+proc crossed_after {key} {
+  global fed feed_out required_at crossed_later
+  if {[info exists crossed_later($key)]} {
+    return $crossed_later($key)
+  }
+  set crossed_later($key) 0
+  set count 0
+  lassign [split $key ,] unit port
+  if {[info exists feed_out($key)] && [info exists required_at($key)]} {
+    foreach entry $feed_out($key) {
+      lassign $entry output delay
+      if {![info exists required_at($unit,$output)] ||
+          $required_at($unit,$output) - $delay > $required_at($key) + 20.0} {
+        continue
+      }
+      foreach target $fed($unit,$output) {
+        lassign $target other other_port
+        set count [expr {max($count, 1 + [crossed_after $other,$other_port])}]
+      }
+    }
+  }
+  set crossed_later($key) $count
+  return $count
+}
+
+# Boundary time of every unit input bit, and the share of its slack that the
+# driving side may use. A path that crosses n boundaries passes n + 1 units.
+set timed 0
+foreach bit $bits {
+  lassign $bit unit port direction net
+  if {$direction eq "output" || ![info exists required_at($unit,$port)]} {
+    continue
+  }
+  set arrival $arrival_at($unit,$port)
+  set required $required_at($unit,$port)
+  set slack [expr {$required - $arrival}]
+  set share 0.0
+  if {$from_unit($unit,$port) && $slack > 0} {
+    set ahead [crossed_before $unit,$port]
+    set units_on_path [expr {$ahead + [crossed_after $unit,$port] + 2}]
+    set after [expr {$period - $required}]
+    set each [expr {min($allowance, $slack / $units_on_path)}]
+    set rest [expr {$slack - $units_on_path * $each}]
+    set share [expr {($ahead + 1) * $each + $rest * max($arrival, 0.0) / max($arrival + $after, 1.0)}]
+  }
+  set boundary($unit,$port) [expr {$arrival + $share}]
+  set driver_share($unit,$port) $share
+  incr timed
+}
+
+# Boundary time of every unit output bit: its own arrival plus the smallest
+# share left to it by the inputs it reaches, or all of its slack when it
+# reaches only bridge outputs
+foreach bit $bits {
+  lassign $bit unit port direction net
+  if {$direction ne "output" || ![info exists required_at($unit,$port)]} {
+    continue
+  }
+  set share [expr {$required_at($unit,$port) - $arrival_at($unit,$port)}]
   foreach input $fed($unit,$port) {
     lassign $input other other_port
     if {[info exists driver_share($other,$other_port)]} {
       set share [expr {min($share, $driver_share($other,$other_port))}]
     }
   }
-  set boundary($unit,$port) [expr {$arrival + max($share, 0.0)}]
+  set boundary($unit,$port) [expr {$arrival_at($unit,$port) + max($share, 0.0)}]
   incr timed
 }
 
-# Move outputs behind the inputs that reach them inside their unit, read from
-# the feedthrough lists of make budgets ("feed input output delay" per line)
-set feeds {}
-foreach unit $units {
-  set file [open [file join $::env(SYN_FEEDS) $unit.feed]]
-  foreach line [split [read $file] "\n"] {
-    if {[lindex $line 0] eq "feed"} {
-      lappend feeds [list $unit {*}[lrange $line 1 3]]
-    }
-  }
-  close $file
-}
+# Move outputs behind the inputs that reach them inside their unit
+
 proc is_time {value} {
   return [expr {$value ne "none"}]
 }
