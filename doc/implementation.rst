@@ -219,24 +219,29 @@ untimed.
 
 The boundary time is set as follows:
 
-* Each side of a unit input first gets up to 150 ps of the slack of the
-  worst path through it, for the wires and buffers that placement adds. The
-  rest of the slack is shared in proportion to the delay on each side of the
-  boundary.
+* Every unit on the worst path through a unit input first gets up to 150 ps
+  of the path's slack, for the wires and buffers that placement adds, or an
+  equal part of the slack when it is smaller. The units of a path are its
+  driving and receiving unit and every unit that it passes through without a
+  register. The rest of the slack is shared in proportion to the delay on
+  each side of the boundary.
 * A unit output gets its own arrival plus the smallest share that the
   inputs it feeds leave to the driving side.
-* An output that a unit input reaches without a register (there are 22,209
+* An output that a unit input reaches without a register (there are 22,207
   such paths, mostly in the line buffer's bypass and the ordering engine's
   pass vector) is moved no earlier than that input's boundary time plus the
-  path's delay, and the inputs it feeds are moved with it.
+  path's delay, and the inputs it feeds are moved with it. A path counts as
+  passing through a unit when the input's arrival plus the path's delay comes
+  within 20 ps of the output's arrival, or the output's required time less
+  the delay within 20 ps of the input's.
 * A unit input fed only from a bridge input keeps all of its slack, and so
   does a unit output read only at a bridge output. The bridge's own ports
   keep 30% of the period (``syn/top_timing.sdc``).
 
 ``make budgets`` then times every unit netlist alone with its budgets and
 fails on negative slack. The committed table comes from the layout
-synthesis of the RTL at commit fe5e06a, and the table below from the same
-run. Every unit has positive slack except the CSR block:
+synthesis of the RTL at commit d579203, and the table below from the same
+run. Every unit has positive slack except the CSR block and ingress:
 
 .. list-table:: Worst setup slack of each unit alone with its budgets, 32/32, before placement
    :header-rows: 1
@@ -245,38 +250,43 @@ run. Every unit has positive slack except the CSR block:
    * - Unit
      - Slack
    * - ``tcb_wr_tracker``
-     - +0.1 ps
+     - +0.7 ps
    * - ``tcb_rd_tracker``
-     - +67.7 ps
+     - +72.0 ps
    * - ``tcb_ingress``
-     - +1.1 ps
+     - -9.1 ps
    * - ``tcb_order``
-     - +0.4 ps
+     - +0.7 ps
    * - ``tcb_conflict_cam``
-     - +214.1 ps
+     - +190.1 ps
    * - ``tcb_qos_arb``
-     - +173.0 ps
+     - +170.0 ps
    * - ``tcb_rd_return``
-     - +165.6 ps
+     - +154.0 ps
    * - ``tcb_atomic``
-     - +5.8 ps
+     - +71.0 ps
    * - ``tcb_csr``
-     - -122.4 ps
+     - -233.4 ps
    * - ``tcb_fabric_if``
-     - +1.0 ps
+     - +45.5 ps
    * - ``tcb_line_buffer``
-     - +1.1 ps
+     - +37.1 ps
    * - ``tcb_progress``
-     - +186.2 ps
+     - +161.5 ps
    * - ``tcb_snoop``
-     - +176.6 ps
+     - +173.6 ps
 
 The CSR block's worst path starts at ``m_ctx_wr_ignored``, which the
 ordering engine drives without a register from a tracker's append
-(``s_app_valid``), and ends in ``CNT_ERRORS``. The engine's side of that
-path is moved behind its own input, and the CSR block is left too little of
-the period for the counter's adder. Alone, each unit also sees a driving cell
-at its inputs and a fixed load at its outputs in place of its neighbours.
+(``s_app_valid``), and ends in ``CNT_ERRORS``. The append itself comes from
+the ring space of the ordering engine through ingress and back, so the path
+passes the ordering engine twice and ingress once without a register, and
+the CSR block is left too little of the period for the counter's adder.
+Ingress misses on the same path, from the ring space (``ring_space``) to its
+write tracker request (``m_alloc_valid``). Alone, each unit also sees a
+driving cell at its inputs and a fixed load at its outputs in place of its
+neighbours, which makes a path through a unit slower than in the whole
+design.
 
 
 Layout
