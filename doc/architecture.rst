@@ -667,12 +667,20 @@ lands two cycles after its grant. To cover that latency the engine keeps three
 entries per side in registers (the entry at the pointer and the two after it),
 so the pointer can pass one entry per cycle per stream. The ordering engine
 testbench measures 1.0 passes per cycle for one stream. An append in cycle *t*
-shows in the stream's ring space at *t*\ +1, and the space reads zero during
-reset. An append to a stream whose head registers already hold every older
-entry and have room goes straight into them and reaches the oldest and issue
-heads at *t*\ +1. Other entries wait for a refill. A latency write whose
-stream's older writes have committed goes straight into the head registers and
-never waits for a refill.
+to a stream whose head registers already hold every older entry and have room
+goes straight into them and reaches the oldest and issue heads at *t*\ +1.
+Other entries wait for a refill. A latency write whose stream's older writes
+have committed goes straight into the head registers and never waits for a
+refill.
+
+A stream has ring space while its occupancy (allocate pointer minus commit
+pointer, modulo 512) is below its size. The ring space is a register per
+stream, loaded with the space that the pointers and size of the next cycle
+give, so an append, a pass or a context write in cycle *t* shows in it at
+*t*\ +1. Because the append and the context write arrive late in the cycle,
+they only select among spaces compared from registers. The register is reset
+to the space of the reset layout and the output is gated with ``rst_n``, so
+the space reads zero during reset and one in the first cycle after it.
 
 The engine drives a one-hot oldest vector and an issue vector to the trackers.
 The fence event of an entry is raised in the cycle in which the commit pointer

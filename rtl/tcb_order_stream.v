@@ -61,6 +61,8 @@ module tcb_order_stream #(
   localparam [COUNT_W-1:0] COUNT_TWO = 2'd2;
   localparam [COUNT_W-1:0] COUNT_FULL = 2'd3;
   localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
+  localparam [PTR_W-1:0] RESET_SIZE = PTR_ONE << RESET_SIZE_LOG2[SIZE_W-1:0];
+  localparam [SIZE_W-1:0] SIZE_LOG2_LIMIT = PTR_W;
   localparam ENTRY_W = IDX_W + 1;
   localparam LAT_W = $clog2(NUM_WT + 1);
   localparam [LAT_W-1:0] LAT_ONE = {{(LAT_W - 1) {1'b0}}, 1'b1};
@@ -76,6 +78,8 @@ module tcb_order_stream #(
   reg  [  PTR_W-1:0] issue_next;
   reg  [  PTR_W-1:0] commit_reg;
   reg  [  PTR_W-1:0] commit_next;
+  reg                space_reg;
+  reg                space_next;
 
   // Commit head buffer from the commit pointer on, a ring read landing and
   // the pointer of the next entry to read. A refill takes two cycles from
@@ -117,9 +121,15 @@ module tcb_order_stream #(
   reg                iss_req_reg;
   reg                iss_req_next;
 
-  // Measure the ring
+  // Measure the ring, and the occupancies that one append or one pass leaves
   wire [  PTR_W-1:0] size = PTR_ONE << size_log2_reg;
   wire [  PTR_W-1:0] occupancy = alloc_reg - commit_reg;
+  wire [  PTR_W-1:0] occupancy_up = occupancy + PTR_ONE;
+  wire [  PTR_W-1:0] occupancy_down = occupancy - PTR_ONE;
+  wire               space_hold = occupancy < size;
+  wire               space_up = occupancy_up < size;
+  wire               space_down = occupancy_down < size;
+  wire               space_restart = ctx_wr_size_log2 < SIZE_LOG2_LIMIT;
 
   // Pool addresses wrap modulo the ring size
   wire [ POOL_W-1:0] offset_mask = ~({POOL_W{1'b1}} << size_log2_reg);
@@ -133,7 +143,7 @@ module tcb_order_stream #(
   assign app_addr = app_sum;
   assign cmt_fetch_addr = cmt_sum;
   assign iss_fetch_addr = iss_sum;
-  assign space = occupancy < size;
+  assign space = space_reg;
   assign busy = alloc_reg != commit_reg;
   assign alloc_ptr = alloc_reg;
   assign commit_ptr = commit_reg;
@@ -206,6 +216,22 @@ module tcb_order_stream #(
       alloc_next = {PTR_W{1'b0}};
       issue_next = {PTR_W{1'b0}};
       commit_next = {PTR_W{1'b0}};
+    end
+  end
+
+  // Register the space of the next cycle. The append and the context write
+  // arrive late, so they only select among spaces compared from registers.
+  // An emptied ring has space unless its size overflows the pointer, which
+  // is tested without a shifter so that synthesis cannot share the one that
+  // forms the size and put the context write ahead of the compares.
+  always @(*) begin
+    if (app_valid) begin
+      space_next = cmt_pass ? space_hold : space_up;
+    end else begin
+      space_next = cmt_pass ? space_down : space_hold;
+    end
+    if (ctx_wr) begin
+      space_next = space_restart;
     end
   end
 
@@ -320,12 +346,14 @@ module tcb_order_stream #(
       alloc_reg <= {PTR_W{1'b0}};
       issue_reg <= {PTR_W{1'b0}};
       commit_reg <= {PTR_W{1'b0}};
+      space_reg <= {PTR_W{1'b0}} < RESET_SIZE;
     end else begin
       base_reg <= base_next;
       size_log2_reg <= size_log2_next;
       alloc_reg <= alloc_next;
       issue_reg <= issue_next;
       commit_reg <= commit_next;
+      space_reg <= space_next;
     end
   end
 

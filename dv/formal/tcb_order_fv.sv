@@ -396,6 +396,7 @@ module tcb_order_fv #(
                 base[s][POOL_W-1:SHARE_LOG2] == (POOL_W - SHARE_LOG2)'(s) &&
                 {1'b0, base[s][SHARE_LOG2-1:0]} + (SPAN_W'(1) << size_log2[s]) <= SPAN_W'(SHARE));
         a_occupancy : assert (occupancy[s] <= (PTR_W'(1) << size_log2[s]));
+        a_space : assert (ring_space[s] == (occupancy[s] < (PTR_W'(1) << size_log2[s])));
         a_cmt_fetch : assert (cmt_ahead[s] <= occupancy[s]);
         a_cmt_count : assert (PTR_W'(cmt_count[s]) + PTR_W'(cmt_land[s]) == cmt_ahead[s]);
         a_cmt_room : assert (cmt_ahead[s] <= PTR_W'(3));

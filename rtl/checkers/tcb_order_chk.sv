@@ -31,6 +31,10 @@ module tcb_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_app_valid |-> (s_app_stream < NUM_STREAMS) && ring_space[s_app_stream]);
 
+  // No ring space in reset
+  a_space_reset :
+  assert property (@(posedge clk) !rst_n |-> ring_space == '0);
+
   // One oldest per stream, and no tracker named by two streams
   a_oldest_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(

@@ -6,23 +6,24 @@ module tcb_order_stream_chk (
     input logic clk,
     input logic rst_n,
 
-    input logic                       app_valid,
-    input logic                       space,
-    input logic                       ctx_wr,
-    input logic [`TCB_RING_PTR_W-1:0] size,
-    input logic [`TCB_RING_PTR_W-1:0] alloc_reg,
-    input logic [`TCB_RING_PTR_W-1:0] issue_reg,
-    input logic [`TCB_RING_PTR_W-1:0] commit_reg,
-    input logic [                1:0] cmt_count_reg,
-    input logic                       cmt_land_reg,
-    input logic                       cmt_req_reg,
-    input logic                       cmt_grant,
-    input logic [`TCB_RING_PTR_W-1:0] cmt_fetch_reg,
-    input logic [                1:0] iss_count_reg,
-    input logic                       iss_land_reg,
-    input logic                       iss_req_reg,
-    input logic                       iss_grant,
-    input logic [`TCB_RING_PTR_W-1:0] iss_fetch_reg
+    input logic                             app_valid,
+    input logic                             space,
+    input logic                             ctx_wr,
+    input logic [      `TCB_RING_PTR_W-1:0] size,
+    input logic [`TCB_RING_SIZE_LOG2_W-1:0] size_log2_reg,
+    input logic [      `TCB_RING_PTR_W-1:0] alloc_reg,
+    input logic [      `TCB_RING_PTR_W-1:0] issue_reg,
+    input logic [      `TCB_RING_PTR_W-1:0] commit_reg,
+    input logic [                      1:0] cmt_count_reg,
+    input logic                             cmt_land_reg,
+    input logic                             cmt_req_reg,
+    input logic                             cmt_grant,
+    input logic [      `TCB_RING_PTR_W-1:0] cmt_fetch_reg,
+    input logic [                      1:0] iss_count_reg,
+    input logic                             iss_land_reg,
+    input logic                             iss_req_reg,
+    input logic                             iss_grant,
+    input logic [      `TCB_RING_PTR_W-1:0] iss_fetch_reg
 );
 
   localparam PTR_W = `TCB_RING_PTR_W;
@@ -84,6 +85,11 @@ module tcb_order_stream_chk (
   a_app_space :
   assert property (@(posedge clk) disable iff (!rst_n) app_valid |-> space);
 
+  // Registered ring space matches the pointers and the size
+  a_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      space == (occupancy < (PTR_W'(1) << size_log2_reg)));
+
 endmodule
 
 bind tcb_order_stream tcb_order_stream_chk u_tcb_order_stream_chk (
@@ -93,6 +99,7 @@ bind tcb_order_stream tcb_order_stream_chk u_tcb_order_stream_chk (
     .space(space),
     .ctx_wr(ctx_wr),
     .size(size),
+    .size_log2_reg(size_log2_reg),
     .alloc_reg(alloc_reg),
     .issue_reg(issue_reg),
     .commit_reg(commit_reg),
