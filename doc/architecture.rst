@@ -1149,7 +1149,9 @@ or from the cycle in which it becomes head.
 
 The CSR block has an error port for each tracker array. It counts every report
 of a cycle in ``CNT_ERRORS`` and logs the first by a fixed order: write
-trackers, read trackers, ingress, ring context.
+trackers, read trackers, ingress, ring context. The ring context report passes
+through a register first, because the ordering engine forms it from a write
+allocation of the same cycle and it arrives too late for the counter.
 
 .. list-table:: Chain failure and error ports between the trackers and the CSR block
    :header-rows: 1

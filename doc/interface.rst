@@ -1858,22 +1858,31 @@ Register fields
        log2(``RING_ENTRIES``))). Reads return the context in use.
 
 The error log holds the first error after it was last cleared. Up to four
-errors can be reported in one cycle, one each from the write trackers, the read
-trackers, ingress (a refused AW or AR) and the ring context (an ignored write).
-The log takes them in that order of precedence, and ``CNT_ERRORS`` counts every
-one of them. When a write tracker and a read tracker report in the same cycle
-and the log is empty, for example, the write tracker's error is logged and
-``CNT_ERRORS`` grows by 2. A tracker reports an Error or error data 3 cycles
-after the flit at the earliest, and a write reports it only when it retires at
-its stream's commit pointer. When a write and a read are answered with Error in
-the same cycle, the log therefore takes the earlier of their two reports, or
-the write's when they come in one cycle. They do when the write is already at
-its commit pointer and neither report waits for its pick (see `Timeout and
-quarantine`_). Later errors are counted in ``CNT_ERRORS`` but do not change the
-log. The clear is applied first, so an error reported in the cycle in which
-software clears the log is logged. ``CNT_ERRORS`` counts every report, and not
-the follow-on failures of a stream in the error state or of a line chain behind
-a timeout.
+errors can reach the log in one cycle, one each from the write trackers, the
+read trackers, ingress (a refused AW or AR) and the ring context (an ignored
+write). The log takes them in that order of precedence, and ``CNT_ERRORS``
+counts every one of them. A tracker or ingress report reaches the log in the
+cycle in which it is made. An ignored ring context write reaches it in the
+second cycle after its APB access, one cycle after the ordering engine ignores
+it. The log, ``ERR_TYPE.VALID``, ``irq`` and ``CNT_ERRORS`` change in the cycle
+after an error reaches the log, so an ignored context write shows from the
+third cycle after its access.
+
+When a write tracker and a read tracker report in the same cycle and the log is
+empty, for example, the write tracker's error is logged and ``CNT_ERRORS``
+grows by 2. A tracker error reported in the second cycle after the access of an
+ignored context write also meets it at the log and is logged ahead of it, while
+one reported a cycle earlier is logged because it reaches the log first. A
+tracker reports an Error or error data 3 cycles after the flit at the earliest,
+and a write reports it only when it retires at its stream's commit pointer.
+When a write and a read are answered with Error in the same cycle, the log
+therefore takes the earlier of their two reports, or the write's when they come
+in one cycle. They do when the write is already at its commit pointer and
+neither report waits for its pick (see `Timeout and quarantine`_). Later errors
+are counted in ``CNT_ERRORS`` but do not change the log. The clear is applied
+first, so an error that reaches the log in the cycle in which software clears
+it is logged. ``CNT_ERRORS`` counts every report, and not the follow-on
+failures of a stream in the error state or of a line chain behind a timeout.
 
 A ``RING_CTX`` write is passed to the ordering engine in the cycle after the
 APB access. Bytes without a strobe are taken from the context in use, and a
@@ -1904,9 +1913,9 @@ Interrupt
      - out
      - 1
      - Level, driven from a register and forced low while ``rst_n`` is low.
-       High while ``ERR_TYPE.VALID`` and ``CTRL.IRQ_EN`` are both set. It rises in the cycle after the report,
-       together with ``VALID``, and falls in the cycle after the clearing
-       write.
+       High while ``ERR_TYPE.VALID`` and ``CTRL.IRQ_EN`` are both set. It
+       rises together with ``VALID`` and falls in the cycle after the
+       clearing write.
 
 
 Reset

@@ -390,13 +390,33 @@ module tcb_csr #(
   reg irq_reg;
   reg irq_next;
 
-  wire ctx_err_valid = m_ctx_wr_ignored;
+  // Register the ignored report before the log and the counter take it. The engine
+  // forms it from a write allocation of the same cycle, so it arrives too late for the
+  // counter's adder.
+  reg ctx_ignored_reg;
+  reg ctx_ignored_next;
+
+  always @(*) begin
+    ctx_ignored_next = m_ctx_wr_ignored;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_ignored_reg <= 1'b0;
+    end else begin
+      ctx_ignored_reg <= ctx_ignored_next;
+    end
+  end
+
+  wire ctx_err_valid = ctx_ignored_reg;
   wire err_log_clear = write && word == ADDR_ERR_TYPE[11:2] && s_apb_pstrb[3] &&
       s_apb_pwdata[ERR_VALID_BIT];
 
   // The clear happens first, so an error in the clearing cycle opens a new log. Of the
   // reports in one cycle the log takes the write trackers, the read trackers, ingress and the
-  // ring context, in that order.
+  // ring context, in that order. The ring context report is the registered one, and
+  // ctx_wr_stream_reg still holds its stream, because a write to another context needs a
+  // setup cycle first and so loads it one cycle later at the earliest.
   always @(*) begin
     err_valid_next = err_valid_reg & ~err_log_clear;
     err_type_next = err_type_reg;
@@ -477,14 +497,9 @@ module tcb_csr #(
   reg [COUNT_W-1:0] errors_next;
   reg [COUNT_W-1:0] ordered_next;
 
-  // Count every report of the cycle, up to four. An ignored context write is known late,
-  // through the ordering engine's check of this cycle's allocation, so it only selects
-  // between two sums of the other reports.
-  wire [1:0] early_reports = {1'b0, s_wtrk_err_valid} + {1'b0, s_rtrk_err_valid} +
-      {1'b0, s_ing_err_valid};
-  wire [COUNT_W-1:0] errors_early = errors_reg + {{(COUNT_W - 2) {1'b0}}, early_reports};
-  wire [COUNT_W-1:0] errors_early_ctx = errors_reg + {{(COUNT_W - 2) {1'b0}}, early_reports} +
-      {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  // Count every report of the cycle, up to four
+  wire [2:0] error_reports = {2'b00, s_wtrk_err_valid} + {2'b00, s_rtrk_err_valid} +
+      {2'b00, s_ing_err_valid} + {2'b00, ctx_err_valid};
 
   always @(*) begin
     commits_next = commits_reg + {{(COUNT_W - 1) {1'b0}}, ev_commit};
@@ -494,7 +509,7 @@ module tcb_csr #(
     replays_next = replays_reg + {{(COUNT_W - 1) {1'b0}}, ev_replay};
     retries_next = retries_reg + {{(COUNT_W - 2) {1'b0}}, ev_retry};
     timeouts_next = timeouts_reg + {{(COUNT_W - 1) {1'b0}}, ev_timeout};
-    errors_next = ctx_err_valid ? errors_early_ctx : errors_early;
+    errors_next = errors_reg + {{(COUNT_W - 3) {1'b0}}, error_reports};
     ordered_next = ordered_reg + {{(COUNT_W - 1) {1'b0}}, ev_ordered};
   end
 

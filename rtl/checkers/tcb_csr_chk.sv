@@ -14,6 +14,7 @@ module tcb_csr_chk (
     input logic [`TCB_APB_DATA_W-1:0] s_apb_prdata,
     input logic write,
     input logic m_ctx_wr_valid,
+    input logic [`TCB_STREAM_W-1:0] m_ctx_wr_stream,
     input logic m_ctx_wr_ignored,
     input logic irq,
     input logic err_valid_reg,
@@ -109,10 +110,21 @@ module tcb_csr_chk (
       err_addr_reg
   ));
 
-  // Reports of one cycle, up to four
+  // Ignored report as the log and the counter take it, one cycle late
+  logic ctx_late_reg;
+
+  always_ff @(posedge clk) begin
+    ctx_late_reg <= rst_n && m_ctx_wr_ignored;
+  end
+
+  // The stream of an ignored push is still on the push bus when the log takes it
+  a_ctx_late_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_late_reg |-> $stable(m_ctx_wr_stream));
+
+  // Reports that reach the log in one cycle, up to four
   logic [2:0] reports;
   assign reports = 3'(s_wtrk_err_valid) + 3'(s_rtrk_err_valid) + 3'(s_ing_err_valid) +
-      3'(m_ctx_wr_ignored);
+      3'(ctx_late_reg);
 
   a_log_opens :
   assert property (@(posedge clk) disable iff (!rst_n) reports != 0 |=> err_valid_reg);
@@ -123,6 +135,19 @@ module tcb_csr_chk (
   // Every report is counted
   a_errors_count :
   assert property (@(posedge clk) disable iff (!rst_n) reports != 0 |=> errors_reg != $past(
+      errors_reg
+  ));
+
+  // An ignored context write neither opens the log nor counts in the cycle after its report
+  a_ctx_log_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ctx_wr_ignored && !err_valid_reg && !s_wtrk_err_valid && !s_rtrk_err_valid &&
+      !s_ing_err_valid && !ctx_late_reg |=> !err_valid_reg);
+
+  a_ctx_count_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ctx_wr_ignored && !s_wtrk_err_valid && !s_rtrk_err_valid && !s_ing_err_valid &&
+      !ctx_late_reg |=> errors_reg == $past(
       errors_reg
   ));
 
@@ -149,6 +174,7 @@ bind tcb_csr tcb_csr_chk u_tcb_csr_chk (
     .s_apb_prdata(s_apb_prdata),
     .write(write),
     .m_ctx_wr_valid(m_ctx_wr_valid),
+    .m_ctx_wr_stream(m_ctx_wr_stream),
     .m_ctx_wr_ignored(m_ctx_wr_ignored),
     .irq(irq),
     .err_valid_reg(err_valid_reg),

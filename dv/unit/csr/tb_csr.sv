@@ -309,6 +309,10 @@ module tb_csr;
   int m_push_base;
   int m_push_log2;
 
+  // An ignored push reaches the error log and the counter one cycle after its report
+  bit m_ctx_late;
+  int m_ctx_late_stream;
+
   // Values computed before the clock edge, applied after it
   bit n_push_valid;
   int n_push_stream;
@@ -391,6 +395,7 @@ module tb_csr;
     for (int c = 0; c < NUM_COUNTERS; c++) m_count[c] = 0;
     for (int i = 0; i < NUM_IDS; i++) m_map[i] = i % 64;
     m_push_valid = 0;
+    m_ctx_late   = 0;
     m_read_data  = 0;
   endfunction
 
@@ -479,7 +484,7 @@ module tb_csr;
     if (s_err_set_valid) m_stream_err[s_err_set_stream] = 1;
 
     // Error log: clear first, then the first report by priority (write trackers, read
-    // trackers, ingress, ring context)
+    // trackers, ingress, ring context of the cycle before)
     if (clear_log) begin
       m_err_valid = 0;
       m_err_type = 0;
@@ -509,10 +514,10 @@ module tb_csr;
         m_err_id = s_ing_err_id;
         m_err_addr = s_ing_err_addr;
         errors_logged++;
-      end else if (m_push_valid && engine_busy) begin
+      end else if (m_ctx_late) begin
         m_err_valid = 1;
         m_err_type = 5;
-        m_err_stream = m_push_stream;
+        m_err_stream = m_ctx_late_stream;
         m_err_id = 0;
         m_err_addr = 0;
         errors_logged++;
@@ -520,7 +525,7 @@ module tb_csr;
     end
 
     // Counters wrap at 32 bits
-    reports = s_wtrk_err_valid + s_rtrk_err_valid + s_ing_err_valid + (m_push_valid && engine_busy);
+    reports = s_wtrk_err_valid + s_rtrk_err_valid + s_ing_err_valid + m_ctx_late;
     m_count[0] += ev_commit;
     m_count[1] += ev_writeback;
     m_count[2] += ev_snoop;
@@ -531,10 +536,13 @@ module tb_csr;
     m_count[7] += reports;
     m_count[8] += ev_ordered;
 
-    m_push_valid  = n_push_valid;
+    m_ctx_late = m_push_valid && engine_busy;
+    m_ctx_late_stream = m_push_stream;
+
+    m_push_valid = n_push_valid;
     m_push_stream = n_push_stream;
-    m_push_base   = n_push_base;
-    m_push_log2   = n_push_log2;
+    m_push_base = n_push_base;
+    m_push_log2 = n_push_log2;
   endfunction
 
   // Random background inputs; directed tests drive them by hand
@@ -750,6 +758,17 @@ module tb_csr;
     pwdata = $urandom;
     pwrite = $urandom;
     if (coin(500)) step();
+  endtask
+
+  // Set up a full-word write to a ring context
+  task automatic ctx_write_setup(input int s, input logic [31:0] data);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'(RING_CTX + 4 * s);
+    pwdata = data;
+    pstrb = 4'hF;
+    step();
   endtask
 
   // Read the counters as the base of a tally; inputs must be quiet
@@ -1074,7 +1093,8 @@ module tb_csr;
       apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
     end
 
-    // Same-cycle reports: both trackers, then ingress, then context
+    // Four reports at the log in one cycle: both trackers, then ingress, then the context
+    // ignored in the cycle before
     engine_busy = 1;
     psel = 1;
     penable = 0;
@@ -1087,9 +1107,10 @@ module tb_csr;
     step();
     psel = 0;
     penable = 0;
+    step();
     s_wtrk_err_valid = 1;
     s_rtrk_err_valid = 1;
-    s_ing_err_valid = 1;
+    s_ing_err_valid  = 1;
     step();
     check(m_count[7] == 10, $sformatf("four reports in one cycle, error count %0d", m_count[7]));
     engine_busy = 0;
@@ -1139,6 +1160,149 @@ module tb_csr;
     for (int a = ERR_TYPE; a <= ERR_ADDR_HI; a += 4) apb(0, a);
     check(m_err_valid && m_err_type == 5 && m_err_stream == 20, "ignored context write not logged");
     apb(0, CNT_BASE + 'h1C);
+
+    // Ignored context writes reach the log and the counter one cycle after the report
+    $display("csr: ignored context write one cycle late");
+    begin
+      logic [31:0] count_before;
+
+      // Alone: VALID, irq and CNT_ERRORS change in the third cycle after the access
+      apb(1, CTRL, 32'h2, 4'h1);
+      apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+      apb(0, CNT_BASE + 'h1C);
+      count_before = last_read;
+      engine_busy  = 1;
+      ctx_write_setup(17, 32'h0001_0044);
+      penable = 1;
+      step();
+      check(m_ctx_wr_valid && m_ctx_wr_ignored, "context push not ignored while busy");
+      pwrite  = 0;
+      paddr   = CNT_BASE + 'h1C;
+      penable = 0;
+      step();
+      check(irq == 0, "irq rose in the second cycle after the ignored context write's access");
+      penable = 1;
+      step();
+      check(irq == 1, "irq low in the third cycle after the ignored context write's access");
+      step();
+      check(last_read == count_before, $sformatf(
+            "CNT_ERRORS read in the cycle after the ignored report moved by %0d",
+            last_read - count_before
+            ));
+      psel = 0;
+      penable = 0;
+      engine_busy = 0;
+      step();
+      apb(0, CNT_BASE + 'h1C);
+      check(last_read == count_before + 1, $sformatf(
+            "ignored context write counted %0d times", last_read - count_before));
+      apb(0, ERR_TYPE);
+      check(last_read == 32'h8000_0005, $sformatf(
+            "ERR_TYPE 0x%08x after an ignored context write", last_read));
+      apb(0, ERR_STREAM);
+      check(last_read == 17, $sformatf("ERR_STREAM %0d, expected 17", last_read));
+      apb(0, ERR_ID);
+      check(last_read == 0, $sformatf("ERR_ID 0x%02x for an ignored context write", last_read));
+      apb(0, ERR_ADDR_LO);
+      check(last_read == 0, $sformatf("ERR_ADDR_LO 0x%08x, expected 0", last_read));
+      apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+
+      // A write tracker report in the cycle after the push meets it at the log and wins
+      apb(0, CNT_BASE + 'h1C);
+      count_before = last_read;
+      engine_busy  = 1;
+      ctx_write_setup(18, 32'h0002_0050);
+      penable = 1;
+      step();
+      pwrite  = 0;
+      paddr   = CNT_BASE + 'h1C;
+      penable = 0;
+      step();
+      engine_busy = 0;
+      penable = 1;
+      s_wtrk_err_valid = 1;
+      s_wtrk_err_type = 1;
+      s_wtrk_err_stream = 44;
+      s_wtrk_err_id = 8'h5A;
+      s_wtrk_err_addr = 48'h0000_1357_9BC0;
+      step();
+      quiet_inputs();
+      step();
+      check(last_read == count_before, $sformatf(
+            "CNT_ERRORS read beside the tracker report moved by %0d", last_read - count_before));
+      psel = 0;
+      penable = 0;
+      step();
+      apb(0, CNT_BASE + 'h1C);
+      check(last_read == count_before + 2, $sformatf(
+            "ignored context write and the tracker report after it counted %0d",
+            last_read - count_before
+            ));
+      apb(0, ERR_TYPE);
+      check(last_read == 32'h8000_0001, $sformatf(
+            "ERR_TYPE 0x%08x, expected the write trackers' type 1 ahead of the context", last_read
+            ));
+      apb(0, ERR_STREAM);
+      check(last_read == 44, $sformatf("ERR_STREAM %0d, expected 44", last_read));
+      apb(0, ERR_ID);
+      check(last_read == 'h5A, $sformatf("ERR_ID 0x%02x, expected 0x5A", last_read));
+      apb(0, ERR_ADDR_LO);
+      check(last_read == 32'h1357_9BC0, $sformatf("ERR_ADDR_LO 0x%08x", last_read));
+      apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+
+      // A read tracker report in the push cycle reaches the log first
+      apb(0, CNT_BASE + 'h1C);
+      count_before = last_read;
+      engine_busy  = 1;
+      ctx_write_setup(19, 32'h0003_0060);
+      penable = 1;
+      step();
+      psel = 0;
+      penable = 0;
+      s_rtrk_err_valid = 1;
+      s_rtrk_err_type = 3;
+      s_rtrk_err_stream = 50;
+      s_rtrk_err_id = 8'h66;
+      s_rtrk_err_addr = 48'h0000_0246_8AC0;
+      step();
+      engine_busy = 0;
+      quiet_inputs();
+      step();
+      apb(0, CNT_BASE + 'h1C);
+      check(last_read == count_before + 2, $sformatf(
+            "tracker report and ignored context write of one cycle counted %0d",
+            last_read - count_before
+            ));
+      apb(0, ERR_TYPE);
+      check(last_read == 32'h8000_0003, $sformatf(
+            "ERR_TYPE 0x%08x, expected the read trackers' type 3 of the push cycle", last_read));
+      apb(0, ERR_STREAM);
+      check(last_read == 50, $sformatf("ERR_STREAM %0d, expected 50", last_read));
+
+      // Cleared in the cycle in which the ignored write reaches the log, which then takes it
+      engine_busy = 1;
+      ctx_write_setup(21, 32'h0004_0070);
+      penable = 1;
+      step();
+      paddr   = ERR_TYPE;
+      pwdata  = 32'h8000_0000;
+      pstrb   = 4'h8;
+      penable = 0;
+      step();
+      engine_busy = 0;
+      penable = 1;
+      step();
+      psel = 0;
+      penable = 0;
+      step();
+      apb(0, ERR_TYPE);
+      check(last_read == 32'h8000_0005, $sformatf(
+            "ERR_TYPE 0x%08x, expected the context ignored as the log was cleared", last_read));
+      apb(0, ERR_STREAM);
+      check(last_read == 21, $sformatf("ERR_STREAM %0d, expected 21", last_read));
+      apb(1, ERR_TYPE, 32'h8000_0000, 4'h8);
+      apb(1, CTRL, 32'h0, 4'hF);
+    end
 
     // Counters
     $display("csr: counters");
@@ -1212,7 +1376,7 @@ module tb_csr;
         $display("csr: %0d random accesses, %0d failed", n + 1, failed);
       end
     end
-    ev_on  = 0;
+    ev_on = 0;
     err_on = 0;
     engine_busy = 0;
     quiet_inputs();
