@@ -534,6 +534,34 @@ Corner cases
        complete with the data of the reference model
      - ``acquire_slot_turns``
      - none
+   * - Ten full-line writes and ten reads of class 0, each on a stream and
+       line of its own, complete with ``WINDOW`` 0 while the home withholds
+       every release credit, so that a WriteBack and a CleanEvict wait for
+       every line. The home then returns one release credit every 12 cycles,
+       once from an even and once from an odd cycle after reset, and every 13
+       cycles in a third run. In four more runs with 18 reads, from both
+       parities at 12 and at 13 cycles, the bridge has 9 data-out credits, so
+       one is free beyond the snoop reserve, and the home holds back the
+       data-out credit of some WriteBacks across one or two release credits.
+       Those release credits must go to the read slot without passing the
+       turn. Each credit must be taken before the next one comes. Every two
+       consecutive contested releases must come from different slots, and
+       every line must be released once with WriteBack or CleanEvict. Each
+       run that holds data-out credits back must have at least 3 read
+       releases taken while the write release lacked a data-out credit, and at
+       least 2 contests right after an odd number of them
+     - ``release_slot_turns``
+     - none
+   * - Ten full-line writes and ten reads of class 0, each on a stream and
+       line of its own, are granted while the home withholds every CompAck
+       credit. The home then returns one CompAck credit every 12 or 13 cycles,
+       from an even and from an odd cycle after reset. Each credit must be
+       taken before the next one comes, and while both CompAck slots have
+       CompAcks waiting, every two consecutive CompAcks must come from
+       different slots. Every Grant and read data flit must get one CompAck on
+       its own side's slot
+     - ``compack_slot_turns``
+     - none
    * - ``BACKOFF`` from 0 to 255 with writes and reads answered Retry one to
        three times, so that Retries of one side arrive in adjacent cycles.
        Each resend must leave max(``BACKOFF``, 1) + 5 cycles or more after its

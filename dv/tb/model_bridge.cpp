@@ -252,6 +252,10 @@ class ModelBridge : public Dut {
   int r_parked_ = -1;
   bool acq_turn_read_ = false;
   bool ack_turn_read_ = false;
+  bool rel_turn_read_ = false;
+  // Both release slots wanted the last release credit, and whether the write release could take it
+  bool rel_both_ = false;
+  bool rel_write_ready_ = false;
   bool answered_twice_ = false;
   // A line whose snoop answer has not left is still the bridge's in the home's records
   bool snoop_owed(uint64_t line) const {
@@ -308,7 +312,8 @@ void ModelBridge::clear() {
   last_r_id_ = -1;
   r_current_ = -1;
   r_parked_ = -1;
-  acq_turn_read_ = ack_turn_read_ = false;
+  acq_turn_read_ = ack_turn_read_ = rel_turn_read_ = false;
+  rel_both_ = rel_write_ready_ = false;
 }
 
 // Registers
@@ -579,6 +584,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   }
 
   // One release per cycle: CleanEvict, WriteNoSnoop, then WriteBack
+  bool write_wants = false;
   if (rel_credits_ > 0) {
     int pick = -1, op = 0;
     for (int t = 0; t < kTrackers && pick < 0; ++t)
@@ -594,6 +600,7 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
     bool channel_free = data_out_.empty() || (data_out_.size() == 1 && release_data_now && !data_used &&
                                               !fault("release_gap"));
     bool data_ok = free_dat > 0 && (!snoop_next || fault("no_reserve")) && channel_free;
+    write_wants = pick >= 0;
     if (pick >= 0 && (op == REL_CLEAN_EVICT || data_ok)) {
       out.wrel = {true, uint8_t(op), uint8_t(pick), trackers_[pick].line};
     }
@@ -603,6 +610,11 @@ void ModelBridge::evaluate(const BridgeIn& in, BridgeOut& out) {
   int read_rel = -1;
   for (int r = 0; r < kTrackers && read_rel < 0; ++r)
     if (read_release_candidate(r)) read_rel = r;
+
+  // Take turns on a last release credit that both slots could take
+  rel_both_ = rel_credits_ == 1 && write_wants && read_rel >= 0;
+  rel_write_ready_ = out.wrel.valid;
+  if (rel_both_ && rel_write_ready_ && rel_turn_read_) out.wrel = RelFlit();
   if (read_rel >= 0 && rel_credits_ - int(out.wrel.valid) > 0)
     out.rrel = {true, uint8_t(REL_CLEAN_EVICT), uint8_t(kReadBase + read_rel), readers_[read_rel].line};
 
@@ -702,7 +714,17 @@ void ModelBridge::clock() {
     --ack_credits_;
     read_acks_.pop_front();
   }
-  if (out.ack_valid[0] != out.ack_valid[1]) ack_turn_read_ = out.ack_valid[0];
+  // The ack_turn_cycle fault flips the CompAck turn every cycle
+  if (fault("ack_turn_cycle"))
+    ack_turn_read_ = !ack_turn_read_;
+  else if (out.ack_valid[0] != out.ack_valid[1])
+    ack_turn_read_ = out.ack_valid[0];
+  // The rel_turn_cycle fault flips the release turn every cycle, and rel_turn_blocked also passes it when the
+  // write release could not take the credit
+  if (fault("rel_turn_cycle"))
+    rel_turn_read_ = !rel_turn_read_;
+  else if (rel_both_ && (rel_write_ready_ || fault("rel_turn_blocked")))
+    rel_turn_read_ = !rel_turn_read_;
   // The acq_turn_cycle fault flips the acquire turn every cycle instead of after each single send
   if (fault("acq_turn_cycle"))
     acq_turn_read_ = !acq_turn_read_;

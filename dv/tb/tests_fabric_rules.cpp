@@ -1201,4 +1201,455 @@ TB_TEST(acquire_slot_turns, 600000) {
   findings.report("acquire_slot_turns");
 }
 
+namespace {
+
+enum SlotChannel { SLOT_RELEASE, SLOT_COMPACK };
+
+// Release or CompAck flits in send order, with the credits free at the pins before each
+struct SlotWatch {
+  struct Send {
+    Cycle cycle = 0;
+    int port = 0;
+    int op = 0;
+    int txn = 0;
+    uint64_t line = 0;
+    int free = 0;
+  };
+  struct Return {
+    Cycle cycle = 0;
+    // Data-out credits free beyond the snoop reserve in the cycle of the return
+    int data_free = 0;
+  };
+  SlotChannel channel = SLOT_RELEASE;
+  std::vector<Send> sends;
+  std::vector<Return> returns;
+  int free = 0;
+  int data_credits = 0, snoop_reserve = 0;
+  // Write-side Grants and read-side OK data, each owing a CompAck
+  std::set<int> owing;
+
+  int data_free() const { return data_credits - snoop_reserve; }
+  void clear() {
+    sends.clear();
+    returns.clear();
+    owing.clear();
+  }
+
+  void sample(const BridgeIn& in, const BridgeOut& out) {
+    if (!in.rst_n) {
+      free = data_credits = snoop_reserve = 0;
+      return;
+    }
+
+    // Record the flits of the watched channel
+    int before = free;
+    int credit = channel == SLOT_RELEASE ? in.rel_credit : in.ack_credit;
+    if (credit) returns.push_back({Log::cycle, data_free()});
+    for (int port = 0; port < 2; ++port) {
+      if (channel == SLOT_RELEASE) {
+        const RelFlit& r = port ? out.rrel : out.wrel;
+        if (!r.valid) continue;
+        sends.push_back({Log::cycle, port, r.op, r.txn, r.addr, before});
+      } else {
+        if (!out.ack_valid[port]) continue;
+        sends.push_back({Log::cycle, port, 0, out.ack_txn[port], 0, before});
+      }
+      --free;
+    }
+    free += credit;
+
+    // Count data-out credits and the snoop reserve
+    data_credits += in.dat_credit - int(out.mdat_valid);
+    snoop_reserve += int(out.snp_credit) - int(out.snprsp_valid);
+
+    // Note the answers that owe a CompAck
+    for (int k = 0; k < 2; ++k)
+      if (in.rsp_valid[k] && in.rsp_op[k] == RSP_GRANT) owing.insert(in.rsp_txn[k]);
+    if (in.dat_valid && !in.dat_status && in.dat_txn >= kReadTxnBase) owing.insert(in.dat_txn);
+  }
+};
+
+struct TurnTally {
+  std::string order;
+  size_t contests = 0, repeats = 0, first_repeat = 0;
+  size_t blocked = 0, after_blocked = 0;
+};
+
+// Compare the slot of each contested send with the slot of the contest before it
+//
+// A send is contested while both slots still have flits to send, unless the
+// write release could not take the credit for want of a data-out credit
+// beyond the snoop reserve. Such a send is shown as a lower-case r and keeps
+// the turn where it was.
+TurnTally tally_turns(const SlotWatch& watch, int writes, int reads, bool blocking, Findings& findings,
+                      const char* what) {
+  TurnTally tally;
+  int waiting[2] = {writes, reads};
+  int last_winner = -1, blocked_run = 0;
+  for (size_t i = 0; i < watch.sends.size(); ++i) {
+    const SlotWatch::Send& s = watch.sends[i];
+    bool both = waiting[0] > 0 && waiting[1] > 0;
+    bool blocked = blocking && i < watch.returns.size() && watch.returns[i].data_free <= 0;
+    if (both && blocked) {
+      tally.order += s.port ? 'r' : 'w';
+      ++tally.blocked;
+      ++blocked_run;
+      if (!s.port)
+        findings.add("%s: cycle %llu: the write release took a release credit that came while it lacked a data-out "
+                     "credit beyond the snoop reserve, expected the waiting read release to take it",
+                     what, (unsigned long long)s.cycle);
+    } else {
+      tally.order += s.port ? 'R' : 'W';
+      if (both) {
+        if (last_winner == s.port && !tally.repeats++) tally.first_repeat = i;
+        tally.after_blocked += blocked_run & 1;
+        last_winner = s.port;
+        blocked_run = 0;
+        ++tally.contests;
+      }
+    }
+    if (waiting[s.port] > 0) --waiting[s.port];
+  }
+  return tally;
+}
+
+// Check that every credit was taken alone and before the next one came
+bool credits_taken_singly(const SlotWatch& watch, Findings& findings, const char* what, const char* kind) {
+  bool reached = true;
+  for (size_t i = 0; i < watch.sends.size(); ++i) {
+    const SlotWatch::Send& s = watch.sends[i];
+    bool next_early = i + 1 < watch.returns.size() && watch.returns[i + 1].cycle <= s.cycle;
+    if (s.free != 1 || (i > 0 && watch.sends[i - 1].cycle == s.cycle) || next_early) {
+      if (reached)
+        findings.add("%s: the case was not reached: %s %zu left at cycle %llu with %d credits free%s, expected "
+                     "exactly one",
+                     what, kind, i, (unsigned long long)s.cycle, s.free,
+                     next_early ? " after the next credit came" : "");
+      reached = false;
+    }
+  }
+  return reached;
+}
+
+std::string send_cycles(const SlotWatch& watch) {
+  std::string cycles;
+  for (const SlotWatch::Send& s : watch.sends) cycles += " " + std::to_string(s.cycle);
+  return cycles;
+}
+
+}  // namespace
+
+// Let the write and read release slots take turns for the last release credit
+//
+// Full-line writes and reads of class 0, each on a stream and line of its
+// own, complete with WINDOW 0 while the home withholds every release credit,
+// so a WriteBack waits on the write slot for every written line and a
+// CleanEvict on the read slot for every line read. The home then returns one
+// release credit every 12 cycles, once from an even and once from an odd cycle
+// after reset, and every 13 cycles in a third run. While both slots wait,
+// consecutive releases must come from different slots.
+//
+// Four more runs give the bridge 9 data-out credits, so one is free beyond
+// the snoop reserve, and hold the data-out credit of some WriteBacks across
+// one or two release credits. Those credits must go to the read slot, and
+// the turn must stay where it was, so the contested releases still alternate.
+// Every line must be released once with the expected opcode, every write must
+// answer OKAY and every read must return the value the reference holds.
+
+TB_TEST(release_slot_turns, 800000) {
+  env.axi.reads_built = true;
+  HomeConfig& c = env.home.config;
+  c.cpus = 2;
+  c.retry_prob = 0.0;
+  c.request_delay = {0, 0};
+  c.credit_latency = {1, 2};
+  c.credits[CC_REL] = 4;
+  Findings findings;
+  auto watch = std::make_shared<SlotWatch>();
+  watch->channel = SLOT_RELEASE;
+  chain_monitor(env, [watch](const BridgeIn& in, const BridgeOut& out) { watch->sample(in, out); });
+
+  struct Run {
+    int writes;
+    int reads;
+    uint64_t interval;
+    int parity;
+    bool blocking;
+  };
+  const Run runs[] = {{10, 10, 12, 0, false}, {10, 10, 12, 1, false}, {10, 10, 13, 0, false},
+                      {10, 18, 12, 0, true},  {10, 18, 12, 1, true},  {10, 18, 13, 0, true},
+                      {10, 18, 13, 1, true}};
+  // Release credits each held-back data-out credit spans, in WriteBack order
+  const int holds[] = {1, 0, 2, 0};
+  uint64_t next_line = kFabricLine + 0x1000;
+  int alternated = 0;
+  uint64_t contested = 0, blocked = 0, after_blocked = 0;
+  for (const Run& run : runs) {
+    if (Log::failed) break;
+    char what[160];
+    snprintf(what, sizeof what, "%d writes and %d reads, one credit every %llu cycles from an %s cycle after reset%s",
+             run.writes, run.reads, (unsigned long long)run.interval, run.parity ? "odd" : "even",
+             run.blocking ? ", data-out credits held" : "");
+
+    // Complete the accesses with every release credit withheld
+    c.credits[CC_DAT] = run.blocking ? 9 : 16;
+    env.reset(4);
+    env.home.stall_credits(CC_REL, kNever);
+    env.set_window(0);
+    watch->clear();
+    std::map<uint64_t, int> want_op;
+    std::vector<AxiWrite*> writes;
+    std::vector<std::pair<AxiRead*, uint64_t>> reads;
+    for (int k = 0; k < run.writes; ++k) {
+      want_op[next_line] = REL_WRITE_BACK;
+      writes.push_back(env.axi.write_lines(k, next_line++ * 64, 1));
+    }
+    for (int k = 0; k < run.reads; ++k) {
+      want_op[next_line] = REL_CLEAN_EVICT;
+      reads.push_back({env.axi.read_lines(16 + k, next_line * 64, 1), next_line});
+      ++next_line;
+    }
+    auto answered = [&] {
+      for (AxiWrite* w : writes)
+        if (!w->answered) return false;
+      for (auto& r : reads)
+        if (!r.first->done) return false;
+      return true;
+    };
+    if (!env.run_until(answered, 20000, "every write and read to be answered")) break;
+    env.run(100);
+    info("%s: every access answered, %zu releases sent with no credit returned, %d data-out credits free beyond "
+         "the snoop reserve",
+         what, watch->sends.size(), watch->data_free());
+    if (!watch->sends.empty())
+      findings.add("%s: %zu releases sent while the home withheld every release credit", what, watch->sends.size());
+    if (run.blocking && watch->data_free() != 1)
+      findings.add("%s: the case was not reached: %d data-out credits free beyond the snoop reserve, expected 1", what,
+                   watch->data_free());
+
+    // Return one release credit per interval, holding data-out credits back where the run asks for it
+    size_t total = size_t(run.writes + run.reads);
+    if (int((Log::cycle - env.first_cycle) & 1) != run.parity) env.step();
+    if (run.blocking) env.home.stall_credits(CC_DAT, kNever);
+    env.home.stall_credits(CC_REL, 0);
+    env.home.pace_credits(CC_REL, run.interval);
+    Cycle limit = Log::cycle + total * run.interval + 2000;
+    size_t seen_sends = 0, seen_returns = 0, writebacks = 0;
+    int spans_left = 0;
+    Cycle give_data_at = kNever;
+    bool giving = false;
+    while (watch->sends.size() < total && Log::cycle < limit && !Log::failed) {
+      if (give_data_at <= Log::cycle) {
+        env.home.stall_credits(CC_DAT, 0);
+        give_data_at = kNever;
+        giving = true;
+      }
+      env.step();
+      if (giving && env.last_in.dat_credit) {
+        env.home.stall_credits(CC_DAT, kNever);
+        giving = false;
+      }
+      if (!run.blocking) continue;
+
+      // Hand the data-out credit back halfway to the next release credit
+      for (; seen_returns < watch->returns.size(); ++seen_returns)
+        if (spans_left > 0 && --spans_left == 0)
+          give_data_at = watch->returns[seen_returns].cycle + run.interval / 2;
+      for (; seen_sends < watch->sends.size(); ++seen_sends) {
+        if (watch->sends[seen_sends].port) continue;
+        int reads_sent = 0;
+        for (const SlotWatch::Send& s : watch->sends) reads_sent += s.port;
+        int span = holds[writebacks++ % (sizeof holds / sizeof holds[0])];
+        if (run.reads - reads_sent <= run.writes - int(writebacks) + span) span = 0;
+        spans_left = span;
+        if (!span) give_data_at = watch->returns.empty() ? Log::cycle : watch->returns.back().cycle + run.interval / 2;
+      }
+    }
+    if (watch->sends.size() < total)
+      findings.add("%s: %zu of %zu releases sent by cycle %llu", what, watch->sends.size(), total,
+                   (unsigned long long)Log::cycle);
+    env.run(4 * run.interval);
+    env.home.pace_credits(CC_REL, 0);
+    env.home.stall_credits(CC_DAT, 0);
+
+    // Check the flits against the stimulus
+    bool reached = credits_taken_singly(*watch, findings, what, "release") && watch->sends.size() == total;
+    std::map<uint64_t, int> sent_of_line;
+    for (const SlotWatch::Send& s : watch->sends) {
+      bool write = s.txn < kReadTxnBase;
+      auto it = want_op.find(s.line);
+      if (it == want_op.end()) {
+        findings.add("%s: cycle %llu: %s of line 0x%llx, which no burst of the run accessed", what,
+                     (unsigned long long)s.cycle, rel_name(s.op), (unsigned long long)s.line);
+      } else if (s.op != it->second) {
+        findings.add("%s: cycle %llu: %s of line 0x%llx, expected %s", what, (unsigned long long)s.cycle,
+                     rel_name(s.op), (unsigned long long)s.line, rel_name(it->second));
+      } else if (write != (it->second == REL_WRITE_BACK)) {
+        findings.add("%s: cycle %llu: %s of line 0x%llx with txn %d, from the wrong side", what,
+                     (unsigned long long)s.cycle, rel_name(s.op), (unsigned long long)s.line, s.txn);
+      }
+      if (++sent_of_line[s.line] == 2)
+        findings.add("%s: line 0x%llx released more than once", what, (unsigned long long)s.line);
+      if (write != (s.port == 0))
+        findings.add("%s: cycle %llu: %s with txn %d on m_req_%s", what, (unsigned long long)s.cycle, rel_name(s.op),
+                     s.txn, s.port ? "rrel" : "wrel");
+    }
+    if (watch->sends.size() != total)
+      findings.add("%s: %zu releases sent, expected %zu", what, watch->sends.size(), total);
+
+    // Compare consecutive contested releases
+    TurnTally tally = tally_turns(*watch, run.writes, run.reads, run.blocking, findings, what);
+    info("%s: release order %s, at cycles%s", what, tally.order.c_str(), send_cycles(*watch).c_str());
+    if (tally.repeats)
+      findings.add("%s: releases sent in the order %s, expected the write (W) and read (R) slots to alternate on "
+                   "every contested credit (WRWR... or RWRW..., with read releases taken while the write release "
+                   "lacked a data-out credit shown as r); %zu of %zu contested releases came from the slot of the "
+                   "contest before, the first at release %zu",
+                   what, tally.order.c_str(), tally.repeats, tally.contests, tally.first_repeat);
+    if (run.blocking && (tally.blocked < 3 || tally.after_blocked < 2)) {
+      reached = false;
+      findings.add("%s: the case was not reached: %zu read releases while the write release lacked a data-out "
+                   "credit and %zu contests right after an odd number of them, expected 3 and 2 or more",
+                   what, tally.blocked, tally.after_blocked);
+    }
+    alternated += reached && !tally.repeats;
+    contested += tally.contests;
+    blocked += tally.blocked;
+    after_blocked += tally.after_blocked;
+
+    // Let every access finish and compare it with the reference
+    if (!env.wait_axi_idle(40000)) break;
+    for (AxiWrite* w : writes)
+      if (w->bresp != RESP_OKAY)
+        findings.add("%s: write of line 0x%llx answered SLVERR", what, (unsigned long long)(w->spec.addr >> 6));
+    for (auto& r : reads) {
+      if (r.first->failed())
+        findings.add("%s: read of line 0x%llx answered SLVERR", what, (unsigned long long)r.second);
+      else if (r.first->lines.empty() || r.first->lines[0].data != env.ref.value(r.second))
+        findings.add("%s: read of line 0x%llx returned data the reference does not hold for it", what,
+                     (unsigned long long)r.second);
+    }
+    env.finish();
+  }
+  printf("measure: release_slot_turns: %d of %zu runs alternated, %llu contested releases, %llu read releases "
+         "while the write release lacked a data-out credit, %llu contests right after an odd number of those\n",
+         alternated, sizeof runs / sizeof runs[0], (unsigned long long)contested, (unsigned long long)blocked,
+         (unsigned long long)after_blocked);
+  findings.report("release_slot_turns");
+}
+
+// Let the write and read CompAck slots take turns for the last CompAck credit
+//
+// Full-line writes and reads of class 0, each on a stream and line of its
+// own, are granted while the home withholds every CompAck credit, so a
+// CompAck waits on ack0 for every Grant and on ack1 for every read's data. The
+// home then returns one CompAck credit every 12 cycles, once from an even and
+// once from an odd cycle after reset, and every 13 cycles from both. While
+// both slots wait, consecutive CompAcks must come from different slots. Every
+// Grant and every read's data must get exactly one CompAck, every write must
+// answer OKAY and every read must return the value the reference holds.
+
+TB_TEST(compack_slot_turns, 600000) {
+  env.axi.reads_built = true;
+  HomeConfig& c = env.home.config;
+  c.cpus = 2;
+  c.retry_prob = 0.0;
+  c.request_delay = {0, 0};
+  c.credits[CC_ACK] = 4;
+  Findings findings;
+  auto watch = std::make_shared<SlotWatch>();
+  watch->channel = SLOT_COMPACK;
+  chain_monitor(env, [watch](const BridgeIn& in, const BridgeOut& out) { watch->sample(in, out); });
+
+  struct Run {
+    uint64_t interval;
+    int parity;
+  };
+  const Run runs[] = {{12, 0}, {12, 1}, {13, 0}, {13, 1}};
+  const int count = 10;
+  uint64_t next_line = kFabricLine + 0x2000;
+  int alternated = 0;
+  uint64_t contested = 0;
+  for (const Run& run : runs) {
+    if (Log::failed) break;
+    char what[128];
+    snprintf(what, sizeof what, "%d writes and %d reads, one credit every %llu cycles from an %s cycle after reset",
+             count, count, (unsigned long long)run.interval, run.parity ? "odd" : "even");
+
+    // Take every Grant and read data with every CompAck credit withheld
+    env.reset(4);
+    env.home.stall_credits(CC_ACK, kNever);
+    env.set_window(0);
+    watch->clear();
+    std::vector<AxiWrite*> writes;
+    std::vector<std::pair<AxiRead*, uint64_t>> reads;
+    for (int k = 0; k < count; ++k) writes.push_back(env.axi.write_lines(k, next_line++ * 64, 1));
+    for (int k = 0; k < count; ++k) {
+      reads.push_back({env.axi.read_lines(16 + k, next_line * 64, 1), next_line});
+      ++next_line;
+    }
+    size_t total = size_t(2 * count);
+    if (!env.run_until([&] { return watch->owing.size() >= total; }, 20000, "every Grant and read data")) break;
+    env.run(100);
+    info("%s: %zu Grants and read data taken, %zu CompAcks sent with no credit returned", what,
+         watch->owing.size(), watch->sends.size());
+    if (!watch->sends.empty())
+      findings.add("%s: %zu CompAcks sent while the home withheld every CompAck credit", what, watch->sends.size());
+    if (watch->owing.size() != total)
+      findings.add("%s: %zu transactions owe a CompAck, expected %zu", what, watch->owing.size(), total);
+
+    // Return one credit per interval until every CompAck has left
+    if (int((Log::cycle - env.first_cycle) & 1) != run.parity) env.step();
+    env.home.stall_credits(CC_ACK, 0);
+    env.home.pace_credits(CC_ACK, run.interval);
+    if (!env.run_until([&] { return watch->sends.size() >= total; }, total * run.interval + 2000,
+                       "every CompAck to be sent"))
+      break;
+    env.run(4 * run.interval);
+    env.home.pace_credits(CC_ACK, 0);
+
+    // Check the flits against the Grants and data taken
+    bool reached = credits_taken_singly(*watch, findings, what, "CompAck") && watch->sends.size() == total;
+    std::set<int> acked;
+    for (const SlotWatch::Send& s : watch->sends) {
+      if (!watch->owing.count(s.txn))
+        findings.add("%s: cycle %llu: CompAck for txn %d, which owes none", what, (unsigned long long)s.cycle, s.txn);
+      if (!acked.insert(s.txn).second)
+        findings.add("%s: cycle %llu: second CompAck for txn %d", what, (unsigned long long)s.cycle, s.txn);
+      if ((s.txn < kReadTxnBase) != (s.port == 0))
+        findings.add("%s: cycle %llu: CompAck for txn %d on ack%d", what, (unsigned long long)s.cycle, s.txn, s.port);
+    }
+    if (watch->sends.size() != total)
+      findings.add("%s: %zu CompAcks sent, expected %zu", what, watch->sends.size(), total);
+
+    // Compare consecutive CompAcks while both slots wait
+    TurnTally tally = tally_turns(*watch, count, count, false, findings, what);
+    info("%s: CompAck order %s, at cycles%s", what, tally.order.c_str(), send_cycles(*watch).c_str());
+    if (tally.repeats)
+      findings.add("%s: CompAcks sent in the order %s, expected the write (W, ack0) and read (R, ack1) slots to "
+                   "alternate while both wait (WRWR... or RWRW...); %zu of %zu consecutive CompAcks came from the "
+                   "slot of the one before, the first at CompAck %zu",
+                   what, tally.order.c_str(), tally.repeats, tally.contests, tally.first_repeat);
+    alternated += reached && !tally.repeats;
+    contested += tally.contests;
+
+    // Let every access finish and compare it with the reference
+    if (!env.wait_axi_idle(40000)) break;
+    for (AxiWrite* w : writes)
+      if (w->bresp != RESP_OKAY)
+        findings.add("%s: write of line 0x%llx answered SLVERR", what, (unsigned long long)(w->spec.addr >> 6));
+    for (auto& r : reads) {
+      if (r.first->failed())
+        findings.add("%s: read of line 0x%llx answered SLVERR", what, (unsigned long long)r.second);
+      else if (r.first->lines.empty() || r.first->lines[0].data != env.ref.value(r.second))
+        findings.add("%s: read of line 0x%llx returned data the reference does not hold for it", what,
+                     (unsigned long long)r.second);
+    }
+    env.finish();
+  }
+  printf("measure: compack_slot_turns: %d of %zu runs alternated, %llu CompAcks with both slots waiting\n",
+         alternated, sizeof runs / sizeof runs[0], (unsigned long long)contested);
+  findings.report("compack_slot_turns");
+}
+
 }  // namespace tb
