@@ -902,5 +902,5 @@ the rule as well.
      - minor
      - The release turn passes only when both releases could be accepted
        (``a_rel_turns``).
-     - ``tb_fabric_if`` random traffic (the assertion fails on the earlier
-       RTL at seed 1)
+     - ``release_slot_turns`` (fails on the earlier RTL), ``tb_fabric_if``
+       random traffic (the assertion fails on the earlier RTL at seed 1)
