@@ -26,7 +26,8 @@ module tb_fabric_if;
   tb_fabric_if_bench #(
       .NUM(128),
       .CYCLES(CYCLES),
-      .NAME("fabric_if[128]")
+      .NAME("fabric_if[128]"),
+      .ID(0)
   ) u_large (
       .clk(clk),
       .done(done_large),
@@ -37,7 +38,8 @@ module tb_fabric_if;
   tb_fabric_if_bench #(
       .NUM(4),
       .CYCLES(CYCLES / 2),
-      .NAME("fabric_if[4]")
+      .NAME("fabric_if[4]"),
+      .ID(1)
   ) u_small (
       .clk(clk),
       .done(done_small),
@@ -49,13 +51,46 @@ module tb_fabric_if;
       .NUM(8),
       .NUM_R(32),
       .CYCLES(CYCLES / 2),
-      .NAME("fabric_if[8/32]")
+      .NAME("fabric_if[8/32]"),
+      .ID(2)
   ) u_uneven (
       .clk(clk),
       .done(done_uneven),
       .passed(passed_uneven),
       .failed(failed_uneven)
   );
+
+  // Run the cycle work of every bench from this process, in the order the
+  // benches ask for it. Verilator expands each task call in place, so one
+  // call site per bench keeps the build small. The benches draw from one
+  // random generator, and keeping their order keeps the stimulus of a seed.
+  // This process is started ahead of the benches, so it takes the
+  // handshakes after each falling edge before any bench resumes.
+  int cycle_order[$];
+
+  initial begin
+    int benches[$];
+    forever begin
+      @(negedge clk);
+      benches = cycle_order;
+      cycle_order.delete();
+      foreach (benches[i]) begin
+        case (benches[i])
+          0: u_large.cycle_work();
+          1: u_small.cycle_work();
+          default: u_uneven.cycle_work();
+        endcase
+      end
+      #1;
+      foreach (benches[i]) begin
+        case (benches[i])
+          0: u_large.take_handshakes();
+          1: u_small.take_handshakes();
+          default: u_uneven.take_handshakes();
+        endcase
+      end
+    end
+  end
 
   // Report when every bench finishes
   initial begin
@@ -87,7 +122,8 @@ module tb_fabric_if_bench #(
     parameter NUM = 128,
     parameter NUM_R = NUM,
     parameter CYCLES = 10000,
-    parameter string NAME = "fabric_if"
+    parameter string NAME = "fabric_if",
+    parameter int ID = 0
 ) (
     input  logic clk,
     output logic done,
@@ -485,6 +521,7 @@ module tb_fabric_if_bench #(
   int                          wrel_key;
   int                          rrel_key;
   int                          last_rel_accept;
+  int                          taken_at;
 
   // Control and traffic mix
   int                          cycle;
@@ -550,11 +587,12 @@ module tb_fabric_if_bench #(
   int                          last_resend          [2];
   int                          run_start;
 
-  function automatic bit chance(input int percent);
+  // Compile the random draws once rather than at every call
+  function automatic bit chance(input int percent);  /*verilator no_inline_task*/
     return $urandom_range(0, 99) < percent;
   endfunction
 
-  function automatic logic [LINE_W-1:0] rand_line();
+  function automatic logic [LINE_W-1:0] rand_line();  /*verilator no_inline_task*/
     logic [LINE_W-1:0] value;
     for (int i = 0; i < LINE_W / 32; i++) value[i*32+:32] = $urandom;
     return value;
@@ -564,7 +602,7 @@ module tb_fabric_if_bench #(
     return read_side ? NUM_R : NUM;
   endfunction
 
-  function automatic logic [`TCB_LINE_ADDR_W-1:0] rand_addr();
+  function automatic logic [`TCB_LINE_ADDR_W-1:0] rand_addr();  /*verilator no_inline_task*/
     return `TCB_LINE_ADDR_W'({$urandom, $urandom});
   endfunction
 
@@ -1406,7 +1444,7 @@ module tb_fabric_if_bench #(
         want.kind = m_relrd_kind;
         want.id   = m_relrd_txn;
         want.be   = s_wrel_be;
-        want.data = rand_line();
+        want.data = '0;  // drawn by the bench after the handshakes
         dat_expect.push_back(want);
         relrd_data_count = 1;
         rel_data_pending++;
@@ -1428,8 +1466,18 @@ module tb_fabric_if_bench #(
       rrel_present = 0;
       if (acq_taken) n_same_cycle_rel_acq++;
     end
+    taken_at = cycle;
+  endtask
 
-    // Tracker may withdraw an unaccepted release
+  // Draw the data of a release taken in this cycle, and let the tracker
+  // withdraw an unaccepted release
+  task automatic draw_after_handshakes();
+    logic [LINE_W-1:0] line;
+    if (relrd_data_count != 0) begin
+      line = rand_line();
+      dat_expect[$].data = line;
+      pending_rdat.data = line;
+    end
     if (wrel_present && chance(5) && tr_state[wrel_key] == T_IDLE) wrel_present = 0;
   endtask
 
@@ -2465,8 +2513,8 @@ module tb_fabric_if_bench #(
     hold_acq = 0;
   endtask
 
-  task automatic one_cycle();
-    @(negedge clk);
+  // Check the outputs and drive the inputs at a falling edge
+  task automatic cycle_work();
     cycle++;
     check_tracker_outputs();
     check_fabric_outputs();
@@ -2474,8 +2522,18 @@ module tb_fabric_if_bench #(
     drive_bridge_side();
     drive_rdat();
     drive_trackers();
+  endtask
+
+  // Run one cycle, its edge work and handshakes done by the top. The draws
+  // after the handshakes stay in this process, because the benches must draw
+  // in the order of their own processes.
+  task automatic one_cycle();
+    tb_fabric_if.cycle_order.push_back(ID);
+    @(negedge clk);
     #1;
-    take_handshakes();
+    if (taken_at != cycle)
+      $fatal(1, "%s: handshakes of cycle %0d not taken by the top", NAME, cycle);
+    draw_after_handshakes();
   endtask
 
   initial begin
