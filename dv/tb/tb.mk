@@ -18,9 +18,13 @@ TB_OUT := $(BUILD)/tb
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt | awk 'NF {print $$1}')
 TOP_TESTS_MODEL := $(filter model_% pipe_%,$(TOP_TESTS))
 
+# Bound the alias queries of gcc's value numbering. At its default of 1,000 its
+# walks over the stores of the long model functions took about 60% of the -O1
+# compile of the larger model files.
 TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Irtl -j $(JOBS) --output-groups 0 -O2 \
   --x-assign unique --x-initial unique --top-module tcb_iocb \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -CFLAGS --param=sccvn-max-alias-queries-per-access=100 \
   -CFLAGS -I$(abspath include) -CFLAGS -I$(abspath $(TB_DIR))
 TB_CSOURCES := $(abspath $(TB_COMMON) $(TB_DIR)/dut_verilated.cpp)
 
@@ -29,6 +33,11 @@ TB_KIND := $(if $(filter 1,$(COVERAGE)),cov,release)
 TB_TOP := Vtb_top$(if $(filter 1,$(COVERAGE)),_cov)
 
 .PHONY: top-build top-build-small top-build-trace top-test top-selftest
+
+# Let ccache take the headers from the compiler's dependency files instead of
+# running the preprocessor on every compile. A miss then costs no extra pass over
+# the generated sources, and the precompiled header is still hashed.
+$(TB_OUT)/$(TB_TOP) $(TB_OUT)/Vtb_top_32 $(TB_OUT)/Vtb_top_trace: export CCACHE_DEPEND = 1
 
 # Release size, the binary the test runner uses
 top-build: $(TB_OUT)/$(TB_TOP)
