@@ -1286,95 +1286,165 @@ module tb_rd_return #(
     return 0;
   endfunction
 
-  // Build the R stall: a begun burst waits for its next line op while its previous line
-  // op stays quarantined and every other tracker holds a read of another ID
-  task automatic directed_park();
-    RBurst early[$];
-    RBurst late[$];
-    RBurst x;
-    RBurst young;
+  // Directed park state, kept across its steps
+  localparam int PARK_STEPS = 8;
+  RBurst park_early[$];
+  RBurst park_late[$];
+  RBurst park_burst;
+  RBurst park_young;
+
+  // Set up a step of the directed park and return the cycles it may take
+  function automatic int park_setup(int step);
     int ops_before;
+    case (step)
+      // Wait for the trackers of the random traffic to free
+      0: begin
+        set_phase(PHASE_FAST);
+        in_directed = 1;
+        p_rready = 70;
+        reserve = 0;
+        return 200;
+      end
+
+      // Queue three older bursts and two later ones of other IDs, all held back from R,
+      // then the burst whose line op 0 fails and stays quarantined, then a younger one.
+      // Return line op 0 of the burst, which then waits with every tracker busy.
+      1: begin
+        park_early.delete();
+        park_late.delete();
+        for (int k = 0; k < 3; k++) park_early.push_back(directed_burst(1 + k, 1 + k % 2, 2 + k, 1));
+        for (int k = 0; k < 2; k++) park_late.push_back(directed_burst(4 + k, 1, 2, 1));
+        park_burst = directed_burst(6, 3, 2, 0);
+        park_burst.ops[0].err = 1;
+        park_burst.ops[0].keep = 1;
+        park_burst.ops[1].hold_alloc = 1;
+        park_burst.ops[1].hold_ready = 1;
+        park_young = directed_burst(7, 1, 1, 0);
+        ops_before = 1;
+        foreach (park_early[k]) ops_before += park_early[k].num_ops;
+        foreach (park_late[k]) ops_before += park_late[k].num_ops;
+        hold_out_trackers(free_trackers - ops_before);
+        foreach (park_early[k]) gen_q.push_back(park_early[k]);
+        foreach (park_late[k]) gen_q.push_back(park_late[k]);
+        gen_q.push_back(park_burst);
+        gen_q.push_back(park_young);
+        return 2000;
+      end
+
+      // Make the older bursts ready with the flag low, and R stays with the burst
+      2: begin
+        foreach (park_early[k]) foreach (park_early[k].ops[j]) park_early[k].ops[j].hold_ready = 0;
+        return 200;
+      end
+
+      // Raise the flag, and the older bursts are returned while the burst is parked
+      3: begin
+        quarantine_drive = 1;
+        return 2000;
+      end
+
+      // Allocate the next line op and then make the later bursts ready. The burst takes R
+      // back at its allocation, ahead of them, and keeps it until its data comes.
+      4: begin
+        park_burst.ops[1].hold_alloc = 0;
+        return 200;
+      end
+      5: begin
+        foreach (park_late[k]) park_late[k].ops[0].hold_ready = 0;
+        return 100;
+      end
+      6: begin
+        park_burst.ops[1].hold_ready = 0;
+        return 2000;
+      end
+
+      // Free the quarantined tracker, drop the flag and drain
+      default: begin
+        park_burst.ops[0].keep = 0;
+        quarantine_drive = 0;
+        return 5000;
+      end
+    endcase
+  endfunction
+
+  // Keep a step of the directed park running until its condition is met
+  function automatic bit park_waiting(int step);
+    case (step)
+      0: return free_trackers < NUM_RT;
+      1: return park_burst.op_cursor < 1;
+      3: return !all_finished(park_early);
+      4: return !park_burst.ops[1].allocated;
+      6: return !park_burst.finished;
+      7: return outstanding > 0;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Check the end of a step of the directed park
+  function automatic void park_check(int step);
+    case (step)
+      1: begin
+        check(park_burst.op_cursor == 1 && free_trackers == 0 && !any_begun(park_early) &&
+              !any_begun(park_late), "directed park: burst begun with every tracker busy");
+      end
+      2: begin
+        check(!any_begun(park_early) && park_burst.op_cursor == 1,
+              "directed park: R kept by the begun burst while no tracker is quarantined");
+        check(m_rcur_valid && m_rcur_rtag == TAG_W'(park_burst.rtag),
+              "directed park: waiting burst named for its allocation");
+      end
+      3: begin
+        check(all_finished(park_early) && park_burst.op_cursor == 1 && held_burst == park_burst,
+              "directed park: older bursts returned while the burst is parked");
+        check(m_rcur_valid && m_rcur_rtag == TAG_W'(park_burst.rtag),
+              "directed park: parked burst named for its allocation");
+      end
+      4: begin
+        check(park_burst.ops[1].allocated && !any_begun(park_late),
+              "directed park: next line op allocated");
+      end
+      5: begin
+        check(!any_begun(park_late) && park_burst.op_cursor == 1 && !m_rcur_valid,
+              "directed park: burst holds R again while its data is outstanding");
+      end
+      6: begin
+        check(park_burst.finished && !any_begun(park_late),
+              "directed park: parked burst completes ahead of bursts that had not begun");
+      end
+      7: begin
+        check(outstanding == 0 && all_finished(park_late) && park_young.finished,
+              "directed park: every burst returned");
+        set_phase(PHASE_FAST);
+        in_directed = 0;
+        directed_parks++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Build the R stall: a begun burst waits for its next line op while its previous line
+  // op stays quarantined and every other tracker holds a read of another ID. The steps
+  // share one call of run_cycle, because Verilator copies the whole cycle model into the
+  // initial process at every call, and gcc took minutes over the copies.
+  task automatic directed_park();
     longint limit;
-
     $display("rd_return: cycle %0d, directed park of a begun burst", cycle);
-    set_phase(PHASE_FAST);
-    in_directed = 1;
-    p_rready = 70;
-    reserve = 0;
-
-    // Wait for the trackers of the random traffic to free
-    limit = cycle + 200;
-    while (free_trackers < NUM_RT && cycle < limit) run_cycle();
-
-    // Queue three older bursts and two later ones of other IDs, all held back from R,
-    // then the burst whose line op 0 fails and stays quarantined, then a younger one
-    for (int k = 0; k < 3; k++) early.push_back(directed_burst(1 + k, 1 + k % 2, 2 + k, 1));
-    for (int k = 0; k < 2; k++) late.push_back(directed_burst(4 + k, 1, 2, 1));
-    x = directed_burst(6, 3, 2, 0);
-    x.ops[0].err = 1;
-    x.ops[0].keep = 1;
-    x.ops[1].hold_alloc = 1;
-    x.ops[1].hold_ready = 1;
-    young = directed_burst(7, 1, 1, 0);
-    ops_before = 1;
-    foreach (early[k]) ops_before += early[k].num_ops;
-    foreach (late[k]) ops_before += late[k].num_ops;
-    hold_out_trackers(free_trackers - ops_before);
-    foreach (early[k]) gen_q.push_back(early[k]);
-    foreach (late[k]) gen_q.push_back(late[k]);
-    gen_q.push_back(x);
-    gen_q.push_back(young);
-
-    // Return line op 0 of the burst, which then waits with every tracker busy
-    limit = cycle + 2000;
-    while (x.op_cursor < 1 && cycle < limit) run_cycle();
-    check(x.op_cursor == 1 && free_trackers == 0 && !any_begun(early) && !any_begun(late),
-          "directed park: burst begun with every tracker busy");
-
-    // Make the older bursts ready with the flag low, and R stays with the burst
-    foreach (early[k]) foreach (early[k].ops[j]) early[k].ops[j].hold_ready = 0;
-    repeat (200) run_cycle();
-    check(!any_begun(early) && x.op_cursor == 1,
-          "directed park: R kept by the begun burst while no tracker is quarantined");
-    check(m_rcur_valid && m_rcur_rtag == TAG_W'(x.rtag),
-          "directed park: waiting burst named for its allocation");
-
-    // Raise the flag, and the older bursts are returned while the burst is parked
-    quarantine_drive = 1;
-    limit = cycle + 2000;
-    while (!all_finished(early) && cycle < limit) run_cycle();
-    check(all_finished(early) && x.op_cursor == 1 && held_burst == x,
-          "directed park: older bursts returned while the burst is parked");
-    check(m_rcur_valid && m_rcur_rtag == TAG_W'(x.rtag),
-          "directed park: parked burst named for its allocation");
-
-    // Allocate the next line op and then make the later bursts ready. The burst takes R
-    // back at its allocation, ahead of them, and keeps it until its data comes.
-    x.ops[1].hold_alloc = 0;
-    limit = cycle + 200;
-    while (!x.ops[1].allocated && cycle < limit) run_cycle();
-    check(x.ops[1].allocated && !any_begun(late), "directed park: next line op allocated");
-    foreach (late[k]) late[k].ops[0].hold_ready = 0;
-    repeat (100) run_cycle();
-    check(!any_begun(late) && x.op_cursor == 1 && !m_rcur_valid,
-          "directed park: burst holds R again while its data is outstanding");
-    x.ops[1].hold_ready = 0;
-    limit = cycle + 2000;
-    while (!x.finished && cycle < limit) run_cycle();
-    check(x.finished && !any_begun(late),
-          "directed park: parked burst completes ahead of bursts that had not begun");
-
-    // Free the quarantined tracker, drop the flag and drain
-    x.ops[0].keep = 0;
-    quarantine_drive = 0;
-    limit = cycle + 5000;
-    while (outstanding > 0 && cycle < limit) run_cycle();
-    check(outstanding == 0 && all_finished(late) && young.finished,
-          "directed park: every burst returned");
-    set_phase(PHASE_FAST);
-    in_directed = 0;
-    directed_parks++;
+    for (int step = 0; step < PARK_STEPS; step++) begin
+      limit = cycle + park_setup(step);
+      while (park_waiting(step) && cycle < limit) run_cycle();
+      park_check(step);
+    end
   endtask
+
+  // Keep a stage of the directed take running: until the first burst is taken, for the
+  // gap, and until the second burst is taken and every burst returned
+  function automatic bit take_waiting(int stage, RBurst first, RBurst second);
+    case (stage)
+      0: return first.accept_at < 0;
+      1: return 1;
+      default: return second.accept_at < 0 || outstanding > 0;
+    endcase
+  endfunction
 
   // Take an entry of an ID a few cycles after its only burst was taken, for every gap
   // up to TAKE_SWEEP, once for an AR and once for a refused atomic. With data and R
@@ -1400,16 +1470,14 @@ module tb_rd_return #(
           second.refused_atomic = 1;
         end
 
-        // Offer the second burst the given number of cycles after the first is taken
+        // Offer the second burst the given number of cycles after the first is taken,
+        // then drain
         gen_q.push_back(first);
-        limit = cycle + 100;
-        while (first.accept_at < 0 && cycle < limit) run_cycle();
-        repeat (gap - 1) run_cycle();
-        gen_q.push_back(second);
-
-        // Drain
-        limit = cycle + 500;
-        while ((second.accept_at < 0 || outstanding > 0) && cycle < limit) run_cycle();
+        for (int stage = 0; stage < 3; stage++) begin
+          if (stage == 2) gen_q.push_back(second);
+          limit = cycle + (stage == 0 ? 100 : stage == 1 ? gap - 1 : 500);
+          while (take_waiting(stage, first, second) && cycle < limit) run_cycle();
+        end
         check(first.finished && second.finished && second.accept_at == first.accept_at + longint'(gap),
               $sformatf("directed take: second entry taken %0d cycles after the first, not %0d",
                         second.accept_at - first.accept_at, gap));
