@@ -548,6 +548,7 @@ module tb_ingress #(
 
   function automatic bit [`TCB_AXI_DATA_W-1:0] random_line();
     bit [`TCB_AXI_DATA_W-1:0] value;
+    /*verilator unroll_disable*/
     for (int word = 0; word < `TCB_AXI_DATA_W / 32; word++) value[word*32+:32] = $urandom();
     return value;
   endfunction
@@ -632,6 +633,10 @@ module tb_ingress #(
       op.beats++;
       b.lanes[n]   = lanes;
       b.beat_op[n] = op.index;
+
+      // Keep the lane loop rolled. This function is inlined at every call, and each
+      // unrolled copy came to about 100 kB of C++.
+      /*verilator unroll_disable*/
       for (int lane = 0; lane < 64; lane++) begin
         if (lanes[lane] && b.wstrb[n][lane] && !b.atomic) begin
           op.mask[lane] = 1'b1;
@@ -775,29 +780,49 @@ module tb_ingress #(
     return b;
   endfunction
 
-  // Directed cases first
+  // Shape of a directed burst
+  typedef struct {
+    bit [`TCB_AXI_ID_W-1:0]    id;
+    bit [`TCB_AXI_ADDR_W-1:0]  addr;
+    bit [`TCB_AXI_LEN_W-1:0]   len;
+    bit [`TCB_AXI_SIZE_W-1:0]  size;
+    bit [`TCB_AXI_BURST_W-1:0] kind;
+    bit [`TCB_AXI_USER_W-1:0]  user;
+  } shape_t;
+
+  shape_t directed_shapes[$];
+
+  function automatic void add_shape(bit [`TCB_AXI_ID_W-1:0] id, bit [`TCB_AXI_ADDR_W-1:0] addr,
+                                    bit [`TCB_AXI_LEN_W-1:0] len, bit [`TCB_AXI_SIZE_W-1:0] size,
+                                    bit [`TCB_AXI_BURST_W-1:0] kind,
+                                    bit [`TCB_AXI_USER_W-1:0] user);
+    directed_shapes.push_back('{id, addr, len, size, kind, user});
+  endfunction
+
+  // Directed cases first. The shapes are listed and then made into bursts through one call
+  // of directed, because every call inlines the whole reference split.
   function automatic void add_directed();
+    directed_shapes.delete();
+
     // B turns between two IDs, ahead of every other burst
-    for (int k = 0; k < TURN_BURSTS; k++) begin
-      turn_q.push_back(directed(k < TURN_BURSTS - 1 ? 1 : 2, 48'h0000_0077_0000 + 48'(k * 64), 0,
-                                6, `TCB_BURST_INCR, 0));
-      gen_q.push_back(turn_q[k]);
-    end
+    for (int k = 0; k < TURN_BURSTS; k++)
+      add_shape(k < TURN_BURSTS - 1 ? 1 : 2, 48'h0000_0077_0000 + 48'(k * 64), 0, 6,
+                `TCB_BURST_INCR, 0);
     // INCR across a 4 KB boundary, full and narrow
-    gen_q.push_back(directed(1, 48'h0000_1234_5F80, 7, 6, `TCB_BURST_INCR, 0));
-    gen_q.push_back(directed(1, 48'h0000_0000_2FF3, 40, 2, `TCB_BURST_INCR, 0));
-    gen_q.push_back(directed(2, 48'h0000_0000_3FC1, 3, 6, `TCB_BURST_INCR, 1));
+    add_shape(1, 48'h0000_1234_5F80, 7, 6, `TCB_BURST_INCR, 0);
+    add_shape(1, 48'h0000_0000_2FF3, 40, 2, `TCB_BURST_INCR, 0);
+    add_shape(2, 48'h0000_0000_3FC1, 3, 6, `TCB_BURST_INCR, 1);
     // WRAP over four lines from line 2, then a revisit of the first line
-    gen_q.push_back(directed(3, 48'h0000_0040_0080, 3, 6, `TCB_BURST_WRAP, 2));
-    gen_q.push_back(directed(3, 48'h0000_0040_0070, 15, 4, `TCB_BURST_WRAP, 0));
-    gen_q.push_back(directed(3, 48'h0000_0040_0014, 7, 2, `TCB_BURST_WRAP, 0));
+    add_shape(3, 48'h0000_0040_0080, 3, 6, `TCB_BURST_WRAP, 2);
+    add_shape(3, 48'h0000_0040_0070, 15, 4, `TCB_BURST_WRAP, 0);
+    add_shape(3, 48'h0000_0040_0014, 7, 2, `TCB_BURST_WRAP, 0);
     // FIXED, full and narrow unaligned
-    gen_q.push_back(directed(4, 48'h0000_0050_0000, 3, 6, `TCB_BURST_FIXED, 0));
-    gen_q.push_back(directed(4, 48'h0000_0050_0107, 5, 1, `TCB_BURST_FIXED, 0));
+    add_shape(4, 48'h0000_0050_0000, 3, 6, `TCB_BURST_FIXED, 0);
+    add_shape(4, 48'h0000_0050_0107, 5, 1, `TCB_BURST_FIXED, 0);
     // Fetch-add, then writes of the same ID around a refused atomic
-    gen_q.push_back(directed(5, 48'h0000_0060_0000, 0, 3, `TCB_BURST_INCR, 8'h10));
-    gen_q.push_back(directed(5, 48'h0000_0060_0040, 1, 6, `TCB_BURST_INCR, 0));
-    gen_q.push_back(directed(5, 48'h0000_0060_0080, 2, 6, `TCB_BURST_INCR, 8'h50));
+    add_shape(5, 48'h0000_0060_0000, 0, 3, `TCB_BURST_INCR, 8'h10);
+    add_shape(5, 48'h0000_0060_0040, 1, 6, `TCB_BURST_INCR, 0);
+    add_shape(5, 48'h0000_0060_0080, 2, 6, `TCB_BURST_INCR, 8'h50);
     // Every good opcode and size, operand in the low and the high half
     for (int opcode = 1; opcode <= 3; opcode++) begin
       for (int size = 2; size <= 5; size++) begin
@@ -805,33 +830,38 @@ module tb_ingress #(
         for (int half = 0; half < 2; half++) begin
           bit [`TCB_AXI_ADDR_W-1:0] addr = 48'h0000_0068_0000 + 48'(opcode * 256 + size * 64) +
               48'(half * 32) + 48'(32 - (1 << size));
-          gen_q.push_back(
-              directed(
-              8, addr, 0, 3'(size), `TCB_BURST_INCR, 8'(opcode << `TCB_USER_ATOP_LSB) | 8'h05));
+          add_shape(8, addr, 0, 3'(size), `TCB_BURST_INCR,
+                    8'(opcode << `TCB_USER_ATOP_LSB) | 8'h05);
         end
       end
     end
     // Every malformed atomic
     for (int opcode = 4; opcode <= 7; opcode++)
-    gen_q.push_back(
-        directed(9, 48'h0000_0069_0000, 0, 3, `TCB_BURST_INCR, 8'(opcode << `TCB_USER_ATOP_LSB)));
-    gen_q.push_back(directed(9, 48'h0000_0069_0008, 0, 3, `TCB_BURST_INCR, 8'h12));
-    gen_q.push_back(directed(9, 48'h0000_0069_0010, 1, 3, `TCB_BURST_INCR, 8'h20));
-    gen_q.push_back(directed(9, 48'h0000_0069_0010, 0, 4, `TCB_BURST_INCR, 8'h10));
-    gen_q.push_back(directed(9, 48'h0000_0069_0010, 0, 2, `TCB_BURST_INCR, 8'h30));
-    gen_q.push_back(directed(9, 48'h0000_0069_0014, 0, 3, `TCB_BURST_INCR, 8'h20));
-    gen_q.push_back(directed(9, 48'h0000_0069_0010, 0, 4, `TCB_BURST_WRAP, 8'h30));
-    gen_q.push_back(directed(6, 48'h0000_0060_00C0, 1, 6, 2'b11, 0));
-    gen_q.push_back(directed(6, 48'h0000_0060_0100, 2, 4, `TCB_BURST_WRAP, 0));
-    gen_q.push_back(directed(6, 48'h0000_0060_0140, 0, 7, `TCB_BURST_INCR, 0));
+      add_shape(9, 48'h0000_0069_0000, 0, 3, `TCB_BURST_INCR, 8'(opcode << `TCB_USER_ATOP_LSB));
+    add_shape(9, 48'h0000_0069_0008, 0, 3, `TCB_BURST_INCR, 8'h12);
+    add_shape(9, 48'h0000_0069_0010, 1, 3, `TCB_BURST_INCR, 8'h20);
+    add_shape(9, 48'h0000_0069_0010, 0, 4, `TCB_BURST_INCR, 8'h10);
+    add_shape(9, 48'h0000_0069_0010, 0, 2, `TCB_BURST_INCR, 8'h30);
+    add_shape(9, 48'h0000_0069_0014, 0, 3, `TCB_BURST_INCR, 8'h20);
+    add_shape(9, 48'h0000_0069_0010, 0, 4, `TCB_BURST_WRAP, 8'h30);
+    add_shape(6, 48'h0000_0060_00C0, 1, 6, 2'b11, 0);
+    add_shape(6, 48'h0000_0060_0100, 2, 4, `TCB_BURST_WRAP, 0);
+    add_shape(6, 48'h0000_0060_0140, 0, 7, `TCB_BURST_INCR, 0);
     // Fetch-add held at the skid output, then plain writes of other IDs behind it
-    gen_q.push_back(directed(STALL_ID, STALL_ADDR, 0, 3, `TCB_BURST_INCR, 8'h10));
+    add_shape(STALL_ID, STALL_ADDR, 0, 3, `TCB_BURST_INCR, 8'h10);
     for (int k = 0; k < 4; k++)
-    gen_q.push_back(
-        directed(STALL_ID + 1 + k, 48'h0000_0071_0040 + 48'(k * 64), 0, 6, `TCB_BURST_INCR, 0));
+      add_shape(STALL_ID + 1 + k, 48'h0000_0071_0040 + 48'(k * 64), 0, 6, `TCB_BURST_INCR, 0);
     // Longest burst
-    gen_q.push_back(directed(7, 48'h0000_0070_0000, 255, 6, `TCB_BURST_INCR, 0));
-    gen_q.push_back(directed(7, 48'h0000_0070_8000, 255, 0, `TCB_BURST_INCR, 0));
+    add_shape(7, 48'h0000_0070_0000, 255, 6, `TCB_BURST_INCR, 0);
+    add_shape(7, 48'h0000_0070_8000, 255, 0, `TCB_BURST_INCR, 0);
+
+    // Make the bursts, the first ones for the B turns
+    foreach (directed_shapes[k]) begin
+      Burst b = directed(directed_shapes[k].id, directed_shapes[k].addr, directed_shapes[k].len,
+                         directed_shapes[k].size, directed_shapes[k].kind, directed_shapes[k].user);
+      if (k < TURN_BURSTS) turn_q.push_back(b);
+      gen_q.push_back(b);
+    end
   endfunction
 
   // Refusal of an AR: the AW rules without the atomic opcode
@@ -1320,6 +1350,7 @@ module tb_ingress #(
             ));
       check(slot_written[op.slot] == op.mask, $sformatf(
             "slot %0d written under %h, expected %h", op.slot, slot_written[op.slot], op.mask));
+      /*verilator unroll_disable*/
       for (int lane = 0; lane < 64; lane++) begin
         if (op.mask[lane] && slot_data[op.slot][lane*8+:8] != op.data[lane*8+:8]) begin
           check(0, $sformatf(
@@ -1437,6 +1468,7 @@ module tb_ingress #(
                 m_lbw_strb,
                 b.wstrb[w_beat] & b.lanes[w_beat]
                 ));
+          /*verilator unroll_disable*/
           for (int lane = 0; lane < 64; lane++) begin
             if (m_lbw_strb[lane]) slot_data[m_lbw_slot][lane*8+:8] = m_lbw_data[lane*8+:8];
           end
@@ -1646,6 +1678,7 @@ module tb_ingress #(
   task automatic drive_order();
     bit [NUM_STREAMS-1:0] busy = '0;
     bit [NUM_WT-1:0] commits = '0;
+    /*verilator unroll_disable*/
     for (int s = 0; s < NUM_STREAMS; s++) begin
       while (commit_q[s].size() > 0 && commit_q[s][0].pass_cycle >= 0 &&
              commit_q[s][0].pass_cycle <= cycle) begin
@@ -2045,6 +2078,7 @@ module tb_ingress #(
   // Drive every input of the next cycle to rest, with stream_busy from the open writes
   task automatic case_rest();
     bit [NUM_STREAMS-1:0] busy = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_WT; i++) if (case_open[i]) busy[case_stream[i]] = 1'b1;
     s_axi_awvalid  <= 1'b0;
     s_axi_arvalid  <= 1'b0;
@@ -2363,6 +2397,7 @@ module tb_ingress #(
       case_setup("AR move to the read split", case_move_cycle, '{4, 20});
       if (round == 1) case_setup("write allocation", case_alloc_cycle, '{2, 21});
       else case_setup("write allocation", case_alloc_cycle, '{2});
+      /*verilator unroll_disable*/
       for (int k = 0; k < 16; k++) case_read(k, 3, -1, 5 + k, 5 + k);
       case_read(16, 1, round == 1 ? -1 : 9, 23, 23);
       case_end(17);
