@@ -1539,6 +1539,7 @@ module tb_rd_tracker #(
   endtask
 
   function automatic bit model_quiet();
+    /*verilator unroll_disable*/
     for (int l = 0; l < LINES; l++) if (chain[l].size() > 0) return 0;
     for (int st = 0; st < STREAMS_USED; st++) if (stream_w[st].size() > 0) return 0;
     return poison_q.size() == 0;
@@ -1560,6 +1561,7 @@ module tb_rd_tracker #(
       tick();
       if (cycle - start > DRAIN_BOUND) begin
         fail($sformatf("%s: drain watchdog expired, free count %0d", what, free_count));
+        /*verilator unroll_disable*/
         for (int i = 0; i < NUM_RT && i < 8; i++)
         if (trk_op[i] >= 0)
           $display(
@@ -1584,6 +1586,10 @@ module tb_rd_tracker #(
     check(poison_expect.size() == 0, $sformatf(
           "%s: %0d chain failures to writes missing", what, poison_expect.size()));
     check(replay_expect.size() == 0, $sformatf("%s: replay events missing", what));
+
+    // Keep the loops of the drain rolled. The task is inlined at every call, and unrolled
+    // it put a check of every tracker and line into each copy.
+    /*verilator unroll_disable*/
     for (int i = 0; i < NUM_RT; i++) begin
       if (trk_op[i] >= 0 && !rops[trk_op[i]].freed) begin
         check(rops[trk_op[i]].left && rops[trk_op[i]].done, $sformatf(
@@ -1592,6 +1598,7 @@ module tb_rd_tracker #(
         trk_op[i] = -1;
       end
     end
+    /*verilator unroll_disable*/
     for (int l = 0; l < LINES; l++) begin
       check(shared_by[l] < 0, $sformatf("%s: line %0d still shared after drain", what, l));
     end
