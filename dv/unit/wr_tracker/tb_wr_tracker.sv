@@ -396,12 +396,17 @@ module tb_wr_tracker #(
 
   function automatic line_t rand_line();
     line_t v;
+    /*verilator unroll_disable*/
     for (int w = 0; w < 16; w++) v[w*32+:32] = $urandom();
     return v;
   endfunction
 
   function automatic line_t merge(logic [63:0] mask, line_t upper, line_t lower);
     line_t v;
+
+    // Keep the byte loop rolled. The function is inlined at every call, and each unrolled
+    // copy came to about 60 kB of C++.
+    /*verilator unroll_disable*/
     for (int b = 0; b < 64; b++) v[b*8+:8] = mask[b] ? upper[b*8+:8] : lower[b*8+:8];
     return v;
   endfunction
