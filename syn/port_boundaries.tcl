@@ -1041,7 +1041,7 @@ array set port_boundary {
   {tcb_atomic:aret_data[1]} 1624
   {tcb_atomic:aret_data[0]} 1631
   tcb_atomic:aret_err 1305
-  tcb_atomic:idle 1152
+  tcb_atomic:idle 1273
   tcb_atomic:s_aop_valid 1250
   tcb_atomic:s_aop_ready 509
   {tcb_atomic:s_aop_idx[2]} 1176
@@ -1319,7 +1319,7 @@ array set port_boundary {
   {tcb_atomic:s_aopw_data[2]} 1891
   {tcb_atomic:s_aopw_data[1]} 1913
   {tcb_atomic:s_aopw_data[0]} 1919
-  tcb_atomic:s_aexe_valid 1160
+  tcb_atomic:s_aexe_valid 1164
   tcb_atomic:s_aexe_ready none
   {tcb_atomic:s_aexe_idx[4]} 565
   {tcb_atomic:s_aexe_idx[3]} 576
@@ -1339,13 +1339,13 @@ array set port_boundary {
   {tcb_atomic:s_afail_opnd[2]} 1009
   {tcb_atomic:s_afail_opnd[1]} 1088
   {tcb_atomic:s_afail_opnd[0]} 1084
-  tcb_atomic:m_arw_valid 1351
-  tcb_atomic:m_arw_ready 1999
-  {tcb_atomic:m_arw_slot[4]} 1477
-  {tcb_atomic:m_arw_slot[3]} 1501
-  {tcb_atomic:m_arw_slot[2]} 1475
-  {tcb_atomic:m_arw_slot[1]} 1499
-  {tcb_atomic:m_arw_slot[0]} 1476
+  tcb_atomic:m_arw_valid 1353
+  tcb_atomic:m_arw_ready 2000
+  {tcb_atomic:m_arw_slot[4]} 1479
+  {tcb_atomic:m_arw_slot[3]} 1502
+  {tcb_atomic:m_arw_slot[2]} 1477
+  {tcb_atomic:m_arw_slot[1]} 1501
+  {tcb_atomic:m_arw_slot[0]} 1477
   {tcb_atomic:m_awr_data[511]} 992
   {tcb_atomic:m_awr_data[510]} 993
   {tcb_atomic:m_awr_data[509]} 1055
@@ -2098,7 +2098,7 @@ array set port_boundary {
   {tcb_conflict_cam:snp_match_r[2]} 434
   {tcb_conflict_cam:snp_match_r[1]} 459
   {tcb_conflict_cam:snp_match_r[0]} 456
-  tcb_conflict_cam:s_wins_valid 1983
+  tcb_conflict_cam:s_wins_valid 1914
   {tcb_conflict_cam:s_wins_idx[4]} 1792
   {tcb_conflict_cam:s_wins_idx[3]} 1793
   {tcb_conflict_cam:s_wins_idx[2]} 1775
@@ -2279,137 +2279,137 @@ array set port_boundary {
   {tcb_csr:s_apb_pwdata[2]} 680
   {tcb_csr:s_apb_pwdata[1]} 673
   {tcb_csr:s_apb_pwdata[0]} 674
-  tcb_csr:s_apb_pstrb 670
+  tcb_csr:s_apb_pstrb 677
   tcb_csr:s_apb_pprot none
   tcb_csr:s_apb_prdata none
   tcb_csr:s_apb_pready none
   tcb_csr:s_apb_pslverr none
   tcb_csr:irq 1513
-  {tcb_csr:wmap_id[7]} 1175
-  {tcb_csr:wmap_id[6]} 1179
-  {tcb_csr:wmap_id[5]} 1135
-  {tcb_csr:wmap_id[4]} 1098
-  {tcb_csr:wmap_id[3]} 1066
-  {tcb_csr:wmap_id[2]} 926
-  {tcb_csr:wmap_id[1]} 1036
-  {tcb_csr:wmap_id[0]} 1032
-  {tcb_csr:wmap_stream[5]} 1602
-  {tcb_csr:wmap_stream[4]} 1592
-  {tcb_csr:wmap_stream[3]} 1643
-  {tcb_csr:wmap_stream[2]} 1611
-  {tcb_csr:wmap_stream[1]} 1606
-  {tcb_csr:wmap_stream[0]} 1603
-  {tcb_csr:rmap_id[7]} 1160
-  {tcb_csr:rmap_id[6]} 1136
-  {tcb_csr:rmap_id[5]} 1138
-  {tcb_csr:rmap_id[4]} 1073
+  {tcb_csr:wmap_id[7]} 1179
+  {tcb_csr:wmap_id[6]} 1189
+  {tcb_csr:wmap_id[5]} 1129
+  {tcb_csr:wmap_id[4]} 1091
+  {tcb_csr:wmap_id[3]} 1046
+  {tcb_csr:wmap_id[2]} 938
+  {tcb_csr:wmap_id[1]} 1031
+  {tcb_csr:wmap_id[0]} 1022
+  {tcb_csr:wmap_stream[5]} 1596
+  {tcb_csr:wmap_stream[4]} 1587
+  {tcb_csr:wmap_stream[3]} 1642
+  {tcb_csr:wmap_stream[2]} 1613
+  {tcb_csr:wmap_stream[1]} 1600
+  {tcb_csr:wmap_stream[0]} 1595
+  {tcb_csr:rmap_id[7]} 1179
+  {tcb_csr:rmap_id[6]} 1135
+  {tcb_csr:rmap_id[5]} 1119
+  {tcb_csr:rmap_id[4]} 1102
   {tcb_csr:rmap_id[3]} 1049
-  {tcb_csr:rmap_id[2]} 941
+  {tcb_csr:rmap_id[2]} 945
   {tcb_csr:rmap_id[1]} 1036
-  {tcb_csr:rmap_id[0]} 937
-  {tcb_csr:rmap_stream[5]} 1553
-  {tcb_csr:rmap_stream[4]} 1558
-  {tcb_csr:rmap_stream[3]} 1567
-  {tcb_csr:rmap_stream[2]} 1584
-  {tcb_csr:rmap_stream[1]} 1550
-  {tcb_csr:rmap_stream[0]} 1560
-  tcb_csr:ev_replay 367
-  {tcb_csr:ordered_mode[63]} 880
-  {tcb_csr:ordered_mode[62]} 910
-  {tcb_csr:ordered_mode[61]} 847
-  {tcb_csr:ordered_mode[60]} 758
-  {tcb_csr:ordered_mode[59]} 952
-  {tcb_csr:ordered_mode[58]} 877
-  {tcb_csr:ordered_mode[57]} 936
-  {tcb_csr:ordered_mode[56]} 882
-  {tcb_csr:ordered_mode[55]} 804
-  {tcb_csr:ordered_mode[54]} 914
-  {tcb_csr:ordered_mode[53]} 970
-  {tcb_csr:ordered_mode[52]} 976
-  {tcb_csr:ordered_mode[51]} 902
-  {tcb_csr:ordered_mode[50]} 861
-  {tcb_csr:ordered_mode[49]} 867
-  {tcb_csr:ordered_mode[48]} 870
-  {tcb_csr:ordered_mode[47]} 781
-  {tcb_csr:ordered_mode[46]} 993
-  {tcb_csr:ordered_mode[45]} 736
-  {tcb_csr:ordered_mode[44]} 983
-  {tcb_csr:ordered_mode[43]} 919
-  {tcb_csr:ordered_mode[42]} 883
-  {tcb_csr:ordered_mode[41]} 767
-  {tcb_csr:ordered_mode[40]} 897
-  {tcb_csr:ordered_mode[39]} 894
-  {tcb_csr:ordered_mode[38]} 934
-  {tcb_csr:ordered_mode[37]} 836
-  {tcb_csr:ordered_mode[36]} 887
-  {tcb_csr:ordered_mode[35]} 800
-  {tcb_csr:ordered_mode[34]} 781
-  {tcb_csr:ordered_mode[33]} 901
-  {tcb_csr:ordered_mode[32]} 839
-  {tcb_csr:ordered_mode[31]} 871
-  {tcb_csr:ordered_mode[30]} 857
-  {tcb_csr:ordered_mode[29]} 890
-  {tcb_csr:ordered_mode[28]} 925
-  {tcb_csr:ordered_mode[27]} 957
-  {tcb_csr:ordered_mode[26]} 833
-  {tcb_csr:ordered_mode[25]} 760
+  {tcb_csr:rmap_id[0]} 927
+  {tcb_csr:rmap_stream[5]} 1554
+  {tcb_csr:rmap_stream[4]} 1562
+  {tcb_csr:rmap_stream[3]} 1572
+  {tcb_csr:rmap_stream[2]} 1583
+  {tcb_csr:rmap_stream[1]} 1556
+  {tcb_csr:rmap_stream[0]} 1567
+  tcb_csr:ev_replay 375
+  {tcb_csr:ordered_mode[63]} 879
+  {tcb_csr:ordered_mode[62]} 905
+  {tcb_csr:ordered_mode[61]} 942
+  {tcb_csr:ordered_mode[60]} 945
+  {tcb_csr:ordered_mode[59]} 997
+  {tcb_csr:ordered_mode[58]} 934
+  {tcb_csr:ordered_mode[57]} 848
+  {tcb_csr:ordered_mode[56]} 829
+  {tcb_csr:ordered_mode[55]} 876
+  {tcb_csr:ordered_mode[54]} 817
+  {tcb_csr:ordered_mode[53]} 999
+  {tcb_csr:ordered_mode[52]} 975
+  {tcb_csr:ordered_mode[51]} 1006
+  {tcb_csr:ordered_mode[50]} 903
+  {tcb_csr:ordered_mode[49]} 911
+  {tcb_csr:ordered_mode[48]} 947
+  {tcb_csr:ordered_mode[47]} 977
+  {tcb_csr:ordered_mode[46]} 878
+  {tcb_csr:ordered_mode[45]} 973
+  {tcb_csr:ordered_mode[44]} 741
+  {tcb_csr:ordered_mode[43]} 761
+  {tcb_csr:ordered_mode[42]} 802
+  {tcb_csr:ordered_mode[41]} 869
+  {tcb_csr:ordered_mode[40]} 919
+  {tcb_csr:ordered_mode[39]} 807
+  {tcb_csr:ordered_mode[38]} 803
+  {tcb_csr:ordered_mode[37]} 953
+  {tcb_csr:ordered_mode[36]} 775
+  {tcb_csr:ordered_mode[35]} 1048
+  {tcb_csr:ordered_mode[34]} 832
+  {tcb_csr:ordered_mode[33]} 711
+  {tcb_csr:ordered_mode[32]} 949
+  {tcb_csr:ordered_mode[31]} 913
+  {tcb_csr:ordered_mode[30]} 851
+  {tcb_csr:ordered_mode[29]} 1030
+  {tcb_csr:ordered_mode[28]} 949
+  {tcb_csr:ordered_mode[27]} 807
+  {tcb_csr:ordered_mode[26]} 756
+  {tcb_csr:ordered_mode[25]} 920
   {tcb_csr:ordered_mode[24]} 839
-  {tcb_csr:ordered_mode[23]} 908
-  {tcb_csr:ordered_mode[22]} 888
-  {tcb_csr:ordered_mode[21]} 835
+  {tcb_csr:ordered_mode[23]} 916
+  {tcb_csr:ordered_mode[22]} 918
+  {tcb_csr:ordered_mode[21]} 931
   {tcb_csr:ordered_mode[20]} 822
-  {tcb_csr:ordered_mode[19]} 928
-  {tcb_csr:ordered_mode[18]} 890
-  {tcb_csr:ordered_mode[17]} 939
-  {tcb_csr:ordered_mode[16]} 932
-  {tcb_csr:ordered_mode[15]} 858
-  {tcb_csr:ordered_mode[14]} 786
-  {tcb_csr:ordered_mode[13]} 748
-  {tcb_csr:ordered_mode[12]} 819
-  {tcb_csr:ordered_mode[11]} 816
-  {tcb_csr:ordered_mode[10]} 828
-  {tcb_csr:ordered_mode[9]} 809
-  {tcb_csr:ordered_mode[8]} 911
+  {tcb_csr:ordered_mode[19]} 897
+  {tcb_csr:ordered_mode[18]} 1013
+  {tcb_csr:ordered_mode[17]} 867
+  {tcb_csr:ordered_mode[16]} 835
+  {tcb_csr:ordered_mode[15]} 1000
+  {tcb_csr:ordered_mode[14]} 870
+  {tcb_csr:ordered_mode[13]} 835
+  {tcb_csr:ordered_mode[12]} 732
+  {tcb_csr:ordered_mode[11]} 757
+  {tcb_csr:ordered_mode[10]} 975
+  {tcb_csr:ordered_mode[9]} 743
+  {tcb_csr:ordered_mode[8]} 928
   {tcb_csr:ordered_mode[7]} 879
-  {tcb_csr:ordered_mode[6]} 932
-  {tcb_csr:ordered_mode[5]} 863
-  {tcb_csr:ordered_mode[4]} 993
-  {tcb_csr:ordered_mode[3]} 998
-  {tcb_csr:ordered_mode[2]} 747
-  {tcb_csr:ordered_mode[1]} 741
-  {tcb_csr:ordered_mode[0]} 853
-  {tcb_csr:ctx_rd_stream[5]} 302
+  {tcb_csr:ordered_mode[6]} 800
+  {tcb_csr:ordered_mode[5]} 830
+  {tcb_csr:ordered_mode[4]} 869
+  {tcb_csr:ordered_mode[3]} 967
+  {tcb_csr:ordered_mode[2]} 781
+  {tcb_csr:ordered_mode[1]} 808
+  {tcb_csr:ordered_mode[0]} 847
+  {tcb_csr:ctx_rd_stream[5]} 304
   {tcb_csr:ctx_rd_stream[4]} 306
-  {tcb_csr:ctx_rd_stream[3]} 310
-  {tcb_csr:ctx_rd_stream[2]} 291
-  {tcb_csr:ctx_rd_stream[1]} 296
-  {tcb_csr:ctx_rd_stream[0]} 295
-  {tcb_csr:ctx_rd_base[8]} 1946
-  {tcb_csr:ctx_rd_base[7]} 1914
-  {tcb_csr:ctx_rd_base[6]} 1912
-  {tcb_csr:ctx_rd_base[5]} 1949
-  {tcb_csr:ctx_rd_base[4]} 1947
-  {tcb_csr:ctx_rd_base[3]} 1942
-  {tcb_csr:ctx_rd_base[2]} 1899
-  {tcb_csr:ctx_rd_base[1]} 1911
-  {tcb_csr:ctx_rd_base[0]} 1895
-  {tcb_csr:ctx_rd_size_log2[3]} 1947
-  {tcb_csr:ctx_rd_size_log2[2]} 1940
-  {tcb_csr:ctx_rd_size_log2[1]} 1953
-  {tcb_csr:ctx_rd_size_log2[0]} 1941
+  {tcb_csr:ctx_rd_stream[3]} 303
+  {tcb_csr:ctx_rd_stream[2]} 304
+  {tcb_csr:ctx_rd_stream[1]} 298
+  {tcb_csr:ctx_rd_stream[0]} 314
+  {tcb_csr:ctx_rd_base[8]} 1920
+  {tcb_csr:ctx_rd_base[7]} 1907
+  {tcb_csr:ctx_rd_base[6]} 1907
+  {tcb_csr:ctx_rd_base[5]} 1953
+  {tcb_csr:ctx_rd_base[4]} 1953
+  {tcb_csr:ctx_rd_base[3]} 1927
+  {tcb_csr:ctx_rd_base[2]} 1898
+  {tcb_csr:ctx_rd_base[1]} 1903
+  {tcb_csr:ctx_rd_base[0]} 1908
+  {tcb_csr:ctx_rd_size_log2[3]} 1920
+  {tcb_csr:ctx_rd_size_log2[2]} 1922
+  {tcb_csr:ctx_rd_size_log2[1]} 1916
+  {tcb_csr:ctx_rd_size_log2[0]} 1952
   tcb_csr:drain 1459
   {tcb_csr:window[15]} 907
   {tcb_csr:window[14]} 907
   {tcb_csr:window[13]} 835
   {tcb_csr:window[12]} 758
   {tcb_csr:window[11]} 697
-  {tcb_csr:window[10]} 645
+  {tcb_csr:window[10]} 646
   {tcb_csr:window[9]} 570
   {tcb_csr:window[8]} 562
   {tcb_csr:window[7]} 534
   {tcb_csr:window[6]} 508
   {tcb_csr:window[5]} 486
-  {tcb_csr:window[4]} 465
+  {tcb_csr:window[4]} 466
   {tcb_csr:window[3]} 449
   {tcb_csr:window[2]} 433
   {tcb_csr:window[1]} 419
@@ -2418,32 +2418,32 @@ array set port_boundary {
   {tcb_csr:timeout[14]} 1300
   {tcb_csr:timeout[13]} 1020
   {tcb_csr:timeout[12]} 1022
-  {tcb_csr:timeout[11]} 885
-  {tcb_csr:timeout[10]} 784
-  {tcb_csr:timeout[9]} 783
-  {tcb_csr:timeout[8]} 695
+  {tcb_csr:timeout[11]} 887
+  {tcb_csr:timeout[10]} 783
+  {tcb_csr:timeout[9]} 785
+  {tcb_csr:timeout[8]} 693
   {tcb_csr:timeout[7]} 705
   {tcb_csr:timeout[6]} 655
-  {tcb_csr:timeout[5]} 596
+  {tcb_csr:timeout[5]} 597
   {tcb_csr:timeout[4]} 604
-  {tcb_csr:timeout[3]} 565
-  {tcb_csr:timeout[2]} 527
-  {tcb_csr:timeout[1]} 523
+  {tcb_csr:timeout[3]} 567
+  {tcb_csr:timeout[2]} 525
+  {tcb_csr:timeout[1]} 525
   {tcb_csr:timeout[0]} 525
   {tcb_csr:backoff[7]} 746
   {tcb_csr:backoff[6]} 691
-  {tcb_csr:backoff[5]} 646
+  {tcb_csr:backoff[5]} 645
   {tcb_csr:backoff[4]} 607
   {tcb_csr:backoff[3]} 574
-  {tcb_csr:backoff[2]} 546
+  {tcb_csr:backoff[2]} 545
   {tcb_csr:backoff[1]} 500
   {tcb_csr:backoff[0]} 499
   {tcb_csr:credit_reserve[3]} 383
-  {tcb_csr:credit_reserve[2]} 386
-  {tcb_csr:credit_reserve[1]} 401
+  {tcb_csr:credit_reserve[2]} 387
+  {tcb_csr:credit_reserve[1]} 402
   {tcb_csr:credit_reserve[0]} 403
   {tcb_csr:stream_err[63]} 665
-  {tcb_csr:stream_err[62]} 647
+  {tcb_csr:stream_err[62]} 648
   {tcb_csr:stream_err[61]} 676
   {tcb_csr:stream_err[60]} 647
   {tcb_csr:stream_err[59]} 646
@@ -2451,10 +2451,10 @@ array set port_boundary {
   {tcb_csr:stream_err[57]} 651
   {tcb_csr:stream_err[56]} 649
   {tcb_csr:stream_err[55]} 656
-  {tcb_csr:stream_err[54]} 657
+  {tcb_csr:stream_err[54]} 656
   {tcb_csr:stream_err[53]} 669
   {tcb_csr:stream_err[52]} 669
-  {tcb_csr:stream_err[51]} 669
+  {tcb_csr:stream_err[51]} 668
   {tcb_csr:stream_err[50]} 655
   {tcb_csr:stream_err[49]} 656
   {tcb_csr:stream_err[48]} 645
@@ -2464,57 +2464,57 @@ array set port_boundary {
   {tcb_csr:stream_err[44]} 664
   {tcb_csr:stream_err[43]} 667
   {tcb_csr:stream_err[42]} 671
-  {tcb_csr:stream_err[41]} 642
+  {tcb_csr:stream_err[41]} 641
   {tcb_csr:stream_err[40]} 692
-  {tcb_csr:stream_err[39]} 645
+  {tcb_csr:stream_err[39]} 646
   {tcb_csr:stream_err[38]} 649
-  {tcb_csr:stream_err[37]} 605
+  {tcb_csr:stream_err[37]} 606
   {tcb_csr:stream_err[36]} 649
   {tcb_csr:stream_err[35]} 650
   {tcb_csr:stream_err[34]} 651
   {tcb_csr:stream_err[33]} 618
-  {tcb_csr:stream_err[32]} 676
+  {tcb_csr:stream_err[32]} 677
   {tcb_csr:stream_err[31]} 651
-  {tcb_csr:stream_err[30]} 654
+  {tcb_csr:stream_err[30]} 652
   {tcb_csr:stream_err[29]} 673
   {tcb_csr:stream_err[28]} 672
   {tcb_csr:stream_err[27]} 653
-  {tcb_csr:stream_err[26]} 652
+  {tcb_csr:stream_err[26]} 653
   {tcb_csr:stream_err[25]} 652
-  {tcb_csr:stream_err[24]} 656
+  {tcb_csr:stream_err[24]} 655
   {tcb_csr:stream_err[23]} 683
-  {tcb_csr:stream_err[22]} 682
-  {tcb_csr:stream_err[21]} 664
+  {tcb_csr:stream_err[22]} 683
+  {tcb_csr:stream_err[21]} 665
   {tcb_csr:stream_err[20]} 654
   {tcb_csr:stream_err[19]} 652
   {tcb_csr:stream_err[18]} 655
-  {tcb_csr:stream_err[17]} 656
-  {tcb_csr:stream_err[16]} 661
+  {tcb_csr:stream_err[17]} 657
+  {tcb_csr:stream_err[16]} 662
   {tcb_csr:stream_err[15]} 654
-  {tcb_csr:stream_err[14]} 644
+  {tcb_csr:stream_err[14]} 642
   {tcb_csr:stream_err[13]} 625
   {tcb_csr:stream_err[12]} 629
   {tcb_csr:stream_err[11]} 643
-  {tcb_csr:stream_err[10]} 629
+  {tcb_csr:stream_err[10]} 628
   {tcb_csr:stream_err[9]} 642
   {tcb_csr:stream_err[8]} 654
   {tcb_csr:stream_err[7]} 661
-  {tcb_csr:stream_err[6]} 651
-  {tcb_csr:stream_err[5]} 626
-  {tcb_csr:stream_err[4]} 651
-  {tcb_csr:stream_err[3]} 669
+  {tcb_csr:stream_err[6]} 650
+  {tcb_csr:stream_err[5]} 627
+  {tcb_csr:stream_err[4]} 652
+  {tcb_csr:stream_err[3]} 667
   {tcb_csr:stream_err[2]} 663
   {tcb_csr:stream_err[1]} 630
   {tcb_csr:stream_err[0]} 678
-  tcb_csr:ev_writeback 367
-  tcb_csr:ev_snoop 370
-  {tcb_csr:ev_retry[1]} 621
-  {tcb_csr:ev_retry[0]} 645
-  tcb_csr:ev_timeout 924
+  tcb_csr:ev_writeback 375
+  tcb_csr:ev_snoop 376
+  {tcb_csr:ev_retry[1]} 625
+  {tcb_csr:ev_retry[0]} 649
+  tcb_csr:ev_timeout 938
   {tcb_csr:resv_wr[31]} 476
-  {tcb_csr:resv_wr[30]} 468
-  {tcb_csr:resv_wr[29]} 471
-  {tcb_csr:resv_wr[28]} 443
+  {tcb_csr:resv_wr[30]} 469
+  {tcb_csr:resv_wr[29]} 472
+  {tcb_csr:resv_wr[28]} 444
   {tcb_csr:resv_wr[27]} 449
   {tcb_csr:resv_wr[26]} 409
   {tcb_csr:resv_wr[25]} 408
@@ -2533,9 +2533,9 @@ array set port_boundary {
   {tcb_csr:resv_wr[12]} 407
   {tcb_csr:resv_wr[11]} 396
   {tcb_csr:resv_wr[10]} 391
-  {tcb_csr:resv_wr[9]} 372
+  {tcb_csr:resv_wr[9]} 373
   {tcb_csr:resv_wr[8]} 394
-  {tcb_csr:resv_wr[7]} 478
+  {tcb_csr:resv_wr[7]} 477
   {tcb_csr:resv_wr[6]} 428
   {tcb_csr:resv_wr[5]} 434
   {tcb_csr:resv_wr[4]} 419
@@ -2543,11 +2543,11 @@ array set port_boundary {
   {tcb_csr:resv_wr[2]} 392
   {tcb_csr:resv_wr[1]} 376
   {tcb_csr:resv_wr[0]} 395
-  {tcb_csr:resv_rd[31]} 439
-  {tcb_csr:resv_rd[30]} 473
+  {tcb_csr:resv_rd[31]} 440
+  {tcb_csr:resv_rd[30]} 472
   {tcb_csr:resv_rd[29]} 472
   {tcb_csr:resv_rd[28]} 444
-  {tcb_csr:resv_rd[27]} 443
+  {tcb_csr:resv_rd[27]} 442
   {tcb_csr:resv_rd[26]} 438
   {tcb_csr:resv_rd[25]} 403
   {tcb_csr:resv_rd[24]} 412
@@ -2561,60 +2561,60 @@ array set port_boundary {
   {tcb_csr:resv_rd[16]} 400
   {tcb_csr:resv_rd[15]} 449
   {tcb_csr:resv_rd[14]} 418
-  {tcb_csr:resv_rd[13]} 433
+  {tcb_csr:resv_rd[13]} 434
   {tcb_csr:resv_rd[12]} 411
   {tcb_csr:resv_rd[11]} 399
   {tcb_csr:resv_rd[10]} 398
   {tcb_csr:resv_rd[9]} 378
   {tcb_csr:resv_rd[8]} 397
   {tcb_csr:resv_rd[7]} 454
-  {tcb_csr:resv_rd[6]} 441
+  {tcb_csr:resv_rd[6]} 442
   {tcb_csr:resv_rd[5]} 427
   {tcb_csr:resv_rd[4]} 414
   {tcb_csr:resv_rd[3]} 421
   {tcb_csr:resv_rd[2]} 390
   {tcb_csr:resv_rd[1]} 389
-  {tcb_csr:resv_rd[0]} 389
-  {tcb_csr:slot_table[63]} 1072
+  {tcb_csr:resv_rd[0]} 388
+  {tcb_csr:slot_table[63]} 1071
   {tcb_csr:slot_table[62]} none
-  {tcb_csr:slot_table[61]} 1167
+  {tcb_csr:slot_table[61]} 1169
   {tcb_csr:slot_table[60]} 1187
   {tcb_csr:slot_table[59]} 1074
-  {tcb_csr:slot_table[58]} 1103
-  {tcb_csr:slot_table[57]} 1387
+  {tcb_csr:slot_table[58]} 1101
+  {tcb_csr:slot_table[57]} 1388
   {tcb_csr:slot_table[56]} 1355
-  {tcb_csr:slot_table[55]} 1355
+  {tcb_csr:slot_table[55]} 1354
   {tcb_csr:slot_table[54]} none
   {tcb_csr:slot_table[53]} 1167
   {tcb_csr:slot_table[52]} 1183
-  {tcb_csr:slot_table[51]} 1060
+  {tcb_csr:slot_table[51]} 1059
   {tcb_csr:slot_table[50]} 1386
   {tcb_csr:slot_table[49]} 1100
   {tcb_csr:slot_table[48]} 1072
-  {tcb_csr:slot_table[47]} 1059
+  {tcb_csr:slot_table[47]} 1058
   {tcb_csr:slot_table[46]} none
   {tcb_csr:slot_table[45]} 1158
   {tcb_csr:slot_table[44]} 1178
-  {tcb_csr:slot_table[43]} 1353
-  {tcb_csr:slot_table[42]} 1088
+  {tcb_csr:slot_table[43]} 1352
+  {tcb_csr:slot_table[42]} 1087
   {tcb_csr:slot_table[41]} 1087
-  {tcb_csr:slot_table[40]} 1060
+  {tcb_csr:slot_table[40]} 1059
   {tcb_csr:slot_table[39]} 1061
   {tcb_csr:slot_table[38]} none
-  {tcb_csr:slot_table[37]} 1162
+  {tcb_csr:slot_table[37]} 1160
   {tcb_csr:slot_table[36]} 1178
   {tcb_csr:slot_table[35]} 1061
-  {tcb_csr:slot_table[34]} 1087
+  {tcb_csr:slot_table[34]} 1086
   {tcb_csr:slot_table[33]} 1088
   {tcb_csr:slot_table[32]} 1061
   {tcb_csr:slot_table[31]} 1072
   {tcb_csr:slot_table[30]} none
   {tcb_csr:slot_table[29]} 1387
   {tcb_csr:slot_table[28]} 1169
-  {tcb_csr:slot_table[27]} 1074
+  {tcb_csr:slot_table[27]} 1073
   {tcb_csr:slot_table[26]} 1169
   {tcb_csr:slot_table[25]} 1169
-  {tcb_csr:slot_table[24]} 1073
+  {tcb_csr:slot_table[24]} 1075
   {tcb_csr:slot_table[23]} 1062
   {tcb_csr:slot_table[22]} none
   {tcb_csr:slot_table[21]} 1100
@@ -2622,45 +2622,45 @@ array set port_boundary {
   {tcb_csr:slot_table[19]} 1060
   {tcb_csr:slot_table[18]} 1165
   {tcb_csr:slot_table[17]} 1165
-  {tcb_csr:slot_table[16]} 1350
-  {tcb_csr:slot_table[15]} 1352
+  {tcb_csr:slot_table[16]} 1353
+  {tcb_csr:slot_table[15]} 1351
   {tcb_csr:slot_table[14]} none
-  {tcb_csr:slot_table[13]} 1087
-  {tcb_csr:slot_table[12]} 1159
-  {tcb_csr:slot_table[11]} 1352
-  {tcb_csr:slot_table[10]} 1158
-  {tcb_csr:slot_table[9]} 1157
-  {tcb_csr:slot_table[8]} 1058
+  {tcb_csr:slot_table[13]} 1086
+  {tcb_csr:slot_table[12]} 1158
+  {tcb_csr:slot_table[11]} 1353
+  {tcb_csr:slot_table[10]} 1159
+  {tcb_csr:slot_table[9]} 1159
+  {tcb_csr:slot_table[8]} 1060
   {tcb_csr:slot_table[7]} 1061
   {tcb_csr:slot_table[6]} none
-  {tcb_csr:slot_table[5]} 1087
+  {tcb_csr:slot_table[5]} 1088
   {tcb_csr:slot_table[4]} 1163
-  {tcb_csr:slot_table[3]} 1061
+  {tcb_csr:slot_table[3]} 1058
   {tcb_csr:slot_table[2]} 1163
-  {tcb_csr:slot_table[1]} 1163
-  {tcb_csr:slot_table[0]} 1060
-  {tcb_csr:loss_threshold[7]} 541
+  {tcb_csr:slot_table[1]} 1162
+  {tcb_csr:slot_table[0]} 1061
+  {tcb_csr:loss_threshold[7]} 542
   {tcb_csr:loss_threshold[6]} 507
   {tcb_csr:loss_threshold[5]} 529
   {tcb_csr:loss_threshold[4]} 535
-  {tcb_csr:loss_threshold[3]} 496
+  {tcb_csr:loss_threshold[3]} 494
   {tcb_csr:loss_threshold[2]} 490
   {tcb_csr:loss_threshold[1]} 431
-  {tcb_csr:loss_threshold[0]} 460
-  tcb_csr:ev_ordered 368
-  tcb_csr:m_ctx_wr_valid 315
-  {tcb_csr:m_ctx_wr_stream[5]} 608
-  {tcb_csr:m_ctx_wr_stream[4]} 593
-  {tcb_csr:m_ctx_wr_stream[3]} 634
-  {tcb_csr:m_ctx_wr_stream[2]} 636
-  {tcb_csr:m_ctx_wr_stream[1]} 627
-  {tcb_csr:m_ctx_wr_stream[0]} 629
+  {tcb_csr:loss_threshold[0]} 459
+  tcb_csr:ev_ordered 375
+  tcb_csr:m_ctx_wr_valid 414
+  {tcb_csr:m_ctx_wr_stream[5]} 577
+  {tcb_csr:m_ctx_wr_stream[4]} 604
+  {tcb_csr:m_ctx_wr_stream[3]} 566
+  {tcb_csr:m_ctx_wr_stream[2]} 554
+  {tcb_csr:m_ctx_wr_stream[1]} 542
+  {tcb_csr:m_ctx_wr_stream[0]} 553
   tcb_csr:m_ctx_wr_base 946
   {tcb_csr:m_ctx_wr_size_log2[3]} 951
   {tcb_csr:m_ctx_wr_size_log2[2]} 1021
-  {tcb_csr:m_ctx_wr_size_log2[1]} 1035
-  {tcb_csr:m_ctx_wr_size_log2[0]} 1035
-  tcb_csr:m_ctx_wr_ignored 1651
+  {tcb_csr:m_ctx_wr_size_log2[1]} 1034
+  {tcb_csr:m_ctx_wr_size_log2[0]} 1034
+  tcb_csr:m_ctx_wr_ignored 1987
   tcb_csr:s_err_set_valid 824
   {tcb_csr:s_err_set_stream[5]} 897
   {tcb_csr:s_err_set_stream[4]} 927
@@ -2668,16 +2668,16 @@ array set port_boundary {
   {tcb_csr:s_err_set_stream[2]} 876
   {tcb_csr:s_err_set_stream[1]} 882
   {tcb_csr:s_err_set_stream[0]} 875
-  tcb_csr:s_wtrk_err_valid 341
+  tcb_csr:s_wtrk_err_valid 334
   {tcb_csr:s_wtrk_err_type[3]} 1160
   {tcb_csr:s_wtrk_err_type[2]} 1012
   {tcb_csr:s_wtrk_err_type[1]} 1161
   {tcb_csr:s_wtrk_err_type[0]} 972
   {tcb_csr:s_wtrk_err_stream[5]} 920
-  {tcb_csr:s_wtrk_err_stream[4]} 1025
+  {tcb_csr:s_wtrk_err_stream[4]} 948
   {tcb_csr:s_wtrk_err_stream[3]} 913
   {tcb_csr:s_wtrk_err_stream[2]} 934
-  {tcb_csr:s_wtrk_err_stream[1]} 938
+  {tcb_csr:s_wtrk_err_stream[1]} 1012
   {tcb_csr:s_wtrk_err_stream[0]} 927
   tcb_csr:s_wtrk_err_id 1055
   {tcb_csr:s_wtrk_err_addr[47]} 1055
@@ -2702,7 +2702,7 @@ array set port_boundary {
   {tcb_csr:s_wtrk_err_addr[28]} 1055
   {tcb_csr:s_wtrk_err_addr[27]} 1055
   {tcb_csr:s_wtrk_err_addr[26]} 1055
-  {tcb_csr:s_wtrk_err_addr[25]} 1060
+  {tcb_csr:s_wtrk_err_addr[25]} 1055
   {tcb_csr:s_wtrk_err_addr[24]} 1055
   {tcb_csr:s_wtrk_err_addr[23]} 1055
   {tcb_csr:s_wtrk_err_addr[22]} 1055
@@ -2728,43 +2728,43 @@ array set port_boundary {
   {tcb_csr:s_wtrk_err_addr[2]} none
   {tcb_csr:s_wtrk_err_addr[1]} none
   {tcb_csr:s_wtrk_err_addr[0]} none
-  tcb_csr:s_rtrk_err_valid 338
+  tcb_csr:s_rtrk_err_valid 352
   {tcb_csr:s_rtrk_err_type[3]} 1160
-  {tcb_csr:s_rtrk_err_type[2]} 916
-  {tcb_csr:s_rtrk_err_type[1]} 1165
-  {tcb_csr:s_rtrk_err_type[0]} 980
+  {tcb_csr:s_rtrk_err_type[2]} 914
+  {tcb_csr:s_rtrk_err_type[1]} 1161
+  {tcb_csr:s_rtrk_err_type[0]} 983
   {tcb_csr:s_rtrk_err_stream[5]} 975
-  {tcb_csr:s_rtrk_err_stream[4]} 896
+  {tcb_csr:s_rtrk_err_stream[4]} 975
   {tcb_csr:s_rtrk_err_stream[3]} 975
   {tcb_csr:s_rtrk_err_stream[2]} 975
-  {tcb_csr:s_rtrk_err_stream[1]} 975
+  {tcb_csr:s_rtrk_err_stream[1]} 896
   {tcb_csr:s_rtrk_err_stream[0]} 975
-  tcb_csr:s_rtrk_err_id 1066
+  tcb_csr:s_rtrk_err_id 1070
   {tcb_csr:s_rtrk_err_addr[47]} 1066
-  {tcb_csr:s_rtrk_err_addr[46]} 1062
-  {tcb_csr:s_rtrk_err_addr[45]} 1062
-  {tcb_csr:s_rtrk_err_addr[44]} 1062
-  {tcb_csr:s_rtrk_err_addr[43]} 1062
-  {tcb_csr:s_rtrk_err_addr[42]} 1062
-  {tcb_csr:s_rtrk_err_addr[41]} 1062
-  {tcb_csr:s_rtrk_err_addr[40]} 1062
-  {tcb_csr:s_rtrk_err_addr[39]} 1062
-  {tcb_csr:s_rtrk_err_addr[38]} 1066
+  {tcb_csr:s_rtrk_err_addr[46]} 1070
+  {tcb_csr:s_rtrk_err_addr[45]} 1070
+  {tcb_csr:s_rtrk_err_addr[44]} 1070
+  {tcb_csr:s_rtrk_err_addr[43]} 1061
+  {tcb_csr:s_rtrk_err_addr[42]} 1070
+  {tcb_csr:s_rtrk_err_addr[41]} 1070
+  {tcb_csr:s_rtrk_err_addr[40]} 1070
+  {tcb_csr:s_rtrk_err_addr[39]} 1070
+  {tcb_csr:s_rtrk_err_addr[38]} 1061
   {tcb_csr:s_rtrk_err_addr[37]} 1062
   {tcb_csr:s_rtrk_err_addr[36]} 1066
   {tcb_csr:s_rtrk_err_addr[35]} 1066
-  {tcb_csr:s_rtrk_err_addr[34]} 1066
+  {tcb_csr:s_rtrk_err_addr[34]} 1062
   {tcb_csr:s_rtrk_err_addr[33]} 1066
   {tcb_csr:s_rtrk_err_addr[32]} 1066
-  {tcb_csr:s_rtrk_err_addr[31]} 1066
-  {tcb_csr:s_rtrk_err_addr[30]} 1070
-  {tcb_csr:s_rtrk_err_addr[29]} 1062
+  {tcb_csr:s_rtrk_err_addr[31]} 1070
+  {tcb_csr:s_rtrk_err_addr[30]} 1066
+  {tcb_csr:s_rtrk_err_addr[29]} 1066
   {tcb_csr:s_rtrk_err_addr[28]} 1062
   {tcb_csr:s_rtrk_err_addr[27]} 1062
   {tcb_csr:s_rtrk_err_addr[26]} 1062
-  {tcb_csr:s_rtrk_err_addr[25]} 1066
-  {tcb_csr:s_rtrk_err_addr[24]} 1066
-  {tcb_csr:s_rtrk_err_addr[23]} 1066
+  {tcb_csr:s_rtrk_err_addr[25]} 1062
+  {tcb_csr:s_rtrk_err_addr[24]} 1062
+  {tcb_csr:s_rtrk_err_addr[23]} 1062
   {tcb_csr:s_rtrk_err_addr[22]} 1066
   {tcb_csr:s_rtrk_err_addr[21]} 1066
   {tcb_csr:s_rtrk_err_addr[20]} 1066
@@ -2779,7 +2779,7 @@ array set port_boundary {
   {tcb_csr:s_rtrk_err_addr[11]} 1066
   {tcb_csr:s_rtrk_err_addr[10]} 1066
   {tcb_csr:s_rtrk_err_addr[9]} 1066
-  {tcb_csr:s_rtrk_err_addr[8]} 1066
+  {tcb_csr:s_rtrk_err_addr[8]} 1062
   {tcb_csr:s_rtrk_err_addr[7]} 1066
   {tcb_csr:s_rtrk_err_addr[6]} 1066
   {tcb_csr:s_rtrk_err_addr[5]} none
@@ -2788,25 +2788,25 @@ array set port_boundary {
   {tcb_csr:s_rtrk_err_addr[2]} none
   {tcb_csr:s_rtrk_err_addr[1]} none
   {tcb_csr:s_rtrk_err_addr[0]} none
-  tcb_csr:s_ing_err_valid 553
+  tcb_csr:s_ing_err_valid 576
   {tcb_csr:s_ing_err_stream[5]} 1246
   {tcb_csr:s_ing_err_stream[4]} 1341
   {tcb_csr:s_ing_err_stream[3]} 1341
   {tcb_csr:s_ing_err_stream[2]} 1341
-  {tcb_csr:s_ing_err_stream[1]} 1341
+  {tcb_csr:s_ing_err_stream[1]} 1343
   {tcb_csr:s_ing_err_stream[0]} 1340
   {tcb_csr:s_ing_err_id[7]} 1333
-  {tcb_csr:s_ing_err_id[6]} 1423
-  {tcb_csr:s_ing_err_id[5]} 1423
-  {tcb_csr:s_ing_err_id[4]} 1423
-  {tcb_csr:s_ing_err_id[3]} 1423
-  {tcb_csr:s_ing_err_id[2]} 1423
-  {tcb_csr:s_ing_err_id[1]} 1423
-  {tcb_csr:s_ing_err_id[0]} 1423
+  {tcb_csr:s_ing_err_id[6]} 1420
+  {tcb_csr:s_ing_err_id[5]} 1420
+  {tcb_csr:s_ing_err_id[4]} 1420
+  {tcb_csr:s_ing_err_id[3]} 1420
+  {tcb_csr:s_ing_err_id[2]} 1420
+  {tcb_csr:s_ing_err_id[1]} 1416
+  {tcb_csr:s_ing_err_id[0]} 1420
   tcb_csr:s_ing_err_addr 1424
-  tcb_csr:bridge_idle 1384
-  tcb_csr:ev_commit 442
-  tcb_csr:ev_loss 376
+  tcb_csr:bridge_idle 1505
+  tcb_csr:ev_commit 447
+  tcb_csr:ev_loss 384
   tcb_fabric_if:m_req_wacq_valid 1510
   tcb_fabric_if:m_req_wacq_op none
   tcb_fabric_if:m_req_wacq_txn none
@@ -2874,33 +2874,33 @@ array set port_boundary {
   {tcb_fabric_if:timeout[14]} 1301
   {tcb_fabric_if:timeout[13]} 1021
   {tcb_fabric_if:timeout[12]} 1023
-  {tcb_fabric_if:timeout[11]} 886
-  {tcb_fabric_if:timeout[10]} 785
-  {tcb_fabric_if:timeout[9]} 784
-  {tcb_fabric_if:timeout[8]} 696
+  {tcb_fabric_if:timeout[11]} 888
+  {tcb_fabric_if:timeout[10]} 784
+  {tcb_fabric_if:timeout[9]} 786
+  {tcb_fabric_if:timeout[8]} 694
   {tcb_fabric_if:timeout[7]} 706
   {tcb_fabric_if:timeout[6]} 656
-  {tcb_fabric_if:timeout[5]} 597
+  {tcb_fabric_if:timeout[5]} 598
   {tcb_fabric_if:timeout[4]} 605
-  {tcb_fabric_if:timeout[3]} 566
-  {tcb_fabric_if:timeout[2]} 528
-  {tcb_fabric_if:timeout[1]} 524
+  {tcb_fabric_if:timeout[3]} 568
+  {tcb_fabric_if:timeout[2]} 526
+  {tcb_fabric_if:timeout[1]} 526
   {tcb_fabric_if:timeout[0]} 526
   {tcb_fabric_if:backoff[7]} 747
   {tcb_fabric_if:backoff[6]} 692
-  {tcb_fabric_if:backoff[5]} 647
+  {tcb_fabric_if:backoff[5]} 646
   {tcb_fabric_if:backoff[4]} 608
   {tcb_fabric_if:backoff[3]} 575
-  {tcb_fabric_if:backoff[2]} 547
+  {tcb_fabric_if:backoff[2]} 546
   {tcb_fabric_if:backoff[1]} 501
   {tcb_fabric_if:backoff[0]} 500
   {tcb_fabric_if:credit_reserve[3]} 384
-  {tcb_fabric_if:credit_reserve[2]} 387
-  {tcb_fabric_if:credit_reserve[1]} 402
+  {tcb_fabric_if:credit_reserve[2]} 388
+  {tcb_fabric_if:credit_reserve[1]} 403
   {tcb_fabric_if:credit_reserve[0]} 404
-  {tcb_fabric_if:ev_retry[1]} 620
-  {tcb_fabric_if:ev_retry[0]} 644
-  tcb_fabric_if:ev_timeout 923
+  {tcb_fabric_if:ev_retry[1]} 624
+  {tcb_fabric_if:ev_retry[0]} 648
+  tcb_fabric_if:ev_timeout 937
   tcb_fabric_if:s_wacq_valid 1489
   tcb_fabric_if:s_wacq_ready 1314
   tcb_fabric_if:s_wacq_op 1182
@@ -2922,7 +2922,7 @@ array set port_boundary {
   tcb_fabric_if:s_racq_addr 961
   tcb_fabric_if:s_racq_latency 348
   tcb_fabric_if:s_wrel_valid 1332
-  tcb_fabric_if:s_wrel_ready 1692
+  tcb_fabric_if:s_wrel_ready 1693
   tcb_fabric_if:s_wrel_op 480
   {tcb_fabric_if:s_wrel_idx[4]} 468
   {tcb_fabric_if:s_wrel_idx[3]} 462
@@ -2932,7 +2932,7 @@ array set port_boundary {
   tcb_fabric_if:s_wrel_addr 1824
   tcb_fabric_if:s_wrel_be 1481
   tcb_fabric_if:s_rrel_valid 1008
-  tcb_fabric_if:s_rrel_ready 1795
+  tcb_fabric_if:s_rrel_ready 1796
   tcb_fabric_if:s_rrel_op none
   {tcb_fabric_if:s_rrel_idx[4]} 450
   {tcb_fabric_if:s_rrel_idx[3]} 476
@@ -2941,7 +2941,7 @@ array set port_boundary {
   {tcb_fabric_if:s_rrel_idx[0]} 437
   tcb_fabric_if:s_rrel_addr 1824
   tcb_fabric_if:m_relrd_valid 1578
-  tcb_fabric_if:m_relrd_ready 1524
+  tcb_fabric_if:m_relrd_ready 1526
   {tcb_fabric_if:m_relrd_slot[4]} 818
   {tcb_fabric_if:m_relrd_slot[3]} 829
   {tcb_fabric_if:m_relrd_slot[2]} 823
@@ -3119,194 +3119,194 @@ array set port_boundary {
   {tcb_ingress:ord_tag[2]} 1638
   {tcb_ingress:ord_tag[1]} 1686
   {tcb_ingress:ord_tag[0]} 1669
-  {tcb_ingress:ring_space[63]} 697
-  {tcb_ingress:ring_space[62]} 765
-  {tcb_ingress:ring_space[61]} 798
-  {tcb_ingress:ring_space[60]} 813
-  {tcb_ingress:ring_space[59]} 840
-  {tcb_ingress:ring_space[58]} 758
-  {tcb_ingress:ring_space[57]} 866
-  {tcb_ingress:ring_space[56]} 756
-  {tcb_ingress:ring_space[55]} 836
-  {tcb_ingress:ring_space[54]} 827
-  {tcb_ingress:ring_space[53]} 839
-  {tcb_ingress:ring_space[52]} 794
-  {tcb_ingress:ring_space[51]} 805
-  {tcb_ingress:ring_space[50]} 850
-  {tcb_ingress:ring_space[49]} 843
-  {tcb_ingress:ring_space[48]} 825
-  {tcb_ingress:ring_space[47]} 814
-  {tcb_ingress:ring_space[46]} 812
-  {tcb_ingress:ring_space[45]} 799
-  {tcb_ingress:ring_space[44]} 807
-  {tcb_ingress:ring_space[43]} 860
-  {tcb_ingress:ring_space[42]} 834
-  {tcb_ingress:ring_space[41]} 821
-  {tcb_ingress:ring_space[40]} 823
-  {tcb_ingress:ring_space[39]} 801
-  {tcb_ingress:ring_space[38]} 860
-  {tcb_ingress:ring_space[37]} 777
-  {tcb_ingress:ring_space[36]} 819
-  {tcb_ingress:ring_space[35]} 843
-  {tcb_ingress:ring_space[34]} 770
-  {tcb_ingress:ring_space[33]} 728
-  {tcb_ingress:ring_space[32]} 800
-  {tcb_ingress:ring_space[31]} 786
-  {tcb_ingress:ring_space[30]} 847
-  {tcb_ingress:ring_space[29]} 802
-  {tcb_ingress:ring_space[28]} 797
-  {tcb_ingress:ring_space[27]} 835
-  {tcb_ingress:ring_space[26]} 813
-  {tcb_ingress:ring_space[25]} 842
-  {tcb_ingress:ring_space[24]} 847
-  {tcb_ingress:ring_space[23]} 778
-  {tcb_ingress:ring_space[22]} 738
-  {tcb_ingress:ring_space[21]} 753
-  {tcb_ingress:ring_space[20]} 772
-  {tcb_ingress:ring_space[19]} 807
-  {tcb_ingress:ring_space[18]} 813
-  {tcb_ingress:ring_space[17]} 765
-  {tcb_ingress:ring_space[16]} 771
-  {tcb_ingress:ring_space[15]} 848
-  {tcb_ingress:ring_space[14]} 835
-  {tcb_ingress:ring_space[13]} 822
-  {tcb_ingress:ring_space[12]} 853
-  {tcb_ingress:ring_space[11]} 834
-  {tcb_ingress:ring_space[10]} 801
-  {tcb_ingress:ring_space[9]} 843
-  {tcb_ingress:ring_space[8]} 820
-  {tcb_ingress:ring_space[7]} 766
-  {tcb_ingress:ring_space[6]} 750
-  {tcb_ingress:ring_space[5]} 763
-  {tcb_ingress:ring_space[4]} 815
-  {tcb_ingress:ring_space[3]} 790
-  {tcb_ingress:ring_space[2]} 742
-  {tcb_ingress:ring_space[1]} 707
-  {tcb_ingress:ring_space[0]} 720
-  {tcb_ingress:fence_vec[31]} 1587
-  {tcb_ingress:fence_vec[30]} 1589
-  {tcb_ingress:fence_vec[29]} 1601
-  {tcb_ingress:fence_vec[28]} 1595
-  {tcb_ingress:fence_vec[27]} 1584
-  {tcb_ingress:fence_vec[26]} 1630
-  {tcb_ingress:fence_vec[25]} 1579
-  {tcb_ingress:fence_vec[24]} 1621
-  {tcb_ingress:fence_vec[23]} 1617
-  {tcb_ingress:fence_vec[22]} 1632
-  {tcb_ingress:fence_vec[21]} 1611
-  {tcb_ingress:fence_vec[20]} 1650
-  {tcb_ingress:fence_vec[19]} 1628
-  {tcb_ingress:fence_vec[18]} 1648
-  {tcb_ingress:fence_vec[17]} 1645
-  {tcb_ingress:fence_vec[16]} 1627
-  {tcb_ingress:fence_vec[15]} 1628
-  {tcb_ingress:fence_vec[14]} 1609
-  {tcb_ingress:fence_vec[13]} 1618
-  {tcb_ingress:fence_vec[12]} 1627
-  {tcb_ingress:fence_vec[11]} 1642
-  {tcb_ingress:fence_vec[10]} 1620
-  {tcb_ingress:fence_vec[9]} 1637
-  {tcb_ingress:fence_vec[8]} 1629
-  {tcb_ingress:fence_vec[7]} 1627
-  {tcb_ingress:fence_vec[6]} 1643
-  {tcb_ingress:fence_vec[5]} 1633
-  {tcb_ingress:fence_vec[4]} 1621
-  {tcb_ingress:fence_vec[3]} 1632
-  {tcb_ingress:fence_vec[2]} 1668
-  {tcb_ingress:fence_vec[1]} 1643
-  {tcb_ingress:fence_vec[0]} 1652
-  {tcb_ingress:stream_busy[63]} 1056
-  {tcb_ingress:stream_busy[62]} 1103
-  {tcb_ingress:stream_busy[61]} 1140
-  {tcb_ingress:stream_busy[60]} 1130
-  {tcb_ingress:stream_busy[59]} 1082
-  {tcb_ingress:stream_busy[58]} 1096
-  {tcb_ingress:stream_busy[57]} 1142
-  {tcb_ingress:stream_busy[56]} 1148
-  {tcb_ingress:stream_busy[55]} 1123
-  {tcb_ingress:stream_busy[54]} 1060
-  {tcb_ingress:stream_busy[53]} 1082
-  {tcb_ingress:stream_busy[52]} 1129
-  {tcb_ingress:stream_busy[51]} 1031
-  {tcb_ingress:stream_busy[50]} 1131
-  {tcb_ingress:stream_busy[49]} 1106
-  {tcb_ingress:stream_busy[48]} 1053
-  {tcb_ingress:stream_busy[47]} 1077
-  {tcb_ingress:stream_busy[46]} 1104
-  {tcb_ingress:stream_busy[45]} 1134
-  {tcb_ingress:stream_busy[44]} 1095
-  {tcb_ingress:stream_busy[43]} 1077
-  {tcb_ingress:stream_busy[42]} 1111
-  {tcb_ingress:stream_busy[41]} 1124
-  {tcb_ingress:stream_busy[40]} 1128
-  {tcb_ingress:stream_busy[39]} 1119
-  {tcb_ingress:stream_busy[38]} 1078
-  {tcb_ingress:stream_busy[37]} 997
-  {tcb_ingress:stream_busy[36]} 1025
-  {tcb_ingress:stream_busy[35]} 1101
-  {tcb_ingress:stream_busy[34]} 1155
-  {tcb_ingress:stream_busy[33]} 1088
-  {tcb_ingress:stream_busy[32]} 1050
-  {tcb_ingress:stream_busy[31]} 1083
-  {tcb_ingress:stream_busy[30]} 1123
-  {tcb_ingress:stream_busy[29]} 1094
-  {tcb_ingress:stream_busy[28]} 1097
-  {tcb_ingress:stream_busy[27]} 1089
-  {tcb_ingress:stream_busy[26]} 1036
-  {tcb_ingress:stream_busy[25]} 1081
-  {tcb_ingress:stream_busy[24]} 1107
-  {tcb_ingress:stream_busy[23]} 1040
-  {tcb_ingress:stream_busy[22]} 1091
-  {tcb_ingress:stream_busy[21]} 1068
-  {tcb_ingress:stream_busy[20]} 1135
-  {tcb_ingress:stream_busy[19]} 1033
-  {tcb_ingress:stream_busy[18]} 1031
-  {tcb_ingress:stream_busy[17]} 1042
-  {tcb_ingress:stream_busy[16]} 1048
-  {tcb_ingress:stream_busy[15]} 1090
-  {tcb_ingress:stream_busy[14]} 1100
-  {tcb_ingress:stream_busy[13]} 1140
-  {tcb_ingress:stream_busy[12]} 1081
-  {tcb_ingress:stream_busy[11]} 1168
-  {tcb_ingress:stream_busy[10]} 1056
-  {tcb_ingress:stream_busy[9]} 1046
-  {tcb_ingress:stream_busy[8]} 1111
-  {tcb_ingress:stream_busy[7]} 1130
-  {tcb_ingress:stream_busy[6]} 1077
-  {tcb_ingress:stream_busy[5]} 1012
-  {tcb_ingress:stream_busy[4]} 1048
-  {tcb_ingress:stream_busy[3]} 1015
-  {tcb_ingress:stream_busy[2]} 1044
-  {tcb_ingress:stream_busy[1]} 1079
-  {tcb_ingress:stream_busy[0]} 1082
-  {tcb_ingress:m_map_id[7]} 1174
-  {tcb_ingress:m_map_id[6]} 1178
-  {tcb_ingress:m_map_id[5]} 1134
-  {tcb_ingress:m_map_id[4]} 1097
-  {tcb_ingress:m_map_id[3]} 1065
-  {tcb_ingress:m_map_id[2]} 925
-  {tcb_ingress:m_map_id[1]} 1035
-  {tcb_ingress:m_map_id[0]} 1031
-  {tcb_ingress:m_map_stream[5]} 1603
-  {tcb_ingress:m_map_stream[4]} 1593
-  {tcb_ingress:m_map_stream[3]} 1644
-  {tcb_ingress:m_map_stream[2]} 1612
-  {tcb_ingress:m_map_stream[1]} 1607
-  {tcb_ingress:m_map_stream[0]} 1604
-  {tcb_ingress:m_rmap_id[7]} 1159
-  {tcb_ingress:m_rmap_id[6]} 1135
-  {tcb_ingress:m_rmap_id[5]} 1137
-  {tcb_ingress:m_rmap_id[4]} 1072
+  {tcb_ingress:ring_space[63]} 315
+  {tcb_ingress:ring_space[62]} 310
+  {tcb_ingress:ring_space[61]} 335
+  {tcb_ingress:ring_space[60]} 336
+  {tcb_ingress:ring_space[59]} 342
+  {tcb_ingress:ring_space[58]} 316
+  {tcb_ingress:ring_space[57]} 342
+  {tcb_ingress:ring_space[56]} 311
+  {tcb_ingress:ring_space[55]} 335
+  {tcb_ingress:ring_space[54]} 335
+  {tcb_ingress:ring_space[53]} 339
+  {tcb_ingress:ring_space[52]} 336
+  {tcb_ingress:ring_space[51]} 338
+  {tcb_ingress:ring_space[50]} 335
+  {tcb_ingress:ring_space[49]} 336
+  {tcb_ingress:ring_space[48]} 335
+  {tcb_ingress:ring_space[47]} 344
+  {tcb_ingress:ring_space[46]} 342
+  {tcb_ingress:ring_space[45]} 335
+  {tcb_ingress:ring_space[44]} 342
+  {tcb_ingress:ring_space[43]} 345
+  {tcb_ingress:ring_space[42]} 343
+  {tcb_ingress:ring_space[41]} 336
+  {tcb_ingress:ring_space[40]} 335
+  {tcb_ingress:ring_space[39]} 338
+  {tcb_ingress:ring_space[38]} 336
+  {tcb_ingress:ring_space[37]} 316
+  {tcb_ingress:ring_space[36]} 339
+  {tcb_ingress:ring_space[35]} 336
+  {tcb_ingress:ring_space[34]} 316
+  {tcb_ingress:ring_space[33]} 316
+  {tcb_ingress:ring_space[32]} 336
+  {tcb_ingress:ring_space[31]} 334
+  {tcb_ingress:ring_space[30]} 337
+  {tcb_ingress:ring_space[29]} 333
+  {tcb_ingress:ring_space[28]} 334
+  {tcb_ingress:ring_space[27]} 334
+  {tcb_ingress:ring_space[26]} 333
+  {tcb_ingress:ring_space[25]} 337
+  {tcb_ingress:ring_space[24]} 334
+  {tcb_ingress:ring_space[23]} 315
+  {tcb_ingress:ring_space[22]} 316
+  {tcb_ingress:ring_space[21]} 315
+  {tcb_ingress:ring_space[20]} 316
+  {tcb_ingress:ring_space[19]} 332
+  {tcb_ingress:ring_space[18]} 333
+  {tcb_ingress:ring_space[17]} 315
+  {tcb_ingress:ring_space[16]} 315
+  {tcb_ingress:ring_space[15]} 344
+  {tcb_ingress:ring_space[14]} 342
+  {tcb_ingress:ring_space[13]} 335
+  {tcb_ingress:ring_space[12]} 344
+  {tcb_ingress:ring_space[11]} 341
+  {tcb_ingress:ring_space[10]} 334
+  {tcb_ingress:ring_space[9]} 335
+  {tcb_ingress:ring_space[8]} 341
+  {tcb_ingress:ring_space[7]} 316
+  {tcb_ingress:ring_space[6]} 316
+  {tcb_ingress:ring_space[5]} 311
+  {tcb_ingress:ring_space[4]} 332
+  {tcb_ingress:ring_space[3]} 332
+  {tcb_ingress:ring_space[2]} 310
+  {tcb_ingress:ring_space[1]} 311
+  {tcb_ingress:ring_space[0]} 316
+  {tcb_ingress:fence_vec[31]} 1572
+  {tcb_ingress:fence_vec[30]} 1587
+  {tcb_ingress:fence_vec[29]} 1572
+  {tcb_ingress:fence_vec[28]} 1597
+  {tcb_ingress:fence_vec[27]} 1561
+  {tcb_ingress:fence_vec[26]} 1622
+  {tcb_ingress:fence_vec[25]} 1587
+  {tcb_ingress:fence_vec[24]} 1623
+  {tcb_ingress:fence_vec[23]} 1609
+  {tcb_ingress:fence_vec[22]} 1614
+  {tcb_ingress:fence_vec[21]} 1599
+  {tcb_ingress:fence_vec[20]} 1617
+  {tcb_ingress:fence_vec[19]} 1611
+  {tcb_ingress:fence_vec[18]} 1643
+  {tcb_ingress:fence_vec[17]} 1609
+  {tcb_ingress:fence_vec[16]} 1639
+  {tcb_ingress:fence_vec[15]} 1612
+  {tcb_ingress:fence_vec[14]} 1618
+  {tcb_ingress:fence_vec[13]} 1592
+  {tcb_ingress:fence_vec[12]} 1630
+  {tcb_ingress:fence_vec[11]} 1645
+  {tcb_ingress:fence_vec[10]} 1640
+  {tcb_ingress:fence_vec[9]} 1647
+  {tcb_ingress:fence_vec[8]} 1639
+  {tcb_ingress:fence_vec[7]} 1629
+  {tcb_ingress:fence_vec[6]} 1635
+  {tcb_ingress:fence_vec[5]} 1619
+  {tcb_ingress:fence_vec[4]} 1640
+  {tcb_ingress:fence_vec[3]} 1644
+  {tcb_ingress:fence_vec[2]} 1627
+  {tcb_ingress:fence_vec[1]} 1638
+  {tcb_ingress:fence_vec[0]} 1673
+  {tcb_ingress:stream_busy[63]} 1370
+  {tcb_ingress:stream_busy[62]} 1367
+  {tcb_ingress:stream_busy[61]} 1412
+  {tcb_ingress:stream_busy[60]} 1400
+  {tcb_ingress:stream_busy[59]} 1366
+  {tcb_ingress:stream_busy[58]} 1359
+  {tcb_ingress:stream_busy[57]} 1419
+  {tcb_ingress:stream_busy[56]} 1405
+  {tcb_ingress:stream_busy[55]} 1385
+  {tcb_ingress:stream_busy[54]} 1373
+  {tcb_ingress:stream_busy[53]} 1348
+  {tcb_ingress:stream_busy[52]} 1401
+  {tcb_ingress:stream_busy[51]} 1372
+  {tcb_ingress:stream_busy[50]} 1393
+  {tcb_ingress:stream_busy[49]} 1385
+  {tcb_ingress:stream_busy[48]} 1352
+  {tcb_ingress:stream_busy[47]} 1429
+  {tcb_ingress:stream_busy[46]} 1351
+  {tcb_ingress:stream_busy[45]} 1379
+  {tcb_ingress:stream_busy[44]} 1354
+  {tcb_ingress:stream_busy[43]} 1361
+  {tcb_ingress:stream_busy[42]} 1389
+  {tcb_ingress:stream_busy[41]} 1351
+  {tcb_ingress:stream_busy[40]} 1381
+  {tcb_ingress:stream_busy[39]} 1389
+  {tcb_ingress:stream_busy[38]} 1358
+  {tcb_ingress:stream_busy[37]} 1322
+  {tcb_ingress:stream_busy[36]} 1347
+  {tcb_ingress:stream_busy[35]} 1352
+  {tcb_ingress:stream_busy[34]} 1382
+  {tcb_ingress:stream_busy[33]} 1352
+  {tcb_ingress:stream_busy[32]} 1323
+  {tcb_ingress:stream_busy[31]} 1381
+  {tcb_ingress:stream_busy[30]} 1358
+  {tcb_ingress:stream_busy[29]} 1391
+  {tcb_ingress:stream_busy[28]} 1357
+  {tcb_ingress:stream_busy[27]} 1359
+  {tcb_ingress:stream_busy[26]} 1353
+  {tcb_ingress:stream_busy[25]} 1359
+  {tcb_ingress:stream_busy[24]} 1396
+  {tcb_ingress:stream_busy[23]} 1354
+  {tcb_ingress:stream_busy[22]} 1354
+  {tcb_ingress:stream_busy[21]} 1323
+  {tcb_ingress:stream_busy[20]} 1361
+  {tcb_ingress:stream_busy[19]} 1328
+  {tcb_ingress:stream_busy[18]} 1326
+  {tcb_ingress:stream_busy[17]} 1352
+  {tcb_ingress:stream_busy[16]} 1341
+  {tcb_ingress:stream_busy[15]} 1353
+  {tcb_ingress:stream_busy[14]} 1418
+  {tcb_ingress:stream_busy[13]} 1412
+  {tcb_ingress:stream_busy[12]} 1429
+  {tcb_ingress:stream_busy[11]} 1413
+  {tcb_ingress:stream_busy[10]} 1371
+  {tcb_ingress:stream_busy[9]} 1376
+  {tcb_ingress:stream_busy[8]} 1380
+  {tcb_ingress:stream_busy[7]} 1354
+  {tcb_ingress:stream_busy[6]} 1377
+  {tcb_ingress:stream_busy[5]} 1295
+  {tcb_ingress:stream_busy[4]} 1322
+  {tcb_ingress:stream_busy[3]} 1299
+  {tcb_ingress:stream_busy[2]} 1333
+  {tcb_ingress:stream_busy[1]} 1362
+  {tcb_ingress:stream_busy[0]} 1351
+  {tcb_ingress:m_map_id[7]} 1178
+  {tcb_ingress:m_map_id[6]} 1188
+  {tcb_ingress:m_map_id[5]} 1128
+  {tcb_ingress:m_map_id[4]} 1090
+  {tcb_ingress:m_map_id[3]} 1045
+  {tcb_ingress:m_map_id[2]} 937
+  {tcb_ingress:m_map_id[1]} 1030
+  {tcb_ingress:m_map_id[0]} 1021
+  {tcb_ingress:m_map_stream[5]} 1597
+  {tcb_ingress:m_map_stream[4]} 1588
+  {tcb_ingress:m_map_stream[3]} 1643
+  {tcb_ingress:m_map_stream[2]} 1614
+  {tcb_ingress:m_map_stream[1]} 1601
+  {tcb_ingress:m_map_stream[0]} 1596
+  {tcb_ingress:m_rmap_id[7]} 1178
+  {tcb_ingress:m_rmap_id[6]} 1134
+  {tcb_ingress:m_rmap_id[5]} 1118
+  {tcb_ingress:m_rmap_id[4]} 1101
   {tcb_ingress:m_rmap_id[3]} 1048
-  {tcb_ingress:m_rmap_id[2]} 940
+  {tcb_ingress:m_rmap_id[2]} 944
   {tcb_ingress:m_rmap_id[1]} 1035
-  {tcb_ingress:m_rmap_id[0]} 936
-  {tcb_ingress:m_rmap_stream[5]} 1554
-  {tcb_ingress:m_rmap_stream[4]} 1559
-  {tcb_ingress:m_rmap_stream[3]} 1568
-  {tcb_ingress:m_rmap_stream[2]} 1585
-  {tcb_ingress:m_rmap_stream[1]} 1551
-  {tcb_ingress:m_rmap_stream[0]} 1561
+  {tcb_ingress:m_rmap_id[0]} 926
+  {tcb_ingress:m_rmap_stream[5]} 1555
+  {tcb_ingress:m_rmap_stream[4]} 1563
+  {tcb_ingress:m_rmap_stream[3]} 1573
+  {tcb_ingress:m_rmap_stream[2]} 1584
+  {tcb_ingress:m_rmap_stream[1]} 1557
+  {tcb_ingress:m_rmap_stream[0]} 1568
   tcb_ingress:m_ord_valid 1511
   {tcb_ingress:m_ord_id[7]} 1239
   {tcb_ingress:m_ord_id[6]} 1210
@@ -3692,20 +3692,20 @@ array set port_boundary {
   {tcb_ingress:s_rcur_rtag[2]} 295
   {tcb_ingress:s_rcur_rtag[1]} 291
   {tcb_ingress:s_rcur_rtag[0]} 293
-  tcb_ingress:m_alloc_valid 1125
+  tcb_ingress:m_alloc_valid 971
   tcb_ingress:m_alloc_ready 981
   {tcb_ingress:m_alloc_idx[4]} 1015
   {tcb_ingress:m_alloc_idx[3]} 1012
   {tcb_ingress:m_alloc_idx[2]} 981
   {tcb_ingress:m_alloc_idx[1]} 1014
   {tcb_ingress:m_alloc_idx[0]} 1008
-  {tcb_ingress:m_alloc_stream[5]} 421
-  {tcb_ingress:m_alloc_stream[4]} 429
-  {tcb_ingress:m_alloc_stream[3]} 393
-  {tcb_ingress:m_alloc_stream[2]} 444
-  {tcb_ingress:m_alloc_stream[1]} 410
-  {tcb_ingress:m_alloc_stream[0]} 410
-  tcb_ingress:m_alloc_class 317
+  {tcb_ingress:m_alloc_stream[5]} 430
+  {tcb_ingress:m_alloc_stream[4]} 436
+  {tcb_ingress:m_alloc_stream[3]} 396
+  {tcb_ingress:m_alloc_stream[2]} 441
+  {tcb_ingress:m_alloc_stream[1]} 409
+  {tcb_ingress:m_alloc_stream[0]} 412
+  tcb_ingress:m_alloc_class 348
   tcb_ingress:m_alloc_relaxed 1014
   tcb_ingress:m_alloc_nosnoop 1014
   tcb_ingress:m_alloc_atop 936
@@ -4414,23 +4414,23 @@ array set port_boundary {
   {tcb_ingress:s_retire_tag[1]} 420
   {tcb_ingress:s_retire_tag[0]} 431
   tcb_ingress:s_retire_err 618
-  tcb_ingress:m_err_valid 552
+  tcb_ingress:m_err_valid 575
   {tcb_ingress:m_err_stream[5]} 1245
   {tcb_ingress:m_err_stream[4]} 1340
   {tcb_ingress:m_err_stream[3]} 1340
   {tcb_ingress:m_err_stream[2]} 1340
-  {tcb_ingress:m_err_stream[1]} 1340
+  {tcb_ingress:m_err_stream[1]} 1342
   {tcb_ingress:m_err_stream[0]} 1339
   {tcb_ingress:m_err_id[7]} 1332
-  {tcb_ingress:m_err_id[6]} 1422
-  {tcb_ingress:m_err_id[5]} 1422
-  {tcb_ingress:m_err_id[4]} 1422
-  {tcb_ingress:m_err_id[3]} 1422
-  {tcb_ingress:m_err_id[2]} 1422
-  {tcb_ingress:m_err_id[1]} 1422
-  {tcb_ingress:m_err_id[0]} 1422
-  tcb_ingress:m_err_addr 1419
-  tcb_ingress:idle 1294
+  {tcb_ingress:m_err_id[6]} 1419
+  {tcb_ingress:m_err_id[5]} 1419
+  {tcb_ingress:m_err_id[4]} 1419
+  {tcb_ingress:m_err_id[3]} 1419
+  {tcb_ingress:m_err_id[2]} 1419
+  {tcb_ingress:m_err_id[1]} 1415
+  {tcb_ingress:m_err_id[0]} 1419
+  tcb_ingress:m_err_addr 1417
+  tcb_ingress:idle 1415
   tcb_line_buffer:fill_free 762
   {tcb_line_buffer:fill_mask_idx[4]} 889
   {tcb_line_buffer:fill_mask_idx[3]} 899
@@ -5123,13 +5123,13 @@ array set port_boundary {
   tcb_line_buffer:s_copy_mask 1824
   tcb_line_buffer:m_copy_done_valid none
   tcb_line_buffer:m_copy_done_dst none
-  tcb_line_buffer:s_arw_valid 1352
-  tcb_line_buffer:s_arw_ready 1998
-  {tcb_line_buffer:s_arw_slot[4]} 1478
-  {tcb_line_buffer:s_arw_slot[3]} 1502
-  {tcb_line_buffer:s_arw_slot[2]} 1476
-  {tcb_line_buffer:s_arw_slot[1]} 1500
-  {tcb_line_buffer:s_arw_slot[0]} 1477
+  tcb_line_buffer:s_arw_valid 1354
+  tcb_line_buffer:s_arw_ready 1999
+  {tcb_line_buffer:s_arw_slot[4]} 1480
+  {tcb_line_buffer:s_arw_slot[3]} 1503
+  {tcb_line_buffer:s_arw_slot[2]} 1478
+  {tcb_line_buffer:s_arw_slot[1]} 1502
+  {tcb_line_buffer:s_arw_slot[0]} 1478
   {tcb_line_buffer:m_ard_data[511]} 656
   {tcb_line_buffer:m_ard_data[510]} 622
   {tcb_line_buffer:m_ard_data[509]} 655
@@ -6163,7 +6163,7 @@ array set port_boundary {
   {tcb_line_buffer:s_snprd_slot[0]} 466
   tcb_line_buffer:s_snprd_id 1825
   tcb_line_buffer:s_relrd_valid 1579
-  tcb_line_buffer:s_relrd_ready 1523
+  tcb_line_buffer:s_relrd_ready 1525
   {tcb_line_buffer:s_relrd_slot[4]} 819
   {tcb_line_buffer:s_relrd_slot[3]} 830
   {tcb_line_buffer:s_relrd_slot[2]} 824
@@ -6700,382 +6700,382 @@ array set port_boundary {
   {tcb_line_buffer:m_rbeat_data[2]} 1392
   {tcb_line_buffer:m_rbeat_data[1]} 1392
   {tcb_line_buffer:m_rbeat_data[0]} 1185
-  {tcb_order:ring_space[63]} 696
-  {tcb_order:ring_space[62]} 764
-  {tcb_order:ring_space[61]} 797
-  {tcb_order:ring_space[60]} 812
-  {tcb_order:ring_space[59]} 839
-  {tcb_order:ring_space[58]} 757
-  {tcb_order:ring_space[57]} 865
-  {tcb_order:ring_space[56]} 755
-  {tcb_order:ring_space[55]} 835
-  {tcb_order:ring_space[54]} 826
-  {tcb_order:ring_space[53]} 838
-  {tcb_order:ring_space[52]} 793
-  {tcb_order:ring_space[51]} 804
-  {tcb_order:ring_space[50]} 849
-  {tcb_order:ring_space[49]} 842
-  {tcb_order:ring_space[48]} 824
-  {tcb_order:ring_space[47]} 813
-  {tcb_order:ring_space[46]} 811
-  {tcb_order:ring_space[45]} 798
-  {tcb_order:ring_space[44]} 806
-  {tcb_order:ring_space[43]} 859
-  {tcb_order:ring_space[42]} 833
-  {tcb_order:ring_space[41]} 820
-  {tcb_order:ring_space[40]} 822
-  {tcb_order:ring_space[39]} 800
-  {tcb_order:ring_space[38]} 859
-  {tcb_order:ring_space[37]} 776
-  {tcb_order:ring_space[36]} 818
-  {tcb_order:ring_space[35]} 842
-  {tcb_order:ring_space[34]} 769
-  {tcb_order:ring_space[33]} 727
-  {tcb_order:ring_space[32]} 799
-  {tcb_order:ring_space[31]} 785
-  {tcb_order:ring_space[30]} 846
-  {tcb_order:ring_space[29]} 801
-  {tcb_order:ring_space[28]} 796
-  {tcb_order:ring_space[27]} 834
-  {tcb_order:ring_space[26]} 812
-  {tcb_order:ring_space[25]} 841
-  {tcb_order:ring_space[24]} 846
-  {tcb_order:ring_space[23]} 777
-  {tcb_order:ring_space[22]} 737
-  {tcb_order:ring_space[21]} 752
-  {tcb_order:ring_space[20]} 771
-  {tcb_order:ring_space[19]} 806
-  {tcb_order:ring_space[18]} 812
-  {tcb_order:ring_space[17]} 764
-  {tcb_order:ring_space[16]} 770
-  {tcb_order:ring_space[15]} 847
-  {tcb_order:ring_space[14]} 834
-  {tcb_order:ring_space[13]} 821
-  {tcb_order:ring_space[12]} 852
-  {tcb_order:ring_space[11]} 833
-  {tcb_order:ring_space[10]} 800
-  {tcb_order:ring_space[9]} 842
-  {tcb_order:ring_space[8]} 819
-  {tcb_order:ring_space[7]} 765
-  {tcb_order:ring_space[6]} 749
-  {tcb_order:ring_space[5]} 762
-  {tcb_order:ring_space[4]} 814
-  {tcb_order:ring_space[3]} 789
-  {tcb_order:ring_space[2]} 741
-  {tcb_order:ring_space[1]} 706
-  {tcb_order:ring_space[0]} 719
-  {tcb_order:oldest_vec[31]} 680
-  {tcb_order:oldest_vec[30]} 704
-  {tcb_order:oldest_vec[29]} 710
-  {tcb_order:oldest_vec[28]} 691
-  {tcb_order:oldest_vec[27]} 714
-  {tcb_order:oldest_vec[26]} 763
-  {tcb_order:oldest_vec[25]} 711
-  {tcb_order:oldest_vec[24]} 735
-  {tcb_order:oldest_vec[23]} 696
-  {tcb_order:oldest_vec[22]} 719
-  {tcb_order:oldest_vec[21]} 674
-  {tcb_order:oldest_vec[20]} 733
-  {tcb_order:oldest_vec[19]} 662
-  {tcb_order:oldest_vec[18]} 674
-  {tcb_order:oldest_vec[17]} 661
-  {tcb_order:oldest_vec[16]} 616
-  {tcb_order:oldest_vec[15]} 722
-  {tcb_order:oldest_vec[14]} 672
-  {tcb_order:oldest_vec[13]} 701
-  {tcb_order:oldest_vec[12]} 702
-  {tcb_order:oldest_vec[11]} 671
-  {tcb_order:oldest_vec[10]} 621
-  {tcb_order:oldest_vec[9]} 673
-  {tcb_order:oldest_vec[8]} 643
-  {tcb_order:oldest_vec[7]} 678
-  {tcb_order:oldest_vec[6]} 684
-  {tcb_order:oldest_vec[5]} 699
-  {tcb_order:oldest_vec[4]} 639
-  {tcb_order:oldest_vec[3]} 599
-  {tcb_order:oldest_vec[2]} 686
-  {tcb_order:oldest_vec[1]} 631
-  {tcb_order:oldest_vec[0]} 612
-  {tcb_order:pass_vec[31]} 1148
-  {tcb_order:pass_vec[30]} 1148
-  {tcb_order:pass_vec[29]} 1169
-  {tcb_order:pass_vec[28]} 1158
-  {tcb_order:pass_vec[27]} 1168
-  {tcb_order:pass_vec[26]} 1203
-  {tcb_order:pass_vec[25]} 1157
-  {tcb_order:pass_vec[24]} 1185
-  {tcb_order:pass_vec[23]} 1157
-  {tcb_order:pass_vec[22]} 1175
-  {tcb_order:pass_vec[21]} 1143
-  {tcb_order:pass_vec[20]} 1205
-  {tcb_order:pass_vec[19]} 1113
-  {tcb_order:pass_vec[18]} 1145
-  {tcb_order:pass_vec[17]} 1140
-  {tcb_order:pass_vec[16]} 1105
-  {tcb_order:pass_vec[15]} 1184
-  {tcb_order:pass_vec[14]} 1146
-  {tcb_order:pass_vec[13]} 1173
-  {tcb_order:pass_vec[12]} 1174
-  {tcb_order:pass_vec[11]} 1139
-  {tcb_order:pass_vec[10]} 1097
-  {tcb_order:pass_vec[9]} 1136
-  {tcb_order:pass_vec[8]} 1112
-  {tcb_order:pass_vec[7]} 1164
-  {tcb_order:pass_vec[6]} 1167
-  {tcb_order:pass_vec[5]} 1174
-  {tcb_order:pass_vec[4]} 1128
-  {tcb_order:pass_vec[3]} 1096
-  {tcb_order:pass_vec[2]} 1156
-  {tcb_order:pass_vec[1]} 1112
-  {tcb_order:pass_vec[0]} 1116
-  {tcb_order:fence_vec[31]} 1508
-  {tcb_order:fence_vec[30]} 1494
-  {tcb_order:fence_vec[29]} 1514
-  {tcb_order:fence_vec[28]} 1493
-  {tcb_order:fence_vec[27]} 1495
-  {tcb_order:fence_vec[26]} 1520
-  {tcb_order:fence_vec[25]} 1502
-  {tcb_order:fence_vec[24]} 1495
-  {tcb_order:fence_vec[23]} 1518
-  {tcb_order:fence_vec[22]} 1539
-  {tcb_order:fence_vec[21]} 1496
-  {tcb_order:fence_vec[20]} 1536
-  {tcb_order:fence_vec[19]} 1475
-  {tcb_order:fence_vec[18]} 1503
-  {tcb_order:fence_vec[17]} 1489
-  {tcb_order:fence_vec[16]} 1490
-  {tcb_order:fence_vec[15]} 1499
-  {tcb_order:fence_vec[14]} 1469
-  {tcb_order:fence_vec[13]} 1528
-  {tcb_order:fence_vec[12]} 1498
-  {tcb_order:fence_vec[11]} 1470
-  {tcb_order:fence_vec[10]} 1446
-  {tcb_order:fence_vec[9]} 1498
-  {tcb_order:fence_vec[8]} 1493
-  {tcb_order:fence_vec[7]} 1502
-  {tcb_order:fence_vec[6]} 1499
-  {tcb_order:fence_vec[5]} 1531
-  {tcb_order:fence_vec[4]} 1510
-  {tcb_order:fence_vec[3]} 1441
-  {tcb_order:fence_vec[2]} 1510
-  {tcb_order:fence_vec[1]} 1493
-  {tcb_order:fence_vec[0]} 1482
-  {tcb_order:issue_vec[31]} 983
-  {tcb_order:issue_vec[30]} 1007
-  {tcb_order:issue_vec[29]} 1018
-  {tcb_order:issue_vec[28]} 994
-  {tcb_order:issue_vec[27]} 998
-  {tcb_order:issue_vec[26]} 977
-  {tcb_order:issue_vec[25]} 978
-  {tcb_order:issue_vec[24]} 966
-  {tcb_order:issue_vec[23]} 1002
-  {tcb_order:issue_vec[22]} 1001
-  {tcb_order:issue_vec[21]} 1002
-  {tcb_order:issue_vec[20]} 1025
-  {tcb_order:issue_vec[19]} 951
-  {tcb_order:issue_vec[18]} 975
-  {tcb_order:issue_vec[17]} 969
-  {tcb_order:issue_vec[16]} 1020
-  {tcb_order:issue_vec[15]} 962
-  {tcb_order:issue_vec[14]} 971
-  {tcb_order:issue_vec[13]} 971
-  {tcb_order:issue_vec[12]} 985
-  {tcb_order:issue_vec[11]} 973
-  {tcb_order:issue_vec[10]} 997
-  {tcb_order:issue_vec[9]} 961
-  {tcb_order:issue_vec[8]} 984
-  {tcb_order:issue_vec[7]} 973
-  {tcb_order:issue_vec[6]} 1019
-  {tcb_order:issue_vec[5]} 1001
-  {tcb_order:issue_vec[4]} 988
-  {tcb_order:issue_vec[3]} 957
-  {tcb_order:issue_vec[2]} 1003
-  {tcb_order:issue_vec[1]} 1017
-  {tcb_order:issue_vec[0]} 962
-  {tcb_order:issue_adv_vec[31]} 1215
-  {tcb_order:issue_adv_vec[30]} 1236
-  {tcb_order:issue_adv_vec[29]} 1231
-  {tcb_order:issue_adv_vec[28]} 1225
-  {tcb_order:issue_adv_vec[27]} 1224
-  {tcb_order:issue_adv_vec[26]} 1237
-  {tcb_order:issue_adv_vec[25]} 1231
-  {tcb_order:issue_adv_vec[24]} 1216
-  {tcb_order:issue_adv_vec[23]} 1233
-  {tcb_order:issue_adv_vec[22]} 1230
-  {tcb_order:issue_adv_vec[21]} 1233
-  {tcb_order:issue_adv_vec[20]} 1252
-  {tcb_order:issue_adv_vec[19]} 1188
-  {tcb_order:issue_adv_vec[18]} 1209
-  {tcb_order:issue_adv_vec[17]} 1204
-  {tcb_order:issue_adv_vec[16]} 1250
-  {tcb_order:issue_adv_vec[15]} 1198
-  {tcb_order:issue_adv_vec[14]} 1207
-  {tcb_order:issue_adv_vec[13]} 1232
-  {tcb_order:issue_adv_vec[12]} 1247
-  {tcb_order:issue_adv_vec[11]} 1239
-  {tcb_order:issue_adv_vec[10]} 1238
-  {tcb_order:issue_adv_vec[9]} 1228
-  {tcb_order:issue_adv_vec[8]} 1238
-  {tcb_order:issue_adv_vec[7]} 1184
-  {tcb_order:issue_adv_vec[6]} 1275
-  {tcb_order:issue_adv_vec[5]} 1240
-  {tcb_order:issue_adv_vec[4]} 1237
-  {tcb_order:issue_adv_vec[3]} 1205
-  {tcb_order:issue_adv_vec[2]} 1243
-  {tcb_order:issue_adv_vec[1]} 1255
-  {tcb_order:issue_adv_vec[0]} 1209
-  {tcb_order:stream_busy[63]} 1055
-  {tcb_order:stream_busy[62]} 1102
-  {tcb_order:stream_busy[61]} 1139
-  {tcb_order:stream_busy[60]} 1129
-  {tcb_order:stream_busy[59]} 1081
-  {tcb_order:stream_busy[58]} 1095
-  {tcb_order:stream_busy[57]} 1141
-  {tcb_order:stream_busy[56]} 1147
-  {tcb_order:stream_busy[55]} 1122
-  {tcb_order:stream_busy[54]} 1059
-  {tcb_order:stream_busy[53]} 1081
-  {tcb_order:stream_busy[52]} 1128
-  {tcb_order:stream_busy[51]} 1030
-  {tcb_order:stream_busy[50]} 1130
-  {tcb_order:stream_busy[49]} 1105
-  {tcb_order:stream_busy[48]} 1052
-  {tcb_order:stream_busy[47]} 1076
-  {tcb_order:stream_busy[46]} 1103
-  {tcb_order:stream_busy[45]} 1133
-  {tcb_order:stream_busy[44]} 1094
-  {tcb_order:stream_busy[43]} 1076
-  {tcb_order:stream_busy[42]} 1110
-  {tcb_order:stream_busy[41]} 1123
-  {tcb_order:stream_busy[40]} 1127
-  {tcb_order:stream_busy[39]} 1118
-  {tcb_order:stream_busy[38]} 1077
-  {tcb_order:stream_busy[37]} 996
-  {tcb_order:stream_busy[36]} 1024
-  {tcb_order:stream_busy[35]} 1100
-  {tcb_order:stream_busy[34]} 1154
-  {tcb_order:stream_busy[33]} 1087
-  {tcb_order:stream_busy[32]} 1049
-  {tcb_order:stream_busy[31]} 1082
-  {tcb_order:stream_busy[30]} 1122
-  {tcb_order:stream_busy[29]} 1093
-  {tcb_order:stream_busy[28]} 1096
-  {tcb_order:stream_busy[27]} 1088
-  {tcb_order:stream_busy[26]} 1035
-  {tcb_order:stream_busy[25]} 1080
-  {tcb_order:stream_busy[24]} 1106
-  {tcb_order:stream_busy[23]} 1039
-  {tcb_order:stream_busy[22]} 1090
-  {tcb_order:stream_busy[21]} 1067
-  {tcb_order:stream_busy[20]} 1134
-  {tcb_order:stream_busy[19]} 1032
-  {tcb_order:stream_busy[18]} 1030
-  {tcb_order:stream_busy[17]} 1041
-  {tcb_order:stream_busy[16]} 1047
-  {tcb_order:stream_busy[15]} 1089
-  {tcb_order:stream_busy[14]} 1099
-  {tcb_order:stream_busy[13]} 1139
-  {tcb_order:stream_busy[12]} 1080
-  {tcb_order:stream_busy[11]} 1167
-  {tcb_order:stream_busy[10]} 1055
-  {tcb_order:stream_busy[9]} 1045
-  {tcb_order:stream_busy[8]} 1110
-  {tcb_order:stream_busy[7]} 1129
-  {tcb_order:stream_busy[6]} 1076
-  {tcb_order:stream_busy[5]} 1011
-  {tcb_order:stream_busy[4]} 1047
-  {tcb_order:stream_busy[3]} 1014
-  {tcb_order:stream_busy[2]} 1043
-  {tcb_order:stream_busy[1]} 1078
-  {tcb_order:stream_busy[0]} 1081
-  {tcb_order:ordered_mode[63]} 316
-  {tcb_order:ordered_mode[62]} 316
-  {tcb_order:ordered_mode[61]} 319
-  {tcb_order:ordered_mode[60]} 314
-  {tcb_order:ordered_mode[59]} 317
-  {tcb_order:ordered_mode[58]} 313
-  {tcb_order:ordered_mode[57]} 320
-  {tcb_order:ordered_mode[56]} 313
-  {tcb_order:ordered_mode[55]} 313
+  {tcb_order:ring_space[63]} 314
+  {tcb_order:ring_space[62]} 309
+  {tcb_order:ring_space[61]} 334
+  {tcb_order:ring_space[60]} 335
+  {tcb_order:ring_space[59]} 341
+  {tcb_order:ring_space[58]} 315
+  {tcb_order:ring_space[57]} 341
+  {tcb_order:ring_space[56]} 310
+  {tcb_order:ring_space[55]} 334
+  {tcb_order:ring_space[54]} 334
+  {tcb_order:ring_space[53]} 338
+  {tcb_order:ring_space[52]} 335
+  {tcb_order:ring_space[51]} 337
+  {tcb_order:ring_space[50]} 334
+  {tcb_order:ring_space[49]} 335
+  {tcb_order:ring_space[48]} 334
+  {tcb_order:ring_space[47]} 343
+  {tcb_order:ring_space[46]} 341
+  {tcb_order:ring_space[45]} 334
+  {tcb_order:ring_space[44]} 341
+  {tcb_order:ring_space[43]} 344
+  {tcb_order:ring_space[42]} 342
+  {tcb_order:ring_space[41]} 335
+  {tcb_order:ring_space[40]} 334
+  {tcb_order:ring_space[39]} 337
+  {tcb_order:ring_space[38]} 335
+  {tcb_order:ring_space[37]} 315
+  {tcb_order:ring_space[36]} 338
+  {tcb_order:ring_space[35]} 335
+  {tcb_order:ring_space[34]} 315
+  {tcb_order:ring_space[33]} 315
+  {tcb_order:ring_space[32]} 335
+  {tcb_order:ring_space[31]} 333
+  {tcb_order:ring_space[30]} 336
+  {tcb_order:ring_space[29]} 332
+  {tcb_order:ring_space[28]} 333
+  {tcb_order:ring_space[27]} 333
+  {tcb_order:ring_space[26]} 332
+  {tcb_order:ring_space[25]} 336
+  {tcb_order:ring_space[24]} 333
+  {tcb_order:ring_space[23]} 314
+  {tcb_order:ring_space[22]} 315
+  {tcb_order:ring_space[21]} 314
+  {tcb_order:ring_space[20]} 315
+  {tcb_order:ring_space[19]} 331
+  {tcb_order:ring_space[18]} 332
+  {tcb_order:ring_space[17]} 314
+  {tcb_order:ring_space[16]} 314
+  {tcb_order:ring_space[15]} 343
+  {tcb_order:ring_space[14]} 341
+  {tcb_order:ring_space[13]} 334
+  {tcb_order:ring_space[12]} 343
+  {tcb_order:ring_space[11]} 340
+  {tcb_order:ring_space[10]} 333
+  {tcb_order:ring_space[9]} 334
+  {tcb_order:ring_space[8]} 340
+  {tcb_order:ring_space[7]} 315
+  {tcb_order:ring_space[6]} 315
+  {tcb_order:ring_space[5]} 310
+  {tcb_order:ring_space[4]} 331
+  {tcb_order:ring_space[3]} 331
+  {tcb_order:ring_space[2]} 309
+  {tcb_order:ring_space[1]} 310
+  {tcb_order:ring_space[0]} 315
+  {tcb_order:oldest_vec[31]} 684
+  {tcb_order:oldest_vec[30]} 699
+  {tcb_order:oldest_vec[29]} 679
+  {tcb_order:oldest_vec[28]} 697
+  {tcb_order:oldest_vec[27]} 664
+  {tcb_order:oldest_vec[26]} 741
+  {tcb_order:oldest_vec[25]} 730
+  {tcb_order:oldest_vec[24]} 740
+  {tcb_order:oldest_vec[23]} 712
+  {tcb_order:oldest_vec[22]} 708
+  {tcb_order:oldest_vec[21]} 682
+  {tcb_order:oldest_vec[20]} 680
+  {tcb_order:oldest_vec[19]} 663
+  {tcb_order:oldest_vec[18]} 666
+  {tcb_order:oldest_vec[17]} 618
+  {tcb_order:oldest_vec[16]} 648
+  {tcb_order:oldest_vec[15]} 685
+  {tcb_order:oldest_vec[14]} 692
+  {tcb_order:oldest_vec[13]} 643
+  {tcb_order:oldest_vec[12]} 707
+  {tcb_order:oldest_vec[11]} 685
+  {tcb_order:oldest_vec[10]} 669
+  {tcb_order:oldest_vec[9]} 702
+  {tcb_order:oldest_vec[8]} 669
+  {tcb_order:oldest_vec[7]} 683
+  {tcb_order:oldest_vec[6]} 665
+  {tcb_order:oldest_vec[5]} 663
+  {tcb_order:oldest_vec[4]} 685
+  {tcb_order:oldest_vec[3]} 669
+  {tcb_order:oldest_vec[2]} 630
+  {tcb_order:oldest_vec[1]} 664
+  {tcb_order:oldest_vec[0]} 707
+  {tcb_order:pass_vec[31]} 1149
+  {tcb_order:pass_vec[30]} 1145
+  {tcb_order:pass_vec[29]} 1146
+  {tcb_order:pass_vec[28]} 1163
+  {tcb_order:pass_vec[27]} 1136
+  {tcb_order:pass_vec[26]} 1195
+  {tcb_order:pass_vec[25]} 1176
+  {tcb_order:pass_vec[24]} 1195
+  {tcb_order:pass_vec[23]} 1166
+  {tcb_order:pass_vec[22]} 1166
+  {tcb_order:pass_vec[21]} 1147
+  {tcb_order:pass_vec[20]} 1168
+  {tcb_order:pass_vec[19]} 1118
+  {tcb_order:pass_vec[18]} 1143
+  {tcb_order:pass_vec[17]} 1111
+  {tcb_order:pass_vec[16]} 1134
+  {tcb_order:pass_vec[15]} 1173
+  {tcb_order:pass_vec[14]} 1177
+  {tcb_order:pass_vec[13]} 1145
+  {tcb_order:pass_vec[12]} 1195
+  {tcb_order:pass_vec[11]} 1175
+  {tcb_order:pass_vec[10]} 1162
+  {tcb_order:pass_vec[9]} 1183
+  {tcb_order:pass_vec[8]} 1161
+  {tcb_order:pass_vec[7]} 1171
+  {tcb_order:pass_vec[6]} 1159
+  {tcb_order:pass_vec[5]} 1152
+  {tcb_order:pass_vec[4]} 1168
+  {tcb_order:pass_vec[3]} 1171
+  {tcb_order:pass_vec[2]} 1139
+  {tcb_order:pass_vec[1]} 1159
+  {tcb_order:pass_vec[0]} 1209
+  {tcb_order:fence_vec[31]} 1493
+  {tcb_order:fence_vec[30]} 1492
+  {tcb_order:fence_vec[29]} 1482
+  {tcb_order:fence_vec[28]} 1496
+  {tcb_order:fence_vec[27]} 1470
+  {tcb_order:fence_vec[26]} 1511
+  {tcb_order:fence_vec[25]} 1511
+  {tcb_order:fence_vec[24]} 1498
+  {tcb_order:fence_vec[23]} 1510
+  {tcb_order:fence_vec[22]} 1519
+  {tcb_order:fence_vec[21]} 1482
+  {tcb_order:fence_vec[20]} 1498
+  {tcb_order:fence_vec[19]} 1455
+  {tcb_order:fence_vec[18]} 1497
+  {tcb_order:fence_vec[17]} 1447
+  {tcb_order:fence_vec[16]} 1503
+  {tcb_order:fence_vec[15]} 1481
+  {tcb_order:fence_vec[14]} 1480
+  {tcb_order:fence_vec[13]} 1500
+  {tcb_order:fence_vec[12]} 1501
+  {tcb_order:fence_vec[11]} 1474
+  {tcb_order:fence_vec[10]} 1469
+  {tcb_order:fence_vec[9]} 1509
+  {tcb_order:fence_vec[8]} 1504
+  {tcb_order:fence_vec[7]} 1504
+  {tcb_order:fence_vec[6]} 1490
+  {tcb_order:fence_vec[5]} 1515
+  {tcb_order:fence_vec[4]} 1532
+  {tcb_order:fence_vec[3]} 1455
+  {tcb_order:fence_vec[2]} 1461
+  {tcb_order:fence_vec[1]} 1488
+  {tcb_order:fence_vec[0]} 1507
+  {tcb_order:issue_vec[31]} 978
+  {tcb_order:issue_vec[30]} 991
+  {tcb_order:issue_vec[29]} 1015
+  {tcb_order:issue_vec[28]} 1037
+  {tcb_order:issue_vec[27]} 1000
+  {tcb_order:issue_vec[26]} 1003
+  {tcb_order:issue_vec[25]} 972
+  {tcb_order:issue_vec[24]} 980
+  {tcb_order:issue_vec[23]} 1000
+  {tcb_order:issue_vec[22]} 1015
+  {tcb_order:issue_vec[21]} 962
+  {tcb_order:issue_vec[20]} 978
+  {tcb_order:issue_vec[19]} 963
+  {tcb_order:issue_vec[18]} 955
+  {tcb_order:issue_vec[17]} 950
+  {tcb_order:issue_vec[16]} 950
+  {tcb_order:issue_vec[15]} 995
+  {tcb_order:issue_vec[14]} 980
+  {tcb_order:issue_vec[13]} 958
+  {tcb_order:issue_vec[12]} 1018
+  {tcb_order:issue_vec[11]} 978
+  {tcb_order:issue_vec[10]} 988
+  {tcb_order:issue_vec[9]} 994
+  {tcb_order:issue_vec[8]} 962
+  {tcb_order:issue_vec[7]} 981
+  {tcb_order:issue_vec[6]} 966
+  {tcb_order:issue_vec[5]} 996
+  {tcb_order:issue_vec[4]} 994
+  {tcb_order:issue_vec[3]} 974
+  {tcb_order:issue_vec[2]} 981
+  {tcb_order:issue_vec[1]} 1007
+  {tcb_order:issue_vec[0]} 956
+  {tcb_order:issue_adv_vec[31]} 1210
+  {tcb_order:issue_adv_vec[30]} 1220
+  {tcb_order:issue_adv_vec[29]} 1226
+  {tcb_order:issue_adv_vec[28]} 1263
+  {tcb_order:issue_adv_vec[27]} 1236
+  {tcb_order:issue_adv_vec[26]} 1259
+  {tcb_order:issue_adv_vec[25]} 1218
+  {tcb_order:issue_adv_vec[24]} 1226
+  {tcb_order:issue_adv_vec[23]} 1237
+  {tcb_order:issue_adv_vec[22]} 1244
+  {tcb_order:issue_adv_vec[21]} 1203
+  {tcb_order:issue_adv_vec[20]} 1209
+  {tcb_order:issue_adv_vec[19]} 1205
+  {tcb_order:issue_adv_vec[18]} 1197
+  {tcb_order:issue_adv_vec[17]} 1194
+  {tcb_order:issue_adv_vec[16]} 1192
+  {tcb_order:issue_adv_vec[15]} 1224
+  {tcb_order:issue_adv_vec[14]} 1209
+  {tcb_order:issue_adv_vec[13]} 1218
+  {tcb_order:issue_adv_vec[12]} 1273
+  {tcb_order:issue_adv_vec[11]} 1242
+  {tcb_order:issue_adv_vec[10]} 1230
+  {tcb_order:issue_adv_vec[9]} 1256
+  {tcb_order:issue_adv_vec[8]} 1220
+  {tcb_order:issue_adv_vec[7]} 1223
+  {tcb_order:issue_adv_vec[6]} 1225
+  {tcb_order:issue_adv_vec[5]} 1238
+  {tcb_order:issue_adv_vec[4]} 1245
+  {tcb_order:issue_adv_vec[3]} 1230
+  {tcb_order:issue_adv_vec[2]} 1234
+  {tcb_order:issue_adv_vec[1]} 1259
+  {tcb_order:issue_adv_vec[0]} 1213
+  {tcb_order:stream_busy[63]} 1369
+  {tcb_order:stream_busy[62]} 1366
+  {tcb_order:stream_busy[61]} 1411
+  {tcb_order:stream_busy[60]} 1399
+  {tcb_order:stream_busy[59]} 1365
+  {tcb_order:stream_busy[58]} 1358
+  {tcb_order:stream_busy[57]} 1418
+  {tcb_order:stream_busy[56]} 1404
+  {tcb_order:stream_busy[55]} 1384
+  {tcb_order:stream_busy[54]} 1372
+  {tcb_order:stream_busy[53]} 1347
+  {tcb_order:stream_busy[52]} 1400
+  {tcb_order:stream_busy[51]} 1371
+  {tcb_order:stream_busy[50]} 1392
+  {tcb_order:stream_busy[49]} 1384
+  {tcb_order:stream_busy[48]} 1351
+  {tcb_order:stream_busy[47]} 1428
+  {tcb_order:stream_busy[46]} 1350
+  {tcb_order:stream_busy[45]} 1378
+  {tcb_order:stream_busy[44]} 1353
+  {tcb_order:stream_busy[43]} 1360
+  {tcb_order:stream_busy[42]} 1388
+  {tcb_order:stream_busy[41]} 1350
+  {tcb_order:stream_busy[40]} 1380
+  {tcb_order:stream_busy[39]} 1388
+  {tcb_order:stream_busy[38]} 1357
+  {tcb_order:stream_busy[37]} 1321
+  {tcb_order:stream_busy[36]} 1346
+  {tcb_order:stream_busy[35]} 1351
+  {tcb_order:stream_busy[34]} 1381
+  {tcb_order:stream_busy[33]} 1351
+  {tcb_order:stream_busy[32]} 1322
+  {tcb_order:stream_busy[31]} 1380
+  {tcb_order:stream_busy[30]} 1357
+  {tcb_order:stream_busy[29]} 1390
+  {tcb_order:stream_busy[28]} 1356
+  {tcb_order:stream_busy[27]} 1358
+  {tcb_order:stream_busy[26]} 1352
+  {tcb_order:stream_busy[25]} 1358
+  {tcb_order:stream_busy[24]} 1395
+  {tcb_order:stream_busy[23]} 1353
+  {tcb_order:stream_busy[22]} 1353
+  {tcb_order:stream_busy[21]} 1322
+  {tcb_order:stream_busy[20]} 1360
+  {tcb_order:stream_busy[19]} 1327
+  {tcb_order:stream_busy[18]} 1325
+  {tcb_order:stream_busy[17]} 1351
+  {tcb_order:stream_busy[16]} 1340
+  {tcb_order:stream_busy[15]} 1352
+  {tcb_order:stream_busy[14]} 1417
+  {tcb_order:stream_busy[13]} 1411
+  {tcb_order:stream_busy[12]} 1428
+  {tcb_order:stream_busy[11]} 1412
+  {tcb_order:stream_busy[10]} 1370
+  {tcb_order:stream_busy[9]} 1375
+  {tcb_order:stream_busy[8]} 1379
+  {tcb_order:stream_busy[7]} 1353
+  {tcb_order:stream_busy[6]} 1376
+  {tcb_order:stream_busy[5]} 1294
+  {tcb_order:stream_busy[4]} 1321
+  {tcb_order:stream_busy[3]} 1298
+  {tcb_order:stream_busy[2]} 1332
+  {tcb_order:stream_busy[1]} 1361
+  {tcb_order:stream_busy[0]} 1350
+  {tcb_order:ordered_mode[63]} 315
+  {tcb_order:ordered_mode[62]} 311
+  {tcb_order:ordered_mode[61]} 301
+  {tcb_order:ordered_mode[60]} 309
+  {tcb_order:ordered_mode[59]} 311
+  {tcb_order:ordered_mode[58]} 312
+  {tcb_order:ordered_mode[57]} 308
+  {tcb_order:ordered_mode[56]} 311
+  {tcb_order:ordered_mode[55]} 298
   {tcb_order:ordered_mode[54]} 314
-  {tcb_order:ordered_mode[53]} 311
-  {tcb_order:ordered_mode[52]} 309
-  {tcb_order:ordered_mode[51]} 309
-  {tcb_order:ordered_mode[50]} 309
-  {tcb_order:ordered_mode[49]} 314
-  {tcb_order:ordered_mode[48]} 306
-  {tcb_order:ordered_mode[47]} 318
-  {tcb_order:ordered_mode[46]} 310
-  {tcb_order:ordered_mode[45]} 310
-  {tcb_order:ordered_mode[44]} 314
-  {tcb_order:ordered_mode[43]} 311
-  {tcb_order:ordered_mode[42]} 315
-  {tcb_order:ordered_mode[41]} 317
-  {tcb_order:ordered_mode[40]} 307
-  {tcb_order:ordered_mode[39]} 322
-  {tcb_order:ordered_mode[38]} 325
-  {tcb_order:ordered_mode[37]} 303
-  {tcb_order:ordered_mode[36]} 314
-  {tcb_order:ordered_mode[35]} 307
-  {tcb_order:ordered_mode[34]} 315
-  {tcb_order:ordered_mode[33]} 304
-  {tcb_order:ordered_mode[32]} 307
-  {tcb_order:ordered_mode[31]} 315
-  {tcb_order:ordered_mode[30]} 312
-  {tcb_order:ordered_mode[29]} 318
-  {tcb_order:ordered_mode[28]} 311
-  {tcb_order:ordered_mode[27]} 317
-  {tcb_order:ordered_mode[26]} 313
-  {tcb_order:ordered_mode[25]} 315
+  {tcb_order:ordered_mode[53]} 310
+  {tcb_order:ordered_mode[52]} 304
+  {tcb_order:ordered_mode[51]} 312
+  {tcb_order:ordered_mode[50]} 310
+  {tcb_order:ordered_mode[49]} 312
+  {tcb_order:ordered_mode[48]} 308
+  {tcb_order:ordered_mode[47]} 307
+  {tcb_order:ordered_mode[46]} 304
+  {tcb_order:ordered_mode[45]} 304
+  {tcb_order:ordered_mode[44]} 306
+  {tcb_order:ordered_mode[43]} 309
+  {tcb_order:ordered_mode[42]} 310
+  {tcb_order:ordered_mode[41]} 305
+  {tcb_order:ordered_mode[40]} 308
+  {tcb_order:ordered_mode[39]} 316
+  {tcb_order:ordered_mode[38]} 312
+  {tcb_order:ordered_mode[37]} 312
+  {tcb_order:ordered_mode[36]} 313
+  {tcb_order:ordered_mode[35]} 308
+  {tcb_order:ordered_mode[34]} 313
+  {tcb_order:ordered_mode[33]} 308
+  {tcb_order:ordered_mode[32]} 312
+  {tcb_order:ordered_mode[31]} 318
+  {tcb_order:ordered_mode[30]} 310
+  {tcb_order:ordered_mode[29]} 314
+  {tcb_order:ordered_mode[28]} 309
+  {tcb_order:ordered_mode[27]} 313
+  {tcb_order:ordered_mode[26]} 311
+  {tcb_order:ordered_mode[25]} 310
   {tcb_order:ordered_mode[24]} 314
-  {tcb_order:ordered_mode[23]} 311
-  {tcb_order:ordered_mode[22]} 310
-  {tcb_order:ordered_mode[21]} 302
-  {tcb_order:ordered_mode[20]} 314
-  {tcb_order:ordered_mode[19]} 315
-  {tcb_order:ordered_mode[18]} 305
-  {tcb_order:ordered_mode[17]} 310
-  {tcb_order:ordered_mode[16]} 313
+  {tcb_order:ordered_mode[23]} 299
+  {tcb_order:ordered_mode[22]} 312
+  {tcb_order:ordered_mode[21]} 312
+  {tcb_order:ordered_mode[20]} 310
+  {tcb_order:ordered_mode[19]} 298
+  {tcb_order:ordered_mode[18]} 313
+  {tcb_order:ordered_mode[17]} 309
+  {tcb_order:ordered_mode[16]} 305
   {tcb_order:ordered_mode[15]} 312
-  {tcb_order:ordered_mode[14]} 306
-  {tcb_order:ordered_mode[13]} 314
-  {tcb_order:ordered_mode[12]} 306
-  {tcb_order:ordered_mode[11]} 312
-  {tcb_order:ordered_mode[10]} 311
-  {tcb_order:ordered_mode[9]} 319
-  {tcb_order:ordered_mode[8]} 309
-  {tcb_order:ordered_mode[7]} 322
-  {tcb_order:ordered_mode[6]} 317
-  {tcb_order:ordered_mode[5]} 321
-  {tcb_order:ordered_mode[4]} 310
-  {tcb_order:ordered_mode[3]} 308
-  {tcb_order:ordered_mode[2]} 313
-  {tcb_order:ordered_mode[1]} 308
-  {tcb_order:ordered_mode[0]} 311
-  {tcb_order:ctx_rd_stream[5]} 303
+  {tcb_order:ordered_mode[14]} 314
+  {tcb_order:ordered_mode[13]} 303
+  {tcb_order:ordered_mode[12]} 303
+  {tcb_order:ordered_mode[11]} 307
+  {tcb_order:ordered_mode[10]} 307
+  {tcb_order:ordered_mode[9]} 307
+  {tcb_order:ordered_mode[8]} 313
+  {tcb_order:ordered_mode[7]} 313
+  {tcb_order:ordered_mode[6]} 303
+  {tcb_order:ordered_mode[5]} 310
+  {tcb_order:ordered_mode[4]} 307
+  {tcb_order:ordered_mode[3]} 304
+  {tcb_order:ordered_mode[2]} 305
+  {tcb_order:ordered_mode[1]} 309
+  {tcb_order:ordered_mode[0]} 304
+  {tcb_order:ctx_rd_stream[5]} 305
   {tcb_order:ctx_rd_stream[4]} 307
-  {tcb_order:ctx_rd_stream[3]} 311
-  {tcb_order:ctx_rd_stream[2]} 292
-  {tcb_order:ctx_rd_stream[1]} 297
-  {tcb_order:ctx_rd_stream[0]} 296
-  {tcb_order:ctx_rd_base[8]} 1945
-  {tcb_order:ctx_rd_base[7]} 1913
-  {tcb_order:ctx_rd_base[6]} 1911
-  {tcb_order:ctx_rd_base[5]} 1948
-  {tcb_order:ctx_rd_base[4]} 1946
-  {tcb_order:ctx_rd_base[3]} 1941
-  {tcb_order:ctx_rd_base[2]} 1898
-  {tcb_order:ctx_rd_base[1]} 1910
-  {tcb_order:ctx_rd_base[0]} 1894
-  {tcb_order:ctx_rd_size_log2[3]} 1946
-  {tcb_order:ctx_rd_size_log2[2]} 1939
-  {tcb_order:ctx_rd_size_log2[1]} 1952
-  {tcb_order:ctx_rd_size_log2[0]} 1940
-  {tcb_order:alloc_ptr_bus[575]} 580
+  {tcb_order:ctx_rd_stream[3]} 304
+  {tcb_order:ctx_rd_stream[2]} 305
+  {tcb_order:ctx_rd_stream[1]} 299
+  {tcb_order:ctx_rd_stream[0]} 315
+  {tcb_order:ctx_rd_base[8]} 1919
+  {tcb_order:ctx_rd_base[7]} 1906
+  {tcb_order:ctx_rd_base[6]} 1906
+  {tcb_order:ctx_rd_base[5]} 1952
+  {tcb_order:ctx_rd_base[4]} 1952
+  {tcb_order:ctx_rd_base[3]} 1926
+  {tcb_order:ctx_rd_base[2]} 1897
+  {tcb_order:ctx_rd_base[1]} 1902
+  {tcb_order:ctx_rd_base[0]} 1907
+  {tcb_order:ctx_rd_size_log2[3]} 1919
+  {tcb_order:ctx_rd_size_log2[2]} 1921
+  {tcb_order:ctx_rd_size_log2[1]} 1915
+  {tcb_order:ctx_rd_size_log2[0]} 1951
+  {tcb_order:alloc_ptr_bus[575]} 581
   {tcb_order:alloc_ptr_bus[574]} 547
-  {tcb_order:alloc_ptr_bus[573]} 526
+  {tcb_order:alloc_ptr_bus[573]} 529
   {tcb_order:alloc_ptr_bus[572]} 508
-  {tcb_order:alloc_ptr_bus[571]} 465
+  {tcb_order:alloc_ptr_bus[571]} 490
   {tcb_order:alloc_ptr_bus[570]} 455
   {tcb_order:alloc_ptr_bus[569]} 436
   {tcb_order:alloc_ptr_bus[568]} 425
@@ -7093,15 +7093,15 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[556]} 551
   {tcb_order:alloc_ptr_bus[555]} 540
   {tcb_order:alloc_ptr_bus[554]} 514
-  {tcb_order:alloc_ptr_bus[553]} 494
+  {tcb_order:alloc_ptr_bus[553]} 505
   {tcb_order:alloc_ptr_bus[552]} 475
-  {tcb_order:alloc_ptr_bus[551]} 449
+  {tcb_order:alloc_ptr_bus[551]} 453
   {tcb_order:alloc_ptr_bus[550]} 437
   {tcb_order:alloc_ptr_bus[549]} 455
-  {tcb_order:alloc_ptr_bus[548]} 575
+  {tcb_order:alloc_ptr_bus[548]} 576
   {tcb_order:alloc_ptr_bus[547]} 534
   {tcb_order:alloc_ptr_bus[546]} 525
-  {tcb_order:alloc_ptr_bus[545]} 505
+  {tcb_order:alloc_ptr_bus[545]} 501
   {tcb_order:alloc_ptr_bus[544]} 482
   {tcb_order:alloc_ptr_bus[543]} 464
   {tcb_order:alloc_ptr_bus[542]} 440
@@ -7113,16 +7113,16 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[536]} 511
   {tcb_order:alloc_ptr_bus[535]} 491
   {tcb_order:alloc_ptr_bus[534]} 472
-  {tcb_order:alloc_ptr_bus[533]} 449
+  {tcb_order:alloc_ptr_bus[533]} 453
   {tcb_order:alloc_ptr_bus[532]} 437
   {tcb_order:alloc_ptr_bus[531]} 453
   {tcb_order:alloc_ptr_bus[530]} 552
   {tcb_order:alloc_ptr_bus[529]} 513
   {tcb_order:alloc_ptr_bus[528]} 503
-  {tcb_order:alloc_ptr_bus[527]} 482
-  {tcb_order:alloc_ptr_bus[526]} 462
+  {tcb_order:alloc_ptr_bus[527]} 509
+  {tcb_order:alloc_ptr_bus[526]} 482
   {tcb_order:alloc_ptr_bus[525]} 436
-  {tcb_order:alloc_ptr_bus[524]} 418
+  {tcb_order:alloc_ptr_bus[524]} 422
   {tcb_order:alloc_ptr_bus[523]} 407
   {tcb_order:alloc_ptr_bus[522]} 421
   {tcb_order:alloc_ptr_bus[521]} 569
@@ -7133,14 +7133,14 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[516]} 459
   {tcb_order:alloc_ptr_bus[515]} 439
   {tcb_order:alloc_ptr_bus[514]} 429
-  {tcb_order:alloc_ptr_bus[513]} 454
+  {tcb_order:alloc_ptr_bus[513]} 446
   {tcb_order:alloc_ptr_bus[512]} 572
   {tcb_order:alloc_ptr_bus[511]} 528
-  {tcb_order:alloc_ptr_bus[510]} 505
+  {tcb_order:alloc_ptr_bus[510]} 512
   {tcb_order:alloc_ptr_bus[509]} 485
-  {tcb_order:alloc_ptr_bus[508]} 466
+  {tcb_order:alloc_ptr_bus[508]} 481
   {tcb_order:alloc_ptr_bus[507]} 456
-  {tcb_order:alloc_ptr_bus[506]} 430
+  {tcb_order:alloc_ptr_bus[506]} 437
   {tcb_order:alloc_ptr_bus[505]} 418
   {tcb_order:alloc_ptr_bus[504]} 429
   {tcb_order:alloc_ptr_bus[503]} 561
@@ -7152,92 +7152,92 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[497]} 426
   {tcb_order:alloc_ptr_bus[496]} 414
   {tcb_order:alloc_ptr_bus[495]} 429
-  {tcb_order:alloc_ptr_bus[494]} 573
+  {tcb_order:alloc_ptr_bus[494]} 570
   {tcb_order:alloc_ptr_bus[493]} 540
   {tcb_order:alloc_ptr_bus[492]} 505
   {tcb_order:alloc_ptr_bus[491]} 512
-  {tcb_order:alloc_ptr_bus[490]} 501
+  {tcb_order:alloc_ptr_bus[490]} 489
   {tcb_order:alloc_ptr_bus[489]} 457
-  {tcb_order:alloc_ptr_bus[488]} 442
+  {tcb_order:alloc_ptr_bus[488]} 439
   {tcb_order:alloc_ptr_bus[487]} 426
   {tcb_order:alloc_ptr_bus[486]} 442
-  {tcb_order:alloc_ptr_bus[485]} 609
+  {tcb_order:alloc_ptr_bus[485]} 610
   {tcb_order:alloc_ptr_bus[484]} 570
   {tcb_order:alloc_ptr_bus[483]} 552
   {tcb_order:alloc_ptr_bus[482]} 525
-  {tcb_order:alloc_ptr_bus[481]} 507
+  {tcb_order:alloc_ptr_bus[481]} 508
   {tcb_order:alloc_ptr_bus[480]} 484
   {tcb_order:alloc_ptr_bus[479]} 456
   {tcb_order:alloc_ptr_bus[478]} 444
-  {tcb_order:alloc_ptr_bus[477]} 471
-  {tcb_order:alloc_ptr_bus[476]} 565
+  {tcb_order:alloc_ptr_bus[477]} 462
+  {tcb_order:alloc_ptr_bus[476]} 564
   {tcb_order:alloc_ptr_bus[475]} 520
-  {tcb_order:alloc_ptr_bus[474]} 519
+  {tcb_order:alloc_ptr_bus[474]} 517
   {tcb_order:alloc_ptr_bus[473]} 498
-  {tcb_order:alloc_ptr_bus[472]} 479
+  {tcb_order:alloc_ptr_bus[472]} 487
   {tcb_order:alloc_ptr_bus[471]} 479
-  {tcb_order:alloc_ptr_bus[470]} 451
+  {tcb_order:alloc_ptr_bus[470]} 454
   {tcb_order:alloc_ptr_bus[469]} 435
   {tcb_order:alloc_ptr_bus[468]} 443
-  {tcb_order:alloc_ptr_bus[467]} 593
+  {tcb_order:alloc_ptr_bus[467]} 592
   {tcb_order:alloc_ptr_bus[466]} 565
   {tcb_order:alloc_ptr_bus[465]} 532
   {tcb_order:alloc_ptr_bus[464]} 513
   {tcb_order:alloc_ptr_bus[463]} 493
   {tcb_order:alloc_ptr_bus[462]} 474
-  {tcb_order:alloc_ptr_bus[461]} 455
+  {tcb_order:alloc_ptr_bus[461]} 448
   {tcb_order:alloc_ptr_bus[460]} 435
   {tcb_order:alloc_ptr_bus[459]} 454
-  {tcb_order:alloc_ptr_bus[458]} 571
+  {tcb_order:alloc_ptr_bus[458]} 570
   {tcb_order:alloc_ptr_bus[457]} 529
-  {tcb_order:alloc_ptr_bus[456]} 520
+  {tcb_order:alloc_ptr_bus[456]} 527
   {tcb_order:alloc_ptr_bus[455]} 496
-  {tcb_order:alloc_ptr_bus[454]} 478
+  {tcb_order:alloc_ptr_bus[454]} 482
   {tcb_order:alloc_ptr_bus[453]} 461
   {tcb_order:alloc_ptr_bus[452]} 437
   {tcb_order:alloc_ptr_bus[451]} 426
   {tcb_order:alloc_ptr_bus[450]} 442
-  {tcb_order:alloc_ptr_bus[449]} 576
+  {tcb_order:alloc_ptr_bus[449]} 577
   {tcb_order:alloc_ptr_bus[448]} 548
-  {tcb_order:alloc_ptr_bus[447]} 548
+  {tcb_order:alloc_ptr_bus[447]} 530
   {tcb_order:alloc_ptr_bus[446]} 501
-  {tcb_order:alloc_ptr_bus[445]} 502
+  {tcb_order:alloc_ptr_bus[445]} 490
   {tcb_order:alloc_ptr_bus[444]} 469
-  {tcb_order:alloc_ptr_bus[443]} 457
+  {tcb_order:alloc_ptr_bus[443]} 444
   {tcb_order:alloc_ptr_bus[442]} 431
-  {tcb_order:alloc_ptr_bus[441]} 461
+  {tcb_order:alloc_ptr_bus[441]} 448
   {tcb_order:alloc_ptr_bus[440]} 577
-  {tcb_order:alloc_ptr_bus[439]} 565
+  {tcb_order:alloc_ptr_bus[439]} 536
   {tcb_order:alloc_ptr_bus[438]} 526
   {tcb_order:alloc_ptr_bus[437]} 502
   {tcb_order:alloc_ptr_bus[436]} 483
   {tcb_order:alloc_ptr_bus[435]} 465
-  {tcb_order:alloc_ptr_bus[434]} 465
+  {tcb_order:alloc_ptr_bus[434]} 440
   {tcb_order:alloc_ptr_bus[433]} 429
   {tcb_order:alloc_ptr_bus[432]} 446
   {tcb_order:alloc_ptr_bus[431]} 590
   {tcb_order:alloc_ptr_bus[430]} 551
-  {tcb_order:alloc_ptr_bus[429]} 544
+  {tcb_order:alloc_ptr_bus[429]} 540
   {tcb_order:alloc_ptr_bus[428]} 514
   {tcb_order:alloc_ptr_bus[427]} 494
   {tcb_order:alloc_ptr_bus[426]} 475
-  {tcb_order:alloc_ptr_bus[425]} 459
+  {tcb_order:alloc_ptr_bus[425]} 449
   {tcb_order:alloc_ptr_bus[424]} 437
   {tcb_order:alloc_ptr_bus[423]} 454
   {tcb_order:alloc_ptr_bus[422]} 579
   {tcb_order:alloc_ptr_bus[421]} 542
   {tcb_order:alloc_ptr_bus[420]} 532
   {tcb_order:alloc_ptr_bus[419]} 507
-  {tcb_order:alloc_ptr_bus[418]} 494
+  {tcb_order:alloc_ptr_bus[418]} 496
   {tcb_order:alloc_ptr_bus[417]} 469
   {tcb_order:alloc_ptr_bus[416]} 444
   {tcb_order:alloc_ptr_bus[415]} 432
-  {tcb_order:alloc_ptr_bus[414]} 458
+  {tcb_order:alloc_ptr_bus[414]} 449
   {tcb_order:alloc_ptr_bus[413]} 633
   {tcb_order:alloc_ptr_bus[412]} 596
-  {tcb_order:alloc_ptr_bus[411]} 565
+  {tcb_order:alloc_ptr_bus[411]} 570
   {tcb_order:alloc_ptr_bus[410]} 519
-  {tcb_order:alloc_ptr_bus[409]} 514
+  {tcb_order:alloc_ptr_bus[409]} 518
   {tcb_order:alloc_ptr_bus[408]} 477
   {tcb_order:alloc_ptr_bus[407]} 456
   {tcb_order:alloc_ptr_bus[406]} 442
@@ -7246,21 +7246,21 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[403]} 547
   {tcb_order:alloc_ptr_bus[402]} 537
   {tcb_order:alloc_ptr_bus[401]} 511
-  {tcb_order:alloc_ptr_bus[400]} 495
+  {tcb_order:alloc_ptr_bus[400]} 491
   {tcb_order:alloc_ptr_bus[399]} 473
   {tcb_order:alloc_ptr_bus[398]} 447
   {tcb_order:alloc_ptr_bus[397]} 435
   {tcb_order:alloc_ptr_bus[396]} 452
   {tcb_order:alloc_ptr_bus[395]} 586
   {tcb_order:alloc_ptr_bus[394]} 547
-  {tcb_order:alloc_ptr_bus[393]} 543
+  {tcb_order:alloc_ptr_bus[393]} 536
   {tcb_order:alloc_ptr_bus[392]} 510
-  {tcb_order:alloc_ptr_bus[391]} 494
+  {tcb_order:alloc_ptr_bus[391]} 495
   {tcb_order:alloc_ptr_bus[390]} 472
-  {tcb_order:alloc_ptr_bus[389]} 446
+  {tcb_order:alloc_ptr_bus[389]} 450
   {tcb_order:alloc_ptr_bus[388]} 435
-  {tcb_order:alloc_ptr_bus[387]} 463
-  {tcb_order:alloc_ptr_bus[386]} 521
+  {tcb_order:alloc_ptr_bus[387]} 449
+  {tcb_order:alloc_ptr_bus[386]} 522
   {tcb_order:alloc_ptr_bus[385]} 513
   {tcb_order:alloc_ptr_bus[384]} 480
   {tcb_order:alloc_ptr_bus[383]} 485
@@ -7271,13 +7271,13 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[378]} 428
   {tcb_order:alloc_ptr_bus[377]} 596
   {tcb_order:alloc_ptr_bus[376]} 565
-  {tcb_order:alloc_ptr_bus[375]} 538
+  {tcb_order:alloc_ptr_bus[375]} 543
   {tcb_order:alloc_ptr_bus[374]} 518
-  {tcb_order:alloc_ptr_bus[373]} 522
+  {tcb_order:alloc_ptr_bus[373]} 497
   {tcb_order:alloc_ptr_bus[372]} 465
   {tcb_order:alloc_ptr_bus[371]} 444
   {tcb_order:alloc_ptr_bus[370]} 432
-  {tcb_order:alloc_ptr_bus[369]} 452
+  {tcb_order:alloc_ptr_bus[369]} 444
   {tcb_order:alloc_ptr_bus[368]} 553
   {tcb_order:alloc_ptr_bus[367]} 525
   {tcb_order:alloc_ptr_bus[366]} 505
@@ -7289,7 +7289,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[360]} 433
   {tcb_order:alloc_ptr_bus[359]} 627
   {tcb_order:alloc_ptr_bus[358]} 584
-  {tcb_order:alloc_ptr_bus[357]} 569
+  {tcb_order:alloc_ptr_bus[357]} 562
   {tcb_order:alloc_ptr_bus[356]} 525
   {tcb_order:alloc_ptr_bus[355]} 514
   {tcb_order:alloc_ptr_bus[354]} 480
@@ -7298,9 +7298,9 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[351]} 463
   {tcb_order:alloc_ptr_bus[350]} 562
   {tcb_order:alloc_ptr_bus[349]} 526
-  {tcb_order:alloc_ptr_bus[348]} 520
+  {tcb_order:alloc_ptr_bus[348]} 513
   {tcb_order:alloc_ptr_bus[347]} 490
-  {tcb_order:alloc_ptr_bus[346]} 473
+  {tcb_order:alloc_ptr_bus[346]} 470
   {tcb_order:alloc_ptr_bus[345]} 461
   {tcb_order:alloc_ptr_bus[344]} 437
   {tcb_order:alloc_ptr_bus[343]} 424
@@ -7313,12 +7313,12 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[336]} 466
   {tcb_order:alloc_ptr_bus[335]} 433
   {tcb_order:alloc_ptr_bus[334]} 424
-  {tcb_order:alloc_ptr_bus[333]} 451
-  {tcb_order:alloc_ptr_bus[332]} 551
+  {tcb_order:alloc_ptr_bus[333]} 443
+  {tcb_order:alloc_ptr_bus[332]} 552
   {tcb_order:alloc_ptr_bus[331]} 528
-  {tcb_order:alloc_ptr_bus[330]} 515
+  {tcb_order:alloc_ptr_bus[330]} 504
   {tcb_order:alloc_ptr_bus[329]} 482
-  {tcb_order:alloc_ptr_bus[328]} 484
+  {tcb_order:alloc_ptr_bus[328]} 466
   {tcb_order:alloc_ptr_bus[327]} 449
   {tcb_order:alloc_ptr_bus[326]} 430
   {tcb_order:alloc_ptr_bus[325]} 421
@@ -7331,28 +7331,28 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[318]} 470
   {tcb_order:alloc_ptr_bus[317]} 442
   {tcb_order:alloc_ptr_bus[316]} 429
-  {tcb_order:alloc_ptr_bus[315]} 448
-  {tcb_order:alloc_ptr_bus[314]} 579
+  {tcb_order:alloc_ptr_bus[315]} 440
+  {tcb_order:alloc_ptr_bus[314]} 578
   {tcb_order:alloc_ptr_bus[313]} 537
-  {tcb_order:alloc_ptr_bus[312]} 534
+  {tcb_order:alloc_ptr_bus[312]} 526
   {tcb_order:alloc_ptr_bus[311]} 502
   {tcb_order:alloc_ptr_bus[310]} 483
   {tcb_order:alloc_ptr_bus[309]} 466
   {tcb_order:alloc_ptr_bus[308]} 441
   {tcb_order:alloc_ptr_bus[307]} 430
-  {tcb_order:alloc_ptr_bus[306]} 454
-  {tcb_order:alloc_ptr_bus[305]} 566
+  {tcb_order:alloc_ptr_bus[306]} 446
+  {tcb_order:alloc_ptr_bus[305]} 565
   {tcb_order:alloc_ptr_bus[304]} 523
-  {tcb_order:alloc_ptr_bus[303]} 500
+  {tcb_order:alloc_ptr_bus[303]} 503
   {tcb_order:alloc_ptr_bus[302]} 491
-  {tcb_order:alloc_ptr_bus[301]} 482
+  {tcb_order:alloc_ptr_bus[301]} 475
   {tcb_order:alloc_ptr_bus[300]} 456
   {tcb_order:alloc_ptr_bus[299]} 436
   {tcb_order:alloc_ptr_bus[298]} 417
-  {tcb_order:alloc_ptr_bus[297]} 445
-  {tcb_order:alloc_ptr_bus[296]} 558
-  {tcb_order:alloc_ptr_bus[295]} 534
-  {tcb_order:alloc_ptr_bus[294]} 517
+  {tcb_order:alloc_ptr_bus[297]} 442
+  {tcb_order:alloc_ptr_bus[296]} 557
+  {tcb_order:alloc_ptr_bus[295]} 562
+  {tcb_order:alloc_ptr_bus[294]} 509
   {tcb_order:alloc_ptr_bus[293]} 487
   {tcb_order:alloc_ptr_bus[292]} 467
   {tcb_order:alloc_ptr_bus[291]} 458
@@ -7370,41 +7370,41 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[279]} 435
   {tcb_order:alloc_ptr_bus[278]} 601
   {tcb_order:alloc_ptr_bus[277]} 556
-  {tcb_order:alloc_ptr_bus[276]} 559
+  {tcb_order:alloc_ptr_bus[276]} 558
   {tcb_order:alloc_ptr_bus[275]} 519
-  {tcb_order:alloc_ptr_bus[274]} 502
+  {tcb_order:alloc_ptr_bus[274]} 498
   {tcb_order:alloc_ptr_bus[273]} 478
   {tcb_order:alloc_ptr_bus[272]} 456
   {tcb_order:alloc_ptr_bus[271]} 444
-  {tcb_order:alloc_ptr_bus[270]} 463
+  {tcb_order:alloc_ptr_bus[270]} 467
   {tcb_order:alloc_ptr_bus[269]} 599
   {tcb_order:alloc_ptr_bus[268]} 574
   {tcb_order:alloc_ptr_bus[267]} 544
   {tcb_order:alloc_ptr_bus[266]} 517
-  {tcb_order:alloc_ptr_bus[265]} 508
+  {tcb_order:alloc_ptr_bus[265]} 497
   {tcb_order:alloc_ptr_bus[264]} 477
-  {tcb_order:alloc_ptr_bus[263]} 458
+  {tcb_order:alloc_ptr_bus[263]} 455
   {tcb_order:alloc_ptr_bus[262]} 444
-  {tcb_order:alloc_ptr_bus[261]} 471
+  {tcb_order:alloc_ptr_bus[261]} 462
   {tcb_order:alloc_ptr_bus[260]} 607
   {tcb_order:alloc_ptr_bus[259]} 561
-  {tcb_order:alloc_ptr_bus[258]} 558
+  {tcb_order:alloc_ptr_bus[258]} 550
   {tcb_order:alloc_ptr_bus[257]} 523
-  {tcb_order:alloc_ptr_bus[256]} 509
+  {tcb_order:alloc_ptr_bus[256]} 506
   {tcb_order:alloc_ptr_bus[255]} 482
   {tcb_order:alloc_ptr_bus[254]} 455
   {tcb_order:alloc_ptr_bus[253]} 442
   {tcb_order:alloc_ptr_bus[252]} 454
   {tcb_order:alloc_ptr_bus[251]} 578
   {tcb_order:alloc_ptr_bus[250]} 539
-  {tcb_order:alloc_ptr_bus[249]} 530
+  {tcb_order:alloc_ptr_bus[249]} 533
   {tcb_order:alloc_ptr_bus[248]} 502
-  {tcb_order:alloc_ptr_bus[247]} 506
+  {tcb_order:alloc_ptr_bus[247]} 494
   {tcb_order:alloc_ptr_bus[246]} 465
-  {tcb_order:alloc_ptr_bus[245]} 449
+  {tcb_order:alloc_ptr_bus[245]} 466
   {tcb_order:alloc_ptr_bus[244]} 429
   {tcb_order:alloc_ptr_bus[243]} 446
-  {tcb_order:alloc_ptr_bus[242]} 606
+  {tcb_order:alloc_ptr_bus[242]} 607
   {tcb_order:alloc_ptr_bus[241]} 562
   {tcb_order:alloc_ptr_bus[240]} 550
   {tcb_order:alloc_ptr_bus[239]} 522
@@ -7412,35 +7412,35 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[237]} 482
   {tcb_order:alloc_ptr_bus[236]} 455
   {tcb_order:alloc_ptr_bus[235]} 442
-  {tcb_order:alloc_ptr_bus[234]} 466
-  {tcb_order:alloc_ptr_bus[233]} 618
+  {tcb_order:alloc_ptr_bus[234]} 458
+  {tcb_order:alloc_ptr_bus[233]} 619
   {tcb_order:alloc_ptr_bus[232]} 586
-  {tcb_order:alloc_ptr_bus[231]} 564
+  {tcb_order:alloc_ptr_bus[231]} 560
   {tcb_order:alloc_ptr_bus[230]} 531
   {tcb_order:alloc_ptr_bus[229]} 509
   {tcb_order:alloc_ptr_bus[228]} 488
-  {tcb_order:alloc_ptr_bus[227]} 467
+  {tcb_order:alloc_ptr_bus[227]} 464
   {tcb_order:alloc_ptr_bus[226]} 452
-  {tcb_order:alloc_ptr_bus[225]} 480
+  {tcb_order:alloc_ptr_bus[225]} 472
   {tcb_order:alloc_ptr_bus[224]} 602
   {tcb_order:alloc_ptr_bus[223]} 540
-  {tcb_order:alloc_ptr_bus[222]} 545
+  {tcb_order:alloc_ptr_bus[222]} 533
   {tcb_order:alloc_ptr_bus[221]} 510
-  {tcb_order:alloc_ptr_bus[220]} 499
+  {tcb_order:alloc_ptr_bus[220]} 488
   {tcb_order:alloc_ptr_bus[219]} 471
   {tcb_order:alloc_ptr_bus[218]} 444
   {tcb_order:alloc_ptr_bus[217]} 431
-  {tcb_order:alloc_ptr_bus[216]} 460
-  {tcb_order:alloc_ptr_bus[215]} 581
+  {tcb_order:alloc_ptr_bus[216]} 443
+  {tcb_order:alloc_ptr_bus[215]} 580
   {tcb_order:alloc_ptr_bus[214]} 548
   {tcb_order:alloc_ptr_bus[213]} 535
   {tcb_order:alloc_ptr_bus[212]} 501
-  {tcb_order:alloc_ptr_bus[211]} 499
+  {tcb_order:alloc_ptr_bus[211]} 500
   {tcb_order:alloc_ptr_bus[210]} 451
   {tcb_order:alloc_ptr_bus[209]} 433
   {tcb_order:alloc_ptr_bus[208]} 420
-  {tcb_order:alloc_ptr_bus[207]} 444
-  {tcb_order:alloc_ptr_bus[206]} 606
+  {tcb_order:alloc_ptr_bus[207]} 436
+  {tcb_order:alloc_ptr_bus[206]} 607
   {tcb_order:alloc_ptr_bus[205]} 577
   {tcb_order:alloc_ptr_bus[204]} 550
   {tcb_order:alloc_ptr_bus[203]} 523
@@ -7448,19 +7448,19 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[201]} 481
   {tcb_order:alloc_ptr_bus[200]} 458
   {tcb_order:alloc_ptr_bus[199]} 447
-  {tcb_order:alloc_ptr_bus[198]} 476
-  {tcb_order:alloc_ptr_bus[197]} 629
+  {tcb_order:alloc_ptr_bus[198]} 462
+  {tcb_order:alloc_ptr_bus[197]} 630
   {tcb_order:alloc_ptr_bus[196]} 603
-  {tcb_order:alloc_ptr_bus[195]} 574
+  {tcb_order:alloc_ptr_bus[195]} 569
   {tcb_order:alloc_ptr_bus[194]} 539
-  {tcb_order:alloc_ptr_bus[193]} 520
+  {tcb_order:alloc_ptr_bus[193]} 516
   {tcb_order:alloc_ptr_bus[192]} 494
   {tcb_order:alloc_ptr_bus[191]} 470
   {tcb_order:alloc_ptr_bus[190]} 457
   {tcb_order:alloc_ptr_bus[189]} 477
-  {tcb_order:alloc_ptr_bus[188]} 606
+  {tcb_order:alloc_ptr_bus[188]} 607
   {tcb_order:alloc_ptr_bus[187]} 561
-  {tcb_order:alloc_ptr_bus[186]} 562
+  {tcb_order:alloc_ptr_bus[186]} 557
   {tcb_order:alloc_ptr_bus[185]} 522
   {tcb_order:alloc_ptr_bus[184]} 512
   {tcb_order:alloc_ptr_bus[183]} 481
@@ -7471,39 +7471,39 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[178]} 563
   {tcb_order:alloc_ptr_bus[177]} 538
   {tcb_order:alloc_ptr_bus[176]} 514
-  {tcb_order:alloc_ptr_bus[175]} 492
+  {tcb_order:alloc_ptr_bus[175]} 503
   {tcb_order:alloc_ptr_bus[174]} 496
   {tcb_order:alloc_ptr_bus[173]} 467
   {tcb_order:alloc_ptr_bus[172]} 450
-  {tcb_order:alloc_ptr_bus[171]} 482
-  {tcb_order:alloc_ptr_bus[170]} 564
+  {tcb_order:alloc_ptr_bus[171]} 473
+  {tcb_order:alloc_ptr_bus[170]} 565
   {tcb_order:alloc_ptr_bus[169]} 545
-  {tcb_order:alloc_ptr_bus[168]} 530
+  {tcb_order:alloc_ptr_bus[168]} 523
   {tcb_order:alloc_ptr_bus[167]} 500
-  {tcb_order:alloc_ptr_bus[166]} 505
+  {tcb_order:alloc_ptr_bus[166]} 495
   {tcb_order:alloc_ptr_bus[165]} 484
   {tcb_order:alloc_ptr_bus[164]} 448
   {tcb_order:alloc_ptr_bus[163]} 443
-  {tcb_order:alloc_ptr_bus[162]} 475
+  {tcb_order:alloc_ptr_bus[162]} 467
   {tcb_order:alloc_ptr_bus[161]} 582
   {tcb_order:alloc_ptr_bus[160]} 552
-  {tcb_order:alloc_ptr_bus[159]} 545
+  {tcb_order:alloc_ptr_bus[159]} 526
   {tcb_order:alloc_ptr_bus[158]} 507
-  {tcb_order:alloc_ptr_bus[157]} 474
+  {tcb_order:alloc_ptr_bus[157]} 469
   {tcb_order:alloc_ptr_bus[156]} 457
   {tcb_order:alloc_ptr_bus[155]} 438
   {tcb_order:alloc_ptr_bus[154]} 426
   {tcb_order:alloc_ptr_bus[153]} 437
   {tcb_order:alloc_ptr_bus[152]} 553
   {tcb_order:alloc_ptr_bus[151]} 514
-  {tcb_order:alloc_ptr_bus[150]} 513
+  {tcb_order:alloc_ptr_bus[150]} 506
   {tcb_order:alloc_ptr_bus[149]} 484
   {tcb_order:alloc_ptr_bus[148]} 467
   {tcb_order:alloc_ptr_bus[147]} 451
-  {tcb_order:alloc_ptr_bus[146]} 428
+  {tcb_order:alloc_ptr_bus[146]} 449
   {tcb_order:alloc_ptr_bus[145]} 418
   {tcb_order:alloc_ptr_bus[144]} 433
-  {tcb_order:alloc_ptr_bus[143]} 591
+  {tcb_order:alloc_ptr_bus[143]} 593
   {tcb_order:alloc_ptr_bus[142]} 549
   {tcb_order:alloc_ptr_bus[141]} 537
   {tcb_order:alloc_ptr_bus[140]} 511
@@ -7511,19 +7511,19 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[138]} 456
   {tcb_order:alloc_ptr_bus[137]} 433
   {tcb_order:alloc_ptr_bus[136]} 429
-  {tcb_order:alloc_ptr_bus[135]} 460
-  {tcb_order:alloc_ptr_bus[134]} 594
+  {tcb_order:alloc_ptr_bus[135]} 452
+  {tcb_order:alloc_ptr_bus[134]} 591
   {tcb_order:alloc_ptr_bus[133]} 565
-  {tcb_order:alloc_ptr_bus[132]} 554
+  {tcb_order:alloc_ptr_bus[132]} 542
   {tcb_order:alloc_ptr_bus[131]} 518
-  {tcb_order:alloc_ptr_bus[130]} 496
+  {tcb_order:alloc_ptr_bus[130]} 512
   {tcb_order:alloc_ptr_bus[129]} 477
   {tcb_order:alloc_ptr_bus[128]} 455
   {tcb_order:alloc_ptr_bus[127]} 442
   {tcb_order:alloc_ptr_bus[126]} 454
-  {tcb_order:alloc_ptr_bus[125]} 546
+  {tcb_order:alloc_ptr_bus[125]} 545
   {tcb_order:alloc_ptr_bus[124]} 519
-  {tcb_order:alloc_ptr_bus[123]} 499
+  {tcb_order:alloc_ptr_bus[123]} 511
   {tcb_order:alloc_ptr_bus[122]} 478
   {tcb_order:alloc_ptr_bus[121]} 466
   {tcb_order:alloc_ptr_bus[120]} 446
@@ -7532,32 +7532,32 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[117]} 433
   {tcb_order:alloc_ptr_bus[116]} 583
   {tcb_order:alloc_ptr_bus[115]} 544
-  {tcb_order:alloc_ptr_bus[114]} 542
+  {tcb_order:alloc_ptr_bus[114]} 531
   {tcb_order:alloc_ptr_bus[113]} 506
-  {tcb_order:alloc_ptr_bus[112]} 506
+  {tcb_order:alloc_ptr_bus[112]} 498
   {tcb_order:alloc_ptr_bus[111]} 469
   {tcb_order:alloc_ptr_bus[110]} 443
   {tcb_order:alloc_ptr_bus[109]} 432
-  {tcb_order:alloc_ptr_bus[108]} 461
+  {tcb_order:alloc_ptr_bus[108]} 444
   {tcb_order:alloc_ptr_bus[107]} 566
   {tcb_order:alloc_ptr_bus[106]} 526
-  {tcb_order:alloc_ptr_bus[105]} 528
+  {tcb_order:alloc_ptr_bus[105]} 516
   {tcb_order:alloc_ptr_bus[104]} 493
-  {tcb_order:alloc_ptr_bus[103]} 489
+  {tcb_order:alloc_ptr_bus[103]} 479
   {tcb_order:alloc_ptr_bus[102]} 459
   {tcb_order:alloc_ptr_bus[101]} 435
   {tcb_order:alloc_ptr_bus[100]} 424
-  {tcb_order:alloc_ptr_bus[99]} 448
-  {tcb_order:alloc_ptr_bus[98]} 530
+  {tcb_order:alloc_ptr_bus[99]} 440
+  {tcb_order:alloc_ptr_bus[98]} 529
   {tcb_order:alloc_ptr_bus[97]} 507
   {tcb_order:alloc_ptr_bus[96]} 471
   {tcb_order:alloc_ptr_bus[95]} 474
-  {tcb_order:alloc_ptr_bus[94]} 462
+  {tcb_order:alloc_ptr_bus[94]} 456
   {tcb_order:alloc_ptr_bus[93]} 460
   {tcb_order:alloc_ptr_bus[92]} 436
   {tcb_order:alloc_ptr_bus[91]} 422
   {tcb_order:alloc_ptr_bus[90]} 437
-  {tcb_order:alloc_ptr_bus[89]} 569
+  {tcb_order:alloc_ptr_bus[89]} 568
   {tcb_order:alloc_ptr_bus[88]} 545
   {tcb_order:alloc_ptr_bus[87]} 519
   {tcb_order:alloc_ptr_bus[86]} 495
@@ -7565,48 +7565,48 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[84]} 459
   {tcb_order:alloc_ptr_bus[83]} 438
   {tcb_order:alloc_ptr_bus[82]} 425
-  {tcb_order:alloc_ptr_bus[81]} 444
-  {tcb_order:alloc_ptr_bus[80]} 590
+  {tcb_order:alloc_ptr_bus[81]} 436
+  {tcb_order:alloc_ptr_bus[80]} 589
   {tcb_order:alloc_ptr_bus[79]} 568
   {tcb_order:alloc_ptr_bus[78]} 544
   {tcb_order:alloc_ptr_bus[77]} 528
-  {tcb_order:alloc_ptr_bus[76]} 485
+  {tcb_order:alloc_ptr_bus[76]} 506
   {tcb_order:alloc_ptr_bus[75]} 482
   {tcb_order:alloc_ptr_bus[74]} 461
   {tcb_order:alloc_ptr_bus[73]} 446
   {tcb_order:alloc_ptr_bus[72]} 465
-  {tcb_order:alloc_ptr_bus[71]} 582
+  {tcb_order:alloc_ptr_bus[71]} 579
   {tcb_order:alloc_ptr_bus[70]} 554
   {tcb_order:alloc_ptr_bus[69]} 528
   {tcb_order:alloc_ptr_bus[68]} 505
-  {tcb_order:alloc_ptr_bus[67]} 483
+  {tcb_order:alloc_ptr_bus[67]} 491
   {tcb_order:alloc_ptr_bus[66]} 472
   {tcb_order:alloc_ptr_bus[65]} 442
   {tcb_order:alloc_ptr_bus[64]} 430
   {tcb_order:alloc_ptr_bus[63]} 439
-  {tcb_order:alloc_ptr_bus[62]} 589
+  {tcb_order:alloc_ptr_bus[62]} 588
   {tcb_order:alloc_ptr_bus[61]} 563
-  {tcb_order:alloc_ptr_bus[60]} 521
+  {tcb_order:alloc_ptr_bus[60]} 514
   {tcb_order:alloc_ptr_bus[59]} 489
   {tcb_order:alloc_ptr_bus[58]} 475
   {tcb_order:alloc_ptr_bus[57]} 457
-  {tcb_order:alloc_ptr_bus[56]} 445
+  {tcb_order:alloc_ptr_bus[56]} 439
   {tcb_order:alloc_ptr_bus[55]} 426
-  {tcb_order:alloc_ptr_bus[54]} 457
-  {tcb_order:alloc_ptr_bus[53]} 620
+  {tcb_order:alloc_ptr_bus[54]} 442
+  {tcb_order:alloc_ptr_bus[53]} 621
   {tcb_order:alloc_ptr_bus[52]} 590
-  {tcb_order:alloc_ptr_bus[51]} 573
+  {tcb_order:alloc_ptr_bus[51]} 579
   {tcb_order:alloc_ptr_bus[50]} 533
-  {tcb_order:alloc_ptr_bus[49]} 514
+  {tcb_order:alloc_ptr_bus[49]} 518
   {tcb_order:alloc_ptr_bus[48]} 489
   {tcb_order:alloc_ptr_bus[47]} 461
   {tcb_order:alloc_ptr_bus[46]} 447
-  {tcb_order:alloc_ptr_bus[45]} 456
-  {tcb_order:alloc_ptr_bus[44]} 587
+  {tcb_order:alloc_ptr_bus[45]} 460
+  {tcb_order:alloc_ptr_bus[44]} 586
   {tcb_order:alloc_ptr_bus[43]} 562
-  {tcb_order:alloc_ptr_bus[42]} 542
+  {tcb_order:alloc_ptr_bus[42]} 535
   {tcb_order:alloc_ptr_bus[41]} 511
-  {tcb_order:alloc_ptr_bus[40]} 488
+  {tcb_order:alloc_ptr_bus[40]} 491
   {tcb_order:alloc_ptr_bus[39]} 468
   {tcb_order:alloc_ptr_bus[38]} 446
   {tcb_order:alloc_ptr_bus[37]} 433
@@ -7616,708 +7616,708 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[33]} 561
   {tcb_order:alloc_ptr_bus[32]} 532
   {tcb_order:alloc_ptr_bus[31]} 510
-  {tcb_order:alloc_ptr_bus[30]} 489
-  {tcb_order:alloc_ptr_bus[29]} 469
+  {tcb_order:alloc_ptr_bus[30]} 516
+  {tcb_order:alloc_ptr_bus[29]} 465
   {tcb_order:alloc_ptr_bus[28]} 453
-  {tcb_order:alloc_ptr_bus[27]} 478
+  {tcb_order:alloc_ptr_bus[27]} 473
   {tcb_order:alloc_ptr_bus[26]} 600
   {tcb_order:alloc_ptr_bus[25]} 573
   {tcb_order:alloc_ptr_bus[24]} 551
   {tcb_order:alloc_ptr_bus[23]} 524
-  {tcb_order:alloc_ptr_bus[22]} 489
+  {tcb_order:alloc_ptr_bus[22]} 500
   {tcb_order:alloc_ptr_bus[21]} 481
-  {tcb_order:alloc_ptr_bus[20]} 471
+  {tcb_order:alloc_ptr_bus[20]} 462
   {tcb_order:alloc_ptr_bus[19]} 445
   {tcb_order:alloc_ptr_bus[18]} 468
   {tcb_order:alloc_ptr_bus[17]} 580
   {tcb_order:alloc_ptr_bus[16]} 551
-  {tcb_order:alloc_ptr_bus[15]} 525
+  {tcb_order:alloc_ptr_bus[15]} 518
   {tcb_order:alloc_ptr_bus[14]} 503
-  {tcb_order:alloc_ptr_bus[13]} 485
+  {tcb_order:alloc_ptr_bus[13]} 493
   {tcb_order:alloc_ptr_bus[12]} 467
   {tcb_order:alloc_ptr_bus[11]} 442
   {tcb_order:alloc_ptr_bus[10]} 430
   {tcb_order:alloc_ptr_bus[9]} 447
-  {tcb_order:alloc_ptr_bus[8]} 542
+  {tcb_order:alloc_ptr_bus[8]} 543
   {tcb_order:alloc_ptr_bus[7]} 522
-  {tcb_order:alloc_ptr_bus[6]} 508
+  {tcb_order:alloc_ptr_bus[6]} 497
   {tcb_order:alloc_ptr_bus[5]} 476
-  {tcb_order:alloc_ptr_bus[4]} 464
-  {tcb_order:alloc_ptr_bus[3]} 444
+  {tcb_order:alloc_ptr_bus[4]} 460
+  {tcb_order:alloc_ptr_bus[3]} 451
   {tcb_order:alloc_ptr_bus[2]} 426
-  {tcb_order:alloc_ptr_bus[1]} 440
+  {tcb_order:alloc_ptr_bus[1]} 417
   {tcb_order:alloc_ptr_bus[0]} 432
-  {tcb_order:commit_ptr_bus[575]} 573
-  {tcb_order:commit_ptr_bus[574]} 568
-  {tcb_order:commit_ptr_bus[573]} 539
-  {tcb_order:commit_ptr_bus[572]} 513
+  {tcb_order:commit_ptr_bus[575]} 570
+  {tcb_order:commit_ptr_bus[574]} 576
+  {tcb_order:commit_ptr_bus[573]} 542
+  {tcb_order:commit_ptr_bus[572]} 515
   {tcb_order:commit_ptr_bus[571]} 462
-  {tcb_order:commit_ptr_bus[570]} 465
-  {tcb_order:commit_ptr_bus[569]} 461
+  {tcb_order:commit_ptr_bus[570]} 469
+  {tcb_order:commit_ptr_bus[569]} 438
   {tcb_order:commit_ptr_bus[568]} 443
-  {tcb_order:commit_ptr_bus[567]} 441
-  {tcb_order:commit_ptr_bus[566]} 555
-  {tcb_order:commit_ptr_bus[565]} 543
-  {tcb_order:commit_ptr_bus[564]} 529
-  {tcb_order:commit_ptr_bus[563]} 508
+  {tcb_order:commit_ptr_bus[567]} 423
+  {tcb_order:commit_ptr_bus[566]} 553
+  {tcb_order:commit_ptr_bus[565]} 537
+  {tcb_order:commit_ptr_bus[564]} 531
+  {tcb_order:commit_ptr_bus[563]} 510
   {tcb_order:commit_ptr_bus[562]} 465
-  {tcb_order:commit_ptr_bus[561]} 465
-  {tcb_order:commit_ptr_bus[560]} 458
-  {tcb_order:commit_ptr_bus[559]} 442
-  {tcb_order:commit_ptr_bus[558]} 461
-  {tcb_order:commit_ptr_bus[557]} 583
-  {tcb_order:commit_ptr_bus[556]} 575
-  {tcb_order:commit_ptr_bus[555]} 556
-  {tcb_order:commit_ptr_bus[554]} 528
+  {tcb_order:commit_ptr_bus[561]} 469
+  {tcb_order:commit_ptr_bus[560]} 457
+  {tcb_order:commit_ptr_bus[559]} 445
+  {tcb_order:commit_ptr_bus[558]} 438
+  {tcb_order:commit_ptr_bus[557]} 582
+  {tcb_order:commit_ptr_bus[556]} 578
+  {tcb_order:commit_ptr_bus[555]} 558
+  {tcb_order:commit_ptr_bus[554]} 530
   {tcb_order:commit_ptr_bus[553]} 486
   {tcb_order:commit_ptr_bus[552]} 488
-  {tcb_order:commit_ptr_bus[551]} 473
-  {tcb_order:commit_ptr_bus[550]} 456
-  {tcb_order:commit_ptr_bus[549]} 474
-  {tcb_order:commit_ptr_bus[548]} 564
-  {tcb_order:commit_ptr_bus[547]} 553
-  {tcb_order:commit_ptr_bus[546]} 535
-  {tcb_order:commit_ptr_bus[545]} 517
+  {tcb_order:commit_ptr_bus[551]} 452
+  {tcb_order:commit_ptr_bus[550]} 458
+  {tcb_order:commit_ptr_bus[549]} 478
+  {tcb_order:commit_ptr_bus[548]} 562
+  {tcb_order:commit_ptr_bus[547]} 557
+  {tcb_order:commit_ptr_bus[546]} 538
+  {tcb_order:commit_ptr_bus[545]} 518
   {tcb_order:commit_ptr_bus[544]} 474
   {tcb_order:commit_ptr_bus[543]} 478
-  {tcb_order:commit_ptr_bus[542]} 464
+  {tcb_order:commit_ptr_bus[542]} 466
   {tcb_order:commit_ptr_bus[541]} 449
-  {tcb_order:commit_ptr_bus[540]} 446
-  {tcb_order:commit_ptr_bus[539]} 580
+  {tcb_order:commit_ptr_bus[540]} 464
+  {tcb_order:commit_ptr_bus[539]} 577
   {tcb_order:commit_ptr_bus[538]} 571
-  {tcb_order:commit_ptr_bus[537]} 555
+  {tcb_order:commit_ptr_bus[537]} 552
   {tcb_order:commit_ptr_bus[536]} 536
   {tcb_order:commit_ptr_bus[535]} 481
   {tcb_order:commit_ptr_bus[534]} 486
-  {tcb_order:commit_ptr_bus[533]} 472
-  {tcb_order:commit_ptr_bus[532]} 459
-  {tcb_order:commit_ptr_bus[531]} 473
-  {tcb_order:commit_ptr_bus[530]} 537
-  {tcb_order:commit_ptr_bus[529]} 518
-  {tcb_order:commit_ptr_bus[528]} 514
-  {tcb_order:commit_ptr_bus[527]} 493
+  {tcb_order:commit_ptr_bus[533]} 476
+  {tcb_order:commit_ptr_bus[532]} 461
+  {tcb_order:commit_ptr_bus[531]} 467
+  {tcb_order:commit_ptr_bus[530]} 534
+  {tcb_order:commit_ptr_bus[529]} 520
+  {tcb_order:commit_ptr_bus[528]} 509
+  {tcb_order:commit_ptr_bus[527]} 492
   {tcb_order:commit_ptr_bus[526]} 455
-  {tcb_order:commit_ptr_bus[525]} 451
-  {tcb_order:commit_ptr_bus[524]} 441
-  {tcb_order:commit_ptr_bus[523]} 422
+  {tcb_order:commit_ptr_bus[525]} 450
+  {tcb_order:commit_ptr_bus[524]} 442
+  {tcb_order:commit_ptr_bus[523]} 426
   {tcb_order:commit_ptr_bus[522]} 422
-  {tcb_order:commit_ptr_bus[521]} 557
-  {tcb_order:commit_ptr_bus[520]} 550
-  {tcb_order:commit_ptr_bus[519]} 532
-  {tcb_order:commit_ptr_bus[518]} 515
+  {tcb_order:commit_ptr_bus[521]} 554
+  {tcb_order:commit_ptr_bus[520]} 551
+  {tcb_order:commit_ptr_bus[519]} 533
+  {tcb_order:commit_ptr_bus[518]} 512
   {tcb_order:commit_ptr_bus[517]} 470
   {tcb_order:commit_ptr_bus[516]} 474
-  {tcb_order:commit_ptr_bus[515]} 463
+  {tcb_order:commit_ptr_bus[515]} 442
   {tcb_order:commit_ptr_bus[514]} 449
-  {tcb_order:commit_ptr_bus[513]} 466
-  {tcb_order:commit_ptr_bus[512]} 546
-  {tcb_order:commit_ptr_bus[511]} 543
-  {tcb_order:commit_ptr_bus[510]} 527
-  {tcb_order:commit_ptr_bus[509]} 511
+  {tcb_order:commit_ptr_bus[513]} 443
+  {tcb_order:commit_ptr_bus[512]} 543
+  {tcb_order:commit_ptr_bus[511]} 540
+  {tcb_order:commit_ptr_bus[510]} 526
+  {tcb_order:commit_ptr_bus[509]} 508
   {tcb_order:commit_ptr_bus[508]} 464
-  {tcb_order:commit_ptr_bus[507]} 466
+  {tcb_order:commit_ptr_bus[507]} 465
   {tcb_order:commit_ptr_bus[506]} 455
-  {tcb_order:commit_ptr_bus[505]} 438
-  {tcb_order:commit_ptr_bus[504]} 451
-  {tcb_order:commit_ptr_bus[503]} 544
-  {tcb_order:commit_ptr_bus[502]} 539
-  {tcb_order:commit_ptr_bus[501]} 519
-  {tcb_order:commit_ptr_bus[500]} 506
+  {tcb_order:commit_ptr_bus[505]} 440
+  {tcb_order:commit_ptr_bus[504]} 450
+  {tcb_order:commit_ptr_bus[503]} 543
+  {tcb_order:commit_ptr_bus[502]} 542
+  {tcb_order:commit_ptr_bus[501]} 522
+  {tcb_order:commit_ptr_bus[500]} 502
   {tcb_order:commit_ptr_bus[499]} 466
-  {tcb_order:commit_ptr_bus[498]} 457
-  {tcb_order:commit_ptr_bus[497]} 449
-  {tcb_order:commit_ptr_bus[496]} 436
-  {tcb_order:commit_ptr_bus[495]} 451
+  {tcb_order:commit_ptr_bus[498]} 460
+  {tcb_order:commit_ptr_bus[497]} 429
+  {tcb_order:commit_ptr_bus[496]} 435
+  {tcb_order:commit_ptr_bus[495]} 430
   {tcb_order:commit_ptr_bus[494]} 562
-  {tcb_order:commit_ptr_bus[493]} 571
-  {tcb_order:commit_ptr_bus[492]} 536
+  {tcb_order:commit_ptr_bus[493]} 572
+  {tcb_order:commit_ptr_bus[492]} 533
   {tcb_order:commit_ptr_bus[491]} 518
   {tcb_order:commit_ptr_bus[490]} 474
   {tcb_order:commit_ptr_bus[489]} 466
-  {tcb_order:commit_ptr_bus[488]} 457
-  {tcb_order:commit_ptr_bus[487]} 441
-  {tcb_order:commit_ptr_bus[486]} 421
-  {tcb_order:commit_ptr_bus[485]} 603
-  {tcb_order:commit_ptr_bus[484]} 601
-  {tcb_order:commit_ptr_bus[483]} 587
-  {tcb_order:commit_ptr_bus[482]} 532
+  {tcb_order:commit_ptr_bus[488]} 436
+  {tcb_order:commit_ptr_bus[487]} 443
+  {tcb_order:commit_ptr_bus[486]} 444
+  {tcb_order:commit_ptr_bus[485]} 600
+  {tcb_order:commit_ptr_bus[484]} 605
+  {tcb_order:commit_ptr_bus[483]} 584
+  {tcb_order:commit_ptr_bus[482]} 537
   {tcb_order:commit_ptr_bus[481]} 490
-  {tcb_order:commit_ptr_bus[480]} 495
-  {tcb_order:commit_ptr_bus[479]} 479
-  {tcb_order:commit_ptr_bus[478]} 462
+  {tcb_order:commit_ptr_bus[480]} 490
+  {tcb_order:commit_ptr_bus[479]} 482
+  {tcb_order:commit_ptr_bus[478]} 465
   {tcb_order:commit_ptr_bus[477]} 461
-  {tcb_order:commit_ptr_bus[476]} 552
-  {tcb_order:commit_ptr_bus[475]} 550
-  {tcb_order:commit_ptr_bus[474]} 530
-  {tcb_order:commit_ptr_bus[473]} 503
+  {tcb_order:commit_ptr_bus[476]} 553
+  {tcb_order:commit_ptr_bus[475]} 553
+  {tcb_order:commit_ptr_bus[474]} 531
+  {tcb_order:commit_ptr_bus[473]} 508
   {tcb_order:commit_ptr_bus[472]} 465
-  {tcb_order:commit_ptr_bus[471]} 455
-  {tcb_order:commit_ptr_bus[470]} 451
-  {tcb_order:commit_ptr_bus[469]} 438
+  {tcb_order:commit_ptr_bus[471]} 450
+  {tcb_order:commit_ptr_bus[470]} 453
+  {tcb_order:commit_ptr_bus[469]} 442
   {tcb_order:commit_ptr_bus[468]} 427
   {tcb_order:commit_ptr_bus[467]} 581
-  {tcb_order:commit_ptr_bus[466]} 604
+  {tcb_order:commit_ptr_bus[466]} 605
   {tcb_order:commit_ptr_bus[465]} 552
-  {tcb_order:commit_ptr_bus[464]} 531
+  {tcb_order:commit_ptr_bus[464]} 534
   {tcb_order:commit_ptr_bus[463]} 483
-  {tcb_order:commit_ptr_bus[462]} 473
-  {tcb_order:commit_ptr_bus[461]} 472
-  {tcb_order:commit_ptr_bus[460]} 455
-  {tcb_order:commit_ptr_bus[459]} 466
-  {tcb_order:commit_ptr_bus[458]} 559
-  {tcb_order:commit_ptr_bus[457]} 549
-  {tcb_order:commit_ptr_bus[456]} 532
-  {tcb_order:commit_ptr_bus[455]} 511
+  {tcb_order:commit_ptr_bus[462]} 482
+  {tcb_order:commit_ptr_bus[461]} 451
+  {tcb_order:commit_ptr_bus[460]} 456
+  {tcb_order:commit_ptr_bus[459]} 444
+  {tcb_order:commit_ptr_bus[458]} 558
+  {tcb_order:commit_ptr_bus[457]} 553
+  {tcb_order:commit_ptr_bus[456]} 539
+  {tcb_order:commit_ptr_bus[455]} 516
   {tcb_order:commit_ptr_bus[454]} 471
-  {tcb_order:commit_ptr_bus[453]} 466
-  {tcb_order:commit_ptr_bus[452]} 465
-  {tcb_order:commit_ptr_bus[451]} 450
-  {tcb_order:commit_ptr_bus[450]} 464
-  {tcb_order:commit_ptr_bus[449]} 567
-  {tcb_order:commit_ptr_bus[448]} 554
-  {tcb_order:commit_ptr_bus[447]} 543
-  {tcb_order:commit_ptr_bus[446]} 514
+  {tcb_order:commit_ptr_bus[453]} 474
+  {tcb_order:commit_ptr_bus[452]} 462
+  {tcb_order:commit_ptr_bus[451]} 446
+  {tcb_order:commit_ptr_bus[450]} 442
+  {tcb_order:commit_ptr_bus[449]} 565
+  {tcb_order:commit_ptr_bus[448]} 557
+  {tcb_order:commit_ptr_bus[447]} 542
+  {tcb_order:commit_ptr_bus[446]} 519
   {tcb_order:commit_ptr_bus[445]} 482
-  {tcb_order:commit_ptr_bus[444]} 474
-  {tcb_order:commit_ptr_bus[443]} 465
-  {tcb_order:commit_ptr_bus[442]} 452
-  {tcb_order:commit_ptr_bus[441]} 470
-  {tcb_order:commit_ptr_bus[440]} 571
-  {tcb_order:commit_ptr_bus[439]} 571
-  {tcb_order:commit_ptr_bus[438]} 518
-  {tcb_order:commit_ptr_bus[437]} 525
+  {tcb_order:commit_ptr_bus[444]} 475
+  {tcb_order:commit_ptr_bus[443]} 444
+  {tcb_order:commit_ptr_bus[442]} 453
+  {tcb_order:commit_ptr_bus[441]} 448
+  {tcb_order:commit_ptr_bus[440]} 567
+  {tcb_order:commit_ptr_bus[439]} 567
+  {tcb_order:commit_ptr_bus[438]} 546
+  {tcb_order:commit_ptr_bus[437]} 521
   {tcb_order:commit_ptr_bus[436]} 475
-  {tcb_order:commit_ptr_bus[435]} 479
+  {tcb_order:commit_ptr_bus[435]} 478
   {tcb_order:commit_ptr_bus[434]} 444
-  {tcb_order:commit_ptr_bus[433]} 449
+  {tcb_order:commit_ptr_bus[433]} 450
   {tcb_order:commit_ptr_bus[432]} 428
   {tcb_order:commit_ptr_bus[431]} 581
-  {tcb_order:commit_ptr_bus[430]} 563
-  {tcb_order:commit_ptr_bus[429]} 541
-  {tcb_order:commit_ptr_bus[428]} 531
+  {tcb_order:commit_ptr_bus[430]} 581
+  {tcb_order:commit_ptr_bus[429]} 526
+  {tcb_order:commit_ptr_bus[428]} 534
   {tcb_order:commit_ptr_bus[427]} 486
   {tcb_order:commit_ptr_bus[426]} 489
-  {tcb_order:commit_ptr_bus[425]} 473
-  {tcb_order:commit_ptr_bus[424]} 453
-  {tcb_order:commit_ptr_bus[423]} 455
-  {tcb_order:commit_ptr_bus[422]} 565
-  {tcb_order:commit_ptr_bus[421]} 566
-  {tcb_order:commit_ptr_bus[420]} 516
-  {tcb_order:commit_ptr_bus[419]} 524
+  {tcb_order:commit_ptr_bus[425]} 452
+  {tcb_order:commit_ptr_bus[424]} 461
+  {tcb_order:commit_ptr_bus[423]} 459
+  {tcb_order:commit_ptr_bus[422]} 564
+  {tcb_order:commit_ptr_bus[421]} 563
+  {tcb_order:commit_ptr_bus[420]} 538
+  {tcb_order:commit_ptr_bus[419]} 525
   {tcb_order:commit_ptr_bus[418]} 478
-  {tcb_order:commit_ptr_bus[417]} 482
-  {tcb_order:commit_ptr_bus[416]} 471
-  {tcb_order:commit_ptr_bus[415]} 453
-  {tcb_order:commit_ptr_bus[414]} 471
-  {tcb_order:commit_ptr_bus[413]} 611
+  {tcb_order:commit_ptr_bus[417]} 480
+  {tcb_order:commit_ptr_bus[416]} 447
+  {tcb_order:commit_ptr_bus[415]} 457
+  {tcb_order:commit_ptr_bus[414]} 450
+  {tcb_order:commit_ptr_bus[413]} 610
   {tcb_order:commit_ptr_bus[412]} 594
   {tcb_order:commit_ptr_bus[411]} 546
-  {tcb_order:commit_ptr_bus[410]} 545
+  {tcb_order:commit_ptr_bus[410]} 544
   {tcb_order:commit_ptr_bus[409]} 502
-  {tcb_order:commit_ptr_bus[408]} 494
+  {tcb_order:commit_ptr_bus[408]} 491
   {tcb_order:commit_ptr_bus[407]} 459
-  {tcb_order:commit_ptr_bus[406]} 467
-  {tcb_order:commit_ptr_bus[405]} 466
-  {tcb_order:commit_ptr_bus[404]} 576
-  {tcb_order:commit_ptr_bus[403]} 568
-  {tcb_order:commit_ptr_bus[402]} 548
-  {tcb_order:commit_ptr_bus[401]} 525
+  {tcb_order:commit_ptr_bus[406]} 466
+  {tcb_order:commit_ptr_bus[405]} 468
+  {tcb_order:commit_ptr_bus[404]} 574
+  {tcb_order:commit_ptr_bus[403]} 571
+  {tcb_order:commit_ptr_bus[402]} 549
+  {tcb_order:commit_ptr_bus[401]} 529
   {tcb_order:commit_ptr_bus[400]} 480
-  {tcb_order:commit_ptr_bus[399]} 486
-  {tcb_order:commit_ptr_bus[398]} 471
-  {tcb_order:commit_ptr_bus[397]} 458
-  {tcb_order:commit_ptr_bus[396]} 476
-  {tcb_order:commit_ptr_bus[395]} 570
-  {tcb_order:commit_ptr_bus[394]} 561
-  {tcb_order:commit_ptr_bus[393]} 542
-  {tcb_order:commit_ptr_bus[392]} 529
+  {tcb_order:commit_ptr_bus[399]} 484
+  {tcb_order:commit_ptr_bus[398]} 450
+  {tcb_order:commit_ptr_bus[397]} 459
+  {tcb_order:commit_ptr_bus[396]} 470
+  {tcb_order:commit_ptr_bus[395]} 569
+  {tcb_order:commit_ptr_bus[394]} 568
+  {tcb_order:commit_ptr_bus[393]} 521
+  {tcb_order:commit_ptr_bus[392]} 526
   {tcb_order:commit_ptr_bus[391]} 482
-  {tcb_order:commit_ptr_bus[390]} 485
-  {tcb_order:commit_ptr_bus[389]} 470
-  {tcb_order:commit_ptr_bus[388]} 456
-  {tcb_order:commit_ptr_bus[387]} 475
-  {tcb_order:commit_ptr_bus[386]} 514
-  {tcb_order:commit_ptr_bus[385]} 524
-  {tcb_order:commit_ptr_bus[384]} 498
-  {tcb_order:commit_ptr_bus[383]} 497
+  {tcb_order:commit_ptr_bus[390]} 484
+  {tcb_order:commit_ptr_bus[389]} 472
+  {tcb_order:commit_ptr_bus[388]} 457
+  {tcb_order:commit_ptr_bus[387]} 474
+  {tcb_order:commit_ptr_bus[386]} 513
+  {tcb_order:commit_ptr_bus[385]} 528
+  {tcb_order:commit_ptr_bus[384]} 480
+  {tcb_order:commit_ptr_bus[383]} 494
   {tcb_order:commit_ptr_bus[382]} 456
   {tcb_order:commit_ptr_bus[381]} 450
-  {tcb_order:commit_ptr_bus[380]} 441
-  {tcb_order:commit_ptr_bus[379]} 430
-  {tcb_order:commit_ptr_bus[378]} 411
-  {tcb_order:commit_ptr_bus[377]} 584
-  {tcb_order:commit_ptr_bus[376]} 554
+  {tcb_order:commit_ptr_bus[380]} 422
+  {tcb_order:commit_ptr_bus[379]} 427
+  {tcb_order:commit_ptr_bus[378]} 432
+  {tcb_order:commit_ptr_bus[377]} 581
+  {tcb_order:commit_ptr_bus[376]} 560
   {tcb_order:commit_ptr_bus[375]} 525
-  {tcb_order:commit_ptr_bus[374]} 528
+  {tcb_order:commit_ptr_bus[374]} 534
   {tcb_order:commit_ptr_bus[373]} 485
-  {tcb_order:commit_ptr_bus[372]} 480
-  {tcb_order:commit_ptr_bus[371]} 468
-  {tcb_order:commit_ptr_bus[370]} 451
-  {tcb_order:commit_ptr_bus[369]} 463
-  {tcb_order:commit_ptr_bus[368]} 541
-  {tcb_order:commit_ptr_bus[367]} 533
-  {tcb_order:commit_ptr_bus[366]} 523
-  {tcb_order:commit_ptr_bus[365]} 503
+  {tcb_order:commit_ptr_bus[372]} 467
+  {tcb_order:commit_ptr_bus[371]} 467
+  {tcb_order:commit_ptr_bus[370]} 435
+  {tcb_order:commit_ptr_bus[369]} 467
+  {tcb_order:commit_ptr_bus[368]} 540
+  {tcb_order:commit_ptr_bus[367]} 534
+  {tcb_order:commit_ptr_bus[366]} 520
+  {tcb_order:commit_ptr_bus[365]} 506
   {tcb_order:commit_ptr_bus[364]} 459
   {tcb_order:commit_ptr_bus[363]} 464
-  {tcb_order:commit_ptr_bus[362]} 453
-  {tcb_order:commit_ptr_bus[361]} 438
-  {tcb_order:commit_ptr_bus[360]} 427
-  {tcb_order:commit_ptr_bus[359]} 617
+  {tcb_order:commit_ptr_bus[362]} 431
+  {tcb_order:commit_ptr_bus[361]} 440
+  {tcb_order:commit_ptr_bus[360]} 445
+  {tcb_order:commit_ptr_bus[359]} 615
   {tcb_order:commit_ptr_bus[358]} 624
-  {tcb_order:commit_ptr_bus[357]} 555
-  {tcb_order:commit_ptr_bus[356]} 541
+  {tcb_order:commit_ptr_bus[357]} 579
+  {tcb_order:commit_ptr_bus[356]} 545
   {tcb_order:commit_ptr_bus[355]} 506
-  {tcb_order:commit_ptr_bus[354]} 494
-  {tcb_order:commit_ptr_bus[353]} 465
-  {tcb_order:commit_ptr_bus[352]} 459
-  {tcb_order:commit_ptr_bus[351]} 472
+  {tcb_order:commit_ptr_bus[354]} 487
+  {tcb_order:commit_ptr_bus[353]} 467
+  {tcb_order:commit_ptr_bus[352]} 443
+  {tcb_order:commit_ptr_bus[351]} 467
   {tcb_order:commit_ptr_bus[350]} 554
-  {tcb_order:commit_ptr_bus[349]} 555
-  {tcb_order:commit_ptr_bus[348]} 551
-  {tcb_order:commit_ptr_bus[347]} 507
+  {tcb_order:commit_ptr_bus[349]} 569
+  {tcb_order:commit_ptr_bus[348]} 526
+  {tcb_order:commit_ptr_bus[347]} 511
   {tcb_order:commit_ptr_bus[346]} 469
-  {tcb_order:commit_ptr_bus[345]} 459
-  {tcb_order:commit_ptr_bus[344]} 459
+  {tcb_order:commit_ptr_bus[345]} 465
+  {tcb_order:commit_ptr_bus[344]} 437
   {tcb_order:commit_ptr_bus[343]} 447
-  {tcb_order:commit_ptr_bus[342]} 445
+  {tcb_order:commit_ptr_bus[342]} 425
   {tcb_order:commit_ptr_bus[341]} 554
-  {tcb_order:commit_ptr_bus[340]} 551
-  {tcb_order:commit_ptr_bus[339]} 533
-  {tcb_order:commit_ptr_bus[338]} 514
+  {tcb_order:commit_ptr_bus[340]} 559
+  {tcb_order:commit_ptr_bus[339]} 512
+  {tcb_order:commit_ptr_bus[338]} 513
   {tcb_order:commit_ptr_bus[337]} 481
   {tcb_order:commit_ptr_bus[336]} 470
-  {tcb_order:commit_ptr_bus[335]} 456
-  {tcb_order:commit_ptr_bus[334]} 441
-  {tcb_order:commit_ptr_bus[333]} 436
-  {tcb_order:commit_ptr_bus[332]} 536
-  {tcb_order:commit_ptr_bus[331]} 530
-  {tcb_order:commit_ptr_bus[330]} 519
-  {tcb_order:commit_ptr_bus[329]} 494
-  {tcb_order:commit_ptr_bus[328]} 483
+  {tcb_order:commit_ptr_bus[335]} 433
+  {tcb_order:commit_ptr_bus[334]} 444
+  {tcb_order:commit_ptr_bus[333]} 416
+  {tcb_order:commit_ptr_bus[332]} 534
+  {tcb_order:commit_ptr_bus[331]} 538
+  {tcb_order:commit_ptr_bus[330]} 494
+  {tcb_order:commit_ptr_bus[329]} 501
+  {tcb_order:commit_ptr_bus[328]} 457
   {tcb_order:commit_ptr_bus[327]} 461
   {tcb_order:commit_ptr_bus[326]} 453
-  {tcb_order:commit_ptr_bus[325]} 440
-  {tcb_order:commit_ptr_bus[324]} 450
-  {tcb_order:commit_ptr_bus[323]} 575
-  {tcb_order:commit_ptr_bus[322]} 573
+  {tcb_order:commit_ptr_bus[325]} 437
+  {tcb_order:commit_ptr_bus[324]} 455
+  {tcb_order:commit_ptr_bus[323]} 572
+  {tcb_order:commit_ptr_bus[322]} 547
   {tcb_order:commit_ptr_bus[321]} 522
-  {tcb_order:commit_ptr_bus[320]} 529
+  {tcb_order:commit_ptr_bus[320]} 530
   {tcb_order:commit_ptr_bus[319]} 479
   {tcb_order:commit_ptr_bus[318]} 485
-  {tcb_order:commit_ptr_bus[317]} 465
-  {tcb_order:commit_ptr_bus[316]} 449
-  {tcb_order:commit_ptr_bus[315]} 464
-  {tcb_order:commit_ptr_bus[314]} 568
-  {tcb_order:commit_ptr_bus[313]} 561
-  {tcb_order:commit_ptr_bus[312]} 518
+  {tcb_order:commit_ptr_bus[317]} 445
+  {tcb_order:commit_ptr_bus[316]} 452
+  {tcb_order:commit_ptr_bus[315]} 467
+  {tcb_order:commit_ptr_bus[314]} 565
+  {tcb_order:commit_ptr_bus[313]} 563
+  {tcb_order:commit_ptr_bus[312]} 546
   {tcb_order:commit_ptr_bus[311]} 522
   {tcb_order:commit_ptr_bus[310]} 476
-  {tcb_order:commit_ptr_bus[309]} 480
-  {tcb_order:commit_ptr_bus[308]} 465
-  {tcb_order:commit_ptr_bus[307]} 450
+  {tcb_order:commit_ptr_bus[309]} 474
+  {tcb_order:commit_ptr_bus[308]} 444
+  {tcb_order:commit_ptr_bus[307]} 453
   {tcb_order:commit_ptr_bus[306]} 467
-  {tcb_order:commit_ptr_bus[305]} 544
-  {tcb_order:commit_ptr_bus[304]} 509
-  {tcb_order:commit_ptr_bus[303]} 515
-  {tcb_order:commit_ptr_bus[302]} 484
+  {tcb_order:commit_ptr_bus[305]} 537
+  {tcb_order:commit_ptr_bus[304]} 511
+  {tcb_order:commit_ptr_bus[303]} 516
+  {tcb_order:commit_ptr_bus[302]} 485
   {tcb_order:commit_ptr_bus[301]} 459
   {tcb_order:commit_ptr_bus[300]} 469
-  {tcb_order:commit_ptr_bus[299]} 452
-  {tcb_order:commit_ptr_bus[298]} 435
-  {tcb_order:commit_ptr_bus[297]} 444
-  {tcb_order:commit_ptr_bus[296]} 546
-  {tcb_order:commit_ptr_bus[295]} 540
-  {tcb_order:commit_ptr_bus[294]} 527
-  {tcb_order:commit_ptr_bus[293]} 510
+  {tcb_order:commit_ptr_bus[299]} 453
+  {tcb_order:commit_ptr_bus[298]} 441
+  {tcb_order:commit_ptr_bus[297]} 442
+  {tcb_order:commit_ptr_bus[296]} 544
+  {tcb_order:commit_ptr_bus[295]} 544
+  {tcb_order:commit_ptr_bus[294]} 500
+  {tcb_order:commit_ptr_bus[293]} 504
   {tcb_order:commit_ptr_bus[292]} 470
-  {tcb_order:commit_ptr_bus[291]} 461
-  {tcb_order:commit_ptr_bus[290]} 455
-  {tcb_order:commit_ptr_bus[289]} 446
+  {tcb_order:commit_ptr_bus[291]} 464
+  {tcb_order:commit_ptr_bus[290]} 435
+  {tcb_order:commit_ptr_bus[289]} 444
   {tcb_order:commit_ptr_bus[288]} 431
-  {tcb_order:commit_ptr_bus[287]} 561
-  {tcb_order:commit_ptr_bus[286]} 551
-  {tcb_order:commit_ptr_bus[285]} 536
-  {tcb_order:commit_ptr_bus[284]} 516
+  {tcb_order:commit_ptr_bus[287]} 558
+  {tcb_order:commit_ptr_bus[286]} 547
+  {tcb_order:commit_ptr_bus[285]} 535
+  {tcb_order:commit_ptr_bus[284]} 518
   {tcb_order:commit_ptr_bus[283]} 470
-  {tcb_order:commit_ptr_bus[282]} 476
-  {tcb_order:commit_ptr_bus[281]} 460
-  {tcb_order:commit_ptr_bus[280]} 449
-  {tcb_order:commit_ptr_bus[279]} 463
-  {tcb_order:commit_ptr_bus[278]} 587
-  {tcb_order:commit_ptr_bus[277]} 575
-  {tcb_order:commit_ptr_bus[276]} 555
-  {tcb_order:commit_ptr_bus[275]} 538
+  {tcb_order:commit_ptr_bus[282]} 469
+  {tcb_order:commit_ptr_bus[281]} 461
+  {tcb_order:commit_ptr_bus[280]} 428
+  {tcb_order:commit_ptr_bus[279]} 466
+  {tcb_order:commit_ptr_bus[278]} 585
+  {tcb_order:commit_ptr_bus[277]} 582
+  {tcb_order:commit_ptr_bus[276]} 561
+  {tcb_order:commit_ptr_bus[275]} 535
   {tcb_order:commit_ptr_bus[274]} 490
-  {tcb_order:commit_ptr_bus[273]} 492
-  {tcb_order:commit_ptr_bus[272]} 479
-  {tcb_order:commit_ptr_bus[271]} 462
-  {tcb_order:commit_ptr_bus[270]} 459
+  {tcb_order:commit_ptr_bus[273]} 488
+  {tcb_order:commit_ptr_bus[272]} 457
+  {tcb_order:commit_ptr_bus[271]} 465
+  {tcb_order:commit_ptr_bus[270]} 478
   {tcb_order:commit_ptr_bus[269]} 574
-  {tcb_order:commit_ptr_bus[268]} 567
-  {tcb_order:commit_ptr_bus[267]} 555
+  {tcb_order:commit_ptr_bus[268]} 571
+  {tcb_order:commit_ptr_bus[267]} 552
   {tcb_order:commit_ptr_bus[266]} 534
   {tcb_order:commit_ptr_bus[265]} 486
-  {tcb_order:commit_ptr_bus[264]} 486
-  {tcb_order:commit_ptr_bus[263]} 478
-  {tcb_order:commit_ptr_bus[262]} 464
-  {tcb_order:commit_ptr_bus[261]} 476
-  {tcb_order:commit_ptr_bus[260]} 594
+  {tcb_order:commit_ptr_bus[264]} 485
+  {tcb_order:commit_ptr_bus[263]} 473
+  {tcb_order:commit_ptr_bus[262]} 442
+  {tcb_order:commit_ptr_bus[261]} 456
+  {tcb_order:commit_ptr_bus[260]} 593
   {tcb_order:commit_ptr_bus[259]} 587
-  {tcb_order:commit_ptr_bus[258]} 566
-  {tcb_order:commit_ptr_bus[257]} 542
+  {tcb_order:commit_ptr_bus[258]} 562
+  {tcb_order:commit_ptr_bus[257]} 539
   {tcb_order:commit_ptr_bus[256]} 493
-  {tcb_order:commit_ptr_bus[255]} 496
-  {tcb_order:commit_ptr_bus[254]} 480
-  {tcb_order:commit_ptr_bus[253]} 466
-  {tcb_order:commit_ptr_bus[252]} 460
-  {tcb_order:commit_ptr_bus[251]} 571
-  {tcb_order:commit_ptr_bus[250]} 571
-  {tcb_order:commit_ptr_bus[249]} 525
-  {tcb_order:commit_ptr_bus[248]} 530
-  {tcb_order:commit_ptr_bus[247]} 502
-  {tcb_order:commit_ptr_bus[246]} 476
-  {tcb_order:commit_ptr_bus[245]} 465
+  {tcb_order:commit_ptr_bus[255]} 495
+  {tcb_order:commit_ptr_bus[254]} 458
+  {tcb_order:commit_ptr_bus[253]} 463
+  {tcb_order:commit_ptr_bus[252]} 482
+  {tcb_order:commit_ptr_bus[251]} 568
+  {tcb_order:commit_ptr_bus[250]} 574
+  {tcb_order:commit_ptr_bus[249]} 554
+  {tcb_order:commit_ptr_bus[248]} 527
+  {tcb_order:commit_ptr_bus[247]} 475
+  {tcb_order:commit_ptr_bus[246]} 474
+  {tcb_order:commit_ptr_bus[245]} 466
   {tcb_order:commit_ptr_bus[244]} 451
-  {tcb_order:commit_ptr_bus[243]} 440
-  {tcb_order:commit_ptr_bus[242]} 596
-  {tcb_order:commit_ptr_bus[241]} 575
-  {tcb_order:commit_ptr_bus[240]} 558
-  {tcb_order:commit_ptr_bus[239]} 549
+  {tcb_order:commit_ptr_bus[243]} 460
+  {tcb_order:commit_ptr_bus[242]} 594
+  {tcb_order:commit_ptr_bus[241]} 583
+  {tcb_order:commit_ptr_bus[240]} 565
+  {tcb_order:commit_ptr_bus[239]} 548
   {tcb_order:commit_ptr_bus[238]} 493
-  {tcb_order:commit_ptr_bus[237]} 496
+  {tcb_order:commit_ptr_bus[237]} 494
   {tcb_order:commit_ptr_bus[236]} 458
-  {tcb_order:commit_ptr_bus[235]} 462
-  {tcb_order:commit_ptr_bus[234]} 485
-  {tcb_order:commit_ptr_bus[233]} 602
-  {tcb_order:commit_ptr_bus[232]} 589
-  {tcb_order:commit_ptr_bus[231]} 576
-  {tcb_order:commit_ptr_bus[230]} 558
+  {tcb_order:commit_ptr_bus[235]} 464
+  {tcb_order:commit_ptr_bus[234]} 483
+  {tcb_order:commit_ptr_bus[233]} 599
+  {tcb_order:commit_ptr_bus[232]} 594
+  {tcb_order:commit_ptr_bus[231]} 575
+  {tcb_order:commit_ptr_bus[230]} 555
   {tcb_order:commit_ptr_bus[229]} 500
-  {tcb_order:commit_ptr_bus[228]} 503
-  {tcb_order:commit_ptr_bus[227]} 490
+  {tcb_order:commit_ptr_bus[228]} 500
+  {tcb_order:commit_ptr_bus[227]} 491
   {tcb_order:commit_ptr_bus[226]} 478
   {tcb_order:commit_ptr_bus[225]} 475
-  {tcb_order:commit_ptr_bus[224]} 569
-  {tcb_order:commit_ptr_bus[223]} 564
-  {tcb_order:commit_ptr_bus[222]} 518
-  {tcb_order:commit_ptr_bus[221]} 524
+  {tcb_order:commit_ptr_bus[224]} 567
+  {tcb_order:commit_ptr_bus[223]} 561
+  {tcb_order:commit_ptr_bus[222]} 542
+  {tcb_order:commit_ptr_bus[221]} 521
   {tcb_order:commit_ptr_bus[220]} 479
   {tcb_order:commit_ptr_bus[219]} 485
   {tcb_order:commit_ptr_bus[218]} 470
-  {tcb_order:commit_ptr_bus[217]} 452
-  {tcb_order:commit_ptr_bus[216]} 468
-  {tcb_order:commit_ptr_bus[215]} 564
-  {tcb_order:commit_ptr_bus[214]} 558
-  {tcb_order:commit_ptr_bus[213]} 531
-  {tcb_order:commit_ptr_bus[212]} 508
+  {tcb_order:commit_ptr_bus[217]} 451
+  {tcb_order:commit_ptr_bus[216]} 470
+  {tcb_order:commit_ptr_bus[215]} 565
+  {tcb_order:commit_ptr_bus[214]} 562
+  {tcb_order:commit_ptr_bus[213]} 538
+  {tcb_order:commit_ptr_bus[212]} 510
   {tcb_order:commit_ptr_bus[211]} 470
-  {tcb_order:commit_ptr_bus[210]} 461
-  {tcb_order:commit_ptr_bus[209]} 456
-  {tcb_order:commit_ptr_bus[208]} 439
-  {tcb_order:commit_ptr_bus[207]} 436
-  {tcb_order:commit_ptr_bus[206]} 597
-  {tcb_order:commit_ptr_bus[205]} 581
-  {tcb_order:commit_ptr_bus[204]} 560
-  {tcb_order:commit_ptr_bus[203]} 535
+  {tcb_order:commit_ptr_bus[210]} 455
+  {tcb_order:commit_ptr_bus[209]} 450
+  {tcb_order:commit_ptr_bus[208]} 421
+  {tcb_order:commit_ptr_bus[207]} 437
+  {tcb_order:commit_ptr_bus[206]} 594
+  {tcb_order:commit_ptr_bus[205]} 587
+  {tcb_order:commit_ptr_bus[204]} 570
+  {tcb_order:commit_ptr_bus[203]} 544
   {tcb_order:commit_ptr_bus[202]} 493
   {tcb_order:commit_ptr_bus[201]} 496
-  {tcb_order:commit_ptr_bus[200]} 483
-  {tcb_order:commit_ptr_bus[199]} 464
+  {tcb_order:commit_ptr_bus[200]} 461
+  {tcb_order:commit_ptr_bus[199]} 469
   {tcb_order:commit_ptr_bus[198]} 463
-  {tcb_order:commit_ptr_bus[197]} 609
-  {tcb_order:commit_ptr_bus[196]} 594
-  {tcb_order:commit_ptr_bus[195]} 575
-  {tcb_order:commit_ptr_bus[194]} 556
+  {tcb_order:commit_ptr_bus[197]} 607
+  {tcb_order:commit_ptr_bus[196]} 591
+  {tcb_order:commit_ptr_bus[195]} 580
+  {tcb_order:commit_ptr_bus[194]} 559
   {tcb_order:commit_ptr_bus[193]} 504
-  {tcb_order:commit_ptr_bus[192]} 508
-  {tcb_order:commit_ptr_bus[191]} 469
-  {tcb_order:commit_ptr_bus[190]} 476
-  {tcb_order:commit_ptr_bus[189]} 496
-  {tcb_order:commit_ptr_bus[188]} 595
-  {tcb_order:commit_ptr_bus[187]} 580
-  {tcb_order:commit_ptr_bus[186]} 555
-  {tcb_order:commit_ptr_bus[185]} 540
+  {tcb_order:commit_ptr_bus[192]} 501
+  {tcb_order:commit_ptr_bus[191]} 489
+  {tcb_order:commit_ptr_bus[190]} 455
+  {tcb_order:commit_ptr_bus[189]} 484
+  {tcb_order:commit_ptr_bus[188]} 594
+  {tcb_order:commit_ptr_bus[187]} 585
+  {tcb_order:commit_ptr_bus[186]} 565
+  {tcb_order:commit_ptr_bus[185]} 539
   {tcb_order:commit_ptr_bus[184]} 493
-  {tcb_order:commit_ptr_bus[183]} 499
-  {tcb_order:commit_ptr_bus[182]} 486
-  {tcb_order:commit_ptr_bus[181]} 467
-  {tcb_order:commit_ptr_bus[180]} 462
-  {tcb_order:commit_ptr_bus[179]} 571
-  {tcb_order:commit_ptr_bus[178]} 584
-  {tcb_order:commit_ptr_bus[177]} 518
-  {tcb_order:commit_ptr_bus[176]} 507
+  {tcb_order:commit_ptr_bus[183]} 488
+  {tcb_order:commit_ptr_bus[182]} 479
+  {tcb_order:commit_ptr_bus[181]} 446
+  {tcb_order:commit_ptr_bus[180]} 482
+  {tcb_order:commit_ptr_bus[179]} 569
+  {tcb_order:commit_ptr_bus[178]} 583
+  {tcb_order:commit_ptr_bus[177]} 544
+  {tcb_order:commit_ptr_bus[176]} 512
   {tcb_order:commit_ptr_bus[175]} 493
   {tcb_order:commit_ptr_bus[174]} 483
-  {tcb_order:commit_ptr_bus[173]} 477
+  {tcb_order:commit_ptr_bus[173]} 482
   {tcb_order:commit_ptr_bus[172]} 469
-  {tcb_order:commit_ptr_bus[171]} 472
-  {tcb_order:commit_ptr_bus[170]} 560
-  {tcb_order:commit_ptr_bus[169]} 574
-  {tcb_order:commit_ptr_bus[168]} 528
-  {tcb_order:commit_ptr_bus[167]} 500
+  {tcb_order:commit_ptr_bus[171]} 473
+  {tcb_order:commit_ptr_bus[170]} 558
+  {tcb_order:commit_ptr_bus[169]} 577
+  {tcb_order:commit_ptr_bus[168]} 532
+  {tcb_order:commit_ptr_bus[167]} 502
   {tcb_order:commit_ptr_bus[166]} 480
   {tcb_order:commit_ptr_bus[165]} 477
-  {tcb_order:commit_ptr_bus[164]} 448
-  {tcb_order:commit_ptr_bus[163]} 456
-  {tcb_order:commit_ptr_bus[162]} 428
+  {tcb_order:commit_ptr_bus[164]} 471
+  {tcb_order:commit_ptr_bus[163]} 452
+  {tcb_order:commit_ptr_bus[162]} 450
   {tcb_order:commit_ptr_bus[161]} 565
-  {tcb_order:commit_ptr_bus[160]} 556
-  {tcb_order:commit_ptr_bus[159]} 538
-  {tcb_order:commit_ptr_bus[158]} 518
+  {tcb_order:commit_ptr_bus[160]} 554
+  {tcb_order:commit_ptr_bus[159]} 537
+  {tcb_order:commit_ptr_bus[158]} 516
   {tcb_order:commit_ptr_bus[157]} 467
-  {tcb_order:commit_ptr_bus[156]} 472
-  {tcb_order:commit_ptr_bus[155]} 464
+  {tcb_order:commit_ptr_bus[156]} 469
+  {tcb_order:commit_ptr_bus[155]} 459
   {tcb_order:commit_ptr_bus[154]} 446
-  {tcb_order:commit_ptr_bus[153]} 444
-  {tcb_order:commit_ptr_bus[152]} 548
-  {tcb_order:commit_ptr_bus[151]} 546
-  {tcb_order:commit_ptr_bus[150]} 530
+  {tcb_order:commit_ptr_bus[153]} 447
+  {tcb_order:commit_ptr_bus[152]} 546
+  {tcb_order:commit_ptr_bus[151]} 549
+  {tcb_order:commit_ptr_bus[150]} 533
   {tcb_order:commit_ptr_bus[149]} 510
   {tcb_order:commit_ptr_bus[148]} 460
   {tcb_order:commit_ptr_bus[147]} 464
-  {tcb_order:commit_ptr_bus[146]} 451
-  {tcb_order:commit_ptr_bus[145]} 437
-  {tcb_order:commit_ptr_bus[144]} 456
-  {tcb_order:commit_ptr_bus[143]} 582
-  {tcb_order:commit_ptr_bus[142]} 556
-  {tcb_order:commit_ptr_bus[141]} 544
+  {tcb_order:commit_ptr_bus[146]} 431
+  {tcb_order:commit_ptr_bus[145]} 438
+  {tcb_order:commit_ptr_bus[144]} 455
+  {tcb_order:commit_ptr_bus[143]} 580
+  {tcb_order:commit_ptr_bus[142]} 560
+  {tcb_order:commit_ptr_bus[141]} 515
   {tcb_order:commit_ptr_bus[140]} 520
   {tcb_order:commit_ptr_bus[139]} 479
   {tcb_order:commit_ptr_bus[138]} 472
-  {tcb_order:commit_ptr_bus[137]} 436
-  {tcb_order:commit_ptr_bus[136]} 447
-  {tcb_order:commit_ptr_bus[135]} 462
-  {tcb_order:commit_ptr_bus[134]} 583
-  {tcb_order:commit_ptr_bus[133]} 573
-  {tcb_order:commit_ptr_bus[132]} 557
-  {tcb_order:commit_ptr_bus[131]} 512
+  {tcb_order:commit_ptr_bus[137]} 459
+  {tcb_order:commit_ptr_bus[136]} 449
+  {tcb_order:commit_ptr_bus[135]} 459
+  {tcb_order:commit_ptr_bus[134]} 582
+  {tcb_order:commit_ptr_bus[133]} 577
+  {tcb_order:commit_ptr_bus[132]} 532
+  {tcb_order:commit_ptr_bus[131]} 536
   {tcb_order:commit_ptr_bus[130]} 488
-  {tcb_order:commit_ptr_bus[129]} 492
-  {tcb_order:commit_ptr_bus[128]} 457
-  {tcb_order:commit_ptr_bus[127]} 464
-  {tcb_order:commit_ptr_bus[126]} 458
-  {tcb_order:commit_ptr_bus[125]} 537
-  {tcb_order:commit_ptr_bus[124]} 527
-  {tcb_order:commit_ptr_bus[123]} 521
-  {tcb_order:commit_ptr_bus[122]} 498
+  {tcb_order:commit_ptr_bus[129]} 491
+  {tcb_order:commit_ptr_bus[128]} 480
+  {tcb_order:commit_ptr_bus[127]} 463
+  {tcb_order:commit_ptr_bus[126]} 481
+  {tcb_order:commit_ptr_bus[125]} 535
+  {tcb_order:commit_ptr_bus[124]} 530
+  {tcb_order:commit_ptr_bus[123]} 517
+  {tcb_order:commit_ptr_bus[122]} 496
   {tcb_order:commit_ptr_bus[121]} 455
   {tcb_order:commit_ptr_bus[120]} 460
-  {tcb_order:commit_ptr_bus[119]} 451
-  {tcb_order:commit_ptr_bus[118]} 439
-  {tcb_order:commit_ptr_bus[117]} 452
-  {tcb_order:commit_ptr_bus[116]} 572
-  {tcb_order:commit_ptr_bus[115]} 563
-  {tcb_order:commit_ptr_bus[114]} 547
+  {tcb_order:commit_ptr_bus[119]} 430
+  {tcb_order:commit_ptr_bus[118]} 436
+  {tcb_order:commit_ptr_bus[117]} 454
+  {tcb_order:commit_ptr_bus[116]} 571
+  {tcb_order:commit_ptr_bus[115]} 562
+  {tcb_order:commit_ptr_bus[114]} 553
   {tcb_order:commit_ptr_bus[113]} 530
-  {tcb_order:commit_ptr_bus[112]} 506
-  {tcb_order:commit_ptr_bus[111]} 479
-  {tcb_order:commit_ptr_bus[110]} 446
-  {tcb_order:commit_ptr_bus[109]} 454
-  {tcb_order:commit_ptr_bus[108]} 465
-  {tcb_order:commit_ptr_bus[107]} 558
-  {tcb_order:commit_ptr_bus[106]} 544
-  {tcb_order:commit_ptr_bus[105]} 533
+  {tcb_order:commit_ptr_bus[112]} 479
+  {tcb_order:commit_ptr_bus[111]} 477
+  {tcb_order:commit_ptr_bus[110]} 469
+  {tcb_order:commit_ptr_bus[109]} 453
+  {tcb_order:commit_ptr_bus[108]} 472
+  {tcb_order:commit_ptr_bus[107]} 555
+  {tcb_order:commit_ptr_bus[106]} 549
+  {tcb_order:commit_ptr_bus[105]} 530
   {tcb_order:commit_ptr_bus[104]} 511
   {tcb_order:commit_ptr_bus[103]} 468
-  {tcb_order:commit_ptr_bus[102]} 472
-  {tcb_order:commit_ptr_bus[101]} 460
-  {tcb_order:commit_ptr_bus[100]} 447
-  {tcb_order:commit_ptr_bus[99]} 458
-  {tcb_order:commit_ptr_bus[98]} 526
-  {tcb_order:commit_ptr_bus[97]} 535
-  {tcb_order:commit_ptr_bus[96]} 495
-  {tcb_order:commit_ptr_bus[95]} 470
+  {tcb_order:commit_ptr_bus[102]} 467
+  {tcb_order:commit_ptr_bus[101]} 461
+  {tcb_order:commit_ptr_bus[100]} 445
+  {tcb_order:commit_ptr_bus[99]} 440
+  {tcb_order:commit_ptr_bus[98]} 524
+  {tcb_order:commit_ptr_bus[97]} 539
+  {tcb_order:commit_ptr_bus[96]} 472
+  {tcb_order:commit_ptr_bus[95]} 474
   {tcb_order:commit_ptr_bus[94]} 457
-  {tcb_order:commit_ptr_bus[93]} 447
-  {tcb_order:commit_ptr_bus[92]} 445
-  {tcb_order:commit_ptr_bus[91]} 427
-  {tcb_order:commit_ptr_bus[90]} 429
-  {tcb_order:commit_ptr_bus[89]} 557
-  {tcb_order:commit_ptr_bus[88]} 547
-  {tcb_order:commit_ptr_bus[87]} 530
-  {tcb_order:commit_ptr_bus[86]} 511
+  {tcb_order:commit_ptr_bus[93]} 452
+  {tcb_order:commit_ptr_bus[92]} 447
+  {tcb_order:commit_ptr_bus[91]} 431
+  {tcb_order:commit_ptr_bus[90]} 434
+  {tcb_order:commit_ptr_bus[89]} 556
+  {tcb_order:commit_ptr_bus[88]} 544
+  {tcb_order:commit_ptr_bus[87]} 533
+  {tcb_order:commit_ptr_bus[86]} 509
   {tcb_order:commit_ptr_bus[85]} 469
   {tcb_order:commit_ptr_bus[84]} 474
   {tcb_order:commit_ptr_bus[83]} 440
-  {tcb_order:commit_ptr_bus[82]} 446
-  {tcb_order:commit_ptr_bus[81]} 462
+  {tcb_order:commit_ptr_bus[82]} 449
+  {tcb_order:commit_ptr_bus[81]} 455
   {tcb_order:commit_ptr_bus[80]} 584
-  {tcb_order:commit_ptr_bus[79]} 598
-  {tcb_order:commit_ptr_bus[78]} 550
-  {tcb_order:commit_ptr_bus[77]} 527
+  {tcb_order:commit_ptr_bus[79]} 595
+  {tcb_order:commit_ptr_bus[78]} 552
+  {tcb_order:commit_ptr_bus[77]} 528
   {tcb_order:commit_ptr_bus[76]} 489
-  {tcb_order:commit_ptr_bus[75]} 494
-  {tcb_order:commit_ptr_bus[74]} 485
-  {tcb_order:commit_ptr_bus[73]} 468
+  {tcb_order:commit_ptr_bus[75]} 490
+  {tcb_order:commit_ptr_bus[74]} 482
+  {tcb_order:commit_ptr_bus[73]} 449
   {tcb_order:commit_ptr_bus[72]} 469
-  {tcb_order:commit_ptr_bus[71]} 570
-  {tcb_order:commit_ptr_bus[70]} 557
-  {tcb_order:commit_ptr_bus[69]} 546
-  {tcb_order:commit_ptr_bus[68]} 526
+  {tcb_order:commit_ptr_bus[71]} 568
+  {tcb_order:commit_ptr_bus[70]} 558
+  {tcb_order:commit_ptr_bus[69]} 540
+  {tcb_order:commit_ptr_bus[68]} 522
   {tcb_order:commit_ptr_bus[67]} 486
-  {tcb_order:commit_ptr_bus[66]} 478
-  {tcb_order:commit_ptr_bus[65]} 464
-  {tcb_order:commit_ptr_bus[64]} 451
-  {tcb_order:commit_ptr_bus[63]} 471
-  {tcb_order:commit_ptr_bus[62]} 576
-  {tcb_order:commit_ptr_bus[61]} 570
-  {tcb_order:commit_ptr_bus[60]} 542
-  {tcb_order:commit_ptr_bus[59]} 492
+  {tcb_order:commit_ptr_bus[66]} 471
+  {tcb_order:commit_ptr_bus[65]} 459
+  {tcb_order:commit_ptr_bus[64]} 433
+  {tcb_order:commit_ptr_bus[63]} 464
+  {tcb_order:commit_ptr_bus[62]} 575
+  {tcb_order:commit_ptr_bus[61]} 574
+  {tcb_order:commit_ptr_bus[60]} 517
+  {tcb_order:commit_ptr_bus[59]} 515
   {tcb_order:commit_ptr_bus[58]} 478
-  {tcb_order:commit_ptr_bus[57]} 470
-  {tcb_order:commit_ptr_bus[56]} 460
-  {tcb_order:commit_ptr_bus[55]} 444
-  {tcb_order:commit_ptr_bus[54]} 448
+  {tcb_order:commit_ptr_bus[57]} 464
+  {tcb_order:commit_ptr_bus[56]} 457
+  {tcb_order:commit_ptr_bus[55]} 426
+  {tcb_order:commit_ptr_bus[54]} 442
   {tcb_order:commit_ptr_bus[53]} 608
-  {tcb_order:commit_ptr_bus[52]} 592
-  {tcb_order:commit_ptr_bus[51]} 573
-  {tcb_order:commit_ptr_bus[50]} 551
+  {tcb_order:commit_ptr_bus[52]} 573
+  {tcb_order:commit_ptr_bus[51]} 552
+  {tcb_order:commit_ptr_bus[50]} 554
   {tcb_order:commit_ptr_bus[49]} 502
   {tcb_order:commit_ptr_bus[48]} 504
-  {tcb_order:commit_ptr_bus[47]} 486
-  {tcb_order:commit_ptr_bus[46]} 468
+  {tcb_order:commit_ptr_bus[47]} 488
+  {tcb_order:commit_ptr_bus[46]} 469
   {tcb_order:commit_ptr_bus[45]} 465
-  {tcb_order:commit_ptr_bus[44]} 579
-  {tcb_order:commit_ptr_bus[43]} 582
-  {tcb_order:commit_ptr_bus[42]} 563
-  {tcb_order:commit_ptr_bus[41]} 521
+  {tcb_order:commit_ptr_bus[44]} 577
+  {tcb_order:commit_ptr_bus[43]} 587
+  {tcb_order:commit_ptr_bus[42]} 538
+  {tcb_order:commit_ptr_bus[41]} 525
   {tcb_order:commit_ptr_bus[40]} 481
-  {tcb_order:commit_ptr_bus[39]} 472
-  {tcb_order:commit_ptr_bus[38]} 462
+  {tcb_order:commit_ptr_bus[39]} 471
+  {tcb_order:commit_ptr_bus[38]} 464
   {tcb_order:commit_ptr_bus[37]} 449
-  {tcb_order:commit_ptr_bus[36]} 449
-  {tcb_order:commit_ptr_bus[35]} 614
-  {tcb_order:commit_ptr_bus[34]} 613
-  {tcb_order:commit_ptr_bus[33]} 559
+  {tcb_order:commit_ptr_bus[36]} 426
+  {tcb_order:commit_ptr_bus[35]} 612
+  {tcb_order:commit_ptr_bus[34]} 618
+  {tcb_order:commit_ptr_bus[33]} 582
   {tcb_order:commit_ptr_bus[32]} 561
   {tcb_order:commit_ptr_bus[31]} 501
-  {tcb_order:commit_ptr_bus[30]} 504
+  {tcb_order:commit_ptr_bus[30]} 503
   {tcb_order:commit_ptr_bus[29]} 468
-  {tcb_order:commit_ptr_bus[28]} 475
-  {tcb_order:commit_ptr_bus[27]} 494
-  {tcb_order:commit_ptr_bus[26]} 590
+  {tcb_order:commit_ptr_bus[28]} 476
+  {tcb_order:commit_ptr_bus[27]} 492
+  {tcb_order:commit_ptr_bus[26]} 589
   {tcb_order:commit_ptr_bus[25]} 612
-  {tcb_order:commit_ptr_bus[24]} 537
-  {tcb_order:commit_ptr_bus[23]} 540
+  {tcb_order:commit_ptr_bus[24]} 563
+  {tcb_order:commit_ptr_bus[23]} 541
   {tcb_order:commit_ptr_bus[22]} 492
-  {tcb_order:commit_ptr_bus[21]} 497
-  {tcb_order:commit_ptr_bus[20]} 484
+  {tcb_order:commit_ptr_bus[21]} 491
+  {tcb_order:commit_ptr_bus[20]} 486
   {tcb_order:commit_ptr_bus[19]} 465
-  {tcb_order:commit_ptr_bus[18]} 452
-  {tcb_order:commit_ptr_bus[17]} 568
-  {tcb_order:commit_ptr_bus[16]} 556
-  {tcb_order:commit_ptr_bus[15]} 542
-  {tcb_order:commit_ptr_bus[14]} 516
+  {tcb_order:commit_ptr_bus[18]} 476
+  {tcb_order:commit_ptr_bus[17]} 567
+  {tcb_order:commit_ptr_bus[16]} 555
+  {tcb_order:commit_ptr_bus[15]} 546
+  {tcb_order:commit_ptr_bus[14]} 522
   {tcb_order:commit_ptr_bus[13]} 477
   {tcb_order:commit_ptr_bus[12]} 480
-  {tcb_order:commit_ptr_bus[11]} 466
-  {tcb_order:commit_ptr_bus[10]} 451
-  {tcb_order:commit_ptr_bus[9]} 466
+  {tcb_order:commit_ptr_bus[11]} 445
+  {tcb_order:commit_ptr_bus[10]} 455
+  {tcb_order:commit_ptr_bus[9]} 471
   {tcb_order:commit_ptr_bus[8]} 537
-  {tcb_order:commit_ptr_bus[7]} 531
-  {tcb_order:commit_ptr_bus[6]} 518
-  {tcb_order:commit_ptr_bus[5]} 496
+  {tcb_order:commit_ptr_bus[7]} 537
+  {tcb_order:commit_ptr_bus[6]} 495
+  {tcb_order:commit_ptr_bus[5]} 497
   {tcb_order:commit_ptr_bus[4]} 454
-  {tcb_order:commit_ptr_bus[3]} 459
-  {tcb_order:commit_ptr_bus[2]} 448
-  {tcb_order:commit_ptr_bus[1]} 437
-  {tcb_order:commit_ptr_bus[0]} 455
-  tcb_order:s_app_valid 1310
-  {tcb_order:s_app_stream[5]} 422
-  {tcb_order:s_app_stream[4]} 430
-  {tcb_order:s_app_stream[3]} 394
-  {tcb_order:s_app_stream[2]} 445
-  {tcb_order:s_app_stream[1]} 411
-  {tcb_order:s_app_stream[0]} 411
+  {tcb_order:commit_ptr_bus[3]} 458
+  {tcb_order:commit_ptr_bus[2]} 450
+  {tcb_order:commit_ptr_bus[1]} 436
+  {tcb_order:commit_ptr_bus[0]} 432
+  tcb_order:s_app_valid 1030
+  {tcb_order:s_app_stream[5]} 431
+  {tcb_order:s_app_stream[4]} 437
+  {tcb_order:s_app_stream[3]} 397
+  {tcb_order:s_app_stream[2]} 442
+  {tcb_order:s_app_stream[1]} 410
+  {tcb_order:s_app_stream[0]} 413
   {tcb_order:s_app_idx[4]} 957
   {tcb_order:s_app_idx[3]} 960
   {tcb_order:s_app_idx[2]} 924
-  {tcb_order:s_app_idx[1]} 957
+  {tcb_order:s_app_idx[1]} 956
   {tcb_order:s_app_idx[0]} 956
-  tcb_order:s_app_class 552
-  tcb_order:s_ctx_wr_valid 316
-  {tcb_order:s_ctx_wr_stream[5]} 609
-  {tcb_order:s_ctx_wr_stream[4]} 594
-  {tcb_order:s_ctx_wr_stream[3]} 635
-  {tcb_order:s_ctx_wr_stream[2]} 637
-  {tcb_order:s_ctx_wr_stream[1]} 628
-  {tcb_order:s_ctx_wr_stream[0]} 630
+  tcb_order:s_app_class 557
+  tcb_order:s_ctx_wr_valid 415
+  {tcb_order:s_ctx_wr_stream[5]} 578
+  {tcb_order:s_ctx_wr_stream[4]} 605
+  {tcb_order:s_ctx_wr_stream[3]} 567
+  {tcb_order:s_ctx_wr_stream[2]} 555
+  {tcb_order:s_ctx_wr_stream[1]} 543
+  {tcb_order:s_ctx_wr_stream[0]} 554
   tcb_order:s_ctx_wr_base 949
   {tcb_order:s_ctx_wr_size_log2[3]} 952
   {tcb_order:s_ctx_wr_size_log2[2]} 1022
-  {tcb_order:s_ctx_wr_size_log2[1]} 1036
-  {tcb_order:s_ctx_wr_size_log2[0]} 1036
-  tcb_order:s_ctx_wr_ignored 1650
-  {tcb_progress:ordered_mode[63]} 315
-  {tcb_progress:ordered_mode[62]} 315
-  {tcb_progress:ordered_mode[61]} 318
-  {tcb_progress:ordered_mode[60]} 313
-  {tcb_progress:ordered_mode[59]} 316
-  {tcb_progress:ordered_mode[58]} 312
-  {tcb_progress:ordered_mode[57]} 319
-  {tcb_progress:ordered_mode[56]} 312
-  {tcb_progress:ordered_mode[55]} 312
+  {tcb_order:s_ctx_wr_size_log2[1]} 1035
+  {tcb_order:s_ctx_wr_size_log2[0]} 1035
+  tcb_order:s_ctx_wr_ignored 1986
+  {tcb_progress:ordered_mode[63]} 314
+  {tcb_progress:ordered_mode[62]} 310
+  {tcb_progress:ordered_mode[61]} 300
+  {tcb_progress:ordered_mode[60]} 308
+  {tcb_progress:ordered_mode[59]} 310
+  {tcb_progress:ordered_mode[58]} 311
+  {tcb_progress:ordered_mode[57]} 307
+  {tcb_progress:ordered_mode[56]} 310
+  {tcb_progress:ordered_mode[55]} 297
   {tcb_progress:ordered_mode[54]} 313
-  {tcb_progress:ordered_mode[53]} 310
-  {tcb_progress:ordered_mode[52]} 308
-  {tcb_progress:ordered_mode[51]} 308
-  {tcb_progress:ordered_mode[50]} 308
-  {tcb_progress:ordered_mode[49]} 313
-  {tcb_progress:ordered_mode[48]} 305
-  {tcb_progress:ordered_mode[47]} 317
-  {tcb_progress:ordered_mode[46]} 309
-  {tcb_progress:ordered_mode[45]} 309
-  {tcb_progress:ordered_mode[44]} 313
-  {tcb_progress:ordered_mode[43]} 310
-  {tcb_progress:ordered_mode[42]} 314
-  {tcb_progress:ordered_mode[41]} 316
-  {tcb_progress:ordered_mode[40]} 306
-  {tcb_progress:ordered_mode[39]} 321
-  {tcb_progress:ordered_mode[38]} 324
-  {tcb_progress:ordered_mode[37]} 302
-  {tcb_progress:ordered_mode[36]} 313
-  {tcb_progress:ordered_mode[35]} 306
-  {tcb_progress:ordered_mode[34]} 314
-  {tcb_progress:ordered_mode[33]} 303
-  {tcb_progress:ordered_mode[32]} 306
-  {tcb_progress:ordered_mode[31]} 314
-  {tcb_progress:ordered_mode[30]} 311
-  {tcb_progress:ordered_mode[29]} 317
-  {tcb_progress:ordered_mode[28]} 310
-  {tcb_progress:ordered_mode[27]} 316
-  {tcb_progress:ordered_mode[26]} 312
-  {tcb_progress:ordered_mode[25]} 314
+  {tcb_progress:ordered_mode[53]} 309
+  {tcb_progress:ordered_mode[52]} 303
+  {tcb_progress:ordered_mode[51]} 311
+  {tcb_progress:ordered_mode[50]} 309
+  {tcb_progress:ordered_mode[49]} 311
+  {tcb_progress:ordered_mode[48]} 307
+  {tcb_progress:ordered_mode[47]} 306
+  {tcb_progress:ordered_mode[46]} 303
+  {tcb_progress:ordered_mode[45]} 303
+  {tcb_progress:ordered_mode[44]} 305
+  {tcb_progress:ordered_mode[43]} 308
+  {tcb_progress:ordered_mode[42]} 309
+  {tcb_progress:ordered_mode[41]} 304
+  {tcb_progress:ordered_mode[40]} 307
+  {tcb_progress:ordered_mode[39]} 315
+  {tcb_progress:ordered_mode[38]} 311
+  {tcb_progress:ordered_mode[37]} 311
+  {tcb_progress:ordered_mode[36]} 312
+  {tcb_progress:ordered_mode[35]} 307
+  {tcb_progress:ordered_mode[34]} 312
+  {tcb_progress:ordered_mode[33]} 307
+  {tcb_progress:ordered_mode[32]} 311
+  {tcb_progress:ordered_mode[31]} 317
+  {tcb_progress:ordered_mode[30]} 309
+  {tcb_progress:ordered_mode[29]} 313
+  {tcb_progress:ordered_mode[28]} 308
+  {tcb_progress:ordered_mode[27]} 312
+  {tcb_progress:ordered_mode[26]} 310
+  {tcb_progress:ordered_mode[25]} 309
   {tcb_progress:ordered_mode[24]} 313
-  {tcb_progress:ordered_mode[23]} 310
-  {tcb_progress:ordered_mode[22]} 309
-  {tcb_progress:ordered_mode[21]} 301
-  {tcb_progress:ordered_mode[20]} 313
-  {tcb_progress:ordered_mode[19]} 314
-  {tcb_progress:ordered_mode[18]} 304
-  {tcb_progress:ordered_mode[17]} 309
-  {tcb_progress:ordered_mode[16]} 312
+  {tcb_progress:ordered_mode[23]} 298
+  {tcb_progress:ordered_mode[22]} 311
+  {tcb_progress:ordered_mode[21]} 311
+  {tcb_progress:ordered_mode[20]} 309
+  {tcb_progress:ordered_mode[19]} 297
+  {tcb_progress:ordered_mode[18]} 312
+  {tcb_progress:ordered_mode[17]} 308
+  {tcb_progress:ordered_mode[16]} 304
   {tcb_progress:ordered_mode[15]} 311
-  {tcb_progress:ordered_mode[14]} 305
-  {tcb_progress:ordered_mode[13]} 313
-  {tcb_progress:ordered_mode[12]} 305
-  {tcb_progress:ordered_mode[11]} 311
-  {tcb_progress:ordered_mode[10]} 310
-  {tcb_progress:ordered_mode[9]} 318
-  {tcb_progress:ordered_mode[8]} 308
-  {tcb_progress:ordered_mode[7]} 321
-  {tcb_progress:ordered_mode[6]} 316
-  {tcb_progress:ordered_mode[5]} 320
-  {tcb_progress:ordered_mode[4]} 309
-  {tcb_progress:ordered_mode[3]} 307
-  {tcb_progress:ordered_mode[2]} 312
-  {tcb_progress:ordered_mode[1]} 307
-  {tcb_progress:ordered_mode[0]} 310
-  {tcb_progress:alloc_ptr_bus[575]} 581
+  {tcb_progress:ordered_mode[14]} 313
+  {tcb_progress:ordered_mode[13]} 302
+  {tcb_progress:ordered_mode[12]} 302
+  {tcb_progress:ordered_mode[11]} 306
+  {tcb_progress:ordered_mode[10]} 306
+  {tcb_progress:ordered_mode[9]} 306
+  {tcb_progress:ordered_mode[8]} 312
+  {tcb_progress:ordered_mode[7]} 312
+  {tcb_progress:ordered_mode[6]} 302
+  {tcb_progress:ordered_mode[5]} 309
+  {tcb_progress:ordered_mode[4]} 306
+  {tcb_progress:ordered_mode[3]} 303
+  {tcb_progress:ordered_mode[2]} 304
+  {tcb_progress:ordered_mode[1]} 308
+  {tcb_progress:ordered_mode[0]} 303
+  {tcb_progress:alloc_ptr_bus[575]} 582
   {tcb_progress:alloc_ptr_bus[574]} 548
-  {tcb_progress:alloc_ptr_bus[573]} 527
+  {tcb_progress:alloc_ptr_bus[573]} 530
   {tcb_progress:alloc_ptr_bus[572]} 509
-  {tcb_progress:alloc_ptr_bus[571]} 466
+  {tcb_progress:alloc_ptr_bus[571]} 491
   {tcb_progress:alloc_ptr_bus[570]} 456
   {tcb_progress:alloc_ptr_bus[569]} 437
   {tcb_progress:alloc_ptr_bus[568]} 426
@@ -8335,15 +8335,15 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[556]} 552
   {tcb_progress:alloc_ptr_bus[555]} 541
   {tcb_progress:alloc_ptr_bus[554]} 515
-  {tcb_progress:alloc_ptr_bus[553]} 495
+  {tcb_progress:alloc_ptr_bus[553]} 506
   {tcb_progress:alloc_ptr_bus[552]} 476
-  {tcb_progress:alloc_ptr_bus[551]} 450
+  {tcb_progress:alloc_ptr_bus[551]} 454
   {tcb_progress:alloc_ptr_bus[550]} 438
   {tcb_progress:alloc_ptr_bus[549]} 456
-  {tcb_progress:alloc_ptr_bus[548]} 576
+  {tcb_progress:alloc_ptr_bus[548]} 577
   {tcb_progress:alloc_ptr_bus[547]} 535
   {tcb_progress:alloc_ptr_bus[546]} 526
-  {tcb_progress:alloc_ptr_bus[545]} 506
+  {tcb_progress:alloc_ptr_bus[545]} 502
   {tcb_progress:alloc_ptr_bus[544]} 483
   {tcb_progress:alloc_ptr_bus[543]} 465
   {tcb_progress:alloc_ptr_bus[542]} 441
@@ -8355,16 +8355,16 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[536]} 512
   {tcb_progress:alloc_ptr_bus[535]} 492
   {tcb_progress:alloc_ptr_bus[534]} 473
-  {tcb_progress:alloc_ptr_bus[533]} 450
+  {tcb_progress:alloc_ptr_bus[533]} 454
   {tcb_progress:alloc_ptr_bus[532]} 438
   {tcb_progress:alloc_ptr_bus[531]} 454
   {tcb_progress:alloc_ptr_bus[530]} 553
   {tcb_progress:alloc_ptr_bus[529]} 514
   {tcb_progress:alloc_ptr_bus[528]} 504
-  {tcb_progress:alloc_ptr_bus[527]} 483
-  {tcb_progress:alloc_ptr_bus[526]} 463
+  {tcb_progress:alloc_ptr_bus[527]} 510
+  {tcb_progress:alloc_ptr_bus[526]} 483
   {tcb_progress:alloc_ptr_bus[525]} 437
-  {tcb_progress:alloc_ptr_bus[524]} 419
+  {tcb_progress:alloc_ptr_bus[524]} 423
   {tcb_progress:alloc_ptr_bus[523]} 408
   {tcb_progress:alloc_ptr_bus[522]} 422
   {tcb_progress:alloc_ptr_bus[521]} 570
@@ -8375,14 +8375,14 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[516]} 460
   {tcb_progress:alloc_ptr_bus[515]} 440
   {tcb_progress:alloc_ptr_bus[514]} 430
-  {tcb_progress:alloc_ptr_bus[513]} 455
+  {tcb_progress:alloc_ptr_bus[513]} 447
   {tcb_progress:alloc_ptr_bus[512]} 573
   {tcb_progress:alloc_ptr_bus[511]} 529
-  {tcb_progress:alloc_ptr_bus[510]} 506
+  {tcb_progress:alloc_ptr_bus[510]} 513
   {tcb_progress:alloc_ptr_bus[509]} 486
-  {tcb_progress:alloc_ptr_bus[508]} 467
+  {tcb_progress:alloc_ptr_bus[508]} 482
   {tcb_progress:alloc_ptr_bus[507]} 457
-  {tcb_progress:alloc_ptr_bus[506]} 431
+  {tcb_progress:alloc_ptr_bus[506]} 438
   {tcb_progress:alloc_ptr_bus[505]} 419
   {tcb_progress:alloc_ptr_bus[504]} 430
   {tcb_progress:alloc_ptr_bus[503]} 562
@@ -8394,92 +8394,92 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[497]} 427
   {tcb_progress:alloc_ptr_bus[496]} 415
   {tcb_progress:alloc_ptr_bus[495]} 430
-  {tcb_progress:alloc_ptr_bus[494]} 574
+  {tcb_progress:alloc_ptr_bus[494]} 571
   {tcb_progress:alloc_ptr_bus[493]} 541
   {tcb_progress:alloc_ptr_bus[492]} 506
   {tcb_progress:alloc_ptr_bus[491]} 513
-  {tcb_progress:alloc_ptr_bus[490]} 502
+  {tcb_progress:alloc_ptr_bus[490]} 490
   {tcb_progress:alloc_ptr_bus[489]} 458
-  {tcb_progress:alloc_ptr_bus[488]} 443
+  {tcb_progress:alloc_ptr_bus[488]} 440
   {tcb_progress:alloc_ptr_bus[487]} 427
   {tcb_progress:alloc_ptr_bus[486]} 443
-  {tcb_progress:alloc_ptr_bus[485]} 610
+  {tcb_progress:alloc_ptr_bus[485]} 611
   {tcb_progress:alloc_ptr_bus[484]} 571
   {tcb_progress:alloc_ptr_bus[483]} 553
   {tcb_progress:alloc_ptr_bus[482]} 526
-  {tcb_progress:alloc_ptr_bus[481]} 508
+  {tcb_progress:alloc_ptr_bus[481]} 509
   {tcb_progress:alloc_ptr_bus[480]} 485
   {tcb_progress:alloc_ptr_bus[479]} 457
   {tcb_progress:alloc_ptr_bus[478]} 445
-  {tcb_progress:alloc_ptr_bus[477]} 472
-  {tcb_progress:alloc_ptr_bus[476]} 566
+  {tcb_progress:alloc_ptr_bus[477]} 463
+  {tcb_progress:alloc_ptr_bus[476]} 565
   {tcb_progress:alloc_ptr_bus[475]} 521
-  {tcb_progress:alloc_ptr_bus[474]} 520
+  {tcb_progress:alloc_ptr_bus[474]} 518
   {tcb_progress:alloc_ptr_bus[473]} 499
-  {tcb_progress:alloc_ptr_bus[472]} 480
+  {tcb_progress:alloc_ptr_bus[472]} 488
   {tcb_progress:alloc_ptr_bus[471]} 480
-  {tcb_progress:alloc_ptr_bus[470]} 452
+  {tcb_progress:alloc_ptr_bus[470]} 455
   {tcb_progress:alloc_ptr_bus[469]} 436
   {tcb_progress:alloc_ptr_bus[468]} 444
-  {tcb_progress:alloc_ptr_bus[467]} 594
+  {tcb_progress:alloc_ptr_bus[467]} 593
   {tcb_progress:alloc_ptr_bus[466]} 566
   {tcb_progress:alloc_ptr_bus[465]} 533
   {tcb_progress:alloc_ptr_bus[464]} 514
   {tcb_progress:alloc_ptr_bus[463]} 494
   {tcb_progress:alloc_ptr_bus[462]} 475
-  {tcb_progress:alloc_ptr_bus[461]} 456
+  {tcb_progress:alloc_ptr_bus[461]} 449
   {tcb_progress:alloc_ptr_bus[460]} 436
   {tcb_progress:alloc_ptr_bus[459]} 455
-  {tcb_progress:alloc_ptr_bus[458]} 572
+  {tcb_progress:alloc_ptr_bus[458]} 571
   {tcb_progress:alloc_ptr_bus[457]} 530
-  {tcb_progress:alloc_ptr_bus[456]} 521
+  {tcb_progress:alloc_ptr_bus[456]} 528
   {tcb_progress:alloc_ptr_bus[455]} 497
-  {tcb_progress:alloc_ptr_bus[454]} 479
+  {tcb_progress:alloc_ptr_bus[454]} 483
   {tcb_progress:alloc_ptr_bus[453]} 462
   {tcb_progress:alloc_ptr_bus[452]} 438
   {tcb_progress:alloc_ptr_bus[451]} 427
   {tcb_progress:alloc_ptr_bus[450]} 443
-  {tcb_progress:alloc_ptr_bus[449]} 577
+  {tcb_progress:alloc_ptr_bus[449]} 578
   {tcb_progress:alloc_ptr_bus[448]} 549
-  {tcb_progress:alloc_ptr_bus[447]} 549
+  {tcb_progress:alloc_ptr_bus[447]} 531
   {tcb_progress:alloc_ptr_bus[446]} 502
-  {tcb_progress:alloc_ptr_bus[445]} 503
+  {tcb_progress:alloc_ptr_bus[445]} 491
   {tcb_progress:alloc_ptr_bus[444]} 470
-  {tcb_progress:alloc_ptr_bus[443]} 458
+  {tcb_progress:alloc_ptr_bus[443]} 445
   {tcb_progress:alloc_ptr_bus[442]} 432
-  {tcb_progress:alloc_ptr_bus[441]} 462
+  {tcb_progress:alloc_ptr_bus[441]} 449
   {tcb_progress:alloc_ptr_bus[440]} 578
-  {tcb_progress:alloc_ptr_bus[439]} 566
+  {tcb_progress:alloc_ptr_bus[439]} 537
   {tcb_progress:alloc_ptr_bus[438]} 527
   {tcb_progress:alloc_ptr_bus[437]} 503
   {tcb_progress:alloc_ptr_bus[436]} 484
   {tcb_progress:alloc_ptr_bus[435]} 466
-  {tcb_progress:alloc_ptr_bus[434]} 466
+  {tcb_progress:alloc_ptr_bus[434]} 441
   {tcb_progress:alloc_ptr_bus[433]} 430
   {tcb_progress:alloc_ptr_bus[432]} 447
   {tcb_progress:alloc_ptr_bus[431]} 591
   {tcb_progress:alloc_ptr_bus[430]} 552
-  {tcb_progress:alloc_ptr_bus[429]} 545
+  {tcb_progress:alloc_ptr_bus[429]} 541
   {tcb_progress:alloc_ptr_bus[428]} 515
   {tcb_progress:alloc_ptr_bus[427]} 495
   {tcb_progress:alloc_ptr_bus[426]} 476
-  {tcb_progress:alloc_ptr_bus[425]} 460
+  {tcb_progress:alloc_ptr_bus[425]} 450
   {tcb_progress:alloc_ptr_bus[424]} 438
   {tcb_progress:alloc_ptr_bus[423]} 455
   {tcb_progress:alloc_ptr_bus[422]} 580
   {tcb_progress:alloc_ptr_bus[421]} 543
   {tcb_progress:alloc_ptr_bus[420]} 533
   {tcb_progress:alloc_ptr_bus[419]} 508
-  {tcb_progress:alloc_ptr_bus[418]} 495
+  {tcb_progress:alloc_ptr_bus[418]} 497
   {tcb_progress:alloc_ptr_bus[417]} 470
   {tcb_progress:alloc_ptr_bus[416]} 445
   {tcb_progress:alloc_ptr_bus[415]} 433
-  {tcb_progress:alloc_ptr_bus[414]} 459
+  {tcb_progress:alloc_ptr_bus[414]} 450
   {tcb_progress:alloc_ptr_bus[413]} 634
   {tcb_progress:alloc_ptr_bus[412]} 597
-  {tcb_progress:alloc_ptr_bus[411]} 566
+  {tcb_progress:alloc_ptr_bus[411]} 571
   {tcb_progress:alloc_ptr_bus[410]} 520
-  {tcb_progress:alloc_ptr_bus[409]} 515
+  {tcb_progress:alloc_ptr_bus[409]} 519
   {tcb_progress:alloc_ptr_bus[408]} 478
   {tcb_progress:alloc_ptr_bus[407]} 457
   {tcb_progress:alloc_ptr_bus[406]} 443
@@ -8488,21 +8488,21 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[403]} 548
   {tcb_progress:alloc_ptr_bus[402]} 538
   {tcb_progress:alloc_ptr_bus[401]} 512
-  {tcb_progress:alloc_ptr_bus[400]} 496
+  {tcb_progress:alloc_ptr_bus[400]} 492
   {tcb_progress:alloc_ptr_bus[399]} 474
   {tcb_progress:alloc_ptr_bus[398]} 448
   {tcb_progress:alloc_ptr_bus[397]} 436
   {tcb_progress:alloc_ptr_bus[396]} 453
   {tcb_progress:alloc_ptr_bus[395]} 587
   {tcb_progress:alloc_ptr_bus[394]} 548
-  {tcb_progress:alloc_ptr_bus[393]} 544
+  {tcb_progress:alloc_ptr_bus[393]} 537
   {tcb_progress:alloc_ptr_bus[392]} 511
-  {tcb_progress:alloc_ptr_bus[391]} 495
+  {tcb_progress:alloc_ptr_bus[391]} 496
   {tcb_progress:alloc_ptr_bus[390]} 473
-  {tcb_progress:alloc_ptr_bus[389]} 447
+  {tcb_progress:alloc_ptr_bus[389]} 451
   {tcb_progress:alloc_ptr_bus[388]} 436
-  {tcb_progress:alloc_ptr_bus[387]} 464
-  {tcb_progress:alloc_ptr_bus[386]} 522
+  {tcb_progress:alloc_ptr_bus[387]} 450
+  {tcb_progress:alloc_ptr_bus[386]} 523
   {tcb_progress:alloc_ptr_bus[385]} 514
   {tcb_progress:alloc_ptr_bus[384]} 481
   {tcb_progress:alloc_ptr_bus[383]} 486
@@ -8513,13 +8513,13 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[378]} 429
   {tcb_progress:alloc_ptr_bus[377]} 597
   {tcb_progress:alloc_ptr_bus[376]} 566
-  {tcb_progress:alloc_ptr_bus[375]} 539
+  {tcb_progress:alloc_ptr_bus[375]} 544
   {tcb_progress:alloc_ptr_bus[374]} 519
-  {tcb_progress:alloc_ptr_bus[373]} 523
+  {tcb_progress:alloc_ptr_bus[373]} 498
   {tcb_progress:alloc_ptr_bus[372]} 466
   {tcb_progress:alloc_ptr_bus[371]} 445
   {tcb_progress:alloc_ptr_bus[370]} 433
-  {tcb_progress:alloc_ptr_bus[369]} 453
+  {tcb_progress:alloc_ptr_bus[369]} 445
   {tcb_progress:alloc_ptr_bus[368]} 554
   {tcb_progress:alloc_ptr_bus[367]} 526
   {tcb_progress:alloc_ptr_bus[366]} 506
@@ -8531,7 +8531,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[360]} 434
   {tcb_progress:alloc_ptr_bus[359]} 628
   {tcb_progress:alloc_ptr_bus[358]} 585
-  {tcb_progress:alloc_ptr_bus[357]} 570
+  {tcb_progress:alloc_ptr_bus[357]} 563
   {tcb_progress:alloc_ptr_bus[356]} 526
   {tcb_progress:alloc_ptr_bus[355]} 515
   {tcb_progress:alloc_ptr_bus[354]} 481
@@ -8540,9 +8540,9 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[351]} 464
   {tcb_progress:alloc_ptr_bus[350]} 563
   {tcb_progress:alloc_ptr_bus[349]} 527
-  {tcb_progress:alloc_ptr_bus[348]} 521
+  {tcb_progress:alloc_ptr_bus[348]} 514
   {tcb_progress:alloc_ptr_bus[347]} 491
-  {tcb_progress:alloc_ptr_bus[346]} 474
+  {tcb_progress:alloc_ptr_bus[346]} 471
   {tcb_progress:alloc_ptr_bus[345]} 462
   {tcb_progress:alloc_ptr_bus[344]} 438
   {tcb_progress:alloc_ptr_bus[343]} 425
@@ -8555,12 +8555,12 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[336]} 467
   {tcb_progress:alloc_ptr_bus[335]} 434
   {tcb_progress:alloc_ptr_bus[334]} 425
-  {tcb_progress:alloc_ptr_bus[333]} 452
-  {tcb_progress:alloc_ptr_bus[332]} 552
+  {tcb_progress:alloc_ptr_bus[333]} 444
+  {tcb_progress:alloc_ptr_bus[332]} 553
   {tcb_progress:alloc_ptr_bus[331]} 529
-  {tcb_progress:alloc_ptr_bus[330]} 516
+  {tcb_progress:alloc_ptr_bus[330]} 505
   {tcb_progress:alloc_ptr_bus[329]} 483
-  {tcb_progress:alloc_ptr_bus[328]} 485
+  {tcb_progress:alloc_ptr_bus[328]} 467
   {tcb_progress:alloc_ptr_bus[327]} 450
   {tcb_progress:alloc_ptr_bus[326]} 431
   {tcb_progress:alloc_ptr_bus[325]} 422
@@ -8573,28 +8573,28 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[318]} 471
   {tcb_progress:alloc_ptr_bus[317]} 443
   {tcb_progress:alloc_ptr_bus[316]} 430
-  {tcb_progress:alloc_ptr_bus[315]} 449
-  {tcb_progress:alloc_ptr_bus[314]} 580
+  {tcb_progress:alloc_ptr_bus[315]} 441
+  {tcb_progress:alloc_ptr_bus[314]} 579
   {tcb_progress:alloc_ptr_bus[313]} 538
-  {tcb_progress:alloc_ptr_bus[312]} 535
+  {tcb_progress:alloc_ptr_bus[312]} 527
   {tcb_progress:alloc_ptr_bus[311]} 503
   {tcb_progress:alloc_ptr_bus[310]} 484
   {tcb_progress:alloc_ptr_bus[309]} 467
   {tcb_progress:alloc_ptr_bus[308]} 442
   {tcb_progress:alloc_ptr_bus[307]} 431
-  {tcb_progress:alloc_ptr_bus[306]} 455
-  {tcb_progress:alloc_ptr_bus[305]} 567
+  {tcb_progress:alloc_ptr_bus[306]} 447
+  {tcb_progress:alloc_ptr_bus[305]} 566
   {tcb_progress:alloc_ptr_bus[304]} 524
-  {tcb_progress:alloc_ptr_bus[303]} 501
+  {tcb_progress:alloc_ptr_bus[303]} 504
   {tcb_progress:alloc_ptr_bus[302]} 492
-  {tcb_progress:alloc_ptr_bus[301]} 483
+  {tcb_progress:alloc_ptr_bus[301]} 476
   {tcb_progress:alloc_ptr_bus[300]} 457
   {tcb_progress:alloc_ptr_bus[299]} 437
   {tcb_progress:alloc_ptr_bus[298]} 418
-  {tcb_progress:alloc_ptr_bus[297]} 446
-  {tcb_progress:alloc_ptr_bus[296]} 559
-  {tcb_progress:alloc_ptr_bus[295]} 535
-  {tcb_progress:alloc_ptr_bus[294]} 518
+  {tcb_progress:alloc_ptr_bus[297]} 443
+  {tcb_progress:alloc_ptr_bus[296]} 558
+  {tcb_progress:alloc_ptr_bus[295]} 563
+  {tcb_progress:alloc_ptr_bus[294]} 510
   {tcb_progress:alloc_ptr_bus[293]} 488
   {tcb_progress:alloc_ptr_bus[292]} 468
   {tcb_progress:alloc_ptr_bus[291]} 459
@@ -8612,41 +8612,41 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[279]} 436
   {tcb_progress:alloc_ptr_bus[278]} 602
   {tcb_progress:alloc_ptr_bus[277]} 557
-  {tcb_progress:alloc_ptr_bus[276]} 560
+  {tcb_progress:alloc_ptr_bus[276]} 559
   {tcb_progress:alloc_ptr_bus[275]} 520
-  {tcb_progress:alloc_ptr_bus[274]} 503
+  {tcb_progress:alloc_ptr_bus[274]} 499
   {tcb_progress:alloc_ptr_bus[273]} 479
   {tcb_progress:alloc_ptr_bus[272]} 457
   {tcb_progress:alloc_ptr_bus[271]} 445
-  {tcb_progress:alloc_ptr_bus[270]} 464
+  {tcb_progress:alloc_ptr_bus[270]} 468
   {tcb_progress:alloc_ptr_bus[269]} 600
   {tcb_progress:alloc_ptr_bus[268]} 575
   {tcb_progress:alloc_ptr_bus[267]} 545
   {tcb_progress:alloc_ptr_bus[266]} 518
-  {tcb_progress:alloc_ptr_bus[265]} 509
+  {tcb_progress:alloc_ptr_bus[265]} 498
   {tcb_progress:alloc_ptr_bus[264]} 478
-  {tcb_progress:alloc_ptr_bus[263]} 459
+  {tcb_progress:alloc_ptr_bus[263]} 456
   {tcb_progress:alloc_ptr_bus[262]} 445
-  {tcb_progress:alloc_ptr_bus[261]} 472
+  {tcb_progress:alloc_ptr_bus[261]} 463
   {tcb_progress:alloc_ptr_bus[260]} 608
   {tcb_progress:alloc_ptr_bus[259]} 562
-  {tcb_progress:alloc_ptr_bus[258]} 559
+  {tcb_progress:alloc_ptr_bus[258]} 551
   {tcb_progress:alloc_ptr_bus[257]} 524
-  {tcb_progress:alloc_ptr_bus[256]} 510
+  {tcb_progress:alloc_ptr_bus[256]} 507
   {tcb_progress:alloc_ptr_bus[255]} 483
   {tcb_progress:alloc_ptr_bus[254]} 456
   {tcb_progress:alloc_ptr_bus[253]} 443
   {tcb_progress:alloc_ptr_bus[252]} 455
   {tcb_progress:alloc_ptr_bus[251]} 579
   {tcb_progress:alloc_ptr_bus[250]} 540
-  {tcb_progress:alloc_ptr_bus[249]} 531
+  {tcb_progress:alloc_ptr_bus[249]} 534
   {tcb_progress:alloc_ptr_bus[248]} 503
-  {tcb_progress:alloc_ptr_bus[247]} 507
+  {tcb_progress:alloc_ptr_bus[247]} 495
   {tcb_progress:alloc_ptr_bus[246]} 466
-  {tcb_progress:alloc_ptr_bus[245]} 450
+  {tcb_progress:alloc_ptr_bus[245]} 467
   {tcb_progress:alloc_ptr_bus[244]} 430
   {tcb_progress:alloc_ptr_bus[243]} 447
-  {tcb_progress:alloc_ptr_bus[242]} 607
+  {tcb_progress:alloc_ptr_bus[242]} 608
   {tcb_progress:alloc_ptr_bus[241]} 563
   {tcb_progress:alloc_ptr_bus[240]} 551
   {tcb_progress:alloc_ptr_bus[239]} 523
@@ -8654,35 +8654,35 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[237]} 483
   {tcb_progress:alloc_ptr_bus[236]} 456
   {tcb_progress:alloc_ptr_bus[235]} 443
-  {tcb_progress:alloc_ptr_bus[234]} 467
-  {tcb_progress:alloc_ptr_bus[233]} 619
+  {tcb_progress:alloc_ptr_bus[234]} 459
+  {tcb_progress:alloc_ptr_bus[233]} 620
   {tcb_progress:alloc_ptr_bus[232]} 587
-  {tcb_progress:alloc_ptr_bus[231]} 565
+  {tcb_progress:alloc_ptr_bus[231]} 561
   {tcb_progress:alloc_ptr_bus[230]} 532
   {tcb_progress:alloc_ptr_bus[229]} 510
   {tcb_progress:alloc_ptr_bus[228]} 489
-  {tcb_progress:alloc_ptr_bus[227]} 468
+  {tcb_progress:alloc_ptr_bus[227]} 465
   {tcb_progress:alloc_ptr_bus[226]} 453
-  {tcb_progress:alloc_ptr_bus[225]} 481
+  {tcb_progress:alloc_ptr_bus[225]} 473
   {tcb_progress:alloc_ptr_bus[224]} 603
   {tcb_progress:alloc_ptr_bus[223]} 541
-  {tcb_progress:alloc_ptr_bus[222]} 546
+  {tcb_progress:alloc_ptr_bus[222]} 534
   {tcb_progress:alloc_ptr_bus[221]} 511
-  {tcb_progress:alloc_ptr_bus[220]} 500
+  {tcb_progress:alloc_ptr_bus[220]} 489
   {tcb_progress:alloc_ptr_bus[219]} 472
   {tcb_progress:alloc_ptr_bus[218]} 445
   {tcb_progress:alloc_ptr_bus[217]} 432
-  {tcb_progress:alloc_ptr_bus[216]} 461
-  {tcb_progress:alloc_ptr_bus[215]} 582
+  {tcb_progress:alloc_ptr_bus[216]} 444
+  {tcb_progress:alloc_ptr_bus[215]} 581
   {tcb_progress:alloc_ptr_bus[214]} 549
   {tcb_progress:alloc_ptr_bus[213]} 536
   {tcb_progress:alloc_ptr_bus[212]} 502
-  {tcb_progress:alloc_ptr_bus[211]} 500
+  {tcb_progress:alloc_ptr_bus[211]} 501
   {tcb_progress:alloc_ptr_bus[210]} 452
   {tcb_progress:alloc_ptr_bus[209]} 434
   {tcb_progress:alloc_ptr_bus[208]} 421
-  {tcb_progress:alloc_ptr_bus[207]} 445
-  {tcb_progress:alloc_ptr_bus[206]} 607
+  {tcb_progress:alloc_ptr_bus[207]} 437
+  {tcb_progress:alloc_ptr_bus[206]} 608
   {tcb_progress:alloc_ptr_bus[205]} 578
   {tcb_progress:alloc_ptr_bus[204]} 551
   {tcb_progress:alloc_ptr_bus[203]} 524
@@ -8690,19 +8690,19 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[201]} 482
   {tcb_progress:alloc_ptr_bus[200]} 459
   {tcb_progress:alloc_ptr_bus[199]} 448
-  {tcb_progress:alloc_ptr_bus[198]} 477
-  {tcb_progress:alloc_ptr_bus[197]} 630
+  {tcb_progress:alloc_ptr_bus[198]} 463
+  {tcb_progress:alloc_ptr_bus[197]} 631
   {tcb_progress:alloc_ptr_bus[196]} 604
-  {tcb_progress:alloc_ptr_bus[195]} 575
+  {tcb_progress:alloc_ptr_bus[195]} 570
   {tcb_progress:alloc_ptr_bus[194]} 540
-  {tcb_progress:alloc_ptr_bus[193]} 521
+  {tcb_progress:alloc_ptr_bus[193]} 517
   {tcb_progress:alloc_ptr_bus[192]} 495
   {tcb_progress:alloc_ptr_bus[191]} 471
   {tcb_progress:alloc_ptr_bus[190]} 458
   {tcb_progress:alloc_ptr_bus[189]} 478
-  {tcb_progress:alloc_ptr_bus[188]} 607
+  {tcb_progress:alloc_ptr_bus[188]} 608
   {tcb_progress:alloc_ptr_bus[187]} 562
-  {tcb_progress:alloc_ptr_bus[186]} 563
+  {tcb_progress:alloc_ptr_bus[186]} 558
   {tcb_progress:alloc_ptr_bus[185]} 523
   {tcb_progress:alloc_ptr_bus[184]} 513
   {tcb_progress:alloc_ptr_bus[183]} 482
@@ -8713,39 +8713,39 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[178]} 564
   {tcb_progress:alloc_ptr_bus[177]} 539
   {tcb_progress:alloc_ptr_bus[176]} 515
-  {tcb_progress:alloc_ptr_bus[175]} 493
+  {tcb_progress:alloc_ptr_bus[175]} 504
   {tcb_progress:alloc_ptr_bus[174]} 497
   {tcb_progress:alloc_ptr_bus[173]} 468
   {tcb_progress:alloc_ptr_bus[172]} 451
-  {tcb_progress:alloc_ptr_bus[171]} 483
-  {tcb_progress:alloc_ptr_bus[170]} 565
+  {tcb_progress:alloc_ptr_bus[171]} 474
+  {tcb_progress:alloc_ptr_bus[170]} 566
   {tcb_progress:alloc_ptr_bus[169]} 546
-  {tcb_progress:alloc_ptr_bus[168]} 531
+  {tcb_progress:alloc_ptr_bus[168]} 524
   {tcb_progress:alloc_ptr_bus[167]} 501
-  {tcb_progress:alloc_ptr_bus[166]} 506
+  {tcb_progress:alloc_ptr_bus[166]} 496
   {tcb_progress:alloc_ptr_bus[165]} 485
   {tcb_progress:alloc_ptr_bus[164]} 449
   {tcb_progress:alloc_ptr_bus[163]} 444
-  {tcb_progress:alloc_ptr_bus[162]} 476
+  {tcb_progress:alloc_ptr_bus[162]} 468
   {tcb_progress:alloc_ptr_bus[161]} 583
   {tcb_progress:alloc_ptr_bus[160]} 553
-  {tcb_progress:alloc_ptr_bus[159]} 546
+  {tcb_progress:alloc_ptr_bus[159]} 527
   {tcb_progress:alloc_ptr_bus[158]} 508
-  {tcb_progress:alloc_ptr_bus[157]} 475
+  {tcb_progress:alloc_ptr_bus[157]} 470
   {tcb_progress:alloc_ptr_bus[156]} 458
   {tcb_progress:alloc_ptr_bus[155]} 439
   {tcb_progress:alloc_ptr_bus[154]} 427
   {tcb_progress:alloc_ptr_bus[153]} 438
   {tcb_progress:alloc_ptr_bus[152]} 554
   {tcb_progress:alloc_ptr_bus[151]} 515
-  {tcb_progress:alloc_ptr_bus[150]} 514
+  {tcb_progress:alloc_ptr_bus[150]} 507
   {tcb_progress:alloc_ptr_bus[149]} 485
   {tcb_progress:alloc_ptr_bus[148]} 468
   {tcb_progress:alloc_ptr_bus[147]} 452
-  {tcb_progress:alloc_ptr_bus[146]} 429
+  {tcb_progress:alloc_ptr_bus[146]} 450
   {tcb_progress:alloc_ptr_bus[145]} 419
   {tcb_progress:alloc_ptr_bus[144]} 434
-  {tcb_progress:alloc_ptr_bus[143]} 592
+  {tcb_progress:alloc_ptr_bus[143]} 594
   {tcb_progress:alloc_ptr_bus[142]} 550
   {tcb_progress:alloc_ptr_bus[141]} 538
   {tcb_progress:alloc_ptr_bus[140]} 512
@@ -8753,19 +8753,19 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[138]} 457
   {tcb_progress:alloc_ptr_bus[137]} 434
   {tcb_progress:alloc_ptr_bus[136]} 430
-  {tcb_progress:alloc_ptr_bus[135]} 461
-  {tcb_progress:alloc_ptr_bus[134]} 595
+  {tcb_progress:alloc_ptr_bus[135]} 453
+  {tcb_progress:alloc_ptr_bus[134]} 592
   {tcb_progress:alloc_ptr_bus[133]} 566
-  {tcb_progress:alloc_ptr_bus[132]} 555
+  {tcb_progress:alloc_ptr_bus[132]} 543
   {tcb_progress:alloc_ptr_bus[131]} 519
-  {tcb_progress:alloc_ptr_bus[130]} 497
+  {tcb_progress:alloc_ptr_bus[130]} 513
   {tcb_progress:alloc_ptr_bus[129]} 478
   {tcb_progress:alloc_ptr_bus[128]} 456
   {tcb_progress:alloc_ptr_bus[127]} 443
   {tcb_progress:alloc_ptr_bus[126]} 455
-  {tcb_progress:alloc_ptr_bus[125]} 547
+  {tcb_progress:alloc_ptr_bus[125]} 546
   {tcb_progress:alloc_ptr_bus[124]} 520
-  {tcb_progress:alloc_ptr_bus[123]} 500
+  {tcb_progress:alloc_ptr_bus[123]} 512
   {tcb_progress:alloc_ptr_bus[122]} 479
   {tcb_progress:alloc_ptr_bus[121]} 467
   {tcb_progress:alloc_ptr_bus[120]} 447
@@ -8774,32 +8774,32 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[117]} 434
   {tcb_progress:alloc_ptr_bus[116]} 584
   {tcb_progress:alloc_ptr_bus[115]} 545
-  {tcb_progress:alloc_ptr_bus[114]} 543
+  {tcb_progress:alloc_ptr_bus[114]} 532
   {tcb_progress:alloc_ptr_bus[113]} 507
-  {tcb_progress:alloc_ptr_bus[112]} 507
+  {tcb_progress:alloc_ptr_bus[112]} 499
   {tcb_progress:alloc_ptr_bus[111]} 470
   {tcb_progress:alloc_ptr_bus[110]} 444
   {tcb_progress:alloc_ptr_bus[109]} 433
-  {tcb_progress:alloc_ptr_bus[108]} 462
+  {tcb_progress:alloc_ptr_bus[108]} 445
   {tcb_progress:alloc_ptr_bus[107]} 567
   {tcb_progress:alloc_ptr_bus[106]} 527
-  {tcb_progress:alloc_ptr_bus[105]} 529
+  {tcb_progress:alloc_ptr_bus[105]} 517
   {tcb_progress:alloc_ptr_bus[104]} 494
-  {tcb_progress:alloc_ptr_bus[103]} 490
+  {tcb_progress:alloc_ptr_bus[103]} 480
   {tcb_progress:alloc_ptr_bus[102]} 460
   {tcb_progress:alloc_ptr_bus[101]} 436
   {tcb_progress:alloc_ptr_bus[100]} 425
-  {tcb_progress:alloc_ptr_bus[99]} 449
-  {tcb_progress:alloc_ptr_bus[98]} 531
+  {tcb_progress:alloc_ptr_bus[99]} 441
+  {tcb_progress:alloc_ptr_bus[98]} 530
   {tcb_progress:alloc_ptr_bus[97]} 508
   {tcb_progress:alloc_ptr_bus[96]} 472
   {tcb_progress:alloc_ptr_bus[95]} 475
-  {tcb_progress:alloc_ptr_bus[94]} 463
+  {tcb_progress:alloc_ptr_bus[94]} 457
   {tcb_progress:alloc_ptr_bus[93]} 461
   {tcb_progress:alloc_ptr_bus[92]} 437
   {tcb_progress:alloc_ptr_bus[91]} 423
   {tcb_progress:alloc_ptr_bus[90]} 438
-  {tcb_progress:alloc_ptr_bus[89]} 570
+  {tcb_progress:alloc_ptr_bus[89]} 569
   {tcb_progress:alloc_ptr_bus[88]} 546
   {tcb_progress:alloc_ptr_bus[87]} 520
   {tcb_progress:alloc_ptr_bus[86]} 496
@@ -8807,48 +8807,48 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[84]} 460
   {tcb_progress:alloc_ptr_bus[83]} 439
   {tcb_progress:alloc_ptr_bus[82]} 426
-  {tcb_progress:alloc_ptr_bus[81]} 445
-  {tcb_progress:alloc_ptr_bus[80]} 591
+  {tcb_progress:alloc_ptr_bus[81]} 437
+  {tcb_progress:alloc_ptr_bus[80]} 590
   {tcb_progress:alloc_ptr_bus[79]} 569
   {tcb_progress:alloc_ptr_bus[78]} 545
   {tcb_progress:alloc_ptr_bus[77]} 529
-  {tcb_progress:alloc_ptr_bus[76]} 486
+  {tcb_progress:alloc_ptr_bus[76]} 507
   {tcb_progress:alloc_ptr_bus[75]} 483
   {tcb_progress:alloc_ptr_bus[74]} 462
   {tcb_progress:alloc_ptr_bus[73]} 447
   {tcb_progress:alloc_ptr_bus[72]} 466
-  {tcb_progress:alloc_ptr_bus[71]} 583
+  {tcb_progress:alloc_ptr_bus[71]} 580
   {tcb_progress:alloc_ptr_bus[70]} 555
   {tcb_progress:alloc_ptr_bus[69]} 529
   {tcb_progress:alloc_ptr_bus[68]} 506
-  {tcb_progress:alloc_ptr_bus[67]} 484
+  {tcb_progress:alloc_ptr_bus[67]} 492
   {tcb_progress:alloc_ptr_bus[66]} 473
   {tcb_progress:alloc_ptr_bus[65]} 443
   {tcb_progress:alloc_ptr_bus[64]} 431
   {tcb_progress:alloc_ptr_bus[63]} 440
-  {tcb_progress:alloc_ptr_bus[62]} 590
+  {tcb_progress:alloc_ptr_bus[62]} 589
   {tcb_progress:alloc_ptr_bus[61]} 564
-  {tcb_progress:alloc_ptr_bus[60]} 522
+  {tcb_progress:alloc_ptr_bus[60]} 515
   {tcb_progress:alloc_ptr_bus[59]} 490
   {tcb_progress:alloc_ptr_bus[58]} 476
   {tcb_progress:alloc_ptr_bus[57]} 458
-  {tcb_progress:alloc_ptr_bus[56]} 446
+  {tcb_progress:alloc_ptr_bus[56]} 440
   {tcb_progress:alloc_ptr_bus[55]} 427
-  {tcb_progress:alloc_ptr_bus[54]} 458
-  {tcb_progress:alloc_ptr_bus[53]} 621
+  {tcb_progress:alloc_ptr_bus[54]} 443
+  {tcb_progress:alloc_ptr_bus[53]} 622
   {tcb_progress:alloc_ptr_bus[52]} 591
-  {tcb_progress:alloc_ptr_bus[51]} 574
+  {tcb_progress:alloc_ptr_bus[51]} 580
   {tcb_progress:alloc_ptr_bus[50]} 534
-  {tcb_progress:alloc_ptr_bus[49]} 515
+  {tcb_progress:alloc_ptr_bus[49]} 519
   {tcb_progress:alloc_ptr_bus[48]} 490
   {tcb_progress:alloc_ptr_bus[47]} 462
   {tcb_progress:alloc_ptr_bus[46]} 448
-  {tcb_progress:alloc_ptr_bus[45]} 457
-  {tcb_progress:alloc_ptr_bus[44]} 588
+  {tcb_progress:alloc_ptr_bus[45]} 461
+  {tcb_progress:alloc_ptr_bus[44]} 587
   {tcb_progress:alloc_ptr_bus[43]} 563
-  {tcb_progress:alloc_ptr_bus[42]} 543
+  {tcb_progress:alloc_ptr_bus[42]} 536
   {tcb_progress:alloc_ptr_bus[41]} 512
-  {tcb_progress:alloc_ptr_bus[40]} 489
+  {tcb_progress:alloc_ptr_bus[40]} 492
   {tcb_progress:alloc_ptr_bus[39]} 469
   {tcb_progress:alloc_ptr_bus[38]} 447
   {tcb_progress:alloc_ptr_bus[37]} 434
@@ -8858,614 +8858,614 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[33]} 562
   {tcb_progress:alloc_ptr_bus[32]} 533
   {tcb_progress:alloc_ptr_bus[31]} 511
-  {tcb_progress:alloc_ptr_bus[30]} 490
-  {tcb_progress:alloc_ptr_bus[29]} 470
+  {tcb_progress:alloc_ptr_bus[30]} 517
+  {tcb_progress:alloc_ptr_bus[29]} 466
   {tcb_progress:alloc_ptr_bus[28]} 454
-  {tcb_progress:alloc_ptr_bus[27]} 479
+  {tcb_progress:alloc_ptr_bus[27]} 474
   {tcb_progress:alloc_ptr_bus[26]} 601
   {tcb_progress:alloc_ptr_bus[25]} 574
   {tcb_progress:alloc_ptr_bus[24]} 552
   {tcb_progress:alloc_ptr_bus[23]} 525
-  {tcb_progress:alloc_ptr_bus[22]} 490
+  {tcb_progress:alloc_ptr_bus[22]} 501
   {tcb_progress:alloc_ptr_bus[21]} 482
-  {tcb_progress:alloc_ptr_bus[20]} 472
+  {tcb_progress:alloc_ptr_bus[20]} 463
   {tcb_progress:alloc_ptr_bus[19]} 446
   {tcb_progress:alloc_ptr_bus[18]} 469
   {tcb_progress:alloc_ptr_bus[17]} 581
   {tcb_progress:alloc_ptr_bus[16]} 552
-  {tcb_progress:alloc_ptr_bus[15]} 526
+  {tcb_progress:alloc_ptr_bus[15]} 519
   {tcb_progress:alloc_ptr_bus[14]} 504
-  {tcb_progress:alloc_ptr_bus[13]} 486
+  {tcb_progress:alloc_ptr_bus[13]} 494
   {tcb_progress:alloc_ptr_bus[12]} 468
   {tcb_progress:alloc_ptr_bus[11]} 443
   {tcb_progress:alloc_ptr_bus[10]} 431
   {tcb_progress:alloc_ptr_bus[9]} 448
-  {tcb_progress:alloc_ptr_bus[8]} 543
+  {tcb_progress:alloc_ptr_bus[8]} 544
   {tcb_progress:alloc_ptr_bus[7]} 523
-  {tcb_progress:alloc_ptr_bus[6]} 509
+  {tcb_progress:alloc_ptr_bus[6]} 498
   {tcb_progress:alloc_ptr_bus[5]} 477
-  {tcb_progress:alloc_ptr_bus[4]} 465
-  {tcb_progress:alloc_ptr_bus[3]} 445
+  {tcb_progress:alloc_ptr_bus[4]} 461
+  {tcb_progress:alloc_ptr_bus[3]} 452
   {tcb_progress:alloc_ptr_bus[2]} 427
-  {tcb_progress:alloc_ptr_bus[1]} 441
+  {tcb_progress:alloc_ptr_bus[1]} 418
   {tcb_progress:alloc_ptr_bus[0]} 433
-  {tcb_progress:commit_ptr_bus[575]} 574
-  {tcb_progress:commit_ptr_bus[574]} 569
-  {tcb_progress:commit_ptr_bus[573]} 540
-  {tcb_progress:commit_ptr_bus[572]} 514
+  {tcb_progress:commit_ptr_bus[575]} 571
+  {tcb_progress:commit_ptr_bus[574]} 577
+  {tcb_progress:commit_ptr_bus[573]} 543
+  {tcb_progress:commit_ptr_bus[572]} 516
   {tcb_progress:commit_ptr_bus[571]} 463
-  {tcb_progress:commit_ptr_bus[570]} 466
-  {tcb_progress:commit_ptr_bus[569]} 462
+  {tcb_progress:commit_ptr_bus[570]} 470
+  {tcb_progress:commit_ptr_bus[569]} 439
   {tcb_progress:commit_ptr_bus[568]} 444
-  {tcb_progress:commit_ptr_bus[567]} 442
-  {tcb_progress:commit_ptr_bus[566]} 556
-  {tcb_progress:commit_ptr_bus[565]} 544
-  {tcb_progress:commit_ptr_bus[564]} 530
-  {tcb_progress:commit_ptr_bus[563]} 509
+  {tcb_progress:commit_ptr_bus[567]} 424
+  {tcb_progress:commit_ptr_bus[566]} 554
+  {tcb_progress:commit_ptr_bus[565]} 538
+  {tcb_progress:commit_ptr_bus[564]} 532
+  {tcb_progress:commit_ptr_bus[563]} 511
   {tcb_progress:commit_ptr_bus[562]} 466
-  {tcb_progress:commit_ptr_bus[561]} 466
-  {tcb_progress:commit_ptr_bus[560]} 459
-  {tcb_progress:commit_ptr_bus[559]} 443
-  {tcb_progress:commit_ptr_bus[558]} 462
-  {tcb_progress:commit_ptr_bus[557]} 584
-  {tcb_progress:commit_ptr_bus[556]} 576
-  {tcb_progress:commit_ptr_bus[555]} 557
-  {tcb_progress:commit_ptr_bus[554]} 529
+  {tcb_progress:commit_ptr_bus[561]} 470
+  {tcb_progress:commit_ptr_bus[560]} 458
+  {tcb_progress:commit_ptr_bus[559]} 446
+  {tcb_progress:commit_ptr_bus[558]} 439
+  {tcb_progress:commit_ptr_bus[557]} 583
+  {tcb_progress:commit_ptr_bus[556]} 579
+  {tcb_progress:commit_ptr_bus[555]} 559
+  {tcb_progress:commit_ptr_bus[554]} 531
   {tcb_progress:commit_ptr_bus[553]} 487
   {tcb_progress:commit_ptr_bus[552]} 489
-  {tcb_progress:commit_ptr_bus[551]} 474
-  {tcb_progress:commit_ptr_bus[550]} 457
-  {tcb_progress:commit_ptr_bus[549]} 475
-  {tcb_progress:commit_ptr_bus[548]} 565
-  {tcb_progress:commit_ptr_bus[547]} 554
-  {tcb_progress:commit_ptr_bus[546]} 536
-  {tcb_progress:commit_ptr_bus[545]} 518
+  {tcb_progress:commit_ptr_bus[551]} 453
+  {tcb_progress:commit_ptr_bus[550]} 459
+  {tcb_progress:commit_ptr_bus[549]} 479
+  {tcb_progress:commit_ptr_bus[548]} 563
+  {tcb_progress:commit_ptr_bus[547]} 558
+  {tcb_progress:commit_ptr_bus[546]} 539
+  {tcb_progress:commit_ptr_bus[545]} 519
   {tcb_progress:commit_ptr_bus[544]} 475
   {tcb_progress:commit_ptr_bus[543]} 479
-  {tcb_progress:commit_ptr_bus[542]} 465
+  {tcb_progress:commit_ptr_bus[542]} 467
   {tcb_progress:commit_ptr_bus[541]} 450
-  {tcb_progress:commit_ptr_bus[540]} 447
-  {tcb_progress:commit_ptr_bus[539]} 581
+  {tcb_progress:commit_ptr_bus[540]} 465
+  {tcb_progress:commit_ptr_bus[539]} 578
   {tcb_progress:commit_ptr_bus[538]} 572
-  {tcb_progress:commit_ptr_bus[537]} 556
+  {tcb_progress:commit_ptr_bus[537]} 553
   {tcb_progress:commit_ptr_bus[536]} 537
   {tcb_progress:commit_ptr_bus[535]} 482
   {tcb_progress:commit_ptr_bus[534]} 487
-  {tcb_progress:commit_ptr_bus[533]} 473
-  {tcb_progress:commit_ptr_bus[532]} 460
-  {tcb_progress:commit_ptr_bus[531]} 474
-  {tcb_progress:commit_ptr_bus[530]} 538
-  {tcb_progress:commit_ptr_bus[529]} 519
-  {tcb_progress:commit_ptr_bus[528]} 515
-  {tcb_progress:commit_ptr_bus[527]} 494
+  {tcb_progress:commit_ptr_bus[533]} 477
+  {tcb_progress:commit_ptr_bus[532]} 462
+  {tcb_progress:commit_ptr_bus[531]} 468
+  {tcb_progress:commit_ptr_bus[530]} 535
+  {tcb_progress:commit_ptr_bus[529]} 521
+  {tcb_progress:commit_ptr_bus[528]} 510
+  {tcb_progress:commit_ptr_bus[527]} 493
   {tcb_progress:commit_ptr_bus[526]} 456
-  {tcb_progress:commit_ptr_bus[525]} 452
-  {tcb_progress:commit_ptr_bus[524]} 442
-  {tcb_progress:commit_ptr_bus[523]} 423
+  {tcb_progress:commit_ptr_bus[525]} 451
+  {tcb_progress:commit_ptr_bus[524]} 443
+  {tcb_progress:commit_ptr_bus[523]} 427
   {tcb_progress:commit_ptr_bus[522]} 423
-  {tcb_progress:commit_ptr_bus[521]} 558
-  {tcb_progress:commit_ptr_bus[520]} 551
-  {tcb_progress:commit_ptr_bus[519]} 533
-  {tcb_progress:commit_ptr_bus[518]} 516
+  {tcb_progress:commit_ptr_bus[521]} 555
+  {tcb_progress:commit_ptr_bus[520]} 552
+  {tcb_progress:commit_ptr_bus[519]} 534
+  {tcb_progress:commit_ptr_bus[518]} 513
   {tcb_progress:commit_ptr_bus[517]} 471
   {tcb_progress:commit_ptr_bus[516]} 475
-  {tcb_progress:commit_ptr_bus[515]} 464
+  {tcb_progress:commit_ptr_bus[515]} 443
   {tcb_progress:commit_ptr_bus[514]} 450
-  {tcb_progress:commit_ptr_bus[513]} 467
-  {tcb_progress:commit_ptr_bus[512]} 547
-  {tcb_progress:commit_ptr_bus[511]} 544
-  {tcb_progress:commit_ptr_bus[510]} 528
-  {tcb_progress:commit_ptr_bus[509]} 512
+  {tcb_progress:commit_ptr_bus[513]} 444
+  {tcb_progress:commit_ptr_bus[512]} 544
+  {tcb_progress:commit_ptr_bus[511]} 541
+  {tcb_progress:commit_ptr_bus[510]} 527
+  {tcb_progress:commit_ptr_bus[509]} 509
   {tcb_progress:commit_ptr_bus[508]} 465
-  {tcb_progress:commit_ptr_bus[507]} 467
+  {tcb_progress:commit_ptr_bus[507]} 466
   {tcb_progress:commit_ptr_bus[506]} 456
-  {tcb_progress:commit_ptr_bus[505]} 439
-  {tcb_progress:commit_ptr_bus[504]} 452
-  {tcb_progress:commit_ptr_bus[503]} 545
-  {tcb_progress:commit_ptr_bus[502]} 540
-  {tcb_progress:commit_ptr_bus[501]} 520
-  {tcb_progress:commit_ptr_bus[500]} 507
+  {tcb_progress:commit_ptr_bus[505]} 441
+  {tcb_progress:commit_ptr_bus[504]} 451
+  {tcb_progress:commit_ptr_bus[503]} 544
+  {tcb_progress:commit_ptr_bus[502]} 543
+  {tcb_progress:commit_ptr_bus[501]} 523
+  {tcb_progress:commit_ptr_bus[500]} 503
   {tcb_progress:commit_ptr_bus[499]} 467
-  {tcb_progress:commit_ptr_bus[498]} 458
-  {tcb_progress:commit_ptr_bus[497]} 450
-  {tcb_progress:commit_ptr_bus[496]} 437
-  {tcb_progress:commit_ptr_bus[495]} 452
+  {tcb_progress:commit_ptr_bus[498]} 461
+  {tcb_progress:commit_ptr_bus[497]} 430
+  {tcb_progress:commit_ptr_bus[496]} 436
+  {tcb_progress:commit_ptr_bus[495]} 431
   {tcb_progress:commit_ptr_bus[494]} 563
-  {tcb_progress:commit_ptr_bus[493]} 572
-  {tcb_progress:commit_ptr_bus[492]} 537
+  {tcb_progress:commit_ptr_bus[493]} 573
+  {tcb_progress:commit_ptr_bus[492]} 534
   {tcb_progress:commit_ptr_bus[491]} 519
   {tcb_progress:commit_ptr_bus[490]} 475
   {tcb_progress:commit_ptr_bus[489]} 467
-  {tcb_progress:commit_ptr_bus[488]} 458
-  {tcb_progress:commit_ptr_bus[487]} 442
-  {tcb_progress:commit_ptr_bus[486]} 422
-  {tcb_progress:commit_ptr_bus[485]} 604
-  {tcb_progress:commit_ptr_bus[484]} 602
-  {tcb_progress:commit_ptr_bus[483]} 588
-  {tcb_progress:commit_ptr_bus[482]} 533
+  {tcb_progress:commit_ptr_bus[488]} 437
+  {tcb_progress:commit_ptr_bus[487]} 444
+  {tcb_progress:commit_ptr_bus[486]} 445
+  {tcb_progress:commit_ptr_bus[485]} 601
+  {tcb_progress:commit_ptr_bus[484]} 606
+  {tcb_progress:commit_ptr_bus[483]} 585
+  {tcb_progress:commit_ptr_bus[482]} 538
   {tcb_progress:commit_ptr_bus[481]} 491
-  {tcb_progress:commit_ptr_bus[480]} 496
-  {tcb_progress:commit_ptr_bus[479]} 480
-  {tcb_progress:commit_ptr_bus[478]} 463
+  {tcb_progress:commit_ptr_bus[480]} 491
+  {tcb_progress:commit_ptr_bus[479]} 483
+  {tcb_progress:commit_ptr_bus[478]} 466
   {tcb_progress:commit_ptr_bus[477]} 462
-  {tcb_progress:commit_ptr_bus[476]} 553
-  {tcb_progress:commit_ptr_bus[475]} 551
-  {tcb_progress:commit_ptr_bus[474]} 531
-  {tcb_progress:commit_ptr_bus[473]} 504
+  {tcb_progress:commit_ptr_bus[476]} 554
+  {tcb_progress:commit_ptr_bus[475]} 554
+  {tcb_progress:commit_ptr_bus[474]} 532
+  {tcb_progress:commit_ptr_bus[473]} 509
   {tcb_progress:commit_ptr_bus[472]} 466
-  {tcb_progress:commit_ptr_bus[471]} 456
-  {tcb_progress:commit_ptr_bus[470]} 452
-  {tcb_progress:commit_ptr_bus[469]} 439
+  {tcb_progress:commit_ptr_bus[471]} 451
+  {tcb_progress:commit_ptr_bus[470]} 454
+  {tcb_progress:commit_ptr_bus[469]} 443
   {tcb_progress:commit_ptr_bus[468]} 428
   {tcb_progress:commit_ptr_bus[467]} 582
-  {tcb_progress:commit_ptr_bus[466]} 605
+  {tcb_progress:commit_ptr_bus[466]} 606
   {tcb_progress:commit_ptr_bus[465]} 553
-  {tcb_progress:commit_ptr_bus[464]} 532
+  {tcb_progress:commit_ptr_bus[464]} 535
   {tcb_progress:commit_ptr_bus[463]} 484
-  {tcb_progress:commit_ptr_bus[462]} 474
-  {tcb_progress:commit_ptr_bus[461]} 473
-  {tcb_progress:commit_ptr_bus[460]} 456
-  {tcb_progress:commit_ptr_bus[459]} 467
-  {tcb_progress:commit_ptr_bus[458]} 560
-  {tcb_progress:commit_ptr_bus[457]} 550
-  {tcb_progress:commit_ptr_bus[456]} 533
-  {tcb_progress:commit_ptr_bus[455]} 512
+  {tcb_progress:commit_ptr_bus[462]} 483
+  {tcb_progress:commit_ptr_bus[461]} 452
+  {tcb_progress:commit_ptr_bus[460]} 457
+  {tcb_progress:commit_ptr_bus[459]} 445
+  {tcb_progress:commit_ptr_bus[458]} 559
+  {tcb_progress:commit_ptr_bus[457]} 554
+  {tcb_progress:commit_ptr_bus[456]} 540
+  {tcb_progress:commit_ptr_bus[455]} 517
   {tcb_progress:commit_ptr_bus[454]} 472
-  {tcb_progress:commit_ptr_bus[453]} 467
-  {tcb_progress:commit_ptr_bus[452]} 466
-  {tcb_progress:commit_ptr_bus[451]} 451
-  {tcb_progress:commit_ptr_bus[450]} 465
-  {tcb_progress:commit_ptr_bus[449]} 568
-  {tcb_progress:commit_ptr_bus[448]} 555
-  {tcb_progress:commit_ptr_bus[447]} 544
-  {tcb_progress:commit_ptr_bus[446]} 515
+  {tcb_progress:commit_ptr_bus[453]} 475
+  {tcb_progress:commit_ptr_bus[452]} 463
+  {tcb_progress:commit_ptr_bus[451]} 447
+  {tcb_progress:commit_ptr_bus[450]} 443
+  {tcb_progress:commit_ptr_bus[449]} 566
+  {tcb_progress:commit_ptr_bus[448]} 558
+  {tcb_progress:commit_ptr_bus[447]} 543
+  {tcb_progress:commit_ptr_bus[446]} 520
   {tcb_progress:commit_ptr_bus[445]} 483
-  {tcb_progress:commit_ptr_bus[444]} 475
-  {tcb_progress:commit_ptr_bus[443]} 466
-  {tcb_progress:commit_ptr_bus[442]} 453
-  {tcb_progress:commit_ptr_bus[441]} 471
-  {tcb_progress:commit_ptr_bus[440]} 572
-  {tcb_progress:commit_ptr_bus[439]} 572
-  {tcb_progress:commit_ptr_bus[438]} 519
-  {tcb_progress:commit_ptr_bus[437]} 526
+  {tcb_progress:commit_ptr_bus[444]} 476
+  {tcb_progress:commit_ptr_bus[443]} 445
+  {tcb_progress:commit_ptr_bus[442]} 454
+  {tcb_progress:commit_ptr_bus[441]} 449
+  {tcb_progress:commit_ptr_bus[440]} 568
+  {tcb_progress:commit_ptr_bus[439]} 568
+  {tcb_progress:commit_ptr_bus[438]} 547
+  {tcb_progress:commit_ptr_bus[437]} 522
   {tcb_progress:commit_ptr_bus[436]} 476
-  {tcb_progress:commit_ptr_bus[435]} 480
+  {tcb_progress:commit_ptr_bus[435]} 479
   {tcb_progress:commit_ptr_bus[434]} 445
-  {tcb_progress:commit_ptr_bus[433]} 450
+  {tcb_progress:commit_ptr_bus[433]} 451
   {tcb_progress:commit_ptr_bus[432]} 429
   {tcb_progress:commit_ptr_bus[431]} 582
-  {tcb_progress:commit_ptr_bus[430]} 564
-  {tcb_progress:commit_ptr_bus[429]} 542
-  {tcb_progress:commit_ptr_bus[428]} 532
+  {tcb_progress:commit_ptr_bus[430]} 582
+  {tcb_progress:commit_ptr_bus[429]} 527
+  {tcb_progress:commit_ptr_bus[428]} 535
   {tcb_progress:commit_ptr_bus[427]} 487
   {tcb_progress:commit_ptr_bus[426]} 490
-  {tcb_progress:commit_ptr_bus[425]} 474
-  {tcb_progress:commit_ptr_bus[424]} 454
-  {tcb_progress:commit_ptr_bus[423]} 456
-  {tcb_progress:commit_ptr_bus[422]} 566
-  {tcb_progress:commit_ptr_bus[421]} 567
-  {tcb_progress:commit_ptr_bus[420]} 517
-  {tcb_progress:commit_ptr_bus[419]} 525
+  {tcb_progress:commit_ptr_bus[425]} 453
+  {tcb_progress:commit_ptr_bus[424]} 462
+  {tcb_progress:commit_ptr_bus[423]} 460
+  {tcb_progress:commit_ptr_bus[422]} 565
+  {tcb_progress:commit_ptr_bus[421]} 564
+  {tcb_progress:commit_ptr_bus[420]} 539
+  {tcb_progress:commit_ptr_bus[419]} 526
   {tcb_progress:commit_ptr_bus[418]} 479
-  {tcb_progress:commit_ptr_bus[417]} 483
-  {tcb_progress:commit_ptr_bus[416]} 472
-  {tcb_progress:commit_ptr_bus[415]} 454
-  {tcb_progress:commit_ptr_bus[414]} 472
-  {tcb_progress:commit_ptr_bus[413]} 612
+  {tcb_progress:commit_ptr_bus[417]} 481
+  {tcb_progress:commit_ptr_bus[416]} 448
+  {tcb_progress:commit_ptr_bus[415]} 458
+  {tcb_progress:commit_ptr_bus[414]} 451
+  {tcb_progress:commit_ptr_bus[413]} 611
   {tcb_progress:commit_ptr_bus[412]} 595
   {tcb_progress:commit_ptr_bus[411]} 547
-  {tcb_progress:commit_ptr_bus[410]} 546
+  {tcb_progress:commit_ptr_bus[410]} 545
   {tcb_progress:commit_ptr_bus[409]} 503
-  {tcb_progress:commit_ptr_bus[408]} 495
+  {tcb_progress:commit_ptr_bus[408]} 492
   {tcb_progress:commit_ptr_bus[407]} 460
-  {tcb_progress:commit_ptr_bus[406]} 468
-  {tcb_progress:commit_ptr_bus[405]} 467
-  {tcb_progress:commit_ptr_bus[404]} 577
-  {tcb_progress:commit_ptr_bus[403]} 569
-  {tcb_progress:commit_ptr_bus[402]} 549
-  {tcb_progress:commit_ptr_bus[401]} 526
+  {tcb_progress:commit_ptr_bus[406]} 467
+  {tcb_progress:commit_ptr_bus[405]} 469
+  {tcb_progress:commit_ptr_bus[404]} 575
+  {tcb_progress:commit_ptr_bus[403]} 572
+  {tcb_progress:commit_ptr_bus[402]} 550
+  {tcb_progress:commit_ptr_bus[401]} 530
   {tcb_progress:commit_ptr_bus[400]} 481
-  {tcb_progress:commit_ptr_bus[399]} 487
-  {tcb_progress:commit_ptr_bus[398]} 472
-  {tcb_progress:commit_ptr_bus[397]} 459
-  {tcb_progress:commit_ptr_bus[396]} 477
-  {tcb_progress:commit_ptr_bus[395]} 571
-  {tcb_progress:commit_ptr_bus[394]} 562
-  {tcb_progress:commit_ptr_bus[393]} 543
-  {tcb_progress:commit_ptr_bus[392]} 530
+  {tcb_progress:commit_ptr_bus[399]} 485
+  {tcb_progress:commit_ptr_bus[398]} 451
+  {tcb_progress:commit_ptr_bus[397]} 460
+  {tcb_progress:commit_ptr_bus[396]} 471
+  {tcb_progress:commit_ptr_bus[395]} 570
+  {tcb_progress:commit_ptr_bus[394]} 569
+  {tcb_progress:commit_ptr_bus[393]} 522
+  {tcb_progress:commit_ptr_bus[392]} 527
   {tcb_progress:commit_ptr_bus[391]} 483
-  {tcb_progress:commit_ptr_bus[390]} 486
-  {tcb_progress:commit_ptr_bus[389]} 471
-  {tcb_progress:commit_ptr_bus[388]} 457
-  {tcb_progress:commit_ptr_bus[387]} 476
-  {tcb_progress:commit_ptr_bus[386]} 515
-  {tcb_progress:commit_ptr_bus[385]} 525
-  {tcb_progress:commit_ptr_bus[384]} 499
-  {tcb_progress:commit_ptr_bus[383]} 498
+  {tcb_progress:commit_ptr_bus[390]} 485
+  {tcb_progress:commit_ptr_bus[389]} 473
+  {tcb_progress:commit_ptr_bus[388]} 458
+  {tcb_progress:commit_ptr_bus[387]} 475
+  {tcb_progress:commit_ptr_bus[386]} 514
+  {tcb_progress:commit_ptr_bus[385]} 529
+  {tcb_progress:commit_ptr_bus[384]} 481
+  {tcb_progress:commit_ptr_bus[383]} 495
   {tcb_progress:commit_ptr_bus[382]} 457
   {tcb_progress:commit_ptr_bus[381]} 451
-  {tcb_progress:commit_ptr_bus[380]} 442
-  {tcb_progress:commit_ptr_bus[379]} 431
-  {tcb_progress:commit_ptr_bus[378]} 412
-  {tcb_progress:commit_ptr_bus[377]} 585
-  {tcb_progress:commit_ptr_bus[376]} 555
+  {tcb_progress:commit_ptr_bus[380]} 423
+  {tcb_progress:commit_ptr_bus[379]} 428
+  {tcb_progress:commit_ptr_bus[378]} 433
+  {tcb_progress:commit_ptr_bus[377]} 582
+  {tcb_progress:commit_ptr_bus[376]} 561
   {tcb_progress:commit_ptr_bus[375]} 526
-  {tcb_progress:commit_ptr_bus[374]} 529
+  {tcb_progress:commit_ptr_bus[374]} 535
   {tcb_progress:commit_ptr_bus[373]} 486
-  {tcb_progress:commit_ptr_bus[372]} 481
-  {tcb_progress:commit_ptr_bus[371]} 469
-  {tcb_progress:commit_ptr_bus[370]} 452
-  {tcb_progress:commit_ptr_bus[369]} 464
-  {tcb_progress:commit_ptr_bus[368]} 542
-  {tcb_progress:commit_ptr_bus[367]} 534
-  {tcb_progress:commit_ptr_bus[366]} 524
-  {tcb_progress:commit_ptr_bus[365]} 504
+  {tcb_progress:commit_ptr_bus[372]} 468
+  {tcb_progress:commit_ptr_bus[371]} 468
+  {tcb_progress:commit_ptr_bus[370]} 436
+  {tcb_progress:commit_ptr_bus[369]} 468
+  {tcb_progress:commit_ptr_bus[368]} 541
+  {tcb_progress:commit_ptr_bus[367]} 535
+  {tcb_progress:commit_ptr_bus[366]} 521
+  {tcb_progress:commit_ptr_bus[365]} 507
   {tcb_progress:commit_ptr_bus[364]} 460
   {tcb_progress:commit_ptr_bus[363]} 465
-  {tcb_progress:commit_ptr_bus[362]} 454
-  {tcb_progress:commit_ptr_bus[361]} 439
-  {tcb_progress:commit_ptr_bus[360]} 428
-  {tcb_progress:commit_ptr_bus[359]} 618
+  {tcb_progress:commit_ptr_bus[362]} 432
+  {tcb_progress:commit_ptr_bus[361]} 441
+  {tcb_progress:commit_ptr_bus[360]} 446
+  {tcb_progress:commit_ptr_bus[359]} 616
   {tcb_progress:commit_ptr_bus[358]} 625
-  {tcb_progress:commit_ptr_bus[357]} 556
-  {tcb_progress:commit_ptr_bus[356]} 542
+  {tcb_progress:commit_ptr_bus[357]} 580
+  {tcb_progress:commit_ptr_bus[356]} 546
   {tcb_progress:commit_ptr_bus[355]} 507
-  {tcb_progress:commit_ptr_bus[354]} 495
-  {tcb_progress:commit_ptr_bus[353]} 466
-  {tcb_progress:commit_ptr_bus[352]} 460
-  {tcb_progress:commit_ptr_bus[351]} 473
+  {tcb_progress:commit_ptr_bus[354]} 488
+  {tcb_progress:commit_ptr_bus[353]} 468
+  {tcb_progress:commit_ptr_bus[352]} 444
+  {tcb_progress:commit_ptr_bus[351]} 468
   {tcb_progress:commit_ptr_bus[350]} 555
-  {tcb_progress:commit_ptr_bus[349]} 556
-  {tcb_progress:commit_ptr_bus[348]} 552
-  {tcb_progress:commit_ptr_bus[347]} 508
+  {tcb_progress:commit_ptr_bus[349]} 570
+  {tcb_progress:commit_ptr_bus[348]} 527
+  {tcb_progress:commit_ptr_bus[347]} 512
   {tcb_progress:commit_ptr_bus[346]} 470
-  {tcb_progress:commit_ptr_bus[345]} 460
-  {tcb_progress:commit_ptr_bus[344]} 460
+  {tcb_progress:commit_ptr_bus[345]} 466
+  {tcb_progress:commit_ptr_bus[344]} 438
   {tcb_progress:commit_ptr_bus[343]} 448
-  {tcb_progress:commit_ptr_bus[342]} 446
+  {tcb_progress:commit_ptr_bus[342]} 426
   {tcb_progress:commit_ptr_bus[341]} 555
-  {tcb_progress:commit_ptr_bus[340]} 552
-  {tcb_progress:commit_ptr_bus[339]} 534
-  {tcb_progress:commit_ptr_bus[338]} 515
+  {tcb_progress:commit_ptr_bus[340]} 560
+  {tcb_progress:commit_ptr_bus[339]} 513
+  {tcb_progress:commit_ptr_bus[338]} 514
   {tcb_progress:commit_ptr_bus[337]} 482
   {tcb_progress:commit_ptr_bus[336]} 471
-  {tcb_progress:commit_ptr_bus[335]} 457
-  {tcb_progress:commit_ptr_bus[334]} 442
-  {tcb_progress:commit_ptr_bus[333]} 437
-  {tcb_progress:commit_ptr_bus[332]} 537
-  {tcb_progress:commit_ptr_bus[331]} 531
-  {tcb_progress:commit_ptr_bus[330]} 520
-  {tcb_progress:commit_ptr_bus[329]} 495
-  {tcb_progress:commit_ptr_bus[328]} 484
+  {tcb_progress:commit_ptr_bus[335]} 434
+  {tcb_progress:commit_ptr_bus[334]} 445
+  {tcb_progress:commit_ptr_bus[333]} 417
+  {tcb_progress:commit_ptr_bus[332]} 535
+  {tcb_progress:commit_ptr_bus[331]} 539
+  {tcb_progress:commit_ptr_bus[330]} 495
+  {tcb_progress:commit_ptr_bus[329]} 502
+  {tcb_progress:commit_ptr_bus[328]} 458
   {tcb_progress:commit_ptr_bus[327]} 462
   {tcb_progress:commit_ptr_bus[326]} 454
-  {tcb_progress:commit_ptr_bus[325]} 441
-  {tcb_progress:commit_ptr_bus[324]} 451
-  {tcb_progress:commit_ptr_bus[323]} 576
-  {tcb_progress:commit_ptr_bus[322]} 574
+  {tcb_progress:commit_ptr_bus[325]} 438
+  {tcb_progress:commit_ptr_bus[324]} 456
+  {tcb_progress:commit_ptr_bus[323]} 573
+  {tcb_progress:commit_ptr_bus[322]} 548
   {tcb_progress:commit_ptr_bus[321]} 523
-  {tcb_progress:commit_ptr_bus[320]} 530
+  {tcb_progress:commit_ptr_bus[320]} 531
   {tcb_progress:commit_ptr_bus[319]} 480
   {tcb_progress:commit_ptr_bus[318]} 486
-  {tcb_progress:commit_ptr_bus[317]} 466
-  {tcb_progress:commit_ptr_bus[316]} 450
-  {tcb_progress:commit_ptr_bus[315]} 465
-  {tcb_progress:commit_ptr_bus[314]} 569
-  {tcb_progress:commit_ptr_bus[313]} 562
-  {tcb_progress:commit_ptr_bus[312]} 519
+  {tcb_progress:commit_ptr_bus[317]} 446
+  {tcb_progress:commit_ptr_bus[316]} 453
+  {tcb_progress:commit_ptr_bus[315]} 468
+  {tcb_progress:commit_ptr_bus[314]} 566
+  {tcb_progress:commit_ptr_bus[313]} 564
+  {tcb_progress:commit_ptr_bus[312]} 547
   {tcb_progress:commit_ptr_bus[311]} 523
   {tcb_progress:commit_ptr_bus[310]} 477
-  {tcb_progress:commit_ptr_bus[309]} 481
-  {tcb_progress:commit_ptr_bus[308]} 466
-  {tcb_progress:commit_ptr_bus[307]} 451
+  {tcb_progress:commit_ptr_bus[309]} 475
+  {tcb_progress:commit_ptr_bus[308]} 445
+  {tcb_progress:commit_ptr_bus[307]} 454
   {tcb_progress:commit_ptr_bus[306]} 468
-  {tcb_progress:commit_ptr_bus[305]} 545
-  {tcb_progress:commit_ptr_bus[304]} 510
-  {tcb_progress:commit_ptr_bus[303]} 516
-  {tcb_progress:commit_ptr_bus[302]} 485
+  {tcb_progress:commit_ptr_bus[305]} 538
+  {tcb_progress:commit_ptr_bus[304]} 512
+  {tcb_progress:commit_ptr_bus[303]} 517
+  {tcb_progress:commit_ptr_bus[302]} 486
   {tcb_progress:commit_ptr_bus[301]} 460
   {tcb_progress:commit_ptr_bus[300]} 470
-  {tcb_progress:commit_ptr_bus[299]} 453
-  {tcb_progress:commit_ptr_bus[298]} 436
-  {tcb_progress:commit_ptr_bus[297]} 445
-  {tcb_progress:commit_ptr_bus[296]} 547
-  {tcb_progress:commit_ptr_bus[295]} 541
-  {tcb_progress:commit_ptr_bus[294]} 528
-  {tcb_progress:commit_ptr_bus[293]} 511
+  {tcb_progress:commit_ptr_bus[299]} 454
+  {tcb_progress:commit_ptr_bus[298]} 442
+  {tcb_progress:commit_ptr_bus[297]} 443
+  {tcb_progress:commit_ptr_bus[296]} 545
+  {tcb_progress:commit_ptr_bus[295]} 545
+  {tcb_progress:commit_ptr_bus[294]} 501
+  {tcb_progress:commit_ptr_bus[293]} 505
   {tcb_progress:commit_ptr_bus[292]} 471
-  {tcb_progress:commit_ptr_bus[291]} 462
-  {tcb_progress:commit_ptr_bus[290]} 456
-  {tcb_progress:commit_ptr_bus[289]} 447
+  {tcb_progress:commit_ptr_bus[291]} 465
+  {tcb_progress:commit_ptr_bus[290]} 436
+  {tcb_progress:commit_ptr_bus[289]} 445
   {tcb_progress:commit_ptr_bus[288]} 432
-  {tcb_progress:commit_ptr_bus[287]} 562
-  {tcb_progress:commit_ptr_bus[286]} 552
-  {tcb_progress:commit_ptr_bus[285]} 537
-  {tcb_progress:commit_ptr_bus[284]} 517
+  {tcb_progress:commit_ptr_bus[287]} 559
+  {tcb_progress:commit_ptr_bus[286]} 548
+  {tcb_progress:commit_ptr_bus[285]} 536
+  {tcb_progress:commit_ptr_bus[284]} 519
   {tcb_progress:commit_ptr_bus[283]} 471
-  {tcb_progress:commit_ptr_bus[282]} 477
-  {tcb_progress:commit_ptr_bus[281]} 461
-  {tcb_progress:commit_ptr_bus[280]} 450
-  {tcb_progress:commit_ptr_bus[279]} 464
-  {tcb_progress:commit_ptr_bus[278]} 588
-  {tcb_progress:commit_ptr_bus[277]} 576
-  {tcb_progress:commit_ptr_bus[276]} 556
-  {tcb_progress:commit_ptr_bus[275]} 539
+  {tcb_progress:commit_ptr_bus[282]} 470
+  {tcb_progress:commit_ptr_bus[281]} 462
+  {tcb_progress:commit_ptr_bus[280]} 429
+  {tcb_progress:commit_ptr_bus[279]} 467
+  {tcb_progress:commit_ptr_bus[278]} 586
+  {tcb_progress:commit_ptr_bus[277]} 583
+  {tcb_progress:commit_ptr_bus[276]} 562
+  {tcb_progress:commit_ptr_bus[275]} 536
   {tcb_progress:commit_ptr_bus[274]} 491
-  {tcb_progress:commit_ptr_bus[273]} 493
-  {tcb_progress:commit_ptr_bus[272]} 480
-  {tcb_progress:commit_ptr_bus[271]} 463
-  {tcb_progress:commit_ptr_bus[270]} 460
+  {tcb_progress:commit_ptr_bus[273]} 489
+  {tcb_progress:commit_ptr_bus[272]} 458
+  {tcb_progress:commit_ptr_bus[271]} 466
+  {tcb_progress:commit_ptr_bus[270]} 479
   {tcb_progress:commit_ptr_bus[269]} 575
-  {tcb_progress:commit_ptr_bus[268]} 568
-  {tcb_progress:commit_ptr_bus[267]} 556
+  {tcb_progress:commit_ptr_bus[268]} 572
+  {tcb_progress:commit_ptr_bus[267]} 553
   {tcb_progress:commit_ptr_bus[266]} 535
   {tcb_progress:commit_ptr_bus[265]} 487
-  {tcb_progress:commit_ptr_bus[264]} 487
-  {tcb_progress:commit_ptr_bus[263]} 479
-  {tcb_progress:commit_ptr_bus[262]} 465
-  {tcb_progress:commit_ptr_bus[261]} 477
-  {tcb_progress:commit_ptr_bus[260]} 595
+  {tcb_progress:commit_ptr_bus[264]} 486
+  {tcb_progress:commit_ptr_bus[263]} 474
+  {tcb_progress:commit_ptr_bus[262]} 443
+  {tcb_progress:commit_ptr_bus[261]} 457
+  {tcb_progress:commit_ptr_bus[260]} 594
   {tcb_progress:commit_ptr_bus[259]} 588
-  {tcb_progress:commit_ptr_bus[258]} 567
-  {tcb_progress:commit_ptr_bus[257]} 543
+  {tcb_progress:commit_ptr_bus[258]} 563
+  {tcb_progress:commit_ptr_bus[257]} 540
   {tcb_progress:commit_ptr_bus[256]} 494
-  {tcb_progress:commit_ptr_bus[255]} 497
-  {tcb_progress:commit_ptr_bus[254]} 481
-  {tcb_progress:commit_ptr_bus[253]} 467
-  {tcb_progress:commit_ptr_bus[252]} 461
-  {tcb_progress:commit_ptr_bus[251]} 572
-  {tcb_progress:commit_ptr_bus[250]} 572
-  {tcb_progress:commit_ptr_bus[249]} 526
-  {tcb_progress:commit_ptr_bus[248]} 531
-  {tcb_progress:commit_ptr_bus[247]} 503
-  {tcb_progress:commit_ptr_bus[246]} 477
-  {tcb_progress:commit_ptr_bus[245]} 466
+  {tcb_progress:commit_ptr_bus[255]} 496
+  {tcb_progress:commit_ptr_bus[254]} 459
+  {tcb_progress:commit_ptr_bus[253]} 464
+  {tcb_progress:commit_ptr_bus[252]} 483
+  {tcb_progress:commit_ptr_bus[251]} 569
+  {tcb_progress:commit_ptr_bus[250]} 575
+  {tcb_progress:commit_ptr_bus[249]} 555
+  {tcb_progress:commit_ptr_bus[248]} 528
+  {tcb_progress:commit_ptr_bus[247]} 476
+  {tcb_progress:commit_ptr_bus[246]} 475
+  {tcb_progress:commit_ptr_bus[245]} 467
   {tcb_progress:commit_ptr_bus[244]} 452
-  {tcb_progress:commit_ptr_bus[243]} 441
-  {tcb_progress:commit_ptr_bus[242]} 597
-  {tcb_progress:commit_ptr_bus[241]} 576
-  {tcb_progress:commit_ptr_bus[240]} 559
-  {tcb_progress:commit_ptr_bus[239]} 550
+  {tcb_progress:commit_ptr_bus[243]} 461
+  {tcb_progress:commit_ptr_bus[242]} 595
+  {tcb_progress:commit_ptr_bus[241]} 584
+  {tcb_progress:commit_ptr_bus[240]} 566
+  {tcb_progress:commit_ptr_bus[239]} 549
   {tcb_progress:commit_ptr_bus[238]} 494
-  {tcb_progress:commit_ptr_bus[237]} 497
+  {tcb_progress:commit_ptr_bus[237]} 495
   {tcb_progress:commit_ptr_bus[236]} 459
-  {tcb_progress:commit_ptr_bus[235]} 463
-  {tcb_progress:commit_ptr_bus[234]} 486
-  {tcb_progress:commit_ptr_bus[233]} 603
-  {tcb_progress:commit_ptr_bus[232]} 590
-  {tcb_progress:commit_ptr_bus[231]} 577
-  {tcb_progress:commit_ptr_bus[230]} 559
+  {tcb_progress:commit_ptr_bus[235]} 465
+  {tcb_progress:commit_ptr_bus[234]} 484
+  {tcb_progress:commit_ptr_bus[233]} 600
+  {tcb_progress:commit_ptr_bus[232]} 595
+  {tcb_progress:commit_ptr_bus[231]} 576
+  {tcb_progress:commit_ptr_bus[230]} 556
   {tcb_progress:commit_ptr_bus[229]} 501
-  {tcb_progress:commit_ptr_bus[228]} 504
-  {tcb_progress:commit_ptr_bus[227]} 491
+  {tcb_progress:commit_ptr_bus[228]} 501
+  {tcb_progress:commit_ptr_bus[227]} 492
   {tcb_progress:commit_ptr_bus[226]} 479
   {tcb_progress:commit_ptr_bus[225]} 476
-  {tcb_progress:commit_ptr_bus[224]} 570
-  {tcb_progress:commit_ptr_bus[223]} 565
-  {tcb_progress:commit_ptr_bus[222]} 519
-  {tcb_progress:commit_ptr_bus[221]} 525
+  {tcb_progress:commit_ptr_bus[224]} 568
+  {tcb_progress:commit_ptr_bus[223]} 562
+  {tcb_progress:commit_ptr_bus[222]} 543
+  {tcb_progress:commit_ptr_bus[221]} 522
   {tcb_progress:commit_ptr_bus[220]} 480
   {tcb_progress:commit_ptr_bus[219]} 486
   {tcb_progress:commit_ptr_bus[218]} 471
-  {tcb_progress:commit_ptr_bus[217]} 453
-  {tcb_progress:commit_ptr_bus[216]} 469
-  {tcb_progress:commit_ptr_bus[215]} 565
-  {tcb_progress:commit_ptr_bus[214]} 559
-  {tcb_progress:commit_ptr_bus[213]} 532
-  {tcb_progress:commit_ptr_bus[212]} 509
+  {tcb_progress:commit_ptr_bus[217]} 452
+  {tcb_progress:commit_ptr_bus[216]} 471
+  {tcb_progress:commit_ptr_bus[215]} 566
+  {tcb_progress:commit_ptr_bus[214]} 563
+  {tcb_progress:commit_ptr_bus[213]} 539
+  {tcb_progress:commit_ptr_bus[212]} 511
   {tcb_progress:commit_ptr_bus[211]} 471
-  {tcb_progress:commit_ptr_bus[210]} 462
-  {tcb_progress:commit_ptr_bus[209]} 457
-  {tcb_progress:commit_ptr_bus[208]} 440
-  {tcb_progress:commit_ptr_bus[207]} 437
-  {tcb_progress:commit_ptr_bus[206]} 598
-  {tcb_progress:commit_ptr_bus[205]} 582
-  {tcb_progress:commit_ptr_bus[204]} 561
-  {tcb_progress:commit_ptr_bus[203]} 536
+  {tcb_progress:commit_ptr_bus[210]} 456
+  {tcb_progress:commit_ptr_bus[209]} 451
+  {tcb_progress:commit_ptr_bus[208]} 422
+  {tcb_progress:commit_ptr_bus[207]} 438
+  {tcb_progress:commit_ptr_bus[206]} 595
+  {tcb_progress:commit_ptr_bus[205]} 588
+  {tcb_progress:commit_ptr_bus[204]} 571
+  {tcb_progress:commit_ptr_bus[203]} 545
   {tcb_progress:commit_ptr_bus[202]} 494
   {tcb_progress:commit_ptr_bus[201]} 497
-  {tcb_progress:commit_ptr_bus[200]} 484
-  {tcb_progress:commit_ptr_bus[199]} 465
+  {tcb_progress:commit_ptr_bus[200]} 462
+  {tcb_progress:commit_ptr_bus[199]} 470
   {tcb_progress:commit_ptr_bus[198]} 464
-  {tcb_progress:commit_ptr_bus[197]} 610
-  {tcb_progress:commit_ptr_bus[196]} 595
-  {tcb_progress:commit_ptr_bus[195]} 576
-  {tcb_progress:commit_ptr_bus[194]} 557
+  {tcb_progress:commit_ptr_bus[197]} 608
+  {tcb_progress:commit_ptr_bus[196]} 592
+  {tcb_progress:commit_ptr_bus[195]} 581
+  {tcb_progress:commit_ptr_bus[194]} 560
   {tcb_progress:commit_ptr_bus[193]} 505
-  {tcb_progress:commit_ptr_bus[192]} 509
-  {tcb_progress:commit_ptr_bus[191]} 470
-  {tcb_progress:commit_ptr_bus[190]} 477
-  {tcb_progress:commit_ptr_bus[189]} 497
-  {tcb_progress:commit_ptr_bus[188]} 596
-  {tcb_progress:commit_ptr_bus[187]} 581
-  {tcb_progress:commit_ptr_bus[186]} 556
-  {tcb_progress:commit_ptr_bus[185]} 541
+  {tcb_progress:commit_ptr_bus[192]} 502
+  {tcb_progress:commit_ptr_bus[191]} 490
+  {tcb_progress:commit_ptr_bus[190]} 456
+  {tcb_progress:commit_ptr_bus[189]} 485
+  {tcb_progress:commit_ptr_bus[188]} 595
+  {tcb_progress:commit_ptr_bus[187]} 586
+  {tcb_progress:commit_ptr_bus[186]} 566
+  {tcb_progress:commit_ptr_bus[185]} 540
   {tcb_progress:commit_ptr_bus[184]} 494
-  {tcb_progress:commit_ptr_bus[183]} 500
-  {tcb_progress:commit_ptr_bus[182]} 487
-  {tcb_progress:commit_ptr_bus[181]} 468
-  {tcb_progress:commit_ptr_bus[180]} 463
-  {tcb_progress:commit_ptr_bus[179]} 572
-  {tcb_progress:commit_ptr_bus[178]} 585
-  {tcb_progress:commit_ptr_bus[177]} 519
-  {tcb_progress:commit_ptr_bus[176]} 508
+  {tcb_progress:commit_ptr_bus[183]} 489
+  {tcb_progress:commit_ptr_bus[182]} 480
+  {tcb_progress:commit_ptr_bus[181]} 447
+  {tcb_progress:commit_ptr_bus[180]} 483
+  {tcb_progress:commit_ptr_bus[179]} 570
+  {tcb_progress:commit_ptr_bus[178]} 584
+  {tcb_progress:commit_ptr_bus[177]} 545
+  {tcb_progress:commit_ptr_bus[176]} 513
   {tcb_progress:commit_ptr_bus[175]} 494
   {tcb_progress:commit_ptr_bus[174]} 484
-  {tcb_progress:commit_ptr_bus[173]} 478
+  {tcb_progress:commit_ptr_bus[173]} 483
   {tcb_progress:commit_ptr_bus[172]} 470
-  {tcb_progress:commit_ptr_bus[171]} 473
-  {tcb_progress:commit_ptr_bus[170]} 561
-  {tcb_progress:commit_ptr_bus[169]} 575
-  {tcb_progress:commit_ptr_bus[168]} 529
-  {tcb_progress:commit_ptr_bus[167]} 501
+  {tcb_progress:commit_ptr_bus[171]} 474
+  {tcb_progress:commit_ptr_bus[170]} 559
+  {tcb_progress:commit_ptr_bus[169]} 578
+  {tcb_progress:commit_ptr_bus[168]} 533
+  {tcb_progress:commit_ptr_bus[167]} 503
   {tcb_progress:commit_ptr_bus[166]} 481
   {tcb_progress:commit_ptr_bus[165]} 478
-  {tcb_progress:commit_ptr_bus[164]} 449
-  {tcb_progress:commit_ptr_bus[163]} 457
-  {tcb_progress:commit_ptr_bus[162]} 429
+  {tcb_progress:commit_ptr_bus[164]} 472
+  {tcb_progress:commit_ptr_bus[163]} 453
+  {tcb_progress:commit_ptr_bus[162]} 451
   {tcb_progress:commit_ptr_bus[161]} 566
-  {tcb_progress:commit_ptr_bus[160]} 557
-  {tcb_progress:commit_ptr_bus[159]} 539
-  {tcb_progress:commit_ptr_bus[158]} 519
+  {tcb_progress:commit_ptr_bus[160]} 555
+  {tcb_progress:commit_ptr_bus[159]} 538
+  {tcb_progress:commit_ptr_bus[158]} 517
   {tcb_progress:commit_ptr_bus[157]} 468
-  {tcb_progress:commit_ptr_bus[156]} 473
-  {tcb_progress:commit_ptr_bus[155]} 465
+  {tcb_progress:commit_ptr_bus[156]} 470
+  {tcb_progress:commit_ptr_bus[155]} 460
   {tcb_progress:commit_ptr_bus[154]} 447
-  {tcb_progress:commit_ptr_bus[153]} 445
-  {tcb_progress:commit_ptr_bus[152]} 549
-  {tcb_progress:commit_ptr_bus[151]} 547
-  {tcb_progress:commit_ptr_bus[150]} 531
+  {tcb_progress:commit_ptr_bus[153]} 448
+  {tcb_progress:commit_ptr_bus[152]} 547
+  {tcb_progress:commit_ptr_bus[151]} 550
+  {tcb_progress:commit_ptr_bus[150]} 534
   {tcb_progress:commit_ptr_bus[149]} 511
   {tcb_progress:commit_ptr_bus[148]} 461
   {tcb_progress:commit_ptr_bus[147]} 465
-  {tcb_progress:commit_ptr_bus[146]} 452
-  {tcb_progress:commit_ptr_bus[145]} 438
-  {tcb_progress:commit_ptr_bus[144]} 457
-  {tcb_progress:commit_ptr_bus[143]} 583
-  {tcb_progress:commit_ptr_bus[142]} 557
-  {tcb_progress:commit_ptr_bus[141]} 545
+  {tcb_progress:commit_ptr_bus[146]} 432
+  {tcb_progress:commit_ptr_bus[145]} 439
+  {tcb_progress:commit_ptr_bus[144]} 456
+  {tcb_progress:commit_ptr_bus[143]} 581
+  {tcb_progress:commit_ptr_bus[142]} 561
+  {tcb_progress:commit_ptr_bus[141]} 516
   {tcb_progress:commit_ptr_bus[140]} 521
   {tcb_progress:commit_ptr_bus[139]} 480
   {tcb_progress:commit_ptr_bus[138]} 473
-  {tcb_progress:commit_ptr_bus[137]} 437
-  {tcb_progress:commit_ptr_bus[136]} 448
-  {tcb_progress:commit_ptr_bus[135]} 463
-  {tcb_progress:commit_ptr_bus[134]} 584
-  {tcb_progress:commit_ptr_bus[133]} 574
-  {tcb_progress:commit_ptr_bus[132]} 558
-  {tcb_progress:commit_ptr_bus[131]} 513
+  {tcb_progress:commit_ptr_bus[137]} 460
+  {tcb_progress:commit_ptr_bus[136]} 450
+  {tcb_progress:commit_ptr_bus[135]} 460
+  {tcb_progress:commit_ptr_bus[134]} 583
+  {tcb_progress:commit_ptr_bus[133]} 578
+  {tcb_progress:commit_ptr_bus[132]} 533
+  {tcb_progress:commit_ptr_bus[131]} 537
   {tcb_progress:commit_ptr_bus[130]} 489
-  {tcb_progress:commit_ptr_bus[129]} 493
-  {tcb_progress:commit_ptr_bus[128]} 458
-  {tcb_progress:commit_ptr_bus[127]} 465
-  {tcb_progress:commit_ptr_bus[126]} 459
-  {tcb_progress:commit_ptr_bus[125]} 538
-  {tcb_progress:commit_ptr_bus[124]} 528
-  {tcb_progress:commit_ptr_bus[123]} 522
-  {tcb_progress:commit_ptr_bus[122]} 499
+  {tcb_progress:commit_ptr_bus[129]} 492
+  {tcb_progress:commit_ptr_bus[128]} 481
+  {tcb_progress:commit_ptr_bus[127]} 464
+  {tcb_progress:commit_ptr_bus[126]} 482
+  {tcb_progress:commit_ptr_bus[125]} 536
+  {tcb_progress:commit_ptr_bus[124]} 531
+  {tcb_progress:commit_ptr_bus[123]} 518
+  {tcb_progress:commit_ptr_bus[122]} 497
   {tcb_progress:commit_ptr_bus[121]} 456
   {tcb_progress:commit_ptr_bus[120]} 461
-  {tcb_progress:commit_ptr_bus[119]} 452
-  {tcb_progress:commit_ptr_bus[118]} 440
-  {tcb_progress:commit_ptr_bus[117]} 453
-  {tcb_progress:commit_ptr_bus[116]} 573
-  {tcb_progress:commit_ptr_bus[115]} 564
-  {tcb_progress:commit_ptr_bus[114]} 548
+  {tcb_progress:commit_ptr_bus[119]} 431
+  {tcb_progress:commit_ptr_bus[118]} 437
+  {tcb_progress:commit_ptr_bus[117]} 455
+  {tcb_progress:commit_ptr_bus[116]} 572
+  {tcb_progress:commit_ptr_bus[115]} 563
+  {tcb_progress:commit_ptr_bus[114]} 554
   {tcb_progress:commit_ptr_bus[113]} 531
-  {tcb_progress:commit_ptr_bus[112]} 507
-  {tcb_progress:commit_ptr_bus[111]} 480
-  {tcb_progress:commit_ptr_bus[110]} 447
-  {tcb_progress:commit_ptr_bus[109]} 455
-  {tcb_progress:commit_ptr_bus[108]} 466
-  {tcb_progress:commit_ptr_bus[107]} 559
-  {tcb_progress:commit_ptr_bus[106]} 545
-  {tcb_progress:commit_ptr_bus[105]} 534
+  {tcb_progress:commit_ptr_bus[112]} 480
+  {tcb_progress:commit_ptr_bus[111]} 478
+  {tcb_progress:commit_ptr_bus[110]} 470
+  {tcb_progress:commit_ptr_bus[109]} 454
+  {tcb_progress:commit_ptr_bus[108]} 473
+  {tcb_progress:commit_ptr_bus[107]} 556
+  {tcb_progress:commit_ptr_bus[106]} 550
+  {tcb_progress:commit_ptr_bus[105]} 531
   {tcb_progress:commit_ptr_bus[104]} 512
   {tcb_progress:commit_ptr_bus[103]} 469
-  {tcb_progress:commit_ptr_bus[102]} 473
-  {tcb_progress:commit_ptr_bus[101]} 461
-  {tcb_progress:commit_ptr_bus[100]} 448
-  {tcb_progress:commit_ptr_bus[99]} 459
-  {tcb_progress:commit_ptr_bus[98]} 527
-  {tcb_progress:commit_ptr_bus[97]} 536
-  {tcb_progress:commit_ptr_bus[96]} 496
-  {tcb_progress:commit_ptr_bus[95]} 471
+  {tcb_progress:commit_ptr_bus[102]} 468
+  {tcb_progress:commit_ptr_bus[101]} 462
+  {tcb_progress:commit_ptr_bus[100]} 446
+  {tcb_progress:commit_ptr_bus[99]} 441
+  {tcb_progress:commit_ptr_bus[98]} 525
+  {tcb_progress:commit_ptr_bus[97]} 540
+  {tcb_progress:commit_ptr_bus[96]} 473
+  {tcb_progress:commit_ptr_bus[95]} 475
   {tcb_progress:commit_ptr_bus[94]} 458
-  {tcb_progress:commit_ptr_bus[93]} 448
-  {tcb_progress:commit_ptr_bus[92]} 446
-  {tcb_progress:commit_ptr_bus[91]} 428
-  {tcb_progress:commit_ptr_bus[90]} 430
-  {tcb_progress:commit_ptr_bus[89]} 558
-  {tcb_progress:commit_ptr_bus[88]} 548
-  {tcb_progress:commit_ptr_bus[87]} 531
-  {tcb_progress:commit_ptr_bus[86]} 512
+  {tcb_progress:commit_ptr_bus[93]} 453
+  {tcb_progress:commit_ptr_bus[92]} 448
+  {tcb_progress:commit_ptr_bus[91]} 432
+  {tcb_progress:commit_ptr_bus[90]} 435
+  {tcb_progress:commit_ptr_bus[89]} 557
+  {tcb_progress:commit_ptr_bus[88]} 545
+  {tcb_progress:commit_ptr_bus[87]} 534
+  {tcb_progress:commit_ptr_bus[86]} 510
   {tcb_progress:commit_ptr_bus[85]} 470
   {tcb_progress:commit_ptr_bus[84]} 475
   {tcb_progress:commit_ptr_bus[83]} 441
-  {tcb_progress:commit_ptr_bus[82]} 447
-  {tcb_progress:commit_ptr_bus[81]} 463
+  {tcb_progress:commit_ptr_bus[82]} 450
+  {tcb_progress:commit_ptr_bus[81]} 456
   {tcb_progress:commit_ptr_bus[80]} 585
-  {tcb_progress:commit_ptr_bus[79]} 599
-  {tcb_progress:commit_ptr_bus[78]} 551
-  {tcb_progress:commit_ptr_bus[77]} 528
+  {tcb_progress:commit_ptr_bus[79]} 596
+  {tcb_progress:commit_ptr_bus[78]} 553
+  {tcb_progress:commit_ptr_bus[77]} 529
   {tcb_progress:commit_ptr_bus[76]} 490
-  {tcb_progress:commit_ptr_bus[75]} 495
-  {tcb_progress:commit_ptr_bus[74]} 486
-  {tcb_progress:commit_ptr_bus[73]} 469
+  {tcb_progress:commit_ptr_bus[75]} 491
+  {tcb_progress:commit_ptr_bus[74]} 483
+  {tcb_progress:commit_ptr_bus[73]} 450
   {tcb_progress:commit_ptr_bus[72]} 470
-  {tcb_progress:commit_ptr_bus[71]} 571
-  {tcb_progress:commit_ptr_bus[70]} 558
-  {tcb_progress:commit_ptr_bus[69]} 547
-  {tcb_progress:commit_ptr_bus[68]} 527
+  {tcb_progress:commit_ptr_bus[71]} 569
+  {tcb_progress:commit_ptr_bus[70]} 559
+  {tcb_progress:commit_ptr_bus[69]} 541
+  {tcb_progress:commit_ptr_bus[68]} 523
   {tcb_progress:commit_ptr_bus[67]} 487
-  {tcb_progress:commit_ptr_bus[66]} 479
-  {tcb_progress:commit_ptr_bus[65]} 465
-  {tcb_progress:commit_ptr_bus[64]} 452
-  {tcb_progress:commit_ptr_bus[63]} 472
-  {tcb_progress:commit_ptr_bus[62]} 577
-  {tcb_progress:commit_ptr_bus[61]} 571
-  {tcb_progress:commit_ptr_bus[60]} 543
-  {tcb_progress:commit_ptr_bus[59]} 493
+  {tcb_progress:commit_ptr_bus[66]} 472
+  {tcb_progress:commit_ptr_bus[65]} 460
+  {tcb_progress:commit_ptr_bus[64]} 434
+  {tcb_progress:commit_ptr_bus[63]} 465
+  {tcb_progress:commit_ptr_bus[62]} 576
+  {tcb_progress:commit_ptr_bus[61]} 575
+  {tcb_progress:commit_ptr_bus[60]} 518
+  {tcb_progress:commit_ptr_bus[59]} 516
   {tcb_progress:commit_ptr_bus[58]} 479
-  {tcb_progress:commit_ptr_bus[57]} 471
-  {tcb_progress:commit_ptr_bus[56]} 461
-  {tcb_progress:commit_ptr_bus[55]} 445
-  {tcb_progress:commit_ptr_bus[54]} 449
+  {tcb_progress:commit_ptr_bus[57]} 465
+  {tcb_progress:commit_ptr_bus[56]} 458
+  {tcb_progress:commit_ptr_bus[55]} 427
+  {tcb_progress:commit_ptr_bus[54]} 443
   {tcb_progress:commit_ptr_bus[53]} 609
-  {tcb_progress:commit_ptr_bus[52]} 593
-  {tcb_progress:commit_ptr_bus[51]} 574
-  {tcb_progress:commit_ptr_bus[50]} 552
+  {tcb_progress:commit_ptr_bus[52]} 574
+  {tcb_progress:commit_ptr_bus[51]} 553
+  {tcb_progress:commit_ptr_bus[50]} 555
   {tcb_progress:commit_ptr_bus[49]} 503
   {tcb_progress:commit_ptr_bus[48]} 505
-  {tcb_progress:commit_ptr_bus[47]} 487
-  {tcb_progress:commit_ptr_bus[46]} 469
+  {tcb_progress:commit_ptr_bus[47]} 489
+  {tcb_progress:commit_ptr_bus[46]} 470
   {tcb_progress:commit_ptr_bus[45]} 466
-  {tcb_progress:commit_ptr_bus[44]} 580
-  {tcb_progress:commit_ptr_bus[43]} 583
-  {tcb_progress:commit_ptr_bus[42]} 564
-  {tcb_progress:commit_ptr_bus[41]} 522
+  {tcb_progress:commit_ptr_bus[44]} 578
+  {tcb_progress:commit_ptr_bus[43]} 588
+  {tcb_progress:commit_ptr_bus[42]} 539
+  {tcb_progress:commit_ptr_bus[41]} 526
   {tcb_progress:commit_ptr_bus[40]} 482
-  {tcb_progress:commit_ptr_bus[39]} 473
-  {tcb_progress:commit_ptr_bus[38]} 463
+  {tcb_progress:commit_ptr_bus[39]} 472
+  {tcb_progress:commit_ptr_bus[38]} 465
   {tcb_progress:commit_ptr_bus[37]} 450
-  {tcb_progress:commit_ptr_bus[36]} 450
-  {tcb_progress:commit_ptr_bus[35]} 615
-  {tcb_progress:commit_ptr_bus[34]} 614
-  {tcb_progress:commit_ptr_bus[33]} 560
+  {tcb_progress:commit_ptr_bus[36]} 427
+  {tcb_progress:commit_ptr_bus[35]} 613
+  {tcb_progress:commit_ptr_bus[34]} 619
+  {tcb_progress:commit_ptr_bus[33]} 583
   {tcb_progress:commit_ptr_bus[32]} 562
   {tcb_progress:commit_ptr_bus[31]} 502
-  {tcb_progress:commit_ptr_bus[30]} 505
+  {tcb_progress:commit_ptr_bus[30]} 504
   {tcb_progress:commit_ptr_bus[29]} 469
-  {tcb_progress:commit_ptr_bus[28]} 476
-  {tcb_progress:commit_ptr_bus[27]} 495
-  {tcb_progress:commit_ptr_bus[26]} 591
+  {tcb_progress:commit_ptr_bus[28]} 477
+  {tcb_progress:commit_ptr_bus[27]} 493
+  {tcb_progress:commit_ptr_bus[26]} 590
   {tcb_progress:commit_ptr_bus[25]} 613
-  {tcb_progress:commit_ptr_bus[24]} 538
-  {tcb_progress:commit_ptr_bus[23]} 541
+  {tcb_progress:commit_ptr_bus[24]} 564
+  {tcb_progress:commit_ptr_bus[23]} 542
   {tcb_progress:commit_ptr_bus[22]} 493
-  {tcb_progress:commit_ptr_bus[21]} 498
-  {tcb_progress:commit_ptr_bus[20]} 485
+  {tcb_progress:commit_ptr_bus[21]} 492
+  {tcb_progress:commit_ptr_bus[20]} 487
   {tcb_progress:commit_ptr_bus[19]} 466
-  {tcb_progress:commit_ptr_bus[18]} 453
-  {tcb_progress:commit_ptr_bus[17]} 569
-  {tcb_progress:commit_ptr_bus[16]} 557
-  {tcb_progress:commit_ptr_bus[15]} 543
-  {tcb_progress:commit_ptr_bus[14]} 517
+  {tcb_progress:commit_ptr_bus[18]} 477
+  {tcb_progress:commit_ptr_bus[17]} 568
+  {tcb_progress:commit_ptr_bus[16]} 556
+  {tcb_progress:commit_ptr_bus[15]} 547
+  {tcb_progress:commit_ptr_bus[14]} 523
   {tcb_progress:commit_ptr_bus[13]} 478
   {tcb_progress:commit_ptr_bus[12]} 481
-  {tcb_progress:commit_ptr_bus[11]} 467
-  {tcb_progress:commit_ptr_bus[10]} 452
-  {tcb_progress:commit_ptr_bus[9]} 467
+  {tcb_progress:commit_ptr_bus[11]} 446
+  {tcb_progress:commit_ptr_bus[10]} 456
+  {tcb_progress:commit_ptr_bus[9]} 472
   {tcb_progress:commit_ptr_bus[8]} 538
-  {tcb_progress:commit_ptr_bus[7]} 532
-  {tcb_progress:commit_ptr_bus[6]} 519
-  {tcb_progress:commit_ptr_bus[5]} 497
+  {tcb_progress:commit_ptr_bus[7]} 538
+  {tcb_progress:commit_ptr_bus[6]} 496
+  {tcb_progress:commit_ptr_bus[5]} 498
   {tcb_progress:commit_ptr_bus[4]} 455
-  {tcb_progress:commit_ptr_bus[3]} 460
-  {tcb_progress:commit_ptr_bus[2]} 449
-  {tcb_progress:commit_ptr_bus[1]} 438
-  {tcb_progress:commit_ptr_bus[0]} 456
-  tcb_progress:ev_ordered 367
+  {tcb_progress:commit_ptr_bus[3]} 459
+  {tcb_progress:commit_ptr_bus[2]} 451
+  {tcb_progress:commit_ptr_bus[1]} 437
+  {tcb_progress:commit_ptr_bus[0]} 433
+  tcb_progress:ev_ordered 374
   tcb_progress:s_loss_valid 540
   {tcb_progress:s_loss_stream[5]} 597
   {tcb_progress:s_loss_stream[4]} 598
@@ -9473,14 +9473,14 @@ array set port_boundary {
   {tcb_progress:s_loss_stream[2]} 578
   {tcb_progress:s_loss_stream[1]} 588
   {tcb_progress:s_loss_stream[0]} 571
-  {tcb_progress:threshold[7]} 542
+  {tcb_progress:threshold[7]} 543
   {tcb_progress:threshold[6]} 508
   {tcb_progress:threshold[5]} 530
   {tcb_progress:threshold[4]} 536
-  {tcb_progress:threshold[3]} 497
+  {tcb_progress:threshold[3]} 495
   {tcb_progress:threshold[2]} 491
   {tcb_progress:threshold[1]} 432
-  {tcb_progress:threshold[0]} 461
+  {tcb_progress:threshold[0]} 460
   {tcb_qos_arb:rt_free_count[5]} 747
   {tcb_qos_arb:rt_free_count[4]} 677
   {tcb_qos_arb:rt_free_count[3]} 692
@@ -9541,12 +9541,12 @@ array set port_boundary {
   {tcb_qos_arb:wt_class_held[2]} 389
   {tcb_qos_arb:wt_class_held[1]} 377
   {tcb_qos_arb:wt_class_held[0]} 381
-  tcb_qos_arb:wt_class_allow 306
+  tcb_qos_arb:wt_class_allow 336
   tcb_qos_arb:rt_class_allow 307
   {tcb_qos_arb:resv_wr[31]} 477
-  {tcb_qos_arb:resv_wr[30]} 469
-  {tcb_qos_arb:resv_wr[29]} 472
-  {tcb_qos_arb:resv_wr[28]} 444
+  {tcb_qos_arb:resv_wr[30]} 470
+  {tcb_qos_arb:resv_wr[29]} 473
+  {tcb_qos_arb:resv_wr[28]} 445
   {tcb_qos_arb:resv_wr[27]} 450
   {tcb_qos_arb:resv_wr[26]} 410
   {tcb_qos_arb:resv_wr[25]} 409
@@ -9565,9 +9565,9 @@ array set port_boundary {
   {tcb_qos_arb:resv_wr[12]} 408
   {tcb_qos_arb:resv_wr[11]} 397
   {tcb_qos_arb:resv_wr[10]} 392
-  {tcb_qos_arb:resv_wr[9]} 373
+  {tcb_qos_arb:resv_wr[9]} 374
   {tcb_qos_arb:resv_wr[8]} 395
-  {tcb_qos_arb:resv_wr[7]} 479
+  {tcb_qos_arb:resv_wr[7]} 478
   {tcb_qos_arb:resv_wr[6]} 429
   {tcb_qos_arb:resv_wr[5]} 435
   {tcb_qos_arb:resv_wr[4]} 420
@@ -9575,11 +9575,11 @@ array set port_boundary {
   {tcb_qos_arb:resv_wr[2]} 393
   {tcb_qos_arb:resv_wr[1]} 377
   {tcb_qos_arb:resv_wr[0]} 396
-  {tcb_qos_arb:resv_rd[31]} 440
-  {tcb_qos_arb:resv_rd[30]} 474
+  {tcb_qos_arb:resv_rd[31]} 441
+  {tcb_qos_arb:resv_rd[30]} 473
   {tcb_qos_arb:resv_rd[29]} 473
   {tcb_qos_arb:resv_rd[28]} 445
-  {tcb_qos_arb:resv_rd[27]} 444
+  {tcb_qos_arb:resv_rd[27]} 443
   {tcb_qos_arb:resv_rd[26]} 439
   {tcb_qos_arb:resv_rd[25]} 404
   {tcb_qos_arb:resv_rd[24]} 413
@@ -9593,60 +9593,60 @@ array set port_boundary {
   {tcb_qos_arb:resv_rd[16]} 401
   {tcb_qos_arb:resv_rd[15]} 450
   {tcb_qos_arb:resv_rd[14]} 419
-  {tcb_qos_arb:resv_rd[13]} 434
+  {tcb_qos_arb:resv_rd[13]} 435
   {tcb_qos_arb:resv_rd[12]} 412
   {tcb_qos_arb:resv_rd[11]} 400
   {tcb_qos_arb:resv_rd[10]} 399
   {tcb_qos_arb:resv_rd[9]} 379
   {tcb_qos_arb:resv_rd[8]} 398
   {tcb_qos_arb:resv_rd[7]} 455
-  {tcb_qos_arb:resv_rd[6]} 442
+  {tcb_qos_arb:resv_rd[6]} 443
   {tcb_qos_arb:resv_rd[5]} 428
   {tcb_qos_arb:resv_rd[4]} 415
   {tcb_qos_arb:resv_rd[3]} 422
   {tcb_qos_arb:resv_rd[2]} 391
   {tcb_qos_arb:resv_rd[1]} 390
-  {tcb_qos_arb:resv_rd[0]} 390
-  {tcb_qos_arb:slot_table[63]} 1073
+  {tcb_qos_arb:resv_rd[0]} 389
+  {tcb_qos_arb:slot_table[63]} 1072
   {tcb_qos_arb:slot_table[62]} none
-  {tcb_qos_arb:slot_table[61]} 1168
+  {tcb_qos_arb:slot_table[61]} 1170
   {tcb_qos_arb:slot_table[60]} 1188
   {tcb_qos_arb:slot_table[59]} 1075
-  {tcb_qos_arb:slot_table[58]} 1104
-  {tcb_qos_arb:slot_table[57]} 1388
+  {tcb_qos_arb:slot_table[58]} 1102
+  {tcb_qos_arb:slot_table[57]} 1389
   {tcb_qos_arb:slot_table[56]} 1356
-  {tcb_qos_arb:slot_table[55]} 1356
+  {tcb_qos_arb:slot_table[55]} 1355
   {tcb_qos_arb:slot_table[54]} none
   {tcb_qos_arb:slot_table[53]} 1168
   {tcb_qos_arb:slot_table[52]} 1184
-  {tcb_qos_arb:slot_table[51]} 1061
+  {tcb_qos_arb:slot_table[51]} 1060
   {tcb_qos_arb:slot_table[50]} 1387
   {tcb_qos_arb:slot_table[49]} 1101
   {tcb_qos_arb:slot_table[48]} 1073
-  {tcb_qos_arb:slot_table[47]} 1060
+  {tcb_qos_arb:slot_table[47]} 1059
   {tcb_qos_arb:slot_table[46]} none
   {tcb_qos_arb:slot_table[45]} 1159
   {tcb_qos_arb:slot_table[44]} 1179
-  {tcb_qos_arb:slot_table[43]} 1354
-  {tcb_qos_arb:slot_table[42]} 1089
+  {tcb_qos_arb:slot_table[43]} 1353
+  {tcb_qos_arb:slot_table[42]} 1088
   {tcb_qos_arb:slot_table[41]} 1088
-  {tcb_qos_arb:slot_table[40]} 1061
+  {tcb_qos_arb:slot_table[40]} 1060
   {tcb_qos_arb:slot_table[39]} 1062
   {tcb_qos_arb:slot_table[38]} none
-  {tcb_qos_arb:slot_table[37]} 1163
+  {tcb_qos_arb:slot_table[37]} 1161
   {tcb_qos_arb:slot_table[36]} 1179
   {tcb_qos_arb:slot_table[35]} 1062
-  {tcb_qos_arb:slot_table[34]} 1088
+  {tcb_qos_arb:slot_table[34]} 1087
   {tcb_qos_arb:slot_table[33]} 1089
   {tcb_qos_arb:slot_table[32]} 1062
   {tcb_qos_arb:slot_table[31]} 1073
   {tcb_qos_arb:slot_table[30]} none
   {tcb_qos_arb:slot_table[29]} 1388
   {tcb_qos_arb:slot_table[28]} 1170
-  {tcb_qos_arb:slot_table[27]} 1075
+  {tcb_qos_arb:slot_table[27]} 1074
   {tcb_qos_arb:slot_table[26]} 1170
   {tcb_qos_arb:slot_table[25]} 1170
-  {tcb_qos_arb:slot_table[24]} 1074
+  {tcb_qos_arb:slot_table[24]} 1076
   {tcb_qos_arb:slot_table[23]} 1063
   {tcb_qos_arb:slot_table[22]} none
   {tcb_qos_arb:slot_table[21]} 1101
@@ -9654,24 +9654,24 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[19]} 1061
   {tcb_qos_arb:slot_table[18]} 1166
   {tcb_qos_arb:slot_table[17]} 1166
-  {tcb_qos_arb:slot_table[16]} 1351
-  {tcb_qos_arb:slot_table[15]} 1353
+  {tcb_qos_arb:slot_table[16]} 1354
+  {tcb_qos_arb:slot_table[15]} 1352
   {tcb_qos_arb:slot_table[14]} none
-  {tcb_qos_arb:slot_table[13]} 1088
-  {tcb_qos_arb:slot_table[12]} 1160
-  {tcb_qos_arb:slot_table[11]} 1353
-  {tcb_qos_arb:slot_table[10]} 1159
-  {tcb_qos_arb:slot_table[9]} 1158
-  {tcb_qos_arb:slot_table[8]} 1059
+  {tcb_qos_arb:slot_table[13]} 1087
+  {tcb_qos_arb:slot_table[12]} 1159
+  {tcb_qos_arb:slot_table[11]} 1354
+  {tcb_qos_arb:slot_table[10]} 1160
+  {tcb_qos_arb:slot_table[9]} 1160
+  {tcb_qos_arb:slot_table[8]} 1061
   {tcb_qos_arb:slot_table[7]} 1062
   {tcb_qos_arb:slot_table[6]} none
-  {tcb_qos_arb:slot_table[5]} 1088
+  {tcb_qos_arb:slot_table[5]} 1089
   {tcb_qos_arb:slot_table[4]} 1164
-  {tcb_qos_arb:slot_table[3]} 1062
+  {tcb_qos_arb:slot_table[3]} 1059
   {tcb_qos_arb:slot_table[2]} 1164
-  {tcb_qos_arb:slot_table[1]} 1164
-  {tcb_qos_arb:slot_table[0]} 1061
-  tcb_qos_arb:wt_alloc_valid 1737
+  {tcb_qos_arb:slot_table[1]} 1163
+  {tcb_qos_arb:slot_table[0]} 1062
+  tcb_qos_arb:wt_alloc_valid 1535
   {tcb_qos_arb:wt_alloc_class[1]} 374
   {tcb_qos_arb:wt_alloc_class[0]} 364
   {tcb_qos_arb:wt_acq_req_vec[31]} 687
@@ -11300,7 +11300,7 @@ array set port_boundary {
   {tcb_rd_return:aret_data[1]} 1625
   {tcb_rd_return:aret_data[0]} 1632
   tcb_rd_return:aret_err 1306
-  tcb_rd_return:idle 1210
+  tcb_rd_return:idle 1331
   tcb_rd_return:s_ord_valid 1512
   {tcb_rd_return:s_ord_id[7]} 1240
   {tcb_rd_return:s_ord_id[6]} 1211
@@ -11429,49 +11429,49 @@ array set port_boundary {
   tcb_rd_tracker:ret_last 1127
   tcb_rd_tracker:ret_next_valid 1499
   tcb_rd_tracker:ret_next_idx 1549
-  tcb_rd_tracker:ev_replay 366
-  {tcb_rd_tracker:fence_vec[31]} 1509
-  {tcb_rd_tracker:fence_vec[30]} 1495
-  {tcb_rd_tracker:fence_vec[29]} 1515
-  {tcb_rd_tracker:fence_vec[28]} 1494
-  {tcb_rd_tracker:fence_vec[27]} 1496
-  {tcb_rd_tracker:fence_vec[26]} 1521
-  {tcb_rd_tracker:fence_vec[25]} 1503
-  {tcb_rd_tracker:fence_vec[24]} 1496
-  {tcb_rd_tracker:fence_vec[23]} 1519
-  {tcb_rd_tracker:fence_vec[22]} 1540
-  {tcb_rd_tracker:fence_vec[21]} 1497
-  {tcb_rd_tracker:fence_vec[20]} 1537
-  {tcb_rd_tracker:fence_vec[19]} 1476
-  {tcb_rd_tracker:fence_vec[18]} 1504
-  {tcb_rd_tracker:fence_vec[17]} 1490
-  {tcb_rd_tracker:fence_vec[16]} 1491
-  {tcb_rd_tracker:fence_vec[15]} 1500
-  {tcb_rd_tracker:fence_vec[14]} 1470
-  {tcb_rd_tracker:fence_vec[13]} 1529
-  {tcb_rd_tracker:fence_vec[12]} 1499
-  {tcb_rd_tracker:fence_vec[11]} 1471
-  {tcb_rd_tracker:fence_vec[10]} 1447
-  {tcb_rd_tracker:fence_vec[9]} 1499
-  {tcb_rd_tracker:fence_vec[8]} 1494
-  {tcb_rd_tracker:fence_vec[7]} 1503
-  {tcb_rd_tracker:fence_vec[6]} 1500
-  {tcb_rd_tracker:fence_vec[5]} 1532
-  {tcb_rd_tracker:fence_vec[4]} 1511
-  {tcb_rd_tracker:fence_vec[3]} 1442
-  {tcb_rd_tracker:fence_vec[2]} 1511
-  {tcb_rd_tracker:fence_vec[1]} 1494
-  {tcb_rd_tracker:fence_vec[0]} 1483
-  tcb_rd_tracker:m_err_valid 337
+  tcb_rd_tracker:ev_replay 374
+  {tcb_rd_tracker:fence_vec[31]} 1494
+  {tcb_rd_tracker:fence_vec[30]} 1493
+  {tcb_rd_tracker:fence_vec[29]} 1483
+  {tcb_rd_tracker:fence_vec[28]} 1497
+  {tcb_rd_tracker:fence_vec[27]} 1471
+  {tcb_rd_tracker:fence_vec[26]} 1512
+  {tcb_rd_tracker:fence_vec[25]} 1512
+  {tcb_rd_tracker:fence_vec[24]} 1499
+  {tcb_rd_tracker:fence_vec[23]} 1511
+  {tcb_rd_tracker:fence_vec[22]} 1520
+  {tcb_rd_tracker:fence_vec[21]} 1483
+  {tcb_rd_tracker:fence_vec[20]} 1499
+  {tcb_rd_tracker:fence_vec[19]} 1456
+  {tcb_rd_tracker:fence_vec[18]} 1498
+  {tcb_rd_tracker:fence_vec[17]} 1448
+  {tcb_rd_tracker:fence_vec[16]} 1504
+  {tcb_rd_tracker:fence_vec[15]} 1482
+  {tcb_rd_tracker:fence_vec[14]} 1481
+  {tcb_rd_tracker:fence_vec[13]} 1501
+  {tcb_rd_tracker:fence_vec[12]} 1502
+  {tcb_rd_tracker:fence_vec[11]} 1475
+  {tcb_rd_tracker:fence_vec[10]} 1470
+  {tcb_rd_tracker:fence_vec[9]} 1510
+  {tcb_rd_tracker:fence_vec[8]} 1505
+  {tcb_rd_tracker:fence_vec[7]} 1505
+  {tcb_rd_tracker:fence_vec[6]} 1491
+  {tcb_rd_tracker:fence_vec[5]} 1516
+  {tcb_rd_tracker:fence_vec[4]} 1533
+  {tcb_rd_tracker:fence_vec[3]} 1456
+  {tcb_rd_tracker:fence_vec[2]} 1462
+  {tcb_rd_tracker:fence_vec[1]} 1489
+  {tcb_rd_tracker:fence_vec[0]} 1508
+  tcb_rd_tracker:m_err_valid 351
   {tcb_rd_tracker:m_err_stream[5]} 974
-  {tcb_rd_tracker:m_err_stream[4]} 895
+  {tcb_rd_tracker:m_err_stream[4]} 974
   {tcb_rd_tracker:m_err_stream[3]} 974
   {tcb_rd_tracker:m_err_stream[2]} 974
-  {tcb_rd_tracker:m_err_stream[1]} 974
+  {tcb_rd_tracker:m_err_stream[1]} 895
   {tcb_rd_tracker:m_err_stream[0]} 974
-  tcb_rd_tracker:m_err_id 1061
-  tcb_rd_tracker:m_err_addr 1061
-  tcb_rd_tracker:idle 1300
+  tcb_rd_tracker:m_err_id 1065
+  tcb_rd_tracker:m_err_addr 1060
+  tcb_rd_tracker:idle 1421
   tcb_rd_tracker:s_alloc_valid 300
   tcb_rd_tracker:s_alloc_ready 1263
   {tcb_rd_tracker:s_alloc_idx[4]} 780
@@ -11939,7 +11939,7 @@ array set port_boundary {
   tcb_rd_tracker:m_acq_addr 959
   tcb_rd_tracker:m_acq_latency 347
   tcb_rd_tracker:m_rel_valid 1007
-  tcb_rd_tracker:m_rel_ready 1796
+  tcb_rd_tracker:m_rel_ready 1797
   tcb_rd_tracker:m_rel_op none
   {tcb_rd_tracker:m_rel_idx[4]} 449
   {tcb_rd_tracker:m_rel_idx[3]} 475
@@ -11981,9 +11981,9 @@ array set port_boundary {
   {tcb_rd_tracker:s_snp_idx[1]} 1141
   {tcb_rd_tracker:s_snp_idx[0]} 1064
   {tcb_rd_tracker:m_err_type[3]} 1159
-  {tcb_rd_tracker:m_err_type[2]} 915
-  {tcb_rd_tracker:m_err_type[1]} 1164
-  {tcb_rd_tracker:m_err_type[0]} 979
+  {tcb_rd_tracker:m_err_type[2]} 913
+  {tcb_rd_tracker:m_err_type[1]} 1160
+  {tcb_rd_tracker:m_err_type[0]} 982
   tcb_rd_tracker:s_alloc_rtag none
   tcb_rd_tracker:s_alloc_first 680
   tcb_rd_tracker:s_alloc_last 1768
@@ -12077,7 +12077,7 @@ array set port_boundary {
   {tcb_snoop:head_r[2]} 445
   {tcb_snoop:head_r[1]} 474
   {tcb_snoop:head_r[0]} 470
-  tcb_snoop:ev_snoop 369
+  tcb_snoop:ev_snoop 375
   tcb_snoop:m_cam_valid 819
   {tcb_snoop:m_cam_addr[41]} 544
   {tcb_snoop:m_cam_addr[40]} 574
@@ -12191,7 +12191,7 @@ array set port_boundary {
   {tcb_snoop:m_wtrk_idx[2]} 937
   {tcb_snoop:m_wtrk_idx[1]} 925
   {tcb_snoop:m_wtrk_idx[0]} 937
-  tcb_snoop:m_wtrk_data 1991
+  tcb_snoop:m_wtrk_data 1988
   tcb_snoop:m_wtrk_slot 2026
   tcb_snoop:m_rtrk_valid 1122
   {tcb_snoop:m_rtrk_idx[4]} 1158
@@ -12219,228 +12219,228 @@ array set port_boundary {
   {tcb_wr_tracker:s_rsp1_op[1]} 894
   {tcb_wr_tracker:s_rsp1_op[0]} 892
   tcb_wr_tracker:s_dat_valid 1027
-  {tcb_wr_tracker:oldest_vec[31]} 681
-  {tcb_wr_tracker:oldest_vec[30]} 705
-  {tcb_wr_tracker:oldest_vec[29]} 711
-  {tcb_wr_tracker:oldest_vec[28]} 692
-  {tcb_wr_tracker:oldest_vec[27]} 715
-  {tcb_wr_tracker:oldest_vec[26]} 764
-  {tcb_wr_tracker:oldest_vec[25]} 712
-  {tcb_wr_tracker:oldest_vec[24]} 736
-  {tcb_wr_tracker:oldest_vec[23]} 697
-  {tcb_wr_tracker:oldest_vec[22]} 720
-  {tcb_wr_tracker:oldest_vec[21]} 675
-  {tcb_wr_tracker:oldest_vec[20]} 734
-  {tcb_wr_tracker:oldest_vec[19]} 663
-  {tcb_wr_tracker:oldest_vec[18]} 675
-  {tcb_wr_tracker:oldest_vec[17]} 662
-  {tcb_wr_tracker:oldest_vec[16]} 617
-  {tcb_wr_tracker:oldest_vec[15]} 723
-  {tcb_wr_tracker:oldest_vec[14]} 673
-  {tcb_wr_tracker:oldest_vec[13]} 702
-  {tcb_wr_tracker:oldest_vec[12]} 703
-  {tcb_wr_tracker:oldest_vec[11]} 672
-  {tcb_wr_tracker:oldest_vec[10]} 622
-  {tcb_wr_tracker:oldest_vec[9]} 674
-  {tcb_wr_tracker:oldest_vec[8]} 644
-  {tcb_wr_tracker:oldest_vec[7]} 679
-  {tcb_wr_tracker:oldest_vec[6]} 685
-  {tcb_wr_tracker:oldest_vec[5]} 700
-  {tcb_wr_tracker:oldest_vec[4]} 640
-  {tcb_wr_tracker:oldest_vec[3]} 600
-  {tcb_wr_tracker:oldest_vec[2]} 687
-  {tcb_wr_tracker:oldest_vec[1]} 632
-  {tcb_wr_tracker:oldest_vec[0]} 613
-  {tcb_wr_tracker:pass_vec[31]} 1147
-  {tcb_wr_tracker:pass_vec[30]} 1147
-  {tcb_wr_tracker:pass_vec[29]} 1168
-  {tcb_wr_tracker:pass_vec[28]} 1157
-  {tcb_wr_tracker:pass_vec[27]} 1167
-  {tcb_wr_tracker:pass_vec[26]} 1202
-  {tcb_wr_tracker:pass_vec[25]} 1156
-  {tcb_wr_tracker:pass_vec[24]} 1184
-  {tcb_wr_tracker:pass_vec[23]} 1156
-  {tcb_wr_tracker:pass_vec[22]} 1174
-  {tcb_wr_tracker:pass_vec[21]} 1142
-  {tcb_wr_tracker:pass_vec[20]} 1204
-  {tcb_wr_tracker:pass_vec[19]} 1112
-  {tcb_wr_tracker:pass_vec[18]} 1144
-  {tcb_wr_tracker:pass_vec[17]} 1139
-  {tcb_wr_tracker:pass_vec[16]} 1104
-  {tcb_wr_tracker:pass_vec[15]} 1183
-  {tcb_wr_tracker:pass_vec[14]} 1145
-  {tcb_wr_tracker:pass_vec[13]} 1172
-  {tcb_wr_tracker:pass_vec[12]} 1173
-  {tcb_wr_tracker:pass_vec[11]} 1138
-  {tcb_wr_tracker:pass_vec[10]} 1096
-  {tcb_wr_tracker:pass_vec[9]} 1135
-  {tcb_wr_tracker:pass_vec[8]} 1111
-  {tcb_wr_tracker:pass_vec[7]} 1163
-  {tcb_wr_tracker:pass_vec[6]} 1166
-  {tcb_wr_tracker:pass_vec[5]} 1173
-  {tcb_wr_tracker:pass_vec[4]} 1127
-  {tcb_wr_tracker:pass_vec[3]} 1095
-  {tcb_wr_tracker:pass_vec[2]} 1155
-  {tcb_wr_tracker:pass_vec[1]} 1111
-  {tcb_wr_tracker:pass_vec[0]} 1115
-  {tcb_wr_tracker:fence_vec[31]} 1937
-  {tcb_wr_tracker:fence_vec[30]} 1936
-  {tcb_wr_tracker:fence_vec[29]} 1941
-  {tcb_wr_tracker:fence_vec[28]} 1938
-  {tcb_wr_tracker:fence_vec[27]} 1936
-  {tcb_wr_tracker:fence_vec[26]} 1939
-  {tcb_wr_tracker:fence_vec[25]} 1934
-  {tcb_wr_tracker:fence_vec[24]} 1941
-  {tcb_wr_tracker:fence_vec[23]} 1934
-  {tcb_wr_tracker:fence_vec[22]} 1937
-  {tcb_wr_tracker:fence_vec[21]} 1934
-  {tcb_wr_tracker:fence_vec[20]} 1946
-  {tcb_wr_tracker:fence_vec[19]} 1931
-  {tcb_wr_tracker:fence_vec[18]} 1933
-  {tcb_wr_tracker:fence_vec[17]} 1939
-  {tcb_wr_tracker:fence_vec[16]} 1923
-  {tcb_wr_tracker:fence_vec[15]} 1940
-  {tcb_wr_tracker:fence_vec[14]} 1930
-  {tcb_wr_tracker:fence_vec[13]} 1934
-  {tcb_wr_tracker:fence_vec[12]} 1938
-  {tcb_wr_tracker:fence_vec[11]} 1931
-  {tcb_wr_tracker:fence_vec[10]} 1917
-  {tcb_wr_tracker:fence_vec[9]} 1927
-  {tcb_wr_tracker:fence_vec[8]} 1920
+  {tcb_wr_tracker:oldest_vec[31]} 685
+  {tcb_wr_tracker:oldest_vec[30]} 700
+  {tcb_wr_tracker:oldest_vec[29]} 680
+  {tcb_wr_tracker:oldest_vec[28]} 698
+  {tcb_wr_tracker:oldest_vec[27]} 665
+  {tcb_wr_tracker:oldest_vec[26]} 742
+  {tcb_wr_tracker:oldest_vec[25]} 731
+  {tcb_wr_tracker:oldest_vec[24]} 741
+  {tcb_wr_tracker:oldest_vec[23]} 713
+  {tcb_wr_tracker:oldest_vec[22]} 709
+  {tcb_wr_tracker:oldest_vec[21]} 683
+  {tcb_wr_tracker:oldest_vec[20]} 681
+  {tcb_wr_tracker:oldest_vec[19]} 664
+  {tcb_wr_tracker:oldest_vec[18]} 667
+  {tcb_wr_tracker:oldest_vec[17]} 619
+  {tcb_wr_tracker:oldest_vec[16]} 649
+  {tcb_wr_tracker:oldest_vec[15]} 686
+  {tcb_wr_tracker:oldest_vec[14]} 693
+  {tcb_wr_tracker:oldest_vec[13]} 644
+  {tcb_wr_tracker:oldest_vec[12]} 708
+  {tcb_wr_tracker:oldest_vec[11]} 686
+  {tcb_wr_tracker:oldest_vec[10]} 670
+  {tcb_wr_tracker:oldest_vec[9]} 703
+  {tcb_wr_tracker:oldest_vec[8]} 670
+  {tcb_wr_tracker:oldest_vec[7]} 684
+  {tcb_wr_tracker:oldest_vec[6]} 666
+  {tcb_wr_tracker:oldest_vec[5]} 664
+  {tcb_wr_tracker:oldest_vec[4]} 686
+  {tcb_wr_tracker:oldest_vec[3]} 670
+  {tcb_wr_tracker:oldest_vec[2]} 631
+  {tcb_wr_tracker:oldest_vec[1]} 665
+  {tcb_wr_tracker:oldest_vec[0]} 708
+  {tcb_wr_tracker:pass_vec[31]} 1148
+  {tcb_wr_tracker:pass_vec[30]} 1144
+  {tcb_wr_tracker:pass_vec[29]} 1145
+  {tcb_wr_tracker:pass_vec[28]} 1162
+  {tcb_wr_tracker:pass_vec[27]} 1135
+  {tcb_wr_tracker:pass_vec[26]} 1194
+  {tcb_wr_tracker:pass_vec[25]} 1175
+  {tcb_wr_tracker:pass_vec[24]} 1194
+  {tcb_wr_tracker:pass_vec[23]} 1165
+  {tcb_wr_tracker:pass_vec[22]} 1165
+  {tcb_wr_tracker:pass_vec[21]} 1146
+  {tcb_wr_tracker:pass_vec[20]} 1167
+  {tcb_wr_tracker:pass_vec[19]} 1117
+  {tcb_wr_tracker:pass_vec[18]} 1142
+  {tcb_wr_tracker:pass_vec[17]} 1110
+  {tcb_wr_tracker:pass_vec[16]} 1133
+  {tcb_wr_tracker:pass_vec[15]} 1172
+  {tcb_wr_tracker:pass_vec[14]} 1176
+  {tcb_wr_tracker:pass_vec[13]} 1144
+  {tcb_wr_tracker:pass_vec[12]} 1194
+  {tcb_wr_tracker:pass_vec[11]} 1174
+  {tcb_wr_tracker:pass_vec[10]} 1161
+  {tcb_wr_tracker:pass_vec[9]} 1182
+  {tcb_wr_tracker:pass_vec[8]} 1160
+  {tcb_wr_tracker:pass_vec[7]} 1170
+  {tcb_wr_tracker:pass_vec[6]} 1158
+  {tcb_wr_tracker:pass_vec[5]} 1151
+  {tcb_wr_tracker:pass_vec[4]} 1167
+  {tcb_wr_tracker:pass_vec[3]} 1170
+  {tcb_wr_tracker:pass_vec[2]} 1138
+  {tcb_wr_tracker:pass_vec[1]} 1158
+  {tcb_wr_tracker:pass_vec[0]} 1208
+  {tcb_wr_tracker:fence_vec[31]} 1932
+  {tcb_wr_tracker:fence_vec[30]} 1935
+  {tcb_wr_tracker:fence_vec[29]} 1931
+  {tcb_wr_tracker:fence_vec[28]} 1939
+  {tcb_wr_tracker:fence_vec[27]} 1928
+  {tcb_wr_tracker:fence_vec[26]} 1936
+  {tcb_wr_tracker:fence_vec[25]} 1937
+  {tcb_wr_tracker:fence_vec[24]} 1942
+  {tcb_wr_tracker:fence_vec[23]} 1931
+  {tcb_wr_tracker:fence_vec[22]} 1930
+  {tcb_wr_tracker:fence_vec[21]} 1929
+  {tcb_wr_tracker:fence_vec[20]} 1933
+  {tcb_wr_tracker:fence_vec[19]} 1925
+  {tcb_wr_tracker:fence_vec[18]} 1931
+  {tcb_wr_tracker:fence_vec[17]} 1924
+  {tcb_wr_tracker:fence_vec[16]} 1928
+  {tcb_wr_tracker:fence_vec[15]} 1934
+  {tcb_wr_tracker:fence_vec[14]} 1934
+  {tcb_wr_tracker:fence_vec[13]} 1924
+  {tcb_wr_tracker:fence_vec[12]} 1939
+  {tcb_wr_tracker:fence_vec[11]} 1932
+  {tcb_wr_tracker:fence_vec[10]} 1925
+  {tcb_wr_tracker:fence_vec[9]} 1931
+  {tcb_wr_tracker:fence_vec[8]} 1924
   {tcb_wr_tracker:fence_vec[7]} 1944
-  {tcb_wr_tracker:fence_vec[6]} 1943
-  {tcb_wr_tracker:fence_vec[5]} 1944
-  {tcb_wr_tracker:fence_vec[4]} 1933
-  {tcb_wr_tracker:fence_vec[3]} 1930
-  {tcb_wr_tracker:fence_vec[2]} 1936
-  {tcb_wr_tracker:fence_vec[1]} 1927
-  {tcb_wr_tracker:fence_vec[0]} 1927
-  {tcb_wr_tracker:issue_vec[31]} 984
-  {tcb_wr_tracker:issue_vec[30]} 1008
-  {tcb_wr_tracker:issue_vec[29]} 1019
-  {tcb_wr_tracker:issue_vec[28]} 995
-  {tcb_wr_tracker:issue_vec[27]} 999
-  {tcb_wr_tracker:issue_vec[26]} 978
-  {tcb_wr_tracker:issue_vec[25]} 979
-  {tcb_wr_tracker:issue_vec[24]} 967
-  {tcb_wr_tracker:issue_vec[23]} 1003
-  {tcb_wr_tracker:issue_vec[22]} 1002
-  {tcb_wr_tracker:issue_vec[21]} 1003
-  {tcb_wr_tracker:issue_vec[20]} 1026
-  {tcb_wr_tracker:issue_vec[19]} 952
-  {tcb_wr_tracker:issue_vec[18]} 976
-  {tcb_wr_tracker:issue_vec[17]} 970
-  {tcb_wr_tracker:issue_vec[16]} 1021
-  {tcb_wr_tracker:issue_vec[15]} 963
-  {tcb_wr_tracker:issue_vec[14]} 972
-  {tcb_wr_tracker:issue_vec[13]} 972
-  {tcb_wr_tracker:issue_vec[12]} 986
-  {tcb_wr_tracker:issue_vec[11]} 974
-  {tcb_wr_tracker:issue_vec[10]} 998
-  {tcb_wr_tracker:issue_vec[9]} 962
-  {tcb_wr_tracker:issue_vec[8]} 985
-  {tcb_wr_tracker:issue_vec[7]} 974
-  {tcb_wr_tracker:issue_vec[6]} 1020
-  {tcb_wr_tracker:issue_vec[5]} 1002
-  {tcb_wr_tracker:issue_vec[4]} 989
-  {tcb_wr_tracker:issue_vec[3]} 958
-  {tcb_wr_tracker:issue_vec[2]} 1004
-  {tcb_wr_tracker:issue_vec[1]} 1018
-  {tcb_wr_tracker:issue_vec[0]} 963
-  {tcb_wr_tracker:issue_adv_vec[31]} 1214
-  {tcb_wr_tracker:issue_adv_vec[30]} 1235
-  {tcb_wr_tracker:issue_adv_vec[29]} 1230
-  {tcb_wr_tracker:issue_adv_vec[28]} 1224
-  {tcb_wr_tracker:issue_adv_vec[27]} 1223
-  {tcb_wr_tracker:issue_adv_vec[26]} 1236
-  {tcb_wr_tracker:issue_adv_vec[25]} 1230
-  {tcb_wr_tracker:issue_adv_vec[24]} 1215
-  {tcb_wr_tracker:issue_adv_vec[23]} 1232
-  {tcb_wr_tracker:issue_adv_vec[22]} 1229
-  {tcb_wr_tracker:issue_adv_vec[21]} 1232
-  {tcb_wr_tracker:issue_adv_vec[20]} 1251
-  {tcb_wr_tracker:issue_adv_vec[19]} 1187
-  {tcb_wr_tracker:issue_adv_vec[18]} 1208
-  {tcb_wr_tracker:issue_adv_vec[17]} 1203
-  {tcb_wr_tracker:issue_adv_vec[16]} 1249
-  {tcb_wr_tracker:issue_adv_vec[15]} 1197
-  {tcb_wr_tracker:issue_adv_vec[14]} 1206
-  {tcb_wr_tracker:issue_adv_vec[13]} 1231
-  {tcb_wr_tracker:issue_adv_vec[12]} 1246
-  {tcb_wr_tracker:issue_adv_vec[11]} 1238
-  {tcb_wr_tracker:issue_adv_vec[10]} 1237
-  {tcb_wr_tracker:issue_adv_vec[9]} 1227
-  {tcb_wr_tracker:issue_adv_vec[8]} 1237
-  {tcb_wr_tracker:issue_adv_vec[7]} 1183
-  {tcb_wr_tracker:issue_adv_vec[6]} 1274
-  {tcb_wr_tracker:issue_adv_vec[5]} 1239
-  {tcb_wr_tracker:issue_adv_vec[4]} 1236
-  {tcb_wr_tracker:issue_adv_vec[3]} 1204
-  {tcb_wr_tracker:issue_adv_vec[2]} 1242
-  {tcb_wr_tracker:issue_adv_vec[1]} 1254
-  {tcb_wr_tracker:issue_adv_vec[0]} 1208
+  {tcb_wr_tracker:fence_vec[6]} 1940
+  {tcb_wr_tracker:fence_vec[5]} 1939
+  {tcb_wr_tracker:fence_vec[4]} 1941
+  {tcb_wr_tracker:fence_vec[3]} 1934
+  {tcb_wr_tracker:fence_vec[2]} 1919
+  {tcb_wr_tracker:fence_vec[1]} 1925
+  {tcb_wr_tracker:fence_vec[0]} 1936
+  {tcb_wr_tracker:issue_vec[31]} 979
+  {tcb_wr_tracker:issue_vec[30]} 992
+  {tcb_wr_tracker:issue_vec[29]} 1016
+  {tcb_wr_tracker:issue_vec[28]} 1038
+  {tcb_wr_tracker:issue_vec[27]} 1001
+  {tcb_wr_tracker:issue_vec[26]} 1004
+  {tcb_wr_tracker:issue_vec[25]} 973
+  {tcb_wr_tracker:issue_vec[24]} 981
+  {tcb_wr_tracker:issue_vec[23]} 1001
+  {tcb_wr_tracker:issue_vec[22]} 1016
+  {tcb_wr_tracker:issue_vec[21]} 963
+  {tcb_wr_tracker:issue_vec[20]} 979
+  {tcb_wr_tracker:issue_vec[19]} 964
+  {tcb_wr_tracker:issue_vec[18]} 956
+  {tcb_wr_tracker:issue_vec[17]} 951
+  {tcb_wr_tracker:issue_vec[16]} 951
+  {tcb_wr_tracker:issue_vec[15]} 996
+  {tcb_wr_tracker:issue_vec[14]} 981
+  {tcb_wr_tracker:issue_vec[13]} 959
+  {tcb_wr_tracker:issue_vec[12]} 1019
+  {tcb_wr_tracker:issue_vec[11]} 979
+  {tcb_wr_tracker:issue_vec[10]} 989
+  {tcb_wr_tracker:issue_vec[9]} 995
+  {tcb_wr_tracker:issue_vec[8]} 963
+  {tcb_wr_tracker:issue_vec[7]} 982
+  {tcb_wr_tracker:issue_vec[6]} 967
+  {tcb_wr_tracker:issue_vec[5]} 997
+  {tcb_wr_tracker:issue_vec[4]} 995
+  {tcb_wr_tracker:issue_vec[3]} 975
+  {tcb_wr_tracker:issue_vec[2]} 982
+  {tcb_wr_tracker:issue_vec[1]} 1008
+  {tcb_wr_tracker:issue_vec[0]} 957
+  {tcb_wr_tracker:issue_adv_vec[31]} 1209
+  {tcb_wr_tracker:issue_adv_vec[30]} 1219
+  {tcb_wr_tracker:issue_adv_vec[29]} 1225
+  {tcb_wr_tracker:issue_adv_vec[28]} 1262
+  {tcb_wr_tracker:issue_adv_vec[27]} 1235
+  {tcb_wr_tracker:issue_adv_vec[26]} 1258
+  {tcb_wr_tracker:issue_adv_vec[25]} 1217
+  {tcb_wr_tracker:issue_adv_vec[24]} 1225
+  {tcb_wr_tracker:issue_adv_vec[23]} 1236
+  {tcb_wr_tracker:issue_adv_vec[22]} 1243
+  {tcb_wr_tracker:issue_adv_vec[21]} 1202
+  {tcb_wr_tracker:issue_adv_vec[20]} 1208
+  {tcb_wr_tracker:issue_adv_vec[19]} 1204
+  {tcb_wr_tracker:issue_adv_vec[18]} 1196
+  {tcb_wr_tracker:issue_adv_vec[17]} 1193
+  {tcb_wr_tracker:issue_adv_vec[16]} 1191
+  {tcb_wr_tracker:issue_adv_vec[15]} 1223
+  {tcb_wr_tracker:issue_adv_vec[14]} 1208
+  {tcb_wr_tracker:issue_adv_vec[13]} 1217
+  {tcb_wr_tracker:issue_adv_vec[12]} 1272
+  {tcb_wr_tracker:issue_adv_vec[11]} 1241
+  {tcb_wr_tracker:issue_adv_vec[10]} 1229
+  {tcb_wr_tracker:issue_adv_vec[9]} 1255
+  {tcb_wr_tracker:issue_adv_vec[8]} 1219
+  {tcb_wr_tracker:issue_adv_vec[7]} 1222
+  {tcb_wr_tracker:issue_adv_vec[6]} 1224
+  {tcb_wr_tracker:issue_adv_vec[5]} 1237
+  {tcb_wr_tracker:issue_adv_vec[4]} 1244
+  {tcb_wr_tracker:issue_adv_vec[3]} 1229
+  {tcb_wr_tracker:issue_adv_vec[2]} 1233
+  {tcb_wr_tracker:issue_adv_vec[1]} 1258
+  {tcb_wr_tracker:issue_adv_vec[0]} 1212
   {tcb_wr_tracker:ordered_mode[63]} 741
   {tcb_wr_tracker:ordered_mode[62]} 733
-  {tcb_wr_tracker:ordered_mode[61]} 759
+  {tcb_wr_tracker:ordered_mode[61]} 756
   {tcb_wr_tracker:ordered_mode[60]} 726
-  {tcb_wr_tracker:ordered_mode[59]} 728
+  {tcb_wr_tracker:ordered_mode[59]} 727
   {tcb_wr_tracker:ordered_mode[58]} 722
-  {tcb_wr_tracker:ordered_mode[57]} 733
+  {tcb_wr_tracker:ordered_mode[57]} 730
   {tcb_wr_tracker:ordered_mode[56]} 738
-  {tcb_wr_tracker:ordered_mode[55]} 736
-  {tcb_wr_tracker:ordered_mode[54]} 731
-  {tcb_wr_tracker:ordered_mode[53]} 766
-  {tcb_wr_tracker:ordered_mode[52]} 720
+  {tcb_wr_tracker:ordered_mode[55]} 733
+  {tcb_wr_tracker:ordered_mode[54]} 735
+  {tcb_wr_tracker:ordered_mode[53]} 764
+  {tcb_wr_tracker:ordered_mode[52]} 719
   {tcb_wr_tracker:ordered_mode[51]} 721
-  {tcb_wr_tracker:ordered_mode[50]} 714
-  {tcb_wr_tracker:ordered_mode[49]} 762
+  {tcb_wr_tracker:ordered_mode[50]} 715
+  {tcb_wr_tracker:ordered_mode[49]} 759
   {tcb_wr_tracker:ordered_mode[48]} 724
-  {tcb_wr_tracker:ordered_mode[47]} 752
+  {tcb_wr_tracker:ordered_mode[47]} 749
   {tcb_wr_tracker:ordered_mode[46]} 721
-  {tcb_wr_tracker:ordered_mode[45]} 693
+  {tcb_wr_tracker:ordered_mode[45]} 689
   {tcb_wr_tracker:ordered_mode[44]} 717
   {tcb_wr_tracker:ordered_mode[43]} 731
-  {tcb_wr_tracker:ordered_mode[42]} 747
+  {tcb_wr_tracker:ordered_mode[42]} 740
   {tcb_wr_tracker:ordered_mode[41]} 706
   {tcb_wr_tracker:ordered_mode[40]} 727
-  {tcb_wr_tracker:ordered_mode[39]} 763
-  {tcb_wr_tracker:ordered_mode[38]} 742
+  {tcb_wr_tracker:ordered_mode[39]} 760
+  {tcb_wr_tracker:ordered_mode[38]} 735
   {tcb_wr_tracker:ordered_mode[37]} 731
   {tcb_wr_tracker:ordered_mode[36]} 734
-  {tcb_wr_tracker:ordered_mode[35]} 744
-  {tcb_wr_tracker:ordered_mode[34]} 744
-  {tcb_wr_tracker:ordered_mode[33]} 725
+  {tcb_wr_tracker:ordered_mode[35]} 743
+  {tcb_wr_tracker:ordered_mode[34]} 737
+  {tcb_wr_tracker:ordered_mode[33]} 727
   {tcb_wr_tracker:ordered_mode[32]} 757
-  {tcb_wr_tracker:ordered_mode[31]} 748
+  {tcb_wr_tracker:ordered_mode[31]} 751
   {tcb_wr_tracker:ordered_mode[30]} 735
-  {tcb_wr_tracker:ordered_mode[29]} 721
-  {tcb_wr_tracker:ordered_mode[28]} 710
-  {tcb_wr_tracker:ordered_mode[27]} 716
-  {tcb_wr_tracker:ordered_mode[26]} 709
+  {tcb_wr_tracker:ordered_mode[29]} 719
+  {tcb_wr_tracker:ordered_mode[28]} 711
+  {tcb_wr_tracker:ordered_mode[27]} 714
+  {tcb_wr_tracker:ordered_mode[26]} 707
   {tcb_wr_tracker:ordered_mode[25]} 724
   {tcb_wr_tracker:ordered_mode[24]} 710
   {tcb_wr_tracker:ordered_mode[23]} 738
-  {tcb_wr_tracker:ordered_mode[22]} 743
-  {tcb_wr_tracker:ordered_mode[21]} 742
-  {tcb_wr_tracker:ordered_mode[20]} 726
-  {tcb_wr_tracker:ordered_mode[19]} 713
-  {tcb_wr_tracker:ordered_mode[18]} 740
+  {tcb_wr_tracker:ordered_mode[22]} 750
+  {tcb_wr_tracker:ordered_mode[21]} 745
+  {tcb_wr_tracker:ordered_mode[20]} 728
+  {tcb_wr_tracker:ordered_mode[19]} 711
+  {tcb_wr_tracker:ordered_mode[18]} 749
   {tcb_wr_tracker:ordered_mode[17]} 752
-  {tcb_wr_tracker:ordered_mode[16]} 745
-  {tcb_wr_tracker:ordered_mode[15]} 741
-  {tcb_wr_tracker:ordered_mode[14]} 743
-  {tcb_wr_tracker:ordered_mode[13]} 741
+  {tcb_wr_tracker:ordered_mode[16]} 744
+  {tcb_wr_tracker:ordered_mode[15]} 745
+  {tcb_wr_tracker:ordered_mode[14]} 748
+  {tcb_wr_tracker:ordered_mode[13]} 739
   {tcb_wr_tracker:ordered_mode[12]} 730
-  {tcb_wr_tracker:ordered_mode[11]} 740
-  {tcb_wr_tracker:ordered_mode[10]} 732
-  {tcb_wr_tracker:ordered_mode[9]} 740
+  {tcb_wr_tracker:ordered_mode[11]} 739
+  {tcb_wr_tracker:ordered_mode[10]} 729
+  {tcb_wr_tracker:ordered_mode[9]} 737
   {tcb_wr_tracker:ordered_mode[8]} 754
   {tcb_wr_tracker:ordered_mode[7]} 748
   {tcb_wr_tracker:ordered_mode[6]} 735
-  {tcb_wr_tracker:ordered_mode[5]} 698
-  {tcb_wr_tracker:ordered_mode[4]} 726
-  {tcb_wr_tracker:ordered_mode[3]} 739
-  {tcb_wr_tracker:ordered_mode[2]} 750
+  {tcb_wr_tracker:ordered_mode[5]} 695
+  {tcb_wr_tracker:ordered_mode[4]} 725
+  {tcb_wr_tracker:ordered_mode[3]} 740
+  {tcb_wr_tracker:ordered_mode[2]} 747
   {tcb_wr_tracker:ordered_mode[1]} 694
   {tcb_wr_tracker:ordered_mode[0]} 755
   {tcb_wr_tracker:fill_mask_idx[4]} 890
@@ -12518,19 +12518,19 @@ array set port_boundary {
   {tcb_wr_tracker:window[13]} 836
   {tcb_wr_tracker:window[12]} 759
   {tcb_wr_tracker:window[11]} 698
-  {tcb_wr_tracker:window[10]} 646
+  {tcb_wr_tracker:window[10]} 647
   {tcb_wr_tracker:window[9]} 571
   {tcb_wr_tracker:window[8]} 563
   {tcb_wr_tracker:window[7]} 535
   {tcb_wr_tracker:window[6]} 509
   {tcb_wr_tracker:window[5]} 487
-  {tcb_wr_tracker:window[4]} 466
+  {tcb_wr_tracker:window[4]} 467
   {tcb_wr_tracker:window[3]} 450
   {tcb_wr_tracker:window[2]} 434
   {tcb_wr_tracker:window[1]} 420
   {tcb_wr_tracker:window[0]} 407
   {tcb_wr_tracker:stream_err[63]} 666
-  {tcb_wr_tracker:stream_err[62]} 648
+  {tcb_wr_tracker:stream_err[62]} 649
   {tcb_wr_tracker:stream_err[61]} 677
   {tcb_wr_tracker:stream_err[60]} 648
   {tcb_wr_tracker:stream_err[59]} 647
@@ -12538,10 +12538,10 @@ array set port_boundary {
   {tcb_wr_tracker:stream_err[57]} 652
   {tcb_wr_tracker:stream_err[56]} 650
   {tcb_wr_tracker:stream_err[55]} 657
-  {tcb_wr_tracker:stream_err[54]} 658
+  {tcb_wr_tracker:stream_err[54]} 657
   {tcb_wr_tracker:stream_err[53]} 670
   {tcb_wr_tracker:stream_err[52]} 670
-  {tcb_wr_tracker:stream_err[51]} 670
+  {tcb_wr_tracker:stream_err[51]} 669
   {tcb_wr_tracker:stream_err[50]} 656
   {tcb_wr_tracker:stream_err[49]} 657
   {tcb_wr_tracker:stream_err[48]} 646
@@ -12551,65 +12551,65 @@ array set port_boundary {
   {tcb_wr_tracker:stream_err[44]} 665
   {tcb_wr_tracker:stream_err[43]} 668
   {tcb_wr_tracker:stream_err[42]} 672
-  {tcb_wr_tracker:stream_err[41]} 643
+  {tcb_wr_tracker:stream_err[41]} 642
   {tcb_wr_tracker:stream_err[40]} 693
-  {tcb_wr_tracker:stream_err[39]} 646
+  {tcb_wr_tracker:stream_err[39]} 647
   {tcb_wr_tracker:stream_err[38]} 650
-  {tcb_wr_tracker:stream_err[37]} 606
+  {tcb_wr_tracker:stream_err[37]} 607
   {tcb_wr_tracker:stream_err[36]} 650
   {tcb_wr_tracker:stream_err[35]} 651
   {tcb_wr_tracker:stream_err[34]} 652
   {tcb_wr_tracker:stream_err[33]} 619
-  {tcb_wr_tracker:stream_err[32]} 677
+  {tcb_wr_tracker:stream_err[32]} 678
   {tcb_wr_tracker:stream_err[31]} 652
-  {tcb_wr_tracker:stream_err[30]} 655
+  {tcb_wr_tracker:stream_err[30]} 653
   {tcb_wr_tracker:stream_err[29]} 674
   {tcb_wr_tracker:stream_err[28]} 673
   {tcb_wr_tracker:stream_err[27]} 654
-  {tcb_wr_tracker:stream_err[26]} 653
+  {tcb_wr_tracker:stream_err[26]} 654
   {tcb_wr_tracker:stream_err[25]} 653
-  {tcb_wr_tracker:stream_err[24]} 657
+  {tcb_wr_tracker:stream_err[24]} 656
   {tcb_wr_tracker:stream_err[23]} 684
-  {tcb_wr_tracker:stream_err[22]} 683
-  {tcb_wr_tracker:stream_err[21]} 665
+  {tcb_wr_tracker:stream_err[22]} 684
+  {tcb_wr_tracker:stream_err[21]} 666
   {tcb_wr_tracker:stream_err[20]} 655
   {tcb_wr_tracker:stream_err[19]} 653
   {tcb_wr_tracker:stream_err[18]} 656
-  {tcb_wr_tracker:stream_err[17]} 657
-  {tcb_wr_tracker:stream_err[16]} 662
+  {tcb_wr_tracker:stream_err[17]} 658
+  {tcb_wr_tracker:stream_err[16]} 663
   {tcb_wr_tracker:stream_err[15]} 655
-  {tcb_wr_tracker:stream_err[14]} 645
+  {tcb_wr_tracker:stream_err[14]} 643
   {tcb_wr_tracker:stream_err[13]} 626
   {tcb_wr_tracker:stream_err[12]} 630
   {tcb_wr_tracker:stream_err[11]} 644
-  {tcb_wr_tracker:stream_err[10]} 630
+  {tcb_wr_tracker:stream_err[10]} 629
   {tcb_wr_tracker:stream_err[9]} 643
   {tcb_wr_tracker:stream_err[8]} 655
   {tcb_wr_tracker:stream_err[7]} 662
-  {tcb_wr_tracker:stream_err[6]} 652
-  {tcb_wr_tracker:stream_err[5]} 627
-  {tcb_wr_tracker:stream_err[4]} 652
-  {tcb_wr_tracker:stream_err[3]} 670
+  {tcb_wr_tracker:stream_err[6]} 651
+  {tcb_wr_tracker:stream_err[5]} 628
+  {tcb_wr_tracker:stream_err[4]} 653
+  {tcb_wr_tracker:stream_err[3]} 668
   {tcb_wr_tracker:stream_err[2]} 664
   {tcb_wr_tracker:stream_err[1]} 631
   {tcb_wr_tracker:stream_err[0]} 679
-  tcb_wr_tracker:ev_writeback 366
-  tcb_wr_tracker:m_err_valid 340
+  tcb_wr_tracker:ev_writeback 374
+  tcb_wr_tracker:m_err_valid 333
   {tcb_wr_tracker:m_err_stream[5]} 919
-  {tcb_wr_tracker:m_err_stream[4]} 1024
+  {tcb_wr_tracker:m_err_stream[4]} 947
   {tcb_wr_tracker:m_err_stream[3]} 912
   {tcb_wr_tracker:m_err_stream[2]} 933
-  {tcb_wr_tracker:m_err_stream[1]} 937
+  {tcb_wr_tracker:m_err_stream[1]} 1011
   {tcb_wr_tracker:m_err_stream[0]} 926
   tcb_wr_tracker:m_err_id 1054
   tcb_wr_tracker:m_err_addr 1054
-  tcb_wr_tracker:idle 1323
-  tcb_wr_tracker:s_alloc_valid 1568
-  tcb_wr_tracker:s_alloc_ready 525
+  tcb_wr_tracker:idle 1444
+  tcb_wr_tracker:s_alloc_valid 1230
+  tcb_wr_tracker:s_alloc_ready 771
   {tcb_wr_tracker:s_alloc_idx[4]} 956
   {tcb_wr_tracker:s_alloc_idx[3]} 959
   {tcb_wr_tracker:s_alloc_idx[2]} 923
-  {tcb_wr_tracker:s_alloc_idx[1]} 956
+  {tcb_wr_tracker:s_alloc_idx[1]} 955
   {tcb_wr_tracker:s_alloc_idx[0]} 955
   {tcb_wr_tracker:s_alloc_stream[5]} 1165
   {tcb_wr_tracker:s_alloc_stream[4]} 1171
@@ -12617,8 +12617,7 @@ array set port_boundary {
   {tcb_wr_tracker:s_alloc_stream[2]} 1175
   {tcb_wr_tracker:s_alloc_stream[1]} 1162
   {tcb_wr_tracker:s_alloc_stream[0]} 1161
-  {tcb_wr_tracker:s_alloc_class[1]} 322
-  {tcb_wr_tracker:s_alloc_class[0]} 318
+  tcb_wr_tracker:s_alloc_class 353
   tcb_wr_tracker:s_alloc_relaxed 1015
   tcb_wr_tracker:s_alloc_nosnoop 1015
   tcb_wr_tracker:s_alloc_atop 946
@@ -12729,7 +12728,7 @@ array set port_boundary {
   {tcb_wr_tracker:class_held[2]} 388
   {tcb_wr_tracker:class_held[1]} 376
   {tcb_wr_tracker:class_held[0]} 380
-  tcb_wr_tracker:class_allow 311
+  tcb_wr_tracker:class_allow 343
   tcb_wr_tracker:s_wdone_valid 633
   {tcb_wr_tracker:s_wdone_idx[4]} 701
   {tcb_wr_tracker:s_wdone_idx[3]} 620
@@ -12800,13 +12799,13 @@ array set port_boundary {
   {tcb_wr_tracker:s_wdone_mask[2]} 1125
   {tcb_wr_tracker:s_wdone_mask[1]} 1125
   {tcb_wr_tracker:s_wdone_mask[0]} 1125
-  tcb_wr_tracker:m_retire_valid 395
+  tcb_wr_tracker:m_retire_valid 400
   {tcb_wr_tracker:m_retire_tag[4]} 409
   {tcb_wr_tracker:m_retire_tag[3]} 438
   {tcb_wr_tracker:m_retire_tag[2]} 417
   {tcb_wr_tracker:m_retire_tag[1]} 419
   {tcb_wr_tracker:m_retire_tag[0]} 430
-  tcb_wr_tracker:m_retire_err 393
+  tcb_wr_tracker:m_retire_err 399
   tcb_wr_tracker:s_wlink_valid 481
   {tcb_wr_tracker:s_wlink_idx[4]} 562
   {tcb_wr_tracker:s_wlink_idx[3]} 602
@@ -13189,7 +13188,7 @@ array set port_boundary {
   tcb_wr_tracker:m_acq_addr 1180
   tcb_wr_tracker:m_acq_latency 346
   tcb_wr_tracker:m_rel_valid 1331
-  tcb_wr_tracker:m_rel_ready 1693
+  tcb_wr_tracker:m_rel_ready 1694
   tcb_wr_tracker:m_rel_op 471
   {tcb_wr_tracker:m_rel_idx[4]} 467
   {tcb_wr_tracker:m_rel_idx[3]} 461
@@ -13242,7 +13241,7 @@ array set port_boundary {
   tcb_wr_tracker:m_copy_mask 1822
   tcb_wr_tracker:s_copy_done_valid none
   tcb_wr_tracker:s_copy_done_dst none
-  tcb_wr_tracker:m_aexe_valid 1159
+  tcb_wr_tracker:m_aexe_valid 1163
   {tcb_wr_tracker:m_aexe_idx[4]} 564
   {tcb_wr_tracker:m_aexe_idx[3]} 575
   {tcb_wr_tracker:m_aexe_idx[2]} 564
@@ -13266,9 +13265,9 @@ array set port_boundary {
   {tcb_wr_tracker:s_snp_idx[2]} 938
   {tcb_wr_tracker:s_snp_idx[1]} 926
   {tcb_wr_tracker:s_snp_idx[0]} 938
-  tcb_wr_tracker:s_snp_data 1990
+  tcb_wr_tracker:s_snp_data 1987
   tcb_wr_tracker:s_snp_slot 2024
-  tcb_wr_tracker:m_loss_valid 375
+  tcb_wr_tracker:m_loss_valid 383
   {tcb_wr_tracker:m_loss_stream[5]} 596
   {tcb_wr_tracker:m_loss_stream[4]} 597
   {tcb_wr_tracker:m_loss_stream[3]} 586
