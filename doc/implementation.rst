@@ -47,10 +47,11 @@ after 9.5 minutes on the write tracker's array logic (184,000 AIG nodes) and
 Synthesis results
 -----------------
 
-Both runs were made on 2026-12-21 on the release RTL, with ``SYN_JOBS=4`` on
-six cores. They took 8 and 4 minutes from the start of mapping to the end of
-timing, and neither has a port-to-port path. Each unit's own Yosys
-time is printed by ``make synth``.
+The 128/128 run was made on 2026-12-21 on the RTL of that date, with
+``SYN_JOBS=4`` on six cores, and took 8 minutes from the start of mapping to
+the end of timing. The 32/32 run was made on 2026-12-23 on the RTL of commit
+8827617, with ``SYN_JOBS=8`` on eight cores, and took 14 minutes. Neither has
+a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
 
 .. list-table:: Cells and worst setup slack per unit at 2.22 ns, slow corner
    :header-rows: 1
@@ -64,48 +65,48 @@ time is printed by ``make synth``.
    * - ``tcb_wr_tracker``
      - 217,535
      - +128.7 ps
-     - 54,016
-     - +382.1 ps
+     - 53,938
+     - +414.1 ps
    * - ``tcb_rd_tracker``
      - 136,028
      - +151.4 ps
-     - 28,872
-     - +438.9 ps
+     - 26,884
+     - +474.7 ps
    * - ``tcb_order``
      - 128,417
      - +334.6 ps
-     - 92,817
-     - +253.2 ps
+     - 96,273
+     - +420.0 ps
    * - ``tcb_conflict_cam``
      - 109,653
      - +918.3 ps
-     - 27,832
-     - +1,105.0 ps
+     - 28,369
+     - +1,187.1 ps
    * - ``tcb_ingress``
      - 77,937
      - +245.3 ps
-     - 29,847
-     - +476.9 ps
+     - 32,170
+     - +452.1 ps
    * - ``tcb_rd_return``
      - 56,524
      - +335.0 ps
-     - 18,647
-     - +717.9 ps
+     - 18,802
+     - +588.9 ps
    * - ``tcb_fabric_if``
      - 52,898 and 2 macros
      - +188.4 ps
-     - 32,205
-     - +373.5 ps
+     - 32,320
+     - +361.0 ps
    * - ``tcb_qos_arb``
      - 50,124
      - +186.8 ps
      - 18,853
-     - +539.7 ps
+     - +541.8 ps
    * - ``tcb_line_buffer``
      - 32,303 and 16 macros
      - +232.4 ps
      - 32,688 and 16 macros
-     - +360.8 ps
+     - +374.2 ps
    * - ``tcb_atomic``
      - 19,594
      - +424.5 ps
@@ -114,18 +115,18 @@ time is printed by ``make synth``.
    * - ``tcb_csr``
      - 16,055
      - +283.2 ps
-     - 16,053
-     - +174.8 ps
+     - 16,034
+     - +554.8 ps
    * - ``tcb_progress``
      - 13,261
      - +1,217.0 ps
      - 13,305
-     - +1,232.4 ps
+     - +1,234.1 ps
    * - ``tcb_snoop``
      - 726
      - +1,037.9 ps
      - 349
-     - +1,153.6 ps
+     - +1,197.1 ps
    * - Top-level glue
      - 25
      -
@@ -134,8 +135,8 @@ time is printed by ``make synth``.
    * - Total
      - 911,080
      - +128.7 ps
-     - 385,097
-     - +174.8 ps
+     - 389,598
+     - +361.0 ps
 
 .. list-table:: Ten worst endpoints at 128/128
    :header-rows: 1
@@ -188,8 +189,9 @@ time is printed by ``make synth``.
 
 The ten worst paths at 128/128 run from a stream's commit head in the ordering
 engine to the write tracker's first-error registers. At 32/32 the worst path
-(+174.8 ps) runs from a stream's allocation in the ordering engine to the CSR
-block's error counter.
+(+361.0 ps) runs from a stream's commit head count in the ordering engine
+through the write tracker, the atomic unit and the line buffer to the fabric
+interface's release credit count (see `Port budgets`_).
 
 Single units
 ------------
@@ -240,8 +242,8 @@ The boundary time is set as follows:
 
 ``make budgets`` then times every unit netlist alone with its budgets and
 fails on negative slack. The committed table comes from the layout
-synthesis of the RTL at commit d579203, and the table below from the same
-run. Every unit has positive slack except the CSR block and ingress:
+synthesis of the RTL at commit 8827617, and the table below from the same
+run, in which the whole design has +361.0 ps. Every unit meets its budgets:
 
 .. list-table:: Worst setup slack of each unit alone with its budgets, 32/32, before placement
    :header-rows: 1
@@ -250,43 +252,44 @@ run. Every unit has positive slack except the CSR block and ingress:
    * - Unit
      - Slack
    * - ``tcb_wr_tracker``
-     - +0.7 ps
+     - +55.1 ps
    * - ``tcb_rd_tracker``
-     - +72.0 ps
+     - +71.0 ps
    * - ``tcb_ingress``
-     - -9.1 ps
+     - +99.4 ps
    * - ``tcb_order``
-     - +0.7 ps
+     - +64.2 ps
    * - ``tcb_conflict_cam``
-     - +190.1 ps
+     - +259.1 ps
    * - ``tcb_qos_arb``
-     - +170.0 ps
+     - +171.0 ps
    * - ``tcb_rd_return``
      - +154.0 ps
    * - ``tcb_atomic``
-     - +71.0 ps
+     - +69.0 ps
    * - ``tcb_csr``
-     - -233.4 ps
+     - +39.4 ps
    * - ``tcb_fabric_if``
-     - +45.5 ps
+     - +44.5 ps
    * - ``tcb_line_buffer``
      - +37.1 ps
    * - ``tcb_progress``
-     - +161.5 ps
+     - +157.5 ps
    * - ``tcb_snoop``
      - +173.6 ps
 
-The CSR block's worst path starts at ``m_ctx_wr_ignored``, which the
-ordering engine drives without a register from a tracker's append
-(``s_app_valid``), and ends in ``CNT_ERRORS``. The append itself comes from
-the ring space of the ordering engine through ingress and back, so the path
-passes the ordering engine twice and ingress once without a register, and
-the CSR block is left too little of the period for the counter's adder.
-Ingress misses on the same path, from the ring space (``ring_space``) to its
-write tracker request (``m_alloc_valid``). Alone, each unit also sees a
-driving cell at its inputs and a fixed load at its outputs in place of its
-neighbours, which makes a path through a unit slower than in the whole
-design.
+The tightest units are those on paths that pass through other units without
+a register. The whole design's worst path starts at an ordering engine's
+commit head register, passes the write tracker (its oldest-write vector to its
+atomic offer), the atomic unit, the line buffer (the atomic read request to
+the release-read ready) and the fabric interface (that ready to
+``s_wrel_ready``), and ends in the fabric interface's release credit count or
+the write tracker's release state, so it takes part of the period in six
+units. The worst paths of the line buffer (+37.1 ps), the fabric interface
+(+44.5 ps), the write tracker (+55.1 ps), the ordering engine (+64.2 ps) and
+the atomic unit (+69.0 ps) all lie on it. Alone, each unit also sees a driving cell at
+its inputs and a fixed load at its outputs in place of its neighbours, which
+makes a path through a unit slower than in the whole design.
 
 
 Layout
@@ -430,14 +433,19 @@ Layout results
 --------------
 
 The units below were laid out with the port budgets of `Port budgets`_, one at
-a time with ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23. The CSR block
-was run with the first budget table, which shared the slack of a boundary in
-proportion to the delay on each side and had no placement allowance, and the
-other units with the committed table.
+a time with ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23. The budget
+column names the commit of the table each run used. The fabric interface
+was run with the table of commit dd1e703, whose RTL differs from the current
+one only in the ordering engine and the CSR block. The current table moves 18
+of its 264 entries, by at most 14 ps, and the ports of its worst path by 1 or
+2 ps, and that run has not been repeated with it. The read tracker and the
+CSR block were run with earlier tables, from before the placement allowance
+of every unit on a path, and the CSR block also from earlier RTL, so neither
+of those runs holds for the current table.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns, with composed port budgets
    :header-rows: 1
-   :widths: 16 11 11 14 12 8 9 9 10
+   :widths: 14 11 10 13 11 7 8 8 9 9
 
    * - Unit
      - Cells
@@ -448,24 +456,37 @@ other units with the committed table.
      - Flow time
      - Peak memory
      - Netlist from X
+     - Budgets
    * - ``tcb_snoop``
-     - 537
-     - 89.7 um²
-     - +142.0 / +172.6 ps
-     - +8.9 / +16.2 ps
+     - 536
+     - 89.2 um²
+     - +137.7 / +168.9 ps
+     - +10.1 / +17.0 ps
      - 0
      - 4 min
      - 1.5 GB
-     - own and shared testbench pass
+     - passes
+     - 8827617
    * - ``tcb_fabric_if``
-     - 33,964 and 2 macros
-     - 5,070.5 um²
-     - -35.7 / +46.0 ps
-     - +6.7 / +5.9 ps
+     - 33,844 and 2 macros
+     - 5,064.0 um²
+     - +5.5 / +91.3 ps
+     - +6.6 / +5.9 ps
      - 0
-     - 58 min
-     - 13.1 GB
-     - shared testbench passes
+     - 100 min
+     - 13.0 GB
+     - passes
+     - dd1e703
+   * - ``tcb_rd_tracker``
+     - 29,817
+     - 3,846.8 um²
+     - -56.2 / +98.5 ps
+     - +33.9 / +23.5 ps
+     - 0
+     - 42 min
+     - 11.4 GB
+     - passes
+     - earlier
    * - ``tcb_csr``
      - 19,897
      - 2,471.3 um²
@@ -475,29 +496,17 @@ other units with the committed table.
      - 38 min
      - 8.2 GB
      - not run
-   * - ``tcb_rd_tracker``
-     - 29,817
-     - 3,846.8 um²
-     - -56.2 / +98.5 ps
-     - +33.9 / +23.5 ps
-     - 0
-     - 42 min
-     - 11.4 GB
-     - shared testbench passes
+     - earlier
 
-The fabric interface and the read tracker miss at WC on paths that pass
-through the unit without a register, whose budget gives the unit only its
-delay before placement plus 2 ps, with no placement allowance. In the fabric
-interface they run from the line buffer's release-read ready
-(``m_relrd_ready``) through the release slots to ``s_rrel_ready`` (-35.7 ps)
-and ``s_wrel_ready`` (-25.7 ps), and in the read tracker from the QoS
-arbiter's pick (``acq_pick_idx``) to ``acq_pick_ready`` (-56.2 ps). Every
-other path of both units meets its budget. The ingress run was stopped in
-synthesis, and the other units have not been laid out with these budgets. The CSR block misses on the ring context read-back from the
-ordering engine (``ctx_rd_base`` and ``ctx_rd_size_log2`` into the PRDATA
-register), which the first table left about 190 ps for three gates and the
-wire across the block. That shortfall led to the placement allowance, and the
-CSR block has not been laid out again since.
+The fabric interface's worst WC path is the release-read ready from the line
+buffer (``m_relrd_ready``) through the release slots to ``s_wrel_ready``, on
+the six-unit path of `Port budgets`_, which its table gave 45.5 ps of
+allowance before placement. The flow took 100 minutes under a load of 12 to 17 from
+testbench builds. The read tracker missed on the QoS arbiter's pick
+(``acq_pick_idx`` to ``acq_pick_ready``), which its table gave no placement
+allowance, and the CSR block on the ring context read-back, with a table that
+gave no unit a placement allowance. The other nine units have not been laid
+out with composed budgets.
 
 Before these budgets, every unit but the write tracker was laid out with 30%
 of the period as the delay of every port, budgets that do not add up to one

@@ -108,15 +108,16 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 | Snoop answer under any request backpressure | 8 cycles | 7 cycles, and proved at 4 trackers (k-induction, unbounded) | `make test` (`top_snoop_bound*`), `make formal` |
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Unit and top-level tests | every test passes | 140 passed (22 unit testbench builds, 118 of the 119 top-level runs of 100 tests), and `compack_rules` passed the wall-clock limit and is listed as known (see Known issues) | `make test COVERAGE=1` |
+| Unit and top-level tests | every test passes | 142 passed (22 unit testbench builds, 120 of the 121 top-level runs of 102 tests), and `compack_rules` passed the wall-clock limit and is listed as known (see Known issues) | `make test COVERAGE=1` |
 | Coverage | 90% of lines and branches, every cover point | line 100.0% (411 of 411), branch 100.0% (830 of 830), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
 | Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +128.7 ps, 911,080 cells, no port-to-port path, on earlier RTL (see Known issues) | `make synth` |
-| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +174.8 ps, 385,097 cells, no port-to-port path, on earlier RTL | `make synth SYN_SIZE=layout` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with port budgets that add up to one period, 1 of 13 units passes (snoop handler, +142.0 ps setup and +8.9 ps hold at WC). The fabric interface (-35.7 ps), the read tracker (-56.2 ps) and the CSR block (-170.6 ps, earlier table) miss WC setup, and 9 units have not been run with them (2026-12-23) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, on earlier RTL, and the routed netlists of the snoop handler, fabric interface and read tracker of this RTL | `make gate-x`, `make pnr` |
+| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +361.0 ps, 389,598 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
+| Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +37.1 ps (line buffer) (2026-12-23) | `make budgets` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with port budgets that add up to one period, 2 of 13 units pass, the snoop handler (+137.7 ps setup, +10.1 ps hold at WC, committed table) and the fabric interface (+5.5 ps WC setup, +5.9 ps BC hold, with the table of dd1e703). The other 11 units have not passed with the committed table (2026-12-23, see Known issues) | `make pnr` |
+| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, on earlier RTL, and the routed netlists of the snoop handler and fabric interface of this RTL | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis, on earlier RTL | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
@@ -169,9 +170,9 @@ outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone but passed the harness's 120 s wall-clock limit beside seven other tests in CI (120.9 s).
 
-- `make synth`, `make gate-x` and `make gate-test` were last run on the RTL before six late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over, the write entry's error rule for a late timeout, the read fence taken in ingress, and the acquire and release turns), because each needs the machine to itself, so their figures above come from that RTL.
-- Only the snoop handler passes `make pnr` with the composed port budgets. The fabric interface misses WC setup by -35.7 ps on `m_relrd_ready` to `s_rrel_ready`, and the read tracker by -56.2 ps on `acq_pick_idx` to `acq_pick_ready`, because the budget of a path through a unit without a register has no placement allowance. The CSR block missed by -170.6 ps on the ring context read-back with the first budget table, which had no placement allowance, and has not been run again. The ingress run was stopped in synthesis, and the other eight units have not been laid out with these budgets. Their earlier passes used 30% of the period at every port, which does not add up to one period across a boundary.
-- `make budgets` fails on the CSR block, which timed alone with its budgets before placement has -122.4 ps from `m_ctx_wr_ignored` to `CNT_ERRORS`, because the ordering engine drives that flag without a register from a write allocation and the counter's adder follows it.
+- `make synth` at 128/128, `make gate-x` and `make gate-test` were last run on the RTL before eight late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over, the write entry's error rule for a late timeout, the read fence taken in ingress, the acquire and release turns, the registered ring space and the registered ring context report), because each needs the machine to itself, so their figures above come from that RTL. `make synth SYN_SIZE=layout` was run on this RTL.
+- Two of the 13 units pass `make pnr` with composed port budgets: the snoop handler with the committed table, and the fabric interface (WC setup +5.5 ps) with the table of dd1e703, which differs from the committed one in 18 of the unit's 264 entries, by at most 14 ps, and has not been rerun. The read tracker (-56.2 ps WC setup) and the CSR block (-170.6 ps) missed with earlier tables that gave a path through a unit no placement allowance, and the CSR block's RTL has changed since. The other nine units have not been laid out with composed budgets, because each run takes about an hour of the machine. Their earlier passes used 30% of the period at every port, which does not add up to one period across a boundary.
+- The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps, so the units on it have the least margin.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
 - The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
 - The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
@@ -213,6 +214,6 @@ and reported by `make test` without failing it. One test is listed there: `compa
 - The line buffer's two write array data outputs are excluded from the X check in every cycle, because random reads reach words that were never written.
 - The mutant shares are those of each unit's first draw (the ingress has grown from 330 to 574 statement lines since), because the table is drawn once and later draws only add rows.
 - `read_no_fence_snooped` may meet a read whose copy was already dropped by CleanEvict, so it checks the outcomes at the pins (no replay, one ReadShared, R on time with the data from before the store) and prints whether the snoop met the copy, rather than requiring it.
-- The release and CompAck slots' turns are checked by assertions and the fabric interface testbench only, because no top-level test builds a contested release or CompAck credit at the pins.
+- `release_slot_turns` blocks a write release (by holding back its data-out credit) only right after the write side has won a contest, so a blocked write release while the turn is its own is covered by the fabric interface testbench and `a_rel_turns` only.
 - A read whose count of older AWs never reaches zero would be found only by the testbench's watchdog, because the ingress checker has no liveness assertion for it.
 - A two-core CI run may come near the two-hour aim, because on this tree the 8-core run took 2,834 s against 1,347 s before, mostly in the mutant table's fabric interface builds and runs, and the two-core time was not measured.
