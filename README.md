@@ -109,7 +109,7 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | Unit and top-level tests | every test passes | 142 passed (22 unit testbench builds, 120 of the 121 top-level runs of 102 tests), and `compack_rules` passed the wall-clock limit and is listed as known (see Known issues) | `make test COVERAGE=1` |
-| Coverage | 90% of lines and branches, every cover point | line 100.0% (411 of 411), branch 100.0% (830 of 830), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | line 100.0% (414 of 414), branch 100.0% (838 of 838), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
@@ -157,11 +157,12 @@ synthesis, layout and gate-level targets.
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants` (the whole mutant table),
 with every job count taken from `nproc`. On 2026-12-23, on an 8-core machine
-with nothing else running, it passed in 2,834 s: lint 62 s, elab 43 s, tests
-1,005 s, coverage 2 s, formal 107 s and mutants 1,615 s. The mutant builds
-share the machine's memory, four at a time there, and the fabric interface
-testbench alone ran 608 s unmutated. The two-core time was not measured on
-this tree (3,528 s on an earlier tree with 31 fewer test runs). `make
+with nothing else running, it passed in 1,394 s at commit 6649ab4: lint 59 s,
+elab 44 s, tests 611 s, coverage 2 s, formal 75 s and mutants 603 s. The
+mutant builds share the machine's memory, four at a time there, and the
+longest single run is the unmutated ordering engine testbench (559 s). The
+two-core time was not measured on this tree (3,528 s on an earlier tree with
+33 fewer test runs). `make
 regress`, `make model` and the synthesis, layout and gate-level targets run
 outside CI.
 
@@ -216,4 +217,4 @@ and reported by `make test` without failing it. One test is listed there: `compa
 - `read_no_fence_snooped` may meet a read whose copy was already dropped by CleanEvict, so it checks the outcomes at the pins (no replay, one ReadShared, R on time with the data from before the store) and prints whether the snoop met the copy, rather than requiring it.
 - `release_slot_turns` blocks a write release (by holding back its data-out credit) only right after the write side has won a contest, so a blocked write release while the turn is its own is covered by the fabric interface testbench and `a_rel_turns` only.
 - A read whose count of older AWs never reaches zero would be found only by the testbench's watchdog, because the ingress checker has no liveness assertion for it.
-- A two-core CI run may come near the two-hour aim, because on this tree the 8-core run took 2,834 s against 1,347 s before, mostly in the mutant table's fabric interface builds and runs, and the two-core time was not measured.
+- The two-core CI time of this tree was not measured. Its 8-core run took 1,394 s, and an earlier tree took 1,347 s on 8 cores and 3,528 s on 2. The ordering engine and CSR testbenches still build from 72 MB and 43 MB of generated C++, because the task inlining that was removed from the other testbenches remains in them.
