@@ -1042,6 +1042,21 @@ struct TurnWatch {
 
 bool write_side(int op) { return op == ACQ_CLAIM_UNIQUE || op == ACQ_READ_UNIQUE; }
 
+// Check that every write answered OKAY and every read returned the reference's value of its line
+void check_answers(Env& env, Findings& findings, const char* what, const std::vector<AxiWrite*>& writes,
+                   const std::vector<std::pair<AxiRead*, uint64_t>>& reads) {
+  for (AxiWrite* w : writes)
+    if (w->bresp != RESP_OKAY)
+      findings.add("%s: write of line 0x%llx answered SLVERR", what, (unsigned long long)(w->spec.addr >> 6));
+  for (auto& r : reads) {
+    if (r.first->failed())
+      findings.add("%s: read of line 0x%llx answered SLVERR", what, (unsigned long long)r.second);
+    else if (r.first->lines.empty() || r.first->lines[0].data != env.ref.value(r.second))
+      findings.add("%s: read of line 0x%llx returned data the reference does not hold for it", what,
+                   (unsigned long long)r.second);
+  }
+}
+
 }  // namespace
 
 // Let the write and read acquire slots take turns for the last acquire credit
@@ -1184,16 +1199,7 @@ TB_TEST(acquire_slot_turns, 600000) {
 
     // Let every access finish and compare it with the reference
     if (!env.wait_axi_idle(40000)) break;
-    for (AxiWrite* w : writes)
-      if (w->bresp != RESP_OKAY)
-        findings.add("%s: write of line 0x%llx answered SLVERR", what, (unsigned long long)(w->spec.addr >> 6));
-    for (auto& r : reads) {
-      if (r.first->failed())
-        findings.add("%s: read of line 0x%llx answered SLVERR", what, (unsigned long long)r.second);
-      else if (r.first->lines.empty() || r.first->lines[0].data != env.ref.value(r.second))
-        findings.add("%s: read of line 0x%llx returned data the reference does not hold for it", what,
-                     (unsigned long long)r.second);
-    }
+    check_answers(env, findings, what, writes, reads);
     env.finish();
   }
   printf("measure: acquire_slot_turns: %d of %zu runs alternated, %llu send pairs with both slots waiting\n",
@@ -1519,16 +1525,7 @@ TB_TEST(release_slot_turns, 800000) {
 
     // Let every access finish and compare it with the reference
     if (!env.wait_axi_idle(40000)) break;
-    for (AxiWrite* w : writes)
-      if (w->bresp != RESP_OKAY)
-        findings.add("%s: write of line 0x%llx answered SLVERR", what, (unsigned long long)(w->spec.addr >> 6));
-    for (auto& r : reads) {
-      if (r.first->failed())
-        findings.add("%s: read of line 0x%llx answered SLVERR", what, (unsigned long long)r.second);
-      else if (r.first->lines.empty() || r.first->lines[0].data != env.ref.value(r.second))
-        findings.add("%s: read of line 0x%llx returned data the reference does not hold for it", what,
-                     (unsigned long long)r.second);
-    }
+    check_answers(env, findings, what, writes, reads);
     env.finish();
   }
   printf("measure: release_slot_turns: %d of %zu runs alternated, %llu contested releases, %llu read releases "
@@ -1635,16 +1632,7 @@ TB_TEST(compack_slot_turns, 600000) {
 
     // Let every access finish and compare it with the reference
     if (!env.wait_axi_idle(40000)) break;
-    for (AxiWrite* w : writes)
-      if (w->bresp != RESP_OKAY)
-        findings.add("%s: write of line 0x%llx answered SLVERR", what, (unsigned long long)(w->spec.addr >> 6));
-    for (auto& r : reads) {
-      if (r.first->failed())
-        findings.add("%s: read of line 0x%llx answered SLVERR", what, (unsigned long long)r.second);
-      else if (r.first->lines.empty() || r.first->lines[0].data != env.ref.value(r.second))
-        findings.add("%s: read of line 0x%llx returned data the reference does not hold for it", what,
-                     (unsigned long long)r.second);
-    }
+    check_answers(env, findings, what, writes, reads);
     env.finish();
   }
   printf("measure: compack_slot_turns: %d of %zu runs alternated, %llu CompAcks with both slots waiting\n",
