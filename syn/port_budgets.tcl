@@ -344,11 +344,11 @@ foreach bit $bits {
   incr timed
 }
 
-# Move outputs behind the inputs that reach them inside their unit
-
 proc is_time {value} {
   return [expr {$value ne "none"}]
 }
+
+# Move outputs behind the inputs that reach them inside their unit
 set moved 1
 set rounds 0
 while {$moved} {
