@@ -1780,11 +1780,11 @@ Register map
    * - 0x400 to 0x4FC
      - ``STREAM_MAP``
      - four IDs per word, see below
-     - ID\ [5:0]
+     - ID mod ``NUM_STREAMS``
      - RW
    * - 0x600 to 0x6FC
      - ``RING_CTX``
-     - 8:0 base, 19:16 size_log2
+     - base (see below), 19:16 size_log2
      - 0x00030000 + 8\ *s*
      - RW
 
