@@ -215,9 +215,11 @@ signal crosses the boundary. The driving unit's output delay is the period
 less the boundary time, and the receiving unit's input delay is the
 boundary time, so the two add up to exactly one period, less the delay of
 any top-level gate between them. ``syn/unit_ports.tcl`` applies the table in
-both unit SDCs. A port with no entry gets half the period, and a port that no
-timed path of the bridge uses (an unused output or a tied input) is left
-untimed.
+both unit SDCs and stops on an entry that is not a time. Every port of a
+unit thus has a maximum delay, and the layout SDC gives every port a minimum
+delay as well. A port that no timed path of the bridge uses (an unused
+output, a constant output bit or a tied input) gets half the period, and so
+does a port of a hardened block, which has no entry.
 
 The boundary time is set as follows:
 
@@ -238,12 +240,18 @@ The boundary time is set as follows:
   the delay within 20 ps of the input's.
 * A unit input fed only from a bridge input keeps all of its slack, and so
   does a unit output read only at a bridge output. The bridge's own ports
-  keep 30% of the period (``syn/top_timing.sdc``).
+  keep 30% of the period (``syn/top_timing.sdc``), so a unit output that
+  drives a bridge output is required 1,554 ps after the clock, less any
+  top-level gate on the way.
 
-``make budgets`` then times every unit netlist alone with its budgets and
-fails on negative slack. The committed table comes from the layout
-synthesis of the RTL at commit 8827617, and the table below from the same
-run, in which the whole design has +361.0 ps. Every unit meets its budgets:
+``make budgets`` then checks the table with ``syn/port_check.tcl``, which
+reads the whole design again and fails when a unit port that connects to a
+bridge port or lies on a timed path has no maximum delay (``make
+budgets-check BUDGET_TABLE=<file>`` checks any table). Last, it times every
+unit netlist alone with its budgets and fails on negative slack. The
+committed table comes from the layout synthesis of the RTL at commit 8827617,
+and the table below from the same run, in which the whole design has
++361.0 ps. Every unit meets its budgets:
 
 .. list-table:: Worst setup slack of each unit alone with its budgets, 32/32, before placement
    :header-rows: 1

@@ -209,11 +209,26 @@ $(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl
 	@mv $@.tmp $@
 
 # Write the boundary table of the unit port budgets from the whole-design
-# timing at the layout size, then time every unit netlist of that synthesis
-# alone with its budgets and fail on negative slack
+# timing at the layout size, check that every unit port on a bridge port or a
+# timed path has a maximum delay in it, then time every unit netlist of that
+# synthesis alone with its budgets and fail on negative slack
 BUDGET_DIR := $(SYN_DIR)/layout
+BUDGET_STA = SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" \
+  SYN_NETLIST="$$(cut -d' ' -f2 $(BUDGET_DIR)/units.txt | sed 's|^|$(BUDGET_DIR)/|; s|$$|.v|') $(BUDGET_DIR)/u_top.v" \
+  timeout $(SYN_STA_TIMEOUT) $(STA) -no_init -no_splash -exit
 
-.PHONY: budgets
+# Check a boundary table (BUDGET_TABLE) against the whole design
+BUDGET_TABLE ?= syn/port_boundaries.tcl
+BUDGET_CHECK = SYN_BUDGETS=$(BUDGET_TABLE) $(BUDGET_STA) syn/port_check.tcl >$(BUDGET_DIR)/port_check.log 2>&1; \
+  status=$$?; grep '^port check:' $(BUDGET_DIR)/port_check.log | head -40; \
+  test $$status -eq 0 || { tail -5 $(BUDGET_DIR)/port_check.log; echo "budgets: port check failed"; exit 1; }
+
+.PHONY: budgets budgets-check
+budgets-check:
+	@$(MAKE) --no-print-directory $(BUDGET_DIR)/netlists.done SYN_SIZE=layout
+	@echo "budgets: check $(BUDGET_TABLE)"
+	@$(BUDGET_CHECK)
+
 budgets:
 	@$(MAKE) --no-print-directory $(BUDGET_DIR)/netlists.done SYN_SIZE=layout
 	@echo "budgets: combinational paths through each unit"
@@ -222,11 +237,11 @@ budgets:
 	    >$(BUDGET_DIR)/$$1.feed 2>&1 && grep -q "^feeds " $(BUDGET_DIR)/$$1.feed \
 	    || { tail -5 $(BUDGET_DIR)/$$1.feed; echo "budgets: $$1 failed"; exit 1; }' <$(BUDGET_DIR)/units.txt
 	@echo "budgets: sta tcb_iocb, layout build"
-	SYN_BUDGETS=syn/port_boundaries.tcl SYN_FEEDS=$(BUDGET_DIR) SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" \
-	  SYN_NETLIST="$$(cut -d' ' -f2 $(BUDGET_DIR)/units.txt | sed 's|^|$(BUDGET_DIR)/|; s|$$|.v|') $(BUDGET_DIR)/u_top.v" \
-	  timeout $(SYN_STA_TIMEOUT) $(STA) -no_init -no_splash -exit syn/port_budgets.tcl \
+	SYN_BUDGETS=syn/port_boundaries.tcl SYN_FEEDS=$(BUDGET_DIR) $(BUDGET_STA) syn/port_budgets.tcl \
 	  >$(BUDGET_DIR)/budgets.log 2>&1 || (tail -20 $(BUDGET_DIR)/budgets.log; exit 1)
 	@grep '^budgets:' $(BUDGET_DIR)/budgets.log
+	@echo "budgets: check syn/port_boundaries.tcl"
+	@$(BUDGET_CHECK)
 	@set -e; while read module unit; do \
 	  printf '%s\n' \
 	    'foreach lib {$(SYN_LIBS) $(SYN_RAM_LIBS)} { read_liberty $$lib }' \
@@ -239,7 +254,8 @@ budgets:
 	  UNIT_PORTS=syn/unit_ports.tcl $(STA) -no_init -no_splash -exit $(BUDGET_DIR)/$$unit.budget.tcl \
 	    >$(BUDGET_DIR)/$$unit.budget.log 2>&1; \
 	  slack=$$(sed -n 's/^worst slack max //p' $(BUDGET_DIR)/$$unit.budget.log); \
-	  test -n "$$slack" || { tail -20 $(BUDGET_DIR)/$$unit.budget.log; exit 1; }; \
+	  test -n "$$slack" && ! grep -q '^Error' $(BUDGET_DIR)/$$unit.budget.log \
+	    || { tail -20 $(BUDGET_DIR)/$$unit.budget.log; exit 1; }; \
 	  printf 'budgets: %-20s worst setup slack %8s ps\n' $$unit "$$slack"; \
 	done <$(BUDGET_DIR)/units.txt
 	@! grep -l '^worst slack max -' $(BUDGET_DIR)/*.budget.log
