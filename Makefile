@@ -20,7 +20,7 @@ COPT ?= -O1
 
 # Build these unit testbenches at -O0 unless COPT is given. Each runs for seconds,
 # while gcc at -O1 spent minutes on its testbench's initial process, a coroutine.
-COPT_O0_UNITS := csr ingress
+COPT_O0_UNITS := ingress
 UNIT_COPT := $(if $(and $(filter $(U),$(COPT_O0_UNITS)),$(filter file,$(origin COPT))),-O0,$(COPT))
 
 # Compile the cold code of a unit build without optimization, as Verilator's own

@@ -347,7 +347,8 @@ module tb_csr;
   bit m_after_reset;
   logic [31:0] m_read_data;
 
-  function automatic bit coin(int permille);
+  // Compile the coin once rather than at every draw
+  function automatic bit coin(int permille);  /*verilator no_inline_task*/
     return $urandom_range(999, 0) < permille;
   endfunction
 
@@ -622,21 +623,17 @@ module tb_csr;
     s_ing_err_valid = 0;
   endfunction
 
-  // One clock cycle: check, clock, update the model, check registered outputs
-  task automatic step();
-    bit n_read_wait;
-    bit n_read_load;
-    logic [31:0] n_read_data;
-    bit wr;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [3:0] strb;
-    drive_background();
-    wmap_id = $urandom;
-    rmap_id = $urandom;
-    #1;
+  // Cycle state carried from the sampling to the clock edge
+  bit n_read_wait;
+  bit n_read_load;
+  logic [31:0] n_read_data;
+  bit n_wr;
+  logic [11:0] n_addr;
+  logic [31:0] n_data;
+  logic [3:0] n_strb;
 
-    // Outputs of this cycle
+  // Check the outputs of this cycle and capture the access for the model
+  function automatic void cycle_sample();
     check(pready == (rst_n && !m_read_wait), $sformatf(
           "pready=%0d in reset state %0d, read wait %0d", pready, rst_n, m_read_wait));
     last_ready  = pready;
@@ -656,10 +653,10 @@ module tb_csr;
       check(m_ctx_wr_ignored == (m_push_valid && engine_busy), "ignored pulse differs");
     end
 
-    wr = rst_n && psel && penable && pwrite && !m_after_reset;
-    addr = paddr;
-    data = pwdata;
-    strb = pstrb;
+    n_wr = rst_n && psel && penable && pwrite && !m_after_reset;
+    n_addr = paddr;
+    n_data = pwdata;
+    n_strb = pstrb;
     n_push_valid = 0;
     n_read_load = 0;
     if (rst_n && psel && penable) begin
@@ -675,11 +672,11 @@ module tb_csr;
         last_read = prdata;
         check(prdata == m_read_data, $sformatf(
               "read 0x%03x = 0x%08x, expected 0x%08x", paddr, prdata, m_read_data));
-      end else if (in_ring_ctx(paddr) && strb != 0) begin
+      end else if (in_ring_ctx(paddr) && n_strb != 0) begin
         logic [31:0] merged;
         int s;
         s = paddr[7:2];
-        merged = (ctx_word(s) & ~strobe_mask(strb)) | (pwdata & strobe_mask(strb));
+        merged = (ctx_word(s) & ~strobe_mask(n_strb)) | (pwdata & strobe_mask(n_strb));
         n_push_valid = 1;
         n_push_stream = s;
         n_push_base = merged[8:0];
@@ -688,7 +685,10 @@ module tb_csr;
     end
 
     n_read_wait = rst_n && psel && !penable && !pwrite;
-    @(posedge clk);
+  endfunction
+
+  // Update the model at the rising edge
+  function automatic void cycle_edge();
     m_read_wait   = n_read_wait;
     m_after_reset = !rst_n;
     if (n_read_load) m_read_data = n_read_data;
@@ -696,12 +696,13 @@ module tb_csr;
       model_reset();
     end else begin
       tally_events();
-      model_edge(wr, addr, data, strb);
+      model_edge(n_wr, n_addr, n_data, n_strb);
     end
     cycle++;
-    @(negedge clk);
+  endfunction
 
-    // Registered outputs
+  // Check the registered outputs after the edge
+  function automatic void cycle_check();
     check(
         drain == m_ctrl[0] && window == m_window && timeout == m_timeout &&
               backoff == m_backoff && credit_reserve == m_credit_reserve &&
@@ -736,9 +737,61 @@ module tb_csr;
           m_push_base,
           m_push_log2
           ));
+  endfunction
+
+  // Run the work of every cycle from two processes beside the stimulus, which only waits
+  // in step. Verilator copies a task into every call, and step is called from several
+  // hundred places. At each falling edge the registered outputs must be checked before
+  // the stimulus resumes, and the inputs drawn after it has drawn its own, so that a seed
+  // keeps its random sequence. The processes waiting on an edge are resumed in the order
+  // in which they began to wait, and the initial processes start in source order, so the
+  // check process must stay above the stimulus and the cycle process below it. Both stop
+  // the run if the order ever changes.
+  int released_cycle = -1;
+  int closed_cycle = -1;
+
+  // Check the registered outputs at the falling edge, before the stimulus resumes
+  initial begin
+    forever begin
+      @(negedge clk);
+      cycle_check();
+      closed_cycle = cycle;
+    end
+  end
+
+  // One clock cycle, run by the cycle and check processes
+  task automatic step();
+    released_cycle = cycle;
+    @(negedge clk);
+    if (closed_cycle != cycle) $fatal(1, "csr: cycle %0d not checked before the stimulus", cycle);
   endtask
 
-  // APB transfer: setup, access, then an optional idle cycle
+  // APB transfer: setup, access, then an optional idle cycle. Its cycles share one
+  // step call, and apb_more sets up each next one.
+  int apb_cycles;
+
+  function automatic bit apb_more();
+    apb_cycles++;
+
+    // Stop after the idle cycle
+    if (!psel) return 0;
+
+    // Raise PENABLE, then wait for PREADY through at most two wait states
+    if (apb_cycles == 1) begin
+      penable = 1;
+      return 1;
+    end
+    if (!last_ready && apb_cycles < 4) return 1;
+
+    // End the transfer, and add an idle cycle half the time
+    psel = 0;
+    penable = 0;
+    paddr = $urandom;
+    pwdata = $urandom;
+    pwrite = $urandom;
+    return coin(500);
+  endfunction
+
   task automatic apb(input bit wr, input int addr, input logic [31:0] data = 0,
                      input logic [3:0] strb = 4'hF);
     psel = 1;
@@ -748,16 +801,8 @@ module tb_csr;
     pwdata = wr ? data : $urandom;
     pstrb = wr ? strb : 4'h0;
     pprot = $urandom;
-    step();
-    penable = 1;
-    step();
-    for (int wait_state = 0; !last_ready && wait_state < 2; wait_state++) step();
-    psel = 0;
-    penable = 0;
-    paddr = $urandom;
-    pwdata = $urandom;
-    pwrite = $urandom;
-    if (coin(500)) step();
+    apb_cycles = 0;
+    do step(); while (apb_more());
   endtask
 
   // Set up a full-word write to a ring context
@@ -1454,6 +1499,25 @@ module tb_csr;
     $display("csr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
+  end
+
+  // Cycle process: draw the inputs once the stimulus has set up the cycle, sample one
+  // time unit later, then clock the model. The order is checked after the draws, because
+  // this process resumes once more after the final $finish.
+  initial begin
+    bit in_order;
+    forever begin
+      in_order = released_cycle == cycle;
+      drive_background();
+      wmap_id = $urandom;
+      rmap_id = $urandom;
+      #1;
+      if (!in_order) $fatal(1, "csr: inputs of cycle %0d drawn before the stimulus", cycle);
+      cycle_sample();
+      @(posedge clk);
+      cycle_edge();
+      @(negedge clk);
+    end
   end
 
   // Watchdog
