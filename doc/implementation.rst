@@ -47,9 +47,9 @@ after 9.5 minutes on the write tracker's array logic (184,000 AIG nodes) and
 Synthesis results
 -----------------
 
-The 128/128 run was made on 2026-12-21 on the RTL of that date, with
-``SYN_JOBS=4`` on six cores, and took 8 minutes from the start of mapping to
-the end of timing. The 32/32 run was made on 2026-12-23 on the RTL of commit
+The 128/128 run was made on 2026-12-23 on the RTL of commit 8827617 (the RTL
+of this release), with ``SYN_JOBS=4`` on eight cores, and took 7 minutes from
+the start of mapping to the end of timing. The 32/32 run was made on 2026-12-23 on the RTL of commit
 8827617, with ``SYN_JOBS=8`` on eight cores, and took 14 minutes. Neither has
 a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
 
@@ -63,48 +63,48 @@ a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
      - Cells, 32/32
      - Slack, 32/32
    * - ``tcb_wr_tracker``
-     - 217,535
-     - +128.7 ps
+     - 218,355
+     - +141.1 ps
      - 53,938
      - +414.1 ps
    * - ``tcb_rd_tracker``
-     - 136,028
-     - +151.4 ps
+     - 133,227
+     - +174.1 ps
      - 26,884
      - +474.7 ps
    * - ``tcb_order``
-     - 128,417
-     - +334.6 ps
+     - 131,491
+     - +412.9 ps
      - 96,273
      - +420.0 ps
    * - ``tcb_conflict_cam``
-     - 109,653
-     - +918.3 ps
+     - 111,150
+     - +941.0 ps
      - 28,369
      - +1,187.1 ps
    * - ``tcb_ingress``
-     - 77,937
-     - +245.3 ps
+     - 81,151
+     - +328.3 ps
      - 32,170
      - +452.1 ps
    * - ``tcb_rd_return``
-     - 56,524
-     - +335.0 ps
+     - 55,771
+     - +307.9 ps
      - 18,802
      - +588.9 ps
    * - ``tcb_fabric_if``
-     - 52,898 and 2 macros
-     - +188.4 ps
+     - 53,237 and 2 macros
+     - +193.8 ps
      - 32,320
      - +361.0 ps
    * - ``tcb_qos_arb``
      - 50,124
-     - +186.8 ps
+     - +202.8 ps
      - 18,853
      - +541.8 ps
    * - ``tcb_line_buffer``
      - 32,303 and 16 macros
-     - +232.4 ps
+     - +181.8 ps
      - 32,688 and 16 macros
      - +374.2 ps
    * - ``tcb_atomic``
@@ -113,18 +113,18 @@ a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
      - 19,588
      - +387.7 ps
    * - ``tcb_csr``
-     - 16,055
-     - +283.2 ps
+     - 16,034
+     - +567.1 ps
      - 16,034
      - +554.8 ps
    * - ``tcb_progress``
      - 13,261
-     - +1,217.0 ps
+     - +1,215.8 ps
      - 13,305
      - +1,234.1 ps
    * - ``tcb_snoop``
      - 726
-     - +1,037.9 ps
+     - +1,071.5 ps
      - 349
      - +1,197.1 ps
    * - Top-level glue
@@ -133,8 +133,8 @@ a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
      - 25
      -
    * - Total
-     - 911,080
-     - +128.7 ps
+     - 916,449
+     - +141.1 ps
      - 389,598
      - +361.0 ps
 
@@ -147,48 +147,50 @@ a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
      - Startpoint
      - Endpoint
    * - 1
-     - +128.7 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_addr_reg[28]``
+     - +141.1 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/g_entry[75].u_entry.own_reg[1]``
    * - 2
-     - +128.7 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_addr_reg[29]``
+     - +170.5 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/g_entry[75].u_entry.own_reg[0]``
    * - 3
-     - +128.7 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_type_reg[0]``
+     - +174.1 ps
+     - ``u_rd_return/rcur_rtag_reg[1]``
+     - ``u_rd_tracker/class_held_reg[22]``
    * - 4
-     - +129.0 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_addr_reg[14]``
+     - +174.7 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/g_entry[122].u_entry.own_reg[1]``
    * - 5
-     - +135.6 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_addr_reg[8]``
+     - +177.6 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/g_entry[39].u_entry.own_reg[1]``
    * - 6
-     - +135.9 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_addr_reg[33]``
+     - +177.6 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/g_entry[6].u_entry.own_reg[1]``
    * - 7
-     - +135.9 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_set_valid_reg``
+     - +178.7 ps
+     - ``u_rd_return/rcur_rtag_reg[1]``
+     - ``u_rd_tracker/class_held_reg[6]``
    * - 8
-     - +136.2 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_addr_reg[16]``
+     - +179.2 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/g_entry[75].u_entry.wb_pending_reg``
    * - 9
-     - +136.2 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_addr_reg[41]``
+     - +181.8 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_line_buffer/bypass_land_reg``
    * - 10
-     - +136.2 ps
-     - ``u_order/gen_stream[1].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/err_id_reg[0]``
+     - +182.0 ps
+     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
+     - ``u_wr_tracker/g_entry[0].u_entry.own_reg[1]``
 
-The ten worst paths at 128/128 run from a stream's commit head in the ordering
-engine to the write tracker's first-error registers. At 32/32 the worst path
+At 128/128, eight of the ten worst paths run from a stream's commit head in
+the ordering engine to a write tracker entry's ownership and WriteBack state
+or the line buffer's bypass, and two from the R return unit's current read
+tag to the read tracker's held classes. At 32/32 the worst path
 (+361.0 ps) runs from a stream's commit head count in the ordering engine
 through the write tracker, the atomic unit and the line buffer to the fabric
 interface's release credit count (see `Port budgets`_).
@@ -777,10 +779,9 @@ one netlist, and ``make pnr`` on each routed netlist.
 the layout size, with the rules of the netlist.
 
 ``make gate-x`` at seed 1 passed for all 13 unit netlists of the layout
-synthesis on the RTL before four late changes (the per-line insert wait of
-the conflict CAM and both trackers, the R return unit's successor hand-over,
-the write entry's error rule for a timeout after failure and the read fence
-taken in ingress), and was not run again after them. The routed netlist of
+synthesis of the current RTL on 2026-12-23, on the netlists of the ``make
+budgets`` run of commit 8827617, which the same synthesis wrote and which were
+copied into the gate build folder. The routed netlist of
 each laid-out unit passes (see `Layout results`_). Seeds 2 and 3 were not run
 on the netlists. ``make gate-x-rtl-<unit>`` passes at seeds 1 to 3 for the
 ingress and the read tracker on the current RTL, and was not run for the other
@@ -865,12 +866,10 @@ of outputs with ``rst_n``) stays in RTL, and the bound checkers are left out
 because they cannot bind into a netlist. ``GATE_RTL_UNITS`` keeps the named
 units in RTL.
 
-The Verilator build with ``JOBS=2``, from unit netlists that were already
-flattened, took 20 minutes. Verilator itself peaked at 5.4 GB and held that
-memory while the C++ compiler ran, so the build as a whole peaked at 9.3 GB.
-
-On the release RTL, with all 13 units as netlists of the layout synthesis, the
-build took about 10 minutes with ``JOBS=6`` and every test passed:
+On 2026-12-23, on the current RTL with all 13 units as netlists of the layout
+synthesis (the netlists of ``make gate-x`` above), ``make gate-test`` with
+``JOBS=2`` took 14 minutes from flattening to the last test, its largest process
+peaked at 4.8 GB, and every test passed:
 
 .. list-table::
    :header-rows: 1
@@ -882,25 +881,25 @@ build took about 10 minutes with ``JOBS=6`` and every test passed:
      - Run time
    * - ``random_writes``
      - pass
-     - 33213888
-     - 8 s
+     - 782081910
+     - 7 s
    * - ``random_reads``
      - pass
-     - 1538382329
-     - 9 s
+     - 1379791946
+     - 7 s
    * - ``atomic_ops``
      - pass
-     - 106779905
+     - 155990309
      - 1 s
    * - ``snoop_bound``
      - pass
-     - 604387710
-     - 3 s
+     - 1464469459
+     - 1 s
    * - ``reset_all_busy``
      - pass
-     - 2128863091
-     - 3 s
+     - 1447131502
+     - 1 s
    * - ``error_mid_stream``
      - pass
-     - 1574164215
-     - 3 s
+     - 1980951116
+     - 1 s

@@ -113,12 +113,12 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
-| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +128.7 ps, 911,080 cells, no port-to-port path, on earlier RTL (see Known issues) | `make synth` |
+| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +141.1 ps, 916,449 cells, no port-to-port path (2026-12-23) | `make synth` |
 | Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +361.0 ps, 389,598 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
-| Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +37.1 ps (line buffer) (2026-12-23) | `make budgets` |
+| Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +37.1 ps (line buffer), and every port of every unit has a maximum delay (2026-12-23) | `make budgets` |
 | Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with port budgets that add up to one period, 2 of 13 units pass, the snoop handler (+137.7 ps setup, +10.1 ps hold at WC, committed table) and the fabric interface (+5.5 ps WC setup, +5.9 ps BC hold, with the table of dd1e703). The other 11 units have not passed with the committed table (2026-12-23, see Known issues) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, on earlier RTL, and the routed netlists of the snoop handler and fabric interface of this RTL | `make gate-x`, `make pnr` |
-| Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis, on earlier RTL | `make gate-test` |
+| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, and the routed netlist of every unit laid out (2026-12-23) | `make gate-x`, `make pnr` |
+| Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-23) | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
 `qos_latency_all_streams` a CPU agent loads every latency line with a snoop
@@ -171,7 +171,6 @@ outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone but passed the harness's 120 s wall-clock limit beside seven other tests in CI (120.9 s).
 
-- `make synth` at 128/128, `make gate-x` and `make gate-test` were last run on the RTL before eight late changes (the per-line insert wait of the conflict CAM and both trackers, the R return unit's successor hand-over, the write entry's error rule for a late timeout, the read fence taken in ingress, the acquire and release turns, the registered ring space and the registered ring context report), because each needs the machine to itself, so their figures above come from that RTL. `make synth SYN_SIZE=layout` was run on this RTL.
 - Two of the 13 units pass `make pnr` with composed port budgets: the snoop handler with the committed table, and the fabric interface (WC setup +5.5 ps) with the table of dd1e703, which differs from the committed one in 18 of the unit's 264 entries, by at most 14 ps, and has not been rerun. The read tracker (-56.2 ps WC setup) and the CSR block (-170.6 ps) missed with earlier tables that gave a path through a unit no placement allowance, and the CSR block's RTL has changed since. The other nine units have not been laid out with composed budgets, because each run takes about an hour of the machine. Their earlier passes used 30% of the period at every port, which does not add up to one period across a boundary.
 - The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps, so the units on it have the least margin.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
