@@ -2,6 +2,12 @@
 
 `include "tcb_defines.vh"
 
+// Count a check. The message is formatted only when the check fails, because
+// formatting it at every check took about a tenth of the run.
+`define ORDER_CHECK(ok, what) \
+  if (ok) passed++; \
+  else fail(what)
+
 module tb_order_env #(
     parameter NUM_WT = 128,
     parameter NUM_STREAMS = 64,
@@ -218,7 +224,8 @@ module tb_order_env #(
   int tp_entries;
   int tp_window_fences;
 
-  function automatic bit coin(int permille);
+  // Compile the draw once rather than at every call
+  function automatic bit coin(int permille);  /*verilator no_inline_task*/
     return $urandom_range(999, 0) < permille;
   endfunction
 
@@ -230,14 +237,11 @@ module tb_order_env #(
 
   bit stop_on_fail = $test$plusargs("stop_on_fail");
 
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("order[%s]: FAIL cycle %0d: %s", NAME, cycle, what);
-      if (stop_on_fail) $fatal(1, "order[%s]: stopped at the first failed check", NAME);
-    end
+  // Count and report a failed check
+  function automatic void fail(string what);
+    failed++;
+    if (failed <= 20) $display("order[%s]: FAIL cycle %0d: %s", NAME, cycle, what);
+    if (stop_on_fail) $fatal(1, "order[%s]: stopped at the first failed check", NAME);
   endfunction
 
   function automatic int q_at(int s, int k);
@@ -245,7 +249,13 @@ module tb_order_env #(
   endfunction
 
   function automatic bit model_idle();
-    for (int s = 0; s < NUM_STREAMS; s++) if (q_count[s] != 0) return 0;
+    // Keep the stream loops rolled. Verilator keeps an unroll pragma in force after its
+    // loop until the enclosing block ends, so each pragma is closed in a block of its own
+    // to keep it off the loops of the design and the bound checkers.
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) if (q_count[s] != 0) return 0;
+    end
     return 1;
   endfunction
 
@@ -259,25 +269,31 @@ module tb_order_env #(
   function automatic void model_reset();
     int share;
     share = (RING_ENTRIES >= NUM_STREAMS) ? RING_ENTRIES / NUM_STREAMS : 1;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      q_head[s]   = 0;
-      q_count[s]  = 0;
-      issued[s]   = 0;
-      ctx_base[s] = (s * share) % RING_ENTRIES;
-      ctx_log2[s] = (floor_log2(share) < 3) ? floor_log2(share) : 3;
-      cmt_wait[s] = 0;
-      iss_wait[s] = 0;
-      alloc_count[s] = 0;
-      commit_count[s] = 0;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        q_head[s]   = 0;
+        q_count[s]  = 0;
+        issued[s]   = 0;
+        ctx_base[s] = (s * share) % RING_ENTRIES;
+        ctx_log2[s] = (floor_log2(share) < 3) ? floor_log2(share) : 3;
+        cmt_wait[s] = 0;
+        iss_wait[s] = 0;
+        alloc_count[s] = 0;
+        commit_count[s] = 0;
+      end
     end
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      cmt_urgent_seen[s] = 0;
-      iss_urgent_seen[s] = 0;
-      for (int side = 0; side < 2; side++) begin
-        arb_wait[side][s] = 0;
-        arb_urgent_seen[side][s] = 0;
-        urgent_wait[side][s] = 0;
-        urgent_others[side][s] = 0;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        cmt_urgent_seen[s] = 0;
+        iss_urgent_seen[s] = 0;
+        for (int side = 0; side < 2; side++) begin
+          arb_wait[side][s] = 0;
+          arb_urgent_seen[side][s] = 0;
+          urgent_wait[side][s] = 0;
+          urgent_others[side][s] = 0;
+        end
       end
     end
     model_urgent = 0;
@@ -330,29 +346,35 @@ module tb_order_env #(
     per_log2 = (NUM_STREAMS > 1) ? floor_log2(rest / (NUM_STREAMS - 1)) : 0;
     if (per_log2 > MAX_LOG2) per_log2 = MAX_LOG2;
     pos = $urandom_range(RING_ENTRIES - 1, 0);
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      int lg;
-      lg = (s == big) ? big_log2 : $urandom_range(per_log2, 0);
-      pend_stream[s] = s;
-      pend_base[s] = pos % RING_ENTRIES;
-      pend_log2[s] = lg;
-      pos += 1 << lg;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        int lg;
+        lg = (s == big) ? big_log2 : $urandom_range(per_log2, 0);
+        pend_stream[s] = s;
+        pend_base[s] = pos % RING_ENTRIES;
+        pend_log2[s] = lg;
+        pos += 1 << lg;
+      end
     end
 
     // Shuffle the write order
-    for (int s = NUM_STREAMS - 1; s > 0; s--) begin
-      int j;
-      int tmp;
-      j = $urandom_range(s, 0);
-      tmp = pend_stream[s];
-      pend_stream[s] = pend_stream[j];
-      pend_stream[j] = tmp;
-      tmp = pend_base[s];
-      pend_base[s] = pend_base[j];
-      pend_base[j] = tmp;
-      tmp = pend_log2[s];
-      pend_log2[s] = pend_log2[j];
-      pend_log2[j] = tmp;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = NUM_STREAMS - 1; s > 0; s--) begin
+        int j;
+        int tmp;
+        j = $urandom_range(s, 0);
+        tmp = pend_stream[s];
+        pend_stream[s] = pend_stream[j];
+        pend_stream[j] = tmp;
+        tmp = pend_base[s];
+        pend_base[s] = pend_base[j];
+        pend_base[j] = tmp;
+        tmp = pend_log2[s];
+        pend_log2[s] = pend_log2[j];
+        pend_log2[j] = tmp;
+      end
     end
     pend_count  = NUM_STREAMS;
     inject_done = 0;
@@ -401,8 +423,11 @@ module tb_order_env #(
   // Streams with an unpassed latency-class entry
   function automatic void update_urgency();
     model_urgent = 0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      for (int k = 0; k < q_count[s]; k++) if (t_latency[q_at(s, k)]) model_urgent[s] = 1;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        for (int k = 0; k < q_count[s]; k++) if (t_latency[q_at(s, k)]) model_urgent[s] = 1;
+      end
     end
   endfunction
 
@@ -413,83 +438,86 @@ module tb_order_env #(
     string name;
     name = (side == 0) ? "commit" : "issue";
     urgent_req = req & model_urgent;
-    check($countones(grant) == ((req != 0) ? 1 : 0) && (grant & ~req) == 0, $sformatf(
-          "%s refill grant %h for requests %h", name, grant, req));
+    `ORDER_CHECK($countones(grant) == ((req != 0) ? 1 : 0) && (grant & ~req) == 0,
+                 $sformatf("%s refill grant %h for requests %h", name, grant, req));
     if (side == 0 && SATURATE && (phase == SAT_RUN) && &req) all_requesting++;
 
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      logic [NUM_STREAMS-1:0] self;
-      self = 0;
-      self[s] = 1'b1;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        logic [NUM_STREAMS-1:0] self;
+        self = 0;
+        self[s] = 1'b1;
 
-      // Any request
-      if (req[s]) begin
-        if (urgent_req != 0) arb_urgent_seen[side][s] = 1;
-        if (grant[s]) begin
-          if (arb_urgent_seen[side][s]) begin
-            if (arb_wait[side][s] + 1 > max_any_wait) max_any_wait = arb_wait[side][s] + 1;
-            if (!model_urgent[s]) urgent_bulk_grants++;
-          end else if (arb_wait[side][s] + 1 > max_plain_wait) begin
-            max_plain_wait = arb_wait[side][s] + 1;
+        // Any request
+        if (req[s]) begin
+          if (urgent_req != 0) arb_urgent_seen[side][s] = 1;
+          if (grant[s]) begin
+            if (arb_urgent_seen[side][s]) begin
+              if (arb_wait[side][s] + 1 > max_any_wait) max_any_wait = arb_wait[side][s] + 1;
+              if (!model_urgent[s]) urgent_bulk_grants++;
+            end else if (arb_wait[side][s] + 1 > max_plain_wait) begin
+              max_plain_wait = arb_wait[side][s] + 1;
+            end
+            arb_wait[side][s] = 0;
+            arb_urgent_seen[side][s] = 0;
+          end else begin
+            arb_wait[side][s]++;
+            if (arb_wait[side][s] == ANY_BOUND)
+              fail($sformatf(
+                    "%s refill of stream %0d not granted within %0d cycles", name, s, ANY_BOUND));
+            if (!arb_urgent_seen[side][s] && arb_wait[side][s] == PLAIN_BOUND)
+              fail($sformatf(
+                    "%s refill of stream %0d not granted within %0d cycles, none urgent",
+                    name,
+                    s,
+                    PLAIN_BOUND
+                    ));
           end
+        end else begin
           arb_wait[side][s] = 0;
           arb_urgent_seen[side][s] = 0;
-        end else begin
-          arb_wait[side][s]++;
-          if (arb_wait[side][s] == ANY_BOUND)
-            check(0, $sformatf(
-                  "%s refill of stream %0d not granted within %0d cycles", name, s, ANY_BOUND));
-          if (!arb_urgent_seen[side][s] && arb_wait[side][s] == PLAIN_BOUND)
-            check(0, $sformatf(
-                  "%s refill of stream %0d not granted within %0d cycles, none urgent",
-                  name,
-                  s,
-                  PLAIN_BOUND
-                  ));
         end
-      end else begin
-        arb_wait[side][s] = 0;
-        arb_urgent_seen[side][s] = 0;
-      end
 
-      // Urgent request, with the other urgent requests seen while it waits
-      if (urgent_req[s]) begin
-        int others;
-        urgent_others[side][s] |= urgent_req & ~self;
-        others = $countones(urgent_others[side][s]);
-        if (grant[s]) begin
-          if (others == 0) begin
-            urgent_alone_grants++;
-            if (&req) contended_alone_grants++;
-            if (urgent_wait[side][s] + 1 > max_urgent_alone)
-              max_urgent_alone = urgent_wait[side][s] + 1;
-          end else if (others == 1) begin
-            urgent_pair_grants++;
-            if (urgent_wait[side][s] + 1 > max_urgent_pair)
-              max_urgent_pair = urgent_wait[side][s] + 1;
+        // Urgent request, with the other urgent requests seen while it waits
+        if (urgent_req[s]) begin
+          int others;
+          urgent_others[side][s] |= urgent_req & ~self;
+          others = $countones(urgent_others[side][s]);
+          if (grant[s]) begin
+            if (others == 0) begin
+              urgent_alone_grants++;
+              if (&req) contended_alone_grants++;
+              if (urgent_wait[side][s] + 1 > max_urgent_alone)
+                max_urgent_alone = urgent_wait[side][s] + 1;
+            end else if (others == 1) begin
+              urgent_pair_grants++;
+              if (urgent_wait[side][s] + 1 > max_urgent_pair)
+                max_urgent_pair = urgent_wait[side][s] + 1;
+            end
+            urgent_wait[side][s]   = 0;
+            urgent_others[side][s] = 0;
+          end else begin
+            urgent_wait[side][s]++;
+            if (others == 0 && urgent_wait[side][s] == URGENT_ALONE_BOUND)
+              fail($sformatf(
+                    "urgent %s refill of stream %0d not granted within %0d cycles",
+                    name,
+                    s,
+                    URGENT_ALONE_BOUND
+                    ));
+            if (others <= 1 && urgent_wait[side][s] == URGENT_PAIR_BOUND)
+              fail($sformatf(
+                    "urgent %s refill of stream %0d not granted within %0d cycles beside one other",
+                    name,
+                    s,
+                    URGENT_PAIR_BOUND
+                    ));
           end
+        end else begin
           urgent_wait[side][s]   = 0;
           urgent_others[side][s] = 0;
-        end else begin
-          urgent_wait[side][s]++;
-          if (others == 0 && urgent_wait[side][s] == URGENT_ALONE_BOUND)
-            check(0, $sformatf(
-                  "urgent %s refill of stream %0d not granted within %0d cycles",
-                  name,
-                  s,
-                  URGENT_ALONE_BOUND
-                  ));
-          if (others <= 1 && urgent_wait[side][s] == URGENT_PAIR_BOUND)
-            check(0, $sformatf(
-                  "urgent %s refill of stream %0d not granted within %0d cycles beside one other",
-                  name,
-                  s,
-                  URGENT_PAIR_BOUND
-                  ));
         end
-      end else begin
-        urgent_wait[side][s]   = 0;
-        urgent_others[side][s] = 0;
       end
     end
   endfunction
@@ -501,49 +529,48 @@ module tb_order_env #(
 
     // Urgent streams and the refill arbiters
     update_urgency();
-    check(dut.refill_urgent == model_urgent, $sformatf(
-          "urgent streams %h, expected %h", dut.refill_urgent, model_urgent));
+    `ORDER_CHECK(dut.refill_urgent == model_urgent, $sformatf(
+                 "urgent streams %h, expected %h", dut.refill_urgent, model_urgent));
     check_arbiter(0, dut.cmt_req, dut.cmt_grant);
     check_arbiter(1, dut.iss_req, dut.iss_grant);
 
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      shown_c[s] = 0;
-      shown_i[s] = 0;
-      check(
-          ring_space[s] == (q_count[s] < (1 << ctx_log2[s])), $sformatf(
-          "ring_space[%0d]=%0d, %0d of %0d entries", s, ring_space[s], q_count[s], 1 << ctx_log2[s]
-          ));
-      check(stream_busy[s] == (q_count[s] != 0), $sformatf("stream_busy[%0d]=%0d", s, stream_busy[s]
-            ));
-      // Pointers count appends and passes since the last restart, modulo 512
-      check(int'(alloc_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W]) == alloc_count[s] % 512 &&
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        shown_c[s] = 0;
+        shown_i[s] = 0;
+        `ORDER_CHECK(ring_space[s] == (q_count[s] < (1 << ctx_log2[s])), $sformatf(
+                     "ring_space[%0d]=%0d, %0d of %0d entries", s, ring_space[s], q_count[s],
+                     1 << ctx_log2[s]));
+        `ORDER_CHECK(stream_busy[s] == (q_count[s] != 0), $sformatf(
+                     "stream_busy[%0d]=%0d", s, stream_busy[s]));
+        // Pointers count appends and passes since the last restart, modulo 512
+        `ORDER_CHECK(
+            int'(alloc_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W]) == alloc_count[s] % 512 &&
                 int'(commit_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W]) == commit_count[s] % 512,
             $sformatf("stream %0d pointers %0d/%0d, expected %0d/%0d", s,
                       alloc_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W],
                       commit_ptr_bus[s*`TCB_RING_PTR_W+:`TCB_RING_PTR_W], alloc_count[s] % 512,
                       commit_count[s] % 512));
+      end
     end
 
     for (int i = 0; i < NUM_WT; i++) begin
       if (oldest_vec[i]) begin
         int s;
         s = t_stream[i];
-        check(live[i] && !fenced[i] && q_count[s] > 0 && q_at(s, 0) == i && !shown_c[s], $sformatf(
-              "oldest_vec[%0d] but stream %0d head is %0d", i, s, q_count[s] ? q_at(s, 0) : -1));
+        `ORDER_CHECK(live[i] && !fenced[i] && q_count[s] > 0 && q_at(s, 0) == i && !shown_c[s],
+                     $sformatf("oldest_vec[%0d] but stream %0d head is %0d", i, s,
+                               q_count[s] ? q_at(s, 0) : -1));
         shown_c[s] = 1;
       end
       if (issue_vec[i]) begin
         int s;
         s = t_stream[i];
-        check(live[i] && !fenced[i] && issued[s] < q_count[s] && q_at(s, issued[s]
-              ) == i && !shown_i[s] && (!ordered_mode[s] || issued[s] == 0), $sformatf(
-              "issue_vec[%0d] but stream %0d issue entry is %0d",
-              i,
-              s,
-              issued[s] < q_count[s] ? q_at(
-                  s, issued[s]
-              ) : -1
-              ));
+        `ORDER_CHECK(live[i] && !fenced[i] && issued[s] < q_count[s] && q_at(s, issued[s]) == i &&
+                         !shown_i[s] && (!ordered_mode[s] || issued[s] == 0),
+                     $sformatf("issue_vec[%0d] but stream %0d issue entry is %0d", i, s,
+                               issued[s] < q_count[s] ? q_at(s, issued[s]) : -1));
         shown_i[s] = 1;
       end
     end
@@ -551,42 +578,47 @@ module tb_order_env #(
     // An entry appended to an empty stream is at both heads after the latency
     for (int i = 0; i < NUM_WT; i++) begin
       if (fresh_cmt[i] && cycle - app_cycle[i] >= HEAD_LATENCY) begin
-        check(oldest_vec[i], $sformatf(
-              "tracker %0d not oldest %0d cycle(s) after its append", i, cycle - app_cycle[i]));
+        `ORDER_CHECK(oldest_vec[i], $sformatf(
+                     "tracker %0d not oldest %0d cycle(s) after its append", i,
+                     cycle - app_cycle[i]));
         fresh_cmt[i] = 0;
         fresh_cmt_checked++;
       end
       if (fresh_iss[i] && cycle - app_cycle[i] >= HEAD_LATENCY) begin
-        check(issue_vec[i], $sformatf(
-              "tracker %0d not at issue %0d cycle(s) after its append", i, cycle - app_cycle[i]));
+        `ORDER_CHECK(issue_vec[i], $sformatf(
+                     "tracker %0d not at issue %0d cycle(s) after its append", i,
+                     cycle - app_cycle[i]));
         fresh_iss[i] = 0;
         fresh_iss_checked++;
       end
     end
 
     // Heads must show within one arbiter round, or four while a stream is urgent
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (q_count[s] > 0 && !shown_c[s]) begin
-        cmt_wait[s]++;
-        if (model_urgent != 0) cmt_urgent_seen[s] = 1;
-      end else begin
-        cmt_wait[s] = 0;
-        cmt_urgent_seen[s] = 0;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (q_count[s] > 0 && !shown_c[s]) begin
+          cmt_wait[s]++;
+          if (model_urgent != 0) cmt_urgent_seen[s] = 1;
+        end else begin
+          cmt_wait[s] = 0;
+          cmt_urgent_seen[s] = 0;
+        end
+        if (issued[s] < q_count[s] && (!ordered_mode[s] || issued[s] == 0) && !shown_i[s]) begin
+          iss_wait[s]++;
+          if (model_urgent != 0) iss_urgent_seen[s] = 1;
+        end else begin
+          iss_wait[s] = 0;
+          iss_urgent_seen[s] = 0;
+        end
+        if (cmt_wait[s] > max_cmt_wait) max_cmt_wait = cmt_wait[s];
+        if (iss_wait[s] > max_iss_wait) max_iss_wait = iss_wait[s];
+        if (cmt_urgent_seen[s] && cmt_wait[s] > HEAD_BOUND) head_urgent_waits++;
+        if ((!cmt_urgent_seen[s] && cmt_wait[s] == HEAD_BOUND) || cmt_wait[s] == URGENT_HEAD_BOUND)
+          fail($sformatf("stream %0d commit head missing", s));
+        if ((!iss_urgent_seen[s] && iss_wait[s] == HEAD_BOUND) || iss_wait[s] == URGENT_HEAD_BOUND)
+          fail($sformatf("stream %0d issue head missing", s));
       end
-      if (issued[s] < q_count[s] && (!ordered_mode[s] || issued[s] == 0) && !shown_i[s]) begin
-        iss_wait[s]++;
-        if (model_urgent != 0) iss_urgent_seen[s] = 1;
-      end else begin
-        iss_wait[s] = 0;
-        iss_urgent_seen[s] = 0;
-      end
-      if (cmt_wait[s] > max_cmt_wait) max_cmt_wait = cmt_wait[s];
-      if (iss_wait[s] > max_iss_wait) max_iss_wait = iss_wait[s];
-      if (cmt_urgent_seen[s] && cmt_wait[s] > HEAD_BOUND) head_urgent_waits++;
-      if ((!cmt_urgent_seen[s] && cmt_wait[s] == HEAD_BOUND) || cmt_wait[s] == URGENT_HEAD_BOUND)
-        check(0, $sformatf("stream %0d commit head missing", s));
-      if ((!iss_urgent_seen[s] && iss_wait[s] == HEAD_BOUND) || iss_wait[s] == URGENT_HEAD_BOUND)
-        check(0, $sformatf("stream %0d issue head missing", s));
     end
   endfunction
 
@@ -641,9 +673,12 @@ module tb_order_env #(
       model_reset();
       return;
     end
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      pops[s] = 0;
-      advs[s] = 0;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        pops[s] = 0;
+        advs[s] = 0;
+      end
     end
 
     // Free trackers whose fence was seen
@@ -658,8 +693,8 @@ module tb_order_env #(
       if (fence_vec[i]) begin
         int s;
         s = t_stream[i];
-        check(live[i] && !fenced[i] && q_count[s] > 0 && q_at(s, 0) == i, $sformatf(
-              "fence for tracker %0d out of order", i));
+        `ORDER_CHECK(live[i] && !fenced[i] && q_count[s] > 0 && q_at(s, 0) == i, $sformatf(
+                     "fence for tracker %0d out of order", i));
         fenced[i] = 1;
         free_delay[i] = zero_delay ? 0 : $urandom_range(3, 0);
         pops[s]++;
@@ -682,13 +717,16 @@ module tb_order_env #(
     end
 
     // Pop passed heads; the issue position follows the commit pointer
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      check(pops[s] <= 1 && advs[s] <= 1, $sformatf("stream %0d moved twice", s));
-      q_head[s] = (q_head[s] + pops[s]) % MAXQ;
-      q_count[s] -= pops[s];
-      commit_count[s] += pops[s];
-      issued[s] = issued[s] + advs[s] - pops[s];
-      if (issued[s] < 0) issued[s] = 0;
+    begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        `ORDER_CHECK(pops[s] <= 1 && advs[s] <= 1, $sformatf("stream %0d moved twice", s));
+        q_head[s] = (q_head[s] + pops[s]) % MAXQ;
+        q_count[s] -= pops[s];
+        commit_count[s] += pops[s];
+        issued[s] = issued[s] + advs[s] - pops[s];
+        if (issued[s] < 0) issued[s] = 0;
+      end
     end
 
     if (app_fire) begin
@@ -736,10 +774,15 @@ module tb_order_env #(
   // Choose the inputs of one cycle
   function automatic void choose_inputs();
     clear_inputs();
+
+    // Run the tracker stand-in from one call site, because each call is expanded in place
+    if (phase inside {TRAFFIC, RECONFIG, TP_DRAIN, TP_STREAM, SAT_RUN, SAT_DONE}) begin
+      if (phase != TRAFFIC) draining = 1;
+      drive_trackers();
+    end
+
     case (phase)
       TRAFFIC: begin
-        drive_trackers();
-
         // Traffic in the first cycle after reset
         if (coin(p_app) || since_reset == 0) begin
           int s;
@@ -773,8 +816,6 @@ module tb_order_env #(
       end
 
       RECONFIG: begin
-        draining = 1;
-        drive_trackers();
         if (pend_count > 0 && model_idle()) begin
           int s;
           int lg;
@@ -811,14 +852,7 @@ module tb_order_env #(
         issue_adv_vec = issue_vec;
       end
 
-      TP_DRAIN: begin
-        draining = 1;
-        drive_trackers();
-      end
-
       TP_STREAM: begin
-        draining = 1;
-        drive_trackers();
         if (q_count[0] < (1 << ctx_log2[0])) begin
           int i;
           i = pick_tracker();
@@ -829,6 +863,7 @@ module tb_order_env #(
       SAT_FILL: begin
         // Fill every ring in turn with nothing passing
         for (int i = 0; i < NUM_WT; i++) if (!live[i]) pass_vec[i] = coin(300);
+        /*verilator unroll_disable*/
         for (int k = 0; k < NUM_STREAMS; k++) begin
           int s;
           s = (sat_next + k) % NUM_STREAMS;
@@ -844,18 +879,20 @@ module tb_order_env #(
       SAT_RUN: begin
         // Pass and issue every head, and append to urgent streams first
         int s;
-        draining = 1;
-        drive_trackers();
         s = -1;
-        for (int k = 0; k < NUM_STREAMS && s < 0; k++) begin
-          int u;
-          u = (sat_next + k) % NUM_STREAMS;
-          if (sat_urgent[u] && q_count[u] < (1 << ctx_log2[u])) s = u;
+        begin
+          /*verilator unroll_disable*/
+          for (int k = 0; k < NUM_STREAMS && s < 0; k++) begin
+            int u;
+            u = (sat_next + k) % NUM_STREAMS;
+            if (sat_urgent[u] && q_count[u] < (1 << ctx_log2[u])) s = u;
+          end
         end
         if (s < 0) begin
           // Then to the emptiest other ring, so none runs dry
           int start;
           start = $urandom_range(NUM_STREAMS - 1, 0);
+          /*verilator unroll_disable*/
           for (int k = 0; k < NUM_STREAMS; k++) begin
             int b;
             b = (start + k) % NUM_STREAMS;
@@ -870,11 +907,6 @@ module tb_order_env #(
             sat_next = s + 1;
           end
         end
-      end
-
-      SAT_DONE: begin
-        draining = 1;
-        drive_trackers();
       end
 
       default: ;
@@ -894,8 +926,29 @@ module tb_order_env #(
       sat_urgent[NUM_STREAMS/2-1] = 1;
       sat_urgent[NUM_STREAMS-1]   = 1;
     end else begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < NUM_STREAMS / 4; k++) sat_urgent[$urandom_range(NUM_STREAMS-1, 0)] = 1;
     end
+  endfunction
+
+  // Sweep the context read-back after a reset
+  function automatic void choose_ctx_read();
+    if (since_reset < NUM_STREAMS) ctx_rd_stream = since_reset[`TCB_STREAM_W-1:0];
+    else ctx_rd_stream = $urandom_range(NUM_STREAMS - 1, 0);
+    ctx_expect_ignored = !model_idle() || app_fire;
+  endfunction
+
+  // Outputs that follow the inputs of this cycle
+  function automatic void check_outputs();
+    `ORDER_CHECK(fence_vec == (oldest_vec & pass_vec), "fence_vec differs from oldest and pass");
+    `ORDER_CHECK(s_ctx_wr_ignored == (ctx_fire && ctx_expect_ignored), $sformatf(
+                 "s_ctx_wr_ignored=%0d, expected %0d", s_ctx_wr_ignored,
+                 ctx_fire && ctx_expect_ignored));
+    `ORDER_CHECK(ctx_rd_base == ctx_base[ctx_rd_stream] &&
+                     ctx_rd_size_log2 == ctx_log2[ctx_rd_stream],
+                 $sformatf("context %0d reads %0d/%0d, expected %0d/%0d", ctx_rd_stream,
+                           ctx_rd_base, ctx_rd_size_log2, ctx_base[ctx_rd_stream],
+                           ctx_log2[ctx_rd_stream]));
   endfunction
 
   // Phase sequencing at the end of a cycle
@@ -936,10 +989,11 @@ module tb_order_env #(
           new_knobs();
           if (phase == TP_FILL) begin
             p_noise = 300;
+            /*verilator unroll_disable*/
             for (int s = 0; s < NUM_STREAMS; s++) ordered_mode[s] = 0;
           end
         end else if (phase_cycles == DRAIN_BOUND) begin
-          check(0, "rings did not drain for a new layout");
+          fail("rings did not drain for a new layout");
         end
       end
       TP_FILL: begin
@@ -953,7 +1007,7 @@ module tb_order_env #(
         if (issued[0] == q_count[0] && phase_cycles > 2) begin
           $display("measure: order[%s] issue pointer, %0d entries advanced in %0d cycles", NAME,
                    tp_count, tp_last - tp_first + 1);
-          check(
+          `ORDER_CHECK(
               tp_count == tp_entries && tp_last - tp_first + 1 == tp_entries, $sformatf(
               "issue advance not one per cycle: %0d in %0d cycles", tp_count, tp_last - tp_first + 1
               ));
@@ -967,8 +1021,9 @@ module tb_order_env #(
         if (q_count[0] == 0 && phase_cycles > 2) begin
           $display("measure: order[%s] commit pointer, %0d queued entries passed in %0d cycles",
                    NAME, tp_count, tp_last - tp_first + 1);
-          check(tp_count == tp_entries && tp_last - tp_first + 1 == tp_entries, $sformatf(
-                "pass not one per cycle: %0d in %0d cycles", tp_count, tp_last - tp_first + 1));
+          `ORDER_CHECK(tp_count == tp_entries && tp_last - tp_first + 1 == tp_entries, $sformatf(
+                       "pass not one per cycle: %0d in %0d cycles", tp_count,
+                       tp_last - tp_first + 1));
           phase = TP_STREAM;
           phase_cycles = 0;
           tp_window_fences = 0;
@@ -978,8 +1033,8 @@ module tb_order_env #(
         if (phase_cycles == 2000) begin
           $display("measure: order[%s] streaming, %0d entries passed in 1000 cycles", NAME,
                    tp_window_fences);
-          check(tp_window_fences == 1000, $sformatf(
-                "streaming rate %0d per 1000 cycles", tp_window_fences));
+          `ORDER_CHECK(tp_window_fences == 1000, $sformatf(
+                       "streaming rate %0d per 1000 cycles", tp_window_fences));
           phase = TRAFFIC;
           phase_cycles = 0;
           new_knobs();
@@ -988,14 +1043,17 @@ module tb_order_env #(
       SAT_FILL: begin
         bit full;
         full = 1;
-        for (int s = 0; s < NUM_STREAMS; s++) if (q_count[s] < (1 << ctx_log2[s])) full = 0;
+        begin
+          /*verilator unroll_disable*/
+          for (int s = 0; s < NUM_STREAMS; s++) if (q_count[s] < (1 << ctx_log2[s])) full = 0;
+        end
         if (full) begin
           $display("order[%s]: every ring full after %0d cycles, saturation run 0", NAME,
                    phase_cycles);
           phase = SAT_RUN;
           phase_cycles = 0;
         end else if (phase_cycles == DRAIN_BOUND) begin
-          check(0, "rings did not fill for the saturation runs");
+          fail("rings did not fill for the saturation runs");
         end
       end
       SAT_RUN: begin
@@ -1067,39 +1125,23 @@ module tb_order_env #(
       @(negedge clk);
       rst_n = (phase != RESET);
       if (phase == TRAFFIC) begin
+        /*verilator unroll_disable*/
         for (int s = 0; s < NUM_STREAMS; s++)
         if (coin(p_ordered)) ordered_mode[s] = !ordered_mode[s];
       end
       #1;
 
       if (rst_n) check_state();
-      else check(ring_space == 0, "ring_space raised in reset");
+      else `ORDER_CHECK(ring_space == 0, "ring_space raised in reset");
 
       choose_inputs();
+      choose_ctx_read();
 
-      // Sweep the context read-back after a reset
-      if (since_reset < NUM_STREAMS) ctx_rd_stream = since_reset[`TCB_STREAM_W-1:0];
-      else ctx_rd_stream = $urandom_range(NUM_STREAMS - 1, 0);
-      ctx_expect_ignored = !model_idle() || app_fire;
-      #1;
-
-      if (rst_n) begin
-        check(fence_vec == (oldest_vec & pass_vec), "fence_vec differs from oldest and pass");
-        check(s_ctx_wr_ignored == (ctx_fire && ctx_expect_ignored), $sformatf(
-              "s_ctx_wr_ignored=%0d, expected %0d", s_ctx_wr_ignored, ctx_fire && ctx_expect_ignored
-              ));
-        check(ctx_rd_base == ctx_base[ctx_rd_stream] && ctx_rd_size_log2 == ctx_log2[ctx_rd_stream],
-              $sformatf(
-              "context %0d reads %0d/%0d, expected %0d/%0d",
-              ctx_rd_stream,
-              ctx_rd_base,
-              ctx_rd_size_log2,
-              ctx_base[ctx_rd_stream],
-              ctx_log2[ctx_rd_stream]
-              ));
-      end
-
+      // Check the outputs that follow the inputs at the rising edge, ahead of the model
+      // update. Nothing changes them once the inputs are driven, and a time step of
+      // their own had the whole design evaluated once more in every cycle.
       @(posedge clk);
+      if (rst_n) check_outputs();
       update_model();
       next_phase();
       cycle++;
@@ -1129,23 +1171,27 @@ module tb_order_env #(
     $display(
         "measure: order[%s] any refill granted within %0d cycles while a stream was urgent (%0d grants to streams not urgent), %0d otherwise",
         NAME, max_any_wait, urgent_bulk_grants, max_plain_wait);
-    check(fresh_cmt_checked > 0 && fresh_iss_checked > 0, "no append to an empty stream checked");
+    `ORDER_CHECK(fresh_cmt_checked > 0 && fresh_iss_checked > 0,
+                 "no append to an empty stream checked");
     if (URGENT_SEEN)
-      check(urgent_alone_grants > 0 && urgent_pair_grants > 0 && urgent_bulk_grants > 0,
-            "no urgent refill, pair of urgent refills or refill beside an urgent one checked");
+      `ORDER_CHECK(
+          urgent_alone_grants > 0 && urgent_pair_grants > 0 && urgent_bulk_grants > 0,
+          "no urgent refill, pair of urgent refills or refill beside an urgent one checked");
     if (SATURATE) begin
       $display("measure: order[%s] every stream requesting a commit refill in %0d of %0d cycles",
                NAME, all_requesting, SAT_RUNS * SAT_RUN_CYCLES);
-      check(all_requesting >= SAT_RUNS * SAT_RUN_CYCLES / 2,
-            "the saturation runs did not keep every stream requesting");
-      check(contended_alone_grants >= 100,
-            "too few urgent refills granted with every stream requesting");
-      check(head_urgent_waits > 0, "no head waited past one round beside an urgent stream");
+      `ORDER_CHECK(all_requesting >= SAT_RUNS * SAT_RUN_CYCLES / 2,
+                   "the saturation runs did not keep every stream requesting");
+      `ORDER_CHECK(contended_alone_grants >= 100,
+                   "too few urgent refills granted with every stream requesting");
+      `ORDER_CHECK(head_urgent_waits > 0,
+                   "no head waited past one round beside an urgent stream");
     end else begin
-      check(resets > 0 && layouts > 1 && ignored_writes > 0, "stimulus missed resets or layouts");
+      `ORDER_CHECK(resets > 0 && layouts > 1 && ignored_writes > 0,
+                   "stimulus missed resets or layouts");
       $display("order[%s]: %0d context writes restarted pointers away from zero", NAME,
                ptr_restarts);
-      check(ptr_restarts > 0, "no context write restarted a pointer away from zero");
+      `ORDER_CHECK(ptr_restarts > 0, "no context write restarted a pointer away from zero");
     end
 
     // Idle inputs while the other build finishes
@@ -1241,3 +1287,5 @@ module tb_order;
   end
 
 endmodule
+
+`undef ORDER_CHECK
