@@ -443,15 +443,13 @@ Layout results
 --------------
 
 The units below were laid out with the port budgets of `Port budgets`_, one at
-a time with ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23. The budget
-column names the commit of the table each run used. The fabric interface
-was run with the table of commit dd1e703, whose RTL differs from the current
-one only in the ordering engine and the CSR block. The current table moves 18
-of its 264 entries, by at most 14 ps, and the ports of its worst path by 1 or
-2 ps, and that run has not been repeated with it. The read tracker and the
-CSR block were run with earlier tables, from before the placement allowance
-of every unit on a path, and the CSR block also from earlier RTL, so neither
-of those runs holds for the current table.
+a time with ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23, beside
+testbench builds at two jobs. Every run but the fabric interface's used the
+committed table. The fabric interface was run with the table of commit
+dd1e703, which gave its request payloads, its CompAck and snoop response IDs
+and its data-out payload no maximum delay, so that run does not hold for the
+committed table and has not been repeated. The routed netlist of a unit that
+missed its timing was simulated from X with ``make pnr-sim-<unit>``.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns, with composed port budgets
    :header-rows: 1
@@ -468,15 +466,65 @@ of those runs holds for the current table.
      - Netlist from X
      - Budgets
    * - ``tcb_snoop``
-     - 536
+     - 537
      - 89.2 um²
-     - +137.7 / +168.9 ps
-     - +10.1 / +17.0 ps
+     - +136.5 / +168.9 ps
+     - +10.0 / +16.9 ps
      - 0
-     - 4 min
-     - 1.5 GB
+     - 3 min
+     - 1.6 GB
      - passes
-     - 8827617
+     - committed
+   * - ``tcb_rd_return``
+     - 21,918
+     - 2,934.5 um²
+     - +116.0 / +194.6 ps
+     - +69.8 / +34.7 ps
+     - 0
+     - 20 min
+     - 9.4 GB
+     - passes
+     - committed
+   * - ``tcb_conflict_cam``
+     - 25,942
+     - 4,090.4 um²
+     - +215.7 / +259.0 ps
+     - +10.2 / +11.7 ps
+     - 0
+     - 33 min
+     - 11.9 GB
+     - passes
+     - committed
+   * - ``tcb_ingress``
+     - 35,923
+     - 4,726.3 um²
+     - +19.9 / +175.0 ps
+     - +52.7 / +32.1 ps
+     - 0
+     - 41 min
+     - 13.0 GB
+     - passes
+     - committed
+   * - ``tcb_rd_tracker``
+     - 30,016
+     - 3,867.1 um²
+     - -32.4 / +199.2 ps
+     - +39.4 / +28.9 ps
+     - 0
+     - 32 min
+     - 11.4 GB
+     - passes
+     - committed
+   * - ``tcb_csr``
+     - 19,680
+     - 2,472.4 um²
+     - -41.8 / +128.5 ps
+     - +50.0 / +33.0 ps
+     - 0
+     - 25 min
+     - 8.3 GB
+     - passes
+     - committed
    * - ``tcb_fabric_if``
      - 33,844 and 2 macros
      - 5,064.0 um²
@@ -487,36 +535,26 @@ of those runs holds for the current table.
      - 13.0 GB
      - passes
      - dd1e703
-   * - ``tcb_rd_tracker``
-     - 29,817
-     - 3,846.8 um²
-     - -56.2 / +98.5 ps
-     - +33.9 / +23.5 ps
-     - 0
-     - 42 min
-     - 11.4 GB
-     - passes
-     - earlier
-   * - ``tcb_csr``
-     - 19,897
-     - 2,471.3 um²
-     - -170.6 / +6.6 ps
-     - +46.9 / +30.5 ps
-     - 0
-     - 38 min
-     - 8.2 GB
-     - not run
-     - earlier
 
-The fabric interface's worst WC path is the release-read ready from the line
-buffer (``m_relrd_ready``) through the release slots to ``s_wrel_ready``, on
-the six-unit path of `Port budgets`_, which its table gave 45.5 ps of
-allowance before placement. The flow took 100 minutes under a load of 12 to 17 from
-testbench builds. The read tracker missed on the QoS arbiter's pick
-(``acq_pick_idx`` to ``acq_pick_ready``), which its table gave no placement
-allowance, and the CSR block on the ring context read-back, with a table that
-gave no unit a placement allowance. The other nine units have not been laid
-out with composed budgets.
+The read tracker misses on the QoS arbiter's pick (``acq_pick_idx`` to
+``acq_pick_ready``, -32.4 ps) and on its fence vector to the replay event
+(-27.8 ps). The CSR block misses on the stream map lookup (``wmap_id`` to
+``wmap_stream``, -41.8 ps, of which about 200 ps is the buffer tree of the
+ID's fanout) and on the ring context read-back (``ctx_rd_base`` to the
+``s_apb_prdata`` register, -39.7 ps). The whole-design timing before
+placement gives the pick path +607.6 ps, the lookup +478.7 ps and the
+read-back +554.8 ps. The table gives each unit on such a path its 150 ps
+placement allowance and shares the rest in proportion to the delay on each
+side, so the unit with the short part of a long path gets little more than
+the allowance, and these two units needed about 40 ps more. A larger share
+for them from the slack of the same paths would need no change of the RTL,
+and has not been tried.
+
+The fabric interface's worst WC path with the table of dd1e703 is the
+release-read ready from the line buffer (``m_relrd_ready``) through the
+release slots to ``s_wrel_ready``, on the six-unit path of `Port budgets`_.
+That flow took 100 minutes under a load of 12 to 17 from testbench builds.
+The ingress passes with +19.9 ps at WC. The write tracker, the ordering engine, the atomic unit, the line buffer, the QoS arbiter and the progress monitor have not been laid out with composed budgets, nor has the fabric interface with the committed table.
 
 Before these budgets, every unit but the write tracker was laid out with 30%
 of the period as the delay of every port, budgets that do not add up to one

@@ -116,7 +116,7 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 | Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +141.1 ps, 916,449 cells, no port-to-port path (2026-12-23) | `make synth` |
 | Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +361.0 ps, 389,598 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
 | Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +37.1 ps (line buffer), and every port of every unit has a maximum delay (2026-12-23) | `make budgets` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with port budgets that add up to one period, 2 of 13 units pass, the snoop handler (+137.7 ps setup, +10.1 ps hold at WC, committed table) and the fabric interface (+5.5 ps WC setup, +5.9 ps BC hold, with the table of dd1e703). The other 11 units have not passed with the committed table (2026-12-23, see Known issues) | `make pnr` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with the committed port budgets, 4 of 13 units pass (the snoop handler, the R return unit, the conflict CAM and the ingress), the read tracker (-32.4 ps WC setup) and the CSR block (-41.8 ps) miss, and 7 units have not been laid out with them (2026-12-23, see Known issues) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, and the routed netlist of every unit laid out (2026-12-23) | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-23) | `make gate-test` |
 
@@ -171,8 +171,8 @@ outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone but passed the harness's 120 s wall-clock limit beside seven other tests in CI (120.9 s).
 
-- Two of the 13 units pass `make pnr` with composed port budgets: the snoop handler with the committed table, and the fabric interface (WC setup +5.5 ps) with the table of dd1e703, which differs from the committed one in 18 of the unit's 264 entries, by at most 14 ps, and has not been rerun. The read tracker (-56.2 ps WC setup) and the CSR block (-170.6 ps) missed with earlier tables that gave a path through a unit no placement allowance, and the CSR block's RTL has changed since. The other nine units have not been laid out with composed budgets, because each run takes about an hour of the machine. Their earlier passes used 30% of the period at every port, which does not add up to one period across a boundary.
-- The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps, so the units on it have the least margin.
+- 4 of the 13 units pass `make pnr` with the committed port budgets. The read tracker misses by -32.4 ps at WC on the QoS arbiter's pick and the CSR block by -41.8 ps on the stream map lookup and -39.7 ps on the ring context read-back, paths to which the whole design gives about +480 to +610 ps before placement, because the table shares the slack beyond each unit's 150 ps placement allowance in proportion to the delay on each side and leaves the unit with the short part of the path too little. The write tracker, ordering engine, atomic unit, line buffer, QoS arbiter, progress monitor and fabric interface have not been laid out with the committed table, because each run takes 20 to 100 minutes of the machine. The fabric interface passed (WC setup +5.5 ps) with the table of dd1e703, which gave its request and data-out payloads no maximum delay. Runs before the composed budgets used 30% of the period at every port, which does not add up to one period across a boundary.
+- The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps with an earlier table, so the units on it have the least margin.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
 - The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
 - The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
