@@ -108,7 +108,7 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 | Snoop answer under any request backpressure | 8 cycles | 7 cycles, and proved at 4 trackers (k-induction, unbounded) | `make test` (`top_snoop_bound*`), `make formal` |
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Unit and top-level tests | every test passes | 142 passed (22 unit testbench builds, 120 of the 121 top-level runs of 102 tests), and `compack_rules` passed the wall-clock limit and is listed as known (see Known issues) | `make test COVERAGE=1` |
+| Unit and top-level tests | every test passes | 143 passed (22 unit testbench builds and the 121 top-level runs of 102 tests), `compack_rules` included, which is still listed as known (see Known issues) | `make test COVERAGE=1` |
 | Coverage | 90% of lines and branches, every cover point | line 100.0% (414 of 414), branch 100.0% (838 of 838), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
@@ -157,19 +157,18 @@ synthesis, layout and gate-level targets.
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants` (the whole mutant table),
 with every job count taken from `nproc`. On 2026-12-23, on an 8-core machine
-with nothing else running, it passed in 1,394 s at commit 6649ab4: lint 59 s,
-elab 44 s, tests 611 s, coverage 2 s, formal 75 s and mutants 603 s. The
-mutant builds share the machine's memory, four at a time there, and the
-longest single run is the unmutated ordering engine testbench (559 s). The
-two-core time was not measured on this tree (3,528 s on an earlier tree with
-33 fewer test runs). `make
+with no other long job running, it passed in 871 s at commit ffe3b17:
+lint 59 s, elab 40 s, tests 388 s, coverage 1 s, formal 55 s and mutants
+324 s. The mutant builds share the machine's memory, four at a time there.
+The two-core time was not measured on this tree (3,528 s on an earlier tree
+with 33 fewer test runs). `make
 regress`, `make model` and the synthesis, layout and gate-level targets run
 outside CI.
 
 ## Known issues
 
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
-and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone but passed the harness's 120 s wall-clock limit beside seven other tests in CI (120.9 s).
+and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone and in 86 s in the last CI run, but passed the harness's 120 s wall-clock limit beside seven other tests in an earlier CI run (120.9 s).
 
 - 4 of the 13 units pass `make pnr` with the committed port budgets. The read tracker misses by -32.4 ps at WC on the QoS arbiter's pick and the CSR block by -41.8 ps on the stream map lookup and -39.7 ps on the ring context read-back, paths to which the whole design gives about +480 to +610 ps before placement, because the table shares the slack beyond each unit's 150 ps placement allowance in proportion to the delay on each side and leaves the unit with the short part of the path too little. The write tracker, ordering engine, atomic unit, line buffer, QoS arbiter, progress monitor and fabric interface have not been laid out with the committed table, because each run takes 20 to 100 minutes of the machine. The fabric interface passed (WC setup +5.5 ps) with the table of dd1e703, which gave its request and data-out payloads no maximum delay. Runs before the composed budgets used 30% of the period at every port, which does not add up to one period across a boundary.
 - The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps with an earlier table, so the units on it have the least margin.
@@ -216,4 +215,5 @@ and reported by `make test` without failing it. One test is listed there: `compa
 - `read_no_fence_snooped` may meet a read whose copy was already dropped by CleanEvict, so it checks the outcomes at the pins (no replay, one ReadShared, R on time with the data from before the store) and prints whether the snoop met the copy, rather than requiring it.
 - `release_slot_turns` blocks a write release (by holding back its data-out credit) only right after the write side has won a contest, so a blocked write release while the turn is its own is covered by the fabric interface testbench and `a_rel_turns` only.
 - A read whose count of older AWs never reaches zero would be found only by the testbench's watchdog, because the ingress checker has no liveness assertion for it.
-- The two-core CI time of this tree was not measured. Its 8-core run took 1,394 s, and an earlier tree took 1,347 s on 8 cores and 3,528 s on 2. The ordering engine and CSR testbenches still build from 72 MB and 43 MB of generated C++, because the task inlining that was removed from the other testbenches remains in them.
+- The two-core CI time of this tree was not measured. Its 8-core run took 871 s, and an earlier tree took 1,347 s on 8 cores and 3,528 s on 2.
+- The branch of a write entry that clears a pending WriteBack on an error (`rtl/tcb_wr_entry.v`, line 538) is reached by no test's stimulus. The top-level list hits it only in the first cycles of `snoop_answer_cycle`, from the random register values before reset, so the branch coverage figure depends on the reset randomization of the build.
