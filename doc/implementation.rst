@@ -47,8 +47,8 @@ after 9.5 minutes on the write tracker's array logic (184,000 AIG nodes) and
 Synthesis results
 -----------------
 
-The 128/128 run was made on 2026-12-23 on the RTL of commit 8827617 (the RTL
-of this release), with ``SYN_JOBS=4`` on eight cores, and took 7 minutes from
+The 128/128 run was made on 2026-12-23 on the RTL of commit 8827617 (the RTL is
+unchanged since), with ``SYN_JOBS=4`` on eight cores, and took 7 minutes from
 the start of mapping to the end of timing. The 32/32 run was made on 2026-12-23 on the RTL of commit
 8827617, with ``SYN_JOBS=8`` on eight cores, and took 14 minutes. Neither has
 a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
@@ -545,7 +545,7 @@ ID's fanout) and on the ring context read-back (``ctx_rd_base`` to the
 placement gives the pick path +607.6 ps, the lookup +478.7 ps and the
 read-back +554.8 ps. The table gives each unit on such a path its 150 ps
 placement allowance and shares the rest in proportion to the delay on each
-side, so the unit with the short part of a long path gets little more than
+side, so the unit with the short part of a long path can get little more than
 the allowance, and these two units needed about 40 ps more. A larger share
 for them from the slack of the same paths would need no change of the RTL,
 and has not been tried.
