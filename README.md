@@ -170,7 +170,7 @@ outside CI.
 A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
 and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone and in 86 s in the last CI run, but passed the harness's 120 s wall-clock limit beside seven other tests in an earlier CI run (120.9 s).
 
-- 4 of the 13 units pass `make pnr` with the committed port budgets. The read tracker misses by -32.4 ps at WC on the QoS arbiter's pick and the CSR block by -41.8 ps on the stream map lookup and -39.7 ps on the ring context read-back, paths to which the whole design gives about +480 to +610 ps before placement, because the table shares the slack beyond each unit's 150 ps placement allowance in proportion to the delay on each side which can leave the unit with the short part of the path too little. The write tracker, ordering engine, atomic unit, line buffer, QoS arbiter, progress monitor and fabric interface have not been laid out with the committed table, because each run takes 20 to 100 minutes of the machine. The fabric interface passed (WC setup +5.5 ps) with the table of dd1e703, which gave its request and data-out payloads no maximum delay. Runs before the composed budgets used 30% of the period at every port, which does not add up to one period across a boundary.
+- 4 of the 13 units pass `make pnr` with the committed port budgets. The read tracker misses by -32.4 ps at WC on the QoS arbiter's pick and the CSR block by -41.8 ps on the stream map lookup and -39.7 ps on the ring context read-back, paths to which the whole design gives about +480 to +610 ps before placement. The table shares the slack beyond each unit's 150 ps placement allowance in proportion to the delay on each side which can leave the unit with the short part of the path too little. The write tracker, ordering engine, atomic unit, line buffer, QoS arbiter, progress monitor and fabric interface have not been laid out with the committed table, because each run takes 20 to 100 minutes of the machine. The fabric interface passed (WC setup +5.5 ps) with the table of dd1e703, which gave its request and data-out payloads no maximum delay. Runs before the composed budgets used 30% of the period at every port, which does not add up to one period across a boundary.
 - The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps with an earlier table, so the units on it have the least margin.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
 - The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
