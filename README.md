@@ -38,8 +38,9 @@ specified in "Turnings-IOCB interface". Software sees the registers through
 `include/tcb_regs.h`. The microarchitecture is described in "Turnings-IOCB
 architecture", the synthesis, layout and gate-level results in
 "Turnings-IOCB implementation", the review findings and the tests that cover
-them in "Turnings-IOCB design review", and the tests and cover points in
-"Turnings-IOCB test plan". The two protocol models have their own guides,
+them in "Turnings-IOCB design review", the tests and cover points in
+"Turnings-IOCB test plan", and the known issues outside layout in
+"Turnings-IOCB known issues". The two protocol models have their own guides,
 "Fabric protocol model" and "Snoop pipeline model". All of them are in `doc/`.
 
 | Port group | Prefix | Use |
@@ -68,8 +69,8 @@ configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
 Each unit port takes its delay from a table of boundary times
 (`syn/port_boundaries.tcl`), which `make budgets` derives from the
 whole-design timing so that the driver's and the receiver's budgets of every
-boundary add up to one period. A unit laid out with a hardened block also reads the block's configuration in
-`syn/pnr/<block>/`.
+boundary add up to one period. A unit laid out with a hardened block also
+reads the block's configuration in `syn/pnr/<block>/`.
 
 ## Features
 
@@ -123,8 +124,8 @@ boundary add up to one period. A unit laid out with a hardened block also reads 
 The latency figures are taken at B, which follows the commit. In
 `qos_latency_all_streams` a CPU agent loads every latency line with a snoop
 that reaches the bridge 120 cycles after the last W beat, and all 1,536 loads
-saw the write. The conditions of
-the target runs are given in "Turnings-IOCB architecture", section "Budgets".
+saw the write. The conditions of the target runs are given in "Turnings-IOCB
+architecture", section "Budgets".
 
 ## Running
 
@@ -161,59 +162,22 @@ with no other long job running, it passed in 871 s at commit ffe3b17:
 lint 59 s, elab 40 s, tests 388 s, coverage 1 s, formal 55 s and mutants
 324 s. The mutant builds share the machine's memory, four at a time there.
 The two-core time was not measured on this tree (3,528 s on an earlier tree
-with 33 fewer test runs). `make
-regress`, `make model` and the synthesis, layout and gate-level targets run
-outside CI.
+with 33 fewer test runs). `make regress`, `make model` and the synthesis,
+layout and gate-level targets run outside CI.
 
 ## Known issues
 
-A test that fails for a known reason is listed in `dv/tests/known_issues.txt`
-and reported by `make test` without failing it. One test is listed there: `compack_rules`, which passes its checks in 77 s alone and in 86 s in the last CI run, but passed the harness's 120 s wall-clock limit beside seven other tests in an earlier CI run (120.9 s).
+`compack_rules` is the one test listed in `dv/tests/known_issues.txt`. It
+passes its checks in 77 s alone and in 86 s in the last CI run, but ran past
+the harness's 120 s wall-clock limit beside seven other tests in an earlier CI
+run (120.9 s).
 
-- 4 of the 13 units pass `make pnr` with the committed port budgets. The read tracker misses by -32.4 ps at WC on the QoS arbiter's pick and the CSR block by -41.8 ps on the stream map lookup and -39.7 ps on the ring context read-back, paths to which the whole design gives about +480 to +610 ps before placement. The table shares the slack beyond each unit's 150 ps placement allowance in proportion to the delay on each side which can leave the unit with the short part of the path too little. The write tracker, ordering engine, atomic unit, line buffer, QoS arbiter, progress monitor and fabric interface have not been laid out with the committed table, because each run takes 20 to 100 minutes of the machine. The fabric interface passed (WC setup +5.5 ps) with the table of dd1e703, which gave its request and data-out payloads no maximum delay. Runs before the composed budgets used 30% of the period at every port, which does not add up to one period across a boundary.
+The layout has these open points:
+
+- 4 of the 13 units pass `make pnr` with the committed port budgets. The read tracker misses by -32.4 ps at WC on the QoS arbiter's pick, and the CSR block by -41.8 ps on the stream map lookup and -39.7 ps on the ring context read-back. The whole design gives these paths about +480 to +610 ps before placement. The table shares the slack beyond each unit's 150 ps placement allowance in proportion to the delay on each side, which can leave the unit with the short part of the path too little. The write tracker, ordering engine, atomic unit, line buffer, QoS arbiter, progress monitor and fabric interface have not been laid out with the committed table, because each run takes 20 to 100 minutes of the machine. The fabric interface passed (WC setup +5.5 ps) with the table of dd1e703, which gave its request and data-out payloads no maximum delay. Runs before the composed budgets used 30% of the period at every port, which does not add up to one period across a boundary.
 - The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps with an earlier table, so the units on it have the least margin.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
 - The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
-- The 120-cycle latency bound is not guaranteed when every free write tracker owes a CompAck and the home returns few CompAck credits, because the latency acquire reuses the tracker's transaction ID and waits for that CompAck.
-- `qos_latency_bulk_backpressure` took 152 cycles to B at seed 692295908, because its home also withholds acquire credits, which the bound does not cover (95 cycles counting only cycles with a free acquire credit).
-- With one CompAck credit returned slowly, the next acquire of a line whose bulk CompAck is owed can time out at the reset value of `TIMEOUT`, because the home holds that acquire until the CompAck arrives, which can take thousands of cycles (`compack_credit_one` keeps that value of `TIMEOUT`, so it could fail at such a seed).
-- Under load a line can be written back before `WINDOW` has passed, because the write trackers end their combining windows while fewer than a quarter of them are free.
-- A bulk stream's commit head may wait up to 4 x `NUM_STREAMS` + 3 cycles, because every refill of a stream that holds an uncommitted latency-class write is urgent, bulk entries included.
-- A plain write waits behind an atomic that waits for admission, whatever its ID, because AWs are split in acceptance order.
-- The reference model lets an op that reaches a line after a late answer fail within a window that counts every delay of the interface's leave bound from the AXI acceptances, because the leaves, landings and failure sends that make up the delays are not visible on the pins. The window can be much longer than the bridge needs under traffic.
-- The AXI master accepts a begun R burst giving up R whenever a request of either side may have timed out, because the pins do not show whether every read tracker is busy or whether the burst resumed ahead of every new burst (the R return checker asserts both).
-- A fabric response that never comes holds its quarantined tracker, and the trackers of the ops failed behind it on that line, until reset, because the tracker keeps its transaction ID for a late answer.
-- A WriteNoSnoop that times out is answered SLVERR although a late NsComp can show that the home wrote it, because the write may already have reached the home.
-- A write of a stream in the error state may still acquire its line before it fails and releases the line with CleanEvict, because the error is applied at its commit point.
-- The landing write of a cancelled inheritance copy still reaches its destination slot, which is harmless because the destination cannot acquire until the copy pipeline has passed.
-- The stream-error rule for the next write (review case DR-12) holds with no cycle of margin, so the write tracker checker asserts it in every test.
-- `s_apb_prdata` keeps the last read's data and reads zero after reset until the first read, because it comes from a register.
-- The burst table takes about 31% more cells (46,543 against 35,655 at 128 entries, mapped alone), because it picks B round robin by ID.
-- `make synth` sizes the outputs of each unit for a fixed load of 3.9 fF, because every unit is mapped in its own process.
-- The design is about 0.9 million cells at 128/128 trackers against the 250,000 planned, mostly in the tracker arrays, the ordering engine and the conflict CAM.
-- Under heavy load `unit_ingress`, `unit_order`, `mixed_traffic` and `compack_rules` can exceed their wall-clock limits, because the builds and some tests have wall-clock limits besides their cycle watchdogs.
-- `make regress` at 100 seeds was not completed on this RTL. Its first 1,645 runs (28 or 29 fresh seeds of each of the 58 randomized tests) were made, because the run was stopped for CI, and the two that failed (a CompAck count and the reference model's NsComp matching, both testbench faults) are in the list and pass.
-- CI runs every unit testbench at seed 1 only, because each build runs once per list. Seeds 1 to 20 passed on both R return builds of this RTL, and the other builds passed them on earlier RTL and were not run again.
-- `tcb_wr_order_inv_chk` is checked only by the proofs, because the invariant checkers are left out of the top-level build, where their scans over every pair of trackers made runs about five times slower.
-- The split unbounded proofs hold only together, because each assumes the other groups one cycle late.
-- The head bound's auxiliary invariants are checked by the proofs alone, because they are in the proof's harness rather than in a bound checker.
-- A failed induction step in a split proof is reported as ERROR rather than UNKNOWN, because yosys-smtbmc stops while it writes the witness file. The log still names the failing assertion.
-- The report pick's bulk bound is reached only by the 128-tracker build of the write tracker testbench, because the 4-tracker build cannot hold enough latency-class reports at once.
-- A latency CompAck leaves within 7 cycles of its Grant only while a CompAck credit is free, because latency CompAcks have no credits of their own.
-- The merge of an atomic's result into snoop data is not model-checked, because the snoop pipeline model has no atomics.
-- `mixed_traffic_faults` does not time out WriteBacks, because its home withholds only acquires and WriteNoSnoops.
-- The reference model can credit an empty WriteNoSnoop to an older empty no-snoop line op of the same line that may fail and whose burst has not been answered yet, because the two cannot be told apart at the pins.
-- `r_round_robin` expects strict turns by ID, which is more than the interface's turns by read tracker and R order entry, so a fresh seed could fail it without a fault.
-- `snoop_answer_cycle` reaches the write entry's branch for an Error response while its WriteBack is pending, which a WriteBack's answer (WbAck only) does not explain, because which answer of its home leads there was not traced.
-- `pipe_free_read` does not check that a round reached the cycle in which the snooped tracker is released, because that cycle is not visible at the pins.
-- `stream_err_clear_race` and `window_zero_writeback` find the retirement and commit cycles from register reads at every cycle, because neither is visible at the pins, and `window_zero_writeback` assumes that `CNT_COMMITS` and `CNT_WRITEBACKS` are read with the same delay.
-- Logic written as plain `assign` equations is measured by line coverage only where it uses `?:`, because Verilator counts blocks of statements.
-- An edit that moves a line with a coverage exclusion must move its exclusion, because the exclusions name lines.
-- The gate-level X check is narrower than fully random traffic, because it keeps its random stretch within six interface rules and excludes payload outputs while their valid is low.
-- The line buffer's two write array data outputs are excluded from the X check in every cycle, because random reads reach words that were never written.
-- The mutant shares are those of each unit's first draw (the ingress has grown from 330 to 574 statement lines since), because the table is drawn once and later draws only add rows.
-- `read_no_fence_snooped` may meet a read whose copy was already dropped by CleanEvict, so it checks the outcomes at the pins (no replay, one ReadShared, R on time with the data from before the store) and prints whether the snoop met the copy, rather than requiring it.
-- `release_slot_turns` blocks a write release (by holding back its data-out credit) only right after the write side has won a contest, so a blocked write release while the turn is its own is covered by the fabric interface testbench and `a_rel_turns` only.
-- A read whose count of older AWs never reaches zero would be found only by the testbench's watchdog, because the ingress checker has no liveness assertion for it.
-- The two-core CI time of this tree was not measured. Its 8-core run took 871 s, and an earlier tree took 1,347 s on 8 cores and 3,528 s on 2.
-- The branch of a write entry that clears a pending WriteBack on an error (`rtl/tcb_wr_entry.v`, line 538) is reached by no test's stimulus. The top-level list hits it only in the first cycles of `snoop_answer_cycle`, from the random register values before reset, so the branch coverage figure depends on the reset randomization of the build.
+
+Every other known issue, and how `make test` treats a listed test, is given in
+"Turnings-IOCB known issues".
