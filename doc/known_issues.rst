@@ -73,10 +73,6 @@ section "Known issues".
 - ``r_round_robin`` expects strict turns by ID, which is more than the
   interface's turns by read tracker and R order entry, so a fresh seed could
   fail it without a fault.
-- ``snoop_answer_cycle`` reaches the write entry's branch for an Error
-  response while its WriteBack is pending, which a WriteBack's answer (WbAck
-  only) does not explain, because which answer of its home leads there was not
-  traced.
 - ``pipe_free_read`` does not check that a round reached the cycle in which
   the snooped tracker is released, because that cycle is not visible at the
   pins.
@@ -118,10 +114,17 @@ Coverage, mutants and CI
 - If you make an edit that moves a line with a coverage exclusion, you must
   move its exclusion with it, because the exclusions name lines.
 - The branch of a write entry that clears a pending WriteBack on an error
-  (``rtl/tcb_wr_entry.v``, line 538) is reached by no test's stimulus. The
-  top-level list hits it only in the first cycles of ``snoop_answer_cycle``,
-  from the random register values before reset, so the branch coverage figure
-  depends on the reset randomization of the build.
+  (``rtl/tcb_wr_entry.v``, line 538) is reached by no legal stimulus. An
+  entry sees an error while its WriteBack is pending only when the home
+  answers the WriteBack's transaction ID with Error, or with Retry after the
+  WriteBack has timed out, which the fabric interface passes on as Error. The
+  home must answer every WriteBack with WbAck alone (see "Turnings-IOCB
+  interface", section "Fabric port"), so the branch ends a WriteBack that an
+  illegal answer would otherwise leave pending. The top-level list hits it
+  only in the first cycles of ``snoop_answer_cycle``, from the random register
+  values before reset, so the branch coverage figure depends on the reset
+  randomization of the build. The write tracker testbench never reaches it,
+  with random or zeroed values before reset.
 - The mutant shares are those of each unit's first draw, because the table is
   drawn once and later draws only add rows. The ingress has grown from 330 to
   574 statement lines since.
