@@ -314,7 +314,11 @@ high, which is at the earliest two cycles after it has become oldest. That
 signal is the line buffer's copy ready as it is with no copy offered, so it is
 low only while an earlier atomic still waits for its read, and a snoop read
 never holds off the commit. It leaves out the copy valid, which keeps the copy
-offer out of the commit path. A snoop that decides
+offer out of the commit path. The commit condition of an atomic takes the
+oldest flag of the cycle before, as the grant does, so that the execution
+read does not wait for the ordering engine's oldest vector. The flag stays up
+until the entry passes, so no commit moves, and the atomic commit checker
+asserts that both flags give the same commit. A snoop that decides
 on an oldest atomic holding its line and data without the grant commits it in
 that cycle. The tracker then sends the execution in the next cycle with the
 snoop's read of the slot, and the ring entry is passed in the cycle after. In the commit
@@ -1030,7 +1034,11 @@ offers at most one of them per cycle. The copy ready is low while a snoop reads
 and a copy is offered, and while an atomic waits for its read. The atomic
 ready is low while a snoop reads another slot. Release data is handed over one
 cycle after its read and snoop data two cycles after, so a release read is
-refused in the cycle after a snoop read. An atomic writes its 32-byte result
+refused in the cycle after a snoop read. A release read is also refused while
+an atomic read is armed. The write tracker arms it from flops in every cycle
+with an execution grant or a snooped commit, and the atomic unit while it
+holds an execution, so the release path does not wait for the commit. A grant
+that does not commit costs a release read one cycle. An atomic writes its 32-byte result
 into both halves of the write data, under a mask that selects the location.
 A read of an atomic's slot in the cycle after the atomic's read, or in its
 landing cycle, would return the old line, so the data of that read is merged

@@ -114,7 +114,7 @@ Coverage, mutants and CI
 - If you make an edit that moves a line with a coverage exclusion, you must
   move its exclusion with it, because the exclusions name lines.
 - The branch of a write entry that clears a pending WriteBack on an error
-  (``rtl/tcb_wr_entry.v``, line 538) is reached by no legal stimulus. An
+  (``rtl/tcb_wr_entry.v``, line 544) is reached by no legal stimulus. An
   entry sees an error while its WriteBack is pending only when the home
   answers the WriteBack's transaction ID with Error, or with Retry after the
   WriteBack has timed out, which the fabric interface passes on as Error. The

@@ -29,6 +29,7 @@ module tcb_atomic #(
     output wire                      s_aexe_ready,
     input  wire [$clog2(NUM_WT)-1:0] s_aexe_idx,
     input  wire [   `TCB_OPND_W-1:0] s_aexe_opnd,
+    input  wire                      s_aexe_armed,
     output wire                      m_aexe_done_valid,
     output wire [$clog2(NUM_WT)-1:0] m_aexe_done_idx,
 
@@ -40,6 +41,7 @@ module tcb_atomic #(
     output wire                      m_arw_valid,
     input  wire                      m_arw_ready,
     output wire [$clog2(NUM_WT)-1:0] m_arw_slot,
+    output wire                      m_arw_armed,
     input  wire [   `TCB_LINE_W-1:0] ard_data,
     output wire [   `TCB_LINE_W-1:0] m_awr_data,
     output wire [   `TCB_MASK_W-1:0] m_awr_mask,
@@ -181,6 +183,7 @@ module tcb_atomic #(
   assign exec_fire    = exec_valid & m_arw_ready;
   assign m_arw_valid  = exec_valid;
   assign m_arw_slot   = exec_slot;
+  assign m_arw_armed  = hold_valid_reg | s_aexe_armed;
 
   // Hold an execution until its read goes
   always @(*) begin

@@ -452,6 +452,7 @@ module tcb_iocb #(
   wire                                         aexe_valid;
   wire [                         WT_IDX_W-1:0] aexe_idx;
   wire [                      `TCB_OPND_W-1:0] aexe_opnd;
+  wire                                         aexe_armed;
   wire                                         afail_valid;
   wire [                      `TCB_OPND_W-1:0] afail_opnd;
   wire                                         aexe_done_valid;
@@ -459,6 +460,7 @@ module tcb_iocb #(
   wire                                         arw_valid;
   wire                                         arw_ready;
   wire [                         WT_IDX_W-1:0] arw_slot;
+  wire                                         arw_armed;
   wire [                      `TCB_LINE_W-1:0] ard_data;
   wire [                      `TCB_LINE_W-1:0] awr_data;
   wire [                      `TCB_MASK_W-1:0] awr_mask;
@@ -749,6 +751,7 @@ module tcb_iocb #(
       .m_aexe_valid(aexe_valid),
       .m_aexe_idx(aexe_idx),
       .m_aexe_opnd(aexe_opnd),
+      .m_aexe_armed(aexe_armed),
       .m_afail_valid(afail_valid),
       .m_afail_opnd(afail_opnd),
       .s_aexe_done_valid(aexe_done_valid),
@@ -841,6 +844,7 @@ module tcb_iocb #(
       .s_aexe_ready(aexe_ready),
       .s_aexe_idx(aexe_idx),
       .s_aexe_opnd(aexe_opnd),
+      .s_aexe_armed(aexe_armed),
       .m_aexe_done_valid(aexe_done_valid),
       .m_aexe_done_idx(aexe_done_idx),
       .s_afail_valid(afail_valid),
@@ -848,6 +852,7 @@ module tcb_iocb #(
       .m_arw_valid(arw_valid),
       .m_arw_ready(arw_ready),
       .m_arw_slot(arw_slot),
+      .m_arw_armed(arw_armed),
       .ard_data(ard_data),
       .m_awr_data(awr_data),
       .m_awr_mask(awr_mask),
@@ -1135,6 +1140,7 @@ module tcb_iocb #(
       .s_arw_valid(arw_valid),
       .s_arw_ready(arw_ready),
       .s_arw_slot(arw_slot),
+      .s_arw_armed(arw_armed),
       .m_ard_data(ard_data),
       .s_awr_data(awr_data),
       .s_awr_mask(awr_mask),

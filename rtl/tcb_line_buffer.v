@@ -49,6 +49,7 @@ module tcb_line_buffer #(
     input  wire                      s_arw_valid,
     output wire                      s_arw_ready,
     input  wire [$clog2(NUM_WT)-1:0] s_arw_slot,
+    input  wire                      s_arw_armed,
     output wire [   `TCB_LINE_W-1:0] m_ard_data,
     input  wire [   `TCB_LINE_W-1:0] s_awr_data,
     input  wire [   `TCB_MASK_W-1:0] s_awr_mask,
@@ -293,11 +294,13 @@ module tcb_line_buffer #(
   assign copy_fire        = s_copy_valid & s_copy_ready;
 
   // Keep the cycle after a snoop read free of release reads, whose data
-  // would meet the snoop data at the handover. Without a snoop read an
-  // offered atomic read always fires, so its valid stands in for its fire,
-  // which keeps the atomic slot compare off the release path.
+  // would meet the snoop data at the handover. A release read also waits
+  // whenever an atomic read is armed, which comes from flops and covers every
+  // cycle with an atomic read. The atomic valid itself follows the commit, so
+  // using it would chain the write tracker and the atomic unit into the
+  // release path.
   wire relrd_free = ~s_snprd_valid & ~snoop_data_valid_reg;
-  assign s_relrd_ready = rst_n & relrd_free & ~s_arw_valid & ~copy_fire;
+  assign s_relrd_ready = rst_n & relrd_free & ~s_arw_armed & ~copy_fire;
   assign relrd_fire    = s_relrd_valid & s_relrd_ready;
 
   always @(*) begin

@@ -269,7 +269,13 @@ module tcb_wr_entry #(
   // the execution grant and a free copy slot, because its execution read goes out in this cycle.
   wire commit_base = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg & at_commit_point;
   wire aexe_ok = ~atomic_reg | (aexe_grant & aexe_slot_free & ~aexe_hold_off);
-  wire commit_now = commit_base & aexe_ok;
+
+  // A granted atomic takes the oldest flag of the cycle before, as its grant did. The flag
+  // stays up until the entry passes, so this only keeps the ordering engine off the path
+  // from the commit to the line buffer's read.
+  wire commit_base_atomic = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg &
+      data_done_reg & oldest_q_reg;
+  wire commit_now = atomic_reg ? commit_base_atomic & aexe_ok : commit_base;
   wire fail_now = open_op & ~ns_pending_reg & ~copy_dst_busy & data_done_reg & oldest &
       stream_err_reg;
 

@@ -142,6 +142,7 @@ module tcb_wr_tracker #(
     output wire                      m_aexe_valid,
     output wire [$clog2(NUM_WT)-1:0] m_aexe_idx,
     output wire [   `TCB_OPND_W-1:0] m_aexe_opnd,
+    output wire                      m_aexe_armed,
     output wire                      m_afail_valid,
     output wire [   `TCB_OPND_W-1:0] m_afail_opnd,
     input  wire                      s_aexe_done_valid,
@@ -502,6 +503,11 @@ module tcb_wr_tracker #(
   assign m_aexe_valid = aexe_force_valid_reg | (|aexe_vec);
   assign m_aexe_idx   = aexe_force_valid_reg ? aexe_force_idx_reg : aexe_grant_idx_reg;
   assign m_aexe_opnd  = aexe_force_valid_reg ? aexe_force_opnd_reg : aexe_grant_opnd_reg;
+
+  // An execution goes out only in a cycle with a grant or a snooped commit, so
+  // the line buffer can keep release reads off the atomic's read from flops
+  // instead of waiting for the commit
+  assign m_aexe_armed = aexe_grant_valid_reg | aexe_force_valid_reg;
 
   assign m_copy_src   = copy_hold_src;
   assign m_copy_dst   = copy_hold_dst;

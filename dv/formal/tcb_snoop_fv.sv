@@ -46,6 +46,7 @@ module tcb_snoop_fv #(
     input logic [$clog2(NUM_WT)-1:0] s_copy_dst,
     input logic                      s_arw_valid,
     input logic [$clog2(NUM_WT)-1:0] s_arw_slot,
+    input logic                      s_arw_armed,
     input logic                      s_rbeat_valid,
     input logic [$clog2(NUM_RT)-1:0] s_rbeat_slot,
 
@@ -163,6 +164,7 @@ module tcb_snoop_fv #(
       .s_arw_valid(s_arw_valid),
       .s_arw_ready(arw_ready),
       .s_arw_slot(s_arw_slot),
+      .s_arw_armed(s_arw_armed),
       .m_ard_data(ard_data),
       .s_awr_data('0),
       .s_awr_mask('0),
@@ -328,7 +330,8 @@ module tcb_snoop_fv #(
 
   // Environment: the home sends a snoop only on a credit, with an ID of its
   // own, and never gives the bridge more than 63 credits of a class. The
-  // write tracker offers at most one of a copy and an atomic per cycle.
+  // write tracker offers at most one of a copy and an atomic per cycle, and
+  // arms every atomic read.
   logic watch_pending_q;
 
   always_comb begin
@@ -344,6 +347,7 @@ module tcb_snoop_fv #(
         assume (bridge_rel_q + COUNT_W'(m_req_rel_credit) <= CREDIT_MAX);
       end
       assume (!(s_copy_valid && s_arw_valid));
+      assume (!s_arw_valid || s_arw_armed);
     end
   end
 

@@ -140,6 +140,7 @@ module tcb_wr_order_fv #(
   logic m_aexe_valid;
   logic [IDX_W-1:0] m_aexe_idx;
   logic [`TCB_OPND_W-1:0] m_aexe_opnd;
+  logic m_aexe_armed;
   logic m_afail_valid;
   logic [`TCB_OPND_W-1:0] m_afail_opnd;
   logic s_snp_data;
@@ -253,6 +254,7 @@ module tcb_wr_order_fv #(
       .m_aexe_valid(m_aexe_valid),
       .m_aexe_idx(m_aexe_idx),
       .m_aexe_opnd(m_aexe_opnd),
+      .m_aexe_armed(m_aexe_armed),
       .m_afail_valid(m_afail_valid),
       .m_afail_opnd(m_afail_opnd),
       .s_aexe_done_valid(s_aexe_done_valid),

@@ -20,6 +20,7 @@ module tcb_atomic_chk #(
     input wire                          s_aexe_ready,
     input wire [    $clog2(NUM_WT)-1:0] s_aexe_idx,
     input wire [       `TCB_OPND_W-1:0] s_aexe_opnd,
+    input wire                          s_aexe_armed,
     input wire                          m_aexe_done_valid,
     input wire [    $clog2(NUM_WT)-1:0] m_aexe_done_idx,
     input wire                          s_afail_valid,
@@ -27,6 +28,7 @@ module tcb_atomic_chk #(
     input wire                          m_arw_valid,
     input wire                          m_arw_ready,
     input wire [    $clog2(NUM_WT)-1:0] m_arw_slot,
+    input wire                          m_arw_armed,
     input wire [ `TCB_OPND_ENTRIES-1:0] aret_ready_vec,
     input wire                          s_aret_done_valid,
     input wire [       `TCB_OPND_W-1:0] s_aret_done_idx,
@@ -100,6 +102,10 @@ module tcb_atomic_chk #(
   assert property (hold_valid_reg |-> $past(m_arw_valid && !m_arw_ready) || $past(hold_valid_reg));
   a_hold_offers_read :
   assert property (hold_valid_reg |-> m_arw_valid);
+  a_exec_armed :
+  assert property (s_aexe_valid |-> s_aexe_armed);
+  a_read_armed :
+  assert property (m_arw_armed == (hold_valid_reg || s_aexe_armed));
   a_hold_one_waits :
   assert property (hold_valid_reg && s_aexe_valid |-> m_arw_ready);
   a_fail_entry :

@@ -13,6 +13,10 @@ module tcb_atomic_commit_chk (
     input wire landed_reg,
     input wire data_done_reg,
     input wire oldest,
+    input wire oldest_q_reg,
+    input wire commit_base,
+    input wire commit_base_atomic,
+    input wire aexe_ok,
     input wire stream_err_reg,
     input wire snp_hit,
     input wire snp_give_up
@@ -30,6 +34,11 @@ module tcb_atomic_commit_chk (
   // in its decide cycle, like any oldest write, and takes the line with data.
   a_oldest_atomic_kept :
   assert property (commit_ready && snp_hit |-> !snp_give_up);
+
+  // A granted atomic commits on the registered oldest flag exactly when it
+  // would on the current one
+  a_atomic_commit_registered :
+  assert property (atomic_reg && aexe_ok |-> commit_base_atomic == commit_base);
 
   c_oldest_atomic_snooped :
   cover property (commit_ready && snp_hit);

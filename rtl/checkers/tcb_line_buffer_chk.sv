@@ -27,6 +27,7 @@ module tcb_line_buffer_chk #(
     input wire                       s_arw_valid,
     input wire                       s_arw_ready,
     input wire [ $clog2(NUM_WT)-1:0] s_arw_slot,
+    input wire                       s_arw_armed,
     input wire                       s_snprd_valid,
     input wire [ $clog2(NUM_WT)-1:0] s_snprd_slot,
     input wire [  `TCB_SNP_ID_W-1:0] s_snprd_id,
@@ -109,9 +110,11 @@ module tcb_line_buffer_chk #(
   assert property (s_copy_ready == (!arw_wait_reg && !(s_copy_valid && s_snprd_valid)));
   a_copy_or_atomic :
   assert property (!(s_arw_valid && s_copy_valid && !arw_wait_reg));
+  a_arw_armed :
+  assert property (s_arw_valid |-> s_arw_armed);
   a_relrd_ready_rule :
-  assert property (s_relrd_ready == (!s_snprd_valid && !snoop_data_valid_reg &&
-      !(s_arw_valid && s_arw_ready) && !(s_copy_valid && s_copy_ready)));
+  assert property (s_relrd_ready == (!s_snprd_valid && !snoop_data_valid_reg && !s_arw_armed &&
+      !(s_copy_valid && s_copy_ready)));
   a_one_copy_port_read :
   assert property (!(arw_fire && copy_fire));
 

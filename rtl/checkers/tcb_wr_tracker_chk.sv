@@ -69,6 +69,7 @@ module tcb_wr_tracker_chk #(
     input logic                               m_copy_ready,
     input logic                               m_aexe_valid,
     input logic [         $clog2(NUM_WT)-1:0] m_aexe_idx,
+    input logic                               m_aexe_armed,
     input logic [                 NUM_WT-1:0] succ_link_dec,
     input logic [                 NUM_WT-1:0] rlink_dec,
     input logic                               s_poison_valid,
@@ -182,6 +183,10 @@ module tcb_wr_tracker_chk #(
       m_aexe_valid && !(commit_vec[m_aexe_idx] && !aexe_force_vec[m_aexe_idx]) |->
       aexe_force_q[m_aexe_idx] && m_aexe_idx == snp_idx_q && !m_copy_valid &&
       valid_vec[m_aexe_idx] && atomic_vec[m_aexe_idx]);
+
+  // Every execution goes out while armed
+  a_aexe_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_aexe_valid |-> m_aexe_armed);
 
   // Allocation takes a free tracker
   a_alloc_free :
@@ -441,6 +446,7 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .m_copy_ready(m_copy_ready),
     .m_aexe_valid(m_aexe_valid),
     .m_aexe_idx(m_aexe_idx),
+    .m_aexe_armed(m_aexe_armed),
     .succ_link_dec(succ_link_dec),
     .rlink_dec(rlink_dec),
     .s_poison_valid(s_poison_valid),

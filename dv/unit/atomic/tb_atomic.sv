@@ -84,6 +84,7 @@ module tb_atomic #(
   logic                      s_aexe_ready;
   logic [         IDX_W-1:0] s_aexe_idx;
   logic [        OPND_W-1:0] s_aexe_opnd;
+  logic                      s_aexe_armed;
   logic                      m_aexe_done_valid;
   logic [         IDX_W-1:0] m_aexe_done_idx;
   logic                      s_afail_valid;
@@ -91,6 +92,7 @@ module tb_atomic #(
   logic                      arw_valid;
   logic                      arw_ready;
   logic [         IDX_W-1:0] arw_slot;
+  logic                      arw_armed;
   logic [        LINE_W-1:0] ard_data;
   logic [        LINE_W-1:0] awr_data;
   logic [        MASK_W-1:0] awr_mask;
@@ -131,6 +133,7 @@ module tb_atomic #(
       .s_aexe_ready(s_aexe_ready),
       .s_aexe_idx(s_aexe_idx),
       .s_aexe_opnd(s_aexe_opnd),
+      .s_aexe_armed(s_aexe_armed),
       .m_aexe_done_valid(m_aexe_done_valid),
       .m_aexe_done_idx(m_aexe_done_idx),
       .s_afail_valid(s_afail_valid),
@@ -138,6 +141,7 @@ module tb_atomic #(
       .m_arw_valid(arw_valid),
       .m_arw_ready(arw_ready),
       .m_arw_slot(arw_slot),
+      .m_arw_armed(arw_armed),
       .ard_data(ard_data),
       .m_awr_data(awr_data),
       .m_awr_mask(awr_mask),
@@ -182,6 +186,7 @@ module tb_atomic #(
       .s_arw_valid(arw_valid),
       .s_arw_ready(arw_ready),
       .s_arw_slot(arw_slot),
+      .s_arw_armed(arw_armed),
       .m_ard_data(ard_data),
       .s_awr_data(awr_data),
       .s_awr_mask(awr_mask),
@@ -239,6 +244,10 @@ module tb_atomic #(
   int                failed;
   int                reports;
   int                cycle;
+
+  // Arm every execution, and every eighth cycle without one, as a grant that
+  // does not commit does
+  assign s_aexe_armed = s_aexe_valid || cycle % 8 == 5;
   int                executed;
   int                failures;
   int                returns;
@@ -486,6 +495,8 @@ module tb_atomic #(
   task automatic take_execution();
     int e;
     bit read_now;
+    check(arw_armed === (s_aexe_armed || waiting >= 0),
+          "atomic read armed exactly with an armed or a held execution");
     e = waiting;
     if (s_aexe_valid) begin
       e = s_aexe_opnd;

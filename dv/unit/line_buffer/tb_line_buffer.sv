@@ -133,6 +133,7 @@ module tb_line_buffer_bench #(
   logic                       s_arw_valid;
   logic                       s_arw_ready;
   logic [          IDX_W-1:0] s_arw_slot;
+  logic                       s_arw_armed;
   logic [         LINE_W-1:0] m_ard_data;
   logic [         LINE_W-1:0] s_awr_data;
   logic [         MASK_W-1:0] s_awr_mask;
@@ -188,6 +189,7 @@ module tb_line_buffer_bench #(
       .s_arw_valid(s_arw_valid),
       .s_arw_ready(s_arw_ready),
       .s_arw_slot(s_arw_slot),
+      .s_arw_armed(s_arw_armed),
       .m_ard_data(m_ard_data),
       .s_awr_data(s_awr_data),
       .s_awr_mask(s_awr_mask),
@@ -290,6 +292,7 @@ module tb_line_buffer_bench #(
   int                 n_atomic_wait_max;
   int                 n_atomic_ahead;
   int                 n_copy_held_off;
+  int                 n_relrd_armed;
 
   // Atomic refused for a snoop read, offered again until read
   bit                 arw_waiting;
@@ -412,6 +415,7 @@ module tb_line_buffer_bench #(
     s_relrd_valid = 0;
     s_rbeat_valid = 0;
     s_arw_valid   = 0;
+    s_arw_armed   = 0;
   endtask
 
   // Present an atomic result from a register, as the atomic unit does; the
@@ -631,6 +635,10 @@ module tb_line_buffer_bench #(
       end
     end
 
+    // Arm an atomic read in every atomic cycle, and every eighth cycle
+    // without one, as a grant that does not commit does
+    s_arw_armed = s_arw_valid || cycle % 8 == 5;
+
     // R beat on the read side
     s_rbeat_valid = 0;
     if (chance(p_rbeat)) begin
@@ -656,10 +664,13 @@ module tb_line_buffer_bench #(
           "copy ready is low exactly for a waiting atomic or a copy that meets a snoop read");
     check(s_copy_slot_free === !arw_waiting,
           "copy slot free is low exactly for a waiting atomic");
-    check(s_relrd_ready === (!s_snprd_valid && !snoop_last && !(s_arw_valid && s_arw_ready) &&
+    check(s_relrd_ready === (!s_snprd_valid && !snoop_last && !s_arw_armed &&
                              !(s_copy_valid && s_copy_ready)),
-          "release read ready is low when a snoop, atomic or copy reads or a snoop read before");
+          "release read ready is low when a snoop or copy reads, an atomic read is armed or a snoop read before");
     if (arw_waiting && s_copy_valid) n_copy_held_off++;
+    if (s_relrd_valid && s_arw_armed && !s_arw_valid && !s_snprd_valid && !snoop_last &&
+        !(s_copy_valid && s_copy_ready))
+      n_relrd_armed++;
 
     // Count reads that must take an atomic result by bypass
     begin
@@ -1009,6 +1020,7 @@ module tb_line_buffer_bench #(
         s_arw_valid = 1;
         s_arw_slot  = arw_wait_slot[IDX_W-1:0];
       end
+      s_arw_armed = s_arw_valid;
       #1;
       take_handshakes();
     end
@@ -1031,6 +1043,8 @@ module tb_line_buffer_bench #(
           n_bypass_copy > 10, "atomic traffic covered the bypass cases");
     check(n_atomic_shared > 10 && n_atomic_ahead > 5 && n_atomic_wait_max > 1 &&
           n_copy_held_off > 10, "waiting atomics covered the shared read and the held-off copy");
+    $display("%s: %0d release reads held off by an armed atomic read alone", NAME, n_relrd_armed);
+    check(n_relrd_armed > 10, "an armed atomic read without its valid held off release reads");
     done = 1;
   end
 

@@ -120,6 +120,7 @@ module tb_wr_tracker #(
   logic m_aexe_valid;
   logic [IDX_W-1:0] m_aexe_idx;
   logic [`TCB_OPND_W-1:0] m_aexe_opnd;
+  logic m_aexe_armed;
   logic m_afail_valid;
   logic [`TCB_OPND_W-1:0] m_afail_opnd;
   logic s_aexe_done_valid;
@@ -307,6 +308,7 @@ module tb_wr_tracker #(
       .m_aexe_valid(m_aexe_valid),
       .m_aexe_idx(m_aexe_idx),
       .m_aexe_opnd(m_aexe_opnd),
+      .m_aexe_armed(m_aexe_armed),
       .m_afail_valid(m_afail_valid),
       .m_afail_opnd(m_afail_opnd),
       .s_aexe_done_valid(s_aexe_done_valid),
