@@ -8,433 +8,433 @@ array set port_boundary {
   {tcb_atomic:aret_idx[2]} 457
   {tcb_atomic:aret_idx[1]} 510
   {tcb_atomic:aret_idx[0]} 498
-  {tcb_atomic:ard_data[511]} 657
-  {tcb_atomic:ard_data[510]} 623
-  {tcb_atomic:ard_data[509]} 656
-  {tcb_atomic:ard_data[508]} 622
-  {tcb_atomic:ard_data[507]} 654
-  {tcb_atomic:ard_data[506]} 619
-  {tcb_atomic:ard_data[505]} 655
-  {tcb_atomic:ard_data[504]} 620
-  {tcb_atomic:ard_data[503]} 643
-  {tcb_atomic:ard_data[502]} 688
-  {tcb_atomic:ard_data[501]} 643
+  {tcb_atomic:ard_data[511]} 647
+  {tcb_atomic:ard_data[510]} 647
+  {tcb_atomic:ard_data[509]} 642
+  {tcb_atomic:ard_data[508]} 646
+  {tcb_atomic:ard_data[507]} 642
+  {tcb_atomic:ard_data[506]} 644
+  {tcb_atomic:ard_data[505]} 642
+  {tcb_atomic:ard_data[504]} 642
+  {tcb_atomic:ard_data[503]} 682
+  {tcb_atomic:ard_data[502]} 686
+  {tcb_atomic:ard_data[501]} 675
   {tcb_atomic:ard_data[500]} 655
-  {tcb_atomic:ard_data[499]} 680
-  {tcb_atomic:ard_data[498]} 675
-  {tcb_atomic:ard_data[497]} 644
-  {tcb_atomic:ard_data[496]} 630
-  {tcb_atomic:ard_data[495]} 609
-  {tcb_atomic:ard_data[494]} 605
-  {tcb_atomic:ard_data[493]} 583
-  {tcb_atomic:ard_data[492]} 571
-  {tcb_atomic:ard_data[491]} 589
-  {tcb_atomic:ard_data[490]} 586
-  {tcb_atomic:ard_data[489]} 565
-  {tcb_atomic:ard_data[488]} 554
-  {tcb_atomic:ard_data[487]} 538
-  {tcb_atomic:ard_data[486]} 535
-  {tcb_atomic:ard_data[485]} 520
-  {tcb_atomic:ard_data[484]} 511
-  {tcb_atomic:ard_data[483]} 525
-  {tcb_atomic:ard_data[482]} 503
-  {tcb_atomic:ard_data[481]} 501
-  {tcb_atomic:ard_data[480]} 492
-  {tcb_atomic:ard_data[479]} 490
-  {tcb_atomic:ard_data[478]} 488
-  {tcb_atomic:ard_data[477]} 476
-  {tcb_atomic:ard_data[476]} 469
-  {tcb_atomic:ard_data[475]} 458
-  {tcb_atomic:ard_data[474]} 456
-  {tcb_atomic:ard_data[473]} 446
-  {tcb_atomic:ard_data[472]} 440
-  {tcb_atomic:ard_data[471]} 448
-  {tcb_atomic:ard_data[470]} 447
-  {tcb_atomic:ard_data[469]} 437
-  {tcb_atomic:ard_data[468]} 432
-  {tcb_atomic:ard_data[467]} 425
-  {tcb_atomic:ard_data[466]} 423
-  {tcb_atomic:ard_data[465]} 415
-  {tcb_atomic:ard_data[464]} 411
-  {tcb_atomic:ard_data[463]} 417
-  {tcb_atomic:ard_data[462]} 416
-  {tcb_atomic:ard_data[461]} 408
-  {tcb_atomic:ard_data[460]} 404
-  {tcb_atomic:ard_data[459]} 397
-  {tcb_atomic:ard_data[458]} 396
-  {tcb_atomic:ard_data[457]} 390
-  {tcb_atomic:ard_data[456]} 386
-  {tcb_atomic:ard_data[455]} 390
-  {tcb_atomic:ard_data[454]} 382
-  {tcb_atomic:ard_data[453]} 381
-  {tcb_atomic:ard_data[452]} 384
-  {tcb_atomic:ard_data[451]} 387
-  {tcb_atomic:ard_data[450]} 379
-  {tcb_atomic:ard_data[449]} 382
-  {tcb_atomic:ard_data[448]} 385
-  {tcb_atomic:ard_data[447]} 643
-  {tcb_atomic:ard_data[446]} 637
-  {tcb_atomic:ard_data[445]} 635
-  {tcb_atomic:ard_data[444]} 643
-  {tcb_atomic:ard_data[443]} 640
-  {tcb_atomic:ard_data[442]} 636
-  {tcb_atomic:ard_data[441]} 636
-  {tcb_atomic:ard_data[440]} 638
-  {tcb_atomic:ard_data[439]} 659
-  {tcb_atomic:ard_data[438]} 658
-  {tcb_atomic:ard_data[437]} 656
-  {tcb_atomic:ard_data[436]} 648
-  {tcb_atomic:ard_data[435]} 660
-  {tcb_atomic:ard_data[434]} 663
-  {tcb_atomic:ard_data[433]} 640
-  {tcb_atomic:ard_data[432]} 625
-  {tcb_atomic:ard_data[431]} 604
-  {tcb_atomic:ard_data[430]} 600
-  {tcb_atomic:ard_data[429]} 578
-  {tcb_atomic:ard_data[428]} 566
-  {tcb_atomic:ard_data[427]} 585
-  {tcb_atomic:ard_data[426]} 582
-  {tcb_atomic:ard_data[425]} 563
-  {tcb_atomic:ard_data[424]} 550
-  {tcb_atomic:ard_data[423]} 537
-  {tcb_atomic:ard_data[422]} 534
-  {tcb_atomic:ard_data[421]} 518
-  {tcb_atomic:ard_data[420]} 510
-  {tcb_atomic:ard_data[419]} 522
-  {tcb_atomic:ard_data[418]} 498
-  {tcb_atomic:ard_data[417]} 496
-  {tcb_atomic:ard_data[416]} 487
-  {tcb_atomic:ard_data[415]} 488
-  {tcb_atomic:ard_data[414]} 486
-  {tcb_atomic:ard_data[413]} 474
-  {tcb_atomic:ard_data[412]} 466
-  {tcb_atomic:ard_data[411]} 458
-  {tcb_atomic:ard_data[410]} 456
-  {tcb_atomic:ard_data[409]} 447
-  {tcb_atomic:ard_data[408]} 440
-  {tcb_atomic:ard_data[407]} 450
-  {tcb_atomic:ard_data[406]} 448
-  {tcb_atomic:ard_data[405]} 439
-  {tcb_atomic:ard_data[404]} 432
-  {tcb_atomic:ard_data[403]} 426
-  {tcb_atomic:ard_data[402]} 425
-  {tcb_atomic:ard_data[401]} 417
-  {tcb_atomic:ard_data[400]} 411
-  {tcb_atomic:ard_data[399]} 419
-  {tcb_atomic:ard_data[398]} 418
-  {tcb_atomic:ard_data[397]} 410
-  {tcb_atomic:ard_data[396]} 406
-  {tcb_atomic:ard_data[395]} 399
-  {tcb_atomic:ard_data[394]} 398
-  {tcb_atomic:ard_data[393]} 392
-  {tcb_atomic:ard_data[392]} 387
-  {tcb_atomic:ard_data[391]} 394
-  {tcb_atomic:ard_data[390]} 384
-  {tcb_atomic:ard_data[389]} 384
-  {tcb_atomic:ard_data[388]} 386
-  {tcb_atomic:ard_data[387]} 391
-  {tcb_atomic:ard_data[386]} 382
-  {tcb_atomic:ard_data[385]} 386
-  {tcb_atomic:ard_data[384]} 388
-  {tcb_atomic:ard_data[383]} 669
-  {tcb_atomic:ard_data[382]} 668
-  {tcb_atomic:ard_data[381]} 663
-  {tcb_atomic:ard_data[380]} 662
-  {tcb_atomic:ard_data[379]} 668
-  {tcb_atomic:ard_data[378]} 663
-  {tcb_atomic:ard_data[377]} 665
-  {tcb_atomic:ard_data[376]} 663
-  {tcb_atomic:ard_data[375]} 640
-  {tcb_atomic:ard_data[374]} 676
-  {tcb_atomic:ard_data[373]} 668
-  {tcb_atomic:ard_data[372]} 636
-  {tcb_atomic:ard_data[371]} 636
-  {tcb_atomic:ard_data[370]} 679
-  {tcb_atomic:ard_data[369]} 637
-  {tcb_atomic:ard_data[368]} 645
-  {tcb_atomic:ard_data[367]} 625
-  {tcb_atomic:ard_data[366]} 621
-  {tcb_atomic:ard_data[365]} 598
-  {tcb_atomic:ard_data[364]} 585
+  {tcb_atomic:ard_data[499]} 682
+  {tcb_atomic:ard_data[498]} 682
+  {tcb_atomic:ard_data[497]} 652
+  {tcb_atomic:ard_data[496]} 636
+  {tcb_atomic:ard_data[495]} 611
+  {tcb_atomic:ard_data[494]} 612
+  {tcb_atomic:ard_data[493]} 589
+  {tcb_atomic:ard_data[492]} 577
+  {tcb_atomic:ard_data[491]} 597
+  {tcb_atomic:ard_data[490]} 593
+  {tcb_atomic:ard_data[489]} 572
+  {tcb_atomic:ard_data[488]} 560
+  {tcb_atomic:ard_data[487]} 546
+  {tcb_atomic:ard_data[486]} 543
+  {tcb_atomic:ard_data[485]} 527
+  {tcb_atomic:ard_data[484]} 517
+  {tcb_atomic:ard_data[483]} 532
+  {tcb_atomic:ard_data[482]} 510
+  {tcb_atomic:ard_data[481]} 507
+  {tcb_atomic:ard_data[480]} 499
+  {tcb_atomic:ard_data[479]} 496
+  {tcb_atomic:ard_data[478]} 494
+  {tcb_atomic:ard_data[477]} 481
+  {tcb_atomic:ard_data[476]} 474
+  {tcb_atomic:ard_data[475]} 465
+  {tcb_atomic:ard_data[474]} 463
+  {tcb_atomic:ard_data[473]} 452
+  {tcb_atomic:ard_data[472]} 446
+  {tcb_atomic:ard_data[471]} 455
+  {tcb_atomic:ard_data[470]} 453
+  {tcb_atomic:ard_data[469]} 443
+  {tcb_atomic:ard_data[468]} 437
+  {tcb_atomic:ard_data[467]} 431
+  {tcb_atomic:ard_data[466]} 429
+  {tcb_atomic:ard_data[465]} 421
+  {tcb_atomic:ard_data[464]} 416
+  {tcb_atomic:ard_data[463]} 424
+  {tcb_atomic:ard_data[462]} 422
+  {tcb_atomic:ard_data[461]} 414
+  {tcb_atomic:ard_data[460]} 410
+  {tcb_atomic:ard_data[459]} 404
+  {tcb_atomic:ard_data[458]} 403
+  {tcb_atomic:ard_data[457]} 396
+  {tcb_atomic:ard_data[456]} 392
+  {tcb_atomic:ard_data[455]} 397
+  {tcb_atomic:ard_data[454]} 388
+  {tcb_atomic:ard_data[453]} 387
+  {tcb_atomic:ard_data[452]} 390
+  {tcb_atomic:ard_data[451]} 394
+  {tcb_atomic:ard_data[450]} 385
+  {tcb_atomic:ard_data[449]} 388
+  {tcb_atomic:ard_data[448]} 392
+  {tcb_atomic:ard_data[447]} 623
+  {tcb_atomic:ard_data[446]} 622
+  {tcb_atomic:ard_data[445]} 617
+  {tcb_atomic:ard_data[444]} 621
+  {tcb_atomic:ard_data[443]} 623
+  {tcb_atomic:ard_data[442]} 619
+  {tcb_atomic:ard_data[441]} 620
+  {tcb_atomic:ard_data[440]} 618
+  {tcb_atomic:ard_data[439]} 618
+  {tcb_atomic:ard_data[438]} 618
+  {tcb_atomic:ard_data[437]} 614
+  {tcb_atomic:ard_data[436]} 618
+  {tcb_atomic:ard_data[435]} 620
+  {tcb_atomic:ard_data[434]} 622
+  {tcb_atomic:ard_data[433]} 621
+  {tcb_atomic:ard_data[432]} 620
+  {tcb_atomic:ard_data[431]} 618
+  {tcb_atomic:ard_data[430]} 614
+  {tcb_atomic:ard_data[429]} 591
+  {tcb_atomic:ard_data[428]} 578
+  {tcb_atomic:ard_data[427]} 597
+  {tcb_atomic:ard_data[426]} 594
+  {tcb_atomic:ard_data[425]} 573
+  {tcb_atomic:ard_data[424]} 561
+  {tcb_atomic:ard_data[423]} 546
+  {tcb_atomic:ard_data[422]} 544
+  {tcb_atomic:ard_data[421]} 527
+  {tcb_atomic:ard_data[420]} 518
+  {tcb_atomic:ard_data[419]} 532
+  {tcb_atomic:ard_data[418]} 511
+  {tcb_atomic:ard_data[417]} 509
+  {tcb_atomic:ard_data[416]} 500
+  {tcb_atomic:ard_data[415]} 499
+  {tcb_atomic:ard_data[414]} 497
+  {tcb_atomic:ard_data[413]} 484
+  {tcb_atomic:ard_data[412]} 476
+  {tcb_atomic:ard_data[411]} 465
+  {tcb_atomic:ard_data[410]} 464
+  {tcb_atomic:ard_data[409]} 453
+  {tcb_atomic:ard_data[408]} 447
+  {tcb_atomic:ard_data[407]} 456
+  {tcb_atomic:ard_data[406]} 454
+  {tcb_atomic:ard_data[405]} 444
+  {tcb_atomic:ard_data[404]} 438
+  {tcb_atomic:ard_data[403]} 430
+  {tcb_atomic:ard_data[402]} 429
+  {tcb_atomic:ard_data[401]} 420
+  {tcb_atomic:ard_data[400]} 415
+  {tcb_atomic:ard_data[399]} 423
+  {tcb_atomic:ard_data[398]} 421
+  {tcb_atomic:ard_data[397]} 413
+  {tcb_atomic:ard_data[396]} 409
+  {tcb_atomic:ard_data[395]} 403
+  {tcb_atomic:ard_data[394]} 402
+  {tcb_atomic:ard_data[393]} 396
+  {tcb_atomic:ard_data[392]} 391
+  {tcb_atomic:ard_data[391]} 397
+  {tcb_atomic:ard_data[390]} 387
+  {tcb_atomic:ard_data[389]} 386
+  {tcb_atomic:ard_data[388]} 389
+  {tcb_atomic:ard_data[387]} 394
+  {tcb_atomic:ard_data[386]} 385
+  {tcb_atomic:ard_data[385]} 387
+  {tcb_atomic:ard_data[384]} 391
+  {tcb_atomic:ard_data[383]} 648
+  {tcb_atomic:ard_data[382]} 642
+  {tcb_atomic:ard_data[381]} 641
+  {tcb_atomic:ard_data[380]} 644
+  {tcb_atomic:ard_data[379]} 646
+  {tcb_atomic:ard_data[378]} 641
+  {tcb_atomic:ard_data[377]} 641
+  {tcb_atomic:ard_data[376]} 643
+  {tcb_atomic:ard_data[375]} 618
+  {tcb_atomic:ard_data[374]} 617
+  {tcb_atomic:ard_data[373]} 614
+  {tcb_atomic:ard_data[372]} 618
+  {tcb_atomic:ard_data[371]} 619
+  {tcb_atomic:ard_data[370]} 621
+  {tcb_atomic:ard_data[369]} 621
+  {tcb_atomic:ard_data[368]} 620
+  {tcb_atomic:ard_data[367]} 617
+  {tcb_atomic:ard_data[366]} 618
+  {tcb_atomic:ard_data[365]} 588
+  {tcb_atomic:ard_data[364]} 587
   {tcb_atomic:ard_data[363]} 605
-  {tcb_atomic:ard_data[362]} 581
-  {tcb_atomic:ard_data[361]} 579
-  {tcb_atomic:ard_data[360]} 564
-  {tcb_atomic:ard_data[359]} 563
-  {tcb_atomic:ard_data[358]} 560
-  {tcb_atomic:ard_data[357]} 542
+  {tcb_atomic:ard_data[362]} 580
+  {tcb_atomic:ard_data[361]} 577
+  {tcb_atomic:ard_data[360]} 565
+  {tcb_atomic:ard_data[359]} 564
+  {tcb_atomic:ard_data[358]} 561
+  {tcb_atomic:ard_data[357]} 544
   {tcb_atomic:ard_data[356]} 532
   {tcb_atomic:ard_data[355]} 523
   {tcb_atomic:ard_data[354]} 521
   {tcb_atomic:ard_data[353]} 506
   {tcb_atomic:ard_data[352]} 498
-  {tcb_atomic:ard_data[351]} 490
-  {tcb_atomic:ard_data[350]} 488
+  {tcb_atomic:ard_data[351]} 489
+  {tcb_atomic:ard_data[350]} 487
   {tcb_atomic:ard_data[349]} 475
   {tcb_atomic:ard_data[348]} 468
-  {tcb_atomic:ard_data[347]} 480
-  {tcb_atomic:ard_data[346]} 478
-  {tcb_atomic:ard_data[345]} 466
-  {tcb_atomic:ard_data[344]} 460
+  {tcb_atomic:ard_data[347]} 479
+  {tcb_atomic:ard_data[346]} 477
+  {tcb_atomic:ard_data[345]} 465
+  {tcb_atomic:ard_data[344]} 458
   {tcb_atomic:ard_data[343]} 451
   {tcb_atomic:ard_data[342]} 449
-  {tcb_atomic:ard_data[341]} 440
+  {tcb_atomic:ard_data[341]} 439
   {tcb_atomic:ard_data[340]} 434
-  {tcb_atomic:ard_data[339]} 443
+  {tcb_atomic:ard_data[339]} 442
   {tcb_atomic:ard_data[338]} 432
   {tcb_atomic:ard_data[337]} 431
-  {tcb_atomic:ard_data[336]} 426
+  {tcb_atomic:ard_data[336]} 425
   {tcb_atomic:ard_data[335]} 425
   {tcb_atomic:ard_data[334]} 423
   {tcb_atomic:ard_data[333]} 415
   {tcb_atomic:ard_data[332]} 411
-  {tcb_atomic:ard_data[331]} 405
-  {tcb_atomic:ard_data[330]} 403
-  {tcb_atomic:ard_data[329]} 396
-  {tcb_atomic:ard_data[328]} 393
-  {tcb_atomic:ard_data[327]} 398
-  {tcb_atomic:ard_data[326]} 388
-  {tcb_atomic:ard_data[325]} 387
-  {tcb_atomic:ard_data[324]} 390
-  {tcb_atomic:ard_data[323]} 395
-  {tcb_atomic:ard_data[322]} 386
-  {tcb_atomic:ard_data[321]} 389
-  {tcb_atomic:ard_data[320]} 393
-  {tcb_atomic:ard_data[319]} 651
-  {tcb_atomic:ard_data[318]} 688
-  {tcb_atomic:ard_data[317]} 639
-  {tcb_atomic:ard_data[316]} 641
-  {tcb_atomic:ard_data[315]} 684
-  {tcb_atomic:ard_data[314]} 639
-  {tcb_atomic:ard_data[313]} 639
-  {tcb_atomic:ard_data[312]} 685
-  {tcb_atomic:ard_data[311]} 666
-  {tcb_atomic:ard_data[310]} 670
-  {tcb_atomic:ard_data[309]} 661
-  {tcb_atomic:ard_data[308]} 666
-  {tcb_atomic:ard_data[307]} 665
-  {tcb_atomic:ard_data[306]} 667
-  {tcb_atomic:ard_data[305]} 662
-  {tcb_atomic:ard_data[304]} 645
-  {tcb_atomic:ard_data[303]} 642
-  {tcb_atomic:ard_data[302]} 637
-  {tcb_atomic:ard_data[301]} 612
-  {tcb_atomic:ard_data[300]} 598
-  {tcb_atomic:ard_data[299]} 582
-  {tcb_atomic:ard_data[298]} 579
-  {tcb_atomic:ard_data[297]} 559
-  {tcb_atomic:ard_data[296]} 548
+  {tcb_atomic:ard_data[331]} 401
+  {tcb_atomic:ard_data[330]} 399
+  {tcb_atomic:ard_data[329]} 393
+  {tcb_atomic:ard_data[328]} 389
+  {tcb_atomic:ard_data[327]} 395
+  {tcb_atomic:ard_data[326]} 385
+  {tcb_atomic:ard_data[325]} 384
+  {tcb_atomic:ard_data[324]} 388
+  {tcb_atomic:ard_data[323]} 392
+  {tcb_atomic:ard_data[322]} 384
+  {tcb_atomic:ard_data[321]} 386
+  {tcb_atomic:ard_data[320]} 390
+  {tcb_atomic:ard_data[319]} 647
+  {tcb_atomic:ard_data[318]} 641
+  {tcb_atomic:ard_data[317]} 643
+  {tcb_atomic:ard_data[316]} 639
+  {tcb_atomic:ard_data[315]} 643
+  {tcb_atomic:ard_data[314]} 641
+  {tcb_atomic:ard_data[313]} 644
+  {tcb_atomic:ard_data[312]} 644
+  {tcb_atomic:ard_data[311]} 656
+  {tcb_atomic:ard_data[310]} 657
+  {tcb_atomic:ard_data[309]} 621
+  {tcb_atomic:ard_data[308]} 621
+  {tcb_atomic:ard_data[307]} 684
+  {tcb_atomic:ard_data[306]} 686
+  {tcb_atomic:ard_data[305]} 626
+  {tcb_atomic:ard_data[304]} 623
+  {tcb_atomic:ard_data[303]} 632
+  {tcb_atomic:ard_data[302]} 627
+  {tcb_atomic:ard_data[301]} 603
+  {tcb_atomic:ard_data[300]} 590
+  {tcb_atomic:ard_data[299]} 607
+  {tcb_atomic:ard_data[298]} 583
+  {tcb_atomic:ard_data[297]} 579
+  {tcb_atomic:ard_data[296]} 567
   {tcb_atomic:ard_data[295]} 566
   {tcb_atomic:ard_data[294]} 563
   {tcb_atomic:ard_data[293]} 544
   {tcb_atomic:ard_data[292]} 534
-  {tcb_atomic:ard_data[291]} 527
-  {tcb_atomic:ard_data[290]} 525
-  {tcb_atomic:ard_data[289]} 510
-  {tcb_atomic:ard_data[288]} 501
-  {tcb_atomic:ard_data[287]} 492
-  {tcb_atomic:ard_data[286]} 490
-  {tcb_atomic:ard_data[285]} 477
-  {tcb_atomic:ard_data[284]} 470
-  {tcb_atomic:ard_data[283]} 481
-  {tcb_atomic:ard_data[282]} 468
-  {tcb_atomic:ard_data[281]} 466
-  {tcb_atomic:ard_data[280]} 460
-  {tcb_atomic:ard_data[279]} 458
-  {tcb_atomic:ard_data[278]} 457
-  {tcb_atomic:ard_data[277]} 446
-  {tcb_atomic:ard_data[276]} 441
-  {tcb_atomic:ard_data[275]} 433
-  {tcb_atomic:ard_data[274]} 432
-  {tcb_atomic:ard_data[273]} 424
-  {tcb_atomic:ard_data[272]} 418
-  {tcb_atomic:ard_data[271]} 426
-  {tcb_atomic:ard_data[270]} 425
-  {tcb_atomic:ard_data[269]} 416
-  {tcb_atomic:ard_data[268]} 412
-  {tcb_atomic:ard_data[267]} 406
-  {tcb_atomic:ard_data[266]} 405
-  {tcb_atomic:ard_data[265]} 398
-  {tcb_atomic:ard_data[264]} 393
-  {tcb_atomic:ard_data[263]} 399
-  {tcb_atomic:ard_data[262]} 389
-  {tcb_atomic:ard_data[261]} 388
-  {tcb_atomic:ard_data[260]} 391
-  {tcb_atomic:ard_data[259]} 396
-  {tcb_atomic:ard_data[258]} 387
-  {tcb_atomic:ard_data[257]} 390
-  {tcb_atomic:ard_data[256]} 393
-  {tcb_atomic:ard_data[255]} 676
-  {tcb_atomic:ard_data[254]} 639
-  {tcb_atomic:ard_data[253]} 675
-  {tcb_atomic:ard_data[252]} 639
-  {tcb_atomic:ard_data[251]} 673
-  {tcb_atomic:ard_data[250]} 636
-  {tcb_atomic:ard_data[249]} 674
-  {tcb_atomic:ard_data[248]} 636
-  {tcb_atomic:ard_data[247]} 662
-  {tcb_atomic:ard_data[246]} 710
-  {tcb_atomic:ard_data[245]} 662
+  {tcb_atomic:ard_data[291]} 525
+  {tcb_atomic:ard_data[290]} 522
+  {tcb_atomic:ard_data[289]} 508
+  {tcb_atomic:ard_data[288]} 499
+  {tcb_atomic:ard_data[287]} 487
+  {tcb_atomic:ard_data[286]} 485
+  {tcb_atomic:ard_data[285]} 473
+  {tcb_atomic:ard_data[284]} 466
+  {tcb_atomic:ard_data[283]} 476
+  {tcb_atomic:ard_data[282]} 475
+  {tcb_atomic:ard_data[281]} 463
+  {tcb_atomic:ard_data[280]} 456
+  {tcb_atomic:ard_data[279]} 449
+  {tcb_atomic:ard_data[278]} 447
+  {tcb_atomic:ard_data[277]} 437
+  {tcb_atomic:ard_data[276]} 432
+  {tcb_atomic:ard_data[275]} 440
+  {tcb_atomic:ard_data[274]} 430
+  {tcb_atomic:ard_data[273]} 430
+  {tcb_atomic:ard_data[272]} 423
+  {tcb_atomic:ard_data[271]} 423
+  {tcb_atomic:ard_data[270]} 422
+  {tcb_atomic:ard_data[269]} 414
+  {tcb_atomic:ard_data[268]} 409
+  {tcb_atomic:ard_data[267]} 404
+  {tcb_atomic:ard_data[266]} 402
+  {tcb_atomic:ard_data[265]} 396
+  {tcb_atomic:ard_data[264]} 391
+  {tcb_atomic:ard_data[263]} 395
+  {tcb_atomic:ard_data[262]} 386
+  {tcb_atomic:ard_data[261]} 385
+  {tcb_atomic:ard_data[260]} 388
+  {tcb_atomic:ard_data[259]} 393
+  {tcb_atomic:ard_data[258]} 384
+  {tcb_atomic:ard_data[257]} 386
+  {tcb_atomic:ard_data[256]} 390
+  {tcb_atomic:ard_data[255]} 665
+  {tcb_atomic:ard_data[254]} 665
+  {tcb_atomic:ard_data[253]} 660
+  {tcb_atomic:ard_data[252]} 664
+  {tcb_atomic:ard_data[251]} 661
+  {tcb_atomic:ard_data[250]} 663
+  {tcb_atomic:ard_data[249]} 660
+  {tcb_atomic:ard_data[248]} 660
+  {tcb_atomic:ard_data[247]} 703
+  {tcb_atomic:ard_data[246]} 708
+  {tcb_atomic:ard_data[245]} 696
   {tcb_atomic:ard_data[244]} 674
-  {tcb_atomic:ard_data[243]} 701
-  {tcb_atomic:ard_data[242]} 696
-  {tcb_atomic:ard_data[241]} 663
-  {tcb_atomic:ard_data[240]} 648
-  {tcb_atomic:ard_data[239]} 624
-  {tcb_atomic:ard_data[238]} 620
-  {tcb_atomic:ard_data[237]} 597
-  {tcb_atomic:ard_data[236]} 585
-  {tcb_atomic:ard_data[235]} 604
-  {tcb_atomic:ard_data[234]} 600
-  {tcb_atomic:ard_data[233]} 578
-  {tcb_atomic:ard_data[232]} 566
-  {tcb_atomic:ard_data[231]} 549
-  {tcb_atomic:ard_data[230]} 547
-  {tcb_atomic:ard_data[229]} 530
-  {tcb_atomic:ard_data[228]} 520
-  {tcb_atomic:ard_data[227]} 535
-  {tcb_atomic:ard_data[226]} 512
-  {tcb_atomic:ard_data[225]} 510
-  {tcb_atomic:ard_data[224]} 501
-  {tcb_atomic:ard_data[223]} 499
-  {tcb_atomic:ard_data[222]} 497
-  {tcb_atomic:ard_data[221]} 484
-  {tcb_atomic:ard_data[220]} 477
-  {tcb_atomic:ard_data[219]} 465
-  {tcb_atomic:ard_data[218]} 463
-  {tcb_atomic:ard_data[217]} 452
-  {tcb_atomic:ard_data[216]} 446
-  {tcb_atomic:ard_data[215]} 455
-  {tcb_atomic:ard_data[214]} 453
-  {tcb_atomic:ard_data[213]} 443
-  {tcb_atomic:ard_data[212]} 438
-  {tcb_atomic:ard_data[211]} 430
-  {tcb_atomic:ard_data[210]} 429
-  {tcb_atomic:ard_data[209]} 420
-  {tcb_atomic:ard_data[208]} 416
-  {tcb_atomic:ard_data[207]} 422
-  {tcb_atomic:ard_data[206]} 421
-  {tcb_atomic:ard_data[205]} 413
-  {tcb_atomic:ard_data[204]} 408
-  {tcb_atomic:ard_data[203]} 402
-  {tcb_atomic:ard_data[202]} 401
-  {tcb_atomic:ard_data[201]} 394
-  {tcb_atomic:ard_data[200]} 390
-  {tcb_atomic:ard_data[199]} 394
-  {tcb_atomic:ard_data[198]} 385
-  {tcb_atomic:ard_data[197]} 384
-  {tcb_atomic:ard_data[196]} 379
-  {tcb_atomic:ard_data[195]} 390
-  {tcb_atomic:ard_data[194]} 383
-  {tcb_atomic:ard_data[193]} 384
-  {tcb_atomic:ard_data[192]} 382
-  {tcb_atomic:ard_data[191]} 661
-  {tcb_atomic:ard_data[190]} 655
-  {tcb_atomic:ard_data[189]} 652
-  {tcb_atomic:ard_data[188]} 661
-  {tcb_atomic:ard_data[187]} 658
-  {tcb_atomic:ard_data[186]} 654
-  {tcb_atomic:ard_data[185]} 653
-  {tcb_atomic:ard_data[184]} 656
-  {tcb_atomic:ard_data[183]} 678
-  {tcb_atomic:ard_data[182]} 678
-  {tcb_atomic:ard_data[181]} 676
-  {tcb_atomic:ard_data[180]} 666
-  {tcb_atomic:ard_data[179]} 680
-  {tcb_atomic:ard_data[178]} 682
-  {tcb_atomic:ard_data[177]} 658
-  {tcb_atomic:ard_data[176]} 642
-  {tcb_atomic:ard_data[175]} 619
-  {tcb_atomic:ard_data[174]} 615
-  {tcb_atomic:ard_data[173]} 592
-  {tcb_atomic:ard_data[172]} 579
-  {tcb_atomic:ard_data[171]} 599
-  {tcb_atomic:ard_data[170]} 595
-  {tcb_atomic:ard_data[169]} 576
-  {tcb_atomic:ard_data[168]} 561
-  {tcb_atomic:ard_data[167]} 548
-  {tcb_atomic:ard_data[166]} 545
-  {tcb_atomic:ard_data[165]} 528
-  {tcb_atomic:ard_data[164]} 519
-  {tcb_atomic:ard_data[163]} 532
-  {tcb_atomic:ard_data[162]} 507
-  {tcb_atomic:ard_data[161]} 505
-  {tcb_atomic:ard_data[160]} 496
-  {tcb_atomic:ard_data[159]} 496
-  {tcb_atomic:ard_data[158]} 494
-  {tcb_atomic:ard_data[157]} 481
-  {tcb_atomic:ard_data[156]} 474
-  {tcb_atomic:ard_data[155]} 465
-  {tcb_atomic:ard_data[154]} 463
-  {tcb_atomic:ard_data[153]} 454
-  {tcb_atomic:ard_data[152]} 446
-  {tcb_atomic:ard_data[151]} 456
-  {tcb_atomic:ard_data[150]} 455
-  {tcb_atomic:ard_data[149]} 445
-  {tcb_atomic:ard_data[148]} 438
-  {tcb_atomic:ard_data[147]} 432
-  {tcb_atomic:ard_data[146]} 430
-  {tcb_atomic:ard_data[145]} 422
-  {tcb_atomic:ard_data[144]} 416
-  {tcb_atomic:ard_data[143]} 424
-  {tcb_atomic:ard_data[142]} 423
-  {tcb_atomic:ard_data[141]} 415
-  {tcb_atomic:ard_data[140]} 410
-  {tcb_atomic:ard_data[139]} 404
-  {tcb_atomic:ard_data[138]} 403
-  {tcb_atomic:ard_data[137]} 396
-  {tcb_atomic:ard_data[136]} 392
-  {tcb_atomic:ard_data[135]} 398
-  {tcb_atomic:ard_data[134]} 388
-  {tcb_atomic:ard_data[133]} 388
-  {tcb_atomic:ard_data[132]} 381
-  {tcb_atomic:ard_data[131]} 394
-  {tcb_atomic:ard_data[130]} 386
-  {tcb_atomic:ard_data[129]} 389
-  {tcb_atomic:ard_data[128]} 385
-  {tcb_atomic:ard_data[127]} 689
-  {tcb_atomic:ard_data[126]} 688
-  {tcb_atomic:ard_data[125]} 682
-  {tcb_atomic:ard_data[124]} 682
-  {tcb_atomic:ard_data[123]} 688
-  {tcb_atomic:ard_data[122]} 683
-  {tcb_atomic:ard_data[121]} 685
-  {tcb_atomic:ard_data[120]} 683
-  {tcb_atomic:ard_data[119]} 658
-  {tcb_atomic:ard_data[118]} 696
-  {tcb_atomic:ard_data[117]} 688
-  {tcb_atomic:ard_data[116]} 654
-  {tcb_atomic:ard_data[115]} 653
-  {tcb_atomic:ard_data[114]} 700
-  {tcb_atomic:ard_data[113]} 654
-  {tcb_atomic:ard_data[112]} 663
-  {tcb_atomic:ard_data[111]} 642
-  {tcb_atomic:ard_data[110]} 638
-  {tcb_atomic:ard_data[109]} 612
-  {tcb_atomic:ard_data[108]} 599
-  {tcb_atomic:ard_data[107]} 621
-  {tcb_atomic:ard_data[106]} 595
-  {tcb_atomic:ard_data[105]} 593
-  {tcb_atomic:ard_data[104]} 577
-  {tcb_atomic:ard_data[103]} 575
-  {tcb_atomic:ard_data[102]} 572
-  {tcb_atomic:ard_data[101]} 553
-  {tcb_atomic:ard_data[100]} 543
+  {tcb_atomic:ard_data[243]} 704
+  {tcb_atomic:ard_data[242]} 703
+  {tcb_atomic:ard_data[241]} 671
+  {tcb_atomic:ard_data[240]} 654
+  {tcb_atomic:ard_data[239]} 627
+  {tcb_atomic:ard_data[238]} 628
+  {tcb_atomic:ard_data[237]} 603
+  {tcb_atomic:ard_data[236]} 590
+  {tcb_atomic:ard_data[235]} 612
+  {tcb_atomic:ard_data[234]} 608
+  {tcb_atomic:ard_data[233]} 586
+  {tcb_atomic:ard_data[232]} 573
+  {tcb_atomic:ard_data[231]} 558
+  {tcb_atomic:ard_data[230]} 555
+  {tcb_atomic:ard_data[229]} 537
+  {tcb_atomic:ard_data[228]} 527
+  {tcb_atomic:ard_data[227]} 543
+  {tcb_atomic:ard_data[226]} 519
+  {tcb_atomic:ard_data[225]} 517
+  {tcb_atomic:ard_data[224]} 508
+  {tcb_atomic:ard_data[223]} 505
+  {tcb_atomic:ard_data[222]} 503
+  {tcb_atomic:ard_data[221]} 490
+  {tcb_atomic:ard_data[220]} 482
+  {tcb_atomic:ard_data[219]} 472
+  {tcb_atomic:ard_data[218]} 470
+  {tcb_atomic:ard_data[217]} 459
+  {tcb_atomic:ard_data[216]} 453
+  {tcb_atomic:ard_data[215]} 462
+  {tcb_atomic:ard_data[214]} 460
+  {tcb_atomic:ard_data[213]} 450
+  {tcb_atomic:ard_data[212]} 443
+  {tcb_atomic:ard_data[211]} 436
+  {tcb_atomic:ard_data[210]} 435
+  {tcb_atomic:ard_data[209]} 426
+  {tcb_atomic:ard_data[208]} 421
+  {tcb_atomic:ard_data[207]} 429
+  {tcb_atomic:ard_data[206]} 428
+  {tcb_atomic:ard_data[205]} 419
+  {tcb_atomic:ard_data[204]} 415
+  {tcb_atomic:ard_data[203]} 409
+  {tcb_atomic:ard_data[202]} 408
+  {tcb_atomic:ard_data[201]} 400
+  {tcb_atomic:ard_data[200]} 396
+  {tcb_atomic:ard_data[199]} 401
+  {tcb_atomic:ard_data[198]} 392
+  {tcb_atomic:ard_data[197]} 391
+  {tcb_atomic:ard_data[196]} 385
+  {tcb_atomic:ard_data[195]} 397
+  {tcb_atomic:ard_data[194]} 389
+  {tcb_atomic:ard_data[193]} 391
+  {tcb_atomic:ard_data[192]} 388
+  {tcb_atomic:ard_data[191]} 640
+  {tcb_atomic:ard_data[190]} 639
+  {tcb_atomic:ard_data[189]} 634
+  {tcb_atomic:ard_data[188]} 638
+  {tcb_atomic:ard_data[187]} 640
+  {tcb_atomic:ard_data[186]} 635
+  {tcb_atomic:ard_data[185]} 637
+  {tcb_atomic:ard_data[184]} 634
+  {tcb_atomic:ard_data[183]} 634
+  {tcb_atomic:ard_data[182]} 634
+  {tcb_atomic:ard_data[181]} 630
+  {tcb_atomic:ard_data[180]} 635
+  {tcb_atomic:ard_data[179]} 636
+  {tcb_atomic:ard_data[178]} 638
+  {tcb_atomic:ard_data[177]} 638
+  {tcb_atomic:ard_data[176]} 637
+  {tcb_atomic:ard_data[175]} 634
+  {tcb_atomic:ard_data[174]} 630
+  {tcb_atomic:ard_data[173]} 605
+  {tcb_atomic:ard_data[172]} 592
+  {tcb_atomic:ard_data[171]} 612
+  {tcb_atomic:ard_data[170]} 608
+  {tcb_atomic:ard_data[169]} 586
+  {tcb_atomic:ard_data[168]} 574
+  {tcb_atomic:ard_data[167]} 558
+  {tcb_atomic:ard_data[166]} 555
+  {tcb_atomic:ard_data[165]} 537
+  {tcb_atomic:ard_data[164]} 528
+  {tcb_atomic:ard_data[163]} 543
+  {tcb_atomic:ard_data[162]} 520
+  {tcb_atomic:ard_data[161]} 518
+  {tcb_atomic:ard_data[160]} 509
+  {tcb_atomic:ard_data[159]} 508
+  {tcb_atomic:ard_data[158]} 506
+  {tcb_atomic:ard_data[157]} 492
+  {tcb_atomic:ard_data[156]} 484
+  {tcb_atomic:ard_data[155]} 473
+  {tcb_atomic:ard_data[154]} 471
+  {tcb_atomic:ard_data[153]} 460
+  {tcb_atomic:ard_data[152]} 454
+  {tcb_atomic:ard_data[151]} 463
+  {tcb_atomic:ard_data[150]} 461
+  {tcb_atomic:ard_data[149]} 450
+  {tcb_atomic:ard_data[148]} 444
+  {tcb_atomic:ard_data[147]} 436
+  {tcb_atomic:ard_data[146]} 434
+  {tcb_atomic:ard_data[145]} 426
+  {tcb_atomic:ard_data[144]} 421
+  {tcb_atomic:ard_data[143]} 428
+  {tcb_atomic:ard_data[142]} 427
+  {tcb_atomic:ard_data[141]} 418
+  {tcb_atomic:ard_data[140]} 414
+  {tcb_atomic:ard_data[139]} 408
+  {tcb_atomic:ard_data[138]} 407
+  {tcb_atomic:ard_data[137]} 400
+  {tcb_atomic:ard_data[136]} 395
+  {tcb_atomic:ard_data[135]} 401
+  {tcb_atomic:ard_data[134]} 391
+  {tcb_atomic:ard_data[133]} 390
+  {tcb_atomic:ard_data[132]} 384
+  {tcb_atomic:ard_data[131]} 397
+  {tcb_atomic:ard_data[130]} 389
+  {tcb_atomic:ard_data[129]} 390
+  {tcb_atomic:ard_data[128]} 388
+  {tcb_atomic:ard_data[127]} 667
+  {tcb_atomic:ard_data[126]} 661
+  {tcb_atomic:ard_data[125]} 659
+  {tcb_atomic:ard_data[124]} 662
+  {tcb_atomic:ard_data[123]} 664
+  {tcb_atomic:ard_data[122]} 659
+  {tcb_atomic:ard_data[121]} 659
+  {tcb_atomic:ard_data[120]} 661
+  {tcb_atomic:ard_data[119]} 634
+  {tcb_atomic:ard_data[118]} 634
+  {tcb_atomic:ard_data[117]} 630
+  {tcb_atomic:ard_data[116]} 635
+  {tcb_atomic:ard_data[115]} 636
+  {tcb_atomic:ard_data[114]} 638
+  {tcb_atomic:ard_data[113]} 637
+  {tcb_atomic:ard_data[112]} 637
+  {tcb_atomic:ard_data[111]} 633
+  {tcb_atomic:ard_data[110]} 635
+  {tcb_atomic:ard_data[109]} 602
+  {tcb_atomic:ard_data[108]} 602
+  {tcb_atomic:ard_data[107]} 620
+  {tcb_atomic:ard_data[106]} 594
+  {tcb_atomic:ard_data[105]} 591
+  {tcb_atomic:ard_data[104]} 578
+  {tcb_atomic:ard_data[103]} 576
+  {tcb_atomic:ard_data[102]} 573
+  {tcb_atomic:ard_data[101]} 556
+  {tcb_atomic:ard_data[100]} 542
   {tcb_atomic:ard_data[99]} 534
   {tcb_atomic:ard_data[98]} 531
   {tcb_atomic:ard_data[97]} 515
   {tcb_atomic:ard_data[96]} 507
-  {tcb_atomic:ard_data[95]} 498
-  {tcb_atomic:ard_data[94]} 496
-  {tcb_atomic:ard_data[93]} 483
-  {tcb_atomic:ard_data[92]} 476
-  {tcb_atomic:ard_data[91]} 488
-  {tcb_atomic:ard_data[90]} 486
+  {tcb_atomic:ard_data[95]} 497
+  {tcb_atomic:ard_data[94]} 495
+  {tcb_atomic:ard_data[93]} 482
+  {tcb_atomic:ard_data[92]} 475
+  {tcb_atomic:ard_data[91]} 487
+  {tcb_atomic:ard_data[90]} 485
   {tcb_atomic:ard_data[89]} 473
-  {tcb_atomic:ard_data[88]} 467
-  {tcb_atomic:ard_data[87]} 458
-  {tcb_atomic:ard_data[86]} 456
-  {tcb_atomic:ard_data[85]} 446
+  {tcb_atomic:ard_data[88]} 465
+  {tcb_atomic:ard_data[87]} 457
+  {tcb_atomic:ard_data[86]} 455
+  {tcb_atomic:ard_data[85]} 445
   {tcb_atomic:ard_data[84]} 440
   {tcb_atomic:ard_data[83]} 449
   {tcb_atomic:ard_data[82]} 438
@@ -443,83 +443,83 @@ array set port_boundary {
   {tcb_atomic:ard_data[79]} 430
   {tcb_atomic:ard_data[78]} 429
   {tcb_atomic:ard_data[77]} 420
-  {tcb_atomic:ard_data[76]} 415
-  {tcb_atomic:ard_data[75]} 409
-  {tcb_atomic:ard_data[74]} 408
-  {tcb_atomic:ard_data[73]} 401
-  {tcb_atomic:ard_data[72]} 397
-  {tcb_atomic:ard_data[71]} 402
-  {tcb_atomic:ard_data[70]} 392
-  {tcb_atomic:ard_data[69]} 392
-  {tcb_atomic:ard_data[68]} 385
-  {tcb_atomic:ard_data[67]} 398
-  {tcb_atomic:ard_data[66]} 390
-  {tcb_atomic:ard_data[65]} 392
-  {tcb_atomic:ard_data[64]} 389
-  {tcb_atomic:ard_data[63]} 669
-  {tcb_atomic:ard_data[62]} 710
-  {tcb_atomic:ard_data[61]} 657
-  {tcb_atomic:ard_data[60]} 659
-  {tcb_atomic:ard_data[59]} 706
-  {tcb_atomic:ard_data[58]} 657
-  {tcb_atomic:ard_data[57]} 656
-  {tcb_atomic:ard_data[56]} 706
-  {tcb_atomic:ard_data[55]} 686
-  {tcb_atomic:ard_data[54]} 690
-  {tcb_atomic:ard_data[53]} 681
-  {tcb_atomic:ard_data[52]} 686
-  {tcb_atomic:ard_data[51]} 685
-  {tcb_atomic:ard_data[50]} 687
-  {tcb_atomic:ard_data[49]} 682
-  {tcb_atomic:ard_data[48]} 664
-  {tcb_atomic:ard_data[47]} 660
-  {tcb_atomic:ard_data[46]} 655
-  {tcb_atomic:ard_data[45]} 628
-  {tcb_atomic:ard_data[44]} 613
-  {tcb_atomic:ard_data[43]} 596
-  {tcb_atomic:ard_data[42]} 592
-  {tcb_atomic:ard_data[41]} 571
-  {tcb_atomic:ard_data[40]} 560
+  {tcb_atomic:ard_data[76]} 416
+  {tcb_atomic:ard_data[75]} 405
+  {tcb_atomic:ard_data[74]} 404
+  {tcb_atomic:ard_data[73]} 397
+  {tcb_atomic:ard_data[72]} 393
+  {tcb_atomic:ard_data[71]} 399
+  {tcb_atomic:ard_data[70]} 389
+  {tcb_atomic:ard_data[69]} 388
+  {tcb_atomic:ard_data[68]} 382
+  {tcb_atomic:ard_data[67]} 395
+  {tcb_atomic:ard_data[66]} 388
+  {tcb_atomic:ard_data[65]} 389
+  {tcb_atomic:ard_data[64]} 386
+  {tcb_atomic:ard_data[63]} 665
+  {tcb_atomic:ard_data[62]} 659
+  {tcb_atomic:ard_data[61]} 661
+  {tcb_atomic:ard_data[60]} 657
+  {tcb_atomic:ard_data[59]} 661
+  {tcb_atomic:ard_data[58]} 660
+  {tcb_atomic:ard_data[57]} 663
+  {tcb_atomic:ard_data[56]} 662
+  {tcb_atomic:ard_data[55]} 675
+  {tcb_atomic:ard_data[54]} 677
+  {tcb_atomic:ard_data[53]} 637
+  {tcb_atomic:ard_data[52]} 638
+  {tcb_atomic:ard_data[51]} 706
+  {tcb_atomic:ard_data[50]} 708
+  {tcb_atomic:ard_data[49]} 642
+  {tcb_atomic:ard_data[48]} 640
+  {tcb_atomic:ard_data[47]} 649
+  {tcb_atomic:ard_data[46]} 644
+  {tcb_atomic:ard_data[45]} 618
+  {tcb_atomic:ard_data[44]} 604
+  {tcb_atomic:ard_data[43]} 623
+  {tcb_atomic:ard_data[42]} 597
+  {tcb_atomic:ard_data[41]} 593
+  {tcb_atomic:ard_data[40]} 580
   {tcb_atomic:ard_data[39]} 579
   {tcb_atomic:ard_data[38]} 575
   {tcb_atomic:ard_data[37]} 556
   {tcb_atomic:ard_data[36]} 545
-  {tcb_atomic:ard_data[35]} 538
-  {tcb_atomic:ard_data[34]} 535
-  {tcb_atomic:ard_data[33]} 519
-  {tcb_atomic:ard_data[32]} 510
-  {tcb_atomic:ard_data[31]} 500
-  {tcb_atomic:ard_data[30]} 498
-  {tcb_atomic:ard_data[29]} 485
-  {tcb_atomic:ard_data[28]} 478
-  {tcb_atomic:ard_data[27]} 489
-  {tcb_atomic:ard_data[26]} 476
-  {tcb_atomic:ard_data[25]} 474
-  {tcb_atomic:ard_data[24]} 467
-  {tcb_atomic:ard_data[23]} 465
-  {tcb_atomic:ard_data[22]} 463
-  {tcb_atomic:ard_data[21]} 453
-  {tcb_atomic:ard_data[20]} 447
-  {tcb_atomic:ard_data[19]} 439
-  {tcb_atomic:ard_data[18]} 437
-  {tcb_atomic:ard_data[17]} 429
-  {tcb_atomic:ard_data[16]} 423
-  {tcb_atomic:ard_data[15]} 432
-  {tcb_atomic:ard_data[14]} 430
-  {tcb_atomic:ard_data[13]} 422
-  {tcb_atomic:ard_data[12]} 417
-  {tcb_atomic:ard_data[11]} 411
-  {tcb_atomic:ard_data[10]} 409
-  {tcb_atomic:ard_data[9]} 403
-  {tcb_atomic:ard_data[8]} 398
-  {tcb_atomic:ard_data[7]} 404
-  {tcb_atomic:ard_data[6]} 393
-  {tcb_atomic:ard_data[5]} 393
-  {tcb_atomic:ard_data[4]} 385
-  {tcb_atomic:ard_data[3]} 399
-  {tcb_atomic:ard_data[2]} 392
-  {tcb_atomic:ard_data[1]} 393
-  {tcb_atomic:ard_data[0]} 389
+  {tcb_atomic:ard_data[35]} 535
+  {tcb_atomic:ard_data[34]} 533
+  {tcb_atomic:ard_data[33]} 517
+  {tcb_atomic:ard_data[32]} 508
+  {tcb_atomic:ard_data[31]} 495
+  {tcb_atomic:ard_data[30]} 493
+  {tcb_atomic:ard_data[29]} 480
+  {tcb_atomic:ard_data[28]} 473
+  {tcb_atomic:ard_data[27]} 484
+  {tcb_atomic:ard_data[26]} 482
+  {tcb_atomic:ard_data[25]} 470
+  {tcb_atomic:ard_data[24]} 463
+  {tcb_atomic:ard_data[23]} 455
+  {tcb_atomic:ard_data[22]} 453
+  {tcb_atomic:ard_data[21]} 443
+  {tcb_atomic:ard_data[20]} 438
+  {tcb_atomic:ard_data[19]} 447
+  {tcb_atomic:ard_data[18]} 436
+  {tcb_atomic:ard_data[17]} 435
+  {tcb_atomic:ard_data[16]} 429
+  {tcb_atomic:ard_data[15]} 429
+  {tcb_atomic:ard_data[14]} 427
+  {tcb_atomic:ard_data[13]} 419
+  {tcb_atomic:ard_data[12]} 414
+  {tcb_atomic:ard_data[11]} 408
+  {tcb_atomic:ard_data[10]} 407
+  {tcb_atomic:ard_data[9]} 401
+  {tcb_atomic:ard_data[8]} 395
+  {tcb_atomic:ard_data[7]} 400
+  {tcb_atomic:ard_data[6]} 390
+  {tcb_atomic:ard_data[5]} 389
+  {tcb_atomic:ard_data[4]} 382
+  {tcb_atomic:ard_data[3]} 396
+  {tcb_atomic:ard_data[2]} 388
+  {tcb_atomic:ard_data[1]} 389
+  {tcb_atomic:ard_data[0]} 387
   {tcb_atomic:aret_ready_vec[7]} 372
   {tcb_atomic:aret_ready_vec[6]} 378
   {tcb_atomic:aret_ready_vec[5]} 379
@@ -1041,57 +1041,53 @@ array set port_boundary {
   {tcb_atomic:aret_data[1]} 1624
   {tcb_atomic:aret_data[0]} 1631
   tcb_atomic:aret_err 1305
-  tcb_atomic:idle 1273
+  tcb_atomic:idle 1272
   tcb_atomic:s_aop_valid 1250
   tcb_atomic:s_aop_ready 509
   {tcb_atomic:s_aop_idx[2]} 1176
   {tcb_atomic:s_aop_idx[1]} 1192
   {tcb_atomic:s_aop_idx[0]} 1219
-  {tcb_atomic:s_aop_atop[2]} 493
-  {tcb_atomic:s_aop_atop[1]} 460
-  {tcb_atomic:s_aop_atop[0]} 461
-  {tcb_atomic:s_aop_size[2]} 500
-  {tcb_atomic:s_aop_size[1]} 513
-  {tcb_atomic:s_aop_size[0]} 511
+  {tcb_atomic:s_aop_atop[2]} 488
+  {tcb_atomic:s_aop_atop[1]} 455
+  {tcb_atomic:s_aop_atop[0]} 455
+  tcb_atomic:s_aop_size 503
   {tcb_atomic:s_aop_offset[5]} 1432
-  {tcb_atomic:s_aop_offset[4]} 621
-  {tcb_atomic:s_aop_offset[3]} 624
-  {tcb_atomic:s_aop_offset[2]} 543
-  {tcb_atomic:s_aop_offset[1]} 534
-  {tcb_atomic:s_aop_offset[0]} 573
-  tcb_atomic:s_aopw_valid 1483
-  {tcb_atomic:s_aopw_idx[2]} 701
-  {tcb_atomic:s_aopw_idx[1]} 690
-  {tcb_atomic:s_aopw_idx[0]} 706
-  {tcb_atomic:s_aopw_data[255]} 1891
-  {tcb_atomic:s_aopw_data[254]} 1895
+  {tcb_atomic:s_aop_offset[4]} 592
+  {tcb_atomic:s_aop_offset[3]} 561
+  {tcb_atomic:s_aop_offset[2]} 541
+  {tcb_atomic:s_aop_offset[1]} 527
+  {tcb_atomic:s_aop_offset[0]} 574
+  tcb_atomic:s_aopw_valid 1478
+  tcb_atomic:s_aopw_idx 698
+  {tcb_atomic:s_aopw_data[255]} 1895
+  {tcb_atomic:s_aopw_data[254]} 1913
   {tcb_atomic:s_aopw_data[253]} 1913
   {tcb_atomic:s_aopw_data[252]} 1913
   {tcb_atomic:s_aopw_data[251]} 1913
   {tcb_atomic:s_aopw_data[250]} 1913
-  {tcb_atomic:s_aopw_data[249]} 1892
+  {tcb_atomic:s_aopw_data[249]} 1896
   {tcb_atomic:s_aopw_data[248]} 1913
   {tcb_atomic:s_aopw_data[247]} 1913
-  {tcb_atomic:s_aopw_data[246]} 1913
+  {tcb_atomic:s_aopw_data[246]} 1896
   {tcb_atomic:s_aopw_data[245]} 1913
   {tcb_atomic:s_aopw_data[244]} 1896
   {tcb_atomic:s_aopw_data[243]} 1913
-  {tcb_atomic:s_aopw_data[242]} 1891
+  {tcb_atomic:s_aopw_data[242]} 1913
   {tcb_atomic:s_aopw_data[241]} 1913
-  {tcb_atomic:s_aopw_data[240]} 1913
+  {tcb_atomic:s_aopw_data[240]} 1895
   {tcb_atomic:s_aopw_data[239]} 1913
   {tcb_atomic:s_aopw_data[238]} 1913
   {tcb_atomic:s_aopw_data[237]} 1913
-  {tcb_atomic:s_aopw_data[236]} 1892
-  {tcb_atomic:s_aopw_data[235]} 1891
+  {tcb_atomic:s_aopw_data[236]} 1913
+  {tcb_atomic:s_aopw_data[235]} 1951
   {tcb_atomic:s_aopw_data[234]} 1913
   {tcb_atomic:s_aopw_data[233]} 1913
-  {tcb_atomic:s_aopw_data[232]} 1919
+  {tcb_atomic:s_aopw_data[232]} 1913
   {tcb_atomic:s_aopw_data[231]} 1913
   {tcb_atomic:s_aopw_data[230]} 1913
   {tcb_atomic:s_aopw_data[229]} 1913
   {tcb_atomic:s_aopw_data[228]} 1913
-  {tcb_atomic:s_aopw_data[227]} 1913
+  {tcb_atomic:s_aopw_data[227]} 1891
   {tcb_atomic:s_aopw_data[226]} 1913
   {tcb_atomic:s_aopw_data[225]} 1913
   {tcb_atomic:s_aopw_data[224]} 1913
@@ -1100,761 +1096,763 @@ array set port_boundary {
   {tcb_atomic:s_aopw_data[221]} 1913
   {tcb_atomic:s_aopw_data[220]} 1913
   {tcb_atomic:s_aopw_data[219]} 1913
-  {tcb_atomic:s_aopw_data[218]} 1895
-  {tcb_atomic:s_aopw_data[217]} 1895
-  {tcb_atomic:s_aopw_data[216]} 1891
+  {tcb_atomic:s_aopw_data[218]} 1913
+  {tcb_atomic:s_aopw_data[217]} 1913
+  {tcb_atomic:s_aopw_data[216]} 1913
   {tcb_atomic:s_aopw_data[215]} 1913
   {tcb_atomic:s_aopw_data[214]} 1913
-  {tcb_atomic:s_aopw_data[213]} 1895
-  {tcb_atomic:s_aopw_data[212]} 1891
+  {tcb_atomic:s_aopw_data[213]} 1913
+  {tcb_atomic:s_aopw_data[212]} 1913
   {tcb_atomic:s_aopw_data[211]} 1913
-  {tcb_atomic:s_aopw_data[210]} 1919
+  {tcb_atomic:s_aopw_data[210]} 1913
   {tcb_atomic:s_aopw_data[209]} 1913
   {tcb_atomic:s_aopw_data[208]} 1913
-  {tcb_atomic:s_aopw_data[207]} 1913
-  {tcb_atomic:s_aopw_data[206]} 1919
+  {tcb_atomic:s_aopw_data[207]} 1892
+  {tcb_atomic:s_aopw_data[206]} 1895
   {tcb_atomic:s_aopw_data[205]} 1913
-  {tcb_atomic:s_aopw_data[204]} 1951
+  {tcb_atomic:s_aopw_data[204]} 1896
   {tcb_atomic:s_aopw_data[203]} 1913
-  {tcb_atomic:s_aopw_data[202]} 1896
+  {tcb_atomic:s_aopw_data[202]} 1913
   {tcb_atomic:s_aopw_data[201]} 1913
   {tcb_atomic:s_aopw_data[200]} 1913
   {tcb_atomic:s_aopw_data[199]} 1913
-  {tcb_atomic:s_aopw_data[198]} 1913
-  {tcb_atomic:s_aopw_data[197]} 1896
+  {tcb_atomic:s_aopw_data[198]} 1951
+  {tcb_atomic:s_aopw_data[197]} 1913
   {tcb_atomic:s_aopw_data[196]} 1913
-  {tcb_atomic:s_aopw_data[195]} 1913
-  {tcb_atomic:s_aopw_data[194]} 1892
-  {tcb_atomic:s_aopw_data[193]} 1891
+  {tcb_atomic:s_aopw_data[195]} 1892
+  {tcb_atomic:s_aopw_data[194]} 1913
+  {tcb_atomic:s_aopw_data[193]} 1913
   {tcb_atomic:s_aopw_data[192]} 1913
-  {tcb_atomic:s_aopw_data[191]} 1892
+  {tcb_atomic:s_aopw_data[191]} 1919
   {tcb_atomic:s_aopw_data[190]} 1913
-  {tcb_atomic:s_aopw_data[189]} 1913
+  {tcb_atomic:s_aopw_data[189]} 1896
   {tcb_atomic:s_aopw_data[188]} 1913
-  {tcb_atomic:s_aopw_data[187]} 1919
+  {tcb_atomic:s_aopw_data[187]} 1913
   {tcb_atomic:s_aopw_data[186]} 1913
-  {tcb_atomic:s_aopw_data[185]} 1913
+  {tcb_atomic:s_aopw_data[185]} 1892
   {tcb_atomic:s_aopw_data[184]} 1913
   {tcb_atomic:s_aopw_data[183]} 1913
-  {tcb_atomic:s_aopw_data[182]} 1892
-  {tcb_atomic:s_aopw_data[181]} 1951
-  {tcb_atomic:s_aopw_data[180]} 1896
-  {tcb_atomic:s_aopw_data[179]} 1892
-  {tcb_atomic:s_aopw_data[178]} 1913
+  {tcb_atomic:s_aopw_data[182]} 1913
+  {tcb_atomic:s_aopw_data[181]} 1895
+  {tcb_atomic:s_aopw_data[180]} 1913
+  {tcb_atomic:s_aopw_data[179]} 1913
+  {tcb_atomic:s_aopw_data[178]} 1896
   {tcb_atomic:s_aopw_data[177]} 1913
-  {tcb_atomic:s_aopw_data[176]} 1913
+  {tcb_atomic:s_aopw_data[176]} 1919
   {tcb_atomic:s_aopw_data[175]} 1913
   {tcb_atomic:s_aopw_data[174]} 1913
-  {tcb_atomic:s_aopw_data[173]} 1913
+  {tcb_atomic:s_aopw_data[173]} 1896
   {tcb_atomic:s_aopw_data[172]} 1913
   {tcb_atomic:s_aopw_data[171]} 1913
-  {tcb_atomic:s_aopw_data[170]} 1919
+  {tcb_atomic:s_aopw_data[170]} 1913
   {tcb_atomic:s_aopw_data[169]} 1913
   {tcb_atomic:s_aopw_data[168]} 1913
   {tcb_atomic:s_aopw_data[167]} 1919
   {tcb_atomic:s_aopw_data[166]} 1913
-  {tcb_atomic:s_aopw_data[165]} 1919
+  {tcb_atomic:s_aopw_data[165]} 1913
   {tcb_atomic:s_aopw_data[164]} 1913
-  {tcb_atomic:s_aopw_data[163]} 1891
-  {tcb_atomic:s_aopw_data[162]} 1913
+  {tcb_atomic:s_aopw_data[163]} 1919
+  {tcb_atomic:s_aopw_data[162]} 1951
   {tcb_atomic:s_aopw_data[161]} 1913
-  {tcb_atomic:s_aopw_data[160]} 1891
-  {tcb_atomic:s_aopw_data[159]} 1913
+  {tcb_atomic:s_aopw_data[160]} 1913
+  {tcb_atomic:s_aopw_data[159]} 1919
   {tcb_atomic:s_aopw_data[158]} 1913
   {tcb_atomic:s_aopw_data[157]} 1913
   {tcb_atomic:s_aopw_data[156]} 1913
-  {tcb_atomic:s_aopw_data[155]} 1913
-  {tcb_atomic:s_aopw_data[154]} 1891
+  {tcb_atomic:s_aopw_data[155]} 1896
+  {tcb_atomic:s_aopw_data[154]} 1913
   {tcb_atomic:s_aopw_data[153]} 1913
-  {tcb_atomic:s_aopw_data[152]} 1891
+  {tcb_atomic:s_aopw_data[152]} 1913
   {tcb_atomic:s_aopw_data[151]} 1913
   {tcb_atomic:s_aopw_data[150]} 1913
   {tcb_atomic:s_aopw_data[149]} 1913
-  {tcb_atomic:s_aopw_data[148]} 1892
+  {tcb_atomic:s_aopw_data[148]} 1913
   {tcb_atomic:s_aopw_data[147]} 1913
   {tcb_atomic:s_aopw_data[146]} 1913
-  {tcb_atomic:s_aopw_data[145]} 1895
+  {tcb_atomic:s_aopw_data[145]} 1951
   {tcb_atomic:s_aopw_data[144]} 1913
-  {tcb_atomic:s_aopw_data[143]} 1913
-  {tcb_atomic:s_aopw_data[142]} 1919
+  {tcb_atomic:s_aopw_data[143]} 1896
+  {tcb_atomic:s_aopw_data[142]} 1913
   {tcb_atomic:s_aopw_data[141]} 1913
-  {tcb_atomic:s_aopw_data[140]} 1919
-  {tcb_atomic:s_aopw_data[139]} 1891
-  {tcb_atomic:s_aopw_data[138]} 1891
-  {tcb_atomic:s_aopw_data[137]} 1891
+  {tcb_atomic:s_aopw_data[140]} 1913
+  {tcb_atomic:s_aopw_data[139]} 1896
+  {tcb_atomic:s_aopw_data[138]} 1913
+  {tcb_atomic:s_aopw_data[137]} 1913
   {tcb_atomic:s_aopw_data[136]} 1913
-  {tcb_atomic:s_aopw_data[135]} 1919
+  {tcb_atomic:s_aopw_data[135]} 1913
   {tcb_atomic:s_aopw_data[134]} 1913
   {tcb_atomic:s_aopw_data[133]} 1913
-  {tcb_atomic:s_aopw_data[132]} 1891
-  {tcb_atomic:s_aopw_data[131]} 1919
-  {tcb_atomic:s_aopw_data[130]} 1913
-  {tcb_atomic:s_aopw_data[129]} 1896
-  {tcb_atomic:s_aopw_data[128]} 1913
-  {tcb_atomic:s_aopw_data[127]} 1891
-  {tcb_atomic:s_aopw_data[126]} 1892
-  {tcb_atomic:s_aopw_data[125]} 1913
+  {tcb_atomic:s_aopw_data[132]} 1913
+  {tcb_atomic:s_aopw_data[131]} 1892
+  {tcb_atomic:s_aopw_data[130]} 1891
+  {tcb_atomic:s_aopw_data[129]} 1913
+  {tcb_atomic:s_aopw_data[128]} 1920
+  {tcb_atomic:s_aopw_data[127]} 1896
+  {tcb_atomic:s_aopw_data[126]} 1913
+  {tcb_atomic:s_aopw_data[125]} 1951
   {tcb_atomic:s_aopw_data[124]} 1913
   {tcb_atomic:s_aopw_data[123]} 1913
   {tcb_atomic:s_aopw_data[122]} 1913
   {tcb_atomic:s_aopw_data[121]} 1913
-  {tcb_atomic:s_aopw_data[120]} 1919
-  {tcb_atomic:s_aopw_data[119]} 1919
+  {tcb_atomic:s_aopw_data[120]} 1895
+  {tcb_atomic:s_aopw_data[119]} 1913
   {tcb_atomic:s_aopw_data[118]} 1913
   {tcb_atomic:s_aopw_data[117]} 1913
   {tcb_atomic:s_aopw_data[116]} 1913
-  {tcb_atomic:s_aopw_data[115]} 1919
-  {tcb_atomic:s_aopw_data[114]} 1913
-  {tcb_atomic:s_aopw_data[113]} 1913
-  {tcb_atomic:s_aopw_data[112]} 1891
-  {tcb_atomic:s_aopw_data[111]} 1895
+  {tcb_atomic:s_aopw_data[115]} 1913
+  {tcb_atomic:s_aopw_data[114]} 1919
+  {tcb_atomic:s_aopw_data[113]} 1896
+  {tcb_atomic:s_aopw_data[112]} 1896
+  {tcb_atomic:s_aopw_data[111]} 1891
   {tcb_atomic:s_aopw_data[110]} 1913
-  {tcb_atomic:s_aopw_data[109]} 1891
-  {tcb_atomic:s_aopw_data[108]} 1951
+  {tcb_atomic:s_aopw_data[109]} 1919
+  {tcb_atomic:s_aopw_data[108]} 1913
   {tcb_atomic:s_aopw_data[107]} 1913
   {tcb_atomic:s_aopw_data[106]} 1913
-  {tcb_atomic:s_aopw_data[105]} 1892
-  {tcb_atomic:s_aopw_data[104]} 1951
+  {tcb_atomic:s_aopw_data[105]} 1913
+  {tcb_atomic:s_aopw_data[104]} 1913
   {tcb_atomic:s_aopw_data[103]} 1913
-  {tcb_atomic:s_aopw_data[102]} 1913
+  {tcb_atomic:s_aopw_data[102]} 1896
   {tcb_atomic:s_aopw_data[101]} 1913
-  {tcb_atomic:s_aopw_data[100]} 1919
+  {tcb_atomic:s_aopw_data[100]} 1913
   {tcb_atomic:s_aopw_data[99]} 1913
-  {tcb_atomic:s_aopw_data[98]} 1913
-  {tcb_atomic:s_aopw_data[97]} 1913
-  {tcb_atomic:s_aopw_data[96]} 1919
+  {tcb_atomic:s_aopw_data[98]} 1896
+  {tcb_atomic:s_aopw_data[97]} 1919
+  {tcb_atomic:s_aopw_data[96]} 1913
   {tcb_atomic:s_aopw_data[95]} 1913
-  {tcb_atomic:s_aopw_data[94]} 1913
-  {tcb_atomic:s_aopw_data[93]} 1913
-  {tcb_atomic:s_aopw_data[92]} 1891
-  {tcb_atomic:s_aopw_data[91]} 1891
+  {tcb_atomic:s_aopw_data[94]} 1896
+  {tcb_atomic:s_aopw_data[93]} 1919
+  {tcb_atomic:s_aopw_data[92]} 1896
+  {tcb_atomic:s_aopw_data[91]} 1913
   {tcb_atomic:s_aopw_data[90]} 1913
-  {tcb_atomic:s_aopw_data[89]} 1913
+  {tcb_atomic:s_aopw_data[89]} 1891
   {tcb_atomic:s_aopw_data[88]} 1896
-  {tcb_atomic:s_aopw_data[87]} 1913
-  {tcb_atomic:s_aopw_data[86]} 1913
+  {tcb_atomic:s_aopw_data[87]} 1896
+  {tcb_atomic:s_aopw_data[86]} 1896
   {tcb_atomic:s_aopw_data[85]} 1913
-  {tcb_atomic:s_aopw_data[84]} 1919
-  {tcb_atomic:s_aopw_data[83]} 1913
-  {tcb_atomic:s_aopw_data[82]} 1913
+  {tcb_atomic:s_aopw_data[84]} 1913
+  {tcb_atomic:s_aopw_data[83]} 1919
+  {tcb_atomic:s_aopw_data[82]} 1896
   {tcb_atomic:s_aopw_data[81]} 1913
   {tcb_atomic:s_aopw_data[80]} 1913
-  {tcb_atomic:s_aopw_data[79]} 1913
+  {tcb_atomic:s_aopw_data[79]} 1896
   {tcb_atomic:s_aopw_data[78]} 1913
-  {tcb_atomic:s_aopw_data[77]} 1919
+  {tcb_atomic:s_aopw_data[77]} 1913
   {tcb_atomic:s_aopw_data[76]} 1913
-  {tcb_atomic:s_aopw_data[75]} 1913
+  {tcb_atomic:s_aopw_data[75]} 1951
   {tcb_atomic:s_aopw_data[74]} 1913
-  {tcb_atomic:s_aopw_data[73]} 1919
-  {tcb_atomic:s_aopw_data[72]} 1951
-  {tcb_atomic:s_aopw_data[71]} 1951
-  {tcb_atomic:s_aopw_data[70]} 1913
+  {tcb_atomic:s_aopw_data[73]} 1913
+  {tcb_atomic:s_aopw_data[72]} 1913
+  {tcb_atomic:s_aopw_data[71]} 1913
+  {tcb_atomic:s_aopw_data[70]} 1896
   {tcb_atomic:s_aopw_data[69]} 1913
   {tcb_atomic:s_aopw_data[68]} 1913
   {tcb_atomic:s_aopw_data[67]} 1913
-  {tcb_atomic:s_aopw_data[66]} 1913
+  {tcb_atomic:s_aopw_data[66]} 1896
   {tcb_atomic:s_aopw_data[65]} 1913
   {tcb_atomic:s_aopw_data[64]} 1913
   {tcb_atomic:s_aopw_data[63]} 1913
-  {tcb_atomic:s_aopw_data[62]} 1913
-  {tcb_atomic:s_aopw_data[61]} 1913
+  {tcb_atomic:s_aopw_data[62]} 1896
+  {tcb_atomic:s_aopw_data[61]} 1896
   {tcb_atomic:s_aopw_data[60]} 1913
   {tcb_atomic:s_aopw_data[59]} 1913
-  {tcb_atomic:s_aopw_data[58]} 1913
-  {tcb_atomic:s_aopw_data[57]} 1913
-  {tcb_atomic:s_aopw_data[56]} 1891
-  {tcb_atomic:s_aopw_data[55]} 1913
+  {tcb_atomic:s_aopw_data[58]} 1892
+  {tcb_atomic:s_aopw_data[57]} 1896
+  {tcb_atomic:s_aopw_data[56]} 1913
+  {tcb_atomic:s_aopw_data[55]} 1919
   {tcb_atomic:s_aopw_data[54]} 1913
   {tcb_atomic:s_aopw_data[53]} 1913
-  {tcb_atomic:s_aopw_data[52]} 1891
-  {tcb_atomic:s_aopw_data[51]} 1913
+  {tcb_atomic:s_aopw_data[52]} 1951
+  {tcb_atomic:s_aopw_data[51]} 1895
   {tcb_atomic:s_aopw_data[50]} 1913
   {tcb_atomic:s_aopw_data[49]} 1913
-  {tcb_atomic:s_aopw_data[48]} 1891
-  {tcb_atomic:s_aopw_data[47]} 1913
-  {tcb_atomic:s_aopw_data[46]} 1895
-  {tcb_atomic:s_aopw_data[45]} 1895
+  {tcb_atomic:s_aopw_data[48]} 1913
+  {tcb_atomic:s_aopw_data[47]} 1896
+  {tcb_atomic:s_aopw_data[46]} 1913
+  {tcb_atomic:s_aopw_data[45]} 1913
   {tcb_atomic:s_aopw_data[44]} 1896
-  {tcb_atomic:s_aopw_data[43]} 1891
+  {tcb_atomic:s_aopw_data[43]} 1913
   {tcb_atomic:s_aopw_data[42]} 1913
-  {tcb_atomic:s_aopw_data[41]} 1913
+  {tcb_atomic:s_aopw_data[41]} 1919
   {tcb_atomic:s_aopw_data[40]} 1913
-  {tcb_atomic:s_aopw_data[39]} 1919
+  {tcb_atomic:s_aopw_data[39]} 1913
   {tcb_atomic:s_aopw_data[38]} 1913
-  {tcb_atomic:s_aopw_data[37]} 1896
+  {tcb_atomic:s_aopw_data[37]} 1913
   {tcb_atomic:s_aopw_data[36]} 1913
-  {tcb_atomic:s_aopw_data[35]} 1895
-  {tcb_atomic:s_aopw_data[34]} 1913
-  {tcb_atomic:s_aopw_data[33]} 1892
+  {tcb_atomic:s_aopw_data[35]} 1896
+  {tcb_atomic:s_aopw_data[34]} 1896
+  {tcb_atomic:s_aopw_data[33]} 1913
   {tcb_atomic:s_aopw_data[32]} 1913
-  {tcb_atomic:s_aopw_data[31]} 1895
-  {tcb_atomic:s_aopw_data[30]} 1913
-  {tcb_atomic:s_aopw_data[29]} 1913
-  {tcb_atomic:s_aopw_data[28]} 1913
-  {tcb_atomic:s_aopw_data[27]} 1913
-  {tcb_atomic:s_aopw_data[26]} 1896
-  {tcb_atomic:s_aopw_data[25]} 1892
-  {tcb_atomic:s_aopw_data[24]} 1913
-  {tcb_atomic:s_aopw_data[23]} 1919
+  {tcb_atomic:s_aopw_data[31]} 1913
+  {tcb_atomic:s_aopw_data[30]} 1896
+  {tcb_atomic:s_aopw_data[29]} 1896
+  {tcb_atomic:s_aopw_data[28]} 1891
+  {tcb_atomic:s_aopw_data[27]} 1919
+  {tcb_atomic:s_aopw_data[26]} 1892
+  {tcb_atomic:s_aopw_data[25]} 1913
+  {tcb_atomic:s_aopw_data[24]} 1891
+  {tcb_atomic:s_aopw_data[23]} 1913
   {tcb_atomic:s_aopw_data[22]} 1913
   {tcb_atomic:s_aopw_data[21]} 1913
-  {tcb_atomic:s_aopw_data[20]} 1913
+  {tcb_atomic:s_aopw_data[20]} 1919
   {tcb_atomic:s_aopw_data[19]} 1913
-  {tcb_atomic:s_aopw_data[18]} 1913
+  {tcb_atomic:s_aopw_data[18]} 1896
   {tcb_atomic:s_aopw_data[17]} 1913
-  {tcb_atomic:s_aopw_data[16]} 1913
-  {tcb_atomic:s_aopw_data[15]} 1896
+  {tcb_atomic:s_aopw_data[16]} 1951
+  {tcb_atomic:s_aopw_data[15]} 1951
   {tcb_atomic:s_aopw_data[14]} 1913
   {tcb_atomic:s_aopw_data[13]} 1913
   {tcb_atomic:s_aopw_data[12]} 1913
   {tcb_atomic:s_aopw_data[11]} 1913
-  {tcb_atomic:s_aopw_data[10]} 1913
+  {tcb_atomic:s_aopw_data[10]} 1919
   {tcb_atomic:s_aopw_data[9]} 1913
   {tcb_atomic:s_aopw_data[8]} 1913
-  {tcb_atomic:s_aopw_data[7]} 1913
-  {tcb_atomic:s_aopw_data[6]} 1913
-  {tcb_atomic:s_aopw_data[5]} 1896
-  {tcb_atomic:s_aopw_data[4]} 1895
-  {tcb_atomic:s_aopw_data[3]} 1913
-  {tcb_atomic:s_aopw_data[2]} 1891
-  {tcb_atomic:s_aopw_data[1]} 1913
-  {tcb_atomic:s_aopw_data[0]} 1919
-  tcb_atomic:s_aexe_valid 1164
+  {tcb_atomic:s_aopw_data[7]} 1919
+  {tcb_atomic:s_aopw_data[6]} 1895
+  {tcb_atomic:s_aopw_data[5]} 1913
+  {tcb_atomic:s_aopw_data[4]} 1913
+  {tcb_atomic:s_aopw_data[3]} 1891
+  {tcb_atomic:s_aopw_data[2]} 1896
+  {tcb_atomic:s_aopw_data[1]} 1896
+  {tcb_atomic:s_aopw_data[0]} 1913
+  tcb_atomic:s_aexe_valid 989
   tcb_atomic:s_aexe_ready 1110
-  {tcb_atomic:s_aexe_idx[4]} 565
-  {tcb_atomic:s_aexe_idx[3]} 576
-  {tcb_atomic:s_aexe_idx[2]} 565
-  {tcb_atomic:s_aexe_idx[1]} 577
-  {tcb_atomic:s_aexe_idx[0]} 563
-  {tcb_atomic:s_aexe_opnd[2]} 746
-  {tcb_atomic:s_aexe_opnd[1]} 797
-  {tcb_atomic:s_aexe_opnd[0]} 762
-  tcb_atomic:m_aexe_done_valid 818
-  {tcb_atomic:m_aexe_done_idx[4]} 853
-  {tcb_atomic:m_aexe_done_idx[3]} 817
-  {tcb_atomic:m_aexe_done_idx[2]} 822
-  {tcb_atomic:m_aexe_done_idx[1]} 815
-  {tcb_atomic:m_aexe_done_idx[0]} 798
+  {tcb_atomic:s_aexe_idx[4]} 538
+  {tcb_atomic:s_aexe_idx[3]} 567
+  {tcb_atomic:s_aexe_idx[2]} 524
+  {tcb_atomic:s_aexe_idx[1]} 538
+  {tcb_atomic:s_aexe_idx[0]} 526
+  {tcb_atomic:s_aexe_opnd[2]} 701
+  {tcb_atomic:s_aexe_opnd[1]} 750
+  {tcb_atomic:s_aexe_opnd[0]} 717
+  tcb_atomic:s_aexe_armed 495
+  tcb_atomic:m_aexe_done_valid 845
+  {tcb_atomic:m_aexe_done_idx[4]} 893
+  {tcb_atomic:m_aexe_done_idx[3]} 825
+  {tcb_atomic:m_aexe_done_idx[2]} 877
+  {tcb_atomic:m_aexe_done_idx[1]} 808
+  {tcb_atomic:m_aexe_done_idx[0]} 810
   tcb_atomic:s_afail_valid 933
-  {tcb_atomic:s_afail_opnd[2]} 1009
+  {tcb_atomic:s_afail_opnd[2]} 1008
   {tcb_atomic:s_afail_opnd[1]} 1088
   {tcb_atomic:s_afail_opnd[0]} 1084
-  tcb_atomic:m_arw_valid 1353
-  tcb_atomic:m_arw_ready 2000
-  {tcb_atomic:m_arw_slot[4]} 1479
-  {tcb_atomic:m_arw_slot[3]} 1502
-  {tcb_atomic:m_arw_slot[2]} 1477
-  {tcb_atomic:m_arw_slot[1]} 1501
-  {tcb_atomic:m_arw_slot[0]} 1477
+  tcb_atomic:m_arw_valid 1395
+  tcb_atomic:m_arw_ready 1972
+  {tcb_atomic:m_arw_slot[4]} 1354
+  {tcb_atomic:m_arw_slot[3]} 1338
+  {tcb_atomic:m_arw_slot[2]} 1335
+  {tcb_atomic:m_arw_slot[1]} 1354
+  {tcb_atomic:m_arw_slot[0]} 1335
+  tcb_atomic:m_arw_armed 699
   {tcb_atomic:m_awr_data[511]} 992
-  {tcb_atomic:m_awr_data[510]} 993
-  {tcb_atomic:m_awr_data[509]} 1055
-  {tcb_atomic:m_awr_data[508]} 993
-  {tcb_atomic:m_awr_data[507]} 1055
-  {tcb_atomic:m_awr_data[506]} 993
-  {tcb_atomic:m_awr_data[505]} 1055
-  {tcb_atomic:m_awr_data[504]} 993
-  {tcb_atomic:m_awr_data[503]} 973
+  {tcb_atomic:m_awr_data[510]} 952
+  {tcb_atomic:m_awr_data[509]} 993
+  {tcb_atomic:m_awr_data[508]} 968
+  {tcb_atomic:m_awr_data[507]} 981
+  {tcb_atomic:m_awr_data[506]} 980
+  {tcb_atomic:m_awr_data[505]} 993
+  {tcb_atomic:m_awr_data[504]} 1056
+  {tcb_atomic:m_awr_data[503]} 981
   {tcb_atomic:m_awr_data[502]} 993
-  {tcb_atomic:m_awr_data[501]} 993
-  {tcb_atomic:m_awr_data[500]} 993
-  {tcb_atomic:m_awr_data[499]} 1054
-  {tcb_atomic:m_awr_data[498]} 973
-  {tcb_atomic:m_awr_data[497]} 993
-  {tcb_atomic:m_awr_data[496]} 973
+  {tcb_atomic:m_awr_data[501]} 968
+  {tcb_atomic:m_awr_data[500]} 968
+  {tcb_atomic:m_awr_data[499]} 981
+  {tcb_atomic:m_awr_data[498]} 993
+  {tcb_atomic:m_awr_data[497]} 968
+  {tcb_atomic:m_awr_data[496]} 993
   {tcb_atomic:m_awr_data[495]} 993
   {tcb_atomic:m_awr_data[494]} 1054
   {tcb_atomic:m_awr_data[493]} 1054
-  {tcb_atomic:m_awr_data[492]} 973
-  {tcb_atomic:m_awr_data[491]} 1054
-  {tcb_atomic:m_awr_data[490]} 993
-  {tcb_atomic:m_awr_data[489]} 973
-  {tcb_atomic:m_awr_data[488]} 1054
-  {tcb_atomic:m_awr_data[487]} 973
-  {tcb_atomic:m_awr_data[486]} 1054
-  {tcb_atomic:m_awr_data[485]} 993
-  {tcb_atomic:m_awr_data[484]} 1054
+  {tcb_atomic:m_awr_data[492]} 968
+  {tcb_atomic:m_awr_data[491]} 981
+  {tcb_atomic:m_awr_data[490]} 968
+  {tcb_atomic:m_awr_data[489]} 968
+  {tcb_atomic:m_awr_data[488]} 993
+  {tcb_atomic:m_awr_data[487]} 968
+  {tcb_atomic:m_awr_data[486]} 968
+  {tcb_atomic:m_awr_data[485]} 968
+  {tcb_atomic:m_awr_data[484]} 993
   {tcb_atomic:m_awr_data[483]} 1054
   {tcb_atomic:m_awr_data[482]} 1054
   {tcb_atomic:m_awr_data[481]} 1054
   {tcb_atomic:m_awr_data[480]} 1054
   {tcb_atomic:m_awr_data[479]} 1055
-  {tcb_atomic:m_awr_data[478]} 981
-  {tcb_atomic:m_awr_data[477]} 973
-  {tcb_atomic:m_awr_data[476]} 993
-  {tcb_atomic:m_awr_data[475]} 1054
-  {tcb_atomic:m_awr_data[474]} 993
-  {tcb_atomic:m_awr_data[473]} 1054
-  {tcb_atomic:m_awr_data[472]} 993
-  {tcb_atomic:m_awr_data[471]} 973
+  {tcb_atomic:m_awr_data[478]} 993
+  {tcb_atomic:m_awr_data[477]} 993
+  {tcb_atomic:m_awr_data[476]} 968
+  {tcb_atomic:m_awr_data[475]} 981
+  {tcb_atomic:m_awr_data[474]} 981
+  {tcb_atomic:m_awr_data[473]} 993
+  {tcb_atomic:m_awr_data[472]} 1054
+  {tcb_atomic:m_awr_data[471]} 981
   {tcb_atomic:m_awr_data[470]} 993
-  {tcb_atomic:m_awr_data[469]} 993
-  {tcb_atomic:m_awr_data[468]} 952
-  {tcb_atomic:m_awr_data[467]} 973
-  {tcb_atomic:m_awr_data[466]} 993
-  {tcb_atomic:m_awr_data[465]} 993
-  {tcb_atomic:m_awr_data[464]} 993
-  {tcb_atomic:m_awr_data[463]} 993
+  {tcb_atomic:m_awr_data[469]} 968
+  {tcb_atomic:m_awr_data[468]} 993
+  {tcb_atomic:m_awr_data[467]} 980
+  {tcb_atomic:m_awr_data[466]} 968
+  {tcb_atomic:m_awr_data[465]} 968
+  {tcb_atomic:m_awr_data[464]} 952
+  {tcb_atomic:m_awr_data[463]} 968
   {tcb_atomic:m_awr_data[462]} 1054
   {tcb_atomic:m_awr_data[461]} 1054
-  {tcb_atomic:m_awr_data[460]} 952
+  {tcb_atomic:m_awr_data[460]} 993
   {tcb_atomic:m_awr_data[459]} 1054
-  {tcb_atomic:m_awr_data[458]} 993
+  {tcb_atomic:m_awr_data[458]} 1054
   {tcb_atomic:m_awr_data[457]} 993
-  {tcb_atomic:m_awr_data[456]} 1054
-  {tcb_atomic:m_awr_data[455]} 952
-  {tcb_atomic:m_awr_data[454]} 1054
-  {tcb_atomic:m_awr_data[453]} 993
-  {tcb_atomic:m_awr_data[452]} 1054
+  {tcb_atomic:m_awr_data[456]} 993
+  {tcb_atomic:m_awr_data[455]} 1055
+  {tcb_atomic:m_awr_data[454]} 993
+  {tcb_atomic:m_awr_data[453]} 1054
+  {tcb_atomic:m_awr_data[452]} 993
   {tcb_atomic:m_awr_data[451]} 1054
   {tcb_atomic:m_awr_data[450]} 1054
   {tcb_atomic:m_awr_data[449]} 1054
   {tcb_atomic:m_awr_data[448]} 1054
-  {tcb_atomic:m_awr_data[447]} 1055
+  {tcb_atomic:m_awr_data[447]} 993
   {tcb_atomic:m_awr_data[446]} 993
-  {tcb_atomic:m_awr_data[445]} 952
+  {tcb_atomic:m_awr_data[445]} 993
   {tcb_atomic:m_awr_data[444]} 993
   {tcb_atomic:m_awr_data[443]} 1054
-  {tcb_atomic:m_awr_data[442]} 952
-  {tcb_atomic:m_awr_data[441]} 952
-  {tcb_atomic:m_awr_data[440]} 993
-  {tcb_atomic:m_awr_data[439]} 952
+  {tcb_atomic:m_awr_data[442]} 993
+  {tcb_atomic:m_awr_data[441]} 993
+  {tcb_atomic:m_awr_data[440]} 1054
+  {tcb_atomic:m_awr_data[439]} 993
   {tcb_atomic:m_awr_data[438]} 993
-  {tcb_atomic:m_awr_data[437]} 993
-  {tcb_atomic:m_awr_data[436]} 1054
-  {tcb_atomic:m_awr_data[435]} 952
-  {tcb_atomic:m_awr_data[434]} 952
+  {tcb_atomic:m_awr_data[437]} 1054
+  {tcb_atomic:m_awr_data[436]} 993
+  {tcb_atomic:m_awr_data[435]} 1054
+  {tcb_atomic:m_awr_data[434]} 993
   {tcb_atomic:m_awr_data[433]} 993
-  {tcb_atomic:m_awr_data[432]} 1054
-  {tcb_atomic:m_awr_data[431]} 952
-  {tcb_atomic:m_awr_data[430]} 952
-  {tcb_atomic:m_awr_data[429]} 993
-  {tcb_atomic:m_awr_data[428]} 952
+  {tcb_atomic:m_awr_data[432]} 993
+  {tcb_atomic:m_awr_data[431]} 993
+  {tcb_atomic:m_awr_data[430]} 1054
+  {tcb_atomic:m_awr_data[429]} 1054
+  {tcb_atomic:m_awr_data[428]} 993
   {tcb_atomic:m_awr_data[427]} 1054
-  {tcb_atomic:m_awr_data[426]} 993
-  {tcb_atomic:m_awr_data[425]} 952
-  {tcb_atomic:m_awr_data[424]} 1054
-  {tcb_atomic:m_awr_data[423]} 952
-  {tcb_atomic:m_awr_data[422]} 1054
-  {tcb_atomic:m_awr_data[421]} 952
-  {tcb_atomic:m_awr_data[420]} 1054
+  {tcb_atomic:m_awr_data[426]} 1054
+  {tcb_atomic:m_awr_data[425]} 993
+  {tcb_atomic:m_awr_data[424]} 993
+  {tcb_atomic:m_awr_data[423]} 1055
+  {tcb_atomic:m_awr_data[422]} 993
+  {tcb_atomic:m_awr_data[421]} 1054
+  {tcb_atomic:m_awr_data[420]} 993
   {tcb_atomic:m_awr_data[419]} 1054
   {tcb_atomic:m_awr_data[418]} 1054
   {tcb_atomic:m_awr_data[417]} 1054
   {tcb_atomic:m_awr_data[416]} 1054
-  {tcb_atomic:m_awr_data[415]} 1055
+  {tcb_atomic:m_awr_data[415]} 993
   {tcb_atomic:m_awr_data[414]} 993
-  {tcb_atomic:m_awr_data[413]} 1054
+  {tcb_atomic:m_awr_data[413]} 993
   {tcb_atomic:m_awr_data[412]} 993
   {tcb_atomic:m_awr_data[411]} 1054
   {tcb_atomic:m_awr_data[410]} 993
-  {tcb_atomic:m_awr_data[409]} 1054
-  {tcb_atomic:m_awr_data[408]} 993
+  {tcb_atomic:m_awr_data[409]} 993
+  {tcb_atomic:m_awr_data[408]} 1054
   {tcb_atomic:m_awr_data[407]} 993
   {tcb_atomic:m_awr_data[406]} 993
-  {tcb_atomic:m_awr_data[405]} 993
-  {tcb_atomic:m_awr_data[404]} 1054
+  {tcb_atomic:m_awr_data[405]} 1054
+  {tcb_atomic:m_awr_data[404]} 993
   {tcb_atomic:m_awr_data[403]} 1054
   {tcb_atomic:m_awr_data[402]} 993
-  {tcb_atomic:m_awr_data[401]} 952
-  {tcb_atomic:m_awr_data[400]} 1054
+  {tcb_atomic:m_awr_data[401]} 993
+  {tcb_atomic:m_awr_data[400]} 993
   {tcb_atomic:m_awr_data[399]} 993
-  {tcb_atomic:m_awr_data[398]} 993
+  {tcb_atomic:m_awr_data[398]} 1054
   {tcb_atomic:m_awr_data[397]} 1054
   {tcb_atomic:m_awr_data[396]} 993
   {tcb_atomic:m_awr_data[395]} 1054
-  {tcb_atomic:m_awr_data[394]} 993
-  {tcb_atomic:m_awr_data[393]} 952
-  {tcb_atomic:m_awr_data[392]} 1054
-  {tcb_atomic:m_awr_data[391]} 952
-  {tcb_atomic:m_awr_data[390]} 1054
-  {tcb_atomic:m_awr_data[389]} 993
-  {tcb_atomic:m_awr_data[388]} 1054
+  {tcb_atomic:m_awr_data[394]} 1054
+  {tcb_atomic:m_awr_data[393]} 993
+  {tcb_atomic:m_awr_data[392]} 993
+  {tcb_atomic:m_awr_data[391]} 1055
+  {tcb_atomic:m_awr_data[390]} 993
+  {tcb_atomic:m_awr_data[389]} 1054
+  {tcb_atomic:m_awr_data[388]} 993
   {tcb_atomic:m_awr_data[387]} 1054
   {tcb_atomic:m_awr_data[386]} 1054
   {tcb_atomic:m_awr_data[385]} 1054
   {tcb_atomic:m_awr_data[384]} 1054
-  {tcb_atomic:m_awr_data[383]} 1055
+  {tcb_atomic:m_awr_data[383]} 993
   {tcb_atomic:m_awr_data[382]} 993
-  {tcb_atomic:m_awr_data[381]} 1054
+  {tcb_atomic:m_awr_data[381]} 993
   {tcb_atomic:m_awr_data[380]} 993
   {tcb_atomic:m_awr_data[379]} 1054
-  {tcb_atomic:m_awr_data[378]} 952
+  {tcb_atomic:m_awr_data[378]} 993
   {tcb_atomic:m_awr_data[377]} 993
   {tcb_atomic:m_awr_data[376]} 1054
-  {tcb_atomic:m_awr_data[375]} 952
+  {tcb_atomic:m_awr_data[375]} 993
   {tcb_atomic:m_awr_data[374]} 993
-  {tcb_atomic:m_awr_data[373]} 952
-  {tcb_atomic:m_awr_data[372]} 1054
+  {tcb_atomic:m_awr_data[373]} 1054
+  {tcb_atomic:m_awr_data[372]} 993
   {tcb_atomic:m_awr_data[371]} 1054
   {tcb_atomic:m_awr_data[370]} 993
   {tcb_atomic:m_awr_data[369]} 993
-  {tcb_atomic:m_awr_data[368]} 1054
+  {tcb_atomic:m_awr_data[368]} 993
   {tcb_atomic:m_awr_data[367]} 993
-  {tcb_atomic:m_awr_data[366]} 993
-  {tcb_atomic:m_awr_data[365]} 952
-  {tcb_atomic:m_awr_data[364]} 952
+  {tcb_atomic:m_awr_data[366]} 1054
+  {tcb_atomic:m_awr_data[365]} 1054
+  {tcb_atomic:m_awr_data[364]} 993
   {tcb_atomic:m_awr_data[363]} 1054
-  {tcb_atomic:m_awr_data[362]} 993
-  {tcb_atomic:m_awr_data[361]} 952
-  {tcb_atomic:m_awr_data[360]} 1054
-  {tcb_atomic:m_awr_data[359]} 952
-  {tcb_atomic:m_awr_data[358]} 1054
-  {tcb_atomic:m_awr_data[357]} 993
-  {tcb_atomic:m_awr_data[356]} 1054
+  {tcb_atomic:m_awr_data[362]} 1054
+  {tcb_atomic:m_awr_data[361]} 993
+  {tcb_atomic:m_awr_data[360]} 993
+  {tcb_atomic:m_awr_data[359]} 1055
+  {tcb_atomic:m_awr_data[358]} 993
+  {tcb_atomic:m_awr_data[357]} 1054
+  {tcb_atomic:m_awr_data[356]} 993
   {tcb_atomic:m_awr_data[355]} 1054
   {tcb_atomic:m_awr_data[354]} 1054
   {tcb_atomic:m_awr_data[353]} 1054
   {tcb_atomic:m_awr_data[352]} 1054
-  {tcb_atomic:m_awr_data[351]} 1055
+  {tcb_atomic:m_awr_data[351]} 993
   {tcb_atomic:m_awr_data[350]} 993
-  {tcb_atomic:m_awr_data[349]} 1054
+  {tcb_atomic:m_awr_data[349]} 993
   {tcb_atomic:m_awr_data[348]} 993
   {tcb_atomic:m_awr_data[347]} 1054
   {tcb_atomic:m_awr_data[346]} 993
-  {tcb_atomic:m_awr_data[345]} 1054
-  {tcb_atomic:m_awr_data[344]} 993
+  {tcb_atomic:m_awr_data[345]} 993
+  {tcb_atomic:m_awr_data[344]} 1054
   {tcb_atomic:m_awr_data[343]} 993
   {tcb_atomic:m_awr_data[342]} 993
-  {tcb_atomic:m_awr_data[341]} 952
-  {tcb_atomic:m_awr_data[340]} 1054
+  {tcb_atomic:m_awr_data[341]} 1054
+  {tcb_atomic:m_awr_data[340]} 993
   {tcb_atomic:m_awr_data[339]} 1054
-  {tcb_atomic:m_awr_data[338]} 952
+  {tcb_atomic:m_awr_data[338]} 993
   {tcb_atomic:m_awr_data[337]} 993
-  {tcb_atomic:m_awr_data[336]} 1054
-  {tcb_atomic:m_awr_data[335]} 952
-  {tcb_atomic:m_awr_data[334]} 952
+  {tcb_atomic:m_awr_data[336]} 993
+  {tcb_atomic:m_awr_data[335]} 993
+  {tcb_atomic:m_awr_data[334]} 1054
   {tcb_atomic:m_awr_data[333]} 1054
   {tcb_atomic:m_awr_data[332]} 993
   {tcb_atomic:m_awr_data[331]} 1054
-  {tcb_atomic:m_awr_data[330]} 993
-  {tcb_atomic:m_awr_data[329]} 952
-  {tcb_atomic:m_awr_data[328]} 1054
-  {tcb_atomic:m_awr_data[327]} 952
-  {tcb_atomic:m_awr_data[326]} 1054
-  {tcb_atomic:m_awr_data[325]} 993
-  {tcb_atomic:m_awr_data[324]} 1054
+  {tcb_atomic:m_awr_data[330]} 1054
+  {tcb_atomic:m_awr_data[329]} 993
+  {tcb_atomic:m_awr_data[328]} 993
+  {tcb_atomic:m_awr_data[327]} 1055
+  {tcb_atomic:m_awr_data[326]} 993
+  {tcb_atomic:m_awr_data[325]} 1054
+  {tcb_atomic:m_awr_data[324]} 993
   {tcb_atomic:m_awr_data[323]} 1054
   {tcb_atomic:m_awr_data[322]} 1054
   {tcb_atomic:m_awr_data[321]} 1054
   {tcb_atomic:m_awr_data[320]} 1054
-  {tcb_atomic:m_awr_data[319]} 1055
+  {tcb_atomic:m_awr_data[319]} 993
   {tcb_atomic:m_awr_data[318]} 993
-  {tcb_atomic:m_awr_data[317]} 1054
+  {tcb_atomic:m_awr_data[317]} 993
   {tcb_atomic:m_awr_data[316]} 993
   {tcb_atomic:m_awr_data[315]} 1054
   {tcb_atomic:m_awr_data[314]} 993
   {tcb_atomic:m_awr_data[313]} 993
-  {tcb_atomic:m_awr_data[312]} 993
-  {tcb_atomic:m_awr_data[311]} 952
+  {tcb_atomic:m_awr_data[312]} 1054
+  {tcb_atomic:m_awr_data[311]} 993
   {tcb_atomic:m_awr_data[310]} 993
-  {tcb_atomic:m_awr_data[309]} 993
-  {tcb_atomic:m_awr_data[308]} 1054
-  {tcb_atomic:m_awr_data[307]} 952
+  {tcb_atomic:m_awr_data[309]} 1054
+  {tcb_atomic:m_awr_data[308]} 993
+  {tcb_atomic:m_awr_data[307]} 1054
   {tcb_atomic:m_awr_data[306]} 993
   {tcb_atomic:m_awr_data[305]} 993
-  {tcb_atomic:m_awr_data[304]} 1054
-  {tcb_atomic:m_awr_data[303]} 952
-  {tcb_atomic:m_awr_data[302]} 952
-  {tcb_atomic:m_awr_data[301]} 952
-  {tcb_atomic:m_awr_data[300]} 952
+  {tcb_atomic:m_awr_data[304]} 993
+  {tcb_atomic:m_awr_data[303]} 993
+  {tcb_atomic:m_awr_data[302]} 1054
+  {tcb_atomic:m_awr_data[301]} 1054
+  {tcb_atomic:m_awr_data[300]} 993
   {tcb_atomic:m_awr_data[299]} 1054
-  {tcb_atomic:m_awr_data[298]} 993
+  {tcb_atomic:m_awr_data[298]} 1054
   {tcb_atomic:m_awr_data[297]} 993
-  {tcb_atomic:m_awr_data[296]} 1054
-  {tcb_atomic:m_awr_data[295]} 952
-  {tcb_atomic:m_awr_data[294]} 1054
-  {tcb_atomic:m_awr_data[293]} 993
-  {tcb_atomic:m_awr_data[292]} 1054
+  {tcb_atomic:m_awr_data[296]} 993
+  {tcb_atomic:m_awr_data[295]} 1055
+  {tcb_atomic:m_awr_data[294]} 993
+  {tcb_atomic:m_awr_data[293]} 1054
+  {tcb_atomic:m_awr_data[292]} 993
   {tcb_atomic:m_awr_data[291]} 1054
   {tcb_atomic:m_awr_data[290]} 1054
   {tcb_atomic:m_awr_data[289]} 1054
   {tcb_atomic:m_awr_data[288]} 1054
-  {tcb_atomic:m_awr_data[287]} 1055
-  {tcb_atomic:m_awr_data[286]} 952
-  {tcb_atomic:m_awr_data[285]} 1054
-  {tcb_atomic:m_awr_data[284]} 952
+  {tcb_atomic:m_awr_data[287]} 993
+  {tcb_atomic:m_awr_data[286]} 993
+  {tcb_atomic:m_awr_data[285]} 993
+  {tcb_atomic:m_awr_data[284]} 993
   {tcb_atomic:m_awr_data[283]} 1054
   {tcb_atomic:m_awr_data[282]} 993
-  {tcb_atomic:m_awr_data[281]} 1054
+  {tcb_atomic:m_awr_data[281]} 993
   {tcb_atomic:m_awr_data[280]} 1054
-  {tcb_atomic:m_awr_data[279]} 952
+  {tcb_atomic:m_awr_data[279]} 993
   {tcb_atomic:m_awr_data[278]} 993
-  {tcb_atomic:m_awr_data[277]} 952
-  {tcb_atomic:m_awr_data[276]} 1054
-  {tcb_atomic:m_awr_data[275]} 993
+  {tcb_atomic:m_awr_data[277]} 1054
+  {tcb_atomic:m_awr_data[276]} 993
+  {tcb_atomic:m_awr_data[275]} 1054
   {tcb_atomic:m_awr_data[274]} 993
   {tcb_atomic:m_awr_data[273]} 993
   {tcb_atomic:m_awr_data[272]} 993
   {tcb_atomic:m_awr_data[271]} 993
-  {tcb_atomic:m_awr_data[270]} 952
-  {tcb_atomic:m_awr_data[269]} 993
-  {tcb_atomic:m_awr_data[268]} 952
+  {tcb_atomic:m_awr_data[270]} 1054
+  {tcb_atomic:m_awr_data[269]} 1054
+  {tcb_atomic:m_awr_data[268]} 993
   {tcb_atomic:m_awr_data[267]} 1054
-  {tcb_atomic:m_awr_data[266]} 993
-  {tcb_atomic:m_awr_data[265]} 952
-  {tcb_atomic:m_awr_data[264]} 1054
-  {tcb_atomic:m_awr_data[263]} 993
-  {tcb_atomic:m_awr_data[262]} 1054
-  {tcb_atomic:m_awr_data[261]} 993
-  {tcb_atomic:m_awr_data[260]} 1054
+  {tcb_atomic:m_awr_data[266]} 1054
+  {tcb_atomic:m_awr_data[265]} 993
+  {tcb_atomic:m_awr_data[264]} 993
+  {tcb_atomic:m_awr_data[263]} 1055
+  {tcb_atomic:m_awr_data[262]} 993
+  {tcb_atomic:m_awr_data[261]} 1054
+  {tcb_atomic:m_awr_data[260]} 993
   {tcb_atomic:m_awr_data[259]} 1054
   {tcb_atomic:m_awr_data[258]} 1054
   {tcb_atomic:m_awr_data[257]} 1054
   {tcb_atomic:m_awr_data[256]} 1054
-  {tcb_atomic:m_awr_data[255]} 1055
-  {tcb_atomic:m_awr_data[254]} 952
-  {tcb_atomic:m_awr_data[253]} 1054
-  {tcb_atomic:m_awr_data[252]} 952
+  {tcb_atomic:m_awr_data[255]} 993
+  {tcb_atomic:m_awr_data[254]} 993
+  {tcb_atomic:m_awr_data[253]} 993
+  {tcb_atomic:m_awr_data[252]} 993
   {tcb_atomic:m_awr_data[251]} 1054
   {tcb_atomic:m_awr_data[250]} 993
   {tcb_atomic:m_awr_data[249]} 993
   {tcb_atomic:m_awr_data[248]} 1054
-  {tcb_atomic:m_awr_data[247]} 952
+  {tcb_atomic:m_awr_data[247]} 993
   {tcb_atomic:m_awr_data[246]} 993
-  {tcb_atomic:m_awr_data[245]} 993
-  {tcb_atomic:m_awr_data[244]} 952
-  {tcb_atomic:m_awr_data[243]} 993
+  {tcb_atomic:m_awr_data[245]} 1054
+  {tcb_atomic:m_awr_data[244]} 993
+  {tcb_atomic:m_awr_data[243]} 1054
   {tcb_atomic:m_awr_data[242]} 993
   {tcb_atomic:m_awr_data[241]} 993
-  {tcb_atomic:m_awr_data[240]} 1054
+  {tcb_atomic:m_awr_data[240]} 993
   {tcb_atomic:m_awr_data[239]} 993
-  {tcb_atomic:m_awr_data[238]} 952
+  {tcb_atomic:m_awr_data[238]} 1054
   {tcb_atomic:m_awr_data[237]} 1054
-  {tcb_atomic:m_awr_data[236]} 952
+  {tcb_atomic:m_awr_data[236]} 993
   {tcb_atomic:m_awr_data[235]} 1054
-  {tcb_atomic:m_awr_data[234]} 993
+  {tcb_atomic:m_awr_data[234]} 1054
   {tcb_atomic:m_awr_data[233]} 993
-  {tcb_atomic:m_awr_data[232]} 1054
-  {tcb_atomic:m_awr_data[231]} 952
-  {tcb_atomic:m_awr_data[230]} 1054
-  {tcb_atomic:m_awr_data[229]} 952
-  {tcb_atomic:m_awr_data[228]} 1054
+  {tcb_atomic:m_awr_data[232]} 993
+  {tcb_atomic:m_awr_data[231]} 1055
+  {tcb_atomic:m_awr_data[230]} 993
+  {tcb_atomic:m_awr_data[229]} 1054
+  {tcb_atomic:m_awr_data[228]} 993
   {tcb_atomic:m_awr_data[227]} 1054
   {tcb_atomic:m_awr_data[226]} 1054
   {tcb_atomic:m_awr_data[225]} 1054
   {tcb_atomic:m_awr_data[224]} 1054
-  {tcb_atomic:m_awr_data[223]} 1055
+  {tcb_atomic:m_awr_data[223]} 993
   {tcb_atomic:m_awr_data[222]} 993
-  {tcb_atomic:m_awr_data[221]} 952
+  {tcb_atomic:m_awr_data[221]} 993
   {tcb_atomic:m_awr_data[220]} 993
   {tcb_atomic:m_awr_data[219]} 1054
   {tcb_atomic:m_awr_data[218]} 993
-  {tcb_atomic:m_awr_data[217]} 1054
-  {tcb_atomic:m_awr_data[216]} 993
-  {tcb_atomic:m_awr_data[215]} 952
+  {tcb_atomic:m_awr_data[217]} 993
+  {tcb_atomic:m_awr_data[216]} 1054
+  {tcb_atomic:m_awr_data[215]} 993
   {tcb_atomic:m_awr_data[214]} 993
-  {tcb_atomic:m_awr_data[213]} 993
-  {tcb_atomic:m_awr_data[212]} 952
-  {tcb_atomic:m_awr_data[211]} 952
+  {tcb_atomic:m_awr_data[213]} 1054
+  {tcb_atomic:m_awr_data[212]} 993
+  {tcb_atomic:m_awr_data[211]} 1054
   {tcb_atomic:m_awr_data[210]} 993
   {tcb_atomic:m_awr_data[209]} 993
-  {tcb_atomic:m_awr_data[208]} 1054
-  {tcb_atomic:m_awr_data[207]} 952
+  {tcb_atomic:m_awr_data[208]} 993
+  {tcb_atomic:m_awr_data[207]} 993
   {tcb_atomic:m_awr_data[206]} 1054
   {tcb_atomic:m_awr_data[205]} 1054
-  {tcb_atomic:m_awr_data[204]} 952
+  {tcb_atomic:m_awr_data[204]} 993
   {tcb_atomic:m_awr_data[203]} 1054
-  {tcb_atomic:m_awr_data[202]} 993
+  {tcb_atomic:m_awr_data[202]} 1054
   {tcb_atomic:m_awr_data[201]} 993
-  {tcb_atomic:m_awr_data[200]} 1054
-  {tcb_atomic:m_awr_data[199]} 952
-  {tcb_atomic:m_awr_data[198]} 1054
-  {tcb_atomic:m_awr_data[197]} 952
-  {tcb_atomic:m_awr_data[196]} 1054
+  {tcb_atomic:m_awr_data[200]} 993
+  {tcb_atomic:m_awr_data[199]} 1055
+  {tcb_atomic:m_awr_data[198]} 993
+  {tcb_atomic:m_awr_data[197]} 1054
+  {tcb_atomic:m_awr_data[196]} 993
   {tcb_atomic:m_awr_data[195]} 1054
   {tcb_atomic:m_awr_data[194]} 1054
   {tcb_atomic:m_awr_data[193]} 1054
   {tcb_atomic:m_awr_data[192]} 1054
-  {tcb_atomic:m_awr_data[191]} 1055
+  {tcb_atomic:m_awr_data[191]} 993
   {tcb_atomic:m_awr_data[190]} 993
-  {tcb_atomic:m_awr_data[189]} 1054
+  {tcb_atomic:m_awr_data[189]} 993
   {tcb_atomic:m_awr_data[188]} 993
   {tcb_atomic:m_awr_data[187]} 1054
   {tcb_atomic:m_awr_data[186]} 993
-  {tcb_atomic:m_awr_data[185]} 1054
-  {tcb_atomic:m_awr_data[184]} 993
-  {tcb_atomic:m_awr_data[183]} 952
+  {tcb_atomic:m_awr_data[185]} 993
+  {tcb_atomic:m_awr_data[184]} 1054
+  {tcb_atomic:m_awr_data[183]} 993
   {tcb_atomic:m_awr_data[182]} 993
-  {tcb_atomic:m_awr_data[181]} 952
-  {tcb_atomic:m_awr_data[180]} 952
-  {tcb_atomic:m_awr_data[179]} 952
+  {tcb_atomic:m_awr_data[181]} 1054
+  {tcb_atomic:m_awr_data[180]} 993
+  {tcb_atomic:m_awr_data[179]} 1054
   {tcb_atomic:m_awr_data[178]} 993
   {tcb_atomic:m_awr_data[177]} 993
-  {tcb_atomic:m_awr_data[176]} 1054
+  {tcb_atomic:m_awr_data[176]} 993
   {tcb_atomic:m_awr_data[175]} 993
   {tcb_atomic:m_awr_data[174]} 1054
-  {tcb_atomic:m_awr_data[173]} 952
-  {tcb_atomic:m_awr_data[172]} 952
+  {tcb_atomic:m_awr_data[173]} 1054
+  {tcb_atomic:m_awr_data[172]} 993
   {tcb_atomic:m_awr_data[171]} 1054
-  {tcb_atomic:m_awr_data[170]} 993
+  {tcb_atomic:m_awr_data[170]} 1054
   {tcb_atomic:m_awr_data[169]} 993
-  {tcb_atomic:m_awr_data[168]} 1054
-  {tcb_atomic:m_awr_data[167]} 952
-  {tcb_atomic:m_awr_data[166]} 1054
-  {tcb_atomic:m_awr_data[165]} 993
-  {tcb_atomic:m_awr_data[164]} 1054
+  {tcb_atomic:m_awr_data[168]} 993
+  {tcb_atomic:m_awr_data[167]} 1055
+  {tcb_atomic:m_awr_data[166]} 993
+  {tcb_atomic:m_awr_data[165]} 1054
+  {tcb_atomic:m_awr_data[164]} 993
   {tcb_atomic:m_awr_data[163]} 1054
   {tcb_atomic:m_awr_data[162]} 1054
   {tcb_atomic:m_awr_data[161]} 1054
   {tcb_atomic:m_awr_data[160]} 1054
-  {tcb_atomic:m_awr_data[159]} 1055
+  {tcb_atomic:m_awr_data[159]} 993
   {tcb_atomic:m_awr_data[158]} 993
-  {tcb_atomic:m_awr_data[157]} 952
+  {tcb_atomic:m_awr_data[157]} 993
   {tcb_atomic:m_awr_data[156]} 993
   {tcb_atomic:m_awr_data[155]} 1054
-  {tcb_atomic:m_awr_data[154]} 952
-  {tcb_atomic:m_awr_data[153]} 1054
-  {tcb_atomic:m_awr_data[152]} 993
+  {tcb_atomic:m_awr_data[154]} 993
+  {tcb_atomic:m_awr_data[153]} 993
+  {tcb_atomic:m_awr_data[152]} 1054
   {tcb_atomic:m_awr_data[151]} 993
   {tcb_atomic:m_awr_data[150]} 993
-  {tcb_atomic:m_awr_data[149]} 993
-  {tcb_atomic:m_awr_data[148]} 1054
-  {tcb_atomic:m_awr_data[147]} 993
+  {tcb_atomic:m_awr_data[149]} 1054
+  {tcb_atomic:m_awr_data[148]} 993
+  {tcb_atomic:m_awr_data[147]} 1054
   {tcb_atomic:m_awr_data[146]} 993
   {tcb_atomic:m_awr_data[145]} 993
   {tcb_atomic:m_awr_data[144]} 993
-  {tcb_atomic:m_awr_data[143]} 952
-  {tcb_atomic:m_awr_data[142]} 993
+  {tcb_atomic:m_awr_data[143]} 993
+  {tcb_atomic:m_awr_data[142]} 1054
   {tcb_atomic:m_awr_data[141]} 1054
-  {tcb_atomic:m_awr_data[140]} 952
+  {tcb_atomic:m_awr_data[140]} 993
   {tcb_atomic:m_awr_data[139]} 1054
-  {tcb_atomic:m_awr_data[138]} 993
+  {tcb_atomic:m_awr_data[138]} 1054
   {tcb_atomic:m_awr_data[137]} 993
-  {tcb_atomic:m_awr_data[136]} 1054
-  {tcb_atomic:m_awr_data[135]} 952
-  {tcb_atomic:m_awr_data[134]} 1054
-  {tcb_atomic:m_awr_data[133]} 952
-  {tcb_atomic:m_awr_data[132]} 1054
+  {tcb_atomic:m_awr_data[136]} 993
+  {tcb_atomic:m_awr_data[135]} 1055
+  {tcb_atomic:m_awr_data[134]} 993
+  {tcb_atomic:m_awr_data[133]} 1054
+  {tcb_atomic:m_awr_data[132]} 993
   {tcb_atomic:m_awr_data[131]} 1054
   {tcb_atomic:m_awr_data[130]} 1054
   {tcb_atomic:m_awr_data[129]} 1054
   {tcb_atomic:m_awr_data[128]} 1054
-  {tcb_atomic:m_awr_data[127]} 1055
-  {tcb_atomic:m_awr_data[126]} 952
-  {tcb_atomic:m_awr_data[125]} 952
-  {tcb_atomic:m_awr_data[124]} 952
+  {tcb_atomic:m_awr_data[127]} 993
+  {tcb_atomic:m_awr_data[126]} 993
+  {tcb_atomic:m_awr_data[125]} 993
+  {tcb_atomic:m_awr_data[124]} 993
   {tcb_atomic:m_awr_data[123]} 1054
   {tcb_atomic:m_awr_data[122]} 993
-  {tcb_atomic:m_awr_data[121]} 1054
+  {tcb_atomic:m_awr_data[121]} 993
   {tcb_atomic:m_awr_data[120]} 1054
-  {tcb_atomic:m_awr_data[119]} 952
+  {tcb_atomic:m_awr_data[119]} 993
   {tcb_atomic:m_awr_data[118]} 993
-  {tcb_atomic:m_awr_data[117]} 993
-  {tcb_atomic:m_awr_data[116]} 1054
-  {tcb_atomic:m_awr_data[115]} 993
+  {tcb_atomic:m_awr_data[117]} 1054
+  {tcb_atomic:m_awr_data[116]} 993
+  {tcb_atomic:m_awr_data[115]} 1054
   {tcb_atomic:m_awr_data[114]} 993
   {tcb_atomic:m_awr_data[113]} 993
   {tcb_atomic:m_awr_data[112]} 993
   {tcb_atomic:m_awr_data[111]} 993
-  {tcb_atomic:m_awr_data[110]} 952
-  {tcb_atomic:m_awr_data[109]} 952
-  {tcb_atomic:m_awr_data[108]} 952
+  {tcb_atomic:m_awr_data[110]} 1054
+  {tcb_atomic:m_awr_data[109]} 1054
+  {tcb_atomic:m_awr_data[108]} 993
   {tcb_atomic:m_awr_data[107]} 1054
-  {tcb_atomic:m_awr_data[106]} 993
+  {tcb_atomic:m_awr_data[106]} 1054
   {tcb_atomic:m_awr_data[105]} 993
-  {tcb_atomic:m_awr_data[104]} 1054
-  {tcb_atomic:m_awr_data[103]} 993
-  {tcb_atomic:m_awr_data[102]} 1054
-  {tcb_atomic:m_awr_data[101]} 993
-  {tcb_atomic:m_awr_data[100]} 1054
+  {tcb_atomic:m_awr_data[104]} 993
+  {tcb_atomic:m_awr_data[103]} 1055
+  {tcb_atomic:m_awr_data[102]} 993
+  {tcb_atomic:m_awr_data[101]} 1054
+  {tcb_atomic:m_awr_data[100]} 993
   {tcb_atomic:m_awr_data[99]} 1054
   {tcb_atomic:m_awr_data[98]} 1054
   {tcb_atomic:m_awr_data[97]} 1054
   {tcb_atomic:m_awr_data[96]} 1054
-  {tcb_atomic:m_awr_data[95]} 1055
-  {tcb_atomic:m_awr_data[94]} 952
-  {tcb_atomic:m_awr_data[93]} 1054
+  {tcb_atomic:m_awr_data[95]} 993
+  {tcb_atomic:m_awr_data[94]} 993
+  {tcb_atomic:m_awr_data[93]} 993
   {tcb_atomic:m_awr_data[92]} 993
   {tcb_atomic:m_awr_data[91]} 1054
-  {tcb_atomic:m_awr_data[90]} 952
+  {tcb_atomic:m_awr_data[90]} 993
   {tcb_atomic:m_awr_data[89]} 993
   {tcb_atomic:m_awr_data[88]} 1054
-  {tcb_atomic:m_awr_data[87]} 952
+  {tcb_atomic:m_awr_data[87]} 993
   {tcb_atomic:m_awr_data[86]} 993
-  {tcb_atomic:m_awr_data[85]} 952
-  {tcb_atomic:m_awr_data[84]} 1054
-  {tcb_atomic:m_awr_data[83]} 952
+  {tcb_atomic:m_awr_data[85]} 1054
+  {tcb_atomic:m_awr_data[84]} 993
+  {tcb_atomic:m_awr_data[83]} 1054
   {tcb_atomic:m_awr_data[82]} 993
   {tcb_atomic:m_awr_data[81]} 993
-  {tcb_atomic:m_awr_data[80]} 1054
+  {tcb_atomic:m_awr_data[80]} 993
   {tcb_atomic:m_awr_data[79]} 993
-  {tcb_atomic:m_awr_data[78]} 993
+  {tcb_atomic:m_awr_data[78]} 1054
   {tcb_atomic:m_awr_data[77]} 1054
-  {tcb_atomic:m_awr_data[76]} 952
+  {tcb_atomic:m_awr_data[76]} 993
   {tcb_atomic:m_awr_data[75]} 1054
-  {tcb_atomic:m_awr_data[74]} 993
-  {tcb_atomic:m_awr_data[73]} 952
-  {tcb_atomic:m_awr_data[72]} 1054
-  {tcb_atomic:m_awr_data[71]} 952
-  {tcb_atomic:m_awr_data[70]} 1054
-  {tcb_atomic:m_awr_data[69]} 993
-  {tcb_atomic:m_awr_data[68]} 1054
+  {tcb_atomic:m_awr_data[74]} 1054
+  {tcb_atomic:m_awr_data[73]} 993
+  {tcb_atomic:m_awr_data[72]} 993
+  {tcb_atomic:m_awr_data[71]} 1055
+  {tcb_atomic:m_awr_data[70]} 993
+  {tcb_atomic:m_awr_data[69]} 1054
+  {tcb_atomic:m_awr_data[68]} 993
   {tcb_atomic:m_awr_data[67]} 1054
   {tcb_atomic:m_awr_data[66]} 1054
   {tcb_atomic:m_awr_data[65]} 1054
   {tcb_atomic:m_awr_data[64]} 1054
-  {tcb_atomic:m_awr_data[63]} 1055
+  {tcb_atomic:m_awr_data[63]} 993
   {tcb_atomic:m_awr_data[62]} 993
-  {tcb_atomic:m_awr_data[61]} 1054
+  {tcb_atomic:m_awr_data[61]} 993
   {tcb_atomic:m_awr_data[60]} 993
   {tcb_atomic:m_awr_data[59]} 1054
   {tcb_atomic:m_awr_data[58]} 993
-  {tcb_atomic:m_awr_data[57]} 1054
-  {tcb_atomic:m_awr_data[56]} 993
-  {tcb_atomic:m_awr_data[55]} 952
+  {tcb_atomic:m_awr_data[57]} 993
+  {tcb_atomic:m_awr_data[56]} 1054
+  {tcb_atomic:m_awr_data[55]} 993
   {tcb_atomic:m_awr_data[54]} 993
-  {tcb_atomic:m_awr_data[53]} 952
-  {tcb_atomic:m_awr_data[52]} 1054
-  {tcb_atomic:m_awr_data[51]} 993
-  {tcb_atomic:m_awr_data[50]} 952
-  {tcb_atomic:m_awr_data[49]} 952
-  {tcb_atomic:m_awr_data[48]} 1054
+  {tcb_atomic:m_awr_data[53]} 1054
+  {tcb_atomic:m_awr_data[52]} 993
+  {tcb_atomic:m_awr_data[51]} 1054
+  {tcb_atomic:m_awr_data[50]} 993
+  {tcb_atomic:m_awr_data[49]} 993
+  {tcb_atomic:m_awr_data[48]} 993
   {tcb_atomic:m_awr_data[47]} 993
   {tcb_atomic:m_awr_data[46]} 1054
   {tcb_atomic:m_awr_data[45]} 1054
-  {tcb_atomic:m_awr_data[44]} 952
+  {tcb_atomic:m_awr_data[44]} 993
   {tcb_atomic:m_awr_data[43]} 1054
-  {tcb_atomic:m_awr_data[42]} 993
+  {tcb_atomic:m_awr_data[42]} 1054
   {tcb_atomic:m_awr_data[41]} 993
-  {tcb_atomic:m_awr_data[40]} 1054
-  {tcb_atomic:m_awr_data[39]} 952
-  {tcb_atomic:m_awr_data[38]} 1054
-  {tcb_atomic:m_awr_data[37]} 952
-  {tcb_atomic:m_awr_data[36]} 1054
+  {tcb_atomic:m_awr_data[40]} 993
+  {tcb_atomic:m_awr_data[39]} 1055
+  {tcb_atomic:m_awr_data[38]} 993
+  {tcb_atomic:m_awr_data[37]} 1054
+  {tcb_atomic:m_awr_data[36]} 993
   {tcb_atomic:m_awr_data[35]} 1054
   {tcb_atomic:m_awr_data[34]} 1054
   {tcb_atomic:m_awr_data[33]} 1054
   {tcb_atomic:m_awr_data[32]} 1054
-  {tcb_atomic:m_awr_data[31]} 1055
+  {tcb_atomic:m_awr_data[31]} 993
   {tcb_atomic:m_awr_data[30]} 993
-  {tcb_atomic:m_awr_data[29]} 1055
+  {tcb_atomic:m_awr_data[29]} 993
   {tcb_atomic:m_awr_data[28]} 993
   {tcb_atomic:m_awr_data[27]} 1055
   {tcb_atomic:m_awr_data[26]} 993
-  {tcb_atomic:m_awr_data[25]} 1055
-  {tcb_atomic:m_awr_data[24]} 993
-  {tcb_atomic:m_awr_data[23]} 952
+  {tcb_atomic:m_awr_data[25]} 993
+  {tcb_atomic:m_awr_data[24]} 1055
+  {tcb_atomic:m_awr_data[23]} 993
   {tcb_atomic:m_awr_data[22]} 993
-  {tcb_atomic:m_awr_data[21]} 993
-  {tcb_atomic:m_awr_data[20]} 1055
-  {tcb_atomic:m_awr_data[19]} 993
+  {tcb_atomic:m_awr_data[21]} 1055
+  {tcb_atomic:m_awr_data[20]} 993
+  {tcb_atomic:m_awr_data[19]} 1055
   {tcb_atomic:m_awr_data[18]} 993
   {tcb_atomic:m_awr_data[17]} 993
-  {tcb_atomic:m_awr_data[16]} 1055
+  {tcb_atomic:m_awr_data[16]} 993
   {tcb_atomic:m_awr_data[15]} 993
   {tcb_atomic:m_awr_data[14]} 1055
-  {tcb_atomic:m_awr_data[13]} 952
-  {tcb_atomic:m_awr_data[12]} 952
+  {tcb_atomic:m_awr_data[13]} 1055
+  {tcb_atomic:m_awr_data[12]} 993
   {tcb_atomic:m_awr_data[11]} 1055
-  {tcb_atomic:m_awr_data[10]} 993
+  {tcb_atomic:m_awr_data[10]} 1055
   {tcb_atomic:m_awr_data[9]} 993
-  {tcb_atomic:m_awr_data[8]} 1055
-  {tcb_atomic:m_awr_data[7]} 952
-  {tcb_atomic:m_awr_data[6]} 1055
-  {tcb_atomic:m_awr_data[5]} 993
-  {tcb_atomic:m_awr_data[4]} 1055
-  {tcb_atomic:m_awr_data[3]} 1055
+  {tcb_atomic:m_awr_data[8]} 993
+  {tcb_atomic:m_awr_data[7]} 1055
+  {tcb_atomic:m_awr_data[6]} 993
+  {tcb_atomic:m_awr_data[5]} 1055
+  {tcb_atomic:m_awr_data[4]} 993
+  {tcb_atomic:m_awr_data[3]} 1057
   {tcb_atomic:m_awr_data[2]} 1057
   {tcb_atomic:m_awr_data[1]} 1056
   {tcb_atomic:m_awr_data[0]} 1056
@@ -1906,204 +1904,204 @@ array set port_boundary {
   {tcb_conflict_cam:s_snp_addr[2]} 587
   {tcb_conflict_cam:s_snp_addr[1]} 594
   {tcb_conflict_cam:s_snp_addr[0]} 588
-  {tcb_conflict_cam:head_w[31]} 417
-  {tcb_conflict_cam:head_w[30]} 418
-  {tcb_conflict_cam:head_w[29]} 418
-  {tcb_conflict_cam:head_w[28]} 419
-  {tcb_conflict_cam:head_w[27]} 418
-  {tcb_conflict_cam:head_w[26]} 418
-  {tcb_conflict_cam:head_w[25]} 418
-  {tcb_conflict_cam:head_w[24]} 418
-  {tcb_conflict_cam:head_w[23]} 419
-  {tcb_conflict_cam:head_w[22]} 419
-  {tcb_conflict_cam:head_w[21]} 418
-  {tcb_conflict_cam:head_w[20]} 420
-  {tcb_conflict_cam:head_w[19]} 419
-  {tcb_conflict_cam:head_w[18]} 418
-  {tcb_conflict_cam:head_w[17]} 419
-  {tcb_conflict_cam:head_w[16]} 419
-  {tcb_conflict_cam:head_w[15]} 423
-  {tcb_conflict_cam:head_w[14]} 424
-  {tcb_conflict_cam:head_w[13]} 423
-  {tcb_conflict_cam:head_w[12]} 429
-  {tcb_conflict_cam:head_w[11]} 423
-  {tcb_conflict_cam:head_w[10]} 423
-  {tcb_conflict_cam:head_w[9]} 424
-  {tcb_conflict_cam:head_w[8]} 428
-  {tcb_conflict_cam:head_w[7]} 423
-  {tcb_conflict_cam:head_w[6]} 428
-  {tcb_conflict_cam:head_w[5]} 427
-  {tcb_conflict_cam:head_w[4]} 429
-  {tcb_conflict_cam:head_w[3]} 421
-  {tcb_conflict_cam:head_w[2]} 422
-  {tcb_conflict_cam:head_w[1]} 422
-  {tcb_conflict_cam:head_w[0]} 431
-  {tcb_conflict_cam:head_r[31]} 451
-  {tcb_conflict_cam:head_r[30]} 448
-  {tcb_conflict_cam:head_r[29]} 452
-  {tcb_conflict_cam:head_r[28]} 453
-  {tcb_conflict_cam:head_r[27]} 452
-  {tcb_conflict_cam:head_r[26]} 451
-  {tcb_conflict_cam:head_r[25]} 454
-  {tcb_conflict_cam:head_r[24]} 452
-  {tcb_conflict_cam:head_r[23]} 444
-  {tcb_conflict_cam:head_r[22]} 446
-  {tcb_conflict_cam:head_r[21]} 454
-  {tcb_conflict_cam:head_r[20]} 444
-  {tcb_conflict_cam:head_r[19]} 461
-  {tcb_conflict_cam:head_r[18]} 478
-  {tcb_conflict_cam:head_r[17]} 454
-  {tcb_conflict_cam:head_r[16]} 484
-  {tcb_conflict_cam:head_r[15]} 445
-  {tcb_conflict_cam:head_r[14]} 441
-  {tcb_conflict_cam:head_r[13]} 447
-  {tcb_conflict_cam:head_r[12]} 444
-  {tcb_conflict_cam:head_r[11]} 447
-  {tcb_conflict_cam:head_r[10]} 441
-  {tcb_conflict_cam:head_r[9]} 447
-  {tcb_conflict_cam:head_r[8]} 440
-  {tcb_conflict_cam:head_r[7]} 452
-  {tcb_conflict_cam:head_r[6]} 443
-  {tcb_conflict_cam:head_r[5]} 439
-  {tcb_conflict_cam:head_r[4]} 436
-  {tcb_conflict_cam:head_r[3]} 456
-  {tcb_conflict_cam:head_r[2]} 444
-  {tcb_conflict_cam:head_r[1]} 455
-  {tcb_conflict_cam:head_r[0]} 469
-  {tcb_conflict_cam:insert_match_w[31]} 855
-  {tcb_conflict_cam:insert_match_w[30]} 801
-  {tcb_conflict_cam:insert_match_w[29]} 759
-  {tcb_conflict_cam:insert_match_w[28]} 790
-  {tcb_conflict_cam:insert_match_w[27]} 827
-  {tcb_conflict_cam:insert_match_w[26]} 832
-  {tcb_conflict_cam:insert_match_w[25]} 781
-  {tcb_conflict_cam:insert_match_w[24]} 772
-  {tcb_conflict_cam:insert_match_w[23]} 832
-  {tcb_conflict_cam:insert_match_w[22]} 782
-  {tcb_conflict_cam:insert_match_w[21]} 839
-  {tcb_conflict_cam:insert_match_w[20]} 819
-  {tcb_conflict_cam:insert_match_w[19]} 842
-  {tcb_conflict_cam:insert_match_w[18]} 840
-  {tcb_conflict_cam:insert_match_w[17]} 841
-  {tcb_conflict_cam:insert_match_w[16]} 803
-  {tcb_conflict_cam:insert_match_w[15]} 888
-  {tcb_conflict_cam:insert_match_w[14]} 818
-  {tcb_conflict_cam:insert_match_w[13]} 806
-  {tcb_conflict_cam:insert_match_w[12]} 786
-  {tcb_conflict_cam:insert_match_w[11]} 803
-  {tcb_conflict_cam:insert_match_w[10]} 802
-  {tcb_conflict_cam:insert_match_w[9]} 817
-  {tcb_conflict_cam:insert_match_w[8]} 746
-  {tcb_conflict_cam:insert_match_w[7]} 787
-  {tcb_conflict_cam:insert_match_w[6]} 781
-  {tcb_conflict_cam:insert_match_w[5]} 785
-  {tcb_conflict_cam:insert_match_w[4]} 785
-  {tcb_conflict_cam:insert_match_w[3]} 831
-  {tcb_conflict_cam:insert_match_w[2]} 734
-  {tcb_conflict_cam:insert_match_w[1]} 749
-  {tcb_conflict_cam:insert_match_w[0]} 772
-  {tcb_conflict_cam:insert_match_r[31]} 822
-  {tcb_conflict_cam:insert_match_r[30]} 757
-  {tcb_conflict_cam:insert_match_r[29]} 729
-  {tcb_conflict_cam:insert_match_r[28]} 769
-  {tcb_conflict_cam:insert_match_r[27]} 764
-  {tcb_conflict_cam:insert_match_r[26]} 784
-  {tcb_conflict_cam:insert_match_r[25]} 752
-  {tcb_conflict_cam:insert_match_r[24]} 741
-  {tcb_conflict_cam:insert_match_r[23]} 745
-  {tcb_conflict_cam:insert_match_r[22]} 791
-  {tcb_conflict_cam:insert_match_r[21]} 795
-  {tcb_conflict_cam:insert_match_r[20]} 809
-  {tcb_conflict_cam:insert_match_r[19]} 786
-  {tcb_conflict_cam:insert_match_r[18]} 811
-  {tcb_conflict_cam:insert_match_r[17]} 808
-  {tcb_conflict_cam:insert_match_r[16]} 811
-  {tcb_conflict_cam:insert_match_r[15]} 832
-  {tcb_conflict_cam:insert_match_r[14]} 803
-  {tcb_conflict_cam:insert_match_r[13]} 813
-  {tcb_conflict_cam:insert_match_r[12]} 765
-  {tcb_conflict_cam:insert_match_r[11]} 793
-  {tcb_conflict_cam:insert_match_r[10]} 748
-  {tcb_conflict_cam:insert_match_r[9]} 730
-  {tcb_conflict_cam:insert_match_r[8]} 753
-  {tcb_conflict_cam:insert_match_r[7]} 791
-  {tcb_conflict_cam:insert_match_r[6]} 799
-  {tcb_conflict_cam:insert_match_r[5]} 747
-  {tcb_conflict_cam:insert_match_r[4]} 744
-  {tcb_conflict_cam:insert_match_r[3]} 784
-  {tcb_conflict_cam:insert_match_r[2]} 783
-  {tcb_conflict_cam:insert_match_r[1]} 774
-  {tcb_conflict_cam:insert_match_r[0]} 766
-  {tcb_conflict_cam:snp_match_w[31]} 409
-  {tcb_conflict_cam:snp_match_w[30]} 410
-  {tcb_conflict_cam:snp_match_w[29]} 409
-  {tcb_conflict_cam:snp_match_w[28]} 410
-  {tcb_conflict_cam:snp_match_w[27]} 409
-  {tcb_conflict_cam:snp_match_w[26]} 409
-  {tcb_conflict_cam:snp_match_w[25]} 409
-  {tcb_conflict_cam:snp_match_w[24]} 410
-  {tcb_conflict_cam:snp_match_w[23]} 410
-  {tcb_conflict_cam:snp_match_w[22]} 411
-  {tcb_conflict_cam:snp_match_w[21]} 410
-  {tcb_conflict_cam:snp_match_w[20]} 411
-  {tcb_conflict_cam:snp_match_w[19]} 410
-  {tcb_conflict_cam:snp_match_w[18]} 410
-  {tcb_conflict_cam:snp_match_w[17]} 410
-  {tcb_conflict_cam:snp_match_w[16]} 411
-  {tcb_conflict_cam:snp_match_w[15]} 413
-  {tcb_conflict_cam:snp_match_w[14]} 415
-  {tcb_conflict_cam:snp_match_w[13]} 414
-  {tcb_conflict_cam:snp_match_w[12]} 417
-  {tcb_conflict_cam:snp_match_w[11]} 415
-  {tcb_conflict_cam:snp_match_w[10]} 415
-  {tcb_conflict_cam:snp_match_w[9]} 415
-  {tcb_conflict_cam:snp_match_w[8]} 420
-  {tcb_conflict_cam:snp_match_w[7]} 415
-  {tcb_conflict_cam:snp_match_w[6]} 416
-  {tcb_conflict_cam:snp_match_w[5]} 415
-  {tcb_conflict_cam:snp_match_w[4]} 420
-  {tcb_conflict_cam:snp_match_w[3]} 413
-  {tcb_conflict_cam:snp_match_w[2]} 414
-  {tcb_conflict_cam:snp_match_w[1]} 414
-  {tcb_conflict_cam:snp_match_w[0]} 422
-  {tcb_conflict_cam:snp_match_r[31]} 441
-  {tcb_conflict_cam:snp_match_r[30]} 438
-  {tcb_conflict_cam:snp_match_r[29]} 442
-  {tcb_conflict_cam:snp_match_r[28]} 440
-  {tcb_conflict_cam:snp_match_r[27]} 440
-  {tcb_conflict_cam:snp_match_r[26]} 439
-  {tcb_conflict_cam:snp_match_r[25]} 442
-  {tcb_conflict_cam:snp_match_r[24]} 440
-  {tcb_conflict_cam:snp_match_r[23]} 446
-  {tcb_conflict_cam:snp_match_r[22]} 436
-  {tcb_conflict_cam:snp_match_r[21]} 444
-  {tcb_conflict_cam:snp_match_r[20]} 434
-  {tcb_conflict_cam:snp_match_r[19]} 438
-  {tcb_conflict_cam:snp_match_r[18]} 466
-  {tcb_conflict_cam:snp_match_r[17]} 446
-  {tcb_conflict_cam:snp_match_r[16]} 482
-  {tcb_conflict_cam:snp_match_r[15]} 433
-  {tcb_conflict_cam:snp_match_r[14]} 431
-  {tcb_conflict_cam:snp_match_r[13]} 434
-  {tcb_conflict_cam:snp_match_r[12]} 431
-  {tcb_conflict_cam:snp_match_r[11]} 434
-  {tcb_conflict_cam:snp_match_r[10]} 431
-  {tcb_conflict_cam:snp_match_r[9]} 435
-  {tcb_conflict_cam:snp_match_r[8]} 431
-  {tcb_conflict_cam:snp_match_r[7]} 442
-  {tcb_conflict_cam:snp_match_r[6]} 431
-  {tcb_conflict_cam:snp_match_r[5]} 443
-  {tcb_conflict_cam:snp_match_r[4]} 433
-  {tcb_conflict_cam:snp_match_r[3]} 457
-  {tcb_conflict_cam:snp_match_r[2]} 434
-  {tcb_conflict_cam:snp_match_r[1]} 459
-  {tcb_conflict_cam:snp_match_r[0]} 456
-  tcb_conflict_cam:s_wins_valid 1914
-  {tcb_conflict_cam:s_wins_idx[4]} 1792
-  {tcb_conflict_cam:s_wins_idx[3]} 1793
-  {tcb_conflict_cam:s_wins_idx[2]} 1775
-  {tcb_conflict_cam:s_wins_idx[1]} 1792
-  {tcb_conflict_cam:s_wins_idx[0]} 1792
+  {tcb_conflict_cam:head_w[31]} 401
+  {tcb_conflict_cam:head_w[30]} 403
+  {tcb_conflict_cam:head_w[29]} 401
+  {tcb_conflict_cam:head_w[28]} 430
+  {tcb_conflict_cam:head_w[27]} 400
+  {tcb_conflict_cam:head_w[26]} 402
+  {tcb_conflict_cam:head_w[25]} 400
+  {tcb_conflict_cam:head_w[24]} 429
+  {tcb_conflict_cam:head_w[23]} 401
+  {tcb_conflict_cam:head_w[22]} 402
+  {tcb_conflict_cam:head_w[21]} 401
+  {tcb_conflict_cam:head_w[20]} 430
+  {tcb_conflict_cam:head_w[19]} 401
+  {tcb_conflict_cam:head_w[18]} 402
+  {tcb_conflict_cam:head_w[17]} 402
+  {tcb_conflict_cam:head_w[16]} 431
+  {tcb_conflict_cam:head_w[15]} 401
+  {tcb_conflict_cam:head_w[14]} 404
+  {tcb_conflict_cam:head_w[13]} 402
+  {tcb_conflict_cam:head_w[12]} 439
+  {tcb_conflict_cam:head_w[11]} 402
+  {tcb_conflict_cam:head_w[10]} 402
+  {tcb_conflict_cam:head_w[9]} 402
+  {tcb_conflict_cam:head_w[8]} 439
+  {tcb_conflict_cam:head_w[7]} 403
+  {tcb_conflict_cam:head_w[6]} 405
+  {tcb_conflict_cam:head_w[5]} 403
+  {tcb_conflict_cam:head_w[4]} 442
+  {tcb_conflict_cam:head_w[3]} 403
+  {tcb_conflict_cam:head_w[2]} 402
+  {tcb_conflict_cam:head_w[1]} 400
+  {tcb_conflict_cam:head_w[0]} 440
+  {tcb_conflict_cam:head_r[31]} 446
+  {tcb_conflict_cam:head_r[30]} 453
+  {tcb_conflict_cam:head_r[29]} 450
+  {tcb_conflict_cam:head_r[28]} 455
+  {tcb_conflict_cam:head_r[27]} 448
+  {tcb_conflict_cam:head_r[26]} 453
+  {tcb_conflict_cam:head_r[25]} 449
+  {tcb_conflict_cam:head_r[24]} 454
+  {tcb_conflict_cam:head_r[23]} 441
+  {tcb_conflict_cam:head_r[22]} 439
+  {tcb_conflict_cam:head_r[21]} 451
+  {tcb_conflict_cam:head_r[20]} 438
+  {tcb_conflict_cam:head_r[19]} 456
+  {tcb_conflict_cam:head_r[18]} 447
+  {tcb_conflict_cam:head_r[17]} 450
+  {tcb_conflict_cam:head_r[16]} 462
+  {tcb_conflict_cam:head_r[15]} 437
+  {tcb_conflict_cam:head_r[14]} 431
+  {tcb_conflict_cam:head_r[13]} 438
+  {tcb_conflict_cam:head_r[12]} 435
+  {tcb_conflict_cam:head_r[11]} 441
+  {tcb_conflict_cam:head_r[10]} 429
+  {tcb_conflict_cam:head_r[9]} 438
+  {tcb_conflict_cam:head_r[8]} 442
+  {tcb_conflict_cam:head_r[7]} 446
+  {tcb_conflict_cam:head_r[6]} 428
+  {tcb_conflict_cam:head_r[5]} 448
+  {tcb_conflict_cam:head_r[4]} 437
+  {tcb_conflict_cam:head_r[3]} 457
+  {tcb_conflict_cam:head_r[2]} 427
+  {tcb_conflict_cam:head_r[1]} 450
+  {tcb_conflict_cam:head_r[0]} 442
+  {tcb_conflict_cam:insert_match_w[31]} 817
+  {tcb_conflict_cam:insert_match_w[30]} 824
+  {tcb_conflict_cam:insert_match_w[29]} 788
+  {tcb_conflict_cam:insert_match_w[28]} 780
+  {tcb_conflict_cam:insert_match_w[27]} 808
+  {tcb_conflict_cam:insert_match_w[26]} 798
+  {tcb_conflict_cam:insert_match_w[25]} 799
+  {tcb_conflict_cam:insert_match_w[24]} 782
+  {tcb_conflict_cam:insert_match_w[23]} 825
+  {tcb_conflict_cam:insert_match_w[22]} 801
+  {tcb_conflict_cam:insert_match_w[21]} 785
+  {tcb_conflict_cam:insert_match_w[20]} 837
+  {tcb_conflict_cam:insert_match_w[19]} 828
+  {tcb_conflict_cam:insert_match_w[18]} 829
+  {tcb_conflict_cam:insert_match_w[17]} 810
+  {tcb_conflict_cam:insert_match_w[16]} 820
+  {tcb_conflict_cam:insert_match_w[15]} 784
+  {tcb_conflict_cam:insert_match_w[14]} 809
+  {tcb_conflict_cam:insert_match_w[13]} 760
+  {tcb_conflict_cam:insert_match_w[12]} 774
+  {tcb_conflict_cam:insert_match_w[11]} 806
+  {tcb_conflict_cam:insert_match_w[10]} 830
+  {tcb_conflict_cam:insert_match_w[9]} 820
+  {tcb_conflict_cam:insert_match_w[8]} 815
+  {tcb_conflict_cam:insert_match_w[7]} 791
+  {tcb_conflict_cam:insert_match_w[6]} 792
+  {tcb_conflict_cam:insert_match_w[5]} 771
+  {tcb_conflict_cam:insert_match_w[4]} 754
+  {tcb_conflict_cam:insert_match_w[3]} 798
+  {tcb_conflict_cam:insert_match_w[2]} 732
+  {tcb_conflict_cam:insert_match_w[1]} 714
+  {tcb_conflict_cam:insert_match_w[0]} 716
+  {tcb_conflict_cam:insert_match_r[31]} 819
+  {tcb_conflict_cam:insert_match_r[30]} 743
+  {tcb_conflict_cam:insert_match_r[29]} 746
+  {tcb_conflict_cam:insert_match_r[28]} 730
+  {tcb_conflict_cam:insert_match_r[27]} 726
+  {tcb_conflict_cam:insert_match_r[26]} 755
+  {tcb_conflict_cam:insert_match_r[25]} 745
+  {tcb_conflict_cam:insert_match_r[24]} 766
+  {tcb_conflict_cam:insert_match_r[23]} 752
+  {tcb_conflict_cam:insert_match_r[22]} 809
+  {tcb_conflict_cam:insert_match_r[21]} 778
+  {tcb_conflict_cam:insert_match_r[20]} 791
+  {tcb_conflict_cam:insert_match_r[19]} 779
+  {tcb_conflict_cam:insert_match_r[18]} 806
+  {tcb_conflict_cam:insert_match_r[17]} 811
+  {tcb_conflict_cam:insert_match_r[16]} 806
+  {tcb_conflict_cam:insert_match_r[15]} 827
+  {tcb_conflict_cam:insert_match_r[14]} 866
+  {tcb_conflict_cam:insert_match_r[13]} 820
+  {tcb_conflict_cam:insert_match_r[12]} 825
+  {tcb_conflict_cam:insert_match_r[11]} 801
+  {tcb_conflict_cam:insert_match_r[10]} 805
+  {tcb_conflict_cam:insert_match_r[9]} 805
+  {tcb_conflict_cam:insert_match_r[8]} 816
+  {tcb_conflict_cam:insert_match_r[7]} 812
+  {tcb_conflict_cam:insert_match_r[6]} 839
+  {tcb_conflict_cam:insert_match_r[5]} 776
+  {tcb_conflict_cam:insert_match_r[4]} 749
+  {tcb_conflict_cam:insert_match_r[3]} 787
+  {tcb_conflict_cam:insert_match_r[2]} 784
+  {tcb_conflict_cam:insert_match_r[1]} 777
+  {tcb_conflict_cam:insert_match_r[0]} 801
+  {tcb_conflict_cam:snp_match_w[31]} 392
+  {tcb_conflict_cam:snp_match_w[30]} 395
+  {tcb_conflict_cam:snp_match_w[29]} 392
+  {tcb_conflict_cam:snp_match_w[28]} 421
+  {tcb_conflict_cam:snp_match_w[27]} 393
+  {tcb_conflict_cam:snp_match_w[26]} 395
+  {tcb_conflict_cam:snp_match_w[25]} 393
+  {tcb_conflict_cam:snp_match_w[24]} 421
+  {tcb_conflict_cam:snp_match_w[23]} 393
+  {tcb_conflict_cam:snp_match_w[22]} 394
+  {tcb_conflict_cam:snp_match_w[21]} 393
+  {tcb_conflict_cam:snp_match_w[20]} 422
+  {tcb_conflict_cam:snp_match_w[19]} 393
+  {tcb_conflict_cam:snp_match_w[18]} 394
+  {tcb_conflict_cam:snp_match_w[17]} 393
+  {tcb_conflict_cam:snp_match_w[16]} 422
+  {tcb_conflict_cam:snp_match_w[15]} 392
+  {tcb_conflict_cam:snp_match_w[14]} 395
+  {tcb_conflict_cam:snp_match_w[13]} 393
+  {tcb_conflict_cam:snp_match_w[12]} 429
+  {tcb_conflict_cam:snp_match_w[11]} 394
+  {tcb_conflict_cam:snp_match_w[10]} 395
+  {tcb_conflict_cam:snp_match_w[9]} 394
+  {tcb_conflict_cam:snp_match_w[8]} 430
+  {tcb_conflict_cam:snp_match_w[7]} 394
+  {tcb_conflict_cam:snp_match_w[6]} 396
+  {tcb_conflict_cam:snp_match_w[5]} 394
+  {tcb_conflict_cam:snp_match_w[4]} 432
+  {tcb_conflict_cam:snp_match_w[3]} 393
+  {tcb_conflict_cam:snp_match_w[2]} 394
+  {tcb_conflict_cam:snp_match_w[1]} 393
+  {tcb_conflict_cam:snp_match_w[0]} 432
+  {tcb_conflict_cam:snp_match_r[31]} 436
+  {tcb_conflict_cam:snp_match_r[30]} 441
+  {tcb_conflict_cam:snp_match_r[29]} 437
+  {tcb_conflict_cam:snp_match_r[28]} 442
+  {tcb_conflict_cam:snp_match_r[27]} 436
+  {tcb_conflict_cam:snp_match_r[26]} 441
+  {tcb_conflict_cam:snp_match_r[25]} 437
+  {tcb_conflict_cam:snp_match_r[24]} 442
+  {tcb_conflict_cam:snp_match_r[23]} 441
+  {tcb_conflict_cam:snp_match_r[22]} 428
+  {tcb_conflict_cam:snp_match_r[21]} 439
+  {tcb_conflict_cam:snp_match_r[20]} 426
+  {tcb_conflict_cam:snp_match_r[19]} 433
+  {tcb_conflict_cam:snp_match_r[18]} 438
+  {tcb_conflict_cam:snp_match_r[17]} 441
+  {tcb_conflict_cam:snp_match_r[16]} 452
+  {tcb_conflict_cam:snp_match_r[15]} 425
+  {tcb_conflict_cam:snp_match_r[14]} 419
+  {tcb_conflict_cam:snp_match_r[13]} 426
+  {tcb_conflict_cam:snp_match_r[12]} 425
+  {tcb_conflict_cam:snp_match_r[11]} 429
+  {tcb_conflict_cam:snp_match_r[10]} 419
+  {tcb_conflict_cam:snp_match_r[9]} 430
+  {tcb_conflict_cam:snp_match_r[8]} 433
+  {tcb_conflict_cam:snp_match_r[7]} 434
+  {tcb_conflict_cam:snp_match_r[6]} 417
+  {tcb_conflict_cam:snp_match_r[5]} 435
+  {tcb_conflict_cam:snp_match_r[4]} 425
+  {tcb_conflict_cam:snp_match_r[3]} 444
+  {tcb_conflict_cam:snp_match_r[2]} 418
+  {tcb_conflict_cam:snp_match_r[1]} 453
+  {tcb_conflict_cam:snp_match_r[0]} 430
+  tcb_conflict_cam:s_wins_valid 1913
+  {tcb_conflict_cam:s_wins_idx[4]} 1820
+  {tcb_conflict_cam:s_wins_idx[3]} 1807
+  {tcb_conflict_cam:s_wins_idx[2]} 1823
+  {tcb_conflict_cam:s_wins_idx[1]} 1822
+  {tcb_conflict_cam:s_wins_idx[0]} 1821
   {tcb_conflict_cam:s_wins_addr[41]} 1810
   {tcb_conflict_cam:s_wins_addr[40]} 1808
   {tcb_conflict_cam:s_wins_addr[39]} 1811
@@ -2146,11 +2144,11 @@ array set port_boundary {
   {tcb_conflict_cam:s_wins_addr[2]} 1807
   {tcb_conflict_cam:s_wins_addr[1]} 1810
   {tcb_conflict_cam:s_wins_addr[0]} 1813
-  tcb_conflict_cam:s_rins_valid 1884
+  tcb_conflict_cam:s_rins_valid 1882
   {tcb_conflict_cam:s_rins_idx[4]} 1781
-  {tcb_conflict_cam:s_rins_idx[3]} 1820
+  {tcb_conflict_cam:s_rins_idx[3]} 1824
   {tcb_conflict_cam:s_rins_idx[2]} 1810
-  {tcb_conflict_cam:s_rins_idx[1]} 1835
+  {tcb_conflict_cam:s_rins_idx[1]} 1816
   {tcb_conflict_cam:s_rins_idx[0]} 1788
   {tcb_conflict_cam:s_rins_addr[41]} 1804
   {tcb_conflict_cam:s_rins_addr[40]} 1807
@@ -2194,44 +2192,44 @@ array set port_boundary {
   {tcb_conflict_cam:s_rins_addr[2]} 1807
   {tcb_conflict_cam:s_rins_addr[1]} 1808
   {tcb_conflict_cam:s_rins_addr[0]} 1810
-  tcb_conflict_cam:m_wlink_valid 480
-  {tcb_conflict_cam:m_wlink_idx[4]} 561
-  {tcb_conflict_cam:m_wlink_idx[3]} 601
+  tcb_conflict_cam:m_wlink_valid 483
+  {tcb_conflict_cam:m_wlink_idx[4]} 540
+  {tcb_conflict_cam:m_wlink_idx[3]} 596
   {tcb_conflict_cam:m_wlink_idx[2]} 563
-  {tcb_conflict_cam:m_wlink_idx[1]} 564
-  {tcb_conflict_cam:m_wlink_idx[0]} 571
+  {tcb_conflict_cam:m_wlink_idx[1]} 551
+  {tcb_conflict_cam:m_wlink_idx[0]} 558
   tcb_conflict_cam:m_wlink_head 591
-  {tcb_conflict_cam:m_wlink_pred[5]} 666
-  {tcb_conflict_cam:m_wlink_pred[4]} 702
-  {tcb_conflict_cam:m_wlink_pred[3]} 679
-  {tcb_conflict_cam:m_wlink_pred[2]} 709
-  {tcb_conflict_cam:m_wlink_pred[1]} 730
-  {tcb_conflict_cam:m_wlink_pred[0]} 725
-  tcb_conflict_cam:m_rlink_valid 519
+  {tcb_conflict_cam:m_wlink_pred[5]} 667
+  {tcb_conflict_cam:m_wlink_pred[4]} 682
+  {tcb_conflict_cam:m_wlink_pred[3]} 662
+  {tcb_conflict_cam:m_wlink_pred[2]} 694
+  {tcb_conflict_cam:m_wlink_pred[1]} 726
+  {tcb_conflict_cam:m_wlink_pred[0]} 715
+  tcb_conflict_cam:m_rlink_valid 526
   {tcb_conflict_cam:m_rlink_idx[4]} 965
   {tcb_conflict_cam:m_rlink_idx[3]} 955
   {tcb_conflict_cam:m_rlink_idx[2]} 915
   {tcb_conflict_cam:m_rlink_idx[1]} 943
-  {tcb_conflict_cam:m_rlink_idx[0]} 904
-  tcb_conflict_cam:m_rlink_head 508
-  {tcb_conflict_cam:m_rlink_pred[5]} 580
+  {tcb_conflict_cam:m_rlink_idx[0]} 892
+  tcb_conflict_cam:m_rlink_head 515
+  {tcb_conflict_cam:m_rlink_pred[5]} 587
   {tcb_conflict_cam:m_rlink_pred[4]} 650
-  {tcb_conflict_cam:m_rlink_pred[3]} 631
-  {tcb_conflict_cam:m_rlink_pred[2]} 654
-  {tcb_conflict_cam:m_rlink_pred[1]} 619
-  {tcb_conflict_cam:m_rlink_pred[0]} 617
-  tcb_conflict_cam:s_wleave_valid 1134
-  {tcb_conflict_cam:s_wleave_idx[4]} 1091
-  {tcb_conflict_cam:s_wleave_idx[3]} 1073
-  {tcb_conflict_cam:s_wleave_idx[2]} 1032
-  {tcb_conflict_cam:s_wleave_idx[1]} 1000
-  {tcb_conflict_cam:s_wleave_idx[0]} 1005
+  {tcb_conflict_cam:m_rlink_pred[3]} 667
+  {tcb_conflict_cam:m_rlink_pred[2]} 682
+  {tcb_conflict_cam:m_rlink_pred[1]} 649
+  {tcb_conflict_cam:m_rlink_pred[0]} 647
+  tcb_conflict_cam:s_wleave_valid 1126
+  {tcb_conflict_cam:s_wleave_idx[4]} 1187
+  {tcb_conflict_cam:s_wleave_idx[3]} 1069
+  {tcb_conflict_cam:s_wleave_idx[2]} 1072
+  {tcb_conflict_cam:s_wleave_idx[1]} 1062
+  {tcb_conflict_cam:s_wleave_idx[0]} 1001
   tcb_conflict_cam:s_rleave_valid 621
   {tcb_conflict_cam:s_rleave_idx[4]} 600
-  {tcb_conflict_cam:s_rleave_idx[3]} 597
+  {tcb_conflict_cam:s_rleave_idx[3]} 593
   {tcb_conflict_cam:s_rleave_idx[2]} 561
-  {tcb_conflict_cam:s_rleave_idx[1]} 523
-  {tcb_conflict_cam:s_rleave_idx[0]} 521
+  {tcb_conflict_cam:s_rleave_idx[1]} 527
+  {tcb_conflict_cam:s_rleave_idx[0]} 526
   tcb_csr:s_apb_psel 679
   tcb_csr:s_apb_penable 677
   tcb_csr:s_apb_pwrite 670
@@ -2314,98 +2312,98 @@ array set port_boundary {
   {tcb_csr:rmap_stream[1]} 1556
   {tcb_csr:rmap_stream[0]} 1567
   tcb_csr:ev_replay 375
-  {tcb_csr:ordered_mode[63]} 879
-  {tcb_csr:ordered_mode[62]} 905
+  {tcb_csr:ordered_mode[63]} 882
+  {tcb_csr:ordered_mode[62]} 910
   {tcb_csr:ordered_mode[61]} 942
-  {tcb_csr:ordered_mode[60]} 945
-  {tcb_csr:ordered_mode[59]} 997
+  {tcb_csr:ordered_mode[60]} 954
+  {tcb_csr:ordered_mode[59]} 982
   {tcb_csr:ordered_mode[58]} 934
-  {tcb_csr:ordered_mode[57]} 848
-  {tcb_csr:ordered_mode[56]} 829
-  {tcb_csr:ordered_mode[55]} 876
-  {tcb_csr:ordered_mode[54]} 817
-  {tcb_csr:ordered_mode[53]} 999
-  {tcb_csr:ordered_mode[52]} 975
-  {tcb_csr:ordered_mode[51]} 1006
-  {tcb_csr:ordered_mode[50]} 903
-  {tcb_csr:ordered_mode[49]} 911
-  {tcb_csr:ordered_mode[48]} 947
-  {tcb_csr:ordered_mode[47]} 977
-  {tcb_csr:ordered_mode[46]} 878
-  {tcb_csr:ordered_mode[45]} 973
-  {tcb_csr:ordered_mode[44]} 741
-  {tcb_csr:ordered_mode[43]} 761
-  {tcb_csr:ordered_mode[42]} 802
-  {tcb_csr:ordered_mode[41]} 869
-  {tcb_csr:ordered_mode[40]} 919
-  {tcb_csr:ordered_mode[39]} 807
-  {tcb_csr:ordered_mode[38]} 803
-  {tcb_csr:ordered_mode[37]} 953
-  {tcb_csr:ordered_mode[36]} 775
-  {tcb_csr:ordered_mode[35]} 1048
-  {tcb_csr:ordered_mode[34]} 832
-  {tcb_csr:ordered_mode[33]} 711
-  {tcb_csr:ordered_mode[32]} 949
-  {tcb_csr:ordered_mode[31]} 913
-  {tcb_csr:ordered_mode[30]} 851
-  {tcb_csr:ordered_mode[29]} 1030
-  {tcb_csr:ordered_mode[28]} 949
+  {tcb_csr:ordered_mode[57]} 852
+  {tcb_csr:ordered_mode[56]} 841
+  {tcb_csr:ordered_mode[55]} 882
+  {tcb_csr:ordered_mode[54]} 811
+  {tcb_csr:ordered_mode[53]} 993
+  {tcb_csr:ordered_mode[52]} 968
+  {tcb_csr:ordered_mode[51]} 1002
+  {tcb_csr:ordered_mode[50]} 913
+  {tcb_csr:ordered_mode[49]} 919
+  {tcb_csr:ordered_mode[48]} 941
+  {tcb_csr:ordered_mode[47]} 990
+  {tcb_csr:ordered_mode[46]} 880
+  {tcb_csr:ordered_mode[45]} 981
+  {tcb_csr:ordered_mode[44]} 743
+  {tcb_csr:ordered_mode[43]} 764
+  {tcb_csr:ordered_mode[42]} 820
+  {tcb_csr:ordered_mode[41]} 867
+  {tcb_csr:ordered_mode[40]} 918
+  {tcb_csr:ordered_mode[39]} 790
+  {tcb_csr:ordered_mode[38]} 801
+  {tcb_csr:ordered_mode[37]} 954
+  {tcb_csr:ordered_mode[36]} 779
+  {tcb_csr:ordered_mode[35]} 1059
+  {tcb_csr:ordered_mode[34]} 839
+  {tcb_csr:ordered_mode[33]} 716
+  {tcb_csr:ordered_mode[32]} 944
+  {tcb_csr:ordered_mode[31]} 899
+  {tcb_csr:ordered_mode[30]} 854
+  {tcb_csr:ordered_mode[29]} 1029
+  {tcb_csr:ordered_mode[28]} 959
   {tcb_csr:ordered_mode[27]} 807
-  {tcb_csr:ordered_mode[26]} 756
-  {tcb_csr:ordered_mode[25]} 920
-  {tcb_csr:ordered_mode[24]} 839
-  {tcb_csr:ordered_mode[23]} 916
-  {tcb_csr:ordered_mode[22]} 918
-  {tcb_csr:ordered_mode[21]} 931
-  {tcb_csr:ordered_mode[20]} 822
-  {tcb_csr:ordered_mode[19]} 897
-  {tcb_csr:ordered_mode[18]} 1013
-  {tcb_csr:ordered_mode[17]} 867
-  {tcb_csr:ordered_mode[16]} 835
-  {tcb_csr:ordered_mode[15]} 1000
-  {tcb_csr:ordered_mode[14]} 870
-  {tcb_csr:ordered_mode[13]} 835
-  {tcb_csr:ordered_mode[12]} 732
-  {tcb_csr:ordered_mode[11]} 757
-  {tcb_csr:ordered_mode[10]} 975
-  {tcb_csr:ordered_mode[9]} 743
-  {tcb_csr:ordered_mode[8]} 928
-  {tcb_csr:ordered_mode[7]} 879
-  {tcb_csr:ordered_mode[6]} 800
-  {tcb_csr:ordered_mode[5]} 830
+  {tcb_csr:ordered_mode[26]} 764
+  {tcb_csr:ordered_mode[25]} 927
+  {tcb_csr:ordered_mode[24]} 843
+  {tcb_csr:ordered_mode[23]} 912
+  {tcb_csr:ordered_mode[22]} 914
+  {tcb_csr:ordered_mode[21]} 933
+  {tcb_csr:ordered_mode[20]} 798
+  {tcb_csr:ordered_mode[19]} 906
+  {tcb_csr:ordered_mode[18]} 1004
+  {tcb_csr:ordered_mode[17]} 866
+  {tcb_csr:ordered_mode[16]} 844
+  {tcb_csr:ordered_mode[15]} 986
+  {tcb_csr:ordered_mode[14]} 854
+  {tcb_csr:ordered_mode[13]} 845
+  {tcb_csr:ordered_mode[12]} 730
+  {tcb_csr:ordered_mode[11]} 755
+  {tcb_csr:ordered_mode[10]} 985
+  {tcb_csr:ordered_mode[9]} 744
+  {tcb_csr:ordered_mode[8]} 911
+  {tcb_csr:ordered_mode[7]} 883
+  {tcb_csr:ordered_mode[6]} 802
+  {tcb_csr:ordered_mode[5]} 831
   {tcb_csr:ordered_mode[4]} 869
-  {tcb_csr:ordered_mode[3]} 967
+  {tcb_csr:ordered_mode[3]} 993
   {tcb_csr:ordered_mode[2]} 781
-  {tcb_csr:ordered_mode[1]} 808
+  {tcb_csr:ordered_mode[1]} 819
   {tcb_csr:ordered_mode[0]} 847
-  {tcb_csr:ctx_rd_stream[5]} 304
-  {tcb_csr:ctx_rd_stream[4]} 306
-  {tcb_csr:ctx_rd_stream[3]} 303
-  {tcb_csr:ctx_rd_stream[2]} 304
-  {tcb_csr:ctx_rd_stream[1]} 298
-  {tcb_csr:ctx_rd_stream[0]} 314
-  {tcb_csr:ctx_rd_base[8]} 1920
-  {tcb_csr:ctx_rd_base[7]} 1907
-  {tcb_csr:ctx_rd_base[6]} 1907
-  {tcb_csr:ctx_rd_base[5]} 1953
-  {tcb_csr:ctx_rd_base[4]} 1953
-  {tcb_csr:ctx_rd_base[3]} 1927
-  {tcb_csr:ctx_rd_base[2]} 1898
-  {tcb_csr:ctx_rd_base[1]} 1903
-  {tcb_csr:ctx_rd_base[0]} 1908
-  {tcb_csr:ctx_rd_size_log2[3]} 1920
-  {tcb_csr:ctx_rd_size_log2[2]} 1922
-  {tcb_csr:ctx_rd_size_log2[1]} 1916
-  {tcb_csr:ctx_rd_size_log2[0]} 1952
-  tcb_csr:drain 1459
-  {tcb_csr:window[15]} 907
-  {tcb_csr:window[14]} 907
-  {tcb_csr:window[13]} 835
-  {tcb_csr:window[12]} 758
-  {tcb_csr:window[11]} 697
-  {tcb_csr:window[10]} 646
-  {tcb_csr:window[9]} 570
-  {tcb_csr:window[8]} 562
+  {tcb_csr:ctx_rd_stream[5]} 305
+  {tcb_csr:ctx_rd_stream[4]} 293
+  {tcb_csr:ctx_rd_stream[3]} 295
+  {tcb_csr:ctx_rd_stream[2]} 302
+  {tcb_csr:ctx_rd_stream[1]} 318
+  {tcb_csr:ctx_rd_stream[0]} 299
+  {tcb_csr:ctx_rd_base[8]} 1921
+  {tcb_csr:ctx_rd_base[7]} 1911
+  {tcb_csr:ctx_rd_base[6]} 1913
+  {tcb_csr:ctx_rd_base[5]} 1954
+  {tcb_csr:ctx_rd_base[4]} 1952
+  {tcb_csr:ctx_rd_base[3]} 1929
+  {tcb_csr:ctx_rd_base[2]} 1900
+  {tcb_csr:ctx_rd_base[1]} 1911
+  {tcb_csr:ctx_rd_base[0]} 1911
+  {tcb_csr:ctx_rd_size_log2[3]} 1922
+  {tcb_csr:ctx_rd_size_log2[2]} 1920
+  {tcb_csr:ctx_rd_size_log2[1]} 1915
+  {tcb_csr:ctx_rd_size_log2[0]} 1957
+  tcb_csr:drain 1458
+  {tcb_csr:window[15]} 892
+  {tcb_csr:window[14]} 813
+  {tcb_csr:window[13]} 813
+  {tcb_csr:window[12]} 747
+  {tcb_csr:window[11]} 688
+  {tcb_csr:window[10]} 639
+  {tcb_csr:window[9]} 599
+  {tcb_csr:window[8]} 561
   {tcb_csr:window[7]} 534
   {tcb_csr:window[6]} 508
   {tcb_csr:window[5]} 486
@@ -2413,7 +2411,7 @@ array set port_boundary {
   {tcb_csr:window[3]} 449
   {tcb_csr:window[2]} 433
   {tcb_csr:window[1]} 419
-  {tcb_csr:window[0]} 406
+  {tcb_csr:window[0]} 405
   {tcb_csr:timeout[15]} 1308
   {tcb_csr:timeout[14]} 1300
   {tcb_csr:timeout[13]} 1020
@@ -2442,70 +2440,70 @@ array set port_boundary {
   {tcb_csr:credit_reserve[2]} 387
   {tcb_csr:credit_reserve[1]} 402
   {tcb_csr:credit_reserve[0]} 403
-  {tcb_csr:stream_err[63]} 665
-  {tcb_csr:stream_err[62]} 648
-  {tcb_csr:stream_err[61]} 676
-  {tcb_csr:stream_err[60]} 647
-  {tcb_csr:stream_err[59]} 646
-  {tcb_csr:stream_err[58]} 649
-  {tcb_csr:stream_err[57]} 651
-  {tcb_csr:stream_err[56]} 649
-  {tcb_csr:stream_err[55]} 656
-  {tcb_csr:stream_err[54]} 656
-  {tcb_csr:stream_err[53]} 669
-  {tcb_csr:stream_err[52]} 669
+  {tcb_csr:stream_err[63]} 663
+  {tcb_csr:stream_err[62]} 665
+  {tcb_csr:stream_err[61]} 673
+  {tcb_csr:stream_err[60]} 646
+  {tcb_csr:stream_err[59]} 647
+  {tcb_csr:stream_err[58]} 645
+  {tcb_csr:stream_err[57]} 650
+  {tcb_csr:stream_err[56]} 648
+  {tcb_csr:stream_err[55]} 671
+  {tcb_csr:stream_err[54]} 663
+  {tcb_csr:stream_err[53]} 665
+  {tcb_csr:stream_err[52]} 665
   {tcb_csr:stream_err[51]} 668
-  {tcb_csr:stream_err[50]} 655
-  {tcb_csr:stream_err[49]} 656
-  {tcb_csr:stream_err[48]} 645
-  {tcb_csr:stream_err[47]} 680
-  {tcb_csr:stream_err[46]} 665
-  {tcb_csr:stream_err[45]} 650
-  {tcb_csr:stream_err[44]} 664
-  {tcb_csr:stream_err[43]} 667
-  {tcb_csr:stream_err[42]} 671
-  {tcb_csr:stream_err[41]} 641
-  {tcb_csr:stream_err[40]} 692
-  {tcb_csr:stream_err[39]} 646
-  {tcb_csr:stream_err[38]} 649
-  {tcb_csr:stream_err[37]} 606
-  {tcb_csr:stream_err[36]} 649
-  {tcb_csr:stream_err[35]} 650
-  {tcb_csr:stream_err[34]} 651
-  {tcb_csr:stream_err[33]} 618
-  {tcb_csr:stream_err[32]} 677
-  {tcb_csr:stream_err[31]} 651
-  {tcb_csr:stream_err[30]} 652
-  {tcb_csr:stream_err[29]} 673
-  {tcb_csr:stream_err[28]} 672
-  {tcb_csr:stream_err[27]} 653
-  {tcb_csr:stream_err[26]} 653
-  {tcb_csr:stream_err[25]} 652
-  {tcb_csr:stream_err[24]} 655
-  {tcb_csr:stream_err[23]} 683
-  {tcb_csr:stream_err[22]} 683
-  {tcb_csr:stream_err[21]} 665
-  {tcb_csr:stream_err[20]} 654
-  {tcb_csr:stream_err[19]} 652
-  {tcb_csr:stream_err[18]} 655
-  {tcb_csr:stream_err[17]} 657
-  {tcb_csr:stream_err[16]} 662
-  {tcb_csr:stream_err[15]} 654
-  {tcb_csr:stream_err[14]} 642
-  {tcb_csr:stream_err[13]} 625
-  {tcb_csr:stream_err[12]} 629
-  {tcb_csr:stream_err[11]} 643
-  {tcb_csr:stream_err[10]} 628
-  {tcb_csr:stream_err[9]} 642
-  {tcb_csr:stream_err[8]} 654
-  {tcb_csr:stream_err[7]} 661
-  {tcb_csr:stream_err[6]} 650
-  {tcb_csr:stream_err[5]} 627
-  {tcb_csr:stream_err[4]} 652
-  {tcb_csr:stream_err[3]} 667
-  {tcb_csr:stream_err[2]} 663
-  {tcb_csr:stream_err[1]} 630
-  {tcb_csr:stream_err[0]} 678
+  {tcb_csr:stream_err[50]} 666
+  {tcb_csr:stream_err[49]} 676
+  {tcb_csr:stream_err[48]} 668
+  {tcb_csr:stream_err[47]} 681
+  {tcb_csr:stream_err[46]} 664
+  {tcb_csr:stream_err[45]} 653
+  {tcb_csr:stream_err[44]} 667
+  {tcb_csr:stream_err[43]} 676
+  {tcb_csr:stream_err[42]} 667
+  {tcb_csr:stream_err[41]} 665
+  {tcb_csr:stream_err[40]} 695
+  {tcb_csr:stream_err[39]} 649
+  {tcb_csr:stream_err[38]} 648
+  {tcb_csr:stream_err[37]} 645
+  {tcb_csr:stream_err[36]} 650
+  {tcb_csr:stream_err[35]} 652
+  {tcb_csr:stream_err[34]} 650
+  {tcb_csr:stream_err[33]} 645
+  {tcb_csr:stream_err[32]} 664
+  {tcb_csr:stream_err[31]} 648
+  {tcb_csr:stream_err[30]} 639
+  {tcb_csr:stream_err[29]} 652
+  {tcb_csr:stream_err[28]} 646
+  {tcb_csr:stream_err[27]} 651
+  {tcb_csr:stream_err[26]} 651
+  {tcb_csr:stream_err[25]} 641
+  {tcb_csr:stream_err[24]} 641
+  {tcb_csr:stream_err[23]} 653
+  {tcb_csr:stream_err[22]} 668
+  {tcb_csr:stream_err[21]} 658
+  {tcb_csr:stream_err[20]} 653
+  {tcb_csr:stream_err[19]} 654
+  {tcb_csr:stream_err[18]} 652
+  {tcb_csr:stream_err[17]} 652
+  {tcb_csr:stream_err[16]} 652
+  {tcb_csr:stream_err[15]} 652
+  {tcb_csr:stream_err[14]} 651
+  {tcb_csr:stream_err[13]} 650
+  {tcb_csr:stream_err[12]} 650
+  {tcb_csr:stream_err[11]} 652
+  {tcb_csr:stream_err[10]} 654
+  {tcb_csr:stream_err[9]} 650
+  {tcb_csr:stream_err[8]} 682
+  {tcb_csr:stream_err[7]} 649
+  {tcb_csr:stream_err[6]} 653
+  {tcb_csr:stream_err[5]} 620
+  {tcb_csr:stream_err[4]} 655
+  {tcb_csr:stream_err[3]} 663
+  {tcb_csr:stream_err[2]} 664
+  {tcb_csr:stream_err[1]} 629
+  {tcb_csr:stream_err[0]} 665
   tcb_csr:ev_writeback 375
   tcb_csr:ev_snoop 376
   {tcb_csr:ev_retry[1]} 625
@@ -2639,34 +2637,34 @@ array set port_boundary {
   {tcb_csr:slot_table[2]} 1163
   {tcb_csr:slot_table[1]} 1162
   {tcb_csr:slot_table[0]} 1061
-  {tcb_csr:loss_threshold[7]} 542
-  {tcb_csr:loss_threshold[6]} 507
-  {tcb_csr:loss_threshold[5]} 529
-  {tcb_csr:loss_threshold[4]} 535
-  {tcb_csr:loss_threshold[3]} 494
-  {tcb_csr:loss_threshold[2]} 490
-  {tcb_csr:loss_threshold[1]} 431
-  {tcb_csr:loss_threshold[0]} 459
+  {tcb_csr:loss_threshold[7]} 570
+  {tcb_csr:loss_threshold[6]} 528
+  {tcb_csr:loss_threshold[5]} 533
+  {tcb_csr:loss_threshold[4]} 481
+  {tcb_csr:loss_threshold[3]} 484
+  {tcb_csr:loss_threshold[2]} 463
+  {tcb_csr:loss_threshold[1]} 464
+  {tcb_csr:loss_threshold[0]} 472
   tcb_csr:ev_ordered 375
-  tcb_csr:m_ctx_wr_valid 414
-  {tcb_csr:m_ctx_wr_stream[5]} 577
-  {tcb_csr:m_ctx_wr_stream[4]} 604
-  {tcb_csr:m_ctx_wr_stream[3]} 566
-  {tcb_csr:m_ctx_wr_stream[2]} 554
-  {tcb_csr:m_ctx_wr_stream[1]} 542
-  {tcb_csr:m_ctx_wr_stream[0]} 553
+  tcb_csr:m_ctx_wr_valid 430
+  {tcb_csr:m_ctx_wr_stream[5]} 600
+  {tcb_csr:m_ctx_wr_stream[4]} 605
+  {tcb_csr:m_ctx_wr_stream[3]} 564
+  {tcb_csr:m_ctx_wr_stream[2]} 635
+  {tcb_csr:m_ctx_wr_stream[1]} 574
+  {tcb_csr:m_ctx_wr_stream[0]} 565
   tcb_csr:m_ctx_wr_base 946
   {tcb_csr:m_ctx_wr_size_log2[3]} 951
   {tcb_csr:m_ctx_wr_size_log2[2]} 1021
   {tcb_csr:m_ctx_wr_size_log2[1]} 1034
   {tcb_csr:m_ctx_wr_size_log2[0]} 1034
-  tcb_csr:m_ctx_wr_ignored 1987
+  tcb_csr:m_ctx_wr_ignored 1983
   tcb_csr:s_err_set_valid 824
   {tcb_csr:s_err_set_stream[5]} 897
-  {tcb_csr:s_err_set_stream[4]} 927
+  {tcb_csr:s_err_set_stream[4]} 929
   {tcb_csr:s_err_set_stream[3]} 995
   {tcb_csr:s_err_set_stream[2]} 876
-  {tcb_csr:s_err_set_stream[1]} 882
+  {tcb_csr:s_err_set_stream[1]} 886
   {tcb_csr:s_err_set_stream[0]} 875
   tcb_csr:s_wtrk_err_valid 334
   {tcb_csr:s_wtrk_err_type[3]} 1160
@@ -2674,10 +2672,10 @@ array set port_boundary {
   {tcb_csr:s_wtrk_err_type[1]} 1161
   {tcb_csr:s_wtrk_err_type[0]} 972
   {tcb_csr:s_wtrk_err_stream[5]} 920
-  {tcb_csr:s_wtrk_err_stream[4]} 948
+  {tcb_csr:s_wtrk_err_stream[4]} 949
   {tcb_csr:s_wtrk_err_stream[3]} 913
   {tcb_csr:s_wtrk_err_stream[2]} 934
-  {tcb_csr:s_wtrk_err_stream[1]} 1012
+  {tcb_csr:s_wtrk_err_stream[1]} 1016
   {tcb_csr:s_wtrk_err_stream[0]} 927
   tcb_csr:s_wtrk_err_id 1055
   {tcb_csr:s_wtrk_err_addr[47]} 1055
@@ -2804,7 +2802,7 @@ array set port_boundary {
   {tcb_csr:s_ing_err_id[1]} 1416
   {tcb_csr:s_ing_err_id[0]} 1420
   tcb_csr:s_ing_err_addr 1424
-  tcb_csr:bridge_idle 1505
+  tcb_csr:bridge_idle 1511
   tcb_csr:ev_commit 447
   tcb_csr:ev_loss 384
   tcb_fabric_if:m_req_wacq_valid 1510
@@ -2943,67 +2941,67 @@ array set port_boundary {
   {tcb_fabric_if:ev_retry[1]} 624
   {tcb_fabric_if:ev_retry[0]} 648
   tcb_fabric_if:ev_timeout 937
-  tcb_fabric_if:s_wacq_valid 1489
-  tcb_fabric_if:s_wacq_ready 1314
-  tcb_fabric_if:s_wacq_op 1182
-  {tcb_fabric_if:s_wacq_idx[4]} 392
-  {tcb_fabric_if:s_wacq_idx[3]} 417
-  {tcb_fabric_if:s_wacq_idx[2]} 401
-  {tcb_fabric_if:s_wacq_idx[1]} 344
-  {tcb_fabric_if:s_wacq_idx[0]} 330
+  tcb_fabric_if:s_wacq_valid 1475
+  tcb_fabric_if:s_wacq_ready 1353
+  tcb_fabric_if:s_wacq_op 1183
+  {tcb_fabric_if:s_wacq_idx[4]} 405
+  {tcb_fabric_if:s_wacq_idx[3]} 413
+  {tcb_fabric_if:s_wacq_idx[2]} 417
+  {tcb_fabric_if:s_wacq_idx[1]} 353
+  {tcb_fabric_if:s_wacq_idx[0]} 338
   tcb_fabric_if:s_wacq_addr 1182
-  tcb_fabric_if:s_wacq_latency 347
-  tcb_fabric_if:s_racq_valid 1441
-  tcb_fabric_if:s_racq_ready 1275
+  tcb_fabric_if:s_wacq_latency 360
+  tcb_fabric_if:s_racq_valid 1449
+  tcb_fabric_if:s_racq_ready 1313
   tcb_fabric_if:s_racq_op 967
-  {tcb_fabric_if:s_racq_idx[4]} 417
-  {tcb_fabric_if:s_racq_idx[3]} 420
-  {tcb_fabric_if:s_racq_idx[2]} 407
-  {tcb_fabric_if:s_racq_idx[1]} 350
-  {tcb_fabric_if:s_racq_idx[0]} 410
+  {tcb_fabric_if:s_racq_idx[4]} 424
+  {tcb_fabric_if:s_racq_idx[3]} 406
+  {tcb_fabric_if:s_racq_idx[2]} 417
+  {tcb_fabric_if:s_racq_idx[1]} 356
+  {tcb_fabric_if:s_racq_idx[0]} 417
   tcb_fabric_if:s_racq_addr 961
-  tcb_fabric_if:s_racq_latency 348
-  tcb_fabric_if:s_wrel_valid 1332
-  tcb_fabric_if:s_wrel_ready 1693
-  tcb_fabric_if:s_wrel_op 480
-  {tcb_fabric_if:s_wrel_idx[4]} 468
-  {tcb_fabric_if:s_wrel_idx[3]} 462
-  {tcb_fabric_if:s_wrel_idx[2]} 473
+  tcb_fabric_if:s_racq_latency 359
+  tcb_fabric_if:s_wrel_valid 1301
+  tcb_fabric_if:s_wrel_ready 1615
+  tcb_fabric_if:s_wrel_op 476
+  {tcb_fabric_if:s_wrel_idx[4]} 452
+  {tcb_fabric_if:s_wrel_idx[3]} 446
+  {tcb_fabric_if:s_wrel_idx[2]} 452
   {tcb_fabric_if:s_wrel_idx[1]} 423
   {tcb_fabric_if:s_wrel_idx[0]} 439
   tcb_fabric_if:s_wrel_addr 1824
   tcb_fabric_if:s_wrel_be 1481
-  tcb_fabric_if:s_rrel_valid 1008
-  tcb_fabric_if:s_rrel_ready 1796
+  tcb_fabric_if:s_rrel_valid 1054
+  tcb_fabric_if:s_rrel_ready 1674
   tcb_fabric_if:s_rrel_op 1110
-  {tcb_fabric_if:s_rrel_idx[4]} 450
-  {tcb_fabric_if:s_rrel_idx[3]} 476
-  {tcb_fabric_if:s_rrel_idx[2]} 411
+  {tcb_fabric_if:s_rrel_idx[4]} 446
+  {tcb_fabric_if:s_rrel_idx[3]} 479
+  {tcb_fabric_if:s_rrel_idx[2]} 439
   {tcb_fabric_if:s_rrel_idx[1]} 449
   {tcb_fabric_if:s_rrel_idx[0]} 437
   tcb_fabric_if:s_rrel_addr 1824
-  tcb_fabric_if:m_relrd_valid 1578
-  tcb_fabric_if:m_relrd_ready 1526
-  {tcb_fabric_if:m_relrd_slot[4]} 818
-  {tcb_fabric_if:m_relrd_slot[3]} 829
-  {tcb_fabric_if:m_relrd_slot[2]} 823
-  {tcb_fabric_if:m_relrd_slot[1]} 860
-  {tcb_fabric_if:m_relrd_slot[0]} 793
+  tcb_fabric_if:m_relrd_valid 1543
+  tcb_fabric_if:m_relrd_ready 1405
+  {tcb_fabric_if:m_relrd_slot[4]} 773
+  {tcb_fabric_if:m_relrd_slot[3]} 795
+  {tcb_fabric_if:m_relrd_slot[2]} 801
+  {tcb_fabric_if:m_relrd_slot[1]} 849
+  {tcb_fabric_if:m_relrd_slot[0]} 813
   {tcb_fabric_if:m_relrd_kind[1]} 1110
   {tcb_fabric_if:m_relrd_kind[0]} 1910
   {tcb_fabric_if:m_relrd_txn[7]} 1110
   {tcb_fabric_if:m_relrd_txn[6]} 1110
   {tcb_fabric_if:m_relrd_txn[5]} 1110
-  {tcb_fabric_if:m_relrd_txn[4]} 1896
-  {tcb_fabric_if:m_relrd_txn[3]} 1904
-  {tcb_fabric_if:m_relrd_txn[2]} 1910
+  {tcb_fabric_if:m_relrd_txn[4]} 1887
+  {tcb_fabric_if:m_relrd_txn[3]} 1897
+  {tcb_fabric_if:m_relrd_txn[2]} 1900
   {tcb_fabric_if:m_relrd_txn[1]} 1897
   {tcb_fabric_if:m_relrd_txn[0]} 1903
   tcb_fabric_if:m_relrd_be 1874
   tcb_fabric_if:s_rdat_valid 1800
   {tcb_fabric_if:s_rdat_kind[1]} 1949
   {tcb_fabric_if:s_rdat_kind[0]} 1917
-  tcb_fabric_if:s_rdat_id 1930
+  tcb_fabric_if:s_rdat_id 1931
   tcb_fabric_if:s_rdat_data 1987
   tcb_fabric_if:s_rdat_be 1949
   tcb_fabric_if:s_snprsp_valid 609
@@ -3019,100 +3017,98 @@ array set port_boundary {
   {tcb_fabric_if:m_fill_txn[1]} 1461
   {tcb_fabric_if:m_fill_txn[0]} 1475
   tcb_fabric_if:m_fill_data 1358
-  tcb_fabric_if:m_wrsp0_valid 1074
-  {tcb_fabric_if:m_wrsp0_op[2]} 818
-  {tcb_fabric_if:m_wrsp0_op[1]} 741
-  {tcb_fabric_if:m_wrsp0_op[0]} 879
-  {tcb_fabric_if:m_wrsp0_idx[4]} 589
-  {tcb_fabric_if:m_wrsp0_idx[3]} 581
-  {tcb_fabric_if:m_wrsp0_idx[2]} 588
-  {tcb_fabric_if:m_wrsp0_idx[1]} 604
-  {tcb_fabric_if:m_wrsp0_idx[0]} 573
-  tcb_fabric_if:m_wrsp1_valid 1053
-  {tcb_fabric_if:m_wrsp1_op[2]} 877
-  {tcb_fabric_if:m_wrsp1_op[1]} 893
-  {tcb_fabric_if:m_wrsp1_op[0]} 891
-  {tcb_fabric_if:m_wrsp1_idx[4]} 572
-  {tcb_fabric_if:m_wrsp1_idx[3]} 597
-  {tcb_fabric_if:m_wrsp1_idx[2]} 599
-  {tcb_fabric_if:m_wrsp1_idx[1]} 595
-  {tcb_fabric_if:m_wrsp1_idx[0]} 596
-  tcb_fabric_if:m_wdat_valid 1026
-  {tcb_fabric_if:m_wdat_idx[4]} 646
-  {tcb_fabric_if:m_wdat_idx[3]} 624
-  {tcb_fabric_if:m_wdat_idx[2]} 618
+  tcb_fabric_if:m_wrsp0_valid 1110
+  {tcb_fabric_if:m_wrsp0_op[2]} 847
+  {tcb_fabric_if:m_wrsp0_op[1]} 733
+  {tcb_fabric_if:m_wrsp0_op[0]} 867
+  {tcb_fabric_if:m_wrsp0_idx[4]} 550
+  {tcb_fabric_if:m_wrsp0_idx[3]} 567
+  {tcb_fabric_if:m_wrsp0_idx[2]} 575
+  {tcb_fabric_if:m_wrsp0_idx[1]} 590
+  {tcb_fabric_if:m_wrsp0_idx[0]} 560
+  tcb_fabric_if:m_wrsp1_valid 1017
+  tcb_fabric_if:m_wrsp1_op 849
+  {tcb_fabric_if:m_wrsp1_idx[4]} 560
+  {tcb_fabric_if:m_wrsp1_idx[3]} 586
+  {tcb_fabric_if:m_wrsp1_idx[2]} 590
+  {tcb_fabric_if:m_wrsp1_idx[1]} 586
+  {tcb_fabric_if:m_wrsp1_idx[0]} 588
+  tcb_fabric_if:m_wdat_valid 1008
+  {tcb_fabric_if:m_wdat_idx[4]} 643
+  {tcb_fabric_if:m_wdat_idx[3]} 642
+  {tcb_fabric_if:m_wdat_idx[2]} 622
   {tcb_fabric_if:m_wdat_idx[1]} 617
-  {tcb_fabric_if:m_wdat_idx[0]} 618
-  tcb_fabric_if:m_wdat_err 645
-  tcb_fabric_if:m_wtmo_valid 1335
-  {tcb_fabric_if:m_wtmo_idx[4]} 738
-  {tcb_fabric_if:m_wtmo_idx[3]} 733
-  {tcb_fabric_if:m_wtmo_idx[2]} 733
-  {tcb_fabric_if:m_wtmo_idx[1]} 727
-  {tcb_fabric_if:m_wtmo_idx[0]} 711
-  tcb_fabric_if:m_rrsp0_valid 1046
-  {tcb_fabric_if:m_rrsp0_op[2]} 762
-  {tcb_fabric_if:m_rrsp0_op[1]} 643
-  {tcb_fabric_if:m_rrsp0_op[0]} 774
-  {tcb_fabric_if:m_rrsp0_idx[4]} 543
-  {tcb_fabric_if:m_rrsp0_idx[3]} 555
-  {tcb_fabric_if:m_rrsp0_idx[2]} 542
-  {tcb_fabric_if:m_rrsp0_idx[1]} 581
-  {tcb_fabric_if:m_rrsp0_idx[0]} 545
-  tcb_fabric_if:m_rrsp1_valid 897
-  {tcb_fabric_if:m_rrsp1_op[2]} 777
-  {tcb_fabric_if:m_rrsp1_op[1]} 788
-  {tcb_fabric_if:m_rrsp1_op[0]} 790
-  {tcb_fabric_if:m_rrsp1_idx[4]} 549
-  {tcb_fabric_if:m_rrsp1_idx[3]} 534
-  {tcb_fabric_if:m_rrsp1_idx[2]} 533
-  {tcb_fabric_if:m_rrsp1_idx[1]} 504
-  {tcb_fabric_if:m_rrsp1_idx[0]} 508
-  tcb_fabric_if:m_rdat_evt_valid 724
-  {tcb_fabric_if:m_rdat_evt_idx[4]} 558
-  {tcb_fabric_if:m_rdat_evt_idx[3]} 508
-  {tcb_fabric_if:m_rdat_evt_idx[2]} 528
-  {tcb_fabric_if:m_rdat_evt_idx[1]} 519
-  {tcb_fabric_if:m_rdat_evt_idx[0]} 537
-  tcb_fabric_if:m_rdat_evt_err 584
-  tcb_fabric_if:m_rtmo_valid 1124
-  {tcb_fabric_if:m_rtmo_idx[4]} 576
-  {tcb_fabric_if:m_rtmo_idx[3]} 556
-  {tcb_fabric_if:m_rtmo_idx[2]} 525
-  {tcb_fabric_if:m_rtmo_idx[1]} 507
-  {tcb_fabric_if:m_rtmo_idx[0]} 506
-  {tcb_fabric_if:ack_due_w[31]} 1379
-  {tcb_fabric_if:ack_due_w[30]} 1341
-  {tcb_fabric_if:ack_due_w[29]} 1222
-  {tcb_fabric_if:ack_due_w[28]} 1277
-  {tcb_fabric_if:ack_due_w[27]} 1318
-  {tcb_fabric_if:ack_due_w[26]} 1320
-  {tcb_fabric_if:ack_due_w[25]} 1240
-  {tcb_fabric_if:ack_due_w[24]} 1253
-  {tcb_fabric_if:ack_due_w[23]} 1301
-  {tcb_fabric_if:ack_due_w[22]} 1344
-  {tcb_fabric_if:ack_due_w[21]} 1266
-  {tcb_fabric_if:ack_due_w[20]} 1270
-  {tcb_fabric_if:ack_due_w[19]} 1358
-  {tcb_fabric_if:ack_due_w[18]} 1395
-  {tcb_fabric_if:ack_due_w[17]} 1328
-  {tcb_fabric_if:ack_due_w[16]} 1332
-  {tcb_fabric_if:ack_due_w[15]} 1308
-  {tcb_fabric_if:ack_due_w[14]} 1337
-  {tcb_fabric_if:ack_due_w[13]} 1303
-  {tcb_fabric_if:ack_due_w[12]} 1278
-  {tcb_fabric_if:ack_due_w[11]} 1280
+  {tcb_fabric_if:m_wdat_idx[0]} 626
+  tcb_fabric_if:m_wdat_err 708
+  tcb_fabric_if:m_wtmo_valid 1303
+  {tcb_fabric_if:m_wtmo_idx[4]} 725
+  {tcb_fabric_if:m_wtmo_idx[3]} 707
+  {tcb_fabric_if:m_wtmo_idx[2]} 731
+  {tcb_fabric_if:m_wtmo_idx[1]} 656
+  {tcb_fabric_if:m_wtmo_idx[0]} 655
+  tcb_fabric_if:m_rrsp0_valid 1058
+  {tcb_fabric_if:m_rrsp0_op[2]} 775
+  {tcb_fabric_if:m_rrsp0_op[1]} 670
+  {tcb_fabric_if:m_rrsp0_op[0]} 806
+  {tcb_fabric_if:m_rrsp0_idx[4]} 567
+  {tcb_fabric_if:m_rrsp0_idx[3]} 575
+  {tcb_fabric_if:m_rrsp0_idx[2]} 566
+  {tcb_fabric_if:m_rrsp0_idx[1]} 583
+  {tcb_fabric_if:m_rrsp0_idx[0]} 555
+  tcb_fabric_if:m_rrsp1_valid 907
+  {tcb_fabric_if:m_rrsp1_op[2]} 789
+  {tcb_fabric_if:m_rrsp1_op[1]} 816
+  {tcb_fabric_if:m_rrsp1_op[0]} 820
+  {tcb_fabric_if:m_rrsp1_idx[4]} 571
+  {tcb_fabric_if:m_rrsp1_idx[3]} 563
+  {tcb_fabric_if:m_rrsp1_idx[2]} 562
+  {tcb_fabric_if:m_rrsp1_idx[1]} 533
+  {tcb_fabric_if:m_rrsp1_idx[0]} 534
+  tcb_fabric_if:m_rdat_evt_valid 738
+  {tcb_fabric_if:m_rdat_evt_idx[4]} 559
+  {tcb_fabric_if:m_rdat_evt_idx[3]} 513
+  {tcb_fabric_if:m_rdat_evt_idx[2]} 558
+  {tcb_fabric_if:m_rdat_evt_idx[1]} 510
+  {tcb_fabric_if:m_rdat_evt_idx[0]} 532
+  tcb_fabric_if:m_rdat_evt_err 683
+  tcb_fabric_if:m_rtmo_valid 1144
+  {tcb_fabric_if:m_rtmo_idx[4]} 585
+  {tcb_fabric_if:m_rtmo_idx[3]} 538
+  {tcb_fabric_if:m_rtmo_idx[2]} 544
+  {tcb_fabric_if:m_rtmo_idx[1]} 542
+  {tcb_fabric_if:m_rtmo_idx[0]} 532
+  {tcb_fabric_if:ack_due_w[31]} 1408
+  {tcb_fabric_if:ack_due_w[30]} 1375
+  {tcb_fabric_if:ack_due_w[29]} 1260
+  {tcb_fabric_if:ack_due_w[28]} 1295
+  {tcb_fabric_if:ack_due_w[27]} 1362
+  {tcb_fabric_if:ack_due_w[26]} 1399
+  {tcb_fabric_if:ack_due_w[25]} 1267
+  {tcb_fabric_if:ack_due_w[24]} 1327
+  {tcb_fabric_if:ack_due_w[23]} 1318
+  {tcb_fabric_if:ack_due_w[22]} 1362
+  {tcb_fabric_if:ack_due_w[21]} 1284
+  {tcb_fabric_if:ack_due_w[20]} 1287
+  {tcb_fabric_if:ack_due_w[19]} 1347
+  {tcb_fabric_if:ack_due_w[18]} 1396
+  {tcb_fabric_if:ack_due_w[17]} 1331
+  {tcb_fabric_if:ack_due_w[16]} 1333
+  {tcb_fabric_if:ack_due_w[15]} 1278
+  {tcb_fabric_if:ack_due_w[14]} 1370
+  {tcb_fabric_if:ack_due_w[13]} 1319
+  {tcb_fabric_if:ack_due_w[12]} 1331
+  {tcb_fabric_if:ack_due_w[11]} 1345
   {tcb_fabric_if:ack_due_w[10]} 1375
-  {tcb_fabric_if:ack_due_w[9]} 1353
-  {tcb_fabric_if:ack_due_w[8]} 1357
-  {tcb_fabric_if:ack_due_w[7]} 1375
-  {tcb_fabric_if:ack_due_w[6]} 1411
-  {tcb_fabric_if:ack_due_w[5]} 1362
-  {tcb_fabric_if:ack_due_w[4]} 1404
-  {tcb_fabric_if:ack_due_w[3]} 1373
-  {tcb_fabric_if:ack_due_w[2]} 1358
-  {tcb_fabric_if:ack_due_w[1]} 1339
-  {tcb_fabric_if:ack_due_w[0]} 1364
+  {tcb_fabric_if:ack_due_w[9]} 1301
+  {tcb_fabric_if:ack_due_w[8]} 1307
+  {tcb_fabric_if:ack_due_w[7]} 1340
+  {tcb_fabric_if:ack_due_w[6]} 1356
+  {tcb_fabric_if:ack_due_w[5]} 1339
+  {tcb_fabric_if:ack_due_w[4]} 1346
+  {tcb_fabric_if:ack_due_w[3]} 1298
+  {tcb_fabric_if:ack_due_w[2]} 1300
+  {tcb_fabric_if:ack_due_w[1]} 1302
+  {tcb_fabric_if:ack_due_w[0]} 1304
   tcb_ingress:s_axi_awid 672
   tcb_ingress:s_axi_awaddr 674
   tcb_ingress:s_axi_awlen 677
@@ -3162,166 +3158,166 @@ array set port_boundary {
   {tcb_ingress:ord_tag[2]} 1638
   {tcb_ingress:ord_tag[1]} 1686
   {tcb_ingress:ord_tag[0]} 1669
-  {tcb_ingress:ring_space[63]} 315
-  {tcb_ingress:ring_space[62]} 310
-  {tcb_ingress:ring_space[61]} 335
-  {tcb_ingress:ring_space[60]} 336
-  {tcb_ingress:ring_space[59]} 342
-  {tcb_ingress:ring_space[58]} 316
-  {tcb_ingress:ring_space[57]} 342
-  {tcb_ingress:ring_space[56]} 311
-  {tcb_ingress:ring_space[55]} 335
-  {tcb_ingress:ring_space[54]} 335
-  {tcb_ingress:ring_space[53]} 339
-  {tcb_ingress:ring_space[52]} 336
-  {tcb_ingress:ring_space[51]} 338
-  {tcb_ingress:ring_space[50]} 335
-  {tcb_ingress:ring_space[49]} 336
-  {tcb_ingress:ring_space[48]} 335
-  {tcb_ingress:ring_space[47]} 344
-  {tcb_ingress:ring_space[46]} 342
-  {tcb_ingress:ring_space[45]} 335
-  {tcb_ingress:ring_space[44]} 342
-  {tcb_ingress:ring_space[43]} 345
-  {tcb_ingress:ring_space[42]} 343
-  {tcb_ingress:ring_space[41]} 336
-  {tcb_ingress:ring_space[40]} 335
-  {tcb_ingress:ring_space[39]} 338
-  {tcb_ingress:ring_space[38]} 336
-  {tcb_ingress:ring_space[37]} 316
-  {tcb_ingress:ring_space[36]} 339
-  {tcb_ingress:ring_space[35]} 336
-  {tcb_ingress:ring_space[34]} 316
-  {tcb_ingress:ring_space[33]} 316
-  {tcb_ingress:ring_space[32]} 336
-  {tcb_ingress:ring_space[31]} 334
-  {tcb_ingress:ring_space[30]} 337
-  {tcb_ingress:ring_space[29]} 333
-  {tcb_ingress:ring_space[28]} 334
-  {tcb_ingress:ring_space[27]} 334
-  {tcb_ingress:ring_space[26]} 333
-  {tcb_ingress:ring_space[25]} 337
-  {tcb_ingress:ring_space[24]} 334
-  {tcb_ingress:ring_space[23]} 315
-  {tcb_ingress:ring_space[22]} 316
-  {tcb_ingress:ring_space[21]} 315
-  {tcb_ingress:ring_space[20]} 316
-  {tcb_ingress:ring_space[19]} 332
-  {tcb_ingress:ring_space[18]} 333
-  {tcb_ingress:ring_space[17]} 315
-  {tcb_ingress:ring_space[16]} 315
-  {tcb_ingress:ring_space[15]} 344
-  {tcb_ingress:ring_space[14]} 342
-  {tcb_ingress:ring_space[13]} 335
-  {tcb_ingress:ring_space[12]} 344
-  {tcb_ingress:ring_space[11]} 341
-  {tcb_ingress:ring_space[10]} 334
-  {tcb_ingress:ring_space[9]} 335
-  {tcb_ingress:ring_space[8]} 341
-  {tcb_ingress:ring_space[7]} 316
-  {tcb_ingress:ring_space[6]} 316
-  {tcb_ingress:ring_space[5]} 311
-  {tcb_ingress:ring_space[4]} 332
-  {tcb_ingress:ring_space[3]} 332
-  {tcb_ingress:ring_space[2]} 310
-  {tcb_ingress:ring_space[1]} 311
-  {tcb_ingress:ring_space[0]} 316
-  {tcb_ingress:fence_vec[31]} 1572
-  {tcb_ingress:fence_vec[30]} 1587
-  {tcb_ingress:fence_vec[29]} 1572
-  {tcb_ingress:fence_vec[28]} 1597
-  {tcb_ingress:fence_vec[27]} 1561
-  {tcb_ingress:fence_vec[26]} 1622
-  {tcb_ingress:fence_vec[25]} 1587
-  {tcb_ingress:fence_vec[24]} 1623
-  {tcb_ingress:fence_vec[23]} 1609
-  {tcb_ingress:fence_vec[22]} 1614
-  {tcb_ingress:fence_vec[21]} 1599
-  {tcb_ingress:fence_vec[20]} 1617
-  {tcb_ingress:fence_vec[19]} 1611
-  {tcb_ingress:fence_vec[18]} 1643
-  {tcb_ingress:fence_vec[17]} 1609
-  {tcb_ingress:fence_vec[16]} 1639
-  {tcb_ingress:fence_vec[15]} 1612
-  {tcb_ingress:fence_vec[14]} 1618
-  {tcb_ingress:fence_vec[13]} 1592
-  {tcb_ingress:fence_vec[12]} 1630
-  {tcb_ingress:fence_vec[11]} 1645
-  {tcb_ingress:fence_vec[10]} 1640
-  {tcb_ingress:fence_vec[9]} 1647
-  {tcb_ingress:fence_vec[8]} 1639
-  {tcb_ingress:fence_vec[7]} 1629
-  {tcb_ingress:fence_vec[6]} 1635
-  {tcb_ingress:fence_vec[5]} 1619
-  {tcb_ingress:fence_vec[4]} 1640
-  {tcb_ingress:fence_vec[3]} 1644
-  {tcb_ingress:fence_vec[2]} 1627
-  {tcb_ingress:fence_vec[1]} 1638
-  {tcb_ingress:fence_vec[0]} 1673
-  {tcb_ingress:stream_busy[63]} 1370
-  {tcb_ingress:stream_busy[62]} 1367
-  {tcb_ingress:stream_busy[61]} 1412
-  {tcb_ingress:stream_busy[60]} 1400
-  {tcb_ingress:stream_busy[59]} 1366
-  {tcb_ingress:stream_busy[58]} 1359
-  {tcb_ingress:stream_busy[57]} 1419
-  {tcb_ingress:stream_busy[56]} 1405
-  {tcb_ingress:stream_busy[55]} 1385
-  {tcb_ingress:stream_busy[54]} 1373
-  {tcb_ingress:stream_busy[53]} 1348
-  {tcb_ingress:stream_busy[52]} 1401
-  {tcb_ingress:stream_busy[51]} 1372
-  {tcb_ingress:stream_busy[50]} 1393
-  {tcb_ingress:stream_busy[49]} 1385
+  {tcb_ingress:ring_space[63]} 316
+  {tcb_ingress:ring_space[62]} 311
+  {tcb_ingress:ring_space[61]} 337
+  {tcb_ingress:ring_space[60]} 337
+  {tcb_ingress:ring_space[59]} 343
+  {tcb_ingress:ring_space[58]} 317
+  {tcb_ingress:ring_space[57]} 344
+  {tcb_ingress:ring_space[56]} 312
+  {tcb_ingress:ring_space[55]} 336
+  {tcb_ingress:ring_space[54]} 337
+  {tcb_ingress:ring_space[53]} 340
+  {tcb_ingress:ring_space[52]} 337
+  {tcb_ingress:ring_space[51]} 340
+  {tcb_ingress:ring_space[50]} 336
+  {tcb_ingress:ring_space[49]} 337
+  {tcb_ingress:ring_space[48]} 336
+  {tcb_ingress:ring_space[47]} 346
+  {tcb_ingress:ring_space[46]} 343
+  {tcb_ingress:ring_space[45]} 336
+  {tcb_ingress:ring_space[44]} 343
+  {tcb_ingress:ring_space[43]} 346
+  {tcb_ingress:ring_space[42]} 344
+  {tcb_ingress:ring_space[41]} 337
+  {tcb_ingress:ring_space[40]} 336
+  {tcb_ingress:ring_space[39]} 340
+  {tcb_ingress:ring_space[38]} 338
+  {tcb_ingress:ring_space[37]} 317
+  {tcb_ingress:ring_space[36]} 340
+  {tcb_ingress:ring_space[35]} 337
+  {tcb_ingress:ring_space[34]} 317
+  {tcb_ingress:ring_space[33]} 318
+  {tcb_ingress:ring_space[32]} 337
+  {tcb_ingress:ring_space[31]} 335
+  {tcb_ingress:ring_space[30]} 338
+  {tcb_ingress:ring_space[29]} 335
+  {tcb_ingress:ring_space[28]} 336
+  {tcb_ingress:ring_space[27]} 335
+  {tcb_ingress:ring_space[26]} 335
+  {tcb_ingress:ring_space[25]} 338
+  {tcb_ingress:ring_space[24]} 335
+  {tcb_ingress:ring_space[23]} 316
+  {tcb_ingress:ring_space[22]} 317
+  {tcb_ingress:ring_space[21]} 316
+  {tcb_ingress:ring_space[20]} 317
+  {tcb_ingress:ring_space[19]} 333
+  {tcb_ingress:ring_space[18]} 334
+  {tcb_ingress:ring_space[17]} 316
+  {tcb_ingress:ring_space[16]} 316
+  {tcb_ingress:ring_space[15]} 345
+  {tcb_ingress:ring_space[14]} 343
+  {tcb_ingress:ring_space[13]} 336
+  {tcb_ingress:ring_space[12]} 345
+  {tcb_ingress:ring_space[11]} 343
+  {tcb_ingress:ring_space[10]} 336
+  {tcb_ingress:ring_space[9]} 337
+  {tcb_ingress:ring_space[8]} 342
+  {tcb_ingress:ring_space[7]} 317
+  {tcb_ingress:ring_space[6]} 318
+  {tcb_ingress:ring_space[5]} 312
+  {tcb_ingress:ring_space[4]} 334
+  {tcb_ingress:ring_space[3]} 333
+  {tcb_ingress:ring_space[2]} 312
+  {tcb_ingress:ring_space[1]} 312
+  {tcb_ingress:ring_space[0]} 317
+  {tcb_ingress:fence_vec[31]} 1571
+  {tcb_ingress:fence_vec[30]} 1599
+  {tcb_ingress:fence_vec[29]} 1585
+  {tcb_ingress:fence_vec[28]} 1610
+  {tcb_ingress:fence_vec[27]} 1560
+  {tcb_ingress:fence_vec[26]} 1630
+  {tcb_ingress:fence_vec[25]} 1589
+  {tcb_ingress:fence_vec[24]} 1618
+  {tcb_ingress:fence_vec[23]} 1618
+  {tcb_ingress:fence_vec[22]} 1630
+  {tcb_ingress:fence_vec[21]} 1617
+  {tcb_ingress:fence_vec[20]} 1626
+  {tcb_ingress:fence_vec[19]} 1637
+  {tcb_ingress:fence_vec[18]} 1627
+  {tcb_ingress:fence_vec[17]} 1632
+  {tcb_ingress:fence_vec[16]} 1629
+  {tcb_ingress:fence_vec[15]} 1611
+  {tcb_ingress:fence_vec[14]} 1647
+  {tcb_ingress:fence_vec[13]} 1608
+  {tcb_ingress:fence_vec[12]} 1638
+  {tcb_ingress:fence_vec[11]} 1636
+  {tcb_ingress:fence_vec[10]} 1629
+  {tcb_ingress:fence_vec[9]} 1654
+  {tcb_ingress:fence_vec[8]} 1636
+  {tcb_ingress:fence_vec[7]} 1638
+  {tcb_ingress:fence_vec[6]} 1620
+  {tcb_ingress:fence_vec[5]} 1646
+  {tcb_ingress:fence_vec[4]} 1658
+  {tcb_ingress:fence_vec[3]} 1625
+  {tcb_ingress:fence_vec[2]} 1643
+  {tcb_ingress:fence_vec[1]} 1615
+  {tcb_ingress:fence_vec[0]} 1636
+  {tcb_ingress:stream_busy[63]} 1376
+  {tcb_ingress:stream_busy[62]} 1337
+  {tcb_ingress:stream_busy[61]} 1397
+  {tcb_ingress:stream_busy[60]} 1401
+  {tcb_ingress:stream_busy[59]} 1359
+  {tcb_ingress:stream_busy[58]} 1363
+  {tcb_ingress:stream_busy[57]} 1399
+  {tcb_ingress:stream_busy[56]} 1406
+  {tcb_ingress:stream_busy[55]} 1394
+  {tcb_ingress:stream_busy[54]} 1359
+  {tcb_ingress:stream_busy[53]} 1369
+  {tcb_ingress:stream_busy[52]} 1431
+  {tcb_ingress:stream_busy[51]} 1363
+  {tcb_ingress:stream_busy[50]} 1403
+  {tcb_ingress:stream_busy[49]} 1378
   {tcb_ingress:stream_busy[48]} 1352
-  {tcb_ingress:stream_busy[47]} 1429
-  {tcb_ingress:stream_busy[46]} 1351
-  {tcb_ingress:stream_busy[45]} 1379
-  {tcb_ingress:stream_busy[44]} 1354
-  {tcb_ingress:stream_busy[43]} 1361
-  {tcb_ingress:stream_busy[42]} 1389
-  {tcb_ingress:stream_busy[41]} 1351
-  {tcb_ingress:stream_busy[40]} 1381
-  {tcb_ingress:stream_busy[39]} 1389
-  {tcb_ingress:stream_busy[38]} 1358
-  {tcb_ingress:stream_busy[37]} 1322
-  {tcb_ingress:stream_busy[36]} 1347
-  {tcb_ingress:stream_busy[35]} 1352
-  {tcb_ingress:stream_busy[34]} 1382
-  {tcb_ingress:stream_busy[33]} 1352
-  {tcb_ingress:stream_busy[32]} 1323
+  {tcb_ingress:stream_busy[47]} 1385
+  {tcb_ingress:stream_busy[46]} 1366
+  {tcb_ingress:stream_busy[45]} 1390
+  {tcb_ingress:stream_busy[44]} 1318
+  {tcb_ingress:stream_busy[43]} 1355
+  {tcb_ingress:stream_busy[42]} 1387
+  {tcb_ingress:stream_busy[41]} 1352
+  {tcb_ingress:stream_busy[40]} 1380
+  {tcb_ingress:stream_busy[39]} 1381
+  {tcb_ingress:stream_busy[38]} 1355
+  {tcb_ingress:stream_busy[37]} 1337
+  {tcb_ingress:stream_busy[36]} 1366
+  {tcb_ingress:stream_busy[35]} 1351
+  {tcb_ingress:stream_busy[34]} 1388
+  {tcb_ingress:stream_busy[33]} 1361
+  {tcb_ingress:stream_busy[32]} 1320
   {tcb_ingress:stream_busy[31]} 1381
-  {tcb_ingress:stream_busy[30]} 1358
-  {tcb_ingress:stream_busy[29]} 1391
-  {tcb_ingress:stream_busy[28]} 1357
-  {tcb_ingress:stream_busy[27]} 1359
-  {tcb_ingress:stream_busy[26]} 1353
-  {tcb_ingress:stream_busy[25]} 1359
-  {tcb_ingress:stream_busy[24]} 1396
+  {tcb_ingress:stream_busy[30]} 1356
+  {tcb_ingress:stream_busy[29]} 1385
+  {tcb_ingress:stream_busy[28]} 1356
+  {tcb_ingress:stream_busy[27]} 1353
+  {tcb_ingress:stream_busy[26]} 1358
+  {tcb_ingress:stream_busy[25]} 1354
+  {tcb_ingress:stream_busy[24]} 1439
   {tcb_ingress:stream_busy[23]} 1354
-  {tcb_ingress:stream_busy[22]} 1354
-  {tcb_ingress:stream_busy[21]} 1323
-  {tcb_ingress:stream_busy[20]} 1361
-  {tcb_ingress:stream_busy[19]} 1328
-  {tcb_ingress:stream_busy[18]} 1326
-  {tcb_ingress:stream_busy[17]} 1352
-  {tcb_ingress:stream_busy[16]} 1341
-  {tcb_ingress:stream_busy[15]} 1353
-  {tcb_ingress:stream_busy[14]} 1418
-  {tcb_ingress:stream_busy[13]} 1412
-  {tcb_ingress:stream_busy[12]} 1429
-  {tcb_ingress:stream_busy[11]} 1413
-  {tcb_ingress:stream_busy[10]} 1371
-  {tcb_ingress:stream_busy[9]} 1376
-  {tcb_ingress:stream_busy[8]} 1380
-  {tcb_ingress:stream_busy[7]} 1354
-  {tcb_ingress:stream_busy[6]} 1377
-  {tcb_ingress:stream_busy[5]} 1295
-  {tcb_ingress:stream_busy[4]} 1322
-  {tcb_ingress:stream_busy[3]} 1299
-  {tcb_ingress:stream_busy[2]} 1333
-  {tcb_ingress:stream_busy[1]} 1362
-  {tcb_ingress:stream_busy[0]} 1351
+  {tcb_ingress:stream_busy[22]} 1350
+  {tcb_ingress:stream_busy[21]} 1332
+  {tcb_ingress:stream_busy[20]} 1353
+  {tcb_ingress:stream_busy[19]} 1329
+  {tcb_ingress:stream_busy[18]} 1319
+  {tcb_ingress:stream_busy[17]} 1360
+  {tcb_ingress:stream_busy[16]} 1332
+  {tcb_ingress:stream_busy[15]} 1380
+  {tcb_ingress:stream_busy[14]} 1424
+  {tcb_ingress:stream_busy[13]} 1428
+  {tcb_ingress:stream_busy[12]} 1436
+  {tcb_ingress:stream_busy[11]} 1392
+  {tcb_ingress:stream_busy[10]} 1380
+  {tcb_ingress:stream_busy[9]} 1383
+  {tcb_ingress:stream_busy[8]} 1377
+  {tcb_ingress:stream_busy[7]} 1365
+  {tcb_ingress:stream_busy[6]} 1360
+  {tcb_ingress:stream_busy[5]} 1337
+  {tcb_ingress:stream_busy[4]} 1326
+  {tcb_ingress:stream_busy[3]} 1329
+  {tcb_ingress:stream_busy[2]} 1337
+  {tcb_ingress:stream_busy[1]} 1351
+  {tcb_ingress:stream_busy[0]} 1357
   {tcb_ingress:m_map_id[7]} 1178
   {tcb_ingress:m_map_id[6]} 1188
   {tcb_ingress:m_map_id[5]} 1128
@@ -3386,51 +3382,47 @@ array set port_boundary {
   {tcb_ingress:m_aop_idx[2]} 1177
   {tcb_ingress:m_aop_idx[1]} 1193
   {tcb_ingress:m_aop_idx[0]} 1220
-  {tcb_ingress:m_aop_atop[2]} 492
-  {tcb_ingress:m_aop_atop[1]} 459
-  {tcb_ingress:m_aop_atop[0]} 460
-  {tcb_ingress:m_aop_size[2]} 499
-  {tcb_ingress:m_aop_size[1]} 512
-  {tcb_ingress:m_aop_size[0]} 510
+  {tcb_ingress:m_aop_atop[2]} 487
+  {tcb_ingress:m_aop_atop[1]} 454
+  {tcb_ingress:m_aop_atop[0]} 454
+  tcb_ingress:m_aop_size 493
   {tcb_ingress:m_aop_offset[5]} 1431
-  {tcb_ingress:m_aop_offset[4]} 620
-  {tcb_ingress:m_aop_offset[3]} 623
-  {tcb_ingress:m_aop_offset[2]} 542
-  {tcb_ingress:m_aop_offset[1]} 533
-  {tcb_ingress:m_aop_offset[0]} 572
-  tcb_ingress:m_aopw_valid 1482
-  {tcb_ingress:m_aopw_idx[2]} 700
-  {tcb_ingress:m_aopw_idx[1]} 689
-  {tcb_ingress:m_aopw_idx[0]} 705
-  {tcb_ingress:m_aopw_data[255]} 1890
-  {tcb_ingress:m_aopw_data[254]} 1894
+  {tcb_ingress:m_aop_offset[4]} 591
+  {tcb_ingress:m_aop_offset[3]} 560
+  {tcb_ingress:m_aop_offset[2]} 540
+  {tcb_ingress:m_aop_offset[1]} 526
+  {tcb_ingress:m_aop_offset[0]} 573
+  tcb_ingress:m_aopw_valid 1477
+  tcb_ingress:m_aopw_idx 691
+  {tcb_ingress:m_aopw_data[255]} 1894
+  {tcb_ingress:m_aopw_data[254]} 1912
   {tcb_ingress:m_aopw_data[253]} 1912
   {tcb_ingress:m_aopw_data[252]} 1912
   {tcb_ingress:m_aopw_data[251]} 1912
   {tcb_ingress:m_aopw_data[250]} 1912
-  {tcb_ingress:m_aopw_data[249]} 1891
+  {tcb_ingress:m_aopw_data[249]} 1895
   {tcb_ingress:m_aopw_data[248]} 1912
   {tcb_ingress:m_aopw_data[247]} 1912
-  {tcb_ingress:m_aopw_data[246]} 1912
+  {tcb_ingress:m_aopw_data[246]} 1895
   {tcb_ingress:m_aopw_data[245]} 1912
   {tcb_ingress:m_aopw_data[244]} 1895
   {tcb_ingress:m_aopw_data[243]} 1912
-  {tcb_ingress:m_aopw_data[242]} 1890
+  {tcb_ingress:m_aopw_data[242]} 1912
   {tcb_ingress:m_aopw_data[241]} 1912
-  {tcb_ingress:m_aopw_data[240]} 1912
+  {tcb_ingress:m_aopw_data[240]} 1894
   {tcb_ingress:m_aopw_data[239]} 1912
   {tcb_ingress:m_aopw_data[238]} 1912
   {tcb_ingress:m_aopw_data[237]} 1912
-  {tcb_ingress:m_aopw_data[236]} 1891
-  {tcb_ingress:m_aopw_data[235]} 1890
+  {tcb_ingress:m_aopw_data[236]} 1912
+  {tcb_ingress:m_aopw_data[235]} 1950
   {tcb_ingress:m_aopw_data[234]} 1912
   {tcb_ingress:m_aopw_data[233]} 1912
-  {tcb_ingress:m_aopw_data[232]} 1918
+  {tcb_ingress:m_aopw_data[232]} 1912
   {tcb_ingress:m_aopw_data[231]} 1912
   {tcb_ingress:m_aopw_data[230]} 1912
   {tcb_ingress:m_aopw_data[229]} 1912
   {tcb_ingress:m_aopw_data[228]} 1912
-  {tcb_ingress:m_aopw_data[227]} 1912
+  {tcb_ingress:m_aopw_data[227]} 1890
   {tcb_ingress:m_aopw_data[226]} 1912
   {tcb_ingress:m_aopw_data[225]} 1912
   {tcb_ingress:m_aopw_data[224]} 1912
@@ -3439,230 +3431,230 @@ array set port_boundary {
   {tcb_ingress:m_aopw_data[221]} 1912
   {tcb_ingress:m_aopw_data[220]} 1912
   {tcb_ingress:m_aopw_data[219]} 1912
-  {tcb_ingress:m_aopw_data[218]} 1894
-  {tcb_ingress:m_aopw_data[217]} 1894
-  {tcb_ingress:m_aopw_data[216]} 1890
+  {tcb_ingress:m_aopw_data[218]} 1912
+  {tcb_ingress:m_aopw_data[217]} 1912
+  {tcb_ingress:m_aopw_data[216]} 1912
   {tcb_ingress:m_aopw_data[215]} 1912
   {tcb_ingress:m_aopw_data[214]} 1912
-  {tcb_ingress:m_aopw_data[213]} 1894
-  {tcb_ingress:m_aopw_data[212]} 1890
+  {tcb_ingress:m_aopw_data[213]} 1912
+  {tcb_ingress:m_aopw_data[212]} 1912
   {tcb_ingress:m_aopw_data[211]} 1912
-  {tcb_ingress:m_aopw_data[210]} 1918
+  {tcb_ingress:m_aopw_data[210]} 1912
   {tcb_ingress:m_aopw_data[209]} 1912
   {tcb_ingress:m_aopw_data[208]} 1912
-  {tcb_ingress:m_aopw_data[207]} 1912
-  {tcb_ingress:m_aopw_data[206]} 1918
+  {tcb_ingress:m_aopw_data[207]} 1891
+  {tcb_ingress:m_aopw_data[206]} 1894
   {tcb_ingress:m_aopw_data[205]} 1912
-  {tcb_ingress:m_aopw_data[204]} 1950
+  {tcb_ingress:m_aopw_data[204]} 1895
   {tcb_ingress:m_aopw_data[203]} 1912
-  {tcb_ingress:m_aopw_data[202]} 1895
+  {tcb_ingress:m_aopw_data[202]} 1912
   {tcb_ingress:m_aopw_data[201]} 1912
   {tcb_ingress:m_aopw_data[200]} 1912
   {tcb_ingress:m_aopw_data[199]} 1912
-  {tcb_ingress:m_aopw_data[198]} 1912
-  {tcb_ingress:m_aopw_data[197]} 1895
+  {tcb_ingress:m_aopw_data[198]} 1950
+  {tcb_ingress:m_aopw_data[197]} 1912
   {tcb_ingress:m_aopw_data[196]} 1912
-  {tcb_ingress:m_aopw_data[195]} 1912
-  {tcb_ingress:m_aopw_data[194]} 1891
-  {tcb_ingress:m_aopw_data[193]} 1890
+  {tcb_ingress:m_aopw_data[195]} 1891
+  {tcb_ingress:m_aopw_data[194]} 1912
+  {tcb_ingress:m_aopw_data[193]} 1912
   {tcb_ingress:m_aopw_data[192]} 1912
-  {tcb_ingress:m_aopw_data[191]} 1891
+  {tcb_ingress:m_aopw_data[191]} 1918
   {tcb_ingress:m_aopw_data[190]} 1912
-  {tcb_ingress:m_aopw_data[189]} 1912
+  {tcb_ingress:m_aopw_data[189]} 1895
   {tcb_ingress:m_aopw_data[188]} 1912
-  {tcb_ingress:m_aopw_data[187]} 1918
+  {tcb_ingress:m_aopw_data[187]} 1912
   {tcb_ingress:m_aopw_data[186]} 1912
-  {tcb_ingress:m_aopw_data[185]} 1912
+  {tcb_ingress:m_aopw_data[185]} 1891
   {tcb_ingress:m_aopw_data[184]} 1912
   {tcb_ingress:m_aopw_data[183]} 1912
-  {tcb_ingress:m_aopw_data[182]} 1891
-  {tcb_ingress:m_aopw_data[181]} 1950
-  {tcb_ingress:m_aopw_data[180]} 1895
-  {tcb_ingress:m_aopw_data[179]} 1891
-  {tcb_ingress:m_aopw_data[178]} 1912
+  {tcb_ingress:m_aopw_data[182]} 1912
+  {tcb_ingress:m_aopw_data[181]} 1894
+  {tcb_ingress:m_aopw_data[180]} 1912
+  {tcb_ingress:m_aopw_data[179]} 1912
+  {tcb_ingress:m_aopw_data[178]} 1895
   {tcb_ingress:m_aopw_data[177]} 1912
-  {tcb_ingress:m_aopw_data[176]} 1912
+  {tcb_ingress:m_aopw_data[176]} 1918
   {tcb_ingress:m_aopw_data[175]} 1912
   {tcb_ingress:m_aopw_data[174]} 1912
-  {tcb_ingress:m_aopw_data[173]} 1912
+  {tcb_ingress:m_aopw_data[173]} 1895
   {tcb_ingress:m_aopw_data[172]} 1912
   {tcb_ingress:m_aopw_data[171]} 1912
-  {tcb_ingress:m_aopw_data[170]} 1918
+  {tcb_ingress:m_aopw_data[170]} 1912
   {tcb_ingress:m_aopw_data[169]} 1912
   {tcb_ingress:m_aopw_data[168]} 1912
   {tcb_ingress:m_aopw_data[167]} 1918
   {tcb_ingress:m_aopw_data[166]} 1912
-  {tcb_ingress:m_aopw_data[165]} 1918
+  {tcb_ingress:m_aopw_data[165]} 1912
   {tcb_ingress:m_aopw_data[164]} 1912
-  {tcb_ingress:m_aopw_data[163]} 1890
-  {tcb_ingress:m_aopw_data[162]} 1912
+  {tcb_ingress:m_aopw_data[163]} 1918
+  {tcb_ingress:m_aopw_data[162]} 1950
   {tcb_ingress:m_aopw_data[161]} 1912
-  {tcb_ingress:m_aopw_data[160]} 1890
-  {tcb_ingress:m_aopw_data[159]} 1912
+  {tcb_ingress:m_aopw_data[160]} 1912
+  {tcb_ingress:m_aopw_data[159]} 1918
   {tcb_ingress:m_aopw_data[158]} 1912
   {tcb_ingress:m_aopw_data[157]} 1912
   {tcb_ingress:m_aopw_data[156]} 1912
-  {tcb_ingress:m_aopw_data[155]} 1912
-  {tcb_ingress:m_aopw_data[154]} 1890
+  {tcb_ingress:m_aopw_data[155]} 1895
+  {tcb_ingress:m_aopw_data[154]} 1912
   {tcb_ingress:m_aopw_data[153]} 1912
-  {tcb_ingress:m_aopw_data[152]} 1890
+  {tcb_ingress:m_aopw_data[152]} 1912
   {tcb_ingress:m_aopw_data[151]} 1912
   {tcb_ingress:m_aopw_data[150]} 1912
   {tcb_ingress:m_aopw_data[149]} 1912
-  {tcb_ingress:m_aopw_data[148]} 1891
+  {tcb_ingress:m_aopw_data[148]} 1912
   {tcb_ingress:m_aopw_data[147]} 1912
   {tcb_ingress:m_aopw_data[146]} 1912
-  {tcb_ingress:m_aopw_data[145]} 1894
+  {tcb_ingress:m_aopw_data[145]} 1950
   {tcb_ingress:m_aopw_data[144]} 1912
-  {tcb_ingress:m_aopw_data[143]} 1912
-  {tcb_ingress:m_aopw_data[142]} 1918
+  {tcb_ingress:m_aopw_data[143]} 1895
+  {tcb_ingress:m_aopw_data[142]} 1912
   {tcb_ingress:m_aopw_data[141]} 1912
-  {tcb_ingress:m_aopw_data[140]} 1918
-  {tcb_ingress:m_aopw_data[139]} 1890
-  {tcb_ingress:m_aopw_data[138]} 1890
-  {tcb_ingress:m_aopw_data[137]} 1890
+  {tcb_ingress:m_aopw_data[140]} 1912
+  {tcb_ingress:m_aopw_data[139]} 1895
+  {tcb_ingress:m_aopw_data[138]} 1912
+  {tcb_ingress:m_aopw_data[137]} 1912
   {tcb_ingress:m_aopw_data[136]} 1912
-  {tcb_ingress:m_aopw_data[135]} 1918
+  {tcb_ingress:m_aopw_data[135]} 1912
   {tcb_ingress:m_aopw_data[134]} 1912
   {tcb_ingress:m_aopw_data[133]} 1912
-  {tcb_ingress:m_aopw_data[132]} 1890
-  {tcb_ingress:m_aopw_data[131]} 1918
-  {tcb_ingress:m_aopw_data[130]} 1912
-  {tcb_ingress:m_aopw_data[129]} 1895
-  {tcb_ingress:m_aopw_data[128]} 1912
-  {tcb_ingress:m_aopw_data[127]} 1890
-  {tcb_ingress:m_aopw_data[126]} 1891
-  {tcb_ingress:m_aopw_data[125]} 1912
+  {tcb_ingress:m_aopw_data[132]} 1912
+  {tcb_ingress:m_aopw_data[131]} 1891
+  {tcb_ingress:m_aopw_data[130]} 1890
+  {tcb_ingress:m_aopw_data[129]} 1912
+  {tcb_ingress:m_aopw_data[128]} 1919
+  {tcb_ingress:m_aopw_data[127]} 1895
+  {tcb_ingress:m_aopw_data[126]} 1912
+  {tcb_ingress:m_aopw_data[125]} 1950
   {tcb_ingress:m_aopw_data[124]} 1912
   {tcb_ingress:m_aopw_data[123]} 1912
   {tcb_ingress:m_aopw_data[122]} 1912
   {tcb_ingress:m_aopw_data[121]} 1912
-  {tcb_ingress:m_aopw_data[120]} 1918
-  {tcb_ingress:m_aopw_data[119]} 1918
+  {tcb_ingress:m_aopw_data[120]} 1894
+  {tcb_ingress:m_aopw_data[119]} 1912
   {tcb_ingress:m_aopw_data[118]} 1912
   {tcb_ingress:m_aopw_data[117]} 1912
   {tcb_ingress:m_aopw_data[116]} 1912
-  {tcb_ingress:m_aopw_data[115]} 1918
-  {tcb_ingress:m_aopw_data[114]} 1912
-  {tcb_ingress:m_aopw_data[113]} 1912
-  {tcb_ingress:m_aopw_data[112]} 1890
-  {tcb_ingress:m_aopw_data[111]} 1894
+  {tcb_ingress:m_aopw_data[115]} 1912
+  {tcb_ingress:m_aopw_data[114]} 1918
+  {tcb_ingress:m_aopw_data[113]} 1895
+  {tcb_ingress:m_aopw_data[112]} 1895
+  {tcb_ingress:m_aopw_data[111]} 1890
   {tcb_ingress:m_aopw_data[110]} 1912
-  {tcb_ingress:m_aopw_data[109]} 1890
-  {tcb_ingress:m_aopw_data[108]} 1950
+  {tcb_ingress:m_aopw_data[109]} 1918
+  {tcb_ingress:m_aopw_data[108]} 1912
   {tcb_ingress:m_aopw_data[107]} 1912
   {tcb_ingress:m_aopw_data[106]} 1912
-  {tcb_ingress:m_aopw_data[105]} 1891
-  {tcb_ingress:m_aopw_data[104]} 1950
+  {tcb_ingress:m_aopw_data[105]} 1912
+  {tcb_ingress:m_aopw_data[104]} 1912
   {tcb_ingress:m_aopw_data[103]} 1912
-  {tcb_ingress:m_aopw_data[102]} 1912
+  {tcb_ingress:m_aopw_data[102]} 1895
   {tcb_ingress:m_aopw_data[101]} 1912
-  {tcb_ingress:m_aopw_data[100]} 1918
+  {tcb_ingress:m_aopw_data[100]} 1912
   {tcb_ingress:m_aopw_data[99]} 1912
-  {tcb_ingress:m_aopw_data[98]} 1912
-  {tcb_ingress:m_aopw_data[97]} 1912
-  {tcb_ingress:m_aopw_data[96]} 1918
+  {tcb_ingress:m_aopw_data[98]} 1895
+  {tcb_ingress:m_aopw_data[97]} 1918
+  {tcb_ingress:m_aopw_data[96]} 1912
   {tcb_ingress:m_aopw_data[95]} 1912
-  {tcb_ingress:m_aopw_data[94]} 1912
-  {tcb_ingress:m_aopw_data[93]} 1912
-  {tcb_ingress:m_aopw_data[92]} 1890
-  {tcb_ingress:m_aopw_data[91]} 1890
+  {tcb_ingress:m_aopw_data[94]} 1895
+  {tcb_ingress:m_aopw_data[93]} 1918
+  {tcb_ingress:m_aopw_data[92]} 1895
+  {tcb_ingress:m_aopw_data[91]} 1912
   {tcb_ingress:m_aopw_data[90]} 1912
-  {tcb_ingress:m_aopw_data[89]} 1912
+  {tcb_ingress:m_aopw_data[89]} 1890
   {tcb_ingress:m_aopw_data[88]} 1895
-  {tcb_ingress:m_aopw_data[87]} 1912
-  {tcb_ingress:m_aopw_data[86]} 1912
+  {tcb_ingress:m_aopw_data[87]} 1895
+  {tcb_ingress:m_aopw_data[86]} 1895
   {tcb_ingress:m_aopw_data[85]} 1912
-  {tcb_ingress:m_aopw_data[84]} 1918
-  {tcb_ingress:m_aopw_data[83]} 1912
-  {tcb_ingress:m_aopw_data[82]} 1912
+  {tcb_ingress:m_aopw_data[84]} 1912
+  {tcb_ingress:m_aopw_data[83]} 1918
+  {tcb_ingress:m_aopw_data[82]} 1895
   {tcb_ingress:m_aopw_data[81]} 1912
   {tcb_ingress:m_aopw_data[80]} 1912
-  {tcb_ingress:m_aopw_data[79]} 1912
+  {tcb_ingress:m_aopw_data[79]} 1895
   {tcb_ingress:m_aopw_data[78]} 1912
-  {tcb_ingress:m_aopw_data[77]} 1918
+  {tcb_ingress:m_aopw_data[77]} 1912
   {tcb_ingress:m_aopw_data[76]} 1912
-  {tcb_ingress:m_aopw_data[75]} 1912
+  {tcb_ingress:m_aopw_data[75]} 1950
   {tcb_ingress:m_aopw_data[74]} 1912
-  {tcb_ingress:m_aopw_data[73]} 1918
-  {tcb_ingress:m_aopw_data[72]} 1950
-  {tcb_ingress:m_aopw_data[71]} 1950
-  {tcb_ingress:m_aopw_data[70]} 1912
+  {tcb_ingress:m_aopw_data[73]} 1912
+  {tcb_ingress:m_aopw_data[72]} 1912
+  {tcb_ingress:m_aopw_data[71]} 1912
+  {tcb_ingress:m_aopw_data[70]} 1895
   {tcb_ingress:m_aopw_data[69]} 1912
   {tcb_ingress:m_aopw_data[68]} 1912
   {tcb_ingress:m_aopw_data[67]} 1912
-  {tcb_ingress:m_aopw_data[66]} 1912
+  {tcb_ingress:m_aopw_data[66]} 1895
   {tcb_ingress:m_aopw_data[65]} 1912
   {tcb_ingress:m_aopw_data[64]} 1912
   {tcb_ingress:m_aopw_data[63]} 1912
-  {tcb_ingress:m_aopw_data[62]} 1912
-  {tcb_ingress:m_aopw_data[61]} 1912
+  {tcb_ingress:m_aopw_data[62]} 1895
+  {tcb_ingress:m_aopw_data[61]} 1895
   {tcb_ingress:m_aopw_data[60]} 1912
   {tcb_ingress:m_aopw_data[59]} 1912
-  {tcb_ingress:m_aopw_data[58]} 1912
-  {tcb_ingress:m_aopw_data[57]} 1912
-  {tcb_ingress:m_aopw_data[56]} 1890
-  {tcb_ingress:m_aopw_data[55]} 1912
+  {tcb_ingress:m_aopw_data[58]} 1891
+  {tcb_ingress:m_aopw_data[57]} 1895
+  {tcb_ingress:m_aopw_data[56]} 1912
+  {tcb_ingress:m_aopw_data[55]} 1918
   {tcb_ingress:m_aopw_data[54]} 1912
   {tcb_ingress:m_aopw_data[53]} 1912
-  {tcb_ingress:m_aopw_data[52]} 1890
-  {tcb_ingress:m_aopw_data[51]} 1912
+  {tcb_ingress:m_aopw_data[52]} 1950
+  {tcb_ingress:m_aopw_data[51]} 1894
   {tcb_ingress:m_aopw_data[50]} 1912
   {tcb_ingress:m_aopw_data[49]} 1912
-  {tcb_ingress:m_aopw_data[48]} 1890
-  {tcb_ingress:m_aopw_data[47]} 1912
-  {tcb_ingress:m_aopw_data[46]} 1894
-  {tcb_ingress:m_aopw_data[45]} 1894
+  {tcb_ingress:m_aopw_data[48]} 1912
+  {tcb_ingress:m_aopw_data[47]} 1895
+  {tcb_ingress:m_aopw_data[46]} 1912
+  {tcb_ingress:m_aopw_data[45]} 1912
   {tcb_ingress:m_aopw_data[44]} 1895
-  {tcb_ingress:m_aopw_data[43]} 1890
+  {tcb_ingress:m_aopw_data[43]} 1912
   {tcb_ingress:m_aopw_data[42]} 1912
-  {tcb_ingress:m_aopw_data[41]} 1912
+  {tcb_ingress:m_aopw_data[41]} 1918
   {tcb_ingress:m_aopw_data[40]} 1912
-  {tcb_ingress:m_aopw_data[39]} 1918
+  {tcb_ingress:m_aopw_data[39]} 1912
   {tcb_ingress:m_aopw_data[38]} 1912
-  {tcb_ingress:m_aopw_data[37]} 1895
+  {tcb_ingress:m_aopw_data[37]} 1912
   {tcb_ingress:m_aopw_data[36]} 1912
-  {tcb_ingress:m_aopw_data[35]} 1894
-  {tcb_ingress:m_aopw_data[34]} 1912
-  {tcb_ingress:m_aopw_data[33]} 1891
+  {tcb_ingress:m_aopw_data[35]} 1895
+  {tcb_ingress:m_aopw_data[34]} 1895
+  {tcb_ingress:m_aopw_data[33]} 1912
   {tcb_ingress:m_aopw_data[32]} 1912
-  {tcb_ingress:m_aopw_data[31]} 1894
-  {tcb_ingress:m_aopw_data[30]} 1912
-  {tcb_ingress:m_aopw_data[29]} 1912
-  {tcb_ingress:m_aopw_data[28]} 1912
-  {tcb_ingress:m_aopw_data[27]} 1912
-  {tcb_ingress:m_aopw_data[26]} 1895
-  {tcb_ingress:m_aopw_data[25]} 1891
-  {tcb_ingress:m_aopw_data[24]} 1912
-  {tcb_ingress:m_aopw_data[23]} 1918
+  {tcb_ingress:m_aopw_data[31]} 1912
+  {tcb_ingress:m_aopw_data[30]} 1895
+  {tcb_ingress:m_aopw_data[29]} 1895
+  {tcb_ingress:m_aopw_data[28]} 1890
+  {tcb_ingress:m_aopw_data[27]} 1918
+  {tcb_ingress:m_aopw_data[26]} 1891
+  {tcb_ingress:m_aopw_data[25]} 1912
+  {tcb_ingress:m_aopw_data[24]} 1890
+  {tcb_ingress:m_aopw_data[23]} 1912
   {tcb_ingress:m_aopw_data[22]} 1912
   {tcb_ingress:m_aopw_data[21]} 1912
-  {tcb_ingress:m_aopw_data[20]} 1912
+  {tcb_ingress:m_aopw_data[20]} 1918
   {tcb_ingress:m_aopw_data[19]} 1912
-  {tcb_ingress:m_aopw_data[18]} 1912
+  {tcb_ingress:m_aopw_data[18]} 1895
   {tcb_ingress:m_aopw_data[17]} 1912
-  {tcb_ingress:m_aopw_data[16]} 1912
-  {tcb_ingress:m_aopw_data[15]} 1895
+  {tcb_ingress:m_aopw_data[16]} 1950
+  {tcb_ingress:m_aopw_data[15]} 1950
   {tcb_ingress:m_aopw_data[14]} 1912
   {tcb_ingress:m_aopw_data[13]} 1912
   {tcb_ingress:m_aopw_data[12]} 1912
   {tcb_ingress:m_aopw_data[11]} 1912
-  {tcb_ingress:m_aopw_data[10]} 1912
+  {tcb_ingress:m_aopw_data[10]} 1918
   {tcb_ingress:m_aopw_data[9]} 1912
   {tcb_ingress:m_aopw_data[8]} 1912
-  {tcb_ingress:m_aopw_data[7]} 1912
-  {tcb_ingress:m_aopw_data[6]} 1912
-  {tcb_ingress:m_aopw_data[5]} 1895
-  {tcb_ingress:m_aopw_data[4]} 1894
-  {tcb_ingress:m_aopw_data[3]} 1912
-  {tcb_ingress:m_aopw_data[2]} 1890
-  {tcb_ingress:m_aopw_data[1]} 1912
-  {tcb_ingress:m_aopw_data[0]} 1918
-  tcb_ingress:m_ralloc_valid 299
-  tcb_ingress:m_ralloc_ready 1264
+  {tcb_ingress:m_aopw_data[7]} 1918
+  {tcb_ingress:m_aopw_data[6]} 1894
+  {tcb_ingress:m_aopw_data[5]} 1912
+  {tcb_ingress:m_aopw_data[4]} 1912
+  {tcb_ingress:m_aopw_data[3]} 1890
+  {tcb_ingress:m_aopw_data[2]} 1895
+  {tcb_ingress:m_aopw_data[1]} 1895
+  {tcb_ingress:m_aopw_data[0]} 1912
+  tcb_ingress:m_ralloc_valid 302
+  tcb_ingress:m_ralloc_ready 1259
   tcb_ingress:m_ralloc_stream 1123
   {tcb_ingress:m_ralloc_class[1]} 333
-  {tcb_ingress:m_ralloc_class[0]} 318
+  {tcb_ingress:m_ralloc_class[0]} 320
   tcb_ingress:m_ralloc_nosnoop 1014
   tcb_ingress:m_ralloc_id 1123
   {tcb_ingress:m_ralloc_rtag[4]} 578
@@ -3722,36 +3714,32 @@ array set port_boundary {
   {tcb_ingress:m_ralloc_addr[2]} 1143
   {tcb_ingress:m_ralloc_addr[1]} 1146
   {tcb_ingress:m_ralloc_addr[0]} 1151
-  tcb_ingress:m_ralloc_rcur 577
-  tcb_ingress:m_ralloc_fence_valid 868
-  {tcb_ingress:m_ralloc_fence_idx[4]} 872
-  {tcb_ingress:m_ralloc_fence_idx[3]} 689
-  {tcb_ingress:m_ralloc_fence_idx[2]} 637
-  {tcb_ingress:m_ralloc_fence_idx[1]} 700
-  {tcb_ingress:m_ralloc_fence_idx[0]} 615
-  tcb_ingress:s_rcur_valid 263
-  {tcb_ingress:s_rcur_rtag[4]} 306
-  {tcb_ingress:s_rcur_rtag[3]} 304
-  {tcb_ingress:s_rcur_rtag[2]} 295
-  {tcb_ingress:s_rcur_rtag[1]} 291
-  {tcb_ingress:s_rcur_rtag[0]} 293
-  tcb_ingress:m_alloc_valid 971
+  tcb_ingress:m_ralloc_rcur 581
+  tcb_ingress:m_ralloc_fence_valid 869
+  {tcb_ingress:m_ralloc_fence_idx[4]} 912
+  {tcb_ingress:m_ralloc_fence_idx[3]} 669
+  {tcb_ingress:m_ralloc_fence_idx[2]} 592
+  {tcb_ingress:m_ralloc_fence_idx[1]} 717
+  {tcb_ingress:m_ralloc_fence_idx[0]} 649
+  tcb_ingress:s_rcur_valid 264
+  {tcb_ingress:s_rcur_rtag[4]} 308
+  {tcb_ingress:s_rcur_rtag[3]} 306
+  {tcb_ingress:s_rcur_rtag[2]} 297
+  {tcb_ingress:s_rcur_rtag[1]} 293
+  {tcb_ingress:s_rcur_rtag[0]} 295
+  tcb_ingress:m_alloc_valid 976
   tcb_ingress:m_alloc_ready 981
-  {tcb_ingress:m_alloc_idx[4]} 1015
-  {tcb_ingress:m_alloc_idx[3]} 1012
-  {tcb_ingress:m_alloc_idx[2]} 981
-  {tcb_ingress:m_alloc_idx[1]} 1014
-  {tcb_ingress:m_alloc_idx[0]} 1008
-  {tcb_ingress:m_alloc_stream[5]} 430
-  {tcb_ingress:m_alloc_stream[4]} 436
+  tcb_ingress:m_alloc_idx 1011
+  {tcb_ingress:m_alloc_stream[5]} 433
+  {tcb_ingress:m_alloc_stream[4]} 439
   {tcb_ingress:m_alloc_stream[3]} 396
   {tcb_ingress:m_alloc_stream[2]} 441
-  {tcb_ingress:m_alloc_stream[1]} 409
-  {tcb_ingress:m_alloc_stream[0]} 412
-  tcb_ingress:m_alloc_class 348
+  {tcb_ingress:m_alloc_stream[1]} 410
+  {tcb_ingress:m_alloc_stream[0]} 410
+  tcb_ingress:m_alloc_class 349
   tcb_ingress:m_alloc_relaxed 1014
   tcb_ingress:m_alloc_nosnoop 1014
-  tcb_ingress:m_alloc_atop 936
+  tcb_ingress:m_alloc_atop 935
   tcb_ingress:m_alloc_opnd 1123
   tcb_ingress:m_alloc_id 1123
   tcb_ingress:m_alloc_tag 1122
@@ -3867,8 +3855,8 @@ array set port_boundary {
   {tcb_ingress:m_wdone_mask[2]} 1124
   {tcb_ingress:m_wdone_mask[1]} 1124
   {tcb_ingress:m_wdone_mask[0]} 1124
-  tcb_ingress:m_lbw_valid 1278
-  tcb_ingress:m_lbw_ready 589
+  tcb_ingress:m_lbw_valid 1302
+  tcb_ingress:m_lbw_ready 623
   {tcb_ingress:m_lbw_slot[4]} 1414
   {tcb_ingress:m_lbw_slot[3]} 1339
   {tcb_ingress:m_lbw_slot[2]} 1321
@@ -3877,52 +3865,52 @@ array set port_boundary {
   {tcb_ingress:m_lbw_data[511]} 1807
   {tcb_ingress:m_lbw_data[510]} 1807
   {tcb_ingress:m_lbw_data[509]} 1807
-  {tcb_ingress:m_lbw_data[508]} 1807
-  {tcb_ingress:m_lbw_data[507]} 1807
-  {tcb_ingress:m_lbw_data[506]} 1807
+  {tcb_ingress:m_lbw_data[508]} 1839
+  {tcb_ingress:m_lbw_data[507]} 1774
+  {tcb_ingress:m_lbw_data[506]} 1768
   {tcb_ingress:m_lbw_data[505]} 1807
   {tcb_ingress:m_lbw_data[504]} 1807
-  {tcb_ingress:m_lbw_data[503]} 1839
+  {tcb_ingress:m_lbw_data[503]} 1774
   {tcb_ingress:m_lbw_data[502]} 1807
-  {tcb_ingress:m_lbw_data[501]} 1807
-  {tcb_ingress:m_lbw_data[500]} 1807
-  {tcb_ingress:m_lbw_data[499]} 1807
-  {tcb_ingress:m_lbw_data[498]} 1839
-  {tcb_ingress:m_lbw_data[497]} 1807
-  {tcb_ingress:m_lbw_data[496]} 1839
+  {tcb_ingress:m_lbw_data[501]} 1839
+  {tcb_ingress:m_lbw_data[500]} 1839
+  {tcb_ingress:m_lbw_data[499]} 1774
+  {tcb_ingress:m_lbw_data[498]} 1807
+  {tcb_ingress:m_lbw_data[497]} 1839
+  {tcb_ingress:m_lbw_data[496]} 1807
   {tcb_ingress:m_lbw_data[495]} 1807
   {tcb_ingress:m_lbw_data[494]} 1807
   {tcb_ingress:m_lbw_data[493]} 1807
   {tcb_ingress:m_lbw_data[492]} 1839
-  {tcb_ingress:m_lbw_data[491]} 1807
-  {tcb_ingress:m_lbw_data[490]} 1807
+  {tcb_ingress:m_lbw_data[491]} 1774
+  {tcb_ingress:m_lbw_data[490]} 1839
   {tcb_ingress:m_lbw_data[489]} 1839
   {tcb_ingress:m_lbw_data[488]} 1807
   {tcb_ingress:m_lbw_data[487]} 1839
-  {tcb_ingress:m_lbw_data[486]} 1807
-  {tcb_ingress:m_lbw_data[485]} 1807
+  {tcb_ingress:m_lbw_data[486]} 1839
+  {tcb_ingress:m_lbw_data[485]} 1839
   {tcb_ingress:m_lbw_data[484]} 1807
   {tcb_ingress:m_lbw_data[483]} 1807
   {tcb_ingress:m_lbw_data[482]} 1807
   {tcb_ingress:m_lbw_data[481]} 1807
   {tcb_ingress:m_lbw_data[480]} 1807
   {tcb_ingress:m_lbw_data[479]} 1807
-  {tcb_ingress:m_lbw_data[478]} 1774
-  {tcb_ingress:m_lbw_data[477]} 1839
-  {tcb_ingress:m_lbw_data[476]} 1807
-  {tcb_ingress:m_lbw_data[475]} 1807
-  {tcb_ingress:m_lbw_data[474]} 1807
+  {tcb_ingress:m_lbw_data[478]} 1807
+  {tcb_ingress:m_lbw_data[477]} 1807
+  {tcb_ingress:m_lbw_data[476]} 1839
+  {tcb_ingress:m_lbw_data[475]} 1774
+  {tcb_ingress:m_lbw_data[474]} 1774
   {tcb_ingress:m_lbw_data[473]} 1807
   {tcb_ingress:m_lbw_data[472]} 1807
-  {tcb_ingress:m_lbw_data[471]} 1839
+  {tcb_ingress:m_lbw_data[471]} 1774
   {tcb_ingress:m_lbw_data[470]} 1807
-  {tcb_ingress:m_lbw_data[469]} 1807
+  {tcb_ingress:m_lbw_data[469]} 1839
   {tcb_ingress:m_lbw_data[468]} 1807
-  {tcb_ingress:m_lbw_data[467]} 1839
-  {tcb_ingress:m_lbw_data[466]} 1807
-  {tcb_ingress:m_lbw_data[465]} 1807
+  {tcb_ingress:m_lbw_data[467]} 1768
+  {tcb_ingress:m_lbw_data[466]} 1839
+  {tcb_ingress:m_lbw_data[465]} 1839
   {tcb_ingress:m_lbw_data[464]} 1807
-  {tcb_ingress:m_lbw_data[463]} 1807
+  {tcb_ingress:m_lbw_data[463]} 1839
   {tcb_ingress:m_lbw_data[462]} 1807
   {tcb_ingress:m_lbw_data[461]} 1807
   {tcb_ingress:m_lbw_data[460]} 1807
@@ -4389,7 +4377,7 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[63]} 1481
   {tcb_ingress:m_lbw_strb[62]} 1485
   {tcb_ingress:m_lbw_strb[61]} 1485
-  {tcb_ingress:m_lbw_strb[60]} 1485
+  {tcb_ingress:m_lbw_strb[60]} 1502
   {tcb_ingress:m_lbw_strb[59]} 1485
   {tcb_ingress:m_lbw_strb[58]} 1485
   {tcb_ingress:m_lbw_strb[57]} 1485
@@ -4402,7 +4390,7 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[50]} 1485
   {tcb_ingress:m_lbw_strb[49]} 1485
   {tcb_ingress:m_lbw_strb[48]} 1504
-  {tcb_ingress:m_lbw_strb[47]} 1498
+  {tcb_ingress:m_lbw_strb[47]} 1481
   {tcb_ingress:m_lbw_strb[46]} 1485
   {tcb_ingress:m_lbw_strb[45]} 1481
   {tcb_ingress:m_lbw_strb[44]} 1485
@@ -4425,7 +4413,7 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[27]} 1485
   {tcb_ingress:m_lbw_strb[26]} 1485
   {tcb_ingress:m_lbw_strb[25]} 1485
-  {tcb_ingress:m_lbw_strb[24]} 1502
+  {tcb_ingress:m_lbw_strb[24]} 1485
   {tcb_ingress:m_lbw_strb[23]} 1485
   {tcb_ingress:m_lbw_strb[22]} 1485
   {tcb_ingress:m_lbw_strb[21]} 1485
@@ -4441,15 +4429,15 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[11]} 1485
   {tcb_ingress:m_lbw_strb[10]} 1485
   {tcb_ingress:m_lbw_strb[9]} 1485
-  {tcb_ingress:m_lbw_strb[8]} 1502
-  {tcb_ingress:m_lbw_strb[7]} 1503
+  {tcb_ingress:m_lbw_strb[8]} 1485
+  {tcb_ingress:m_lbw_strb[7]} 1486
   {tcb_ingress:m_lbw_strb[6]} 1485
   {tcb_ingress:m_lbw_strb[5]} 1485
   {tcb_ingress:m_lbw_strb[4]} 1481
   {tcb_ingress:m_lbw_strb[3]} 1485
   {tcb_ingress:m_lbw_strb[2]} 1491
   {tcb_ingress:m_lbw_strb[1]} 1491
-  {tcb_ingress:m_lbw_strb[0]} 1487
+  {tcb_ingress:m_lbw_strb[0]} 1504
   tcb_ingress:s_retire_valid 548
   {tcb_ingress:s_retire_tag[4]} 410
   {tcb_ingress:s_retire_tag[3]} 439
@@ -4473,80 +4461,80 @@ array set port_boundary {
   {tcb_ingress:m_err_id[1]} 1415
   {tcb_ingress:m_err_id[0]} 1419
   tcb_ingress:m_err_addr 1417
-  tcb_ingress:idle 1415
+  tcb_ingress:idle 1414
   tcb_line_buffer:fill_free 762
-  {tcb_line_buffer:fill_mask_idx[4]} 889
-  {tcb_line_buffer:fill_mask_idx[3]} 899
-  {tcb_line_buffer:fill_mask_idx[2]} 774
-  {tcb_line_buffer:fill_mask_idx[1]} 865
-  {tcb_line_buffer:fill_mask_idx[0]} 864
-  {tcb_line_buffer:fill_mask[63]} 1506
-  {tcb_line_buffer:fill_mask[62]} 1508
+  {tcb_line_buffer:fill_mask_idx[4]} 950
+  {tcb_line_buffer:fill_mask_idx[3]} 909
+  {tcb_line_buffer:fill_mask_idx[2]} 780
+  {tcb_line_buffer:fill_mask_idx[1]} 902
+  {tcb_line_buffer:fill_mask_idx[0]} 869
+  {tcb_line_buffer:fill_mask[63]} 1515
+  {tcb_line_buffer:fill_mask[62]} 1532
   {tcb_line_buffer:fill_mask[61]} 1514
-  {tcb_line_buffer:fill_mask[60]} 1516
-  {tcb_line_buffer:fill_mask[59]} 1502
-  {tcb_line_buffer:fill_mask[58]} 1508
-  {tcb_line_buffer:fill_mask[57]} 1507
-  {tcb_line_buffer:fill_mask[56]} 1507
-  {tcb_line_buffer:fill_mask[55]} 1513
-  {tcb_line_buffer:fill_mask[54]} 1507
-  {tcb_line_buffer:fill_mask[53]} 1518
-  {tcb_line_buffer:fill_mask[52]} 1513
-  {tcb_line_buffer:fill_mask[51]} 1513
-  {tcb_line_buffer:fill_mask[50]} 1515
-  {tcb_line_buffer:fill_mask[49]} 1507
-  {tcb_line_buffer:fill_mask[48]} 1516
-  {tcb_line_buffer:fill_mask[47]} 1551
-  {tcb_line_buffer:fill_mask[46]} 1507
-  {tcb_line_buffer:fill_mask[45]} 1505
-  {tcb_line_buffer:fill_mask[44]} 1507
-  {tcb_line_buffer:fill_mask[43]} 1505
-  {tcb_line_buffer:fill_mask[42]} 1513
-  {tcb_line_buffer:fill_mask[41]} 1510
-  {tcb_line_buffer:fill_mask[40]} 1518
-  {tcb_line_buffer:fill_mask[39]} 1510
-  {tcb_line_buffer:fill_mask[38]} 1518
-  {tcb_line_buffer:fill_mask[37]} 1510
-  {tcb_line_buffer:fill_mask[36]} 1515
-  {tcb_line_buffer:fill_mask[35]} 1552
-  {tcb_line_buffer:fill_mask[34]} 1507
-  {tcb_line_buffer:fill_mask[33]} 1507
-  {tcb_line_buffer:fill_mask[32]} 1525
-  {tcb_line_buffer:fill_mask[31]} 1517
-  {tcb_line_buffer:fill_mask[30]} 1510
-  {tcb_line_buffer:fill_mask[29]} 1507
-  {tcb_line_buffer:fill_mask[28]} 1507
-  {tcb_line_buffer:fill_mask[27]} 1515
-  {tcb_line_buffer:fill_mask[26]} 1507
-  {tcb_line_buffer:fill_mask[25]} 1507
-  {tcb_line_buffer:fill_mask[24]} 1542
-  {tcb_line_buffer:fill_mask[23]} 1507
-  {tcb_line_buffer:fill_mask[22]} 1507
-  {tcb_line_buffer:fill_mask[21]} 1505
-  {tcb_line_buffer:fill_mask[20]} 1518
-  {tcb_line_buffer:fill_mask[19]} 1505
-  {tcb_line_buffer:fill_mask[18]} 1507
-  {tcb_line_buffer:fill_mask[17]} 1515
-  {tcb_line_buffer:fill_mask[16]} 1507
-  {tcb_line_buffer:fill_mask[15]} 1507
-  {tcb_line_buffer:fill_mask[14]} 1507
-  {tcb_line_buffer:fill_mask[13]} 1510
-  {tcb_line_buffer:fill_mask[12]} 1516
-  {tcb_line_buffer:fill_mask[11]} 1518
-  {tcb_line_buffer:fill_mask[10]} 1501
-  {tcb_line_buffer:fill_mask[9]} 1507
-  {tcb_line_buffer:fill_mask[8]} 1536
-  {tcb_line_buffer:fill_mask[7]} 1542
-  {tcb_line_buffer:fill_mask[6]} 1507
-  {tcb_line_buffer:fill_mask[5]} 1511
-  {tcb_line_buffer:fill_mask[4]} 1505
-  {tcb_line_buffer:fill_mask[3]} 1517
-  {tcb_line_buffer:fill_mask[2]} 1508
-  {tcb_line_buffer:fill_mask[1]} 1508
-  {tcb_line_buffer:fill_mask[0]} 1511
+  {tcb_line_buffer:fill_mask[60]} 1547
+  {tcb_line_buffer:fill_mask[59]} 1514
+  {tcb_line_buffer:fill_mask[58]} 1521
+  {tcb_line_buffer:fill_mask[57]} 1514
+  {tcb_line_buffer:fill_mask[56]} 1514
+  {tcb_line_buffer:fill_mask[55]} 1514
+  {tcb_line_buffer:fill_mask[54]} 1513
+  {tcb_line_buffer:fill_mask[53]} 1515
+  {tcb_line_buffer:fill_mask[52]} 1515
+  {tcb_line_buffer:fill_mask[51]} 1516
+  {tcb_line_buffer:fill_mask[50]} 1513
+  {tcb_line_buffer:fill_mask[49]} 1521
+  {tcb_line_buffer:fill_mask[48]} 1514
+  {tcb_line_buffer:fill_mask[47]} 1511
+  {tcb_line_buffer:fill_mask[46]} 1516
+  {tcb_line_buffer:fill_mask[45]} 1512
+  {tcb_line_buffer:fill_mask[44]} 1516
+  {tcb_line_buffer:fill_mask[43]} 1521
+  {tcb_line_buffer:fill_mask[42]} 1514
+  {tcb_line_buffer:fill_mask[41]} 1512
+  {tcb_line_buffer:fill_mask[40]} 1514
+  {tcb_line_buffer:fill_mask[39]} 1521
+  {tcb_line_buffer:fill_mask[38]} 1514
+  {tcb_line_buffer:fill_mask[37]} 1513
+  {tcb_line_buffer:fill_mask[36]} 1514
+  {tcb_line_buffer:fill_mask[35]} 1547
+  {tcb_line_buffer:fill_mask[34]} 1515
+  {tcb_line_buffer:fill_mask[33]} 1512
+  {tcb_line_buffer:fill_mask[32]} 1521
+  {tcb_line_buffer:fill_mask[31]} 1521
+  {tcb_line_buffer:fill_mask[30]} 1515
+  {tcb_line_buffer:fill_mask[29]} 1514
+  {tcb_line_buffer:fill_mask[28]} 1516
+  {tcb_line_buffer:fill_mask[27]} 1514
+  {tcb_line_buffer:fill_mask[26]} 1516
+  {tcb_line_buffer:fill_mask[25]} 1514
+  {tcb_line_buffer:fill_mask[24]} 1516
+  {tcb_line_buffer:fill_mask[23]} 1514
+  {tcb_line_buffer:fill_mask[22]} 1513
+  {tcb_line_buffer:fill_mask[21]} 1521
+  {tcb_line_buffer:fill_mask[20]} 1513
+  {tcb_line_buffer:fill_mask[19]} 1512
+  {tcb_line_buffer:fill_mask[18]} 1514
+  {tcb_line_buffer:fill_mask[17]} 1516
+  {tcb_line_buffer:fill_mask[16]} 1514
+  {tcb_line_buffer:fill_mask[15]} 1521
+  {tcb_line_buffer:fill_mask[14]} 1521
+  {tcb_line_buffer:fill_mask[13]} 1514
+  {tcb_line_buffer:fill_mask[12]} 1521
+  {tcb_line_buffer:fill_mask[11]} 1521
+  {tcb_line_buffer:fill_mask[10]} 1514
+  {tcb_line_buffer:fill_mask[9]} 1514
+  {tcb_line_buffer:fill_mask[8]} 1516
+  {tcb_line_buffer:fill_mask[7]} 1513
+  {tcb_line_buffer:fill_mask[6]} 1514
+  {tcb_line_buffer:fill_mask[5]} 1513
+  {tcb_line_buffer:fill_mask[4]} 1521
+  {tcb_line_buffer:fill_mask[3]} 1516
+  {tcb_line_buffer:fill_mask[2]} 1521
+  {tcb_line_buffer:fill_mask[1]} 1514
+  {tcb_line_buffer:fill_mask[0]} 1548
   tcb_line_buffer:m_rbeat_valid 1110
-  tcb_line_buffer:s_w_valid 1279
-  tcb_line_buffer:s_w_ready 588
+  tcb_line_buffer:s_w_valid 1303
+  tcb_line_buffer:s_w_ready 622
   {tcb_line_buffer:s_w_slot[4]} 1415
   {tcb_line_buffer:s_w_slot[3]} 1340
   {tcb_line_buffer:s_w_slot[2]} 1322
@@ -4555,52 +4543,52 @@ array set port_boundary {
   {tcb_line_buffer:s_w_data[511]} 1808
   {tcb_line_buffer:s_w_data[510]} 1808
   {tcb_line_buffer:s_w_data[509]} 1808
-  {tcb_line_buffer:s_w_data[508]} 1808
-  {tcb_line_buffer:s_w_data[507]} 1808
-  {tcb_line_buffer:s_w_data[506]} 1808
+  {tcb_line_buffer:s_w_data[508]} 1840
+  {tcb_line_buffer:s_w_data[507]} 1775
+  {tcb_line_buffer:s_w_data[506]} 1769
   {tcb_line_buffer:s_w_data[505]} 1808
   {tcb_line_buffer:s_w_data[504]} 1808
-  {tcb_line_buffer:s_w_data[503]} 1840
+  {tcb_line_buffer:s_w_data[503]} 1775
   {tcb_line_buffer:s_w_data[502]} 1808
-  {tcb_line_buffer:s_w_data[501]} 1808
-  {tcb_line_buffer:s_w_data[500]} 1808
-  {tcb_line_buffer:s_w_data[499]} 1808
-  {tcb_line_buffer:s_w_data[498]} 1840
-  {tcb_line_buffer:s_w_data[497]} 1808
-  {tcb_line_buffer:s_w_data[496]} 1840
+  {tcb_line_buffer:s_w_data[501]} 1840
+  {tcb_line_buffer:s_w_data[500]} 1840
+  {tcb_line_buffer:s_w_data[499]} 1775
+  {tcb_line_buffer:s_w_data[498]} 1808
+  {tcb_line_buffer:s_w_data[497]} 1840
+  {tcb_line_buffer:s_w_data[496]} 1808
   {tcb_line_buffer:s_w_data[495]} 1808
   {tcb_line_buffer:s_w_data[494]} 1808
   {tcb_line_buffer:s_w_data[493]} 1808
   {tcb_line_buffer:s_w_data[492]} 1840
-  {tcb_line_buffer:s_w_data[491]} 1808
-  {tcb_line_buffer:s_w_data[490]} 1808
+  {tcb_line_buffer:s_w_data[491]} 1775
+  {tcb_line_buffer:s_w_data[490]} 1840
   {tcb_line_buffer:s_w_data[489]} 1840
   {tcb_line_buffer:s_w_data[488]} 1808
   {tcb_line_buffer:s_w_data[487]} 1840
-  {tcb_line_buffer:s_w_data[486]} 1808
-  {tcb_line_buffer:s_w_data[485]} 1808
+  {tcb_line_buffer:s_w_data[486]} 1840
+  {tcb_line_buffer:s_w_data[485]} 1840
   {tcb_line_buffer:s_w_data[484]} 1808
   {tcb_line_buffer:s_w_data[483]} 1808
   {tcb_line_buffer:s_w_data[482]} 1808
   {tcb_line_buffer:s_w_data[481]} 1808
   {tcb_line_buffer:s_w_data[480]} 1808
   {tcb_line_buffer:s_w_data[479]} 1808
-  {tcb_line_buffer:s_w_data[478]} 1775
-  {tcb_line_buffer:s_w_data[477]} 1840
-  {tcb_line_buffer:s_w_data[476]} 1808
-  {tcb_line_buffer:s_w_data[475]} 1808
-  {tcb_line_buffer:s_w_data[474]} 1808
+  {tcb_line_buffer:s_w_data[478]} 1808
+  {tcb_line_buffer:s_w_data[477]} 1808
+  {tcb_line_buffer:s_w_data[476]} 1840
+  {tcb_line_buffer:s_w_data[475]} 1775
+  {tcb_line_buffer:s_w_data[474]} 1775
   {tcb_line_buffer:s_w_data[473]} 1808
   {tcb_line_buffer:s_w_data[472]} 1808
-  {tcb_line_buffer:s_w_data[471]} 1840
+  {tcb_line_buffer:s_w_data[471]} 1775
   {tcb_line_buffer:s_w_data[470]} 1808
-  {tcb_line_buffer:s_w_data[469]} 1808
+  {tcb_line_buffer:s_w_data[469]} 1840
   {tcb_line_buffer:s_w_data[468]} 1808
-  {tcb_line_buffer:s_w_data[467]} 1840
-  {tcb_line_buffer:s_w_data[466]} 1808
-  {tcb_line_buffer:s_w_data[465]} 1808
+  {tcb_line_buffer:s_w_data[467]} 1769
+  {tcb_line_buffer:s_w_data[466]} 1840
+  {tcb_line_buffer:s_w_data[465]} 1840
   {tcb_line_buffer:s_w_data[464]} 1808
-  {tcb_line_buffer:s_w_data[463]} 1808
+  {tcb_line_buffer:s_w_data[463]} 1840
   {tcb_line_buffer:s_w_data[462]} 1808
   {tcb_line_buffer:s_w_data[461]} 1808
   {tcb_line_buffer:s_w_data[460]} 1808
@@ -5067,7 +5055,7 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[63]} 1482
   {tcb_line_buffer:s_w_strb[62]} 1486
   {tcb_line_buffer:s_w_strb[61]} 1486
-  {tcb_line_buffer:s_w_strb[60]} 1486
+  {tcb_line_buffer:s_w_strb[60]} 1503
   {tcb_line_buffer:s_w_strb[59]} 1486
   {tcb_line_buffer:s_w_strb[58]} 1486
   {tcb_line_buffer:s_w_strb[57]} 1486
@@ -5080,7 +5068,7 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[50]} 1486
   {tcb_line_buffer:s_w_strb[49]} 1486
   {tcb_line_buffer:s_w_strb[48]} 1505
-  {tcb_line_buffer:s_w_strb[47]} 1499
+  {tcb_line_buffer:s_w_strb[47]} 1482
   {tcb_line_buffer:s_w_strb[46]} 1486
   {tcb_line_buffer:s_w_strb[45]} 1482
   {tcb_line_buffer:s_w_strb[44]} 1486
@@ -5103,7 +5091,7 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[27]} 1486
   {tcb_line_buffer:s_w_strb[26]} 1486
   {tcb_line_buffer:s_w_strb[25]} 1486
-  {tcb_line_buffer:s_w_strb[24]} 1503
+  {tcb_line_buffer:s_w_strb[24]} 1486
   {tcb_line_buffer:s_w_strb[23]} 1486
   {tcb_line_buffer:s_w_strb[22]} 1486
   {tcb_line_buffer:s_w_strb[21]} 1486
@@ -5119,15 +5107,15 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[11]} 1486
   {tcb_line_buffer:s_w_strb[10]} 1486
   {tcb_line_buffer:s_w_strb[9]} 1486
-  {tcb_line_buffer:s_w_strb[8]} 1503
-  {tcb_line_buffer:s_w_strb[7]} 1504
+  {tcb_line_buffer:s_w_strb[8]} 1486
+  {tcb_line_buffer:s_w_strb[7]} 1487
   {tcb_line_buffer:s_w_strb[6]} 1486
   {tcb_line_buffer:s_w_strb[5]} 1486
   {tcb_line_buffer:s_w_strb[4]} 1482
   {tcb_line_buffer:s_w_strb[3]} 1486
   {tcb_line_buffer:s_w_strb[2]} 1492
   {tcb_line_buffer:s_w_strb[1]} 1492
-  {tcb_line_buffer:s_w_strb[0]} 1488
+  {tcb_line_buffer:s_w_strb[0]} 1505
   tcb_line_buffer:s_fill_valid 602
   {tcb_line_buffer:s_fill_txn[7]} 663
   {tcb_line_buffer:s_fill_txn[6]} 1110
@@ -5138,468 +5126,469 @@ array set port_boundary {
   {tcb_line_buffer:s_fill_txn[1]} 1462
   {tcb_line_buffer:s_fill_txn[0]} 1476
   tcb_line_buffer:s_fill_data 1359
-  tcb_line_buffer:m_fill_done_valid 728
-  {tcb_line_buffer:m_fill_done_idx[4]} 706
-  {tcb_line_buffer:m_fill_done_idx[3]} 637
-  {tcb_line_buffer:m_fill_done_idx[2]} 741
-  {tcb_line_buffer:m_fill_done_idx[1]} 721
-  {tcb_line_buffer:m_fill_done_idx[0]} 667
-  tcb_line_buffer:m_rfill_done_valid 854
-  {tcb_line_buffer:m_rfill_done_idx[4]} 926
+  tcb_line_buffer:m_fill_done_valid 753
+  {tcb_line_buffer:m_fill_done_idx[4]} 711
+  {tcb_line_buffer:m_fill_done_idx[3]} 659
+  {tcb_line_buffer:m_fill_done_idx[2]} 734
+  {tcb_line_buffer:m_fill_done_idx[1]} 708
+  {tcb_line_buffer:m_fill_done_idx[0]} 705
+  tcb_line_buffer:m_rfill_done_valid 861
+  {tcb_line_buffer:m_rfill_done_idx[4]} 921
   {tcb_line_buffer:m_rfill_done_idx[3]} 725
   {tcb_line_buffer:m_rfill_done_idx[2]} 807
-  {tcb_line_buffer:m_rfill_done_idx[1]} 755
+  {tcb_line_buffer:m_rfill_done_idx[1]} 757
   {tcb_line_buffer:m_rfill_done_idx[0]} 757
   tcb_line_buffer:s_copy_valid 1092
-  tcb_line_buffer:s_copy_ready 1574
-  tcb_line_buffer:s_copy_slot_free 363
-  {tcb_line_buffer:s_copy_src[4]} 658
-  {tcb_line_buffer:s_copy_src[3]} 581
-  {tcb_line_buffer:s_copy_src[2]} 544
-  {tcb_line_buffer:s_copy_src[1]} 618
-  {tcb_line_buffer:s_copy_src[0]} 541
+  tcb_line_buffer:s_copy_ready 1647
+  tcb_line_buffer:s_copy_slot_free 347
+  {tcb_line_buffer:s_copy_src[4]} 577
+  {tcb_line_buffer:s_copy_src[3]} 587
+  {tcb_line_buffer:s_copy_src[2]} 578
+  {tcb_line_buffer:s_copy_src[1]} 599
+  {tcb_line_buffer:s_copy_src[0]} 569
   {tcb_line_buffer:s_copy_dst[4]} 1598
-  {tcb_line_buffer:s_copy_dst[3]} 1604
-  {tcb_line_buffer:s_copy_dst[2]} 1610
+  {tcb_line_buffer:s_copy_dst[3]} 1608
+  {tcb_line_buffer:s_copy_dst[2]} 1579
   {tcb_line_buffer:s_copy_dst[1]} 1579
   {tcb_line_buffer:s_copy_dst[0]} 1579
   tcb_line_buffer:s_copy_mask 1824
   tcb_line_buffer:m_copy_done_valid 1110
   tcb_line_buffer:m_copy_done_dst 1110
-  tcb_line_buffer:s_arw_valid 1354
-  tcb_line_buffer:s_arw_ready 1999
-  {tcb_line_buffer:s_arw_slot[4]} 1480
-  {tcb_line_buffer:s_arw_slot[3]} 1503
-  {tcb_line_buffer:s_arw_slot[2]} 1478
-  {tcb_line_buffer:s_arw_slot[1]} 1502
-  {tcb_line_buffer:s_arw_slot[0]} 1478
-  {tcb_line_buffer:m_ard_data[511]} 656
-  {tcb_line_buffer:m_ard_data[510]} 622
-  {tcb_line_buffer:m_ard_data[509]} 655
-  {tcb_line_buffer:m_ard_data[508]} 621
-  {tcb_line_buffer:m_ard_data[507]} 653
-  {tcb_line_buffer:m_ard_data[506]} 618
-  {tcb_line_buffer:m_ard_data[505]} 654
-  {tcb_line_buffer:m_ard_data[504]} 619
-  {tcb_line_buffer:m_ard_data[503]} 642
-  {tcb_line_buffer:m_ard_data[502]} 687
-  {tcb_line_buffer:m_ard_data[501]} 642
+  tcb_line_buffer:s_arw_valid 1396
+  tcb_line_buffer:s_arw_ready 1971
+  {tcb_line_buffer:s_arw_slot[4]} 1355
+  {tcb_line_buffer:s_arw_slot[3]} 1339
+  {tcb_line_buffer:s_arw_slot[2]} 1336
+  {tcb_line_buffer:s_arw_slot[1]} 1355
+  {tcb_line_buffer:s_arw_slot[0]} 1336
+  tcb_line_buffer:s_arw_armed 700
+  {tcb_line_buffer:m_ard_data[511]} 646
+  {tcb_line_buffer:m_ard_data[510]} 646
+  {tcb_line_buffer:m_ard_data[509]} 641
+  {tcb_line_buffer:m_ard_data[508]} 645
+  {tcb_line_buffer:m_ard_data[507]} 641
+  {tcb_line_buffer:m_ard_data[506]} 643
+  {tcb_line_buffer:m_ard_data[505]} 641
+  {tcb_line_buffer:m_ard_data[504]} 641
+  {tcb_line_buffer:m_ard_data[503]} 681
+  {tcb_line_buffer:m_ard_data[502]} 685
+  {tcb_line_buffer:m_ard_data[501]} 674
   {tcb_line_buffer:m_ard_data[500]} 654
-  {tcb_line_buffer:m_ard_data[499]} 679
-  {tcb_line_buffer:m_ard_data[498]} 674
-  {tcb_line_buffer:m_ard_data[497]} 643
-  {tcb_line_buffer:m_ard_data[496]} 629
-  {tcb_line_buffer:m_ard_data[495]} 608
-  {tcb_line_buffer:m_ard_data[494]} 604
-  {tcb_line_buffer:m_ard_data[493]} 582
-  {tcb_line_buffer:m_ard_data[492]} 570
-  {tcb_line_buffer:m_ard_data[491]} 588
-  {tcb_line_buffer:m_ard_data[490]} 585
-  {tcb_line_buffer:m_ard_data[489]} 564
-  {tcb_line_buffer:m_ard_data[488]} 553
-  {tcb_line_buffer:m_ard_data[487]} 537
-  {tcb_line_buffer:m_ard_data[486]} 534
-  {tcb_line_buffer:m_ard_data[485]} 519
-  {tcb_line_buffer:m_ard_data[484]} 510
-  {tcb_line_buffer:m_ard_data[483]} 524
-  {tcb_line_buffer:m_ard_data[482]} 502
-  {tcb_line_buffer:m_ard_data[481]} 500
-  {tcb_line_buffer:m_ard_data[480]} 491
-  {tcb_line_buffer:m_ard_data[479]} 489
-  {tcb_line_buffer:m_ard_data[478]} 487
-  {tcb_line_buffer:m_ard_data[477]} 475
-  {tcb_line_buffer:m_ard_data[476]} 468
-  {tcb_line_buffer:m_ard_data[475]} 457
-  {tcb_line_buffer:m_ard_data[474]} 455
-  {tcb_line_buffer:m_ard_data[473]} 445
-  {tcb_line_buffer:m_ard_data[472]} 439
-  {tcb_line_buffer:m_ard_data[471]} 447
-  {tcb_line_buffer:m_ard_data[470]} 446
-  {tcb_line_buffer:m_ard_data[469]} 436
-  {tcb_line_buffer:m_ard_data[468]} 431
-  {tcb_line_buffer:m_ard_data[467]} 424
-  {tcb_line_buffer:m_ard_data[466]} 422
-  {tcb_line_buffer:m_ard_data[465]} 414
-  {tcb_line_buffer:m_ard_data[464]} 410
-  {tcb_line_buffer:m_ard_data[463]} 416
-  {tcb_line_buffer:m_ard_data[462]} 415
-  {tcb_line_buffer:m_ard_data[461]} 407
-  {tcb_line_buffer:m_ard_data[460]} 403
-  {tcb_line_buffer:m_ard_data[459]} 396
-  {tcb_line_buffer:m_ard_data[458]} 395
-  {tcb_line_buffer:m_ard_data[457]} 389
-  {tcb_line_buffer:m_ard_data[456]} 385
-  {tcb_line_buffer:m_ard_data[455]} 389
-  {tcb_line_buffer:m_ard_data[454]} 381
-  {tcb_line_buffer:m_ard_data[453]} 380
-  {tcb_line_buffer:m_ard_data[452]} 383
-  {tcb_line_buffer:m_ard_data[451]} 386
-  {tcb_line_buffer:m_ard_data[450]} 378
-  {tcb_line_buffer:m_ard_data[449]} 381
-  {tcb_line_buffer:m_ard_data[448]} 384
-  {tcb_line_buffer:m_ard_data[447]} 642
-  {tcb_line_buffer:m_ard_data[446]} 636
-  {tcb_line_buffer:m_ard_data[445]} 634
-  {tcb_line_buffer:m_ard_data[444]} 642
-  {tcb_line_buffer:m_ard_data[443]} 639
-  {tcb_line_buffer:m_ard_data[442]} 635
-  {tcb_line_buffer:m_ard_data[441]} 635
-  {tcb_line_buffer:m_ard_data[440]} 637
-  {tcb_line_buffer:m_ard_data[439]} 658
-  {tcb_line_buffer:m_ard_data[438]} 657
-  {tcb_line_buffer:m_ard_data[437]} 655
-  {tcb_line_buffer:m_ard_data[436]} 647
-  {tcb_line_buffer:m_ard_data[435]} 659
-  {tcb_line_buffer:m_ard_data[434]} 662
-  {tcb_line_buffer:m_ard_data[433]} 639
-  {tcb_line_buffer:m_ard_data[432]} 624
-  {tcb_line_buffer:m_ard_data[431]} 603
-  {tcb_line_buffer:m_ard_data[430]} 599
-  {tcb_line_buffer:m_ard_data[429]} 577
-  {tcb_line_buffer:m_ard_data[428]} 565
-  {tcb_line_buffer:m_ard_data[427]} 584
-  {tcb_line_buffer:m_ard_data[426]} 581
-  {tcb_line_buffer:m_ard_data[425]} 562
-  {tcb_line_buffer:m_ard_data[424]} 549
-  {tcb_line_buffer:m_ard_data[423]} 536
-  {tcb_line_buffer:m_ard_data[422]} 533
-  {tcb_line_buffer:m_ard_data[421]} 517
-  {tcb_line_buffer:m_ard_data[420]} 509
-  {tcb_line_buffer:m_ard_data[419]} 521
-  {tcb_line_buffer:m_ard_data[418]} 497
-  {tcb_line_buffer:m_ard_data[417]} 495
-  {tcb_line_buffer:m_ard_data[416]} 486
-  {tcb_line_buffer:m_ard_data[415]} 487
-  {tcb_line_buffer:m_ard_data[414]} 485
-  {tcb_line_buffer:m_ard_data[413]} 473
-  {tcb_line_buffer:m_ard_data[412]} 465
-  {tcb_line_buffer:m_ard_data[411]} 457
-  {tcb_line_buffer:m_ard_data[410]} 455
-  {tcb_line_buffer:m_ard_data[409]} 446
-  {tcb_line_buffer:m_ard_data[408]} 439
-  {tcb_line_buffer:m_ard_data[407]} 449
-  {tcb_line_buffer:m_ard_data[406]} 447
-  {tcb_line_buffer:m_ard_data[405]} 438
-  {tcb_line_buffer:m_ard_data[404]} 431
-  {tcb_line_buffer:m_ard_data[403]} 425
-  {tcb_line_buffer:m_ard_data[402]} 424
-  {tcb_line_buffer:m_ard_data[401]} 416
-  {tcb_line_buffer:m_ard_data[400]} 410
-  {tcb_line_buffer:m_ard_data[399]} 418
-  {tcb_line_buffer:m_ard_data[398]} 417
-  {tcb_line_buffer:m_ard_data[397]} 409
-  {tcb_line_buffer:m_ard_data[396]} 405
-  {tcb_line_buffer:m_ard_data[395]} 398
-  {tcb_line_buffer:m_ard_data[394]} 397
-  {tcb_line_buffer:m_ard_data[393]} 391
-  {tcb_line_buffer:m_ard_data[392]} 386
-  {tcb_line_buffer:m_ard_data[391]} 393
-  {tcb_line_buffer:m_ard_data[390]} 383
-  {tcb_line_buffer:m_ard_data[389]} 383
-  {tcb_line_buffer:m_ard_data[388]} 385
-  {tcb_line_buffer:m_ard_data[387]} 390
-  {tcb_line_buffer:m_ard_data[386]} 381
-  {tcb_line_buffer:m_ard_data[385]} 385
-  {tcb_line_buffer:m_ard_data[384]} 387
-  {tcb_line_buffer:m_ard_data[383]} 668
-  {tcb_line_buffer:m_ard_data[382]} 667
-  {tcb_line_buffer:m_ard_data[381]} 662
-  {tcb_line_buffer:m_ard_data[380]} 661
-  {tcb_line_buffer:m_ard_data[379]} 667
-  {tcb_line_buffer:m_ard_data[378]} 662
-  {tcb_line_buffer:m_ard_data[377]} 664
-  {tcb_line_buffer:m_ard_data[376]} 662
-  {tcb_line_buffer:m_ard_data[375]} 639
-  {tcb_line_buffer:m_ard_data[374]} 675
-  {tcb_line_buffer:m_ard_data[373]} 667
-  {tcb_line_buffer:m_ard_data[372]} 635
-  {tcb_line_buffer:m_ard_data[371]} 635
-  {tcb_line_buffer:m_ard_data[370]} 678
-  {tcb_line_buffer:m_ard_data[369]} 636
-  {tcb_line_buffer:m_ard_data[368]} 644
-  {tcb_line_buffer:m_ard_data[367]} 624
-  {tcb_line_buffer:m_ard_data[366]} 620
-  {tcb_line_buffer:m_ard_data[365]} 597
-  {tcb_line_buffer:m_ard_data[364]} 584
+  {tcb_line_buffer:m_ard_data[499]} 681
+  {tcb_line_buffer:m_ard_data[498]} 681
+  {tcb_line_buffer:m_ard_data[497]} 651
+  {tcb_line_buffer:m_ard_data[496]} 635
+  {tcb_line_buffer:m_ard_data[495]} 610
+  {tcb_line_buffer:m_ard_data[494]} 611
+  {tcb_line_buffer:m_ard_data[493]} 588
+  {tcb_line_buffer:m_ard_data[492]} 576
+  {tcb_line_buffer:m_ard_data[491]} 596
+  {tcb_line_buffer:m_ard_data[490]} 592
+  {tcb_line_buffer:m_ard_data[489]} 571
+  {tcb_line_buffer:m_ard_data[488]} 559
+  {tcb_line_buffer:m_ard_data[487]} 545
+  {tcb_line_buffer:m_ard_data[486]} 542
+  {tcb_line_buffer:m_ard_data[485]} 526
+  {tcb_line_buffer:m_ard_data[484]} 516
+  {tcb_line_buffer:m_ard_data[483]} 531
+  {tcb_line_buffer:m_ard_data[482]} 509
+  {tcb_line_buffer:m_ard_data[481]} 506
+  {tcb_line_buffer:m_ard_data[480]} 498
+  {tcb_line_buffer:m_ard_data[479]} 495
+  {tcb_line_buffer:m_ard_data[478]} 493
+  {tcb_line_buffer:m_ard_data[477]} 480
+  {tcb_line_buffer:m_ard_data[476]} 473
+  {tcb_line_buffer:m_ard_data[475]} 464
+  {tcb_line_buffer:m_ard_data[474]} 462
+  {tcb_line_buffer:m_ard_data[473]} 451
+  {tcb_line_buffer:m_ard_data[472]} 445
+  {tcb_line_buffer:m_ard_data[471]} 454
+  {tcb_line_buffer:m_ard_data[470]} 452
+  {tcb_line_buffer:m_ard_data[469]} 442
+  {tcb_line_buffer:m_ard_data[468]} 436
+  {tcb_line_buffer:m_ard_data[467]} 430
+  {tcb_line_buffer:m_ard_data[466]} 428
+  {tcb_line_buffer:m_ard_data[465]} 420
+  {tcb_line_buffer:m_ard_data[464]} 415
+  {tcb_line_buffer:m_ard_data[463]} 423
+  {tcb_line_buffer:m_ard_data[462]} 421
+  {tcb_line_buffer:m_ard_data[461]} 413
+  {tcb_line_buffer:m_ard_data[460]} 409
+  {tcb_line_buffer:m_ard_data[459]} 403
+  {tcb_line_buffer:m_ard_data[458]} 402
+  {tcb_line_buffer:m_ard_data[457]} 395
+  {tcb_line_buffer:m_ard_data[456]} 391
+  {tcb_line_buffer:m_ard_data[455]} 396
+  {tcb_line_buffer:m_ard_data[454]} 387
+  {tcb_line_buffer:m_ard_data[453]} 386
+  {tcb_line_buffer:m_ard_data[452]} 389
+  {tcb_line_buffer:m_ard_data[451]} 393
+  {tcb_line_buffer:m_ard_data[450]} 384
+  {tcb_line_buffer:m_ard_data[449]} 387
+  {tcb_line_buffer:m_ard_data[448]} 391
+  {tcb_line_buffer:m_ard_data[447]} 622
+  {tcb_line_buffer:m_ard_data[446]} 621
+  {tcb_line_buffer:m_ard_data[445]} 616
+  {tcb_line_buffer:m_ard_data[444]} 620
+  {tcb_line_buffer:m_ard_data[443]} 622
+  {tcb_line_buffer:m_ard_data[442]} 618
+  {tcb_line_buffer:m_ard_data[441]} 619
+  {tcb_line_buffer:m_ard_data[440]} 617
+  {tcb_line_buffer:m_ard_data[439]} 617
+  {tcb_line_buffer:m_ard_data[438]} 617
+  {tcb_line_buffer:m_ard_data[437]} 613
+  {tcb_line_buffer:m_ard_data[436]} 617
+  {tcb_line_buffer:m_ard_data[435]} 619
+  {tcb_line_buffer:m_ard_data[434]} 621
+  {tcb_line_buffer:m_ard_data[433]} 620
+  {tcb_line_buffer:m_ard_data[432]} 619
+  {tcb_line_buffer:m_ard_data[431]} 617
+  {tcb_line_buffer:m_ard_data[430]} 613
+  {tcb_line_buffer:m_ard_data[429]} 590
+  {tcb_line_buffer:m_ard_data[428]} 577
+  {tcb_line_buffer:m_ard_data[427]} 596
+  {tcb_line_buffer:m_ard_data[426]} 593
+  {tcb_line_buffer:m_ard_data[425]} 572
+  {tcb_line_buffer:m_ard_data[424]} 560
+  {tcb_line_buffer:m_ard_data[423]} 545
+  {tcb_line_buffer:m_ard_data[422]} 543
+  {tcb_line_buffer:m_ard_data[421]} 526
+  {tcb_line_buffer:m_ard_data[420]} 517
+  {tcb_line_buffer:m_ard_data[419]} 531
+  {tcb_line_buffer:m_ard_data[418]} 510
+  {tcb_line_buffer:m_ard_data[417]} 508
+  {tcb_line_buffer:m_ard_data[416]} 499
+  {tcb_line_buffer:m_ard_data[415]} 498
+  {tcb_line_buffer:m_ard_data[414]} 496
+  {tcb_line_buffer:m_ard_data[413]} 483
+  {tcb_line_buffer:m_ard_data[412]} 475
+  {tcb_line_buffer:m_ard_data[411]} 464
+  {tcb_line_buffer:m_ard_data[410]} 463
+  {tcb_line_buffer:m_ard_data[409]} 452
+  {tcb_line_buffer:m_ard_data[408]} 446
+  {tcb_line_buffer:m_ard_data[407]} 455
+  {tcb_line_buffer:m_ard_data[406]} 453
+  {tcb_line_buffer:m_ard_data[405]} 443
+  {tcb_line_buffer:m_ard_data[404]} 437
+  {tcb_line_buffer:m_ard_data[403]} 429
+  {tcb_line_buffer:m_ard_data[402]} 428
+  {tcb_line_buffer:m_ard_data[401]} 419
+  {tcb_line_buffer:m_ard_data[400]} 414
+  {tcb_line_buffer:m_ard_data[399]} 422
+  {tcb_line_buffer:m_ard_data[398]} 420
+  {tcb_line_buffer:m_ard_data[397]} 412
+  {tcb_line_buffer:m_ard_data[396]} 408
+  {tcb_line_buffer:m_ard_data[395]} 402
+  {tcb_line_buffer:m_ard_data[394]} 401
+  {tcb_line_buffer:m_ard_data[393]} 395
+  {tcb_line_buffer:m_ard_data[392]} 390
+  {tcb_line_buffer:m_ard_data[391]} 396
+  {tcb_line_buffer:m_ard_data[390]} 386
+  {tcb_line_buffer:m_ard_data[389]} 385
+  {tcb_line_buffer:m_ard_data[388]} 388
+  {tcb_line_buffer:m_ard_data[387]} 393
+  {tcb_line_buffer:m_ard_data[386]} 384
+  {tcb_line_buffer:m_ard_data[385]} 386
+  {tcb_line_buffer:m_ard_data[384]} 390
+  {tcb_line_buffer:m_ard_data[383]} 647
+  {tcb_line_buffer:m_ard_data[382]} 641
+  {tcb_line_buffer:m_ard_data[381]} 640
+  {tcb_line_buffer:m_ard_data[380]} 643
+  {tcb_line_buffer:m_ard_data[379]} 645
+  {tcb_line_buffer:m_ard_data[378]} 640
+  {tcb_line_buffer:m_ard_data[377]} 640
+  {tcb_line_buffer:m_ard_data[376]} 642
+  {tcb_line_buffer:m_ard_data[375]} 617
+  {tcb_line_buffer:m_ard_data[374]} 616
+  {tcb_line_buffer:m_ard_data[373]} 613
+  {tcb_line_buffer:m_ard_data[372]} 617
+  {tcb_line_buffer:m_ard_data[371]} 618
+  {tcb_line_buffer:m_ard_data[370]} 620
+  {tcb_line_buffer:m_ard_data[369]} 620
+  {tcb_line_buffer:m_ard_data[368]} 619
+  {tcb_line_buffer:m_ard_data[367]} 616
+  {tcb_line_buffer:m_ard_data[366]} 617
+  {tcb_line_buffer:m_ard_data[365]} 587
+  {tcb_line_buffer:m_ard_data[364]} 586
   {tcb_line_buffer:m_ard_data[363]} 604
-  {tcb_line_buffer:m_ard_data[362]} 580
-  {tcb_line_buffer:m_ard_data[361]} 578
-  {tcb_line_buffer:m_ard_data[360]} 563
-  {tcb_line_buffer:m_ard_data[359]} 562
-  {tcb_line_buffer:m_ard_data[358]} 559
-  {tcb_line_buffer:m_ard_data[357]} 541
+  {tcb_line_buffer:m_ard_data[362]} 579
+  {tcb_line_buffer:m_ard_data[361]} 576
+  {tcb_line_buffer:m_ard_data[360]} 564
+  {tcb_line_buffer:m_ard_data[359]} 563
+  {tcb_line_buffer:m_ard_data[358]} 560
+  {tcb_line_buffer:m_ard_data[357]} 543
   {tcb_line_buffer:m_ard_data[356]} 531
   {tcb_line_buffer:m_ard_data[355]} 522
   {tcb_line_buffer:m_ard_data[354]} 520
   {tcb_line_buffer:m_ard_data[353]} 505
   {tcb_line_buffer:m_ard_data[352]} 497
-  {tcb_line_buffer:m_ard_data[351]} 489
-  {tcb_line_buffer:m_ard_data[350]} 487
+  {tcb_line_buffer:m_ard_data[351]} 488
+  {tcb_line_buffer:m_ard_data[350]} 486
   {tcb_line_buffer:m_ard_data[349]} 474
   {tcb_line_buffer:m_ard_data[348]} 467
-  {tcb_line_buffer:m_ard_data[347]} 479
-  {tcb_line_buffer:m_ard_data[346]} 477
-  {tcb_line_buffer:m_ard_data[345]} 465
-  {tcb_line_buffer:m_ard_data[344]} 459
+  {tcb_line_buffer:m_ard_data[347]} 478
+  {tcb_line_buffer:m_ard_data[346]} 476
+  {tcb_line_buffer:m_ard_data[345]} 464
+  {tcb_line_buffer:m_ard_data[344]} 457
   {tcb_line_buffer:m_ard_data[343]} 450
   {tcb_line_buffer:m_ard_data[342]} 448
-  {tcb_line_buffer:m_ard_data[341]} 439
+  {tcb_line_buffer:m_ard_data[341]} 438
   {tcb_line_buffer:m_ard_data[340]} 433
-  {tcb_line_buffer:m_ard_data[339]} 442
+  {tcb_line_buffer:m_ard_data[339]} 441
   {tcb_line_buffer:m_ard_data[338]} 431
   {tcb_line_buffer:m_ard_data[337]} 430
-  {tcb_line_buffer:m_ard_data[336]} 425
+  {tcb_line_buffer:m_ard_data[336]} 424
   {tcb_line_buffer:m_ard_data[335]} 424
   {tcb_line_buffer:m_ard_data[334]} 422
   {tcb_line_buffer:m_ard_data[333]} 414
   {tcb_line_buffer:m_ard_data[332]} 410
-  {tcb_line_buffer:m_ard_data[331]} 404
-  {tcb_line_buffer:m_ard_data[330]} 402
-  {tcb_line_buffer:m_ard_data[329]} 395
-  {tcb_line_buffer:m_ard_data[328]} 392
-  {tcb_line_buffer:m_ard_data[327]} 397
-  {tcb_line_buffer:m_ard_data[326]} 387
-  {tcb_line_buffer:m_ard_data[325]} 386
-  {tcb_line_buffer:m_ard_data[324]} 389
-  {tcb_line_buffer:m_ard_data[323]} 394
-  {tcb_line_buffer:m_ard_data[322]} 385
-  {tcb_line_buffer:m_ard_data[321]} 388
-  {tcb_line_buffer:m_ard_data[320]} 392
-  {tcb_line_buffer:m_ard_data[319]} 650
-  {tcb_line_buffer:m_ard_data[318]} 687
-  {tcb_line_buffer:m_ard_data[317]} 638
-  {tcb_line_buffer:m_ard_data[316]} 640
-  {tcb_line_buffer:m_ard_data[315]} 683
-  {tcb_line_buffer:m_ard_data[314]} 638
-  {tcb_line_buffer:m_ard_data[313]} 638
-  {tcb_line_buffer:m_ard_data[312]} 684
-  {tcb_line_buffer:m_ard_data[311]} 665
-  {tcb_line_buffer:m_ard_data[310]} 669
-  {tcb_line_buffer:m_ard_data[309]} 660
-  {tcb_line_buffer:m_ard_data[308]} 665
-  {tcb_line_buffer:m_ard_data[307]} 664
-  {tcb_line_buffer:m_ard_data[306]} 666
-  {tcb_line_buffer:m_ard_data[305]} 661
-  {tcb_line_buffer:m_ard_data[304]} 644
-  {tcb_line_buffer:m_ard_data[303]} 641
-  {tcb_line_buffer:m_ard_data[302]} 636
-  {tcb_line_buffer:m_ard_data[301]} 611
-  {tcb_line_buffer:m_ard_data[300]} 597
-  {tcb_line_buffer:m_ard_data[299]} 581
-  {tcb_line_buffer:m_ard_data[298]} 578
-  {tcb_line_buffer:m_ard_data[297]} 558
-  {tcb_line_buffer:m_ard_data[296]} 547
+  {tcb_line_buffer:m_ard_data[331]} 400
+  {tcb_line_buffer:m_ard_data[330]} 398
+  {tcb_line_buffer:m_ard_data[329]} 392
+  {tcb_line_buffer:m_ard_data[328]} 388
+  {tcb_line_buffer:m_ard_data[327]} 394
+  {tcb_line_buffer:m_ard_data[326]} 384
+  {tcb_line_buffer:m_ard_data[325]} 383
+  {tcb_line_buffer:m_ard_data[324]} 387
+  {tcb_line_buffer:m_ard_data[323]} 391
+  {tcb_line_buffer:m_ard_data[322]} 383
+  {tcb_line_buffer:m_ard_data[321]} 385
+  {tcb_line_buffer:m_ard_data[320]} 389
+  {tcb_line_buffer:m_ard_data[319]} 646
+  {tcb_line_buffer:m_ard_data[318]} 640
+  {tcb_line_buffer:m_ard_data[317]} 642
+  {tcb_line_buffer:m_ard_data[316]} 638
+  {tcb_line_buffer:m_ard_data[315]} 642
+  {tcb_line_buffer:m_ard_data[314]} 640
+  {tcb_line_buffer:m_ard_data[313]} 643
+  {tcb_line_buffer:m_ard_data[312]} 643
+  {tcb_line_buffer:m_ard_data[311]} 655
+  {tcb_line_buffer:m_ard_data[310]} 656
+  {tcb_line_buffer:m_ard_data[309]} 620
+  {tcb_line_buffer:m_ard_data[308]} 620
+  {tcb_line_buffer:m_ard_data[307]} 683
+  {tcb_line_buffer:m_ard_data[306]} 685
+  {tcb_line_buffer:m_ard_data[305]} 625
+  {tcb_line_buffer:m_ard_data[304]} 622
+  {tcb_line_buffer:m_ard_data[303]} 631
+  {tcb_line_buffer:m_ard_data[302]} 626
+  {tcb_line_buffer:m_ard_data[301]} 602
+  {tcb_line_buffer:m_ard_data[300]} 589
+  {tcb_line_buffer:m_ard_data[299]} 606
+  {tcb_line_buffer:m_ard_data[298]} 582
+  {tcb_line_buffer:m_ard_data[297]} 578
+  {tcb_line_buffer:m_ard_data[296]} 566
   {tcb_line_buffer:m_ard_data[295]} 565
   {tcb_line_buffer:m_ard_data[294]} 562
   {tcb_line_buffer:m_ard_data[293]} 543
   {tcb_line_buffer:m_ard_data[292]} 533
-  {tcb_line_buffer:m_ard_data[291]} 526
-  {tcb_line_buffer:m_ard_data[290]} 524
-  {tcb_line_buffer:m_ard_data[289]} 509
-  {tcb_line_buffer:m_ard_data[288]} 500
-  {tcb_line_buffer:m_ard_data[287]} 491
-  {tcb_line_buffer:m_ard_data[286]} 489
-  {tcb_line_buffer:m_ard_data[285]} 476
-  {tcb_line_buffer:m_ard_data[284]} 469
-  {tcb_line_buffer:m_ard_data[283]} 480
-  {tcb_line_buffer:m_ard_data[282]} 467
-  {tcb_line_buffer:m_ard_data[281]} 465
-  {tcb_line_buffer:m_ard_data[280]} 459
-  {tcb_line_buffer:m_ard_data[279]} 457
-  {tcb_line_buffer:m_ard_data[278]} 456
-  {tcb_line_buffer:m_ard_data[277]} 445
-  {tcb_line_buffer:m_ard_data[276]} 440
-  {tcb_line_buffer:m_ard_data[275]} 432
-  {tcb_line_buffer:m_ard_data[274]} 431
-  {tcb_line_buffer:m_ard_data[273]} 423
-  {tcb_line_buffer:m_ard_data[272]} 417
-  {tcb_line_buffer:m_ard_data[271]} 425
-  {tcb_line_buffer:m_ard_data[270]} 424
-  {tcb_line_buffer:m_ard_data[269]} 415
-  {tcb_line_buffer:m_ard_data[268]} 411
-  {tcb_line_buffer:m_ard_data[267]} 405
-  {tcb_line_buffer:m_ard_data[266]} 404
-  {tcb_line_buffer:m_ard_data[265]} 397
-  {tcb_line_buffer:m_ard_data[264]} 392
-  {tcb_line_buffer:m_ard_data[263]} 398
-  {tcb_line_buffer:m_ard_data[262]} 388
-  {tcb_line_buffer:m_ard_data[261]} 387
-  {tcb_line_buffer:m_ard_data[260]} 390
-  {tcb_line_buffer:m_ard_data[259]} 395
-  {tcb_line_buffer:m_ard_data[258]} 386
-  {tcb_line_buffer:m_ard_data[257]} 389
-  {tcb_line_buffer:m_ard_data[256]} 392
-  {tcb_line_buffer:m_ard_data[255]} 675
-  {tcb_line_buffer:m_ard_data[254]} 638
-  {tcb_line_buffer:m_ard_data[253]} 674
-  {tcb_line_buffer:m_ard_data[252]} 638
-  {tcb_line_buffer:m_ard_data[251]} 672
-  {tcb_line_buffer:m_ard_data[250]} 635
-  {tcb_line_buffer:m_ard_data[249]} 673
-  {tcb_line_buffer:m_ard_data[248]} 635
-  {tcb_line_buffer:m_ard_data[247]} 661
-  {tcb_line_buffer:m_ard_data[246]} 709
-  {tcb_line_buffer:m_ard_data[245]} 661
+  {tcb_line_buffer:m_ard_data[291]} 524
+  {tcb_line_buffer:m_ard_data[290]} 521
+  {tcb_line_buffer:m_ard_data[289]} 507
+  {tcb_line_buffer:m_ard_data[288]} 498
+  {tcb_line_buffer:m_ard_data[287]} 486
+  {tcb_line_buffer:m_ard_data[286]} 484
+  {tcb_line_buffer:m_ard_data[285]} 472
+  {tcb_line_buffer:m_ard_data[284]} 465
+  {tcb_line_buffer:m_ard_data[283]} 475
+  {tcb_line_buffer:m_ard_data[282]} 474
+  {tcb_line_buffer:m_ard_data[281]} 462
+  {tcb_line_buffer:m_ard_data[280]} 455
+  {tcb_line_buffer:m_ard_data[279]} 448
+  {tcb_line_buffer:m_ard_data[278]} 446
+  {tcb_line_buffer:m_ard_data[277]} 436
+  {tcb_line_buffer:m_ard_data[276]} 431
+  {tcb_line_buffer:m_ard_data[275]} 439
+  {tcb_line_buffer:m_ard_data[274]} 429
+  {tcb_line_buffer:m_ard_data[273]} 429
+  {tcb_line_buffer:m_ard_data[272]} 422
+  {tcb_line_buffer:m_ard_data[271]} 422
+  {tcb_line_buffer:m_ard_data[270]} 421
+  {tcb_line_buffer:m_ard_data[269]} 413
+  {tcb_line_buffer:m_ard_data[268]} 408
+  {tcb_line_buffer:m_ard_data[267]} 403
+  {tcb_line_buffer:m_ard_data[266]} 401
+  {tcb_line_buffer:m_ard_data[265]} 395
+  {tcb_line_buffer:m_ard_data[264]} 390
+  {tcb_line_buffer:m_ard_data[263]} 394
+  {tcb_line_buffer:m_ard_data[262]} 385
+  {tcb_line_buffer:m_ard_data[261]} 384
+  {tcb_line_buffer:m_ard_data[260]} 387
+  {tcb_line_buffer:m_ard_data[259]} 392
+  {tcb_line_buffer:m_ard_data[258]} 383
+  {tcb_line_buffer:m_ard_data[257]} 385
+  {tcb_line_buffer:m_ard_data[256]} 389
+  {tcb_line_buffer:m_ard_data[255]} 664
+  {tcb_line_buffer:m_ard_data[254]} 664
+  {tcb_line_buffer:m_ard_data[253]} 659
+  {tcb_line_buffer:m_ard_data[252]} 663
+  {tcb_line_buffer:m_ard_data[251]} 660
+  {tcb_line_buffer:m_ard_data[250]} 662
+  {tcb_line_buffer:m_ard_data[249]} 659
+  {tcb_line_buffer:m_ard_data[248]} 659
+  {tcb_line_buffer:m_ard_data[247]} 702
+  {tcb_line_buffer:m_ard_data[246]} 707
+  {tcb_line_buffer:m_ard_data[245]} 695
   {tcb_line_buffer:m_ard_data[244]} 673
-  {tcb_line_buffer:m_ard_data[243]} 700
-  {tcb_line_buffer:m_ard_data[242]} 695
-  {tcb_line_buffer:m_ard_data[241]} 662
-  {tcb_line_buffer:m_ard_data[240]} 647
-  {tcb_line_buffer:m_ard_data[239]} 623
-  {tcb_line_buffer:m_ard_data[238]} 619
-  {tcb_line_buffer:m_ard_data[237]} 596
-  {tcb_line_buffer:m_ard_data[236]} 584
-  {tcb_line_buffer:m_ard_data[235]} 603
-  {tcb_line_buffer:m_ard_data[234]} 599
-  {tcb_line_buffer:m_ard_data[233]} 577
-  {tcb_line_buffer:m_ard_data[232]} 565
-  {tcb_line_buffer:m_ard_data[231]} 548
-  {tcb_line_buffer:m_ard_data[230]} 546
-  {tcb_line_buffer:m_ard_data[229]} 529
-  {tcb_line_buffer:m_ard_data[228]} 519
-  {tcb_line_buffer:m_ard_data[227]} 534
-  {tcb_line_buffer:m_ard_data[226]} 511
-  {tcb_line_buffer:m_ard_data[225]} 509
-  {tcb_line_buffer:m_ard_data[224]} 500
-  {tcb_line_buffer:m_ard_data[223]} 498
-  {tcb_line_buffer:m_ard_data[222]} 496
-  {tcb_line_buffer:m_ard_data[221]} 483
-  {tcb_line_buffer:m_ard_data[220]} 476
-  {tcb_line_buffer:m_ard_data[219]} 464
-  {tcb_line_buffer:m_ard_data[218]} 462
-  {tcb_line_buffer:m_ard_data[217]} 451
-  {tcb_line_buffer:m_ard_data[216]} 445
-  {tcb_line_buffer:m_ard_data[215]} 454
-  {tcb_line_buffer:m_ard_data[214]} 452
-  {tcb_line_buffer:m_ard_data[213]} 442
-  {tcb_line_buffer:m_ard_data[212]} 437
-  {tcb_line_buffer:m_ard_data[211]} 429
-  {tcb_line_buffer:m_ard_data[210]} 428
-  {tcb_line_buffer:m_ard_data[209]} 419
-  {tcb_line_buffer:m_ard_data[208]} 415
-  {tcb_line_buffer:m_ard_data[207]} 421
-  {tcb_line_buffer:m_ard_data[206]} 420
-  {tcb_line_buffer:m_ard_data[205]} 412
-  {tcb_line_buffer:m_ard_data[204]} 407
-  {tcb_line_buffer:m_ard_data[203]} 401
-  {tcb_line_buffer:m_ard_data[202]} 400
-  {tcb_line_buffer:m_ard_data[201]} 393
-  {tcb_line_buffer:m_ard_data[200]} 389
-  {tcb_line_buffer:m_ard_data[199]} 393
-  {tcb_line_buffer:m_ard_data[198]} 384
-  {tcb_line_buffer:m_ard_data[197]} 383
-  {tcb_line_buffer:m_ard_data[196]} 378
-  {tcb_line_buffer:m_ard_data[195]} 389
-  {tcb_line_buffer:m_ard_data[194]} 382
-  {tcb_line_buffer:m_ard_data[193]} 383
-  {tcb_line_buffer:m_ard_data[192]} 381
-  {tcb_line_buffer:m_ard_data[191]} 660
-  {tcb_line_buffer:m_ard_data[190]} 654
-  {tcb_line_buffer:m_ard_data[189]} 651
-  {tcb_line_buffer:m_ard_data[188]} 660
-  {tcb_line_buffer:m_ard_data[187]} 657
-  {tcb_line_buffer:m_ard_data[186]} 653
-  {tcb_line_buffer:m_ard_data[185]} 652
-  {tcb_line_buffer:m_ard_data[184]} 655
-  {tcb_line_buffer:m_ard_data[183]} 677
-  {tcb_line_buffer:m_ard_data[182]} 677
-  {tcb_line_buffer:m_ard_data[181]} 675
-  {tcb_line_buffer:m_ard_data[180]} 665
-  {tcb_line_buffer:m_ard_data[179]} 679
-  {tcb_line_buffer:m_ard_data[178]} 681
-  {tcb_line_buffer:m_ard_data[177]} 657
-  {tcb_line_buffer:m_ard_data[176]} 641
-  {tcb_line_buffer:m_ard_data[175]} 618
-  {tcb_line_buffer:m_ard_data[174]} 614
-  {tcb_line_buffer:m_ard_data[173]} 591
-  {tcb_line_buffer:m_ard_data[172]} 578
-  {tcb_line_buffer:m_ard_data[171]} 598
-  {tcb_line_buffer:m_ard_data[170]} 594
-  {tcb_line_buffer:m_ard_data[169]} 575
-  {tcb_line_buffer:m_ard_data[168]} 560
-  {tcb_line_buffer:m_ard_data[167]} 547
-  {tcb_line_buffer:m_ard_data[166]} 544
-  {tcb_line_buffer:m_ard_data[165]} 527
-  {tcb_line_buffer:m_ard_data[164]} 518
-  {tcb_line_buffer:m_ard_data[163]} 531
-  {tcb_line_buffer:m_ard_data[162]} 506
-  {tcb_line_buffer:m_ard_data[161]} 504
-  {tcb_line_buffer:m_ard_data[160]} 495
-  {tcb_line_buffer:m_ard_data[159]} 495
-  {tcb_line_buffer:m_ard_data[158]} 493
-  {tcb_line_buffer:m_ard_data[157]} 480
-  {tcb_line_buffer:m_ard_data[156]} 473
-  {tcb_line_buffer:m_ard_data[155]} 464
-  {tcb_line_buffer:m_ard_data[154]} 462
-  {tcb_line_buffer:m_ard_data[153]} 453
-  {tcb_line_buffer:m_ard_data[152]} 445
-  {tcb_line_buffer:m_ard_data[151]} 455
-  {tcb_line_buffer:m_ard_data[150]} 454
-  {tcb_line_buffer:m_ard_data[149]} 444
-  {tcb_line_buffer:m_ard_data[148]} 437
-  {tcb_line_buffer:m_ard_data[147]} 431
-  {tcb_line_buffer:m_ard_data[146]} 429
-  {tcb_line_buffer:m_ard_data[145]} 421
-  {tcb_line_buffer:m_ard_data[144]} 415
-  {tcb_line_buffer:m_ard_data[143]} 423
-  {tcb_line_buffer:m_ard_data[142]} 422
-  {tcb_line_buffer:m_ard_data[141]} 414
-  {tcb_line_buffer:m_ard_data[140]} 409
-  {tcb_line_buffer:m_ard_data[139]} 403
-  {tcb_line_buffer:m_ard_data[138]} 402
-  {tcb_line_buffer:m_ard_data[137]} 395
-  {tcb_line_buffer:m_ard_data[136]} 391
-  {tcb_line_buffer:m_ard_data[135]} 397
-  {tcb_line_buffer:m_ard_data[134]} 387
-  {tcb_line_buffer:m_ard_data[133]} 387
-  {tcb_line_buffer:m_ard_data[132]} 380
-  {tcb_line_buffer:m_ard_data[131]} 393
-  {tcb_line_buffer:m_ard_data[130]} 385
-  {tcb_line_buffer:m_ard_data[129]} 388
-  {tcb_line_buffer:m_ard_data[128]} 384
-  {tcb_line_buffer:m_ard_data[127]} 688
-  {tcb_line_buffer:m_ard_data[126]} 687
-  {tcb_line_buffer:m_ard_data[125]} 681
-  {tcb_line_buffer:m_ard_data[124]} 681
-  {tcb_line_buffer:m_ard_data[123]} 687
-  {tcb_line_buffer:m_ard_data[122]} 682
-  {tcb_line_buffer:m_ard_data[121]} 684
-  {tcb_line_buffer:m_ard_data[120]} 682
-  {tcb_line_buffer:m_ard_data[119]} 657
-  {tcb_line_buffer:m_ard_data[118]} 695
-  {tcb_line_buffer:m_ard_data[117]} 687
-  {tcb_line_buffer:m_ard_data[116]} 653
-  {tcb_line_buffer:m_ard_data[115]} 652
-  {tcb_line_buffer:m_ard_data[114]} 699
-  {tcb_line_buffer:m_ard_data[113]} 653
-  {tcb_line_buffer:m_ard_data[112]} 662
-  {tcb_line_buffer:m_ard_data[111]} 641
-  {tcb_line_buffer:m_ard_data[110]} 637
-  {tcb_line_buffer:m_ard_data[109]} 611
-  {tcb_line_buffer:m_ard_data[108]} 598
-  {tcb_line_buffer:m_ard_data[107]} 620
-  {tcb_line_buffer:m_ard_data[106]} 594
-  {tcb_line_buffer:m_ard_data[105]} 592
-  {tcb_line_buffer:m_ard_data[104]} 576
-  {tcb_line_buffer:m_ard_data[103]} 574
-  {tcb_line_buffer:m_ard_data[102]} 571
-  {tcb_line_buffer:m_ard_data[101]} 552
-  {tcb_line_buffer:m_ard_data[100]} 542
+  {tcb_line_buffer:m_ard_data[243]} 703
+  {tcb_line_buffer:m_ard_data[242]} 702
+  {tcb_line_buffer:m_ard_data[241]} 670
+  {tcb_line_buffer:m_ard_data[240]} 653
+  {tcb_line_buffer:m_ard_data[239]} 626
+  {tcb_line_buffer:m_ard_data[238]} 627
+  {tcb_line_buffer:m_ard_data[237]} 602
+  {tcb_line_buffer:m_ard_data[236]} 589
+  {tcb_line_buffer:m_ard_data[235]} 611
+  {tcb_line_buffer:m_ard_data[234]} 607
+  {tcb_line_buffer:m_ard_data[233]} 585
+  {tcb_line_buffer:m_ard_data[232]} 572
+  {tcb_line_buffer:m_ard_data[231]} 557
+  {tcb_line_buffer:m_ard_data[230]} 554
+  {tcb_line_buffer:m_ard_data[229]} 536
+  {tcb_line_buffer:m_ard_data[228]} 526
+  {tcb_line_buffer:m_ard_data[227]} 542
+  {tcb_line_buffer:m_ard_data[226]} 518
+  {tcb_line_buffer:m_ard_data[225]} 516
+  {tcb_line_buffer:m_ard_data[224]} 507
+  {tcb_line_buffer:m_ard_data[223]} 504
+  {tcb_line_buffer:m_ard_data[222]} 502
+  {tcb_line_buffer:m_ard_data[221]} 489
+  {tcb_line_buffer:m_ard_data[220]} 481
+  {tcb_line_buffer:m_ard_data[219]} 471
+  {tcb_line_buffer:m_ard_data[218]} 469
+  {tcb_line_buffer:m_ard_data[217]} 458
+  {tcb_line_buffer:m_ard_data[216]} 452
+  {tcb_line_buffer:m_ard_data[215]} 461
+  {tcb_line_buffer:m_ard_data[214]} 459
+  {tcb_line_buffer:m_ard_data[213]} 449
+  {tcb_line_buffer:m_ard_data[212]} 442
+  {tcb_line_buffer:m_ard_data[211]} 435
+  {tcb_line_buffer:m_ard_data[210]} 434
+  {tcb_line_buffer:m_ard_data[209]} 425
+  {tcb_line_buffer:m_ard_data[208]} 420
+  {tcb_line_buffer:m_ard_data[207]} 428
+  {tcb_line_buffer:m_ard_data[206]} 427
+  {tcb_line_buffer:m_ard_data[205]} 418
+  {tcb_line_buffer:m_ard_data[204]} 414
+  {tcb_line_buffer:m_ard_data[203]} 408
+  {tcb_line_buffer:m_ard_data[202]} 407
+  {tcb_line_buffer:m_ard_data[201]} 399
+  {tcb_line_buffer:m_ard_data[200]} 395
+  {tcb_line_buffer:m_ard_data[199]} 400
+  {tcb_line_buffer:m_ard_data[198]} 391
+  {tcb_line_buffer:m_ard_data[197]} 390
+  {tcb_line_buffer:m_ard_data[196]} 384
+  {tcb_line_buffer:m_ard_data[195]} 396
+  {tcb_line_buffer:m_ard_data[194]} 388
+  {tcb_line_buffer:m_ard_data[193]} 390
+  {tcb_line_buffer:m_ard_data[192]} 387
+  {tcb_line_buffer:m_ard_data[191]} 639
+  {tcb_line_buffer:m_ard_data[190]} 638
+  {tcb_line_buffer:m_ard_data[189]} 633
+  {tcb_line_buffer:m_ard_data[188]} 637
+  {tcb_line_buffer:m_ard_data[187]} 639
+  {tcb_line_buffer:m_ard_data[186]} 634
+  {tcb_line_buffer:m_ard_data[185]} 636
+  {tcb_line_buffer:m_ard_data[184]} 633
+  {tcb_line_buffer:m_ard_data[183]} 633
+  {tcb_line_buffer:m_ard_data[182]} 633
+  {tcb_line_buffer:m_ard_data[181]} 629
+  {tcb_line_buffer:m_ard_data[180]} 634
+  {tcb_line_buffer:m_ard_data[179]} 635
+  {tcb_line_buffer:m_ard_data[178]} 637
+  {tcb_line_buffer:m_ard_data[177]} 637
+  {tcb_line_buffer:m_ard_data[176]} 636
+  {tcb_line_buffer:m_ard_data[175]} 633
+  {tcb_line_buffer:m_ard_data[174]} 629
+  {tcb_line_buffer:m_ard_data[173]} 604
+  {tcb_line_buffer:m_ard_data[172]} 591
+  {tcb_line_buffer:m_ard_data[171]} 611
+  {tcb_line_buffer:m_ard_data[170]} 607
+  {tcb_line_buffer:m_ard_data[169]} 585
+  {tcb_line_buffer:m_ard_data[168]} 573
+  {tcb_line_buffer:m_ard_data[167]} 557
+  {tcb_line_buffer:m_ard_data[166]} 554
+  {tcb_line_buffer:m_ard_data[165]} 536
+  {tcb_line_buffer:m_ard_data[164]} 527
+  {tcb_line_buffer:m_ard_data[163]} 542
+  {tcb_line_buffer:m_ard_data[162]} 519
+  {tcb_line_buffer:m_ard_data[161]} 517
+  {tcb_line_buffer:m_ard_data[160]} 508
+  {tcb_line_buffer:m_ard_data[159]} 507
+  {tcb_line_buffer:m_ard_data[158]} 505
+  {tcb_line_buffer:m_ard_data[157]} 491
+  {tcb_line_buffer:m_ard_data[156]} 483
+  {tcb_line_buffer:m_ard_data[155]} 472
+  {tcb_line_buffer:m_ard_data[154]} 470
+  {tcb_line_buffer:m_ard_data[153]} 459
+  {tcb_line_buffer:m_ard_data[152]} 453
+  {tcb_line_buffer:m_ard_data[151]} 462
+  {tcb_line_buffer:m_ard_data[150]} 460
+  {tcb_line_buffer:m_ard_data[149]} 449
+  {tcb_line_buffer:m_ard_data[148]} 443
+  {tcb_line_buffer:m_ard_data[147]} 435
+  {tcb_line_buffer:m_ard_data[146]} 433
+  {tcb_line_buffer:m_ard_data[145]} 425
+  {tcb_line_buffer:m_ard_data[144]} 420
+  {tcb_line_buffer:m_ard_data[143]} 427
+  {tcb_line_buffer:m_ard_data[142]} 426
+  {tcb_line_buffer:m_ard_data[141]} 417
+  {tcb_line_buffer:m_ard_data[140]} 413
+  {tcb_line_buffer:m_ard_data[139]} 407
+  {tcb_line_buffer:m_ard_data[138]} 406
+  {tcb_line_buffer:m_ard_data[137]} 399
+  {tcb_line_buffer:m_ard_data[136]} 394
+  {tcb_line_buffer:m_ard_data[135]} 400
+  {tcb_line_buffer:m_ard_data[134]} 390
+  {tcb_line_buffer:m_ard_data[133]} 389
+  {tcb_line_buffer:m_ard_data[132]} 383
+  {tcb_line_buffer:m_ard_data[131]} 396
+  {tcb_line_buffer:m_ard_data[130]} 388
+  {tcb_line_buffer:m_ard_data[129]} 389
+  {tcb_line_buffer:m_ard_data[128]} 387
+  {tcb_line_buffer:m_ard_data[127]} 666
+  {tcb_line_buffer:m_ard_data[126]} 660
+  {tcb_line_buffer:m_ard_data[125]} 658
+  {tcb_line_buffer:m_ard_data[124]} 661
+  {tcb_line_buffer:m_ard_data[123]} 663
+  {tcb_line_buffer:m_ard_data[122]} 658
+  {tcb_line_buffer:m_ard_data[121]} 658
+  {tcb_line_buffer:m_ard_data[120]} 660
+  {tcb_line_buffer:m_ard_data[119]} 633
+  {tcb_line_buffer:m_ard_data[118]} 633
+  {tcb_line_buffer:m_ard_data[117]} 629
+  {tcb_line_buffer:m_ard_data[116]} 634
+  {tcb_line_buffer:m_ard_data[115]} 635
+  {tcb_line_buffer:m_ard_data[114]} 637
+  {tcb_line_buffer:m_ard_data[113]} 636
+  {tcb_line_buffer:m_ard_data[112]} 636
+  {tcb_line_buffer:m_ard_data[111]} 632
+  {tcb_line_buffer:m_ard_data[110]} 634
+  {tcb_line_buffer:m_ard_data[109]} 601
+  {tcb_line_buffer:m_ard_data[108]} 601
+  {tcb_line_buffer:m_ard_data[107]} 619
+  {tcb_line_buffer:m_ard_data[106]} 593
+  {tcb_line_buffer:m_ard_data[105]} 590
+  {tcb_line_buffer:m_ard_data[104]} 577
+  {tcb_line_buffer:m_ard_data[103]} 575
+  {tcb_line_buffer:m_ard_data[102]} 572
+  {tcb_line_buffer:m_ard_data[101]} 555
+  {tcb_line_buffer:m_ard_data[100]} 541
   {tcb_line_buffer:m_ard_data[99]} 533
   {tcb_line_buffer:m_ard_data[98]} 530
   {tcb_line_buffer:m_ard_data[97]} 514
   {tcb_line_buffer:m_ard_data[96]} 506
-  {tcb_line_buffer:m_ard_data[95]} 497
-  {tcb_line_buffer:m_ard_data[94]} 495
-  {tcb_line_buffer:m_ard_data[93]} 482
-  {tcb_line_buffer:m_ard_data[92]} 475
-  {tcb_line_buffer:m_ard_data[91]} 487
-  {tcb_line_buffer:m_ard_data[90]} 485
+  {tcb_line_buffer:m_ard_data[95]} 496
+  {tcb_line_buffer:m_ard_data[94]} 494
+  {tcb_line_buffer:m_ard_data[93]} 481
+  {tcb_line_buffer:m_ard_data[92]} 474
+  {tcb_line_buffer:m_ard_data[91]} 486
+  {tcb_line_buffer:m_ard_data[90]} 484
   {tcb_line_buffer:m_ard_data[89]} 472
-  {tcb_line_buffer:m_ard_data[88]} 466
-  {tcb_line_buffer:m_ard_data[87]} 457
-  {tcb_line_buffer:m_ard_data[86]} 455
-  {tcb_line_buffer:m_ard_data[85]} 445
+  {tcb_line_buffer:m_ard_data[88]} 464
+  {tcb_line_buffer:m_ard_data[87]} 456
+  {tcb_line_buffer:m_ard_data[86]} 454
+  {tcb_line_buffer:m_ard_data[85]} 444
   {tcb_line_buffer:m_ard_data[84]} 439
   {tcb_line_buffer:m_ard_data[83]} 448
   {tcb_line_buffer:m_ard_data[82]} 437
@@ -5608,618 +5597,618 @@ array set port_boundary {
   {tcb_line_buffer:m_ard_data[79]} 429
   {tcb_line_buffer:m_ard_data[78]} 428
   {tcb_line_buffer:m_ard_data[77]} 419
-  {tcb_line_buffer:m_ard_data[76]} 414
-  {tcb_line_buffer:m_ard_data[75]} 408
-  {tcb_line_buffer:m_ard_data[74]} 407
-  {tcb_line_buffer:m_ard_data[73]} 400
-  {tcb_line_buffer:m_ard_data[72]} 396
-  {tcb_line_buffer:m_ard_data[71]} 401
-  {tcb_line_buffer:m_ard_data[70]} 391
-  {tcb_line_buffer:m_ard_data[69]} 391
-  {tcb_line_buffer:m_ard_data[68]} 384
-  {tcb_line_buffer:m_ard_data[67]} 397
-  {tcb_line_buffer:m_ard_data[66]} 389
-  {tcb_line_buffer:m_ard_data[65]} 391
-  {tcb_line_buffer:m_ard_data[64]} 388
-  {tcb_line_buffer:m_ard_data[63]} 668
-  {tcb_line_buffer:m_ard_data[62]} 709
-  {tcb_line_buffer:m_ard_data[61]} 656
-  {tcb_line_buffer:m_ard_data[60]} 658
-  {tcb_line_buffer:m_ard_data[59]} 705
-  {tcb_line_buffer:m_ard_data[58]} 656
-  {tcb_line_buffer:m_ard_data[57]} 655
-  {tcb_line_buffer:m_ard_data[56]} 705
-  {tcb_line_buffer:m_ard_data[55]} 685
-  {tcb_line_buffer:m_ard_data[54]} 689
-  {tcb_line_buffer:m_ard_data[53]} 680
-  {tcb_line_buffer:m_ard_data[52]} 685
-  {tcb_line_buffer:m_ard_data[51]} 684
-  {tcb_line_buffer:m_ard_data[50]} 686
-  {tcb_line_buffer:m_ard_data[49]} 681
-  {tcb_line_buffer:m_ard_data[48]} 663
-  {tcb_line_buffer:m_ard_data[47]} 659
-  {tcb_line_buffer:m_ard_data[46]} 654
-  {tcb_line_buffer:m_ard_data[45]} 627
-  {tcb_line_buffer:m_ard_data[44]} 612
-  {tcb_line_buffer:m_ard_data[43]} 595
-  {tcb_line_buffer:m_ard_data[42]} 591
-  {tcb_line_buffer:m_ard_data[41]} 570
-  {tcb_line_buffer:m_ard_data[40]} 559
+  {tcb_line_buffer:m_ard_data[76]} 415
+  {tcb_line_buffer:m_ard_data[75]} 404
+  {tcb_line_buffer:m_ard_data[74]} 403
+  {tcb_line_buffer:m_ard_data[73]} 396
+  {tcb_line_buffer:m_ard_data[72]} 392
+  {tcb_line_buffer:m_ard_data[71]} 398
+  {tcb_line_buffer:m_ard_data[70]} 388
+  {tcb_line_buffer:m_ard_data[69]} 387
+  {tcb_line_buffer:m_ard_data[68]} 381
+  {tcb_line_buffer:m_ard_data[67]} 394
+  {tcb_line_buffer:m_ard_data[66]} 387
+  {tcb_line_buffer:m_ard_data[65]} 388
+  {tcb_line_buffer:m_ard_data[64]} 385
+  {tcb_line_buffer:m_ard_data[63]} 664
+  {tcb_line_buffer:m_ard_data[62]} 658
+  {tcb_line_buffer:m_ard_data[61]} 660
+  {tcb_line_buffer:m_ard_data[60]} 656
+  {tcb_line_buffer:m_ard_data[59]} 660
+  {tcb_line_buffer:m_ard_data[58]} 659
+  {tcb_line_buffer:m_ard_data[57]} 662
+  {tcb_line_buffer:m_ard_data[56]} 661
+  {tcb_line_buffer:m_ard_data[55]} 674
+  {tcb_line_buffer:m_ard_data[54]} 676
+  {tcb_line_buffer:m_ard_data[53]} 636
+  {tcb_line_buffer:m_ard_data[52]} 637
+  {tcb_line_buffer:m_ard_data[51]} 705
+  {tcb_line_buffer:m_ard_data[50]} 707
+  {tcb_line_buffer:m_ard_data[49]} 641
+  {tcb_line_buffer:m_ard_data[48]} 639
+  {tcb_line_buffer:m_ard_data[47]} 648
+  {tcb_line_buffer:m_ard_data[46]} 643
+  {tcb_line_buffer:m_ard_data[45]} 617
+  {tcb_line_buffer:m_ard_data[44]} 603
+  {tcb_line_buffer:m_ard_data[43]} 622
+  {tcb_line_buffer:m_ard_data[42]} 596
+  {tcb_line_buffer:m_ard_data[41]} 592
+  {tcb_line_buffer:m_ard_data[40]} 579
   {tcb_line_buffer:m_ard_data[39]} 578
   {tcb_line_buffer:m_ard_data[38]} 574
   {tcb_line_buffer:m_ard_data[37]} 555
   {tcb_line_buffer:m_ard_data[36]} 544
-  {tcb_line_buffer:m_ard_data[35]} 537
-  {tcb_line_buffer:m_ard_data[34]} 534
-  {tcb_line_buffer:m_ard_data[33]} 518
-  {tcb_line_buffer:m_ard_data[32]} 509
-  {tcb_line_buffer:m_ard_data[31]} 499
-  {tcb_line_buffer:m_ard_data[30]} 497
-  {tcb_line_buffer:m_ard_data[29]} 484
-  {tcb_line_buffer:m_ard_data[28]} 477
-  {tcb_line_buffer:m_ard_data[27]} 488
-  {tcb_line_buffer:m_ard_data[26]} 475
-  {tcb_line_buffer:m_ard_data[25]} 473
-  {tcb_line_buffer:m_ard_data[24]} 466
-  {tcb_line_buffer:m_ard_data[23]} 464
-  {tcb_line_buffer:m_ard_data[22]} 462
-  {tcb_line_buffer:m_ard_data[21]} 452
-  {tcb_line_buffer:m_ard_data[20]} 446
-  {tcb_line_buffer:m_ard_data[19]} 438
-  {tcb_line_buffer:m_ard_data[18]} 436
-  {tcb_line_buffer:m_ard_data[17]} 428
-  {tcb_line_buffer:m_ard_data[16]} 422
-  {tcb_line_buffer:m_ard_data[15]} 431
-  {tcb_line_buffer:m_ard_data[14]} 429
-  {tcb_line_buffer:m_ard_data[13]} 421
-  {tcb_line_buffer:m_ard_data[12]} 416
-  {tcb_line_buffer:m_ard_data[11]} 410
-  {tcb_line_buffer:m_ard_data[10]} 408
-  {tcb_line_buffer:m_ard_data[9]} 402
-  {tcb_line_buffer:m_ard_data[8]} 397
-  {tcb_line_buffer:m_ard_data[7]} 403
-  {tcb_line_buffer:m_ard_data[6]} 392
-  {tcb_line_buffer:m_ard_data[5]} 392
-  {tcb_line_buffer:m_ard_data[4]} 384
-  {tcb_line_buffer:m_ard_data[3]} 398
-  {tcb_line_buffer:m_ard_data[2]} 391
-  {tcb_line_buffer:m_ard_data[1]} 392
-  {tcb_line_buffer:m_ard_data[0]} 388
+  {tcb_line_buffer:m_ard_data[35]} 534
+  {tcb_line_buffer:m_ard_data[34]} 532
+  {tcb_line_buffer:m_ard_data[33]} 516
+  {tcb_line_buffer:m_ard_data[32]} 507
+  {tcb_line_buffer:m_ard_data[31]} 494
+  {tcb_line_buffer:m_ard_data[30]} 492
+  {tcb_line_buffer:m_ard_data[29]} 479
+  {tcb_line_buffer:m_ard_data[28]} 472
+  {tcb_line_buffer:m_ard_data[27]} 483
+  {tcb_line_buffer:m_ard_data[26]} 481
+  {tcb_line_buffer:m_ard_data[25]} 469
+  {tcb_line_buffer:m_ard_data[24]} 462
+  {tcb_line_buffer:m_ard_data[23]} 454
+  {tcb_line_buffer:m_ard_data[22]} 452
+  {tcb_line_buffer:m_ard_data[21]} 442
+  {tcb_line_buffer:m_ard_data[20]} 437
+  {tcb_line_buffer:m_ard_data[19]} 446
+  {tcb_line_buffer:m_ard_data[18]} 435
+  {tcb_line_buffer:m_ard_data[17]} 434
+  {tcb_line_buffer:m_ard_data[16]} 428
+  {tcb_line_buffer:m_ard_data[15]} 428
+  {tcb_line_buffer:m_ard_data[14]} 426
+  {tcb_line_buffer:m_ard_data[13]} 418
+  {tcb_line_buffer:m_ard_data[12]} 413
+  {tcb_line_buffer:m_ard_data[11]} 407
+  {tcb_line_buffer:m_ard_data[10]} 406
+  {tcb_line_buffer:m_ard_data[9]} 400
+  {tcb_line_buffer:m_ard_data[8]} 394
+  {tcb_line_buffer:m_ard_data[7]} 399
+  {tcb_line_buffer:m_ard_data[6]} 389
+  {tcb_line_buffer:m_ard_data[5]} 388
+  {tcb_line_buffer:m_ard_data[4]} 381
+  {tcb_line_buffer:m_ard_data[3]} 395
+  {tcb_line_buffer:m_ard_data[2]} 387
+  {tcb_line_buffer:m_ard_data[1]} 388
+  {tcb_line_buffer:m_ard_data[0]} 386
   {tcb_line_buffer:s_awr_data[511]} 993
-  {tcb_line_buffer:s_awr_data[510]} 994
-  {tcb_line_buffer:s_awr_data[509]} 1056
-  {tcb_line_buffer:s_awr_data[508]} 994
-  {tcb_line_buffer:s_awr_data[507]} 1056
-  {tcb_line_buffer:s_awr_data[506]} 994
-  {tcb_line_buffer:s_awr_data[505]} 1056
-  {tcb_line_buffer:s_awr_data[504]} 994
-  {tcb_line_buffer:s_awr_data[503]} 974
+  {tcb_line_buffer:s_awr_data[510]} 953
+  {tcb_line_buffer:s_awr_data[509]} 994
+  {tcb_line_buffer:s_awr_data[508]} 969
+  {tcb_line_buffer:s_awr_data[507]} 982
+  {tcb_line_buffer:s_awr_data[506]} 981
+  {tcb_line_buffer:s_awr_data[505]} 994
+  {tcb_line_buffer:s_awr_data[504]} 1057
+  {tcb_line_buffer:s_awr_data[503]} 982
   {tcb_line_buffer:s_awr_data[502]} 994
-  {tcb_line_buffer:s_awr_data[501]} 994
-  {tcb_line_buffer:s_awr_data[500]} 994
-  {tcb_line_buffer:s_awr_data[499]} 1055
-  {tcb_line_buffer:s_awr_data[498]} 974
-  {tcb_line_buffer:s_awr_data[497]} 994
-  {tcb_line_buffer:s_awr_data[496]} 974
+  {tcb_line_buffer:s_awr_data[501]} 969
+  {tcb_line_buffer:s_awr_data[500]} 969
+  {tcb_line_buffer:s_awr_data[499]} 982
+  {tcb_line_buffer:s_awr_data[498]} 994
+  {tcb_line_buffer:s_awr_data[497]} 969
+  {tcb_line_buffer:s_awr_data[496]} 994
   {tcb_line_buffer:s_awr_data[495]} 994
   {tcb_line_buffer:s_awr_data[494]} 1055
   {tcb_line_buffer:s_awr_data[493]} 1055
-  {tcb_line_buffer:s_awr_data[492]} 974
-  {tcb_line_buffer:s_awr_data[491]} 1055
-  {tcb_line_buffer:s_awr_data[490]} 994
-  {tcb_line_buffer:s_awr_data[489]} 974
-  {tcb_line_buffer:s_awr_data[488]} 1055
-  {tcb_line_buffer:s_awr_data[487]} 974
-  {tcb_line_buffer:s_awr_data[486]} 1055
-  {tcb_line_buffer:s_awr_data[485]} 994
-  {tcb_line_buffer:s_awr_data[484]} 1055
+  {tcb_line_buffer:s_awr_data[492]} 969
+  {tcb_line_buffer:s_awr_data[491]} 982
+  {tcb_line_buffer:s_awr_data[490]} 969
+  {tcb_line_buffer:s_awr_data[489]} 969
+  {tcb_line_buffer:s_awr_data[488]} 994
+  {tcb_line_buffer:s_awr_data[487]} 969
+  {tcb_line_buffer:s_awr_data[486]} 969
+  {tcb_line_buffer:s_awr_data[485]} 969
+  {tcb_line_buffer:s_awr_data[484]} 994
   {tcb_line_buffer:s_awr_data[483]} 1055
   {tcb_line_buffer:s_awr_data[482]} 1055
   {tcb_line_buffer:s_awr_data[481]} 1055
   {tcb_line_buffer:s_awr_data[480]} 1055
   {tcb_line_buffer:s_awr_data[479]} 1056
-  {tcb_line_buffer:s_awr_data[478]} 982
-  {tcb_line_buffer:s_awr_data[477]} 974
-  {tcb_line_buffer:s_awr_data[476]} 994
-  {tcb_line_buffer:s_awr_data[475]} 1055
-  {tcb_line_buffer:s_awr_data[474]} 994
-  {tcb_line_buffer:s_awr_data[473]} 1055
-  {tcb_line_buffer:s_awr_data[472]} 994
-  {tcb_line_buffer:s_awr_data[471]} 974
+  {tcb_line_buffer:s_awr_data[478]} 994
+  {tcb_line_buffer:s_awr_data[477]} 994
+  {tcb_line_buffer:s_awr_data[476]} 969
+  {tcb_line_buffer:s_awr_data[475]} 982
+  {tcb_line_buffer:s_awr_data[474]} 982
+  {tcb_line_buffer:s_awr_data[473]} 994
+  {tcb_line_buffer:s_awr_data[472]} 1055
+  {tcb_line_buffer:s_awr_data[471]} 982
   {tcb_line_buffer:s_awr_data[470]} 994
-  {tcb_line_buffer:s_awr_data[469]} 994
-  {tcb_line_buffer:s_awr_data[468]} 953
-  {tcb_line_buffer:s_awr_data[467]} 974
-  {tcb_line_buffer:s_awr_data[466]} 994
-  {tcb_line_buffer:s_awr_data[465]} 994
-  {tcb_line_buffer:s_awr_data[464]} 994
-  {tcb_line_buffer:s_awr_data[463]} 994
+  {tcb_line_buffer:s_awr_data[469]} 969
+  {tcb_line_buffer:s_awr_data[468]} 994
+  {tcb_line_buffer:s_awr_data[467]} 981
+  {tcb_line_buffer:s_awr_data[466]} 969
+  {tcb_line_buffer:s_awr_data[465]} 969
+  {tcb_line_buffer:s_awr_data[464]} 953
+  {tcb_line_buffer:s_awr_data[463]} 969
   {tcb_line_buffer:s_awr_data[462]} 1055
   {tcb_line_buffer:s_awr_data[461]} 1055
-  {tcb_line_buffer:s_awr_data[460]} 953
+  {tcb_line_buffer:s_awr_data[460]} 994
   {tcb_line_buffer:s_awr_data[459]} 1055
-  {tcb_line_buffer:s_awr_data[458]} 994
+  {tcb_line_buffer:s_awr_data[458]} 1055
   {tcb_line_buffer:s_awr_data[457]} 994
-  {tcb_line_buffer:s_awr_data[456]} 1055
-  {tcb_line_buffer:s_awr_data[455]} 953
-  {tcb_line_buffer:s_awr_data[454]} 1055
-  {tcb_line_buffer:s_awr_data[453]} 994
-  {tcb_line_buffer:s_awr_data[452]} 1055
+  {tcb_line_buffer:s_awr_data[456]} 994
+  {tcb_line_buffer:s_awr_data[455]} 1056
+  {tcb_line_buffer:s_awr_data[454]} 994
+  {tcb_line_buffer:s_awr_data[453]} 1055
+  {tcb_line_buffer:s_awr_data[452]} 994
   {tcb_line_buffer:s_awr_data[451]} 1055
   {tcb_line_buffer:s_awr_data[450]} 1055
   {tcb_line_buffer:s_awr_data[449]} 1055
   {tcb_line_buffer:s_awr_data[448]} 1055
-  {tcb_line_buffer:s_awr_data[447]} 1056
+  {tcb_line_buffer:s_awr_data[447]} 994
   {tcb_line_buffer:s_awr_data[446]} 994
-  {tcb_line_buffer:s_awr_data[445]} 953
+  {tcb_line_buffer:s_awr_data[445]} 994
   {tcb_line_buffer:s_awr_data[444]} 994
   {tcb_line_buffer:s_awr_data[443]} 1055
-  {tcb_line_buffer:s_awr_data[442]} 953
-  {tcb_line_buffer:s_awr_data[441]} 953
-  {tcb_line_buffer:s_awr_data[440]} 994
-  {tcb_line_buffer:s_awr_data[439]} 953
+  {tcb_line_buffer:s_awr_data[442]} 994
+  {tcb_line_buffer:s_awr_data[441]} 994
+  {tcb_line_buffer:s_awr_data[440]} 1055
+  {tcb_line_buffer:s_awr_data[439]} 994
   {tcb_line_buffer:s_awr_data[438]} 994
-  {tcb_line_buffer:s_awr_data[437]} 994
-  {tcb_line_buffer:s_awr_data[436]} 1055
-  {tcb_line_buffer:s_awr_data[435]} 953
-  {tcb_line_buffer:s_awr_data[434]} 953
+  {tcb_line_buffer:s_awr_data[437]} 1055
+  {tcb_line_buffer:s_awr_data[436]} 994
+  {tcb_line_buffer:s_awr_data[435]} 1055
+  {tcb_line_buffer:s_awr_data[434]} 994
   {tcb_line_buffer:s_awr_data[433]} 994
-  {tcb_line_buffer:s_awr_data[432]} 1055
-  {tcb_line_buffer:s_awr_data[431]} 953
-  {tcb_line_buffer:s_awr_data[430]} 953
-  {tcb_line_buffer:s_awr_data[429]} 994
-  {tcb_line_buffer:s_awr_data[428]} 953
+  {tcb_line_buffer:s_awr_data[432]} 994
+  {tcb_line_buffer:s_awr_data[431]} 994
+  {tcb_line_buffer:s_awr_data[430]} 1055
+  {tcb_line_buffer:s_awr_data[429]} 1055
+  {tcb_line_buffer:s_awr_data[428]} 994
   {tcb_line_buffer:s_awr_data[427]} 1055
-  {tcb_line_buffer:s_awr_data[426]} 994
-  {tcb_line_buffer:s_awr_data[425]} 953
-  {tcb_line_buffer:s_awr_data[424]} 1055
-  {tcb_line_buffer:s_awr_data[423]} 953
-  {tcb_line_buffer:s_awr_data[422]} 1055
-  {tcb_line_buffer:s_awr_data[421]} 953
-  {tcb_line_buffer:s_awr_data[420]} 1055
+  {tcb_line_buffer:s_awr_data[426]} 1055
+  {tcb_line_buffer:s_awr_data[425]} 994
+  {tcb_line_buffer:s_awr_data[424]} 994
+  {tcb_line_buffer:s_awr_data[423]} 1056
+  {tcb_line_buffer:s_awr_data[422]} 994
+  {tcb_line_buffer:s_awr_data[421]} 1055
+  {tcb_line_buffer:s_awr_data[420]} 994
   {tcb_line_buffer:s_awr_data[419]} 1055
   {tcb_line_buffer:s_awr_data[418]} 1055
   {tcb_line_buffer:s_awr_data[417]} 1055
   {tcb_line_buffer:s_awr_data[416]} 1055
-  {tcb_line_buffer:s_awr_data[415]} 1056
+  {tcb_line_buffer:s_awr_data[415]} 994
   {tcb_line_buffer:s_awr_data[414]} 994
-  {tcb_line_buffer:s_awr_data[413]} 1055
+  {tcb_line_buffer:s_awr_data[413]} 994
   {tcb_line_buffer:s_awr_data[412]} 994
   {tcb_line_buffer:s_awr_data[411]} 1055
   {tcb_line_buffer:s_awr_data[410]} 994
-  {tcb_line_buffer:s_awr_data[409]} 1055
-  {tcb_line_buffer:s_awr_data[408]} 994
+  {tcb_line_buffer:s_awr_data[409]} 994
+  {tcb_line_buffer:s_awr_data[408]} 1055
   {tcb_line_buffer:s_awr_data[407]} 994
   {tcb_line_buffer:s_awr_data[406]} 994
-  {tcb_line_buffer:s_awr_data[405]} 994
-  {tcb_line_buffer:s_awr_data[404]} 1055
+  {tcb_line_buffer:s_awr_data[405]} 1055
+  {tcb_line_buffer:s_awr_data[404]} 994
   {tcb_line_buffer:s_awr_data[403]} 1055
   {tcb_line_buffer:s_awr_data[402]} 994
-  {tcb_line_buffer:s_awr_data[401]} 953
-  {tcb_line_buffer:s_awr_data[400]} 1055
+  {tcb_line_buffer:s_awr_data[401]} 994
+  {tcb_line_buffer:s_awr_data[400]} 994
   {tcb_line_buffer:s_awr_data[399]} 994
-  {tcb_line_buffer:s_awr_data[398]} 994
+  {tcb_line_buffer:s_awr_data[398]} 1055
   {tcb_line_buffer:s_awr_data[397]} 1055
   {tcb_line_buffer:s_awr_data[396]} 994
   {tcb_line_buffer:s_awr_data[395]} 1055
-  {tcb_line_buffer:s_awr_data[394]} 994
-  {tcb_line_buffer:s_awr_data[393]} 953
-  {tcb_line_buffer:s_awr_data[392]} 1055
-  {tcb_line_buffer:s_awr_data[391]} 953
-  {tcb_line_buffer:s_awr_data[390]} 1055
-  {tcb_line_buffer:s_awr_data[389]} 994
-  {tcb_line_buffer:s_awr_data[388]} 1055
+  {tcb_line_buffer:s_awr_data[394]} 1055
+  {tcb_line_buffer:s_awr_data[393]} 994
+  {tcb_line_buffer:s_awr_data[392]} 994
+  {tcb_line_buffer:s_awr_data[391]} 1056
+  {tcb_line_buffer:s_awr_data[390]} 994
+  {tcb_line_buffer:s_awr_data[389]} 1055
+  {tcb_line_buffer:s_awr_data[388]} 994
   {tcb_line_buffer:s_awr_data[387]} 1055
   {tcb_line_buffer:s_awr_data[386]} 1055
   {tcb_line_buffer:s_awr_data[385]} 1055
   {tcb_line_buffer:s_awr_data[384]} 1055
-  {tcb_line_buffer:s_awr_data[383]} 1056
+  {tcb_line_buffer:s_awr_data[383]} 994
   {tcb_line_buffer:s_awr_data[382]} 994
-  {tcb_line_buffer:s_awr_data[381]} 1055
+  {tcb_line_buffer:s_awr_data[381]} 994
   {tcb_line_buffer:s_awr_data[380]} 994
   {tcb_line_buffer:s_awr_data[379]} 1055
-  {tcb_line_buffer:s_awr_data[378]} 953
+  {tcb_line_buffer:s_awr_data[378]} 994
   {tcb_line_buffer:s_awr_data[377]} 994
   {tcb_line_buffer:s_awr_data[376]} 1055
-  {tcb_line_buffer:s_awr_data[375]} 953
+  {tcb_line_buffer:s_awr_data[375]} 994
   {tcb_line_buffer:s_awr_data[374]} 994
-  {tcb_line_buffer:s_awr_data[373]} 953
-  {tcb_line_buffer:s_awr_data[372]} 1055
+  {tcb_line_buffer:s_awr_data[373]} 1055
+  {tcb_line_buffer:s_awr_data[372]} 994
   {tcb_line_buffer:s_awr_data[371]} 1055
   {tcb_line_buffer:s_awr_data[370]} 994
   {tcb_line_buffer:s_awr_data[369]} 994
-  {tcb_line_buffer:s_awr_data[368]} 1055
+  {tcb_line_buffer:s_awr_data[368]} 994
   {tcb_line_buffer:s_awr_data[367]} 994
-  {tcb_line_buffer:s_awr_data[366]} 994
-  {tcb_line_buffer:s_awr_data[365]} 953
-  {tcb_line_buffer:s_awr_data[364]} 953
+  {tcb_line_buffer:s_awr_data[366]} 1055
+  {tcb_line_buffer:s_awr_data[365]} 1055
+  {tcb_line_buffer:s_awr_data[364]} 994
   {tcb_line_buffer:s_awr_data[363]} 1055
-  {tcb_line_buffer:s_awr_data[362]} 994
-  {tcb_line_buffer:s_awr_data[361]} 953
-  {tcb_line_buffer:s_awr_data[360]} 1055
-  {tcb_line_buffer:s_awr_data[359]} 953
-  {tcb_line_buffer:s_awr_data[358]} 1055
-  {tcb_line_buffer:s_awr_data[357]} 994
-  {tcb_line_buffer:s_awr_data[356]} 1055
+  {tcb_line_buffer:s_awr_data[362]} 1055
+  {tcb_line_buffer:s_awr_data[361]} 994
+  {tcb_line_buffer:s_awr_data[360]} 994
+  {tcb_line_buffer:s_awr_data[359]} 1056
+  {tcb_line_buffer:s_awr_data[358]} 994
+  {tcb_line_buffer:s_awr_data[357]} 1055
+  {tcb_line_buffer:s_awr_data[356]} 994
   {tcb_line_buffer:s_awr_data[355]} 1055
   {tcb_line_buffer:s_awr_data[354]} 1055
   {tcb_line_buffer:s_awr_data[353]} 1055
   {tcb_line_buffer:s_awr_data[352]} 1055
-  {tcb_line_buffer:s_awr_data[351]} 1056
+  {tcb_line_buffer:s_awr_data[351]} 994
   {tcb_line_buffer:s_awr_data[350]} 994
-  {tcb_line_buffer:s_awr_data[349]} 1055
+  {tcb_line_buffer:s_awr_data[349]} 994
   {tcb_line_buffer:s_awr_data[348]} 994
   {tcb_line_buffer:s_awr_data[347]} 1055
   {tcb_line_buffer:s_awr_data[346]} 994
-  {tcb_line_buffer:s_awr_data[345]} 1055
-  {tcb_line_buffer:s_awr_data[344]} 994
+  {tcb_line_buffer:s_awr_data[345]} 994
+  {tcb_line_buffer:s_awr_data[344]} 1055
   {tcb_line_buffer:s_awr_data[343]} 994
   {tcb_line_buffer:s_awr_data[342]} 994
-  {tcb_line_buffer:s_awr_data[341]} 953
-  {tcb_line_buffer:s_awr_data[340]} 1055
+  {tcb_line_buffer:s_awr_data[341]} 1055
+  {tcb_line_buffer:s_awr_data[340]} 994
   {tcb_line_buffer:s_awr_data[339]} 1055
-  {tcb_line_buffer:s_awr_data[338]} 953
+  {tcb_line_buffer:s_awr_data[338]} 994
   {tcb_line_buffer:s_awr_data[337]} 994
-  {tcb_line_buffer:s_awr_data[336]} 1055
-  {tcb_line_buffer:s_awr_data[335]} 953
-  {tcb_line_buffer:s_awr_data[334]} 953
+  {tcb_line_buffer:s_awr_data[336]} 994
+  {tcb_line_buffer:s_awr_data[335]} 994
+  {tcb_line_buffer:s_awr_data[334]} 1055
   {tcb_line_buffer:s_awr_data[333]} 1055
   {tcb_line_buffer:s_awr_data[332]} 994
   {tcb_line_buffer:s_awr_data[331]} 1055
-  {tcb_line_buffer:s_awr_data[330]} 994
-  {tcb_line_buffer:s_awr_data[329]} 953
-  {tcb_line_buffer:s_awr_data[328]} 1055
-  {tcb_line_buffer:s_awr_data[327]} 953
-  {tcb_line_buffer:s_awr_data[326]} 1055
-  {tcb_line_buffer:s_awr_data[325]} 994
-  {tcb_line_buffer:s_awr_data[324]} 1055
+  {tcb_line_buffer:s_awr_data[330]} 1055
+  {tcb_line_buffer:s_awr_data[329]} 994
+  {tcb_line_buffer:s_awr_data[328]} 994
+  {tcb_line_buffer:s_awr_data[327]} 1056
+  {tcb_line_buffer:s_awr_data[326]} 994
+  {tcb_line_buffer:s_awr_data[325]} 1055
+  {tcb_line_buffer:s_awr_data[324]} 994
   {tcb_line_buffer:s_awr_data[323]} 1055
   {tcb_line_buffer:s_awr_data[322]} 1055
   {tcb_line_buffer:s_awr_data[321]} 1055
   {tcb_line_buffer:s_awr_data[320]} 1055
-  {tcb_line_buffer:s_awr_data[319]} 1056
+  {tcb_line_buffer:s_awr_data[319]} 994
   {tcb_line_buffer:s_awr_data[318]} 994
-  {tcb_line_buffer:s_awr_data[317]} 1055
+  {tcb_line_buffer:s_awr_data[317]} 994
   {tcb_line_buffer:s_awr_data[316]} 994
   {tcb_line_buffer:s_awr_data[315]} 1055
   {tcb_line_buffer:s_awr_data[314]} 994
   {tcb_line_buffer:s_awr_data[313]} 994
-  {tcb_line_buffer:s_awr_data[312]} 994
-  {tcb_line_buffer:s_awr_data[311]} 953
+  {tcb_line_buffer:s_awr_data[312]} 1055
+  {tcb_line_buffer:s_awr_data[311]} 994
   {tcb_line_buffer:s_awr_data[310]} 994
-  {tcb_line_buffer:s_awr_data[309]} 994
-  {tcb_line_buffer:s_awr_data[308]} 1055
-  {tcb_line_buffer:s_awr_data[307]} 953
+  {tcb_line_buffer:s_awr_data[309]} 1055
+  {tcb_line_buffer:s_awr_data[308]} 994
+  {tcb_line_buffer:s_awr_data[307]} 1055
   {tcb_line_buffer:s_awr_data[306]} 994
   {tcb_line_buffer:s_awr_data[305]} 994
-  {tcb_line_buffer:s_awr_data[304]} 1055
-  {tcb_line_buffer:s_awr_data[303]} 953
-  {tcb_line_buffer:s_awr_data[302]} 953
-  {tcb_line_buffer:s_awr_data[301]} 953
-  {tcb_line_buffer:s_awr_data[300]} 953
+  {tcb_line_buffer:s_awr_data[304]} 994
+  {tcb_line_buffer:s_awr_data[303]} 994
+  {tcb_line_buffer:s_awr_data[302]} 1055
+  {tcb_line_buffer:s_awr_data[301]} 1055
+  {tcb_line_buffer:s_awr_data[300]} 994
   {tcb_line_buffer:s_awr_data[299]} 1055
-  {tcb_line_buffer:s_awr_data[298]} 994
+  {tcb_line_buffer:s_awr_data[298]} 1055
   {tcb_line_buffer:s_awr_data[297]} 994
-  {tcb_line_buffer:s_awr_data[296]} 1055
-  {tcb_line_buffer:s_awr_data[295]} 953
-  {tcb_line_buffer:s_awr_data[294]} 1055
-  {tcb_line_buffer:s_awr_data[293]} 994
-  {tcb_line_buffer:s_awr_data[292]} 1055
+  {tcb_line_buffer:s_awr_data[296]} 994
+  {tcb_line_buffer:s_awr_data[295]} 1056
+  {tcb_line_buffer:s_awr_data[294]} 994
+  {tcb_line_buffer:s_awr_data[293]} 1055
+  {tcb_line_buffer:s_awr_data[292]} 994
   {tcb_line_buffer:s_awr_data[291]} 1055
   {tcb_line_buffer:s_awr_data[290]} 1055
   {tcb_line_buffer:s_awr_data[289]} 1055
   {tcb_line_buffer:s_awr_data[288]} 1055
-  {tcb_line_buffer:s_awr_data[287]} 1056
-  {tcb_line_buffer:s_awr_data[286]} 953
-  {tcb_line_buffer:s_awr_data[285]} 1055
-  {tcb_line_buffer:s_awr_data[284]} 953
+  {tcb_line_buffer:s_awr_data[287]} 994
+  {tcb_line_buffer:s_awr_data[286]} 994
+  {tcb_line_buffer:s_awr_data[285]} 994
+  {tcb_line_buffer:s_awr_data[284]} 994
   {tcb_line_buffer:s_awr_data[283]} 1055
   {tcb_line_buffer:s_awr_data[282]} 994
-  {tcb_line_buffer:s_awr_data[281]} 1055
+  {tcb_line_buffer:s_awr_data[281]} 994
   {tcb_line_buffer:s_awr_data[280]} 1055
-  {tcb_line_buffer:s_awr_data[279]} 953
+  {tcb_line_buffer:s_awr_data[279]} 994
   {tcb_line_buffer:s_awr_data[278]} 994
-  {tcb_line_buffer:s_awr_data[277]} 953
-  {tcb_line_buffer:s_awr_data[276]} 1055
-  {tcb_line_buffer:s_awr_data[275]} 994
+  {tcb_line_buffer:s_awr_data[277]} 1055
+  {tcb_line_buffer:s_awr_data[276]} 994
+  {tcb_line_buffer:s_awr_data[275]} 1055
   {tcb_line_buffer:s_awr_data[274]} 994
   {tcb_line_buffer:s_awr_data[273]} 994
   {tcb_line_buffer:s_awr_data[272]} 994
   {tcb_line_buffer:s_awr_data[271]} 994
-  {tcb_line_buffer:s_awr_data[270]} 953
-  {tcb_line_buffer:s_awr_data[269]} 994
-  {tcb_line_buffer:s_awr_data[268]} 953
+  {tcb_line_buffer:s_awr_data[270]} 1055
+  {tcb_line_buffer:s_awr_data[269]} 1055
+  {tcb_line_buffer:s_awr_data[268]} 994
   {tcb_line_buffer:s_awr_data[267]} 1055
-  {tcb_line_buffer:s_awr_data[266]} 994
-  {tcb_line_buffer:s_awr_data[265]} 953
-  {tcb_line_buffer:s_awr_data[264]} 1055
-  {tcb_line_buffer:s_awr_data[263]} 994
-  {tcb_line_buffer:s_awr_data[262]} 1055
-  {tcb_line_buffer:s_awr_data[261]} 994
-  {tcb_line_buffer:s_awr_data[260]} 1055
+  {tcb_line_buffer:s_awr_data[266]} 1055
+  {tcb_line_buffer:s_awr_data[265]} 994
+  {tcb_line_buffer:s_awr_data[264]} 994
+  {tcb_line_buffer:s_awr_data[263]} 1056
+  {tcb_line_buffer:s_awr_data[262]} 994
+  {tcb_line_buffer:s_awr_data[261]} 1055
+  {tcb_line_buffer:s_awr_data[260]} 994
   {tcb_line_buffer:s_awr_data[259]} 1055
   {tcb_line_buffer:s_awr_data[258]} 1055
   {tcb_line_buffer:s_awr_data[257]} 1055
   {tcb_line_buffer:s_awr_data[256]} 1055
-  {tcb_line_buffer:s_awr_data[255]} 1056
-  {tcb_line_buffer:s_awr_data[254]} 953
-  {tcb_line_buffer:s_awr_data[253]} 1055
-  {tcb_line_buffer:s_awr_data[252]} 953
+  {tcb_line_buffer:s_awr_data[255]} 994
+  {tcb_line_buffer:s_awr_data[254]} 994
+  {tcb_line_buffer:s_awr_data[253]} 994
+  {tcb_line_buffer:s_awr_data[252]} 994
   {tcb_line_buffer:s_awr_data[251]} 1055
   {tcb_line_buffer:s_awr_data[250]} 994
   {tcb_line_buffer:s_awr_data[249]} 994
   {tcb_line_buffer:s_awr_data[248]} 1055
-  {tcb_line_buffer:s_awr_data[247]} 953
+  {tcb_line_buffer:s_awr_data[247]} 994
   {tcb_line_buffer:s_awr_data[246]} 994
-  {tcb_line_buffer:s_awr_data[245]} 994
-  {tcb_line_buffer:s_awr_data[244]} 953
-  {tcb_line_buffer:s_awr_data[243]} 994
+  {tcb_line_buffer:s_awr_data[245]} 1055
+  {tcb_line_buffer:s_awr_data[244]} 994
+  {tcb_line_buffer:s_awr_data[243]} 1055
   {tcb_line_buffer:s_awr_data[242]} 994
   {tcb_line_buffer:s_awr_data[241]} 994
-  {tcb_line_buffer:s_awr_data[240]} 1055
+  {tcb_line_buffer:s_awr_data[240]} 994
   {tcb_line_buffer:s_awr_data[239]} 994
-  {tcb_line_buffer:s_awr_data[238]} 953
+  {tcb_line_buffer:s_awr_data[238]} 1055
   {tcb_line_buffer:s_awr_data[237]} 1055
-  {tcb_line_buffer:s_awr_data[236]} 953
+  {tcb_line_buffer:s_awr_data[236]} 994
   {tcb_line_buffer:s_awr_data[235]} 1055
-  {tcb_line_buffer:s_awr_data[234]} 994
+  {tcb_line_buffer:s_awr_data[234]} 1055
   {tcb_line_buffer:s_awr_data[233]} 994
-  {tcb_line_buffer:s_awr_data[232]} 1055
-  {tcb_line_buffer:s_awr_data[231]} 953
-  {tcb_line_buffer:s_awr_data[230]} 1055
-  {tcb_line_buffer:s_awr_data[229]} 953
-  {tcb_line_buffer:s_awr_data[228]} 1055
+  {tcb_line_buffer:s_awr_data[232]} 994
+  {tcb_line_buffer:s_awr_data[231]} 1056
+  {tcb_line_buffer:s_awr_data[230]} 994
+  {tcb_line_buffer:s_awr_data[229]} 1055
+  {tcb_line_buffer:s_awr_data[228]} 994
   {tcb_line_buffer:s_awr_data[227]} 1055
   {tcb_line_buffer:s_awr_data[226]} 1055
   {tcb_line_buffer:s_awr_data[225]} 1055
   {tcb_line_buffer:s_awr_data[224]} 1055
-  {tcb_line_buffer:s_awr_data[223]} 1056
+  {tcb_line_buffer:s_awr_data[223]} 994
   {tcb_line_buffer:s_awr_data[222]} 994
-  {tcb_line_buffer:s_awr_data[221]} 953
+  {tcb_line_buffer:s_awr_data[221]} 994
   {tcb_line_buffer:s_awr_data[220]} 994
   {tcb_line_buffer:s_awr_data[219]} 1055
   {tcb_line_buffer:s_awr_data[218]} 994
-  {tcb_line_buffer:s_awr_data[217]} 1055
-  {tcb_line_buffer:s_awr_data[216]} 994
-  {tcb_line_buffer:s_awr_data[215]} 953
+  {tcb_line_buffer:s_awr_data[217]} 994
+  {tcb_line_buffer:s_awr_data[216]} 1055
+  {tcb_line_buffer:s_awr_data[215]} 994
   {tcb_line_buffer:s_awr_data[214]} 994
-  {tcb_line_buffer:s_awr_data[213]} 994
-  {tcb_line_buffer:s_awr_data[212]} 953
-  {tcb_line_buffer:s_awr_data[211]} 953
+  {tcb_line_buffer:s_awr_data[213]} 1055
+  {tcb_line_buffer:s_awr_data[212]} 994
+  {tcb_line_buffer:s_awr_data[211]} 1055
   {tcb_line_buffer:s_awr_data[210]} 994
   {tcb_line_buffer:s_awr_data[209]} 994
-  {tcb_line_buffer:s_awr_data[208]} 1055
-  {tcb_line_buffer:s_awr_data[207]} 953
+  {tcb_line_buffer:s_awr_data[208]} 994
+  {tcb_line_buffer:s_awr_data[207]} 994
   {tcb_line_buffer:s_awr_data[206]} 1055
   {tcb_line_buffer:s_awr_data[205]} 1055
-  {tcb_line_buffer:s_awr_data[204]} 953
+  {tcb_line_buffer:s_awr_data[204]} 994
   {tcb_line_buffer:s_awr_data[203]} 1055
-  {tcb_line_buffer:s_awr_data[202]} 994
+  {tcb_line_buffer:s_awr_data[202]} 1055
   {tcb_line_buffer:s_awr_data[201]} 994
-  {tcb_line_buffer:s_awr_data[200]} 1055
-  {tcb_line_buffer:s_awr_data[199]} 953
-  {tcb_line_buffer:s_awr_data[198]} 1055
-  {tcb_line_buffer:s_awr_data[197]} 953
-  {tcb_line_buffer:s_awr_data[196]} 1055
+  {tcb_line_buffer:s_awr_data[200]} 994
+  {tcb_line_buffer:s_awr_data[199]} 1056
+  {tcb_line_buffer:s_awr_data[198]} 994
+  {tcb_line_buffer:s_awr_data[197]} 1055
+  {tcb_line_buffer:s_awr_data[196]} 994
   {tcb_line_buffer:s_awr_data[195]} 1055
   {tcb_line_buffer:s_awr_data[194]} 1055
   {tcb_line_buffer:s_awr_data[193]} 1055
   {tcb_line_buffer:s_awr_data[192]} 1055
-  {tcb_line_buffer:s_awr_data[191]} 1056
+  {tcb_line_buffer:s_awr_data[191]} 994
   {tcb_line_buffer:s_awr_data[190]} 994
-  {tcb_line_buffer:s_awr_data[189]} 1055
+  {tcb_line_buffer:s_awr_data[189]} 994
   {tcb_line_buffer:s_awr_data[188]} 994
   {tcb_line_buffer:s_awr_data[187]} 1055
   {tcb_line_buffer:s_awr_data[186]} 994
-  {tcb_line_buffer:s_awr_data[185]} 1055
-  {tcb_line_buffer:s_awr_data[184]} 994
-  {tcb_line_buffer:s_awr_data[183]} 953
+  {tcb_line_buffer:s_awr_data[185]} 994
+  {tcb_line_buffer:s_awr_data[184]} 1055
+  {tcb_line_buffer:s_awr_data[183]} 994
   {tcb_line_buffer:s_awr_data[182]} 994
-  {tcb_line_buffer:s_awr_data[181]} 953
-  {tcb_line_buffer:s_awr_data[180]} 953
-  {tcb_line_buffer:s_awr_data[179]} 953
+  {tcb_line_buffer:s_awr_data[181]} 1055
+  {tcb_line_buffer:s_awr_data[180]} 994
+  {tcb_line_buffer:s_awr_data[179]} 1055
   {tcb_line_buffer:s_awr_data[178]} 994
   {tcb_line_buffer:s_awr_data[177]} 994
-  {tcb_line_buffer:s_awr_data[176]} 1055
+  {tcb_line_buffer:s_awr_data[176]} 994
   {tcb_line_buffer:s_awr_data[175]} 994
   {tcb_line_buffer:s_awr_data[174]} 1055
-  {tcb_line_buffer:s_awr_data[173]} 953
-  {tcb_line_buffer:s_awr_data[172]} 953
+  {tcb_line_buffer:s_awr_data[173]} 1055
+  {tcb_line_buffer:s_awr_data[172]} 994
   {tcb_line_buffer:s_awr_data[171]} 1055
-  {tcb_line_buffer:s_awr_data[170]} 994
+  {tcb_line_buffer:s_awr_data[170]} 1055
   {tcb_line_buffer:s_awr_data[169]} 994
-  {tcb_line_buffer:s_awr_data[168]} 1055
-  {tcb_line_buffer:s_awr_data[167]} 953
-  {tcb_line_buffer:s_awr_data[166]} 1055
-  {tcb_line_buffer:s_awr_data[165]} 994
-  {tcb_line_buffer:s_awr_data[164]} 1055
+  {tcb_line_buffer:s_awr_data[168]} 994
+  {tcb_line_buffer:s_awr_data[167]} 1056
+  {tcb_line_buffer:s_awr_data[166]} 994
+  {tcb_line_buffer:s_awr_data[165]} 1055
+  {tcb_line_buffer:s_awr_data[164]} 994
   {tcb_line_buffer:s_awr_data[163]} 1055
   {tcb_line_buffer:s_awr_data[162]} 1055
   {tcb_line_buffer:s_awr_data[161]} 1055
   {tcb_line_buffer:s_awr_data[160]} 1055
-  {tcb_line_buffer:s_awr_data[159]} 1056
+  {tcb_line_buffer:s_awr_data[159]} 994
   {tcb_line_buffer:s_awr_data[158]} 994
-  {tcb_line_buffer:s_awr_data[157]} 953
+  {tcb_line_buffer:s_awr_data[157]} 994
   {tcb_line_buffer:s_awr_data[156]} 994
   {tcb_line_buffer:s_awr_data[155]} 1055
-  {tcb_line_buffer:s_awr_data[154]} 953
-  {tcb_line_buffer:s_awr_data[153]} 1055
-  {tcb_line_buffer:s_awr_data[152]} 994
+  {tcb_line_buffer:s_awr_data[154]} 994
+  {tcb_line_buffer:s_awr_data[153]} 994
+  {tcb_line_buffer:s_awr_data[152]} 1055
   {tcb_line_buffer:s_awr_data[151]} 994
   {tcb_line_buffer:s_awr_data[150]} 994
-  {tcb_line_buffer:s_awr_data[149]} 994
-  {tcb_line_buffer:s_awr_data[148]} 1055
-  {tcb_line_buffer:s_awr_data[147]} 994
+  {tcb_line_buffer:s_awr_data[149]} 1055
+  {tcb_line_buffer:s_awr_data[148]} 994
+  {tcb_line_buffer:s_awr_data[147]} 1055
   {tcb_line_buffer:s_awr_data[146]} 994
   {tcb_line_buffer:s_awr_data[145]} 994
   {tcb_line_buffer:s_awr_data[144]} 994
-  {tcb_line_buffer:s_awr_data[143]} 953
-  {tcb_line_buffer:s_awr_data[142]} 994
+  {tcb_line_buffer:s_awr_data[143]} 994
+  {tcb_line_buffer:s_awr_data[142]} 1055
   {tcb_line_buffer:s_awr_data[141]} 1055
-  {tcb_line_buffer:s_awr_data[140]} 953
+  {tcb_line_buffer:s_awr_data[140]} 994
   {tcb_line_buffer:s_awr_data[139]} 1055
-  {tcb_line_buffer:s_awr_data[138]} 994
+  {tcb_line_buffer:s_awr_data[138]} 1055
   {tcb_line_buffer:s_awr_data[137]} 994
-  {tcb_line_buffer:s_awr_data[136]} 1055
-  {tcb_line_buffer:s_awr_data[135]} 953
-  {tcb_line_buffer:s_awr_data[134]} 1055
-  {tcb_line_buffer:s_awr_data[133]} 953
-  {tcb_line_buffer:s_awr_data[132]} 1055
+  {tcb_line_buffer:s_awr_data[136]} 994
+  {tcb_line_buffer:s_awr_data[135]} 1056
+  {tcb_line_buffer:s_awr_data[134]} 994
+  {tcb_line_buffer:s_awr_data[133]} 1055
+  {tcb_line_buffer:s_awr_data[132]} 994
   {tcb_line_buffer:s_awr_data[131]} 1055
   {tcb_line_buffer:s_awr_data[130]} 1055
   {tcb_line_buffer:s_awr_data[129]} 1055
   {tcb_line_buffer:s_awr_data[128]} 1055
-  {tcb_line_buffer:s_awr_data[127]} 1056
-  {tcb_line_buffer:s_awr_data[126]} 953
-  {tcb_line_buffer:s_awr_data[125]} 953
-  {tcb_line_buffer:s_awr_data[124]} 953
+  {tcb_line_buffer:s_awr_data[127]} 994
+  {tcb_line_buffer:s_awr_data[126]} 994
+  {tcb_line_buffer:s_awr_data[125]} 994
+  {tcb_line_buffer:s_awr_data[124]} 994
   {tcb_line_buffer:s_awr_data[123]} 1055
   {tcb_line_buffer:s_awr_data[122]} 994
-  {tcb_line_buffer:s_awr_data[121]} 1055
+  {tcb_line_buffer:s_awr_data[121]} 994
   {tcb_line_buffer:s_awr_data[120]} 1055
-  {tcb_line_buffer:s_awr_data[119]} 953
+  {tcb_line_buffer:s_awr_data[119]} 994
   {tcb_line_buffer:s_awr_data[118]} 994
-  {tcb_line_buffer:s_awr_data[117]} 994
-  {tcb_line_buffer:s_awr_data[116]} 1055
-  {tcb_line_buffer:s_awr_data[115]} 994
+  {tcb_line_buffer:s_awr_data[117]} 1055
+  {tcb_line_buffer:s_awr_data[116]} 994
+  {tcb_line_buffer:s_awr_data[115]} 1055
   {tcb_line_buffer:s_awr_data[114]} 994
   {tcb_line_buffer:s_awr_data[113]} 994
   {tcb_line_buffer:s_awr_data[112]} 994
   {tcb_line_buffer:s_awr_data[111]} 994
-  {tcb_line_buffer:s_awr_data[110]} 953
-  {tcb_line_buffer:s_awr_data[109]} 953
-  {tcb_line_buffer:s_awr_data[108]} 953
+  {tcb_line_buffer:s_awr_data[110]} 1055
+  {tcb_line_buffer:s_awr_data[109]} 1055
+  {tcb_line_buffer:s_awr_data[108]} 994
   {tcb_line_buffer:s_awr_data[107]} 1055
-  {tcb_line_buffer:s_awr_data[106]} 994
+  {tcb_line_buffer:s_awr_data[106]} 1055
   {tcb_line_buffer:s_awr_data[105]} 994
-  {tcb_line_buffer:s_awr_data[104]} 1055
-  {tcb_line_buffer:s_awr_data[103]} 994
-  {tcb_line_buffer:s_awr_data[102]} 1055
-  {tcb_line_buffer:s_awr_data[101]} 994
-  {tcb_line_buffer:s_awr_data[100]} 1055
+  {tcb_line_buffer:s_awr_data[104]} 994
+  {tcb_line_buffer:s_awr_data[103]} 1056
+  {tcb_line_buffer:s_awr_data[102]} 994
+  {tcb_line_buffer:s_awr_data[101]} 1055
+  {tcb_line_buffer:s_awr_data[100]} 994
   {tcb_line_buffer:s_awr_data[99]} 1055
   {tcb_line_buffer:s_awr_data[98]} 1055
   {tcb_line_buffer:s_awr_data[97]} 1055
   {tcb_line_buffer:s_awr_data[96]} 1055
-  {tcb_line_buffer:s_awr_data[95]} 1056
-  {tcb_line_buffer:s_awr_data[94]} 953
-  {tcb_line_buffer:s_awr_data[93]} 1055
+  {tcb_line_buffer:s_awr_data[95]} 994
+  {tcb_line_buffer:s_awr_data[94]} 994
+  {tcb_line_buffer:s_awr_data[93]} 994
   {tcb_line_buffer:s_awr_data[92]} 994
   {tcb_line_buffer:s_awr_data[91]} 1055
-  {tcb_line_buffer:s_awr_data[90]} 953
+  {tcb_line_buffer:s_awr_data[90]} 994
   {tcb_line_buffer:s_awr_data[89]} 994
   {tcb_line_buffer:s_awr_data[88]} 1055
-  {tcb_line_buffer:s_awr_data[87]} 953
+  {tcb_line_buffer:s_awr_data[87]} 994
   {tcb_line_buffer:s_awr_data[86]} 994
-  {tcb_line_buffer:s_awr_data[85]} 953
-  {tcb_line_buffer:s_awr_data[84]} 1055
-  {tcb_line_buffer:s_awr_data[83]} 953
+  {tcb_line_buffer:s_awr_data[85]} 1055
+  {tcb_line_buffer:s_awr_data[84]} 994
+  {tcb_line_buffer:s_awr_data[83]} 1055
   {tcb_line_buffer:s_awr_data[82]} 994
   {tcb_line_buffer:s_awr_data[81]} 994
-  {tcb_line_buffer:s_awr_data[80]} 1055
+  {tcb_line_buffer:s_awr_data[80]} 994
   {tcb_line_buffer:s_awr_data[79]} 994
-  {tcb_line_buffer:s_awr_data[78]} 994
+  {tcb_line_buffer:s_awr_data[78]} 1055
   {tcb_line_buffer:s_awr_data[77]} 1055
-  {tcb_line_buffer:s_awr_data[76]} 953
+  {tcb_line_buffer:s_awr_data[76]} 994
   {tcb_line_buffer:s_awr_data[75]} 1055
-  {tcb_line_buffer:s_awr_data[74]} 994
-  {tcb_line_buffer:s_awr_data[73]} 953
-  {tcb_line_buffer:s_awr_data[72]} 1055
-  {tcb_line_buffer:s_awr_data[71]} 953
-  {tcb_line_buffer:s_awr_data[70]} 1055
-  {tcb_line_buffer:s_awr_data[69]} 994
-  {tcb_line_buffer:s_awr_data[68]} 1055
+  {tcb_line_buffer:s_awr_data[74]} 1055
+  {tcb_line_buffer:s_awr_data[73]} 994
+  {tcb_line_buffer:s_awr_data[72]} 994
+  {tcb_line_buffer:s_awr_data[71]} 1056
+  {tcb_line_buffer:s_awr_data[70]} 994
+  {tcb_line_buffer:s_awr_data[69]} 1055
+  {tcb_line_buffer:s_awr_data[68]} 994
   {tcb_line_buffer:s_awr_data[67]} 1055
   {tcb_line_buffer:s_awr_data[66]} 1055
   {tcb_line_buffer:s_awr_data[65]} 1055
   {tcb_line_buffer:s_awr_data[64]} 1055
-  {tcb_line_buffer:s_awr_data[63]} 1056
+  {tcb_line_buffer:s_awr_data[63]} 994
   {tcb_line_buffer:s_awr_data[62]} 994
-  {tcb_line_buffer:s_awr_data[61]} 1055
+  {tcb_line_buffer:s_awr_data[61]} 994
   {tcb_line_buffer:s_awr_data[60]} 994
   {tcb_line_buffer:s_awr_data[59]} 1055
   {tcb_line_buffer:s_awr_data[58]} 994
-  {tcb_line_buffer:s_awr_data[57]} 1055
-  {tcb_line_buffer:s_awr_data[56]} 994
-  {tcb_line_buffer:s_awr_data[55]} 953
+  {tcb_line_buffer:s_awr_data[57]} 994
+  {tcb_line_buffer:s_awr_data[56]} 1055
+  {tcb_line_buffer:s_awr_data[55]} 994
   {tcb_line_buffer:s_awr_data[54]} 994
-  {tcb_line_buffer:s_awr_data[53]} 953
-  {tcb_line_buffer:s_awr_data[52]} 1055
-  {tcb_line_buffer:s_awr_data[51]} 994
-  {tcb_line_buffer:s_awr_data[50]} 953
-  {tcb_line_buffer:s_awr_data[49]} 953
-  {tcb_line_buffer:s_awr_data[48]} 1055
+  {tcb_line_buffer:s_awr_data[53]} 1055
+  {tcb_line_buffer:s_awr_data[52]} 994
+  {tcb_line_buffer:s_awr_data[51]} 1055
+  {tcb_line_buffer:s_awr_data[50]} 994
+  {tcb_line_buffer:s_awr_data[49]} 994
+  {tcb_line_buffer:s_awr_data[48]} 994
   {tcb_line_buffer:s_awr_data[47]} 994
   {tcb_line_buffer:s_awr_data[46]} 1055
   {tcb_line_buffer:s_awr_data[45]} 1055
-  {tcb_line_buffer:s_awr_data[44]} 953
+  {tcb_line_buffer:s_awr_data[44]} 994
   {tcb_line_buffer:s_awr_data[43]} 1055
-  {tcb_line_buffer:s_awr_data[42]} 994
+  {tcb_line_buffer:s_awr_data[42]} 1055
   {tcb_line_buffer:s_awr_data[41]} 994
-  {tcb_line_buffer:s_awr_data[40]} 1055
-  {tcb_line_buffer:s_awr_data[39]} 953
-  {tcb_line_buffer:s_awr_data[38]} 1055
-  {tcb_line_buffer:s_awr_data[37]} 953
-  {tcb_line_buffer:s_awr_data[36]} 1055
+  {tcb_line_buffer:s_awr_data[40]} 994
+  {tcb_line_buffer:s_awr_data[39]} 1056
+  {tcb_line_buffer:s_awr_data[38]} 994
+  {tcb_line_buffer:s_awr_data[37]} 1055
+  {tcb_line_buffer:s_awr_data[36]} 994
   {tcb_line_buffer:s_awr_data[35]} 1055
   {tcb_line_buffer:s_awr_data[34]} 1055
   {tcb_line_buffer:s_awr_data[33]} 1055
   {tcb_line_buffer:s_awr_data[32]} 1055
-  {tcb_line_buffer:s_awr_data[31]} 1056
+  {tcb_line_buffer:s_awr_data[31]} 994
   {tcb_line_buffer:s_awr_data[30]} 994
-  {tcb_line_buffer:s_awr_data[29]} 1056
+  {tcb_line_buffer:s_awr_data[29]} 994
   {tcb_line_buffer:s_awr_data[28]} 994
   {tcb_line_buffer:s_awr_data[27]} 1056
   {tcb_line_buffer:s_awr_data[26]} 994
-  {tcb_line_buffer:s_awr_data[25]} 1056
-  {tcb_line_buffer:s_awr_data[24]} 994
-  {tcb_line_buffer:s_awr_data[23]} 953
+  {tcb_line_buffer:s_awr_data[25]} 994
+  {tcb_line_buffer:s_awr_data[24]} 1056
+  {tcb_line_buffer:s_awr_data[23]} 994
   {tcb_line_buffer:s_awr_data[22]} 994
-  {tcb_line_buffer:s_awr_data[21]} 994
-  {tcb_line_buffer:s_awr_data[20]} 1056
-  {tcb_line_buffer:s_awr_data[19]} 994
+  {tcb_line_buffer:s_awr_data[21]} 1056
+  {tcb_line_buffer:s_awr_data[20]} 994
+  {tcb_line_buffer:s_awr_data[19]} 1056
   {tcb_line_buffer:s_awr_data[18]} 994
   {tcb_line_buffer:s_awr_data[17]} 994
-  {tcb_line_buffer:s_awr_data[16]} 1056
+  {tcb_line_buffer:s_awr_data[16]} 994
   {tcb_line_buffer:s_awr_data[15]} 994
   {tcb_line_buffer:s_awr_data[14]} 1056
-  {tcb_line_buffer:s_awr_data[13]} 953
-  {tcb_line_buffer:s_awr_data[12]} 953
+  {tcb_line_buffer:s_awr_data[13]} 1056
+  {tcb_line_buffer:s_awr_data[12]} 994
   {tcb_line_buffer:s_awr_data[11]} 1056
-  {tcb_line_buffer:s_awr_data[10]} 994
+  {tcb_line_buffer:s_awr_data[10]} 1056
   {tcb_line_buffer:s_awr_data[9]} 994
-  {tcb_line_buffer:s_awr_data[8]} 1056
-  {tcb_line_buffer:s_awr_data[7]} 953
-  {tcb_line_buffer:s_awr_data[6]} 1056
-  {tcb_line_buffer:s_awr_data[5]} 994
-  {tcb_line_buffer:s_awr_data[4]} 1056
-  {tcb_line_buffer:s_awr_data[3]} 1056
+  {tcb_line_buffer:s_awr_data[8]} 994
+  {tcb_line_buffer:s_awr_data[7]} 1056
+  {tcb_line_buffer:s_awr_data[6]} 994
+  {tcb_line_buffer:s_awr_data[5]} 1056
+  {tcb_line_buffer:s_awr_data[4]} 994
+  {tcb_line_buffer:s_awr_data[3]} 1058
   {tcb_line_buffer:s_awr_data[2]} 1058
   {tcb_line_buffer:s_awr_data[1]} 1057
   {tcb_line_buffer:s_awr_data[0]} 1057
   tcb_line_buffer:s_awr_mask 549
-  tcb_line_buffer:s_snprd_valid 409
-  {tcb_line_buffer:s_snprd_slot[4]} 468
-  {tcb_line_buffer:s_snprd_slot[3]} 480
-  {tcb_line_buffer:s_snprd_slot[2]} 466
-  {tcb_line_buffer:s_snprd_slot[1]} 480
-  {tcb_line_buffer:s_snprd_slot[0]} 466
+  tcb_line_buffer:s_snprd_valid 415
+  {tcb_line_buffer:s_snprd_slot[4]} 474
+  {tcb_line_buffer:s_snprd_slot[3]} 462
+  {tcb_line_buffer:s_snprd_slot[2]} 461
+  {tcb_line_buffer:s_snprd_slot[1]} 474
+  {tcb_line_buffer:s_snprd_slot[0]} 461
   tcb_line_buffer:s_snprd_id 1825
-  tcb_line_buffer:s_relrd_valid 1579
-  tcb_line_buffer:s_relrd_ready 1525
-  {tcb_line_buffer:s_relrd_slot[4]} 819
-  {tcb_line_buffer:s_relrd_slot[3]} 830
-  {tcb_line_buffer:s_relrd_slot[2]} 824
-  {tcb_line_buffer:s_relrd_slot[1]} 861
-  {tcb_line_buffer:s_relrd_slot[0]} 794
+  tcb_line_buffer:s_relrd_valid 1544
+  tcb_line_buffer:s_relrd_ready 1404
+  {tcb_line_buffer:s_relrd_slot[4]} 774
+  {tcb_line_buffer:s_relrd_slot[3]} 796
+  {tcb_line_buffer:s_relrd_slot[2]} 802
+  {tcb_line_buffer:s_relrd_slot[1]} 850
+  {tcb_line_buffer:s_relrd_slot[0]} 814
   {tcb_line_buffer:s_relrd_kind[1]} 1110
   {tcb_line_buffer:s_relrd_kind[0]} 1911
   {tcb_line_buffer:s_relrd_txn[7]} 1110
   {tcb_line_buffer:s_relrd_txn[6]} 1110
   {tcb_line_buffer:s_relrd_txn[5]} 1110
-  {tcb_line_buffer:s_relrd_txn[4]} 1897
-  {tcb_line_buffer:s_relrd_txn[3]} 1905
-  {tcb_line_buffer:s_relrd_txn[2]} 1911
+  {tcb_line_buffer:s_relrd_txn[4]} 1888
+  {tcb_line_buffer:s_relrd_txn[3]} 1898
+  {tcb_line_buffer:s_relrd_txn[2]} 1901
   {tcb_line_buffer:s_relrd_txn[1]} 1898
   {tcb_line_buffer:s_relrd_txn[0]} 1904
   tcb_line_buffer:s_relrd_be 1875
@@ -6743,2787 +6732,2787 @@ array set port_boundary {
   {tcb_line_buffer:m_rbeat_data[2]} 1392
   {tcb_line_buffer:m_rbeat_data[1]} 1392
   {tcb_line_buffer:m_rbeat_data[0]} 1185
-  {tcb_order:ring_space[63]} 314
-  {tcb_order:ring_space[62]} 309
-  {tcb_order:ring_space[61]} 334
-  {tcb_order:ring_space[60]} 335
-  {tcb_order:ring_space[59]} 341
-  {tcb_order:ring_space[58]} 315
-  {tcb_order:ring_space[57]} 341
-  {tcb_order:ring_space[56]} 310
-  {tcb_order:ring_space[55]} 334
-  {tcb_order:ring_space[54]} 334
-  {tcb_order:ring_space[53]} 338
-  {tcb_order:ring_space[52]} 335
-  {tcb_order:ring_space[51]} 337
-  {tcb_order:ring_space[50]} 334
-  {tcb_order:ring_space[49]} 335
-  {tcb_order:ring_space[48]} 334
-  {tcb_order:ring_space[47]} 343
-  {tcb_order:ring_space[46]} 341
-  {tcb_order:ring_space[45]} 334
-  {tcb_order:ring_space[44]} 341
-  {tcb_order:ring_space[43]} 344
-  {tcb_order:ring_space[42]} 342
-  {tcb_order:ring_space[41]} 335
-  {tcb_order:ring_space[40]} 334
-  {tcb_order:ring_space[39]} 337
-  {tcb_order:ring_space[38]} 335
-  {tcb_order:ring_space[37]} 315
-  {tcb_order:ring_space[36]} 338
-  {tcb_order:ring_space[35]} 335
-  {tcb_order:ring_space[34]} 315
-  {tcb_order:ring_space[33]} 315
-  {tcb_order:ring_space[32]} 335
-  {tcb_order:ring_space[31]} 333
-  {tcb_order:ring_space[30]} 336
-  {tcb_order:ring_space[29]} 332
-  {tcb_order:ring_space[28]} 333
-  {tcb_order:ring_space[27]} 333
-  {tcb_order:ring_space[26]} 332
-  {tcb_order:ring_space[25]} 336
-  {tcb_order:ring_space[24]} 333
-  {tcb_order:ring_space[23]} 314
-  {tcb_order:ring_space[22]} 315
-  {tcb_order:ring_space[21]} 314
-  {tcb_order:ring_space[20]} 315
-  {tcb_order:ring_space[19]} 331
-  {tcb_order:ring_space[18]} 332
-  {tcb_order:ring_space[17]} 314
-  {tcb_order:ring_space[16]} 314
-  {tcb_order:ring_space[15]} 343
-  {tcb_order:ring_space[14]} 341
-  {tcb_order:ring_space[13]} 334
-  {tcb_order:ring_space[12]} 343
-  {tcb_order:ring_space[11]} 340
-  {tcb_order:ring_space[10]} 333
-  {tcb_order:ring_space[9]} 334
-  {tcb_order:ring_space[8]} 340
-  {tcb_order:ring_space[7]} 315
-  {tcb_order:ring_space[6]} 315
-  {tcb_order:ring_space[5]} 310
-  {tcb_order:ring_space[4]} 331
-  {tcb_order:ring_space[3]} 331
-  {tcb_order:ring_space[2]} 309
-  {tcb_order:ring_space[1]} 310
-  {tcb_order:ring_space[0]} 315
-  {tcb_order:oldest_vec[31]} 684
-  {tcb_order:oldest_vec[30]} 699
-  {tcb_order:oldest_vec[29]} 679
-  {tcb_order:oldest_vec[28]} 697
-  {tcb_order:oldest_vec[27]} 664
-  {tcb_order:oldest_vec[26]} 741
-  {tcb_order:oldest_vec[25]} 730
-  {tcb_order:oldest_vec[24]} 740
-  {tcb_order:oldest_vec[23]} 712
-  {tcb_order:oldest_vec[22]} 708
-  {tcb_order:oldest_vec[21]} 682
-  {tcb_order:oldest_vec[20]} 680
-  {tcb_order:oldest_vec[19]} 663
-  {tcb_order:oldest_vec[18]} 666
-  {tcb_order:oldest_vec[17]} 618
-  {tcb_order:oldest_vec[16]} 648
-  {tcb_order:oldest_vec[15]} 685
-  {tcb_order:oldest_vec[14]} 692
-  {tcb_order:oldest_vec[13]} 643
-  {tcb_order:oldest_vec[12]} 707
-  {tcb_order:oldest_vec[11]} 685
-  {tcb_order:oldest_vec[10]} 669
-  {tcb_order:oldest_vec[9]} 702
-  {tcb_order:oldest_vec[8]} 669
-  {tcb_order:oldest_vec[7]} 683
-  {tcb_order:oldest_vec[6]} 665
-  {tcb_order:oldest_vec[5]} 663
-  {tcb_order:oldest_vec[4]} 685
-  {tcb_order:oldest_vec[3]} 669
-  {tcb_order:oldest_vec[2]} 630
-  {tcb_order:oldest_vec[1]} 664
-  {tcb_order:oldest_vec[0]} 707
-  {tcb_order:pass_vec[31]} 1149
-  {tcb_order:pass_vec[30]} 1145
-  {tcb_order:pass_vec[29]} 1146
-  {tcb_order:pass_vec[28]} 1163
-  {tcb_order:pass_vec[27]} 1136
-  {tcb_order:pass_vec[26]} 1195
-  {tcb_order:pass_vec[25]} 1176
-  {tcb_order:pass_vec[24]} 1195
-  {tcb_order:pass_vec[23]} 1166
-  {tcb_order:pass_vec[22]} 1166
-  {tcb_order:pass_vec[21]} 1147
-  {tcb_order:pass_vec[20]} 1168
-  {tcb_order:pass_vec[19]} 1118
-  {tcb_order:pass_vec[18]} 1143
-  {tcb_order:pass_vec[17]} 1111
-  {tcb_order:pass_vec[16]} 1134
-  {tcb_order:pass_vec[15]} 1173
-  {tcb_order:pass_vec[14]} 1177
-  {tcb_order:pass_vec[13]} 1145
-  {tcb_order:pass_vec[12]} 1195
-  {tcb_order:pass_vec[11]} 1175
-  {tcb_order:pass_vec[10]} 1162
-  {tcb_order:pass_vec[9]} 1183
-  {tcb_order:pass_vec[8]} 1161
-  {tcb_order:pass_vec[7]} 1171
-  {tcb_order:pass_vec[6]} 1159
-  {tcb_order:pass_vec[5]} 1152
-  {tcb_order:pass_vec[4]} 1168
-  {tcb_order:pass_vec[3]} 1171
-  {tcb_order:pass_vec[2]} 1139
-  {tcb_order:pass_vec[1]} 1159
-  {tcb_order:pass_vec[0]} 1209
-  {tcb_order:fence_vec[31]} 1493
-  {tcb_order:fence_vec[30]} 1492
-  {tcb_order:fence_vec[29]} 1482
-  {tcb_order:fence_vec[28]} 1496
-  {tcb_order:fence_vec[27]} 1470
-  {tcb_order:fence_vec[26]} 1511
-  {tcb_order:fence_vec[25]} 1511
-  {tcb_order:fence_vec[24]} 1498
-  {tcb_order:fence_vec[23]} 1510
-  {tcb_order:fence_vec[22]} 1519
-  {tcb_order:fence_vec[21]} 1482
-  {tcb_order:fence_vec[20]} 1498
-  {tcb_order:fence_vec[19]} 1455
-  {tcb_order:fence_vec[18]} 1497
-  {tcb_order:fence_vec[17]} 1447
-  {tcb_order:fence_vec[16]} 1503
-  {tcb_order:fence_vec[15]} 1481
-  {tcb_order:fence_vec[14]} 1480
-  {tcb_order:fence_vec[13]} 1500
-  {tcb_order:fence_vec[12]} 1501
-  {tcb_order:fence_vec[11]} 1474
-  {tcb_order:fence_vec[10]} 1469
-  {tcb_order:fence_vec[9]} 1509
-  {tcb_order:fence_vec[8]} 1504
-  {tcb_order:fence_vec[7]} 1504
-  {tcb_order:fence_vec[6]} 1490
-  {tcb_order:fence_vec[5]} 1515
-  {tcb_order:fence_vec[4]} 1532
-  {tcb_order:fence_vec[3]} 1455
-  {tcb_order:fence_vec[2]} 1461
-  {tcb_order:fence_vec[1]} 1488
-  {tcb_order:fence_vec[0]} 1507
-  {tcb_order:issue_vec[31]} 978
-  {tcb_order:issue_vec[30]} 991
-  {tcb_order:issue_vec[29]} 1015
-  {tcb_order:issue_vec[28]} 1037
-  {tcb_order:issue_vec[27]} 1000
-  {tcb_order:issue_vec[26]} 1003
-  {tcb_order:issue_vec[25]} 972
-  {tcb_order:issue_vec[24]} 980
-  {tcb_order:issue_vec[23]} 1000
-  {tcb_order:issue_vec[22]} 1015
-  {tcb_order:issue_vec[21]} 962
-  {tcb_order:issue_vec[20]} 978
-  {tcb_order:issue_vec[19]} 963
-  {tcb_order:issue_vec[18]} 955
-  {tcb_order:issue_vec[17]} 950
-  {tcb_order:issue_vec[16]} 950
-  {tcb_order:issue_vec[15]} 995
-  {tcb_order:issue_vec[14]} 980
-  {tcb_order:issue_vec[13]} 958
-  {tcb_order:issue_vec[12]} 1018
-  {tcb_order:issue_vec[11]} 978
-  {tcb_order:issue_vec[10]} 988
-  {tcb_order:issue_vec[9]} 994
-  {tcb_order:issue_vec[8]} 962
-  {tcb_order:issue_vec[7]} 981
-  {tcb_order:issue_vec[6]} 966
-  {tcb_order:issue_vec[5]} 996
-  {tcb_order:issue_vec[4]} 994
-  {tcb_order:issue_vec[3]} 974
-  {tcb_order:issue_vec[2]} 981
-  {tcb_order:issue_vec[1]} 1007
-  {tcb_order:issue_vec[0]} 956
-  {tcb_order:issue_adv_vec[31]} 1210
-  {tcb_order:issue_adv_vec[30]} 1220
-  {tcb_order:issue_adv_vec[29]} 1226
-  {tcb_order:issue_adv_vec[28]} 1263
-  {tcb_order:issue_adv_vec[27]} 1236
-  {tcb_order:issue_adv_vec[26]} 1259
-  {tcb_order:issue_adv_vec[25]} 1218
-  {tcb_order:issue_adv_vec[24]} 1226
-  {tcb_order:issue_adv_vec[23]} 1237
-  {tcb_order:issue_adv_vec[22]} 1244
-  {tcb_order:issue_adv_vec[21]} 1203
-  {tcb_order:issue_adv_vec[20]} 1209
-  {tcb_order:issue_adv_vec[19]} 1205
-  {tcb_order:issue_adv_vec[18]} 1197
-  {tcb_order:issue_adv_vec[17]} 1194
-  {tcb_order:issue_adv_vec[16]} 1192
-  {tcb_order:issue_adv_vec[15]} 1224
-  {tcb_order:issue_adv_vec[14]} 1209
-  {tcb_order:issue_adv_vec[13]} 1218
-  {tcb_order:issue_adv_vec[12]} 1273
-  {tcb_order:issue_adv_vec[11]} 1242
-  {tcb_order:issue_adv_vec[10]} 1230
-  {tcb_order:issue_adv_vec[9]} 1256
-  {tcb_order:issue_adv_vec[8]} 1220
-  {tcb_order:issue_adv_vec[7]} 1223
-  {tcb_order:issue_adv_vec[6]} 1225
-  {tcb_order:issue_adv_vec[5]} 1238
-  {tcb_order:issue_adv_vec[4]} 1245
-  {tcb_order:issue_adv_vec[3]} 1230
-  {tcb_order:issue_adv_vec[2]} 1234
-  {tcb_order:issue_adv_vec[1]} 1259
-  {tcb_order:issue_adv_vec[0]} 1213
-  {tcb_order:stream_busy[63]} 1369
-  {tcb_order:stream_busy[62]} 1366
-  {tcb_order:stream_busy[61]} 1411
-  {tcb_order:stream_busy[60]} 1399
-  {tcb_order:stream_busy[59]} 1365
-  {tcb_order:stream_busy[58]} 1358
-  {tcb_order:stream_busy[57]} 1418
-  {tcb_order:stream_busy[56]} 1404
-  {tcb_order:stream_busy[55]} 1384
-  {tcb_order:stream_busy[54]} 1372
-  {tcb_order:stream_busy[53]} 1347
-  {tcb_order:stream_busy[52]} 1400
-  {tcb_order:stream_busy[51]} 1371
-  {tcb_order:stream_busy[50]} 1392
-  {tcb_order:stream_busy[49]} 1384
+  {tcb_order:ring_space[63]} 315
+  {tcb_order:ring_space[62]} 310
+  {tcb_order:ring_space[61]} 336
+  {tcb_order:ring_space[60]} 336
+  {tcb_order:ring_space[59]} 342
+  {tcb_order:ring_space[58]} 316
+  {tcb_order:ring_space[57]} 343
+  {tcb_order:ring_space[56]} 311
+  {tcb_order:ring_space[55]} 335
+  {tcb_order:ring_space[54]} 336
+  {tcb_order:ring_space[53]} 339
+  {tcb_order:ring_space[52]} 336
+  {tcb_order:ring_space[51]} 339
+  {tcb_order:ring_space[50]} 335
+  {tcb_order:ring_space[49]} 336
+  {tcb_order:ring_space[48]} 335
+  {tcb_order:ring_space[47]} 345
+  {tcb_order:ring_space[46]} 342
+  {tcb_order:ring_space[45]} 335
+  {tcb_order:ring_space[44]} 342
+  {tcb_order:ring_space[43]} 345
+  {tcb_order:ring_space[42]} 343
+  {tcb_order:ring_space[41]} 336
+  {tcb_order:ring_space[40]} 335
+  {tcb_order:ring_space[39]} 339
+  {tcb_order:ring_space[38]} 337
+  {tcb_order:ring_space[37]} 316
+  {tcb_order:ring_space[36]} 339
+  {tcb_order:ring_space[35]} 336
+  {tcb_order:ring_space[34]} 316
+  {tcb_order:ring_space[33]} 317
+  {tcb_order:ring_space[32]} 336
+  {tcb_order:ring_space[31]} 334
+  {tcb_order:ring_space[30]} 337
+  {tcb_order:ring_space[29]} 334
+  {tcb_order:ring_space[28]} 335
+  {tcb_order:ring_space[27]} 334
+  {tcb_order:ring_space[26]} 334
+  {tcb_order:ring_space[25]} 337
+  {tcb_order:ring_space[24]} 334
+  {tcb_order:ring_space[23]} 315
+  {tcb_order:ring_space[22]} 316
+  {tcb_order:ring_space[21]} 315
+  {tcb_order:ring_space[20]} 316
+  {tcb_order:ring_space[19]} 332
+  {tcb_order:ring_space[18]} 333
+  {tcb_order:ring_space[17]} 315
+  {tcb_order:ring_space[16]} 315
+  {tcb_order:ring_space[15]} 344
+  {tcb_order:ring_space[14]} 342
+  {tcb_order:ring_space[13]} 335
+  {tcb_order:ring_space[12]} 344
+  {tcb_order:ring_space[11]} 342
+  {tcb_order:ring_space[10]} 335
+  {tcb_order:ring_space[9]} 336
+  {tcb_order:ring_space[8]} 341
+  {tcb_order:ring_space[7]} 316
+  {tcb_order:ring_space[6]} 317
+  {tcb_order:ring_space[5]} 311
+  {tcb_order:ring_space[4]} 333
+  {tcb_order:ring_space[3]} 332
+  {tcb_order:ring_space[2]} 311
+  {tcb_order:ring_space[1]} 311
+  {tcb_order:ring_space[0]} 316
+  {tcb_order:oldest_vec[31]} 808
+  {tcb_order:oldest_vec[30]} 751
+  {tcb_order:oldest_vec[29]} 871
+  {tcb_order:oldest_vec[28]} 793
+  {tcb_order:oldest_vec[27]} 794
+  {tcb_order:oldest_vec[26]} 774
+  {tcb_order:oldest_vec[25]} 758
+  {tcb_order:oldest_vec[24]} 829
+  {tcb_order:oldest_vec[23]} 769
+  {tcb_order:oldest_vec[22]} 760
+  {tcb_order:oldest_vec[21]} 783
+  {tcb_order:oldest_vec[20]} 757
+  {tcb_order:oldest_vec[19]} 736
+  {tcb_order:oldest_vec[18]} 793
+  {tcb_order:oldest_vec[17]} 729
+  {tcb_order:oldest_vec[16]} 775
+  {tcb_order:oldest_vec[15]} 782
+  {tcb_order:oldest_vec[14]} 775
+  {tcb_order:oldest_vec[13]} 803
+  {tcb_order:oldest_vec[12]} 813
+  {tcb_order:oldest_vec[11]} 812
+  {tcb_order:oldest_vec[10]} 777
+  {tcb_order:oldest_vec[9]} 849
+  {tcb_order:oldest_vec[8]} 750
+  {tcb_order:oldest_vec[7]} 810
+  {tcb_order:oldest_vec[6]} 746
+  {tcb_order:oldest_vec[5]} 859
+  {tcb_order:oldest_vec[4]} 835
+  {tcb_order:oldest_vec[3]} 777
+  {tcb_order:oldest_vec[2]} 776
+  {tcb_order:oldest_vec[1]} 756
+  {tcb_order:oldest_vec[0]} 758
+  {tcb_order:pass_vec[31]} 1154
+  {tcb_order:pass_vec[30]} 1097
+  {tcb_order:pass_vec[29]} 1173
+  {tcb_order:pass_vec[28]} 1109
+  {tcb_order:pass_vec[27]} 1142
+  {tcb_order:pass_vec[26]} 1116
+  {tcb_order:pass_vec[25]} 1112
+  {tcb_order:pass_vec[24]} 1171
+  {tcb_order:pass_vec[23]} 1110
+  {tcb_order:pass_vec[22]} 1081
+  {tcb_order:pass_vec[21]} 1106
+  {tcb_order:pass_vec[20]} 1092
+  {tcb_order:pass_vec[19]} 1089
+  {tcb_order:pass_vec[18]} 1149
+  {tcb_order:pass_vec[17]} 1068
+  {tcb_order:pass_vec[16]} 1150
+  {tcb_order:pass_vec[15]} 1160
+  {tcb_order:pass_vec[14]} 1115
+  {tcb_order:pass_vec[13]} 1160
+  {tcb_order:pass_vec[12]} 1177
+  {tcb_order:pass_vec[11]} 1145
+  {tcb_order:pass_vec[10]} 1128
+  {tcb_order:pass_vec[9]} 1181
+  {tcb_order:pass_vec[8]} 1140
+  {tcb_order:pass_vec[7]} 1141
+  {tcb_order:pass_vec[6]} 1072
+  {tcb_order:pass_vec[5]} 1229
+  {tcb_order:pass_vec[4]} 1203
+  {tcb_order:pass_vec[3]} 1127
+  {tcb_order:pass_vec[2]} 1150
+  {tcb_order:pass_vec[1]} 1103
+  {tcb_order:pass_vec[0]} 1126
+  {tcb_order:fence_vec[31]} 1433
+  {tcb_order:fence_vec[30]} 1472
+  {tcb_order:fence_vec[29]} 1447
+  {tcb_order:fence_vec[28]} 1461
+  {tcb_order:fence_vec[27]} 1439
+  {tcb_order:fence_vec[26]} 1487
+  {tcb_order:fence_vec[25]} 1444
+  {tcb_order:fence_vec[24]} 1484
+  {tcb_order:fence_vec[23]} 1436
+  {tcb_order:fence_vec[22]} 1441
+  {tcb_order:fence_vec[21]} 1432
+  {tcb_order:fence_vec[20]} 1457
+  {tcb_order:fence_vec[19]} 1414
+  {tcb_order:fence_vec[18]} 1424
+  {tcb_order:fence_vec[17]} 1391
+  {tcb_order:fence_vec[16]} 1424
+  {tcb_order:fence_vec[15]} 1443
+  {tcb_order:fence_vec[14]} 1482
+  {tcb_order:fence_vec[13]} 1487
+  {tcb_order:fence_vec[12]} 1492
+  {tcb_order:fence_vec[11]} 1435
+  {tcb_order:fence_vec[10]} 1424
+  {tcb_order:fence_vec[9]} 1480
+  {tcb_order:fence_vec[8]} 1471
+  {tcb_order:fence_vec[7]} 1466
+  {tcb_order:fence_vec[6]} 1456
+  {tcb_order:fence_vec[5]} 1485
+  {tcb_order:fence_vec[4]} 1496
+  {tcb_order:fence_vec[3]} 1432
+  {tcb_order:fence_vec[2]} 1434
+  {tcb_order:fence_vec[1]} 1431
+  {tcb_order:fence_vec[0]} 1450
+  {tcb_order:issue_vec[31]} 973
+  {tcb_order:issue_vec[30]} 1012
+  {tcb_order:issue_vec[29]} 956
+  {tcb_order:issue_vec[28]} 988
+  {tcb_order:issue_vec[27]} 984
+  {tcb_order:issue_vec[26]} 973
+  {tcb_order:issue_vec[25]} 989
+  {tcb_order:issue_vec[24]} 981
+  {tcb_order:issue_vec[23]} 948
+  {tcb_order:issue_vec[22]} 954
+  {tcb_order:issue_vec[21]} 1002
+  {tcb_order:issue_vec[20]} 980
+  {tcb_order:issue_vec[19]} 974
+  {tcb_order:issue_vec[18]} 996
+  {tcb_order:issue_vec[17]} 967
+  {tcb_order:issue_vec[16]} 954
+  {tcb_order:issue_vec[15]} 986
+  {tcb_order:issue_vec[14]} 978
+  {tcb_order:issue_vec[13]} 984
+  {tcb_order:issue_vec[12]} 989
+  {tcb_order:issue_vec[11]} 979
+  {tcb_order:issue_vec[10]} 998
+  {tcb_order:issue_vec[9]} 975
+  {tcb_order:issue_vec[8]} 1010
+  {tcb_order:issue_vec[7]} 989
+  {tcb_order:issue_vec[6]} 969
+  {tcb_order:issue_vec[5]} 1001
+  {tcb_order:issue_vec[4]} 985
+  {tcb_order:issue_vec[3]} 968
+  {tcb_order:issue_vec[2]} 960
+  {tcb_order:issue_vec[1]} 981
+  {tcb_order:issue_vec[0]} 968
+  {tcb_order:issue_adv_vec[31]} 1205
+  {tcb_order:issue_adv_vec[30]} 1222
+  {tcb_order:issue_adv_vec[29]} 1189
+  {tcb_order:issue_adv_vec[28]} 1216
+  {tcb_order:issue_adv_vec[27]} 1221
+  {tcb_order:issue_adv_vec[26]} 1221
+  {tcb_order:issue_adv_vec[25]} 1227
+  {tcb_order:issue_adv_vec[24]} 1229
+  {tcb_order:issue_adv_vec[23]} 1196
+  {tcb_order:issue_adv_vec[22]} 1188
+  {tcb_order:issue_adv_vec[21]} 1237
+  {tcb_order:issue_adv_vec[20]} 1211
+  {tcb_order:issue_adv_vec[19]} 1217
+  {tcb_order:issue_adv_vec[18]} 1235
+  {tcb_order:issue_adv_vec[17]} 1210
+  {tcb_order:issue_adv_vec[16]} 1196
+  {tcb_order:issue_adv_vec[15]} 1216
+  {tcb_order:issue_adv_vec[14]} 1207
+  {tcb_order:issue_adv_vec[13]} 1214
+  {tcb_order:issue_adv_vec[12]} 1217
+  {tcb_order:issue_adv_vec[11]} 1223
+  {tcb_order:issue_adv_vec[10]} 1241
+  {tcb_order:issue_adv_vec[9]} 1221
+  {tcb_order:issue_adv_vec[8]} 1250
+  {tcb_order:issue_adv_vec[7]} 1226
+  {tcb_order:issue_adv_vec[6]} 1206
+  {tcb_order:issue_adv_vec[5]} 1237
+  {tcb_order:issue_adv_vec[4]} 1223
+  {tcb_order:issue_adv_vec[3]} 1210
+  {tcb_order:issue_adv_vec[2]} 1215
+  {tcb_order:issue_adv_vec[1]} 1236
+  {tcb_order:issue_adv_vec[0]} 1224
+  {tcb_order:stream_busy[63]} 1375
+  {tcb_order:stream_busy[62]} 1336
+  {tcb_order:stream_busy[61]} 1396
+  {tcb_order:stream_busy[60]} 1400
+  {tcb_order:stream_busy[59]} 1358
+  {tcb_order:stream_busy[58]} 1362
+  {tcb_order:stream_busy[57]} 1398
+  {tcb_order:stream_busy[56]} 1405
+  {tcb_order:stream_busy[55]} 1393
+  {tcb_order:stream_busy[54]} 1358
+  {tcb_order:stream_busy[53]} 1368
+  {tcb_order:stream_busy[52]} 1430
+  {tcb_order:stream_busy[51]} 1362
+  {tcb_order:stream_busy[50]} 1402
+  {tcb_order:stream_busy[49]} 1377
   {tcb_order:stream_busy[48]} 1351
-  {tcb_order:stream_busy[47]} 1428
-  {tcb_order:stream_busy[46]} 1350
-  {tcb_order:stream_busy[45]} 1378
-  {tcb_order:stream_busy[44]} 1353
-  {tcb_order:stream_busy[43]} 1360
-  {tcb_order:stream_busy[42]} 1388
-  {tcb_order:stream_busy[41]} 1350
-  {tcb_order:stream_busy[40]} 1380
-  {tcb_order:stream_busy[39]} 1388
-  {tcb_order:stream_busy[38]} 1357
-  {tcb_order:stream_busy[37]} 1321
-  {tcb_order:stream_busy[36]} 1346
-  {tcb_order:stream_busy[35]} 1351
-  {tcb_order:stream_busy[34]} 1381
-  {tcb_order:stream_busy[33]} 1351
-  {tcb_order:stream_busy[32]} 1322
+  {tcb_order:stream_busy[47]} 1384
+  {tcb_order:stream_busy[46]} 1365
+  {tcb_order:stream_busy[45]} 1389
+  {tcb_order:stream_busy[44]} 1317
+  {tcb_order:stream_busy[43]} 1354
+  {tcb_order:stream_busy[42]} 1386
+  {tcb_order:stream_busy[41]} 1351
+  {tcb_order:stream_busy[40]} 1379
+  {tcb_order:stream_busy[39]} 1380
+  {tcb_order:stream_busy[38]} 1354
+  {tcb_order:stream_busy[37]} 1336
+  {tcb_order:stream_busy[36]} 1365
+  {tcb_order:stream_busy[35]} 1350
+  {tcb_order:stream_busy[34]} 1387
+  {tcb_order:stream_busy[33]} 1360
+  {tcb_order:stream_busy[32]} 1319
   {tcb_order:stream_busy[31]} 1380
-  {tcb_order:stream_busy[30]} 1357
-  {tcb_order:stream_busy[29]} 1390
-  {tcb_order:stream_busy[28]} 1356
-  {tcb_order:stream_busy[27]} 1358
-  {tcb_order:stream_busy[26]} 1352
-  {tcb_order:stream_busy[25]} 1358
-  {tcb_order:stream_busy[24]} 1395
+  {tcb_order:stream_busy[30]} 1355
+  {tcb_order:stream_busy[29]} 1384
+  {tcb_order:stream_busy[28]} 1355
+  {tcb_order:stream_busy[27]} 1352
+  {tcb_order:stream_busy[26]} 1357
+  {tcb_order:stream_busy[25]} 1353
+  {tcb_order:stream_busy[24]} 1438
   {tcb_order:stream_busy[23]} 1353
-  {tcb_order:stream_busy[22]} 1353
-  {tcb_order:stream_busy[21]} 1322
-  {tcb_order:stream_busy[20]} 1360
-  {tcb_order:stream_busy[19]} 1327
-  {tcb_order:stream_busy[18]} 1325
-  {tcb_order:stream_busy[17]} 1351
-  {tcb_order:stream_busy[16]} 1340
-  {tcb_order:stream_busy[15]} 1352
-  {tcb_order:stream_busy[14]} 1417
-  {tcb_order:stream_busy[13]} 1411
-  {tcb_order:stream_busy[12]} 1428
-  {tcb_order:stream_busy[11]} 1412
-  {tcb_order:stream_busy[10]} 1370
-  {tcb_order:stream_busy[9]} 1375
-  {tcb_order:stream_busy[8]} 1379
-  {tcb_order:stream_busy[7]} 1353
-  {tcb_order:stream_busy[6]} 1376
-  {tcb_order:stream_busy[5]} 1294
-  {tcb_order:stream_busy[4]} 1321
-  {tcb_order:stream_busy[3]} 1298
-  {tcb_order:stream_busy[2]} 1332
-  {tcb_order:stream_busy[1]} 1361
-  {tcb_order:stream_busy[0]} 1350
-  {tcb_order:ordered_mode[63]} 315
-  {tcb_order:ordered_mode[62]} 311
-  {tcb_order:ordered_mode[61]} 301
-  {tcb_order:ordered_mode[60]} 309
-  {tcb_order:ordered_mode[59]} 311
-  {tcb_order:ordered_mode[58]} 312
-  {tcb_order:ordered_mode[57]} 308
-  {tcb_order:ordered_mode[56]} 311
-  {tcb_order:ordered_mode[55]} 298
-  {tcb_order:ordered_mode[54]} 314
-  {tcb_order:ordered_mode[53]} 310
-  {tcb_order:ordered_mode[52]} 304
-  {tcb_order:ordered_mode[51]} 312
-  {tcb_order:ordered_mode[50]} 310
-  {tcb_order:ordered_mode[49]} 312
+  {tcb_order:stream_busy[22]} 1349
+  {tcb_order:stream_busy[21]} 1331
+  {tcb_order:stream_busy[20]} 1352
+  {tcb_order:stream_busy[19]} 1328
+  {tcb_order:stream_busy[18]} 1318
+  {tcb_order:stream_busy[17]} 1359
+  {tcb_order:stream_busy[16]} 1331
+  {tcb_order:stream_busy[15]} 1379
+  {tcb_order:stream_busy[14]} 1423
+  {tcb_order:stream_busy[13]} 1427
+  {tcb_order:stream_busy[12]} 1435
+  {tcb_order:stream_busy[11]} 1391
+  {tcb_order:stream_busy[10]} 1379
+  {tcb_order:stream_busy[9]} 1382
+  {tcb_order:stream_busy[8]} 1376
+  {tcb_order:stream_busy[7]} 1364
+  {tcb_order:stream_busy[6]} 1359
+  {tcb_order:stream_busy[5]} 1336
+  {tcb_order:stream_busy[4]} 1325
+  {tcb_order:stream_busy[3]} 1328
+  {tcb_order:stream_busy[2]} 1336
+  {tcb_order:stream_busy[1]} 1350
+  {tcb_order:stream_busy[0]} 1356
+  {tcb_order:ordered_mode[63]} 309
+  {tcb_order:ordered_mode[62]} 319
+  {tcb_order:ordered_mode[61]} 304
+  {tcb_order:ordered_mode[60]} 318
+  {tcb_order:ordered_mode[59]} 314
+  {tcb_order:ordered_mode[58]} 314
+  {tcb_order:ordered_mode[57]} 318
+  {tcb_order:ordered_mode[56]} 316
+  {tcb_order:ordered_mode[55]} 312
+  {tcb_order:ordered_mode[54]} 313
+  {tcb_order:ordered_mode[53]} 305
+  {tcb_order:ordered_mode[52]} 305
+  {tcb_order:ordered_mode[51]} 309
+  {tcb_order:ordered_mode[50]} 313
+  {tcb_order:ordered_mode[49]} 314
   {tcb_order:ordered_mode[48]} 308
-  {tcb_order:ordered_mode[47]} 307
-  {tcb_order:ordered_mode[46]} 304
-  {tcb_order:ordered_mode[45]} 304
-  {tcb_order:ordered_mode[44]} 306
-  {tcb_order:ordered_mode[43]} 309
-  {tcb_order:ordered_mode[42]} 310
-  {tcb_order:ordered_mode[41]} 305
-  {tcb_order:ordered_mode[40]} 308
-  {tcb_order:ordered_mode[39]} 316
-  {tcb_order:ordered_mode[38]} 312
-  {tcb_order:ordered_mode[37]} 312
-  {tcb_order:ordered_mode[36]} 313
-  {tcb_order:ordered_mode[35]} 308
-  {tcb_order:ordered_mode[34]} 313
-  {tcb_order:ordered_mode[33]} 308
-  {tcb_order:ordered_mode[32]} 312
-  {tcb_order:ordered_mode[31]} 318
-  {tcb_order:ordered_mode[30]} 310
-  {tcb_order:ordered_mode[29]} 314
-  {tcb_order:ordered_mode[28]} 309
-  {tcb_order:ordered_mode[27]} 313
-  {tcb_order:ordered_mode[26]} 311
-  {tcb_order:ordered_mode[25]} 310
-  {tcb_order:ordered_mode[24]} 314
-  {tcb_order:ordered_mode[23]} 299
-  {tcb_order:ordered_mode[22]} 312
-  {tcb_order:ordered_mode[21]} 312
-  {tcb_order:ordered_mode[20]} 310
-  {tcb_order:ordered_mode[19]} 298
-  {tcb_order:ordered_mode[18]} 313
-  {tcb_order:ordered_mode[17]} 309
-  {tcb_order:ordered_mode[16]} 305
-  {tcb_order:ordered_mode[15]} 312
-  {tcb_order:ordered_mode[14]} 314
-  {tcb_order:ordered_mode[13]} 303
-  {tcb_order:ordered_mode[12]} 303
-  {tcb_order:ordered_mode[11]} 307
-  {tcb_order:ordered_mode[10]} 307
-  {tcb_order:ordered_mode[9]} 307
-  {tcb_order:ordered_mode[8]} 313
-  {tcb_order:ordered_mode[7]} 313
-  {tcb_order:ordered_mode[6]} 303
-  {tcb_order:ordered_mode[5]} 310
+  {tcb_order:ordered_mode[47]} 313
+  {tcb_order:ordered_mode[46]} 311
+  {tcb_order:ordered_mode[45]} 311
+  {tcb_order:ordered_mode[44]} 312
+  {tcb_order:ordered_mode[43]} 307
+  {tcb_order:ordered_mode[42]} 314
+  {tcb_order:ordered_mode[41]} 310
+  {tcb_order:ordered_mode[40]} 311
+  {tcb_order:ordered_mode[39]} 308
+  {tcb_order:ordered_mode[38]} 310
+  {tcb_order:ordered_mode[37]} 313
+  {tcb_order:ordered_mode[36]} 315
+  {tcb_order:ordered_mode[35]} 317
+  {tcb_order:ordered_mode[34]} 309
+  {tcb_order:ordered_mode[33]} 312
+  {tcb_order:ordered_mode[32]} 310
+  {tcb_order:ordered_mode[31]} 306
+  {tcb_order:ordered_mode[30]} 309
+  {tcb_order:ordered_mode[29]} 311
+  {tcb_order:ordered_mode[28]} 317
+  {tcb_order:ordered_mode[27]} 304
+  {tcb_order:ordered_mode[26]} 310
+  {tcb_order:ordered_mode[25]} 319
+  {tcb_order:ordered_mode[24]} 307
+  {tcb_order:ordered_mode[23]} 302
+  {tcb_order:ordered_mode[22]} 311
+  {tcb_order:ordered_mode[21]} 308
+  {tcb_order:ordered_mode[20]} 306
+  {tcb_order:ordered_mode[19]} 313
+  {tcb_order:ordered_mode[18]} 309
+  {tcb_order:ordered_mode[17]} 305
+  {tcb_order:ordered_mode[16]} 313
+  {tcb_order:ordered_mode[15]} 305
+  {tcb_order:ordered_mode[14]} 309
+  {tcb_order:ordered_mode[13]} 320
+  {tcb_order:ordered_mode[12]} 306
+  {tcb_order:ordered_mode[11]} 305
+  {tcb_order:ordered_mode[10]} 309
+  {tcb_order:ordered_mode[9]} 312
+  {tcb_order:ordered_mode[8]} 302
+  {tcb_order:ordered_mode[7]} 315
+  {tcb_order:ordered_mode[6]} 317
+  {tcb_order:ordered_mode[5]} 306
   {tcb_order:ordered_mode[4]} 307
-  {tcb_order:ordered_mode[3]} 304
-  {tcb_order:ordered_mode[2]} 305
-  {tcb_order:ordered_mode[1]} 309
-  {tcb_order:ordered_mode[0]} 304
-  {tcb_order:ctx_rd_stream[5]} 305
-  {tcb_order:ctx_rd_stream[4]} 307
-  {tcb_order:ctx_rd_stream[3]} 304
-  {tcb_order:ctx_rd_stream[2]} 305
-  {tcb_order:ctx_rd_stream[1]} 299
-  {tcb_order:ctx_rd_stream[0]} 315
-  {tcb_order:ctx_rd_base[8]} 1919
-  {tcb_order:ctx_rd_base[7]} 1906
-  {tcb_order:ctx_rd_base[6]} 1906
-  {tcb_order:ctx_rd_base[5]} 1952
-  {tcb_order:ctx_rd_base[4]} 1952
-  {tcb_order:ctx_rd_base[3]} 1926
-  {tcb_order:ctx_rd_base[2]} 1897
-  {tcb_order:ctx_rd_base[1]} 1902
-  {tcb_order:ctx_rd_base[0]} 1907
-  {tcb_order:ctx_rd_size_log2[3]} 1919
-  {tcb_order:ctx_rd_size_log2[2]} 1921
-  {tcb_order:ctx_rd_size_log2[1]} 1915
-  {tcb_order:ctx_rd_size_log2[0]} 1951
-  {tcb_order:alloc_ptr_bus[575]} 581
-  {tcb_order:alloc_ptr_bus[574]} 547
-  {tcb_order:alloc_ptr_bus[573]} 529
-  {tcb_order:alloc_ptr_bus[572]} 508
+  {tcb_order:ordered_mode[3]} 325
+  {tcb_order:ordered_mode[2]} 307
+  {tcb_order:ordered_mode[1]} 318
+  {tcb_order:ordered_mode[0]} 312
+  {tcb_order:ctx_rd_stream[5]} 306
+  {tcb_order:ctx_rd_stream[4]} 294
+  {tcb_order:ctx_rd_stream[3]} 296
+  {tcb_order:ctx_rd_stream[2]} 303
+  {tcb_order:ctx_rd_stream[1]} 319
+  {tcb_order:ctx_rd_stream[0]} 300
+  {tcb_order:ctx_rd_base[8]} 1920
+  {tcb_order:ctx_rd_base[7]} 1910
+  {tcb_order:ctx_rd_base[6]} 1912
+  {tcb_order:ctx_rd_base[5]} 1953
+  {tcb_order:ctx_rd_base[4]} 1951
+  {tcb_order:ctx_rd_base[3]} 1928
+  {tcb_order:ctx_rd_base[2]} 1899
+  {tcb_order:ctx_rd_base[1]} 1910
+  {tcb_order:ctx_rd_base[0]} 1910
+  {tcb_order:ctx_rd_size_log2[3]} 1921
+  {tcb_order:ctx_rd_size_log2[2]} 1919
+  {tcb_order:ctx_rd_size_log2[1]} 1914
+  {tcb_order:ctx_rd_size_log2[0]} 1956
+  {tcb_order:alloc_ptr_bus[575]} 596
+  {tcb_order:alloc_ptr_bus[574]} 562
+  {tcb_order:alloc_ptr_bus[573]} 535
+  {tcb_order:alloc_ptr_bus[572]} 512
   {tcb_order:alloc_ptr_bus[571]} 490
-  {tcb_order:alloc_ptr_bus[570]} 455
-  {tcb_order:alloc_ptr_bus[569]} 436
-  {tcb_order:alloc_ptr_bus[568]} 425
-  {tcb_order:alloc_ptr_bus[567]} 441
-  {tcb_order:alloc_ptr_bus[566]} 562
-  {tcb_order:alloc_ptr_bus[565]} 534
-  {tcb_order:alloc_ptr_bus[564]} 513
-  {tcb_order:alloc_ptr_bus[563]} 490
-  {tcb_order:alloc_ptr_bus[562]} 472
-  {tcb_order:alloc_ptr_bus[561]} 456
-  {tcb_order:alloc_ptr_bus[560]} 432
-  {tcb_order:alloc_ptr_bus[559]} 422
-  {tcb_order:alloc_ptr_bus[558]} 438
-  {tcb_order:alloc_ptr_bus[557]} 595
-  {tcb_order:alloc_ptr_bus[556]} 551
-  {tcb_order:alloc_ptr_bus[555]} 540
-  {tcb_order:alloc_ptr_bus[554]} 514
-  {tcb_order:alloc_ptr_bus[553]} 505
-  {tcb_order:alloc_ptr_bus[552]} 475
-  {tcb_order:alloc_ptr_bus[551]} 453
-  {tcb_order:alloc_ptr_bus[550]} 437
-  {tcb_order:alloc_ptr_bus[549]} 455
-  {tcb_order:alloc_ptr_bus[548]} 576
-  {tcb_order:alloc_ptr_bus[547]} 534
-  {tcb_order:alloc_ptr_bus[546]} 525
-  {tcb_order:alloc_ptr_bus[545]} 501
-  {tcb_order:alloc_ptr_bus[544]} 482
-  {tcb_order:alloc_ptr_bus[543]} 464
-  {tcb_order:alloc_ptr_bus[542]} 440
-  {tcb_order:alloc_ptr_bus[541]} 429
-  {tcb_order:alloc_ptr_bus[540]} 445
-  {tcb_order:alloc_ptr_bus[539]} 591
-  {tcb_order:alloc_ptr_bus[538]} 547
-  {tcb_order:alloc_ptr_bus[537]} 536
-  {tcb_order:alloc_ptr_bus[536]} 511
-  {tcb_order:alloc_ptr_bus[535]} 491
-  {tcb_order:alloc_ptr_bus[534]} 472
-  {tcb_order:alloc_ptr_bus[533]} 453
-  {tcb_order:alloc_ptr_bus[532]} 437
-  {tcb_order:alloc_ptr_bus[531]} 453
-  {tcb_order:alloc_ptr_bus[530]} 552
-  {tcb_order:alloc_ptr_bus[529]} 513
-  {tcb_order:alloc_ptr_bus[528]} 503
-  {tcb_order:alloc_ptr_bus[527]} 509
-  {tcb_order:alloc_ptr_bus[526]} 482
-  {tcb_order:alloc_ptr_bus[525]} 436
-  {tcb_order:alloc_ptr_bus[524]} 422
-  {tcb_order:alloc_ptr_bus[523]} 407
-  {tcb_order:alloc_ptr_bus[522]} 421
-  {tcb_order:alloc_ptr_bus[521]} 569
-  {tcb_order:alloc_ptr_bus[520]} 528
-  {tcb_order:alloc_ptr_bus[519]} 518
-  {tcb_order:alloc_ptr_bus[518]} 495
-  {tcb_order:alloc_ptr_bus[517]} 477
-  {tcb_order:alloc_ptr_bus[516]} 459
-  {tcb_order:alloc_ptr_bus[515]} 439
-  {tcb_order:alloc_ptr_bus[514]} 429
-  {tcb_order:alloc_ptr_bus[513]} 446
-  {tcb_order:alloc_ptr_bus[512]} 572
-  {tcb_order:alloc_ptr_bus[511]} 528
-  {tcb_order:alloc_ptr_bus[510]} 512
-  {tcb_order:alloc_ptr_bus[509]} 485
-  {tcb_order:alloc_ptr_bus[508]} 481
-  {tcb_order:alloc_ptr_bus[507]} 456
-  {tcb_order:alloc_ptr_bus[506]} 437
-  {tcb_order:alloc_ptr_bus[505]} 418
-  {tcb_order:alloc_ptr_bus[504]} 429
-  {tcb_order:alloc_ptr_bus[503]} 561
-  {tcb_order:alloc_ptr_bus[502]} 541
-  {tcb_order:alloc_ptr_bus[501]} 516
-  {tcb_order:alloc_ptr_bus[500]} 493
-  {tcb_order:alloc_ptr_bus[499]} 472
-  {tcb_order:alloc_ptr_bus[498]} 443
-  {tcb_order:alloc_ptr_bus[497]} 426
-  {tcb_order:alloc_ptr_bus[496]} 414
-  {tcb_order:alloc_ptr_bus[495]} 429
-  {tcb_order:alloc_ptr_bus[494]} 570
-  {tcb_order:alloc_ptr_bus[493]} 540
-  {tcb_order:alloc_ptr_bus[492]} 505
-  {tcb_order:alloc_ptr_bus[491]} 512
-  {tcb_order:alloc_ptr_bus[490]} 489
-  {tcb_order:alloc_ptr_bus[489]} 457
-  {tcb_order:alloc_ptr_bus[488]} 439
-  {tcb_order:alloc_ptr_bus[487]} 426
-  {tcb_order:alloc_ptr_bus[486]} 442
-  {tcb_order:alloc_ptr_bus[485]} 610
-  {tcb_order:alloc_ptr_bus[484]} 570
-  {tcb_order:alloc_ptr_bus[483]} 552
-  {tcb_order:alloc_ptr_bus[482]} 525
-  {tcb_order:alloc_ptr_bus[481]} 508
-  {tcb_order:alloc_ptr_bus[480]} 484
-  {tcb_order:alloc_ptr_bus[479]} 456
-  {tcb_order:alloc_ptr_bus[478]} 444
-  {tcb_order:alloc_ptr_bus[477]} 462
-  {tcb_order:alloc_ptr_bus[476]} 564
-  {tcb_order:alloc_ptr_bus[475]} 520
-  {tcb_order:alloc_ptr_bus[474]} 517
-  {tcb_order:alloc_ptr_bus[473]} 498
-  {tcb_order:alloc_ptr_bus[472]} 487
-  {tcb_order:alloc_ptr_bus[471]} 479
-  {tcb_order:alloc_ptr_bus[470]} 454
-  {tcb_order:alloc_ptr_bus[469]} 435
-  {tcb_order:alloc_ptr_bus[468]} 443
-  {tcb_order:alloc_ptr_bus[467]} 592
-  {tcb_order:alloc_ptr_bus[466]} 565
-  {tcb_order:alloc_ptr_bus[465]} 532
-  {tcb_order:alloc_ptr_bus[464]} 513
-  {tcb_order:alloc_ptr_bus[463]} 493
-  {tcb_order:alloc_ptr_bus[462]} 474
-  {tcb_order:alloc_ptr_bus[461]} 448
-  {tcb_order:alloc_ptr_bus[460]} 435
-  {tcb_order:alloc_ptr_bus[459]} 454
-  {tcb_order:alloc_ptr_bus[458]} 570
-  {tcb_order:alloc_ptr_bus[457]} 529
-  {tcb_order:alloc_ptr_bus[456]} 527
-  {tcb_order:alloc_ptr_bus[455]} 496
-  {tcb_order:alloc_ptr_bus[454]} 482
-  {tcb_order:alloc_ptr_bus[453]} 461
-  {tcb_order:alloc_ptr_bus[452]} 437
-  {tcb_order:alloc_ptr_bus[451]} 426
-  {tcb_order:alloc_ptr_bus[450]} 442
-  {tcb_order:alloc_ptr_bus[449]} 577
-  {tcb_order:alloc_ptr_bus[448]} 548
-  {tcb_order:alloc_ptr_bus[447]} 530
-  {tcb_order:alloc_ptr_bus[446]} 501
-  {tcb_order:alloc_ptr_bus[445]} 490
-  {tcb_order:alloc_ptr_bus[444]} 469
-  {tcb_order:alloc_ptr_bus[443]} 444
-  {tcb_order:alloc_ptr_bus[442]} 431
-  {tcb_order:alloc_ptr_bus[441]} 448
-  {tcb_order:alloc_ptr_bus[440]} 577
-  {tcb_order:alloc_ptr_bus[439]} 536
-  {tcb_order:alloc_ptr_bus[438]} 526
-  {tcb_order:alloc_ptr_bus[437]} 502
-  {tcb_order:alloc_ptr_bus[436]} 483
-  {tcb_order:alloc_ptr_bus[435]} 465
-  {tcb_order:alloc_ptr_bus[434]} 440
-  {tcb_order:alloc_ptr_bus[433]} 429
-  {tcb_order:alloc_ptr_bus[432]} 446
-  {tcb_order:alloc_ptr_bus[431]} 590
-  {tcb_order:alloc_ptr_bus[430]} 551
-  {tcb_order:alloc_ptr_bus[429]} 540
-  {tcb_order:alloc_ptr_bus[428]} 514
-  {tcb_order:alloc_ptr_bus[427]} 494
-  {tcb_order:alloc_ptr_bus[426]} 475
-  {tcb_order:alloc_ptr_bus[425]} 449
-  {tcb_order:alloc_ptr_bus[424]} 437
-  {tcb_order:alloc_ptr_bus[423]} 454
-  {tcb_order:alloc_ptr_bus[422]} 579
-  {tcb_order:alloc_ptr_bus[421]} 542
-  {tcb_order:alloc_ptr_bus[420]} 532
-  {tcb_order:alloc_ptr_bus[419]} 507
-  {tcb_order:alloc_ptr_bus[418]} 496
-  {tcb_order:alloc_ptr_bus[417]} 469
-  {tcb_order:alloc_ptr_bus[416]} 444
-  {tcb_order:alloc_ptr_bus[415]} 432
-  {tcb_order:alloc_ptr_bus[414]} 449
-  {tcb_order:alloc_ptr_bus[413]} 633
-  {tcb_order:alloc_ptr_bus[412]} 596
-  {tcb_order:alloc_ptr_bus[411]} 570
-  {tcb_order:alloc_ptr_bus[410]} 519
-  {tcb_order:alloc_ptr_bus[409]} 518
-  {tcb_order:alloc_ptr_bus[408]} 477
-  {tcb_order:alloc_ptr_bus[407]} 456
-  {tcb_order:alloc_ptr_bus[406]} 442
-  {tcb_order:alloc_ptr_bus[405]} 463
-  {tcb_order:alloc_ptr_bus[404]} 591
-  {tcb_order:alloc_ptr_bus[403]} 547
-  {tcb_order:alloc_ptr_bus[402]} 537
-  {tcb_order:alloc_ptr_bus[401]} 511
-  {tcb_order:alloc_ptr_bus[400]} 491
-  {tcb_order:alloc_ptr_bus[399]} 473
-  {tcb_order:alloc_ptr_bus[398]} 447
-  {tcb_order:alloc_ptr_bus[397]} 435
-  {tcb_order:alloc_ptr_bus[396]} 452
-  {tcb_order:alloc_ptr_bus[395]} 586
-  {tcb_order:alloc_ptr_bus[394]} 547
-  {tcb_order:alloc_ptr_bus[393]} 536
-  {tcb_order:alloc_ptr_bus[392]} 510
-  {tcb_order:alloc_ptr_bus[391]} 495
-  {tcb_order:alloc_ptr_bus[390]} 472
-  {tcb_order:alloc_ptr_bus[389]} 450
-  {tcb_order:alloc_ptr_bus[388]} 435
-  {tcb_order:alloc_ptr_bus[387]} 449
-  {tcb_order:alloc_ptr_bus[386]} 522
-  {tcb_order:alloc_ptr_bus[385]} 513
-  {tcb_order:alloc_ptr_bus[384]} 480
-  {tcb_order:alloc_ptr_bus[383]} 485
-  {tcb_order:alloc_ptr_bus[382]} 466
-  {tcb_order:alloc_ptr_bus[381]} 438
-  {tcb_order:alloc_ptr_bus[380]} 421
-  {tcb_order:alloc_ptr_bus[379]} 410
-  {tcb_order:alloc_ptr_bus[378]} 428
-  {tcb_order:alloc_ptr_bus[377]} 596
-  {tcb_order:alloc_ptr_bus[376]} 565
+  {tcb_order:alloc_ptr_bus[570]} 472
+  {tcb_order:alloc_ptr_bus[569]} 446
+  {tcb_order:alloc_ptr_bus[568]} 433
+  {tcb_order:alloc_ptr_bus[567]} 443
+  {tcb_order:alloc_ptr_bus[566]} 557
+  {tcb_order:alloc_ptr_bus[565]} 523
+  {tcb_order:alloc_ptr_bus[564]} 509
+  {tcb_order:alloc_ptr_bus[563]} 486
+  {tcb_order:alloc_ptr_bus[562]} 469
+  {tcb_order:alloc_ptr_bus[561]} 453
+  {tcb_order:alloc_ptr_bus[560]} 430
+  {tcb_order:alloc_ptr_bus[559]} 420
+  {tcb_order:alloc_ptr_bus[558]} 439
+  {tcb_order:alloc_ptr_bus[557]} 554
+  {tcb_order:alloc_ptr_bus[556]} 531
+  {tcb_order:alloc_ptr_bus[555]} 506
+  {tcb_order:alloc_ptr_bus[554]} 484
+  {tcb_order:alloc_ptr_bus[553]} 467
+  {tcb_order:alloc_ptr_bus[552]} 451
+  {tcb_order:alloc_ptr_bus[551]} 428
+  {tcb_order:alloc_ptr_bus[550]} 418
+  {tcb_order:alloc_ptr_bus[549]} 434
+  {tcb_order:alloc_ptr_bus[548]} 587
+  {tcb_order:alloc_ptr_bus[547]} 554
+  {tcb_order:alloc_ptr_bus[546]} 530
+  {tcb_order:alloc_ptr_bus[545]} 507
+  {tcb_order:alloc_ptr_bus[544]} 480
+  {tcb_order:alloc_ptr_bus[543]} 474
+  {tcb_order:alloc_ptr_bus[542]} 446
+  {tcb_order:alloc_ptr_bus[541]} 432
+  {tcb_order:alloc_ptr_bus[540]} 442
+  {tcb_order:alloc_ptr_bus[539]} 571
+  {tcb_order:alloc_ptr_bus[538]} 530
+  {tcb_order:alloc_ptr_bus[537]} 520
+  {tcb_order:alloc_ptr_bus[536]} 496
+  {tcb_order:alloc_ptr_bus[535]} 478
+  {tcb_order:alloc_ptr_bus[534]} 461
+  {tcb_order:alloc_ptr_bus[533]} 437
+  {tcb_order:alloc_ptr_bus[532]} 426
+  {tcb_order:alloc_ptr_bus[531]} 442
+  {tcb_order:alloc_ptr_bus[530]} 595
+  {tcb_order:alloc_ptr_bus[529]} 550
+  {tcb_order:alloc_ptr_bus[528]} 538
+  {tcb_order:alloc_ptr_bus[527]} 512
+  {tcb_order:alloc_ptr_bus[526]} 500
+  {tcb_order:alloc_ptr_bus[525]} 457
+  {tcb_order:alloc_ptr_bus[524]} 439
+  {tcb_order:alloc_ptr_bus[523]} 426
+  {tcb_order:alloc_ptr_bus[522]} 446
+  {tcb_order:alloc_ptr_bus[521]} 570
+  {tcb_order:alloc_ptr_bus[520]} 529
+  {tcb_order:alloc_ptr_bus[519]} 522
+  {tcb_order:alloc_ptr_bus[518]} 498
+  {tcb_order:alloc_ptr_bus[517]} 479
+  {tcb_order:alloc_ptr_bus[516]} 461
+  {tcb_order:alloc_ptr_bus[515]} 436
+  {tcb_order:alloc_ptr_bus[514]} 425
+  {tcb_order:alloc_ptr_bus[513]} 447
+  {tcb_order:alloc_ptr_bus[512]} 597
+  {tcb_order:alloc_ptr_bus[511]} 550
+  {tcb_order:alloc_ptr_bus[510]} 536
+  {tcb_order:alloc_ptr_bus[509]} 511
+  {tcb_order:alloc_ptr_bus[508]} 491
+  {tcb_order:alloc_ptr_bus[507]} 472
+  {tcb_order:alloc_ptr_bus[506]} 447
+  {tcb_order:alloc_ptr_bus[505]} 435
+  {tcb_order:alloc_ptr_bus[504]} 452
+  {tcb_order:alloc_ptr_bus[503]} 574
+  {tcb_order:alloc_ptr_bus[502]} 549
+  {tcb_order:alloc_ptr_bus[501]} 521
+  {tcb_order:alloc_ptr_bus[500]} 497
+  {tcb_order:alloc_ptr_bus[499]} 480
+  {tcb_order:alloc_ptr_bus[498]} 447
+  {tcb_order:alloc_ptr_bus[497]} 429
+  {tcb_order:alloc_ptr_bus[496]} 417
+  {tcb_order:alloc_ptr_bus[495]} 433
+  {tcb_order:alloc_ptr_bus[494]} 586
+  {tcb_order:alloc_ptr_bus[493]} 552
+  {tcb_order:alloc_ptr_bus[492]} 517
+  {tcb_order:alloc_ptr_bus[491]} 521
+  {tcb_order:alloc_ptr_bus[490]} 483
+  {tcb_order:alloc_ptr_bus[489]} 481
+  {tcb_order:alloc_ptr_bus[488]} 458
+  {tcb_order:alloc_ptr_bus[487]} 445
+  {tcb_order:alloc_ptr_bus[486]} 455
+  {tcb_order:alloc_ptr_bus[485]} 621
+  {tcb_order:alloc_ptr_bus[484]} 594
+  {tcb_order:alloc_ptr_bus[483]} 571
+  {tcb_order:alloc_ptr_bus[482]} 535
+  {tcb_order:alloc_ptr_bus[481]} 513
+  {tcb_order:alloc_ptr_bus[480]} 496
+  {tcb_order:alloc_ptr_bus[479]} 462
+  {tcb_order:alloc_ptr_bus[478]} 449
+  {tcb_order:alloc_ptr_bus[477]} 459
+  {tcb_order:alloc_ptr_bus[476]} 580
+  {tcb_order:alloc_ptr_bus[475]} 555
+  {tcb_order:alloc_ptr_bus[474]} 528
+  {tcb_order:alloc_ptr_bus[473]} 505
+  {tcb_order:alloc_ptr_bus[472]} 483
+  {tcb_order:alloc_ptr_bus[471]} 464
+  {tcb_order:alloc_ptr_bus[470]} 446
+  {tcb_order:alloc_ptr_bus[469]} 430
+  {tcb_order:alloc_ptr_bus[468]} 438
+  {tcb_order:alloc_ptr_bus[467]} 594
+  {tcb_order:alloc_ptr_bus[466]} 551
+  {tcb_order:alloc_ptr_bus[465]} 542
+  {tcb_order:alloc_ptr_bus[464]} 516
+  {tcb_order:alloc_ptr_bus[463]} 494
+  {tcb_order:alloc_ptr_bus[462]} 476
+  {tcb_order:alloc_ptr_bus[461]} 450
+  {tcb_order:alloc_ptr_bus[460]} 437
+  {tcb_order:alloc_ptr_bus[459]} 448
+  {tcb_order:alloc_ptr_bus[458]} 607
+  {tcb_order:alloc_ptr_bus[457]} 577
+  {tcb_order:alloc_ptr_bus[456]} 552
+  {tcb_order:alloc_ptr_bus[455]} 528
+  {tcb_order:alloc_ptr_bus[454]} 492
+  {tcb_order:alloc_ptr_bus[453]} 484
+  {tcb_order:alloc_ptr_bus[452]} 459
+  {tcb_order:alloc_ptr_bus[451]} 445
+  {tcb_order:alloc_ptr_bus[450]} 453
+  {tcb_order:alloc_ptr_bus[449]} 535
+  {tcb_order:alloc_ptr_bus[448]} 508
+  {tcb_order:alloc_ptr_bus[447]} 488
+  {tcb_order:alloc_ptr_bus[446]} 470
+  {tcb_order:alloc_ptr_bus[445]} 448
+  {tcb_order:alloc_ptr_bus[444]} 443
+  {tcb_order:alloc_ptr_bus[443]} 419
+  {tcb_order:alloc_ptr_bus[442]} 408
+  {tcb_order:alloc_ptr_bus[441]} 417
+  {tcb_order:alloc_ptr_bus[440]} 612
+  {tcb_order:alloc_ptr_bus[439]} 585
+  {tcb_order:alloc_ptr_bus[438]} 555
+  {tcb_order:alloc_ptr_bus[437]} 527
+  {tcb_order:alloc_ptr_bus[436]} 493
+  {tcb_order:alloc_ptr_bus[435]} 484
+  {tcb_order:alloc_ptr_bus[434]} 463
+  {tcb_order:alloc_ptr_bus[433]} 444
+  {tcb_order:alloc_ptr_bus[432]} 455
+  {tcb_order:alloc_ptr_bus[431]} 544
+  {tcb_order:alloc_ptr_bus[430]} 518
+  {tcb_order:alloc_ptr_bus[429]} 498
+  {tcb_order:alloc_ptr_bus[428]} 477
+  {tcb_order:alloc_ptr_bus[427]} 461
+  {tcb_order:alloc_ptr_bus[426]} 446
+  {tcb_order:alloc_ptr_bus[425]} 424
+  {tcb_order:alloc_ptr_bus[424]} 414
+  {tcb_order:alloc_ptr_bus[423]} 429
+  {tcb_order:alloc_ptr_bus[422]} 602
+  {tcb_order:alloc_ptr_bus[421]} 571
+  {tcb_order:alloc_ptr_bus[420]} 547
+  {tcb_order:alloc_ptr_bus[419]} 524
+  {tcb_order:alloc_ptr_bus[418]} 517
+  {tcb_order:alloc_ptr_bus[417]} 481
+  {tcb_order:alloc_ptr_bus[416]} 457
+  {tcb_order:alloc_ptr_bus[415]} 444
+  {tcb_order:alloc_ptr_bus[414]} 454
+  {tcb_order:alloc_ptr_bus[413]} 606
+  {tcb_order:alloc_ptr_bus[412]} 570
+  {tcb_order:alloc_ptr_bus[411]} 567
+  {tcb_order:alloc_ptr_bus[410]} 530
+  {tcb_order:alloc_ptr_bus[409]} 509
+  {tcb_order:alloc_ptr_bus[408]} 471
+  {tcb_order:alloc_ptr_bus[407]} 449
+  {tcb_order:alloc_ptr_bus[406]} 435
+  {tcb_order:alloc_ptr_bus[405]} 453
+  {tcb_order:alloc_ptr_bus[404]} 573
+  {tcb_order:alloc_ptr_bus[403]} 545
+  {tcb_order:alloc_ptr_bus[402]} 527
+  {tcb_order:alloc_ptr_bus[401]} 498
+  {tcb_order:alloc_ptr_bus[400]} 494
+  {tcb_order:alloc_ptr_bus[399]} 462
+  {tcb_order:alloc_ptr_bus[398]} 439
+  {tcb_order:alloc_ptr_bus[397]} 427
+  {tcb_order:alloc_ptr_bus[396]} 440
+  {tcb_order:alloc_ptr_bus[395]} 548
+  {tcb_order:alloc_ptr_bus[394]} 525
+  {tcb_order:alloc_ptr_bus[393]} 501
+  {tcb_order:alloc_ptr_bus[392]} 480
+  {tcb_order:alloc_ptr_bus[391]} 467
+  {tcb_order:alloc_ptr_bus[390]} 448
+  {tcb_order:alloc_ptr_bus[389]} 425
+  {tcb_order:alloc_ptr_bus[388]} 415
+  {tcb_order:alloc_ptr_bus[387]} 430
+  {tcb_order:alloc_ptr_bus[386]} 573
+  {tcb_order:alloc_ptr_bus[385]} 548
+  {tcb_order:alloc_ptr_bus[384]} 520
+  {tcb_order:alloc_ptr_bus[383]} 500
+  {tcb_order:alloc_ptr_bus[382]} 481
+  {tcb_order:alloc_ptr_bus[381]} 454
+  {tcb_order:alloc_ptr_bus[380]} 436
+  {tcb_order:alloc_ptr_bus[379]} 423
+  {tcb_order:alloc_ptr_bus[378]} 436
+  {tcb_order:alloc_ptr_bus[377]} 599
+  {tcb_order:alloc_ptr_bus[376]} 555
   {tcb_order:alloc_ptr_bus[375]} 543
-  {tcb_order:alloc_ptr_bus[374]} 518
-  {tcb_order:alloc_ptr_bus[373]} 497
-  {tcb_order:alloc_ptr_bus[372]} 465
-  {tcb_order:alloc_ptr_bus[371]} 444
-  {tcb_order:alloc_ptr_bus[370]} 432
+  {tcb_order:alloc_ptr_bus[374]} 516
+  {tcb_order:alloc_ptr_bus[373]} 492
+  {tcb_order:alloc_ptr_bus[372]} 461
+  {tcb_order:alloc_ptr_bus[371]} 440
+  {tcb_order:alloc_ptr_bus[370]} 427
   {tcb_order:alloc_ptr_bus[369]} 444
-  {tcb_order:alloc_ptr_bus[368]} 553
-  {tcb_order:alloc_ptr_bus[367]} 525
-  {tcb_order:alloc_ptr_bus[366]} 505
-  {tcb_order:alloc_ptr_bus[365]} 483
-  {tcb_order:alloc_ptr_bus[364]} 466
-  {tcb_order:alloc_ptr_bus[363]} 450
-  {tcb_order:alloc_ptr_bus[362]} 428
-  {tcb_order:alloc_ptr_bus[361]} 417
-  {tcb_order:alloc_ptr_bus[360]} 433
-  {tcb_order:alloc_ptr_bus[359]} 627
-  {tcb_order:alloc_ptr_bus[358]} 584
-  {tcb_order:alloc_ptr_bus[357]} 562
-  {tcb_order:alloc_ptr_bus[356]} 525
-  {tcb_order:alloc_ptr_bus[355]} 514
-  {tcb_order:alloc_ptr_bus[354]} 480
-  {tcb_order:alloc_ptr_bus[353]} 458
-  {tcb_order:alloc_ptr_bus[352]} 445
-  {tcb_order:alloc_ptr_bus[351]} 463
-  {tcb_order:alloc_ptr_bus[350]} 562
-  {tcb_order:alloc_ptr_bus[349]} 526
-  {tcb_order:alloc_ptr_bus[348]} 513
-  {tcb_order:alloc_ptr_bus[347]} 490
-  {tcb_order:alloc_ptr_bus[346]} 470
-  {tcb_order:alloc_ptr_bus[345]} 461
-  {tcb_order:alloc_ptr_bus[344]} 437
-  {tcb_order:alloc_ptr_bus[343]} 424
+  {tcb_order:alloc_ptr_bus[368]} 564
+  {tcb_order:alloc_ptr_bus[367]} 537
+  {tcb_order:alloc_ptr_bus[366]} 515
+  {tcb_order:alloc_ptr_bus[365]} 492
+  {tcb_order:alloc_ptr_bus[364]} 474
+  {tcb_order:alloc_ptr_bus[363]} 458
+  {tcb_order:alloc_ptr_bus[362]} 434
+  {tcb_order:alloc_ptr_bus[361]} 423
+  {tcb_order:alloc_ptr_bus[360]} 431
+  {tcb_order:alloc_ptr_bus[359]} 568
+  {tcb_order:alloc_ptr_bus[358]} 527
+  {tcb_order:alloc_ptr_bus[357]} 519
+  {tcb_order:alloc_ptr_bus[356]} 496
+  {tcb_order:alloc_ptr_bus[355]} 477
+  {tcb_order:alloc_ptr_bus[354]} 460
+  {tcb_order:alloc_ptr_bus[353]} 436
+  {tcb_order:alloc_ptr_bus[352]} 424
+  {tcb_order:alloc_ptr_bus[351]} 435
+  {tcb_order:alloc_ptr_bus[350]} 599
+  {tcb_order:alloc_ptr_bus[349]} 568
+  {tcb_order:alloc_ptr_bus[348]} 543
+  {tcb_order:alloc_ptr_bus[347]} 516
+  {tcb_order:alloc_ptr_bus[346]} 480
+  {tcb_order:alloc_ptr_bus[345]} 484
+  {tcb_order:alloc_ptr_bus[344]} 458
+  {tcb_order:alloc_ptr_bus[343]} 447
   {tcb_order:alloc_ptr_bus[342]} 442
-  {tcb_order:alloc_ptr_bus[341]} 569
-  {tcb_order:alloc_ptr_bus[340]} 543
-  {tcb_order:alloc_ptr_bus[339]} 519
-  {tcb_order:alloc_ptr_bus[338]} 497
-  {tcb_order:alloc_ptr_bus[337]} 475
-  {tcb_order:alloc_ptr_bus[336]} 466
-  {tcb_order:alloc_ptr_bus[335]} 433
-  {tcb_order:alloc_ptr_bus[334]} 424
-  {tcb_order:alloc_ptr_bus[333]} 443
-  {tcb_order:alloc_ptr_bus[332]} 552
-  {tcb_order:alloc_ptr_bus[331]} 528
-  {tcb_order:alloc_ptr_bus[330]} 504
-  {tcb_order:alloc_ptr_bus[329]} 482
-  {tcb_order:alloc_ptr_bus[328]} 466
-  {tcb_order:alloc_ptr_bus[327]} 449
-  {tcb_order:alloc_ptr_bus[326]} 430
-  {tcb_order:alloc_ptr_bus[325]} 421
+  {tcb_order:alloc_ptr_bus[341]} 547
+  {tcb_order:alloc_ptr_bus[340]} 511
+  {tcb_order:alloc_ptr_bus[339]} 500
+  {tcb_order:alloc_ptr_bus[338]} 479
+  {tcb_order:alloc_ptr_bus[337]} 462
+  {tcb_order:alloc_ptr_bus[336]} 447
+  {tcb_order:alloc_ptr_bus[335]} 425
+  {tcb_order:alloc_ptr_bus[334]} 415
+  {tcb_order:alloc_ptr_bus[333]} 431
+  {tcb_order:alloc_ptr_bus[332]} 570
+  {tcb_order:alloc_ptr_bus[331]} 522
+  {tcb_order:alloc_ptr_bus[330]} 519
+  {tcb_order:alloc_ptr_bus[329]} 498
+  {tcb_order:alloc_ptr_bus[328]} 475
+  {tcb_order:alloc_ptr_bus[327]} 459
+  {tcb_order:alloc_ptr_bus[326]} 460
+  {tcb_order:alloc_ptr_bus[325]} 424
   {tcb_order:alloc_ptr_bus[324]} 436
-  {tcb_order:alloc_ptr_bus[323]} 581
-  {tcb_order:alloc_ptr_bus[322]} 550
-  {tcb_order:alloc_ptr_bus[321]} 525
-  {tcb_order:alloc_ptr_bus[320]} 502
-  {tcb_order:alloc_ptr_bus[319]} 476
-  {tcb_order:alloc_ptr_bus[318]} 470
+  {tcb_order:alloc_ptr_bus[323]} 567
+  {tcb_order:alloc_ptr_bus[322]} 532
+  {tcb_order:alloc_ptr_bus[321]} 517
+  {tcb_order:alloc_ptr_bus[320]} 494
+  {tcb_order:alloc_ptr_bus[319]} 480
+  {tcb_order:alloc_ptr_bus[318]} 459
   {tcb_order:alloc_ptr_bus[317]} 442
-  {tcb_order:alloc_ptr_bus[316]} 429
+  {tcb_order:alloc_ptr_bus[316]} 424
   {tcb_order:alloc_ptr_bus[315]} 440
-  {tcb_order:alloc_ptr_bus[314]} 578
-  {tcb_order:alloc_ptr_bus[313]} 537
-  {tcb_order:alloc_ptr_bus[312]} 526
-  {tcb_order:alloc_ptr_bus[311]} 502
-  {tcb_order:alloc_ptr_bus[310]} 483
-  {tcb_order:alloc_ptr_bus[309]} 466
-  {tcb_order:alloc_ptr_bus[308]} 441
-  {tcb_order:alloc_ptr_bus[307]} 430
-  {tcb_order:alloc_ptr_bus[306]} 446
-  {tcb_order:alloc_ptr_bus[305]} 565
-  {tcb_order:alloc_ptr_bus[304]} 523
-  {tcb_order:alloc_ptr_bus[303]} 503
-  {tcb_order:alloc_ptr_bus[302]} 491
-  {tcb_order:alloc_ptr_bus[301]} 475
-  {tcb_order:alloc_ptr_bus[300]} 456
-  {tcb_order:alloc_ptr_bus[299]} 436
-  {tcb_order:alloc_ptr_bus[298]} 417
-  {tcb_order:alloc_ptr_bus[297]} 442
-  {tcb_order:alloc_ptr_bus[296]} 557
-  {tcb_order:alloc_ptr_bus[295]} 562
-  {tcb_order:alloc_ptr_bus[294]} 509
-  {tcb_order:alloc_ptr_bus[293]} 487
-  {tcb_order:alloc_ptr_bus[292]} 467
-  {tcb_order:alloc_ptr_bus[291]} 458
-  {tcb_order:alloc_ptr_bus[290]} 435
-  {tcb_order:alloc_ptr_bus[289]} 422
-  {tcb_order:alloc_ptr_bus[288]} 441
-  {tcb_order:alloc_ptr_bus[287]} 570
-  {tcb_order:alloc_ptr_bus[286]} 545
-  {tcb_order:alloc_ptr_bus[285]} 521
-  {tcb_order:alloc_ptr_bus[284]} 498
-  {tcb_order:alloc_ptr_bus[283]} 467
-  {tcb_order:alloc_ptr_bus[282]} 461
-  {tcb_order:alloc_ptr_bus[281]} 438
-  {tcb_order:alloc_ptr_bus[280]} 425
-  {tcb_order:alloc_ptr_bus[279]} 435
-  {tcb_order:alloc_ptr_bus[278]} 601
-  {tcb_order:alloc_ptr_bus[277]} 556
-  {tcb_order:alloc_ptr_bus[276]} 558
-  {tcb_order:alloc_ptr_bus[275]} 519
-  {tcb_order:alloc_ptr_bus[274]} 498
-  {tcb_order:alloc_ptr_bus[273]} 478
-  {tcb_order:alloc_ptr_bus[272]} 456
-  {tcb_order:alloc_ptr_bus[271]} 444
-  {tcb_order:alloc_ptr_bus[270]} 467
-  {tcb_order:alloc_ptr_bus[269]} 599
-  {tcb_order:alloc_ptr_bus[268]} 574
-  {tcb_order:alloc_ptr_bus[267]} 544
-  {tcb_order:alloc_ptr_bus[266]} 517
-  {tcb_order:alloc_ptr_bus[265]} 497
-  {tcb_order:alloc_ptr_bus[264]} 477
-  {tcb_order:alloc_ptr_bus[263]} 455
-  {tcb_order:alloc_ptr_bus[262]} 444
-  {tcb_order:alloc_ptr_bus[261]} 462
-  {tcb_order:alloc_ptr_bus[260]} 607
-  {tcb_order:alloc_ptr_bus[259]} 561
-  {tcb_order:alloc_ptr_bus[258]} 550
-  {tcb_order:alloc_ptr_bus[257]} 523
-  {tcb_order:alloc_ptr_bus[256]} 506
-  {tcb_order:alloc_ptr_bus[255]} 482
-  {tcb_order:alloc_ptr_bus[254]} 455
-  {tcb_order:alloc_ptr_bus[253]} 442
-  {tcb_order:alloc_ptr_bus[252]} 454
+  {tcb_order:alloc_ptr_bus[314]} 558
+  {tcb_order:alloc_ptr_bus[313]} 519
+  {tcb_order:alloc_ptr_bus[312]} 514
+  {tcb_order:alloc_ptr_bus[311]} 487
+  {tcb_order:alloc_ptr_bus[310]} 474
+  {tcb_order:alloc_ptr_bus[309]} 454
+  {tcb_order:alloc_ptr_bus[308]} 430
+  {tcb_order:alloc_ptr_bus[307]} 420
+  {tcb_order:alloc_ptr_bus[306]} 436
+  {tcb_order:alloc_ptr_bus[305]} 556
+  {tcb_order:alloc_ptr_bus[304]} 532
+  {tcb_order:alloc_ptr_bus[303]} 512
+  {tcb_order:alloc_ptr_bus[302]} 485
+  {tcb_order:alloc_ptr_bus[301]} 468
+  {tcb_order:alloc_ptr_bus[300]} 452
+  {tcb_order:alloc_ptr_bus[299]} 432
+  {tcb_order:alloc_ptr_bus[298]} 423
+  {tcb_order:alloc_ptr_bus[297]} 439
+  {tcb_order:alloc_ptr_bus[296]} 609
+  {tcb_order:alloc_ptr_bus[295]} 592
+  {tcb_order:alloc_ptr_bus[294]} 552
+  {tcb_order:alloc_ptr_bus[293]} 524
+  {tcb_order:alloc_ptr_bus[292]} 503
+  {tcb_order:alloc_ptr_bus[291]} 483
+  {tcb_order:alloc_ptr_bus[290]} 460
+  {tcb_order:alloc_ptr_bus[289]} 448
+  {tcb_order:alloc_ptr_bus[288]} 467
+  {tcb_order:alloc_ptr_bus[287]} 600
+  {tcb_order:alloc_ptr_bus[286]} 567
+  {tcb_order:alloc_ptr_bus[285]} 539
+  {tcb_order:alloc_ptr_bus[284]} 515
+  {tcb_order:alloc_ptr_bus[283]} 493
+  {tcb_order:alloc_ptr_bus[282]} 475
+  {tcb_order:alloc_ptr_bus[281]} 449
+  {tcb_order:alloc_ptr_bus[280]} 436
+  {tcb_order:alloc_ptr_bus[279]} 446
+  {tcb_order:alloc_ptr_bus[278]} 557
+  {tcb_order:alloc_ptr_bus[277]} 529
+  {tcb_order:alloc_ptr_bus[276]} 503
+  {tcb_order:alloc_ptr_bus[275]} 491
+  {tcb_order:alloc_ptr_bus[274]} 476
+  {tcb_order:alloc_ptr_bus[273]} 456
+  {tcb_order:alloc_ptr_bus[272]} 433
+  {tcb_order:alloc_ptr_bus[271]} 422
+  {tcb_order:alloc_ptr_bus[270]} 441
+  {tcb_order:alloc_ptr_bus[269]} 561
+  {tcb_order:alloc_ptr_bus[268]} 538
+  {tcb_order:alloc_ptr_bus[267]} 512
+  {tcb_order:alloc_ptr_bus[266]} 490
+  {tcb_order:alloc_ptr_bus[265]} 477
+  {tcb_order:alloc_ptr_bus[264]} 455
+  {tcb_order:alloc_ptr_bus[263]} 435
+  {tcb_order:alloc_ptr_bus[262]} 426
+  {tcb_order:alloc_ptr_bus[261]} 442
+  {tcb_order:alloc_ptr_bus[260]} 566
+  {tcb_order:alloc_ptr_bus[259]} 542
+  {tcb_order:alloc_ptr_bus[258]} 533
+  {tcb_order:alloc_ptr_bus[257]} 498
+  {tcb_order:alloc_ptr_bus[256]} 483
+  {tcb_order:alloc_ptr_bus[255]} 462
+  {tcb_order:alloc_ptr_bus[254]} 438
+  {tcb_order:alloc_ptr_bus[253]} 426
+  {tcb_order:alloc_ptr_bus[252]} 442
   {tcb_order:alloc_ptr_bus[251]} 578
-  {tcb_order:alloc_ptr_bus[250]} 539
-  {tcb_order:alloc_ptr_bus[249]} 533
-  {tcb_order:alloc_ptr_bus[248]} 502
-  {tcb_order:alloc_ptr_bus[247]} 494
-  {tcb_order:alloc_ptr_bus[246]} 465
-  {tcb_order:alloc_ptr_bus[245]} 466
-  {tcb_order:alloc_ptr_bus[244]} 429
-  {tcb_order:alloc_ptr_bus[243]} 446
-  {tcb_order:alloc_ptr_bus[242]} 607
-  {tcb_order:alloc_ptr_bus[241]} 562
-  {tcb_order:alloc_ptr_bus[240]} 550
-  {tcb_order:alloc_ptr_bus[239]} 522
-  {tcb_order:alloc_ptr_bus[238]} 501
-  {tcb_order:alloc_ptr_bus[237]} 482
-  {tcb_order:alloc_ptr_bus[236]} 455
-  {tcb_order:alloc_ptr_bus[235]} 442
-  {tcb_order:alloc_ptr_bus[234]} 458
-  {tcb_order:alloc_ptr_bus[233]} 619
-  {tcb_order:alloc_ptr_bus[232]} 586
-  {tcb_order:alloc_ptr_bus[231]} 560
-  {tcb_order:alloc_ptr_bus[230]} 531
-  {tcb_order:alloc_ptr_bus[229]} 509
-  {tcb_order:alloc_ptr_bus[228]} 488
-  {tcb_order:alloc_ptr_bus[227]} 464
-  {tcb_order:alloc_ptr_bus[226]} 452
-  {tcb_order:alloc_ptr_bus[225]} 472
-  {tcb_order:alloc_ptr_bus[224]} 602
-  {tcb_order:alloc_ptr_bus[223]} 540
-  {tcb_order:alloc_ptr_bus[222]} 533
-  {tcb_order:alloc_ptr_bus[221]} 510
-  {tcb_order:alloc_ptr_bus[220]} 488
-  {tcb_order:alloc_ptr_bus[219]} 471
-  {tcb_order:alloc_ptr_bus[218]} 444
-  {tcb_order:alloc_ptr_bus[217]} 431
-  {tcb_order:alloc_ptr_bus[216]} 443
-  {tcb_order:alloc_ptr_bus[215]} 580
-  {tcb_order:alloc_ptr_bus[214]} 548
-  {tcb_order:alloc_ptr_bus[213]} 535
-  {tcb_order:alloc_ptr_bus[212]} 501
-  {tcb_order:alloc_ptr_bus[211]} 500
-  {tcb_order:alloc_ptr_bus[210]} 451
-  {tcb_order:alloc_ptr_bus[209]} 433
-  {tcb_order:alloc_ptr_bus[208]} 420
-  {tcb_order:alloc_ptr_bus[207]} 436
-  {tcb_order:alloc_ptr_bus[206]} 607
-  {tcb_order:alloc_ptr_bus[205]} 577
-  {tcb_order:alloc_ptr_bus[204]} 550
+  {tcb_order:alloc_ptr_bus[250]} 540
+  {tcb_order:alloc_ptr_bus[249]} 528
+  {tcb_order:alloc_ptr_bus[248]} 503
+  {tcb_order:alloc_ptr_bus[247]} 484
+  {tcb_order:alloc_ptr_bus[246]} 466
+  {tcb_order:alloc_ptr_bus[245]} 441
+  {tcb_order:alloc_ptr_bus[244]} 430
+  {tcb_order:alloc_ptr_bus[243]} 443
+  {tcb_order:alloc_ptr_bus[242]} 572
+  {tcb_order:alloc_ptr_bus[241]} 536
+  {tcb_order:alloc_ptr_bus[240]} 522
+  {tcb_order:alloc_ptr_bus[239]} 498
+  {tcb_order:alloc_ptr_bus[238]} 484
+  {tcb_order:alloc_ptr_bus[237]} 462
+  {tcb_order:alloc_ptr_bus[236]} 438
+  {tcb_order:alloc_ptr_bus[235]} 427
+  {tcb_order:alloc_ptr_bus[234]} 443
+  {tcb_order:alloc_ptr_bus[233]} 606
+  {tcb_order:alloc_ptr_bus[232]} 561
+  {tcb_order:alloc_ptr_bus[231]} 550
+  {tcb_order:alloc_ptr_bus[230]} 522
+  {tcb_order:alloc_ptr_bus[229]} 501
+  {tcb_order:alloc_ptr_bus[228]} 482
+  {tcb_order:alloc_ptr_bus[227]} 445
+  {tcb_order:alloc_ptr_bus[226]} 436
+  {tcb_order:alloc_ptr_bus[225]} 457
+  {tcb_order:alloc_ptr_bus[224]} 590
+  {tcb_order:alloc_ptr_bus[223]} 558
+  {tcb_order:alloc_ptr_bus[222]} 534
+  {tcb_order:alloc_ptr_bus[221]} 504
+  {tcb_order:alloc_ptr_bus[220]} 475
+  {tcb_order:alloc_ptr_bus[219]} 468
+  {tcb_order:alloc_ptr_bus[218]} 446
+  {tcb_order:alloc_ptr_bus[217]} 436
+  {tcb_order:alloc_ptr_bus[216]} 453
+  {tcb_order:alloc_ptr_bus[215]} 590
+  {tcb_order:alloc_ptr_bus[214]} 579
+  {tcb_order:alloc_ptr_bus[213]} 537
+  {tcb_order:alloc_ptr_bus[212]} 537
+  {tcb_order:alloc_ptr_bus[211]} 517
+  {tcb_order:alloc_ptr_bus[210]} 482
+  {tcb_order:alloc_ptr_bus[209]} 458
+  {tcb_order:alloc_ptr_bus[208]} 452
+  {tcb_order:alloc_ptr_bus[207]} 476
+  {tcb_order:alloc_ptr_bus[206]} 565
+  {tcb_order:alloc_ptr_bus[205]} 525
+  {tcb_order:alloc_ptr_bus[204]} 517
   {tcb_order:alloc_ptr_bus[203]} 523
-  {tcb_order:alloc_ptr_bus[202]} 502
-  {tcb_order:alloc_ptr_bus[201]} 481
-  {tcb_order:alloc_ptr_bus[200]} 458
-  {tcb_order:alloc_ptr_bus[199]} 447
-  {tcb_order:alloc_ptr_bus[198]} 462
-  {tcb_order:alloc_ptr_bus[197]} 630
-  {tcb_order:alloc_ptr_bus[196]} 603
-  {tcb_order:alloc_ptr_bus[195]} 569
-  {tcb_order:alloc_ptr_bus[194]} 539
-  {tcb_order:alloc_ptr_bus[193]} 516
-  {tcb_order:alloc_ptr_bus[192]} 494
-  {tcb_order:alloc_ptr_bus[191]} 470
-  {tcb_order:alloc_ptr_bus[190]} 457
-  {tcb_order:alloc_ptr_bus[189]} 477
-  {tcb_order:alloc_ptr_bus[188]} 607
-  {tcb_order:alloc_ptr_bus[187]} 561
-  {tcb_order:alloc_ptr_bus[186]} 557
-  {tcb_order:alloc_ptr_bus[185]} 522
-  {tcb_order:alloc_ptr_bus[184]} 512
-  {tcb_order:alloc_ptr_bus[183]} 481
-  {tcb_order:alloc_ptr_bus[182]} 458
-  {tcb_order:alloc_ptr_bus[181]} 447
-  {tcb_order:alloc_ptr_bus[180]} 463
-  {tcb_order:alloc_ptr_bus[179]} 584
-  {tcb_order:alloc_ptr_bus[178]} 563
-  {tcb_order:alloc_ptr_bus[177]} 538
-  {tcb_order:alloc_ptr_bus[176]} 514
-  {tcb_order:alloc_ptr_bus[175]} 503
-  {tcb_order:alloc_ptr_bus[174]} 496
-  {tcb_order:alloc_ptr_bus[173]} 467
-  {tcb_order:alloc_ptr_bus[172]} 450
-  {tcb_order:alloc_ptr_bus[171]} 473
-  {tcb_order:alloc_ptr_bus[170]} 565
-  {tcb_order:alloc_ptr_bus[169]} 545
-  {tcb_order:alloc_ptr_bus[168]} 523
-  {tcb_order:alloc_ptr_bus[167]} 500
-  {tcb_order:alloc_ptr_bus[166]} 495
-  {tcb_order:alloc_ptr_bus[165]} 484
-  {tcb_order:alloc_ptr_bus[164]} 448
-  {tcb_order:alloc_ptr_bus[163]} 443
-  {tcb_order:alloc_ptr_bus[162]} 467
-  {tcb_order:alloc_ptr_bus[161]} 582
-  {tcb_order:alloc_ptr_bus[160]} 552
-  {tcb_order:alloc_ptr_bus[159]} 526
-  {tcb_order:alloc_ptr_bus[158]} 507
-  {tcb_order:alloc_ptr_bus[157]} 469
-  {tcb_order:alloc_ptr_bus[156]} 457
-  {tcb_order:alloc_ptr_bus[155]} 438
-  {tcb_order:alloc_ptr_bus[154]} 426
-  {tcb_order:alloc_ptr_bus[153]} 437
-  {tcb_order:alloc_ptr_bus[152]} 553
-  {tcb_order:alloc_ptr_bus[151]} 514
-  {tcb_order:alloc_ptr_bus[150]} 506
-  {tcb_order:alloc_ptr_bus[149]} 484
-  {tcb_order:alloc_ptr_bus[148]} 467
-  {tcb_order:alloc_ptr_bus[147]} 451
-  {tcb_order:alloc_ptr_bus[146]} 449
-  {tcb_order:alloc_ptr_bus[145]} 418
-  {tcb_order:alloc_ptr_bus[144]} 433
-  {tcb_order:alloc_ptr_bus[143]} 593
-  {tcb_order:alloc_ptr_bus[142]} 549
-  {tcb_order:alloc_ptr_bus[141]} 537
-  {tcb_order:alloc_ptr_bus[140]} 511
-  {tcb_order:alloc_ptr_bus[139]} 488
-  {tcb_order:alloc_ptr_bus[138]} 456
-  {tcb_order:alloc_ptr_bus[137]} 433
-  {tcb_order:alloc_ptr_bus[136]} 429
-  {tcb_order:alloc_ptr_bus[135]} 452
-  {tcb_order:alloc_ptr_bus[134]} 591
-  {tcb_order:alloc_ptr_bus[133]} 565
+  {tcb_order:alloc_ptr_bus[202]} 503
+  {tcb_order:alloc_ptr_bus[201]} 459
+  {tcb_order:alloc_ptr_bus[200]} 439
+  {tcb_order:alloc_ptr_bus[199]} 423
+  {tcb_order:alloc_ptr_bus[198]} 435
+  {tcb_order:alloc_ptr_bus[197]} 576
+  {tcb_order:alloc_ptr_bus[196]} 548
+  {tcb_order:alloc_ptr_bus[195]} 532
+  {tcb_order:alloc_ptr_bus[194]} 500
+  {tcb_order:alloc_ptr_bus[193]} 482
+  {tcb_order:alloc_ptr_bus[192]} 464
+  {tcb_order:alloc_ptr_bus[191]} 439
+  {tcb_order:alloc_ptr_bus[190]} 427
+  {tcb_order:alloc_ptr_bus[189]} 437
+  {tcb_order:alloc_ptr_bus[188]} 604
+  {tcb_order:alloc_ptr_bus[187]} 573
+  {tcb_order:alloc_ptr_bus[186]} 537
+  {tcb_order:alloc_ptr_bus[185]} 521
+  {tcb_order:alloc_ptr_bus[184]} 522
+  {tcb_order:alloc_ptr_bus[183]} 480
+  {tcb_order:alloc_ptr_bus[182]} 461
+  {tcb_order:alloc_ptr_bus[181]} 439
+  {tcb_order:alloc_ptr_bus[180]} 449
+  {tcb_order:alloc_ptr_bus[179]} 624
+  {tcb_order:alloc_ptr_bus[178]} 598
+  {tcb_order:alloc_ptr_bus[177]} 565
+  {tcb_order:alloc_ptr_bus[176]} 535
+  {tcb_order:alloc_ptr_bus[175]} 513
+  {tcb_order:alloc_ptr_bus[174]} 491
+  {tcb_order:alloc_ptr_bus[173]} 471
+  {tcb_order:alloc_ptr_bus[172]} 455
+  {tcb_order:alloc_ptr_bus[171]} 470
+  {tcb_order:alloc_ptr_bus[170]} 600
+  {tcb_order:alloc_ptr_bus[169]} 556
+  {tcb_order:alloc_ptr_bus[168]} 530
+  {tcb_order:alloc_ptr_bus[167]} 507
+  {tcb_order:alloc_ptr_bus[166]} 498
+  {tcb_order:alloc_ptr_bus[165]} 471
+  {tcb_order:alloc_ptr_bus[164]} 450
+  {tcb_order:alloc_ptr_bus[163]} 429
+  {tcb_order:alloc_ptr_bus[162]} 438
+  {tcb_order:alloc_ptr_bus[161]} 553
+  {tcb_order:alloc_ptr_bus[160]} 517
+  {tcb_order:alloc_ptr_bus[159]} 505
+  {tcb_order:alloc_ptr_bus[158]} 483
+  {tcb_order:alloc_ptr_bus[157]} 471
+  {tcb_order:alloc_ptr_bus[156]} 451
+  {tcb_order:alloc_ptr_bus[155]} 428
+  {tcb_order:alloc_ptr_bus[154]} 418
+  {tcb_order:alloc_ptr_bus[153]} 431
+  {tcb_order:alloc_ptr_bus[152]} 592
+  {tcb_order:alloc_ptr_bus[151]} 549
+  {tcb_order:alloc_ptr_bus[150]} 549
+  {tcb_order:alloc_ptr_bus[149]} 511
+  {tcb_order:alloc_ptr_bus[148]} 488
+  {tcb_order:alloc_ptr_bus[147]} 457
+  {tcb_order:alloc_ptr_bus[146]} 442
+  {tcb_order:alloc_ptr_bus[145]} 425
+  {tcb_order:alloc_ptr_bus[144]} 442
+  {tcb_order:alloc_ptr_bus[143]} 605
+  {tcb_order:alloc_ptr_bus[142]} 574
+  {tcb_order:alloc_ptr_bus[141]} 549
+  {tcb_order:alloc_ptr_bus[140]} 522
+  {tcb_order:alloc_ptr_bus[139]} 501
+  {tcb_order:alloc_ptr_bus[138]} 480
+  {tcb_order:alloc_ptr_bus[137]} 458
+  {tcb_order:alloc_ptr_bus[136]} 445
+  {tcb_order:alloc_ptr_bus[135]} 453
+  {tcb_order:alloc_ptr_bus[134]} 594
+  {tcb_order:alloc_ptr_bus[133]} 550
   {tcb_order:alloc_ptr_bus[132]} 542
-  {tcb_order:alloc_ptr_bus[131]} 518
-  {tcb_order:alloc_ptr_bus[130]} 512
-  {tcb_order:alloc_ptr_bus[129]} 477
-  {tcb_order:alloc_ptr_bus[128]} 455
-  {tcb_order:alloc_ptr_bus[127]} 442
-  {tcb_order:alloc_ptr_bus[126]} 454
-  {tcb_order:alloc_ptr_bus[125]} 545
-  {tcb_order:alloc_ptr_bus[124]} 519
-  {tcb_order:alloc_ptr_bus[123]} 511
-  {tcb_order:alloc_ptr_bus[122]} 478
-  {tcb_order:alloc_ptr_bus[121]} 466
-  {tcb_order:alloc_ptr_bus[120]} 446
-  {tcb_order:alloc_ptr_bus[119]} 427
-  {tcb_order:alloc_ptr_bus[118]} 418
-  {tcb_order:alloc_ptr_bus[117]} 433
-  {tcb_order:alloc_ptr_bus[116]} 583
-  {tcb_order:alloc_ptr_bus[115]} 544
-  {tcb_order:alloc_ptr_bus[114]} 531
+  {tcb_order:alloc_ptr_bus[131]} 515
+  {tcb_order:alloc_ptr_bus[130]} 494
+  {tcb_order:alloc_ptr_bus[129]} 476
+  {tcb_order:alloc_ptr_bus[128]} 450
+  {tcb_order:alloc_ptr_bus[127]} 437
+  {tcb_order:alloc_ptr_bus[126]} 449
+  {tcb_order:alloc_ptr_bus[125]} 600
+  {tcb_order:alloc_ptr_bus[124]} 556
+  {tcb_order:alloc_ptr_bus[123]} 544
+  {tcb_order:alloc_ptr_bus[122]} 518
+  {tcb_order:alloc_ptr_bus[121]} 497
+  {tcb_order:alloc_ptr_bus[120]} 477
+  {tcb_order:alloc_ptr_bus[119]} 455
+  {tcb_order:alloc_ptr_bus[118]} 444
+  {tcb_order:alloc_ptr_bus[117]} 459
+  {tcb_order:alloc_ptr_bus[116]} 604
+  {tcb_order:alloc_ptr_bus[115]} 555
+  {tcb_order:alloc_ptr_bus[114]} 529
   {tcb_order:alloc_ptr_bus[113]} 506
-  {tcb_order:alloc_ptr_bus[112]} 498
-  {tcb_order:alloc_ptr_bus[111]} 469
+  {tcb_order:alloc_ptr_bus[112]} 496
+  {tcb_order:alloc_ptr_bus[111]} 468
   {tcb_order:alloc_ptr_bus[110]} 443
-  {tcb_order:alloc_ptr_bus[109]} 432
-  {tcb_order:alloc_ptr_bus[108]} 444
-  {tcb_order:alloc_ptr_bus[107]} 566
-  {tcb_order:alloc_ptr_bus[106]} 526
-  {tcb_order:alloc_ptr_bus[105]} 516
-  {tcb_order:alloc_ptr_bus[104]} 493
-  {tcb_order:alloc_ptr_bus[103]} 479
-  {tcb_order:alloc_ptr_bus[102]} 459
-  {tcb_order:alloc_ptr_bus[101]} 435
-  {tcb_order:alloc_ptr_bus[100]} 424
-  {tcb_order:alloc_ptr_bus[99]} 440
-  {tcb_order:alloc_ptr_bus[98]} 529
-  {tcb_order:alloc_ptr_bus[97]} 507
-  {tcb_order:alloc_ptr_bus[96]} 471
-  {tcb_order:alloc_ptr_bus[95]} 474
-  {tcb_order:alloc_ptr_bus[94]} 456
-  {tcb_order:alloc_ptr_bus[93]} 460
-  {tcb_order:alloc_ptr_bus[92]} 436
-  {tcb_order:alloc_ptr_bus[91]} 422
-  {tcb_order:alloc_ptr_bus[90]} 437
-  {tcb_order:alloc_ptr_bus[89]} 568
-  {tcb_order:alloc_ptr_bus[88]} 545
-  {tcb_order:alloc_ptr_bus[87]} 519
-  {tcb_order:alloc_ptr_bus[86]} 495
-  {tcb_order:alloc_ptr_bus[85]} 477
-  {tcb_order:alloc_ptr_bus[84]} 459
-  {tcb_order:alloc_ptr_bus[83]} 438
-  {tcb_order:alloc_ptr_bus[82]} 425
-  {tcb_order:alloc_ptr_bus[81]} 436
-  {tcb_order:alloc_ptr_bus[80]} 589
-  {tcb_order:alloc_ptr_bus[79]} 568
-  {tcb_order:alloc_ptr_bus[78]} 544
-  {tcb_order:alloc_ptr_bus[77]} 528
-  {tcb_order:alloc_ptr_bus[76]} 506
-  {tcb_order:alloc_ptr_bus[75]} 482
-  {tcb_order:alloc_ptr_bus[74]} 461
-  {tcb_order:alloc_ptr_bus[73]} 446
-  {tcb_order:alloc_ptr_bus[72]} 465
-  {tcb_order:alloc_ptr_bus[71]} 579
-  {tcb_order:alloc_ptr_bus[70]} 554
-  {tcb_order:alloc_ptr_bus[69]} 528
-  {tcb_order:alloc_ptr_bus[68]} 505
-  {tcb_order:alloc_ptr_bus[67]} 491
-  {tcb_order:alloc_ptr_bus[66]} 472
-  {tcb_order:alloc_ptr_bus[65]} 442
-  {tcb_order:alloc_ptr_bus[64]} 430
-  {tcb_order:alloc_ptr_bus[63]} 439
-  {tcb_order:alloc_ptr_bus[62]} 588
-  {tcb_order:alloc_ptr_bus[61]} 563
-  {tcb_order:alloc_ptr_bus[60]} 514
-  {tcb_order:alloc_ptr_bus[59]} 489
-  {tcb_order:alloc_ptr_bus[58]} 475
-  {tcb_order:alloc_ptr_bus[57]} 457
-  {tcb_order:alloc_ptr_bus[56]} 439
+  {tcb_order:alloc_ptr_bus[109]} 452
+  {tcb_order:alloc_ptr_bus[108]} 440
+  {tcb_order:alloc_ptr_bus[107]} 620
+  {tcb_order:alloc_ptr_bus[106]} 573
+  {tcb_order:alloc_ptr_bus[105]} 569
+  {tcb_order:alloc_ptr_bus[104]} 532
+  {tcb_order:alloc_ptr_bus[103]} 514
+  {tcb_order:alloc_ptr_bus[102]} 489
+  {tcb_order:alloc_ptr_bus[101]} 461
+  {tcb_order:alloc_ptr_bus[100]} 474
+  {tcb_order:alloc_ptr_bus[99]} 469
+  {tcb_order:alloc_ptr_bus[98]} 579
+  {tcb_order:alloc_ptr_bus[97]} 559
+  {tcb_order:alloc_ptr_bus[96]} 534
+  {tcb_order:alloc_ptr_bus[95]} 519
+  {tcb_order:alloc_ptr_bus[94]} 477
+  {tcb_order:alloc_ptr_bus[93]} 475
+  {tcb_order:alloc_ptr_bus[92]} 454
+  {tcb_order:alloc_ptr_bus[91]} 441
+  {tcb_order:alloc_ptr_bus[90]} 459
+  {tcb_order:alloc_ptr_bus[89]} 584
+  {tcb_order:alloc_ptr_bus[88]} 558
+  {tcb_order:alloc_ptr_bus[87]} 544
+  {tcb_order:alloc_ptr_bus[86]} 508
+  {tcb_order:alloc_ptr_bus[85]} 486
+  {tcb_order:alloc_ptr_bus[84]} 475
+  {tcb_order:alloc_ptr_bus[83]} 444
+  {tcb_order:alloc_ptr_bus[82]} 432
+  {tcb_order:alloc_ptr_bus[81]} 442
+  {tcb_order:alloc_ptr_bus[80]} 572
+  {tcb_order:alloc_ptr_bus[79]} 530
+  {tcb_order:alloc_ptr_bus[78]} 522
+  {tcb_order:alloc_ptr_bus[77]} 499
+  {tcb_order:alloc_ptr_bus[76]} 477
+  {tcb_order:alloc_ptr_bus[75]} 467
+  {tcb_order:alloc_ptr_bus[74]} 439
+  {tcb_order:alloc_ptr_bus[73]} 428
+  {tcb_order:alloc_ptr_bus[72]} 435
+  {tcb_order:alloc_ptr_bus[71]} 640
+  {tcb_order:alloc_ptr_bus[70]} 586
+  {tcb_order:alloc_ptr_bus[69]} 556
+  {tcb_order:alloc_ptr_bus[68]} 530
+  {tcb_order:alloc_ptr_bus[67]} 506
+  {tcb_order:alloc_ptr_bus[66]} 489
+  {tcb_order:alloc_ptr_bus[65]} 460
+  {tcb_order:alloc_ptr_bus[64]} 446
+  {tcb_order:alloc_ptr_bus[63]} 454
+  {tcb_order:alloc_ptr_bus[62]} 595
+  {tcb_order:alloc_ptr_bus[61]} 551
+  {tcb_order:alloc_ptr_bus[60]} 521
+  {tcb_order:alloc_ptr_bus[59]} 504
+  {tcb_order:alloc_ptr_bus[58]} 490
+  {tcb_order:alloc_ptr_bus[57]} 459
+  {tcb_order:alloc_ptr_bus[56]} 438
   {tcb_order:alloc_ptr_bus[55]} 426
   {tcb_order:alloc_ptr_bus[54]} 442
-  {tcb_order:alloc_ptr_bus[53]} 621
-  {tcb_order:alloc_ptr_bus[52]} 590
-  {tcb_order:alloc_ptr_bus[51]} 579
-  {tcb_order:alloc_ptr_bus[50]} 533
-  {tcb_order:alloc_ptr_bus[49]} 518
-  {tcb_order:alloc_ptr_bus[48]} 489
-  {tcb_order:alloc_ptr_bus[47]} 461
-  {tcb_order:alloc_ptr_bus[46]} 447
-  {tcb_order:alloc_ptr_bus[45]} 460
-  {tcb_order:alloc_ptr_bus[44]} 586
-  {tcb_order:alloc_ptr_bus[43]} 562
-  {tcb_order:alloc_ptr_bus[42]} 535
-  {tcb_order:alloc_ptr_bus[41]} 511
+  {tcb_order:alloc_ptr_bus[53]} 617
+  {tcb_order:alloc_ptr_bus[52]} 583
+  {tcb_order:alloc_ptr_bus[51]} 561
+  {tcb_order:alloc_ptr_bus[50]} 528
+  {tcb_order:alloc_ptr_bus[49]} 504
+  {tcb_order:alloc_ptr_bus[48]} 484
+  {tcb_order:alloc_ptr_bus[47]} 457
+  {tcb_order:alloc_ptr_bus[46]} 443
+  {tcb_order:alloc_ptr_bus[45]} 454
+  {tcb_order:alloc_ptr_bus[44]} 592
+  {tcb_order:alloc_ptr_bus[43]} 566
+  {tcb_order:alloc_ptr_bus[42]} 538
+  {tcb_order:alloc_ptr_bus[41]} 514
   {tcb_order:alloc_ptr_bus[40]} 491
-  {tcb_order:alloc_ptr_bus[39]} 468
-  {tcb_order:alloc_ptr_bus[38]} 446
-  {tcb_order:alloc_ptr_bus[37]} 433
-  {tcb_order:alloc_ptr_bus[36]} 441
-  {tcb_order:alloc_ptr_bus[35]} 620
-  {tcb_order:alloc_ptr_bus[34]} 576
-  {tcb_order:alloc_ptr_bus[33]} 561
-  {tcb_order:alloc_ptr_bus[32]} 532
-  {tcb_order:alloc_ptr_bus[31]} 510
-  {tcb_order:alloc_ptr_bus[30]} 516
-  {tcb_order:alloc_ptr_bus[29]} 465
-  {tcb_order:alloc_ptr_bus[28]} 453
-  {tcb_order:alloc_ptr_bus[27]} 473
-  {tcb_order:alloc_ptr_bus[26]} 600
-  {tcb_order:alloc_ptr_bus[25]} 573
-  {tcb_order:alloc_ptr_bus[24]} 551
-  {tcb_order:alloc_ptr_bus[23]} 524
-  {tcb_order:alloc_ptr_bus[22]} 500
-  {tcb_order:alloc_ptr_bus[21]} 481
-  {tcb_order:alloc_ptr_bus[20]} 462
-  {tcb_order:alloc_ptr_bus[19]} 445
-  {tcb_order:alloc_ptr_bus[18]} 468
-  {tcb_order:alloc_ptr_bus[17]} 580
-  {tcb_order:alloc_ptr_bus[16]} 551
-  {tcb_order:alloc_ptr_bus[15]} 518
-  {tcb_order:alloc_ptr_bus[14]} 503
-  {tcb_order:alloc_ptr_bus[13]} 493
-  {tcb_order:alloc_ptr_bus[12]} 467
-  {tcb_order:alloc_ptr_bus[11]} 442
-  {tcb_order:alloc_ptr_bus[10]} 430
-  {tcb_order:alloc_ptr_bus[9]} 447
-  {tcb_order:alloc_ptr_bus[8]} 543
-  {tcb_order:alloc_ptr_bus[7]} 522
-  {tcb_order:alloc_ptr_bus[6]} 497
-  {tcb_order:alloc_ptr_bus[5]} 476
-  {tcb_order:alloc_ptr_bus[4]} 460
-  {tcb_order:alloc_ptr_bus[3]} 451
-  {tcb_order:alloc_ptr_bus[2]} 426
-  {tcb_order:alloc_ptr_bus[1]} 417
-  {tcb_order:alloc_ptr_bus[0]} 432
-  {tcb_order:commit_ptr_bus[575]} 570
-  {tcb_order:commit_ptr_bus[574]} 576
-  {tcb_order:commit_ptr_bus[573]} 542
-  {tcb_order:commit_ptr_bus[572]} 515
-  {tcb_order:commit_ptr_bus[571]} 462
-  {tcb_order:commit_ptr_bus[570]} 469
-  {tcb_order:commit_ptr_bus[569]} 438
-  {tcb_order:commit_ptr_bus[568]} 443
-  {tcb_order:commit_ptr_bus[567]} 423
-  {tcb_order:commit_ptr_bus[566]} 553
-  {tcb_order:commit_ptr_bus[565]} 537
-  {tcb_order:commit_ptr_bus[564]} 531
-  {tcb_order:commit_ptr_bus[563]} 510
-  {tcb_order:commit_ptr_bus[562]} 465
-  {tcb_order:commit_ptr_bus[561]} 469
-  {tcb_order:commit_ptr_bus[560]} 457
-  {tcb_order:commit_ptr_bus[559]} 445
+  {tcb_order:alloc_ptr_bus[39]} 471
+  {tcb_order:alloc_ptr_bus[38]} 449
+  {tcb_order:alloc_ptr_bus[37]} 435
+  {tcb_order:alloc_ptr_bus[36]} 443
+  {tcb_order:alloc_ptr_bus[35]} 610
+  {tcb_order:alloc_ptr_bus[34]} 564
+  {tcb_order:alloc_ptr_bus[33]} 552
+  {tcb_order:alloc_ptr_bus[32]} 525
+  {tcb_order:alloc_ptr_bus[31]} 503
+  {tcb_order:alloc_ptr_bus[30]} 483
+  {tcb_order:alloc_ptr_bus[29]} 456
+  {tcb_order:alloc_ptr_bus[28]} 444
+  {tcb_order:alloc_ptr_bus[27]} 454
+  {tcb_order:alloc_ptr_bus[26]} 584
+  {tcb_order:alloc_ptr_bus[25]} 550
+  {tcb_order:alloc_ptr_bus[24]} 538
+  {tcb_order:alloc_ptr_bus[23]} 512
+  {tcb_order:alloc_ptr_bus[22]} 491
+  {tcb_order:alloc_ptr_bus[21]} 473
+  {tcb_order:alloc_ptr_bus[20]} 450
+  {tcb_order:alloc_ptr_bus[19]} 437
+  {tcb_order:alloc_ptr_bus[18]} 459
+  {tcb_order:alloc_ptr_bus[17]} 640
+  {tcb_order:alloc_ptr_bus[16]} 588
+  {tcb_order:alloc_ptr_bus[15]} 558
+  {tcb_order:alloc_ptr_bus[14]} 538
+  {tcb_order:alloc_ptr_bus[13]} 512
+  {tcb_order:alloc_ptr_bus[12]} 494
+  {tcb_order:alloc_ptr_bus[11]} 462
+  {tcb_order:alloc_ptr_bus[10]} 447
+  {tcb_order:alloc_ptr_bus[9]} 461
+  {tcb_order:alloc_ptr_bus[8]} 589
+  {tcb_order:alloc_ptr_bus[7]} 560
+  {tcb_order:alloc_ptr_bus[6]} 537
+  {tcb_order:alloc_ptr_bus[5]} 544
+  {tcb_order:alloc_ptr_bus[4]} 493
+  {tcb_order:alloc_ptr_bus[3]} 474
+  {tcb_order:alloc_ptr_bus[2]} 457
+  {tcb_order:alloc_ptr_bus[1]} 440
+  {tcb_order:alloc_ptr_bus[0]} 448
+  {tcb_order:commit_ptr_bus[575]} 575
+  {tcb_order:commit_ptr_bus[574]} 573
+  {tcb_order:commit_ptr_bus[573]} 557
+  {tcb_order:commit_ptr_bus[572]} 536
+  {tcb_order:commit_ptr_bus[571]} 486
+  {tcb_order:commit_ptr_bus[570]} 483
+  {tcb_order:commit_ptr_bus[569]} 470
+  {tcb_order:commit_ptr_bus[568]} 436
+  {tcb_order:commit_ptr_bus[567]} 467
+  {tcb_order:commit_ptr_bus[566]} 535
+  {tcb_order:commit_ptr_bus[565]} 529
+  {tcb_order:commit_ptr_bus[564]} 512
+  {tcb_order:commit_ptr_bus[563]} 498
+  {tcb_order:commit_ptr_bus[562]} 456
+  {tcb_order:commit_ptr_bus[561]} 462
+  {tcb_order:commit_ptr_bus[560]} 452
+  {tcb_order:commit_ptr_bus[559]} 435
   {tcb_order:commit_ptr_bus[558]} 438
-  {tcb_order:commit_ptr_bus[557]} 582
-  {tcb_order:commit_ptr_bus[556]} 578
-  {tcb_order:commit_ptr_bus[555]} 558
-  {tcb_order:commit_ptr_bus[554]} 530
-  {tcb_order:commit_ptr_bus[553]} 486
-  {tcb_order:commit_ptr_bus[552]} 488
+  {tcb_order:commit_ptr_bus[557]} 541
+  {tcb_order:commit_ptr_bus[556]} 536
+  {tcb_order:commit_ptr_bus[555]} 519
+  {tcb_order:commit_ptr_bus[554]} 501
+  {tcb_order:commit_ptr_bus[553]} 460
+  {tcb_order:commit_ptr_bus[552]} 453
   {tcb_order:commit_ptr_bus[551]} 452
-  {tcb_order:commit_ptr_bus[550]} 458
-  {tcb_order:commit_ptr_bus[549]} 478
-  {tcb_order:commit_ptr_bus[548]} 562
-  {tcb_order:commit_ptr_bus[547]} 557
-  {tcb_order:commit_ptr_bus[546]} 538
-  {tcb_order:commit_ptr_bus[545]} 518
-  {tcb_order:commit_ptr_bus[544]} 474
-  {tcb_order:commit_ptr_bus[543]} 478
-  {tcb_order:commit_ptr_bus[542]} 466
-  {tcb_order:commit_ptr_bus[541]} 449
-  {tcb_order:commit_ptr_bus[540]} 464
-  {tcb_order:commit_ptr_bus[539]} 577
-  {tcb_order:commit_ptr_bus[538]} 571
-  {tcb_order:commit_ptr_bus[537]} 552
-  {tcb_order:commit_ptr_bus[536]} 536
-  {tcb_order:commit_ptr_bus[535]} 481
-  {tcb_order:commit_ptr_bus[534]} 486
-  {tcb_order:commit_ptr_bus[533]} 476
-  {tcb_order:commit_ptr_bus[532]} 461
-  {tcb_order:commit_ptr_bus[531]} 467
-  {tcb_order:commit_ptr_bus[530]} 534
-  {tcb_order:commit_ptr_bus[529]} 520
-  {tcb_order:commit_ptr_bus[528]} 509
-  {tcb_order:commit_ptr_bus[527]} 492
-  {tcb_order:commit_ptr_bus[526]} 455
-  {tcb_order:commit_ptr_bus[525]} 450
-  {tcb_order:commit_ptr_bus[524]} 442
-  {tcb_order:commit_ptr_bus[523]} 426
-  {tcb_order:commit_ptr_bus[522]} 422
+  {tcb_order:commit_ptr_bus[550]} 421
+  {tcb_order:commit_ptr_bus[549]} 453
+  {tcb_order:commit_ptr_bus[548]} 571
+  {tcb_order:commit_ptr_bus[547]} 570
+  {tcb_order:commit_ptr_bus[546]} 552
+  {tcb_order:commit_ptr_bus[545]} 530
+  {tcb_order:commit_ptr_bus[544]} 483
+  {tcb_order:commit_ptr_bus[543]} 487
+  {tcb_order:commit_ptr_bus[542]} 470
+  {tcb_order:commit_ptr_bus[541]} 452
+  {tcb_order:commit_ptr_bus[540]} 468
+  {tcb_order:commit_ptr_bus[539]} 562
+  {tcb_order:commit_ptr_bus[538]} 552
+  {tcb_order:commit_ptr_bus[537]} 535
+  {tcb_order:commit_ptr_bus[536]} 513
+  {tcb_order:commit_ptr_bus[535]} 471
+  {tcb_order:commit_ptr_bus[534]} 474
+  {tcb_order:commit_ptr_bus[533]} 458
+  {tcb_order:commit_ptr_bus[532]} 446
+  {tcb_order:commit_ptr_bus[531]} 463
+  {tcb_order:commit_ptr_bus[530]} 575
+  {tcb_order:commit_ptr_bus[529]} 556
+  {tcb_order:commit_ptr_bus[528]} 544
+  {tcb_order:commit_ptr_bus[527]} 518
+  {tcb_order:commit_ptr_bus[526]} 480
+  {tcb_order:commit_ptr_bus[525]} 473
+  {tcb_order:commit_ptr_bus[524]} 464
+  {tcb_order:commit_ptr_bus[523]} 446
+  {tcb_order:commit_ptr_bus[522]} 435
   {tcb_order:commit_ptr_bus[521]} 554
-  {tcb_order:commit_ptr_bus[520]} 551
-  {tcb_order:commit_ptr_bus[519]} 533
-  {tcb_order:commit_ptr_bus[518]} 512
+  {tcb_order:commit_ptr_bus[520]} 556
+  {tcb_order:commit_ptr_bus[519]} 538
+  {tcb_order:commit_ptr_bus[518]} 515
   {tcb_order:commit_ptr_bus[517]} 470
-  {tcb_order:commit_ptr_bus[516]} 474
-  {tcb_order:commit_ptr_bus[515]} 442
-  {tcb_order:commit_ptr_bus[514]} 449
-  {tcb_order:commit_ptr_bus[513]} 443
-  {tcb_order:commit_ptr_bus[512]} 543
-  {tcb_order:commit_ptr_bus[511]} 540
-  {tcb_order:commit_ptr_bus[510]} 526
-  {tcb_order:commit_ptr_bus[509]} 508
-  {tcb_order:commit_ptr_bus[508]} 464
-  {tcb_order:commit_ptr_bus[507]} 465
-  {tcb_order:commit_ptr_bus[506]} 455
-  {tcb_order:commit_ptr_bus[505]} 440
-  {tcb_order:commit_ptr_bus[504]} 450
+  {tcb_order:commit_ptr_bus[516]} 475
+  {tcb_order:commit_ptr_bus[515]} 439
+  {tcb_order:commit_ptr_bus[514]} 442
+  {tcb_order:commit_ptr_bus[513]} 418
+  {tcb_order:commit_ptr_bus[512]} 587
+  {tcb_order:commit_ptr_bus[511]} 572
+  {tcb_order:commit_ptr_bus[510]} 556
+  {tcb_order:commit_ptr_bus[509]} 534
+  {tcb_order:commit_ptr_bus[508]} 483
+  {tcb_order:commit_ptr_bus[507]} 483
+  {tcb_order:commit_ptr_bus[506]} 450
+  {tcb_order:commit_ptr_bus[505]} 459
+  {tcb_order:commit_ptr_bus[504]} 474
   {tcb_order:commit_ptr_bus[503]} 543
-  {tcb_order:commit_ptr_bus[502]} 542
-  {tcb_order:commit_ptr_bus[501]} 522
-  {tcb_order:commit_ptr_bus[500]} 502
-  {tcb_order:commit_ptr_bus[499]} 466
-  {tcb_order:commit_ptr_bus[498]} 460
-  {tcb_order:commit_ptr_bus[497]} 429
-  {tcb_order:commit_ptr_bus[496]} 435
-  {tcb_order:commit_ptr_bus[495]} 430
-  {tcb_order:commit_ptr_bus[494]} 562
-  {tcb_order:commit_ptr_bus[493]} 572
-  {tcb_order:commit_ptr_bus[492]} 533
-  {tcb_order:commit_ptr_bus[491]} 518
-  {tcb_order:commit_ptr_bus[490]} 474
-  {tcb_order:commit_ptr_bus[489]} 466
-  {tcb_order:commit_ptr_bus[488]} 436
-  {tcb_order:commit_ptr_bus[487]} 443
-  {tcb_order:commit_ptr_bus[486]} 444
-  {tcb_order:commit_ptr_bus[485]} 600
-  {tcb_order:commit_ptr_bus[484]} 605
-  {tcb_order:commit_ptr_bus[483]} 584
-  {tcb_order:commit_ptr_bus[482]} 537
-  {tcb_order:commit_ptr_bus[481]} 490
-  {tcb_order:commit_ptr_bus[480]} 490
-  {tcb_order:commit_ptr_bus[479]} 482
-  {tcb_order:commit_ptr_bus[478]} 465
+  {tcb_order:commit_ptr_bus[502]} 533
+  {tcb_order:commit_ptr_bus[501]} 510
+  {tcb_order:commit_ptr_bus[500]} 500
+  {tcb_order:commit_ptr_bus[499]} 463
+  {tcb_order:commit_ptr_bus[498]} 463
+  {tcb_order:commit_ptr_bus[497]} 432
+  {tcb_order:commit_ptr_bus[496]} 438
+  {tcb_order:commit_ptr_bus[495]} 435
+  {tcb_order:commit_ptr_bus[494]} 559
+  {tcb_order:commit_ptr_bus[493]} 578
+  {tcb_order:commit_ptr_bus[492]} 546
+  {tcb_order:commit_ptr_bus[491]} 524
+  {tcb_order:commit_ptr_bus[490]} 487
+  {tcb_order:commit_ptr_bus[489]} 481
+  {tcb_order:commit_ptr_bus[488]} 448
+  {tcb_order:commit_ptr_bus[487]} 454
+  {tcb_order:commit_ptr_bus[486]} 474
+  {tcb_order:commit_ptr_bus[485]} 609
+  {tcb_order:commit_ptr_bus[484]} 615
+  {tcb_order:commit_ptr_bus[483]} 585
+  {tcb_order:commit_ptr_bus[482]} 560
+  {tcb_order:commit_ptr_bus[481]} 514
+  {tcb_order:commit_ptr_bus[480]} 499
+  {tcb_order:commit_ptr_bus[479]} 461
+  {tcb_order:commit_ptr_bus[478]} 473
   {tcb_order:commit_ptr_bus[477]} 461
-  {tcb_order:commit_ptr_bus[476]} 553
-  {tcb_order:commit_ptr_bus[475]} 553
-  {tcb_order:commit_ptr_bus[474]} 531
-  {tcb_order:commit_ptr_bus[473]} 508
-  {tcb_order:commit_ptr_bus[472]} 465
-  {tcb_order:commit_ptr_bus[471]} 450
-  {tcb_order:commit_ptr_bus[470]} 453
-  {tcb_order:commit_ptr_bus[469]} 442
-  {tcb_order:commit_ptr_bus[468]} 427
-  {tcb_order:commit_ptr_bus[467]} 581
-  {tcb_order:commit_ptr_bus[466]} 605
-  {tcb_order:commit_ptr_bus[465]} 552
-  {tcb_order:commit_ptr_bus[464]} 534
-  {tcb_order:commit_ptr_bus[463]} 483
-  {tcb_order:commit_ptr_bus[462]} 482
-  {tcb_order:commit_ptr_bus[461]} 451
-  {tcb_order:commit_ptr_bus[460]} 456
-  {tcb_order:commit_ptr_bus[459]} 444
-  {tcb_order:commit_ptr_bus[458]} 558
-  {tcb_order:commit_ptr_bus[457]} 553
-  {tcb_order:commit_ptr_bus[456]} 539
-  {tcb_order:commit_ptr_bus[455]} 516
-  {tcb_order:commit_ptr_bus[454]} 471
-  {tcb_order:commit_ptr_bus[453]} 474
-  {tcb_order:commit_ptr_bus[452]} 462
-  {tcb_order:commit_ptr_bus[451]} 446
-  {tcb_order:commit_ptr_bus[450]} 442
-  {tcb_order:commit_ptr_bus[449]} 565
-  {tcb_order:commit_ptr_bus[448]} 557
-  {tcb_order:commit_ptr_bus[447]} 542
-  {tcb_order:commit_ptr_bus[446]} 519
-  {tcb_order:commit_ptr_bus[445]} 482
-  {tcb_order:commit_ptr_bus[444]} 475
-  {tcb_order:commit_ptr_bus[443]} 444
-  {tcb_order:commit_ptr_bus[442]} 453
-  {tcb_order:commit_ptr_bus[441]} 448
-  {tcb_order:commit_ptr_bus[440]} 567
-  {tcb_order:commit_ptr_bus[439]} 567
-  {tcb_order:commit_ptr_bus[438]} 546
-  {tcb_order:commit_ptr_bus[437]} 521
-  {tcb_order:commit_ptr_bus[436]} 475
-  {tcb_order:commit_ptr_bus[435]} 478
-  {tcb_order:commit_ptr_bus[434]} 444
-  {tcb_order:commit_ptr_bus[433]} 450
-  {tcb_order:commit_ptr_bus[432]} 428
-  {tcb_order:commit_ptr_bus[431]} 581
-  {tcb_order:commit_ptr_bus[430]} 581
-  {tcb_order:commit_ptr_bus[429]} 526
-  {tcb_order:commit_ptr_bus[428]} 534
-  {tcb_order:commit_ptr_bus[427]} 486
-  {tcb_order:commit_ptr_bus[426]} 489
-  {tcb_order:commit_ptr_bus[425]} 452
-  {tcb_order:commit_ptr_bus[424]} 461
-  {tcb_order:commit_ptr_bus[423]} 459
-  {tcb_order:commit_ptr_bus[422]} 564
-  {tcb_order:commit_ptr_bus[421]} 563
-  {tcb_order:commit_ptr_bus[420]} 538
-  {tcb_order:commit_ptr_bus[419]} 525
-  {tcb_order:commit_ptr_bus[418]} 478
-  {tcb_order:commit_ptr_bus[417]} 480
-  {tcb_order:commit_ptr_bus[416]} 447
-  {tcb_order:commit_ptr_bus[415]} 457
-  {tcb_order:commit_ptr_bus[414]} 450
-  {tcb_order:commit_ptr_bus[413]} 610
-  {tcb_order:commit_ptr_bus[412]} 594
-  {tcb_order:commit_ptr_bus[411]} 546
-  {tcb_order:commit_ptr_bus[410]} 544
-  {tcb_order:commit_ptr_bus[409]} 502
-  {tcb_order:commit_ptr_bus[408]} 491
-  {tcb_order:commit_ptr_bus[407]} 459
-  {tcb_order:commit_ptr_bus[406]} 466
-  {tcb_order:commit_ptr_bus[405]} 468
-  {tcb_order:commit_ptr_bus[404]} 574
-  {tcb_order:commit_ptr_bus[403]} 571
-  {tcb_order:commit_ptr_bus[402]} 549
-  {tcb_order:commit_ptr_bus[401]} 529
-  {tcb_order:commit_ptr_bus[400]} 480
-  {tcb_order:commit_ptr_bus[399]} 484
-  {tcb_order:commit_ptr_bus[398]} 450
-  {tcb_order:commit_ptr_bus[397]} 459
-  {tcb_order:commit_ptr_bus[396]} 470
-  {tcb_order:commit_ptr_bus[395]} 569
-  {tcb_order:commit_ptr_bus[394]} 568
-  {tcb_order:commit_ptr_bus[393]} 521
-  {tcb_order:commit_ptr_bus[392]} 526
-  {tcb_order:commit_ptr_bus[391]} 482
-  {tcb_order:commit_ptr_bus[390]} 484
-  {tcb_order:commit_ptr_bus[389]} 472
-  {tcb_order:commit_ptr_bus[388]} 457
-  {tcb_order:commit_ptr_bus[387]} 474
-  {tcb_order:commit_ptr_bus[386]} 513
-  {tcb_order:commit_ptr_bus[385]} 528
-  {tcb_order:commit_ptr_bus[384]} 480
-  {tcb_order:commit_ptr_bus[383]} 494
-  {tcb_order:commit_ptr_bus[382]} 456
-  {tcb_order:commit_ptr_bus[381]} 450
-  {tcb_order:commit_ptr_bus[380]} 422
-  {tcb_order:commit_ptr_bus[379]} 427
-  {tcb_order:commit_ptr_bus[378]} 432
-  {tcb_order:commit_ptr_bus[377]} 581
-  {tcb_order:commit_ptr_bus[376]} 560
-  {tcb_order:commit_ptr_bus[375]} 525
-  {tcb_order:commit_ptr_bus[374]} 534
-  {tcb_order:commit_ptr_bus[373]} 485
-  {tcb_order:commit_ptr_bus[372]} 467
-  {tcb_order:commit_ptr_bus[371]} 467
-  {tcb_order:commit_ptr_bus[370]} 435
-  {tcb_order:commit_ptr_bus[369]} 467
-  {tcb_order:commit_ptr_bus[368]} 540
-  {tcb_order:commit_ptr_bus[367]} 534
-  {tcb_order:commit_ptr_bus[366]} 520
-  {tcb_order:commit_ptr_bus[365]} 506
-  {tcb_order:commit_ptr_bus[364]} 459
-  {tcb_order:commit_ptr_bus[363]} 464
-  {tcb_order:commit_ptr_bus[362]} 431
-  {tcb_order:commit_ptr_bus[361]} 440
-  {tcb_order:commit_ptr_bus[360]} 445
-  {tcb_order:commit_ptr_bus[359]} 615
-  {tcb_order:commit_ptr_bus[358]} 624
-  {tcb_order:commit_ptr_bus[357]} 579
-  {tcb_order:commit_ptr_bus[356]} 545
-  {tcb_order:commit_ptr_bus[355]} 506
-  {tcb_order:commit_ptr_bus[354]} 487
-  {tcb_order:commit_ptr_bus[353]} 467
-  {tcb_order:commit_ptr_bus[352]} 443
-  {tcb_order:commit_ptr_bus[351]} 467
-  {tcb_order:commit_ptr_bus[350]} 554
-  {tcb_order:commit_ptr_bus[349]} 569
-  {tcb_order:commit_ptr_bus[348]} 526
-  {tcb_order:commit_ptr_bus[347]} 511
-  {tcb_order:commit_ptr_bus[346]} 469
-  {tcb_order:commit_ptr_bus[345]} 465
-  {tcb_order:commit_ptr_bus[344]} 437
-  {tcb_order:commit_ptr_bus[343]} 447
-  {tcb_order:commit_ptr_bus[342]} 425
-  {tcb_order:commit_ptr_bus[341]} 554
-  {tcb_order:commit_ptr_bus[340]} 559
-  {tcb_order:commit_ptr_bus[339]} 512
-  {tcb_order:commit_ptr_bus[338]} 513
-  {tcb_order:commit_ptr_bus[337]} 481
-  {tcb_order:commit_ptr_bus[336]} 470
-  {tcb_order:commit_ptr_bus[335]} 433
-  {tcb_order:commit_ptr_bus[334]} 444
-  {tcb_order:commit_ptr_bus[333]} 416
-  {tcb_order:commit_ptr_bus[332]} 534
-  {tcb_order:commit_ptr_bus[331]} 538
-  {tcb_order:commit_ptr_bus[330]} 494
-  {tcb_order:commit_ptr_bus[329]} 501
-  {tcb_order:commit_ptr_bus[328]} 457
-  {tcb_order:commit_ptr_bus[327]} 461
-  {tcb_order:commit_ptr_bus[326]} 453
-  {tcb_order:commit_ptr_bus[325]} 437
-  {tcb_order:commit_ptr_bus[324]} 455
-  {tcb_order:commit_ptr_bus[323]} 572
-  {tcb_order:commit_ptr_bus[322]} 547
-  {tcb_order:commit_ptr_bus[321]} 522
-  {tcb_order:commit_ptr_bus[320]} 530
-  {tcb_order:commit_ptr_bus[319]} 479
-  {tcb_order:commit_ptr_bus[318]} 485
-  {tcb_order:commit_ptr_bus[317]} 445
-  {tcb_order:commit_ptr_bus[316]} 452
-  {tcb_order:commit_ptr_bus[315]} 467
-  {tcb_order:commit_ptr_bus[314]} 565
-  {tcb_order:commit_ptr_bus[313]} 563
-  {tcb_order:commit_ptr_bus[312]} 546
-  {tcb_order:commit_ptr_bus[311]} 522
-  {tcb_order:commit_ptr_bus[310]} 476
-  {tcb_order:commit_ptr_bus[309]} 474
-  {tcb_order:commit_ptr_bus[308]} 444
-  {tcb_order:commit_ptr_bus[307]} 453
-  {tcb_order:commit_ptr_bus[306]} 467
-  {tcb_order:commit_ptr_bus[305]} 537
-  {tcb_order:commit_ptr_bus[304]} 511
-  {tcb_order:commit_ptr_bus[303]} 516
-  {tcb_order:commit_ptr_bus[302]} 485
-  {tcb_order:commit_ptr_bus[301]} 459
-  {tcb_order:commit_ptr_bus[300]} 469
+  {tcb_order:commit_ptr_bus[476]} 569
+  {tcb_order:commit_ptr_bus[475]} 576
+  {tcb_order:commit_ptr_bus[474]} 557
+  {tcb_order:commit_ptr_bus[473]} 516
+  {tcb_order:commit_ptr_bus[472]} 476
+  {tcb_order:commit_ptr_bus[471]} 467
+  {tcb_order:commit_ptr_bus[470]} 460
+  {tcb_order:commit_ptr_bus[469]} 445
+  {tcb_order:commit_ptr_bus[468]} 441
+  {tcb_order:commit_ptr_bus[467]} 583
+  {tcb_order:commit_ptr_bus[466]} 573
+  {tcb_order:commit_ptr_bus[465]} 527
+  {tcb_order:commit_ptr_bus[464]} 537
+  {tcb_order:commit_ptr_bus[463]} 487
+  {tcb_order:commit_ptr_bus[462]} 489
+  {tcb_order:commit_ptr_bus[461]} 478
+  {tcb_order:commit_ptr_bus[460]} 460
+  {tcb_order:commit_ptr_bus[459]} 475
+  {tcb_order:commit_ptr_bus[458]} 594
+  {tcb_order:commit_ptr_bus[457]} 589
+  {tcb_order:commit_ptr_bus[456]} 567
+  {tcb_order:commit_ptr_bus[455]} 546
+  {tcb_order:commit_ptr_bus[454]} 495
+  {tcb_order:commit_ptr_bus[453]} 500
+  {tcb_order:commit_ptr_bus[452]} 486
+  {tcb_order:commit_ptr_bus[451]} 467
+  {tcb_order:commit_ptr_bus[450]} 463
+  {tcb_order:commit_ptr_bus[449]} 526
+  {tcb_order:commit_ptr_bus[448]} 527
+  {tcb_order:commit_ptr_bus[447]} 507
+  {tcb_order:commit_ptr_bus[446]} 495
+  {tcb_order:commit_ptr_bus[445]} 450
+  {tcb_order:commit_ptr_bus[444]} 457
+  {tcb_order:commit_ptr_bus[443]} 422
+  {tcb_order:commit_ptr_bus[442]} 430
+  {tcb_order:commit_ptr_bus[441]} 439
+  {tcb_order:commit_ptr_bus[440]} 597
+  {tcb_order:commit_ptr_bus[439]} 589
+  {tcb_order:commit_ptr_bus[438]} 570
+  {tcb_order:commit_ptr_bus[437]} 541
+  {tcb_order:commit_ptr_bus[436]} 495
+  {tcb_order:commit_ptr_bus[435]} 491
+  {tcb_order:commit_ptr_bus[434]} 479
+  {tcb_order:commit_ptr_bus[433]} 447
+  {tcb_order:commit_ptr_bus[432]} 480
+  {tcb_order:commit_ptr_bus[431]} 532
+  {tcb_order:commit_ptr_bus[430]} 532
+  {tcb_order:commit_ptr_bus[429]} 519
+  {tcb_order:commit_ptr_bus[428]} 499
+  {tcb_order:commit_ptr_bus[427]} 455
+  {tcb_order:commit_ptr_bus[426]} 453
+  {tcb_order:commit_ptr_bus[425]} 447
+  {tcb_order:commit_ptr_bus[424]} 417
+  {tcb_order:commit_ptr_bus[423]} 445
+  {tcb_order:commit_ptr_bus[422]} 587
+  {tcb_order:commit_ptr_bus[421]} 556
+  {tcb_order:commit_ptr_bus[420]} 537
+  {tcb_order:commit_ptr_bus[419]} 541
+  {tcb_order:commit_ptr_bus[418]} 492
+  {tcb_order:commit_ptr_bus[417]} 490
+  {tcb_order:commit_ptr_bus[416]} 481
+  {tcb_order:commit_ptr_bus[415]} 446
+  {tcb_order:commit_ptr_bus[414]} 484
+  {tcb_order:commit_ptr_bus[413]} 584
+  {tcb_order:commit_ptr_bus[412]} 572
+  {tcb_order:commit_ptr_bus[411]} 521
+  {tcb_order:commit_ptr_bus[410]} 534
+  {tcb_order:commit_ptr_bus[409]} 495
+  {tcb_order:commit_ptr_bus[408]} 479
+  {tcb_order:commit_ptr_bus[407]} 473
+  {tcb_order:commit_ptr_bus[406]} 438
+  {tcb_order:commit_ptr_bus[405]} 463
+  {tcb_order:commit_ptr_bus[404]} 561
+  {tcb_order:commit_ptr_bus[403]} 532
+  {tcb_order:commit_ptr_bus[402]} 515
+  {tcb_order:commit_ptr_bus[401]} 520
+  {tcb_order:commit_ptr_bus[400]} 472
+  {tcb_order:commit_ptr_bus[399]} 470
+  {tcb_order:commit_ptr_bus[398]} 462
+  {tcb_order:commit_ptr_bus[397]} 429
+  {tcb_order:commit_ptr_bus[396]} 460
+  {tcb_order:commit_ptr_bus[395]} 535
+  {tcb_order:commit_ptr_bus[394]} 536
+  {tcb_order:commit_ptr_bus[393]} 493
+  {tcb_order:commit_ptr_bus[392]} 495
+  {tcb_order:commit_ptr_bus[391]} 456
+  {tcb_order:commit_ptr_bus[390]} 461
+  {tcb_order:commit_ptr_bus[389]} 451
+  {tcb_order:commit_ptr_bus[388]} 435
+  {tcb_order:commit_ptr_bus[387]} 413
+  {tcb_order:commit_ptr_bus[386]} 566
+  {tcb_order:commit_ptr_bus[385]} 567
+  {tcb_order:commit_ptr_bus[384]} 541
+  {tcb_order:commit_ptr_bus[383]} 519
+  {tcb_order:commit_ptr_bus[382]} 474
+  {tcb_order:commit_ptr_bus[381]} 460
+  {tcb_order:commit_ptr_bus[380]} 457
+  {tcb_order:commit_ptr_bus[379]} 424
+  {tcb_order:commit_ptr_bus[378]} 441
+  {tcb_order:commit_ptr_bus[377]} 578
+  {tcb_order:commit_ptr_bus[376]} 563
+  {tcb_order:commit_ptr_bus[375]} 520
+  {tcb_order:commit_ptr_bus[374]} 525
+  {tcb_order:commit_ptr_bus[373]} 483
+  {tcb_order:commit_ptr_bus[372]} 476
+  {tcb_order:commit_ptr_bus[371]} 466
+  {tcb_order:commit_ptr_bus[370]} 448
+  {tcb_order:commit_ptr_bus[369]} 439
+  {tcb_order:commit_ptr_bus[368]} 552
+  {tcb_order:commit_ptr_bus[367]} 561
+  {tcb_order:commit_ptr_bus[366]} 511
+  {tcb_order:commit_ptr_bus[365]} 515
+  {tcb_order:commit_ptr_bus[364]} 467
+  {tcb_order:commit_ptr_bus[363]} 471
+  {tcb_order:commit_ptr_bus[362]} 437
+  {tcb_order:commit_ptr_bus[361]} 445
+  {tcb_order:commit_ptr_bus[360]} 439
+  {tcb_order:commit_ptr_bus[359]} 557
+  {tcb_order:commit_ptr_bus[358]} 528
+  {tcb_order:commit_ptr_bus[357]} 508
+  {tcb_order:commit_ptr_bus[356]} 516
+  {tcb_order:commit_ptr_bus[355]} 470
+  {tcb_order:commit_ptr_bus[354]} 475
+  {tcb_order:commit_ptr_bus[353]} 439
+  {tcb_order:commit_ptr_bus[352]} 447
+  {tcb_order:commit_ptr_bus[351]} 440
+  {tcb_order:commit_ptr_bus[350]} 583
+  {tcb_order:commit_ptr_bus[349]} 595
+  {tcb_order:commit_ptr_bus[348]} 557
+  {tcb_order:commit_ptr_bus[347]} 536
+  {tcb_order:commit_ptr_bus[346]} 481
+  {tcb_order:commit_ptr_bus[345]} 492
+  {tcb_order:commit_ptr_bus[344]} 457
+  {tcb_order:commit_ptr_bus[343]} 463
+  {tcb_order:commit_ptr_bus[342]} 461
+  {tcb_order:commit_ptr_bus[341]} 525
+  {tcb_order:commit_ptr_bus[340]} 530
+  {tcb_order:commit_ptr_bus[339]} 513
+  {tcb_order:commit_ptr_bus[338]} 496
+  {tcb_order:commit_ptr_bus[337]} 455
+  {tcb_order:commit_ptr_bus[336]} 460
+  {tcb_order:commit_ptr_bus[335]} 449
+  {tcb_order:commit_ptr_bus[334]} 440
+  {tcb_order:commit_ptr_bus[333]} 433
+  {tcb_order:commit_ptr_bus[332]} 560
+  {tcb_order:commit_ptr_bus[331]} 548
+  {tcb_order:commit_ptr_bus[330]} 509
+  {tcb_order:commit_ptr_bus[329]} 516
+  {tcb_order:commit_ptr_bus[328]} 469
+  {tcb_order:commit_ptr_bus[327]} 466
+  {tcb_order:commit_ptr_bus[326]} 459
+  {tcb_order:commit_ptr_bus[325]} 427
+  {tcb_order:commit_ptr_bus[324]} 458
+  {tcb_order:commit_ptr_bus[323]} 556
+  {tcb_order:commit_ptr_bus[322]} 528
+  {tcb_order:commit_ptr_bus[321]} 508
+  {tcb_order:commit_ptr_bus[320]} 511
+  {tcb_order:commit_ptr_bus[319]} 468
+  {tcb_order:commit_ptr_bus[318]} 473
+  {tcb_order:commit_ptr_bus[317]} 438
+  {tcb_order:commit_ptr_bus[316]} 446
+  {tcb_order:commit_ptr_bus[315]} 441
+  {tcb_order:commit_ptr_bus[314]} 546
+  {tcb_order:commit_ptr_bus[313]} 549
+  {tcb_order:commit_ptr_bus[312]} 502
+  {tcb_order:commit_ptr_bus[311]} 507
+  {tcb_order:commit_ptr_bus[310]} 463
+  {tcb_order:commit_ptr_bus[309]} 467
+  {tcb_order:commit_ptr_bus[308]} 433
+  {tcb_order:commit_ptr_bus[307]} 442
+  {tcb_order:commit_ptr_bus[306]} 436
+  {tcb_order:commit_ptr_bus[305]} 538
+  {tcb_order:commit_ptr_bus[304]} 542
+  {tcb_order:commit_ptr_bus[303]} 498
+  {tcb_order:commit_ptr_bus[302]} 503
+  {tcb_order:commit_ptr_bus[301]} 460
+  {tcb_order:commit_ptr_bus[300]} 460
   {tcb_order:commit_ptr_bus[299]} 453
-  {tcb_order:commit_ptr_bus[298]} 441
-  {tcb_order:commit_ptr_bus[297]} 442
-  {tcb_order:commit_ptr_bus[296]} 544
-  {tcb_order:commit_ptr_bus[295]} 544
-  {tcb_order:commit_ptr_bus[294]} 500
-  {tcb_order:commit_ptr_bus[293]} 504
-  {tcb_order:commit_ptr_bus[292]} 470
-  {tcb_order:commit_ptr_bus[291]} 464
-  {tcb_order:commit_ptr_bus[290]} 435
-  {tcb_order:commit_ptr_bus[289]} 444
-  {tcb_order:commit_ptr_bus[288]} 431
-  {tcb_order:commit_ptr_bus[287]} 558
-  {tcb_order:commit_ptr_bus[286]} 547
-  {tcb_order:commit_ptr_bus[285]} 535
-  {tcb_order:commit_ptr_bus[284]} 518
-  {tcb_order:commit_ptr_bus[283]} 470
-  {tcb_order:commit_ptr_bus[282]} 469
-  {tcb_order:commit_ptr_bus[281]} 461
-  {tcb_order:commit_ptr_bus[280]} 428
-  {tcb_order:commit_ptr_bus[279]} 466
-  {tcb_order:commit_ptr_bus[278]} 585
-  {tcb_order:commit_ptr_bus[277]} 582
-  {tcb_order:commit_ptr_bus[276]} 561
-  {tcb_order:commit_ptr_bus[275]} 535
-  {tcb_order:commit_ptr_bus[274]} 490
-  {tcb_order:commit_ptr_bus[273]} 488
-  {tcb_order:commit_ptr_bus[272]} 457
-  {tcb_order:commit_ptr_bus[271]} 465
-  {tcb_order:commit_ptr_bus[270]} 478
-  {tcb_order:commit_ptr_bus[269]} 574
-  {tcb_order:commit_ptr_bus[268]} 571
-  {tcb_order:commit_ptr_bus[267]} 552
-  {tcb_order:commit_ptr_bus[266]} 534
-  {tcb_order:commit_ptr_bus[265]} 486
-  {tcb_order:commit_ptr_bus[264]} 485
-  {tcb_order:commit_ptr_bus[263]} 473
-  {tcb_order:commit_ptr_bus[262]} 442
-  {tcb_order:commit_ptr_bus[261]} 456
-  {tcb_order:commit_ptr_bus[260]} 593
-  {tcb_order:commit_ptr_bus[259]} 587
-  {tcb_order:commit_ptr_bus[258]} 562
-  {tcb_order:commit_ptr_bus[257]} 539
-  {tcb_order:commit_ptr_bus[256]} 493
-  {tcb_order:commit_ptr_bus[255]} 495
-  {tcb_order:commit_ptr_bus[254]} 458
-  {tcb_order:commit_ptr_bus[253]} 463
-  {tcb_order:commit_ptr_bus[252]} 482
-  {tcb_order:commit_ptr_bus[251]} 568
-  {tcb_order:commit_ptr_bus[250]} 574
-  {tcb_order:commit_ptr_bus[249]} 554
-  {tcb_order:commit_ptr_bus[248]} 527
-  {tcb_order:commit_ptr_bus[247]} 475
-  {tcb_order:commit_ptr_bus[246]} 474
-  {tcb_order:commit_ptr_bus[245]} 466
+  {tcb_order:commit_ptr_bus[298]} 421
+  {tcb_order:commit_ptr_bus[297]} 451
+  {tcb_order:commit_ptr_bus[296]} 592
+  {tcb_order:commit_ptr_bus[295]} 583
+  {tcb_order:commit_ptr_bus[294]} 559
+  {tcb_order:commit_ptr_bus[293]} 544
+  {tcb_order:commit_ptr_bus[292]} 494
+  {tcb_order:commit_ptr_bus[291]} 491
+  {tcb_order:commit_ptr_bus[290]} 480
+  {tcb_order:commit_ptr_bus[289]} 448
+  {tcb_order:commit_ptr_bus[288]} 481
+  {tcb_order:commit_ptr_bus[287]} 585
+  {tcb_order:commit_ptr_bus[286]} 578
+  {tcb_order:commit_ptr_bus[285]} 561
+  {tcb_order:commit_ptr_bus[284]} 537
+  {tcb_order:commit_ptr_bus[283]} 489
+  {tcb_order:commit_ptr_bus[282]} 481
+  {tcb_order:commit_ptr_bus[281]} 469
+  {tcb_order:commit_ptr_bus[280]} 438
+  {tcb_order:commit_ptr_bus[279]} 468
+  {tcb_order:commit_ptr_bus[278]} 548
+  {tcb_order:commit_ptr_bus[277]} 548
+  {tcb_order:commit_ptr_bus[276]} 524
+  {tcb_order:commit_ptr_bus[275]} 508
+  {tcb_order:commit_ptr_bus[274]} 464
+  {tcb_order:commit_ptr_bus[273]} 469
+  {tcb_order:commit_ptr_bus[272]} 436
+  {tcb_order:commit_ptr_bus[271]} 444
+  {tcb_order:commit_ptr_bus[270]} 438
+  {tcb_order:commit_ptr_bus[269]} 539
+  {tcb_order:commit_ptr_bus[268]} 533
+  {tcb_order:commit_ptr_bus[267]} 525
+  {tcb_order:commit_ptr_bus[266]} 503
+  {tcb_order:commit_ptr_bus[265]} 463
+  {tcb_order:commit_ptr_bus[264]} 462
+  {tcb_order:commit_ptr_bus[263]} 456
+  {tcb_order:commit_ptr_bus[262]} 424
+  {tcb_order:commit_ptr_bus[261]} 460
+  {tcb_order:commit_ptr_bus[260]} 554
+  {tcb_order:commit_ptr_bus[259]} 553
+  {tcb_order:commit_ptr_bus[258]} 527
+  {tcb_order:commit_ptr_bus[257]} 513
+  {tcb_order:commit_ptr_bus[256]} 472
+  {tcb_order:commit_ptr_bus[255]} 479
+  {tcb_order:commit_ptr_bus[254]} 463
+  {tcb_order:commit_ptr_bus[253]} 447
+  {tcb_order:commit_ptr_bus[252]} 443
+  {tcb_order:commit_ptr_bus[251]} 566
+  {tcb_order:commit_ptr_bus[250]} 570
+  {tcb_order:commit_ptr_bus[249]} 542
+  {tcb_order:commit_ptr_bus[248]} 524
+  {tcb_order:commit_ptr_bus[247]} 476
+  {tcb_order:commit_ptr_bus[246]} 480
+  {tcb_order:commit_ptr_bus[245]} 468
   {tcb_order:commit_ptr_bus[244]} 451
-  {tcb_order:commit_ptr_bus[243]} 460
-  {tcb_order:commit_ptr_bus[242]} 594
-  {tcb_order:commit_ptr_bus[241]} 583
-  {tcb_order:commit_ptr_bus[240]} 565
-  {tcb_order:commit_ptr_bus[239]} 548
-  {tcb_order:commit_ptr_bus[238]} 493
-  {tcb_order:commit_ptr_bus[237]} 494
-  {tcb_order:commit_ptr_bus[236]} 458
-  {tcb_order:commit_ptr_bus[235]} 464
-  {tcb_order:commit_ptr_bus[234]} 483
-  {tcb_order:commit_ptr_bus[233]} 599
-  {tcb_order:commit_ptr_bus[232]} 594
-  {tcb_order:commit_ptr_bus[231]} 575
-  {tcb_order:commit_ptr_bus[230]} 555
-  {tcb_order:commit_ptr_bus[229]} 500
-  {tcb_order:commit_ptr_bus[228]} 500
-  {tcb_order:commit_ptr_bus[227]} 491
-  {tcb_order:commit_ptr_bus[226]} 478
-  {tcb_order:commit_ptr_bus[225]} 475
-  {tcb_order:commit_ptr_bus[224]} 567
-  {tcb_order:commit_ptr_bus[223]} 561
-  {tcb_order:commit_ptr_bus[222]} 542
-  {tcb_order:commit_ptr_bus[221]} 521
-  {tcb_order:commit_ptr_bus[220]} 479
-  {tcb_order:commit_ptr_bus[219]} 485
-  {tcb_order:commit_ptr_bus[218]} 470
-  {tcb_order:commit_ptr_bus[217]} 451
-  {tcb_order:commit_ptr_bus[216]} 470
-  {tcb_order:commit_ptr_bus[215]} 565
-  {tcb_order:commit_ptr_bus[214]} 562
-  {tcb_order:commit_ptr_bus[213]} 538
-  {tcb_order:commit_ptr_bus[212]} 510
-  {tcb_order:commit_ptr_bus[211]} 470
-  {tcb_order:commit_ptr_bus[210]} 455
-  {tcb_order:commit_ptr_bus[209]} 450
-  {tcb_order:commit_ptr_bus[208]} 421
-  {tcb_order:commit_ptr_bus[207]} 437
-  {tcb_order:commit_ptr_bus[206]} 594
-  {tcb_order:commit_ptr_bus[205]} 587
-  {tcb_order:commit_ptr_bus[204]} 570
-  {tcb_order:commit_ptr_bus[203]} 544
-  {tcb_order:commit_ptr_bus[202]} 493
-  {tcb_order:commit_ptr_bus[201]} 496
-  {tcb_order:commit_ptr_bus[200]} 461
-  {tcb_order:commit_ptr_bus[199]} 469
-  {tcb_order:commit_ptr_bus[198]} 463
-  {tcb_order:commit_ptr_bus[197]} 607
-  {tcb_order:commit_ptr_bus[196]} 591
-  {tcb_order:commit_ptr_bus[195]} 580
-  {tcb_order:commit_ptr_bus[194]} 559
-  {tcb_order:commit_ptr_bus[193]} 504
-  {tcb_order:commit_ptr_bus[192]} 501
-  {tcb_order:commit_ptr_bus[191]} 489
-  {tcb_order:commit_ptr_bus[190]} 455
-  {tcb_order:commit_ptr_bus[189]} 484
-  {tcb_order:commit_ptr_bus[188]} 594
-  {tcb_order:commit_ptr_bus[187]} 585
-  {tcb_order:commit_ptr_bus[186]} 565
-  {tcb_order:commit_ptr_bus[185]} 539
-  {tcb_order:commit_ptr_bus[184]} 493
-  {tcb_order:commit_ptr_bus[183]} 488
-  {tcb_order:commit_ptr_bus[182]} 479
-  {tcb_order:commit_ptr_bus[181]} 446
-  {tcb_order:commit_ptr_bus[180]} 482
-  {tcb_order:commit_ptr_bus[179]} 569
-  {tcb_order:commit_ptr_bus[178]} 583
-  {tcb_order:commit_ptr_bus[177]} 544
-  {tcb_order:commit_ptr_bus[176]} 512
-  {tcb_order:commit_ptr_bus[175]} 493
-  {tcb_order:commit_ptr_bus[174]} 483
-  {tcb_order:commit_ptr_bus[173]} 482
-  {tcb_order:commit_ptr_bus[172]} 469
-  {tcb_order:commit_ptr_bus[171]} 473
-  {tcb_order:commit_ptr_bus[170]} 558
-  {tcb_order:commit_ptr_bus[169]} 577
-  {tcb_order:commit_ptr_bus[168]} 532
-  {tcb_order:commit_ptr_bus[167]} 502
-  {tcb_order:commit_ptr_bus[166]} 480
-  {tcb_order:commit_ptr_bus[165]} 477
-  {tcb_order:commit_ptr_bus[164]} 471
-  {tcb_order:commit_ptr_bus[163]} 452
-  {tcb_order:commit_ptr_bus[162]} 450
-  {tcb_order:commit_ptr_bus[161]} 565
-  {tcb_order:commit_ptr_bus[160]} 554
-  {tcb_order:commit_ptr_bus[159]} 537
-  {tcb_order:commit_ptr_bus[158]} 516
-  {tcb_order:commit_ptr_bus[157]} 467
-  {tcb_order:commit_ptr_bus[156]} 469
-  {tcb_order:commit_ptr_bus[155]} 459
-  {tcb_order:commit_ptr_bus[154]} 446
-  {tcb_order:commit_ptr_bus[153]} 447
-  {tcb_order:commit_ptr_bus[152]} 546
-  {tcb_order:commit_ptr_bus[151]} 549
-  {tcb_order:commit_ptr_bus[150]} 533
-  {tcb_order:commit_ptr_bus[149]} 510
-  {tcb_order:commit_ptr_bus[148]} 460
-  {tcb_order:commit_ptr_bus[147]} 464
-  {tcb_order:commit_ptr_bus[146]} 431
-  {tcb_order:commit_ptr_bus[145]} 438
-  {tcb_order:commit_ptr_bus[144]} 455
-  {tcb_order:commit_ptr_bus[143]} 580
-  {tcb_order:commit_ptr_bus[142]} 560
-  {tcb_order:commit_ptr_bus[141]} 515
-  {tcb_order:commit_ptr_bus[140]} 520
-  {tcb_order:commit_ptr_bus[139]} 479
-  {tcb_order:commit_ptr_bus[138]} 472
-  {tcb_order:commit_ptr_bus[137]} 459
-  {tcb_order:commit_ptr_bus[136]} 449
-  {tcb_order:commit_ptr_bus[135]} 459
-  {tcb_order:commit_ptr_bus[134]} 582
-  {tcb_order:commit_ptr_bus[133]} 577
-  {tcb_order:commit_ptr_bus[132]} 532
-  {tcb_order:commit_ptr_bus[131]} 536
-  {tcb_order:commit_ptr_bus[130]} 488
-  {tcb_order:commit_ptr_bus[129]} 491
-  {tcb_order:commit_ptr_bus[128]} 480
-  {tcb_order:commit_ptr_bus[127]} 463
-  {tcb_order:commit_ptr_bus[126]} 481
-  {tcb_order:commit_ptr_bus[125]} 535
-  {tcb_order:commit_ptr_bus[124]} 530
-  {tcb_order:commit_ptr_bus[123]} 517
-  {tcb_order:commit_ptr_bus[122]} 496
-  {tcb_order:commit_ptr_bus[121]} 455
-  {tcb_order:commit_ptr_bus[120]} 460
-  {tcb_order:commit_ptr_bus[119]} 430
-  {tcb_order:commit_ptr_bus[118]} 436
-  {tcb_order:commit_ptr_bus[117]} 454
-  {tcb_order:commit_ptr_bus[116]} 571
-  {tcb_order:commit_ptr_bus[115]} 562
-  {tcb_order:commit_ptr_bus[114]} 553
-  {tcb_order:commit_ptr_bus[113]} 530
-  {tcb_order:commit_ptr_bus[112]} 479
-  {tcb_order:commit_ptr_bus[111]} 477
-  {tcb_order:commit_ptr_bus[110]} 469
-  {tcb_order:commit_ptr_bus[109]} 453
-  {tcb_order:commit_ptr_bus[108]} 472
-  {tcb_order:commit_ptr_bus[107]} 555
-  {tcb_order:commit_ptr_bus[106]} 549
-  {tcb_order:commit_ptr_bus[105]} 530
-  {tcb_order:commit_ptr_bus[104]} 511
-  {tcb_order:commit_ptr_bus[103]} 468
-  {tcb_order:commit_ptr_bus[102]} 467
-  {tcb_order:commit_ptr_bus[101]} 461
-  {tcb_order:commit_ptr_bus[100]} 445
-  {tcb_order:commit_ptr_bus[99]} 440
-  {tcb_order:commit_ptr_bus[98]} 524
-  {tcb_order:commit_ptr_bus[97]} 539
-  {tcb_order:commit_ptr_bus[96]} 472
-  {tcb_order:commit_ptr_bus[95]} 474
-  {tcb_order:commit_ptr_bus[94]} 457
-  {tcb_order:commit_ptr_bus[93]} 452
-  {tcb_order:commit_ptr_bus[92]} 447
-  {tcb_order:commit_ptr_bus[91]} 431
-  {tcb_order:commit_ptr_bus[90]} 434
-  {tcb_order:commit_ptr_bus[89]} 556
-  {tcb_order:commit_ptr_bus[88]} 544
-  {tcb_order:commit_ptr_bus[87]} 533
-  {tcb_order:commit_ptr_bus[86]} 509
-  {tcb_order:commit_ptr_bus[85]} 469
-  {tcb_order:commit_ptr_bus[84]} 474
-  {tcb_order:commit_ptr_bus[83]} 440
-  {tcb_order:commit_ptr_bus[82]} 449
-  {tcb_order:commit_ptr_bus[81]} 455
-  {tcb_order:commit_ptr_bus[80]} 584
-  {tcb_order:commit_ptr_bus[79]} 595
-  {tcb_order:commit_ptr_bus[78]} 552
-  {tcb_order:commit_ptr_bus[77]} 528
-  {tcb_order:commit_ptr_bus[76]} 489
-  {tcb_order:commit_ptr_bus[75]} 490
-  {tcb_order:commit_ptr_bus[74]} 482
-  {tcb_order:commit_ptr_bus[73]} 449
-  {tcb_order:commit_ptr_bus[72]} 469
-  {tcb_order:commit_ptr_bus[71]} 568
-  {tcb_order:commit_ptr_bus[70]} 558
-  {tcb_order:commit_ptr_bus[69]} 540
-  {tcb_order:commit_ptr_bus[68]} 522
-  {tcb_order:commit_ptr_bus[67]} 486
-  {tcb_order:commit_ptr_bus[66]} 471
-  {tcb_order:commit_ptr_bus[65]} 459
-  {tcb_order:commit_ptr_bus[64]} 433
-  {tcb_order:commit_ptr_bus[63]} 464
-  {tcb_order:commit_ptr_bus[62]} 575
-  {tcb_order:commit_ptr_bus[61]} 574
-  {tcb_order:commit_ptr_bus[60]} 517
-  {tcb_order:commit_ptr_bus[59]} 515
-  {tcb_order:commit_ptr_bus[58]} 478
-  {tcb_order:commit_ptr_bus[57]} 464
-  {tcb_order:commit_ptr_bus[56]} 457
-  {tcb_order:commit_ptr_bus[55]} 426
+  {tcb_order:commit_ptr_bus[243]} 428
+  {tcb_order:commit_ptr_bus[242]} 561
+  {tcb_order:commit_ptr_bus[241]} 557
+  {tcb_order:commit_ptr_bus[240]} 538
+  {tcb_order:commit_ptr_bus[239]} 517
+  {tcb_order:commit_ptr_bus[238]} 471
+  {tcb_order:commit_ptr_bus[237]} 474
+  {tcb_order:commit_ptr_bus[236]} 441
+  {tcb_order:commit_ptr_bus[235]} 448
+  {tcb_order:commit_ptr_bus[234]} 464
+  {tcb_order:commit_ptr_bus[233]} 592
+  {tcb_order:commit_ptr_bus[232]} 583
+  {tcb_order:commit_ptr_bus[231]} 558
+  {tcb_order:commit_ptr_bus[230]} 540
+  {tcb_order:commit_ptr_bus[229]} 492
+  {tcb_order:commit_ptr_bus[228]} 499
+  {tcb_order:commit_ptr_bus[227]} 471
+  {tcb_order:commit_ptr_bus[226]} 457
+  {tcb_order:commit_ptr_bus[225]} 473
+  {tcb_order:commit_ptr_bus[224]} 552
+  {tcb_order:commit_ptr_bus[223]} 548
+  {tcb_order:commit_ptr_bus[222]} 532
+  {tcb_order:commit_ptr_bus[221]} 513
+  {tcb_order:commit_ptr_bus[220]} 469
+  {tcb_order:commit_ptr_bus[219]} 476
+  {tcb_order:commit_ptr_bus[218]} 465
+  {tcb_order:commit_ptr_bus[217]} 446
+  {tcb_order:commit_ptr_bus[216]} 458
+  {tcb_order:commit_ptr_bus[215]} 583
+  {tcb_order:commit_ptr_bus[214]} 590
+  {tcb_order:commit_ptr_bus[213]} 559
+  {tcb_order:commit_ptr_bus[212]} 550
+  {tcb_order:commit_ptr_bus[211]} 503
+  {tcb_order:commit_ptr_bus[210]} 485
+  {tcb_order:commit_ptr_bus[209]} 476
+  {tcb_order:commit_ptr_bus[208]} 461
+  {tcb_order:commit_ptr_bus[207]} 457
+  {tcb_order:commit_ptr_bus[206]} 554
+  {tcb_order:commit_ptr_bus[205]} 555
+  {tcb_order:commit_ptr_bus[204]} 506
+  {tcb_order:commit_ptr_bus[203]} 514
+  {tcb_order:commit_ptr_bus[202]} 469
+  {tcb_order:commit_ptr_bus[201]} 466
+  {tcb_order:commit_ptr_bus[200]} 459
+  {tcb_order:commit_ptr_bus[199]} 426
+  {tcb_order:commit_ptr_bus[198]} 459
+  {tcb_order:commit_ptr_bus[197]} 562
+  {tcb_order:commit_ptr_bus[196]} 555
+  {tcb_order:commit_ptr_bus[195]} 540
+  {tcb_order:commit_ptr_bus[194]} 521
+  {tcb_order:commit_ptr_bus[193]} 474
+  {tcb_order:commit_ptr_bus[192]} 478
+  {tcb_order:commit_ptr_bus[191]} 465
+  {tcb_order:commit_ptr_bus[190]} 449
+  {tcb_order:commit_ptr_bus[189]} 465
+  {tcb_order:commit_ptr_bus[188]} 589
+  {tcb_order:commit_ptr_bus[187]} 578
+  {tcb_order:commit_ptr_bus[186]} 567
+  {tcb_order:commit_ptr_bus[185]} 543
+  {tcb_order:commit_ptr_bus[184]} 491
+  {tcb_order:commit_ptr_bus[183]} 493
+  {tcb_order:commit_ptr_bus[182]} 480
+  {tcb_order:commit_ptr_bus[181]} 463
+  {tcb_order:commit_ptr_bus[180]} 457
+  {tcb_order:commit_ptr_bus[179]} 604
+  {tcb_order:commit_ptr_bus[178]} 594
+  {tcb_order:commit_ptr_bus[177]} 575
+  {tcb_order:commit_ptr_bus[176]} 548
+  {tcb_order:commit_ptr_bus[175]} 501
+  {tcb_order:commit_ptr_bus[174]} 505
+  {tcb_order:commit_ptr_bus[173]} 467
+  {tcb_order:commit_ptr_bus[172]} 474
+  {tcb_order:commit_ptr_bus[171]} 492
+  {tcb_order:commit_ptr_bus[170]} 588
+  {tcb_order:commit_ptr_bus[169]} 579
+  {tcb_order:commit_ptr_bus[168]} 552
+  {tcb_order:commit_ptr_bus[167]} 531
+  {tcb_order:commit_ptr_bus[166]} 482
+  {tcb_order:commit_ptr_bus[165]} 487
+  {tcb_order:commit_ptr_bus[164]} 445
+  {tcb_order:commit_ptr_bus[163]} 449
+  {tcb_order:commit_ptr_bus[162]} 449
+  {tcb_order:commit_ptr_bus[161]} 541
+  {tcb_order:commit_ptr_bus[160]} 537
+  {tcb_order:commit_ptr_bus[159]} 521
+  {tcb_order:commit_ptr_bus[158]} 503
+  {tcb_order:commit_ptr_bus[157]} 460
+  {tcb_order:commit_ptr_bus[156]} 458
+  {tcb_order:commit_ptr_bus[155]} 451
+  {tcb_order:commit_ptr_bus[154]} 421
+  {tcb_order:commit_ptr_bus[153]} 452
+  {tcb_order:commit_ptr_bus[152]} 572
+  {tcb_order:commit_ptr_bus[151]} 553
+  {tcb_order:commit_ptr_bus[150]} 543
+  {tcb_order:commit_ptr_bus[149]} 525
+  {tcb_order:commit_ptr_bus[148]} 481
+  {tcb_order:commit_ptr_bus[147]} 471
+  {tcb_order:commit_ptr_bus[146]} 441
+  {tcb_order:commit_ptr_bus[145]} 448
+  {tcb_order:commit_ptr_bus[144]} 434
+  {tcb_order:commit_ptr_bus[143]} 591
+  {tcb_order:commit_ptr_bus[142]} 587
+  {tcb_order:commit_ptr_bus[141]} 540
+  {tcb_order:commit_ptr_bus[140]} 543
+  {tcb_order:commit_ptr_bus[139]} 492
+  {tcb_order:commit_ptr_bus[138]} 495
+  {tcb_order:commit_ptr_bus[137]} 461
+  {tcb_order:commit_ptr_bus[136]} 468
+  {tcb_order:commit_ptr_bus[135]} 463
+  {tcb_order:commit_ptr_bus[134]} 576
+  {tcb_order:commit_ptr_bus[133]} 566
+  {tcb_order:commit_ptr_bus[132]} 547
+  {tcb_order:commit_ptr_bus[131]} 528
+  {tcb_order:commit_ptr_bus[130]} 481
+  {tcb_order:commit_ptr_bus[129]} 487
+  {tcb_order:commit_ptr_bus[128]} 451
+  {tcb_order:commit_ptr_bus[127]} 456
+  {tcb_order:commit_ptr_bus[126]} 472
+  {tcb_order:commit_ptr_bus[125]} 590
+  {tcb_order:commit_ptr_bus[124]} 583
+  {tcb_order:commit_ptr_bus[123]} 559
+  {tcb_order:commit_ptr_bus[122]} 538
+  {tcb_order:commit_ptr_bus[121]} 489
+  {tcb_order:commit_ptr_bus[120]} 491
+  {tcb_order:commit_ptr_bus[119]} 480
+  {tcb_order:commit_ptr_bus[118]} 463
+  {tcb_order:commit_ptr_bus[117]} 478
+  {tcb_order:commit_ptr_bus[116]} 593
+  {tcb_order:commit_ptr_bus[115]} 579
+  {tcb_order:commit_ptr_bus[114]} 527
+  {tcb_order:commit_ptr_bus[113]} 526
+  {tcb_order:commit_ptr_bus[112]} 481
+  {tcb_order:commit_ptr_bus[111]} 485
+  {tcb_order:commit_ptr_bus[110]} 445
+  {tcb_order:commit_ptr_bus[109]} 450
+  {tcb_order:commit_ptr_bus[108]} 447
+  {tcb_order:commit_ptr_bus[107]} 607
+  {tcb_order:commit_ptr_bus[106]} 573
+  {tcb_order:commit_ptr_bus[105]} 549
+  {tcb_order:commit_ptr_bus[104]} 547
+  {tcb_order:commit_ptr_bus[103]} 501
+  {tcb_order:commit_ptr_bus[102]} 502
+  {tcb_order:commit_ptr_bus[101]} 488
+  {tcb_order:commit_ptr_bus[100]} 469
+  {tcb_order:commit_ptr_bus[99]} 466
+  {tcb_order:commit_ptr_bus[98]} 573
+  {tcb_order:commit_ptr_bus[97]} 592
+  {tcb_order:commit_ptr_bus[96]} 514
+  {tcb_order:commit_ptr_bus[95]} 520
+  {tcb_order:commit_ptr_bus[94]} 482
+  {tcb_order:commit_ptr_bus[93]} 487
+  {tcb_order:commit_ptr_bus[92]} 457
+  {tcb_order:commit_ptr_bus[91]} 461
+  {tcb_order:commit_ptr_bus[90]} 443
+  {tcb_order:commit_ptr_bus[89]} 572
+  {tcb_order:commit_ptr_bus[88]} 570
+  {tcb_order:commit_ptr_bus[87]} 522
+  {tcb_order:commit_ptr_bus[86]} 528
+  {tcb_order:commit_ptr_bus[85]} 489
+  {tcb_order:commit_ptr_bus[84]} 480
+  {tcb_order:commit_ptr_bus[83]} 466
+  {tcb_order:commit_ptr_bus[82]} 454
+  {tcb_order:commit_ptr_bus[81]} 473
+  {tcb_order:commit_ptr_bus[80]} 563
+  {tcb_order:commit_ptr_bus[79]} 540
+  {tcb_order:commit_ptr_bus[78]} 524
+  {tcb_order:commit_ptr_bus[77]} 529
+  {tcb_order:commit_ptr_bus[76]} 484
+  {tcb_order:commit_ptr_bus[75]} 464
+  {tcb_order:commit_ptr_bus[74]} 459
+  {tcb_order:commit_ptr_bus[73]} 447
+  {tcb_order:commit_ptr_bus[72]} 447
+  {tcb_order:commit_ptr_bus[71]} 626
+  {tcb_order:commit_ptr_bus[70]} 600
+  {tcb_order:commit_ptr_bus[69]} 576
+  {tcb_order:commit_ptr_bus[68]} 549
+  {tcb_order:commit_ptr_bus[67]} 502
+  {tcb_order:commit_ptr_bus[66]} 505
+  {tcb_order:commit_ptr_bus[65]} 463
+  {tcb_order:commit_ptr_bus[64]} 465
+  {tcb_order:commit_ptr_bus[63]} 488
+  {tcb_order:commit_ptr_bus[62]} 559
+  {tcb_order:commit_ptr_bus[61]} 564
+  {tcb_order:commit_ptr_bus[60]} 521
+  {tcb_order:commit_ptr_bus[59]} 523
+  {tcb_order:commit_ptr_bus[58]} 481
+  {tcb_order:commit_ptr_bus[57]} 472
+  {tcb_order:commit_ptr_bus[56]} 441
+  {tcb_order:commit_ptr_bus[55]} 448
   {tcb_order:commit_ptr_bus[54]} 442
-  {tcb_order:commit_ptr_bus[53]} 608
-  {tcb_order:commit_ptr_bus[52]} 573
-  {tcb_order:commit_ptr_bus[51]} 552
-  {tcb_order:commit_ptr_bus[50]} 554
-  {tcb_order:commit_ptr_bus[49]} 502
-  {tcb_order:commit_ptr_bus[48]} 504
-  {tcb_order:commit_ptr_bus[47]} 488
-  {tcb_order:commit_ptr_bus[46]} 469
-  {tcb_order:commit_ptr_bus[45]} 465
-  {tcb_order:commit_ptr_bus[44]} 577
-  {tcb_order:commit_ptr_bus[43]} 587
-  {tcb_order:commit_ptr_bus[42]} 538
-  {tcb_order:commit_ptr_bus[41]} 525
-  {tcb_order:commit_ptr_bus[40]} 481
-  {tcb_order:commit_ptr_bus[39]} 471
-  {tcb_order:commit_ptr_bus[38]} 464
-  {tcb_order:commit_ptr_bus[37]} 449
-  {tcb_order:commit_ptr_bus[36]} 426
-  {tcb_order:commit_ptr_bus[35]} 612
-  {tcb_order:commit_ptr_bus[34]} 618
-  {tcb_order:commit_ptr_bus[33]} 582
-  {tcb_order:commit_ptr_bus[32]} 561
-  {tcb_order:commit_ptr_bus[31]} 501
-  {tcb_order:commit_ptr_bus[30]} 503
-  {tcb_order:commit_ptr_bus[29]} 468
-  {tcb_order:commit_ptr_bus[28]} 476
-  {tcb_order:commit_ptr_bus[27]} 492
-  {tcb_order:commit_ptr_bus[26]} 589
-  {tcb_order:commit_ptr_bus[25]} 612
-  {tcb_order:commit_ptr_bus[24]} 563
-  {tcb_order:commit_ptr_bus[23]} 541
-  {tcb_order:commit_ptr_bus[22]} 492
-  {tcb_order:commit_ptr_bus[21]} 491
-  {tcb_order:commit_ptr_bus[20]} 486
-  {tcb_order:commit_ptr_bus[19]} 465
-  {tcb_order:commit_ptr_bus[18]} 476
-  {tcb_order:commit_ptr_bus[17]} 567
-  {tcb_order:commit_ptr_bus[16]} 555
-  {tcb_order:commit_ptr_bus[15]} 546
-  {tcb_order:commit_ptr_bus[14]} 522
-  {tcb_order:commit_ptr_bus[13]} 477
-  {tcb_order:commit_ptr_bus[12]} 480
-  {tcb_order:commit_ptr_bus[11]} 445
-  {tcb_order:commit_ptr_bus[10]} 455
-  {tcb_order:commit_ptr_bus[9]} 471
-  {tcb_order:commit_ptr_bus[8]} 537
-  {tcb_order:commit_ptr_bus[7]} 537
-  {tcb_order:commit_ptr_bus[6]} 495
-  {tcb_order:commit_ptr_bus[5]} 497
-  {tcb_order:commit_ptr_bus[4]} 454
-  {tcb_order:commit_ptr_bus[3]} 458
-  {tcb_order:commit_ptr_bus[2]} 450
-  {tcb_order:commit_ptr_bus[1]} 436
-  {tcb_order:commit_ptr_bus[0]} 432
-  tcb_order:s_app_valid 1030
-  {tcb_order:s_app_stream[5]} 431
-  {tcb_order:s_app_stream[4]} 437
+  {tcb_order:commit_ptr_bus[53]} 599
+  {tcb_order:commit_ptr_bus[52]} 595
+  {tcb_order:commit_ptr_bus[51]} 546
+  {tcb_order:commit_ptr_bus[50]} 552
+  {tcb_order:commit_ptr_bus[49]} 499
+  {tcb_order:commit_ptr_bus[48]} 502
+  {tcb_order:commit_ptr_bus[47]} 460
+  {tcb_order:commit_ptr_bus[46]} 464
+  {tcb_order:commit_ptr_bus[45]} 484
+  {tcb_order:commit_ptr_bus[44]} 582
+  {tcb_order:commit_ptr_bus[43]} 592
+  {tcb_order:commit_ptr_bus[42]} 565
+  {tcb_order:commit_ptr_bus[41]} 530
+  {tcb_order:commit_ptr_bus[40]} 483
+  {tcb_order:commit_ptr_bus[39]} 472
+  {tcb_order:commit_ptr_bus[38]} 443
+  {tcb_order:commit_ptr_bus[37]} 452
+  {tcb_order:commit_ptr_bus[36]} 445
+  {tcb_order:commit_ptr_bus[35]} 591
+  {tcb_order:commit_ptr_bus[34]} 583
+  {tcb_order:commit_ptr_bus[33]} 537
+  {tcb_order:commit_ptr_bus[32]} 536
+  {tcb_order:commit_ptr_bus[31]} 491
+  {tcb_order:commit_ptr_bus[30]} 496
+  {tcb_order:commit_ptr_bus[29]} 459
+  {tcb_order:commit_ptr_bus[28]} 463
+  {tcb_order:commit_ptr_bus[27]} 460
+  {tcb_order:commit_ptr_bus[26]} 573
+  {tcb_order:commit_ptr_bus[25]} 570
+  {tcb_order:commit_ptr_bus[24]} 544
+  {tcb_order:commit_ptr_bus[23]} 529
+  {tcb_order:commit_ptr_bus[22]} 484
+  {tcb_order:commit_ptr_bus[21]} 490
+  {tcb_order:commit_ptr_bus[20]} 476
+  {tcb_order:commit_ptr_bus[19]} 455
+  {tcb_order:commit_ptr_bus[18]} 465
+  {tcb_order:commit_ptr_bus[17]} 606
+  {tcb_order:commit_ptr_bus[16]} 600
+  {tcb_order:commit_ptr_bus[15]} 576
+  {tcb_order:commit_ptr_bus[14]} 551
+  {tcb_order:commit_ptr_bus[13]} 506
+  {tcb_order:commit_ptr_bus[12]} 509
+  {tcb_order:commit_ptr_bus[11]} 465
+  {tcb_order:commit_ptr_bus[10]} 470
+  {tcb_order:commit_ptr_bus[9]} 486
+  {tcb_order:commit_ptr_bus[8]} 580
+  {tcb_order:commit_ptr_bus[7]} 575
+  {tcb_order:commit_ptr_bus[6]} 527
+  {tcb_order:commit_ptr_bus[5]} 512
+  {tcb_order:commit_ptr_bus[4]} 486
+  {tcb_order:commit_ptr_bus[3]} 488
+  {tcb_order:commit_ptr_bus[2]} 479
+  {tcb_order:commit_ptr_bus[1]} 462
+  {tcb_order:commit_ptr_bus[0]} 437
+  tcb_order:s_app_valid 1035
+  {tcb_order:s_app_stream[5]} 434
+  {tcb_order:s_app_stream[4]} 440
   {tcb_order:s_app_stream[3]} 397
   {tcb_order:s_app_stream[2]} 442
-  {tcb_order:s_app_stream[1]} 410
-  {tcb_order:s_app_stream[0]} 413
-  {tcb_order:s_app_idx[4]} 957
-  {tcb_order:s_app_idx[3]} 960
-  {tcb_order:s_app_idx[2]} 924
-  {tcb_order:s_app_idx[1]} 956
-  {tcb_order:s_app_idx[0]} 956
-  tcb_order:s_app_class 557
-  tcb_order:s_ctx_wr_valid 415
-  {tcb_order:s_ctx_wr_stream[5]} 578
-  {tcb_order:s_ctx_wr_stream[4]} 605
-  {tcb_order:s_ctx_wr_stream[3]} 567
-  {tcb_order:s_ctx_wr_stream[2]} 555
-  {tcb_order:s_ctx_wr_stream[1]} 543
-  {tcb_order:s_ctx_wr_stream[0]} 554
+  {tcb_order:s_app_stream[1]} 411
+  {tcb_order:s_app_stream[0]} 411
+  {tcb_order:s_app_idx[4]} 826
+  {tcb_order:s_app_idx[3]} 898
+  {tcb_order:s_app_idx[2]} 832
+  {tcb_order:s_app_idx[1]} 829
+  {tcb_order:s_app_idx[0]} 829
+  tcb_order:s_app_class 554
+  tcb_order:s_ctx_wr_valid 431
+  {tcb_order:s_ctx_wr_stream[5]} 601
+  {tcb_order:s_ctx_wr_stream[4]} 606
+  {tcb_order:s_ctx_wr_stream[3]} 565
+  {tcb_order:s_ctx_wr_stream[2]} 636
+  {tcb_order:s_ctx_wr_stream[1]} 575
+  {tcb_order:s_ctx_wr_stream[0]} 566
   tcb_order:s_ctx_wr_base 949
   {tcb_order:s_ctx_wr_size_log2[3]} 952
   {tcb_order:s_ctx_wr_size_log2[2]} 1022
   {tcb_order:s_ctx_wr_size_log2[1]} 1035
   {tcb_order:s_ctx_wr_size_log2[0]} 1035
-  tcb_order:s_ctx_wr_ignored 1986
-  {tcb_progress:ordered_mode[63]} 314
-  {tcb_progress:ordered_mode[62]} 310
-  {tcb_progress:ordered_mode[61]} 300
-  {tcb_progress:ordered_mode[60]} 308
-  {tcb_progress:ordered_mode[59]} 310
-  {tcb_progress:ordered_mode[58]} 311
-  {tcb_progress:ordered_mode[57]} 307
-  {tcb_progress:ordered_mode[56]} 310
-  {tcb_progress:ordered_mode[55]} 297
-  {tcb_progress:ordered_mode[54]} 313
-  {tcb_progress:ordered_mode[53]} 309
-  {tcb_progress:ordered_mode[52]} 303
-  {tcb_progress:ordered_mode[51]} 311
-  {tcb_progress:ordered_mode[50]} 309
-  {tcb_progress:ordered_mode[49]} 311
+  tcb_order:s_ctx_wr_ignored 1982
+  {tcb_progress:ordered_mode[63]} 308
+  {tcb_progress:ordered_mode[62]} 318
+  {tcb_progress:ordered_mode[61]} 303
+  {tcb_progress:ordered_mode[60]} 317
+  {tcb_progress:ordered_mode[59]} 313
+  {tcb_progress:ordered_mode[58]} 313
+  {tcb_progress:ordered_mode[57]} 317
+  {tcb_progress:ordered_mode[56]} 315
+  {tcb_progress:ordered_mode[55]} 311
+  {tcb_progress:ordered_mode[54]} 312
+  {tcb_progress:ordered_mode[53]} 304
+  {tcb_progress:ordered_mode[52]} 304
+  {tcb_progress:ordered_mode[51]} 308
+  {tcb_progress:ordered_mode[50]} 312
+  {tcb_progress:ordered_mode[49]} 313
   {tcb_progress:ordered_mode[48]} 307
-  {tcb_progress:ordered_mode[47]} 306
-  {tcb_progress:ordered_mode[46]} 303
-  {tcb_progress:ordered_mode[45]} 303
-  {tcb_progress:ordered_mode[44]} 305
-  {tcb_progress:ordered_mode[43]} 308
-  {tcb_progress:ordered_mode[42]} 309
-  {tcb_progress:ordered_mode[41]} 304
-  {tcb_progress:ordered_mode[40]} 307
-  {tcb_progress:ordered_mode[39]} 315
-  {tcb_progress:ordered_mode[38]} 311
-  {tcb_progress:ordered_mode[37]} 311
-  {tcb_progress:ordered_mode[36]} 312
-  {tcb_progress:ordered_mode[35]} 307
-  {tcb_progress:ordered_mode[34]} 312
-  {tcb_progress:ordered_mode[33]} 307
-  {tcb_progress:ordered_mode[32]} 311
-  {tcb_progress:ordered_mode[31]} 317
-  {tcb_progress:ordered_mode[30]} 309
-  {tcb_progress:ordered_mode[29]} 313
-  {tcb_progress:ordered_mode[28]} 308
-  {tcb_progress:ordered_mode[27]} 312
-  {tcb_progress:ordered_mode[26]} 310
-  {tcb_progress:ordered_mode[25]} 309
-  {tcb_progress:ordered_mode[24]} 313
-  {tcb_progress:ordered_mode[23]} 298
-  {tcb_progress:ordered_mode[22]} 311
-  {tcb_progress:ordered_mode[21]} 311
-  {tcb_progress:ordered_mode[20]} 309
-  {tcb_progress:ordered_mode[19]} 297
-  {tcb_progress:ordered_mode[18]} 312
-  {tcb_progress:ordered_mode[17]} 308
-  {tcb_progress:ordered_mode[16]} 304
-  {tcb_progress:ordered_mode[15]} 311
-  {tcb_progress:ordered_mode[14]} 313
-  {tcb_progress:ordered_mode[13]} 302
-  {tcb_progress:ordered_mode[12]} 302
-  {tcb_progress:ordered_mode[11]} 306
-  {tcb_progress:ordered_mode[10]} 306
-  {tcb_progress:ordered_mode[9]} 306
-  {tcb_progress:ordered_mode[8]} 312
-  {tcb_progress:ordered_mode[7]} 312
-  {tcb_progress:ordered_mode[6]} 302
-  {tcb_progress:ordered_mode[5]} 309
+  {tcb_progress:ordered_mode[47]} 312
+  {tcb_progress:ordered_mode[46]} 310
+  {tcb_progress:ordered_mode[45]} 310
+  {tcb_progress:ordered_mode[44]} 311
+  {tcb_progress:ordered_mode[43]} 306
+  {tcb_progress:ordered_mode[42]} 313
+  {tcb_progress:ordered_mode[41]} 309
+  {tcb_progress:ordered_mode[40]} 310
+  {tcb_progress:ordered_mode[39]} 307
+  {tcb_progress:ordered_mode[38]} 309
+  {tcb_progress:ordered_mode[37]} 312
+  {tcb_progress:ordered_mode[36]} 314
+  {tcb_progress:ordered_mode[35]} 316
+  {tcb_progress:ordered_mode[34]} 308
+  {tcb_progress:ordered_mode[33]} 311
+  {tcb_progress:ordered_mode[32]} 309
+  {tcb_progress:ordered_mode[31]} 305
+  {tcb_progress:ordered_mode[30]} 308
+  {tcb_progress:ordered_mode[29]} 310
+  {tcb_progress:ordered_mode[28]} 316
+  {tcb_progress:ordered_mode[27]} 303
+  {tcb_progress:ordered_mode[26]} 309
+  {tcb_progress:ordered_mode[25]} 318
+  {tcb_progress:ordered_mode[24]} 306
+  {tcb_progress:ordered_mode[23]} 301
+  {tcb_progress:ordered_mode[22]} 310
+  {tcb_progress:ordered_mode[21]} 307
+  {tcb_progress:ordered_mode[20]} 305
+  {tcb_progress:ordered_mode[19]} 312
+  {tcb_progress:ordered_mode[18]} 308
+  {tcb_progress:ordered_mode[17]} 304
+  {tcb_progress:ordered_mode[16]} 312
+  {tcb_progress:ordered_mode[15]} 304
+  {tcb_progress:ordered_mode[14]} 308
+  {tcb_progress:ordered_mode[13]} 319
+  {tcb_progress:ordered_mode[12]} 305
+  {tcb_progress:ordered_mode[11]} 304
+  {tcb_progress:ordered_mode[10]} 308
+  {tcb_progress:ordered_mode[9]} 311
+  {tcb_progress:ordered_mode[8]} 301
+  {tcb_progress:ordered_mode[7]} 314
+  {tcb_progress:ordered_mode[6]} 316
+  {tcb_progress:ordered_mode[5]} 305
   {tcb_progress:ordered_mode[4]} 306
-  {tcb_progress:ordered_mode[3]} 303
-  {tcb_progress:ordered_mode[2]} 304
-  {tcb_progress:ordered_mode[1]} 308
-  {tcb_progress:ordered_mode[0]} 303
-  {tcb_progress:alloc_ptr_bus[575]} 582
-  {tcb_progress:alloc_ptr_bus[574]} 548
-  {tcb_progress:alloc_ptr_bus[573]} 530
-  {tcb_progress:alloc_ptr_bus[572]} 509
+  {tcb_progress:ordered_mode[3]} 324
+  {tcb_progress:ordered_mode[2]} 306
+  {tcb_progress:ordered_mode[1]} 317
+  {tcb_progress:ordered_mode[0]} 311
+  {tcb_progress:alloc_ptr_bus[575]} 597
+  {tcb_progress:alloc_ptr_bus[574]} 563
+  {tcb_progress:alloc_ptr_bus[573]} 536
+  {tcb_progress:alloc_ptr_bus[572]} 513
   {tcb_progress:alloc_ptr_bus[571]} 491
-  {tcb_progress:alloc_ptr_bus[570]} 456
-  {tcb_progress:alloc_ptr_bus[569]} 437
-  {tcb_progress:alloc_ptr_bus[568]} 426
-  {tcb_progress:alloc_ptr_bus[567]} 442
-  {tcb_progress:alloc_ptr_bus[566]} 563
-  {tcb_progress:alloc_ptr_bus[565]} 535
-  {tcb_progress:alloc_ptr_bus[564]} 514
-  {tcb_progress:alloc_ptr_bus[563]} 491
-  {tcb_progress:alloc_ptr_bus[562]} 473
-  {tcb_progress:alloc_ptr_bus[561]} 457
-  {tcb_progress:alloc_ptr_bus[560]} 433
-  {tcb_progress:alloc_ptr_bus[559]} 423
-  {tcb_progress:alloc_ptr_bus[558]} 439
-  {tcb_progress:alloc_ptr_bus[557]} 596
-  {tcb_progress:alloc_ptr_bus[556]} 552
-  {tcb_progress:alloc_ptr_bus[555]} 541
-  {tcb_progress:alloc_ptr_bus[554]} 515
-  {tcb_progress:alloc_ptr_bus[553]} 506
-  {tcb_progress:alloc_ptr_bus[552]} 476
-  {tcb_progress:alloc_ptr_bus[551]} 454
-  {tcb_progress:alloc_ptr_bus[550]} 438
-  {tcb_progress:alloc_ptr_bus[549]} 456
-  {tcb_progress:alloc_ptr_bus[548]} 577
-  {tcb_progress:alloc_ptr_bus[547]} 535
-  {tcb_progress:alloc_ptr_bus[546]} 526
-  {tcb_progress:alloc_ptr_bus[545]} 502
-  {tcb_progress:alloc_ptr_bus[544]} 483
-  {tcb_progress:alloc_ptr_bus[543]} 465
-  {tcb_progress:alloc_ptr_bus[542]} 441
-  {tcb_progress:alloc_ptr_bus[541]} 430
-  {tcb_progress:alloc_ptr_bus[540]} 446
-  {tcb_progress:alloc_ptr_bus[539]} 592
-  {tcb_progress:alloc_ptr_bus[538]} 548
-  {tcb_progress:alloc_ptr_bus[537]} 537
-  {tcb_progress:alloc_ptr_bus[536]} 512
-  {tcb_progress:alloc_ptr_bus[535]} 492
-  {tcb_progress:alloc_ptr_bus[534]} 473
-  {tcb_progress:alloc_ptr_bus[533]} 454
-  {tcb_progress:alloc_ptr_bus[532]} 438
-  {tcb_progress:alloc_ptr_bus[531]} 454
-  {tcb_progress:alloc_ptr_bus[530]} 553
-  {tcb_progress:alloc_ptr_bus[529]} 514
-  {tcb_progress:alloc_ptr_bus[528]} 504
-  {tcb_progress:alloc_ptr_bus[527]} 510
-  {tcb_progress:alloc_ptr_bus[526]} 483
-  {tcb_progress:alloc_ptr_bus[525]} 437
-  {tcb_progress:alloc_ptr_bus[524]} 423
-  {tcb_progress:alloc_ptr_bus[523]} 408
-  {tcb_progress:alloc_ptr_bus[522]} 422
-  {tcb_progress:alloc_ptr_bus[521]} 570
-  {tcb_progress:alloc_ptr_bus[520]} 529
-  {tcb_progress:alloc_ptr_bus[519]} 519
-  {tcb_progress:alloc_ptr_bus[518]} 496
-  {tcb_progress:alloc_ptr_bus[517]} 478
-  {tcb_progress:alloc_ptr_bus[516]} 460
-  {tcb_progress:alloc_ptr_bus[515]} 440
-  {tcb_progress:alloc_ptr_bus[514]} 430
-  {tcb_progress:alloc_ptr_bus[513]} 447
-  {tcb_progress:alloc_ptr_bus[512]} 573
-  {tcb_progress:alloc_ptr_bus[511]} 529
-  {tcb_progress:alloc_ptr_bus[510]} 513
-  {tcb_progress:alloc_ptr_bus[509]} 486
-  {tcb_progress:alloc_ptr_bus[508]} 482
-  {tcb_progress:alloc_ptr_bus[507]} 457
-  {tcb_progress:alloc_ptr_bus[506]} 438
-  {tcb_progress:alloc_ptr_bus[505]} 419
-  {tcb_progress:alloc_ptr_bus[504]} 430
-  {tcb_progress:alloc_ptr_bus[503]} 562
-  {tcb_progress:alloc_ptr_bus[502]} 542
-  {tcb_progress:alloc_ptr_bus[501]} 517
-  {tcb_progress:alloc_ptr_bus[500]} 494
-  {tcb_progress:alloc_ptr_bus[499]} 473
-  {tcb_progress:alloc_ptr_bus[498]} 444
-  {tcb_progress:alloc_ptr_bus[497]} 427
-  {tcb_progress:alloc_ptr_bus[496]} 415
-  {tcb_progress:alloc_ptr_bus[495]} 430
-  {tcb_progress:alloc_ptr_bus[494]} 571
-  {tcb_progress:alloc_ptr_bus[493]} 541
-  {tcb_progress:alloc_ptr_bus[492]} 506
-  {tcb_progress:alloc_ptr_bus[491]} 513
-  {tcb_progress:alloc_ptr_bus[490]} 490
-  {tcb_progress:alloc_ptr_bus[489]} 458
-  {tcb_progress:alloc_ptr_bus[488]} 440
-  {tcb_progress:alloc_ptr_bus[487]} 427
-  {tcb_progress:alloc_ptr_bus[486]} 443
-  {tcb_progress:alloc_ptr_bus[485]} 611
-  {tcb_progress:alloc_ptr_bus[484]} 571
-  {tcb_progress:alloc_ptr_bus[483]} 553
-  {tcb_progress:alloc_ptr_bus[482]} 526
-  {tcb_progress:alloc_ptr_bus[481]} 509
-  {tcb_progress:alloc_ptr_bus[480]} 485
-  {tcb_progress:alloc_ptr_bus[479]} 457
-  {tcb_progress:alloc_ptr_bus[478]} 445
-  {tcb_progress:alloc_ptr_bus[477]} 463
-  {tcb_progress:alloc_ptr_bus[476]} 565
-  {tcb_progress:alloc_ptr_bus[475]} 521
-  {tcb_progress:alloc_ptr_bus[474]} 518
-  {tcb_progress:alloc_ptr_bus[473]} 499
-  {tcb_progress:alloc_ptr_bus[472]} 488
-  {tcb_progress:alloc_ptr_bus[471]} 480
-  {tcb_progress:alloc_ptr_bus[470]} 455
-  {tcb_progress:alloc_ptr_bus[469]} 436
-  {tcb_progress:alloc_ptr_bus[468]} 444
-  {tcb_progress:alloc_ptr_bus[467]} 593
-  {tcb_progress:alloc_ptr_bus[466]} 566
-  {tcb_progress:alloc_ptr_bus[465]} 533
-  {tcb_progress:alloc_ptr_bus[464]} 514
-  {tcb_progress:alloc_ptr_bus[463]} 494
-  {tcb_progress:alloc_ptr_bus[462]} 475
-  {tcb_progress:alloc_ptr_bus[461]} 449
-  {tcb_progress:alloc_ptr_bus[460]} 436
-  {tcb_progress:alloc_ptr_bus[459]} 455
-  {tcb_progress:alloc_ptr_bus[458]} 571
-  {tcb_progress:alloc_ptr_bus[457]} 530
-  {tcb_progress:alloc_ptr_bus[456]} 528
-  {tcb_progress:alloc_ptr_bus[455]} 497
-  {tcb_progress:alloc_ptr_bus[454]} 483
-  {tcb_progress:alloc_ptr_bus[453]} 462
-  {tcb_progress:alloc_ptr_bus[452]} 438
-  {tcb_progress:alloc_ptr_bus[451]} 427
-  {tcb_progress:alloc_ptr_bus[450]} 443
-  {tcb_progress:alloc_ptr_bus[449]} 578
-  {tcb_progress:alloc_ptr_bus[448]} 549
-  {tcb_progress:alloc_ptr_bus[447]} 531
-  {tcb_progress:alloc_ptr_bus[446]} 502
-  {tcb_progress:alloc_ptr_bus[445]} 491
-  {tcb_progress:alloc_ptr_bus[444]} 470
-  {tcb_progress:alloc_ptr_bus[443]} 445
-  {tcb_progress:alloc_ptr_bus[442]} 432
-  {tcb_progress:alloc_ptr_bus[441]} 449
-  {tcb_progress:alloc_ptr_bus[440]} 578
-  {tcb_progress:alloc_ptr_bus[439]} 537
-  {tcb_progress:alloc_ptr_bus[438]} 527
-  {tcb_progress:alloc_ptr_bus[437]} 503
-  {tcb_progress:alloc_ptr_bus[436]} 484
-  {tcb_progress:alloc_ptr_bus[435]} 466
-  {tcb_progress:alloc_ptr_bus[434]} 441
-  {tcb_progress:alloc_ptr_bus[433]} 430
-  {tcb_progress:alloc_ptr_bus[432]} 447
-  {tcb_progress:alloc_ptr_bus[431]} 591
-  {tcb_progress:alloc_ptr_bus[430]} 552
-  {tcb_progress:alloc_ptr_bus[429]} 541
-  {tcb_progress:alloc_ptr_bus[428]} 515
-  {tcb_progress:alloc_ptr_bus[427]} 495
-  {tcb_progress:alloc_ptr_bus[426]} 476
-  {tcb_progress:alloc_ptr_bus[425]} 450
-  {tcb_progress:alloc_ptr_bus[424]} 438
-  {tcb_progress:alloc_ptr_bus[423]} 455
-  {tcb_progress:alloc_ptr_bus[422]} 580
-  {tcb_progress:alloc_ptr_bus[421]} 543
-  {tcb_progress:alloc_ptr_bus[420]} 533
-  {tcb_progress:alloc_ptr_bus[419]} 508
-  {tcb_progress:alloc_ptr_bus[418]} 497
-  {tcb_progress:alloc_ptr_bus[417]} 470
-  {tcb_progress:alloc_ptr_bus[416]} 445
-  {tcb_progress:alloc_ptr_bus[415]} 433
-  {tcb_progress:alloc_ptr_bus[414]} 450
-  {tcb_progress:alloc_ptr_bus[413]} 634
-  {tcb_progress:alloc_ptr_bus[412]} 597
-  {tcb_progress:alloc_ptr_bus[411]} 571
-  {tcb_progress:alloc_ptr_bus[410]} 520
-  {tcb_progress:alloc_ptr_bus[409]} 519
-  {tcb_progress:alloc_ptr_bus[408]} 478
-  {tcb_progress:alloc_ptr_bus[407]} 457
-  {tcb_progress:alloc_ptr_bus[406]} 443
-  {tcb_progress:alloc_ptr_bus[405]} 464
-  {tcb_progress:alloc_ptr_bus[404]} 592
-  {tcb_progress:alloc_ptr_bus[403]} 548
-  {tcb_progress:alloc_ptr_bus[402]} 538
-  {tcb_progress:alloc_ptr_bus[401]} 512
-  {tcb_progress:alloc_ptr_bus[400]} 492
-  {tcb_progress:alloc_ptr_bus[399]} 474
-  {tcb_progress:alloc_ptr_bus[398]} 448
-  {tcb_progress:alloc_ptr_bus[397]} 436
-  {tcb_progress:alloc_ptr_bus[396]} 453
-  {tcb_progress:alloc_ptr_bus[395]} 587
-  {tcb_progress:alloc_ptr_bus[394]} 548
-  {tcb_progress:alloc_ptr_bus[393]} 537
-  {tcb_progress:alloc_ptr_bus[392]} 511
-  {tcb_progress:alloc_ptr_bus[391]} 496
-  {tcb_progress:alloc_ptr_bus[390]} 473
-  {tcb_progress:alloc_ptr_bus[389]} 451
-  {tcb_progress:alloc_ptr_bus[388]} 436
-  {tcb_progress:alloc_ptr_bus[387]} 450
-  {tcb_progress:alloc_ptr_bus[386]} 523
-  {tcb_progress:alloc_ptr_bus[385]} 514
-  {tcb_progress:alloc_ptr_bus[384]} 481
-  {tcb_progress:alloc_ptr_bus[383]} 486
-  {tcb_progress:alloc_ptr_bus[382]} 467
-  {tcb_progress:alloc_ptr_bus[381]} 439
-  {tcb_progress:alloc_ptr_bus[380]} 422
-  {tcb_progress:alloc_ptr_bus[379]} 411
-  {tcb_progress:alloc_ptr_bus[378]} 429
-  {tcb_progress:alloc_ptr_bus[377]} 597
-  {tcb_progress:alloc_ptr_bus[376]} 566
+  {tcb_progress:alloc_ptr_bus[570]} 473
+  {tcb_progress:alloc_ptr_bus[569]} 447
+  {tcb_progress:alloc_ptr_bus[568]} 434
+  {tcb_progress:alloc_ptr_bus[567]} 444
+  {tcb_progress:alloc_ptr_bus[566]} 558
+  {tcb_progress:alloc_ptr_bus[565]} 524
+  {tcb_progress:alloc_ptr_bus[564]} 510
+  {tcb_progress:alloc_ptr_bus[563]} 487
+  {tcb_progress:alloc_ptr_bus[562]} 470
+  {tcb_progress:alloc_ptr_bus[561]} 454
+  {tcb_progress:alloc_ptr_bus[560]} 431
+  {tcb_progress:alloc_ptr_bus[559]} 421
+  {tcb_progress:alloc_ptr_bus[558]} 440
+  {tcb_progress:alloc_ptr_bus[557]} 555
+  {tcb_progress:alloc_ptr_bus[556]} 532
+  {tcb_progress:alloc_ptr_bus[555]} 507
+  {tcb_progress:alloc_ptr_bus[554]} 485
+  {tcb_progress:alloc_ptr_bus[553]} 468
+  {tcb_progress:alloc_ptr_bus[552]} 452
+  {tcb_progress:alloc_ptr_bus[551]} 429
+  {tcb_progress:alloc_ptr_bus[550]} 419
+  {tcb_progress:alloc_ptr_bus[549]} 435
+  {tcb_progress:alloc_ptr_bus[548]} 588
+  {tcb_progress:alloc_ptr_bus[547]} 555
+  {tcb_progress:alloc_ptr_bus[546]} 531
+  {tcb_progress:alloc_ptr_bus[545]} 508
+  {tcb_progress:alloc_ptr_bus[544]} 481
+  {tcb_progress:alloc_ptr_bus[543]} 475
+  {tcb_progress:alloc_ptr_bus[542]} 447
+  {tcb_progress:alloc_ptr_bus[541]} 433
+  {tcb_progress:alloc_ptr_bus[540]} 443
+  {tcb_progress:alloc_ptr_bus[539]} 572
+  {tcb_progress:alloc_ptr_bus[538]} 531
+  {tcb_progress:alloc_ptr_bus[537]} 521
+  {tcb_progress:alloc_ptr_bus[536]} 497
+  {tcb_progress:alloc_ptr_bus[535]} 479
+  {tcb_progress:alloc_ptr_bus[534]} 462
+  {tcb_progress:alloc_ptr_bus[533]} 438
+  {tcb_progress:alloc_ptr_bus[532]} 427
+  {tcb_progress:alloc_ptr_bus[531]} 443
+  {tcb_progress:alloc_ptr_bus[530]} 596
+  {tcb_progress:alloc_ptr_bus[529]} 551
+  {tcb_progress:alloc_ptr_bus[528]} 539
+  {tcb_progress:alloc_ptr_bus[527]} 513
+  {tcb_progress:alloc_ptr_bus[526]} 501
+  {tcb_progress:alloc_ptr_bus[525]} 458
+  {tcb_progress:alloc_ptr_bus[524]} 440
+  {tcb_progress:alloc_ptr_bus[523]} 427
+  {tcb_progress:alloc_ptr_bus[522]} 447
+  {tcb_progress:alloc_ptr_bus[521]} 571
+  {tcb_progress:alloc_ptr_bus[520]} 530
+  {tcb_progress:alloc_ptr_bus[519]} 523
+  {tcb_progress:alloc_ptr_bus[518]} 499
+  {tcb_progress:alloc_ptr_bus[517]} 480
+  {tcb_progress:alloc_ptr_bus[516]} 462
+  {tcb_progress:alloc_ptr_bus[515]} 437
+  {tcb_progress:alloc_ptr_bus[514]} 426
+  {tcb_progress:alloc_ptr_bus[513]} 448
+  {tcb_progress:alloc_ptr_bus[512]} 598
+  {tcb_progress:alloc_ptr_bus[511]} 551
+  {tcb_progress:alloc_ptr_bus[510]} 537
+  {tcb_progress:alloc_ptr_bus[509]} 512
+  {tcb_progress:alloc_ptr_bus[508]} 492
+  {tcb_progress:alloc_ptr_bus[507]} 473
+  {tcb_progress:alloc_ptr_bus[506]} 448
+  {tcb_progress:alloc_ptr_bus[505]} 436
+  {tcb_progress:alloc_ptr_bus[504]} 453
+  {tcb_progress:alloc_ptr_bus[503]} 575
+  {tcb_progress:alloc_ptr_bus[502]} 550
+  {tcb_progress:alloc_ptr_bus[501]} 522
+  {tcb_progress:alloc_ptr_bus[500]} 498
+  {tcb_progress:alloc_ptr_bus[499]} 481
+  {tcb_progress:alloc_ptr_bus[498]} 448
+  {tcb_progress:alloc_ptr_bus[497]} 430
+  {tcb_progress:alloc_ptr_bus[496]} 418
+  {tcb_progress:alloc_ptr_bus[495]} 434
+  {tcb_progress:alloc_ptr_bus[494]} 587
+  {tcb_progress:alloc_ptr_bus[493]} 553
+  {tcb_progress:alloc_ptr_bus[492]} 518
+  {tcb_progress:alloc_ptr_bus[491]} 522
+  {tcb_progress:alloc_ptr_bus[490]} 484
+  {tcb_progress:alloc_ptr_bus[489]} 482
+  {tcb_progress:alloc_ptr_bus[488]} 459
+  {tcb_progress:alloc_ptr_bus[487]} 446
+  {tcb_progress:alloc_ptr_bus[486]} 456
+  {tcb_progress:alloc_ptr_bus[485]} 622
+  {tcb_progress:alloc_ptr_bus[484]} 595
+  {tcb_progress:alloc_ptr_bus[483]} 572
+  {tcb_progress:alloc_ptr_bus[482]} 536
+  {tcb_progress:alloc_ptr_bus[481]} 514
+  {tcb_progress:alloc_ptr_bus[480]} 497
+  {tcb_progress:alloc_ptr_bus[479]} 463
+  {tcb_progress:alloc_ptr_bus[478]} 450
+  {tcb_progress:alloc_ptr_bus[477]} 460
+  {tcb_progress:alloc_ptr_bus[476]} 581
+  {tcb_progress:alloc_ptr_bus[475]} 556
+  {tcb_progress:alloc_ptr_bus[474]} 529
+  {tcb_progress:alloc_ptr_bus[473]} 506
+  {tcb_progress:alloc_ptr_bus[472]} 484
+  {tcb_progress:alloc_ptr_bus[471]} 465
+  {tcb_progress:alloc_ptr_bus[470]} 447
+  {tcb_progress:alloc_ptr_bus[469]} 431
+  {tcb_progress:alloc_ptr_bus[468]} 439
+  {tcb_progress:alloc_ptr_bus[467]} 595
+  {tcb_progress:alloc_ptr_bus[466]} 552
+  {tcb_progress:alloc_ptr_bus[465]} 543
+  {tcb_progress:alloc_ptr_bus[464]} 517
+  {tcb_progress:alloc_ptr_bus[463]} 495
+  {tcb_progress:alloc_ptr_bus[462]} 477
+  {tcb_progress:alloc_ptr_bus[461]} 451
+  {tcb_progress:alloc_ptr_bus[460]} 438
+  {tcb_progress:alloc_ptr_bus[459]} 449
+  {tcb_progress:alloc_ptr_bus[458]} 608
+  {tcb_progress:alloc_ptr_bus[457]} 578
+  {tcb_progress:alloc_ptr_bus[456]} 553
+  {tcb_progress:alloc_ptr_bus[455]} 529
+  {tcb_progress:alloc_ptr_bus[454]} 493
+  {tcb_progress:alloc_ptr_bus[453]} 485
+  {tcb_progress:alloc_ptr_bus[452]} 460
+  {tcb_progress:alloc_ptr_bus[451]} 446
+  {tcb_progress:alloc_ptr_bus[450]} 454
+  {tcb_progress:alloc_ptr_bus[449]} 536
+  {tcb_progress:alloc_ptr_bus[448]} 509
+  {tcb_progress:alloc_ptr_bus[447]} 489
+  {tcb_progress:alloc_ptr_bus[446]} 471
+  {tcb_progress:alloc_ptr_bus[445]} 449
+  {tcb_progress:alloc_ptr_bus[444]} 444
+  {tcb_progress:alloc_ptr_bus[443]} 420
+  {tcb_progress:alloc_ptr_bus[442]} 409
+  {tcb_progress:alloc_ptr_bus[441]} 418
+  {tcb_progress:alloc_ptr_bus[440]} 613
+  {tcb_progress:alloc_ptr_bus[439]} 586
+  {tcb_progress:alloc_ptr_bus[438]} 556
+  {tcb_progress:alloc_ptr_bus[437]} 528
+  {tcb_progress:alloc_ptr_bus[436]} 494
+  {tcb_progress:alloc_ptr_bus[435]} 485
+  {tcb_progress:alloc_ptr_bus[434]} 464
+  {tcb_progress:alloc_ptr_bus[433]} 445
+  {tcb_progress:alloc_ptr_bus[432]} 456
+  {tcb_progress:alloc_ptr_bus[431]} 545
+  {tcb_progress:alloc_ptr_bus[430]} 519
+  {tcb_progress:alloc_ptr_bus[429]} 499
+  {tcb_progress:alloc_ptr_bus[428]} 478
+  {tcb_progress:alloc_ptr_bus[427]} 462
+  {tcb_progress:alloc_ptr_bus[426]} 447
+  {tcb_progress:alloc_ptr_bus[425]} 425
+  {tcb_progress:alloc_ptr_bus[424]} 415
+  {tcb_progress:alloc_ptr_bus[423]} 430
+  {tcb_progress:alloc_ptr_bus[422]} 603
+  {tcb_progress:alloc_ptr_bus[421]} 572
+  {tcb_progress:alloc_ptr_bus[420]} 548
+  {tcb_progress:alloc_ptr_bus[419]} 525
+  {tcb_progress:alloc_ptr_bus[418]} 518
+  {tcb_progress:alloc_ptr_bus[417]} 482
+  {tcb_progress:alloc_ptr_bus[416]} 458
+  {tcb_progress:alloc_ptr_bus[415]} 445
+  {tcb_progress:alloc_ptr_bus[414]} 455
+  {tcb_progress:alloc_ptr_bus[413]} 607
+  {tcb_progress:alloc_ptr_bus[412]} 571
+  {tcb_progress:alloc_ptr_bus[411]} 568
+  {tcb_progress:alloc_ptr_bus[410]} 531
+  {tcb_progress:alloc_ptr_bus[409]} 510
+  {tcb_progress:alloc_ptr_bus[408]} 472
+  {tcb_progress:alloc_ptr_bus[407]} 450
+  {tcb_progress:alloc_ptr_bus[406]} 436
+  {tcb_progress:alloc_ptr_bus[405]} 454
+  {tcb_progress:alloc_ptr_bus[404]} 574
+  {tcb_progress:alloc_ptr_bus[403]} 546
+  {tcb_progress:alloc_ptr_bus[402]} 528
+  {tcb_progress:alloc_ptr_bus[401]} 499
+  {tcb_progress:alloc_ptr_bus[400]} 495
+  {tcb_progress:alloc_ptr_bus[399]} 463
+  {tcb_progress:alloc_ptr_bus[398]} 440
+  {tcb_progress:alloc_ptr_bus[397]} 428
+  {tcb_progress:alloc_ptr_bus[396]} 441
+  {tcb_progress:alloc_ptr_bus[395]} 549
+  {tcb_progress:alloc_ptr_bus[394]} 526
+  {tcb_progress:alloc_ptr_bus[393]} 502
+  {tcb_progress:alloc_ptr_bus[392]} 481
+  {tcb_progress:alloc_ptr_bus[391]} 468
+  {tcb_progress:alloc_ptr_bus[390]} 449
+  {tcb_progress:alloc_ptr_bus[389]} 426
+  {tcb_progress:alloc_ptr_bus[388]} 416
+  {tcb_progress:alloc_ptr_bus[387]} 431
+  {tcb_progress:alloc_ptr_bus[386]} 574
+  {tcb_progress:alloc_ptr_bus[385]} 549
+  {tcb_progress:alloc_ptr_bus[384]} 521
+  {tcb_progress:alloc_ptr_bus[383]} 501
+  {tcb_progress:alloc_ptr_bus[382]} 482
+  {tcb_progress:alloc_ptr_bus[381]} 455
+  {tcb_progress:alloc_ptr_bus[380]} 437
+  {tcb_progress:alloc_ptr_bus[379]} 424
+  {tcb_progress:alloc_ptr_bus[378]} 437
+  {tcb_progress:alloc_ptr_bus[377]} 600
+  {tcb_progress:alloc_ptr_bus[376]} 556
   {tcb_progress:alloc_ptr_bus[375]} 544
-  {tcb_progress:alloc_ptr_bus[374]} 519
-  {tcb_progress:alloc_ptr_bus[373]} 498
-  {tcb_progress:alloc_ptr_bus[372]} 466
-  {tcb_progress:alloc_ptr_bus[371]} 445
-  {tcb_progress:alloc_ptr_bus[370]} 433
+  {tcb_progress:alloc_ptr_bus[374]} 517
+  {tcb_progress:alloc_ptr_bus[373]} 493
+  {tcb_progress:alloc_ptr_bus[372]} 462
+  {tcb_progress:alloc_ptr_bus[371]} 441
+  {tcb_progress:alloc_ptr_bus[370]} 428
   {tcb_progress:alloc_ptr_bus[369]} 445
-  {tcb_progress:alloc_ptr_bus[368]} 554
-  {tcb_progress:alloc_ptr_bus[367]} 526
-  {tcb_progress:alloc_ptr_bus[366]} 506
-  {tcb_progress:alloc_ptr_bus[365]} 484
-  {tcb_progress:alloc_ptr_bus[364]} 467
-  {tcb_progress:alloc_ptr_bus[363]} 451
-  {tcb_progress:alloc_ptr_bus[362]} 429
-  {tcb_progress:alloc_ptr_bus[361]} 418
-  {tcb_progress:alloc_ptr_bus[360]} 434
-  {tcb_progress:alloc_ptr_bus[359]} 628
-  {tcb_progress:alloc_ptr_bus[358]} 585
-  {tcb_progress:alloc_ptr_bus[357]} 563
-  {tcb_progress:alloc_ptr_bus[356]} 526
-  {tcb_progress:alloc_ptr_bus[355]} 515
-  {tcb_progress:alloc_ptr_bus[354]} 481
-  {tcb_progress:alloc_ptr_bus[353]} 459
-  {tcb_progress:alloc_ptr_bus[352]} 446
-  {tcb_progress:alloc_ptr_bus[351]} 464
-  {tcb_progress:alloc_ptr_bus[350]} 563
-  {tcb_progress:alloc_ptr_bus[349]} 527
-  {tcb_progress:alloc_ptr_bus[348]} 514
-  {tcb_progress:alloc_ptr_bus[347]} 491
-  {tcb_progress:alloc_ptr_bus[346]} 471
-  {tcb_progress:alloc_ptr_bus[345]} 462
-  {tcb_progress:alloc_ptr_bus[344]} 438
-  {tcb_progress:alloc_ptr_bus[343]} 425
+  {tcb_progress:alloc_ptr_bus[368]} 565
+  {tcb_progress:alloc_ptr_bus[367]} 538
+  {tcb_progress:alloc_ptr_bus[366]} 516
+  {tcb_progress:alloc_ptr_bus[365]} 493
+  {tcb_progress:alloc_ptr_bus[364]} 475
+  {tcb_progress:alloc_ptr_bus[363]} 459
+  {tcb_progress:alloc_ptr_bus[362]} 435
+  {tcb_progress:alloc_ptr_bus[361]} 424
+  {tcb_progress:alloc_ptr_bus[360]} 432
+  {tcb_progress:alloc_ptr_bus[359]} 569
+  {tcb_progress:alloc_ptr_bus[358]} 528
+  {tcb_progress:alloc_ptr_bus[357]} 520
+  {tcb_progress:alloc_ptr_bus[356]} 497
+  {tcb_progress:alloc_ptr_bus[355]} 478
+  {tcb_progress:alloc_ptr_bus[354]} 461
+  {tcb_progress:alloc_ptr_bus[353]} 437
+  {tcb_progress:alloc_ptr_bus[352]} 425
+  {tcb_progress:alloc_ptr_bus[351]} 436
+  {tcb_progress:alloc_ptr_bus[350]} 600
+  {tcb_progress:alloc_ptr_bus[349]} 569
+  {tcb_progress:alloc_ptr_bus[348]} 544
+  {tcb_progress:alloc_ptr_bus[347]} 517
+  {tcb_progress:alloc_ptr_bus[346]} 481
+  {tcb_progress:alloc_ptr_bus[345]} 485
+  {tcb_progress:alloc_ptr_bus[344]} 459
+  {tcb_progress:alloc_ptr_bus[343]} 448
   {tcb_progress:alloc_ptr_bus[342]} 443
-  {tcb_progress:alloc_ptr_bus[341]} 570
-  {tcb_progress:alloc_ptr_bus[340]} 544
-  {tcb_progress:alloc_ptr_bus[339]} 520
-  {tcb_progress:alloc_ptr_bus[338]} 498
-  {tcb_progress:alloc_ptr_bus[337]} 476
-  {tcb_progress:alloc_ptr_bus[336]} 467
-  {tcb_progress:alloc_ptr_bus[335]} 434
-  {tcb_progress:alloc_ptr_bus[334]} 425
-  {tcb_progress:alloc_ptr_bus[333]} 444
-  {tcb_progress:alloc_ptr_bus[332]} 553
-  {tcb_progress:alloc_ptr_bus[331]} 529
-  {tcb_progress:alloc_ptr_bus[330]} 505
-  {tcb_progress:alloc_ptr_bus[329]} 483
-  {tcb_progress:alloc_ptr_bus[328]} 467
-  {tcb_progress:alloc_ptr_bus[327]} 450
-  {tcb_progress:alloc_ptr_bus[326]} 431
-  {tcb_progress:alloc_ptr_bus[325]} 422
+  {tcb_progress:alloc_ptr_bus[341]} 548
+  {tcb_progress:alloc_ptr_bus[340]} 512
+  {tcb_progress:alloc_ptr_bus[339]} 501
+  {tcb_progress:alloc_ptr_bus[338]} 480
+  {tcb_progress:alloc_ptr_bus[337]} 463
+  {tcb_progress:alloc_ptr_bus[336]} 448
+  {tcb_progress:alloc_ptr_bus[335]} 426
+  {tcb_progress:alloc_ptr_bus[334]} 416
+  {tcb_progress:alloc_ptr_bus[333]} 432
+  {tcb_progress:alloc_ptr_bus[332]} 571
+  {tcb_progress:alloc_ptr_bus[331]} 523
+  {tcb_progress:alloc_ptr_bus[330]} 520
+  {tcb_progress:alloc_ptr_bus[329]} 499
+  {tcb_progress:alloc_ptr_bus[328]} 476
+  {tcb_progress:alloc_ptr_bus[327]} 460
+  {tcb_progress:alloc_ptr_bus[326]} 461
+  {tcb_progress:alloc_ptr_bus[325]} 425
   {tcb_progress:alloc_ptr_bus[324]} 437
-  {tcb_progress:alloc_ptr_bus[323]} 582
-  {tcb_progress:alloc_ptr_bus[322]} 551
-  {tcb_progress:alloc_ptr_bus[321]} 526
-  {tcb_progress:alloc_ptr_bus[320]} 503
-  {tcb_progress:alloc_ptr_bus[319]} 477
-  {tcb_progress:alloc_ptr_bus[318]} 471
+  {tcb_progress:alloc_ptr_bus[323]} 568
+  {tcb_progress:alloc_ptr_bus[322]} 533
+  {tcb_progress:alloc_ptr_bus[321]} 518
+  {tcb_progress:alloc_ptr_bus[320]} 495
+  {tcb_progress:alloc_ptr_bus[319]} 481
+  {tcb_progress:alloc_ptr_bus[318]} 460
   {tcb_progress:alloc_ptr_bus[317]} 443
-  {tcb_progress:alloc_ptr_bus[316]} 430
+  {tcb_progress:alloc_ptr_bus[316]} 425
   {tcb_progress:alloc_ptr_bus[315]} 441
-  {tcb_progress:alloc_ptr_bus[314]} 579
-  {tcb_progress:alloc_ptr_bus[313]} 538
-  {tcb_progress:alloc_ptr_bus[312]} 527
-  {tcb_progress:alloc_ptr_bus[311]} 503
-  {tcb_progress:alloc_ptr_bus[310]} 484
-  {tcb_progress:alloc_ptr_bus[309]} 467
-  {tcb_progress:alloc_ptr_bus[308]} 442
-  {tcb_progress:alloc_ptr_bus[307]} 431
-  {tcb_progress:alloc_ptr_bus[306]} 447
-  {tcb_progress:alloc_ptr_bus[305]} 566
-  {tcb_progress:alloc_ptr_bus[304]} 524
-  {tcb_progress:alloc_ptr_bus[303]} 504
-  {tcb_progress:alloc_ptr_bus[302]} 492
-  {tcb_progress:alloc_ptr_bus[301]} 476
-  {tcb_progress:alloc_ptr_bus[300]} 457
-  {tcb_progress:alloc_ptr_bus[299]} 437
-  {tcb_progress:alloc_ptr_bus[298]} 418
-  {tcb_progress:alloc_ptr_bus[297]} 443
-  {tcb_progress:alloc_ptr_bus[296]} 558
-  {tcb_progress:alloc_ptr_bus[295]} 563
-  {tcb_progress:alloc_ptr_bus[294]} 510
-  {tcb_progress:alloc_ptr_bus[293]} 488
-  {tcb_progress:alloc_ptr_bus[292]} 468
-  {tcb_progress:alloc_ptr_bus[291]} 459
-  {tcb_progress:alloc_ptr_bus[290]} 436
-  {tcb_progress:alloc_ptr_bus[289]} 423
-  {tcb_progress:alloc_ptr_bus[288]} 442
-  {tcb_progress:alloc_ptr_bus[287]} 571
-  {tcb_progress:alloc_ptr_bus[286]} 546
-  {tcb_progress:alloc_ptr_bus[285]} 522
-  {tcb_progress:alloc_ptr_bus[284]} 499
-  {tcb_progress:alloc_ptr_bus[283]} 468
-  {tcb_progress:alloc_ptr_bus[282]} 462
-  {tcb_progress:alloc_ptr_bus[281]} 439
-  {tcb_progress:alloc_ptr_bus[280]} 426
-  {tcb_progress:alloc_ptr_bus[279]} 436
-  {tcb_progress:alloc_ptr_bus[278]} 602
-  {tcb_progress:alloc_ptr_bus[277]} 557
-  {tcb_progress:alloc_ptr_bus[276]} 559
-  {tcb_progress:alloc_ptr_bus[275]} 520
-  {tcb_progress:alloc_ptr_bus[274]} 499
-  {tcb_progress:alloc_ptr_bus[273]} 479
-  {tcb_progress:alloc_ptr_bus[272]} 457
-  {tcb_progress:alloc_ptr_bus[271]} 445
-  {tcb_progress:alloc_ptr_bus[270]} 468
-  {tcb_progress:alloc_ptr_bus[269]} 600
-  {tcb_progress:alloc_ptr_bus[268]} 575
-  {tcb_progress:alloc_ptr_bus[267]} 545
-  {tcb_progress:alloc_ptr_bus[266]} 518
-  {tcb_progress:alloc_ptr_bus[265]} 498
-  {tcb_progress:alloc_ptr_bus[264]} 478
-  {tcb_progress:alloc_ptr_bus[263]} 456
-  {tcb_progress:alloc_ptr_bus[262]} 445
-  {tcb_progress:alloc_ptr_bus[261]} 463
-  {tcb_progress:alloc_ptr_bus[260]} 608
-  {tcb_progress:alloc_ptr_bus[259]} 562
-  {tcb_progress:alloc_ptr_bus[258]} 551
-  {tcb_progress:alloc_ptr_bus[257]} 524
-  {tcb_progress:alloc_ptr_bus[256]} 507
-  {tcb_progress:alloc_ptr_bus[255]} 483
-  {tcb_progress:alloc_ptr_bus[254]} 456
-  {tcb_progress:alloc_ptr_bus[253]} 443
-  {tcb_progress:alloc_ptr_bus[252]} 455
+  {tcb_progress:alloc_ptr_bus[314]} 559
+  {tcb_progress:alloc_ptr_bus[313]} 520
+  {tcb_progress:alloc_ptr_bus[312]} 515
+  {tcb_progress:alloc_ptr_bus[311]} 488
+  {tcb_progress:alloc_ptr_bus[310]} 475
+  {tcb_progress:alloc_ptr_bus[309]} 455
+  {tcb_progress:alloc_ptr_bus[308]} 431
+  {tcb_progress:alloc_ptr_bus[307]} 421
+  {tcb_progress:alloc_ptr_bus[306]} 437
+  {tcb_progress:alloc_ptr_bus[305]} 557
+  {tcb_progress:alloc_ptr_bus[304]} 533
+  {tcb_progress:alloc_ptr_bus[303]} 513
+  {tcb_progress:alloc_ptr_bus[302]} 486
+  {tcb_progress:alloc_ptr_bus[301]} 469
+  {tcb_progress:alloc_ptr_bus[300]} 453
+  {tcb_progress:alloc_ptr_bus[299]} 433
+  {tcb_progress:alloc_ptr_bus[298]} 424
+  {tcb_progress:alloc_ptr_bus[297]} 440
+  {tcb_progress:alloc_ptr_bus[296]} 610
+  {tcb_progress:alloc_ptr_bus[295]} 593
+  {tcb_progress:alloc_ptr_bus[294]} 553
+  {tcb_progress:alloc_ptr_bus[293]} 525
+  {tcb_progress:alloc_ptr_bus[292]} 504
+  {tcb_progress:alloc_ptr_bus[291]} 484
+  {tcb_progress:alloc_ptr_bus[290]} 461
+  {tcb_progress:alloc_ptr_bus[289]} 449
+  {tcb_progress:alloc_ptr_bus[288]} 468
+  {tcb_progress:alloc_ptr_bus[287]} 601
+  {tcb_progress:alloc_ptr_bus[286]} 568
+  {tcb_progress:alloc_ptr_bus[285]} 540
+  {tcb_progress:alloc_ptr_bus[284]} 516
+  {tcb_progress:alloc_ptr_bus[283]} 494
+  {tcb_progress:alloc_ptr_bus[282]} 476
+  {tcb_progress:alloc_ptr_bus[281]} 450
+  {tcb_progress:alloc_ptr_bus[280]} 437
+  {tcb_progress:alloc_ptr_bus[279]} 447
+  {tcb_progress:alloc_ptr_bus[278]} 558
+  {tcb_progress:alloc_ptr_bus[277]} 530
+  {tcb_progress:alloc_ptr_bus[276]} 504
+  {tcb_progress:alloc_ptr_bus[275]} 492
+  {tcb_progress:alloc_ptr_bus[274]} 477
+  {tcb_progress:alloc_ptr_bus[273]} 457
+  {tcb_progress:alloc_ptr_bus[272]} 434
+  {tcb_progress:alloc_ptr_bus[271]} 423
+  {tcb_progress:alloc_ptr_bus[270]} 442
+  {tcb_progress:alloc_ptr_bus[269]} 562
+  {tcb_progress:alloc_ptr_bus[268]} 539
+  {tcb_progress:alloc_ptr_bus[267]} 513
+  {tcb_progress:alloc_ptr_bus[266]} 491
+  {tcb_progress:alloc_ptr_bus[265]} 478
+  {tcb_progress:alloc_ptr_bus[264]} 456
+  {tcb_progress:alloc_ptr_bus[263]} 436
+  {tcb_progress:alloc_ptr_bus[262]} 427
+  {tcb_progress:alloc_ptr_bus[261]} 443
+  {tcb_progress:alloc_ptr_bus[260]} 567
+  {tcb_progress:alloc_ptr_bus[259]} 543
+  {tcb_progress:alloc_ptr_bus[258]} 534
+  {tcb_progress:alloc_ptr_bus[257]} 499
+  {tcb_progress:alloc_ptr_bus[256]} 484
+  {tcb_progress:alloc_ptr_bus[255]} 463
+  {tcb_progress:alloc_ptr_bus[254]} 439
+  {tcb_progress:alloc_ptr_bus[253]} 427
+  {tcb_progress:alloc_ptr_bus[252]} 443
   {tcb_progress:alloc_ptr_bus[251]} 579
-  {tcb_progress:alloc_ptr_bus[250]} 540
-  {tcb_progress:alloc_ptr_bus[249]} 534
-  {tcb_progress:alloc_ptr_bus[248]} 503
-  {tcb_progress:alloc_ptr_bus[247]} 495
-  {tcb_progress:alloc_ptr_bus[246]} 466
-  {tcb_progress:alloc_ptr_bus[245]} 467
-  {tcb_progress:alloc_ptr_bus[244]} 430
-  {tcb_progress:alloc_ptr_bus[243]} 447
-  {tcb_progress:alloc_ptr_bus[242]} 608
-  {tcb_progress:alloc_ptr_bus[241]} 563
-  {tcb_progress:alloc_ptr_bus[240]} 551
-  {tcb_progress:alloc_ptr_bus[239]} 523
-  {tcb_progress:alloc_ptr_bus[238]} 502
-  {tcb_progress:alloc_ptr_bus[237]} 483
-  {tcb_progress:alloc_ptr_bus[236]} 456
-  {tcb_progress:alloc_ptr_bus[235]} 443
-  {tcb_progress:alloc_ptr_bus[234]} 459
-  {tcb_progress:alloc_ptr_bus[233]} 620
-  {tcb_progress:alloc_ptr_bus[232]} 587
-  {tcb_progress:alloc_ptr_bus[231]} 561
-  {tcb_progress:alloc_ptr_bus[230]} 532
-  {tcb_progress:alloc_ptr_bus[229]} 510
-  {tcb_progress:alloc_ptr_bus[228]} 489
-  {tcb_progress:alloc_ptr_bus[227]} 465
-  {tcb_progress:alloc_ptr_bus[226]} 453
-  {tcb_progress:alloc_ptr_bus[225]} 473
-  {tcb_progress:alloc_ptr_bus[224]} 603
-  {tcb_progress:alloc_ptr_bus[223]} 541
-  {tcb_progress:alloc_ptr_bus[222]} 534
-  {tcb_progress:alloc_ptr_bus[221]} 511
-  {tcb_progress:alloc_ptr_bus[220]} 489
-  {tcb_progress:alloc_ptr_bus[219]} 472
-  {tcb_progress:alloc_ptr_bus[218]} 445
-  {tcb_progress:alloc_ptr_bus[217]} 432
-  {tcb_progress:alloc_ptr_bus[216]} 444
-  {tcb_progress:alloc_ptr_bus[215]} 581
-  {tcb_progress:alloc_ptr_bus[214]} 549
-  {tcb_progress:alloc_ptr_bus[213]} 536
-  {tcb_progress:alloc_ptr_bus[212]} 502
-  {tcb_progress:alloc_ptr_bus[211]} 501
-  {tcb_progress:alloc_ptr_bus[210]} 452
-  {tcb_progress:alloc_ptr_bus[209]} 434
-  {tcb_progress:alloc_ptr_bus[208]} 421
-  {tcb_progress:alloc_ptr_bus[207]} 437
-  {tcb_progress:alloc_ptr_bus[206]} 608
-  {tcb_progress:alloc_ptr_bus[205]} 578
-  {tcb_progress:alloc_ptr_bus[204]} 551
+  {tcb_progress:alloc_ptr_bus[250]} 541
+  {tcb_progress:alloc_ptr_bus[249]} 529
+  {tcb_progress:alloc_ptr_bus[248]} 504
+  {tcb_progress:alloc_ptr_bus[247]} 485
+  {tcb_progress:alloc_ptr_bus[246]} 467
+  {tcb_progress:alloc_ptr_bus[245]} 442
+  {tcb_progress:alloc_ptr_bus[244]} 431
+  {tcb_progress:alloc_ptr_bus[243]} 444
+  {tcb_progress:alloc_ptr_bus[242]} 573
+  {tcb_progress:alloc_ptr_bus[241]} 537
+  {tcb_progress:alloc_ptr_bus[240]} 523
+  {tcb_progress:alloc_ptr_bus[239]} 499
+  {tcb_progress:alloc_ptr_bus[238]} 485
+  {tcb_progress:alloc_ptr_bus[237]} 463
+  {tcb_progress:alloc_ptr_bus[236]} 439
+  {tcb_progress:alloc_ptr_bus[235]} 428
+  {tcb_progress:alloc_ptr_bus[234]} 444
+  {tcb_progress:alloc_ptr_bus[233]} 607
+  {tcb_progress:alloc_ptr_bus[232]} 562
+  {tcb_progress:alloc_ptr_bus[231]} 551
+  {tcb_progress:alloc_ptr_bus[230]} 523
+  {tcb_progress:alloc_ptr_bus[229]} 502
+  {tcb_progress:alloc_ptr_bus[228]} 483
+  {tcb_progress:alloc_ptr_bus[227]} 446
+  {tcb_progress:alloc_ptr_bus[226]} 437
+  {tcb_progress:alloc_ptr_bus[225]} 458
+  {tcb_progress:alloc_ptr_bus[224]} 591
+  {tcb_progress:alloc_ptr_bus[223]} 559
+  {tcb_progress:alloc_ptr_bus[222]} 535
+  {tcb_progress:alloc_ptr_bus[221]} 505
+  {tcb_progress:alloc_ptr_bus[220]} 476
+  {tcb_progress:alloc_ptr_bus[219]} 469
+  {tcb_progress:alloc_ptr_bus[218]} 447
+  {tcb_progress:alloc_ptr_bus[217]} 437
+  {tcb_progress:alloc_ptr_bus[216]} 454
+  {tcb_progress:alloc_ptr_bus[215]} 591
+  {tcb_progress:alloc_ptr_bus[214]} 580
+  {tcb_progress:alloc_ptr_bus[213]} 538
+  {tcb_progress:alloc_ptr_bus[212]} 538
+  {tcb_progress:alloc_ptr_bus[211]} 518
+  {tcb_progress:alloc_ptr_bus[210]} 483
+  {tcb_progress:alloc_ptr_bus[209]} 459
+  {tcb_progress:alloc_ptr_bus[208]} 453
+  {tcb_progress:alloc_ptr_bus[207]} 477
+  {tcb_progress:alloc_ptr_bus[206]} 566
+  {tcb_progress:alloc_ptr_bus[205]} 526
+  {tcb_progress:alloc_ptr_bus[204]} 518
   {tcb_progress:alloc_ptr_bus[203]} 524
-  {tcb_progress:alloc_ptr_bus[202]} 503
-  {tcb_progress:alloc_ptr_bus[201]} 482
-  {tcb_progress:alloc_ptr_bus[200]} 459
-  {tcb_progress:alloc_ptr_bus[199]} 448
-  {tcb_progress:alloc_ptr_bus[198]} 463
-  {tcb_progress:alloc_ptr_bus[197]} 631
-  {tcb_progress:alloc_ptr_bus[196]} 604
-  {tcb_progress:alloc_ptr_bus[195]} 570
-  {tcb_progress:alloc_ptr_bus[194]} 540
-  {tcb_progress:alloc_ptr_bus[193]} 517
-  {tcb_progress:alloc_ptr_bus[192]} 495
-  {tcb_progress:alloc_ptr_bus[191]} 471
-  {tcb_progress:alloc_ptr_bus[190]} 458
-  {tcb_progress:alloc_ptr_bus[189]} 478
-  {tcb_progress:alloc_ptr_bus[188]} 608
-  {tcb_progress:alloc_ptr_bus[187]} 562
-  {tcb_progress:alloc_ptr_bus[186]} 558
-  {tcb_progress:alloc_ptr_bus[185]} 523
-  {tcb_progress:alloc_ptr_bus[184]} 513
-  {tcb_progress:alloc_ptr_bus[183]} 482
-  {tcb_progress:alloc_ptr_bus[182]} 459
-  {tcb_progress:alloc_ptr_bus[181]} 448
-  {tcb_progress:alloc_ptr_bus[180]} 464
-  {tcb_progress:alloc_ptr_bus[179]} 585
-  {tcb_progress:alloc_ptr_bus[178]} 564
-  {tcb_progress:alloc_ptr_bus[177]} 539
-  {tcb_progress:alloc_ptr_bus[176]} 515
-  {tcb_progress:alloc_ptr_bus[175]} 504
-  {tcb_progress:alloc_ptr_bus[174]} 497
-  {tcb_progress:alloc_ptr_bus[173]} 468
-  {tcb_progress:alloc_ptr_bus[172]} 451
-  {tcb_progress:alloc_ptr_bus[171]} 474
-  {tcb_progress:alloc_ptr_bus[170]} 566
-  {tcb_progress:alloc_ptr_bus[169]} 546
-  {tcb_progress:alloc_ptr_bus[168]} 524
-  {tcb_progress:alloc_ptr_bus[167]} 501
-  {tcb_progress:alloc_ptr_bus[166]} 496
-  {tcb_progress:alloc_ptr_bus[165]} 485
-  {tcb_progress:alloc_ptr_bus[164]} 449
-  {tcb_progress:alloc_ptr_bus[163]} 444
-  {tcb_progress:alloc_ptr_bus[162]} 468
-  {tcb_progress:alloc_ptr_bus[161]} 583
-  {tcb_progress:alloc_ptr_bus[160]} 553
-  {tcb_progress:alloc_ptr_bus[159]} 527
-  {tcb_progress:alloc_ptr_bus[158]} 508
-  {tcb_progress:alloc_ptr_bus[157]} 470
-  {tcb_progress:alloc_ptr_bus[156]} 458
-  {tcb_progress:alloc_ptr_bus[155]} 439
-  {tcb_progress:alloc_ptr_bus[154]} 427
-  {tcb_progress:alloc_ptr_bus[153]} 438
-  {tcb_progress:alloc_ptr_bus[152]} 554
-  {tcb_progress:alloc_ptr_bus[151]} 515
-  {tcb_progress:alloc_ptr_bus[150]} 507
-  {tcb_progress:alloc_ptr_bus[149]} 485
-  {tcb_progress:alloc_ptr_bus[148]} 468
-  {tcb_progress:alloc_ptr_bus[147]} 452
-  {tcb_progress:alloc_ptr_bus[146]} 450
-  {tcb_progress:alloc_ptr_bus[145]} 419
-  {tcb_progress:alloc_ptr_bus[144]} 434
-  {tcb_progress:alloc_ptr_bus[143]} 594
-  {tcb_progress:alloc_ptr_bus[142]} 550
-  {tcb_progress:alloc_ptr_bus[141]} 538
-  {tcb_progress:alloc_ptr_bus[140]} 512
-  {tcb_progress:alloc_ptr_bus[139]} 489
-  {tcb_progress:alloc_ptr_bus[138]} 457
-  {tcb_progress:alloc_ptr_bus[137]} 434
-  {tcb_progress:alloc_ptr_bus[136]} 430
-  {tcb_progress:alloc_ptr_bus[135]} 453
-  {tcb_progress:alloc_ptr_bus[134]} 592
-  {tcb_progress:alloc_ptr_bus[133]} 566
+  {tcb_progress:alloc_ptr_bus[202]} 504
+  {tcb_progress:alloc_ptr_bus[201]} 460
+  {tcb_progress:alloc_ptr_bus[200]} 440
+  {tcb_progress:alloc_ptr_bus[199]} 424
+  {tcb_progress:alloc_ptr_bus[198]} 436
+  {tcb_progress:alloc_ptr_bus[197]} 577
+  {tcb_progress:alloc_ptr_bus[196]} 549
+  {tcb_progress:alloc_ptr_bus[195]} 533
+  {tcb_progress:alloc_ptr_bus[194]} 501
+  {tcb_progress:alloc_ptr_bus[193]} 483
+  {tcb_progress:alloc_ptr_bus[192]} 465
+  {tcb_progress:alloc_ptr_bus[191]} 440
+  {tcb_progress:alloc_ptr_bus[190]} 428
+  {tcb_progress:alloc_ptr_bus[189]} 438
+  {tcb_progress:alloc_ptr_bus[188]} 605
+  {tcb_progress:alloc_ptr_bus[187]} 574
+  {tcb_progress:alloc_ptr_bus[186]} 538
+  {tcb_progress:alloc_ptr_bus[185]} 522
+  {tcb_progress:alloc_ptr_bus[184]} 523
+  {tcb_progress:alloc_ptr_bus[183]} 481
+  {tcb_progress:alloc_ptr_bus[182]} 462
+  {tcb_progress:alloc_ptr_bus[181]} 440
+  {tcb_progress:alloc_ptr_bus[180]} 450
+  {tcb_progress:alloc_ptr_bus[179]} 625
+  {tcb_progress:alloc_ptr_bus[178]} 599
+  {tcb_progress:alloc_ptr_bus[177]} 566
+  {tcb_progress:alloc_ptr_bus[176]} 536
+  {tcb_progress:alloc_ptr_bus[175]} 514
+  {tcb_progress:alloc_ptr_bus[174]} 492
+  {tcb_progress:alloc_ptr_bus[173]} 472
+  {tcb_progress:alloc_ptr_bus[172]} 456
+  {tcb_progress:alloc_ptr_bus[171]} 471
+  {tcb_progress:alloc_ptr_bus[170]} 601
+  {tcb_progress:alloc_ptr_bus[169]} 557
+  {tcb_progress:alloc_ptr_bus[168]} 531
+  {tcb_progress:alloc_ptr_bus[167]} 508
+  {tcb_progress:alloc_ptr_bus[166]} 499
+  {tcb_progress:alloc_ptr_bus[165]} 472
+  {tcb_progress:alloc_ptr_bus[164]} 451
+  {tcb_progress:alloc_ptr_bus[163]} 430
+  {tcb_progress:alloc_ptr_bus[162]} 439
+  {tcb_progress:alloc_ptr_bus[161]} 554
+  {tcb_progress:alloc_ptr_bus[160]} 518
+  {tcb_progress:alloc_ptr_bus[159]} 506
+  {tcb_progress:alloc_ptr_bus[158]} 484
+  {tcb_progress:alloc_ptr_bus[157]} 472
+  {tcb_progress:alloc_ptr_bus[156]} 452
+  {tcb_progress:alloc_ptr_bus[155]} 429
+  {tcb_progress:alloc_ptr_bus[154]} 419
+  {tcb_progress:alloc_ptr_bus[153]} 432
+  {tcb_progress:alloc_ptr_bus[152]} 593
+  {tcb_progress:alloc_ptr_bus[151]} 550
+  {tcb_progress:alloc_ptr_bus[150]} 550
+  {tcb_progress:alloc_ptr_bus[149]} 512
+  {tcb_progress:alloc_ptr_bus[148]} 489
+  {tcb_progress:alloc_ptr_bus[147]} 458
+  {tcb_progress:alloc_ptr_bus[146]} 443
+  {tcb_progress:alloc_ptr_bus[145]} 426
+  {tcb_progress:alloc_ptr_bus[144]} 443
+  {tcb_progress:alloc_ptr_bus[143]} 606
+  {tcb_progress:alloc_ptr_bus[142]} 575
+  {tcb_progress:alloc_ptr_bus[141]} 550
+  {tcb_progress:alloc_ptr_bus[140]} 523
+  {tcb_progress:alloc_ptr_bus[139]} 502
+  {tcb_progress:alloc_ptr_bus[138]} 481
+  {tcb_progress:alloc_ptr_bus[137]} 459
+  {tcb_progress:alloc_ptr_bus[136]} 446
+  {tcb_progress:alloc_ptr_bus[135]} 454
+  {tcb_progress:alloc_ptr_bus[134]} 595
+  {tcb_progress:alloc_ptr_bus[133]} 551
   {tcb_progress:alloc_ptr_bus[132]} 543
-  {tcb_progress:alloc_ptr_bus[131]} 519
-  {tcb_progress:alloc_ptr_bus[130]} 513
-  {tcb_progress:alloc_ptr_bus[129]} 478
-  {tcb_progress:alloc_ptr_bus[128]} 456
-  {tcb_progress:alloc_ptr_bus[127]} 443
-  {tcb_progress:alloc_ptr_bus[126]} 455
-  {tcb_progress:alloc_ptr_bus[125]} 546
-  {tcb_progress:alloc_ptr_bus[124]} 520
-  {tcb_progress:alloc_ptr_bus[123]} 512
-  {tcb_progress:alloc_ptr_bus[122]} 479
-  {tcb_progress:alloc_ptr_bus[121]} 467
-  {tcb_progress:alloc_ptr_bus[120]} 447
-  {tcb_progress:alloc_ptr_bus[119]} 428
-  {tcb_progress:alloc_ptr_bus[118]} 419
-  {tcb_progress:alloc_ptr_bus[117]} 434
-  {tcb_progress:alloc_ptr_bus[116]} 584
-  {tcb_progress:alloc_ptr_bus[115]} 545
-  {tcb_progress:alloc_ptr_bus[114]} 532
+  {tcb_progress:alloc_ptr_bus[131]} 516
+  {tcb_progress:alloc_ptr_bus[130]} 495
+  {tcb_progress:alloc_ptr_bus[129]} 477
+  {tcb_progress:alloc_ptr_bus[128]} 451
+  {tcb_progress:alloc_ptr_bus[127]} 438
+  {tcb_progress:alloc_ptr_bus[126]} 450
+  {tcb_progress:alloc_ptr_bus[125]} 601
+  {tcb_progress:alloc_ptr_bus[124]} 557
+  {tcb_progress:alloc_ptr_bus[123]} 545
+  {tcb_progress:alloc_ptr_bus[122]} 519
+  {tcb_progress:alloc_ptr_bus[121]} 498
+  {tcb_progress:alloc_ptr_bus[120]} 478
+  {tcb_progress:alloc_ptr_bus[119]} 456
+  {tcb_progress:alloc_ptr_bus[118]} 445
+  {tcb_progress:alloc_ptr_bus[117]} 460
+  {tcb_progress:alloc_ptr_bus[116]} 605
+  {tcb_progress:alloc_ptr_bus[115]} 556
+  {tcb_progress:alloc_ptr_bus[114]} 530
   {tcb_progress:alloc_ptr_bus[113]} 507
-  {tcb_progress:alloc_ptr_bus[112]} 499
-  {tcb_progress:alloc_ptr_bus[111]} 470
+  {tcb_progress:alloc_ptr_bus[112]} 497
+  {tcb_progress:alloc_ptr_bus[111]} 469
   {tcb_progress:alloc_ptr_bus[110]} 444
-  {tcb_progress:alloc_ptr_bus[109]} 433
-  {tcb_progress:alloc_ptr_bus[108]} 445
-  {tcb_progress:alloc_ptr_bus[107]} 567
-  {tcb_progress:alloc_ptr_bus[106]} 527
-  {tcb_progress:alloc_ptr_bus[105]} 517
-  {tcb_progress:alloc_ptr_bus[104]} 494
-  {tcb_progress:alloc_ptr_bus[103]} 480
-  {tcb_progress:alloc_ptr_bus[102]} 460
-  {tcb_progress:alloc_ptr_bus[101]} 436
-  {tcb_progress:alloc_ptr_bus[100]} 425
-  {tcb_progress:alloc_ptr_bus[99]} 441
-  {tcb_progress:alloc_ptr_bus[98]} 530
-  {tcb_progress:alloc_ptr_bus[97]} 508
-  {tcb_progress:alloc_ptr_bus[96]} 472
-  {tcb_progress:alloc_ptr_bus[95]} 475
-  {tcb_progress:alloc_ptr_bus[94]} 457
-  {tcb_progress:alloc_ptr_bus[93]} 461
-  {tcb_progress:alloc_ptr_bus[92]} 437
-  {tcb_progress:alloc_ptr_bus[91]} 423
-  {tcb_progress:alloc_ptr_bus[90]} 438
-  {tcb_progress:alloc_ptr_bus[89]} 569
-  {tcb_progress:alloc_ptr_bus[88]} 546
-  {tcb_progress:alloc_ptr_bus[87]} 520
-  {tcb_progress:alloc_ptr_bus[86]} 496
-  {tcb_progress:alloc_ptr_bus[85]} 478
-  {tcb_progress:alloc_ptr_bus[84]} 460
-  {tcb_progress:alloc_ptr_bus[83]} 439
-  {tcb_progress:alloc_ptr_bus[82]} 426
-  {tcb_progress:alloc_ptr_bus[81]} 437
-  {tcb_progress:alloc_ptr_bus[80]} 590
-  {tcb_progress:alloc_ptr_bus[79]} 569
-  {tcb_progress:alloc_ptr_bus[78]} 545
-  {tcb_progress:alloc_ptr_bus[77]} 529
-  {tcb_progress:alloc_ptr_bus[76]} 507
-  {tcb_progress:alloc_ptr_bus[75]} 483
-  {tcb_progress:alloc_ptr_bus[74]} 462
-  {tcb_progress:alloc_ptr_bus[73]} 447
-  {tcb_progress:alloc_ptr_bus[72]} 466
-  {tcb_progress:alloc_ptr_bus[71]} 580
-  {tcb_progress:alloc_ptr_bus[70]} 555
-  {tcb_progress:alloc_ptr_bus[69]} 529
-  {tcb_progress:alloc_ptr_bus[68]} 506
-  {tcb_progress:alloc_ptr_bus[67]} 492
-  {tcb_progress:alloc_ptr_bus[66]} 473
-  {tcb_progress:alloc_ptr_bus[65]} 443
-  {tcb_progress:alloc_ptr_bus[64]} 431
-  {tcb_progress:alloc_ptr_bus[63]} 440
-  {tcb_progress:alloc_ptr_bus[62]} 589
-  {tcb_progress:alloc_ptr_bus[61]} 564
-  {tcb_progress:alloc_ptr_bus[60]} 515
-  {tcb_progress:alloc_ptr_bus[59]} 490
-  {tcb_progress:alloc_ptr_bus[58]} 476
-  {tcb_progress:alloc_ptr_bus[57]} 458
-  {tcb_progress:alloc_ptr_bus[56]} 440
+  {tcb_progress:alloc_ptr_bus[109]} 453
+  {tcb_progress:alloc_ptr_bus[108]} 441
+  {tcb_progress:alloc_ptr_bus[107]} 621
+  {tcb_progress:alloc_ptr_bus[106]} 574
+  {tcb_progress:alloc_ptr_bus[105]} 570
+  {tcb_progress:alloc_ptr_bus[104]} 533
+  {tcb_progress:alloc_ptr_bus[103]} 515
+  {tcb_progress:alloc_ptr_bus[102]} 490
+  {tcb_progress:alloc_ptr_bus[101]} 462
+  {tcb_progress:alloc_ptr_bus[100]} 475
+  {tcb_progress:alloc_ptr_bus[99]} 470
+  {tcb_progress:alloc_ptr_bus[98]} 580
+  {tcb_progress:alloc_ptr_bus[97]} 560
+  {tcb_progress:alloc_ptr_bus[96]} 535
+  {tcb_progress:alloc_ptr_bus[95]} 520
+  {tcb_progress:alloc_ptr_bus[94]} 478
+  {tcb_progress:alloc_ptr_bus[93]} 476
+  {tcb_progress:alloc_ptr_bus[92]} 455
+  {tcb_progress:alloc_ptr_bus[91]} 442
+  {tcb_progress:alloc_ptr_bus[90]} 460
+  {tcb_progress:alloc_ptr_bus[89]} 585
+  {tcb_progress:alloc_ptr_bus[88]} 559
+  {tcb_progress:alloc_ptr_bus[87]} 545
+  {tcb_progress:alloc_ptr_bus[86]} 509
+  {tcb_progress:alloc_ptr_bus[85]} 487
+  {tcb_progress:alloc_ptr_bus[84]} 476
+  {tcb_progress:alloc_ptr_bus[83]} 445
+  {tcb_progress:alloc_ptr_bus[82]} 433
+  {tcb_progress:alloc_ptr_bus[81]} 443
+  {tcb_progress:alloc_ptr_bus[80]} 573
+  {tcb_progress:alloc_ptr_bus[79]} 531
+  {tcb_progress:alloc_ptr_bus[78]} 523
+  {tcb_progress:alloc_ptr_bus[77]} 500
+  {tcb_progress:alloc_ptr_bus[76]} 478
+  {tcb_progress:alloc_ptr_bus[75]} 468
+  {tcb_progress:alloc_ptr_bus[74]} 440
+  {tcb_progress:alloc_ptr_bus[73]} 429
+  {tcb_progress:alloc_ptr_bus[72]} 436
+  {tcb_progress:alloc_ptr_bus[71]} 641
+  {tcb_progress:alloc_ptr_bus[70]} 587
+  {tcb_progress:alloc_ptr_bus[69]} 557
+  {tcb_progress:alloc_ptr_bus[68]} 531
+  {tcb_progress:alloc_ptr_bus[67]} 507
+  {tcb_progress:alloc_ptr_bus[66]} 490
+  {tcb_progress:alloc_ptr_bus[65]} 461
+  {tcb_progress:alloc_ptr_bus[64]} 447
+  {tcb_progress:alloc_ptr_bus[63]} 455
+  {tcb_progress:alloc_ptr_bus[62]} 596
+  {tcb_progress:alloc_ptr_bus[61]} 552
+  {tcb_progress:alloc_ptr_bus[60]} 522
+  {tcb_progress:alloc_ptr_bus[59]} 505
+  {tcb_progress:alloc_ptr_bus[58]} 491
+  {tcb_progress:alloc_ptr_bus[57]} 460
+  {tcb_progress:alloc_ptr_bus[56]} 439
   {tcb_progress:alloc_ptr_bus[55]} 427
   {tcb_progress:alloc_ptr_bus[54]} 443
-  {tcb_progress:alloc_ptr_bus[53]} 622
-  {tcb_progress:alloc_ptr_bus[52]} 591
-  {tcb_progress:alloc_ptr_bus[51]} 580
-  {tcb_progress:alloc_ptr_bus[50]} 534
-  {tcb_progress:alloc_ptr_bus[49]} 519
-  {tcb_progress:alloc_ptr_bus[48]} 490
-  {tcb_progress:alloc_ptr_bus[47]} 462
-  {tcb_progress:alloc_ptr_bus[46]} 448
-  {tcb_progress:alloc_ptr_bus[45]} 461
-  {tcb_progress:alloc_ptr_bus[44]} 587
-  {tcb_progress:alloc_ptr_bus[43]} 563
-  {tcb_progress:alloc_ptr_bus[42]} 536
-  {tcb_progress:alloc_ptr_bus[41]} 512
+  {tcb_progress:alloc_ptr_bus[53]} 618
+  {tcb_progress:alloc_ptr_bus[52]} 584
+  {tcb_progress:alloc_ptr_bus[51]} 562
+  {tcb_progress:alloc_ptr_bus[50]} 529
+  {tcb_progress:alloc_ptr_bus[49]} 505
+  {tcb_progress:alloc_ptr_bus[48]} 485
+  {tcb_progress:alloc_ptr_bus[47]} 458
+  {tcb_progress:alloc_ptr_bus[46]} 444
+  {tcb_progress:alloc_ptr_bus[45]} 455
+  {tcb_progress:alloc_ptr_bus[44]} 593
+  {tcb_progress:alloc_ptr_bus[43]} 567
+  {tcb_progress:alloc_ptr_bus[42]} 539
+  {tcb_progress:alloc_ptr_bus[41]} 515
   {tcb_progress:alloc_ptr_bus[40]} 492
-  {tcb_progress:alloc_ptr_bus[39]} 469
-  {tcb_progress:alloc_ptr_bus[38]} 447
-  {tcb_progress:alloc_ptr_bus[37]} 434
-  {tcb_progress:alloc_ptr_bus[36]} 442
-  {tcb_progress:alloc_ptr_bus[35]} 621
-  {tcb_progress:alloc_ptr_bus[34]} 577
-  {tcb_progress:alloc_ptr_bus[33]} 562
-  {tcb_progress:alloc_ptr_bus[32]} 533
-  {tcb_progress:alloc_ptr_bus[31]} 511
-  {tcb_progress:alloc_ptr_bus[30]} 517
-  {tcb_progress:alloc_ptr_bus[29]} 466
-  {tcb_progress:alloc_ptr_bus[28]} 454
-  {tcb_progress:alloc_ptr_bus[27]} 474
-  {tcb_progress:alloc_ptr_bus[26]} 601
-  {tcb_progress:alloc_ptr_bus[25]} 574
-  {tcb_progress:alloc_ptr_bus[24]} 552
-  {tcb_progress:alloc_ptr_bus[23]} 525
-  {tcb_progress:alloc_ptr_bus[22]} 501
-  {tcb_progress:alloc_ptr_bus[21]} 482
-  {tcb_progress:alloc_ptr_bus[20]} 463
-  {tcb_progress:alloc_ptr_bus[19]} 446
-  {tcb_progress:alloc_ptr_bus[18]} 469
-  {tcb_progress:alloc_ptr_bus[17]} 581
-  {tcb_progress:alloc_ptr_bus[16]} 552
-  {tcb_progress:alloc_ptr_bus[15]} 519
-  {tcb_progress:alloc_ptr_bus[14]} 504
-  {tcb_progress:alloc_ptr_bus[13]} 494
-  {tcb_progress:alloc_ptr_bus[12]} 468
-  {tcb_progress:alloc_ptr_bus[11]} 443
-  {tcb_progress:alloc_ptr_bus[10]} 431
-  {tcb_progress:alloc_ptr_bus[9]} 448
-  {tcb_progress:alloc_ptr_bus[8]} 544
-  {tcb_progress:alloc_ptr_bus[7]} 523
-  {tcb_progress:alloc_ptr_bus[6]} 498
-  {tcb_progress:alloc_ptr_bus[5]} 477
-  {tcb_progress:alloc_ptr_bus[4]} 461
-  {tcb_progress:alloc_ptr_bus[3]} 452
-  {tcb_progress:alloc_ptr_bus[2]} 427
-  {tcb_progress:alloc_ptr_bus[1]} 418
-  {tcb_progress:alloc_ptr_bus[0]} 433
-  {tcb_progress:commit_ptr_bus[575]} 571
-  {tcb_progress:commit_ptr_bus[574]} 577
-  {tcb_progress:commit_ptr_bus[573]} 543
-  {tcb_progress:commit_ptr_bus[572]} 516
-  {tcb_progress:commit_ptr_bus[571]} 463
-  {tcb_progress:commit_ptr_bus[570]} 470
-  {tcb_progress:commit_ptr_bus[569]} 439
-  {tcb_progress:commit_ptr_bus[568]} 444
-  {tcb_progress:commit_ptr_bus[567]} 424
-  {tcb_progress:commit_ptr_bus[566]} 554
-  {tcb_progress:commit_ptr_bus[565]} 538
-  {tcb_progress:commit_ptr_bus[564]} 532
-  {tcb_progress:commit_ptr_bus[563]} 511
-  {tcb_progress:commit_ptr_bus[562]} 466
-  {tcb_progress:commit_ptr_bus[561]} 470
-  {tcb_progress:commit_ptr_bus[560]} 458
-  {tcb_progress:commit_ptr_bus[559]} 446
+  {tcb_progress:alloc_ptr_bus[39]} 472
+  {tcb_progress:alloc_ptr_bus[38]} 450
+  {tcb_progress:alloc_ptr_bus[37]} 436
+  {tcb_progress:alloc_ptr_bus[36]} 444
+  {tcb_progress:alloc_ptr_bus[35]} 611
+  {tcb_progress:alloc_ptr_bus[34]} 565
+  {tcb_progress:alloc_ptr_bus[33]} 553
+  {tcb_progress:alloc_ptr_bus[32]} 526
+  {tcb_progress:alloc_ptr_bus[31]} 504
+  {tcb_progress:alloc_ptr_bus[30]} 484
+  {tcb_progress:alloc_ptr_bus[29]} 457
+  {tcb_progress:alloc_ptr_bus[28]} 445
+  {tcb_progress:alloc_ptr_bus[27]} 455
+  {tcb_progress:alloc_ptr_bus[26]} 585
+  {tcb_progress:alloc_ptr_bus[25]} 551
+  {tcb_progress:alloc_ptr_bus[24]} 539
+  {tcb_progress:alloc_ptr_bus[23]} 513
+  {tcb_progress:alloc_ptr_bus[22]} 492
+  {tcb_progress:alloc_ptr_bus[21]} 474
+  {tcb_progress:alloc_ptr_bus[20]} 451
+  {tcb_progress:alloc_ptr_bus[19]} 438
+  {tcb_progress:alloc_ptr_bus[18]} 460
+  {tcb_progress:alloc_ptr_bus[17]} 641
+  {tcb_progress:alloc_ptr_bus[16]} 589
+  {tcb_progress:alloc_ptr_bus[15]} 559
+  {tcb_progress:alloc_ptr_bus[14]} 539
+  {tcb_progress:alloc_ptr_bus[13]} 513
+  {tcb_progress:alloc_ptr_bus[12]} 495
+  {tcb_progress:alloc_ptr_bus[11]} 463
+  {tcb_progress:alloc_ptr_bus[10]} 448
+  {tcb_progress:alloc_ptr_bus[9]} 462
+  {tcb_progress:alloc_ptr_bus[8]} 590
+  {tcb_progress:alloc_ptr_bus[7]} 561
+  {tcb_progress:alloc_ptr_bus[6]} 538
+  {tcb_progress:alloc_ptr_bus[5]} 545
+  {tcb_progress:alloc_ptr_bus[4]} 494
+  {tcb_progress:alloc_ptr_bus[3]} 475
+  {tcb_progress:alloc_ptr_bus[2]} 458
+  {tcb_progress:alloc_ptr_bus[1]} 441
+  {tcb_progress:alloc_ptr_bus[0]} 449
+  {tcb_progress:commit_ptr_bus[575]} 576
+  {tcb_progress:commit_ptr_bus[574]} 574
+  {tcb_progress:commit_ptr_bus[573]} 558
+  {tcb_progress:commit_ptr_bus[572]} 537
+  {tcb_progress:commit_ptr_bus[571]} 487
+  {tcb_progress:commit_ptr_bus[570]} 484
+  {tcb_progress:commit_ptr_bus[569]} 471
+  {tcb_progress:commit_ptr_bus[568]} 437
+  {tcb_progress:commit_ptr_bus[567]} 468
+  {tcb_progress:commit_ptr_bus[566]} 536
+  {tcb_progress:commit_ptr_bus[565]} 530
+  {tcb_progress:commit_ptr_bus[564]} 513
+  {tcb_progress:commit_ptr_bus[563]} 499
+  {tcb_progress:commit_ptr_bus[562]} 457
+  {tcb_progress:commit_ptr_bus[561]} 463
+  {tcb_progress:commit_ptr_bus[560]} 453
+  {tcb_progress:commit_ptr_bus[559]} 436
   {tcb_progress:commit_ptr_bus[558]} 439
-  {tcb_progress:commit_ptr_bus[557]} 583
-  {tcb_progress:commit_ptr_bus[556]} 579
-  {tcb_progress:commit_ptr_bus[555]} 559
-  {tcb_progress:commit_ptr_bus[554]} 531
-  {tcb_progress:commit_ptr_bus[553]} 487
-  {tcb_progress:commit_ptr_bus[552]} 489
+  {tcb_progress:commit_ptr_bus[557]} 542
+  {tcb_progress:commit_ptr_bus[556]} 537
+  {tcb_progress:commit_ptr_bus[555]} 520
+  {tcb_progress:commit_ptr_bus[554]} 502
+  {tcb_progress:commit_ptr_bus[553]} 461
+  {tcb_progress:commit_ptr_bus[552]} 454
   {tcb_progress:commit_ptr_bus[551]} 453
-  {tcb_progress:commit_ptr_bus[550]} 459
-  {tcb_progress:commit_ptr_bus[549]} 479
-  {tcb_progress:commit_ptr_bus[548]} 563
-  {tcb_progress:commit_ptr_bus[547]} 558
-  {tcb_progress:commit_ptr_bus[546]} 539
-  {tcb_progress:commit_ptr_bus[545]} 519
-  {tcb_progress:commit_ptr_bus[544]} 475
-  {tcb_progress:commit_ptr_bus[543]} 479
-  {tcb_progress:commit_ptr_bus[542]} 467
-  {tcb_progress:commit_ptr_bus[541]} 450
-  {tcb_progress:commit_ptr_bus[540]} 465
-  {tcb_progress:commit_ptr_bus[539]} 578
-  {tcb_progress:commit_ptr_bus[538]} 572
-  {tcb_progress:commit_ptr_bus[537]} 553
-  {tcb_progress:commit_ptr_bus[536]} 537
-  {tcb_progress:commit_ptr_bus[535]} 482
-  {tcb_progress:commit_ptr_bus[534]} 487
-  {tcb_progress:commit_ptr_bus[533]} 477
-  {tcb_progress:commit_ptr_bus[532]} 462
-  {tcb_progress:commit_ptr_bus[531]} 468
-  {tcb_progress:commit_ptr_bus[530]} 535
-  {tcb_progress:commit_ptr_bus[529]} 521
-  {tcb_progress:commit_ptr_bus[528]} 510
-  {tcb_progress:commit_ptr_bus[527]} 493
-  {tcb_progress:commit_ptr_bus[526]} 456
-  {tcb_progress:commit_ptr_bus[525]} 451
-  {tcb_progress:commit_ptr_bus[524]} 443
-  {tcb_progress:commit_ptr_bus[523]} 427
-  {tcb_progress:commit_ptr_bus[522]} 423
+  {tcb_progress:commit_ptr_bus[550]} 422
+  {tcb_progress:commit_ptr_bus[549]} 454
+  {tcb_progress:commit_ptr_bus[548]} 572
+  {tcb_progress:commit_ptr_bus[547]} 571
+  {tcb_progress:commit_ptr_bus[546]} 553
+  {tcb_progress:commit_ptr_bus[545]} 531
+  {tcb_progress:commit_ptr_bus[544]} 484
+  {tcb_progress:commit_ptr_bus[543]} 488
+  {tcb_progress:commit_ptr_bus[542]} 471
+  {tcb_progress:commit_ptr_bus[541]} 453
+  {tcb_progress:commit_ptr_bus[540]} 469
+  {tcb_progress:commit_ptr_bus[539]} 563
+  {tcb_progress:commit_ptr_bus[538]} 553
+  {tcb_progress:commit_ptr_bus[537]} 536
+  {tcb_progress:commit_ptr_bus[536]} 514
+  {tcb_progress:commit_ptr_bus[535]} 472
+  {tcb_progress:commit_ptr_bus[534]} 475
+  {tcb_progress:commit_ptr_bus[533]} 459
+  {tcb_progress:commit_ptr_bus[532]} 447
+  {tcb_progress:commit_ptr_bus[531]} 464
+  {tcb_progress:commit_ptr_bus[530]} 576
+  {tcb_progress:commit_ptr_bus[529]} 557
+  {tcb_progress:commit_ptr_bus[528]} 545
+  {tcb_progress:commit_ptr_bus[527]} 519
+  {tcb_progress:commit_ptr_bus[526]} 481
+  {tcb_progress:commit_ptr_bus[525]} 474
+  {tcb_progress:commit_ptr_bus[524]} 465
+  {tcb_progress:commit_ptr_bus[523]} 447
+  {tcb_progress:commit_ptr_bus[522]} 436
   {tcb_progress:commit_ptr_bus[521]} 555
-  {tcb_progress:commit_ptr_bus[520]} 552
-  {tcb_progress:commit_ptr_bus[519]} 534
-  {tcb_progress:commit_ptr_bus[518]} 513
+  {tcb_progress:commit_ptr_bus[520]} 557
+  {tcb_progress:commit_ptr_bus[519]} 539
+  {tcb_progress:commit_ptr_bus[518]} 516
   {tcb_progress:commit_ptr_bus[517]} 471
-  {tcb_progress:commit_ptr_bus[516]} 475
-  {tcb_progress:commit_ptr_bus[515]} 443
-  {tcb_progress:commit_ptr_bus[514]} 450
-  {tcb_progress:commit_ptr_bus[513]} 444
-  {tcb_progress:commit_ptr_bus[512]} 544
-  {tcb_progress:commit_ptr_bus[511]} 541
-  {tcb_progress:commit_ptr_bus[510]} 527
-  {tcb_progress:commit_ptr_bus[509]} 509
-  {tcb_progress:commit_ptr_bus[508]} 465
-  {tcb_progress:commit_ptr_bus[507]} 466
-  {tcb_progress:commit_ptr_bus[506]} 456
-  {tcb_progress:commit_ptr_bus[505]} 441
-  {tcb_progress:commit_ptr_bus[504]} 451
+  {tcb_progress:commit_ptr_bus[516]} 476
+  {tcb_progress:commit_ptr_bus[515]} 440
+  {tcb_progress:commit_ptr_bus[514]} 443
+  {tcb_progress:commit_ptr_bus[513]} 419
+  {tcb_progress:commit_ptr_bus[512]} 588
+  {tcb_progress:commit_ptr_bus[511]} 573
+  {tcb_progress:commit_ptr_bus[510]} 557
+  {tcb_progress:commit_ptr_bus[509]} 535
+  {tcb_progress:commit_ptr_bus[508]} 484
+  {tcb_progress:commit_ptr_bus[507]} 484
+  {tcb_progress:commit_ptr_bus[506]} 451
+  {tcb_progress:commit_ptr_bus[505]} 460
+  {tcb_progress:commit_ptr_bus[504]} 475
   {tcb_progress:commit_ptr_bus[503]} 544
-  {tcb_progress:commit_ptr_bus[502]} 543
-  {tcb_progress:commit_ptr_bus[501]} 523
-  {tcb_progress:commit_ptr_bus[500]} 503
-  {tcb_progress:commit_ptr_bus[499]} 467
-  {tcb_progress:commit_ptr_bus[498]} 461
-  {tcb_progress:commit_ptr_bus[497]} 430
-  {tcb_progress:commit_ptr_bus[496]} 436
-  {tcb_progress:commit_ptr_bus[495]} 431
-  {tcb_progress:commit_ptr_bus[494]} 563
-  {tcb_progress:commit_ptr_bus[493]} 573
-  {tcb_progress:commit_ptr_bus[492]} 534
-  {tcb_progress:commit_ptr_bus[491]} 519
-  {tcb_progress:commit_ptr_bus[490]} 475
-  {tcb_progress:commit_ptr_bus[489]} 467
-  {tcb_progress:commit_ptr_bus[488]} 437
-  {tcb_progress:commit_ptr_bus[487]} 444
-  {tcb_progress:commit_ptr_bus[486]} 445
-  {tcb_progress:commit_ptr_bus[485]} 601
-  {tcb_progress:commit_ptr_bus[484]} 606
-  {tcb_progress:commit_ptr_bus[483]} 585
-  {tcb_progress:commit_ptr_bus[482]} 538
-  {tcb_progress:commit_ptr_bus[481]} 491
-  {tcb_progress:commit_ptr_bus[480]} 491
-  {tcb_progress:commit_ptr_bus[479]} 483
-  {tcb_progress:commit_ptr_bus[478]} 466
+  {tcb_progress:commit_ptr_bus[502]} 534
+  {tcb_progress:commit_ptr_bus[501]} 511
+  {tcb_progress:commit_ptr_bus[500]} 501
+  {tcb_progress:commit_ptr_bus[499]} 464
+  {tcb_progress:commit_ptr_bus[498]} 464
+  {tcb_progress:commit_ptr_bus[497]} 433
+  {tcb_progress:commit_ptr_bus[496]} 439
+  {tcb_progress:commit_ptr_bus[495]} 436
+  {tcb_progress:commit_ptr_bus[494]} 560
+  {tcb_progress:commit_ptr_bus[493]} 579
+  {tcb_progress:commit_ptr_bus[492]} 547
+  {tcb_progress:commit_ptr_bus[491]} 525
+  {tcb_progress:commit_ptr_bus[490]} 488
+  {tcb_progress:commit_ptr_bus[489]} 482
+  {tcb_progress:commit_ptr_bus[488]} 449
+  {tcb_progress:commit_ptr_bus[487]} 455
+  {tcb_progress:commit_ptr_bus[486]} 475
+  {tcb_progress:commit_ptr_bus[485]} 610
+  {tcb_progress:commit_ptr_bus[484]} 616
+  {tcb_progress:commit_ptr_bus[483]} 586
+  {tcb_progress:commit_ptr_bus[482]} 561
+  {tcb_progress:commit_ptr_bus[481]} 515
+  {tcb_progress:commit_ptr_bus[480]} 500
+  {tcb_progress:commit_ptr_bus[479]} 462
+  {tcb_progress:commit_ptr_bus[478]} 474
   {tcb_progress:commit_ptr_bus[477]} 462
-  {tcb_progress:commit_ptr_bus[476]} 554
-  {tcb_progress:commit_ptr_bus[475]} 554
-  {tcb_progress:commit_ptr_bus[474]} 532
-  {tcb_progress:commit_ptr_bus[473]} 509
-  {tcb_progress:commit_ptr_bus[472]} 466
-  {tcb_progress:commit_ptr_bus[471]} 451
-  {tcb_progress:commit_ptr_bus[470]} 454
-  {tcb_progress:commit_ptr_bus[469]} 443
-  {tcb_progress:commit_ptr_bus[468]} 428
-  {tcb_progress:commit_ptr_bus[467]} 582
-  {tcb_progress:commit_ptr_bus[466]} 606
-  {tcb_progress:commit_ptr_bus[465]} 553
-  {tcb_progress:commit_ptr_bus[464]} 535
-  {tcb_progress:commit_ptr_bus[463]} 484
-  {tcb_progress:commit_ptr_bus[462]} 483
-  {tcb_progress:commit_ptr_bus[461]} 452
-  {tcb_progress:commit_ptr_bus[460]} 457
-  {tcb_progress:commit_ptr_bus[459]} 445
-  {tcb_progress:commit_ptr_bus[458]} 559
-  {tcb_progress:commit_ptr_bus[457]} 554
-  {tcb_progress:commit_ptr_bus[456]} 540
-  {tcb_progress:commit_ptr_bus[455]} 517
-  {tcb_progress:commit_ptr_bus[454]} 472
-  {tcb_progress:commit_ptr_bus[453]} 475
-  {tcb_progress:commit_ptr_bus[452]} 463
-  {tcb_progress:commit_ptr_bus[451]} 447
-  {tcb_progress:commit_ptr_bus[450]} 443
-  {tcb_progress:commit_ptr_bus[449]} 566
-  {tcb_progress:commit_ptr_bus[448]} 558
-  {tcb_progress:commit_ptr_bus[447]} 543
-  {tcb_progress:commit_ptr_bus[446]} 520
-  {tcb_progress:commit_ptr_bus[445]} 483
-  {tcb_progress:commit_ptr_bus[444]} 476
-  {tcb_progress:commit_ptr_bus[443]} 445
-  {tcb_progress:commit_ptr_bus[442]} 454
-  {tcb_progress:commit_ptr_bus[441]} 449
-  {tcb_progress:commit_ptr_bus[440]} 568
-  {tcb_progress:commit_ptr_bus[439]} 568
-  {tcb_progress:commit_ptr_bus[438]} 547
-  {tcb_progress:commit_ptr_bus[437]} 522
-  {tcb_progress:commit_ptr_bus[436]} 476
-  {tcb_progress:commit_ptr_bus[435]} 479
-  {tcb_progress:commit_ptr_bus[434]} 445
-  {tcb_progress:commit_ptr_bus[433]} 451
-  {tcb_progress:commit_ptr_bus[432]} 429
-  {tcb_progress:commit_ptr_bus[431]} 582
-  {tcb_progress:commit_ptr_bus[430]} 582
-  {tcb_progress:commit_ptr_bus[429]} 527
-  {tcb_progress:commit_ptr_bus[428]} 535
-  {tcb_progress:commit_ptr_bus[427]} 487
-  {tcb_progress:commit_ptr_bus[426]} 490
-  {tcb_progress:commit_ptr_bus[425]} 453
-  {tcb_progress:commit_ptr_bus[424]} 462
-  {tcb_progress:commit_ptr_bus[423]} 460
-  {tcb_progress:commit_ptr_bus[422]} 565
-  {tcb_progress:commit_ptr_bus[421]} 564
-  {tcb_progress:commit_ptr_bus[420]} 539
-  {tcb_progress:commit_ptr_bus[419]} 526
-  {tcb_progress:commit_ptr_bus[418]} 479
-  {tcb_progress:commit_ptr_bus[417]} 481
-  {tcb_progress:commit_ptr_bus[416]} 448
-  {tcb_progress:commit_ptr_bus[415]} 458
-  {tcb_progress:commit_ptr_bus[414]} 451
-  {tcb_progress:commit_ptr_bus[413]} 611
-  {tcb_progress:commit_ptr_bus[412]} 595
-  {tcb_progress:commit_ptr_bus[411]} 547
-  {tcb_progress:commit_ptr_bus[410]} 545
-  {tcb_progress:commit_ptr_bus[409]} 503
-  {tcb_progress:commit_ptr_bus[408]} 492
-  {tcb_progress:commit_ptr_bus[407]} 460
-  {tcb_progress:commit_ptr_bus[406]} 467
-  {tcb_progress:commit_ptr_bus[405]} 469
-  {tcb_progress:commit_ptr_bus[404]} 575
-  {tcb_progress:commit_ptr_bus[403]} 572
-  {tcb_progress:commit_ptr_bus[402]} 550
-  {tcb_progress:commit_ptr_bus[401]} 530
-  {tcb_progress:commit_ptr_bus[400]} 481
-  {tcb_progress:commit_ptr_bus[399]} 485
-  {tcb_progress:commit_ptr_bus[398]} 451
-  {tcb_progress:commit_ptr_bus[397]} 460
-  {tcb_progress:commit_ptr_bus[396]} 471
-  {tcb_progress:commit_ptr_bus[395]} 570
-  {tcb_progress:commit_ptr_bus[394]} 569
-  {tcb_progress:commit_ptr_bus[393]} 522
-  {tcb_progress:commit_ptr_bus[392]} 527
-  {tcb_progress:commit_ptr_bus[391]} 483
-  {tcb_progress:commit_ptr_bus[390]} 485
-  {tcb_progress:commit_ptr_bus[389]} 473
-  {tcb_progress:commit_ptr_bus[388]} 458
-  {tcb_progress:commit_ptr_bus[387]} 475
-  {tcb_progress:commit_ptr_bus[386]} 514
-  {tcb_progress:commit_ptr_bus[385]} 529
-  {tcb_progress:commit_ptr_bus[384]} 481
-  {tcb_progress:commit_ptr_bus[383]} 495
-  {tcb_progress:commit_ptr_bus[382]} 457
-  {tcb_progress:commit_ptr_bus[381]} 451
-  {tcb_progress:commit_ptr_bus[380]} 423
-  {tcb_progress:commit_ptr_bus[379]} 428
-  {tcb_progress:commit_ptr_bus[378]} 433
-  {tcb_progress:commit_ptr_bus[377]} 582
-  {tcb_progress:commit_ptr_bus[376]} 561
-  {tcb_progress:commit_ptr_bus[375]} 526
-  {tcb_progress:commit_ptr_bus[374]} 535
-  {tcb_progress:commit_ptr_bus[373]} 486
-  {tcb_progress:commit_ptr_bus[372]} 468
-  {tcb_progress:commit_ptr_bus[371]} 468
-  {tcb_progress:commit_ptr_bus[370]} 436
-  {tcb_progress:commit_ptr_bus[369]} 468
-  {tcb_progress:commit_ptr_bus[368]} 541
-  {tcb_progress:commit_ptr_bus[367]} 535
-  {tcb_progress:commit_ptr_bus[366]} 521
-  {tcb_progress:commit_ptr_bus[365]} 507
-  {tcb_progress:commit_ptr_bus[364]} 460
-  {tcb_progress:commit_ptr_bus[363]} 465
-  {tcb_progress:commit_ptr_bus[362]} 432
-  {tcb_progress:commit_ptr_bus[361]} 441
-  {tcb_progress:commit_ptr_bus[360]} 446
-  {tcb_progress:commit_ptr_bus[359]} 616
-  {tcb_progress:commit_ptr_bus[358]} 625
-  {tcb_progress:commit_ptr_bus[357]} 580
-  {tcb_progress:commit_ptr_bus[356]} 546
-  {tcb_progress:commit_ptr_bus[355]} 507
-  {tcb_progress:commit_ptr_bus[354]} 488
-  {tcb_progress:commit_ptr_bus[353]} 468
-  {tcb_progress:commit_ptr_bus[352]} 444
-  {tcb_progress:commit_ptr_bus[351]} 468
-  {tcb_progress:commit_ptr_bus[350]} 555
-  {tcb_progress:commit_ptr_bus[349]} 570
-  {tcb_progress:commit_ptr_bus[348]} 527
-  {tcb_progress:commit_ptr_bus[347]} 512
-  {tcb_progress:commit_ptr_bus[346]} 470
-  {tcb_progress:commit_ptr_bus[345]} 466
-  {tcb_progress:commit_ptr_bus[344]} 438
-  {tcb_progress:commit_ptr_bus[343]} 448
-  {tcb_progress:commit_ptr_bus[342]} 426
-  {tcb_progress:commit_ptr_bus[341]} 555
-  {tcb_progress:commit_ptr_bus[340]} 560
-  {tcb_progress:commit_ptr_bus[339]} 513
-  {tcb_progress:commit_ptr_bus[338]} 514
-  {tcb_progress:commit_ptr_bus[337]} 482
-  {tcb_progress:commit_ptr_bus[336]} 471
-  {tcb_progress:commit_ptr_bus[335]} 434
-  {tcb_progress:commit_ptr_bus[334]} 445
-  {tcb_progress:commit_ptr_bus[333]} 417
-  {tcb_progress:commit_ptr_bus[332]} 535
-  {tcb_progress:commit_ptr_bus[331]} 539
-  {tcb_progress:commit_ptr_bus[330]} 495
-  {tcb_progress:commit_ptr_bus[329]} 502
-  {tcb_progress:commit_ptr_bus[328]} 458
-  {tcb_progress:commit_ptr_bus[327]} 462
-  {tcb_progress:commit_ptr_bus[326]} 454
-  {tcb_progress:commit_ptr_bus[325]} 438
-  {tcb_progress:commit_ptr_bus[324]} 456
-  {tcb_progress:commit_ptr_bus[323]} 573
-  {tcb_progress:commit_ptr_bus[322]} 548
-  {tcb_progress:commit_ptr_bus[321]} 523
-  {tcb_progress:commit_ptr_bus[320]} 531
-  {tcb_progress:commit_ptr_bus[319]} 480
-  {tcb_progress:commit_ptr_bus[318]} 486
-  {tcb_progress:commit_ptr_bus[317]} 446
-  {tcb_progress:commit_ptr_bus[316]} 453
-  {tcb_progress:commit_ptr_bus[315]} 468
-  {tcb_progress:commit_ptr_bus[314]} 566
-  {tcb_progress:commit_ptr_bus[313]} 564
-  {tcb_progress:commit_ptr_bus[312]} 547
-  {tcb_progress:commit_ptr_bus[311]} 523
-  {tcb_progress:commit_ptr_bus[310]} 477
-  {tcb_progress:commit_ptr_bus[309]} 475
-  {tcb_progress:commit_ptr_bus[308]} 445
-  {tcb_progress:commit_ptr_bus[307]} 454
-  {tcb_progress:commit_ptr_bus[306]} 468
-  {tcb_progress:commit_ptr_bus[305]} 538
-  {tcb_progress:commit_ptr_bus[304]} 512
-  {tcb_progress:commit_ptr_bus[303]} 517
-  {tcb_progress:commit_ptr_bus[302]} 486
-  {tcb_progress:commit_ptr_bus[301]} 460
-  {tcb_progress:commit_ptr_bus[300]} 470
+  {tcb_progress:commit_ptr_bus[476]} 570
+  {tcb_progress:commit_ptr_bus[475]} 577
+  {tcb_progress:commit_ptr_bus[474]} 558
+  {tcb_progress:commit_ptr_bus[473]} 517
+  {tcb_progress:commit_ptr_bus[472]} 477
+  {tcb_progress:commit_ptr_bus[471]} 468
+  {tcb_progress:commit_ptr_bus[470]} 461
+  {tcb_progress:commit_ptr_bus[469]} 446
+  {tcb_progress:commit_ptr_bus[468]} 442
+  {tcb_progress:commit_ptr_bus[467]} 584
+  {tcb_progress:commit_ptr_bus[466]} 574
+  {tcb_progress:commit_ptr_bus[465]} 528
+  {tcb_progress:commit_ptr_bus[464]} 538
+  {tcb_progress:commit_ptr_bus[463]} 488
+  {tcb_progress:commit_ptr_bus[462]} 490
+  {tcb_progress:commit_ptr_bus[461]} 479
+  {tcb_progress:commit_ptr_bus[460]} 461
+  {tcb_progress:commit_ptr_bus[459]} 476
+  {tcb_progress:commit_ptr_bus[458]} 595
+  {tcb_progress:commit_ptr_bus[457]} 590
+  {tcb_progress:commit_ptr_bus[456]} 568
+  {tcb_progress:commit_ptr_bus[455]} 547
+  {tcb_progress:commit_ptr_bus[454]} 496
+  {tcb_progress:commit_ptr_bus[453]} 501
+  {tcb_progress:commit_ptr_bus[452]} 487
+  {tcb_progress:commit_ptr_bus[451]} 468
+  {tcb_progress:commit_ptr_bus[450]} 464
+  {tcb_progress:commit_ptr_bus[449]} 527
+  {tcb_progress:commit_ptr_bus[448]} 528
+  {tcb_progress:commit_ptr_bus[447]} 508
+  {tcb_progress:commit_ptr_bus[446]} 496
+  {tcb_progress:commit_ptr_bus[445]} 451
+  {tcb_progress:commit_ptr_bus[444]} 458
+  {tcb_progress:commit_ptr_bus[443]} 423
+  {tcb_progress:commit_ptr_bus[442]} 431
+  {tcb_progress:commit_ptr_bus[441]} 440
+  {tcb_progress:commit_ptr_bus[440]} 598
+  {tcb_progress:commit_ptr_bus[439]} 590
+  {tcb_progress:commit_ptr_bus[438]} 571
+  {tcb_progress:commit_ptr_bus[437]} 542
+  {tcb_progress:commit_ptr_bus[436]} 496
+  {tcb_progress:commit_ptr_bus[435]} 492
+  {tcb_progress:commit_ptr_bus[434]} 480
+  {tcb_progress:commit_ptr_bus[433]} 448
+  {tcb_progress:commit_ptr_bus[432]} 481
+  {tcb_progress:commit_ptr_bus[431]} 533
+  {tcb_progress:commit_ptr_bus[430]} 533
+  {tcb_progress:commit_ptr_bus[429]} 520
+  {tcb_progress:commit_ptr_bus[428]} 500
+  {tcb_progress:commit_ptr_bus[427]} 456
+  {tcb_progress:commit_ptr_bus[426]} 454
+  {tcb_progress:commit_ptr_bus[425]} 448
+  {tcb_progress:commit_ptr_bus[424]} 418
+  {tcb_progress:commit_ptr_bus[423]} 446
+  {tcb_progress:commit_ptr_bus[422]} 588
+  {tcb_progress:commit_ptr_bus[421]} 557
+  {tcb_progress:commit_ptr_bus[420]} 538
+  {tcb_progress:commit_ptr_bus[419]} 542
+  {tcb_progress:commit_ptr_bus[418]} 493
+  {tcb_progress:commit_ptr_bus[417]} 491
+  {tcb_progress:commit_ptr_bus[416]} 482
+  {tcb_progress:commit_ptr_bus[415]} 447
+  {tcb_progress:commit_ptr_bus[414]} 485
+  {tcb_progress:commit_ptr_bus[413]} 585
+  {tcb_progress:commit_ptr_bus[412]} 573
+  {tcb_progress:commit_ptr_bus[411]} 522
+  {tcb_progress:commit_ptr_bus[410]} 535
+  {tcb_progress:commit_ptr_bus[409]} 496
+  {tcb_progress:commit_ptr_bus[408]} 480
+  {tcb_progress:commit_ptr_bus[407]} 474
+  {tcb_progress:commit_ptr_bus[406]} 439
+  {tcb_progress:commit_ptr_bus[405]} 464
+  {tcb_progress:commit_ptr_bus[404]} 562
+  {tcb_progress:commit_ptr_bus[403]} 533
+  {tcb_progress:commit_ptr_bus[402]} 516
+  {tcb_progress:commit_ptr_bus[401]} 521
+  {tcb_progress:commit_ptr_bus[400]} 473
+  {tcb_progress:commit_ptr_bus[399]} 471
+  {tcb_progress:commit_ptr_bus[398]} 463
+  {tcb_progress:commit_ptr_bus[397]} 430
+  {tcb_progress:commit_ptr_bus[396]} 461
+  {tcb_progress:commit_ptr_bus[395]} 536
+  {tcb_progress:commit_ptr_bus[394]} 537
+  {tcb_progress:commit_ptr_bus[393]} 494
+  {tcb_progress:commit_ptr_bus[392]} 496
+  {tcb_progress:commit_ptr_bus[391]} 457
+  {tcb_progress:commit_ptr_bus[390]} 462
+  {tcb_progress:commit_ptr_bus[389]} 452
+  {tcb_progress:commit_ptr_bus[388]} 436
+  {tcb_progress:commit_ptr_bus[387]} 414
+  {tcb_progress:commit_ptr_bus[386]} 567
+  {tcb_progress:commit_ptr_bus[385]} 568
+  {tcb_progress:commit_ptr_bus[384]} 542
+  {tcb_progress:commit_ptr_bus[383]} 520
+  {tcb_progress:commit_ptr_bus[382]} 475
+  {tcb_progress:commit_ptr_bus[381]} 461
+  {tcb_progress:commit_ptr_bus[380]} 458
+  {tcb_progress:commit_ptr_bus[379]} 425
+  {tcb_progress:commit_ptr_bus[378]} 442
+  {tcb_progress:commit_ptr_bus[377]} 579
+  {tcb_progress:commit_ptr_bus[376]} 564
+  {tcb_progress:commit_ptr_bus[375]} 521
+  {tcb_progress:commit_ptr_bus[374]} 526
+  {tcb_progress:commit_ptr_bus[373]} 484
+  {tcb_progress:commit_ptr_bus[372]} 477
+  {tcb_progress:commit_ptr_bus[371]} 467
+  {tcb_progress:commit_ptr_bus[370]} 449
+  {tcb_progress:commit_ptr_bus[369]} 440
+  {tcb_progress:commit_ptr_bus[368]} 553
+  {tcb_progress:commit_ptr_bus[367]} 562
+  {tcb_progress:commit_ptr_bus[366]} 512
+  {tcb_progress:commit_ptr_bus[365]} 516
+  {tcb_progress:commit_ptr_bus[364]} 468
+  {tcb_progress:commit_ptr_bus[363]} 472
+  {tcb_progress:commit_ptr_bus[362]} 438
+  {tcb_progress:commit_ptr_bus[361]} 446
+  {tcb_progress:commit_ptr_bus[360]} 440
+  {tcb_progress:commit_ptr_bus[359]} 558
+  {tcb_progress:commit_ptr_bus[358]} 529
+  {tcb_progress:commit_ptr_bus[357]} 509
+  {tcb_progress:commit_ptr_bus[356]} 517
+  {tcb_progress:commit_ptr_bus[355]} 471
+  {tcb_progress:commit_ptr_bus[354]} 476
+  {tcb_progress:commit_ptr_bus[353]} 440
+  {tcb_progress:commit_ptr_bus[352]} 448
+  {tcb_progress:commit_ptr_bus[351]} 441
+  {tcb_progress:commit_ptr_bus[350]} 584
+  {tcb_progress:commit_ptr_bus[349]} 596
+  {tcb_progress:commit_ptr_bus[348]} 558
+  {tcb_progress:commit_ptr_bus[347]} 537
+  {tcb_progress:commit_ptr_bus[346]} 482
+  {tcb_progress:commit_ptr_bus[345]} 493
+  {tcb_progress:commit_ptr_bus[344]} 458
+  {tcb_progress:commit_ptr_bus[343]} 464
+  {tcb_progress:commit_ptr_bus[342]} 462
+  {tcb_progress:commit_ptr_bus[341]} 526
+  {tcb_progress:commit_ptr_bus[340]} 531
+  {tcb_progress:commit_ptr_bus[339]} 514
+  {tcb_progress:commit_ptr_bus[338]} 497
+  {tcb_progress:commit_ptr_bus[337]} 456
+  {tcb_progress:commit_ptr_bus[336]} 461
+  {tcb_progress:commit_ptr_bus[335]} 450
+  {tcb_progress:commit_ptr_bus[334]} 441
+  {tcb_progress:commit_ptr_bus[333]} 434
+  {tcb_progress:commit_ptr_bus[332]} 561
+  {tcb_progress:commit_ptr_bus[331]} 549
+  {tcb_progress:commit_ptr_bus[330]} 510
+  {tcb_progress:commit_ptr_bus[329]} 517
+  {tcb_progress:commit_ptr_bus[328]} 470
+  {tcb_progress:commit_ptr_bus[327]} 467
+  {tcb_progress:commit_ptr_bus[326]} 460
+  {tcb_progress:commit_ptr_bus[325]} 428
+  {tcb_progress:commit_ptr_bus[324]} 459
+  {tcb_progress:commit_ptr_bus[323]} 557
+  {tcb_progress:commit_ptr_bus[322]} 529
+  {tcb_progress:commit_ptr_bus[321]} 509
+  {tcb_progress:commit_ptr_bus[320]} 512
+  {tcb_progress:commit_ptr_bus[319]} 469
+  {tcb_progress:commit_ptr_bus[318]} 474
+  {tcb_progress:commit_ptr_bus[317]} 439
+  {tcb_progress:commit_ptr_bus[316]} 447
+  {tcb_progress:commit_ptr_bus[315]} 442
+  {tcb_progress:commit_ptr_bus[314]} 547
+  {tcb_progress:commit_ptr_bus[313]} 550
+  {tcb_progress:commit_ptr_bus[312]} 503
+  {tcb_progress:commit_ptr_bus[311]} 508
+  {tcb_progress:commit_ptr_bus[310]} 464
+  {tcb_progress:commit_ptr_bus[309]} 468
+  {tcb_progress:commit_ptr_bus[308]} 434
+  {tcb_progress:commit_ptr_bus[307]} 443
+  {tcb_progress:commit_ptr_bus[306]} 437
+  {tcb_progress:commit_ptr_bus[305]} 539
+  {tcb_progress:commit_ptr_bus[304]} 543
+  {tcb_progress:commit_ptr_bus[303]} 499
+  {tcb_progress:commit_ptr_bus[302]} 504
+  {tcb_progress:commit_ptr_bus[301]} 461
+  {tcb_progress:commit_ptr_bus[300]} 461
   {tcb_progress:commit_ptr_bus[299]} 454
-  {tcb_progress:commit_ptr_bus[298]} 442
-  {tcb_progress:commit_ptr_bus[297]} 443
-  {tcb_progress:commit_ptr_bus[296]} 545
-  {tcb_progress:commit_ptr_bus[295]} 545
-  {tcb_progress:commit_ptr_bus[294]} 501
-  {tcb_progress:commit_ptr_bus[293]} 505
-  {tcb_progress:commit_ptr_bus[292]} 471
-  {tcb_progress:commit_ptr_bus[291]} 465
-  {tcb_progress:commit_ptr_bus[290]} 436
-  {tcb_progress:commit_ptr_bus[289]} 445
-  {tcb_progress:commit_ptr_bus[288]} 432
-  {tcb_progress:commit_ptr_bus[287]} 559
-  {tcb_progress:commit_ptr_bus[286]} 548
-  {tcb_progress:commit_ptr_bus[285]} 536
-  {tcb_progress:commit_ptr_bus[284]} 519
-  {tcb_progress:commit_ptr_bus[283]} 471
-  {tcb_progress:commit_ptr_bus[282]} 470
-  {tcb_progress:commit_ptr_bus[281]} 462
-  {tcb_progress:commit_ptr_bus[280]} 429
-  {tcb_progress:commit_ptr_bus[279]} 467
-  {tcb_progress:commit_ptr_bus[278]} 586
-  {tcb_progress:commit_ptr_bus[277]} 583
-  {tcb_progress:commit_ptr_bus[276]} 562
-  {tcb_progress:commit_ptr_bus[275]} 536
-  {tcb_progress:commit_ptr_bus[274]} 491
-  {tcb_progress:commit_ptr_bus[273]} 489
-  {tcb_progress:commit_ptr_bus[272]} 458
-  {tcb_progress:commit_ptr_bus[271]} 466
-  {tcb_progress:commit_ptr_bus[270]} 479
-  {tcb_progress:commit_ptr_bus[269]} 575
-  {tcb_progress:commit_ptr_bus[268]} 572
-  {tcb_progress:commit_ptr_bus[267]} 553
-  {tcb_progress:commit_ptr_bus[266]} 535
-  {tcb_progress:commit_ptr_bus[265]} 487
-  {tcb_progress:commit_ptr_bus[264]} 486
-  {tcb_progress:commit_ptr_bus[263]} 474
-  {tcb_progress:commit_ptr_bus[262]} 443
-  {tcb_progress:commit_ptr_bus[261]} 457
-  {tcb_progress:commit_ptr_bus[260]} 594
-  {tcb_progress:commit_ptr_bus[259]} 588
-  {tcb_progress:commit_ptr_bus[258]} 563
-  {tcb_progress:commit_ptr_bus[257]} 540
-  {tcb_progress:commit_ptr_bus[256]} 494
-  {tcb_progress:commit_ptr_bus[255]} 496
-  {tcb_progress:commit_ptr_bus[254]} 459
-  {tcb_progress:commit_ptr_bus[253]} 464
-  {tcb_progress:commit_ptr_bus[252]} 483
-  {tcb_progress:commit_ptr_bus[251]} 569
-  {tcb_progress:commit_ptr_bus[250]} 575
-  {tcb_progress:commit_ptr_bus[249]} 555
-  {tcb_progress:commit_ptr_bus[248]} 528
-  {tcb_progress:commit_ptr_bus[247]} 476
-  {tcb_progress:commit_ptr_bus[246]} 475
-  {tcb_progress:commit_ptr_bus[245]} 467
+  {tcb_progress:commit_ptr_bus[298]} 422
+  {tcb_progress:commit_ptr_bus[297]} 452
+  {tcb_progress:commit_ptr_bus[296]} 593
+  {tcb_progress:commit_ptr_bus[295]} 584
+  {tcb_progress:commit_ptr_bus[294]} 560
+  {tcb_progress:commit_ptr_bus[293]} 545
+  {tcb_progress:commit_ptr_bus[292]} 495
+  {tcb_progress:commit_ptr_bus[291]} 492
+  {tcb_progress:commit_ptr_bus[290]} 481
+  {tcb_progress:commit_ptr_bus[289]} 449
+  {tcb_progress:commit_ptr_bus[288]} 482
+  {tcb_progress:commit_ptr_bus[287]} 586
+  {tcb_progress:commit_ptr_bus[286]} 579
+  {tcb_progress:commit_ptr_bus[285]} 562
+  {tcb_progress:commit_ptr_bus[284]} 538
+  {tcb_progress:commit_ptr_bus[283]} 490
+  {tcb_progress:commit_ptr_bus[282]} 482
+  {tcb_progress:commit_ptr_bus[281]} 470
+  {tcb_progress:commit_ptr_bus[280]} 439
+  {tcb_progress:commit_ptr_bus[279]} 469
+  {tcb_progress:commit_ptr_bus[278]} 549
+  {tcb_progress:commit_ptr_bus[277]} 549
+  {tcb_progress:commit_ptr_bus[276]} 525
+  {tcb_progress:commit_ptr_bus[275]} 509
+  {tcb_progress:commit_ptr_bus[274]} 465
+  {tcb_progress:commit_ptr_bus[273]} 470
+  {tcb_progress:commit_ptr_bus[272]} 437
+  {tcb_progress:commit_ptr_bus[271]} 445
+  {tcb_progress:commit_ptr_bus[270]} 439
+  {tcb_progress:commit_ptr_bus[269]} 540
+  {tcb_progress:commit_ptr_bus[268]} 534
+  {tcb_progress:commit_ptr_bus[267]} 526
+  {tcb_progress:commit_ptr_bus[266]} 504
+  {tcb_progress:commit_ptr_bus[265]} 464
+  {tcb_progress:commit_ptr_bus[264]} 463
+  {tcb_progress:commit_ptr_bus[263]} 457
+  {tcb_progress:commit_ptr_bus[262]} 425
+  {tcb_progress:commit_ptr_bus[261]} 461
+  {tcb_progress:commit_ptr_bus[260]} 555
+  {tcb_progress:commit_ptr_bus[259]} 554
+  {tcb_progress:commit_ptr_bus[258]} 528
+  {tcb_progress:commit_ptr_bus[257]} 514
+  {tcb_progress:commit_ptr_bus[256]} 473
+  {tcb_progress:commit_ptr_bus[255]} 480
+  {tcb_progress:commit_ptr_bus[254]} 464
+  {tcb_progress:commit_ptr_bus[253]} 448
+  {tcb_progress:commit_ptr_bus[252]} 444
+  {tcb_progress:commit_ptr_bus[251]} 567
+  {tcb_progress:commit_ptr_bus[250]} 571
+  {tcb_progress:commit_ptr_bus[249]} 543
+  {tcb_progress:commit_ptr_bus[248]} 525
+  {tcb_progress:commit_ptr_bus[247]} 477
+  {tcb_progress:commit_ptr_bus[246]} 481
+  {tcb_progress:commit_ptr_bus[245]} 469
   {tcb_progress:commit_ptr_bus[244]} 452
-  {tcb_progress:commit_ptr_bus[243]} 461
-  {tcb_progress:commit_ptr_bus[242]} 595
-  {tcb_progress:commit_ptr_bus[241]} 584
-  {tcb_progress:commit_ptr_bus[240]} 566
-  {tcb_progress:commit_ptr_bus[239]} 549
-  {tcb_progress:commit_ptr_bus[238]} 494
-  {tcb_progress:commit_ptr_bus[237]} 495
-  {tcb_progress:commit_ptr_bus[236]} 459
-  {tcb_progress:commit_ptr_bus[235]} 465
-  {tcb_progress:commit_ptr_bus[234]} 484
-  {tcb_progress:commit_ptr_bus[233]} 600
-  {tcb_progress:commit_ptr_bus[232]} 595
-  {tcb_progress:commit_ptr_bus[231]} 576
-  {tcb_progress:commit_ptr_bus[230]} 556
-  {tcb_progress:commit_ptr_bus[229]} 501
-  {tcb_progress:commit_ptr_bus[228]} 501
-  {tcb_progress:commit_ptr_bus[227]} 492
-  {tcb_progress:commit_ptr_bus[226]} 479
-  {tcb_progress:commit_ptr_bus[225]} 476
-  {tcb_progress:commit_ptr_bus[224]} 568
-  {tcb_progress:commit_ptr_bus[223]} 562
-  {tcb_progress:commit_ptr_bus[222]} 543
-  {tcb_progress:commit_ptr_bus[221]} 522
-  {tcb_progress:commit_ptr_bus[220]} 480
-  {tcb_progress:commit_ptr_bus[219]} 486
-  {tcb_progress:commit_ptr_bus[218]} 471
-  {tcb_progress:commit_ptr_bus[217]} 452
-  {tcb_progress:commit_ptr_bus[216]} 471
-  {tcb_progress:commit_ptr_bus[215]} 566
-  {tcb_progress:commit_ptr_bus[214]} 563
-  {tcb_progress:commit_ptr_bus[213]} 539
-  {tcb_progress:commit_ptr_bus[212]} 511
-  {tcb_progress:commit_ptr_bus[211]} 471
-  {tcb_progress:commit_ptr_bus[210]} 456
-  {tcb_progress:commit_ptr_bus[209]} 451
-  {tcb_progress:commit_ptr_bus[208]} 422
-  {tcb_progress:commit_ptr_bus[207]} 438
-  {tcb_progress:commit_ptr_bus[206]} 595
-  {tcb_progress:commit_ptr_bus[205]} 588
-  {tcb_progress:commit_ptr_bus[204]} 571
-  {tcb_progress:commit_ptr_bus[203]} 545
-  {tcb_progress:commit_ptr_bus[202]} 494
-  {tcb_progress:commit_ptr_bus[201]} 497
-  {tcb_progress:commit_ptr_bus[200]} 462
-  {tcb_progress:commit_ptr_bus[199]} 470
-  {tcb_progress:commit_ptr_bus[198]} 464
-  {tcb_progress:commit_ptr_bus[197]} 608
-  {tcb_progress:commit_ptr_bus[196]} 592
-  {tcb_progress:commit_ptr_bus[195]} 581
-  {tcb_progress:commit_ptr_bus[194]} 560
-  {tcb_progress:commit_ptr_bus[193]} 505
-  {tcb_progress:commit_ptr_bus[192]} 502
-  {tcb_progress:commit_ptr_bus[191]} 490
-  {tcb_progress:commit_ptr_bus[190]} 456
-  {tcb_progress:commit_ptr_bus[189]} 485
-  {tcb_progress:commit_ptr_bus[188]} 595
-  {tcb_progress:commit_ptr_bus[187]} 586
-  {tcb_progress:commit_ptr_bus[186]} 566
-  {tcb_progress:commit_ptr_bus[185]} 540
-  {tcb_progress:commit_ptr_bus[184]} 494
-  {tcb_progress:commit_ptr_bus[183]} 489
-  {tcb_progress:commit_ptr_bus[182]} 480
-  {tcb_progress:commit_ptr_bus[181]} 447
-  {tcb_progress:commit_ptr_bus[180]} 483
-  {tcb_progress:commit_ptr_bus[179]} 570
-  {tcb_progress:commit_ptr_bus[178]} 584
-  {tcb_progress:commit_ptr_bus[177]} 545
-  {tcb_progress:commit_ptr_bus[176]} 513
-  {tcb_progress:commit_ptr_bus[175]} 494
-  {tcb_progress:commit_ptr_bus[174]} 484
-  {tcb_progress:commit_ptr_bus[173]} 483
-  {tcb_progress:commit_ptr_bus[172]} 470
-  {tcb_progress:commit_ptr_bus[171]} 474
-  {tcb_progress:commit_ptr_bus[170]} 559
-  {tcb_progress:commit_ptr_bus[169]} 578
-  {tcb_progress:commit_ptr_bus[168]} 533
-  {tcb_progress:commit_ptr_bus[167]} 503
-  {tcb_progress:commit_ptr_bus[166]} 481
-  {tcb_progress:commit_ptr_bus[165]} 478
-  {tcb_progress:commit_ptr_bus[164]} 472
-  {tcb_progress:commit_ptr_bus[163]} 453
-  {tcb_progress:commit_ptr_bus[162]} 451
-  {tcb_progress:commit_ptr_bus[161]} 566
-  {tcb_progress:commit_ptr_bus[160]} 555
-  {tcb_progress:commit_ptr_bus[159]} 538
-  {tcb_progress:commit_ptr_bus[158]} 517
-  {tcb_progress:commit_ptr_bus[157]} 468
-  {tcb_progress:commit_ptr_bus[156]} 470
-  {tcb_progress:commit_ptr_bus[155]} 460
-  {tcb_progress:commit_ptr_bus[154]} 447
-  {tcb_progress:commit_ptr_bus[153]} 448
-  {tcb_progress:commit_ptr_bus[152]} 547
-  {tcb_progress:commit_ptr_bus[151]} 550
-  {tcb_progress:commit_ptr_bus[150]} 534
-  {tcb_progress:commit_ptr_bus[149]} 511
-  {tcb_progress:commit_ptr_bus[148]} 461
-  {tcb_progress:commit_ptr_bus[147]} 465
-  {tcb_progress:commit_ptr_bus[146]} 432
-  {tcb_progress:commit_ptr_bus[145]} 439
-  {tcb_progress:commit_ptr_bus[144]} 456
-  {tcb_progress:commit_ptr_bus[143]} 581
-  {tcb_progress:commit_ptr_bus[142]} 561
-  {tcb_progress:commit_ptr_bus[141]} 516
-  {tcb_progress:commit_ptr_bus[140]} 521
-  {tcb_progress:commit_ptr_bus[139]} 480
-  {tcb_progress:commit_ptr_bus[138]} 473
-  {tcb_progress:commit_ptr_bus[137]} 460
-  {tcb_progress:commit_ptr_bus[136]} 450
-  {tcb_progress:commit_ptr_bus[135]} 460
-  {tcb_progress:commit_ptr_bus[134]} 583
-  {tcb_progress:commit_ptr_bus[133]} 578
-  {tcb_progress:commit_ptr_bus[132]} 533
-  {tcb_progress:commit_ptr_bus[131]} 537
-  {tcb_progress:commit_ptr_bus[130]} 489
-  {tcb_progress:commit_ptr_bus[129]} 492
-  {tcb_progress:commit_ptr_bus[128]} 481
-  {tcb_progress:commit_ptr_bus[127]} 464
-  {tcb_progress:commit_ptr_bus[126]} 482
-  {tcb_progress:commit_ptr_bus[125]} 536
-  {tcb_progress:commit_ptr_bus[124]} 531
-  {tcb_progress:commit_ptr_bus[123]} 518
-  {tcb_progress:commit_ptr_bus[122]} 497
-  {tcb_progress:commit_ptr_bus[121]} 456
-  {tcb_progress:commit_ptr_bus[120]} 461
-  {tcb_progress:commit_ptr_bus[119]} 431
-  {tcb_progress:commit_ptr_bus[118]} 437
-  {tcb_progress:commit_ptr_bus[117]} 455
-  {tcb_progress:commit_ptr_bus[116]} 572
-  {tcb_progress:commit_ptr_bus[115]} 563
-  {tcb_progress:commit_ptr_bus[114]} 554
-  {tcb_progress:commit_ptr_bus[113]} 531
-  {tcb_progress:commit_ptr_bus[112]} 480
-  {tcb_progress:commit_ptr_bus[111]} 478
-  {tcb_progress:commit_ptr_bus[110]} 470
-  {tcb_progress:commit_ptr_bus[109]} 454
-  {tcb_progress:commit_ptr_bus[108]} 473
-  {tcb_progress:commit_ptr_bus[107]} 556
-  {tcb_progress:commit_ptr_bus[106]} 550
-  {tcb_progress:commit_ptr_bus[105]} 531
-  {tcb_progress:commit_ptr_bus[104]} 512
-  {tcb_progress:commit_ptr_bus[103]} 469
-  {tcb_progress:commit_ptr_bus[102]} 468
-  {tcb_progress:commit_ptr_bus[101]} 462
-  {tcb_progress:commit_ptr_bus[100]} 446
-  {tcb_progress:commit_ptr_bus[99]} 441
-  {tcb_progress:commit_ptr_bus[98]} 525
-  {tcb_progress:commit_ptr_bus[97]} 540
-  {tcb_progress:commit_ptr_bus[96]} 473
-  {tcb_progress:commit_ptr_bus[95]} 475
-  {tcb_progress:commit_ptr_bus[94]} 458
-  {tcb_progress:commit_ptr_bus[93]} 453
-  {tcb_progress:commit_ptr_bus[92]} 448
-  {tcb_progress:commit_ptr_bus[91]} 432
-  {tcb_progress:commit_ptr_bus[90]} 435
-  {tcb_progress:commit_ptr_bus[89]} 557
-  {tcb_progress:commit_ptr_bus[88]} 545
-  {tcb_progress:commit_ptr_bus[87]} 534
-  {tcb_progress:commit_ptr_bus[86]} 510
-  {tcb_progress:commit_ptr_bus[85]} 470
-  {tcb_progress:commit_ptr_bus[84]} 475
-  {tcb_progress:commit_ptr_bus[83]} 441
-  {tcb_progress:commit_ptr_bus[82]} 450
-  {tcb_progress:commit_ptr_bus[81]} 456
-  {tcb_progress:commit_ptr_bus[80]} 585
-  {tcb_progress:commit_ptr_bus[79]} 596
-  {tcb_progress:commit_ptr_bus[78]} 553
-  {tcb_progress:commit_ptr_bus[77]} 529
-  {tcb_progress:commit_ptr_bus[76]} 490
-  {tcb_progress:commit_ptr_bus[75]} 491
-  {tcb_progress:commit_ptr_bus[74]} 483
-  {tcb_progress:commit_ptr_bus[73]} 450
-  {tcb_progress:commit_ptr_bus[72]} 470
-  {tcb_progress:commit_ptr_bus[71]} 569
-  {tcb_progress:commit_ptr_bus[70]} 559
-  {tcb_progress:commit_ptr_bus[69]} 541
-  {tcb_progress:commit_ptr_bus[68]} 523
-  {tcb_progress:commit_ptr_bus[67]} 487
-  {tcb_progress:commit_ptr_bus[66]} 472
-  {tcb_progress:commit_ptr_bus[65]} 460
-  {tcb_progress:commit_ptr_bus[64]} 434
-  {tcb_progress:commit_ptr_bus[63]} 465
-  {tcb_progress:commit_ptr_bus[62]} 576
-  {tcb_progress:commit_ptr_bus[61]} 575
-  {tcb_progress:commit_ptr_bus[60]} 518
-  {tcb_progress:commit_ptr_bus[59]} 516
-  {tcb_progress:commit_ptr_bus[58]} 479
-  {tcb_progress:commit_ptr_bus[57]} 465
-  {tcb_progress:commit_ptr_bus[56]} 458
-  {tcb_progress:commit_ptr_bus[55]} 427
+  {tcb_progress:commit_ptr_bus[243]} 429
+  {tcb_progress:commit_ptr_bus[242]} 562
+  {tcb_progress:commit_ptr_bus[241]} 558
+  {tcb_progress:commit_ptr_bus[240]} 539
+  {tcb_progress:commit_ptr_bus[239]} 518
+  {tcb_progress:commit_ptr_bus[238]} 472
+  {tcb_progress:commit_ptr_bus[237]} 475
+  {tcb_progress:commit_ptr_bus[236]} 442
+  {tcb_progress:commit_ptr_bus[235]} 449
+  {tcb_progress:commit_ptr_bus[234]} 465
+  {tcb_progress:commit_ptr_bus[233]} 593
+  {tcb_progress:commit_ptr_bus[232]} 584
+  {tcb_progress:commit_ptr_bus[231]} 559
+  {tcb_progress:commit_ptr_bus[230]} 541
+  {tcb_progress:commit_ptr_bus[229]} 493
+  {tcb_progress:commit_ptr_bus[228]} 500
+  {tcb_progress:commit_ptr_bus[227]} 472
+  {tcb_progress:commit_ptr_bus[226]} 458
+  {tcb_progress:commit_ptr_bus[225]} 474
+  {tcb_progress:commit_ptr_bus[224]} 553
+  {tcb_progress:commit_ptr_bus[223]} 549
+  {tcb_progress:commit_ptr_bus[222]} 533
+  {tcb_progress:commit_ptr_bus[221]} 514
+  {tcb_progress:commit_ptr_bus[220]} 470
+  {tcb_progress:commit_ptr_bus[219]} 477
+  {tcb_progress:commit_ptr_bus[218]} 466
+  {tcb_progress:commit_ptr_bus[217]} 447
+  {tcb_progress:commit_ptr_bus[216]} 459
+  {tcb_progress:commit_ptr_bus[215]} 584
+  {tcb_progress:commit_ptr_bus[214]} 591
+  {tcb_progress:commit_ptr_bus[213]} 560
+  {tcb_progress:commit_ptr_bus[212]} 551
+  {tcb_progress:commit_ptr_bus[211]} 504
+  {tcb_progress:commit_ptr_bus[210]} 486
+  {tcb_progress:commit_ptr_bus[209]} 477
+  {tcb_progress:commit_ptr_bus[208]} 462
+  {tcb_progress:commit_ptr_bus[207]} 458
+  {tcb_progress:commit_ptr_bus[206]} 555
+  {tcb_progress:commit_ptr_bus[205]} 556
+  {tcb_progress:commit_ptr_bus[204]} 507
+  {tcb_progress:commit_ptr_bus[203]} 515
+  {tcb_progress:commit_ptr_bus[202]} 470
+  {tcb_progress:commit_ptr_bus[201]} 467
+  {tcb_progress:commit_ptr_bus[200]} 460
+  {tcb_progress:commit_ptr_bus[199]} 427
+  {tcb_progress:commit_ptr_bus[198]} 460
+  {tcb_progress:commit_ptr_bus[197]} 563
+  {tcb_progress:commit_ptr_bus[196]} 556
+  {tcb_progress:commit_ptr_bus[195]} 541
+  {tcb_progress:commit_ptr_bus[194]} 522
+  {tcb_progress:commit_ptr_bus[193]} 475
+  {tcb_progress:commit_ptr_bus[192]} 479
+  {tcb_progress:commit_ptr_bus[191]} 466
+  {tcb_progress:commit_ptr_bus[190]} 450
+  {tcb_progress:commit_ptr_bus[189]} 466
+  {tcb_progress:commit_ptr_bus[188]} 590
+  {tcb_progress:commit_ptr_bus[187]} 579
+  {tcb_progress:commit_ptr_bus[186]} 568
+  {tcb_progress:commit_ptr_bus[185]} 544
+  {tcb_progress:commit_ptr_bus[184]} 492
+  {tcb_progress:commit_ptr_bus[183]} 494
+  {tcb_progress:commit_ptr_bus[182]} 481
+  {tcb_progress:commit_ptr_bus[181]} 464
+  {tcb_progress:commit_ptr_bus[180]} 458
+  {tcb_progress:commit_ptr_bus[179]} 605
+  {tcb_progress:commit_ptr_bus[178]} 595
+  {tcb_progress:commit_ptr_bus[177]} 576
+  {tcb_progress:commit_ptr_bus[176]} 549
+  {tcb_progress:commit_ptr_bus[175]} 502
+  {tcb_progress:commit_ptr_bus[174]} 506
+  {tcb_progress:commit_ptr_bus[173]} 468
+  {tcb_progress:commit_ptr_bus[172]} 475
+  {tcb_progress:commit_ptr_bus[171]} 493
+  {tcb_progress:commit_ptr_bus[170]} 589
+  {tcb_progress:commit_ptr_bus[169]} 580
+  {tcb_progress:commit_ptr_bus[168]} 553
+  {tcb_progress:commit_ptr_bus[167]} 532
+  {tcb_progress:commit_ptr_bus[166]} 483
+  {tcb_progress:commit_ptr_bus[165]} 488
+  {tcb_progress:commit_ptr_bus[164]} 446
+  {tcb_progress:commit_ptr_bus[163]} 450
+  {tcb_progress:commit_ptr_bus[162]} 450
+  {tcb_progress:commit_ptr_bus[161]} 542
+  {tcb_progress:commit_ptr_bus[160]} 538
+  {tcb_progress:commit_ptr_bus[159]} 522
+  {tcb_progress:commit_ptr_bus[158]} 504
+  {tcb_progress:commit_ptr_bus[157]} 461
+  {tcb_progress:commit_ptr_bus[156]} 459
+  {tcb_progress:commit_ptr_bus[155]} 452
+  {tcb_progress:commit_ptr_bus[154]} 422
+  {tcb_progress:commit_ptr_bus[153]} 453
+  {tcb_progress:commit_ptr_bus[152]} 573
+  {tcb_progress:commit_ptr_bus[151]} 554
+  {tcb_progress:commit_ptr_bus[150]} 544
+  {tcb_progress:commit_ptr_bus[149]} 526
+  {tcb_progress:commit_ptr_bus[148]} 482
+  {tcb_progress:commit_ptr_bus[147]} 472
+  {tcb_progress:commit_ptr_bus[146]} 442
+  {tcb_progress:commit_ptr_bus[145]} 449
+  {tcb_progress:commit_ptr_bus[144]} 435
+  {tcb_progress:commit_ptr_bus[143]} 592
+  {tcb_progress:commit_ptr_bus[142]} 588
+  {tcb_progress:commit_ptr_bus[141]} 541
+  {tcb_progress:commit_ptr_bus[140]} 544
+  {tcb_progress:commit_ptr_bus[139]} 493
+  {tcb_progress:commit_ptr_bus[138]} 496
+  {tcb_progress:commit_ptr_bus[137]} 462
+  {tcb_progress:commit_ptr_bus[136]} 469
+  {tcb_progress:commit_ptr_bus[135]} 464
+  {tcb_progress:commit_ptr_bus[134]} 577
+  {tcb_progress:commit_ptr_bus[133]} 567
+  {tcb_progress:commit_ptr_bus[132]} 548
+  {tcb_progress:commit_ptr_bus[131]} 529
+  {tcb_progress:commit_ptr_bus[130]} 482
+  {tcb_progress:commit_ptr_bus[129]} 488
+  {tcb_progress:commit_ptr_bus[128]} 452
+  {tcb_progress:commit_ptr_bus[127]} 457
+  {tcb_progress:commit_ptr_bus[126]} 473
+  {tcb_progress:commit_ptr_bus[125]} 591
+  {tcb_progress:commit_ptr_bus[124]} 584
+  {tcb_progress:commit_ptr_bus[123]} 560
+  {tcb_progress:commit_ptr_bus[122]} 539
+  {tcb_progress:commit_ptr_bus[121]} 490
+  {tcb_progress:commit_ptr_bus[120]} 492
+  {tcb_progress:commit_ptr_bus[119]} 481
+  {tcb_progress:commit_ptr_bus[118]} 464
+  {tcb_progress:commit_ptr_bus[117]} 479
+  {tcb_progress:commit_ptr_bus[116]} 594
+  {tcb_progress:commit_ptr_bus[115]} 580
+  {tcb_progress:commit_ptr_bus[114]} 528
+  {tcb_progress:commit_ptr_bus[113]} 527
+  {tcb_progress:commit_ptr_bus[112]} 482
+  {tcb_progress:commit_ptr_bus[111]} 486
+  {tcb_progress:commit_ptr_bus[110]} 446
+  {tcb_progress:commit_ptr_bus[109]} 451
+  {tcb_progress:commit_ptr_bus[108]} 448
+  {tcb_progress:commit_ptr_bus[107]} 608
+  {tcb_progress:commit_ptr_bus[106]} 574
+  {tcb_progress:commit_ptr_bus[105]} 550
+  {tcb_progress:commit_ptr_bus[104]} 548
+  {tcb_progress:commit_ptr_bus[103]} 502
+  {tcb_progress:commit_ptr_bus[102]} 503
+  {tcb_progress:commit_ptr_bus[101]} 489
+  {tcb_progress:commit_ptr_bus[100]} 470
+  {tcb_progress:commit_ptr_bus[99]} 467
+  {tcb_progress:commit_ptr_bus[98]} 574
+  {tcb_progress:commit_ptr_bus[97]} 593
+  {tcb_progress:commit_ptr_bus[96]} 515
+  {tcb_progress:commit_ptr_bus[95]} 521
+  {tcb_progress:commit_ptr_bus[94]} 483
+  {tcb_progress:commit_ptr_bus[93]} 488
+  {tcb_progress:commit_ptr_bus[92]} 458
+  {tcb_progress:commit_ptr_bus[91]} 462
+  {tcb_progress:commit_ptr_bus[90]} 444
+  {tcb_progress:commit_ptr_bus[89]} 573
+  {tcb_progress:commit_ptr_bus[88]} 571
+  {tcb_progress:commit_ptr_bus[87]} 523
+  {tcb_progress:commit_ptr_bus[86]} 529
+  {tcb_progress:commit_ptr_bus[85]} 490
+  {tcb_progress:commit_ptr_bus[84]} 481
+  {tcb_progress:commit_ptr_bus[83]} 467
+  {tcb_progress:commit_ptr_bus[82]} 455
+  {tcb_progress:commit_ptr_bus[81]} 474
+  {tcb_progress:commit_ptr_bus[80]} 564
+  {tcb_progress:commit_ptr_bus[79]} 541
+  {tcb_progress:commit_ptr_bus[78]} 525
+  {tcb_progress:commit_ptr_bus[77]} 530
+  {tcb_progress:commit_ptr_bus[76]} 485
+  {tcb_progress:commit_ptr_bus[75]} 465
+  {tcb_progress:commit_ptr_bus[74]} 460
+  {tcb_progress:commit_ptr_bus[73]} 448
+  {tcb_progress:commit_ptr_bus[72]} 448
+  {tcb_progress:commit_ptr_bus[71]} 627
+  {tcb_progress:commit_ptr_bus[70]} 601
+  {tcb_progress:commit_ptr_bus[69]} 577
+  {tcb_progress:commit_ptr_bus[68]} 550
+  {tcb_progress:commit_ptr_bus[67]} 503
+  {tcb_progress:commit_ptr_bus[66]} 506
+  {tcb_progress:commit_ptr_bus[65]} 464
+  {tcb_progress:commit_ptr_bus[64]} 466
+  {tcb_progress:commit_ptr_bus[63]} 489
+  {tcb_progress:commit_ptr_bus[62]} 560
+  {tcb_progress:commit_ptr_bus[61]} 565
+  {tcb_progress:commit_ptr_bus[60]} 522
+  {tcb_progress:commit_ptr_bus[59]} 524
+  {tcb_progress:commit_ptr_bus[58]} 482
+  {tcb_progress:commit_ptr_bus[57]} 473
+  {tcb_progress:commit_ptr_bus[56]} 442
+  {tcb_progress:commit_ptr_bus[55]} 449
   {tcb_progress:commit_ptr_bus[54]} 443
-  {tcb_progress:commit_ptr_bus[53]} 609
-  {tcb_progress:commit_ptr_bus[52]} 574
-  {tcb_progress:commit_ptr_bus[51]} 553
-  {tcb_progress:commit_ptr_bus[50]} 555
-  {tcb_progress:commit_ptr_bus[49]} 503
-  {tcb_progress:commit_ptr_bus[48]} 505
-  {tcb_progress:commit_ptr_bus[47]} 489
-  {tcb_progress:commit_ptr_bus[46]} 470
-  {tcb_progress:commit_ptr_bus[45]} 466
-  {tcb_progress:commit_ptr_bus[44]} 578
-  {tcb_progress:commit_ptr_bus[43]} 588
-  {tcb_progress:commit_ptr_bus[42]} 539
-  {tcb_progress:commit_ptr_bus[41]} 526
-  {tcb_progress:commit_ptr_bus[40]} 482
-  {tcb_progress:commit_ptr_bus[39]} 472
-  {tcb_progress:commit_ptr_bus[38]} 465
-  {tcb_progress:commit_ptr_bus[37]} 450
-  {tcb_progress:commit_ptr_bus[36]} 427
-  {tcb_progress:commit_ptr_bus[35]} 613
-  {tcb_progress:commit_ptr_bus[34]} 619
-  {tcb_progress:commit_ptr_bus[33]} 583
-  {tcb_progress:commit_ptr_bus[32]} 562
-  {tcb_progress:commit_ptr_bus[31]} 502
-  {tcb_progress:commit_ptr_bus[30]} 504
-  {tcb_progress:commit_ptr_bus[29]} 469
-  {tcb_progress:commit_ptr_bus[28]} 477
-  {tcb_progress:commit_ptr_bus[27]} 493
-  {tcb_progress:commit_ptr_bus[26]} 590
-  {tcb_progress:commit_ptr_bus[25]} 613
-  {tcb_progress:commit_ptr_bus[24]} 564
-  {tcb_progress:commit_ptr_bus[23]} 542
-  {tcb_progress:commit_ptr_bus[22]} 493
-  {tcb_progress:commit_ptr_bus[21]} 492
-  {tcb_progress:commit_ptr_bus[20]} 487
-  {tcb_progress:commit_ptr_bus[19]} 466
-  {tcb_progress:commit_ptr_bus[18]} 477
-  {tcb_progress:commit_ptr_bus[17]} 568
-  {tcb_progress:commit_ptr_bus[16]} 556
-  {tcb_progress:commit_ptr_bus[15]} 547
-  {tcb_progress:commit_ptr_bus[14]} 523
-  {tcb_progress:commit_ptr_bus[13]} 478
-  {tcb_progress:commit_ptr_bus[12]} 481
-  {tcb_progress:commit_ptr_bus[11]} 446
-  {tcb_progress:commit_ptr_bus[10]} 456
-  {tcb_progress:commit_ptr_bus[9]} 472
-  {tcb_progress:commit_ptr_bus[8]} 538
-  {tcb_progress:commit_ptr_bus[7]} 538
-  {tcb_progress:commit_ptr_bus[6]} 496
-  {tcb_progress:commit_ptr_bus[5]} 498
-  {tcb_progress:commit_ptr_bus[4]} 455
-  {tcb_progress:commit_ptr_bus[3]} 459
-  {tcb_progress:commit_ptr_bus[2]} 451
-  {tcb_progress:commit_ptr_bus[1]} 437
-  {tcb_progress:commit_ptr_bus[0]} 433
+  {tcb_progress:commit_ptr_bus[53]} 600
+  {tcb_progress:commit_ptr_bus[52]} 596
+  {tcb_progress:commit_ptr_bus[51]} 547
+  {tcb_progress:commit_ptr_bus[50]} 553
+  {tcb_progress:commit_ptr_bus[49]} 500
+  {tcb_progress:commit_ptr_bus[48]} 503
+  {tcb_progress:commit_ptr_bus[47]} 461
+  {tcb_progress:commit_ptr_bus[46]} 465
+  {tcb_progress:commit_ptr_bus[45]} 485
+  {tcb_progress:commit_ptr_bus[44]} 583
+  {tcb_progress:commit_ptr_bus[43]} 593
+  {tcb_progress:commit_ptr_bus[42]} 566
+  {tcb_progress:commit_ptr_bus[41]} 531
+  {tcb_progress:commit_ptr_bus[40]} 484
+  {tcb_progress:commit_ptr_bus[39]} 473
+  {tcb_progress:commit_ptr_bus[38]} 444
+  {tcb_progress:commit_ptr_bus[37]} 453
+  {tcb_progress:commit_ptr_bus[36]} 446
+  {tcb_progress:commit_ptr_bus[35]} 592
+  {tcb_progress:commit_ptr_bus[34]} 584
+  {tcb_progress:commit_ptr_bus[33]} 538
+  {tcb_progress:commit_ptr_bus[32]} 537
+  {tcb_progress:commit_ptr_bus[31]} 492
+  {tcb_progress:commit_ptr_bus[30]} 497
+  {tcb_progress:commit_ptr_bus[29]} 460
+  {tcb_progress:commit_ptr_bus[28]} 464
+  {tcb_progress:commit_ptr_bus[27]} 461
+  {tcb_progress:commit_ptr_bus[26]} 574
+  {tcb_progress:commit_ptr_bus[25]} 571
+  {tcb_progress:commit_ptr_bus[24]} 545
+  {tcb_progress:commit_ptr_bus[23]} 530
+  {tcb_progress:commit_ptr_bus[22]} 485
+  {tcb_progress:commit_ptr_bus[21]} 491
+  {tcb_progress:commit_ptr_bus[20]} 477
+  {tcb_progress:commit_ptr_bus[19]} 456
+  {tcb_progress:commit_ptr_bus[18]} 466
+  {tcb_progress:commit_ptr_bus[17]} 607
+  {tcb_progress:commit_ptr_bus[16]} 601
+  {tcb_progress:commit_ptr_bus[15]} 577
+  {tcb_progress:commit_ptr_bus[14]} 552
+  {tcb_progress:commit_ptr_bus[13]} 507
+  {tcb_progress:commit_ptr_bus[12]} 510
+  {tcb_progress:commit_ptr_bus[11]} 466
+  {tcb_progress:commit_ptr_bus[10]} 471
+  {tcb_progress:commit_ptr_bus[9]} 487
+  {tcb_progress:commit_ptr_bus[8]} 581
+  {tcb_progress:commit_ptr_bus[7]} 576
+  {tcb_progress:commit_ptr_bus[6]} 528
+  {tcb_progress:commit_ptr_bus[5]} 513
+  {tcb_progress:commit_ptr_bus[4]} 487
+  {tcb_progress:commit_ptr_bus[3]} 489
+  {tcb_progress:commit_ptr_bus[2]} 480
+  {tcb_progress:commit_ptr_bus[1]} 463
+  {tcb_progress:commit_ptr_bus[0]} 438
   tcb_progress:ev_ordered 374
-  tcb_progress:s_loss_valid 540
-  {tcb_progress:s_loss_stream[5]} 597
-  {tcb_progress:s_loss_stream[4]} 598
-  {tcb_progress:s_loss_stream[3]} 587
-  {tcb_progress:s_loss_stream[2]} 578
-  {tcb_progress:s_loss_stream[1]} 588
-  {tcb_progress:s_loss_stream[0]} 571
-  {tcb_progress:threshold[7]} 543
-  {tcb_progress:threshold[6]} 508
-  {tcb_progress:threshold[5]} 530
-  {tcb_progress:threshold[4]} 536
-  {tcb_progress:threshold[3]} 495
-  {tcb_progress:threshold[2]} 491
-  {tcb_progress:threshold[1]} 432
-  {tcb_progress:threshold[0]} 460
+  tcb_progress:s_loss_valid 536
+  {tcb_progress:s_loss_stream[5]} 594
+  {tcb_progress:s_loss_stream[4]} 595
+  {tcb_progress:s_loss_stream[3]} 610
+  {tcb_progress:s_loss_stream[2]} 612
+  {tcb_progress:s_loss_stream[1]} 604
+  {tcb_progress:s_loss_stream[0]} 579
+  {tcb_progress:threshold[7]} 571
+  {tcb_progress:threshold[6]} 529
+  {tcb_progress:threshold[5]} 534
+  {tcb_progress:threshold[4]} 482
+  {tcb_progress:threshold[3]} 485
+  {tcb_progress:threshold[2]} 464
+  {tcb_progress:threshold[1]} 465
+  {tcb_progress:threshold[0]} 473
   {tcb_qos_arb:rt_free_count[5]} 747
   {tcb_qos_arb:rt_free_count[4]} 677
   {tcb_qos_arb:rt_free_count[3]} 692
@@ -9584,8 +9573,8 @@ array set port_boundary {
   {tcb_qos_arb:wt_class_held[2]} 389
   {tcb_qos_arb:wt_class_held[1]} 377
   {tcb_qos_arb:wt_class_held[0]} 381
-  tcb_qos_arb:wt_class_allow 336
-  tcb_qos_arb:rt_class_allow 307
+  tcb_qos_arb:wt_class_allow 338
+  tcb_qos_arb:rt_class_allow 309
   {tcb_qos_arb:resv_wr[31]} 477
   {tcb_qos_arb:resv_wr[30]} 470
   {tcb_qos_arb:resv_wr[29]} 473
@@ -9717,336 +9706,336 @@ array set port_boundary {
   tcb_qos_arb:wt_alloc_valid 1535
   {tcb_qos_arb:wt_alloc_class[1]} 374
   {tcb_qos_arb:wt_alloc_class[0]} 364
-  {tcb_qos_arb:wt_acq_req_vec[31]} 687
-  {tcb_qos_arb:wt_acq_req_vec[30]} 646
-  {tcb_qos_arb:wt_acq_req_vec[29]} 715
-  {tcb_qos_arb:wt_acq_req_vec[28]} 680
-  {tcb_qos_arb:wt_acq_req_vec[27]} 640
-  {tcb_qos_arb:wt_acq_req_vec[26]} 714
-  {tcb_qos_arb:wt_acq_req_vec[25]} 635
-  {tcb_qos_arb:wt_acq_req_vec[24]} 703
-  {tcb_qos_arb:wt_acq_req_vec[23]} 652
-  {tcb_qos_arb:wt_acq_req_vec[22]} 633
-  {tcb_qos_arb:wt_acq_req_vec[21]} 643
-  {tcb_qos_arb:wt_acq_req_vec[20]} 617
-  {tcb_qos_arb:wt_acq_req_vec[19]} 628
-  {tcb_qos_arb:wt_acq_req_vec[18]} 644
-  {tcb_qos_arb:wt_acq_req_vec[17]} 649
-  {tcb_qos_arb:wt_acq_req_vec[16]} 624
-  {tcb_qos_arb:wt_acq_req_vec[15]} 623
-  {tcb_qos_arb:wt_acq_req_vec[14]} 644
-  {tcb_qos_arb:wt_acq_req_vec[13]} 656
-  {tcb_qos_arb:wt_acq_req_vec[12]} 639
-  {tcb_qos_arb:wt_acq_req_vec[11]} 633
-  {tcb_qos_arb:wt_acq_req_vec[10]} 658
-  {tcb_qos_arb:wt_acq_req_vec[9]} 640
-  {tcb_qos_arb:wt_acq_req_vec[8]} 651
-  {tcb_qos_arb:wt_acq_req_vec[7]} 663
-  {tcb_qos_arb:wt_acq_req_vec[6]} 670
-  {tcb_qos_arb:wt_acq_req_vec[5]} 652
-  {tcb_qos_arb:wt_acq_req_vec[4]} 650
-  {tcb_qos_arb:wt_acq_req_vec[3]} 657
-  {tcb_qos_arb:wt_acq_req_vec[2]} 627
-  {tcb_qos_arb:wt_acq_req_vec[1]} 629
-  {tcb_qos_arb:wt_acq_req_vec[0]} 620
-  {tcb_qos_arb:wt_acq_lat_vec[31]} 411
-  {tcb_qos_arb:wt_acq_lat_vec[30]} 400
-  {tcb_qos_arb:wt_acq_lat_vec[29]} 402
-  {tcb_qos_arb:wt_acq_lat_vec[28]} 394
-  {tcb_qos_arb:wt_acq_lat_vec[27]} 426
-  {tcb_qos_arb:wt_acq_lat_vec[26]} 411
-  {tcb_qos_arb:wt_acq_lat_vec[25]} 397
-  {tcb_qos_arb:wt_acq_lat_vec[24]} 416
-  {tcb_qos_arb:wt_acq_lat_vec[23]} 411
-  {tcb_qos_arb:wt_acq_lat_vec[22]} 409
-  {tcb_qos_arb:wt_acq_lat_vec[21]} 397
-  {tcb_qos_arb:wt_acq_lat_vec[20]} 398
-  {tcb_qos_arb:wt_acq_lat_vec[19]} 399
-  {tcb_qos_arb:wt_acq_lat_vec[18]} 411
-  {tcb_qos_arb:wt_acq_lat_vec[17]} 405
-  {tcb_qos_arb:wt_acq_lat_vec[16]} 402
-  {tcb_qos_arb:wt_acq_lat_vec[15]} 412
-  {tcb_qos_arb:wt_acq_lat_vec[14]} 402
-  {tcb_qos_arb:wt_acq_lat_vec[13]} 392
+  {tcb_qos_arb:wt_acq_req_vec[31]} 664
+  {tcb_qos_arb:wt_acq_req_vec[30]} 665
+  {tcb_qos_arb:wt_acq_req_vec[29]} 651
+  {tcb_qos_arb:wt_acq_req_vec[28]} 640
+  {tcb_qos_arb:wt_acq_req_vec[27]} 658
+  {tcb_qos_arb:wt_acq_req_vec[26]} 663
+  {tcb_qos_arb:wt_acq_req_vec[25]} 655
+  {tcb_qos_arb:wt_acq_req_vec[24]} 684
+  {tcb_qos_arb:wt_acq_req_vec[23]} 662
+  {tcb_qos_arb:wt_acq_req_vec[22]} 678
+  {tcb_qos_arb:wt_acq_req_vec[21]} 642
+  {tcb_qos_arb:wt_acq_req_vec[20]} 664
+  {tcb_qos_arb:wt_acq_req_vec[19]} 622
+  {tcb_qos_arb:wt_acq_req_vec[18]} 627
+  {tcb_qos_arb:wt_acq_req_vec[17]} 648
+  {tcb_qos_arb:wt_acq_req_vec[16]} 625
+  {tcb_qos_arb:wt_acq_req_vec[15]} 704
+  {tcb_qos_arb:wt_acq_req_vec[14]} 695
+  {tcb_qos_arb:wt_acq_req_vec[13]} 621
+  {tcb_qos_arb:wt_acq_req_vec[12]} 682
+  {tcb_qos_arb:wt_acq_req_vec[11]} 638
+  {tcb_qos_arb:wt_acq_req_vec[10]} 671
+  {tcb_qos_arb:wt_acq_req_vec[9]} 644
+  {tcb_qos_arb:wt_acq_req_vec[8]} 601
+  {tcb_qos_arb:wt_acq_req_vec[7]} 609
+  {tcb_qos_arb:wt_acq_req_vec[6]} 666
+  {tcb_qos_arb:wt_acq_req_vec[5]} 643
+  {tcb_qos_arb:wt_acq_req_vec[4]} 587
+  {tcb_qos_arb:wt_acq_req_vec[3]} 649
+  {tcb_qos_arb:wt_acq_req_vec[2]} 631
+  {tcb_qos_arb:wt_acq_req_vec[1]} 657
+  {tcb_qos_arb:wt_acq_req_vec[0]} 633
+  {tcb_qos_arb:wt_acq_lat_vec[31]} 404
+  {tcb_qos_arb:wt_acq_lat_vec[30]} 403
+  {tcb_qos_arb:wt_acq_lat_vec[29]} 432
+  {tcb_qos_arb:wt_acq_lat_vec[28]} 388
+  {tcb_qos_arb:wt_acq_lat_vec[27]} 415
+  {tcb_qos_arb:wt_acq_lat_vec[26]} 415
+  {tcb_qos_arb:wt_acq_lat_vec[25]} 412
+  {tcb_qos_arb:wt_acq_lat_vec[24]} 411
+  {tcb_qos_arb:wt_acq_lat_vec[23]} 408
+  {tcb_qos_arb:wt_acq_lat_vec[22]} 405
+  {tcb_qos_arb:wt_acq_lat_vec[21]} 398
+  {tcb_qos_arb:wt_acq_lat_vec[20]} 406
+  {tcb_qos_arb:wt_acq_lat_vec[19]} 407
+  {tcb_qos_arb:wt_acq_lat_vec[18]} 406
+  {tcb_qos_arb:wt_acq_lat_vec[17]} 409
+  {tcb_qos_arb:wt_acq_lat_vec[16]} 404
+  {tcb_qos_arb:wt_acq_lat_vec[15]} 407
+  {tcb_qos_arb:wt_acq_lat_vec[14]} 407
+  {tcb_qos_arb:wt_acq_lat_vec[13]} 403
   {tcb_qos_arb:wt_acq_lat_vec[12]} 387
-  {tcb_qos_arb:wt_acq_lat_vec[11]} 399
-  {tcb_qos_arb:wt_acq_lat_vec[10]} 420
-  {tcb_qos_arb:wt_acq_lat_vec[9]} 411
-  {tcb_qos_arb:wt_acq_lat_vec[8]} 416
-  {tcb_qos_arb:wt_acq_lat_vec[7]} 402
-  {tcb_qos_arb:wt_acq_lat_vec[6]} 404
-  {tcb_qos_arb:wt_acq_lat_vec[5]} 401
-  {tcb_qos_arb:wt_acq_lat_vec[4]} 442
+  {tcb_qos_arb:wt_acq_lat_vec[11]} 407
+  {tcb_qos_arb:wt_acq_lat_vec[10]} 417
+  {tcb_qos_arb:wt_acq_lat_vec[9]} 405
+  {tcb_qos_arb:wt_acq_lat_vec[8]} 414
+  {tcb_qos_arb:wt_acq_lat_vec[7]} 397
+  {tcb_qos_arb:wt_acq_lat_vec[6]} 396
+  {tcb_qos_arb:wt_acq_lat_vec[5]} 390
+  {tcb_qos_arb:wt_acq_lat_vec[4]} 390
   {tcb_qos_arb:wt_acq_lat_vec[3]} 402
-  {tcb_qos_arb:wt_acq_lat_vec[2]} 410
-  {tcb_qos_arb:wt_acq_lat_vec[1]} 403
-  {tcb_qos_arb:wt_acq_lat_vec[0]} 405
-  {tcb_qos_arb:wt_acq_stream_bus[191]} 484
-  {tcb_qos_arb:wt_acq_stream_bus[190]} 437
-  {tcb_qos_arb:wt_acq_stream_bus[189]} 513
+  {tcb_qos_arb:wt_acq_lat_vec[2]} 408
+  {tcb_qos_arb:wt_acq_lat_vec[1]} 410
+  {tcb_qos_arb:wt_acq_lat_vec[0]} 421
+  {tcb_qos_arb:wt_acq_stream_bus[191]} 481
+  {tcb_qos_arb:wt_acq_stream_bus[190]} 440
+  {tcb_qos_arb:wt_acq_stream_bus[189]} 511
   {tcb_qos_arb:wt_acq_stream_bus[188]} 530
   {tcb_qos_arb:wt_acq_stream_bus[187]} 521
-  {tcb_qos_arb:wt_acq_stream_bus[186]} 541
-  {tcb_qos_arb:wt_acq_stream_bus[185]} 437
-  {tcb_qos_arb:wt_acq_stream_bus[184]} 472
-  {tcb_qos_arb:wt_acq_stream_bus[183]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[186]} 543
+  {tcb_qos_arb:wt_acq_stream_bus[185]} 433
+  {tcb_qos_arb:wt_acq_stream_bus[184]} 462
+  {tcb_qos_arb:wt_acq_stream_bus[183]} 434
   {tcb_qos_arb:wt_acq_stream_bus[182]} 506
   {tcb_qos_arb:wt_acq_stream_bus[181]} 465
   {tcb_qos_arb:wt_acq_stream_bus[180]} 490
   {tcb_qos_arb:wt_acq_stream_bus[179]} 500
-  {tcb_qos_arb:wt_acq_stream_bus[178]} 467
-  {tcb_qos_arb:wt_acq_stream_bus[177]} 492
+  {tcb_qos_arb:wt_acq_stream_bus[178]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[177]} 497
   {tcb_qos_arb:wt_acq_stream_bus[176]} 519
-  {tcb_qos_arb:wt_acq_stream_bus[175]} 503
-  {tcb_qos_arb:wt_acq_stream_bus[174]} 505
-  {tcb_qos_arb:wt_acq_stream_bus[173]} 467
-  {tcb_qos_arb:wt_acq_stream_bus[172]} 472
+  {tcb_qos_arb:wt_acq_stream_bus[175]} 504
+  {tcb_qos_arb:wt_acq_stream_bus[174]} 506
+  {tcb_qos_arb:wt_acq_stream_bus[173]} 466
+  {tcb_qos_arb:wt_acq_stream_bus[172]} 475
   {tcb_qos_arb:wt_acq_stream_bus[171]} 485
   {tcb_qos_arb:wt_acq_stream_bus[170]} 516
-  {tcb_qos_arb:wt_acq_stream_bus[169]} 476
-  {tcb_qos_arb:wt_acq_stream_bus[168]} 540
+  {tcb_qos_arb:wt_acq_stream_bus[169]} 477
+  {tcb_qos_arb:wt_acq_stream_bus[168]} 541
   {tcb_qos_arb:wt_acq_stream_bus[167]} 476
   {tcb_qos_arb:wt_acq_stream_bus[166]} 458
-  {tcb_qos_arb:wt_acq_stream_bus[165]} 486
-  {tcb_qos_arb:wt_acq_stream_bus[164]} 502
+  {tcb_qos_arb:wt_acq_stream_bus[165]} 489
+  {tcb_qos_arb:wt_acq_stream_bus[164]} 501
   {tcb_qos_arb:wt_acq_stream_bus[163]} 460
-  {tcb_qos_arb:wt_acq_stream_bus[162]} 525
-  {tcb_qos_arb:wt_acq_stream_bus[161]} 447
-  {tcb_qos_arb:wt_acq_stream_bus[160]} 450
+  {tcb_qos_arb:wt_acq_stream_bus[162]} 526
+  {tcb_qos_arb:wt_acq_stream_bus[161]} 449
+  {tcb_qos_arb:wt_acq_stream_bus[160]} 447
   {tcb_qos_arb:wt_acq_stream_bus[159]} 466
-  {tcb_qos_arb:wt_acq_stream_bus[158]} 479
-  {tcb_qos_arb:wt_acq_stream_bus[157]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[158]} 478
+  {tcb_qos_arb:wt_acq_stream_bus[157]} 470
   {tcb_qos_arb:wt_acq_stream_bus[156]} 505
   {tcb_qos_arb:wt_acq_stream_bus[155]} 492
-  {tcb_qos_arb:wt_acq_stream_bus[154]} 449
-  {tcb_qos_arb:wt_acq_stream_bus[153]} 481
-  {tcb_qos_arb:wt_acq_stream_bus[152]} 510
-  {tcb_qos_arb:wt_acq_stream_bus[151]} 466
-  {tcb_qos_arb:wt_acq_stream_bus[150]} 475
-  {tcb_qos_arb:wt_acq_stream_bus[149]} 453
-  {tcb_qos_arb:wt_acq_stream_bus[148]} 440
-  {tcb_qos_arb:wt_acq_stream_bus[147]} 443
-  {tcb_qos_arb:wt_acq_stream_bus[146]} 459
-  {tcb_qos_arb:wt_acq_stream_bus[145]} 482
-  {tcb_qos_arb:wt_acq_stream_bus[144]} 471
-  {tcb_qos_arb:wt_acq_stream_bus[143]} 474
-  {tcb_qos_arb:wt_acq_stream_bus[142]} 459
-  {tcb_qos_arb:wt_acq_stream_bus[141]} 488
+  {tcb_qos_arb:wt_acq_stream_bus[154]} 448
+  {tcb_qos_arb:wt_acq_stream_bus[153]} 479
+  {tcb_qos_arb:wt_acq_stream_bus[152]} 509
+  {tcb_qos_arb:wt_acq_stream_bus[151]} 467
+  {tcb_qos_arb:wt_acq_stream_bus[150]} 477
+  {tcb_qos_arb:wt_acq_stream_bus[149]} 450
+  {tcb_qos_arb:wt_acq_stream_bus[148]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[147]} 441
+  {tcb_qos_arb:wt_acq_stream_bus[146]} 458
+  {tcb_qos_arb:wt_acq_stream_bus[145]} 481
+  {tcb_qos_arb:wt_acq_stream_bus[144]} 472
+  {tcb_qos_arb:wt_acq_stream_bus[143]} 478
+  {tcb_qos_arb:wt_acq_stream_bus[142]} 458
+  {tcb_qos_arb:wt_acq_stream_bus[141]} 485
   {tcb_qos_arb:wt_acq_stream_bus[140]} 506
   {tcb_qos_arb:wt_acq_stream_bus[139]} 502
   {tcb_qos_arb:wt_acq_stream_bus[138]} 495
-  {tcb_qos_arb:wt_acq_stream_bus[137]} 474
-  {tcb_qos_arb:wt_acq_stream_bus[136]} 447
-  {tcb_qos_arb:wt_acq_stream_bus[135]} 467
+  {tcb_qos_arb:wt_acq_stream_bus[137]} 473
+  {tcb_qos_arb:wt_acq_stream_bus[136]} 443
+  {tcb_qos_arb:wt_acq_stream_bus[135]} 465
   {tcb_qos_arb:wt_acq_stream_bus[134]} 481
   {tcb_qos_arb:wt_acq_stream_bus[133]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[132]} 479
-  {tcb_qos_arb:wt_acq_stream_bus[131]} 454
-  {tcb_qos_arb:wt_acq_stream_bus[130]} 433
-  {tcb_qos_arb:wt_acq_stream_bus[129]} 446
+  {tcb_qos_arb:wt_acq_stream_bus[132]} 480
+  {tcb_qos_arb:wt_acq_stream_bus[131]} 453
+  {tcb_qos_arb:wt_acq_stream_bus[130]} 434
+  {tcb_qos_arb:wt_acq_stream_bus[129]} 447
   {tcb_qos_arb:wt_acq_stream_bus[128]} 507
   {tcb_qos_arb:wt_acq_stream_bus[127]} 489
   {tcb_qos_arb:wt_acq_stream_bus[126]} 528
   {tcb_qos_arb:wt_acq_stream_bus[125]} 486
-  {tcb_qos_arb:wt_acq_stream_bus[124]} 451
-  {tcb_qos_arb:wt_acq_stream_bus[123]} 447
+  {tcb_qos_arb:wt_acq_stream_bus[124]} 454
+  {tcb_qos_arb:wt_acq_stream_bus[123]} 451
   {tcb_qos_arb:wt_acq_stream_bus[122]} 499
   {tcb_qos_arb:wt_acq_stream_bus[121]} 462
   {tcb_qos_arb:wt_acq_stream_bus[120]} 486
-  {tcb_qos_arb:wt_acq_stream_bus[119]} 493
-  {tcb_qos_arb:wt_acq_stream_bus[118]} 425
-  {tcb_qos_arb:wt_acq_stream_bus[117]} 453
+  {tcb_qos_arb:wt_acq_stream_bus[119]} 489
+  {tcb_qos_arb:wt_acq_stream_bus[118]} 422
+  {tcb_qos_arb:wt_acq_stream_bus[117]} 452
   {tcb_qos_arb:wt_acq_stream_bus[116]} 469
-  {tcb_qos_arb:wt_acq_stream_bus[115]} 494
+  {tcb_qos_arb:wt_acq_stream_bus[115]} 493
   {tcb_qos_arb:wt_acq_stream_bus[114]} 524
-  {tcb_qos_arb:wt_acq_stream_bus[113]} 466
+  {tcb_qos_arb:wt_acq_stream_bus[113]} 469
   {tcb_qos_arb:wt_acq_stream_bus[112]} 479
-  {tcb_qos_arb:wt_acq_stream_bus[111]} 487
+  {tcb_qos_arb:wt_acq_stream_bus[111]} 492
   {tcb_qos_arb:wt_acq_stream_bus[110]} 510
   {tcb_qos_arb:wt_acq_stream_bus[109]} 470
   {tcb_qos_arb:wt_acq_stream_bus[108]} 548
-  {tcb_qos_arb:wt_acq_stream_bus[107]} 487
+  {tcb_qos_arb:wt_acq_stream_bus[107]} 486
   {tcb_qos_arb:wt_acq_stream_bus[106]} 422
   {tcb_qos_arb:wt_acq_stream_bus[105]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[104]} 501
+  {tcb_qos_arb:wt_acq_stream_bus[104]} 500
   {tcb_qos_arb:wt_acq_stream_bus[103]} 492
   {tcb_qos_arb:wt_acq_stream_bus[102]} 485
-  {tcb_qos_arb:wt_acq_stream_bus[101]} 469
-  {tcb_qos_arb:wt_acq_stream_bus[100]} 468
-  {tcb_qos_arb:wt_acq_stream_bus[99]} 461
+  {tcb_qos_arb:wt_acq_stream_bus[101]} 472
+  {tcb_qos_arb:wt_acq_stream_bus[100]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[99]} 457
   {tcb_qos_arb:wt_acq_stream_bus[98]} 483
-  {tcb_qos_arb:wt_acq_stream_bus[97]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[97]} 443
   {tcb_qos_arb:wt_acq_stream_bus[96]} 496
   {tcb_qos_arb:wt_acq_stream_bus[95]} 490
-  {tcb_qos_arb:wt_acq_stream_bus[94]} 484
-  {tcb_qos_arb:wt_acq_stream_bus[93]} 493
+  {tcb_qos_arb:wt_acq_stream_bus[94]} 481
+  {tcb_qos_arb:wt_acq_stream_bus[93]} 486
   {tcb_qos_arb:wt_acq_stream_bus[92]} 548
   {tcb_qos_arb:wt_acq_stream_bus[91]} 499
   {tcb_qos_arb:wt_acq_stream_bus[90]} 500
-  {tcb_qos_arb:wt_acq_stream_bus[89]} 480
-  {tcb_qos_arb:wt_acq_stream_bus[88]} 450
-  {tcb_qos_arb:wt_acq_stream_bus[87]} 462
+  {tcb_qos_arb:wt_acq_stream_bus[89]} 479
+  {tcb_qos_arb:wt_acq_stream_bus[88]} 440
+  {tcb_qos_arb:wt_acq_stream_bus[87]} 452
   {tcb_qos_arb:wt_acq_stream_bus[86]} 487
-  {tcb_qos_arb:wt_acq_stream_bus[85]} 463
+  {tcb_qos_arb:wt_acq_stream_bus[85]} 464
   {tcb_qos_arb:wt_acq_stream_bus[84]} 492
   {tcb_qos_arb:wt_acq_stream_bus[83]} 462
-  {tcb_qos_arb:wt_acq_stream_bus[82]} 452
-  {tcb_qos_arb:wt_acq_stream_bus[81]} 462
+  {tcb_qos_arb:wt_acq_stream_bus[82]} 449
+  {tcb_qos_arb:wt_acq_stream_bus[81]} 457
   {tcb_qos_arb:wt_acq_stream_bus[80]} 509
-  {tcb_qos_arb:wt_acq_stream_bus[79]} 496
+  {tcb_qos_arb:wt_acq_stream_bus[79]} 495
   {tcb_qos_arb:wt_acq_stream_bus[78]} 517
   {tcb_qos_arb:wt_acq_stream_bus[77]} 446
-  {tcb_qos_arb:wt_acq_stream_bus[76]} 442
-  {tcb_qos_arb:wt_acq_stream_bus[75]} 468
+  {tcb_qos_arb:wt_acq_stream_bus[76]} 445
+  {tcb_qos_arb:wt_acq_stream_bus[75]} 461
   {tcb_qos_arb:wt_acq_stream_bus[74]} 513
-  {tcb_qos_arb:wt_acq_stream_bus[73]} 468
+  {tcb_qos_arb:wt_acq_stream_bus[73]} 469
   {tcb_qos_arb:wt_acq_stream_bus[72]} 520
   {tcb_qos_arb:wt_acq_stream_bus[71]} 457
-  {tcb_qos_arb:wt_acq_stream_bus[70]} 422
-  {tcb_qos_arb:wt_acq_stream_bus[69]} 476
+  {tcb_qos_arb:wt_acq_stream_bus[70]} 419
+  {tcb_qos_arb:wt_acq_stream_bus[69]} 479
   {tcb_qos_arb:wt_acq_stream_bus[68]} 463
   {tcb_qos_arb:wt_acq_stream_bus[67]} 489
   {tcb_qos_arb:wt_acq_stream_bus[66]} 515
   {tcb_qos_arb:wt_acq_stream_bus[65]} 450
-  {tcb_qos_arb:wt_acq_stream_bus[64]} 467
+  {tcb_qos_arb:wt_acq_stream_bus[64]} 468
   {tcb_qos_arb:wt_acq_stream_bus[63]} 463
   {tcb_qos_arb:wt_acq_stream_bus[62]} 484
-  {tcb_qos_arb:wt_acq_stream_bus[61]} 476
+  {tcb_qos_arb:wt_acq_stream_bus[61]} 477
   {tcb_qos_arb:wt_acq_stream_bus[60]} 487
-  {tcb_qos_arb:wt_acq_stream_bus[59]} 454
-  {tcb_qos_arb:wt_acq_stream_bus[58]} 421
-  {tcb_qos_arb:wt_acq_stream_bus[57]} 477
+  {tcb_qos_arb:wt_acq_stream_bus[59]} 455
+  {tcb_qos_arb:wt_acq_stream_bus[58]} 418
+  {tcb_qos_arb:wt_acq_stream_bus[57]} 470
   {tcb_qos_arb:wt_acq_stream_bus[56]} 484
   {tcb_qos_arb:wt_acq_stream_bus[55]} 476
   {tcb_qos_arb:wt_acq_stream_bus[54]} 493
-  {tcb_qos_arb:wt_acq_stream_bus[53]} 455
-  {tcb_qos_arb:wt_acq_stream_bus[52]} 478
-  {tcb_qos_arb:wt_acq_stream_bus[51]} 450
+  {tcb_qos_arb:wt_acq_stream_bus[53]} 459
+  {tcb_qos_arb:wt_acq_stream_bus[52]} 477
+  {tcb_qos_arb:wt_acq_stream_bus[51]} 459
   {tcb_qos_arb:wt_acq_stream_bus[50]} 468
-  {tcb_qos_arb:wt_acq_stream_bus[49]} 466
+  {tcb_qos_arb:wt_acq_stream_bus[49]} 465
   {tcb_qos_arb:wt_acq_stream_bus[48]} 509
   {tcb_qos_arb:wt_acq_stream_bus[47]} 447
-  {tcb_qos_arb:wt_acq_stream_bus[46]} 418
-  {tcb_qos_arb:wt_acq_stream_bus[45]} 475
+  {tcb_qos_arb:wt_acq_stream_bus[46]} 415
+  {tcb_qos_arb:wt_acq_stream_bus[45]} 469
   {tcb_qos_arb:wt_acq_stream_bus[44]} 452
   {tcb_qos_arb:wt_acq_stream_bus[43]} 475
   {tcb_qos_arb:wt_acq_stream_bus[42]} 505
   {tcb_qos_arb:wt_acq_stream_bus[41]} 471
-  {tcb_qos_arb:wt_acq_stream_bus[40]} 434
-  {tcb_qos_arb:wt_acq_stream_bus[39]} 468
+  {tcb_qos_arb:wt_acq_stream_bus[40]} 429
+  {tcb_qos_arb:wt_acq_stream_bus[39]} 466
   {tcb_qos_arb:wt_acq_stream_bus[38]} 451
   {tcb_qos_arb:wt_acq_stream_bus[37]} 475
   {tcb_qos_arb:wt_acq_stream_bus[36]} 486
-  {tcb_qos_arb:wt_acq_stream_bus[35]} 449
-  {tcb_qos_arb:wt_acq_stream_bus[34]} 423
-  {tcb_qos_arb:wt_acq_stream_bus[33]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[35]} 446
+  {tcb_qos_arb:wt_acq_stream_bus[34]} 421
+  {tcb_qos_arb:wt_acq_stream_bus[33]} 464
   {tcb_qos_arb:wt_acq_stream_bus[32]} 491
   {tcb_qos_arb:wt_acq_stream_bus[31]} 478
   {tcb_qos_arb:wt_acq_stream_bus[30]} 507
   {tcb_qos_arb:wt_acq_stream_bus[29]} 450
-  {tcb_qos_arb:wt_acq_stream_bus[28]} 454
+  {tcb_qos_arb:wt_acq_stream_bus[28]} 457
   {tcb_qos_arb:wt_acq_stream_bus[27]} 469
   {tcb_qos_arb:wt_acq_stream_bus[26]} 490
   {tcb_qos_arb:wt_acq_stream_bus[25]} 478
   {tcb_qos_arb:wt_acq_stream_bus[24]} 474
   {tcb_qos_arb:wt_acq_stream_bus[23]} 472
-  {tcb_qos_arb:wt_acq_stream_bus[22]} 440
-  {tcb_qos_arb:wt_acq_stream_bus[21]} 437
-  {tcb_qos_arb:wt_acq_stream_bus[20]} 489
-  {tcb_qos_arb:wt_acq_stream_bus[19]} 476
+  {tcb_qos_arb:wt_acq_stream_bus[22]} 439
+  {tcb_qos_arb:wt_acq_stream_bus[21]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[20]} 488
+  {tcb_qos_arb:wt_acq_stream_bus[19]} 475
   {tcb_qos_arb:wt_acq_stream_bus[18]} 506
-  {tcb_qos_arb:wt_acq_stream_bus[17]} 447
-  {tcb_qos_arb:wt_acq_stream_bus[16]} 444
-  {tcb_qos_arb:wt_acq_stream_bus[15]} 441
-  {tcb_qos_arb:wt_acq_stream_bus[14]} 453
-  {tcb_qos_arb:wt_acq_stream_bus[13]} 480
+  {tcb_qos_arb:wt_acq_stream_bus[17]} 443
+  {tcb_qos_arb:wt_acq_stream_bus[16]} 445
+  {tcb_qos_arb:wt_acq_stream_bus[15]} 435
+  {tcb_qos_arb:wt_acq_stream_bus[14]} 454
+  {tcb_qos_arb:wt_acq_stream_bus[13]} 479
   {tcb_qos_arb:wt_acq_stream_bus[12]} 473
   {tcb_qos_arb:wt_acq_stream_bus[11]} 448
-  {tcb_qos_arb:wt_acq_stream_bus[10]} 452
+  {tcb_qos_arb:wt_acq_stream_bus[10]} 456
   {tcb_qos_arb:wt_acq_stream_bus[9]} 433
   {tcb_qos_arb:wt_acq_stream_bus[8]} 480
   {tcb_qos_arb:wt_acq_stream_bus[7]} 444
   {tcb_qos_arb:wt_acq_stream_bus[6]} 482
-  {tcb_qos_arb:wt_acq_stream_bus[5]} 469
+  {tcb_qos_arb:wt_acq_stream_bus[5]} 472
   {tcb_qos_arb:wt_acq_stream_bus[4]} 446
-  {tcb_qos_arb:wt_acq_stream_bus[3]} 431
+  {tcb_qos_arb:wt_acq_stream_bus[3]} 438
   {tcb_qos_arb:wt_acq_stream_bus[2]} 485
   {tcb_qos_arb:wt_acq_stream_bus[1]} 448
-  {tcb_qos_arb:wt_acq_stream_bus[0]} 469
-  tcb_qos_arb:wt_acq_pick_valid 613
-  {tcb_qos_arb:wt_acq_pick_idx[4]} 1132
-  {tcb_qos_arb:wt_acq_pick_idx[3]} 1065
-  {tcb_qos_arb:wt_acq_pick_idx[2]} 935
-  {tcb_qos_arb:wt_acq_pick_idx[1]} 1092
-  {tcb_qos_arb:wt_acq_pick_idx[0]} 1008
-  tcb_qos_arb:wt_acq_pick_take 1626
-  tcb_qos_arb:rt_alloc_valid 1399
-  {tcb_qos_arb:rt_alloc_class[1]} 388
+  {tcb_qos_arb:wt_acq_stream_bus[0]} 470
+  tcb_qos_arb:wt_acq_pick_valid 618
+  {tcb_qos_arb:wt_acq_pick_idx[4]} 1102
+  {tcb_qos_arb:wt_acq_pick_idx[3]} 1090
+  {tcb_qos_arb:wt_acq_pick_idx[2]} 932
+  {tcb_qos_arb:wt_acq_pick_idx[1]} 1048
+  {tcb_qos_arb:wt_acq_pick_idx[0]} 1022
+  tcb_qos_arb:wt_acq_pick_take 1608
+  tcb_qos_arb:rt_alloc_valid 1395
+  {tcb_qos_arb:rt_alloc_class[1]} 386
   {tcb_qos_arb:rt_alloc_class[0]} 375
-  {tcb_qos_arb:rt_acq_req_vec[31]} 593
-  {tcb_qos_arb:rt_acq_req_vec[30]} 652
-  {tcb_qos_arb:rt_acq_req_vec[29]} 625
-  {tcb_qos_arb:rt_acq_req_vec[28]} 616
-  {tcb_qos_arb:rt_acq_req_vec[27]} 634
-  {tcb_qos_arb:rt_acq_req_vec[26]} 661
-  {tcb_qos_arb:rt_acq_req_vec[25]} 629
-  {tcb_qos_arb:rt_acq_req_vec[24]} 680
-  {tcb_qos_arb:rt_acq_req_vec[23]} 619
-  {tcb_qos_arb:rt_acq_req_vec[22]} 641
-  {tcb_qos_arb:rt_acq_req_vec[21]} 638
-  {tcb_qos_arb:rt_acq_req_vec[20]} 681
-  {tcb_qos_arb:rt_acq_req_vec[19]} 591
-  {tcb_qos_arb:rt_acq_req_vec[18]} 603
-  {tcb_qos_arb:rt_acq_req_vec[17]} 624
-  {tcb_qos_arb:rt_acq_req_vec[16]} 576
-  {tcb_qos_arb:rt_acq_req_vec[15]} 638
-  {tcb_qos_arb:rt_acq_req_vec[14]} 599
-  {tcb_qos_arb:rt_acq_req_vec[13]} 632
-  {tcb_qos_arb:rt_acq_req_vec[12]} 655
-  {tcb_qos_arb:rt_acq_req_vec[11]} 640
-  {tcb_qos_arb:rt_acq_req_vec[10]} 628
-  {tcb_qos_arb:rt_acq_req_vec[9]} 657
-  {tcb_qos_arb:rt_acq_req_vec[8]} 659
-  {tcb_qos_arb:rt_acq_req_vec[7]} 629
-  {tcb_qos_arb:rt_acq_req_vec[6]} 615
-  {tcb_qos_arb:rt_acq_req_vec[5]} 626
-  {tcb_qos_arb:rt_acq_req_vec[4]} 623
-  {tcb_qos_arb:rt_acq_req_vec[3]} 625
-  {tcb_qos_arb:rt_acq_req_vec[2]} 684
-  {tcb_qos_arb:rt_acq_req_vec[1]} 623
-  {tcb_qos_arb:rt_acq_req_vec[0]} 609
+  {tcb_qos_arb:rt_acq_req_vec[31]} 608
+  {tcb_qos_arb:rt_acq_req_vec[30]} 648
+  {tcb_qos_arb:rt_acq_req_vec[29]} 602
+  {tcb_qos_arb:rt_acq_req_vec[28]} 650
+  {tcb_qos_arb:rt_acq_req_vec[27]} 626
+  {tcb_qos_arb:rt_acq_req_vec[26]} 654
+  {tcb_qos_arb:rt_acq_req_vec[25]} 656
+  {tcb_qos_arb:rt_acq_req_vec[24]} 630
+  {tcb_qos_arb:rt_acq_req_vec[23]} 609
+  {tcb_qos_arb:rt_acq_req_vec[22]} 613
+  {tcb_qos_arb:rt_acq_req_vec[21]} 646
+  {tcb_qos_arb:rt_acq_req_vec[20]} 668
+  {tcb_qos_arb:rt_acq_req_vec[19]} 586
+  {tcb_qos_arb:rt_acq_req_vec[18]} 628
+  {tcb_qos_arb:rt_acq_req_vec[17]} 627
+  {tcb_qos_arb:rt_acq_req_vec[16]} 573
+  {tcb_qos_arb:rt_acq_req_vec[15]} 659
+  {tcb_qos_arb:rt_acq_req_vec[14]} 610
+  {tcb_qos_arb:rt_acq_req_vec[13]} 613
+  {tcb_qos_arb:rt_acq_req_vec[12]} 594
+  {tcb_qos_arb:rt_acq_req_vec[11]} 623
+  {tcb_qos_arb:rt_acq_req_vec[10]} 675
+  {tcb_qos_arb:rt_acq_req_vec[9]} 634
+  {tcb_qos_arb:rt_acq_req_vec[8]} 607
+  {tcb_qos_arb:rt_acq_req_vec[7]} 665
+  {tcb_qos_arb:rt_acq_req_vec[6]} 610
+  {tcb_qos_arb:rt_acq_req_vec[5]} 635
+  {tcb_qos_arb:rt_acq_req_vec[4]} 638
+  {tcb_qos_arb:rt_acq_req_vec[3]} 671
+  {tcb_qos_arb:rt_acq_req_vec[2]} 679
+  {tcb_qos_arb:rt_acq_req_vec[1]} 575
+  {tcb_qos_arb:rt_acq_req_vec[0]} 594
   {tcb_qos_arb:rt_acq_lat_vec[31]} 352
   {tcb_qos_arb:rt_acq_lat_vec[30]} 361
   {tcb_qos_arb:rt_acq_lat_vec[29]} 355
-  {tcb_qos_arb:rt_acq_lat_vec[28]} 358
+  {tcb_qos_arb:rt_acq_lat_vec[28]} 357
   {tcb_qos_arb:rt_acq_lat_vec[27]} 359
   {tcb_qos_arb:rt_acq_lat_vec[26]} 362
-  {tcb_qos_arb:rt_acq_lat_vec[25]} 359
+  {tcb_qos_arb:rt_acq_lat_vec[25]} 360
   {tcb_qos_arb:rt_acq_lat_vec[24]} 367
-  {tcb_qos_arb:rt_acq_lat_vec[23]} 360
+  {tcb_qos_arb:rt_acq_lat_vec[23]} 362
   {tcb_qos_arb:rt_acq_lat_vec[22]} 360
-  {tcb_qos_arb:rt_acq_lat_vec[21]} 357
-  {tcb_qos_arb:rt_acq_lat_vec[20]} 369
+  {tcb_qos_arb:rt_acq_lat_vec[21]} 360
+  {tcb_qos_arb:rt_acq_lat_vec[20]} 367
   {tcb_qos_arb:rt_acq_lat_vec[19]} 365
   {tcb_qos_arb:rt_acq_lat_vec[18]} 368
   {tcb_qos_arb:rt_acq_lat_vec[17]} 363
   {tcb_qos_arb:rt_acq_lat_vec[16]} 353
   {tcb_qos_arb:rt_acq_lat_vec[15]} 366
-  {tcb_qos_arb:rt_acq_lat_vec[14]} 360
-  {tcb_qos_arb:rt_acq_lat_vec[13]} 359
+  {tcb_qos_arb:rt_acq_lat_vec[14]} 359
+  {tcb_qos_arb:rt_acq_lat_vec[13]} 357
   {tcb_qos_arb:rt_acq_lat_vec[12]} 350
   {tcb_qos_arb:rt_acq_lat_vec[11]} 353
   {tcb_qos_arb:rt_acq_lat_vec[10]} 350
   {tcb_qos_arb:rt_acq_lat_vec[9]} 365
   {tcb_qos_arb:rt_acq_lat_vec[8]} 344
-  {tcb_qos_arb:rt_acq_lat_vec[7]} 360
+  {tcb_qos_arb:rt_acq_lat_vec[7]} 361
   {tcb_qos_arb:rt_acq_lat_vec[6]} 358
   {tcb_qos_arb:rt_acq_lat_vec[5]} 363
   {tcb_qos_arb:rt_acq_lat_vec[4]} 352
   {tcb_qos_arb:rt_acq_lat_vec[3]} 365
   {tcb_qos_arb:rt_acq_lat_vec[2]} 359
   {tcb_qos_arb:rt_acq_lat_vec[1]} 363
-  {tcb_qos_arb:rt_acq_lat_vec[0]} 345
+  {tcb_qos_arb:rt_acq_lat_vec[0]} 343
   {tcb_qos_arb:rt_acq_stream_bus[191]} 501
   {tcb_qos_arb:rt_acq_stream_bus[190]} 478
   {tcb_qos_arb:rt_acq_stream_bus[189]} 472
@@ -10144,51 +10133,51 @@ array set port_boundary {
   {tcb_qos_arb:rt_acq_stream_bus[97]} 468
   {tcb_qos_arb:rt_acq_stream_bus[96]} 518
   {tcb_qos_arb:rt_acq_stream_bus[95]} 444
-  {tcb_qos_arb:rt_acq_stream_bus[94]} 412
+  {tcb_qos_arb:rt_acq_stream_bus[94]} 413
   {tcb_qos_arb:rt_acq_stream_bus[93]} 409
   {tcb_qos_arb:rt_acq_stream_bus[92]} 430
-  {tcb_qos_arb:rt_acq_stream_bus[91]} 424
-  {tcb_qos_arb:rt_acq_stream_bus[90]} 472
+  {tcb_qos_arb:rt_acq_stream_bus[91]} 425
+  {tcb_qos_arb:rt_acq_stream_bus[90]} 473
   {tcb_qos_arb:rt_acq_stream_bus[89]} 451
-  {tcb_qos_arb:rt_acq_stream_bus[88]} 402
+  {tcb_qos_arb:rt_acq_stream_bus[88]} 403
   {tcb_qos_arb:rt_acq_stream_bus[87]} 409
   {tcb_qos_arb:rt_acq_stream_bus[86]} 452
-  {tcb_qos_arb:rt_acq_stream_bus[85]} 420
-  {tcb_qos_arb:rt_acq_stream_bus[84]} 481
+  {tcb_qos_arb:rt_acq_stream_bus[85]} 421
+  {tcb_qos_arb:rt_acq_stream_bus[84]} 482
   {tcb_qos_arb:rt_acq_stream_bus[83]} 472
   {tcb_qos_arb:rt_acq_stream_bus[82]} 467
   {tcb_qos_arb:rt_acq_stream_bus[81]} 419
   {tcb_qos_arb:rt_acq_stream_bus[80]} 454
-  {tcb_qos_arb:rt_acq_stream_bus[79]} 456
-  {tcb_qos_arb:rt_acq_stream_bus[78]} 478
+  {tcb_qos_arb:rt_acq_stream_bus[79]} 457
+  {tcb_qos_arb:rt_acq_stream_bus[78]} 479
   {tcb_qos_arb:rt_acq_stream_bus[77]} 473
-  {tcb_qos_arb:rt_acq_stream_bus[76]} 451
+  {tcb_qos_arb:rt_acq_stream_bus[76]} 452
   {tcb_qos_arb:rt_acq_stream_bus[75]} 423
   {tcb_qos_arb:rt_acq_stream_bus[74]} 448
-  {tcb_qos_arb:rt_acq_stream_bus[73]} 471
-  {tcb_qos_arb:rt_acq_stream_bus[72]} 456
+  {tcb_qos_arb:rt_acq_stream_bus[73]} 472
+  {tcb_qos_arb:rt_acq_stream_bus[72]} 457
   {tcb_qos_arb:rt_acq_stream_bus[71]} 420
   {tcb_qos_arb:rt_acq_stream_bus[70]} 411
   {tcb_qos_arb:rt_acq_stream_bus[69]} 395
-  {tcb_qos_arb:rt_acq_stream_bus[68]} 403
+  {tcb_qos_arb:rt_acq_stream_bus[68]} 402
   {tcb_qos_arb:rt_acq_stream_bus[67]} 440
   {tcb_qos_arb:rt_acq_stream_bus[66]} 459
   {tcb_qos_arb:rt_acq_stream_bus[65]} 455
   {tcb_qos_arb:rt_acq_stream_bus[64]} 423
   {tcb_qos_arb:rt_acq_stream_bus[63]} 420
-  {tcb_qos_arb:rt_acq_stream_bus[62]} 459
+  {tcb_qos_arb:rt_acq_stream_bus[62]} 458
   {tcb_qos_arb:rt_acq_stream_bus[61]} 444
   {tcb_qos_arb:rt_acq_stream_bus[60]} 478
   {tcb_qos_arb:rt_acq_stream_bus[59]} 455
   {tcb_qos_arb:rt_acq_stream_bus[58]} 431
   {tcb_qos_arb:rt_acq_stream_bus[57]} 487
-  {tcb_qos_arb:rt_acq_stream_bus[56]} 457
+  {tcb_qos_arb:rt_acq_stream_bus[56]} 456
   {tcb_qos_arb:rt_acq_stream_bus[55]} 435
   {tcb_qos_arb:rt_acq_stream_bus[54]} 485
   {tcb_qos_arb:rt_acq_stream_bus[53]} 472
   {tcb_qos_arb:rt_acq_stream_bus[52]} 422
   {tcb_qos_arb:rt_acq_stream_bus[51]} 436
-  {tcb_qos_arb:rt_acq_stream_bus[50]} 489
+  {tcb_qos_arb:rt_acq_stream_bus[50]} 488
   {tcb_qos_arb:rt_acq_stream_bus[49]} 443
   {tcb_qos_arb:rt_acq_stream_bus[48]} 452
   {tcb_qos_arb:rt_acq_stream_bus[47]} 437
@@ -10239,13 +10228,13 @@ array set port_boundary {
   {tcb_qos_arb:rt_acq_stream_bus[2]} 497
   {tcb_qos_arb:rt_acq_stream_bus[1]} 454
   {tcb_qos_arb:rt_acq_stream_bus[0]} 478
-  tcb_qos_arb:rt_acq_pick_valid 651
-  {tcb_qos_arb:rt_acq_pick_idx[4]} 1221
-  {tcb_qos_arb:rt_acq_pick_idx[3]} 1072
-  {tcb_qos_arb:rt_acq_pick_idx[2]} 931
-  {tcb_qos_arb:rt_acq_pick_idx[1]} 1089
-  {tcb_qos_arb:rt_acq_pick_idx[0]} 1050
-  tcb_qos_arb:rt_acq_pick_take 1644
+  tcb_qos_arb:rt_acq_pick_valid 641
+  {tcb_qos_arb:rt_acq_pick_idx[4]} 1195
+  {tcb_qos_arb:rt_acq_pick_idx[3]} 1046
+  {tcb_qos_arb:rt_acq_pick_idx[2]} 920
+  {tcb_qos_arb:rt_acq_pick_idx[1]} 1095
+  {tcb_qos_arb:rt_acq_pick_idx[0]} 1040
+  tcb_qos_arb:rt_acq_pick_take 1653
   tcb_rd_return:s_axi_rid 1553
   tcb_rd_return:s_axi_rdata 1553
   {tcb_rd_return:s_axi_rresp[1]} 1553
@@ -10267,55 +10256,59 @@ array set port_boundary {
   {tcb_rd_return:rt_free_count[1]} 506
   {tcb_rd_return:rt_free_count[0]} 545
   tcb_rd_return:rt_quarantined 429
-  {tcb_rd_return:ret_ready_vec[31]} 492
-  {tcb_rd_return:ret_ready_vec[30]} 456
-  {tcb_rd_return:ret_ready_vec[29]} 493
-  {tcb_rd_return:ret_ready_vec[28]} 526
-  {tcb_rd_return:ret_ready_vec[27]} 524
-  {tcb_rd_return:ret_ready_vec[26]} 536
-  {tcb_rd_return:ret_ready_vec[25]} 516
-  {tcb_rd_return:ret_ready_vec[24]} 431
+  {tcb_rd_return:ret_ready_vec[31]} 545
+  {tcb_rd_return:ret_ready_vec[30]} 530
+  {tcb_rd_return:ret_ready_vec[29]} 518
+  {tcb_rd_return:ret_ready_vec[28]} 546
+  {tcb_rd_return:ret_ready_vec[27]} 526
+  {tcb_rd_return:ret_ready_vec[26]} 491
+  {tcb_rd_return:ret_ready_vec[25]} 510
+  {tcb_rd_return:ret_ready_vec[24]} 504
   {tcb_rd_return:ret_ready_vec[23]} 465
-  {tcb_rd_return:ret_ready_vec[22]} 498
-  {tcb_rd_return:ret_ready_vec[21]} 470
-  {tcb_rd_return:ret_ready_vec[20]} 478
-  {tcb_rd_return:ret_ready_vec[19]} 468
-  {tcb_rd_return:ret_ready_vec[18]} 487
-  {tcb_rd_return:ret_ready_vec[17]} 539
-  {tcb_rd_return:ret_ready_vec[16]} 496
-  {tcb_rd_return:ret_ready_vec[15]} 529
-  {tcb_rd_return:ret_ready_vec[14]} 441
-  {tcb_rd_return:ret_ready_vec[13]} 477
-  {tcb_rd_return:ret_ready_vec[12]} 539
-  {tcb_rd_return:ret_ready_vec[11]} 516
-  {tcb_rd_return:ret_ready_vec[10]} 477
-  {tcb_rd_return:ret_ready_vec[9]} 522
-  {tcb_rd_return:ret_ready_vec[8]} 574
-  {tcb_rd_return:ret_ready_vec[7]} 523
-  {tcb_rd_return:ret_ready_vec[6]} 508
-  {tcb_rd_return:ret_ready_vec[5]} 448
-  {tcb_rd_return:ret_ready_vec[4]} 450
-  {tcb_rd_return:ret_ready_vec[3]} 524
-  {tcb_rd_return:ret_ready_vec[2]} 518
-  {tcb_rd_return:ret_ready_vec[1]} 442
-  {tcb_rd_return:ret_ready_vec[0]} 446
-  {tcb_rd_return:ret_idx[4]} 460
-  {tcb_rd_return:ret_idx[3]} 473
-  {tcb_rd_return:ret_idx[2]} 396
-  {tcb_rd_return:ret_idx[1]} 437
-  {tcb_rd_return:ret_idx[0]} 420
-  {tcb_rd_return:ret_beats[7]} 1728
-  {tcb_rd_return:ret_beats[6]} 1681
-  {tcb_rd_return:ret_beats[5]} 1677
-  {tcb_rd_return:ret_beats[4]} 1737
-  {tcb_rd_return:ret_beats[3]} 1676
-  {tcb_rd_return:ret_beats[2]} 1670
-  {tcb_rd_return:ret_beats[1]} 1676
-  {tcb_rd_return:ret_beats[0]} 1792
-  tcb_rd_return:ret_err 1793
-  tcb_rd_return:ret_last 1128
-  tcb_rd_return:ret_next_valid 1500
-  tcb_rd_return:ret_next_idx 1556
+  {tcb_rd_return:ret_ready_vec[22]} 490
+  {tcb_rd_return:ret_ready_vec[21]} 481
+  {tcb_rd_return:ret_ready_vec[20]} 480
+  {tcb_rd_return:ret_ready_vec[19]} 530
+  {tcb_rd_return:ret_ready_vec[18]} 459
+  {tcb_rd_return:ret_ready_vec[17]} 518
+  {tcb_rd_return:ret_ready_vec[16]} 482
+  {tcb_rd_return:ret_ready_vec[15]} 485
+  {tcb_rd_return:ret_ready_vec[14]} 479
+  {tcb_rd_return:ret_ready_vec[13]} 498
+  {tcb_rd_return:ret_ready_vec[12]} 459
+  {tcb_rd_return:ret_ready_vec[11]} 485
+  {tcb_rd_return:ret_ready_vec[10]} 460
+  {tcb_rd_return:ret_ready_vec[9]} 536
+  {tcb_rd_return:ret_ready_vec[8]} 521
+  {tcb_rd_return:ret_ready_vec[7]} 498
+  {tcb_rd_return:ret_ready_vec[6]} 472
+  {tcb_rd_return:ret_ready_vec[5]} 459
+  {tcb_rd_return:ret_ready_vec[4]} 487
+  {tcb_rd_return:ret_ready_vec[3]} 511
+  {tcb_rd_return:ret_ready_vec[2]} 519
+  {tcb_rd_return:ret_ready_vec[1]} 508
+  {tcb_rd_return:ret_ready_vec[0]} 457
+  {tcb_rd_return:ret_idx[4]} 463
+  {tcb_rd_return:ret_idx[3]} 429
+  {tcb_rd_return:ret_idx[2]} 381
+  {tcb_rd_return:ret_idx[1]} 423
+  {tcb_rd_return:ret_idx[0]} 427
+  {tcb_rd_return:ret_beats[7]} 1738
+  {tcb_rd_return:ret_beats[6]} 1695
+  {tcb_rd_return:ret_beats[5]} 1701
+  {tcb_rd_return:ret_beats[4]} 1742
+  {tcb_rd_return:ret_beats[3]} 1700
+  {tcb_rd_return:ret_beats[2]} 1678
+  {tcb_rd_return:ret_beats[1]} 1688
+  {tcb_rd_return:ret_beats[0]} 1812
+  tcb_rd_return:ret_err 1812
+  tcb_rd_return:ret_last 1133
+  tcb_rd_return:ret_next_valid 1507
+  {tcb_rd_return:ret_next_idx[4]} 1559
+  {tcb_rd_return:ret_next_idx[3]} 1572
+  {tcb_rd_return:ret_next_idx[2]} 1564
+  {tcb_rd_return:ret_next_idx[1]} 1564
+  {tcb_rd_return:ret_next_idx[0]} 1567
   {tcb_rd_return:aret_idx[2]} 456
   {tcb_rd_return:aret_idx[1]} 509
   {tcb_rd_return:aret_idx[0]} 497
@@ -11344,7 +11337,7 @@ array set port_boundary {
   {tcb_rd_return:aret_data[1]} 1625
   {tcb_rd_return:aret_data[0]} 1632
   tcb_rd_return:aret_err 1306
-  tcb_rd_return:idle 1331
+  tcb_rd_return:idle 1330
   tcb_rd_return:s_ord_valid 1512
   {tcb_rd_return:s_ord_id[7]} 1240
   {tcb_rd_return:s_ord_id[6]} 1211
@@ -11376,11 +11369,11 @@ array set port_boundary {
   {tcb_rd_return:s_aord_opnd[2]} 1455
   {tcb_rd_return:s_aord_opnd[1]} 1466
   {tcb_rd_return:s_aord_opnd[0]} 1476
-  tcb_rd_return:s_ralloc_valid 1359
-  {tcb_rd_return:s_ralloc_idx[4]} 781
-  {tcb_rd_return:s_ralloc_idx[3]} 649
+  tcb_rd_return:s_ralloc_valid 1355
+  {tcb_rd_return:s_ralloc_idx[4]} 782
+  {tcb_rd_return:s_ralloc_idx[3]} 655
   {tcb_rd_return:s_ralloc_idx[2]} 672
-  {tcb_rd_return:s_ralloc_idx[1]} 692
+  {tcb_rd_return:s_ralloc_idx[1]} 658
   {tcb_rd_return:s_ralloc_idx[0]} 688
   {tcb_rd_return:s_ralloc_rtag[4]} 579
   {tcb_rd_return:s_ralloc_rtag[3]} 558
@@ -11388,17 +11381,17 @@ array set port_boundary {
   {tcb_rd_return:s_ralloc_rtag[1]} 511
   {tcb_rd_return:s_ralloc_rtag[0]} 504
   tcb_rd_return:s_ralloc_first 642
-  tcb_rd_return:m_rcur_valid 262
-  {tcb_rd_return:m_rcur_rtag[4]} 305
-  {tcb_rd_return:m_rcur_rtag[3]} 303
-  {tcb_rd_return:m_rcur_rtag[2]} 294
-  {tcb_rd_return:m_rcur_rtag[1]} 290
-  {tcb_rd_return:m_rcur_rtag[0]} 292
-  tcb_rd_return:m_ret_done_valid 541
-  {tcb_rd_return:m_ret_done_idx[4]} 327
+  tcb_rd_return:m_rcur_valid 263
+  {tcb_rd_return:m_rcur_rtag[4]} 307
+  {tcb_rd_return:m_rcur_rtag[3]} 305
+  {tcb_rd_return:m_rcur_rtag[2]} 296
+  {tcb_rd_return:m_rcur_rtag[1]} 292
+  {tcb_rd_return:m_rcur_rtag[0]} 294
+  tcb_rd_return:m_ret_done_valid 538
+  {tcb_rd_return:m_ret_done_idx[4]} 326
   {tcb_rd_return:m_ret_done_idx[3]} 328
   {tcb_rd_return:m_ret_done_idx[2]} 329
-  {tcb_rd_return:m_ret_done_idx[1]} 316
+  {tcb_rd_return:m_ret_done_idx[1]} 313
   {tcb_rd_return:m_ret_done_idx[0]} 311
   tcb_rd_return:m_rbeat_valid 1695
   tcb_rd_return:m_rbeat_slot 1756
@@ -11414,98 +11407,102 @@ array set port_boundary {
   {tcb_rd_return:m_aret_done_idx[2]} 959
   {tcb_rd_return:m_aret_done_idx[1]} 1008
   {tcb_rd_return:m_aret_done_idx[0]} 969
-  tcb_rd_tracker:s_snp_valid 1123
-  tcb_rd_tracker:s_rsp0_valid 1047
-  {tcb_rd_tracker:s_rsp0_op[2]} 763
-  {tcb_rd_tracker:s_rsp0_op[1]} 644
-  {tcb_rd_tracker:s_rsp0_op[0]} 775
-  tcb_rd_tracker:s_rsp1_valid 898
-  {tcb_rd_tracker:s_rsp1_op[2]} 778
-  {tcb_rd_tracker:s_rsp1_op[1]} 789
-  {tcb_rd_tracker:s_rsp1_op[0]} 791
-  tcb_rd_tracker:s_dat_valid 725
-  {tcb_rd_tracker:ret_ready_vec[31]} 491
-  {tcb_rd_tracker:ret_ready_vec[30]} 455
-  {tcb_rd_tracker:ret_ready_vec[29]} 492
-  {tcb_rd_tracker:ret_ready_vec[28]} 525
-  {tcb_rd_tracker:ret_ready_vec[27]} 523
-  {tcb_rd_tracker:ret_ready_vec[26]} 535
-  {tcb_rd_tracker:ret_ready_vec[25]} 515
-  {tcb_rd_tracker:ret_ready_vec[24]} 430
+  tcb_rd_tracker:s_snp_valid 1061
+  tcb_rd_tracker:s_rsp0_valid 1059
+  {tcb_rd_tracker:s_rsp0_op[2]} 776
+  {tcb_rd_tracker:s_rsp0_op[1]} 671
+  {tcb_rd_tracker:s_rsp0_op[0]} 807
+  tcb_rd_tracker:s_rsp1_valid 908
+  {tcb_rd_tracker:s_rsp1_op[2]} 790
+  {tcb_rd_tracker:s_rsp1_op[1]} 817
+  {tcb_rd_tracker:s_rsp1_op[0]} 821
+  tcb_rd_tracker:s_dat_valid 739
+  {tcb_rd_tracker:ret_ready_vec[31]} 544
+  {tcb_rd_tracker:ret_ready_vec[30]} 529
+  {tcb_rd_tracker:ret_ready_vec[29]} 517
+  {tcb_rd_tracker:ret_ready_vec[28]} 545
+  {tcb_rd_tracker:ret_ready_vec[27]} 525
+  {tcb_rd_tracker:ret_ready_vec[26]} 490
+  {tcb_rd_tracker:ret_ready_vec[25]} 509
+  {tcb_rd_tracker:ret_ready_vec[24]} 503
   {tcb_rd_tracker:ret_ready_vec[23]} 464
-  {tcb_rd_tracker:ret_ready_vec[22]} 497
-  {tcb_rd_tracker:ret_ready_vec[21]} 469
-  {tcb_rd_tracker:ret_ready_vec[20]} 477
-  {tcb_rd_tracker:ret_ready_vec[19]} 467
-  {tcb_rd_tracker:ret_ready_vec[18]} 486
-  {tcb_rd_tracker:ret_ready_vec[17]} 538
-  {tcb_rd_tracker:ret_ready_vec[16]} 495
-  {tcb_rd_tracker:ret_ready_vec[15]} 528
-  {tcb_rd_tracker:ret_ready_vec[14]} 440
-  {tcb_rd_tracker:ret_ready_vec[13]} 476
-  {tcb_rd_tracker:ret_ready_vec[12]} 538
-  {tcb_rd_tracker:ret_ready_vec[11]} 515
-  {tcb_rd_tracker:ret_ready_vec[10]} 476
-  {tcb_rd_tracker:ret_ready_vec[9]} 521
-  {tcb_rd_tracker:ret_ready_vec[8]} 573
-  {tcb_rd_tracker:ret_ready_vec[7]} 522
-  {tcb_rd_tracker:ret_ready_vec[6]} 507
-  {tcb_rd_tracker:ret_ready_vec[5]} 447
-  {tcb_rd_tracker:ret_ready_vec[4]} 449
-  {tcb_rd_tracker:ret_ready_vec[3]} 523
-  {tcb_rd_tracker:ret_ready_vec[2]} 517
-  {tcb_rd_tracker:ret_ready_vec[1]} 441
-  {tcb_rd_tracker:ret_ready_vec[0]} 445
-  {tcb_rd_tracker:ret_idx[4]} 461
-  {tcb_rd_tracker:ret_idx[3]} 474
-  {tcb_rd_tracker:ret_idx[2]} 397
-  {tcb_rd_tracker:ret_idx[1]} 438
-  {tcb_rd_tracker:ret_idx[0]} 421
-  {tcb_rd_tracker:ret_beats[7]} 1727
-  {tcb_rd_tracker:ret_beats[6]} 1680
-  {tcb_rd_tracker:ret_beats[5]} 1676
-  {tcb_rd_tracker:ret_beats[4]} 1736
-  {tcb_rd_tracker:ret_beats[3]} 1675
-  {tcb_rd_tracker:ret_beats[2]} 1669
-  {tcb_rd_tracker:ret_beats[1]} 1675
-  {tcb_rd_tracker:ret_beats[0]} 1791
-  tcb_rd_tracker:ret_err 1792
-  tcb_rd_tracker:ret_last 1127
-  tcb_rd_tracker:ret_next_valid 1499
-  tcb_rd_tracker:ret_next_idx 1549
+  {tcb_rd_tracker:ret_ready_vec[22]} 489
+  {tcb_rd_tracker:ret_ready_vec[21]} 480
+  {tcb_rd_tracker:ret_ready_vec[20]} 479
+  {tcb_rd_tracker:ret_ready_vec[19]} 529
+  {tcb_rd_tracker:ret_ready_vec[18]} 458
+  {tcb_rd_tracker:ret_ready_vec[17]} 517
+  {tcb_rd_tracker:ret_ready_vec[16]} 481
+  {tcb_rd_tracker:ret_ready_vec[15]} 484
+  {tcb_rd_tracker:ret_ready_vec[14]} 478
+  {tcb_rd_tracker:ret_ready_vec[13]} 497
+  {tcb_rd_tracker:ret_ready_vec[12]} 458
+  {tcb_rd_tracker:ret_ready_vec[11]} 484
+  {tcb_rd_tracker:ret_ready_vec[10]} 459
+  {tcb_rd_tracker:ret_ready_vec[9]} 535
+  {tcb_rd_tracker:ret_ready_vec[8]} 520
+  {tcb_rd_tracker:ret_ready_vec[7]} 497
+  {tcb_rd_tracker:ret_ready_vec[6]} 471
+  {tcb_rd_tracker:ret_ready_vec[5]} 458
+  {tcb_rd_tracker:ret_ready_vec[4]} 486
+  {tcb_rd_tracker:ret_ready_vec[3]} 510
+  {tcb_rd_tracker:ret_ready_vec[2]} 518
+  {tcb_rd_tracker:ret_ready_vec[1]} 507
+  {tcb_rd_tracker:ret_ready_vec[0]} 456
+  {tcb_rd_tracker:ret_idx[4]} 464
+  {tcb_rd_tracker:ret_idx[3]} 430
+  {tcb_rd_tracker:ret_idx[2]} 382
+  {tcb_rd_tracker:ret_idx[1]} 424
+  {tcb_rd_tracker:ret_idx[0]} 428
+  {tcb_rd_tracker:ret_beats[7]} 1737
+  {tcb_rd_tracker:ret_beats[6]} 1694
+  {tcb_rd_tracker:ret_beats[5]} 1700
+  {tcb_rd_tracker:ret_beats[4]} 1741
+  {tcb_rd_tracker:ret_beats[3]} 1699
+  {tcb_rd_tracker:ret_beats[2]} 1677
+  {tcb_rd_tracker:ret_beats[1]} 1687
+  {tcb_rd_tracker:ret_beats[0]} 1811
+  tcb_rd_tracker:ret_err 1811
+  tcb_rd_tracker:ret_last 1132
+  tcb_rd_tracker:ret_next_valid 1506
+  {tcb_rd_tracker:ret_next_idx[4]} 1558
+  {tcb_rd_tracker:ret_next_idx[3]} 1571
+  {tcb_rd_tracker:ret_next_idx[2]} 1563
+  {tcb_rd_tracker:ret_next_idx[1]} 1563
+  {tcb_rd_tracker:ret_next_idx[0]} 1566
   tcb_rd_tracker:ev_replay 374
-  {tcb_rd_tracker:fence_vec[31]} 1494
-  {tcb_rd_tracker:fence_vec[30]} 1493
-  {tcb_rd_tracker:fence_vec[29]} 1483
-  {tcb_rd_tracker:fence_vec[28]} 1497
-  {tcb_rd_tracker:fence_vec[27]} 1471
-  {tcb_rd_tracker:fence_vec[26]} 1512
-  {tcb_rd_tracker:fence_vec[25]} 1512
-  {tcb_rd_tracker:fence_vec[24]} 1499
-  {tcb_rd_tracker:fence_vec[23]} 1511
-  {tcb_rd_tracker:fence_vec[22]} 1520
-  {tcb_rd_tracker:fence_vec[21]} 1483
-  {tcb_rd_tracker:fence_vec[20]} 1499
-  {tcb_rd_tracker:fence_vec[19]} 1456
-  {tcb_rd_tracker:fence_vec[18]} 1498
-  {tcb_rd_tracker:fence_vec[17]} 1448
-  {tcb_rd_tracker:fence_vec[16]} 1504
-  {tcb_rd_tracker:fence_vec[15]} 1482
-  {tcb_rd_tracker:fence_vec[14]} 1481
-  {tcb_rd_tracker:fence_vec[13]} 1501
-  {tcb_rd_tracker:fence_vec[12]} 1502
-  {tcb_rd_tracker:fence_vec[11]} 1475
-  {tcb_rd_tracker:fence_vec[10]} 1470
-  {tcb_rd_tracker:fence_vec[9]} 1510
-  {tcb_rd_tracker:fence_vec[8]} 1505
-  {tcb_rd_tracker:fence_vec[7]} 1505
-  {tcb_rd_tracker:fence_vec[6]} 1491
-  {tcb_rd_tracker:fence_vec[5]} 1516
-  {tcb_rd_tracker:fence_vec[4]} 1533
-  {tcb_rd_tracker:fence_vec[3]} 1456
-  {tcb_rd_tracker:fence_vec[2]} 1462
-  {tcb_rd_tracker:fence_vec[1]} 1489
-  {tcb_rd_tracker:fence_vec[0]} 1508
+  {tcb_rd_tracker:fence_vec[31]} 1434
+  {tcb_rd_tracker:fence_vec[30]} 1473
+  {tcb_rd_tracker:fence_vec[29]} 1448
+  {tcb_rd_tracker:fence_vec[28]} 1462
+  {tcb_rd_tracker:fence_vec[27]} 1440
+  {tcb_rd_tracker:fence_vec[26]} 1488
+  {tcb_rd_tracker:fence_vec[25]} 1445
+  {tcb_rd_tracker:fence_vec[24]} 1485
+  {tcb_rd_tracker:fence_vec[23]} 1437
+  {tcb_rd_tracker:fence_vec[22]} 1442
+  {tcb_rd_tracker:fence_vec[21]} 1433
+  {tcb_rd_tracker:fence_vec[20]} 1458
+  {tcb_rd_tracker:fence_vec[19]} 1415
+  {tcb_rd_tracker:fence_vec[18]} 1425
+  {tcb_rd_tracker:fence_vec[17]} 1392
+  {tcb_rd_tracker:fence_vec[16]} 1425
+  {tcb_rd_tracker:fence_vec[15]} 1444
+  {tcb_rd_tracker:fence_vec[14]} 1483
+  {tcb_rd_tracker:fence_vec[13]} 1488
+  {tcb_rd_tracker:fence_vec[12]} 1493
+  {tcb_rd_tracker:fence_vec[11]} 1436
+  {tcb_rd_tracker:fence_vec[10]} 1425
+  {tcb_rd_tracker:fence_vec[9]} 1481
+  {tcb_rd_tracker:fence_vec[8]} 1472
+  {tcb_rd_tracker:fence_vec[7]} 1467
+  {tcb_rd_tracker:fence_vec[6]} 1457
+  {tcb_rd_tracker:fence_vec[5]} 1486
+  {tcb_rd_tracker:fence_vec[4]} 1497
+  {tcb_rd_tracker:fence_vec[3]} 1433
+  {tcb_rd_tracker:fence_vec[2]} 1435
+  {tcb_rd_tracker:fence_vec[1]} 1432
+  {tcb_rd_tracker:fence_vec[0]} 1451
   tcb_rd_tracker:m_err_valid 351
   {tcb_rd_tracker:m_err_stream[5]} 974
   {tcb_rd_tracker:m_err_stream[4]} 974
@@ -11515,17 +11512,17 @@ array set port_boundary {
   {tcb_rd_tracker:m_err_stream[0]} 974
   tcb_rd_tracker:m_err_id 1065
   tcb_rd_tracker:m_err_addr 1060
-  tcb_rd_tracker:idle 1421
-  tcb_rd_tracker:s_alloc_valid 300
-  tcb_rd_tracker:s_alloc_ready 1263
-  {tcb_rd_tracker:s_alloc_idx[4]} 780
-  {tcb_rd_tracker:s_alloc_idx[3]} 648
+  tcb_rd_tracker:idle 1453
+  tcb_rd_tracker:s_alloc_valid 303
+  tcb_rd_tracker:s_alloc_ready 1258
+  {tcb_rd_tracker:s_alloc_idx[4]} 781
+  {tcb_rd_tracker:s_alloc_idx[3]} 654
   {tcb_rd_tracker:s_alloc_idx[2]} 671
-  {tcb_rd_tracker:s_alloc_idx[1]} 691
+  {tcb_rd_tracker:s_alloc_idx[1]} 657
   {tcb_rd_tracker:s_alloc_idx[0]} 687
   tcb_rd_tracker:s_alloc_stream 1124
   {tcb_rd_tracker:s_alloc_class[1]} 334
-  {tcb_rd_tracker:s_alloc_class[0]} 319
+  {tcb_rd_tracker:s_alloc_class[0]} 321
   tcb_rd_tracker:s_alloc_nosnoop 1015
   tcb_rd_tracker:s_alloc_id 1124
   {tcb_rd_tracker:s_alloc_addr[41]} 1138
@@ -11600,179 +11597,179 @@ array set port_boundary {
   {tcb_rd_tracker:class_held[2]} 390
   {tcb_rd_tracker:class_held[1]} 376
   {tcb_rd_tracker:class_held[0]} 374
-  tcb_rd_tracker:class_allow 309
-  tcb_rd_tracker:s_wlink_valid 573
-  {tcb_rd_tracker:s_wlink_idx[4]} 976
+  tcb_rd_tracker:class_allow 311
+  tcb_rd_tracker:s_wlink_valid 574
+  {tcb_rd_tracker:s_wlink_idx[4]} 971
   {tcb_rd_tracker:s_wlink_idx[3]} 983
   {tcb_rd_tracker:s_wlink_idx[2]} 971
   {tcb_rd_tracker:s_wlink_idx[1]} 979
-  {tcb_rd_tracker:s_wlink_idx[0]} 976
-  tcb_rd_tracker:s_wlink_head 593
-  {tcb_rd_tracker:s_wlink_pred[5]} 667
-  {tcb_rd_tracker:s_wlink_pred[4]} 758
-  {tcb_rd_tracker:s_wlink_pred[3]} 680
-  {tcb_rd_tracker:s_wlink_pred[2]} 746
-  {tcb_rd_tracker:s_wlink_pred[1]} 792
-  {tcb_rd_tracker:s_wlink_pred[0]} 751
+  {tcb_rd_tracker:s_wlink_idx[0]} 975
+  tcb_rd_tracker:s_wlink_head 594
+  {tcb_rd_tracker:s_wlink_pred[5]} 668
+  {tcb_rd_tracker:s_wlink_pred[4]} 760
+  {tcb_rd_tracker:s_wlink_pred[3]} 691
+  {tcb_rd_tracker:s_wlink_pred[2]} 773
+  {tcb_rd_tracker:s_wlink_pred[1]} 800
+  {tcb_rd_tracker:s_wlink_pred[0]} 796
   tcb_rd_tracker:s_rlink_valid 529
   {tcb_rd_tracker:s_rlink_idx[4]} 966
   {tcb_rd_tracker:s_rlink_idx[3]} 956
   {tcb_rd_tracker:s_rlink_idx[2]} 916
   {tcb_rd_tracker:s_rlink_idx[1]} 944
-  {tcb_rd_tracker:s_rlink_idx[0]} 905
+  {tcb_rd_tracker:s_rlink_idx[0]} 893
   tcb_rd_tracker:s_rlink_head 536
   {tcb_rd_tracker:s_rlink_pred[5]} 603
   {tcb_rd_tracker:s_rlink_pred[4]} 654
-  {tcb_rd_tracker:s_rlink_pred[3]} 632
-  {tcb_rd_tracker:s_rlink_pred[2]} 655
-  {tcb_rd_tracker:s_rlink_pred[1]} 620
-  {tcb_rd_tracker:s_rlink_pred[0]} 618
-  {tcb_rd_tracker:insert_match_vec[31]} 823
-  {tcb_rd_tracker:insert_match_vec[30]} 758
-  {tcb_rd_tracker:insert_match_vec[29]} 730
-  {tcb_rd_tracker:insert_match_vec[28]} 770
-  {tcb_rd_tracker:insert_match_vec[27]} 765
-  {tcb_rd_tracker:insert_match_vec[26]} 785
-  {tcb_rd_tracker:insert_match_vec[25]} 753
-  {tcb_rd_tracker:insert_match_vec[24]} 742
-  {tcb_rd_tracker:insert_match_vec[23]} 746
-  {tcb_rd_tracker:insert_match_vec[22]} 792
-  {tcb_rd_tracker:insert_match_vec[21]} 796
-  {tcb_rd_tracker:insert_match_vec[20]} 810
-  {tcb_rd_tracker:insert_match_vec[19]} 787
-  {tcb_rd_tracker:insert_match_vec[18]} 812
-  {tcb_rd_tracker:insert_match_vec[17]} 809
-  {tcb_rd_tracker:insert_match_vec[16]} 812
-  {tcb_rd_tracker:insert_match_vec[15]} 833
-  {tcb_rd_tracker:insert_match_vec[14]} 804
-  {tcb_rd_tracker:insert_match_vec[13]} 814
-  {tcb_rd_tracker:insert_match_vec[12]} 766
-  {tcb_rd_tracker:insert_match_vec[11]} 794
-  {tcb_rd_tracker:insert_match_vec[10]} 749
-  {tcb_rd_tracker:insert_match_vec[9]} 731
-  {tcb_rd_tracker:insert_match_vec[8]} 754
-  {tcb_rd_tracker:insert_match_vec[7]} 792
-  {tcb_rd_tracker:insert_match_vec[6]} 800
-  {tcb_rd_tracker:insert_match_vec[5]} 748
-  {tcb_rd_tracker:insert_match_vec[4]} 745
-  {tcb_rd_tracker:insert_match_vec[3]} 785
-  {tcb_rd_tracker:insert_match_vec[2]} 784
-  {tcb_rd_tracker:insert_match_vec[1]} 775
-  {tcb_rd_tracker:insert_match_vec[0]} 767
-  {tcb_rd_tracker:head_vec[31]} 511
-  {tcb_rd_tracker:head_vec[30]} 490
+  {tcb_rd_tracker:s_rlink_pred[3]} 668
+  {tcb_rd_tracker:s_rlink_pred[2]} 683
+  {tcb_rd_tracker:s_rlink_pred[1]} 650
+  {tcb_rd_tracker:s_rlink_pred[0]} 648
+  {tcb_rd_tracker:insert_match_vec[31]} 820
+  {tcb_rd_tracker:insert_match_vec[30]} 744
+  {tcb_rd_tracker:insert_match_vec[29]} 747
+  {tcb_rd_tracker:insert_match_vec[28]} 731
+  {tcb_rd_tracker:insert_match_vec[27]} 727
+  {tcb_rd_tracker:insert_match_vec[26]} 756
+  {tcb_rd_tracker:insert_match_vec[25]} 746
+  {tcb_rd_tracker:insert_match_vec[24]} 767
+  {tcb_rd_tracker:insert_match_vec[23]} 753
+  {tcb_rd_tracker:insert_match_vec[22]} 810
+  {tcb_rd_tracker:insert_match_vec[21]} 779
+  {tcb_rd_tracker:insert_match_vec[20]} 792
+  {tcb_rd_tracker:insert_match_vec[19]} 780
+  {tcb_rd_tracker:insert_match_vec[18]} 807
+  {tcb_rd_tracker:insert_match_vec[17]} 812
+  {tcb_rd_tracker:insert_match_vec[16]} 807
+  {tcb_rd_tracker:insert_match_vec[15]} 828
+  {tcb_rd_tracker:insert_match_vec[14]} 867
+  {tcb_rd_tracker:insert_match_vec[13]} 821
+  {tcb_rd_tracker:insert_match_vec[12]} 826
+  {tcb_rd_tracker:insert_match_vec[11]} 802
+  {tcb_rd_tracker:insert_match_vec[10]} 806
+  {tcb_rd_tracker:insert_match_vec[9]} 806
+  {tcb_rd_tracker:insert_match_vec[8]} 817
+  {tcb_rd_tracker:insert_match_vec[7]} 813
+  {tcb_rd_tracker:insert_match_vec[6]} 840
+  {tcb_rd_tracker:insert_match_vec[5]} 777
+  {tcb_rd_tracker:insert_match_vec[4]} 750
+  {tcb_rd_tracker:insert_match_vec[3]} 788
+  {tcb_rd_tracker:insert_match_vec[2]} 785
+  {tcb_rd_tracker:insert_match_vec[1]} 778
+  {tcb_rd_tracker:insert_match_vec[0]} 802
+  {tcb_rd_tracker:head_vec[31]} 507
+  {tcb_rd_tracker:head_vec[30]} 469
   {tcb_rd_tracker:head_vec[29]} 453
-  {tcb_rd_tracker:head_vec[28]} 484
-  {tcb_rd_tracker:head_vec[27]} 472
-  {tcb_rd_tracker:head_vec[26]} 486
-  {tcb_rd_tracker:head_vec[25]} 466
-  {tcb_rd_tracker:head_vec[24]} 465
-  {tcb_rd_tracker:head_vec[23]} 462
-  {tcb_rd_tracker:head_vec[22]} 459
-  {tcb_rd_tracker:head_vec[21]} 461
-  {tcb_rd_tracker:head_vec[20]} 465
-  {tcb_rd_tracker:head_vec[19]} 497
-  {tcb_rd_tracker:head_vec[18]} 479
-  {tcb_rd_tracker:head_vec[17]} 478
-  {tcb_rd_tracker:head_vec[16]} 485
-  {tcb_rd_tracker:head_vec[15]} 466
-  {tcb_rd_tracker:head_vec[14]} 468
-  {tcb_rd_tracker:head_vec[13]} 465
-  {tcb_rd_tracker:head_vec[12]} 487
-  {tcb_rd_tracker:head_vec[11]} 456
-  {tcb_rd_tracker:head_vec[10]} 461
-  {tcb_rd_tracker:head_vec[9]} 460
-  {tcb_rd_tracker:head_vec[8]} 458
-  {tcb_rd_tracker:head_vec[7]} 461
-  {tcb_rd_tracker:head_vec[6]} 458
-  {tcb_rd_tracker:head_vec[5]} 440
-  {tcb_rd_tracker:head_vec[4]} 437
-  {tcb_rd_tracker:head_vec[3]} 457
-  {tcb_rd_tracker:head_vec[2]} 467
-  {tcb_rd_tracker:head_vec[1]} 456
-  {tcb_rd_tracker:head_vec[0]} 488
+  {tcb_rd_tracker:head_vec[28]} 465
+  {tcb_rd_tracker:head_vec[27]} 480
+  {tcb_rd_tracker:head_vec[26]} 480
+  {tcb_rd_tracker:head_vec[25]} 488
+  {tcb_rd_tracker:head_vec[24]} 485
+  {tcb_rd_tracker:head_vec[23]} 477
+  {tcb_rd_tracker:head_vec[22]} 470
+  {tcb_rd_tracker:head_vec[21]} 459
+  {tcb_rd_tracker:head_vec[20]} 478
+  {tcb_rd_tracker:head_vec[19]} 491
+  {tcb_rd_tracker:head_vec[18]} 493
+  {tcb_rd_tracker:head_vec[17]} 465
+  {tcb_rd_tracker:head_vec[16]} 469
+  {tcb_rd_tracker:head_vec[15]} 482
+  {tcb_rd_tracker:head_vec[14]} 495
+  {tcb_rd_tracker:head_vec[13]} 470
+  {tcb_rd_tracker:head_vec[12]} 481
+  {tcb_rd_tracker:head_vec[11]} 472
+  {tcb_rd_tracker:head_vec[10]} 486
+  {tcb_rd_tracker:head_vec[9]} 494
+  {tcb_rd_tracker:head_vec[8]} 467
+  {tcb_rd_tracker:head_vec[7]} 473
+  {tcb_rd_tracker:head_vec[6]} 481
+  {tcb_rd_tracker:head_vec[5]} 470
+  {tcb_rd_tracker:head_vec[4]} 474
+  {tcb_rd_tracker:head_vec[3]} 482
+  {tcb_rd_tracker:head_vec[2]} 459
+  {tcb_rd_tracker:head_vec[1]} 451
+  {tcb_rd_tracker:head_vec[0]} 474
   tcb_rd_tracker:m_leave_valid 620
   {tcb_rd_tracker:m_leave_idx[4]} 599
-  {tcb_rd_tracker:m_leave_idx[3]} 596
+  {tcb_rd_tracker:m_leave_idx[3]} 592
   {tcb_rd_tracker:m_leave_idx[2]} 560
-  {tcb_rd_tracker:m_leave_idx[1]} 522
-  {tcb_rd_tracker:m_leave_idx[0]} 520
-  tcb_rd_tracker:m_poison_valid 795
-  {tcb_rd_tracker:m_poison_idx[4]} 734
-  {tcb_rd_tracker:m_poison_idx[3]} 750
-  {tcb_rd_tracker:m_poison_idx[2]} 738
-  {tcb_rd_tracker:m_poison_idx[1]} 680
-  {tcb_rd_tracker:m_poison_idx[0]} 717
-  tcb_rd_tracker:s_poison_valid 562
-  {tcb_rd_tracker:s_poison_idx[4]} 570
-  {tcb_rd_tracker:s_poison_idx[3]} 583
-  {tcb_rd_tracker:s_poison_idx[2]} 542
-  {tcb_rd_tracker:s_poison_idx[1]} 596
-  {tcb_rd_tracker:s_poison_idx[0]} 533
-  {tcb_rd_tracker:acq_req_vec[31]} 592
-  {tcb_rd_tracker:acq_req_vec[30]} 651
-  {tcb_rd_tracker:acq_req_vec[29]} 624
-  {tcb_rd_tracker:acq_req_vec[28]} 615
-  {tcb_rd_tracker:acq_req_vec[27]} 633
-  {tcb_rd_tracker:acq_req_vec[26]} 660
-  {tcb_rd_tracker:acq_req_vec[25]} 628
-  {tcb_rd_tracker:acq_req_vec[24]} 679
-  {tcb_rd_tracker:acq_req_vec[23]} 618
-  {tcb_rd_tracker:acq_req_vec[22]} 640
-  {tcb_rd_tracker:acq_req_vec[21]} 637
-  {tcb_rd_tracker:acq_req_vec[20]} 680
-  {tcb_rd_tracker:acq_req_vec[19]} 590
-  {tcb_rd_tracker:acq_req_vec[18]} 602
-  {tcb_rd_tracker:acq_req_vec[17]} 623
-  {tcb_rd_tracker:acq_req_vec[16]} 575
-  {tcb_rd_tracker:acq_req_vec[15]} 637
-  {tcb_rd_tracker:acq_req_vec[14]} 598
-  {tcb_rd_tracker:acq_req_vec[13]} 631
-  {tcb_rd_tracker:acq_req_vec[12]} 654
-  {tcb_rd_tracker:acq_req_vec[11]} 639
-  {tcb_rd_tracker:acq_req_vec[10]} 627
-  {tcb_rd_tracker:acq_req_vec[9]} 656
-  {tcb_rd_tracker:acq_req_vec[8]} 658
-  {tcb_rd_tracker:acq_req_vec[7]} 628
-  {tcb_rd_tracker:acq_req_vec[6]} 614
-  {tcb_rd_tracker:acq_req_vec[5]} 625
-  {tcb_rd_tracker:acq_req_vec[4]} 622
-  {tcb_rd_tracker:acq_req_vec[3]} 624
-  {tcb_rd_tracker:acq_req_vec[2]} 683
-  {tcb_rd_tracker:acq_req_vec[1]} 622
-  {tcb_rd_tracker:acq_req_vec[0]} 608
+  {tcb_rd_tracker:m_leave_idx[1]} 526
+  {tcb_rd_tracker:m_leave_idx[0]} 525
+  tcb_rd_tracker:m_poison_valid 710
+  {tcb_rd_tracker:m_poison_idx[4]} 721
+  {tcb_rd_tracker:m_poison_idx[3]} 690
+  {tcb_rd_tracker:m_poison_idx[2]} 718
+  {tcb_rd_tracker:m_poison_idx[1]} 704
+  {tcb_rd_tracker:m_poison_idx[0]} 719
+  tcb_rd_tracker:s_poison_valid 617
+  {tcb_rd_tracker:s_poison_idx[4]} 589
+  {tcb_rd_tracker:s_poison_idx[3]} 556
+  {tcb_rd_tracker:s_poison_idx[2]} 601
+  {tcb_rd_tracker:s_poison_idx[1]} 616
+  {tcb_rd_tracker:s_poison_idx[0]} 644
+  {tcb_rd_tracker:acq_req_vec[31]} 607
+  {tcb_rd_tracker:acq_req_vec[30]} 647
+  {tcb_rd_tracker:acq_req_vec[29]} 601
+  {tcb_rd_tracker:acq_req_vec[28]} 649
+  {tcb_rd_tracker:acq_req_vec[27]} 625
+  {tcb_rd_tracker:acq_req_vec[26]} 653
+  {tcb_rd_tracker:acq_req_vec[25]} 655
+  {tcb_rd_tracker:acq_req_vec[24]} 629
+  {tcb_rd_tracker:acq_req_vec[23]} 608
+  {tcb_rd_tracker:acq_req_vec[22]} 612
+  {tcb_rd_tracker:acq_req_vec[21]} 645
+  {tcb_rd_tracker:acq_req_vec[20]} 667
+  {tcb_rd_tracker:acq_req_vec[19]} 585
+  {tcb_rd_tracker:acq_req_vec[18]} 627
+  {tcb_rd_tracker:acq_req_vec[17]} 626
+  {tcb_rd_tracker:acq_req_vec[16]} 572
+  {tcb_rd_tracker:acq_req_vec[15]} 658
+  {tcb_rd_tracker:acq_req_vec[14]} 609
+  {tcb_rd_tracker:acq_req_vec[13]} 612
+  {tcb_rd_tracker:acq_req_vec[12]} 593
+  {tcb_rd_tracker:acq_req_vec[11]} 622
+  {tcb_rd_tracker:acq_req_vec[10]} 674
+  {tcb_rd_tracker:acq_req_vec[9]} 633
+  {tcb_rd_tracker:acq_req_vec[8]} 606
+  {tcb_rd_tracker:acq_req_vec[7]} 664
+  {tcb_rd_tracker:acq_req_vec[6]} 609
+  {tcb_rd_tracker:acq_req_vec[5]} 634
+  {tcb_rd_tracker:acq_req_vec[4]} 637
+  {tcb_rd_tracker:acq_req_vec[3]} 670
+  {tcb_rd_tracker:acq_req_vec[2]} 678
+  {tcb_rd_tracker:acq_req_vec[1]} 574
+  {tcb_rd_tracker:acq_req_vec[0]} 593
   {tcb_rd_tracker:acq_lat_vec[31]} 351
   {tcb_rd_tracker:acq_lat_vec[30]} 360
   {tcb_rd_tracker:acq_lat_vec[29]} 354
-  {tcb_rd_tracker:acq_lat_vec[28]} 357
+  {tcb_rd_tracker:acq_lat_vec[28]} 356
   {tcb_rd_tracker:acq_lat_vec[27]} 358
   {tcb_rd_tracker:acq_lat_vec[26]} 361
-  {tcb_rd_tracker:acq_lat_vec[25]} 358
+  {tcb_rd_tracker:acq_lat_vec[25]} 359
   {tcb_rd_tracker:acq_lat_vec[24]} 366
-  {tcb_rd_tracker:acq_lat_vec[23]} 359
+  {tcb_rd_tracker:acq_lat_vec[23]} 361
   {tcb_rd_tracker:acq_lat_vec[22]} 359
-  {tcb_rd_tracker:acq_lat_vec[21]} 356
-  {tcb_rd_tracker:acq_lat_vec[20]} 368
+  {tcb_rd_tracker:acq_lat_vec[21]} 359
+  {tcb_rd_tracker:acq_lat_vec[20]} 366
   {tcb_rd_tracker:acq_lat_vec[19]} 364
   {tcb_rd_tracker:acq_lat_vec[18]} 367
   {tcb_rd_tracker:acq_lat_vec[17]} 362
   {tcb_rd_tracker:acq_lat_vec[16]} 352
   {tcb_rd_tracker:acq_lat_vec[15]} 365
-  {tcb_rd_tracker:acq_lat_vec[14]} 359
-  {tcb_rd_tracker:acq_lat_vec[13]} 358
+  {tcb_rd_tracker:acq_lat_vec[14]} 358
+  {tcb_rd_tracker:acq_lat_vec[13]} 356
   {tcb_rd_tracker:acq_lat_vec[12]} 349
   {tcb_rd_tracker:acq_lat_vec[11]} 352
   {tcb_rd_tracker:acq_lat_vec[10]} 349
   {tcb_rd_tracker:acq_lat_vec[9]} 364
   {tcb_rd_tracker:acq_lat_vec[8]} 343
-  {tcb_rd_tracker:acq_lat_vec[7]} 359
+  {tcb_rd_tracker:acq_lat_vec[7]} 360
   {tcb_rd_tracker:acq_lat_vec[6]} 357
   {tcb_rd_tracker:acq_lat_vec[5]} 362
   {tcb_rd_tracker:acq_lat_vec[4]} 351
   {tcb_rd_tracker:acq_lat_vec[3]} 364
   {tcb_rd_tracker:acq_lat_vec[2]} 358
   {tcb_rd_tracker:acq_lat_vec[1]} 362
-  {tcb_rd_tracker:acq_lat_vec[0]} 344
+  {tcb_rd_tracker:acq_lat_vec[0]} 342
   {tcb_rd_tracker:acq_stream_bus[191]} 500
   {tcb_rd_tracker:acq_stream_bus[190]} 477
   {tcb_rd_tracker:acq_stream_bus[189]} 471
@@ -11870,51 +11867,51 @@ array set port_boundary {
   {tcb_rd_tracker:acq_stream_bus[97]} 467
   {tcb_rd_tracker:acq_stream_bus[96]} 517
   {tcb_rd_tracker:acq_stream_bus[95]} 443
-  {tcb_rd_tracker:acq_stream_bus[94]} 411
+  {tcb_rd_tracker:acq_stream_bus[94]} 412
   {tcb_rd_tracker:acq_stream_bus[93]} 408
   {tcb_rd_tracker:acq_stream_bus[92]} 429
-  {tcb_rd_tracker:acq_stream_bus[91]} 423
-  {tcb_rd_tracker:acq_stream_bus[90]} 471
+  {tcb_rd_tracker:acq_stream_bus[91]} 424
+  {tcb_rd_tracker:acq_stream_bus[90]} 472
   {tcb_rd_tracker:acq_stream_bus[89]} 450
-  {tcb_rd_tracker:acq_stream_bus[88]} 401
+  {tcb_rd_tracker:acq_stream_bus[88]} 402
   {tcb_rd_tracker:acq_stream_bus[87]} 408
   {tcb_rd_tracker:acq_stream_bus[86]} 451
-  {tcb_rd_tracker:acq_stream_bus[85]} 419
-  {tcb_rd_tracker:acq_stream_bus[84]} 480
+  {tcb_rd_tracker:acq_stream_bus[85]} 420
+  {tcb_rd_tracker:acq_stream_bus[84]} 481
   {tcb_rd_tracker:acq_stream_bus[83]} 471
   {tcb_rd_tracker:acq_stream_bus[82]} 466
   {tcb_rd_tracker:acq_stream_bus[81]} 418
   {tcb_rd_tracker:acq_stream_bus[80]} 453
-  {tcb_rd_tracker:acq_stream_bus[79]} 455
-  {tcb_rd_tracker:acq_stream_bus[78]} 477
+  {tcb_rd_tracker:acq_stream_bus[79]} 456
+  {tcb_rd_tracker:acq_stream_bus[78]} 478
   {tcb_rd_tracker:acq_stream_bus[77]} 472
-  {tcb_rd_tracker:acq_stream_bus[76]} 450
+  {tcb_rd_tracker:acq_stream_bus[76]} 451
   {tcb_rd_tracker:acq_stream_bus[75]} 422
   {tcb_rd_tracker:acq_stream_bus[74]} 447
-  {tcb_rd_tracker:acq_stream_bus[73]} 470
-  {tcb_rd_tracker:acq_stream_bus[72]} 455
+  {tcb_rd_tracker:acq_stream_bus[73]} 471
+  {tcb_rd_tracker:acq_stream_bus[72]} 456
   {tcb_rd_tracker:acq_stream_bus[71]} 419
   {tcb_rd_tracker:acq_stream_bus[70]} 410
   {tcb_rd_tracker:acq_stream_bus[69]} 394
-  {tcb_rd_tracker:acq_stream_bus[68]} 402
+  {tcb_rd_tracker:acq_stream_bus[68]} 401
   {tcb_rd_tracker:acq_stream_bus[67]} 439
   {tcb_rd_tracker:acq_stream_bus[66]} 458
   {tcb_rd_tracker:acq_stream_bus[65]} 454
   {tcb_rd_tracker:acq_stream_bus[64]} 422
   {tcb_rd_tracker:acq_stream_bus[63]} 419
-  {tcb_rd_tracker:acq_stream_bus[62]} 458
+  {tcb_rd_tracker:acq_stream_bus[62]} 457
   {tcb_rd_tracker:acq_stream_bus[61]} 443
   {tcb_rd_tracker:acq_stream_bus[60]} 477
   {tcb_rd_tracker:acq_stream_bus[59]} 454
   {tcb_rd_tracker:acq_stream_bus[58]} 430
   {tcb_rd_tracker:acq_stream_bus[57]} 486
-  {tcb_rd_tracker:acq_stream_bus[56]} 456
+  {tcb_rd_tracker:acq_stream_bus[56]} 455
   {tcb_rd_tracker:acq_stream_bus[55]} 434
   {tcb_rd_tracker:acq_stream_bus[54]} 484
   {tcb_rd_tracker:acq_stream_bus[53]} 471
   {tcb_rd_tracker:acq_stream_bus[52]} 421
   {tcb_rd_tracker:acq_stream_bus[51]} 435
-  {tcb_rd_tracker:acq_stream_bus[50]} 488
+  {tcb_rd_tracker:acq_stream_bus[50]} 487
   {tcb_rd_tracker:acq_stream_bus[49]} 442
   {tcb_rd_tracker:acq_stream_bus[48]} 451
   {tcb_rd_tracker:acq_stream_bus[47]} 436
@@ -11965,71 +11962,71 @@ array set port_boundary {
   {tcb_rd_tracker:acq_stream_bus[2]} 496
   {tcb_rd_tracker:acq_stream_bus[1]} 453
   {tcb_rd_tracker:acq_stream_bus[0]} 477
-  tcb_rd_tracker:acq_pick_valid 652
-  {tcb_rd_tracker:acq_pick_idx[4]} 1222
-  {tcb_rd_tracker:acq_pick_idx[3]} 1073
-  {tcb_rd_tracker:acq_pick_idx[2]} 932
-  {tcb_rd_tracker:acq_pick_idx[1]} 1090
-  {tcb_rd_tracker:acq_pick_idx[0]} 1051
-  tcb_rd_tracker:acq_pick_ready 1643
-  tcb_rd_tracker:m_acq_valid 1440
-  tcb_rd_tracker:m_acq_ready 1276
+  tcb_rd_tracker:acq_pick_valid 642
+  {tcb_rd_tracker:acq_pick_idx[4]} 1196
+  {tcb_rd_tracker:acq_pick_idx[3]} 1047
+  {tcb_rd_tracker:acq_pick_idx[2]} 921
+  {tcb_rd_tracker:acq_pick_idx[1]} 1096
+  {tcb_rd_tracker:acq_pick_idx[0]} 1041
+  tcb_rd_tracker:acq_pick_ready 1652
+  tcb_rd_tracker:m_acq_valid 1448
+  tcb_rd_tracker:m_acq_ready 1314
   tcb_rd_tracker:m_acq_op 966
-  {tcb_rd_tracker:m_acq_idx[4]} 416
-  {tcb_rd_tracker:m_acq_idx[3]} 419
-  {tcb_rd_tracker:m_acq_idx[2]} 406
-  {tcb_rd_tracker:m_acq_idx[1]} 349
-  {tcb_rd_tracker:m_acq_idx[0]} 409
+  {tcb_rd_tracker:m_acq_idx[4]} 423
+  {tcb_rd_tracker:m_acq_idx[3]} 405
+  {tcb_rd_tracker:m_acq_idx[2]} 416
+  {tcb_rd_tracker:m_acq_idx[1]} 355
+  {tcb_rd_tracker:m_acq_idx[0]} 416
   tcb_rd_tracker:m_acq_addr 959
-  tcb_rd_tracker:m_acq_latency 347
-  tcb_rd_tracker:m_rel_valid 1007
-  tcb_rd_tracker:m_rel_ready 1797
+  tcb_rd_tracker:m_acq_latency 358
+  tcb_rd_tracker:m_rel_valid 1053
+  tcb_rd_tracker:m_rel_ready 1675
   tcb_rd_tracker:m_rel_op 1110
-  {tcb_rd_tracker:m_rel_idx[4]} 449
-  {tcb_rd_tracker:m_rel_idx[3]} 475
-  {tcb_rd_tracker:m_rel_idx[2]} 410
+  {tcb_rd_tracker:m_rel_idx[4]} 445
+  {tcb_rd_tracker:m_rel_idx[3]} 478
+  {tcb_rd_tracker:m_rel_idx[2]} 438
   {tcb_rd_tracker:m_rel_idx[1]} 448
   {tcb_rd_tracker:m_rel_idx[0]} 436
   tcb_rd_tracker:m_rel_addr 1823
-  {tcb_rd_tracker:s_rsp0_idx[4]} 544
-  {tcb_rd_tracker:s_rsp0_idx[3]} 556
-  {tcb_rd_tracker:s_rsp0_idx[2]} 543
-  {tcb_rd_tracker:s_rsp0_idx[1]} 582
-  {tcb_rd_tracker:s_rsp0_idx[0]} 546
-  {tcb_rd_tracker:s_rsp1_idx[4]} 550
-  {tcb_rd_tracker:s_rsp1_idx[3]} 535
-  {tcb_rd_tracker:s_rsp1_idx[2]} 534
-  {tcb_rd_tracker:s_rsp1_idx[1]} 505
-  {tcb_rd_tracker:s_rsp1_idx[0]} 509
-  {tcb_rd_tracker:s_dat_idx[4]} 559
-  {tcb_rd_tracker:s_dat_idx[3]} 509
-  {tcb_rd_tracker:s_dat_idx[2]} 529
-  {tcb_rd_tracker:s_dat_idx[1]} 520
-  {tcb_rd_tracker:s_dat_idx[0]} 538
-  tcb_rd_tracker:s_dat_err 585
-  tcb_rd_tracker:s_tmo_valid 1125
-  {tcb_rd_tracker:s_tmo_idx[4]} 577
-  {tcb_rd_tracker:s_tmo_idx[3]} 557
-  {tcb_rd_tracker:s_tmo_idx[2]} 526
-  {tcb_rd_tracker:s_tmo_idx[1]} 508
-  {tcb_rd_tracker:s_tmo_idx[0]} 507
-  tcb_rd_tracker:s_fill_done_valid 855
-  {tcb_rd_tracker:s_fill_done_idx[4]} 927
+  {tcb_rd_tracker:s_rsp0_idx[4]} 568
+  {tcb_rd_tracker:s_rsp0_idx[3]} 576
+  {tcb_rd_tracker:s_rsp0_idx[2]} 567
+  {tcb_rd_tracker:s_rsp0_idx[1]} 584
+  {tcb_rd_tracker:s_rsp0_idx[0]} 556
+  {tcb_rd_tracker:s_rsp1_idx[4]} 572
+  {tcb_rd_tracker:s_rsp1_idx[3]} 564
+  {tcb_rd_tracker:s_rsp1_idx[2]} 563
+  {tcb_rd_tracker:s_rsp1_idx[1]} 534
+  {tcb_rd_tracker:s_rsp1_idx[0]} 535
+  {tcb_rd_tracker:s_dat_idx[4]} 560
+  {tcb_rd_tracker:s_dat_idx[3]} 514
+  {tcb_rd_tracker:s_dat_idx[2]} 559
+  {tcb_rd_tracker:s_dat_idx[1]} 511
+  {tcb_rd_tracker:s_dat_idx[0]} 533
+  tcb_rd_tracker:s_dat_err 684
+  tcb_rd_tracker:s_tmo_valid 1145
+  {tcb_rd_tracker:s_tmo_idx[4]} 586
+  {tcb_rd_tracker:s_tmo_idx[3]} 539
+  {tcb_rd_tracker:s_tmo_idx[2]} 545
+  {tcb_rd_tracker:s_tmo_idx[1]} 543
+  {tcb_rd_tracker:s_tmo_idx[0]} 533
+  tcb_rd_tracker:s_fill_done_valid 862
+  {tcb_rd_tracker:s_fill_done_idx[4]} 922
   {tcb_rd_tracker:s_fill_done_idx[3]} 726
   {tcb_rd_tracker:s_fill_done_idx[2]} 808
-  {tcb_rd_tracker:s_fill_done_idx[1]} 756
+  {tcb_rd_tracker:s_fill_done_idx[1]} 758
   {tcb_rd_tracker:s_fill_done_idx[0]} 758
-  {tcb_rd_tracker:s_snp_idx[4]} 1159
+  {tcb_rd_tracker:s_snp_idx[4]} 1074
   {tcb_rd_tracker:s_snp_idx[3]} 1071
-  {tcb_rd_tracker:s_snp_idx[2]} 1069
-  {tcb_rd_tracker:s_snp_idx[1]} 1141
-  {tcb_rd_tracker:s_snp_idx[0]} 1064
+  {tcb_rd_tracker:s_snp_idx[2]} 1016
+  {tcb_rd_tracker:s_snp_idx[1]} 1086
+  {tcb_rd_tracker:s_snp_idx[0]} 1038
   {tcb_rd_tracker:m_err_type[3]} 1159
   {tcb_rd_tracker:m_err_type[2]} 913
   {tcb_rd_tracker:m_err_type[1]} 1160
   {tcb_rd_tracker:m_err_type[0]} 982
   tcb_rd_tracker:s_alloc_rtag 1110
-  tcb_rd_tracker:s_alloc_first 680
+  tcb_rd_tracker:s_alloc_first 692
   tcb_rd_tracker:s_alloc_last 1768
   {tcb_rd_tracker:s_alloc_beats[7]} 1853
   {tcb_rd_tracker:s_alloc_beats[6]} 1849
@@ -12039,88 +12036,88 @@ array set port_boundary {
   {tcb_rd_tracker:s_alloc_beats[2]} 1828
   {tcb_rd_tracker:s_alloc_beats[1]} 1819
   {tcb_rd_tracker:s_alloc_beats[0]} 1806
-  tcb_rd_tracker:s_alloc_rcur 578
-  tcb_rd_tracker:s_alloc_fence_valid 869
-  {tcb_rd_tracker:s_alloc_fence_idx[4]} 873
-  {tcb_rd_tracker:s_alloc_fence_idx[3]} 690
-  {tcb_rd_tracker:s_alloc_fence_idx[2]} 638
-  {tcb_rd_tracker:s_alloc_fence_idx[1]} 701
-  {tcb_rd_tracker:s_alloc_fence_idx[0]} 616
+  tcb_rd_tracker:s_alloc_rcur 582
+  tcb_rd_tracker:s_alloc_fence_valid 870
+  {tcb_rd_tracker:s_alloc_fence_idx[4]} 913
+  {tcb_rd_tracker:s_alloc_fence_idx[3]} 670
+  {tcb_rd_tracker:s_alloc_fence_idx[2]} 593
+  {tcb_rd_tracker:s_alloc_fence_idx[1]} 718
+  {tcb_rd_tracker:s_alloc_fence_idx[0]} 650
   tcb_rd_tracker:quarantined 428
-  tcb_rd_tracker:s_ret_done_valid 542
-  {tcb_rd_tracker:s_ret_done_idx[4]} 328
+  tcb_rd_tracker:s_ret_done_valid 539
+  {tcb_rd_tracker:s_ret_done_idx[4]} 327
   {tcb_rd_tracker:s_ret_done_idx[3]} 329
   {tcb_rd_tracker:s_ret_done_idx[2]} 330
-  {tcb_rd_tracker:s_ret_done_idx[1]} 317
+  {tcb_rd_tracker:s_ret_done_idx[1]} 314
   {tcb_rd_tracker:s_ret_done_idx[0]} 312
   tcb_snoop:s_snp_valid 668
   tcb_snoop:s_snp_op 1110
   tcb_snoop:s_snp_id 668
   tcb_snoop:s_snp_addr 668
-  {tcb_snoop:head_w[31]} 418
-  {tcb_snoop:head_w[30]} 419
-  {tcb_snoop:head_w[29]} 419
-  {tcb_snoop:head_w[28]} 420
-  {tcb_snoop:head_w[27]} 419
-  {tcb_snoop:head_w[26]} 419
-  {tcb_snoop:head_w[25]} 419
-  {tcb_snoop:head_w[24]} 419
-  {tcb_snoop:head_w[23]} 420
-  {tcb_snoop:head_w[22]} 420
-  {tcb_snoop:head_w[21]} 419
-  {tcb_snoop:head_w[20]} 421
-  {tcb_snoop:head_w[19]} 420
-  {tcb_snoop:head_w[18]} 419
-  {tcb_snoop:head_w[17]} 420
-  {tcb_snoop:head_w[16]} 420
-  {tcb_snoop:head_w[15]} 424
-  {tcb_snoop:head_w[14]} 425
-  {tcb_snoop:head_w[13]} 424
-  {tcb_snoop:head_w[12]} 430
-  {tcb_snoop:head_w[11]} 424
-  {tcb_snoop:head_w[10]} 424
-  {tcb_snoop:head_w[9]} 425
-  {tcb_snoop:head_w[8]} 431
-  {tcb_snoop:head_w[7]} 424
-  {tcb_snoop:head_w[6]} 429
-  {tcb_snoop:head_w[5]} 428
-  {tcb_snoop:head_w[4]} 430
-  {tcb_snoop:head_w[3]} 422
-  {tcb_snoop:head_w[2]} 423
-  {tcb_snoop:head_w[1]} 423
-  {tcb_snoop:head_w[0]} 432
-  {tcb_snoop:head_r[31]} 452
-  {tcb_snoop:head_r[30]} 449
-  {tcb_snoop:head_r[29]} 454
-  {tcb_snoop:head_r[28]} 454
-  {tcb_snoop:head_r[27]} 453
-  {tcb_snoop:head_r[26]} 452
-  {tcb_snoop:head_r[25]} 455
-  {tcb_snoop:head_r[24]} 453
-  {tcb_snoop:head_r[23]} 445
-  {tcb_snoop:head_r[22]} 447
-  {tcb_snoop:head_r[21]} 455
-  {tcb_snoop:head_r[20]} 445
-  {tcb_snoop:head_r[19]} 462
-  {tcb_snoop:head_r[18]} 479
-  {tcb_snoop:head_r[17]} 455
-  {tcb_snoop:head_r[16]} 494
-  {tcb_snoop:head_r[15]} 446
-  {tcb_snoop:head_r[14]} 442
-  {tcb_snoop:head_r[13]} 448
-  {tcb_snoop:head_r[12]} 445
-  {tcb_snoop:head_r[11]} 448
-  {tcb_snoop:head_r[10]} 442
-  {tcb_snoop:head_r[9]} 448
-  {tcb_snoop:head_r[8]} 441
-  {tcb_snoop:head_r[7]} 453
-  {tcb_snoop:head_r[6]} 444
-  {tcb_snoop:head_r[5]} 457
-  {tcb_snoop:head_r[4]} 446
-  {tcb_snoop:head_r[3]} 469
-  {tcb_snoop:head_r[2]} 445
-  {tcb_snoop:head_r[1]} 474
-  {tcb_snoop:head_r[0]} 470
+  {tcb_snoop:head_w[31]} 402
+  {tcb_snoop:head_w[30]} 404
+  {tcb_snoop:head_w[29]} 402
+  {tcb_snoop:head_w[28]} 431
+  {tcb_snoop:head_w[27]} 401
+  {tcb_snoop:head_w[26]} 403
+  {tcb_snoop:head_w[25]} 401
+  {tcb_snoop:head_w[24]} 430
+  {tcb_snoop:head_w[23]} 402
+  {tcb_snoop:head_w[22]} 403
+  {tcb_snoop:head_w[21]} 402
+  {tcb_snoop:head_w[20]} 431
+  {tcb_snoop:head_w[19]} 402
+  {tcb_snoop:head_w[18]} 403
+  {tcb_snoop:head_w[17]} 403
+  {tcb_snoop:head_w[16]} 432
+  {tcb_snoop:head_w[15]} 402
+  {tcb_snoop:head_w[14]} 405
+  {tcb_snoop:head_w[13]} 403
+  {tcb_snoop:head_w[12]} 440
+  {tcb_snoop:head_w[11]} 403
+  {tcb_snoop:head_w[10]} 403
+  {tcb_snoop:head_w[9]} 403
+  {tcb_snoop:head_w[8]} 440
+  {tcb_snoop:head_w[7]} 404
+  {tcb_snoop:head_w[6]} 406
+  {tcb_snoop:head_w[5]} 404
+  {tcb_snoop:head_w[4]} 443
+  {tcb_snoop:head_w[3]} 404
+  {tcb_snoop:head_w[2]} 403
+  {tcb_snoop:head_w[1]} 401
+  {tcb_snoop:head_w[0]} 441
+  {tcb_snoop:head_r[31]} 447
+  {tcb_snoop:head_r[30]} 454
+  {tcb_snoop:head_r[29]} 451
+  {tcb_snoop:head_r[28]} 456
+  {tcb_snoop:head_r[27]} 449
+  {tcb_snoop:head_r[26]} 454
+  {tcb_snoop:head_r[25]} 450
+  {tcb_snoop:head_r[24]} 455
+  {tcb_snoop:head_r[23]} 442
+  {tcb_snoop:head_r[22]} 440
+  {tcb_snoop:head_r[21]} 452
+  {tcb_snoop:head_r[20]} 439
+  {tcb_snoop:head_r[19]} 457
+  {tcb_snoop:head_r[18]} 448
+  {tcb_snoop:head_r[17]} 451
+  {tcb_snoop:head_r[16]} 463
+  {tcb_snoop:head_r[15]} 438
+  {tcb_snoop:head_r[14]} 432
+  {tcb_snoop:head_r[13]} 439
+  {tcb_snoop:head_r[12]} 436
+  {tcb_snoop:head_r[11]} 442
+  {tcb_snoop:head_r[10]} 430
+  {tcb_snoop:head_r[9]} 439
+  {tcb_snoop:head_r[8]} 443
+  {tcb_snoop:head_r[7]} 447
+  {tcb_snoop:head_r[6]} 429
+  {tcb_snoop:head_r[5]} 449
+  {tcb_snoop:head_r[4]} 438
+  {tcb_snoop:head_r[3]} 458
+  {tcb_snoop:head_r[2]} 428
+  {tcb_snoop:head_r[1]} 464
+  {tcb_snoop:head_r[0]} 443
   tcb_snoop:ev_snoop 375
   tcb_snoop:m_cam_valid 819
   {tcb_snoop:m_cam_addr[41]} 544
@@ -12165,406 +12162,404 @@ array set port_boundary {
   {tcb_snoop:m_cam_addr[2]} 586
   {tcb_snoop:m_cam_addr[1]} 593
   {tcb_snoop:m_cam_addr[0]} 587
-  {tcb_snoop:cam_match_w[31]} 410
-  {tcb_snoop:cam_match_w[30]} 411
-  {tcb_snoop:cam_match_w[29]} 410
-  {tcb_snoop:cam_match_w[28]} 411
-  {tcb_snoop:cam_match_w[27]} 410
-  {tcb_snoop:cam_match_w[26]} 410
-  {tcb_snoop:cam_match_w[25]} 410
-  {tcb_snoop:cam_match_w[24]} 411
-  {tcb_snoop:cam_match_w[23]} 411
-  {tcb_snoop:cam_match_w[22]} 412
-  {tcb_snoop:cam_match_w[21]} 411
-  {tcb_snoop:cam_match_w[20]} 412
-  {tcb_snoop:cam_match_w[19]} 411
-  {tcb_snoop:cam_match_w[18]} 411
-  {tcb_snoop:cam_match_w[17]} 411
-  {tcb_snoop:cam_match_w[16]} 412
-  {tcb_snoop:cam_match_w[15]} 414
-  {tcb_snoop:cam_match_w[14]} 416
-  {tcb_snoop:cam_match_w[13]} 415
-  {tcb_snoop:cam_match_w[12]} 418
-  {tcb_snoop:cam_match_w[11]} 416
-  {tcb_snoop:cam_match_w[10]} 416
-  {tcb_snoop:cam_match_w[9]} 416
-  {tcb_snoop:cam_match_w[8]} 421
-  {tcb_snoop:cam_match_w[7]} 416
-  {tcb_snoop:cam_match_w[6]} 417
-  {tcb_snoop:cam_match_w[5]} 416
-  {tcb_snoop:cam_match_w[4]} 421
-  {tcb_snoop:cam_match_w[3]} 414
-  {tcb_snoop:cam_match_w[2]} 415
-  {tcb_snoop:cam_match_w[1]} 415
-  {tcb_snoop:cam_match_w[0]} 423
-  {tcb_snoop:cam_match_r[31]} 442
-  {tcb_snoop:cam_match_r[30]} 439
-  {tcb_snoop:cam_match_r[29]} 443
-  {tcb_snoop:cam_match_r[28]} 441
-  {tcb_snoop:cam_match_r[27]} 441
-  {tcb_snoop:cam_match_r[26]} 440
-  {tcb_snoop:cam_match_r[25]} 443
-  {tcb_snoop:cam_match_r[24]} 441
-  {tcb_snoop:cam_match_r[23]} 447
-  {tcb_snoop:cam_match_r[22]} 437
-  {tcb_snoop:cam_match_r[21]} 445
-  {tcb_snoop:cam_match_r[20]} 435
-  {tcb_snoop:cam_match_r[19]} 439
-  {tcb_snoop:cam_match_r[18]} 467
-  {tcb_snoop:cam_match_r[17]} 447
-  {tcb_snoop:cam_match_r[16]} 483
-  {tcb_snoop:cam_match_r[15]} 434
-  {tcb_snoop:cam_match_r[14]} 432
-  {tcb_snoop:cam_match_r[13]} 435
-  {tcb_snoop:cam_match_r[12]} 432
-  {tcb_snoop:cam_match_r[11]} 435
-  {tcb_snoop:cam_match_r[10]} 432
-  {tcb_snoop:cam_match_r[9]} 436
-  {tcb_snoop:cam_match_r[8]} 432
-  {tcb_snoop:cam_match_r[7]} 443
-  {tcb_snoop:cam_match_r[6]} 432
-  {tcb_snoop:cam_match_r[5]} 444
-  {tcb_snoop:cam_match_r[4]} 434
-  {tcb_snoop:cam_match_r[3]} 458
-  {tcb_snoop:cam_match_r[2]} 435
-  {tcb_snoop:cam_match_r[1]} 460
-  {tcb_snoop:cam_match_r[0]} 457
-  tcb_snoop:m_wtrk_valid 995
-  {tcb_snoop:m_wtrk_idx[4]} 1018
-  {tcb_snoop:m_wtrk_idx[3]} 1002
-  {tcb_snoop:m_wtrk_idx[2]} 937
-  {tcb_snoop:m_wtrk_idx[1]} 925
-  {tcb_snoop:m_wtrk_idx[0]} 937
-  tcb_snoop:m_wtrk_data 1988
-  tcb_snoop:m_wtrk_slot 2026
-  tcb_snoop:m_rtrk_valid 1122
-  {tcb_snoop:m_rtrk_idx[4]} 1158
+  {tcb_snoop:cam_match_w[31]} 393
+  {tcb_snoop:cam_match_w[30]} 396
+  {tcb_snoop:cam_match_w[29]} 393
+  {tcb_snoop:cam_match_w[28]} 422
+  {tcb_snoop:cam_match_w[27]} 394
+  {tcb_snoop:cam_match_w[26]} 396
+  {tcb_snoop:cam_match_w[25]} 394
+  {tcb_snoop:cam_match_w[24]} 422
+  {tcb_snoop:cam_match_w[23]} 394
+  {tcb_snoop:cam_match_w[22]} 395
+  {tcb_snoop:cam_match_w[21]} 394
+  {tcb_snoop:cam_match_w[20]} 423
+  {tcb_snoop:cam_match_w[19]} 394
+  {tcb_snoop:cam_match_w[18]} 395
+  {tcb_snoop:cam_match_w[17]} 394
+  {tcb_snoop:cam_match_w[16]} 423
+  {tcb_snoop:cam_match_w[15]} 393
+  {tcb_snoop:cam_match_w[14]} 396
+  {tcb_snoop:cam_match_w[13]} 394
+  {tcb_snoop:cam_match_w[12]} 430
+  {tcb_snoop:cam_match_w[11]} 395
+  {tcb_snoop:cam_match_w[10]} 396
+  {tcb_snoop:cam_match_w[9]} 395
+  {tcb_snoop:cam_match_w[8]} 431
+  {tcb_snoop:cam_match_w[7]} 395
+  {tcb_snoop:cam_match_w[6]} 397
+  {tcb_snoop:cam_match_w[5]} 395
+  {tcb_snoop:cam_match_w[4]} 433
+  {tcb_snoop:cam_match_w[3]} 394
+  {tcb_snoop:cam_match_w[2]} 395
+  {tcb_snoop:cam_match_w[1]} 394
+  {tcb_snoop:cam_match_w[0]} 433
+  {tcb_snoop:cam_match_r[31]} 437
+  {tcb_snoop:cam_match_r[30]} 442
+  {tcb_snoop:cam_match_r[29]} 438
+  {tcb_snoop:cam_match_r[28]} 443
+  {tcb_snoop:cam_match_r[27]} 437
+  {tcb_snoop:cam_match_r[26]} 442
+  {tcb_snoop:cam_match_r[25]} 438
+  {tcb_snoop:cam_match_r[24]} 443
+  {tcb_snoop:cam_match_r[23]} 442
+  {tcb_snoop:cam_match_r[22]} 429
+  {tcb_snoop:cam_match_r[21]} 440
+  {tcb_snoop:cam_match_r[20]} 427
+  {tcb_snoop:cam_match_r[19]} 434
+  {tcb_snoop:cam_match_r[18]} 439
+  {tcb_snoop:cam_match_r[17]} 442
+  {tcb_snoop:cam_match_r[16]} 453
+  {tcb_snoop:cam_match_r[15]} 426
+  {tcb_snoop:cam_match_r[14]} 420
+  {tcb_snoop:cam_match_r[13]} 427
+  {tcb_snoop:cam_match_r[12]} 426
+  {tcb_snoop:cam_match_r[11]} 430
+  {tcb_snoop:cam_match_r[10]} 420
+  {tcb_snoop:cam_match_r[9]} 431
+  {tcb_snoop:cam_match_r[8]} 434
+  {tcb_snoop:cam_match_r[7]} 435
+  {tcb_snoop:cam_match_r[6]} 418
+  {tcb_snoop:cam_match_r[5]} 436
+  {tcb_snoop:cam_match_r[4]} 426
+  {tcb_snoop:cam_match_r[3]} 445
+  {tcb_snoop:cam_match_r[2]} 419
+  {tcb_snoop:cam_match_r[1]} 454
+  {tcb_snoop:cam_match_r[0]} 431
+  tcb_snoop:m_wtrk_valid 967
+  {tcb_snoop:m_wtrk_idx[4]} 1061
+  {tcb_snoop:m_wtrk_idx[3]} 998
+  {tcb_snoop:m_wtrk_idx[2]} 993
+  {tcb_snoop:m_wtrk_idx[1]} 874
+  {tcb_snoop:m_wtrk_idx[0]} 874
+  tcb_snoop:m_wtrk_data 1986
+  tcb_snoop:m_wtrk_slot 2023
+  tcb_snoop:m_rtrk_valid 1060
+  {tcb_snoop:m_rtrk_idx[4]} 1073
   {tcb_snoop:m_rtrk_idx[3]} 1070
-  {tcb_snoop:m_rtrk_idx[2]} 1068
-  {tcb_snoop:m_rtrk_idx[1]} 1140
-  {tcb_snoop:m_rtrk_idx[0]} 1063
-  tcb_snoop:m_lbrd_valid 408
-  {tcb_snoop:m_lbrd_slot[4]} 467
-  {tcb_snoop:m_lbrd_slot[3]} 479
-  {tcb_snoop:m_lbrd_slot[2]} 465
-  {tcb_snoop:m_lbrd_slot[1]} 479
-  {tcb_snoop:m_lbrd_slot[0]} 465
+  {tcb_snoop:m_rtrk_idx[2]} 1015
+  {tcb_snoop:m_rtrk_idx[1]} 1085
+  {tcb_snoop:m_rtrk_idx[0]} 1037
+  tcb_snoop:m_lbrd_valid 414
+  {tcb_snoop:m_lbrd_slot[4]} 473
+  {tcb_snoop:m_lbrd_slot[3]} 461
+  {tcb_snoop:m_lbrd_slot[2]} 460
+  {tcb_snoop:m_lbrd_slot[1]} 473
+  {tcb_snoop:m_lbrd_slot[0]} 460
   tcb_snoop:m_lbrd_id 1824
   tcb_snoop:m_snprsp_valid 608
   tcb_snoop:m_snprsp_op 583
   tcb_snoop:m_snprsp_id 1820
-  tcb_wr_tracker:s_snp_valid 996
-  tcb_wr_tracker:s_rsp0_valid 1075
-  {tcb_wr_tracker:s_rsp0_op[2]} 819
-  {tcb_wr_tracker:s_rsp0_op[1]} 742
-  {tcb_wr_tracker:s_rsp0_op[0]} 880
-  tcb_wr_tracker:s_rsp1_valid 1054
-  {tcb_wr_tracker:s_rsp1_op[2]} 878
-  {tcb_wr_tracker:s_rsp1_op[1]} 894
-  {tcb_wr_tracker:s_rsp1_op[0]} 892
-  tcb_wr_tracker:s_dat_valid 1027
-  {tcb_wr_tracker:oldest_vec[31]} 685
-  {tcb_wr_tracker:oldest_vec[30]} 700
-  {tcb_wr_tracker:oldest_vec[29]} 680
-  {tcb_wr_tracker:oldest_vec[28]} 698
-  {tcb_wr_tracker:oldest_vec[27]} 665
-  {tcb_wr_tracker:oldest_vec[26]} 742
-  {tcb_wr_tracker:oldest_vec[25]} 731
-  {tcb_wr_tracker:oldest_vec[24]} 741
-  {tcb_wr_tracker:oldest_vec[23]} 713
-  {tcb_wr_tracker:oldest_vec[22]} 709
-  {tcb_wr_tracker:oldest_vec[21]} 683
-  {tcb_wr_tracker:oldest_vec[20]} 681
-  {tcb_wr_tracker:oldest_vec[19]} 664
-  {tcb_wr_tracker:oldest_vec[18]} 667
-  {tcb_wr_tracker:oldest_vec[17]} 619
-  {tcb_wr_tracker:oldest_vec[16]} 649
-  {tcb_wr_tracker:oldest_vec[15]} 686
-  {tcb_wr_tracker:oldest_vec[14]} 693
-  {tcb_wr_tracker:oldest_vec[13]} 644
-  {tcb_wr_tracker:oldest_vec[12]} 708
-  {tcb_wr_tracker:oldest_vec[11]} 686
-  {tcb_wr_tracker:oldest_vec[10]} 670
-  {tcb_wr_tracker:oldest_vec[9]} 703
-  {tcb_wr_tracker:oldest_vec[8]} 670
-  {tcb_wr_tracker:oldest_vec[7]} 684
-  {tcb_wr_tracker:oldest_vec[6]} 666
-  {tcb_wr_tracker:oldest_vec[5]} 664
-  {tcb_wr_tracker:oldest_vec[4]} 686
-  {tcb_wr_tracker:oldest_vec[3]} 670
-  {tcb_wr_tracker:oldest_vec[2]} 631
-  {tcb_wr_tracker:oldest_vec[1]} 665
-  {tcb_wr_tracker:oldest_vec[0]} 708
-  {tcb_wr_tracker:pass_vec[31]} 1148
-  {tcb_wr_tracker:pass_vec[30]} 1144
-  {tcb_wr_tracker:pass_vec[29]} 1145
-  {tcb_wr_tracker:pass_vec[28]} 1162
-  {tcb_wr_tracker:pass_vec[27]} 1135
-  {tcb_wr_tracker:pass_vec[26]} 1194
-  {tcb_wr_tracker:pass_vec[25]} 1175
-  {tcb_wr_tracker:pass_vec[24]} 1194
-  {tcb_wr_tracker:pass_vec[23]} 1165
-  {tcb_wr_tracker:pass_vec[22]} 1165
-  {tcb_wr_tracker:pass_vec[21]} 1146
-  {tcb_wr_tracker:pass_vec[20]} 1167
-  {tcb_wr_tracker:pass_vec[19]} 1117
-  {tcb_wr_tracker:pass_vec[18]} 1142
-  {tcb_wr_tracker:pass_vec[17]} 1110
-  {tcb_wr_tracker:pass_vec[16]} 1133
-  {tcb_wr_tracker:pass_vec[15]} 1172
-  {tcb_wr_tracker:pass_vec[14]} 1176
-  {tcb_wr_tracker:pass_vec[13]} 1144
-  {tcb_wr_tracker:pass_vec[12]} 1194
-  {tcb_wr_tracker:pass_vec[11]} 1174
-  {tcb_wr_tracker:pass_vec[10]} 1161
-  {tcb_wr_tracker:pass_vec[9]} 1182
-  {tcb_wr_tracker:pass_vec[8]} 1160
-  {tcb_wr_tracker:pass_vec[7]} 1170
-  {tcb_wr_tracker:pass_vec[6]} 1158
-  {tcb_wr_tracker:pass_vec[5]} 1151
-  {tcb_wr_tracker:pass_vec[4]} 1167
-  {tcb_wr_tracker:pass_vec[3]} 1170
-  {tcb_wr_tracker:pass_vec[2]} 1138
-  {tcb_wr_tracker:pass_vec[1]} 1158
-  {tcb_wr_tracker:pass_vec[0]} 1208
-  {tcb_wr_tracker:fence_vec[31]} 1932
-  {tcb_wr_tracker:fence_vec[30]} 1935
-  {tcb_wr_tracker:fence_vec[29]} 1931
-  {tcb_wr_tracker:fence_vec[28]} 1939
-  {tcb_wr_tracker:fence_vec[27]} 1928
-  {tcb_wr_tracker:fence_vec[26]} 1936
-  {tcb_wr_tracker:fence_vec[25]} 1937
-  {tcb_wr_tracker:fence_vec[24]} 1942
-  {tcb_wr_tracker:fence_vec[23]} 1931
-  {tcb_wr_tracker:fence_vec[22]} 1930
-  {tcb_wr_tracker:fence_vec[21]} 1929
-  {tcb_wr_tracker:fence_vec[20]} 1933
-  {tcb_wr_tracker:fence_vec[19]} 1925
-  {tcb_wr_tracker:fence_vec[18]} 1931
-  {tcb_wr_tracker:fence_vec[17]} 1924
-  {tcb_wr_tracker:fence_vec[16]} 1928
-  {tcb_wr_tracker:fence_vec[15]} 1934
-  {tcb_wr_tracker:fence_vec[14]} 1934
-  {tcb_wr_tracker:fence_vec[13]} 1924
+  tcb_wr_tracker:s_snp_valid 968
+  tcb_wr_tracker:s_rsp0_valid 1111
+  {tcb_wr_tracker:s_rsp0_op[2]} 848
+  {tcb_wr_tracker:s_rsp0_op[1]} 734
+  {tcb_wr_tracker:s_rsp0_op[0]} 868
+  tcb_wr_tracker:s_rsp1_valid 1018
+  tcb_wr_tracker:s_rsp1_op 852
+  tcb_wr_tracker:s_dat_valid 1009
+  {tcb_wr_tracker:oldest_vec[31]} 809
+  {tcb_wr_tracker:oldest_vec[30]} 752
+  {tcb_wr_tracker:oldest_vec[29]} 872
+  {tcb_wr_tracker:oldest_vec[28]} 794
+  {tcb_wr_tracker:oldest_vec[27]} 795
+  {tcb_wr_tracker:oldest_vec[26]} 775
+  {tcb_wr_tracker:oldest_vec[25]} 759
+  {tcb_wr_tracker:oldest_vec[24]} 830
+  {tcb_wr_tracker:oldest_vec[23]} 770
+  {tcb_wr_tracker:oldest_vec[22]} 761
+  {tcb_wr_tracker:oldest_vec[21]} 784
+  {tcb_wr_tracker:oldest_vec[20]} 758
+  {tcb_wr_tracker:oldest_vec[19]} 737
+  {tcb_wr_tracker:oldest_vec[18]} 794
+  {tcb_wr_tracker:oldest_vec[17]} 730
+  {tcb_wr_tracker:oldest_vec[16]} 776
+  {tcb_wr_tracker:oldest_vec[15]} 783
+  {tcb_wr_tracker:oldest_vec[14]} 776
+  {tcb_wr_tracker:oldest_vec[13]} 804
+  {tcb_wr_tracker:oldest_vec[12]} 814
+  {tcb_wr_tracker:oldest_vec[11]} 813
+  {tcb_wr_tracker:oldest_vec[10]} 778
+  {tcb_wr_tracker:oldest_vec[9]} 850
+  {tcb_wr_tracker:oldest_vec[8]} 751
+  {tcb_wr_tracker:oldest_vec[7]} 811
+  {tcb_wr_tracker:oldest_vec[6]} 747
+  {tcb_wr_tracker:oldest_vec[5]} 860
+  {tcb_wr_tracker:oldest_vec[4]} 836
+  {tcb_wr_tracker:oldest_vec[3]} 778
+  {tcb_wr_tracker:oldest_vec[2]} 777
+  {tcb_wr_tracker:oldest_vec[1]} 757
+  {tcb_wr_tracker:oldest_vec[0]} 759
+  {tcb_wr_tracker:pass_vec[31]} 1153
+  {tcb_wr_tracker:pass_vec[30]} 1096
+  {tcb_wr_tracker:pass_vec[29]} 1172
+  {tcb_wr_tracker:pass_vec[28]} 1108
+  {tcb_wr_tracker:pass_vec[27]} 1141
+  {tcb_wr_tracker:pass_vec[26]} 1115
+  {tcb_wr_tracker:pass_vec[25]} 1111
+  {tcb_wr_tracker:pass_vec[24]} 1170
+  {tcb_wr_tracker:pass_vec[23]} 1109
+  {tcb_wr_tracker:pass_vec[22]} 1080
+  {tcb_wr_tracker:pass_vec[21]} 1105
+  {tcb_wr_tracker:pass_vec[20]} 1091
+  {tcb_wr_tracker:pass_vec[19]} 1088
+  {tcb_wr_tracker:pass_vec[18]} 1148
+  {tcb_wr_tracker:pass_vec[17]} 1067
+  {tcb_wr_tracker:pass_vec[16]} 1149
+  {tcb_wr_tracker:pass_vec[15]} 1159
+  {tcb_wr_tracker:pass_vec[14]} 1114
+  {tcb_wr_tracker:pass_vec[13]} 1159
+  {tcb_wr_tracker:pass_vec[12]} 1176
+  {tcb_wr_tracker:pass_vec[11]} 1144
+  {tcb_wr_tracker:pass_vec[10]} 1127
+  {tcb_wr_tracker:pass_vec[9]} 1180
+  {tcb_wr_tracker:pass_vec[8]} 1139
+  {tcb_wr_tracker:pass_vec[7]} 1140
+  {tcb_wr_tracker:pass_vec[6]} 1071
+  {tcb_wr_tracker:pass_vec[5]} 1228
+  {tcb_wr_tracker:pass_vec[4]} 1202
+  {tcb_wr_tracker:pass_vec[3]} 1126
+  {tcb_wr_tracker:pass_vec[2]} 1149
+  {tcb_wr_tracker:pass_vec[1]} 1102
+  {tcb_wr_tracker:pass_vec[0]} 1125
+  {tcb_wr_tracker:fence_vec[31]} 1930
+  {tcb_wr_tracker:fence_vec[30]} 1939
+  {tcb_wr_tracker:fence_vec[29]} 1936
+  {tcb_wr_tracker:fence_vec[28]} 1944
+  {tcb_wr_tracker:fence_vec[27]} 1926
+  {tcb_wr_tracker:fence_vec[26]} 1939
+  {tcb_wr_tracker:fence_vec[25]} 1938
+  {tcb_wr_tracker:fence_vec[24]} 1935
+  {tcb_wr_tracker:fence_vec[23]} 1936
+  {tcb_wr_tracker:fence_vec[22]} 1937
+  {tcb_wr_tracker:fence_vec[21]} 1935
+  {tcb_wr_tracker:fence_vec[20]} 1936
+  {tcb_wr_tracker:fence_vec[19]} 1935
+  {tcb_wr_tracker:fence_vec[18]} 1924
+  {tcb_wr_tracker:fence_vec[17]} 1934
+  {tcb_wr_tracker:fence_vec[16]} 1925
+  {tcb_wr_tracker:fence_vec[15]} 1933
+  {tcb_wr_tracker:fence_vec[14]} 1944
+  {tcb_wr_tracker:fence_vec[13]} 1931
   {tcb_wr_tracker:fence_vec[12]} 1939
-  {tcb_wr_tracker:fence_vec[11]} 1932
-  {tcb_wr_tracker:fence_vec[10]} 1925
-  {tcb_wr_tracker:fence_vec[9]} 1931
-  {tcb_wr_tracker:fence_vec[8]} 1924
-  {tcb_wr_tracker:fence_vec[7]} 1944
-  {tcb_wr_tracker:fence_vec[6]} 1940
-  {tcb_wr_tracker:fence_vec[5]} 1939
-  {tcb_wr_tracker:fence_vec[4]} 1941
-  {tcb_wr_tracker:fence_vec[3]} 1934
-  {tcb_wr_tracker:fence_vec[2]} 1919
-  {tcb_wr_tracker:fence_vec[1]} 1925
-  {tcb_wr_tracker:fence_vec[0]} 1936
-  {tcb_wr_tracker:issue_vec[31]} 979
-  {tcb_wr_tracker:issue_vec[30]} 992
-  {tcb_wr_tracker:issue_vec[29]} 1016
-  {tcb_wr_tracker:issue_vec[28]} 1038
-  {tcb_wr_tracker:issue_vec[27]} 1001
-  {tcb_wr_tracker:issue_vec[26]} 1004
-  {tcb_wr_tracker:issue_vec[25]} 973
-  {tcb_wr_tracker:issue_vec[24]} 981
-  {tcb_wr_tracker:issue_vec[23]} 1001
-  {tcb_wr_tracker:issue_vec[22]} 1016
-  {tcb_wr_tracker:issue_vec[21]} 963
-  {tcb_wr_tracker:issue_vec[20]} 979
-  {tcb_wr_tracker:issue_vec[19]} 964
-  {tcb_wr_tracker:issue_vec[18]} 956
-  {tcb_wr_tracker:issue_vec[17]} 951
-  {tcb_wr_tracker:issue_vec[16]} 951
-  {tcb_wr_tracker:issue_vec[15]} 996
-  {tcb_wr_tracker:issue_vec[14]} 981
-  {tcb_wr_tracker:issue_vec[13]} 959
-  {tcb_wr_tracker:issue_vec[12]} 1019
-  {tcb_wr_tracker:issue_vec[11]} 979
-  {tcb_wr_tracker:issue_vec[10]} 989
-  {tcb_wr_tracker:issue_vec[9]} 995
-  {tcb_wr_tracker:issue_vec[8]} 963
-  {tcb_wr_tracker:issue_vec[7]} 982
-  {tcb_wr_tracker:issue_vec[6]} 967
-  {tcb_wr_tracker:issue_vec[5]} 997
-  {tcb_wr_tracker:issue_vec[4]} 995
-  {tcb_wr_tracker:issue_vec[3]} 975
-  {tcb_wr_tracker:issue_vec[2]} 982
-  {tcb_wr_tracker:issue_vec[1]} 1008
-  {tcb_wr_tracker:issue_vec[0]} 957
-  {tcb_wr_tracker:issue_adv_vec[31]} 1209
-  {tcb_wr_tracker:issue_adv_vec[30]} 1219
-  {tcb_wr_tracker:issue_adv_vec[29]} 1225
-  {tcb_wr_tracker:issue_adv_vec[28]} 1262
-  {tcb_wr_tracker:issue_adv_vec[27]} 1235
-  {tcb_wr_tracker:issue_adv_vec[26]} 1258
-  {tcb_wr_tracker:issue_adv_vec[25]} 1217
-  {tcb_wr_tracker:issue_adv_vec[24]} 1225
-  {tcb_wr_tracker:issue_adv_vec[23]} 1236
-  {tcb_wr_tracker:issue_adv_vec[22]} 1243
-  {tcb_wr_tracker:issue_adv_vec[21]} 1202
-  {tcb_wr_tracker:issue_adv_vec[20]} 1208
-  {tcb_wr_tracker:issue_adv_vec[19]} 1204
-  {tcb_wr_tracker:issue_adv_vec[18]} 1196
-  {tcb_wr_tracker:issue_adv_vec[17]} 1193
-  {tcb_wr_tracker:issue_adv_vec[16]} 1191
-  {tcb_wr_tracker:issue_adv_vec[15]} 1223
-  {tcb_wr_tracker:issue_adv_vec[14]} 1208
-  {tcb_wr_tracker:issue_adv_vec[13]} 1217
-  {tcb_wr_tracker:issue_adv_vec[12]} 1272
-  {tcb_wr_tracker:issue_adv_vec[11]} 1241
-  {tcb_wr_tracker:issue_adv_vec[10]} 1229
-  {tcb_wr_tracker:issue_adv_vec[9]} 1255
-  {tcb_wr_tracker:issue_adv_vec[8]} 1219
-  {tcb_wr_tracker:issue_adv_vec[7]} 1222
-  {tcb_wr_tracker:issue_adv_vec[6]} 1224
-  {tcb_wr_tracker:issue_adv_vec[5]} 1237
-  {tcb_wr_tracker:issue_adv_vec[4]} 1244
-  {tcb_wr_tracker:issue_adv_vec[3]} 1229
-  {tcb_wr_tracker:issue_adv_vec[2]} 1233
-  {tcb_wr_tracker:issue_adv_vec[1]} 1258
-  {tcb_wr_tracker:issue_adv_vec[0]} 1212
-  {tcb_wr_tracker:ordered_mode[63]} 741
-  {tcb_wr_tracker:ordered_mode[62]} 733
+  {tcb_wr_tracker:fence_vec[11]} 1928
+  {tcb_wr_tracker:fence_vec[10]} 1920
+  {tcb_wr_tracker:fence_vec[9]} 1934
+  {tcb_wr_tracker:fence_vec[8]} 1923
+  {tcb_wr_tracker:fence_vec[7]} 1948
+  {tcb_wr_tracker:fence_vec[6]} 1930
+  {tcb_wr_tracker:fence_vec[5]} 1950
+  {tcb_wr_tracker:fence_vec[4]} 1948
+  {tcb_wr_tracker:fence_vec[3]} 1921
+  {tcb_wr_tracker:fence_vec[2]} 1926
+  {tcb_wr_tracker:fence_vec[1]} 1916
+  {tcb_wr_tracker:fence_vec[0]} 1921
+  {tcb_wr_tracker:issue_vec[31]} 974
+  {tcb_wr_tracker:issue_vec[30]} 1013
+  {tcb_wr_tracker:issue_vec[29]} 957
+  {tcb_wr_tracker:issue_vec[28]} 989
+  {tcb_wr_tracker:issue_vec[27]} 985
+  {tcb_wr_tracker:issue_vec[26]} 974
+  {tcb_wr_tracker:issue_vec[25]} 990
+  {tcb_wr_tracker:issue_vec[24]} 982
+  {tcb_wr_tracker:issue_vec[23]} 949
+  {tcb_wr_tracker:issue_vec[22]} 955
+  {tcb_wr_tracker:issue_vec[21]} 1003
+  {tcb_wr_tracker:issue_vec[20]} 981
+  {tcb_wr_tracker:issue_vec[19]} 975
+  {tcb_wr_tracker:issue_vec[18]} 997
+  {tcb_wr_tracker:issue_vec[17]} 968
+  {tcb_wr_tracker:issue_vec[16]} 955
+  {tcb_wr_tracker:issue_vec[15]} 987
+  {tcb_wr_tracker:issue_vec[14]} 979
+  {tcb_wr_tracker:issue_vec[13]} 985
+  {tcb_wr_tracker:issue_vec[12]} 990
+  {tcb_wr_tracker:issue_vec[11]} 980
+  {tcb_wr_tracker:issue_vec[10]} 999
+  {tcb_wr_tracker:issue_vec[9]} 976
+  {tcb_wr_tracker:issue_vec[8]} 1011
+  {tcb_wr_tracker:issue_vec[7]} 990
+  {tcb_wr_tracker:issue_vec[6]} 970
+  {tcb_wr_tracker:issue_vec[5]} 1002
+  {tcb_wr_tracker:issue_vec[4]} 986
+  {tcb_wr_tracker:issue_vec[3]} 969
+  {tcb_wr_tracker:issue_vec[2]} 961
+  {tcb_wr_tracker:issue_vec[1]} 982
+  {tcb_wr_tracker:issue_vec[0]} 969
+  {tcb_wr_tracker:issue_adv_vec[31]} 1204
+  {tcb_wr_tracker:issue_adv_vec[30]} 1221
+  {tcb_wr_tracker:issue_adv_vec[29]} 1188
+  {tcb_wr_tracker:issue_adv_vec[28]} 1215
+  {tcb_wr_tracker:issue_adv_vec[27]} 1220
+  {tcb_wr_tracker:issue_adv_vec[26]} 1220
+  {tcb_wr_tracker:issue_adv_vec[25]} 1226
+  {tcb_wr_tracker:issue_adv_vec[24]} 1228
+  {tcb_wr_tracker:issue_adv_vec[23]} 1195
+  {tcb_wr_tracker:issue_adv_vec[22]} 1187
+  {tcb_wr_tracker:issue_adv_vec[21]} 1236
+  {tcb_wr_tracker:issue_adv_vec[20]} 1210
+  {tcb_wr_tracker:issue_adv_vec[19]} 1216
+  {tcb_wr_tracker:issue_adv_vec[18]} 1234
+  {tcb_wr_tracker:issue_adv_vec[17]} 1209
+  {tcb_wr_tracker:issue_adv_vec[16]} 1195
+  {tcb_wr_tracker:issue_adv_vec[15]} 1215
+  {tcb_wr_tracker:issue_adv_vec[14]} 1206
+  {tcb_wr_tracker:issue_adv_vec[13]} 1213
+  {tcb_wr_tracker:issue_adv_vec[12]} 1216
+  {tcb_wr_tracker:issue_adv_vec[11]} 1222
+  {tcb_wr_tracker:issue_adv_vec[10]} 1240
+  {tcb_wr_tracker:issue_adv_vec[9]} 1220
+  {tcb_wr_tracker:issue_adv_vec[8]} 1249
+  {tcb_wr_tracker:issue_adv_vec[7]} 1225
+  {tcb_wr_tracker:issue_adv_vec[6]} 1205
+  {tcb_wr_tracker:issue_adv_vec[5]} 1236
+  {tcb_wr_tracker:issue_adv_vec[4]} 1222
+  {tcb_wr_tracker:issue_adv_vec[3]} 1209
+  {tcb_wr_tracker:issue_adv_vec[2]} 1214
+  {tcb_wr_tracker:issue_adv_vec[1]} 1235
+  {tcb_wr_tracker:issue_adv_vec[0]} 1223
+  {tcb_wr_tracker:ordered_mode[63]} 731
+  {tcb_wr_tracker:ordered_mode[62]} 754
   {tcb_wr_tracker:ordered_mode[61]} 756
-  {tcb_wr_tracker:ordered_mode[60]} 726
-  {tcb_wr_tracker:ordered_mode[59]} 727
-  {tcb_wr_tracker:ordered_mode[58]} 722
-  {tcb_wr_tracker:ordered_mode[57]} 730
-  {tcb_wr_tracker:ordered_mode[56]} 738
-  {tcb_wr_tracker:ordered_mode[55]} 733
-  {tcb_wr_tracker:ordered_mode[54]} 735
-  {tcb_wr_tracker:ordered_mode[53]} 764
-  {tcb_wr_tracker:ordered_mode[52]} 719
-  {tcb_wr_tracker:ordered_mode[51]} 721
-  {tcb_wr_tracker:ordered_mode[50]} 715
-  {tcb_wr_tracker:ordered_mode[49]} 759
-  {tcb_wr_tracker:ordered_mode[48]} 724
-  {tcb_wr_tracker:ordered_mode[47]} 749
-  {tcb_wr_tracker:ordered_mode[46]} 721
-  {tcb_wr_tracker:ordered_mode[45]} 689
-  {tcb_wr_tracker:ordered_mode[44]} 717
-  {tcb_wr_tracker:ordered_mode[43]} 731
-  {tcb_wr_tracker:ordered_mode[42]} 740
-  {tcb_wr_tracker:ordered_mode[41]} 706
-  {tcb_wr_tracker:ordered_mode[40]} 727
-  {tcb_wr_tracker:ordered_mode[39]} 760
-  {tcb_wr_tracker:ordered_mode[38]} 735
-  {tcb_wr_tracker:ordered_mode[37]} 731
-  {tcb_wr_tracker:ordered_mode[36]} 734
-  {tcb_wr_tracker:ordered_mode[35]} 743
-  {tcb_wr_tracker:ordered_mode[34]} 737
-  {tcb_wr_tracker:ordered_mode[33]} 727
-  {tcb_wr_tracker:ordered_mode[32]} 757
-  {tcb_wr_tracker:ordered_mode[31]} 751
+  {tcb_wr_tracker:ordered_mode[60]} 732
+  {tcb_wr_tracker:ordered_mode[59]} 725
+  {tcb_wr_tracker:ordered_mode[58]} 729
+  {tcb_wr_tracker:ordered_mode[57]} 758
+  {tcb_wr_tracker:ordered_mode[56]} 763
+  {tcb_wr_tracker:ordered_mode[55]} 742
+  {tcb_wr_tracker:ordered_mode[54]} 733
+  {tcb_wr_tracker:ordered_mode[53]} 759
+  {tcb_wr_tracker:ordered_mode[52]} 732
+  {tcb_wr_tracker:ordered_mode[51]} 740
+  {tcb_wr_tracker:ordered_mode[50]} 732
+  {tcb_wr_tracker:ordered_mode[49]} 767
+  {tcb_wr_tracker:ordered_mode[48]} 754
+  {tcb_wr_tracker:ordered_mode[47]} 750
+  {tcb_wr_tracker:ordered_mode[46]} 731
+  {tcb_wr_tracker:ordered_mode[45]} 723
+  {tcb_wr_tracker:ordered_mode[44]} 714
+  {tcb_wr_tracker:ordered_mode[43]} 741
+  {tcb_wr_tracker:ordered_mode[42]} 746
+  {tcb_wr_tracker:ordered_mode[41]} 713
+  {tcb_wr_tracker:ordered_mode[40]} 739
+  {tcb_wr_tracker:ordered_mode[39]} 744
+  {tcb_wr_tracker:ordered_mode[38]} 729
+  {tcb_wr_tracker:ordered_mode[37]} 730
+  {tcb_wr_tracker:ordered_mode[36]} 735
+  {tcb_wr_tracker:ordered_mode[35]} 747
+  {tcb_wr_tracker:ordered_mode[34]} 744
+  {tcb_wr_tracker:ordered_mode[33]} 731
+  {tcb_wr_tracker:ordered_mode[32]} 737
+  {tcb_wr_tracker:ordered_mode[31]} 761
   {tcb_wr_tracker:ordered_mode[30]} 735
-  {tcb_wr_tracker:ordered_mode[29]} 719
-  {tcb_wr_tracker:ordered_mode[28]} 711
-  {tcb_wr_tracker:ordered_mode[27]} 714
-  {tcb_wr_tracker:ordered_mode[26]} 707
-  {tcb_wr_tracker:ordered_mode[25]} 724
-  {tcb_wr_tracker:ordered_mode[24]} 710
-  {tcb_wr_tracker:ordered_mode[23]} 738
-  {tcb_wr_tracker:ordered_mode[22]} 750
-  {tcb_wr_tracker:ordered_mode[21]} 745
-  {tcb_wr_tracker:ordered_mode[20]} 728
-  {tcb_wr_tracker:ordered_mode[19]} 711
-  {tcb_wr_tracker:ordered_mode[18]} 749
-  {tcb_wr_tracker:ordered_mode[17]} 752
-  {tcb_wr_tracker:ordered_mode[16]} 744
-  {tcb_wr_tracker:ordered_mode[15]} 745
-  {tcb_wr_tracker:ordered_mode[14]} 748
-  {tcb_wr_tracker:ordered_mode[13]} 739
-  {tcb_wr_tracker:ordered_mode[12]} 730
-  {tcb_wr_tracker:ordered_mode[11]} 739
-  {tcb_wr_tracker:ordered_mode[10]} 729
-  {tcb_wr_tracker:ordered_mode[9]} 737
-  {tcb_wr_tracker:ordered_mode[8]} 754
-  {tcb_wr_tracker:ordered_mode[7]} 748
-  {tcb_wr_tracker:ordered_mode[6]} 735
-  {tcb_wr_tracker:ordered_mode[5]} 695
+  {tcb_wr_tracker:ordered_mode[29]} 768
+  {tcb_wr_tracker:ordered_mode[28]} 757
+  {tcb_wr_tracker:ordered_mode[27]} 729
+  {tcb_wr_tracker:ordered_mode[26]} 739
+  {tcb_wr_tracker:ordered_mode[25]} 774
+  {tcb_wr_tracker:ordered_mode[24]} 738
+  {tcb_wr_tracker:ordered_mode[23]} 752
+  {tcb_wr_tracker:ordered_mode[22]} 735
+  {tcb_wr_tracker:ordered_mode[21]} 740
+  {tcb_wr_tracker:ordered_mode[20]} 732
+  {tcb_wr_tracker:ordered_mode[19]} 728
+  {tcb_wr_tracker:ordered_mode[18]} 742
+  {tcb_wr_tracker:ordered_mode[17]} 740
+  {tcb_wr_tracker:ordered_mode[16]} 743
+  {tcb_wr_tracker:ordered_mode[15]} 733
+  {tcb_wr_tracker:ordered_mode[14]} 736
+  {tcb_wr_tracker:ordered_mode[13]} 747
+  {tcb_wr_tracker:ordered_mode[12]} 728
+  {tcb_wr_tracker:ordered_mode[11]} 737
+  {tcb_wr_tracker:ordered_mode[10]} 742
+  {tcb_wr_tracker:ordered_mode[9]} 739
+  {tcb_wr_tracker:ordered_mode[8]} 740
+  {tcb_wr_tracker:ordered_mode[7]} 743
+  {tcb_wr_tracker:ordered_mode[6]} 754
+  {tcb_wr_tracker:ordered_mode[5]} 737
   {tcb_wr_tracker:ordered_mode[4]} 725
-  {tcb_wr_tracker:ordered_mode[3]} 740
-  {tcb_wr_tracker:ordered_mode[2]} 747
-  {tcb_wr_tracker:ordered_mode[1]} 694
-  {tcb_wr_tracker:ordered_mode[0]} 755
-  {tcb_wr_tracker:fill_mask_idx[4]} 890
-  {tcb_wr_tracker:fill_mask_idx[3]} 900
-  {tcb_wr_tracker:fill_mask_idx[2]} 775
-  {tcb_wr_tracker:fill_mask_idx[1]} 866
-  {tcb_wr_tracker:fill_mask_idx[0]} 865
-  {tcb_wr_tracker:fill_mask[63]} 1505
-  {tcb_wr_tracker:fill_mask[62]} 1507
+  {tcb_wr_tracker:ordered_mode[3]} 790
+  {tcb_wr_tracker:ordered_mode[2]} 751
+  {tcb_wr_tracker:ordered_mode[1]} 745
+  {tcb_wr_tracker:ordered_mode[0]} 786
+  {tcb_wr_tracker:fill_mask_idx[4]} 951
+  {tcb_wr_tracker:fill_mask_idx[3]} 910
+  {tcb_wr_tracker:fill_mask_idx[2]} 781
+  {tcb_wr_tracker:fill_mask_idx[1]} 903
+  {tcb_wr_tracker:fill_mask_idx[0]} 870
+  {tcb_wr_tracker:fill_mask[63]} 1514
+  {tcb_wr_tracker:fill_mask[62]} 1531
   {tcb_wr_tracker:fill_mask[61]} 1513
-  {tcb_wr_tracker:fill_mask[60]} 1515
-  {tcb_wr_tracker:fill_mask[59]} 1501
-  {tcb_wr_tracker:fill_mask[58]} 1507
-  {tcb_wr_tracker:fill_mask[57]} 1506
-  {tcb_wr_tracker:fill_mask[56]} 1506
-  {tcb_wr_tracker:fill_mask[55]} 1512
-  {tcb_wr_tracker:fill_mask[54]} 1506
-  {tcb_wr_tracker:fill_mask[53]} 1517
-  {tcb_wr_tracker:fill_mask[52]} 1512
-  {tcb_wr_tracker:fill_mask[51]} 1512
-  {tcb_wr_tracker:fill_mask[50]} 1514
-  {tcb_wr_tracker:fill_mask[49]} 1506
-  {tcb_wr_tracker:fill_mask[48]} 1515
-  {tcb_wr_tracker:fill_mask[47]} 1550
-  {tcb_wr_tracker:fill_mask[46]} 1506
-  {tcb_wr_tracker:fill_mask[45]} 1504
-  {tcb_wr_tracker:fill_mask[44]} 1506
-  {tcb_wr_tracker:fill_mask[43]} 1504
-  {tcb_wr_tracker:fill_mask[42]} 1512
-  {tcb_wr_tracker:fill_mask[41]} 1509
-  {tcb_wr_tracker:fill_mask[40]} 1517
-  {tcb_wr_tracker:fill_mask[39]} 1509
-  {tcb_wr_tracker:fill_mask[38]} 1517
-  {tcb_wr_tracker:fill_mask[37]} 1509
-  {tcb_wr_tracker:fill_mask[36]} 1514
-  {tcb_wr_tracker:fill_mask[35]} 1551
-  {tcb_wr_tracker:fill_mask[34]} 1506
-  {tcb_wr_tracker:fill_mask[33]} 1506
-  {tcb_wr_tracker:fill_mask[32]} 1524
-  {tcb_wr_tracker:fill_mask[31]} 1516
-  {tcb_wr_tracker:fill_mask[30]} 1509
-  {tcb_wr_tracker:fill_mask[29]} 1506
-  {tcb_wr_tracker:fill_mask[28]} 1506
-  {tcb_wr_tracker:fill_mask[27]} 1514
-  {tcb_wr_tracker:fill_mask[26]} 1506
-  {tcb_wr_tracker:fill_mask[25]} 1506
-  {tcb_wr_tracker:fill_mask[24]} 1541
-  {tcb_wr_tracker:fill_mask[23]} 1506
-  {tcb_wr_tracker:fill_mask[22]} 1506
-  {tcb_wr_tracker:fill_mask[21]} 1504
-  {tcb_wr_tracker:fill_mask[20]} 1517
-  {tcb_wr_tracker:fill_mask[19]} 1504
-  {tcb_wr_tracker:fill_mask[18]} 1506
-  {tcb_wr_tracker:fill_mask[17]} 1514
-  {tcb_wr_tracker:fill_mask[16]} 1506
-  {tcb_wr_tracker:fill_mask[15]} 1506
-  {tcb_wr_tracker:fill_mask[14]} 1506
-  {tcb_wr_tracker:fill_mask[13]} 1509
-  {tcb_wr_tracker:fill_mask[12]} 1515
-  {tcb_wr_tracker:fill_mask[11]} 1517
-  {tcb_wr_tracker:fill_mask[10]} 1500
-  {tcb_wr_tracker:fill_mask[9]} 1506
-  {tcb_wr_tracker:fill_mask[8]} 1535
-  {tcb_wr_tracker:fill_mask[7]} 1541
-  {tcb_wr_tracker:fill_mask[6]} 1506
-  {tcb_wr_tracker:fill_mask[5]} 1510
-  {tcb_wr_tracker:fill_mask[4]} 1504
-  {tcb_wr_tracker:fill_mask[3]} 1516
-  {tcb_wr_tracker:fill_mask[2]} 1507
-  {tcb_wr_tracker:fill_mask[1]} 1507
-  {tcb_wr_tracker:fill_mask[0]} 1510
-  tcb_wr_tracker:drain 1460
-  {tcb_wr_tracker:window[15]} 908
-  {tcb_wr_tracker:window[14]} 908
-  {tcb_wr_tracker:window[13]} 836
-  {tcb_wr_tracker:window[12]} 759
-  {tcb_wr_tracker:window[11]} 698
-  {tcb_wr_tracker:window[10]} 647
-  {tcb_wr_tracker:window[9]} 571
-  {tcb_wr_tracker:window[8]} 563
+  {tcb_wr_tracker:fill_mask[60]} 1546
+  {tcb_wr_tracker:fill_mask[59]} 1513
+  {tcb_wr_tracker:fill_mask[58]} 1520
+  {tcb_wr_tracker:fill_mask[57]} 1513
+  {tcb_wr_tracker:fill_mask[56]} 1513
+  {tcb_wr_tracker:fill_mask[55]} 1513
+  {tcb_wr_tracker:fill_mask[54]} 1512
+  {tcb_wr_tracker:fill_mask[53]} 1514
+  {tcb_wr_tracker:fill_mask[52]} 1514
+  {tcb_wr_tracker:fill_mask[51]} 1515
+  {tcb_wr_tracker:fill_mask[50]} 1512
+  {tcb_wr_tracker:fill_mask[49]} 1520
+  {tcb_wr_tracker:fill_mask[48]} 1513
+  {tcb_wr_tracker:fill_mask[47]} 1510
+  {tcb_wr_tracker:fill_mask[46]} 1515
+  {tcb_wr_tracker:fill_mask[45]} 1511
+  {tcb_wr_tracker:fill_mask[44]} 1515
+  {tcb_wr_tracker:fill_mask[43]} 1520
+  {tcb_wr_tracker:fill_mask[42]} 1513
+  {tcb_wr_tracker:fill_mask[41]} 1511
+  {tcb_wr_tracker:fill_mask[40]} 1513
+  {tcb_wr_tracker:fill_mask[39]} 1520
+  {tcb_wr_tracker:fill_mask[38]} 1513
+  {tcb_wr_tracker:fill_mask[37]} 1512
+  {tcb_wr_tracker:fill_mask[36]} 1513
+  {tcb_wr_tracker:fill_mask[35]} 1546
+  {tcb_wr_tracker:fill_mask[34]} 1514
+  {tcb_wr_tracker:fill_mask[33]} 1511
+  {tcb_wr_tracker:fill_mask[32]} 1520
+  {tcb_wr_tracker:fill_mask[31]} 1520
+  {tcb_wr_tracker:fill_mask[30]} 1514
+  {tcb_wr_tracker:fill_mask[29]} 1513
+  {tcb_wr_tracker:fill_mask[28]} 1515
+  {tcb_wr_tracker:fill_mask[27]} 1513
+  {tcb_wr_tracker:fill_mask[26]} 1515
+  {tcb_wr_tracker:fill_mask[25]} 1513
+  {tcb_wr_tracker:fill_mask[24]} 1515
+  {tcb_wr_tracker:fill_mask[23]} 1513
+  {tcb_wr_tracker:fill_mask[22]} 1512
+  {tcb_wr_tracker:fill_mask[21]} 1520
+  {tcb_wr_tracker:fill_mask[20]} 1512
+  {tcb_wr_tracker:fill_mask[19]} 1511
+  {tcb_wr_tracker:fill_mask[18]} 1513
+  {tcb_wr_tracker:fill_mask[17]} 1515
+  {tcb_wr_tracker:fill_mask[16]} 1513
+  {tcb_wr_tracker:fill_mask[15]} 1520
+  {tcb_wr_tracker:fill_mask[14]} 1520
+  {tcb_wr_tracker:fill_mask[13]} 1513
+  {tcb_wr_tracker:fill_mask[12]} 1520
+  {tcb_wr_tracker:fill_mask[11]} 1520
+  {tcb_wr_tracker:fill_mask[10]} 1513
+  {tcb_wr_tracker:fill_mask[9]} 1513
+  {tcb_wr_tracker:fill_mask[8]} 1515
+  {tcb_wr_tracker:fill_mask[7]} 1512
+  {tcb_wr_tracker:fill_mask[6]} 1513
+  {tcb_wr_tracker:fill_mask[5]} 1512
+  {tcb_wr_tracker:fill_mask[4]} 1520
+  {tcb_wr_tracker:fill_mask[3]} 1515
+  {tcb_wr_tracker:fill_mask[2]} 1520
+  {tcb_wr_tracker:fill_mask[1]} 1513
+  {tcb_wr_tracker:fill_mask[0]} 1547
+  tcb_wr_tracker:drain 1459
+  {tcb_wr_tracker:window[15]} 893
+  {tcb_wr_tracker:window[14]} 814
+  {tcb_wr_tracker:window[13]} 814
+  {tcb_wr_tracker:window[12]} 748
+  {tcb_wr_tracker:window[11]} 689
+  {tcb_wr_tracker:window[10]} 640
+  {tcb_wr_tracker:window[9]} 600
+  {tcb_wr_tracker:window[8]} 562
   {tcb_wr_tracker:window[7]} 535
   {tcb_wr_tracker:window[6]} 509
   {tcb_wr_tracker:window[5]} 487
@@ -12572,99 +12567,99 @@ array set port_boundary {
   {tcb_wr_tracker:window[3]} 450
   {tcb_wr_tracker:window[2]} 434
   {tcb_wr_tracker:window[1]} 420
-  {tcb_wr_tracker:window[0]} 407
-  {tcb_wr_tracker:stream_err[63]} 666
-  {tcb_wr_tracker:stream_err[62]} 649
-  {tcb_wr_tracker:stream_err[61]} 677
-  {tcb_wr_tracker:stream_err[60]} 648
-  {tcb_wr_tracker:stream_err[59]} 647
-  {tcb_wr_tracker:stream_err[58]} 650
-  {tcb_wr_tracker:stream_err[57]} 652
-  {tcb_wr_tracker:stream_err[56]} 650
-  {tcb_wr_tracker:stream_err[55]} 657
-  {tcb_wr_tracker:stream_err[54]} 657
-  {tcb_wr_tracker:stream_err[53]} 670
-  {tcb_wr_tracker:stream_err[52]} 670
+  {tcb_wr_tracker:window[0]} 406
+  {tcb_wr_tracker:stream_err[63]} 664
+  {tcb_wr_tracker:stream_err[62]} 666
+  {tcb_wr_tracker:stream_err[61]} 674
+  {tcb_wr_tracker:stream_err[60]} 647
+  {tcb_wr_tracker:stream_err[59]} 648
+  {tcb_wr_tracker:stream_err[58]} 646
+  {tcb_wr_tracker:stream_err[57]} 651
+  {tcb_wr_tracker:stream_err[56]} 649
+  {tcb_wr_tracker:stream_err[55]} 672
+  {tcb_wr_tracker:stream_err[54]} 664
+  {tcb_wr_tracker:stream_err[53]} 666
+  {tcb_wr_tracker:stream_err[52]} 666
   {tcb_wr_tracker:stream_err[51]} 669
-  {tcb_wr_tracker:stream_err[50]} 656
-  {tcb_wr_tracker:stream_err[49]} 657
-  {tcb_wr_tracker:stream_err[48]} 646
-  {tcb_wr_tracker:stream_err[47]} 681
-  {tcb_wr_tracker:stream_err[46]} 666
-  {tcb_wr_tracker:stream_err[45]} 651
-  {tcb_wr_tracker:stream_err[44]} 665
-  {tcb_wr_tracker:stream_err[43]} 668
-  {tcb_wr_tracker:stream_err[42]} 672
-  {tcb_wr_tracker:stream_err[41]} 642
-  {tcb_wr_tracker:stream_err[40]} 693
-  {tcb_wr_tracker:stream_err[39]} 647
-  {tcb_wr_tracker:stream_err[38]} 650
-  {tcb_wr_tracker:stream_err[37]} 607
-  {tcb_wr_tracker:stream_err[36]} 650
-  {tcb_wr_tracker:stream_err[35]} 651
-  {tcb_wr_tracker:stream_err[34]} 652
-  {tcb_wr_tracker:stream_err[33]} 619
-  {tcb_wr_tracker:stream_err[32]} 678
-  {tcb_wr_tracker:stream_err[31]} 652
-  {tcb_wr_tracker:stream_err[30]} 653
-  {tcb_wr_tracker:stream_err[29]} 674
-  {tcb_wr_tracker:stream_err[28]} 673
-  {tcb_wr_tracker:stream_err[27]} 654
-  {tcb_wr_tracker:stream_err[26]} 654
-  {tcb_wr_tracker:stream_err[25]} 653
-  {tcb_wr_tracker:stream_err[24]} 656
-  {tcb_wr_tracker:stream_err[23]} 684
-  {tcb_wr_tracker:stream_err[22]} 684
-  {tcb_wr_tracker:stream_err[21]} 666
-  {tcb_wr_tracker:stream_err[20]} 655
-  {tcb_wr_tracker:stream_err[19]} 653
-  {tcb_wr_tracker:stream_err[18]} 656
-  {tcb_wr_tracker:stream_err[17]} 658
-  {tcb_wr_tracker:stream_err[16]} 663
-  {tcb_wr_tracker:stream_err[15]} 655
-  {tcb_wr_tracker:stream_err[14]} 643
-  {tcb_wr_tracker:stream_err[13]} 626
-  {tcb_wr_tracker:stream_err[12]} 630
-  {tcb_wr_tracker:stream_err[11]} 644
-  {tcb_wr_tracker:stream_err[10]} 629
-  {tcb_wr_tracker:stream_err[9]} 643
-  {tcb_wr_tracker:stream_err[8]} 655
-  {tcb_wr_tracker:stream_err[7]} 662
-  {tcb_wr_tracker:stream_err[6]} 651
-  {tcb_wr_tracker:stream_err[5]} 628
-  {tcb_wr_tracker:stream_err[4]} 653
-  {tcb_wr_tracker:stream_err[3]} 668
-  {tcb_wr_tracker:stream_err[2]} 664
-  {tcb_wr_tracker:stream_err[1]} 631
-  {tcb_wr_tracker:stream_err[0]} 679
+  {tcb_wr_tracker:stream_err[50]} 667
+  {tcb_wr_tracker:stream_err[49]} 677
+  {tcb_wr_tracker:stream_err[48]} 669
+  {tcb_wr_tracker:stream_err[47]} 682
+  {tcb_wr_tracker:stream_err[46]} 665
+  {tcb_wr_tracker:stream_err[45]} 654
+  {tcb_wr_tracker:stream_err[44]} 668
+  {tcb_wr_tracker:stream_err[43]} 677
+  {tcb_wr_tracker:stream_err[42]} 668
+  {tcb_wr_tracker:stream_err[41]} 666
+  {tcb_wr_tracker:stream_err[40]} 696
+  {tcb_wr_tracker:stream_err[39]} 650
+  {tcb_wr_tracker:stream_err[38]} 649
+  {tcb_wr_tracker:stream_err[37]} 646
+  {tcb_wr_tracker:stream_err[36]} 651
+  {tcb_wr_tracker:stream_err[35]} 653
+  {tcb_wr_tracker:stream_err[34]} 651
+  {tcb_wr_tracker:stream_err[33]} 646
+  {tcb_wr_tracker:stream_err[32]} 665
+  {tcb_wr_tracker:stream_err[31]} 649
+  {tcb_wr_tracker:stream_err[30]} 640
+  {tcb_wr_tracker:stream_err[29]} 653
+  {tcb_wr_tracker:stream_err[28]} 647
+  {tcb_wr_tracker:stream_err[27]} 652
+  {tcb_wr_tracker:stream_err[26]} 652
+  {tcb_wr_tracker:stream_err[25]} 642
+  {tcb_wr_tracker:stream_err[24]} 642
+  {tcb_wr_tracker:stream_err[23]} 654
+  {tcb_wr_tracker:stream_err[22]} 669
+  {tcb_wr_tracker:stream_err[21]} 659
+  {tcb_wr_tracker:stream_err[20]} 654
+  {tcb_wr_tracker:stream_err[19]} 655
+  {tcb_wr_tracker:stream_err[18]} 653
+  {tcb_wr_tracker:stream_err[17]} 653
+  {tcb_wr_tracker:stream_err[16]} 653
+  {tcb_wr_tracker:stream_err[15]} 653
+  {tcb_wr_tracker:stream_err[14]} 652
+  {tcb_wr_tracker:stream_err[13]} 651
+  {tcb_wr_tracker:stream_err[12]} 651
+  {tcb_wr_tracker:stream_err[11]} 653
+  {tcb_wr_tracker:stream_err[10]} 655
+  {tcb_wr_tracker:stream_err[9]} 651
+  {tcb_wr_tracker:stream_err[8]} 683
+  {tcb_wr_tracker:stream_err[7]} 650
+  {tcb_wr_tracker:stream_err[6]} 654
+  {tcb_wr_tracker:stream_err[5]} 621
+  {tcb_wr_tracker:stream_err[4]} 656
+  {tcb_wr_tracker:stream_err[3]} 664
+  {tcb_wr_tracker:stream_err[2]} 665
+  {tcb_wr_tracker:stream_err[1]} 630
+  {tcb_wr_tracker:stream_err[0]} 666
   tcb_wr_tracker:ev_writeback 374
   tcb_wr_tracker:m_err_valid 333
   {tcb_wr_tracker:m_err_stream[5]} 919
-  {tcb_wr_tracker:m_err_stream[4]} 947
+  {tcb_wr_tracker:m_err_stream[4]} 948
   {tcb_wr_tracker:m_err_stream[3]} 912
   {tcb_wr_tracker:m_err_stream[2]} 933
-  {tcb_wr_tracker:m_err_stream[1]} 1011
+  {tcb_wr_tracker:m_err_stream[1]} 1015
   {tcb_wr_tracker:m_err_stream[0]} 926
   tcb_wr_tracker:m_err_id 1054
   tcb_wr_tracker:m_err_addr 1054
-  tcb_wr_tracker:idle 1444
-  tcb_wr_tracker:s_alloc_valid 1230
-  tcb_wr_tracker:s_alloc_ready 771
-  {tcb_wr_tracker:s_alloc_idx[4]} 956
-  {tcb_wr_tracker:s_alloc_idx[3]} 959
-  {tcb_wr_tracker:s_alloc_idx[2]} 923
-  {tcb_wr_tracker:s_alloc_idx[1]} 955
-  {tcb_wr_tracker:s_alloc_idx[0]} 955
+  tcb_wr_tracker:idle 1430
+  tcb_wr_tracker:s_alloc_valid 1244
+  tcb_wr_tracker:s_alloc_ready 776
+  {tcb_wr_tracker:s_alloc_idx[4]} 825
+  {tcb_wr_tracker:s_alloc_idx[3]} 897
+  {tcb_wr_tracker:s_alloc_idx[2]} 831
+  {tcb_wr_tracker:s_alloc_idx[1]} 828
+  {tcb_wr_tracker:s_alloc_idx[0]} 828
   {tcb_wr_tracker:s_alloc_stream[5]} 1165
   {tcb_wr_tracker:s_alloc_stream[4]} 1171
   {tcb_wr_tracker:s_alloc_stream[3]} 1126
   {tcb_wr_tracker:s_alloc_stream[2]} 1175
   {tcb_wr_tracker:s_alloc_stream[1]} 1162
   {tcb_wr_tracker:s_alloc_stream[0]} 1161
-  tcb_wr_tracker:s_alloc_class 353
+  tcb_wr_tracker:s_alloc_class 354
   tcb_wr_tracker:s_alloc_relaxed 1015
   tcb_wr_tracker:s_alloc_nosnoop 1015
-  tcb_wr_tracker:s_alloc_atop 946
+  tcb_wr_tracker:s_alloc_atop 945
   tcb_wr_tracker:s_alloc_opnd 1124
   tcb_wr_tracker:s_alloc_id 1124
   tcb_wr_tracker:s_alloc_tag 1124
@@ -12716,38 +12711,38 @@ array set port_boundary {
   {tcb_wr_tracker:free_count[2]} 669
   {tcb_wr_tracker:free_count[1]} 603
   {tcb_wr_tracker:free_count[0]} 602
-  {tcb_wr_tracker:ack_due_vec[31]} 1380
-  {tcb_wr_tracker:ack_due_vec[30]} 1342
-  {tcb_wr_tracker:ack_due_vec[29]} 1223
-  {tcb_wr_tracker:ack_due_vec[28]} 1278
-  {tcb_wr_tracker:ack_due_vec[27]} 1319
-  {tcb_wr_tracker:ack_due_vec[26]} 1321
-  {tcb_wr_tracker:ack_due_vec[25]} 1241
-  {tcb_wr_tracker:ack_due_vec[24]} 1254
-  {tcb_wr_tracker:ack_due_vec[23]} 1302
-  {tcb_wr_tracker:ack_due_vec[22]} 1345
-  {tcb_wr_tracker:ack_due_vec[21]} 1267
-  {tcb_wr_tracker:ack_due_vec[20]} 1271
-  {tcb_wr_tracker:ack_due_vec[19]} 1359
-  {tcb_wr_tracker:ack_due_vec[18]} 1396
-  {tcb_wr_tracker:ack_due_vec[17]} 1329
-  {tcb_wr_tracker:ack_due_vec[16]} 1333
-  {tcb_wr_tracker:ack_due_vec[15]} 1309
-  {tcb_wr_tracker:ack_due_vec[14]} 1338
-  {tcb_wr_tracker:ack_due_vec[13]} 1304
-  {tcb_wr_tracker:ack_due_vec[12]} 1279
-  {tcb_wr_tracker:ack_due_vec[11]} 1281
+  {tcb_wr_tracker:ack_due_vec[31]} 1409
+  {tcb_wr_tracker:ack_due_vec[30]} 1376
+  {tcb_wr_tracker:ack_due_vec[29]} 1261
+  {tcb_wr_tracker:ack_due_vec[28]} 1296
+  {tcb_wr_tracker:ack_due_vec[27]} 1363
+  {tcb_wr_tracker:ack_due_vec[26]} 1400
+  {tcb_wr_tracker:ack_due_vec[25]} 1268
+  {tcb_wr_tracker:ack_due_vec[24]} 1328
+  {tcb_wr_tracker:ack_due_vec[23]} 1319
+  {tcb_wr_tracker:ack_due_vec[22]} 1363
+  {tcb_wr_tracker:ack_due_vec[21]} 1285
+  {tcb_wr_tracker:ack_due_vec[20]} 1288
+  {tcb_wr_tracker:ack_due_vec[19]} 1348
+  {tcb_wr_tracker:ack_due_vec[18]} 1397
+  {tcb_wr_tracker:ack_due_vec[17]} 1332
+  {tcb_wr_tracker:ack_due_vec[16]} 1334
+  {tcb_wr_tracker:ack_due_vec[15]} 1279
+  {tcb_wr_tracker:ack_due_vec[14]} 1371
+  {tcb_wr_tracker:ack_due_vec[13]} 1320
+  {tcb_wr_tracker:ack_due_vec[12]} 1332
+  {tcb_wr_tracker:ack_due_vec[11]} 1346
   {tcb_wr_tracker:ack_due_vec[10]} 1376
-  {tcb_wr_tracker:ack_due_vec[9]} 1354
-  {tcb_wr_tracker:ack_due_vec[8]} 1358
-  {tcb_wr_tracker:ack_due_vec[7]} 1376
-  {tcb_wr_tracker:ack_due_vec[6]} 1412
-  {tcb_wr_tracker:ack_due_vec[5]} 1363
-  {tcb_wr_tracker:ack_due_vec[4]} 1405
-  {tcb_wr_tracker:ack_due_vec[3]} 1374
-  {tcb_wr_tracker:ack_due_vec[2]} 1359
-  {tcb_wr_tracker:ack_due_vec[1]} 1340
-  {tcb_wr_tracker:ack_due_vec[0]} 1365
+  {tcb_wr_tracker:ack_due_vec[9]} 1302
+  {tcb_wr_tracker:ack_due_vec[8]} 1308
+  {tcb_wr_tracker:ack_due_vec[7]} 1341
+  {tcb_wr_tracker:ack_due_vec[6]} 1357
+  {tcb_wr_tracker:ack_due_vec[5]} 1340
+  {tcb_wr_tracker:ack_due_vec[4]} 1347
+  {tcb_wr_tracker:ack_due_vec[3]} 1299
+  {tcb_wr_tracker:ack_due_vec[2]} 1301
+  {tcb_wr_tracker:ack_due_vec[1]} 1303
+  {tcb_wr_tracker:ack_due_vec[0]} 1305
   {tcb_wr_tracker:class_held[23]} 456
   {tcb_wr_tracker:class_held[22]} 449
   {tcb_wr_tracker:class_held[21]} 436
@@ -12772,7 +12767,7 @@ array set port_boundary {
   {tcb_wr_tracker:class_held[2]} 388
   {tcb_wr_tracker:class_held[1]} 376
   {tcb_wr_tracker:class_held[0]} 380
-  tcb_wr_tracker:class_allow 343
+  tcb_wr_tracker:class_allow 345
   tcb_wr_tracker:s_wdone_valid 633
   {tcb_wr_tracker:s_wdone_idx[4]} 701
   {tcb_wr_tracker:s_wdone_idx[3]} 620
@@ -12850,480 +12845,481 @@ array set port_boundary {
   {tcb_wr_tracker:m_retire_tag[1]} 419
   {tcb_wr_tracker:m_retire_tag[0]} 430
   tcb_wr_tracker:m_retire_err 399
-  tcb_wr_tracker:s_wlink_valid 481
-  {tcb_wr_tracker:s_wlink_idx[4]} 562
-  {tcb_wr_tracker:s_wlink_idx[3]} 602
+  tcb_wr_tracker:s_wlink_valid 484
+  {tcb_wr_tracker:s_wlink_idx[4]} 541
+  {tcb_wr_tracker:s_wlink_idx[3]} 597
   {tcb_wr_tracker:s_wlink_idx[2]} 564
-  {tcb_wr_tracker:s_wlink_idx[1]} 565
-  {tcb_wr_tracker:s_wlink_idx[0]} 572
+  {tcb_wr_tracker:s_wlink_idx[1]} 552
+  {tcb_wr_tracker:s_wlink_idx[0]} 559
   tcb_wr_tracker:s_wlink_head 592
-  {tcb_wr_tracker:s_wlink_pred[5]} 676
-  {tcb_wr_tracker:s_wlink_pred[4]} 703
-  {tcb_wr_tracker:s_wlink_pred[3]} 690
-  {tcb_wr_tracker:s_wlink_pred[2]} 710
-  {tcb_wr_tracker:s_wlink_pred[1]} 731
-  {tcb_wr_tracker:s_wlink_pred[0]} 726
-  tcb_wr_tracker:s_rlink_valid 520
+  {tcb_wr_tracker:s_wlink_pred[5]} 677
+  {tcb_wr_tracker:s_wlink_pred[4]} 683
+  {tcb_wr_tracker:s_wlink_pred[3]} 663
+  {tcb_wr_tracker:s_wlink_pred[2]} 695
+  {tcb_wr_tracker:s_wlink_pred[1]} 727
+  {tcb_wr_tracker:s_wlink_pred[0]} 716
+  tcb_wr_tracker:s_rlink_valid 527
   {tcb_wr_tracker:s_rlink_idx[4]} 991
   {tcb_wr_tracker:s_rlink_idx[3]} 983
   {tcb_wr_tracker:s_rlink_idx[2]} 986
   {tcb_wr_tracker:s_rlink_idx[1]} 989
-  {tcb_wr_tracker:s_rlink_idx[0]} 980
-  tcb_wr_tracker:s_rlink_head 509
-  {tcb_wr_tracker:s_rlink_pred[5]} 581
+  {tcb_wr_tracker:s_rlink_idx[0]} 977
+  tcb_wr_tracker:s_rlink_head 516
+  {tcb_wr_tracker:s_rlink_pred[5]} 588
   {tcb_wr_tracker:s_rlink_pred[4]} 651
-  {tcb_wr_tracker:s_rlink_pred[3]} 684
-  {tcb_wr_tracker:s_rlink_pred[2]} 700
+  {tcb_wr_tracker:s_rlink_pred[3]} 688
+  {tcb_wr_tracker:s_rlink_pred[2]} 694
   {tcb_wr_tracker:s_rlink_pred[1]} 658
   {tcb_wr_tracker:s_rlink_pred[0]} 658
-  {tcb_wr_tracker:insert_match_vec[31]} 856
-  {tcb_wr_tracker:insert_match_vec[30]} 802
-  {tcb_wr_tracker:insert_match_vec[29]} 760
-  {tcb_wr_tracker:insert_match_vec[28]} 791
-  {tcb_wr_tracker:insert_match_vec[27]} 828
-  {tcb_wr_tracker:insert_match_vec[26]} 833
-  {tcb_wr_tracker:insert_match_vec[25]} 782
-  {tcb_wr_tracker:insert_match_vec[24]} 773
-  {tcb_wr_tracker:insert_match_vec[23]} 833
-  {tcb_wr_tracker:insert_match_vec[22]} 783
-  {tcb_wr_tracker:insert_match_vec[21]} 840
-  {tcb_wr_tracker:insert_match_vec[20]} 820
-  {tcb_wr_tracker:insert_match_vec[19]} 843
-  {tcb_wr_tracker:insert_match_vec[18]} 841
-  {tcb_wr_tracker:insert_match_vec[17]} 842
-  {tcb_wr_tracker:insert_match_vec[16]} 804
-  {tcb_wr_tracker:insert_match_vec[15]} 889
-  {tcb_wr_tracker:insert_match_vec[14]} 819
-  {tcb_wr_tracker:insert_match_vec[13]} 807
-  {tcb_wr_tracker:insert_match_vec[12]} 787
-  {tcb_wr_tracker:insert_match_vec[11]} 804
-  {tcb_wr_tracker:insert_match_vec[10]} 803
-  {tcb_wr_tracker:insert_match_vec[9]} 818
-  {tcb_wr_tracker:insert_match_vec[8]} 747
-  {tcb_wr_tracker:insert_match_vec[7]} 788
-  {tcb_wr_tracker:insert_match_vec[6]} 782
-  {tcb_wr_tracker:insert_match_vec[5]} 786
-  {tcb_wr_tracker:insert_match_vec[4]} 786
-  {tcb_wr_tracker:insert_match_vec[3]} 832
-  {tcb_wr_tracker:insert_match_vec[2]} 735
-  {tcb_wr_tracker:insert_match_vec[1]} 750
-  {tcb_wr_tracker:insert_match_vec[0]} 773
-  {tcb_wr_tracker:head_vec[31]} 503
-  {tcb_wr_tracker:head_vec[30]} 459
-  {tcb_wr_tracker:head_vec[29]} 464
-  {tcb_wr_tracker:head_vec[28]} 443
-  {tcb_wr_tracker:head_vec[27]} 465
-  {tcb_wr_tracker:head_vec[26]} 464
-  {tcb_wr_tracker:head_vec[25]} 451
-  {tcb_wr_tracker:head_vec[24]} 445
-  {tcb_wr_tracker:head_vec[23]} 493
-  {tcb_wr_tracker:head_vec[22]} 473
-  {tcb_wr_tracker:head_vec[21]} 470
-  {tcb_wr_tracker:head_vec[20]} 470
-  {tcb_wr_tracker:head_vec[19]} 505
-  {tcb_wr_tracker:head_vec[18]} 495
-  {tcb_wr_tracker:head_vec[17]} 499
-  {tcb_wr_tracker:head_vec[16]} 503
-  {tcb_wr_tracker:head_vec[15]} 476
-  {tcb_wr_tracker:head_vec[14]} 488
-  {tcb_wr_tracker:head_vec[13]} 452
-  {tcb_wr_tracker:head_vec[12]} 471
-  {tcb_wr_tracker:head_vec[11]} 466
-  {tcb_wr_tracker:head_vec[10]} 464
-  {tcb_wr_tracker:head_vec[9]} 445
-  {tcb_wr_tracker:head_vec[8]} 429
-  {tcb_wr_tracker:head_vec[7]} 469
-  {tcb_wr_tracker:head_vec[6]} 466
-  {tcb_wr_tracker:head_vec[5]} 466
-  {tcb_wr_tracker:head_vec[4]} 458
-  {tcb_wr_tracker:head_vec[3]} 457
-  {tcb_wr_tracker:head_vec[2]} 462
-  {tcb_wr_tracker:head_vec[1]} 460
-  {tcb_wr_tracker:head_vec[0]} 470
-  tcb_wr_tracker:m_leave_valid 1133
-  {tcb_wr_tracker:m_leave_idx[4]} 1090
-  {tcb_wr_tracker:m_leave_idx[3]} 1072
-  {tcb_wr_tracker:m_leave_idx[2]} 1031
-  {tcb_wr_tracker:m_leave_idx[1]} 999
-  {tcb_wr_tracker:m_leave_idx[0]} 1004
-  tcb_wr_tracker:m_poison_valid 561
-  {tcb_wr_tracker:m_poison_idx[4]} 569
-  {tcb_wr_tracker:m_poison_idx[3]} 582
-  {tcb_wr_tracker:m_poison_idx[2]} 541
-  {tcb_wr_tracker:m_poison_idx[1]} 595
-  {tcb_wr_tracker:m_poison_idx[0]} 532
-  tcb_wr_tracker:s_poison_valid 796
-  {tcb_wr_tracker:s_poison_idx[4]} 735
-  {tcb_wr_tracker:s_poison_idx[3]} 751
-  {tcb_wr_tracker:s_poison_idx[2]} 739
-  {tcb_wr_tracker:s_poison_idx[1]} 681
-  {tcb_wr_tracker:s_poison_idx[0]} 718
-  {tcb_wr_tracker:acq_req_vec[31]} 686
-  {tcb_wr_tracker:acq_req_vec[30]} 645
-  {tcb_wr_tracker:acq_req_vec[29]} 714
-  {tcb_wr_tracker:acq_req_vec[28]} 679
-  {tcb_wr_tracker:acq_req_vec[27]} 639
-  {tcb_wr_tracker:acq_req_vec[26]} 713
-  {tcb_wr_tracker:acq_req_vec[25]} 634
-  {tcb_wr_tracker:acq_req_vec[24]} 702
-  {tcb_wr_tracker:acq_req_vec[23]} 651
-  {tcb_wr_tracker:acq_req_vec[22]} 632
-  {tcb_wr_tracker:acq_req_vec[21]} 642
-  {tcb_wr_tracker:acq_req_vec[20]} 616
-  {tcb_wr_tracker:acq_req_vec[19]} 627
-  {tcb_wr_tracker:acq_req_vec[18]} 643
-  {tcb_wr_tracker:acq_req_vec[17]} 648
-  {tcb_wr_tracker:acq_req_vec[16]} 623
-  {tcb_wr_tracker:acq_req_vec[15]} 622
-  {tcb_wr_tracker:acq_req_vec[14]} 643
-  {tcb_wr_tracker:acq_req_vec[13]} 655
-  {tcb_wr_tracker:acq_req_vec[12]} 638
-  {tcb_wr_tracker:acq_req_vec[11]} 632
-  {tcb_wr_tracker:acq_req_vec[10]} 657
-  {tcb_wr_tracker:acq_req_vec[9]} 639
-  {tcb_wr_tracker:acq_req_vec[8]} 650
-  {tcb_wr_tracker:acq_req_vec[7]} 662
-  {tcb_wr_tracker:acq_req_vec[6]} 669
-  {tcb_wr_tracker:acq_req_vec[5]} 651
-  {tcb_wr_tracker:acq_req_vec[4]} 649
-  {tcb_wr_tracker:acq_req_vec[3]} 656
-  {tcb_wr_tracker:acq_req_vec[2]} 626
-  {tcb_wr_tracker:acq_req_vec[1]} 628
-  {tcb_wr_tracker:acq_req_vec[0]} 619
-  {tcb_wr_tracker:acq_lat_vec[31]} 410
-  {tcb_wr_tracker:acq_lat_vec[30]} 399
-  {tcb_wr_tracker:acq_lat_vec[29]} 401
-  {tcb_wr_tracker:acq_lat_vec[28]} 393
-  {tcb_wr_tracker:acq_lat_vec[27]} 425
-  {tcb_wr_tracker:acq_lat_vec[26]} 410
-  {tcb_wr_tracker:acq_lat_vec[25]} 396
-  {tcb_wr_tracker:acq_lat_vec[24]} 415
-  {tcb_wr_tracker:acq_lat_vec[23]} 410
-  {tcb_wr_tracker:acq_lat_vec[22]} 408
-  {tcb_wr_tracker:acq_lat_vec[21]} 396
-  {tcb_wr_tracker:acq_lat_vec[20]} 397
-  {tcb_wr_tracker:acq_lat_vec[19]} 398
-  {tcb_wr_tracker:acq_lat_vec[18]} 410
-  {tcb_wr_tracker:acq_lat_vec[17]} 404
-  {tcb_wr_tracker:acq_lat_vec[16]} 401
-  {tcb_wr_tracker:acq_lat_vec[15]} 411
-  {tcb_wr_tracker:acq_lat_vec[14]} 401
-  {tcb_wr_tracker:acq_lat_vec[13]} 391
+  {tcb_wr_tracker:insert_match_vec[31]} 818
+  {tcb_wr_tracker:insert_match_vec[30]} 825
+  {tcb_wr_tracker:insert_match_vec[29]} 789
+  {tcb_wr_tracker:insert_match_vec[28]} 781
+  {tcb_wr_tracker:insert_match_vec[27]} 809
+  {tcb_wr_tracker:insert_match_vec[26]} 799
+  {tcb_wr_tracker:insert_match_vec[25]} 800
+  {tcb_wr_tracker:insert_match_vec[24]} 783
+  {tcb_wr_tracker:insert_match_vec[23]} 826
+  {tcb_wr_tracker:insert_match_vec[22]} 802
+  {tcb_wr_tracker:insert_match_vec[21]} 786
+  {tcb_wr_tracker:insert_match_vec[20]} 838
+  {tcb_wr_tracker:insert_match_vec[19]} 829
+  {tcb_wr_tracker:insert_match_vec[18]} 830
+  {tcb_wr_tracker:insert_match_vec[17]} 811
+  {tcb_wr_tracker:insert_match_vec[16]} 821
+  {tcb_wr_tracker:insert_match_vec[15]} 785
+  {tcb_wr_tracker:insert_match_vec[14]} 810
+  {tcb_wr_tracker:insert_match_vec[13]} 761
+  {tcb_wr_tracker:insert_match_vec[12]} 775
+  {tcb_wr_tracker:insert_match_vec[11]} 807
+  {tcb_wr_tracker:insert_match_vec[10]} 831
+  {tcb_wr_tracker:insert_match_vec[9]} 821
+  {tcb_wr_tracker:insert_match_vec[8]} 816
+  {tcb_wr_tracker:insert_match_vec[7]} 792
+  {tcb_wr_tracker:insert_match_vec[6]} 793
+  {tcb_wr_tracker:insert_match_vec[5]} 772
+  {tcb_wr_tracker:insert_match_vec[4]} 755
+  {tcb_wr_tracker:insert_match_vec[3]} 799
+  {tcb_wr_tracker:insert_match_vec[2]} 733
+  {tcb_wr_tracker:insert_match_vec[1]} 715
+  {tcb_wr_tracker:insert_match_vec[0]} 717
+  {tcb_wr_tracker:head_vec[31]} 471
+  {tcb_wr_tracker:head_vec[30]} 471
+  {tcb_wr_tracker:head_vec[29]} 442
+  {tcb_wr_tracker:head_vec[28]} 448
+  {tcb_wr_tracker:head_vec[27]} 462
+  {tcb_wr_tracker:head_vec[26]} 456
+  {tcb_wr_tracker:head_vec[25]} 457
+  {tcb_wr_tracker:head_vec[24]} 456
+  {tcb_wr_tracker:head_vec[23]} 478
+  {tcb_wr_tracker:head_vec[22]} 467
+  {tcb_wr_tracker:head_vec[21]} 450
+  {tcb_wr_tracker:head_vec[20]} 462
+  {tcb_wr_tracker:head_vec[19]} 464
+  {tcb_wr_tracker:head_vec[18]} 466
+  {tcb_wr_tracker:head_vec[17]} 453
+  {tcb_wr_tracker:head_vec[16]} 475
+  {tcb_wr_tracker:head_vec[15]} 468
+  {tcb_wr_tracker:head_vec[14]} 465
+  {tcb_wr_tracker:head_vec[13]} 437
+  {tcb_wr_tracker:head_vec[12]} 444
+  {tcb_wr_tracker:head_vec[11]} 486
+  {tcb_wr_tracker:head_vec[10]} 474
+  {tcb_wr_tracker:head_vec[9]} 473
+  {tcb_wr_tracker:head_vec[8]} 473
+  {tcb_wr_tracker:head_vec[7]} 454
+  {tcb_wr_tracker:head_vec[6]} 455
+  {tcb_wr_tracker:head_vec[5]} 460
+  {tcb_wr_tracker:head_vec[4]} 461
+  {tcb_wr_tracker:head_vec[3]} 472
+  {tcb_wr_tracker:head_vec[2]} 445
+  {tcb_wr_tracker:head_vec[1]} 447
+  {tcb_wr_tracker:head_vec[0]} 448
+  tcb_wr_tracker:m_leave_valid 1125
+  {tcb_wr_tracker:m_leave_idx[4]} 1186
+  {tcb_wr_tracker:m_leave_idx[3]} 1068
+  {tcb_wr_tracker:m_leave_idx[2]} 1071
+  {tcb_wr_tracker:m_leave_idx[1]} 1061
+  {tcb_wr_tracker:m_leave_idx[0]} 1000
+  tcb_wr_tracker:m_poison_valid 616
+  {tcb_wr_tracker:m_poison_idx[4]} 588
+  {tcb_wr_tracker:m_poison_idx[3]} 555
+  {tcb_wr_tracker:m_poison_idx[2]} 600
+  {tcb_wr_tracker:m_poison_idx[1]} 615
+  {tcb_wr_tracker:m_poison_idx[0]} 643
+  tcb_wr_tracker:s_poison_valid 711
+  {tcb_wr_tracker:s_poison_idx[4]} 722
+  {tcb_wr_tracker:s_poison_idx[3]} 691
+  {tcb_wr_tracker:s_poison_idx[2]} 719
+  {tcb_wr_tracker:s_poison_idx[1]} 705
+  {tcb_wr_tracker:s_poison_idx[0]} 720
+  {tcb_wr_tracker:acq_req_vec[31]} 663
+  {tcb_wr_tracker:acq_req_vec[30]} 664
+  {tcb_wr_tracker:acq_req_vec[29]} 650
+  {tcb_wr_tracker:acq_req_vec[28]} 639
+  {tcb_wr_tracker:acq_req_vec[27]} 657
+  {tcb_wr_tracker:acq_req_vec[26]} 662
+  {tcb_wr_tracker:acq_req_vec[25]} 654
+  {tcb_wr_tracker:acq_req_vec[24]} 683
+  {tcb_wr_tracker:acq_req_vec[23]} 661
+  {tcb_wr_tracker:acq_req_vec[22]} 677
+  {tcb_wr_tracker:acq_req_vec[21]} 641
+  {tcb_wr_tracker:acq_req_vec[20]} 663
+  {tcb_wr_tracker:acq_req_vec[19]} 621
+  {tcb_wr_tracker:acq_req_vec[18]} 626
+  {tcb_wr_tracker:acq_req_vec[17]} 647
+  {tcb_wr_tracker:acq_req_vec[16]} 624
+  {tcb_wr_tracker:acq_req_vec[15]} 703
+  {tcb_wr_tracker:acq_req_vec[14]} 694
+  {tcb_wr_tracker:acq_req_vec[13]} 620
+  {tcb_wr_tracker:acq_req_vec[12]} 681
+  {tcb_wr_tracker:acq_req_vec[11]} 637
+  {tcb_wr_tracker:acq_req_vec[10]} 670
+  {tcb_wr_tracker:acq_req_vec[9]} 643
+  {tcb_wr_tracker:acq_req_vec[8]} 600
+  {tcb_wr_tracker:acq_req_vec[7]} 608
+  {tcb_wr_tracker:acq_req_vec[6]} 665
+  {tcb_wr_tracker:acq_req_vec[5]} 642
+  {tcb_wr_tracker:acq_req_vec[4]} 586
+  {tcb_wr_tracker:acq_req_vec[3]} 648
+  {tcb_wr_tracker:acq_req_vec[2]} 630
+  {tcb_wr_tracker:acq_req_vec[1]} 656
+  {tcb_wr_tracker:acq_req_vec[0]} 632
+  {tcb_wr_tracker:acq_lat_vec[31]} 403
+  {tcb_wr_tracker:acq_lat_vec[30]} 402
+  {tcb_wr_tracker:acq_lat_vec[29]} 431
+  {tcb_wr_tracker:acq_lat_vec[28]} 387
+  {tcb_wr_tracker:acq_lat_vec[27]} 414
+  {tcb_wr_tracker:acq_lat_vec[26]} 414
+  {tcb_wr_tracker:acq_lat_vec[25]} 411
+  {tcb_wr_tracker:acq_lat_vec[24]} 410
+  {tcb_wr_tracker:acq_lat_vec[23]} 407
+  {tcb_wr_tracker:acq_lat_vec[22]} 404
+  {tcb_wr_tracker:acq_lat_vec[21]} 397
+  {tcb_wr_tracker:acq_lat_vec[20]} 405
+  {tcb_wr_tracker:acq_lat_vec[19]} 406
+  {tcb_wr_tracker:acq_lat_vec[18]} 405
+  {tcb_wr_tracker:acq_lat_vec[17]} 408
+  {tcb_wr_tracker:acq_lat_vec[16]} 403
+  {tcb_wr_tracker:acq_lat_vec[15]} 406
+  {tcb_wr_tracker:acq_lat_vec[14]} 406
+  {tcb_wr_tracker:acq_lat_vec[13]} 402
   {tcb_wr_tracker:acq_lat_vec[12]} 386
-  {tcb_wr_tracker:acq_lat_vec[11]} 398
-  {tcb_wr_tracker:acq_lat_vec[10]} 419
-  {tcb_wr_tracker:acq_lat_vec[9]} 410
-  {tcb_wr_tracker:acq_lat_vec[8]} 415
-  {tcb_wr_tracker:acq_lat_vec[7]} 401
-  {tcb_wr_tracker:acq_lat_vec[6]} 403
-  {tcb_wr_tracker:acq_lat_vec[5]} 400
-  {tcb_wr_tracker:acq_lat_vec[4]} 441
+  {tcb_wr_tracker:acq_lat_vec[11]} 406
+  {tcb_wr_tracker:acq_lat_vec[10]} 416
+  {tcb_wr_tracker:acq_lat_vec[9]} 404
+  {tcb_wr_tracker:acq_lat_vec[8]} 413
+  {tcb_wr_tracker:acq_lat_vec[7]} 396
+  {tcb_wr_tracker:acq_lat_vec[6]} 395
+  {tcb_wr_tracker:acq_lat_vec[5]} 389
+  {tcb_wr_tracker:acq_lat_vec[4]} 389
   {tcb_wr_tracker:acq_lat_vec[3]} 401
-  {tcb_wr_tracker:acq_lat_vec[2]} 409
-  {tcb_wr_tracker:acq_lat_vec[1]} 402
-  {tcb_wr_tracker:acq_lat_vec[0]} 404
-  {tcb_wr_tracker:acq_stream_bus[191]} 483
-  {tcb_wr_tracker:acq_stream_bus[190]} 436
-  {tcb_wr_tracker:acq_stream_bus[189]} 512
+  {tcb_wr_tracker:acq_lat_vec[2]} 407
+  {tcb_wr_tracker:acq_lat_vec[1]} 409
+  {tcb_wr_tracker:acq_lat_vec[0]} 420
+  {tcb_wr_tracker:acq_stream_bus[191]} 480
+  {tcb_wr_tracker:acq_stream_bus[190]} 439
+  {tcb_wr_tracker:acq_stream_bus[189]} 510
   {tcb_wr_tracker:acq_stream_bus[188]} 529
   {tcb_wr_tracker:acq_stream_bus[187]} 520
-  {tcb_wr_tracker:acq_stream_bus[186]} 540
-  {tcb_wr_tracker:acq_stream_bus[185]} 436
-  {tcb_wr_tracker:acq_stream_bus[184]} 471
-  {tcb_wr_tracker:acq_stream_bus[183]} 443
+  {tcb_wr_tracker:acq_stream_bus[186]} 542
+  {tcb_wr_tracker:acq_stream_bus[185]} 432
+  {tcb_wr_tracker:acq_stream_bus[184]} 461
+  {tcb_wr_tracker:acq_stream_bus[183]} 433
   {tcb_wr_tracker:acq_stream_bus[182]} 505
   {tcb_wr_tracker:acq_stream_bus[181]} 464
   {tcb_wr_tracker:acq_stream_bus[180]} 489
   {tcb_wr_tracker:acq_stream_bus[179]} 499
-  {tcb_wr_tracker:acq_stream_bus[178]} 466
-  {tcb_wr_tracker:acq_stream_bus[177]} 491
+  {tcb_wr_tracker:acq_stream_bus[178]} 470
+  {tcb_wr_tracker:acq_stream_bus[177]} 496
   {tcb_wr_tracker:acq_stream_bus[176]} 518
-  {tcb_wr_tracker:acq_stream_bus[175]} 502
-  {tcb_wr_tracker:acq_stream_bus[174]} 504
-  {tcb_wr_tracker:acq_stream_bus[173]} 466
-  {tcb_wr_tracker:acq_stream_bus[172]} 471
+  {tcb_wr_tracker:acq_stream_bus[175]} 503
+  {tcb_wr_tracker:acq_stream_bus[174]} 505
+  {tcb_wr_tracker:acq_stream_bus[173]} 465
+  {tcb_wr_tracker:acq_stream_bus[172]} 474
   {tcb_wr_tracker:acq_stream_bus[171]} 484
   {tcb_wr_tracker:acq_stream_bus[170]} 515
-  {tcb_wr_tracker:acq_stream_bus[169]} 475
-  {tcb_wr_tracker:acq_stream_bus[168]} 539
+  {tcb_wr_tracker:acq_stream_bus[169]} 476
+  {tcb_wr_tracker:acq_stream_bus[168]} 540
   {tcb_wr_tracker:acq_stream_bus[167]} 475
   {tcb_wr_tracker:acq_stream_bus[166]} 457
-  {tcb_wr_tracker:acq_stream_bus[165]} 485
-  {tcb_wr_tracker:acq_stream_bus[164]} 501
+  {tcb_wr_tracker:acq_stream_bus[165]} 488
+  {tcb_wr_tracker:acq_stream_bus[164]} 500
   {tcb_wr_tracker:acq_stream_bus[163]} 459
-  {tcb_wr_tracker:acq_stream_bus[162]} 524
-  {tcb_wr_tracker:acq_stream_bus[161]} 446
-  {tcb_wr_tracker:acq_stream_bus[160]} 449
+  {tcb_wr_tracker:acq_stream_bus[162]} 525
+  {tcb_wr_tracker:acq_stream_bus[161]} 448
+  {tcb_wr_tracker:acq_stream_bus[160]} 446
   {tcb_wr_tracker:acq_stream_bus[159]} 465
-  {tcb_wr_tracker:acq_stream_bus[158]} 478
-  {tcb_wr_tracker:acq_stream_bus[157]} 470
+  {tcb_wr_tracker:acq_stream_bus[158]} 477
+  {tcb_wr_tracker:acq_stream_bus[157]} 469
   {tcb_wr_tracker:acq_stream_bus[156]} 504
   {tcb_wr_tracker:acq_stream_bus[155]} 491
-  {tcb_wr_tracker:acq_stream_bus[154]} 448
-  {tcb_wr_tracker:acq_stream_bus[153]} 480
-  {tcb_wr_tracker:acq_stream_bus[152]} 509
-  {tcb_wr_tracker:acq_stream_bus[151]} 465
-  {tcb_wr_tracker:acq_stream_bus[150]} 474
-  {tcb_wr_tracker:acq_stream_bus[149]} 452
-  {tcb_wr_tracker:acq_stream_bus[148]} 439
-  {tcb_wr_tracker:acq_stream_bus[147]} 442
-  {tcb_wr_tracker:acq_stream_bus[146]} 458
-  {tcb_wr_tracker:acq_stream_bus[145]} 481
-  {tcb_wr_tracker:acq_stream_bus[144]} 470
-  {tcb_wr_tracker:acq_stream_bus[143]} 473
-  {tcb_wr_tracker:acq_stream_bus[142]} 458
-  {tcb_wr_tracker:acq_stream_bus[141]} 487
+  {tcb_wr_tracker:acq_stream_bus[154]} 447
+  {tcb_wr_tracker:acq_stream_bus[153]} 478
+  {tcb_wr_tracker:acq_stream_bus[152]} 508
+  {tcb_wr_tracker:acq_stream_bus[151]} 466
+  {tcb_wr_tracker:acq_stream_bus[150]} 476
+  {tcb_wr_tracker:acq_stream_bus[149]} 449
+  {tcb_wr_tracker:acq_stream_bus[148]} 443
+  {tcb_wr_tracker:acq_stream_bus[147]} 440
+  {tcb_wr_tracker:acq_stream_bus[146]} 457
+  {tcb_wr_tracker:acq_stream_bus[145]} 480
+  {tcb_wr_tracker:acq_stream_bus[144]} 471
+  {tcb_wr_tracker:acq_stream_bus[143]} 477
+  {tcb_wr_tracker:acq_stream_bus[142]} 457
+  {tcb_wr_tracker:acq_stream_bus[141]} 484
   {tcb_wr_tracker:acq_stream_bus[140]} 505
   {tcb_wr_tracker:acq_stream_bus[139]} 501
   {tcb_wr_tracker:acq_stream_bus[138]} 494
-  {tcb_wr_tracker:acq_stream_bus[137]} 473
-  {tcb_wr_tracker:acq_stream_bus[136]} 446
-  {tcb_wr_tracker:acq_stream_bus[135]} 466
+  {tcb_wr_tracker:acq_stream_bus[137]} 472
+  {tcb_wr_tracker:acq_stream_bus[136]} 442
+  {tcb_wr_tracker:acq_stream_bus[135]} 464
   {tcb_wr_tracker:acq_stream_bus[134]} 480
   {tcb_wr_tracker:acq_stream_bus[133]} 476
-  {tcb_wr_tracker:acq_stream_bus[132]} 478
-  {tcb_wr_tracker:acq_stream_bus[131]} 453
-  {tcb_wr_tracker:acq_stream_bus[130]} 432
-  {tcb_wr_tracker:acq_stream_bus[129]} 445
+  {tcb_wr_tracker:acq_stream_bus[132]} 479
+  {tcb_wr_tracker:acq_stream_bus[131]} 452
+  {tcb_wr_tracker:acq_stream_bus[130]} 433
+  {tcb_wr_tracker:acq_stream_bus[129]} 446
   {tcb_wr_tracker:acq_stream_bus[128]} 506
   {tcb_wr_tracker:acq_stream_bus[127]} 488
   {tcb_wr_tracker:acq_stream_bus[126]} 527
   {tcb_wr_tracker:acq_stream_bus[125]} 485
-  {tcb_wr_tracker:acq_stream_bus[124]} 450
-  {tcb_wr_tracker:acq_stream_bus[123]} 446
+  {tcb_wr_tracker:acq_stream_bus[124]} 453
+  {tcb_wr_tracker:acq_stream_bus[123]} 450
   {tcb_wr_tracker:acq_stream_bus[122]} 498
   {tcb_wr_tracker:acq_stream_bus[121]} 461
   {tcb_wr_tracker:acq_stream_bus[120]} 485
-  {tcb_wr_tracker:acq_stream_bus[119]} 492
-  {tcb_wr_tracker:acq_stream_bus[118]} 424
-  {tcb_wr_tracker:acq_stream_bus[117]} 452
+  {tcb_wr_tracker:acq_stream_bus[119]} 488
+  {tcb_wr_tracker:acq_stream_bus[118]} 421
+  {tcb_wr_tracker:acq_stream_bus[117]} 451
   {tcb_wr_tracker:acq_stream_bus[116]} 468
-  {tcb_wr_tracker:acq_stream_bus[115]} 493
+  {tcb_wr_tracker:acq_stream_bus[115]} 492
   {tcb_wr_tracker:acq_stream_bus[114]} 523
-  {tcb_wr_tracker:acq_stream_bus[113]} 465
+  {tcb_wr_tracker:acq_stream_bus[113]} 468
   {tcb_wr_tracker:acq_stream_bus[112]} 478
-  {tcb_wr_tracker:acq_stream_bus[111]} 486
+  {tcb_wr_tracker:acq_stream_bus[111]} 491
   {tcb_wr_tracker:acq_stream_bus[110]} 509
   {tcb_wr_tracker:acq_stream_bus[109]} 469
   {tcb_wr_tracker:acq_stream_bus[108]} 547
-  {tcb_wr_tracker:acq_stream_bus[107]} 486
+  {tcb_wr_tracker:acq_stream_bus[107]} 485
   {tcb_wr_tracker:acq_stream_bus[106]} 421
   {tcb_wr_tracker:acq_stream_bus[105]} 476
-  {tcb_wr_tracker:acq_stream_bus[104]} 500
+  {tcb_wr_tracker:acq_stream_bus[104]} 499
   {tcb_wr_tracker:acq_stream_bus[103]} 491
   {tcb_wr_tracker:acq_stream_bus[102]} 484
-  {tcb_wr_tracker:acq_stream_bus[101]} 468
-  {tcb_wr_tracker:acq_stream_bus[100]} 467
-  {tcb_wr_tracker:acq_stream_bus[99]} 460
+  {tcb_wr_tracker:acq_stream_bus[101]} 471
+  {tcb_wr_tracker:acq_stream_bus[100]} 470
+  {tcb_wr_tracker:acq_stream_bus[99]} 456
   {tcb_wr_tracker:acq_stream_bus[98]} 482
-  {tcb_wr_tracker:acq_stream_bus[97]} 443
+  {tcb_wr_tracker:acq_stream_bus[97]} 442
   {tcb_wr_tracker:acq_stream_bus[96]} 495
   {tcb_wr_tracker:acq_stream_bus[95]} 489
-  {tcb_wr_tracker:acq_stream_bus[94]} 483
-  {tcb_wr_tracker:acq_stream_bus[93]} 492
+  {tcb_wr_tracker:acq_stream_bus[94]} 480
+  {tcb_wr_tracker:acq_stream_bus[93]} 485
   {tcb_wr_tracker:acq_stream_bus[92]} 547
   {tcb_wr_tracker:acq_stream_bus[91]} 498
   {tcb_wr_tracker:acq_stream_bus[90]} 499
-  {tcb_wr_tracker:acq_stream_bus[89]} 479
-  {tcb_wr_tracker:acq_stream_bus[88]} 449
-  {tcb_wr_tracker:acq_stream_bus[87]} 461
+  {tcb_wr_tracker:acq_stream_bus[89]} 478
+  {tcb_wr_tracker:acq_stream_bus[88]} 439
+  {tcb_wr_tracker:acq_stream_bus[87]} 451
   {tcb_wr_tracker:acq_stream_bus[86]} 486
-  {tcb_wr_tracker:acq_stream_bus[85]} 462
+  {tcb_wr_tracker:acq_stream_bus[85]} 463
   {tcb_wr_tracker:acq_stream_bus[84]} 491
   {tcb_wr_tracker:acq_stream_bus[83]} 461
-  {tcb_wr_tracker:acq_stream_bus[82]} 451
-  {tcb_wr_tracker:acq_stream_bus[81]} 461
+  {tcb_wr_tracker:acq_stream_bus[82]} 448
+  {tcb_wr_tracker:acq_stream_bus[81]} 456
   {tcb_wr_tracker:acq_stream_bus[80]} 508
-  {tcb_wr_tracker:acq_stream_bus[79]} 495
+  {tcb_wr_tracker:acq_stream_bus[79]} 494
   {tcb_wr_tracker:acq_stream_bus[78]} 516
   {tcb_wr_tracker:acq_stream_bus[77]} 445
-  {tcb_wr_tracker:acq_stream_bus[76]} 441
-  {tcb_wr_tracker:acq_stream_bus[75]} 467
+  {tcb_wr_tracker:acq_stream_bus[76]} 444
+  {tcb_wr_tracker:acq_stream_bus[75]} 460
   {tcb_wr_tracker:acq_stream_bus[74]} 512
-  {tcb_wr_tracker:acq_stream_bus[73]} 467
+  {tcb_wr_tracker:acq_stream_bus[73]} 468
   {tcb_wr_tracker:acq_stream_bus[72]} 519
   {tcb_wr_tracker:acq_stream_bus[71]} 456
-  {tcb_wr_tracker:acq_stream_bus[70]} 421
-  {tcb_wr_tracker:acq_stream_bus[69]} 475
+  {tcb_wr_tracker:acq_stream_bus[70]} 418
+  {tcb_wr_tracker:acq_stream_bus[69]} 478
   {tcb_wr_tracker:acq_stream_bus[68]} 462
   {tcb_wr_tracker:acq_stream_bus[67]} 488
   {tcb_wr_tracker:acq_stream_bus[66]} 514
   {tcb_wr_tracker:acq_stream_bus[65]} 449
-  {tcb_wr_tracker:acq_stream_bus[64]} 466
+  {tcb_wr_tracker:acq_stream_bus[64]} 467
   {tcb_wr_tracker:acq_stream_bus[63]} 462
   {tcb_wr_tracker:acq_stream_bus[62]} 483
-  {tcb_wr_tracker:acq_stream_bus[61]} 475
+  {tcb_wr_tracker:acq_stream_bus[61]} 476
   {tcb_wr_tracker:acq_stream_bus[60]} 486
-  {tcb_wr_tracker:acq_stream_bus[59]} 453
-  {tcb_wr_tracker:acq_stream_bus[58]} 420
-  {tcb_wr_tracker:acq_stream_bus[57]} 476
+  {tcb_wr_tracker:acq_stream_bus[59]} 454
+  {tcb_wr_tracker:acq_stream_bus[58]} 417
+  {tcb_wr_tracker:acq_stream_bus[57]} 469
   {tcb_wr_tracker:acq_stream_bus[56]} 483
   {tcb_wr_tracker:acq_stream_bus[55]} 475
   {tcb_wr_tracker:acq_stream_bus[54]} 492
-  {tcb_wr_tracker:acq_stream_bus[53]} 454
-  {tcb_wr_tracker:acq_stream_bus[52]} 477
-  {tcb_wr_tracker:acq_stream_bus[51]} 449
+  {tcb_wr_tracker:acq_stream_bus[53]} 458
+  {tcb_wr_tracker:acq_stream_bus[52]} 476
+  {tcb_wr_tracker:acq_stream_bus[51]} 458
   {tcb_wr_tracker:acq_stream_bus[50]} 467
-  {tcb_wr_tracker:acq_stream_bus[49]} 465
+  {tcb_wr_tracker:acq_stream_bus[49]} 464
   {tcb_wr_tracker:acq_stream_bus[48]} 508
   {tcb_wr_tracker:acq_stream_bus[47]} 446
-  {tcb_wr_tracker:acq_stream_bus[46]} 417
-  {tcb_wr_tracker:acq_stream_bus[45]} 474
+  {tcb_wr_tracker:acq_stream_bus[46]} 414
+  {tcb_wr_tracker:acq_stream_bus[45]} 468
   {tcb_wr_tracker:acq_stream_bus[44]} 451
   {tcb_wr_tracker:acq_stream_bus[43]} 474
   {tcb_wr_tracker:acq_stream_bus[42]} 504
   {tcb_wr_tracker:acq_stream_bus[41]} 470
-  {tcb_wr_tracker:acq_stream_bus[40]} 433
-  {tcb_wr_tracker:acq_stream_bus[39]} 467
+  {tcb_wr_tracker:acq_stream_bus[40]} 428
+  {tcb_wr_tracker:acq_stream_bus[39]} 465
   {tcb_wr_tracker:acq_stream_bus[38]} 450
   {tcb_wr_tracker:acq_stream_bus[37]} 474
   {tcb_wr_tracker:acq_stream_bus[36]} 485
-  {tcb_wr_tracker:acq_stream_bus[35]} 448
-  {tcb_wr_tracker:acq_stream_bus[34]} 422
-  {tcb_wr_tracker:acq_stream_bus[33]} 470
+  {tcb_wr_tracker:acq_stream_bus[35]} 445
+  {tcb_wr_tracker:acq_stream_bus[34]} 420
+  {tcb_wr_tracker:acq_stream_bus[33]} 463
   {tcb_wr_tracker:acq_stream_bus[32]} 490
   {tcb_wr_tracker:acq_stream_bus[31]} 477
   {tcb_wr_tracker:acq_stream_bus[30]} 506
   {tcb_wr_tracker:acq_stream_bus[29]} 449
-  {tcb_wr_tracker:acq_stream_bus[28]} 453
+  {tcb_wr_tracker:acq_stream_bus[28]} 456
   {tcb_wr_tracker:acq_stream_bus[27]} 468
   {tcb_wr_tracker:acq_stream_bus[26]} 489
   {tcb_wr_tracker:acq_stream_bus[25]} 477
   {tcb_wr_tracker:acq_stream_bus[24]} 473
   {tcb_wr_tracker:acq_stream_bus[23]} 471
-  {tcb_wr_tracker:acq_stream_bus[22]} 439
-  {tcb_wr_tracker:acq_stream_bus[21]} 436
-  {tcb_wr_tracker:acq_stream_bus[20]} 488
-  {tcb_wr_tracker:acq_stream_bus[19]} 475
+  {tcb_wr_tracker:acq_stream_bus[22]} 438
+  {tcb_wr_tracker:acq_stream_bus[21]} 443
+  {tcb_wr_tracker:acq_stream_bus[20]} 487
+  {tcb_wr_tracker:acq_stream_bus[19]} 474
   {tcb_wr_tracker:acq_stream_bus[18]} 505
-  {tcb_wr_tracker:acq_stream_bus[17]} 446
-  {tcb_wr_tracker:acq_stream_bus[16]} 443
-  {tcb_wr_tracker:acq_stream_bus[15]} 440
-  {tcb_wr_tracker:acq_stream_bus[14]} 452
-  {tcb_wr_tracker:acq_stream_bus[13]} 479
+  {tcb_wr_tracker:acq_stream_bus[17]} 442
+  {tcb_wr_tracker:acq_stream_bus[16]} 444
+  {tcb_wr_tracker:acq_stream_bus[15]} 434
+  {tcb_wr_tracker:acq_stream_bus[14]} 453
+  {tcb_wr_tracker:acq_stream_bus[13]} 478
   {tcb_wr_tracker:acq_stream_bus[12]} 472
   {tcb_wr_tracker:acq_stream_bus[11]} 447
-  {tcb_wr_tracker:acq_stream_bus[10]} 451
+  {tcb_wr_tracker:acq_stream_bus[10]} 455
   {tcb_wr_tracker:acq_stream_bus[9]} 432
   {tcb_wr_tracker:acq_stream_bus[8]} 479
   {tcb_wr_tracker:acq_stream_bus[7]} 443
   {tcb_wr_tracker:acq_stream_bus[6]} 481
-  {tcb_wr_tracker:acq_stream_bus[5]} 468
+  {tcb_wr_tracker:acq_stream_bus[5]} 471
   {tcb_wr_tracker:acq_stream_bus[4]} 445
-  {tcb_wr_tracker:acq_stream_bus[3]} 430
+  {tcb_wr_tracker:acq_stream_bus[3]} 437
   {tcb_wr_tracker:acq_stream_bus[2]} 484
   {tcb_wr_tracker:acq_stream_bus[1]} 447
-  {tcb_wr_tracker:acq_stream_bus[0]} 468
-  tcb_wr_tracker:acq_pick_valid 614
-  {tcb_wr_tracker:acq_pick_idx[4]} 1133
-  {tcb_wr_tracker:acq_pick_idx[3]} 1066
-  {tcb_wr_tracker:acq_pick_idx[2]} 936
-  {tcb_wr_tracker:acq_pick_idx[1]} 1093
-  {tcb_wr_tracker:acq_pick_idx[0]} 1009
-  tcb_wr_tracker:acq_pick_ready 1625
-  tcb_wr_tracker:m_acq_valid 1488
-  tcb_wr_tracker:m_acq_ready 1315
+  {tcb_wr_tracker:acq_stream_bus[0]} 469
+  tcb_wr_tracker:acq_pick_valid 619
+  {tcb_wr_tracker:acq_pick_idx[4]} 1103
+  {tcb_wr_tracker:acq_pick_idx[3]} 1091
+  {tcb_wr_tracker:acq_pick_idx[2]} 933
+  {tcb_wr_tracker:acq_pick_idx[1]} 1049
+  {tcb_wr_tracker:acq_pick_idx[0]} 1023
+  tcb_wr_tracker:acq_pick_ready 1607
+  tcb_wr_tracker:m_acq_valid 1474
+  tcb_wr_tracker:m_acq_ready 1354
   tcb_wr_tracker:m_acq_op 1181
-  {tcb_wr_tracker:m_acq_idx[4]} 391
-  {tcb_wr_tracker:m_acq_idx[3]} 416
-  {tcb_wr_tracker:m_acq_idx[2]} 400
-  {tcb_wr_tracker:m_acq_idx[1]} 343
-  {tcb_wr_tracker:m_acq_idx[0]} 329
-  tcb_wr_tracker:m_acq_addr 1180
-  tcb_wr_tracker:m_acq_latency 346
-  tcb_wr_tracker:m_rel_valid 1331
-  tcb_wr_tracker:m_rel_ready 1694
-  tcb_wr_tracker:m_rel_op 471
-  {tcb_wr_tracker:m_rel_idx[4]} 467
-  {tcb_wr_tracker:m_rel_idx[3]} 461
-  {tcb_wr_tracker:m_rel_idx[2]} 472
+  {tcb_wr_tracker:m_acq_idx[4]} 404
+  {tcb_wr_tracker:m_acq_idx[3]} 412
+  {tcb_wr_tracker:m_acq_idx[2]} 416
+  {tcb_wr_tracker:m_acq_idx[1]} 352
+  {tcb_wr_tracker:m_acq_idx[0]} 337
+  tcb_wr_tracker:m_acq_addr 1179
+  tcb_wr_tracker:m_acq_latency 359
+  tcb_wr_tracker:m_rel_valid 1300
+  tcb_wr_tracker:m_rel_ready 1616
+  tcb_wr_tracker:m_rel_op 472
+  {tcb_wr_tracker:m_rel_idx[4]} 451
+  {tcb_wr_tracker:m_rel_idx[3]} 445
+  {tcb_wr_tracker:m_rel_idx[2]} 451
   {tcb_wr_tracker:m_rel_idx[1]} 422
   {tcb_wr_tracker:m_rel_idx[0]} 438
   tcb_wr_tracker:m_rel_addr 1822
   tcb_wr_tracker:m_rel_be 1480
-  {tcb_wr_tracker:s_rsp0_idx[4]} 590
-  {tcb_wr_tracker:s_rsp0_idx[3]} 582
-  {tcb_wr_tracker:s_rsp0_idx[2]} 589
-  {tcb_wr_tracker:s_rsp0_idx[1]} 605
-  {tcb_wr_tracker:s_rsp0_idx[0]} 574
-  {tcb_wr_tracker:s_rsp1_idx[4]} 573
-  {tcb_wr_tracker:s_rsp1_idx[3]} 598
-  {tcb_wr_tracker:s_rsp1_idx[2]} 600
-  {tcb_wr_tracker:s_rsp1_idx[1]} 596
-  {tcb_wr_tracker:s_rsp1_idx[0]} 597
-  {tcb_wr_tracker:s_dat_idx[4]} 647
-  {tcb_wr_tracker:s_dat_idx[3]} 625
-  {tcb_wr_tracker:s_dat_idx[2]} 619
+  {tcb_wr_tracker:s_rsp0_idx[4]} 551
+  {tcb_wr_tracker:s_rsp0_idx[3]} 568
+  {tcb_wr_tracker:s_rsp0_idx[2]} 576
+  {tcb_wr_tracker:s_rsp0_idx[1]} 591
+  {tcb_wr_tracker:s_rsp0_idx[0]} 561
+  {tcb_wr_tracker:s_rsp1_idx[4]} 561
+  {tcb_wr_tracker:s_rsp1_idx[3]} 587
+  {tcb_wr_tracker:s_rsp1_idx[2]} 591
+  {tcb_wr_tracker:s_rsp1_idx[1]} 587
+  {tcb_wr_tracker:s_rsp1_idx[0]} 589
+  {tcb_wr_tracker:s_dat_idx[4]} 644
+  {tcb_wr_tracker:s_dat_idx[3]} 643
+  {tcb_wr_tracker:s_dat_idx[2]} 623
   {tcb_wr_tracker:s_dat_idx[1]} 618
-  {tcb_wr_tracker:s_dat_idx[0]} 619
-  tcb_wr_tracker:s_dat_err 646
-  tcb_wr_tracker:s_tmo_valid 1336
-  {tcb_wr_tracker:s_tmo_idx[4]} 739
-  {tcb_wr_tracker:s_tmo_idx[3]} 734
-  {tcb_wr_tracker:s_tmo_idx[2]} 734
-  {tcb_wr_tracker:s_tmo_idx[1]} 728
-  {tcb_wr_tracker:s_tmo_idx[0]} 712
-  tcb_wr_tracker:s_fill_done_valid 729
-  {tcb_wr_tracker:s_fill_done_idx[4]} 707
-  {tcb_wr_tracker:s_fill_done_idx[3]} 638
-  {tcb_wr_tracker:s_fill_done_idx[2]} 742
-  {tcb_wr_tracker:s_fill_done_idx[1]} 722
-  {tcb_wr_tracker:s_fill_done_idx[0]} 668
+  {tcb_wr_tracker:s_dat_idx[0]} 627
+  tcb_wr_tracker:s_dat_err 709
+  tcb_wr_tracker:s_tmo_valid 1304
+  {tcb_wr_tracker:s_tmo_idx[4]} 726
+  {tcb_wr_tracker:s_tmo_idx[3]} 708
+  {tcb_wr_tracker:s_tmo_idx[2]} 732
+  {tcb_wr_tracker:s_tmo_idx[1]} 657
+  {tcb_wr_tracker:s_tmo_idx[0]} 656
+  tcb_wr_tracker:s_fill_done_valid 754
+  {tcb_wr_tracker:s_fill_done_idx[4]} 712
+  {tcb_wr_tracker:s_fill_done_idx[3]} 660
+  {tcb_wr_tracker:s_fill_done_idx[2]} 735
+  {tcb_wr_tracker:s_fill_done_idx[1]} 709
+  {tcb_wr_tracker:s_fill_done_idx[0]} 706
   tcb_wr_tracker:m_copy_valid 1091
-  tcb_wr_tracker:m_copy_ready 1575
-  tcb_wr_tracker:m_copy_slot_free 364
-  {tcb_wr_tracker:m_copy_src[4]} 657
-  {tcb_wr_tracker:m_copy_src[3]} 580
-  {tcb_wr_tracker:m_copy_src[2]} 543
-  {tcb_wr_tracker:m_copy_src[1]} 617
-  {tcb_wr_tracker:m_copy_src[0]} 540
+  tcb_wr_tracker:m_copy_ready 1648
+  tcb_wr_tracker:m_copy_slot_free 348
+  {tcb_wr_tracker:m_copy_src[4]} 576
+  {tcb_wr_tracker:m_copy_src[3]} 586
+  {tcb_wr_tracker:m_copy_src[2]} 577
+  {tcb_wr_tracker:m_copy_src[1]} 598
+  {tcb_wr_tracker:m_copy_src[0]} 568
   {tcb_wr_tracker:m_copy_dst[4]} 1597
-  {tcb_wr_tracker:m_copy_dst[3]} 1603
-  {tcb_wr_tracker:m_copy_dst[2]} 1609
+  {tcb_wr_tracker:m_copy_dst[3]} 1607
+  {tcb_wr_tracker:m_copy_dst[2]} 1578
   {tcb_wr_tracker:m_copy_dst[1]} 1578
   {tcb_wr_tracker:m_copy_dst[0]} 1578
   tcb_wr_tracker:m_copy_mask 1822
   tcb_wr_tracker:s_copy_done_valid 1110
   tcb_wr_tracker:s_copy_done_dst 1110
-  tcb_wr_tracker:m_aexe_valid 1163
-  {tcb_wr_tracker:m_aexe_idx[4]} 564
-  {tcb_wr_tracker:m_aexe_idx[3]} 575
-  {tcb_wr_tracker:m_aexe_idx[2]} 564
-  {tcb_wr_tracker:m_aexe_idx[1]} 576
-  {tcb_wr_tracker:m_aexe_idx[0]} 562
-  {tcb_wr_tracker:m_aexe_opnd[2]} 745
-  {tcb_wr_tracker:m_aexe_opnd[1]} 796
-  {tcb_wr_tracker:m_aexe_opnd[0]} 761
+  tcb_wr_tracker:m_aexe_valid 988
+  {tcb_wr_tracker:m_aexe_idx[4]} 537
+  {tcb_wr_tracker:m_aexe_idx[3]} 566
+  {tcb_wr_tracker:m_aexe_idx[2]} 523
+  {tcb_wr_tracker:m_aexe_idx[1]} 537
+  {tcb_wr_tracker:m_aexe_idx[0]} 525
+  {tcb_wr_tracker:m_aexe_opnd[2]} 700
+  {tcb_wr_tracker:m_aexe_opnd[1]} 749
+  {tcb_wr_tracker:m_aexe_opnd[0]} 716
+  tcb_wr_tracker:m_aexe_armed 494
   tcb_wr_tracker:m_afail_valid 932
-  {tcb_wr_tracker:m_afail_opnd[2]} 1008
+  {tcb_wr_tracker:m_afail_opnd[2]} 1007
   {tcb_wr_tracker:m_afail_opnd[1]} 1087
   {tcb_wr_tracker:m_afail_opnd[0]} 1083
-  tcb_wr_tracker:s_aexe_done_valid 819
-  {tcb_wr_tracker:s_aexe_done_idx[4]} 854
-  {tcb_wr_tracker:s_aexe_done_idx[3]} 818
-  {tcb_wr_tracker:s_aexe_done_idx[2]} 823
-  {tcb_wr_tracker:s_aexe_done_idx[1]} 816
-  {tcb_wr_tracker:s_aexe_done_idx[0]} 799
-  {tcb_wr_tracker:s_snp_idx[4]} 1019
-  {tcb_wr_tracker:s_snp_idx[3]} 1003
-  {tcb_wr_tracker:s_snp_idx[2]} 938
-  {tcb_wr_tracker:s_snp_idx[1]} 926
-  {tcb_wr_tracker:s_snp_idx[0]} 938
-  tcb_wr_tracker:s_snp_data 1987
-  tcb_wr_tracker:s_snp_slot 2024
+  tcb_wr_tracker:s_aexe_done_valid 846
+  {tcb_wr_tracker:s_aexe_done_idx[4]} 894
+  {tcb_wr_tracker:s_aexe_done_idx[3]} 826
+  {tcb_wr_tracker:s_aexe_done_idx[2]} 878
+  {tcb_wr_tracker:s_aexe_done_idx[1]} 809
+  {tcb_wr_tracker:s_aexe_done_idx[0]} 811
+  {tcb_wr_tracker:s_snp_idx[4]} 1062
+  {tcb_wr_tracker:s_snp_idx[3]} 999
+  {tcb_wr_tracker:s_snp_idx[2]} 994
+  {tcb_wr_tracker:s_snp_idx[1]} 875
+  {tcb_wr_tracker:s_snp_idx[0]} 875
+  tcb_wr_tracker:s_snp_data 1985
+  tcb_wr_tracker:s_snp_slot 2022
   tcb_wr_tracker:m_loss_valid 383
-  {tcb_wr_tracker:m_loss_stream[5]} 596
-  {tcb_wr_tracker:m_loss_stream[4]} 597
-  {tcb_wr_tracker:m_loss_stream[3]} 586
-  {tcb_wr_tracker:m_loss_stream[2]} 577
-  {tcb_wr_tracker:m_loss_stream[1]} 587
-  {tcb_wr_tracker:m_loss_stream[0]} 570
+  {tcb_wr_tracker:m_loss_stream[5]} 593
+  {tcb_wr_tracker:m_loss_stream[4]} 594
+  {tcb_wr_tracker:m_loss_stream[3]} 609
+  {tcb_wr_tracker:m_loss_stream[2]} 611
+  {tcb_wr_tracker:m_loss_stream[1]} 603
+  {tcb_wr_tracker:m_loss_stream[0]} 578
   tcb_wr_tracker:m_err_set_valid 823
   {tcb_wr_tracker:m_err_set_stream[5]} 896
-  {tcb_wr_tracker:m_err_set_stream[4]} 926
+  {tcb_wr_tracker:m_err_set_stream[4]} 928
   {tcb_wr_tracker:m_err_set_stream[3]} 994
   {tcb_wr_tracker:m_err_set_stream[2]} 875
-  {tcb_wr_tracker:m_err_set_stream[1]} 881
+  {tcb_wr_tracker:m_err_set_stream[1]} 885
   {tcb_wr_tracker:m_err_set_stream[0]} 874
   {tcb_wr_tracker:m_err_type[3]} 1159
   {tcb_wr_tracker:m_err_type[2]} 1011
