@@ -40,8 +40,9 @@ the array. The array is flattened before technology mapping, so that ABC sees
 the real fanout of the nets into the entries and buffers them. The ABC script
 leaves out ``&fraig -x`` and ``scorr``, because ``&fraig -x`` had not finished
 after 9.5 minutes on the write tracker's array logic (184,000 AIG nodes) and
-``scorr`` does nothing on a combinational network. ABC is started with
-``TERM=xterm`` and ``TMPDIR=/tmp``, because it can stop at start-up when
+``scorr`` does nothing on a combinational network. ``make synth`` and
+``make budgets`` start ABC with ``TERM=xterm`` and ``TMPDIR=/tmp``, and the
+layout flow with ``TMPDIR=/tmp``, because it can stop at start-up when
 ``TERM`` is unset or ``dumb`` and the temporary folder has a long path.
 
 Synthesis results
@@ -200,8 +201,11 @@ Single units
 
 ``make synth-units`` maps single units (``SYN_UNITS`` chooses them) with the
 port budgets of `Port budgets`_, at the release size or, with
-``SYN_SIZE=layout``, at the layout size. The budgets are taken from the
-layout size, so at the release size they are an estimate only.
+``SYN_SIZE=layout``, at the layout size. A unit that ``syn/syn.mk`` gives no
+parameters (the read tracker, QoS arbiter, R return unit, atomic unit and
+progress monitor) is mapped at its module defaults, which are the release
+size. The budgets are taken from the layout size, so at the release size they
+are an estimate only.
 
 Port budgets
 ------------
@@ -215,11 +219,14 @@ generator ``syn/port_budgets.tcl``. Each entry gives a port (or a whole bus)
 of a unit and its boundary time, the time after the clock at which the
 signal crosses the boundary. The driving unit's output delay is the period
 less the boundary time, and the receiving unit's input delay is the
-boundary time, so the two add up to exactly one period, less the delay of
-any top-level gate between them. ``syn/unit_ports.tcl`` applies the table in
-both unit SDCs and stops on an entry that is not a time. Every port of a
-unit thus has a maximum delay, and the layout SDC gives every port a minimum
-delay as well. A port that no timed path of the bridge uses (an unused
+boundary time. The driver's budget (the boundary time) and the receiver's
+(the rest of the period) therefore add up to one period, less the delay of
+any top-level gate between them. Input times are rounded up and output times
+down, and a bus takes the latest input time or the earliest output time of
+its bits, so the sum is never more than one period. ``syn/unit_ports.tcl``
+applies the table in both unit SDCs and stops on an entry that is not a time.
+Every port of a unit thus has a maximum delay, and both unit SDCs give every
+port a minimum delay of 20 ps. A port that no timed path of the bridge uses (an unused
 output, a constant output bit or a tied input) gets half the period, and so
 does a port of a hardened block, which has no entry.
 
@@ -248,12 +255,13 @@ The boundary time is set as follows:
 
 ``make budgets`` then checks the table with ``syn/port_check.tcl``, which
 reads the whole design again and fails when a unit port that connects to a
-bridge port or lies on a timed path has no maximum delay (``make
+bridge port or lies on a timed path has no maximum delay, or when any entry
+is not a time (``make
 budgets-check BUDGET_TABLE=<file>`` checks any table). Last, it times every
 unit netlist alone with its budgets and fails on negative slack. The
-committed table comes from the layout synthesis of the RTL at commit 8827617,
+committed table comes from the layout synthesis of the RTL at commit 73c0d79,
 and the table below from the same run, in which the whole design has
-+361.0 ps. Every unit meets its budgets:
++413.1 ps. Every unit meets its budgets:
 
 .. list-table:: Worst setup slack of each unit alone with its budgets, 32/32, before placement
    :header-rows: 1
@@ -262,42 +270,40 @@ and the table below from the same run, in which the whole design has
    * - Unit
      - Slack
    * - ``tcb_wr_tracker``
-     - +55.1 ps
+     - +117.6 ps
    * - ``tcb_rd_tracker``
-     - +71.0 ps
+     - +143.7 ps
    * - ``tcb_ingress``
      - +99.4 ps
    * - ``tcb_order``
-     - +64.2 ps
+     - +80.9 ps
    * - ``tcb_conflict_cam``
-     - +259.1 ps
+     - +256.0 ps
    * - ``tcb_qos_arb``
-     - +171.0 ps
+     - +173.0 ps
    * - ``tcb_rd_return``
-     - +154.0 ps
+     - +155.6 ps
    * - ``tcb_atomic``
-     - +69.0 ps
+     - +158.1 ps
    * - ``tcb_csr``
      - +39.4 ps
    * - ``tcb_fabric_if``
-     - +44.5 ps
+     - +87.5 ps
    * - ``tcb_line_buffer``
-     - +37.1 ps
+     - +137.1 ps
    * - ``tcb_progress``
-     - +157.5 ps
+     - +161.6 ps
    * - ``tcb_snoop``
-     - +173.6 ps
+     - +176.6 ps
 
 The tightest units are those on paths that pass through other units without
-a register. The whole design's worst path starts at an ordering engine's
-commit head register, passes the write tracker (its oldest-write vector to its
-atomic offer), the atomic unit, the line buffer (the atomic read request to
-the release-read ready) and the fabric interface (that ready to
-``s_wrel_ready``), and ends in the fabric interface's release credit count or
-the write tracker's release state, so it takes part of the period in six
-units. The worst paths of the line buffer (+37.1 ps), the fabric interface
-(+44.5 ps), the write tracker (+55.1 ps), the ordering engine (+64.2 ps) and
-the atomic unit (+69.0 ps) all lie on it. Alone, each unit also sees a driving cell at
+a register. The CSR block's worst path is the write stream map lookup
+(``wmap_id`` to ``wmap_stream``), which the ingress drives and reads back in
+the same cycle. The ordering engine's runs from the write trackers' pass
+vector to the read trackers' fence vector, the fabric interface's from the
+line buffer's release-read ready to ``s_wrel_ready``, the ingress's from the
+read stream map lookup to its AR buffer, and the write tracker's from the
+oldest vector to the pass vector. Alone, each unit also sees a driving cell at
 its inputs and a fixed load at its outputs in place of its neighbours, which
 makes a path through a unit slower than in the whole design.
 
@@ -344,8 +350,8 @@ unit's run places it as a macro at each of the 64 stream instances through the
 flow's ``BLOCKS`` setting. The block is built with the unit SDC and with the
 parameters that ``tcb_order`` gives every stream at the layout size (32
 trackers, 512 ring entries, a reset ring of 8 entries). The stream's reset
-ring base is an input (``reset_base``) that ``tcb_order`` ties to a constant,
-so one block serves all 64 streams. ``PNR_BLOCK`` chooses the block of
+ring base is an input (``reset_base``) that ``tcb_order`` ties to a constant
+of each stream, so one block serves all 64 streams. ``PNR_BLOCK`` chooses the block of
 ``PNR_UNIT``. ``PNR_BLOCK=tcb_wr_entry`` lays out the write tracker the same
 way, which is meant for the case where its flat run runs out of memory, and
 an empty ``PNR_BLOCK`` lays the ordering engine out flat.
@@ -565,7 +571,7 @@ average of 15 to 30, and the other units with ``NUM_CORES=8``, mostly two at a
 time (the QoS arbiter with the fabric interface, the ingress with the R return
 unit, and the conflict CAM with the read tracker). Peak memory is the largest
 resident size of one process of the flow, and was not recorded for the first
-four units.
+four units and the ordering engine.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns
    :header-rows: 1
