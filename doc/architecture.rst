@@ -315,10 +315,10 @@ signal is the line buffer's copy ready as it is with no copy offered, so it is
 low only while an earlier atomic still waits for its read, and a snoop read
 never holds off the commit. It leaves out the copy valid, which keeps the copy
 offer out of the commit path. The commit condition of an atomic takes the
-oldest flag of the cycle before, as the grant does, so that the execution
-read does not wait for the ordering engine's oldest vector. The flag stays up
-until the entry passes, so no commit moves, and the atomic commit checker
-asserts that both flags give the same commit. A snoop that decides
+oldest flag of the cycle before, so that the execution read does not wait for
+the ordering engine's oldest vector. The grant was asked for with the flag
+up, and the flag stays up until the entry passes, so no commit moves, and the
+atomic commit checker asserts that both flags give the same commit. A snoop that decides
 on an oldest atomic holding its line and data without the grant commits it in
 that cycle. The tracker then sends the execution in the next cycle with the
 snoop's read of the slot, and the ring entry is passed in the cycle after. In the commit

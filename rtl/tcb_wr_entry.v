@@ -270,9 +270,9 @@ module tcb_wr_entry #(
   wire commit_base = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg & at_commit_point;
   wire aexe_ok = ~atomic_reg | (aexe_grant & aexe_slot_free & ~aexe_hold_off);
 
-  // A granted atomic takes the oldest flag of the cycle before, as its grant did. The flag
-  // stays up until the entry passes, so this only keeps the ordering engine off the path
-  // from the commit to the line buffer's read.
+  // A granted atomic takes the oldest flag of the cycle before. Its grant was asked for with
+  // the flag up, and the flag stays up until the entry passes, so the commit is the same and
+  // the ordering engine stays off the path from the commit to the line buffer's read.
   wire commit_base_atomic = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg &
       data_done_reg & oldest_q_reg;
   wire commit_now = atomic_reg ? commit_base_atomic & aexe_ok : commit_base;
