@@ -824,7 +824,7 @@ the layout size, with the rules of the netlist.
 
 ``make gate-x`` at seed 1 passed for all 13 unit netlists of the layout
 synthesis of the current RTL on 2026-12-23, on the netlists of the ``make
-budgets`` run of commit 8827617, which the same synthesis wrote and which were
+budgets`` run of commit 73c0d79, which the same synthesis wrote and which were
 copied into the gate build folder. The routed netlist of
 each laid-out unit passes (see `Layout results`_). Seeds 2 and 3 were not run
 on the netlists. ``make gate-x-rtl-<unit>`` passes at seeds 1 to 3 for the
@@ -911,9 +911,9 @@ because they cannot bind into a netlist. ``GATE_RTL_UNITS`` keeps the named
 units in RTL.
 
 On 2026-12-23, on the current RTL with all 13 units as netlists of the layout
-synthesis (the netlists of ``make gate-x`` above), ``make gate-test`` with
-``JOBS=2`` took 14 minutes from flattening to the last test, its largest process
-peaked at 4.8 GB, and every test passed:
+synthesis (the netlists of ``make gate-x`` above), ``make gate-test`` took
+16 minutes from flattening to the last test, beside a layout run, and every
+test passed:
 
 .. list-table::
    :header-rows: 1
@@ -925,25 +925,25 @@ peaked at 4.8 GB, and every test passed:
      - Run time
    * - ``random_writes``
      - pass
-     - 782081910
-     - 7 s
+     - 2047263234
+     - 8 s
    * - ``random_reads``
      - pass
-     - 1379791946
-     - 7 s
+     - 1899879070
+     - 8 s
    * - ``atomic_ops``
      - pass
-     - 155990309
+     - 316744506
      - 1 s
    * - ``snoop_bound``
      - pass
-     - 1464469459
+     - 1688847349
      - 1 s
    * - ``reset_all_busy``
      - pass
-     - 1447131502
-     - 1 s
+     - 490009446
+     - 2 s
    * - ``error_mid_stream``
      - pass
-     - 1980951116
+     - 907713114
      - 1 s

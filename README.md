@@ -114,9 +114,9 @@ reads the block's configuration in `syn/pnr/<block>/`.
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
-| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +141.1 ps, 916,449 cells, no port-to-port path (2026-12-23) | `make synth` |
+| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +145.8 ps, 917,727 cells, no port-to-port path (2026-12-23) | `make synth` |
 | Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +361.0 ps, 389,598 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
-| Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +37.1 ps (line buffer), and every port of every unit has a maximum delay (2026-12-23) | `make budgets` |
+| Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +39.4 ps (CSR block), and every port of every unit has a maximum delay (2026-12-23) | `make budgets` |
 | Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with the committed port budgets, 4 of 13 units pass (the snoop handler, the R return unit, the conflict CAM and the ingress), the read tracker (-32.4 ps WC setup) and the CSR block (-41.8 ps) miss, and 7 units have not been laid out with them (2026-12-23, see Known issues) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, and the routed netlist of every unit laid out (2026-12-23) | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-23) | `make gate-test` |
