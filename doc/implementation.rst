@@ -48,11 +48,12 @@ layout flow with ``TMPDIR=/tmp``, because it can stop at start-up when
 Synthesis results
 -----------------
 
-The 128/128 run was made on 2026-12-23 on the RTL of commit 8827617 (the RTL is
-unchanged since), with ``SYN_JOBS=4`` on eight cores, and took 7 minutes from
-the start of mapping to the end of timing. The 32/32 run was made on 2026-12-23 on the RTL of commit
-8827617, with ``SYN_JOBS=8`` on eight cores, and took 14 minutes. Neither has
-a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
+The 128/128 run was made on 2026-12-23 on the RTL of commit 73c0d79 (the RTL
+is unchanged since, but for a comment), with ``SYN_JOBS=4`` on eight cores,
+beside ``make budgets``, and took 9 minutes from the start of mapping to the
+end of timing. The 32/32 run was made on the same day on the same RTL, and
+timed the netlists that ``make budgets`` had mapped with ``SYN_JOBS=4``.
+Neither has a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
 
 .. list-table:: Cells and worst setup slack per unit at 2.22 ns, slow corner
    :header-rows: 1
@@ -64,25 +65,25 @@ a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
      - Cells, 32/32
      - Slack, 32/32
    * - ``tcb_wr_tracker``
-     - 218,355
-     - +141.1 ps
-     - 53,938
-     - +414.1 ps
+     - 219,241
+     - +225.0 ps
+     - 54,299
+     - +531.3 ps
    * - ``tcb_rd_tracker``
-     - 133,227
-     - +174.1 ps
-     - 26,884
-     - +474.7 ps
+     - 133,327
+     - +145.8 ps
+     - 27,060
+     - +645.5 ps
    * - ``tcb_order``
      - 131,491
-     - +412.9 ps
-     - 96,273
-     - +420.0 ps
+     - +415.0 ps
+     - 96,316
+     - +484.2 ps
    * - ``tcb_conflict_cam``
      - 111,150
-     - +941.0 ps
+     - +891.5 ps
      - 28,369
-     - +1,187.1 ps
+     - +1,125.6 ps
    * - ``tcb_ingress``
      - 81,151
      - +328.3 ps
@@ -94,50 +95,50 @@ a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
      - 18,802
      - +588.9 ps
    * - ``tcb_fabric_if``
-     - 53,237 and 2 macros
-     - +193.8 ps
+     - 53,038 and 2 macros
+     - +236.2 ps
      - 32,320
-     - +361.0 ps
+     - +565.3 ps
    * - ``tcb_qos_arb``
      - 50,124
-     - +202.8 ps
+     - +213.3 ps
      - 18,853
-     - +541.8 ps
+     - +532.8 ps
    * - ``tcb_line_buffer``
-     - 32,303 and 16 macros
-     - +181.8 ps
-     - 32,688 and 16 macros
-     - +374.2 ps
+     - 32,857 and 16 macros
+     - +333.3 ps
+     - 32,618 and 16 macros
+     - +760.6 ps
    * - ``tcb_atomic``
-     - 19,594
-     - +424.5 ps
-     - 19,588
-     - +387.7 ps
+     - 19,533
+     - +436.7 ps
+     - 19,573
+     - +413.1 ps
    * - ``tcb_csr``
      - 16,034
      - +567.1 ps
      - 16,034
-     - +554.8 ps
+     - +532.2 ps
    * - ``tcb_progress``
-     - 13,261
-     - +1,215.8 ps
-     - 13,305
-     - +1,234.1 ps
+     - 13,259
+     - +1,205.9 ps
+     - 13,263
+     - +1,236.2 ps
    * - ``tcb_snoop``
      - 726
-     - +1,071.5 ps
+     - +982.2 ps
      - 349
-     - +1,197.1 ps
+     - +1,148.1 ps
    * - Top-level glue
      - 25
      -
      - 25
      -
    * - Total
-     - 916,449
-     - +141.1 ps
-     - 389,598
-     - +361.0 ps
+     - 917,727
+     - +145.8 ps
+     - 390,051
+     - +413.1 ps
 
 .. list-table:: Ten worst endpoints at 128/128
    :header-rows: 1
@@ -148,53 +149,52 @@ a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
      - Startpoint
      - Endpoint
    * - 1
-     - +141.1 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/g_entry[75].u_entry.own_reg[1]``
+     - +145.8 ps
+     - ``u_ingress/u_rsplit.class_reg[1]``
+     - ``u_rd_tracker/class_held_reg[6]``
    * - 2
      - +170.5 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/g_entry[75].u_entry.own_reg[0]``
+     - ``u_wr_tracker/tick_reg[6]``
+     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[127]``
    * - 3
-     - +174.1 ps
-     - ``u_rd_return/rcur_rtag_reg[1]``
-     - ``u_rd_tracker/class_held_reg[22]``
+     - +170.8 ps
+     - ``u_wr_tracker/tick_reg[6]``
+     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[125]``
    * - 4
-     - +174.7 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/g_entry[122].u_entry.own_reg[1]``
+     - +171.9 ps
+     - ``u_ingress/u_rsplit.class_reg[1]``
+     - ``u_rd_tracker/class_held_reg[22]``
    * - 5
-     - +177.6 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/g_entry[39].u_entry.own_reg[1]``
+     - +173.3 ps
+     - ``u_ingress/u_rsplit.class_reg[1]``
+     - ``u_rd_tracker/class_held_reg[5]``
    * - 6
-     - +177.6 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/g_entry[6].u_entry.own_reg[1]``
+     - +178.2 ps
+     - ``u_wr_tracker/tick_reg[6]``
+     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[126]``
    * - 7
-     - +178.7 ps
-     - ``u_rd_return/rcur_rtag_reg[1]``
-     - ``u_rd_tracker/class_held_reg[6]``
+     - +181.1 ps
+     - ``u_ingress/u_rsplit.class_reg[1]``
+     - ``u_rd_tracker/class_held_reg[7]``
    * - 8
-     - +179.2 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/g_entry[75].u_entry.wb_pending_reg``
+     - +190.3 ps
+     - ``u_ingress/u_rsplit.class_reg[1]``
+     - ``u_rd_tracker/class_held_reg[14]``
    * - 9
-     - +181.8 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_line_buffer/bypass_land_reg``
+     - +200.5 ps
+     - ``u_wr_tracker/tick_reg[6]``
+     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[119]``
    * - 10
-     - +182.0 ps
-     - ``u_order/gen_stream[55].u_stream.cmt_head_reg[0]``
-     - ``u_wr_tracker/g_entry[0].u_entry.own_reg[1]``
+     - +203.6 ps
+     - ``u_wr_tracker/tick_reg[6]``
+     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[123]``
 
-At 128/128, eight of the ten worst paths run from a stream's commit head in
-the ordering engine to a write tracker entry's ownership and WriteBack state
-or the line buffer's bypass, and two from the R return unit's current read
-tag to the read tracker's held classes. At 32/32 the worst path
-(+361.0 ps) runs from a stream's commit head count in the ordering engine
-through the write tracker, the atomic unit and the line buffer to the fabric
-interface's release credit count (see `Port budgets`_).
+At 128/128, six of the ten worst paths run from the ingress's read split
+class register to the read tracker's held classes, and four from the write tracker's window tick count to the read
+tracker's release pick. At 32/32 the eight worst of the ten run from the line
+buffer's write array read data to the atomic unit's write data register, and
+the worst is +413.1 ps.
+
 
 Single units
 ------------
@@ -443,19 +443,22 @@ of the issue arbiter and -336.3 ps at a block clock pin, a setup skew of
 319.7 ps, so the skew between the parent's registers and the blocks sets the
 worst paths. Global routing still had overflow in 451 grid cells after 15 of
 its 30 extra iterations (2,046 after 5), and the run was stopped 35 minutes
-into global routing. The write tracker has not been laid out.
+into global routing.
 
 Layout results
 --------------
 
-The units below were laid out with the port budgets of `Port budgets`_, one at
-a time with ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23, beside
-testbench builds at two jobs. Every run but the fabric interface's used the
-committed table. The fabric interface was run with the table of commit
-dd1e703, which gave its request payloads, its CompAck and snoop response IDs
-and its data-out payload no maximum delay, so that run does not hold for the
-committed table and has not been repeated. The routed netlist of a unit that
-missed its timing was simulated from X with ``make pnr-sim-<unit>``.
+The units below were laid out with composed port budgets, one at a time with
+``NUM_CORES=8`` on an 8-core machine, on 2026-12-23, beside testbench builds
+at two jobs. The last column names the commit whose table a run used. Only
+the second write tracker run used the committed table (``ad65dfe``, from the
+RTL of 73c0d79). The runs with the table of 0e0914c, the RTL before the atomic
+path change, show where each unit stood and do not hold for the committed
+table, which changed the budgets of every unit. The fabric interface was run
+with the table of commit dd1e703, which gave its request payloads, its
+CompAck and snoop response IDs and its data-out payload no maximum delay. The
+routed netlist of a unit that missed its timing was simulated from X with
+``make pnr-sim-<unit>``.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns, with composed port budgets
    :header-rows: 1
@@ -480,7 +483,7 @@ missed its timing was simulated from X with ``make pnr-sim-<unit>``.
      - 3 min
      - 1.6 GB
      - passes
-     - committed
+     - 0e0914c
    * - ``tcb_rd_return``
      - 21,918
      - 2,934.5 um²
@@ -490,7 +493,7 @@ missed its timing was simulated from X with ``make pnr-sim-<unit>``.
      - 20 min
      - 9.4 GB
      - passes
-     - committed
+     - 0e0914c
    * - ``tcb_conflict_cam``
      - 25,942
      - 4,090.4 um²
@@ -500,7 +503,7 @@ missed its timing was simulated from X with ``make pnr-sim-<unit>``.
      - 33 min
      - 11.9 GB
      - passes
-     - committed
+     - 0e0914c
    * - ``tcb_ingress``
      - 35,923
      - 4,726.3 um²
@@ -510,7 +513,7 @@ missed its timing was simulated from X with ``make pnr-sim-<unit>``.
      - 41 min
      - 13.0 GB
      - passes
-     - committed
+     - 0e0914c
    * - ``tcb_rd_tracker``
      - 30,016
      - 3,867.1 um²
@@ -520,7 +523,7 @@ missed its timing was simulated from X with ``make pnr-sim-<unit>``.
      - 32 min
      - 11.4 GB
      - passes
-     - committed
+     - 0e0914c
    * - ``tcb_csr``
      - 19,680
      - 2,472.4 um²
@@ -530,7 +533,28 @@ missed its timing was simulated from X with ``make pnr-sim-<unit>``.
      - 25 min
      - 8.3 GB
      - passes
-     - committed
+     - 0e0914c
+   * - ``tcb_wr_tracker``
+     - 61,267
+     - 7,809.2 um²
+     - -41.1 / +114.5 ps
+     - +17.8 / +13.7 ps
+     - 0
+     - 63 min
+     - 21.5 GB
+     - passes
+     - 0e0914c
+   * - ``tcb_wr_tracker``
+     - 63,442
+     - 7,966.4 um²
+     - -33.8 / +108.6 ps
+     - +41.5 / +28.7 ps
+     - 0
+     - 70 min
+     - 22.2 GB
+     - fails, ``m_loss_valid`` and ``m_loss_stream`` unknown in 4 of 200
+       random cycles at seed 1
+     - ad65dfe
    * - ``tcb_fabric_if``
      - 33,844 and 2 macros
      - 5,064.0 um²
@@ -542,25 +566,41 @@ missed its timing was simulated from X with ``make pnr-sim-<unit>``.
      - passes
      - dd1e703
 
-The read tracker misses on the QoS arbiter's pick (``acq_pick_idx`` to
-``acq_pick_ready``, -32.4 ps) and on its fence vector to the replay event
-(-27.8 ps). The CSR block misses on the stream map lookup (``wmap_id`` to
-``wmap_stream``, -41.8 ps, of which about 200 ps is the buffer tree of the
-ID's fanout) and on the ring context read-back (``ctx_rd_base`` to the
-``s_apb_prdata`` register, -39.7 ps). The whole-design timing before
-placement gives the pick path +607.6 ps, the lookup +478.7 ps and the
-read-back +554.8 ps. The table gives each unit on such a path its 150 ps
-placement allowance and shares the rest in proportion to the delay on each
-side, so the unit with the short part of a long path can get little more than
-the allowance, and these two units needed about 40 ps more. A larger share
-for them from the slack of the same paths would need no change of the RTL,
-and has not been tried.
+With the table of 0e0914c the read tracker misses on the QoS arbiter's pick
+(``acq_pick_idx`` to ``acq_pick_ready``, -32.4 ps) and on its fence vector to
+the replay event (-27.8 ps). The CSR block misses on the stream map lookup
+(``wmap_id`` to ``wmap_stream``, -41.8 ps, of which about 200 ps is the buffer
+tree of the ID's fanout) and on the ring context read-back (``ctx_rd_base`` to
+the ``s_apb_prdata`` register, -39.7 ps). The write tracker misses on both
+ends of the atomic path that commit 73c0d79 removed, which ran without a
+register from the ordering engine's oldest vector through the write tracker,
+the atomic unit, the line buffer and the fabric interface back to the write
+tracker's release state (``oldest_vec`` to ``m_aexe_valid``, -41.1 ps, and
+``m_rel_ready`` to the entries' ownership, -34.7 ps). With the committed table the write tracker misses on paths that
+pass through it without a register: ``oldest_vec`` to ``pass_vec``
+(-33.8 ps), ``fill_mask_idx`` to ``fill_mask`` (-17.6 ps) and
+``m_copy_slot_free`` to ``m_aexe_valid`` (-12.2 ps). Alone before placement
+it has +117.6 ps. Its routed netlist also fails the X check of ``make
+pnr-sim-wr_tracker``: ``m_loss_valid`` and its payload are unknown in 4 of the
+200 random cycles at seed 1, from cycle 7, while the layout synthesis netlist
+of the same RTL passes ``make gate-x`` and the routed netlist of the first run
+passed. The cause has not been traced, so it is not known whether it is a real
+unknown state or the pessimism of the cell models.
+
+Each unit's worst slack after layout has been 37 to 103 ps below its worst
+slack alone before placement with the same table for the table of 0e0914c,
+and 151 ps below for the write tracker with the committed table. The loss is
+largest on paths through a unit without a register, which gain an input and
+an output buffer and the wire across the unit. The table reserves 150 ps of a
+path's slack for each unit on it and shares the rest by delay, so a path
+through a unit with little delay of its own gets little more than that.
 
 The fabric interface's worst WC path with the table of dd1e703 is the
 release-read ready from the line buffer (``m_relrd_ready``) through the
-release slots to ``s_wrel_ready``, on the six-unit path of `Port budgets`_.
+release slots to ``s_wrel_ready``, on the atomic path that 73c0d79 removed.
 That flow took 100 minutes under a load of 12 to 17 from testbench builds.
-The ingress passes with +19.9 ps at WC. The write tracker, the ordering engine, the atomic unit, the line buffer, the QoS arbiter and the progress monitor have not been laid out with composed budgets, nor has the fabric interface with the committed table.
+The ordering engine, the atomic unit, the line buffer, the QoS arbiter and the
+progress monitor have not been laid out with composed budgets.
 
 Before these budgets, every unit but the write tracker was laid out with 30%
 of the period as the delay of every port, budgets that do not add up to one
@@ -721,11 +761,11 @@ four units and the ordering engine.
 
 The ingress and the R return unit size their burst table and R order table
 by the tracker counts, so both are under 40,000 cells at 32/32 and can be laid
-out flat. The write tracker (54,016 cells) and the ordering engine (92,817
-cells, most of it in the 64 stream contexts) are over 40,000 cells at 32/32
-(see `Synthesis results`_). The ordering engine is therefore laid out with a
-hardened stream context, and the write tracker can be laid out with a hardened
-entry (see `Settings by unit`_).
+out flat. The write tracker and the ordering engine are over 40,000 cells at
+32/32 (see `Synthesis results`_). The ordering engine is therefore laid out
+with a hardened stream context. The write tracker is laid out flat, which
+peaked at 22.2 GB of the machine's 24 GB, and can be laid out with a hardened
+entry where that does not fit (see `Settings by unit`_).
 
 
 Gate-level checks

@@ -115,10 +115,10 @@ reads the block's configuration in `syn/pnr/<block>/`.
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
 | Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +145.8 ps, 917,727 cells, no port-to-port path (2026-12-23) | `make synth` |
-| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +361.0 ps, 389,598 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
+| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +413.1 ps, 390,051 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
 | Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +39.4 ps (CSR block), and every port of every unit has a maximum delay (2026-12-23) | `make budgets` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with the committed port budgets, 4 of 13 units pass (the snoop handler, the R return unit, the conflict CAM and the ingress), the read tracker (-32.4 ps WC setup) and the CSR block (-41.8 ps) miss, and 7 units have not been laid out with them (2026-12-23, see Known issues) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis at seed 1, and the routed netlist of every unit laid out (2026-12-23) | `make gate-x`, `make pnr` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with the committed port budgets only the write tracker has been laid out, and it misses (-33.8 ps WC setup). With the budgets of the previous RTL, 4 units passed (the snoop handler, the R return unit, the conflict CAM and the ingress) and 3 missed (2026-12-23, see Known issues) | `make pnr` |
+| Netlist from unknown state | every control output known after reset | missed: 13 of 13 unit netlists of the layout synthesis pass at seed 1, but the routed write tracker netlist of the committed budgets fails (`m_loss_valid` unknown in 4 of 200 random cycles). Every other routed netlist passed (2026-12-23) | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-23) | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
@@ -174,10 +174,10 @@ run (120.9 s).
 
 The layout has these open points:
 
-- 4 of the 13 units pass `make pnr` with the committed port budgets. The read tracker misses by -32.4 ps at WC on the QoS arbiter's pick, and the CSR block by -41.8 ps on the stream map lookup and -39.7 ps on the ring context read-back. The whole design gives these paths about +480 to +610 ps before placement. The table shares the slack beyond each unit's 150 ps placement allowance in proportion to the delay on each side, which can leave the unit with the short part of the path too little. The write tracker, ordering engine, atomic unit, line buffer, QoS arbiter, progress monitor and fabric interface have not been laid out with the committed table, because each run takes 20 to 100 minutes of the machine. The fabric interface passed (WC setup +5.5 ps) with the table of dd1e703, which gave its request and data-out payloads no maximum delay. Runs before the composed budgets used 30% of the period at every port, which does not add up to one period across a boundary.
-- The whole design's worst path before placement (+361.0 ps at 32/32) takes part of the period in six units without a register: from an ordering engine's commit head through the write tracker's atomic offer, the atomic unit, the line buffer's release-read ready and the fabric interface to the release credit count or the write tracker's release state. Each unit boundary costs port buffers in a unit-by-unit layout, and the fabric interface passed on that path with +5.5 ps with an earlier table, so the units on it have the least margin.
-- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, set by 319.7 ps of clock skew between its own registers and the hardened stream contexts, and with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit").
-- The write tracker has not been laid out, because its flat run (54,016 cells at 32/32) needs the machine to itself for about an hour and has not been made.
+- Only the write tracker has been laid out with the committed port budgets, and it misses WC setup by -33.8 ps on its oldest vector to its pass vector, a path from the ordering engine back to it without a register. The other 12 units have not been laid out with this table, because each run takes 3 to 100 minutes of the machine. With the table of the previous RTL (commit 0e0914c) the snoop handler, R return unit, conflict CAM and ingress passed, and the read tracker (-32.4 ps, QoS arbiter's pick), CSR block (-41.8 ps, stream map lookup) and write tracker (-41.1 ps, on the path from the ordering engine through the atomic unit and the line buffer to the release state, which 73c0d79 removed) missed. Those runs do not hold for the committed table, which changed the budgets of every unit.
+- A unit's worst slack after layout has been 37 to 103 ps below its own slack before placement with the previous table, and about 151 ps below for the write tracker with the committed one. The loss is largest on paths that pass through a unit without a register, which gain an input and an output buffer and the wire across the unit, while the table reserves 150 ps of a path's slack for each unit on it before it shares the rest by delay. The CSR block's stream map lookup (`wmap_id` to `wmap_stream`, +39.4 ps alone before placement) is such a path.
+- The routed write tracker netlist of the committed budgets fails the X check of `make pnr`: `m_loss_valid` and `m_loss_stream` are unknown in 4 of 200 random cycles at seed 1, from cycle 7. The layout synthesis netlist of the same RTL passes `make gate-x`, and the cause has not been traced.
+- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
 
 Every other known issue, and how `make test` treats a listed test, is given in
 "Turnings-IOCB known issues".
