@@ -584,8 +584,10 @@ it has +117.6 ps. Its routed netlist also fails the X check of ``make
 pnr-sim-wr_tracker``: ``m_loss_valid`` and its payload are unknown in 4 of the
 200 random cycles at seed 1, from cycle 7, while the layout synthesis netlist
 of the same RTL passes ``make gate-x`` and the routed netlist of the first run
-passed. The cause has not been traced, so it is not known whether it is a real
-unknown state or the pessimism of the cell models.
+passed. The ownership register of entry 8 stays unknown through reset,
+because its synchronous reset is folded into its D logic, an AO221 cell that
+also takes the register's own unknown output. That points to the pessimism of
+the cell models over a real unknown state, but it has not been proved.
 
 Each unit's worst slack after layout has been 37 to 103 ps below its worst
 slack alone before placement with the same table for the table of 0e0914c,

@@ -114,8 +114,9 @@ Coverage, mutants and CI
   made, because the run was stopped for CI. The two that failed (a CompAck
   count and the reference model's NsComp matching, both testbench faults) are
   in the top-level test list and pass.
-- The two-core CI time of this tree was not measured. Its 8-core run took
-  871 s, and an earlier tree took 1,347 s on 8 cores and 3,528 s on 2.
+- The two-core CI time was measured on the tree before the atomic path
+  change, with other jobs on the remaining cores of an 8-core machine, and
+  not on the current tree.
 - Logic written as plain ``assign`` equations is measured by line coverage
   only where it uses ``?:``, because Verilator counts blocks of statements.
 - If you make an edit that moves a line with a coverage exclusion, you must

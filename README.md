@@ -110,7 +110,7 @@ reads the block's configuration in `syn/pnr/<block>/`.
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | Unit and top-level tests | every test passes | 143 passed (22 unit testbench builds and the 121 top-level runs of 102 tests), `compack_rules` included, which is still listed as known (see Known issues) | `make test COVERAGE=1` |
-| Coverage | 90% of lines and branches, every cover point | line 100.0% (414 of 414), branch 100.0% (838 of 838), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | line 100.0% (414 of 414), branch 100.0% (840 of 840), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
@@ -157,18 +157,21 @@ synthesis, layout and gate-level targets.
 
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants` (the whole mutant table),
-with every job count taken from `nproc`. On 2026-12-23, on an 8-core machine
-with no other long job running, it passed in 871 s at commit ffe3b17:
-lint 59 s, elab 40 s, tests 388 s, coverage 1 s, formal 55 s and mutants
-324 s. The mutant builds share the machine's memory, four at a time there.
-The two-core time was not measured on this tree (3,528 s on an earlier tree
-with 33 fewer test runs). `make regress`, `make model` and the synthesis,
-layout and gate-level targets run outside CI.
+with every job count taken from `nproc`. On 2026-12-23 it passed in 828 s at
+commit 84f910c on an 8-core machine, beside a short timing run and a
+gate-level simulation: lint 49 s, elab 35 s, tests 337 s, coverage 2 s,
+formal 46 s and mutants 359 s. The mutant builds share the machine's memory,
+four at a time there. Pinned to two cores of the same machine (`nproc` gave
+2), with other jobs on the other six, it passed in 2,147 s at commit 3b3d809,
+the tree before the atomic path change, with the same tests: lint 42 s, elab
+33 s, tests 1,265 s, coverage 1 s, formal 114 s and mutants 689 s.
+`make regress`, `make model` and the synthesis, layout and gate-level targets
+run outside CI.
 
 ## Known issues
 
 `compack_rules` is the one test listed in `dv/tests/known_issues.txt`. It
-passes its checks in 77 s alone and in 86 s in the last CI run, but ran past
+passes its checks in 77 s alone and in 83 s and 87 s in the last two CI runs, but ran past
 the harness's 120 s wall-clock limit beside seven other tests in an earlier CI
 run (120.9 s).
 
@@ -176,7 +179,7 @@ The layout has these open points:
 
 - Only the write tracker has been laid out with the committed port budgets, and it misses WC setup by -33.8 ps on its oldest vector to its pass vector, a path from the ordering engine back to it without a register. The other 12 units have not been laid out with this table, because each run takes 3 to 100 minutes of the machine. With the table of the previous RTL (commit 0e0914c) the snoop handler, R return unit, conflict CAM and ingress passed, and the read tracker (-32.4 ps, QoS arbiter's pick), CSR block (-41.8 ps, stream map lookup) and write tracker (-41.1 ps, on the path from the ordering engine through the atomic unit and the line buffer to the release state, which 73c0d79 removed) missed. Those runs do not hold for the committed table, which changed the budgets of every unit.
 - A unit's worst slack after layout has been 37 to 103 ps below its own slack before placement with the previous table, and about 151 ps below for the write tracker with the committed one. The loss is largest on paths that pass through a unit without a register, which gain an input and an output buffer and the wire across the unit, while the table reserves 150 ps of a path's slack for each unit on it before it shares the rest by delay. The CSR block's stream map lookup (`wmap_id` to `wmap_stream`, +39.4 ps alone before placement) is such a path.
-- The routed write tracker netlist of the committed budgets fails the X check of `make pnr`: `m_loss_valid` and `m_loss_stream` are unknown in 4 of 200 random cycles at seed 1, from cycle 7. The layout synthesis netlist of the same RTL passes `make gate-x`, and the cause has not been traced.
+- The routed write tracker netlist of the committed budgets fails the X check of `make pnr`: `m_loss_valid` and `m_loss_stream` are unknown in 4 of 200 random cycles at seed 1, from cycle 7. The layout synthesis netlist of the same RTL passes `make gate-x`. One write entry's ownership register stays unknown through reset in the routed netlist, because its synchronous reset is folded into its D logic, an AO221 cell that also takes the register's own unknown output. That points to the pessimism of the cell models over a real unknown state, but it has not been proved.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
 
 Every other known issue, and how `make test` treats a listed test, is given in
