@@ -450,9 +450,9 @@ Layout results
 
 The units below were laid out with composed port budgets, one at a time with
 ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23, beside testbench builds
-at two jobs. The last column names the commit whose table a run used. Only
-the second write tracker run used the committed table (``ad65dfe``, from the
-RTL of 73c0d79). The runs with the table of 0e0914c, the RTL before the atomic
+at two jobs. The last column names the commit whose table a run used. The
+second write tracker run and the last snoop handler run used the committed
+table (``ad65dfe``, from the RTL of 73c0d79). The runs with the table of 0e0914c, the RTL before the atomic
 path change, show where each unit stood and do not hold for the committed
 table, which changed the budgets of every unit. The fabric interface was run
 with the table of commit dd1e703, which gave its request payloads, its
@@ -554,6 +554,16 @@ routed netlist of a unit that missed its timing was simulated from X with
      - 22.2 GB
      - fails, ``m_loss_valid`` and ``m_loss_stream`` unknown in 4 of 200
        random cycles at seed 1
+     - ad65dfe
+   * - ``tcb_snoop``
+     - 536
+     - 89.1 um²
+     - +140.3 / +171.8 ps
+     - +9.7 / +17.4 ps
+     - 0
+     - 3 min
+     - 1.5 GB
+     - passes
      - ad65dfe
    * - ``tcb_fabric_if``
      - 33,844 and 2 macros
