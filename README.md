@@ -171,16 +171,16 @@ run outside CI.
 ## Known issues
 
 `compack_rules` is the one test listed in `dv/tests/known_issues.txt`. It
-passes its checks in 77 s alone and in 83 s and 87 s in the last two CI runs, but ran past
-the harness's 120 s wall-clock limit beside seven other tests in an earlier CI
-run (120.9 s).
+passes its checks in 77 s alone and in 83 s and 87 s in the last two CI
+runs, but ran past the harness's 120 s wall-clock limit beside seven other
+tests in an earlier CI run (120.9 s).
 
 The layout has these open points:
 
 - With the committed port budgets the snoop handler passes `make pnr`, and the write tracker misses WC setup by -33.8 ps on its oldest vector to its pass vector, a path from the ordering engine back to it without a register. The other 11 units have not been laid out with this table, because each run takes 3 to 100 minutes of the machine. With the table of the previous RTL (commit 0e0914c) the snoop handler, R return unit, conflict CAM and ingress passed, and the read tracker (-32.4 ps, QoS arbiter's pick), CSR block (-41.8 ps, stream map lookup) and write tracker (-41.1 ps, on the path from the ordering engine through the atomic unit and the line buffer to the release state, which 73c0d79 removed) missed. Those runs do not hold for the committed table, which changed the budgets of every unit.
 - A unit's worst slack after layout has been 37 to 103 ps below its own slack before placement with the previous table, and about 151 ps below for the write tracker with the committed one. The loss is largest on paths that pass through a unit without a register, which gain an input and an output buffer and the wire across the unit, while the table reserves 150 ps of a path's slack for each unit on it before it shares the rest by delay. The CSR block's stream map lookup (`wmap_id` to `wmap_stream`, +39.4 ps alone before placement) is such a path.
 - The routed write tracker netlist of the committed budgets fails the X check of `make pnr`: `m_loss_valid` and `m_loss_stream` are unknown in 4 of 200 random cycles at seed 1, from cycle 7. The layout synthesis netlist of the same RTL passes `make gate-x`. One write entry's ownership register stays unknown through reset in the routed netlist, because its synchronous reset is folded into its D logic, an AO221 cell that also takes the register's own unknown output. That points to the pessimism of the cell models over a real unknown state, but it has not been proved.
-- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
+- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) comes from the flow's `report_clock_skew` without `-include_internal_latency`, so it leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
 
 Every other known issue, and how `make test` treats a listed test, is given in
 "Turnings-IOCB known issues".
