@@ -451,8 +451,8 @@ Layout results
 The units below were laid out with composed port budgets, one at a time with
 ``NUM_CORES=8`` on an 8-core machine, on 2026-12-23, beside testbench builds
 at two jobs. The last column names the commit whose table a run used. The
-second write tracker run and the last snoop handler run used the committed
-table (``ad65dfe``, from the RTL of 73c0d79). The runs with the table of 0e0914c, the RTL before the atomic
+second write tracker run and the last snoop handler and R return unit runs
+used the committed table (``ad65dfe``, from the RTL of 73c0d79). The runs with the table of 0e0914c, the RTL before the atomic
 path change, show where each unit stood and do not hold for the committed
 table, which changed the budgets of every unit. The fabric interface was run
 with the table of commit dd1e703, which gave its request payloads, its
@@ -563,6 +563,16 @@ routed netlist of a unit that missed its timing was simulated from X with
      - 0
      - 3 min
      - 1.5 GB
+     - passes
+     - ad65dfe
+   * - ``tcb_rd_return``
+     - 21,925
+     - 2,934.5 um²
+     - +99.0 / +199.9 ps
+     - +62.9 / +36.2 ps
+     - 0
+     - 22 min
+     - 9.3 GB
      - passes
      - ad65dfe
    * - ``tcb_fabric_if``

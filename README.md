@@ -117,7 +117,7 @@ reads the block's configuration in `syn/pnr/<block>/`.
 | Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +145.8 ps, 917,727 cells, no port-to-port path (2026-12-23) | `make synth` |
 | Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +413.1 ps, 390,051 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
 | Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +39.4 ps (CSR block), and every port of every unit has a maximum delay (2026-12-23) | `make budgets` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with the committed port budgets the snoop handler passes and the write tracker misses (-33.8 ps WC setup), and 11 units have not been laid out with them. With the budgets of the previous RTL, 4 units passed (the snoop handler, the R return unit, the conflict CAM and the ingress) and 3 missed (2026-12-23, see Known issues) | `make pnr` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with the committed port budgets the snoop handler and the R return unit pass and the write tracker misses (-33.8 ps WC setup), and 10 units have not been laid out with them. With the budgets of the previous RTL, 4 units passed (the snoop handler, the R return unit, the conflict CAM and the ingress) and 3 missed (2026-12-23, see Known issues) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | missed: 13 of 13 unit netlists of the layout synthesis pass at seed 1, but the routed write tracker netlist of the committed budgets fails (`m_loss_valid` unknown in 4 of 200 random cycles). Every other routed netlist passed (2026-12-23) | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-23) | `make gate-test` |
 
@@ -177,7 +177,7 @@ tests in an earlier CI run (120.9 s).
 
 The layout has these open points:
 
-- With the committed port budgets the snoop handler passes `make pnr`, and the write tracker misses WC setup by -33.8 ps on its oldest vector to its pass vector, a path from the ordering engine back to it without a register. The other 11 units have not been laid out with this table, because each run takes 3 to 100 minutes of the machine. With the table of the previous RTL (commit 0e0914c) the snoop handler, R return unit, conflict CAM and ingress passed, and the read tracker (-32.4 ps, QoS arbiter's pick), CSR block (-41.8 ps, stream map lookup) and write tracker (-41.1 ps, on the path from the ordering engine through the atomic unit and the line buffer to the release state, which 73c0d79 removed) missed. Those runs do not hold for the committed table, which changed the budgets of every unit.
+- With the committed port budgets the snoop handler and the R return unit pass `make pnr`, and the write tracker misses WC setup by -33.8 ps on its oldest vector to its pass vector, a path from the ordering engine back to it without a register. The other 10 units have not been laid out with this table, because each run takes 3 to 100 minutes of the machine. With the table of the previous RTL (commit 0e0914c) the snoop handler, R return unit, conflict CAM and ingress passed, and the read tracker (-32.4 ps, QoS arbiter's pick), CSR block (-41.8 ps, stream map lookup) and write tracker (-41.1 ps, on the path from the ordering engine through the atomic unit and the line buffer to the release state, which 73c0d79 removed) missed. Those runs do not hold for the committed table, which changed the budgets of every unit.
 - A unit's worst slack after layout has been 37 to 103 ps below its own slack before placement with the previous table, and about 151 ps below for the write tracker with the committed one. The loss is largest on paths that pass through a unit without a register, which gain an input and an output buffer and the wire across the unit, while the table reserves 150 ps of a path's slack for each unit on it before it shares the rest by delay. The CSR block's stream map lookup (`wmap_id` to `wmap_stream`, +39.4 ps alone before placement) is such a path.
 - The routed write tracker netlist of the committed budgets fails the X check of `make pnr`: `m_loss_valid` and `m_loss_stream` are unknown in 4 of 200 random cycles at seed 1, from cycle 7. The layout synthesis netlist of the same RTL passes `make gate-x`. One write entry's ownership register stays unknown through reset in the routed netlist, because its synchronous reset is folded into its D logic, an AO221 cell that also takes the register's own unknown output. That points to the pessimism of the cell models over a real unknown state, but it has not been proved.
 - The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) comes from the flow's `report_clock_skew` without `-include_internal_latency`, so it leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
