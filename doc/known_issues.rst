@@ -88,13 +88,11 @@ section "Known issues".
   credit) only right after the write side has won a contest. A blocked write
   release while the turn is its own is covered only by the fabric interface
   testbench and ``a_rel_turns``.
-- An atomic's commit repeats the ownership, landing, data and stream-error
-  terms of the commit condition, with the registered oldest flag. The atomic
-  commit checker asserts that both give the same commit for a granted atomic,
-  but no test changes that state between an atomic's grant request and its
-  grant. On a copy of the tree with the stream-error term taken out of the
-  atomic's commit, the write tracker testbench and the 17 atomic and
-  stream-error top-level tests still passed.
+- An atomic's commit takes the data and registered oldest terms of its own,
+  beside the ownership, landing and stream-error terms it shares with every
+  write. The atomic commit checker asserts that both give the same commit
+  for a granted atomic, but no test changes that state between an atomic's
+  grant request and its grant.
 - The report pick's bulk bound is reached only by the 128-tracker build of the
   write tracker testbench, because the 4-tracker build cannot hold enough
   latency-class reports at once.

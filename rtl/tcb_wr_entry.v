@@ -267,14 +267,14 @@ module tcb_wr_entry #(
 
   // Commit, or fail at the commit point of a stream in error. An atomic commits only with
   // the execution grant and a free copy slot, because its execution read goes out in this cycle.
-  wire commit_base = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg & at_commit_point;
+  wire commit_hold = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg;
+  wire commit_base = commit_hold & at_commit_point;
   wire aexe_ok = ~atomic_reg | (aexe_grant & aexe_slot_free & ~aexe_hold_off);
 
   // A granted atomic takes the oldest flag of the cycle before. Its grant was asked for with
   // the flag up, and the flag stays up until the entry passes, so the commit is the same and
   // the ordering engine stays off the path from the commit to the line buffer's read.
-  wire commit_base_atomic = open_op & ~nosnoop_reg & held & landed_reg & ~stream_err_reg &
-      data_done_reg & oldest_q_reg;
+  wire commit_base_atomic = commit_hold & data_done_reg & oldest_q_reg;
   wire commit_now = atomic_reg ? commit_base_atomic & aexe_ok : commit_base;
   wire fail_now = open_op & ~ns_pending_reg & ~copy_dst_busy & data_done_reg & oldest &
       stream_err_reg;
