@@ -5,9 +5,9 @@
 # boundary time in ps after the clock, which is half the period where no timed
 # path of the bridge uses the port. Edit the generator, not this file.
 array set port_boundary {
-  {tcb_atomic:aret_idx[2]} 457
-  {tcb_atomic:aret_idx[1]} 510
-  {tcb_atomic:aret_idx[0]} 498
+  {tcb_atomic:aret_idx[2]} 431
+  {tcb_atomic:aret_idx[1]} 454
+  {tcb_atomic:aret_idx[0]} 444
   {tcb_atomic:ard_data[511]} 647
   {tcb_atomic:ard_data[510]} 647
   {tcb_atomic:ard_data[509]} 642
@@ -528,525 +528,525 @@ array set port_boundary {
   {tcb_atomic:aret_ready_vec[2]} 375
   {tcb_atomic:aret_ready_vec[1]} 375
   {tcb_atomic:aret_ready_vec[0]} 381
-  {tcb_atomic:aret_data[511]} 1608
-  {tcb_atomic:aret_data[510]} 1621
-  {tcb_atomic:aret_data[509]} 1643
-  {tcb_atomic:aret_data[508]} 1637
-  {tcb_atomic:aret_data[507]} 1643
-  {tcb_atomic:aret_data[506]} 1643
-  {tcb_atomic:aret_data[505]} 1637
-  {tcb_atomic:aret_data[504]} 1637
-  {tcb_atomic:aret_data[503]} 1637
-  {tcb_atomic:aret_data[502]} 1643
-  {tcb_atomic:aret_data[501]} 1643
-  {tcb_atomic:aret_data[500]} 1636
-  {tcb_atomic:aret_data[499]} 1636
-  {tcb_atomic:aret_data[498]} 1643
-  {tcb_atomic:aret_data[497]} 1636
-  {tcb_atomic:aret_data[496]} 1643
-  {tcb_atomic:aret_data[495]} 1636
-  {tcb_atomic:aret_data[494]} 1636
-  {tcb_atomic:aret_data[493]} 1636
-  {tcb_atomic:aret_data[492]} 1643
-  {tcb_atomic:aret_data[491]} 1636
-  {tcb_atomic:aret_data[490]} 1643
-  {tcb_atomic:aret_data[489]} 1636
-  {tcb_atomic:aret_data[488]} 1636
-  {tcb_atomic:aret_data[487]} 1636
-  {tcb_atomic:aret_data[486]} 1636
-  {tcb_atomic:aret_data[485]} 1643
-  {tcb_atomic:aret_data[484]} 1643
-  {tcb_atomic:aret_data[483]} 1643
-  {tcb_atomic:aret_data[482]} 1643
-  {tcb_atomic:aret_data[481]} 1636
-  {tcb_atomic:aret_data[480]} 1636
-  {tcb_atomic:aret_data[479]} 1642
-  {tcb_atomic:aret_data[478]} 1642
-  {tcb_atomic:aret_data[477]} 1642
-  {tcb_atomic:aret_data[476]} 1636
-  {tcb_atomic:aret_data[475]} 1642
-  {tcb_atomic:aret_data[474]} 1636
-  {tcb_atomic:aret_data[473]} 1636
-  {tcb_atomic:aret_data[472]} 1636
-  {tcb_atomic:aret_data[471]} 1642
-  {tcb_atomic:aret_data[470]} 1636
-  {tcb_atomic:aret_data[469]} 1642
-  {tcb_atomic:aret_data[468]} 1636
-  {tcb_atomic:aret_data[467]} 1642
-  {tcb_atomic:aret_data[466]} 1636
-  {tcb_atomic:aret_data[465]} 1636
-  {tcb_atomic:aret_data[464]} 1636
-  {tcb_atomic:aret_data[463]} 1642
-  {tcb_atomic:aret_data[462]} 1636
-  {tcb_atomic:aret_data[461]} 1642
-  {tcb_atomic:aret_data[460]} 1642
-  {tcb_atomic:aret_data[459]} 1642
-  {tcb_atomic:aret_data[458]} 1636
-  {tcb_atomic:aret_data[457]} 1636
-  {tcb_atomic:aret_data[456]} 1636
-  {tcb_atomic:aret_data[455]} 1636
-  {tcb_atomic:aret_data[454]} 1642
-  {tcb_atomic:aret_data[453]} 1636
-  {tcb_atomic:aret_data[452]} 1642
-  {tcb_atomic:aret_data[451]} 1636
-  {tcb_atomic:aret_data[450]} 1642
-  {tcb_atomic:aret_data[449]} 1636
-  {tcb_atomic:aret_data[448]} 1642
-  {tcb_atomic:aret_data[447]} 1642
-  {tcb_atomic:aret_data[446]} 1642
-  {tcb_atomic:aret_data[445]} 1636
-  {tcb_atomic:aret_data[444]} 1636
-  {tcb_atomic:aret_data[443]} 1636
-  {tcb_atomic:aret_data[442]} 1642
-  {tcb_atomic:aret_data[441]} 1636
-  {tcb_atomic:aret_data[440]} 1642
-  {tcb_atomic:aret_data[439]} 1636
-  {tcb_atomic:aret_data[438]} 1642
-  {tcb_atomic:aret_data[437]} 1642
-  {tcb_atomic:aret_data[436]} 1642
-  {tcb_atomic:aret_data[435]} 1636
-  {tcb_atomic:aret_data[434]} 1636
-  {tcb_atomic:aret_data[433]} 1636
-  {tcb_atomic:aret_data[432]} 1642
-  {tcb_atomic:aret_data[431]} 1642
-  {tcb_atomic:aret_data[430]} 1636
-  {tcb_atomic:aret_data[429]} 1636
-  {tcb_atomic:aret_data[428]} 1636
-  {tcb_atomic:aret_data[427]} 1642
-  {tcb_atomic:aret_data[426]} 1636
-  {tcb_atomic:aret_data[425]} 1636
-  {tcb_atomic:aret_data[424]} 1636
-  {tcb_atomic:aret_data[423]} 1642
-  {tcb_atomic:aret_data[422]} 1636
-  {tcb_atomic:aret_data[421]} 1642
-  {tcb_atomic:aret_data[420]} 1636
-  {tcb_atomic:aret_data[419]} 1642
-  {tcb_atomic:aret_data[418]} 1636
-  {tcb_atomic:aret_data[417]} 1636
-  {tcb_atomic:aret_data[416]} 1636
-  {tcb_atomic:aret_data[415]} 1642
-  {tcb_atomic:aret_data[414]} 1642
-  {tcb_atomic:aret_data[413]} 1642
-  {tcb_atomic:aret_data[412]} 1636
-  {tcb_atomic:aret_data[411]} 1636
-  {tcb_atomic:aret_data[410]} 1636
-  {tcb_atomic:aret_data[409]} 1636
-  {tcb_atomic:aret_data[408]} 1642
-  {tcb_atomic:aret_data[407]} 1636
-  {tcb_atomic:aret_data[406]} 1642
-  {tcb_atomic:aret_data[405]} 1636
-  {tcb_atomic:aret_data[404]} 1642
-  {tcb_atomic:aret_data[403]} 1636
-  {tcb_atomic:aret_data[402]} 1642
-  {tcb_atomic:aret_data[401]} 1636
-  {tcb_atomic:aret_data[400]} 1642
-  {tcb_atomic:aret_data[399]} 1636
-  {tcb_atomic:aret_data[398]} 1636
-  {tcb_atomic:aret_data[397]} 1642
-  {tcb_atomic:aret_data[396]} 1642
-  {tcb_atomic:aret_data[395]} 1636
-  {tcb_atomic:aret_data[394]} 1642
-  {tcb_atomic:aret_data[393]} 1636
-  {tcb_atomic:aret_data[392]} 1636
-  {tcb_atomic:aret_data[391]} 1642
-  {tcb_atomic:aret_data[390]} 1642
-  {tcb_atomic:aret_data[389]} 1636
-  {tcb_atomic:aret_data[388]} 1642
-  {tcb_atomic:aret_data[387]} 1636
-  {tcb_atomic:aret_data[386]} 1642
-  {tcb_atomic:aret_data[385]} 1636
-  {tcb_atomic:aret_data[384]} 1642
-  {tcb_atomic:aret_data[383]} 1636
-  {tcb_atomic:aret_data[382]} 1636
-  {tcb_atomic:aret_data[381]} 1636
-  {tcb_atomic:aret_data[380]} 1636
-  {tcb_atomic:aret_data[379]} 1642
-  {tcb_atomic:aret_data[378]} 1636
-  {tcb_atomic:aret_data[377]} 1636
-  {tcb_atomic:aret_data[376]} 1636
-  {tcb_atomic:aret_data[375]} 1642
-  {tcb_atomic:aret_data[374]} 1642
-  {tcb_atomic:aret_data[373]} 1642
-  {tcb_atomic:aret_data[372]} 1636
-  {tcb_atomic:aret_data[371]} 1642
-  {tcb_atomic:aret_data[370]} 1636
-  {tcb_atomic:aret_data[369]} 1636
-  {tcb_atomic:aret_data[368]} 1642
-  {tcb_atomic:aret_data[367]} 1642
-  {tcb_atomic:aret_data[366]} 1636
-  {tcb_atomic:aret_data[365]} 1642
-  {tcb_atomic:aret_data[364]} 1636
-  {tcb_atomic:aret_data[363]} 1642
-  {tcb_atomic:aret_data[362]} 1642
-  {tcb_atomic:aret_data[361]} 1636
-  {tcb_atomic:aret_data[360]} 1636
-  {tcb_atomic:aret_data[359]} 1636
-  {tcb_atomic:aret_data[358]} 1642
-  {tcb_atomic:aret_data[357]} 1642
-  {tcb_atomic:aret_data[356]} 1642
-  {tcb_atomic:aret_data[355]} 1642
-  {tcb_atomic:aret_data[354]} 1636
-  {tcb_atomic:aret_data[353]} 1636
-  {tcb_atomic:aret_data[352]} 1642
-  {tcb_atomic:aret_data[351]} 1642
-  {tcb_atomic:aret_data[350]} 1642
-  {tcb_atomic:aret_data[349]} 1642
-  {tcb_atomic:aret_data[348]} 1636
-  {tcb_atomic:aret_data[347]} 1636
-  {tcb_atomic:aret_data[346]} 1636
-  {tcb_atomic:aret_data[345]} 1636
-  {tcb_atomic:aret_data[344]} 1642
-  {tcb_atomic:aret_data[343]} 1636
-  {tcb_atomic:aret_data[342]} 1642
-  {tcb_atomic:aret_data[341]} 1636
-  {tcb_atomic:aret_data[340]} 1642
-  {tcb_atomic:aret_data[339]} 1636
-  {tcb_atomic:aret_data[338]} 1636
-  {tcb_atomic:aret_data[337]} 1636
-  {tcb_atomic:aret_data[336]} 1642
-  {tcb_atomic:aret_data[335]} 1636
-  {tcb_atomic:aret_data[334]} 1636
-  {tcb_atomic:aret_data[333]} 1642
-  {tcb_atomic:aret_data[332]} 1642
-  {tcb_atomic:aret_data[331]} 1636
-  {tcb_atomic:aret_data[330]} 1636
-  {tcb_atomic:aret_data[329]} 1636
-  {tcb_atomic:aret_data[328]} 1636
-  {tcb_atomic:aret_data[327]} 1642
-  {tcb_atomic:aret_data[326]} 1642
-  {tcb_atomic:aret_data[325]} 1642
-  {tcb_atomic:aret_data[324]} 1636
-  {tcb_atomic:aret_data[323]} 1636
-  {tcb_atomic:aret_data[322]} 1636
-  {tcb_atomic:aret_data[321]} 1636
-  {tcb_atomic:aret_data[320]} 1636
-  {tcb_atomic:aret_data[319]} 1642
-  {tcb_atomic:aret_data[318]} 1636
-  {tcb_atomic:aret_data[317]} 1642
-  {tcb_atomic:aret_data[316]} 1636
-  {tcb_atomic:aret_data[315]} 1642
-  {tcb_atomic:aret_data[314]} 1636
-  {tcb_atomic:aret_data[313]} 1636
-  {tcb_atomic:aret_data[312]} 1642
-  {tcb_atomic:aret_data[311]} 1642
-  {tcb_atomic:aret_data[310]} 1642
-  {tcb_atomic:aret_data[309]} 1642
-  {tcb_atomic:aret_data[308]} 1636
-  {tcb_atomic:aret_data[307]} 1636
-  {tcb_atomic:aret_data[306]} 1642
-  {tcb_atomic:aret_data[305]} 1636
-  {tcb_atomic:aret_data[304]} 1642
-  {tcb_atomic:aret_data[303]} 1636
-  {tcb_atomic:aret_data[302]} 1636
-  {tcb_atomic:aret_data[301]} 1636
-  {tcb_atomic:aret_data[300]} 1636
-  {tcb_atomic:aret_data[299]} 1642
-  {tcb_atomic:aret_data[298]} 1642
-  {tcb_atomic:aret_data[297]} 1636
-  {tcb_atomic:aret_data[296]} 1636
-  {tcb_atomic:aret_data[295]} 1636
-  {tcb_atomic:aret_data[294]} 1642
-  {tcb_atomic:aret_data[293]} 1642
-  {tcb_atomic:aret_data[292]} 1642
-  {tcb_atomic:aret_data[291]} 1636
-  {tcb_atomic:aret_data[290]} 1642
-  {tcb_atomic:aret_data[289]} 1636
-  {tcb_atomic:aret_data[288]} 1642
-  {tcb_atomic:aret_data[287]} 1642
-  {tcb_atomic:aret_data[286]} 1642
-  {tcb_atomic:aret_data[285]} 1636
-  {tcb_atomic:aret_data[284]} 1636
-  {tcb_atomic:aret_data[283]} 1636
-  {tcb_atomic:aret_data[282]} 1642
-  {tcb_atomic:aret_data[281]} 1636
-  {tcb_atomic:aret_data[280]} 1627
-  {tcb_atomic:aret_data[279]} 1634
-  {tcb_atomic:aret_data[278]} 1627
-  {tcb_atomic:aret_data[277]} 1634
-  {tcb_atomic:aret_data[276]} 1627
-  {tcb_atomic:aret_data[275]} 1634
-  {tcb_atomic:aret_data[274]} 1627
-  {tcb_atomic:aret_data[273]} 1627
-  {tcb_atomic:aret_data[272]} 1627
-  {tcb_atomic:aret_data[271]} 1634
-  {tcb_atomic:aret_data[270]} 1627
-  {tcb_atomic:aret_data[269]} 1634
-  {tcb_atomic:aret_data[268]} 1627
-  {tcb_atomic:aret_data[267]} 1634
-  {tcb_atomic:aret_data[266]} 1627
-  {tcb_atomic:aret_data[265]} 1627
-  {tcb_atomic:aret_data[264]} 1627
-  {tcb_atomic:aret_data[263]} 1627
-  {tcb_atomic:aret_data[262]} 1634
-  {tcb_atomic:aret_data[261]} 1627
-  {tcb_atomic:aret_data[260]} 1631
-  {tcb_atomic:aret_data[259]} 1624
-  {tcb_atomic:aret_data[258]} 1631
-  {tcb_atomic:aret_data[257]} 1624
-  {tcb_atomic:aret_data[256]} 1631
-  {tcb_atomic:aret_data[255]} 1605
-  {tcb_atomic:aret_data[254]} 1631
-  {tcb_atomic:aret_data[253]} 1637
-  {tcb_atomic:aret_data[252]} 1637
-  {tcb_atomic:aret_data[251]} 1637
-  {tcb_atomic:aret_data[250]} 1643
-  {tcb_atomic:aret_data[249]} 1637
-  {tcb_atomic:aret_data[248]} 1637
-  {tcb_atomic:aret_data[247]} 1637
-  {tcb_atomic:aret_data[246]} 1637
-  {tcb_atomic:aret_data[245]} 1643
-  {tcb_atomic:aret_data[244]} 1636
-  {tcb_atomic:aret_data[243]} 1643
-  {tcb_atomic:aret_data[242]} 1636
-  {tcb_atomic:aret_data[241]} 1636
-  {tcb_atomic:aret_data[240]} 1636
-  {tcb_atomic:aret_data[239]} 1643
-  {tcb_atomic:aret_data[238]} 1636
-  {tcb_atomic:aret_data[237]} 1643
-  {tcb_atomic:aret_data[236]} 1643
-  {tcb_atomic:aret_data[235]} 1643
-  {tcb_atomic:aret_data[234]} 1636
-  {tcb_atomic:aret_data[233]} 1636
-  {tcb_atomic:aret_data[232]} 1636
-  {tcb_atomic:aret_data[231]} 1643
-  {tcb_atomic:aret_data[230]} 1643
-  {tcb_atomic:aret_data[229]} 1643
-  {tcb_atomic:aret_data[228]} 1636
-  {tcb_atomic:aret_data[227]} 1643
-  {tcb_atomic:aret_data[226]} 1636
-  {tcb_atomic:aret_data[225]} 1636
-  {tcb_atomic:aret_data[224]} 1642
-  {tcb_atomic:aret_data[223]} 1642
-  {tcb_atomic:aret_data[222]} 1636
-  {tcb_atomic:aret_data[221]} 1636
-  {tcb_atomic:aret_data[220]} 1636
-  {tcb_atomic:aret_data[219]} 1636
-  {tcb_atomic:aret_data[218]} 1642
-  {tcb_atomic:aret_data[217]} 1636
-  {tcb_atomic:aret_data[216]} 1636
-  {tcb_atomic:aret_data[215]} 1636
-  {tcb_atomic:aret_data[214]} 1642
-  {tcb_atomic:aret_data[213]} 1642
-  {tcb_atomic:aret_data[212]} 1642
-  {tcb_atomic:aret_data[211]} 1636
-  {tcb_atomic:aret_data[210]} 1636
-  {tcb_atomic:aret_data[209]} 1636
-  {tcb_atomic:aret_data[208]} 1642
-  {tcb_atomic:aret_data[207]} 1642
-  {tcb_atomic:aret_data[206]} 1636
-  {tcb_atomic:aret_data[205]} 1636
-  {tcb_atomic:aret_data[204]} 1636
-  {tcb_atomic:aret_data[203]} 1642
-  {tcb_atomic:aret_data[202]} 1636
-  {tcb_atomic:aret_data[201]} 1636
-  {tcb_atomic:aret_data[200]} 1636
-  {tcb_atomic:aret_data[199]} 1642
-  {tcb_atomic:aret_data[198]} 1636
-  {tcb_atomic:aret_data[197]} 1642
-  {tcb_atomic:aret_data[196]} 1636
-  {tcb_atomic:aret_data[195]} 1642
-  {tcb_atomic:aret_data[194]} 1636
-  {tcb_atomic:aret_data[193]} 1636
-  {tcb_atomic:aret_data[192]} 1636
-  {tcb_atomic:aret_data[191]} 1642
-  {tcb_atomic:aret_data[190]} 1642
-  {tcb_atomic:aret_data[189]} 1642
-  {tcb_atomic:aret_data[188]} 1636
-  {tcb_atomic:aret_data[187]} 1636
-  {tcb_atomic:aret_data[186]} 1636
-  {tcb_atomic:aret_data[185]} 1636
-  {tcb_atomic:aret_data[184]} 1642
-  {tcb_atomic:aret_data[183]} 1636
-  {tcb_atomic:aret_data[182]} 1642
-  {tcb_atomic:aret_data[181]} 1636
-  {tcb_atomic:aret_data[180]} 1642
-  {tcb_atomic:aret_data[179]} 1636
-  {tcb_atomic:aret_data[178]} 1642
-  {tcb_atomic:aret_data[177]} 1636
-  {tcb_atomic:aret_data[176]} 1642
-  {tcb_atomic:aret_data[175]} 1636
-  {tcb_atomic:aret_data[174]} 1636
-  {tcb_atomic:aret_data[173]} 1642
-  {tcb_atomic:aret_data[172]} 1642
-  {tcb_atomic:aret_data[171]} 1636
-  {tcb_atomic:aret_data[170]} 1642
-  {tcb_atomic:aret_data[169]} 1636
-  {tcb_atomic:aret_data[168]} 1636
-  {tcb_atomic:aret_data[167]} 1642
-  {tcb_atomic:aret_data[166]} 1642
-  {tcb_atomic:aret_data[165]} 1636
-  {tcb_atomic:aret_data[164]} 1642
-  {tcb_atomic:aret_data[163]} 1636
-  {tcb_atomic:aret_data[162]} 1642
-  {tcb_atomic:aret_data[161]} 1636
-  {tcb_atomic:aret_data[160]} 1642
-  {tcb_atomic:aret_data[159]} 1636
-  {tcb_atomic:aret_data[158]} 1636
-  {tcb_atomic:aret_data[157]} 1636
-  {tcb_atomic:aret_data[156]} 1636
-  {tcb_atomic:aret_data[155]} 1642
-  {tcb_atomic:aret_data[154]} 1636
-  {tcb_atomic:aret_data[153]} 1636
-  {tcb_atomic:aret_data[152]} 1636
-  {tcb_atomic:aret_data[151]} 1642
-  {tcb_atomic:aret_data[150]} 1642
-  {tcb_atomic:aret_data[149]} 1642
-  {tcb_atomic:aret_data[148]} 1636
-  {tcb_atomic:aret_data[147]} 1642
-  {tcb_atomic:aret_data[146]} 1636
-  {tcb_atomic:aret_data[145]} 1636
-  {tcb_atomic:aret_data[144]} 1642
-  {tcb_atomic:aret_data[143]} 1642
-  {tcb_atomic:aret_data[142]} 1636
-  {tcb_atomic:aret_data[141]} 1642
-  {tcb_atomic:aret_data[140]} 1636
-  {tcb_atomic:aret_data[139]} 1642
-  {tcb_atomic:aret_data[138]} 1642
-  {tcb_atomic:aret_data[137]} 1636
-  {tcb_atomic:aret_data[136]} 1636
-  {tcb_atomic:aret_data[135]} 1636
-  {tcb_atomic:aret_data[134]} 1642
-  {tcb_atomic:aret_data[133]} 1642
-  {tcb_atomic:aret_data[132]} 1642
-  {tcb_atomic:aret_data[131]} 1642
-  {tcb_atomic:aret_data[130]} 1636
-  {tcb_atomic:aret_data[129]} 1636
-  {tcb_atomic:aret_data[128]} 1642
-  {tcb_atomic:aret_data[127]} 1642
-  {tcb_atomic:aret_data[126]} 1642
-  {tcb_atomic:aret_data[125]} 1642
-  {tcb_atomic:aret_data[124]} 1636
-  {tcb_atomic:aret_data[123]} 1636
-  {tcb_atomic:aret_data[122]} 1636
-  {tcb_atomic:aret_data[121]} 1636
-  {tcb_atomic:aret_data[120]} 1642
-  {tcb_atomic:aret_data[119]} 1636
-  {tcb_atomic:aret_data[118]} 1642
-  {tcb_atomic:aret_data[117]} 1636
-  {tcb_atomic:aret_data[116]} 1642
-  {tcb_atomic:aret_data[115]} 1636
-  {tcb_atomic:aret_data[114]} 1636
-  {tcb_atomic:aret_data[113]} 1636
-  {tcb_atomic:aret_data[112]} 1642
-  {tcb_atomic:aret_data[111]} 1636
-  {tcb_atomic:aret_data[110]} 1636
-  {tcb_atomic:aret_data[109]} 1642
-  {tcb_atomic:aret_data[108]} 1642
-  {tcb_atomic:aret_data[107]} 1636
-  {tcb_atomic:aret_data[106]} 1636
-  {tcb_atomic:aret_data[105]} 1636
-  {tcb_atomic:aret_data[104]} 1636
-  {tcb_atomic:aret_data[103]} 1642
-  {tcb_atomic:aret_data[102]} 1642
-  {tcb_atomic:aret_data[101]} 1642
-  {tcb_atomic:aret_data[100]} 1636
-  {tcb_atomic:aret_data[99]} 1636
-  {tcb_atomic:aret_data[98]} 1636
-  {tcb_atomic:aret_data[97]} 1636
-  {tcb_atomic:aret_data[96]} 1636
-  {tcb_atomic:aret_data[95]} 1642
-  {tcb_atomic:aret_data[94]} 1636
-  {tcb_atomic:aret_data[93]} 1642
-  {tcb_atomic:aret_data[92]} 1636
-  {tcb_atomic:aret_data[91]} 1642
-  {tcb_atomic:aret_data[90]} 1636
-  {tcb_atomic:aret_data[89]} 1636
-  {tcb_atomic:aret_data[88]} 1642
-  {tcb_atomic:aret_data[87]} 1642
-  {tcb_atomic:aret_data[86]} 1642
-  {tcb_atomic:aret_data[85]} 1642
-  {tcb_atomic:aret_data[84]} 1636
-  {tcb_atomic:aret_data[83]} 1636
-  {tcb_atomic:aret_data[82]} 1642
-  {tcb_atomic:aret_data[81]} 1636
-  {tcb_atomic:aret_data[80]} 1642
-  {tcb_atomic:aret_data[79]} 1636
-  {tcb_atomic:aret_data[78]} 1636
-  {tcb_atomic:aret_data[77]} 1636
-  {tcb_atomic:aret_data[76]} 1636
-  {tcb_atomic:aret_data[75]} 1642
-  {tcb_atomic:aret_data[74]} 1642
-  {tcb_atomic:aret_data[73]} 1636
-  {tcb_atomic:aret_data[72]} 1636
-  {tcb_atomic:aret_data[71]} 1636
-  {tcb_atomic:aret_data[70]} 1642
-  {tcb_atomic:aret_data[69]} 1642
-  {tcb_atomic:aret_data[68]} 1642
-  {tcb_atomic:aret_data[67]} 1636
-  {tcb_atomic:aret_data[66]} 1642
-  {tcb_atomic:aret_data[65]} 1636
-  {tcb_atomic:aret_data[64]} 1642
-  {tcb_atomic:aret_data[63]} 1642
-  {tcb_atomic:aret_data[62]} 1642
-  {tcb_atomic:aret_data[61]} 1636
-  {tcb_atomic:aret_data[60]} 1636
-  {tcb_atomic:aret_data[59]} 1636
-  {tcb_atomic:aret_data[58]} 1642
-  {tcb_atomic:aret_data[57]} 1636
-  {tcb_atomic:aret_data[56]} 1636
-  {tcb_atomic:aret_data[55]} 1642
-  {tcb_atomic:aret_data[54]} 1636
-  {tcb_atomic:aret_data[53]} 1642
-  {tcb_atomic:aret_data[52]} 1636
-  {tcb_atomic:aret_data[51]} 1642
-  {tcb_atomic:aret_data[50]} 1636
-  {tcb_atomic:aret_data[49]} 1636
-  {tcb_atomic:aret_data[48]} 1636
-  {tcb_atomic:aret_data[47]} 1642
-  {tcb_atomic:aret_data[46]} 1636
-  {tcb_atomic:aret_data[45]} 1642
-  {tcb_atomic:aret_data[44]} 1636
-  {tcb_atomic:aret_data[43]} 1642
-  {tcb_atomic:aret_data[42]} 1636
-  {tcb_atomic:aret_data[41]} 1636
-  {tcb_atomic:aret_data[40]} 1636
-  {tcb_atomic:aret_data[39]} 1636
-  {tcb_atomic:aret_data[38]} 1642
-  {tcb_atomic:aret_data[37]} 1636
-  {tcb_atomic:aret_data[36]} 1642
-  {tcb_atomic:aret_data[35]} 1636
-  {tcb_atomic:aret_data[34]} 1642
-  {tcb_atomic:aret_data[33]} 1636
-  {tcb_atomic:aret_data[32]} 1642
-  {tcb_atomic:aret_data[31]} 1636
-  {tcb_atomic:aret_data[30]} 1642
-  {tcb_atomic:aret_data[29]} 1636
-  {tcb_atomic:aret_data[28]} 1636
-  {tcb_atomic:aret_data[27]} 1636
-  {tcb_atomic:aret_data[26]} 1642
-  {tcb_atomic:aret_data[25]} 1636
-  {tcb_atomic:aret_data[24]} 1624
-  {tcb_atomic:aret_data[23]} 1624
-  {tcb_atomic:aret_data[22]} 1624
-  {tcb_atomic:aret_data[21]} 1631
-  {tcb_atomic:aret_data[20]} 1624
-  {tcb_atomic:aret_data[19]} 1631
-  {tcb_atomic:aret_data[18]} 1624
-  {tcb_atomic:aret_data[17]} 1624
-  {tcb_atomic:aret_data[16]} 1624
-  {tcb_atomic:aret_data[15]} 1631
-  {tcb_atomic:aret_data[14]} 1624
-  {tcb_atomic:aret_data[13]} 1631
-  {tcb_atomic:aret_data[12]} 1631
-  {tcb_atomic:aret_data[11]} 1631
-  {tcb_atomic:aret_data[10]} 1624
-  {tcb_atomic:aret_data[9]} 1624
-  {tcb_atomic:aret_data[8]} 1624
-  {tcb_atomic:aret_data[7]} 1631
-  {tcb_atomic:aret_data[6]} 1631
-  {tcb_atomic:aret_data[5]} 1631
-  {tcb_atomic:aret_data[4]} 1624
-  {tcb_atomic:aret_data[3]} 1631
-  {tcb_atomic:aret_data[2]} 1624
-  {tcb_atomic:aret_data[1]} 1624
-  {tcb_atomic:aret_data[0]} 1631
-  tcb_atomic:aret_err 1305
+  {tcb_atomic:aret_data[511]} 1647
+  {tcb_atomic:aret_data[510]} 1659
+  {tcb_atomic:aret_data[509]} 1679
+  {tcb_atomic:aret_data[508]} 1673
+  {tcb_atomic:aret_data[507]} 1679
+  {tcb_atomic:aret_data[506]} 1679
+  {tcb_atomic:aret_data[505]} 1673
+  {tcb_atomic:aret_data[504]} 1673
+  {tcb_atomic:aret_data[503]} 1673
+  {tcb_atomic:aret_data[502]} 1679
+  {tcb_atomic:aret_data[501]} 1679
+  {tcb_atomic:aret_data[500]} 1673
+  {tcb_atomic:aret_data[499]} 1673
+  {tcb_atomic:aret_data[498]} 1679
+  {tcb_atomic:aret_data[497]} 1673
+  {tcb_atomic:aret_data[496]} 1679
+  {tcb_atomic:aret_data[495]} 1673
+  {tcb_atomic:aret_data[494]} 1673
+  {tcb_atomic:aret_data[493]} 1673
+  {tcb_atomic:aret_data[492]} 1679
+  {tcb_atomic:aret_data[491]} 1673
+  {tcb_atomic:aret_data[490]} 1679
+  {tcb_atomic:aret_data[489]} 1673
+  {tcb_atomic:aret_data[488]} 1673
+  {tcb_atomic:aret_data[487]} 1673
+  {tcb_atomic:aret_data[486]} 1673
+  {tcb_atomic:aret_data[485]} 1679
+  {tcb_atomic:aret_data[484]} 1679
+  {tcb_atomic:aret_data[483]} 1679
+  {tcb_atomic:aret_data[482]} 1679
+  {tcb_atomic:aret_data[481]} 1673
+  {tcb_atomic:aret_data[480]} 1673
+  {tcb_atomic:aret_data[479]} 1679
+  {tcb_atomic:aret_data[478]} 1679
+  {tcb_atomic:aret_data[477]} 1679
+  {tcb_atomic:aret_data[476]} 1673
+  {tcb_atomic:aret_data[475]} 1679
+  {tcb_atomic:aret_data[474]} 1673
+  {tcb_atomic:aret_data[473]} 1673
+  {tcb_atomic:aret_data[472]} 1673
+  {tcb_atomic:aret_data[471]} 1679
+  {tcb_atomic:aret_data[470]} 1673
+  {tcb_atomic:aret_data[469]} 1679
+  {tcb_atomic:aret_data[468]} 1673
+  {tcb_atomic:aret_data[467]} 1679
+  {tcb_atomic:aret_data[466]} 1673
+  {tcb_atomic:aret_data[465]} 1673
+  {tcb_atomic:aret_data[464]} 1673
+  {tcb_atomic:aret_data[463]} 1679
+  {tcb_atomic:aret_data[462]} 1673
+  {tcb_atomic:aret_data[461]} 1679
+  {tcb_atomic:aret_data[460]} 1679
+  {tcb_atomic:aret_data[459]} 1679
+  {tcb_atomic:aret_data[458]} 1673
+  {tcb_atomic:aret_data[457]} 1673
+  {tcb_atomic:aret_data[456]} 1673
+  {tcb_atomic:aret_data[455]} 1673
+  {tcb_atomic:aret_data[454]} 1679
+  {tcb_atomic:aret_data[453]} 1673
+  {tcb_atomic:aret_data[452]} 1679
+  {tcb_atomic:aret_data[451]} 1673
+  {tcb_atomic:aret_data[450]} 1679
+  {tcb_atomic:aret_data[449]} 1673
+  {tcb_atomic:aret_data[448]} 1679
+  {tcb_atomic:aret_data[447]} 1679
+  {tcb_atomic:aret_data[446]} 1679
+  {tcb_atomic:aret_data[445]} 1673
+  {tcb_atomic:aret_data[444]} 1673
+  {tcb_atomic:aret_data[443]} 1673
+  {tcb_atomic:aret_data[442]} 1679
+  {tcb_atomic:aret_data[441]} 1673
+  {tcb_atomic:aret_data[440]} 1679
+  {tcb_atomic:aret_data[439]} 1673
+  {tcb_atomic:aret_data[438]} 1679
+  {tcb_atomic:aret_data[437]} 1679
+  {tcb_atomic:aret_data[436]} 1679
+  {tcb_atomic:aret_data[435]} 1673
+  {tcb_atomic:aret_data[434]} 1673
+  {tcb_atomic:aret_data[433]} 1673
+  {tcb_atomic:aret_data[432]} 1679
+  {tcb_atomic:aret_data[431]} 1679
+  {tcb_atomic:aret_data[430]} 1673
+  {tcb_atomic:aret_data[429]} 1673
+  {tcb_atomic:aret_data[428]} 1673
+  {tcb_atomic:aret_data[427]} 1679
+  {tcb_atomic:aret_data[426]} 1673
+  {tcb_atomic:aret_data[425]} 1673
+  {tcb_atomic:aret_data[424]} 1673
+  {tcb_atomic:aret_data[423]} 1679
+  {tcb_atomic:aret_data[422]} 1673
+  {tcb_atomic:aret_data[421]} 1679
+  {tcb_atomic:aret_data[420]} 1673
+  {tcb_atomic:aret_data[419]} 1679
+  {tcb_atomic:aret_data[418]} 1673
+  {tcb_atomic:aret_data[417]} 1673
+  {tcb_atomic:aret_data[416]} 1673
+  {tcb_atomic:aret_data[415]} 1679
+  {tcb_atomic:aret_data[414]} 1679
+  {tcb_atomic:aret_data[413]} 1679
+  {tcb_atomic:aret_data[412]} 1673
+  {tcb_atomic:aret_data[411]} 1673
+  {tcb_atomic:aret_data[410]} 1673
+  {tcb_atomic:aret_data[409]} 1673
+  {tcb_atomic:aret_data[408]} 1679
+  {tcb_atomic:aret_data[407]} 1673
+  {tcb_atomic:aret_data[406]} 1679
+  {tcb_atomic:aret_data[405]} 1673
+  {tcb_atomic:aret_data[404]} 1679
+  {tcb_atomic:aret_data[403]} 1673
+  {tcb_atomic:aret_data[402]} 1679
+  {tcb_atomic:aret_data[401]} 1673
+  {tcb_atomic:aret_data[400]} 1679
+  {tcb_atomic:aret_data[399]} 1673
+  {tcb_atomic:aret_data[398]} 1673
+  {tcb_atomic:aret_data[397]} 1679
+  {tcb_atomic:aret_data[396]} 1679
+  {tcb_atomic:aret_data[395]} 1673
+  {tcb_atomic:aret_data[394]} 1679
+  {tcb_atomic:aret_data[393]} 1673
+  {tcb_atomic:aret_data[392]} 1673
+  {tcb_atomic:aret_data[391]} 1679
+  {tcb_atomic:aret_data[390]} 1679
+  {tcb_atomic:aret_data[389]} 1673
+  {tcb_atomic:aret_data[388]} 1679
+  {tcb_atomic:aret_data[387]} 1673
+  {tcb_atomic:aret_data[386]} 1679
+  {tcb_atomic:aret_data[385]} 1673
+  {tcb_atomic:aret_data[384]} 1679
+  {tcb_atomic:aret_data[383]} 1673
+  {tcb_atomic:aret_data[382]} 1673
+  {tcb_atomic:aret_data[381]} 1673
+  {tcb_atomic:aret_data[380]} 1673
+  {tcb_atomic:aret_data[379]} 1679
+  {tcb_atomic:aret_data[378]} 1673
+  {tcb_atomic:aret_data[377]} 1673
+  {tcb_atomic:aret_data[376]} 1673
+  {tcb_atomic:aret_data[375]} 1679
+  {tcb_atomic:aret_data[374]} 1679
+  {tcb_atomic:aret_data[373]} 1679
+  {tcb_atomic:aret_data[372]} 1673
+  {tcb_atomic:aret_data[371]} 1679
+  {tcb_atomic:aret_data[370]} 1673
+  {tcb_atomic:aret_data[369]} 1673
+  {tcb_atomic:aret_data[368]} 1679
+  {tcb_atomic:aret_data[367]} 1679
+  {tcb_atomic:aret_data[366]} 1673
+  {tcb_atomic:aret_data[365]} 1679
+  {tcb_atomic:aret_data[364]} 1673
+  {tcb_atomic:aret_data[363]} 1679
+  {tcb_atomic:aret_data[362]} 1679
+  {tcb_atomic:aret_data[361]} 1673
+  {tcb_atomic:aret_data[360]} 1673
+  {tcb_atomic:aret_data[359]} 1673
+  {tcb_atomic:aret_data[358]} 1679
+  {tcb_atomic:aret_data[357]} 1679
+  {tcb_atomic:aret_data[356]} 1679
+  {tcb_atomic:aret_data[355]} 1679
+  {tcb_atomic:aret_data[354]} 1673
+  {tcb_atomic:aret_data[353]} 1673
+  {tcb_atomic:aret_data[352]} 1679
+  {tcb_atomic:aret_data[351]} 1679
+  {tcb_atomic:aret_data[350]} 1679
+  {tcb_atomic:aret_data[349]} 1679
+  {tcb_atomic:aret_data[348]} 1673
+  {tcb_atomic:aret_data[347]} 1673
+  {tcb_atomic:aret_data[346]} 1673
+  {tcb_atomic:aret_data[345]} 1673
+  {tcb_atomic:aret_data[344]} 1679
+  {tcb_atomic:aret_data[343]} 1673
+  {tcb_atomic:aret_data[342]} 1679
+  {tcb_atomic:aret_data[341]} 1673
+  {tcb_atomic:aret_data[340]} 1679
+  {tcb_atomic:aret_data[339]} 1673
+  {tcb_atomic:aret_data[338]} 1673
+  {tcb_atomic:aret_data[337]} 1673
+  {tcb_atomic:aret_data[336]} 1679
+  {tcb_atomic:aret_data[335]} 1673
+  {tcb_atomic:aret_data[334]} 1673
+  {tcb_atomic:aret_data[333]} 1679
+  {tcb_atomic:aret_data[332]} 1679
+  {tcb_atomic:aret_data[331]} 1673
+  {tcb_atomic:aret_data[330]} 1673
+  {tcb_atomic:aret_data[329]} 1673
+  {tcb_atomic:aret_data[328]} 1673
+  {tcb_atomic:aret_data[327]} 1679
+  {tcb_atomic:aret_data[326]} 1679
+  {tcb_atomic:aret_data[325]} 1679
+  {tcb_atomic:aret_data[324]} 1673
+  {tcb_atomic:aret_data[323]} 1673
+  {tcb_atomic:aret_data[322]} 1673
+  {tcb_atomic:aret_data[321]} 1673
+  {tcb_atomic:aret_data[320]} 1673
+  {tcb_atomic:aret_data[319]} 1679
+  {tcb_atomic:aret_data[318]} 1673
+  {tcb_atomic:aret_data[317]} 1679
+  {tcb_atomic:aret_data[316]} 1673
+  {tcb_atomic:aret_data[315]} 1679
+  {tcb_atomic:aret_data[314]} 1673
+  {tcb_atomic:aret_data[313]} 1673
+  {tcb_atomic:aret_data[312]} 1679
+  {tcb_atomic:aret_data[311]} 1679
+  {tcb_atomic:aret_data[310]} 1679
+  {tcb_atomic:aret_data[309]} 1679
+  {tcb_atomic:aret_data[308]} 1673
+  {tcb_atomic:aret_data[307]} 1673
+  {tcb_atomic:aret_data[306]} 1679
+  {tcb_atomic:aret_data[305]} 1673
+  {tcb_atomic:aret_data[304]} 1679
+  {tcb_atomic:aret_data[303]} 1673
+  {tcb_atomic:aret_data[302]} 1673
+  {tcb_atomic:aret_data[301]} 1673
+  {tcb_atomic:aret_data[300]} 1673
+  {tcb_atomic:aret_data[299]} 1679
+  {tcb_atomic:aret_data[298]} 1679
+  {tcb_atomic:aret_data[297]} 1673
+  {tcb_atomic:aret_data[296]} 1673
+  {tcb_atomic:aret_data[295]} 1673
+  {tcb_atomic:aret_data[294]} 1679
+  {tcb_atomic:aret_data[293]} 1679
+  {tcb_atomic:aret_data[292]} 1679
+  {tcb_atomic:aret_data[291]} 1673
+  {tcb_atomic:aret_data[290]} 1679
+  {tcb_atomic:aret_data[289]} 1673
+  {tcb_atomic:aret_data[288]} 1679
+  {tcb_atomic:aret_data[287]} 1679
+  {tcb_atomic:aret_data[286]} 1679
+  {tcb_atomic:aret_data[285]} 1673
+  {tcb_atomic:aret_data[284]} 1673
+  {tcb_atomic:aret_data[283]} 1673
+  {tcb_atomic:aret_data[282]} 1679
+  {tcb_atomic:aret_data[281]} 1673
+  {tcb_atomic:aret_data[280]} 1665
+  {tcb_atomic:aret_data[279]} 1671
+  {tcb_atomic:aret_data[278]} 1665
+  {tcb_atomic:aret_data[277]} 1671
+  {tcb_atomic:aret_data[276]} 1665
+  {tcb_atomic:aret_data[275]} 1671
+  {tcb_atomic:aret_data[274]} 1665
+  {tcb_atomic:aret_data[273]} 1665
+  {tcb_atomic:aret_data[272]} 1665
+  {tcb_atomic:aret_data[271]} 1671
+  {tcb_atomic:aret_data[270]} 1665
+  {tcb_atomic:aret_data[269]} 1671
+  {tcb_atomic:aret_data[268]} 1665
+  {tcb_atomic:aret_data[267]} 1671
+  {tcb_atomic:aret_data[266]} 1665
+  {tcb_atomic:aret_data[265]} 1665
+  {tcb_atomic:aret_data[264]} 1665
+  {tcb_atomic:aret_data[263]} 1665
+  {tcb_atomic:aret_data[262]} 1671
+  {tcb_atomic:aret_data[261]} 1665
+  {tcb_atomic:aret_data[260]} 1668
+  {tcb_atomic:aret_data[259]} 1662
+  {tcb_atomic:aret_data[258]} 1668
+  {tcb_atomic:aret_data[257]} 1662
+  {tcb_atomic:aret_data[256]} 1668
+  {tcb_atomic:aret_data[255]} 1645
+  {tcb_atomic:aret_data[254]} 1668
+  {tcb_atomic:aret_data[253]} 1673
+  {tcb_atomic:aret_data[252]} 1673
+  {tcb_atomic:aret_data[251]} 1673
+  {tcb_atomic:aret_data[250]} 1679
+  {tcb_atomic:aret_data[249]} 1673
+  {tcb_atomic:aret_data[248]} 1673
+  {tcb_atomic:aret_data[247]} 1673
+  {tcb_atomic:aret_data[246]} 1673
+  {tcb_atomic:aret_data[245]} 1679
+  {tcb_atomic:aret_data[244]} 1673
+  {tcb_atomic:aret_data[243]} 1679
+  {tcb_atomic:aret_data[242]} 1673
+  {tcb_atomic:aret_data[241]} 1673
+  {tcb_atomic:aret_data[240]} 1673
+  {tcb_atomic:aret_data[239]} 1679
+  {tcb_atomic:aret_data[238]} 1673
+  {tcb_atomic:aret_data[237]} 1679
+  {tcb_atomic:aret_data[236]} 1679
+  {tcb_atomic:aret_data[235]} 1679
+  {tcb_atomic:aret_data[234]} 1673
+  {tcb_atomic:aret_data[233]} 1673
+  {tcb_atomic:aret_data[232]} 1673
+  {tcb_atomic:aret_data[231]} 1679
+  {tcb_atomic:aret_data[230]} 1679
+  {tcb_atomic:aret_data[229]} 1679
+  {tcb_atomic:aret_data[228]} 1673
+  {tcb_atomic:aret_data[227]} 1679
+  {tcb_atomic:aret_data[226]} 1673
+  {tcb_atomic:aret_data[225]} 1673
+  {tcb_atomic:aret_data[224]} 1679
+  {tcb_atomic:aret_data[223]} 1679
+  {tcb_atomic:aret_data[222]} 1673
+  {tcb_atomic:aret_data[221]} 1673
+  {tcb_atomic:aret_data[220]} 1673
+  {tcb_atomic:aret_data[219]} 1673
+  {tcb_atomic:aret_data[218]} 1679
+  {tcb_atomic:aret_data[217]} 1673
+  {tcb_atomic:aret_data[216]} 1673
+  {tcb_atomic:aret_data[215]} 1673
+  {tcb_atomic:aret_data[214]} 1679
+  {tcb_atomic:aret_data[213]} 1679
+  {tcb_atomic:aret_data[212]} 1679
+  {tcb_atomic:aret_data[211]} 1673
+  {tcb_atomic:aret_data[210]} 1673
+  {tcb_atomic:aret_data[209]} 1673
+  {tcb_atomic:aret_data[208]} 1679
+  {tcb_atomic:aret_data[207]} 1679
+  {tcb_atomic:aret_data[206]} 1673
+  {tcb_atomic:aret_data[205]} 1673
+  {tcb_atomic:aret_data[204]} 1673
+  {tcb_atomic:aret_data[203]} 1679
+  {tcb_atomic:aret_data[202]} 1673
+  {tcb_atomic:aret_data[201]} 1673
+  {tcb_atomic:aret_data[200]} 1673
+  {tcb_atomic:aret_data[199]} 1679
+  {tcb_atomic:aret_data[198]} 1673
+  {tcb_atomic:aret_data[197]} 1679
+  {tcb_atomic:aret_data[196]} 1673
+  {tcb_atomic:aret_data[195]} 1679
+  {tcb_atomic:aret_data[194]} 1673
+  {tcb_atomic:aret_data[193]} 1673
+  {tcb_atomic:aret_data[192]} 1673
+  {tcb_atomic:aret_data[191]} 1679
+  {tcb_atomic:aret_data[190]} 1679
+  {tcb_atomic:aret_data[189]} 1679
+  {tcb_atomic:aret_data[188]} 1673
+  {tcb_atomic:aret_data[187]} 1673
+  {tcb_atomic:aret_data[186]} 1673
+  {tcb_atomic:aret_data[185]} 1673
+  {tcb_atomic:aret_data[184]} 1679
+  {tcb_atomic:aret_data[183]} 1673
+  {tcb_atomic:aret_data[182]} 1679
+  {tcb_atomic:aret_data[181]} 1673
+  {tcb_atomic:aret_data[180]} 1679
+  {tcb_atomic:aret_data[179]} 1673
+  {tcb_atomic:aret_data[178]} 1679
+  {tcb_atomic:aret_data[177]} 1673
+  {tcb_atomic:aret_data[176]} 1679
+  {tcb_atomic:aret_data[175]} 1673
+  {tcb_atomic:aret_data[174]} 1673
+  {tcb_atomic:aret_data[173]} 1679
+  {tcb_atomic:aret_data[172]} 1679
+  {tcb_atomic:aret_data[171]} 1673
+  {tcb_atomic:aret_data[170]} 1679
+  {tcb_atomic:aret_data[169]} 1673
+  {tcb_atomic:aret_data[168]} 1673
+  {tcb_atomic:aret_data[167]} 1679
+  {tcb_atomic:aret_data[166]} 1679
+  {tcb_atomic:aret_data[165]} 1673
+  {tcb_atomic:aret_data[164]} 1679
+  {tcb_atomic:aret_data[163]} 1673
+  {tcb_atomic:aret_data[162]} 1679
+  {tcb_atomic:aret_data[161]} 1673
+  {tcb_atomic:aret_data[160]} 1679
+  {tcb_atomic:aret_data[159]} 1673
+  {tcb_atomic:aret_data[158]} 1673
+  {tcb_atomic:aret_data[157]} 1673
+  {tcb_atomic:aret_data[156]} 1673
+  {tcb_atomic:aret_data[155]} 1679
+  {tcb_atomic:aret_data[154]} 1673
+  {tcb_atomic:aret_data[153]} 1673
+  {tcb_atomic:aret_data[152]} 1673
+  {tcb_atomic:aret_data[151]} 1679
+  {tcb_atomic:aret_data[150]} 1679
+  {tcb_atomic:aret_data[149]} 1679
+  {tcb_atomic:aret_data[148]} 1673
+  {tcb_atomic:aret_data[147]} 1679
+  {tcb_atomic:aret_data[146]} 1673
+  {tcb_atomic:aret_data[145]} 1673
+  {tcb_atomic:aret_data[144]} 1679
+  {tcb_atomic:aret_data[143]} 1679
+  {tcb_atomic:aret_data[142]} 1673
+  {tcb_atomic:aret_data[141]} 1679
+  {tcb_atomic:aret_data[140]} 1673
+  {tcb_atomic:aret_data[139]} 1679
+  {tcb_atomic:aret_data[138]} 1679
+  {tcb_atomic:aret_data[137]} 1673
+  {tcb_atomic:aret_data[136]} 1673
+  {tcb_atomic:aret_data[135]} 1673
+  {tcb_atomic:aret_data[134]} 1679
+  {tcb_atomic:aret_data[133]} 1679
+  {tcb_atomic:aret_data[132]} 1679
+  {tcb_atomic:aret_data[131]} 1679
+  {tcb_atomic:aret_data[130]} 1673
+  {tcb_atomic:aret_data[129]} 1673
+  {tcb_atomic:aret_data[128]} 1679
+  {tcb_atomic:aret_data[127]} 1679
+  {tcb_atomic:aret_data[126]} 1679
+  {tcb_atomic:aret_data[125]} 1679
+  {tcb_atomic:aret_data[124]} 1673
+  {tcb_atomic:aret_data[123]} 1673
+  {tcb_atomic:aret_data[122]} 1673
+  {tcb_atomic:aret_data[121]} 1673
+  {tcb_atomic:aret_data[120]} 1679
+  {tcb_atomic:aret_data[119]} 1673
+  {tcb_atomic:aret_data[118]} 1679
+  {tcb_atomic:aret_data[117]} 1673
+  {tcb_atomic:aret_data[116]} 1679
+  {tcb_atomic:aret_data[115]} 1673
+  {tcb_atomic:aret_data[114]} 1673
+  {tcb_atomic:aret_data[113]} 1673
+  {tcb_atomic:aret_data[112]} 1679
+  {tcb_atomic:aret_data[111]} 1673
+  {tcb_atomic:aret_data[110]} 1673
+  {tcb_atomic:aret_data[109]} 1679
+  {tcb_atomic:aret_data[108]} 1679
+  {tcb_atomic:aret_data[107]} 1673
+  {tcb_atomic:aret_data[106]} 1673
+  {tcb_atomic:aret_data[105]} 1673
+  {tcb_atomic:aret_data[104]} 1673
+  {tcb_atomic:aret_data[103]} 1679
+  {tcb_atomic:aret_data[102]} 1679
+  {tcb_atomic:aret_data[101]} 1679
+  {tcb_atomic:aret_data[100]} 1673
+  {tcb_atomic:aret_data[99]} 1673
+  {tcb_atomic:aret_data[98]} 1673
+  {tcb_atomic:aret_data[97]} 1673
+  {tcb_atomic:aret_data[96]} 1673
+  {tcb_atomic:aret_data[95]} 1679
+  {tcb_atomic:aret_data[94]} 1673
+  {tcb_atomic:aret_data[93]} 1679
+  {tcb_atomic:aret_data[92]} 1673
+  {tcb_atomic:aret_data[91]} 1679
+  {tcb_atomic:aret_data[90]} 1673
+  {tcb_atomic:aret_data[89]} 1673
+  {tcb_atomic:aret_data[88]} 1679
+  {tcb_atomic:aret_data[87]} 1679
+  {tcb_atomic:aret_data[86]} 1679
+  {tcb_atomic:aret_data[85]} 1679
+  {tcb_atomic:aret_data[84]} 1673
+  {tcb_atomic:aret_data[83]} 1673
+  {tcb_atomic:aret_data[82]} 1679
+  {tcb_atomic:aret_data[81]} 1673
+  {tcb_atomic:aret_data[80]} 1679
+  {tcb_atomic:aret_data[79]} 1673
+  {tcb_atomic:aret_data[78]} 1673
+  {tcb_atomic:aret_data[77]} 1673
+  {tcb_atomic:aret_data[76]} 1673
+  {tcb_atomic:aret_data[75]} 1679
+  {tcb_atomic:aret_data[74]} 1679
+  {tcb_atomic:aret_data[73]} 1673
+  {tcb_atomic:aret_data[72]} 1673
+  {tcb_atomic:aret_data[71]} 1673
+  {tcb_atomic:aret_data[70]} 1679
+  {tcb_atomic:aret_data[69]} 1679
+  {tcb_atomic:aret_data[68]} 1679
+  {tcb_atomic:aret_data[67]} 1673
+  {tcb_atomic:aret_data[66]} 1679
+  {tcb_atomic:aret_data[65]} 1673
+  {tcb_atomic:aret_data[64]} 1679
+  {tcb_atomic:aret_data[63]} 1679
+  {tcb_atomic:aret_data[62]} 1679
+  {tcb_atomic:aret_data[61]} 1673
+  {tcb_atomic:aret_data[60]} 1673
+  {tcb_atomic:aret_data[59]} 1673
+  {tcb_atomic:aret_data[58]} 1679
+  {tcb_atomic:aret_data[57]} 1673
+  {tcb_atomic:aret_data[56]} 1673
+  {tcb_atomic:aret_data[55]} 1679
+  {tcb_atomic:aret_data[54]} 1673
+  {tcb_atomic:aret_data[53]} 1679
+  {tcb_atomic:aret_data[52]} 1673
+  {tcb_atomic:aret_data[51]} 1679
+  {tcb_atomic:aret_data[50]} 1673
+  {tcb_atomic:aret_data[49]} 1673
+  {tcb_atomic:aret_data[48]} 1673
+  {tcb_atomic:aret_data[47]} 1679
+  {tcb_atomic:aret_data[46]} 1673
+  {tcb_atomic:aret_data[45]} 1679
+  {tcb_atomic:aret_data[44]} 1673
+  {tcb_atomic:aret_data[43]} 1679
+  {tcb_atomic:aret_data[42]} 1673
+  {tcb_atomic:aret_data[41]} 1673
+  {tcb_atomic:aret_data[40]} 1673
+  {tcb_atomic:aret_data[39]} 1673
+  {tcb_atomic:aret_data[38]} 1679
+  {tcb_atomic:aret_data[37]} 1673
+  {tcb_atomic:aret_data[36]} 1679
+  {tcb_atomic:aret_data[35]} 1673
+  {tcb_atomic:aret_data[34]} 1679
+  {tcb_atomic:aret_data[33]} 1673
+  {tcb_atomic:aret_data[32]} 1679
+  {tcb_atomic:aret_data[31]} 1673
+  {tcb_atomic:aret_data[30]} 1679
+  {tcb_atomic:aret_data[29]} 1673
+  {tcb_atomic:aret_data[28]} 1673
+  {tcb_atomic:aret_data[27]} 1673
+  {tcb_atomic:aret_data[26]} 1679
+  {tcb_atomic:aret_data[25]} 1673
+  {tcb_atomic:aret_data[24]} 1662
+  {tcb_atomic:aret_data[23]} 1662
+  {tcb_atomic:aret_data[22]} 1662
+  {tcb_atomic:aret_data[21]} 1668
+  {tcb_atomic:aret_data[20]} 1662
+  {tcb_atomic:aret_data[19]} 1668
+  {tcb_atomic:aret_data[18]} 1662
+  {tcb_atomic:aret_data[17]} 1662
+  {tcb_atomic:aret_data[16]} 1662
+  {tcb_atomic:aret_data[15]} 1668
+  {tcb_atomic:aret_data[14]} 1662
+  {tcb_atomic:aret_data[13]} 1668
+  {tcb_atomic:aret_data[12]} 1668
+  {tcb_atomic:aret_data[11]} 1668
+  {tcb_atomic:aret_data[10]} 1662
+  {tcb_atomic:aret_data[9]} 1662
+  {tcb_atomic:aret_data[8]} 1662
+  {tcb_atomic:aret_data[7]} 1668
+  {tcb_atomic:aret_data[6]} 1668
+  {tcb_atomic:aret_data[5]} 1668
+  {tcb_atomic:aret_data[4]} 1662
+  {tcb_atomic:aret_data[3]} 1668
+  {tcb_atomic:aret_data[2]} 1662
+  {tcb_atomic:aret_data[1]} 1662
+  {tcb_atomic:aret_data[0]} 1668
+  tcb_atomic:aret_err 1370
   tcb_atomic:idle 1272
-  tcb_atomic:s_aop_valid 1250
-  tcb_atomic:s_aop_ready 509
-  {tcb_atomic:s_aop_idx[2]} 1176
-  {tcb_atomic:s_aop_idx[1]} 1192
-  {tcb_atomic:s_aop_idx[0]} 1219
+  tcb_atomic:s_aop_valid 1320
+  tcb_atomic:s_aop_ready 479
+  {tcb_atomic:s_aop_idx[2]} 1089
+  {tcb_atomic:s_aop_idx[1]} 1104
+  {tcb_atomic:s_aop_idx[0]} 1128
   {tcb_atomic:s_aop_atop[2]} 488
   {tcb_atomic:s_aop_atop[1]} 455
   {tcb_atomic:s_aop_atop[0]} 455
@@ -1315,547 +1315,547 @@ array set port_boundary {
   {tcb_atomic:s_aopw_data[2]} 1896
   {tcb_atomic:s_aopw_data[1]} 1896
   {tcb_atomic:s_aopw_data[0]} 1913
-  tcb_atomic:s_aexe_valid 989
+  tcb_atomic:s_aexe_valid 993
   tcb_atomic:s_aexe_ready 1110
-  {tcb_atomic:s_aexe_idx[4]} 538
-  {tcb_atomic:s_aexe_idx[3]} 567
-  {tcb_atomic:s_aexe_idx[2]} 524
-  {tcb_atomic:s_aexe_idx[1]} 538
-  {tcb_atomic:s_aexe_idx[0]} 526
-  {tcb_atomic:s_aexe_opnd[2]} 701
-  {tcb_atomic:s_aexe_opnd[1]} 750
-  {tcb_atomic:s_aexe_opnd[0]} 717
-  tcb_atomic:s_aexe_armed 495
-  tcb_atomic:m_aexe_done_valid 845
-  {tcb_atomic:m_aexe_done_idx[4]} 893
-  {tcb_atomic:m_aexe_done_idx[3]} 825
+  {tcb_atomic:s_aexe_idx[4]} 502
+  {tcb_atomic:s_aexe_idx[3]} 531
+  {tcb_atomic:s_aexe_idx[2]} 490
+  {tcb_atomic:s_aexe_idx[1]} 502
+  {tcb_atomic:s_aexe_idx[0]} 491
+  {tcb_atomic:s_aexe_opnd[2]} 697
+  {tcb_atomic:s_aexe_opnd[1]} 746
+  {tcb_atomic:s_aexe_opnd[0]} 713
+  tcb_atomic:s_aexe_armed 435
+  tcb_atomic:m_aexe_done_valid 877
+  {tcb_atomic:m_aexe_done_idx[4]} 930
+  {tcb_atomic:m_aexe_done_idx[3]} 732
   {tcb_atomic:m_aexe_done_idx[2]} 877
-  {tcb_atomic:m_aexe_done_idx[1]} 808
-  {tcb_atomic:m_aexe_done_idx[0]} 810
+  {tcb_atomic:m_aexe_done_idx[1]} 807
+  {tcb_atomic:m_aexe_done_idx[0]} 759
   tcb_atomic:s_afail_valid 933
   {tcb_atomic:s_afail_opnd[2]} 1008
   {tcb_atomic:s_afail_opnd[1]} 1088
   {tcb_atomic:s_afail_opnd[0]} 1084
-  tcb_atomic:m_arw_valid 1395
-  tcb_atomic:m_arw_ready 1972
-  {tcb_atomic:m_arw_slot[4]} 1354
-  {tcb_atomic:m_arw_slot[3]} 1338
-  {tcb_atomic:m_arw_slot[2]} 1335
-  {tcb_atomic:m_arw_slot[1]} 1354
-  {tcb_atomic:m_arw_slot[0]} 1335
-  tcb_atomic:m_arw_armed 699
+  tcb_atomic:m_arw_valid 1513
+  tcb_atomic:m_arw_ready 2001
+  {tcb_atomic:m_arw_slot[4]} 1456
+  {tcb_atomic:m_arw_slot[3]} 1432
+  {tcb_atomic:m_arw_slot[2]} 1428
+  {tcb_atomic:m_arw_slot[1]} 1455
+  {tcb_atomic:m_arw_slot[0]} 1430
+  tcb_atomic:m_arw_armed 775
   {tcb_atomic:m_awr_data[511]} 992
   {tcb_atomic:m_awr_data[510]} 952
   {tcb_atomic:m_awr_data[509]} 993
-  {tcb_atomic:m_awr_data[508]} 968
-  {tcb_atomic:m_awr_data[507]} 981
+  {tcb_atomic:m_awr_data[508]} 899
+  {tcb_atomic:m_awr_data[507]} 910
   {tcb_atomic:m_awr_data[506]} 980
   {tcb_atomic:m_awr_data[505]} 993
-  {tcb_atomic:m_awr_data[504]} 1056
-  {tcb_atomic:m_awr_data[503]} 981
+  {tcb_atomic:m_awr_data[504]} 979
+  {tcb_atomic:m_awr_data[503]} 910
   {tcb_atomic:m_awr_data[502]} 993
-  {tcb_atomic:m_awr_data[501]} 968
-  {tcb_atomic:m_awr_data[500]} 968
-  {tcb_atomic:m_awr_data[499]} 981
+  {tcb_atomic:m_awr_data[501]} 899
+  {tcb_atomic:m_awr_data[500]} 899
+  {tcb_atomic:m_awr_data[499]} 910
   {tcb_atomic:m_awr_data[498]} 993
-  {tcb_atomic:m_awr_data[497]} 968
+  {tcb_atomic:m_awr_data[497]} 899
   {tcb_atomic:m_awr_data[496]} 993
   {tcb_atomic:m_awr_data[495]} 993
-  {tcb_atomic:m_awr_data[494]} 1054
-  {tcb_atomic:m_awr_data[493]} 1054
-  {tcb_atomic:m_awr_data[492]} 968
-  {tcb_atomic:m_awr_data[491]} 981
-  {tcb_atomic:m_awr_data[490]} 968
-  {tcb_atomic:m_awr_data[489]} 968
+  {tcb_atomic:m_awr_data[494]} 978
+  {tcb_atomic:m_awr_data[493]} 978
+  {tcb_atomic:m_awr_data[492]} 899
+  {tcb_atomic:m_awr_data[491]} 910
+  {tcb_atomic:m_awr_data[490]} 899
+  {tcb_atomic:m_awr_data[489]} 899
   {tcb_atomic:m_awr_data[488]} 993
-  {tcb_atomic:m_awr_data[487]} 968
-  {tcb_atomic:m_awr_data[486]} 968
-  {tcb_atomic:m_awr_data[485]} 968
+  {tcb_atomic:m_awr_data[487]} 899
+  {tcb_atomic:m_awr_data[486]} 899
+  {tcb_atomic:m_awr_data[485]} 899
   {tcb_atomic:m_awr_data[484]} 993
-  {tcb_atomic:m_awr_data[483]} 1054
-  {tcb_atomic:m_awr_data[482]} 1054
-  {tcb_atomic:m_awr_data[481]} 1054
-  {tcb_atomic:m_awr_data[480]} 1054
-  {tcb_atomic:m_awr_data[479]} 1055
+  {tcb_atomic:m_awr_data[483]} 978
+  {tcb_atomic:m_awr_data[482]} 978
+  {tcb_atomic:m_awr_data[481]} 978
+  {tcb_atomic:m_awr_data[480]} 978
+  {tcb_atomic:m_awr_data[479]} 978
   {tcb_atomic:m_awr_data[478]} 993
   {tcb_atomic:m_awr_data[477]} 993
-  {tcb_atomic:m_awr_data[476]} 968
-  {tcb_atomic:m_awr_data[475]} 981
-  {tcb_atomic:m_awr_data[474]} 981
+  {tcb_atomic:m_awr_data[476]} 899
+  {tcb_atomic:m_awr_data[475]} 910
+  {tcb_atomic:m_awr_data[474]} 910
   {tcb_atomic:m_awr_data[473]} 993
-  {tcb_atomic:m_awr_data[472]} 1054
-  {tcb_atomic:m_awr_data[471]} 981
+  {tcb_atomic:m_awr_data[472]} 978
+  {tcb_atomic:m_awr_data[471]} 910
   {tcb_atomic:m_awr_data[470]} 993
-  {tcb_atomic:m_awr_data[469]} 968
+  {tcb_atomic:m_awr_data[469]} 899
   {tcb_atomic:m_awr_data[468]} 993
   {tcb_atomic:m_awr_data[467]} 980
-  {tcb_atomic:m_awr_data[466]} 968
-  {tcb_atomic:m_awr_data[465]} 968
+  {tcb_atomic:m_awr_data[466]} 899
+  {tcb_atomic:m_awr_data[465]} 899
   {tcb_atomic:m_awr_data[464]} 952
-  {tcb_atomic:m_awr_data[463]} 968
-  {tcb_atomic:m_awr_data[462]} 1054
-  {tcb_atomic:m_awr_data[461]} 1054
+  {tcb_atomic:m_awr_data[463]} 899
+  {tcb_atomic:m_awr_data[462]} 978
+  {tcb_atomic:m_awr_data[461]} 978
   {tcb_atomic:m_awr_data[460]} 993
-  {tcb_atomic:m_awr_data[459]} 1054
-  {tcb_atomic:m_awr_data[458]} 1054
+  {tcb_atomic:m_awr_data[459]} 978
+  {tcb_atomic:m_awr_data[458]} 978
   {tcb_atomic:m_awr_data[457]} 993
   {tcb_atomic:m_awr_data[456]} 993
-  {tcb_atomic:m_awr_data[455]} 1055
+  {tcb_atomic:m_awr_data[455]} 978
   {tcb_atomic:m_awr_data[454]} 993
-  {tcb_atomic:m_awr_data[453]} 1054
+  {tcb_atomic:m_awr_data[453]} 978
   {tcb_atomic:m_awr_data[452]} 993
-  {tcb_atomic:m_awr_data[451]} 1054
-  {tcb_atomic:m_awr_data[450]} 1054
-  {tcb_atomic:m_awr_data[449]} 1054
-  {tcb_atomic:m_awr_data[448]} 1054
+  {tcb_atomic:m_awr_data[451]} 978
+  {tcb_atomic:m_awr_data[450]} 978
+  {tcb_atomic:m_awr_data[449]} 978
+  {tcb_atomic:m_awr_data[448]} 978
   {tcb_atomic:m_awr_data[447]} 993
   {tcb_atomic:m_awr_data[446]} 993
   {tcb_atomic:m_awr_data[445]} 993
   {tcb_atomic:m_awr_data[444]} 993
-  {tcb_atomic:m_awr_data[443]} 1054
+  {tcb_atomic:m_awr_data[443]} 978
   {tcb_atomic:m_awr_data[442]} 993
   {tcb_atomic:m_awr_data[441]} 993
-  {tcb_atomic:m_awr_data[440]} 1054
+  {tcb_atomic:m_awr_data[440]} 978
   {tcb_atomic:m_awr_data[439]} 993
   {tcb_atomic:m_awr_data[438]} 993
-  {tcb_atomic:m_awr_data[437]} 1054
+  {tcb_atomic:m_awr_data[437]} 978
   {tcb_atomic:m_awr_data[436]} 993
-  {tcb_atomic:m_awr_data[435]} 1054
+  {tcb_atomic:m_awr_data[435]} 978
   {tcb_atomic:m_awr_data[434]} 993
   {tcb_atomic:m_awr_data[433]} 993
   {tcb_atomic:m_awr_data[432]} 993
   {tcb_atomic:m_awr_data[431]} 993
-  {tcb_atomic:m_awr_data[430]} 1054
-  {tcb_atomic:m_awr_data[429]} 1054
+  {tcb_atomic:m_awr_data[430]} 978
+  {tcb_atomic:m_awr_data[429]} 978
   {tcb_atomic:m_awr_data[428]} 993
-  {tcb_atomic:m_awr_data[427]} 1054
-  {tcb_atomic:m_awr_data[426]} 1054
+  {tcb_atomic:m_awr_data[427]} 978
+  {tcb_atomic:m_awr_data[426]} 978
   {tcb_atomic:m_awr_data[425]} 993
   {tcb_atomic:m_awr_data[424]} 993
-  {tcb_atomic:m_awr_data[423]} 1055
+  {tcb_atomic:m_awr_data[423]} 978
   {tcb_atomic:m_awr_data[422]} 993
-  {tcb_atomic:m_awr_data[421]} 1054
+  {tcb_atomic:m_awr_data[421]} 978
   {tcb_atomic:m_awr_data[420]} 993
-  {tcb_atomic:m_awr_data[419]} 1054
-  {tcb_atomic:m_awr_data[418]} 1054
-  {tcb_atomic:m_awr_data[417]} 1054
-  {tcb_atomic:m_awr_data[416]} 1054
+  {tcb_atomic:m_awr_data[419]} 978
+  {tcb_atomic:m_awr_data[418]} 978
+  {tcb_atomic:m_awr_data[417]} 978
+  {tcb_atomic:m_awr_data[416]} 978
   {tcb_atomic:m_awr_data[415]} 993
   {tcb_atomic:m_awr_data[414]} 993
   {tcb_atomic:m_awr_data[413]} 993
   {tcb_atomic:m_awr_data[412]} 993
-  {tcb_atomic:m_awr_data[411]} 1054
+  {tcb_atomic:m_awr_data[411]} 978
   {tcb_atomic:m_awr_data[410]} 993
   {tcb_atomic:m_awr_data[409]} 993
-  {tcb_atomic:m_awr_data[408]} 1054
+  {tcb_atomic:m_awr_data[408]} 978
   {tcb_atomic:m_awr_data[407]} 993
   {tcb_atomic:m_awr_data[406]} 993
-  {tcb_atomic:m_awr_data[405]} 1054
+  {tcb_atomic:m_awr_data[405]} 978
   {tcb_atomic:m_awr_data[404]} 993
-  {tcb_atomic:m_awr_data[403]} 1054
+  {tcb_atomic:m_awr_data[403]} 978
   {tcb_atomic:m_awr_data[402]} 993
   {tcb_atomic:m_awr_data[401]} 993
   {tcb_atomic:m_awr_data[400]} 993
   {tcb_atomic:m_awr_data[399]} 993
-  {tcb_atomic:m_awr_data[398]} 1054
-  {tcb_atomic:m_awr_data[397]} 1054
+  {tcb_atomic:m_awr_data[398]} 978
+  {tcb_atomic:m_awr_data[397]} 978
   {tcb_atomic:m_awr_data[396]} 993
-  {tcb_atomic:m_awr_data[395]} 1054
-  {tcb_atomic:m_awr_data[394]} 1054
+  {tcb_atomic:m_awr_data[395]} 978
+  {tcb_atomic:m_awr_data[394]} 978
   {tcb_atomic:m_awr_data[393]} 993
   {tcb_atomic:m_awr_data[392]} 993
-  {tcb_atomic:m_awr_data[391]} 1055
+  {tcb_atomic:m_awr_data[391]} 978
   {tcb_atomic:m_awr_data[390]} 993
-  {tcb_atomic:m_awr_data[389]} 1054
+  {tcb_atomic:m_awr_data[389]} 978
   {tcb_atomic:m_awr_data[388]} 993
-  {tcb_atomic:m_awr_data[387]} 1054
-  {tcb_atomic:m_awr_data[386]} 1054
-  {tcb_atomic:m_awr_data[385]} 1054
-  {tcb_atomic:m_awr_data[384]} 1054
+  {tcb_atomic:m_awr_data[387]} 978
+  {tcb_atomic:m_awr_data[386]} 978
+  {tcb_atomic:m_awr_data[385]} 978
+  {tcb_atomic:m_awr_data[384]} 978
   {tcb_atomic:m_awr_data[383]} 993
   {tcb_atomic:m_awr_data[382]} 993
   {tcb_atomic:m_awr_data[381]} 993
   {tcb_atomic:m_awr_data[380]} 993
-  {tcb_atomic:m_awr_data[379]} 1054
+  {tcb_atomic:m_awr_data[379]} 978
   {tcb_atomic:m_awr_data[378]} 993
   {tcb_atomic:m_awr_data[377]} 993
-  {tcb_atomic:m_awr_data[376]} 1054
+  {tcb_atomic:m_awr_data[376]} 978
   {tcb_atomic:m_awr_data[375]} 993
   {tcb_atomic:m_awr_data[374]} 993
-  {tcb_atomic:m_awr_data[373]} 1054
+  {tcb_atomic:m_awr_data[373]} 978
   {tcb_atomic:m_awr_data[372]} 993
-  {tcb_atomic:m_awr_data[371]} 1054
+  {tcb_atomic:m_awr_data[371]} 978
   {tcb_atomic:m_awr_data[370]} 993
   {tcb_atomic:m_awr_data[369]} 993
   {tcb_atomic:m_awr_data[368]} 993
   {tcb_atomic:m_awr_data[367]} 993
-  {tcb_atomic:m_awr_data[366]} 1054
-  {tcb_atomic:m_awr_data[365]} 1054
+  {tcb_atomic:m_awr_data[366]} 978
+  {tcb_atomic:m_awr_data[365]} 978
   {tcb_atomic:m_awr_data[364]} 993
-  {tcb_atomic:m_awr_data[363]} 1054
-  {tcb_atomic:m_awr_data[362]} 1054
+  {tcb_atomic:m_awr_data[363]} 978
+  {tcb_atomic:m_awr_data[362]} 978
   {tcb_atomic:m_awr_data[361]} 993
   {tcb_atomic:m_awr_data[360]} 993
-  {tcb_atomic:m_awr_data[359]} 1055
+  {tcb_atomic:m_awr_data[359]} 978
   {tcb_atomic:m_awr_data[358]} 993
-  {tcb_atomic:m_awr_data[357]} 1054
+  {tcb_atomic:m_awr_data[357]} 978
   {tcb_atomic:m_awr_data[356]} 993
-  {tcb_atomic:m_awr_data[355]} 1054
-  {tcb_atomic:m_awr_data[354]} 1054
-  {tcb_atomic:m_awr_data[353]} 1054
-  {tcb_atomic:m_awr_data[352]} 1054
+  {tcb_atomic:m_awr_data[355]} 978
+  {tcb_atomic:m_awr_data[354]} 978
+  {tcb_atomic:m_awr_data[353]} 978
+  {tcb_atomic:m_awr_data[352]} 978
   {tcb_atomic:m_awr_data[351]} 993
   {tcb_atomic:m_awr_data[350]} 993
   {tcb_atomic:m_awr_data[349]} 993
   {tcb_atomic:m_awr_data[348]} 993
-  {tcb_atomic:m_awr_data[347]} 1054
+  {tcb_atomic:m_awr_data[347]} 978
   {tcb_atomic:m_awr_data[346]} 993
   {tcb_atomic:m_awr_data[345]} 993
-  {tcb_atomic:m_awr_data[344]} 1054
+  {tcb_atomic:m_awr_data[344]} 978
   {tcb_atomic:m_awr_data[343]} 993
   {tcb_atomic:m_awr_data[342]} 993
-  {tcb_atomic:m_awr_data[341]} 1054
+  {tcb_atomic:m_awr_data[341]} 978
   {tcb_atomic:m_awr_data[340]} 993
-  {tcb_atomic:m_awr_data[339]} 1054
+  {tcb_atomic:m_awr_data[339]} 978
   {tcb_atomic:m_awr_data[338]} 993
   {tcb_atomic:m_awr_data[337]} 993
   {tcb_atomic:m_awr_data[336]} 993
   {tcb_atomic:m_awr_data[335]} 993
-  {tcb_atomic:m_awr_data[334]} 1054
-  {tcb_atomic:m_awr_data[333]} 1054
+  {tcb_atomic:m_awr_data[334]} 978
+  {tcb_atomic:m_awr_data[333]} 978
   {tcb_atomic:m_awr_data[332]} 993
-  {tcb_atomic:m_awr_data[331]} 1054
-  {tcb_atomic:m_awr_data[330]} 1054
+  {tcb_atomic:m_awr_data[331]} 978
+  {tcb_atomic:m_awr_data[330]} 978
   {tcb_atomic:m_awr_data[329]} 993
   {tcb_atomic:m_awr_data[328]} 993
-  {tcb_atomic:m_awr_data[327]} 1055
+  {tcb_atomic:m_awr_data[327]} 978
   {tcb_atomic:m_awr_data[326]} 993
-  {tcb_atomic:m_awr_data[325]} 1054
+  {tcb_atomic:m_awr_data[325]} 978
   {tcb_atomic:m_awr_data[324]} 993
-  {tcb_atomic:m_awr_data[323]} 1054
-  {tcb_atomic:m_awr_data[322]} 1054
-  {tcb_atomic:m_awr_data[321]} 1054
-  {tcb_atomic:m_awr_data[320]} 1054
+  {tcb_atomic:m_awr_data[323]} 978
+  {tcb_atomic:m_awr_data[322]} 978
+  {tcb_atomic:m_awr_data[321]} 978
+  {tcb_atomic:m_awr_data[320]} 978
   {tcb_atomic:m_awr_data[319]} 993
   {tcb_atomic:m_awr_data[318]} 993
   {tcb_atomic:m_awr_data[317]} 993
   {tcb_atomic:m_awr_data[316]} 993
-  {tcb_atomic:m_awr_data[315]} 1054
+  {tcb_atomic:m_awr_data[315]} 978
   {tcb_atomic:m_awr_data[314]} 993
   {tcb_atomic:m_awr_data[313]} 993
-  {tcb_atomic:m_awr_data[312]} 1054
+  {tcb_atomic:m_awr_data[312]} 978
   {tcb_atomic:m_awr_data[311]} 993
   {tcb_atomic:m_awr_data[310]} 993
-  {tcb_atomic:m_awr_data[309]} 1054
+  {tcb_atomic:m_awr_data[309]} 978
   {tcb_atomic:m_awr_data[308]} 993
-  {tcb_atomic:m_awr_data[307]} 1054
+  {tcb_atomic:m_awr_data[307]} 978
   {tcb_atomic:m_awr_data[306]} 993
   {tcb_atomic:m_awr_data[305]} 993
   {tcb_atomic:m_awr_data[304]} 993
   {tcb_atomic:m_awr_data[303]} 993
-  {tcb_atomic:m_awr_data[302]} 1054
-  {tcb_atomic:m_awr_data[301]} 1054
+  {tcb_atomic:m_awr_data[302]} 978
+  {tcb_atomic:m_awr_data[301]} 978
   {tcb_atomic:m_awr_data[300]} 993
-  {tcb_atomic:m_awr_data[299]} 1054
-  {tcb_atomic:m_awr_data[298]} 1054
+  {tcb_atomic:m_awr_data[299]} 978
+  {tcb_atomic:m_awr_data[298]} 978
   {tcb_atomic:m_awr_data[297]} 993
   {tcb_atomic:m_awr_data[296]} 993
-  {tcb_atomic:m_awr_data[295]} 1055
+  {tcb_atomic:m_awr_data[295]} 978
   {tcb_atomic:m_awr_data[294]} 993
-  {tcb_atomic:m_awr_data[293]} 1054
+  {tcb_atomic:m_awr_data[293]} 978
   {tcb_atomic:m_awr_data[292]} 993
-  {tcb_atomic:m_awr_data[291]} 1054
-  {tcb_atomic:m_awr_data[290]} 1054
-  {tcb_atomic:m_awr_data[289]} 1054
-  {tcb_atomic:m_awr_data[288]} 1054
+  {tcb_atomic:m_awr_data[291]} 978
+  {tcb_atomic:m_awr_data[290]} 978
+  {tcb_atomic:m_awr_data[289]} 978
+  {tcb_atomic:m_awr_data[288]} 978
   {tcb_atomic:m_awr_data[287]} 993
   {tcb_atomic:m_awr_data[286]} 993
   {tcb_atomic:m_awr_data[285]} 993
   {tcb_atomic:m_awr_data[284]} 993
-  {tcb_atomic:m_awr_data[283]} 1054
+  {tcb_atomic:m_awr_data[283]} 978
   {tcb_atomic:m_awr_data[282]} 993
   {tcb_atomic:m_awr_data[281]} 993
-  {tcb_atomic:m_awr_data[280]} 1054
+  {tcb_atomic:m_awr_data[280]} 978
   {tcb_atomic:m_awr_data[279]} 993
   {tcb_atomic:m_awr_data[278]} 993
-  {tcb_atomic:m_awr_data[277]} 1054
+  {tcb_atomic:m_awr_data[277]} 978
   {tcb_atomic:m_awr_data[276]} 993
-  {tcb_atomic:m_awr_data[275]} 1054
+  {tcb_atomic:m_awr_data[275]} 978
   {tcb_atomic:m_awr_data[274]} 993
   {tcb_atomic:m_awr_data[273]} 993
   {tcb_atomic:m_awr_data[272]} 993
   {tcb_atomic:m_awr_data[271]} 993
-  {tcb_atomic:m_awr_data[270]} 1054
-  {tcb_atomic:m_awr_data[269]} 1054
+  {tcb_atomic:m_awr_data[270]} 978
+  {tcb_atomic:m_awr_data[269]} 978
   {tcb_atomic:m_awr_data[268]} 993
-  {tcb_atomic:m_awr_data[267]} 1054
-  {tcb_atomic:m_awr_data[266]} 1054
+  {tcb_atomic:m_awr_data[267]} 978
+  {tcb_atomic:m_awr_data[266]} 978
   {tcb_atomic:m_awr_data[265]} 993
   {tcb_atomic:m_awr_data[264]} 993
-  {tcb_atomic:m_awr_data[263]} 1055
+  {tcb_atomic:m_awr_data[263]} 978
   {tcb_atomic:m_awr_data[262]} 993
-  {tcb_atomic:m_awr_data[261]} 1054
+  {tcb_atomic:m_awr_data[261]} 978
   {tcb_atomic:m_awr_data[260]} 993
-  {tcb_atomic:m_awr_data[259]} 1054
-  {tcb_atomic:m_awr_data[258]} 1054
-  {tcb_atomic:m_awr_data[257]} 1054
-  {tcb_atomic:m_awr_data[256]} 1054
+  {tcb_atomic:m_awr_data[259]} 978
+  {tcb_atomic:m_awr_data[258]} 978
+  {tcb_atomic:m_awr_data[257]} 978
+  {tcb_atomic:m_awr_data[256]} 978
   {tcb_atomic:m_awr_data[255]} 993
   {tcb_atomic:m_awr_data[254]} 993
   {tcb_atomic:m_awr_data[253]} 993
   {tcb_atomic:m_awr_data[252]} 993
-  {tcb_atomic:m_awr_data[251]} 1054
+  {tcb_atomic:m_awr_data[251]} 978
   {tcb_atomic:m_awr_data[250]} 993
   {tcb_atomic:m_awr_data[249]} 993
-  {tcb_atomic:m_awr_data[248]} 1054
+  {tcb_atomic:m_awr_data[248]} 978
   {tcb_atomic:m_awr_data[247]} 993
   {tcb_atomic:m_awr_data[246]} 993
-  {tcb_atomic:m_awr_data[245]} 1054
+  {tcb_atomic:m_awr_data[245]} 978
   {tcb_atomic:m_awr_data[244]} 993
-  {tcb_atomic:m_awr_data[243]} 1054
+  {tcb_atomic:m_awr_data[243]} 978
   {tcb_atomic:m_awr_data[242]} 993
   {tcb_atomic:m_awr_data[241]} 993
   {tcb_atomic:m_awr_data[240]} 993
   {tcb_atomic:m_awr_data[239]} 993
-  {tcb_atomic:m_awr_data[238]} 1054
-  {tcb_atomic:m_awr_data[237]} 1054
+  {tcb_atomic:m_awr_data[238]} 978
+  {tcb_atomic:m_awr_data[237]} 978
   {tcb_atomic:m_awr_data[236]} 993
-  {tcb_atomic:m_awr_data[235]} 1054
-  {tcb_atomic:m_awr_data[234]} 1054
+  {tcb_atomic:m_awr_data[235]} 978
+  {tcb_atomic:m_awr_data[234]} 978
   {tcb_atomic:m_awr_data[233]} 993
   {tcb_atomic:m_awr_data[232]} 993
-  {tcb_atomic:m_awr_data[231]} 1055
+  {tcb_atomic:m_awr_data[231]} 978
   {tcb_atomic:m_awr_data[230]} 993
-  {tcb_atomic:m_awr_data[229]} 1054
+  {tcb_atomic:m_awr_data[229]} 978
   {tcb_atomic:m_awr_data[228]} 993
-  {tcb_atomic:m_awr_data[227]} 1054
-  {tcb_atomic:m_awr_data[226]} 1054
-  {tcb_atomic:m_awr_data[225]} 1054
-  {tcb_atomic:m_awr_data[224]} 1054
+  {tcb_atomic:m_awr_data[227]} 978
+  {tcb_atomic:m_awr_data[226]} 978
+  {tcb_atomic:m_awr_data[225]} 978
+  {tcb_atomic:m_awr_data[224]} 978
   {tcb_atomic:m_awr_data[223]} 993
   {tcb_atomic:m_awr_data[222]} 993
   {tcb_atomic:m_awr_data[221]} 993
   {tcb_atomic:m_awr_data[220]} 993
-  {tcb_atomic:m_awr_data[219]} 1054
+  {tcb_atomic:m_awr_data[219]} 978
   {tcb_atomic:m_awr_data[218]} 993
   {tcb_atomic:m_awr_data[217]} 993
-  {tcb_atomic:m_awr_data[216]} 1054
+  {tcb_atomic:m_awr_data[216]} 978
   {tcb_atomic:m_awr_data[215]} 993
   {tcb_atomic:m_awr_data[214]} 993
-  {tcb_atomic:m_awr_data[213]} 1054
+  {tcb_atomic:m_awr_data[213]} 978
   {tcb_atomic:m_awr_data[212]} 993
-  {tcb_atomic:m_awr_data[211]} 1054
+  {tcb_atomic:m_awr_data[211]} 978
   {tcb_atomic:m_awr_data[210]} 993
   {tcb_atomic:m_awr_data[209]} 993
   {tcb_atomic:m_awr_data[208]} 993
   {tcb_atomic:m_awr_data[207]} 993
-  {tcb_atomic:m_awr_data[206]} 1054
-  {tcb_atomic:m_awr_data[205]} 1054
+  {tcb_atomic:m_awr_data[206]} 978
+  {tcb_atomic:m_awr_data[205]} 978
   {tcb_atomic:m_awr_data[204]} 993
-  {tcb_atomic:m_awr_data[203]} 1054
-  {tcb_atomic:m_awr_data[202]} 1054
+  {tcb_atomic:m_awr_data[203]} 978
+  {tcb_atomic:m_awr_data[202]} 978
   {tcb_atomic:m_awr_data[201]} 993
   {tcb_atomic:m_awr_data[200]} 993
-  {tcb_atomic:m_awr_data[199]} 1055
+  {tcb_atomic:m_awr_data[199]} 978
   {tcb_atomic:m_awr_data[198]} 993
-  {tcb_atomic:m_awr_data[197]} 1054
+  {tcb_atomic:m_awr_data[197]} 978
   {tcb_atomic:m_awr_data[196]} 993
-  {tcb_atomic:m_awr_data[195]} 1054
-  {tcb_atomic:m_awr_data[194]} 1054
-  {tcb_atomic:m_awr_data[193]} 1054
-  {tcb_atomic:m_awr_data[192]} 1054
+  {tcb_atomic:m_awr_data[195]} 978
+  {tcb_atomic:m_awr_data[194]} 978
+  {tcb_atomic:m_awr_data[193]} 978
+  {tcb_atomic:m_awr_data[192]} 978
   {tcb_atomic:m_awr_data[191]} 993
   {tcb_atomic:m_awr_data[190]} 993
   {tcb_atomic:m_awr_data[189]} 993
   {tcb_atomic:m_awr_data[188]} 993
-  {tcb_atomic:m_awr_data[187]} 1054
+  {tcb_atomic:m_awr_data[187]} 978
   {tcb_atomic:m_awr_data[186]} 993
   {tcb_atomic:m_awr_data[185]} 993
-  {tcb_atomic:m_awr_data[184]} 1054
+  {tcb_atomic:m_awr_data[184]} 978
   {tcb_atomic:m_awr_data[183]} 993
   {tcb_atomic:m_awr_data[182]} 993
-  {tcb_atomic:m_awr_data[181]} 1054
+  {tcb_atomic:m_awr_data[181]} 978
   {tcb_atomic:m_awr_data[180]} 993
-  {tcb_atomic:m_awr_data[179]} 1054
+  {tcb_atomic:m_awr_data[179]} 978
   {tcb_atomic:m_awr_data[178]} 993
   {tcb_atomic:m_awr_data[177]} 993
   {tcb_atomic:m_awr_data[176]} 993
   {tcb_atomic:m_awr_data[175]} 993
-  {tcb_atomic:m_awr_data[174]} 1054
-  {tcb_atomic:m_awr_data[173]} 1054
+  {tcb_atomic:m_awr_data[174]} 978
+  {tcb_atomic:m_awr_data[173]} 978
   {tcb_atomic:m_awr_data[172]} 993
-  {tcb_atomic:m_awr_data[171]} 1054
-  {tcb_atomic:m_awr_data[170]} 1054
+  {tcb_atomic:m_awr_data[171]} 978
+  {tcb_atomic:m_awr_data[170]} 978
   {tcb_atomic:m_awr_data[169]} 993
   {tcb_atomic:m_awr_data[168]} 993
-  {tcb_atomic:m_awr_data[167]} 1055
+  {tcb_atomic:m_awr_data[167]} 978
   {tcb_atomic:m_awr_data[166]} 993
-  {tcb_atomic:m_awr_data[165]} 1054
+  {tcb_atomic:m_awr_data[165]} 978
   {tcb_atomic:m_awr_data[164]} 993
-  {tcb_atomic:m_awr_data[163]} 1054
-  {tcb_atomic:m_awr_data[162]} 1054
-  {tcb_atomic:m_awr_data[161]} 1054
-  {tcb_atomic:m_awr_data[160]} 1054
+  {tcb_atomic:m_awr_data[163]} 978
+  {tcb_atomic:m_awr_data[162]} 978
+  {tcb_atomic:m_awr_data[161]} 978
+  {tcb_atomic:m_awr_data[160]} 978
   {tcb_atomic:m_awr_data[159]} 993
   {tcb_atomic:m_awr_data[158]} 993
   {tcb_atomic:m_awr_data[157]} 993
   {tcb_atomic:m_awr_data[156]} 993
-  {tcb_atomic:m_awr_data[155]} 1054
+  {tcb_atomic:m_awr_data[155]} 978
   {tcb_atomic:m_awr_data[154]} 993
   {tcb_atomic:m_awr_data[153]} 993
-  {tcb_atomic:m_awr_data[152]} 1054
+  {tcb_atomic:m_awr_data[152]} 978
   {tcb_atomic:m_awr_data[151]} 993
   {tcb_atomic:m_awr_data[150]} 993
-  {tcb_atomic:m_awr_data[149]} 1054
+  {tcb_atomic:m_awr_data[149]} 978
   {tcb_atomic:m_awr_data[148]} 993
-  {tcb_atomic:m_awr_data[147]} 1054
+  {tcb_atomic:m_awr_data[147]} 978
   {tcb_atomic:m_awr_data[146]} 993
   {tcb_atomic:m_awr_data[145]} 993
   {tcb_atomic:m_awr_data[144]} 993
   {tcb_atomic:m_awr_data[143]} 993
-  {tcb_atomic:m_awr_data[142]} 1054
-  {tcb_atomic:m_awr_data[141]} 1054
+  {tcb_atomic:m_awr_data[142]} 978
+  {tcb_atomic:m_awr_data[141]} 978
   {tcb_atomic:m_awr_data[140]} 993
-  {tcb_atomic:m_awr_data[139]} 1054
-  {tcb_atomic:m_awr_data[138]} 1054
+  {tcb_atomic:m_awr_data[139]} 978
+  {tcb_atomic:m_awr_data[138]} 978
   {tcb_atomic:m_awr_data[137]} 993
   {tcb_atomic:m_awr_data[136]} 993
-  {tcb_atomic:m_awr_data[135]} 1055
+  {tcb_atomic:m_awr_data[135]} 978
   {tcb_atomic:m_awr_data[134]} 993
-  {tcb_atomic:m_awr_data[133]} 1054
+  {tcb_atomic:m_awr_data[133]} 978
   {tcb_atomic:m_awr_data[132]} 993
-  {tcb_atomic:m_awr_data[131]} 1054
-  {tcb_atomic:m_awr_data[130]} 1054
-  {tcb_atomic:m_awr_data[129]} 1054
-  {tcb_atomic:m_awr_data[128]} 1054
+  {tcb_atomic:m_awr_data[131]} 978
+  {tcb_atomic:m_awr_data[130]} 978
+  {tcb_atomic:m_awr_data[129]} 978
+  {tcb_atomic:m_awr_data[128]} 978
   {tcb_atomic:m_awr_data[127]} 993
   {tcb_atomic:m_awr_data[126]} 993
   {tcb_atomic:m_awr_data[125]} 993
   {tcb_atomic:m_awr_data[124]} 993
-  {tcb_atomic:m_awr_data[123]} 1054
+  {tcb_atomic:m_awr_data[123]} 978
   {tcb_atomic:m_awr_data[122]} 993
   {tcb_atomic:m_awr_data[121]} 993
-  {tcb_atomic:m_awr_data[120]} 1054
+  {tcb_atomic:m_awr_data[120]} 978
   {tcb_atomic:m_awr_data[119]} 993
   {tcb_atomic:m_awr_data[118]} 993
-  {tcb_atomic:m_awr_data[117]} 1054
+  {tcb_atomic:m_awr_data[117]} 978
   {tcb_atomic:m_awr_data[116]} 993
-  {tcb_atomic:m_awr_data[115]} 1054
+  {tcb_atomic:m_awr_data[115]} 978
   {tcb_atomic:m_awr_data[114]} 993
   {tcb_atomic:m_awr_data[113]} 993
   {tcb_atomic:m_awr_data[112]} 993
   {tcb_atomic:m_awr_data[111]} 993
-  {tcb_atomic:m_awr_data[110]} 1054
-  {tcb_atomic:m_awr_data[109]} 1054
+  {tcb_atomic:m_awr_data[110]} 978
+  {tcb_atomic:m_awr_data[109]} 978
   {tcb_atomic:m_awr_data[108]} 993
-  {tcb_atomic:m_awr_data[107]} 1054
-  {tcb_atomic:m_awr_data[106]} 1054
+  {tcb_atomic:m_awr_data[107]} 978
+  {tcb_atomic:m_awr_data[106]} 978
   {tcb_atomic:m_awr_data[105]} 993
   {tcb_atomic:m_awr_data[104]} 993
-  {tcb_atomic:m_awr_data[103]} 1055
+  {tcb_atomic:m_awr_data[103]} 978
   {tcb_atomic:m_awr_data[102]} 993
-  {tcb_atomic:m_awr_data[101]} 1054
+  {tcb_atomic:m_awr_data[101]} 978
   {tcb_atomic:m_awr_data[100]} 993
-  {tcb_atomic:m_awr_data[99]} 1054
-  {tcb_atomic:m_awr_data[98]} 1054
-  {tcb_atomic:m_awr_data[97]} 1054
-  {tcb_atomic:m_awr_data[96]} 1054
+  {tcb_atomic:m_awr_data[99]} 978
+  {tcb_atomic:m_awr_data[98]} 978
+  {tcb_atomic:m_awr_data[97]} 978
+  {tcb_atomic:m_awr_data[96]} 978
   {tcb_atomic:m_awr_data[95]} 993
   {tcb_atomic:m_awr_data[94]} 993
   {tcb_atomic:m_awr_data[93]} 993
   {tcb_atomic:m_awr_data[92]} 993
-  {tcb_atomic:m_awr_data[91]} 1054
+  {tcb_atomic:m_awr_data[91]} 978
   {tcb_atomic:m_awr_data[90]} 993
   {tcb_atomic:m_awr_data[89]} 993
-  {tcb_atomic:m_awr_data[88]} 1054
+  {tcb_atomic:m_awr_data[88]} 978
   {tcb_atomic:m_awr_data[87]} 993
   {tcb_atomic:m_awr_data[86]} 993
-  {tcb_atomic:m_awr_data[85]} 1054
+  {tcb_atomic:m_awr_data[85]} 978
   {tcb_atomic:m_awr_data[84]} 993
-  {tcb_atomic:m_awr_data[83]} 1054
+  {tcb_atomic:m_awr_data[83]} 978
   {tcb_atomic:m_awr_data[82]} 993
   {tcb_atomic:m_awr_data[81]} 993
   {tcb_atomic:m_awr_data[80]} 993
   {tcb_atomic:m_awr_data[79]} 993
-  {tcb_atomic:m_awr_data[78]} 1054
-  {tcb_atomic:m_awr_data[77]} 1054
+  {tcb_atomic:m_awr_data[78]} 978
+  {tcb_atomic:m_awr_data[77]} 978
   {tcb_atomic:m_awr_data[76]} 993
-  {tcb_atomic:m_awr_data[75]} 1054
-  {tcb_atomic:m_awr_data[74]} 1054
+  {tcb_atomic:m_awr_data[75]} 978
+  {tcb_atomic:m_awr_data[74]} 978
   {tcb_atomic:m_awr_data[73]} 993
   {tcb_atomic:m_awr_data[72]} 993
-  {tcb_atomic:m_awr_data[71]} 1055
+  {tcb_atomic:m_awr_data[71]} 978
   {tcb_atomic:m_awr_data[70]} 993
-  {tcb_atomic:m_awr_data[69]} 1054
+  {tcb_atomic:m_awr_data[69]} 978
   {tcb_atomic:m_awr_data[68]} 993
-  {tcb_atomic:m_awr_data[67]} 1054
-  {tcb_atomic:m_awr_data[66]} 1054
-  {tcb_atomic:m_awr_data[65]} 1054
-  {tcb_atomic:m_awr_data[64]} 1054
+  {tcb_atomic:m_awr_data[67]} 978
+  {tcb_atomic:m_awr_data[66]} 978
+  {tcb_atomic:m_awr_data[65]} 978
+  {tcb_atomic:m_awr_data[64]} 978
   {tcb_atomic:m_awr_data[63]} 993
   {tcb_atomic:m_awr_data[62]} 993
   {tcb_atomic:m_awr_data[61]} 993
   {tcb_atomic:m_awr_data[60]} 993
-  {tcb_atomic:m_awr_data[59]} 1054
+  {tcb_atomic:m_awr_data[59]} 978
   {tcb_atomic:m_awr_data[58]} 993
   {tcb_atomic:m_awr_data[57]} 993
-  {tcb_atomic:m_awr_data[56]} 1054
+  {tcb_atomic:m_awr_data[56]} 978
   {tcb_atomic:m_awr_data[55]} 993
   {tcb_atomic:m_awr_data[54]} 993
-  {tcb_atomic:m_awr_data[53]} 1054
+  {tcb_atomic:m_awr_data[53]} 978
   {tcb_atomic:m_awr_data[52]} 993
-  {tcb_atomic:m_awr_data[51]} 1054
+  {tcb_atomic:m_awr_data[51]} 978
   {tcb_atomic:m_awr_data[50]} 993
   {tcb_atomic:m_awr_data[49]} 993
   {tcb_atomic:m_awr_data[48]} 993
   {tcb_atomic:m_awr_data[47]} 993
-  {tcb_atomic:m_awr_data[46]} 1054
-  {tcb_atomic:m_awr_data[45]} 1054
+  {tcb_atomic:m_awr_data[46]} 978
+  {tcb_atomic:m_awr_data[45]} 978
   {tcb_atomic:m_awr_data[44]} 993
-  {tcb_atomic:m_awr_data[43]} 1054
-  {tcb_atomic:m_awr_data[42]} 1054
+  {tcb_atomic:m_awr_data[43]} 978
+  {tcb_atomic:m_awr_data[42]} 978
   {tcb_atomic:m_awr_data[41]} 993
   {tcb_atomic:m_awr_data[40]} 993
-  {tcb_atomic:m_awr_data[39]} 1055
+  {tcb_atomic:m_awr_data[39]} 978
   {tcb_atomic:m_awr_data[38]} 993
-  {tcb_atomic:m_awr_data[37]} 1054
+  {tcb_atomic:m_awr_data[37]} 978
   {tcb_atomic:m_awr_data[36]} 993
-  {tcb_atomic:m_awr_data[35]} 1054
-  {tcb_atomic:m_awr_data[34]} 1054
-  {tcb_atomic:m_awr_data[33]} 1054
-  {tcb_atomic:m_awr_data[32]} 1054
+  {tcb_atomic:m_awr_data[35]} 978
+  {tcb_atomic:m_awr_data[34]} 978
+  {tcb_atomic:m_awr_data[33]} 978
+  {tcb_atomic:m_awr_data[32]} 978
   {tcb_atomic:m_awr_data[31]} 993
   {tcb_atomic:m_awr_data[30]} 993
   {tcb_atomic:m_awr_data[29]} 993
   {tcb_atomic:m_awr_data[28]} 993
-  {tcb_atomic:m_awr_data[27]} 1055
+  {tcb_atomic:m_awr_data[27]} 978
   {tcb_atomic:m_awr_data[26]} 993
   {tcb_atomic:m_awr_data[25]} 993
-  {tcb_atomic:m_awr_data[24]} 1055
+  {tcb_atomic:m_awr_data[24]} 978
   {tcb_atomic:m_awr_data[23]} 993
   {tcb_atomic:m_awr_data[22]} 993
-  {tcb_atomic:m_awr_data[21]} 1055
+  {tcb_atomic:m_awr_data[21]} 978
   {tcb_atomic:m_awr_data[20]} 993
-  {tcb_atomic:m_awr_data[19]} 1055
+  {tcb_atomic:m_awr_data[19]} 978
   {tcb_atomic:m_awr_data[18]} 993
   {tcb_atomic:m_awr_data[17]} 993
   {tcb_atomic:m_awr_data[16]} 993
   {tcb_atomic:m_awr_data[15]} 993
-  {tcb_atomic:m_awr_data[14]} 1055
-  {tcb_atomic:m_awr_data[13]} 1055
+  {tcb_atomic:m_awr_data[14]} 978
+  {tcb_atomic:m_awr_data[13]} 978
   {tcb_atomic:m_awr_data[12]} 993
-  {tcb_atomic:m_awr_data[11]} 1055
-  {tcb_atomic:m_awr_data[10]} 1055
+  {tcb_atomic:m_awr_data[11]} 978
+  {tcb_atomic:m_awr_data[10]} 978
   {tcb_atomic:m_awr_data[9]} 993
   {tcb_atomic:m_awr_data[8]} 993
-  {tcb_atomic:m_awr_data[7]} 1055
+  {tcb_atomic:m_awr_data[7]} 978
   {tcb_atomic:m_awr_data[6]} 993
-  {tcb_atomic:m_awr_data[5]} 1055
+  {tcb_atomic:m_awr_data[5]} 978
   {tcb_atomic:m_awr_data[4]} 993
-  {tcb_atomic:m_awr_data[3]} 1057
-  {tcb_atomic:m_awr_data[2]} 1057
-  {tcb_atomic:m_awr_data[1]} 1056
-  {tcb_atomic:m_awr_data[0]} 1056
+  {tcb_atomic:m_awr_data[3]} 980
+  {tcb_atomic:m_awr_data[2]} 980
+  {tcb_atomic:m_awr_data[1]} 979
+  {tcb_atomic:m_awr_data[0]} 979
   tcb_atomic:m_awr_mask 544
   tcb_atomic:s_aret_done_valid 1387
   {tcb_atomic:s_aret_done_idx[2]} 960
@@ -1904,102 +1904,102 @@ array set port_boundary {
   {tcb_conflict_cam:s_snp_addr[2]} 587
   {tcb_conflict_cam:s_snp_addr[1]} 594
   {tcb_conflict_cam:s_snp_addr[0]} 588
-  {tcb_conflict_cam:head_w[31]} 401
-  {tcb_conflict_cam:head_w[30]} 403
-  {tcb_conflict_cam:head_w[29]} 401
-  {tcb_conflict_cam:head_w[28]} 430
-  {tcb_conflict_cam:head_w[27]} 400
-  {tcb_conflict_cam:head_w[26]} 402
-  {tcb_conflict_cam:head_w[25]} 400
-  {tcb_conflict_cam:head_w[24]} 429
-  {tcb_conflict_cam:head_w[23]} 401
-  {tcb_conflict_cam:head_w[22]} 402
-  {tcb_conflict_cam:head_w[21]} 401
-  {tcb_conflict_cam:head_w[20]} 430
-  {tcb_conflict_cam:head_w[19]} 401
-  {tcb_conflict_cam:head_w[18]} 402
-  {tcb_conflict_cam:head_w[17]} 402
-  {tcb_conflict_cam:head_w[16]} 431
-  {tcb_conflict_cam:head_w[15]} 401
-  {tcb_conflict_cam:head_w[14]} 404
-  {tcb_conflict_cam:head_w[13]} 402
-  {tcb_conflict_cam:head_w[12]} 439
-  {tcb_conflict_cam:head_w[11]} 402
-  {tcb_conflict_cam:head_w[10]} 402
-  {tcb_conflict_cam:head_w[9]} 402
-  {tcb_conflict_cam:head_w[8]} 439
-  {tcb_conflict_cam:head_w[7]} 403
-  {tcb_conflict_cam:head_w[6]} 405
-  {tcb_conflict_cam:head_w[5]} 403
-  {tcb_conflict_cam:head_w[4]} 442
-  {tcb_conflict_cam:head_w[3]} 403
-  {tcb_conflict_cam:head_w[2]} 402
-  {tcb_conflict_cam:head_w[1]} 400
-  {tcb_conflict_cam:head_w[0]} 440
-  {tcb_conflict_cam:head_r[31]} 446
-  {tcb_conflict_cam:head_r[30]} 453
-  {tcb_conflict_cam:head_r[29]} 450
-  {tcb_conflict_cam:head_r[28]} 455
-  {tcb_conflict_cam:head_r[27]} 448
-  {tcb_conflict_cam:head_r[26]} 453
-  {tcb_conflict_cam:head_r[25]} 449
-  {tcb_conflict_cam:head_r[24]} 454
-  {tcb_conflict_cam:head_r[23]} 441
-  {tcb_conflict_cam:head_r[22]} 439
-  {tcb_conflict_cam:head_r[21]} 451
-  {tcb_conflict_cam:head_r[20]} 438
-  {tcb_conflict_cam:head_r[19]} 456
-  {tcb_conflict_cam:head_r[18]} 447
-  {tcb_conflict_cam:head_r[17]} 450
-  {tcb_conflict_cam:head_r[16]} 462
-  {tcb_conflict_cam:head_r[15]} 437
-  {tcb_conflict_cam:head_r[14]} 431
-  {tcb_conflict_cam:head_r[13]} 438
-  {tcb_conflict_cam:head_r[12]} 435
-  {tcb_conflict_cam:head_r[11]} 441
-  {tcb_conflict_cam:head_r[10]} 429
-  {tcb_conflict_cam:head_r[9]} 438
-  {tcb_conflict_cam:head_r[8]} 442
-  {tcb_conflict_cam:head_r[7]} 446
-  {tcb_conflict_cam:head_r[6]} 428
-  {tcb_conflict_cam:head_r[5]} 448
-  {tcb_conflict_cam:head_r[4]} 437
-  {tcb_conflict_cam:head_r[3]} 457
-  {tcb_conflict_cam:head_r[2]} 427
-  {tcb_conflict_cam:head_r[1]} 450
-  {tcb_conflict_cam:head_r[0]} 442
-  {tcb_conflict_cam:insert_match_w[31]} 817
-  {tcb_conflict_cam:insert_match_w[30]} 824
-  {tcb_conflict_cam:insert_match_w[29]} 788
-  {tcb_conflict_cam:insert_match_w[28]} 780
-  {tcb_conflict_cam:insert_match_w[27]} 808
-  {tcb_conflict_cam:insert_match_w[26]} 798
-  {tcb_conflict_cam:insert_match_w[25]} 799
-  {tcb_conflict_cam:insert_match_w[24]} 782
-  {tcb_conflict_cam:insert_match_w[23]} 825
-  {tcb_conflict_cam:insert_match_w[22]} 801
+  {tcb_conflict_cam:head_w[31]} 349
+  {tcb_conflict_cam:head_w[30]} 349
+  {tcb_conflict_cam:head_w[29]} 350
+  {tcb_conflict_cam:head_w[28]} 350
+  {tcb_conflict_cam:head_w[27]} 351
+  {tcb_conflict_cam:head_w[26]} 349
+  {tcb_conflict_cam:head_w[25]} 349
+  {tcb_conflict_cam:head_w[24]} 350
+  {tcb_conflict_cam:head_w[23]} 350
+  {tcb_conflict_cam:head_w[22]} 350
+  {tcb_conflict_cam:head_w[21]} 350
+  {tcb_conflict_cam:head_w[20]} 351
+  {tcb_conflict_cam:head_w[19]} 395
+  {tcb_conflict_cam:head_w[18]} 396
+  {tcb_conflict_cam:head_w[17]} 395
+  {tcb_conflict_cam:head_w[16]} 396
+  {tcb_conflict_cam:head_w[15]} 349
+  {tcb_conflict_cam:head_w[14]} 347
+  {tcb_conflict_cam:head_w[13]} 349
+  {tcb_conflict_cam:head_w[12]} 349
+  {tcb_conflict_cam:head_w[11]} 360
+  {tcb_conflict_cam:head_w[10]} 360
+  {tcb_conflict_cam:head_w[9]} 360
+  {tcb_conflict_cam:head_w[8]} 361
+  {tcb_conflict_cam:head_w[7]} 351
+  {tcb_conflict_cam:head_w[6]} 351
+  {tcb_conflict_cam:head_w[5]} 349
+  {tcb_conflict_cam:head_w[4]} 349
+  {tcb_conflict_cam:head_w[3]} 359
+  {tcb_conflict_cam:head_w[2]} 409
+  {tcb_conflict_cam:head_w[1]} 361
+  {tcb_conflict_cam:head_w[0]} 412
+  {tcb_conflict_cam:head_r[31]} 421
+  {tcb_conflict_cam:head_r[30]} 427
+  {tcb_conflict_cam:head_r[29]} 424
+  {tcb_conflict_cam:head_r[28]} 429
+  {tcb_conflict_cam:head_r[27]} 422
+  {tcb_conflict_cam:head_r[26]} 427
+  {tcb_conflict_cam:head_r[25]} 423
+  {tcb_conflict_cam:head_r[24]} 429
+  {tcb_conflict_cam:head_r[23]} 417
+  {tcb_conflict_cam:head_r[22]} 415
+  {tcb_conflict_cam:head_r[21]} 426
+  {tcb_conflict_cam:head_r[20]} 413
+  {tcb_conflict_cam:head_r[19]} 430
+  {tcb_conflict_cam:head_r[18]} 422
+  {tcb_conflict_cam:head_r[17]} 425
+  {tcb_conflict_cam:head_r[16]} 436
+  {tcb_conflict_cam:head_r[15]} 412
+  {tcb_conflict_cam:head_r[14]} 407
+  {tcb_conflict_cam:head_r[13]} 414
+  {tcb_conflict_cam:head_r[12]} 410
+  {tcb_conflict_cam:head_r[11]} 416
+  {tcb_conflict_cam:head_r[10]} 406
+  {tcb_conflict_cam:head_r[9]} 413
+  {tcb_conflict_cam:head_r[8]} 417
+  {tcb_conflict_cam:head_r[7]} 421
+  {tcb_conflict_cam:head_r[6]} 405
+  {tcb_conflict_cam:head_r[5]} 422
+  {tcb_conflict_cam:head_r[4]} 413
+  {tcb_conflict_cam:head_r[3]} 431
+  {tcb_conflict_cam:head_r[2]} 404
+  {tcb_conflict_cam:head_r[1]} 437
+  {tcb_conflict_cam:head_r[0]} 418
+  {tcb_conflict_cam:insert_match_w[31]} 826
+  {tcb_conflict_cam:insert_match_w[30]} 806
+  {tcb_conflict_cam:insert_match_w[29]} 844
+  {tcb_conflict_cam:insert_match_w[28]} 805
+  {tcb_conflict_cam:insert_match_w[27]} 834
+  {tcb_conflict_cam:insert_match_w[26]} 842
+  {tcb_conflict_cam:insert_match_w[25]} 822
+  {tcb_conflict_cam:insert_match_w[24]} 853
+  {tcb_conflict_cam:insert_match_w[23]} 842
+  {tcb_conflict_cam:insert_match_w[22]} 816
   {tcb_conflict_cam:insert_match_w[21]} 785
-  {tcb_conflict_cam:insert_match_w[20]} 837
-  {tcb_conflict_cam:insert_match_w[19]} 828
-  {tcb_conflict_cam:insert_match_w[18]} 829
-  {tcb_conflict_cam:insert_match_w[17]} 810
-  {tcb_conflict_cam:insert_match_w[16]} 820
-  {tcb_conflict_cam:insert_match_w[15]} 784
-  {tcb_conflict_cam:insert_match_w[14]} 809
-  {tcb_conflict_cam:insert_match_w[13]} 760
-  {tcb_conflict_cam:insert_match_w[12]} 774
-  {tcb_conflict_cam:insert_match_w[11]} 806
-  {tcb_conflict_cam:insert_match_w[10]} 830
-  {tcb_conflict_cam:insert_match_w[9]} 820
-  {tcb_conflict_cam:insert_match_w[8]} 815
-  {tcb_conflict_cam:insert_match_w[7]} 791
-  {tcb_conflict_cam:insert_match_w[6]} 792
-  {tcb_conflict_cam:insert_match_w[5]} 771
-  {tcb_conflict_cam:insert_match_w[4]} 754
-  {tcb_conflict_cam:insert_match_w[3]} 798
-  {tcb_conflict_cam:insert_match_w[2]} 732
-  {tcb_conflict_cam:insert_match_w[1]} 714
-  {tcb_conflict_cam:insert_match_w[0]} 716
+  {tcb_conflict_cam:insert_match_w[20]} 802
+  {tcb_conflict_cam:insert_match_w[19]} 816
+  {tcb_conflict_cam:insert_match_w[18]} 819
+  {tcb_conflict_cam:insert_match_w[17]} 811
+  {tcb_conflict_cam:insert_match_w[16]} 823
+  {tcb_conflict_cam:insert_match_w[15]} 829
+  {tcb_conflict_cam:insert_match_w[14]} 811
+  {tcb_conflict_cam:insert_match_w[13]} 815
+  {tcb_conflict_cam:insert_match_w[12]} 791
+  {tcb_conflict_cam:insert_match_w[11]} 804
+  {tcb_conflict_cam:insert_match_w[10]} 800
+  {tcb_conflict_cam:insert_match_w[9]} 816
+  {tcb_conflict_cam:insert_match_w[8]} 798
+  {tcb_conflict_cam:insert_match_w[7]} 797
+  {tcb_conflict_cam:insert_match_w[6]} 800
+  {tcb_conflict_cam:insert_match_w[5]} 793
+  {tcb_conflict_cam:insert_match_w[4]} 758
+  {tcb_conflict_cam:insert_match_w[3]} 808
+  {tcb_conflict_cam:insert_match_w[2]} 714
+  {tcb_conflict_cam:insert_match_w[1]} 732
+  {tcb_conflict_cam:insert_match_w[0]} 743
   {tcb_conflict_cam:insert_match_r[31]} 819
   {tcb_conflict_cam:insert_match_r[30]} 743
   {tcb_conflict_cam:insert_match_r[29]} 746
@@ -2032,75 +2032,75 @@ array set port_boundary {
   {tcb_conflict_cam:insert_match_r[2]} 784
   {tcb_conflict_cam:insert_match_r[1]} 777
   {tcb_conflict_cam:insert_match_r[0]} 801
-  {tcb_conflict_cam:snp_match_w[31]} 392
-  {tcb_conflict_cam:snp_match_w[30]} 395
-  {tcb_conflict_cam:snp_match_w[29]} 392
-  {tcb_conflict_cam:snp_match_w[28]} 421
-  {tcb_conflict_cam:snp_match_w[27]} 393
-  {tcb_conflict_cam:snp_match_w[26]} 395
-  {tcb_conflict_cam:snp_match_w[25]} 393
-  {tcb_conflict_cam:snp_match_w[24]} 421
-  {tcb_conflict_cam:snp_match_w[23]} 393
-  {tcb_conflict_cam:snp_match_w[22]} 394
-  {tcb_conflict_cam:snp_match_w[21]} 393
-  {tcb_conflict_cam:snp_match_w[20]} 422
-  {tcb_conflict_cam:snp_match_w[19]} 393
-  {tcb_conflict_cam:snp_match_w[18]} 394
-  {tcb_conflict_cam:snp_match_w[17]} 393
-  {tcb_conflict_cam:snp_match_w[16]} 422
-  {tcb_conflict_cam:snp_match_w[15]} 392
-  {tcb_conflict_cam:snp_match_w[14]} 395
-  {tcb_conflict_cam:snp_match_w[13]} 393
-  {tcb_conflict_cam:snp_match_w[12]} 429
-  {tcb_conflict_cam:snp_match_w[11]} 394
-  {tcb_conflict_cam:snp_match_w[10]} 395
-  {tcb_conflict_cam:snp_match_w[9]} 394
-  {tcb_conflict_cam:snp_match_w[8]} 430
-  {tcb_conflict_cam:snp_match_w[7]} 394
-  {tcb_conflict_cam:snp_match_w[6]} 396
-  {tcb_conflict_cam:snp_match_w[5]} 394
-  {tcb_conflict_cam:snp_match_w[4]} 432
-  {tcb_conflict_cam:snp_match_w[3]} 393
-  {tcb_conflict_cam:snp_match_w[2]} 394
-  {tcb_conflict_cam:snp_match_w[1]} 393
-  {tcb_conflict_cam:snp_match_w[0]} 432
-  {tcb_conflict_cam:snp_match_r[31]} 436
-  {tcb_conflict_cam:snp_match_r[30]} 441
-  {tcb_conflict_cam:snp_match_r[29]} 437
-  {tcb_conflict_cam:snp_match_r[28]} 442
-  {tcb_conflict_cam:snp_match_r[27]} 436
-  {tcb_conflict_cam:snp_match_r[26]} 441
-  {tcb_conflict_cam:snp_match_r[25]} 437
-  {tcb_conflict_cam:snp_match_r[24]} 442
-  {tcb_conflict_cam:snp_match_r[23]} 441
-  {tcb_conflict_cam:snp_match_r[22]} 428
-  {tcb_conflict_cam:snp_match_r[21]} 439
-  {tcb_conflict_cam:snp_match_r[20]} 426
-  {tcb_conflict_cam:snp_match_r[19]} 433
-  {tcb_conflict_cam:snp_match_r[18]} 438
-  {tcb_conflict_cam:snp_match_r[17]} 441
-  {tcb_conflict_cam:snp_match_r[16]} 452
-  {tcb_conflict_cam:snp_match_r[15]} 425
-  {tcb_conflict_cam:snp_match_r[14]} 419
-  {tcb_conflict_cam:snp_match_r[13]} 426
-  {tcb_conflict_cam:snp_match_r[12]} 425
-  {tcb_conflict_cam:snp_match_r[11]} 429
-  {tcb_conflict_cam:snp_match_r[10]} 419
-  {tcb_conflict_cam:snp_match_r[9]} 430
-  {tcb_conflict_cam:snp_match_r[8]} 433
-  {tcb_conflict_cam:snp_match_r[7]} 434
-  {tcb_conflict_cam:snp_match_r[6]} 417
-  {tcb_conflict_cam:snp_match_r[5]} 435
-  {tcb_conflict_cam:snp_match_r[4]} 425
-  {tcb_conflict_cam:snp_match_r[3]} 444
-  {tcb_conflict_cam:snp_match_r[2]} 418
-  {tcb_conflict_cam:snp_match_r[1]} 453
-  {tcb_conflict_cam:snp_match_r[0]} 430
-  tcb_conflict_cam:s_wins_valid 1913
+  {tcb_conflict_cam:snp_match_w[31]} 343
+  {tcb_conflict_cam:snp_match_w[30]} 343
+  {tcb_conflict_cam:snp_match_w[29]} 343
+  {tcb_conflict_cam:snp_match_w[28]} 343
+  {tcb_conflict_cam:snp_match_w[27]} 343
+  {tcb_conflict_cam:snp_match_w[26]} 343
+  {tcb_conflict_cam:snp_match_w[25]} 343
+  {tcb_conflict_cam:snp_match_w[24]} 343
+  {tcb_conflict_cam:snp_match_w[23]} 343
+  {tcb_conflict_cam:snp_match_w[22]} 344
+  {tcb_conflict_cam:snp_match_w[21]} 343
+  {tcb_conflict_cam:snp_match_w[20]} 344
+  {tcb_conflict_cam:snp_match_w[19]} 388
+  {tcb_conflict_cam:snp_match_w[18]} 388
+  {tcb_conflict_cam:snp_match_w[17]} 388
+  {tcb_conflict_cam:snp_match_w[16]} 389
+  {tcb_conflict_cam:snp_match_w[15]} 342
+  {tcb_conflict_cam:snp_match_w[14]} 341
+  {tcb_conflict_cam:snp_match_w[13]} 342
+  {tcb_conflict_cam:snp_match_w[12]} 342
+  {tcb_conflict_cam:snp_match_w[11]} 353
+  {tcb_conflict_cam:snp_match_w[10]} 353
+  {tcb_conflict_cam:snp_match_w[9]} 353
+  {tcb_conflict_cam:snp_match_w[8]} 354
+  {tcb_conflict_cam:snp_match_w[7]} 343
+  {tcb_conflict_cam:snp_match_w[6]} 343
+  {tcb_conflict_cam:snp_match_w[5]} 343
+  {tcb_conflict_cam:snp_match_w[4]} 343
+  {tcb_conflict_cam:snp_match_w[3]} 353
+  {tcb_conflict_cam:snp_match_w[2]} 401
+  {tcb_conflict_cam:snp_match_w[1]} 354
+  {tcb_conflict_cam:snp_match_w[0]} 404
+  {tcb_conflict_cam:snp_match_r[31]} 412
+  {tcb_conflict_cam:snp_match_r[30]} 416
+  {tcb_conflict_cam:snp_match_r[29]} 413
+  {tcb_conflict_cam:snp_match_r[28]} 418
+  {tcb_conflict_cam:snp_match_r[27]} 411
+  {tcb_conflict_cam:snp_match_r[26]} 416
+  {tcb_conflict_cam:snp_match_r[25]} 413
+  {tcb_conflict_cam:snp_match_r[24]} 418
+  {tcb_conflict_cam:snp_match_r[23]} 416
+  {tcb_conflict_cam:snp_match_r[22]} 404
+  {tcb_conflict_cam:snp_match_r[21]} 415
+  {tcb_conflict_cam:snp_match_r[20]} 402
+  {tcb_conflict_cam:snp_match_r[19]} 409
+  {tcb_conflict_cam:snp_match_r[18]} 413
+  {tcb_conflict_cam:snp_match_r[17]} 416
+  {tcb_conflict_cam:snp_match_r[16]} 427
+  {tcb_conflict_cam:snp_match_r[15]} 401
+  {tcb_conflict_cam:snp_match_r[14]} 396
+  {tcb_conflict_cam:snp_match_r[13]} 403
+  {tcb_conflict_cam:snp_match_r[12]} 402
+  {tcb_conflict_cam:snp_match_r[11]} 405
+  {tcb_conflict_cam:snp_match_r[10]} 396
+  {tcb_conflict_cam:snp_match_r[9]} 406
+  {tcb_conflict_cam:snp_match_r[8]} 409
+  {tcb_conflict_cam:snp_match_r[7]} 410
+  {tcb_conflict_cam:snp_match_r[6]} 394
+  {tcb_conflict_cam:snp_match_r[5]} 411
+  {tcb_conflict_cam:snp_match_r[4]} 402
+  {tcb_conflict_cam:snp_match_r[3]} 419
+  {tcb_conflict_cam:snp_match_r[2]} 395
+  {tcb_conflict_cam:snp_match_r[1]} 427
+  {tcb_conflict_cam:snp_match_r[0]} 406
+  tcb_conflict_cam:s_wins_valid 1927
   {tcb_conflict_cam:s_wins_idx[4]} 1820
-  {tcb_conflict_cam:s_wins_idx[3]} 1807
+  {tcb_conflict_cam:s_wins_idx[3]} 1806
   {tcb_conflict_cam:s_wins_idx[2]} 1823
-  {tcb_conflict_cam:s_wins_idx[1]} 1822
+  {tcb_conflict_cam:s_wins_idx[1]} 1819
   {tcb_conflict_cam:s_wins_idx[0]} 1821
   {tcb_conflict_cam:s_wins_addr[41]} 1810
   {tcb_conflict_cam:s_wins_addr[40]} 1808
@@ -2144,7 +2144,7 @@ array set port_boundary {
   {tcb_conflict_cam:s_wins_addr[2]} 1807
   {tcb_conflict_cam:s_wins_addr[1]} 1810
   {tcb_conflict_cam:s_wins_addr[0]} 1813
-  tcb_conflict_cam:s_rins_valid 1882
+  tcb_conflict_cam:s_rins_valid 1917
   {tcb_conflict_cam:s_rins_idx[4]} 1781
   {tcb_conflict_cam:s_rins_idx[3]} 1824
   {tcb_conflict_cam:s_rins_idx[2]} 1810
@@ -2192,38 +2192,38 @@ array set port_boundary {
   {tcb_conflict_cam:s_rins_addr[2]} 1807
   {tcb_conflict_cam:s_rins_addr[1]} 1808
   {tcb_conflict_cam:s_rins_addr[0]} 1810
-  tcb_conflict_cam:m_wlink_valid 483
-  {tcb_conflict_cam:m_wlink_idx[4]} 540
-  {tcb_conflict_cam:m_wlink_idx[3]} 596
-  {tcb_conflict_cam:m_wlink_idx[2]} 563
-  {tcb_conflict_cam:m_wlink_idx[1]} 551
-  {tcb_conflict_cam:m_wlink_idx[0]} 558
-  tcb_conflict_cam:m_wlink_head 591
+  tcb_conflict_cam:m_wlink_valid 470
+  {tcb_conflict_cam:m_wlink_idx[4]} 524
+  {tcb_conflict_cam:m_wlink_idx[3]} 591
+  {tcb_conflict_cam:m_wlink_idx[2]} 603
+  {tcb_conflict_cam:m_wlink_idx[1]} 569
+  {tcb_conflict_cam:m_wlink_idx[0]} 560
+  tcb_conflict_cam:m_wlink_head 592
   {tcb_conflict_cam:m_wlink_pred[5]} 667
-  {tcb_conflict_cam:m_wlink_pred[4]} 682
-  {tcb_conflict_cam:m_wlink_pred[3]} 662
-  {tcb_conflict_cam:m_wlink_pred[2]} 694
-  {tcb_conflict_cam:m_wlink_pred[1]} 726
-  {tcb_conflict_cam:m_wlink_pred[0]} 715
-  tcb_conflict_cam:m_rlink_valid 526
+  {tcb_conflict_cam:m_wlink_pred[4]} 705
+  {tcb_conflict_cam:m_wlink_pred[3]} 678
+  {tcb_conflict_cam:m_wlink_pred[2]} 711
+  {tcb_conflict_cam:m_wlink_pred[1]} 707
+  {tcb_conflict_cam:m_wlink_pred[0]} 727
+  tcb_conflict_cam:m_rlink_valid 524
   {tcb_conflict_cam:m_rlink_idx[4]} 965
   {tcb_conflict_cam:m_rlink_idx[3]} 955
   {tcb_conflict_cam:m_rlink_idx[2]} 915
   {tcb_conflict_cam:m_rlink_idx[1]} 943
   {tcb_conflict_cam:m_rlink_idx[0]} 892
-  tcb_conflict_cam:m_rlink_head 515
-  {tcb_conflict_cam:m_rlink_pred[5]} 587
-  {tcb_conflict_cam:m_rlink_pred[4]} 650
-  {tcb_conflict_cam:m_rlink_pred[3]} 667
+  tcb_conflict_cam:m_rlink_head 513
+  {tcb_conflict_cam:m_rlink_pred[5]} 586
+  {tcb_conflict_cam:m_rlink_pred[4]} 647
+  {tcb_conflict_cam:m_rlink_pred[3]} 671
   {tcb_conflict_cam:m_rlink_pred[2]} 682
   {tcb_conflict_cam:m_rlink_pred[1]} 649
   {tcb_conflict_cam:m_rlink_pred[0]} 647
-  tcb_conflict_cam:s_wleave_valid 1126
-  {tcb_conflict_cam:s_wleave_idx[4]} 1187
-  {tcb_conflict_cam:s_wleave_idx[3]} 1069
-  {tcb_conflict_cam:s_wleave_idx[2]} 1072
-  {tcb_conflict_cam:s_wleave_idx[1]} 1062
-  {tcb_conflict_cam:s_wleave_idx[0]} 1001
+  tcb_conflict_cam:s_wleave_valid 1114
+  {tcb_conflict_cam:s_wleave_idx[4]} 1152
+  {tcb_conflict_cam:s_wleave_idx[3]} 1096
+  {tcb_conflict_cam:s_wleave_idx[2]} 1043
+  {tcb_conflict_cam:s_wleave_idx[1]} 1029
+  {tcb_conflict_cam:s_wleave_idx[0]} 964
   tcb_conflict_cam:s_rleave_valid 621
   {tcb_conflict_cam:s_rleave_idx[4]} 600
   {tcb_conflict_cam:s_rleave_idx[3]} 593
@@ -2283,135 +2283,135 @@ array set port_boundary {
   tcb_csr:s_apb_pready 1554
   tcb_csr:s_apb_pslverr 1110
   tcb_csr:irq 1513
-  {tcb_csr:wmap_id[7]} 1179
-  {tcb_csr:wmap_id[6]} 1189
-  {tcb_csr:wmap_id[5]} 1129
-  {tcb_csr:wmap_id[4]} 1091
-  {tcb_csr:wmap_id[3]} 1046
-  {tcb_csr:wmap_id[2]} 938
-  {tcb_csr:wmap_id[1]} 1031
-  {tcb_csr:wmap_id[0]} 1022
-  {tcb_csr:wmap_stream[5]} 1596
-  {tcb_csr:wmap_stream[4]} 1587
-  {tcb_csr:wmap_stream[3]} 1642
-  {tcb_csr:wmap_stream[2]} 1613
-  {tcb_csr:wmap_stream[1]} 1600
-  {tcb_csr:wmap_stream[0]} 1595
-  {tcb_csr:rmap_id[7]} 1179
-  {tcb_csr:rmap_id[6]} 1135
-  {tcb_csr:rmap_id[5]} 1119
-  {tcb_csr:rmap_id[4]} 1102
-  {tcb_csr:rmap_id[3]} 1049
-  {tcb_csr:rmap_id[2]} 945
-  {tcb_csr:rmap_id[1]} 1036
-  {tcb_csr:rmap_id[0]} 927
-  {tcb_csr:rmap_stream[5]} 1554
-  {tcb_csr:rmap_stream[4]} 1562
-  {tcb_csr:rmap_stream[3]} 1572
-  {tcb_csr:rmap_stream[2]} 1583
-  {tcb_csr:rmap_stream[1]} 1556
-  {tcb_csr:rmap_stream[0]} 1567
+  {tcb_csr:wmap_id[7]} 1030
+  {tcb_csr:wmap_id[6]} 1038
+  {tcb_csr:wmap_id[5]} 992
+  {tcb_csr:wmap_id[4]} 962
+  {tcb_csr:wmap_id[3]} 923
+  {tcb_csr:wmap_id[2]} 890
+  {tcb_csr:wmap_id[1]} 910
+  {tcb_csr:wmap_id[0]} 901
+  {tcb_csr:wmap_stream[5]} 1620
+  {tcb_csr:wmap_stream[4]} 1610
+  {tcb_csr:wmap_stream[3]} 1669
+  {tcb_csr:wmap_stream[2]} 1638
+  {tcb_csr:wmap_stream[1]} 1624
+  {tcb_csr:wmap_stream[0]} 1620
+  {tcb_csr:rmap_id[7]} 1030
+  {tcb_csr:rmap_id[6]} 995
+  {tcb_csr:rmap_id[5]} 984
+  {tcb_csr:rmap_id[4]} 972
+  {tcb_csr:rmap_id[3]} 927
+  {tcb_csr:rmap_id[2]} 898
+  {tcb_csr:rmap_id[1]} 915
+  {tcb_csr:rmap_id[0]} 882
+  {tcb_csr:rmap_stream[5]} 1577
+  {tcb_csr:rmap_stream[4]} 1585
+  {tcb_csr:rmap_stream[3]} 1594
+  {tcb_csr:rmap_stream[2]} 1608
+  {tcb_csr:rmap_stream[1]} 1578
+  {tcb_csr:rmap_stream[0]} 1589
   tcb_csr:ev_replay 375
   {tcb_csr:ordered_mode[63]} 882
-  {tcb_csr:ordered_mode[62]} 910
-  {tcb_csr:ordered_mode[61]} 942
-  {tcb_csr:ordered_mode[60]} 954
-  {tcb_csr:ordered_mode[59]} 982
+  {tcb_csr:ordered_mode[62]} 906
+  {tcb_csr:ordered_mode[61]} 946
+  {tcb_csr:ordered_mode[60]} 945
+  {tcb_csr:ordered_mode[59]} 978
   {tcb_csr:ordered_mode[58]} 934
-  {tcb_csr:ordered_mode[57]} 852
-  {tcb_csr:ordered_mode[56]} 841
-  {tcb_csr:ordered_mode[55]} 882
+  {tcb_csr:ordered_mode[57]} 850
+  {tcb_csr:ordered_mode[56]} 832
+  {tcb_csr:ordered_mode[55]} 879
   {tcb_csr:ordered_mode[54]} 811
-  {tcb_csr:ordered_mode[53]} 993
+  {tcb_csr:ordered_mode[53]} 994
   {tcb_csr:ordered_mode[52]} 968
-  {tcb_csr:ordered_mode[51]} 1002
+  {tcb_csr:ordered_mode[51]} 1003
   {tcb_csr:ordered_mode[50]} 913
-  {tcb_csr:ordered_mode[49]} 919
-  {tcb_csr:ordered_mode[48]} 941
-  {tcb_csr:ordered_mode[47]} 990
-  {tcb_csr:ordered_mode[46]} 880
+  {tcb_csr:ordered_mode[49]} 917
+  {tcb_csr:ordered_mode[48]} 939
+  {tcb_csr:ordered_mode[47]} 986
+  {tcb_csr:ordered_mode[46]} 874
   {tcb_csr:ordered_mode[45]} 981
-  {tcb_csr:ordered_mode[44]} 743
-  {tcb_csr:ordered_mode[43]} 764
-  {tcb_csr:ordered_mode[42]} 820
-  {tcb_csr:ordered_mode[41]} 867
+  {tcb_csr:ordered_mode[44]} 744
+  {tcb_csr:ordered_mode[43]} 767
+  {tcb_csr:ordered_mode[42]} 810
+  {tcb_csr:ordered_mode[41]} 869
   {tcb_csr:ordered_mode[40]} 918
-  {tcb_csr:ordered_mode[39]} 790
-  {tcb_csr:ordered_mode[38]} 801
+  {tcb_csr:ordered_mode[39]} 795
+  {tcb_csr:ordered_mode[38]} 802
   {tcb_csr:ordered_mode[37]} 954
-  {tcb_csr:ordered_mode[36]} 779
-  {tcb_csr:ordered_mode[35]} 1059
-  {tcb_csr:ordered_mode[34]} 839
+  {tcb_csr:ordered_mode[36]} 774
+  {tcb_csr:ordered_mode[35]} 1056
+  {tcb_csr:ordered_mode[34]} 838
   {tcb_csr:ordered_mode[33]} 716
-  {tcb_csr:ordered_mode[32]} 944
-  {tcb_csr:ordered_mode[31]} 899
-  {tcb_csr:ordered_mode[30]} 854
+  {tcb_csr:ordered_mode[32]} 955
+  {tcb_csr:ordered_mode[31]} 903
+  {tcb_csr:ordered_mode[30]} 853
   {tcb_csr:ordered_mode[29]} 1029
-  {tcb_csr:ordered_mode[28]} 959
+  {tcb_csr:ordered_mode[28]} 950
   {tcb_csr:ordered_mode[27]} 807
   {tcb_csr:ordered_mode[26]} 764
-  {tcb_csr:ordered_mode[25]} 927
-  {tcb_csr:ordered_mode[24]} 843
-  {tcb_csr:ordered_mode[23]} 912
-  {tcb_csr:ordered_mode[22]} 914
-  {tcb_csr:ordered_mode[21]} 933
-  {tcb_csr:ordered_mode[20]} 798
-  {tcb_csr:ordered_mode[19]} 906
-  {tcb_csr:ordered_mode[18]} 1004
+  {tcb_csr:ordered_mode[25]} 928
+  {tcb_csr:ordered_mode[24]} 840
+  {tcb_csr:ordered_mode[23]} 917
+  {tcb_csr:ordered_mode[22]} 913
+  {tcb_csr:ordered_mode[21]} 936
+  {tcb_csr:ordered_mode[20]} 806
+  {tcb_csr:ordered_mode[19]} 907
+  {tcb_csr:ordered_mode[18]} 1003
   {tcb_csr:ordered_mode[17]} 866
-  {tcb_csr:ordered_mode[16]} 844
-  {tcb_csr:ordered_mode[15]} 986
-  {tcb_csr:ordered_mode[14]} 854
-  {tcb_csr:ordered_mode[13]} 845
-  {tcb_csr:ordered_mode[12]} 730
-  {tcb_csr:ordered_mode[11]} 755
-  {tcb_csr:ordered_mode[10]} 985
+  {tcb_csr:ordered_mode[16]} 846
+  {tcb_csr:ordered_mode[15]} 989
+  {tcb_csr:ordered_mode[14]} 855
+  {tcb_csr:ordered_mode[13]} 847
+  {tcb_csr:ordered_mode[12]} 731
+  {tcb_csr:ordered_mode[11]} 756
+  {tcb_csr:ordered_mode[10]} 984
   {tcb_csr:ordered_mode[9]} 744
-  {tcb_csr:ordered_mode[8]} 911
-  {tcb_csr:ordered_mode[7]} 883
-  {tcb_csr:ordered_mode[6]} 802
+  {tcb_csr:ordered_mode[8]} 910
+  {tcb_csr:ordered_mode[7]} 880
+  {tcb_csr:ordered_mode[6]} 797
   {tcb_csr:ordered_mode[5]} 831
-  {tcb_csr:ordered_mode[4]} 869
+  {tcb_csr:ordered_mode[4]} 870
   {tcb_csr:ordered_mode[3]} 993
   {tcb_csr:ordered_mode[2]} 781
-  {tcb_csr:ordered_mode[1]} 819
-  {tcb_csr:ordered_mode[0]} 847
-  {tcb_csr:ctx_rd_stream[5]} 305
-  {tcb_csr:ctx_rd_stream[4]} 293
-  {tcb_csr:ctx_rd_stream[3]} 295
-  {tcb_csr:ctx_rd_stream[2]} 302
-  {tcb_csr:ctx_rd_stream[1]} 318
-  {tcb_csr:ctx_rd_stream[0]} 299
-  {tcb_csr:ctx_rd_base[8]} 1921
-  {tcb_csr:ctx_rd_base[7]} 1911
-  {tcb_csr:ctx_rd_base[6]} 1913
-  {tcb_csr:ctx_rd_base[5]} 1954
-  {tcb_csr:ctx_rd_base[4]} 1952
-  {tcb_csr:ctx_rd_base[3]} 1929
-  {tcb_csr:ctx_rd_base[2]} 1900
-  {tcb_csr:ctx_rd_base[1]} 1911
-  {tcb_csr:ctx_rd_base[0]} 1911
-  {tcb_csr:ctx_rd_size_log2[3]} 1922
-  {tcb_csr:ctx_rd_size_log2[2]} 1920
-  {tcb_csr:ctx_rd_size_log2[1]} 1915
-  {tcb_csr:ctx_rd_size_log2[0]} 1957
-  tcb_csr:drain 1458
+  {tcb_csr:ordered_mode[1]} 820
+  {tcb_csr:ordered_mode[0]} 848
+  {tcb_csr:ctx_rd_stream[5]} 293
+  {tcb_csr:ctx_rd_stream[4]} 295
+  {tcb_csr:ctx_rd_stream[3]} 284
+  {tcb_csr:ctx_rd_stream[2]} 291
+  {tcb_csr:ctx_rd_stream[1]} 285
+  {tcb_csr:ctx_rd_stream[0]} 301
+  {tcb_csr:ctx_rd_base[8]} 1934
+  {tcb_csr:ctx_rd_base[7]} 1918
+  {tcb_csr:ctx_rd_base[6]} 1925
+  {tcb_csr:ctx_rd_base[5]} 1958
+  {tcb_csr:ctx_rd_base[4]} 1963
+  {tcb_csr:ctx_rd_base[3]} 1939
+  {tcb_csr:ctx_rd_base[2]} 1908
+  {tcb_csr:ctx_rd_base[1]} 1923
+  {tcb_csr:ctx_rd_base[0]} 1923
+  {tcb_csr:ctx_rd_size_log2[3]} 1926
+  {tcb_csr:ctx_rd_size_log2[2]} 1927
+  {tcb_csr:ctx_rd_size_log2[1]} 1930
+  {tcb_csr:ctx_rd_size_log2[0]} 1963
+  tcb_csr:drain 1459
   {tcb_csr:window[15]} 892
   {tcb_csr:window[14]} 813
   {tcb_csr:window[13]} 813
-  {tcb_csr:window[12]} 747
-  {tcb_csr:window[11]} 688
-  {tcb_csr:window[10]} 639
-  {tcb_csr:window[9]} 599
-  {tcb_csr:window[8]} 561
-  {tcb_csr:window[7]} 534
-  {tcb_csr:window[6]} 508
-  {tcb_csr:window[5]} 486
-  {tcb_csr:window[4]} 466
-  {tcb_csr:window[3]} 449
-  {tcb_csr:window[2]} 433
-  {tcb_csr:window[1]} 419
-  {tcb_csr:window[0]} 405
+  {tcb_csr:window[12]} 748
+  {tcb_csr:window[11]} 689
+  {tcb_csr:window[10]} 640
+  {tcb_csr:window[9]} 600
+  {tcb_csr:window[8]} 565
+  {tcb_csr:window[7]} 536
+  {tcb_csr:window[6]} 511
+  {tcb_csr:window[5]} 489
+  {tcb_csr:window[4]} 468
+  {tcb_csr:window[3]} 451
+  {tcb_csr:window[2]} 435
+  {tcb_csr:window[1]} 421
+  {tcb_csr:window[0]} 407
   {tcb_csr:timeout[15]} 1308
   {tcb_csr:timeout[14]} 1300
   {tcb_csr:timeout[13]} 1020
@@ -2440,70 +2440,70 @@ array set port_boundary {
   {tcb_csr:credit_reserve[2]} 387
   {tcb_csr:credit_reserve[1]} 402
   {tcb_csr:credit_reserve[0]} 403
-  {tcb_csr:stream_err[63]} 663
-  {tcb_csr:stream_err[62]} 665
+  {tcb_csr:stream_err[63]} 672
+  {tcb_csr:stream_err[62]} 672
   {tcb_csr:stream_err[61]} 673
-  {tcb_csr:stream_err[60]} 646
-  {tcb_csr:stream_err[59]} 647
-  {tcb_csr:stream_err[58]} 645
-  {tcb_csr:stream_err[57]} 650
-  {tcb_csr:stream_err[56]} 648
-  {tcb_csr:stream_err[55]} 671
-  {tcb_csr:stream_err[54]} 663
-  {tcb_csr:stream_err[53]} 665
-  {tcb_csr:stream_err[52]} 665
-  {tcb_csr:stream_err[51]} 668
-  {tcb_csr:stream_err[50]} 666
-  {tcb_csr:stream_err[49]} 676
-  {tcb_csr:stream_err[48]} 668
-  {tcb_csr:stream_err[47]} 681
-  {tcb_csr:stream_err[46]} 664
-  {tcb_csr:stream_err[45]} 653
-  {tcb_csr:stream_err[44]} 667
-  {tcb_csr:stream_err[43]} 676
-  {tcb_csr:stream_err[42]} 667
-  {tcb_csr:stream_err[41]} 665
+  {tcb_csr:stream_err[60]} 673
+  {tcb_csr:stream_err[59]} 674
+  {tcb_csr:stream_err[58]} 675
+  {tcb_csr:stream_err[57]} 673
+  {tcb_csr:stream_err[56]} 675
+  {tcb_csr:stream_err[55]} 653
+  {tcb_csr:stream_err[54]} 669
+  {tcb_csr:stream_err[53]} 672
+  {tcb_csr:stream_err[52]} 649
+  {tcb_csr:stream_err[51]} 649
+  {tcb_csr:stream_err[50]} 675
+  {tcb_csr:stream_err[49]} 651
+  {tcb_csr:stream_err[48]} 651
+  {tcb_csr:stream_err[47]} 661
+  {tcb_csr:stream_err[46]} 656
+  {tcb_csr:stream_err[45]} 651
+  {tcb_csr:stream_err[44]} 653
+  {tcb_csr:stream_err[43]} 659
+  {tcb_csr:stream_err[42]} 657
+  {tcb_csr:stream_err[41]} 655
   {tcb_csr:stream_err[40]} 695
-  {tcb_csr:stream_err[39]} 649
-  {tcb_csr:stream_err[38]} 648
-  {tcb_csr:stream_err[37]} 645
-  {tcb_csr:stream_err[36]} 650
-  {tcb_csr:stream_err[35]} 652
+  {tcb_csr:stream_err[39]} 648
+  {tcb_csr:stream_err[38]} 650
+  {tcb_csr:stream_err[37]} 646
+  {tcb_csr:stream_err[36]} 649
+  {tcb_csr:stream_err[35]} 651
   {tcb_csr:stream_err[34]} 650
   {tcb_csr:stream_err[33]} 645
-  {tcb_csr:stream_err[32]} 664
-  {tcb_csr:stream_err[31]} 648
-  {tcb_csr:stream_err[30]} 639
-  {tcb_csr:stream_err[29]} 652
-  {tcb_csr:stream_err[28]} 646
-  {tcb_csr:stream_err[27]} 651
-  {tcb_csr:stream_err[26]} 651
-  {tcb_csr:stream_err[25]} 641
-  {tcb_csr:stream_err[24]} 641
-  {tcb_csr:stream_err[23]} 653
-  {tcb_csr:stream_err[22]} 668
-  {tcb_csr:stream_err[21]} 658
-  {tcb_csr:stream_err[20]} 653
-  {tcb_csr:stream_err[19]} 654
-  {tcb_csr:stream_err[18]} 652
-  {tcb_csr:stream_err[17]} 652
-  {tcb_csr:stream_err[16]} 652
-  {tcb_csr:stream_err[15]} 652
-  {tcb_csr:stream_err[14]} 651
-  {tcb_csr:stream_err[13]} 650
-  {tcb_csr:stream_err[12]} 650
-  {tcb_csr:stream_err[11]} 652
-  {tcb_csr:stream_err[10]} 654
-  {tcb_csr:stream_err[9]} 650
-  {tcb_csr:stream_err[8]} 682
-  {tcb_csr:stream_err[7]} 649
-  {tcb_csr:stream_err[6]} 653
-  {tcb_csr:stream_err[5]} 620
-  {tcb_csr:stream_err[4]} 655
-  {tcb_csr:stream_err[3]} 663
-  {tcb_csr:stream_err[2]} 664
-  {tcb_csr:stream_err[1]} 629
-  {tcb_csr:stream_err[0]} 665
+  {tcb_csr:stream_err[32]} 646
+  {tcb_csr:stream_err[31]} 637
+  {tcb_csr:stream_err[30]} 635
+  {tcb_csr:stream_err[29]} 668
+  {tcb_csr:stream_err[28]} 638
+  {tcb_csr:stream_err[27]} 664
+  {tcb_csr:stream_err[26]} 641
+  {tcb_csr:stream_err[25]} 640
+  {tcb_csr:stream_err[24]} 640
+  {tcb_csr:stream_err[23]} 667
+  {tcb_csr:stream_err[22]} 667
+  {tcb_csr:stream_err[21]} 667
+  {tcb_csr:stream_err[20]} 667
+  {tcb_csr:stream_err[19]} 666
+  {tcb_csr:stream_err[18]} 664
+  {tcb_csr:stream_err[17]} 667
+  {tcb_csr:stream_err[16]} 667
+  {tcb_csr:stream_err[15]} 650
+  {tcb_csr:stream_err[14]} 656
+  {tcb_csr:stream_err[13]} 651
+  {tcb_csr:stream_err[12]} 651
+  {tcb_csr:stream_err[11]} 650
+  {tcb_csr:stream_err[10]} 652
+  {tcb_csr:stream_err[9]} 651
+  {tcb_csr:stream_err[8]} 671
+  {tcb_csr:stream_err[7]} 658
+  {tcb_csr:stream_err[6]} 652
+  {tcb_csr:stream_err[5]} 648
+  {tcb_csr:stream_err[4]} 659
+  {tcb_csr:stream_err[3]} 697
+  {tcb_csr:stream_err[2]} 701
+  {tcb_csr:stream_err[1]} 651
+  {tcb_csr:stream_err[0]} 726
   tcb_csr:ev_writeback 375
   tcb_csr:ev_snoop 376
   {tcb_csr:ev_retry[1]} 625
@@ -2646,26 +2646,26 @@ array set port_boundary {
   {tcb_csr:loss_threshold[1]} 464
   {tcb_csr:loss_threshold[0]} 472
   tcb_csr:ev_ordered 375
-  tcb_csr:m_ctx_wr_valid 430
-  {tcb_csr:m_ctx_wr_stream[5]} 600
-  {tcb_csr:m_ctx_wr_stream[4]} 605
-  {tcb_csr:m_ctx_wr_stream[3]} 564
-  {tcb_csr:m_ctx_wr_stream[2]} 635
-  {tcb_csr:m_ctx_wr_stream[1]} 574
-  {tcb_csr:m_ctx_wr_stream[0]} 565
-  tcb_csr:m_ctx_wr_base 946
-  {tcb_csr:m_ctx_wr_size_log2[3]} 951
+  tcb_csr:m_ctx_wr_valid 395
+  {tcb_csr:m_ctx_wr_stream[5]} 562
+  {tcb_csr:m_ctx_wr_stream[4]} 618
+  {tcb_csr:m_ctx_wr_stream[3]} 603
+  {tcb_csr:m_ctx_wr_stream[2]} 628
+  {tcb_csr:m_ctx_wr_stream[1]} 601
+  {tcb_csr:m_ctx_wr_stream[0]} 624
+  tcb_csr:m_ctx_wr_base 947
+  {tcb_csr:m_ctx_wr_size_log2[3]} 952
   {tcb_csr:m_ctx_wr_size_log2[2]} 1021
   {tcb_csr:m_ctx_wr_size_log2[1]} 1034
   {tcb_csr:m_ctx_wr_size_log2[0]} 1034
-  tcb_csr:m_ctx_wr_ignored 1983
+  tcb_csr:m_ctx_wr_ignored 1984
   tcb_csr:s_err_set_valid 824
   {tcb_csr:s_err_set_stream[5]} 897
   {tcb_csr:s_err_set_stream[4]} 929
   {tcb_csr:s_err_set_stream[3]} 995
-  {tcb_csr:s_err_set_stream[2]} 876
-  {tcb_csr:s_err_set_stream[1]} 886
-  {tcb_csr:s_err_set_stream[0]} 875
+  {tcb_csr:s_err_set_stream[2]} 870
+  {tcb_csr:s_err_set_stream[1]} 881
+  {tcb_csr:s_err_set_stream[0]} 886
   tcb_csr:s_wtrk_err_valid 334
   {tcb_csr:s_wtrk_err_type[3]} 1160
   {tcb_csr:s_wtrk_err_type[2]} 1012
@@ -2674,9 +2674,9 @@ array set port_boundary {
   {tcb_csr:s_wtrk_err_stream[5]} 920
   {tcb_csr:s_wtrk_err_stream[4]} 949
   {tcb_csr:s_wtrk_err_stream[3]} 913
-  {tcb_csr:s_wtrk_err_stream[2]} 934
-  {tcb_csr:s_wtrk_err_stream[1]} 1016
-  {tcb_csr:s_wtrk_err_stream[0]} 927
+  {tcb_csr:s_wtrk_err_stream[2]} 927
+  {tcb_csr:s_wtrk_err_stream[1]} 1011
+  {tcb_csr:s_wtrk_err_stream[0]} 937
   tcb_csr:s_wtrk_err_id 1055
   {tcb_csr:s_wtrk_err_addr[47]} 1055
   {tcb_csr:s_wtrk_err_addr[46]} 1055
@@ -2941,38 +2941,38 @@ array set port_boundary {
   {tcb_fabric_if:ev_retry[1]} 624
   {tcb_fabric_if:ev_retry[0]} 648
   tcb_fabric_if:ev_timeout 937
-  tcb_fabric_if:s_wacq_valid 1475
-  tcb_fabric_if:s_wacq_ready 1353
+  tcb_fabric_if:s_wacq_valid 1477
+  tcb_fabric_if:s_wacq_ready 1225
   tcb_fabric_if:s_wacq_op 1183
-  {tcb_fabric_if:s_wacq_idx[4]} 405
-  {tcb_fabric_if:s_wacq_idx[3]} 413
-  {tcb_fabric_if:s_wacq_idx[2]} 417
-  {tcb_fabric_if:s_wacq_idx[1]} 353
-  {tcb_fabric_if:s_wacq_idx[0]} 338
+  {tcb_fabric_if:s_wacq_idx[4]} 308
+  {tcb_fabric_if:s_wacq_idx[3]} 331
+  {tcb_fabric_if:s_wacq_idx[2]} 333
+  {tcb_fabric_if:s_wacq_idx[1]} 296
+  {tcb_fabric_if:s_wacq_idx[0]} 296
   tcb_fabric_if:s_wacq_addr 1182
-  tcb_fabric_if:s_wacq_latency 360
+  tcb_fabric_if:s_wacq_latency 310
   tcb_fabric_if:s_racq_valid 1449
-  tcb_fabric_if:s_racq_ready 1313
+  tcb_fabric_if:s_racq_ready 1214
   tcb_fabric_if:s_racq_op 967
-  {tcb_fabric_if:s_racq_idx[4]} 424
-  {tcb_fabric_if:s_racq_idx[3]} 406
-  {tcb_fabric_if:s_racq_idx[2]} 417
-  {tcb_fabric_if:s_racq_idx[1]} 356
-  {tcb_fabric_if:s_racq_idx[0]} 417
+  {tcb_fabric_if:s_racq_idx[4]} 338
+  {tcb_fabric_if:s_racq_idx[3]} 326
+  {tcb_fabric_if:s_racq_idx[2]} 334
+  {tcb_fabric_if:s_racq_idx[1]} 318
+  {tcb_fabric_if:s_racq_idx[0]} 334
   tcb_fabric_if:s_racq_addr 961
-  tcb_fabric_if:s_racq_latency 359
-  tcb_fabric_if:s_wrel_valid 1301
-  tcb_fabric_if:s_wrel_ready 1615
-  tcb_fabric_if:s_wrel_op 476
-  {tcb_fabric_if:s_wrel_idx[4]} 452
+  tcb_fabric_if:s_racq_latency 320
+  tcb_fabric_if:s_wrel_valid 1334
+  tcb_fabric_if:s_wrel_ready 1674
+  tcb_fabric_if:s_wrel_op 479
+  {tcb_fabric_if:s_wrel_idx[4]} 468
   {tcb_fabric_if:s_wrel_idx[3]} 446
-  {tcb_fabric_if:s_wrel_idx[2]} 452
+  {tcb_fabric_if:s_wrel_idx[2]} 470
   {tcb_fabric_if:s_wrel_idx[1]} 423
   {tcb_fabric_if:s_wrel_idx[0]} 439
   tcb_fabric_if:s_wrel_addr 1824
-  tcb_fabric_if:s_wrel_be 1481
+  tcb_fabric_if:s_wrel_be 1368
   tcb_fabric_if:s_rrel_valid 1054
-  tcb_fabric_if:s_rrel_ready 1674
+  tcb_fabric_if:s_rrel_ready 1740
   tcb_fabric_if:s_rrel_op 1110
   {tcb_fabric_if:s_rrel_idx[4]} 446
   {tcb_fabric_if:s_rrel_idx[3]} 479
@@ -2980,29 +2980,29 @@ array set port_boundary {
   {tcb_fabric_if:s_rrel_idx[1]} 449
   {tcb_fabric_if:s_rrel_idx[0]} 437
   tcb_fabric_if:s_rrel_addr 1824
-  tcb_fabric_if:m_relrd_valid 1543
-  tcb_fabric_if:m_relrd_ready 1405
-  {tcb_fabric_if:m_relrd_slot[4]} 773
-  {tcb_fabric_if:m_relrd_slot[3]} 795
-  {tcb_fabric_if:m_relrd_slot[2]} 801
-  {tcb_fabric_if:m_relrd_slot[1]} 849
-  {tcb_fabric_if:m_relrd_slot[0]} 813
+  tcb_fabric_if:m_relrd_valid 1603
+  tcb_fabric_if:m_relrd_ready 1473
+  {tcb_fabric_if:m_relrd_slot[4]} 900
+  {tcb_fabric_if:m_relrd_slot[3]} 903
+  {tcb_fabric_if:m_relrd_slot[2]} 927
+  {tcb_fabric_if:m_relrd_slot[1]} 952
+  {tcb_fabric_if:m_relrd_slot[0]} 920
   {tcb_fabric_if:m_relrd_kind[1]} 1110
-  {tcb_fabric_if:m_relrd_kind[0]} 1910
+  {tcb_fabric_if:m_relrd_kind[0]} 1923
   {tcb_fabric_if:m_relrd_txn[7]} 1110
   {tcb_fabric_if:m_relrd_txn[6]} 1110
   {tcb_fabric_if:m_relrd_txn[5]} 1110
-  {tcb_fabric_if:m_relrd_txn[4]} 1887
-  {tcb_fabric_if:m_relrd_txn[3]} 1897
-  {tcb_fabric_if:m_relrd_txn[2]} 1900
-  {tcb_fabric_if:m_relrd_txn[1]} 1897
-  {tcb_fabric_if:m_relrd_txn[0]} 1903
-  tcb_fabric_if:m_relrd_be 1874
+  {tcb_fabric_if:m_relrd_txn[4]} 1911
+  {tcb_fabric_if:m_relrd_txn[3]} 1911
+  {tcb_fabric_if:m_relrd_txn[2]} 1922
+  {tcb_fabric_if:m_relrd_txn[1]} 1911
+  {tcb_fabric_if:m_relrd_txn[0]} 1917
+  tcb_fabric_if:m_relrd_be 1890
   tcb_fabric_if:s_rdat_valid 1800
   {tcb_fabric_if:s_rdat_kind[1]} 1949
   {tcb_fabric_if:s_rdat_kind[0]} 1917
   tcb_fabric_if:s_rdat_id 1931
-  tcb_fabric_if:s_rdat_data 1987
+  tcb_fabric_if:s_rdat_data 1992
   tcb_fabric_if:s_rdat_be 1949
   tcb_fabric_if:s_snprsp_valid 609
   tcb_fabric_if:s_snprsp_op 584
@@ -3017,35 +3017,37 @@ array set port_boundary {
   {tcb_fabric_if:m_fill_txn[1]} 1461
   {tcb_fabric_if:m_fill_txn[0]} 1475
   tcb_fabric_if:m_fill_data 1358
-  tcb_fabric_if:m_wrsp0_valid 1110
-  {tcb_fabric_if:m_wrsp0_op[2]} 847
-  {tcb_fabric_if:m_wrsp0_op[1]} 733
-  {tcb_fabric_if:m_wrsp0_op[0]} 867
-  {tcb_fabric_if:m_wrsp0_idx[4]} 550
-  {tcb_fabric_if:m_wrsp0_idx[3]} 567
-  {tcb_fabric_if:m_wrsp0_idx[2]} 575
-  {tcb_fabric_if:m_wrsp0_idx[1]} 590
-  {tcb_fabric_if:m_wrsp0_idx[0]} 560
-  tcb_fabric_if:m_wrsp1_valid 1017
-  tcb_fabric_if:m_wrsp1_op 849
-  {tcb_fabric_if:m_wrsp1_idx[4]} 560
-  {tcb_fabric_if:m_wrsp1_idx[3]} 586
-  {tcb_fabric_if:m_wrsp1_idx[2]} 590
-  {tcb_fabric_if:m_wrsp1_idx[1]} 586
-  {tcb_fabric_if:m_wrsp1_idx[0]} 588
-  tcb_fabric_if:m_wdat_valid 1008
-  {tcb_fabric_if:m_wdat_idx[4]} 643
-  {tcb_fabric_if:m_wdat_idx[3]} 642
-  {tcb_fabric_if:m_wdat_idx[2]} 622
-  {tcb_fabric_if:m_wdat_idx[1]} 617
-  {tcb_fabric_if:m_wdat_idx[0]} 626
-  tcb_fabric_if:m_wdat_err 708
-  tcb_fabric_if:m_wtmo_valid 1303
-  {tcb_fabric_if:m_wtmo_idx[4]} 725
-  {tcb_fabric_if:m_wtmo_idx[3]} 707
-  {tcb_fabric_if:m_wtmo_idx[2]} 731
-  {tcb_fabric_if:m_wtmo_idx[1]} 656
-  {tcb_fabric_if:m_wtmo_idx[0]} 655
+  tcb_fabric_if:m_wrsp0_valid 1086
+  {tcb_fabric_if:m_wrsp0_op[2]} 815
+  {tcb_fabric_if:m_wrsp0_op[1]} 751
+  {tcb_fabric_if:m_wrsp0_op[0]} 887
+  {tcb_fabric_if:m_wrsp0_idx[4]} 582
+  {tcb_fabric_if:m_wrsp0_idx[3]} 571
+  {tcb_fabric_if:m_wrsp0_idx[2]} 576
+  {tcb_fabric_if:m_wrsp0_idx[1]} 588
+  {tcb_fabric_if:m_wrsp0_idx[0]} 568
+  tcb_fabric_if:m_wrsp1_valid 1047
+  {tcb_fabric_if:m_wrsp1_op[2]} 856
+  {tcb_fabric_if:m_wrsp1_op[1]} 893
+  {tcb_fabric_if:m_wrsp1_op[0]} 892
+  {tcb_fabric_if:m_wrsp1_idx[4]} 568
+  {tcb_fabric_if:m_wrsp1_idx[3]} 590
+  {tcb_fabric_if:m_wrsp1_idx[2]} 593
+  {tcb_fabric_if:m_wrsp1_idx[1]} 584
+  {tcb_fabric_if:m_wrsp1_idx[0]} 596
+  tcb_fabric_if:m_wdat_valid 1022
+  {tcb_fabric_if:m_wdat_idx[4]} 637
+  {tcb_fabric_if:m_wdat_idx[3]} 649
+  {tcb_fabric_if:m_wdat_idx[2]} 631
+  {tcb_fabric_if:m_wdat_idx[1]} 614
+  {tcb_fabric_if:m_wdat_idx[0]} 625
+  tcb_fabric_if:m_wdat_err 664
+  tcb_fabric_if:m_wtmo_valid 1323
+  {tcb_fabric_if:m_wtmo_idx[4]} 719
+  {tcb_fabric_if:m_wtmo_idx[3]} 787
+  {tcb_fabric_if:m_wtmo_idx[2]} 728
+  {tcb_fabric_if:m_wtmo_idx[1]} 651
+  {tcb_fabric_if:m_wtmo_idx[0]} 653
   tcb_fabric_if:m_rrsp0_valid 1058
   {tcb_fabric_if:m_rrsp0_op[2]} 775
   {tcb_fabric_if:m_rrsp0_op[1]} 670
@@ -3077,38 +3079,38 @@ array set port_boundary {
   {tcb_fabric_if:m_rtmo_idx[2]} 544
   {tcb_fabric_if:m_rtmo_idx[1]} 542
   {tcb_fabric_if:m_rtmo_idx[0]} 532
-  {tcb_fabric_if:ack_due_w[31]} 1408
-  {tcb_fabric_if:ack_due_w[30]} 1375
-  {tcb_fabric_if:ack_due_w[29]} 1260
-  {tcb_fabric_if:ack_due_w[28]} 1295
-  {tcb_fabric_if:ack_due_w[27]} 1362
-  {tcb_fabric_if:ack_due_w[26]} 1399
-  {tcb_fabric_if:ack_due_w[25]} 1267
-  {tcb_fabric_if:ack_due_w[24]} 1327
-  {tcb_fabric_if:ack_due_w[23]} 1318
-  {tcb_fabric_if:ack_due_w[22]} 1362
-  {tcb_fabric_if:ack_due_w[21]} 1284
-  {tcb_fabric_if:ack_due_w[20]} 1287
-  {tcb_fabric_if:ack_due_w[19]} 1347
-  {tcb_fabric_if:ack_due_w[18]} 1396
-  {tcb_fabric_if:ack_due_w[17]} 1331
-  {tcb_fabric_if:ack_due_w[16]} 1333
-  {tcb_fabric_if:ack_due_w[15]} 1278
-  {tcb_fabric_if:ack_due_w[14]} 1370
-  {tcb_fabric_if:ack_due_w[13]} 1319
-  {tcb_fabric_if:ack_due_w[12]} 1331
-  {tcb_fabric_if:ack_due_w[11]} 1345
-  {tcb_fabric_if:ack_due_w[10]} 1375
-  {tcb_fabric_if:ack_due_w[9]} 1301
-  {tcb_fabric_if:ack_due_w[8]} 1307
-  {tcb_fabric_if:ack_due_w[7]} 1340
-  {tcb_fabric_if:ack_due_w[6]} 1356
-  {tcb_fabric_if:ack_due_w[5]} 1339
-  {tcb_fabric_if:ack_due_w[4]} 1346
-  {tcb_fabric_if:ack_due_w[3]} 1298
-  {tcb_fabric_if:ack_due_w[2]} 1300
-  {tcb_fabric_if:ack_due_w[1]} 1302
-  {tcb_fabric_if:ack_due_w[0]} 1304
+  {tcb_fabric_if:ack_due_w[31]} 1405
+  {tcb_fabric_if:ack_due_w[30]} 1435
+  {tcb_fabric_if:ack_due_w[29]} 1326
+  {tcb_fabric_if:ack_due_w[28]} 1352
+  {tcb_fabric_if:ack_due_w[27]} 1361
+  {tcb_fabric_if:ack_due_w[26]} 1367
+  {tcb_fabric_if:ack_due_w[25]} 1277
+  {tcb_fabric_if:ack_due_w[24]} 1310
+  {tcb_fabric_if:ack_due_w[23]} 1340
+  {tcb_fabric_if:ack_due_w[22]} 1375
+  {tcb_fabric_if:ack_due_w[21]} 1305
+  {tcb_fabric_if:ack_due_w[20]} 1310
+  {tcb_fabric_if:ack_due_w[19]} 1387
+  {tcb_fabric_if:ack_due_w[18]} 1426
+  {tcb_fabric_if:ack_due_w[17]} 1357
+  {tcb_fabric_if:ack_due_w[16]} 1355
+  {tcb_fabric_if:ack_due_w[15]} 1384
+  {tcb_fabric_if:ack_due_w[14]} 1438
+  {tcb_fabric_if:ack_due_w[13]} 1359
+  {tcb_fabric_if:ack_due_w[12]} 1383
+  {tcb_fabric_if:ack_due_w[11]} 1390
+  {tcb_fabric_if:ack_due_w[10]} 1430
+  {tcb_fabric_if:ack_due_w[9]} 1387
+  {tcb_fabric_if:ack_due_w[8]} 1396
+  {tcb_fabric_if:ack_due_w[7]} 1400
+  {tcb_fabric_if:ack_due_w[6]} 1444
+  {tcb_fabric_if:ack_due_w[5]} 1398
+  {tcb_fabric_if:ack_due_w[4]} 1405
+  {tcb_fabric_if:ack_due_w[3]} 1366
+  {tcb_fabric_if:ack_due_w[2]} 1364
+  {tcb_fabric_if:ack_due_w[1]} 1364
+  {tcb_fabric_if:ack_due_w[0]} 1355
   tcb_ingress:s_axi_awid 672
   tcb_ingress:s_axi_awaddr 674
   tcb_ingress:s_axi_awlen 677
@@ -3152,200 +3154,200 @@ array set port_boundary {
   {tcb_ingress:s_axi_aruser[0]} 1110
   tcb_ingress:s_axi_arvalid 668
   tcb_ingress:s_axi_arready 1513
-  tcb_ingress:ord_room 366
+  tcb_ingress:ord_room 348
   {tcb_ingress:ord_tag[4]} 1550
   {tcb_ingress:ord_tag[3]} 1686
   {tcb_ingress:ord_tag[2]} 1638
   {tcb_ingress:ord_tag[1]} 1686
   {tcb_ingress:ord_tag[0]} 1669
-  {tcb_ingress:ring_space[63]} 316
-  {tcb_ingress:ring_space[62]} 311
-  {tcb_ingress:ring_space[61]} 337
-  {tcb_ingress:ring_space[60]} 337
-  {tcb_ingress:ring_space[59]} 343
-  {tcb_ingress:ring_space[58]} 317
-  {tcb_ingress:ring_space[57]} 344
-  {tcb_ingress:ring_space[56]} 312
-  {tcb_ingress:ring_space[55]} 336
-  {tcb_ingress:ring_space[54]} 337
-  {tcb_ingress:ring_space[53]} 340
-  {tcb_ingress:ring_space[52]} 337
-  {tcb_ingress:ring_space[51]} 340
-  {tcb_ingress:ring_space[50]} 336
-  {tcb_ingress:ring_space[49]} 337
-  {tcb_ingress:ring_space[48]} 336
-  {tcb_ingress:ring_space[47]} 346
-  {tcb_ingress:ring_space[46]} 343
-  {tcb_ingress:ring_space[45]} 336
-  {tcb_ingress:ring_space[44]} 343
-  {tcb_ingress:ring_space[43]} 346
-  {tcb_ingress:ring_space[42]} 344
-  {tcb_ingress:ring_space[41]} 337
-  {tcb_ingress:ring_space[40]} 336
-  {tcb_ingress:ring_space[39]} 340
-  {tcb_ingress:ring_space[38]} 338
-  {tcb_ingress:ring_space[37]} 317
-  {tcb_ingress:ring_space[36]} 340
-  {tcb_ingress:ring_space[35]} 337
-  {tcb_ingress:ring_space[34]} 317
-  {tcb_ingress:ring_space[33]} 318
-  {tcb_ingress:ring_space[32]} 337
-  {tcb_ingress:ring_space[31]} 335
-  {tcb_ingress:ring_space[30]} 338
-  {tcb_ingress:ring_space[29]} 335
-  {tcb_ingress:ring_space[28]} 336
-  {tcb_ingress:ring_space[27]} 335
-  {tcb_ingress:ring_space[26]} 335
-  {tcb_ingress:ring_space[25]} 338
-  {tcb_ingress:ring_space[24]} 335
-  {tcb_ingress:ring_space[23]} 316
-  {tcb_ingress:ring_space[22]} 317
-  {tcb_ingress:ring_space[21]} 316
-  {tcb_ingress:ring_space[20]} 317
-  {tcb_ingress:ring_space[19]} 333
-  {tcb_ingress:ring_space[18]} 334
-  {tcb_ingress:ring_space[17]} 316
-  {tcb_ingress:ring_space[16]} 316
-  {tcb_ingress:ring_space[15]} 345
-  {tcb_ingress:ring_space[14]} 343
-  {tcb_ingress:ring_space[13]} 336
-  {tcb_ingress:ring_space[12]} 345
-  {tcb_ingress:ring_space[11]} 343
-  {tcb_ingress:ring_space[10]} 336
-  {tcb_ingress:ring_space[9]} 337
-  {tcb_ingress:ring_space[8]} 342
-  {tcb_ingress:ring_space[7]} 317
-  {tcb_ingress:ring_space[6]} 318
-  {tcb_ingress:ring_space[5]} 312
-  {tcb_ingress:ring_space[4]} 334
-  {tcb_ingress:ring_space[3]} 333
-  {tcb_ingress:ring_space[2]} 312
-  {tcb_ingress:ring_space[1]} 312
-  {tcb_ingress:ring_space[0]} 317
-  {tcb_ingress:fence_vec[31]} 1571
-  {tcb_ingress:fence_vec[30]} 1599
-  {tcb_ingress:fence_vec[29]} 1585
-  {tcb_ingress:fence_vec[28]} 1610
-  {tcb_ingress:fence_vec[27]} 1560
-  {tcb_ingress:fence_vec[26]} 1630
-  {tcb_ingress:fence_vec[25]} 1589
-  {tcb_ingress:fence_vec[24]} 1618
-  {tcb_ingress:fence_vec[23]} 1618
-  {tcb_ingress:fence_vec[22]} 1630
-  {tcb_ingress:fence_vec[21]} 1617
-  {tcb_ingress:fence_vec[20]} 1626
-  {tcb_ingress:fence_vec[19]} 1637
-  {tcb_ingress:fence_vec[18]} 1627
-  {tcb_ingress:fence_vec[17]} 1632
-  {tcb_ingress:fence_vec[16]} 1629
-  {tcb_ingress:fence_vec[15]} 1611
-  {tcb_ingress:fence_vec[14]} 1647
-  {tcb_ingress:fence_vec[13]} 1608
-  {tcb_ingress:fence_vec[12]} 1638
-  {tcb_ingress:fence_vec[11]} 1636
-  {tcb_ingress:fence_vec[10]} 1629
-  {tcb_ingress:fence_vec[9]} 1654
-  {tcb_ingress:fence_vec[8]} 1636
-  {tcb_ingress:fence_vec[7]} 1638
-  {tcb_ingress:fence_vec[6]} 1620
-  {tcb_ingress:fence_vec[5]} 1646
-  {tcb_ingress:fence_vec[4]} 1658
-  {tcb_ingress:fence_vec[3]} 1625
-  {tcb_ingress:fence_vec[2]} 1643
-  {tcb_ingress:fence_vec[1]} 1615
-  {tcb_ingress:fence_vec[0]} 1636
-  {tcb_ingress:stream_busy[63]} 1376
-  {tcb_ingress:stream_busy[62]} 1337
-  {tcb_ingress:stream_busy[61]} 1397
-  {tcb_ingress:stream_busy[60]} 1401
-  {tcb_ingress:stream_busy[59]} 1359
-  {tcb_ingress:stream_busy[58]} 1363
-  {tcb_ingress:stream_busy[57]} 1399
-  {tcb_ingress:stream_busy[56]} 1406
-  {tcb_ingress:stream_busy[55]} 1394
-  {tcb_ingress:stream_busy[54]} 1359
-  {tcb_ingress:stream_busy[53]} 1369
-  {tcb_ingress:stream_busy[52]} 1431
-  {tcb_ingress:stream_busy[51]} 1363
-  {tcb_ingress:stream_busy[50]} 1403
-  {tcb_ingress:stream_busy[49]} 1378
-  {tcb_ingress:stream_busy[48]} 1352
-  {tcb_ingress:stream_busy[47]} 1385
-  {tcb_ingress:stream_busy[46]} 1366
-  {tcb_ingress:stream_busy[45]} 1390
-  {tcb_ingress:stream_busy[44]} 1318
-  {tcb_ingress:stream_busy[43]} 1355
-  {tcb_ingress:stream_busy[42]} 1387
-  {tcb_ingress:stream_busy[41]} 1352
-  {tcb_ingress:stream_busy[40]} 1380
+  {tcb_ingress:ring_space[63]} 299
+  {tcb_ingress:ring_space[62]} 294
+  {tcb_ingress:ring_space[61]} 304
+  {tcb_ingress:ring_space[60]} 304
+  {tcb_ingress:ring_space[59]} 310
+  {tcb_ingress:ring_space[58]} 299
+  {tcb_ingress:ring_space[57]} 310
+  {tcb_ingress:ring_space[56]} 295
+  {tcb_ingress:ring_space[55]} 304
+  {tcb_ingress:ring_space[54]} 304
+  {tcb_ingress:ring_space[53]} 307
+  {tcb_ingress:ring_space[52]} 304
+  {tcb_ingress:ring_space[51]} 307
+  {tcb_ingress:ring_space[50]} 304
+  {tcb_ingress:ring_space[49]} 305
+  {tcb_ingress:ring_space[48]} 304
+  {tcb_ingress:ring_space[47]} 311
+  {tcb_ingress:ring_space[46]} 309
+  {tcb_ingress:ring_space[45]} 304
+  {tcb_ingress:ring_space[44]} 309
+  {tcb_ingress:ring_space[43]} 312
+  {tcb_ingress:ring_space[42]} 310
+  {tcb_ingress:ring_space[41]} 305
+  {tcb_ingress:ring_space[40]} 304
+  {tcb_ingress:ring_space[39]} 307
+  {tcb_ingress:ring_space[38]} 305
+  {tcb_ingress:ring_space[37]} 300
+  {tcb_ingress:ring_space[36]} 307
+  {tcb_ingress:ring_space[35]} 305
+  {tcb_ingress:ring_space[34]} 300
+  {tcb_ingress:ring_space[33]} 300
+  {tcb_ingress:ring_space[32]} 305
+  {tcb_ingress:ring_space[31]} 303
+  {tcb_ingress:ring_space[30]} 306
+  {tcb_ingress:ring_space[29]} 303
+  {tcb_ingress:ring_space[28]} 303
+  {tcb_ingress:ring_space[27]} 303
+  {tcb_ingress:ring_space[26]} 303
+  {tcb_ingress:ring_space[25]} 305
+  {tcb_ingress:ring_space[24]} 303
+  {tcb_ingress:ring_space[23]} 299
+  {tcb_ingress:ring_space[22]} 299
+  {tcb_ingress:ring_space[21]} 299
+  {tcb_ingress:ring_space[20]} 300
+  {tcb_ingress:ring_space[19]} 301
+  {tcb_ingress:ring_space[18]} 302
+  {tcb_ingress:ring_space[17]} 299
+  {tcb_ingress:ring_space[16]} 299
+  {tcb_ingress:ring_space[15]} 311
+  {tcb_ingress:ring_space[14]} 309
+  {tcb_ingress:ring_space[13]} 304
+  {tcb_ingress:ring_space[12]} 311
+  {tcb_ingress:ring_space[11]} 309
+  {tcb_ingress:ring_space[10]} 303
+  {tcb_ingress:ring_space[9]} 304
+  {tcb_ingress:ring_space[8]} 309
+  {tcb_ingress:ring_space[7]} 300
+  {tcb_ingress:ring_space[6]} 300
+  {tcb_ingress:ring_space[5]} 295
+  {tcb_ingress:ring_space[4]} 302
+  {tcb_ingress:ring_space[3]} 302
+  {tcb_ingress:ring_space[2]} 295
+  {tcb_ingress:ring_space[1]} 296
+  {tcb_ingress:ring_space[0]} 300
+  {tcb_ingress:fence_vec[31]} 1671
+  {tcb_ingress:fence_vec[30]} 1677
+  {tcb_ingress:fence_vec[29]} 1674
+  {tcb_ingress:fence_vec[28]} 1671
+  {tcb_ingress:fence_vec[27]} 1665
+  {tcb_ingress:fence_vec[26]} 1694
+  {tcb_ingress:fence_vec[25]} 1668
+  {tcb_ingress:fence_vec[24]} 1686
+  {tcb_ingress:fence_vec[23]} 1690
+  {tcb_ingress:fence_vec[22]} 1708
+  {tcb_ingress:fence_vec[21]} 1694
+  {tcb_ingress:fence_vec[20]} 1704
+  {tcb_ingress:fence_vec[19]} 1713
+  {tcb_ingress:fence_vec[18]} 1704
+  {tcb_ingress:fence_vec[17]} 1718
+  {tcb_ingress:fence_vec[16]} 1715
+  {tcb_ingress:fence_vec[15]} 1706
+  {tcb_ingress:fence_vec[14]} 1711
+  {tcb_ingress:fence_vec[13]} 1698
+  {tcb_ingress:fence_vec[12]} 1713
+  {tcb_ingress:fence_vec[11]} 1722
+  {tcb_ingress:fence_vec[10]} 1732
+  {tcb_ingress:fence_vec[9]} 1736
+  {tcb_ingress:fence_vec[8]} 1727
+  {tcb_ingress:fence_vec[7]} 1691
+  {tcb_ingress:fence_vec[6]} 1702
+  {tcb_ingress:fence_vec[5]} 1708
+  {tcb_ingress:fence_vec[4]} 1716
+  {tcb_ingress:fence_vec[3]} 1721
+  {tcb_ingress:fence_vec[2]} 1728
+  {tcb_ingress:fence_vec[1]} 1728
+  {tcb_ingress:fence_vec[0]} 1735
+  {tcb_ingress:stream_busy[63]} 1367
+  {tcb_ingress:stream_busy[62]} 1325
+  {tcb_ingress:stream_busy[61]} 1412
+  {tcb_ingress:stream_busy[60]} 1408
+  {tcb_ingress:stream_busy[59]} 1371
+  {tcb_ingress:stream_busy[58]} 1373
+  {tcb_ingress:stream_busy[57]} 1419
+  {tcb_ingress:stream_busy[56]} 1415
+  {tcb_ingress:stream_busy[55]} 1400
+  {tcb_ingress:stream_busy[54]} 1368
+  {tcb_ingress:stream_busy[53]} 1363
+  {tcb_ingress:stream_busy[52]} 1386
+  {tcb_ingress:stream_busy[51]} 1340
+  {tcb_ingress:stream_busy[50]} 1392
+  {tcb_ingress:stream_busy[49]} 1389
+  {tcb_ingress:stream_busy[48]} 1358
+  {tcb_ingress:stream_busy[47]} 1384
+  {tcb_ingress:stream_busy[46]} 1364
+  {tcb_ingress:stream_busy[45]} 1357
+  {tcb_ingress:stream_busy[44]} 1361
+  {tcb_ingress:stream_busy[43]} 1356
+  {tcb_ingress:stream_busy[42]} 1407
+  {tcb_ingress:stream_busy[41]} 1349
+  {tcb_ingress:stream_busy[40]} 1394
   {tcb_ingress:stream_busy[39]} 1381
   {tcb_ingress:stream_busy[38]} 1355
-  {tcb_ingress:stream_busy[37]} 1337
-  {tcb_ingress:stream_busy[36]} 1366
-  {tcb_ingress:stream_busy[35]} 1351
-  {tcb_ingress:stream_busy[34]} 1388
-  {tcb_ingress:stream_busy[33]} 1361
-  {tcb_ingress:stream_busy[32]} 1320
-  {tcb_ingress:stream_busy[31]} 1381
-  {tcb_ingress:stream_busy[30]} 1356
-  {tcb_ingress:stream_busy[29]} 1385
-  {tcb_ingress:stream_busy[28]} 1356
-  {tcb_ingress:stream_busy[27]} 1353
-  {tcb_ingress:stream_busy[26]} 1358
-  {tcb_ingress:stream_busy[25]} 1354
-  {tcb_ingress:stream_busy[24]} 1439
-  {tcb_ingress:stream_busy[23]} 1354
-  {tcb_ingress:stream_busy[22]} 1350
-  {tcb_ingress:stream_busy[21]} 1332
-  {tcb_ingress:stream_busy[20]} 1353
-  {tcb_ingress:stream_busy[19]} 1329
-  {tcb_ingress:stream_busy[18]} 1319
-  {tcb_ingress:stream_busy[17]} 1360
-  {tcb_ingress:stream_busy[16]} 1332
-  {tcb_ingress:stream_busy[15]} 1380
-  {tcb_ingress:stream_busy[14]} 1424
-  {tcb_ingress:stream_busy[13]} 1428
-  {tcb_ingress:stream_busy[12]} 1436
-  {tcb_ingress:stream_busy[11]} 1392
-  {tcb_ingress:stream_busy[10]} 1380
-  {tcb_ingress:stream_busy[9]} 1383
-  {tcb_ingress:stream_busy[8]} 1377
-  {tcb_ingress:stream_busy[7]} 1365
-  {tcb_ingress:stream_busy[6]} 1360
-  {tcb_ingress:stream_busy[5]} 1337
-  {tcb_ingress:stream_busy[4]} 1326
-  {tcb_ingress:stream_busy[3]} 1329
-  {tcb_ingress:stream_busy[2]} 1337
-  {tcb_ingress:stream_busy[1]} 1351
-  {tcb_ingress:stream_busy[0]} 1357
-  {tcb_ingress:m_map_id[7]} 1178
-  {tcb_ingress:m_map_id[6]} 1188
-  {tcb_ingress:m_map_id[5]} 1128
-  {tcb_ingress:m_map_id[4]} 1090
-  {tcb_ingress:m_map_id[3]} 1045
-  {tcb_ingress:m_map_id[2]} 937
-  {tcb_ingress:m_map_id[1]} 1030
-  {tcb_ingress:m_map_id[0]} 1021
-  {tcb_ingress:m_map_stream[5]} 1597
-  {tcb_ingress:m_map_stream[4]} 1588
-  {tcb_ingress:m_map_stream[3]} 1643
-  {tcb_ingress:m_map_stream[2]} 1614
-  {tcb_ingress:m_map_stream[1]} 1601
-  {tcb_ingress:m_map_stream[0]} 1596
-  {tcb_ingress:m_rmap_id[7]} 1178
-  {tcb_ingress:m_rmap_id[6]} 1134
-  {tcb_ingress:m_rmap_id[5]} 1118
-  {tcb_ingress:m_rmap_id[4]} 1101
-  {tcb_ingress:m_rmap_id[3]} 1048
-  {tcb_ingress:m_rmap_id[2]} 944
-  {tcb_ingress:m_rmap_id[1]} 1035
-  {tcb_ingress:m_rmap_id[0]} 926
-  {tcb_ingress:m_rmap_stream[5]} 1555
-  {tcb_ingress:m_rmap_stream[4]} 1563
-  {tcb_ingress:m_rmap_stream[3]} 1573
-  {tcb_ingress:m_rmap_stream[2]} 1584
-  {tcb_ingress:m_rmap_stream[1]} 1557
-  {tcb_ingress:m_rmap_stream[0]} 1568
+  {tcb_ingress:stream_busy[37]} 1330
+  {tcb_ingress:stream_busy[36]} 1358
+  {tcb_ingress:stream_busy[35]} 1321
+  {tcb_ingress:stream_busy[34]} 1351
+  {tcb_ingress:stream_busy[33]} 1348
+  {tcb_ingress:stream_busy[32]} 1336
+  {tcb_ingress:stream_busy[31]} 1392
+  {tcb_ingress:stream_busy[30]} 1383
+  {tcb_ingress:stream_busy[29]} 1390
+  {tcb_ingress:stream_busy[28]} 1367
+  {tcb_ingress:stream_busy[27]} 1351
+  {tcb_ingress:stream_busy[26]} 1370
+  {tcb_ingress:stream_busy[25]} 1361
+  {tcb_ingress:stream_busy[24]} 1387
+  {tcb_ingress:stream_busy[23]} 1364
+  {tcb_ingress:stream_busy[22]} 1358
+  {tcb_ingress:stream_busy[21]} 1334
+  {tcb_ingress:stream_busy[20]} 1362
+  {tcb_ingress:stream_busy[19]} 1335
+  {tcb_ingress:stream_busy[18]} 1338
+  {tcb_ingress:stream_busy[17]} 1371
+  {tcb_ingress:stream_busy[16]} 1331
+  {tcb_ingress:stream_busy[15]} 1336
+  {tcb_ingress:stream_busy[14]} 1422
+  {tcb_ingress:stream_busy[13]} 1412
+  {tcb_ingress:stream_busy[12]} 1396
+  {tcb_ingress:stream_busy[11]} 1426
+  {tcb_ingress:stream_busy[10]} 1372
+  {tcb_ingress:stream_busy[9]} 1372
+  {tcb_ingress:stream_busy[8]} 1337
+  {tcb_ingress:stream_busy[7]} 1325
+  {tcb_ingress:stream_busy[6]} 1375
+  {tcb_ingress:stream_busy[5]} 1325
+  {tcb_ingress:stream_busy[4]} 1328
+  {tcb_ingress:stream_busy[3]} 1298
+  {tcb_ingress:stream_busy[2]} 1294
+  {tcb_ingress:stream_busy[1]} 1372
+  {tcb_ingress:stream_busy[0]} 1348
+  {tcb_ingress:m_map_id[7]} 1029
+  {tcb_ingress:m_map_id[6]} 1037
+  {tcb_ingress:m_map_id[5]} 991
+  {tcb_ingress:m_map_id[4]} 961
+  {tcb_ingress:m_map_id[3]} 922
+  {tcb_ingress:m_map_id[2]} 889
+  {tcb_ingress:m_map_id[1]} 909
+  {tcb_ingress:m_map_id[0]} 900
+  {tcb_ingress:m_map_stream[5]} 1621
+  {tcb_ingress:m_map_stream[4]} 1611
+  {tcb_ingress:m_map_stream[3]} 1670
+  {tcb_ingress:m_map_stream[2]} 1639
+  {tcb_ingress:m_map_stream[1]} 1625
+  {tcb_ingress:m_map_stream[0]} 1621
+  {tcb_ingress:m_rmap_id[7]} 1029
+  {tcb_ingress:m_rmap_id[6]} 994
+  {tcb_ingress:m_rmap_id[5]} 983
+  {tcb_ingress:m_rmap_id[4]} 971
+  {tcb_ingress:m_rmap_id[3]} 926
+  {tcb_ingress:m_rmap_id[2]} 897
+  {tcb_ingress:m_rmap_id[1]} 914
+  {tcb_ingress:m_rmap_id[0]} 881
+  {tcb_ingress:m_rmap_stream[5]} 1578
+  {tcb_ingress:m_rmap_stream[4]} 1586
+  {tcb_ingress:m_rmap_stream[3]} 1595
+  {tcb_ingress:m_rmap_stream[2]} 1609
+  {tcb_ingress:m_rmap_stream[1]} 1579
+  {tcb_ingress:m_rmap_stream[0]} 1590
   tcb_ingress:m_ord_valid 1511
   {tcb_ingress:m_ord_id[7]} 1239
   {tcb_ingress:m_ord_id[6]} 1210
@@ -3364,7 +3366,7 @@ array set port_boundary {
   {tcb_ingress:m_ord_len[2]} 1755
   {tcb_ingress:m_ord_len[1]} 1726
   {tcb_ingress:m_ord_len[0]} 1726
-  tcb_ingress:m_aord_valid 940
+  tcb_ingress:m_aord_valid 1035
   {tcb_ingress:m_aord_id[7]} 448
   {tcb_ingress:m_aord_id[6]} 435
   {tcb_ingress:m_aord_id[5]} 451
@@ -3374,14 +3376,14 @@ array set port_boundary {
   {tcb_ingress:m_aord_id[1]} 453
   {tcb_ingress:m_aord_id[0]} 474
   tcb_ingress:m_aord_refused 640
-  {tcb_ingress:m_aord_opnd[2]} 1454
-  {tcb_ingress:m_aord_opnd[1]} 1465
-  {tcb_ingress:m_aord_opnd[0]} 1475
-  tcb_ingress:m_aop_valid 1249
-  tcb_ingress:m_aop_ready 510
-  {tcb_ingress:m_aop_idx[2]} 1177
-  {tcb_ingress:m_aop_idx[1]} 1193
-  {tcb_ingress:m_aop_idx[0]} 1220
+  {tcb_ingress:m_aord_opnd[2]} 1506
+  {tcb_ingress:m_aord_opnd[1]} 1516
+  {tcb_ingress:m_aord_opnd[0]} 1525
+  tcb_ingress:m_aop_valid 1319
+  tcb_ingress:m_aop_ready 480
+  {tcb_ingress:m_aop_idx[2]} 1090
+  {tcb_ingress:m_aop_idx[1]} 1105
+  {tcb_ingress:m_aop_idx[0]} 1129
   {tcb_ingress:m_aop_atop[2]} 487
   {tcb_ingress:m_aop_atop[1]} 454
   {tcb_ingress:m_aop_atop[0]} 454
@@ -3651,7 +3653,7 @@ array set port_boundary {
   {tcb_ingress:m_aopw_data[1]} 1895
   {tcb_ingress:m_aopw_data[0]} 1912
   tcb_ingress:m_ralloc_valid 302
-  tcb_ingress:m_ralloc_ready 1259
+  tcb_ingress:m_ralloc_ready 1410
   tcb_ingress:m_ralloc_stream 1123
   {tcb_ingress:m_ralloc_class[1]} 333
   {tcb_ingress:m_ralloc_class[0]} 320
@@ -3714,32 +3716,28 @@ array set port_boundary {
   {tcb_ingress:m_ralloc_addr[2]} 1143
   {tcb_ingress:m_ralloc_addr[1]} 1146
   {tcb_ingress:m_ralloc_addr[0]} 1151
-  tcb_ingress:m_ralloc_rcur 581
+  tcb_ingress:m_ralloc_rcur 707
   tcb_ingress:m_ralloc_fence_valid 869
   {tcb_ingress:m_ralloc_fence_idx[4]} 912
   {tcb_ingress:m_ralloc_fence_idx[3]} 669
   {tcb_ingress:m_ralloc_fence_idx[2]} 592
   {tcb_ingress:m_ralloc_fence_idx[1]} 717
   {tcb_ingress:m_ralloc_fence_idx[0]} 649
-  tcb_ingress:s_rcur_valid 264
-  {tcb_ingress:s_rcur_rtag[4]} 308
-  {tcb_ingress:s_rcur_rtag[3]} 306
-  {tcb_ingress:s_rcur_rtag[2]} 297
-  {tcb_ingress:s_rcur_rtag[1]} 293
-  {tcb_ingress:s_rcur_rtag[0]} 295
-  tcb_ingress:m_alloc_valid 976
-  tcb_ingress:m_alloc_ready 981
+  tcb_ingress:s_rcur_valid 255
+  tcb_ingress:s_rcur_rtag 284
+  tcb_ingress:m_alloc_valid 1050
+  tcb_ingress:m_alloc_ready 1073
   tcb_ingress:m_alloc_idx 1011
-  {tcb_ingress:m_alloc_stream[5]} 433
-  {tcb_ingress:m_alloc_stream[4]} 439
-  {tcb_ingress:m_alloc_stream[3]} 396
-  {tcb_ingress:m_alloc_stream[2]} 441
-  {tcb_ingress:m_alloc_stream[1]} 410
+  {tcb_ingress:m_alloc_stream[5]} 425
+  {tcb_ingress:m_alloc_stream[4]} 429
+  {tcb_ingress:m_alloc_stream[3]} 388
+  {tcb_ingress:m_alloc_stream[2]} 439
+  {tcb_ingress:m_alloc_stream[1]} 414
   {tcb_ingress:m_alloc_stream[0]} 410
-  tcb_ingress:m_alloc_class 349
+  tcb_ingress:m_alloc_class 328
   tcb_ingress:m_alloc_relaxed 1014
   tcb_ingress:m_alloc_nosnoop 1014
-  tcb_ingress:m_alloc_atop 935
+  tcb_ingress:m_alloc_atop 937
   tcb_ingress:m_alloc_opnd 1123
   tcb_ingress:m_alloc_id 1123
   tcb_ingress:m_alloc_tag 1122
@@ -4463,75 +4461,75 @@ array set port_boundary {
   tcb_ingress:m_err_addr 1417
   tcb_ingress:idle 1414
   tcb_line_buffer:fill_free 762
-  {tcb_line_buffer:fill_mask_idx[4]} 950
-  {tcb_line_buffer:fill_mask_idx[3]} 909
-  {tcb_line_buffer:fill_mask_idx[2]} 780
-  {tcb_line_buffer:fill_mask_idx[1]} 902
-  {tcb_line_buffer:fill_mask_idx[0]} 869
-  {tcb_line_buffer:fill_mask[63]} 1515
-  {tcb_line_buffer:fill_mask[62]} 1532
-  {tcb_line_buffer:fill_mask[61]} 1514
-  {tcb_line_buffer:fill_mask[60]} 1547
-  {tcb_line_buffer:fill_mask[59]} 1514
-  {tcb_line_buffer:fill_mask[58]} 1521
-  {tcb_line_buffer:fill_mask[57]} 1514
-  {tcb_line_buffer:fill_mask[56]} 1514
-  {tcb_line_buffer:fill_mask[55]} 1514
-  {tcb_line_buffer:fill_mask[54]} 1513
-  {tcb_line_buffer:fill_mask[53]} 1515
-  {tcb_line_buffer:fill_mask[52]} 1515
-  {tcb_line_buffer:fill_mask[51]} 1516
-  {tcb_line_buffer:fill_mask[50]} 1513
-  {tcb_line_buffer:fill_mask[49]} 1521
-  {tcb_line_buffer:fill_mask[48]} 1514
-  {tcb_line_buffer:fill_mask[47]} 1511
-  {tcb_line_buffer:fill_mask[46]} 1516
-  {tcb_line_buffer:fill_mask[45]} 1512
-  {tcb_line_buffer:fill_mask[44]} 1516
-  {tcb_line_buffer:fill_mask[43]} 1521
-  {tcb_line_buffer:fill_mask[42]} 1514
-  {tcb_line_buffer:fill_mask[41]} 1512
-  {tcb_line_buffer:fill_mask[40]} 1514
-  {tcb_line_buffer:fill_mask[39]} 1521
-  {tcb_line_buffer:fill_mask[38]} 1514
-  {tcb_line_buffer:fill_mask[37]} 1513
-  {tcb_line_buffer:fill_mask[36]} 1514
-  {tcb_line_buffer:fill_mask[35]} 1547
-  {tcb_line_buffer:fill_mask[34]} 1515
-  {tcb_line_buffer:fill_mask[33]} 1512
-  {tcb_line_buffer:fill_mask[32]} 1521
-  {tcb_line_buffer:fill_mask[31]} 1521
-  {tcb_line_buffer:fill_mask[30]} 1515
-  {tcb_line_buffer:fill_mask[29]} 1514
-  {tcb_line_buffer:fill_mask[28]} 1516
-  {tcb_line_buffer:fill_mask[27]} 1514
-  {tcb_line_buffer:fill_mask[26]} 1516
-  {tcb_line_buffer:fill_mask[25]} 1514
-  {tcb_line_buffer:fill_mask[24]} 1516
-  {tcb_line_buffer:fill_mask[23]} 1514
-  {tcb_line_buffer:fill_mask[22]} 1513
-  {tcb_line_buffer:fill_mask[21]} 1521
-  {tcb_line_buffer:fill_mask[20]} 1513
-  {tcb_line_buffer:fill_mask[19]} 1512
-  {tcb_line_buffer:fill_mask[18]} 1514
-  {tcb_line_buffer:fill_mask[17]} 1516
-  {tcb_line_buffer:fill_mask[16]} 1514
-  {tcb_line_buffer:fill_mask[15]} 1521
-  {tcb_line_buffer:fill_mask[14]} 1521
-  {tcb_line_buffer:fill_mask[13]} 1514
-  {tcb_line_buffer:fill_mask[12]} 1521
-  {tcb_line_buffer:fill_mask[11]} 1521
-  {tcb_line_buffer:fill_mask[10]} 1514
-  {tcb_line_buffer:fill_mask[9]} 1514
-  {tcb_line_buffer:fill_mask[8]} 1516
-  {tcb_line_buffer:fill_mask[7]} 1513
-  {tcb_line_buffer:fill_mask[6]} 1514
-  {tcb_line_buffer:fill_mask[5]} 1513
-  {tcb_line_buffer:fill_mask[4]} 1521
-  {tcb_line_buffer:fill_mask[3]} 1516
-  {tcb_line_buffer:fill_mask[2]} 1521
-  {tcb_line_buffer:fill_mask[1]} 1514
-  {tcb_line_buffer:fill_mask[0]} 1548
+  {tcb_line_buffer:fill_mask_idx[4]} 815
+  {tcb_line_buffer:fill_mask_idx[3]} 814
+  {tcb_line_buffer:fill_mask_idx[2]} 730
+  {tcb_line_buffer:fill_mask_idx[1]} 758
+  {tcb_line_buffer:fill_mask_idx[0]} 739
+  {tcb_line_buffer:fill_mask[63]} 1553
+  {tcb_line_buffer:fill_mask[62]} 1550
+  {tcb_line_buffer:fill_mask[61]} 1556
+  {tcb_line_buffer:fill_mask[60]} 1590
+  {tcb_line_buffer:fill_mask[59]} 1563
+  {tcb_line_buffer:fill_mask[58]} 1563
+  {tcb_line_buffer:fill_mask[57]} 1559
+  {tcb_line_buffer:fill_mask[56]} 1550
+  {tcb_line_buffer:fill_mask[55]} 1562
+  {tcb_line_buffer:fill_mask[54]} 1565
+  {tcb_line_buffer:fill_mask[53]} 1550
+  {tcb_line_buffer:fill_mask[52]} 1565
+  {tcb_line_buffer:fill_mask[51]} 1555
+  {tcb_line_buffer:fill_mask[50]} 1555
+  {tcb_line_buffer:fill_mask[49]} 1555
+  {tcb_line_buffer:fill_mask[48]} 1558
+  {tcb_line_buffer:fill_mask[47]} 1562
+  {tcb_line_buffer:fill_mask[46]} 1550
+  {tcb_line_buffer:fill_mask[45]} 1565
+  {tcb_line_buffer:fill_mask[44]} 1555
+  {tcb_line_buffer:fill_mask[43]} 1550
+  {tcb_line_buffer:fill_mask[42]} 1553
+  {tcb_line_buffer:fill_mask[41]} 1558
+  {tcb_line_buffer:fill_mask[40]} 1555
+  {tcb_line_buffer:fill_mask[39]} 1558
+  {tcb_line_buffer:fill_mask[38]} 1553
+  {tcb_line_buffer:fill_mask[37]} 1565
+  {tcb_line_buffer:fill_mask[36]} 1550
+  {tcb_line_buffer:fill_mask[35]} 1594
+  {tcb_line_buffer:fill_mask[34]} 1564
+  {tcb_line_buffer:fill_mask[33]} 1558
+  {tcb_line_buffer:fill_mask[32]} 1563
+  {tcb_line_buffer:fill_mask[31]} 1555
+  {tcb_line_buffer:fill_mask[30]} 1558
+  {tcb_line_buffer:fill_mask[29]} 1558
+  {tcb_line_buffer:fill_mask[28]} 1555
+  {tcb_line_buffer:fill_mask[27]} 1555
+  {tcb_line_buffer:fill_mask[26]} 1559
+  {tcb_line_buffer:fill_mask[25]} 1555
+  {tcb_line_buffer:fill_mask[24]} 1555
+  {tcb_line_buffer:fill_mask[23]} 1553
+  {tcb_line_buffer:fill_mask[22]} 1555
+  {tcb_line_buffer:fill_mask[21]} 1555
+  {tcb_line_buffer:fill_mask[20]} 1550
+  {tcb_line_buffer:fill_mask[19]} 1565
+  {tcb_line_buffer:fill_mask[18]} 1555
+  {tcb_line_buffer:fill_mask[17]} 1562
+  {tcb_line_buffer:fill_mask[16]} 1562
+  {tcb_line_buffer:fill_mask[15]} 1564
+  {tcb_line_buffer:fill_mask[14]} 1550
+  {tcb_line_buffer:fill_mask[13]} 1565
+  {tcb_line_buffer:fill_mask[12]} 1555
+  {tcb_line_buffer:fill_mask[11]} 1550
+  {tcb_line_buffer:fill_mask[10]} 1555
+  {tcb_line_buffer:fill_mask[9]} 1555
+  {tcb_line_buffer:fill_mask[8]} 1565
+  {tcb_line_buffer:fill_mask[7]} 1565
+  {tcb_line_buffer:fill_mask[6]} 1564
+  {tcb_line_buffer:fill_mask[5]} 1562
+  {tcb_line_buffer:fill_mask[4]} 1550
+  {tcb_line_buffer:fill_mask[3]} 1563
+  {tcb_line_buffer:fill_mask[2]} 1550
+  {tcb_line_buffer:fill_mask[1]} 1563
+  {tcb_line_buffer:fill_mask[0]} 1596
   tcb_line_buffer:m_rbeat_valid 1110
   tcb_line_buffer:s_w_valid 1303
   tcb_line_buffer:s_w_ready 622
@@ -5126,42 +5124,42 @@ array set port_boundary {
   {tcb_line_buffer:s_fill_txn[1]} 1462
   {tcb_line_buffer:s_fill_txn[0]} 1476
   tcb_line_buffer:s_fill_data 1359
-  tcb_line_buffer:m_fill_done_valid 753
-  {tcb_line_buffer:m_fill_done_idx[4]} 711
-  {tcb_line_buffer:m_fill_done_idx[3]} 659
-  {tcb_line_buffer:m_fill_done_idx[2]} 734
-  {tcb_line_buffer:m_fill_done_idx[1]} 708
-  {tcb_line_buffer:m_fill_done_idx[0]} 705
+  tcb_line_buffer:m_fill_done_valid 765
+  {tcb_line_buffer:m_fill_done_idx[4]} 710
+  {tcb_line_buffer:m_fill_done_idx[3]} 757
+  {tcb_line_buffer:m_fill_done_idx[2]} 747
+  {tcb_line_buffer:m_fill_done_idx[1]} 675
+  {tcb_line_buffer:m_fill_done_idx[0]} 673
   tcb_line_buffer:m_rfill_done_valid 861
   {tcb_line_buffer:m_rfill_done_idx[4]} 921
   {tcb_line_buffer:m_rfill_done_idx[3]} 725
   {tcb_line_buffer:m_rfill_done_idx[2]} 807
   {tcb_line_buffer:m_rfill_done_idx[1]} 757
   {tcb_line_buffer:m_rfill_done_idx[0]} 757
-  tcb_line_buffer:s_copy_valid 1092
-  tcb_line_buffer:s_copy_ready 1647
-  tcb_line_buffer:s_copy_slot_free 347
-  {tcb_line_buffer:s_copy_src[4]} 577
-  {tcb_line_buffer:s_copy_src[3]} 587
-  {tcb_line_buffer:s_copy_src[2]} 578
-  {tcb_line_buffer:s_copy_src[1]} 599
-  {tcb_line_buffer:s_copy_src[0]} 569
+  tcb_line_buffer:s_copy_valid 1078
+  tcb_line_buffer:s_copy_ready 1661
+  tcb_line_buffer:s_copy_slot_free 307
+  {tcb_line_buffer:s_copy_src[4]} 581
+  {tcb_line_buffer:s_copy_src[3]} 560
+  {tcb_line_buffer:s_copy_src[2]} 567
+  {tcb_line_buffer:s_copy_src[1]} 618
+  {tcb_line_buffer:s_copy_src[0]} 561
   {tcb_line_buffer:s_copy_dst[4]} 1598
-  {tcb_line_buffer:s_copy_dst[3]} 1608
+  {tcb_line_buffer:s_copy_dst[3]} 1591
   {tcb_line_buffer:s_copy_dst[2]} 1579
   {tcb_line_buffer:s_copy_dst[1]} 1579
   {tcb_line_buffer:s_copy_dst[0]} 1579
   tcb_line_buffer:s_copy_mask 1824
   tcb_line_buffer:m_copy_done_valid 1110
   tcb_line_buffer:m_copy_done_dst 1110
-  tcb_line_buffer:s_arw_valid 1396
-  tcb_line_buffer:s_arw_ready 1971
-  {tcb_line_buffer:s_arw_slot[4]} 1355
-  {tcb_line_buffer:s_arw_slot[3]} 1339
-  {tcb_line_buffer:s_arw_slot[2]} 1336
-  {tcb_line_buffer:s_arw_slot[1]} 1355
-  {tcb_line_buffer:s_arw_slot[0]} 1336
-  tcb_line_buffer:s_arw_armed 700
+  tcb_line_buffer:s_arw_valid 1514
+  tcb_line_buffer:s_arw_ready 2000
+  {tcb_line_buffer:s_arw_slot[4]} 1457
+  {tcb_line_buffer:s_arw_slot[3]} 1433
+  {tcb_line_buffer:s_arw_slot[2]} 1429
+  {tcb_line_buffer:s_arw_slot[1]} 1456
+  {tcb_line_buffer:s_arw_slot[0]} 1431
+  tcb_line_buffer:s_arw_armed 776
   {tcb_line_buffer:m_ard_data[511]} 646
   {tcb_line_buffer:m_ard_data[510]} 646
   {tcb_line_buffer:m_ard_data[509]} 641
@@ -5677,546 +5675,546 @@ array set port_boundary {
   {tcb_line_buffer:s_awr_data[511]} 993
   {tcb_line_buffer:s_awr_data[510]} 953
   {tcb_line_buffer:s_awr_data[509]} 994
-  {tcb_line_buffer:s_awr_data[508]} 969
-  {tcb_line_buffer:s_awr_data[507]} 982
+  {tcb_line_buffer:s_awr_data[508]} 900
+  {tcb_line_buffer:s_awr_data[507]} 911
   {tcb_line_buffer:s_awr_data[506]} 981
   {tcb_line_buffer:s_awr_data[505]} 994
-  {tcb_line_buffer:s_awr_data[504]} 1057
-  {tcb_line_buffer:s_awr_data[503]} 982
+  {tcb_line_buffer:s_awr_data[504]} 980
+  {tcb_line_buffer:s_awr_data[503]} 911
   {tcb_line_buffer:s_awr_data[502]} 994
-  {tcb_line_buffer:s_awr_data[501]} 969
-  {tcb_line_buffer:s_awr_data[500]} 969
-  {tcb_line_buffer:s_awr_data[499]} 982
+  {tcb_line_buffer:s_awr_data[501]} 900
+  {tcb_line_buffer:s_awr_data[500]} 900
+  {tcb_line_buffer:s_awr_data[499]} 911
   {tcb_line_buffer:s_awr_data[498]} 994
-  {tcb_line_buffer:s_awr_data[497]} 969
+  {tcb_line_buffer:s_awr_data[497]} 900
   {tcb_line_buffer:s_awr_data[496]} 994
   {tcb_line_buffer:s_awr_data[495]} 994
-  {tcb_line_buffer:s_awr_data[494]} 1055
-  {tcb_line_buffer:s_awr_data[493]} 1055
-  {tcb_line_buffer:s_awr_data[492]} 969
-  {tcb_line_buffer:s_awr_data[491]} 982
-  {tcb_line_buffer:s_awr_data[490]} 969
-  {tcb_line_buffer:s_awr_data[489]} 969
+  {tcb_line_buffer:s_awr_data[494]} 979
+  {tcb_line_buffer:s_awr_data[493]} 979
+  {tcb_line_buffer:s_awr_data[492]} 900
+  {tcb_line_buffer:s_awr_data[491]} 911
+  {tcb_line_buffer:s_awr_data[490]} 900
+  {tcb_line_buffer:s_awr_data[489]} 900
   {tcb_line_buffer:s_awr_data[488]} 994
-  {tcb_line_buffer:s_awr_data[487]} 969
-  {tcb_line_buffer:s_awr_data[486]} 969
-  {tcb_line_buffer:s_awr_data[485]} 969
+  {tcb_line_buffer:s_awr_data[487]} 900
+  {tcb_line_buffer:s_awr_data[486]} 900
+  {tcb_line_buffer:s_awr_data[485]} 900
   {tcb_line_buffer:s_awr_data[484]} 994
-  {tcb_line_buffer:s_awr_data[483]} 1055
-  {tcb_line_buffer:s_awr_data[482]} 1055
-  {tcb_line_buffer:s_awr_data[481]} 1055
-  {tcb_line_buffer:s_awr_data[480]} 1055
-  {tcb_line_buffer:s_awr_data[479]} 1056
+  {tcb_line_buffer:s_awr_data[483]} 979
+  {tcb_line_buffer:s_awr_data[482]} 979
+  {tcb_line_buffer:s_awr_data[481]} 979
+  {tcb_line_buffer:s_awr_data[480]} 979
+  {tcb_line_buffer:s_awr_data[479]} 979
   {tcb_line_buffer:s_awr_data[478]} 994
   {tcb_line_buffer:s_awr_data[477]} 994
-  {tcb_line_buffer:s_awr_data[476]} 969
-  {tcb_line_buffer:s_awr_data[475]} 982
-  {tcb_line_buffer:s_awr_data[474]} 982
+  {tcb_line_buffer:s_awr_data[476]} 900
+  {tcb_line_buffer:s_awr_data[475]} 911
+  {tcb_line_buffer:s_awr_data[474]} 911
   {tcb_line_buffer:s_awr_data[473]} 994
-  {tcb_line_buffer:s_awr_data[472]} 1055
-  {tcb_line_buffer:s_awr_data[471]} 982
+  {tcb_line_buffer:s_awr_data[472]} 979
+  {tcb_line_buffer:s_awr_data[471]} 911
   {tcb_line_buffer:s_awr_data[470]} 994
-  {tcb_line_buffer:s_awr_data[469]} 969
+  {tcb_line_buffer:s_awr_data[469]} 900
   {tcb_line_buffer:s_awr_data[468]} 994
   {tcb_line_buffer:s_awr_data[467]} 981
-  {tcb_line_buffer:s_awr_data[466]} 969
-  {tcb_line_buffer:s_awr_data[465]} 969
+  {tcb_line_buffer:s_awr_data[466]} 900
+  {tcb_line_buffer:s_awr_data[465]} 900
   {tcb_line_buffer:s_awr_data[464]} 953
-  {tcb_line_buffer:s_awr_data[463]} 969
-  {tcb_line_buffer:s_awr_data[462]} 1055
-  {tcb_line_buffer:s_awr_data[461]} 1055
+  {tcb_line_buffer:s_awr_data[463]} 900
+  {tcb_line_buffer:s_awr_data[462]} 979
+  {tcb_line_buffer:s_awr_data[461]} 979
   {tcb_line_buffer:s_awr_data[460]} 994
-  {tcb_line_buffer:s_awr_data[459]} 1055
-  {tcb_line_buffer:s_awr_data[458]} 1055
+  {tcb_line_buffer:s_awr_data[459]} 979
+  {tcb_line_buffer:s_awr_data[458]} 979
   {tcb_line_buffer:s_awr_data[457]} 994
   {tcb_line_buffer:s_awr_data[456]} 994
-  {tcb_line_buffer:s_awr_data[455]} 1056
+  {tcb_line_buffer:s_awr_data[455]} 979
   {tcb_line_buffer:s_awr_data[454]} 994
-  {tcb_line_buffer:s_awr_data[453]} 1055
+  {tcb_line_buffer:s_awr_data[453]} 979
   {tcb_line_buffer:s_awr_data[452]} 994
-  {tcb_line_buffer:s_awr_data[451]} 1055
-  {tcb_line_buffer:s_awr_data[450]} 1055
-  {tcb_line_buffer:s_awr_data[449]} 1055
-  {tcb_line_buffer:s_awr_data[448]} 1055
+  {tcb_line_buffer:s_awr_data[451]} 979
+  {tcb_line_buffer:s_awr_data[450]} 979
+  {tcb_line_buffer:s_awr_data[449]} 979
+  {tcb_line_buffer:s_awr_data[448]} 979
   {tcb_line_buffer:s_awr_data[447]} 994
   {tcb_line_buffer:s_awr_data[446]} 994
   {tcb_line_buffer:s_awr_data[445]} 994
   {tcb_line_buffer:s_awr_data[444]} 994
-  {tcb_line_buffer:s_awr_data[443]} 1055
+  {tcb_line_buffer:s_awr_data[443]} 979
   {tcb_line_buffer:s_awr_data[442]} 994
   {tcb_line_buffer:s_awr_data[441]} 994
-  {tcb_line_buffer:s_awr_data[440]} 1055
+  {tcb_line_buffer:s_awr_data[440]} 979
   {tcb_line_buffer:s_awr_data[439]} 994
   {tcb_line_buffer:s_awr_data[438]} 994
-  {tcb_line_buffer:s_awr_data[437]} 1055
+  {tcb_line_buffer:s_awr_data[437]} 979
   {tcb_line_buffer:s_awr_data[436]} 994
-  {tcb_line_buffer:s_awr_data[435]} 1055
+  {tcb_line_buffer:s_awr_data[435]} 979
   {tcb_line_buffer:s_awr_data[434]} 994
   {tcb_line_buffer:s_awr_data[433]} 994
   {tcb_line_buffer:s_awr_data[432]} 994
   {tcb_line_buffer:s_awr_data[431]} 994
-  {tcb_line_buffer:s_awr_data[430]} 1055
-  {tcb_line_buffer:s_awr_data[429]} 1055
+  {tcb_line_buffer:s_awr_data[430]} 979
+  {tcb_line_buffer:s_awr_data[429]} 979
   {tcb_line_buffer:s_awr_data[428]} 994
-  {tcb_line_buffer:s_awr_data[427]} 1055
-  {tcb_line_buffer:s_awr_data[426]} 1055
+  {tcb_line_buffer:s_awr_data[427]} 979
+  {tcb_line_buffer:s_awr_data[426]} 979
   {tcb_line_buffer:s_awr_data[425]} 994
   {tcb_line_buffer:s_awr_data[424]} 994
-  {tcb_line_buffer:s_awr_data[423]} 1056
+  {tcb_line_buffer:s_awr_data[423]} 979
   {tcb_line_buffer:s_awr_data[422]} 994
-  {tcb_line_buffer:s_awr_data[421]} 1055
+  {tcb_line_buffer:s_awr_data[421]} 979
   {tcb_line_buffer:s_awr_data[420]} 994
-  {tcb_line_buffer:s_awr_data[419]} 1055
-  {tcb_line_buffer:s_awr_data[418]} 1055
-  {tcb_line_buffer:s_awr_data[417]} 1055
-  {tcb_line_buffer:s_awr_data[416]} 1055
+  {tcb_line_buffer:s_awr_data[419]} 979
+  {tcb_line_buffer:s_awr_data[418]} 979
+  {tcb_line_buffer:s_awr_data[417]} 979
+  {tcb_line_buffer:s_awr_data[416]} 979
   {tcb_line_buffer:s_awr_data[415]} 994
   {tcb_line_buffer:s_awr_data[414]} 994
   {tcb_line_buffer:s_awr_data[413]} 994
   {tcb_line_buffer:s_awr_data[412]} 994
-  {tcb_line_buffer:s_awr_data[411]} 1055
+  {tcb_line_buffer:s_awr_data[411]} 979
   {tcb_line_buffer:s_awr_data[410]} 994
   {tcb_line_buffer:s_awr_data[409]} 994
-  {tcb_line_buffer:s_awr_data[408]} 1055
+  {tcb_line_buffer:s_awr_data[408]} 979
   {tcb_line_buffer:s_awr_data[407]} 994
   {tcb_line_buffer:s_awr_data[406]} 994
-  {tcb_line_buffer:s_awr_data[405]} 1055
+  {tcb_line_buffer:s_awr_data[405]} 979
   {tcb_line_buffer:s_awr_data[404]} 994
-  {tcb_line_buffer:s_awr_data[403]} 1055
+  {tcb_line_buffer:s_awr_data[403]} 979
   {tcb_line_buffer:s_awr_data[402]} 994
   {tcb_line_buffer:s_awr_data[401]} 994
   {tcb_line_buffer:s_awr_data[400]} 994
   {tcb_line_buffer:s_awr_data[399]} 994
-  {tcb_line_buffer:s_awr_data[398]} 1055
-  {tcb_line_buffer:s_awr_data[397]} 1055
+  {tcb_line_buffer:s_awr_data[398]} 979
+  {tcb_line_buffer:s_awr_data[397]} 979
   {tcb_line_buffer:s_awr_data[396]} 994
-  {tcb_line_buffer:s_awr_data[395]} 1055
-  {tcb_line_buffer:s_awr_data[394]} 1055
+  {tcb_line_buffer:s_awr_data[395]} 979
+  {tcb_line_buffer:s_awr_data[394]} 979
   {tcb_line_buffer:s_awr_data[393]} 994
   {tcb_line_buffer:s_awr_data[392]} 994
-  {tcb_line_buffer:s_awr_data[391]} 1056
+  {tcb_line_buffer:s_awr_data[391]} 979
   {tcb_line_buffer:s_awr_data[390]} 994
-  {tcb_line_buffer:s_awr_data[389]} 1055
+  {tcb_line_buffer:s_awr_data[389]} 979
   {tcb_line_buffer:s_awr_data[388]} 994
-  {tcb_line_buffer:s_awr_data[387]} 1055
-  {tcb_line_buffer:s_awr_data[386]} 1055
-  {tcb_line_buffer:s_awr_data[385]} 1055
-  {tcb_line_buffer:s_awr_data[384]} 1055
+  {tcb_line_buffer:s_awr_data[387]} 979
+  {tcb_line_buffer:s_awr_data[386]} 979
+  {tcb_line_buffer:s_awr_data[385]} 979
+  {tcb_line_buffer:s_awr_data[384]} 979
   {tcb_line_buffer:s_awr_data[383]} 994
   {tcb_line_buffer:s_awr_data[382]} 994
   {tcb_line_buffer:s_awr_data[381]} 994
   {tcb_line_buffer:s_awr_data[380]} 994
-  {tcb_line_buffer:s_awr_data[379]} 1055
+  {tcb_line_buffer:s_awr_data[379]} 979
   {tcb_line_buffer:s_awr_data[378]} 994
   {tcb_line_buffer:s_awr_data[377]} 994
-  {tcb_line_buffer:s_awr_data[376]} 1055
+  {tcb_line_buffer:s_awr_data[376]} 979
   {tcb_line_buffer:s_awr_data[375]} 994
   {tcb_line_buffer:s_awr_data[374]} 994
-  {tcb_line_buffer:s_awr_data[373]} 1055
+  {tcb_line_buffer:s_awr_data[373]} 979
   {tcb_line_buffer:s_awr_data[372]} 994
-  {tcb_line_buffer:s_awr_data[371]} 1055
+  {tcb_line_buffer:s_awr_data[371]} 979
   {tcb_line_buffer:s_awr_data[370]} 994
   {tcb_line_buffer:s_awr_data[369]} 994
   {tcb_line_buffer:s_awr_data[368]} 994
   {tcb_line_buffer:s_awr_data[367]} 994
-  {tcb_line_buffer:s_awr_data[366]} 1055
-  {tcb_line_buffer:s_awr_data[365]} 1055
+  {tcb_line_buffer:s_awr_data[366]} 979
+  {tcb_line_buffer:s_awr_data[365]} 979
   {tcb_line_buffer:s_awr_data[364]} 994
-  {tcb_line_buffer:s_awr_data[363]} 1055
-  {tcb_line_buffer:s_awr_data[362]} 1055
+  {tcb_line_buffer:s_awr_data[363]} 979
+  {tcb_line_buffer:s_awr_data[362]} 979
   {tcb_line_buffer:s_awr_data[361]} 994
   {tcb_line_buffer:s_awr_data[360]} 994
-  {tcb_line_buffer:s_awr_data[359]} 1056
+  {tcb_line_buffer:s_awr_data[359]} 979
   {tcb_line_buffer:s_awr_data[358]} 994
-  {tcb_line_buffer:s_awr_data[357]} 1055
+  {tcb_line_buffer:s_awr_data[357]} 979
   {tcb_line_buffer:s_awr_data[356]} 994
-  {tcb_line_buffer:s_awr_data[355]} 1055
-  {tcb_line_buffer:s_awr_data[354]} 1055
-  {tcb_line_buffer:s_awr_data[353]} 1055
-  {tcb_line_buffer:s_awr_data[352]} 1055
+  {tcb_line_buffer:s_awr_data[355]} 979
+  {tcb_line_buffer:s_awr_data[354]} 979
+  {tcb_line_buffer:s_awr_data[353]} 979
+  {tcb_line_buffer:s_awr_data[352]} 979
   {tcb_line_buffer:s_awr_data[351]} 994
   {tcb_line_buffer:s_awr_data[350]} 994
   {tcb_line_buffer:s_awr_data[349]} 994
   {tcb_line_buffer:s_awr_data[348]} 994
-  {tcb_line_buffer:s_awr_data[347]} 1055
+  {tcb_line_buffer:s_awr_data[347]} 979
   {tcb_line_buffer:s_awr_data[346]} 994
   {tcb_line_buffer:s_awr_data[345]} 994
-  {tcb_line_buffer:s_awr_data[344]} 1055
+  {tcb_line_buffer:s_awr_data[344]} 979
   {tcb_line_buffer:s_awr_data[343]} 994
   {tcb_line_buffer:s_awr_data[342]} 994
-  {tcb_line_buffer:s_awr_data[341]} 1055
+  {tcb_line_buffer:s_awr_data[341]} 979
   {tcb_line_buffer:s_awr_data[340]} 994
-  {tcb_line_buffer:s_awr_data[339]} 1055
+  {tcb_line_buffer:s_awr_data[339]} 979
   {tcb_line_buffer:s_awr_data[338]} 994
   {tcb_line_buffer:s_awr_data[337]} 994
   {tcb_line_buffer:s_awr_data[336]} 994
   {tcb_line_buffer:s_awr_data[335]} 994
-  {tcb_line_buffer:s_awr_data[334]} 1055
-  {tcb_line_buffer:s_awr_data[333]} 1055
+  {tcb_line_buffer:s_awr_data[334]} 979
+  {tcb_line_buffer:s_awr_data[333]} 979
   {tcb_line_buffer:s_awr_data[332]} 994
-  {tcb_line_buffer:s_awr_data[331]} 1055
-  {tcb_line_buffer:s_awr_data[330]} 1055
+  {tcb_line_buffer:s_awr_data[331]} 979
+  {tcb_line_buffer:s_awr_data[330]} 979
   {tcb_line_buffer:s_awr_data[329]} 994
   {tcb_line_buffer:s_awr_data[328]} 994
-  {tcb_line_buffer:s_awr_data[327]} 1056
+  {tcb_line_buffer:s_awr_data[327]} 979
   {tcb_line_buffer:s_awr_data[326]} 994
-  {tcb_line_buffer:s_awr_data[325]} 1055
+  {tcb_line_buffer:s_awr_data[325]} 979
   {tcb_line_buffer:s_awr_data[324]} 994
-  {tcb_line_buffer:s_awr_data[323]} 1055
-  {tcb_line_buffer:s_awr_data[322]} 1055
-  {tcb_line_buffer:s_awr_data[321]} 1055
-  {tcb_line_buffer:s_awr_data[320]} 1055
+  {tcb_line_buffer:s_awr_data[323]} 979
+  {tcb_line_buffer:s_awr_data[322]} 979
+  {tcb_line_buffer:s_awr_data[321]} 979
+  {tcb_line_buffer:s_awr_data[320]} 979
   {tcb_line_buffer:s_awr_data[319]} 994
   {tcb_line_buffer:s_awr_data[318]} 994
   {tcb_line_buffer:s_awr_data[317]} 994
   {tcb_line_buffer:s_awr_data[316]} 994
-  {tcb_line_buffer:s_awr_data[315]} 1055
+  {tcb_line_buffer:s_awr_data[315]} 979
   {tcb_line_buffer:s_awr_data[314]} 994
   {tcb_line_buffer:s_awr_data[313]} 994
-  {tcb_line_buffer:s_awr_data[312]} 1055
+  {tcb_line_buffer:s_awr_data[312]} 979
   {tcb_line_buffer:s_awr_data[311]} 994
   {tcb_line_buffer:s_awr_data[310]} 994
-  {tcb_line_buffer:s_awr_data[309]} 1055
+  {tcb_line_buffer:s_awr_data[309]} 979
   {tcb_line_buffer:s_awr_data[308]} 994
-  {tcb_line_buffer:s_awr_data[307]} 1055
+  {tcb_line_buffer:s_awr_data[307]} 979
   {tcb_line_buffer:s_awr_data[306]} 994
   {tcb_line_buffer:s_awr_data[305]} 994
   {tcb_line_buffer:s_awr_data[304]} 994
   {tcb_line_buffer:s_awr_data[303]} 994
-  {tcb_line_buffer:s_awr_data[302]} 1055
-  {tcb_line_buffer:s_awr_data[301]} 1055
+  {tcb_line_buffer:s_awr_data[302]} 979
+  {tcb_line_buffer:s_awr_data[301]} 979
   {tcb_line_buffer:s_awr_data[300]} 994
-  {tcb_line_buffer:s_awr_data[299]} 1055
-  {tcb_line_buffer:s_awr_data[298]} 1055
+  {tcb_line_buffer:s_awr_data[299]} 979
+  {tcb_line_buffer:s_awr_data[298]} 979
   {tcb_line_buffer:s_awr_data[297]} 994
   {tcb_line_buffer:s_awr_data[296]} 994
-  {tcb_line_buffer:s_awr_data[295]} 1056
+  {tcb_line_buffer:s_awr_data[295]} 979
   {tcb_line_buffer:s_awr_data[294]} 994
-  {tcb_line_buffer:s_awr_data[293]} 1055
+  {tcb_line_buffer:s_awr_data[293]} 979
   {tcb_line_buffer:s_awr_data[292]} 994
-  {tcb_line_buffer:s_awr_data[291]} 1055
-  {tcb_line_buffer:s_awr_data[290]} 1055
-  {tcb_line_buffer:s_awr_data[289]} 1055
-  {tcb_line_buffer:s_awr_data[288]} 1055
+  {tcb_line_buffer:s_awr_data[291]} 979
+  {tcb_line_buffer:s_awr_data[290]} 979
+  {tcb_line_buffer:s_awr_data[289]} 979
+  {tcb_line_buffer:s_awr_data[288]} 979
   {tcb_line_buffer:s_awr_data[287]} 994
   {tcb_line_buffer:s_awr_data[286]} 994
   {tcb_line_buffer:s_awr_data[285]} 994
   {tcb_line_buffer:s_awr_data[284]} 994
-  {tcb_line_buffer:s_awr_data[283]} 1055
+  {tcb_line_buffer:s_awr_data[283]} 979
   {tcb_line_buffer:s_awr_data[282]} 994
   {tcb_line_buffer:s_awr_data[281]} 994
-  {tcb_line_buffer:s_awr_data[280]} 1055
+  {tcb_line_buffer:s_awr_data[280]} 979
   {tcb_line_buffer:s_awr_data[279]} 994
   {tcb_line_buffer:s_awr_data[278]} 994
-  {tcb_line_buffer:s_awr_data[277]} 1055
+  {tcb_line_buffer:s_awr_data[277]} 979
   {tcb_line_buffer:s_awr_data[276]} 994
-  {tcb_line_buffer:s_awr_data[275]} 1055
+  {tcb_line_buffer:s_awr_data[275]} 979
   {tcb_line_buffer:s_awr_data[274]} 994
   {tcb_line_buffer:s_awr_data[273]} 994
   {tcb_line_buffer:s_awr_data[272]} 994
   {tcb_line_buffer:s_awr_data[271]} 994
-  {tcb_line_buffer:s_awr_data[270]} 1055
-  {tcb_line_buffer:s_awr_data[269]} 1055
+  {tcb_line_buffer:s_awr_data[270]} 979
+  {tcb_line_buffer:s_awr_data[269]} 979
   {tcb_line_buffer:s_awr_data[268]} 994
-  {tcb_line_buffer:s_awr_data[267]} 1055
-  {tcb_line_buffer:s_awr_data[266]} 1055
+  {tcb_line_buffer:s_awr_data[267]} 979
+  {tcb_line_buffer:s_awr_data[266]} 979
   {tcb_line_buffer:s_awr_data[265]} 994
   {tcb_line_buffer:s_awr_data[264]} 994
-  {tcb_line_buffer:s_awr_data[263]} 1056
+  {tcb_line_buffer:s_awr_data[263]} 979
   {tcb_line_buffer:s_awr_data[262]} 994
-  {tcb_line_buffer:s_awr_data[261]} 1055
+  {tcb_line_buffer:s_awr_data[261]} 979
   {tcb_line_buffer:s_awr_data[260]} 994
-  {tcb_line_buffer:s_awr_data[259]} 1055
-  {tcb_line_buffer:s_awr_data[258]} 1055
-  {tcb_line_buffer:s_awr_data[257]} 1055
-  {tcb_line_buffer:s_awr_data[256]} 1055
+  {tcb_line_buffer:s_awr_data[259]} 979
+  {tcb_line_buffer:s_awr_data[258]} 979
+  {tcb_line_buffer:s_awr_data[257]} 979
+  {tcb_line_buffer:s_awr_data[256]} 979
   {tcb_line_buffer:s_awr_data[255]} 994
   {tcb_line_buffer:s_awr_data[254]} 994
   {tcb_line_buffer:s_awr_data[253]} 994
   {tcb_line_buffer:s_awr_data[252]} 994
-  {tcb_line_buffer:s_awr_data[251]} 1055
+  {tcb_line_buffer:s_awr_data[251]} 979
   {tcb_line_buffer:s_awr_data[250]} 994
   {tcb_line_buffer:s_awr_data[249]} 994
-  {tcb_line_buffer:s_awr_data[248]} 1055
+  {tcb_line_buffer:s_awr_data[248]} 979
   {tcb_line_buffer:s_awr_data[247]} 994
   {tcb_line_buffer:s_awr_data[246]} 994
-  {tcb_line_buffer:s_awr_data[245]} 1055
+  {tcb_line_buffer:s_awr_data[245]} 979
   {tcb_line_buffer:s_awr_data[244]} 994
-  {tcb_line_buffer:s_awr_data[243]} 1055
+  {tcb_line_buffer:s_awr_data[243]} 979
   {tcb_line_buffer:s_awr_data[242]} 994
   {tcb_line_buffer:s_awr_data[241]} 994
   {tcb_line_buffer:s_awr_data[240]} 994
   {tcb_line_buffer:s_awr_data[239]} 994
-  {tcb_line_buffer:s_awr_data[238]} 1055
-  {tcb_line_buffer:s_awr_data[237]} 1055
+  {tcb_line_buffer:s_awr_data[238]} 979
+  {tcb_line_buffer:s_awr_data[237]} 979
   {tcb_line_buffer:s_awr_data[236]} 994
-  {tcb_line_buffer:s_awr_data[235]} 1055
-  {tcb_line_buffer:s_awr_data[234]} 1055
+  {tcb_line_buffer:s_awr_data[235]} 979
+  {tcb_line_buffer:s_awr_data[234]} 979
   {tcb_line_buffer:s_awr_data[233]} 994
   {tcb_line_buffer:s_awr_data[232]} 994
-  {tcb_line_buffer:s_awr_data[231]} 1056
+  {tcb_line_buffer:s_awr_data[231]} 979
   {tcb_line_buffer:s_awr_data[230]} 994
-  {tcb_line_buffer:s_awr_data[229]} 1055
+  {tcb_line_buffer:s_awr_data[229]} 979
   {tcb_line_buffer:s_awr_data[228]} 994
-  {tcb_line_buffer:s_awr_data[227]} 1055
-  {tcb_line_buffer:s_awr_data[226]} 1055
-  {tcb_line_buffer:s_awr_data[225]} 1055
-  {tcb_line_buffer:s_awr_data[224]} 1055
+  {tcb_line_buffer:s_awr_data[227]} 979
+  {tcb_line_buffer:s_awr_data[226]} 979
+  {tcb_line_buffer:s_awr_data[225]} 979
+  {tcb_line_buffer:s_awr_data[224]} 979
   {tcb_line_buffer:s_awr_data[223]} 994
   {tcb_line_buffer:s_awr_data[222]} 994
   {tcb_line_buffer:s_awr_data[221]} 994
   {tcb_line_buffer:s_awr_data[220]} 994
-  {tcb_line_buffer:s_awr_data[219]} 1055
+  {tcb_line_buffer:s_awr_data[219]} 979
   {tcb_line_buffer:s_awr_data[218]} 994
   {tcb_line_buffer:s_awr_data[217]} 994
-  {tcb_line_buffer:s_awr_data[216]} 1055
+  {tcb_line_buffer:s_awr_data[216]} 979
   {tcb_line_buffer:s_awr_data[215]} 994
   {tcb_line_buffer:s_awr_data[214]} 994
-  {tcb_line_buffer:s_awr_data[213]} 1055
+  {tcb_line_buffer:s_awr_data[213]} 979
   {tcb_line_buffer:s_awr_data[212]} 994
-  {tcb_line_buffer:s_awr_data[211]} 1055
+  {tcb_line_buffer:s_awr_data[211]} 979
   {tcb_line_buffer:s_awr_data[210]} 994
   {tcb_line_buffer:s_awr_data[209]} 994
   {tcb_line_buffer:s_awr_data[208]} 994
   {tcb_line_buffer:s_awr_data[207]} 994
-  {tcb_line_buffer:s_awr_data[206]} 1055
-  {tcb_line_buffer:s_awr_data[205]} 1055
+  {tcb_line_buffer:s_awr_data[206]} 979
+  {tcb_line_buffer:s_awr_data[205]} 979
   {tcb_line_buffer:s_awr_data[204]} 994
-  {tcb_line_buffer:s_awr_data[203]} 1055
-  {tcb_line_buffer:s_awr_data[202]} 1055
+  {tcb_line_buffer:s_awr_data[203]} 979
+  {tcb_line_buffer:s_awr_data[202]} 979
   {tcb_line_buffer:s_awr_data[201]} 994
   {tcb_line_buffer:s_awr_data[200]} 994
-  {tcb_line_buffer:s_awr_data[199]} 1056
+  {tcb_line_buffer:s_awr_data[199]} 979
   {tcb_line_buffer:s_awr_data[198]} 994
-  {tcb_line_buffer:s_awr_data[197]} 1055
+  {tcb_line_buffer:s_awr_data[197]} 979
   {tcb_line_buffer:s_awr_data[196]} 994
-  {tcb_line_buffer:s_awr_data[195]} 1055
-  {tcb_line_buffer:s_awr_data[194]} 1055
-  {tcb_line_buffer:s_awr_data[193]} 1055
-  {tcb_line_buffer:s_awr_data[192]} 1055
+  {tcb_line_buffer:s_awr_data[195]} 979
+  {tcb_line_buffer:s_awr_data[194]} 979
+  {tcb_line_buffer:s_awr_data[193]} 979
+  {tcb_line_buffer:s_awr_data[192]} 979
   {tcb_line_buffer:s_awr_data[191]} 994
   {tcb_line_buffer:s_awr_data[190]} 994
   {tcb_line_buffer:s_awr_data[189]} 994
   {tcb_line_buffer:s_awr_data[188]} 994
-  {tcb_line_buffer:s_awr_data[187]} 1055
+  {tcb_line_buffer:s_awr_data[187]} 979
   {tcb_line_buffer:s_awr_data[186]} 994
   {tcb_line_buffer:s_awr_data[185]} 994
-  {tcb_line_buffer:s_awr_data[184]} 1055
+  {tcb_line_buffer:s_awr_data[184]} 979
   {tcb_line_buffer:s_awr_data[183]} 994
   {tcb_line_buffer:s_awr_data[182]} 994
-  {tcb_line_buffer:s_awr_data[181]} 1055
+  {tcb_line_buffer:s_awr_data[181]} 979
   {tcb_line_buffer:s_awr_data[180]} 994
-  {tcb_line_buffer:s_awr_data[179]} 1055
+  {tcb_line_buffer:s_awr_data[179]} 979
   {tcb_line_buffer:s_awr_data[178]} 994
   {tcb_line_buffer:s_awr_data[177]} 994
   {tcb_line_buffer:s_awr_data[176]} 994
   {tcb_line_buffer:s_awr_data[175]} 994
-  {tcb_line_buffer:s_awr_data[174]} 1055
-  {tcb_line_buffer:s_awr_data[173]} 1055
+  {tcb_line_buffer:s_awr_data[174]} 979
+  {tcb_line_buffer:s_awr_data[173]} 979
   {tcb_line_buffer:s_awr_data[172]} 994
-  {tcb_line_buffer:s_awr_data[171]} 1055
-  {tcb_line_buffer:s_awr_data[170]} 1055
+  {tcb_line_buffer:s_awr_data[171]} 979
+  {tcb_line_buffer:s_awr_data[170]} 979
   {tcb_line_buffer:s_awr_data[169]} 994
   {tcb_line_buffer:s_awr_data[168]} 994
-  {tcb_line_buffer:s_awr_data[167]} 1056
+  {tcb_line_buffer:s_awr_data[167]} 979
   {tcb_line_buffer:s_awr_data[166]} 994
-  {tcb_line_buffer:s_awr_data[165]} 1055
+  {tcb_line_buffer:s_awr_data[165]} 979
   {tcb_line_buffer:s_awr_data[164]} 994
-  {tcb_line_buffer:s_awr_data[163]} 1055
-  {tcb_line_buffer:s_awr_data[162]} 1055
-  {tcb_line_buffer:s_awr_data[161]} 1055
-  {tcb_line_buffer:s_awr_data[160]} 1055
+  {tcb_line_buffer:s_awr_data[163]} 979
+  {tcb_line_buffer:s_awr_data[162]} 979
+  {tcb_line_buffer:s_awr_data[161]} 979
+  {tcb_line_buffer:s_awr_data[160]} 979
   {tcb_line_buffer:s_awr_data[159]} 994
   {tcb_line_buffer:s_awr_data[158]} 994
   {tcb_line_buffer:s_awr_data[157]} 994
   {tcb_line_buffer:s_awr_data[156]} 994
-  {tcb_line_buffer:s_awr_data[155]} 1055
+  {tcb_line_buffer:s_awr_data[155]} 979
   {tcb_line_buffer:s_awr_data[154]} 994
   {tcb_line_buffer:s_awr_data[153]} 994
-  {tcb_line_buffer:s_awr_data[152]} 1055
+  {tcb_line_buffer:s_awr_data[152]} 979
   {tcb_line_buffer:s_awr_data[151]} 994
   {tcb_line_buffer:s_awr_data[150]} 994
-  {tcb_line_buffer:s_awr_data[149]} 1055
+  {tcb_line_buffer:s_awr_data[149]} 979
   {tcb_line_buffer:s_awr_data[148]} 994
-  {tcb_line_buffer:s_awr_data[147]} 1055
+  {tcb_line_buffer:s_awr_data[147]} 979
   {tcb_line_buffer:s_awr_data[146]} 994
   {tcb_line_buffer:s_awr_data[145]} 994
   {tcb_line_buffer:s_awr_data[144]} 994
   {tcb_line_buffer:s_awr_data[143]} 994
-  {tcb_line_buffer:s_awr_data[142]} 1055
-  {tcb_line_buffer:s_awr_data[141]} 1055
+  {tcb_line_buffer:s_awr_data[142]} 979
+  {tcb_line_buffer:s_awr_data[141]} 979
   {tcb_line_buffer:s_awr_data[140]} 994
-  {tcb_line_buffer:s_awr_data[139]} 1055
-  {tcb_line_buffer:s_awr_data[138]} 1055
+  {tcb_line_buffer:s_awr_data[139]} 979
+  {tcb_line_buffer:s_awr_data[138]} 979
   {tcb_line_buffer:s_awr_data[137]} 994
   {tcb_line_buffer:s_awr_data[136]} 994
-  {tcb_line_buffer:s_awr_data[135]} 1056
+  {tcb_line_buffer:s_awr_data[135]} 979
   {tcb_line_buffer:s_awr_data[134]} 994
-  {tcb_line_buffer:s_awr_data[133]} 1055
+  {tcb_line_buffer:s_awr_data[133]} 979
   {tcb_line_buffer:s_awr_data[132]} 994
-  {tcb_line_buffer:s_awr_data[131]} 1055
-  {tcb_line_buffer:s_awr_data[130]} 1055
-  {tcb_line_buffer:s_awr_data[129]} 1055
-  {tcb_line_buffer:s_awr_data[128]} 1055
+  {tcb_line_buffer:s_awr_data[131]} 979
+  {tcb_line_buffer:s_awr_data[130]} 979
+  {tcb_line_buffer:s_awr_data[129]} 979
+  {tcb_line_buffer:s_awr_data[128]} 979
   {tcb_line_buffer:s_awr_data[127]} 994
   {tcb_line_buffer:s_awr_data[126]} 994
   {tcb_line_buffer:s_awr_data[125]} 994
   {tcb_line_buffer:s_awr_data[124]} 994
-  {tcb_line_buffer:s_awr_data[123]} 1055
+  {tcb_line_buffer:s_awr_data[123]} 979
   {tcb_line_buffer:s_awr_data[122]} 994
   {tcb_line_buffer:s_awr_data[121]} 994
-  {tcb_line_buffer:s_awr_data[120]} 1055
+  {tcb_line_buffer:s_awr_data[120]} 979
   {tcb_line_buffer:s_awr_data[119]} 994
   {tcb_line_buffer:s_awr_data[118]} 994
-  {tcb_line_buffer:s_awr_data[117]} 1055
+  {tcb_line_buffer:s_awr_data[117]} 979
   {tcb_line_buffer:s_awr_data[116]} 994
-  {tcb_line_buffer:s_awr_data[115]} 1055
+  {tcb_line_buffer:s_awr_data[115]} 979
   {tcb_line_buffer:s_awr_data[114]} 994
   {tcb_line_buffer:s_awr_data[113]} 994
   {tcb_line_buffer:s_awr_data[112]} 994
   {tcb_line_buffer:s_awr_data[111]} 994
-  {tcb_line_buffer:s_awr_data[110]} 1055
-  {tcb_line_buffer:s_awr_data[109]} 1055
+  {tcb_line_buffer:s_awr_data[110]} 979
+  {tcb_line_buffer:s_awr_data[109]} 979
   {tcb_line_buffer:s_awr_data[108]} 994
-  {tcb_line_buffer:s_awr_data[107]} 1055
-  {tcb_line_buffer:s_awr_data[106]} 1055
+  {tcb_line_buffer:s_awr_data[107]} 979
+  {tcb_line_buffer:s_awr_data[106]} 979
   {tcb_line_buffer:s_awr_data[105]} 994
   {tcb_line_buffer:s_awr_data[104]} 994
-  {tcb_line_buffer:s_awr_data[103]} 1056
+  {tcb_line_buffer:s_awr_data[103]} 979
   {tcb_line_buffer:s_awr_data[102]} 994
-  {tcb_line_buffer:s_awr_data[101]} 1055
+  {tcb_line_buffer:s_awr_data[101]} 979
   {tcb_line_buffer:s_awr_data[100]} 994
-  {tcb_line_buffer:s_awr_data[99]} 1055
-  {tcb_line_buffer:s_awr_data[98]} 1055
-  {tcb_line_buffer:s_awr_data[97]} 1055
-  {tcb_line_buffer:s_awr_data[96]} 1055
+  {tcb_line_buffer:s_awr_data[99]} 979
+  {tcb_line_buffer:s_awr_data[98]} 979
+  {tcb_line_buffer:s_awr_data[97]} 979
+  {tcb_line_buffer:s_awr_data[96]} 979
   {tcb_line_buffer:s_awr_data[95]} 994
   {tcb_line_buffer:s_awr_data[94]} 994
   {tcb_line_buffer:s_awr_data[93]} 994
   {tcb_line_buffer:s_awr_data[92]} 994
-  {tcb_line_buffer:s_awr_data[91]} 1055
+  {tcb_line_buffer:s_awr_data[91]} 979
   {tcb_line_buffer:s_awr_data[90]} 994
   {tcb_line_buffer:s_awr_data[89]} 994
-  {tcb_line_buffer:s_awr_data[88]} 1055
+  {tcb_line_buffer:s_awr_data[88]} 979
   {tcb_line_buffer:s_awr_data[87]} 994
   {tcb_line_buffer:s_awr_data[86]} 994
-  {tcb_line_buffer:s_awr_data[85]} 1055
+  {tcb_line_buffer:s_awr_data[85]} 979
   {tcb_line_buffer:s_awr_data[84]} 994
-  {tcb_line_buffer:s_awr_data[83]} 1055
+  {tcb_line_buffer:s_awr_data[83]} 979
   {tcb_line_buffer:s_awr_data[82]} 994
   {tcb_line_buffer:s_awr_data[81]} 994
   {tcb_line_buffer:s_awr_data[80]} 994
   {tcb_line_buffer:s_awr_data[79]} 994
-  {tcb_line_buffer:s_awr_data[78]} 1055
-  {tcb_line_buffer:s_awr_data[77]} 1055
+  {tcb_line_buffer:s_awr_data[78]} 979
+  {tcb_line_buffer:s_awr_data[77]} 979
   {tcb_line_buffer:s_awr_data[76]} 994
-  {tcb_line_buffer:s_awr_data[75]} 1055
-  {tcb_line_buffer:s_awr_data[74]} 1055
+  {tcb_line_buffer:s_awr_data[75]} 979
+  {tcb_line_buffer:s_awr_data[74]} 979
   {tcb_line_buffer:s_awr_data[73]} 994
   {tcb_line_buffer:s_awr_data[72]} 994
-  {tcb_line_buffer:s_awr_data[71]} 1056
+  {tcb_line_buffer:s_awr_data[71]} 979
   {tcb_line_buffer:s_awr_data[70]} 994
-  {tcb_line_buffer:s_awr_data[69]} 1055
+  {tcb_line_buffer:s_awr_data[69]} 979
   {tcb_line_buffer:s_awr_data[68]} 994
-  {tcb_line_buffer:s_awr_data[67]} 1055
-  {tcb_line_buffer:s_awr_data[66]} 1055
-  {tcb_line_buffer:s_awr_data[65]} 1055
-  {tcb_line_buffer:s_awr_data[64]} 1055
+  {tcb_line_buffer:s_awr_data[67]} 979
+  {tcb_line_buffer:s_awr_data[66]} 979
+  {tcb_line_buffer:s_awr_data[65]} 979
+  {tcb_line_buffer:s_awr_data[64]} 979
   {tcb_line_buffer:s_awr_data[63]} 994
   {tcb_line_buffer:s_awr_data[62]} 994
   {tcb_line_buffer:s_awr_data[61]} 994
   {tcb_line_buffer:s_awr_data[60]} 994
-  {tcb_line_buffer:s_awr_data[59]} 1055
+  {tcb_line_buffer:s_awr_data[59]} 979
   {tcb_line_buffer:s_awr_data[58]} 994
   {tcb_line_buffer:s_awr_data[57]} 994
-  {tcb_line_buffer:s_awr_data[56]} 1055
+  {tcb_line_buffer:s_awr_data[56]} 979
   {tcb_line_buffer:s_awr_data[55]} 994
   {tcb_line_buffer:s_awr_data[54]} 994
-  {tcb_line_buffer:s_awr_data[53]} 1055
+  {tcb_line_buffer:s_awr_data[53]} 979
   {tcb_line_buffer:s_awr_data[52]} 994
-  {tcb_line_buffer:s_awr_data[51]} 1055
+  {tcb_line_buffer:s_awr_data[51]} 979
   {tcb_line_buffer:s_awr_data[50]} 994
   {tcb_line_buffer:s_awr_data[49]} 994
   {tcb_line_buffer:s_awr_data[48]} 994
   {tcb_line_buffer:s_awr_data[47]} 994
-  {tcb_line_buffer:s_awr_data[46]} 1055
-  {tcb_line_buffer:s_awr_data[45]} 1055
+  {tcb_line_buffer:s_awr_data[46]} 979
+  {tcb_line_buffer:s_awr_data[45]} 979
   {tcb_line_buffer:s_awr_data[44]} 994
-  {tcb_line_buffer:s_awr_data[43]} 1055
-  {tcb_line_buffer:s_awr_data[42]} 1055
+  {tcb_line_buffer:s_awr_data[43]} 979
+  {tcb_line_buffer:s_awr_data[42]} 979
   {tcb_line_buffer:s_awr_data[41]} 994
   {tcb_line_buffer:s_awr_data[40]} 994
-  {tcb_line_buffer:s_awr_data[39]} 1056
+  {tcb_line_buffer:s_awr_data[39]} 979
   {tcb_line_buffer:s_awr_data[38]} 994
-  {tcb_line_buffer:s_awr_data[37]} 1055
+  {tcb_line_buffer:s_awr_data[37]} 979
   {tcb_line_buffer:s_awr_data[36]} 994
-  {tcb_line_buffer:s_awr_data[35]} 1055
-  {tcb_line_buffer:s_awr_data[34]} 1055
-  {tcb_line_buffer:s_awr_data[33]} 1055
-  {tcb_line_buffer:s_awr_data[32]} 1055
+  {tcb_line_buffer:s_awr_data[35]} 979
+  {tcb_line_buffer:s_awr_data[34]} 979
+  {tcb_line_buffer:s_awr_data[33]} 979
+  {tcb_line_buffer:s_awr_data[32]} 979
   {tcb_line_buffer:s_awr_data[31]} 994
   {tcb_line_buffer:s_awr_data[30]} 994
   {tcb_line_buffer:s_awr_data[29]} 994
   {tcb_line_buffer:s_awr_data[28]} 994
-  {tcb_line_buffer:s_awr_data[27]} 1056
+  {tcb_line_buffer:s_awr_data[27]} 979
   {tcb_line_buffer:s_awr_data[26]} 994
   {tcb_line_buffer:s_awr_data[25]} 994
-  {tcb_line_buffer:s_awr_data[24]} 1056
+  {tcb_line_buffer:s_awr_data[24]} 979
   {tcb_line_buffer:s_awr_data[23]} 994
   {tcb_line_buffer:s_awr_data[22]} 994
-  {tcb_line_buffer:s_awr_data[21]} 1056
+  {tcb_line_buffer:s_awr_data[21]} 979
   {tcb_line_buffer:s_awr_data[20]} 994
-  {tcb_line_buffer:s_awr_data[19]} 1056
+  {tcb_line_buffer:s_awr_data[19]} 979
   {tcb_line_buffer:s_awr_data[18]} 994
   {tcb_line_buffer:s_awr_data[17]} 994
   {tcb_line_buffer:s_awr_data[16]} 994
   {tcb_line_buffer:s_awr_data[15]} 994
-  {tcb_line_buffer:s_awr_data[14]} 1056
-  {tcb_line_buffer:s_awr_data[13]} 1056
+  {tcb_line_buffer:s_awr_data[14]} 979
+  {tcb_line_buffer:s_awr_data[13]} 979
   {tcb_line_buffer:s_awr_data[12]} 994
-  {tcb_line_buffer:s_awr_data[11]} 1056
-  {tcb_line_buffer:s_awr_data[10]} 1056
+  {tcb_line_buffer:s_awr_data[11]} 979
+  {tcb_line_buffer:s_awr_data[10]} 979
   {tcb_line_buffer:s_awr_data[9]} 994
   {tcb_line_buffer:s_awr_data[8]} 994
-  {tcb_line_buffer:s_awr_data[7]} 1056
+  {tcb_line_buffer:s_awr_data[7]} 979
   {tcb_line_buffer:s_awr_data[6]} 994
-  {tcb_line_buffer:s_awr_data[5]} 1056
+  {tcb_line_buffer:s_awr_data[5]} 979
   {tcb_line_buffer:s_awr_data[4]} 994
-  {tcb_line_buffer:s_awr_data[3]} 1058
-  {tcb_line_buffer:s_awr_data[2]} 1058
-  {tcb_line_buffer:s_awr_data[1]} 1057
-  {tcb_line_buffer:s_awr_data[0]} 1057
+  {tcb_line_buffer:s_awr_data[3]} 981
+  {tcb_line_buffer:s_awr_data[2]} 981
+  {tcb_line_buffer:s_awr_data[1]} 980
+  {tcb_line_buffer:s_awr_data[0]} 980
   tcb_line_buffer:s_awr_mask 549
-  tcb_line_buffer:s_snprd_valid 415
+  tcb_line_buffer:s_snprd_valid 392
   {tcb_line_buffer:s_snprd_slot[4]} 474
   {tcb_line_buffer:s_snprd_slot[3]} 462
   {tcb_line_buffer:s_snprd_slot[2]} 461
   {tcb_line_buffer:s_snprd_slot[1]} 474
   {tcb_line_buffer:s_snprd_slot[0]} 461
   tcb_line_buffer:s_snprd_id 1825
-  tcb_line_buffer:s_relrd_valid 1544
-  tcb_line_buffer:s_relrd_ready 1404
-  {tcb_line_buffer:s_relrd_slot[4]} 774
-  {tcb_line_buffer:s_relrd_slot[3]} 796
-  {tcb_line_buffer:s_relrd_slot[2]} 802
-  {tcb_line_buffer:s_relrd_slot[1]} 850
-  {tcb_line_buffer:s_relrd_slot[0]} 814
+  tcb_line_buffer:s_relrd_valid 1604
+  tcb_line_buffer:s_relrd_ready 1472
+  {tcb_line_buffer:s_relrd_slot[4]} 901
+  {tcb_line_buffer:s_relrd_slot[3]} 904
+  {tcb_line_buffer:s_relrd_slot[2]} 928
+  {tcb_line_buffer:s_relrd_slot[1]} 953
+  {tcb_line_buffer:s_relrd_slot[0]} 921
   {tcb_line_buffer:s_relrd_kind[1]} 1110
-  {tcb_line_buffer:s_relrd_kind[0]} 1911
+  {tcb_line_buffer:s_relrd_kind[0]} 1924
   {tcb_line_buffer:s_relrd_txn[7]} 1110
   {tcb_line_buffer:s_relrd_txn[6]} 1110
   {tcb_line_buffer:s_relrd_txn[5]} 1110
-  {tcb_line_buffer:s_relrd_txn[4]} 1888
-  {tcb_line_buffer:s_relrd_txn[3]} 1898
-  {tcb_line_buffer:s_relrd_txn[2]} 1901
-  {tcb_line_buffer:s_relrd_txn[1]} 1898
-  {tcb_line_buffer:s_relrd_txn[0]} 1904
-  tcb_line_buffer:s_relrd_be 1875
+  {tcb_line_buffer:s_relrd_txn[4]} 1912
+  {tcb_line_buffer:s_relrd_txn[3]} 1912
+  {tcb_line_buffer:s_relrd_txn[2]} 1923
+  {tcb_line_buffer:s_relrd_txn[1]} 1912
+  {tcb_line_buffer:s_relrd_txn[0]} 1918
+  tcb_line_buffer:s_relrd_be 1891
   tcb_line_buffer:m_rdat_valid 1799
   {tcb_line_buffer:m_rdat_kind[1]} 1948
   {tcb_line_buffer:m_rdat_kind[0]} 1916
   tcb_line_buffer:m_rdat_id 1929
-  tcb_line_buffer:m_rdat_data 1978
+  tcb_line_buffer:m_rdat_data 1986
   tcb_line_buffer:m_rdat_be 1947
   tcb_line_buffer:s_rbeat_valid 1696
   tcb_line_buffer:s_rbeat_slot 1757
@@ -6732,378 +6730,378 @@ array set port_boundary {
   {tcb_line_buffer:m_rbeat_data[2]} 1392
   {tcb_line_buffer:m_rbeat_data[1]} 1392
   {tcb_line_buffer:m_rbeat_data[0]} 1185
-  {tcb_order:ring_space[63]} 315
-  {tcb_order:ring_space[62]} 310
-  {tcb_order:ring_space[61]} 336
-  {tcb_order:ring_space[60]} 336
-  {tcb_order:ring_space[59]} 342
-  {tcb_order:ring_space[58]} 316
-  {tcb_order:ring_space[57]} 343
-  {tcb_order:ring_space[56]} 311
-  {tcb_order:ring_space[55]} 335
-  {tcb_order:ring_space[54]} 336
-  {tcb_order:ring_space[53]} 339
-  {tcb_order:ring_space[52]} 336
-  {tcb_order:ring_space[51]} 339
-  {tcb_order:ring_space[50]} 335
-  {tcb_order:ring_space[49]} 336
-  {tcb_order:ring_space[48]} 335
-  {tcb_order:ring_space[47]} 345
-  {tcb_order:ring_space[46]} 342
-  {tcb_order:ring_space[45]} 335
-  {tcb_order:ring_space[44]} 342
-  {tcb_order:ring_space[43]} 345
-  {tcb_order:ring_space[42]} 343
-  {tcb_order:ring_space[41]} 336
-  {tcb_order:ring_space[40]} 335
-  {tcb_order:ring_space[39]} 339
-  {tcb_order:ring_space[38]} 337
-  {tcb_order:ring_space[37]} 316
-  {tcb_order:ring_space[36]} 339
-  {tcb_order:ring_space[35]} 336
-  {tcb_order:ring_space[34]} 316
-  {tcb_order:ring_space[33]} 317
-  {tcb_order:ring_space[32]} 336
-  {tcb_order:ring_space[31]} 334
-  {tcb_order:ring_space[30]} 337
-  {tcb_order:ring_space[29]} 334
-  {tcb_order:ring_space[28]} 335
-  {tcb_order:ring_space[27]} 334
-  {tcb_order:ring_space[26]} 334
-  {tcb_order:ring_space[25]} 337
-  {tcb_order:ring_space[24]} 334
-  {tcb_order:ring_space[23]} 315
-  {tcb_order:ring_space[22]} 316
-  {tcb_order:ring_space[21]} 315
-  {tcb_order:ring_space[20]} 316
-  {tcb_order:ring_space[19]} 332
-  {tcb_order:ring_space[18]} 333
-  {tcb_order:ring_space[17]} 315
-  {tcb_order:ring_space[16]} 315
-  {tcb_order:ring_space[15]} 344
-  {tcb_order:ring_space[14]} 342
-  {tcb_order:ring_space[13]} 335
-  {tcb_order:ring_space[12]} 344
-  {tcb_order:ring_space[11]} 342
-  {tcb_order:ring_space[10]} 335
-  {tcb_order:ring_space[9]} 336
-  {tcb_order:ring_space[8]} 341
-  {tcb_order:ring_space[7]} 316
-  {tcb_order:ring_space[6]} 317
-  {tcb_order:ring_space[5]} 311
-  {tcb_order:ring_space[4]} 333
-  {tcb_order:ring_space[3]} 332
-  {tcb_order:ring_space[2]} 311
-  {tcb_order:ring_space[1]} 311
-  {tcb_order:ring_space[0]} 316
-  {tcb_order:oldest_vec[31]} 808
-  {tcb_order:oldest_vec[30]} 751
-  {tcb_order:oldest_vec[29]} 871
-  {tcb_order:oldest_vec[28]} 793
-  {tcb_order:oldest_vec[27]} 794
-  {tcb_order:oldest_vec[26]} 774
-  {tcb_order:oldest_vec[25]} 758
-  {tcb_order:oldest_vec[24]} 829
-  {tcb_order:oldest_vec[23]} 769
-  {tcb_order:oldest_vec[22]} 760
-  {tcb_order:oldest_vec[21]} 783
-  {tcb_order:oldest_vec[20]} 757
-  {tcb_order:oldest_vec[19]} 736
-  {tcb_order:oldest_vec[18]} 793
-  {tcb_order:oldest_vec[17]} 729
-  {tcb_order:oldest_vec[16]} 775
-  {tcb_order:oldest_vec[15]} 782
-  {tcb_order:oldest_vec[14]} 775
-  {tcb_order:oldest_vec[13]} 803
-  {tcb_order:oldest_vec[12]} 813
-  {tcb_order:oldest_vec[11]} 812
-  {tcb_order:oldest_vec[10]} 777
-  {tcb_order:oldest_vec[9]} 849
-  {tcb_order:oldest_vec[8]} 750
-  {tcb_order:oldest_vec[7]} 810
-  {tcb_order:oldest_vec[6]} 746
-  {tcb_order:oldest_vec[5]} 859
-  {tcb_order:oldest_vec[4]} 835
-  {tcb_order:oldest_vec[3]} 777
-  {tcb_order:oldest_vec[2]} 776
-  {tcb_order:oldest_vec[1]} 756
-  {tcb_order:oldest_vec[0]} 758
-  {tcb_order:pass_vec[31]} 1154
-  {tcb_order:pass_vec[30]} 1097
-  {tcb_order:pass_vec[29]} 1173
-  {tcb_order:pass_vec[28]} 1109
-  {tcb_order:pass_vec[27]} 1142
-  {tcb_order:pass_vec[26]} 1116
-  {tcb_order:pass_vec[25]} 1112
-  {tcb_order:pass_vec[24]} 1171
-  {tcb_order:pass_vec[23]} 1110
-  {tcb_order:pass_vec[22]} 1081
-  {tcb_order:pass_vec[21]} 1106
-  {tcb_order:pass_vec[20]} 1092
-  {tcb_order:pass_vec[19]} 1089
-  {tcb_order:pass_vec[18]} 1149
-  {tcb_order:pass_vec[17]} 1068
-  {tcb_order:pass_vec[16]} 1150
-  {tcb_order:pass_vec[15]} 1160
-  {tcb_order:pass_vec[14]} 1115
-  {tcb_order:pass_vec[13]} 1160
-  {tcb_order:pass_vec[12]} 1177
-  {tcb_order:pass_vec[11]} 1145
-  {tcb_order:pass_vec[10]} 1128
-  {tcb_order:pass_vec[9]} 1181
-  {tcb_order:pass_vec[8]} 1140
-  {tcb_order:pass_vec[7]} 1141
-  {tcb_order:pass_vec[6]} 1072
-  {tcb_order:pass_vec[5]} 1229
-  {tcb_order:pass_vec[4]} 1203
-  {tcb_order:pass_vec[3]} 1127
-  {tcb_order:pass_vec[2]} 1150
-  {tcb_order:pass_vec[1]} 1103
-  {tcb_order:pass_vec[0]} 1126
-  {tcb_order:fence_vec[31]} 1433
-  {tcb_order:fence_vec[30]} 1472
-  {tcb_order:fence_vec[29]} 1447
-  {tcb_order:fence_vec[28]} 1461
-  {tcb_order:fence_vec[27]} 1439
-  {tcb_order:fence_vec[26]} 1487
-  {tcb_order:fence_vec[25]} 1444
-  {tcb_order:fence_vec[24]} 1484
-  {tcb_order:fence_vec[23]} 1436
-  {tcb_order:fence_vec[22]} 1441
-  {tcb_order:fence_vec[21]} 1432
-  {tcb_order:fence_vec[20]} 1457
-  {tcb_order:fence_vec[19]} 1414
-  {tcb_order:fence_vec[18]} 1424
-  {tcb_order:fence_vec[17]} 1391
-  {tcb_order:fence_vec[16]} 1424
-  {tcb_order:fence_vec[15]} 1443
-  {tcb_order:fence_vec[14]} 1482
-  {tcb_order:fence_vec[13]} 1487
-  {tcb_order:fence_vec[12]} 1492
-  {tcb_order:fence_vec[11]} 1435
-  {tcb_order:fence_vec[10]} 1424
-  {tcb_order:fence_vec[9]} 1480
-  {tcb_order:fence_vec[8]} 1471
-  {tcb_order:fence_vec[7]} 1466
-  {tcb_order:fence_vec[6]} 1456
-  {tcb_order:fence_vec[5]} 1485
-  {tcb_order:fence_vec[4]} 1496
-  {tcb_order:fence_vec[3]} 1432
-  {tcb_order:fence_vec[2]} 1434
-  {tcb_order:fence_vec[1]} 1431
-  {tcb_order:fence_vec[0]} 1450
-  {tcb_order:issue_vec[31]} 973
-  {tcb_order:issue_vec[30]} 1012
-  {tcb_order:issue_vec[29]} 956
-  {tcb_order:issue_vec[28]} 988
-  {tcb_order:issue_vec[27]} 984
-  {tcb_order:issue_vec[26]} 973
-  {tcb_order:issue_vec[25]} 989
-  {tcb_order:issue_vec[24]} 981
-  {tcb_order:issue_vec[23]} 948
-  {tcb_order:issue_vec[22]} 954
-  {tcb_order:issue_vec[21]} 1002
-  {tcb_order:issue_vec[20]} 980
-  {tcb_order:issue_vec[19]} 974
-  {tcb_order:issue_vec[18]} 996
-  {tcb_order:issue_vec[17]} 967
-  {tcb_order:issue_vec[16]} 954
-  {tcb_order:issue_vec[15]} 986
-  {tcb_order:issue_vec[14]} 978
-  {tcb_order:issue_vec[13]} 984
-  {tcb_order:issue_vec[12]} 989
-  {tcb_order:issue_vec[11]} 979
-  {tcb_order:issue_vec[10]} 998
-  {tcb_order:issue_vec[9]} 975
-  {tcb_order:issue_vec[8]} 1010
-  {tcb_order:issue_vec[7]} 989
-  {tcb_order:issue_vec[6]} 969
-  {tcb_order:issue_vec[5]} 1001
-  {tcb_order:issue_vec[4]} 985
-  {tcb_order:issue_vec[3]} 968
-  {tcb_order:issue_vec[2]} 960
-  {tcb_order:issue_vec[1]} 981
-  {tcb_order:issue_vec[0]} 968
-  {tcb_order:issue_adv_vec[31]} 1205
-  {tcb_order:issue_adv_vec[30]} 1222
-  {tcb_order:issue_adv_vec[29]} 1189
-  {tcb_order:issue_adv_vec[28]} 1216
-  {tcb_order:issue_adv_vec[27]} 1221
-  {tcb_order:issue_adv_vec[26]} 1221
-  {tcb_order:issue_adv_vec[25]} 1227
-  {tcb_order:issue_adv_vec[24]} 1229
-  {tcb_order:issue_adv_vec[23]} 1196
-  {tcb_order:issue_adv_vec[22]} 1188
-  {tcb_order:issue_adv_vec[21]} 1237
-  {tcb_order:issue_adv_vec[20]} 1211
-  {tcb_order:issue_adv_vec[19]} 1217
-  {tcb_order:issue_adv_vec[18]} 1235
-  {tcb_order:issue_adv_vec[17]} 1210
-  {tcb_order:issue_adv_vec[16]} 1196
-  {tcb_order:issue_adv_vec[15]} 1216
-  {tcb_order:issue_adv_vec[14]} 1207
-  {tcb_order:issue_adv_vec[13]} 1214
-  {tcb_order:issue_adv_vec[12]} 1217
-  {tcb_order:issue_adv_vec[11]} 1223
-  {tcb_order:issue_adv_vec[10]} 1241
-  {tcb_order:issue_adv_vec[9]} 1221
-  {tcb_order:issue_adv_vec[8]} 1250
-  {tcb_order:issue_adv_vec[7]} 1226
-  {tcb_order:issue_adv_vec[6]} 1206
-  {tcb_order:issue_adv_vec[5]} 1237
-  {tcb_order:issue_adv_vec[4]} 1223
-  {tcb_order:issue_adv_vec[3]} 1210
-  {tcb_order:issue_adv_vec[2]} 1215
-  {tcb_order:issue_adv_vec[1]} 1236
-  {tcb_order:issue_adv_vec[0]} 1224
-  {tcb_order:stream_busy[63]} 1375
-  {tcb_order:stream_busy[62]} 1336
-  {tcb_order:stream_busy[61]} 1396
-  {tcb_order:stream_busy[60]} 1400
-  {tcb_order:stream_busy[59]} 1358
-  {tcb_order:stream_busy[58]} 1362
-  {tcb_order:stream_busy[57]} 1398
-  {tcb_order:stream_busy[56]} 1405
-  {tcb_order:stream_busy[55]} 1393
-  {tcb_order:stream_busy[54]} 1358
-  {tcb_order:stream_busy[53]} 1368
-  {tcb_order:stream_busy[52]} 1430
-  {tcb_order:stream_busy[51]} 1362
-  {tcb_order:stream_busy[50]} 1402
-  {tcb_order:stream_busy[49]} 1377
-  {tcb_order:stream_busy[48]} 1351
-  {tcb_order:stream_busy[47]} 1384
-  {tcb_order:stream_busy[46]} 1365
-  {tcb_order:stream_busy[45]} 1389
-  {tcb_order:stream_busy[44]} 1317
-  {tcb_order:stream_busy[43]} 1354
-  {tcb_order:stream_busy[42]} 1386
-  {tcb_order:stream_busy[41]} 1351
-  {tcb_order:stream_busy[40]} 1379
+  {tcb_order:ring_space[63]} 298
+  {tcb_order:ring_space[62]} 293
+  {tcb_order:ring_space[61]} 303
+  {tcb_order:ring_space[60]} 303
+  {tcb_order:ring_space[59]} 309
+  {tcb_order:ring_space[58]} 298
+  {tcb_order:ring_space[57]} 309
+  {tcb_order:ring_space[56]} 294
+  {tcb_order:ring_space[55]} 303
+  {tcb_order:ring_space[54]} 303
+  {tcb_order:ring_space[53]} 306
+  {tcb_order:ring_space[52]} 303
+  {tcb_order:ring_space[51]} 306
+  {tcb_order:ring_space[50]} 303
+  {tcb_order:ring_space[49]} 304
+  {tcb_order:ring_space[48]} 303
+  {tcb_order:ring_space[47]} 310
+  {tcb_order:ring_space[46]} 308
+  {tcb_order:ring_space[45]} 303
+  {tcb_order:ring_space[44]} 308
+  {tcb_order:ring_space[43]} 311
+  {tcb_order:ring_space[42]} 309
+  {tcb_order:ring_space[41]} 304
+  {tcb_order:ring_space[40]} 303
+  {tcb_order:ring_space[39]} 306
+  {tcb_order:ring_space[38]} 304
+  {tcb_order:ring_space[37]} 299
+  {tcb_order:ring_space[36]} 306
+  {tcb_order:ring_space[35]} 304
+  {tcb_order:ring_space[34]} 299
+  {tcb_order:ring_space[33]} 299
+  {tcb_order:ring_space[32]} 304
+  {tcb_order:ring_space[31]} 302
+  {tcb_order:ring_space[30]} 305
+  {tcb_order:ring_space[29]} 302
+  {tcb_order:ring_space[28]} 302
+  {tcb_order:ring_space[27]} 302
+  {tcb_order:ring_space[26]} 302
+  {tcb_order:ring_space[25]} 304
+  {tcb_order:ring_space[24]} 302
+  {tcb_order:ring_space[23]} 298
+  {tcb_order:ring_space[22]} 298
+  {tcb_order:ring_space[21]} 298
+  {tcb_order:ring_space[20]} 299
+  {tcb_order:ring_space[19]} 300
+  {tcb_order:ring_space[18]} 301
+  {tcb_order:ring_space[17]} 298
+  {tcb_order:ring_space[16]} 298
+  {tcb_order:ring_space[15]} 310
+  {tcb_order:ring_space[14]} 308
+  {tcb_order:ring_space[13]} 303
+  {tcb_order:ring_space[12]} 310
+  {tcb_order:ring_space[11]} 308
+  {tcb_order:ring_space[10]} 302
+  {tcb_order:ring_space[9]} 303
+  {tcb_order:ring_space[8]} 308
+  {tcb_order:ring_space[7]} 299
+  {tcb_order:ring_space[6]} 299
+  {tcb_order:ring_space[5]} 294
+  {tcb_order:ring_space[4]} 301
+  {tcb_order:ring_space[3]} 301
+  {tcb_order:ring_space[2]} 294
+  {tcb_order:ring_space[1]} 295
+  {tcb_order:ring_space[0]} 299
+  {tcb_order:oldest_vec[31]} 762
+  {tcb_order:oldest_vec[30]} 790
+  {tcb_order:oldest_vec[29]} 810
+  {tcb_order:oldest_vec[28]} 773
+  {tcb_order:oldest_vec[27]} 774
+  {tcb_order:oldest_vec[26]} 770
+  {tcb_order:oldest_vec[25]} 754
+  {tcb_order:oldest_vec[24]} 730
+  {tcb_order:oldest_vec[23]} 683
+  {tcb_order:oldest_vec[22]} 813
+  {tcb_order:oldest_vec[21]} 760
+  {tcb_order:oldest_vec[20]} 781
+  {tcb_order:oldest_vec[19]} 673
+  {tcb_order:oldest_vec[18]} 714
+  {tcb_order:oldest_vec[17]} 684
+  {tcb_order:oldest_vec[16]} 723
+  {tcb_order:oldest_vec[15]} 768
+  {tcb_order:oldest_vec[14]} 790
+  {tcb_order:oldest_vec[13]} 759
+  {tcb_order:oldest_vec[12]} 769
+  {tcb_order:oldest_vec[11]} 727
+  {tcb_order:oldest_vec[10]} 739
+  {tcb_order:oldest_vec[9]} 767
+  {tcb_order:oldest_vec[8]} 703
+  {tcb_order:oldest_vec[7]} 727
+  {tcb_order:oldest_vec[6]} 762
+  {tcb_order:oldest_vec[5]} 791
+  {tcb_order:oldest_vec[4]} 763
+  {tcb_order:oldest_vec[3]} 678
+  {tcb_order:oldest_vec[2]} 658
+  {tcb_order:oldest_vec[1]} 751
+  {tcb_order:oldest_vec[0]} 709
+  {tcb_order:pass_vec[31]} 1248
+  {tcb_order:pass_vec[30]} 1253
+  {tcb_order:pass_vec[29]} 1249
+  {tcb_order:pass_vec[28]} 1240
+  {tcb_order:pass_vec[27]} 1244
+  {tcb_order:pass_vec[26]} 1254
+  {tcb_order:pass_vec[25]} 1246
+  {tcb_order:pass_vec[24]} 1233
+  {tcb_order:pass_vec[23]} 1082
+  {tcb_order:pass_vec[22]} 1258
+  {tcb_order:pass_vec[21]} 1239
+  {tcb_order:pass_vec[20]} 1251
+  {tcb_order:pass_vec[19]} 1078
+  {tcb_order:pass_vec[18]} 1208
+  {tcb_order:pass_vec[17]} 1080
+  {tcb_order:pass_vec[16]} 1227
+  {tcb_order:pass_vec[15]} 1248
+  {tcb_order:pass_vec[14]} 1251
+  {tcb_order:pass_vec[13]} 1236
+  {tcb_order:pass_vec[12]} 1255
+  {tcb_order:pass_vec[11]} 1201
+  {tcb_order:pass_vec[10]} 1220
+  {tcb_order:pass_vec[9]} 1236
+  {tcb_order:pass_vec[8]} 1210
+  {tcb_order:pass_vec[7]} 1229
+  {tcb_order:pass_vec[6]} 1233
+  {tcb_order:pass_vec[5]} 1260
+  {tcb_order:pass_vec[4]} 1254
+  {tcb_order:pass_vec[3]} 1200
+  {tcb_order:pass_vec[2]} 1063
+  {tcb_order:pass_vec[1]} 1232
+  {tcb_order:pass_vec[0]} 1213
+  {tcb_order:fence_vec[31]} 1516
+  {tcb_order:fence_vec[30]} 1532
+  {tcb_order:fence_vec[29]} 1517
+  {tcb_order:fence_vec[28]} 1499
+  {tcb_order:fence_vec[27]} 1532
+  {tcb_order:fence_vec[26]} 1531
+  {tcb_order:fence_vec[25]} 1499
+  {tcb_order:fence_vec[24]} 1537
+  {tcb_order:fence_vec[23]} 1479
+  {tcb_order:fence_vec[22]} 1492
+  {tcb_order:fence_vec[21]} 1482
+  {tcb_order:fence_vec[20]} 1515
+  {tcb_order:fence_vec[19]} 1469
+  {tcb_order:fence_vec[18]} 1496
+  {tcb_order:fence_vec[17]} 1452
+  {tcb_order:fence_vec[16]} 1503
+  {tcb_order:fence_vec[15]} 1524
+  {tcb_order:fence_vec[14]} 1528
+  {tcb_order:fence_vec[13]} 1571
+  {tcb_order:fence_vec[12]} 1554
+  {tcb_order:fence_vec[11]} 1517
+  {tcb_order:fence_vec[10]} 1525
+  {tcb_order:fence_vec[9]} 1552
+  {tcb_order:fence_vec[8]} 1567
+  {tcb_order:fence_vec[7]} 1497
+  {tcb_order:fence_vec[6]} 1527
+  {tcb_order:fence_vec[5]} 1526
+  {tcb_order:fence_vec[4]} 1538
+  {tcb_order:fence_vec[3]} 1524
+  {tcb_order:fence_vec[2]} 1510
+  {tcb_order:fence_vec[1]} 1545
+  {tcb_order:fence_vec[0]} 1551
+  {tcb_order:issue_vec[31]} 901
+  {tcb_order:issue_vec[30]} 912
+  {tcb_order:issue_vec[29]} 926
+  {tcb_order:issue_vec[28]} 915
+  {tcb_order:issue_vec[27]} 932
+  {tcb_order:issue_vec[26]} 922
+  {tcb_order:issue_vec[25]} 950
+  {tcb_order:issue_vec[24]} 920
+  {tcb_order:issue_vec[23]} 909
+  {tcb_order:issue_vec[22]} 927
+  {tcb_order:issue_vec[21]} 921
+  {tcb_order:issue_vec[20]} 901
+  {tcb_order:issue_vec[19]} 892
+  {tcb_order:issue_vec[18]} 881
+  {tcb_order:issue_vec[17]} 911
+  {tcb_order:issue_vec[16]} 921
+  {tcb_order:issue_vec[15]} 881
+  {tcb_order:issue_vec[14]} 900
+  {tcb_order:issue_vec[13]} 900
+  {tcb_order:issue_vec[12]} 904
+  {tcb_order:issue_vec[11]} 902
+  {tcb_order:issue_vec[10]} 864
+  {tcb_order:issue_vec[9]} 907
+  {tcb_order:issue_vec[8]} 881
+  {tcb_order:issue_vec[7]} 898
+  {tcb_order:issue_vec[6]} 901
+  {tcb_order:issue_vec[5]} 942
+  {tcb_order:issue_vec[4]} 910
+  {tcb_order:issue_vec[3]} 978
+  {tcb_order:issue_vec[2]} 902
+  {tcb_order:issue_vec[1]} 905
+  {tcb_order:issue_vec[0]} 912
+  {tcb_order:issue_adv_vec[31]} 1296
+  {tcb_order:issue_adv_vec[30]} 1307
+  {tcb_order:issue_adv_vec[29]} 1298
+  {tcb_order:issue_adv_vec[28]} 1288
+  {tcb_order:issue_adv_vec[27]} 1311
+  {tcb_order:issue_adv_vec[26]} 1298
+  {tcb_order:issue_adv_vec[25]} 1326
+  {tcb_order:issue_adv_vec[24]} 1308
+  {tcb_order:issue_adv_vec[23]} 1282
+  {tcb_order:issue_adv_vec[22]} 1297
+  {tcb_order:issue_adv_vec[21]} 1295
+  {tcb_order:issue_adv_vec[20]} 1273
+  {tcb_order:issue_adv_vec[19]} 1272
+  {tcb_order:issue_adv_vec[18]} 1273
+  {tcb_order:issue_adv_vec[17]} 1289
+  {tcb_order:issue_adv_vec[16]} 1308
+  {tcb_order:issue_adv_vec[15]} 1257
+  {tcb_order:issue_adv_vec[14]} 1271
+  {tcb_order:issue_adv_vec[13]} 1274
+  {tcb_order:issue_adv_vec[12]} 1276
+  {tcb_order:issue_adv_vec[11]} 1283
+  {tcb_order:issue_adv_vec[10]} 1247
+  {tcb_order:issue_adv_vec[9]} 1286
+  {tcb_order:issue_adv_vec[8]} 1265
+  {tcb_order:issue_adv_vec[7]} 1285
+  {tcb_order:issue_adv_vec[6]} 1293
+  {tcb_order:issue_adv_vec[5]} 1324
+  {tcb_order:issue_adv_vec[4]} 1305
+  {tcb_order:issue_adv_vec[3]} 1331
+  {tcb_order:issue_adv_vec[2]} 1276
+  {tcb_order:issue_adv_vec[1]} 1290
+  {tcb_order:issue_adv_vec[0]} 1301
+  {tcb_order:stream_busy[63]} 1366
+  {tcb_order:stream_busy[62]} 1324
+  {tcb_order:stream_busy[61]} 1411
+  {tcb_order:stream_busy[60]} 1407
+  {tcb_order:stream_busy[59]} 1370
+  {tcb_order:stream_busy[58]} 1372
+  {tcb_order:stream_busy[57]} 1418
+  {tcb_order:stream_busy[56]} 1414
+  {tcb_order:stream_busy[55]} 1399
+  {tcb_order:stream_busy[54]} 1367
+  {tcb_order:stream_busy[53]} 1362
+  {tcb_order:stream_busy[52]} 1385
+  {tcb_order:stream_busy[51]} 1339
+  {tcb_order:stream_busy[50]} 1391
+  {tcb_order:stream_busy[49]} 1388
+  {tcb_order:stream_busy[48]} 1357
+  {tcb_order:stream_busy[47]} 1383
+  {tcb_order:stream_busy[46]} 1363
+  {tcb_order:stream_busy[45]} 1356
+  {tcb_order:stream_busy[44]} 1360
+  {tcb_order:stream_busy[43]} 1355
+  {tcb_order:stream_busy[42]} 1406
+  {tcb_order:stream_busy[41]} 1348
+  {tcb_order:stream_busy[40]} 1393
   {tcb_order:stream_busy[39]} 1380
   {tcb_order:stream_busy[38]} 1354
-  {tcb_order:stream_busy[37]} 1336
-  {tcb_order:stream_busy[36]} 1365
-  {tcb_order:stream_busy[35]} 1350
-  {tcb_order:stream_busy[34]} 1387
-  {tcb_order:stream_busy[33]} 1360
-  {tcb_order:stream_busy[32]} 1319
-  {tcb_order:stream_busy[31]} 1380
-  {tcb_order:stream_busy[30]} 1355
-  {tcb_order:stream_busy[29]} 1384
-  {tcb_order:stream_busy[28]} 1355
-  {tcb_order:stream_busy[27]} 1352
-  {tcb_order:stream_busy[26]} 1357
-  {tcb_order:stream_busy[25]} 1353
-  {tcb_order:stream_busy[24]} 1438
-  {tcb_order:stream_busy[23]} 1353
-  {tcb_order:stream_busy[22]} 1349
-  {tcb_order:stream_busy[21]} 1331
-  {tcb_order:stream_busy[20]} 1352
-  {tcb_order:stream_busy[19]} 1328
-  {tcb_order:stream_busy[18]} 1318
-  {tcb_order:stream_busy[17]} 1359
-  {tcb_order:stream_busy[16]} 1331
-  {tcb_order:stream_busy[15]} 1379
-  {tcb_order:stream_busy[14]} 1423
-  {tcb_order:stream_busy[13]} 1427
-  {tcb_order:stream_busy[12]} 1435
-  {tcb_order:stream_busy[11]} 1391
-  {tcb_order:stream_busy[10]} 1379
-  {tcb_order:stream_busy[9]} 1382
-  {tcb_order:stream_busy[8]} 1376
-  {tcb_order:stream_busy[7]} 1364
-  {tcb_order:stream_busy[6]} 1359
-  {tcb_order:stream_busy[5]} 1336
-  {tcb_order:stream_busy[4]} 1325
-  {tcb_order:stream_busy[3]} 1328
-  {tcb_order:stream_busy[2]} 1336
-  {tcb_order:stream_busy[1]} 1350
-  {tcb_order:stream_busy[0]} 1356
-  {tcb_order:ordered_mode[63]} 309
-  {tcb_order:ordered_mode[62]} 319
-  {tcb_order:ordered_mode[61]} 304
-  {tcb_order:ordered_mode[60]} 318
-  {tcb_order:ordered_mode[59]} 314
-  {tcb_order:ordered_mode[58]} 314
-  {tcb_order:ordered_mode[57]} 318
-  {tcb_order:ordered_mode[56]} 316
-  {tcb_order:ordered_mode[55]} 312
-  {tcb_order:ordered_mode[54]} 313
-  {tcb_order:ordered_mode[53]} 305
-  {tcb_order:ordered_mode[52]} 305
-  {tcb_order:ordered_mode[51]} 309
-  {tcb_order:ordered_mode[50]} 313
-  {tcb_order:ordered_mode[49]} 314
-  {tcb_order:ordered_mode[48]} 308
-  {tcb_order:ordered_mode[47]} 313
-  {tcb_order:ordered_mode[46]} 311
-  {tcb_order:ordered_mode[45]} 311
-  {tcb_order:ordered_mode[44]} 312
-  {tcb_order:ordered_mode[43]} 307
-  {tcb_order:ordered_mode[42]} 314
-  {tcb_order:ordered_mode[41]} 310
-  {tcb_order:ordered_mode[40]} 311
-  {tcb_order:ordered_mode[39]} 308
-  {tcb_order:ordered_mode[38]} 310
-  {tcb_order:ordered_mode[37]} 313
-  {tcb_order:ordered_mode[36]} 315
-  {tcb_order:ordered_mode[35]} 317
-  {tcb_order:ordered_mode[34]} 309
-  {tcb_order:ordered_mode[33]} 312
-  {tcb_order:ordered_mode[32]} 310
-  {tcb_order:ordered_mode[31]} 306
-  {tcb_order:ordered_mode[30]} 309
-  {tcb_order:ordered_mode[29]} 311
-  {tcb_order:ordered_mode[28]} 317
-  {tcb_order:ordered_mode[27]} 304
-  {tcb_order:ordered_mode[26]} 310
-  {tcb_order:ordered_mode[25]} 319
-  {tcb_order:ordered_mode[24]} 307
-  {tcb_order:ordered_mode[23]} 302
-  {tcb_order:ordered_mode[22]} 311
-  {tcb_order:ordered_mode[21]} 308
-  {tcb_order:ordered_mode[20]} 306
-  {tcb_order:ordered_mode[19]} 313
-  {tcb_order:ordered_mode[18]} 309
-  {tcb_order:ordered_mode[17]} 305
-  {tcb_order:ordered_mode[16]} 313
-  {tcb_order:ordered_mode[15]} 305
-  {tcb_order:ordered_mode[14]} 309
-  {tcb_order:ordered_mode[13]} 320
-  {tcb_order:ordered_mode[12]} 306
-  {tcb_order:ordered_mode[11]} 305
-  {tcb_order:ordered_mode[10]} 309
-  {tcb_order:ordered_mode[9]} 312
-  {tcb_order:ordered_mode[8]} 302
-  {tcb_order:ordered_mode[7]} 315
-  {tcb_order:ordered_mode[6]} 317
-  {tcb_order:ordered_mode[5]} 306
-  {tcb_order:ordered_mode[4]} 307
-  {tcb_order:ordered_mode[3]} 325
-  {tcb_order:ordered_mode[2]} 307
-  {tcb_order:ordered_mode[1]} 318
-  {tcb_order:ordered_mode[0]} 312
-  {tcb_order:ctx_rd_stream[5]} 306
-  {tcb_order:ctx_rd_stream[4]} 294
-  {tcb_order:ctx_rd_stream[3]} 296
-  {tcb_order:ctx_rd_stream[2]} 303
-  {tcb_order:ctx_rd_stream[1]} 319
-  {tcb_order:ctx_rd_stream[0]} 300
-  {tcb_order:ctx_rd_base[8]} 1920
-  {tcb_order:ctx_rd_base[7]} 1910
-  {tcb_order:ctx_rd_base[6]} 1912
-  {tcb_order:ctx_rd_base[5]} 1953
-  {tcb_order:ctx_rd_base[4]} 1951
-  {tcb_order:ctx_rd_base[3]} 1928
-  {tcb_order:ctx_rd_base[2]} 1899
-  {tcb_order:ctx_rd_base[1]} 1910
-  {tcb_order:ctx_rd_base[0]} 1910
-  {tcb_order:ctx_rd_size_log2[3]} 1921
-  {tcb_order:ctx_rd_size_log2[2]} 1919
-  {tcb_order:ctx_rd_size_log2[1]} 1914
-  {tcb_order:ctx_rd_size_log2[0]} 1956
-  {tcb_order:alloc_ptr_bus[575]} 596
+  {tcb_order:stream_busy[37]} 1329
+  {tcb_order:stream_busy[36]} 1357
+  {tcb_order:stream_busy[35]} 1320
+  {tcb_order:stream_busy[34]} 1350
+  {tcb_order:stream_busy[33]} 1347
+  {tcb_order:stream_busy[32]} 1335
+  {tcb_order:stream_busy[31]} 1391
+  {tcb_order:stream_busy[30]} 1382
+  {tcb_order:stream_busy[29]} 1389
+  {tcb_order:stream_busy[28]} 1366
+  {tcb_order:stream_busy[27]} 1350
+  {tcb_order:stream_busy[26]} 1369
+  {tcb_order:stream_busy[25]} 1360
+  {tcb_order:stream_busy[24]} 1386
+  {tcb_order:stream_busy[23]} 1363
+  {tcb_order:stream_busy[22]} 1357
+  {tcb_order:stream_busy[21]} 1333
+  {tcb_order:stream_busy[20]} 1361
+  {tcb_order:stream_busy[19]} 1334
+  {tcb_order:stream_busy[18]} 1337
+  {tcb_order:stream_busy[17]} 1370
+  {tcb_order:stream_busy[16]} 1330
+  {tcb_order:stream_busy[15]} 1335
+  {tcb_order:stream_busy[14]} 1421
+  {tcb_order:stream_busy[13]} 1411
+  {tcb_order:stream_busy[12]} 1395
+  {tcb_order:stream_busy[11]} 1425
+  {tcb_order:stream_busy[10]} 1371
+  {tcb_order:stream_busy[9]} 1371
+  {tcb_order:stream_busy[8]} 1336
+  {tcb_order:stream_busy[7]} 1324
+  {tcb_order:stream_busy[6]} 1374
+  {tcb_order:stream_busy[5]} 1324
+  {tcb_order:stream_busy[4]} 1327
+  {tcb_order:stream_busy[3]} 1297
+  {tcb_order:stream_busy[2]} 1293
+  {tcb_order:stream_busy[1]} 1371
+  {tcb_order:stream_busy[0]} 1347
+  {tcb_order:ordered_mode[63]} 270
+  {tcb_order:ordered_mode[62]} 270
+  {tcb_order:ordered_mode[61]} 283
+  {tcb_order:ordered_mode[60]} 275
+  {tcb_order:ordered_mode[59]} 260
+  {tcb_order:ordered_mode[58]} 281
+  {tcb_order:ordered_mode[57]} 279
+  {tcb_order:ordered_mode[56]} 279
+  {tcb_order:ordered_mode[55]} 272
+  {tcb_order:ordered_mode[54]} 278
+  {tcb_order:ordered_mode[53]} 265
+  {tcb_order:ordered_mode[52]} 272
+  {tcb_order:ordered_mode[51]} 278
+  {tcb_order:ordered_mode[50]} 273
+  {tcb_order:ordered_mode[49]} 274
+  {tcb_order:ordered_mode[48]} 276
+  {tcb_order:ordered_mode[47]} 274
+  {tcb_order:ordered_mode[46]} 273
+  {tcb_order:ordered_mode[45]} 262
+  {tcb_order:ordered_mode[44]} 279
+  {tcb_order:ordered_mode[43]} 283
+  {tcb_order:ordered_mode[42]} 278
+  {tcb_order:ordered_mode[41]} 282
+  {tcb_order:ordered_mode[40]} 264
+  {tcb_order:ordered_mode[39]} 269
+  {tcb_order:ordered_mode[38]} 270
+  {tcb_order:ordered_mode[37]} 275
+  {tcb_order:ordered_mode[36]} 273
+  {tcb_order:ordered_mode[35]} 275
+  {tcb_order:ordered_mode[34]} 267
+  {tcb_order:ordered_mode[33]} 273
+  {tcb_order:ordered_mode[32]} 287
+  {tcb_order:ordered_mode[31]} 278
+  {tcb_order:ordered_mode[30]} 273
+  {tcb_order:ordered_mode[29]} 285
+  {tcb_order:ordered_mode[28]} 270
+  {tcb_order:ordered_mode[27]} 277
+  {tcb_order:ordered_mode[26]} 269
+  {tcb_order:ordered_mode[25]} 278
+  {tcb_order:ordered_mode[24]} 270
+  {tcb_order:ordered_mode[23]} 275
+  {tcb_order:ordered_mode[22]} 274
+  {tcb_order:ordered_mode[21]} 282
+  {tcb_order:ordered_mode[20]} 284
+  {tcb_order:ordered_mode[19]} 279
+  {tcb_order:ordered_mode[18]} 265
+  {tcb_order:ordered_mode[17]} 280
+  {tcb_order:ordered_mode[16]} 278
+  {tcb_order:ordered_mode[15]} 282
+  {tcb_order:ordered_mode[14]} 272
+  {tcb_order:ordered_mode[13]} 281
+  {tcb_order:ordered_mode[12]} 266
+  {tcb_order:ordered_mode[11]} 271
+  {tcb_order:ordered_mode[10]} 276
+  {tcb_order:ordered_mode[9]} 276
+  {tcb_order:ordered_mode[8]} 266
+  {tcb_order:ordered_mode[7]} 269
+  {tcb_order:ordered_mode[6]} 269
+  {tcb_order:ordered_mode[5]} 266
+  {tcb_order:ordered_mode[4]} 263
+  {tcb_order:ordered_mode[3]} 289
+  {tcb_order:ordered_mode[2]} 265
+  {tcb_order:ordered_mode[1]} 282
+  {tcb_order:ordered_mode[0]} 268
+  {tcb_order:ctx_rd_stream[5]} 294
+  {tcb_order:ctx_rd_stream[4]} 296
+  {tcb_order:ctx_rd_stream[3]} 285
+  {tcb_order:ctx_rd_stream[2]} 292
+  {tcb_order:ctx_rd_stream[1]} 286
+  {tcb_order:ctx_rd_stream[0]} 302
+  {tcb_order:ctx_rd_base[8]} 1933
+  {tcb_order:ctx_rd_base[7]} 1917
+  {tcb_order:ctx_rd_base[6]} 1924
+  {tcb_order:ctx_rd_base[5]} 1957
+  {tcb_order:ctx_rd_base[4]} 1962
+  {tcb_order:ctx_rd_base[3]} 1938
+  {tcb_order:ctx_rd_base[2]} 1907
+  {tcb_order:ctx_rd_base[1]} 1922
+  {tcb_order:ctx_rd_base[0]} 1922
+  {tcb_order:ctx_rd_size_log2[3]} 1925
+  {tcb_order:ctx_rd_size_log2[2]} 1926
+  {tcb_order:ctx_rd_size_log2[1]} 1929
+  {tcb_order:ctx_rd_size_log2[0]} 1962
+  {tcb_order:alloc_ptr_bus[575]} 594
   {tcb_order:alloc_ptr_bus[574]} 562
   {tcb_order:alloc_ptr_bus[573]} 535
   {tcb_order:alloc_ptr_bus[572]} 512
@@ -7115,13 +7113,13 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[566]} 557
   {tcb_order:alloc_ptr_bus[565]} 523
   {tcb_order:alloc_ptr_bus[564]} 509
-  {tcb_order:alloc_ptr_bus[563]} 486
+  {tcb_order:alloc_ptr_bus[563]} 515
   {tcb_order:alloc_ptr_bus[562]} 469
   {tcb_order:alloc_ptr_bus[561]} 453
   {tcb_order:alloc_ptr_bus[560]} 430
   {tcb_order:alloc_ptr_bus[559]} 420
   {tcb_order:alloc_ptr_bus[558]} 439
-  {tcb_order:alloc_ptr_bus[557]} 554
+  {tcb_order:alloc_ptr_bus[557]} 553
   {tcb_order:alloc_ptr_bus[556]} 531
   {tcb_order:alloc_ptr_bus[555]} 506
   {tcb_order:alloc_ptr_bus[554]} 484
@@ -7130,16 +7128,16 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[551]} 428
   {tcb_order:alloc_ptr_bus[550]} 418
   {tcb_order:alloc_ptr_bus[549]} 434
-  {tcb_order:alloc_ptr_bus[548]} 587
+  {tcb_order:alloc_ptr_bus[548]} 588
   {tcb_order:alloc_ptr_bus[547]} 554
   {tcb_order:alloc_ptr_bus[546]} 530
-  {tcb_order:alloc_ptr_bus[545]} 507
+  {tcb_order:alloc_ptr_bus[545]} 511
   {tcb_order:alloc_ptr_bus[544]} 480
   {tcb_order:alloc_ptr_bus[543]} 474
   {tcb_order:alloc_ptr_bus[542]} 446
   {tcb_order:alloc_ptr_bus[541]} 432
   {tcb_order:alloc_ptr_bus[540]} 442
-  {tcb_order:alloc_ptr_bus[539]} 571
+  {tcb_order:alloc_ptr_bus[539]} 570
   {tcb_order:alloc_ptr_bus[538]} 530
   {tcb_order:alloc_ptr_bus[537]} 520
   {tcb_order:alloc_ptr_bus[536]} 496
@@ -7148,25 +7146,25 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[533]} 437
   {tcb_order:alloc_ptr_bus[532]} 426
   {tcb_order:alloc_ptr_bus[531]} 442
-  {tcb_order:alloc_ptr_bus[530]} 595
+  {tcb_order:alloc_ptr_bus[530]} 594
   {tcb_order:alloc_ptr_bus[529]} 550
   {tcb_order:alloc_ptr_bus[528]} 538
   {tcb_order:alloc_ptr_bus[527]} 512
-  {tcb_order:alloc_ptr_bus[526]} 500
+  {tcb_order:alloc_ptr_bus[526]} 489
   {tcb_order:alloc_ptr_bus[525]} 457
   {tcb_order:alloc_ptr_bus[524]} 439
   {tcb_order:alloc_ptr_bus[523]} 426
   {tcb_order:alloc_ptr_bus[522]} 446
-  {tcb_order:alloc_ptr_bus[521]} 570
+  {tcb_order:alloc_ptr_bus[521]} 569
   {tcb_order:alloc_ptr_bus[520]} 529
   {tcb_order:alloc_ptr_bus[519]} 522
   {tcb_order:alloc_ptr_bus[518]} 498
-  {tcb_order:alloc_ptr_bus[517]} 479
+  {tcb_order:alloc_ptr_bus[517]} 487
   {tcb_order:alloc_ptr_bus[516]} 461
   {tcb_order:alloc_ptr_bus[515]} 436
   {tcb_order:alloc_ptr_bus[514]} 425
   {tcb_order:alloc_ptr_bus[513]} 447
-  {tcb_order:alloc_ptr_bus[512]} 597
+  {tcb_order:alloc_ptr_bus[512]} 596
   {tcb_order:alloc_ptr_bus[511]} 550
   {tcb_order:alloc_ptr_bus[510]} 536
   {tcb_order:alloc_ptr_bus[509]} 511
@@ -7175,29 +7173,29 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[506]} 447
   {tcb_order:alloc_ptr_bus[505]} 435
   {tcb_order:alloc_ptr_bus[504]} 452
-  {tcb_order:alloc_ptr_bus[503]} 574
+  {tcb_order:alloc_ptr_bus[503]} 572
   {tcb_order:alloc_ptr_bus[502]} 549
   {tcb_order:alloc_ptr_bus[501]} 521
   {tcb_order:alloc_ptr_bus[500]} 497
-  {tcb_order:alloc_ptr_bus[499]} 480
+  {tcb_order:alloc_ptr_bus[499]} 476
   {tcb_order:alloc_ptr_bus[498]} 447
   {tcb_order:alloc_ptr_bus[497]} 429
   {tcb_order:alloc_ptr_bus[496]} 417
   {tcb_order:alloc_ptr_bus[495]} 433
-  {tcb_order:alloc_ptr_bus[494]} 586
+  {tcb_order:alloc_ptr_bus[494]} 584
   {tcb_order:alloc_ptr_bus[493]} 552
-  {tcb_order:alloc_ptr_bus[492]} 517
+  {tcb_order:alloc_ptr_bus[492]} 521
   {tcb_order:alloc_ptr_bus[491]} 521
   {tcb_order:alloc_ptr_bus[490]} 483
   {tcb_order:alloc_ptr_bus[489]} 481
   {tcb_order:alloc_ptr_bus[488]} 458
   {tcb_order:alloc_ptr_bus[487]} 445
   {tcb_order:alloc_ptr_bus[486]} 455
-  {tcb_order:alloc_ptr_bus[485]} 621
+  {tcb_order:alloc_ptr_bus[485]} 620
   {tcb_order:alloc_ptr_bus[484]} 594
-  {tcb_order:alloc_ptr_bus[483]} 571
+  {tcb_order:alloc_ptr_bus[483]} 563
   {tcb_order:alloc_ptr_bus[482]} 535
-  {tcb_order:alloc_ptr_bus[481]} 513
+  {tcb_order:alloc_ptr_bus[481]} 509
   {tcb_order:alloc_ptr_bus[480]} 496
   {tcb_order:alloc_ptr_bus[479]} 462
   {tcb_order:alloc_ptr_bus[478]} 449
@@ -7211,7 +7209,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[470]} 446
   {tcb_order:alloc_ptr_bus[469]} 430
   {tcb_order:alloc_ptr_bus[468]} 438
-  {tcb_order:alloc_ptr_bus[467]} 594
+  {tcb_order:alloc_ptr_bus[467]} 595
   {tcb_order:alloc_ptr_bus[466]} 551
   {tcb_order:alloc_ptr_bus[465]} 542
   {tcb_order:alloc_ptr_bus[464]} 516
@@ -7220,7 +7218,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[461]} 450
   {tcb_order:alloc_ptr_bus[460]} 437
   {tcb_order:alloc_ptr_bus[459]} 448
-  {tcb_order:alloc_ptr_bus[458]} 607
+  {tcb_order:alloc_ptr_bus[458]} 606
   {tcb_order:alloc_ptr_bus[457]} 577
   {tcb_order:alloc_ptr_bus[456]} 552
   {tcb_order:alloc_ptr_bus[455]} 528
@@ -7238,65 +7236,65 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[443]} 419
   {tcb_order:alloc_ptr_bus[442]} 408
   {tcb_order:alloc_ptr_bus[441]} 417
-  {tcb_order:alloc_ptr_bus[440]} 612
+  {tcb_order:alloc_ptr_bus[440]} 613
   {tcb_order:alloc_ptr_bus[439]} 585
   {tcb_order:alloc_ptr_bus[438]} 555
   {tcb_order:alloc_ptr_bus[437]} 527
-  {tcb_order:alloc_ptr_bus[436]} 493
+  {tcb_order:alloc_ptr_bus[436]} 498
   {tcb_order:alloc_ptr_bus[435]} 484
-  {tcb_order:alloc_ptr_bus[434]} 463
+  {tcb_order:alloc_ptr_bus[434]} 458
   {tcb_order:alloc_ptr_bus[433]} 444
   {tcb_order:alloc_ptr_bus[432]} 455
-  {tcb_order:alloc_ptr_bus[431]} 544
+  {tcb_order:alloc_ptr_bus[431]} 545
   {tcb_order:alloc_ptr_bus[430]} 518
-  {tcb_order:alloc_ptr_bus[429]} 498
+  {tcb_order:alloc_ptr_bus[429]} 503
   {tcb_order:alloc_ptr_bus[428]} 477
   {tcb_order:alloc_ptr_bus[427]} 461
   {tcb_order:alloc_ptr_bus[426]} 446
   {tcb_order:alloc_ptr_bus[425]} 424
   {tcb_order:alloc_ptr_bus[424]} 414
   {tcb_order:alloc_ptr_bus[423]} 429
-  {tcb_order:alloc_ptr_bus[422]} 602
+  {tcb_order:alloc_ptr_bus[422]} 601
   {tcb_order:alloc_ptr_bus[421]} 571
   {tcb_order:alloc_ptr_bus[420]} 547
   {tcb_order:alloc_ptr_bus[419]} 524
-  {tcb_order:alloc_ptr_bus[418]} 517
+  {tcb_order:alloc_ptr_bus[418]} 506
   {tcb_order:alloc_ptr_bus[417]} 481
   {tcb_order:alloc_ptr_bus[416]} 457
   {tcb_order:alloc_ptr_bus[415]} 444
   {tcb_order:alloc_ptr_bus[414]} 454
   {tcb_order:alloc_ptr_bus[413]} 606
   {tcb_order:alloc_ptr_bus[412]} 570
-  {tcb_order:alloc_ptr_bus[411]} 567
+  {tcb_order:alloc_ptr_bus[411]} 566
   {tcb_order:alloc_ptr_bus[410]} 530
   {tcb_order:alloc_ptr_bus[409]} 509
   {tcb_order:alloc_ptr_bus[408]} 471
   {tcb_order:alloc_ptr_bus[407]} 449
   {tcb_order:alloc_ptr_bus[406]} 435
-  {tcb_order:alloc_ptr_bus[405]} 453
-  {tcb_order:alloc_ptr_bus[404]} 573
+  {tcb_order:alloc_ptr_bus[405]} 457
+  {tcb_order:alloc_ptr_bus[404]} 572
   {tcb_order:alloc_ptr_bus[403]} 545
-  {tcb_order:alloc_ptr_bus[402]} 527
+  {tcb_order:alloc_ptr_bus[402]} 522
   {tcb_order:alloc_ptr_bus[401]} 498
-  {tcb_order:alloc_ptr_bus[400]} 494
+  {tcb_order:alloc_ptr_bus[400]} 480
   {tcb_order:alloc_ptr_bus[399]} 462
   {tcb_order:alloc_ptr_bus[398]} 439
   {tcb_order:alloc_ptr_bus[397]} 427
-  {tcb_order:alloc_ptr_bus[396]} 440
-  {tcb_order:alloc_ptr_bus[395]} 548
+  {tcb_order:alloc_ptr_bus[396]} 436
+  {tcb_order:alloc_ptr_bus[395]} 547
   {tcb_order:alloc_ptr_bus[394]} 525
-  {tcb_order:alloc_ptr_bus[393]} 501
+  {tcb_order:alloc_ptr_bus[393]} 508
   {tcb_order:alloc_ptr_bus[392]} 480
   {tcb_order:alloc_ptr_bus[391]} 467
   {tcb_order:alloc_ptr_bus[390]} 448
   {tcb_order:alloc_ptr_bus[389]} 425
   {tcb_order:alloc_ptr_bus[388]} 415
   {tcb_order:alloc_ptr_bus[387]} 430
-  {tcb_order:alloc_ptr_bus[386]} 573
+  {tcb_order:alloc_ptr_bus[386]} 572
   {tcb_order:alloc_ptr_bus[385]} 548
   {tcb_order:alloc_ptr_bus[384]} 520
   {tcb_order:alloc_ptr_bus[383]} 500
-  {tcb_order:alloc_ptr_bus[382]} 481
+  {tcb_order:alloc_ptr_bus[382]} 485
   {tcb_order:alloc_ptr_bus[381]} 454
   {tcb_order:alloc_ptr_bus[380]} 436
   {tcb_order:alloc_ptr_bus[379]} 423
@@ -7305,9 +7303,9 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[376]} 555
   {tcb_order:alloc_ptr_bus[375]} 543
   {tcb_order:alloc_ptr_bus[374]} 516
-  {tcb_order:alloc_ptr_bus[373]} 492
+  {tcb_order:alloc_ptr_bus[373]} 497
   {tcb_order:alloc_ptr_bus[372]} 461
-  {tcb_order:alloc_ptr_bus[371]} 440
+  {tcb_order:alloc_ptr_bus[371]} 444
   {tcb_order:alloc_ptr_bus[370]} 427
   {tcb_order:alloc_ptr_bus[369]} 444
   {tcb_order:alloc_ptr_bus[368]} 564
@@ -7319,7 +7317,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[362]} 434
   {tcb_order:alloc_ptr_bus[361]} 423
   {tcb_order:alloc_ptr_bus[360]} 431
-  {tcb_order:alloc_ptr_bus[359]} 568
+  {tcb_order:alloc_ptr_bus[359]} 566
   {tcb_order:alloc_ptr_bus[358]} 527
   {tcb_order:alloc_ptr_bus[357]} 519
   {tcb_order:alloc_ptr_bus[356]} 496
@@ -7328,7 +7326,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[353]} 436
   {tcb_order:alloc_ptr_bus[352]} 424
   {tcb_order:alloc_ptr_bus[351]} 435
-  {tcb_order:alloc_ptr_bus[350]} 599
+  {tcb_order:alloc_ptr_bus[350]} 598
   {tcb_order:alloc_ptr_bus[349]} 568
   {tcb_order:alloc_ptr_bus[348]} 543
   {tcb_order:alloc_ptr_bus[347]} 516
@@ -7337,7 +7335,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[344]} 458
   {tcb_order:alloc_ptr_bus[343]} 447
   {tcb_order:alloc_ptr_bus[342]} 442
-  {tcb_order:alloc_ptr_bus[341]} 547
+  {tcb_order:alloc_ptr_bus[341]} 546
   {tcb_order:alloc_ptr_bus[340]} 511
   {tcb_order:alloc_ptr_bus[339]} 500
   {tcb_order:alloc_ptr_bus[338]} 479
@@ -7346,47 +7344,47 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[335]} 425
   {tcb_order:alloc_ptr_bus[334]} 415
   {tcb_order:alloc_ptr_bus[333]} 431
-  {tcb_order:alloc_ptr_bus[332]} 570
+  {tcb_order:alloc_ptr_bus[332]} 569
   {tcb_order:alloc_ptr_bus[331]} 522
   {tcb_order:alloc_ptr_bus[330]} 519
   {tcb_order:alloc_ptr_bus[329]} 498
   {tcb_order:alloc_ptr_bus[328]} 475
   {tcb_order:alloc_ptr_bus[327]} 459
-  {tcb_order:alloc_ptr_bus[326]} 460
+  {tcb_order:alloc_ptr_bus[326]} 436
   {tcb_order:alloc_ptr_bus[325]} 424
   {tcb_order:alloc_ptr_bus[324]} 436
-  {tcb_order:alloc_ptr_bus[323]} 567
+  {tcb_order:alloc_ptr_bus[323]} 566
   {tcb_order:alloc_ptr_bus[322]} 532
   {tcb_order:alloc_ptr_bus[321]} 517
   {tcb_order:alloc_ptr_bus[320]} 494
-  {tcb_order:alloc_ptr_bus[319]} 480
+  {tcb_order:alloc_ptr_bus[319]} 476
   {tcb_order:alloc_ptr_bus[318]} 459
-  {tcb_order:alloc_ptr_bus[317]} 442
+  {tcb_order:alloc_ptr_bus[317]} 435
   {tcb_order:alloc_ptr_bus[316]} 424
-  {tcb_order:alloc_ptr_bus[315]} 440
-  {tcb_order:alloc_ptr_bus[314]} 558
+  {tcb_order:alloc_ptr_bus[315]} 444
+  {tcb_order:alloc_ptr_bus[314]} 557
   {tcb_order:alloc_ptr_bus[313]} 519
-  {tcb_order:alloc_ptr_bus[312]} 514
+  {tcb_order:alloc_ptr_bus[312]} 509
   {tcb_order:alloc_ptr_bus[311]} 487
-  {tcb_order:alloc_ptr_bus[310]} 474
+  {tcb_order:alloc_ptr_bus[310]} 470
   {tcb_order:alloc_ptr_bus[309]} 454
   {tcb_order:alloc_ptr_bus[308]} 430
   {tcb_order:alloc_ptr_bus[307]} 420
-  {tcb_order:alloc_ptr_bus[306]} 436
-  {tcb_order:alloc_ptr_bus[305]} 556
+  {tcb_order:alloc_ptr_bus[306]} 440
+  {tcb_order:alloc_ptr_bus[305]} 555
   {tcb_order:alloc_ptr_bus[304]} 532
-  {tcb_order:alloc_ptr_bus[303]} 512
+  {tcb_order:alloc_ptr_bus[303]} 508
   {tcb_order:alloc_ptr_bus[302]} 485
-  {tcb_order:alloc_ptr_bus[301]} 468
+  {tcb_order:alloc_ptr_bus[301]} 474
   {tcb_order:alloc_ptr_bus[300]} 452
   {tcb_order:alloc_ptr_bus[299]} 432
   {tcb_order:alloc_ptr_bus[298]} 423
   {tcb_order:alloc_ptr_bus[297]} 439
-  {tcb_order:alloc_ptr_bus[296]} 609
-  {tcb_order:alloc_ptr_bus[295]} 592
-  {tcb_order:alloc_ptr_bus[294]} 552
+  {tcb_order:alloc_ptr_bus[296]} 608
+  {tcb_order:alloc_ptr_bus[295]} 563
+  {tcb_order:alloc_ptr_bus[294]} 578
   {tcb_order:alloc_ptr_bus[293]} 524
-  {tcb_order:alloc_ptr_bus[292]} 503
+  {tcb_order:alloc_ptr_bus[292]} 508
   {tcb_order:alloc_ptr_bus[291]} 483
   {tcb_order:alloc_ptr_bus[290]} 460
   {tcb_order:alloc_ptr_bus[289]} 448
@@ -7400,29 +7398,29 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[281]} 449
   {tcb_order:alloc_ptr_bus[280]} 436
   {tcb_order:alloc_ptr_bus[279]} 446
-  {tcb_order:alloc_ptr_bus[278]} 557
+  {tcb_order:alloc_ptr_bus[278]} 556
   {tcb_order:alloc_ptr_bus[277]} 529
   {tcb_order:alloc_ptr_bus[276]} 503
   {tcb_order:alloc_ptr_bus[275]} 491
-  {tcb_order:alloc_ptr_bus[274]} 476
+  {tcb_order:alloc_ptr_bus[274]} 472
   {tcb_order:alloc_ptr_bus[273]} 456
   {tcb_order:alloc_ptr_bus[272]} 433
   {tcb_order:alloc_ptr_bus[271]} 422
-  {tcb_order:alloc_ptr_bus[270]} 441
-  {tcb_order:alloc_ptr_bus[269]} 561
+  {tcb_order:alloc_ptr_bus[270]} 437
+  {tcb_order:alloc_ptr_bus[269]} 560
   {tcb_order:alloc_ptr_bus[268]} 538
   {tcb_order:alloc_ptr_bus[267]} 512
   {tcb_order:alloc_ptr_bus[266]} 490
-  {tcb_order:alloc_ptr_bus[265]} 477
+  {tcb_order:alloc_ptr_bus[265]} 472
   {tcb_order:alloc_ptr_bus[264]} 455
   {tcb_order:alloc_ptr_bus[263]} 435
   {tcb_order:alloc_ptr_bus[262]} 426
   {tcb_order:alloc_ptr_bus[261]} 442
   {tcb_order:alloc_ptr_bus[260]} 566
   {tcb_order:alloc_ptr_bus[259]} 542
-  {tcb_order:alloc_ptr_bus[258]} 533
+  {tcb_order:alloc_ptr_bus[258]} 521
   {tcb_order:alloc_ptr_bus[257]} 498
-  {tcb_order:alloc_ptr_bus[256]} 483
+  {tcb_order:alloc_ptr_bus[256]} 478
   {tcb_order:alloc_ptr_bus[255]} 462
   {tcb_order:alloc_ptr_bus[254]} 438
   {tcb_order:alloc_ptr_bus[253]} 426
@@ -7440,7 +7438,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[241]} 536
   {tcb_order:alloc_ptr_bus[240]} 522
   {tcb_order:alloc_ptr_bus[239]} 498
-  {tcb_order:alloc_ptr_bus[238]} 484
+  {tcb_order:alloc_ptr_bus[238]} 479
   {tcb_order:alloc_ptr_bus[237]} 462
   {tcb_order:alloc_ptr_bus[236]} 438
   {tcb_order:alloc_ptr_bus[235]} 427
@@ -7449,90 +7447,90 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[232]} 561
   {tcb_order:alloc_ptr_bus[231]} 550
   {tcb_order:alloc_ptr_bus[230]} 522
-  {tcb_order:alloc_ptr_bus[229]} 501
+  {tcb_order:alloc_ptr_bus[229]} 506
   {tcb_order:alloc_ptr_bus[228]} 482
   {tcb_order:alloc_ptr_bus[227]} 445
   {tcb_order:alloc_ptr_bus[226]} 436
   {tcb_order:alloc_ptr_bus[225]} 457
-  {tcb_order:alloc_ptr_bus[224]} 590
+  {tcb_order:alloc_ptr_bus[224]} 589
   {tcb_order:alloc_ptr_bus[223]} 558
-  {tcb_order:alloc_ptr_bus[222]} 534
+  {tcb_order:alloc_ptr_bus[222]} 529
   {tcb_order:alloc_ptr_bus[221]} 504
   {tcb_order:alloc_ptr_bus[220]} 475
   {tcb_order:alloc_ptr_bus[219]} 468
   {tcb_order:alloc_ptr_bus[218]} 446
-  {tcb_order:alloc_ptr_bus[217]} 436
+  {tcb_order:alloc_ptr_bus[217]} 461
   {tcb_order:alloc_ptr_bus[216]} 453
-  {tcb_order:alloc_ptr_bus[215]} 590
+  {tcb_order:alloc_ptr_bus[215]} 589
   {tcb_order:alloc_ptr_bus[214]} 579
   {tcb_order:alloc_ptr_bus[213]} 537
   {tcb_order:alloc_ptr_bus[212]} 537
-  {tcb_order:alloc_ptr_bus[211]} 517
+  {tcb_order:alloc_ptr_bus[211]} 513
   {tcb_order:alloc_ptr_bus[210]} 482
   {tcb_order:alloc_ptr_bus[209]} 458
   {tcb_order:alloc_ptr_bus[208]} 452
-  {tcb_order:alloc_ptr_bus[207]} 476
-  {tcb_order:alloc_ptr_bus[206]} 565
+  {tcb_order:alloc_ptr_bus[207]} 484
+  {tcb_order:alloc_ptr_bus[206]} 564
   {tcb_order:alloc_ptr_bus[205]} 525
   {tcb_order:alloc_ptr_bus[204]} 517
-  {tcb_order:alloc_ptr_bus[203]} 523
-  {tcb_order:alloc_ptr_bus[202]} 503
+  {tcb_order:alloc_ptr_bus[203]} 494
+  {tcb_order:alloc_ptr_bus[202]} 479
   {tcb_order:alloc_ptr_bus[201]} 459
-  {tcb_order:alloc_ptr_bus[200]} 439
+  {tcb_order:alloc_ptr_bus[200]} 435
   {tcb_order:alloc_ptr_bus[199]} 423
   {tcb_order:alloc_ptr_bus[198]} 435
-  {tcb_order:alloc_ptr_bus[197]} 576
+  {tcb_order:alloc_ptr_bus[197]} 575
   {tcb_order:alloc_ptr_bus[196]} 548
-  {tcb_order:alloc_ptr_bus[195]} 532
+  {tcb_order:alloc_ptr_bus[195]} 525
   {tcb_order:alloc_ptr_bus[194]} 500
-  {tcb_order:alloc_ptr_bus[193]} 482
+  {tcb_order:alloc_ptr_bus[193]} 486
   {tcb_order:alloc_ptr_bus[192]} 464
-  {tcb_order:alloc_ptr_bus[191]} 439
+  {tcb_order:alloc_ptr_bus[191]} 443
   {tcb_order:alloc_ptr_bus[190]} 427
   {tcb_order:alloc_ptr_bus[189]} 437
-  {tcb_order:alloc_ptr_bus[188]} 604
+  {tcb_order:alloc_ptr_bus[188]} 603
   {tcb_order:alloc_ptr_bus[187]} 573
-  {tcb_order:alloc_ptr_bus[186]} 537
+  {tcb_order:alloc_ptr_bus[186]} 544
   {tcb_order:alloc_ptr_bus[185]} 521
-  {tcb_order:alloc_ptr_bus[184]} 522
+  {tcb_order:alloc_ptr_bus[184]} 500
   {tcb_order:alloc_ptr_bus[183]} 480
-  {tcb_order:alloc_ptr_bus[182]} 461
+  {tcb_order:alloc_ptr_bus[182]} 453
   {tcb_order:alloc_ptr_bus[181]} 439
   {tcb_order:alloc_ptr_bus[180]} 449
-  {tcb_order:alloc_ptr_bus[179]} 624
+  {tcb_order:alloc_ptr_bus[179]} 622
   {tcb_order:alloc_ptr_bus[178]} 598
-  {tcb_order:alloc_ptr_bus[177]} 565
+  {tcb_order:alloc_ptr_bus[177]} 578
   {tcb_order:alloc_ptr_bus[176]} 535
-  {tcb_order:alloc_ptr_bus[175]} 513
+  {tcb_order:alloc_ptr_bus[175]} 524
   {tcb_order:alloc_ptr_bus[174]} 491
-  {tcb_order:alloc_ptr_bus[173]} 471
+  {tcb_order:alloc_ptr_bus[173]} 467
   {tcb_order:alloc_ptr_bus[172]} 455
   {tcb_order:alloc_ptr_bus[171]} 470
   {tcb_order:alloc_ptr_bus[170]} 600
   {tcb_order:alloc_ptr_bus[169]} 556
   {tcb_order:alloc_ptr_bus[168]} 530
   {tcb_order:alloc_ptr_bus[167]} 507
-  {tcb_order:alloc_ptr_bus[166]} 498
+  {tcb_order:alloc_ptr_bus[166]} 486
   {tcb_order:alloc_ptr_bus[165]} 471
-  {tcb_order:alloc_ptr_bus[164]} 450
+  {tcb_order:alloc_ptr_bus[164]} 442
   {tcb_order:alloc_ptr_bus[163]} 429
   {tcb_order:alloc_ptr_bus[162]} 438
   {tcb_order:alloc_ptr_bus[161]} 553
   {tcb_order:alloc_ptr_bus[160]} 517
   {tcb_order:alloc_ptr_bus[159]} 505
   {tcb_order:alloc_ptr_bus[158]} 483
-  {tcb_order:alloc_ptr_bus[157]} 471
+  {tcb_order:alloc_ptr_bus[157]} 467
   {tcb_order:alloc_ptr_bus[156]} 451
   {tcb_order:alloc_ptr_bus[155]} 428
   {tcb_order:alloc_ptr_bus[154]} 418
   {tcb_order:alloc_ptr_bus[153]} 431
   {tcb_order:alloc_ptr_bus[152]} 592
   {tcb_order:alloc_ptr_bus[151]} 549
-  {tcb_order:alloc_ptr_bus[150]} 549
+  {tcb_order:alloc_ptr_bus[150]} 542
   {tcb_order:alloc_ptr_bus[149]} 511
   {tcb_order:alloc_ptr_bus[148]} 488
   {tcb_order:alloc_ptr_bus[147]} 457
-  {tcb_order:alloc_ptr_bus[146]} 442
+  {tcb_order:alloc_ptr_bus[146]} 438
   {tcb_order:alloc_ptr_bus[145]} 425
   {tcb_order:alloc_ptr_bus[144]} 442
   {tcb_order:alloc_ptr_bus[143]} 605
@@ -7543,8 +7541,8 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[138]} 480
   {tcb_order:alloc_ptr_bus[137]} 458
   {tcb_order:alloc_ptr_bus[136]} 445
-  {tcb_order:alloc_ptr_bus[135]} 453
-  {tcb_order:alloc_ptr_bus[134]} 594
+  {tcb_order:alloc_ptr_bus[135]} 458
+  {tcb_order:alloc_ptr_bus[134]} 593
   {tcb_order:alloc_ptr_bus[133]} 550
   {tcb_order:alloc_ptr_bus[132]} 542
   {tcb_order:alloc_ptr_bus[131]} 515
@@ -7566,20 +7564,20 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[115]} 555
   {tcb_order:alloc_ptr_bus[114]} 529
   {tcb_order:alloc_ptr_bus[113]} 506
-  {tcb_order:alloc_ptr_bus[112]} 496
+  {tcb_order:alloc_ptr_bus[112]} 485
   {tcb_order:alloc_ptr_bus[111]} 468
   {tcb_order:alloc_ptr_bus[110]} 443
-  {tcb_order:alloc_ptr_bus[109]} 452
-  {tcb_order:alloc_ptr_bus[108]} 440
-  {tcb_order:alloc_ptr_bus[107]} 620
+  {tcb_order:alloc_ptr_bus[109]} 430
+  {tcb_order:alloc_ptr_bus[108]} 452
+  {tcb_order:alloc_ptr_bus[107]} 619
   {tcb_order:alloc_ptr_bus[106]} 573
-  {tcb_order:alloc_ptr_bus[105]} 569
+  {tcb_order:alloc_ptr_bus[105]} 565
   {tcb_order:alloc_ptr_bus[104]} 532
-  {tcb_order:alloc_ptr_bus[103]} 514
+  {tcb_order:alloc_ptr_bus[103]} 510
   {tcb_order:alloc_ptr_bus[102]} 489
   {tcb_order:alloc_ptr_bus[101]} 461
-  {tcb_order:alloc_ptr_bus[100]} 474
-  {tcb_order:alloc_ptr_bus[99]} 469
+  {tcb_order:alloc_ptr_bus[100]} 448
+  {tcb_order:alloc_ptr_bus[99]} 464
   {tcb_order:alloc_ptr_bus[98]} 579
   {tcb_order:alloc_ptr_bus[97]} 559
   {tcb_order:alloc_ptr_bus[96]} 534
@@ -7591,14 +7589,14 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[90]} 459
   {tcb_order:alloc_ptr_bus[89]} 584
   {tcb_order:alloc_ptr_bus[88]} 558
-  {tcb_order:alloc_ptr_bus[87]} 544
+  {tcb_order:alloc_ptr_bus[87]} 532
   {tcb_order:alloc_ptr_bus[86]} 508
   {tcb_order:alloc_ptr_bus[85]} 486
   {tcb_order:alloc_ptr_bus[84]} 475
   {tcb_order:alloc_ptr_bus[83]} 444
   {tcb_order:alloc_ptr_bus[82]} 432
   {tcb_order:alloc_ptr_bus[81]} 442
-  {tcb_order:alloc_ptr_bus[80]} 572
+  {tcb_order:alloc_ptr_bus[80]} 571
   {tcb_order:alloc_ptr_bus[79]} 530
   {tcb_order:alloc_ptr_bus[78]} 522
   {tcb_order:alloc_ptr_bus[77]} 499
@@ -7606,28 +7604,28 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[75]} 467
   {tcb_order:alloc_ptr_bus[74]} 439
   {tcb_order:alloc_ptr_bus[73]} 428
-  {tcb_order:alloc_ptr_bus[72]} 435
-  {tcb_order:alloc_ptr_bus[71]} 640
+  {tcb_order:alloc_ptr_bus[72]} 439
+  {tcb_order:alloc_ptr_bus[71]} 639
   {tcb_order:alloc_ptr_bus[70]} 586
   {tcb_order:alloc_ptr_bus[69]} 556
   {tcb_order:alloc_ptr_bus[68]} 530
-  {tcb_order:alloc_ptr_bus[67]} 506
+  {tcb_order:alloc_ptr_bus[67]} 511
   {tcb_order:alloc_ptr_bus[66]} 489
   {tcb_order:alloc_ptr_bus[65]} 460
   {tcb_order:alloc_ptr_bus[64]} 446
-  {tcb_order:alloc_ptr_bus[63]} 454
-  {tcb_order:alloc_ptr_bus[62]} 595
+  {tcb_order:alloc_ptr_bus[63]} 461
+  {tcb_order:alloc_ptr_bus[62]} 594
   {tcb_order:alloc_ptr_bus[61]} 551
   {tcb_order:alloc_ptr_bus[60]} 521
   {tcb_order:alloc_ptr_bus[59]} 504
-  {tcb_order:alloc_ptr_bus[58]} 490
+  {tcb_order:alloc_ptr_bus[58]} 494
   {tcb_order:alloc_ptr_bus[57]} 459
   {tcb_order:alloc_ptr_bus[56]} 438
   {tcb_order:alloc_ptr_bus[55]} 426
   {tcb_order:alloc_ptr_bus[54]} 442
   {tcb_order:alloc_ptr_bus[53]} 617
   {tcb_order:alloc_ptr_bus[52]} 583
-  {tcb_order:alloc_ptr_bus[51]} 561
+  {tcb_order:alloc_ptr_bus[51]} 553
   {tcb_order:alloc_ptr_bus[50]} 528
   {tcb_order:alloc_ptr_bus[49]} 504
   {tcb_order:alloc_ptr_bus[48]} 484
@@ -7635,7 +7633,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[46]} 443
   {tcb_order:alloc_ptr_bus[45]} 454
   {tcb_order:alloc_ptr_bus[44]} 592
-  {tcb_order:alloc_ptr_bus[43]} 566
+  {tcb_order:alloc_ptr_bus[43]} 599
   {tcb_order:alloc_ptr_bus[42]} 538
   {tcb_order:alloc_ptr_bus[41]} 514
   {tcb_order:alloc_ptr_bus[40]} 491
@@ -7643,709 +7641,709 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[38]} 449
   {tcb_order:alloc_ptr_bus[37]} 435
   {tcb_order:alloc_ptr_bus[36]} 443
-  {tcb_order:alloc_ptr_bus[35]} 610
+  {tcb_order:alloc_ptr_bus[35]} 609
   {tcb_order:alloc_ptr_bus[34]} 564
   {tcb_order:alloc_ptr_bus[33]} 552
   {tcb_order:alloc_ptr_bus[32]} 525
-  {tcb_order:alloc_ptr_bus[31]} 503
+  {tcb_order:alloc_ptr_bus[31]} 511
   {tcb_order:alloc_ptr_bus[30]} 483
   {tcb_order:alloc_ptr_bus[29]} 456
   {tcb_order:alloc_ptr_bus[28]} 444
-  {tcb_order:alloc_ptr_bus[27]} 454
+  {tcb_order:alloc_ptr_bus[27]} 458
   {tcb_order:alloc_ptr_bus[26]} 584
   {tcb_order:alloc_ptr_bus[25]} 550
   {tcb_order:alloc_ptr_bus[24]} 538
   {tcb_order:alloc_ptr_bus[23]} 512
   {tcb_order:alloc_ptr_bus[22]} 491
   {tcb_order:alloc_ptr_bus[21]} 473
-  {tcb_order:alloc_ptr_bus[20]} 450
+  {tcb_order:alloc_ptr_bus[20]} 454
   {tcb_order:alloc_ptr_bus[19]} 437
-  {tcb_order:alloc_ptr_bus[18]} 459
+  {tcb_order:alloc_ptr_bus[18]} 463
   {tcb_order:alloc_ptr_bus[17]} 640
   {tcb_order:alloc_ptr_bus[16]} 588
   {tcb_order:alloc_ptr_bus[15]} 558
   {tcb_order:alloc_ptr_bus[14]} 538
   {tcb_order:alloc_ptr_bus[13]} 512
   {tcb_order:alloc_ptr_bus[12]} 494
-  {tcb_order:alloc_ptr_bus[11]} 462
+  {tcb_order:alloc_ptr_bus[11]} 467
   {tcb_order:alloc_ptr_bus[10]} 447
   {tcb_order:alloc_ptr_bus[9]} 461
   {tcb_order:alloc_ptr_bus[8]} 589
   {tcb_order:alloc_ptr_bus[7]} 560
   {tcb_order:alloc_ptr_bus[6]} 537
-  {tcb_order:alloc_ptr_bus[5]} 544
+  {tcb_order:alloc_ptr_bus[5]} 514
   {tcb_order:alloc_ptr_bus[4]} 493
   {tcb_order:alloc_ptr_bus[3]} 474
-  {tcb_order:alloc_ptr_bus[2]} 457
+  {tcb_order:alloc_ptr_bus[2]} 460
   {tcb_order:alloc_ptr_bus[1]} 440
   {tcb_order:alloc_ptr_bus[0]} 448
-  {tcb_order:commit_ptr_bus[575]} 575
-  {tcb_order:commit_ptr_bus[574]} 573
-  {tcb_order:commit_ptr_bus[573]} 557
-  {tcb_order:commit_ptr_bus[572]} 536
+  {tcb_order:commit_ptr_bus[575]} 576
+  {tcb_order:commit_ptr_bus[574]} 574
+  {tcb_order:commit_ptr_bus[573]} 552
+  {tcb_order:commit_ptr_bus[572]} 534
   {tcb_order:commit_ptr_bus[571]} 486
-  {tcb_order:commit_ptr_bus[570]} 483
-  {tcb_order:commit_ptr_bus[569]} 470
-  {tcb_order:commit_ptr_bus[568]} 436
-  {tcb_order:commit_ptr_bus[567]} 467
+  {tcb_order:commit_ptr_bus[570]} 485
+  {tcb_order:commit_ptr_bus[569]} 449
+  {tcb_order:commit_ptr_bus[568]} 455
+  {tcb_order:commit_ptr_bus[567]} 474
   {tcb_order:commit_ptr_bus[566]} 535
   {tcb_order:commit_ptr_bus[565]} 529
-  {tcb_order:commit_ptr_bus[564]} 512
+  {tcb_order:commit_ptr_bus[564]} 515
   {tcb_order:commit_ptr_bus[563]} 498
   {tcb_order:commit_ptr_bus[562]} 456
-  {tcb_order:commit_ptr_bus[561]} 462
-  {tcb_order:commit_ptr_bus[560]} 452
-  {tcb_order:commit_ptr_bus[559]} 435
-  {tcb_order:commit_ptr_bus[558]} 438
-  {tcb_order:commit_ptr_bus[557]} 541
-  {tcb_order:commit_ptr_bus[556]} 536
-  {tcb_order:commit_ptr_bus[555]} 519
-  {tcb_order:commit_ptr_bus[554]} 501
+  {tcb_order:commit_ptr_bus[561]} 457
+  {tcb_order:commit_ptr_bus[560]} 447
+  {tcb_order:commit_ptr_bus[559]} 418
+  {tcb_order:commit_ptr_bus[558]} 432
+  {tcb_order:commit_ptr_bus[557]} 543
+  {tcb_order:commit_ptr_bus[556]} 541
+  {tcb_order:commit_ptr_bus[555]} 524
+  {tcb_order:commit_ptr_bus[554]} 499
   {tcb_order:commit_ptr_bus[553]} 460
-  {tcb_order:commit_ptr_bus[552]} 453
-  {tcb_order:commit_ptr_bus[551]} 452
-  {tcb_order:commit_ptr_bus[550]} 421
-  {tcb_order:commit_ptr_bus[549]} 453
-  {tcb_order:commit_ptr_bus[548]} 571
+  {tcb_order:commit_ptr_bus[552]} 464
+  {tcb_order:commit_ptr_bus[551]} 432
+  {tcb_order:commit_ptr_bus[550]} 441
+  {tcb_order:commit_ptr_bus[549]} 434
+  {tcb_order:commit_ptr_bus[548]} 578
   {tcb_order:commit_ptr_bus[547]} 570
-  {tcb_order:commit_ptr_bus[546]} 552
-  {tcb_order:commit_ptr_bus[545]} 530
+  {tcb_order:commit_ptr_bus[546]} 554
+  {tcb_order:commit_ptr_bus[545]} 531
   {tcb_order:commit_ptr_bus[544]} 483
-  {tcb_order:commit_ptr_bus[543]} 487
-  {tcb_order:commit_ptr_bus[542]} 470
+  {tcb_order:commit_ptr_bus[543]} 489
+  {tcb_order:commit_ptr_bus[542]} 471
   {tcb_order:commit_ptr_bus[541]} 452
-  {tcb_order:commit_ptr_bus[540]} 468
-  {tcb_order:commit_ptr_bus[539]} 562
+  {tcb_order:commit_ptr_bus[540]} 471
+  {tcb_order:commit_ptr_bus[539]} 557
   {tcb_order:commit_ptr_bus[538]} 552
-  {tcb_order:commit_ptr_bus[537]} 535
-  {tcb_order:commit_ptr_bus[536]} 513
+  {tcb_order:commit_ptr_bus[537]} 532
+  {tcb_order:commit_ptr_bus[536]} 515
   {tcb_order:commit_ptr_bus[535]} 471
-  {tcb_order:commit_ptr_bus[534]} 474
-  {tcb_order:commit_ptr_bus[533]} 458
-  {tcb_order:commit_ptr_bus[532]} 446
-  {tcb_order:commit_ptr_bus[531]} 463
-  {tcb_order:commit_ptr_bus[530]} 575
-  {tcb_order:commit_ptr_bus[529]} 556
-  {tcb_order:commit_ptr_bus[528]} 544
-  {tcb_order:commit_ptr_bus[527]} 518
+  {tcb_order:commit_ptr_bus[534]} 468
+  {tcb_order:commit_ptr_bus[533]} 456
+  {tcb_order:commit_ptr_bus[532]} 429
+  {tcb_order:commit_ptr_bus[531]} 459
+  {tcb_order:commit_ptr_bus[530]} 577
+  {tcb_order:commit_ptr_bus[529]} 555
+  {tcb_order:commit_ptr_bus[528]} 546
+  {tcb_order:commit_ptr_bus[527]} 522
   {tcb_order:commit_ptr_bus[526]} 480
   {tcb_order:commit_ptr_bus[525]} 473
   {tcb_order:commit_ptr_bus[524]} 464
-  {tcb_order:commit_ptr_bus[523]} 446
-  {tcb_order:commit_ptr_bus[522]} 435
-  {tcb_order:commit_ptr_bus[521]} 554
-  {tcb_order:commit_ptr_bus[520]} 556
-  {tcb_order:commit_ptr_bus[519]} 538
-  {tcb_order:commit_ptr_bus[518]} 515
+  {tcb_order:commit_ptr_bus[523]} 444
+  {tcb_order:commit_ptr_bus[522]} 457
+  {tcb_order:commit_ptr_bus[521]} 560
+  {tcb_order:commit_ptr_bus[520]} 557
+  {tcb_order:commit_ptr_bus[519]} 539
+  {tcb_order:commit_ptr_bus[518]} 516
   {tcb_order:commit_ptr_bus[517]} 470
   {tcb_order:commit_ptr_bus[516]} 475
-  {tcb_order:commit_ptr_bus[515]} 439
+  {tcb_order:commit_ptr_bus[515]} 457
   {tcb_order:commit_ptr_bus[514]} 442
   {tcb_order:commit_ptr_bus[513]} 418
-  {tcb_order:commit_ptr_bus[512]} 587
-  {tcb_order:commit_ptr_bus[511]} 572
-  {tcb_order:commit_ptr_bus[510]} 556
-  {tcb_order:commit_ptr_bus[509]} 534
+  {tcb_order:commit_ptr_bus[512]} 589
+  {tcb_order:commit_ptr_bus[511]} 573
+  {tcb_order:commit_ptr_bus[510]} 553
+  {tcb_order:commit_ptr_bus[509]} 529
   {tcb_order:commit_ptr_bus[508]} 483
-  {tcb_order:commit_ptr_bus[507]} 483
+  {tcb_order:commit_ptr_bus[507]} 486
   {tcb_order:commit_ptr_bus[506]} 450
-  {tcb_order:commit_ptr_bus[505]} 459
-  {tcb_order:commit_ptr_bus[504]} 474
-  {tcb_order:commit_ptr_bus[503]} 543
-  {tcb_order:commit_ptr_bus[502]} 533
-  {tcb_order:commit_ptr_bus[501]} 510
-  {tcb_order:commit_ptr_bus[500]} 500
+  {tcb_order:commit_ptr_bus[505]} 455
+  {tcb_order:commit_ptr_bus[504]} 452
+  {tcb_order:commit_ptr_bus[503]} 545
+  {tcb_order:commit_ptr_bus[502]} 534
+  {tcb_order:commit_ptr_bus[501]} 511
+  {tcb_order:commit_ptr_bus[500]} 502
   {tcb_order:commit_ptr_bus[499]} 463
   {tcb_order:commit_ptr_bus[498]} 463
   {tcb_order:commit_ptr_bus[497]} 432
-  {tcb_order:commit_ptr_bus[496]} 438
-  {tcb_order:commit_ptr_bus[495]} 435
+  {tcb_order:commit_ptr_bus[496]} 439
+  {tcb_order:commit_ptr_bus[495]} 440
   {tcb_order:commit_ptr_bus[494]} 559
-  {tcb_order:commit_ptr_bus[493]} 578
-  {tcb_order:commit_ptr_bus[492]} 546
-  {tcb_order:commit_ptr_bus[491]} 524
+  {tcb_order:commit_ptr_bus[493]} 572
+  {tcb_order:commit_ptr_bus[492]} 537
+  {tcb_order:commit_ptr_bus[491]} 525
   {tcb_order:commit_ptr_bus[490]} 487
-  {tcb_order:commit_ptr_bus[489]} 481
+  {tcb_order:commit_ptr_bus[489]} 480
   {tcb_order:commit_ptr_bus[488]} 448
-  {tcb_order:commit_ptr_bus[487]} 454
-  {tcb_order:commit_ptr_bus[486]} 474
-  {tcb_order:commit_ptr_bus[485]} 609
+  {tcb_order:commit_ptr_bus[487]} 453
+  {tcb_order:commit_ptr_bus[486]} 467
+  {tcb_order:commit_ptr_bus[485]} 610
   {tcb_order:commit_ptr_bus[484]} 615
-  {tcb_order:commit_ptr_bus[483]} 585
-  {tcb_order:commit_ptr_bus[482]} 560
+  {tcb_order:commit_ptr_bus[483]} 582
+  {tcb_order:commit_ptr_bus[482]} 563
   {tcb_order:commit_ptr_bus[481]} 514
-  {tcb_order:commit_ptr_bus[480]} 499
-  {tcb_order:commit_ptr_bus[479]} 461
-  {tcb_order:commit_ptr_bus[478]} 473
-  {tcb_order:commit_ptr_bus[477]} 461
+  {tcb_order:commit_ptr_bus[480]} 492
+  {tcb_order:commit_ptr_bus[479]} 480
+  {tcb_order:commit_ptr_bus[478]} 452
+  {tcb_order:commit_ptr_bus[477]} 484
   {tcb_order:commit_ptr_bus[476]} 569
-  {tcb_order:commit_ptr_bus[475]} 576
-  {tcb_order:commit_ptr_bus[474]} 557
-  {tcb_order:commit_ptr_bus[473]} 516
+  {tcb_order:commit_ptr_bus[475]} 580
+  {tcb_order:commit_ptr_bus[474]} 555
+  {tcb_order:commit_ptr_bus[473]} 521
   {tcb_order:commit_ptr_bus[472]} 476
-  {tcb_order:commit_ptr_bus[471]} 467
-  {tcb_order:commit_ptr_bus[470]} 460
+  {tcb_order:commit_ptr_bus[471]} 465
+  {tcb_order:commit_ptr_bus[470]} 438
   {tcb_order:commit_ptr_bus[469]} 445
-  {tcb_order:commit_ptr_bus[468]} 441
+  {tcb_order:commit_ptr_bus[468]} 444
   {tcb_order:commit_ptr_bus[467]} 583
-  {tcb_order:commit_ptr_bus[466]} 573
-  {tcb_order:commit_ptr_bus[465]} 527
-  {tcb_order:commit_ptr_bus[464]} 537
+  {tcb_order:commit_ptr_bus[466]} 575
+  {tcb_order:commit_ptr_bus[465]} 552
+  {tcb_order:commit_ptr_bus[464]} 531
   {tcb_order:commit_ptr_bus[463]} 487
-  {tcb_order:commit_ptr_bus[462]} 489
-  {tcb_order:commit_ptr_bus[461]} 478
-  {tcb_order:commit_ptr_bus[460]} 460
-  {tcb_order:commit_ptr_bus[459]} 475
+  {tcb_order:commit_ptr_bus[462]} 485
+  {tcb_order:commit_ptr_bus[461]} 453
+  {tcb_order:commit_ptr_bus[460]} 461
+  {tcb_order:commit_ptr_bus[459]} 472
   {tcb_order:commit_ptr_bus[458]} 594
-  {tcb_order:commit_ptr_bus[457]} 589
-  {tcb_order:commit_ptr_bus[456]} 567
-  {tcb_order:commit_ptr_bus[455]} 546
+  {tcb_order:commit_ptr_bus[457]} 585
+  {tcb_order:commit_ptr_bus[456]} 562
+  {tcb_order:commit_ptr_bus[455]} 542
   {tcb_order:commit_ptr_bus[454]} 495
-  {tcb_order:commit_ptr_bus[453]} 500
-  {tcb_order:commit_ptr_bus[452]} 486
-  {tcb_order:commit_ptr_bus[451]} 467
-  {tcb_order:commit_ptr_bus[450]} 463
-  {tcb_order:commit_ptr_bus[449]} 526
+  {tcb_order:commit_ptr_bus[453]} 492
+  {tcb_order:commit_ptr_bus[452]} 481
+  {tcb_order:commit_ptr_bus[451]} 448
+  {tcb_order:commit_ptr_bus[450]} 480
+  {tcb_order:commit_ptr_bus[449]} 527
   {tcb_order:commit_ptr_bus[448]} 527
-  {tcb_order:commit_ptr_bus[447]} 507
+  {tcb_order:commit_ptr_bus[447]} 510
   {tcb_order:commit_ptr_bus[446]} 495
   {tcb_order:commit_ptr_bus[445]} 450
   {tcb_order:commit_ptr_bus[444]} 457
   {tcb_order:commit_ptr_bus[443]} 422
-  {tcb_order:commit_ptr_bus[442]} 430
-  {tcb_order:commit_ptr_bus[441]} 439
-  {tcb_order:commit_ptr_bus[440]} 597
-  {tcb_order:commit_ptr_bus[439]} 589
-  {tcb_order:commit_ptr_bus[438]} 570
-  {tcb_order:commit_ptr_bus[437]} 541
+  {tcb_order:commit_ptr_bus[442]} 429
+  {tcb_order:commit_ptr_bus[441]} 443
+  {tcb_order:commit_ptr_bus[440]} 598
+  {tcb_order:commit_ptr_bus[439]} 585
+  {tcb_order:commit_ptr_bus[438]} 561
+  {tcb_order:commit_ptr_bus[437]} 543
   {tcb_order:commit_ptr_bus[436]} 495
-  {tcb_order:commit_ptr_bus[435]} 491
-  {tcb_order:commit_ptr_bus[434]} 479
-  {tcb_order:commit_ptr_bus[433]} 447
-  {tcb_order:commit_ptr_bus[432]} 480
-  {tcb_order:commit_ptr_bus[431]} 532
-  {tcb_order:commit_ptr_bus[430]} 532
-  {tcb_order:commit_ptr_bus[429]} 519
-  {tcb_order:commit_ptr_bus[428]} 499
+  {tcb_order:commit_ptr_bus[435]} 498
+  {tcb_order:commit_ptr_bus[434]} 461
+  {tcb_order:commit_ptr_bus[433]} 471
+  {tcb_order:commit_ptr_bus[432]} 463
+  {tcb_order:commit_ptr_bus[431]} 533
+  {tcb_order:commit_ptr_bus[430]} 508
+  {tcb_order:commit_ptr_bus[429]} 516
+  {tcb_order:commit_ptr_bus[428]} 476
   {tcb_order:commit_ptr_bus[427]} 455
-  {tcb_order:commit_ptr_bus[426]} 453
+  {tcb_order:commit_ptr_bus[426]} 454
   {tcb_order:commit_ptr_bus[425]} 447
   {tcb_order:commit_ptr_bus[424]} 417
-  {tcb_order:commit_ptr_bus[423]} 445
-  {tcb_order:commit_ptr_bus[422]} 587
-  {tcb_order:commit_ptr_bus[421]} 556
-  {tcb_order:commit_ptr_bus[420]} 537
+  {tcb_order:commit_ptr_bus[423]} 449
+  {tcb_order:commit_ptr_bus[422]} 588
+  {tcb_order:commit_ptr_bus[421]} 580
+  {tcb_order:commit_ptr_bus[420]} 560
   {tcb_order:commit_ptr_bus[419]} 541
   {tcb_order:commit_ptr_bus[418]} 492
-  {tcb_order:commit_ptr_bus[417]} 490
-  {tcb_order:commit_ptr_bus[416]} 481
-  {tcb_order:commit_ptr_bus[415]} 446
-  {tcb_order:commit_ptr_bus[414]} 484
-  {tcb_order:commit_ptr_bus[413]} 584
-  {tcb_order:commit_ptr_bus[412]} 572
+  {tcb_order:commit_ptr_bus[417]} 497
+  {tcb_order:commit_ptr_bus[416]} 459
+  {tcb_order:commit_ptr_bus[415]} 465
+  {tcb_order:commit_ptr_bus[414]} 483
+  {tcb_order:commit_ptr_bus[413]} 585
+  {tcb_order:commit_ptr_bus[412]} 541
   {tcb_order:commit_ptr_bus[411]} 521
-  {tcb_order:commit_ptr_bus[410]} 534
+  {tcb_order:commit_ptr_bus[410]} 530
   {tcb_order:commit_ptr_bus[409]} 495
-  {tcb_order:commit_ptr_bus[408]} 479
-  {tcb_order:commit_ptr_bus[407]} 473
-  {tcb_order:commit_ptr_bus[406]} 438
-  {tcb_order:commit_ptr_bus[405]} 463
-  {tcb_order:commit_ptr_bus[404]} 561
-  {tcb_order:commit_ptr_bus[403]} 532
-  {tcb_order:commit_ptr_bus[402]} 515
+  {tcb_order:commit_ptr_bus[408]} 484
+  {tcb_order:commit_ptr_bus[407]} 452
+  {tcb_order:commit_ptr_bus[406]} 457
+  {tcb_order:commit_ptr_bus[405]} 445
+  {tcb_order:commit_ptr_bus[404]} 562
+  {tcb_order:commit_ptr_bus[403]} 554
+  {tcb_order:commit_ptr_bus[402]} 537
   {tcb_order:commit_ptr_bus[401]} 520
   {tcb_order:commit_ptr_bus[400]} 472
-  {tcb_order:commit_ptr_bus[399]} 470
-  {tcb_order:commit_ptr_bus[398]} 462
-  {tcb_order:commit_ptr_bus[397]} 429
-  {tcb_order:commit_ptr_bus[396]} 460
-  {tcb_order:commit_ptr_bus[395]} 535
-  {tcb_order:commit_ptr_bus[394]} 536
-  {tcb_order:commit_ptr_bus[393]} 493
-  {tcb_order:commit_ptr_bus[392]} 495
+  {tcb_order:commit_ptr_bus[399]} 477
+  {tcb_order:commit_ptr_bus[398]} 464
+  {tcb_order:commit_ptr_bus[397]} 448
+  {tcb_order:commit_ptr_bus[396]} 464
+  {tcb_order:commit_ptr_bus[395]} 539
+  {tcb_order:commit_ptr_bus[394]} 531
+  {tcb_order:commit_ptr_bus[393]} 516
+  {tcb_order:commit_ptr_bus[392]} 494
   {tcb_order:commit_ptr_bus[391]} 456
   {tcb_order:commit_ptr_bus[390]} 461
-  {tcb_order:commit_ptr_bus[389]} 451
-  {tcb_order:commit_ptr_bus[388]} 435
-  {tcb_order:commit_ptr_bus[387]} 413
-  {tcb_order:commit_ptr_bus[386]} 566
+  {tcb_order:commit_ptr_bus[389]} 450
+  {tcb_order:commit_ptr_bus[388]} 434
+  {tcb_order:commit_ptr_bus[387]} 431
+  {tcb_order:commit_ptr_bus[386]} 567
   {tcb_order:commit_ptr_bus[385]} 567
-  {tcb_order:commit_ptr_bus[384]} 541
-  {tcb_order:commit_ptr_bus[383]} 519
+  {tcb_order:commit_ptr_bus[384]} 518
+  {tcb_order:commit_ptr_bus[383]} 518
   {tcb_order:commit_ptr_bus[382]} 474
-  {tcb_order:commit_ptr_bus[381]} 460
+  {tcb_order:commit_ptr_bus[381]} 459
   {tcb_order:commit_ptr_bus[380]} 457
   {tcb_order:commit_ptr_bus[379]} 424
-  {tcb_order:commit_ptr_bus[378]} 441
-  {tcb_order:commit_ptr_bus[377]} 578
-  {tcb_order:commit_ptr_bus[376]} 563
-  {tcb_order:commit_ptr_bus[375]} 520
-  {tcb_order:commit_ptr_bus[374]} 525
+  {tcb_order:commit_ptr_bus[378]} 437
+  {tcb_order:commit_ptr_bus[377]} 577
+  {tcb_order:commit_ptr_bus[376]} 558
+  {tcb_order:commit_ptr_bus[375]} 546
+  {tcb_order:commit_ptr_bus[374]} 524
   {tcb_order:commit_ptr_bus[373]} 483
-  {tcb_order:commit_ptr_bus[372]} 476
-  {tcb_order:commit_ptr_bus[371]} 466
+  {tcb_order:commit_ptr_bus[372]} 475
+  {tcb_order:commit_ptr_bus[371]} 464
   {tcb_order:commit_ptr_bus[370]} 448
-  {tcb_order:commit_ptr_bus[369]} 439
+  {tcb_order:commit_ptr_bus[369]} 457
   {tcb_order:commit_ptr_bus[368]} 552
-  {tcb_order:commit_ptr_bus[367]} 561
-  {tcb_order:commit_ptr_bus[366]} 511
-  {tcb_order:commit_ptr_bus[365]} 515
+  {tcb_order:commit_ptr_bus[367]} 551
+  {tcb_order:commit_ptr_bus[366]} 530
+  {tcb_order:commit_ptr_bus[365]} 516
   {tcb_order:commit_ptr_bus[364]} 467
   {tcb_order:commit_ptr_bus[363]} 471
-  {tcb_order:commit_ptr_bus[362]} 437
+  {tcb_order:commit_ptr_bus[362]} 459
   {tcb_order:commit_ptr_bus[361]} 445
-  {tcb_order:commit_ptr_bus[360]} 439
-  {tcb_order:commit_ptr_bus[359]} 557
+  {tcb_order:commit_ptr_bus[360]} 457
+  {tcb_order:commit_ptr_bus[359]} 558
   {tcb_order:commit_ptr_bus[358]} 528
-  {tcb_order:commit_ptr_bus[357]} 508
+  {tcb_order:commit_ptr_bus[357]} 529
   {tcb_order:commit_ptr_bus[356]} 516
   {tcb_order:commit_ptr_bus[355]} 470
   {tcb_order:commit_ptr_bus[354]} 475
   {tcb_order:commit_ptr_bus[353]} 439
   {tcb_order:commit_ptr_bus[352]} 447
-  {tcb_order:commit_ptr_bus[351]} 440
-  {tcb_order:commit_ptr_bus[350]} 583
-  {tcb_order:commit_ptr_bus[349]} 595
+  {tcb_order:commit_ptr_bus[351]} 461
+  {tcb_order:commit_ptr_bus[350]} 584
+  {tcb_order:commit_ptr_bus[349]} 598
   {tcb_order:commit_ptr_bus[348]} 557
-  {tcb_order:commit_ptr_bus[347]} 536
+  {tcb_order:commit_ptr_bus[347]} 537
   {tcb_order:commit_ptr_bus[346]} 481
-  {tcb_order:commit_ptr_bus[345]} 492
+  {tcb_order:commit_ptr_bus[345]} 489
   {tcb_order:commit_ptr_bus[344]} 457
-  {tcb_order:commit_ptr_bus[343]} 463
-  {tcb_order:commit_ptr_bus[342]} 461
-  {tcb_order:commit_ptr_bus[341]} 525
-  {tcb_order:commit_ptr_bus[340]} 530
-  {tcb_order:commit_ptr_bus[339]} 513
-  {tcb_order:commit_ptr_bus[338]} 496
+  {tcb_order:commit_ptr_bus[343]} 465
+  {tcb_order:commit_ptr_bus[342]} 482
+  {tcb_order:commit_ptr_bus[341]} 535
+  {tcb_order:commit_ptr_bus[340]} 535
+  {tcb_order:commit_ptr_bus[339]} 492
+  {tcb_order:commit_ptr_bus[338]} 498
   {tcb_order:commit_ptr_bus[337]} 455
   {tcb_order:commit_ptr_bus[336]} 460
-  {tcb_order:commit_ptr_bus[335]} 449
-  {tcb_order:commit_ptr_bus[334]} 440
-  {tcb_order:commit_ptr_bus[333]} 433
+  {tcb_order:commit_ptr_bus[335]} 428
+  {tcb_order:commit_ptr_bus[334]} 437
+  {tcb_order:commit_ptr_bus[333]} 415
   {tcb_order:commit_ptr_bus[332]} 560
-  {tcb_order:commit_ptr_bus[331]} 548
-  {tcb_order:commit_ptr_bus[330]} 509
-  {tcb_order:commit_ptr_bus[329]} 516
+  {tcb_order:commit_ptr_bus[331]} 555
+  {tcb_order:commit_ptr_bus[330]} 527
+  {tcb_order:commit_ptr_bus[329]} 518
   {tcb_order:commit_ptr_bus[328]} 469
-  {tcb_order:commit_ptr_bus[327]} 466
-  {tcb_order:commit_ptr_bus[326]} 459
-  {tcb_order:commit_ptr_bus[325]} 427
-  {tcb_order:commit_ptr_bus[324]} 458
+  {tcb_order:commit_ptr_bus[327]} 468
+  {tcb_order:commit_ptr_bus[326]} 462
+  {tcb_order:commit_ptr_bus[325]} 447
+  {tcb_order:commit_ptr_bus[324]} 440
   {tcb_order:commit_ptr_bus[323]} 556
-  {tcb_order:commit_ptr_bus[322]} 528
-  {tcb_order:commit_ptr_bus[321]} 508
-  {tcb_order:commit_ptr_bus[320]} 511
+  {tcb_order:commit_ptr_bus[322]} 553
+  {tcb_order:commit_ptr_bus[321]} 530
+  {tcb_order:commit_ptr_bus[320]} 513
   {tcb_order:commit_ptr_bus[319]} 468
   {tcb_order:commit_ptr_bus[318]} 473
   {tcb_order:commit_ptr_bus[317]} 438
-  {tcb_order:commit_ptr_bus[316]} 446
-  {tcb_order:commit_ptr_bus[315]} 441
+  {tcb_order:commit_ptr_bus[316]} 447
+  {tcb_order:commit_ptr_bus[315]} 443
   {tcb_order:commit_ptr_bus[314]} 546
   {tcb_order:commit_ptr_bus[313]} 549
   {tcb_order:commit_ptr_bus[312]} 502
-  {tcb_order:commit_ptr_bus[311]} 507
+  {tcb_order:commit_ptr_bus[311]} 504
   {tcb_order:commit_ptr_bus[310]} 463
-  {tcb_order:commit_ptr_bus[309]} 467
+  {tcb_order:commit_ptr_bus[309]} 466
   {tcb_order:commit_ptr_bus[308]} 433
   {tcb_order:commit_ptr_bus[307]} 442
-  {tcb_order:commit_ptr_bus[306]} 436
-  {tcb_order:commit_ptr_bus[305]} 538
+  {tcb_order:commit_ptr_bus[306]} 459
+  {tcb_order:commit_ptr_bus[305]} 539
   {tcb_order:commit_ptr_bus[304]} 542
   {tcb_order:commit_ptr_bus[303]} 498
-  {tcb_order:commit_ptr_bus[302]} 503
+  {tcb_order:commit_ptr_bus[302]} 504
   {tcb_order:commit_ptr_bus[301]} 460
-  {tcb_order:commit_ptr_bus[300]} 460
-  {tcb_order:commit_ptr_bus[299]} 453
-  {tcb_order:commit_ptr_bus[298]} 421
-  {tcb_order:commit_ptr_bus[297]} 451
-  {tcb_order:commit_ptr_bus[296]} 592
-  {tcb_order:commit_ptr_bus[295]} 583
-  {tcb_order:commit_ptr_bus[294]} 559
-  {tcb_order:commit_ptr_bus[293]} 544
+  {tcb_order:commit_ptr_bus[300]} 466
+  {tcb_order:commit_ptr_bus[299]} 433
+  {tcb_order:commit_ptr_bus[298]} 441
+  {tcb_order:commit_ptr_bus[297]} 457
+  {tcb_order:commit_ptr_bus[296]} 595
+  {tcb_order:commit_ptr_bus[295]} 580
+  {tcb_order:commit_ptr_bus[294]} 562
+  {tcb_order:commit_ptr_bus[293]} 545
   {tcb_order:commit_ptr_bus[292]} 494
-  {tcb_order:commit_ptr_bus[291]} 491
-  {tcb_order:commit_ptr_bus[290]} 480
-  {tcb_order:commit_ptr_bus[289]} 448
-  {tcb_order:commit_ptr_bus[288]} 481
-  {tcb_order:commit_ptr_bus[287]} 585
-  {tcb_order:commit_ptr_bus[286]} 578
-  {tcb_order:commit_ptr_bus[285]} 561
-  {tcb_order:commit_ptr_bus[284]} 537
+  {tcb_order:commit_ptr_bus[291]} 497
+  {tcb_order:commit_ptr_bus[290]} 486
+  {tcb_order:commit_ptr_bus[289]} 464
+  {tcb_order:commit_ptr_bus[288]} 487
+  {tcb_order:commit_ptr_bus[287]} 586
+  {tcb_order:commit_ptr_bus[286]} 572
+  {tcb_order:commit_ptr_bus[285]} 559
+  {tcb_order:commit_ptr_bus[284]} 541
   {tcb_order:commit_ptr_bus[283]} 489
-  {tcb_order:commit_ptr_bus[282]} 481
-  {tcb_order:commit_ptr_bus[281]} 469
-  {tcb_order:commit_ptr_bus[280]} 438
-  {tcb_order:commit_ptr_bus[279]} 468
-  {tcb_order:commit_ptr_bus[278]} 548
-  {tcb_order:commit_ptr_bus[277]} 548
-  {tcb_order:commit_ptr_bus[276]} 524
-  {tcb_order:commit_ptr_bus[275]} 508
+  {tcb_order:commit_ptr_bus[282]} 494
+  {tcb_order:commit_ptr_bus[281]} 475
+  {tcb_order:commit_ptr_bus[280]} 457
+  {tcb_order:commit_ptr_bus[279]} 472
+  {tcb_order:commit_ptr_bus[278]} 550
+  {tcb_order:commit_ptr_bus[277]} 553
+  {tcb_order:commit_ptr_bus[276]} 498
+  {tcb_order:commit_ptr_bus[275]} 509
   {tcb_order:commit_ptr_bus[274]} 464
-  {tcb_order:commit_ptr_bus[273]} 469
-  {tcb_order:commit_ptr_bus[272]} 436
-  {tcb_order:commit_ptr_bus[271]} 444
-  {tcb_order:commit_ptr_bus[270]} 438
-  {tcb_order:commit_ptr_bus[269]} 539
-  {tcb_order:commit_ptr_bus[268]} 533
-  {tcb_order:commit_ptr_bus[267]} 525
+  {tcb_order:commit_ptr_bus[273]} 464
+  {tcb_order:commit_ptr_bus[272]} 453
+  {tcb_order:commit_ptr_bus[271]} 424
+  {tcb_order:commit_ptr_bus[270]} 457
+  {tcb_order:commit_ptr_bus[269]} 540
+  {tcb_order:commit_ptr_bus[268]} 532
+  {tcb_order:commit_ptr_bus[267]} 498
   {tcb_order:commit_ptr_bus[266]} 503
   {tcb_order:commit_ptr_bus[265]} 463
-  {tcb_order:commit_ptr_bus[264]} 462
-  {tcb_order:commit_ptr_bus[263]} 456
-  {tcb_order:commit_ptr_bus[262]} 424
-  {tcb_order:commit_ptr_bus[261]} 460
-  {tcb_order:commit_ptr_bus[260]} 554
-  {tcb_order:commit_ptr_bus[259]} 553
-  {tcb_order:commit_ptr_bus[258]} 527
-  {tcb_order:commit_ptr_bus[257]} 513
+  {tcb_order:commit_ptr_bus[264]} 468
+  {tcb_order:commit_ptr_bus[263]} 436
+  {tcb_order:commit_ptr_bus[262]} 447
+  {tcb_order:commit_ptr_bus[261]} 458
+  {tcb_order:commit_ptr_bus[260]} 560
+  {tcb_order:commit_ptr_bus[259]} 550
+  {tcb_order:commit_ptr_bus[258]} 529
+  {tcb_order:commit_ptr_bus[257]} 512
   {tcb_order:commit_ptr_bus[256]} 472
-  {tcb_order:commit_ptr_bus[255]} 479
+  {tcb_order:commit_ptr_bus[255]} 475
   {tcb_order:commit_ptr_bus[254]} 463
   {tcb_order:commit_ptr_bus[253]} 447
-  {tcb_order:commit_ptr_bus[252]} 443
+  {tcb_order:commit_ptr_bus[252]} 461
   {tcb_order:commit_ptr_bus[251]} 566
-  {tcb_order:commit_ptr_bus[250]} 570
-  {tcb_order:commit_ptr_bus[249]} 542
-  {tcb_order:commit_ptr_bus[248]} 524
+  {tcb_order:commit_ptr_bus[250]} 565
+  {tcb_order:commit_ptr_bus[249]} 541
+  {tcb_order:commit_ptr_bus[248]} 521
   {tcb_order:commit_ptr_bus[247]} 476
-  {tcb_order:commit_ptr_bus[246]} 480
-  {tcb_order:commit_ptr_bus[245]} 468
+  {tcb_order:commit_ptr_bus[246]} 479
+  {tcb_order:commit_ptr_bus[245]} 467
   {tcb_order:commit_ptr_bus[244]} 451
   {tcb_order:commit_ptr_bus[243]} 428
-  {tcb_order:commit_ptr_bus[242]} 561
-  {tcb_order:commit_ptr_bus[241]} 557
-  {tcb_order:commit_ptr_bus[240]} 538
+  {tcb_order:commit_ptr_bus[242]} 562
+  {tcb_order:commit_ptr_bus[241]} 553
+  {tcb_order:commit_ptr_bus[240]} 536
   {tcb_order:commit_ptr_bus[239]} 517
   {tcb_order:commit_ptr_bus[238]} 471
   {tcb_order:commit_ptr_bus[237]} 474
   {tcb_order:commit_ptr_bus[236]} 441
   {tcb_order:commit_ptr_bus[235]} 448
   {tcb_order:commit_ptr_bus[234]} 464
-  {tcb_order:commit_ptr_bus[233]} 592
+  {tcb_order:commit_ptr_bus[233]} 594
   {tcb_order:commit_ptr_bus[232]} 583
-  {tcb_order:commit_ptr_bus[231]} 558
-  {tcb_order:commit_ptr_bus[230]} 540
+  {tcb_order:commit_ptr_bus[231]} 567
+  {tcb_order:commit_ptr_bus[230]} 537
   {tcb_order:commit_ptr_bus[229]} 492
-  {tcb_order:commit_ptr_bus[228]} 499
+  {tcb_order:commit_ptr_bus[228]} 494
   {tcb_order:commit_ptr_bus[227]} 471
-  {tcb_order:commit_ptr_bus[226]} 457
+  {tcb_order:commit_ptr_bus[226]} 463
   {tcb_order:commit_ptr_bus[225]} 473
-  {tcb_order:commit_ptr_bus[224]} 552
-  {tcb_order:commit_ptr_bus[223]} 548
-  {tcb_order:commit_ptr_bus[222]} 532
-  {tcb_order:commit_ptr_bus[221]} 513
+  {tcb_order:commit_ptr_bus[224]} 553
+  {tcb_order:commit_ptr_bus[223]} 545
+  {tcb_order:commit_ptr_bus[222]} 528
+  {tcb_order:commit_ptr_bus[221]} 511
   {tcb_order:commit_ptr_bus[220]} 469
   {tcb_order:commit_ptr_bus[219]} 476
-  {tcb_order:commit_ptr_bus[218]} 465
+  {tcb_order:commit_ptr_bus[218]} 464
   {tcb_order:commit_ptr_bus[217]} 446
-  {tcb_order:commit_ptr_bus[216]} 458
-  {tcb_order:commit_ptr_bus[215]} 583
-  {tcb_order:commit_ptr_bus[214]} 590
-  {tcb_order:commit_ptr_bus[213]} 559
-  {tcb_order:commit_ptr_bus[212]} 550
+  {tcb_order:commit_ptr_bus[216]} 460
+  {tcb_order:commit_ptr_bus[215]} 584
+  {tcb_order:commit_ptr_bus[214]} 595
+  {tcb_order:commit_ptr_bus[213]} 558
+  {tcb_order:commit_ptr_bus[212]} 549
   {tcb_order:commit_ptr_bus[211]} 503
-  {tcb_order:commit_ptr_bus[210]} 485
-  {tcb_order:commit_ptr_bus[209]} 476
-  {tcb_order:commit_ptr_bus[208]} 461
-  {tcb_order:commit_ptr_bus[207]} 457
-  {tcb_order:commit_ptr_bus[206]} 554
-  {tcb_order:commit_ptr_bus[205]} 555
-  {tcb_order:commit_ptr_bus[204]} 506
+  {tcb_order:commit_ptr_bus[210]} 483
+  {tcb_order:commit_ptr_bus[209]} 477
+  {tcb_order:commit_ptr_bus[208]} 443
+  {tcb_order:commit_ptr_bus[207]} 453
+  {tcb_order:commit_ptr_bus[206]} 555
+  {tcb_order:commit_ptr_bus[205]} 550
+  {tcb_order:commit_ptr_bus[204]} 533
   {tcb_order:commit_ptr_bus[203]} 514
   {tcb_order:commit_ptr_bus[202]} 469
   {tcb_order:commit_ptr_bus[201]} 466
   {tcb_order:commit_ptr_bus[200]} 459
   {tcb_order:commit_ptr_bus[199]} 426
-  {tcb_order:commit_ptr_bus[198]} 459
-  {tcb_order:commit_ptr_bus[197]} 562
-  {tcb_order:commit_ptr_bus[196]} 555
-  {tcb_order:commit_ptr_bus[195]} 540
-  {tcb_order:commit_ptr_bus[194]} 521
+  {tcb_order:commit_ptr_bus[198]} 463
+  {tcb_order:commit_ptr_bus[197]} 564
+  {tcb_order:commit_ptr_bus[196]} 551
+  {tcb_order:commit_ptr_bus[195]} 534
+  {tcb_order:commit_ptr_bus[194]} 522
   {tcb_order:commit_ptr_bus[193]} 474
-  {tcb_order:commit_ptr_bus[192]} 478
-  {tcb_order:commit_ptr_bus[191]} 465
-  {tcb_order:commit_ptr_bus[190]} 449
+  {tcb_order:commit_ptr_bus[192]} 477
+  {tcb_order:commit_ptr_bus[191]} 464
+  {tcb_order:commit_ptr_bus[190]} 448
   {tcb_order:commit_ptr_bus[189]} 465
-  {tcb_order:commit_ptr_bus[188]} 589
-  {tcb_order:commit_ptr_bus[187]} 578
-  {tcb_order:commit_ptr_bus[186]} 567
-  {tcb_order:commit_ptr_bus[185]} 543
+  {tcb_order:commit_ptr_bus[188]} 590
+  {tcb_order:commit_ptr_bus[187]} 581
+  {tcb_order:commit_ptr_bus[186]} 562
+  {tcb_order:commit_ptr_bus[185]} 537
   {tcb_order:commit_ptr_bus[184]} 491
-  {tcb_order:commit_ptr_bus[183]} 493
+  {tcb_order:commit_ptr_bus[183]} 492
   {tcb_order:commit_ptr_bus[182]} 480
-  {tcb_order:commit_ptr_bus[181]} 463
-  {tcb_order:commit_ptr_bus[180]} 457
-  {tcb_order:commit_ptr_bus[179]} 604
-  {tcb_order:commit_ptr_bus[178]} 594
-  {tcb_order:commit_ptr_bus[177]} 575
+  {tcb_order:commit_ptr_bus[181]} 464
+  {tcb_order:commit_ptr_bus[180]} 476
+  {tcb_order:commit_ptr_bus[179]} 605
+  {tcb_order:commit_ptr_bus[178]} 598
+  {tcb_order:commit_ptr_bus[177]} 574
   {tcb_order:commit_ptr_bus[176]} 548
   {tcb_order:commit_ptr_bus[175]} 501
   {tcb_order:commit_ptr_bus[174]} 505
-  {tcb_order:commit_ptr_bus[173]} 467
+  {tcb_order:commit_ptr_bus[173]} 491
   {tcb_order:commit_ptr_bus[172]} 474
-  {tcb_order:commit_ptr_bus[171]} 492
+  {tcb_order:commit_ptr_bus[171]} 469
   {tcb_order:commit_ptr_bus[170]} 588
-  {tcb_order:commit_ptr_bus[169]} 579
-  {tcb_order:commit_ptr_bus[168]} 552
-  {tcb_order:commit_ptr_bus[167]} 531
+  {tcb_order:commit_ptr_bus[169]} 580
+  {tcb_order:commit_ptr_bus[168]} 550
+  {tcb_order:commit_ptr_bus[167]} 527
   {tcb_order:commit_ptr_bus[166]} 482
-  {tcb_order:commit_ptr_bus[165]} 487
-  {tcb_order:commit_ptr_bus[164]} 445
-  {tcb_order:commit_ptr_bus[163]} 449
-  {tcb_order:commit_ptr_bus[162]} 449
-  {tcb_order:commit_ptr_bus[161]} 541
-  {tcb_order:commit_ptr_bus[160]} 537
+  {tcb_order:commit_ptr_bus[165]} 480
+  {tcb_order:commit_ptr_bus[164]} 462
+  {tcb_order:commit_ptr_bus[163]} 432
+  {tcb_order:commit_ptr_bus[162]} 442
+  {tcb_order:commit_ptr_bus[161]} 542
+  {tcb_order:commit_ptr_bus[160]} 538
   {tcb_order:commit_ptr_bus[159]} 521
-  {tcb_order:commit_ptr_bus[158]} 503
+  {tcb_order:commit_ptr_bus[158]} 500
   {tcb_order:commit_ptr_bus[157]} 460
-  {tcb_order:commit_ptr_bus[156]} 458
-  {tcb_order:commit_ptr_bus[155]} 451
-  {tcb_order:commit_ptr_bus[154]} 421
-  {tcb_order:commit_ptr_bus[153]} 452
-  {tcb_order:commit_ptr_bus[152]} 572
-  {tcb_order:commit_ptr_bus[151]} 553
+  {tcb_order:commit_ptr_bus[156]} 464
+  {tcb_order:commit_ptr_bus[155]} 453
+  {tcb_order:commit_ptr_bus[154]} 438
+  {tcb_order:commit_ptr_bus[153]} 433
+  {tcb_order:commit_ptr_bus[152]} 573
+  {tcb_order:commit_ptr_bus[151]} 556
   {tcb_order:commit_ptr_bus[150]} 543
   {tcb_order:commit_ptr_bus[149]} 525
   {tcb_order:commit_ptr_bus[148]} 481
-  {tcb_order:commit_ptr_bus[147]} 471
-  {tcb_order:commit_ptr_bus[146]} 441
-  {tcb_order:commit_ptr_bus[145]} 448
-  {tcb_order:commit_ptr_bus[144]} 434
-  {tcb_order:commit_ptr_bus[143]} 591
-  {tcb_order:commit_ptr_bus[142]} 587
+  {tcb_order:commit_ptr_bus[147]} 472
+  {tcb_order:commit_ptr_bus[146]} 463
+  {tcb_order:commit_ptr_bus[145]} 445
+  {tcb_order:commit_ptr_bus[144]} 456
+  {tcb_order:commit_ptr_bus[143]} 592
+  {tcb_order:commit_ptr_bus[142]} 590
   {tcb_order:commit_ptr_bus[141]} 540
   {tcb_order:commit_ptr_bus[140]} 543
   {tcb_order:commit_ptr_bus[139]} 492
   {tcb_order:commit_ptr_bus[138]} 495
-  {tcb_order:commit_ptr_bus[137]} 461
+  {tcb_order:commit_ptr_bus[137]} 484
   {tcb_order:commit_ptr_bus[136]} 468
-  {tcb_order:commit_ptr_bus[135]} 463
-  {tcb_order:commit_ptr_bus[134]} 576
+  {tcb_order:commit_ptr_bus[135]} 487
+  {tcb_order:commit_ptr_bus[134]} 577
   {tcb_order:commit_ptr_bus[133]} 566
-  {tcb_order:commit_ptr_bus[132]} 547
-  {tcb_order:commit_ptr_bus[131]} 528
+  {tcb_order:commit_ptr_bus[132]} 550
+  {tcb_order:commit_ptr_bus[131]} 532
   {tcb_order:commit_ptr_bus[130]} 481
-  {tcb_order:commit_ptr_bus[129]} 487
+  {tcb_order:commit_ptr_bus[129]} 488
   {tcb_order:commit_ptr_bus[128]} 451
-  {tcb_order:commit_ptr_bus[127]} 456
+  {tcb_order:commit_ptr_bus[127]} 459
   {tcb_order:commit_ptr_bus[126]} 472
   {tcb_order:commit_ptr_bus[125]} 590
   {tcb_order:commit_ptr_bus[124]} 583
-  {tcb_order:commit_ptr_bus[123]} 559
-  {tcb_order:commit_ptr_bus[122]} 538
+  {tcb_order:commit_ptr_bus[123]} 534
+  {tcb_order:commit_ptr_bus[122]} 533
   {tcb_order:commit_ptr_bus[121]} 489
   {tcb_order:commit_ptr_bus[120]} 491
   {tcb_order:commit_ptr_bus[119]} 480
-  {tcb_order:commit_ptr_bus[118]} 463
-  {tcb_order:commit_ptr_bus[117]} 478
+  {tcb_order:commit_ptr_bus[118]} 461
+  {tcb_order:commit_ptr_bus[117]} 459
   {tcb_order:commit_ptr_bus[116]} 593
   {tcb_order:commit_ptr_bus[115]} 579
   {tcb_order:commit_ptr_bus[114]} 527
   {tcb_order:commit_ptr_bus[113]} 526
   {tcb_order:commit_ptr_bus[112]} 481
-  {tcb_order:commit_ptr_bus[111]} 485
+  {tcb_order:commit_ptr_bus[111]} 486
   {tcb_order:commit_ptr_bus[110]} 445
-  {tcb_order:commit_ptr_bus[109]} 450
+  {tcb_order:commit_ptr_bus[109]} 452
   {tcb_order:commit_ptr_bus[108]} 447
   {tcb_order:commit_ptr_bus[107]} 607
-  {tcb_order:commit_ptr_bus[106]} 573
-  {tcb_order:commit_ptr_bus[105]} 549
-  {tcb_order:commit_ptr_bus[104]} 547
+  {tcb_order:commit_ptr_bus[106]} 595
+  {tcb_order:commit_ptr_bus[105]} 570
+  {tcb_order:commit_ptr_bus[104]} 553
   {tcb_order:commit_ptr_bus[103]} 501
   {tcb_order:commit_ptr_bus[102]} 502
   {tcb_order:commit_ptr_bus[101]} 488
-  {tcb_order:commit_ptr_bus[100]} 469
-  {tcb_order:commit_ptr_bus[99]} 466
+  {tcb_order:commit_ptr_bus[100]} 474
+  {tcb_order:commit_ptr_bus[99]} 489
   {tcb_order:commit_ptr_bus[98]} 573
-  {tcb_order:commit_ptr_bus[97]} 592
+  {tcb_order:commit_ptr_bus[97]} 591
   {tcb_order:commit_ptr_bus[96]} 514
-  {tcb_order:commit_ptr_bus[95]} 520
+  {tcb_order:commit_ptr_bus[95]} 521
   {tcb_order:commit_ptr_bus[94]} 482
-  {tcb_order:commit_ptr_bus[93]} 487
-  {tcb_order:commit_ptr_bus[92]} 457
+  {tcb_order:commit_ptr_bus[93]} 484
+  {tcb_order:commit_ptr_bus[92]} 482
   {tcb_order:commit_ptr_bus[91]} 461
-  {tcb_order:commit_ptr_bus[90]} 443
+  {tcb_order:commit_ptr_bus[90]} 465
   {tcb_order:commit_ptr_bus[89]} 572
-  {tcb_order:commit_ptr_bus[88]} 570
+  {tcb_order:commit_ptr_bus[88]} 540
   {tcb_order:commit_ptr_bus[87]} 522
-  {tcb_order:commit_ptr_bus[86]} 528
+  {tcb_order:commit_ptr_bus[86]} 529
   {tcb_order:commit_ptr_bus[85]} 489
-  {tcb_order:commit_ptr_bus[84]} 480
-  {tcb_order:commit_ptr_bus[83]} 466
-  {tcb_order:commit_ptr_bus[82]} 454
-  {tcb_order:commit_ptr_bus[81]} 473
+  {tcb_order:commit_ptr_bus[84]} 481
+  {tcb_order:commit_ptr_bus[83]} 444
+  {tcb_order:commit_ptr_bus[82]} 455
+  {tcb_order:commit_ptr_bus[81]} 450
   {tcb_order:commit_ptr_bus[80]} 563
-  {tcb_order:commit_ptr_bus[79]} 540
-  {tcb_order:commit_ptr_bus[78]} 524
-  {tcb_order:commit_ptr_bus[77]} 529
+  {tcb_order:commit_ptr_bus[79]} 537
+  {tcb_order:commit_ptr_bus[78]} 546
+  {tcb_order:commit_ptr_bus[77]} 530
   {tcb_order:commit_ptr_bus[76]} 484
   {tcb_order:commit_ptr_bus[75]} 464
-  {tcb_order:commit_ptr_bus[74]} 459
-  {tcb_order:commit_ptr_bus[73]} 447
-  {tcb_order:commit_ptr_bus[72]} 447
-  {tcb_order:commit_ptr_bus[71]} 626
-  {tcb_order:commit_ptr_bus[70]} 600
-  {tcb_order:commit_ptr_bus[69]} 576
-  {tcb_order:commit_ptr_bus[68]} 549
+  {tcb_order:commit_ptr_bus[74]} 437
+  {tcb_order:commit_ptr_bus[73]} 449
+  {tcb_order:commit_ptr_bus[72]} 468
+  {tcb_order:commit_ptr_bus[71]} 627
+  {tcb_order:commit_ptr_bus[70]} 605
+  {tcb_order:commit_ptr_bus[69]} 581
+  {tcb_order:commit_ptr_bus[68]} 555
   {tcb_order:commit_ptr_bus[67]} 502
   {tcb_order:commit_ptr_bus[66]} 505
-  {tcb_order:commit_ptr_bus[65]} 463
-  {tcb_order:commit_ptr_bus[64]} 465
-  {tcb_order:commit_ptr_bus[63]} 488
-  {tcb_order:commit_ptr_bus[62]} 559
-  {tcb_order:commit_ptr_bus[61]} 564
-  {tcb_order:commit_ptr_bus[60]} 521
-  {tcb_order:commit_ptr_bus[59]} 523
+  {tcb_order:commit_ptr_bus[65]} 488
+  {tcb_order:commit_ptr_bus[64]} 466
+  {tcb_order:commit_ptr_bus[63]} 464
+  {tcb_order:commit_ptr_bus[62]} 560
+  {tcb_order:commit_ptr_bus[61]} 553
+  {tcb_order:commit_ptr_bus[60]} 544
+  {tcb_order:commit_ptr_bus[59]} 522
   {tcb_order:commit_ptr_bus[58]} 481
-  {tcb_order:commit_ptr_bus[57]} 472
-  {tcb_order:commit_ptr_bus[56]} 441
+  {tcb_order:commit_ptr_bus[57]} 470
+  {tcb_order:commit_ptr_bus[56]} 463
   {tcb_order:commit_ptr_bus[55]} 448
   {tcb_order:commit_ptr_bus[54]} 442
   {tcb_order:commit_ptr_bus[53]} 599
-  {tcb_order:commit_ptr_bus[52]} 595
-  {tcb_order:commit_ptr_bus[51]} 546
-  {tcb_order:commit_ptr_bus[50]} 552
+  {tcb_order:commit_ptr_bus[52]} 589
+  {tcb_order:commit_ptr_bus[51]} 569
+  {tcb_order:commit_ptr_bus[50]} 550
   {tcb_order:commit_ptr_bus[49]} 499
-  {tcb_order:commit_ptr_bus[48]} 502
+  {tcb_order:commit_ptr_bus[48]} 497
   {tcb_order:commit_ptr_bus[47]} 460
-  {tcb_order:commit_ptr_bus[46]} 464
-  {tcb_order:commit_ptr_bus[45]} 484
+  {tcb_order:commit_ptr_bus[46]} 468
+  {tcb_order:commit_ptr_bus[45]} 480
   {tcb_order:commit_ptr_bus[44]} 582
-  {tcb_order:commit_ptr_bus[43]} 592
-  {tcb_order:commit_ptr_bus[42]} 565
-  {tcb_order:commit_ptr_bus[41]} 530
+  {tcb_order:commit_ptr_bus[43]} 596
+  {tcb_order:commit_ptr_bus[42]} 542
+  {tcb_order:commit_ptr_bus[41]} 528
   {tcb_order:commit_ptr_bus[40]} 483
-  {tcb_order:commit_ptr_bus[39]} 472
+  {tcb_order:commit_ptr_bus[39]} 475
   {tcb_order:commit_ptr_bus[38]} 443
-  {tcb_order:commit_ptr_bus[37]} 452
+  {tcb_order:commit_ptr_bus[37]} 451
   {tcb_order:commit_ptr_bus[36]} 445
   {tcb_order:commit_ptr_bus[35]} 591
-  {tcb_order:commit_ptr_bus[34]} 583
+  {tcb_order:commit_ptr_bus[34]} 587
   {tcb_order:commit_ptr_bus[33]} 537
   {tcb_order:commit_ptr_bus[32]} 536
   {tcb_order:commit_ptr_bus[31]} 491
   {tcb_order:commit_ptr_bus[30]} 496
-  {tcb_order:commit_ptr_bus[29]} 459
-  {tcb_order:commit_ptr_bus[28]} 463
+  {tcb_order:commit_ptr_bus[29]} 483
+  {tcb_order:commit_ptr_bus[28]} 464
   {tcb_order:commit_ptr_bus[27]} 460
   {tcb_order:commit_ptr_bus[26]} 573
-  {tcb_order:commit_ptr_bus[25]} 570
-  {tcb_order:commit_ptr_bus[24]} 544
-  {tcb_order:commit_ptr_bus[23]} 529
+  {tcb_order:commit_ptr_bus[25]} 574
+  {tcb_order:commit_ptr_bus[24]} 525
+  {tcb_order:commit_ptr_bus[23]} 528
   {tcb_order:commit_ptr_bus[22]} 484
-  {tcb_order:commit_ptr_bus[21]} 490
+  {tcb_order:commit_ptr_bus[21]} 486
   {tcb_order:commit_ptr_bus[20]} 476
   {tcb_order:commit_ptr_bus[19]} 455
-  {tcb_order:commit_ptr_bus[18]} 465
-  {tcb_order:commit_ptr_bus[17]} 606
-  {tcb_order:commit_ptr_bus[16]} 600
-  {tcb_order:commit_ptr_bus[15]} 576
-  {tcb_order:commit_ptr_bus[14]} 551
+  {tcb_order:commit_ptr_bus[18]} 444
+  {tcb_order:commit_ptr_bus[17]} 608
+  {tcb_order:commit_ptr_bus[16]} 595
+  {tcb_order:commit_ptr_bus[15]} 573
+  {tcb_order:commit_ptr_bus[14]} 554
   {tcb_order:commit_ptr_bus[13]} 506
   {tcb_order:commit_ptr_bus[12]} 509
-  {tcb_order:commit_ptr_bus[11]} 465
-  {tcb_order:commit_ptr_bus[10]} 470
-  {tcb_order:commit_ptr_bus[9]} 486
-  {tcb_order:commit_ptr_bus[8]} 580
-  {tcb_order:commit_ptr_bus[7]} 575
-  {tcb_order:commit_ptr_bus[6]} 527
-  {tcb_order:commit_ptr_bus[5]} 512
+  {tcb_order:commit_ptr_bus[11]} 489
+  {tcb_order:commit_ptr_bus[10]} 472
+  {tcb_order:commit_ptr_bus[9]} 485
+  {tcb_order:commit_ptr_bus[8]} 579
+  {tcb_order:commit_ptr_bus[7]} 578
+  {tcb_order:commit_ptr_bus[6]} 550
+  {tcb_order:commit_ptr_bus[5]} 537
   {tcb_order:commit_ptr_bus[4]} 486
-  {tcb_order:commit_ptr_bus[3]} 488
-  {tcb_order:commit_ptr_bus[2]} 479
+  {tcb_order:commit_ptr_bus[3]} 490
+  {tcb_order:commit_ptr_bus[2]} 480
   {tcb_order:commit_ptr_bus[1]} 462
-  {tcb_order:commit_ptr_bus[0]} 437
-  tcb_order:s_app_valid 1035
-  {tcb_order:s_app_stream[5]} 434
-  {tcb_order:s_app_stream[4]} 440
-  {tcb_order:s_app_stream[3]} 397
-  {tcb_order:s_app_stream[2]} 442
-  {tcb_order:s_app_stream[1]} 411
+  {tcb_order:commit_ptr_bus[0]} 461
+  tcb_order:s_app_valid 1110
+  {tcb_order:s_app_stream[5]} 426
+  {tcb_order:s_app_stream[4]} 430
+  {tcb_order:s_app_stream[3]} 389
+  {tcb_order:s_app_stream[2]} 440
+  {tcb_order:s_app_stream[1]} 415
   {tcb_order:s_app_stream[0]} 411
-  {tcb_order:s_app_idx[4]} 826
-  {tcb_order:s_app_idx[3]} 898
+  {tcb_order:s_app_idx[4]} 825
+  {tcb_order:s_app_idx[3]} 897
   {tcb_order:s_app_idx[2]} 832
-  {tcb_order:s_app_idx[1]} 829
+  {tcb_order:s_app_idx[1]} 824
   {tcb_order:s_app_idx[0]} 829
-  tcb_order:s_app_class 554
-  tcb_order:s_ctx_wr_valid 431
-  {tcb_order:s_ctx_wr_stream[5]} 601
-  {tcb_order:s_ctx_wr_stream[4]} 606
-  {tcb_order:s_ctx_wr_stream[3]} 565
-  {tcb_order:s_ctx_wr_stream[2]} 636
-  {tcb_order:s_ctx_wr_stream[1]} 575
-  {tcb_order:s_ctx_wr_stream[0]} 566
+  tcb_order:s_app_class 541
+  tcb_order:s_ctx_wr_valid 396
+  {tcb_order:s_ctx_wr_stream[5]} 563
+  {tcb_order:s_ctx_wr_stream[4]} 619
+  {tcb_order:s_ctx_wr_stream[3]} 604
+  {tcb_order:s_ctx_wr_stream[2]} 629
+  {tcb_order:s_ctx_wr_stream[1]} 602
+  {tcb_order:s_ctx_wr_stream[0]} 625
   tcb_order:s_ctx_wr_base 949
-  {tcb_order:s_ctx_wr_size_log2[3]} 952
+  {tcb_order:s_ctx_wr_size_log2[3]} 953
   {tcb_order:s_ctx_wr_size_log2[2]} 1022
   {tcb_order:s_ctx_wr_size_log2[1]} 1035
   {tcb_order:s_ctx_wr_size_log2[0]} 1035
-  tcb_order:s_ctx_wr_ignored 1982
-  {tcb_progress:ordered_mode[63]} 308
-  {tcb_progress:ordered_mode[62]} 318
-  {tcb_progress:ordered_mode[61]} 303
-  {tcb_progress:ordered_mode[60]} 317
-  {tcb_progress:ordered_mode[59]} 313
-  {tcb_progress:ordered_mode[58]} 313
-  {tcb_progress:ordered_mode[57]} 317
-  {tcb_progress:ordered_mode[56]} 315
-  {tcb_progress:ordered_mode[55]} 311
-  {tcb_progress:ordered_mode[54]} 312
-  {tcb_progress:ordered_mode[53]} 304
-  {tcb_progress:ordered_mode[52]} 304
-  {tcb_progress:ordered_mode[51]} 308
-  {tcb_progress:ordered_mode[50]} 312
-  {tcb_progress:ordered_mode[49]} 313
-  {tcb_progress:ordered_mode[48]} 307
-  {tcb_progress:ordered_mode[47]} 312
-  {tcb_progress:ordered_mode[46]} 310
-  {tcb_progress:ordered_mode[45]} 310
-  {tcb_progress:ordered_mode[44]} 311
-  {tcb_progress:ordered_mode[43]} 306
-  {tcb_progress:ordered_mode[42]} 313
-  {tcb_progress:ordered_mode[41]} 309
-  {tcb_progress:ordered_mode[40]} 310
-  {tcb_progress:ordered_mode[39]} 307
-  {tcb_progress:ordered_mode[38]} 309
-  {tcb_progress:ordered_mode[37]} 312
-  {tcb_progress:ordered_mode[36]} 314
-  {tcb_progress:ordered_mode[35]} 316
-  {tcb_progress:ordered_mode[34]} 308
-  {tcb_progress:ordered_mode[33]} 311
-  {tcb_progress:ordered_mode[32]} 309
-  {tcb_progress:ordered_mode[31]} 305
-  {tcb_progress:ordered_mode[30]} 308
-  {tcb_progress:ordered_mode[29]} 310
-  {tcb_progress:ordered_mode[28]} 316
-  {tcb_progress:ordered_mode[27]} 303
-  {tcb_progress:ordered_mode[26]} 309
-  {tcb_progress:ordered_mode[25]} 318
-  {tcb_progress:ordered_mode[24]} 306
-  {tcb_progress:ordered_mode[23]} 301
-  {tcb_progress:ordered_mode[22]} 310
-  {tcb_progress:ordered_mode[21]} 307
-  {tcb_progress:ordered_mode[20]} 305
-  {tcb_progress:ordered_mode[19]} 312
-  {tcb_progress:ordered_mode[18]} 308
-  {tcb_progress:ordered_mode[17]} 304
-  {tcb_progress:ordered_mode[16]} 312
-  {tcb_progress:ordered_mode[15]} 304
-  {tcb_progress:ordered_mode[14]} 308
-  {tcb_progress:ordered_mode[13]} 319
-  {tcb_progress:ordered_mode[12]} 305
-  {tcb_progress:ordered_mode[11]} 304
-  {tcb_progress:ordered_mode[10]} 308
-  {tcb_progress:ordered_mode[9]} 311
-  {tcb_progress:ordered_mode[8]} 301
-  {tcb_progress:ordered_mode[7]} 314
-  {tcb_progress:ordered_mode[6]} 316
-  {tcb_progress:ordered_mode[5]} 305
-  {tcb_progress:ordered_mode[4]} 306
-  {tcb_progress:ordered_mode[3]} 324
-  {tcb_progress:ordered_mode[2]} 306
-  {tcb_progress:ordered_mode[1]} 317
-  {tcb_progress:ordered_mode[0]} 311
-  {tcb_progress:alloc_ptr_bus[575]} 597
+  tcb_order:s_ctx_wr_ignored 1983
+  {tcb_progress:ordered_mode[63]} 269
+  {tcb_progress:ordered_mode[62]} 269
+  {tcb_progress:ordered_mode[61]} 282
+  {tcb_progress:ordered_mode[60]} 274
+  {tcb_progress:ordered_mode[59]} 259
+  {tcb_progress:ordered_mode[58]} 280
+  {tcb_progress:ordered_mode[57]} 278
+  {tcb_progress:ordered_mode[56]} 278
+  {tcb_progress:ordered_mode[55]} 271
+  {tcb_progress:ordered_mode[54]} 277
+  {tcb_progress:ordered_mode[53]} 264
+  {tcb_progress:ordered_mode[52]} 271
+  {tcb_progress:ordered_mode[51]} 277
+  {tcb_progress:ordered_mode[50]} 272
+  {tcb_progress:ordered_mode[49]} 273
+  {tcb_progress:ordered_mode[48]} 275
+  {tcb_progress:ordered_mode[47]} 273
+  {tcb_progress:ordered_mode[46]} 272
+  {tcb_progress:ordered_mode[45]} 261
+  {tcb_progress:ordered_mode[44]} 278
+  {tcb_progress:ordered_mode[43]} 282
+  {tcb_progress:ordered_mode[42]} 277
+  {tcb_progress:ordered_mode[41]} 281
+  {tcb_progress:ordered_mode[40]} 263
+  {tcb_progress:ordered_mode[39]} 268
+  {tcb_progress:ordered_mode[38]} 269
+  {tcb_progress:ordered_mode[37]} 274
+  {tcb_progress:ordered_mode[36]} 272
+  {tcb_progress:ordered_mode[35]} 274
+  {tcb_progress:ordered_mode[34]} 266
+  {tcb_progress:ordered_mode[33]} 272
+  {tcb_progress:ordered_mode[32]} 286
+  {tcb_progress:ordered_mode[31]} 277
+  {tcb_progress:ordered_mode[30]} 272
+  {tcb_progress:ordered_mode[29]} 284
+  {tcb_progress:ordered_mode[28]} 269
+  {tcb_progress:ordered_mode[27]} 276
+  {tcb_progress:ordered_mode[26]} 268
+  {tcb_progress:ordered_mode[25]} 277
+  {tcb_progress:ordered_mode[24]} 269
+  {tcb_progress:ordered_mode[23]} 274
+  {tcb_progress:ordered_mode[22]} 273
+  {tcb_progress:ordered_mode[21]} 281
+  {tcb_progress:ordered_mode[20]} 283
+  {tcb_progress:ordered_mode[19]} 278
+  {tcb_progress:ordered_mode[18]} 264
+  {tcb_progress:ordered_mode[17]} 279
+  {tcb_progress:ordered_mode[16]} 277
+  {tcb_progress:ordered_mode[15]} 281
+  {tcb_progress:ordered_mode[14]} 271
+  {tcb_progress:ordered_mode[13]} 280
+  {tcb_progress:ordered_mode[12]} 265
+  {tcb_progress:ordered_mode[11]} 270
+  {tcb_progress:ordered_mode[10]} 275
+  {tcb_progress:ordered_mode[9]} 275
+  {tcb_progress:ordered_mode[8]} 265
+  {tcb_progress:ordered_mode[7]} 268
+  {tcb_progress:ordered_mode[6]} 268
+  {tcb_progress:ordered_mode[5]} 265
+  {tcb_progress:ordered_mode[4]} 262
+  {tcb_progress:ordered_mode[3]} 288
+  {tcb_progress:ordered_mode[2]} 264
+  {tcb_progress:ordered_mode[1]} 281
+  {tcb_progress:ordered_mode[0]} 267
+  {tcb_progress:alloc_ptr_bus[575]} 595
   {tcb_progress:alloc_ptr_bus[574]} 563
   {tcb_progress:alloc_ptr_bus[573]} 536
   {tcb_progress:alloc_ptr_bus[572]} 513
@@ -8357,13 +8355,13 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[566]} 558
   {tcb_progress:alloc_ptr_bus[565]} 524
   {tcb_progress:alloc_ptr_bus[564]} 510
-  {tcb_progress:alloc_ptr_bus[563]} 487
+  {tcb_progress:alloc_ptr_bus[563]} 516
   {tcb_progress:alloc_ptr_bus[562]} 470
   {tcb_progress:alloc_ptr_bus[561]} 454
   {tcb_progress:alloc_ptr_bus[560]} 431
   {tcb_progress:alloc_ptr_bus[559]} 421
   {tcb_progress:alloc_ptr_bus[558]} 440
-  {tcb_progress:alloc_ptr_bus[557]} 555
+  {tcb_progress:alloc_ptr_bus[557]} 554
   {tcb_progress:alloc_ptr_bus[556]} 532
   {tcb_progress:alloc_ptr_bus[555]} 507
   {tcb_progress:alloc_ptr_bus[554]} 485
@@ -8372,16 +8370,16 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[551]} 429
   {tcb_progress:alloc_ptr_bus[550]} 419
   {tcb_progress:alloc_ptr_bus[549]} 435
-  {tcb_progress:alloc_ptr_bus[548]} 588
+  {tcb_progress:alloc_ptr_bus[548]} 589
   {tcb_progress:alloc_ptr_bus[547]} 555
   {tcb_progress:alloc_ptr_bus[546]} 531
-  {tcb_progress:alloc_ptr_bus[545]} 508
+  {tcb_progress:alloc_ptr_bus[545]} 512
   {tcb_progress:alloc_ptr_bus[544]} 481
   {tcb_progress:alloc_ptr_bus[543]} 475
   {tcb_progress:alloc_ptr_bus[542]} 447
   {tcb_progress:alloc_ptr_bus[541]} 433
   {tcb_progress:alloc_ptr_bus[540]} 443
-  {tcb_progress:alloc_ptr_bus[539]} 572
+  {tcb_progress:alloc_ptr_bus[539]} 571
   {tcb_progress:alloc_ptr_bus[538]} 531
   {tcb_progress:alloc_ptr_bus[537]} 521
   {tcb_progress:alloc_ptr_bus[536]} 497
@@ -8390,25 +8388,25 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[533]} 438
   {tcb_progress:alloc_ptr_bus[532]} 427
   {tcb_progress:alloc_ptr_bus[531]} 443
-  {tcb_progress:alloc_ptr_bus[530]} 596
+  {tcb_progress:alloc_ptr_bus[530]} 595
   {tcb_progress:alloc_ptr_bus[529]} 551
   {tcb_progress:alloc_ptr_bus[528]} 539
   {tcb_progress:alloc_ptr_bus[527]} 513
-  {tcb_progress:alloc_ptr_bus[526]} 501
+  {tcb_progress:alloc_ptr_bus[526]} 490
   {tcb_progress:alloc_ptr_bus[525]} 458
   {tcb_progress:alloc_ptr_bus[524]} 440
   {tcb_progress:alloc_ptr_bus[523]} 427
   {tcb_progress:alloc_ptr_bus[522]} 447
-  {tcb_progress:alloc_ptr_bus[521]} 571
+  {tcb_progress:alloc_ptr_bus[521]} 570
   {tcb_progress:alloc_ptr_bus[520]} 530
   {tcb_progress:alloc_ptr_bus[519]} 523
   {tcb_progress:alloc_ptr_bus[518]} 499
-  {tcb_progress:alloc_ptr_bus[517]} 480
+  {tcb_progress:alloc_ptr_bus[517]} 488
   {tcb_progress:alloc_ptr_bus[516]} 462
   {tcb_progress:alloc_ptr_bus[515]} 437
   {tcb_progress:alloc_ptr_bus[514]} 426
   {tcb_progress:alloc_ptr_bus[513]} 448
-  {tcb_progress:alloc_ptr_bus[512]} 598
+  {tcb_progress:alloc_ptr_bus[512]} 597
   {tcb_progress:alloc_ptr_bus[511]} 551
   {tcb_progress:alloc_ptr_bus[510]} 537
   {tcb_progress:alloc_ptr_bus[509]} 512
@@ -8417,29 +8415,29 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[506]} 448
   {tcb_progress:alloc_ptr_bus[505]} 436
   {tcb_progress:alloc_ptr_bus[504]} 453
-  {tcb_progress:alloc_ptr_bus[503]} 575
+  {tcb_progress:alloc_ptr_bus[503]} 573
   {tcb_progress:alloc_ptr_bus[502]} 550
   {tcb_progress:alloc_ptr_bus[501]} 522
   {tcb_progress:alloc_ptr_bus[500]} 498
-  {tcb_progress:alloc_ptr_bus[499]} 481
+  {tcb_progress:alloc_ptr_bus[499]} 477
   {tcb_progress:alloc_ptr_bus[498]} 448
   {tcb_progress:alloc_ptr_bus[497]} 430
   {tcb_progress:alloc_ptr_bus[496]} 418
   {tcb_progress:alloc_ptr_bus[495]} 434
-  {tcb_progress:alloc_ptr_bus[494]} 587
+  {tcb_progress:alloc_ptr_bus[494]} 585
   {tcb_progress:alloc_ptr_bus[493]} 553
-  {tcb_progress:alloc_ptr_bus[492]} 518
+  {tcb_progress:alloc_ptr_bus[492]} 522
   {tcb_progress:alloc_ptr_bus[491]} 522
   {tcb_progress:alloc_ptr_bus[490]} 484
   {tcb_progress:alloc_ptr_bus[489]} 482
   {tcb_progress:alloc_ptr_bus[488]} 459
   {tcb_progress:alloc_ptr_bus[487]} 446
   {tcb_progress:alloc_ptr_bus[486]} 456
-  {tcb_progress:alloc_ptr_bus[485]} 622
+  {tcb_progress:alloc_ptr_bus[485]} 621
   {tcb_progress:alloc_ptr_bus[484]} 595
-  {tcb_progress:alloc_ptr_bus[483]} 572
+  {tcb_progress:alloc_ptr_bus[483]} 564
   {tcb_progress:alloc_ptr_bus[482]} 536
-  {tcb_progress:alloc_ptr_bus[481]} 514
+  {tcb_progress:alloc_ptr_bus[481]} 510
   {tcb_progress:alloc_ptr_bus[480]} 497
   {tcb_progress:alloc_ptr_bus[479]} 463
   {tcb_progress:alloc_ptr_bus[478]} 450
@@ -8453,7 +8451,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[470]} 447
   {tcb_progress:alloc_ptr_bus[469]} 431
   {tcb_progress:alloc_ptr_bus[468]} 439
-  {tcb_progress:alloc_ptr_bus[467]} 595
+  {tcb_progress:alloc_ptr_bus[467]} 596
   {tcb_progress:alloc_ptr_bus[466]} 552
   {tcb_progress:alloc_ptr_bus[465]} 543
   {tcb_progress:alloc_ptr_bus[464]} 517
@@ -8462,7 +8460,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[461]} 451
   {tcb_progress:alloc_ptr_bus[460]} 438
   {tcb_progress:alloc_ptr_bus[459]} 449
-  {tcb_progress:alloc_ptr_bus[458]} 608
+  {tcb_progress:alloc_ptr_bus[458]} 607
   {tcb_progress:alloc_ptr_bus[457]} 578
   {tcb_progress:alloc_ptr_bus[456]} 553
   {tcb_progress:alloc_ptr_bus[455]} 529
@@ -8480,65 +8478,65 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[443]} 420
   {tcb_progress:alloc_ptr_bus[442]} 409
   {tcb_progress:alloc_ptr_bus[441]} 418
-  {tcb_progress:alloc_ptr_bus[440]} 613
+  {tcb_progress:alloc_ptr_bus[440]} 614
   {tcb_progress:alloc_ptr_bus[439]} 586
   {tcb_progress:alloc_ptr_bus[438]} 556
   {tcb_progress:alloc_ptr_bus[437]} 528
-  {tcb_progress:alloc_ptr_bus[436]} 494
+  {tcb_progress:alloc_ptr_bus[436]} 499
   {tcb_progress:alloc_ptr_bus[435]} 485
-  {tcb_progress:alloc_ptr_bus[434]} 464
+  {tcb_progress:alloc_ptr_bus[434]} 459
   {tcb_progress:alloc_ptr_bus[433]} 445
   {tcb_progress:alloc_ptr_bus[432]} 456
-  {tcb_progress:alloc_ptr_bus[431]} 545
+  {tcb_progress:alloc_ptr_bus[431]} 546
   {tcb_progress:alloc_ptr_bus[430]} 519
-  {tcb_progress:alloc_ptr_bus[429]} 499
+  {tcb_progress:alloc_ptr_bus[429]} 504
   {tcb_progress:alloc_ptr_bus[428]} 478
   {tcb_progress:alloc_ptr_bus[427]} 462
   {tcb_progress:alloc_ptr_bus[426]} 447
   {tcb_progress:alloc_ptr_bus[425]} 425
   {tcb_progress:alloc_ptr_bus[424]} 415
   {tcb_progress:alloc_ptr_bus[423]} 430
-  {tcb_progress:alloc_ptr_bus[422]} 603
+  {tcb_progress:alloc_ptr_bus[422]} 602
   {tcb_progress:alloc_ptr_bus[421]} 572
   {tcb_progress:alloc_ptr_bus[420]} 548
   {tcb_progress:alloc_ptr_bus[419]} 525
-  {tcb_progress:alloc_ptr_bus[418]} 518
+  {tcb_progress:alloc_ptr_bus[418]} 507
   {tcb_progress:alloc_ptr_bus[417]} 482
   {tcb_progress:alloc_ptr_bus[416]} 458
   {tcb_progress:alloc_ptr_bus[415]} 445
   {tcb_progress:alloc_ptr_bus[414]} 455
   {tcb_progress:alloc_ptr_bus[413]} 607
   {tcb_progress:alloc_ptr_bus[412]} 571
-  {tcb_progress:alloc_ptr_bus[411]} 568
+  {tcb_progress:alloc_ptr_bus[411]} 567
   {tcb_progress:alloc_ptr_bus[410]} 531
   {tcb_progress:alloc_ptr_bus[409]} 510
   {tcb_progress:alloc_ptr_bus[408]} 472
   {tcb_progress:alloc_ptr_bus[407]} 450
   {tcb_progress:alloc_ptr_bus[406]} 436
-  {tcb_progress:alloc_ptr_bus[405]} 454
-  {tcb_progress:alloc_ptr_bus[404]} 574
+  {tcb_progress:alloc_ptr_bus[405]} 458
+  {tcb_progress:alloc_ptr_bus[404]} 573
   {tcb_progress:alloc_ptr_bus[403]} 546
-  {tcb_progress:alloc_ptr_bus[402]} 528
+  {tcb_progress:alloc_ptr_bus[402]} 523
   {tcb_progress:alloc_ptr_bus[401]} 499
-  {tcb_progress:alloc_ptr_bus[400]} 495
+  {tcb_progress:alloc_ptr_bus[400]} 481
   {tcb_progress:alloc_ptr_bus[399]} 463
   {tcb_progress:alloc_ptr_bus[398]} 440
   {tcb_progress:alloc_ptr_bus[397]} 428
-  {tcb_progress:alloc_ptr_bus[396]} 441
-  {tcb_progress:alloc_ptr_bus[395]} 549
+  {tcb_progress:alloc_ptr_bus[396]} 437
+  {tcb_progress:alloc_ptr_bus[395]} 548
   {tcb_progress:alloc_ptr_bus[394]} 526
-  {tcb_progress:alloc_ptr_bus[393]} 502
+  {tcb_progress:alloc_ptr_bus[393]} 509
   {tcb_progress:alloc_ptr_bus[392]} 481
   {tcb_progress:alloc_ptr_bus[391]} 468
   {tcb_progress:alloc_ptr_bus[390]} 449
   {tcb_progress:alloc_ptr_bus[389]} 426
   {tcb_progress:alloc_ptr_bus[388]} 416
   {tcb_progress:alloc_ptr_bus[387]} 431
-  {tcb_progress:alloc_ptr_bus[386]} 574
+  {tcb_progress:alloc_ptr_bus[386]} 573
   {tcb_progress:alloc_ptr_bus[385]} 549
   {tcb_progress:alloc_ptr_bus[384]} 521
   {tcb_progress:alloc_ptr_bus[383]} 501
-  {tcb_progress:alloc_ptr_bus[382]} 482
+  {tcb_progress:alloc_ptr_bus[382]} 486
   {tcb_progress:alloc_ptr_bus[381]} 455
   {tcb_progress:alloc_ptr_bus[380]} 437
   {tcb_progress:alloc_ptr_bus[379]} 424
@@ -8547,9 +8545,9 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[376]} 556
   {tcb_progress:alloc_ptr_bus[375]} 544
   {tcb_progress:alloc_ptr_bus[374]} 517
-  {tcb_progress:alloc_ptr_bus[373]} 493
+  {tcb_progress:alloc_ptr_bus[373]} 498
   {tcb_progress:alloc_ptr_bus[372]} 462
-  {tcb_progress:alloc_ptr_bus[371]} 441
+  {tcb_progress:alloc_ptr_bus[371]} 445
   {tcb_progress:alloc_ptr_bus[370]} 428
   {tcb_progress:alloc_ptr_bus[369]} 445
   {tcb_progress:alloc_ptr_bus[368]} 565
@@ -8561,7 +8559,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[362]} 435
   {tcb_progress:alloc_ptr_bus[361]} 424
   {tcb_progress:alloc_ptr_bus[360]} 432
-  {tcb_progress:alloc_ptr_bus[359]} 569
+  {tcb_progress:alloc_ptr_bus[359]} 567
   {tcb_progress:alloc_ptr_bus[358]} 528
   {tcb_progress:alloc_ptr_bus[357]} 520
   {tcb_progress:alloc_ptr_bus[356]} 497
@@ -8570,7 +8568,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[353]} 437
   {tcb_progress:alloc_ptr_bus[352]} 425
   {tcb_progress:alloc_ptr_bus[351]} 436
-  {tcb_progress:alloc_ptr_bus[350]} 600
+  {tcb_progress:alloc_ptr_bus[350]} 599
   {tcb_progress:alloc_ptr_bus[349]} 569
   {tcb_progress:alloc_ptr_bus[348]} 544
   {tcb_progress:alloc_ptr_bus[347]} 517
@@ -8579,7 +8577,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[344]} 459
   {tcb_progress:alloc_ptr_bus[343]} 448
   {tcb_progress:alloc_ptr_bus[342]} 443
-  {tcb_progress:alloc_ptr_bus[341]} 548
+  {tcb_progress:alloc_ptr_bus[341]} 547
   {tcb_progress:alloc_ptr_bus[340]} 512
   {tcb_progress:alloc_ptr_bus[339]} 501
   {tcb_progress:alloc_ptr_bus[338]} 480
@@ -8588,47 +8586,47 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[335]} 426
   {tcb_progress:alloc_ptr_bus[334]} 416
   {tcb_progress:alloc_ptr_bus[333]} 432
-  {tcb_progress:alloc_ptr_bus[332]} 571
+  {tcb_progress:alloc_ptr_bus[332]} 570
   {tcb_progress:alloc_ptr_bus[331]} 523
   {tcb_progress:alloc_ptr_bus[330]} 520
   {tcb_progress:alloc_ptr_bus[329]} 499
   {tcb_progress:alloc_ptr_bus[328]} 476
   {tcb_progress:alloc_ptr_bus[327]} 460
-  {tcb_progress:alloc_ptr_bus[326]} 461
+  {tcb_progress:alloc_ptr_bus[326]} 437
   {tcb_progress:alloc_ptr_bus[325]} 425
   {tcb_progress:alloc_ptr_bus[324]} 437
-  {tcb_progress:alloc_ptr_bus[323]} 568
+  {tcb_progress:alloc_ptr_bus[323]} 567
   {tcb_progress:alloc_ptr_bus[322]} 533
   {tcb_progress:alloc_ptr_bus[321]} 518
   {tcb_progress:alloc_ptr_bus[320]} 495
-  {tcb_progress:alloc_ptr_bus[319]} 481
+  {tcb_progress:alloc_ptr_bus[319]} 477
   {tcb_progress:alloc_ptr_bus[318]} 460
-  {tcb_progress:alloc_ptr_bus[317]} 443
+  {tcb_progress:alloc_ptr_bus[317]} 436
   {tcb_progress:alloc_ptr_bus[316]} 425
-  {tcb_progress:alloc_ptr_bus[315]} 441
-  {tcb_progress:alloc_ptr_bus[314]} 559
+  {tcb_progress:alloc_ptr_bus[315]} 445
+  {tcb_progress:alloc_ptr_bus[314]} 558
   {tcb_progress:alloc_ptr_bus[313]} 520
-  {tcb_progress:alloc_ptr_bus[312]} 515
+  {tcb_progress:alloc_ptr_bus[312]} 510
   {tcb_progress:alloc_ptr_bus[311]} 488
-  {tcb_progress:alloc_ptr_bus[310]} 475
+  {tcb_progress:alloc_ptr_bus[310]} 471
   {tcb_progress:alloc_ptr_bus[309]} 455
   {tcb_progress:alloc_ptr_bus[308]} 431
   {tcb_progress:alloc_ptr_bus[307]} 421
-  {tcb_progress:alloc_ptr_bus[306]} 437
-  {tcb_progress:alloc_ptr_bus[305]} 557
+  {tcb_progress:alloc_ptr_bus[306]} 441
+  {tcb_progress:alloc_ptr_bus[305]} 556
   {tcb_progress:alloc_ptr_bus[304]} 533
-  {tcb_progress:alloc_ptr_bus[303]} 513
+  {tcb_progress:alloc_ptr_bus[303]} 509
   {tcb_progress:alloc_ptr_bus[302]} 486
-  {tcb_progress:alloc_ptr_bus[301]} 469
+  {tcb_progress:alloc_ptr_bus[301]} 475
   {tcb_progress:alloc_ptr_bus[300]} 453
   {tcb_progress:alloc_ptr_bus[299]} 433
   {tcb_progress:alloc_ptr_bus[298]} 424
   {tcb_progress:alloc_ptr_bus[297]} 440
-  {tcb_progress:alloc_ptr_bus[296]} 610
-  {tcb_progress:alloc_ptr_bus[295]} 593
-  {tcb_progress:alloc_ptr_bus[294]} 553
+  {tcb_progress:alloc_ptr_bus[296]} 609
+  {tcb_progress:alloc_ptr_bus[295]} 564
+  {tcb_progress:alloc_ptr_bus[294]} 579
   {tcb_progress:alloc_ptr_bus[293]} 525
-  {tcb_progress:alloc_ptr_bus[292]} 504
+  {tcb_progress:alloc_ptr_bus[292]} 509
   {tcb_progress:alloc_ptr_bus[291]} 484
   {tcb_progress:alloc_ptr_bus[290]} 461
   {tcb_progress:alloc_ptr_bus[289]} 449
@@ -8642,29 +8640,29 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[281]} 450
   {tcb_progress:alloc_ptr_bus[280]} 437
   {tcb_progress:alloc_ptr_bus[279]} 447
-  {tcb_progress:alloc_ptr_bus[278]} 558
+  {tcb_progress:alloc_ptr_bus[278]} 557
   {tcb_progress:alloc_ptr_bus[277]} 530
   {tcb_progress:alloc_ptr_bus[276]} 504
   {tcb_progress:alloc_ptr_bus[275]} 492
-  {tcb_progress:alloc_ptr_bus[274]} 477
+  {tcb_progress:alloc_ptr_bus[274]} 473
   {tcb_progress:alloc_ptr_bus[273]} 457
   {tcb_progress:alloc_ptr_bus[272]} 434
   {tcb_progress:alloc_ptr_bus[271]} 423
-  {tcb_progress:alloc_ptr_bus[270]} 442
-  {tcb_progress:alloc_ptr_bus[269]} 562
+  {tcb_progress:alloc_ptr_bus[270]} 438
+  {tcb_progress:alloc_ptr_bus[269]} 561
   {tcb_progress:alloc_ptr_bus[268]} 539
   {tcb_progress:alloc_ptr_bus[267]} 513
   {tcb_progress:alloc_ptr_bus[266]} 491
-  {tcb_progress:alloc_ptr_bus[265]} 478
+  {tcb_progress:alloc_ptr_bus[265]} 473
   {tcb_progress:alloc_ptr_bus[264]} 456
   {tcb_progress:alloc_ptr_bus[263]} 436
   {tcb_progress:alloc_ptr_bus[262]} 427
   {tcb_progress:alloc_ptr_bus[261]} 443
   {tcb_progress:alloc_ptr_bus[260]} 567
   {tcb_progress:alloc_ptr_bus[259]} 543
-  {tcb_progress:alloc_ptr_bus[258]} 534
+  {tcb_progress:alloc_ptr_bus[258]} 522
   {tcb_progress:alloc_ptr_bus[257]} 499
-  {tcb_progress:alloc_ptr_bus[256]} 484
+  {tcb_progress:alloc_ptr_bus[256]} 479
   {tcb_progress:alloc_ptr_bus[255]} 463
   {tcb_progress:alloc_ptr_bus[254]} 439
   {tcb_progress:alloc_ptr_bus[253]} 427
@@ -8682,7 +8680,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[241]} 537
   {tcb_progress:alloc_ptr_bus[240]} 523
   {tcb_progress:alloc_ptr_bus[239]} 499
-  {tcb_progress:alloc_ptr_bus[238]} 485
+  {tcb_progress:alloc_ptr_bus[238]} 480
   {tcb_progress:alloc_ptr_bus[237]} 463
   {tcb_progress:alloc_ptr_bus[236]} 439
   {tcb_progress:alloc_ptr_bus[235]} 428
@@ -8691,90 +8689,90 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[232]} 562
   {tcb_progress:alloc_ptr_bus[231]} 551
   {tcb_progress:alloc_ptr_bus[230]} 523
-  {tcb_progress:alloc_ptr_bus[229]} 502
+  {tcb_progress:alloc_ptr_bus[229]} 507
   {tcb_progress:alloc_ptr_bus[228]} 483
   {tcb_progress:alloc_ptr_bus[227]} 446
   {tcb_progress:alloc_ptr_bus[226]} 437
   {tcb_progress:alloc_ptr_bus[225]} 458
-  {tcb_progress:alloc_ptr_bus[224]} 591
+  {tcb_progress:alloc_ptr_bus[224]} 590
   {tcb_progress:alloc_ptr_bus[223]} 559
-  {tcb_progress:alloc_ptr_bus[222]} 535
+  {tcb_progress:alloc_ptr_bus[222]} 530
   {tcb_progress:alloc_ptr_bus[221]} 505
   {tcb_progress:alloc_ptr_bus[220]} 476
   {tcb_progress:alloc_ptr_bus[219]} 469
   {tcb_progress:alloc_ptr_bus[218]} 447
-  {tcb_progress:alloc_ptr_bus[217]} 437
+  {tcb_progress:alloc_ptr_bus[217]} 462
   {tcb_progress:alloc_ptr_bus[216]} 454
-  {tcb_progress:alloc_ptr_bus[215]} 591
+  {tcb_progress:alloc_ptr_bus[215]} 590
   {tcb_progress:alloc_ptr_bus[214]} 580
   {tcb_progress:alloc_ptr_bus[213]} 538
   {tcb_progress:alloc_ptr_bus[212]} 538
-  {tcb_progress:alloc_ptr_bus[211]} 518
+  {tcb_progress:alloc_ptr_bus[211]} 514
   {tcb_progress:alloc_ptr_bus[210]} 483
   {tcb_progress:alloc_ptr_bus[209]} 459
   {tcb_progress:alloc_ptr_bus[208]} 453
-  {tcb_progress:alloc_ptr_bus[207]} 477
-  {tcb_progress:alloc_ptr_bus[206]} 566
+  {tcb_progress:alloc_ptr_bus[207]} 485
+  {tcb_progress:alloc_ptr_bus[206]} 565
   {tcb_progress:alloc_ptr_bus[205]} 526
   {tcb_progress:alloc_ptr_bus[204]} 518
-  {tcb_progress:alloc_ptr_bus[203]} 524
-  {tcb_progress:alloc_ptr_bus[202]} 504
+  {tcb_progress:alloc_ptr_bus[203]} 495
+  {tcb_progress:alloc_ptr_bus[202]} 480
   {tcb_progress:alloc_ptr_bus[201]} 460
-  {tcb_progress:alloc_ptr_bus[200]} 440
+  {tcb_progress:alloc_ptr_bus[200]} 436
   {tcb_progress:alloc_ptr_bus[199]} 424
   {tcb_progress:alloc_ptr_bus[198]} 436
-  {tcb_progress:alloc_ptr_bus[197]} 577
+  {tcb_progress:alloc_ptr_bus[197]} 576
   {tcb_progress:alloc_ptr_bus[196]} 549
-  {tcb_progress:alloc_ptr_bus[195]} 533
+  {tcb_progress:alloc_ptr_bus[195]} 526
   {tcb_progress:alloc_ptr_bus[194]} 501
-  {tcb_progress:alloc_ptr_bus[193]} 483
+  {tcb_progress:alloc_ptr_bus[193]} 487
   {tcb_progress:alloc_ptr_bus[192]} 465
-  {tcb_progress:alloc_ptr_bus[191]} 440
+  {tcb_progress:alloc_ptr_bus[191]} 444
   {tcb_progress:alloc_ptr_bus[190]} 428
   {tcb_progress:alloc_ptr_bus[189]} 438
-  {tcb_progress:alloc_ptr_bus[188]} 605
+  {tcb_progress:alloc_ptr_bus[188]} 604
   {tcb_progress:alloc_ptr_bus[187]} 574
-  {tcb_progress:alloc_ptr_bus[186]} 538
+  {tcb_progress:alloc_ptr_bus[186]} 545
   {tcb_progress:alloc_ptr_bus[185]} 522
-  {tcb_progress:alloc_ptr_bus[184]} 523
+  {tcb_progress:alloc_ptr_bus[184]} 501
   {tcb_progress:alloc_ptr_bus[183]} 481
-  {tcb_progress:alloc_ptr_bus[182]} 462
+  {tcb_progress:alloc_ptr_bus[182]} 454
   {tcb_progress:alloc_ptr_bus[181]} 440
   {tcb_progress:alloc_ptr_bus[180]} 450
-  {tcb_progress:alloc_ptr_bus[179]} 625
+  {tcb_progress:alloc_ptr_bus[179]} 623
   {tcb_progress:alloc_ptr_bus[178]} 599
-  {tcb_progress:alloc_ptr_bus[177]} 566
+  {tcb_progress:alloc_ptr_bus[177]} 579
   {tcb_progress:alloc_ptr_bus[176]} 536
-  {tcb_progress:alloc_ptr_bus[175]} 514
+  {tcb_progress:alloc_ptr_bus[175]} 525
   {tcb_progress:alloc_ptr_bus[174]} 492
-  {tcb_progress:alloc_ptr_bus[173]} 472
+  {tcb_progress:alloc_ptr_bus[173]} 468
   {tcb_progress:alloc_ptr_bus[172]} 456
   {tcb_progress:alloc_ptr_bus[171]} 471
   {tcb_progress:alloc_ptr_bus[170]} 601
   {tcb_progress:alloc_ptr_bus[169]} 557
   {tcb_progress:alloc_ptr_bus[168]} 531
   {tcb_progress:alloc_ptr_bus[167]} 508
-  {tcb_progress:alloc_ptr_bus[166]} 499
+  {tcb_progress:alloc_ptr_bus[166]} 487
   {tcb_progress:alloc_ptr_bus[165]} 472
-  {tcb_progress:alloc_ptr_bus[164]} 451
+  {tcb_progress:alloc_ptr_bus[164]} 443
   {tcb_progress:alloc_ptr_bus[163]} 430
   {tcb_progress:alloc_ptr_bus[162]} 439
   {tcb_progress:alloc_ptr_bus[161]} 554
   {tcb_progress:alloc_ptr_bus[160]} 518
   {tcb_progress:alloc_ptr_bus[159]} 506
   {tcb_progress:alloc_ptr_bus[158]} 484
-  {tcb_progress:alloc_ptr_bus[157]} 472
+  {tcb_progress:alloc_ptr_bus[157]} 468
   {tcb_progress:alloc_ptr_bus[156]} 452
   {tcb_progress:alloc_ptr_bus[155]} 429
   {tcb_progress:alloc_ptr_bus[154]} 419
   {tcb_progress:alloc_ptr_bus[153]} 432
   {tcb_progress:alloc_ptr_bus[152]} 593
   {tcb_progress:alloc_ptr_bus[151]} 550
-  {tcb_progress:alloc_ptr_bus[150]} 550
+  {tcb_progress:alloc_ptr_bus[150]} 543
   {tcb_progress:alloc_ptr_bus[149]} 512
   {tcb_progress:alloc_ptr_bus[148]} 489
   {tcb_progress:alloc_ptr_bus[147]} 458
-  {tcb_progress:alloc_ptr_bus[146]} 443
+  {tcb_progress:alloc_ptr_bus[146]} 439
   {tcb_progress:alloc_ptr_bus[145]} 426
   {tcb_progress:alloc_ptr_bus[144]} 443
   {tcb_progress:alloc_ptr_bus[143]} 606
@@ -8785,8 +8783,8 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[138]} 481
   {tcb_progress:alloc_ptr_bus[137]} 459
   {tcb_progress:alloc_ptr_bus[136]} 446
-  {tcb_progress:alloc_ptr_bus[135]} 454
-  {tcb_progress:alloc_ptr_bus[134]} 595
+  {tcb_progress:alloc_ptr_bus[135]} 459
+  {tcb_progress:alloc_ptr_bus[134]} 594
   {tcb_progress:alloc_ptr_bus[133]} 551
   {tcb_progress:alloc_ptr_bus[132]} 543
   {tcb_progress:alloc_ptr_bus[131]} 516
@@ -8808,20 +8806,20 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[115]} 556
   {tcb_progress:alloc_ptr_bus[114]} 530
   {tcb_progress:alloc_ptr_bus[113]} 507
-  {tcb_progress:alloc_ptr_bus[112]} 497
+  {tcb_progress:alloc_ptr_bus[112]} 486
   {tcb_progress:alloc_ptr_bus[111]} 469
   {tcb_progress:alloc_ptr_bus[110]} 444
-  {tcb_progress:alloc_ptr_bus[109]} 453
-  {tcb_progress:alloc_ptr_bus[108]} 441
-  {tcb_progress:alloc_ptr_bus[107]} 621
+  {tcb_progress:alloc_ptr_bus[109]} 431
+  {tcb_progress:alloc_ptr_bus[108]} 453
+  {tcb_progress:alloc_ptr_bus[107]} 620
   {tcb_progress:alloc_ptr_bus[106]} 574
-  {tcb_progress:alloc_ptr_bus[105]} 570
+  {tcb_progress:alloc_ptr_bus[105]} 566
   {tcb_progress:alloc_ptr_bus[104]} 533
-  {tcb_progress:alloc_ptr_bus[103]} 515
+  {tcb_progress:alloc_ptr_bus[103]} 511
   {tcb_progress:alloc_ptr_bus[102]} 490
   {tcb_progress:alloc_ptr_bus[101]} 462
-  {tcb_progress:alloc_ptr_bus[100]} 475
-  {tcb_progress:alloc_ptr_bus[99]} 470
+  {tcb_progress:alloc_ptr_bus[100]} 449
+  {tcb_progress:alloc_ptr_bus[99]} 465
   {tcb_progress:alloc_ptr_bus[98]} 580
   {tcb_progress:alloc_ptr_bus[97]} 560
   {tcb_progress:alloc_ptr_bus[96]} 535
@@ -8833,14 +8831,14 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[90]} 460
   {tcb_progress:alloc_ptr_bus[89]} 585
   {tcb_progress:alloc_ptr_bus[88]} 559
-  {tcb_progress:alloc_ptr_bus[87]} 545
+  {tcb_progress:alloc_ptr_bus[87]} 533
   {tcb_progress:alloc_ptr_bus[86]} 509
   {tcb_progress:alloc_ptr_bus[85]} 487
   {tcb_progress:alloc_ptr_bus[84]} 476
   {tcb_progress:alloc_ptr_bus[83]} 445
   {tcb_progress:alloc_ptr_bus[82]} 433
   {tcb_progress:alloc_ptr_bus[81]} 443
-  {tcb_progress:alloc_ptr_bus[80]} 573
+  {tcb_progress:alloc_ptr_bus[80]} 572
   {tcb_progress:alloc_ptr_bus[79]} 531
   {tcb_progress:alloc_ptr_bus[78]} 523
   {tcb_progress:alloc_ptr_bus[77]} 500
@@ -8848,28 +8846,28 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[75]} 468
   {tcb_progress:alloc_ptr_bus[74]} 440
   {tcb_progress:alloc_ptr_bus[73]} 429
-  {tcb_progress:alloc_ptr_bus[72]} 436
-  {tcb_progress:alloc_ptr_bus[71]} 641
+  {tcb_progress:alloc_ptr_bus[72]} 440
+  {tcb_progress:alloc_ptr_bus[71]} 640
   {tcb_progress:alloc_ptr_bus[70]} 587
   {tcb_progress:alloc_ptr_bus[69]} 557
   {tcb_progress:alloc_ptr_bus[68]} 531
-  {tcb_progress:alloc_ptr_bus[67]} 507
+  {tcb_progress:alloc_ptr_bus[67]} 512
   {tcb_progress:alloc_ptr_bus[66]} 490
   {tcb_progress:alloc_ptr_bus[65]} 461
   {tcb_progress:alloc_ptr_bus[64]} 447
-  {tcb_progress:alloc_ptr_bus[63]} 455
-  {tcb_progress:alloc_ptr_bus[62]} 596
+  {tcb_progress:alloc_ptr_bus[63]} 462
+  {tcb_progress:alloc_ptr_bus[62]} 595
   {tcb_progress:alloc_ptr_bus[61]} 552
   {tcb_progress:alloc_ptr_bus[60]} 522
   {tcb_progress:alloc_ptr_bus[59]} 505
-  {tcb_progress:alloc_ptr_bus[58]} 491
+  {tcb_progress:alloc_ptr_bus[58]} 495
   {tcb_progress:alloc_ptr_bus[57]} 460
   {tcb_progress:alloc_ptr_bus[56]} 439
   {tcb_progress:alloc_ptr_bus[55]} 427
   {tcb_progress:alloc_ptr_bus[54]} 443
   {tcb_progress:alloc_ptr_bus[53]} 618
   {tcb_progress:alloc_ptr_bus[52]} 584
-  {tcb_progress:alloc_ptr_bus[51]} 562
+  {tcb_progress:alloc_ptr_bus[51]} 554
   {tcb_progress:alloc_ptr_bus[50]} 529
   {tcb_progress:alloc_ptr_bus[49]} 505
   {tcb_progress:alloc_ptr_bus[48]} 485
@@ -8877,7 +8875,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[46]} 444
   {tcb_progress:alloc_ptr_bus[45]} 455
   {tcb_progress:alloc_ptr_bus[44]} 593
-  {tcb_progress:alloc_ptr_bus[43]} 567
+  {tcb_progress:alloc_ptr_bus[43]} 600
   {tcb_progress:alloc_ptr_bus[42]} 539
   {tcb_progress:alloc_ptr_bus[41]} 515
   {tcb_progress:alloc_ptr_bus[40]} 492
@@ -8885,618 +8883,618 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[38]} 450
   {tcb_progress:alloc_ptr_bus[37]} 436
   {tcb_progress:alloc_ptr_bus[36]} 444
-  {tcb_progress:alloc_ptr_bus[35]} 611
+  {tcb_progress:alloc_ptr_bus[35]} 610
   {tcb_progress:alloc_ptr_bus[34]} 565
   {tcb_progress:alloc_ptr_bus[33]} 553
   {tcb_progress:alloc_ptr_bus[32]} 526
-  {tcb_progress:alloc_ptr_bus[31]} 504
+  {tcb_progress:alloc_ptr_bus[31]} 512
   {tcb_progress:alloc_ptr_bus[30]} 484
   {tcb_progress:alloc_ptr_bus[29]} 457
   {tcb_progress:alloc_ptr_bus[28]} 445
-  {tcb_progress:alloc_ptr_bus[27]} 455
+  {tcb_progress:alloc_ptr_bus[27]} 459
   {tcb_progress:alloc_ptr_bus[26]} 585
   {tcb_progress:alloc_ptr_bus[25]} 551
   {tcb_progress:alloc_ptr_bus[24]} 539
   {tcb_progress:alloc_ptr_bus[23]} 513
   {tcb_progress:alloc_ptr_bus[22]} 492
   {tcb_progress:alloc_ptr_bus[21]} 474
-  {tcb_progress:alloc_ptr_bus[20]} 451
+  {tcb_progress:alloc_ptr_bus[20]} 455
   {tcb_progress:alloc_ptr_bus[19]} 438
-  {tcb_progress:alloc_ptr_bus[18]} 460
+  {tcb_progress:alloc_ptr_bus[18]} 464
   {tcb_progress:alloc_ptr_bus[17]} 641
   {tcb_progress:alloc_ptr_bus[16]} 589
   {tcb_progress:alloc_ptr_bus[15]} 559
   {tcb_progress:alloc_ptr_bus[14]} 539
   {tcb_progress:alloc_ptr_bus[13]} 513
   {tcb_progress:alloc_ptr_bus[12]} 495
-  {tcb_progress:alloc_ptr_bus[11]} 463
+  {tcb_progress:alloc_ptr_bus[11]} 468
   {tcb_progress:alloc_ptr_bus[10]} 448
   {tcb_progress:alloc_ptr_bus[9]} 462
   {tcb_progress:alloc_ptr_bus[8]} 590
   {tcb_progress:alloc_ptr_bus[7]} 561
   {tcb_progress:alloc_ptr_bus[6]} 538
-  {tcb_progress:alloc_ptr_bus[5]} 545
+  {tcb_progress:alloc_ptr_bus[5]} 515
   {tcb_progress:alloc_ptr_bus[4]} 494
   {tcb_progress:alloc_ptr_bus[3]} 475
-  {tcb_progress:alloc_ptr_bus[2]} 458
+  {tcb_progress:alloc_ptr_bus[2]} 461
   {tcb_progress:alloc_ptr_bus[1]} 441
   {tcb_progress:alloc_ptr_bus[0]} 449
-  {tcb_progress:commit_ptr_bus[575]} 576
-  {tcb_progress:commit_ptr_bus[574]} 574
-  {tcb_progress:commit_ptr_bus[573]} 558
-  {tcb_progress:commit_ptr_bus[572]} 537
+  {tcb_progress:commit_ptr_bus[575]} 577
+  {tcb_progress:commit_ptr_bus[574]} 575
+  {tcb_progress:commit_ptr_bus[573]} 553
+  {tcb_progress:commit_ptr_bus[572]} 535
   {tcb_progress:commit_ptr_bus[571]} 487
-  {tcb_progress:commit_ptr_bus[570]} 484
-  {tcb_progress:commit_ptr_bus[569]} 471
-  {tcb_progress:commit_ptr_bus[568]} 437
-  {tcb_progress:commit_ptr_bus[567]} 468
+  {tcb_progress:commit_ptr_bus[570]} 486
+  {tcb_progress:commit_ptr_bus[569]} 450
+  {tcb_progress:commit_ptr_bus[568]} 456
+  {tcb_progress:commit_ptr_bus[567]} 475
   {tcb_progress:commit_ptr_bus[566]} 536
   {tcb_progress:commit_ptr_bus[565]} 530
-  {tcb_progress:commit_ptr_bus[564]} 513
+  {tcb_progress:commit_ptr_bus[564]} 516
   {tcb_progress:commit_ptr_bus[563]} 499
   {tcb_progress:commit_ptr_bus[562]} 457
-  {tcb_progress:commit_ptr_bus[561]} 463
-  {tcb_progress:commit_ptr_bus[560]} 453
-  {tcb_progress:commit_ptr_bus[559]} 436
-  {tcb_progress:commit_ptr_bus[558]} 439
-  {tcb_progress:commit_ptr_bus[557]} 542
-  {tcb_progress:commit_ptr_bus[556]} 537
-  {tcb_progress:commit_ptr_bus[555]} 520
-  {tcb_progress:commit_ptr_bus[554]} 502
+  {tcb_progress:commit_ptr_bus[561]} 458
+  {tcb_progress:commit_ptr_bus[560]} 448
+  {tcb_progress:commit_ptr_bus[559]} 419
+  {tcb_progress:commit_ptr_bus[558]} 433
+  {tcb_progress:commit_ptr_bus[557]} 544
+  {tcb_progress:commit_ptr_bus[556]} 542
+  {tcb_progress:commit_ptr_bus[555]} 525
+  {tcb_progress:commit_ptr_bus[554]} 500
   {tcb_progress:commit_ptr_bus[553]} 461
-  {tcb_progress:commit_ptr_bus[552]} 454
-  {tcb_progress:commit_ptr_bus[551]} 453
-  {tcb_progress:commit_ptr_bus[550]} 422
-  {tcb_progress:commit_ptr_bus[549]} 454
-  {tcb_progress:commit_ptr_bus[548]} 572
+  {tcb_progress:commit_ptr_bus[552]} 465
+  {tcb_progress:commit_ptr_bus[551]} 433
+  {tcb_progress:commit_ptr_bus[550]} 442
+  {tcb_progress:commit_ptr_bus[549]} 435
+  {tcb_progress:commit_ptr_bus[548]} 579
   {tcb_progress:commit_ptr_bus[547]} 571
-  {tcb_progress:commit_ptr_bus[546]} 553
-  {tcb_progress:commit_ptr_bus[545]} 531
+  {tcb_progress:commit_ptr_bus[546]} 555
+  {tcb_progress:commit_ptr_bus[545]} 532
   {tcb_progress:commit_ptr_bus[544]} 484
-  {tcb_progress:commit_ptr_bus[543]} 488
-  {tcb_progress:commit_ptr_bus[542]} 471
+  {tcb_progress:commit_ptr_bus[543]} 490
+  {tcb_progress:commit_ptr_bus[542]} 472
   {tcb_progress:commit_ptr_bus[541]} 453
-  {tcb_progress:commit_ptr_bus[540]} 469
-  {tcb_progress:commit_ptr_bus[539]} 563
+  {tcb_progress:commit_ptr_bus[540]} 472
+  {tcb_progress:commit_ptr_bus[539]} 558
   {tcb_progress:commit_ptr_bus[538]} 553
-  {tcb_progress:commit_ptr_bus[537]} 536
-  {tcb_progress:commit_ptr_bus[536]} 514
+  {tcb_progress:commit_ptr_bus[537]} 533
+  {tcb_progress:commit_ptr_bus[536]} 516
   {tcb_progress:commit_ptr_bus[535]} 472
-  {tcb_progress:commit_ptr_bus[534]} 475
-  {tcb_progress:commit_ptr_bus[533]} 459
-  {tcb_progress:commit_ptr_bus[532]} 447
-  {tcb_progress:commit_ptr_bus[531]} 464
-  {tcb_progress:commit_ptr_bus[530]} 576
-  {tcb_progress:commit_ptr_bus[529]} 557
-  {tcb_progress:commit_ptr_bus[528]} 545
-  {tcb_progress:commit_ptr_bus[527]} 519
+  {tcb_progress:commit_ptr_bus[534]} 469
+  {tcb_progress:commit_ptr_bus[533]} 457
+  {tcb_progress:commit_ptr_bus[532]} 430
+  {tcb_progress:commit_ptr_bus[531]} 460
+  {tcb_progress:commit_ptr_bus[530]} 578
+  {tcb_progress:commit_ptr_bus[529]} 556
+  {tcb_progress:commit_ptr_bus[528]} 547
+  {tcb_progress:commit_ptr_bus[527]} 523
   {tcb_progress:commit_ptr_bus[526]} 481
   {tcb_progress:commit_ptr_bus[525]} 474
   {tcb_progress:commit_ptr_bus[524]} 465
-  {tcb_progress:commit_ptr_bus[523]} 447
-  {tcb_progress:commit_ptr_bus[522]} 436
-  {tcb_progress:commit_ptr_bus[521]} 555
-  {tcb_progress:commit_ptr_bus[520]} 557
-  {tcb_progress:commit_ptr_bus[519]} 539
-  {tcb_progress:commit_ptr_bus[518]} 516
+  {tcb_progress:commit_ptr_bus[523]} 445
+  {tcb_progress:commit_ptr_bus[522]} 458
+  {tcb_progress:commit_ptr_bus[521]} 561
+  {tcb_progress:commit_ptr_bus[520]} 558
+  {tcb_progress:commit_ptr_bus[519]} 540
+  {tcb_progress:commit_ptr_bus[518]} 517
   {tcb_progress:commit_ptr_bus[517]} 471
   {tcb_progress:commit_ptr_bus[516]} 476
-  {tcb_progress:commit_ptr_bus[515]} 440
+  {tcb_progress:commit_ptr_bus[515]} 458
   {tcb_progress:commit_ptr_bus[514]} 443
   {tcb_progress:commit_ptr_bus[513]} 419
-  {tcb_progress:commit_ptr_bus[512]} 588
-  {tcb_progress:commit_ptr_bus[511]} 573
-  {tcb_progress:commit_ptr_bus[510]} 557
-  {tcb_progress:commit_ptr_bus[509]} 535
+  {tcb_progress:commit_ptr_bus[512]} 590
+  {tcb_progress:commit_ptr_bus[511]} 574
+  {tcb_progress:commit_ptr_bus[510]} 554
+  {tcb_progress:commit_ptr_bus[509]} 530
   {tcb_progress:commit_ptr_bus[508]} 484
-  {tcb_progress:commit_ptr_bus[507]} 484
+  {tcb_progress:commit_ptr_bus[507]} 487
   {tcb_progress:commit_ptr_bus[506]} 451
-  {tcb_progress:commit_ptr_bus[505]} 460
-  {tcb_progress:commit_ptr_bus[504]} 475
-  {tcb_progress:commit_ptr_bus[503]} 544
-  {tcb_progress:commit_ptr_bus[502]} 534
-  {tcb_progress:commit_ptr_bus[501]} 511
-  {tcb_progress:commit_ptr_bus[500]} 501
+  {tcb_progress:commit_ptr_bus[505]} 456
+  {tcb_progress:commit_ptr_bus[504]} 453
+  {tcb_progress:commit_ptr_bus[503]} 546
+  {tcb_progress:commit_ptr_bus[502]} 535
+  {tcb_progress:commit_ptr_bus[501]} 512
+  {tcb_progress:commit_ptr_bus[500]} 503
   {tcb_progress:commit_ptr_bus[499]} 464
   {tcb_progress:commit_ptr_bus[498]} 464
   {tcb_progress:commit_ptr_bus[497]} 433
-  {tcb_progress:commit_ptr_bus[496]} 439
-  {tcb_progress:commit_ptr_bus[495]} 436
+  {tcb_progress:commit_ptr_bus[496]} 440
+  {tcb_progress:commit_ptr_bus[495]} 441
   {tcb_progress:commit_ptr_bus[494]} 560
-  {tcb_progress:commit_ptr_bus[493]} 579
-  {tcb_progress:commit_ptr_bus[492]} 547
-  {tcb_progress:commit_ptr_bus[491]} 525
+  {tcb_progress:commit_ptr_bus[493]} 573
+  {tcb_progress:commit_ptr_bus[492]} 538
+  {tcb_progress:commit_ptr_bus[491]} 526
   {tcb_progress:commit_ptr_bus[490]} 488
-  {tcb_progress:commit_ptr_bus[489]} 482
+  {tcb_progress:commit_ptr_bus[489]} 481
   {tcb_progress:commit_ptr_bus[488]} 449
-  {tcb_progress:commit_ptr_bus[487]} 455
-  {tcb_progress:commit_ptr_bus[486]} 475
-  {tcb_progress:commit_ptr_bus[485]} 610
+  {tcb_progress:commit_ptr_bus[487]} 454
+  {tcb_progress:commit_ptr_bus[486]} 468
+  {tcb_progress:commit_ptr_bus[485]} 611
   {tcb_progress:commit_ptr_bus[484]} 616
-  {tcb_progress:commit_ptr_bus[483]} 586
-  {tcb_progress:commit_ptr_bus[482]} 561
+  {tcb_progress:commit_ptr_bus[483]} 583
+  {tcb_progress:commit_ptr_bus[482]} 564
   {tcb_progress:commit_ptr_bus[481]} 515
-  {tcb_progress:commit_ptr_bus[480]} 500
-  {tcb_progress:commit_ptr_bus[479]} 462
-  {tcb_progress:commit_ptr_bus[478]} 474
-  {tcb_progress:commit_ptr_bus[477]} 462
+  {tcb_progress:commit_ptr_bus[480]} 493
+  {tcb_progress:commit_ptr_bus[479]} 481
+  {tcb_progress:commit_ptr_bus[478]} 453
+  {tcb_progress:commit_ptr_bus[477]} 485
   {tcb_progress:commit_ptr_bus[476]} 570
-  {tcb_progress:commit_ptr_bus[475]} 577
-  {tcb_progress:commit_ptr_bus[474]} 558
-  {tcb_progress:commit_ptr_bus[473]} 517
+  {tcb_progress:commit_ptr_bus[475]} 581
+  {tcb_progress:commit_ptr_bus[474]} 556
+  {tcb_progress:commit_ptr_bus[473]} 522
   {tcb_progress:commit_ptr_bus[472]} 477
-  {tcb_progress:commit_ptr_bus[471]} 468
-  {tcb_progress:commit_ptr_bus[470]} 461
+  {tcb_progress:commit_ptr_bus[471]} 466
+  {tcb_progress:commit_ptr_bus[470]} 439
   {tcb_progress:commit_ptr_bus[469]} 446
-  {tcb_progress:commit_ptr_bus[468]} 442
+  {tcb_progress:commit_ptr_bus[468]} 445
   {tcb_progress:commit_ptr_bus[467]} 584
-  {tcb_progress:commit_ptr_bus[466]} 574
-  {tcb_progress:commit_ptr_bus[465]} 528
-  {tcb_progress:commit_ptr_bus[464]} 538
+  {tcb_progress:commit_ptr_bus[466]} 576
+  {tcb_progress:commit_ptr_bus[465]} 553
+  {tcb_progress:commit_ptr_bus[464]} 532
   {tcb_progress:commit_ptr_bus[463]} 488
-  {tcb_progress:commit_ptr_bus[462]} 490
-  {tcb_progress:commit_ptr_bus[461]} 479
-  {tcb_progress:commit_ptr_bus[460]} 461
-  {tcb_progress:commit_ptr_bus[459]} 476
+  {tcb_progress:commit_ptr_bus[462]} 486
+  {tcb_progress:commit_ptr_bus[461]} 454
+  {tcb_progress:commit_ptr_bus[460]} 462
+  {tcb_progress:commit_ptr_bus[459]} 473
   {tcb_progress:commit_ptr_bus[458]} 595
-  {tcb_progress:commit_ptr_bus[457]} 590
-  {tcb_progress:commit_ptr_bus[456]} 568
-  {tcb_progress:commit_ptr_bus[455]} 547
+  {tcb_progress:commit_ptr_bus[457]} 586
+  {tcb_progress:commit_ptr_bus[456]} 563
+  {tcb_progress:commit_ptr_bus[455]} 543
   {tcb_progress:commit_ptr_bus[454]} 496
-  {tcb_progress:commit_ptr_bus[453]} 501
-  {tcb_progress:commit_ptr_bus[452]} 487
-  {tcb_progress:commit_ptr_bus[451]} 468
-  {tcb_progress:commit_ptr_bus[450]} 464
-  {tcb_progress:commit_ptr_bus[449]} 527
+  {tcb_progress:commit_ptr_bus[453]} 493
+  {tcb_progress:commit_ptr_bus[452]} 482
+  {tcb_progress:commit_ptr_bus[451]} 449
+  {tcb_progress:commit_ptr_bus[450]} 481
+  {tcb_progress:commit_ptr_bus[449]} 528
   {tcb_progress:commit_ptr_bus[448]} 528
-  {tcb_progress:commit_ptr_bus[447]} 508
+  {tcb_progress:commit_ptr_bus[447]} 511
   {tcb_progress:commit_ptr_bus[446]} 496
   {tcb_progress:commit_ptr_bus[445]} 451
   {tcb_progress:commit_ptr_bus[444]} 458
   {tcb_progress:commit_ptr_bus[443]} 423
-  {tcb_progress:commit_ptr_bus[442]} 431
-  {tcb_progress:commit_ptr_bus[441]} 440
-  {tcb_progress:commit_ptr_bus[440]} 598
-  {tcb_progress:commit_ptr_bus[439]} 590
-  {tcb_progress:commit_ptr_bus[438]} 571
-  {tcb_progress:commit_ptr_bus[437]} 542
+  {tcb_progress:commit_ptr_bus[442]} 430
+  {tcb_progress:commit_ptr_bus[441]} 444
+  {tcb_progress:commit_ptr_bus[440]} 599
+  {tcb_progress:commit_ptr_bus[439]} 586
+  {tcb_progress:commit_ptr_bus[438]} 562
+  {tcb_progress:commit_ptr_bus[437]} 544
   {tcb_progress:commit_ptr_bus[436]} 496
-  {tcb_progress:commit_ptr_bus[435]} 492
-  {tcb_progress:commit_ptr_bus[434]} 480
-  {tcb_progress:commit_ptr_bus[433]} 448
-  {tcb_progress:commit_ptr_bus[432]} 481
-  {tcb_progress:commit_ptr_bus[431]} 533
-  {tcb_progress:commit_ptr_bus[430]} 533
-  {tcb_progress:commit_ptr_bus[429]} 520
-  {tcb_progress:commit_ptr_bus[428]} 500
+  {tcb_progress:commit_ptr_bus[435]} 499
+  {tcb_progress:commit_ptr_bus[434]} 462
+  {tcb_progress:commit_ptr_bus[433]} 472
+  {tcb_progress:commit_ptr_bus[432]} 464
+  {tcb_progress:commit_ptr_bus[431]} 534
+  {tcb_progress:commit_ptr_bus[430]} 509
+  {tcb_progress:commit_ptr_bus[429]} 517
+  {tcb_progress:commit_ptr_bus[428]} 477
   {tcb_progress:commit_ptr_bus[427]} 456
-  {tcb_progress:commit_ptr_bus[426]} 454
+  {tcb_progress:commit_ptr_bus[426]} 455
   {tcb_progress:commit_ptr_bus[425]} 448
   {tcb_progress:commit_ptr_bus[424]} 418
-  {tcb_progress:commit_ptr_bus[423]} 446
-  {tcb_progress:commit_ptr_bus[422]} 588
-  {tcb_progress:commit_ptr_bus[421]} 557
-  {tcb_progress:commit_ptr_bus[420]} 538
+  {tcb_progress:commit_ptr_bus[423]} 450
+  {tcb_progress:commit_ptr_bus[422]} 589
+  {tcb_progress:commit_ptr_bus[421]} 581
+  {tcb_progress:commit_ptr_bus[420]} 561
   {tcb_progress:commit_ptr_bus[419]} 542
   {tcb_progress:commit_ptr_bus[418]} 493
-  {tcb_progress:commit_ptr_bus[417]} 491
-  {tcb_progress:commit_ptr_bus[416]} 482
-  {tcb_progress:commit_ptr_bus[415]} 447
-  {tcb_progress:commit_ptr_bus[414]} 485
-  {tcb_progress:commit_ptr_bus[413]} 585
-  {tcb_progress:commit_ptr_bus[412]} 573
+  {tcb_progress:commit_ptr_bus[417]} 498
+  {tcb_progress:commit_ptr_bus[416]} 460
+  {tcb_progress:commit_ptr_bus[415]} 466
+  {tcb_progress:commit_ptr_bus[414]} 484
+  {tcb_progress:commit_ptr_bus[413]} 586
+  {tcb_progress:commit_ptr_bus[412]} 542
   {tcb_progress:commit_ptr_bus[411]} 522
-  {tcb_progress:commit_ptr_bus[410]} 535
+  {tcb_progress:commit_ptr_bus[410]} 531
   {tcb_progress:commit_ptr_bus[409]} 496
-  {tcb_progress:commit_ptr_bus[408]} 480
-  {tcb_progress:commit_ptr_bus[407]} 474
-  {tcb_progress:commit_ptr_bus[406]} 439
-  {tcb_progress:commit_ptr_bus[405]} 464
-  {tcb_progress:commit_ptr_bus[404]} 562
-  {tcb_progress:commit_ptr_bus[403]} 533
-  {tcb_progress:commit_ptr_bus[402]} 516
+  {tcb_progress:commit_ptr_bus[408]} 485
+  {tcb_progress:commit_ptr_bus[407]} 453
+  {tcb_progress:commit_ptr_bus[406]} 458
+  {tcb_progress:commit_ptr_bus[405]} 446
+  {tcb_progress:commit_ptr_bus[404]} 563
+  {tcb_progress:commit_ptr_bus[403]} 555
+  {tcb_progress:commit_ptr_bus[402]} 538
   {tcb_progress:commit_ptr_bus[401]} 521
   {tcb_progress:commit_ptr_bus[400]} 473
-  {tcb_progress:commit_ptr_bus[399]} 471
-  {tcb_progress:commit_ptr_bus[398]} 463
-  {tcb_progress:commit_ptr_bus[397]} 430
-  {tcb_progress:commit_ptr_bus[396]} 461
-  {tcb_progress:commit_ptr_bus[395]} 536
-  {tcb_progress:commit_ptr_bus[394]} 537
-  {tcb_progress:commit_ptr_bus[393]} 494
-  {tcb_progress:commit_ptr_bus[392]} 496
+  {tcb_progress:commit_ptr_bus[399]} 478
+  {tcb_progress:commit_ptr_bus[398]} 465
+  {tcb_progress:commit_ptr_bus[397]} 449
+  {tcb_progress:commit_ptr_bus[396]} 465
+  {tcb_progress:commit_ptr_bus[395]} 540
+  {tcb_progress:commit_ptr_bus[394]} 532
+  {tcb_progress:commit_ptr_bus[393]} 517
+  {tcb_progress:commit_ptr_bus[392]} 495
   {tcb_progress:commit_ptr_bus[391]} 457
   {tcb_progress:commit_ptr_bus[390]} 462
-  {tcb_progress:commit_ptr_bus[389]} 452
-  {tcb_progress:commit_ptr_bus[388]} 436
-  {tcb_progress:commit_ptr_bus[387]} 414
-  {tcb_progress:commit_ptr_bus[386]} 567
+  {tcb_progress:commit_ptr_bus[389]} 451
+  {tcb_progress:commit_ptr_bus[388]} 435
+  {tcb_progress:commit_ptr_bus[387]} 432
+  {tcb_progress:commit_ptr_bus[386]} 568
   {tcb_progress:commit_ptr_bus[385]} 568
-  {tcb_progress:commit_ptr_bus[384]} 542
-  {tcb_progress:commit_ptr_bus[383]} 520
+  {tcb_progress:commit_ptr_bus[384]} 519
+  {tcb_progress:commit_ptr_bus[383]} 519
   {tcb_progress:commit_ptr_bus[382]} 475
-  {tcb_progress:commit_ptr_bus[381]} 461
+  {tcb_progress:commit_ptr_bus[381]} 460
   {tcb_progress:commit_ptr_bus[380]} 458
   {tcb_progress:commit_ptr_bus[379]} 425
-  {tcb_progress:commit_ptr_bus[378]} 442
-  {tcb_progress:commit_ptr_bus[377]} 579
-  {tcb_progress:commit_ptr_bus[376]} 564
-  {tcb_progress:commit_ptr_bus[375]} 521
-  {tcb_progress:commit_ptr_bus[374]} 526
+  {tcb_progress:commit_ptr_bus[378]} 438
+  {tcb_progress:commit_ptr_bus[377]} 578
+  {tcb_progress:commit_ptr_bus[376]} 559
+  {tcb_progress:commit_ptr_bus[375]} 547
+  {tcb_progress:commit_ptr_bus[374]} 525
   {tcb_progress:commit_ptr_bus[373]} 484
-  {tcb_progress:commit_ptr_bus[372]} 477
-  {tcb_progress:commit_ptr_bus[371]} 467
+  {tcb_progress:commit_ptr_bus[372]} 476
+  {tcb_progress:commit_ptr_bus[371]} 465
   {tcb_progress:commit_ptr_bus[370]} 449
-  {tcb_progress:commit_ptr_bus[369]} 440
+  {tcb_progress:commit_ptr_bus[369]} 458
   {tcb_progress:commit_ptr_bus[368]} 553
-  {tcb_progress:commit_ptr_bus[367]} 562
-  {tcb_progress:commit_ptr_bus[366]} 512
-  {tcb_progress:commit_ptr_bus[365]} 516
+  {tcb_progress:commit_ptr_bus[367]} 552
+  {tcb_progress:commit_ptr_bus[366]} 531
+  {tcb_progress:commit_ptr_bus[365]} 517
   {tcb_progress:commit_ptr_bus[364]} 468
   {tcb_progress:commit_ptr_bus[363]} 472
-  {tcb_progress:commit_ptr_bus[362]} 438
+  {tcb_progress:commit_ptr_bus[362]} 460
   {tcb_progress:commit_ptr_bus[361]} 446
-  {tcb_progress:commit_ptr_bus[360]} 440
-  {tcb_progress:commit_ptr_bus[359]} 558
+  {tcb_progress:commit_ptr_bus[360]} 458
+  {tcb_progress:commit_ptr_bus[359]} 559
   {tcb_progress:commit_ptr_bus[358]} 529
-  {tcb_progress:commit_ptr_bus[357]} 509
+  {tcb_progress:commit_ptr_bus[357]} 530
   {tcb_progress:commit_ptr_bus[356]} 517
   {tcb_progress:commit_ptr_bus[355]} 471
   {tcb_progress:commit_ptr_bus[354]} 476
   {tcb_progress:commit_ptr_bus[353]} 440
   {tcb_progress:commit_ptr_bus[352]} 448
-  {tcb_progress:commit_ptr_bus[351]} 441
-  {tcb_progress:commit_ptr_bus[350]} 584
-  {tcb_progress:commit_ptr_bus[349]} 596
+  {tcb_progress:commit_ptr_bus[351]} 462
+  {tcb_progress:commit_ptr_bus[350]} 585
+  {tcb_progress:commit_ptr_bus[349]} 599
   {tcb_progress:commit_ptr_bus[348]} 558
-  {tcb_progress:commit_ptr_bus[347]} 537
+  {tcb_progress:commit_ptr_bus[347]} 538
   {tcb_progress:commit_ptr_bus[346]} 482
-  {tcb_progress:commit_ptr_bus[345]} 493
+  {tcb_progress:commit_ptr_bus[345]} 490
   {tcb_progress:commit_ptr_bus[344]} 458
-  {tcb_progress:commit_ptr_bus[343]} 464
-  {tcb_progress:commit_ptr_bus[342]} 462
-  {tcb_progress:commit_ptr_bus[341]} 526
-  {tcb_progress:commit_ptr_bus[340]} 531
-  {tcb_progress:commit_ptr_bus[339]} 514
-  {tcb_progress:commit_ptr_bus[338]} 497
+  {tcb_progress:commit_ptr_bus[343]} 466
+  {tcb_progress:commit_ptr_bus[342]} 483
+  {tcb_progress:commit_ptr_bus[341]} 536
+  {tcb_progress:commit_ptr_bus[340]} 536
+  {tcb_progress:commit_ptr_bus[339]} 493
+  {tcb_progress:commit_ptr_bus[338]} 499
   {tcb_progress:commit_ptr_bus[337]} 456
   {tcb_progress:commit_ptr_bus[336]} 461
-  {tcb_progress:commit_ptr_bus[335]} 450
-  {tcb_progress:commit_ptr_bus[334]} 441
-  {tcb_progress:commit_ptr_bus[333]} 434
+  {tcb_progress:commit_ptr_bus[335]} 429
+  {tcb_progress:commit_ptr_bus[334]} 438
+  {tcb_progress:commit_ptr_bus[333]} 416
   {tcb_progress:commit_ptr_bus[332]} 561
-  {tcb_progress:commit_ptr_bus[331]} 549
-  {tcb_progress:commit_ptr_bus[330]} 510
-  {tcb_progress:commit_ptr_bus[329]} 517
+  {tcb_progress:commit_ptr_bus[331]} 556
+  {tcb_progress:commit_ptr_bus[330]} 528
+  {tcb_progress:commit_ptr_bus[329]} 519
   {tcb_progress:commit_ptr_bus[328]} 470
-  {tcb_progress:commit_ptr_bus[327]} 467
-  {tcb_progress:commit_ptr_bus[326]} 460
-  {tcb_progress:commit_ptr_bus[325]} 428
-  {tcb_progress:commit_ptr_bus[324]} 459
+  {tcb_progress:commit_ptr_bus[327]} 469
+  {tcb_progress:commit_ptr_bus[326]} 463
+  {tcb_progress:commit_ptr_bus[325]} 448
+  {tcb_progress:commit_ptr_bus[324]} 441
   {tcb_progress:commit_ptr_bus[323]} 557
-  {tcb_progress:commit_ptr_bus[322]} 529
-  {tcb_progress:commit_ptr_bus[321]} 509
-  {tcb_progress:commit_ptr_bus[320]} 512
+  {tcb_progress:commit_ptr_bus[322]} 554
+  {tcb_progress:commit_ptr_bus[321]} 531
+  {tcb_progress:commit_ptr_bus[320]} 514
   {tcb_progress:commit_ptr_bus[319]} 469
   {tcb_progress:commit_ptr_bus[318]} 474
   {tcb_progress:commit_ptr_bus[317]} 439
-  {tcb_progress:commit_ptr_bus[316]} 447
-  {tcb_progress:commit_ptr_bus[315]} 442
+  {tcb_progress:commit_ptr_bus[316]} 448
+  {tcb_progress:commit_ptr_bus[315]} 444
   {tcb_progress:commit_ptr_bus[314]} 547
   {tcb_progress:commit_ptr_bus[313]} 550
   {tcb_progress:commit_ptr_bus[312]} 503
-  {tcb_progress:commit_ptr_bus[311]} 508
+  {tcb_progress:commit_ptr_bus[311]} 505
   {tcb_progress:commit_ptr_bus[310]} 464
-  {tcb_progress:commit_ptr_bus[309]} 468
+  {tcb_progress:commit_ptr_bus[309]} 467
   {tcb_progress:commit_ptr_bus[308]} 434
   {tcb_progress:commit_ptr_bus[307]} 443
-  {tcb_progress:commit_ptr_bus[306]} 437
-  {tcb_progress:commit_ptr_bus[305]} 539
+  {tcb_progress:commit_ptr_bus[306]} 460
+  {tcb_progress:commit_ptr_bus[305]} 540
   {tcb_progress:commit_ptr_bus[304]} 543
   {tcb_progress:commit_ptr_bus[303]} 499
-  {tcb_progress:commit_ptr_bus[302]} 504
+  {tcb_progress:commit_ptr_bus[302]} 505
   {tcb_progress:commit_ptr_bus[301]} 461
-  {tcb_progress:commit_ptr_bus[300]} 461
-  {tcb_progress:commit_ptr_bus[299]} 454
-  {tcb_progress:commit_ptr_bus[298]} 422
-  {tcb_progress:commit_ptr_bus[297]} 452
-  {tcb_progress:commit_ptr_bus[296]} 593
-  {tcb_progress:commit_ptr_bus[295]} 584
-  {tcb_progress:commit_ptr_bus[294]} 560
-  {tcb_progress:commit_ptr_bus[293]} 545
+  {tcb_progress:commit_ptr_bus[300]} 467
+  {tcb_progress:commit_ptr_bus[299]} 434
+  {tcb_progress:commit_ptr_bus[298]} 442
+  {tcb_progress:commit_ptr_bus[297]} 458
+  {tcb_progress:commit_ptr_bus[296]} 596
+  {tcb_progress:commit_ptr_bus[295]} 581
+  {tcb_progress:commit_ptr_bus[294]} 563
+  {tcb_progress:commit_ptr_bus[293]} 546
   {tcb_progress:commit_ptr_bus[292]} 495
-  {tcb_progress:commit_ptr_bus[291]} 492
-  {tcb_progress:commit_ptr_bus[290]} 481
-  {tcb_progress:commit_ptr_bus[289]} 449
-  {tcb_progress:commit_ptr_bus[288]} 482
-  {tcb_progress:commit_ptr_bus[287]} 586
-  {tcb_progress:commit_ptr_bus[286]} 579
-  {tcb_progress:commit_ptr_bus[285]} 562
-  {tcb_progress:commit_ptr_bus[284]} 538
+  {tcb_progress:commit_ptr_bus[291]} 498
+  {tcb_progress:commit_ptr_bus[290]} 487
+  {tcb_progress:commit_ptr_bus[289]} 465
+  {tcb_progress:commit_ptr_bus[288]} 488
+  {tcb_progress:commit_ptr_bus[287]} 587
+  {tcb_progress:commit_ptr_bus[286]} 573
+  {tcb_progress:commit_ptr_bus[285]} 560
+  {tcb_progress:commit_ptr_bus[284]} 542
   {tcb_progress:commit_ptr_bus[283]} 490
-  {tcb_progress:commit_ptr_bus[282]} 482
-  {tcb_progress:commit_ptr_bus[281]} 470
-  {tcb_progress:commit_ptr_bus[280]} 439
-  {tcb_progress:commit_ptr_bus[279]} 469
-  {tcb_progress:commit_ptr_bus[278]} 549
-  {tcb_progress:commit_ptr_bus[277]} 549
-  {tcb_progress:commit_ptr_bus[276]} 525
-  {tcb_progress:commit_ptr_bus[275]} 509
+  {tcb_progress:commit_ptr_bus[282]} 495
+  {tcb_progress:commit_ptr_bus[281]} 476
+  {tcb_progress:commit_ptr_bus[280]} 458
+  {tcb_progress:commit_ptr_bus[279]} 473
+  {tcb_progress:commit_ptr_bus[278]} 551
+  {tcb_progress:commit_ptr_bus[277]} 554
+  {tcb_progress:commit_ptr_bus[276]} 499
+  {tcb_progress:commit_ptr_bus[275]} 510
   {tcb_progress:commit_ptr_bus[274]} 465
-  {tcb_progress:commit_ptr_bus[273]} 470
-  {tcb_progress:commit_ptr_bus[272]} 437
-  {tcb_progress:commit_ptr_bus[271]} 445
-  {tcb_progress:commit_ptr_bus[270]} 439
-  {tcb_progress:commit_ptr_bus[269]} 540
-  {tcb_progress:commit_ptr_bus[268]} 534
-  {tcb_progress:commit_ptr_bus[267]} 526
+  {tcb_progress:commit_ptr_bus[273]} 465
+  {tcb_progress:commit_ptr_bus[272]} 454
+  {tcb_progress:commit_ptr_bus[271]} 425
+  {tcb_progress:commit_ptr_bus[270]} 458
+  {tcb_progress:commit_ptr_bus[269]} 541
+  {tcb_progress:commit_ptr_bus[268]} 533
+  {tcb_progress:commit_ptr_bus[267]} 499
   {tcb_progress:commit_ptr_bus[266]} 504
   {tcb_progress:commit_ptr_bus[265]} 464
-  {tcb_progress:commit_ptr_bus[264]} 463
-  {tcb_progress:commit_ptr_bus[263]} 457
-  {tcb_progress:commit_ptr_bus[262]} 425
-  {tcb_progress:commit_ptr_bus[261]} 461
-  {tcb_progress:commit_ptr_bus[260]} 555
-  {tcb_progress:commit_ptr_bus[259]} 554
-  {tcb_progress:commit_ptr_bus[258]} 528
-  {tcb_progress:commit_ptr_bus[257]} 514
+  {tcb_progress:commit_ptr_bus[264]} 469
+  {tcb_progress:commit_ptr_bus[263]} 437
+  {tcb_progress:commit_ptr_bus[262]} 448
+  {tcb_progress:commit_ptr_bus[261]} 459
+  {tcb_progress:commit_ptr_bus[260]} 561
+  {tcb_progress:commit_ptr_bus[259]} 551
+  {tcb_progress:commit_ptr_bus[258]} 530
+  {tcb_progress:commit_ptr_bus[257]} 513
   {tcb_progress:commit_ptr_bus[256]} 473
-  {tcb_progress:commit_ptr_bus[255]} 480
+  {tcb_progress:commit_ptr_bus[255]} 476
   {tcb_progress:commit_ptr_bus[254]} 464
   {tcb_progress:commit_ptr_bus[253]} 448
-  {tcb_progress:commit_ptr_bus[252]} 444
+  {tcb_progress:commit_ptr_bus[252]} 462
   {tcb_progress:commit_ptr_bus[251]} 567
-  {tcb_progress:commit_ptr_bus[250]} 571
-  {tcb_progress:commit_ptr_bus[249]} 543
-  {tcb_progress:commit_ptr_bus[248]} 525
+  {tcb_progress:commit_ptr_bus[250]} 566
+  {tcb_progress:commit_ptr_bus[249]} 542
+  {tcb_progress:commit_ptr_bus[248]} 522
   {tcb_progress:commit_ptr_bus[247]} 477
-  {tcb_progress:commit_ptr_bus[246]} 481
-  {tcb_progress:commit_ptr_bus[245]} 469
+  {tcb_progress:commit_ptr_bus[246]} 480
+  {tcb_progress:commit_ptr_bus[245]} 468
   {tcb_progress:commit_ptr_bus[244]} 452
   {tcb_progress:commit_ptr_bus[243]} 429
-  {tcb_progress:commit_ptr_bus[242]} 562
-  {tcb_progress:commit_ptr_bus[241]} 558
-  {tcb_progress:commit_ptr_bus[240]} 539
+  {tcb_progress:commit_ptr_bus[242]} 563
+  {tcb_progress:commit_ptr_bus[241]} 554
+  {tcb_progress:commit_ptr_bus[240]} 537
   {tcb_progress:commit_ptr_bus[239]} 518
   {tcb_progress:commit_ptr_bus[238]} 472
   {tcb_progress:commit_ptr_bus[237]} 475
   {tcb_progress:commit_ptr_bus[236]} 442
   {tcb_progress:commit_ptr_bus[235]} 449
   {tcb_progress:commit_ptr_bus[234]} 465
-  {tcb_progress:commit_ptr_bus[233]} 593
+  {tcb_progress:commit_ptr_bus[233]} 595
   {tcb_progress:commit_ptr_bus[232]} 584
-  {tcb_progress:commit_ptr_bus[231]} 559
-  {tcb_progress:commit_ptr_bus[230]} 541
+  {tcb_progress:commit_ptr_bus[231]} 568
+  {tcb_progress:commit_ptr_bus[230]} 538
   {tcb_progress:commit_ptr_bus[229]} 493
-  {tcb_progress:commit_ptr_bus[228]} 500
+  {tcb_progress:commit_ptr_bus[228]} 495
   {tcb_progress:commit_ptr_bus[227]} 472
-  {tcb_progress:commit_ptr_bus[226]} 458
+  {tcb_progress:commit_ptr_bus[226]} 464
   {tcb_progress:commit_ptr_bus[225]} 474
-  {tcb_progress:commit_ptr_bus[224]} 553
-  {tcb_progress:commit_ptr_bus[223]} 549
-  {tcb_progress:commit_ptr_bus[222]} 533
-  {tcb_progress:commit_ptr_bus[221]} 514
+  {tcb_progress:commit_ptr_bus[224]} 554
+  {tcb_progress:commit_ptr_bus[223]} 546
+  {tcb_progress:commit_ptr_bus[222]} 529
+  {tcb_progress:commit_ptr_bus[221]} 512
   {tcb_progress:commit_ptr_bus[220]} 470
   {tcb_progress:commit_ptr_bus[219]} 477
-  {tcb_progress:commit_ptr_bus[218]} 466
+  {tcb_progress:commit_ptr_bus[218]} 465
   {tcb_progress:commit_ptr_bus[217]} 447
-  {tcb_progress:commit_ptr_bus[216]} 459
-  {tcb_progress:commit_ptr_bus[215]} 584
-  {tcb_progress:commit_ptr_bus[214]} 591
-  {tcb_progress:commit_ptr_bus[213]} 560
-  {tcb_progress:commit_ptr_bus[212]} 551
+  {tcb_progress:commit_ptr_bus[216]} 461
+  {tcb_progress:commit_ptr_bus[215]} 585
+  {tcb_progress:commit_ptr_bus[214]} 596
+  {tcb_progress:commit_ptr_bus[213]} 559
+  {tcb_progress:commit_ptr_bus[212]} 550
   {tcb_progress:commit_ptr_bus[211]} 504
-  {tcb_progress:commit_ptr_bus[210]} 486
-  {tcb_progress:commit_ptr_bus[209]} 477
-  {tcb_progress:commit_ptr_bus[208]} 462
-  {tcb_progress:commit_ptr_bus[207]} 458
-  {tcb_progress:commit_ptr_bus[206]} 555
-  {tcb_progress:commit_ptr_bus[205]} 556
-  {tcb_progress:commit_ptr_bus[204]} 507
+  {tcb_progress:commit_ptr_bus[210]} 484
+  {tcb_progress:commit_ptr_bus[209]} 478
+  {tcb_progress:commit_ptr_bus[208]} 444
+  {tcb_progress:commit_ptr_bus[207]} 454
+  {tcb_progress:commit_ptr_bus[206]} 556
+  {tcb_progress:commit_ptr_bus[205]} 551
+  {tcb_progress:commit_ptr_bus[204]} 534
   {tcb_progress:commit_ptr_bus[203]} 515
   {tcb_progress:commit_ptr_bus[202]} 470
   {tcb_progress:commit_ptr_bus[201]} 467
   {tcb_progress:commit_ptr_bus[200]} 460
   {tcb_progress:commit_ptr_bus[199]} 427
-  {tcb_progress:commit_ptr_bus[198]} 460
-  {tcb_progress:commit_ptr_bus[197]} 563
-  {tcb_progress:commit_ptr_bus[196]} 556
-  {tcb_progress:commit_ptr_bus[195]} 541
-  {tcb_progress:commit_ptr_bus[194]} 522
+  {tcb_progress:commit_ptr_bus[198]} 464
+  {tcb_progress:commit_ptr_bus[197]} 565
+  {tcb_progress:commit_ptr_bus[196]} 552
+  {tcb_progress:commit_ptr_bus[195]} 535
+  {tcb_progress:commit_ptr_bus[194]} 523
   {tcb_progress:commit_ptr_bus[193]} 475
-  {tcb_progress:commit_ptr_bus[192]} 479
-  {tcb_progress:commit_ptr_bus[191]} 466
-  {tcb_progress:commit_ptr_bus[190]} 450
+  {tcb_progress:commit_ptr_bus[192]} 478
+  {tcb_progress:commit_ptr_bus[191]} 465
+  {tcb_progress:commit_ptr_bus[190]} 449
   {tcb_progress:commit_ptr_bus[189]} 466
-  {tcb_progress:commit_ptr_bus[188]} 590
-  {tcb_progress:commit_ptr_bus[187]} 579
-  {tcb_progress:commit_ptr_bus[186]} 568
-  {tcb_progress:commit_ptr_bus[185]} 544
+  {tcb_progress:commit_ptr_bus[188]} 591
+  {tcb_progress:commit_ptr_bus[187]} 582
+  {tcb_progress:commit_ptr_bus[186]} 563
+  {tcb_progress:commit_ptr_bus[185]} 538
   {tcb_progress:commit_ptr_bus[184]} 492
-  {tcb_progress:commit_ptr_bus[183]} 494
+  {tcb_progress:commit_ptr_bus[183]} 493
   {tcb_progress:commit_ptr_bus[182]} 481
-  {tcb_progress:commit_ptr_bus[181]} 464
-  {tcb_progress:commit_ptr_bus[180]} 458
-  {tcb_progress:commit_ptr_bus[179]} 605
-  {tcb_progress:commit_ptr_bus[178]} 595
-  {tcb_progress:commit_ptr_bus[177]} 576
+  {tcb_progress:commit_ptr_bus[181]} 465
+  {tcb_progress:commit_ptr_bus[180]} 477
+  {tcb_progress:commit_ptr_bus[179]} 606
+  {tcb_progress:commit_ptr_bus[178]} 599
+  {tcb_progress:commit_ptr_bus[177]} 575
   {tcb_progress:commit_ptr_bus[176]} 549
   {tcb_progress:commit_ptr_bus[175]} 502
   {tcb_progress:commit_ptr_bus[174]} 506
-  {tcb_progress:commit_ptr_bus[173]} 468
+  {tcb_progress:commit_ptr_bus[173]} 492
   {tcb_progress:commit_ptr_bus[172]} 475
-  {tcb_progress:commit_ptr_bus[171]} 493
+  {tcb_progress:commit_ptr_bus[171]} 470
   {tcb_progress:commit_ptr_bus[170]} 589
-  {tcb_progress:commit_ptr_bus[169]} 580
-  {tcb_progress:commit_ptr_bus[168]} 553
-  {tcb_progress:commit_ptr_bus[167]} 532
+  {tcb_progress:commit_ptr_bus[169]} 581
+  {tcb_progress:commit_ptr_bus[168]} 551
+  {tcb_progress:commit_ptr_bus[167]} 528
   {tcb_progress:commit_ptr_bus[166]} 483
-  {tcb_progress:commit_ptr_bus[165]} 488
-  {tcb_progress:commit_ptr_bus[164]} 446
-  {tcb_progress:commit_ptr_bus[163]} 450
-  {tcb_progress:commit_ptr_bus[162]} 450
-  {tcb_progress:commit_ptr_bus[161]} 542
-  {tcb_progress:commit_ptr_bus[160]} 538
+  {tcb_progress:commit_ptr_bus[165]} 481
+  {tcb_progress:commit_ptr_bus[164]} 463
+  {tcb_progress:commit_ptr_bus[163]} 433
+  {tcb_progress:commit_ptr_bus[162]} 443
+  {tcb_progress:commit_ptr_bus[161]} 543
+  {tcb_progress:commit_ptr_bus[160]} 539
   {tcb_progress:commit_ptr_bus[159]} 522
-  {tcb_progress:commit_ptr_bus[158]} 504
+  {tcb_progress:commit_ptr_bus[158]} 501
   {tcb_progress:commit_ptr_bus[157]} 461
-  {tcb_progress:commit_ptr_bus[156]} 459
-  {tcb_progress:commit_ptr_bus[155]} 452
-  {tcb_progress:commit_ptr_bus[154]} 422
-  {tcb_progress:commit_ptr_bus[153]} 453
-  {tcb_progress:commit_ptr_bus[152]} 573
-  {tcb_progress:commit_ptr_bus[151]} 554
+  {tcb_progress:commit_ptr_bus[156]} 465
+  {tcb_progress:commit_ptr_bus[155]} 454
+  {tcb_progress:commit_ptr_bus[154]} 439
+  {tcb_progress:commit_ptr_bus[153]} 434
+  {tcb_progress:commit_ptr_bus[152]} 574
+  {tcb_progress:commit_ptr_bus[151]} 557
   {tcb_progress:commit_ptr_bus[150]} 544
   {tcb_progress:commit_ptr_bus[149]} 526
   {tcb_progress:commit_ptr_bus[148]} 482
-  {tcb_progress:commit_ptr_bus[147]} 472
-  {tcb_progress:commit_ptr_bus[146]} 442
-  {tcb_progress:commit_ptr_bus[145]} 449
-  {tcb_progress:commit_ptr_bus[144]} 435
-  {tcb_progress:commit_ptr_bus[143]} 592
-  {tcb_progress:commit_ptr_bus[142]} 588
+  {tcb_progress:commit_ptr_bus[147]} 473
+  {tcb_progress:commit_ptr_bus[146]} 464
+  {tcb_progress:commit_ptr_bus[145]} 446
+  {tcb_progress:commit_ptr_bus[144]} 457
+  {tcb_progress:commit_ptr_bus[143]} 593
+  {tcb_progress:commit_ptr_bus[142]} 591
   {tcb_progress:commit_ptr_bus[141]} 541
   {tcb_progress:commit_ptr_bus[140]} 544
   {tcb_progress:commit_ptr_bus[139]} 493
   {tcb_progress:commit_ptr_bus[138]} 496
-  {tcb_progress:commit_ptr_bus[137]} 462
+  {tcb_progress:commit_ptr_bus[137]} 485
   {tcb_progress:commit_ptr_bus[136]} 469
-  {tcb_progress:commit_ptr_bus[135]} 464
-  {tcb_progress:commit_ptr_bus[134]} 577
+  {tcb_progress:commit_ptr_bus[135]} 488
+  {tcb_progress:commit_ptr_bus[134]} 578
   {tcb_progress:commit_ptr_bus[133]} 567
-  {tcb_progress:commit_ptr_bus[132]} 548
-  {tcb_progress:commit_ptr_bus[131]} 529
+  {tcb_progress:commit_ptr_bus[132]} 551
+  {tcb_progress:commit_ptr_bus[131]} 533
   {tcb_progress:commit_ptr_bus[130]} 482
-  {tcb_progress:commit_ptr_bus[129]} 488
+  {tcb_progress:commit_ptr_bus[129]} 489
   {tcb_progress:commit_ptr_bus[128]} 452
-  {tcb_progress:commit_ptr_bus[127]} 457
+  {tcb_progress:commit_ptr_bus[127]} 460
   {tcb_progress:commit_ptr_bus[126]} 473
   {tcb_progress:commit_ptr_bus[125]} 591
   {tcb_progress:commit_ptr_bus[124]} 584
-  {tcb_progress:commit_ptr_bus[123]} 560
-  {tcb_progress:commit_ptr_bus[122]} 539
+  {tcb_progress:commit_ptr_bus[123]} 535
+  {tcb_progress:commit_ptr_bus[122]} 534
   {tcb_progress:commit_ptr_bus[121]} 490
   {tcb_progress:commit_ptr_bus[120]} 492
   {tcb_progress:commit_ptr_bus[119]} 481
-  {tcb_progress:commit_ptr_bus[118]} 464
-  {tcb_progress:commit_ptr_bus[117]} 479
+  {tcb_progress:commit_ptr_bus[118]} 462
+  {tcb_progress:commit_ptr_bus[117]} 460
   {tcb_progress:commit_ptr_bus[116]} 594
   {tcb_progress:commit_ptr_bus[115]} 580
   {tcb_progress:commit_ptr_bus[114]} 528
   {tcb_progress:commit_ptr_bus[113]} 527
   {tcb_progress:commit_ptr_bus[112]} 482
-  {tcb_progress:commit_ptr_bus[111]} 486
+  {tcb_progress:commit_ptr_bus[111]} 487
   {tcb_progress:commit_ptr_bus[110]} 446
-  {tcb_progress:commit_ptr_bus[109]} 451
+  {tcb_progress:commit_ptr_bus[109]} 453
   {tcb_progress:commit_ptr_bus[108]} 448
   {tcb_progress:commit_ptr_bus[107]} 608
-  {tcb_progress:commit_ptr_bus[106]} 574
-  {tcb_progress:commit_ptr_bus[105]} 550
-  {tcb_progress:commit_ptr_bus[104]} 548
+  {tcb_progress:commit_ptr_bus[106]} 596
+  {tcb_progress:commit_ptr_bus[105]} 571
+  {tcb_progress:commit_ptr_bus[104]} 554
   {tcb_progress:commit_ptr_bus[103]} 502
   {tcb_progress:commit_ptr_bus[102]} 503
   {tcb_progress:commit_ptr_bus[101]} 489
-  {tcb_progress:commit_ptr_bus[100]} 470
-  {tcb_progress:commit_ptr_bus[99]} 467
+  {tcb_progress:commit_ptr_bus[100]} 475
+  {tcb_progress:commit_ptr_bus[99]} 490
   {tcb_progress:commit_ptr_bus[98]} 574
-  {tcb_progress:commit_ptr_bus[97]} 593
+  {tcb_progress:commit_ptr_bus[97]} 592
   {tcb_progress:commit_ptr_bus[96]} 515
-  {tcb_progress:commit_ptr_bus[95]} 521
+  {tcb_progress:commit_ptr_bus[95]} 522
   {tcb_progress:commit_ptr_bus[94]} 483
-  {tcb_progress:commit_ptr_bus[93]} 488
-  {tcb_progress:commit_ptr_bus[92]} 458
+  {tcb_progress:commit_ptr_bus[93]} 485
+  {tcb_progress:commit_ptr_bus[92]} 483
   {tcb_progress:commit_ptr_bus[91]} 462
-  {tcb_progress:commit_ptr_bus[90]} 444
+  {tcb_progress:commit_ptr_bus[90]} 466
   {tcb_progress:commit_ptr_bus[89]} 573
-  {tcb_progress:commit_ptr_bus[88]} 571
+  {tcb_progress:commit_ptr_bus[88]} 541
   {tcb_progress:commit_ptr_bus[87]} 523
-  {tcb_progress:commit_ptr_bus[86]} 529
+  {tcb_progress:commit_ptr_bus[86]} 530
   {tcb_progress:commit_ptr_bus[85]} 490
-  {tcb_progress:commit_ptr_bus[84]} 481
-  {tcb_progress:commit_ptr_bus[83]} 467
-  {tcb_progress:commit_ptr_bus[82]} 455
-  {tcb_progress:commit_ptr_bus[81]} 474
+  {tcb_progress:commit_ptr_bus[84]} 482
+  {tcb_progress:commit_ptr_bus[83]} 445
+  {tcb_progress:commit_ptr_bus[82]} 456
+  {tcb_progress:commit_ptr_bus[81]} 451
   {tcb_progress:commit_ptr_bus[80]} 564
-  {tcb_progress:commit_ptr_bus[79]} 541
-  {tcb_progress:commit_ptr_bus[78]} 525
-  {tcb_progress:commit_ptr_bus[77]} 530
+  {tcb_progress:commit_ptr_bus[79]} 538
+  {tcb_progress:commit_ptr_bus[78]} 547
+  {tcb_progress:commit_ptr_bus[77]} 531
   {tcb_progress:commit_ptr_bus[76]} 485
   {tcb_progress:commit_ptr_bus[75]} 465
-  {tcb_progress:commit_ptr_bus[74]} 460
-  {tcb_progress:commit_ptr_bus[73]} 448
-  {tcb_progress:commit_ptr_bus[72]} 448
-  {tcb_progress:commit_ptr_bus[71]} 627
-  {tcb_progress:commit_ptr_bus[70]} 601
-  {tcb_progress:commit_ptr_bus[69]} 577
-  {tcb_progress:commit_ptr_bus[68]} 550
+  {tcb_progress:commit_ptr_bus[74]} 438
+  {tcb_progress:commit_ptr_bus[73]} 450
+  {tcb_progress:commit_ptr_bus[72]} 469
+  {tcb_progress:commit_ptr_bus[71]} 628
+  {tcb_progress:commit_ptr_bus[70]} 606
+  {tcb_progress:commit_ptr_bus[69]} 582
+  {tcb_progress:commit_ptr_bus[68]} 556
   {tcb_progress:commit_ptr_bus[67]} 503
   {tcb_progress:commit_ptr_bus[66]} 506
-  {tcb_progress:commit_ptr_bus[65]} 464
-  {tcb_progress:commit_ptr_bus[64]} 466
-  {tcb_progress:commit_ptr_bus[63]} 489
-  {tcb_progress:commit_ptr_bus[62]} 560
-  {tcb_progress:commit_ptr_bus[61]} 565
-  {tcb_progress:commit_ptr_bus[60]} 522
-  {tcb_progress:commit_ptr_bus[59]} 524
+  {tcb_progress:commit_ptr_bus[65]} 489
+  {tcb_progress:commit_ptr_bus[64]} 467
+  {tcb_progress:commit_ptr_bus[63]} 465
+  {tcb_progress:commit_ptr_bus[62]} 561
+  {tcb_progress:commit_ptr_bus[61]} 554
+  {tcb_progress:commit_ptr_bus[60]} 545
+  {tcb_progress:commit_ptr_bus[59]} 523
   {tcb_progress:commit_ptr_bus[58]} 482
-  {tcb_progress:commit_ptr_bus[57]} 473
-  {tcb_progress:commit_ptr_bus[56]} 442
+  {tcb_progress:commit_ptr_bus[57]} 471
+  {tcb_progress:commit_ptr_bus[56]} 464
   {tcb_progress:commit_ptr_bus[55]} 449
   {tcb_progress:commit_ptr_bus[54]} 443
   {tcb_progress:commit_ptr_bus[53]} 600
-  {tcb_progress:commit_ptr_bus[52]} 596
-  {tcb_progress:commit_ptr_bus[51]} 547
-  {tcb_progress:commit_ptr_bus[50]} 553
+  {tcb_progress:commit_ptr_bus[52]} 590
+  {tcb_progress:commit_ptr_bus[51]} 570
+  {tcb_progress:commit_ptr_bus[50]} 551
   {tcb_progress:commit_ptr_bus[49]} 500
-  {tcb_progress:commit_ptr_bus[48]} 503
+  {tcb_progress:commit_ptr_bus[48]} 498
   {tcb_progress:commit_ptr_bus[47]} 461
-  {tcb_progress:commit_ptr_bus[46]} 465
-  {tcb_progress:commit_ptr_bus[45]} 485
+  {tcb_progress:commit_ptr_bus[46]} 469
+  {tcb_progress:commit_ptr_bus[45]} 481
   {tcb_progress:commit_ptr_bus[44]} 583
-  {tcb_progress:commit_ptr_bus[43]} 593
-  {tcb_progress:commit_ptr_bus[42]} 566
-  {tcb_progress:commit_ptr_bus[41]} 531
+  {tcb_progress:commit_ptr_bus[43]} 597
+  {tcb_progress:commit_ptr_bus[42]} 543
+  {tcb_progress:commit_ptr_bus[41]} 529
   {tcb_progress:commit_ptr_bus[40]} 484
-  {tcb_progress:commit_ptr_bus[39]} 473
+  {tcb_progress:commit_ptr_bus[39]} 476
   {tcb_progress:commit_ptr_bus[38]} 444
-  {tcb_progress:commit_ptr_bus[37]} 453
+  {tcb_progress:commit_ptr_bus[37]} 452
   {tcb_progress:commit_ptr_bus[36]} 446
   {tcb_progress:commit_ptr_bus[35]} 592
-  {tcb_progress:commit_ptr_bus[34]} 584
+  {tcb_progress:commit_ptr_bus[34]} 588
   {tcb_progress:commit_ptr_bus[33]} 538
   {tcb_progress:commit_ptr_bus[32]} 537
   {tcb_progress:commit_ptr_bus[31]} 492
   {tcb_progress:commit_ptr_bus[30]} 497
-  {tcb_progress:commit_ptr_bus[29]} 460
-  {tcb_progress:commit_ptr_bus[28]} 464
+  {tcb_progress:commit_ptr_bus[29]} 484
+  {tcb_progress:commit_ptr_bus[28]} 465
   {tcb_progress:commit_ptr_bus[27]} 461
   {tcb_progress:commit_ptr_bus[26]} 574
-  {tcb_progress:commit_ptr_bus[25]} 571
-  {tcb_progress:commit_ptr_bus[24]} 545
-  {tcb_progress:commit_ptr_bus[23]} 530
+  {tcb_progress:commit_ptr_bus[25]} 575
+  {tcb_progress:commit_ptr_bus[24]} 526
+  {tcb_progress:commit_ptr_bus[23]} 529
   {tcb_progress:commit_ptr_bus[22]} 485
-  {tcb_progress:commit_ptr_bus[21]} 491
+  {tcb_progress:commit_ptr_bus[21]} 487
   {tcb_progress:commit_ptr_bus[20]} 477
   {tcb_progress:commit_ptr_bus[19]} 456
-  {tcb_progress:commit_ptr_bus[18]} 466
-  {tcb_progress:commit_ptr_bus[17]} 607
-  {tcb_progress:commit_ptr_bus[16]} 601
-  {tcb_progress:commit_ptr_bus[15]} 577
-  {tcb_progress:commit_ptr_bus[14]} 552
+  {tcb_progress:commit_ptr_bus[18]} 445
+  {tcb_progress:commit_ptr_bus[17]} 609
+  {tcb_progress:commit_ptr_bus[16]} 596
+  {tcb_progress:commit_ptr_bus[15]} 574
+  {tcb_progress:commit_ptr_bus[14]} 555
   {tcb_progress:commit_ptr_bus[13]} 507
   {tcb_progress:commit_ptr_bus[12]} 510
-  {tcb_progress:commit_ptr_bus[11]} 466
-  {tcb_progress:commit_ptr_bus[10]} 471
-  {tcb_progress:commit_ptr_bus[9]} 487
-  {tcb_progress:commit_ptr_bus[8]} 581
-  {tcb_progress:commit_ptr_bus[7]} 576
-  {tcb_progress:commit_ptr_bus[6]} 528
-  {tcb_progress:commit_ptr_bus[5]} 513
+  {tcb_progress:commit_ptr_bus[11]} 490
+  {tcb_progress:commit_ptr_bus[10]} 473
+  {tcb_progress:commit_ptr_bus[9]} 486
+  {tcb_progress:commit_ptr_bus[8]} 580
+  {tcb_progress:commit_ptr_bus[7]} 579
+  {tcb_progress:commit_ptr_bus[6]} 551
+  {tcb_progress:commit_ptr_bus[5]} 538
   {tcb_progress:commit_ptr_bus[4]} 487
-  {tcb_progress:commit_ptr_bus[3]} 489
-  {tcb_progress:commit_ptr_bus[2]} 480
+  {tcb_progress:commit_ptr_bus[3]} 491
+  {tcb_progress:commit_ptr_bus[2]} 481
   {tcb_progress:commit_ptr_bus[1]} 463
-  {tcb_progress:commit_ptr_bus[0]} 438
+  {tcb_progress:commit_ptr_bus[0]} 462
   tcb_progress:ev_ordered 374
   tcb_progress:s_loss_valid 536
   {tcb_progress:s_loss_stream[5]} 594
@@ -9573,7 +9571,7 @@ array set port_boundary {
   {tcb_qos_arb:wt_class_held[2]} 389
   {tcb_qos_arb:wt_class_held[1]} 377
   {tcb_qos_arb:wt_class_held[0]} 381
-  tcb_qos_arb:wt_class_allow 338
+  tcb_qos_arb:wt_class_allow 318
   tcb_qos_arb:rt_class_allow 309
   {tcb_qos_arb:resv_wr[31]} 477
   {tcb_qos_arb:resv_wr[30]} 470
@@ -9703,180 +9701,180 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[2]} 1164
   {tcb_qos_arb:slot_table[1]} 1163
   {tcb_qos_arb:slot_table[0]} 1062
-  tcb_qos_arb:wt_alloc_valid 1535
+  tcb_qos_arb:wt_alloc_valid 1580
   {tcb_qos_arb:wt_alloc_class[1]} 374
   {tcb_qos_arb:wt_alloc_class[0]} 364
-  {tcb_qos_arb:wt_acq_req_vec[31]} 664
-  {tcb_qos_arb:wt_acq_req_vec[30]} 665
-  {tcb_qos_arb:wt_acq_req_vec[29]} 651
-  {tcb_qos_arb:wt_acq_req_vec[28]} 640
-  {tcb_qos_arb:wt_acq_req_vec[27]} 658
-  {tcb_qos_arb:wt_acq_req_vec[26]} 663
-  {tcb_qos_arb:wt_acq_req_vec[25]} 655
-  {tcb_qos_arb:wt_acq_req_vec[24]} 684
-  {tcb_qos_arb:wt_acq_req_vec[23]} 662
-  {tcb_qos_arb:wt_acq_req_vec[22]} 678
-  {tcb_qos_arb:wt_acq_req_vec[21]} 642
-  {tcb_qos_arb:wt_acq_req_vec[20]} 664
-  {tcb_qos_arb:wt_acq_req_vec[19]} 622
-  {tcb_qos_arb:wt_acq_req_vec[18]} 627
-  {tcb_qos_arb:wt_acq_req_vec[17]} 648
-  {tcb_qos_arb:wt_acq_req_vec[16]} 625
-  {tcb_qos_arb:wt_acq_req_vec[15]} 704
-  {tcb_qos_arb:wt_acq_req_vec[14]} 695
+  {tcb_qos_arb:wt_acq_req_vec[31]} 640
+  {tcb_qos_arb:wt_acq_req_vec[30]} 639
+  {tcb_qos_arb:wt_acq_req_vec[29]} 645
+  {tcb_qos_arb:wt_acq_req_vec[28]} 662
+  {tcb_qos_arb:wt_acq_req_vec[27]} 669
+  {tcb_qos_arb:wt_acq_req_vec[26]} 670
+  {tcb_qos_arb:wt_acq_req_vec[25]} 625
+  {tcb_qos_arb:wt_acq_req_vec[24]} 682
+  {tcb_qos_arb:wt_acq_req_vec[23]} 612
+  {tcb_qos_arb:wt_acq_req_vec[22]} 679
+  {tcb_qos_arb:wt_acq_req_vec[21]} 663
+  {tcb_qos_arb:wt_acq_req_vec[20]} 622
+  {tcb_qos_arb:wt_acq_req_vec[19]} 619
+  {tcb_qos_arb:wt_acq_req_vec[18]} 598
+  {tcb_qos_arb:wt_acq_req_vec[17]} 639
+  {tcb_qos_arb:wt_acq_req_vec[16]} 614
+  {tcb_qos_arb:wt_acq_req_vec[15]} 671
+  {tcb_qos_arb:wt_acq_req_vec[14]} 628
   {tcb_qos_arb:wt_acq_req_vec[13]} 621
-  {tcb_qos_arb:wt_acq_req_vec[12]} 682
-  {tcb_qos_arb:wt_acq_req_vec[11]} 638
-  {tcb_qos_arb:wt_acq_req_vec[10]} 671
-  {tcb_qos_arb:wt_acq_req_vec[9]} 644
-  {tcb_qos_arb:wt_acq_req_vec[8]} 601
-  {tcb_qos_arb:wt_acq_req_vec[7]} 609
-  {tcb_qos_arb:wt_acq_req_vec[6]} 666
-  {tcb_qos_arb:wt_acq_req_vec[5]} 643
-  {tcb_qos_arb:wt_acq_req_vec[4]} 587
-  {tcb_qos_arb:wt_acq_req_vec[3]} 649
-  {tcb_qos_arb:wt_acq_req_vec[2]} 631
-  {tcb_qos_arb:wt_acq_req_vec[1]} 657
-  {tcb_qos_arb:wt_acq_req_vec[0]} 633
-  {tcb_qos_arb:wt_acq_lat_vec[31]} 404
-  {tcb_qos_arb:wt_acq_lat_vec[30]} 403
-  {tcb_qos_arb:wt_acq_lat_vec[29]} 432
-  {tcb_qos_arb:wt_acq_lat_vec[28]} 388
-  {tcb_qos_arb:wt_acq_lat_vec[27]} 415
-  {tcb_qos_arb:wt_acq_lat_vec[26]} 415
-  {tcb_qos_arb:wt_acq_lat_vec[25]} 412
-  {tcb_qos_arb:wt_acq_lat_vec[24]} 411
-  {tcb_qos_arb:wt_acq_lat_vec[23]} 408
-  {tcb_qos_arb:wt_acq_lat_vec[22]} 405
-  {tcb_qos_arb:wt_acq_lat_vec[21]} 398
-  {tcb_qos_arb:wt_acq_lat_vec[20]} 406
-  {tcb_qos_arb:wt_acq_lat_vec[19]} 407
-  {tcb_qos_arb:wt_acq_lat_vec[18]} 406
-  {tcb_qos_arb:wt_acq_lat_vec[17]} 409
-  {tcb_qos_arb:wt_acq_lat_vec[16]} 404
-  {tcb_qos_arb:wt_acq_lat_vec[15]} 407
-  {tcb_qos_arb:wt_acq_lat_vec[14]} 407
-  {tcb_qos_arb:wt_acq_lat_vec[13]} 403
-  {tcb_qos_arb:wt_acq_lat_vec[12]} 387
-  {tcb_qos_arb:wt_acq_lat_vec[11]} 407
-  {tcb_qos_arb:wt_acq_lat_vec[10]} 417
-  {tcb_qos_arb:wt_acq_lat_vec[9]} 405
-  {tcb_qos_arb:wt_acq_lat_vec[8]} 414
-  {tcb_qos_arb:wt_acq_lat_vec[7]} 397
-  {tcb_qos_arb:wt_acq_lat_vec[6]} 396
-  {tcb_qos_arb:wt_acq_lat_vec[5]} 390
+  {tcb_qos_arb:wt_acq_req_vec[12]} 646
+  {tcb_qos_arb:wt_acq_req_vec[11]} 613
+  {tcb_qos_arb:wt_acq_req_vec[10]} 602
+  {tcb_qos_arb:wt_acq_req_vec[9]} 632
+  {tcb_qos_arb:wt_acq_req_vec[8]} 657
+  {tcb_qos_arb:wt_acq_req_vec[7]} 656
+  {tcb_qos_arb:wt_acq_req_vec[6]} 671
+  {tcb_qos_arb:wt_acq_req_vec[5]} 625
+  {tcb_qos_arb:wt_acq_req_vec[4]} 629
+  {tcb_qos_arb:wt_acq_req_vec[3]} 665
+  {tcb_qos_arb:wt_acq_req_vec[2]} 630
+  {tcb_qos_arb:wt_acq_req_vec[1]} 646
+  {tcb_qos_arb:wt_acq_req_vec[0]} 606
+  {tcb_qos_arb:wt_acq_lat_vec[31]} 405
+  {tcb_qos_arb:wt_acq_lat_vec[30]} 400
+  {tcb_qos_arb:wt_acq_lat_vec[29]} 408
+  {tcb_qos_arb:wt_acq_lat_vec[28]} 398
+  {tcb_qos_arb:wt_acq_lat_vec[27]} 417
+  {tcb_qos_arb:wt_acq_lat_vec[26]} 408
+  {tcb_qos_arb:wt_acq_lat_vec[25]} 393
+  {tcb_qos_arb:wt_acq_lat_vec[24]} 413
+  {tcb_qos_arb:wt_acq_lat_vec[23]} 417
+  {tcb_qos_arb:wt_acq_lat_vec[22]} 399
+  {tcb_qos_arb:wt_acq_lat_vec[21]} 409
+  {tcb_qos_arb:wt_acq_lat_vec[20]} 423
+  {tcb_qos_arb:wt_acq_lat_vec[19]} 408
+  {tcb_qos_arb:wt_acq_lat_vec[18]} 418
+  {tcb_qos_arb:wt_acq_lat_vec[17]} 413
+  {tcb_qos_arb:wt_acq_lat_vec[16]} 407
+  {tcb_qos_arb:wt_acq_lat_vec[15]} 404
+  {tcb_qos_arb:wt_acq_lat_vec[14]} 453
+  {tcb_qos_arb:wt_acq_lat_vec[13]} 401
+  {tcb_qos_arb:wt_acq_lat_vec[12]} 389
+  {tcb_qos_arb:wt_acq_lat_vec[11]} 411
+  {tcb_qos_arb:wt_acq_lat_vec[10]} 407
+  {tcb_qos_arb:wt_acq_lat_vec[9]} 403
+  {tcb_qos_arb:wt_acq_lat_vec[8]} 416
+  {tcb_qos_arb:wt_acq_lat_vec[7]} 408
+  {tcb_qos_arb:wt_acq_lat_vec[6]} 394
+  {tcb_qos_arb:wt_acq_lat_vec[5]} 401
   {tcb_qos_arb:wt_acq_lat_vec[4]} 390
-  {tcb_qos_arb:wt_acq_lat_vec[3]} 402
-  {tcb_qos_arb:wt_acq_lat_vec[2]} 408
-  {tcb_qos_arb:wt_acq_lat_vec[1]} 410
-  {tcb_qos_arb:wt_acq_lat_vec[0]} 421
+  {tcb_qos_arb:wt_acq_lat_vec[3]} 397
+  {tcb_qos_arb:wt_acq_lat_vec[2]} 411
+  {tcb_qos_arb:wt_acq_lat_vec[1]} 417
+  {tcb_qos_arb:wt_acq_lat_vec[0]} 426
   {tcb_qos_arb:wt_acq_stream_bus[191]} 481
-  {tcb_qos_arb:wt_acq_stream_bus[190]} 440
-  {tcb_qos_arb:wt_acq_stream_bus[189]} 511
+  {tcb_qos_arb:wt_acq_stream_bus[190]} 443
+  {tcb_qos_arb:wt_acq_stream_bus[189]} 515
   {tcb_qos_arb:wt_acq_stream_bus[188]} 530
-  {tcb_qos_arb:wt_acq_stream_bus[187]} 521
+  {tcb_qos_arb:wt_acq_stream_bus[187]} 520
   {tcb_qos_arb:wt_acq_stream_bus[186]} 543
-  {tcb_qos_arb:wt_acq_stream_bus[185]} 433
-  {tcb_qos_arb:wt_acq_stream_bus[184]} 462
-  {tcb_qos_arb:wt_acq_stream_bus[183]} 434
-  {tcb_qos_arb:wt_acq_stream_bus[182]} 506
+  {tcb_qos_arb:wt_acq_stream_bus[185]} 437
+  {tcb_qos_arb:wt_acq_stream_bus[184]} 466
+  {tcb_qos_arb:wt_acq_stream_bus[183]} 441
+  {tcb_qos_arb:wt_acq_stream_bus[182]} 505
   {tcb_qos_arb:wt_acq_stream_bus[181]} 465
-  {tcb_qos_arb:wt_acq_stream_bus[180]} 490
+  {tcb_qos_arb:wt_acq_stream_bus[180]} 491
   {tcb_qos_arb:wt_acq_stream_bus[179]} 500
   {tcb_qos_arb:wt_acq_stream_bus[178]} 471
-  {tcb_qos_arb:wt_acq_stream_bus[177]} 497
+  {tcb_qos_arb:wt_acq_stream_bus[177]} 495
   {tcb_qos_arb:wt_acq_stream_bus[176]} 519
   {tcb_qos_arb:wt_acq_stream_bus[175]} 504
-  {tcb_qos_arb:wt_acq_stream_bus[174]} 506
-  {tcb_qos_arb:wt_acq_stream_bus[173]} 466
-  {tcb_qos_arb:wt_acq_stream_bus[172]} 475
-  {tcb_qos_arb:wt_acq_stream_bus[171]} 485
+  {tcb_qos_arb:wt_acq_stream_bus[174]} 505
+  {tcb_qos_arb:wt_acq_stream_bus[173]} 467
+  {tcb_qos_arb:wt_acq_stream_bus[172]} 472
+  {tcb_qos_arb:wt_acq_stream_bus[171]} 486
   {tcb_qos_arb:wt_acq_stream_bus[170]} 516
   {tcb_qos_arb:wt_acq_stream_bus[169]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[168]} 541
+  {tcb_qos_arb:wt_acq_stream_bus[168]} 540
   {tcb_qos_arb:wt_acq_stream_bus[167]} 476
-  {tcb_qos_arb:wt_acq_stream_bus[166]} 458
-  {tcb_qos_arb:wt_acq_stream_bus[165]} 489
+  {tcb_qos_arb:wt_acq_stream_bus[166]} 455
+  {tcb_qos_arb:wt_acq_stream_bus[165]} 486
   {tcb_qos_arb:wt_acq_stream_bus[164]} 501
   {tcb_qos_arb:wt_acq_stream_bus[163]} 460
-  {tcb_qos_arb:wt_acq_stream_bus[162]} 526
-  {tcb_qos_arb:wt_acq_stream_bus[161]} 449
+  {tcb_qos_arb:wt_acq_stream_bus[162]} 525
+  {tcb_qos_arb:wt_acq_stream_bus[161]} 446
   {tcb_qos_arb:wt_acq_stream_bus[160]} 447
-  {tcb_qos_arb:wt_acq_stream_bus[159]} 466
-  {tcb_qos_arb:wt_acq_stream_bus[158]} 478
-  {tcb_qos_arb:wt_acq_stream_bus[157]} 470
-  {tcb_qos_arb:wt_acq_stream_bus[156]} 505
+  {tcb_qos_arb:wt_acq_stream_bus[159]} 460
+  {tcb_qos_arb:wt_acq_stream_bus[158]} 477
+  {tcb_qos_arb:wt_acq_stream_bus[157]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[156]} 504
   {tcb_qos_arb:wt_acq_stream_bus[155]} 492
-  {tcb_qos_arb:wt_acq_stream_bus[154]} 448
-  {tcb_qos_arb:wt_acq_stream_bus[153]} 479
+  {tcb_qos_arb:wt_acq_stream_bus[154]} 455
+  {tcb_qos_arb:wt_acq_stream_bus[153]} 488
   {tcb_qos_arb:wt_acq_stream_bus[152]} 509
-  {tcb_qos_arb:wt_acq_stream_bus[151]} 467
-  {tcb_qos_arb:wt_acq_stream_bus[150]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[149]} 450
+  {tcb_qos_arb:wt_acq_stream_bus[151]} 466
+  {tcb_qos_arb:wt_acq_stream_bus[150]} 476
+  {tcb_qos_arb:wt_acq_stream_bus[149]} 453
   {tcb_qos_arb:wt_acq_stream_bus[148]} 444
-  {tcb_qos_arb:wt_acq_stream_bus[147]} 441
-  {tcb_qos_arb:wt_acq_stream_bus[146]} 458
-  {tcb_qos_arb:wt_acq_stream_bus[145]} 481
-  {tcb_qos_arb:wt_acq_stream_bus[144]} 472
-  {tcb_qos_arb:wt_acq_stream_bus[143]} 478
-  {tcb_qos_arb:wt_acq_stream_bus[142]} 458
-  {tcb_qos_arb:wt_acq_stream_bus[141]} 485
+  {tcb_qos_arb:wt_acq_stream_bus[147]} 443
+  {tcb_qos_arb:wt_acq_stream_bus[146]} 459
+  {tcb_qos_arb:wt_acq_stream_bus[145]} 482
+  {tcb_qos_arb:wt_acq_stream_bus[144]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[143]} 474
+  {tcb_qos_arb:wt_acq_stream_bus[142]} 459
+  {tcb_qos_arb:wt_acq_stream_bus[141]} 481
   {tcb_qos_arb:wt_acq_stream_bus[140]} 506
   {tcb_qos_arb:wt_acq_stream_bus[139]} 502
   {tcb_qos_arb:wt_acq_stream_bus[138]} 495
-  {tcb_qos_arb:wt_acq_stream_bus[137]} 473
-  {tcb_qos_arb:wt_acq_stream_bus[136]} 443
+  {tcb_qos_arb:wt_acq_stream_bus[137]} 470
+  {tcb_qos_arb:wt_acq_stream_bus[136]} 437
   {tcb_qos_arb:wt_acq_stream_bus[135]} 465
   {tcb_qos_arb:wt_acq_stream_bus[134]} 481
   {tcb_qos_arb:wt_acq_stream_bus[133]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[132]} 480
-  {tcb_qos_arb:wt_acq_stream_bus[131]} 453
-  {tcb_qos_arb:wt_acq_stream_bus[130]} 434
-  {tcb_qos_arb:wt_acq_stream_bus[129]} 447
+  {tcb_qos_arb:wt_acq_stream_bus[132]} 479
+  {tcb_qos_arb:wt_acq_stream_bus[131]} 457
+  {tcb_qos_arb:wt_acq_stream_bus[130]} 433
+  {tcb_qos_arb:wt_acq_stream_bus[129]} 457
   {tcb_qos_arb:wt_acq_stream_bus[128]} 507
   {tcb_qos_arb:wt_acq_stream_bus[127]} 489
   {tcb_qos_arb:wt_acq_stream_bus[126]} 528
-  {tcb_qos_arb:wt_acq_stream_bus[125]} 486
+  {tcb_qos_arb:wt_acq_stream_bus[125]} 482
   {tcb_qos_arb:wt_acq_stream_bus[124]} 454
-  {tcb_qos_arb:wt_acq_stream_bus[123]} 451
+  {tcb_qos_arb:wt_acq_stream_bus[123]} 444
   {tcb_qos_arb:wt_acq_stream_bus[122]} 499
   {tcb_qos_arb:wt_acq_stream_bus[121]} 462
   {tcb_qos_arb:wt_acq_stream_bus[120]} 486
-  {tcb_qos_arb:wt_acq_stream_bus[119]} 489
-  {tcb_qos_arb:wt_acq_stream_bus[118]} 422
-  {tcb_qos_arb:wt_acq_stream_bus[117]} 452
+  {tcb_qos_arb:wt_acq_stream_bus[119]} 493
+  {tcb_qos_arb:wt_acq_stream_bus[118]} 425
+  {tcb_qos_arb:wt_acq_stream_bus[117]} 453
   {tcb_qos_arb:wt_acq_stream_bus[116]} 469
-  {tcb_qos_arb:wt_acq_stream_bus[115]} 493
+  {tcb_qos_arb:wt_acq_stream_bus[115]} 494
   {tcb_qos_arb:wt_acq_stream_bus[114]} 524
   {tcb_qos_arb:wt_acq_stream_bus[113]} 469
   {tcb_qos_arb:wt_acq_stream_bus[112]} 479
-  {tcb_qos_arb:wt_acq_stream_bus[111]} 492
+  {tcb_qos_arb:wt_acq_stream_bus[111]} 491
   {tcb_qos_arb:wt_acq_stream_bus[110]} 510
   {tcb_qos_arb:wt_acq_stream_bus[109]} 470
   {tcb_qos_arb:wt_acq_stream_bus[108]} 548
-  {tcb_qos_arb:wt_acq_stream_bus[107]} 486
+  {tcb_qos_arb:wt_acq_stream_bus[107]} 483
   {tcb_qos_arb:wt_acq_stream_bus[106]} 422
-  {tcb_qos_arb:wt_acq_stream_bus[105]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[104]} 500
+  {tcb_qos_arb:wt_acq_stream_bus[105]} 473
+  {tcb_qos_arb:wt_acq_stream_bus[104]} 501
   {tcb_qos_arb:wt_acq_stream_bus[103]} 492
   {tcb_qos_arb:wt_acq_stream_bus[102]} 485
-  {tcb_qos_arb:wt_acq_stream_bus[101]} 472
-  {tcb_qos_arb:wt_acq_stream_bus[100]} 471
-  {tcb_qos_arb:wt_acq_stream_bus[99]} 457
-  {tcb_qos_arb:wt_acq_stream_bus[98]} 483
-  {tcb_qos_arb:wt_acq_stream_bus[97]} 443
+  {tcb_qos_arb:wt_acq_stream_bus[101]} 469
+  {tcb_qos_arb:wt_acq_stream_bus[100]} 468
+  {tcb_qos_arb:wt_acq_stream_bus[99]} 460
+  {tcb_qos_arb:wt_acq_stream_bus[98]} 482
+  {tcb_qos_arb:wt_acq_stream_bus[97]} 444
   {tcb_qos_arb:wt_acq_stream_bus[96]} 496
-  {tcb_qos_arb:wt_acq_stream_bus[95]} 490
+  {tcb_qos_arb:wt_acq_stream_bus[95]} 489
   {tcb_qos_arb:wt_acq_stream_bus[94]} 481
   {tcb_qos_arb:wt_acq_stream_bus[93]} 486
   {tcb_qos_arb:wt_acq_stream_bus[92]} 548
   {tcb_qos_arb:wt_acq_stream_bus[91]} 499
   {tcb_qos_arb:wt_acq_stream_bus[90]} 500
-  {tcb_qos_arb:wt_acq_stream_bus[89]} 479
-  {tcb_qos_arb:wt_acq_stream_bus[88]} 440
-  {tcb_qos_arb:wt_acq_stream_bus[87]} 452
+  {tcb_qos_arb:wt_acq_stream_bus[89]} 480
+  {tcb_qos_arb:wt_acq_stream_bus[88]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[87]} 455
   {tcb_qos_arb:wt_acq_stream_bus[86]} 487
-  {tcb_qos_arb:wt_acq_stream_bus[85]} 464
+  {tcb_qos_arb:wt_acq_stream_bus[85]} 463
   {tcb_qos_arb:wt_acq_stream_bus[84]} 492
   {tcb_qos_arb:wt_acq_stream_bus[83]} 462
   {tcb_qos_arb:wt_acq_stream_bus[82]} 449
@@ -9884,92 +9882,92 @@ array set port_boundary {
   {tcb_qos_arb:wt_acq_stream_bus[80]} 509
   {tcb_qos_arb:wt_acq_stream_bus[79]} 495
   {tcb_qos_arb:wt_acq_stream_bus[78]} 517
-  {tcb_qos_arb:wt_acq_stream_bus[77]} 446
-  {tcb_qos_arb:wt_acq_stream_bus[76]} 445
-  {tcb_qos_arb:wt_acq_stream_bus[75]} 461
+  {tcb_qos_arb:wt_acq_stream_bus[77]} 450
+  {tcb_qos_arb:wt_acq_stream_bus[76]} 439
+  {tcb_qos_arb:wt_acq_stream_bus[75]} 464
   {tcb_qos_arb:wt_acq_stream_bus[74]} 513
   {tcb_qos_arb:wt_acq_stream_bus[73]} 469
   {tcb_qos_arb:wt_acq_stream_bus[72]} 520
-  {tcb_qos_arb:wt_acq_stream_bus[71]} 457
+  {tcb_qos_arb:wt_acq_stream_bus[71]} 450
   {tcb_qos_arb:wt_acq_stream_bus[70]} 419
-  {tcb_qos_arb:wt_acq_stream_bus[69]} 479
+  {tcb_qos_arb:wt_acq_stream_bus[69]} 475
   {tcb_qos_arb:wt_acq_stream_bus[68]} 463
-  {tcb_qos_arb:wt_acq_stream_bus[67]} 489
+  {tcb_qos_arb:wt_acq_stream_bus[67]} 490
   {tcb_qos_arb:wt_acq_stream_bus[66]} 515
-  {tcb_qos_arb:wt_acq_stream_bus[65]} 450
-  {tcb_qos_arb:wt_acq_stream_bus[64]} 468
-  {tcb_qos_arb:wt_acq_stream_bus[63]} 463
+  {tcb_qos_arb:wt_acq_stream_bus[65]} 447
+  {tcb_qos_arb:wt_acq_stream_bus[64]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[63]} 470
   {tcb_qos_arb:wt_acq_stream_bus[62]} 484
-  {tcb_qos_arb:wt_acq_stream_bus[61]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[60]} 487
-  {tcb_qos_arb:wt_acq_stream_bus[59]} 455
-  {tcb_qos_arb:wt_acq_stream_bus[58]} 418
+  {tcb_qos_arb:wt_acq_stream_bus[61]} 476
+  {tcb_qos_arb:wt_acq_stream_bus[60]} 488
+  {tcb_qos_arb:wt_acq_stream_bus[59]} 451
+  {tcb_qos_arb:wt_acq_stream_bus[58]} 421
   {tcb_qos_arb:wt_acq_stream_bus[57]} 470
   {tcb_qos_arb:wt_acq_stream_bus[56]} 484
   {tcb_qos_arb:wt_acq_stream_bus[55]} 476
   {tcb_qos_arb:wt_acq_stream_bus[54]} 493
-  {tcb_qos_arb:wt_acq_stream_bus[53]} 459
-  {tcb_qos_arb:wt_acq_stream_bus[52]} 477
-  {tcb_qos_arb:wt_acq_stream_bus[51]} 459
+  {tcb_qos_arb:wt_acq_stream_bus[53]} 455
+  {tcb_qos_arb:wt_acq_stream_bus[52]} 474
+  {tcb_qos_arb:wt_acq_stream_bus[51]} 449
   {tcb_qos_arb:wt_acq_stream_bus[50]} 468
-  {tcb_qos_arb:wt_acq_stream_bus[49]} 465
+  {tcb_qos_arb:wt_acq_stream_bus[49]} 466
   {tcb_qos_arb:wt_acq_stream_bus[48]} 509
   {tcb_qos_arb:wt_acq_stream_bus[47]} 447
   {tcb_qos_arb:wt_acq_stream_bus[46]} 415
-  {tcb_qos_arb:wt_acq_stream_bus[45]} 469
+  {tcb_qos_arb:wt_acq_stream_bus[45]} 475
   {tcb_qos_arb:wt_acq_stream_bus[44]} 452
   {tcb_qos_arb:wt_acq_stream_bus[43]} 475
-  {tcb_qos_arb:wt_acq_stream_bus[42]} 505
-  {tcb_qos_arb:wt_acq_stream_bus[41]} 471
-  {tcb_qos_arb:wt_acq_stream_bus[40]} 429
-  {tcb_qos_arb:wt_acq_stream_bus[39]} 466
+  {tcb_qos_arb:wt_acq_stream_bus[42]} 506
+  {tcb_qos_arb:wt_acq_stream_bus[41]} 469
+  {tcb_qos_arb:wt_acq_stream_bus[40]} 428
+  {tcb_qos_arb:wt_acq_stream_bus[39]} 465
   {tcb_qos_arb:wt_acq_stream_bus[38]} 451
   {tcb_qos_arb:wt_acq_stream_bus[37]} 475
-  {tcb_qos_arb:wt_acq_stream_bus[36]} 486
-  {tcb_qos_arb:wt_acq_stream_bus[35]} 446
-  {tcb_qos_arb:wt_acq_stream_bus[34]} 421
-  {tcb_qos_arb:wt_acq_stream_bus[33]} 464
-  {tcb_qos_arb:wt_acq_stream_bus[32]} 491
+  {tcb_qos_arb:wt_acq_stream_bus[36]} 485
+  {tcb_qos_arb:wt_acq_stream_bus[35]} 449
+  {tcb_qos_arb:wt_acq_stream_bus[34]} 420
+  {tcb_qos_arb:wt_acq_stream_bus[33]} 470
+  {tcb_qos_arb:wt_acq_stream_bus[32]} 492
   {tcb_qos_arb:wt_acq_stream_bus[31]} 478
   {tcb_qos_arb:wt_acq_stream_bus[30]} 507
-  {tcb_qos_arb:wt_acq_stream_bus[29]} 450
-  {tcb_qos_arb:wt_acq_stream_bus[28]} 457
-  {tcb_qos_arb:wt_acq_stream_bus[27]} 469
+  {tcb_qos_arb:wt_acq_stream_bus[29]} 449
+  {tcb_qos_arb:wt_acq_stream_bus[28]} 454
+  {tcb_qos_arb:wt_acq_stream_bus[27]} 472
   {tcb_qos_arb:wt_acq_stream_bus[26]} 490
   {tcb_qos_arb:wt_acq_stream_bus[25]} 478
   {tcb_qos_arb:wt_acq_stream_bus[24]} 474
-  {tcb_qos_arb:wt_acq_stream_bus[23]} 472
-  {tcb_qos_arb:wt_acq_stream_bus[22]} 439
+  {tcb_qos_arb:wt_acq_stream_bus[23]} 471
+  {tcb_qos_arb:wt_acq_stream_bus[22]} 436
   {tcb_qos_arb:wt_acq_stream_bus[21]} 444
   {tcb_qos_arb:wt_acq_stream_bus[20]} 488
-  {tcb_qos_arb:wt_acq_stream_bus[19]} 475
-  {tcb_qos_arb:wt_acq_stream_bus[18]} 506
-  {tcb_qos_arb:wt_acq_stream_bus[17]} 443
-  {tcb_qos_arb:wt_acq_stream_bus[16]} 445
-  {tcb_qos_arb:wt_acq_stream_bus[15]} 435
-  {tcb_qos_arb:wt_acq_stream_bus[14]} 454
+  {tcb_qos_arb:wt_acq_stream_bus[19]} 476
+  {tcb_qos_arb:wt_acq_stream_bus[18]} 505
+  {tcb_qos_arb:wt_acq_stream_bus[17]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[16]} 441
+  {tcb_qos_arb:wt_acq_stream_bus[15]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[14]} 453
   {tcb_qos_arb:wt_acq_stream_bus[13]} 479
   {tcb_qos_arb:wt_acq_stream_bus[12]} 473
   {tcb_qos_arb:wt_acq_stream_bus[11]} 448
-  {tcb_qos_arb:wt_acq_stream_bus[10]} 456
-  {tcb_qos_arb:wt_acq_stream_bus[9]} 433
+  {tcb_qos_arb:wt_acq_stream_bus[10]} 455
+  {tcb_qos_arb:wt_acq_stream_bus[9]} 439
   {tcb_qos_arb:wt_acq_stream_bus[8]} 480
-  {tcb_qos_arb:wt_acq_stream_bus[7]} 444
+  {tcb_qos_arb:wt_acq_stream_bus[7]} 445
   {tcb_qos_arb:wt_acq_stream_bus[6]} 482
-  {tcb_qos_arb:wt_acq_stream_bus[5]} 472
-  {tcb_qos_arb:wt_acq_stream_bus[4]} 446
-  {tcb_qos_arb:wt_acq_stream_bus[3]} 438
-  {tcb_qos_arb:wt_acq_stream_bus[2]} 485
+  {tcb_qos_arb:wt_acq_stream_bus[5]} 473
+  {tcb_qos_arb:wt_acq_stream_bus[4]} 452
+  {tcb_qos_arb:wt_acq_stream_bus[3]} 441
+  {tcb_qos_arb:wt_acq_stream_bus[2]} 486
   {tcb_qos_arb:wt_acq_stream_bus[1]} 448
-  {tcb_qos_arb:wt_acq_stream_bus[0]} 470
-  tcb_qos_arb:wt_acq_pick_valid 618
-  {tcb_qos_arb:wt_acq_pick_idx[4]} 1102
-  {tcb_qos_arb:wt_acq_pick_idx[3]} 1090
-  {tcb_qos_arb:wt_acq_pick_idx[2]} 932
-  {tcb_qos_arb:wt_acq_pick_idx[1]} 1048
-  {tcb_qos_arb:wt_acq_pick_idx[0]} 1022
-  tcb_qos_arb:wt_acq_pick_take 1608
-  tcb_qos_arb:rt_alloc_valid 1395
+  {tcb_qos_arb:wt_acq_stream_bus[0]} 469
+  tcb_qos_arb:wt_acq_pick_valid 575
+  {tcb_qos_arb:wt_acq_pick_idx[4]} 972
+  {tcb_qos_arb:wt_acq_pick_idx[3]} 1001
+  {tcb_qos_arb:wt_acq_pick_idx[2]} 909
+  {tcb_qos_arb:wt_acq_pick_idx[1]} 884
+  {tcb_qos_arb:wt_acq_pick_idx[0]} 881
+  tcb_qos_arb:wt_acq_pick_take 1665
+  tcb_qos_arb:rt_alloc_valid 1520
   {tcb_qos_arb:rt_alloc_class[1]} 386
   {tcb_qos_arb:rt_alloc_class[0]} 375
   {tcb_qos_arb:rt_acq_req_vec[31]} 608
@@ -10228,13 +10226,13 @@ array set port_boundary {
   {tcb_qos_arb:rt_acq_stream_bus[2]} 497
   {tcb_qos_arb:rt_acq_stream_bus[1]} 454
   {tcb_qos_arb:rt_acq_stream_bus[0]} 478
-  tcb_qos_arb:rt_acq_pick_valid 641
-  {tcb_qos_arb:rt_acq_pick_idx[4]} 1195
-  {tcb_qos_arb:rt_acq_pick_idx[3]} 1046
-  {tcb_qos_arb:rt_acq_pick_idx[2]} 920
-  {tcb_qos_arb:rt_acq_pick_idx[1]} 1095
-  {tcb_qos_arb:rt_acq_pick_idx[0]} 1040
-  tcb_qos_arb:rt_acq_pick_take 1653
+  tcb_qos_arb:rt_acq_pick_valid 599
+  {tcb_qos_arb:rt_acq_pick_idx[4]} 1031
+  {tcb_qos_arb:rt_acq_pick_idx[3]} 906
+  {tcb_qos_arb:rt_acq_pick_idx[2]} 858
+  {tcb_qos_arb:rt_acq_pick_idx[1]} 948
+  {tcb_qos_arb:rt_acq_pick_idx[0]} 901
+  tcb_qos_arb:rt_acq_pick_take 1689
   tcb_rd_return:s_axi_rid 1553
   tcb_rd_return:s_axi_rdata 1553
   {tcb_rd_return:s_axi_rresp[1]} 1553
@@ -10242,7 +10240,7 @@ array set port_boundary {
   tcb_rd_return:s_axi_rlast 1553
   tcb_rd_return:s_axi_rvalid 1509
   tcb_rd_return:s_axi_rready 676
-  tcb_rd_return:ord_room 365
+  tcb_rd_return:ord_room 347
   {tcb_rd_return:ord_tag[4]} 1549
   {tcb_rd_return:ord_tag[3]} 1685
   {tcb_rd_return:ord_tag[2]} 1637
@@ -10288,30 +10286,30 @@ array set port_boundary {
   {tcb_rd_return:ret_ready_vec[2]} 519
   {tcb_rd_return:ret_ready_vec[1]} 508
   {tcb_rd_return:ret_ready_vec[0]} 457
-  {tcb_rd_return:ret_idx[4]} 463
-  {tcb_rd_return:ret_idx[3]} 429
-  {tcb_rd_return:ret_idx[2]} 381
-  {tcb_rd_return:ret_idx[1]} 423
-  {tcb_rd_return:ret_idx[0]} 427
-  {tcb_rd_return:ret_beats[7]} 1738
-  {tcb_rd_return:ret_beats[6]} 1695
-  {tcb_rd_return:ret_beats[5]} 1701
-  {tcb_rd_return:ret_beats[4]} 1742
-  {tcb_rd_return:ret_beats[3]} 1700
-  {tcb_rd_return:ret_beats[2]} 1678
-  {tcb_rd_return:ret_beats[1]} 1688
-  {tcb_rd_return:ret_beats[0]} 1812
-  tcb_rd_return:ret_err 1812
-  tcb_rd_return:ret_last 1133
-  tcb_rd_return:ret_next_valid 1507
-  {tcb_rd_return:ret_next_idx[4]} 1559
-  {tcb_rd_return:ret_next_idx[3]} 1572
-  {tcb_rd_return:ret_next_idx[2]} 1564
-  {tcb_rd_return:ret_next_idx[1]} 1564
-  {tcb_rd_return:ret_next_idx[0]} 1567
-  {tcb_rd_return:aret_idx[2]} 456
-  {tcb_rd_return:aret_idx[1]} 509
-  {tcb_rd_return:aret_idx[0]} 497
+  {tcb_rd_return:ret_idx[4]} 414
+  {tcb_rd_return:ret_idx[3]} 385
+  {tcb_rd_return:ret_idx[2]} 362
+  {tcb_rd_return:ret_idx[1]} 381
+  {tcb_rd_return:ret_idx[0]} 384
+  {tcb_rd_return:ret_beats[7]} 1766
+  {tcb_rd_return:ret_beats[6]} 1727
+  {tcb_rd_return:ret_beats[5]} 1732
+  {tcb_rd_return:ret_beats[4]} 1770
+  {tcb_rd_return:ret_beats[3]} 1731
+  {tcb_rd_return:ret_beats[2]} 1711
+  {tcb_rd_return:ret_beats[1]} 1721
+  {tcb_rd_return:ret_beats[0]} 1834
+  tcb_rd_return:ret_err 1834
+  tcb_rd_return:ret_last 1212
+  tcb_rd_return:ret_next_valid 1554
+  {tcb_rd_return:ret_next_idx[4]} 1602
+  {tcb_rd_return:ret_next_idx[3]} 1615
+  {tcb_rd_return:ret_next_idx[2]} 1607
+  {tcb_rd_return:ret_next_idx[1]} 1607
+  {tcb_rd_return:ret_next_idx[0]} 1609
+  {tcb_rd_return:aret_idx[2]} 430
+  {tcb_rd_return:aret_idx[1]} 453
+  {tcb_rd_return:aret_idx[0]} 443
   {tcb_rd_return:rbeat_data[511]} 1395
   {tcb_rd_return:rbeat_data[510]} 1388
   {tcb_rd_return:rbeat_data[509]} 1186
@@ -10824,519 +10822,519 @@ array set port_boundary {
   {tcb_rd_return:rbeat_data[2]} 1393
   {tcb_rd_return:rbeat_data[1]} 1393
   {tcb_rd_return:rbeat_data[0]} 1186
-  {tcb_rd_return:aret_data[511]} 1609
-  {tcb_rd_return:aret_data[510]} 1622
-  {tcb_rd_return:aret_data[509]} 1644
-  {tcb_rd_return:aret_data[508]} 1638
-  {tcb_rd_return:aret_data[507]} 1644
-  {tcb_rd_return:aret_data[506]} 1644
-  {tcb_rd_return:aret_data[505]} 1638
-  {tcb_rd_return:aret_data[504]} 1638
-  {tcb_rd_return:aret_data[503]} 1638
-  {tcb_rd_return:aret_data[502]} 1644
-  {tcb_rd_return:aret_data[501]} 1644
-  {tcb_rd_return:aret_data[500]} 1637
-  {tcb_rd_return:aret_data[499]} 1637
-  {tcb_rd_return:aret_data[498]} 1644
-  {tcb_rd_return:aret_data[497]} 1637
-  {tcb_rd_return:aret_data[496]} 1644
-  {tcb_rd_return:aret_data[495]} 1637
-  {tcb_rd_return:aret_data[494]} 1637
-  {tcb_rd_return:aret_data[493]} 1637
-  {tcb_rd_return:aret_data[492]} 1644
-  {tcb_rd_return:aret_data[491]} 1637
-  {tcb_rd_return:aret_data[490]} 1644
-  {tcb_rd_return:aret_data[489]} 1637
-  {tcb_rd_return:aret_data[488]} 1637
-  {tcb_rd_return:aret_data[487]} 1637
-  {tcb_rd_return:aret_data[486]} 1637
-  {tcb_rd_return:aret_data[485]} 1644
-  {tcb_rd_return:aret_data[484]} 1644
-  {tcb_rd_return:aret_data[483]} 1644
-  {tcb_rd_return:aret_data[482]} 1644
-  {tcb_rd_return:aret_data[481]} 1637
-  {tcb_rd_return:aret_data[480]} 1637
-  {tcb_rd_return:aret_data[479]} 1643
-  {tcb_rd_return:aret_data[478]} 1643
-  {tcb_rd_return:aret_data[477]} 1643
-  {tcb_rd_return:aret_data[476]} 1637
-  {tcb_rd_return:aret_data[475]} 1643
-  {tcb_rd_return:aret_data[474]} 1637
-  {tcb_rd_return:aret_data[473]} 1637
-  {tcb_rd_return:aret_data[472]} 1637
-  {tcb_rd_return:aret_data[471]} 1643
-  {tcb_rd_return:aret_data[470]} 1637
-  {tcb_rd_return:aret_data[469]} 1643
-  {tcb_rd_return:aret_data[468]} 1637
-  {tcb_rd_return:aret_data[467]} 1643
-  {tcb_rd_return:aret_data[466]} 1637
-  {tcb_rd_return:aret_data[465]} 1637
-  {tcb_rd_return:aret_data[464]} 1637
-  {tcb_rd_return:aret_data[463]} 1643
-  {tcb_rd_return:aret_data[462]} 1637
-  {tcb_rd_return:aret_data[461]} 1643
-  {tcb_rd_return:aret_data[460]} 1643
-  {tcb_rd_return:aret_data[459]} 1643
-  {tcb_rd_return:aret_data[458]} 1637
-  {tcb_rd_return:aret_data[457]} 1637
-  {tcb_rd_return:aret_data[456]} 1637
-  {tcb_rd_return:aret_data[455]} 1637
-  {tcb_rd_return:aret_data[454]} 1643
-  {tcb_rd_return:aret_data[453]} 1637
-  {tcb_rd_return:aret_data[452]} 1643
-  {tcb_rd_return:aret_data[451]} 1637
-  {tcb_rd_return:aret_data[450]} 1643
-  {tcb_rd_return:aret_data[449]} 1637
-  {tcb_rd_return:aret_data[448]} 1643
-  {tcb_rd_return:aret_data[447]} 1643
-  {tcb_rd_return:aret_data[446]} 1643
-  {tcb_rd_return:aret_data[445]} 1637
-  {tcb_rd_return:aret_data[444]} 1637
-  {tcb_rd_return:aret_data[443]} 1637
-  {tcb_rd_return:aret_data[442]} 1643
-  {tcb_rd_return:aret_data[441]} 1637
-  {tcb_rd_return:aret_data[440]} 1643
-  {tcb_rd_return:aret_data[439]} 1637
-  {tcb_rd_return:aret_data[438]} 1643
-  {tcb_rd_return:aret_data[437]} 1643
-  {tcb_rd_return:aret_data[436]} 1643
-  {tcb_rd_return:aret_data[435]} 1637
-  {tcb_rd_return:aret_data[434]} 1637
-  {tcb_rd_return:aret_data[433]} 1637
-  {tcb_rd_return:aret_data[432]} 1643
-  {tcb_rd_return:aret_data[431]} 1643
-  {tcb_rd_return:aret_data[430]} 1637
-  {tcb_rd_return:aret_data[429]} 1637
-  {tcb_rd_return:aret_data[428]} 1637
-  {tcb_rd_return:aret_data[427]} 1643
-  {tcb_rd_return:aret_data[426]} 1637
-  {tcb_rd_return:aret_data[425]} 1637
-  {tcb_rd_return:aret_data[424]} 1637
-  {tcb_rd_return:aret_data[423]} 1643
-  {tcb_rd_return:aret_data[422]} 1637
-  {tcb_rd_return:aret_data[421]} 1643
-  {tcb_rd_return:aret_data[420]} 1637
-  {tcb_rd_return:aret_data[419]} 1643
-  {tcb_rd_return:aret_data[418]} 1637
-  {tcb_rd_return:aret_data[417]} 1637
-  {tcb_rd_return:aret_data[416]} 1637
-  {tcb_rd_return:aret_data[415]} 1643
-  {tcb_rd_return:aret_data[414]} 1643
-  {tcb_rd_return:aret_data[413]} 1643
-  {tcb_rd_return:aret_data[412]} 1637
-  {tcb_rd_return:aret_data[411]} 1637
-  {tcb_rd_return:aret_data[410]} 1637
-  {tcb_rd_return:aret_data[409]} 1637
-  {tcb_rd_return:aret_data[408]} 1643
-  {tcb_rd_return:aret_data[407]} 1637
-  {tcb_rd_return:aret_data[406]} 1643
-  {tcb_rd_return:aret_data[405]} 1637
-  {tcb_rd_return:aret_data[404]} 1643
-  {tcb_rd_return:aret_data[403]} 1637
-  {tcb_rd_return:aret_data[402]} 1643
-  {tcb_rd_return:aret_data[401]} 1637
-  {tcb_rd_return:aret_data[400]} 1643
-  {tcb_rd_return:aret_data[399]} 1637
-  {tcb_rd_return:aret_data[398]} 1637
-  {tcb_rd_return:aret_data[397]} 1643
-  {tcb_rd_return:aret_data[396]} 1643
-  {tcb_rd_return:aret_data[395]} 1637
-  {tcb_rd_return:aret_data[394]} 1643
-  {tcb_rd_return:aret_data[393]} 1637
-  {tcb_rd_return:aret_data[392]} 1637
-  {tcb_rd_return:aret_data[391]} 1643
-  {tcb_rd_return:aret_data[390]} 1643
-  {tcb_rd_return:aret_data[389]} 1637
-  {tcb_rd_return:aret_data[388]} 1643
-  {tcb_rd_return:aret_data[387]} 1637
-  {tcb_rd_return:aret_data[386]} 1643
-  {tcb_rd_return:aret_data[385]} 1637
-  {tcb_rd_return:aret_data[384]} 1643
-  {tcb_rd_return:aret_data[383]} 1637
-  {tcb_rd_return:aret_data[382]} 1637
-  {tcb_rd_return:aret_data[381]} 1637
-  {tcb_rd_return:aret_data[380]} 1637
-  {tcb_rd_return:aret_data[379]} 1643
-  {tcb_rd_return:aret_data[378]} 1637
-  {tcb_rd_return:aret_data[377]} 1637
-  {tcb_rd_return:aret_data[376]} 1637
-  {tcb_rd_return:aret_data[375]} 1643
-  {tcb_rd_return:aret_data[374]} 1643
-  {tcb_rd_return:aret_data[373]} 1643
-  {tcb_rd_return:aret_data[372]} 1637
-  {tcb_rd_return:aret_data[371]} 1643
-  {tcb_rd_return:aret_data[370]} 1637
-  {tcb_rd_return:aret_data[369]} 1637
-  {tcb_rd_return:aret_data[368]} 1643
-  {tcb_rd_return:aret_data[367]} 1643
-  {tcb_rd_return:aret_data[366]} 1637
-  {tcb_rd_return:aret_data[365]} 1643
-  {tcb_rd_return:aret_data[364]} 1637
-  {tcb_rd_return:aret_data[363]} 1643
-  {tcb_rd_return:aret_data[362]} 1643
-  {tcb_rd_return:aret_data[361]} 1637
-  {tcb_rd_return:aret_data[360]} 1637
-  {tcb_rd_return:aret_data[359]} 1637
-  {tcb_rd_return:aret_data[358]} 1643
-  {tcb_rd_return:aret_data[357]} 1643
-  {tcb_rd_return:aret_data[356]} 1643
-  {tcb_rd_return:aret_data[355]} 1643
-  {tcb_rd_return:aret_data[354]} 1637
-  {tcb_rd_return:aret_data[353]} 1637
-  {tcb_rd_return:aret_data[352]} 1643
-  {tcb_rd_return:aret_data[351]} 1643
-  {tcb_rd_return:aret_data[350]} 1643
-  {tcb_rd_return:aret_data[349]} 1643
-  {tcb_rd_return:aret_data[348]} 1637
-  {tcb_rd_return:aret_data[347]} 1637
-  {tcb_rd_return:aret_data[346]} 1637
-  {tcb_rd_return:aret_data[345]} 1637
-  {tcb_rd_return:aret_data[344]} 1643
-  {tcb_rd_return:aret_data[343]} 1637
-  {tcb_rd_return:aret_data[342]} 1643
-  {tcb_rd_return:aret_data[341]} 1637
-  {tcb_rd_return:aret_data[340]} 1643
-  {tcb_rd_return:aret_data[339]} 1637
-  {tcb_rd_return:aret_data[338]} 1637
-  {tcb_rd_return:aret_data[337]} 1637
-  {tcb_rd_return:aret_data[336]} 1643
-  {tcb_rd_return:aret_data[335]} 1637
-  {tcb_rd_return:aret_data[334]} 1637
-  {tcb_rd_return:aret_data[333]} 1643
-  {tcb_rd_return:aret_data[332]} 1643
-  {tcb_rd_return:aret_data[331]} 1637
-  {tcb_rd_return:aret_data[330]} 1637
-  {tcb_rd_return:aret_data[329]} 1637
-  {tcb_rd_return:aret_data[328]} 1637
-  {tcb_rd_return:aret_data[327]} 1643
-  {tcb_rd_return:aret_data[326]} 1643
-  {tcb_rd_return:aret_data[325]} 1643
-  {tcb_rd_return:aret_data[324]} 1637
-  {tcb_rd_return:aret_data[323]} 1637
-  {tcb_rd_return:aret_data[322]} 1637
-  {tcb_rd_return:aret_data[321]} 1637
-  {tcb_rd_return:aret_data[320]} 1637
-  {tcb_rd_return:aret_data[319]} 1643
-  {tcb_rd_return:aret_data[318]} 1637
-  {tcb_rd_return:aret_data[317]} 1643
-  {tcb_rd_return:aret_data[316]} 1637
-  {tcb_rd_return:aret_data[315]} 1643
-  {tcb_rd_return:aret_data[314]} 1637
-  {tcb_rd_return:aret_data[313]} 1637
-  {tcb_rd_return:aret_data[312]} 1643
-  {tcb_rd_return:aret_data[311]} 1643
-  {tcb_rd_return:aret_data[310]} 1643
-  {tcb_rd_return:aret_data[309]} 1643
-  {tcb_rd_return:aret_data[308]} 1637
-  {tcb_rd_return:aret_data[307]} 1637
-  {tcb_rd_return:aret_data[306]} 1643
-  {tcb_rd_return:aret_data[305]} 1637
-  {tcb_rd_return:aret_data[304]} 1643
-  {tcb_rd_return:aret_data[303]} 1637
-  {tcb_rd_return:aret_data[302]} 1637
-  {tcb_rd_return:aret_data[301]} 1637
-  {tcb_rd_return:aret_data[300]} 1637
-  {tcb_rd_return:aret_data[299]} 1643
-  {tcb_rd_return:aret_data[298]} 1643
-  {tcb_rd_return:aret_data[297]} 1637
-  {tcb_rd_return:aret_data[296]} 1637
-  {tcb_rd_return:aret_data[295]} 1637
-  {tcb_rd_return:aret_data[294]} 1643
-  {tcb_rd_return:aret_data[293]} 1643
-  {tcb_rd_return:aret_data[292]} 1643
-  {tcb_rd_return:aret_data[291]} 1637
-  {tcb_rd_return:aret_data[290]} 1643
-  {tcb_rd_return:aret_data[289]} 1637
-  {tcb_rd_return:aret_data[288]} 1643
-  {tcb_rd_return:aret_data[287]} 1643
-  {tcb_rd_return:aret_data[286]} 1643
-  {tcb_rd_return:aret_data[285]} 1637
-  {tcb_rd_return:aret_data[284]} 1637
-  {tcb_rd_return:aret_data[283]} 1637
-  {tcb_rd_return:aret_data[282]} 1643
-  {tcb_rd_return:aret_data[281]} 1637
-  {tcb_rd_return:aret_data[280]} 1628
-  {tcb_rd_return:aret_data[279]} 1635
-  {tcb_rd_return:aret_data[278]} 1628
-  {tcb_rd_return:aret_data[277]} 1635
-  {tcb_rd_return:aret_data[276]} 1628
-  {tcb_rd_return:aret_data[275]} 1635
-  {tcb_rd_return:aret_data[274]} 1628
-  {tcb_rd_return:aret_data[273]} 1628
-  {tcb_rd_return:aret_data[272]} 1628
-  {tcb_rd_return:aret_data[271]} 1635
-  {tcb_rd_return:aret_data[270]} 1628
-  {tcb_rd_return:aret_data[269]} 1635
-  {tcb_rd_return:aret_data[268]} 1628
-  {tcb_rd_return:aret_data[267]} 1635
-  {tcb_rd_return:aret_data[266]} 1628
-  {tcb_rd_return:aret_data[265]} 1628
-  {tcb_rd_return:aret_data[264]} 1628
-  {tcb_rd_return:aret_data[263]} 1628
-  {tcb_rd_return:aret_data[262]} 1635
-  {tcb_rd_return:aret_data[261]} 1628
-  {tcb_rd_return:aret_data[260]} 1632
-  {tcb_rd_return:aret_data[259]} 1625
-  {tcb_rd_return:aret_data[258]} 1632
-  {tcb_rd_return:aret_data[257]} 1625
-  {tcb_rd_return:aret_data[256]} 1632
-  {tcb_rd_return:aret_data[255]} 1606
-  {tcb_rd_return:aret_data[254]} 1632
-  {tcb_rd_return:aret_data[253]} 1638
-  {tcb_rd_return:aret_data[252]} 1638
-  {tcb_rd_return:aret_data[251]} 1638
-  {tcb_rd_return:aret_data[250]} 1644
-  {tcb_rd_return:aret_data[249]} 1638
-  {tcb_rd_return:aret_data[248]} 1638
-  {tcb_rd_return:aret_data[247]} 1638
-  {tcb_rd_return:aret_data[246]} 1638
-  {tcb_rd_return:aret_data[245]} 1644
-  {tcb_rd_return:aret_data[244]} 1637
-  {tcb_rd_return:aret_data[243]} 1644
-  {tcb_rd_return:aret_data[242]} 1637
-  {tcb_rd_return:aret_data[241]} 1637
-  {tcb_rd_return:aret_data[240]} 1637
-  {tcb_rd_return:aret_data[239]} 1644
-  {tcb_rd_return:aret_data[238]} 1637
-  {tcb_rd_return:aret_data[237]} 1644
-  {tcb_rd_return:aret_data[236]} 1644
-  {tcb_rd_return:aret_data[235]} 1644
-  {tcb_rd_return:aret_data[234]} 1637
-  {tcb_rd_return:aret_data[233]} 1637
-  {tcb_rd_return:aret_data[232]} 1637
-  {tcb_rd_return:aret_data[231]} 1644
-  {tcb_rd_return:aret_data[230]} 1644
-  {tcb_rd_return:aret_data[229]} 1644
-  {tcb_rd_return:aret_data[228]} 1637
-  {tcb_rd_return:aret_data[227]} 1644
-  {tcb_rd_return:aret_data[226]} 1637
-  {tcb_rd_return:aret_data[225]} 1637
-  {tcb_rd_return:aret_data[224]} 1643
-  {tcb_rd_return:aret_data[223]} 1643
-  {tcb_rd_return:aret_data[222]} 1637
-  {tcb_rd_return:aret_data[221]} 1637
-  {tcb_rd_return:aret_data[220]} 1637
-  {tcb_rd_return:aret_data[219]} 1637
-  {tcb_rd_return:aret_data[218]} 1643
-  {tcb_rd_return:aret_data[217]} 1637
-  {tcb_rd_return:aret_data[216]} 1637
-  {tcb_rd_return:aret_data[215]} 1637
-  {tcb_rd_return:aret_data[214]} 1643
-  {tcb_rd_return:aret_data[213]} 1643
-  {tcb_rd_return:aret_data[212]} 1643
-  {tcb_rd_return:aret_data[211]} 1637
-  {tcb_rd_return:aret_data[210]} 1637
-  {tcb_rd_return:aret_data[209]} 1637
-  {tcb_rd_return:aret_data[208]} 1643
-  {tcb_rd_return:aret_data[207]} 1643
-  {tcb_rd_return:aret_data[206]} 1637
-  {tcb_rd_return:aret_data[205]} 1637
-  {tcb_rd_return:aret_data[204]} 1637
-  {tcb_rd_return:aret_data[203]} 1643
-  {tcb_rd_return:aret_data[202]} 1637
-  {tcb_rd_return:aret_data[201]} 1637
-  {tcb_rd_return:aret_data[200]} 1637
-  {tcb_rd_return:aret_data[199]} 1643
-  {tcb_rd_return:aret_data[198]} 1637
-  {tcb_rd_return:aret_data[197]} 1643
-  {tcb_rd_return:aret_data[196]} 1637
-  {tcb_rd_return:aret_data[195]} 1643
-  {tcb_rd_return:aret_data[194]} 1637
-  {tcb_rd_return:aret_data[193]} 1637
-  {tcb_rd_return:aret_data[192]} 1637
-  {tcb_rd_return:aret_data[191]} 1643
-  {tcb_rd_return:aret_data[190]} 1643
-  {tcb_rd_return:aret_data[189]} 1643
-  {tcb_rd_return:aret_data[188]} 1637
-  {tcb_rd_return:aret_data[187]} 1637
-  {tcb_rd_return:aret_data[186]} 1637
-  {tcb_rd_return:aret_data[185]} 1637
-  {tcb_rd_return:aret_data[184]} 1643
-  {tcb_rd_return:aret_data[183]} 1637
-  {tcb_rd_return:aret_data[182]} 1643
-  {tcb_rd_return:aret_data[181]} 1637
-  {tcb_rd_return:aret_data[180]} 1643
-  {tcb_rd_return:aret_data[179]} 1637
-  {tcb_rd_return:aret_data[178]} 1643
-  {tcb_rd_return:aret_data[177]} 1637
-  {tcb_rd_return:aret_data[176]} 1643
-  {tcb_rd_return:aret_data[175]} 1637
-  {tcb_rd_return:aret_data[174]} 1637
-  {tcb_rd_return:aret_data[173]} 1643
-  {tcb_rd_return:aret_data[172]} 1643
-  {tcb_rd_return:aret_data[171]} 1637
-  {tcb_rd_return:aret_data[170]} 1643
-  {tcb_rd_return:aret_data[169]} 1637
-  {tcb_rd_return:aret_data[168]} 1637
-  {tcb_rd_return:aret_data[167]} 1643
-  {tcb_rd_return:aret_data[166]} 1643
-  {tcb_rd_return:aret_data[165]} 1637
-  {tcb_rd_return:aret_data[164]} 1643
-  {tcb_rd_return:aret_data[163]} 1637
-  {tcb_rd_return:aret_data[162]} 1643
-  {tcb_rd_return:aret_data[161]} 1637
-  {tcb_rd_return:aret_data[160]} 1643
-  {tcb_rd_return:aret_data[159]} 1637
-  {tcb_rd_return:aret_data[158]} 1637
-  {tcb_rd_return:aret_data[157]} 1637
-  {tcb_rd_return:aret_data[156]} 1637
-  {tcb_rd_return:aret_data[155]} 1643
-  {tcb_rd_return:aret_data[154]} 1637
-  {tcb_rd_return:aret_data[153]} 1637
-  {tcb_rd_return:aret_data[152]} 1637
-  {tcb_rd_return:aret_data[151]} 1643
-  {tcb_rd_return:aret_data[150]} 1643
-  {tcb_rd_return:aret_data[149]} 1643
-  {tcb_rd_return:aret_data[148]} 1637
-  {tcb_rd_return:aret_data[147]} 1643
-  {tcb_rd_return:aret_data[146]} 1637
-  {tcb_rd_return:aret_data[145]} 1637
-  {tcb_rd_return:aret_data[144]} 1643
-  {tcb_rd_return:aret_data[143]} 1643
-  {tcb_rd_return:aret_data[142]} 1637
-  {tcb_rd_return:aret_data[141]} 1643
-  {tcb_rd_return:aret_data[140]} 1637
-  {tcb_rd_return:aret_data[139]} 1643
-  {tcb_rd_return:aret_data[138]} 1643
-  {tcb_rd_return:aret_data[137]} 1637
-  {tcb_rd_return:aret_data[136]} 1637
-  {tcb_rd_return:aret_data[135]} 1637
-  {tcb_rd_return:aret_data[134]} 1643
-  {tcb_rd_return:aret_data[133]} 1643
-  {tcb_rd_return:aret_data[132]} 1643
-  {tcb_rd_return:aret_data[131]} 1643
-  {tcb_rd_return:aret_data[130]} 1637
-  {tcb_rd_return:aret_data[129]} 1637
-  {tcb_rd_return:aret_data[128]} 1643
-  {tcb_rd_return:aret_data[127]} 1643
-  {tcb_rd_return:aret_data[126]} 1643
-  {tcb_rd_return:aret_data[125]} 1643
-  {tcb_rd_return:aret_data[124]} 1637
-  {tcb_rd_return:aret_data[123]} 1637
-  {tcb_rd_return:aret_data[122]} 1637
-  {tcb_rd_return:aret_data[121]} 1637
-  {tcb_rd_return:aret_data[120]} 1643
-  {tcb_rd_return:aret_data[119]} 1637
-  {tcb_rd_return:aret_data[118]} 1643
-  {tcb_rd_return:aret_data[117]} 1637
-  {tcb_rd_return:aret_data[116]} 1643
-  {tcb_rd_return:aret_data[115]} 1637
-  {tcb_rd_return:aret_data[114]} 1637
-  {tcb_rd_return:aret_data[113]} 1637
-  {tcb_rd_return:aret_data[112]} 1643
-  {tcb_rd_return:aret_data[111]} 1637
-  {tcb_rd_return:aret_data[110]} 1637
-  {tcb_rd_return:aret_data[109]} 1643
-  {tcb_rd_return:aret_data[108]} 1643
-  {tcb_rd_return:aret_data[107]} 1637
-  {tcb_rd_return:aret_data[106]} 1637
-  {tcb_rd_return:aret_data[105]} 1637
-  {tcb_rd_return:aret_data[104]} 1637
-  {tcb_rd_return:aret_data[103]} 1643
-  {tcb_rd_return:aret_data[102]} 1643
-  {tcb_rd_return:aret_data[101]} 1643
-  {tcb_rd_return:aret_data[100]} 1637
-  {tcb_rd_return:aret_data[99]} 1637
-  {tcb_rd_return:aret_data[98]} 1637
-  {tcb_rd_return:aret_data[97]} 1637
-  {tcb_rd_return:aret_data[96]} 1637
-  {tcb_rd_return:aret_data[95]} 1643
-  {tcb_rd_return:aret_data[94]} 1637
-  {tcb_rd_return:aret_data[93]} 1643
-  {tcb_rd_return:aret_data[92]} 1637
-  {tcb_rd_return:aret_data[91]} 1643
-  {tcb_rd_return:aret_data[90]} 1637
-  {tcb_rd_return:aret_data[89]} 1637
-  {tcb_rd_return:aret_data[88]} 1643
-  {tcb_rd_return:aret_data[87]} 1643
-  {tcb_rd_return:aret_data[86]} 1643
-  {tcb_rd_return:aret_data[85]} 1643
-  {tcb_rd_return:aret_data[84]} 1637
-  {tcb_rd_return:aret_data[83]} 1637
-  {tcb_rd_return:aret_data[82]} 1643
-  {tcb_rd_return:aret_data[81]} 1637
-  {tcb_rd_return:aret_data[80]} 1643
-  {tcb_rd_return:aret_data[79]} 1637
-  {tcb_rd_return:aret_data[78]} 1637
-  {tcb_rd_return:aret_data[77]} 1637
-  {tcb_rd_return:aret_data[76]} 1637
-  {tcb_rd_return:aret_data[75]} 1643
-  {tcb_rd_return:aret_data[74]} 1643
-  {tcb_rd_return:aret_data[73]} 1637
-  {tcb_rd_return:aret_data[72]} 1637
-  {tcb_rd_return:aret_data[71]} 1637
-  {tcb_rd_return:aret_data[70]} 1643
-  {tcb_rd_return:aret_data[69]} 1643
-  {tcb_rd_return:aret_data[68]} 1643
-  {tcb_rd_return:aret_data[67]} 1637
-  {tcb_rd_return:aret_data[66]} 1643
-  {tcb_rd_return:aret_data[65]} 1637
-  {tcb_rd_return:aret_data[64]} 1643
-  {tcb_rd_return:aret_data[63]} 1643
-  {tcb_rd_return:aret_data[62]} 1643
-  {tcb_rd_return:aret_data[61]} 1637
-  {tcb_rd_return:aret_data[60]} 1637
-  {tcb_rd_return:aret_data[59]} 1637
-  {tcb_rd_return:aret_data[58]} 1643
-  {tcb_rd_return:aret_data[57]} 1637
-  {tcb_rd_return:aret_data[56]} 1637
-  {tcb_rd_return:aret_data[55]} 1643
-  {tcb_rd_return:aret_data[54]} 1637
-  {tcb_rd_return:aret_data[53]} 1643
-  {tcb_rd_return:aret_data[52]} 1637
-  {tcb_rd_return:aret_data[51]} 1643
-  {tcb_rd_return:aret_data[50]} 1637
-  {tcb_rd_return:aret_data[49]} 1637
-  {tcb_rd_return:aret_data[48]} 1637
-  {tcb_rd_return:aret_data[47]} 1643
-  {tcb_rd_return:aret_data[46]} 1637
-  {tcb_rd_return:aret_data[45]} 1643
-  {tcb_rd_return:aret_data[44]} 1637
-  {tcb_rd_return:aret_data[43]} 1643
-  {tcb_rd_return:aret_data[42]} 1637
-  {tcb_rd_return:aret_data[41]} 1637
-  {tcb_rd_return:aret_data[40]} 1637
-  {tcb_rd_return:aret_data[39]} 1637
-  {tcb_rd_return:aret_data[38]} 1643
-  {tcb_rd_return:aret_data[37]} 1637
-  {tcb_rd_return:aret_data[36]} 1643
-  {tcb_rd_return:aret_data[35]} 1637
-  {tcb_rd_return:aret_data[34]} 1643
-  {tcb_rd_return:aret_data[33]} 1637
-  {tcb_rd_return:aret_data[32]} 1643
-  {tcb_rd_return:aret_data[31]} 1637
-  {tcb_rd_return:aret_data[30]} 1643
-  {tcb_rd_return:aret_data[29]} 1637
-  {tcb_rd_return:aret_data[28]} 1637
-  {tcb_rd_return:aret_data[27]} 1637
-  {tcb_rd_return:aret_data[26]} 1643
-  {tcb_rd_return:aret_data[25]} 1637
-  {tcb_rd_return:aret_data[24]} 1625
-  {tcb_rd_return:aret_data[23]} 1625
-  {tcb_rd_return:aret_data[22]} 1625
-  {tcb_rd_return:aret_data[21]} 1632
-  {tcb_rd_return:aret_data[20]} 1625
-  {tcb_rd_return:aret_data[19]} 1632
-  {tcb_rd_return:aret_data[18]} 1625
-  {tcb_rd_return:aret_data[17]} 1625
-  {tcb_rd_return:aret_data[16]} 1625
-  {tcb_rd_return:aret_data[15]} 1632
-  {tcb_rd_return:aret_data[14]} 1625
-  {tcb_rd_return:aret_data[13]} 1632
-  {tcb_rd_return:aret_data[12]} 1632
-  {tcb_rd_return:aret_data[11]} 1632
-  {tcb_rd_return:aret_data[10]} 1625
-  {tcb_rd_return:aret_data[9]} 1625
-  {tcb_rd_return:aret_data[8]} 1625
-  {tcb_rd_return:aret_data[7]} 1632
-  {tcb_rd_return:aret_data[6]} 1632
-  {tcb_rd_return:aret_data[5]} 1632
-  {tcb_rd_return:aret_data[4]} 1625
-  {tcb_rd_return:aret_data[3]} 1632
-  {tcb_rd_return:aret_data[2]} 1625
-  {tcb_rd_return:aret_data[1]} 1625
-  {tcb_rd_return:aret_data[0]} 1632
-  tcb_rd_return:aret_err 1306
+  {tcb_rd_return:aret_data[511]} 1648
+  {tcb_rd_return:aret_data[510]} 1660
+  {tcb_rd_return:aret_data[509]} 1680
+  {tcb_rd_return:aret_data[508]} 1674
+  {tcb_rd_return:aret_data[507]} 1680
+  {tcb_rd_return:aret_data[506]} 1680
+  {tcb_rd_return:aret_data[505]} 1674
+  {tcb_rd_return:aret_data[504]} 1674
+  {tcb_rd_return:aret_data[503]} 1674
+  {tcb_rd_return:aret_data[502]} 1680
+  {tcb_rd_return:aret_data[501]} 1680
+  {tcb_rd_return:aret_data[500]} 1674
+  {tcb_rd_return:aret_data[499]} 1674
+  {tcb_rd_return:aret_data[498]} 1680
+  {tcb_rd_return:aret_data[497]} 1674
+  {tcb_rd_return:aret_data[496]} 1680
+  {tcb_rd_return:aret_data[495]} 1674
+  {tcb_rd_return:aret_data[494]} 1674
+  {tcb_rd_return:aret_data[493]} 1674
+  {tcb_rd_return:aret_data[492]} 1680
+  {tcb_rd_return:aret_data[491]} 1674
+  {tcb_rd_return:aret_data[490]} 1680
+  {tcb_rd_return:aret_data[489]} 1674
+  {tcb_rd_return:aret_data[488]} 1674
+  {tcb_rd_return:aret_data[487]} 1674
+  {tcb_rd_return:aret_data[486]} 1674
+  {tcb_rd_return:aret_data[485]} 1680
+  {tcb_rd_return:aret_data[484]} 1680
+  {tcb_rd_return:aret_data[483]} 1680
+  {tcb_rd_return:aret_data[482]} 1680
+  {tcb_rd_return:aret_data[481]} 1674
+  {tcb_rd_return:aret_data[480]} 1674
+  {tcb_rd_return:aret_data[479]} 1680
+  {tcb_rd_return:aret_data[478]} 1680
+  {tcb_rd_return:aret_data[477]} 1680
+  {tcb_rd_return:aret_data[476]} 1674
+  {tcb_rd_return:aret_data[475]} 1680
+  {tcb_rd_return:aret_data[474]} 1674
+  {tcb_rd_return:aret_data[473]} 1674
+  {tcb_rd_return:aret_data[472]} 1674
+  {tcb_rd_return:aret_data[471]} 1680
+  {tcb_rd_return:aret_data[470]} 1674
+  {tcb_rd_return:aret_data[469]} 1680
+  {tcb_rd_return:aret_data[468]} 1674
+  {tcb_rd_return:aret_data[467]} 1680
+  {tcb_rd_return:aret_data[466]} 1674
+  {tcb_rd_return:aret_data[465]} 1674
+  {tcb_rd_return:aret_data[464]} 1674
+  {tcb_rd_return:aret_data[463]} 1680
+  {tcb_rd_return:aret_data[462]} 1674
+  {tcb_rd_return:aret_data[461]} 1680
+  {tcb_rd_return:aret_data[460]} 1680
+  {tcb_rd_return:aret_data[459]} 1680
+  {tcb_rd_return:aret_data[458]} 1674
+  {tcb_rd_return:aret_data[457]} 1674
+  {tcb_rd_return:aret_data[456]} 1674
+  {tcb_rd_return:aret_data[455]} 1674
+  {tcb_rd_return:aret_data[454]} 1680
+  {tcb_rd_return:aret_data[453]} 1674
+  {tcb_rd_return:aret_data[452]} 1680
+  {tcb_rd_return:aret_data[451]} 1674
+  {tcb_rd_return:aret_data[450]} 1680
+  {tcb_rd_return:aret_data[449]} 1674
+  {tcb_rd_return:aret_data[448]} 1680
+  {tcb_rd_return:aret_data[447]} 1680
+  {tcb_rd_return:aret_data[446]} 1680
+  {tcb_rd_return:aret_data[445]} 1674
+  {tcb_rd_return:aret_data[444]} 1674
+  {tcb_rd_return:aret_data[443]} 1674
+  {tcb_rd_return:aret_data[442]} 1680
+  {tcb_rd_return:aret_data[441]} 1674
+  {tcb_rd_return:aret_data[440]} 1680
+  {tcb_rd_return:aret_data[439]} 1674
+  {tcb_rd_return:aret_data[438]} 1680
+  {tcb_rd_return:aret_data[437]} 1680
+  {tcb_rd_return:aret_data[436]} 1680
+  {tcb_rd_return:aret_data[435]} 1674
+  {tcb_rd_return:aret_data[434]} 1674
+  {tcb_rd_return:aret_data[433]} 1674
+  {tcb_rd_return:aret_data[432]} 1680
+  {tcb_rd_return:aret_data[431]} 1680
+  {tcb_rd_return:aret_data[430]} 1674
+  {tcb_rd_return:aret_data[429]} 1674
+  {tcb_rd_return:aret_data[428]} 1674
+  {tcb_rd_return:aret_data[427]} 1680
+  {tcb_rd_return:aret_data[426]} 1674
+  {tcb_rd_return:aret_data[425]} 1674
+  {tcb_rd_return:aret_data[424]} 1674
+  {tcb_rd_return:aret_data[423]} 1680
+  {tcb_rd_return:aret_data[422]} 1674
+  {tcb_rd_return:aret_data[421]} 1680
+  {tcb_rd_return:aret_data[420]} 1674
+  {tcb_rd_return:aret_data[419]} 1680
+  {tcb_rd_return:aret_data[418]} 1674
+  {tcb_rd_return:aret_data[417]} 1674
+  {tcb_rd_return:aret_data[416]} 1674
+  {tcb_rd_return:aret_data[415]} 1680
+  {tcb_rd_return:aret_data[414]} 1680
+  {tcb_rd_return:aret_data[413]} 1680
+  {tcb_rd_return:aret_data[412]} 1674
+  {tcb_rd_return:aret_data[411]} 1674
+  {tcb_rd_return:aret_data[410]} 1674
+  {tcb_rd_return:aret_data[409]} 1674
+  {tcb_rd_return:aret_data[408]} 1680
+  {tcb_rd_return:aret_data[407]} 1674
+  {tcb_rd_return:aret_data[406]} 1680
+  {tcb_rd_return:aret_data[405]} 1674
+  {tcb_rd_return:aret_data[404]} 1680
+  {tcb_rd_return:aret_data[403]} 1674
+  {tcb_rd_return:aret_data[402]} 1680
+  {tcb_rd_return:aret_data[401]} 1674
+  {tcb_rd_return:aret_data[400]} 1680
+  {tcb_rd_return:aret_data[399]} 1674
+  {tcb_rd_return:aret_data[398]} 1674
+  {tcb_rd_return:aret_data[397]} 1680
+  {tcb_rd_return:aret_data[396]} 1680
+  {tcb_rd_return:aret_data[395]} 1674
+  {tcb_rd_return:aret_data[394]} 1680
+  {tcb_rd_return:aret_data[393]} 1674
+  {tcb_rd_return:aret_data[392]} 1674
+  {tcb_rd_return:aret_data[391]} 1680
+  {tcb_rd_return:aret_data[390]} 1680
+  {tcb_rd_return:aret_data[389]} 1674
+  {tcb_rd_return:aret_data[388]} 1680
+  {tcb_rd_return:aret_data[387]} 1674
+  {tcb_rd_return:aret_data[386]} 1680
+  {tcb_rd_return:aret_data[385]} 1674
+  {tcb_rd_return:aret_data[384]} 1680
+  {tcb_rd_return:aret_data[383]} 1674
+  {tcb_rd_return:aret_data[382]} 1674
+  {tcb_rd_return:aret_data[381]} 1674
+  {tcb_rd_return:aret_data[380]} 1674
+  {tcb_rd_return:aret_data[379]} 1680
+  {tcb_rd_return:aret_data[378]} 1674
+  {tcb_rd_return:aret_data[377]} 1674
+  {tcb_rd_return:aret_data[376]} 1674
+  {tcb_rd_return:aret_data[375]} 1680
+  {tcb_rd_return:aret_data[374]} 1680
+  {tcb_rd_return:aret_data[373]} 1680
+  {tcb_rd_return:aret_data[372]} 1674
+  {tcb_rd_return:aret_data[371]} 1680
+  {tcb_rd_return:aret_data[370]} 1674
+  {tcb_rd_return:aret_data[369]} 1674
+  {tcb_rd_return:aret_data[368]} 1680
+  {tcb_rd_return:aret_data[367]} 1680
+  {tcb_rd_return:aret_data[366]} 1674
+  {tcb_rd_return:aret_data[365]} 1680
+  {tcb_rd_return:aret_data[364]} 1674
+  {tcb_rd_return:aret_data[363]} 1680
+  {tcb_rd_return:aret_data[362]} 1680
+  {tcb_rd_return:aret_data[361]} 1674
+  {tcb_rd_return:aret_data[360]} 1674
+  {tcb_rd_return:aret_data[359]} 1674
+  {tcb_rd_return:aret_data[358]} 1680
+  {tcb_rd_return:aret_data[357]} 1680
+  {tcb_rd_return:aret_data[356]} 1680
+  {tcb_rd_return:aret_data[355]} 1680
+  {tcb_rd_return:aret_data[354]} 1674
+  {tcb_rd_return:aret_data[353]} 1674
+  {tcb_rd_return:aret_data[352]} 1680
+  {tcb_rd_return:aret_data[351]} 1680
+  {tcb_rd_return:aret_data[350]} 1680
+  {tcb_rd_return:aret_data[349]} 1680
+  {tcb_rd_return:aret_data[348]} 1674
+  {tcb_rd_return:aret_data[347]} 1674
+  {tcb_rd_return:aret_data[346]} 1674
+  {tcb_rd_return:aret_data[345]} 1674
+  {tcb_rd_return:aret_data[344]} 1680
+  {tcb_rd_return:aret_data[343]} 1674
+  {tcb_rd_return:aret_data[342]} 1680
+  {tcb_rd_return:aret_data[341]} 1674
+  {tcb_rd_return:aret_data[340]} 1680
+  {tcb_rd_return:aret_data[339]} 1674
+  {tcb_rd_return:aret_data[338]} 1674
+  {tcb_rd_return:aret_data[337]} 1674
+  {tcb_rd_return:aret_data[336]} 1680
+  {tcb_rd_return:aret_data[335]} 1674
+  {tcb_rd_return:aret_data[334]} 1674
+  {tcb_rd_return:aret_data[333]} 1680
+  {tcb_rd_return:aret_data[332]} 1680
+  {tcb_rd_return:aret_data[331]} 1674
+  {tcb_rd_return:aret_data[330]} 1674
+  {tcb_rd_return:aret_data[329]} 1674
+  {tcb_rd_return:aret_data[328]} 1674
+  {tcb_rd_return:aret_data[327]} 1680
+  {tcb_rd_return:aret_data[326]} 1680
+  {tcb_rd_return:aret_data[325]} 1680
+  {tcb_rd_return:aret_data[324]} 1674
+  {tcb_rd_return:aret_data[323]} 1674
+  {tcb_rd_return:aret_data[322]} 1674
+  {tcb_rd_return:aret_data[321]} 1674
+  {tcb_rd_return:aret_data[320]} 1674
+  {tcb_rd_return:aret_data[319]} 1680
+  {tcb_rd_return:aret_data[318]} 1674
+  {tcb_rd_return:aret_data[317]} 1680
+  {tcb_rd_return:aret_data[316]} 1674
+  {tcb_rd_return:aret_data[315]} 1680
+  {tcb_rd_return:aret_data[314]} 1674
+  {tcb_rd_return:aret_data[313]} 1674
+  {tcb_rd_return:aret_data[312]} 1680
+  {tcb_rd_return:aret_data[311]} 1680
+  {tcb_rd_return:aret_data[310]} 1680
+  {tcb_rd_return:aret_data[309]} 1680
+  {tcb_rd_return:aret_data[308]} 1674
+  {tcb_rd_return:aret_data[307]} 1674
+  {tcb_rd_return:aret_data[306]} 1680
+  {tcb_rd_return:aret_data[305]} 1674
+  {tcb_rd_return:aret_data[304]} 1680
+  {tcb_rd_return:aret_data[303]} 1674
+  {tcb_rd_return:aret_data[302]} 1674
+  {tcb_rd_return:aret_data[301]} 1674
+  {tcb_rd_return:aret_data[300]} 1674
+  {tcb_rd_return:aret_data[299]} 1680
+  {tcb_rd_return:aret_data[298]} 1680
+  {tcb_rd_return:aret_data[297]} 1674
+  {tcb_rd_return:aret_data[296]} 1674
+  {tcb_rd_return:aret_data[295]} 1674
+  {tcb_rd_return:aret_data[294]} 1680
+  {tcb_rd_return:aret_data[293]} 1680
+  {tcb_rd_return:aret_data[292]} 1680
+  {tcb_rd_return:aret_data[291]} 1674
+  {tcb_rd_return:aret_data[290]} 1680
+  {tcb_rd_return:aret_data[289]} 1674
+  {tcb_rd_return:aret_data[288]} 1680
+  {tcb_rd_return:aret_data[287]} 1680
+  {tcb_rd_return:aret_data[286]} 1680
+  {tcb_rd_return:aret_data[285]} 1674
+  {tcb_rd_return:aret_data[284]} 1674
+  {tcb_rd_return:aret_data[283]} 1674
+  {tcb_rd_return:aret_data[282]} 1680
+  {tcb_rd_return:aret_data[281]} 1674
+  {tcb_rd_return:aret_data[280]} 1666
+  {tcb_rd_return:aret_data[279]} 1672
+  {tcb_rd_return:aret_data[278]} 1666
+  {tcb_rd_return:aret_data[277]} 1672
+  {tcb_rd_return:aret_data[276]} 1666
+  {tcb_rd_return:aret_data[275]} 1672
+  {tcb_rd_return:aret_data[274]} 1666
+  {tcb_rd_return:aret_data[273]} 1666
+  {tcb_rd_return:aret_data[272]} 1666
+  {tcb_rd_return:aret_data[271]} 1672
+  {tcb_rd_return:aret_data[270]} 1666
+  {tcb_rd_return:aret_data[269]} 1672
+  {tcb_rd_return:aret_data[268]} 1666
+  {tcb_rd_return:aret_data[267]} 1672
+  {tcb_rd_return:aret_data[266]} 1666
+  {tcb_rd_return:aret_data[265]} 1666
+  {tcb_rd_return:aret_data[264]} 1666
+  {tcb_rd_return:aret_data[263]} 1666
+  {tcb_rd_return:aret_data[262]} 1672
+  {tcb_rd_return:aret_data[261]} 1666
+  {tcb_rd_return:aret_data[260]} 1669
+  {tcb_rd_return:aret_data[259]} 1663
+  {tcb_rd_return:aret_data[258]} 1669
+  {tcb_rd_return:aret_data[257]} 1663
+  {tcb_rd_return:aret_data[256]} 1669
+  {tcb_rd_return:aret_data[255]} 1646
+  {tcb_rd_return:aret_data[254]} 1669
+  {tcb_rd_return:aret_data[253]} 1674
+  {tcb_rd_return:aret_data[252]} 1674
+  {tcb_rd_return:aret_data[251]} 1674
+  {tcb_rd_return:aret_data[250]} 1680
+  {tcb_rd_return:aret_data[249]} 1674
+  {tcb_rd_return:aret_data[248]} 1674
+  {tcb_rd_return:aret_data[247]} 1674
+  {tcb_rd_return:aret_data[246]} 1674
+  {tcb_rd_return:aret_data[245]} 1680
+  {tcb_rd_return:aret_data[244]} 1674
+  {tcb_rd_return:aret_data[243]} 1680
+  {tcb_rd_return:aret_data[242]} 1674
+  {tcb_rd_return:aret_data[241]} 1674
+  {tcb_rd_return:aret_data[240]} 1674
+  {tcb_rd_return:aret_data[239]} 1680
+  {tcb_rd_return:aret_data[238]} 1674
+  {tcb_rd_return:aret_data[237]} 1680
+  {tcb_rd_return:aret_data[236]} 1680
+  {tcb_rd_return:aret_data[235]} 1680
+  {tcb_rd_return:aret_data[234]} 1674
+  {tcb_rd_return:aret_data[233]} 1674
+  {tcb_rd_return:aret_data[232]} 1674
+  {tcb_rd_return:aret_data[231]} 1680
+  {tcb_rd_return:aret_data[230]} 1680
+  {tcb_rd_return:aret_data[229]} 1680
+  {tcb_rd_return:aret_data[228]} 1674
+  {tcb_rd_return:aret_data[227]} 1680
+  {tcb_rd_return:aret_data[226]} 1674
+  {tcb_rd_return:aret_data[225]} 1674
+  {tcb_rd_return:aret_data[224]} 1680
+  {tcb_rd_return:aret_data[223]} 1680
+  {tcb_rd_return:aret_data[222]} 1674
+  {tcb_rd_return:aret_data[221]} 1674
+  {tcb_rd_return:aret_data[220]} 1674
+  {tcb_rd_return:aret_data[219]} 1674
+  {tcb_rd_return:aret_data[218]} 1680
+  {tcb_rd_return:aret_data[217]} 1674
+  {tcb_rd_return:aret_data[216]} 1674
+  {tcb_rd_return:aret_data[215]} 1674
+  {tcb_rd_return:aret_data[214]} 1680
+  {tcb_rd_return:aret_data[213]} 1680
+  {tcb_rd_return:aret_data[212]} 1680
+  {tcb_rd_return:aret_data[211]} 1674
+  {tcb_rd_return:aret_data[210]} 1674
+  {tcb_rd_return:aret_data[209]} 1674
+  {tcb_rd_return:aret_data[208]} 1680
+  {tcb_rd_return:aret_data[207]} 1680
+  {tcb_rd_return:aret_data[206]} 1674
+  {tcb_rd_return:aret_data[205]} 1674
+  {tcb_rd_return:aret_data[204]} 1674
+  {tcb_rd_return:aret_data[203]} 1680
+  {tcb_rd_return:aret_data[202]} 1674
+  {tcb_rd_return:aret_data[201]} 1674
+  {tcb_rd_return:aret_data[200]} 1674
+  {tcb_rd_return:aret_data[199]} 1680
+  {tcb_rd_return:aret_data[198]} 1674
+  {tcb_rd_return:aret_data[197]} 1680
+  {tcb_rd_return:aret_data[196]} 1674
+  {tcb_rd_return:aret_data[195]} 1680
+  {tcb_rd_return:aret_data[194]} 1674
+  {tcb_rd_return:aret_data[193]} 1674
+  {tcb_rd_return:aret_data[192]} 1674
+  {tcb_rd_return:aret_data[191]} 1680
+  {tcb_rd_return:aret_data[190]} 1680
+  {tcb_rd_return:aret_data[189]} 1680
+  {tcb_rd_return:aret_data[188]} 1674
+  {tcb_rd_return:aret_data[187]} 1674
+  {tcb_rd_return:aret_data[186]} 1674
+  {tcb_rd_return:aret_data[185]} 1674
+  {tcb_rd_return:aret_data[184]} 1680
+  {tcb_rd_return:aret_data[183]} 1674
+  {tcb_rd_return:aret_data[182]} 1680
+  {tcb_rd_return:aret_data[181]} 1674
+  {tcb_rd_return:aret_data[180]} 1680
+  {tcb_rd_return:aret_data[179]} 1674
+  {tcb_rd_return:aret_data[178]} 1680
+  {tcb_rd_return:aret_data[177]} 1674
+  {tcb_rd_return:aret_data[176]} 1680
+  {tcb_rd_return:aret_data[175]} 1674
+  {tcb_rd_return:aret_data[174]} 1674
+  {tcb_rd_return:aret_data[173]} 1680
+  {tcb_rd_return:aret_data[172]} 1680
+  {tcb_rd_return:aret_data[171]} 1674
+  {tcb_rd_return:aret_data[170]} 1680
+  {tcb_rd_return:aret_data[169]} 1674
+  {tcb_rd_return:aret_data[168]} 1674
+  {tcb_rd_return:aret_data[167]} 1680
+  {tcb_rd_return:aret_data[166]} 1680
+  {tcb_rd_return:aret_data[165]} 1674
+  {tcb_rd_return:aret_data[164]} 1680
+  {tcb_rd_return:aret_data[163]} 1674
+  {tcb_rd_return:aret_data[162]} 1680
+  {tcb_rd_return:aret_data[161]} 1674
+  {tcb_rd_return:aret_data[160]} 1680
+  {tcb_rd_return:aret_data[159]} 1674
+  {tcb_rd_return:aret_data[158]} 1674
+  {tcb_rd_return:aret_data[157]} 1674
+  {tcb_rd_return:aret_data[156]} 1674
+  {tcb_rd_return:aret_data[155]} 1680
+  {tcb_rd_return:aret_data[154]} 1674
+  {tcb_rd_return:aret_data[153]} 1674
+  {tcb_rd_return:aret_data[152]} 1674
+  {tcb_rd_return:aret_data[151]} 1680
+  {tcb_rd_return:aret_data[150]} 1680
+  {tcb_rd_return:aret_data[149]} 1680
+  {tcb_rd_return:aret_data[148]} 1674
+  {tcb_rd_return:aret_data[147]} 1680
+  {tcb_rd_return:aret_data[146]} 1674
+  {tcb_rd_return:aret_data[145]} 1674
+  {tcb_rd_return:aret_data[144]} 1680
+  {tcb_rd_return:aret_data[143]} 1680
+  {tcb_rd_return:aret_data[142]} 1674
+  {tcb_rd_return:aret_data[141]} 1680
+  {tcb_rd_return:aret_data[140]} 1674
+  {tcb_rd_return:aret_data[139]} 1680
+  {tcb_rd_return:aret_data[138]} 1680
+  {tcb_rd_return:aret_data[137]} 1674
+  {tcb_rd_return:aret_data[136]} 1674
+  {tcb_rd_return:aret_data[135]} 1674
+  {tcb_rd_return:aret_data[134]} 1680
+  {tcb_rd_return:aret_data[133]} 1680
+  {tcb_rd_return:aret_data[132]} 1680
+  {tcb_rd_return:aret_data[131]} 1680
+  {tcb_rd_return:aret_data[130]} 1674
+  {tcb_rd_return:aret_data[129]} 1674
+  {tcb_rd_return:aret_data[128]} 1680
+  {tcb_rd_return:aret_data[127]} 1680
+  {tcb_rd_return:aret_data[126]} 1680
+  {tcb_rd_return:aret_data[125]} 1680
+  {tcb_rd_return:aret_data[124]} 1674
+  {tcb_rd_return:aret_data[123]} 1674
+  {tcb_rd_return:aret_data[122]} 1674
+  {tcb_rd_return:aret_data[121]} 1674
+  {tcb_rd_return:aret_data[120]} 1680
+  {tcb_rd_return:aret_data[119]} 1674
+  {tcb_rd_return:aret_data[118]} 1680
+  {tcb_rd_return:aret_data[117]} 1674
+  {tcb_rd_return:aret_data[116]} 1680
+  {tcb_rd_return:aret_data[115]} 1674
+  {tcb_rd_return:aret_data[114]} 1674
+  {tcb_rd_return:aret_data[113]} 1674
+  {tcb_rd_return:aret_data[112]} 1680
+  {tcb_rd_return:aret_data[111]} 1674
+  {tcb_rd_return:aret_data[110]} 1674
+  {tcb_rd_return:aret_data[109]} 1680
+  {tcb_rd_return:aret_data[108]} 1680
+  {tcb_rd_return:aret_data[107]} 1674
+  {tcb_rd_return:aret_data[106]} 1674
+  {tcb_rd_return:aret_data[105]} 1674
+  {tcb_rd_return:aret_data[104]} 1674
+  {tcb_rd_return:aret_data[103]} 1680
+  {tcb_rd_return:aret_data[102]} 1680
+  {tcb_rd_return:aret_data[101]} 1680
+  {tcb_rd_return:aret_data[100]} 1674
+  {tcb_rd_return:aret_data[99]} 1674
+  {tcb_rd_return:aret_data[98]} 1674
+  {tcb_rd_return:aret_data[97]} 1674
+  {tcb_rd_return:aret_data[96]} 1674
+  {tcb_rd_return:aret_data[95]} 1680
+  {tcb_rd_return:aret_data[94]} 1674
+  {tcb_rd_return:aret_data[93]} 1680
+  {tcb_rd_return:aret_data[92]} 1674
+  {tcb_rd_return:aret_data[91]} 1680
+  {tcb_rd_return:aret_data[90]} 1674
+  {tcb_rd_return:aret_data[89]} 1674
+  {tcb_rd_return:aret_data[88]} 1680
+  {tcb_rd_return:aret_data[87]} 1680
+  {tcb_rd_return:aret_data[86]} 1680
+  {tcb_rd_return:aret_data[85]} 1680
+  {tcb_rd_return:aret_data[84]} 1674
+  {tcb_rd_return:aret_data[83]} 1674
+  {tcb_rd_return:aret_data[82]} 1680
+  {tcb_rd_return:aret_data[81]} 1674
+  {tcb_rd_return:aret_data[80]} 1680
+  {tcb_rd_return:aret_data[79]} 1674
+  {tcb_rd_return:aret_data[78]} 1674
+  {tcb_rd_return:aret_data[77]} 1674
+  {tcb_rd_return:aret_data[76]} 1674
+  {tcb_rd_return:aret_data[75]} 1680
+  {tcb_rd_return:aret_data[74]} 1680
+  {tcb_rd_return:aret_data[73]} 1674
+  {tcb_rd_return:aret_data[72]} 1674
+  {tcb_rd_return:aret_data[71]} 1674
+  {tcb_rd_return:aret_data[70]} 1680
+  {tcb_rd_return:aret_data[69]} 1680
+  {tcb_rd_return:aret_data[68]} 1680
+  {tcb_rd_return:aret_data[67]} 1674
+  {tcb_rd_return:aret_data[66]} 1680
+  {tcb_rd_return:aret_data[65]} 1674
+  {tcb_rd_return:aret_data[64]} 1680
+  {tcb_rd_return:aret_data[63]} 1680
+  {tcb_rd_return:aret_data[62]} 1680
+  {tcb_rd_return:aret_data[61]} 1674
+  {tcb_rd_return:aret_data[60]} 1674
+  {tcb_rd_return:aret_data[59]} 1674
+  {tcb_rd_return:aret_data[58]} 1680
+  {tcb_rd_return:aret_data[57]} 1674
+  {tcb_rd_return:aret_data[56]} 1674
+  {tcb_rd_return:aret_data[55]} 1680
+  {tcb_rd_return:aret_data[54]} 1674
+  {tcb_rd_return:aret_data[53]} 1680
+  {tcb_rd_return:aret_data[52]} 1674
+  {tcb_rd_return:aret_data[51]} 1680
+  {tcb_rd_return:aret_data[50]} 1674
+  {tcb_rd_return:aret_data[49]} 1674
+  {tcb_rd_return:aret_data[48]} 1674
+  {tcb_rd_return:aret_data[47]} 1680
+  {tcb_rd_return:aret_data[46]} 1674
+  {tcb_rd_return:aret_data[45]} 1680
+  {tcb_rd_return:aret_data[44]} 1674
+  {tcb_rd_return:aret_data[43]} 1680
+  {tcb_rd_return:aret_data[42]} 1674
+  {tcb_rd_return:aret_data[41]} 1674
+  {tcb_rd_return:aret_data[40]} 1674
+  {tcb_rd_return:aret_data[39]} 1674
+  {tcb_rd_return:aret_data[38]} 1680
+  {tcb_rd_return:aret_data[37]} 1674
+  {tcb_rd_return:aret_data[36]} 1680
+  {tcb_rd_return:aret_data[35]} 1674
+  {tcb_rd_return:aret_data[34]} 1680
+  {tcb_rd_return:aret_data[33]} 1674
+  {tcb_rd_return:aret_data[32]} 1680
+  {tcb_rd_return:aret_data[31]} 1674
+  {tcb_rd_return:aret_data[30]} 1680
+  {tcb_rd_return:aret_data[29]} 1674
+  {tcb_rd_return:aret_data[28]} 1674
+  {tcb_rd_return:aret_data[27]} 1674
+  {tcb_rd_return:aret_data[26]} 1680
+  {tcb_rd_return:aret_data[25]} 1674
+  {tcb_rd_return:aret_data[24]} 1663
+  {tcb_rd_return:aret_data[23]} 1663
+  {tcb_rd_return:aret_data[22]} 1663
+  {tcb_rd_return:aret_data[21]} 1669
+  {tcb_rd_return:aret_data[20]} 1663
+  {tcb_rd_return:aret_data[19]} 1669
+  {tcb_rd_return:aret_data[18]} 1663
+  {tcb_rd_return:aret_data[17]} 1663
+  {tcb_rd_return:aret_data[16]} 1663
+  {tcb_rd_return:aret_data[15]} 1669
+  {tcb_rd_return:aret_data[14]} 1663
+  {tcb_rd_return:aret_data[13]} 1669
+  {tcb_rd_return:aret_data[12]} 1669
+  {tcb_rd_return:aret_data[11]} 1669
+  {tcb_rd_return:aret_data[10]} 1663
+  {tcb_rd_return:aret_data[9]} 1663
+  {tcb_rd_return:aret_data[8]} 1663
+  {tcb_rd_return:aret_data[7]} 1669
+  {tcb_rd_return:aret_data[6]} 1669
+  {tcb_rd_return:aret_data[5]} 1669
+  {tcb_rd_return:aret_data[4]} 1663
+  {tcb_rd_return:aret_data[3]} 1669
+  {tcb_rd_return:aret_data[2]} 1663
+  {tcb_rd_return:aret_data[1]} 1663
+  {tcb_rd_return:aret_data[0]} 1669
+  tcb_rd_return:aret_err 1371
   tcb_rd_return:idle 1330
   tcb_rd_return:s_ord_valid 1512
   {tcb_rd_return:s_ord_id[7]} 1240
@@ -11356,7 +11354,7 @@ array set port_boundary {
   {tcb_rd_return:s_ord_len[2]} 1756
   {tcb_rd_return:s_ord_len[1]} 1727
   {tcb_rd_return:s_ord_len[0]} 1727
-  tcb_rd_return:s_aord_valid 941
+  tcb_rd_return:s_aord_valid 1036
   {tcb_rd_return:s_aord_id[7]} 449
   {tcb_rd_return:s_aord_id[6]} 436
   {tcb_rd_return:s_aord_id[5]} 452
@@ -11366,10 +11364,10 @@ array set port_boundary {
   {tcb_rd_return:s_aord_id[1]} 454
   {tcb_rd_return:s_aord_id[0]} 475
   tcb_rd_return:s_aord_refused 641
-  {tcb_rd_return:s_aord_opnd[2]} 1455
-  {tcb_rd_return:s_aord_opnd[1]} 1466
-  {tcb_rd_return:s_aord_opnd[0]} 1476
-  tcb_rd_return:s_ralloc_valid 1355
+  {tcb_rd_return:s_aord_opnd[2]} 1507
+  {tcb_rd_return:s_aord_opnd[1]} 1517
+  {tcb_rd_return:s_aord_opnd[0]} 1526
+  tcb_rd_return:s_ralloc_valid 1488
   {tcb_rd_return:s_ralloc_idx[4]} 782
   {tcb_rd_return:s_ralloc_idx[3]} 655
   {tcb_rd_return:s_ralloc_idx[2]} 672
@@ -11381,12 +11379,8 @@ array set port_boundary {
   {tcb_rd_return:s_ralloc_rtag[1]} 511
   {tcb_rd_return:s_ralloc_rtag[0]} 504
   tcb_rd_return:s_ralloc_first 642
-  tcb_rd_return:m_rcur_valid 263
-  {tcb_rd_return:m_rcur_rtag[4]} 307
-  {tcb_rd_return:m_rcur_rtag[3]} 305
-  {tcb_rd_return:m_rcur_rtag[2]} 296
-  {tcb_rd_return:m_rcur_rtag[1]} 292
-  {tcb_rd_return:m_rcur_rtag[0]} 294
+  tcb_rd_return:m_rcur_valid 254
+  tcb_rd_return:m_rcur_rtag 280
   tcb_rd_return:m_ret_done_valid 538
   {tcb_rd_return:m_ret_done_idx[4]} 326
   {tcb_rd_return:m_ret_done_idx[3]} 328
@@ -11449,60 +11443,60 @@ array set port_boundary {
   {tcb_rd_tracker:ret_ready_vec[2]} 518
   {tcb_rd_tracker:ret_ready_vec[1]} 507
   {tcb_rd_tracker:ret_ready_vec[0]} 456
-  {tcb_rd_tracker:ret_idx[4]} 464
-  {tcb_rd_tracker:ret_idx[3]} 430
-  {tcb_rd_tracker:ret_idx[2]} 382
-  {tcb_rd_tracker:ret_idx[1]} 424
-  {tcb_rd_tracker:ret_idx[0]} 428
-  {tcb_rd_tracker:ret_beats[7]} 1737
-  {tcb_rd_tracker:ret_beats[6]} 1694
-  {tcb_rd_tracker:ret_beats[5]} 1700
-  {tcb_rd_tracker:ret_beats[4]} 1741
-  {tcb_rd_tracker:ret_beats[3]} 1699
-  {tcb_rd_tracker:ret_beats[2]} 1677
-  {tcb_rd_tracker:ret_beats[1]} 1687
-  {tcb_rd_tracker:ret_beats[0]} 1811
-  tcb_rd_tracker:ret_err 1811
-  tcb_rd_tracker:ret_last 1132
-  tcb_rd_tracker:ret_next_valid 1506
-  {tcb_rd_tracker:ret_next_idx[4]} 1558
-  {tcb_rd_tracker:ret_next_idx[3]} 1571
-  {tcb_rd_tracker:ret_next_idx[2]} 1563
-  {tcb_rd_tracker:ret_next_idx[1]} 1563
-  {tcb_rd_tracker:ret_next_idx[0]} 1566
+  {tcb_rd_tracker:ret_idx[4]} 415
+  {tcb_rd_tracker:ret_idx[3]} 386
+  {tcb_rd_tracker:ret_idx[2]} 363
+  {tcb_rd_tracker:ret_idx[1]} 382
+  {tcb_rd_tracker:ret_idx[0]} 385
+  {tcb_rd_tracker:ret_beats[7]} 1765
+  {tcb_rd_tracker:ret_beats[6]} 1726
+  {tcb_rd_tracker:ret_beats[5]} 1731
+  {tcb_rd_tracker:ret_beats[4]} 1769
+  {tcb_rd_tracker:ret_beats[3]} 1730
+  {tcb_rd_tracker:ret_beats[2]} 1710
+  {tcb_rd_tracker:ret_beats[1]} 1720
+  {tcb_rd_tracker:ret_beats[0]} 1833
+  tcb_rd_tracker:ret_err 1833
+  tcb_rd_tracker:ret_last 1211
+  tcb_rd_tracker:ret_next_valid 1553
+  {tcb_rd_tracker:ret_next_idx[4]} 1601
+  {tcb_rd_tracker:ret_next_idx[3]} 1614
+  {tcb_rd_tracker:ret_next_idx[2]} 1606
+  {tcb_rd_tracker:ret_next_idx[1]} 1606
+  {tcb_rd_tracker:ret_next_idx[0]} 1608
   tcb_rd_tracker:ev_replay 374
-  {tcb_rd_tracker:fence_vec[31]} 1434
-  {tcb_rd_tracker:fence_vec[30]} 1473
-  {tcb_rd_tracker:fence_vec[29]} 1448
-  {tcb_rd_tracker:fence_vec[28]} 1462
-  {tcb_rd_tracker:fence_vec[27]} 1440
-  {tcb_rd_tracker:fence_vec[26]} 1488
-  {tcb_rd_tracker:fence_vec[25]} 1445
-  {tcb_rd_tracker:fence_vec[24]} 1485
-  {tcb_rd_tracker:fence_vec[23]} 1437
-  {tcb_rd_tracker:fence_vec[22]} 1442
-  {tcb_rd_tracker:fence_vec[21]} 1433
-  {tcb_rd_tracker:fence_vec[20]} 1458
-  {tcb_rd_tracker:fence_vec[19]} 1415
-  {tcb_rd_tracker:fence_vec[18]} 1425
-  {tcb_rd_tracker:fence_vec[17]} 1392
-  {tcb_rd_tracker:fence_vec[16]} 1425
-  {tcb_rd_tracker:fence_vec[15]} 1444
-  {tcb_rd_tracker:fence_vec[14]} 1483
-  {tcb_rd_tracker:fence_vec[13]} 1488
-  {tcb_rd_tracker:fence_vec[12]} 1493
-  {tcb_rd_tracker:fence_vec[11]} 1436
-  {tcb_rd_tracker:fence_vec[10]} 1425
-  {tcb_rd_tracker:fence_vec[9]} 1481
-  {tcb_rd_tracker:fence_vec[8]} 1472
-  {tcb_rd_tracker:fence_vec[7]} 1467
-  {tcb_rd_tracker:fence_vec[6]} 1457
-  {tcb_rd_tracker:fence_vec[5]} 1486
-  {tcb_rd_tracker:fence_vec[4]} 1497
-  {tcb_rd_tracker:fence_vec[3]} 1433
-  {tcb_rd_tracker:fence_vec[2]} 1435
-  {tcb_rd_tracker:fence_vec[1]} 1432
-  {tcb_rd_tracker:fence_vec[0]} 1451
+  {tcb_rd_tracker:fence_vec[31]} 1517
+  {tcb_rd_tracker:fence_vec[30]} 1533
+  {tcb_rd_tracker:fence_vec[29]} 1518
+  {tcb_rd_tracker:fence_vec[28]} 1500
+  {tcb_rd_tracker:fence_vec[27]} 1533
+  {tcb_rd_tracker:fence_vec[26]} 1532
+  {tcb_rd_tracker:fence_vec[25]} 1500
+  {tcb_rd_tracker:fence_vec[24]} 1538
+  {tcb_rd_tracker:fence_vec[23]} 1480
+  {tcb_rd_tracker:fence_vec[22]} 1493
+  {tcb_rd_tracker:fence_vec[21]} 1483
+  {tcb_rd_tracker:fence_vec[20]} 1516
+  {tcb_rd_tracker:fence_vec[19]} 1470
+  {tcb_rd_tracker:fence_vec[18]} 1497
+  {tcb_rd_tracker:fence_vec[17]} 1453
+  {tcb_rd_tracker:fence_vec[16]} 1504
+  {tcb_rd_tracker:fence_vec[15]} 1525
+  {tcb_rd_tracker:fence_vec[14]} 1529
+  {tcb_rd_tracker:fence_vec[13]} 1572
+  {tcb_rd_tracker:fence_vec[12]} 1555
+  {tcb_rd_tracker:fence_vec[11]} 1518
+  {tcb_rd_tracker:fence_vec[10]} 1526
+  {tcb_rd_tracker:fence_vec[9]} 1553
+  {tcb_rd_tracker:fence_vec[8]} 1568
+  {tcb_rd_tracker:fence_vec[7]} 1498
+  {tcb_rd_tracker:fence_vec[6]} 1528
+  {tcb_rd_tracker:fence_vec[5]} 1527
+  {tcb_rd_tracker:fence_vec[4]} 1539
+  {tcb_rd_tracker:fence_vec[3]} 1525
+  {tcb_rd_tracker:fence_vec[2]} 1511
+  {tcb_rd_tracker:fence_vec[1]} 1546
+  {tcb_rd_tracker:fence_vec[0]} 1552
   tcb_rd_tracker:m_err_valid 351
   {tcb_rd_tracker:m_err_stream[5]} 974
   {tcb_rd_tracker:m_err_stream[4]} 974
@@ -11514,7 +11508,7 @@ array set port_boundary {
   tcb_rd_tracker:m_err_addr 1060
   tcb_rd_tracker:idle 1453
   tcb_rd_tracker:s_alloc_valid 303
-  tcb_rd_tracker:s_alloc_ready 1258
+  tcb_rd_tracker:s_alloc_ready 1409
   {tcb_rd_tracker:s_alloc_idx[4]} 781
   {tcb_rd_tracker:s_alloc_idx[3]} 654
   {tcb_rd_tracker:s_alloc_idx[2]} 671
@@ -11601,16 +11595,16 @@ array set port_boundary {
   tcb_rd_tracker:s_wlink_valid 574
   {tcb_rd_tracker:s_wlink_idx[4]} 971
   {tcb_rd_tracker:s_wlink_idx[3]} 983
-  {tcb_rd_tracker:s_wlink_idx[2]} 971
-  {tcb_rd_tracker:s_wlink_idx[1]} 979
+  {tcb_rd_tracker:s_wlink_idx[2]} 996
+  {tcb_rd_tracker:s_wlink_idx[1]} 982
   {tcb_rd_tracker:s_wlink_idx[0]} 975
-  tcb_rd_tracker:s_wlink_head 594
+  tcb_rd_tracker:s_wlink_head 595
   {tcb_rd_tracker:s_wlink_pred[5]} 668
-  {tcb_rd_tracker:s_wlink_pred[4]} 760
-  {tcb_rd_tracker:s_wlink_pred[3]} 691
-  {tcb_rd_tracker:s_wlink_pred[2]} 773
-  {tcb_rd_tracker:s_wlink_pred[1]} 800
-  {tcb_rd_tracker:s_wlink_pred[0]} 796
+  {tcb_rd_tracker:s_wlink_pred[4]} 764
+  {tcb_rd_tracker:s_wlink_pred[3]} 699
+  {tcb_rd_tracker:s_wlink_pred[2]} 779
+  {tcb_rd_tracker:s_wlink_pred[1]} 803
+  {tcb_rd_tracker:s_wlink_pred[0]} 799
   tcb_rd_tracker:s_rlink_valid 529
   {tcb_rd_tracker:s_rlink_idx[4]} 966
   {tcb_rd_tracker:s_rlink_idx[3]} 956
@@ -11620,7 +11614,7 @@ array set port_boundary {
   tcb_rd_tracker:s_rlink_head 536
   {tcb_rd_tracker:s_rlink_pred[5]} 603
   {tcb_rd_tracker:s_rlink_pred[4]} 654
-  {tcb_rd_tracker:s_rlink_pred[3]} 668
+  {tcb_rd_tracker:s_rlink_pred[3]} 672
   {tcb_rd_tracker:s_rlink_pred[2]} 683
   {tcb_rd_tracker:s_rlink_pred[1]} 650
   {tcb_rd_tracker:s_rlink_pred[0]} 648
@@ -11694,18 +11688,18 @@ array set port_boundary {
   {tcb_rd_tracker:m_leave_idx[2]} 560
   {tcb_rd_tracker:m_leave_idx[1]} 526
   {tcb_rd_tracker:m_leave_idx[0]} 525
-  tcb_rd_tracker:m_poison_valid 710
-  {tcb_rd_tracker:m_poison_idx[4]} 721
-  {tcb_rd_tracker:m_poison_idx[3]} 690
-  {tcb_rd_tracker:m_poison_idx[2]} 718
-  {tcb_rd_tracker:m_poison_idx[1]} 704
-  {tcb_rd_tracker:m_poison_idx[0]} 719
+  tcb_rd_tracker:m_poison_valid 789
+  {tcb_rd_tracker:m_poison_idx[4]} 728
+  {tcb_rd_tracker:m_poison_idx[3]} 701
+  {tcb_rd_tracker:m_poison_idx[2]} 724
+  {tcb_rd_tracker:m_poison_idx[1]} 684
+  {tcb_rd_tracker:m_poison_idx[0]} 643
   tcb_rd_tracker:s_poison_valid 617
   {tcb_rd_tracker:s_poison_idx[4]} 589
   {tcb_rd_tracker:s_poison_idx[3]} 556
   {tcb_rd_tracker:s_poison_idx[2]} 601
-  {tcb_rd_tracker:s_poison_idx[1]} 616
-  {tcb_rd_tracker:s_poison_idx[0]} 644
+  {tcb_rd_tracker:s_poison_idx[1]} 611
+  {tcb_rd_tracker:s_poison_idx[0]} 612
   {tcb_rd_tracker:acq_req_vec[31]} 607
   {tcb_rd_tracker:acq_req_vec[30]} 647
   {tcb_rd_tracker:acq_req_vec[29]} 601
@@ -11962,25 +11956,25 @@ array set port_boundary {
   {tcb_rd_tracker:acq_stream_bus[2]} 496
   {tcb_rd_tracker:acq_stream_bus[1]} 453
   {tcb_rd_tracker:acq_stream_bus[0]} 477
-  tcb_rd_tracker:acq_pick_valid 642
-  {tcb_rd_tracker:acq_pick_idx[4]} 1196
-  {tcb_rd_tracker:acq_pick_idx[3]} 1047
-  {tcb_rd_tracker:acq_pick_idx[2]} 921
-  {tcb_rd_tracker:acq_pick_idx[1]} 1096
-  {tcb_rd_tracker:acq_pick_idx[0]} 1041
-  tcb_rd_tracker:acq_pick_ready 1652
+  tcb_rd_tracker:acq_pick_valid 600
+  {tcb_rd_tracker:acq_pick_idx[4]} 1032
+  {tcb_rd_tracker:acq_pick_idx[3]} 907
+  {tcb_rd_tracker:acq_pick_idx[2]} 859
+  {tcb_rd_tracker:acq_pick_idx[1]} 949
+  {tcb_rd_tracker:acq_pick_idx[0]} 902
+  tcb_rd_tracker:acq_pick_ready 1688
   tcb_rd_tracker:m_acq_valid 1448
-  tcb_rd_tracker:m_acq_ready 1314
+  tcb_rd_tracker:m_acq_ready 1215
   tcb_rd_tracker:m_acq_op 966
-  {tcb_rd_tracker:m_acq_idx[4]} 423
-  {tcb_rd_tracker:m_acq_idx[3]} 405
-  {tcb_rd_tracker:m_acq_idx[2]} 416
-  {tcb_rd_tracker:m_acq_idx[1]} 355
-  {tcb_rd_tracker:m_acq_idx[0]} 416
+  {tcb_rd_tracker:m_acq_idx[4]} 337
+  {tcb_rd_tracker:m_acq_idx[3]} 325
+  {tcb_rd_tracker:m_acq_idx[2]} 333
+  {tcb_rd_tracker:m_acq_idx[1]} 317
+  {tcb_rd_tracker:m_acq_idx[0]} 333
   tcb_rd_tracker:m_acq_addr 959
-  tcb_rd_tracker:m_acq_latency 358
+  tcb_rd_tracker:m_acq_latency 319
   tcb_rd_tracker:m_rel_valid 1053
-  tcb_rd_tracker:m_rel_ready 1675
+  tcb_rd_tracker:m_rel_ready 1741
   tcb_rd_tracker:m_rel_op 1110
   {tcb_rd_tracker:m_rel_idx[4]} 445
   {tcb_rd_tracker:m_rel_idx[3]} 478
@@ -12019,7 +12013,7 @@ array set port_boundary {
   {tcb_rd_tracker:s_snp_idx[4]} 1074
   {tcb_rd_tracker:s_snp_idx[3]} 1071
   {tcb_rd_tracker:s_snp_idx[2]} 1016
-  {tcb_rd_tracker:s_snp_idx[1]} 1086
+  {tcb_rd_tracker:s_snp_idx[1]} 1169
   {tcb_rd_tracker:s_snp_idx[0]} 1038
   {tcb_rd_tracker:m_err_type[3]} 1159
   {tcb_rd_tracker:m_err_type[2]} 913
@@ -12036,7 +12030,7 @@ array set port_boundary {
   {tcb_rd_tracker:s_alloc_beats[2]} 1828
   {tcb_rd_tracker:s_alloc_beats[1]} 1819
   {tcb_rd_tracker:s_alloc_beats[0]} 1806
-  tcb_rd_tracker:s_alloc_rcur 582
+  tcb_rd_tracker:s_alloc_rcur 708
   tcb_rd_tracker:s_alloc_fence_valid 870
   {tcb_rd_tracker:s_alloc_fence_idx[4]} 913
   {tcb_rd_tracker:s_alloc_fence_idx[3]} 670
@@ -12054,70 +12048,70 @@ array set port_boundary {
   tcb_snoop:s_snp_op 1110
   tcb_snoop:s_snp_id 668
   tcb_snoop:s_snp_addr 668
-  {tcb_snoop:head_w[31]} 402
-  {tcb_snoop:head_w[30]} 404
-  {tcb_snoop:head_w[29]} 402
-  {tcb_snoop:head_w[28]} 431
-  {tcb_snoop:head_w[27]} 401
-  {tcb_snoop:head_w[26]} 403
-  {tcb_snoop:head_w[25]} 401
-  {tcb_snoop:head_w[24]} 430
-  {tcb_snoop:head_w[23]} 402
-  {tcb_snoop:head_w[22]} 403
-  {tcb_snoop:head_w[21]} 402
-  {tcb_snoop:head_w[20]} 431
-  {tcb_snoop:head_w[19]} 402
-  {tcb_snoop:head_w[18]} 403
-  {tcb_snoop:head_w[17]} 403
-  {tcb_snoop:head_w[16]} 432
-  {tcb_snoop:head_w[15]} 402
-  {tcb_snoop:head_w[14]} 405
-  {tcb_snoop:head_w[13]} 403
-  {tcb_snoop:head_w[12]} 440
-  {tcb_snoop:head_w[11]} 403
-  {tcb_snoop:head_w[10]} 403
-  {tcb_snoop:head_w[9]} 403
-  {tcb_snoop:head_w[8]} 440
-  {tcb_snoop:head_w[7]} 404
-  {tcb_snoop:head_w[6]} 406
-  {tcb_snoop:head_w[5]} 404
-  {tcb_snoop:head_w[4]} 443
-  {tcb_snoop:head_w[3]} 404
-  {tcb_snoop:head_w[2]} 403
-  {tcb_snoop:head_w[1]} 401
-  {tcb_snoop:head_w[0]} 441
-  {tcb_snoop:head_r[31]} 447
-  {tcb_snoop:head_r[30]} 454
-  {tcb_snoop:head_r[29]} 451
-  {tcb_snoop:head_r[28]} 456
-  {tcb_snoop:head_r[27]} 449
-  {tcb_snoop:head_r[26]} 454
-  {tcb_snoop:head_r[25]} 450
-  {tcb_snoop:head_r[24]} 455
-  {tcb_snoop:head_r[23]} 442
-  {tcb_snoop:head_r[22]} 440
-  {tcb_snoop:head_r[21]} 452
-  {tcb_snoop:head_r[20]} 439
-  {tcb_snoop:head_r[19]} 457
-  {tcb_snoop:head_r[18]} 448
-  {tcb_snoop:head_r[17]} 451
-  {tcb_snoop:head_r[16]} 463
-  {tcb_snoop:head_r[15]} 438
-  {tcb_snoop:head_r[14]} 432
-  {tcb_snoop:head_r[13]} 439
-  {tcb_snoop:head_r[12]} 436
-  {tcb_snoop:head_r[11]} 442
-  {tcb_snoop:head_r[10]} 430
-  {tcb_snoop:head_r[9]} 439
-  {tcb_snoop:head_r[8]} 443
-  {tcb_snoop:head_r[7]} 447
-  {tcb_snoop:head_r[6]} 429
-  {tcb_snoop:head_r[5]} 449
-  {tcb_snoop:head_r[4]} 438
-  {tcb_snoop:head_r[3]} 458
-  {tcb_snoop:head_r[2]} 428
-  {tcb_snoop:head_r[1]} 464
-  {tcb_snoop:head_r[0]} 443
+  {tcb_snoop:head_w[31]} 350
+  {tcb_snoop:head_w[30]} 350
+  {tcb_snoop:head_w[29]} 351
+  {tcb_snoop:head_w[28]} 351
+  {tcb_snoop:head_w[27]} 352
+  {tcb_snoop:head_w[26]} 350
+  {tcb_snoop:head_w[25]} 350
+  {tcb_snoop:head_w[24]} 351
+  {tcb_snoop:head_w[23]} 351
+  {tcb_snoop:head_w[22]} 351
+  {tcb_snoop:head_w[21]} 351
+  {tcb_snoop:head_w[20]} 352
+  {tcb_snoop:head_w[19]} 396
+  {tcb_snoop:head_w[18]} 397
+  {tcb_snoop:head_w[17]} 396
+  {tcb_snoop:head_w[16]} 397
+  {tcb_snoop:head_w[15]} 350
+  {tcb_snoop:head_w[14]} 348
+  {tcb_snoop:head_w[13]} 350
+  {tcb_snoop:head_w[12]} 350
+  {tcb_snoop:head_w[11]} 361
+  {tcb_snoop:head_w[10]} 361
+  {tcb_snoop:head_w[9]} 361
+  {tcb_snoop:head_w[8]} 362
+  {tcb_snoop:head_w[7]} 352
+  {tcb_snoop:head_w[6]} 352
+  {tcb_snoop:head_w[5]} 350
+  {tcb_snoop:head_w[4]} 350
+  {tcb_snoop:head_w[3]} 360
+  {tcb_snoop:head_w[2]} 410
+  {tcb_snoop:head_w[1]} 362
+  {tcb_snoop:head_w[0]} 413
+  {tcb_snoop:head_r[31]} 422
+  {tcb_snoop:head_r[30]} 428
+  {tcb_snoop:head_r[29]} 425
+  {tcb_snoop:head_r[28]} 430
+  {tcb_snoop:head_r[27]} 423
+  {tcb_snoop:head_r[26]} 428
+  {tcb_snoop:head_r[25]} 424
+  {tcb_snoop:head_r[24]} 430
+  {tcb_snoop:head_r[23]} 418
+  {tcb_snoop:head_r[22]} 416
+  {tcb_snoop:head_r[21]} 427
+  {tcb_snoop:head_r[20]} 414
+  {tcb_snoop:head_r[19]} 431
+  {tcb_snoop:head_r[18]} 423
+  {tcb_snoop:head_r[17]} 426
+  {tcb_snoop:head_r[16]} 437
+  {tcb_snoop:head_r[15]} 413
+  {tcb_snoop:head_r[14]} 408
+  {tcb_snoop:head_r[13]} 415
+  {tcb_snoop:head_r[12]} 411
+  {tcb_snoop:head_r[11]} 417
+  {tcb_snoop:head_r[10]} 407
+  {tcb_snoop:head_r[9]} 414
+  {tcb_snoop:head_r[8]} 418
+  {tcb_snoop:head_r[7]} 422
+  {tcb_snoop:head_r[6]} 406
+  {tcb_snoop:head_r[5]} 423
+  {tcb_snoop:head_r[4]} 414
+  {tcb_snoop:head_r[3]} 432
+  {tcb_snoop:head_r[2]} 405
+  {tcb_snoop:head_r[1]} 438
+  {tcb_snoop:head_r[0]} 419
   tcb_snoop:ev_snoop 375
   tcb_snoop:m_cam_valid 819
   {tcb_snoop:m_cam_addr[41]} 544
@@ -12162,85 +12156,85 @@ array set port_boundary {
   {tcb_snoop:m_cam_addr[2]} 586
   {tcb_snoop:m_cam_addr[1]} 593
   {tcb_snoop:m_cam_addr[0]} 587
-  {tcb_snoop:cam_match_w[31]} 393
-  {tcb_snoop:cam_match_w[30]} 396
-  {tcb_snoop:cam_match_w[29]} 393
-  {tcb_snoop:cam_match_w[28]} 422
-  {tcb_snoop:cam_match_w[27]} 394
-  {tcb_snoop:cam_match_w[26]} 396
-  {tcb_snoop:cam_match_w[25]} 394
-  {tcb_snoop:cam_match_w[24]} 422
-  {tcb_snoop:cam_match_w[23]} 394
-  {tcb_snoop:cam_match_w[22]} 395
-  {tcb_snoop:cam_match_w[21]} 394
-  {tcb_snoop:cam_match_w[20]} 423
-  {tcb_snoop:cam_match_w[19]} 394
-  {tcb_snoop:cam_match_w[18]} 395
-  {tcb_snoop:cam_match_w[17]} 394
-  {tcb_snoop:cam_match_w[16]} 423
-  {tcb_snoop:cam_match_w[15]} 393
-  {tcb_snoop:cam_match_w[14]} 396
-  {tcb_snoop:cam_match_w[13]} 394
-  {tcb_snoop:cam_match_w[12]} 430
-  {tcb_snoop:cam_match_w[11]} 395
-  {tcb_snoop:cam_match_w[10]} 396
-  {tcb_snoop:cam_match_w[9]} 395
-  {tcb_snoop:cam_match_w[8]} 431
-  {tcb_snoop:cam_match_w[7]} 395
-  {tcb_snoop:cam_match_w[6]} 397
-  {tcb_snoop:cam_match_w[5]} 395
-  {tcb_snoop:cam_match_w[4]} 433
-  {tcb_snoop:cam_match_w[3]} 394
-  {tcb_snoop:cam_match_w[2]} 395
-  {tcb_snoop:cam_match_w[1]} 394
-  {tcb_snoop:cam_match_w[0]} 433
-  {tcb_snoop:cam_match_r[31]} 437
-  {tcb_snoop:cam_match_r[30]} 442
-  {tcb_snoop:cam_match_r[29]} 438
-  {tcb_snoop:cam_match_r[28]} 443
-  {tcb_snoop:cam_match_r[27]} 437
-  {tcb_snoop:cam_match_r[26]} 442
-  {tcb_snoop:cam_match_r[25]} 438
-  {tcb_snoop:cam_match_r[24]} 443
-  {tcb_snoop:cam_match_r[23]} 442
-  {tcb_snoop:cam_match_r[22]} 429
-  {tcb_snoop:cam_match_r[21]} 440
-  {tcb_snoop:cam_match_r[20]} 427
-  {tcb_snoop:cam_match_r[19]} 434
-  {tcb_snoop:cam_match_r[18]} 439
-  {tcb_snoop:cam_match_r[17]} 442
-  {tcb_snoop:cam_match_r[16]} 453
-  {tcb_snoop:cam_match_r[15]} 426
-  {tcb_snoop:cam_match_r[14]} 420
-  {tcb_snoop:cam_match_r[13]} 427
-  {tcb_snoop:cam_match_r[12]} 426
-  {tcb_snoop:cam_match_r[11]} 430
-  {tcb_snoop:cam_match_r[10]} 420
-  {tcb_snoop:cam_match_r[9]} 431
-  {tcb_snoop:cam_match_r[8]} 434
-  {tcb_snoop:cam_match_r[7]} 435
-  {tcb_snoop:cam_match_r[6]} 418
-  {tcb_snoop:cam_match_r[5]} 436
-  {tcb_snoop:cam_match_r[4]} 426
-  {tcb_snoop:cam_match_r[3]} 445
-  {tcb_snoop:cam_match_r[2]} 419
-  {tcb_snoop:cam_match_r[1]} 454
-  {tcb_snoop:cam_match_r[0]} 431
-  tcb_snoop:m_wtrk_valid 967
-  {tcb_snoop:m_wtrk_idx[4]} 1061
-  {tcb_snoop:m_wtrk_idx[3]} 998
-  {tcb_snoop:m_wtrk_idx[2]} 993
-  {tcb_snoop:m_wtrk_idx[1]} 874
-  {tcb_snoop:m_wtrk_idx[0]} 874
-  tcb_snoop:m_wtrk_data 1986
-  tcb_snoop:m_wtrk_slot 2023
+  {tcb_snoop:cam_match_w[31]} 344
+  {tcb_snoop:cam_match_w[30]} 344
+  {tcb_snoop:cam_match_w[29]} 344
+  {tcb_snoop:cam_match_w[28]} 344
+  {tcb_snoop:cam_match_w[27]} 344
+  {tcb_snoop:cam_match_w[26]} 344
+  {tcb_snoop:cam_match_w[25]} 344
+  {tcb_snoop:cam_match_w[24]} 344
+  {tcb_snoop:cam_match_w[23]} 344
+  {tcb_snoop:cam_match_w[22]} 345
+  {tcb_snoop:cam_match_w[21]} 344
+  {tcb_snoop:cam_match_w[20]} 345
+  {tcb_snoop:cam_match_w[19]} 389
+  {tcb_snoop:cam_match_w[18]} 389
+  {tcb_snoop:cam_match_w[17]} 389
+  {tcb_snoop:cam_match_w[16]} 390
+  {tcb_snoop:cam_match_w[15]} 343
+  {tcb_snoop:cam_match_w[14]} 342
+  {tcb_snoop:cam_match_w[13]} 343
+  {tcb_snoop:cam_match_w[12]} 343
+  {tcb_snoop:cam_match_w[11]} 354
+  {tcb_snoop:cam_match_w[10]} 354
+  {tcb_snoop:cam_match_w[9]} 354
+  {tcb_snoop:cam_match_w[8]} 355
+  {tcb_snoop:cam_match_w[7]} 344
+  {tcb_snoop:cam_match_w[6]} 344
+  {tcb_snoop:cam_match_w[5]} 344
+  {tcb_snoop:cam_match_w[4]} 344
+  {tcb_snoop:cam_match_w[3]} 354
+  {tcb_snoop:cam_match_w[2]} 402
+  {tcb_snoop:cam_match_w[1]} 355
+  {tcb_snoop:cam_match_w[0]} 405
+  {tcb_snoop:cam_match_r[31]} 413
+  {tcb_snoop:cam_match_r[30]} 417
+  {tcb_snoop:cam_match_r[29]} 414
+  {tcb_snoop:cam_match_r[28]} 419
+  {tcb_snoop:cam_match_r[27]} 412
+  {tcb_snoop:cam_match_r[26]} 417
+  {tcb_snoop:cam_match_r[25]} 414
+  {tcb_snoop:cam_match_r[24]} 419
+  {tcb_snoop:cam_match_r[23]} 417
+  {tcb_snoop:cam_match_r[22]} 405
+  {tcb_snoop:cam_match_r[21]} 416
+  {tcb_snoop:cam_match_r[20]} 403
+  {tcb_snoop:cam_match_r[19]} 410
+  {tcb_snoop:cam_match_r[18]} 414
+  {tcb_snoop:cam_match_r[17]} 417
+  {tcb_snoop:cam_match_r[16]} 428
+  {tcb_snoop:cam_match_r[15]} 402
+  {tcb_snoop:cam_match_r[14]} 397
+  {tcb_snoop:cam_match_r[13]} 404
+  {tcb_snoop:cam_match_r[12]} 403
+  {tcb_snoop:cam_match_r[11]} 406
+  {tcb_snoop:cam_match_r[10]} 397
+  {tcb_snoop:cam_match_r[9]} 407
+  {tcb_snoop:cam_match_r[8]} 410
+  {tcb_snoop:cam_match_r[7]} 411
+  {tcb_snoop:cam_match_r[6]} 395
+  {tcb_snoop:cam_match_r[5]} 412
+  {tcb_snoop:cam_match_r[4]} 403
+  {tcb_snoop:cam_match_r[3]} 420
+  {tcb_snoop:cam_match_r[2]} 396
+  {tcb_snoop:cam_match_r[1]} 428
+  {tcb_snoop:cam_match_r[0]} 407
+  tcb_snoop:m_wtrk_valid 946
+  {tcb_snoop:m_wtrk_idx[4]} 1104
+  {tcb_snoop:m_wtrk_idx[3]} 822
+  {tcb_snoop:m_wtrk_idx[2]} 800
+  {tcb_snoop:m_wtrk_idx[1]} 958
+  {tcb_snoop:m_wtrk_idx[0]} 833
+  tcb_snoop:m_wtrk_data 1994
+  tcb_snoop:m_wtrk_slot 2031
   tcb_snoop:m_rtrk_valid 1060
   {tcb_snoop:m_rtrk_idx[4]} 1073
   {tcb_snoop:m_rtrk_idx[3]} 1070
   {tcb_snoop:m_rtrk_idx[2]} 1015
-  {tcb_snoop:m_rtrk_idx[1]} 1085
+  {tcb_snoop:m_rtrk_idx[1]} 1168
   {tcb_snoop:m_rtrk_idx[0]} 1037
-  tcb_snoop:m_lbrd_valid 414
+  tcb_snoop:m_lbrd_valid 391
   {tcb_snoop:m_lbrd_slot[4]} 473
   {tcb_snoop:m_lbrd_slot[3]} 461
   {tcb_snoop:m_lbrd_slot[2]} 460
@@ -12250,405 +12244,407 @@ array set port_boundary {
   tcb_snoop:m_snprsp_valid 608
   tcb_snoop:m_snprsp_op 583
   tcb_snoop:m_snprsp_id 1820
-  tcb_wr_tracker:s_snp_valid 968
-  tcb_wr_tracker:s_rsp0_valid 1111
-  {tcb_wr_tracker:s_rsp0_op[2]} 848
-  {tcb_wr_tracker:s_rsp0_op[1]} 734
-  {tcb_wr_tracker:s_rsp0_op[0]} 868
-  tcb_wr_tracker:s_rsp1_valid 1018
-  tcb_wr_tracker:s_rsp1_op 852
-  tcb_wr_tracker:s_dat_valid 1009
-  {tcb_wr_tracker:oldest_vec[31]} 809
-  {tcb_wr_tracker:oldest_vec[30]} 752
-  {tcb_wr_tracker:oldest_vec[29]} 872
-  {tcb_wr_tracker:oldest_vec[28]} 794
-  {tcb_wr_tracker:oldest_vec[27]} 795
-  {tcb_wr_tracker:oldest_vec[26]} 775
-  {tcb_wr_tracker:oldest_vec[25]} 759
-  {tcb_wr_tracker:oldest_vec[24]} 830
-  {tcb_wr_tracker:oldest_vec[23]} 770
-  {tcb_wr_tracker:oldest_vec[22]} 761
-  {tcb_wr_tracker:oldest_vec[21]} 784
-  {tcb_wr_tracker:oldest_vec[20]} 758
-  {tcb_wr_tracker:oldest_vec[19]} 737
-  {tcb_wr_tracker:oldest_vec[18]} 794
-  {tcb_wr_tracker:oldest_vec[17]} 730
-  {tcb_wr_tracker:oldest_vec[16]} 776
-  {tcb_wr_tracker:oldest_vec[15]} 783
-  {tcb_wr_tracker:oldest_vec[14]} 776
-  {tcb_wr_tracker:oldest_vec[13]} 804
-  {tcb_wr_tracker:oldest_vec[12]} 814
-  {tcb_wr_tracker:oldest_vec[11]} 813
-  {tcb_wr_tracker:oldest_vec[10]} 778
-  {tcb_wr_tracker:oldest_vec[9]} 850
-  {tcb_wr_tracker:oldest_vec[8]} 751
-  {tcb_wr_tracker:oldest_vec[7]} 811
-  {tcb_wr_tracker:oldest_vec[6]} 747
-  {tcb_wr_tracker:oldest_vec[5]} 860
-  {tcb_wr_tracker:oldest_vec[4]} 836
-  {tcb_wr_tracker:oldest_vec[3]} 778
-  {tcb_wr_tracker:oldest_vec[2]} 777
-  {tcb_wr_tracker:oldest_vec[1]} 757
-  {tcb_wr_tracker:oldest_vec[0]} 759
-  {tcb_wr_tracker:pass_vec[31]} 1153
-  {tcb_wr_tracker:pass_vec[30]} 1096
-  {tcb_wr_tracker:pass_vec[29]} 1172
-  {tcb_wr_tracker:pass_vec[28]} 1108
-  {tcb_wr_tracker:pass_vec[27]} 1141
-  {tcb_wr_tracker:pass_vec[26]} 1115
-  {tcb_wr_tracker:pass_vec[25]} 1111
-  {tcb_wr_tracker:pass_vec[24]} 1170
-  {tcb_wr_tracker:pass_vec[23]} 1109
-  {tcb_wr_tracker:pass_vec[22]} 1080
-  {tcb_wr_tracker:pass_vec[21]} 1105
-  {tcb_wr_tracker:pass_vec[20]} 1091
-  {tcb_wr_tracker:pass_vec[19]} 1088
-  {tcb_wr_tracker:pass_vec[18]} 1148
-  {tcb_wr_tracker:pass_vec[17]} 1067
-  {tcb_wr_tracker:pass_vec[16]} 1149
-  {tcb_wr_tracker:pass_vec[15]} 1159
-  {tcb_wr_tracker:pass_vec[14]} 1114
-  {tcb_wr_tracker:pass_vec[13]} 1159
-  {tcb_wr_tracker:pass_vec[12]} 1176
-  {tcb_wr_tracker:pass_vec[11]} 1144
-  {tcb_wr_tracker:pass_vec[10]} 1127
-  {tcb_wr_tracker:pass_vec[9]} 1180
-  {tcb_wr_tracker:pass_vec[8]} 1139
-  {tcb_wr_tracker:pass_vec[7]} 1140
-  {tcb_wr_tracker:pass_vec[6]} 1071
-  {tcb_wr_tracker:pass_vec[5]} 1228
-  {tcb_wr_tracker:pass_vec[4]} 1202
-  {tcb_wr_tracker:pass_vec[3]} 1126
-  {tcb_wr_tracker:pass_vec[2]} 1149
-  {tcb_wr_tracker:pass_vec[1]} 1102
-  {tcb_wr_tracker:pass_vec[0]} 1125
-  {tcb_wr_tracker:fence_vec[31]} 1930
-  {tcb_wr_tracker:fence_vec[30]} 1939
-  {tcb_wr_tracker:fence_vec[29]} 1936
-  {tcb_wr_tracker:fence_vec[28]} 1944
-  {tcb_wr_tracker:fence_vec[27]} 1926
-  {tcb_wr_tracker:fence_vec[26]} 1939
-  {tcb_wr_tracker:fence_vec[25]} 1938
-  {tcb_wr_tracker:fence_vec[24]} 1935
-  {tcb_wr_tracker:fence_vec[23]} 1936
-  {tcb_wr_tracker:fence_vec[22]} 1937
-  {tcb_wr_tracker:fence_vec[21]} 1935
-  {tcb_wr_tracker:fence_vec[20]} 1936
-  {tcb_wr_tracker:fence_vec[19]} 1935
-  {tcb_wr_tracker:fence_vec[18]} 1924
-  {tcb_wr_tracker:fence_vec[17]} 1934
-  {tcb_wr_tracker:fence_vec[16]} 1925
-  {tcb_wr_tracker:fence_vec[15]} 1933
-  {tcb_wr_tracker:fence_vec[14]} 1944
-  {tcb_wr_tracker:fence_vec[13]} 1931
-  {tcb_wr_tracker:fence_vec[12]} 1939
-  {tcb_wr_tracker:fence_vec[11]} 1928
-  {tcb_wr_tracker:fence_vec[10]} 1920
-  {tcb_wr_tracker:fence_vec[9]} 1934
-  {tcb_wr_tracker:fence_vec[8]} 1923
-  {tcb_wr_tracker:fence_vec[7]} 1948
-  {tcb_wr_tracker:fence_vec[6]} 1930
-  {tcb_wr_tracker:fence_vec[5]} 1950
-  {tcb_wr_tracker:fence_vec[4]} 1948
-  {tcb_wr_tracker:fence_vec[3]} 1921
-  {tcb_wr_tracker:fence_vec[2]} 1926
-  {tcb_wr_tracker:fence_vec[1]} 1916
-  {tcb_wr_tracker:fence_vec[0]} 1921
-  {tcb_wr_tracker:issue_vec[31]} 974
-  {tcb_wr_tracker:issue_vec[30]} 1013
-  {tcb_wr_tracker:issue_vec[29]} 957
-  {tcb_wr_tracker:issue_vec[28]} 989
-  {tcb_wr_tracker:issue_vec[27]} 985
-  {tcb_wr_tracker:issue_vec[26]} 974
-  {tcb_wr_tracker:issue_vec[25]} 990
-  {tcb_wr_tracker:issue_vec[24]} 982
-  {tcb_wr_tracker:issue_vec[23]} 949
-  {tcb_wr_tracker:issue_vec[22]} 955
-  {tcb_wr_tracker:issue_vec[21]} 1003
-  {tcb_wr_tracker:issue_vec[20]} 981
-  {tcb_wr_tracker:issue_vec[19]} 975
-  {tcb_wr_tracker:issue_vec[18]} 997
-  {tcb_wr_tracker:issue_vec[17]} 968
-  {tcb_wr_tracker:issue_vec[16]} 955
-  {tcb_wr_tracker:issue_vec[15]} 987
-  {tcb_wr_tracker:issue_vec[14]} 979
-  {tcb_wr_tracker:issue_vec[13]} 985
-  {tcb_wr_tracker:issue_vec[12]} 990
-  {tcb_wr_tracker:issue_vec[11]} 980
-  {tcb_wr_tracker:issue_vec[10]} 999
-  {tcb_wr_tracker:issue_vec[9]} 976
-  {tcb_wr_tracker:issue_vec[8]} 1011
-  {tcb_wr_tracker:issue_vec[7]} 990
-  {tcb_wr_tracker:issue_vec[6]} 970
-  {tcb_wr_tracker:issue_vec[5]} 1002
-  {tcb_wr_tracker:issue_vec[4]} 986
-  {tcb_wr_tracker:issue_vec[3]} 969
-  {tcb_wr_tracker:issue_vec[2]} 961
-  {tcb_wr_tracker:issue_vec[1]} 982
-  {tcb_wr_tracker:issue_vec[0]} 969
-  {tcb_wr_tracker:issue_adv_vec[31]} 1204
-  {tcb_wr_tracker:issue_adv_vec[30]} 1221
-  {tcb_wr_tracker:issue_adv_vec[29]} 1188
-  {tcb_wr_tracker:issue_adv_vec[28]} 1215
-  {tcb_wr_tracker:issue_adv_vec[27]} 1220
-  {tcb_wr_tracker:issue_adv_vec[26]} 1220
-  {tcb_wr_tracker:issue_adv_vec[25]} 1226
-  {tcb_wr_tracker:issue_adv_vec[24]} 1228
-  {tcb_wr_tracker:issue_adv_vec[23]} 1195
-  {tcb_wr_tracker:issue_adv_vec[22]} 1187
-  {tcb_wr_tracker:issue_adv_vec[21]} 1236
-  {tcb_wr_tracker:issue_adv_vec[20]} 1210
-  {tcb_wr_tracker:issue_adv_vec[19]} 1216
-  {tcb_wr_tracker:issue_adv_vec[18]} 1234
-  {tcb_wr_tracker:issue_adv_vec[17]} 1209
-  {tcb_wr_tracker:issue_adv_vec[16]} 1195
-  {tcb_wr_tracker:issue_adv_vec[15]} 1215
-  {tcb_wr_tracker:issue_adv_vec[14]} 1206
-  {tcb_wr_tracker:issue_adv_vec[13]} 1213
-  {tcb_wr_tracker:issue_adv_vec[12]} 1216
-  {tcb_wr_tracker:issue_adv_vec[11]} 1222
-  {tcb_wr_tracker:issue_adv_vec[10]} 1240
-  {tcb_wr_tracker:issue_adv_vec[9]} 1220
-  {tcb_wr_tracker:issue_adv_vec[8]} 1249
-  {tcb_wr_tracker:issue_adv_vec[7]} 1225
-  {tcb_wr_tracker:issue_adv_vec[6]} 1205
-  {tcb_wr_tracker:issue_adv_vec[5]} 1236
-  {tcb_wr_tracker:issue_adv_vec[4]} 1222
-  {tcb_wr_tracker:issue_adv_vec[3]} 1209
-  {tcb_wr_tracker:issue_adv_vec[2]} 1214
-  {tcb_wr_tracker:issue_adv_vec[1]} 1235
-  {tcb_wr_tracker:issue_adv_vec[0]} 1223
-  {tcb_wr_tracker:ordered_mode[63]} 731
-  {tcb_wr_tracker:ordered_mode[62]} 754
-  {tcb_wr_tracker:ordered_mode[61]} 756
-  {tcb_wr_tracker:ordered_mode[60]} 732
-  {tcb_wr_tracker:ordered_mode[59]} 725
-  {tcb_wr_tracker:ordered_mode[58]} 729
-  {tcb_wr_tracker:ordered_mode[57]} 758
-  {tcb_wr_tracker:ordered_mode[56]} 763
-  {tcb_wr_tracker:ordered_mode[55]} 742
-  {tcb_wr_tracker:ordered_mode[54]} 733
-  {tcb_wr_tracker:ordered_mode[53]} 759
+  tcb_wr_tracker:s_snp_valid 947
+  tcb_wr_tracker:s_rsp0_valid 1087
+  {tcb_wr_tracker:s_rsp0_op[2]} 816
+  {tcb_wr_tracker:s_rsp0_op[1]} 752
+  {tcb_wr_tracker:s_rsp0_op[0]} 888
+  tcb_wr_tracker:s_rsp1_valid 1048
+  {tcb_wr_tracker:s_rsp1_op[2]} 857
+  {tcb_wr_tracker:s_rsp1_op[1]} 894
+  {tcb_wr_tracker:s_rsp1_op[0]} 893
+  tcb_wr_tracker:s_dat_valid 1023
+  {tcb_wr_tracker:oldest_vec[31]} 763
+  {tcb_wr_tracker:oldest_vec[30]} 791
+  {tcb_wr_tracker:oldest_vec[29]} 811
+  {tcb_wr_tracker:oldest_vec[28]} 774
+  {tcb_wr_tracker:oldest_vec[27]} 775
+  {tcb_wr_tracker:oldest_vec[26]} 771
+  {tcb_wr_tracker:oldest_vec[25]} 755
+  {tcb_wr_tracker:oldest_vec[24]} 731
+  {tcb_wr_tracker:oldest_vec[23]} 684
+  {tcb_wr_tracker:oldest_vec[22]} 814
+  {tcb_wr_tracker:oldest_vec[21]} 761
+  {tcb_wr_tracker:oldest_vec[20]} 782
+  {tcb_wr_tracker:oldest_vec[19]} 674
+  {tcb_wr_tracker:oldest_vec[18]} 715
+  {tcb_wr_tracker:oldest_vec[17]} 685
+  {tcb_wr_tracker:oldest_vec[16]} 724
+  {tcb_wr_tracker:oldest_vec[15]} 769
+  {tcb_wr_tracker:oldest_vec[14]} 791
+  {tcb_wr_tracker:oldest_vec[13]} 760
+  {tcb_wr_tracker:oldest_vec[12]} 770
+  {tcb_wr_tracker:oldest_vec[11]} 728
+  {tcb_wr_tracker:oldest_vec[10]} 740
+  {tcb_wr_tracker:oldest_vec[9]} 768
+  {tcb_wr_tracker:oldest_vec[8]} 704
+  {tcb_wr_tracker:oldest_vec[7]} 728
+  {tcb_wr_tracker:oldest_vec[6]} 763
+  {tcb_wr_tracker:oldest_vec[5]} 792
+  {tcb_wr_tracker:oldest_vec[4]} 764
+  {tcb_wr_tracker:oldest_vec[3]} 679
+  {tcb_wr_tracker:oldest_vec[2]} 659
+  {tcb_wr_tracker:oldest_vec[1]} 752
+  {tcb_wr_tracker:oldest_vec[0]} 710
+  {tcb_wr_tracker:pass_vec[31]} 1247
+  {tcb_wr_tracker:pass_vec[30]} 1252
+  {tcb_wr_tracker:pass_vec[29]} 1248
+  {tcb_wr_tracker:pass_vec[28]} 1239
+  {tcb_wr_tracker:pass_vec[27]} 1243
+  {tcb_wr_tracker:pass_vec[26]} 1253
+  {tcb_wr_tracker:pass_vec[25]} 1245
+  {tcb_wr_tracker:pass_vec[24]} 1232
+  {tcb_wr_tracker:pass_vec[23]} 1081
+  {tcb_wr_tracker:pass_vec[22]} 1257
+  {tcb_wr_tracker:pass_vec[21]} 1238
+  {tcb_wr_tracker:pass_vec[20]} 1250
+  {tcb_wr_tracker:pass_vec[19]} 1077
+  {tcb_wr_tracker:pass_vec[18]} 1207
+  {tcb_wr_tracker:pass_vec[17]} 1079
+  {tcb_wr_tracker:pass_vec[16]} 1226
+  {tcb_wr_tracker:pass_vec[15]} 1247
+  {tcb_wr_tracker:pass_vec[14]} 1250
+  {tcb_wr_tracker:pass_vec[13]} 1235
+  {tcb_wr_tracker:pass_vec[12]} 1254
+  {tcb_wr_tracker:pass_vec[11]} 1200
+  {tcb_wr_tracker:pass_vec[10]} 1219
+  {tcb_wr_tracker:pass_vec[9]} 1235
+  {tcb_wr_tracker:pass_vec[8]} 1209
+  {tcb_wr_tracker:pass_vec[7]} 1228
+  {tcb_wr_tracker:pass_vec[6]} 1232
+  {tcb_wr_tracker:pass_vec[5]} 1259
+  {tcb_wr_tracker:pass_vec[4]} 1253
+  {tcb_wr_tracker:pass_vec[3]} 1199
+  {tcb_wr_tracker:pass_vec[2]} 1062
+  {tcb_wr_tracker:pass_vec[1]} 1231
+  {tcb_wr_tracker:pass_vec[0]} 1212
+  {tcb_wr_tracker:fence_vec[31]} 1962
+  {tcb_wr_tracker:fence_vec[30]} 1963
+  {tcb_wr_tracker:fence_vec[29]} 1964
+  {tcb_wr_tracker:fence_vec[28]} 1960
+  {tcb_wr_tracker:fence_vec[27]} 1960
+  {tcb_wr_tracker:fence_vec[26]} 1959
+  {tcb_wr_tracker:fence_vec[25]} 1962
+  {tcb_wr_tracker:fence_vec[24]} 1954
+  {tcb_wr_tracker:fence_vec[23]} 1956
+  {tcb_wr_tracker:fence_vec[22]} 1963
+  {tcb_wr_tracker:fence_vec[21]} 1958
+  {tcb_wr_tracker:fence_vec[20]} 1961
+  {tcb_wr_tracker:fence_vec[19]} 1958
+  {tcb_wr_tracker:fence_vec[18]} 1948
+  {tcb_wr_tracker:fence_vec[17]} 1961
+  {tcb_wr_tracker:fence_vec[16]} 1954
+  {tcb_wr_tracker:fence_vec[15]} 1964
+  {tcb_wr_tracker:fence_vec[14]} 1963
+  {tcb_wr_tracker:fence_vec[13]} 1959
+  {tcb_wr_tracker:fence_vec[12]} 1963
+  {tcb_wr_tracker:fence_vec[11]} 1957
+  {tcb_wr_tracker:fence_vec[10]} 1957
+  {tcb_wr_tracker:fence_vec[9]} 1961
+  {tcb_wr_tracker:fence_vec[8]} 1955
+  {tcb_wr_tracker:fence_vec[7]} 1960
+  {tcb_wr_tracker:fence_vec[6]} 1955
+  {tcb_wr_tracker:fence_vec[5]} 1969
+  {tcb_wr_tracker:fence_vec[4]} 1964
+  {tcb_wr_tracker:fence_vec[3]} 1954
+  {tcb_wr_tracker:fence_vec[2]} 1955
+  {tcb_wr_tracker:fence_vec[1]} 1957
+  {tcb_wr_tracker:fence_vec[0]} 1956
+  {tcb_wr_tracker:issue_vec[31]} 902
+  {tcb_wr_tracker:issue_vec[30]} 913
+  {tcb_wr_tracker:issue_vec[29]} 927
+  {tcb_wr_tracker:issue_vec[28]} 916
+  {tcb_wr_tracker:issue_vec[27]} 933
+  {tcb_wr_tracker:issue_vec[26]} 923
+  {tcb_wr_tracker:issue_vec[25]} 951
+  {tcb_wr_tracker:issue_vec[24]} 921
+  {tcb_wr_tracker:issue_vec[23]} 910
+  {tcb_wr_tracker:issue_vec[22]} 928
+  {tcb_wr_tracker:issue_vec[21]} 922
+  {tcb_wr_tracker:issue_vec[20]} 902
+  {tcb_wr_tracker:issue_vec[19]} 893
+  {tcb_wr_tracker:issue_vec[18]} 882
+  {tcb_wr_tracker:issue_vec[17]} 912
+  {tcb_wr_tracker:issue_vec[16]} 922
+  {tcb_wr_tracker:issue_vec[15]} 882
+  {tcb_wr_tracker:issue_vec[14]} 901
+  {tcb_wr_tracker:issue_vec[13]} 901
+  {tcb_wr_tracker:issue_vec[12]} 905
+  {tcb_wr_tracker:issue_vec[11]} 903
+  {tcb_wr_tracker:issue_vec[10]} 865
+  {tcb_wr_tracker:issue_vec[9]} 908
+  {tcb_wr_tracker:issue_vec[8]} 882
+  {tcb_wr_tracker:issue_vec[7]} 899
+  {tcb_wr_tracker:issue_vec[6]} 902
+  {tcb_wr_tracker:issue_vec[5]} 943
+  {tcb_wr_tracker:issue_vec[4]} 911
+  {tcb_wr_tracker:issue_vec[3]} 979
+  {tcb_wr_tracker:issue_vec[2]} 903
+  {tcb_wr_tracker:issue_vec[1]} 906
+  {tcb_wr_tracker:issue_vec[0]} 913
+  {tcb_wr_tracker:issue_adv_vec[31]} 1295
+  {tcb_wr_tracker:issue_adv_vec[30]} 1306
+  {tcb_wr_tracker:issue_adv_vec[29]} 1297
+  {tcb_wr_tracker:issue_adv_vec[28]} 1287
+  {tcb_wr_tracker:issue_adv_vec[27]} 1310
+  {tcb_wr_tracker:issue_adv_vec[26]} 1297
+  {tcb_wr_tracker:issue_adv_vec[25]} 1325
+  {tcb_wr_tracker:issue_adv_vec[24]} 1307
+  {tcb_wr_tracker:issue_adv_vec[23]} 1281
+  {tcb_wr_tracker:issue_adv_vec[22]} 1296
+  {tcb_wr_tracker:issue_adv_vec[21]} 1294
+  {tcb_wr_tracker:issue_adv_vec[20]} 1272
+  {tcb_wr_tracker:issue_adv_vec[19]} 1271
+  {tcb_wr_tracker:issue_adv_vec[18]} 1272
+  {tcb_wr_tracker:issue_adv_vec[17]} 1288
+  {tcb_wr_tracker:issue_adv_vec[16]} 1307
+  {tcb_wr_tracker:issue_adv_vec[15]} 1256
+  {tcb_wr_tracker:issue_adv_vec[14]} 1270
+  {tcb_wr_tracker:issue_adv_vec[13]} 1273
+  {tcb_wr_tracker:issue_adv_vec[12]} 1275
+  {tcb_wr_tracker:issue_adv_vec[11]} 1282
+  {tcb_wr_tracker:issue_adv_vec[10]} 1246
+  {tcb_wr_tracker:issue_adv_vec[9]} 1285
+  {tcb_wr_tracker:issue_adv_vec[8]} 1264
+  {tcb_wr_tracker:issue_adv_vec[7]} 1284
+  {tcb_wr_tracker:issue_adv_vec[6]} 1292
+  {tcb_wr_tracker:issue_adv_vec[5]} 1323
+  {tcb_wr_tracker:issue_adv_vec[4]} 1304
+  {tcb_wr_tracker:issue_adv_vec[3]} 1330
+  {tcb_wr_tracker:issue_adv_vec[2]} 1275
+  {tcb_wr_tracker:issue_adv_vec[1]} 1289
+  {tcb_wr_tracker:issue_adv_vec[0]} 1300
+  {tcb_wr_tracker:ordered_mode[63]} 745
+  {tcb_wr_tracker:ordered_mode[62]} 738
+  {tcb_wr_tracker:ordered_mode[61]} 759
+  {tcb_wr_tracker:ordered_mode[60]} 734
+  {tcb_wr_tracker:ordered_mode[59]} 719
+  {tcb_wr_tracker:ordered_mode[58]} 737
+  {tcb_wr_tracker:ordered_mode[57]} 762
+  {tcb_wr_tracker:ordered_mode[56]} 744
+  {tcb_wr_tracker:ordered_mode[55]} 741
+  {tcb_wr_tracker:ordered_mode[54]} 736
+  {tcb_wr_tracker:ordered_mode[53]} 739
   {tcb_wr_tracker:ordered_mode[52]} 732
-  {tcb_wr_tracker:ordered_mode[51]} 740
+  {tcb_wr_tracker:ordered_mode[51]} 741
   {tcb_wr_tracker:ordered_mode[50]} 732
-  {tcb_wr_tracker:ordered_mode[49]} 767
-  {tcb_wr_tracker:ordered_mode[48]} 754
-  {tcb_wr_tracker:ordered_mode[47]} 750
-  {tcb_wr_tracker:ordered_mode[46]} 731
-  {tcb_wr_tracker:ordered_mode[45]} 723
-  {tcb_wr_tracker:ordered_mode[44]} 714
-  {tcb_wr_tracker:ordered_mode[43]} 741
-  {tcb_wr_tracker:ordered_mode[42]} 746
-  {tcb_wr_tracker:ordered_mode[41]} 713
-  {tcb_wr_tracker:ordered_mode[40]} 739
-  {tcb_wr_tracker:ordered_mode[39]} 744
-  {tcb_wr_tracker:ordered_mode[38]} 729
-  {tcb_wr_tracker:ordered_mode[37]} 730
-  {tcb_wr_tracker:ordered_mode[36]} 735
+  {tcb_wr_tracker:ordered_mode[49]} 749
+  {tcb_wr_tracker:ordered_mode[48]} 736
+  {tcb_wr_tracker:ordered_mode[47]} 754
+  {tcb_wr_tracker:ordered_mode[46]} 737
+  {tcb_wr_tracker:ordered_mode[45]} 740
+  {tcb_wr_tracker:ordered_mode[44]} 739
+  {tcb_wr_tracker:ordered_mode[43]} 743
+  {tcb_wr_tracker:ordered_mode[42]} 749
+  {tcb_wr_tracker:ordered_mode[41]} 746
+  {tcb_wr_tracker:ordered_mode[40]} 768
+  {tcb_wr_tracker:ordered_mode[39]} 743
+  {tcb_wr_tracker:ordered_mode[38]} 734
+  {tcb_wr_tracker:ordered_mode[37]} 731
+  {tcb_wr_tracker:ordered_mode[36]} 730
   {tcb_wr_tracker:ordered_mode[35]} 747
   {tcb_wr_tracker:ordered_mode[34]} 744
   {tcb_wr_tracker:ordered_mode[33]} 731
-  {tcb_wr_tracker:ordered_mode[32]} 737
-  {tcb_wr_tracker:ordered_mode[31]} 761
-  {tcb_wr_tracker:ordered_mode[30]} 735
-  {tcb_wr_tracker:ordered_mode[29]} 768
-  {tcb_wr_tracker:ordered_mode[28]} 757
-  {tcb_wr_tracker:ordered_mode[27]} 729
-  {tcb_wr_tracker:ordered_mode[26]} 739
-  {tcb_wr_tracker:ordered_mode[25]} 774
-  {tcb_wr_tracker:ordered_mode[24]} 738
-  {tcb_wr_tracker:ordered_mode[23]} 752
-  {tcb_wr_tracker:ordered_mode[22]} 735
-  {tcb_wr_tracker:ordered_mode[21]} 740
-  {tcb_wr_tracker:ordered_mode[20]} 732
-  {tcb_wr_tracker:ordered_mode[19]} 728
-  {tcb_wr_tracker:ordered_mode[18]} 742
+  {tcb_wr_tracker:ordered_mode[32]} 765
+  {tcb_wr_tracker:ordered_mode[31]} 740
+  {tcb_wr_tracker:ordered_mode[30]} 744
+  {tcb_wr_tracker:ordered_mode[29]} 770
+  {tcb_wr_tracker:ordered_mode[28]} 741
+  {tcb_wr_tracker:ordered_mode[27]} 736
+  {tcb_wr_tracker:ordered_mode[26]} 744
+  {tcb_wr_tracker:ordered_mode[25]} 775
+  {tcb_wr_tracker:ordered_mode[24]} 765
+  {tcb_wr_tracker:ordered_mode[23]} 774
+  {tcb_wr_tracker:ordered_mode[22]} 722
+  {tcb_wr_tracker:ordered_mode[21]} 742
+  {tcb_wr_tracker:ordered_mode[20]} 743
+  {tcb_wr_tracker:ordered_mode[19]} 725
+  {tcb_wr_tracker:ordered_mode[18]} 736
   {tcb_wr_tracker:ordered_mode[17]} 740
-  {tcb_wr_tracker:ordered_mode[16]} 743
-  {tcb_wr_tracker:ordered_mode[15]} 733
-  {tcb_wr_tracker:ordered_mode[14]} 736
-  {tcb_wr_tracker:ordered_mode[13]} 747
-  {tcb_wr_tracker:ordered_mode[12]} 728
-  {tcb_wr_tracker:ordered_mode[11]} 737
-  {tcb_wr_tracker:ordered_mode[10]} 742
+  {tcb_wr_tracker:ordered_mode[16]} 747
+  {tcb_wr_tracker:ordered_mode[15]} 736
+  {tcb_wr_tracker:ordered_mode[14]} 733
+  {tcb_wr_tracker:ordered_mode[13]} 749
+  {tcb_wr_tracker:ordered_mode[12]} 729
+  {tcb_wr_tracker:ordered_mode[11]} 738
+  {tcb_wr_tracker:ordered_mode[10]} 741
   {tcb_wr_tracker:ordered_mode[9]} 739
-  {tcb_wr_tracker:ordered_mode[8]} 740
+  {tcb_wr_tracker:ordered_mode[8]} 738
   {tcb_wr_tracker:ordered_mode[7]} 743
-  {tcb_wr_tracker:ordered_mode[6]} 754
-  {tcb_wr_tracker:ordered_mode[5]} 737
-  {tcb_wr_tracker:ordered_mode[4]} 725
-  {tcb_wr_tracker:ordered_mode[3]} 790
-  {tcb_wr_tracker:ordered_mode[2]} 751
-  {tcb_wr_tracker:ordered_mode[1]} 745
-  {tcb_wr_tracker:ordered_mode[0]} 786
-  {tcb_wr_tracker:fill_mask_idx[4]} 951
-  {tcb_wr_tracker:fill_mask_idx[3]} 910
-  {tcb_wr_tracker:fill_mask_idx[2]} 781
-  {tcb_wr_tracker:fill_mask_idx[1]} 903
-  {tcb_wr_tracker:fill_mask_idx[0]} 870
-  {tcb_wr_tracker:fill_mask[63]} 1514
-  {tcb_wr_tracker:fill_mask[62]} 1531
-  {tcb_wr_tracker:fill_mask[61]} 1513
-  {tcb_wr_tracker:fill_mask[60]} 1546
-  {tcb_wr_tracker:fill_mask[59]} 1513
-  {tcb_wr_tracker:fill_mask[58]} 1520
-  {tcb_wr_tracker:fill_mask[57]} 1513
-  {tcb_wr_tracker:fill_mask[56]} 1513
-  {tcb_wr_tracker:fill_mask[55]} 1513
-  {tcb_wr_tracker:fill_mask[54]} 1512
-  {tcb_wr_tracker:fill_mask[53]} 1514
-  {tcb_wr_tracker:fill_mask[52]} 1514
-  {tcb_wr_tracker:fill_mask[51]} 1515
-  {tcb_wr_tracker:fill_mask[50]} 1512
-  {tcb_wr_tracker:fill_mask[49]} 1520
-  {tcb_wr_tracker:fill_mask[48]} 1513
-  {tcb_wr_tracker:fill_mask[47]} 1510
-  {tcb_wr_tracker:fill_mask[46]} 1515
-  {tcb_wr_tracker:fill_mask[45]} 1511
-  {tcb_wr_tracker:fill_mask[44]} 1515
-  {tcb_wr_tracker:fill_mask[43]} 1520
-  {tcb_wr_tracker:fill_mask[42]} 1513
-  {tcb_wr_tracker:fill_mask[41]} 1511
-  {tcb_wr_tracker:fill_mask[40]} 1513
-  {tcb_wr_tracker:fill_mask[39]} 1520
-  {tcb_wr_tracker:fill_mask[38]} 1513
-  {tcb_wr_tracker:fill_mask[37]} 1512
-  {tcb_wr_tracker:fill_mask[36]} 1513
-  {tcb_wr_tracker:fill_mask[35]} 1546
-  {tcb_wr_tracker:fill_mask[34]} 1514
-  {tcb_wr_tracker:fill_mask[33]} 1511
-  {tcb_wr_tracker:fill_mask[32]} 1520
-  {tcb_wr_tracker:fill_mask[31]} 1520
-  {tcb_wr_tracker:fill_mask[30]} 1514
-  {tcb_wr_tracker:fill_mask[29]} 1513
-  {tcb_wr_tracker:fill_mask[28]} 1515
-  {tcb_wr_tracker:fill_mask[27]} 1513
-  {tcb_wr_tracker:fill_mask[26]} 1515
-  {tcb_wr_tracker:fill_mask[25]} 1513
-  {tcb_wr_tracker:fill_mask[24]} 1515
-  {tcb_wr_tracker:fill_mask[23]} 1513
-  {tcb_wr_tracker:fill_mask[22]} 1512
-  {tcb_wr_tracker:fill_mask[21]} 1520
-  {tcb_wr_tracker:fill_mask[20]} 1512
-  {tcb_wr_tracker:fill_mask[19]} 1511
-  {tcb_wr_tracker:fill_mask[18]} 1513
-  {tcb_wr_tracker:fill_mask[17]} 1515
-  {tcb_wr_tracker:fill_mask[16]} 1513
-  {tcb_wr_tracker:fill_mask[15]} 1520
-  {tcb_wr_tracker:fill_mask[14]} 1520
-  {tcb_wr_tracker:fill_mask[13]} 1513
-  {tcb_wr_tracker:fill_mask[12]} 1520
-  {tcb_wr_tracker:fill_mask[11]} 1520
-  {tcb_wr_tracker:fill_mask[10]} 1513
-  {tcb_wr_tracker:fill_mask[9]} 1513
-  {tcb_wr_tracker:fill_mask[8]} 1515
-  {tcb_wr_tracker:fill_mask[7]} 1512
-  {tcb_wr_tracker:fill_mask[6]} 1513
-  {tcb_wr_tracker:fill_mask[5]} 1512
-  {tcb_wr_tracker:fill_mask[4]} 1520
-  {tcb_wr_tracker:fill_mask[3]} 1515
-  {tcb_wr_tracker:fill_mask[2]} 1520
-  {tcb_wr_tracker:fill_mask[1]} 1513
-  {tcb_wr_tracker:fill_mask[0]} 1547
-  tcb_wr_tracker:drain 1459
+  {tcb_wr_tracker:ordered_mode[6]} 739
+  {tcb_wr_tracker:ordered_mode[5]} 733
+  {tcb_wr_tracker:ordered_mode[4]} 730
+  {tcb_wr_tracker:ordered_mode[3]} 789
+  {tcb_wr_tracker:ordered_mode[2]} 758
+  {tcb_wr_tracker:ordered_mode[1]} 741
+  {tcb_wr_tracker:ordered_mode[0]} 768
+  {tcb_wr_tracker:fill_mask_idx[4]} 816
+  {tcb_wr_tracker:fill_mask_idx[3]} 815
+  {tcb_wr_tracker:fill_mask_idx[2]} 731
+  {tcb_wr_tracker:fill_mask_idx[1]} 759
+  {tcb_wr_tracker:fill_mask_idx[0]} 740
+  {tcb_wr_tracker:fill_mask[63]} 1552
+  {tcb_wr_tracker:fill_mask[62]} 1549
+  {tcb_wr_tracker:fill_mask[61]} 1555
+  {tcb_wr_tracker:fill_mask[60]} 1589
+  {tcb_wr_tracker:fill_mask[59]} 1562
+  {tcb_wr_tracker:fill_mask[58]} 1562
+  {tcb_wr_tracker:fill_mask[57]} 1558
+  {tcb_wr_tracker:fill_mask[56]} 1549
+  {tcb_wr_tracker:fill_mask[55]} 1561
+  {tcb_wr_tracker:fill_mask[54]} 1564
+  {tcb_wr_tracker:fill_mask[53]} 1549
+  {tcb_wr_tracker:fill_mask[52]} 1564
+  {tcb_wr_tracker:fill_mask[51]} 1554
+  {tcb_wr_tracker:fill_mask[50]} 1554
+  {tcb_wr_tracker:fill_mask[49]} 1554
+  {tcb_wr_tracker:fill_mask[48]} 1557
+  {tcb_wr_tracker:fill_mask[47]} 1561
+  {tcb_wr_tracker:fill_mask[46]} 1549
+  {tcb_wr_tracker:fill_mask[45]} 1564
+  {tcb_wr_tracker:fill_mask[44]} 1554
+  {tcb_wr_tracker:fill_mask[43]} 1549
+  {tcb_wr_tracker:fill_mask[42]} 1552
+  {tcb_wr_tracker:fill_mask[41]} 1557
+  {tcb_wr_tracker:fill_mask[40]} 1554
+  {tcb_wr_tracker:fill_mask[39]} 1557
+  {tcb_wr_tracker:fill_mask[38]} 1552
+  {tcb_wr_tracker:fill_mask[37]} 1564
+  {tcb_wr_tracker:fill_mask[36]} 1549
+  {tcb_wr_tracker:fill_mask[35]} 1593
+  {tcb_wr_tracker:fill_mask[34]} 1563
+  {tcb_wr_tracker:fill_mask[33]} 1557
+  {tcb_wr_tracker:fill_mask[32]} 1562
+  {tcb_wr_tracker:fill_mask[31]} 1554
+  {tcb_wr_tracker:fill_mask[30]} 1557
+  {tcb_wr_tracker:fill_mask[29]} 1557
+  {tcb_wr_tracker:fill_mask[28]} 1554
+  {tcb_wr_tracker:fill_mask[27]} 1554
+  {tcb_wr_tracker:fill_mask[26]} 1558
+  {tcb_wr_tracker:fill_mask[25]} 1554
+  {tcb_wr_tracker:fill_mask[24]} 1554
+  {tcb_wr_tracker:fill_mask[23]} 1552
+  {tcb_wr_tracker:fill_mask[22]} 1554
+  {tcb_wr_tracker:fill_mask[21]} 1554
+  {tcb_wr_tracker:fill_mask[20]} 1549
+  {tcb_wr_tracker:fill_mask[19]} 1564
+  {tcb_wr_tracker:fill_mask[18]} 1554
+  {tcb_wr_tracker:fill_mask[17]} 1561
+  {tcb_wr_tracker:fill_mask[16]} 1561
+  {tcb_wr_tracker:fill_mask[15]} 1563
+  {tcb_wr_tracker:fill_mask[14]} 1549
+  {tcb_wr_tracker:fill_mask[13]} 1564
+  {tcb_wr_tracker:fill_mask[12]} 1554
+  {tcb_wr_tracker:fill_mask[11]} 1549
+  {tcb_wr_tracker:fill_mask[10]} 1554
+  {tcb_wr_tracker:fill_mask[9]} 1554
+  {tcb_wr_tracker:fill_mask[8]} 1564
+  {tcb_wr_tracker:fill_mask[7]} 1564
+  {tcb_wr_tracker:fill_mask[6]} 1563
+  {tcb_wr_tracker:fill_mask[5]} 1561
+  {tcb_wr_tracker:fill_mask[4]} 1549
+  {tcb_wr_tracker:fill_mask[3]} 1562
+  {tcb_wr_tracker:fill_mask[2]} 1549
+  {tcb_wr_tracker:fill_mask[1]} 1562
+  {tcb_wr_tracker:fill_mask[0]} 1595
+  tcb_wr_tracker:drain 1460
   {tcb_wr_tracker:window[15]} 893
   {tcb_wr_tracker:window[14]} 814
   {tcb_wr_tracker:window[13]} 814
-  {tcb_wr_tracker:window[12]} 748
-  {tcb_wr_tracker:window[11]} 689
-  {tcb_wr_tracker:window[10]} 640
-  {tcb_wr_tracker:window[9]} 600
-  {tcb_wr_tracker:window[8]} 562
-  {tcb_wr_tracker:window[7]} 535
-  {tcb_wr_tracker:window[6]} 509
-  {tcb_wr_tracker:window[5]} 487
-  {tcb_wr_tracker:window[4]} 467
-  {tcb_wr_tracker:window[3]} 450
-  {tcb_wr_tracker:window[2]} 434
-  {tcb_wr_tracker:window[1]} 420
-  {tcb_wr_tracker:window[0]} 406
-  {tcb_wr_tracker:stream_err[63]} 664
-  {tcb_wr_tracker:stream_err[62]} 666
+  {tcb_wr_tracker:window[12]} 749
+  {tcb_wr_tracker:window[11]} 690
+  {tcb_wr_tracker:window[10]} 641
+  {tcb_wr_tracker:window[9]} 601
+  {tcb_wr_tracker:window[8]} 566
+  {tcb_wr_tracker:window[7]} 537
+  {tcb_wr_tracker:window[6]} 512
+  {tcb_wr_tracker:window[5]} 490
+  {tcb_wr_tracker:window[4]} 469
+  {tcb_wr_tracker:window[3]} 452
+  {tcb_wr_tracker:window[2]} 436
+  {tcb_wr_tracker:window[1]} 422
+  {tcb_wr_tracker:window[0]} 408
+  {tcb_wr_tracker:stream_err[63]} 673
+  {tcb_wr_tracker:stream_err[62]} 673
   {tcb_wr_tracker:stream_err[61]} 674
-  {tcb_wr_tracker:stream_err[60]} 647
-  {tcb_wr_tracker:stream_err[59]} 648
-  {tcb_wr_tracker:stream_err[58]} 646
-  {tcb_wr_tracker:stream_err[57]} 651
-  {tcb_wr_tracker:stream_err[56]} 649
-  {tcb_wr_tracker:stream_err[55]} 672
-  {tcb_wr_tracker:stream_err[54]} 664
-  {tcb_wr_tracker:stream_err[53]} 666
-  {tcb_wr_tracker:stream_err[52]} 666
-  {tcb_wr_tracker:stream_err[51]} 669
-  {tcb_wr_tracker:stream_err[50]} 667
-  {tcb_wr_tracker:stream_err[49]} 677
-  {tcb_wr_tracker:stream_err[48]} 669
-  {tcb_wr_tracker:stream_err[47]} 682
-  {tcb_wr_tracker:stream_err[46]} 665
-  {tcb_wr_tracker:stream_err[45]} 654
-  {tcb_wr_tracker:stream_err[44]} 668
-  {tcb_wr_tracker:stream_err[43]} 677
-  {tcb_wr_tracker:stream_err[42]} 668
-  {tcb_wr_tracker:stream_err[41]} 666
+  {tcb_wr_tracker:stream_err[60]} 674
+  {tcb_wr_tracker:stream_err[59]} 675
+  {tcb_wr_tracker:stream_err[58]} 676
+  {tcb_wr_tracker:stream_err[57]} 674
+  {tcb_wr_tracker:stream_err[56]} 676
+  {tcb_wr_tracker:stream_err[55]} 654
+  {tcb_wr_tracker:stream_err[54]} 670
+  {tcb_wr_tracker:stream_err[53]} 673
+  {tcb_wr_tracker:stream_err[52]} 650
+  {tcb_wr_tracker:stream_err[51]} 650
+  {tcb_wr_tracker:stream_err[50]} 676
+  {tcb_wr_tracker:stream_err[49]} 652
+  {tcb_wr_tracker:stream_err[48]} 652
+  {tcb_wr_tracker:stream_err[47]} 662
+  {tcb_wr_tracker:stream_err[46]} 657
+  {tcb_wr_tracker:stream_err[45]} 652
+  {tcb_wr_tracker:stream_err[44]} 654
+  {tcb_wr_tracker:stream_err[43]} 660
+  {tcb_wr_tracker:stream_err[42]} 658
+  {tcb_wr_tracker:stream_err[41]} 656
   {tcb_wr_tracker:stream_err[40]} 696
-  {tcb_wr_tracker:stream_err[39]} 650
-  {tcb_wr_tracker:stream_err[38]} 649
-  {tcb_wr_tracker:stream_err[37]} 646
-  {tcb_wr_tracker:stream_err[36]} 651
-  {tcb_wr_tracker:stream_err[35]} 653
+  {tcb_wr_tracker:stream_err[39]} 649
+  {tcb_wr_tracker:stream_err[38]} 651
+  {tcb_wr_tracker:stream_err[37]} 647
+  {tcb_wr_tracker:stream_err[36]} 650
+  {tcb_wr_tracker:stream_err[35]} 652
   {tcb_wr_tracker:stream_err[34]} 651
   {tcb_wr_tracker:stream_err[33]} 646
-  {tcb_wr_tracker:stream_err[32]} 665
-  {tcb_wr_tracker:stream_err[31]} 649
-  {tcb_wr_tracker:stream_err[30]} 640
-  {tcb_wr_tracker:stream_err[29]} 653
-  {tcb_wr_tracker:stream_err[28]} 647
-  {tcb_wr_tracker:stream_err[27]} 652
-  {tcb_wr_tracker:stream_err[26]} 652
-  {tcb_wr_tracker:stream_err[25]} 642
-  {tcb_wr_tracker:stream_err[24]} 642
-  {tcb_wr_tracker:stream_err[23]} 654
-  {tcb_wr_tracker:stream_err[22]} 669
-  {tcb_wr_tracker:stream_err[21]} 659
-  {tcb_wr_tracker:stream_err[20]} 654
-  {tcb_wr_tracker:stream_err[19]} 655
-  {tcb_wr_tracker:stream_err[18]} 653
-  {tcb_wr_tracker:stream_err[17]} 653
-  {tcb_wr_tracker:stream_err[16]} 653
-  {tcb_wr_tracker:stream_err[15]} 653
-  {tcb_wr_tracker:stream_err[14]} 652
-  {tcb_wr_tracker:stream_err[13]} 651
-  {tcb_wr_tracker:stream_err[12]} 651
-  {tcb_wr_tracker:stream_err[11]} 653
-  {tcb_wr_tracker:stream_err[10]} 655
-  {tcb_wr_tracker:stream_err[9]} 651
-  {tcb_wr_tracker:stream_err[8]} 683
-  {tcb_wr_tracker:stream_err[7]} 650
-  {tcb_wr_tracker:stream_err[6]} 654
-  {tcb_wr_tracker:stream_err[5]} 621
-  {tcb_wr_tracker:stream_err[4]} 656
-  {tcb_wr_tracker:stream_err[3]} 664
-  {tcb_wr_tracker:stream_err[2]} 665
-  {tcb_wr_tracker:stream_err[1]} 630
-  {tcb_wr_tracker:stream_err[0]} 666
+  {tcb_wr_tracker:stream_err[32]} 647
+  {tcb_wr_tracker:stream_err[31]} 638
+  {tcb_wr_tracker:stream_err[30]} 636
+  {tcb_wr_tracker:stream_err[29]} 669
+  {tcb_wr_tracker:stream_err[28]} 639
+  {tcb_wr_tracker:stream_err[27]} 665
+  {tcb_wr_tracker:stream_err[26]} 642
+  {tcb_wr_tracker:stream_err[25]} 641
+  {tcb_wr_tracker:stream_err[24]} 641
+  {tcb_wr_tracker:stream_err[23]} 668
+  {tcb_wr_tracker:stream_err[22]} 668
+  {tcb_wr_tracker:stream_err[21]} 668
+  {tcb_wr_tracker:stream_err[20]} 668
+  {tcb_wr_tracker:stream_err[19]} 667
+  {tcb_wr_tracker:stream_err[18]} 665
+  {tcb_wr_tracker:stream_err[17]} 668
+  {tcb_wr_tracker:stream_err[16]} 668
+  {tcb_wr_tracker:stream_err[15]} 651
+  {tcb_wr_tracker:stream_err[14]} 657
+  {tcb_wr_tracker:stream_err[13]} 652
+  {tcb_wr_tracker:stream_err[12]} 652
+  {tcb_wr_tracker:stream_err[11]} 651
+  {tcb_wr_tracker:stream_err[10]} 653
+  {tcb_wr_tracker:stream_err[9]} 652
+  {tcb_wr_tracker:stream_err[8]} 672
+  {tcb_wr_tracker:stream_err[7]} 659
+  {tcb_wr_tracker:stream_err[6]} 653
+  {tcb_wr_tracker:stream_err[5]} 649
+  {tcb_wr_tracker:stream_err[4]} 660
+  {tcb_wr_tracker:stream_err[3]} 698
+  {tcb_wr_tracker:stream_err[2]} 702
+  {tcb_wr_tracker:stream_err[1]} 652
+  {tcb_wr_tracker:stream_err[0]} 727
   tcb_wr_tracker:ev_writeback 374
   tcb_wr_tracker:m_err_valid 333
   {tcb_wr_tracker:m_err_stream[5]} 919
   {tcb_wr_tracker:m_err_stream[4]} 948
   {tcb_wr_tracker:m_err_stream[3]} 912
-  {tcb_wr_tracker:m_err_stream[2]} 933
-  {tcb_wr_tracker:m_err_stream[1]} 1015
-  {tcb_wr_tracker:m_err_stream[0]} 926
+  {tcb_wr_tracker:m_err_stream[2]} 926
+  {tcb_wr_tracker:m_err_stream[1]} 1010
+  {tcb_wr_tracker:m_err_stream[0]} 936
   tcb_wr_tracker:m_err_id 1054
   tcb_wr_tracker:m_err_addr 1054
-  tcb_wr_tracker:idle 1430
-  tcb_wr_tracker:s_alloc_valid 1244
-  tcb_wr_tracker:s_alloc_ready 776
-  {tcb_wr_tracker:s_alloc_idx[4]} 825
-  {tcb_wr_tracker:s_alloc_idx[3]} 897
+  tcb_wr_tracker:idle 1441
+  tcb_wr_tracker:s_alloc_valid 1225
+  tcb_wr_tracker:s_alloc_ready 851
+  {tcb_wr_tracker:s_alloc_idx[4]} 824
+  {tcb_wr_tracker:s_alloc_idx[3]} 896
   {tcb_wr_tracker:s_alloc_idx[2]} 831
-  {tcb_wr_tracker:s_alloc_idx[1]} 828
+  {tcb_wr_tracker:s_alloc_idx[1]} 823
   {tcb_wr_tracker:s_alloc_idx[0]} 828
   {tcb_wr_tracker:s_alloc_stream[5]} 1165
   {tcb_wr_tracker:s_alloc_stream[4]} 1171
@@ -12656,10 +12652,10 @@ array set port_boundary {
   {tcb_wr_tracker:s_alloc_stream[2]} 1175
   {tcb_wr_tracker:s_alloc_stream[1]} 1162
   {tcb_wr_tracker:s_alloc_stream[0]} 1161
-  tcb_wr_tracker:s_alloc_class 354
+  tcb_wr_tracker:s_alloc_class 333
   tcb_wr_tracker:s_alloc_relaxed 1015
   tcb_wr_tracker:s_alloc_nosnoop 1015
-  tcb_wr_tracker:s_alloc_atop 945
+  tcb_wr_tracker:s_alloc_atop 947
   tcb_wr_tracker:s_alloc_opnd 1124
   tcb_wr_tracker:s_alloc_id 1124
   tcb_wr_tracker:s_alloc_tag 1124
@@ -12711,38 +12707,38 @@ array set port_boundary {
   {tcb_wr_tracker:free_count[2]} 669
   {tcb_wr_tracker:free_count[1]} 603
   {tcb_wr_tracker:free_count[0]} 602
-  {tcb_wr_tracker:ack_due_vec[31]} 1409
-  {tcb_wr_tracker:ack_due_vec[30]} 1376
-  {tcb_wr_tracker:ack_due_vec[29]} 1261
-  {tcb_wr_tracker:ack_due_vec[28]} 1296
-  {tcb_wr_tracker:ack_due_vec[27]} 1363
-  {tcb_wr_tracker:ack_due_vec[26]} 1400
-  {tcb_wr_tracker:ack_due_vec[25]} 1268
-  {tcb_wr_tracker:ack_due_vec[24]} 1328
-  {tcb_wr_tracker:ack_due_vec[23]} 1319
-  {tcb_wr_tracker:ack_due_vec[22]} 1363
-  {tcb_wr_tracker:ack_due_vec[21]} 1285
-  {tcb_wr_tracker:ack_due_vec[20]} 1288
-  {tcb_wr_tracker:ack_due_vec[19]} 1348
-  {tcb_wr_tracker:ack_due_vec[18]} 1397
-  {tcb_wr_tracker:ack_due_vec[17]} 1332
-  {tcb_wr_tracker:ack_due_vec[16]} 1334
-  {tcb_wr_tracker:ack_due_vec[15]} 1279
-  {tcb_wr_tracker:ack_due_vec[14]} 1371
-  {tcb_wr_tracker:ack_due_vec[13]} 1320
-  {tcb_wr_tracker:ack_due_vec[12]} 1332
-  {tcb_wr_tracker:ack_due_vec[11]} 1346
-  {tcb_wr_tracker:ack_due_vec[10]} 1376
-  {tcb_wr_tracker:ack_due_vec[9]} 1302
-  {tcb_wr_tracker:ack_due_vec[8]} 1308
-  {tcb_wr_tracker:ack_due_vec[7]} 1341
-  {tcb_wr_tracker:ack_due_vec[6]} 1357
-  {tcb_wr_tracker:ack_due_vec[5]} 1340
-  {tcb_wr_tracker:ack_due_vec[4]} 1347
-  {tcb_wr_tracker:ack_due_vec[3]} 1299
-  {tcb_wr_tracker:ack_due_vec[2]} 1301
-  {tcb_wr_tracker:ack_due_vec[1]} 1303
-  {tcb_wr_tracker:ack_due_vec[0]} 1305
+  {tcb_wr_tracker:ack_due_vec[31]} 1406
+  {tcb_wr_tracker:ack_due_vec[30]} 1436
+  {tcb_wr_tracker:ack_due_vec[29]} 1327
+  {tcb_wr_tracker:ack_due_vec[28]} 1353
+  {tcb_wr_tracker:ack_due_vec[27]} 1362
+  {tcb_wr_tracker:ack_due_vec[26]} 1368
+  {tcb_wr_tracker:ack_due_vec[25]} 1278
+  {tcb_wr_tracker:ack_due_vec[24]} 1311
+  {tcb_wr_tracker:ack_due_vec[23]} 1341
+  {tcb_wr_tracker:ack_due_vec[22]} 1376
+  {tcb_wr_tracker:ack_due_vec[21]} 1306
+  {tcb_wr_tracker:ack_due_vec[20]} 1311
+  {tcb_wr_tracker:ack_due_vec[19]} 1388
+  {tcb_wr_tracker:ack_due_vec[18]} 1427
+  {tcb_wr_tracker:ack_due_vec[17]} 1358
+  {tcb_wr_tracker:ack_due_vec[16]} 1356
+  {tcb_wr_tracker:ack_due_vec[15]} 1385
+  {tcb_wr_tracker:ack_due_vec[14]} 1439
+  {tcb_wr_tracker:ack_due_vec[13]} 1360
+  {tcb_wr_tracker:ack_due_vec[12]} 1384
+  {tcb_wr_tracker:ack_due_vec[11]} 1391
+  {tcb_wr_tracker:ack_due_vec[10]} 1431
+  {tcb_wr_tracker:ack_due_vec[9]} 1388
+  {tcb_wr_tracker:ack_due_vec[8]} 1397
+  {tcb_wr_tracker:ack_due_vec[7]} 1401
+  {tcb_wr_tracker:ack_due_vec[6]} 1445
+  {tcb_wr_tracker:ack_due_vec[5]} 1399
+  {tcb_wr_tracker:ack_due_vec[4]} 1406
+  {tcb_wr_tracker:ack_due_vec[3]} 1367
+  {tcb_wr_tracker:ack_due_vec[2]} 1365
+  {tcb_wr_tracker:ack_due_vec[1]} 1365
+  {tcb_wr_tracker:ack_due_vec[0]} 1356
   {tcb_wr_tracker:class_held[23]} 456
   {tcb_wr_tracker:class_held[22]} 449
   {tcb_wr_tracker:class_held[21]} 436
@@ -12767,7 +12763,7 @@ array set port_boundary {
   {tcb_wr_tracker:class_held[2]} 388
   {tcb_wr_tracker:class_held[1]} 376
   {tcb_wr_tracker:class_held[0]} 380
-  tcb_wr_tracker:class_allow 345
+  tcb_wr_tracker:class_allow 324
   tcb_wr_tracker:s_wdone_valid 633
   {tcb_wr_tracker:s_wdone_idx[4]} 701
   {tcb_wr_tracker:s_wdone_idx[3]} 620
@@ -12845,285 +12841,285 @@ array set port_boundary {
   {tcb_wr_tracker:m_retire_tag[1]} 419
   {tcb_wr_tracker:m_retire_tag[0]} 430
   tcb_wr_tracker:m_retire_err 399
-  tcb_wr_tracker:s_wlink_valid 484
-  {tcb_wr_tracker:s_wlink_idx[4]} 541
-  {tcb_wr_tracker:s_wlink_idx[3]} 597
-  {tcb_wr_tracker:s_wlink_idx[2]} 564
-  {tcb_wr_tracker:s_wlink_idx[1]} 552
-  {tcb_wr_tracker:s_wlink_idx[0]} 559
-  tcb_wr_tracker:s_wlink_head 592
+  tcb_wr_tracker:s_wlink_valid 471
+  {tcb_wr_tracker:s_wlink_idx[4]} 525
+  {tcb_wr_tracker:s_wlink_idx[3]} 592
+  {tcb_wr_tracker:s_wlink_idx[2]} 604
+  {tcb_wr_tracker:s_wlink_idx[1]} 570
+  {tcb_wr_tracker:s_wlink_idx[0]} 561
+  tcb_wr_tracker:s_wlink_head 593
   {tcb_wr_tracker:s_wlink_pred[5]} 677
-  {tcb_wr_tracker:s_wlink_pred[4]} 683
-  {tcb_wr_tracker:s_wlink_pred[3]} 663
-  {tcb_wr_tracker:s_wlink_pred[2]} 695
-  {tcb_wr_tracker:s_wlink_pred[1]} 727
-  {tcb_wr_tracker:s_wlink_pred[0]} 716
-  tcb_wr_tracker:s_rlink_valid 527
+  {tcb_wr_tracker:s_wlink_pred[4]} 706
+  {tcb_wr_tracker:s_wlink_pred[3]} 679
+  {tcb_wr_tracker:s_wlink_pred[2]} 712
+  {tcb_wr_tracker:s_wlink_pred[1]} 708
+  {tcb_wr_tracker:s_wlink_pred[0]} 728
+  tcb_wr_tracker:s_rlink_valid 525
   {tcb_wr_tracker:s_rlink_idx[4]} 991
   {tcb_wr_tracker:s_rlink_idx[3]} 983
   {tcb_wr_tracker:s_rlink_idx[2]} 986
   {tcb_wr_tracker:s_rlink_idx[1]} 989
-  {tcb_wr_tracker:s_rlink_idx[0]} 977
-  tcb_wr_tracker:s_rlink_head 516
-  {tcb_wr_tracker:s_rlink_pred[5]} 588
-  {tcb_wr_tracker:s_rlink_pred[4]} 651
-  {tcb_wr_tracker:s_rlink_pred[3]} 688
-  {tcb_wr_tracker:s_rlink_pred[2]} 694
+  {tcb_wr_tracker:s_rlink_idx[0]} 1042
+  tcb_wr_tracker:s_rlink_head 514
+  {tcb_wr_tracker:s_rlink_pred[5]} 587
+  {tcb_wr_tracker:s_rlink_pred[4]} 648
+  {tcb_wr_tracker:s_rlink_pred[3]} 699
+  {tcb_wr_tracker:s_rlink_pred[2]} 693
   {tcb_wr_tracker:s_rlink_pred[1]} 658
   {tcb_wr_tracker:s_rlink_pred[0]} 658
-  {tcb_wr_tracker:insert_match_vec[31]} 818
-  {tcb_wr_tracker:insert_match_vec[30]} 825
-  {tcb_wr_tracker:insert_match_vec[29]} 789
-  {tcb_wr_tracker:insert_match_vec[28]} 781
-  {tcb_wr_tracker:insert_match_vec[27]} 809
-  {tcb_wr_tracker:insert_match_vec[26]} 799
-  {tcb_wr_tracker:insert_match_vec[25]} 800
-  {tcb_wr_tracker:insert_match_vec[24]} 783
-  {tcb_wr_tracker:insert_match_vec[23]} 826
-  {tcb_wr_tracker:insert_match_vec[22]} 802
+  {tcb_wr_tracker:insert_match_vec[31]} 827
+  {tcb_wr_tracker:insert_match_vec[30]} 807
+  {tcb_wr_tracker:insert_match_vec[29]} 845
+  {tcb_wr_tracker:insert_match_vec[28]} 806
+  {tcb_wr_tracker:insert_match_vec[27]} 835
+  {tcb_wr_tracker:insert_match_vec[26]} 843
+  {tcb_wr_tracker:insert_match_vec[25]} 823
+  {tcb_wr_tracker:insert_match_vec[24]} 854
+  {tcb_wr_tracker:insert_match_vec[23]} 843
+  {tcb_wr_tracker:insert_match_vec[22]} 817
   {tcb_wr_tracker:insert_match_vec[21]} 786
-  {tcb_wr_tracker:insert_match_vec[20]} 838
-  {tcb_wr_tracker:insert_match_vec[19]} 829
-  {tcb_wr_tracker:insert_match_vec[18]} 830
-  {tcb_wr_tracker:insert_match_vec[17]} 811
-  {tcb_wr_tracker:insert_match_vec[16]} 821
-  {tcb_wr_tracker:insert_match_vec[15]} 785
-  {tcb_wr_tracker:insert_match_vec[14]} 810
-  {tcb_wr_tracker:insert_match_vec[13]} 761
-  {tcb_wr_tracker:insert_match_vec[12]} 775
-  {tcb_wr_tracker:insert_match_vec[11]} 807
-  {tcb_wr_tracker:insert_match_vec[10]} 831
-  {tcb_wr_tracker:insert_match_vec[9]} 821
-  {tcb_wr_tracker:insert_match_vec[8]} 816
-  {tcb_wr_tracker:insert_match_vec[7]} 792
-  {tcb_wr_tracker:insert_match_vec[6]} 793
-  {tcb_wr_tracker:insert_match_vec[5]} 772
-  {tcb_wr_tracker:insert_match_vec[4]} 755
-  {tcb_wr_tracker:insert_match_vec[3]} 799
-  {tcb_wr_tracker:insert_match_vec[2]} 733
-  {tcb_wr_tracker:insert_match_vec[1]} 715
-  {tcb_wr_tracker:insert_match_vec[0]} 717
-  {tcb_wr_tracker:head_vec[31]} 471
-  {tcb_wr_tracker:head_vec[30]} 471
-  {tcb_wr_tracker:head_vec[29]} 442
-  {tcb_wr_tracker:head_vec[28]} 448
-  {tcb_wr_tracker:head_vec[27]} 462
-  {tcb_wr_tracker:head_vec[26]} 456
-  {tcb_wr_tracker:head_vec[25]} 457
-  {tcb_wr_tracker:head_vec[24]} 456
-  {tcb_wr_tracker:head_vec[23]} 478
+  {tcb_wr_tracker:insert_match_vec[20]} 803
+  {tcb_wr_tracker:insert_match_vec[19]} 817
+  {tcb_wr_tracker:insert_match_vec[18]} 820
+  {tcb_wr_tracker:insert_match_vec[17]} 812
+  {tcb_wr_tracker:insert_match_vec[16]} 824
+  {tcb_wr_tracker:insert_match_vec[15]} 830
+  {tcb_wr_tracker:insert_match_vec[14]} 812
+  {tcb_wr_tracker:insert_match_vec[13]} 816
+  {tcb_wr_tracker:insert_match_vec[12]} 792
+  {tcb_wr_tracker:insert_match_vec[11]} 805
+  {tcb_wr_tracker:insert_match_vec[10]} 801
+  {tcb_wr_tracker:insert_match_vec[9]} 817
+  {tcb_wr_tracker:insert_match_vec[8]} 799
+  {tcb_wr_tracker:insert_match_vec[7]} 798
+  {tcb_wr_tracker:insert_match_vec[6]} 801
+  {tcb_wr_tracker:insert_match_vec[5]} 794
+  {tcb_wr_tracker:insert_match_vec[4]} 759
+  {tcb_wr_tracker:insert_match_vec[3]} 809
+  {tcb_wr_tracker:insert_match_vec[2]} 715
+  {tcb_wr_tracker:insert_match_vec[1]} 733
+  {tcb_wr_tracker:insert_match_vec[0]} 744
+  {tcb_wr_tracker:head_vec[31]} 513
+  {tcb_wr_tracker:head_vec[30]} 509
+  {tcb_wr_tracker:head_vec[29]} 471
+  {tcb_wr_tracker:head_vec[28]} 481
+  {tcb_wr_tracker:head_vec[27]} 486
+  {tcb_wr_tracker:head_vec[26]} 482
+  {tcb_wr_tracker:head_vec[25]} 474
+  {tcb_wr_tracker:head_vec[24]} 451
+  {tcb_wr_tracker:head_vec[23]} 479
   {tcb_wr_tracker:head_vec[22]} 467
-  {tcb_wr_tracker:head_vec[21]} 450
-  {tcb_wr_tracker:head_vec[20]} 462
-  {tcb_wr_tracker:head_vec[19]} 464
-  {tcb_wr_tracker:head_vec[18]} 466
-  {tcb_wr_tracker:head_vec[17]} 453
-  {tcb_wr_tracker:head_vec[16]} 475
-  {tcb_wr_tracker:head_vec[15]} 468
-  {tcb_wr_tracker:head_vec[14]} 465
-  {tcb_wr_tracker:head_vec[13]} 437
-  {tcb_wr_tracker:head_vec[12]} 444
-  {tcb_wr_tracker:head_vec[11]} 486
-  {tcb_wr_tracker:head_vec[10]} 474
-  {tcb_wr_tracker:head_vec[9]} 473
-  {tcb_wr_tracker:head_vec[8]} 473
-  {tcb_wr_tracker:head_vec[7]} 454
-  {tcb_wr_tracker:head_vec[6]} 455
-  {tcb_wr_tracker:head_vec[5]} 460
-  {tcb_wr_tracker:head_vec[4]} 461
-  {tcb_wr_tracker:head_vec[3]} 472
-  {tcb_wr_tracker:head_vec[2]} 445
-  {tcb_wr_tracker:head_vec[1]} 447
-  {tcb_wr_tracker:head_vec[0]} 448
-  tcb_wr_tracker:m_leave_valid 1125
-  {tcb_wr_tracker:m_leave_idx[4]} 1186
-  {tcb_wr_tracker:m_leave_idx[3]} 1068
-  {tcb_wr_tracker:m_leave_idx[2]} 1071
-  {tcb_wr_tracker:m_leave_idx[1]} 1061
-  {tcb_wr_tracker:m_leave_idx[0]} 1000
+  {tcb_wr_tracker:head_vec[21]} 451
+  {tcb_wr_tracker:head_vec[20]} 468
+  {tcb_wr_tracker:head_vec[19]} 476
+  {tcb_wr_tracker:head_vec[18]} 473
+  {tcb_wr_tracker:head_vec[17]} 484
+  {tcb_wr_tracker:head_vec[16]} 469
+  {tcb_wr_tracker:head_vec[15]} 476
+  {tcb_wr_tracker:head_vec[14]} 450
+  {tcb_wr_tracker:head_vec[13]} 455
+  {tcb_wr_tracker:head_vec[12]} 454
+  {tcb_wr_tracker:head_vec[11]} 471
+  {tcb_wr_tracker:head_vec[10]} 463
+  {tcb_wr_tracker:head_vec[9]} 475
+  {tcb_wr_tracker:head_vec[8]} 458
+  {tcb_wr_tracker:head_vec[7]} 462
+  {tcb_wr_tracker:head_vec[6]} 468
+  {tcb_wr_tracker:head_vec[5]} 448
+  {tcb_wr_tracker:head_vec[4]} 443
+  {tcb_wr_tracker:head_vec[3]} 447
+  {tcb_wr_tracker:head_vec[2]} 463
+  {tcb_wr_tracker:head_vec[1]} 450
+  {tcb_wr_tracker:head_vec[0]} 457
+  tcb_wr_tracker:m_leave_valid 1113
+  {tcb_wr_tracker:m_leave_idx[4]} 1151
+  {tcb_wr_tracker:m_leave_idx[3]} 1095
+  {tcb_wr_tracker:m_leave_idx[2]} 1042
+  {tcb_wr_tracker:m_leave_idx[1]} 1028
+  {tcb_wr_tracker:m_leave_idx[0]} 963
   tcb_wr_tracker:m_poison_valid 616
   {tcb_wr_tracker:m_poison_idx[4]} 588
   {tcb_wr_tracker:m_poison_idx[3]} 555
   {tcb_wr_tracker:m_poison_idx[2]} 600
-  {tcb_wr_tracker:m_poison_idx[1]} 615
-  {tcb_wr_tracker:m_poison_idx[0]} 643
-  tcb_wr_tracker:s_poison_valid 711
-  {tcb_wr_tracker:s_poison_idx[4]} 722
-  {tcb_wr_tracker:s_poison_idx[3]} 691
-  {tcb_wr_tracker:s_poison_idx[2]} 719
-  {tcb_wr_tracker:s_poison_idx[1]} 705
-  {tcb_wr_tracker:s_poison_idx[0]} 720
-  {tcb_wr_tracker:acq_req_vec[31]} 663
-  {tcb_wr_tracker:acq_req_vec[30]} 664
-  {tcb_wr_tracker:acq_req_vec[29]} 650
-  {tcb_wr_tracker:acq_req_vec[28]} 639
-  {tcb_wr_tracker:acq_req_vec[27]} 657
-  {tcb_wr_tracker:acq_req_vec[26]} 662
-  {tcb_wr_tracker:acq_req_vec[25]} 654
-  {tcb_wr_tracker:acq_req_vec[24]} 683
-  {tcb_wr_tracker:acq_req_vec[23]} 661
-  {tcb_wr_tracker:acq_req_vec[22]} 677
-  {tcb_wr_tracker:acq_req_vec[21]} 641
-  {tcb_wr_tracker:acq_req_vec[20]} 663
-  {tcb_wr_tracker:acq_req_vec[19]} 621
-  {tcb_wr_tracker:acq_req_vec[18]} 626
-  {tcb_wr_tracker:acq_req_vec[17]} 647
-  {tcb_wr_tracker:acq_req_vec[16]} 624
-  {tcb_wr_tracker:acq_req_vec[15]} 703
-  {tcb_wr_tracker:acq_req_vec[14]} 694
+  {tcb_wr_tracker:m_poison_idx[1]} 610
+  {tcb_wr_tracker:m_poison_idx[0]} 611
+  tcb_wr_tracker:s_poison_valid 790
+  {tcb_wr_tracker:s_poison_idx[4]} 729
+  {tcb_wr_tracker:s_poison_idx[3]} 702
+  {tcb_wr_tracker:s_poison_idx[2]} 725
+  {tcb_wr_tracker:s_poison_idx[1]} 685
+  {tcb_wr_tracker:s_poison_idx[0]} 644
+  {tcb_wr_tracker:acq_req_vec[31]} 639
+  {tcb_wr_tracker:acq_req_vec[30]} 638
+  {tcb_wr_tracker:acq_req_vec[29]} 644
+  {tcb_wr_tracker:acq_req_vec[28]} 661
+  {tcb_wr_tracker:acq_req_vec[27]} 668
+  {tcb_wr_tracker:acq_req_vec[26]} 669
+  {tcb_wr_tracker:acq_req_vec[25]} 624
+  {tcb_wr_tracker:acq_req_vec[24]} 681
+  {tcb_wr_tracker:acq_req_vec[23]} 611
+  {tcb_wr_tracker:acq_req_vec[22]} 678
+  {tcb_wr_tracker:acq_req_vec[21]} 662
+  {tcb_wr_tracker:acq_req_vec[20]} 621
+  {tcb_wr_tracker:acq_req_vec[19]} 618
+  {tcb_wr_tracker:acq_req_vec[18]} 597
+  {tcb_wr_tracker:acq_req_vec[17]} 638
+  {tcb_wr_tracker:acq_req_vec[16]} 613
+  {tcb_wr_tracker:acq_req_vec[15]} 670
+  {tcb_wr_tracker:acq_req_vec[14]} 627
   {tcb_wr_tracker:acq_req_vec[13]} 620
-  {tcb_wr_tracker:acq_req_vec[12]} 681
-  {tcb_wr_tracker:acq_req_vec[11]} 637
-  {tcb_wr_tracker:acq_req_vec[10]} 670
-  {tcb_wr_tracker:acq_req_vec[9]} 643
-  {tcb_wr_tracker:acq_req_vec[8]} 600
-  {tcb_wr_tracker:acq_req_vec[7]} 608
-  {tcb_wr_tracker:acq_req_vec[6]} 665
-  {tcb_wr_tracker:acq_req_vec[5]} 642
-  {tcb_wr_tracker:acq_req_vec[4]} 586
-  {tcb_wr_tracker:acq_req_vec[3]} 648
-  {tcb_wr_tracker:acq_req_vec[2]} 630
-  {tcb_wr_tracker:acq_req_vec[1]} 656
-  {tcb_wr_tracker:acq_req_vec[0]} 632
-  {tcb_wr_tracker:acq_lat_vec[31]} 403
-  {tcb_wr_tracker:acq_lat_vec[30]} 402
-  {tcb_wr_tracker:acq_lat_vec[29]} 431
-  {tcb_wr_tracker:acq_lat_vec[28]} 387
-  {tcb_wr_tracker:acq_lat_vec[27]} 414
-  {tcb_wr_tracker:acq_lat_vec[26]} 414
-  {tcb_wr_tracker:acq_lat_vec[25]} 411
-  {tcb_wr_tracker:acq_lat_vec[24]} 410
-  {tcb_wr_tracker:acq_lat_vec[23]} 407
-  {tcb_wr_tracker:acq_lat_vec[22]} 404
-  {tcb_wr_tracker:acq_lat_vec[21]} 397
-  {tcb_wr_tracker:acq_lat_vec[20]} 405
-  {tcb_wr_tracker:acq_lat_vec[19]} 406
-  {tcb_wr_tracker:acq_lat_vec[18]} 405
-  {tcb_wr_tracker:acq_lat_vec[17]} 408
-  {tcb_wr_tracker:acq_lat_vec[16]} 403
-  {tcb_wr_tracker:acq_lat_vec[15]} 406
-  {tcb_wr_tracker:acq_lat_vec[14]} 406
-  {tcb_wr_tracker:acq_lat_vec[13]} 402
-  {tcb_wr_tracker:acq_lat_vec[12]} 386
-  {tcb_wr_tracker:acq_lat_vec[11]} 406
-  {tcb_wr_tracker:acq_lat_vec[10]} 416
-  {tcb_wr_tracker:acq_lat_vec[9]} 404
-  {tcb_wr_tracker:acq_lat_vec[8]} 413
-  {tcb_wr_tracker:acq_lat_vec[7]} 396
-  {tcb_wr_tracker:acq_lat_vec[6]} 395
-  {tcb_wr_tracker:acq_lat_vec[5]} 389
+  {tcb_wr_tracker:acq_req_vec[12]} 645
+  {tcb_wr_tracker:acq_req_vec[11]} 612
+  {tcb_wr_tracker:acq_req_vec[10]} 601
+  {tcb_wr_tracker:acq_req_vec[9]} 631
+  {tcb_wr_tracker:acq_req_vec[8]} 656
+  {tcb_wr_tracker:acq_req_vec[7]} 655
+  {tcb_wr_tracker:acq_req_vec[6]} 670
+  {tcb_wr_tracker:acq_req_vec[5]} 624
+  {tcb_wr_tracker:acq_req_vec[4]} 628
+  {tcb_wr_tracker:acq_req_vec[3]} 664
+  {tcb_wr_tracker:acq_req_vec[2]} 629
+  {tcb_wr_tracker:acq_req_vec[1]} 645
+  {tcb_wr_tracker:acq_req_vec[0]} 605
+  {tcb_wr_tracker:acq_lat_vec[31]} 404
+  {tcb_wr_tracker:acq_lat_vec[30]} 399
+  {tcb_wr_tracker:acq_lat_vec[29]} 407
+  {tcb_wr_tracker:acq_lat_vec[28]} 397
+  {tcb_wr_tracker:acq_lat_vec[27]} 416
+  {tcb_wr_tracker:acq_lat_vec[26]} 407
+  {tcb_wr_tracker:acq_lat_vec[25]} 392
+  {tcb_wr_tracker:acq_lat_vec[24]} 412
+  {tcb_wr_tracker:acq_lat_vec[23]} 416
+  {tcb_wr_tracker:acq_lat_vec[22]} 398
+  {tcb_wr_tracker:acq_lat_vec[21]} 408
+  {tcb_wr_tracker:acq_lat_vec[20]} 422
+  {tcb_wr_tracker:acq_lat_vec[19]} 407
+  {tcb_wr_tracker:acq_lat_vec[18]} 417
+  {tcb_wr_tracker:acq_lat_vec[17]} 412
+  {tcb_wr_tracker:acq_lat_vec[16]} 406
+  {tcb_wr_tracker:acq_lat_vec[15]} 403
+  {tcb_wr_tracker:acq_lat_vec[14]} 452
+  {tcb_wr_tracker:acq_lat_vec[13]} 400
+  {tcb_wr_tracker:acq_lat_vec[12]} 388
+  {tcb_wr_tracker:acq_lat_vec[11]} 410
+  {tcb_wr_tracker:acq_lat_vec[10]} 406
+  {tcb_wr_tracker:acq_lat_vec[9]} 402
+  {tcb_wr_tracker:acq_lat_vec[8]} 415
+  {tcb_wr_tracker:acq_lat_vec[7]} 407
+  {tcb_wr_tracker:acq_lat_vec[6]} 393
+  {tcb_wr_tracker:acq_lat_vec[5]} 400
   {tcb_wr_tracker:acq_lat_vec[4]} 389
-  {tcb_wr_tracker:acq_lat_vec[3]} 401
-  {tcb_wr_tracker:acq_lat_vec[2]} 407
-  {tcb_wr_tracker:acq_lat_vec[1]} 409
-  {tcb_wr_tracker:acq_lat_vec[0]} 420
+  {tcb_wr_tracker:acq_lat_vec[3]} 396
+  {tcb_wr_tracker:acq_lat_vec[2]} 410
+  {tcb_wr_tracker:acq_lat_vec[1]} 416
+  {tcb_wr_tracker:acq_lat_vec[0]} 425
   {tcb_wr_tracker:acq_stream_bus[191]} 480
-  {tcb_wr_tracker:acq_stream_bus[190]} 439
-  {tcb_wr_tracker:acq_stream_bus[189]} 510
+  {tcb_wr_tracker:acq_stream_bus[190]} 442
+  {tcb_wr_tracker:acq_stream_bus[189]} 514
   {tcb_wr_tracker:acq_stream_bus[188]} 529
-  {tcb_wr_tracker:acq_stream_bus[187]} 520
+  {tcb_wr_tracker:acq_stream_bus[187]} 519
   {tcb_wr_tracker:acq_stream_bus[186]} 542
-  {tcb_wr_tracker:acq_stream_bus[185]} 432
-  {tcb_wr_tracker:acq_stream_bus[184]} 461
-  {tcb_wr_tracker:acq_stream_bus[183]} 433
-  {tcb_wr_tracker:acq_stream_bus[182]} 505
+  {tcb_wr_tracker:acq_stream_bus[185]} 436
+  {tcb_wr_tracker:acq_stream_bus[184]} 465
+  {tcb_wr_tracker:acq_stream_bus[183]} 440
+  {tcb_wr_tracker:acq_stream_bus[182]} 504
   {tcb_wr_tracker:acq_stream_bus[181]} 464
-  {tcb_wr_tracker:acq_stream_bus[180]} 489
+  {tcb_wr_tracker:acq_stream_bus[180]} 490
   {tcb_wr_tracker:acq_stream_bus[179]} 499
   {tcb_wr_tracker:acq_stream_bus[178]} 470
-  {tcb_wr_tracker:acq_stream_bus[177]} 496
+  {tcb_wr_tracker:acq_stream_bus[177]} 494
   {tcb_wr_tracker:acq_stream_bus[176]} 518
   {tcb_wr_tracker:acq_stream_bus[175]} 503
-  {tcb_wr_tracker:acq_stream_bus[174]} 505
-  {tcb_wr_tracker:acq_stream_bus[173]} 465
-  {tcb_wr_tracker:acq_stream_bus[172]} 474
-  {tcb_wr_tracker:acq_stream_bus[171]} 484
+  {tcb_wr_tracker:acq_stream_bus[174]} 504
+  {tcb_wr_tracker:acq_stream_bus[173]} 466
+  {tcb_wr_tracker:acq_stream_bus[172]} 471
+  {tcb_wr_tracker:acq_stream_bus[171]} 485
   {tcb_wr_tracker:acq_stream_bus[170]} 515
   {tcb_wr_tracker:acq_stream_bus[169]} 476
-  {tcb_wr_tracker:acq_stream_bus[168]} 540
+  {tcb_wr_tracker:acq_stream_bus[168]} 539
   {tcb_wr_tracker:acq_stream_bus[167]} 475
-  {tcb_wr_tracker:acq_stream_bus[166]} 457
-  {tcb_wr_tracker:acq_stream_bus[165]} 488
+  {tcb_wr_tracker:acq_stream_bus[166]} 454
+  {tcb_wr_tracker:acq_stream_bus[165]} 485
   {tcb_wr_tracker:acq_stream_bus[164]} 500
   {tcb_wr_tracker:acq_stream_bus[163]} 459
-  {tcb_wr_tracker:acq_stream_bus[162]} 525
-  {tcb_wr_tracker:acq_stream_bus[161]} 448
+  {tcb_wr_tracker:acq_stream_bus[162]} 524
+  {tcb_wr_tracker:acq_stream_bus[161]} 445
   {tcb_wr_tracker:acq_stream_bus[160]} 446
-  {tcb_wr_tracker:acq_stream_bus[159]} 465
-  {tcb_wr_tracker:acq_stream_bus[158]} 477
-  {tcb_wr_tracker:acq_stream_bus[157]} 469
-  {tcb_wr_tracker:acq_stream_bus[156]} 504
+  {tcb_wr_tracker:acq_stream_bus[159]} 459
+  {tcb_wr_tracker:acq_stream_bus[158]} 476
+  {tcb_wr_tracker:acq_stream_bus[157]} 470
+  {tcb_wr_tracker:acq_stream_bus[156]} 503
   {tcb_wr_tracker:acq_stream_bus[155]} 491
-  {tcb_wr_tracker:acq_stream_bus[154]} 447
-  {tcb_wr_tracker:acq_stream_bus[153]} 478
+  {tcb_wr_tracker:acq_stream_bus[154]} 454
+  {tcb_wr_tracker:acq_stream_bus[153]} 487
   {tcb_wr_tracker:acq_stream_bus[152]} 508
-  {tcb_wr_tracker:acq_stream_bus[151]} 466
-  {tcb_wr_tracker:acq_stream_bus[150]} 476
-  {tcb_wr_tracker:acq_stream_bus[149]} 449
+  {tcb_wr_tracker:acq_stream_bus[151]} 465
+  {tcb_wr_tracker:acq_stream_bus[150]} 475
+  {tcb_wr_tracker:acq_stream_bus[149]} 452
   {tcb_wr_tracker:acq_stream_bus[148]} 443
-  {tcb_wr_tracker:acq_stream_bus[147]} 440
-  {tcb_wr_tracker:acq_stream_bus[146]} 457
-  {tcb_wr_tracker:acq_stream_bus[145]} 480
-  {tcb_wr_tracker:acq_stream_bus[144]} 471
-  {tcb_wr_tracker:acq_stream_bus[143]} 477
-  {tcb_wr_tracker:acq_stream_bus[142]} 457
-  {tcb_wr_tracker:acq_stream_bus[141]} 484
+  {tcb_wr_tracker:acq_stream_bus[147]} 442
+  {tcb_wr_tracker:acq_stream_bus[146]} 458
+  {tcb_wr_tracker:acq_stream_bus[145]} 481
+  {tcb_wr_tracker:acq_stream_bus[144]} 470
+  {tcb_wr_tracker:acq_stream_bus[143]} 473
+  {tcb_wr_tracker:acq_stream_bus[142]} 458
+  {tcb_wr_tracker:acq_stream_bus[141]} 480
   {tcb_wr_tracker:acq_stream_bus[140]} 505
   {tcb_wr_tracker:acq_stream_bus[139]} 501
   {tcb_wr_tracker:acq_stream_bus[138]} 494
-  {tcb_wr_tracker:acq_stream_bus[137]} 472
-  {tcb_wr_tracker:acq_stream_bus[136]} 442
+  {tcb_wr_tracker:acq_stream_bus[137]} 469
+  {tcb_wr_tracker:acq_stream_bus[136]} 436
   {tcb_wr_tracker:acq_stream_bus[135]} 464
   {tcb_wr_tracker:acq_stream_bus[134]} 480
   {tcb_wr_tracker:acq_stream_bus[133]} 476
-  {tcb_wr_tracker:acq_stream_bus[132]} 479
-  {tcb_wr_tracker:acq_stream_bus[131]} 452
-  {tcb_wr_tracker:acq_stream_bus[130]} 433
-  {tcb_wr_tracker:acq_stream_bus[129]} 446
+  {tcb_wr_tracker:acq_stream_bus[132]} 478
+  {tcb_wr_tracker:acq_stream_bus[131]} 456
+  {tcb_wr_tracker:acq_stream_bus[130]} 432
+  {tcb_wr_tracker:acq_stream_bus[129]} 456
   {tcb_wr_tracker:acq_stream_bus[128]} 506
   {tcb_wr_tracker:acq_stream_bus[127]} 488
   {tcb_wr_tracker:acq_stream_bus[126]} 527
-  {tcb_wr_tracker:acq_stream_bus[125]} 485
+  {tcb_wr_tracker:acq_stream_bus[125]} 481
   {tcb_wr_tracker:acq_stream_bus[124]} 453
-  {tcb_wr_tracker:acq_stream_bus[123]} 450
+  {tcb_wr_tracker:acq_stream_bus[123]} 443
   {tcb_wr_tracker:acq_stream_bus[122]} 498
   {tcb_wr_tracker:acq_stream_bus[121]} 461
   {tcb_wr_tracker:acq_stream_bus[120]} 485
-  {tcb_wr_tracker:acq_stream_bus[119]} 488
-  {tcb_wr_tracker:acq_stream_bus[118]} 421
-  {tcb_wr_tracker:acq_stream_bus[117]} 451
+  {tcb_wr_tracker:acq_stream_bus[119]} 492
+  {tcb_wr_tracker:acq_stream_bus[118]} 424
+  {tcb_wr_tracker:acq_stream_bus[117]} 452
   {tcb_wr_tracker:acq_stream_bus[116]} 468
-  {tcb_wr_tracker:acq_stream_bus[115]} 492
+  {tcb_wr_tracker:acq_stream_bus[115]} 493
   {tcb_wr_tracker:acq_stream_bus[114]} 523
   {tcb_wr_tracker:acq_stream_bus[113]} 468
   {tcb_wr_tracker:acq_stream_bus[112]} 478
-  {tcb_wr_tracker:acq_stream_bus[111]} 491
+  {tcb_wr_tracker:acq_stream_bus[111]} 490
   {tcb_wr_tracker:acq_stream_bus[110]} 509
   {tcb_wr_tracker:acq_stream_bus[109]} 469
   {tcb_wr_tracker:acq_stream_bus[108]} 547
-  {tcb_wr_tracker:acq_stream_bus[107]} 485
+  {tcb_wr_tracker:acq_stream_bus[107]} 482
   {tcb_wr_tracker:acq_stream_bus[106]} 421
-  {tcb_wr_tracker:acq_stream_bus[105]} 476
-  {tcb_wr_tracker:acq_stream_bus[104]} 499
+  {tcb_wr_tracker:acq_stream_bus[105]} 472
+  {tcb_wr_tracker:acq_stream_bus[104]} 500
   {tcb_wr_tracker:acq_stream_bus[103]} 491
   {tcb_wr_tracker:acq_stream_bus[102]} 484
-  {tcb_wr_tracker:acq_stream_bus[101]} 471
-  {tcb_wr_tracker:acq_stream_bus[100]} 470
-  {tcb_wr_tracker:acq_stream_bus[99]} 456
-  {tcb_wr_tracker:acq_stream_bus[98]} 482
-  {tcb_wr_tracker:acq_stream_bus[97]} 442
+  {tcb_wr_tracker:acq_stream_bus[101]} 468
+  {tcb_wr_tracker:acq_stream_bus[100]} 467
+  {tcb_wr_tracker:acq_stream_bus[99]} 459
+  {tcb_wr_tracker:acq_stream_bus[98]} 481
+  {tcb_wr_tracker:acq_stream_bus[97]} 443
   {tcb_wr_tracker:acq_stream_bus[96]} 495
-  {tcb_wr_tracker:acq_stream_bus[95]} 489
+  {tcb_wr_tracker:acq_stream_bus[95]} 488
   {tcb_wr_tracker:acq_stream_bus[94]} 480
   {tcb_wr_tracker:acq_stream_bus[93]} 485
   {tcb_wr_tracker:acq_stream_bus[92]} 547
   {tcb_wr_tracker:acq_stream_bus[91]} 498
   {tcb_wr_tracker:acq_stream_bus[90]} 499
-  {tcb_wr_tracker:acq_stream_bus[89]} 478
-  {tcb_wr_tracker:acq_stream_bus[88]} 439
-  {tcb_wr_tracker:acq_stream_bus[87]} 451
+  {tcb_wr_tracker:acq_stream_bus[89]} 479
+  {tcb_wr_tracker:acq_stream_bus[88]} 443
+  {tcb_wr_tracker:acq_stream_bus[87]} 454
   {tcb_wr_tracker:acq_stream_bus[86]} 486
-  {tcb_wr_tracker:acq_stream_bus[85]} 463
+  {tcb_wr_tracker:acq_stream_bus[85]} 462
   {tcb_wr_tracker:acq_stream_bus[84]} 491
   {tcb_wr_tracker:acq_stream_bus[83]} 461
   {tcb_wr_tracker:acq_stream_bus[82]} 448
@@ -13131,182 +13127,182 @@ array set port_boundary {
   {tcb_wr_tracker:acq_stream_bus[80]} 508
   {tcb_wr_tracker:acq_stream_bus[79]} 494
   {tcb_wr_tracker:acq_stream_bus[78]} 516
-  {tcb_wr_tracker:acq_stream_bus[77]} 445
-  {tcb_wr_tracker:acq_stream_bus[76]} 444
-  {tcb_wr_tracker:acq_stream_bus[75]} 460
+  {tcb_wr_tracker:acq_stream_bus[77]} 449
+  {tcb_wr_tracker:acq_stream_bus[76]} 438
+  {tcb_wr_tracker:acq_stream_bus[75]} 463
   {tcb_wr_tracker:acq_stream_bus[74]} 512
   {tcb_wr_tracker:acq_stream_bus[73]} 468
   {tcb_wr_tracker:acq_stream_bus[72]} 519
-  {tcb_wr_tracker:acq_stream_bus[71]} 456
+  {tcb_wr_tracker:acq_stream_bus[71]} 449
   {tcb_wr_tracker:acq_stream_bus[70]} 418
-  {tcb_wr_tracker:acq_stream_bus[69]} 478
+  {tcb_wr_tracker:acq_stream_bus[69]} 474
   {tcb_wr_tracker:acq_stream_bus[68]} 462
-  {tcb_wr_tracker:acq_stream_bus[67]} 488
+  {tcb_wr_tracker:acq_stream_bus[67]} 489
   {tcb_wr_tracker:acq_stream_bus[66]} 514
-  {tcb_wr_tracker:acq_stream_bus[65]} 449
-  {tcb_wr_tracker:acq_stream_bus[64]} 467
-  {tcb_wr_tracker:acq_stream_bus[63]} 462
+  {tcb_wr_tracker:acq_stream_bus[65]} 446
+  {tcb_wr_tracker:acq_stream_bus[64]} 470
+  {tcb_wr_tracker:acq_stream_bus[63]} 469
   {tcb_wr_tracker:acq_stream_bus[62]} 483
-  {tcb_wr_tracker:acq_stream_bus[61]} 476
-  {tcb_wr_tracker:acq_stream_bus[60]} 486
-  {tcb_wr_tracker:acq_stream_bus[59]} 454
-  {tcb_wr_tracker:acq_stream_bus[58]} 417
+  {tcb_wr_tracker:acq_stream_bus[61]} 475
+  {tcb_wr_tracker:acq_stream_bus[60]} 487
+  {tcb_wr_tracker:acq_stream_bus[59]} 450
+  {tcb_wr_tracker:acq_stream_bus[58]} 420
   {tcb_wr_tracker:acq_stream_bus[57]} 469
   {tcb_wr_tracker:acq_stream_bus[56]} 483
   {tcb_wr_tracker:acq_stream_bus[55]} 475
   {tcb_wr_tracker:acq_stream_bus[54]} 492
-  {tcb_wr_tracker:acq_stream_bus[53]} 458
-  {tcb_wr_tracker:acq_stream_bus[52]} 476
-  {tcb_wr_tracker:acq_stream_bus[51]} 458
+  {tcb_wr_tracker:acq_stream_bus[53]} 454
+  {tcb_wr_tracker:acq_stream_bus[52]} 473
+  {tcb_wr_tracker:acq_stream_bus[51]} 448
   {tcb_wr_tracker:acq_stream_bus[50]} 467
-  {tcb_wr_tracker:acq_stream_bus[49]} 464
+  {tcb_wr_tracker:acq_stream_bus[49]} 465
   {tcb_wr_tracker:acq_stream_bus[48]} 508
   {tcb_wr_tracker:acq_stream_bus[47]} 446
   {tcb_wr_tracker:acq_stream_bus[46]} 414
-  {tcb_wr_tracker:acq_stream_bus[45]} 468
+  {tcb_wr_tracker:acq_stream_bus[45]} 474
   {tcb_wr_tracker:acq_stream_bus[44]} 451
   {tcb_wr_tracker:acq_stream_bus[43]} 474
-  {tcb_wr_tracker:acq_stream_bus[42]} 504
-  {tcb_wr_tracker:acq_stream_bus[41]} 470
-  {tcb_wr_tracker:acq_stream_bus[40]} 428
-  {tcb_wr_tracker:acq_stream_bus[39]} 465
+  {tcb_wr_tracker:acq_stream_bus[42]} 505
+  {tcb_wr_tracker:acq_stream_bus[41]} 468
+  {tcb_wr_tracker:acq_stream_bus[40]} 427
+  {tcb_wr_tracker:acq_stream_bus[39]} 464
   {tcb_wr_tracker:acq_stream_bus[38]} 450
   {tcb_wr_tracker:acq_stream_bus[37]} 474
-  {tcb_wr_tracker:acq_stream_bus[36]} 485
-  {tcb_wr_tracker:acq_stream_bus[35]} 445
-  {tcb_wr_tracker:acq_stream_bus[34]} 420
-  {tcb_wr_tracker:acq_stream_bus[33]} 463
-  {tcb_wr_tracker:acq_stream_bus[32]} 490
+  {tcb_wr_tracker:acq_stream_bus[36]} 484
+  {tcb_wr_tracker:acq_stream_bus[35]} 448
+  {tcb_wr_tracker:acq_stream_bus[34]} 419
+  {tcb_wr_tracker:acq_stream_bus[33]} 469
+  {tcb_wr_tracker:acq_stream_bus[32]} 491
   {tcb_wr_tracker:acq_stream_bus[31]} 477
   {tcb_wr_tracker:acq_stream_bus[30]} 506
-  {tcb_wr_tracker:acq_stream_bus[29]} 449
-  {tcb_wr_tracker:acq_stream_bus[28]} 456
-  {tcb_wr_tracker:acq_stream_bus[27]} 468
+  {tcb_wr_tracker:acq_stream_bus[29]} 448
+  {tcb_wr_tracker:acq_stream_bus[28]} 453
+  {tcb_wr_tracker:acq_stream_bus[27]} 471
   {tcb_wr_tracker:acq_stream_bus[26]} 489
   {tcb_wr_tracker:acq_stream_bus[25]} 477
   {tcb_wr_tracker:acq_stream_bus[24]} 473
-  {tcb_wr_tracker:acq_stream_bus[23]} 471
-  {tcb_wr_tracker:acq_stream_bus[22]} 438
+  {tcb_wr_tracker:acq_stream_bus[23]} 470
+  {tcb_wr_tracker:acq_stream_bus[22]} 435
   {tcb_wr_tracker:acq_stream_bus[21]} 443
   {tcb_wr_tracker:acq_stream_bus[20]} 487
-  {tcb_wr_tracker:acq_stream_bus[19]} 474
-  {tcb_wr_tracker:acq_stream_bus[18]} 505
-  {tcb_wr_tracker:acq_stream_bus[17]} 442
-  {tcb_wr_tracker:acq_stream_bus[16]} 444
-  {tcb_wr_tracker:acq_stream_bus[15]} 434
-  {tcb_wr_tracker:acq_stream_bus[14]} 453
+  {tcb_wr_tracker:acq_stream_bus[19]} 475
+  {tcb_wr_tracker:acq_stream_bus[18]} 504
+  {tcb_wr_tracker:acq_stream_bus[17]} 443
+  {tcb_wr_tracker:acq_stream_bus[16]} 440
+  {tcb_wr_tracker:acq_stream_bus[15]} 443
+  {tcb_wr_tracker:acq_stream_bus[14]} 452
   {tcb_wr_tracker:acq_stream_bus[13]} 478
   {tcb_wr_tracker:acq_stream_bus[12]} 472
   {tcb_wr_tracker:acq_stream_bus[11]} 447
-  {tcb_wr_tracker:acq_stream_bus[10]} 455
-  {tcb_wr_tracker:acq_stream_bus[9]} 432
+  {tcb_wr_tracker:acq_stream_bus[10]} 454
+  {tcb_wr_tracker:acq_stream_bus[9]} 438
   {tcb_wr_tracker:acq_stream_bus[8]} 479
-  {tcb_wr_tracker:acq_stream_bus[7]} 443
+  {tcb_wr_tracker:acq_stream_bus[7]} 444
   {tcb_wr_tracker:acq_stream_bus[6]} 481
-  {tcb_wr_tracker:acq_stream_bus[5]} 471
-  {tcb_wr_tracker:acq_stream_bus[4]} 445
-  {tcb_wr_tracker:acq_stream_bus[3]} 437
-  {tcb_wr_tracker:acq_stream_bus[2]} 484
+  {tcb_wr_tracker:acq_stream_bus[5]} 472
+  {tcb_wr_tracker:acq_stream_bus[4]} 451
+  {tcb_wr_tracker:acq_stream_bus[3]} 440
+  {tcb_wr_tracker:acq_stream_bus[2]} 485
   {tcb_wr_tracker:acq_stream_bus[1]} 447
-  {tcb_wr_tracker:acq_stream_bus[0]} 469
-  tcb_wr_tracker:acq_pick_valid 619
-  {tcb_wr_tracker:acq_pick_idx[4]} 1103
-  {tcb_wr_tracker:acq_pick_idx[3]} 1091
-  {tcb_wr_tracker:acq_pick_idx[2]} 933
-  {tcb_wr_tracker:acq_pick_idx[1]} 1049
-  {tcb_wr_tracker:acq_pick_idx[0]} 1023
-  tcb_wr_tracker:acq_pick_ready 1607
-  tcb_wr_tracker:m_acq_valid 1474
-  tcb_wr_tracker:m_acq_ready 1354
+  {tcb_wr_tracker:acq_stream_bus[0]} 468
+  tcb_wr_tracker:acq_pick_valid 576
+  {tcb_wr_tracker:acq_pick_idx[4]} 973
+  {tcb_wr_tracker:acq_pick_idx[3]} 1002
+  {tcb_wr_tracker:acq_pick_idx[2]} 910
+  {tcb_wr_tracker:acq_pick_idx[1]} 885
+  {tcb_wr_tracker:acq_pick_idx[0]} 882
+  tcb_wr_tracker:acq_pick_ready 1664
+  tcb_wr_tracker:m_acq_valid 1476
+  tcb_wr_tracker:m_acq_ready 1226
   tcb_wr_tracker:m_acq_op 1181
-  {tcb_wr_tracker:m_acq_idx[4]} 404
-  {tcb_wr_tracker:m_acq_idx[3]} 412
-  {tcb_wr_tracker:m_acq_idx[2]} 416
-  {tcb_wr_tracker:m_acq_idx[1]} 352
-  {tcb_wr_tracker:m_acq_idx[0]} 337
+  {tcb_wr_tracker:m_acq_idx[4]} 307
+  {tcb_wr_tracker:m_acq_idx[3]} 330
+  {tcb_wr_tracker:m_acq_idx[2]} 332
+  {tcb_wr_tracker:m_acq_idx[1]} 295
+  {tcb_wr_tracker:m_acq_idx[0]} 295
   tcb_wr_tracker:m_acq_addr 1179
-  tcb_wr_tracker:m_acq_latency 359
-  tcb_wr_tracker:m_rel_valid 1300
-  tcb_wr_tracker:m_rel_ready 1616
-  tcb_wr_tracker:m_rel_op 472
-  {tcb_wr_tracker:m_rel_idx[4]} 451
+  tcb_wr_tracker:m_acq_latency 309
+  tcb_wr_tracker:m_rel_valid 1333
+  tcb_wr_tracker:m_rel_ready 1675
+  tcb_wr_tracker:m_rel_op 471
+  {tcb_wr_tracker:m_rel_idx[4]} 467
   {tcb_wr_tracker:m_rel_idx[3]} 445
-  {tcb_wr_tracker:m_rel_idx[2]} 451
+  {tcb_wr_tracker:m_rel_idx[2]} 469
   {tcb_wr_tracker:m_rel_idx[1]} 422
   {tcb_wr_tracker:m_rel_idx[0]} 438
-  tcb_wr_tracker:m_rel_addr 1822
-  tcb_wr_tracker:m_rel_be 1480
-  {tcb_wr_tracker:s_rsp0_idx[4]} 551
-  {tcb_wr_tracker:s_rsp0_idx[3]} 568
-  {tcb_wr_tracker:s_rsp0_idx[2]} 576
-  {tcb_wr_tracker:s_rsp0_idx[1]} 591
-  {tcb_wr_tracker:s_rsp0_idx[0]} 561
-  {tcb_wr_tracker:s_rsp1_idx[4]} 561
-  {tcb_wr_tracker:s_rsp1_idx[3]} 587
-  {tcb_wr_tracker:s_rsp1_idx[2]} 591
-  {tcb_wr_tracker:s_rsp1_idx[1]} 587
-  {tcb_wr_tracker:s_rsp1_idx[0]} 589
-  {tcb_wr_tracker:s_dat_idx[4]} 644
-  {tcb_wr_tracker:s_dat_idx[3]} 643
-  {tcb_wr_tracker:s_dat_idx[2]} 623
-  {tcb_wr_tracker:s_dat_idx[1]} 618
-  {tcb_wr_tracker:s_dat_idx[0]} 627
-  tcb_wr_tracker:s_dat_err 709
-  tcb_wr_tracker:s_tmo_valid 1304
-  {tcb_wr_tracker:s_tmo_idx[4]} 726
-  {tcb_wr_tracker:s_tmo_idx[3]} 708
-  {tcb_wr_tracker:s_tmo_idx[2]} 732
-  {tcb_wr_tracker:s_tmo_idx[1]} 657
-  {tcb_wr_tracker:s_tmo_idx[0]} 656
-  tcb_wr_tracker:s_fill_done_valid 754
-  {tcb_wr_tracker:s_fill_done_idx[4]} 712
-  {tcb_wr_tracker:s_fill_done_idx[3]} 660
-  {tcb_wr_tracker:s_fill_done_idx[2]} 735
-  {tcb_wr_tracker:s_fill_done_idx[1]} 709
-  {tcb_wr_tracker:s_fill_done_idx[0]} 706
-  tcb_wr_tracker:m_copy_valid 1091
-  tcb_wr_tracker:m_copy_ready 1648
-  tcb_wr_tracker:m_copy_slot_free 348
-  {tcb_wr_tracker:m_copy_src[4]} 576
-  {tcb_wr_tracker:m_copy_src[3]} 586
-  {tcb_wr_tracker:m_copy_src[2]} 577
-  {tcb_wr_tracker:m_copy_src[1]} 598
-  {tcb_wr_tracker:m_copy_src[0]} 568
+  tcb_wr_tracker:m_rel_addr 1823
+  tcb_wr_tracker:m_rel_be 1367
+  {tcb_wr_tracker:s_rsp0_idx[4]} 583
+  {tcb_wr_tracker:s_rsp0_idx[3]} 572
+  {tcb_wr_tracker:s_rsp0_idx[2]} 577
+  {tcb_wr_tracker:s_rsp0_idx[1]} 589
+  {tcb_wr_tracker:s_rsp0_idx[0]} 569
+  {tcb_wr_tracker:s_rsp1_idx[4]} 569
+  {tcb_wr_tracker:s_rsp1_idx[3]} 591
+  {tcb_wr_tracker:s_rsp1_idx[2]} 594
+  {tcb_wr_tracker:s_rsp1_idx[1]} 585
+  {tcb_wr_tracker:s_rsp1_idx[0]} 597
+  {tcb_wr_tracker:s_dat_idx[4]} 638
+  {tcb_wr_tracker:s_dat_idx[3]} 650
+  {tcb_wr_tracker:s_dat_idx[2]} 632
+  {tcb_wr_tracker:s_dat_idx[1]} 615
+  {tcb_wr_tracker:s_dat_idx[0]} 626
+  tcb_wr_tracker:s_dat_err 665
+  tcb_wr_tracker:s_tmo_valid 1324
+  {tcb_wr_tracker:s_tmo_idx[4]} 720
+  {tcb_wr_tracker:s_tmo_idx[3]} 788
+  {tcb_wr_tracker:s_tmo_idx[2]} 729
+  {tcb_wr_tracker:s_tmo_idx[1]} 652
+  {tcb_wr_tracker:s_tmo_idx[0]} 654
+  tcb_wr_tracker:s_fill_done_valid 766
+  {tcb_wr_tracker:s_fill_done_idx[4]} 711
+  {tcb_wr_tracker:s_fill_done_idx[3]} 758
+  {tcb_wr_tracker:s_fill_done_idx[2]} 748
+  {tcb_wr_tracker:s_fill_done_idx[1]} 676
+  {tcb_wr_tracker:s_fill_done_idx[0]} 674
+  tcb_wr_tracker:m_copy_valid 1077
+  tcb_wr_tracker:m_copy_ready 1662
+  tcb_wr_tracker:m_copy_slot_free 308
+  {tcb_wr_tracker:m_copy_src[4]} 580
+  {tcb_wr_tracker:m_copy_src[3]} 559
+  {tcb_wr_tracker:m_copy_src[2]} 566
+  {tcb_wr_tracker:m_copy_src[1]} 617
+  {tcb_wr_tracker:m_copy_src[0]} 560
   {tcb_wr_tracker:m_copy_dst[4]} 1597
-  {tcb_wr_tracker:m_copy_dst[3]} 1607
+  {tcb_wr_tracker:m_copy_dst[3]} 1590
   {tcb_wr_tracker:m_copy_dst[2]} 1578
   {tcb_wr_tracker:m_copy_dst[1]} 1578
   {tcb_wr_tracker:m_copy_dst[0]} 1578
   tcb_wr_tracker:m_copy_mask 1822
   tcb_wr_tracker:s_copy_done_valid 1110
   tcb_wr_tracker:s_copy_done_dst 1110
-  tcb_wr_tracker:m_aexe_valid 988
-  {tcb_wr_tracker:m_aexe_idx[4]} 537
-  {tcb_wr_tracker:m_aexe_idx[3]} 566
-  {tcb_wr_tracker:m_aexe_idx[2]} 523
-  {tcb_wr_tracker:m_aexe_idx[1]} 537
-  {tcb_wr_tracker:m_aexe_idx[0]} 525
-  {tcb_wr_tracker:m_aexe_opnd[2]} 700
-  {tcb_wr_tracker:m_aexe_opnd[1]} 749
-  {tcb_wr_tracker:m_aexe_opnd[0]} 716
-  tcb_wr_tracker:m_aexe_armed 494
+  tcb_wr_tracker:m_aexe_valid 992
+  {tcb_wr_tracker:m_aexe_idx[4]} 501
+  {tcb_wr_tracker:m_aexe_idx[3]} 530
+  {tcb_wr_tracker:m_aexe_idx[2]} 489
+  {tcb_wr_tracker:m_aexe_idx[1]} 501
+  {tcb_wr_tracker:m_aexe_idx[0]} 490
+  {tcb_wr_tracker:m_aexe_opnd[2]} 696
+  {tcb_wr_tracker:m_aexe_opnd[1]} 745
+  {tcb_wr_tracker:m_aexe_opnd[0]} 712
+  tcb_wr_tracker:m_aexe_armed 434
   tcb_wr_tracker:m_afail_valid 932
   {tcb_wr_tracker:m_afail_opnd[2]} 1007
   {tcb_wr_tracker:m_afail_opnd[1]} 1087
   {tcb_wr_tracker:m_afail_opnd[0]} 1083
-  tcb_wr_tracker:s_aexe_done_valid 846
-  {tcb_wr_tracker:s_aexe_done_idx[4]} 894
-  {tcb_wr_tracker:s_aexe_done_idx[3]} 826
+  tcb_wr_tracker:s_aexe_done_valid 878
+  {tcb_wr_tracker:s_aexe_done_idx[4]} 931
+  {tcb_wr_tracker:s_aexe_done_idx[3]} 733
   {tcb_wr_tracker:s_aexe_done_idx[2]} 878
-  {tcb_wr_tracker:s_aexe_done_idx[1]} 809
-  {tcb_wr_tracker:s_aexe_done_idx[0]} 811
-  {tcb_wr_tracker:s_snp_idx[4]} 1062
-  {tcb_wr_tracker:s_snp_idx[3]} 999
-  {tcb_wr_tracker:s_snp_idx[2]} 994
-  {tcb_wr_tracker:s_snp_idx[1]} 875
-  {tcb_wr_tracker:s_snp_idx[0]} 875
-  tcb_wr_tracker:s_snp_data 1985
-  tcb_wr_tracker:s_snp_slot 2022
+  {tcb_wr_tracker:s_aexe_done_idx[1]} 808
+  {tcb_wr_tracker:s_aexe_done_idx[0]} 760
+  {tcb_wr_tracker:s_snp_idx[4]} 1105
+  {tcb_wr_tracker:s_snp_idx[3]} 823
+  {tcb_wr_tracker:s_snp_idx[2]} 801
+  {tcb_wr_tracker:s_snp_idx[1]} 959
+  {tcb_wr_tracker:s_snp_idx[0]} 834
+  tcb_wr_tracker:s_snp_data 1993
+  tcb_wr_tracker:s_snp_slot 2028
   tcb_wr_tracker:m_loss_valid 383
   {tcb_wr_tracker:m_loss_stream[5]} 593
   {tcb_wr_tracker:m_loss_stream[4]} 594
@@ -13318,9 +13314,9 @@ array set port_boundary {
   {tcb_wr_tracker:m_err_set_stream[5]} 896
   {tcb_wr_tracker:m_err_set_stream[4]} 928
   {tcb_wr_tracker:m_err_set_stream[3]} 994
-  {tcb_wr_tracker:m_err_set_stream[2]} 875
-  {tcb_wr_tracker:m_err_set_stream[1]} 885
-  {tcb_wr_tracker:m_err_set_stream[0]} 874
+  {tcb_wr_tracker:m_err_set_stream[2]} 869
+  {tcb_wr_tracker:m_err_set_stream[1]} 880
+  {tcb_wr_tracker:m_err_set_stream[0]} 885
   {tcb_wr_tracker:m_err_type[3]} 1159
   {tcb_wr_tracker:m_err_type[2]} 1011
   {tcb_wr_tracker:m_err_type[1]} 1160

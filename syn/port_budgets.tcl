@@ -6,12 +6,13 @@
 # driving unit sees the boundary time as its output's required time and every
 # receiving unit sees it as its input's arrival time, so the two budgets of a
 # boundary add up to exactly one period, less any top-level gates between
-# them. Every unit on the worst path through a boundary first gets up to
+# them. Each unit port on the worst path through a boundary first gets up to
 # 150 ps of the path's slack for the wires and buffers that placement adds, an
 # equal part of it when the slack is smaller, and the rest of the slack is
-# shared in proportion to the delay on each side. The units of a path are its
-# driving and receiving unit and every unit that it crosses without a
-# register, as the feedthrough lists of make budgets give them. A unit
+# shared in proportion to the delay on each side. The path's driving and
+# receiving unit have one port on it each, and every unit that it crosses
+# without a register, as the feedthrough lists of make budgets give them, has
+# two: an input and an output, each buffered, with the wire between. A unit
 # input fed only from a bridge input keeps all of its slack, and so does a
 # unit output read only at a bridge output, whose required time comes from the
 # bridge port's own delay. An output that a unit input reaches without a
@@ -250,11 +251,12 @@ foreach bit $bits {
 # that near the output's arrival, and forwards through every output whose
 # required time less the delay comes that near the input's.
 proc crossed_before {key} {
-  global drivers feed_in arrival_at crossed_earlier
+  global drivers feed_in arrival_at crossed_earlier chain_start
   if {[info exists crossed_earlier($key)]} {
     return $crossed_earlier($key)
   }
   set crossed_earlier($key) 0
+  set chain_start($key) $key
   set count 0
   if {[info exists drivers($key)]} {
     foreach source $drivers($key) {
@@ -271,7 +273,11 @@ proc crossed_before {key} {
         }
       }
       if {$latest ne "" && $latest >= $arrival_at($source) - 20.0} {
-        set count [expr {max($count, 1 + [crossed_before $through])}]
+        set crossed [expr {1 + [crossed_before $through]}]
+        if {$crossed > $count} {
+          set count $crossed
+          set chain_start($key) $chain_start($through)
+        }
       }
     }
   }
@@ -304,7 +310,11 @@ proc crossed_after {key} {
 }
 
 # Boundary time of every unit input bit, and the share of its slack that the
-# driving side may use. A path that crosses n boundaries passes n + 1 units.
+# driving side may use. A path that crosses n units without a register has
+# 2n + 2 unit ports on it: one in its driving unit, one in its receiving unit
+# and two in each unit it crosses. A path from a bridge input has no driving
+# unit and one port less. The driving side holds the driving unit's port and
+# both ports of each unit crossed before the boundary.
 set timed 0
 foreach bit $bits {
   lassign $bit unit port direction net
@@ -317,11 +327,12 @@ foreach bit $bits {
   set share 0.0
   if {$from_unit($unit,$port) && $slack > 0} {
     set ahead [crossed_before $unit,$port]
-    set units_on_path [expr {$ahead + [crossed_after $unit,$port] + 2}]
+    set driving $from_unit($chain_start($unit,$port))
+    set ports_on_path [expr {2 * ($ahead + [crossed_after $unit,$port]) + $driving + 1}]
     set after [expr {$period - $required}]
-    set each [expr {min($allowance, $slack / $units_on_path)}]
-    set rest [expr {$slack - $units_on_path * $each}]
-    set share [expr {($ahead + 1) * $each + $rest * max($arrival, 0.0) / max($arrival + $after, 1.0)}]
+    set each [expr {min($allowance, $slack / $ports_on_path)}]
+    set rest [expr {$slack - $ports_on_path * $each}]
+    set share [expr {(2 * $ahead + $driving) * $each + $rest * max($arrival, 0.0) / max($arrival + $after, 1.0)}]
   }
   set boundary($unit,$port) [expr {$arrival + $share}]
   set driver_share($unit,$port) $share

@@ -16,17 +16,12 @@ set_output_delay 0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
 
-# Search one input bus at a time, so every input that reaches an output is
-# listed and not only the worst one
-set buses [dict create]
-foreach port $inputs {
-  dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
-}
+# Search from one input bit at a time, so that each output it reaches is
+# listed once with its worst delay from that bit
 set count 0
-dict for {bus ports} $buses {
-  foreach path [find_timing_paths -from $ports -to [all_outputs] -path_delay max \
-      -group_path_count 10000000 -endpoint_path_count [expr {2 * [llength $ports]}] \
-      -unique_paths_to_endpoint] {
+foreach port $inputs {
+  foreach path [find_timing_paths -from $port -to [all_outputs] -path_delay max \
+      -group_path_count 10000000 -endpoint_path_count 1] {
     puts [format "feed %s %s %.1f" [get_full_name [get_property $path startpoint]] \
       [get_full_name [get_property $path endpoint]] [expr {$period - [get_property $path slack]}]]
     incr count
