@@ -232,21 +232,24 @@ does a port of a hardened block, which has no entry.
 
 The boundary time is set as follows:
 
-* Every unit on the worst path through a unit input first gets up to 150 ps
-  of the path's slack, for the wires and buffers that placement adds, or an
-  equal part of the slack when it is smaller. The units of a path are its
-  driving and receiving unit and every unit that it passes through without a
-  register. The rest of the slack is shared in proportion to the delay on
-  each side of the boundary.
+* Every unit port on the worst path through a unit input first gets up to
+  150 ps of the path's slack, for the wires and buffers that placement adds,
+  or an equal part of the slack when it is smaller. The driving and the
+  receiving unit have one port on the path each. A unit that the path passes
+  through without a register has two, an input and an output, because both
+  are buffered after placement and the wire crosses the unit between them. A
+  path from a bridge input has no driving unit. The rest of the slack is
+  shared in proportion to the delay on each side of the boundary.
 * A unit output gets its own arrival plus the smallest share that the
   inputs it feeds leave to the driving side.
-* An output that a unit input reaches without a register (there are 22,207
-  such paths, mostly in the line buffer's bypass and the ordering engine's
-  pass vector) is moved no earlier than that input's boundary time plus the
-  path's delay, and the inputs it feeds are moved with it. A path counts as
-  passing through a unit when the input's arrival plus the path's delay comes
-  within 20 ps of the output's arrival, or the output's required time less
-  the delay within 20 ps of the input's.
+* An output that a unit input reaches without a register (7,241 pairs of an
+  input bit and an output bit, mostly in the ordering engine, the atomic
+  unit, the ingress and the line buffer) is moved no earlier than that
+  input's boundary time plus the path's delay, and the inputs it feeds are
+  moved with it. A path counts as passing through a unit when the input's
+  arrival plus the path's delay comes within 20 ps of the output's arrival,
+  or the output's required time less the delay within 20 ps of the input's.
+  The pairs are found by timing each unit alone from one input bit at a time.
 * A unit input fed only from a bridge input keeps all of its slack, and so
   does a unit output read only at a bridge output. The bridge's own ports
   keep 30% of the period (``syn/top_timing.sdc``), so a unit output that
@@ -259,53 +262,98 @@ bridge port or lies on a timed path has no maximum delay, or when any entry
 is not a time (``make
 budgets-check BUDGET_TABLE=<file>`` checks any table). Last, it times every
 unit netlist alone with its budgets and fails on negative slack. The
-committed table comes from the layout synthesis of the RTL at commit 73c0d79,
+committed table comes from the layout synthesis of the RTL at commit 5b2b49c,
 and the table below from the same run, in which the whole design has
-+413.1 ps. Every unit meets its budgets:
++413.1 ps. Every unit meets its budgets. The columns split each unit's paths
+into those from an input to an output without a register, from an input to a
+register, and from a register to an output.
 
 .. list-table:: Worst setup slack of each unit alone with its budgets, 32/32, before placement
    :header-rows: 1
-   :widths: 40 30
+   :widths: 25 15 20 20 20
 
    * - Unit
-     - Slack
+     - Worst
+     - Input to output
+     - Input to register
+     - Register to output
    * - ``tcb_wr_tracker``
-     - +117.6 ps
+     - +93.7 ps
+     - +188.5 ps
+     - +93.7 ps
+     - +103.4 ps
    * - ``tcb_rd_tracker``
-     - +143.7 ps
+     - +93.3 ps
+     - +269.4 ps
+     - +93.3 ps
+     - +179.1 ps
    * - ``tcb_ingress``
-     - +99.4 ps
+     - +77.4 ps
+     - +161.0 ps
+     - +77.4 ps
+     - +182.1 ps
    * - ``tcb_order``
-     - +80.9 ps
+     - +65.8 ps
+     - +65.8 ps
+     - +124.4 ps
+     - +95.2 ps
    * - ``tcb_conflict_cam``
-     - +256.0 ps
+     - +205.0 ps
+     - none
+     - +246.1 ps
+     - +205.0 ps
    * - ``tcb_qos_arb``
-     - +173.0 ps
+     - +135.3 ps
+     - none
+     - +137.7 ps
+     - +135.3 ps
    * - ``tcb_rd_return``
-     - +155.6 ps
+     - +144.0 ps
+     - none
+     - +228.1 ps
+     - +144.0 ps
    * - ``tcb_atomic``
-     - +158.1 ps
+     - +144.5 ps
+     - +255.8 ps
+     - +144.5 ps
+     - +170.6 ps
    * - ``tcb_csr``
-     - +39.4 ps
+     - +134.7 ps
+     - +171.2 ps
+     - +141.7 ps
+     - +134.7 ps
    * - ``tcb_fabric_if``
-     - +87.5 ps
+     - +78.5 ps
+     - +78.5 ps
+     - +125.4 ps
+     - +135.6 ps
    * - ``tcb_line_buffer``
-     - +137.1 ps
+     - +115.9 ps
+     - +219.1 ps
+     - +115.9 ps
+     - +123.1 ps
    * - ``tcb_progress``
-     - +161.6 ps
+     - +120.8 ps
+     - none
+     - +941.5 ps
+     - +120.8 ps
    * - ``tcb_snoop``
-     - +176.6 ps
+     - +168.6 ps
+     - +255.4 ps
+     - +168.6 ps
+     - +249.5 ps
 
-The tightest units are those on paths that pass through other units without
-a register. The CSR block's worst path is the write stream map lookup
-(``wmap_id`` to ``wmap_stream``), which the ingress drives and reads back in
-the same cycle. The ordering engine's runs from the write trackers' pass
-vector to the read trackers' fence vector, the fabric interface's from the
-line buffer's release-read ready to ``s_wrel_ready``, the ingress's from the
-read stream map lookup to its AR buffer, and the write tracker's from the
-oldest vector to the pass vector. Alone, each unit also sees a driving cell at
-its inputs and a fixed load at its outputs in place of its neighbours, which
-makes a path through a unit slower than in the whole design.
+The tightest paths cross two or three units. The ingress's runs from the
+read stream map lookup in the CSR block, which the ingress drives from the
+AXI ID and reads back in the same cycle, to its AR buffer. The ordering
+engine's runs from the write trackers' pass vector through the engine to the
+read trackers' fence vector. Because the pass vector's boundary time is set
+by its own worst path, which ends in the engine, the engine keeps less for
+the pass-to-fence path than the two shares of a crossed unit. The fabric
+interface's runs from the line buffer's release-read ready to
+``s_wrel_ready``. Alone, each unit also sees a driving cell at its inputs and
+a fixed load at its outputs in place of its neighbours, which makes a path
+through a unit slower than in the whole design.
 
 
 Layout
