@@ -213,60 +213,60 @@ Port budgets
 A path between two units is timed whole only in the whole-design timing, so
 each unit's own runs need a share of the period at every port, and the two
 shares of a boundary must add up to one period. ``make budgets`` derives them
-from the whole-design timing of the layout size and writes them to
-``syn/port_boundaries.tcl``, a generated table that is committed with its
-generator ``syn/port_budgets.tcl``. Each entry gives a port (or a whole bus)
-of a unit and its boundary time, the time after the clock at which the
-signal crosses the boundary. The driving unit's output delay is the period
-less the boundary time, and the receiving unit's input delay is the
-boundary time. The driver's budget (the boundary time) and the receiver's
-(the rest of the period) therefore add up to one period, less the delay of
-any top-level gate between them. Input times are rounded up and output times
-down, and a bus takes the latest input time or the earliest output time of
-its bits, so the sum is never more than one period. ``syn/unit_ports.tcl``
-applies the table in both unit SDCs and stops on an entry that is not a time.
-Every port of a unit thus has a maximum delay, and both unit SDCs give every
-port a minimum delay of 20 ps. A port that no timed path of the bridge uses (an unused
-output, a constant output bit or a tied input) gets half the period, and so
-does a port of a hardened block, which has no entry.
+from the layout synthesis and writes them to ``syn/port_boundaries.tcl``, a
+generated table that is committed with its generator ``syn/port_maxmin.py``.
+Each entry gives a port (or a whole bus) of a unit and its boundary time, the
+time after the clock at which the signal crosses the boundary. The driving
+unit's output delay is the period less the boundary time, and the receiving
+unit's input delay is the boundary time, so the two budgets of a boundary add
+up to one period, less the delay of any top-level gate between them.
+``syn/unit_ports.tcl`` applies the table in both unit SDCs and stops on an
+entry that is not a time. Every port of a unit thus has a maximum delay, and
+both unit SDCs give every port a minimum delay of 20 ps. A port that no timed
+path of the bridge uses (an unused output, a constant output bit or a tied
+input) gets half the period, and so does a port of a hardened block, which
+has no entry.
 
-The boundary time is set as follows:
+The boundary times are set so that the smallest slack per unit port on any
+path is as large as it can be. Each unit netlist is timed alone, with the
+driving cell and load of the unit SDCs, for three kinds of segment: from each
+input bit to the registers it reaches (``syn/unit_segments.tcl``), from the
+registers to each output bit, and from each input bit to each output bit it
+reaches without a register (``syn/unit_feeds.tcl``, 7,241 pairs, mostly in
+the ordering engine, the atomic unit, the ingress and the line buffer). The
+top-level links between unit ports, with the delays of the top-level gates,
+come from the whole design (``syn/unit_links.tcl``). A segment that starts or
+ends at a register needs the common slack once, and a segment through a unit
+without a register needs it twice, because its input and its output are both
+buffered after placement and the wire crosses the unit between them. Bridge
+inputs arrive and bridge outputs are required at 30% of the period from the
+outside (``syn/top_timing.sdc``). The generator finds the largest common
+slack by bisection with a longest-path pass over these difference
+constraints, raises the segments that are not on a binding path in turn, up
+to 200 ps per port (``BUDGET_CAP``), and places every port in the middle of
+its remaining window. The times are whole picoseconds, and the generator
+checks every constraint on the rounded table.
 
-* Every unit port on the worst path through a unit input first gets up to
-  150 ps of the path's slack, for the wires and buffers that placement adds,
-  or an equal part of the slack when it is smaller. The driving and the
-  receiving unit have one port on the path each. A unit that the path passes
-  through without a register has two, an input and an output, because both
-  are buffered after placement and the wire crosses the unit between them. A
-  path from a bridge input has no driving unit. The rest of the slack is
-  shared in proportion to the delay on each side of the boundary.
-* A unit output gets its own arrival plus the smallest share that the
-  inputs it feeds leave to the driving side.
-* An output that a unit input reaches without a register (7,241 pairs of an
-  input bit and an output bit, mostly in the ordering engine, the atomic
-  unit, the ingress and the line buffer) is moved no earlier than that
-  input's boundary time plus the path's delay, and the inputs it feeds are
-  moved with it. A path counts as passing through a unit when the input's
-  arrival plus the path's delay comes within 20 ps of the output's arrival,
-  or the output's required time less the delay within 20 ps of the input's.
-  The pairs are found by timing each unit alone from one input bit at a time.
-* A unit input fed only from a bridge input keeps all of its slack, and so
-  does a unit output read only at a bridge output. The bridge's own ports
-  keep 30% of the period (``syn/top_timing.sdc``), so a unit output that
-  drives a bridge output is required 1,554 ps after the clock, less any
-  top-level gate on the way.
+The largest common slack for the RTL of commit 5b2b49c is 82.9 ps per port.
+It is set by one loop of the release path: the write tracker's copy offer
+(``m_copy_valid``, 973.6 ps from its register) through the line buffer's
+release-read ready and the fabric interface's write release ready back to the
+write tracker's release state. The next paths to bind, at 85 to 92 ps per
+port, are the stream map lookups from the AXI IDs through the ingress and the
+CSR block back to the ingress, the read-side twin of the release loop, and the
+ordering engine's oldest vector through the write tracker's pass vector and
+the engine's fence vector to the read tracker.
 
 ``make budgets`` then checks the table with ``syn/port_check.tcl``, which
 reads the whole design again and fails when a unit port that connects to a
 bridge port or lies on a timed path has no maximum delay, or when any entry
-is not a time (``make
-budgets-check BUDGET_TABLE=<file>`` checks any table). Last, it times every
-unit netlist alone with its budgets and fails on negative slack. The
-committed table comes from the layout synthesis of the RTL at commit 5b2b49c,
-and the table below from the same run, in which the whole design has
-+413.1 ps. Every unit meets its budgets. The columns split each unit's paths
-into those from an input to an output without a register, from an input to a
-register, and from a register to an output.
+is not a time (``make budgets-check BUDGET_TABLE=<file>`` checks any table).
+Last, it times every unit netlist alone with its budgets and fails on
+negative slack. The committed table comes from the layout synthesis of the
+RTL at commit 5b2b49c, in which the whole design has +413.1 ps, and the table
+below from the same run. The columns split each unit's paths into those from
+an input to an output without a register, from an input to a register, and
+from a register to an output.
 
 .. list-table:: Worst setup slack of each unit alone with its budgets, 32/32, before placement
    :header-rows: 1
@@ -278,82 +278,75 @@ register, and from a register to an output.
      - Input to register
      - Register to output
    * - ``tcb_wr_tracker``
-     - +93.7 ps
-     - +188.5 ps
-     - +93.7 ps
-     - +103.4 ps
+     - +82.4 ps
+     - +184.7 ps
+     - +84.7 ps
+     - +82.4 ps
    * - ``tcb_rd_tracker``
-     - +93.3 ps
-     - +269.4 ps
-     - +93.3 ps
-     - +179.1 ps
+     - +88.5 ps
+     - +272.4 ps
+     - +88.5 ps
+     - +235.1 ps
    * - ``tcb_ingress``
-     - +77.4 ps
-     - +161.0 ps
-     - +77.4 ps
-     - +182.1 ps
+     - +85.5 ps
+     - +170.0 ps
+     - +85.5 ps
+     - +272.1 ps
    * - ``tcb_order``
-     - +65.8 ps
-     - +65.8 ps
-     - +124.4 ps
-     - +95.2 ps
+     - +94.0 ps
+     - +184.8 ps
+     - +116.1 ps
+     - +94.0 ps
    * - ``tcb_conflict_cam``
-     - +205.0 ps
+     - +267.1 ps
      - none
-     - +246.1 ps
-     - +205.0 ps
+     - +522.1 ps
+     - +267.1 ps
    * - ``tcb_qos_arb``
-     - +135.3 ps
+     - +135.7 ps
      - none
-     - +137.7 ps
-     - +135.3 ps
+     - +135.7 ps
+     - +136.3 ps
    * - ``tcb_rd_return``
-     - +144.0 ps
+     - +153.0 ps
      - none
-     - +228.1 ps
-     - +144.0 ps
+     - +226.4 ps
+     - +153.0 ps
    * - ``tcb_atomic``
-     - +144.5 ps
-     - +255.8 ps
-     - +144.5 ps
-     - +170.6 ps
+     - +179.5 ps
+     - +244.8 ps
+     - +179.5 ps
+     - +278.6 ps
    * - ``tcb_csr``
-     - +134.7 ps
-     - +171.2 ps
-     - +141.7 ps
-     - +134.7 ps
+     - +139.7 ps
+     - +170.2 ps
+     - +139.7 ps
+     - +139.7 ps
    * - ``tcb_fabric_if``
-     - +78.5 ps
-     - +78.5 ps
-     - +125.4 ps
-     - +135.6 ps
+     - +141.6 ps
+     - +166.5 ps
+     - +203.4 ps
+     - +141.6 ps
    * - ``tcb_line_buffer``
-     - +115.9 ps
-     - +219.1 ps
-     - +115.9 ps
-     - +123.1 ps
+     - +122.1 ps
+     - +164.1 ps
+     - +125.5 ps
+     - +122.1 ps
    * - ``tcb_progress``
-     - +120.8 ps
+     - +116.8 ps
      - none
-     - +941.5 ps
-     - +120.8 ps
+     - +611.5 ps
+     - +116.8 ps
    * - ``tcb_snoop``
-     - +168.6 ps
-     - +255.4 ps
-     - +168.6 ps
-     - +249.5 ps
+     - +268.9 ps
+     - +400.1 ps
+     - +268.9 ps
+     - +414.5 ps
 
-The tightest paths cross two or three units. The ingress's runs from the
-read stream map lookup in the CSR block, which the ingress drives from the
-AXI ID and reads back in the same cycle, to its AR buffer. The ordering
-engine's runs from the write trackers' pass vector through the engine to the
-read trackers' fence vector. Because the pass vector's boundary time is set
-by its own worst path, which ends in the engine, the engine keeps less for
-the pass-to-fence path than the two shares of a crossed unit. The fabric
-interface's runs from the line buffer's release-read ready to
-``s_wrel_ready``. Alone, each unit also sees a driving cell at its inputs and
-a fixed load at its outputs in place of its neighbours, which makes a path
-through a unit slower than in the whole design.
+Alone, each unit sees a driving cell at its inputs and a fixed load at its
+outputs in place of its neighbours, which makes a path through a unit slower
+than in the whole design. The release loop that binds the common slack has
+497.7 ps of slack as the sum of its segments timed alone.
 
 
 Layout

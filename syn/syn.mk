@@ -208,14 +208,19 @@ $(SYN_TOP_DIR)/tcb_iocb.sta.log: $(SYN_TOP_DIR)/netlists.done syn/top_timing.tcl
 	  >$(SYN_TOP_DIR)/minutes.txt
 	@mv $@.tmp $@
 
-# Write the boundary table of the unit port budgets from the whole-design
-# timing at the layout size, check that every unit port on a bridge port or a
-# timed path has a maximum delay in it, then time every unit netlist of that
-# synthesis alone with its budgets and fail on negative slack
+# Write the boundary table of the unit port budgets: time every unit netlist
+# of the layout synthesis alone for its paths from inputs to registers, from
+# registers to outputs and from inputs to outputs, list the top-level links
+# between unit ports, and set every boundary time so that the smallest slack
+# per unit port is as large as it can be. Then check that every unit port on a
+# bridge port or a timed path has a maximum delay in the table, and time every
+# unit netlist of that synthesis alone with its budgets and fail on negative
+# slack.
 BUDGET_DIR := $(SYN_DIR)/layout
 BUDGET_STA = SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" \
   SYN_NETLIST="$$(cut -d' ' -f2 $(BUDGET_DIR)/units.txt | sed 's|^|$(BUDGET_DIR)/|; s|$$|.v|') $(BUDGET_DIR)/u_top.v" \
   timeout $(SYN_STA_TIMEOUT) $(STA) -no_init -no_splash -exit
+BUDGET_CAP ?= 200
 
 # Check a boundary table (BUDGET_TABLE) against the whole design
 BUDGET_TABLE ?= syn/port_boundaries.tcl
@@ -231,15 +236,20 @@ budgets-check:
 
 budgets:
 	@$(MAKE) --no-print-directory $(BUDGET_DIR)/netlists.done SYN_SIZE=layout
-	@echo "budgets: combinational paths through each unit"
+	@echo "budgets: paths of each unit alone"
 	@SYN_STA_LIBS="$(SYN_LIBS) $(SYN_RAM_LIBS)" xargs -P $(SYN_JOBS) -L 1 sh -c \
 	  'SYN_TOP="$$0" SYN_NETLIST=$(BUDGET_DIR)/$$1.v $(STA) -no_init -no_splash -exit syn/unit_feeds.tcl \
 	    >$(BUDGET_DIR)/$$1.feed 2>&1 && grep -q "^feeds " $(BUDGET_DIR)/$$1.feed \
-	    || { tail -5 $(BUDGET_DIR)/$$1.feed; echo "budgets: $$1 failed"; exit 1; }' <$(BUDGET_DIR)/units.txt
-	@echo "budgets: sta tcb_iocb, layout build"
-	SYN_BUDGETS=syn/port_boundaries.tcl SYN_FEEDS=$(BUDGET_DIR) $(BUDGET_STA) syn/port_budgets.tcl \
-	  >$(BUDGET_DIR)/budgets.log 2>&1 || (tail -20 $(BUDGET_DIR)/budgets.log; exit 1)
-	@grep '^budgets:' $(BUDGET_DIR)/budgets.log
+	    && SYN_TOP="$$0" SYN_NETLIST=$(BUDGET_DIR)/$$1.v $(STA) -no_init -no_splash -exit syn/unit_segments.tcl \
+	    >$(BUDGET_DIR)/$$1.seg 2>&1 && grep -q "^segments: .* outputs" $(BUDGET_DIR)/$$1.seg \
+	    || { tail -5 $(BUDGET_DIR)/$$1.feed $(BUDGET_DIR)/$$1.seg; echo "budgets: $$1 failed"; exit 1; }' \
+	    <$(BUDGET_DIR)/units.txt
+	@echo "budgets: top-level links of tcb_iocb, layout build"
+	@$(BUDGET_STA) syn/unit_links.tcl >$(BUDGET_DIR)/links.txt 2>&1 \
+	  && grep -q '^links: ' $(BUDGET_DIR)/links.txt || (tail -20 $(BUDGET_DIR)/links.txt; exit 1)
+	python3 syn/port_maxmin.py --links $(BUDGET_DIR)/links.txt --segments $(BUDGET_DIR) \
+	  --feeds $(BUDGET_DIR) --cap $(BUDGET_CAP) --out syn/port_boundaries.tcl \
+	  --report $(BUDGET_DIR)/budgets.report
 	@echo "budgets: check syn/port_boundaries.tcl"
 	@$(BUDGET_CHECK)
 	@set -e; while read module unit; do \
