@@ -88,11 +88,13 @@ section "Known issues".
   credit) only right after the write side has won a contest. A blocked write
   release while the turn is its own is covered only by the fabric interface
   testbench and ``a_rel_turns``.
-- An atomic's commit takes the data and registered oldest terms of its own,
-  beside the ownership, landing and stream-error terms it shares with every
-  write. The atomic commit checker asserts that both give the same commit
-  for a granted atomic, but no test changes that state between an atomic's
-  grant request and its grant.
+- An atomic's grant request and its grant are a cycle apart, and with legal
+  fabric answers only two events change its commit terms in between: a snoop
+  that commits the atomic, and a stream error set in the request cycle. The
+  write tracker testbench meets the snoop in its random traffic. It meets the
+  stream error only in one trial of a directed case, which moves a WriteBack
+  timeout over eight cycles around the atomic's landing, because its random
+  traffic at seed 1 never sets the error in that one cycle.
 - The report pick's bulk bound is reached only by the 128-tracker build of the
   write tracker testbench, because the 4-tracker build cannot hold enough
   latency-class reports at once.

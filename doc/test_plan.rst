@@ -78,7 +78,7 @@ or top-level run, at any parameter size.
 The cover points below (``cov_`` prefix) are ``cover property`` statements in
 ``rtl/checkers/tcb_iocb_cover.sv``, which is bound into ``tcb_iocb`` and
 watches its ports and the signals between its units. The unit checkers add
-24 ``cover property`` statements of their own (``c_`` prefix). Every cover
+25 ``cover property`` statements of their own (``c_`` prefix). Every cover
 point of the checkers must be hit at least once over the same runs.
 
 A point that cannot be reached is excluded in
@@ -303,6 +303,18 @@ Corner cases
        (``a_err_set_writeback``)
      - ``timeout_after_failure``, ``mixed_traffic_faults`` (seed 127)
      - ``cov_write_timeout``, ``cov_stream_error``
+   * - The WriteBack timeout of an older write is reported in the cycle in
+       which an atomic of the same stream, oldest and holding its landed
+       line, asks for its execution grant, so the grant arrives after the
+       stream has entered the error state. The atomic must neither execute
+       nor commit on that grant, and it must fail and send its failure to
+       the atomic unit. The write tracker unit testbench moves the timeout
+       over eight cycles around the atomic's landing, and it fails if no
+       grant arrives in the error state. In every run it also checks that no
+       write or atomic commits at its commit point after the cycle in which
+       its stream entered the error state
+     - ``tb_wr_tracker``
+     - ``c_granted_atomic_blocked`` (atomic commit checker)
    * - A read line op whose response never comes while the other 127 read
        trackers hold reads of one stream. Their fence is kept closed by a write
        whose W beat is held back. The lost response falls on the first, a

@@ -16,6 +16,7 @@ module tcb_atomic_commit_chk (
     input wire oldest_q_reg,
     input wire commit_base,
     input wire commit_base_atomic,
+    input wire aexe_grant,
     input wire aexe_ok,
     input wire stream_err_reg,
     input wire snp_hit,
@@ -42,6 +43,11 @@ module tcb_atomic_commit_chk (
 
   c_oldest_atomic_snooped :
   cover property (commit_ready && snp_hit);
+
+  // Grant to an open atomic that cannot commit. Only a stream error set in the cycle of the
+  // grant request leads here, and the atomic then fails at its commit point.
+  c_granted_atomic_blocked :
+  cover property (atomic_reg && open_op && aexe_grant && !commit_base_atomic);
 
 endmodule
 

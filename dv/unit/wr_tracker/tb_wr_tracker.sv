@@ -89,6 +89,9 @@ module tb_wr_tracker #(
     longint grant_at;
     longint commit_at;
     longint left_at;
+    int wb_late;
+    int fill_delay;
+    bit err_granted;
   } op_t;
 
   typedef struct {
@@ -513,6 +516,7 @@ module tb_wr_tracker #(
   int n_tmo, n_ce, n_wns, n_cancel, n_snp_unowned, n_redirect, n_snp_wb, n_wb_tmo, n_poison;
   int n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic;
   int n_aexe_forced;
+  int n_agrant_err;
   int force_due_idx = -1;
   int force_due_opnd;
   int n_rpoison, n_err_log;
@@ -753,6 +757,12 @@ module tb_wr_tracker #(
     end else if (err_model[ops[o].stream] && cycle > err_since[ops[o].stream] + 2) begin
       fail($sformatf("relaxed op %0d committed in a stream in error", o));
     end
+    if (how == "ordinary" && err_model[ops[o].stream])
+      check(cycle < err_since[ops[o].stream], $sformatf(
+            "op %0d committed at its commit point after stream %0d entered the error state",
+            o,
+            ops[o].stream
+            ));
     if (run_mode) begin
       if (run_commits == 0) run_first = cycle;
       run_last = cycle;
@@ -866,6 +876,22 @@ module tb_wr_tracker #(
       n_copy++;
     end
 
+    // A grant that reaches an atomic after its stream entered the error state must neither
+    // execute nor commit it, and the atomic must fail
+    if (u_dut.aexe_grant_valid_reg) begin
+      int g = int'(u_dut.aexe_grant_idx_reg);
+      o = trk_op[g];
+      if (o >= 0 && ops[o].atomic && !ops[o].committed && err_model[ops[o].stream] &&
+          err_since[ops[o].stream] <= cycle) begin
+        check(!(m_aexe_valid && int'(m_aexe_idx) == g), $sformatf(
+              "atomic op %0d executes on a grant after its stream entered the error state", o));
+        check(!dut_commit[g], $sformatf(
+              "atomic op %0d commits on a grant after its stream entered the error state", o));
+        ops[o].err_granted = 1;
+        n_agrant_err++;
+      end
+    end
+
     // Atomic execution: the atomic unit reads the slot now and lands two cycles later. An
     // execution that a snoop committed goes with the snoop's read of the slot, so only the
     // others need a free copy slot.
@@ -915,7 +941,11 @@ module tb_wr_tracker #(
             dirty[ops[o].line]   = 0;
             wb_drop[ops[o].line] = 0;
             acq_line[m_rel_idx]  = ops[o].line;
-            if (chance(tmo_pct)) begin
+            if (ops[o].wb_late > 0) begin
+              // Directed: the WriteBack arrives late, and the case times it out itself
+              schedule(cycle + ops[o].wb_late, EV_WB_ARRIVE, m_rel_idx, ops[o].line, 0, 0,
+                       slot[m_rel_idx]);
+            end else if (chance(tmo_pct)) begin
               // WriteBack timeout: the WbAck comes late
               schedule(cycle + 1, EV_TMO, m_rel_idx, ops[o].line, 0, 0, '0);
               schedule(cycle + $urandom_range(8, 3), EV_WB_ARRIVE, m_rel_idx, ops[o].line, 0, 0,
@@ -1102,6 +1132,8 @@ module tb_wr_tracker #(
                   "error type %0d for op %0d, expected %0d", m_err_type, o, ops[o].fail_type));
           n_fail++;
         end else begin
+          check(!ops[o].err_granted, $sformatf(
+                "atomic op %0d retired OKAY after a grant in the error state", o));
           check(ops[o].committed, $sformatf("op %0d retired without a commit", o));
           check(!ops[o].must_fail, $sformatf("op %0d retired OK after its own failure", o));
           check(!ops[o].chain_fail, $sformatf("op %0d retired OK behind a quarantined head", o));
@@ -1333,8 +1365,13 @@ module tb_wr_tracker #(
                   owned[ev.line] = 1;
                   last_grant[ev.line] = cycle + 1;
                 end
-                schedule(cycle + 1 + $urandom_range(3, 1), EV_FILL, ev.idx, ev.line, 0, 0,
-                         ev.err ? rand_line() : mem[ev.line]);
+                begin
+                  int fo = trk_op[ev.idx];
+                  int fill_delay = (fo >= 0 && ops[fo].fill_delay > 0) ? ops[fo].fill_delay :
+                      $urandom_range(3, 1);
+                  schedule(cycle + 1 + fill_delay, EV_FILL, ev.idx, ev.line, 0, 0,
+                           ev.err ? rand_line() : mem[ev.line]);
+                end
               end
             end
             EV_TMO: begin
@@ -1622,6 +1659,7 @@ module tb_wr_tracker #(
     {n_wb_tmo, n_poison, tmo_open, best_run} = '0;
     {n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic} = '0;
     n_aexe_forced = 0;
+    n_agrant_err = 0;
     {n_due_cycles, n_alloc_owing} = '0;
     ack_hold_max = 0;
     force_due_idx = -1;
@@ -1779,6 +1817,7 @@ module tb_wr_tracker #(
     drain_all();
     directed_inherit_leave();
     drain_all();
+    directed_atomic_grant_error();
     for (int l = 0; l < LINES; l++) begin
       check(mem[l] == ref_value[l], $sformatf("memory of line %0d differs from reference", l));
       check(!owned[l], $sformatf("line %0d still held after drain", l));
@@ -1798,8 +1837,8 @@ module tb_wr_tracker #(
         "wr_tracker: races: %0d copies cancelled by a snoop, %0d snoops redirected at a landing, %0d snoops with a WriteBack in the decide cycle, %0d late timeout logs, %0d chain failures (%0d to reads), %0d snoops to lines the home did not see held",
         n_cancel, n_redirect, n_snp_wb, n_wb_tmo, n_poison, n_rpoison, n_snp_unowned);
     $display(
-        "wr_tracker: atomics: %0d executed (%0d committed by a snoop), %0d failed, %0d copies from a landed atomic, %0d snoop read cycles waiting for a landing",
-        n_aexe, n_aexe_forced, n_afail, n_copy_atomic, n_snp_wait);
+        "wr_tracker: atomics: %0d executed (%0d committed by a snoop), %0d failed (%0d granted in the error state), %0d copies from a landed atomic, %0d snoop read cycles waiting for a landing",
+        n_aexe, n_aexe_forced, n_afail, n_agrant_err, n_copy_atomic, n_snp_wait);
     $display(
         "wr_tracker: reservations: %0d cycles of an allocation refused for its class, class counts checked in %0d cycles",
         n_class_block, n_class_checked);
@@ -2395,6 +2434,88 @@ module tb_wr_tracker #(
           "inherit leave: the write behind tracker 1 %s %0d cycles after its allocation",
           ops[b].acquired ? "acquired and committed" : "committed", cycle - start));
     copy_ready_pct = 85;
+  endtask
+
+  // Directed: a WriteBack of an older write times out while an atomic of the same stream, already
+  // oldest, receives its line. The timeout is moved one cycle per trial across the atomic's
+  // landing, so that in one trial the error is set in the cycle in which the atomic asks for its
+  // grant. An atomic that has not committed when its stream enters the error state must neither
+  // execute nor commit, and must fail with its failure sent to the atomic unit.
+  task automatic directed_atomic_grant_error();
+    int s = 1;
+    int hits = 0;
+    $display("wr_tracker: directed: atomic grant after its stream entered the error state");
+    for (int shift = -4; shift <= 3; shift++) begin
+      int w, a, k;
+      longint start, due, err_at;
+      string what = $sformatf("atomic grant error, timeout shift %0d", shift);
+      string outcome;
+      allow_alloc = 0;
+      snoop_pct = 0;
+      err_pct = 0;
+      tmo_pct = 0;
+      acq_ready_pct = 100;
+      rel_ready_pct = 100;
+      copy_ready_pct = 100;
+      drain  <= 0;
+      window <= 16'd1;
+      start = cycle;
+      while ((err_model[s] || stream_err[s]) && cycle - start < 400) tick();
+      check(!err_model[s], {what, ": the stream starts without an error"});
+
+      // Commit and write back an older write of the stream, with its WriteBack held
+      w = directed_op(s, 0, '1, "atomic grant error write");
+      ops[w].rsp_delay = 3;
+      ops[w].wb_late = 120;
+      offer_op(w);
+
+      // Queue the atomic behind it, with its line data 40 cycles after its acquire
+      a = directed_op(s, 1, '0, "atomic grant error atomic");
+      k = free_opnd();
+      check(k >= 0, {what, ": a free operand entry"});
+      ops[a].atomic = 1;
+      ops[a].opnd = k;
+      ops[a].loc_mask = 64'hff << (8 * $urandom_range(7, 0));
+      ops[a].loc_data = rand_line();
+      ops[a].rsp_delay = 40;
+      ops[a].fill_delay = 2;
+      opnd_busy[k] = 1;
+      offer_op(a);
+
+      // Time out the WriteBack relative to the atomic's data
+      while (!(ops[w].released && ops[a].acquired) && cycle - start < 400) tick();
+      due = -1;
+      foreach (events[e])
+        if (events[e].kind == EV_DAT && events[e].idx == ops[a].idx) due = events[e].when;
+      check(ops[w].released && due > cycle + 8, $sformatf(
+            "%s: WriteBack out before the atomic's data, data due at %0d in cycle %0d", what,
+            due, cycle));
+      schedule(due + ops[a].fill_delay + shift, EV_TMO, ops[w].idx, ops[w].line, 0, 0, '0);
+
+      // Run until the atomic retires and the error is set
+      err_at = -1;
+      while (!(ops[a].retired && err_at >= 0) && cycle - start < 600) begin
+        tick();
+        if (err_at < 0 && err_model[s]) err_at = err_since[s] - 1;
+      end
+      check(ops[a].retired, {what, ": the atomic retires"});
+      check(err_at >= 0, {what, ": the WriteBack timeout puts the stream in the error state"});
+      if (ops[a].committed) begin
+        check(ops[a].executed && ops[a].commit_at <= err_at, $sformatf(
+              "%s: atomic committed in cycle %0d, error set in cycle %0d", what, ops[a].commit_at,
+              err_at));
+      end else begin
+        check(!ops[a].executed, {what, ": the failed atomic executed"});
+      end
+      if (ops[a].err_granted) hits++;
+      outcome = ops[a].committed ? $sformatf("committed in cycle %0d", ops[a].commit_at) :
+          "failed";
+      if (ops[a].err_granted) outcome = {outcome, " after a grant in the error state"};
+      $display("wr_tracker: %s: error set in cycle %0d, atomic %s", what, err_at, outcome);
+      drain_all();
+    end
+    copy_ready_pct = 85;
+    check(hits > 0, "atomic grant error: no grant reached the atomic after the error was set");
   endtask
 
   // Run with no new ops until every op has retired and the tracker is idle
