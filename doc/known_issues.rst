@@ -41,6 +41,12 @@ Design
   until the copy pipeline has passed.
 - The stream-error rule for the next write (review case DR-12) holds with no
   cycle of margin, so the write tracker checker asserts it in every test.
+- The write tracker checker lets a write whose inheritance copy was read
+  before its stream entered the error state commit when the copy lands, up
+  to two cycles later, whether or not it is relaxed (``a_err_land``).
+  "Turnings-IOCB interface", section "Stream error state", allows this only
+  to a relaxed write. Whether the RTL commits a non-relaxed write in that
+  case has not been checked by a test.
 - ``s_apb_prdata`` comes from a register, so it keeps the last read's data and
   reads zero after reset until the first read.
 
