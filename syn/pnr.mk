@@ -21,10 +21,23 @@ endif
 PNR_BLOCK_RESULTS = $(PNR_DIR)/results/asap7/$*_$(PNR_BLOCK_$*)/base
 PNR_BLOCK_NETLIST = $(if $(PNR_BLOCK_$*),$(PNR_BLOCK_RESULTS)/6_final.v)
 
+# A unit without a block is laid out from its netlist of the layout synthesis,
+# the netlist that make budgets timed against the port budgets. The flow's own
+# synthesis maps without the port delays, and its CSR block netlist had 146 ps
+# less slack against the budgets before placement. A unit with a block keeps
+# the flow's synthesis, which reads the block's ports.
+PNR_NETLIST = $(if $(PNR_BLOCK_$*),,$(PNR_DIR)/netlists/tcb_$*.v)
+
+# Copy the unit's netlist with its module named as the unit
+PNR_NETLIST_COPY = sed '1,/^module/ s/^module \\\(tcb_[a-z0-9_]*\)\$$[^ ]* /module \1 /' \
+  $(BUDGET_DIR)/u_$*.v >$(PNR_NETLIST) && grep -q '^module tcb_$* ' $(PNR_NETLIST) \
+  || (echo "pnr: no netlist of tcb_$* in $(BUDGET_DIR)"; exit 1)
+
 # Give ABC a short TMPDIR, because it can hang on a long one
 PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_DIR) \
-  PNR_UNIT=$* NUM_CORES=$(NUM_CORES) $(if $(PNR_BLOCK_$*),PNR_BLOCK=$(PNR_BLOCK_$*))
+  PNR_UNIT=$* NUM_CORES=$(NUM_CORES) $(if $(PNR_BLOCK_$*),PNR_BLOCK=$(PNR_BLOCK_$*)) \
+  $(if $(PNR_NETLIST),SYNTH_NETLIST_FILES=$(PNR_NETLIST))
 PNR_BLOCK_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_BLOCK_$*)/config.mk WORK_HOME=$(PNR_DIR) \
   PNR_UNIT=$* NUM_CORES=$(NUM_CORES)
@@ -42,7 +55,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || (echo "pnr: FLOW_HOME is not set"; exit 1)
 	@test -n "$(PNR_UNIT)" -o -z "$(PNR_BLOCK)" || (echo "pnr: PNR_BLOCK needs PNR_UNIT"; exit 1)
 	$(if $(PNR_BLOCK_$*),@$(MAKE) --no-print-directory pnr-block-$*)
-	@mkdir -p $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)/netlists
+	$(if $(PNR_NETLIST),@$(MAKE) --no-print-directory $(BUDGET_DIR)/netlists.done SYN_SIZE=layout)
+	$(if $(PNR_NETLIST),@$(PNR_NETLIST_COPY))
 	@echo "pnr: flow tcb_$*, log in $(PNR_DIR)/tcb_$*.flow.log"
 	@date +%s >$(PNR_DIR)/tcb_$*.start
 	$(PNR_FLOW) finish >$(PNR_DIR)/tcb_$*.flow.log 2>&1 \
