@@ -361,6 +361,17 @@ entries). ``make pnr PNR_UNIT=<unit>`` runs one unit, and ``NUM_CORES``
 block has its own configuration in ``syn/pnr/<block>/config.mk``, which
 includes the unit's. Results are written under the build folder's ``pnr/``.
 
+A unit without a hardened block starts from its netlist of the layout
+synthesis, the one that ``make budgets`` times against the port budgets, with
+its module renamed to the unit's, so ``make pnr`` runs that synthesis first
+where it is missing. The flow's own synthesis maps the logic without the port
+delays. Its CSR block netlist had the ring context read-back
+(``ctx_rd_base`` to the ``s_apb_prdata`` register) six cells deep in x1
+cells, 290 ps against 96 ps in the layout synthesis, and missed the unit's
+budgets by -4.1 ps before placement where the layout synthesis netlist has
++141.7 ps. The ordering engine keeps the flow's synthesis, because its parent
+netlist is synthesized against the ports of its hardened stream context.
+
 The clock is 2.22 ns at the slow (WC) and fast (BC) corners. Every port has
 its budget from `Port budgets`_ as its maximum delay and 20 ps as its minimum,
 measured from the clock at one of the unit's own registers, so a neighbouring
