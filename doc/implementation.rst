@@ -367,9 +367,9 @@ its module renamed to the unit's, so ``make pnr`` runs that synthesis first
 where it is missing. The flow's own synthesis maps the logic without the port
 delays. Its CSR block netlist had the ring context read-back
 (``ctx_rd_base`` to the ``s_apb_prdata`` register) six cells deep in x1
-cells, 290 ps against 96 ps in the layout synthesis, and missed the unit's
-budgets by -4.1 ps before placement where the layout synthesis netlist has
-+141.7 ps. The ordering engine keeps the flow's synthesis, because its parent
+cells, 290 ps against 96 ps in the layout synthesis. Before placement it has
++3.9 ps against the committed budgets, where the layout synthesis netlist
+has +139.7 ps. The ordering engine keeps the flow's synthesis, because its parent
 netlist is synthesized against the ports of its hardened stream context.
 
 The clock is 2.22 ns at the slow (WC) and fast (BC) corners. Every port has

@@ -23,7 +23,7 @@ PNR_BLOCK_NETLIST = $(if $(PNR_BLOCK_$*),$(PNR_BLOCK_RESULTS)/6_final.v)
 
 # A unit without a block is laid out from its netlist of the layout synthesis,
 # the netlist that make budgets timed against the port budgets. The flow's own
-# synthesis maps without the port delays, and its CSR block netlist had 146 ps
+# synthesis maps without the port delays, and its CSR block netlist has 136 ps
 # less slack against the budgets before placement. A unit with a block keeps
 # the flow's synthesis, which reads the block's ports.
 PNR_NETLIST = $(if $(PNR_BLOCK_$*),,$(PNR_DIR)/netlists/tcb_$*.v)
