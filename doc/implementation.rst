@@ -366,8 +366,8 @@ synthesis, the one that ``make budgets`` times against the port budgets, with
 its module renamed to the unit's, so ``make pnr`` runs that synthesis first
 where it is missing. The flow's own synthesis maps the logic without the port
 delays. Its CSR block netlist had the ring context read-back
-(``ctx_rd_base`` to the ``s_apb_prdata`` register) six cells deep in x1
-cells, 290 ps against 96 ps in the layout synthesis. Before placement it has
+(``ctx_rd_base`` to the ``s_apb_prdata`` register) seven cells deep, mostly
+x1 cells, 258 ps before placement against 96 ps in the layout synthesis. It has
 +3.9 ps against the committed budgets, where the layout synthesis netlist
 has +139.7 ps. The ordering engine keeps the flow's synthesis, because its parent
 netlist is synthesized against the ports of its hardened stream context.
