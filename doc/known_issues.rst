@@ -41,12 +41,22 @@ Design
   until the copy pipeline has passed.
 - The stream-error rule for the next write (review case DR-12) holds with no
   cycle of margin, so the write tracker checker asserts it in every test.
-- The write tracker checker lets a write whose inheritance copy was read
-  before its stream entered the error state commit when the copy lands, up
-  to two cycles later, whether or not it is relaxed (``a_err_land``).
-  "Turnings-IOCB interface", section "Stream error state", allows this only
-  to a relaxed write. Whether the RTL commits a non-relaxed write in that
-  case has not been checked by a test.
+- A non-relaxed write can commit after its stream has entered the error
+  state. When its inheritance copy is read in the cycle in which a WriteBack
+  timeout of an older write puts the stream in the error state, or in the
+  cycle before, the write commits when the copy lands two cycles later. It
+  gets B OKAY instead of SLVERR, and its data is visible and reaches memory
+  with the line's WriteBack. "Turnings-IOCB interface", section "Stream error
+  state", allows a commit at the landing only to a relaxed write. A directed
+  case on a copy of the write tracker testbench showed the fault in two of
+  its eight timings of the timeout. The write tracker checker misses it,
+  because ``a_err_land`` judges an inherited write at its copy read, relaxed
+  or not, and its error state follows the stream's error bit, which rises a
+  cycle after a WriteBack timeout. The case is not in the repository,
+  because a unit testbench that fails writes no coverage data and
+  ``make coverage`` then fails CI. Blocking the copy read in the error cycle
+  puts the error report on the copy offer, the path that binds the port
+  budgets (see "Turnings-IOCB implementation", section "Port budgets").
 - ``s_apb_prdata`` comes from a register, so it keeps the last read's data and
   reads zero after reset until the first read.
 

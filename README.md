@@ -10,8 +10,9 @@ Verilog-2005, the assertions are bound SystemVerilog checkers, and the
 testbenches run on Verilator.
 
 This is release 1.0. It has every feature of the specification, and no test,
-model or review has shown data corruption or a hang. It is not tagged yet,
-because not every unit has passed `make pnr` (see Known issues).
+model or review has shown a hang. It is not tagged yet, because not every
+unit has passed `make pnr` and because a non-relaxed write can still commit
+after its stream has entered the error state (see Known issues).
 
 ```
               +--------------------------------------------------------------+
@@ -174,6 +175,12 @@ run outside CI.
 passes its checks in 77 s alone and in 83 s and 87 s in the last two CI
 runs, but ran past the harness's 120 s wall-clock limit beside seven other
 tests in an earlier CI run (120.9 s).
+
+A non-relaxed write whose inheritance copy is read in the cycle in which a
+WriteBack timeout puts its stream in the error state, or in the cycle before,
+commits when the copy lands. It gets B OKAY instead of SLVERR and its data
+reaches memory. This was shown on a copy of the write tracker testbench and
+is not fixed (see "Turnings-IOCB known issues").
 
 The layout has these open points:
 
