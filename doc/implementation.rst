@@ -500,21 +500,16 @@ into global routing.
 Layout results
 --------------
 
-The units below were laid out with composed port budgets, one at a time with
-``NUM_CORES=8`` on an 8-core machine, on 2026-12-23, beside testbench builds
-at two jobs. The last column names the commit whose table a run used. The
-second write tracker run and the last snoop handler and R return unit runs
-used the committed table (``ad65dfe``, from the RTL of 73c0d79). The runs with the table of 0e0914c, the RTL before the atomic
-path change, show where each unit stood and do not hold for the committed
-table, which changed the budgets of every unit. The fabric interface was run
-with the table of commit dd1e703, which gave its request payloads, its
-CompAck and snoop response IDs and its data-out payload no maximum delay. The
-routed netlist of a unit that missed its timing was simulated from X with
-``make pnr-sim-<unit>``.
+The units below were laid out on 2026-12-24 from the layout synthesis of the
+RTL of commit 5b2b49c, with the port budgets of commit b358b5d (the table
+that the same synthesis gave), one at a time with ``NUM_CORES=8`` on an
+8-core machine, beside testbench builds at two jobs. Each routed netlist
+passed the X check of ``make pnr``, run with ``make pnr-sim-<unit>`` where
+the layout check failed.
 
-.. list-table:: Layout at 32/32 trackers, 2.22 ns, with composed port budgets
+.. list-table:: Layout at 32/32 trackers, 2.22 ns, from the layout synthesis netlists
    :header-rows: 1
-   :widths: 14 11 10 13 11 7 8 8 9 9
+   :widths: 16 10 11 14 13 7 8 8 9
 
    * - Unit
      - Cells
@@ -525,320 +520,77 @@ routed netlist of a unit that missed its timing was simulated from X with
      - Flow time
      - Peak memory
      - Netlist from X
-     - Budgets
    * - ``tcb_snoop``
-     - 537
-     - 89.2 um²
-     - +136.5 / +168.9 ps
-     - +10.0 / +16.9 ps
+     - 566
+     - 90.1 um²
+     - +232.9 / +278.4 ps
+     - +10.2 / +17.3 ps
      - 0
-     - 3 min
+     - 4 min
      - 1.6 GB
      - passes
-     - 0e0914c
-   * - ``tcb_rd_return``
-     - 21,918
-     - 2,934.5 um²
-     - +116.0 / +194.6 ps
-     - +69.8 / +34.7 ps
+   * - ``tcb_csr``
+     - 14,731
+     - 2,142.5 um²
+     - +2.1 / +151.7 ps
+     - +35.9 / +25.6 ps
      - 0
      - 20 min
-     - 9.4 GB
+     - 7.5 GB
      - passes
-     - 0e0914c
-   * - ``tcb_conflict_cam``
-     - 25,942
-     - 4,090.4 um²
-     - +215.7 / +259.0 ps
-     - +10.2 / +11.7 ps
-     - 0
-     - 33 min
-     - 11.9 GB
-     - passes
-     - 0e0914c
-   * - ``tcb_ingress``
-     - 35,923
-     - 4,726.3 um²
-     - +19.9 / +175.0 ps
-     - +52.7 / +32.1 ps
-     - 0
-     - 41 min
-     - 13.0 GB
-     - passes
-     - 0e0914c
    * - ``tcb_rd_tracker``
-     - 30,016
-     - 3,867.1 um²
-     - -32.4 / +199.2 ps
-     - +39.4 / +28.9 ps
+     - 26,035
+     - 3,563.0 um²
+     - -68.5 / +242.1 ps
+     - +28.4 / +19.4 ps
      - 0
-     - 32 min
-     - 11.4 GB
+     - 21 min
+     - 10.7 GB
      - passes
-     - 0e0914c
-   * - ``tcb_csr``
-     - 19,680
-     - 2,472.4 um²
-     - -41.8 / +128.5 ps
-     - +50.0 / +33.0 ps
-     - 0
-     - 25 min
-     - 8.3 GB
-     - passes
-     - 0e0914c
    * - ``tcb_wr_tracker``
-     - 61,267
-     - 7,809.2 um²
-     - -41.1 / +114.5 ps
-     - +17.8 / +13.7 ps
-     - 0
-     - 63 min
-     - 21.5 GB
-     - passes
-     - 0e0914c
-   * - ``tcb_wr_tracker``
-     - 63,442
-     - 7,966.4 um²
-     - -33.8 / +108.6 ps
-     - +41.5 / +28.7 ps
-     - 0
-     - 70 min
-     - 22.2 GB
-     - fails, ``m_loss_valid`` and ``m_loss_stream`` unknown in 4 of 200
-       random cycles at seed 1
-     - ad65dfe
-   * - ``tcb_snoop``
-     - 536
-     - 89.1 um²
-     - +140.3 / +171.8 ps
-     - +9.7 / +17.4 ps
-     - 0
-     - 3 min
-     - 1.5 GB
-     - passes
-     - ad65dfe
-   * - ``tcb_rd_return``
-     - 21,925
-     - 2,934.5 um²
-     - +99.0 / +199.9 ps
-     - +62.9 / +36.2 ps
-     - 0
-     - 22 min
-     - 9.3 GB
-     - passes
-     - ad65dfe
-   * - ``tcb_fabric_if``
-     - 33,844 and 2 macros
-     - 5,064.0 um²
-     - +5.5 / +91.3 ps
-     - +6.6 / +5.9 ps
-     - 0
-     - 100 min
-     - 13.0 GB
-     - passes
-     - dd1e703
-
-With the table of 0e0914c the read tracker misses on the QoS arbiter's pick
-(``acq_pick_idx`` to ``acq_pick_ready``, -32.4 ps) and on its fence vector to
-the replay event (-27.8 ps). The CSR block misses on the stream map lookup
-(``wmap_id`` to ``wmap_stream``, -41.8 ps, of which about 200 ps is the buffer
-tree of the ID's fanout) and on the ring context read-back (``ctx_rd_base`` to
-the ``s_apb_prdata`` register, -39.7 ps). The write tracker misses on both
-ends of the atomic path that commit 73c0d79 removed, which ran without a
-register from the ordering engine's oldest vector through the write tracker,
-the atomic unit, the line buffer and the fabric interface back to the write
-tracker's release state (``oldest_vec`` to ``m_aexe_valid``, -41.1 ps, and
-``m_rel_ready`` to the entries' ownership, -34.7 ps). With the committed table the write tracker misses on paths that
-pass through it without a register: ``oldest_vec`` to ``pass_vec``
-(-33.8 ps), ``fill_mask_idx`` to ``fill_mask`` (-17.6 ps) and
-``m_copy_slot_free`` to ``m_aexe_valid`` (-12.2 ps). Alone before placement
-it has +117.6 ps. Its routed netlist also fails the X check of ``make
-pnr-sim-wr_tracker``: ``m_loss_valid`` and its payload are unknown in 4 of the
-200 random cycles at seed 1, from cycle 7, while the layout synthesis netlist
-of the same RTL passes ``make gate-x`` and the routed netlist of the first run
-passed. The ownership register of entry 8 stays unknown through reset,
-because its synchronous reset is folded into its D logic, an AO221 cell that
-also takes the register's own unknown output. That points to the pessimism of
-the cell models over a real unknown state, but it has not been proved.
-
-Each unit's worst slack after layout has been 37 to 103 ps below its worst
-slack alone before placement with the same table for the table of 0e0914c,
-and 151 ps below for the write tracker with the committed table. The loss is
-largest on paths through a unit without a register, which gain an input and
-an output buffer and the wire across the unit. The table reserves 150 ps of a
-path's slack for each unit on it and shares the rest by delay, so a path
-through a unit with little delay of its own gets little more than that.
-
-The fabric interface's worst WC path with the table of dd1e703 is the
-release-read ready from the line buffer (``m_relrd_ready``) through the
-release slots to ``s_wrel_ready``, on the atomic path that 73c0d79 removed.
-That flow took 100 minutes under a load of 12 to 17 from testbench builds.
-The ordering engine, the atomic unit, the line buffer, the QoS arbiter and the
-progress monitor have not been laid out with composed budgets.
-
-Before these budgets, every unit but the write tracker was laid out with 30%
-of the period as the delay of every port, budgets that do not add up to one
-period across a boundary, so those runs are not sign-off. They are listed
-below as run, from the RTL of their date, on an 8-core machine. The snoop handler, progress
-monitor, atomic unit and CSR block were run with ``NUM_CORES=3`` under a load
-average of 15 to 30, and the other units with ``NUM_CORES=8``, mostly two at a
-time (the QoS arbiter with the fabric interface, the ingress with the R return
-unit, and the conflict CAM with the read tracker). Peak memory is the largest
-resident size of one process of the flow, and was not recorded for the first
-four units and the ordering engine.
-
-.. list-table:: Layout at 32/32 trackers, 2.22 ns
-   :header-rows: 1
-   :widths: 13 10 9 11 10 6 8 8 17 8
-
-   * - Unit
-     - Cells
-     - Area
-     - Setup WC / BC
-     - Hold WC / BC
-     - Router DRC
-     - Flow time
-     - Peak memory
-     - Netlist from X
-     - Date
-   * - ``tcb_snoop``
-     - 534
-     - 88.7 um²
-     - +608.3 / +762.3 ps
-     - +10.2 / +16.5 ps
-     - 0
-     - 5 min
-     - not recorded
-     - own and shared testbench pass
-     - 2026-12-21
-   * - ``tcb_progress``
-     - 20,978
-     - 2,461.9 um²
-     - +508.4 / +1,062.2 ps
-     - +76.9 / +43.7 ps
-     - 0
-     - 67 min
-     - not recorded
-     - own and shared testbench pass
-     - 2026-12-21
-   * - ``tcb_atomic``
-     - 27,883
-     - 3,509.3 um²
-     - +133.4 / +450.1 ps
-     - +39.9 / +25.6 ps
-     - 0
-     - 117 min
-     - not recorded
-     - shared testbench passes
-     - 2026-12-21
-   * - ``tcb_csr``
-     - 19,656
-     - 2,438.3 um²
-     - +1.8 / +429.5 ps
-     - +53.8 / +36.0 ps
-     - 0
-     - 119 min
-     - not recorded
-     - shared testbench passes
-     - 2026-12-21
-   * - ``tcb_line_buffer``
-     - 40,360 and 16 macros
-     - 9,064.9 um²
-     - +360.2 / +647.6 ps
-     - +5.7 / +11.1 ps
-     - 0
-     - 106 min
-     - 18.3 GB
-     - shared testbench passes, unit testbench on the routed netlist passes
-       (521,325 checks)
-     - 2026-12-21
-   * - ``tcb_qos_arb``
-     - 18,029
-     - 2,066.6 um²
-     - +157.1 / +907.0 ps
-     - +95.1 / +46.3 ps
-     - 0
-     - 122 min
-     - 12.0 GB
-     - shared testbench passes
-     - 2026-12-21
-   * - ``tcb_fabric_if``
-     - 33,682
-     - 5,053.7 um²
-     - +41.7 / +492.4 ps
-     - +3.0 / +5.9 ps
-     - 0
-     - 121 min
-     - 13.2 GB
-     - shared testbench passes
-     - 2026-12-21
-   * - ``tcb_conflict_cam``
-     - 25,919
-     - 4,080.8 um²
-     - +751.9 / +1,166.4 ps
-     - +0.3 / +4.5 ps
+     - 52,036
+     - 7,129.8 um²
+     - -23.1 / +197.3 ps
+     - +40.4 / +27.8 ps
      - 0
      - 55 min
-     - 11.8 GB
-     - shared testbench passes
-     - 2026-12-22
-   * - ``tcb_rd_tracker``
-     - 31,575
-     - 4,108.4 um²
-     - +176.8 / +517.6 ps
-     - +33.2 / +23.4 ps
-     - 0
-     - 57 min
-     - 12.2 GB
-     - shared testbench passes
-     - 2026-12-22
-   * - ``tcb_rd_return``
-     - 21,837
-     - 2,924.8 um²
-     - +41.2 / +834.9 ps
-     - +62.0 / +31.0 ps
-     - 0
-     - 43 min
-     - 9.3 GB
-     - shared testbench passes
-     - 2026-12-21
-   * - ``tcb_wr_tracker``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``tcb_ingress``
-     - 32,902
-     - 4,345.0 um²
-     - +187.4 / +657.5 ps
-     - +55.7 / +31.6 ps
-     - 0
-     - 59 min
-     - 12.2 GB
-     - shared testbench passes
-     - 2026-12-22
-   * - ``tcb_order``
-     - 47,247 and 64 blocks after clock tree synthesis
-     - 34,678.8 um²
-     - -184.3 ps at WC after clock tree synthesis
-     - +0.1 ps at WC after clock tree synthesis
-     - not routed
-     - stopped in global routing after 52 min
-     - not recorded
-     - not run
-     - 2026-12-22
+     - 19.5 GB
+     - passes
+
+The read tracker misses on the fence vector from the ordering engine to its
+replay register (``fence_vec[16]`` to ``replay_reg``, -68.5 ps). Its budget
+left +109.5 ps on that path before placement, and placement added an input buffer and two
+buffers of the fence bit's fanout (150 ps) in front of twelve gate levels.
+Timing repair after clock tree synthesis took the path from -114.8 to
+-63.8 ps and stopped there. The write tracker misses on a path through it
+without a register (``m_copy_slot_free`` to ``m_aexe_valid``, -23.1 ps, from
++244.9 ps before placement), on
+its copy offer (``tick_reg`` to ``m_copy_valid``, -1.7 ps) and on the
+release ready into the entries' ownership (``m_rel_ready`` to ``own_reg``,
+-0.4 ps). The last two are the ends of the release loop that sets the common
+slack of the budgets. After global routing its timing repair had reached
++2.2 ps, and detailed routing lost the rest. The CSR block passes with
++2.1 ps on its write stream map lookup (``wmap_id`` to ``wmap_stream``),
+which had +191.6 ps before placement. A path thus loses 80 to 270 ps of its
+slack before placement, most of it in the buffers of wide fanouts and
+in x1 cells that the layout synthesis sized for a full period.
+
+The ingress, QoS arbiter, progress monitor, atomic unit, R return unit,
+conflict CAM, line buffer and fabric interface have not been laid out with
+these budgets or from the layout synthesis. The ordering engine has not
+passed ``make pnr``. Its last run (2026-12-22, with 30% of the period on
+every port and the flow's own synthesis) reached global routing with
+-184.3 ps of WC setup slack after clock tree synthesis and routing overflow,
+and was stopped (see `Settings by unit`_). Earlier layouts used the flow's
+own synthesis and earlier budget tables, and do not hold for this RTL. Their
+results are kept in the history of this document.
 
 The ingress and the R return unit size their burst table and R order table
 by the tracker counts, so both are under 40,000 cells at 32/32 and can be laid
 out flat. The write tracker and the ordering engine are over 40,000 cells at
 32/32 (see `Synthesis results`_). The ordering engine is therefore laid out
 with a hardened stream context. The write tracker is laid out flat, which
-peaked at 22.2 GB of the machine's 24 GB, and can be laid out with a hardened
+peaked at 19.5 GB of the machine's 24 GB, and can be laid out with a hardened
 entry where that does not fit (see `Settings by unit`_).
 
 
