@@ -35,7 +35,7 @@ Units
    * - ``tcb_wr_tracker``
      - 128 write trackers: acquire, fill, commit, combining window,
        WriteBack, re-acquire after a loss, inheritance, hand-off of atomic
-       execution, failure and quarantine.
+       execution, failure and quarantine. Drives the fence events.
      - Per-entry state, byte mask, window deadline
    * - ``tcb_line_buffer``
      - Write-side and read-side data arrays with bit-mask writes, the fill
@@ -43,8 +43,7 @@ Units
      - Two 128 x 512-bit arrays, fill buffer (8)
    * - ``tcb_order``
      - One ring of write tracker indices per stream with allocate, issue and
-       commit pointers. Drives the oldest and issue vectors and the fence
-       events.
+       commit pointers. Drives the oldest and issue vectors.
      - 512-entry 2R1W ring pool, 64 contexts
    * - ``tcb_fabric_if``
      - Flit formatting, credits, acquire retry with backoff, per-request age
@@ -688,10 +687,14 @@ the space reads zero during reset and one in the first cycle after it.
 
 The engine drives a one-hot oldest vector and an issue vector to the trackers.
 The fence event of an entry is raised in the cycle in which the commit pointer
-passes it, with that tracker index, for the read trackers. When the commit
-pointer passes the issue head, it pushes the issue pointer along. In ordered
-mode the issue head is offered only while the issue pointer equals the commit
-pointer.
+passes it, with that tracker index, for ingress and the read trackers. The
+write tracker raises it as the AND of the oldest vector and its pass vector, so
+that the path from the oldest vector through the pass logic reaches the read
+trackers without going back through the engine. The engine forms the same
+vector on an output that the bridge leaves unconnected, for its checker and
+formal proofs. When the commit pointer passes the issue head, it pushes the
+issue pointer along. In ordered mode the issue head is offered only while the
+issue pointer equals the commit pointer.
 
 A ring context write is applied only if no stream has an entry and no append
 happens in that cycle. An applied write restarts the stream's pointers at its

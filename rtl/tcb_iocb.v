@@ -282,6 +282,7 @@ module tcb_iocb #(
   wire [                           NUM_WT-1:0] oldest_vec;
   wire [                           NUM_WT-1:0] pass_vec;
   wire [                           NUM_WT-1:0] fence_vec;
+  wire [                           NUM_WT-1:0] order_fence_vec;
   wire [                           NUM_WT-1:0] issue_vec;
   wire [                           NUM_WT-1:0] issue_adv_vec;
   wire [                      NUM_STREAMS-1:0] stream_busy;
@@ -532,6 +533,8 @@ module tcb_iocb #(
   // other unit takes. The R return unit takes the read array's data one cycle
   // after its read without a valid, the atomic unit takes an execution in every
   // cycle, and the R order tag of an atomic stays inside the R return unit.
+  // The ordering engine's fence is left unused, because the write tracker forms
+  // the same vector and drives ingress and the read trackers from its own copy.
   // Their checkers and the gate-level X rules still use these outputs.
   // verilator lint_off UNUSEDSIGNAL
   wire unused_inputs_and_outputs = &{
@@ -545,7 +548,8 @@ module tcb_iocb #(
     s_axi_arqos,
     rbeat_valid,
     aord_tag,
-    aexe_ready
+    aexe_ready,
+    order_fence_vec
   };
   // verilator lint_on UNUSEDSIGNAL
 
@@ -1026,7 +1030,7 @@ module tcb_iocb #(
       .ring_space(ring_space),
       .oldest_vec(oldest_vec),
       .pass_vec(pass_vec),
-      .fence_vec(fence_vec),
+      .fence_vec(order_fence_vec),
       .issue_vec(issue_vec),
       .issue_adv_vec(issue_adv_vec),
       .ordered_mode(ordered_mode),

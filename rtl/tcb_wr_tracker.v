@@ -72,7 +72,7 @@ module tcb_wr_tracker #(
     // Ordering engine
     input  wire [NUM_WT-1:0] oldest_vec,
     output wire [NUM_WT-1:0] pass_vec,
-    input  wire [NUM_WT-1:0] fence_vec,
+    output wire [NUM_WT-1:0] fence_vec,
     input  wire [NUM_WT-1:0] issue_vec,
     output wire [NUM_WT-1:0] issue_adv_vec,
 
@@ -601,6 +601,11 @@ module tcb_wr_tracker #(
   assign acq_stream_bus = stream_bus;
 
   assign issue_adv_vec = issue_vec & issue_pass_vec;
+
+  // Fence events for the entries, ingress and the read trackers. The fence is formed here
+  // and not in the ordering engine, so that the path from the oldest vector through the
+  // pass logic does not go back through the engine on its way to the read trackers.
+  assign fence_vec = oldest_vec & pass_vec;
 
   // Release: the same hold register scheme; the op must also be unchanged
   localparam REL_W = OP_W + ADDR_W + MASK_W;

@@ -98,7 +98,6 @@ module tcb_wr_order_fv #(
   logic [      NUM_STREAMS-1:0] ring_space;
   logic [           NUM_WT-1:0] oldest_vec;
   logic [           NUM_WT-1:0] pass_vec;
-  logic [           NUM_WT-1:0] fence_vec;
   logic [           NUM_WT-1:0] issue_vec;
   logic [           NUM_WT-1:0] issue_adv_vec;
   logic [      NUM_STREAMS-1:0] stream_busy;
@@ -109,6 +108,7 @@ module tcb_wr_order_fv #(
   assign alloc_fire = s_alloc_valid && s_alloc_ready;
 
   // Outputs of the tracker array that the proof does not look at
+  logic [NUM_WT-1:0] fence_vec;
   logic [$clog2(NUM_WT+1)-1:0] free_count;
   logic [4*$clog2(NUM_WT+1)-1:0] class_held;
   logic m_retire_valid;
@@ -280,7 +280,8 @@ module tcb_wr_order_fv #(
       .idle(idle)
   );
 
-  // Ports added to the engine later are left free
+  // Ports added to the engine later are left free. Its fence output is left open, because the
+  // tracker array forms its own.
   tcb_order #(
       .NUM_WT(NUM_WT),
       .NUM_STREAMS(NUM_STREAMS),
@@ -294,7 +295,6 @@ module tcb_wr_order_fv #(
       .ring_space(ring_space),
       .oldest_vec(oldest_vec),
       .pass_vec(pass_vec),
-      .fence_vec(fence_vec),
       .issue_vec(issue_vec),
       .issue_adv_vec(issue_adv_vec),
       .ordered_mode(ordered_mode),

@@ -47,6 +47,7 @@ module tcb_wr_tracker_chk #(
     input logic [         $clog2(NUM_WT)-1:0] s_snp_slot,
     input logic [                 NUM_WT-1:0] oldest_vec,
     input logic [                 NUM_WT-1:0] pass_vec,
+    input logic [                 NUM_WT-1:0] fence_vec,
     input logic [                 NUM_WT-1:0] issue_vec,
     input logic [                 NUM_WT-1:0] issue_adv_vec,
     input logic [                 NUM_WT-1:0] commit_vec,
@@ -260,6 +261,10 @@ module tcb_wr_tracker_chk #(
   a_pass_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (oldest_vec & pass_vec & ~valid_vec) == '0);
 
+  // Fence event at the oldest tracker of a stream in the cycle it passes
+  a_fence_vec :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_vec == (oldest_vec & pass_vec));
+
   // Reports: latency class first, and a bulk report passed over by at most
   // REPORT_LAT_RUN latency reports in a row
   localparam REPORT_LAT_RUN = 4;
@@ -424,6 +429,7 @@ bind tcb_wr_tracker tcb_wr_tracker_chk #(
     .s_snp_slot(s_snp_slot),
     .oldest_vec(oldest_vec),
     .pass_vec(pass_vec),
+    .fence_vec(fence_vec),
     .issue_vec(issue_vec),
     .issue_adv_vec(issue_adv_vec),
     .commit_vec(commit_vec),

@@ -88,6 +88,7 @@ module tb_wr_tracker #(
     longint answer_at;
     longint grant_at;
     longint commit_at;
+    longint pass_from;
     longint left_at;
     int wb_late;
     int fill_delay;
@@ -342,9 +343,6 @@ module tb_wr_tracker #(
   assign m_acq_ready = acq_ready_rand & ~ack_due_vec[m_acq_idx];
   assign m_rel_ready = rel_ready_rand & ~ack_due_vec[m_rel_idx];
 
-  // Ordering engine stand-in passes the oldest entry in the same cycle
-  assign fence_vec = oldest_vec & pass_vec;
-
   // Acquire arbiter stand-in: round robin, entries above the last pick first
   logic [NUM_WT-1:0] rr_upper;
   always_comb begin
@@ -517,6 +515,7 @@ module tb_wr_tracker #(
   int n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic;
   int n_aexe_forced;
   int n_agrant_err;
+  int n_fence;
   int force_due_idx = -1;
   int force_due_opnd;
   int n_rpoison, n_err_log;
@@ -728,6 +727,9 @@ module tb_wr_tracker #(
   function automatic void commit_check(int i, string how);
     int o = trk_op[i];
     line_t expect_value;
+    // An ordinary commit passes the ring in its own cycle. A landing, and a snoop that commits
+    // an atomic, pass from the next cycle, once the tracker holds the commit.
+    longint pass_from = (how == "ordinary") ? cycle : cycle + 1;
     if (o < 0) begin
       fail($sformatf("%s commit of idle tracker %0d", how, i));
       return;
@@ -785,6 +787,7 @@ module tb_wr_tracker #(
       if (s_snp_valid && int'(s_snp_idx) == i && !(m_aexe_valid && int'(m_aexe_idx) == i)) begin
         force_due_idx  = i;
         force_due_opnd = ops[o].opnd;
+        pass_from = cycle + 1;
         n_aexe_forced++;
       end else begin
         check(m_aexe_valid && int'(m_aexe_idx) == i && int'(m_aexe_opnd) == ops[o].opnd, $sformatf(
@@ -795,6 +798,7 @@ module tb_wr_tracker #(
     end
     ops[o].committed = 1;
     ops[o].commit_at = cycle;
+    ops[o].pass_from = pass_from;
     ref_value[ops[o].line] = expect_value;
     dirty[ops[o].line] = 1;
     n_commit++;
@@ -1127,6 +1131,8 @@ module tb_wr_tracker #(
         if (m_retire_err) begin
           check(!ops[o].committed, $sformatf("op %0d retired failed after its commit", o));
           if (o > fail_seq[ops[o].stream]) fail_seq[ops[o].stream] = o;
+          // A failed op passes from the cycle in which its retirement shows
+          if (ops[o].pass_from < 0) ops[o].pass_from = cycle;
           if (ops[o].must_fail && m_err_valid)
             check(int'(m_err_type) == ops[o].fail_type, $sformatf(
                   "error type %0d for op %0d, expected %0d", m_err_type, o, ops[o].fail_type));
@@ -1224,6 +1230,22 @@ module tb_wr_tracker #(
       end
     end
 
+    // Fence: the visible ring head of each stream, once its op has committed or failed and
+    // retired
+    begin
+      logic [NUM_WT-1:0] fence_model = '0;
+      for (int s = 0; s < STREAMS_USED; s++) begin
+        if (stream_q[s].size() > 0 && stream_vis[s][0] <= cycle) begin
+          int p = trk_op[stream_q[s][0]];
+          if (p >= 0 && ops[p].pass_from >= 0 && ops[p].pass_from <= cycle)
+            fence_model[stream_q[s][0]] = 1;
+        end
+      end
+      check(fence_vec == fence_model, $sformatf(
+            "fence vector %h, model %h", fence_vec, fence_model));
+      n_fence += $countones(fence_model);
+    end
+
     // Ring: issue advance, then commit pointer
     for (int s = 0; s < STREAMS_USED; s++) begin
       if (issue_pos[s] < stream_q[s].size() && stream_vis[s][issue_pos[s]] <= cycle) begin
@@ -1273,6 +1295,7 @@ module tb_wr_tracker #(
       check(class_allow[s_alloc_class], $sformatf(
             "allocation for class %0d, which is not allowed", s_alloc_class));
       ops[o].alloc_at = cycle;
+      ops[o].pass_from = -1;
       if (trk_op[i] >= 0) begin
         int p = trk_op[i];
         check(ops[p].fenced && ops[p].retired && ops[p].left, $sformatf(
@@ -1343,6 +1366,8 @@ module tb_wr_tracker #(
                     mem[ev.line] = merge(ops[no].mask, ops[no].data, mem[ev.line]);
                     ref_value[ev.line] = mem[ev.line];
                     ops[no].committed = 1;
+                    // The tracker takes NsComp in the next cycle and passes from the one after
+                    ops[no].pass_from = cycle + 2;
                     n_commit++;
                   end
                 end
@@ -1660,6 +1685,7 @@ module tb_wr_tracker #(
     {n_atomic, n_aexe, n_afail, n_snp_wait, n_class_block, n_class_checked, n_copy_atomic} = '0;
     n_aexe_forced = 0;
     n_agrant_err = 0;
+    n_fence = 0;
     {n_due_cycles, n_alloc_owing} = '0;
     ack_hold_max = 0;
     force_due_idx = -1;
@@ -1847,6 +1873,8 @@ module tb_wr_tracker #(
         n_due_cycles, n_alloc_owing);
     check(n_due_cycles > 1000 && n_alloc_owing > 0,
           "traffic reached owed CompAcks and allocations that had to take a tracker owing one");
+    $display("wr_tracker: fence: %0d fence events, each checked against the ring model", n_fence);
+    check(n_fence > 1000, "traffic reached fence events");
     $display(
         "wr_tracker: longest run of non-relaxed commits on consecutive cycles in one stream: %0d",
         best_run);
