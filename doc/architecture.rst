@@ -26,12 +26,12 @@ Units
      - Job
      - State
    * - ``tcb_ingress``
-     - Accepts AW, W and AR, looks up the streams, splits bursts into line
-       ops, writes W beats into the line buffer, refuses malformed bursts,
-       takes the fence of each AR, and returns B in per-ID order from its
-       burst table.
-     - Skid buffers, AR buffer, write and read split state, last write of
-       each stream, burst table (``NUM_WT`` entries)
+     - Accepts AW, W and AR, looks up the streams in the stream map it holds,
+       splits bursts into line ops, writes W beats into the line buffer,
+       refuses malformed bursts, takes the fence of each AR, and returns B in
+       per-ID order from its burst table.
+     - Stream map (256 entries), skid buffers, AR buffer, write and read split
+       state, last write of each stream, burst table (``NUM_WT`` entries)
    * - ``tcb_wr_tracker``
      - 128 write trackers: acquire, fill, commit, combining window,
        WriteBack, re-acquire after a loss, inheritance, hand-off of atomic
@@ -59,8 +59,9 @@ Units
        insert, read insert, snoop).
      - 256 x 42-bit CAM, chain links, head bits
    * - ``tcb_csr``
-     - APB register file, stream map, error log, stream error bits and
-       counters.
+     - APB register file, error log, stream error bits and counters. It
+       passes ``STREAM_MAP`` writes to the map in ``tcb_ingress`` in the
+       access cycle and reads the map back through the same port.
      - Registers
    * - ``tcb_ram_1r1w``
      - RAM wrapper that maps an array onto register file macros, or onto

@@ -27,11 +27,13 @@ module tcb_csr #(
     output wire                       s_apb_pready,
     output wire                       s_apb_pslverr,
 
-    // Stream map lookups for AW and AR
-    input  wire [`TCB_AXI_ID_W-1:0] wmap_id,
-    output wire [`TCB_STREAM_W-1:0] wmap_stream,
-    input  wire [`TCB_AXI_ID_W-1:0] rmap_id,
-    output wire [`TCB_STREAM_W-1:0] rmap_stream,
+    // Stream map, held in the ingress, four IDs per word
+    output wire                       m_map_wr_valid,
+    output wire [                5:0] m_map_wr_word,
+    output wire [`TCB_APB_DATA_W-1:0] m_map_wr_data,
+    output wire [                3:0] m_map_wr_strb,
+    output wire [                5:0] map_rd_word,
+    input  wire [`TCB_APB_DATA_W-1:0] map_rd_data,
 
     // Ring contexts
     output wire                             m_ctx_wr_valid,
@@ -537,25 +539,13 @@ module tcb_csr #(
     end
   end
 
-  // Stream map
-  wire [DATA_W-1:0] map_rd_data;
-
-  tcb_csr_stream_map #(
-      .NUM_STREAMS(NUM_STREAMS)
-  ) u_stream_map (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(write & in_map),
-      .wr_word(word_reg[5:0]),
-      .wr_data(s_apb_pwdata),
-      .wr_strb(s_apb_pstrb),
-      .rd_word(word_reg[5:0]),
-      .rd_data(map_rd_data),
-      .wmap_id(wmap_id),
-      .wmap_stream(wmap_stream),
-      .rmap_id(rmap_id),
-      .rmap_stream(rmap_stream)
-  );
+  // Drive the stream map port. The write leaves unregistered in the access cycle, so
+  // the map changes at the end of the access like the registers here.
+  assign m_map_wr_valid = write & in_map;
+  assign m_map_wr_word = word_reg[5:0];
+  assign m_map_wr_data = s_apb_pwdata;
+  assign m_map_wr_strb = s_apb_pstrb;
+  assign map_rd_word = word_reg[5:0];
 
   // Push a ring context, merged with the engine's effective context
   reg  [DATA_W-1:0] ctx_word;

@@ -55,11 +55,13 @@ module tcb_ingress #(
     input  wire                        s_axi_arvalid,
     output wire                        s_axi_arready,
 
-    // Stream map lookups
-    output wire [`TCB_AXI_ID_W-1:0] m_map_id,
-    input  wire [`TCB_STREAM_W-1:0] m_map_stream,
-    output wire [`TCB_AXI_ID_W-1:0] m_rmap_id,
-    input  wire [`TCB_STREAM_W-1:0] m_rmap_stream,
+    // Stream map register access from the CSR block, four IDs per word
+    input  wire                       s_map_wr_valid,
+    input  wire [                5:0] s_map_wr_word,
+    input  wire [`TCB_APB_DATA_W-1:0] s_map_wr_data,
+    input  wire [                3:0] s_map_wr_strb,
+    input  wire [                5:0] map_rd_word,
+    output wire [`TCB_APB_DATA_W-1:0] map_rd_data,
 
     // R order entries of ARs and atomic AWs, taken in acceptance order
     input  wire                            ord_room,
@@ -184,6 +186,7 @@ module tcb_ingress #(
   wire                          aw_in_malformed;
   wire                          aw_in_refused;
   wire                          aw_in_relaxed;
+  wire [     `TCB_STREAM_W-1:0] aw_in_stream;
   wire                          aw_skid_ready;
   wire [              AW_W-1:0] aw_in_data;
   wire                          aw_valid;
@@ -257,6 +260,7 @@ module tcb_ingress #(
   // AR buffer
   wire                          ar_in_wrap_ok;
   wire                          ar_in_refused;
+  wire [     `TCB_STREAM_W-1:0] ar_in_stream;
   wire [              AR_W-1:0] ar_in_data;
   wire                          aw_in_fire;
   wire                          aw_in_same;
@@ -303,11 +307,26 @@ module tcb_ingress #(
   reg  [   `TCB_AXI_ADDR_W-1:0] ar_err_addr_reg;
   reg  [   `TCB_AXI_ADDR_W-1:0] ar_err_addr_next;
 
-  // Look the stream up at the port
-  assign m_map_id = s_axi_awid;
+  // Look the streams of AWID and ARID up at the ports
+  tcb_ingress_stream_map #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_stream_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(s_map_wr_valid),
+      .wr_word(s_map_wr_word),
+      .wr_data(s_map_wr_data),
+      .wr_strb(s_map_wr_strb),
+      .rd_word(map_rd_word),
+      .rd_data(map_rd_data),
+      .wmap_id(s_axi_awid),
+      .wmap_stream(aw_in_stream),
+      .rmap_id(s_axi_arid),
+      .rmap_stream(ar_in_stream)
+  );
 
   // Check the sizes each atomic opcode allows
-  assign aw_in_atop = s_axi_awuser[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB];
+  assign aw_in_atop   = s_axi_awuser[`TCB_USER_ATOP_MSB:`TCB_USER_ATOP_LSB];
   assign aw_in_atomic = (aw_in_atop != `TCB_ATOP_NONE);
 
   always @(*) begin
@@ -337,7 +356,7 @@ module tcb_ingress #(
 
   assign aw_in_data = {
     aw_in_refused,
-    m_map_stream,
+    aw_in_stream,
     s_axi_awuser[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB],
     aw_in_relaxed,
     s_axi_awuser[`TCB_USER_NOSNOOP],
@@ -535,9 +554,6 @@ module tcb_ingress #(
       .empty(bt_empty)
   );
 
-  // Look the read stream up at the port
-  assign m_rmap_id = s_axi_arid;
-
   // Refuse ARs whose beat sequence is undefined
   assign ar_in_wrap_ok = (s_axi_arlen <= WRAP_MAX_LEN) & (s_axi_arlen != {`TCB_AXI_LEN_W{1'b0}}) &
       ((s_axi_arlen & (s_axi_arlen + 1'b1)) == {`TCB_AXI_LEN_W{1'b0}});
@@ -550,10 +566,10 @@ module tcb_ingress #(
   // than the AR. They leave in that order as their last line op allocates.
   // Refused AWs are left out because they can leave ahead of the split register.
   assign aw_in_fire = s_axi_awvalid & s_axi_awready;
-  assign aw_in_same = aw_in_fire & ~aw_in_refused & (m_map_stream == m_rmap_stream);
-  assign aw_hold_same = aw_hold_valid & ~aw_hold_refused & (aw_hold_stream == m_rmap_stream);
-  assign aw_out_same = aw_valid & ~aw_refused & (aw_stream == m_rmap_stream);
-  assign aw_split_same = op_valid & (op_stream == m_rmap_stream);
+  assign aw_in_same = aw_in_fire & ~aw_in_refused & (aw_in_stream == ar_in_stream);
+  assign aw_hold_same = aw_hold_valid & ~aw_hold_refused & (aw_hold_stream == ar_in_stream);
+  assign aw_out_same = aw_valid & ~aw_refused & (aw_stream == ar_in_stream);
+  assign aw_split_same = op_valid & (op_stream == ar_in_stream);
   assign aw_out_ahead = {2'b00, op_valid} + {2'b00, aw_valid & ~aw_refused};
   assign aw_ahead = aw_out_ahead + {2'b00, aw_hold_valid & ~aw_hold_refused};
   assign ar_in_wait = ar_in_refused ? {AR_WAIT_W{1'b0}} :
@@ -575,7 +591,7 @@ module tcb_ingress #(
 
   assign ar_in_data = {
     ar_in_refused,
-    m_rmap_stream,
+    ar_in_stream,
     s_axi_aruser[`TCB_USER_CLASS_MSB:`TCB_USER_CLASS_LSB],
     s_axi_aruser[`TCB_USER_NOSNOOP],
     s_axi_arburst,

@@ -148,11 +148,13 @@ module tcb_iocb #(
   localparam RING_IDX_W = $clog2(RING_ENTRIES);
   localparam RT_CNT_W = $clog2(NUM_RT + 1);
 
-  // Stream map
-  wire [                    `TCB_AXI_ID_W-1:0] wmap_id;
-  wire [                    `TCB_STREAM_W-1:0] wmap_stream;
-  wire [                    `TCB_AXI_ID_W-1:0] rmap_id;
-  wire [                    `TCB_STREAM_W-1:0] rmap_stream;
+  // Stream map register access
+  wire                                         map_wr_valid;
+  wire [                                  5:0] map_wr_word;
+  wire [                  `TCB_APB_DATA_W-1:0] map_wr_data;
+  wire [                                  3:0] map_wr_strb;
+  wire [                                  5:0] map_rd_word;
+  wire [                  `TCB_APB_DATA_W-1:0] map_rd_data;
 
   // Read allocation and R order
   wire                                         ord_room;
@@ -588,10 +590,12 @@ module tcb_iocb #(
       .s_axi_aruser(s_axi_aruser),
       .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(unit_s_axi_arready),
-      .m_map_id(wmap_id),
-      .m_map_stream(wmap_stream),
-      .m_rmap_id(rmap_id),
-      .m_rmap_stream(rmap_stream),
+      .s_map_wr_valid(map_wr_valid),
+      .s_map_wr_word(map_wr_word),
+      .s_map_wr_data(map_wr_data),
+      .s_map_wr_strb(map_wr_strb),
+      .map_rd_word(map_rd_word),
+      .map_rd_data(map_rd_data),
       .ord_room(ord_room),
       .ord_tag(ord_tag),
       .m_ord_valid(ord_valid),
@@ -1308,10 +1312,12 @@ module tcb_iocb #(
       .s_apb_prdata(s_apb_prdata),
       .s_apb_pready(s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
-      .wmap_id(wmap_id),
-      .wmap_stream(wmap_stream),
-      .rmap_id(rmap_id),
-      .rmap_stream(rmap_stream),
+      .m_map_wr_valid(map_wr_valid),
+      .m_map_wr_word(map_wr_word),
+      .m_map_wr_data(map_wr_data),
+      .m_map_wr_strb(map_wr_strb),
+      .map_rd_word(map_rd_word),
+      .map_rd_data(map_rd_data),
       .m_ctx_wr_valid(ctx_wr_valid),
       .m_ctx_wr_stream(ctx_wr_stream),
       .m_ctx_wr_base(ctx_wr_base),

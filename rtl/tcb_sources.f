@@ -11,7 +11,6 @@ rtl/tcb_conflict_cam.v
 rtl/tcb_credit_count.v
 rtl/tcb_credit_return.v
 rtl/tcb_csr.v
-rtl/tcb_csr_stream_map.v
 rtl/tcb_fabric_ack.v
 rtl/tcb_fabric_acq.v
 rtl/tcb_fabric_age.v
@@ -21,6 +20,7 @@ rtl/tcb_fabric_rel.v
 rtl/tcb_rr_pick.v
 rtl/tcb_fill_buffer.v
 rtl/tcb_ingress.v
+rtl/tcb_ingress_stream_map.v
 rtl/tcb_ingress_ar.v
 rtl/tcb_ingress_rsplit.v
 rtl/tcb_ingress_split.v

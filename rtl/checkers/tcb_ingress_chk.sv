@@ -91,7 +91,7 @@ module tcb_ingress_chk #(
     input logic [     `TCB_AXI_USER_W-1:0] s_axi_aruser,
     input logic                            s_axi_arvalid,
     input logic                            s_axi_arready,
-    input logic [       `TCB_AXI_ID_W-1:0] m_rmap_id,
+    input logic                            s_map_wr_valid,
     input logic                            ord_room,
     input logic                            m_ord_valid,
     input logic [       `TCB_AXI_ID_W-1:0] m_ord_id,
@@ -117,6 +117,8 @@ module tcb_ingress_chk #(
     // Internal
     input logic                             aw_in_atomic,
     input logic                             aw_in_refused,
+    input logic [        `TCB_STREAM_W-1:0] aw_in_stream,
+    input logic [        `TCB_STREAM_W-1:0] ar_in_stream,
     input logic                             aw_valid,
     input logic                             aw_refused,
     input logic                             aw_atomic,
@@ -151,6 +153,7 @@ module tcb_ingress_chk #(
   localparam int TAG_W = $clog2(BURST_ENTRIES);
   localparam int OPS_W = `TCB_AXI_LEN_W + 1;
   localparam int ID_W = `TCB_AXI_ID_W;
+  localparam int MAP_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   // Mark the first clock edge passed. Before it, $past returns the random
   // initial state of its sampling register, not a sampled value.
@@ -286,6 +289,15 @@ module tcb_ingress_chk #(
   a_wdone_cause :
   assert property (@(posedge clk) disable iff (!rst_n) m_wdone_valid |-> $past(u_wdata.sq_pop));
 
+  // Take the stream of AWID from the map at the port, and change the map only by a write
+  a_aw_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_in_stream == `TCB_STREAM_W'(u_stream_map.map_reg[s_axi_awid*MAP_W+:MAP_W]));
+  a_map_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_map_wr_valid |=> $stable(
+      u_stream_map.map_reg
+  ));
+
   // Check the skid buffer
   a_skid_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -402,7 +414,8 @@ module tcb_ingress_chk #(
   a_ord_room :
   assert property (@(posedge clk) disable iff (!rst_n) m_ord_valid |-> ord_room);
   a_ord_map :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rmap_id == s_axi_arid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_in_stream == `TCB_STREAM_W'(u_stream_map.map_reg[s_axi_arid*MAP_W+:MAP_W]));
   a_ar_ordered :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready |-> ar_ordered);
 

@@ -1,5 +1,4 @@
 -Irtl
-rtl/tcb_csr_stream_map.v
 rtl/tcb_csr.v
 rtl/checkers/tcb_csr_chk.sv
 dv/unit/csr/tb_csr.sv

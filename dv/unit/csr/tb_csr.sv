@@ -147,10 +147,12 @@ module tb_csr;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
-  logic [7:0] wmap_id;
-  logic [5:0] wmap_stream;
-  logic [7:0] rmap_id;
-  logic [5:0] rmap_stream;
+  logic m_map_wr_valid;
+  logic [5:0] m_map_wr_word;
+  logic [31:0] m_map_wr_data;
+  logic [3:0] m_map_wr_strb;
+  logic [5:0] map_rd_word;
+  logic [31:0] map_rd_data;
   logic m_ctx_wr_valid;
   logic [5:0] m_ctx_wr_stream;
   logic [POOL_W-1:0] m_ctx_wr_base;
@@ -213,10 +215,12 @@ module tb_csr;
       .s_apb_prdata(prdata),
       .s_apb_pready(pready),
       .s_apb_pslverr(pslverr),
-      .wmap_id(wmap_id),
-      .wmap_stream(wmap_stream),
-      .rmap_id(rmap_id),
-      .rmap_stream(rmap_stream),
+      .m_map_wr_valid(m_map_wr_valid),
+      .m_map_wr_word(m_map_wr_word),
+      .m_map_wr_data(m_map_wr_data),
+      .m_map_wr_strb(m_map_wr_strb),
+      .map_rd_word(map_rd_word),
+      .map_rd_data(map_rd_data),
       .m_ctx_wr_valid(m_ctx_wr_valid),
       .m_ctx_wr_stream(m_ctx_wr_stream),
       .m_ctx_wr_base(m_ctx_wr_base),
@@ -285,6 +289,23 @@ module tb_csr;
     end
   end
 
+  // Stream map stand-in, held as the ingress holds it: the low six bits of each byte lane
+  logic [5:0] sb_map[NUM_IDS];
+
+  always_comb begin
+    map_rd_data = '0;
+    for (int lane = 0; lane < 4; lane++) map_rd_data[8*lane+:6] = sb_map[{map_rd_word, 2'(lane)}];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_IDS; i++) sb_map[i] <= 6'(i % NUM_STREAMS);
+    end else if (m_map_wr_valid) begin
+      for (int lane = 0; lane < 4; lane++)
+      if (m_map_wr_strb[lane]) sb_map[{m_map_wr_word, 2'(lane)}] <= m_map_wr_data[8*lane+:6];
+    end
+  end
+
   // Register model
   int m_ctrl;
   int m_window;
@@ -332,6 +353,8 @@ module tb_csr;
   bit last_ready;
   logic [31:0] last_prdata;
   int waited_reads;
+  int map_writes;
+  int map_reads;
   int reset_reads;
   int reset_writes;
 
@@ -370,6 +393,10 @@ module tb_csr;
 
   function automatic logic [31:0] ctx_word(int s);
     return (sb_log2[s] << 16) | sb_base[s];
+  endfunction
+
+  function automatic bit in_stream_map(int a);
+    return a >= STREAM_MAP && a < STREAM_MAP + 'h100;
   endfunction
 
   function automatic bit in_ring_ctx(int a);
@@ -641,15 +668,6 @@ module tb_csr;
     check(pslverr == 0, "pslverr raised");
     if (rst_n) begin
       check(prdata == m_read_data, $sformatf("prdata 0x%08x, model 0x%08x", prdata, m_read_data));
-      check(wmap_stream == m_map[wmap_id] && rmap_stream == m_map[rmap_id], $sformatf(
-            "map lookup %0d->%0d, %0d->%0d, expected %0d, %0d",
-            wmap_id,
-            wmap_stream,
-            rmap_id,
-            rmap_stream,
-            m_map[wmap_id],
-            m_map[rmap_id]
-            ));
       check(m_ctx_wr_ignored == (m_push_valid && engine_busy), "ignored pulse differs");
     end
 
@@ -685,6 +703,30 @@ module tb_csr;
     end
 
     n_read_wait = rst_n && psel && !penable && !pwrite;
+
+    // Stream map port: the write of an access phase as it happens, and the word of a read
+    if (rst_n) begin
+      check(m_map_wr_valid == (n_wr && in_stream_map(paddr)), $sformatf(
+            "map write valid %0d in an access to 0x%03x, write %0d", m_map_wr_valid, paddr, n_wr));
+      if (m_map_wr_valid) begin
+        map_writes++;
+        check(m_map_wr_word == paddr[7:2] && m_map_wr_data == pwdata && m_map_wr_strb == pstrb,
+              $sformatf(
+              "map write word %0d data 0x%08x strobes %b, expected %0d 0x%08x %b",
+              m_map_wr_word,
+              m_map_wr_data,
+              m_map_wr_strb,
+              paddr[7:2],
+              pwdata,
+              pstrb
+              ));
+      end
+      if (n_read_load && in_stream_map(paddr)) begin
+        map_reads++;
+        check(map_rd_word == paddr[7:2], $sformatf(
+              "map read word %0d for 0x%03x", map_rd_word, paddr));
+      end
+    end
   endfunction
 
   // Update the model at the rising edge
@@ -913,6 +955,8 @@ module tb_csr;
     cycle = 0;
     reads = 0;
     waited_reads = 0;
+    map_writes = 0;
+    map_reads = 0;
     reset_reads = 0;
     reset_writes = 0;
     m_read_wait = 0;
@@ -1493,9 +1537,13 @@ module tb_csr;
           reset_writes
           ));
 
+    check(map_writes > 0 && map_reads > 0, $sformatf(
+          "%0d map writes and %0d map reads seen on the map port", map_writes, map_reads));
+
     $display("csr: %0d cycles, %0d reads (%0d with a wait state), %0d writes, %0d errors logged",
              cycle, reads, waited_reads, writes, errors_logged);
     $display("csr: %0d reads and %0d writes overlapped reset", reset_reads, reset_writes);
+    $display("csr: %0d stream map writes and %0d map reads on the map port", map_writes, map_reads);
     $display("csr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
@@ -1509,8 +1557,6 @@ module tb_csr;
     forever begin
       in_order = released_cycle == cycle;
       drive_background();
-      wmap_id = $urandom;
-      rmap_id = $urandom;
       #1;
       if (!in_order) $fatal(1, "csr: inputs of cycle %0d drawn before the stimulus", cycle);
       cycle_sample();

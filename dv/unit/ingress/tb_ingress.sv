@@ -140,8 +140,12 @@ module tb_ingress #(
   logic [   `TCB_AXI_RESP_W-1:0] s_axi_bresp;
   logic                          s_axi_bvalid;
   logic                          s_axi_bready;
-  logic [     `TCB_AXI_ID_W-1:0] m_map_id;
-  logic [     `TCB_STREAM_W-1:0] m_map_stream;
+  logic                          s_map_wr_valid;
+  logic [                   5:0] s_map_wr_word;
+  logic [   `TCB_APB_DATA_W-1:0] s_map_wr_data;
+  logic [                   3:0] s_map_wr_strb;
+  logic [                   5:0] map_rd_word;
+  logic [   `TCB_APB_DATA_W-1:0] map_rd_data;
   logic                          m_alloc_valid;
   logic                          m_alloc_ready;
   logic [             IDX_W-1:0] m_alloc_idx;
@@ -180,8 +184,6 @@ module tb_ingress #(
   logic [   `TCB_AXI_USER_W-1:0] s_axi_aruser;
   logic                          s_axi_arvalid;
   logic                          s_axi_arready;
-  logic [     `TCB_AXI_ID_W-1:0] m_rmap_id;
-  logic [     `TCB_STREAM_W-1:0] m_rmap_stream;
   logic                          ord_room;
   logic [            RTAG_W-1:0] ord_tag;
   logic                          m_ord_valid;
@@ -219,11 +221,8 @@ module tb_ingress #(
   logic [            HALF_W-1:0] m_aopw_data;
   logic [            OPND_W-1:0] m_alloc_opnd;
 
-  // Stream map, as the CSR block would hold it
+  // Stream map model, following the writes driven on the map port
   logic [     `TCB_STREAM_W-1:0] stream_map           [NUM_IDS];
-
-  assign m_map_stream  = stream_map[m_map_id];
-  assign m_rmap_stream = stream_map[m_rmap_id];
 
   tcb_ingress #(
       .NUM_WT(NUM_WT),
@@ -259,10 +258,12 @@ module tb_ingress #(
       .s_axi_aruser(s_axi_aruser),
       .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(s_axi_arready),
-      .m_map_id(m_map_id),
-      .m_map_stream(m_map_stream),
-      .m_rmap_id(m_rmap_id),
-      .m_rmap_stream(m_rmap_stream),
+      .s_map_wr_valid(s_map_wr_valid),
+      .s_map_wr_word(s_map_wr_word),
+      .s_map_wr_data(s_map_wr_data),
+      .s_map_wr_strb(s_map_wr_strb),
+      .map_rd_word(map_rd_word),
+      .map_rd_data(map_rd_data),
       .ord_room(ord_room),
       .ord_tag(ord_tag),
       .m_ord_valid(m_ord_valid),
@@ -402,7 +403,11 @@ module tb_ingress #(
   int cov_stall_plain_wait = 0;
   int cov_stall_ar_behind = 0;
 
-  // Stream map changes while AWs of the changed ID are in flight
+  // Map words still to rewrite after a reset, and stream map changes while AWs of the
+  // changed ID are in flight
+  int map_sweep_word = 0;
+  int cov_map_writes = 0;
+  int cov_map_same_cycle = 0;
   int cov_map_change = 0;
   int cov_map_change_inflight = 0;
   int cov_map_change_port = 0;
@@ -988,8 +993,32 @@ module tb_ingress #(
     w_show = 0;
   endfunction
 
-  function automatic void randomize_map();
-    for (int id = 0; id < NUM_IDS; id++) stream_map[id] = `TCB_STREAM_W'($urandom());
+  // The map resets to ID modulo the stream count, and the run then rewrites every word
+  function automatic void reset_map();
+    for (int id = 0; id < NUM_IDS; id++) stream_map[id] = `TCB_STREAM_W'(id % NUM_STREAMS);
+    map_sweep_word = 0;
+  endfunction
+
+  // Compare the read-back word with the model, then apply the write of the cycle
+  function automatic void sample_map(bit aw_fire, bit ar_fire);
+    bit [`TCB_APB_DATA_W-1:0] word = '0;
+    bit [  `TCB_AXI_ID_W-1:0] id;
+    bit [  `TCB_STREAM_W-1:0] stream;
+    for (int lane = 0; lane < 4; lane++)
+    word[8*lane+:`TCB_STREAM_W] = stream_map[{map_rd_word, 2'(lane)}];
+    check(map_rd_data == word, $sformatf(
+          "map word %0d reads %h, expected %h", map_rd_word, map_rd_data, word));
+    if (!s_map_wr_valid) return;
+    cov_map_writes++;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (!s_map_wr_strb[lane]) continue;
+      id = {s_map_wr_word, 2'(lane)};
+      stream = s_map_wr_data[8*lane+:`TCB_STREAM_W];
+      if (stream != stream_map[id] &&
+          ((aw_fire && s_axi_awid == id) || (ar_fire && s_axi_arid == id)))
+        cov_map_same_cycle++;
+      stream_map[id] = stream;
+    end
   endfunction
 
   function automatic void set_phase(int next);
@@ -1599,6 +1628,7 @@ module tb_ingress #(
 
     if (aw_fire || w_fire || alloc_fire) last_progress = cycle;
     sample_read(aw_fire);
+    sample_map(aw_fire, s_axi_arvalid && s_axi_arready);
   endtask
 
   // Hold BREADY until AWREADY has stayed low for a while, and expect exactly
@@ -1874,16 +1904,36 @@ module tb_ingress #(
     if (turn_state == TURN_RUN) s_axi_bready <= 1'b1;
   endtask
 
-  // Move the ID of an AW in flight to another stream. An AW or AR keeps the
-  // stream of the cycle in which it was accepted.
-  task automatic change_map();
-    bit [`TCB_AXI_ID_W-1:0] id;
-    bit [`TCB_STREAM_W-1:0] stream;
-    if (throughput_mode || finishing || cycle % MAP_CHANGE_CYCLES != 0 || !dut.aw_valid) return;
+  // Drive the map port: a random read word, and a write that rewrites the next word after
+  // a reset or moves the ID of an AW in flight to another stream. An AW or AR keeps the
+  // stream of the cycle in which it was accepted, and a write takes effect at the end of
+  // its own cycle. Unused fields carry junk.
+  task automatic drive_map();
+    bit [  `TCB_AXI_ID_W-1:0] id;
+    bit [  `TCB_STREAM_W-1:0] stream;
+    bit [`TCB_APB_DATA_W-1:0] data;
+    map_rd_word <= 6'($urandom());
+    s_map_wr_valid <= 1'b0;
+    s_map_wr_word <= 6'($urandom());
+    s_map_wr_data <= $urandom();
+    s_map_wr_strb <= 4'($urandom());
+    if (throughput_mode || finishing || cycle % MAP_CHANGE_CYCLES != 0 || !dut.aw_valid) begin
+      if (map_sweep_word < NUM_IDS / 4) begin
+        s_map_wr_valid <= 1'b1;
+        s_map_wr_word  <= 6'(map_sweep_word);
+        if (chance(80)) s_map_wr_strb <= 4'hF;
+        map_sweep_word++;
+      end
+      return;
+    end
     id = dut.aw_id;
     stream = stream_map[id] + `TCB_STREAM_W'($urandom_range(NUM_STREAMS - 1, 1));
-    // Change the stand-in after this edge, as a register would
-    stream_map[id] <= stream;
+    data = $urandom();
+    data[8*id[1:0]+:8] = {2'($urandom()), stream};
+    s_map_wr_valid <= 1'b1;
+    s_map_wr_word  <= id[7:2];
+    s_map_wr_data  <= data;
+    s_map_wr_strb  <= 4'b0001 << id[1:0];
     map_changed[id] = 1'b1;
     cov_map_change++;
     foreach (wr_live_q[k]) begin
@@ -1954,7 +2004,7 @@ module tb_ingress #(
     drive_ar(ar_cur);
     m_ralloc_ready <= chance(p_ralloc);
     ord_room <= (stall_state == STALL_ROOM) ? 1'b0 : chance(93);
-    change_map();
+    drive_map();
     ord_tag <= RTAG_W'($urandom());
     s_rcur_valid <= chance(30);
     s_rcur_rtag <= chance(50) ? m_ralloc_rtag : RTAG_W'($urandom());
@@ -1968,7 +2018,7 @@ module tb_ingress #(
     reset_left = cycles;
     resets_done++;
     clear_model();
-    randomize_map();
+    reset_map();
   endtask
 
   task automatic drive_reset_cycle();
@@ -1994,6 +2044,11 @@ module tb_ingress #(
     ord_tag <= RTAG_W'($urandom());
     s_rcur_valid <= 1'($urandom());
     s_rcur_rtag <= RTAG_W'($urandom());
+    s_map_wr_valid <= 1'($urandom());
+    s_map_wr_word <= 6'($urandom());
+    s_map_wr_data <= $urandom();
+    s_map_wr_strb <= 4'($urandom());
+    map_rd_word <= 6'($urandom());
   endtask
 
   // Present a new burst on AW and W in the first cycle after reset
@@ -2030,6 +2085,7 @@ module tb_ingress #(
     ord_tag <= RTAG_W'($urandom());
     m_ralloc_ready <= 1'b1;
     s_rcur_valid <= 1'b0;
+    drive_map();
     first_ar_after_reset = (ar_cur != null);
   endtask
 
@@ -2046,7 +2102,9 @@ module tb_ingress #(
   longint case_move_cycle[$];
   int case_alloc_idx[$];
   longint case_alloc_cycle[$];
+  bit [`TCB_STREAM_W-1:0] case_alloc_stream[$];
   int case_rd_fence[$];
+  bit [`TCB_STREAM_W-1:0] case_rd_stream[$];
   longint case_rd_cycle[$];
   bit [`TCB_AXI_ID_W-1:0] case_rd_id[$];
   Burst case_w;
@@ -2095,6 +2153,8 @@ module tb_ingress #(
     s_rcur_valid   <= 1'b0;
     fence_vec      <= '0;
     stream_busy    <= busy;
+    s_map_wr_valid <= 1'b0;
+    map_rd_word    <= 6'(case_cycle);
     s_axi_wvalid   <= (case_w != null);
     if (case_w != null) drive_w(case_w, case_w_beat);
   endtask
@@ -2103,6 +2163,7 @@ module tb_ingress #(
   task automatic case_step();
     @(posedge clk);
     if (rst_n) begin
+      sample_map(s_axi_awvalid && s_axi_awready, s_axi_arvalid && s_axi_arready);
       if (s_axi_awvalid && s_axi_awready) case_aw_cycle.push_back(case_cycle);
       if (s_axi_arvalid && s_axi_arready) case_ar_cycle.push_back(case_cycle);
       if (dut.ar_valid && dut.ar_ready) case_move_cycle.push_back(case_cycle);
@@ -2112,9 +2173,11 @@ module tb_ingress #(
         case_alloc_cycle.push_back(case_cycle);
         case_open[m_alloc_idx]   = 1'b1;
         case_stream[m_alloc_idx] = m_alloc_stream;
+        case_alloc_stream.push_back(m_alloc_stream);
       end
       if (m_ralloc_valid && m_ralloc_ready) begin
         case_rd_fence.push_back(m_ralloc_fence_valid ? int'(m_ralloc_fence_idx) : -1);
+        case_rd_stream.push_back(m_ralloc_stream);
         case_rd_cycle.push_back(case_cycle);
         case_rd_id.push_back(m_ralloc_id);
       end
@@ -2142,13 +2205,16 @@ module tb_ingress #(
     case_rest();
     case_run(3);
     rst_n <= 1'b1;
+    reset_map();
     case_cycle = 0;
     case_aw_cycle.delete();
     case_ar_cycle.delete();
     case_move_cycle.delete();
     case_alloc_idx.delete();
     case_alloc_cycle.delete();
+    case_alloc_stream.delete();
     case_rd_fence.delete();
+    case_rd_stream.delete();
     case_rd_cycle.delete();
     case_rd_id.delete();
   endtask
@@ -2431,12 +2497,51 @@ module tb_ingress #(
     end
   endtask
 
+  // Write the map entry of ID 5 in the cycle in which an AW and an AR of the ID are
+  // accepted. Both keep stream 5 and fence on the AW, and the AW and AR of the next cycle
+  // take stream 42. The write carries junk in the other lanes and in bits 7:6.
+  task automatic fence_map_cases();
+    Burst a0, a1, r0, r1;
+    a0 = case_burst(5, 48'h0000_0090_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    a1 = case_burst(5, 48'h0000_0091_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    r0 = case_burst(5, 48'h0000_0092_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    r1 = case_burst(5, 48'h0000_0093_0000, 0, 6, `TCB_BURST_INCR, 0, '1);
+    case_start("map write in the acceptance cycle");
+    case_aw(a0);
+    case_ar(r0);
+    s_map_wr_valid <= 1'b1;
+    s_map_wr_word  <= 6'd1;
+    s_map_wr_data  <= 32'hC3D2_EA3C;
+    s_map_wr_strb  <= 4'b0010;
+    case_step();
+    case_aw(a1);
+    case_ar(r1);
+    map_rd_word <= 6'd1;
+    case_step();
+    check(map_rd_data == 32'h0706_2A04, $sformatf(
+          "fence case %s: map word 1 reads %h after the write", case_name, map_rd_data));
+    case_alloc(7);
+    case_step();
+    case_alloc(8);
+    case_run(CASE_LIMIT);
+    case_setup("AW", case_aw_cycle, '{0, 1});
+    case_setup("AR", case_ar_cycle, '{0, 1});
+    case_setup("write allocation", case_alloc_cycle, '{2, 3});
+    check(case_alloc_stream.size() == 2 && case_alloc_stream[0] == 5 && case_alloc_stream[1] == 42,
+          $sformatf(
+          "fence case %s: write streams %p, expected 5 then 42", case_name, case_alloc_stream));
+    check(case_rd_stream.size() == 2 && case_rd_stream[0] == 5 && case_rd_stream[1] == 42,
+          $sformatf("fence case %s: read streams %p, expected 5 then 42", case_name, case_rd_stream
+          ));
+    case_read(0, 5, 7, 3, 8);
+    case_read(1, 5, 8, 4, 9);
+    case_end(2);
+  endtask
+
   task automatic fence_cases();
-    stream_map[1] = 1;
-    stream_map[2] = 2;
-    stream_map[3] = 3;
     fence_count_cases();
     fence_move_cases();
+    fence_map_cases();
     rst_n <= 1'b0;
     case_rest();
     $display("ingress: %0d directed fence cases run", cases_done);
@@ -2471,12 +2576,17 @@ module tb_ingress #(
     s_rcur_rtag = '0;
     m_aop_ready = 1'b0;
     m_aop_idx = '0;
+    s_map_wr_valid = 1'b0;
+    s_map_wr_word = '0;
+    s_map_wr_data = '0;
+    s_map_wr_strb = '0;
+    map_rd_word = '0;
     drive_ar(null);
     drive_aw(null);
     drive_w(null, 0);
     for (int id = 0; id < NUM_IDS; id++) b_exp[id] = new;
     fence_cases();
-    randomize_map();
+    reset_map();
     clear_model();
     set_phase(PHASE_FAST);
     add_directed();
@@ -2696,6 +2806,9 @@ module tb_ingress #(
         "ingress: stream map: %0d changes, %0d with the ID in flight, %0d with it at the port, bursts on the old stream %0d, new %0d",
         cov_map_change, cov_map_change_inflight, cov_map_change_port, cov_map_old_alloc,
         cov_map_new_alloc);
+    $display(
+        "ingress: stream map: %0d writes on the map port, %0d moving the ID of an AW or AR accepted in the write cycle",
+        cov_map_writes, cov_map_same_cycle);
     $display("ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ingress: %0d checks failed", failed);
     $finish;

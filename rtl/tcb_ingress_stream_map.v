@@ -2,7 +2,7 @@
 
 `include "tcb_defines.vh"
 
-module tcb_csr_stream_map #(
+module tcb_ingress_stream_map #(
     parameter NUM_STREAMS = 64
 ) (
     input wire clk,
