@@ -9,518 +9,518 @@ array set port_boundary {
   {tcb_atomic:aret_idx[2]} 653
   {tcb_atomic:aret_idx[1]} 686
   {tcb_atomic:aret_idx[0]} 674
-  {tcb_atomic:ard_data[511]} 905
-  {tcb_atomic:ard_data[510]} 905
-  {tcb_atomic:ard_data[509]} 901
-  {tcb_atomic:ard_data[508]} 904
-  {tcb_atomic:ard_data[507]} 901
-  {tcb_atomic:ard_data[506]} 903
-  {tcb_atomic:ard_data[505]} 901
-  {tcb_atomic:ard_data[504]} 901
-  {tcb_atomic:ard_data[503]} 933
-  {tcb_atomic:ard_data[502]} 936
-  {tcb_atomic:ard_data[501]} 928
-  {tcb_atomic:ard_data[500]} 912
-  {tcb_atomic:ard_data[499]} 933
-  {tcb_atomic:ard_data[498]} 933
-  {tcb_atomic:ard_data[497]} 910
-  {tcb_atomic:ard_data[496]} 896
-  {tcb_atomic:ard_data[495]} 872
-  {tcb_atomic:ard_data[494]} 873
-  {tcb_atomic:ard_data[493]} 849
-  {tcb_atomic:ard_data[492]} 836
-  {tcb_atomic:ard_data[491]} 858
-  {tcb_atomic:ard_data[490]} 854
-  {tcb_atomic:ard_data[489]} 830
-  {tcb_atomic:ard_data[488]} 816
-  {tcb_atomic:ard_data[487]} 798
-  {tcb_atomic:ard_data[486]} 794
-  {tcb_atomic:ard_data[485]} 770
-  {tcb_atomic:ard_data[484]} 756
-  {tcb_atomic:ard_data[483]} 778
-  {tcb_atomic:ard_data[482]} 744
-  {tcb_atomic:ard_data[481]} 740
-  {tcb_atomic:ard_data[480]} 725
-  {tcb_atomic:ard_data[479]} 721
-  {tcb_atomic:ard_data[478]} 718
-  {tcb_atomic:ard_data[477]} 694
-  {tcb_atomic:ard_data[476]} 680
-  {tcb_atomic:ard_data[475]} 660
-  {tcb_atomic:ard_data[474]} 656
-  {tcb_atomic:ard_data[473]} 633
-  {tcb_atomic:ard_data[472]} 619
-  {tcb_atomic:ard_data[471]} 640
-  {tcb_atomic:ard_data[470]} 636
-  {tcb_atomic:ard_data[469]} 612
-  {tcb_atomic:ard_data[468]} 597
-  {tcb_atomic:ard_data[467]} 579
-  {tcb_atomic:ard_data[466]} 576
-  {tcb_atomic:ard_data[465]} 552
-  {tcb_atomic:ard_data[464]} 538
-  {tcb_atomic:ard_data[463]} 560
-  {tcb_atomic:ard_data[462]} 557
-  {tcb_atomic:ard_data[461]} 533
-  {tcb_atomic:ard_data[460]} 519
-  {tcb_atomic:ard_data[459]} 502
-  {tcb_atomic:ard_data[458]} 498
-  {tcb_atomic:ard_data[457]} 474
-  {tcb_atomic:ard_data[456]} 460
-  {tcb_atomic:ard_data[455]} 478
-  {tcb_atomic:ard_data[454]} 445
-  {tcb_atomic:ard_data[453]} 441
-  {tcb_atomic:ard_data[452]} 453
-  {tcb_atomic:ard_data[451]} 467
-  {tcb_atomic:ard_data[450]} 436
-  {tcb_atomic:ard_data[449]} 445
-  {tcb_atomic:ard_data[448]} 458
-  {tcb_atomic:ard_data[447]} 884
-  {tcb_atomic:ard_data[446]} 883
-  {tcb_atomic:ard_data[445]} 878
-  {tcb_atomic:ard_data[444]} 882
-  {tcb_atomic:ard_data[443]} 884
-  {tcb_atomic:ard_data[442]} 880
-  {tcb_atomic:ard_data[441]} 881
-  {tcb_atomic:ard_data[440]} 879
-  {tcb_atomic:ard_data[439]} 879
-  {tcb_atomic:ard_data[438]} 879
-  {tcb_atomic:ard_data[437]} 875
-  {tcb_atomic:ard_data[436]} 879
-  {tcb_atomic:ard_data[435]} 881
-  {tcb_atomic:ard_data[434]} 882
-  {tcb_atomic:ard_data[433]} 882
-  {tcb_atomic:ard_data[432]} 881
-  {tcb_atomic:ard_data[431]} 879
-  {tcb_atomic:ard_data[430]} 875
-  {tcb_atomic:ard_data[429]} 851
-  {tcb_atomic:ard_data[428]} 837
-  {tcb_atomic:ard_data[427]} 858
-  {tcb_atomic:ard_data[426]} 854
-  {tcb_atomic:ard_data[425]} 831
-  {tcb_atomic:ard_data[424]} 817
-  {tcb_atomic:ard_data[423]} 798
-  {tcb_atomic:ard_data[422]} 794
-  {tcb_atomic:ard_data[421]} 771
-  {tcb_atomic:ard_data[420]} 757
-  {tcb_atomic:ard_data[419]} 778
-  {tcb_atomic:ard_data[418]} 746
-  {tcb_atomic:ard_data[417]} 742
-  {tcb_atomic:ard_data[416]} 728
-  {tcb_atomic:ard_data[415]} 726
-  {tcb_atomic:ard_data[414]} 723
-  {tcb_atomic:ard_data[413]} 699
-  {tcb_atomic:ard_data[412]} 684
-  {tcb_atomic:ard_data[411]} 662
-  {tcb_atomic:ard_data[410]} 658
-  {tcb_atomic:ard_data[409]} 635
-  {tcb_atomic:ard_data[408]} 621
-  {tcb_atomic:ard_data[407]} 641
-  {tcb_atomic:ard_data[406]} 637
-  {tcb_atomic:ard_data[405]} 613
-  {tcb_atomic:ard_data[404]} 599
-  {tcb_atomic:ard_data[403]} 578
-  {tcb_atomic:ard_data[402]} 574
-  {tcb_atomic:ard_data[401]} 551
-  {tcb_atomic:ard_data[400]} 537
-  {tcb_atomic:ard_data[399]} 558
-  {tcb_atomic:ard_data[398]} 554
-  {tcb_atomic:ard_data[397]} 530
-  {tcb_atomic:ard_data[396]} 516
-  {tcb_atomic:ard_data[395]} 499
-  {tcb_atomic:ard_data[394]} 495
-  {tcb_atomic:ard_data[393]} 473
-  {tcb_atomic:ard_data[392]} 457
-  {tcb_atomic:ard_data[391]} 477
-  {tcb_atomic:ard_data[390]} 441
-  {tcb_atomic:ard_data[389]} 437
-  {tcb_atomic:ard_data[388]} 450
-  {tcb_atomic:ard_data[387]} 466
-  {tcb_atomic:ard_data[386]} 435
-  {tcb_atomic:ard_data[385]} 443
-  {tcb_atomic:ard_data[384]} 456
-  {tcb_atomic:ard_data[383]} 906
-  {tcb_atomic:ard_data[382]} 901
-  {tcb_atomic:ard_data[381]} 900
-  {tcb_atomic:ard_data[380]} 902
-  {tcb_atomic:ard_data[379]} 904
-  {tcb_atomic:ard_data[378]} 900
-  {tcb_atomic:ard_data[377]} 900
-  {tcb_atomic:ard_data[376]} 902
-  {tcb_atomic:ard_data[375]} 879
-  {tcb_atomic:ard_data[374]} 878
-  {tcb_atomic:ard_data[373]} 875
-  {tcb_atomic:ard_data[372]} 879
-  {tcb_atomic:ard_data[371]} 880
-  {tcb_atomic:ard_data[370]} 882
-  {tcb_atomic:ard_data[369]} 882
-  {tcb_atomic:ard_data[368]} 881
-  {tcb_atomic:ard_data[367]} 878
-  {tcb_atomic:ard_data[366]} 879
-  {tcb_atomic:ard_data[365]} 848
-  {tcb_atomic:ard_data[364]} 848
-  {tcb_atomic:ard_data[363]} 866
-  {tcb_atomic:ard_data[362]} 840
-  {tcb_atomic:ard_data[361]} 836
-  {tcb_atomic:ard_data[360]} 822
-  {tcb_atomic:ard_data[359]} 820
-  {tcb_atomic:ard_data[358]} 816
-  {tcb_atomic:ard_data[357]} 795
-  {tcb_atomic:ard_data[356]} 778
-  {tcb_atomic:ard_data[355]} 765
-  {tcb_atomic:ard_data[354]} 762
-  {tcb_atomic:ard_data[353]} 738
-  {tcb_atomic:ard_data[352]} 724
-  {tcb_atomic:ard_data[351]} 708
-  {tcb_atomic:ard_data[350]} 704
-  {tcb_atomic:ard_data[349]} 681
-  {tcb_atomic:ard_data[348]} 667
-  {tcb_atomic:ard_data[347]} 689
-  {tcb_atomic:ard_data[346]} 685
-  {tcb_atomic:ard_data[345]} 662
-  {tcb_atomic:ard_data[344]} 646
-  {tcb_atomic:ard_data[343]} 629
-  {tcb_atomic:ard_data[342]} 625
-  {tcb_atomic:ard_data[341]} 602
-  {tcb_atomic:ard_data[340]} 588
-  {tcb_atomic:ard_data[339]} 610
-  {tcb_atomic:ard_data[338]} 583
-  {tcb_atomic:ard_data[337]} 581
-  {tcb_atomic:ard_data[336]} 564
-  {tcb_atomic:ard_data[335]} 563
-  {tcb_atomic:ard_data[334]} 559
-  {tcb_atomic:ard_data[333]} 536
-  {tcb_atomic:ard_data[332]} 522
-  {tcb_atomic:ard_data[331]} 490
-  {tcb_atomic:ard_data[330]} 486
-  {tcb_atomic:ard_data[329]} 463
-  {tcb_atomic:ard_data[328]} 449
-  {tcb_atomic:ard_data[327]} 470
-  {tcb_atomic:ard_data[326]} 435
-  {tcb_atomic:ard_data[325]} 431
-  {tcb_atomic:ard_data[324]} 443
-  {tcb_atomic:ard_data[323]} 460
-  {tcb_atomic:ard_data[322]} 429
-  {tcb_atomic:ard_data[321]} 437
-  {tcb_atomic:ard_data[320]} 450
-  {tcb_atomic:ard_data[319]} 905
-  {tcb_atomic:ard_data[318]} 900
-  {tcb_atomic:ard_data[317]} 901
-  {tcb_atomic:ard_data[316]} 899
-  {tcb_atomic:ard_data[315]} 902
-  {tcb_atomic:ard_data[314]} 900
-  {tcb_atomic:ard_data[313]} 903
-  {tcb_atomic:ard_data[312]} 903
-  {tcb_atomic:ard_data[311]} 913
-  {tcb_atomic:ard_data[310]} 914
-  {tcb_atomic:ard_data[309]} 881
-  {tcb_atomic:ard_data[308]} 882
-  {tcb_atomic:ard_data[307]} 935
-  {tcb_atomic:ard_data[306]} 936
-  {tcb_atomic:ard_data[305]} 886
-  {tcb_atomic:ard_data[304]} 884
-  {tcb_atomic:ard_data[303]} 892
+  {tcb_atomic:ard_data[511]} 923
+  {tcb_atomic:ard_data[510]} 893
+  {tcb_atomic:ard_data[509]} 922
+  {tcb_atomic:ard_data[508]} 888
+  {tcb_atomic:ard_data[507]} 920
+  {tcb_atomic:ard_data[506]} 890
+  {tcb_atomic:ard_data[505]} 921
+  {tcb_atomic:ard_data[504]} 890
+  {tcb_atomic:ard_data[503]} 921
+  {tcb_atomic:ard_data[502]} 925
+  {tcb_atomic:ard_data[501]} 922
+  {tcb_atomic:ard_data[500]} 922
+  {tcb_atomic:ard_data[499]} 921
+  {tcb_atomic:ard_data[498]} 923
+  {tcb_atomic:ard_data[497]} 920
+  {tcb_atomic:ard_data[496]} 916
+  {tcb_atomic:ard_data[495]} 880
+  {tcb_atomic:ard_data[494]} 877
+  {tcb_atomic:ard_data[493]} 853
+  {tcb_atomic:ard_data[492]} 839
+  {tcb_atomic:ard_data[491]} 860
+  {tcb_atomic:ard_data[490]} 856
+  {tcb_atomic:ard_data[489]} 833
+  {tcb_atomic:ard_data[488]} 818
+  {tcb_atomic:ard_data[487]} 801
+  {tcb_atomic:ard_data[486]} 797
+  {tcb_atomic:ard_data[485]} 774
+  {tcb_atomic:ard_data[484]} 760
+  {tcb_atomic:ard_data[483]} 782
+  {tcb_atomic:ard_data[482]} 750
+  {tcb_atomic:ard_data[481]} 746
+  {tcb_atomic:ard_data[480]} 732
+  {tcb_atomic:ard_data[479]} 729
+  {tcb_atomic:ard_data[478]} 725
+  {tcb_atomic:ard_data[477]} 702
+  {tcb_atomic:ard_data[476]} 688
+  {tcb_atomic:ard_data[475]} 669
+  {tcb_atomic:ard_data[474]} 665
+  {tcb_atomic:ard_data[473]} 641
+  {tcb_atomic:ard_data[472]} 628
+  {tcb_atomic:ard_data[471]} 648
+  {tcb_atomic:ard_data[470]} 645
+  {tcb_atomic:ard_data[469]} 621
+  {tcb_atomic:ard_data[468]} 607
+  {tcb_atomic:ard_data[467]} 587
+  {tcb_atomic:ard_data[466]} 583
+  {tcb_atomic:ard_data[465]} 559
+  {tcb_atomic:ard_data[464]} 545
+  {tcb_atomic:ard_data[463]} 568
+  {tcb_atomic:ard_data[462]} 564
+  {tcb_atomic:ard_data[461]} 540
+  {tcb_atomic:ard_data[460]} 526
+  {tcb_atomic:ard_data[459]} 509
+  {tcb_atomic:ard_data[458]} 505
+  {tcb_atomic:ard_data[457]} 481
+  {tcb_atomic:ard_data[456]} 467
+  {tcb_atomic:ard_data[455]} 482
+  {tcb_atomic:ard_data[454]} 450
+  {tcb_atomic:ard_data[453]} 446
+  {tcb_atomic:ard_data[452]} 458
+  {tcb_atomic:ard_data[451]} 472
+  {tcb_atomic:ard_data[450]} 440
+  {tcb_atomic:ard_data[449]} 450
+  {tcb_atomic:ard_data[448]} 463
+  {tcb_atomic:ard_data[447]} 943
+  {tcb_atomic:ard_data[446]} 937
+  {tcb_atomic:ard_data[445]} 939
+  {tcb_atomic:ard_data[444]} 939
+  {tcb_atomic:ard_data[443]} 937
+  {tcb_atomic:ard_data[442]} 937
+  {tcb_atomic:ard_data[441]} 938
+  {tcb_atomic:ard_data[440]} 939
+  {tcb_atomic:ard_data[439]} 908
+  {tcb_atomic:ard_data[438]} 907
+  {tcb_atomic:ard_data[437]} 908
+  {tcb_atomic:ard_data[436]} 907
+  {tcb_atomic:ard_data[435]} 907
+  {tcb_atomic:ard_data[434]} 907
+  {tcb_atomic:ard_data[433]} 909
+  {tcb_atomic:ard_data[432]} 907
+  {tcb_atomic:ard_data[431]} 890
+  {tcb_atomic:ard_data[430]} 886
+  {tcb_atomic:ard_data[429]} 863
+  {tcb_atomic:ard_data[428]} 849
+  {tcb_atomic:ard_data[427]} 871
+  {tcb_atomic:ard_data[426]} 867
+  {tcb_atomic:ard_data[425]} 846
+  {tcb_atomic:ard_data[424]} 828
+  {tcb_atomic:ard_data[423]} 812
+  {tcb_atomic:ard_data[422]} 808
+  {tcb_atomic:ard_data[421]} 785
+  {tcb_atomic:ard_data[420]} 771
+  {tcb_atomic:ard_data[419]} 792
+  {tcb_atomic:ard_data[418]} 756
+  {tcb_atomic:ard_data[417]} 752
+  {tcb_atomic:ard_data[416]} 738
+  {tcb_atomic:ard_data[415]} 736
+  {tcb_atomic:ard_data[414]} 732
+  {tcb_atomic:ard_data[413]} 709
+  {tcb_atomic:ard_data[412]} 695
+  {tcb_atomic:ard_data[411]} 675
+  {tcb_atomic:ard_data[410]} 672
+  {tcb_atomic:ard_data[409]} 648
+  {tcb_atomic:ard_data[408]} 635
+  {tcb_atomic:ard_data[407]} 655
+  {tcb_atomic:ard_data[406]} 651
+  {tcb_atomic:ard_data[405]} 628
+  {tcb_atomic:ard_data[404]} 614
+  {tcb_atomic:ard_data[403]} 596
+  {tcb_atomic:ard_data[402]} 592
+  {tcb_atomic:ard_data[401]} 569
+  {tcb_atomic:ard_data[400]} 555
+  {tcb_atomic:ard_data[399]} 577
+  {tcb_atomic:ard_data[398]} 573
+  {tcb_atomic:ard_data[397]} 550
+  {tcb_atomic:ard_data[396]} 536
+  {tcb_atomic:ard_data[395]} 518
+  {tcb_atomic:ard_data[394]} 514
+  {tcb_atomic:ard_data[393]} 491
+  {tcb_atomic:ard_data[392]} 477
+  {tcb_atomic:ard_data[391]} 492
+  {tcb_atomic:ard_data[390]} 457
+  {tcb_atomic:ard_data[389]} 453
+  {tcb_atomic:ard_data[388]} 465
+  {tcb_atomic:ard_data[387]} 481
+  {tcb_atomic:ard_data[386]} 451
+  {tcb_atomic:ard_data[385]} 462
+  {tcb_atomic:ard_data[384]} 470
+  {tcb_atomic:ard_data[383]} 891
+  {tcb_atomic:ard_data[382]} 885
+  {tcb_atomic:ard_data[381]} 886
+  {tcb_atomic:ard_data[380]} 887
+  {tcb_atomic:ard_data[379]} 888
+  {tcb_atomic:ard_data[378]} 884
+  {tcb_atomic:ard_data[377]} 880
+  {tcb_atomic:ard_data[376]} 884
+  {tcb_atomic:ard_data[375]} 858
+  {tcb_atomic:ard_data[374]} 898
+  {tcb_atomic:ard_data[373]} 859
+  {tcb_atomic:ard_data[372]} 862
+  {tcb_atomic:ard_data[371]} 895
+  {tcb_atomic:ard_data[370]} 864
+  {tcb_atomic:ard_data[369]} 856
+  {tcb_atomic:ard_data[368]} 892
+  {tcb_atomic:ard_data[367]} 914
+  {tcb_atomic:ard_data[366]} 911
+  {tcb_atomic:ard_data[365]} 887
+  {tcb_atomic:ard_data[364]} 873
+  {tcb_atomic:ard_data[363]} 850
+  {tcb_atomic:ard_data[362]} 846
+  {tcb_atomic:ard_data[361]} 822
+  {tcb_atomic:ard_data[360]} 809
+  {tcb_atomic:ard_data[359]} 827
+  {tcb_atomic:ard_data[358]} 823
+  {tcb_atomic:ard_data[357]} 801
+  {tcb_atomic:ard_data[356]} 784
+  {tcb_atomic:ard_data[355]} 773
+  {tcb_atomic:ard_data[354]} 769
+  {tcb_atomic:ard_data[353]} 747
+  {tcb_atomic:ard_data[352]} 730
+  {tcb_atomic:ard_data[351]} 715
+  {tcb_atomic:ard_data[350]} 711
+  {tcb_atomic:ard_data[349]} 688
+  {tcb_atomic:ard_data[348]} 674
+  {tcb_atomic:ard_data[347]} 693
+  {tcb_atomic:ard_data[346]} 689
+  {tcb_atomic:ard_data[345]} 666
+  {tcb_atomic:ard_data[344]} 652
+  {tcb_atomic:ard_data[343]} 632
+  {tcb_atomic:ard_data[342]} 628
+  {tcb_atomic:ard_data[341]} 605
+  {tcb_atomic:ard_data[340]} 591
+  {tcb_atomic:ard_data[339]} 608
+  {tcb_atomic:ard_data[338]} 580
+  {tcb_atomic:ard_data[337]} 578
+  {tcb_atomic:ard_data[336]} 561
+  {tcb_atomic:ard_data[335]} 559
+  {tcb_atomic:ard_data[334]} 555
+  {tcb_atomic:ard_data[333]} 532
+  {tcb_atomic:ard_data[332]} 518
+  {tcb_atomic:ard_data[331]} 500
+  {tcb_atomic:ard_data[330]} 496
+  {tcb_atomic:ard_data[329]} 473
+  {tcb_atomic:ard_data[328]} 459
+  {tcb_atomic:ard_data[327]} 479
+  {tcb_atomic:ard_data[326]} 442
+  {tcb_atomic:ard_data[325]} 437
+  {tcb_atomic:ard_data[324]} 450
+  {tcb_atomic:ard_data[323]} 466
+  {tcb_atomic:ard_data[322]} 436
+  {tcb_atomic:ard_data[321]} 443
+  {tcb_atomic:ard_data[320]} 456
+  {tcb_atomic:ard_data[319]} 914
+  {tcb_atomic:ard_data[318]} 909
+  {tcb_atomic:ard_data[317]} 910
+  {tcb_atomic:ard_data[316]} 911
+  {tcb_atomic:ard_data[315]} 912
+  {tcb_atomic:ard_data[314]} 908
+  {tcb_atomic:ard_data[313]} 906
+  {tcb_atomic:ard_data[312]} 906
+  {tcb_atomic:ard_data[311]} 897
+  {tcb_atomic:ard_data[310]} 929
+  {tcb_atomic:ard_data[309]} 897
+  {tcb_atomic:ard_data[308]} 932
+  {tcb_atomic:ard_data[307]} 896
+  {tcb_atomic:ard_data[306]} 900
+  {tcb_atomic:ard_data[305]} 903
+  {tcb_atomic:ard_data[304]} 889
+  {tcb_atomic:ard_data[303]} 887
   {tcb_atomic:ard_data[302]} 888
-  {tcb_atomic:ard_data[301]} 864
-  {tcb_atomic:ard_data[300]} 850
-  {tcb_atomic:ard_data[299]} 868
-  {tcb_atomic:ard_data[298]} 842
-  {tcb_atomic:ard_data[297]} 838
-  {tcb_atomic:ard_data[296]} 824
-  {tcb_atomic:ard_data[295]} 823
-  {tcb_atomic:ard_data[294]} 819
-  {tcb_atomic:ard_data[293]} 795
-  {tcb_atomic:ard_data[292]} 781
-  {tcb_atomic:ard_data[291]} 768
-  {tcb_atomic:ard_data[290]} 764
-  {tcb_atomic:ard_data[289]} 741
-  {tcb_atomic:ard_data[288]} 726
-  {tcb_atomic:ard_data[287]} 704
-  {tcb_atomic:ard_data[286]} 701
-  {tcb_atomic:ard_data[285]} 677
-  {tcb_atomic:ard_data[284]} 663
-  {tcb_atomic:ard_data[283]} 685
-  {tcb_atomic:ard_data[282]} 681
-  {tcb_atomic:ard_data[281]} 657
-  {tcb_atomic:ard_data[280]} 642
-  {tcb_atomic:ard_data[279]} 624
-  {tcb_atomic:ard_data[278]} 620
-  {tcb_atomic:ard_data[277]} 597
-  {tcb_atomic:ard_data[276]} 583
-  {tcb_atomic:ard_data[275]} 605
-  {tcb_atomic:ard_data[274]} 579
-  {tcb_atomic:ard_data[273]} 577
-  {tcb_atomic:ard_data[272]} 559
-  {tcb_atomic:ard_data[271]} 559
-  {tcb_atomic:ard_data[270]} 555
-  {tcb_atomic:ard_data[269]} 532
-  {tcb_atomic:ard_data[268]} 517
-  {tcb_atomic:ard_data[267]} 500
-  {tcb_atomic:ard_data[266]} 496
-  {tcb_atomic:ard_data[265]} 475
-  {tcb_atomic:ard_data[264]} 457
-  {tcb_atomic:ard_data[263]} 472
-  {tcb_atomic:ard_data[262]} 437
-  {tcb_atomic:ard_data[261]} 435
-  {tcb_atomic:ard_data[260]} 444
-  {tcb_atomic:ard_data[259]} 462
-  {tcb_atomic:ard_data[258]} 430
-  {tcb_atomic:ard_data[257]} 440
-  {tcb_atomic:ard_data[256]} 453
-  {tcb_atomic:ard_data[255]} 920
-  {tcb_atomic:ard_data[254]} 920
-  {tcb_atomic:ard_data[253]} 916
-  {tcb_atomic:ard_data[252]} 919
-  {tcb_atomic:ard_data[251]} 916
-  {tcb_atomic:ard_data[250]} 918
-  {tcb_atomic:ard_data[249]} 916
-  {tcb_atomic:ard_data[248]} 916
-  {tcb_atomic:ard_data[247]} 948
-  {tcb_atomic:ard_data[246]} 951
-  {tcb_atomic:ard_data[245]} 943
-  {tcb_atomic:ard_data[244]} 927
-  {tcb_atomic:ard_data[243]} 948
-  {tcb_atomic:ard_data[242]} 948
-  {tcb_atomic:ard_data[241]} 925
-  {tcb_atomic:ard_data[240]} 911
-  {tcb_atomic:ard_data[239]} 887
-  {tcb_atomic:ard_data[238]} 888
-  {tcb_atomic:ard_data[237]} 864
-  {tcb_atomic:ard_data[236]} 851
-  {tcb_atomic:ard_data[235]} 873
-  {tcb_atomic:ard_data[234]} 869
-  {tcb_atomic:ard_data[233]} 846
-  {tcb_atomic:ard_data[232]} 831
-  {tcb_atomic:ard_data[231]} 813
-  {tcb_atomic:ard_data[230]} 809
-  {tcb_atomic:ard_data[229]} 785
-  {tcb_atomic:ard_data[228]} 771
-  {tcb_atomic:ard_data[227]} 793
-  {tcb_atomic:ard_data[226]} 759
-  {tcb_atomic:ard_data[225]} 755
-  {tcb_atomic:ard_data[224]} 740
-  {tcb_atomic:ard_data[223]} 737
-  {tcb_atomic:ard_data[222]} 733
-  {tcb_atomic:ard_data[221]} 709
-  {tcb_atomic:ard_data[220]} 695
-  {tcb_atomic:ard_data[219]} 675
-  {tcb_atomic:ard_data[218]} 671
-  {tcb_atomic:ard_data[217]} 648
-  {tcb_atomic:ard_data[216]} 634
-  {tcb_atomic:ard_data[215]} 655
-  {tcb_atomic:ard_data[214]} 651
-  {tcb_atomic:ard_data[213]} 627
-  {tcb_atomic:ard_data[212]} 612
-  {tcb_atomic:ard_data[211]} 594
-  {tcb_atomic:ard_data[210]} 591
-  {tcb_atomic:ard_data[209]} 567
-  {tcb_atomic:ard_data[208]} 553
-  {tcb_atomic:ard_data[207]} 576
-  {tcb_atomic:ard_data[206]} 572
-  {tcb_atomic:ard_data[205]} 548
-  {tcb_atomic:ard_data[204]} 534
-  {tcb_atomic:ard_data[203]} 517
-  {tcb_atomic:ard_data[202]} 513
-  {tcb_atomic:ard_data[201]} 489
-  {tcb_atomic:ard_data[200]} 475
-  {tcb_atomic:ard_data[199]} 493
-  {tcb_atomic:ard_data[198]} 460
-  {tcb_atomic:ard_data[197]} 456
-  {tcb_atomic:ard_data[196]} 435
-  {tcb_atomic:ard_data[195]} 478
-  {tcb_atomic:ard_data[194]} 451
-  {tcb_atomic:ard_data[193]} 456
-  {tcb_atomic:ard_data[192]} 446
-  {tcb_atomic:ard_data[191]} 899
-  {tcb_atomic:ard_data[190]} 898
-  {tcb_atomic:ard_data[189]} 893
-  {tcb_atomic:ard_data[188]} 897
-  {tcb_atomic:ard_data[187]} 899
-  {tcb_atomic:ard_data[186]} 895
-  {tcb_atomic:ard_data[185]} 896
-  {tcb_atomic:ard_data[184]} 894
-  {tcb_atomic:ard_data[183]} 894
-  {tcb_atomic:ard_data[182]} 894
-  {tcb_atomic:ard_data[181]} 890
-  {tcb_atomic:ard_data[180]} 894
-  {tcb_atomic:ard_data[179]} 896
-  {tcb_atomic:ard_data[178]} 897
-  {tcb_atomic:ard_data[177]} 897
-  {tcb_atomic:ard_data[176]} 896
-  {tcb_atomic:ard_data[175]} 894
-  {tcb_atomic:ard_data[174]} 890
-  {tcb_atomic:ard_data[173]} 866
-  {tcb_atomic:ard_data[172]} 852
-  {tcb_atomic:ard_data[171]} 873
-  {tcb_atomic:ard_data[170]} 870
-  {tcb_atomic:ard_data[169]} 846
-  {tcb_atomic:ard_data[168]} 832
-  {tcb_atomic:ard_data[167]} 813
-  {tcb_atomic:ard_data[166]} 809
-  {tcb_atomic:ard_data[165]} 786
-  {tcb_atomic:ard_data[164]} 772
-  {tcb_atomic:ard_data[163]} 794
-  {tcb_atomic:ard_data[162]} 761
-  {tcb_atomic:ard_data[161]} 757
-  {tcb_atomic:ard_data[160]} 743
-  {tcb_atomic:ard_data[159]} 742
-  {tcb_atomic:ard_data[158]} 738
-  {tcb_atomic:ard_data[157]} 714
-  {tcb_atomic:ard_data[156]} 699
-  {tcb_atomic:ard_data[155]} 677
-  {tcb_atomic:ard_data[154]} 673
-  {tcb_atomic:ard_data[153]} 650
-  {tcb_atomic:ard_data[152]} 636
-  {tcb_atomic:ard_data[151]} 656
-  {tcb_atomic:ard_data[150]} 652
-  {tcb_atomic:ard_data[149]} 629
-  {tcb_atomic:ard_data[148]} 615
-  {tcb_atomic:ard_data[147]} 593
-  {tcb_atomic:ard_data[146]} 589
-  {tcb_atomic:ard_data[145]} 566
-  {tcb_atomic:ard_data[144]} 552
-  {tcb_atomic:ard_data[143]} 573
-  {tcb_atomic:ard_data[142]} 569
-  {tcb_atomic:ard_data[141]} 545
-  {tcb_atomic:ard_data[140]} 531
-  {tcb_atomic:ard_data[139]} 514
-  {tcb_atomic:ard_data[138]} 510
-  {tcb_atomic:ard_data[137]} 488
-  {tcb_atomic:ard_data[136]} 472
-  {tcb_atomic:ard_data[135]} 492
-  {tcb_atomic:ard_data[134]} 456
-  {tcb_atomic:ard_data[133]} 453
-  {tcb_atomic:ard_data[132]} 430
-  {tcb_atomic:ard_data[131]} 477
-  {tcb_atomic:ard_data[130]} 450
-  {tcb_atomic:ard_data[129]} 454
-  {tcb_atomic:ard_data[128]} 444
-  {tcb_atomic:ard_data[127]} 921
-  {tcb_atomic:ard_data[126]} 916
-  {tcb_atomic:ard_data[125]} 915
-  {tcb_atomic:ard_data[124]} 918
-  {tcb_atomic:ard_data[123]} 919
-  {tcb_atomic:ard_data[122]} 915
-  {tcb_atomic:ard_data[121]} 915
-  {tcb_atomic:ard_data[120]} 917
-  {tcb_atomic:ard_data[119]} 894
-  {tcb_atomic:ard_data[118]} 894
-  {tcb_atomic:ard_data[117]} 890
-  {tcb_atomic:ard_data[116]} 894
-  {tcb_atomic:ard_data[115]} 895
-  {tcb_atomic:ard_data[114]} 897
-  {tcb_atomic:ard_data[113]} 897
-  {tcb_atomic:ard_data[112]} 896
-  {tcb_atomic:ard_data[111]} 893
-  {tcb_atomic:ard_data[110]} 894
-  {tcb_atomic:ard_data[109]} 863
-  {tcb_atomic:ard_data[108]} 863
-  {tcb_atomic:ard_data[107]} 881
-  {tcb_atomic:ard_data[106]} 855
-  {tcb_atomic:ard_data[105]} 851
-  {tcb_atomic:ard_data[104]} 837
-  {tcb_atomic:ard_data[103]} 835
-  {tcb_atomic:ard_data[102]} 831
-  {tcb_atomic:ard_data[101]} 810
-  {tcb_atomic:ard_data[100]} 793
-  {tcb_atomic:ard_data[99]} 780
-  {tcb_atomic:ard_data[98]} 777
-  {tcb_atomic:ard_data[97]} 753
-  {tcb_atomic:ard_data[96]} 739
-  {tcb_atomic:ard_data[95]} 723
-  {tcb_atomic:ard_data[94]} 720
-  {tcb_atomic:ard_data[93]} 696
-  {tcb_atomic:ard_data[92]} 682
-  {tcb_atomic:ard_data[91]} 704
-  {tcb_atomic:ard_data[90]} 701
-  {tcb_atomic:ard_data[89]} 677
-  {tcb_atomic:ard_data[88]} 662
-  {tcb_atomic:ard_data[87]} 644
-  {tcb_atomic:ard_data[86]} 640
-  {tcb_atomic:ard_data[85]} 617
-  {tcb_atomic:ard_data[84]} 603
-  {tcb_atomic:ard_data[83]} 625
-  {tcb_atomic:ard_data[82]} 599
-  {tcb_atomic:ard_data[81]} 596
-  {tcb_atomic:ard_data[80]} 579
-  {tcb_atomic:ard_data[79]} 578
-  {tcb_atomic:ard_data[78]} 575
-  {tcb_atomic:ard_data[77]} 551
-  {tcb_atomic:ard_data[76]} 537
-  {tcb_atomic:ard_data[75]} 505
-  {tcb_atomic:ard_data[74]} 501
-  {tcb_atomic:ard_data[73]} 478
-  {tcb_atomic:ard_data[72]} 464
-  {tcb_atomic:ard_data[71]} 485
-  {tcb_atomic:ard_data[70]} 450
-  {tcb_atomic:ard_data[69]} 446
-  {tcb_atomic:ard_data[68]} 423
-  {tcb_atomic:ard_data[67]} 471
-  {tcb_atomic:ard_data[66]} 444
-  {tcb_atomic:ard_data[65]} 448
-  {tcb_atomic:ard_data[64]} 437
-  {tcb_atomic:ard_data[63]} 920
-  {tcb_atomic:ard_data[62]} 915
-  {tcb_atomic:ard_data[61]} 917
-  {tcb_atomic:ard_data[60]} 914
-  {tcb_atomic:ard_data[59]} 917
-  {tcb_atomic:ard_data[58]} 915
-  {tcb_atomic:ard_data[57]} 918
-  {tcb_atomic:ard_data[56]} 918
-  {tcb_atomic:ard_data[55]} 928
-  {tcb_atomic:ard_data[54]} 929
-  {tcb_atomic:ard_data[53]} 896
-  {tcb_atomic:ard_data[52]} 897
-  {tcb_atomic:ard_data[51]} 950
-  {tcb_atomic:ard_data[50]} 951
-  {tcb_atomic:ard_data[49]} 901
-  {tcb_atomic:ard_data[48]} 899
-  {tcb_atomic:ard_data[47]} 907
+  {tcb_atomic:ard_data[301]} 858
+  {tcb_atomic:ard_data[300]} 858
+  {tcb_atomic:ard_data[299]} 851
+  {tcb_atomic:ard_data[298]} 848
+  {tcb_atomic:ard_data[297]} 824
+  {tcb_atomic:ard_data[296]} 810
+  {tcb_atomic:ard_data[295]} 831
+  {tcb_atomic:ard_data[294]} 827
+  {tcb_atomic:ard_data[293]} 804
+  {tcb_atomic:ard_data[292]} 790
+  {tcb_atomic:ard_data[291]} 777
+  {tcb_atomic:ard_data[290]} 773
+  {tcb_atomic:ard_data[289]} 750
+  {tcb_atomic:ard_data[288]} 736
+  {tcb_atomic:ard_data[287]} 718
+  {tcb_atomic:ard_data[286]} 714
+  {tcb_atomic:ard_data[285]} 691
+  {tcb_atomic:ard_data[284]} 677
+  {tcb_atomic:ard_data[283]} 695
+  {tcb_atomic:ard_data[282]} 667
+  {tcb_atomic:ard_data[281]} 664
+  {tcb_atomic:ard_data[280]} 647
+  {tcb_atomic:ard_data[279]} 645
+  {tcb_atomic:ard_data[278]} 642
+  {tcb_atomic:ard_data[277]} 618
+  {tcb_atomic:ard_data[276]} 604
+  {tcb_atomic:ard_data[275]} 586
+  {tcb_atomic:ard_data[274]} 583
+  {tcb_atomic:ard_data[273]} 561
+  {tcb_atomic:ard_data[272]} 544
+  {tcb_atomic:ard_data[271]} 565
+  {tcb_atomic:ard_data[270]} 562
+  {tcb_atomic:ard_data[269]} 538
+  {tcb_atomic:ard_data[268]} 524
+  {tcb_atomic:ard_data[267]} 505
+  {tcb_atomic:ard_data[266]} 502
+  {tcb_atomic:ard_data[265]} 478
+  {tcb_atomic:ard_data[264]} 465
+  {tcb_atomic:ard_data[263]} 481
+  {tcb_atomic:ard_data[262]} 444
+  {tcb_atomic:ard_data[261]} 439
+  {tcb_atomic:ard_data[260]} 452
+  {tcb_atomic:ard_data[259]} 469
+  {tcb_atomic:ard_data[258]} 438
+  {tcb_atomic:ard_data[257]} 446
+  {tcb_atomic:ard_data[256]} 459
+  {tcb_atomic:ard_data[255]} 938
+  {tcb_atomic:ard_data[254]} 908
+  {tcb_atomic:ard_data[253]} 937
+  {tcb_atomic:ard_data[252]} 903
+  {tcb_atomic:ard_data[251]} 935
+  {tcb_atomic:ard_data[250]} 905
+  {tcb_atomic:ard_data[249]} 936
+  {tcb_atomic:ard_data[248]} 905
+  {tcb_atomic:ard_data[247]} 936
+  {tcb_atomic:ard_data[246]} 940
+  {tcb_atomic:ard_data[245]} 937
+  {tcb_atomic:ard_data[244]} 937
+  {tcb_atomic:ard_data[243]} 936
+  {tcb_atomic:ard_data[242]} 938
+  {tcb_atomic:ard_data[241]} 936
+  {tcb_atomic:ard_data[240]} 931
+  {tcb_atomic:ard_data[239]} 896
+  {tcb_atomic:ard_data[238]} 892
+  {tcb_atomic:ard_data[237]} 868
+  {tcb_atomic:ard_data[236]} 854
+  {tcb_atomic:ard_data[235]} 875
+  {tcb_atomic:ard_data[234]} 871
+  {tcb_atomic:ard_data[233]} 848
+  {tcb_atomic:ard_data[232]} 834
+  {tcb_atomic:ard_data[231]} 816
+  {tcb_atomic:ard_data[230]} 812
+  {tcb_atomic:ard_data[229]} 789
+  {tcb_atomic:ard_data[228]} 775
+  {tcb_atomic:ard_data[227]} 797
+  {tcb_atomic:ard_data[226]} 765
+  {tcb_atomic:ard_data[225]} 762
+  {tcb_atomic:ard_data[224]} 748
+  {tcb_atomic:ard_data[223]} 744
+  {tcb_atomic:ard_data[222]} 741
+  {tcb_atomic:ard_data[221]} 717
+  {tcb_atomic:ard_data[220]} 703
+  {tcb_atomic:ard_data[219]} 684
+  {tcb_atomic:ard_data[218]} 680
+  {tcb_atomic:ard_data[217]} 656
+  {tcb_atomic:ard_data[216]} 643
+  {tcb_atomic:ard_data[215]} 663
+  {tcb_atomic:ard_data[214]} 660
+  {tcb_atomic:ard_data[213]} 636
+  {tcb_atomic:ard_data[212]} 622
+  {tcb_atomic:ard_data[211]} 602
+  {tcb_atomic:ard_data[210]} 598
+  {tcb_atomic:ard_data[209]} 574
+  {tcb_atomic:ard_data[208]} 560
+  {tcb_atomic:ard_data[207]} 583
+  {tcb_atomic:ard_data[206]} 579
+  {tcb_atomic:ard_data[205]} 555
+  {tcb_atomic:ard_data[204]} 541
+  {tcb_atomic:ard_data[203]} 524
+  {tcb_atomic:ard_data[202]} 520
+  {tcb_atomic:ard_data[201]} 496
+  {tcb_atomic:ard_data[200]} 483
+  {tcb_atomic:ard_data[199]} 498
+  {tcb_atomic:ard_data[198]} 465
+  {tcb_atomic:ard_data[197]} 461
+  {tcb_atomic:ard_data[196]} 439
+  {tcb_atomic:ard_data[195]} 483
+  {tcb_atomic:ard_data[194]} 455
+  {tcb_atomic:ard_data[193]} 461
+  {tcb_atomic:ard_data[192]} 450
+  {tcb_atomic:ard_data[191]} 958
+  {tcb_atomic:ard_data[190]} 952
+  {tcb_atomic:ard_data[189]} 954
+  {tcb_atomic:ard_data[188]} 954
+  {tcb_atomic:ard_data[187]} 952
+  {tcb_atomic:ard_data[186]} 952
+  {tcb_atomic:ard_data[185]} 953
+  {tcb_atomic:ard_data[184]} 954
+  {tcb_atomic:ard_data[183]} 923
+  {tcb_atomic:ard_data[182]} 922
+  {tcb_atomic:ard_data[181]} 923
+  {tcb_atomic:ard_data[180]} 922
+  {tcb_atomic:ard_data[179]} 922
+  {tcb_atomic:ard_data[178]} 922
+  {tcb_atomic:ard_data[177]} 924
+  {tcb_atomic:ard_data[176]} 922
+  {tcb_atomic:ard_data[175]} 905
+  {tcb_atomic:ard_data[174]} 901
+  {tcb_atomic:ard_data[173]} 878
+  {tcb_atomic:ard_data[172]} 864
+  {tcb_atomic:ard_data[171]} 886
+  {tcb_atomic:ard_data[170]} 882
+  {tcb_atomic:ard_data[169]} 861
+  {tcb_atomic:ard_data[168]} 843
+  {tcb_atomic:ard_data[167]} 827
+  {tcb_atomic:ard_data[166]} 823
+  {tcb_atomic:ard_data[165]} 800
+  {tcb_atomic:ard_data[164]} 786
+  {tcb_atomic:ard_data[163]} 807
+  {tcb_atomic:ard_data[162]} 771
+  {tcb_atomic:ard_data[161]} 767
+  {tcb_atomic:ard_data[160]} 753
+  {tcb_atomic:ard_data[159]} 751
+  {tcb_atomic:ard_data[158]} 747
+  {tcb_atomic:ard_data[157]} 724
+  {tcb_atomic:ard_data[156]} 710
+  {tcb_atomic:ard_data[155]} 691
+  {tcb_atomic:ard_data[154]} 687
+  {tcb_atomic:ard_data[153]} 663
+  {tcb_atomic:ard_data[152]} 650
+  {tcb_atomic:ard_data[151]} 670
+  {tcb_atomic:ard_data[150]} 666
+  {tcb_atomic:ard_data[149]} 643
+  {tcb_atomic:ard_data[148]} 629
+  {tcb_atomic:ard_data[147]} 611
+  {tcb_atomic:ard_data[146]} 607
+  {tcb_atomic:ard_data[145]} 584
+  {tcb_atomic:ard_data[144]} 570
+  {tcb_atomic:ard_data[143]} 592
+  {tcb_atomic:ard_data[142]} 589
+  {tcb_atomic:ard_data[141]} 565
+  {tcb_atomic:ard_data[140]} 551
+  {tcb_atomic:ard_data[139]} 533
+  {tcb_atomic:ard_data[138]} 530
+  {tcb_atomic:ard_data[137]} 506
+  {tcb_atomic:ard_data[136]} 492
+  {tcb_atomic:ard_data[135]} 507
+  {tcb_atomic:ard_data[134]} 472
+  {tcb_atomic:ard_data[133]} 468
+  {tcb_atomic:ard_data[132]} 445
+  {tcb_atomic:ard_data[131]} 492
+  {tcb_atomic:ard_data[130]} 466
+  {tcb_atomic:ard_data[129]} 472
+  {tcb_atomic:ard_data[128]} 457
+  {tcb_atomic:ard_data[127]} 906
+  {tcb_atomic:ard_data[126]} 900
+  {tcb_atomic:ard_data[125]} 901
+  {tcb_atomic:ard_data[124]} 902
+  {tcb_atomic:ard_data[123]} 903
+  {tcb_atomic:ard_data[122]} 899
+  {tcb_atomic:ard_data[121]} 895
+  {tcb_atomic:ard_data[120]} 899
+  {tcb_atomic:ard_data[119]} 873
+  {tcb_atomic:ard_data[118]} 913
+  {tcb_atomic:ard_data[117]} 874
+  {tcb_atomic:ard_data[116]} 877
+  {tcb_atomic:ard_data[115]} 910
+  {tcb_atomic:ard_data[114]} 880
+  {tcb_atomic:ard_data[113]} 871
+  {tcb_atomic:ard_data[112]} 907
+  {tcb_atomic:ard_data[111]} 930
+  {tcb_atomic:ard_data[110]} 926
+  {tcb_atomic:ard_data[109]} 902
+  {tcb_atomic:ard_data[108]} 888
+  {tcb_atomic:ard_data[107]} 865
+  {tcb_atomic:ard_data[106]} 861
+  {tcb_atomic:ard_data[105]} 837
+  {tcb_atomic:ard_data[104]} 824
+  {tcb_atomic:ard_data[103]} 842
+  {tcb_atomic:ard_data[102]} 838
+  {tcb_atomic:ard_data[101]} 816
+  {tcb_atomic:ard_data[100]} 799
+  {tcb_atomic:ard_data[99]} 788
+  {tcb_atomic:ard_data[98]} 784
+  {tcb_atomic:ard_data[97]} 762
+  {tcb_atomic:ard_data[96]} 745
+  {tcb_atomic:ard_data[95]} 730
+  {tcb_atomic:ard_data[94]} 726
+  {tcb_atomic:ard_data[93]} 703
+  {tcb_atomic:ard_data[92]} 689
+  {tcb_atomic:ard_data[91]} 708
+  {tcb_atomic:ard_data[90]} 704
+  {tcb_atomic:ard_data[89]} 681
+  {tcb_atomic:ard_data[88]} 667
+  {tcb_atomic:ard_data[87]} 647
+  {tcb_atomic:ard_data[86]} 643
+  {tcb_atomic:ard_data[85]} 620
+  {tcb_atomic:ard_data[84]} 606
+  {tcb_atomic:ard_data[83]} 624
+  {tcb_atomic:ard_data[82]} 595
+  {tcb_atomic:ard_data[81]} 593
+  {tcb_atomic:ard_data[80]} 576
+  {tcb_atomic:ard_data[79]} 574
+  {tcb_atomic:ard_data[78]} 570
+  {tcb_atomic:ard_data[77]} 547
+  {tcb_atomic:ard_data[76]} 533
+  {tcb_atomic:ard_data[75]} 515
+  {tcb_atomic:ard_data[74]} 511
+  {tcb_atomic:ard_data[73]} 488
+  {tcb_atomic:ard_data[72]} 474
+  {tcb_atomic:ard_data[71]} 494
+  {tcb_atomic:ard_data[70]} 457
+  {tcb_atomic:ard_data[69]} 452
+  {tcb_atomic:ard_data[68]} 430
+  {tcb_atomic:ard_data[67]} 477
+  {tcb_atomic:ard_data[66]} 451
+  {tcb_atomic:ard_data[65]} 454
+  {tcb_atomic:ard_data[64]} 444
+  {tcb_atomic:ard_data[63]} 929
+  {tcb_atomic:ard_data[62]} 924
+  {tcb_atomic:ard_data[61]} 925
+  {tcb_atomic:ard_data[60]} 926
+  {tcb_atomic:ard_data[59]} 927
+  {tcb_atomic:ard_data[58]} 923
+  {tcb_atomic:ard_data[57]} 921
+  {tcb_atomic:ard_data[56]} 921
+  {tcb_atomic:ard_data[55]} 912
+  {tcb_atomic:ard_data[54]} 944
+  {tcb_atomic:ard_data[53]} 912
+  {tcb_atomic:ard_data[52]} 947
+  {tcb_atomic:ard_data[51]} 911
+  {tcb_atomic:ard_data[50]} 915
+  {tcb_atomic:ard_data[49]} 918
+  {tcb_atomic:ard_data[48]} 904
+  {tcb_atomic:ard_data[47]} 902
   {tcb_atomic:ard_data[46]} 903
-  {tcb_atomic:ard_data[45]} 879
-  {tcb_atomic:ard_data[44]} 865
-  {tcb_atomic:ard_data[43]} 884
-  {tcb_atomic:ard_data[42]} 857
-  {tcb_atomic:ard_data[41]} 854
-  {tcb_atomic:ard_data[40]} 840
-  {tcb_atomic:ard_data[39]} 838
-  {tcb_atomic:ard_data[38]} 834
-  {tcb_atomic:ard_data[37]} 810
-  {tcb_atomic:ard_data[36]} 796
-  {tcb_atomic:ard_data[35]} 783
-  {tcb_atomic:ard_data[34]} 779
-  {tcb_atomic:ard_data[33]} 756
-  {tcb_atomic:ard_data[32]} 742
-  {tcb_atomic:ard_data[31]} 720
-  {tcb_atomic:ard_data[30]} 716
-  {tcb_atomic:ard_data[29]} 692
-  {tcb_atomic:ard_data[28]} 678
-  {tcb_atomic:ard_data[27]} 700
-  {tcb_atomic:ard_data[26]} 696
-  {tcb_atomic:ard_data[25]} 672
-  {tcb_atomic:ard_data[24]} 657
-  {tcb_atomic:ard_data[23]} 639
-  {tcb_atomic:ard_data[22]} 636
-  {tcb_atomic:ard_data[21]} 612
-  {tcb_atomic:ard_data[20]} 598
-  {tcb_atomic:ard_data[19]} 620
-  {tcb_atomic:ard_data[18]} 594
-  {tcb_atomic:ard_data[17]} 592
-  {tcb_atomic:ard_data[16]} 574
-  {tcb_atomic:ard_data[15]} 574
-  {tcb_atomic:ard_data[14]} 570
-  {tcb_atomic:ard_data[13]} 547
-  {tcb_atomic:ard_data[12]} 533
-  {tcb_atomic:ard_data[11]} 515
-  {tcb_atomic:ard_data[10]} 511
-  {tcb_atomic:ard_data[9]} 490
-  {tcb_atomic:ard_data[8]} 472
-  {tcb_atomic:ard_data[7]} 487
-  {tcb_atomic:ard_data[6]} 452
-  {tcb_atomic:ard_data[5]} 450
-  {tcb_atomic:ard_data[4]} 424
-  {tcb_atomic:ard_data[3]} 473
-  {tcb_atomic:ard_data[2]} 445
-  {tcb_atomic:ard_data[1]} 451
-  {tcb_atomic:ard_data[0]} 440
+  {tcb_atomic:ard_data[45]} 873
+  {tcb_atomic:ard_data[44]} 873
+  {tcb_atomic:ard_data[43]} 866
+  {tcb_atomic:ard_data[42]} 863
+  {tcb_atomic:ard_data[41]} 839
+  {tcb_atomic:ard_data[40]} 825
+  {tcb_atomic:ard_data[39]} 846
+  {tcb_atomic:ard_data[38]} 842
+  {tcb_atomic:ard_data[37]} 819
+  {tcb_atomic:ard_data[36]} 805
+  {tcb_atomic:ard_data[35]} 792
+  {tcb_atomic:ard_data[34]} 788
+  {tcb_atomic:ard_data[33]} 765
+  {tcb_atomic:ard_data[32]} 751
+  {tcb_atomic:ard_data[31]} 733
+  {tcb_atomic:ard_data[30]} 730
+  {tcb_atomic:ard_data[29]} 706
+  {tcb_atomic:ard_data[28]} 692
+  {tcb_atomic:ard_data[27]} 710
+  {tcb_atomic:ard_data[26]} 682
+  {tcb_atomic:ard_data[25]} 679
+  {tcb_atomic:ard_data[24]} 662
+  {tcb_atomic:ard_data[23]} 660
+  {tcb_atomic:ard_data[22]} 657
+  {tcb_atomic:ard_data[21]} 633
+  {tcb_atomic:ard_data[20]} 619
+  {tcb_atomic:ard_data[19]} 601
+  {tcb_atomic:ard_data[18]} 598
+  {tcb_atomic:ard_data[17]} 576
+  {tcb_atomic:ard_data[16]} 559
+  {tcb_atomic:ard_data[15]} 581
+  {tcb_atomic:ard_data[14]} 577
+  {tcb_atomic:ard_data[13]} 553
+  {tcb_atomic:ard_data[12]} 539
+  {tcb_atomic:ard_data[11]} 521
+  {tcb_atomic:ard_data[10]} 517
+  {tcb_atomic:ard_data[9]} 493
+  {tcb_atomic:ard_data[8]} 480
+  {tcb_atomic:ard_data[7]} 496
+  {tcb_atomic:ard_data[6]} 459
+  {tcb_atomic:ard_data[5]} 454
+  {tcb_atomic:ard_data[4]} 432
+  {tcb_atomic:ard_data[3]} 480
+  {tcb_atomic:ard_data[2]} 453
+  {tcb_atomic:ard_data[1]} 457
+  {tcb_atomic:ard_data[0]} 446
   {tcb_atomic:aret_ready_vec[7]} 480
   {tcb_atomic:aret_ready_vec[6]} 491
   {tcb_atomic:aret_ready_vec[5]} 499
@@ -1042,113 +1042,113 @@ array set port_boundary {
   {tcb_atomic:aret_data[1]} 1475
   {tcb_atomic:aret_data[0]} 1477
   tcb_atomic:aret_err 1377
-  tcb_atomic:idle 1116
-  tcb_atomic:s_aop_valid 1345
-  tcb_atomic:s_aop_ready 617
+  tcb_atomic:idle 1009
+  tcb_atomic:s_aop_valid 1349
+  tcb_atomic:s_aop_ready 614
   {tcb_atomic:s_aop_idx[2]} 938
   {tcb_atomic:s_aop_idx[1]} 949
   {tcb_atomic:s_aop_idx[0]} 958
-  {tcb_atomic:s_aop_atop[2]} 840
-  {tcb_atomic:s_aop_atop[1]} 836
-  {tcb_atomic:s_aop_atop[0]} 836
-  {tcb_atomic:s_aop_size[2]} 863
+  {tcb_atomic:s_aop_atop[2]} 836
+  {tcb_atomic:s_aop_atop[1]} 832
+  {tcb_atomic:s_aop_atop[0]} 832
+  {tcb_atomic:s_aop_size[2]} 864
   {tcb_atomic:s_aop_size[1]} 862
-  {tcb_atomic:s_aop_size[0]} 867
+  {tcb_atomic:s_aop_size[0]} 858
   {tcb_atomic:s_aop_offset[5]} 1142
-  {tcb_atomic:s_aop_offset[4]} 954
-  {tcb_atomic:s_aop_offset[3]} 932
-  {tcb_atomic:s_aop_offset[2]} 915
-  {tcb_atomic:s_aop_offset[1]} 900
-  {tcb_atomic:s_aop_offset[0]} 915
-  tcb_atomic:s_aopw_valid 1394
-  {tcb_atomic:s_aopw_idx[2]} 1002
-  {tcb_atomic:s_aopw_idx[1]} 1000
-  {tcb_atomic:s_aopw_idx[0]} 1004
-  {tcb_atomic:s_aopw_data[255]} 1544
-  {tcb_atomic:s_aopw_data[254]} 1550
+  {tcb_atomic:s_aop_offset[4]} 949
+  {tcb_atomic:s_aop_offset[3]} 925
+  {tcb_atomic:s_aop_offset[2]} 913
+  {tcb_atomic:s_aop_offset[1]} 901
+  {tcb_atomic:s_aop_offset[0]} 905
+  tcb_atomic:s_aopw_valid 1401
+  {tcb_atomic:s_aopw_idx[2]} 1004
+  {tcb_atomic:s_aopw_idx[1]} 1002
+  {tcb_atomic:s_aopw_idx[0]} 995
+  {tcb_atomic:s_aopw_data[255]} 1549
+  {tcb_atomic:s_aopw_data[254]} 1544
   {tcb_atomic:s_aopw_data[253]} 1550
-  {tcb_atomic:s_aopw_data[252]} 1550
+  {tcb_atomic:s_aopw_data[252]} 1544
   {tcb_atomic:s_aopw_data[251]} 1550
   {tcb_atomic:s_aopw_data[250]} 1550
-  {tcb_atomic:s_aopw_data[249]} 1544
-  {tcb_atomic:s_aopw_data[248]} 1550
-  {tcb_atomic:s_aopw_data[247]} 1549
-  {tcb_atomic:s_aopw_data[246]} 1544
+  {tcb_atomic:s_aopw_data[249]} 1550
+  {tcb_atomic:s_aopw_data[248]} 1549
+  {tcb_atomic:s_aopw_data[247]} 1550
+  {tcb_atomic:s_aopw_data[246]} 1549
   {tcb_atomic:s_aopw_data[245]} 1550
-  {tcb_atomic:s_aopw_data[244]} 1544
-  {tcb_atomic:s_aopw_data[243]} 1549
+  {tcb_atomic:s_aopw_data[244]} 1550
+  {tcb_atomic:s_aopw_data[243]} 1550
   {tcb_atomic:s_aopw_data[242]} 1550
   {tcb_atomic:s_aopw_data[241]} 1550
-  {tcb_atomic:s_aopw_data[240]} 1544
-  {tcb_atomic:s_aopw_data[239]} 1550
+  {tcb_atomic:s_aopw_data[240]} 1550
+  {tcb_atomic:s_aopw_data[239]} 1549
   {tcb_atomic:s_aopw_data[238]} 1550
   {tcb_atomic:s_aopw_data[237]} 1550
   {tcb_atomic:s_aopw_data[236]} 1550
-  {tcb_atomic:s_aopw_data[235]} 1558
+  {tcb_atomic:s_aopw_data[235]} 1544
   {tcb_atomic:s_aopw_data[234]} 1550
   {tcb_atomic:s_aopw_data[233]} 1550
   {tcb_atomic:s_aopw_data[232]} 1550
   {tcb_atomic:s_aopw_data[231]} 1550
   {tcb_atomic:s_aopw_data[230]} 1550
-  {tcb_atomic:s_aopw_data[229]} 1550
+  {tcb_atomic:s_aopw_data[229]} 1543
   {tcb_atomic:s_aopw_data[228]} 1550
-  {tcb_atomic:s_aopw_data[227]} 1543
-  {tcb_atomic:s_aopw_data[226]} 1549
-  {tcb_atomic:s_aopw_data[225]} 1550
-  {tcb_atomic:s_aopw_data[224]} 1550
+  {tcb_atomic:s_aopw_data[227]} 1550
+  {tcb_atomic:s_aopw_data[226]} 1550
+  {tcb_atomic:s_aopw_data[225]} 1558
+  {tcb_atomic:s_aopw_data[224]} 1544
   {tcb_atomic:s_aopw_data[223]} 1550
   {tcb_atomic:s_aopw_data[222]} 1550
-  {tcb_atomic:s_aopw_data[221]} 1550
-  {tcb_atomic:s_aopw_data[220]} 1550
+  {tcb_atomic:s_aopw_data[221]} 1543
+  {tcb_atomic:s_aopw_data[220]} 1543
   {tcb_atomic:s_aopw_data[219]} 1550
   {tcb_atomic:s_aopw_data[218]} 1550
-  {tcb_atomic:s_aopw_data[217]} 1549
-  {tcb_atomic:s_aopw_data[216]} 1550
+  {tcb_atomic:s_aopw_data[217]} 1544
+  {tcb_atomic:s_aopw_data[216]} 1549
   {tcb_atomic:s_aopw_data[215]} 1550
-  {tcb_atomic:s_aopw_data[214]} 1550
-  {tcb_atomic:s_aopw_data[213]} 1550
-  {tcb_atomic:s_aopw_data[212]} 1550
-  {tcb_atomic:s_aopw_data[211]} 1550
+  {tcb_atomic:s_aopw_data[214]} 1549
+  {tcb_atomic:s_aopw_data[213]} 1543
+  {tcb_atomic:s_aopw_data[212]} 1543
+  {tcb_atomic:s_aopw_data[211]} 1549
   {tcb_atomic:s_aopw_data[210]} 1550
   {tcb_atomic:s_aopw_data[209]} 1550
   {tcb_atomic:s_aopw_data[208]} 1550
-  {tcb_atomic:s_aopw_data[207]} 1543
-  {tcb_atomic:s_aopw_data[206]} 1544
-  {tcb_atomic:s_aopw_data[205]} 1550
-  {tcb_atomic:s_aopw_data[204]} 1544
-  {tcb_atomic:s_aopw_data[203]} 1550
-  {tcb_atomic:s_aopw_data[202]} 1550
+  {tcb_atomic:s_aopw_data[207]} 1550
+  {tcb_atomic:s_aopw_data[206]} 1550
+  {tcb_atomic:s_aopw_data[205]} 1542
+  {tcb_atomic:s_aopw_data[204]} 1543
+  {tcb_atomic:s_aopw_data[203]} 1549
+  {tcb_atomic:s_aopw_data[202]} 1549
   {tcb_atomic:s_aopw_data[201]} 1550
   {tcb_atomic:s_aopw_data[200]} 1550
   {tcb_atomic:s_aopw_data[199]} 1550
-  {tcb_atomic:s_aopw_data[198]} 1558
+  {tcb_atomic:s_aopw_data[198]} 1550
   {tcb_atomic:s_aopw_data[197]} 1550
-  {tcb_atomic:s_aopw_data[196]} 1549
-  {tcb_atomic:s_aopw_data[195]} 1543
+  {tcb_atomic:s_aopw_data[196]} 1550
+  {tcb_atomic:s_aopw_data[195]} 1550
   {tcb_atomic:s_aopw_data[194]} 1550
   {tcb_atomic:s_aopw_data[193]} 1550
   {tcb_atomic:s_aopw_data[192]} 1550
-  {tcb_atomic:s_aopw_data[191]} 1550
+  {tcb_atomic:s_aopw_data[191]} 1542
   {tcb_atomic:s_aopw_data[190]} 1550
-  {tcb_atomic:s_aopw_data[189]} 1544
-  {tcb_atomic:s_aopw_data[188]} 1550
+  {tcb_atomic:s_aopw_data[189]} 1550
+  {tcb_atomic:s_aopw_data[188]} 1558
   {tcb_atomic:s_aopw_data[187]} 1549
-  {tcb_atomic:s_aopw_data[186]} 1549
-  {tcb_atomic:s_aopw_data[185]} 1543
+  {tcb_atomic:s_aopw_data[186]} 1550
+  {tcb_atomic:s_aopw_data[185]} 1550
   {tcb_atomic:s_aopw_data[184]} 1550
-  {tcb_atomic:s_aopw_data[183]} 1549
+  {tcb_atomic:s_aopw_data[183]} 1550
   {tcb_atomic:s_aopw_data[182]} 1550
-  {tcb_atomic:s_aopw_data[181]} 1544
+  {tcb_atomic:s_aopw_data[181]} 1550
   {tcb_atomic:s_aopw_data[180]} 1550
   {tcb_atomic:s_aopw_data[179]} 1550
-  {tcb_atomic:s_aopw_data[178]} 1544
-  {tcb_atomic:s_aopw_data[177]} 1550
-  {tcb_atomic:s_aopw_data[176]} 1550
+  {tcb_atomic:s_aopw_data[178]} 1543
+  {tcb_atomic:s_aopw_data[177]} 1549
+  {tcb_atomic:s_aopw_data[176]} 1549
   {tcb_atomic:s_aopw_data[175]} 1550
-  {tcb_atomic:s_aopw_data[174]} 1550
-  {tcb_atomic:s_aopw_data[173]} 1544
+  {tcb_atomic:s_aopw_data[174]} 1544
+  {tcb_atomic:s_aopw_data[173]} 1550
   {tcb_atomic:s_aopw_data[172]} 1550
-  {tcb_atomic:s_aopw_data[171]} 1549
+  {tcb_atomic:s_aopw_data[171]} 1550
   {tcb_atomic:s_aopw_data[170]} 1550
   {tcb_atomic:s_aopw_data[169]} 1550
   {tcb_atomic:s_aopw_data[168]} 1550
@@ -1156,199 +1156,199 @@ array set port_boundary {
   {tcb_atomic:s_aopw_data[166]} 1550
   {tcb_atomic:s_aopw_data[165]} 1550
   {tcb_atomic:s_aopw_data[164]} 1550
-  {tcb_atomic:s_aopw_data[163]} 1550
-  {tcb_atomic:s_aopw_data[162]} 1558
-  {tcb_atomic:s_aopw_data[161]} 1550
+  {tcb_atomic:s_aopw_data[163]} 1549
+  {tcb_atomic:s_aopw_data[162]} 1550
+  {tcb_atomic:s_aopw_data[161]} 1542
   {tcb_atomic:s_aopw_data[160]} 1550
   {tcb_atomic:s_aopw_data[159]} 1550
-  {tcb_atomic:s_aopw_data[158]} 1550
+  {tcb_atomic:s_aopw_data[158]} 1543
   {tcb_atomic:s_aopw_data[157]} 1550
-  {tcb_atomic:s_aopw_data[156]} 1550
-  {tcb_atomic:s_aopw_data[155]} 1544
+  {tcb_atomic:s_aopw_data[156]} 1544
+  {tcb_atomic:s_aopw_data[155]} 1550
   {tcb_atomic:s_aopw_data[154]} 1550
   {tcb_atomic:s_aopw_data[153]} 1550
-  {tcb_atomic:s_aopw_data[152]} 1549
-  {tcb_atomic:s_aopw_data[151]} 1550
-  {tcb_atomic:s_aopw_data[150]} 1550
-  {tcb_atomic:s_aopw_data[149]} 1550
+  {tcb_atomic:s_aopw_data[152]} 1558
+  {tcb_atomic:s_aopw_data[151]} 1558
+  {tcb_atomic:s_aopw_data[150]} 1549
+  {tcb_atomic:s_aopw_data[149]} 1543
   {tcb_atomic:s_aopw_data[148]} 1549
-  {tcb_atomic:s_aopw_data[147]} 1550
+  {tcb_atomic:s_aopw_data[147]} 1549
   {tcb_atomic:s_aopw_data[146]} 1550
-  {tcb_atomic:s_aopw_data[145]} 1558
-  {tcb_atomic:s_aopw_data[144]} 1550
-  {tcb_atomic:s_aopw_data[143]} 1544
-  {tcb_atomic:s_aopw_data[142]} 1549
-  {tcb_atomic:s_aopw_data[141]} 1550
-  {tcb_atomic:s_aopw_data[140]} 1550
-  {tcb_atomic:s_aopw_data[139]} 1544
-  {tcb_atomic:s_aopw_data[138]} 1550
+  {tcb_atomic:s_aopw_data[145]} 1550
+  {tcb_atomic:s_aopw_data[144]} 1549
+  {tcb_atomic:s_aopw_data[143]} 1543
+  {tcb_atomic:s_aopw_data[142]} 1543
+  {tcb_atomic:s_aopw_data[141]} 1544
+  {tcb_atomic:s_aopw_data[140]} 1543
+  {tcb_atomic:s_aopw_data[139]} 1550
+  {tcb_atomic:s_aopw_data[138]} 1543
   {tcb_atomic:s_aopw_data[137]} 1550
   {tcb_atomic:s_aopw_data[136]} 1550
   {tcb_atomic:s_aopw_data[135]} 1550
   {tcb_atomic:s_aopw_data[134]} 1550
-  {tcb_atomic:s_aopw_data[133]} 1550
+  {tcb_atomic:s_aopw_data[133]} 1549
   {tcb_atomic:s_aopw_data[132]} 1550
-  {tcb_atomic:s_aopw_data[131]} 1543
-  {tcb_atomic:s_aopw_data[130]} 1543
-  {tcb_atomic:s_aopw_data[129]} 1550
-  {tcb_atomic:s_aopw_data[128]} 1551
-  {tcb_atomic:s_aopw_data[127]} 1544
+  {tcb_atomic:s_aopw_data[131]} 1550
+  {tcb_atomic:s_aopw_data[130]} 1550
+  {tcb_atomic:s_aopw_data[129]} 1549
+  {tcb_atomic:s_aopw_data[128]} 1550
+  {tcb_atomic:s_aopw_data[127]} 1543
   {tcb_atomic:s_aopw_data[126]} 1550
-  {tcb_atomic:s_aopw_data[125]} 1558
-  {tcb_atomic:s_aopw_data[124]} 1549
-  {tcb_atomic:s_aopw_data[123]} 1549
-  {tcb_atomic:s_aopw_data[122]} 1550
-  {tcb_atomic:s_aopw_data[121]} 1550
-  {tcb_atomic:s_aopw_data[120]} 1544
+  {tcb_atomic:s_aopw_data[125]} 1543
+  {tcb_atomic:s_aopw_data[124]} 1550
+  {tcb_atomic:s_aopw_data[123]} 1550
+  {tcb_atomic:s_aopw_data[122]} 1543
+  {tcb_atomic:s_aopw_data[121]} 1544
+  {tcb_atomic:s_aopw_data[120]} 1549
   {tcb_atomic:s_aopw_data[119]} 1550
   {tcb_atomic:s_aopw_data[118]} 1550
-  {tcb_atomic:s_aopw_data[117]} 1549
+  {tcb_atomic:s_aopw_data[117]} 1550
   {tcb_atomic:s_aopw_data[116]} 1550
-  {tcb_atomic:s_aopw_data[115]} 1550
+  {tcb_atomic:s_aopw_data[115]} 1558
   {tcb_atomic:s_aopw_data[114]} 1550
-  {tcb_atomic:s_aopw_data[113]} 1544
-  {tcb_atomic:s_aopw_data[112]} 1544
-  {tcb_atomic:s_aopw_data[111]} 1543
-  {tcb_atomic:s_aopw_data[110]} 1549
-  {tcb_atomic:s_aopw_data[109]} 1550
+  {tcb_atomic:s_aopw_data[113]} 1549
+  {tcb_atomic:s_aopw_data[112]} 1550
+  {tcb_atomic:s_aopw_data[111]} 1550
+  {tcb_atomic:s_aopw_data[110]} 1543
+  {tcb_atomic:s_aopw_data[109]} 1543
   {tcb_atomic:s_aopw_data[108]} 1550
-  {tcb_atomic:s_aopw_data[107]} 1550
-  {tcb_atomic:s_aopw_data[106]} 1549
-  {tcb_atomic:s_aopw_data[105]} 1550
-  {tcb_atomic:s_aopw_data[104]} 1550
-  {tcb_atomic:s_aopw_data[103]} 1549
-  {tcb_atomic:s_aopw_data[102]} 1544
-  {tcb_atomic:s_aopw_data[101]} 1550
+  {tcb_atomic:s_aopw_data[107]} 1549
+  {tcb_atomic:s_aopw_data[106]} 1543
+  {tcb_atomic:s_aopw_data[105]} 1549
+  {tcb_atomic:s_aopw_data[104]} 1543
+  {tcb_atomic:s_aopw_data[103]} 1550
+  {tcb_atomic:s_aopw_data[102]} 1550
+  {tcb_atomic:s_aopw_data[101]} 1543
   {tcb_atomic:s_aopw_data[100]} 1550
   {tcb_atomic:s_aopw_data[99]} 1550
-  {tcb_atomic:s_aopw_data[98]} 1544
-  {tcb_atomic:s_aopw_data[97]} 1551
+  {tcb_atomic:s_aopw_data[98]} 1550
+  {tcb_atomic:s_aopw_data[97]} 1550
   {tcb_atomic:s_aopw_data[96]} 1550
-  {tcb_atomic:s_aopw_data[95]} 1550
-  {tcb_atomic:s_aopw_data[94]} 1544
-  {tcb_atomic:s_aopw_data[93]} 1550
-  {tcb_atomic:s_aopw_data[92]} 1544
-  {tcb_atomic:s_aopw_data[91]} 1549
-  {tcb_atomic:s_aopw_data[90]} 1550
-  {tcb_atomic:s_aopw_data[89]} 1542
-  {tcb_atomic:s_aopw_data[88]} 1544
-  {tcb_atomic:s_aopw_data[87]} 1544
-  {tcb_atomic:s_aopw_data[86]} 1544
+  {tcb_atomic:s_aopw_data[95]} 1544
+  {tcb_atomic:s_aopw_data[94]} 1543
+  {tcb_atomic:s_aopw_data[93]} 1544
+  {tcb_atomic:s_aopw_data[92]} 1550
+  {tcb_atomic:s_aopw_data[91]} 1543
+  {tcb_atomic:s_aopw_data[90]} 1543
+  {tcb_atomic:s_aopw_data[89]} 1550
+  {tcb_atomic:s_aopw_data[88]} 1543
+  {tcb_atomic:s_aopw_data[87]} 1550
+  {tcb_atomic:s_aopw_data[86]} 1550
   {tcb_atomic:s_aopw_data[85]} 1550
   {tcb_atomic:s_aopw_data[84]} 1550
-  {tcb_atomic:s_aopw_data[83]} 1550
-  {tcb_atomic:s_aopw_data[82]} 1544
+  {tcb_atomic:s_aopw_data[83]} 1542
+  {tcb_atomic:s_aopw_data[82]} 1549
   {tcb_atomic:s_aopw_data[81]} 1550
   {tcb_atomic:s_aopw_data[80]} 1550
   {tcb_atomic:s_aopw_data[79]} 1544
-  {tcb_atomic:s_aopw_data[78]} 1550
+  {tcb_atomic:s_aopw_data[78]} 1542
   {tcb_atomic:s_aopw_data[77]} 1550
   {tcb_atomic:s_aopw_data[76]} 1550
-  {tcb_atomic:s_aopw_data[75]} 1558
+  {tcb_atomic:s_aopw_data[75]} 1549
   {tcb_atomic:s_aopw_data[74]} 1550
   {tcb_atomic:s_aopw_data[73]} 1550
   {tcb_atomic:s_aopw_data[72]} 1550
   {tcb_atomic:s_aopw_data[71]} 1550
-  {tcb_atomic:s_aopw_data[70]} 1544
+  {tcb_atomic:s_aopw_data[70]} 1550
   {tcb_atomic:s_aopw_data[69]} 1550
   {tcb_atomic:s_aopw_data[68]} 1550
   {tcb_atomic:s_aopw_data[67]} 1550
-  {tcb_atomic:s_aopw_data[66]} 1544
+  {tcb_atomic:s_aopw_data[66]} 1550
   {tcb_atomic:s_aopw_data[65]} 1550
   {tcb_atomic:s_aopw_data[64]} 1550
   {tcb_atomic:s_aopw_data[63]} 1550
-  {tcb_atomic:s_aopw_data[62]} 1544
-  {tcb_atomic:s_aopw_data[61]} 1544
-  {tcb_atomic:s_aopw_data[60]} 1549
+  {tcb_atomic:s_aopw_data[62]} 1543
+  {tcb_atomic:s_aopw_data[61]} 1543
+  {tcb_atomic:s_aopw_data[60]} 1550
   {tcb_atomic:s_aopw_data[59]} 1550
   {tcb_atomic:s_aopw_data[58]} 1543
-  {tcb_atomic:s_aopw_data[57]} 1544
+  {tcb_atomic:s_aopw_data[57]} 1550
   {tcb_atomic:s_aopw_data[56]} 1550
   {tcb_atomic:s_aopw_data[55]} 1550
-  {tcb_atomic:s_aopw_data[54]} 1550
+  {tcb_atomic:s_aopw_data[54]} 1543
   {tcb_atomic:s_aopw_data[53]} 1550
-  {tcb_atomic:s_aopw_data[52]} 1558
-  {tcb_atomic:s_aopw_data[51]} 1544
-  {tcb_atomic:s_aopw_data[50]} 1550
-  {tcb_atomic:s_aopw_data[49]} 1550
+  {tcb_atomic:s_aopw_data[52]} 1549
+  {tcb_atomic:s_aopw_data[51]} 1550
+  {tcb_atomic:s_aopw_data[50]} 1543
+  {tcb_atomic:s_aopw_data[49]} 1549
   {tcb_atomic:s_aopw_data[48]} 1550
-  {tcb_atomic:s_aopw_data[47]} 1544
+  {tcb_atomic:s_aopw_data[47]} 1550
   {tcb_atomic:s_aopw_data[46]} 1550
-  {tcb_atomic:s_aopw_data[45]} 1550
-  {tcb_atomic:s_aopw_data[44]} 1544
+  {tcb_atomic:s_aopw_data[45]} 1549
+  {tcb_atomic:s_aopw_data[44]} 1550
   {tcb_atomic:s_aopw_data[43]} 1550
-  {tcb_atomic:s_aopw_data[42]} 1550
+  {tcb_atomic:s_aopw_data[42]} 1558
   {tcb_atomic:s_aopw_data[41]} 1550
   {tcb_atomic:s_aopw_data[40]} 1550
   {tcb_atomic:s_aopw_data[39]} 1550
-  {tcb_atomic:s_aopw_data[38]} 1550
-  {tcb_atomic:s_aopw_data[37]} 1549
+  {tcb_atomic:s_aopw_data[38]} 1543
+  {tcb_atomic:s_aopw_data[37]} 1550
   {tcb_atomic:s_aopw_data[36]} 1550
-  {tcb_atomic:s_aopw_data[35]} 1544
-  {tcb_atomic:s_aopw_data[34]} 1544
+  {tcb_atomic:s_aopw_data[35]} 1550
+  {tcb_atomic:s_aopw_data[34]} 1542
   {tcb_atomic:s_aopw_data[33]} 1550
   {tcb_atomic:s_aopw_data[32]} 1550
-  {tcb_atomic:s_aopw_data[31]} 1550
-  {tcb_atomic:s_aopw_data[30]} 1544
-  {tcb_atomic:s_aopw_data[29]} 1544
-  {tcb_atomic:s_aopw_data[28]} 1543
+  {tcb_atomic:s_aopw_data[31]} 1543
+  {tcb_atomic:s_aopw_data[30]} 1550
+  {tcb_atomic:s_aopw_data[29]} 1549
+  {tcb_atomic:s_aopw_data[28]} 1550
   {tcb_atomic:s_aopw_data[27]} 1550
-  {tcb_atomic:s_aopw_data[26]} 1543
+  {tcb_atomic:s_aopw_data[26]} 1544
   {tcb_atomic:s_aopw_data[25]} 1550
-  {tcb_atomic:s_aopw_data[24]} 1543
+  {tcb_atomic:s_aopw_data[24]} 1544
   {tcb_atomic:s_aopw_data[23]} 1550
   {tcb_atomic:s_aopw_data[22]} 1550
   {tcb_atomic:s_aopw_data[21]} 1550
-  {tcb_atomic:s_aopw_data[20]} 1551
+  {tcb_atomic:s_aopw_data[20]} 1543
   {tcb_atomic:s_aopw_data[19]} 1550
-  {tcb_atomic:s_aopw_data[18]} 1544
+  {tcb_atomic:s_aopw_data[18]} 1543
   {tcb_atomic:s_aopw_data[17]} 1550
-  {tcb_atomic:s_aopw_data[16]} 1558
-  {tcb_atomic:s_aopw_data[15]} 1558
+  {tcb_atomic:s_aopw_data[16]} 1550
+  {tcb_atomic:s_aopw_data[15]} 1550
   {tcb_atomic:s_aopw_data[14]} 1550
   {tcb_atomic:s_aopw_data[13]} 1550
   {tcb_atomic:s_aopw_data[12]} 1550
-  {tcb_atomic:s_aopw_data[11]} 1550
+  {tcb_atomic:s_aopw_data[11]} 1544
   {tcb_atomic:s_aopw_data[10]} 1550
   {tcb_atomic:s_aopw_data[9]} 1550
   {tcb_atomic:s_aopw_data[8]} 1550
   {tcb_atomic:s_aopw_data[7]} 1550
-  {tcb_atomic:s_aopw_data[6]} 1544
-  {tcb_atomic:s_aopw_data[5]} 1550
-  {tcb_atomic:s_aopw_data[4]} 1550
-  {tcb_atomic:s_aopw_data[3]} 1543
-  {tcb_atomic:s_aopw_data[2]} 1544
-  {tcb_atomic:s_aopw_data[1]} 1544
+  {tcb_atomic:s_aopw_data[6]} 1550
+  {tcb_atomic:s_aopw_data[5]} 1558
+  {tcb_atomic:s_aopw_data[4]} 1543
+  {tcb_atomic:s_aopw_data[3]} 1550
+  {tcb_atomic:s_aopw_data[2]} 1550
+  {tcb_atomic:s_aopw_data[1]} 1550
   {tcb_atomic:s_aopw_data[0]} 1550
-  tcb_atomic:s_aexe_valid 994
+  tcb_atomic:s_aexe_valid 987
   tcb_atomic:s_aexe_ready 1110
-  {tcb_atomic:s_aexe_idx[4]} 680
-  {tcb_atomic:s_aexe_idx[3]} 686
-  {tcb_atomic:s_aexe_idx[2]} 666
+  {tcb_atomic:s_aexe_idx[4]} 679
+  {tcb_atomic:s_aexe_idx[3]} 684
+  {tcb_atomic:s_aexe_idx[2]} 665
   {tcb_atomic:s_aexe_idx[1]} 680
-  {tcb_atomic:s_aexe_idx[0]} 669
+  {tcb_atomic:s_aexe_idx[0]} 668
   {tcb_atomic:s_aexe_opnd[2]} 965
-  {tcb_atomic:s_aexe_opnd[1]} 994
+  {tcb_atomic:s_aexe_opnd[1]} 995
   {tcb_atomic:s_aexe_opnd[0]} 975
   tcb_atomic:s_aexe_armed 423
   tcb_atomic:m_aexe_done_valid 1073
-  {tcb_atomic:m_aexe_done_idx[4]} 1079
-  {tcb_atomic:m_aexe_done_idx[3]} 1034
-  {tcb_atomic:m_aexe_done_idx[2]} 1070
-  {tcb_atomic:m_aexe_done_idx[1]} 1055
-  {tcb_atomic:m_aexe_done_idx[0]} 1043
+  {tcb_atomic:m_aexe_done_idx[4]} 1080
+  {tcb_atomic:m_aexe_done_idx[3]} 1062
+  {tcb_atomic:m_aexe_done_idx[2]} 1065
+  {tcb_atomic:m_aexe_done_idx[1]} 1057
+  {tcb_atomic:m_aexe_done_idx[0]} 1057
   tcb_atomic:s_afail_valid 1082
   {tcb_atomic:s_afail_opnd[2]} 1092
   {tcb_atomic:s_afail_opnd[1]} 1101
   {tcb_atomic:s_afail_opnd[0]} 1101
-  tcb_atomic:m_arw_valid 1493
-  tcb_atomic:m_arw_ready 1966
-  {tcb_atomic:m_arw_slot[4]} 1446
-  {tcb_atomic:m_arw_slot[3]} 1427
-  {tcb_atomic:m_arw_slot[2]} 1418
-  {tcb_atomic:m_arw_slot[1]} 1446
-  {tcb_atomic:m_arw_slot[0]} 1424
-  tcb_atomic:m_arw_armed 869
+  tcb_atomic:m_arw_valid 1491
+  tcb_atomic:m_arw_ready 1965
+  {tcb_atomic:m_arw_slot[4]} 1443
+  {tcb_atomic:m_arw_slot[3]} 1424
+  {tcb_atomic:m_arw_slot[2]} 1415
+  {tcb_atomic:m_arw_slot[1]} 1444
+  {tcb_atomic:m_arw_slot[0]} 1421
+  tcb_atomic:m_arw_armed 861
   {tcb_atomic:m_awr_data[511]} 906
   {tcb_atomic:m_awr_data[510]} 907
   {tcb_atomic:m_awr_data[509]} 906
@@ -1929,378 +1929,378 @@ array set port_boundary {
   {tcb_atomic:s_aret_done_idx[2]} 1089
   {tcb_atomic:s_aret_done_idx[1]} 1091
   {tcb_atomic:s_aret_done_idx[0]} 1087
-  tcb_conflict_cam:s_snp_valid 1065
-  {tcb_conflict_cam:s_snp_addr[41]} 930
-  {tcb_conflict_cam:s_snp_addr[40]} 950
-  {tcb_conflict_cam:s_snp_addr[39]} 942
-  {tcb_conflict_cam:s_snp_addr[38]} 911
-  {tcb_conflict_cam:s_snp_addr[37]} 923
-  {tcb_conflict_cam:s_snp_addr[36]} 940
-  {tcb_conflict_cam:s_snp_addr[35]} 938
-  {tcb_conflict_cam:s_snp_addr[34]} 910
+  tcb_conflict_cam:s_snp_valid 1038
+  {tcb_conflict_cam:s_snp_addr[41]} 949
+  {tcb_conflict_cam:s_snp_addr[40]} 955
+  {tcb_conflict_cam:s_snp_addr[39]} 936
+  {tcb_conflict_cam:s_snp_addr[38]} 954
+  {tcb_conflict_cam:s_snp_addr[37]} 951
+  {tcb_conflict_cam:s_snp_addr[36]} 918
+  {tcb_conflict_cam:s_snp_addr[35]} 955
+  {tcb_conflict_cam:s_snp_addr[34]} 948
   {tcb_conflict_cam:s_snp_addr[33]} 943
-  {tcb_conflict_cam:s_snp_addr[32]} 938
-  {tcb_conflict_cam:s_snp_addr[31]} 921
-  {tcb_conflict_cam:s_snp_addr[30]} 940
-  {tcb_conflict_cam:s_snp_addr[29]} 947
-  {tcb_conflict_cam:s_snp_addr[28]} 927
-  {tcb_conflict_cam:s_snp_addr[27]} 929
-  {tcb_conflict_cam:s_snp_addr[26]} 940
-  {tcb_conflict_cam:s_snp_addr[25]} 950
-  {tcb_conflict_cam:s_snp_addr[24]} 949
-  {tcb_conflict_cam:s_snp_addr[23]} 951
-  {tcb_conflict_cam:s_snp_addr[22]} 948
-  {tcb_conflict_cam:s_snp_addr[21]} 948
-  {tcb_conflict_cam:s_snp_addr[20]} 954
-  {tcb_conflict_cam:s_snp_addr[19]} 947
-  {tcb_conflict_cam:s_snp_addr[18]} 935
-  {tcb_conflict_cam:s_snp_addr[17]} 920
-  {tcb_conflict_cam:s_snp_addr[16]} 933
-  {tcb_conflict_cam:s_snp_addr[15]} 946
-  {tcb_conflict_cam:s_snp_addr[14]} 929
-  {tcb_conflict_cam:s_snp_addr[13]} 954
-  {tcb_conflict_cam:s_snp_addr[12]} 939
-  {tcb_conflict_cam:s_snp_addr[11]} 920
-  {tcb_conflict_cam:s_snp_addr[10]} 949
-  {tcb_conflict_cam:s_snp_addr[9]} 916
-  {tcb_conflict_cam:s_snp_addr[8]} 956
-  {tcb_conflict_cam:s_snp_addr[7]} 927
-  {tcb_conflict_cam:s_snp_addr[6]} 946
-  {tcb_conflict_cam:s_snp_addr[5]} 946
-  {tcb_conflict_cam:s_snp_addr[4]} 891
-  {tcb_conflict_cam:s_snp_addr[3]} 932
-  {tcb_conflict_cam:s_snp_addr[2]} 947
-  {tcb_conflict_cam:s_snp_addr[1]} 954
-  {tcb_conflict_cam:s_snp_addr[0]} 946
-  {tcb_conflict_cam:head_w[31]} 408
-  {tcb_conflict_cam:head_w[30]} 410
-  {tcb_conflict_cam:head_w[29]} 408
-  {tcb_conflict_cam:head_w[28]} 410
-  {tcb_conflict_cam:head_w[27]} 409
-  {tcb_conflict_cam:head_w[26]} 409
-  {tcb_conflict_cam:head_w[25]} 409
-  {tcb_conflict_cam:head_w[24]} 410
-  {tcb_conflict_cam:head_w[23]} 419
-  {tcb_conflict_cam:head_w[22]} 421
-  {tcb_conflict_cam:head_w[21]} 419
-  {tcb_conflict_cam:head_w[20]} 422
-  {tcb_conflict_cam:head_w[19]} 437
-  {tcb_conflict_cam:head_w[18]} 437
-  {tcb_conflict_cam:head_w[17]} 437
-  {tcb_conflict_cam:head_w[16]} 439
-  {tcb_conflict_cam:head_w[15]} 407
-  {tcb_conflict_cam:head_w[14]} 405
-  {tcb_conflict_cam:head_w[13]} 407
-  {tcb_conflict_cam:head_w[12]} 407
-  {tcb_conflict_cam:head_w[11]} 408
-  {tcb_conflict_cam:head_w[10]} 407
-  {tcb_conflict_cam:head_w[9]} 409
-  {tcb_conflict_cam:head_w[8]} 409
-  {tcb_conflict_cam:head_w[7]} 419
-  {tcb_conflict_cam:head_w[6]} 418
-  {tcb_conflict_cam:head_w[5]} 420
-  {tcb_conflict_cam:head_w[4]} 420
-  {tcb_conflict_cam:head_w[3]} 435
-  {tcb_conflict_cam:head_w[2]} 446
-  {tcb_conflict_cam:head_w[1]} 437
-  {tcb_conflict_cam:head_w[0]} 495
-  {tcb_conflict_cam:head_r[31]} 638
-  {tcb_conflict_cam:head_r[30]} 644
-  {tcb_conflict_cam:head_r[29]} 639
-  {tcb_conflict_cam:head_r[28]} 653
-  {tcb_conflict_cam:head_r[27]} 637
-  {tcb_conflict_cam:head_r[26]} 642
-  {tcb_conflict_cam:head_r[25]} 639
-  {tcb_conflict_cam:head_r[24]} 653
-  {tcb_conflict_cam:head_r[23]} 627
-  {tcb_conflict_cam:head_r[22]} 624
-  {tcb_conflict_cam:head_r[21]} 640
-  {tcb_conflict_cam:head_r[20]} 621
-  {tcb_conflict_cam:head_r[19]} 644
-  {tcb_conflict_cam:head_r[18]} 646
-  {tcb_conflict_cam:head_r[17]} 644
-  {tcb_conflict_cam:head_r[16]} 663
-  {tcb_conflict_cam:head_r[15]} 619
-  {tcb_conflict_cam:head_r[14]} 610
-  {tcb_conflict_cam:head_r[13]} 622
-  {tcb_conflict_cam:head_r[12]} 620
-  {tcb_conflict_cam:head_r[11]} 632
-  {tcb_conflict_cam:head_r[10]} 611
-  {tcb_conflict_cam:head_r[9]} 633
-  {tcb_conflict_cam:head_r[8]} 641
-  {tcb_conflict_cam:head_r[7]} 632
-  {tcb_conflict_cam:head_r[6]} 607
-  {tcb_conflict_cam:head_r[5]} 634
-  {tcb_conflict_cam:head_r[4]} 620
-  {tcb_conflict_cam:head_r[3]} 646
-  {tcb_conflict_cam:head_r[2]} 609
-  {tcb_conflict_cam:head_r[1]} 663
-  {tcb_conflict_cam:head_r[0]} 644
-  {tcb_conflict_cam:insert_match_w[31]} 974
-  {tcb_conflict_cam:insert_match_w[30]} 961
-  {tcb_conflict_cam:insert_match_w[29]} 988
-  {tcb_conflict_cam:insert_match_w[28]} 960
-  {tcb_conflict_cam:insert_match_w[27]} 981
-  {tcb_conflict_cam:insert_match_w[26]} 985
-  {tcb_conflict_cam:insert_match_w[25]} 972
-  {tcb_conflict_cam:insert_match_w[24]} 990
-  {tcb_conflict_cam:insert_match_w[23]} 986
-  {tcb_conflict_cam:insert_match_w[22]} 968
-  {tcb_conflict_cam:insert_match_w[21]} 945
-  {tcb_conflict_cam:insert_match_w[20]} 957
-  {tcb_conflict_cam:insert_match_w[19]} 967
-  {tcb_conflict_cam:insert_match_w[18]} 970
-  {tcb_conflict_cam:insert_match_w[17]} 964
-  {tcb_conflict_cam:insert_match_w[16]} 971
-  {tcb_conflict_cam:insert_match_w[15]} 978
-  {tcb_conflict_cam:insert_match_w[14]} 964
-  {tcb_conflict_cam:insert_match_w[13]} 964
-  {tcb_conflict_cam:insert_match_w[12]} 950
-  {tcb_conflict_cam:insert_match_w[11]} 959
-  {tcb_conflict_cam:insert_match_w[10]} 956
-  {tcb_conflict_cam:insert_match_w[9]} 965
-  {tcb_conflict_cam:insert_match_w[8]} 955
-  {tcb_conflict_cam:insert_match_w[7]} 954
-  {tcb_conflict_cam:insert_match_w[6]} 956
-  {tcb_conflict_cam:insert_match_w[5]} 951
-  {tcb_conflict_cam:insert_match_w[4]} 919
-  {tcb_conflict_cam:insert_match_w[3]} 962
-  {tcb_conflict_cam:insert_match_w[2]} 910
-  {tcb_conflict_cam:insert_match_w[1]} 925
-  {tcb_conflict_cam:insert_match_w[0]} 934
-  {tcb_conflict_cam:insert_match_r[31]} 989
-  {tcb_conflict_cam:insert_match_r[30]} 936
-  {tcb_conflict_cam:insert_match_r[29]} 939
-  {tcb_conflict_cam:insert_match_r[28]} 926
-  {tcb_conflict_cam:insert_match_r[27]} 924
-  {tcb_conflict_cam:insert_match_r[26]} 945
-  {tcb_conflict_cam:insert_match_r[25]} 939
-  {tcb_conflict_cam:insert_match_r[24]} 953
-  {tcb_conflict_cam:insert_match_r[23]} 943
-  {tcb_conflict_cam:insert_match_r[22]} 963
-  {tcb_conflict_cam:insert_match_r[21]} 939
-  {tcb_conflict_cam:insert_match_r[20]} 949
-  {tcb_conflict_cam:insert_match_r[19]} 940
-  {tcb_conflict_cam:insert_match_r[18]} 962
-  {tcb_conflict_cam:insert_match_r[17]} 965
-  {tcb_conflict_cam:insert_match_r[16]} 962
-  {tcb_conflict_cam:insert_match_r[15]} 976
-  {tcb_conflict_cam:insert_match_r[14]} 1002
-  {tcb_conflict_cam:insert_match_r[13]} 971
-  {tcb_conflict_cam:insert_match_r[12]} 974
-  {tcb_conflict_cam:insert_match_r[11]} 958
-  {tcb_conflict_cam:insert_match_r[10]} 961
-  {tcb_conflict_cam:insert_match_r[9]} 960
-  {tcb_conflict_cam:insert_match_r[8]} 968
-  {tcb_conflict_cam:insert_match_r[7]} 965
-  {tcb_conflict_cam:insert_match_r[6]} 985
-  {tcb_conflict_cam:insert_match_r[5]} 938
-  {tcb_conflict_cam:insert_match_r[4]} 915
-  {tcb_conflict_cam:insert_match_r[3]} 947
-  {tcb_conflict_cam:insert_match_r[2]} 945
-  {tcb_conflict_cam:insert_match_r[1]} 935
+  {tcb_conflict_cam:s_snp_addr[32]} 955
+  {tcb_conflict_cam:s_snp_addr[31]} 930
+  {tcb_conflict_cam:s_snp_addr[30]} 927
+  {tcb_conflict_cam:s_snp_addr[29]} 961
+  {tcb_conflict_cam:s_snp_addr[28]} 939
+  {tcb_conflict_cam:s_snp_addr[27]} 943
+  {tcb_conflict_cam:s_snp_addr[26]} 949
+  {tcb_conflict_cam:s_snp_addr[25]} 945
+  {tcb_conflict_cam:s_snp_addr[24]} 960
+  {tcb_conflict_cam:s_snp_addr[23]} 946
+  {tcb_conflict_cam:s_snp_addr[22]} 943
+  {tcb_conflict_cam:s_snp_addr[21]} 950
+  {tcb_conflict_cam:s_snp_addr[20]} 948
+  {tcb_conflict_cam:s_snp_addr[19]} 925
+  {tcb_conflict_cam:s_snp_addr[18]} 952
+  {tcb_conflict_cam:s_snp_addr[17]} 953
+  {tcb_conflict_cam:s_snp_addr[16]} 954
+  {tcb_conflict_cam:s_snp_addr[15]} 939
+  {tcb_conflict_cam:s_snp_addr[14]} 946
+  {tcb_conflict_cam:s_snp_addr[13]} 934
+  {tcb_conflict_cam:s_snp_addr[12]} 932
+  {tcb_conflict_cam:s_snp_addr[11]} 932
+  {tcb_conflict_cam:s_snp_addr[10]} 953
+  {tcb_conflict_cam:s_snp_addr[9]} 935
+  {tcb_conflict_cam:s_snp_addr[8]} 933
+  {tcb_conflict_cam:s_snp_addr[7]} 952
+  {tcb_conflict_cam:s_snp_addr[6]} 924
+  {tcb_conflict_cam:s_snp_addr[5]} 951
+  {tcb_conflict_cam:s_snp_addr[4]} 917
+  {tcb_conflict_cam:s_snp_addr[3]} 947
+  {tcb_conflict_cam:s_snp_addr[2]} 944
+  {tcb_conflict_cam:s_snp_addr[1]} 949
+  {tcb_conflict_cam:s_snp_addr[0]} 924
+  {tcb_conflict_cam:head_w[31]} 418
+  {tcb_conflict_cam:head_w[30]} 415
+  {tcb_conflict_cam:head_w[29]} 436
+  {tcb_conflict_cam:head_w[28]} 442
+  {tcb_conflict_cam:head_w[27]} 421
+  {tcb_conflict_cam:head_w[26]} 416
+  {tcb_conflict_cam:head_w[25]} 437
+  {tcb_conflict_cam:head_w[24]} 442
+  {tcb_conflict_cam:head_w[23]} 416
+  {tcb_conflict_cam:head_w[22]} 416
+  {tcb_conflict_cam:head_w[21]} 434
+  {tcb_conflict_cam:head_w[20]} 449
+  {tcb_conflict_cam:head_w[19]} 419
+  {tcb_conflict_cam:head_w[18]} 418
+  {tcb_conflict_cam:head_w[17]} 436
+  {tcb_conflict_cam:head_w[16]} 493
+  {tcb_conflict_cam:head_w[15]} 414
+  {tcb_conflict_cam:head_w[14]} 413
+  {tcb_conflict_cam:head_w[13]} 440
+  {tcb_conflict_cam:head_w[12]} 441
+  {tcb_conflict_cam:head_w[11]} 382
+  {tcb_conflict_cam:head_w[10]} 382
+  {tcb_conflict_cam:head_w[9]} 438
+  {tcb_conflict_cam:head_w[8]} 443
+  {tcb_conflict_cam:head_w[7]} 379
+  {tcb_conflict_cam:head_w[6]} 381
+  {tcb_conflict_cam:head_w[5]} 438
+  {tcb_conflict_cam:head_w[4]} 450
+  {tcb_conflict_cam:head_w[3]} 409
+  {tcb_conflict_cam:head_w[2]} 410
+  {tcb_conflict_cam:head_w[1]} 438
+  {tcb_conflict_cam:head_w[0]} 500
+  {tcb_conflict_cam:head_r[31]} 667
+  {tcb_conflict_cam:head_r[30]} 681
+  {tcb_conflict_cam:head_r[29]} 669
+  {tcb_conflict_cam:head_r[28]} 689
+  {tcb_conflict_cam:head_r[27]} 670
+  {tcb_conflict_cam:head_r[26]} 683
+  {tcb_conflict_cam:head_r[25]} 672
+  {tcb_conflict_cam:head_r[24]} 695
+  {tcb_conflict_cam:head_r[23]} 660
+  {tcb_conflict_cam:head_r[22]} 683
+  {tcb_conflict_cam:head_r[21]} 659
+  {tcb_conflict_cam:head_r[20]} 690
+  {tcb_conflict_cam:head_r[19]} 660
+  {tcb_conflict_cam:head_r[18]} 684
+  {tcb_conflict_cam:head_r[17]} 660
+  {tcb_conflict_cam:head_r[16]} 702
+  {tcb_conflict_cam:head_r[15]} 654
+  {tcb_conflict_cam:head_r[14]} 655
+  {tcb_conflict_cam:head_r[13]} 672
+  {tcb_conflict_cam:head_r[12]} 670
+  {tcb_conflict_cam:head_r[11]} 678
+  {tcb_conflict_cam:head_r[10]} 678
+  {tcb_conflict_cam:head_r[9]} 672
+  {tcb_conflict_cam:head_r[8]} 680
+  {tcb_conflict_cam:head_r[7]} 674
+  {tcb_conflict_cam:head_r[6]} 684
+  {tcb_conflict_cam:head_r[5]} 674
+  {tcb_conflict_cam:head_r[4]} 686
+  {tcb_conflict_cam:head_r[3]} 656
+  {tcb_conflict_cam:head_r[2]} 654
+  {tcb_conflict_cam:head_r[1]} 711
+  {tcb_conflict_cam:head_r[0]} 718
+  {tcb_conflict_cam:insert_match_w[31]} 1030
+  {tcb_conflict_cam:insert_match_w[30]} 985
+  {tcb_conflict_cam:insert_match_w[29]} 966
+  {tcb_conflict_cam:insert_match_w[28]} 992
+  {tcb_conflict_cam:insert_match_w[27]} 1000
+  {tcb_conflict_cam:insert_match_w[26]} 989
+  {tcb_conflict_cam:insert_match_w[25]} 941
+  {tcb_conflict_cam:insert_match_w[24]} 943
+  {tcb_conflict_cam:insert_match_w[23]} 983
+  {tcb_conflict_cam:insert_match_w[22]} 966
+  {tcb_conflict_cam:insert_match_w[21]} 962
+  {tcb_conflict_cam:insert_match_w[20]} 985
+  {tcb_conflict_cam:insert_match_w[19]} 981
+  {tcb_conflict_cam:insert_match_w[18]} 991
+  {tcb_conflict_cam:insert_match_w[17]} 989
+  {tcb_conflict_cam:insert_match_w[16]} 980
+  {tcb_conflict_cam:insert_match_w[15]} 946
+  {tcb_conflict_cam:insert_match_w[14]} 963
+  {tcb_conflict_cam:insert_match_w[13]} 960
+  {tcb_conflict_cam:insert_match_w[12]} 915
+  {tcb_conflict_cam:insert_match_w[11]} 981
+  {tcb_conflict_cam:insert_match_w[10]} 980
+  {tcb_conflict_cam:insert_match_w[9]} 944
+  {tcb_conflict_cam:insert_match_w[8]} 919
+  {tcb_conflict_cam:insert_match_w[7]} 965
+  {tcb_conflict_cam:insert_match_w[6]} 972
+  {tcb_conflict_cam:insert_match_w[5]} 941
+  {tcb_conflict_cam:insert_match_w[4]} 917
+  {tcb_conflict_cam:insert_match_w[3]} 974
+  {tcb_conflict_cam:insert_match_w[2]} 942
+  {tcb_conflict_cam:insert_match_w[1]} 896
+  {tcb_conflict_cam:insert_match_w[0]} 967
+  {tcb_conflict_cam:insert_match_r[31]} 996
+  {tcb_conflict_cam:insert_match_r[30]} 972
+  {tcb_conflict_cam:insert_match_r[29]} 941
+  {tcb_conflict_cam:insert_match_r[28]} 970
+  {tcb_conflict_cam:insert_match_r[27]} 975
+  {tcb_conflict_cam:insert_match_r[26]} 956
+  {tcb_conflict_cam:insert_match_r[25]} 919
+  {tcb_conflict_cam:insert_match_r[24]} 923
+  {tcb_conflict_cam:insert_match_r[23]} 972
+  {tcb_conflict_cam:insert_match_r[22]} 982
+  {tcb_conflict_cam:insert_match_r[21]} 987
+  {tcb_conflict_cam:insert_match_r[20]} 996
+  {tcb_conflict_cam:insert_match_r[19]} 993
+  {tcb_conflict_cam:insert_match_r[18]} 958
+  {tcb_conflict_cam:insert_match_r[17]} 960
+  {tcb_conflict_cam:insert_match_r[16]} 964
+  {tcb_conflict_cam:insert_match_r[15]} 969
+  {tcb_conflict_cam:insert_match_r[14]} 952
+  {tcb_conflict_cam:insert_match_r[13]} 963
+  {tcb_conflict_cam:insert_match_r[12]} 957
+  {tcb_conflict_cam:insert_match_r[11]} 950
+  {tcb_conflict_cam:insert_match_r[10]} 941
+  {tcb_conflict_cam:insert_match_r[9]} 939
+  {tcb_conflict_cam:insert_match_r[8]} 947
+  {tcb_conflict_cam:insert_match_r[7]} 933
+  {tcb_conflict_cam:insert_match_r[6]} 951
+  {tcb_conflict_cam:insert_match_r[5]} 956
+  {tcb_conflict_cam:insert_match_r[4]} 954
+  {tcb_conflict_cam:insert_match_r[3]} 932
+  {tcb_conflict_cam:insert_match_r[2]} 944
+  {tcb_conflict_cam:insert_match_r[1]} 941
   {tcb_conflict_cam:insert_match_r[0]} 958
-  {tcb_conflict_cam:snp_match_w[31]} 408
-  {tcb_conflict_cam:snp_match_w[30]} 409
-  {tcb_conflict_cam:snp_match_w[29]} 407
-  {tcb_conflict_cam:snp_match_w[28]} 410
-  {tcb_conflict_cam:snp_match_w[27]} 408
-  {tcb_conflict_cam:snp_match_w[26]} 409
-  {tcb_conflict_cam:snp_match_w[25]} 408
-  {tcb_conflict_cam:snp_match_w[24]} 410
-  {tcb_conflict_cam:snp_match_w[23]} 418
-  {tcb_conflict_cam:snp_match_w[22]} 421
-  {tcb_conflict_cam:snp_match_w[21]} 418
-  {tcb_conflict_cam:snp_match_w[20]} 422
-  {tcb_conflict_cam:snp_match_w[19]} 436
-  {tcb_conflict_cam:snp_match_w[18]} 437
-  {tcb_conflict_cam:snp_match_w[17]} 436
-  {tcb_conflict_cam:snp_match_w[16]} 438
-  {tcb_conflict_cam:snp_match_w[15]} 406
-  {tcb_conflict_cam:snp_match_w[14]} 405
-  {tcb_conflict_cam:snp_match_w[13]} 406
-  {tcb_conflict_cam:snp_match_w[12]} 406
-  {tcb_conflict_cam:snp_match_w[11]} 408
-  {tcb_conflict_cam:snp_match_w[10]} 407
-  {tcb_conflict_cam:snp_match_w[9]} 408
-  {tcb_conflict_cam:snp_match_w[8]} 408
-  {tcb_conflict_cam:snp_match_w[7]} 419
-  {tcb_conflict_cam:snp_match_w[6]} 418
-  {tcb_conflict_cam:snp_match_w[5]} 419
-  {tcb_conflict_cam:snp_match_w[4]} 419
-  {tcb_conflict_cam:snp_match_w[3]} 435
-  {tcb_conflict_cam:snp_match_w[2]} 446
-  {tcb_conflict_cam:snp_match_w[1]} 436
-  {tcb_conflict_cam:snp_match_w[0]} 495
-  {tcb_conflict_cam:snp_match_r[31]} 637
-  {tcb_conflict_cam:snp_match_r[30]} 643
-  {tcb_conflict_cam:snp_match_r[29]} 639
-  {tcb_conflict_cam:snp_match_r[28]} 653
-  {tcb_conflict_cam:snp_match_r[27]} 637
-  {tcb_conflict_cam:snp_match_r[26]} 641
-  {tcb_conflict_cam:snp_match_r[25]} 638
-  {tcb_conflict_cam:snp_match_r[24]} 653
-  {tcb_conflict_cam:snp_match_r[23]} 639
-  {tcb_conflict_cam:snp_match_r[22]} 623
-  {tcb_conflict_cam:snp_match_r[21]} 641
-  {tcb_conflict_cam:snp_match_r[20]} 620
-  {tcb_conflict_cam:snp_match_r[19]} 630
-  {tcb_conflict_cam:snp_match_r[18]} 645
-  {tcb_conflict_cam:snp_match_r[17]} 644
-  {tcb_conflict_cam:snp_match_r[16]} 662
-  {tcb_conflict_cam:snp_match_r[15]} 619
-  {tcb_conflict_cam:snp_match_r[14]} 610
-  {tcb_conflict_cam:snp_match_r[13]} 621
-  {tcb_conflict_cam:snp_match_r[12]} 619
-  {tcb_conflict_cam:snp_match_r[11]} 632
-  {tcb_conflict_cam:snp_match_r[10]} 610
-  {tcb_conflict_cam:snp_match_r[9]} 633
-  {tcb_conflict_cam:snp_match_r[8]} 641
-  {tcb_conflict_cam:snp_match_r[7]} 632
-  {tcb_conflict_cam:snp_match_r[6]} 607
-  {tcb_conflict_cam:snp_match_r[5]} 633
-  {tcb_conflict_cam:snp_match_r[4]} 619
-  {tcb_conflict_cam:snp_match_r[3]} 645
-  {tcb_conflict_cam:snp_match_r[2]} 608
-  {tcb_conflict_cam:snp_match_r[1]} 663
-  {tcb_conflict_cam:snp_match_r[0]} 643
-  tcb_conflict_cam:s_wins_valid 1557
-  {tcb_conflict_cam:s_wins_idx[4]} 1173
-  {tcb_conflict_cam:s_wins_idx[3]} 1174
-  {tcb_conflict_cam:s_wins_idx[2]} 1175
+  {tcb_conflict_cam:snp_match_w[31]} 417
+  {tcb_conflict_cam:snp_match_w[30]} 414
+  {tcb_conflict_cam:snp_match_w[29]} 435
+  {tcb_conflict_cam:snp_match_w[28]} 441
+  {tcb_conflict_cam:snp_match_w[27]} 421
+  {tcb_conflict_cam:snp_match_w[26]} 416
+  {tcb_conflict_cam:snp_match_w[25]} 436
+  {tcb_conflict_cam:snp_match_w[24]} 441
+  {tcb_conflict_cam:snp_match_w[23]} 416
+  {tcb_conflict_cam:snp_match_w[22]} 416
+  {tcb_conflict_cam:snp_match_w[21]} 434
+  {tcb_conflict_cam:snp_match_w[20]} 448
+  {tcb_conflict_cam:snp_match_w[19]} 419
+  {tcb_conflict_cam:snp_match_w[18]} 417
+  {tcb_conflict_cam:snp_match_w[17]} 435
+  {tcb_conflict_cam:snp_match_w[16]} 493
+  {tcb_conflict_cam:snp_match_w[15]} 413
+  {tcb_conflict_cam:snp_match_w[14]} 413
+  {tcb_conflict_cam:snp_match_w[13]} 439
+  {tcb_conflict_cam:snp_match_w[12]} 440
+  {tcb_conflict_cam:snp_match_w[11]} 382
+  {tcb_conflict_cam:snp_match_w[10]} 382
+  {tcb_conflict_cam:snp_match_w[9]} 438
+  {tcb_conflict_cam:snp_match_w[8]} 442
+  {tcb_conflict_cam:snp_match_w[7]} 379
+  {tcb_conflict_cam:snp_match_w[6]} 380
+  {tcb_conflict_cam:snp_match_w[5]} 438
+  {tcb_conflict_cam:snp_match_w[4]} 449
+  {tcb_conflict_cam:snp_match_w[3]} 409
+  {tcb_conflict_cam:snp_match_w[2]} 410
+  {tcb_conflict_cam:snp_match_w[1]} 437
+  {tcb_conflict_cam:snp_match_w[0]} 500
+  {tcb_conflict_cam:snp_match_r[31]} 666
+  {tcb_conflict_cam:snp_match_r[30]} 681
+  {tcb_conflict_cam:snp_match_r[29]} 669
+  {tcb_conflict_cam:snp_match_r[28]} 689
+  {tcb_conflict_cam:snp_match_r[27]} 669
+  {tcb_conflict_cam:snp_match_r[26]} 682
+  {tcb_conflict_cam:snp_match_r[25]} 671
+  {tcb_conflict_cam:snp_match_r[24]} 694
+  {tcb_conflict_cam:snp_match_r[23]} 659
+  {tcb_conflict_cam:snp_match_r[22]} 682
+  {tcb_conflict_cam:snp_match_r[21]} 658
+  {tcb_conflict_cam:snp_match_r[20]} 690
+  {tcb_conflict_cam:snp_match_r[19]} 659
+  {tcb_conflict_cam:snp_match_r[18]} 683
+  {tcb_conflict_cam:snp_match_r[17]} 659
+  {tcb_conflict_cam:snp_match_r[16]} 701
+  {tcb_conflict_cam:snp_match_r[15]} 654
+  {tcb_conflict_cam:snp_match_r[14]} 654
+  {tcb_conflict_cam:snp_match_r[13]} 671
+  {tcb_conflict_cam:snp_match_r[12]} 669
+  {tcb_conflict_cam:snp_match_r[11]} 677
+  {tcb_conflict_cam:snp_match_r[10]} 677
+  {tcb_conflict_cam:snp_match_r[9]} 671
+  {tcb_conflict_cam:snp_match_r[8]} 680
+  {tcb_conflict_cam:snp_match_r[7]} 673
+  {tcb_conflict_cam:snp_match_r[6]} 684
+  {tcb_conflict_cam:snp_match_r[5]} 673
+  {tcb_conflict_cam:snp_match_r[4]} 685
+  {tcb_conflict_cam:snp_match_r[3]} 655
+  {tcb_conflict_cam:snp_match_r[2]} 654
+  {tcb_conflict_cam:snp_match_r[1]} 711
+  {tcb_conflict_cam:snp_match_r[0]} 718
+  tcb_conflict_cam:s_wins_valid 1552
+  {tcb_conflict_cam:s_wins_idx[4]} 1168
+  {tcb_conflict_cam:s_wins_idx[3]} 1173
+  {tcb_conflict_cam:s_wins_idx[2]} 1168
   {tcb_conflict_cam:s_wins_idx[1]} 1173
-  {tcb_conflict_cam:s_wins_idx[0]} 1174
-  {tcb_conflict_cam:s_wins_addr[41]} 1172
+  {tcb_conflict_cam:s_wins_idx[0]} 1173
+  {tcb_conflict_cam:s_wins_addr[41]} 1170
   {tcb_conflict_cam:s_wins_addr[40]} 1171
-  {tcb_conflict_cam:s_wins_addr[39]} 1172
-  {tcb_conflict_cam:s_wins_addr[38]} 1170
-  {tcb_conflict_cam:s_wins_addr[37]} 1172
-  {tcb_conflict_cam:s_wins_addr[36]} 1171
-  {tcb_conflict_cam:s_wins_addr[35]} 1172
+  {tcb_conflict_cam:s_wins_addr[39]} 1171
+  {tcb_conflict_cam:s_wins_addr[38]} 1172
+  {tcb_conflict_cam:s_wins_addr[37]} 1171
+  {tcb_conflict_cam:s_wins_addr[36]} 1172
+  {tcb_conflict_cam:s_wins_addr[35]} 1171
   {tcb_conflict_cam:s_wins_addr[34]} 1171
-  {tcb_conflict_cam:s_wins_addr[33]} 1172
-  {tcb_conflict_cam:s_wins_addr[32]} 1171
-  {tcb_conflict_cam:s_wins_addr[31]} 1173
+  {tcb_conflict_cam:s_wins_addr[33]} 1170
+  {tcb_conflict_cam:s_wins_addr[32]} 1172
+  {tcb_conflict_cam:s_wins_addr[31]} 1171
   {tcb_conflict_cam:s_wins_addr[30]} 1171
   {tcb_conflict_cam:s_wins_addr[29]} 1172
   {tcb_conflict_cam:s_wins_addr[28]} 1171
   {tcb_conflict_cam:s_wins_addr[27]} 1172
-  {tcb_conflict_cam:s_wins_addr[26]} 1173
-  {tcb_conflict_cam:s_wins_addr[25]} 1172
-  {tcb_conflict_cam:s_wins_addr[24]} 1173
+  {tcb_conflict_cam:s_wins_addr[26]} 1172
+  {tcb_conflict_cam:s_wins_addr[25]} 1170
+  {tcb_conflict_cam:s_wins_addr[24]} 1172
   {tcb_conflict_cam:s_wins_addr[23]} 1174
   {tcb_conflict_cam:s_wins_addr[22]} 1172
-  {tcb_conflict_cam:s_wins_addr[21]} 1171
+  {tcb_conflict_cam:s_wins_addr[21]} 1172
   {tcb_conflict_cam:s_wins_addr[20]} 1174
-  {tcb_conflict_cam:s_wins_addr[19]} 1173
-  {tcb_conflict_cam:s_wins_addr[18]} 1171
-  {tcb_conflict_cam:s_wins_addr[17]} 1173
+  {tcb_conflict_cam:s_wins_addr[19]} 1171
+  {tcb_conflict_cam:s_wins_addr[18]} 1174
+  {tcb_conflict_cam:s_wins_addr[17]} 1174
   {tcb_conflict_cam:s_wins_addr[16]} 1171
   {tcb_conflict_cam:s_wins_addr[15]} 1170
-  {tcb_conflict_cam:s_wins_addr[14]} 1170
-  {tcb_conflict_cam:s_wins_addr[13]} 1170
-  {tcb_conflict_cam:s_wins_addr[12]} 1171
+  {tcb_conflict_cam:s_wins_addr[14]} 1171
+  {tcb_conflict_cam:s_wins_addr[13]} 1169
+  {tcb_conflict_cam:s_wins_addr[12]} 1172
   {tcb_conflict_cam:s_wins_addr[11]} 1171
-  {tcb_conflict_cam:s_wins_addr[10]} 1173
-  {tcb_conflict_cam:s_wins_addr[9]} 1170
-  {tcb_conflict_cam:s_wins_addr[8]} 1172
-  {tcb_conflict_cam:s_wins_addr[7]} 1171
-  {tcb_conflict_cam:s_wins_addr[6]} 1172
-  {tcb_conflict_cam:s_wins_addr[5]} 1173
+  {tcb_conflict_cam:s_wins_addr[10]} 1172
+  {tcb_conflict_cam:s_wins_addr[9]} 1173
+  {tcb_conflict_cam:s_wins_addr[8]} 1170
+  {tcb_conflict_cam:s_wins_addr[7]} 1172
+  {tcb_conflict_cam:s_wins_addr[6]} 1170
+  {tcb_conflict_cam:s_wins_addr[5]} 1172
   {tcb_conflict_cam:s_wins_addr[4]} 1170
   {tcb_conflict_cam:s_wins_addr[3]} 1171
   {tcb_conflict_cam:s_wins_addr[2]} 1171
   {tcb_conflict_cam:s_wins_addr[1]} 1172
-  {tcb_conflict_cam:s_wins_addr[0]} 1173
-  tcb_conflict_cam:s_rins_valid 1651
-  {tcb_conflict_cam:s_rins_idx[4]} 1172
-  {tcb_conflict_cam:s_rins_idx[3]} 1169
+  {tcb_conflict_cam:s_wins_addr[0]} 1172
+  tcb_conflict_cam:s_rins_valid 1643
+  {tcb_conflict_cam:s_rins_idx[4]} 1171
+  {tcb_conflict_cam:s_rins_idx[3]} 1170
   {tcb_conflict_cam:s_rins_idx[2]} 1168
   {tcb_conflict_cam:s_rins_idx[1]} 1168
   {tcb_conflict_cam:s_rins_idx[0]} 1168
   {tcb_conflict_cam:s_rins_addr[41]} 1170
   {tcb_conflict_cam:s_rins_addr[40]} 1171
-  {tcb_conflict_cam:s_rins_addr[39]} 1171
+  {tcb_conflict_cam:s_rins_addr[39]} 1170
   {tcb_conflict_cam:s_rins_addr[38]} 1172
-  {tcb_conflict_cam:s_rins_addr[37]} 1171
-  {tcb_conflict_cam:s_rins_addr[36]} 1173
+  {tcb_conflict_cam:s_rins_addr[37]} 1170
+  {tcb_conflict_cam:s_rins_addr[36]} 1172
   {tcb_conflict_cam:s_rins_addr[35]} 1169
   {tcb_conflict_cam:s_rins_addr[34]} 1171
   {tcb_conflict_cam:s_rins_addr[33]} 1170
-  {tcb_conflict_cam:s_rins_addr[32]} 1170
-  {tcb_conflict_cam:s_rins_addr[31]} 1171
-  {tcb_conflict_cam:s_rins_addr[30]} 1169
-  {tcb_conflict_cam:s_rins_addr[29]} 1170
-  {tcb_conflict_cam:s_rins_addr[28]} 1172
-  {tcb_conflict_cam:s_rins_addr[27]} 1170
-  {tcb_conflict_cam:s_rins_addr[26]} 1172
-  {tcb_conflict_cam:s_rins_addr[25]} 1170
-  {tcb_conflict_cam:s_rins_addr[24]} 1172
+  {tcb_conflict_cam:s_rins_addr[32]} 1171
+  {tcb_conflict_cam:s_rins_addr[31]} 1174
+  {tcb_conflict_cam:s_rins_addr[30]} 1170
+  {tcb_conflict_cam:s_rins_addr[29]} 1173
+  {tcb_conflict_cam:s_rins_addr[28]} 1171
+  {tcb_conflict_cam:s_rins_addr[27]} 1173
+  {tcb_conflict_cam:s_rins_addr[26]} 1171
+  {tcb_conflict_cam:s_rins_addr[25]} 1173
+  {tcb_conflict_cam:s_rins_addr[24]} 1171
   {tcb_conflict_cam:s_rins_addr[23]} 1170
-  {tcb_conflict_cam:s_rins_addr[22]} 1171
-  {tcb_conflict_cam:s_rins_addr[21]} 1173
+  {tcb_conflict_cam:s_rins_addr[22]} 1170
+  {tcb_conflict_cam:s_rins_addr[21]} 1170
   {tcb_conflict_cam:s_rins_addr[20]} 1170
-  {tcb_conflict_cam:s_rins_addr[19]} 1172
+  {tcb_conflict_cam:s_rins_addr[19]} 1173
   {tcb_conflict_cam:s_rins_addr[18]} 1170
-  {tcb_conflict_cam:s_rins_addr[17]} 1172
-  {tcb_conflict_cam:s_rins_addr[16]} 1172
+  {tcb_conflict_cam:s_rins_addr[17]} 1173
+  {tcb_conflict_cam:s_rins_addr[16]} 1170
   {tcb_conflict_cam:s_rins_addr[15]} 1170
-  {tcb_conflict_cam:s_rins_addr[14]} 1172
+  {tcb_conflict_cam:s_rins_addr[14]} 1171
   {tcb_conflict_cam:s_rins_addr[13]} 1173
   {tcb_conflict_cam:s_rins_addr[12]} 1170
-  {tcb_conflict_cam:s_rins_addr[11]} 1172
+  {tcb_conflict_cam:s_rins_addr[11]} 1173
   {tcb_conflict_cam:s_rins_addr[10]} 1170
-  {tcb_conflict_cam:s_rins_addr[9]} 1172
+  {tcb_conflict_cam:s_rins_addr[9]} 1173
   {tcb_conflict_cam:s_rins_addr[8]} 1171
   {tcb_conflict_cam:s_rins_addr[7]} 1172
   {tcb_conflict_cam:s_rins_addr[6]} 1172
-  {tcb_conflict_cam:s_rins_addr[5]} 1173
+  {tcb_conflict_cam:s_rins_addr[5]} 1172
   {tcb_conflict_cam:s_rins_addr[4]} 1170
   {tcb_conflict_cam:s_rins_addr[3]} 1171
   {tcb_conflict_cam:s_rins_addr[2]} 1171
   {tcb_conflict_cam:s_rins_addr[1]} 1171
   {tcb_conflict_cam:s_rins_addr[0]} 1172
-  tcb_conflict_cam:m_wlink_valid 912
-  {tcb_conflict_cam:m_wlink_idx[4]} 905
-  {tcb_conflict_cam:m_wlink_idx[3]} 945
-  {tcb_conflict_cam:m_wlink_idx[2]} 939
-  {tcb_conflict_cam:m_wlink_idx[1]} 930
-  {tcb_conflict_cam:m_wlink_idx[0]} 927
+  tcb_conflict_cam:m_wlink_valid 925
+  {tcb_conflict_cam:m_wlink_idx[4]} 940
+  {tcb_conflict_cam:m_wlink_idx[3]} 948
+  {tcb_conflict_cam:m_wlink_idx[2]} 953
+  {tcb_conflict_cam:m_wlink_idx[1]} 932
+  {tcb_conflict_cam:m_wlink_idx[0]} 932
   tcb_conflict_cam:m_wlink_head 986
-  {tcb_conflict_cam:m_wlink_pred[5]} 1001
-  {tcb_conflict_cam:m_wlink_pred[4]} 997
-  {tcb_conflict_cam:m_wlink_pred[3]} 1002
-  {tcb_conflict_cam:m_wlink_pred[2]} 1004
-  {tcb_conflict_cam:m_wlink_pred[1]} 996
-  {tcb_conflict_cam:m_wlink_pred[0]} 1004
-  tcb_conflict_cam:m_rlink_valid 953
+  {tcb_conflict_cam:m_wlink_pred[5]} 1000
+  {tcb_conflict_cam:m_wlink_pred[4]} 1000
+  {tcb_conflict_cam:m_wlink_pred[3]} 997
+  {tcb_conflict_cam:m_wlink_pred[2]} 1006
+  {tcb_conflict_cam:m_wlink_pred[1]} 991
+  {tcb_conflict_cam:m_wlink_pred[0]} 994
+  tcb_conflict_cam:m_rlink_valid 949
   {tcb_conflict_cam:m_rlink_idx[4]} 1075
   {tcb_conflict_cam:m_rlink_idx[3]} 1079
   {tcb_conflict_cam:m_rlink_idx[2]} 1068
   {tcb_conflict_cam:m_rlink_idx[1]} 1072
   {tcb_conflict_cam:m_rlink_idx[0]} 1069
-  tcb_conflict_cam:m_rlink_head 948
-  {tcb_conflict_cam:m_rlink_pred[5]} 963
+  tcb_conflict_cam:m_rlink_head 943
+  {tcb_conflict_cam:m_rlink_pred[5]} 958
   {tcb_conflict_cam:m_rlink_pred[4]} 980
   {tcb_conflict_cam:m_rlink_pred[3]} 989
-  {tcb_conflict_cam:m_rlink_pred[2]} 996
+  {tcb_conflict_cam:m_rlink_pred[2]} 988
   {tcb_conflict_cam:m_rlink_pred[1]} 988
   {tcb_conflict_cam:m_rlink_pred[0]} 988
-  tcb_conflict_cam:s_wleave_valid 1113
-  {tcb_conflict_cam:s_wleave_idx[4]} 1137
-  {tcb_conflict_cam:s_wleave_idx[3]} 1096
-  {tcb_conflict_cam:s_wleave_idx[2]} 1080
-  {tcb_conflict_cam:s_wleave_idx[1]} 1070
-  {tcb_conflict_cam:s_wleave_idx[0]} 1039
+  tcb_conflict_cam:s_wleave_valid 1141
+  {tcb_conflict_cam:s_wleave_idx[4]} 1156
+  {tcb_conflict_cam:s_wleave_idx[3]} 1105
+  {tcb_conflict_cam:s_wleave_idx[2]} 1086
+  {tcb_conflict_cam:s_wleave_idx[1]} 1114
+  {tcb_conflict_cam:s_wleave_idx[0]} 1040
   tcb_conflict_cam:s_rleave_valid 991
-  {tcb_conflict_cam:s_rleave_idx[4]} 966
-  {tcb_conflict_cam:s_rleave_idx[3]} 937
-  {tcb_conflict_cam:s_rleave_idx[2]} 932
-  {tcb_conflict_cam:s_rleave_idx[1]} 904
-  {tcb_conflict_cam:s_rleave_idx[0]} 903
-  tcb_csr:s_apb_psel 1101
-  tcb_csr:s_apb_penable 1102
-  tcb_csr:s_apb_pwrite 1107
+  {tcb_conflict_cam:s_rleave_idx[4]} 982
+  {tcb_conflict_cam:s_rleave_idx[3]} 914
+  {tcb_conflict_cam:s_rleave_idx[2]} 933
+  {tcb_conflict_cam:s_rleave_idx[1]} 893
+  {tcb_conflict_cam:s_rleave_idx[0]} 892
+  tcb_csr:s_apb_psel 863
+  tcb_csr:s_apb_penable 865
+  tcb_csr:s_apb_pwrite 870
   {tcb_csr:s_apb_paddr[11]} 1303
   {tcb_csr:s_apb_paddr[10]} 1303
   {tcb_csr:s_apb_paddr[9]} 1303
@@ -2313,273 +2313,283 @@ array set port_boundary {
   {tcb_csr:s_apb_paddr[2]} 1303
   {tcb_csr:s_apb_paddr[1]} 1110
   {tcb_csr:s_apb_paddr[0]} 1110
-  {tcb_csr:s_apb_pwdata[31]} 1173
-  {tcb_csr:s_apb_pwdata[30]} 1277
-  {tcb_csr:s_apb_pwdata[29]} 1252
-  {tcb_csr:s_apb_pwdata[28]} 1252
-  {tcb_csr:s_apb_pwdata[27]} 1252
-  {tcb_csr:s_apb_pwdata[26]} 1252
-  {tcb_csr:s_apb_pwdata[25]} 1256
-  {tcb_csr:s_apb_pwdata[24]} 1256
-  {tcb_csr:s_apb_pwdata[23]} 1275
-  {tcb_csr:s_apb_pwdata[22]} 1279
-  {tcb_csr:s_apb_pwdata[21]} 1246
-  {tcb_csr:s_apb_pwdata[20]} 1257
-  {tcb_csr:s_apb_pwdata[19]} 1256
-  {tcb_csr:s_apb_pwdata[18]} 1256
-  {tcb_csr:s_apb_pwdata[17]} 1243
-  {tcb_csr:s_apb_pwdata[16]} 1251
-  {tcb_csr:s_apb_pwdata[15]} 1279
-  {tcb_csr:s_apb_pwdata[14]} 1280
-  {tcb_csr:s_apb_pwdata[13]} 1244
-  {tcb_csr:s_apb_pwdata[12]} 1243
-  {tcb_csr:s_apb_pwdata[11]} 1244
-  {tcb_csr:s_apb_pwdata[10]} 1244
-  {tcb_csr:s_apb_pwdata[9]} 1251
-  {tcb_csr:s_apb_pwdata[8]} 1254
-  {tcb_csr:s_apb_pwdata[7]} 1237
-  {tcb_csr:s_apb_pwdata[6]} 1251
-  {tcb_csr:s_apb_pwdata[5]} 1261
-  {tcb_csr:s_apb_pwdata[4]} 1247
-  {tcb_csr:s_apb_pwdata[3]} 1260
-  {tcb_csr:s_apb_pwdata[2]} 1260
-  {tcb_csr:s_apb_pwdata[1]} 1249
-  {tcb_csr:s_apb_pwdata[0]} 1249
-  {tcb_csr:s_apb_pstrb[3]} 1154
-  {tcb_csr:s_apb_pstrb[2]} 1195
-  {tcb_csr:s_apb_pstrb[1]} 1208
-  {tcb_csr:s_apb_pstrb[0]} 1188
+  {tcb_csr:s_apb_pwdata[31]} 1179
+  {tcb_csr:s_apb_pwdata[30]} 1276
+  {tcb_csr:s_apb_pwdata[29]} 1026
+  {tcb_csr:s_apb_pwdata[28]} 1026
+  {tcb_csr:s_apb_pwdata[27]} 1026
+  {tcb_csr:s_apb_pwdata[26]} 1026
+  {tcb_csr:s_apb_pwdata[25]} 1044
+  {tcb_csr:s_apb_pwdata[24]} 1044
+  {tcb_csr:s_apb_pwdata[23]} 1274
+  {tcb_csr:s_apb_pwdata[22]} 1277
+  {tcb_csr:s_apb_pwdata[21]} 1026
+  {tcb_csr:s_apb_pwdata[20]} 1029
+  {tcb_csr:s_apb_pwdata[19]} 1029
+  {tcb_csr:s_apb_pwdata[18]} 1030
+  {tcb_csr:s_apb_pwdata[17]} 1048
+  {tcb_csr:s_apb_pwdata[16]} 1030
+  {tcb_csr:s_apb_pwdata[15]} 1278
+  {tcb_csr:s_apb_pwdata[14]} 1279
+  {tcb_csr:s_apb_pwdata[13]} 1030
+  {tcb_csr:s_apb_pwdata[12]} 1030
+  {tcb_csr:s_apb_pwdata[11]} 1030
+  {tcb_csr:s_apb_pwdata[10]} 1030
+  {tcb_csr:s_apb_pwdata[9]} 1030
+  {tcb_csr:s_apb_pwdata[8]} 1048
+  {tcb_csr:s_apb_pwdata[7]} 1235
+  {tcb_csr:s_apb_pwdata[6]} 1249
+  {tcb_csr:s_apb_pwdata[5]} 1032
+  {tcb_csr:s_apb_pwdata[4]} 1032
+  {tcb_csr:s_apb_pwdata[3]} 1032
+  {tcb_csr:s_apb_pwdata[2]} 1032
+  {tcb_csr:s_apb_pwdata[1]} 1030
+  {tcb_csr:s_apb_pwdata[0]} 1030
+  {tcb_csr:s_apb_pstrb[3]} 1001
+  {tcb_csr:s_apb_pstrb[2]} 997
+  {tcb_csr:s_apb_pstrb[1]} 1001
+  {tcb_csr:s_apb_pstrb[0]} 997
   tcb_csr:s_apb_pprot 1110
   tcb_csr:s_apb_prdata 946
   tcb_csr:s_apb_pready 945
   tcb_csr:s_apb_pslverr 1110
   tcb_csr:irq 910
-  {tcb_csr:wmap_id[7]} 1054
-  {tcb_csr:wmap_id[6]} 1056
-  {tcb_csr:wmap_id[5]} 1006
-  {tcb_csr:wmap_id[4]} 978
-  {tcb_csr:wmap_id[3]} 924
-  {tcb_csr:wmap_id[2]} 888
-  {tcb_csr:wmap_id[1]} 914
-  {tcb_csr:wmap_id[0]} 896
-  {tcb_csr:wmap_stream[5]} 1619
-  {tcb_csr:wmap_stream[4]} 1611
-  {tcb_csr:wmap_stream[3]} 1659
-  {tcb_csr:wmap_stream[2]} 1632
-  {tcb_csr:wmap_stream[1]} 1620
-  {tcb_csr:wmap_stream[0]} 1618
-  {tcb_csr:rmap_id[7]} 1053
-  {tcb_csr:rmap_id[6]} 1021
-  {tcb_csr:rmap_id[5]} 994
-  {tcb_csr:rmap_id[4]} 981
-  {tcb_csr:rmap_id[3]} 933
-  {tcb_csr:rmap_id[2]} 886
-  {tcb_csr:rmap_id[1]} 904
-  {tcb_csr:rmap_id[0]} 882
-  {tcb_csr:rmap_stream[5]} 1580
-  {tcb_csr:rmap_stream[4]} 1587
-  {tcb_csr:rmap_stream[3]} 1586
-  {tcb_csr:rmap_stream[2]} 1598
-  {tcb_csr:rmap_stream[1]} 1577
-  {tcb_csr:rmap_stream[0]} 1583
-  tcb_csr:ev_replay 757
-  {tcb_csr:ordered_mode[63]} 1030
-  {tcb_csr:ordered_mode[62]} 1040
-  {tcb_csr:ordered_mode[61]} 1055
-  {tcb_csr:ordered_mode[60]} 1052
-  {tcb_csr:ordered_mode[59]} 1049
-  {tcb_csr:ordered_mode[58]} 1045
-  {tcb_csr:ordered_mode[57]} 1029
+  {tcb_csr:map_rd_word[5]} 782
+  {tcb_csr:map_rd_word[4]} 742
+  {tcb_csr:map_rd_word[3]} 678
+  {tcb_csr:map_rd_word[2]} 669
+  {tcb_csr:map_rd_word[1]} 681
+  {tcb_csr:map_rd_word[0]} 670
+  {tcb_csr:map_rd_data[31]} 1110
+  {tcb_csr:map_rd_data[30]} 1110
+  {tcb_csr:map_rd_data[29]} 1523
+  {tcb_csr:map_rd_data[28]} 1573
+  {tcb_csr:map_rd_data[27]} 1530
+  {tcb_csr:map_rd_data[26]} 1521
+  {tcb_csr:map_rd_data[25]} 1529
+  {tcb_csr:map_rd_data[24]} 1528
+  {tcb_csr:map_rd_data[23]} 1110
+  {tcb_csr:map_rd_data[22]} 1110
+  {tcb_csr:map_rd_data[21]} 1522
+  {tcb_csr:map_rd_data[20]} 1516
+  {tcb_csr:map_rd_data[19]} 1524
+  {tcb_csr:map_rd_data[18]} 1518
+  {tcb_csr:map_rd_data[17]} 1516
+  {tcb_csr:map_rd_data[16]} 1524
+  {tcb_csr:map_rd_data[15]} 1110
+  {tcb_csr:map_rd_data[14]} 1110
+  {tcb_csr:map_rd_data[13]} 1530
+  {tcb_csr:map_rd_data[12]} 1573
+  {tcb_csr:map_rd_data[11]} 1524
+  {tcb_csr:map_rd_data[10]} 1526
+  {tcb_csr:map_rd_data[9]} 1531
+  {tcb_csr:map_rd_data[8]} 1515
+  {tcb_csr:map_rd_data[7]} 1110
+  {tcb_csr:map_rd_data[6]} 1110
+  {tcb_csr:map_rd_data[5]} 1519
+  {tcb_csr:map_rd_data[4]} 1520
+  {tcb_csr:map_rd_data[3]} 1530
+  {tcb_csr:map_rd_data[2]} 1528
+  {tcb_csr:map_rd_data[1]} 1523
+  {tcb_csr:map_rd_data[0]} 1554
+  tcb_csr:ev_replay 754
+  {tcb_csr:ordered_mode[63]} 1007
+  {tcb_csr:ordered_mode[62]} 1028
+  {tcb_csr:ordered_mode[61]} 999
+  {tcb_csr:ordered_mode[60]} 1044
+  {tcb_csr:ordered_mode[59]} 1044
+  {tcb_csr:ordered_mode[58]} 1019
+  {tcb_csr:ordered_mode[57]} 1022
   {tcb_csr:ordered_mode[56]} 1024
-  {tcb_csr:ordered_mode[55]} 1030
-  {tcb_csr:ordered_mode[54]} 1015
-  {tcb_csr:ordered_mode[53]} 1054
-  {tcb_csr:ordered_mode[52]} 1058
-  {tcb_csr:ordered_mode[51]} 1066
-  {tcb_csr:ordered_mode[50]} 1040
-  {tcb_csr:ordered_mode[49]} 1042
-  {tcb_csr:ordered_mode[48]} 1052
-  {tcb_csr:ordered_mode[47]} 1054
-  {tcb_csr:ordered_mode[46]} 1032
-  {tcb_csr:ordered_mode[45]} 1049
-  {tcb_csr:ordered_mode[44]} 994
-  {tcb_csr:ordered_mode[43]} 1001
-  {tcb_csr:ordered_mode[42]} 1018
-  {tcb_csr:ordered_mode[41]} 1033
-  {tcb_csr:ordered_mode[40]} 1036
-  {tcb_csr:ordered_mode[39]} 1005
-  {tcb_csr:ordered_mode[38]} 1011
-  {tcb_csr:ordered_mode[37]} 1049
-  {tcb_csr:ordered_mode[36]} 1000
-  {tcb_csr:ordered_mode[35]} 1070
-  {tcb_csr:ordered_mode[34]} 1016
-  {tcb_csr:ordered_mode[33]} 977
-  {tcb_csr:ordered_mode[32]} 1059
-  {tcb_csr:ordered_mode[31]} 1040
-  {tcb_csr:ordered_mode[30]} 1024
-  {tcb_csr:ordered_mode[29]} 1075
-  {tcb_csr:ordered_mode[28]} 1045
-  {tcb_csr:ordered_mode[27]} 1014
-  {tcb_csr:ordered_mode[26]} 993
-  {tcb_csr:ordered_mode[25]} 1043
-  {tcb_csr:ordered_mode[24]} 1021
-  {tcb_csr:ordered_mode[23]} 1041
-  {tcb_csr:ordered_mode[22]} 1041
-  {tcb_csr:ordered_mode[21]} 1052
-  {tcb_csr:ordered_mode[20]} 1021
-  {tcb_csr:ordered_mode[19]} 1041
-  {tcb_csr:ordered_mode[18]} 1054
-  {tcb_csr:ordered_mode[17]} 1033
-  {tcb_csr:ordered_mode[16]} 1023
-  {tcb_csr:ordered_mode[15]} 1064
-  {tcb_csr:ordered_mode[14]} 1029
-  {tcb_csr:ordered_mode[13]} 1027
-  {tcb_csr:ordered_mode[12]} 985
-  {tcb_csr:ordered_mode[11]} 997
-  {tcb_csr:ordered_mode[10]} 1056
-  {tcb_csr:ordered_mode[9]} 990
-  {tcb_csr:ordered_mode[8]} 1039
-  {tcb_csr:ordered_mode[7]} 1030
-  {tcb_csr:ordered_mode[6]} 1006
+  {tcb_csr:ordered_mode[55]} 1026
+  {tcb_csr:ordered_mode[54]} 1020
+  {tcb_csr:ordered_mode[53]} 1044
+  {tcb_csr:ordered_mode[52]} 1017
+  {tcb_csr:ordered_mode[51]} 1043
+  {tcb_csr:ordered_mode[50]} 1033
+  {tcb_csr:ordered_mode[49]} 991
+  {tcb_csr:ordered_mode[48]} 1040
+  {tcb_csr:ordered_mode[47]} 1041
+  {tcb_csr:ordered_mode[46]} 1016
+  {tcb_csr:ordered_mode[45]} 1004
+  {tcb_csr:ordered_mode[44]} 1023
+  {tcb_csr:ordered_mode[43]} 1042
+  {tcb_csr:ordered_mode[42]} 1013
+  {tcb_csr:ordered_mode[41]} 1026
+  {tcb_csr:ordered_mode[40]} 1023
+  {tcb_csr:ordered_mode[39]} 1020
+  {tcb_csr:ordered_mode[38]} 990
+  {tcb_csr:ordered_mode[37]} 1020
+  {tcb_csr:ordered_mode[36]} 1023
+  {tcb_csr:ordered_mode[35]} 1041
+  {tcb_csr:ordered_mode[34]} 1017
+  {tcb_csr:ordered_mode[33]} 979
+  {tcb_csr:ordered_mode[32]} 982
+  {tcb_csr:ordered_mode[31]} 1000
+  {tcb_csr:ordered_mode[30]} 1042
+  {tcb_csr:ordered_mode[29]} 1023
+  {tcb_csr:ordered_mode[28]} 1043
+  {tcb_csr:ordered_mode[27]} 1008
+  {tcb_csr:ordered_mode[26]} 1017
+  {tcb_csr:ordered_mode[25]} 1018
+  {tcb_csr:ordered_mode[24]} 1008
+  {tcb_csr:ordered_mode[23]} 1009
+  {tcb_csr:ordered_mode[22]} 1022
+  {tcb_csr:ordered_mode[21]} 1004
+  {tcb_csr:ordered_mode[20]} 1028
+  {tcb_csr:ordered_mode[19]} 1008
+  {tcb_csr:ordered_mode[18]} 984
+  {tcb_csr:ordered_mode[17]} 1008
+  {tcb_csr:ordered_mode[16]} 1006
+  {tcb_csr:ordered_mode[15]} 1028
+  {tcb_csr:ordered_mode[14]} 1003
+  {tcb_csr:ordered_mode[13]} 1006
+  {tcb_csr:ordered_mode[12]} 1080
+  {tcb_csr:ordered_mode[11]} 1045
+  {tcb_csr:ordered_mode[10]} 1032
+  {tcb_csr:ordered_mode[9]} 1034
+  {tcb_csr:ordered_mode[8]} 1034
+  {tcb_csr:ordered_mode[7]} 1023
+  {tcb_csr:ordered_mode[6]} 1032
   {tcb_csr:ordered_mode[5]} 1013
-  {tcb_csr:ordered_mode[4]} 1025
-  {tcb_csr:ordered_mode[3]} 1065
-  {tcb_csr:ordered_mode[2]} 1004
-  {tcb_csr:ordered_mode[1]} 1019
-  {tcb_csr:ordered_mode[0]} 1022
-  {tcb_csr:ctx_rd_stream[5]} 290
+  {tcb_csr:ordered_mode[4]} 1029
+  {tcb_csr:ordered_mode[3]} 995
+  {tcb_csr:ordered_mode[2]} 961
+  {tcb_csr:ordered_mode[1]} 984
+  {tcb_csr:ordered_mode[0]} 1024
+  {tcb_csr:ctx_rd_stream[5]} 292
   {tcb_csr:ctx_rd_stream[4]} 291
-  {tcb_csr:ctx_rd_stream[3]} 289
-  {tcb_csr:ctx_rd_stream[2]} 298
-  {tcb_csr:ctx_rd_stream[1]} 293
-  {tcb_csr:ctx_rd_stream[0]} 299
-  {tcb_csr:ctx_rd_base[8]} 1937
-  {tcb_csr:ctx_rd_base[7]} 1913
-  {tcb_csr:ctx_rd_base[6]} 1927
-  {tcb_csr:ctx_rd_base[5]} 1932
-  {tcb_csr:ctx_rd_base[4]} 1956
-  {tcb_csr:ctx_rd_base[3]} 1936
-  {tcb_csr:ctx_rd_base[2]} 1914
-  {tcb_csr:ctx_rd_base[1]} 1925
-  {tcb_csr:ctx_rd_base[0]} 1925
-  {tcb_csr:ctx_rd_size_log2[3]} 1911
-  {tcb_csr:ctx_rd_size_log2[2]} 1914
-  {tcb_csr:ctx_rd_size_log2[1]} 1924
-  {tcb_csr:ctx_rd_size_log2[0]} 1954
+  {tcb_csr:ctx_rd_stream[3]} 275
+  {tcb_csr:ctx_rd_stream[2]} 299
+  {tcb_csr:ctx_rd_stream[1]} 287
+  {tcb_csr:ctx_rd_stream[0]} 285
+  {tcb_csr:ctx_rd_base[8]} 1895
+  {tcb_csr:ctx_rd_base[7]} 1889
+  {tcb_csr:ctx_rd_base[6]} 1890
+  {tcb_csr:ctx_rd_base[5]} 1899
+  {tcb_csr:ctx_rd_base[4]} 1896
+  {tcb_csr:ctx_rd_base[3]} 1882
+  {tcb_csr:ctx_rd_base[2]} 1901
+  {tcb_csr:ctx_rd_base[1]} 1899
+  {tcb_csr:ctx_rd_base[0]} 1906
+  {tcb_csr:ctx_rd_size_log2[3]} 1897
+  {tcb_csr:ctx_rd_size_log2[2]} 1908
+  {tcb_csr:ctx_rd_size_log2[1]} 1885
+  {tcb_csr:ctx_rd_size_log2[0]} 1900
   tcb_csr:drain 1141
   {tcb_csr:window[15]} 1076
   {tcb_csr:window[14]} 1051
-  {tcb_csr:window[13]} 1051
+  {tcb_csr:window[13]} 1050
   {tcb_csr:window[12]} 1031
   {tcb_csr:window[11]} 1007
-  {tcb_csr:window[10]} 983
-  {tcb_csr:window[9]} 960
-  {tcb_csr:window[8]} 937
-  {tcb_csr:window[7]} 914
-  {tcb_csr:window[6]} 890
-  {tcb_csr:window[5]} 867
-  {tcb_csr:window[4]} 843
-  {tcb_csr:window[3]} 820
-  {tcb_csr:window[2]} 796
-  {tcb_csr:window[1]} 773
-  {tcb_csr:window[0]} 755
+  {tcb_csr:window[10]} 984
+  {tcb_csr:window[9]} 938
+  {tcb_csr:window[8]} 921
+  {tcb_csr:window[7]} 915
+  {tcb_csr:window[6]} 891
+  {tcb_csr:window[5]} 865
+  {tcb_csr:window[4]} 824
+  {tcb_csr:window[3]} 822
+  {tcb_csr:window[2]} 798
+  {tcb_csr:window[1]} 774
+  {tcb_csr:window[0]} 757
   {tcb_csr:timeout[15]} 1132
   {tcb_csr:timeout[14]} 1128
-  {tcb_csr:timeout[13]} 1097
+  {tcb_csr:timeout[13]} 1098
   {tcb_csr:timeout[12]} 1095
-  {tcb_csr:timeout[11]} 1075
-  {tcb_csr:timeout[10]} 1047
-  {tcb_csr:timeout[9]} 1045
-  {tcb_csr:timeout[8]} 1015
-  {tcb_csr:timeout[7]} 1015
-  {tcb_csr:timeout[6]} 993
-  {tcb_csr:timeout[5]} 965
-  {tcb_csr:timeout[4]} 961
-  {tcb_csr:timeout[3]} 941
-  {tcb_csr:timeout[2]} 917
-  {tcb_csr:timeout[1]} 916
-  {tcb_csr:timeout[0]} 916
-  {tcb_csr:backoff[7]} 1034
-  {tcb_csr:backoff[6]} 1013
-  {tcb_csr:backoff[5]} 991
-  {tcb_csr:backoff[4]} 970
-  {tcb_csr:backoff[3]} 949
+  {tcb_csr:timeout[11]} 1065
+  {tcb_csr:timeout[10]} 1065
+  {tcb_csr:timeout[9]} 1043
+  {tcb_csr:timeout[8]} 1013
+  {tcb_csr:timeout[7]} 1013
+  {tcb_csr:timeout[6]} 991
+  {tcb_csr:timeout[5]} 962
+  {tcb_csr:timeout[4]} 959
+  {tcb_csr:timeout[3]} 938
+  {tcb_csr:timeout[2]} 915
+  {tcb_csr:timeout[1]} 913
+  {tcb_csr:timeout[0]} 914
+  {tcb_csr:backoff[7]} 1016
+  {tcb_csr:backoff[6]} 1010
+  {tcb_csr:backoff[5]} 975
+  {tcb_csr:backoff[4]} 968
+  {tcb_csr:backoff[3]} 943
   {tcb_csr:backoff[2]} 928
-  {tcb_csr:backoff[1]} 885
-  {tcb_csr:backoff[0]} 887
-  {tcb_csr:credit_reserve[3]} 706
-  {tcb_csr:credit_reserve[2]} 704
-  {tcb_csr:credit_reserve[1]} 706
-  {tcb_csr:credit_reserve[0]} 711
-  {tcb_csr:stream_err[63]} 1008
-  {tcb_csr:stream_err[62]} 1008
-  {tcb_csr:stream_err[61]} 1008
-  {tcb_csr:stream_err[60]} 1008
-  {tcb_csr:stream_err[59]} 1009
-  {tcb_csr:stream_err[58]} 1009
-  {tcb_csr:stream_err[57]} 1008
-  {tcb_csr:stream_err[56]} 1009
-  {tcb_csr:stream_err[55]} 999
+  {tcb_csr:backoff[1]} 906
+  {tcb_csr:backoff[0]} 893
+  {tcb_csr:credit_reserve[3]} 704
+  {tcb_csr:credit_reserve[2]} 694
+  {tcb_csr:credit_reserve[1]} 689
+  {tcb_csr:credit_reserve[0]} 692
+  {tcb_csr:stream_err[63]} 1009
+  {tcb_csr:stream_err[62]} 1004
+  {tcb_csr:stream_err[61]} 1010
+  {tcb_csr:stream_err[60]} 996
+  {tcb_csr:stream_err[59]} 996
+  {tcb_csr:stream_err[58]} 990
+  {tcb_csr:stream_err[57]} 997
+  {tcb_csr:stream_err[56]} 996
+  {tcb_csr:stream_err[55]} 1004
   {tcb_csr:stream_err[54]} 1007
-  {tcb_csr:stream_err[53]} 1008
-  {tcb_csr:stream_err[52]} 997
-  {tcb_csr:stream_err[51]} 997
-  {tcb_csr:stream_err[50]} 1009
-  {tcb_csr:stream_err[49]} 998
-  {tcb_csr:stream_err[48]} 998
-  {tcb_csr:stream_err[47]} 1003
-  {tcb_csr:stream_err[46]} 1000
-  {tcb_csr:stream_err[45]} 998
-  {tcb_csr:stream_err[44]} 999
-  {tcb_csr:stream_err[43]} 1002
-  {tcb_csr:stream_err[42]} 1001
-  {tcb_csr:stream_err[41]} 1000
-  {tcb_csr:stream_err[40]} 1018
+  {tcb_csr:stream_err[53]} 1006
+  {tcb_csr:stream_err[52]} 999
+  {tcb_csr:stream_err[51]} 998
+  {tcb_csr:stream_err[50]} 1005
+  {tcb_csr:stream_err[49]} 1005
+  {tcb_csr:stream_err[48]} 999
+  {tcb_csr:stream_err[47]} 1006
+  {tcb_csr:stream_err[46]} 1005
+  {tcb_csr:stream_err[45]} 997
+  {tcb_csr:stream_err[44]} 998
+  {tcb_csr:stream_err[43]} 1009
+  {tcb_csr:stream_err[42]} 1005
+  {tcb_csr:stream_err[41]} 998
+  {tcb_csr:stream_err[40]} 1016
   {tcb_csr:stream_err[39]} 997
-  {tcb_csr:stream_err[38]} 998
-  {tcb_csr:stream_err[37]} 995
+  {tcb_csr:stream_err[38]} 997
+  {tcb_csr:stream_err[37]} 974
   {tcb_csr:stream_err[36]} 997
-  {tcb_csr:stream_err[35]} 998
+  {tcb_csr:stream_err[35]} 1000
   {tcb_csr:stream_err[34]} 998
-  {tcb_csr:stream_err[33]} 995
-  {tcb_csr:stream_err[32]} 996
-  {tcb_csr:stream_err[31]} 991
+  {tcb_csr:stream_err[33]} 981
+  {tcb_csr:stream_err[32]} 1010
+  {tcb_csr:stream_err[31]} 992
   {tcb_csr:stream_err[30]} 991
-  {tcb_csr:stream_err[29]} 1006
+  {tcb_csr:stream_err[29]} 1005
   {tcb_csr:stream_err[28]} 992
-  {tcb_csr:stream_err[27]} 1004
-  {tcb_csr:stream_err[26]} 993
+  {tcb_csr:stream_err[27]} 993
+  {tcb_csr:stream_err[26]} 991
   {tcb_csr:stream_err[25]} 993
   {tcb_csr:stream_err[24]} 993
   {tcb_csr:stream_err[23]} 1006
   {tcb_csr:stream_err[22]} 1006
-  {tcb_csr:stream_err[21]} 1006
+  {tcb_csr:stream_err[21]} 1005
   {tcb_csr:stream_err[20]} 1006
-  {tcb_csr:stream_err[19]} 1005
+  {tcb_csr:stream_err[19]} 1004
   {tcb_csr:stream_err[18]} 1004
-  {tcb_csr:stream_err[17]} 1006
+  {tcb_csr:stream_err[17]} 1005
   {tcb_csr:stream_err[16]} 1006
-  {tcb_csr:stream_err[15]} 997
-  {tcb_csr:stream_err[14]} 1001
-  {tcb_csr:stream_err[13]} 998
+  {tcb_csr:stream_err[15]} 999
+  {tcb_csr:stream_err[14]} 998
+  {tcb_csr:stream_err[13]} 995
   {tcb_csr:stream_err[12]} 998
-  {tcb_csr:stream_err[11]} 998
-  {tcb_csr:stream_err[10]} 999
-  {tcb_csr:stream_err[9]} 998
-  {tcb_csr:stream_err[8]} 1008
-  {tcb_csr:stream_err[7]} 1002
-  {tcb_csr:stream_err[6]} 999
-  {tcb_csr:stream_err[5]} 997
-  {tcb_csr:stream_err[4]} 1002
-  {tcb_csr:stream_err[3]} 1019
-  {tcb_csr:stream_err[2]} 1020
-  {tcb_csr:stream_err[1]} 998
-  {tcb_csr:stream_err[0]} 1030
-  tcb_csr:ev_writeback 757
-  tcb_csr:ev_snoop 758
-  {tcb_csr:ev_retry[1]} 860
+  {tcb_csr:stream_err[11]} 999
+  {tcb_csr:stream_err[10]} 997
+  {tcb_csr:stream_err[9]} 994
+  {tcb_csr:stream_err[8]} 1004
+  {tcb_csr:stream_err[7]} 996
+  {tcb_csr:stream_err[6]} 1005
+  {tcb_csr:stream_err[5]} 983
+  {tcb_csr:stream_err[4]} 998
+  {tcb_csr:stream_err[3]} 1005
+  {tcb_csr:stream_err[2]} 1005
+  {tcb_csr:stream_err[1]} 983
+  {tcb_csr:stream_err[0]} 1011
+  tcb_csr:ev_writeback 755
+  tcb_csr:ev_snoop 755
+  {tcb_csr:ev_retry[1]} 857
   {tcb_csr:ev_retry[0]} 850
-  tcb_csr:ev_timeout 988
+  tcb_csr:ev_timeout 1008
   {tcb_csr:resv_wr[31]} 838
   {tcb_csr:resv_wr[30]} 843
   {tcb_csr:resv_wr[29]} 847
@@ -2599,8 +2609,8 @@ array set port_boundary {
   {tcb_csr:resv_wr[15]} 765
   {tcb_csr:resv_wr[14]} 767
   {tcb_csr:resv_wr[13]} 775
-  {tcb_csr:resv_wr[12]} 750
-  {tcb_csr:resv_wr[11]} 723
+  {tcb_csr:resv_wr[12]} 749
+  {tcb_csr:resv_wr[11]} 722
   {tcb_csr:resv_wr[10]} 710
   {tcb_csr:resv_wr[9]} 672
   {tcb_csr:resv_wr[8]} 694
@@ -2612,7 +2622,7 @@ array set port_boundary {
   {tcb_csr:resv_wr[2]} 719
   {tcb_csr:resv_wr[1]} 680
   {tcb_csr:resv_wr[0]} 701
-  {tcb_csr:resv_rd[31]} 822
+  {tcb_csr:resv_rd[31]} 821
   {tcb_csr:resv_rd[30]} 842
   {tcb_csr:resv_rd[29]} 847
   {tcb_csr:resv_rd[28]} 809
@@ -2627,7 +2637,7 @@ array set port_boundary {
   {tcb_csr:resv_rd[19]} 744
   {tcb_csr:resv_rd[18]} 712
   {tcb_csr:resv_rd[17]} 694
-  {tcb_csr:resv_rd[16]} 713
+  {tcb_csr:resv_rd[16]} 712
   {tcb_csr:resv_rd[15]} 812
   {tcb_csr:resv_rd[14]} 781
   {tcb_csr:resv_rd[13]} 779
@@ -2658,7 +2668,7 @@ array set port_boundary {
   {tcb_csr:slot_table[52]} 1124
   {tcb_csr:slot_table[51]} 1108
   {tcb_csr:slot_table[50]} 1143
-  {tcb_csr:slot_table[49]} 1114
+  {tcb_csr:slot_table[49]} 1113
   {tcb_csr:slot_table[48]} 1109
   {tcb_csr:slot_table[47]} 1108
   {tcb_csr:slot_table[46]} 1110
@@ -2676,7 +2686,7 @@ array set port_boundary {
   {tcb_csr:slot_table[34]} 1112
   {tcb_csr:slot_table[33]} 1112
   {tcb_csr:slot_table[32]} 1108
-  {tcb_csr:slot_table[31]} 1110
+  {tcb_csr:slot_table[31]} 1109
   {tcb_csr:slot_table[30]} 1110
   {tcb_csr:slot_table[29]} 1143
   {tcb_csr:slot_table[28]} 1123
@@ -2687,15 +2697,15 @@ array set port_boundary {
   {tcb_csr:slot_table[23]} 1108
   {tcb_csr:slot_table[22]} 1110
   {tcb_csr:slot_table[21]} 1114
-  {tcb_csr:slot_table[20]} 1123
+  {tcb_csr:slot_table[20]} 1122
   {tcb_csr:slot_table[19]} 1108
-  {tcb_csr:slot_table[18]} 1122
-  {tcb_csr:slot_table[17]} 1123
+  {tcb_csr:slot_table[18]} 1123
+  {tcb_csr:slot_table[17]} 1122
   {tcb_csr:slot_table[16]} 1141
-  {tcb_csr:slot_table[15]} 1140
+  {tcb_csr:slot_table[15]} 1141
   {tcb_csr:slot_table[14]} 1110
   {tcb_csr:slot_table[13]} 1112
-  {tcb_csr:slot_table[12]} 1122
+  {tcb_csr:slot_table[12]} 1121
   {tcb_csr:slot_table[11]} 1141
   {tcb_csr:slot_table[10]} 1122
   {tcb_csr:slot_table[9]} 1122
@@ -2708,47 +2718,97 @@ array set port_boundary {
   {tcb_csr:slot_table[2]} 1122
   {tcb_csr:slot_table[1]} 1122
   {tcb_csr:slot_table[0]} 1108
-  {tcb_csr:loss_threshold[7]} 935
-  {tcb_csr:loss_threshold[6]} 914
-  {tcb_csr:loss_threshold[5]} 906
-  {tcb_csr:loss_threshold[4]} 868
-  {tcb_csr:loss_threshold[3]} 857
-  {tcb_csr:loss_threshold[2]} 851
-  {tcb_csr:loss_threshold[1]} 826
-  {tcb_csr:loss_threshold[0]} 828
-  tcb_csr:ev_ordered 757
-  tcb_csr:m_ctx_wr_valid 779
-  {tcb_csr:m_ctx_wr_stream[5]} 945
-  {tcb_csr:m_ctx_wr_stream[4]} 972
-  {tcb_csr:m_ctx_wr_stream[3]} 961
-  {tcb_csr:m_ctx_wr_stream[2]} 969
-  {tcb_csr:m_ctx_wr_stream[1]} 960
-  {tcb_csr:m_ctx_wr_stream[0]} 967
+  {tcb_csr:loss_threshold[7]} 939
+  {tcb_csr:loss_threshold[6]} 915
+  {tcb_csr:loss_threshold[5]} 909
+  {tcb_csr:loss_threshold[4]} 891
+  {tcb_csr:loss_threshold[3]} 876
+  {tcb_csr:loss_threshold[2]} 850
+  {tcb_csr:loss_threshold[1]} 814
+  {tcb_csr:loss_threshold[0]} 833
+  tcb_csr:ev_ordered 756
+  tcb_csr:m_map_wr_valid 1512
+  {tcb_csr:m_map_wr_word[5]} 1025
+  {tcb_csr:m_map_wr_word[4]} 1025
+  {tcb_csr:m_map_wr_word[3]} 999
+  {tcb_csr:m_map_wr_word[2]} 1005
+  {tcb_csr:m_map_wr_word[1]} 1003
+  {tcb_csr:m_map_wr_word[0]} 1001
+  {tcb_csr:m_map_wr_data[31]} 1625
+  {tcb_csr:m_map_wr_data[30]} 1725
+  {tcb_csr:m_map_wr_data[29]} 1481
+  {tcb_csr:m_map_wr_data[28]} 1481
+  {tcb_csr:m_map_wr_data[27]} 1481
+  {tcb_csr:m_map_wr_data[26]} 1481
+  {tcb_csr:m_map_wr_data[25]} 1499
+  {tcb_csr:m_map_wr_data[24]} 1499
+  {tcb_csr:m_map_wr_data[23]} 1728
+  {tcb_csr:m_map_wr_data[22]} 1726
+  {tcb_csr:m_map_wr_data[21]} 1480
+  {tcb_csr:m_map_wr_data[20]} 1478
+  {tcb_csr:m_map_wr_data[19]} 1478
+  {tcb_csr:m_map_wr_data[18]} 1476
+  {tcb_csr:m_map_wr_data[17]} 1494
+  {tcb_csr:m_map_wr_data[16]} 1476
+  {tcb_csr:m_map_wr_data[15]} 1724
+  {tcb_csr:m_map_wr_data[14]} 1725
+  {tcb_csr:m_map_wr_data[13]} 1476
+  {tcb_csr:m_map_wr_data[12]} 1476
+  {tcb_csr:m_map_wr_data[11]} 1476
+  {tcb_csr:m_map_wr_data[10]} 1476
+  {tcb_csr:m_map_wr_data[9]} 1476
+  {tcb_csr:m_map_wr_data[8]} 1494
+  {tcb_csr:m_map_wr_data[7]} 1677
+  {tcb_csr:m_map_wr_data[6]} 1709
+  {tcb_csr:m_map_wr_data[5]} 1474
+  {tcb_csr:m_map_wr_data[4]} 1474
+  {tcb_csr:m_map_wr_data[3]} 1474
+  {tcb_csr:m_map_wr_data[2]} 1474
+  {tcb_csr:m_map_wr_data[1]} 1476
+  {tcb_csr:m_map_wr_data[0]} 1476
+  {tcb_csr:m_map_wr_strb[3]} 1443
+  {tcb_csr:m_map_wr_strb[2]} 1447
+  {tcb_csr:m_map_wr_strb[1]} 1443
+  {tcb_csr:m_map_wr_strb[0]} 1446
+  tcb_csr:m_ctx_wr_valid 816
+  {tcb_csr:m_ctx_wr_stream[5]} 959
+  {tcb_csr:m_ctx_wr_stream[4]} 962
+  {tcb_csr:m_ctx_wr_stream[3]} 955
+  {tcb_csr:m_ctx_wr_stream[2]} 954
+  {tcb_csr:m_ctx_wr_stream[1]} 965
+  {tcb_csr:m_ctx_wr_stream[0]} 959
   tcb_csr:m_ctx_wr_base 1089
-  {tcb_csr:m_ctx_wr_size_log2[3]} 1088
+  {tcb_csr:m_ctx_wr_size_log2[3]} 1056
   {tcb_csr:m_ctx_wr_size_log2[2]} 1102
   {tcb_csr:m_ctx_wr_size_log2[1]} 1104
   {tcb_csr:m_ctx_wr_size_log2[0]} 1104
-  tcb_csr:m_ctx_wr_ignored 1874
+  tcb_csr:m_ctx_wr_ignored 1845
   tcb_csr:s_err_set_valid 1063
   {tcb_csr:s_err_set_stream[5]} 1073
   {tcb_csr:s_err_set_stream[4]} 1078
   {tcb_csr:s_err_set_stream[3]} 1082
-  {tcb_csr:s_err_set_stream[2]} 1071
+  {tcb_csr:s_err_set_stream[2]} 1072
   {tcb_csr:s_err_set_stream[1]} 1073
-  {tcb_csr:s_err_set_stream[0]} 1074
-  tcb_csr:s_wtrk_err_valid 692
+  {tcb_csr:s_err_set_stream[0]} 1072
+  tcb_csr:s_wtrk_err_valid 707
   {tcb_csr:s_wtrk_err_type[3]} 1121
   {tcb_csr:s_wtrk_err_type[2]} 1100
   {tcb_csr:s_wtrk_err_type[1]} 1121
   {tcb_csr:s_wtrk_err_type[0]} 1094
-  {tcb_csr:s_wtrk_err_stream[5]} 1083
-  {tcb_csr:s_wtrk_err_stream[4]} 1087
-  {tcb_csr:s_wtrk_err_stream[3]} 1082
-  {tcb_csr:s_wtrk_err_stream[2]} 1084
-  {tcb_csr:s_wtrk_err_stream[1]} 1100
-  {tcb_csr:s_wtrk_err_stream[0]} 1085
-  tcb_csr:s_wtrk_err_id 1107
+  {tcb_csr:s_wtrk_err_stream[5]} 1097
+  {tcb_csr:s_wtrk_err_stream[4]} 1088
+  {tcb_csr:s_wtrk_err_stream[3]} 1096
+  {tcb_csr:s_wtrk_err_stream[2]} 1099
+  {tcb_csr:s_wtrk_err_stream[1]} 1085
+  {tcb_csr:s_wtrk_err_stream[0]} 1098
+  {tcb_csr:s_wtrk_err_id[7]} 1107
+  {tcb_csr:s_wtrk_err_id[6]} 1108
+  {tcb_csr:s_wtrk_err_id[5]} 1107
+  {tcb_csr:s_wtrk_err_id[4]} 1107
+  {tcb_csr:s_wtrk_err_id[3]} 1107
+  {tcb_csr:s_wtrk_err_id[2]} 1107
+  {tcb_csr:s_wtrk_err_id[1]} 1107
+  {tcb_csr:s_wtrk_err_id[0]} 1107
   {tcb_csr:s_wtrk_err_addr[47]} 1107
   {tcb_csr:s_wtrk_err_addr[46]} 1107
   {tcb_csr:s_wtrk_err_addr[45]} 1107
@@ -2797,43 +2857,43 @@ array set port_boundary {
   {tcb_csr:s_wtrk_err_addr[2]} 1110
   {tcb_csr:s_wtrk_err_addr[1]} 1110
   {tcb_csr:s_wtrk_err_addr[0]} 1110
-  tcb_csr:s_rtrk_err_valid 709
+  tcb_csr:s_rtrk_err_valid 708
   {tcb_csr:s_rtrk_err_type[3]} 1121
   {tcb_csr:s_rtrk_err_type[2]} 1083
-  {tcb_csr:s_rtrk_err_type[1]} 1121
-  {tcb_csr:s_rtrk_err_type[0]} 1096
-  {tcb_csr:s_rtrk_err_stream[5]} 1095
+  {tcb_csr:s_rtrk_err_type[1]} 1122
+  {tcb_csr:s_rtrk_err_type[0]} 1095
+  {tcb_csr:s_rtrk_err_stream[5]} 1079
   {tcb_csr:s_rtrk_err_stream[4]} 1095
-  {tcb_csr:s_rtrk_err_stream[3]} 1095
-  {tcb_csr:s_rtrk_err_stream[2]} 1095
-  {tcb_csr:s_rtrk_err_stream[1]} 1079
-  {tcb_csr:s_rtrk_err_stream[0]} 1095
+  {tcb_csr:s_rtrk_err_stream[3]} 1079
+  {tcb_csr:s_rtrk_err_stream[2]} 1079
+  {tcb_csr:s_rtrk_err_stream[1]} 1095
+  {tcb_csr:s_rtrk_err_stream[0]} 1079
   tcb_csr:s_rtrk_err_id 1109
   {tcb_csr:s_rtrk_err_addr[47]} 1109
   {tcb_csr:s_rtrk_err_addr[46]} 1109
   {tcb_csr:s_rtrk_err_addr[45]} 1109
   {tcb_csr:s_rtrk_err_addr[44]} 1109
-  {tcb_csr:s_rtrk_err_addr[43]} 1108
+  {tcb_csr:s_rtrk_err_addr[43]} 1109
   {tcb_csr:s_rtrk_err_addr[42]} 1109
   {tcb_csr:s_rtrk_err_addr[41]} 1109
   {tcb_csr:s_rtrk_err_addr[40]} 1109
   {tcb_csr:s_rtrk_err_addr[39]} 1109
-  {tcb_csr:s_rtrk_err_addr[38]} 1108
-  {tcb_csr:s_rtrk_err_addr[37]} 1108
+  {tcb_csr:s_rtrk_err_addr[38]} 1109
+  {tcb_csr:s_rtrk_err_addr[37]} 1109
   {tcb_csr:s_rtrk_err_addr[36]} 1109
   {tcb_csr:s_rtrk_err_addr[35]} 1109
-  {tcb_csr:s_rtrk_err_addr[34]} 1108
+  {tcb_csr:s_rtrk_err_addr[34]} 1109
   {tcb_csr:s_rtrk_err_addr[33]} 1109
   {tcb_csr:s_rtrk_err_addr[32]} 1109
   {tcb_csr:s_rtrk_err_addr[31]} 1109
   {tcb_csr:s_rtrk_err_addr[30]} 1109
   {tcb_csr:s_rtrk_err_addr[29]} 1109
-  {tcb_csr:s_rtrk_err_addr[28]} 1108
-  {tcb_csr:s_rtrk_err_addr[27]} 1108
-  {tcb_csr:s_rtrk_err_addr[26]} 1108
-  {tcb_csr:s_rtrk_err_addr[25]} 1108
-  {tcb_csr:s_rtrk_err_addr[24]} 1108
-  {tcb_csr:s_rtrk_err_addr[23]} 1108
+  {tcb_csr:s_rtrk_err_addr[28]} 1109
+  {tcb_csr:s_rtrk_err_addr[27]} 1109
+  {tcb_csr:s_rtrk_err_addr[26]} 1109
+  {tcb_csr:s_rtrk_err_addr[25]} 1109
+  {tcb_csr:s_rtrk_err_addr[24]} 1109
+  {tcb_csr:s_rtrk_err_addr[23]} 1109
   {tcb_csr:s_rtrk_err_addr[22]} 1109
   {tcb_csr:s_rtrk_err_addr[21]} 1109
   {tcb_csr:s_rtrk_err_addr[20]} 1109
@@ -2848,7 +2908,7 @@ array set port_boundary {
   {tcb_csr:s_rtrk_err_addr[11]} 1109
   {tcb_csr:s_rtrk_err_addr[10]} 1109
   {tcb_csr:s_rtrk_err_addr[9]} 1109
-  {tcb_csr:s_rtrk_err_addr[8]} 1108
+  {tcb_csr:s_rtrk_err_addr[8]} 1109
   {tcb_csr:s_rtrk_err_addr[7]} 1109
   {tcb_csr:s_rtrk_err_addr[6]} 1109
   {tcb_csr:s_rtrk_err_addr[5]} 1110
@@ -2859,10 +2919,10 @@ array set port_boundary {
   {tcb_csr:s_rtrk_err_addr[0]} 1110
   tcb_csr:s_ing_err_valid 810
   {tcb_csr:s_ing_err_stream[5]} 1146
-  {tcb_csr:s_ing_err_stream[4]} 1171
-  {tcb_csr:s_ing_err_stream[3]} 1171
-  {tcb_csr:s_ing_err_stream[2]} 1171
-  {tcb_csr:s_ing_err_stream[1]} 1171
+  {tcb_csr:s_ing_err_stream[4]} 1170
+  {tcb_csr:s_ing_err_stream[3]} 1170
+  {tcb_csr:s_ing_err_stream[2]} 1170
+  {tcb_csr:s_ing_err_stream[1]} 1170
   {tcb_csr:s_ing_err_stream[0]} 1170
   {tcb_csr:s_ing_err_id[7]} 1160
   {tcb_csr:s_ing_err_id[6]} 1184
@@ -2870,59 +2930,12 @@ array set port_boundary {
   {tcb_csr:s_ing_err_id[4]} 1184
   {tcb_csr:s_ing_err_id[3]} 1184
   {tcb_csr:s_ing_err_id[2]} 1184
-  {tcb_csr:s_ing_err_id[1]} 1183
+  {tcb_csr:s_ing_err_id[1]} 1184
   {tcb_csr:s_ing_err_id[0]} 1184
-  {tcb_csr:s_ing_err_addr[47]} 1184
-  {tcb_csr:s_ing_err_addr[46]} 1183
-  {tcb_csr:s_ing_err_addr[45]} 1184
-  {tcb_csr:s_ing_err_addr[44]} 1184
-  {tcb_csr:s_ing_err_addr[43]} 1184
-  {tcb_csr:s_ing_err_addr[42]} 1184
-  {tcb_csr:s_ing_err_addr[41]} 1184
-  {tcb_csr:s_ing_err_addr[40]} 1184
-  {tcb_csr:s_ing_err_addr[39]} 1184
-  {tcb_csr:s_ing_err_addr[38]} 1184
-  {tcb_csr:s_ing_err_addr[37]} 1184
-  {tcb_csr:s_ing_err_addr[36]} 1184
-  {tcb_csr:s_ing_err_addr[35]} 1184
-  {tcb_csr:s_ing_err_addr[34]} 1184
-  {tcb_csr:s_ing_err_addr[33]} 1184
-  {tcb_csr:s_ing_err_addr[32]} 1184
-  {tcb_csr:s_ing_err_addr[31]} 1184
-  {tcb_csr:s_ing_err_addr[30]} 1184
-  {tcb_csr:s_ing_err_addr[29]} 1184
-  {tcb_csr:s_ing_err_addr[28]} 1184
-  {tcb_csr:s_ing_err_addr[27]} 1184
-  {tcb_csr:s_ing_err_addr[26]} 1184
-  {tcb_csr:s_ing_err_addr[25]} 1184
-  {tcb_csr:s_ing_err_addr[24]} 1184
-  {tcb_csr:s_ing_err_addr[23]} 1184
-  {tcb_csr:s_ing_err_addr[22]} 1184
-  {tcb_csr:s_ing_err_addr[21]} 1184
-  {tcb_csr:s_ing_err_addr[20]} 1184
-  {tcb_csr:s_ing_err_addr[19]} 1184
-  {tcb_csr:s_ing_err_addr[18]} 1184
-  {tcb_csr:s_ing_err_addr[17]} 1184
-  {tcb_csr:s_ing_err_addr[16]} 1184
-  {tcb_csr:s_ing_err_addr[15]} 1184
-  {tcb_csr:s_ing_err_addr[14]} 1184
-  {tcb_csr:s_ing_err_addr[13]} 1184
-  {tcb_csr:s_ing_err_addr[12]} 1184
-  {tcb_csr:s_ing_err_addr[11]} 1184
-  {tcb_csr:s_ing_err_addr[10]} 1184
-  {tcb_csr:s_ing_err_addr[9]} 1184
-  {tcb_csr:s_ing_err_addr[8]} 1184
-  {tcb_csr:s_ing_err_addr[7]} 1184
-  {tcb_csr:s_ing_err_addr[6]} 1184
-  {tcb_csr:s_ing_err_addr[5]} 1184
-  {tcb_csr:s_ing_err_addr[4]} 1184
-  {tcb_csr:s_ing_err_addr[3]} 1184
-  {tcb_csr:s_ing_err_addr[2]} 1184
-  {tcb_csr:s_ing_err_addr[1]} 1184
-  {tcb_csr:s_ing_err_addr[0]} 1184
-  tcb_csr:bridge_idle 1261
-  tcb_csr:ev_commit 778
-  tcb_csr:ev_loss 757
+  tcb_csr:s_ing_err_addr 1184
+  tcb_csr:bridge_idle 1153
+  tcb_csr:ev_commit 779
+  tcb_csr:ev_loss 754
   tcb_fabric_if:m_req_wacq_valid 911
   tcb_fabric_if:m_req_wacq_op 945
   {tcb_fabric_if:m_req_wacq_txn[7]} 1110
@@ -2967,10 +2980,10 @@ array set port_boundary {
   {tcb_fabric_if:m_req_rrel_txn[1]} 945
   {tcb_fabric_if:m_req_rrel_txn[0]} 945
   tcb_fabric_if:m_req_rrel_addr 945
-  {tcb_fabric_if:m_req_acq_credit[1]} 1153
-  {tcb_fabric_if:m_req_acq_credit[0]} 1133
-  {tcb_fabric_if:m_req_rel_credit[1]} 1178
-  {tcb_fabric_if:m_req_rel_credit[0]} 1148
+  {tcb_fabric_if:m_req_acq_credit[1]} 1154
+  {tcb_fabric_if:m_req_acq_credit[0]} 1132
+  {tcb_fabric_if:m_req_rel_credit[1]} 1185
+  {tcb_fabric_if:m_req_rel_credit[0]} 1162
   tcb_fabric_if:m_rsp_ack0_valid 910
   {tcb_fabric_if:m_rsp_ack0_txn[7]} 1110
   {tcb_fabric_if:m_rsp_ack0_txn[6]} 1110
@@ -2992,84 +3005,84 @@ array set port_boundary {
   tcb_fabric_if:m_rsp_snp_valid 910
   tcb_fabric_if:m_rsp_snp_op 931
   tcb_fabric_if:m_rsp_snp_id 945
-  {tcb_fabric_if:m_rsp_ack_credit[1]} 1140
-  {tcb_fabric_if:m_rsp_ack_credit[0]} 1116
+  {tcb_fabric_if:m_rsp_ack_credit[1]} 1138
+  {tcb_fabric_if:m_rsp_ack_credit[0]} 1114
   tcb_fabric_if:m_rsp_snp_credit 1192
   tcb_fabric_if:m_dat_valid 910
   tcb_fabric_if:m_dat_kind 945
   tcb_fabric_if:m_dat_id 945
   tcb_fabric_if:m_dat_data 945
   tcb_fabric_if:m_dat_be 945
-  tcb_fabric_if:m_dat_credit 1212
+  tcb_fabric_if:m_dat_credit 1215
   tcb_fabric_if:s_snp_valid 1110
   tcb_fabric_if:s_snp_credit 910
   tcb_fabric_if:s_rsp0_valid 1319
   tcb_fabric_if:s_rsp0_op 1332
-  {tcb_fabric_if:s_rsp0_txn[7]} 1256
+  {tcb_fabric_if:s_rsp0_txn[7]} 1253
   {tcb_fabric_if:s_rsp0_txn[6]} 1110
   {tcb_fabric_if:s_rsp0_txn[5]} 1110
-  {tcb_fabric_if:s_rsp0_txn[4]} 1188
-  {tcb_fabric_if:s_rsp0_txn[3]} 1157
-  {tcb_fabric_if:s_rsp0_txn[2]} 1152
-  {tcb_fabric_if:s_rsp0_txn[1]} 1136
-  {tcb_fabric_if:s_rsp0_txn[0]} 1154
+  {tcb_fabric_if:s_rsp0_txn[4]} 1176
+  {tcb_fabric_if:s_rsp0_txn[3]} 1156
+  {tcb_fabric_if:s_rsp0_txn[2]} 1114
+  {tcb_fabric_if:s_rsp0_txn[1]} 1127
+  {tcb_fabric_if:s_rsp0_txn[0]} 1110
   tcb_fabric_if:s_rsp1_valid 1319
   tcb_fabric_if:s_rsp1_op 1332
-  {tcb_fabric_if:s_rsp1_txn[7]} 1264
+  {tcb_fabric_if:s_rsp1_txn[7]} 1245
   {tcb_fabric_if:s_rsp1_txn[6]} 1110
   {tcb_fabric_if:s_rsp1_txn[5]} 1110
-  {tcb_fabric_if:s_rsp1_txn[4]} 1195
-  {tcb_fabric_if:s_rsp1_txn[3]} 1195
-  {tcb_fabric_if:s_rsp1_txn[2]} 1135
-  {tcb_fabric_if:s_rsp1_txn[1]} 1164
-  {tcb_fabric_if:s_rsp1_txn[0]} 1163
+  {tcb_fabric_if:s_rsp1_txn[4]} 1155
+  {tcb_fabric_if:s_rsp1_txn[3]} 1160
+  {tcb_fabric_if:s_rsp1_txn[2]} 1105
+  {tcb_fabric_if:s_rsp1_txn[1]} 1136
+  {tcb_fabric_if:s_rsp1_txn[0]} 1138
   {tcb_fabric_if:s_rsp_credit[1]} 993
   {tcb_fabric_if:s_rsp_credit[0]} 1007
   tcb_fabric_if:s_dat_valid 1319
   tcb_fabric_if:s_dat_txn 1332
   tcb_fabric_if:s_dat_status 1332
   tcb_fabric_if:s_dat_data 1332
-  tcb_fabric_if:s_dat_credit 958
-  tcb_fabric_if:fill_free 1052
+  tcb_fabric_if:s_dat_credit 977
+  tcb_fabric_if:fill_free 1050
   {tcb_fabric_if:timeout[15]} 1132
   {tcb_fabric_if:timeout[14]} 1128
-  {tcb_fabric_if:timeout[13]} 1097
+  {tcb_fabric_if:timeout[13]} 1098
   {tcb_fabric_if:timeout[12]} 1095
-  {tcb_fabric_if:timeout[11]} 1075
-  {tcb_fabric_if:timeout[10]} 1047
-  {tcb_fabric_if:timeout[9]} 1045
-  {tcb_fabric_if:timeout[8]} 1015
-  {tcb_fabric_if:timeout[7]} 1015
-  {tcb_fabric_if:timeout[6]} 993
-  {tcb_fabric_if:timeout[5]} 965
-  {tcb_fabric_if:timeout[4]} 961
-  {tcb_fabric_if:timeout[3]} 941
-  {tcb_fabric_if:timeout[2]} 917
-  {tcb_fabric_if:timeout[1]} 916
-  {tcb_fabric_if:timeout[0]} 916
-  {tcb_fabric_if:backoff[7]} 1034
-  {tcb_fabric_if:backoff[6]} 1013
-  {tcb_fabric_if:backoff[5]} 991
-  {tcb_fabric_if:backoff[4]} 970
-  {tcb_fabric_if:backoff[3]} 949
+  {tcb_fabric_if:timeout[11]} 1065
+  {tcb_fabric_if:timeout[10]} 1065
+  {tcb_fabric_if:timeout[9]} 1043
+  {tcb_fabric_if:timeout[8]} 1013
+  {tcb_fabric_if:timeout[7]} 1013
+  {tcb_fabric_if:timeout[6]} 991
+  {tcb_fabric_if:timeout[5]} 962
+  {tcb_fabric_if:timeout[4]} 959
+  {tcb_fabric_if:timeout[3]} 938
+  {tcb_fabric_if:timeout[2]} 915
+  {tcb_fabric_if:timeout[1]} 913
+  {tcb_fabric_if:timeout[0]} 914
+  {tcb_fabric_if:backoff[7]} 1016
+  {tcb_fabric_if:backoff[6]} 1010
+  {tcb_fabric_if:backoff[5]} 975
+  {tcb_fabric_if:backoff[4]} 968
+  {tcb_fabric_if:backoff[3]} 943
   {tcb_fabric_if:backoff[2]} 928
-  {tcb_fabric_if:backoff[1]} 885
-  {tcb_fabric_if:backoff[0]} 887
-  {tcb_fabric_if:credit_reserve[3]} 706
-  {tcb_fabric_if:credit_reserve[2]} 704
-  {tcb_fabric_if:credit_reserve[1]} 706
-  {tcb_fabric_if:credit_reserve[0]} 711
-  {tcb_fabric_if:ev_retry[1]} 860
+  {tcb_fabric_if:backoff[1]} 906
+  {tcb_fabric_if:backoff[0]} 893
+  {tcb_fabric_if:credit_reserve[3]} 704
+  {tcb_fabric_if:credit_reserve[2]} 694
+  {tcb_fabric_if:credit_reserve[1]} 689
+  {tcb_fabric_if:credit_reserve[0]} 692
+  {tcb_fabric_if:ev_retry[1]} 857
   {tcb_fabric_if:ev_retry[0]} 850
-  tcb_fabric_if:ev_timeout 988
-  tcb_fabric_if:s_wacq_valid 1286
-  tcb_fabric_if:s_wacq_ready 1231
+  tcb_fabric_if:ev_timeout 1008
+  tcb_fabric_if:s_wacq_valid 1285
+  tcb_fabric_if:s_wacq_ready 1203
   tcb_fabric_if:s_wacq_op 1111
-  {tcb_fabric_if:s_wacq_idx[4]} 395
-  {tcb_fabric_if:s_wacq_idx[3]} 402
-  {tcb_fabric_if:s_wacq_idx[2]} 403
-  {tcb_fabric_if:s_wacq_idx[1]} 342
-  {tcb_fabric_if:s_wacq_idx[0]} 343
+  {tcb_fabric_if:s_wacq_idx[4]} 425
+  {tcb_fabric_if:s_wacq_idx[3]} 392
+  {tcb_fabric_if:s_wacq_idx[2]} 397
+  {tcb_fabric_if:s_wacq_idx[1]} 341
+  {tcb_fabric_if:s_wacq_idx[0]} 342
   {tcb_fabric_if:s_wacq_addr[41]} 1111
   {tcb_fabric_if:s_wacq_addr[40]} 1111
   {tcb_fabric_if:s_wacq_addr[39]} 1111
@@ -3112,94 +3125,54 @@ array set port_boundary {
   {tcb_fabric_if:s_wacq_addr[2]} 1110
   {tcb_fabric_if:s_wacq_addr[1]} 1110
   {tcb_fabric_if:s_wacq_addr[0]} 1110
-  tcb_fabric_if:s_wacq_latency 464
-  tcb_fabric_if:s_racq_valid 1269
-  tcb_fabric_if:s_racq_ready 1173
-  tcb_fabric_if:s_racq_op 1093
-  {tcb_fabric_if:s_racq_idx[4]} 401
-  {tcb_fabric_if:s_racq_idx[3]} 395
-  {tcb_fabric_if:s_racq_idx[2]} 401
-  {tcb_fabric_if:s_racq_idx[1]} 373
-  {tcb_fabric_if:s_racq_idx[0]} 378
-  {tcb_fabric_if:s_racq_addr[41]} 1092
-  {tcb_fabric_if:s_racq_addr[40]} 1092
-  {tcb_fabric_if:s_racq_addr[39]} 1092
-  {tcb_fabric_if:s_racq_addr[38]} 1092
-  {tcb_fabric_if:s_racq_addr[37]} 1092
-  {tcb_fabric_if:s_racq_addr[36]} 1092
-  {tcb_fabric_if:s_racq_addr[35]} 1092
-  {tcb_fabric_if:s_racq_addr[34]} 1092
-  {tcb_fabric_if:s_racq_addr[33]} 1092
-  {tcb_fabric_if:s_racq_addr[32]} 1092
-  {tcb_fabric_if:s_racq_addr[31]} 1092
-  {tcb_fabric_if:s_racq_addr[30]} 1092
-  {tcb_fabric_if:s_racq_addr[29]} 1092
-  {tcb_fabric_if:s_racq_addr[28]} 1092
-  {tcb_fabric_if:s_racq_addr[27]} 1092
-  {tcb_fabric_if:s_racq_addr[26]} 1092
-  {tcb_fabric_if:s_racq_addr[25]} 1092
-  {tcb_fabric_if:s_racq_addr[24]} 1092
-  {tcb_fabric_if:s_racq_addr[23]} 1092
-  {tcb_fabric_if:s_racq_addr[22]} 1092
-  {tcb_fabric_if:s_racq_addr[21]} 1092
-  {tcb_fabric_if:s_racq_addr[20]} 1092
-  {tcb_fabric_if:s_racq_addr[19]} 1092
-  {tcb_fabric_if:s_racq_addr[18]} 1092
-  {tcb_fabric_if:s_racq_addr[17]} 1092
-  {tcb_fabric_if:s_racq_addr[16]} 1092
-  {tcb_fabric_if:s_racq_addr[15]} 1092
-  {tcb_fabric_if:s_racq_addr[14]} 1092
-  {tcb_fabric_if:s_racq_addr[13]} 1092
-  {tcb_fabric_if:s_racq_addr[12]} 1092
-  {tcb_fabric_if:s_racq_addr[11]} 1092
-  {tcb_fabric_if:s_racq_addr[10]} 1092
-  {tcb_fabric_if:s_racq_addr[9]} 1092
-  {tcb_fabric_if:s_racq_addr[8]} 1092
-  {tcb_fabric_if:s_racq_addr[7]} 1092
-  {tcb_fabric_if:s_racq_addr[6]} 1092
-  {tcb_fabric_if:s_racq_addr[5]} 1092
-  {tcb_fabric_if:s_racq_addr[4]} 1092
-  {tcb_fabric_if:s_racq_addr[3]} 1091
-  {tcb_fabric_if:s_racq_addr[2]} 1091
-  {tcb_fabric_if:s_racq_addr[1]} 1091
-  {tcb_fabric_if:s_racq_addr[0]} 1091
-  tcb_fabric_if:s_racq_latency 442
-  tcb_fabric_if:s_wrel_valid 1114
-  tcb_fabric_if:s_wrel_ready 1684
-  {tcb_fabric_if:s_wrel_op[1]} 715
-  {tcb_fabric_if:s_wrel_op[0]} 721
-  {tcb_fabric_if:s_wrel_idx[4]} 687
-  {tcb_fabric_if:s_wrel_idx[3]} 653
-  {tcb_fabric_if:s_wrel_idx[2]} 658
-  {tcb_fabric_if:s_wrel_idx[1]} 616
-  {tcb_fabric_if:s_wrel_idx[0]} 627
+  tcb_fabric_if:s_wacq_latency 460
+  tcb_fabric_if:s_racq_valid 1227
+  tcb_fabric_if:s_racq_ready 1112
+  {tcb_fabric_if:s_racq_op[1]} 1101
+  {tcb_fabric_if:s_racq_op[0]} 1093
+  {tcb_fabric_if:s_racq_idx[4]} 393
+  {tcb_fabric_if:s_racq_idx[3]} 400
+  {tcb_fabric_if:s_racq_idx[2]} 390
+  {tcb_fabric_if:s_racq_idx[1]} 371
+  {tcb_fabric_if:s_racq_idx[0]} 364
+  tcb_fabric_if:s_racq_addr 1092
+  tcb_fabric_if:s_racq_latency 393
+  tcb_fabric_if:s_wrel_valid 1115
+  tcb_fabric_if:s_wrel_ready 1683
+  {tcb_fabric_if:s_wrel_op[1]} 720
+  {tcb_fabric_if:s_wrel_op[0]} 725
+  {tcb_fabric_if:s_wrel_idx[4]} 697
+  {tcb_fabric_if:s_wrel_idx[3]} 643
+  {tcb_fabric_if:s_wrel_idx[2]} 644
+  {tcb_fabric_if:s_wrel_idx[1]} 602
+  {tcb_fabric_if:s_wrel_idx[0]} 610
   tcb_fabric_if:s_wrel_addr 1168
   tcb_fabric_if:s_wrel_be 949
-  tcb_fabric_if:s_rrel_valid 907
-  tcb_fabric_if:s_rrel_ready 1747
+  tcb_fabric_if:s_rrel_valid 903
+  tcb_fabric_if:s_rrel_ready 1764
   tcb_fabric_if:s_rrel_op 1110
-  {tcb_fabric_if:s_rrel_idx[4]} 642
-  {tcb_fabric_if:s_rrel_idx[3]} 673
-  {tcb_fabric_if:s_rrel_idx[2]} 582
-  {tcb_fabric_if:s_rrel_idx[1]} 627
-  {tcb_fabric_if:s_rrel_idx[0]} 599
+  {tcb_fabric_if:s_rrel_idx[4]} 640
+  {tcb_fabric_if:s_rrel_idx[3]} 664
+  {tcb_fabric_if:s_rrel_idx[2]} 568
+  {tcb_fabric_if:s_rrel_idx[1]} 617
+  {tcb_fabric_if:s_rrel_idx[0]} 569
   tcb_fabric_if:s_rrel_addr 1168
-  tcb_fabric_if:m_relrd_valid 1625
-  tcb_fabric_if:m_relrd_ready 1395
+  tcb_fabric_if:m_relrd_valid 1593
+  tcb_fabric_if:m_relrd_ready 1375
   {tcb_fabric_if:m_relrd_slot[4]} 1186
-  {tcb_fabric_if:m_relrd_slot[3]} 1187
-  {tcb_fabric_if:m_relrd_slot[2]} 1192
-  {tcb_fabric_if:m_relrd_slot[1]} 1217
+  {tcb_fabric_if:m_relrd_slot[3]} 1188
+  {tcb_fabric_if:m_relrd_slot[2]} 1186
+  {tcb_fabric_if:m_relrd_slot[1]} 1221
   {tcb_fabric_if:m_relrd_slot[0]} 1192
   {tcb_fabric_if:m_relrd_kind[1]} 1110
-  {tcb_fabric_if:m_relrd_kind[0]} 1410
+  {tcb_fabric_if:m_relrd_kind[0]} 1411
   {tcb_fabric_if:m_relrd_txn[7]} 1110
   {tcb_fabric_if:m_relrd_txn[6]} 1110
   {tcb_fabric_if:m_relrd_txn[5]} 1110
   {tcb_fabric_if:m_relrd_txn[4]} 1398
-  {tcb_fabric_if:m_relrd_txn[3]} 1399
-  {tcb_fabric_if:m_relrd_txn[2]} 1406
-  {tcb_fabric_if:m_relrd_txn[1]} 1399
+  {tcb_fabric_if:m_relrd_txn[3]} 1400
+  {tcb_fabric_if:m_relrd_txn[2]} 1400
+  {tcb_fabric_if:m_relrd_txn[1]} 1403
   {tcb_fabric_if:m_relrd_txn[0]} 1403
   tcb_fabric_if:m_relrd_be 1388
   tcb_fabric_if:s_rdat_valid 1231
@@ -3792,111 +3765,118 @@ array set port_boundary {
   tcb_fabric_if:s_snprsp_valid 989
   tcb_fabric_if:s_snprsp_op 989
   tcb_fabric_if:s_snprsp_id 1167
-  tcb_fabric_if:m_fill_valid 981
-  {tcb_fabric_if:m_fill_txn[7]} 990
+  tcb_fabric_if:m_fill_valid 980
+  {tcb_fabric_if:m_fill_txn[7]} 992
   {tcb_fabric_if:m_fill_txn[6]} 1110
   {tcb_fabric_if:m_fill_txn[5]} 1110
-  {tcb_fabric_if:m_fill_txn[4]} 1051
+  {tcb_fabric_if:m_fill_txn[4]} 1047
   {tcb_fabric_if:m_fill_txn[3]} 1045
   {tcb_fabric_if:m_fill_txn[2]} 1045
-  {tcb_fabric_if:m_fill_txn[1]} 1045
-  {tcb_fabric_if:m_fill_txn[0]} 1050
+  {tcb_fabric_if:m_fill_txn[1]} 1049
+  {tcb_fabric_if:m_fill_txn[0]} 1049
   tcb_fabric_if:m_fill_data 1118
-  tcb_fabric_if:m_wrsp0_valid 1099
-  {tcb_fabric_if:m_wrsp0_op[2]} 992
-  {tcb_fabric_if:m_wrsp0_op[1]} 980
-  {tcb_fabric_if:m_wrsp0_op[0]} 1017
-  {tcb_fabric_if:m_wrsp0_idx[4]} 936
-  {tcb_fabric_if:m_wrsp0_idx[3]} 934
-  {tcb_fabric_if:m_wrsp0_idx[2]} 934
-  {tcb_fabric_if:m_wrsp0_idx[1]} 937
-  {tcb_fabric_if:m_wrsp0_idx[0]} 933
-  tcb_fabric_if:m_wrsp1_valid 1083
-  {tcb_fabric_if:m_wrsp1_op[2]} 1012
-  {tcb_fabric_if:m_wrsp1_op[1]} 1018
-  {tcb_fabric_if:m_wrsp1_op[0]} 1017
-  {tcb_fabric_if:m_wrsp1_idx[4]} 938
+  tcb_fabric_if:m_wrsp0_valid 1118
+  {tcb_fabric_if:m_wrsp0_op[2]} 1015
+  {tcb_fabric_if:m_wrsp0_op[1]} 963
+  {tcb_fabric_if:m_wrsp0_op[0]} 1002
+  {tcb_fabric_if:m_wrsp0_idx[4]} 929
+  {tcb_fabric_if:m_wrsp0_idx[3]} 944
+  {tcb_fabric_if:m_wrsp0_idx[2]} 926
+  {tcb_fabric_if:m_wrsp0_idx[1]} 922
+  {tcb_fabric_if:m_wrsp0_idx[0]} 937
+  tcb_fabric_if:m_wrsp1_valid 1079
+  {tcb_fabric_if:m_wrsp1_op[2]} 1016
+  {tcb_fabric_if:m_wrsp1_op[1]} 1010
+  {tcb_fabric_if:m_wrsp1_op[0]} 1009
+  {tcb_fabric_if:m_wrsp1_idx[4]} 931
   {tcb_fabric_if:m_wrsp1_idx[3]} 940
-  {tcb_fabric_if:m_wrsp1_idx[2]} 941
-  {tcb_fabric_if:m_wrsp1_idx[1]} 938
-  {tcb_fabric_if:m_wrsp1_idx[0]} 942
-  tcb_fabric_if:m_wdat_valid 1078
-  {tcb_fabric_if:m_wdat_idx[4]} 968
-  {tcb_fabric_if:m_wdat_idx[3]} 972
-  {tcb_fabric_if:m_wdat_idx[2]} 972
-  {tcb_fabric_if:m_wdat_idx[1]} 965
-  {tcb_fabric_if:m_wdat_idx[0]} 969
-  tcb_fabric_if:m_wdat_err 998
-  tcb_fabric_if:m_wtmo_valid 1202
-  {tcb_fabric_if:m_wtmo_idx[4]} 1015
-  {tcb_fabric_if:m_wtmo_idx[3]} 1034
-  {tcb_fabric_if:m_wtmo_idx[2]} 1022
-  {tcb_fabric_if:m_wtmo_idx[1]} 1000
-  {tcb_fabric_if:m_wtmo_idx[0]} 1001
+  {tcb_fabric_if:m_wrsp1_idx[2]} 924
+  {tcb_fabric_if:m_wrsp1_idx[1]} 927
+  {tcb_fabric_if:m_wrsp1_idx[0]} 936
+  tcb_fabric_if:m_wdat_valid 1030
+  {tcb_fabric_if:m_wdat_idx[4]} 963
+  {tcb_fabric_if:m_wdat_idx[3]} 959
+  {tcb_fabric_if:m_wdat_idx[2]} 961
+  {tcb_fabric_if:m_wdat_idx[1]} 968
+  {tcb_fabric_if:m_wdat_idx[0]} 967
+  tcb_fabric_if:m_wdat_err 999
+  tcb_fabric_if:m_wtmo_valid 1237
+  {tcb_fabric_if:m_wtmo_idx[4]} 1031
+  {tcb_fabric_if:m_wtmo_idx[3]} 1003
+  {tcb_fabric_if:m_wtmo_idx[2]} 1027
+  {tcb_fabric_if:m_wtmo_idx[1]} 994
+  {tcb_fabric_if:m_wtmo_idx[0]} 1007
   tcb_fabric_if:m_rrsp0_valid 1089
-  {tcb_fabric_if:m_rrsp0_op[2]} 967
-  {tcb_fabric_if:m_rrsp0_op[1]} 940
-  {tcb_fabric_if:m_rrsp0_op[0]} 981
-  {tcb_fabric_if:m_rrsp0_idx[4]} 931
-  {tcb_fabric_if:m_rrsp0_idx[3]} 923
-  {tcb_fabric_if:m_rrsp0_idx[2]} 925
-  {tcb_fabric_if:m_rrsp0_idx[1]} 929
-  {tcb_fabric_if:m_rrsp0_idx[0]} 922
-  tcb_fabric_if:m_rrsp1_valid 1016
-  {tcb_fabric_if:m_rrsp1_op[2]} 971
-  {tcb_fabric_if:m_rrsp1_op[1]} 983
-  {tcb_fabric_if:m_rrsp1_op[0]} 985
-  {tcb_fabric_if:m_rrsp1_idx[4]} 931
-  {tcb_fabric_if:m_rrsp1_idx[3]} 924
-  {tcb_fabric_if:m_rrsp1_idx[2]} 921
-  {tcb_fabric_if:m_rrsp1_idx[1]} 911
-  {tcb_fabric_if:m_rrsp1_idx[0]} 909
-  tcb_fabric_if:m_rdat_evt_valid 965
-  {tcb_fabric_if:m_rdat_evt_idx[4]} 914
-  {tcb_fabric_if:m_rdat_evt_idx[3]} 903
-  {tcb_fabric_if:m_rdat_evt_idx[2]} 919
-  {tcb_fabric_if:m_rdat_evt_idx[1]} 900
-  {tcb_fabric_if:m_rdat_evt_idx[0]} 905
-  tcb_fabric_if:m_rdat_evt_err 1018
-  tcb_fabric_if:m_rtmo_valid 1131
-  {tcb_fabric_if:m_rtmo_idx[4]} 947
-  {tcb_fabric_if:m_rtmo_idx[3]} 912
-  {tcb_fabric_if:m_rtmo_idx[2]} 929
-  {tcb_fabric_if:m_rtmo_idx[1]} 928
-  {tcb_fabric_if:m_rtmo_idx[0]} 925
-  {tcb_fabric_if:ack_due_w[31]} 1258
-  {tcb_fabric_if:ack_due_w[30]} 1281
-  {tcb_fabric_if:ack_due_w[29]} 1218
-  {tcb_fabric_if:ack_due_w[28]} 1227
-  {tcb_fabric_if:ack_due_w[27]} 1241
-  {tcb_fabric_if:ack_due_w[26]} 1256
-  {tcb_fabric_if:ack_due_w[25]} 1199
-  {tcb_fabric_if:ack_due_w[24]} 1208
-  {tcb_fabric_if:ack_due_w[23]} 1232
-  {tcb_fabric_if:ack_due_w[22]} 1260
-  {tcb_fabric_if:ack_due_w[21]} 1209
-  {tcb_fabric_if:ack_due_w[20]} 1210
-  {tcb_fabric_if:ack_due_w[19]} 1260
-  {tcb_fabric_if:ack_due_w[18]} 1288
-  {tcb_fabric_if:ack_due_w[17]} 1243
-  {tcb_fabric_if:ack_due_w[16]} 1240
-  {tcb_fabric_if:ack_due_w[15]} 1241
-  {tcb_fabric_if:ack_due_w[14]} 1288
-  {tcb_fabric_if:ack_due_w[13]} 1242
-  {tcb_fabric_if:ack_due_w[12]} 1254
-  {tcb_fabric_if:ack_due_w[11]} 1256
-  {tcb_fabric_if:ack_due_w[10]} 1286
-  {tcb_fabric_if:ack_due_w[9]} 1253
-  {tcb_fabric_if:ack_due_w[8]} 1258
-  {tcb_fabric_if:ack_due_w[7]} 1260
-  {tcb_fabric_if:ack_due_w[6]} 1291
-  {tcb_fabric_if:ack_due_w[5]} 1255
-  {tcb_fabric_if:ack_due_w[4]} 1261
-  {tcb_fabric_if:ack_due_w[3]} 1234
-  {tcb_fabric_if:ack_due_w[2]} 1233
-  {tcb_fabric_if:ack_due_w[1]} 1234
-  {tcb_fabric_if:ack_due_w[0]} 1231
-  tcb_ingress:s_axi_awid 666
+  {tcb_fabric_if:m_rrsp0_op[2]} 939
+  {tcb_fabric_if:m_rrsp0_op[1]} 910
+  {tcb_fabric_if:m_rrsp0_op[0]} 951
+  {tcb_fabric_if:m_rrsp0_idx[4]} 901
+  {tcb_fabric_if:m_rrsp0_idx[3]} 881
+  {tcb_fabric_if:m_rrsp0_idx[2]} 889
+  {tcb_fabric_if:m_rrsp0_idx[1]} 878
+  {tcb_fabric_if:m_rrsp0_idx[0]} 882
+  tcb_fabric_if:m_rrsp1_valid 987
+  {tcb_fabric_if:m_rrsp1_op[2]} 941
+  {tcb_fabric_if:m_rrsp1_op[1]} 953
+  {tcb_fabric_if:m_rrsp1_op[0]} 954
+  {tcb_fabric_if:m_rrsp1_idx[4]} 900
+  {tcb_fabric_if:m_rrsp1_idx[3]} 879
+  {tcb_fabric_if:m_rrsp1_idx[2]} 883
+  {tcb_fabric_if:m_rrsp1_idx[1]} 851
+  {tcb_fabric_if:m_rrsp1_idx[0]} 853
+  tcb_fabric_if:m_rdat_evt_valid 977
+  {tcb_fabric_if:m_rdat_evt_idx[4]} 889
+  {tcb_fabric_if:m_rdat_evt_idx[3]} 865
+  {tcb_fabric_if:m_rdat_evt_idx[2]} 874
+  {tcb_fabric_if:m_rdat_evt_idx[1]} 857
+  {tcb_fabric_if:m_rdat_evt_idx[0]} 858
+  tcb_fabric_if:m_rdat_evt_err 1009
+  tcb_fabric_if:m_rtmo_valid 1081
+  {tcb_fabric_if:m_rtmo_idx[4]} 910
+  {tcb_fabric_if:m_rtmo_idx[3]} 902
+  {tcb_fabric_if:m_rtmo_idx[2]} 908
+  {tcb_fabric_if:m_rtmo_idx[1]} 888
+  {tcb_fabric_if:m_rtmo_idx[0]} 886
+  {tcb_fabric_if:ack_due_w[31]} 1271
+  {tcb_fabric_if:ack_due_w[30]} 1223
+  {tcb_fabric_if:ack_due_w[29]} 1204
+  {tcb_fabric_if:ack_due_w[28]} 1220
+  {tcb_fabric_if:ack_due_w[27]} 1229
+  {tcb_fabric_if:ack_due_w[26]} 1244
+  {tcb_fabric_if:ack_due_w[25]} 1237
+  {tcb_fabric_if:ack_due_w[24]} 1250
+  {tcb_fabric_if:ack_due_w[23]} 1263
+  {tcb_fabric_if:ack_due_w[22]} 1243
+  {tcb_fabric_if:ack_due_w[21]} 1219
+  {tcb_fabric_if:ack_due_w[20]} 1217
+  {tcb_fabric_if:ack_due_w[19]} 1240
+  {tcb_fabric_if:ack_due_w[18]} 1245
+  {tcb_fabric_if:ack_due_w[17]} 1247
+  {tcb_fabric_if:ack_due_w[16]} 1246
+  {tcb_fabric_if:ack_due_w[15]} 1271
+  {tcb_fabric_if:ack_due_w[14]} 1185
+  {tcb_fabric_if:ack_due_w[13]} 1206
+  {tcb_fabric_if:ack_due_w[12]} 1199
+  {tcb_fabric_if:ack_due_w[11]} 1212
+  {tcb_fabric_if:ack_due_w[10]} 1212
+  {tcb_fabric_if:ack_due_w[9]} 1208
+  {tcb_fabric_if:ack_due_w[8]} 1247
+  {tcb_fabric_if:ack_due_w[7]} 1245
+  {tcb_fabric_if:ack_due_w[6]} 1239
+  {tcb_fabric_if:ack_due_w[5]} 1256
+  {tcb_fabric_if:ack_due_w[4]} 1222
+  {tcb_fabric_if:ack_due_w[3]} 1255
+  {tcb_fabric_if:ack_due_w[2]} 1254
+  {tcb_fabric_if:ack_due_w[1]} 1267
+  {tcb_fabric_if:ack_due_w[0]} 1248
+  {tcb_ingress:s_axi_awid[7]} 1068
+  {tcb_ingress:s_axi_awid[6]} 1022
+  {tcb_ingress:s_axi_awid[5]} 1008
+  {tcb_ingress:s_axi_awid[4]} 964
+  {tcb_ingress:s_axi_awid[3]} 919
+  {tcb_ingress:s_axi_awid[2]} 888
+  {tcb_ingress:s_axi_awid[1]} 913
+  {tcb_ingress:s_axi_awid[0]} 907
   {tcb_ingress:s_axi_awaddr[47]} 1276
   {tcb_ingress:s_axi_awaddr[46]} 1276
   {tcb_ingress:s_axi_awaddr[45]} 1276
@@ -3939,121 +3919,121 @@ array set port_boundary {
   {tcb_ingress:s_axi_awaddr[8]} 1276
   {tcb_ingress:s_axi_awaddr[7]} 1276
   {tcb_ingress:s_axi_awaddr[6]} 1276
-  {tcb_ingress:s_axi_awaddr[5]} 1276
-  {tcb_ingress:s_axi_awaddr[4]} 1046
-  {tcb_ingress:s_axi_awaddr[3]} 1029
-  {tcb_ingress:s_axi_awaddr[2]} 1028
-  {tcb_ingress:s_axi_awaddr[1]} 1032
-  {tcb_ingress:s_axi_awaddr[0]} 1028
-  {tcb_ingress:s_axi_awlen[7]} 1012
-  {tcb_ingress:s_axi_awlen[6]} 1013
-  {tcb_ingress:s_axi_awlen[5]} 1016
-  {tcb_ingress:s_axi_awlen[4]} 1014
-  {tcb_ingress:s_axi_awlen[3]} 990
-  {tcb_ingress:s_axi_awlen[2]} 990
-  {tcb_ingress:s_axi_awlen[1]} 995
-  {tcb_ingress:s_axi_awlen[0]} 993
-  {tcb_ingress:s_axi_awsize[2]} 1005
-  {tcb_ingress:s_axi_awsize[1]} 990
-  {tcb_ingress:s_axi_awsize[0]} 1008
-  {tcb_ingress:s_axi_awburst[1]} 1091
-  {tcb_ingress:s_axi_awburst[0]} 1064
+  {tcb_ingress:s_axi_awaddr[5]} 1024
+  {tcb_ingress:s_axi_awaddr[4]} 1086
+  {tcb_ingress:s_axi_awaddr[3]} 1039
+  {tcb_ingress:s_axi_awaddr[2]} 1088
+  {tcb_ingress:s_axi_awaddr[1]} 1099
+  {tcb_ingress:s_axi_awaddr[0]} 1037
+  {tcb_ingress:s_axi_awlen[7]} 1045
+  {tcb_ingress:s_axi_awlen[6]} 1049
+  {tcb_ingress:s_axi_awlen[5]} 1047
+  {tcb_ingress:s_axi_awlen[4]} 1046
+  {tcb_ingress:s_axi_awlen[3]} 1032
+  {tcb_ingress:s_axi_awlen[2]} 1028
+  {tcb_ingress:s_axi_awlen[1]} 1028
+  {tcb_ingress:s_axi_awlen[0]} 1028
+  {tcb_ingress:s_axi_awsize[2]} 1048
+  {tcb_ingress:s_axi_awsize[1]} 1016
+  {tcb_ingress:s_axi_awsize[0]} 1050
+  {tcb_ingress:s_axi_awburst[1]} 1123
+  {tcb_ingress:s_axi_awburst[0]} 1096
   tcb_ingress:s_axi_awlock 1110
   {tcb_ingress:s_axi_awuser[7]} 1110
-  {tcb_ingress:s_axi_awuser[6]} 720
-  {tcb_ingress:s_axi_awuser[5]} 716
-  {tcb_ingress:s_axi_awuser[4]} 716
+  {tcb_ingress:s_axi_awuser[6]} 729
+  {tcb_ingress:s_axi_awuser[5]} 725
+  {tcb_ingress:s_axi_awuser[4]} 725
   {tcb_ingress:s_axi_awuser[3]} 1276
   {tcb_ingress:s_axi_awuser[2]} 1276
-  {tcb_ingress:s_axi_awuser[1]} 991
+  {tcb_ingress:s_axi_awuser[1]} 1087
   {tcb_ingress:s_axi_awuser[0]} 1271
-  tcb_ingress:s_axi_awvalid 709
-  tcb_ingress:s_axi_awready 981
-  {tcb_ingress:s_axi_wdata[511]} 1043
-  {tcb_ingress:s_axi_wdata[510]} 1049
+  tcb_ingress:s_axi_awvalid 716
+  tcb_ingress:s_axi_awready 1007
+  {tcb_ingress:s_axi_wdata[511]} 1048
+  {tcb_ingress:s_axi_wdata[510]} 1043
   {tcb_ingress:s_axi_wdata[509]} 1049
-  {tcb_ingress:s_axi_wdata[508]} 1049
+  {tcb_ingress:s_axi_wdata[508]} 1043
   {tcb_ingress:s_axi_wdata[507]} 1049
   {tcb_ingress:s_axi_wdata[506]} 1049
-  {tcb_ingress:s_axi_wdata[505]} 1043
-  {tcb_ingress:s_axi_wdata[504]} 1049
-  {tcb_ingress:s_axi_wdata[503]} 1048
-  {tcb_ingress:s_axi_wdata[502]} 1043
+  {tcb_ingress:s_axi_wdata[505]} 1049
+  {tcb_ingress:s_axi_wdata[504]} 1048
+  {tcb_ingress:s_axi_wdata[503]} 1049
+  {tcb_ingress:s_axi_wdata[502]} 1048
   {tcb_ingress:s_axi_wdata[501]} 1049
-  {tcb_ingress:s_axi_wdata[500]} 1043
-  {tcb_ingress:s_axi_wdata[499]} 1048
+  {tcb_ingress:s_axi_wdata[500]} 1049
+  {tcb_ingress:s_axi_wdata[499]} 1049
   {tcb_ingress:s_axi_wdata[498]} 1049
   {tcb_ingress:s_axi_wdata[497]} 1049
-  {tcb_ingress:s_axi_wdata[496]} 1043
-  {tcb_ingress:s_axi_wdata[495]} 1049
+  {tcb_ingress:s_axi_wdata[496]} 1049
+  {tcb_ingress:s_axi_wdata[495]} 1048
   {tcb_ingress:s_axi_wdata[494]} 1049
   {tcb_ingress:s_axi_wdata[493]} 1049
   {tcb_ingress:s_axi_wdata[492]} 1049
-  {tcb_ingress:s_axi_wdata[491]} 1051
+  {tcb_ingress:s_axi_wdata[491]} 1043
   {tcb_ingress:s_axi_wdata[490]} 1049
   {tcb_ingress:s_axi_wdata[489]} 1049
   {tcb_ingress:s_axi_wdata[488]} 1049
   {tcb_ingress:s_axi_wdata[487]} 1049
   {tcb_ingress:s_axi_wdata[486]} 1049
-  {tcb_ingress:s_axi_wdata[485]} 1049
+  {tcb_ingress:s_axi_wdata[485]} 1042
   {tcb_ingress:s_axi_wdata[484]} 1049
-  {tcb_ingress:s_axi_wdata[483]} 1042
-  {tcb_ingress:s_axi_wdata[482]} 1048
-  {tcb_ingress:s_axi_wdata[481]} 1049
-  {tcb_ingress:s_axi_wdata[480]} 1049
+  {tcb_ingress:s_axi_wdata[483]} 1049
+  {tcb_ingress:s_axi_wdata[482]} 1049
+  {tcb_ingress:s_axi_wdata[481]} 1057
+  {tcb_ingress:s_axi_wdata[480]} 1043
   {tcb_ingress:s_axi_wdata[479]} 1049
   {tcb_ingress:s_axi_wdata[478]} 1049
-  {tcb_ingress:s_axi_wdata[477]} 1049
-  {tcb_ingress:s_axi_wdata[476]} 1049
+  {tcb_ingress:s_axi_wdata[477]} 1042
+  {tcb_ingress:s_axi_wdata[476]} 1042
   {tcb_ingress:s_axi_wdata[475]} 1049
   {tcb_ingress:s_axi_wdata[474]} 1049
-  {tcb_ingress:s_axi_wdata[473]} 1048
-  {tcb_ingress:s_axi_wdata[472]} 1049
+  {tcb_ingress:s_axi_wdata[473]} 1043
+  {tcb_ingress:s_axi_wdata[472]} 1048
   {tcb_ingress:s_axi_wdata[471]} 1049
-  {tcb_ingress:s_axi_wdata[470]} 1049
-  {tcb_ingress:s_axi_wdata[469]} 1049
-  {tcb_ingress:s_axi_wdata[468]} 1049
-  {tcb_ingress:s_axi_wdata[467]} 1049
+  {tcb_ingress:s_axi_wdata[470]} 1048
+  {tcb_ingress:s_axi_wdata[469]} 1042
+  {tcb_ingress:s_axi_wdata[468]} 1042
+  {tcb_ingress:s_axi_wdata[467]} 1048
   {tcb_ingress:s_axi_wdata[466]} 1049
   {tcb_ingress:s_axi_wdata[465]} 1049
   {tcb_ingress:s_axi_wdata[464]} 1049
-  {tcb_ingress:s_axi_wdata[463]} 1042
-  {tcb_ingress:s_axi_wdata[462]} 1043
-  {tcb_ingress:s_axi_wdata[461]} 1049
-  {tcb_ingress:s_axi_wdata[460]} 1043
-  {tcb_ingress:s_axi_wdata[459]} 1049
-  {tcb_ingress:s_axi_wdata[458]} 1049
+  {tcb_ingress:s_axi_wdata[463]} 1049
+  {tcb_ingress:s_axi_wdata[462]} 1049
+  {tcb_ingress:s_axi_wdata[461]} 1041
+  {tcb_ingress:s_axi_wdata[460]} 1042
+  {tcb_ingress:s_axi_wdata[459]} 1048
+  {tcb_ingress:s_axi_wdata[458]} 1048
   {tcb_ingress:s_axi_wdata[457]} 1049
   {tcb_ingress:s_axi_wdata[456]} 1049
   {tcb_ingress:s_axi_wdata[455]} 1049
-  {tcb_ingress:s_axi_wdata[454]} 1057
+  {tcb_ingress:s_axi_wdata[454]} 1049
   {tcb_ingress:s_axi_wdata[453]} 1049
-  {tcb_ingress:s_axi_wdata[452]} 1048
-  {tcb_ingress:s_axi_wdata[451]} 1042
+  {tcb_ingress:s_axi_wdata[452]} 1049
+  {tcb_ingress:s_axi_wdata[451]} 1049
   {tcb_ingress:s_axi_wdata[450]} 1049
   {tcb_ingress:s_axi_wdata[449]} 1049
   {tcb_ingress:s_axi_wdata[448]} 1049
-  {tcb_ingress:s_axi_wdata[447]} 1049
+  {tcb_ingress:s_axi_wdata[447]} 1041
   {tcb_ingress:s_axi_wdata[446]} 1049
-  {tcb_ingress:s_axi_wdata[445]} 1043
-  {tcb_ingress:s_axi_wdata[444]} 1049
+  {tcb_ingress:s_axi_wdata[445]} 1049
+  {tcb_ingress:s_axi_wdata[444]} 1057
   {tcb_ingress:s_axi_wdata[443]} 1048
-  {tcb_ingress:s_axi_wdata[442]} 1048
-  {tcb_ingress:s_axi_wdata[441]} 1042
+  {tcb_ingress:s_axi_wdata[442]} 1049
+  {tcb_ingress:s_axi_wdata[441]} 1049
   {tcb_ingress:s_axi_wdata[440]} 1049
-  {tcb_ingress:s_axi_wdata[439]} 1048
+  {tcb_ingress:s_axi_wdata[439]} 1049
   {tcb_ingress:s_axi_wdata[438]} 1049
-  {tcb_ingress:s_axi_wdata[437]} 1043
+  {tcb_ingress:s_axi_wdata[437]} 1049
   {tcb_ingress:s_axi_wdata[436]} 1049
   {tcb_ingress:s_axi_wdata[435]} 1049
-  {tcb_ingress:s_axi_wdata[434]} 1043
-  {tcb_ingress:s_axi_wdata[433]} 1049
-  {tcb_ingress:s_axi_wdata[432]} 1049
+  {tcb_ingress:s_axi_wdata[434]} 1042
+  {tcb_ingress:s_axi_wdata[433]} 1048
+  {tcb_ingress:s_axi_wdata[432]} 1048
   {tcb_ingress:s_axi_wdata[431]} 1049
-  {tcb_ingress:s_axi_wdata[430]} 1049
-  {tcb_ingress:s_axi_wdata[429]} 1043
+  {tcb_ingress:s_axi_wdata[430]} 1043
+  {tcb_ingress:s_axi_wdata[429]} 1049
   {tcb_ingress:s_axi_wdata[428]} 1049
-  {tcb_ingress:s_axi_wdata[427]} 1048
+  {tcb_ingress:s_axi_wdata[427]} 1049
   {tcb_ingress:s_axi_wdata[426]} 1049
   {tcb_ingress:s_axi_wdata[425]} 1049
   {tcb_ingress:s_axi_wdata[424]} 1049
@@ -4061,222 +4041,222 @@ array set port_boundary {
   {tcb_ingress:s_axi_wdata[422]} 1049
   {tcb_ingress:s_axi_wdata[421]} 1049
   {tcb_ingress:s_axi_wdata[420]} 1049
-  {tcb_ingress:s_axi_wdata[419]} 1049
-  {tcb_ingress:s_axi_wdata[418]} 1057
-  {tcb_ingress:s_axi_wdata[417]} 1049
+  {tcb_ingress:s_axi_wdata[419]} 1048
+  {tcb_ingress:s_axi_wdata[418]} 1049
+  {tcb_ingress:s_axi_wdata[417]} 1041
   {tcb_ingress:s_axi_wdata[416]} 1049
   {tcb_ingress:s_axi_wdata[415]} 1049
-  {tcb_ingress:s_axi_wdata[414]} 1049
+  {tcb_ingress:s_axi_wdata[414]} 1042
   {tcb_ingress:s_axi_wdata[413]} 1049
-  {tcb_ingress:s_axi_wdata[412]} 1049
-  {tcb_ingress:s_axi_wdata[411]} 1043
+  {tcb_ingress:s_axi_wdata[412]} 1043
+  {tcb_ingress:s_axi_wdata[411]} 1049
   {tcb_ingress:s_axi_wdata[410]} 1049
   {tcb_ingress:s_axi_wdata[409]} 1049
-  {tcb_ingress:s_axi_wdata[408]} 1048
-  {tcb_ingress:s_axi_wdata[407]} 1049
-  {tcb_ingress:s_axi_wdata[406]} 1049
-  {tcb_ingress:s_axi_wdata[405]} 1049
+  {tcb_ingress:s_axi_wdata[408]} 1057
+  {tcb_ingress:s_axi_wdata[407]} 1057
+  {tcb_ingress:s_axi_wdata[406]} 1048
+  {tcb_ingress:s_axi_wdata[405]} 1042
   {tcb_ingress:s_axi_wdata[404]} 1048
-  {tcb_ingress:s_axi_wdata[403]} 1049
+  {tcb_ingress:s_axi_wdata[403]} 1048
   {tcb_ingress:s_axi_wdata[402]} 1049
-  {tcb_ingress:s_axi_wdata[401]} 1057
-  {tcb_ingress:s_axi_wdata[400]} 1049
-  {tcb_ingress:s_axi_wdata[399]} 1043
-  {tcb_ingress:s_axi_wdata[398]} 1048
-  {tcb_ingress:s_axi_wdata[397]} 1049
-  {tcb_ingress:s_axi_wdata[396]} 1049
-  {tcb_ingress:s_axi_wdata[395]} 1043
-  {tcb_ingress:s_axi_wdata[394]} 1049
+  {tcb_ingress:s_axi_wdata[401]} 1049
+  {tcb_ingress:s_axi_wdata[400]} 1048
+  {tcb_ingress:s_axi_wdata[399]} 1042
+  {tcb_ingress:s_axi_wdata[398]} 1042
+  {tcb_ingress:s_axi_wdata[397]} 1043
+  {tcb_ingress:s_axi_wdata[396]} 1042
+  {tcb_ingress:s_axi_wdata[395]} 1049
+  {tcb_ingress:s_axi_wdata[394]} 1042
   {tcb_ingress:s_axi_wdata[393]} 1049
   {tcb_ingress:s_axi_wdata[392]} 1049
   {tcb_ingress:s_axi_wdata[391]} 1049
   {tcb_ingress:s_axi_wdata[390]} 1049
-  {tcb_ingress:s_axi_wdata[389]} 1049
+  {tcb_ingress:s_axi_wdata[389]} 1048
   {tcb_ingress:s_axi_wdata[388]} 1049
-  {tcb_ingress:s_axi_wdata[387]} 1042
-  {tcb_ingress:s_axi_wdata[386]} 1042
-  {tcb_ingress:s_axi_wdata[385]} 1049
-  {tcb_ingress:s_axi_wdata[384]} 1050
-  {tcb_ingress:s_axi_wdata[383]} 1043
+  {tcb_ingress:s_axi_wdata[387]} 1049
+  {tcb_ingress:s_axi_wdata[386]} 1049
+  {tcb_ingress:s_axi_wdata[385]} 1048
+  {tcb_ingress:s_axi_wdata[384]} 1049
+  {tcb_ingress:s_axi_wdata[383]} 1042
   {tcb_ingress:s_axi_wdata[382]} 1049
-  {tcb_ingress:s_axi_wdata[381]} 1057
-  {tcb_ingress:s_axi_wdata[380]} 1048
-  {tcb_ingress:s_axi_wdata[379]} 1048
-  {tcb_ingress:s_axi_wdata[378]} 1049
-  {tcb_ingress:s_axi_wdata[377]} 1049
-  {tcb_ingress:s_axi_wdata[376]} 1043
+  {tcb_ingress:s_axi_wdata[381]} 1042
+  {tcb_ingress:s_axi_wdata[380]} 1049
+  {tcb_ingress:s_axi_wdata[379]} 1049
+  {tcb_ingress:s_axi_wdata[378]} 1042
+  {tcb_ingress:s_axi_wdata[377]} 1043
+  {tcb_ingress:s_axi_wdata[376]} 1048
   {tcb_ingress:s_axi_wdata[375]} 1049
   {tcb_ingress:s_axi_wdata[374]} 1049
-  {tcb_ingress:s_axi_wdata[373]} 1048
+  {tcb_ingress:s_axi_wdata[373]} 1049
   {tcb_ingress:s_axi_wdata[372]} 1049
-  {tcb_ingress:s_axi_wdata[371]} 1049
+  {tcb_ingress:s_axi_wdata[371]} 1057
   {tcb_ingress:s_axi_wdata[370]} 1049
-  {tcb_ingress:s_axi_wdata[369]} 1043
-  {tcb_ingress:s_axi_wdata[368]} 1043
-  {tcb_ingress:s_axi_wdata[367]} 1042
-  {tcb_ingress:s_axi_wdata[366]} 1048
-  {tcb_ingress:s_axi_wdata[365]} 1049
+  {tcb_ingress:s_axi_wdata[369]} 1048
+  {tcb_ingress:s_axi_wdata[368]} 1049
+  {tcb_ingress:s_axi_wdata[367]} 1049
+  {tcb_ingress:s_axi_wdata[366]} 1042
+  {tcb_ingress:s_axi_wdata[365]} 1042
   {tcb_ingress:s_axi_wdata[364]} 1049
-  {tcb_ingress:s_axi_wdata[363]} 1049
-  {tcb_ingress:s_axi_wdata[362]} 1048
-  {tcb_ingress:s_axi_wdata[361]} 1049
-  {tcb_ingress:s_axi_wdata[360]} 1049
-  {tcb_ingress:s_axi_wdata[359]} 1048
-  {tcb_ingress:s_axi_wdata[358]} 1043
-  {tcb_ingress:s_axi_wdata[357]} 1049
+  {tcb_ingress:s_axi_wdata[363]} 1048
+  {tcb_ingress:s_axi_wdata[362]} 1042
+  {tcb_ingress:s_axi_wdata[361]} 1048
+  {tcb_ingress:s_axi_wdata[360]} 1042
+  {tcb_ingress:s_axi_wdata[359]} 1049
+  {tcb_ingress:s_axi_wdata[358]} 1049
+  {tcb_ingress:s_axi_wdata[357]} 1042
   {tcb_ingress:s_axi_wdata[356]} 1049
   {tcb_ingress:s_axi_wdata[355]} 1049
-  {tcb_ingress:s_axi_wdata[354]} 1043
-  {tcb_ingress:s_axi_wdata[353]} 1050
+  {tcb_ingress:s_axi_wdata[354]} 1049
+  {tcb_ingress:s_axi_wdata[353]} 1049
   {tcb_ingress:s_axi_wdata[352]} 1049
-  {tcb_ingress:s_axi_wdata[351]} 1049
-  {tcb_ingress:s_axi_wdata[350]} 1043
-  {tcb_ingress:s_axi_wdata[349]} 1049
-  {tcb_ingress:s_axi_wdata[348]} 1043
-  {tcb_ingress:s_axi_wdata[347]} 1048
-  {tcb_ingress:s_axi_wdata[346]} 1049
-  {tcb_ingress:s_axi_wdata[345]} 1041
-  {tcb_ingress:s_axi_wdata[344]} 1043
-  {tcb_ingress:s_axi_wdata[343]} 1043
-  {tcb_ingress:s_axi_wdata[342]} 1043
+  {tcb_ingress:s_axi_wdata[351]} 1043
+  {tcb_ingress:s_axi_wdata[350]} 1042
+  {tcb_ingress:s_axi_wdata[349]} 1043
+  {tcb_ingress:s_axi_wdata[348]} 1049
+  {tcb_ingress:s_axi_wdata[347]} 1042
+  {tcb_ingress:s_axi_wdata[346]} 1042
+  {tcb_ingress:s_axi_wdata[345]} 1049
+  {tcb_ingress:s_axi_wdata[344]} 1042
+  {tcb_ingress:s_axi_wdata[343]} 1049
+  {tcb_ingress:s_axi_wdata[342]} 1049
   {tcb_ingress:s_axi_wdata[341]} 1049
   {tcb_ingress:s_axi_wdata[340]} 1049
-  {tcb_ingress:s_axi_wdata[339]} 1049
-  {tcb_ingress:s_axi_wdata[338]} 1043
+  {tcb_ingress:s_axi_wdata[339]} 1041
+  {tcb_ingress:s_axi_wdata[338]} 1048
   {tcb_ingress:s_axi_wdata[337]} 1049
   {tcb_ingress:s_axi_wdata[336]} 1049
   {tcb_ingress:s_axi_wdata[335]} 1043
-  {tcb_ingress:s_axi_wdata[334]} 1049
+  {tcb_ingress:s_axi_wdata[334]} 1041
   {tcb_ingress:s_axi_wdata[333]} 1049
   {tcb_ingress:s_axi_wdata[332]} 1049
-  {tcb_ingress:s_axi_wdata[331]} 1057
+  {tcb_ingress:s_axi_wdata[331]} 1048
   {tcb_ingress:s_axi_wdata[330]} 1049
   {tcb_ingress:s_axi_wdata[329]} 1049
   {tcb_ingress:s_axi_wdata[328]} 1049
   {tcb_ingress:s_axi_wdata[327]} 1049
-  {tcb_ingress:s_axi_wdata[326]} 1043
+  {tcb_ingress:s_axi_wdata[326]} 1049
   {tcb_ingress:s_axi_wdata[325]} 1049
   {tcb_ingress:s_axi_wdata[324]} 1049
   {tcb_ingress:s_axi_wdata[323]} 1049
-  {tcb_ingress:s_axi_wdata[322]} 1043
+  {tcb_ingress:s_axi_wdata[322]} 1049
   {tcb_ingress:s_axi_wdata[321]} 1049
   {tcb_ingress:s_axi_wdata[320]} 1049
   {tcb_ingress:s_axi_wdata[319]} 1049
-  {tcb_ingress:s_axi_wdata[318]} 1043
-  {tcb_ingress:s_axi_wdata[317]} 1043
-  {tcb_ingress:s_axi_wdata[316]} 1048
+  {tcb_ingress:s_axi_wdata[318]} 1042
+  {tcb_ingress:s_axi_wdata[317]} 1042
+  {tcb_ingress:s_axi_wdata[316]} 1049
   {tcb_ingress:s_axi_wdata[315]} 1049
   {tcb_ingress:s_axi_wdata[314]} 1042
-  {tcb_ingress:s_axi_wdata[313]} 1043
+  {tcb_ingress:s_axi_wdata[313]} 1049
   {tcb_ingress:s_axi_wdata[312]} 1049
   {tcb_ingress:s_axi_wdata[311]} 1049
-  {tcb_ingress:s_axi_wdata[310]} 1049
+  {tcb_ingress:s_axi_wdata[310]} 1042
   {tcb_ingress:s_axi_wdata[309]} 1049
-  {tcb_ingress:s_axi_wdata[308]} 1057
-  {tcb_ingress:s_axi_wdata[307]} 1043
-  {tcb_ingress:s_axi_wdata[306]} 1049
-  {tcb_ingress:s_axi_wdata[305]} 1049
+  {tcb_ingress:s_axi_wdata[308]} 1048
+  {tcb_ingress:s_axi_wdata[307]} 1049
+  {tcb_ingress:s_axi_wdata[306]} 1042
+  {tcb_ingress:s_axi_wdata[305]} 1048
   {tcb_ingress:s_axi_wdata[304]} 1049
-  {tcb_ingress:s_axi_wdata[303]} 1043
+  {tcb_ingress:s_axi_wdata[303]} 1049
   {tcb_ingress:s_axi_wdata[302]} 1049
-  {tcb_ingress:s_axi_wdata[301]} 1049
-  {tcb_ingress:s_axi_wdata[300]} 1043
+  {tcb_ingress:s_axi_wdata[301]} 1048
+  {tcb_ingress:s_axi_wdata[300]} 1049
   {tcb_ingress:s_axi_wdata[299]} 1049
-  {tcb_ingress:s_axi_wdata[298]} 1049
+  {tcb_ingress:s_axi_wdata[298]} 1057
   {tcb_ingress:s_axi_wdata[297]} 1049
   {tcb_ingress:s_axi_wdata[296]} 1049
   {tcb_ingress:s_axi_wdata[295]} 1049
-  {tcb_ingress:s_axi_wdata[294]} 1049
-  {tcb_ingress:s_axi_wdata[293]} 1048
+  {tcb_ingress:s_axi_wdata[294]} 1042
+  {tcb_ingress:s_axi_wdata[293]} 1049
   {tcb_ingress:s_axi_wdata[292]} 1049
-  {tcb_ingress:s_axi_wdata[291]} 1043
-  {tcb_ingress:s_axi_wdata[290]} 1043
+  {tcb_ingress:s_axi_wdata[291]} 1049
+  {tcb_ingress:s_axi_wdata[290]} 1041
   {tcb_ingress:s_axi_wdata[289]} 1049
   {tcb_ingress:s_axi_wdata[288]} 1049
-  {tcb_ingress:s_axi_wdata[287]} 1049
-  {tcb_ingress:s_axi_wdata[286]} 1043
-  {tcb_ingress:s_axi_wdata[285]} 1043
-  {tcb_ingress:s_axi_wdata[284]} 1042
+  {tcb_ingress:s_axi_wdata[287]} 1042
+  {tcb_ingress:s_axi_wdata[286]} 1049
+  {tcb_ingress:s_axi_wdata[285]} 1048
+  {tcb_ingress:s_axi_wdata[284]} 1049
   {tcb_ingress:s_axi_wdata[283]} 1049
-  {tcb_ingress:s_axi_wdata[282]} 1042
+  {tcb_ingress:s_axi_wdata[282]} 1043
   {tcb_ingress:s_axi_wdata[281]} 1049
-  {tcb_ingress:s_axi_wdata[280]} 1042
+  {tcb_ingress:s_axi_wdata[280]} 1043
   {tcb_ingress:s_axi_wdata[279]} 1049
   {tcb_ingress:s_axi_wdata[278]} 1049
   {tcb_ingress:s_axi_wdata[277]} 1049
-  {tcb_ingress:s_axi_wdata[276]} 1050
+  {tcb_ingress:s_axi_wdata[276]} 1042
   {tcb_ingress:s_axi_wdata[275]} 1049
-  {tcb_ingress:s_axi_wdata[274]} 1043
+  {tcb_ingress:s_axi_wdata[274]} 1042
   {tcb_ingress:s_axi_wdata[273]} 1049
-  {tcb_ingress:s_axi_wdata[272]} 1057
-  {tcb_ingress:s_axi_wdata[271]} 1057
+  {tcb_ingress:s_axi_wdata[272]} 1049
+  {tcb_ingress:s_axi_wdata[271]} 1049
   {tcb_ingress:s_axi_wdata[270]} 1049
   {tcb_ingress:s_axi_wdata[269]} 1049
   {tcb_ingress:s_axi_wdata[268]} 1049
-  {tcb_ingress:s_axi_wdata[267]} 1049
+  {tcb_ingress:s_axi_wdata[267]} 1043
   {tcb_ingress:s_axi_wdata[266]} 1049
   {tcb_ingress:s_axi_wdata[265]} 1049
   {tcb_ingress:s_axi_wdata[264]} 1049
   {tcb_ingress:s_axi_wdata[263]} 1049
-  {tcb_ingress:s_axi_wdata[262]} 1043
-  {tcb_ingress:s_axi_wdata[261]} 1049
-  {tcb_ingress:s_axi_wdata[260]} 1049
-  {tcb_ingress:s_axi_wdata[259]} 1042
-  {tcb_ingress:s_axi_wdata[258]} 1043
-  {tcb_ingress:s_axi_wdata[257]} 1043
+  {tcb_ingress:s_axi_wdata[262]} 1049
+  {tcb_ingress:s_axi_wdata[261]} 1057
+  {tcb_ingress:s_axi_wdata[260]} 1042
+  {tcb_ingress:s_axi_wdata[259]} 1049
+  {tcb_ingress:s_axi_wdata[258]} 1049
+  {tcb_ingress:s_axi_wdata[257]} 1049
   {tcb_ingress:s_axi_wdata[256]} 1049
-  {tcb_ingress:s_axi_wdata[255]} 1058
-  {tcb_ingress:s_axi_wdata[254]} 1060
+  {tcb_ingress:s_axi_wdata[255]} 1060
+  {tcb_ingress:s_axi_wdata[254]} 1058
   {tcb_ingress:s_axi_wdata[253]} 1060
-  {tcb_ingress:s_axi_wdata[252]} 1060
+  {tcb_ingress:s_axi_wdata[252]} 1058
   {tcb_ingress:s_axi_wdata[251]} 1060
   {tcb_ingress:s_axi_wdata[250]} 1060
-  {tcb_ingress:s_axi_wdata[249]} 1058
+  {tcb_ingress:s_axi_wdata[249]} 1060
   {tcb_ingress:s_axi_wdata[248]} 1060
   {tcb_ingress:s_axi_wdata[247]} 1060
-  {tcb_ingress:s_axi_wdata[246]} 1058
+  {tcb_ingress:s_axi_wdata[246]} 1060
   {tcb_ingress:s_axi_wdata[245]} 1060
-  {tcb_ingress:s_axi_wdata[244]} 1058
+  {tcb_ingress:s_axi_wdata[244]} 1060
   {tcb_ingress:s_axi_wdata[243]} 1060
   {tcb_ingress:s_axi_wdata[242]} 1060
   {tcb_ingress:s_axi_wdata[241]} 1060
-  {tcb_ingress:s_axi_wdata[240]} 1058
+  {tcb_ingress:s_axi_wdata[240]} 1060
   {tcb_ingress:s_axi_wdata[239]} 1060
   {tcb_ingress:s_axi_wdata[238]} 1060
   {tcb_ingress:s_axi_wdata[237]} 1060
   {tcb_ingress:s_axi_wdata[236]} 1060
-  {tcb_ingress:s_axi_wdata[235]} 1060
+  {tcb_ingress:s_axi_wdata[235]} 1058
   {tcb_ingress:s_axi_wdata[234]} 1060
   {tcb_ingress:s_axi_wdata[233]} 1060
   {tcb_ingress:s_axi_wdata[232]} 1060
   {tcb_ingress:s_axi_wdata[231]} 1060
   {tcb_ingress:s_axi_wdata[230]} 1060
-  {tcb_ingress:s_axi_wdata[229]} 1060
+  {tcb_ingress:s_axi_wdata[229]} 1057
   {tcb_ingress:s_axi_wdata[228]} 1060
-  {tcb_ingress:s_axi_wdata[227]} 1057
+  {tcb_ingress:s_axi_wdata[227]} 1060
   {tcb_ingress:s_axi_wdata[226]} 1060
   {tcb_ingress:s_axi_wdata[225]} 1060
-  {tcb_ingress:s_axi_wdata[224]} 1060
+  {tcb_ingress:s_axi_wdata[224]} 1058
   {tcb_ingress:s_axi_wdata[223]} 1060
   {tcb_ingress:s_axi_wdata[222]} 1060
-  {tcb_ingress:s_axi_wdata[221]} 1060
-  {tcb_ingress:s_axi_wdata[220]} 1060
+  {tcb_ingress:s_axi_wdata[221]} 1057
+  {tcb_ingress:s_axi_wdata[220]} 1057
   {tcb_ingress:s_axi_wdata[219]} 1060
   {tcb_ingress:s_axi_wdata[218]} 1060
-  {tcb_ingress:s_axi_wdata[217]} 1060
+  {tcb_ingress:s_axi_wdata[217]} 1058
   {tcb_ingress:s_axi_wdata[216]} 1060
   {tcb_ingress:s_axi_wdata[215]} 1060
   {tcb_ingress:s_axi_wdata[214]} 1060
-  {tcb_ingress:s_axi_wdata[213]} 1060
-  {tcb_ingress:s_axi_wdata[212]} 1060
+  {tcb_ingress:s_axi_wdata[213]} 1057
+  {tcb_ingress:s_axi_wdata[212]} 1057
   {tcb_ingress:s_axi_wdata[211]} 1060
   {tcb_ingress:s_axi_wdata[210]} 1060
   {tcb_ingress:s_axi_wdata[209]} 1060
   {tcb_ingress:s_axi_wdata[208]} 1060
-  {tcb_ingress:s_axi_wdata[207]} 1057
-  {tcb_ingress:s_axi_wdata[206]} 1058
-  {tcb_ingress:s_axi_wdata[205]} 1060
-  {tcb_ingress:s_axi_wdata[204]} 1058
+  {tcb_ingress:s_axi_wdata[207]} 1060
+  {tcb_ingress:s_axi_wdata[206]} 1060
+  {tcb_ingress:s_axi_wdata[205]} 1056
+  {tcb_ingress:s_axi_wdata[204]} 1057
   {tcb_ingress:s_axi_wdata[203]} 1060
   {tcb_ingress:s_axi_wdata[202]} 1060
   {tcb_ingress:s_axi_wdata[201]} 1060
@@ -4285,29 +4265,29 @@ array set port_boundary {
   {tcb_ingress:s_axi_wdata[198]} 1060
   {tcb_ingress:s_axi_wdata[197]} 1060
   {tcb_ingress:s_axi_wdata[196]} 1060
-  {tcb_ingress:s_axi_wdata[195]} 1057
+  {tcb_ingress:s_axi_wdata[195]} 1060
   {tcb_ingress:s_axi_wdata[194]} 1060
   {tcb_ingress:s_axi_wdata[193]} 1060
   {tcb_ingress:s_axi_wdata[192]} 1060
-  {tcb_ingress:s_axi_wdata[191]} 1060
+  {tcb_ingress:s_axi_wdata[191]} 1056
   {tcb_ingress:s_axi_wdata[190]} 1060
-  {tcb_ingress:s_axi_wdata[189]} 1058
+  {tcb_ingress:s_axi_wdata[189]} 1060
   {tcb_ingress:s_axi_wdata[188]} 1060
   {tcb_ingress:s_axi_wdata[187]} 1060
   {tcb_ingress:s_axi_wdata[186]} 1060
-  {tcb_ingress:s_axi_wdata[185]} 1057
+  {tcb_ingress:s_axi_wdata[185]} 1060
   {tcb_ingress:s_axi_wdata[184]} 1060
   {tcb_ingress:s_axi_wdata[183]} 1060
   {tcb_ingress:s_axi_wdata[182]} 1060
-  {tcb_ingress:s_axi_wdata[181]} 1058
+  {tcb_ingress:s_axi_wdata[181]} 1060
   {tcb_ingress:s_axi_wdata[180]} 1060
   {tcb_ingress:s_axi_wdata[179]} 1060
-  {tcb_ingress:s_axi_wdata[178]} 1058
+  {tcb_ingress:s_axi_wdata[178]} 1057
   {tcb_ingress:s_axi_wdata[177]} 1060
   {tcb_ingress:s_axi_wdata[176]} 1060
   {tcb_ingress:s_axi_wdata[175]} 1060
-  {tcb_ingress:s_axi_wdata[174]} 1060
-  {tcb_ingress:s_axi_wdata[173]} 1058
+  {tcb_ingress:s_axi_wdata[174]} 1058
+  {tcb_ingress:s_axi_wdata[173]} 1060
   {tcb_ingress:s_axi_wdata[172]} 1060
   {tcb_ingress:s_axi_wdata[171]} 1060
   {tcb_ingress:s_axi_wdata[170]} 1060
@@ -4319,90 +4299,90 @@ array set port_boundary {
   {tcb_ingress:s_axi_wdata[164]} 1060
   {tcb_ingress:s_axi_wdata[163]} 1060
   {tcb_ingress:s_axi_wdata[162]} 1060
-  {tcb_ingress:s_axi_wdata[161]} 1060
+  {tcb_ingress:s_axi_wdata[161]} 1056
   {tcb_ingress:s_axi_wdata[160]} 1060
   {tcb_ingress:s_axi_wdata[159]} 1060
-  {tcb_ingress:s_axi_wdata[158]} 1060
+  {tcb_ingress:s_axi_wdata[158]} 1057
   {tcb_ingress:s_axi_wdata[157]} 1060
-  {tcb_ingress:s_axi_wdata[156]} 1060
-  {tcb_ingress:s_axi_wdata[155]} 1058
+  {tcb_ingress:s_axi_wdata[156]} 1058
+  {tcb_ingress:s_axi_wdata[155]} 1060
   {tcb_ingress:s_axi_wdata[154]} 1060
   {tcb_ingress:s_axi_wdata[153]} 1060
   {tcb_ingress:s_axi_wdata[152]} 1060
   {tcb_ingress:s_axi_wdata[151]} 1060
   {tcb_ingress:s_axi_wdata[150]} 1060
-  {tcb_ingress:s_axi_wdata[149]} 1060
+  {tcb_ingress:s_axi_wdata[149]} 1057
   {tcb_ingress:s_axi_wdata[148]} 1060
   {tcb_ingress:s_axi_wdata[147]} 1060
   {tcb_ingress:s_axi_wdata[146]} 1060
   {tcb_ingress:s_axi_wdata[145]} 1060
   {tcb_ingress:s_axi_wdata[144]} 1060
-  {tcb_ingress:s_axi_wdata[143]} 1058
-  {tcb_ingress:s_axi_wdata[142]} 1060
-  {tcb_ingress:s_axi_wdata[141]} 1060
-  {tcb_ingress:s_axi_wdata[140]} 1060
-  {tcb_ingress:s_axi_wdata[139]} 1058
-  {tcb_ingress:s_axi_wdata[138]} 1060
+  {tcb_ingress:s_axi_wdata[143]} 1057
+  {tcb_ingress:s_axi_wdata[142]} 1057
+  {tcb_ingress:s_axi_wdata[141]} 1058
+  {tcb_ingress:s_axi_wdata[140]} 1057
+  {tcb_ingress:s_axi_wdata[139]} 1060
+  {tcb_ingress:s_axi_wdata[138]} 1057
   {tcb_ingress:s_axi_wdata[137]} 1060
   {tcb_ingress:s_axi_wdata[136]} 1060
   {tcb_ingress:s_axi_wdata[135]} 1060
   {tcb_ingress:s_axi_wdata[134]} 1060
   {tcb_ingress:s_axi_wdata[133]} 1060
   {tcb_ingress:s_axi_wdata[132]} 1060
-  {tcb_ingress:s_axi_wdata[131]} 1057
-  {tcb_ingress:s_axi_wdata[130]} 1057
+  {tcb_ingress:s_axi_wdata[131]} 1060
+  {tcb_ingress:s_axi_wdata[130]} 1060
   {tcb_ingress:s_axi_wdata[129]} 1060
   {tcb_ingress:s_axi_wdata[128]} 1060
-  {tcb_ingress:s_axi_wdata[127]} 1058
+  {tcb_ingress:s_axi_wdata[127]} 1057
   {tcb_ingress:s_axi_wdata[126]} 1060
-  {tcb_ingress:s_axi_wdata[125]} 1060
+  {tcb_ingress:s_axi_wdata[125]} 1057
   {tcb_ingress:s_axi_wdata[124]} 1060
   {tcb_ingress:s_axi_wdata[123]} 1060
-  {tcb_ingress:s_axi_wdata[122]} 1060
-  {tcb_ingress:s_axi_wdata[121]} 1060
-  {tcb_ingress:s_axi_wdata[120]} 1058
+  {tcb_ingress:s_axi_wdata[122]} 1057
+  {tcb_ingress:s_axi_wdata[121]} 1058
+  {tcb_ingress:s_axi_wdata[120]} 1060
   {tcb_ingress:s_axi_wdata[119]} 1060
   {tcb_ingress:s_axi_wdata[118]} 1060
   {tcb_ingress:s_axi_wdata[117]} 1060
   {tcb_ingress:s_axi_wdata[116]} 1060
   {tcb_ingress:s_axi_wdata[115]} 1060
   {tcb_ingress:s_axi_wdata[114]} 1060
-  {tcb_ingress:s_axi_wdata[113]} 1058
-  {tcb_ingress:s_axi_wdata[112]} 1058
-  {tcb_ingress:s_axi_wdata[111]} 1057
-  {tcb_ingress:s_axi_wdata[110]} 1060
-  {tcb_ingress:s_axi_wdata[109]} 1060
+  {tcb_ingress:s_axi_wdata[113]} 1060
+  {tcb_ingress:s_axi_wdata[112]} 1060
+  {tcb_ingress:s_axi_wdata[111]} 1060
+  {tcb_ingress:s_axi_wdata[110]} 1057
+  {tcb_ingress:s_axi_wdata[109]} 1057
   {tcb_ingress:s_axi_wdata[108]} 1060
   {tcb_ingress:s_axi_wdata[107]} 1060
-  {tcb_ingress:s_axi_wdata[106]} 1060
+  {tcb_ingress:s_axi_wdata[106]} 1057
   {tcb_ingress:s_axi_wdata[105]} 1060
-  {tcb_ingress:s_axi_wdata[104]} 1060
+  {tcb_ingress:s_axi_wdata[104]} 1057
   {tcb_ingress:s_axi_wdata[103]} 1060
-  {tcb_ingress:s_axi_wdata[102]} 1058
-  {tcb_ingress:s_axi_wdata[101]} 1060
+  {tcb_ingress:s_axi_wdata[102]} 1060
+  {tcb_ingress:s_axi_wdata[101]} 1057
   {tcb_ingress:s_axi_wdata[100]} 1060
   {tcb_ingress:s_axi_wdata[99]} 1060
-  {tcb_ingress:s_axi_wdata[98]} 1058
+  {tcb_ingress:s_axi_wdata[98]} 1060
   {tcb_ingress:s_axi_wdata[97]} 1060
   {tcb_ingress:s_axi_wdata[96]} 1060
-  {tcb_ingress:s_axi_wdata[95]} 1060
-  {tcb_ingress:s_axi_wdata[94]} 1058
-  {tcb_ingress:s_axi_wdata[93]} 1060
-  {tcb_ingress:s_axi_wdata[92]} 1058
-  {tcb_ingress:s_axi_wdata[91]} 1060
-  {tcb_ingress:s_axi_wdata[90]} 1060
-  {tcb_ingress:s_axi_wdata[89]} 1056
-  {tcb_ingress:s_axi_wdata[88]} 1058
-  {tcb_ingress:s_axi_wdata[87]} 1058
-  {tcb_ingress:s_axi_wdata[86]} 1058
+  {tcb_ingress:s_axi_wdata[95]} 1058
+  {tcb_ingress:s_axi_wdata[94]} 1057
+  {tcb_ingress:s_axi_wdata[93]} 1058
+  {tcb_ingress:s_axi_wdata[92]} 1060
+  {tcb_ingress:s_axi_wdata[91]} 1057
+  {tcb_ingress:s_axi_wdata[90]} 1057
+  {tcb_ingress:s_axi_wdata[89]} 1060
+  {tcb_ingress:s_axi_wdata[88]} 1057
+  {tcb_ingress:s_axi_wdata[87]} 1060
+  {tcb_ingress:s_axi_wdata[86]} 1060
   {tcb_ingress:s_axi_wdata[85]} 1060
   {tcb_ingress:s_axi_wdata[84]} 1060
-  {tcb_ingress:s_axi_wdata[83]} 1060
-  {tcb_ingress:s_axi_wdata[82]} 1058
+  {tcb_ingress:s_axi_wdata[83]} 1056
+  {tcb_ingress:s_axi_wdata[82]} 1060
   {tcb_ingress:s_axi_wdata[81]} 1060
   {tcb_ingress:s_axi_wdata[80]} 1060
   {tcb_ingress:s_axi_wdata[79]} 1058
-  {tcb_ingress:s_axi_wdata[78]} 1060
+  {tcb_ingress:s_axi_wdata[78]} 1056
   {tcb_ingress:s_axi_wdata[77]} 1060
   {tcb_ingress:s_axi_wdata[76]} 1060
   {tcb_ingress:s_axi_wdata[75]} 1060
@@ -4410,96 +4390,96 @@ array set port_boundary {
   {tcb_ingress:s_axi_wdata[73]} 1060
   {tcb_ingress:s_axi_wdata[72]} 1060
   {tcb_ingress:s_axi_wdata[71]} 1060
-  {tcb_ingress:s_axi_wdata[70]} 1058
+  {tcb_ingress:s_axi_wdata[70]} 1060
   {tcb_ingress:s_axi_wdata[69]} 1060
   {tcb_ingress:s_axi_wdata[68]} 1060
   {tcb_ingress:s_axi_wdata[67]} 1060
-  {tcb_ingress:s_axi_wdata[66]} 1058
+  {tcb_ingress:s_axi_wdata[66]} 1060
   {tcb_ingress:s_axi_wdata[65]} 1060
   {tcb_ingress:s_axi_wdata[64]} 1060
   {tcb_ingress:s_axi_wdata[63]} 1060
-  {tcb_ingress:s_axi_wdata[62]} 1058
-  {tcb_ingress:s_axi_wdata[61]} 1058
+  {tcb_ingress:s_axi_wdata[62]} 1057
+  {tcb_ingress:s_axi_wdata[61]} 1057
   {tcb_ingress:s_axi_wdata[60]} 1060
   {tcb_ingress:s_axi_wdata[59]} 1060
   {tcb_ingress:s_axi_wdata[58]} 1057
-  {tcb_ingress:s_axi_wdata[57]} 1058
+  {tcb_ingress:s_axi_wdata[57]} 1060
   {tcb_ingress:s_axi_wdata[56]} 1060
   {tcb_ingress:s_axi_wdata[55]} 1060
-  {tcb_ingress:s_axi_wdata[54]} 1060
+  {tcb_ingress:s_axi_wdata[54]} 1057
   {tcb_ingress:s_axi_wdata[53]} 1060
   {tcb_ingress:s_axi_wdata[52]} 1060
-  {tcb_ingress:s_axi_wdata[51]} 1058
-  {tcb_ingress:s_axi_wdata[50]} 1060
+  {tcb_ingress:s_axi_wdata[51]} 1060
+  {tcb_ingress:s_axi_wdata[50]} 1057
   {tcb_ingress:s_axi_wdata[49]} 1060
   {tcb_ingress:s_axi_wdata[48]} 1060
-  {tcb_ingress:s_axi_wdata[47]} 1058
+  {tcb_ingress:s_axi_wdata[47]} 1060
   {tcb_ingress:s_axi_wdata[46]} 1060
   {tcb_ingress:s_axi_wdata[45]} 1060
-  {tcb_ingress:s_axi_wdata[44]} 1058
+  {tcb_ingress:s_axi_wdata[44]} 1060
   {tcb_ingress:s_axi_wdata[43]} 1060
   {tcb_ingress:s_axi_wdata[42]} 1060
   {tcb_ingress:s_axi_wdata[41]} 1060
   {tcb_ingress:s_axi_wdata[40]} 1060
   {tcb_ingress:s_axi_wdata[39]} 1060
-  {tcb_ingress:s_axi_wdata[38]} 1060
+  {tcb_ingress:s_axi_wdata[38]} 1057
   {tcb_ingress:s_axi_wdata[37]} 1060
   {tcb_ingress:s_axi_wdata[36]} 1060
-  {tcb_ingress:s_axi_wdata[35]} 1058
-  {tcb_ingress:s_axi_wdata[34]} 1058
+  {tcb_ingress:s_axi_wdata[35]} 1060
+  {tcb_ingress:s_axi_wdata[34]} 1056
   {tcb_ingress:s_axi_wdata[33]} 1060
   {tcb_ingress:s_axi_wdata[32]} 1060
-  {tcb_ingress:s_axi_wdata[31]} 1060
-  {tcb_ingress:s_axi_wdata[30]} 1058
-  {tcb_ingress:s_axi_wdata[29]} 1058
-  {tcb_ingress:s_axi_wdata[28]} 1057
+  {tcb_ingress:s_axi_wdata[31]} 1057
+  {tcb_ingress:s_axi_wdata[30]} 1060
+  {tcb_ingress:s_axi_wdata[29]} 1060
+  {tcb_ingress:s_axi_wdata[28]} 1060
   {tcb_ingress:s_axi_wdata[27]} 1060
-  {tcb_ingress:s_axi_wdata[26]} 1057
+  {tcb_ingress:s_axi_wdata[26]} 1058
   {tcb_ingress:s_axi_wdata[25]} 1060
-  {tcb_ingress:s_axi_wdata[24]} 1057
+  {tcb_ingress:s_axi_wdata[24]} 1058
   {tcb_ingress:s_axi_wdata[23]} 1060
   {tcb_ingress:s_axi_wdata[22]} 1060
   {tcb_ingress:s_axi_wdata[21]} 1060
-  {tcb_ingress:s_axi_wdata[20]} 1060
+  {tcb_ingress:s_axi_wdata[20]} 1057
   {tcb_ingress:s_axi_wdata[19]} 1060
-  {tcb_ingress:s_axi_wdata[18]} 1058
+  {tcb_ingress:s_axi_wdata[18]} 1057
   {tcb_ingress:s_axi_wdata[17]} 1060
   {tcb_ingress:s_axi_wdata[16]} 1060
   {tcb_ingress:s_axi_wdata[15]} 1060
   {tcb_ingress:s_axi_wdata[14]} 1060
   {tcb_ingress:s_axi_wdata[13]} 1060
   {tcb_ingress:s_axi_wdata[12]} 1060
-  {tcb_ingress:s_axi_wdata[11]} 1060
+  {tcb_ingress:s_axi_wdata[11]} 1058
   {tcb_ingress:s_axi_wdata[10]} 1060
   {tcb_ingress:s_axi_wdata[9]} 1060
   {tcb_ingress:s_axi_wdata[8]} 1060
   {tcb_ingress:s_axi_wdata[7]} 1060
-  {tcb_ingress:s_axi_wdata[6]} 1058
+  {tcb_ingress:s_axi_wdata[6]} 1060
   {tcb_ingress:s_axi_wdata[5]} 1060
-  {tcb_ingress:s_axi_wdata[4]} 1060
-  {tcb_ingress:s_axi_wdata[3]} 1057
-  {tcb_ingress:s_axi_wdata[2]} 1058
-  {tcb_ingress:s_axi_wdata[1]} 1058
+  {tcb_ingress:s_axi_wdata[4]} 1057
+  {tcb_ingress:s_axi_wdata[3]} 1060
+  {tcb_ingress:s_axi_wdata[2]} 1060
+  {tcb_ingress:s_axi_wdata[1]} 1060
   {tcb_ingress:s_axi_wdata[0]} 1060
   {tcb_ingress:s_axi_wstrb[63]} 920
-  {tcb_ingress:s_axi_wstrb[62]} 916
-  {tcb_ingress:s_axi_wstrb[61]} 916
-  {tcb_ingress:s_axi_wstrb[60]} 923
-  {tcb_ingress:s_axi_wstrb[59]} 916
+  {tcb_ingress:s_axi_wstrb[62]} 904
+  {tcb_ingress:s_axi_wstrb[61]} 884
+  {tcb_ingress:s_axi_wstrb[60]} 911
+  {tcb_ingress:s_axi_wstrb[59]} 904
   {tcb_ingress:s_axi_wstrb[58]} 916
   {tcb_ingress:s_axi_wstrb[57]} 916
   {tcb_ingress:s_axi_wstrb[56]} 916
   {tcb_ingress:s_axi_wstrb[55]} 916
-  {tcb_ingress:s_axi_wstrb[54]} 916
-  {tcb_ingress:s_axi_wstrb[53]} 916
+  {tcb_ingress:s_axi_wstrb[54]} 920
+  {tcb_ingress:s_axi_wstrb[53]} 920
   {tcb_ingress:s_axi_wstrb[52]} 897
   {tcb_ingress:s_axi_wstrb[51]} 904
-  {tcb_ingress:s_axi_wstrb[50]} 916
+  {tcb_ingress:s_axi_wstrb[50]} 897
   {tcb_ingress:s_axi_wstrb[49]} 916
   {tcb_ingress:s_axi_wstrb[48]} 899
-  {tcb_ingress:s_axi_wstrb[47]} 920
-  {tcb_ingress:s_axi_wstrb[46]} 916
-  {tcb_ingress:s_axi_wstrb[45]} 920
+  {tcb_ingress:s_axi_wstrb[47]} 916
+  {tcb_ingress:s_axi_wstrb[46]} 910
+  {tcb_ingress:s_axi_wstrb[45]} 904
   {tcb_ingress:s_axi_wstrb[44]} 916
   {tcb_ingress:s_axi_wstrb[43]} 916
   {tcb_ingress:s_axi_wstrb[42]} 916
@@ -4507,7 +4487,7 @@ array set port_boundary {
   {tcb_ingress:s_axi_wstrb[40]} 916
   {tcb_ingress:s_axi_wstrb[39]} 916
   {tcb_ingress:s_axi_wstrb[38]} 916
-  {tcb_ingress:s_axi_wstrb[37]} 916
+  {tcb_ingress:s_axi_wstrb[37]} 910
   {tcb_ingress:s_axi_wstrb[36]} 916
   {tcb_ingress:s_axi_wstrb[35]} 923
   {tcb_ingress:s_axi_wstrb[34]} 916
@@ -4518,7 +4498,7 @@ array set port_boundary {
   {tcb_ingress:s_axi_wstrb[29]} 916
   {tcb_ingress:s_axi_wstrb[28]} 916
   {tcb_ingress:s_axi_wstrb[27]} 916
-  {tcb_ingress:s_axi_wstrb[26]} 916
+  {tcb_ingress:s_axi_wstrb[26]} 899
   {tcb_ingress:s_axi_wstrb[25]} 916
   {tcb_ingress:s_axi_wstrb[24]} 916
   {tcb_ingress:s_axi_wstrb[23]} 916
@@ -4534,7 +4514,7 @@ array set port_boundary {
   {tcb_ingress:s_axi_wstrb[13]} 916
   {tcb_ingress:s_axi_wstrb[12]} 916
   {tcb_ingress:s_axi_wstrb[11]} 916
-  {tcb_ingress:s_axi_wstrb[10]} 916
+  {tcb_ingress:s_axi_wstrb[10]} 907
   {tcb_ingress:s_axi_wstrb[9]} 916
   {tcb_ingress:s_axi_wstrb[8]} 916
   {tcb_ingress:s_axi_wstrb[7]} 915
@@ -4544,378 +4524,485 @@ array set port_boundary {
   {tcb_ingress:s_axi_wstrb[3]} 916
   {tcb_ingress:s_axi_wstrb[2]} 910
   {tcb_ingress:s_axi_wstrb[1]} 910
-  {tcb_ingress:s_axi_wstrb[0]} 921
+  {tcb_ingress:s_axi_wstrb[0]} 922
   tcb_ingress:s_axi_wlast 1110
-  tcb_ingress:s_axi_wvalid 809
+  tcb_ingress:s_axi_wvalid 811
   tcb_ingress:s_axi_wready 1259
-  {tcb_ingress:s_axi_bid[7]} 951
-  {tcb_ingress:s_axi_bid[6]} 950
-  {tcb_ingress:s_axi_bid[5]} 952
-  {tcb_ingress:s_axi_bid[4]} 949
-  {tcb_ingress:s_axi_bid[3]} 949
+  {tcb_ingress:s_axi_bid[7]} 950
+  {tcb_ingress:s_axi_bid[6]} 951
+  {tcb_ingress:s_axi_bid[5]} 951
+  {tcb_ingress:s_axi_bid[4]} 950
+  {tcb_ingress:s_axi_bid[3]} 950
   {tcb_ingress:s_axi_bid[2]} 951
-  {tcb_ingress:s_axi_bid[1]} 951
-  {tcb_ingress:s_axi_bid[0]} 950
+  {tcb_ingress:s_axi_bid[1]} 949
+  {tcb_ingress:s_axi_bid[0]} 951
   {tcb_ingress:s_axi_bresp[1]} 946
   {tcb_ingress:s_axi_bresp[0]} 1110
   tcb_ingress:s_axi_bvalid 911
-  tcb_ingress:s_axi_bready 1248
-  tcb_ingress:s_axi_arid 666
-  tcb_ingress:s_axi_araddr 1276
-  {tcb_ingress:s_axi_arlen[7]} 952
-  {tcb_ingress:s_axi_arlen[6]} 921
-  {tcb_ingress:s_axi_arlen[5]} 923
-  {tcb_ingress:s_axi_arlen[4]} 919
-  {tcb_ingress:s_axi_arlen[3]} 931
-  {tcb_ingress:s_axi_arlen[2]} 927
-  {tcb_ingress:s_axi_arlen[1]} 929
-  {tcb_ingress:s_axi_arlen[0]} 944
-  {tcb_ingress:s_axi_arsize[2]} 978
-  {tcb_ingress:s_axi_arsize[1]} 978
-  {tcb_ingress:s_axi_arsize[0]} 977
-  {tcb_ingress:s_axi_arburst[1]} 977
-  {tcb_ingress:s_axi_arburst[0]} 920
+  tcb_ingress:s_axi_bready 1256
+  {tcb_ingress:s_axi_arid[7]} 715
+  {tcb_ingress:s_axi_arid[6]} 667
+  {tcb_ingress:s_axi_arid[5]} 666
+  {tcb_ingress:s_axi_arid[4]} 667
+  {tcb_ingress:s_axi_arid[3]} 666
+  {tcb_ingress:s_axi_arid[2]} 667
+  {tcb_ingress:s_axi_arid[1]} 667
+  {tcb_ingress:s_axi_arid[0]} 667
+  {tcb_ingress:s_axi_araddr[47]} 1302
+  {tcb_ingress:s_axi_araddr[46]} 1302
+  {tcb_ingress:s_axi_araddr[45]} 1303
+  {tcb_ingress:s_axi_araddr[44]} 1302
+  {tcb_ingress:s_axi_araddr[43]} 1302
+  {tcb_ingress:s_axi_araddr[42]} 1303
+  {tcb_ingress:s_axi_araddr[41]} 1302
+  {tcb_ingress:s_axi_araddr[40]} 1302
+  {tcb_ingress:s_axi_araddr[39]} 1302
+  {tcb_ingress:s_axi_araddr[38]} 1303
+  {tcb_ingress:s_axi_araddr[37]} 1302
+  {tcb_ingress:s_axi_araddr[36]} 1303
+  {tcb_ingress:s_axi_araddr[35]} 1303
+  {tcb_ingress:s_axi_araddr[34]} 1302
+  {tcb_ingress:s_axi_araddr[33]} 1302
+  {tcb_ingress:s_axi_araddr[32]} 1303
+  {tcb_ingress:s_axi_araddr[31]} 1302
+  {tcb_ingress:s_axi_araddr[30]} 1302
+  {tcb_ingress:s_axi_araddr[29]} 1303
+  {tcb_ingress:s_axi_araddr[28]} 1302
+  {tcb_ingress:s_axi_araddr[27]} 1302
+  {tcb_ingress:s_axi_araddr[26]} 1303
+  {tcb_ingress:s_axi_araddr[25]} 1302
+  {tcb_ingress:s_axi_araddr[24]} 1302
+  {tcb_ingress:s_axi_araddr[23]} 1302
+  {tcb_ingress:s_axi_araddr[22]} 1303
+  {tcb_ingress:s_axi_araddr[21]} 1303
+  {tcb_ingress:s_axi_araddr[20]} 1303
+  {tcb_ingress:s_axi_araddr[19]} 1303
+  {tcb_ingress:s_axi_araddr[18]} 1302
+  {tcb_ingress:s_axi_araddr[17]} 1303
+  {tcb_ingress:s_axi_araddr[16]} 1303
+  {tcb_ingress:s_axi_araddr[15]} 1302
+  {tcb_ingress:s_axi_araddr[14]} 1302
+  {tcb_ingress:s_axi_araddr[13]} 1303
+  {tcb_ingress:s_axi_araddr[12]} 1302
+  {tcb_ingress:s_axi_araddr[11]} 1302
+  {tcb_ingress:s_axi_araddr[10]} 1303
+  {tcb_ingress:s_axi_araddr[9]} 1302
+  {tcb_ingress:s_axi_araddr[8]} 1302
+  {tcb_ingress:s_axi_araddr[7]} 1302
+  {tcb_ingress:s_axi_araddr[6]} 1303
+  {tcb_ingress:s_axi_araddr[5]} 1303
+  {tcb_ingress:s_axi_araddr[4]} 1303
+  {tcb_ingress:s_axi_araddr[3]} 1303
+  {tcb_ingress:s_axi_araddr[2]} 1302
+  {tcb_ingress:s_axi_araddr[1]} 1303
+  {tcb_ingress:s_axi_araddr[0]} 1303
+  {tcb_ingress:s_axi_arlen[7]} 954
+  {tcb_ingress:s_axi_arlen[6]} 956
+  {tcb_ingress:s_axi_arlen[5]} 924
+  {tcb_ingress:s_axi_arlen[4]} 927
+  {tcb_ingress:s_axi_arlen[3]} 936
+  {tcb_ingress:s_axi_arlen[2]} 931
+  {tcb_ingress:s_axi_arlen[1]} 933
+  {tcb_ingress:s_axi_arlen[0]} 919
+  {tcb_ingress:s_axi_arsize[2]} 983
+  {tcb_ingress:s_axi_arsize[1]} 983
+  {tcb_ingress:s_axi_arsize[0]} 981
+  {tcb_ingress:s_axi_arburst[1]} 982
+  {tcb_ingress:s_axi_arburst[0]} 924
   {tcb_ingress:s_axi_aruser[7]} 1110
   {tcb_ingress:s_axi_aruser[6]} 1110
   {tcb_ingress:s_axi_aruser[5]} 1110
   {tcb_ingress:s_axi_aruser[4]} 1110
-  {tcb_ingress:s_axi_aruser[3]} 1276
-  {tcb_ingress:s_axi_aruser[2]} 1276
-  {tcb_ingress:s_axi_aruser[1]} 1276
+  {tcb_ingress:s_axi_aruser[3]} 1302
+  {tcb_ingress:s_axi_aruser[2]} 1302
+  {tcb_ingress:s_axi_aruser[1]} 1302
   {tcb_ingress:s_axi_aruser[0]} 1110
-  tcb_ingress:s_axi_arvalid 818
-  tcb_ingress:s_axi_arready 1156
-  tcb_ingress:ord_room 569
+  tcb_ingress:s_axi_arvalid 817
+  tcb_ingress:s_axi_arready 1157
+  {tcb_ingress:map_rd_word[5]} 782
+  {tcb_ingress:map_rd_word[4]} 742
+  {tcb_ingress:map_rd_word[3]} 678
+  {tcb_ingress:map_rd_word[2]} 669
+  {tcb_ingress:map_rd_word[1]} 681
+  {tcb_ingress:map_rd_word[0]} 670
+  {tcb_ingress:map_rd_data[31]} 1110
+  {tcb_ingress:map_rd_data[30]} 1110
+  {tcb_ingress:map_rd_data[29]} 1523
+  {tcb_ingress:map_rd_data[28]} 1573
+  {tcb_ingress:map_rd_data[27]} 1530
+  {tcb_ingress:map_rd_data[26]} 1521
+  {tcb_ingress:map_rd_data[25]} 1529
+  {tcb_ingress:map_rd_data[24]} 1528
+  {tcb_ingress:map_rd_data[23]} 1110
+  {tcb_ingress:map_rd_data[22]} 1110
+  {tcb_ingress:map_rd_data[21]} 1522
+  {tcb_ingress:map_rd_data[20]} 1516
+  {tcb_ingress:map_rd_data[19]} 1524
+  {tcb_ingress:map_rd_data[18]} 1518
+  {tcb_ingress:map_rd_data[17]} 1516
+  {tcb_ingress:map_rd_data[16]} 1524
+  {tcb_ingress:map_rd_data[15]} 1110
+  {tcb_ingress:map_rd_data[14]} 1110
+  {tcb_ingress:map_rd_data[13]} 1530
+  {tcb_ingress:map_rd_data[12]} 1573
+  {tcb_ingress:map_rd_data[11]} 1524
+  {tcb_ingress:map_rd_data[10]} 1526
+  {tcb_ingress:map_rd_data[9]} 1531
+  {tcb_ingress:map_rd_data[8]} 1515
+  {tcb_ingress:map_rd_data[7]} 1110
+  {tcb_ingress:map_rd_data[6]} 1110
+  {tcb_ingress:map_rd_data[5]} 1519
+  {tcb_ingress:map_rd_data[4]} 1520
+  {tcb_ingress:map_rd_data[3]} 1530
+  {tcb_ingress:map_rd_data[2]} 1528
+  {tcb_ingress:map_rd_data[1]} 1523
+  {tcb_ingress:map_rd_data[0]} 1554
+  tcb_ingress:ord_room 566
   {tcb_ingress:ord_tag[4]} 1220
-  {tcb_ingress:ord_tag[3]} 1306
+  {tcb_ingress:ord_tag[3]} 1303
   {tcb_ingress:ord_tag[2]} 1269
   {tcb_ingress:ord_tag[1]} 1305
-  {tcb_ingress:ord_tag[0]} 1291
-  {tcb_ingress:ring_space[63]} 350
-  {tcb_ingress:ring_space[62]} 334
-  {tcb_ingress:ring_space[61]} 372
-  {tcb_ingress:ring_space[60]} 373
-  {tcb_ingress:ring_space[59]} 395
-  {tcb_ingress:ring_space[58]} 351
-  {tcb_ingress:ring_space[57]} 396
-  {tcb_ingress:ring_space[56]} 334
-  {tcb_ingress:ring_space[55]} 370
-  {tcb_ingress:ring_space[54]} 371
-  {tcb_ingress:ring_space[53]} 385
-  {tcb_ingress:ring_space[52]} 372
-  {tcb_ingress:ring_space[51]} 384
-  {tcb_ingress:ring_space[50]} 371
-  {tcb_ingress:ring_space[49]} 372
-  {tcb_ingress:ring_space[48]} 371
-  {tcb_ingress:ring_space[47]} 403
-  {tcb_ingress:ring_space[46]} 393
-  {tcb_ingress:ring_space[45]} 370
-  {tcb_ingress:ring_space[44]} 394
-  {tcb_ingress:ring_space[43]} 403
-  {tcb_ingress:ring_space[42]} 395
-  {tcb_ingress:ring_space[41]} 372
-  {tcb_ingress:ring_space[40]} 371
-  {tcb_ingress:ring_space[39]} 383
-  {tcb_ingress:ring_space[38]} 375
-  {tcb_ingress:ring_space[37]} 351
-  {tcb_ingress:ring_space[36]} 384
-  {tcb_ingress:ring_space[35]} 374
-  {tcb_ingress:ring_space[34]} 351
-  {tcb_ingress:ring_space[33]} 352
-  {tcb_ingress:ring_space[32]} 374
-  {tcb_ingress:ring_space[31]} 365
-  {tcb_ingress:ring_space[30]} 379
-  {tcb_ingress:ring_space[29]} 365
-  {tcb_ingress:ring_space[28]} 367
-  {tcb_ingress:ring_space[27]} 365
-  {tcb_ingress:ring_space[26]} 365
-  {tcb_ingress:ring_space[25]} 379
-  {tcb_ingress:ring_space[24]} 366
-  {tcb_ingress:ring_space[23]} 348
-  {tcb_ingress:ring_space[22]} 350
-  {tcb_ingress:ring_space[21]} 349
-  {tcb_ingress:ring_space[20]} 350
-  {tcb_ingress:ring_space[19]} 362
-  {tcb_ingress:ring_space[18]} 363
-  {tcb_ingress:ring_space[17]} 349
-  {tcb_ingress:ring_space[16]} 349
-  {tcb_ingress:ring_space[15]} 401
-  {tcb_ingress:ring_space[14]} 393
-  {tcb_ingress:ring_space[13]} 369
-  {tcb_ingress:ring_space[12]} 402
-  {tcb_ingress:ring_space[11]} 391
-  {tcb_ingress:ring_space[10]} 369
-  {tcb_ingress:ring_space[9]} 370
-  {tcb_ingress:ring_space[8]} 392
-  {tcb_ingress:ring_space[7]} 352
-  {tcb_ingress:ring_space[6]} 353
-  {tcb_ingress:ring_space[5]} 333
-  {tcb_ingress:ring_space[4]} 362
-  {tcb_ingress:ring_space[3]} 361
-  {tcb_ingress:ring_space[2]} 333
-  {tcb_ingress:ring_space[1]} 334
-  {tcb_ingress:ring_space[0]} 352
-  {tcb_ingress:fence_vec[31]} 1562
-  {tcb_ingress:fence_vec[30]} 1573
-  {tcb_ingress:fence_vec[29]} 1568
-  {tcb_ingress:fence_vec[28]} 1557
-  {tcb_ingress:fence_vec[27]} 1569
-  {tcb_ingress:fence_vec[26]} 1580
-  {tcb_ingress:fence_vec[25]} 1553
-  {tcb_ingress:fence_vec[24]} 1583
-  {tcb_ingress:fence_vec[23]} 1557
-  {tcb_ingress:fence_vec[22]} 1568
-  {tcb_ingress:fence_vec[21]} 1559
-  {tcb_ingress:fence_vec[20]} 1579
-  {tcb_ingress:fence_vec[19]} 1572
-  {tcb_ingress:fence_vec[18]} 1584
-  {tcb_ingress:fence_vec[17]} 1566
-  {tcb_ingress:fence_vec[16]} 1591
-  {tcb_ingress:fence_vec[15]} 1587
-  {tcb_ingress:fence_vec[14]} 1596
-  {tcb_ingress:fence_vec[13]} 1608
-  {tcb_ingress:fence_vec[12]} 1604
-  {tcb_ingress:fence_vec[11]} 1602
-  {tcb_ingress:fence_vec[10]} 1606
-  {tcb_ingress:fence_vec[9]} 1614
-  {tcb_ingress:fence_vec[8]} 1627
-  {tcb_ingress:fence_vec[7]} 1573
-  {tcb_ingress:fence_vec[6]} 1593
-  {tcb_ingress:fence_vec[5]} 1587
-  {tcb_ingress:fence_vec[4]} 1604
-  {tcb_ingress:fence_vec[3]} 1601
-  {tcb_ingress:fence_vec[2]} 1595
-  {tcb_ingress:fence_vec[1]} 1611
-  {tcb_ingress:fence_vec[0]} 1620
-  {tcb_ingress:stream_busy[63]} 1254
-  {tcb_ingress:stream_busy[62]} 1225
-  {tcb_ingress:stream_busy[61]} 1275
-  {tcb_ingress:stream_busy[60]} 1272
+  {tcb_ingress:ord_tag[0]} 1288
+  {tcb_ingress:ring_space[63]} 392
+  {tcb_ingress:ring_space[62]} 373
+  {tcb_ingress:ring_space[61]} 373
+  {tcb_ingress:ring_space[60]} 393
+  {tcb_ingress:ring_space[59]} 392
+  {tcb_ingress:ring_space[58]} 373
+  {tcb_ingress:ring_space[57]} 372
+  {tcb_ingress:ring_space[56]} 393
+  {tcb_ingress:ring_space[55]} 383
+  {tcb_ingress:ring_space[54]} 381
+  {tcb_ingress:ring_space[53]} 395
+  {tcb_ingress:ring_space[52]} 396
+  {tcb_ingress:ring_space[51]} 381
+  {tcb_ingress:ring_space[50]} 381
+  {tcb_ingress:ring_space[49]} 383
+  {tcb_ingress:ring_space[48]} 382
+  {tcb_ingress:ring_space[47]} 381
+  {tcb_ingress:ring_space[46]} 379
+  {tcb_ingress:ring_space[45]} 357
+  {tcb_ingress:ring_space[44]} 390
+  {tcb_ingress:ring_space[43]} 357
+  {tcb_ingress:ring_space[42]} 389
+  {tcb_ingress:ring_space[41]} 358
+  {tcb_ingress:ring_space[40]} 380
+  {tcb_ingress:ring_space[39]} 388
+  {tcb_ingress:ring_space[38]} 379
+  {tcb_ingress:ring_space[37]} 356
+  {tcb_ingress:ring_space[36]} 389
+  {tcb_ingress:ring_space[35]} 379
+  {tcb_ingress:ring_space[34]} 380
+  {tcb_ingress:ring_space[33]} 357
+  {tcb_ingress:ring_space[32]} 356
+  {tcb_ingress:ring_space[31]} 350
+  {tcb_ingress:ring_space[30]} 364
+  {tcb_ingress:ring_space[29]} 363
+  {tcb_ingress:ring_space[28]} 350
+  {tcb_ingress:ring_space[27]} 404
+  {tcb_ingress:ring_space[26]} 351
+  {tcb_ingress:ring_space[25]} 364
+  {tcb_ingress:ring_space[24]} 363
+  {tcb_ingress:ring_space[23]} 382
+  {tcb_ingress:ring_space[22]} 384
+  {tcb_ingress:ring_space[21]} 382
+  {tcb_ingress:ring_space[20]} 382
+  {tcb_ingress:ring_space[19]} 384
+  {tcb_ingress:ring_space[18]} 397
+  {tcb_ingress:ring_space[17]} 383
+  {tcb_ingress:ring_space[16]} 396
+  {tcb_ingress:ring_space[15]} 378
+  {tcb_ingress:ring_space[14]} 369
+  {tcb_ingress:ring_space[13]} 346
+  {tcb_ingress:ring_space[12]} 379
+  {tcb_ingress:ring_space[11]} 369
+  {tcb_ingress:ring_space[10]} 348
+  {tcb_ingress:ring_space[9]} 347
+  {tcb_ingress:ring_space[8]} 371
+  {tcb_ingress:ring_space[7]} 390
+  {tcb_ingress:ring_space[6]} 381
+  {tcb_ingress:ring_space[5]} 358
+  {tcb_ingress:ring_space[4]} 391
+  {tcb_ingress:ring_space[3]} 381
+  {tcb_ingress:ring_space[2]} 382
+  {tcb_ingress:ring_space[1]} 359
+  {tcb_ingress:ring_space[0]} 358
+  {tcb_ingress:fence_vec[31]} 1515
+  {tcb_ingress:fence_vec[30]} 1521
+  {tcb_ingress:fence_vec[29]} 1522
+  {tcb_ingress:fence_vec[28]} 1497
+  {tcb_ingress:fence_vec[27]} 1526
+  {tcb_ingress:fence_vec[26]} 1532
+  {tcb_ingress:fence_vec[25]} 1529
+  {tcb_ingress:fence_vec[24]} 1474
+  {tcb_ingress:fence_vec[23]} 1524
+  {tcb_ingress:fence_vec[22]} 1524
+  {tcb_ingress:fence_vec[21]} 1540
+  {tcb_ingress:fence_vec[20]} 1553
+  {tcb_ingress:fence_vec[19]} 1501
+  {tcb_ingress:fence_vec[18]} 1512
+  {tcb_ingress:fence_vec[17]} 1497
+  {tcb_ingress:fence_vec[16]} 1494
+  {tcb_ingress:fence_vec[15]} 1506
+  {tcb_ingress:fence_vec[14]} 1523
+  {tcb_ingress:fence_vec[13]} 1491
+  {tcb_ingress:fence_vec[12]} 1488
+  {tcb_ingress:fence_vec[11]} 1536
+  {tcb_ingress:fence_vec[10]} 1520
+  {tcb_ingress:fence_vec[9]} 1498
+  {tcb_ingress:fence_vec[8]} 1515
+  {tcb_ingress:fence_vec[7]} 1514
+  {tcb_ingress:fence_vec[6]} 1521
+  {tcb_ingress:fence_vec[5]} 1496
+  {tcb_ingress:fence_vec[4]} 1498
+  {tcb_ingress:fence_vec[3]} 1500
+  {tcb_ingress:fence_vec[2]} 1511
+  {tcb_ingress:fence_vec[1]} 1535
+  {tcb_ingress:fence_vec[0]} 1505
+  {tcb_ingress:stream_busy[63]} 1273
+  {tcb_ingress:stream_busy[62]} 1256
+  {tcb_ingress:stream_busy[61]} 1271
+  {tcb_ingress:stream_busy[60]} 1254
   {tcb_ingress:stream_busy[59]} 1257
-  {tcb_ingress:stream_busy[58]} 1258
-  {tcb_ingress:stream_busy[57]} 1280
-  {tcb_ingress:stream_busy[56]} 1277
-  {tcb_ingress:stream_busy[55]} 1271
-  {tcb_ingress:stream_busy[54]} 1256
-  {tcb_ingress:stream_busy[53]} 1254
-  {tcb_ingress:stream_busy[52]} 1261
-  {tcb_ingress:stream_busy[51]} 1236
-  {tcb_ingress:stream_busy[50]} 1265
-  {tcb_ingress:stream_busy[49]} 1264
-  {tcb_ingress:stream_busy[48]} 1251
-  {tcb_ingress:stream_busy[47]} 1259
-  {tcb_ingress:stream_busy[46]} 1254
-  {tcb_ingress:stream_busy[45]} 1240
-  {tcb_ingress:stream_busy[44]} 1252
-  {tcb_ingress:stream_busy[43]} 1248
-  {tcb_ingress:stream_busy[42]} 1277
-  {tcb_ingress:stream_busy[41]} 1243
-  {tcb_ingress:stream_busy[40]} 1267
-  {tcb_ingress:stream_busy[39]} 1257
-  {tcb_ingress:stream_busy[38]} 1247
-  {tcb_ingress:stream_busy[37]} 1238
-  {tcb_ingress:stream_busy[36]} 1251
-  {tcb_ingress:stream_busy[35]} 1223
-  {tcb_ingress:stream_busy[34]} 1235
-  {tcb_ingress:stream_busy[33]} 1243
-  {tcb_ingress:stream_busy[32]} 1242
-  {tcb_ingress:stream_busy[31]} 1265
-  {tcb_ingress:stream_busy[30]} 1258
-  {tcb_ingress:stream_busy[29]} 1264
-  {tcb_ingress:stream_busy[28]} 1256
-  {tcb_ingress:stream_busy[27]} 1245
-  {tcb_ingress:stream_busy[26]} 1258
-  {tcb_ingress:stream_busy[25]} 1251
-  {tcb_ingress:stream_busy[24]} 1261
+  {tcb_ingress:stream_busy[58]} 1272
+  {tcb_ingress:stream_busy[57]} 1237
+  {tcb_ingress:stream_busy[56]} 1265
+  {tcb_ingress:stream_busy[55]} 1264
+  {tcb_ingress:stream_busy[54]} 1247
+  {tcb_ingress:stream_busy[53]} 1255
+  {tcb_ingress:stream_busy[52]} 1262
+  {tcb_ingress:stream_busy[51]} 1247
+  {tcb_ingress:stream_busy[50]} 1273
+  {tcb_ingress:stream_busy[49]} 1265
+  {tcb_ingress:stream_busy[48]} 1257
+  {tcb_ingress:stream_busy[47]} 1260
+  {tcb_ingress:stream_busy[46]} 1256
+  {tcb_ingress:stream_busy[45]} 1270
+  {tcb_ingress:stream_busy[44]} 1264
+  {tcb_ingress:stream_busy[43]} 1253
+  {tcb_ingress:stream_busy[42]} 1242
+  {tcb_ingress:stream_busy[41]} 1253
+  {tcb_ingress:stream_busy[40]} 1274
+  {tcb_ingress:stream_busy[39]} 1268
+  {tcb_ingress:stream_busy[38]} 1254
+  {tcb_ingress:stream_busy[37]} 1231
+  {tcb_ingress:stream_busy[36]} 1264
+  {tcb_ingress:stream_busy[35]} 1254
+  {tcb_ingress:stream_busy[34]} 1270
+  {tcb_ingress:stream_busy[33]} 1268
+  {tcb_ingress:stream_busy[32]} 1257
+  {tcb_ingress:stream_busy[31]} 1255
+  {tcb_ingress:stream_busy[30]} 1236
+  {tcb_ingress:stream_busy[29]} 1239
+  {tcb_ingress:stream_busy[28]} 1250
+  {tcb_ingress:stream_busy[27]} 1249
+  {tcb_ingress:stream_busy[26]} 1254
+  {tcb_ingress:stream_busy[25]} 1254
+  {tcb_ingress:stream_busy[24]} 1243
   {tcb_ingress:stream_busy[23]} 1255
-  {tcb_ingress:stream_busy[22]} 1251
-  {tcb_ingress:stream_busy[21]} 1240
-  {tcb_ingress:stream_busy[20]} 1253
-  {tcb_ingress:stream_busy[19]} 1241
-  {tcb_ingress:stream_busy[18]} 1243
-  {tcb_ingress:stream_busy[17]} 1259
-  {tcb_ingress:stream_busy[16]} 1238
-  {tcb_ingress:stream_busy[15]} 1229
-  {tcb_ingress:stream_busy[14]} 1277
-  {tcb_ingress:stream_busy[13]} 1271
-  {tcb_ingress:stream_busy[12]} 1258
-  {tcb_ingress:stream_busy[11]} 1281
-  {tcb_ingress:stream_busy[10]} 1253
-  {tcb_ingress:stream_busy[9]} 1254
-  {tcb_ingress:stream_busy[8]} 1230
-  {tcb_ingress:stream_busy[7]} 1227
-  {tcb_ingress:stream_busy[6]} 1263
-  {tcb_ingress:stream_busy[5]} 1235
-  {tcb_ingress:stream_busy[4]} 1237
-  {tcb_ingress:stream_busy[3]} 1215
-  {tcb_ingress:stream_busy[2]} 1213
-  {tcb_ingress:stream_busy[1]} 1262
-  {tcb_ingress:stream_busy[0]} 1243
-  {tcb_ingress:m_map_id[7]} 1054
-  {tcb_ingress:m_map_id[6]} 1056
-  {tcb_ingress:m_map_id[5]} 1006
-  {tcb_ingress:m_map_id[4]} 978
-  {tcb_ingress:m_map_id[3]} 924
-  {tcb_ingress:m_map_id[2]} 888
-  {tcb_ingress:m_map_id[1]} 914
-  {tcb_ingress:m_map_id[0]} 896
-  {tcb_ingress:m_map_stream[5]} 1619
-  {tcb_ingress:m_map_stream[4]} 1611
-  {tcb_ingress:m_map_stream[3]} 1659
-  {tcb_ingress:m_map_stream[2]} 1632
-  {tcb_ingress:m_map_stream[1]} 1620
-  {tcb_ingress:m_map_stream[0]} 1618
-  {tcb_ingress:m_rmap_id[7]} 1053
-  {tcb_ingress:m_rmap_id[6]} 1021
-  {tcb_ingress:m_rmap_id[5]} 994
-  {tcb_ingress:m_rmap_id[4]} 981
-  {tcb_ingress:m_rmap_id[3]} 933
-  {tcb_ingress:m_rmap_id[2]} 886
-  {tcb_ingress:m_rmap_id[1]} 904
-  {tcb_ingress:m_rmap_id[0]} 882
-  {tcb_ingress:m_rmap_stream[5]} 1580
-  {tcb_ingress:m_rmap_stream[4]} 1587
-  {tcb_ingress:m_rmap_stream[3]} 1586
-  {tcb_ingress:m_rmap_stream[2]} 1598
-  {tcb_ingress:m_rmap_stream[1]} 1577
-  {tcb_ingress:m_rmap_stream[0]} 1583
-  tcb_ingress:m_ord_valid 1496
-  {tcb_ingress:m_ord_id[7]} 1254
-  {tcb_ingress:m_ord_id[6]} 1231
-  {tcb_ingress:m_ord_id[5]} 1217
-  {tcb_ingress:m_ord_id[4]} 1220
-  {tcb_ingress:m_ord_id[3]} 1219
-  {tcb_ingress:m_ord_id[2]} 1245
-  {tcb_ingress:m_ord_id[1]} 1253
-  {tcb_ingress:m_ord_id[0]} 1234
-  tcb_ingress:m_ord_refused 1571
-  {tcb_ingress:m_ord_len[7]} 1515
-  {tcb_ingress:m_ord_len[6]} 1514
-  {tcb_ingress:m_ord_len[5]} 1524
-  {tcb_ingress:m_ord_len[4]} 1515
-  {tcb_ingress:m_ord_len[3]} 1508
-  {tcb_ingress:m_ord_len[2]} 1518
+  {tcb_ingress:stream_busy[22]} 1241
+  {tcb_ingress:stream_busy[21]} 1252
+  {tcb_ingress:stream_busy[20]} 1243
+  {tcb_ingress:stream_busy[19]} 1229
+  {tcb_ingress:stream_busy[18]} 1261
+  {tcb_ingress:stream_busy[17]} 1238
+  {tcb_ingress:stream_busy[16]} 1249
+  {tcb_ingress:stream_busy[15]} 1270
+  {tcb_ingress:stream_busy[14]} 1257
+  {tcb_ingress:stream_busy[13]} 1259
+  {tcb_ingress:stream_busy[12]} 1252
+  {tcb_ingress:stream_busy[11]} 1249
+  {tcb_ingress:stream_busy[10]} 1266
+  {tcb_ingress:stream_busy[9]} 1245
+  {tcb_ingress:stream_busy[8]} 1238
+  {tcb_ingress:stream_busy[7]} 1269
+  {tcb_ingress:stream_busy[6]} 1278
+  {tcb_ingress:stream_busy[5]} 1253
+  {tcb_ingress:stream_busy[4]} 1274
+  {tcb_ingress:stream_busy[3]} 1291
+  {tcb_ingress:stream_busy[2]} 1272
+  {tcb_ingress:stream_busy[1]} 1273
+  {tcb_ingress:stream_busy[0]} 1266
+  tcb_ingress:s_map_wr_valid 1512
+  {tcb_ingress:s_map_wr_word[5]} 1025
+  {tcb_ingress:s_map_wr_word[4]} 1025
+  {tcb_ingress:s_map_wr_word[3]} 999
+  {tcb_ingress:s_map_wr_word[2]} 1005
+  {tcb_ingress:s_map_wr_word[1]} 1003
+  {tcb_ingress:s_map_wr_word[0]} 1001
+  {tcb_ingress:s_map_wr_data[31]} 1625
+  {tcb_ingress:s_map_wr_data[30]} 1725
+  {tcb_ingress:s_map_wr_data[29]} 1481
+  {tcb_ingress:s_map_wr_data[28]} 1481
+  {tcb_ingress:s_map_wr_data[27]} 1481
+  {tcb_ingress:s_map_wr_data[26]} 1481
+  {tcb_ingress:s_map_wr_data[25]} 1499
+  {tcb_ingress:s_map_wr_data[24]} 1499
+  {tcb_ingress:s_map_wr_data[23]} 1728
+  {tcb_ingress:s_map_wr_data[22]} 1726
+  {tcb_ingress:s_map_wr_data[21]} 1480
+  {tcb_ingress:s_map_wr_data[20]} 1478
+  {tcb_ingress:s_map_wr_data[19]} 1478
+  {tcb_ingress:s_map_wr_data[18]} 1476
+  {tcb_ingress:s_map_wr_data[17]} 1494
+  {tcb_ingress:s_map_wr_data[16]} 1476
+  {tcb_ingress:s_map_wr_data[15]} 1724
+  {tcb_ingress:s_map_wr_data[14]} 1725
+  {tcb_ingress:s_map_wr_data[13]} 1476
+  {tcb_ingress:s_map_wr_data[12]} 1476
+  {tcb_ingress:s_map_wr_data[11]} 1476
+  {tcb_ingress:s_map_wr_data[10]} 1476
+  {tcb_ingress:s_map_wr_data[9]} 1476
+  {tcb_ingress:s_map_wr_data[8]} 1494
+  {tcb_ingress:s_map_wr_data[7]} 1677
+  {tcb_ingress:s_map_wr_data[6]} 1709
+  {tcb_ingress:s_map_wr_data[5]} 1474
+  {tcb_ingress:s_map_wr_data[4]} 1474
+  {tcb_ingress:s_map_wr_data[3]} 1474
+  {tcb_ingress:s_map_wr_data[2]} 1474
+  {tcb_ingress:s_map_wr_data[1]} 1476
+  {tcb_ingress:s_map_wr_data[0]} 1476
+  {tcb_ingress:s_map_wr_strb[3]} 1443
+  {tcb_ingress:s_map_wr_strb[2]} 1447
+  {tcb_ingress:s_map_wr_strb[1]} 1443
+  {tcb_ingress:s_map_wr_strb[0]} 1446
+  tcb_ingress:m_ord_valid 1490
+  {tcb_ingress:m_ord_id[7]} 1279
+  {tcb_ingress:m_ord_id[6]} 1288
+  {tcb_ingress:m_ord_id[5]} 1256
+  {tcb_ingress:m_ord_id[4]} 1287
+  {tcb_ingress:m_ord_id[3]} 1300
+  {tcb_ingress:m_ord_id[2]} 1329
+  {tcb_ingress:m_ord_id[1]} 1350
+  {tcb_ingress:m_ord_id[0]} 1341
+  tcb_ingress:m_ord_refused 1570
+  {tcb_ingress:m_ord_len[7]} 1508
+  {tcb_ingress:m_ord_len[6]} 1515
+  {tcb_ingress:m_ord_len[5]} 1517
+  {tcb_ingress:m_ord_len[4]} 1508
+  {tcb_ingress:m_ord_len[3]} 1515
+  {tcb_ingress:m_ord_len[2]} 1512
   {tcb_ingress:m_ord_len[1]} 1511
-  {tcb_ingress:m_ord_len[0]} 1511
-  tcb_ingress:m_aord_valid 1210
+  {tcb_ingress:m_ord_len[0]} 1510
+  tcb_ingress:m_aord_valid 1215
   {tcb_ingress:m_aord_id[7]} 818
   {tcb_ingress:m_aord_id[6]} 818
-  {tcb_ingress:m_aord_id[5]} 824
-  {tcb_ingress:m_aord_id[4]} 811
-  {tcb_ingress:m_aord_id[3]} 816
-  {tcb_ingress:m_aord_id[2]} 838
-  {tcb_ingress:m_aord_id[1]} 824
-  {tcb_ingress:m_aord_id[0]} 835
-  tcb_ingress:m_aord_refused 1017
+  {tcb_ingress:m_aord_id[5]} 825
+  {tcb_ingress:m_aord_id[4]} 816
+  {tcb_ingress:m_aord_id[3]} 817
+  {tcb_ingress:m_aord_id[2]} 836
+  {tcb_ingress:m_aord_id[1]} 822
+  {tcb_ingress:m_aord_id[0]} 834
+  tcb_ingress:m_aord_refused 1018
   {tcb_ingress:m_aord_opnd[2]} 1382
   {tcb_ingress:m_aord_opnd[1]} 1393
   {tcb_ingress:m_aord_opnd[0]} 1402
-  tcb_ingress:m_aop_valid 1345
-  tcb_ingress:m_aop_ready 617
+  tcb_ingress:m_aop_valid 1349
+  tcb_ingress:m_aop_ready 614
   {tcb_ingress:m_aop_idx[2]} 938
   {tcb_ingress:m_aop_idx[1]} 949
   {tcb_ingress:m_aop_idx[0]} 958
-  {tcb_ingress:m_aop_atop[2]} 840
-  {tcb_ingress:m_aop_atop[1]} 836
-  {tcb_ingress:m_aop_atop[0]} 836
-  {tcb_ingress:m_aop_size[2]} 863
+  {tcb_ingress:m_aop_atop[2]} 836
+  {tcb_ingress:m_aop_atop[1]} 832
+  {tcb_ingress:m_aop_atop[0]} 832
+  {tcb_ingress:m_aop_size[2]} 864
   {tcb_ingress:m_aop_size[1]} 862
-  {tcb_ingress:m_aop_size[0]} 867
+  {tcb_ingress:m_aop_size[0]} 858
   {tcb_ingress:m_aop_offset[5]} 1142
-  {tcb_ingress:m_aop_offset[4]} 954
-  {tcb_ingress:m_aop_offset[3]} 932
-  {tcb_ingress:m_aop_offset[2]} 915
-  {tcb_ingress:m_aop_offset[1]} 900
-  {tcb_ingress:m_aop_offset[0]} 915
-  tcb_ingress:m_aopw_valid 1394
-  {tcb_ingress:m_aopw_idx[2]} 1002
-  {tcb_ingress:m_aopw_idx[1]} 1000
-  {tcb_ingress:m_aopw_idx[0]} 1004
-  {tcb_ingress:m_aopw_data[255]} 1544
-  {tcb_ingress:m_aopw_data[254]} 1550
+  {tcb_ingress:m_aop_offset[4]} 949
+  {tcb_ingress:m_aop_offset[3]} 925
+  {tcb_ingress:m_aop_offset[2]} 913
+  {tcb_ingress:m_aop_offset[1]} 901
+  {tcb_ingress:m_aop_offset[0]} 905
+  tcb_ingress:m_aopw_valid 1401
+  {tcb_ingress:m_aopw_idx[2]} 1004
+  {tcb_ingress:m_aopw_idx[1]} 1002
+  {tcb_ingress:m_aopw_idx[0]} 995
+  {tcb_ingress:m_aopw_data[255]} 1549
+  {tcb_ingress:m_aopw_data[254]} 1544
   {tcb_ingress:m_aopw_data[253]} 1550
-  {tcb_ingress:m_aopw_data[252]} 1550
+  {tcb_ingress:m_aopw_data[252]} 1544
   {tcb_ingress:m_aopw_data[251]} 1550
   {tcb_ingress:m_aopw_data[250]} 1550
-  {tcb_ingress:m_aopw_data[249]} 1544
-  {tcb_ingress:m_aopw_data[248]} 1550
-  {tcb_ingress:m_aopw_data[247]} 1549
-  {tcb_ingress:m_aopw_data[246]} 1544
+  {tcb_ingress:m_aopw_data[249]} 1550
+  {tcb_ingress:m_aopw_data[248]} 1549
+  {tcb_ingress:m_aopw_data[247]} 1550
+  {tcb_ingress:m_aopw_data[246]} 1549
   {tcb_ingress:m_aopw_data[245]} 1550
-  {tcb_ingress:m_aopw_data[244]} 1544
-  {tcb_ingress:m_aopw_data[243]} 1549
+  {tcb_ingress:m_aopw_data[244]} 1550
+  {tcb_ingress:m_aopw_data[243]} 1550
   {tcb_ingress:m_aopw_data[242]} 1550
   {tcb_ingress:m_aopw_data[241]} 1550
-  {tcb_ingress:m_aopw_data[240]} 1544
-  {tcb_ingress:m_aopw_data[239]} 1550
+  {tcb_ingress:m_aopw_data[240]} 1550
+  {tcb_ingress:m_aopw_data[239]} 1549
   {tcb_ingress:m_aopw_data[238]} 1550
   {tcb_ingress:m_aopw_data[237]} 1550
   {tcb_ingress:m_aopw_data[236]} 1550
-  {tcb_ingress:m_aopw_data[235]} 1558
+  {tcb_ingress:m_aopw_data[235]} 1544
   {tcb_ingress:m_aopw_data[234]} 1550
   {tcb_ingress:m_aopw_data[233]} 1550
   {tcb_ingress:m_aopw_data[232]} 1550
   {tcb_ingress:m_aopw_data[231]} 1550
   {tcb_ingress:m_aopw_data[230]} 1550
-  {tcb_ingress:m_aopw_data[229]} 1550
+  {tcb_ingress:m_aopw_data[229]} 1543
   {tcb_ingress:m_aopw_data[228]} 1550
-  {tcb_ingress:m_aopw_data[227]} 1543
-  {tcb_ingress:m_aopw_data[226]} 1549
-  {tcb_ingress:m_aopw_data[225]} 1550
-  {tcb_ingress:m_aopw_data[224]} 1550
+  {tcb_ingress:m_aopw_data[227]} 1550
+  {tcb_ingress:m_aopw_data[226]} 1550
+  {tcb_ingress:m_aopw_data[225]} 1558
+  {tcb_ingress:m_aopw_data[224]} 1544
   {tcb_ingress:m_aopw_data[223]} 1550
   {tcb_ingress:m_aopw_data[222]} 1550
-  {tcb_ingress:m_aopw_data[221]} 1550
-  {tcb_ingress:m_aopw_data[220]} 1550
+  {tcb_ingress:m_aopw_data[221]} 1543
+  {tcb_ingress:m_aopw_data[220]} 1543
   {tcb_ingress:m_aopw_data[219]} 1550
   {tcb_ingress:m_aopw_data[218]} 1550
-  {tcb_ingress:m_aopw_data[217]} 1549
-  {tcb_ingress:m_aopw_data[216]} 1550
+  {tcb_ingress:m_aopw_data[217]} 1544
+  {tcb_ingress:m_aopw_data[216]} 1549
   {tcb_ingress:m_aopw_data[215]} 1550
-  {tcb_ingress:m_aopw_data[214]} 1550
-  {tcb_ingress:m_aopw_data[213]} 1550
-  {tcb_ingress:m_aopw_data[212]} 1550
-  {tcb_ingress:m_aopw_data[211]} 1550
+  {tcb_ingress:m_aopw_data[214]} 1549
+  {tcb_ingress:m_aopw_data[213]} 1543
+  {tcb_ingress:m_aopw_data[212]} 1543
+  {tcb_ingress:m_aopw_data[211]} 1549
   {tcb_ingress:m_aopw_data[210]} 1550
   {tcb_ingress:m_aopw_data[209]} 1550
   {tcb_ingress:m_aopw_data[208]} 1550
-  {tcb_ingress:m_aopw_data[207]} 1543
-  {tcb_ingress:m_aopw_data[206]} 1544
-  {tcb_ingress:m_aopw_data[205]} 1550
-  {tcb_ingress:m_aopw_data[204]} 1544
-  {tcb_ingress:m_aopw_data[203]} 1550
-  {tcb_ingress:m_aopw_data[202]} 1550
+  {tcb_ingress:m_aopw_data[207]} 1550
+  {tcb_ingress:m_aopw_data[206]} 1550
+  {tcb_ingress:m_aopw_data[205]} 1542
+  {tcb_ingress:m_aopw_data[204]} 1543
+  {tcb_ingress:m_aopw_data[203]} 1549
+  {tcb_ingress:m_aopw_data[202]} 1549
   {tcb_ingress:m_aopw_data[201]} 1550
   {tcb_ingress:m_aopw_data[200]} 1550
   {tcb_ingress:m_aopw_data[199]} 1550
-  {tcb_ingress:m_aopw_data[198]} 1558
+  {tcb_ingress:m_aopw_data[198]} 1550
   {tcb_ingress:m_aopw_data[197]} 1550
-  {tcb_ingress:m_aopw_data[196]} 1549
-  {tcb_ingress:m_aopw_data[195]} 1543
+  {tcb_ingress:m_aopw_data[196]} 1550
+  {tcb_ingress:m_aopw_data[195]} 1550
   {tcb_ingress:m_aopw_data[194]} 1550
   {tcb_ingress:m_aopw_data[193]} 1550
   {tcb_ingress:m_aopw_data[192]} 1550
-  {tcb_ingress:m_aopw_data[191]} 1550
+  {tcb_ingress:m_aopw_data[191]} 1542
   {tcb_ingress:m_aopw_data[190]} 1550
-  {tcb_ingress:m_aopw_data[189]} 1544
-  {tcb_ingress:m_aopw_data[188]} 1550
+  {tcb_ingress:m_aopw_data[189]} 1550
+  {tcb_ingress:m_aopw_data[188]} 1558
   {tcb_ingress:m_aopw_data[187]} 1549
-  {tcb_ingress:m_aopw_data[186]} 1549
-  {tcb_ingress:m_aopw_data[185]} 1543
+  {tcb_ingress:m_aopw_data[186]} 1550
+  {tcb_ingress:m_aopw_data[185]} 1550
   {tcb_ingress:m_aopw_data[184]} 1550
-  {tcb_ingress:m_aopw_data[183]} 1549
+  {tcb_ingress:m_aopw_data[183]} 1550
   {tcb_ingress:m_aopw_data[182]} 1550
-  {tcb_ingress:m_aopw_data[181]} 1544
+  {tcb_ingress:m_aopw_data[181]} 1550
   {tcb_ingress:m_aopw_data[180]} 1550
   {tcb_ingress:m_aopw_data[179]} 1550
-  {tcb_ingress:m_aopw_data[178]} 1544
-  {tcb_ingress:m_aopw_data[177]} 1550
-  {tcb_ingress:m_aopw_data[176]} 1550
+  {tcb_ingress:m_aopw_data[178]} 1543
+  {tcb_ingress:m_aopw_data[177]} 1549
+  {tcb_ingress:m_aopw_data[176]} 1549
   {tcb_ingress:m_aopw_data[175]} 1550
-  {tcb_ingress:m_aopw_data[174]} 1550
-  {tcb_ingress:m_aopw_data[173]} 1544
+  {tcb_ingress:m_aopw_data[174]} 1544
+  {tcb_ingress:m_aopw_data[173]} 1550
   {tcb_ingress:m_aopw_data[172]} 1550
-  {tcb_ingress:m_aopw_data[171]} 1549
+  {tcb_ingress:m_aopw_data[171]} 1550
   {tcb_ingress:m_aopw_data[170]} 1550
   {tcb_ingress:m_aopw_data[169]} 1550
   {tcb_ingress:m_aopw_data[168]} 1550
@@ -4923,317 +5010,317 @@ array set port_boundary {
   {tcb_ingress:m_aopw_data[166]} 1550
   {tcb_ingress:m_aopw_data[165]} 1550
   {tcb_ingress:m_aopw_data[164]} 1550
-  {tcb_ingress:m_aopw_data[163]} 1550
-  {tcb_ingress:m_aopw_data[162]} 1558
-  {tcb_ingress:m_aopw_data[161]} 1550
+  {tcb_ingress:m_aopw_data[163]} 1549
+  {tcb_ingress:m_aopw_data[162]} 1550
+  {tcb_ingress:m_aopw_data[161]} 1542
   {tcb_ingress:m_aopw_data[160]} 1550
   {tcb_ingress:m_aopw_data[159]} 1550
-  {tcb_ingress:m_aopw_data[158]} 1550
+  {tcb_ingress:m_aopw_data[158]} 1543
   {tcb_ingress:m_aopw_data[157]} 1550
-  {tcb_ingress:m_aopw_data[156]} 1550
-  {tcb_ingress:m_aopw_data[155]} 1544
+  {tcb_ingress:m_aopw_data[156]} 1544
+  {tcb_ingress:m_aopw_data[155]} 1550
   {tcb_ingress:m_aopw_data[154]} 1550
   {tcb_ingress:m_aopw_data[153]} 1550
-  {tcb_ingress:m_aopw_data[152]} 1549
-  {tcb_ingress:m_aopw_data[151]} 1550
-  {tcb_ingress:m_aopw_data[150]} 1550
-  {tcb_ingress:m_aopw_data[149]} 1550
+  {tcb_ingress:m_aopw_data[152]} 1558
+  {tcb_ingress:m_aopw_data[151]} 1558
+  {tcb_ingress:m_aopw_data[150]} 1549
+  {tcb_ingress:m_aopw_data[149]} 1543
   {tcb_ingress:m_aopw_data[148]} 1549
-  {tcb_ingress:m_aopw_data[147]} 1550
+  {tcb_ingress:m_aopw_data[147]} 1549
   {tcb_ingress:m_aopw_data[146]} 1550
-  {tcb_ingress:m_aopw_data[145]} 1558
-  {tcb_ingress:m_aopw_data[144]} 1550
-  {tcb_ingress:m_aopw_data[143]} 1544
-  {tcb_ingress:m_aopw_data[142]} 1549
-  {tcb_ingress:m_aopw_data[141]} 1550
-  {tcb_ingress:m_aopw_data[140]} 1550
-  {tcb_ingress:m_aopw_data[139]} 1544
-  {tcb_ingress:m_aopw_data[138]} 1550
+  {tcb_ingress:m_aopw_data[145]} 1550
+  {tcb_ingress:m_aopw_data[144]} 1549
+  {tcb_ingress:m_aopw_data[143]} 1543
+  {tcb_ingress:m_aopw_data[142]} 1543
+  {tcb_ingress:m_aopw_data[141]} 1544
+  {tcb_ingress:m_aopw_data[140]} 1543
+  {tcb_ingress:m_aopw_data[139]} 1550
+  {tcb_ingress:m_aopw_data[138]} 1543
   {tcb_ingress:m_aopw_data[137]} 1550
   {tcb_ingress:m_aopw_data[136]} 1550
   {tcb_ingress:m_aopw_data[135]} 1550
   {tcb_ingress:m_aopw_data[134]} 1550
-  {tcb_ingress:m_aopw_data[133]} 1550
+  {tcb_ingress:m_aopw_data[133]} 1549
   {tcb_ingress:m_aopw_data[132]} 1550
-  {tcb_ingress:m_aopw_data[131]} 1543
-  {tcb_ingress:m_aopw_data[130]} 1543
-  {tcb_ingress:m_aopw_data[129]} 1550
-  {tcb_ingress:m_aopw_data[128]} 1551
-  {tcb_ingress:m_aopw_data[127]} 1544
+  {tcb_ingress:m_aopw_data[131]} 1550
+  {tcb_ingress:m_aopw_data[130]} 1550
+  {tcb_ingress:m_aopw_data[129]} 1549
+  {tcb_ingress:m_aopw_data[128]} 1550
+  {tcb_ingress:m_aopw_data[127]} 1543
   {tcb_ingress:m_aopw_data[126]} 1550
-  {tcb_ingress:m_aopw_data[125]} 1558
-  {tcb_ingress:m_aopw_data[124]} 1549
-  {tcb_ingress:m_aopw_data[123]} 1549
-  {tcb_ingress:m_aopw_data[122]} 1550
-  {tcb_ingress:m_aopw_data[121]} 1550
-  {tcb_ingress:m_aopw_data[120]} 1544
+  {tcb_ingress:m_aopw_data[125]} 1543
+  {tcb_ingress:m_aopw_data[124]} 1550
+  {tcb_ingress:m_aopw_data[123]} 1550
+  {tcb_ingress:m_aopw_data[122]} 1543
+  {tcb_ingress:m_aopw_data[121]} 1544
+  {tcb_ingress:m_aopw_data[120]} 1549
   {tcb_ingress:m_aopw_data[119]} 1550
   {tcb_ingress:m_aopw_data[118]} 1550
-  {tcb_ingress:m_aopw_data[117]} 1549
+  {tcb_ingress:m_aopw_data[117]} 1550
   {tcb_ingress:m_aopw_data[116]} 1550
-  {tcb_ingress:m_aopw_data[115]} 1550
+  {tcb_ingress:m_aopw_data[115]} 1558
   {tcb_ingress:m_aopw_data[114]} 1550
-  {tcb_ingress:m_aopw_data[113]} 1544
-  {tcb_ingress:m_aopw_data[112]} 1544
-  {tcb_ingress:m_aopw_data[111]} 1543
-  {tcb_ingress:m_aopw_data[110]} 1549
-  {tcb_ingress:m_aopw_data[109]} 1550
+  {tcb_ingress:m_aopw_data[113]} 1549
+  {tcb_ingress:m_aopw_data[112]} 1550
+  {tcb_ingress:m_aopw_data[111]} 1550
+  {tcb_ingress:m_aopw_data[110]} 1543
+  {tcb_ingress:m_aopw_data[109]} 1543
   {tcb_ingress:m_aopw_data[108]} 1550
-  {tcb_ingress:m_aopw_data[107]} 1550
-  {tcb_ingress:m_aopw_data[106]} 1549
-  {tcb_ingress:m_aopw_data[105]} 1550
-  {tcb_ingress:m_aopw_data[104]} 1550
-  {tcb_ingress:m_aopw_data[103]} 1549
-  {tcb_ingress:m_aopw_data[102]} 1544
-  {tcb_ingress:m_aopw_data[101]} 1550
+  {tcb_ingress:m_aopw_data[107]} 1549
+  {tcb_ingress:m_aopw_data[106]} 1543
+  {tcb_ingress:m_aopw_data[105]} 1549
+  {tcb_ingress:m_aopw_data[104]} 1543
+  {tcb_ingress:m_aopw_data[103]} 1550
+  {tcb_ingress:m_aopw_data[102]} 1550
+  {tcb_ingress:m_aopw_data[101]} 1543
   {tcb_ingress:m_aopw_data[100]} 1550
   {tcb_ingress:m_aopw_data[99]} 1550
-  {tcb_ingress:m_aopw_data[98]} 1544
-  {tcb_ingress:m_aopw_data[97]} 1551
+  {tcb_ingress:m_aopw_data[98]} 1550
+  {tcb_ingress:m_aopw_data[97]} 1550
   {tcb_ingress:m_aopw_data[96]} 1550
-  {tcb_ingress:m_aopw_data[95]} 1550
-  {tcb_ingress:m_aopw_data[94]} 1544
-  {tcb_ingress:m_aopw_data[93]} 1550
-  {tcb_ingress:m_aopw_data[92]} 1544
-  {tcb_ingress:m_aopw_data[91]} 1549
-  {tcb_ingress:m_aopw_data[90]} 1550
-  {tcb_ingress:m_aopw_data[89]} 1542
-  {tcb_ingress:m_aopw_data[88]} 1544
-  {tcb_ingress:m_aopw_data[87]} 1544
-  {tcb_ingress:m_aopw_data[86]} 1544
+  {tcb_ingress:m_aopw_data[95]} 1544
+  {tcb_ingress:m_aopw_data[94]} 1543
+  {tcb_ingress:m_aopw_data[93]} 1544
+  {tcb_ingress:m_aopw_data[92]} 1550
+  {tcb_ingress:m_aopw_data[91]} 1543
+  {tcb_ingress:m_aopw_data[90]} 1543
+  {tcb_ingress:m_aopw_data[89]} 1550
+  {tcb_ingress:m_aopw_data[88]} 1543
+  {tcb_ingress:m_aopw_data[87]} 1550
+  {tcb_ingress:m_aopw_data[86]} 1550
   {tcb_ingress:m_aopw_data[85]} 1550
   {tcb_ingress:m_aopw_data[84]} 1550
-  {tcb_ingress:m_aopw_data[83]} 1550
-  {tcb_ingress:m_aopw_data[82]} 1544
+  {tcb_ingress:m_aopw_data[83]} 1542
+  {tcb_ingress:m_aopw_data[82]} 1549
   {tcb_ingress:m_aopw_data[81]} 1550
   {tcb_ingress:m_aopw_data[80]} 1550
   {tcb_ingress:m_aopw_data[79]} 1544
-  {tcb_ingress:m_aopw_data[78]} 1550
+  {tcb_ingress:m_aopw_data[78]} 1542
   {tcb_ingress:m_aopw_data[77]} 1550
   {tcb_ingress:m_aopw_data[76]} 1550
-  {tcb_ingress:m_aopw_data[75]} 1558
+  {tcb_ingress:m_aopw_data[75]} 1549
   {tcb_ingress:m_aopw_data[74]} 1550
   {tcb_ingress:m_aopw_data[73]} 1550
   {tcb_ingress:m_aopw_data[72]} 1550
   {tcb_ingress:m_aopw_data[71]} 1550
-  {tcb_ingress:m_aopw_data[70]} 1544
+  {tcb_ingress:m_aopw_data[70]} 1550
   {tcb_ingress:m_aopw_data[69]} 1550
   {tcb_ingress:m_aopw_data[68]} 1550
   {tcb_ingress:m_aopw_data[67]} 1550
-  {tcb_ingress:m_aopw_data[66]} 1544
+  {tcb_ingress:m_aopw_data[66]} 1550
   {tcb_ingress:m_aopw_data[65]} 1550
   {tcb_ingress:m_aopw_data[64]} 1550
   {tcb_ingress:m_aopw_data[63]} 1550
-  {tcb_ingress:m_aopw_data[62]} 1544
-  {tcb_ingress:m_aopw_data[61]} 1544
-  {tcb_ingress:m_aopw_data[60]} 1549
+  {tcb_ingress:m_aopw_data[62]} 1543
+  {tcb_ingress:m_aopw_data[61]} 1543
+  {tcb_ingress:m_aopw_data[60]} 1550
   {tcb_ingress:m_aopw_data[59]} 1550
   {tcb_ingress:m_aopw_data[58]} 1543
-  {tcb_ingress:m_aopw_data[57]} 1544
+  {tcb_ingress:m_aopw_data[57]} 1550
   {tcb_ingress:m_aopw_data[56]} 1550
   {tcb_ingress:m_aopw_data[55]} 1550
-  {tcb_ingress:m_aopw_data[54]} 1550
+  {tcb_ingress:m_aopw_data[54]} 1543
   {tcb_ingress:m_aopw_data[53]} 1550
-  {tcb_ingress:m_aopw_data[52]} 1558
-  {tcb_ingress:m_aopw_data[51]} 1544
-  {tcb_ingress:m_aopw_data[50]} 1550
-  {tcb_ingress:m_aopw_data[49]} 1550
+  {tcb_ingress:m_aopw_data[52]} 1549
+  {tcb_ingress:m_aopw_data[51]} 1550
+  {tcb_ingress:m_aopw_data[50]} 1543
+  {tcb_ingress:m_aopw_data[49]} 1549
   {tcb_ingress:m_aopw_data[48]} 1550
-  {tcb_ingress:m_aopw_data[47]} 1544
+  {tcb_ingress:m_aopw_data[47]} 1550
   {tcb_ingress:m_aopw_data[46]} 1550
-  {tcb_ingress:m_aopw_data[45]} 1550
-  {tcb_ingress:m_aopw_data[44]} 1544
+  {tcb_ingress:m_aopw_data[45]} 1549
+  {tcb_ingress:m_aopw_data[44]} 1550
   {tcb_ingress:m_aopw_data[43]} 1550
-  {tcb_ingress:m_aopw_data[42]} 1550
+  {tcb_ingress:m_aopw_data[42]} 1558
   {tcb_ingress:m_aopw_data[41]} 1550
   {tcb_ingress:m_aopw_data[40]} 1550
   {tcb_ingress:m_aopw_data[39]} 1550
-  {tcb_ingress:m_aopw_data[38]} 1550
-  {tcb_ingress:m_aopw_data[37]} 1549
+  {tcb_ingress:m_aopw_data[38]} 1543
+  {tcb_ingress:m_aopw_data[37]} 1550
   {tcb_ingress:m_aopw_data[36]} 1550
-  {tcb_ingress:m_aopw_data[35]} 1544
-  {tcb_ingress:m_aopw_data[34]} 1544
+  {tcb_ingress:m_aopw_data[35]} 1550
+  {tcb_ingress:m_aopw_data[34]} 1542
   {tcb_ingress:m_aopw_data[33]} 1550
   {tcb_ingress:m_aopw_data[32]} 1550
-  {tcb_ingress:m_aopw_data[31]} 1550
-  {tcb_ingress:m_aopw_data[30]} 1544
-  {tcb_ingress:m_aopw_data[29]} 1544
-  {tcb_ingress:m_aopw_data[28]} 1543
+  {tcb_ingress:m_aopw_data[31]} 1543
+  {tcb_ingress:m_aopw_data[30]} 1550
+  {tcb_ingress:m_aopw_data[29]} 1549
+  {tcb_ingress:m_aopw_data[28]} 1550
   {tcb_ingress:m_aopw_data[27]} 1550
-  {tcb_ingress:m_aopw_data[26]} 1543
+  {tcb_ingress:m_aopw_data[26]} 1544
   {tcb_ingress:m_aopw_data[25]} 1550
-  {tcb_ingress:m_aopw_data[24]} 1543
+  {tcb_ingress:m_aopw_data[24]} 1544
   {tcb_ingress:m_aopw_data[23]} 1550
   {tcb_ingress:m_aopw_data[22]} 1550
   {tcb_ingress:m_aopw_data[21]} 1550
-  {tcb_ingress:m_aopw_data[20]} 1551
+  {tcb_ingress:m_aopw_data[20]} 1543
   {tcb_ingress:m_aopw_data[19]} 1550
-  {tcb_ingress:m_aopw_data[18]} 1544
+  {tcb_ingress:m_aopw_data[18]} 1543
   {tcb_ingress:m_aopw_data[17]} 1550
-  {tcb_ingress:m_aopw_data[16]} 1558
-  {tcb_ingress:m_aopw_data[15]} 1558
+  {tcb_ingress:m_aopw_data[16]} 1550
+  {tcb_ingress:m_aopw_data[15]} 1550
   {tcb_ingress:m_aopw_data[14]} 1550
   {tcb_ingress:m_aopw_data[13]} 1550
   {tcb_ingress:m_aopw_data[12]} 1550
-  {tcb_ingress:m_aopw_data[11]} 1550
+  {tcb_ingress:m_aopw_data[11]} 1544
   {tcb_ingress:m_aopw_data[10]} 1550
   {tcb_ingress:m_aopw_data[9]} 1550
   {tcb_ingress:m_aopw_data[8]} 1550
   {tcb_ingress:m_aopw_data[7]} 1550
-  {tcb_ingress:m_aopw_data[6]} 1544
-  {tcb_ingress:m_aopw_data[5]} 1550
-  {tcb_ingress:m_aopw_data[4]} 1550
-  {tcb_ingress:m_aopw_data[3]} 1543
-  {tcb_ingress:m_aopw_data[2]} 1544
-  {tcb_ingress:m_aopw_data[1]} 1544
+  {tcb_ingress:m_aopw_data[6]} 1550
+  {tcb_ingress:m_aopw_data[5]} 1558
+  {tcb_ingress:m_aopw_data[4]} 1543
+  {tcb_ingress:m_aopw_data[3]} 1550
+  {tcb_ingress:m_aopw_data[2]} 1550
+  {tcb_ingress:m_aopw_data[1]} 1550
   {tcb_ingress:m_aopw_data[0]} 1550
-  tcb_ingress:m_ralloc_valid 526
-  tcb_ingress:m_ralloc_ready 1461
+  tcb_ingress:m_ralloc_valid 506
+  tcb_ingress:m_ralloc_ready 1450
   tcb_ingress:m_ralloc_stream 1110
-  {tcb_ingress:m_ralloc_class[1]} 477
-  {tcb_ingress:m_ralloc_class[0]} 466
+  {tcb_ingress:m_ralloc_class[1]} 471
+  {tcb_ingress:m_ralloc_class[0]} 461
   tcb_ingress:m_ralloc_nosnoop 1095
   tcb_ingress:m_ralloc_id 1110
-  {tcb_ingress:m_ralloc_rtag[4]} 934
-  {tcb_ingress:m_ralloc_rtag[3]} 933
+  {tcb_ingress:m_ralloc_rtag[4]} 933
+  {tcb_ingress:m_ralloc_rtag[3]} 931
   {tcb_ingress:m_ralloc_rtag[2]} 937
   {tcb_ingress:m_ralloc_rtag[1]} 901
-  {tcb_ingress:m_ralloc_rtag[0]} 895
-  tcb_ingress:m_ralloc_first 1000
-  tcb_ingress:m_ralloc_last 1425
-  {tcb_ingress:m_ralloc_beats[7]} 1550
-  {tcb_ingress:m_ralloc_beats[6]} 1542
-  {tcb_ingress:m_ralloc_beats[5]} 1536
-  {tcb_ingress:m_ralloc_beats[4]} 1517
-  {tcb_ingress:m_ralloc_beats[3]} 1497
-  {tcb_ingress:m_ralloc_beats[2]} 1491
-  {tcb_ingress:m_ralloc_beats[1]} 1471
-  {tcb_ingress:m_ralloc_beats[0]} 1447
-  {tcb_ingress:m_ralloc_addr[41]} 1112
-  {tcb_ingress:m_ralloc_addr[40]} 1113
+  {tcb_ingress:m_ralloc_rtag[0]} 896
+  tcb_ingress:m_ralloc_first 997
+  tcb_ingress:m_ralloc_last 1400
+  {tcb_ingress:m_ralloc_beats[7]} 1552
+  {tcb_ingress:m_ralloc_beats[6]} 1538
+  {tcb_ingress:m_ralloc_beats[5]} 1520
+  {tcb_ingress:m_ralloc_beats[4]} 1496
+  {tcb_ingress:m_ralloc_beats[3]} 1495
+  {tcb_ingress:m_ralloc_beats[2]} 1479
+  {tcb_ingress:m_ralloc_beats[1]} 1467
+  {tcb_ingress:m_ralloc_beats[0]} 1434
+  {tcb_ingress:m_ralloc_addr[41]} 1111
+  {tcb_ingress:m_ralloc_addr[40]} 1112
   {tcb_ingress:m_ralloc_addr[39]} 1112
   {tcb_ingress:m_ralloc_addr[38]} 1113
-  {tcb_ingress:m_ralloc_addr[37]} 1113
-  {tcb_ingress:m_ralloc_addr[36]} 1114
+  {tcb_ingress:m_ralloc_addr[37]} 1112
+  {tcb_ingress:m_ralloc_addr[36]} 1113
   {tcb_ingress:m_ralloc_addr[35]} 1111
   {tcb_ingress:m_ralloc_addr[34]} 1113
   {tcb_ingress:m_ralloc_addr[33]} 1112
-  {tcb_ingress:m_ralloc_addr[32]} 1112
-  {tcb_ingress:m_ralloc_addr[31]} 1113
-  {tcb_ingress:m_ralloc_addr[30]} 1111
-  {tcb_ingress:m_ralloc_addr[29]} 1112
-  {tcb_ingress:m_ralloc_addr[28]} 1114
-  {tcb_ingress:m_ralloc_addr[27]} 1112
-  {tcb_ingress:m_ralloc_addr[26]} 1114
-  {tcb_ingress:m_ralloc_addr[25]} 1112
-  {tcb_ingress:m_ralloc_addr[24]} 1114
+  {tcb_ingress:m_ralloc_addr[32]} 1113
+  {tcb_ingress:m_ralloc_addr[31]} 1115
+  {tcb_ingress:m_ralloc_addr[30]} 1112
+  {tcb_ingress:m_ralloc_addr[29]} 1114
+  {tcb_ingress:m_ralloc_addr[28]} 1113
+  {tcb_ingress:m_ralloc_addr[27]} 1114
+  {tcb_ingress:m_ralloc_addr[26]} 1113
+  {tcb_ingress:m_ralloc_addr[25]} 1114
+  {tcb_ingress:m_ralloc_addr[24]} 1113
   {tcb_ingress:m_ralloc_addr[23]} 1112
-  {tcb_ingress:m_ralloc_addr[22]} 1113
-  {tcb_ingress:m_ralloc_addr[21]} 1114
+  {tcb_ingress:m_ralloc_addr[22]} 1112
+  {tcb_ingress:m_ralloc_addr[21]} 1112
   {tcb_ingress:m_ralloc_addr[20]} 1112
-  {tcb_ingress:m_ralloc_addr[19]} 1113
+  {tcb_ingress:m_ralloc_addr[19]} 1114
   {tcb_ingress:m_ralloc_addr[18]} 1112
-  {tcb_ingress:m_ralloc_addr[17]} 1113
-  {tcb_ingress:m_ralloc_addr[16]} 1113
+  {tcb_ingress:m_ralloc_addr[17]} 1114
+  {tcb_ingress:m_ralloc_addr[16]} 1111
   {tcb_ingress:m_ralloc_addr[15]} 1112
-  {tcb_ingress:m_ralloc_addr[14]} 1114
+  {tcb_ingress:m_ralloc_addr[14]} 1113
   {tcb_ingress:m_ralloc_addr[13]} 1115
   {tcb_ingress:m_ralloc_addr[12]} 1112
-  {tcb_ingress:m_ralloc_addr[11]} 1113
+  {tcb_ingress:m_ralloc_addr[11]} 1114
   {tcb_ingress:m_ralloc_addr[10]} 1112
-  {tcb_ingress:m_ralloc_addr[9]} 1113
+  {tcb_ingress:m_ralloc_addr[9]} 1114
   {tcb_ingress:m_ralloc_addr[8]} 1112
   {tcb_ingress:m_ralloc_addr[7]} 1113
   {tcb_ingress:m_ralloc_addr[6]} 1113
   {tcb_ingress:m_ralloc_addr[5]} 1114
   {tcb_ingress:m_ralloc_addr[4]} 1112
   {tcb_ingress:m_ralloc_addr[3]} 1112
-  {tcb_ingress:m_ralloc_addr[2]} 1113
+  {tcb_ingress:m_ralloc_addr[2]} 1112
   {tcb_ingress:m_ralloc_addr[1]} 1113
   {tcb_ingress:m_ralloc_addr[0]} 1114
-  tcb_ingress:m_ralloc_rcur 748
-  tcb_ingress:m_ralloc_fence_valid 1080
-  {tcb_ingress:m_ralloc_fence_idx[4]} 1065
-  {tcb_ingress:m_ralloc_fence_idx[3]} 983
-  {tcb_ingress:m_ralloc_fence_idx[2]} 959
-  {tcb_ingress:m_ralloc_fence_idx[1]} 1028
-  {tcb_ingress:m_ralloc_fence_idx[0]} 984
-  tcb_ingress:s_rcur_valid 270
-  {tcb_ingress:s_rcur_rtag[4]} 303
-  {tcb_ingress:s_rcur_rtag[3]} 300
-  {tcb_ingress:s_rcur_rtag[2]} 296
-  {tcb_ingress:s_rcur_rtag[1]} 292
-  {tcb_ingress:s_rcur_rtag[0]} 289
-  tcb_ingress:m_alloc_valid 1080
-  tcb_ingress:m_alloc_ready 1204
-  {tcb_ingress:m_alloc_idx[4]} 1092
-  {tcb_ingress:m_alloc_idx[3]} 1092
-  {tcb_ingress:m_alloc_idx[2]} 1094
+  tcb_ingress:m_ralloc_rcur 757
+  tcb_ingress:m_ralloc_fence_valid 1079
+  {tcb_ingress:m_ralloc_fence_idx[4]} 1059
+  {tcb_ingress:m_ralloc_fence_idx[3]} 1022
+  {tcb_ingress:m_ralloc_fence_idx[2]} 964
+  {tcb_ingress:m_ralloc_fence_idx[1]} 1014
+  {tcb_ingress:m_ralloc_fence_idx[0]} 970
+  tcb_ingress:s_rcur_valid 262
+  {tcb_ingress:s_rcur_rtag[4]} 289
+  {tcb_ingress:s_rcur_rtag[3]} 281
+  {tcb_ingress:s_rcur_rtag[2]} 299
+  {tcb_ingress:s_rcur_rtag[1]} 287
+  {tcb_ingress:s_rcur_rtag[0]} 293
+  tcb_ingress:m_alloc_valid 1077
+  tcb_ingress:m_alloc_ready 1201
+  {tcb_ingress:m_alloc_idx[4]} 1088
+  {tcb_ingress:m_alloc_idx[3]} 1093
+  {tcb_ingress:m_alloc_idx[2]} 1088
   {tcb_ingress:m_alloc_idx[1]} 1092
   {tcb_ingress:m_alloc_idx[0]} 1092
-  {tcb_ingress:m_alloc_stream[5]} 739
-  {tcb_ingress:m_alloc_stream[4]} 741
-  {tcb_ingress:m_alloc_stream[3]} 705
-  {tcb_ingress:m_alloc_stream[2]} 732
-  {tcb_ingress:m_alloc_stream[1]} 730
-  {tcb_ingress:m_alloc_stream[0]} 724
-  {tcb_ingress:m_alloc_class[1]} 410
-  {tcb_ingress:m_alloc_class[0]} 411
+  {tcb_ingress:m_alloc_stream[5]} 754
+  {tcb_ingress:m_alloc_stream[4]} 740
+  {tcb_ingress:m_alloc_stream[3]} 707
+  {tcb_ingress:m_alloc_stream[2]} 716
+  {tcb_ingress:m_alloc_stream[1]} 709
+  {tcb_ingress:m_alloc_stream[0]} 711
+  {tcb_ingress:m_alloc_class[1]} 411
+  {tcb_ingress:m_alloc_class[0]} 412
   tcb_ingress:m_alloc_relaxed 1095
   tcb_ingress:m_alloc_nosnoop 1095
   {tcb_ingress:m_alloc_atop[2]} 1087
-  {tcb_ingress:m_alloc_atop[1]} 1088
+  {tcb_ingress:m_alloc_atop[1]} 1087
   {tcb_ingress:m_alloc_atop[0]} 1089
   tcb_ingress:m_alloc_opnd 1110
   tcb_ingress:m_alloc_id 1110
   tcb_ingress:m_alloc_tag 1110
-  {tcb_ingress:m_alloc_addr[41]} 1114
+  {tcb_ingress:m_alloc_addr[41]} 1112
   {tcb_ingress:m_alloc_addr[40]} 1113
-  {tcb_ingress:m_alloc_addr[39]} 1114
-  {tcb_ingress:m_alloc_addr[38]} 1112
+  {tcb_ingress:m_alloc_addr[39]} 1113
+  {tcb_ingress:m_alloc_addr[38]} 1114
   {tcb_ingress:m_alloc_addr[37]} 1113
   {tcb_ingress:m_alloc_addr[36]} 1113
-  {tcb_ingress:m_alloc_addr[35]} 1114
+  {tcb_ingress:m_alloc_addr[35]} 1112
   {tcb_ingress:m_alloc_addr[34]} 1113
-  {tcb_ingress:m_alloc_addr[33]} 1114
+  {tcb_ingress:m_alloc_addr[33]} 1112
   {tcb_ingress:m_alloc_addr[32]} 1113
-  {tcb_ingress:m_alloc_addr[31]} 1114
+  {tcb_ingress:m_alloc_addr[31]} 1112
   {tcb_ingress:m_alloc_addr[30]} 1113
-  {tcb_ingress:m_alloc_addr[29]} 1114
+  {tcb_ingress:m_alloc_addr[29]} 1113
   {tcb_ingress:m_alloc_addr[28]} 1112
   {tcb_ingress:m_alloc_addr[27]} 1113
-  {tcb_ingress:m_alloc_addr[26]} 1115
-  {tcb_ingress:m_alloc_addr[25]} 1113
+  {tcb_ingress:m_alloc_addr[26]} 1114
+  {tcb_ingress:m_alloc_addr[25]} 1112
   {tcb_ingress:m_alloc_addr[24]} 1114
-  {tcb_ingress:m_alloc_addr[23]} 1116
+  {tcb_ingress:m_alloc_addr[23]} 1115
   {tcb_ingress:m_alloc_addr[22]} 1113
-  {tcb_ingress:m_alloc_addr[21]} 1113
-  {tcb_ingress:m_alloc_addr[20]} 1115
-  {tcb_ingress:m_alloc_addr[19]} 1115
-  {tcb_ingress:m_alloc_addr[18]} 1113
+  {tcb_ingress:m_alloc_addr[21]} 1114
+  {tcb_ingress:m_alloc_addr[20]} 1116
+  {tcb_ingress:m_alloc_addr[19]} 1113
+  {tcb_ingress:m_alloc_addr[18]} 1115
   {tcb_ingress:m_alloc_addr[17]} 1115
   {tcb_ingress:m_alloc_addr[16]} 1112
   {tcb_ingress:m_alloc_addr[15]} 1112
   {tcb_ingress:m_alloc_addr[14]} 1112
-  {tcb_ingress:m_alloc_addr[13]} 1112
-  {tcb_ingress:m_alloc_addr[12]} 1112
-  {tcb_ingress:m_alloc_addr[11]} 1113
+  {tcb_ingress:m_alloc_addr[13]} 1111
+  {tcb_ingress:m_alloc_addr[12]} 1113
+  {tcb_ingress:m_alloc_addr[11]} 1112
   {tcb_ingress:m_alloc_addr[10]} 1114
-  {tcb_ingress:m_alloc_addr[9]} 1112
-  {tcb_ingress:m_alloc_addr[8]} 1113
-  {tcb_ingress:m_alloc_addr[7]} 1112
-  {tcb_ingress:m_alloc_addr[6]} 1114
-  {tcb_ingress:m_alloc_addr[5]} 1115
+  {tcb_ingress:m_alloc_addr[9]} 1115
+  {tcb_ingress:m_alloc_addr[8]} 1112
+  {tcb_ingress:m_alloc_addr[7]} 1113
+  {tcb_ingress:m_alloc_addr[6]} 1112
+  {tcb_ingress:m_alloc_addr[5]} 1113
   {tcb_ingress:m_alloc_addr[4]} 1111
   {tcb_ingress:m_alloc_addr[3]} 1112
-  {tcb_ingress:m_alloc_addr[2]} 1113
-  {tcb_ingress:m_alloc_addr[1]} 1114
-  {tcb_ingress:m_alloc_addr[0]} 1115
+  {tcb_ingress:m_alloc_addr[2]} 1112
+  {tcb_ingress:m_alloc_addr[1]} 1113
+  {tcb_ingress:m_alloc_addr[0]} 1114
   tcb_ingress:m_wdone_valid 994
   {tcb_ingress:m_wdone_idx[4]} 1015
   {tcb_ingress:m_wdone_idx[3]} 983
   {tcb_ingress:m_wdone_idx[2]} 991
-  {tcb_ingress:m_wdone_idx[1]} 994
+  {tcb_ingress:m_wdone_idx[1]} 995
   {tcb_ingress:m_wdone_idx[0]} 995
   {tcb_ingress:m_wdone_mask[63]} 1123
   {tcb_ingress:m_wdone_mask[62]} 1109
@@ -5299,13 +5386,13 @@ array set port_boundary {
   {tcb_ingress:m_wdone_mask[2]} 1109
   {tcb_ingress:m_wdone_mask[1]} 1109
   {tcb_ingress:m_wdone_mask[0]} 1109
-  tcb_ingress:m_lbw_valid 1303
-  tcb_ingress:m_lbw_ready 729
-  {tcb_ingress:m_lbw_slot[4]} 1210
-  {tcb_ingress:m_lbw_slot[3]} 1189
-  {tcb_ingress:m_lbw_slot[2]} 1182
-  {tcb_ingress:m_lbw_slot[1]} 1182
-  {tcb_ingress:m_lbw_slot[0]} 1194
+  tcb_ingress:m_lbw_valid 1301
+  tcb_ingress:m_lbw_ready 731
+  {tcb_ingress:m_lbw_slot[4]} 1196
+  {tcb_ingress:m_lbw_slot[3]} 1187
+  {tcb_ingress:m_lbw_slot[2]} 1191
+  {tcb_ingress:m_lbw_slot[1]} 1191
+  {tcb_ingress:m_lbw_slot[0]} 1191
   {tcb_ingress:m_lbw_data[511]} 1502
   {tcb_ingress:m_lbw_data[510]} 1502
   {tcb_ingress:m_lbw_data[509]} 1502
@@ -5819,24 +5906,24 @@ array set port_boundary {
   {tcb_ingress:m_lbw_data[1]} 1502
   {tcb_ingress:m_lbw_data[0]} 1502
   {tcb_ingress:m_lbw_strb[63]} 1399
-  {tcb_ingress:m_lbw_strb[62]} 1403
-  {tcb_ingress:m_lbw_strb[61]} 1403
-  {tcb_ingress:m_lbw_strb[60]} 1410
-  {tcb_ingress:m_lbw_strb[59]} 1403
+  {tcb_ingress:m_lbw_strb[62]} 1415
+  {tcb_ingress:m_lbw_strb[61]} 1434
+  {tcb_ingress:m_lbw_strb[60]} 1422
+  {tcb_ingress:m_lbw_strb[59]} 1414
   {tcb_ingress:m_lbw_strb[58]} 1403
   {tcb_ingress:m_lbw_strb[57]} 1403
   {tcb_ingress:m_lbw_strb[56]} 1403
   {tcb_ingress:m_lbw_strb[55]} 1403
-  {tcb_ingress:m_lbw_strb[54]} 1403
-  {tcb_ingress:m_lbw_strb[53]} 1403
+  {tcb_ingress:m_lbw_strb[54]} 1399
+  {tcb_ingress:m_lbw_strb[53]} 1399
   {tcb_ingress:m_lbw_strb[52]} 1421
   {tcb_ingress:m_lbw_strb[51]} 1415
-  {tcb_ingress:m_lbw_strb[50]} 1403
+  {tcb_ingress:m_lbw_strb[50]} 1421
   {tcb_ingress:m_lbw_strb[49]} 1403
   {tcb_ingress:m_lbw_strb[48]} 1420
-  {tcb_ingress:m_lbw_strb[47]} 1399
-  {tcb_ingress:m_lbw_strb[46]} 1403
-  {tcb_ingress:m_lbw_strb[45]} 1399
+  {tcb_ingress:m_lbw_strb[47]} 1403
+  {tcb_ingress:m_lbw_strb[46]} 1409
+  {tcb_ingress:m_lbw_strb[45]} 1415
   {tcb_ingress:m_lbw_strb[44]} 1403
   {tcb_ingress:m_lbw_strb[43]} 1403
   {tcb_ingress:m_lbw_strb[42]} 1403
@@ -5844,7 +5931,7 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[40]} 1403
   {tcb_ingress:m_lbw_strb[39]} 1403
   {tcb_ingress:m_lbw_strb[38]} 1403
-  {tcb_ingress:m_lbw_strb[37]} 1403
+  {tcb_ingress:m_lbw_strb[37]} 1409
   {tcb_ingress:m_lbw_strb[36]} 1403
   {tcb_ingress:m_lbw_strb[35]} 1410
   {tcb_ingress:m_lbw_strb[34]} 1403
@@ -5855,7 +5942,7 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[29]} 1403
   {tcb_ingress:m_lbw_strb[28]} 1403
   {tcb_ingress:m_lbw_strb[27]} 1403
-  {tcb_ingress:m_lbw_strb[26]} 1403
+  {tcb_ingress:m_lbw_strb[26]} 1420
   {tcb_ingress:m_lbw_strb[25]} 1403
   {tcb_ingress:m_lbw_strb[24]} 1403
   {tcb_ingress:m_lbw_strb[23]} 1403
@@ -5871,7 +5958,7 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[13]} 1403
   {tcb_ingress:m_lbw_strb[12]} 1403
   {tcb_ingress:m_lbw_strb[11]} 1403
-  {tcb_ingress:m_lbw_strb[10]} 1403
+  {tcb_ingress:m_lbw_strb[10]} 1411
   {tcb_ingress:m_lbw_strb[9]} 1403
   {tcb_ingress:m_lbw_strb[8]} 1403
   {tcb_ingress:m_lbw_strb[7]} 1404
@@ -5882,19 +5969,19 @@ array set port_boundary {
   {tcb_ingress:m_lbw_strb[2]} 1409
   {tcb_ingress:m_lbw_strb[1]} 1409
   {tcb_ingress:m_lbw_strb[0]} 1412
-  tcb_ingress:s_retire_valid 967
-  {tcb_ingress:s_retire_tag[4]} 780
-  {tcb_ingress:s_retire_tag[3]} 783
-  {tcb_ingress:s_retire_tag[2]} 786
-  {tcb_ingress:s_retire_tag[1]} 758
-  {tcb_ingress:s_retire_tag[0]} 768
-  tcb_ingress:s_retire_err 1007
+  tcb_ingress:s_retire_valid 981
+  {tcb_ingress:s_retire_tag[4]} 831
+  {tcb_ingress:s_retire_tag[3]} 834
+  {tcb_ingress:s_retire_tag[2]} 806
+  {tcb_ingress:s_retire_tag[1]} 798
+  {tcb_ingress:s_retire_tag[0]} 787
+  tcb_ingress:s_retire_err 1006
   tcb_ingress:m_err_valid 810
   {tcb_ingress:m_err_stream[5]} 1146
-  {tcb_ingress:m_err_stream[4]} 1171
-  {tcb_ingress:m_err_stream[3]} 1171
-  {tcb_ingress:m_err_stream[2]} 1171
-  {tcb_ingress:m_err_stream[1]} 1171
+  {tcb_ingress:m_err_stream[4]} 1170
+  {tcb_ingress:m_err_stream[3]} 1170
+  {tcb_ingress:m_err_stream[2]} 1170
+  {tcb_ingress:m_err_stream[1]} 1170
   {tcb_ingress:m_err_stream[0]} 1170
   {tcb_ingress:m_err_id[7]} 1160
   {tcb_ingress:m_err_id[6]} 1184
@@ -5902,135 +5989,88 @@ array set port_boundary {
   {tcb_ingress:m_err_id[4]} 1184
   {tcb_ingress:m_err_id[3]} 1184
   {tcb_ingress:m_err_id[2]} 1184
-  {tcb_ingress:m_err_id[1]} 1183
+  {tcb_ingress:m_err_id[1]} 1184
   {tcb_ingress:m_err_id[0]} 1184
-  {tcb_ingress:m_err_addr[47]} 1184
-  {tcb_ingress:m_err_addr[46]} 1183
-  {tcb_ingress:m_err_addr[45]} 1184
-  {tcb_ingress:m_err_addr[44]} 1184
-  {tcb_ingress:m_err_addr[43]} 1184
-  {tcb_ingress:m_err_addr[42]} 1184
-  {tcb_ingress:m_err_addr[41]} 1184
-  {tcb_ingress:m_err_addr[40]} 1184
-  {tcb_ingress:m_err_addr[39]} 1184
-  {tcb_ingress:m_err_addr[38]} 1184
-  {tcb_ingress:m_err_addr[37]} 1184
-  {tcb_ingress:m_err_addr[36]} 1184
-  {tcb_ingress:m_err_addr[35]} 1184
-  {tcb_ingress:m_err_addr[34]} 1184
-  {tcb_ingress:m_err_addr[33]} 1184
-  {tcb_ingress:m_err_addr[32]} 1184
-  {tcb_ingress:m_err_addr[31]} 1184
-  {tcb_ingress:m_err_addr[30]} 1184
-  {tcb_ingress:m_err_addr[29]} 1184
-  {tcb_ingress:m_err_addr[28]} 1184
-  {tcb_ingress:m_err_addr[27]} 1184
-  {tcb_ingress:m_err_addr[26]} 1184
-  {tcb_ingress:m_err_addr[25]} 1184
-  {tcb_ingress:m_err_addr[24]} 1184
-  {tcb_ingress:m_err_addr[23]} 1184
-  {tcb_ingress:m_err_addr[22]} 1184
-  {tcb_ingress:m_err_addr[21]} 1184
-  {tcb_ingress:m_err_addr[20]} 1184
-  {tcb_ingress:m_err_addr[19]} 1184
-  {tcb_ingress:m_err_addr[18]} 1184
-  {tcb_ingress:m_err_addr[17]} 1184
-  {tcb_ingress:m_err_addr[16]} 1184
-  {tcb_ingress:m_err_addr[15]} 1184
-  {tcb_ingress:m_err_addr[14]} 1184
-  {tcb_ingress:m_err_addr[13]} 1184
-  {tcb_ingress:m_err_addr[12]} 1184
-  {tcb_ingress:m_err_addr[11]} 1184
-  {tcb_ingress:m_err_addr[10]} 1184
-  {tcb_ingress:m_err_addr[9]} 1184
-  {tcb_ingress:m_err_addr[8]} 1184
-  {tcb_ingress:m_err_addr[7]} 1184
-  {tcb_ingress:m_err_addr[6]} 1184
-  {tcb_ingress:m_err_addr[5]} 1184
-  {tcb_ingress:m_err_addr[4]} 1184
-  {tcb_ingress:m_err_addr[3]} 1184
-  {tcb_ingress:m_err_addr[2]} 1184
-  {tcb_ingress:m_err_addr[1]} 1184
-  {tcb_ingress:m_err_addr[0]} 1184
-  tcb_ingress:idle 1183
-  tcb_line_buffer:fill_free 1052
-  {tcb_line_buffer:fill_mask_idx[4]} 805
-  {tcb_line_buffer:fill_mask_idx[3]} 809
-  {tcb_line_buffer:fill_mask_idx[2]} 734
-  {tcb_line_buffer:fill_mask_idx[1]} 756
-  {tcb_line_buffer:fill_mask_idx[0]} 737
-  {tcb_line_buffer:fill_mask[63]} 1545
-  {tcb_line_buffer:fill_mask[62]} 1541
-  {tcb_line_buffer:fill_mask[61]} 1548
-  {tcb_line_buffer:fill_mask[60]} 1568
-  {tcb_line_buffer:fill_mask[59]} 1550
-  {tcb_line_buffer:fill_mask[58]} 1554
-  {tcb_line_buffer:fill_mask[57]} 1547
-  {tcb_line_buffer:fill_mask[56]} 1542
-  {tcb_line_buffer:fill_mask[55]} 1548
-  {tcb_line_buffer:fill_mask[54]} 1555
-  {tcb_line_buffer:fill_mask[53]} 1542
-  {tcb_line_buffer:fill_mask[52]} 1555
-  {tcb_line_buffer:fill_mask[51]} 1548
-  {tcb_line_buffer:fill_mask[50]} 1548
-  {tcb_line_buffer:fill_mask[49]} 1548
-  {tcb_line_buffer:fill_mask[48]} 1543
-  {tcb_line_buffer:fill_mask[47]} 1551
-  {tcb_line_buffer:fill_mask[46]} 1542
-  {tcb_line_buffer:fill_mask[45]} 1555
-  {tcb_line_buffer:fill_mask[44]} 1548
-  {tcb_line_buffer:fill_mask[43]} 1542
-  {tcb_line_buffer:fill_mask[42]} 1545
-  {tcb_line_buffer:fill_mask[41]} 1551
-  {tcb_line_buffer:fill_mask[40]} 1548
-  {tcb_line_buffer:fill_mask[39]} 1551
-  {tcb_line_buffer:fill_mask[38]} 1545
-  {tcb_line_buffer:fill_mask[37]} 1555
-  {tcb_line_buffer:fill_mask[36]} 1542
-  {tcb_line_buffer:fill_mask[35]} 1567
-  {tcb_line_buffer:fill_mask[34]} 1552
-  {tcb_line_buffer:fill_mask[33]} 1551
-  {tcb_line_buffer:fill_mask[32]} 1554
-  {tcb_line_buffer:fill_mask[31]} 1548
-  {tcb_line_buffer:fill_mask[30]} 1548
-  {tcb_line_buffer:fill_mask[29]} 1551
-  {tcb_line_buffer:fill_mask[28]} 1548
-  {tcb_line_buffer:fill_mask[27]} 1548
-  {tcb_line_buffer:fill_mask[26]} 1547
-  {tcb_line_buffer:fill_mask[25]} 1548
-  {tcb_line_buffer:fill_mask[24]} 1548
-  {tcb_line_buffer:fill_mask[23]} 1545
-  {tcb_line_buffer:fill_mask[22]} 1548
-  {tcb_line_buffer:fill_mask[21]} 1548
-  {tcb_line_buffer:fill_mask[20]} 1542
-  {tcb_line_buffer:fill_mask[19]} 1555
-  {tcb_line_buffer:fill_mask[18]} 1548
-  {tcb_line_buffer:fill_mask[17]} 1548
-  {tcb_line_buffer:fill_mask[16]} 1548
-  {tcb_line_buffer:fill_mask[15]} 1555
-  {tcb_line_buffer:fill_mask[14]} 1542
-  {tcb_line_buffer:fill_mask[13]} 1555
-  {tcb_line_buffer:fill_mask[12]} 1548
-  {tcb_line_buffer:fill_mask[11]} 1542
-  {tcb_line_buffer:fill_mask[10]} 1548
-  {tcb_line_buffer:fill_mask[9]} 1548
-  {tcb_line_buffer:fill_mask[8]} 1555
-  {tcb_line_buffer:fill_mask[7]} 1555
-  {tcb_line_buffer:fill_mask[6]} 1555
-  {tcb_line_buffer:fill_mask[5]} 1548
-  {tcb_line_buffer:fill_mask[4]} 1542
-  {tcb_line_buffer:fill_mask[3]} 1550
-  {tcb_line_buffer:fill_mask[2]} 1542
-  {tcb_line_buffer:fill_mask[1]} 1548
-  {tcb_line_buffer:fill_mask[0]} 1571
+  tcb_ingress:m_err_addr 1184
+  tcb_ingress:idle 1077
+  tcb_line_buffer:fill_free 1050
+  {tcb_line_buffer:fill_mask_idx[4]} 814
+  {tcb_line_buffer:fill_mask_idx[3]} 796
+  {tcb_line_buffer:fill_mask_idx[2]} 721
+  {tcb_line_buffer:fill_mask_idx[1]} 755
+  {tcb_line_buffer:fill_mask_idx[0]} 725
+  {tcb_line_buffer:fill_mask[63]} 1557
+  {tcb_line_buffer:fill_mask[62]} 1562
+  {tcb_line_buffer:fill_mask[61]} 1556
+  {tcb_line_buffer:fill_mask[60]} 1584
+  {tcb_line_buffer:fill_mask[59]} 1562
+  {tcb_line_buffer:fill_mask[58]} 1556
+  {tcb_line_buffer:fill_mask[57]} 1562
+  {tcb_line_buffer:fill_mask[56]} 1563
+  {tcb_line_buffer:fill_mask[55]} 1563
+  {tcb_line_buffer:fill_mask[54]} 1562
+  {tcb_line_buffer:fill_mask[53]} 1562
+  {tcb_line_buffer:fill_mask[52]} 1567
+  {tcb_line_buffer:fill_mask[51]} 1562
+  {tcb_line_buffer:fill_mask[50]} 1564
+  {tcb_line_buffer:fill_mask[49]} 1562
+  {tcb_line_buffer:fill_mask[48]} 1562
+  {tcb_line_buffer:fill_mask[47]} 1557
+  {tcb_line_buffer:fill_mask[46]} 1562
+  {tcb_line_buffer:fill_mask[45]} 1563
+  {tcb_line_buffer:fill_mask[44]} 1563
+  {tcb_line_buffer:fill_mask[43]} 1563
+  {tcb_line_buffer:fill_mask[42]} 1556
+  {tcb_line_buffer:fill_mask[41]} 1564
+  {tcb_line_buffer:fill_mask[40]} 1557
+  {tcb_line_buffer:fill_mask[39]} 1567
+  {tcb_line_buffer:fill_mask[38]} 1557
+  {tcb_line_buffer:fill_mask[37]} 1562
+  {tcb_line_buffer:fill_mask[36]} 1562
+  {tcb_line_buffer:fill_mask[35]} 1584
+  {tcb_line_buffer:fill_mask[34]} 1562
+  {tcb_line_buffer:fill_mask[33]} 1562
+  {tcb_line_buffer:fill_mask[32]} 1567
+  {tcb_line_buffer:fill_mask[31]} 1557
+  {tcb_line_buffer:fill_mask[30]} 1562
+  {tcb_line_buffer:fill_mask[29]} 1562
+  {tcb_line_buffer:fill_mask[28]} 1563
+  {tcb_line_buffer:fill_mask[27]} 1562
+  {tcb_line_buffer:fill_mask[26]} 1556
+  {tcb_line_buffer:fill_mask[25]} 1556
+  {tcb_line_buffer:fill_mask[24]} 1557
+  {tcb_line_buffer:fill_mask[23]} 1562
+  {tcb_line_buffer:fill_mask[22]} 1567
+  {tcb_line_buffer:fill_mask[21]} 1562
+  {tcb_line_buffer:fill_mask[20]} 1562
+  {tcb_line_buffer:fill_mask[19]} 1562
+  {tcb_line_buffer:fill_mask[18]} 1562
+  {tcb_line_buffer:fill_mask[17]} 1562
+  {tcb_line_buffer:fill_mask[16]} 1562
+  {tcb_line_buffer:fill_mask[15]} 1562
+  {tcb_line_buffer:fill_mask[14]} 1562
+  {tcb_line_buffer:fill_mask[13]} 1556
+  {tcb_line_buffer:fill_mask[12]} 1557
+  {tcb_line_buffer:fill_mask[11]} 1562
+  {tcb_line_buffer:fill_mask[10]} 1556
+  {tcb_line_buffer:fill_mask[9]} 1562
+  {tcb_line_buffer:fill_mask[8]} 1563
+  {tcb_line_buffer:fill_mask[7]} 1563
+  {tcb_line_buffer:fill_mask[6]} 1562
+  {tcb_line_buffer:fill_mask[5]} 1562
+  {tcb_line_buffer:fill_mask[4]} 1562
+  {tcb_line_buffer:fill_mask[3]} 1562
+  {tcb_line_buffer:fill_mask[2]} 1562
+  {tcb_line_buffer:fill_mask[1]} 1562
+  {tcb_line_buffer:fill_mask[0]} 1579
   tcb_line_buffer:m_rbeat_valid 1110
-  tcb_line_buffer:s_w_valid 1303
-  tcb_line_buffer:s_w_ready 729
-  {tcb_line_buffer:s_w_slot[4]} 1210
-  {tcb_line_buffer:s_w_slot[3]} 1189
-  {tcb_line_buffer:s_w_slot[2]} 1182
-  {tcb_line_buffer:s_w_slot[1]} 1182
-  {tcb_line_buffer:s_w_slot[0]} 1194
+  tcb_line_buffer:s_w_valid 1301
+  tcb_line_buffer:s_w_ready 731
+  {tcb_line_buffer:s_w_slot[4]} 1196
+  {tcb_line_buffer:s_w_slot[3]} 1187
+  {tcb_line_buffer:s_w_slot[2]} 1191
+  {tcb_line_buffer:s_w_slot[1]} 1191
+  {tcb_line_buffer:s_w_slot[0]} 1191
   {tcb_line_buffer:s_w_data[511]} 1502
   {tcb_line_buffer:s_w_data[510]} 1502
   {tcb_line_buffer:s_w_data[509]} 1502
@@ -6544,24 +6584,24 @@ array set port_boundary {
   {tcb_line_buffer:s_w_data[1]} 1502
   {tcb_line_buffer:s_w_data[0]} 1502
   {tcb_line_buffer:s_w_strb[63]} 1399
-  {tcb_line_buffer:s_w_strb[62]} 1403
-  {tcb_line_buffer:s_w_strb[61]} 1403
-  {tcb_line_buffer:s_w_strb[60]} 1410
-  {tcb_line_buffer:s_w_strb[59]} 1403
+  {tcb_line_buffer:s_w_strb[62]} 1415
+  {tcb_line_buffer:s_w_strb[61]} 1434
+  {tcb_line_buffer:s_w_strb[60]} 1422
+  {tcb_line_buffer:s_w_strb[59]} 1414
   {tcb_line_buffer:s_w_strb[58]} 1403
   {tcb_line_buffer:s_w_strb[57]} 1403
   {tcb_line_buffer:s_w_strb[56]} 1403
   {tcb_line_buffer:s_w_strb[55]} 1403
-  {tcb_line_buffer:s_w_strb[54]} 1403
-  {tcb_line_buffer:s_w_strb[53]} 1403
+  {tcb_line_buffer:s_w_strb[54]} 1399
+  {tcb_line_buffer:s_w_strb[53]} 1399
   {tcb_line_buffer:s_w_strb[52]} 1421
   {tcb_line_buffer:s_w_strb[51]} 1415
-  {tcb_line_buffer:s_w_strb[50]} 1403
+  {tcb_line_buffer:s_w_strb[50]} 1421
   {tcb_line_buffer:s_w_strb[49]} 1403
   {tcb_line_buffer:s_w_strb[48]} 1420
-  {tcb_line_buffer:s_w_strb[47]} 1399
-  {tcb_line_buffer:s_w_strb[46]} 1403
-  {tcb_line_buffer:s_w_strb[45]} 1399
+  {tcb_line_buffer:s_w_strb[47]} 1403
+  {tcb_line_buffer:s_w_strb[46]} 1409
+  {tcb_line_buffer:s_w_strb[45]} 1415
   {tcb_line_buffer:s_w_strb[44]} 1403
   {tcb_line_buffer:s_w_strb[43]} 1403
   {tcb_line_buffer:s_w_strb[42]} 1403
@@ -6569,7 +6609,7 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[40]} 1403
   {tcb_line_buffer:s_w_strb[39]} 1403
   {tcb_line_buffer:s_w_strb[38]} 1403
-  {tcb_line_buffer:s_w_strb[37]} 1403
+  {tcb_line_buffer:s_w_strb[37]} 1409
   {tcb_line_buffer:s_w_strb[36]} 1403
   {tcb_line_buffer:s_w_strb[35]} 1410
   {tcb_line_buffer:s_w_strb[34]} 1403
@@ -6580,7 +6620,7 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[29]} 1403
   {tcb_line_buffer:s_w_strb[28]} 1403
   {tcb_line_buffer:s_w_strb[27]} 1403
-  {tcb_line_buffer:s_w_strb[26]} 1403
+  {tcb_line_buffer:s_w_strb[26]} 1420
   {tcb_line_buffer:s_w_strb[25]} 1403
   {tcb_line_buffer:s_w_strb[24]} 1403
   {tcb_line_buffer:s_w_strb[23]} 1403
@@ -6596,7 +6636,7 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[13]} 1403
   {tcb_line_buffer:s_w_strb[12]} 1403
   {tcb_line_buffer:s_w_strb[11]} 1403
-  {tcb_line_buffer:s_w_strb[10]} 1403
+  {tcb_line_buffer:s_w_strb[10]} 1411
   {tcb_line_buffer:s_w_strb[9]} 1403
   {tcb_line_buffer:s_w_strb[8]} 1403
   {tcb_line_buffer:s_w_strb[7]} 1404
@@ -6607,564 +6647,564 @@ array set port_boundary {
   {tcb_line_buffer:s_w_strb[2]} 1409
   {tcb_line_buffer:s_w_strb[1]} 1409
   {tcb_line_buffer:s_w_strb[0]} 1412
-  tcb_line_buffer:s_fill_valid 981
-  {tcb_line_buffer:s_fill_txn[7]} 990
+  tcb_line_buffer:s_fill_valid 980
+  {tcb_line_buffer:s_fill_txn[7]} 992
   {tcb_line_buffer:s_fill_txn[6]} 1110
   {tcb_line_buffer:s_fill_txn[5]} 1110
-  {tcb_line_buffer:s_fill_txn[4]} 1051
+  {tcb_line_buffer:s_fill_txn[4]} 1047
   {tcb_line_buffer:s_fill_txn[3]} 1045
   {tcb_line_buffer:s_fill_txn[2]} 1045
-  {tcb_line_buffer:s_fill_txn[1]} 1045
-  {tcb_line_buffer:s_fill_txn[0]} 1050
+  {tcb_line_buffer:s_fill_txn[1]} 1049
+  {tcb_line_buffer:s_fill_txn[0]} 1049
   tcb_line_buffer:s_fill_data 1118
-  tcb_line_buffer:m_fill_done_valid 1031
-  {tcb_line_buffer:m_fill_done_idx[4]} 1017
+  tcb_line_buffer:m_fill_done_valid 1026
+  {tcb_line_buffer:m_fill_done_idx[4]} 1020
   {tcb_line_buffer:m_fill_done_idx[3]} 1023
-  {tcb_line_buffer:m_fill_done_idx[2]} 1027
-  {tcb_line_buffer:m_fill_done_idx[1]} 1008
-  {tcb_line_buffer:m_fill_done_idx[0]} 1007
+  {tcb_line_buffer:m_fill_done_idx[2]} 1016
+  {tcb_line_buffer:m_fill_done_idx[1]} 1030
+  {tcb_line_buffer:m_fill_done_idx[0]} 1022
   tcb_line_buffer:m_rfill_done_valid 1073
   {tcb_line_buffer:m_rfill_done_idx[4]} 1080
   {tcb_line_buffer:m_rfill_done_idx[3]} 1032
-  {tcb_line_buffer:m_rfill_done_idx[2]} 1052
-  {tcb_line_buffer:m_rfill_done_idx[1]} 1043
+  {tcb_line_buffer:m_rfill_done_idx[2]} 1056
+  {tcb_line_buffer:m_rfill_done_idx[1]} 1042
   {tcb_line_buffer:m_rfill_done_idx[0]} 1043
-  tcb_line_buffer:s_copy_valid 1056
-  tcb_line_buffer:s_copy_ready 1604
-  tcb_line_buffer:s_copy_slot_free 306
+  tcb_line_buffer:s_copy_valid 987
+  tcb_line_buffer:s_copy_ready 1564
+  tcb_line_buffer:s_copy_slot_free 308
   {tcb_line_buffer:s_copy_src[4]} 947
   {tcb_line_buffer:s_copy_src[3]} 944
-  {tcb_line_buffer:s_copy_src[2]} 943
-  {tcb_line_buffer:s_copy_src[1]} 974
+  {tcb_line_buffer:s_copy_src[2]} 945
+  {tcb_line_buffer:s_copy_src[1]} 975
   {tcb_line_buffer:s_copy_src[0]} 945
   {tcb_line_buffer:s_copy_dst[4]} 1160
-  {tcb_line_buffer:s_copy_dst[3]} 1159
+  {tcb_line_buffer:s_copy_dst[3]} 1157
   {tcb_line_buffer:s_copy_dst[2]} 1157
   {tcb_line_buffer:s_copy_dst[1]} 1157
   {tcb_line_buffer:s_copy_dst[0]} 1157
   tcb_line_buffer:s_copy_mask 1168
   tcb_line_buffer:m_copy_done_valid 1110
   tcb_line_buffer:m_copy_done_dst 1110
-  tcb_line_buffer:s_arw_valid 1493
-  tcb_line_buffer:s_arw_ready 1966
-  {tcb_line_buffer:s_arw_slot[4]} 1446
-  {tcb_line_buffer:s_arw_slot[3]} 1427
-  {tcb_line_buffer:s_arw_slot[2]} 1418
-  {tcb_line_buffer:s_arw_slot[1]} 1446
-  {tcb_line_buffer:s_arw_slot[0]} 1424
-  tcb_line_buffer:s_arw_armed 869
-  {tcb_line_buffer:m_ard_data[511]} 905
-  {tcb_line_buffer:m_ard_data[510]} 905
-  {tcb_line_buffer:m_ard_data[509]} 901
-  {tcb_line_buffer:m_ard_data[508]} 904
-  {tcb_line_buffer:m_ard_data[507]} 901
-  {tcb_line_buffer:m_ard_data[506]} 903
-  {tcb_line_buffer:m_ard_data[505]} 901
-  {tcb_line_buffer:m_ard_data[504]} 901
-  {tcb_line_buffer:m_ard_data[503]} 933
-  {tcb_line_buffer:m_ard_data[502]} 936
-  {tcb_line_buffer:m_ard_data[501]} 928
-  {tcb_line_buffer:m_ard_data[500]} 912
-  {tcb_line_buffer:m_ard_data[499]} 933
-  {tcb_line_buffer:m_ard_data[498]} 933
-  {tcb_line_buffer:m_ard_data[497]} 910
-  {tcb_line_buffer:m_ard_data[496]} 896
-  {tcb_line_buffer:m_ard_data[495]} 872
-  {tcb_line_buffer:m_ard_data[494]} 873
-  {tcb_line_buffer:m_ard_data[493]} 849
-  {tcb_line_buffer:m_ard_data[492]} 836
-  {tcb_line_buffer:m_ard_data[491]} 858
-  {tcb_line_buffer:m_ard_data[490]} 854
-  {tcb_line_buffer:m_ard_data[489]} 830
-  {tcb_line_buffer:m_ard_data[488]} 816
-  {tcb_line_buffer:m_ard_data[487]} 798
-  {tcb_line_buffer:m_ard_data[486]} 794
-  {tcb_line_buffer:m_ard_data[485]} 770
-  {tcb_line_buffer:m_ard_data[484]} 756
-  {tcb_line_buffer:m_ard_data[483]} 778
-  {tcb_line_buffer:m_ard_data[482]} 744
-  {tcb_line_buffer:m_ard_data[481]} 740
-  {tcb_line_buffer:m_ard_data[480]} 725
-  {tcb_line_buffer:m_ard_data[479]} 721
-  {tcb_line_buffer:m_ard_data[478]} 718
-  {tcb_line_buffer:m_ard_data[477]} 694
-  {tcb_line_buffer:m_ard_data[476]} 680
-  {tcb_line_buffer:m_ard_data[475]} 660
-  {tcb_line_buffer:m_ard_data[474]} 656
-  {tcb_line_buffer:m_ard_data[473]} 633
-  {tcb_line_buffer:m_ard_data[472]} 619
-  {tcb_line_buffer:m_ard_data[471]} 640
-  {tcb_line_buffer:m_ard_data[470]} 636
-  {tcb_line_buffer:m_ard_data[469]} 612
-  {tcb_line_buffer:m_ard_data[468]} 597
-  {tcb_line_buffer:m_ard_data[467]} 579
-  {tcb_line_buffer:m_ard_data[466]} 576
-  {tcb_line_buffer:m_ard_data[465]} 552
-  {tcb_line_buffer:m_ard_data[464]} 538
-  {tcb_line_buffer:m_ard_data[463]} 560
-  {tcb_line_buffer:m_ard_data[462]} 557
-  {tcb_line_buffer:m_ard_data[461]} 533
-  {tcb_line_buffer:m_ard_data[460]} 519
-  {tcb_line_buffer:m_ard_data[459]} 502
-  {tcb_line_buffer:m_ard_data[458]} 498
-  {tcb_line_buffer:m_ard_data[457]} 474
-  {tcb_line_buffer:m_ard_data[456]} 460
-  {tcb_line_buffer:m_ard_data[455]} 478
-  {tcb_line_buffer:m_ard_data[454]} 445
-  {tcb_line_buffer:m_ard_data[453]} 441
-  {tcb_line_buffer:m_ard_data[452]} 453
-  {tcb_line_buffer:m_ard_data[451]} 467
-  {tcb_line_buffer:m_ard_data[450]} 436
-  {tcb_line_buffer:m_ard_data[449]} 445
-  {tcb_line_buffer:m_ard_data[448]} 458
-  {tcb_line_buffer:m_ard_data[447]} 884
-  {tcb_line_buffer:m_ard_data[446]} 883
-  {tcb_line_buffer:m_ard_data[445]} 878
-  {tcb_line_buffer:m_ard_data[444]} 882
-  {tcb_line_buffer:m_ard_data[443]} 884
-  {tcb_line_buffer:m_ard_data[442]} 880
-  {tcb_line_buffer:m_ard_data[441]} 881
-  {tcb_line_buffer:m_ard_data[440]} 879
-  {tcb_line_buffer:m_ard_data[439]} 879
-  {tcb_line_buffer:m_ard_data[438]} 879
-  {tcb_line_buffer:m_ard_data[437]} 875
-  {tcb_line_buffer:m_ard_data[436]} 879
-  {tcb_line_buffer:m_ard_data[435]} 881
-  {tcb_line_buffer:m_ard_data[434]} 882
-  {tcb_line_buffer:m_ard_data[433]} 882
-  {tcb_line_buffer:m_ard_data[432]} 881
-  {tcb_line_buffer:m_ard_data[431]} 879
-  {tcb_line_buffer:m_ard_data[430]} 875
-  {tcb_line_buffer:m_ard_data[429]} 851
-  {tcb_line_buffer:m_ard_data[428]} 837
-  {tcb_line_buffer:m_ard_data[427]} 858
-  {tcb_line_buffer:m_ard_data[426]} 854
-  {tcb_line_buffer:m_ard_data[425]} 831
-  {tcb_line_buffer:m_ard_data[424]} 817
-  {tcb_line_buffer:m_ard_data[423]} 798
-  {tcb_line_buffer:m_ard_data[422]} 794
-  {tcb_line_buffer:m_ard_data[421]} 771
-  {tcb_line_buffer:m_ard_data[420]} 757
-  {tcb_line_buffer:m_ard_data[419]} 778
-  {tcb_line_buffer:m_ard_data[418]} 746
-  {tcb_line_buffer:m_ard_data[417]} 742
-  {tcb_line_buffer:m_ard_data[416]} 728
-  {tcb_line_buffer:m_ard_data[415]} 726
-  {tcb_line_buffer:m_ard_data[414]} 723
-  {tcb_line_buffer:m_ard_data[413]} 699
-  {tcb_line_buffer:m_ard_data[412]} 684
-  {tcb_line_buffer:m_ard_data[411]} 662
-  {tcb_line_buffer:m_ard_data[410]} 658
-  {tcb_line_buffer:m_ard_data[409]} 635
-  {tcb_line_buffer:m_ard_data[408]} 621
-  {tcb_line_buffer:m_ard_data[407]} 641
-  {tcb_line_buffer:m_ard_data[406]} 637
-  {tcb_line_buffer:m_ard_data[405]} 613
-  {tcb_line_buffer:m_ard_data[404]} 599
-  {tcb_line_buffer:m_ard_data[403]} 578
-  {tcb_line_buffer:m_ard_data[402]} 574
-  {tcb_line_buffer:m_ard_data[401]} 551
-  {tcb_line_buffer:m_ard_data[400]} 537
-  {tcb_line_buffer:m_ard_data[399]} 558
-  {tcb_line_buffer:m_ard_data[398]} 554
-  {tcb_line_buffer:m_ard_data[397]} 530
-  {tcb_line_buffer:m_ard_data[396]} 516
-  {tcb_line_buffer:m_ard_data[395]} 499
-  {tcb_line_buffer:m_ard_data[394]} 495
-  {tcb_line_buffer:m_ard_data[393]} 473
-  {tcb_line_buffer:m_ard_data[392]} 457
-  {tcb_line_buffer:m_ard_data[391]} 477
-  {tcb_line_buffer:m_ard_data[390]} 441
-  {tcb_line_buffer:m_ard_data[389]} 437
-  {tcb_line_buffer:m_ard_data[388]} 450
-  {tcb_line_buffer:m_ard_data[387]} 466
-  {tcb_line_buffer:m_ard_data[386]} 435
-  {tcb_line_buffer:m_ard_data[385]} 443
-  {tcb_line_buffer:m_ard_data[384]} 456
-  {tcb_line_buffer:m_ard_data[383]} 906
-  {tcb_line_buffer:m_ard_data[382]} 901
-  {tcb_line_buffer:m_ard_data[381]} 900
-  {tcb_line_buffer:m_ard_data[380]} 902
-  {tcb_line_buffer:m_ard_data[379]} 904
-  {tcb_line_buffer:m_ard_data[378]} 900
-  {tcb_line_buffer:m_ard_data[377]} 900
-  {tcb_line_buffer:m_ard_data[376]} 902
-  {tcb_line_buffer:m_ard_data[375]} 879
-  {tcb_line_buffer:m_ard_data[374]} 878
-  {tcb_line_buffer:m_ard_data[373]} 875
-  {tcb_line_buffer:m_ard_data[372]} 879
-  {tcb_line_buffer:m_ard_data[371]} 880
-  {tcb_line_buffer:m_ard_data[370]} 882
-  {tcb_line_buffer:m_ard_data[369]} 882
-  {tcb_line_buffer:m_ard_data[368]} 881
-  {tcb_line_buffer:m_ard_data[367]} 878
-  {tcb_line_buffer:m_ard_data[366]} 879
-  {tcb_line_buffer:m_ard_data[365]} 848
-  {tcb_line_buffer:m_ard_data[364]} 848
-  {tcb_line_buffer:m_ard_data[363]} 866
-  {tcb_line_buffer:m_ard_data[362]} 840
-  {tcb_line_buffer:m_ard_data[361]} 836
-  {tcb_line_buffer:m_ard_data[360]} 822
-  {tcb_line_buffer:m_ard_data[359]} 820
-  {tcb_line_buffer:m_ard_data[358]} 816
-  {tcb_line_buffer:m_ard_data[357]} 795
-  {tcb_line_buffer:m_ard_data[356]} 778
-  {tcb_line_buffer:m_ard_data[355]} 765
-  {tcb_line_buffer:m_ard_data[354]} 762
-  {tcb_line_buffer:m_ard_data[353]} 738
-  {tcb_line_buffer:m_ard_data[352]} 724
-  {tcb_line_buffer:m_ard_data[351]} 708
-  {tcb_line_buffer:m_ard_data[350]} 704
-  {tcb_line_buffer:m_ard_data[349]} 681
-  {tcb_line_buffer:m_ard_data[348]} 667
-  {tcb_line_buffer:m_ard_data[347]} 689
-  {tcb_line_buffer:m_ard_data[346]} 685
-  {tcb_line_buffer:m_ard_data[345]} 662
-  {tcb_line_buffer:m_ard_data[344]} 646
-  {tcb_line_buffer:m_ard_data[343]} 629
-  {tcb_line_buffer:m_ard_data[342]} 625
-  {tcb_line_buffer:m_ard_data[341]} 602
-  {tcb_line_buffer:m_ard_data[340]} 588
-  {tcb_line_buffer:m_ard_data[339]} 610
-  {tcb_line_buffer:m_ard_data[338]} 583
-  {tcb_line_buffer:m_ard_data[337]} 581
-  {tcb_line_buffer:m_ard_data[336]} 564
-  {tcb_line_buffer:m_ard_data[335]} 563
-  {tcb_line_buffer:m_ard_data[334]} 559
-  {tcb_line_buffer:m_ard_data[333]} 536
-  {tcb_line_buffer:m_ard_data[332]} 522
-  {tcb_line_buffer:m_ard_data[331]} 490
-  {tcb_line_buffer:m_ard_data[330]} 486
-  {tcb_line_buffer:m_ard_data[329]} 463
-  {tcb_line_buffer:m_ard_data[328]} 449
-  {tcb_line_buffer:m_ard_data[327]} 470
-  {tcb_line_buffer:m_ard_data[326]} 435
-  {tcb_line_buffer:m_ard_data[325]} 431
-  {tcb_line_buffer:m_ard_data[324]} 443
-  {tcb_line_buffer:m_ard_data[323]} 460
-  {tcb_line_buffer:m_ard_data[322]} 429
-  {tcb_line_buffer:m_ard_data[321]} 437
-  {tcb_line_buffer:m_ard_data[320]} 450
-  {tcb_line_buffer:m_ard_data[319]} 905
-  {tcb_line_buffer:m_ard_data[318]} 900
-  {tcb_line_buffer:m_ard_data[317]} 901
-  {tcb_line_buffer:m_ard_data[316]} 899
-  {tcb_line_buffer:m_ard_data[315]} 902
-  {tcb_line_buffer:m_ard_data[314]} 900
-  {tcb_line_buffer:m_ard_data[313]} 903
-  {tcb_line_buffer:m_ard_data[312]} 903
-  {tcb_line_buffer:m_ard_data[311]} 913
-  {tcb_line_buffer:m_ard_data[310]} 914
-  {tcb_line_buffer:m_ard_data[309]} 881
-  {tcb_line_buffer:m_ard_data[308]} 882
-  {tcb_line_buffer:m_ard_data[307]} 935
-  {tcb_line_buffer:m_ard_data[306]} 936
-  {tcb_line_buffer:m_ard_data[305]} 886
-  {tcb_line_buffer:m_ard_data[304]} 884
-  {tcb_line_buffer:m_ard_data[303]} 892
+  tcb_line_buffer:s_arw_valid 1491
+  tcb_line_buffer:s_arw_ready 1965
+  {tcb_line_buffer:s_arw_slot[4]} 1443
+  {tcb_line_buffer:s_arw_slot[3]} 1424
+  {tcb_line_buffer:s_arw_slot[2]} 1415
+  {tcb_line_buffer:s_arw_slot[1]} 1444
+  {tcb_line_buffer:s_arw_slot[0]} 1421
+  tcb_line_buffer:s_arw_armed 861
+  {tcb_line_buffer:m_ard_data[511]} 923
+  {tcb_line_buffer:m_ard_data[510]} 893
+  {tcb_line_buffer:m_ard_data[509]} 922
+  {tcb_line_buffer:m_ard_data[508]} 888
+  {tcb_line_buffer:m_ard_data[507]} 920
+  {tcb_line_buffer:m_ard_data[506]} 890
+  {tcb_line_buffer:m_ard_data[505]} 921
+  {tcb_line_buffer:m_ard_data[504]} 890
+  {tcb_line_buffer:m_ard_data[503]} 921
+  {tcb_line_buffer:m_ard_data[502]} 925
+  {tcb_line_buffer:m_ard_data[501]} 922
+  {tcb_line_buffer:m_ard_data[500]} 922
+  {tcb_line_buffer:m_ard_data[499]} 921
+  {tcb_line_buffer:m_ard_data[498]} 923
+  {tcb_line_buffer:m_ard_data[497]} 920
+  {tcb_line_buffer:m_ard_data[496]} 916
+  {tcb_line_buffer:m_ard_data[495]} 880
+  {tcb_line_buffer:m_ard_data[494]} 877
+  {tcb_line_buffer:m_ard_data[493]} 853
+  {tcb_line_buffer:m_ard_data[492]} 839
+  {tcb_line_buffer:m_ard_data[491]} 860
+  {tcb_line_buffer:m_ard_data[490]} 856
+  {tcb_line_buffer:m_ard_data[489]} 833
+  {tcb_line_buffer:m_ard_data[488]} 818
+  {tcb_line_buffer:m_ard_data[487]} 801
+  {tcb_line_buffer:m_ard_data[486]} 797
+  {tcb_line_buffer:m_ard_data[485]} 774
+  {tcb_line_buffer:m_ard_data[484]} 760
+  {tcb_line_buffer:m_ard_data[483]} 782
+  {tcb_line_buffer:m_ard_data[482]} 750
+  {tcb_line_buffer:m_ard_data[481]} 746
+  {tcb_line_buffer:m_ard_data[480]} 732
+  {tcb_line_buffer:m_ard_data[479]} 729
+  {tcb_line_buffer:m_ard_data[478]} 725
+  {tcb_line_buffer:m_ard_data[477]} 702
+  {tcb_line_buffer:m_ard_data[476]} 688
+  {tcb_line_buffer:m_ard_data[475]} 669
+  {tcb_line_buffer:m_ard_data[474]} 665
+  {tcb_line_buffer:m_ard_data[473]} 641
+  {tcb_line_buffer:m_ard_data[472]} 628
+  {tcb_line_buffer:m_ard_data[471]} 648
+  {tcb_line_buffer:m_ard_data[470]} 645
+  {tcb_line_buffer:m_ard_data[469]} 621
+  {tcb_line_buffer:m_ard_data[468]} 607
+  {tcb_line_buffer:m_ard_data[467]} 587
+  {tcb_line_buffer:m_ard_data[466]} 583
+  {tcb_line_buffer:m_ard_data[465]} 559
+  {tcb_line_buffer:m_ard_data[464]} 545
+  {tcb_line_buffer:m_ard_data[463]} 568
+  {tcb_line_buffer:m_ard_data[462]} 564
+  {tcb_line_buffer:m_ard_data[461]} 540
+  {tcb_line_buffer:m_ard_data[460]} 526
+  {tcb_line_buffer:m_ard_data[459]} 509
+  {tcb_line_buffer:m_ard_data[458]} 505
+  {tcb_line_buffer:m_ard_data[457]} 481
+  {tcb_line_buffer:m_ard_data[456]} 467
+  {tcb_line_buffer:m_ard_data[455]} 482
+  {tcb_line_buffer:m_ard_data[454]} 450
+  {tcb_line_buffer:m_ard_data[453]} 446
+  {tcb_line_buffer:m_ard_data[452]} 458
+  {tcb_line_buffer:m_ard_data[451]} 472
+  {tcb_line_buffer:m_ard_data[450]} 440
+  {tcb_line_buffer:m_ard_data[449]} 450
+  {tcb_line_buffer:m_ard_data[448]} 463
+  {tcb_line_buffer:m_ard_data[447]} 943
+  {tcb_line_buffer:m_ard_data[446]} 937
+  {tcb_line_buffer:m_ard_data[445]} 939
+  {tcb_line_buffer:m_ard_data[444]} 939
+  {tcb_line_buffer:m_ard_data[443]} 937
+  {tcb_line_buffer:m_ard_data[442]} 937
+  {tcb_line_buffer:m_ard_data[441]} 938
+  {tcb_line_buffer:m_ard_data[440]} 939
+  {tcb_line_buffer:m_ard_data[439]} 908
+  {tcb_line_buffer:m_ard_data[438]} 907
+  {tcb_line_buffer:m_ard_data[437]} 908
+  {tcb_line_buffer:m_ard_data[436]} 907
+  {tcb_line_buffer:m_ard_data[435]} 907
+  {tcb_line_buffer:m_ard_data[434]} 907
+  {tcb_line_buffer:m_ard_data[433]} 909
+  {tcb_line_buffer:m_ard_data[432]} 907
+  {tcb_line_buffer:m_ard_data[431]} 890
+  {tcb_line_buffer:m_ard_data[430]} 886
+  {tcb_line_buffer:m_ard_data[429]} 863
+  {tcb_line_buffer:m_ard_data[428]} 849
+  {tcb_line_buffer:m_ard_data[427]} 871
+  {tcb_line_buffer:m_ard_data[426]} 867
+  {tcb_line_buffer:m_ard_data[425]} 846
+  {tcb_line_buffer:m_ard_data[424]} 828
+  {tcb_line_buffer:m_ard_data[423]} 812
+  {tcb_line_buffer:m_ard_data[422]} 808
+  {tcb_line_buffer:m_ard_data[421]} 785
+  {tcb_line_buffer:m_ard_data[420]} 771
+  {tcb_line_buffer:m_ard_data[419]} 792
+  {tcb_line_buffer:m_ard_data[418]} 756
+  {tcb_line_buffer:m_ard_data[417]} 752
+  {tcb_line_buffer:m_ard_data[416]} 738
+  {tcb_line_buffer:m_ard_data[415]} 736
+  {tcb_line_buffer:m_ard_data[414]} 732
+  {tcb_line_buffer:m_ard_data[413]} 709
+  {tcb_line_buffer:m_ard_data[412]} 695
+  {tcb_line_buffer:m_ard_data[411]} 675
+  {tcb_line_buffer:m_ard_data[410]} 672
+  {tcb_line_buffer:m_ard_data[409]} 648
+  {tcb_line_buffer:m_ard_data[408]} 635
+  {tcb_line_buffer:m_ard_data[407]} 655
+  {tcb_line_buffer:m_ard_data[406]} 651
+  {tcb_line_buffer:m_ard_data[405]} 628
+  {tcb_line_buffer:m_ard_data[404]} 614
+  {tcb_line_buffer:m_ard_data[403]} 596
+  {tcb_line_buffer:m_ard_data[402]} 592
+  {tcb_line_buffer:m_ard_data[401]} 569
+  {tcb_line_buffer:m_ard_data[400]} 555
+  {tcb_line_buffer:m_ard_data[399]} 577
+  {tcb_line_buffer:m_ard_data[398]} 573
+  {tcb_line_buffer:m_ard_data[397]} 550
+  {tcb_line_buffer:m_ard_data[396]} 536
+  {tcb_line_buffer:m_ard_data[395]} 518
+  {tcb_line_buffer:m_ard_data[394]} 514
+  {tcb_line_buffer:m_ard_data[393]} 491
+  {tcb_line_buffer:m_ard_data[392]} 477
+  {tcb_line_buffer:m_ard_data[391]} 492
+  {tcb_line_buffer:m_ard_data[390]} 457
+  {tcb_line_buffer:m_ard_data[389]} 453
+  {tcb_line_buffer:m_ard_data[388]} 465
+  {tcb_line_buffer:m_ard_data[387]} 481
+  {tcb_line_buffer:m_ard_data[386]} 451
+  {tcb_line_buffer:m_ard_data[385]} 462
+  {tcb_line_buffer:m_ard_data[384]} 470
+  {tcb_line_buffer:m_ard_data[383]} 891
+  {tcb_line_buffer:m_ard_data[382]} 885
+  {tcb_line_buffer:m_ard_data[381]} 886
+  {tcb_line_buffer:m_ard_data[380]} 887
+  {tcb_line_buffer:m_ard_data[379]} 888
+  {tcb_line_buffer:m_ard_data[378]} 884
+  {tcb_line_buffer:m_ard_data[377]} 880
+  {tcb_line_buffer:m_ard_data[376]} 884
+  {tcb_line_buffer:m_ard_data[375]} 858
+  {tcb_line_buffer:m_ard_data[374]} 898
+  {tcb_line_buffer:m_ard_data[373]} 859
+  {tcb_line_buffer:m_ard_data[372]} 862
+  {tcb_line_buffer:m_ard_data[371]} 895
+  {tcb_line_buffer:m_ard_data[370]} 864
+  {tcb_line_buffer:m_ard_data[369]} 856
+  {tcb_line_buffer:m_ard_data[368]} 892
+  {tcb_line_buffer:m_ard_data[367]} 914
+  {tcb_line_buffer:m_ard_data[366]} 911
+  {tcb_line_buffer:m_ard_data[365]} 887
+  {tcb_line_buffer:m_ard_data[364]} 873
+  {tcb_line_buffer:m_ard_data[363]} 850
+  {tcb_line_buffer:m_ard_data[362]} 846
+  {tcb_line_buffer:m_ard_data[361]} 822
+  {tcb_line_buffer:m_ard_data[360]} 809
+  {tcb_line_buffer:m_ard_data[359]} 827
+  {tcb_line_buffer:m_ard_data[358]} 823
+  {tcb_line_buffer:m_ard_data[357]} 801
+  {tcb_line_buffer:m_ard_data[356]} 784
+  {tcb_line_buffer:m_ard_data[355]} 773
+  {tcb_line_buffer:m_ard_data[354]} 769
+  {tcb_line_buffer:m_ard_data[353]} 747
+  {tcb_line_buffer:m_ard_data[352]} 730
+  {tcb_line_buffer:m_ard_data[351]} 715
+  {tcb_line_buffer:m_ard_data[350]} 711
+  {tcb_line_buffer:m_ard_data[349]} 688
+  {tcb_line_buffer:m_ard_data[348]} 674
+  {tcb_line_buffer:m_ard_data[347]} 693
+  {tcb_line_buffer:m_ard_data[346]} 689
+  {tcb_line_buffer:m_ard_data[345]} 666
+  {tcb_line_buffer:m_ard_data[344]} 652
+  {tcb_line_buffer:m_ard_data[343]} 632
+  {tcb_line_buffer:m_ard_data[342]} 628
+  {tcb_line_buffer:m_ard_data[341]} 605
+  {tcb_line_buffer:m_ard_data[340]} 591
+  {tcb_line_buffer:m_ard_data[339]} 608
+  {tcb_line_buffer:m_ard_data[338]} 580
+  {tcb_line_buffer:m_ard_data[337]} 578
+  {tcb_line_buffer:m_ard_data[336]} 561
+  {tcb_line_buffer:m_ard_data[335]} 559
+  {tcb_line_buffer:m_ard_data[334]} 555
+  {tcb_line_buffer:m_ard_data[333]} 532
+  {tcb_line_buffer:m_ard_data[332]} 518
+  {tcb_line_buffer:m_ard_data[331]} 500
+  {tcb_line_buffer:m_ard_data[330]} 496
+  {tcb_line_buffer:m_ard_data[329]} 473
+  {tcb_line_buffer:m_ard_data[328]} 459
+  {tcb_line_buffer:m_ard_data[327]} 479
+  {tcb_line_buffer:m_ard_data[326]} 442
+  {tcb_line_buffer:m_ard_data[325]} 437
+  {tcb_line_buffer:m_ard_data[324]} 450
+  {tcb_line_buffer:m_ard_data[323]} 466
+  {tcb_line_buffer:m_ard_data[322]} 436
+  {tcb_line_buffer:m_ard_data[321]} 443
+  {tcb_line_buffer:m_ard_data[320]} 456
+  {tcb_line_buffer:m_ard_data[319]} 914
+  {tcb_line_buffer:m_ard_data[318]} 909
+  {tcb_line_buffer:m_ard_data[317]} 910
+  {tcb_line_buffer:m_ard_data[316]} 911
+  {tcb_line_buffer:m_ard_data[315]} 912
+  {tcb_line_buffer:m_ard_data[314]} 908
+  {tcb_line_buffer:m_ard_data[313]} 906
+  {tcb_line_buffer:m_ard_data[312]} 906
+  {tcb_line_buffer:m_ard_data[311]} 897
+  {tcb_line_buffer:m_ard_data[310]} 929
+  {tcb_line_buffer:m_ard_data[309]} 897
+  {tcb_line_buffer:m_ard_data[308]} 932
+  {tcb_line_buffer:m_ard_data[307]} 896
+  {tcb_line_buffer:m_ard_data[306]} 900
+  {tcb_line_buffer:m_ard_data[305]} 903
+  {tcb_line_buffer:m_ard_data[304]} 889
+  {tcb_line_buffer:m_ard_data[303]} 887
   {tcb_line_buffer:m_ard_data[302]} 888
-  {tcb_line_buffer:m_ard_data[301]} 864
-  {tcb_line_buffer:m_ard_data[300]} 850
-  {tcb_line_buffer:m_ard_data[299]} 868
-  {tcb_line_buffer:m_ard_data[298]} 842
-  {tcb_line_buffer:m_ard_data[297]} 838
-  {tcb_line_buffer:m_ard_data[296]} 824
-  {tcb_line_buffer:m_ard_data[295]} 823
-  {tcb_line_buffer:m_ard_data[294]} 819
-  {tcb_line_buffer:m_ard_data[293]} 795
-  {tcb_line_buffer:m_ard_data[292]} 781
-  {tcb_line_buffer:m_ard_data[291]} 768
-  {tcb_line_buffer:m_ard_data[290]} 764
-  {tcb_line_buffer:m_ard_data[289]} 741
-  {tcb_line_buffer:m_ard_data[288]} 726
-  {tcb_line_buffer:m_ard_data[287]} 704
-  {tcb_line_buffer:m_ard_data[286]} 701
-  {tcb_line_buffer:m_ard_data[285]} 677
-  {tcb_line_buffer:m_ard_data[284]} 663
-  {tcb_line_buffer:m_ard_data[283]} 685
-  {tcb_line_buffer:m_ard_data[282]} 681
-  {tcb_line_buffer:m_ard_data[281]} 657
-  {tcb_line_buffer:m_ard_data[280]} 642
-  {tcb_line_buffer:m_ard_data[279]} 624
-  {tcb_line_buffer:m_ard_data[278]} 620
-  {tcb_line_buffer:m_ard_data[277]} 597
-  {tcb_line_buffer:m_ard_data[276]} 583
-  {tcb_line_buffer:m_ard_data[275]} 605
-  {tcb_line_buffer:m_ard_data[274]} 579
-  {tcb_line_buffer:m_ard_data[273]} 577
-  {tcb_line_buffer:m_ard_data[272]} 559
-  {tcb_line_buffer:m_ard_data[271]} 559
-  {tcb_line_buffer:m_ard_data[270]} 555
-  {tcb_line_buffer:m_ard_data[269]} 532
-  {tcb_line_buffer:m_ard_data[268]} 517
-  {tcb_line_buffer:m_ard_data[267]} 500
-  {tcb_line_buffer:m_ard_data[266]} 496
-  {tcb_line_buffer:m_ard_data[265]} 475
-  {tcb_line_buffer:m_ard_data[264]} 457
-  {tcb_line_buffer:m_ard_data[263]} 472
-  {tcb_line_buffer:m_ard_data[262]} 437
-  {tcb_line_buffer:m_ard_data[261]} 435
-  {tcb_line_buffer:m_ard_data[260]} 444
-  {tcb_line_buffer:m_ard_data[259]} 462
-  {tcb_line_buffer:m_ard_data[258]} 430
-  {tcb_line_buffer:m_ard_data[257]} 440
-  {tcb_line_buffer:m_ard_data[256]} 453
-  {tcb_line_buffer:m_ard_data[255]} 920
-  {tcb_line_buffer:m_ard_data[254]} 920
-  {tcb_line_buffer:m_ard_data[253]} 916
-  {tcb_line_buffer:m_ard_data[252]} 919
-  {tcb_line_buffer:m_ard_data[251]} 916
-  {tcb_line_buffer:m_ard_data[250]} 918
-  {tcb_line_buffer:m_ard_data[249]} 916
-  {tcb_line_buffer:m_ard_data[248]} 916
-  {tcb_line_buffer:m_ard_data[247]} 948
-  {tcb_line_buffer:m_ard_data[246]} 951
-  {tcb_line_buffer:m_ard_data[245]} 943
-  {tcb_line_buffer:m_ard_data[244]} 927
-  {tcb_line_buffer:m_ard_data[243]} 948
-  {tcb_line_buffer:m_ard_data[242]} 948
-  {tcb_line_buffer:m_ard_data[241]} 925
-  {tcb_line_buffer:m_ard_data[240]} 911
-  {tcb_line_buffer:m_ard_data[239]} 887
-  {tcb_line_buffer:m_ard_data[238]} 888
-  {tcb_line_buffer:m_ard_data[237]} 864
-  {tcb_line_buffer:m_ard_data[236]} 851
-  {tcb_line_buffer:m_ard_data[235]} 873
-  {tcb_line_buffer:m_ard_data[234]} 869
-  {tcb_line_buffer:m_ard_data[233]} 846
-  {tcb_line_buffer:m_ard_data[232]} 831
-  {tcb_line_buffer:m_ard_data[231]} 813
-  {tcb_line_buffer:m_ard_data[230]} 809
-  {tcb_line_buffer:m_ard_data[229]} 785
-  {tcb_line_buffer:m_ard_data[228]} 771
-  {tcb_line_buffer:m_ard_data[227]} 793
-  {tcb_line_buffer:m_ard_data[226]} 759
-  {tcb_line_buffer:m_ard_data[225]} 755
-  {tcb_line_buffer:m_ard_data[224]} 740
-  {tcb_line_buffer:m_ard_data[223]} 737
-  {tcb_line_buffer:m_ard_data[222]} 733
-  {tcb_line_buffer:m_ard_data[221]} 709
-  {tcb_line_buffer:m_ard_data[220]} 695
-  {tcb_line_buffer:m_ard_data[219]} 675
-  {tcb_line_buffer:m_ard_data[218]} 671
-  {tcb_line_buffer:m_ard_data[217]} 648
-  {tcb_line_buffer:m_ard_data[216]} 634
-  {tcb_line_buffer:m_ard_data[215]} 655
-  {tcb_line_buffer:m_ard_data[214]} 651
-  {tcb_line_buffer:m_ard_data[213]} 627
-  {tcb_line_buffer:m_ard_data[212]} 612
-  {tcb_line_buffer:m_ard_data[211]} 594
-  {tcb_line_buffer:m_ard_data[210]} 591
-  {tcb_line_buffer:m_ard_data[209]} 567
-  {tcb_line_buffer:m_ard_data[208]} 553
-  {tcb_line_buffer:m_ard_data[207]} 576
-  {tcb_line_buffer:m_ard_data[206]} 572
-  {tcb_line_buffer:m_ard_data[205]} 548
-  {tcb_line_buffer:m_ard_data[204]} 534
-  {tcb_line_buffer:m_ard_data[203]} 517
-  {tcb_line_buffer:m_ard_data[202]} 513
-  {tcb_line_buffer:m_ard_data[201]} 489
-  {tcb_line_buffer:m_ard_data[200]} 475
-  {tcb_line_buffer:m_ard_data[199]} 493
-  {tcb_line_buffer:m_ard_data[198]} 460
-  {tcb_line_buffer:m_ard_data[197]} 456
-  {tcb_line_buffer:m_ard_data[196]} 435
-  {tcb_line_buffer:m_ard_data[195]} 478
-  {tcb_line_buffer:m_ard_data[194]} 451
-  {tcb_line_buffer:m_ard_data[193]} 456
-  {tcb_line_buffer:m_ard_data[192]} 446
-  {tcb_line_buffer:m_ard_data[191]} 899
-  {tcb_line_buffer:m_ard_data[190]} 898
-  {tcb_line_buffer:m_ard_data[189]} 893
-  {tcb_line_buffer:m_ard_data[188]} 897
-  {tcb_line_buffer:m_ard_data[187]} 899
-  {tcb_line_buffer:m_ard_data[186]} 895
-  {tcb_line_buffer:m_ard_data[185]} 896
-  {tcb_line_buffer:m_ard_data[184]} 894
-  {tcb_line_buffer:m_ard_data[183]} 894
-  {tcb_line_buffer:m_ard_data[182]} 894
-  {tcb_line_buffer:m_ard_data[181]} 890
-  {tcb_line_buffer:m_ard_data[180]} 894
-  {tcb_line_buffer:m_ard_data[179]} 896
-  {tcb_line_buffer:m_ard_data[178]} 897
-  {tcb_line_buffer:m_ard_data[177]} 897
-  {tcb_line_buffer:m_ard_data[176]} 896
-  {tcb_line_buffer:m_ard_data[175]} 894
-  {tcb_line_buffer:m_ard_data[174]} 890
-  {tcb_line_buffer:m_ard_data[173]} 866
-  {tcb_line_buffer:m_ard_data[172]} 852
-  {tcb_line_buffer:m_ard_data[171]} 873
-  {tcb_line_buffer:m_ard_data[170]} 870
-  {tcb_line_buffer:m_ard_data[169]} 846
-  {tcb_line_buffer:m_ard_data[168]} 832
-  {tcb_line_buffer:m_ard_data[167]} 813
-  {tcb_line_buffer:m_ard_data[166]} 809
-  {tcb_line_buffer:m_ard_data[165]} 786
-  {tcb_line_buffer:m_ard_data[164]} 772
-  {tcb_line_buffer:m_ard_data[163]} 794
-  {tcb_line_buffer:m_ard_data[162]} 761
-  {tcb_line_buffer:m_ard_data[161]} 757
-  {tcb_line_buffer:m_ard_data[160]} 743
-  {tcb_line_buffer:m_ard_data[159]} 742
-  {tcb_line_buffer:m_ard_data[158]} 738
-  {tcb_line_buffer:m_ard_data[157]} 714
-  {tcb_line_buffer:m_ard_data[156]} 699
-  {tcb_line_buffer:m_ard_data[155]} 677
-  {tcb_line_buffer:m_ard_data[154]} 673
-  {tcb_line_buffer:m_ard_data[153]} 650
-  {tcb_line_buffer:m_ard_data[152]} 636
-  {tcb_line_buffer:m_ard_data[151]} 656
-  {tcb_line_buffer:m_ard_data[150]} 652
-  {tcb_line_buffer:m_ard_data[149]} 629
-  {tcb_line_buffer:m_ard_data[148]} 615
-  {tcb_line_buffer:m_ard_data[147]} 593
-  {tcb_line_buffer:m_ard_data[146]} 589
-  {tcb_line_buffer:m_ard_data[145]} 566
-  {tcb_line_buffer:m_ard_data[144]} 552
-  {tcb_line_buffer:m_ard_data[143]} 573
-  {tcb_line_buffer:m_ard_data[142]} 569
-  {tcb_line_buffer:m_ard_data[141]} 545
-  {tcb_line_buffer:m_ard_data[140]} 531
-  {tcb_line_buffer:m_ard_data[139]} 514
-  {tcb_line_buffer:m_ard_data[138]} 510
-  {tcb_line_buffer:m_ard_data[137]} 488
-  {tcb_line_buffer:m_ard_data[136]} 472
-  {tcb_line_buffer:m_ard_data[135]} 492
-  {tcb_line_buffer:m_ard_data[134]} 456
-  {tcb_line_buffer:m_ard_data[133]} 453
-  {tcb_line_buffer:m_ard_data[132]} 430
-  {tcb_line_buffer:m_ard_data[131]} 477
-  {tcb_line_buffer:m_ard_data[130]} 450
-  {tcb_line_buffer:m_ard_data[129]} 454
-  {tcb_line_buffer:m_ard_data[128]} 444
-  {tcb_line_buffer:m_ard_data[127]} 921
-  {tcb_line_buffer:m_ard_data[126]} 916
-  {tcb_line_buffer:m_ard_data[125]} 915
-  {tcb_line_buffer:m_ard_data[124]} 918
-  {tcb_line_buffer:m_ard_data[123]} 919
-  {tcb_line_buffer:m_ard_data[122]} 915
-  {tcb_line_buffer:m_ard_data[121]} 915
-  {tcb_line_buffer:m_ard_data[120]} 917
-  {tcb_line_buffer:m_ard_data[119]} 894
-  {tcb_line_buffer:m_ard_data[118]} 894
-  {tcb_line_buffer:m_ard_data[117]} 890
-  {tcb_line_buffer:m_ard_data[116]} 894
-  {tcb_line_buffer:m_ard_data[115]} 895
-  {tcb_line_buffer:m_ard_data[114]} 897
-  {tcb_line_buffer:m_ard_data[113]} 897
-  {tcb_line_buffer:m_ard_data[112]} 896
-  {tcb_line_buffer:m_ard_data[111]} 893
-  {tcb_line_buffer:m_ard_data[110]} 894
-  {tcb_line_buffer:m_ard_data[109]} 863
-  {tcb_line_buffer:m_ard_data[108]} 863
-  {tcb_line_buffer:m_ard_data[107]} 881
-  {tcb_line_buffer:m_ard_data[106]} 855
-  {tcb_line_buffer:m_ard_data[105]} 851
-  {tcb_line_buffer:m_ard_data[104]} 837
-  {tcb_line_buffer:m_ard_data[103]} 835
-  {tcb_line_buffer:m_ard_data[102]} 831
-  {tcb_line_buffer:m_ard_data[101]} 810
-  {tcb_line_buffer:m_ard_data[100]} 793
-  {tcb_line_buffer:m_ard_data[99]} 780
-  {tcb_line_buffer:m_ard_data[98]} 777
-  {tcb_line_buffer:m_ard_data[97]} 753
-  {tcb_line_buffer:m_ard_data[96]} 739
-  {tcb_line_buffer:m_ard_data[95]} 723
-  {tcb_line_buffer:m_ard_data[94]} 720
-  {tcb_line_buffer:m_ard_data[93]} 696
-  {tcb_line_buffer:m_ard_data[92]} 682
-  {tcb_line_buffer:m_ard_data[91]} 704
-  {tcb_line_buffer:m_ard_data[90]} 701
-  {tcb_line_buffer:m_ard_data[89]} 677
-  {tcb_line_buffer:m_ard_data[88]} 662
-  {tcb_line_buffer:m_ard_data[87]} 644
-  {tcb_line_buffer:m_ard_data[86]} 640
-  {tcb_line_buffer:m_ard_data[85]} 617
-  {tcb_line_buffer:m_ard_data[84]} 603
-  {tcb_line_buffer:m_ard_data[83]} 625
-  {tcb_line_buffer:m_ard_data[82]} 599
-  {tcb_line_buffer:m_ard_data[81]} 596
-  {tcb_line_buffer:m_ard_data[80]} 579
-  {tcb_line_buffer:m_ard_data[79]} 578
-  {tcb_line_buffer:m_ard_data[78]} 575
-  {tcb_line_buffer:m_ard_data[77]} 551
-  {tcb_line_buffer:m_ard_data[76]} 537
-  {tcb_line_buffer:m_ard_data[75]} 505
-  {tcb_line_buffer:m_ard_data[74]} 501
-  {tcb_line_buffer:m_ard_data[73]} 478
-  {tcb_line_buffer:m_ard_data[72]} 464
-  {tcb_line_buffer:m_ard_data[71]} 485
-  {tcb_line_buffer:m_ard_data[70]} 450
-  {tcb_line_buffer:m_ard_data[69]} 446
-  {tcb_line_buffer:m_ard_data[68]} 423
-  {tcb_line_buffer:m_ard_data[67]} 471
-  {tcb_line_buffer:m_ard_data[66]} 444
-  {tcb_line_buffer:m_ard_data[65]} 448
-  {tcb_line_buffer:m_ard_data[64]} 437
-  {tcb_line_buffer:m_ard_data[63]} 920
-  {tcb_line_buffer:m_ard_data[62]} 915
-  {tcb_line_buffer:m_ard_data[61]} 917
-  {tcb_line_buffer:m_ard_data[60]} 914
-  {tcb_line_buffer:m_ard_data[59]} 917
-  {tcb_line_buffer:m_ard_data[58]} 915
-  {tcb_line_buffer:m_ard_data[57]} 918
-  {tcb_line_buffer:m_ard_data[56]} 918
-  {tcb_line_buffer:m_ard_data[55]} 928
-  {tcb_line_buffer:m_ard_data[54]} 929
-  {tcb_line_buffer:m_ard_data[53]} 896
-  {tcb_line_buffer:m_ard_data[52]} 897
-  {tcb_line_buffer:m_ard_data[51]} 950
-  {tcb_line_buffer:m_ard_data[50]} 951
-  {tcb_line_buffer:m_ard_data[49]} 901
-  {tcb_line_buffer:m_ard_data[48]} 899
-  {tcb_line_buffer:m_ard_data[47]} 907
+  {tcb_line_buffer:m_ard_data[301]} 858
+  {tcb_line_buffer:m_ard_data[300]} 858
+  {tcb_line_buffer:m_ard_data[299]} 851
+  {tcb_line_buffer:m_ard_data[298]} 848
+  {tcb_line_buffer:m_ard_data[297]} 824
+  {tcb_line_buffer:m_ard_data[296]} 810
+  {tcb_line_buffer:m_ard_data[295]} 831
+  {tcb_line_buffer:m_ard_data[294]} 827
+  {tcb_line_buffer:m_ard_data[293]} 804
+  {tcb_line_buffer:m_ard_data[292]} 790
+  {tcb_line_buffer:m_ard_data[291]} 777
+  {tcb_line_buffer:m_ard_data[290]} 773
+  {tcb_line_buffer:m_ard_data[289]} 750
+  {tcb_line_buffer:m_ard_data[288]} 736
+  {tcb_line_buffer:m_ard_data[287]} 718
+  {tcb_line_buffer:m_ard_data[286]} 714
+  {tcb_line_buffer:m_ard_data[285]} 691
+  {tcb_line_buffer:m_ard_data[284]} 677
+  {tcb_line_buffer:m_ard_data[283]} 695
+  {tcb_line_buffer:m_ard_data[282]} 667
+  {tcb_line_buffer:m_ard_data[281]} 664
+  {tcb_line_buffer:m_ard_data[280]} 647
+  {tcb_line_buffer:m_ard_data[279]} 645
+  {tcb_line_buffer:m_ard_data[278]} 642
+  {tcb_line_buffer:m_ard_data[277]} 618
+  {tcb_line_buffer:m_ard_data[276]} 604
+  {tcb_line_buffer:m_ard_data[275]} 586
+  {tcb_line_buffer:m_ard_data[274]} 583
+  {tcb_line_buffer:m_ard_data[273]} 561
+  {tcb_line_buffer:m_ard_data[272]} 544
+  {tcb_line_buffer:m_ard_data[271]} 565
+  {tcb_line_buffer:m_ard_data[270]} 562
+  {tcb_line_buffer:m_ard_data[269]} 538
+  {tcb_line_buffer:m_ard_data[268]} 524
+  {tcb_line_buffer:m_ard_data[267]} 505
+  {tcb_line_buffer:m_ard_data[266]} 502
+  {tcb_line_buffer:m_ard_data[265]} 478
+  {tcb_line_buffer:m_ard_data[264]} 465
+  {tcb_line_buffer:m_ard_data[263]} 481
+  {tcb_line_buffer:m_ard_data[262]} 444
+  {tcb_line_buffer:m_ard_data[261]} 439
+  {tcb_line_buffer:m_ard_data[260]} 452
+  {tcb_line_buffer:m_ard_data[259]} 469
+  {tcb_line_buffer:m_ard_data[258]} 438
+  {tcb_line_buffer:m_ard_data[257]} 446
+  {tcb_line_buffer:m_ard_data[256]} 459
+  {tcb_line_buffer:m_ard_data[255]} 938
+  {tcb_line_buffer:m_ard_data[254]} 908
+  {tcb_line_buffer:m_ard_data[253]} 937
+  {tcb_line_buffer:m_ard_data[252]} 903
+  {tcb_line_buffer:m_ard_data[251]} 935
+  {tcb_line_buffer:m_ard_data[250]} 905
+  {tcb_line_buffer:m_ard_data[249]} 936
+  {tcb_line_buffer:m_ard_data[248]} 905
+  {tcb_line_buffer:m_ard_data[247]} 936
+  {tcb_line_buffer:m_ard_data[246]} 940
+  {tcb_line_buffer:m_ard_data[245]} 937
+  {tcb_line_buffer:m_ard_data[244]} 937
+  {tcb_line_buffer:m_ard_data[243]} 936
+  {tcb_line_buffer:m_ard_data[242]} 938
+  {tcb_line_buffer:m_ard_data[241]} 936
+  {tcb_line_buffer:m_ard_data[240]} 931
+  {tcb_line_buffer:m_ard_data[239]} 896
+  {tcb_line_buffer:m_ard_data[238]} 892
+  {tcb_line_buffer:m_ard_data[237]} 868
+  {tcb_line_buffer:m_ard_data[236]} 854
+  {tcb_line_buffer:m_ard_data[235]} 875
+  {tcb_line_buffer:m_ard_data[234]} 871
+  {tcb_line_buffer:m_ard_data[233]} 848
+  {tcb_line_buffer:m_ard_data[232]} 834
+  {tcb_line_buffer:m_ard_data[231]} 816
+  {tcb_line_buffer:m_ard_data[230]} 812
+  {tcb_line_buffer:m_ard_data[229]} 789
+  {tcb_line_buffer:m_ard_data[228]} 775
+  {tcb_line_buffer:m_ard_data[227]} 797
+  {tcb_line_buffer:m_ard_data[226]} 765
+  {tcb_line_buffer:m_ard_data[225]} 762
+  {tcb_line_buffer:m_ard_data[224]} 748
+  {tcb_line_buffer:m_ard_data[223]} 744
+  {tcb_line_buffer:m_ard_data[222]} 741
+  {tcb_line_buffer:m_ard_data[221]} 717
+  {tcb_line_buffer:m_ard_data[220]} 703
+  {tcb_line_buffer:m_ard_data[219]} 684
+  {tcb_line_buffer:m_ard_data[218]} 680
+  {tcb_line_buffer:m_ard_data[217]} 656
+  {tcb_line_buffer:m_ard_data[216]} 643
+  {tcb_line_buffer:m_ard_data[215]} 663
+  {tcb_line_buffer:m_ard_data[214]} 660
+  {tcb_line_buffer:m_ard_data[213]} 636
+  {tcb_line_buffer:m_ard_data[212]} 622
+  {tcb_line_buffer:m_ard_data[211]} 602
+  {tcb_line_buffer:m_ard_data[210]} 598
+  {tcb_line_buffer:m_ard_data[209]} 574
+  {tcb_line_buffer:m_ard_data[208]} 560
+  {tcb_line_buffer:m_ard_data[207]} 583
+  {tcb_line_buffer:m_ard_data[206]} 579
+  {tcb_line_buffer:m_ard_data[205]} 555
+  {tcb_line_buffer:m_ard_data[204]} 541
+  {tcb_line_buffer:m_ard_data[203]} 524
+  {tcb_line_buffer:m_ard_data[202]} 520
+  {tcb_line_buffer:m_ard_data[201]} 496
+  {tcb_line_buffer:m_ard_data[200]} 483
+  {tcb_line_buffer:m_ard_data[199]} 498
+  {tcb_line_buffer:m_ard_data[198]} 465
+  {tcb_line_buffer:m_ard_data[197]} 461
+  {tcb_line_buffer:m_ard_data[196]} 439
+  {tcb_line_buffer:m_ard_data[195]} 483
+  {tcb_line_buffer:m_ard_data[194]} 455
+  {tcb_line_buffer:m_ard_data[193]} 461
+  {tcb_line_buffer:m_ard_data[192]} 450
+  {tcb_line_buffer:m_ard_data[191]} 958
+  {tcb_line_buffer:m_ard_data[190]} 952
+  {tcb_line_buffer:m_ard_data[189]} 954
+  {tcb_line_buffer:m_ard_data[188]} 954
+  {tcb_line_buffer:m_ard_data[187]} 952
+  {tcb_line_buffer:m_ard_data[186]} 952
+  {tcb_line_buffer:m_ard_data[185]} 953
+  {tcb_line_buffer:m_ard_data[184]} 954
+  {tcb_line_buffer:m_ard_data[183]} 923
+  {tcb_line_buffer:m_ard_data[182]} 922
+  {tcb_line_buffer:m_ard_data[181]} 923
+  {tcb_line_buffer:m_ard_data[180]} 922
+  {tcb_line_buffer:m_ard_data[179]} 922
+  {tcb_line_buffer:m_ard_data[178]} 922
+  {tcb_line_buffer:m_ard_data[177]} 924
+  {tcb_line_buffer:m_ard_data[176]} 922
+  {tcb_line_buffer:m_ard_data[175]} 905
+  {tcb_line_buffer:m_ard_data[174]} 901
+  {tcb_line_buffer:m_ard_data[173]} 878
+  {tcb_line_buffer:m_ard_data[172]} 864
+  {tcb_line_buffer:m_ard_data[171]} 886
+  {tcb_line_buffer:m_ard_data[170]} 882
+  {tcb_line_buffer:m_ard_data[169]} 861
+  {tcb_line_buffer:m_ard_data[168]} 843
+  {tcb_line_buffer:m_ard_data[167]} 827
+  {tcb_line_buffer:m_ard_data[166]} 823
+  {tcb_line_buffer:m_ard_data[165]} 800
+  {tcb_line_buffer:m_ard_data[164]} 786
+  {tcb_line_buffer:m_ard_data[163]} 807
+  {tcb_line_buffer:m_ard_data[162]} 771
+  {tcb_line_buffer:m_ard_data[161]} 767
+  {tcb_line_buffer:m_ard_data[160]} 753
+  {tcb_line_buffer:m_ard_data[159]} 751
+  {tcb_line_buffer:m_ard_data[158]} 747
+  {tcb_line_buffer:m_ard_data[157]} 724
+  {tcb_line_buffer:m_ard_data[156]} 710
+  {tcb_line_buffer:m_ard_data[155]} 691
+  {tcb_line_buffer:m_ard_data[154]} 687
+  {tcb_line_buffer:m_ard_data[153]} 663
+  {tcb_line_buffer:m_ard_data[152]} 650
+  {tcb_line_buffer:m_ard_data[151]} 670
+  {tcb_line_buffer:m_ard_data[150]} 666
+  {tcb_line_buffer:m_ard_data[149]} 643
+  {tcb_line_buffer:m_ard_data[148]} 629
+  {tcb_line_buffer:m_ard_data[147]} 611
+  {tcb_line_buffer:m_ard_data[146]} 607
+  {tcb_line_buffer:m_ard_data[145]} 584
+  {tcb_line_buffer:m_ard_data[144]} 570
+  {tcb_line_buffer:m_ard_data[143]} 592
+  {tcb_line_buffer:m_ard_data[142]} 589
+  {tcb_line_buffer:m_ard_data[141]} 565
+  {tcb_line_buffer:m_ard_data[140]} 551
+  {tcb_line_buffer:m_ard_data[139]} 533
+  {tcb_line_buffer:m_ard_data[138]} 530
+  {tcb_line_buffer:m_ard_data[137]} 506
+  {tcb_line_buffer:m_ard_data[136]} 492
+  {tcb_line_buffer:m_ard_data[135]} 507
+  {tcb_line_buffer:m_ard_data[134]} 472
+  {tcb_line_buffer:m_ard_data[133]} 468
+  {tcb_line_buffer:m_ard_data[132]} 445
+  {tcb_line_buffer:m_ard_data[131]} 492
+  {tcb_line_buffer:m_ard_data[130]} 466
+  {tcb_line_buffer:m_ard_data[129]} 472
+  {tcb_line_buffer:m_ard_data[128]} 457
+  {tcb_line_buffer:m_ard_data[127]} 906
+  {tcb_line_buffer:m_ard_data[126]} 900
+  {tcb_line_buffer:m_ard_data[125]} 901
+  {tcb_line_buffer:m_ard_data[124]} 902
+  {tcb_line_buffer:m_ard_data[123]} 903
+  {tcb_line_buffer:m_ard_data[122]} 899
+  {tcb_line_buffer:m_ard_data[121]} 895
+  {tcb_line_buffer:m_ard_data[120]} 899
+  {tcb_line_buffer:m_ard_data[119]} 873
+  {tcb_line_buffer:m_ard_data[118]} 913
+  {tcb_line_buffer:m_ard_data[117]} 874
+  {tcb_line_buffer:m_ard_data[116]} 877
+  {tcb_line_buffer:m_ard_data[115]} 910
+  {tcb_line_buffer:m_ard_data[114]} 880
+  {tcb_line_buffer:m_ard_data[113]} 871
+  {tcb_line_buffer:m_ard_data[112]} 907
+  {tcb_line_buffer:m_ard_data[111]} 930
+  {tcb_line_buffer:m_ard_data[110]} 926
+  {tcb_line_buffer:m_ard_data[109]} 902
+  {tcb_line_buffer:m_ard_data[108]} 888
+  {tcb_line_buffer:m_ard_data[107]} 865
+  {tcb_line_buffer:m_ard_data[106]} 861
+  {tcb_line_buffer:m_ard_data[105]} 837
+  {tcb_line_buffer:m_ard_data[104]} 824
+  {tcb_line_buffer:m_ard_data[103]} 842
+  {tcb_line_buffer:m_ard_data[102]} 838
+  {tcb_line_buffer:m_ard_data[101]} 816
+  {tcb_line_buffer:m_ard_data[100]} 799
+  {tcb_line_buffer:m_ard_data[99]} 788
+  {tcb_line_buffer:m_ard_data[98]} 784
+  {tcb_line_buffer:m_ard_data[97]} 762
+  {tcb_line_buffer:m_ard_data[96]} 745
+  {tcb_line_buffer:m_ard_data[95]} 730
+  {tcb_line_buffer:m_ard_data[94]} 726
+  {tcb_line_buffer:m_ard_data[93]} 703
+  {tcb_line_buffer:m_ard_data[92]} 689
+  {tcb_line_buffer:m_ard_data[91]} 708
+  {tcb_line_buffer:m_ard_data[90]} 704
+  {tcb_line_buffer:m_ard_data[89]} 681
+  {tcb_line_buffer:m_ard_data[88]} 667
+  {tcb_line_buffer:m_ard_data[87]} 647
+  {tcb_line_buffer:m_ard_data[86]} 643
+  {tcb_line_buffer:m_ard_data[85]} 620
+  {tcb_line_buffer:m_ard_data[84]} 606
+  {tcb_line_buffer:m_ard_data[83]} 624
+  {tcb_line_buffer:m_ard_data[82]} 595
+  {tcb_line_buffer:m_ard_data[81]} 593
+  {tcb_line_buffer:m_ard_data[80]} 576
+  {tcb_line_buffer:m_ard_data[79]} 574
+  {tcb_line_buffer:m_ard_data[78]} 570
+  {tcb_line_buffer:m_ard_data[77]} 547
+  {tcb_line_buffer:m_ard_data[76]} 533
+  {tcb_line_buffer:m_ard_data[75]} 515
+  {tcb_line_buffer:m_ard_data[74]} 511
+  {tcb_line_buffer:m_ard_data[73]} 488
+  {tcb_line_buffer:m_ard_data[72]} 474
+  {tcb_line_buffer:m_ard_data[71]} 494
+  {tcb_line_buffer:m_ard_data[70]} 457
+  {tcb_line_buffer:m_ard_data[69]} 452
+  {tcb_line_buffer:m_ard_data[68]} 430
+  {tcb_line_buffer:m_ard_data[67]} 477
+  {tcb_line_buffer:m_ard_data[66]} 451
+  {tcb_line_buffer:m_ard_data[65]} 454
+  {tcb_line_buffer:m_ard_data[64]} 444
+  {tcb_line_buffer:m_ard_data[63]} 929
+  {tcb_line_buffer:m_ard_data[62]} 924
+  {tcb_line_buffer:m_ard_data[61]} 925
+  {tcb_line_buffer:m_ard_data[60]} 926
+  {tcb_line_buffer:m_ard_data[59]} 927
+  {tcb_line_buffer:m_ard_data[58]} 923
+  {tcb_line_buffer:m_ard_data[57]} 921
+  {tcb_line_buffer:m_ard_data[56]} 921
+  {tcb_line_buffer:m_ard_data[55]} 912
+  {tcb_line_buffer:m_ard_data[54]} 944
+  {tcb_line_buffer:m_ard_data[53]} 912
+  {tcb_line_buffer:m_ard_data[52]} 947
+  {tcb_line_buffer:m_ard_data[51]} 911
+  {tcb_line_buffer:m_ard_data[50]} 915
+  {tcb_line_buffer:m_ard_data[49]} 918
+  {tcb_line_buffer:m_ard_data[48]} 904
+  {tcb_line_buffer:m_ard_data[47]} 902
   {tcb_line_buffer:m_ard_data[46]} 903
-  {tcb_line_buffer:m_ard_data[45]} 879
-  {tcb_line_buffer:m_ard_data[44]} 865
-  {tcb_line_buffer:m_ard_data[43]} 884
-  {tcb_line_buffer:m_ard_data[42]} 857
-  {tcb_line_buffer:m_ard_data[41]} 854
-  {tcb_line_buffer:m_ard_data[40]} 840
-  {tcb_line_buffer:m_ard_data[39]} 838
-  {tcb_line_buffer:m_ard_data[38]} 834
-  {tcb_line_buffer:m_ard_data[37]} 810
-  {tcb_line_buffer:m_ard_data[36]} 796
-  {tcb_line_buffer:m_ard_data[35]} 783
-  {tcb_line_buffer:m_ard_data[34]} 779
-  {tcb_line_buffer:m_ard_data[33]} 756
-  {tcb_line_buffer:m_ard_data[32]} 742
-  {tcb_line_buffer:m_ard_data[31]} 720
-  {tcb_line_buffer:m_ard_data[30]} 716
-  {tcb_line_buffer:m_ard_data[29]} 692
-  {tcb_line_buffer:m_ard_data[28]} 678
-  {tcb_line_buffer:m_ard_data[27]} 700
-  {tcb_line_buffer:m_ard_data[26]} 696
-  {tcb_line_buffer:m_ard_data[25]} 672
-  {tcb_line_buffer:m_ard_data[24]} 657
-  {tcb_line_buffer:m_ard_data[23]} 639
-  {tcb_line_buffer:m_ard_data[22]} 636
-  {tcb_line_buffer:m_ard_data[21]} 612
-  {tcb_line_buffer:m_ard_data[20]} 598
-  {tcb_line_buffer:m_ard_data[19]} 620
-  {tcb_line_buffer:m_ard_data[18]} 594
-  {tcb_line_buffer:m_ard_data[17]} 592
-  {tcb_line_buffer:m_ard_data[16]} 574
-  {tcb_line_buffer:m_ard_data[15]} 574
-  {tcb_line_buffer:m_ard_data[14]} 570
-  {tcb_line_buffer:m_ard_data[13]} 547
-  {tcb_line_buffer:m_ard_data[12]} 533
-  {tcb_line_buffer:m_ard_data[11]} 515
-  {tcb_line_buffer:m_ard_data[10]} 511
-  {tcb_line_buffer:m_ard_data[9]} 490
-  {tcb_line_buffer:m_ard_data[8]} 472
-  {tcb_line_buffer:m_ard_data[7]} 487
-  {tcb_line_buffer:m_ard_data[6]} 452
-  {tcb_line_buffer:m_ard_data[5]} 450
-  {tcb_line_buffer:m_ard_data[4]} 424
-  {tcb_line_buffer:m_ard_data[3]} 473
-  {tcb_line_buffer:m_ard_data[2]} 445
-  {tcb_line_buffer:m_ard_data[1]} 451
-  {tcb_line_buffer:m_ard_data[0]} 440
+  {tcb_line_buffer:m_ard_data[45]} 873
+  {tcb_line_buffer:m_ard_data[44]} 873
+  {tcb_line_buffer:m_ard_data[43]} 866
+  {tcb_line_buffer:m_ard_data[42]} 863
+  {tcb_line_buffer:m_ard_data[41]} 839
+  {tcb_line_buffer:m_ard_data[40]} 825
+  {tcb_line_buffer:m_ard_data[39]} 846
+  {tcb_line_buffer:m_ard_data[38]} 842
+  {tcb_line_buffer:m_ard_data[37]} 819
+  {tcb_line_buffer:m_ard_data[36]} 805
+  {tcb_line_buffer:m_ard_data[35]} 792
+  {tcb_line_buffer:m_ard_data[34]} 788
+  {tcb_line_buffer:m_ard_data[33]} 765
+  {tcb_line_buffer:m_ard_data[32]} 751
+  {tcb_line_buffer:m_ard_data[31]} 733
+  {tcb_line_buffer:m_ard_data[30]} 730
+  {tcb_line_buffer:m_ard_data[29]} 706
+  {tcb_line_buffer:m_ard_data[28]} 692
+  {tcb_line_buffer:m_ard_data[27]} 710
+  {tcb_line_buffer:m_ard_data[26]} 682
+  {tcb_line_buffer:m_ard_data[25]} 679
+  {tcb_line_buffer:m_ard_data[24]} 662
+  {tcb_line_buffer:m_ard_data[23]} 660
+  {tcb_line_buffer:m_ard_data[22]} 657
+  {tcb_line_buffer:m_ard_data[21]} 633
+  {tcb_line_buffer:m_ard_data[20]} 619
+  {tcb_line_buffer:m_ard_data[19]} 601
+  {tcb_line_buffer:m_ard_data[18]} 598
+  {tcb_line_buffer:m_ard_data[17]} 576
+  {tcb_line_buffer:m_ard_data[16]} 559
+  {tcb_line_buffer:m_ard_data[15]} 581
+  {tcb_line_buffer:m_ard_data[14]} 577
+  {tcb_line_buffer:m_ard_data[13]} 553
+  {tcb_line_buffer:m_ard_data[12]} 539
+  {tcb_line_buffer:m_ard_data[11]} 521
+  {tcb_line_buffer:m_ard_data[10]} 517
+  {tcb_line_buffer:m_ard_data[9]} 493
+  {tcb_line_buffer:m_ard_data[8]} 480
+  {tcb_line_buffer:m_ard_data[7]} 496
+  {tcb_line_buffer:m_ard_data[6]} 459
+  {tcb_line_buffer:m_ard_data[5]} 454
+  {tcb_line_buffer:m_ard_data[4]} 432
+  {tcb_line_buffer:m_ard_data[3]} 480
+  {tcb_line_buffer:m_ard_data[2]} 453
+  {tcb_line_buffer:m_ard_data[1]} 457
+  {tcb_line_buffer:m_ard_data[0]} 446
   {tcb_line_buffer:s_awr_data[511]} 906
   {tcb_line_buffer:s_awr_data[510]} 907
   {tcb_line_buffer:s_awr_data[509]} 906
@@ -7741,29 +7781,29 @@ array set port_boundary {
   {tcb_line_buffer:s_awr_mask[2]} 845
   {tcb_line_buffer:s_awr_mask[1]} 845
   {tcb_line_buffer:s_awr_mask[0]} 845
-  tcb_line_buffer:s_snprd_valid 556
+  tcb_line_buffer:s_snprd_valid 546
   {tcb_line_buffer:s_snprd_slot[4]} 863
   {tcb_line_buffer:s_snprd_slot[3]} 848
   {tcb_line_buffer:s_snprd_slot[2]} 846
   {tcb_line_buffer:s_snprd_slot[1]} 861
   {tcb_line_buffer:s_snprd_slot[0]} 847
   tcb_line_buffer:s_snprd_id 1168
-  tcb_line_buffer:s_relrd_valid 1625
-  tcb_line_buffer:s_relrd_ready 1395
+  tcb_line_buffer:s_relrd_valid 1593
+  tcb_line_buffer:s_relrd_ready 1375
   {tcb_line_buffer:s_relrd_slot[4]} 1186
-  {tcb_line_buffer:s_relrd_slot[3]} 1187
-  {tcb_line_buffer:s_relrd_slot[2]} 1192
-  {tcb_line_buffer:s_relrd_slot[1]} 1217
+  {tcb_line_buffer:s_relrd_slot[3]} 1188
+  {tcb_line_buffer:s_relrd_slot[2]} 1186
+  {tcb_line_buffer:s_relrd_slot[1]} 1221
   {tcb_line_buffer:s_relrd_slot[0]} 1192
   {tcb_line_buffer:s_relrd_kind[1]} 1110
-  {tcb_line_buffer:s_relrd_kind[0]} 1410
+  {tcb_line_buffer:s_relrd_kind[0]} 1411
   {tcb_line_buffer:s_relrd_txn[7]} 1110
   {tcb_line_buffer:s_relrd_txn[6]} 1110
   {tcb_line_buffer:s_relrd_txn[5]} 1110
   {tcb_line_buffer:s_relrd_txn[4]} 1398
-  {tcb_line_buffer:s_relrd_txn[3]} 1399
-  {tcb_line_buffer:s_relrd_txn[2]} 1406
-  {tcb_line_buffer:s_relrd_txn[1]} 1399
+  {tcb_line_buffer:s_relrd_txn[3]} 1400
+  {tcb_line_buffer:s_relrd_txn[2]} 1400
+  {tcb_line_buffer:s_relrd_txn[1]} 1403
   {tcb_line_buffer:s_relrd_txn[0]} 1403
   tcb_line_buffer:s_relrd_be 1388
   tcb_line_buffer:m_rdat_valid 1231
@@ -8867,2787 +8907,2787 @@ array set port_boundary {
   {tcb_line_buffer:m_rbeat_data[2]} 1158
   {tcb_line_buffer:m_rbeat_data[1]} 1158
   {tcb_line_buffer:m_rbeat_data[0]} 1124
-  {tcb_order:ring_space[63]} 350
-  {tcb_order:ring_space[62]} 334
-  {tcb_order:ring_space[61]} 372
-  {tcb_order:ring_space[60]} 373
-  {tcb_order:ring_space[59]} 395
-  {tcb_order:ring_space[58]} 351
-  {tcb_order:ring_space[57]} 396
-  {tcb_order:ring_space[56]} 334
-  {tcb_order:ring_space[55]} 370
-  {tcb_order:ring_space[54]} 371
-  {tcb_order:ring_space[53]} 385
-  {tcb_order:ring_space[52]} 372
-  {tcb_order:ring_space[51]} 384
-  {tcb_order:ring_space[50]} 371
-  {tcb_order:ring_space[49]} 372
-  {tcb_order:ring_space[48]} 371
-  {tcb_order:ring_space[47]} 403
-  {tcb_order:ring_space[46]} 393
-  {tcb_order:ring_space[45]} 370
-  {tcb_order:ring_space[44]} 394
-  {tcb_order:ring_space[43]} 403
-  {tcb_order:ring_space[42]} 395
-  {tcb_order:ring_space[41]} 372
-  {tcb_order:ring_space[40]} 371
-  {tcb_order:ring_space[39]} 383
-  {tcb_order:ring_space[38]} 375
-  {tcb_order:ring_space[37]} 351
-  {tcb_order:ring_space[36]} 384
-  {tcb_order:ring_space[35]} 374
-  {tcb_order:ring_space[34]} 351
-  {tcb_order:ring_space[33]} 352
-  {tcb_order:ring_space[32]} 374
-  {tcb_order:ring_space[31]} 365
-  {tcb_order:ring_space[30]} 379
-  {tcb_order:ring_space[29]} 365
-  {tcb_order:ring_space[28]} 367
-  {tcb_order:ring_space[27]} 365
-  {tcb_order:ring_space[26]} 365
-  {tcb_order:ring_space[25]} 379
-  {tcb_order:ring_space[24]} 366
-  {tcb_order:ring_space[23]} 348
-  {tcb_order:ring_space[22]} 350
-  {tcb_order:ring_space[21]} 349
-  {tcb_order:ring_space[20]} 350
-  {tcb_order:ring_space[19]} 362
-  {tcb_order:ring_space[18]} 363
-  {tcb_order:ring_space[17]} 349
-  {tcb_order:ring_space[16]} 349
-  {tcb_order:ring_space[15]} 401
-  {tcb_order:ring_space[14]} 393
-  {tcb_order:ring_space[13]} 369
-  {tcb_order:ring_space[12]} 402
-  {tcb_order:ring_space[11]} 391
-  {tcb_order:ring_space[10]} 369
-  {tcb_order:ring_space[9]} 370
-  {tcb_order:ring_space[8]} 392
-  {tcb_order:ring_space[7]} 352
-  {tcb_order:ring_space[6]} 353
-  {tcb_order:ring_space[5]} 333
-  {tcb_order:ring_space[4]} 362
-  {tcb_order:ring_space[3]} 361
-  {tcb_order:ring_space[2]} 333
-  {tcb_order:ring_space[1]} 334
-  {tcb_order:ring_space[0]} 352
-  {tcb_order:oldest_vec[31]} 728
-  {tcb_order:oldest_vec[30]} 759
-  {tcb_order:oldest_vec[29]} 781
-  {tcb_order:oldest_vec[28]} 732
-  {tcb_order:oldest_vec[27]} 738
-  {tcb_order:oldest_vec[26]} 734
-  {tcb_order:oldest_vec[25]} 714
-  {tcb_order:oldest_vec[24]} 692
-  {tcb_order:oldest_vec[23]} 690
-  {tcb_order:oldest_vec[22]} 779
-  {tcb_order:oldest_vec[21]} 714
-  {tcb_order:oldest_vec[20]} 745
-  {tcb_order:oldest_vec[19]} 680
-  {tcb_order:oldest_vec[18]} 660
-  {tcb_order:oldest_vec[17]} 687
-  {tcb_order:oldest_vec[16]} 672
-  {tcb_order:oldest_vec[15]} 735
-  {tcb_order:oldest_vec[14]} 755
-  {tcb_order:oldest_vec[13]} 731
+  {tcb_order:ring_space[63]} 392
+  {tcb_order:ring_space[62]} 373
+  {tcb_order:ring_space[61]} 373
+  {tcb_order:ring_space[60]} 393
+  {tcb_order:ring_space[59]} 392
+  {tcb_order:ring_space[58]} 373
+  {tcb_order:ring_space[57]} 372
+  {tcb_order:ring_space[56]} 393
+  {tcb_order:ring_space[55]} 383
+  {tcb_order:ring_space[54]} 381
+  {tcb_order:ring_space[53]} 395
+  {tcb_order:ring_space[52]} 396
+  {tcb_order:ring_space[51]} 381
+  {tcb_order:ring_space[50]} 381
+  {tcb_order:ring_space[49]} 383
+  {tcb_order:ring_space[48]} 382
+  {tcb_order:ring_space[47]} 381
+  {tcb_order:ring_space[46]} 379
+  {tcb_order:ring_space[45]} 357
+  {tcb_order:ring_space[44]} 390
+  {tcb_order:ring_space[43]} 357
+  {tcb_order:ring_space[42]} 389
+  {tcb_order:ring_space[41]} 358
+  {tcb_order:ring_space[40]} 380
+  {tcb_order:ring_space[39]} 388
+  {tcb_order:ring_space[38]} 379
+  {tcb_order:ring_space[37]} 356
+  {tcb_order:ring_space[36]} 389
+  {tcb_order:ring_space[35]} 379
+  {tcb_order:ring_space[34]} 380
+  {tcb_order:ring_space[33]} 357
+  {tcb_order:ring_space[32]} 356
+  {tcb_order:ring_space[31]} 350
+  {tcb_order:ring_space[30]} 364
+  {tcb_order:ring_space[29]} 363
+  {tcb_order:ring_space[28]} 350
+  {tcb_order:ring_space[27]} 404
+  {tcb_order:ring_space[26]} 351
+  {tcb_order:ring_space[25]} 364
+  {tcb_order:ring_space[24]} 363
+  {tcb_order:ring_space[23]} 382
+  {tcb_order:ring_space[22]} 384
+  {tcb_order:ring_space[21]} 382
+  {tcb_order:ring_space[20]} 382
+  {tcb_order:ring_space[19]} 384
+  {tcb_order:ring_space[18]} 397
+  {tcb_order:ring_space[17]} 383
+  {tcb_order:ring_space[16]} 396
+  {tcb_order:ring_space[15]} 378
+  {tcb_order:ring_space[14]} 369
+  {tcb_order:ring_space[13]} 346
+  {tcb_order:ring_space[12]} 379
+  {tcb_order:ring_space[11]} 369
+  {tcb_order:ring_space[10]} 348
+  {tcb_order:ring_space[9]} 347
+  {tcb_order:ring_space[8]} 371
+  {tcb_order:ring_space[7]} 390
+  {tcb_order:ring_space[6]} 381
+  {tcb_order:ring_space[5]} 358
+  {tcb_order:ring_space[4]} 391
+  {tcb_order:ring_space[3]} 381
+  {tcb_order:ring_space[2]} 382
+  {tcb_order:ring_space[1]} 359
+  {tcb_order:ring_space[0]} 358
+  {tcb_order:oldest_vec[31]} 730
+  {tcb_order:oldest_vec[30]} 734
+  {tcb_order:oldest_vec[29]} 774
+  {tcb_order:oldest_vec[28]} 693
+  {tcb_order:oldest_vec[27]} 751
+  {tcb_order:oldest_vec[26]} 771
+  {tcb_order:oldest_vec[25]} 766
+  {tcb_order:oldest_vec[24]} 730
+  {tcb_order:oldest_vec[23]} 741
+  {tcb_order:oldest_vec[22]} 744
+  {tcb_order:oldest_vec[21]} 759
+  {tcb_order:oldest_vec[20]} 781
+  {tcb_order:oldest_vec[19]} 694
+  {tcb_order:oldest_vec[18]} 730
+  {tcb_order:oldest_vec[17]} 731
+  {tcb_order:oldest_vec[16]} 695
+  {tcb_order:oldest_vec[15]} 737
+  {tcb_order:oldest_vec[14]} 752
+  {tcb_order:oldest_vec[13]} 729
   {tcb_order:oldest_vec[12]} 743
-  {tcb_order:oldest_vec[11]} 669
-  {tcb_order:oldest_vec[10]} 687
-  {tcb_order:oldest_vec[9]} 724
-  {tcb_order:oldest_vec[8]} 657
-  {tcb_order:oldest_vec[7]} 680
-  {tcb_order:oldest_vec[6]} 720
-  {tcb_order:oldest_vec[5]} 760
-  {tcb_order:oldest_vec[4]} 731
-  {tcb_order:oldest_vec[3]} 623
-  {tcb_order:oldest_vec[2]} 662
-  {tcb_order:oldest_vec[1]} 718
-  {tcb_order:oldest_vec[0]} 663
-  {tcb_order:pass_vec[31]} 1140
-  {tcb_order:pass_vec[30]} 1158
-  {tcb_order:pass_vec[29]} 1159
-  {tcb_order:pass_vec[28]} 1124
-  {tcb_order:pass_vec[27]} 1152
-  {tcb_order:pass_vec[26]} 1153
-  {tcb_order:pass_vec[25]} 1128
-  {tcb_order:pass_vec[24]} 1135
-  {tcb_order:pass_vec[23]} 1100
-  {tcb_order:pass_vec[22]} 1138
-  {tcb_order:pass_vec[21]} 1107
-  {tcb_order:pass_vec[20]} 1141
-  {tcb_order:pass_vec[19]} 1092
-  {tcb_order:pass_vec[18]} 1091
-  {tcb_order:pass_vec[17]} 1089
-  {tcb_order:pass_vec[16]} 1124
-  {tcb_order:pass_vec[15]} 1146
-  {tcb_order:pass_vec[14]} 1158
-  {tcb_order:pass_vec[13]} 1162
-  {tcb_order:pass_vec[12]} 1172
-  {tcb_order:pass_vec[11]} 1076
-  {tcb_order:pass_vec[10]} 1095
-  {tcb_order:pass_vec[9]} 1118
-  {tcb_order:pass_vec[8]} 1112
-  {tcb_order:pass_vec[7]} 1112
-  {tcb_order:pass_vec[6]} 1128
-  {tcb_order:pass_vec[5]} 1161
-  {tcb_order:pass_vec[4]} 1157
-  {tcb_order:pass_vec[3]} 1076
-  {tcb_order:pass_vec[2]} 1078
-  {tcb_order:pass_vec[1]} 1137
-  {tcb_order:pass_vec[0]} 1104
-  {tcb_order:fence_vec[31]} 1521
-  {tcb_order:fence_vec[30]} 1537
-  {tcb_order:fence_vec[29]} 1530
-  {tcb_order:fence_vec[28]} 1505
-  {tcb_order:fence_vec[27]} 1541
-  {tcb_order:fence_vec[26]} 1528
-  {tcb_order:fence_vec[25]} 1507
-  {tcb_order:fence_vec[24]} 1534
-  {tcb_order:fence_vec[23]} 1479
-  {tcb_order:fence_vec[22]} 1491
-  {tcb_order:fence_vec[21]} 1482
-  {tcb_order:fence_vec[20]} 1514
-  {tcb_order:fence_vec[19]} 1475
-  {tcb_order:fence_vec[18]} 1492
-  {tcb_order:fence_vec[17]} 1460
-  {tcb_order:fence_vec[16]} 1505
-  {tcb_order:fence_vec[15]} 1527
-  {tcb_order:fence_vec[14]} 1535
-  {tcb_order:fence_vec[13]} 1571
-  {tcb_order:fence_vec[12]} 1553
-  {tcb_order:fence_vec[11]} 1521
-  {tcb_order:fence_vec[10]} 1525
-  {tcb_order:fence_vec[9]} 1549
-  {tcb_order:fence_vec[8]} 1566
-  {tcb_order:fence_vec[7]} 1505
-  {tcb_order:fence_vec[6]} 1525
-  {tcb_order:fence_vec[5]} 1532
-  {tcb_order:fence_vec[4]} 1546
-  {tcb_order:fence_vec[3]} 1524
-  {tcb_order:fence_vec[2]} 1507
-  {tcb_order:fence_vec[1]} 1544
-  {tcb_order:fence_vec[0]} 1548
-  {tcb_order:issue_vec[31]} 994
-  {tcb_order:issue_vec[30]} 995
-  {tcb_order:issue_vec[29]} 1007
-  {tcb_order:issue_vec[28]} 982
-  {tcb_order:issue_vec[27]} 1022
-  {tcb_order:issue_vec[26]} 1006
-  {tcb_order:issue_vec[25]} 1045
-  {tcb_order:issue_vec[24]} 956
-  {tcb_order:issue_vec[23]} 989
-  {tcb_order:issue_vec[22]} 1006
-  {tcb_order:issue_vec[21]} 1009
-  {tcb_order:issue_vec[20]} 982
-  {tcb_order:issue_vec[19]} 988
-  {tcb_order:issue_vec[18]} 958
-  {tcb_order:issue_vec[17]} 998
-  {tcb_order:issue_vec[16]} 981
-  {tcb_order:issue_vec[15]} 964
-  {tcb_order:issue_vec[14]} 991
-  {tcb_order:issue_vec[13]} 983
-  {tcb_order:issue_vec[12]} 984
-  {tcb_order:issue_vec[11]} 1001
-  {tcb_order:issue_vec[10]} 960
-  {tcb_order:issue_vec[9]} 1000
-  {tcb_order:issue_vec[8]} 969
-  {tcb_order:issue_vec[7]} 992
-  {tcb_order:issue_vec[6]} 987
-  {tcb_order:issue_vec[5]} 1033
-  {tcb_order:issue_vec[4]} 981
-  {tcb_order:issue_vec[3]} 984
-  {tcb_order:issue_vec[2]} 974
-  {tcb_order:issue_vec[1]} 960
-  {tcb_order:issue_vec[0]} 971
-  {tcb_order:issue_adv_vec[31]} 1334
-  {tcb_order:issue_adv_vec[30]} 1339
-  {tcb_order:issue_adv_vec[29]} 1338
-  {tcb_order:issue_adv_vec[28]} 1333
-  {tcb_order:issue_adv_vec[27]} 1367
-  {tcb_order:issue_adv_vec[26]} 1363
-  {tcb_order:issue_adv_vec[25]} 1374
-  {tcb_order:issue_adv_vec[24]} 1346
-  {tcb_order:issue_adv_vec[23]} 1328
-  {tcb_order:issue_adv_vec[22]} 1337
-  {tcb_order:issue_adv_vec[21]} 1336
-  {tcb_order:issue_adv_vec[20]} 1329
-  {tcb_order:issue_adv_vec[19]} 1335
-  {tcb_order:issue_adv_vec[18]} 1327
-  {tcb_order:issue_adv_vec[17]} 1339
-  {tcb_order:issue_adv_vec[16]} 1334
-  {tcb_order:issue_adv_vec[15]} 1317
-  {tcb_order:issue_adv_vec[14]} 1330
-  {tcb_order:issue_adv_vec[13]} 1324
-  {tcb_order:issue_adv_vec[12]} 1327
-  {tcb_order:issue_adv_vec[11]} 1342
-  {tcb_order:issue_adv_vec[10]} 1331
-  {tcb_order:issue_adv_vec[9]} 1343
-  {tcb_order:issue_adv_vec[8]} 1332
-  {tcb_order:issue_adv_vec[7]} 1345
-  {tcb_order:issue_adv_vec[6]} 1347
-  {tcb_order:issue_adv_vec[5]} 1360
-  {tcb_order:issue_adv_vec[4]} 1344
+  {tcb_order:oldest_vec[11]} 757
+  {tcb_order:oldest_vec[10]} 753
+  {tcb_order:oldest_vec[9]} 732
+  {tcb_order:oldest_vec[8]} 751
+  {tcb_order:oldest_vec[7]} 755
+  {tcb_order:oldest_vec[6]} 771
+  {tcb_order:oldest_vec[5]} 714
+  {tcb_order:oldest_vec[4]} 733
+  {tcb_order:oldest_vec[3]} 719
+  {tcb_order:oldest_vec[2]} 738
+  {tcb_order:oldest_vec[1]} 725
+  {tcb_order:oldest_vec[0]} 687
+  {tcb_order:pass_vec[31]} 1259
+  {tcb_order:pass_vec[30]} 1261
+  {tcb_order:pass_vec[29]} 1271
+  {tcb_order:pass_vec[28]} 1257
+  {tcb_order:pass_vec[27]} 1264
+  {tcb_order:pass_vec[26]} 1271
+  {tcb_order:pass_vec[25]} 1284
+  {tcb_order:pass_vec[24]} 1259
+  {tcb_order:pass_vec[23]} 1262
+  {tcb_order:pass_vec[22]} 1263
+  {tcb_order:pass_vec[21]} 1270
+  {tcb_order:pass_vec[20]} 1279
+  {tcb_order:pass_vec[19]} 1275
+  {tcb_order:pass_vec[18]} 1283
+  {tcb_order:pass_vec[17]} 1282
+  {tcb_order:pass_vec[16]} 1278
+  {tcb_order:pass_vec[15]} 1274
+  {tcb_order:pass_vec[14]} 1282
+  {tcb_order:pass_vec[13]} 1278
+  {tcb_order:pass_vec[12]} 1280
+  {tcb_order:pass_vec[11]} 1281
+  {tcb_order:pass_vec[10]} 1284
+  {tcb_order:pass_vec[9]} 1272
+  {tcb_order:pass_vec[8]} 1284
+  {tcb_order:pass_vec[7]} 1269
+  {tcb_order:pass_vec[6]} 1276
+  {tcb_order:pass_vec[5]} 1253
+  {tcb_order:pass_vec[4]} 1260
+  {tcb_order:pass_vec[3]} 1266
+  {tcb_order:pass_vec[2]} 1276
+  {tcb_order:pass_vec[1]} 1276
+  {tcb_order:pass_vec[0]} 1261
+  {tcb_order:fence_vec[31]} 1834
+  {tcb_order:fence_vec[30]} 1830
+  {tcb_order:fence_vec[29]} 1846
+  {tcb_order:fence_vec[28]} 1826
+  {tcb_order:fence_vec[27]} 1839
+  {tcb_order:fence_vec[26]} 1840
+  {tcb_order:fence_vec[25]} 1859
+  {tcb_order:fence_vec[24]} 1828
+  {tcb_order:fence_vec[23]} 1837
+  {tcb_order:fence_vec[22]} 1832
+  {tcb_order:fence_vec[21]} 1845
+  {tcb_order:fence_vec[20]} 1848
+  {tcb_order:fence_vec[19]} 1850
+  {tcb_order:fence_vec[18]} 1855
+  {tcb_order:fence_vec[17]} 1857
+  {tcb_order:fence_vec[16]} 1850
+  {tcb_order:fence_vec[15]} 1850
+  {tcb_order:fence_vec[14]} 1851
+  {tcb_order:fence_vec[13]} 1854
+  {tcb_order:fence_vec[12]} 1849
+  {tcb_order:fence_vec[11]} 1863
+  {tcb_order:fence_vec[10]} 1858
+  {tcb_order:fence_vec[9]} 1854
+  {tcb_order:fence_vec[8]} 1858
+  {tcb_order:fence_vec[7]} 1844
+  {tcb_order:fence_vec[6]} 1845
+  {tcb_order:fence_vec[5]} 1828
+  {tcb_order:fence_vec[4]} 1829
+  {tcb_order:fence_vec[3]} 1845
+  {tcb_order:fence_vec[2]} 1848
+  {tcb_order:fence_vec[1]} 1854
+  {tcb_order:fence_vec[0]} 1833
+  {tcb_order:issue_vec[31]} 984
+  {tcb_order:issue_vec[30]} 1030
+  {tcb_order:issue_vec[29]} 1016
+  {tcb_order:issue_vec[28]} 1041
+  {tcb_order:issue_vec[27]} 991
+  {tcb_order:issue_vec[26]} 978
+  {tcb_order:issue_vec[25]} 1026
+  {tcb_order:issue_vec[24]} 1021
+  {tcb_order:issue_vec[23]} 998
+  {tcb_order:issue_vec[22]} 973
+  {tcb_order:issue_vec[21]} 1011
+  {tcb_order:issue_vec[20]} 983
+  {tcb_order:issue_vec[19]} 986
+  {tcb_order:issue_vec[18]} 970
+  {tcb_order:issue_vec[17]} 986
+  {tcb_order:issue_vec[16]} 1002
+  {tcb_order:issue_vec[15]} 1026
+  {tcb_order:issue_vec[14]} 978
+  {tcb_order:issue_vec[13]} 993
+  {tcb_order:issue_vec[12]} 986
+  {tcb_order:issue_vec[11]} 982
+  {tcb_order:issue_vec[10]} 984
+  {tcb_order:issue_vec[9]} 1032
+  {tcb_order:issue_vec[8]} 977
+  {tcb_order:issue_vec[7]} 1003
+  {tcb_order:issue_vec[6]} 957
+  {tcb_order:issue_vec[5]} 976
+  {tcb_order:issue_vec[4]} 979
+  {tcb_order:issue_vec[3]} 956
+  {tcb_order:issue_vec[2]} 976
+  {tcb_order:issue_vec[1]} 1000
+  {tcb_order:issue_vec[0]} 975
+  {tcb_order:issue_adv_vec[31]} 1352
+  {tcb_order:issue_adv_vec[30]} 1358
+  {tcb_order:issue_adv_vec[29]} 1361
+  {tcb_order:issue_adv_vec[28]} 1372
+  {tcb_order:issue_adv_vec[27]} 1360
+  {tcb_order:issue_adv_vec[26]} 1357
+  {tcb_order:issue_adv_vec[25]} 1371
+  {tcb_order:issue_adv_vec[24]} 1362
+  {tcb_order:issue_adv_vec[23]} 1343
+  {tcb_order:issue_adv_vec[22]} 1338
+  {tcb_order:issue_adv_vec[21]} 1348
+  {tcb_order:issue_adv_vec[20]} 1341
+  {tcb_order:issue_adv_vec[19]} 1355
+  {tcb_order:issue_adv_vec[18]} 1353
+  {tcb_order:issue_adv_vec[17]} 1355
+  {tcb_order:issue_adv_vec[16]} 1363
+  {tcb_order:issue_adv_vec[15]} 1359
+  {tcb_order:issue_adv_vec[14]} 1337
+  {tcb_order:issue_adv_vec[13]} 1348
+  {tcb_order:issue_adv_vec[12]} 1339
+  {tcb_order:issue_adv_vec[11]} 1357
+  {tcb_order:issue_adv_vec[10]} 1361
+  {tcb_order:issue_adv_vec[9]} 1375
+  {tcb_order:issue_adv_vec[8]} 1358
+  {tcb_order:issue_adv_vec[7]} 1348
+  {tcb_order:issue_adv_vec[6]} 1334
+  {tcb_order:issue_adv_vec[5]} 1339
+  {tcb_order:issue_adv_vec[4]} 1340
   {tcb_order:issue_adv_vec[3]} 1329
-  {tcb_order:issue_adv_vec[2]} 1323
-  {tcb_order:issue_adv_vec[1]} 1323
-  {tcb_order:issue_adv_vec[0]} 1326
-  {tcb_order:stream_busy[63]} 1254
-  {tcb_order:stream_busy[62]} 1225
-  {tcb_order:stream_busy[61]} 1275
-  {tcb_order:stream_busy[60]} 1272
+  {tcb_order:issue_adv_vec[2]} 1337
+  {tcb_order:issue_adv_vec[1]} 1343
+  {tcb_order:issue_adv_vec[0]} 1336
+  {tcb_order:stream_busy[63]} 1273
+  {tcb_order:stream_busy[62]} 1256
+  {tcb_order:stream_busy[61]} 1271
+  {tcb_order:stream_busy[60]} 1254
   {tcb_order:stream_busy[59]} 1257
-  {tcb_order:stream_busy[58]} 1258
-  {tcb_order:stream_busy[57]} 1280
-  {tcb_order:stream_busy[56]} 1277
-  {tcb_order:stream_busy[55]} 1271
-  {tcb_order:stream_busy[54]} 1256
-  {tcb_order:stream_busy[53]} 1254
-  {tcb_order:stream_busy[52]} 1261
-  {tcb_order:stream_busy[51]} 1236
-  {tcb_order:stream_busy[50]} 1265
-  {tcb_order:stream_busy[49]} 1264
-  {tcb_order:stream_busy[48]} 1251
-  {tcb_order:stream_busy[47]} 1259
-  {tcb_order:stream_busy[46]} 1254
-  {tcb_order:stream_busy[45]} 1240
-  {tcb_order:stream_busy[44]} 1252
-  {tcb_order:stream_busy[43]} 1248
-  {tcb_order:stream_busy[42]} 1277
-  {tcb_order:stream_busy[41]} 1243
-  {tcb_order:stream_busy[40]} 1267
-  {tcb_order:stream_busy[39]} 1257
-  {tcb_order:stream_busy[38]} 1247
-  {tcb_order:stream_busy[37]} 1238
-  {tcb_order:stream_busy[36]} 1251
-  {tcb_order:stream_busy[35]} 1223
-  {tcb_order:stream_busy[34]} 1235
-  {tcb_order:stream_busy[33]} 1243
-  {tcb_order:stream_busy[32]} 1242
-  {tcb_order:stream_busy[31]} 1265
-  {tcb_order:stream_busy[30]} 1258
-  {tcb_order:stream_busy[29]} 1264
-  {tcb_order:stream_busy[28]} 1256
-  {tcb_order:stream_busy[27]} 1245
-  {tcb_order:stream_busy[26]} 1258
-  {tcb_order:stream_busy[25]} 1251
-  {tcb_order:stream_busy[24]} 1261
+  {tcb_order:stream_busy[58]} 1272
+  {tcb_order:stream_busy[57]} 1237
+  {tcb_order:stream_busy[56]} 1265
+  {tcb_order:stream_busy[55]} 1264
+  {tcb_order:stream_busy[54]} 1247
+  {tcb_order:stream_busy[53]} 1255
+  {tcb_order:stream_busy[52]} 1262
+  {tcb_order:stream_busy[51]} 1247
+  {tcb_order:stream_busy[50]} 1273
+  {tcb_order:stream_busy[49]} 1265
+  {tcb_order:stream_busy[48]} 1257
+  {tcb_order:stream_busy[47]} 1260
+  {tcb_order:stream_busy[46]} 1256
+  {tcb_order:stream_busy[45]} 1270
+  {tcb_order:stream_busy[44]} 1264
+  {tcb_order:stream_busy[43]} 1253
+  {tcb_order:stream_busy[42]} 1242
+  {tcb_order:stream_busy[41]} 1253
+  {tcb_order:stream_busy[40]} 1274
+  {tcb_order:stream_busy[39]} 1268
+  {tcb_order:stream_busy[38]} 1254
+  {tcb_order:stream_busy[37]} 1231
+  {tcb_order:stream_busy[36]} 1264
+  {tcb_order:stream_busy[35]} 1254
+  {tcb_order:stream_busy[34]} 1270
+  {tcb_order:stream_busy[33]} 1268
+  {tcb_order:stream_busy[32]} 1257
+  {tcb_order:stream_busy[31]} 1255
+  {tcb_order:stream_busy[30]} 1236
+  {tcb_order:stream_busy[29]} 1239
+  {tcb_order:stream_busy[28]} 1250
+  {tcb_order:stream_busy[27]} 1249
+  {tcb_order:stream_busy[26]} 1254
+  {tcb_order:stream_busy[25]} 1254
+  {tcb_order:stream_busy[24]} 1243
   {tcb_order:stream_busy[23]} 1255
-  {tcb_order:stream_busy[22]} 1251
-  {tcb_order:stream_busy[21]} 1240
-  {tcb_order:stream_busy[20]} 1253
-  {tcb_order:stream_busy[19]} 1241
-  {tcb_order:stream_busy[18]} 1243
-  {tcb_order:stream_busy[17]} 1259
-  {tcb_order:stream_busy[16]} 1238
-  {tcb_order:stream_busy[15]} 1229
-  {tcb_order:stream_busy[14]} 1277
-  {tcb_order:stream_busy[13]} 1271
-  {tcb_order:stream_busy[12]} 1258
-  {tcb_order:stream_busy[11]} 1281
-  {tcb_order:stream_busy[10]} 1253
-  {tcb_order:stream_busy[9]} 1254
-  {tcb_order:stream_busy[8]} 1230
-  {tcb_order:stream_busy[7]} 1227
-  {tcb_order:stream_busy[6]} 1263
-  {tcb_order:stream_busy[5]} 1235
-  {tcb_order:stream_busy[4]} 1237
-  {tcb_order:stream_busy[3]} 1215
-  {tcb_order:stream_busy[2]} 1213
-  {tcb_order:stream_busy[1]} 1262
-  {tcb_order:stream_busy[0]} 1243
-  {tcb_order:ordered_mode[63]} 265
-  {tcb_order:ordered_mode[62]} 273
-  {tcb_order:ordered_mode[61]} 287
-  {tcb_order:ordered_mode[60]} 279
-  {tcb_order:ordered_mode[59]} 255
-  {tcb_order:ordered_mode[58]} 275
-  {tcb_order:ordered_mode[57]} 281
-  {tcb_order:ordered_mode[56]} 282
-  {tcb_order:ordered_mode[55]} 266
-  {tcb_order:ordered_mode[54]} 279
-  {tcb_order:ordered_mode[53]} 263
-  {tcb_order:ordered_mode[52]} 277
-  {tcb_order:ordered_mode[51]} 284
-  {tcb_order:ordered_mode[50]} 275
-  {tcb_order:ordered_mode[49]} 275
-  {tcb_order:ordered_mode[48]} 279
-  {tcb_order:ordered_mode[47]} 269
-  {tcb_order:ordered_mode[46]} 270
-  {tcb_order:ordered_mode[45]} 257
-  {tcb_order:ordered_mode[44]} 280
-  {tcb_order:ordered_mode[43]} 278
-  {tcb_order:ordered_mode[42]} 280
-  {tcb_order:ordered_mode[41]} 282
-  {tcb_order:ordered_mode[40]} 259
-  {tcb_order:ordered_mode[39]} 266
-  {tcb_order:ordered_mode[38]} 272
-  {tcb_order:ordered_mode[37]} 271
-  {tcb_order:ordered_mode[36]} 268
-  {tcb_order:ordered_mode[35]} 277
-  {tcb_order:ordered_mode[34]} 264
-  {tcb_order:ordered_mode[33]} 267
-  {tcb_order:ordered_mode[32]} 292
-  {tcb_order:ordered_mode[31]} 275
-  {tcb_order:ordered_mode[30]} 269
-  {tcb_order:ordered_mode[29]} 294
-  {tcb_order:ordered_mode[28]} 265
-  {tcb_order:ordered_mode[27]} 274
-  {tcb_order:ordered_mode[26]} 266
-  {tcb_order:ordered_mode[25]} 273
-  {tcb_order:ordered_mode[24]} 268
-  {tcb_order:ordered_mode[23]} 271
-  {tcb_order:ordered_mode[22]} 273
-  {tcb_order:ordered_mode[21]} 286
-  {tcb_order:ordered_mode[20]} 288
-  {tcb_order:ordered_mode[19]} 276
-  {tcb_order:ordered_mode[18]} 260
-  {tcb_order:ordered_mode[17]} 279
-  {tcb_order:ordered_mode[16]} 273
-  {tcb_order:ordered_mode[15]} 285
-  {tcb_order:ordered_mode[14]} 274
-  {tcb_order:ordered_mode[13]} 284
-  {tcb_order:ordered_mode[12]} 264
-  {tcb_order:ordered_mode[11]} 272
-  {tcb_order:ordered_mode[10]} 272
-  {tcb_order:ordered_mode[9]} 272
-  {tcb_order:ordered_mode[8]} 266
-  {tcb_order:ordered_mode[7]} 268
-  {tcb_order:ordered_mode[6]} 263
-  {tcb_order:ordered_mode[5]} 260
-  {tcb_order:ordered_mode[4]} 257
-  {tcb_order:ordered_mode[3]} 295
-  {tcb_order:ordered_mode[2]} 265
-  {tcb_order:ordered_mode[1]} 284
-  {tcb_order:ordered_mode[0]} 265
-  {tcb_order:ctx_rd_stream[5]} 290
+  {tcb_order:stream_busy[22]} 1241
+  {tcb_order:stream_busy[21]} 1252
+  {tcb_order:stream_busy[20]} 1243
+  {tcb_order:stream_busy[19]} 1229
+  {tcb_order:stream_busy[18]} 1261
+  {tcb_order:stream_busy[17]} 1238
+  {tcb_order:stream_busy[16]} 1249
+  {tcb_order:stream_busy[15]} 1270
+  {tcb_order:stream_busy[14]} 1257
+  {tcb_order:stream_busy[13]} 1259
+  {tcb_order:stream_busy[12]} 1252
+  {tcb_order:stream_busy[11]} 1249
+  {tcb_order:stream_busy[10]} 1266
+  {tcb_order:stream_busy[9]} 1245
+  {tcb_order:stream_busy[8]} 1238
+  {tcb_order:stream_busy[7]} 1269
+  {tcb_order:stream_busy[6]} 1278
+  {tcb_order:stream_busy[5]} 1253
+  {tcb_order:stream_busy[4]} 1274
+  {tcb_order:stream_busy[3]} 1291
+  {tcb_order:stream_busy[2]} 1272
+  {tcb_order:stream_busy[1]} 1273
+  {tcb_order:stream_busy[0]} 1266
+  {tcb_order:ordered_mode[63]} 290
+  {tcb_order:ordered_mode[62]} 274
+  {tcb_order:ordered_mode[61]} 264
+  {tcb_order:ordered_mode[60]} 272
+  {tcb_order:ordered_mode[59]} 289
+  {tcb_order:ordered_mode[58]} 279
+  {tcb_order:ordered_mode[57]} 278
+  {tcb_order:ordered_mode[56]} 275
+  {tcb_order:ordered_mode[55]} 279
+  {tcb_order:ordered_mode[54]} 268
+  {tcb_order:ordered_mode[53]} 273
+  {tcb_order:ordered_mode[52]} 274
+  {tcb_order:ordered_mode[51]} 287
+  {tcb_order:ordered_mode[50]} 284
+  {tcb_order:ordered_mode[49]} 262
+  {tcb_order:ordered_mode[48]} 280
+  {tcb_order:ordered_mode[47]} 288
+  {tcb_order:ordered_mode[46]} 269
+  {tcb_order:ordered_mode[45]} 282
+  {tcb_order:ordered_mode[44]} 292
+  {tcb_order:ordered_mode[43]} 279
+  {tcb_order:ordered_mode[42]} 279
+  {tcb_order:ordered_mode[41]} 271
+  {tcb_order:ordered_mode[40]} 267
+  {tcb_order:ordered_mode[39]} 284
+  {tcb_order:ordered_mode[38]} 280
+  {tcb_order:ordered_mode[37]} 260
+  {tcb_order:ordered_mode[36]} 276
+  {tcb_order:ordered_mode[35]} 285
+  {tcb_order:ordered_mode[34]} 286
+  {tcb_order:ordered_mode[33]} 278
+  {tcb_order:ordered_mode[32]} 293
+  {tcb_order:ordered_mode[31]} 274
+  {tcb_order:ordered_mode[30]} 278
+  {tcb_order:ordered_mode[29]} 274
+  {tcb_order:ordered_mode[28]} 276
+  {tcb_order:ordered_mode[27]} 283
+  {tcb_order:ordered_mode[26]} 280
+  {tcb_order:ordered_mode[25]} 283
+  {tcb_order:ordered_mode[24]} 282
+  {tcb_order:ordered_mode[23]} 283
+  {tcb_order:ordered_mode[22]} 277
+  {tcb_order:ordered_mode[21]} 287
+  {tcb_order:ordered_mode[20]} 262
+  {tcb_order:ordered_mode[19]} 282
+  {tcb_order:ordered_mode[18]} 275
+  {tcb_order:ordered_mode[17]} 280
+  {tcb_order:ordered_mode[16]} 276
+  {tcb_order:ordered_mode[15]} 262
+  {tcb_order:ordered_mode[14]} 284
+  {tcb_order:ordered_mode[13]} 285
+  {tcb_order:ordered_mode[12]} 279
+  {tcb_order:ordered_mode[11]} 282
+  {tcb_order:ordered_mode[10]} 268
+  {tcb_order:ordered_mode[9]} 285
+  {tcb_order:ordered_mode[8]} 286
+  {tcb_order:ordered_mode[7]} 288
+  {tcb_order:ordered_mode[6]} 276
+  {tcb_order:ordered_mode[5]} 271
+  {tcb_order:ordered_mode[4]} 282
+  {tcb_order:ordered_mode[3]} 293
+  {tcb_order:ordered_mode[2]} 269
+  {tcb_order:ordered_mode[1]} 286
+  {tcb_order:ordered_mode[0]} 285
+  {tcb_order:ctx_rd_stream[5]} 292
   {tcb_order:ctx_rd_stream[4]} 291
-  {tcb_order:ctx_rd_stream[3]} 289
-  {tcb_order:ctx_rd_stream[2]} 298
-  {tcb_order:ctx_rd_stream[1]} 293
-  {tcb_order:ctx_rd_stream[0]} 299
-  {tcb_order:ctx_rd_base[8]} 1937
-  {tcb_order:ctx_rd_base[7]} 1913
-  {tcb_order:ctx_rd_base[6]} 1927
-  {tcb_order:ctx_rd_base[5]} 1932
-  {tcb_order:ctx_rd_base[4]} 1956
-  {tcb_order:ctx_rd_base[3]} 1936
-  {tcb_order:ctx_rd_base[2]} 1914
-  {tcb_order:ctx_rd_base[1]} 1925
-  {tcb_order:ctx_rd_base[0]} 1925
-  {tcb_order:ctx_rd_size_log2[3]} 1911
-  {tcb_order:ctx_rd_size_log2[2]} 1914
-  {tcb_order:ctx_rd_size_log2[1]} 1924
-  {tcb_order:ctx_rd_size_log2[0]} 1954
-  {tcb_order:alloc_ptr_bus[575]} 949
-  {tcb_order:alloc_ptr_bus[574]} 935
-  {tcb_order:alloc_ptr_bus[573]} 914
-  {tcb_order:alloc_ptr_bus[572]} 893
-  {tcb_order:alloc_ptr_bus[571]} 869
-  {tcb_order:alloc_ptr_bus[570]} 848
-  {tcb_order:alloc_ptr_bus[569]} 817
-  {tcb_order:alloc_ptr_bus[568]} 798
-  {tcb_order:alloc_ptr_bus[567]} 811
-  {tcb_order:alloc_ptr_bus[566]} 921
-  {tcb_order:alloc_ptr_bus[565]} 903
-  {tcb_order:alloc_ptr_bus[564]} 890
-  {tcb_order:alloc_ptr_bus[563]} 874
-  {tcb_order:alloc_ptr_bus[562]} 844
-  {tcb_order:alloc_ptr_bus[561]} 822
-  {tcb_order:alloc_ptr_bus[560]} 794
-  {tcb_order:alloc_ptr_bus[559]} 776
-  {tcb_order:alloc_ptr_bus[558]} 799
-  {tcb_order:alloc_ptr_bus[557]} 918
-  {tcb_order:alloc_ptr_bus[556]} 910
-  {tcb_order:alloc_ptr_bus[555]} 887
-  {tcb_order:alloc_ptr_bus[554]} 864
-  {tcb_order:alloc_ptr_bus[553]} 842
-  {tcb_order:alloc_ptr_bus[552]} 819
-  {tcb_order:alloc_ptr_bus[551]} 791
-  {tcb_order:alloc_ptr_bus[550]} 774
-  {tcb_order:alloc_ptr_bus[549]} 796
-  {tcb_order:alloc_ptr_bus[548]} 945
-  {tcb_order:alloc_ptr_bus[547]} 929
-  {tcb_order:alloc_ptr_bus[546]} 911
-  {tcb_order:alloc_ptr_bus[545]} 891
-  {tcb_order:alloc_ptr_bus[544]} 861
-  {tcb_order:alloc_ptr_bus[543]} 849
-  {tcb_order:alloc_ptr_bus[542]} 817
-  {tcb_order:alloc_ptr_bus[541]} 797
-  {tcb_order:alloc_ptr_bus[540]} 808
-  {tcb_order:alloc_ptr_bus[539]} 931
-  {tcb_order:alloc_ptr_bus[538]} 909
-  {tcb_order:alloc_ptr_bus[537]} 900
-  {tcb_order:alloc_ptr_bus[536]} 877
-  {tcb_order:alloc_ptr_bus[535]} 855
-  {tcb_order:alloc_ptr_bus[534]} 832
-  {tcb_order:alloc_ptr_bus[533]} 804
-  {tcb_order:alloc_ptr_bus[532]} 787
-  {tcb_order:alloc_ptr_bus[531]} 809
-  {tcb_order:alloc_ptr_bus[530]} 949
-  {tcb_order:alloc_ptr_bus[529]} 928
-  {tcb_order:alloc_ptr_bus[528]} 918
-  {tcb_order:alloc_ptr_bus[527]} 895
-  {tcb_order:alloc_ptr_bus[526]} 871
-  {tcb_order:alloc_ptr_bus[525]} 829
-  {tcb_order:alloc_ptr_bus[524]} 806
-  {tcb_order:alloc_ptr_bus[523]} 786
-  {tcb_order:alloc_ptr_bus[522]} 808
-  {tcb_order:alloc_ptr_bus[521]} 931
-  {tcb_order:alloc_ptr_bus[520]} 909
-  {tcb_order:alloc_ptr_bus[519]} 902
-  {tcb_order:alloc_ptr_bus[518]} 879
-  {tcb_order:alloc_ptr_bus[517]} 858
-  {tcb_order:alloc_ptr_bus[516]} 834
-  {tcb_order:alloc_ptr_bus[515]} 803
-  {tcb_order:alloc_ptr_bus[514]} 779
-  {tcb_order:alloc_ptr_bus[513]} 803
-  {tcb_order:alloc_ptr_bus[512]} 951
-  {tcb_order:alloc_ptr_bus[511]} 926
-  {tcb_order:alloc_ptr_bus[510]} 915
-  {tcb_order:alloc_ptr_bus[509]} 892
-  {tcb_order:alloc_ptr_bus[508]} 869
-  {tcb_order:alloc_ptr_bus[507]} 847
-  {tcb_order:alloc_ptr_bus[506]} 818
-  {tcb_order:alloc_ptr_bus[505]} 801
-  {tcb_order:alloc_ptr_bus[504]} 823
-  {tcb_order:alloc_ptr_bus[503]} 934
-  {tcb_order:alloc_ptr_bus[502]} 927
-  {tcb_order:alloc_ptr_bus[501]} 903
-  {tcb_order:alloc_ptr_bus[500]} 880
-  {tcb_order:alloc_ptr_bus[499]} 857
-  {tcb_order:alloc_ptr_bus[498]} 814
-  {tcb_order:alloc_ptr_bus[497]} 792
-  {tcb_order:alloc_ptr_bus[496]} 772
-  {tcb_order:alloc_ptr_bus[495]} 795
-  {tcb_order:alloc_ptr_bus[494]} 942
-  {tcb_order:alloc_ptr_bus[493]} 928
-  {tcb_order:alloc_ptr_bus[492]} 896
-  {tcb_order:alloc_ptr_bus[491]} 892
-  {tcb_order:alloc_ptr_bus[490]} 865
-  {tcb_order:alloc_ptr_bus[489]} 858
-  {tcb_order:alloc_ptr_bus[488]} 834
-  {tcb_order:alloc_ptr_bus[487]} 817
-  {tcb_order:alloc_ptr_bus[486]} 828
-  {tcb_order:alloc_ptr_bus[485]} 966
-  {tcb_order:alloc_ptr_bus[484]} 957
-  {tcb_order:alloc_ptr_bus[483]} 936
-  {tcb_order:alloc_ptr_bus[482]} 914
-  {tcb_order:alloc_ptr_bus[481]} 890
-  {tcb_order:alloc_ptr_bus[480]} 865
-  {tcb_order:alloc_ptr_bus[479]} 833
-  {tcb_order:alloc_ptr_bus[478]} 821
-  {tcb_order:alloc_ptr_bus[477]} 833
-  {tcb_order:alloc_ptr_bus[476]} 939
-  {tcb_order:alloc_ptr_bus[475]} 930
-  {tcb_order:alloc_ptr_bus[474]} 909
-  {tcb_order:alloc_ptr_bus[473]} 885
-  {tcb_order:alloc_ptr_bus[472]} 864
-  {tcb_order:alloc_ptr_bus[471]} 837
-  {tcb_order:alloc_ptr_bus[470]} 813
-  {tcb_order:alloc_ptr_bus[469]} 793
-  {tcb_order:alloc_ptr_bus[468]} 802
-  {tcb_order:alloc_ptr_bus[467]} 949
-  {tcb_order:alloc_ptr_bus[466]} 927
-  {tcb_order:alloc_ptr_bus[465]} 920
-  {tcb_order:alloc_ptr_bus[464]} 896
-  {tcb_order:alloc_ptr_bus[463]} 873
-  {tcb_order:alloc_ptr_bus[462]} 851
-  {tcb_order:alloc_ptr_bus[461]} 823
-  {tcb_order:alloc_ptr_bus[460]} 803
-  {tcb_order:alloc_ptr_bus[459]} 818
-  {tcb_order:alloc_ptr_bus[458]} 958
-  {tcb_order:alloc_ptr_bus[457]} 946
-  {tcb_order:alloc_ptr_bus[456]} 928
-  {tcb_order:alloc_ptr_bus[455]} 907
-  {tcb_order:alloc_ptr_bus[454]} 874
-  {tcb_order:alloc_ptr_bus[453]} 862
-  {tcb_order:alloc_ptr_bus[452]} 835
-  {tcb_order:alloc_ptr_bus[451]} 816
-  {tcb_order:alloc_ptr_bus[450]} 825
-  {tcb_order:alloc_ptr_bus[449]} 903
-  {tcb_order:alloc_ptr_bus[448]} 891
-  {tcb_order:alloc_ptr_bus[447]} 870
-  {tcb_order:alloc_ptr_bus[446]} 849
-  {tcb_order:alloc_ptr_bus[445]} 819
-  {tcb_order:alloc_ptr_bus[444]} 808
-  {tcb_order:alloc_ptr_bus[443]} 776
-  {tcb_order:alloc_ptr_bus[442]} 755
-  {tcb_order:alloc_ptr_bus[441]} 769
-  {tcb_order:alloc_ptr_bus[440]} 960
-  {tcb_order:alloc_ptr_bus[439]} 952
-  {tcb_order:alloc_ptr_bus[438]} 930
-  {tcb_order:alloc_ptr_bus[437]} 906
-  {tcb_order:alloc_ptr_bus[436]} 877
-  {tcb_order:alloc_ptr_bus[435]} 862
-  {tcb_order:alloc_ptr_bus[434]} 834
-  {tcb_order:alloc_ptr_bus[433]} 815
-  {tcb_order:alloc_ptr_bus[432]} 828
-  {tcb_order:alloc_ptr_bus[431]} 910
-  {tcb_order:alloc_ptr_bus[430]} 899
-  {tcb_order:alloc_ptr_bus[429]} 881
-  {tcb_order:alloc_ptr_bus[428]} 856
-  {tcb_order:alloc_ptr_bus[427]} 834
+  {tcb_order:ctx_rd_stream[3]} 275
+  {tcb_order:ctx_rd_stream[2]} 299
+  {tcb_order:ctx_rd_stream[1]} 287
+  {tcb_order:ctx_rd_stream[0]} 285
+  {tcb_order:ctx_rd_base[8]} 1895
+  {tcb_order:ctx_rd_base[7]} 1889
+  {tcb_order:ctx_rd_base[6]} 1890
+  {tcb_order:ctx_rd_base[5]} 1899
+  {tcb_order:ctx_rd_base[4]} 1896
+  {tcb_order:ctx_rd_base[3]} 1882
+  {tcb_order:ctx_rd_base[2]} 1901
+  {tcb_order:ctx_rd_base[1]} 1899
+  {tcb_order:ctx_rd_base[0]} 1906
+  {tcb_order:ctx_rd_size_log2[3]} 1897
+  {tcb_order:ctx_rd_size_log2[2]} 1908
+  {tcb_order:ctx_rd_size_log2[1]} 1885
+  {tcb_order:ctx_rd_size_log2[0]} 1900
+  {tcb_order:alloc_ptr_bus[575]} 928
+  {tcb_order:alloc_ptr_bus[574]} 915
+  {tcb_order:alloc_ptr_bus[573]} 897
+  {tcb_order:alloc_ptr_bus[572]} 878
+  {tcb_order:alloc_ptr_bus[571]} 855
+  {tcb_order:alloc_ptr_bus[570]} 833
+  {tcb_order:alloc_ptr_bus[569]} 804
+  {tcb_order:alloc_ptr_bus[568]} 785
+  {tcb_order:alloc_ptr_bus[567]} 798
+  {tcb_order:alloc_ptr_bus[566]} 969
+  {tcb_order:alloc_ptr_bus[565]} 944
+  {tcb_order:alloc_ptr_bus[564]} 938
+  {tcb_order:alloc_ptr_bus[563]} 915
+  {tcb_order:alloc_ptr_bus[562]} 892
+  {tcb_order:alloc_ptr_bus[561]} 870
+  {tcb_order:alloc_ptr_bus[560]} 847
+  {tcb_order:alloc_ptr_bus[559]} 828
+  {tcb_order:alloc_ptr_bus[558]} 841
+  {tcb_order:alloc_ptr_bus[557]} 921
+  {tcb_order:alloc_ptr_bus[556]} 913
+  {tcb_order:alloc_ptr_bus[555]} 891
+  {tcb_order:alloc_ptr_bus[554]} 867
+  {tcb_order:alloc_ptr_bus[553]} 846
+  {tcb_order:alloc_ptr_bus[552]} 823
+  {tcb_order:alloc_ptr_bus[551]} 801
+  {tcb_order:alloc_ptr_bus[550]} 783
+  {tcb_order:alloc_ptr_bus[549]} 806
+  {tcb_order:alloc_ptr_bus[548]} 952
+  {tcb_order:alloc_ptr_bus[547]} 930
+  {tcb_order:alloc_ptr_bus[546]} 923
+  {tcb_order:alloc_ptr_bus[545]} 899
+  {tcb_order:alloc_ptr_bus[544]} 879
+  {tcb_order:alloc_ptr_bus[543]} 854
+  {tcb_order:alloc_ptr_bus[542]} 827
+  {tcb_order:alloc_ptr_bus[541]} 807
+  {tcb_order:alloc_ptr_bus[540]} 817
+  {tcb_order:alloc_ptr_bus[539]} 956
+  {tcb_order:alloc_ptr_bus[538]} 937
+  {tcb_order:alloc_ptr_bus[537]} 926
+  {tcb_order:alloc_ptr_bus[536]} 902
+  {tcb_order:alloc_ptr_bus[535]} 880
+  {tcb_order:alloc_ptr_bus[534]} 858
+  {tcb_order:alloc_ptr_bus[533]} 829
+  {tcb_order:alloc_ptr_bus[532]} 812
+  {tcb_order:alloc_ptr_bus[531]} 834
+  {tcb_order:alloc_ptr_bus[530]} 954
+  {tcb_order:alloc_ptr_bus[529]} 932
+  {tcb_order:alloc_ptr_bus[528]} 926
+  {tcb_order:alloc_ptr_bus[527]} 904
+  {tcb_order:alloc_ptr_bus[526]} 883
+  {tcb_order:alloc_ptr_bus[525]} 838
+  {tcb_order:alloc_ptr_bus[524]} 815
+  {tcb_order:alloc_ptr_bus[523]} 795
+  {tcb_order:alloc_ptr_bus[522]} 818
+  {tcb_order:alloc_ptr_bus[521]} 949
+  {tcb_order:alloc_ptr_bus[520]} 936
+  {tcb_order:alloc_ptr_bus[519]} 915
+  {tcb_order:alloc_ptr_bus[518]} 894
+  {tcb_order:alloc_ptr_bus[517]} 868
+  {tcb_order:alloc_ptr_bus[516]} 853
+  {tcb_order:alloc_ptr_bus[515]} 821
+  {tcb_order:alloc_ptr_bus[514]} 801
+  {tcb_order:alloc_ptr_bus[513]} 815
+  {tcb_order:alloc_ptr_bus[512]} 914
+  {tcb_order:alloc_ptr_bus[511]} 902
+  {tcb_order:alloc_ptr_bus[510]} 880
+  {tcb_order:alloc_ptr_bus[509]} 859
+  {tcb_order:alloc_ptr_bus[508]} 831
+  {tcb_order:alloc_ptr_bus[507]} 819
+  {tcb_order:alloc_ptr_bus[506]} 786
+  {tcb_order:alloc_ptr_bus[505]} 766
+  {tcb_order:alloc_ptr_bus[504]} 781
+  {tcb_order:alloc_ptr_bus[503]} 923
+  {tcb_order:alloc_ptr_bus[502]} 897
+  {tcb_order:alloc_ptr_bus[501]} 875
+  {tcb_order:alloc_ptr_bus[500]} 857
+  {tcb_order:alloc_ptr_bus[499]} 834
+  {tcb_order:alloc_ptr_bus[498]} 803
+  {tcb_order:alloc_ptr_bus[497]} 778
+  {tcb_order:alloc_ptr_bus[496]} 758
+  {tcb_order:alloc_ptr_bus[495]} 772
+  {tcb_order:alloc_ptr_bus[494]} 933
+  {tcb_order:alloc_ptr_bus[493]} 926
+  {tcb_order:alloc_ptr_bus[492]} 897
+  {tcb_order:alloc_ptr_bus[491]} 874
+  {tcb_order:alloc_ptr_bus[490]} 864
+  {tcb_order:alloc_ptr_bus[489]} 855
+  {tcb_order:alloc_ptr_bus[488]} 830
+  {tcb_order:alloc_ptr_bus[487]} 813
+  {tcb_order:alloc_ptr_bus[486]} 836
+  {tcb_order:alloc_ptr_bus[485]} 926
+  {tcb_order:alloc_ptr_bus[484]} 914
+  {tcb_order:alloc_ptr_bus[483]} 897
+  {tcb_order:alloc_ptr_bus[482]} 875
+  {tcb_order:alloc_ptr_bus[481]} 835
+  {tcb_order:alloc_ptr_bus[480]} 832
+  {tcb_order:alloc_ptr_bus[479]} 812
+  {tcb_order:alloc_ptr_bus[478]} 817
+  {tcb_order:alloc_ptr_bus[477]} 793
+  {tcb_order:alloc_ptr_bus[476]} 917
+  {tcb_order:alloc_ptr_bus[475]} 908
+  {tcb_order:alloc_ptr_bus[474]} 866
+  {tcb_order:alloc_ptr_bus[473]} 857
+  {tcb_order:alloc_ptr_bus[472]} 844
+  {tcb_order:alloc_ptr_bus[471]} 838
+  {tcb_order:alloc_ptr_bus[470]} 810
+  {tcb_order:alloc_ptr_bus[469]} 792
+  {tcb_order:alloc_ptr_bus[468]} 807
+  {tcb_order:alloc_ptr_bus[467]} 932
+  {tcb_order:alloc_ptr_bus[466]} 912
+  {tcb_order:alloc_ptr_bus[465]} 901
+  {tcb_order:alloc_ptr_bus[464]} 878
+  {tcb_order:alloc_ptr_bus[463]} 855
+  {tcb_order:alloc_ptr_bus[462]} 833
+  {tcb_order:alloc_ptr_bus[461]} 805
+  {tcb_order:alloc_ptr_bus[460]} 787
+  {tcb_order:alloc_ptr_bus[459]} 809
+  {tcb_order:alloc_ptr_bus[458]} 903
+  {tcb_order:alloc_ptr_bus[457]} 894
+  {tcb_order:alloc_ptr_bus[456]} 872
+  {tcb_order:alloc_ptr_bus[455]} 849
+  {tcb_order:alloc_ptr_bus[454]} 826
+  {tcb_order:alloc_ptr_bus[453]} 804
+  {tcb_order:alloc_ptr_bus[452]} 775
+  {tcb_order:alloc_ptr_bus[451]} 758
+  {tcb_order:alloc_ptr_bus[450]} 780
+  {tcb_order:alloc_ptr_bus[449]} 965
+  {tcb_order:alloc_ptr_bus[448]} 939
+  {tcb_order:alloc_ptr_bus[447]} 919
+  {tcb_order:alloc_ptr_bus[446]} 909
+  {tcb_order:alloc_ptr_bus[445]} 890
+  {tcb_order:alloc_ptr_bus[444]} 865
+  {tcb_order:alloc_ptr_bus[443]} 835
+  {tcb_order:alloc_ptr_bus[442]} 818
+  {tcb_order:alloc_ptr_bus[441]} 839
+  {tcb_order:alloc_ptr_bus[440]} 916
+  {tcb_order:alloc_ptr_bus[439]} 901
+  {tcb_order:alloc_ptr_bus[438]} 887
+  {tcb_order:alloc_ptr_bus[437]} 864
+  {tcb_order:alloc_ptr_bus[436]} 841
+  {tcb_order:alloc_ptr_bus[435]} 819
+  {tcb_order:alloc_ptr_bus[434]} 791
+  {tcb_order:alloc_ptr_bus[433]} 771
+  {tcb_order:alloc_ptr_bus[432]} 782
+  {tcb_order:alloc_ptr_bus[431]} 911
+  {tcb_order:alloc_ptr_bus[430]} 891
+  {tcb_order:alloc_ptr_bus[429]} 880
+  {tcb_order:alloc_ptr_bus[428]} 857
+  {tcb_order:alloc_ptr_bus[427]} 835
   {tcb_order:alloc_ptr_bus[426]} 812
-  {tcb_order:alloc_ptr_bus[425]} 783
-  {tcb_order:alloc_ptr_bus[424]} 766
-  {tcb_order:alloc_ptr_bus[423]} 788
-  {tcb_order:alloc_ptr_bus[422]} 954
-  {tcb_order:alloc_ptr_bus[421]} 942
-  {tcb_order:alloc_ptr_bus[420]} 924
-  {tcb_order:alloc_ptr_bus[419]} 904
-  {tcb_order:alloc_ptr_bus[418]} 882
-  {tcb_order:alloc_ptr_bus[417]} 859
-  {tcb_order:alloc_ptr_bus[416]} 833
-  {tcb_order:alloc_ptr_bus[415]} 814
-  {tcb_order:alloc_ptr_bus[414]} 826
-  {tcb_order:alloc_ptr_bus[413]} 957
-  {tcb_order:alloc_ptr_bus[412]} 942
-  {tcb_order:alloc_ptr_bus[411]} 936
-  {tcb_order:alloc_ptr_bus[410]} 911
-  {tcb_order:alloc_ptr_bus[409]} 888
-  {tcb_order:alloc_ptr_bus[408]} 845
-  {tcb_order:alloc_ptr_bus[407]} 822
-  {tcb_order:alloc_ptr_bus[406]} 801
-  {tcb_order:alloc_ptr_bus[405]} 825
-  {tcb_order:alloc_ptr_bus[404]} 933
-  {tcb_order:alloc_ptr_bus[403]} 922
-  {tcb_order:alloc_ptr_bus[402]} 902
-  {tcb_order:alloc_ptr_bus[401]} 879
-  {tcb_order:alloc_ptr_bus[400]} 857
+  {tcb_order:alloc_ptr_bus[425]} 784
+  {tcb_order:alloc_ptr_bus[424]} 767
+  {tcb_order:alloc_ptr_bus[423]} 787
+  {tcb_order:alloc_ptr_bus[422]} 922
+  {tcb_order:alloc_ptr_bus[421]} 910
+  {tcb_order:alloc_ptr_bus[420]} 893
+  {tcb_order:alloc_ptr_bus[419]} 868
+  {tcb_order:alloc_ptr_bus[418]} 849
+  {tcb_order:alloc_ptr_bus[417]} 823
+  {tcb_order:alloc_ptr_bus[416]} 794
+  {tcb_order:alloc_ptr_bus[415]} 777
+  {tcb_order:alloc_ptr_bus[414]} 799
+  {tcb_order:alloc_ptr_bus[413]} 937
+  {tcb_order:alloc_ptr_bus[412]} 915
+  {tcb_order:alloc_ptr_bus[411]} 906
+  {tcb_order:alloc_ptr_bus[410]} 882
+  {tcb_order:alloc_ptr_bus[409]} 859
+  {tcb_order:alloc_ptr_bus[408]} 817
+  {tcb_order:alloc_ptr_bus[407]} 794
+  {tcb_order:alloc_ptr_bus[406]} 774
+  {tcb_order:alloc_ptr_bus[405]} 797
+  {tcb_order:alloc_ptr_bus[404]} 937
+  {tcb_order:alloc_ptr_bus[403]} 923
+  {tcb_order:alloc_ptr_bus[402]} 903
+  {tcb_order:alloc_ptr_bus[401]} 881
+  {tcb_order:alloc_ptr_bus[400]} 851
   {tcb_order:alloc_ptr_bus[399]} 835
-  {tcb_order:alloc_ptr_bus[398]} 807
-  {tcb_order:alloc_ptr_bus[397]} 788
-  {tcb_order:alloc_ptr_bus[396]} 801
-  {tcb_order:alloc_ptr_bus[395]} 913
-  {tcb_order:alloc_ptr_bus[394]} 905
-  {tcb_order:alloc_ptr_bus[393]} 884
-  {tcb_order:alloc_ptr_bus[392]} 859
-  {tcb_order:alloc_ptr_bus[391]} 838
-  {tcb_order:alloc_ptr_bus[390]} 814
-  {tcb_order:alloc_ptr_bus[389]} 786
-  {tcb_order:alloc_ptr_bus[388]} 768
-  {tcb_order:alloc_ptr_bus[387]} 791
-  {tcb_order:alloc_ptr_bus[386]} 934
-  {tcb_order:alloc_ptr_bus[385]} 926
-  {tcb_order:alloc_ptr_bus[384]} 900
-  {tcb_order:alloc_ptr_bus[383]} 883
-  {tcb_order:alloc_ptr_bus[382]} 863
-  {tcb_order:alloc_ptr_bus[381]} 824
-  {tcb_order:alloc_ptr_bus[380]} 802
-  {tcb_order:alloc_ptr_bus[379]} 782
-  {tcb_order:alloc_ptr_bus[378]} 800
-  {tcb_order:alloc_ptr_bus[377]} 953
-  {tcb_order:alloc_ptr_bus[376]} 931
-  {tcb_order:alloc_ptr_bus[375]} 922
-  {tcb_order:alloc_ptr_bus[374]} 898
-  {tcb_order:alloc_ptr_bus[373]} 876
-  {tcb_order:alloc_ptr_bus[372]} 833
-  {tcb_order:alloc_ptr_bus[371]} 810
-  {tcb_order:alloc_ptr_bus[370]} 789
-  {tcb_order:alloc_ptr_bus[369]} 812
-  {tcb_order:alloc_ptr_bus[368]} 927
-  {tcb_order:alloc_ptr_bus[367]} 915
-  {tcb_order:alloc_ptr_bus[366]} 896
-  {tcb_order:alloc_ptr_bus[365]} 873
-  {tcb_order:alloc_ptr_bus[364]} 850
-  {tcb_order:alloc_ptr_bus[363]} 828
-  {tcb_order:alloc_ptr_bus[362]} 800
-  {tcb_order:alloc_ptr_bus[361]} 781
-  {tcb_order:alloc_ptr_bus[360]} 792
-  {tcb_order:alloc_ptr_bus[359]} 929
-  {tcb_order:alloc_ptr_bus[358]} 907
-  {tcb_order:alloc_ptr_bus[357]} 900
-  {tcb_order:alloc_ptr_bus[356]} 877
-  {tcb_order:alloc_ptr_bus[355]} 854
-  {tcb_order:alloc_ptr_bus[354]} 832
-  {tcb_order:alloc_ptr_bus[353]} 804
-  {tcb_order:alloc_ptr_bus[352]} 784
-  {tcb_order:alloc_ptr_bus[351]} 798
-  {tcb_order:alloc_ptr_bus[350]} 951
-  {tcb_order:alloc_ptr_bus[349]} 940
-  {tcb_order:alloc_ptr_bus[348]} 920
-  {tcb_order:alloc_ptr_bus[347]} 897
-  {tcb_order:alloc_ptr_bus[346]} 857
-  {tcb_order:alloc_ptr_bus[345]} 854
-  {tcb_order:alloc_ptr_bus[344]} 834
-  {tcb_order:alloc_ptr_bus[343]} 819
-  {tcb_order:alloc_ptr_bus[342]} 815
-  {tcb_order:alloc_ptr_bus[341]} 912
-  {tcb_order:alloc_ptr_bus[340]} 892
-  {tcb_order:alloc_ptr_bus[339]} 881
-  {tcb_order:alloc_ptr_bus[338]} 858
-  {tcb_order:alloc_ptr_bus[337]} 836
-  {tcb_order:alloc_ptr_bus[336]} 813
-  {tcb_order:alloc_ptr_bus[335]} 785
-  {tcb_order:alloc_ptr_bus[334]} 768
-  {tcb_order:alloc_ptr_bus[333]} 789
-  {tcb_order:alloc_ptr_bus[332]} 931
-  {tcb_order:alloc_ptr_bus[331]} 903
-  {tcb_order:alloc_ptr_bus[330]} 900
-  {tcb_order:alloc_ptr_bus[329]} 879
-  {tcb_order:alloc_ptr_bus[328]} 852
-  {tcb_order:alloc_ptr_bus[327]} 830
-  {tcb_order:alloc_ptr_bus[326]} 803
-  {tcb_order:alloc_ptr_bus[325]} 783
-  {tcb_order:alloc_ptr_bus[324]} 800
-  {tcb_order:alloc_ptr_bus[323]} 928
-  {tcb_order:alloc_ptr_bus[322]} 911
-  {tcb_order:alloc_ptr_bus[321]} 898
-  {tcb_order:alloc_ptr_bus[320]} 874
-  {tcb_order:alloc_ptr_bus[319]} 852
-  {tcb_order:alloc_ptr_bus[318]} 830
-  {tcb_order:alloc_ptr_bus[317]} 801
-  {tcb_order:alloc_ptr_bus[316]} 784
-  {tcb_order:alloc_ptr_bus[315]} 807
-  {tcb_order:alloc_ptr_bus[314]} 921
-  {tcb_order:alloc_ptr_bus[313]} 899
-  {tcb_order:alloc_ptr_bus[312]} 890
-  {tcb_order:alloc_ptr_bus[311]} 867
-  {tcb_order:alloc_ptr_bus[310]} 845
-  {tcb_order:alloc_ptr_bus[309]} 822
-  {tcb_order:alloc_ptr_bus[308]} 794
-  {tcb_order:alloc_ptr_bus[307]} 777
-  {tcb_order:alloc_ptr_bus[306]} 800
-  {tcb_order:alloc_ptr_bus[305]} 919
-  {tcb_order:alloc_ptr_bus[304]} 911
-  {tcb_order:alloc_ptr_bus[303]} 889
-  {tcb_order:alloc_ptr_bus[302]} 866
-  {tcb_order:alloc_ptr_bus[301]} 845
-  {tcb_order:alloc_ptr_bus[300]} 821
-  {tcb_order:alloc_ptr_bus[299]} 797
-  {tcb_order:alloc_ptr_bus[298]} 782
-  {tcb_order:alloc_ptr_bus[297]} 804
-  {tcb_order:alloc_ptr_bus[296]} 958
-  {tcb_order:alloc_ptr_bus[295]} 936
-  {tcb_order:alloc_ptr_bus[294]} 933
-  {tcb_order:alloc_ptr_bus[293]} 904
-  {tcb_order:alloc_ptr_bus[292]} 883
-  {tcb_order:alloc_ptr_bus[291]} 860
-  {tcb_order:alloc_ptr_bus[290]} 836
-  {tcb_order:alloc_ptr_bus[289]} 821
-  {tcb_order:alloc_ptr_bus[288]} 843
-  {tcb_order:alloc_ptr_bus[287]} 954
-  {tcb_order:alloc_ptr_bus[286]} 939
-  {tcb_order:alloc_ptr_bus[285]} 918
-  {tcb_order:alloc_ptr_bus[284]} 897
-  {tcb_order:alloc_ptr_bus[283]} 872
-  {tcb_order:alloc_ptr_bus[282]} 851
-  {tcb_order:alloc_ptr_bus[281]} 821
-  {tcb_order:alloc_ptr_bus[280]} 802
-  {tcb_order:alloc_ptr_bus[279]} 815
-  {tcb_order:alloc_ptr_bus[278]} 921
-  {tcb_order:alloc_ptr_bus[277]} 910
-  {tcb_order:alloc_ptr_bus[276]} 886
-  {tcb_order:alloc_ptr_bus[275]} 871
-  {tcb_order:alloc_ptr_bus[274]} 848
-  {tcb_order:alloc_ptr_bus[273]} 826
-  {tcb_order:alloc_ptr_bus[272]} 798
-  {tcb_order:alloc_ptr_bus[271]} 779
-  {tcb_order:alloc_ptr_bus[270]} 802
+  {tcb_order:alloc_ptr_bus[398]} 805
+  {tcb_order:alloc_ptr_bus[397]} 786
+  {tcb_order:alloc_ptr_bus[396]} 799
+  {tcb_order:alloc_ptr_bus[395]} 932
+  {tcb_order:alloc_ptr_bus[394]} 910
+  {tcb_order:alloc_ptr_bus[393]} 901
+  {tcb_order:alloc_ptr_bus[392]} 878
+  {tcb_order:alloc_ptr_bus[391]} 859
+  {tcb_order:alloc_ptr_bus[390]} 833
+  {tcb_order:alloc_ptr_bus[389]} 805
+  {tcb_order:alloc_ptr_bus[388]} 787
+  {tcb_order:alloc_ptr_bus[387]} 809
+  {tcb_order:alloc_ptr_bus[386]} 911
+  {tcb_order:alloc_ptr_bus[385]} 893
+  {tcb_order:alloc_ptr_bus[384]} 881
+  {tcb_order:alloc_ptr_bus[383]} 857
+  {tcb_order:alloc_ptr_bus[382]} 835
+  {tcb_order:alloc_ptr_bus[381]} 791
+  {tcb_order:alloc_ptr_bus[380]} 768
+  {tcb_order:alloc_ptr_bus[379]} 748
+  {tcb_order:alloc_ptr_bus[378]} 774
+  {tcb_order:alloc_ptr_bus[377]} 958
+  {tcb_order:alloc_ptr_bus[376]} 934
+  {tcb_order:alloc_ptr_bus[375]} 924
+  {tcb_order:alloc_ptr_bus[374]} 900
+  {tcb_order:alloc_ptr_bus[373]} 886
+  {tcb_order:alloc_ptr_bus[372]} 848
+  {tcb_order:alloc_ptr_bus[371]} 826
+  {tcb_order:alloc_ptr_bus[370]} 807
+  {tcb_order:alloc_ptr_bus[369]} 830
+  {tcb_order:alloc_ptr_bus[368]} 935
+  {tcb_order:alloc_ptr_bus[367]} 917
+  {tcb_order:alloc_ptr_bus[366]} 904
+  {tcb_order:alloc_ptr_bus[365]} 881
+  {tcb_order:alloc_ptr_bus[364]} 858
+  {tcb_order:alloc_ptr_bus[363]} 836
+  {tcb_order:alloc_ptr_bus[362]} 808
+  {tcb_order:alloc_ptr_bus[361]} 790
+  {tcb_order:alloc_ptr_bus[360]} 812
+  {tcb_order:alloc_ptr_bus[359]} 925
+  {tcb_order:alloc_ptr_bus[358]} 918
+  {tcb_order:alloc_ptr_bus[357]} 899
+  {tcb_order:alloc_ptr_bus[356]} 875
+  {tcb_order:alloc_ptr_bus[355]} 853
+  {tcb_order:alloc_ptr_bus[354]} 829
+  {tcb_order:alloc_ptr_bus[353]} 802
+  {tcb_order:alloc_ptr_bus[352]} 783
+  {tcb_order:alloc_ptr_bus[351]} 805
+  {tcb_order:alloc_ptr_bus[350]} 946
+  {tcb_order:alloc_ptr_bus[349]} 935
+  {tcb_order:alloc_ptr_bus[348]} 914
+  {tcb_order:alloc_ptr_bus[347]} 896
+  {tcb_order:alloc_ptr_bus[346]} 866
+  {tcb_order:alloc_ptr_bus[345]} 850
+  {tcb_order:alloc_ptr_bus[344]} 828
+  {tcb_order:alloc_ptr_bus[343]} 812
+  {tcb_order:alloc_ptr_bus[342]} 809
+  {tcb_order:alloc_ptr_bus[341]} 936
+  {tcb_order:alloc_ptr_bus[340]} 915
+  {tcb_order:alloc_ptr_bus[339]} 905
+  {tcb_order:alloc_ptr_bus[338]} 882
+  {tcb_order:alloc_ptr_bus[337]} 851
+  {tcb_order:alloc_ptr_bus[336]} 836
+  {tcb_order:alloc_ptr_bus[335]} 805
+  {tcb_order:alloc_ptr_bus[334]} 789
+  {tcb_order:alloc_ptr_bus[333]} 813
+  {tcb_order:alloc_ptr_bus[332]} 945
+  {tcb_order:alloc_ptr_bus[331]} 926
+  {tcb_order:alloc_ptr_bus[330]} 914
+  {tcb_order:alloc_ptr_bus[329]} 891
+  {tcb_order:alloc_ptr_bus[328]} 870
+  {tcb_order:alloc_ptr_bus[327]} 846
+  {tcb_order:alloc_ptr_bus[326]} 818
+  {tcb_order:alloc_ptr_bus[325]} 801
+  {tcb_order:alloc_ptr_bus[324]} 821
+  {tcb_order:alloc_ptr_bus[323]} 935
+  {tcb_order:alloc_ptr_bus[322]} 907
+  {tcb_order:alloc_ptr_bus[321]} 909
+  {tcb_order:alloc_ptr_bus[320]} 882
+  {tcb_order:alloc_ptr_bus[319]} 859
+  {tcb_order:alloc_ptr_bus[318]} 834
+  {tcb_order:alloc_ptr_bus[317]} 808
+  {tcb_order:alloc_ptr_bus[316]} 787
+  {tcb_order:alloc_ptr_bus[315]} 805
+  {tcb_order:alloc_ptr_bus[314]} 945
+  {tcb_order:alloc_ptr_bus[313]} 936
+  {tcb_order:alloc_ptr_bus[312]} 915
+  {tcb_order:alloc_ptr_bus[311]} 891
+  {tcb_order:alloc_ptr_bus[310]} 870
+  {tcb_order:alloc_ptr_bus[309]} 846
+  {tcb_order:alloc_ptr_bus[308]} 822
+  {tcb_order:alloc_ptr_bus[307]} 807
+  {tcb_order:alloc_ptr_bus[306]} 829
+  {tcb_order:alloc_ptr_bus[305]} 921
+  {tcb_order:alloc_ptr_bus[304]} 900
+  {tcb_order:alloc_ptr_bus[303]} 894
+  {tcb_order:alloc_ptr_bus[302]} 867
+  {tcb_order:alloc_ptr_bus[301]} 846
+  {tcb_order:alloc_ptr_bus[300]} 823
+  {tcb_order:alloc_ptr_bus[299]} 794
+  {tcb_order:alloc_ptr_bus[298]} 777
+  {tcb_order:alloc_ptr_bus[297]} 799
+  {tcb_order:alloc_ptr_bus[296]} 946
+  {tcb_order:alloc_ptr_bus[295]} 923
+  {tcb_order:alloc_ptr_bus[294]} 912
+  {tcb_order:alloc_ptr_bus[293]} 892
+  {tcb_order:alloc_ptr_bus[292]} 869
+  {tcb_order:alloc_ptr_bus[291]} 849
+  {tcb_order:alloc_ptr_bus[290]} 823
+  {tcb_order:alloc_ptr_bus[289]} 815
+  {tcb_order:alloc_ptr_bus[288]} 830
+  {tcb_order:alloc_ptr_bus[287]} 915
+  {tcb_order:alloc_ptr_bus[286]} 893
+  {tcb_order:alloc_ptr_bus[285]} 886
+  {tcb_order:alloc_ptr_bus[284]} 862
+  {tcb_order:alloc_ptr_bus[283]} 839
+  {tcb_order:alloc_ptr_bus[282]} 817
+  {tcb_order:alloc_ptr_bus[281]} 789
+  {tcb_order:alloc_ptr_bus[280]} 770
+  {tcb_order:alloc_ptr_bus[279]} 784
+  {tcb_order:alloc_ptr_bus[278]} 934
+  {tcb_order:alloc_ptr_bus[277]} 923
+  {tcb_order:alloc_ptr_bus[276]} 904
+  {tcb_order:alloc_ptr_bus[275]} 880
+  {tcb_order:alloc_ptr_bus[274]} 851
+  {tcb_order:alloc_ptr_bus[273]} 836
+  {tcb_order:alloc_ptr_bus[272]} 813
+  {tcb_order:alloc_ptr_bus[271]} 796
+  {tcb_order:alloc_ptr_bus[270]} 818
   {tcb_order:alloc_ptr_bus[269]} 924
-  {tcb_order:alloc_ptr_bus[268]} 916
-  {tcb_order:alloc_ptr_bus[267]} 893
-  {tcb_order:alloc_ptr_bus[266]} 870
-  {tcb_order:alloc_ptr_bus[265]} 848
-  {tcb_order:alloc_ptr_bus[264]} 826
-  {tcb_order:alloc_ptr_bus[263]} 802
-  {tcb_order:alloc_ptr_bus[262]} 786
-  {tcb_order:alloc_ptr_bus[261]} 808
-  {tcb_order:alloc_ptr_bus[260]} 929
-  {tcb_order:alloc_ptr_bus[259]} 919
-  {tcb_order:alloc_ptr_bus[258]} 902
-  {tcb_order:alloc_ptr_bus[257]} 879
-  {tcb_order:alloc_ptr_bus[256]} 856
-  {tcb_order:alloc_ptr_bus[255]} 834
-  {tcb_order:alloc_ptr_bus[254]} 805
-  {tcb_order:alloc_ptr_bus[253]} 787
-  {tcb_order:alloc_ptr_bus[252]} 810
-  {tcb_order:alloc_ptr_bus[251]} 938
-  {tcb_order:alloc_ptr_bus[250]} 918
-  {tcb_order:alloc_ptr_bus[249]} 907
-  {tcb_order:alloc_ptr_bus[248]} 884
-  {tcb_order:alloc_ptr_bus[247]} 862
-  {tcb_order:alloc_ptr_bus[246]} 839
-  {tcb_order:alloc_ptr_bus[245]} 811
-  {tcb_order:alloc_ptr_bus[244]} 794
-  {tcb_order:alloc_ptr_bus[243]} 810
-  {tcb_order:alloc_ptr_bus[242]} 933
-  {tcb_order:alloc_ptr_bus[241]} 915
-  {tcb_order:alloc_ptr_bus[240]} 902
-  {tcb_order:alloc_ptr_bus[239]} 879
-  {tcb_order:alloc_ptr_bus[238]} 856
-  {tcb_order:alloc_ptr_bus[237]} 834
-  {tcb_order:alloc_ptr_bus[236]} 806
-  {tcb_order:alloc_ptr_bus[235]} 788
-  {tcb_order:alloc_ptr_bus[234]} 810
-  {tcb_order:alloc_ptr_bus[233]} 956
-  {tcb_order:alloc_ptr_bus[232]} 935
-  {tcb_order:alloc_ptr_bus[231]} 926
-  {tcb_order:alloc_ptr_bus[230]} 902
-  {tcb_order:alloc_ptr_bus[229]} 881
-  {tcb_order:alloc_ptr_bus[228]} 858
-  {tcb_order:alloc_ptr_bus[227]} 816
-  {tcb_order:alloc_ptr_bus[226]} 803
+  {tcb_order:alloc_ptr_bus[268]} 896
+  {tcb_order:alloc_ptr_bus[267]} 881
+  {tcb_order:alloc_ptr_bus[266]} 874
+  {tcb_order:alloc_ptr_bus[265]} 836
+  {tcb_order:alloc_ptr_bus[264]} 825
+  {tcb_order:alloc_ptr_bus[263]} 803
+  {tcb_order:alloc_ptr_bus[262]} 782
+  {tcb_order:alloc_ptr_bus[261]} 797
+  {tcb_order:alloc_ptr_bus[260]} 942
+  {tcb_order:alloc_ptr_bus[259]} 930
+  {tcb_order:alloc_ptr_bus[258]} 909
+  {tcb_order:alloc_ptr_bus[257]} 888
+  {tcb_order:alloc_ptr_bus[256]} 863
+  {tcb_order:alloc_ptr_bus[255]} 842
+  {tcb_order:alloc_ptr_bus[254]} 812
+  {tcb_order:alloc_ptr_bus[253]} 793
+  {tcb_order:alloc_ptr_bus[252]} 806
+  {tcb_order:alloc_ptr_bus[251]} 936
+  {tcb_order:alloc_ptr_bus[250]} 925
+  {tcb_order:alloc_ptr_bus[249]} 905
+  {tcb_order:alloc_ptr_bus[248]} 882
+  {tcb_order:alloc_ptr_bus[247]} 860
+  {tcb_order:alloc_ptr_bus[246]} 838
+  {tcb_order:alloc_ptr_bus[245]} 814
+  {tcb_order:alloc_ptr_bus[244]} 798
+  {tcb_order:alloc_ptr_bus[243]} 809
+  {tcb_order:alloc_ptr_bus[242]} 935
+  {tcb_order:alloc_ptr_bus[241]} 924
+  {tcb_order:alloc_ptr_bus[240]} 904
+  {tcb_order:alloc_ptr_bus[239]} 881
+  {tcb_order:alloc_ptr_bus[238]} 859
+  {tcb_order:alloc_ptr_bus[237]} 837
+  {tcb_order:alloc_ptr_bus[236]} 814
+  {tcb_order:alloc_ptr_bus[235]} 797
+  {tcb_order:alloc_ptr_bus[234]} 814
+  {tcb_order:alloc_ptr_bus[233]} 973
+  {tcb_order:alloc_ptr_bus[232]} 949
+  {tcb_order:alloc_ptr_bus[231]} 928
+  {tcb_order:alloc_ptr_bus[230]} 906
+  {tcb_order:alloc_ptr_bus[229]} 882
+  {tcb_order:alloc_ptr_bus[228]} 861
+  {tcb_order:alloc_ptr_bus[227]} 832
+  {tcb_order:alloc_ptr_bus[226]} 812
   {tcb_order:alloc_ptr_bus[225]} 824
-  {tcb_order:alloc_ptr_bus[224]} 947
-  {tcb_order:alloc_ptr_bus[223]} 934
-  {tcb_order:alloc_ptr_bus[222]} 910
-  {tcb_order:alloc_ptr_bus[221]} 887
-  {tcb_order:alloc_ptr_bus[220]} 855
-  {tcb_order:alloc_ptr_bus[219]} 842
-  {tcb_order:alloc_ptr_bus[218]} 818
-  {tcb_order:alloc_ptr_bus[217]} 809
-  {tcb_order:alloc_ptr_bus[216]} 824
-  {tcb_order:alloc_ptr_bus[215]} 946
-  {tcb_order:alloc_ptr_bus[214]} 938
-  {tcb_order:alloc_ptr_bus[213]} 917
-  {tcb_order:alloc_ptr_bus[212]} 917
-  {tcb_order:alloc_ptr_bus[211]} 896
-  {tcb_order:alloc_ptr_bus[210]} 858
-  {tcb_order:alloc_ptr_bus[209]} 835
-  {tcb_order:alloc_ptr_bus[208]} 820
-  {tcb_order:alloc_ptr_bus[207]} 845
-  {tcb_order:alloc_ptr_bus[206]} 927
-  {tcb_order:alloc_ptr_bus[205]} 905
-  {tcb_order:alloc_ptr_bus[204]} 898
-  {tcb_order:alloc_ptr_bus[203]} 875
-  {tcb_order:alloc_ptr_bus[202]} 853
-  {tcb_order:alloc_ptr_bus[201]} 830
-  {tcb_order:alloc_ptr_bus[200]} 802
-  {tcb_order:alloc_ptr_bus[199]} 782
-  {tcb_order:alloc_ptr_bus[198]} 791
-  {tcb_order:alloc_ptr_bus[197]} 935
-  {tcb_order:alloc_ptr_bus[196]} 924
-  {tcb_order:alloc_ptr_bus[195]} 905
-  {tcb_order:alloc_ptr_bus[194]} 882
-  {tcb_order:alloc_ptr_bus[193]} 860
-  {tcb_order:alloc_ptr_bus[192]} 837
-  {tcb_order:alloc_ptr_bus[191]} 808
-  {tcb_order:alloc_ptr_bus[190]} 788
-  {tcb_order:alloc_ptr_bus[189]} 802
-  {tcb_order:alloc_ptr_bus[188]} 955
-  {tcb_order:alloc_ptr_bus[187]} 943
-  {tcb_order:alloc_ptr_bus[186]} 918
-  {tcb_order:alloc_ptr_bus[185]} 901
-  {tcb_order:alloc_ptr_bus[184]} 879
-  {tcb_order:alloc_ptr_bus[183]} 856
-  {tcb_order:alloc_ptr_bus[182]} 827
-  {tcb_order:alloc_ptr_bus[181]} 808
-  {tcb_order:alloc_ptr_bus[180]} 819
-  {tcb_order:alloc_ptr_bus[179]} 967
-  {tcb_order:alloc_ptr_bus[178]} 960
-  {tcb_order:alloc_ptr_bus[177]} 940
+  {tcb_order:alloc_ptr_bus[224]} 893
+  {tcb_order:alloc_ptr_bus[223]} 871
+  {tcb_order:alloc_ptr_bus[222]} 862
+  {tcb_order:alloc_ptr_bus[221]} 839
+  {tcb_order:alloc_ptr_bus[220]} 817
+  {tcb_order:alloc_ptr_bus[219]} 794
+  {tcb_order:alloc_ptr_bus[218]} 766
+  {tcb_order:alloc_ptr_bus[217]} 749
+  {tcb_order:alloc_ptr_bus[216]} 771
+  {tcb_order:alloc_ptr_bus[215]} 938
+  {tcb_order:alloc_ptr_bus[214]} 907
+  {tcb_order:alloc_ptr_bus[213]} 883
+  {tcb_order:alloc_ptr_bus[212]} 863
+  {tcb_order:alloc_ptr_bus[211]} 845
+  {tcb_order:alloc_ptr_bus[210]} 826
+  {tcb_order:alloc_ptr_bus[209]} 803
+  {tcb_order:alloc_ptr_bus[208]} 783
+  {tcb_order:alloc_ptr_bus[207]} 806
+  {tcb_order:alloc_ptr_bus[206]} 917
+  {tcb_order:alloc_ptr_bus[205]} 897
+  {tcb_order:alloc_ptr_bus[204]} 888
+  {tcb_order:alloc_ptr_bus[203]} 863
+  {tcb_order:alloc_ptr_bus[202]} 841
+  {tcb_order:alloc_ptr_bus[201]} 819
+  {tcb_order:alloc_ptr_bus[200]} 795
+  {tcb_order:alloc_ptr_bus[199]} 779
+  {tcb_order:alloc_ptr_bus[198]} 801
+  {tcb_order:alloc_ptr_bus[197]} 922
+  {tcb_order:alloc_ptr_bus[196]} 902
+  {tcb_order:alloc_ptr_bus[195]} 895
+  {tcb_order:alloc_ptr_bus[194]} 868
+  {tcb_order:alloc_ptr_bus[193]} 846
+  {tcb_order:alloc_ptr_bus[192]} 823
+  {tcb_order:alloc_ptr_bus[191]} 795
+  {tcb_order:alloc_ptr_bus[190]} 778
+  {tcb_order:alloc_ptr_bus[189]} 800
+  {tcb_order:alloc_ptr_bus[188]} 973
+  {tcb_order:alloc_ptr_bus[187]} 947
+  {tcb_order:alloc_ptr_bus[186]} 927
+  {tcb_order:alloc_ptr_bus[185]} 905
+  {tcb_order:alloc_ptr_bus[184]} 881
+  {tcb_order:alloc_ptr_bus[183]} 860
+  {tcb_order:alloc_ptr_bus[182]} 831
+  {tcb_order:alloc_ptr_bus[181]} 810
+  {tcb_order:alloc_ptr_bus[180]} 821
+  {tcb_order:alloc_ptr_bus[179]} 964
+  {tcb_order:alloc_ptr_bus[178]} 954
+  {tcb_order:alloc_ptr_bus[177]} 933
   {tcb_order:alloc_ptr_bus[176]} 914
-  {tcb_order:alloc_ptr_bus[175]} 894
-  {tcb_order:alloc_ptr_bus[174]} 869
-  {tcb_order:alloc_ptr_bus[173]} 845
-  {tcb_order:alloc_ptr_bus[172]} 830
-  {tcb_order:alloc_ptr_bus[171]} 847
-  {tcb_order:alloc_ptr_bus[170]} 954
-  {tcb_order:alloc_ptr_bus[169]} 931
-  {tcb_order:alloc_ptr_bus[168]} 910
-  {tcb_order:alloc_ptr_bus[167]} 889
-  {tcb_order:alloc_ptr_bus[166]} 864
-  {tcb_order:alloc_ptr_bus[165]} 846
-  {tcb_order:alloc_ptr_bus[164]} 812
-  {tcb_order:alloc_ptr_bus[163]} 792
-  {tcb_order:alloc_ptr_bus[162]} 803
-  {tcb_order:alloc_ptr_bus[161]} 917
-  {tcb_order:alloc_ptr_bus[160]} 898
-  {tcb_order:alloc_ptr_bus[159]} 887
-  {tcb_order:alloc_ptr_bus[158]} 863
-  {tcb_order:alloc_ptr_bus[157]} 841
-  {tcb_order:alloc_ptr_bus[156]} 819
-  {tcb_order:alloc_ptr_bus[155]} 790
-  {tcb_order:alloc_ptr_bus[154]} 773
-  {tcb_order:alloc_ptr_bus[153]} 792
-  {tcb_order:alloc_ptr_bus[152]} 948
-  {tcb_order:alloc_ptr_bus[151]} 926
-  {tcb_order:alloc_ptr_bus[150]} 918
-  {tcb_order:alloc_ptr_bus[149]} 894
-  {tcb_order:alloc_ptr_bus[148]} 870
-  {tcb_order:alloc_ptr_bus[147]} 828
-  {tcb_order:alloc_ptr_bus[146]} 805
-  {tcb_order:alloc_ptr_bus[145]} 785
-  {tcb_order:alloc_ptr_bus[144]} 808
-  {tcb_order:alloc_ptr_bus[143]} 956
-  {tcb_order:alloc_ptr_bus[142]} 944
-  {tcb_order:alloc_ptr_bus[141]} 925
-  {tcb_order:alloc_ptr_bus[140]} 902
-  {tcb_order:alloc_ptr_bus[139]} 880
-  {tcb_order:alloc_ptr_bus[138]} 858
-  {tcb_order:alloc_ptr_bus[137]} 834
-  {tcb_order:alloc_ptr_bus[136]} 816
-  {tcb_order:alloc_ptr_bus[135]} 826
-  {tcb_order:alloc_ptr_bus[134]} 949
-  {tcb_order:alloc_ptr_bus[133]} 927
-  {tcb_order:alloc_ptr_bus[132]} 920
-  {tcb_order:alloc_ptr_bus[131]} 896
-  {tcb_order:alloc_ptr_bus[130]} 873
-  {tcb_order:alloc_ptr_bus[129]} 851
-  {tcb_order:alloc_ptr_bus[128]} 823
-  {tcb_order:alloc_ptr_bus[127]} 804
-  {tcb_order:alloc_ptr_bus[126]} 818
-  {tcb_order:alloc_ptr_bus[125]} 952
-  {tcb_order:alloc_ptr_bus[124]} 931
-  {tcb_order:alloc_ptr_bus[123]} 922
-  {tcb_order:alloc_ptr_bus[122]} 898
-  {tcb_order:alloc_ptr_bus[121]} 876
-  {tcb_order:alloc_ptr_bus[120]} 854
-  {tcb_order:alloc_ptr_bus[119]} 830
-  {tcb_order:alloc_ptr_bus[118]} 814
+  {tcb_order:alloc_ptr_bus[175]} 891
+  {tcb_order:alloc_ptr_bus[174]} 853
+  {tcb_order:alloc_ptr_bus[173]} 830
+  {tcb_order:alloc_ptr_bus[172]} 811
+  {tcb_order:alloc_ptr_bus[171]} 828
+  {tcb_order:alloc_ptr_bus[170]} 920
+  {tcb_order:alloc_ptr_bus[169]} 898
+  {tcb_order:alloc_ptr_bus[168]} 891
+  {tcb_order:alloc_ptr_bus[167]} 867
+  {tcb_order:alloc_ptr_bus[166]} 844
+  {tcb_order:alloc_ptr_bus[165]} 822
+  {tcb_order:alloc_ptr_bus[164]} 794
+  {tcb_order:alloc_ptr_bus[163]} 775
+  {tcb_order:alloc_ptr_bus[162]} 789
+  {tcb_order:alloc_ptr_bus[161]} 952
+  {tcb_order:alloc_ptr_bus[160]} 940
+  {tcb_order:alloc_ptr_bus[159]} 914
+  {tcb_order:alloc_ptr_bus[158]} 899
+  {tcb_order:alloc_ptr_bus[157]} 876
+  {tcb_order:alloc_ptr_bus[156]} 854
+  {tcb_order:alloc_ptr_bus[155]} 825
+  {tcb_order:alloc_ptr_bus[154]} 808
+  {tcb_order:alloc_ptr_bus[153]} 830
+  {tcb_order:alloc_ptr_bus[152]} 903
+  {tcb_order:alloc_ptr_bus[151]} 880
+  {tcb_order:alloc_ptr_bus[150]} 874
+  {tcb_order:alloc_ptr_bus[149]} 853
+  {tcb_order:alloc_ptr_bus[148]} 830
+  {tcb_order:alloc_ptr_bus[147]} 808
+  {tcb_order:alloc_ptr_bus[146]} 781
+  {tcb_order:alloc_ptr_bus[145]} 761
+  {tcb_order:alloc_ptr_bus[144]} 784
+  {tcb_order:alloc_ptr_bus[143]} 969
+  {tcb_order:alloc_ptr_bus[142]} 948
+  {tcb_order:alloc_ptr_bus[141]} 928
+  {tcb_order:alloc_ptr_bus[140]} 913
+  {tcb_order:alloc_ptr_bus[139]} 882
+  {tcb_order:alloc_ptr_bus[138]} 869
+  {tcb_order:alloc_ptr_bus[137]} 844
+  {tcb_order:alloc_ptr_bus[136]} 828
+  {tcb_order:alloc_ptr_bus[135]} 848
+  {tcb_order:alloc_ptr_bus[134]} 944
+  {tcb_order:alloc_ptr_bus[133]} 923
+  {tcb_order:alloc_ptr_bus[132]} 914
+  {tcb_order:alloc_ptr_bus[131]} 891
+  {tcb_order:alloc_ptr_bus[130]} 868
+  {tcb_order:alloc_ptr_bus[129]} 846
+  {tcb_order:alloc_ptr_bus[128]} 817
+  {tcb_order:alloc_ptr_bus[127]} 800
+  {tcb_order:alloc_ptr_bus[126]} 821
+  {tcb_order:alloc_ptr_bus[125]} 971
+  {tcb_order:alloc_ptr_bus[124]} 956
+  {tcb_order:alloc_ptr_bus[123]} 935
+  {tcb_order:alloc_ptr_bus[122]} 914
+  {tcb_order:alloc_ptr_bus[121]} 889
+  {tcb_order:alloc_ptr_bus[120]} 871
+  {tcb_order:alloc_ptr_bus[119]} 837
+  {tcb_order:alloc_ptr_bus[118]} 817
   {tcb_order:alloc_ptr_bus[117]} 832
-  {tcb_order:alloc_ptr_bus[116]} 957
-  {tcb_order:alloc_ptr_bus[115]} 930
-  {tcb_order:alloc_ptr_bus[114]} 909
-  {tcb_order:alloc_ptr_bus[113]} 888
-  {tcb_order:alloc_ptr_bus[112]} 864
-  {tcb_order:alloc_ptr_bus[111]} 842
-  {tcb_order:alloc_ptr_bus[110]} 812
-  {tcb_order:alloc_ptr_bus[109]} 793
-  {tcb_order:alloc_ptr_bus[108]} 809
-  {tcb_order:alloc_ptr_bus[107]} 965
-  {tcb_order:alloc_ptr_bus[106]} 943
-  {tcb_order:alloc_ptr_bus[105]} 935
-  {tcb_order:alloc_ptr_bus[104]} 911
-  {tcb_order:alloc_ptr_bus[103]} 889
-  {tcb_order:alloc_ptr_bus[102]} 866
-  {tcb_order:alloc_ptr_bus[101]} 838
-  {tcb_order:alloc_ptr_bus[100]} 821
-  {tcb_order:alloc_ptr_bus[99]} 840
-  {tcb_order:alloc_ptr_bus[98]} 940
-  {tcb_order:alloc_ptr_bus[97]} 934
-  {tcb_order:alloc_ptr_bus[96]} 902
-  {tcb_order:alloc_ptr_bus[95]} 890
-  {tcb_order:alloc_ptr_bus[94]} 859
-  {tcb_order:alloc_ptr_bus[93]} 851
-  {tcb_order:alloc_ptr_bus[92]} 828
-  {tcb_order:alloc_ptr_bus[91]} 810
-  {tcb_order:alloc_ptr_bus[90]} 832
-  {tcb_order:alloc_ptr_bus[89]} 942
-  {tcb_order:alloc_ptr_bus[88]} 933
-  {tcb_order:alloc_ptr_bus[87]} 912
-  {tcb_order:alloc_ptr_bus[86]} 889
-  {tcb_order:alloc_ptr_bus[85]} 866
-  {tcb_order:alloc_ptr_bus[84]} 840
-  {tcb_order:alloc_ptr_bus[83]} 808
-  {tcb_order:alloc_ptr_bus[82]} 796
-  {tcb_order:alloc_ptr_bus[81]} 808
-  {tcb_order:alloc_ptr_bus[80]} 933
-  {tcb_order:alloc_ptr_bus[79]} 910
-  {tcb_order:alloc_ptr_bus[78]} 904
-  {tcb_order:alloc_ptr_bus[77]} 880
-  {tcb_order:alloc_ptr_bus[76]} 857
-  {tcb_order:alloc_ptr_bus[75]} 831
-  {tcb_order:alloc_ptr_bus[74]} 802
-  {tcb_order:alloc_ptr_bus[73]} 790
-  {tcb_order:alloc_ptr_bus[72]} 799
-  {tcb_order:alloc_ptr_bus[71]} 978
-  {tcb_order:alloc_ptr_bus[70]} 952
-  {tcb_order:alloc_ptr_bus[69]} 931
-  {tcb_order:alloc_ptr_bus[68]} 910
-  {tcb_order:alloc_ptr_bus[67]} 887
-  {tcb_order:alloc_ptr_bus[66]} 867
-  {tcb_order:alloc_ptr_bus[65]} 837
-  {tcb_order:alloc_ptr_bus[64]} 817
-  {tcb_order:alloc_ptr_bus[63]} 828
-  {tcb_order:alloc_ptr_bus[62]} 950
-  {tcb_order:alloc_ptr_bus[61]} 928
-  {tcb_order:alloc_ptr_bus[60]} 903
-  {tcb_order:alloc_ptr_bus[59]} 887
-  {tcb_order:alloc_ptr_bus[58]} 873
-  {tcb_order:alloc_ptr_bus[57]} 830
+  {tcb_order:alloc_ptr_bus[116]} 976
+  {tcb_order:alloc_ptr_bus[115]} 966
+  {tcb_order:alloc_ptr_bus[114]} 941
+  {tcb_order:alloc_ptr_bus[113]} 920
+  {tcb_order:alloc_ptr_bus[112]} 898
+  {tcb_order:alloc_ptr_bus[111]} 874
+  {tcb_order:alloc_ptr_bus[110]} 844
+  {tcb_order:alloc_ptr_bus[109]} 825
+  {tcb_order:alloc_ptr_bus[108]} 838
+  {tcb_order:alloc_ptr_bus[107]} 936
+  {tcb_order:alloc_ptr_bus[106]} 904
+  {tcb_order:alloc_ptr_bus[105]} 898
+  {tcb_order:alloc_ptr_bus[104]} 877
+  {tcb_order:alloc_ptr_bus[103]} 855
+  {tcb_order:alloc_ptr_bus[102]} 831
+  {tcb_order:alloc_ptr_bus[101]} 801
+  {tcb_order:alloc_ptr_bus[100]} 780
+  {tcb_order:alloc_ptr_bus[99]} 795
+  {tcb_order:alloc_ptr_bus[98]} 983
+  {tcb_order:alloc_ptr_bus[97]} 960
+  {tcb_order:alloc_ptr_bus[96]} 935
+  {tcb_order:alloc_ptr_bus[95]} 914
+  {tcb_order:alloc_ptr_bus[94]} 886
+  {tcb_order:alloc_ptr_bus[93]} 869
+  {tcb_order:alloc_ptr_bus[92]} 838
+  {tcb_order:alloc_ptr_bus[91]} 823
+  {tcb_order:alloc_ptr_bus[90]} 837
+  {tcb_order:alloc_ptr_bus[89]} 933
+  {tcb_order:alloc_ptr_bus[88]} 925
+  {tcb_order:alloc_ptr_bus[87]} 907
+  {tcb_order:alloc_ptr_bus[86]} 881
+  {tcb_order:alloc_ptr_bus[85]} 857
+  {tcb_order:alloc_ptr_bus[84]} 832
+  {tcb_order:alloc_ptr_bus[83]} 800
+  {tcb_order:alloc_ptr_bus[82]} 788
+  {tcb_order:alloc_ptr_bus[81]} 797
+  {tcb_order:alloc_ptr_bus[80]} 924
+  {tcb_order:alloc_ptr_bus[79]} 915
+  {tcb_order:alloc_ptr_bus[78]} 889
+  {tcb_order:alloc_ptr_bus[77]} 861
+  {tcb_order:alloc_ptr_bus[76]} 850
+  {tcb_order:alloc_ptr_bus[75]} 843
+  {tcb_order:alloc_ptr_bus[74]} 818
+  {tcb_order:alloc_ptr_bus[73]} 805
+  {tcb_order:alloc_ptr_bus[72]} 827
+  {tcb_order:alloc_ptr_bus[71]} 949
+  {tcb_order:alloc_ptr_bus[70]} 937
+  {tcb_order:alloc_ptr_bus[69]} 919
+  {tcb_order:alloc_ptr_bus[68]} 899
+  {tcb_order:alloc_ptr_bus[67]} 876
+  {tcb_order:alloc_ptr_bus[66]} 854
+  {tcb_order:alloc_ptr_bus[65]} 826
+  {tcb_order:alloc_ptr_bus[64]} 808
+  {tcb_order:alloc_ptr_bus[63]} 823
+  {tcb_order:alloc_ptr_bus[62]} 949
+  {tcb_order:alloc_ptr_bus[61]} 931
+  {tcb_order:alloc_ptr_bus[60]} 917
+  {tcb_order:alloc_ptr_bus[59]} 894
+  {tcb_order:alloc_ptr_bus[58]} 874
+  {tcb_order:alloc_ptr_bus[57]} 829
   {tcb_order:alloc_ptr_bus[56]} 806
-  {tcb_order:alloc_ptr_bus[55]} 786
-  {tcb_order:alloc_ptr_bus[54]} 809
-  {tcb_order:alloc_ptr_bus[53]} 964
-  {tcb_order:alloc_ptr_bus[52]} 950
-  {tcb_order:alloc_ptr_bus[51]} 929
-  {tcb_order:alloc_ptr_bus[50]} 908
-  {tcb_order:alloc_ptr_bus[49]} 883
-  {tcb_order:alloc_ptr_bus[48]} 862
-  {tcb_order:alloc_ptr_bus[47]} 832
-  {tcb_order:alloc_ptr_bus[46]} 813
-  {tcb_order:alloc_ptr_bus[45]} 826
-  {tcb_order:alloc_ptr_bus[44]} 947
-  {tcb_order:alloc_ptr_bus[43]} 946
-  {tcb_order:alloc_ptr_bus[42]} 918
-  {tcb_order:alloc_ptr_bus[41]} 893
-  {tcb_order:alloc_ptr_bus[40]} 873
-  {tcb_order:alloc_ptr_bus[39]} 846
-  {tcb_order:alloc_ptr_bus[38]} 821
-  {tcb_order:alloc_ptr_bus[37]} 801
-  {tcb_order:alloc_ptr_bus[36]} 811
-  {tcb_order:alloc_ptr_bus[35]} 959
-  {tcb_order:alloc_ptr_bus[34]} 937
-  {tcb_order:alloc_ptr_bus[33]} 928
-  {tcb_order:alloc_ptr_bus[32]} 905
-  {tcb_order:alloc_ptr_bus[31]} 884
-  {tcb_order:alloc_ptr_bus[30]} 860
-  {tcb_order:alloc_ptr_bus[29]} 831
-  {tcb_order:alloc_ptr_bus[28]} 814
-  {tcb_order:alloc_ptr_bus[27]} 827
-  {tcb_order:alloc_ptr_bus[26]} 943
-  {tcb_order:alloc_ptr_bus[25]} 926
-  {tcb_order:alloc_ptr_bus[24]} 916
-  {tcb_order:alloc_ptr_bus[23]} 893
-  {tcb_order:alloc_ptr_bus[22]} 870
-  {tcb_order:alloc_ptr_bus[21]} 848
-  {tcb_order:alloc_ptr_bus[20]} 824
-  {tcb_order:alloc_ptr_bus[19]} 804
-  {tcb_order:alloc_ptr_bus[18]} 826
-  {tcb_order:alloc_ptr_bus[17]} 978
-  {tcb_order:alloc_ptr_bus[16]} 955
-  {tcb_order:alloc_ptr_bus[15]} 933
-  {tcb_order:alloc_ptr_bus[14]} 914
-  {tcb_order:alloc_ptr_bus[13]} 893
-  {tcb_order:alloc_ptr_bus[12]} 872
-  {tcb_order:alloc_ptr_bus[11]} 840
-  {tcb_order:alloc_ptr_bus[10]} 819
-  {tcb_order:alloc_ptr_bus[9]} 834
-  {tcb_order:alloc_ptr_bus[8]} 946
-  {tcb_order:alloc_ptr_bus[7]} 934
-  {tcb_order:alloc_ptr_bus[6]} 916
-  {tcb_order:alloc_ptr_bus[5]} 895
-  {tcb_order:alloc_ptr_bus[4]} 872
-  {tcb_order:alloc_ptr_bus[3]} 850
-  {tcb_order:alloc_ptr_bus[2]} 829
-  {tcb_order:alloc_ptr_bus[1]} 809
-  {tcb_order:alloc_ptr_bus[0]} 818
-  {tcb_order:commit_ptr_bus[575]} 939
-  {tcb_order:commit_ptr_bus[574]} 920
-  {tcb_order:commit_ptr_bus[573]} 903
-  {tcb_order:commit_ptr_bus[572]} 886
-  {tcb_order:commit_ptr_bus[571]} 862
-  {tcb_order:commit_ptr_bus[570]} 846
-  {tcb_order:commit_ptr_bus[569]} 816
-  {tcb_order:commit_ptr_bus[568]} 803
-  {tcb_order:commit_ptr_bus[567]} 817
-  {tcb_order:commit_ptr_bus[566]} 907
-  {tcb_order:commit_ptr_bus[565]} 882
-  {tcb_order:commit_ptr_bus[564]} 864
-  {tcb_order:commit_ptr_bus[563]} 847
-  {tcb_order:commit_ptr_bus[562]} 825
-  {tcb_order:commit_ptr_bus[561]} 810
-  {tcb_order:commit_ptr_bus[560]} 793
-  {tcb_order:commit_ptr_bus[559]} 768
-  {tcb_order:commit_ptr_bus[558]} 784
-  {tcb_order:commit_ptr_bus[557]} 912
+  {tcb_order:alloc_ptr_bus[55]} 787
+  {tcb_order:alloc_ptr_bus[54]} 810
+  {tcb_order:alloc_ptr_bus[53]} 939
+  {tcb_order:alloc_ptr_bus[52]} 919
+  {tcb_order:alloc_ptr_bus[51]} 911
+  {tcb_order:alloc_ptr_bus[50]} 885
+  {tcb_order:alloc_ptr_bus[49]} 865
+  {tcb_order:alloc_ptr_bus[48]} 840
+  {tcb_order:alloc_ptr_bus[47]} 812
+  {tcb_order:alloc_ptr_bus[46]} 795
+  {tcb_order:alloc_ptr_bus[45]} 819
+  {tcb_order:alloc_ptr_bus[44]} 982
+  {tcb_order:alloc_ptr_bus[43]} 956
+  {tcb_order:alloc_ptr_bus[42]} 939
+  {tcb_order:alloc_ptr_bus[41]} 919
+  {tcb_order:alloc_ptr_bus[40]} 899
+  {tcb_order:alloc_ptr_bus[39]} 877
+  {tcb_order:alloc_ptr_bus[38]} 844
+  {tcb_order:alloc_ptr_bus[37]} 824
+  {tcb_order:alloc_ptr_bus[36]} 839
+  {tcb_order:alloc_ptr_bus[35]} 937
+  {tcb_order:alloc_ptr_bus[34]} 932
+  {tcb_order:alloc_ptr_bus[33]} 910
+  {tcb_order:alloc_ptr_bus[32]} 887
+  {tcb_order:alloc_ptr_bus[31]} 864
+  {tcb_order:alloc_ptr_bus[30]} 842
+  {tcb_order:alloc_ptr_bus[29]} 821
+  {tcb_order:alloc_ptr_bus[28]} 796
+  {tcb_order:alloc_ptr_bus[27]} 818
+  {tcb_order:alloc_ptr_bus[26]} 939
+  {tcb_order:alloc_ptr_bus[25]} 932
+  {tcb_order:alloc_ptr_bus[24]} 890
+  {tcb_order:alloc_ptr_bus[23]} 890
+  {tcb_order:alloc_ptr_bus[22]} 851
+  {tcb_order:alloc_ptr_bus[21]} 839
+  {tcb_order:alloc_ptr_bus[20]} 809
+  {tcb_order:alloc_ptr_bus[19]} 782
+  {tcb_order:alloc_ptr_bus[18]} 805
+  {tcb_order:alloc_ptr_bus[17]} 912
+  {tcb_order:alloc_ptr_bus[16]} 892
+  {tcb_order:alloc_ptr_bus[15]} 881
+  {tcb_order:alloc_ptr_bus[14]} 858
+  {tcb_order:alloc_ptr_bus[13]} 836
+  {tcb_order:alloc_ptr_bus[12]} 813
+  {tcb_order:alloc_ptr_bus[11]} 790
+  {tcb_order:alloc_ptr_bus[10]} 774
+  {tcb_order:alloc_ptr_bus[9]} 787
+  {tcb_order:alloc_ptr_bus[8]} 924
+  {tcb_order:alloc_ptr_bus[7]} 916
+  {tcb_order:alloc_ptr_bus[6]} 893
+  {tcb_order:alloc_ptr_bus[5]} 870
+  {tcb_order:alloc_ptr_bus[4]} 848
+  {tcb_order:alloc_ptr_bus[3]} 826
+  {tcb_order:alloc_ptr_bus[2]} 802
+  {tcb_order:alloc_ptr_bus[1]} 786
+  {tcb_order:alloc_ptr_bus[0]} 808
+  {tcb_order:commit_ptr_bus[575]} 919
+  {tcb_order:commit_ptr_bus[574]} 900
+  {tcb_order:commit_ptr_bus[573]} 884
+  {tcb_order:commit_ptr_bus[572]} 864
+  {tcb_order:commit_ptr_bus[571]} 842
+  {tcb_order:commit_ptr_bus[570]} 828
+  {tcb_order:commit_ptr_bus[569]} 803
+  {tcb_order:commit_ptr_bus[568]} 789
+  {tcb_order:commit_ptr_bus[567]} 797
+  {tcb_order:commit_ptr_bus[566]} 966
+  {tcb_order:commit_ptr_bus[565]} 939
+  {tcb_order:commit_ptr_bus[564]} 920
+  {tcb_order:commit_ptr_bus[563]} 901
+  {tcb_order:commit_ptr_bus[562]} 879
+  {tcb_order:commit_ptr_bus[561]} 866
+  {tcb_order:commit_ptr_bus[560]} 847
+  {tcb_order:commit_ptr_bus[559]} 827
+  {tcb_order:commit_ptr_bus[558]} 840
+  {tcb_order:commit_ptr_bus[557]} 911
   {tcb_order:commit_ptr_bus[556]} 890
-  {tcb_order:commit_ptr_bus[555]} 872
-  {tcb_order:commit_ptr_bus[554]} 851
-  {tcb_order:commit_ptr_bus[553]} 830
-  {tcb_order:commit_ptr_bus[552]} 815
-  {tcb_order:commit_ptr_bus[551]} 791
-  {tcb_order:commit_ptr_bus[550]} 779
-  {tcb_order:commit_ptr_bus[549]} 786
-  {tcb_order:commit_ptr_bus[548]} 939
-  {tcb_order:commit_ptr_bus[547]} 919
-  {tcb_order:commit_ptr_bus[546]} 903
-  {tcb_order:commit_ptr_bus[545]} 883
-  {tcb_order:commit_ptr_bus[544]} 860
-  {tcb_order:commit_ptr_bus[543]} 846
-  {tcb_order:commit_ptr_bus[542]} 822
-  {tcb_order:commit_ptr_bus[541]} 800
-  {tcb_order:commit_ptr_bus[540]} 813
-  {tcb_order:commit_ptr_bus[539]} 925
-  {tcb_order:commit_ptr_bus[538]} 903
-  {tcb_order:commit_ptr_bus[537]} 885
-  {tcb_order:commit_ptr_bus[536]} 866
-  {tcb_order:commit_ptr_bus[535]} 845
-  {tcb_order:commit_ptr_bus[534]} 827
-  {tcb_order:commit_ptr_bus[533]} 808
-  {tcb_order:commit_ptr_bus[532]} 787
-  {tcb_order:commit_ptr_bus[531]} 804
-  {tcb_order:commit_ptr_bus[530]} 938
-  {tcb_order:commit_ptr_bus[529]} 913
-  {tcb_order:commit_ptr_bus[528]} 901
-  {tcb_order:commit_ptr_bus[527]} 881
-  {tcb_order:commit_ptr_bus[526]} 856
-  {tcb_order:commit_ptr_bus[525]} 826
-  {tcb_order:commit_ptr_bus[524]} 811
-  {tcb_order:commit_ptr_bus[523]} 790
-  {tcb_order:commit_ptr_bus[522]} 805
-  {tcb_order:commit_ptr_bus[521]} 924
-  {tcb_order:commit_ptr_bus[520]} 907
-  {tcb_order:commit_ptr_bus[519]} 886
-  {tcb_order:commit_ptr_bus[518]} 865
-  {tcb_order:commit_ptr_bus[517]} 843
-  {tcb_order:commit_ptr_bus[516]} 829
-  {tcb_order:commit_ptr_bus[515]} 807
-  {tcb_order:commit_ptr_bus[514]} 784
-  {tcb_order:commit_ptr_bus[513]} 790
-  {tcb_order:commit_ptr_bus[512]} 947
-  {tcb_order:commit_ptr_bus[511]} 919
-  {tcb_order:commit_ptr_bus[510]} 902
-  {tcb_order:commit_ptr_bus[509]} 882
-  {tcb_order:commit_ptr_bus[508]} 860
-  {tcb_order:commit_ptr_bus[507]} 843
-  {tcb_order:commit_ptr_bus[506]} 818
-  {tcb_order:commit_ptr_bus[505]} 806
-  {tcb_order:commit_ptr_bus[504]} 813
-  {tcb_order:commit_ptr_bus[503]} 913
-  {tcb_order:commit_ptr_bus[502]} 896
-  {tcb_order:commit_ptr_bus[501]} 870
-  {tcb_order:commit_ptr_bus[500]} 860
-  {tcb_order:commit_ptr_bus[499]} 835
-  {tcb_order:commit_ptr_bus[498]} 811
-  {tcb_order:commit_ptr_bus[497]} 791
-  {tcb_order:commit_ptr_bus[496]} 777
-  {tcb_order:commit_ptr_bus[495]} 789
+  {tcb_order:commit_ptr_bus[555]} 874
+  {tcb_order:commit_ptr_bus[554]} 853
+  {tcb_order:commit_ptr_bus[553]} 832
+  {tcb_order:commit_ptr_bus[552]} 818
+  {tcb_order:commit_ptr_bus[551]} 794
+  {tcb_order:commit_ptr_bus[550]} 781
+  {tcb_order:commit_ptr_bus[549]} 795
+  {tcb_order:commit_ptr_bus[548]} 947
+  {tcb_order:commit_ptr_bus[547]} 923
+  {tcb_order:commit_ptr_bus[546]} 905
+  {tcb_order:commit_ptr_bus[545]} 888
+  {tcb_order:commit_ptr_bus[544]} 867
+  {tcb_order:commit_ptr_bus[543]} 851
+  {tcb_order:commit_ptr_bus[542]} 831
+  {tcb_order:commit_ptr_bus[541]} 810
+  {tcb_order:commit_ptr_bus[540]} 818
+  {tcb_order:commit_ptr_bus[539]} 950
+  {tcb_order:commit_ptr_bus[538]} 927
+  {tcb_order:commit_ptr_bus[537]} 910
+  {tcb_order:commit_ptr_bus[536]} 890
+  {tcb_order:commit_ptr_bus[535]} 868
+  {tcb_order:commit_ptr_bus[534]} 852
+  {tcb_order:commit_ptr_bus[533]} 834
+  {tcb_order:commit_ptr_bus[532]} 811
+  {tcb_order:commit_ptr_bus[531]} 829
+  {tcb_order:commit_ptr_bus[530]} 949
+  {tcb_order:commit_ptr_bus[529]} 932
+  {tcb_order:commit_ptr_bus[528]} 915
+  {tcb_order:commit_ptr_bus[527]} 893
+  {tcb_order:commit_ptr_bus[526]} 867
+  {tcb_order:commit_ptr_bus[525]} 834
+  {tcb_order:commit_ptr_bus[524]} 819
+  {tcb_order:commit_ptr_bus[523]} 799
+  {tcb_order:commit_ptr_bus[522]} 806
+  {tcb_order:commit_ptr_bus[521]} 945
+  {tcb_order:commit_ptr_bus[520]} 926
+  {tcb_order:commit_ptr_bus[519]} 907
+  {tcb_order:commit_ptr_bus[518]} 881
+  {tcb_order:commit_ptr_bus[517]} 864
+  {tcb_order:commit_ptr_bus[516]} 850
+  {tcb_order:commit_ptr_bus[515]} 826
+  {tcb_order:commit_ptr_bus[514]} 805
+  {tcb_order:commit_ptr_bus[513]} 811
+  {tcb_order:commit_ptr_bus[512]} 910
+  {tcb_order:commit_ptr_bus[511]} 891
+  {tcb_order:commit_ptr_bus[510]} 869
+  {tcb_order:commit_ptr_bus[509]} 850
+  {tcb_order:commit_ptr_bus[508]} 829
+  {tcb_order:commit_ptr_bus[507]} 815
+  {tcb_order:commit_ptr_bus[506]} 785
+  {tcb_order:commit_ptr_bus[505]} 770
+  {tcb_order:commit_ptr_bus[504]} 782
+  {tcb_order:commit_ptr_bus[503]} 898
+  {tcb_order:commit_ptr_bus[502]} 874
+  {tcb_order:commit_ptr_bus[501]} 864
+  {tcb_order:commit_ptr_bus[500]} 848
+  {tcb_order:commit_ptr_bus[499]} 818
+  {tcb_order:commit_ptr_bus[498]} 800
+  {tcb_order:commit_ptr_bus[497]} 777
+  {tcb_order:commit_ptr_bus[496]} 764
+  {tcb_order:commit_ptr_bus[495]} 773
   {tcb_order:commit_ptr_bus[494]} 926
   {tcb_order:commit_ptr_bus[493]} 920
-  {tcb_order:commit_ptr_bus[492]} 899
-  {tcb_order:commit_ptr_bus[491]} 884
-  {tcb_order:commit_ptr_bus[490]} 864
-  {tcb_order:commit_ptr_bus[489]} 834
-  {tcb_order:commit_ptr_bus[488]} 815
-  {tcb_order:commit_ptr_bus[487]} 802
-  {tcb_order:commit_ptr_bus[486]} 814
-  {tcb_order:commit_ptr_bus[485]} 962
-  {tcb_order:commit_ptr_bus[484]} 949
-  {tcb_order:commit_ptr_bus[483]} 925
-  {tcb_order:commit_ptr_bus[482]} 912
-  {tcb_order:commit_ptr_bus[481]} 882
-  {tcb_order:commit_ptr_bus[480]} 856
-  {tcb_order:commit_ptr_bus[479]} 838
-  {tcb_order:commit_ptr_bus[478]} 820
-  {tcb_order:commit_ptr_bus[477]} 837
-  {tcb_order:commit_ptr_bus[476]} 934
-  {tcb_order:commit_ptr_bus[475]} 923
-  {tcb_order:commit_ptr_bus[474]} 904
-  {tcb_order:commit_ptr_bus[473]} 879
-  {tcb_order:commit_ptr_bus[472]} 851
-  {tcb_order:commit_ptr_bus[471]} 817
-  {tcb_order:commit_ptr_bus[470]} 800
-  {tcb_order:commit_ptr_bus[469]} 786
-  {tcb_order:commit_ptr_bus[468]} 798
-  {tcb_order:commit_ptr_bus[467]} 944
-  {tcb_order:commit_ptr_bus[466]} 921
-  {tcb_order:commit_ptr_bus[465]} 902
-  {tcb_order:commit_ptr_bus[464]} 885
-  {tcb_order:commit_ptr_bus[463]} 864
-  {tcb_order:commit_ptr_bus[462]} 846
-  {tcb_order:commit_ptr_bus[461]} 822
-  {tcb_order:commit_ptr_bus[460]} 808
-  {tcb_order:commit_ptr_bus[459]} 820
-  {tcb_order:commit_ptr_bus[458]} 951
-  {tcb_order:commit_ptr_bus[457]} 930
-  {tcb_order:commit_ptr_bus[456]} 913
-  {tcb_order:commit_ptr_bus[455]} 895
-  {tcb_order:commit_ptr_bus[454]} 873
-  {tcb_order:commit_ptr_bus[453]} 856
-  {tcb_order:commit_ptr_bus[452]} 839
-  {tcb_order:commit_ptr_bus[451]} 815
-  {tcb_order:commit_ptr_bus[450]} 833
-  {tcb_order:commit_ptr_bus[449]} 898
-  {tcb_order:commit_ptr_bus[448]} 878
-  {tcb_order:commit_ptr_bus[447]} 860
-  {tcb_order:commit_ptr_bus[446]} 843
-  {tcb_order:commit_ptr_bus[445]} 818
-  {tcb_order:commit_ptr_bus[444]} 804
-  {tcb_order:commit_ptr_bus[443]} 774
-  {tcb_order:commit_ptr_bus[442]} 760
-  {tcb_order:commit_ptr_bus[441]} 772
-  {tcb_order:commit_ptr_bus[440]} 954
-  {tcb_order:commit_ptr_bus[439]} 931
-  {tcb_order:commit_ptr_bus[438]} 912
-  {tcb_order:commit_ptr_bus[437]} 894
-  {tcb_order:commit_ptr_bus[436]} 873
-  {tcb_order:commit_ptr_bus[435]} 857
-  {tcb_order:commit_ptr_bus[434]} 833
-  {tcb_order:commit_ptr_bus[433]} 820
-  {tcb_order:commit_ptr_bus[432]} 827
+  {tcb_order:commit_ptr_bus[492]} 893
+  {tcb_order:commit_ptr_bus[491]} 866
+  {tcb_order:commit_ptr_bus[490]} 861
+  {tcb_order:commit_ptr_bus[489]} 831
+  {tcb_order:commit_ptr_bus[488]} 816
+  {tcb_order:commit_ptr_bus[487]} 801
+  {tcb_order:commit_ptr_bus[486]} 808
+  {tcb_order:commit_ptr_bus[485]} 922
+  {tcb_order:commit_ptr_bus[484]} 905
+  {tcb_order:commit_ptr_bus[483]} 898
+  {tcb_order:commit_ptr_bus[482]} 869
+  {tcb_order:commit_ptr_bus[481]} 835
+  {tcb_order:commit_ptr_bus[480]} 827
+  {tcb_order:commit_ptr_bus[479]} 807
+  {tcb_order:commit_ptr_bus[478]} 784
+  {tcb_order:commit_ptr_bus[477]} 788
+  {tcb_order:commit_ptr_bus[476]} 913
+  {tcb_order:commit_ptr_bus[475]} 905
+  {tcb_order:commit_ptr_bus[474]} 871
+  {tcb_order:commit_ptr_bus[473]} 849
+  {tcb_order:commit_ptr_bus[472]} 843
+  {tcb_order:commit_ptr_bus[471]} 814
+  {tcb_order:commit_ptr_bus[470]} 807
+  {tcb_order:commit_ptr_bus[469]} 780
+  {tcb_order:commit_ptr_bus[468]} 797
+  {tcb_order:commit_ptr_bus[467]} 925
+  {tcb_order:commit_ptr_bus[466]} 903
+  {tcb_order:commit_ptr_bus[465]} 885
+  {tcb_order:commit_ptr_bus[464]} 865
+  {tcb_order:commit_ptr_bus[463]} 844
+  {tcb_order:commit_ptr_bus[462]} 829
+  {tcb_order:commit_ptr_bus[461]} 804
+  {tcb_order:commit_ptr_bus[460]} 792
+  {tcb_order:commit_ptr_bus[459]} 800
+  {tcb_order:commit_ptr_bus[458]} 896
+  {tcb_order:commit_ptr_bus[457]} 873
+  {tcb_order:commit_ptr_bus[456]} 857
+  {tcb_order:commit_ptr_bus[455]} 843
+  {tcb_order:commit_ptr_bus[454]} 817
+  {tcb_order:commit_ptr_bus[453]} 800
+  {tcb_order:commit_ptr_bus[452]} 782
+  {tcb_order:commit_ptr_bus[451]} 763
+  {tcb_order:commit_ptr_bus[450]} 765
+  {tcb_order:commit_ptr_bus[449]} 962
+  {tcb_order:commit_ptr_bus[448]} 939
+  {tcb_order:commit_ptr_bus[447]} 915
+  {tcb_order:commit_ptr_bus[446]} 891
+  {tcb_order:commit_ptr_bus[445]} 869
+  {tcb_order:commit_ptr_bus[444]} 851
+  {tcb_order:commit_ptr_bus[443]} 829
+  {tcb_order:commit_ptr_bus[442]} 812
+  {tcb_order:commit_ptr_bus[441]} 822
+  {tcb_order:commit_ptr_bus[440]} 911
+  {tcb_order:commit_ptr_bus[439]} 888
+  {tcb_order:commit_ptr_bus[438]} 868
+  {tcb_order:commit_ptr_bus[437]} 853
+  {tcb_order:commit_ptr_bus[436]} 831
+  {tcb_order:commit_ptr_bus[435]} 813
+  {tcb_order:commit_ptr_bus[434]} 795
+  {tcb_order:commit_ptr_bus[433]} 770
+  {tcb_order:commit_ptr_bus[432]} 789
   {tcb_order:commit_ptr_bus[431]} 904
-  {tcb_order:commit_ptr_bus[430]} 876
-  {tcb_order:commit_ptr_bus[429]} 866
-  {tcb_order:commit_ptr_bus[428]} 841
-  {tcb_order:commit_ptr_bus[427]} 824
+  {tcb_order:commit_ptr_bus[430]} 882
+  {tcb_order:commit_ptr_bus[429]} 871
+  {tcb_order:commit_ptr_bus[428]} 854
+  {tcb_order:commit_ptr_bus[427]} 825
   {tcb_order:commit_ptr_bus[426]} 806
   {tcb_order:commit_ptr_bus[425]} 789
   {tcb_order:commit_ptr_bus[424]} 766
   {tcb_order:commit_ptr_bus[423]} 784
-  {tcb_order:commit_ptr_bus[422]} 946
-  {tcb_order:commit_ptr_bus[421]} 926
-  {tcb_order:commit_ptr_bus[420]} 909
-  {tcb_order:commit_ptr_bus[419]} 891
-  {tcb_order:commit_ptr_bus[418]} 869
-  {tcb_order:commit_ptr_bus[417]} 855
-  {tcb_order:commit_ptr_bus[416]} 830
-  {tcb_order:commit_ptr_bus[415]} 817
-  {tcb_order:commit_ptr_bus[414]} 831
-  {tcb_order:commit_ptr_bus[413]} 945
-  {tcb_order:commit_ptr_bus[412]} 916
-  {tcb_order:commit_ptr_bus[411]} 899
-  {tcb_order:commit_ptr_bus[410]} 892
-  {tcb_order:commit_ptr_bus[409]} 873
-  {tcb_order:commit_ptr_bus[408]} 841
-  {tcb_order:commit_ptr_bus[407]} 820
-  {tcb_order:commit_ptr_bus[406]} 806
-  {tcb_order:commit_ptr_bus[405]} 814
-  {tcb_order:commit_ptr_bus[404]} 928
-  {tcb_order:commit_ptr_bus[403]} 904
-  {tcb_order:commit_ptr_bus[402]} 888
-  {tcb_order:commit_ptr_bus[401]} 870
-  {tcb_order:commit_ptr_bus[400]} 847
-  {tcb_order:commit_ptr_bus[399]} 830
-  {tcb_order:commit_ptr_bus[398]} 812
-  {tcb_order:commit_ptr_bus[397]} 792
-  {tcb_order:commit_ptr_bus[396]} 806
-  {tcb_order:commit_ptr_bus[395]} 907
-  {tcb_order:commit_ptr_bus[394]} 884
-  {tcb_order:commit_ptr_bus[393]} 866
-  {tcb_order:commit_ptr_bus[392]} 846
-  {tcb_order:commit_ptr_bus[391]} 825
-  {tcb_order:commit_ptr_bus[390]} 810
-  {tcb_order:commit_ptr_bus[389]} 792
-  {tcb_order:commit_ptr_bus[388]} 772
-  {tcb_order:commit_ptr_bus[387]} 781
-  {tcb_order:commit_ptr_bus[386]} 931
-  {tcb_order:commit_ptr_bus[385]} 922
-  {tcb_order:commit_ptr_bus[384]} 896
-  {tcb_order:commit_ptr_bus[383]} 878
-  {tcb_order:commit_ptr_bus[382]} 849
-  {tcb_order:commit_ptr_bus[381]} 814
-  {tcb_order:commit_ptr_bus[380]} 804
-  {tcb_order:commit_ptr_bus[379]} 778
-  {tcb_order:commit_ptr_bus[378]} 793
-  {tcb_order:commit_ptr_bus[377]} 940
-  {tcb_order:commit_ptr_bus[376]} 917
-  {tcb_order:commit_ptr_bus[375]} 903
-  {tcb_order:commit_ptr_bus[374]} 884
-  {tcb_order:commit_ptr_bus[373]} 859
-  {tcb_order:commit_ptr_bus[372]} 829
-  {tcb_order:commit_ptr_bus[371]} 814
-  {tcb_order:commit_ptr_bus[370]} 793
-  {tcb_order:commit_ptr_bus[369]} 804
-  {tcb_order:commit_ptr_bus[368]} 920
-  {tcb_order:commit_ptr_bus[367]} 904
-  {tcb_order:commit_ptr_bus[366]} 884
-  {tcb_order:commit_ptr_bus[365]} 866
-  {tcb_order:commit_ptr_bus[364]} 841
-  {tcb_order:commit_ptr_bus[363]} 824
-  {tcb_order:commit_ptr_bus[362]} 806
-  {tcb_order:commit_ptr_bus[361]} 786
-  {tcb_order:commit_ptr_bus[360]} 799
-  {tcb_order:commit_ptr_bus[359]} 925
-  {tcb_order:commit_ptr_bus[358]} 896
-  {tcb_order:commit_ptr_bus[357]} 882
-  {tcb_order:commit_ptr_bus[356]} 867
-  {tcb_order:commit_ptr_bus[355]} 844
-  {tcb_order:commit_ptr_bus[354]} 828
-  {tcb_order:commit_ptr_bus[353]} 802
-  {tcb_order:commit_ptr_bus[352]} 789
-  {tcb_order:commit_ptr_bus[351]} 802
-  {tcb_order:commit_ptr_bus[350]} 944
-  {tcb_order:commit_ptr_bus[349]} 934
-  {tcb_order:commit_ptr_bus[348]} 917
-  {tcb_order:commit_ptr_bus[347]} 887
-  {tcb_order:commit_ptr_bus[346]} 857
-  {tcb_order:commit_ptr_bus[345]} 848
-  {tcb_order:commit_ptr_bus[344]} 827
-  {tcb_order:commit_ptr_bus[343]} 814
-  {tcb_order:commit_ptr_bus[342]} 827
-  {tcb_order:commit_ptr_bus[341]} 905
-  {tcb_order:commit_ptr_bus[340]} 884
-  {tcb_order:commit_ptr_bus[339]} 859
-  {tcb_order:commit_ptr_bus[338]} 846
-  {tcb_order:commit_ptr_bus[337]} 824
-  {tcb_order:commit_ptr_bus[336]} 809
-  {tcb_order:commit_ptr_bus[335]} 785
-  {tcb_order:commit_ptr_bus[334]} 772
-  {tcb_order:commit_ptr_bus[333]} 774
-  {tcb_order:commit_ptr_bus[332]} 927
-  {tcb_order:commit_ptr_bus[331]} 904
-  {tcb_order:commit_ptr_bus[330]} 882
-  {tcb_order:commit_ptr_bus[329]} 868
-  {tcb_order:commit_ptr_bus[328]} 842
-  {tcb_order:commit_ptr_bus[327]} 825
-  {tcb_order:commit_ptr_bus[326]} 808
-  {tcb_order:commit_ptr_bus[325]} 788
-  {tcb_order:commit_ptr_bus[324]} 795
-  {tcb_order:commit_ptr_bus[323]} 923
+  {tcb_order:commit_ptr_bus[422]} 915
+  {tcb_order:commit_ptr_bus[421]} 893
+  {tcb_order:commit_ptr_bus[420]} 877
+  {tcb_order:commit_ptr_bus[419]} 858
+  {tcb_order:commit_ptr_bus[418]} 836
+  {tcb_order:commit_ptr_bus[417]} 817
+  {tcb_order:commit_ptr_bus[416]} 800
+  {tcb_order:commit_ptr_bus[415]} 777
+  {tcb_order:commit_ptr_bus[414]} 789
+  {tcb_order:commit_ptr_bus[413]} 925
+  {tcb_order:commit_ptr_bus[412]} 899
+  {tcb_order:commit_ptr_bus[411]} 886
+  {tcb_order:commit_ptr_bus[410]} 869
+  {tcb_order:commit_ptr_bus[409]} 844
+  {tcb_order:commit_ptr_bus[408]} 811
+  {tcb_order:commit_ptr_bus[407]} 799
+  {tcb_order:commit_ptr_bus[406]} 773
+  {tcb_order:commit_ptr_bus[405]} 790
+  {tcb_order:commit_ptr_bus[404]} 930
+  {tcb_order:commit_ptr_bus[403]} 915
+  {tcb_order:commit_ptr_bus[402]} 895
+  {tcb_order:commit_ptr_bus[401]} 876
+  {tcb_order:commit_ptr_bus[400]} 850
+  {tcb_order:commit_ptr_bus[399]} 835
+  {tcb_order:commit_ptr_bus[398]} 810
+  {tcb_order:commit_ptr_bus[397]} 790
+  {tcb_order:commit_ptr_bus[396]} 804
+  {tcb_order:commit_ptr_bus[395]} 926
+  {tcb_order:commit_ptr_bus[394]} 904
+  {tcb_order:commit_ptr_bus[393]} 887
+  {tcb_order:commit_ptr_bus[392]} 867
+  {tcb_order:commit_ptr_bus[391]} 845
+  {tcb_order:commit_ptr_bus[390]} 829
+  {tcb_order:commit_ptr_bus[389]} 811
+  {tcb_order:commit_ptr_bus[388]} 792
+  {tcb_order:commit_ptr_bus[387]} 800
+  {tcb_order:commit_ptr_bus[386]} 899
+  {tcb_order:commit_ptr_bus[385]} 890
+  {tcb_order:commit_ptr_bus[384]} 862
+  {tcb_order:commit_ptr_bus[383]} 844
+  {tcb_order:commit_ptr_bus[382]} 815
+  {tcb_order:commit_ptr_bus[381]} 782
+  {tcb_order:commit_ptr_bus[380]} 764
+  {tcb_order:commit_ptr_bus[379]} 752
+  {tcb_order:commit_ptr_bus[378]} 764
+  {tcb_order:commit_ptr_bus[377]} 953
+  {tcb_order:commit_ptr_bus[376]} 931
+  {tcb_order:commit_ptr_bus[375]} 910
+  {tcb_order:commit_ptr_bus[374]} 883
+  {tcb_order:commit_ptr_bus[373]} 866
+  {tcb_order:commit_ptr_bus[372]} 845
+  {tcb_order:commit_ptr_bus[371]} 831
+  {tcb_order:commit_ptr_bus[370]} 811
+  {tcb_order:commit_ptr_bus[369]} 820
+  {tcb_order:commit_ptr_bus[368]} 928
+  {tcb_order:commit_ptr_bus[367]} 908
+  {tcb_order:commit_ptr_bus[366]} 882
+  {tcb_order:commit_ptr_bus[365]} 868
+  {tcb_order:commit_ptr_bus[364]} 847
+  {tcb_order:commit_ptr_bus[363]} 832
+  {tcb_order:commit_ptr_bus[362]} 814
+  {tcb_order:commit_ptr_bus[361]} 795
+  {tcb_order:commit_ptr_bus[360]} 797
+  {tcb_order:commit_ptr_bus[359]} 918
+  {tcb_order:commit_ptr_bus[358]} 902
+  {tcb_order:commit_ptr_bus[357]} 872
+  {tcb_order:commit_ptr_bus[356]} 861
+  {tcb_order:commit_ptr_bus[355]} 840
+  {tcb_order:commit_ptr_bus[354]} 824
+  {tcb_order:commit_ptr_bus[353]} 807
+  {tcb_order:commit_ptr_bus[352]} 782
+  {tcb_order:commit_ptr_bus[351]} 799
+  {tcb_order:commit_ptr_bus[350]} 942
+  {tcb_order:commit_ptr_bus[349]} 937
+  {tcb_order:commit_ptr_bus[348]} 910
+  {tcb_order:commit_ptr_bus[347]} 894
+  {tcb_order:commit_ptr_bus[346]} 850
+  {tcb_order:commit_ptr_bus[345]} 840
+  {tcb_order:commit_ptr_bus[344]} 821
+  {tcb_order:commit_ptr_bus[343]} 801
+  {tcb_order:commit_ptr_bus[342]} 815
+  {tcb_order:commit_ptr_bus[341]} 920
+  {tcb_order:commit_ptr_bus[340]} 901
+  {tcb_order:commit_ptr_bus[339]} 879
+  {tcb_order:commit_ptr_bus[338]} 861
+  {tcb_order:commit_ptr_bus[337]} 838
+  {tcb_order:commit_ptr_bus[336]} 822
+  {tcb_order:commit_ptr_bus[335]} 799
+  {tcb_order:commit_ptr_bus[334]} 787
+  {tcb_order:commit_ptr_bus[333]} 791
+  {tcb_order:commit_ptr_bus[332]} 937
+  {tcb_order:commit_ptr_bus[331]} 918
+  {tcb_order:commit_ptr_bus[330]} 898
+  {tcb_order:commit_ptr_bus[329]} 880
+  {tcb_order:commit_ptr_bus[328]} 858
+  {tcb_order:commit_ptr_bus[327]} 842
+  {tcb_order:commit_ptr_bus[326]} 824
+  {tcb_order:commit_ptr_bus[325]} 806
+  {tcb_order:commit_ptr_bus[324]} 813
+  {tcb_order:commit_ptr_bus[323]} 924
   {tcb_order:commit_ptr_bus[322]} 902
-  {tcb_order:commit_ptr_bus[321]} 882
-  {tcb_order:commit_ptr_bus[320]} 863
-  {tcb_order:commit_ptr_bus[319]} 841
-  {tcb_order:commit_ptr_bus[318]} 826
-  {tcb_order:commit_ptr_bus[317]} 801
+  {tcb_order:commit_ptr_bus[321]} 883
+  {tcb_order:commit_ptr_bus[320]} 864
+  {tcb_order:commit_ptr_bus[319]} 842
+  {tcb_order:commit_ptr_bus[318]} 829
+  {tcb_order:commit_ptr_bus[317]} 805
   {tcb_order:commit_ptr_bus[316]} 790
-  {tcb_order:commit_ptr_bus[315]} 797
-  {tcb_order:commit_ptr_bus[314]} 916
-  {tcb_order:commit_ptr_bus[313]} 895
-  {tcb_order:commit_ptr_bus[312]} 870
-  {tcb_order:commit_ptr_bus[311]} 856
-  {tcb_order:commit_ptr_bus[310]} 835
-  {tcb_order:commit_ptr_bus[309]} 818
-  {tcb_order:commit_ptr_bus[308]} 794
-  {tcb_order:commit_ptr_bus[307]} 782
-  {tcb_order:commit_ptr_bus[306]} 796
-  {tcb_order:commit_ptr_bus[305]} 909
-  {tcb_order:commit_ptr_bus[304]} 889
-  {tcb_order:commit_ptr_bus[303]} 865
-  {tcb_order:commit_ptr_bus[302]} 852
-  {tcb_order:commit_ptr_bus[301]} 830
+  {tcb_order:commit_ptr_bus[315]} 804
+  {tcb_order:commit_ptr_bus[314]} 929
+  {tcb_order:commit_ptr_bus[313]} 910
+  {tcb_order:commit_ptr_bus[312]} 888
+  {tcb_order:commit_ptr_bus[311]} 876
+  {tcb_order:commit_ptr_bus[310]} 855
+  {tcb_order:commit_ptr_bus[309]} 841
+  {tcb_order:commit_ptr_bus[308]} 817
+  {tcb_order:commit_ptr_bus[307]} 804
+  {tcb_order:commit_ptr_bus[306]} 811
+  {tcb_order:commit_ptr_bus[305]} 914
+  {tcb_order:commit_ptr_bus[304]} 895
+  {tcb_order:commit_ptr_bus[303]} 876
+  {tcb_order:commit_ptr_bus[302]} 857
+  {tcb_order:commit_ptr_bus[301]} 835
   {tcb_order:commit_ptr_bus[300]} 817
-  {tcb_order:commit_ptr_bus[299]} 792
-  {tcb_order:commit_ptr_bus[298]} 779
-  {tcb_order:commit_ptr_bus[297]} 793
-  {tcb_order:commit_ptr_bus[296]} 951
-  {tcb_order:commit_ptr_bus[295]} 929
-  {tcb_order:commit_ptr_bus[294]} 912
-  {tcb_order:commit_ptr_bus[293]} 894
-  {tcb_order:commit_ptr_bus[292]} 872
-  {tcb_order:commit_ptr_bus[291]} 856
-  {tcb_order:commit_ptr_bus[290]} 841
-  {tcb_order:commit_ptr_bus[289]} 819
-  {tcb_order:commit_ptr_bus[288]} 834
-  {tcb_order:commit_ptr_bus[287]} 945
-  {tcb_order:commit_ptr_bus[286]} 924
-  {tcb_order:commit_ptr_bus[285]} 908
-  {tcb_order:commit_ptr_bus[284]} 890
-  {tcb_order:commit_ptr_bus[283]} 866
-  {tcb_order:commit_ptr_bus[282]} 851
-  {tcb_order:commit_ptr_bus[281]} 826
-  {tcb_order:commit_ptr_bus[280]} 806
-  {tcb_order:commit_ptr_bus[279]} 819
-  {tcb_order:commit_ptr_bus[278]} 918
-  {tcb_order:commit_ptr_bus[277]} 900
-  {tcb_order:commit_ptr_bus[276]} 866
-  {tcb_order:commit_ptr_bus[275]} 858
-  {tcb_order:commit_ptr_bus[274]} 836
-  {tcb_order:commit_ptr_bus[273]} 821
-  {tcb_order:commit_ptr_bus[272]} 803
-  {tcb_order:commit_ptr_bus[271]} 778
-  {tcb_order:commit_ptr_bus[270]} 797
-  {tcb_order:commit_ptr_bus[269]} 909
-  {tcb_order:commit_ptr_bus[268]} 888
-  {tcb_order:commit_ptr_bus[267]} 867
-  {tcb_order:commit_ptr_bus[266]} 856
+  {tcb_order:commit_ptr_bus[299]} 799
+  {tcb_order:commit_ptr_bus[298]} 777
+  {tcb_order:commit_ptr_bus[297]} 794
+  {tcb_order:commit_ptr_bus[296]} 927
+  {tcb_order:commit_ptr_bus[295]} 906
+  {tcb_order:commit_ptr_bus[294]} 889
+  {tcb_order:commit_ptr_bus[293]} 873
+  {tcb_order:commit_ptr_bus[292]} 852
+  {tcb_order:commit_ptr_bus[291]} 839
+  {tcb_order:commit_ptr_bus[290]} 819
+  {tcb_order:commit_ptr_bus[289]} 799
+  {tcb_order:commit_ptr_bus[288]} 813
+  {tcb_order:commit_ptr_bus[287]} 910
+  {tcb_order:commit_ptr_bus[286]} 886
+  {tcb_order:commit_ptr_bus[285]} 868
+  {tcb_order:commit_ptr_bus[284]} 851
+  {tcb_order:commit_ptr_bus[283]} 830
+  {tcb_order:commit_ptr_bus[282]} 813
+  {tcb_order:commit_ptr_bus[281]} 795
+  {tcb_order:commit_ptr_bus[280]} 774
+  {tcb_order:commit_ptr_bus[279]} 781
+  {tcb_order:commit_ptr_bus[278]} 929
+  {tcb_order:commit_ptr_bus[277]} 905
+  {tcb_order:commit_ptr_bus[276]} 891
+  {tcb_order:commit_ptr_bus[275]} 871
+  {tcb_order:commit_ptr_bus[274]} 849
+  {tcb_order:commit_ptr_bus[273]} 831
+  {tcb_order:commit_ptr_bus[272]} 818
+  {tcb_order:commit_ptr_bus[271]} 797
+  {tcb_order:commit_ptr_bus[270]} 808
+  {tcb_order:commit_ptr_bus[269]} 920
+  {tcb_order:commit_ptr_bus[268]} 897
+  {tcb_order:commit_ptr_bus[267]} 871
+  {tcb_order:commit_ptr_bus[266]} 861
   {tcb_order:commit_ptr_bus[265]} 835
   {tcb_order:commit_ptr_bus[264]} 821
-  {tcb_order:commit_ptr_bus[263]} 796
-  {tcb_order:commit_ptr_bus[262]} 784
-  {tcb_order:commit_ptr_bus[261]} 797
-  {tcb_order:commit_ptr_bus[260]} 923
-  {tcb_order:commit_ptr_bus[259]} 902
-  {tcb_order:commit_ptr_bus[258]} 882
-  {tcb_order:commit_ptr_bus[257]} 866
-  {tcb_order:commit_ptr_bus[256]} 846
-  {tcb_order:commit_ptr_bus[255]} 830
-  {tcb_order:commit_ptr_bus[254]} 811
-  {tcb_order:commit_ptr_bus[253]} 791
-  {tcb_order:commit_ptr_bus[252]} 804
+  {tcb_order:commit_ptr_bus[263]} 801
+  {tcb_order:commit_ptr_bus[262]} 787
+  {tcb_order:commit_ptr_bus[261]} 798
+  {tcb_order:commit_ptr_bus[260]} 933
+  {tcb_order:commit_ptr_bus[259]} 913
+  {tcb_order:commit_ptr_bus[258]} 898
+  {tcb_order:commit_ptr_bus[257]} 878
+  {tcb_order:commit_ptr_bus[256]} 856
+  {tcb_order:commit_ptr_bus[255]} 837
+  {tcb_order:commit_ptr_bus[254]} 816
+  {tcb_order:commit_ptr_bus[253]} 792
+  {tcb_order:commit_ptr_bus[252]} 810
   {tcb_order:commit_ptr_bus[251]} 931
-  {tcb_order:commit_ptr_bus[250]} 914
-  {tcb_order:commit_ptr_bus[249]} 892
-  {tcb_order:commit_ptr_bus[248]} 874
-  {tcb_order:commit_ptr_bus[247]} 852
-  {tcb_order:commit_ptr_bus[246]} 835
+  {tcb_order:commit_ptr_bus[250]} 907
+  {tcb_order:commit_ptr_bus[249]} 891
+  {tcb_order:commit_ptr_bus[248]} 872
+  {tcb_order:commit_ptr_bus[247]} 850
+  {tcb_order:commit_ptr_bus[246]} 831
   {tcb_order:commit_ptr_bus[245]} 817
-  {tcb_order:commit_ptr_bus[244]} 798
-  {tcb_order:commit_ptr_bus[243]} 801
-  {tcb_order:commit_ptr_bus[242]} 928
-  {tcb_order:commit_ptr_bus[241]} 905
-  {tcb_order:commit_ptr_bus[240]} 886
-  {tcb_order:commit_ptr_bus[239]} 867
-  {tcb_order:commit_ptr_bus[238]} 844
-  {tcb_order:commit_ptr_bus[237]} 830
-  {tcb_order:commit_ptr_bus[236]} 805
-  {tcb_order:commit_ptr_bus[235]} 793
-  {tcb_order:commit_ptr_bus[234]} 807
-  {tcb_order:commit_ptr_bus[233]} 951
-  {tcb_order:commit_ptr_bus[232]} 928
-  {tcb_order:commit_ptr_bus[231]} 912
-  {tcb_order:commit_ptr_bus[230]} 891
-  {tcb_order:commit_ptr_bus[229]} 869
-  {tcb_order:commit_ptr_bus[228]} 853
-  {tcb_order:commit_ptr_bus[227]} 821
-  {tcb_order:commit_ptr_bus[226]} 808
-  {tcb_order:commit_ptr_bus[225]} 822
-  {tcb_order:commit_ptr_bus[224]} 920
-  {tcb_order:commit_ptr_bus[223]} 899
-  {tcb_order:commit_ptr_bus[222]} 881
-  {tcb_order:commit_ptr_bus[221]} 864
-  {tcb_order:commit_ptr_bus[220]} 843
-  {tcb_order:commit_ptr_bus[219]} 830
-  {tcb_order:commit_ptr_bus[218]} 812
-  {tcb_order:commit_ptr_bus[217]} 790
-  {tcb_order:commit_ptr_bus[216]} 802
-  {tcb_order:commit_ptr_bus[215]} 943
-  {tcb_order:commit_ptr_bus[214]} 931
-  {tcb_order:commit_ptr_bus[213]} 916
-  {tcb_order:commit_ptr_bus[212]} 909
-  {tcb_order:commit_ptr_bus[211]} 881
-  {tcb_order:commit_ptr_bus[210]} 846
-  {tcb_order:commit_ptr_bus[209]} 833
-  {tcb_order:commit_ptr_bus[208]} 807
-  {tcb_order:commit_ptr_bus[207]} 822
-  {tcb_order:commit_ptr_bus[206]} 923
-  {tcb_order:commit_ptr_bus[205]} 900
-  {tcb_order:commit_ptr_bus[204]} 881
-  {tcb_order:commit_ptr_bus[203]} 865
-  {tcb_order:commit_ptr_bus[202]} 842
-  {tcb_order:commit_ptr_bus[201]} 824
-  {tcb_order:commit_ptr_bus[200]} 806
-  {tcb_order:commit_ptr_bus[199]} 781
-  {tcb_order:commit_ptr_bus[198]} 801
-  {tcb_order:commit_ptr_bus[197]} 929
-  {tcb_order:commit_ptr_bus[196]} 905
-  {tcb_order:commit_ptr_bus[195]} 889
-  {tcb_order:commit_ptr_bus[194]} 872
-  {tcb_order:commit_ptr_bus[193]} 850
-  {tcb_order:commit_ptr_bus[192]} 832
-  {tcb_order:commit_ptr_bus[191]} 812
-  {tcb_order:commit_ptr_bus[190]} 792
-  {tcb_order:commit_ptr_bus[189]} 806
-  {tcb_order:commit_ptr_bus[188]} 949
-  {tcb_order:commit_ptr_bus[187]} 926
-  {tcb_order:commit_ptr_bus[186]} 910
-  {tcb_order:commit_ptr_bus[185]} 891
-  {tcb_order:commit_ptr_bus[184]} 869
-  {tcb_order:commit_ptr_bus[183]} 852
-  {tcb_order:commit_ptr_bus[182]} 833
-  {tcb_order:commit_ptr_bus[181]} 812
-  {tcb_order:commit_ptr_bus[180]} 825
-  {tcb_order:commit_ptr_bus[179]} 958
-  {tcb_order:commit_ptr_bus[178]} 936
+  {tcb_order:commit_ptr_bus[244]} 794
+  {tcb_order:commit_ptr_bus[243]} 812
+  {tcb_order:commit_ptr_bus[242]} 930
+  {tcb_order:commit_ptr_bus[241]} 906
+  {tcb_order:commit_ptr_bus[240]} 891
+  {tcb_order:commit_ptr_bus[239]} 871
+  {tcb_order:commit_ptr_bus[238]} 849
+  {tcb_order:commit_ptr_bus[237]} 832
+  {tcb_order:commit_ptr_bus[236]} 811
+  {tcb_order:commit_ptr_bus[235]} 798
+  {tcb_order:commit_ptr_bus[234]} 806
+  {tcb_order:commit_ptr_bus[233]} 964
+  {tcb_order:commit_ptr_bus[232]} 940
+  {tcb_order:commit_ptr_bus[231]} 917
+  {tcb_order:commit_ptr_bus[230]} 899
+  {tcb_order:commit_ptr_bus[229]} 882
+  {tcb_order:commit_ptr_bus[228]} 860
+  {tcb_order:commit_ptr_bus[227]} 836
+  {tcb_order:commit_ptr_bus[226]} 817
+  {tcb_order:commit_ptr_bus[225]} 830
+  {tcb_order:commit_ptr_bus[224]} 890
+  {tcb_order:commit_ptr_bus[223]} 872
+  {tcb_order:commit_ptr_bus[222]} 857
+  {tcb_order:commit_ptr_bus[221]} 835
+  {tcb_order:commit_ptr_bus[220]} 807
+  {tcb_order:commit_ptr_bus[219]} 788
+  {tcb_order:commit_ptr_bus[218]} 771
+  {tcb_order:commit_ptr_bus[217]} 748
+  {tcb_order:commit_ptr_bus[216]} 761
+  {tcb_order:commit_ptr_bus[215]} 927
+  {tcb_order:commit_ptr_bus[214]} 911
+  {tcb_order:commit_ptr_bus[213]} 888
+  {tcb_order:commit_ptr_bus[212]} 867
+  {tcb_order:commit_ptr_bus[211]} 843
+  {tcb_order:commit_ptr_bus[210]} 811
+  {tcb_order:commit_ptr_bus[209]} 797
+  {tcb_order:commit_ptr_bus[208]} 783
+  {tcb_order:commit_ptr_bus[207]} 795
+  {tcb_order:commit_ptr_bus[206]} 913
+  {tcb_order:commit_ptr_bus[205]} 889
+  {tcb_order:commit_ptr_bus[204]} 871
+  {tcb_order:commit_ptr_bus[203]} 852
+  {tcb_order:commit_ptr_bus[202]} 829
+  {tcb_order:commit_ptr_bus[201]} 814
+  {tcb_order:commit_ptr_bus[200]} 791
+  {tcb_order:commit_ptr_bus[199]} 778
+  {tcb_order:commit_ptr_bus[198]} 786
+  {tcb_order:commit_ptr_bus[197]} 908
+  {tcb_order:commit_ptr_bus[196]} 883
+  {tcb_order:commit_ptr_bus[195]} 869
+  {tcb_order:commit_ptr_bus[194]} 849
+  {tcb_order:commit_ptr_bus[193]} 828
+  {tcb_order:commit_ptr_bus[192]} 814
+  {tcb_order:commit_ptr_bus[191]} 795
+  {tcb_order:commit_ptr_bus[190]} 777
+  {tcb_order:commit_ptr_bus[189]} 790
+  {tcb_order:commit_ptr_bus[188]} 965
+  {tcb_order:commit_ptr_bus[187]} 938
+  {tcb_order:commit_ptr_bus[186]} 918
+  {tcb_order:commit_ptr_bus[185]} 897
+  {tcb_order:commit_ptr_bus[184]} 874
+  {tcb_order:commit_ptr_bus[183]} 858
+  {tcb_order:commit_ptr_bus[182]} 835
+  {tcb_order:commit_ptr_bus[181]} 815
+  {tcb_order:commit_ptr_bus[180]} 815
+  {tcb_order:commit_ptr_bus[179]} 961
+  {tcb_order:commit_ptr_bus[178]} 941
   {tcb_order:commit_ptr_bus[177]} 920
-  {tcb_order:commit_ptr_bus[176]} 900
-  {tcb_order:commit_ptr_bus[175]} 879
-  {tcb_order:commit_ptr_bus[174]} 864
-  {tcb_order:commit_ptr_bus[173]} 847
-  {tcb_order:commit_ptr_bus[172]} 827
-  {tcb_order:commit_ptr_bus[171]} 835
-  {tcb_order:commit_ptr_bus[170]} 947
-  {tcb_order:commit_ptr_bus[169]} 923
-  {tcb_order:commit_ptr_bus[168]} 901
-  {tcb_order:commit_ptr_bus[167]} 881
-  {tcb_order:commit_ptr_bus[166]} 858
-  {tcb_order:commit_ptr_bus[165]} 841
-  {tcb_order:commit_ptr_bus[164]} 816
-  {tcb_order:commit_ptr_bus[163]} 791
-  {tcb_order:commit_ptr_bus[162]} 803
-  {tcb_order:commit_ptr_bus[161]} 911
-  {tcb_order:commit_ptr_bus[160]} 889
-  {tcb_order:commit_ptr_bus[159]} 871
-  {tcb_order:commit_ptr_bus[158]} 851
-  {tcb_order:commit_ptr_bus[157]} 830
-  {tcb_order:commit_ptr_bus[156]} 814
-  {tcb_order:commit_ptr_bus[155]} 796
-  {tcb_order:commit_ptr_bus[154]} 778
-  {tcb_order:commit_ptr_bus[153]} 785
-  {tcb_order:commit_ptr_bus[152]} 936
-  {tcb_order:commit_ptr_bus[151]} 913
-  {tcb_order:commit_ptr_bus[150]} 899
-  {tcb_order:commit_ptr_bus[149]} 885
-  {tcb_order:commit_ptr_bus[148]} 857
-  {tcb_order:commit_ptr_bus[147]} 823
-  {tcb_order:commit_ptr_bus[146]} 811
-  {tcb_order:commit_ptr_bus[145]} 789
-  {tcb_order:commit_ptr_bus[144]} 803
-  {tcb_order:commit_ptr_bus[143]} 950
-  {tcb_order:commit_ptr_bus[142]} 929
-  {tcb_order:commit_ptr_bus[141]} 906
-  {tcb_order:commit_ptr_bus[140]} 893
-  {tcb_order:commit_ptr_bus[139]} 870
-  {tcb_order:commit_ptr_bus[138]} 853
-  {tcb_order:commit_ptr_bus[137]} 839
-  {tcb_order:commit_ptr_bus[136]} 820
-  {tcb_order:commit_ptr_bus[135]} 834
-  {tcb_order:commit_ptr_bus[134]} 938
-  {tcb_order:commit_ptr_bus[133]} 915
-  {tcb_order:commit_ptr_bus[132]} 898
+  {tcb_order:commit_ptr_bus[176]} 905
+  {tcb_order:commit_ptr_bus[175]} 881
+  {tcb_order:commit_ptr_bus[174]} 849
+  {tcb_order:commit_ptr_bus[173]} 835
+  {tcb_order:commit_ptr_bus[172]} 816
+  {tcb_order:commit_ptr_bus[171]} 821
+  {tcb_order:commit_ptr_bus[170]} 912
+  {tcb_order:commit_ptr_bus[169]} 897
+  {tcb_order:commit_ptr_bus[168]} 873
+  {tcb_order:commit_ptr_bus[167]} 854
+  {tcb_order:commit_ptr_bus[166]} 833
+  {tcb_order:commit_ptr_bus[165]} 817
+  {tcb_order:commit_ptr_bus[164]} 798
+  {tcb_order:commit_ptr_bus[163]} 773
+  {tcb_order:commit_ptr_bus[162]} 791
+  {tcb_order:commit_ptr_bus[161]} 946
+  {tcb_order:commit_ptr_bus[160]} 923
+  {tcb_order:commit_ptr_bus[159]} 907
+  {tcb_order:commit_ptr_bus[158]} 889
+  {tcb_order:commit_ptr_bus[157]} 867
+  {tcb_order:commit_ptr_bus[156]} 849
+  {tcb_order:commit_ptr_bus[155]} 831
+  {tcb_order:commit_ptr_bus[154]} 813
+  {tcb_order:commit_ptr_bus[153]} 821
+  {tcb_order:commit_ptr_bus[152]} 897
+  {tcb_order:commit_ptr_bus[151]} 877
+  {tcb_order:commit_ptr_bus[150]} 858
+  {tcb_order:commit_ptr_bus[149]} 839
+  {tcb_order:commit_ptr_bus[148]} 818
+  {tcb_order:commit_ptr_bus[147]} 804
+  {tcb_order:commit_ptr_bus[146]} 786
+  {tcb_order:commit_ptr_bus[145]} 766
+  {tcb_order:commit_ptr_bus[144]} 778
+  {tcb_order:commit_ptr_bus[143]} 954
+  {tcb_order:commit_ptr_bus[142]} 943
+  {tcb_order:commit_ptr_bus[141]} 904
+  {tcb_order:commit_ptr_bus[140]} 900
+  {tcb_order:commit_ptr_bus[139]} 878
+  {tcb_order:commit_ptr_bus[138]} 864
+  {tcb_order:commit_ptr_bus[137]} 846
+  {tcb_order:commit_ptr_bus[136]} 829
+  {tcb_order:commit_ptr_bus[135]} 842
+  {tcb_order:commit_ptr_bus[134]} 939
+  {tcb_order:commit_ptr_bus[133]} 918
+  {tcb_order:commit_ptr_bus[132]} 893
   {tcb_order:commit_ptr_bus[131]} 880
-  {tcb_order:commit_ptr_bus[130]} 857
-  {tcb_order:commit_ptr_bus[129]} 844
-  {tcb_order:commit_ptr_bus[128]} 820
-  {tcb_order:commit_ptr_bus[127]} 806
-  {tcb_order:commit_ptr_bus[126]} 818
-  {tcb_order:commit_ptr_bus[125]} 948
-  {tcb_order:commit_ptr_bus[124]} 925
-  {tcb_order:commit_ptr_bus[123]} 901
-  {tcb_order:commit_ptr_bus[122]} 887
-  {tcb_order:commit_ptr_bus[121]} 866
-  {tcb_order:commit_ptr_bus[120]} 849
-  {tcb_order:commit_ptr_bus[119]} 834
-  {tcb_order:commit_ptr_bus[118]} 813
-  {tcb_order:commit_ptr_bus[117]} 822
-  {tcb_order:commit_ptr_bus[116]} 950
-  {tcb_order:commit_ptr_bus[115]} 923
-  {tcb_order:commit_ptr_bus[114]} 894
-  {tcb_order:commit_ptr_bus[113]} 880
-  {tcb_order:commit_ptr_bus[112]} 857
-  {tcb_order:commit_ptr_bus[111]} 841
-  {tcb_order:commit_ptr_bus[110]} 811
-  {tcb_order:commit_ptr_bus[109]} 797
-  {tcb_order:commit_ptr_bus[108]} 805
-  {tcb_order:commit_ptr_bus[107]} 960
-  {tcb_order:commit_ptr_bus[106]} 937
-  {tcb_order:commit_ptr_bus[105]} 918
-  {tcb_order:commit_ptr_bus[104]} 901
-  {tcb_order:commit_ptr_bus[103]} 879
-  {tcb_order:commit_ptr_bus[102]} 862
-  {tcb_order:commit_ptr_bus[101]} 843
-  {tcb_order:commit_ptr_bus[100]} 826
-  {tcb_order:commit_ptr_bus[99]} 839
-  {tcb_order:commit_ptr_bus[98]} 936
-  {tcb_order:commit_ptr_bus[97]} 931
-  {tcb_order:commit_ptr_bus[96]} 892
-  {tcb_order:commit_ptr_bus[95]} 882
-  {tcb_order:commit_ptr_bus[94]} 857
-  {tcb_order:commit_ptr_bus[93]} 841
-  {tcb_order:commit_ptr_bus[92]} 834
-  {tcb_order:commit_ptr_bus[91]} 813
-  {tcb_order:commit_ptr_bus[90]} 823
-  {tcb_order:commit_ptr_bus[89]} 936
-  {tcb_order:commit_ptr_bus[88]} 907
-  {tcb_order:commit_ptr_bus[87]} 891
-  {tcb_order:commit_ptr_bus[86]} 880
-  {tcb_order:commit_ptr_bus[85]} 855
-  {tcb_order:commit_ptr_bus[84]} 836
-  {tcb_order:commit_ptr_bus[83]} 809
-  {tcb_order:commit_ptr_bus[82]} 801
-  {tcb_order:commit_ptr_bus[81]} 805
-  {tcb_order:commit_ptr_bus[80]} 929
-  {tcb_order:commit_ptr_bus[79]} 897
-  {tcb_order:commit_ptr_bus[78]} 897
-  {tcb_order:commit_ptr_bus[77]} 880
-  {tcb_order:commit_ptr_bus[76]} 850
-  {tcb_order:commit_ptr_bus[75]} 813
-  {tcb_order:commit_ptr_bus[74]} 798
+  {tcb_order:commit_ptr_bus[130]} 858
+  {tcb_order:commit_ptr_bus[129]} 840
+  {tcb_order:commit_ptr_bus[128]} 823
+  {tcb_order:commit_ptr_bus[127]} 800
+  {tcb_order:commit_ptr_bus[126]} 817
+  {tcb_order:commit_ptr_bus[125]} 960
+  {tcb_order:commit_ptr_bus[124]} 940
+  {tcb_order:commit_ptr_bus[123]} 925
+  {tcb_order:commit_ptr_bus[122]} 910
+  {tcb_order:commit_ptr_bus[121]} 886
+  {tcb_order:commit_ptr_bus[120]} 867
+  {tcb_order:commit_ptr_bus[119]} 842
+  {tcb_order:commit_ptr_bus[118]} 821
+  {tcb_order:commit_ptr_bus[117]} 829
+  {tcb_order:commit_ptr_bus[116]} 966
+  {tcb_order:commit_ptr_bus[115]} 946
+  {tcb_order:commit_ptr_bus[114]} 923
+  {tcb_order:commit_ptr_bus[113]} 909
+  {tcb_order:commit_ptr_bus[112]} 887
+  {tcb_order:commit_ptr_bus[111]} 873
+  {tcb_order:commit_ptr_bus[110]} 843
+  {tcb_order:commit_ptr_bus[109]} 829
+  {tcb_order:commit_ptr_bus[108]} 837
+  {tcb_order:commit_ptr_bus[107]} 918
+  {tcb_order:commit_ptr_bus[106]} 895
+  {tcb_order:commit_ptr_bus[105]} 879
+  {tcb_order:commit_ptr_bus[104]} 862
+  {tcb_order:commit_ptr_bus[103]} 841
+  {tcb_order:commit_ptr_bus[102]} 828
+  {tcb_order:commit_ptr_bus[101]} 805
+  {tcb_order:commit_ptr_bus[100]} 785
+  {tcb_order:commit_ptr_bus[99]} 797
+  {tcb_order:commit_ptr_bus[98]} 976
+  {tcb_order:commit_ptr_bus[97]} 953
+  {tcb_order:commit_ptr_bus[96]} 926
+  {tcb_order:commit_ptr_bus[95]} 916
+  {tcb_order:commit_ptr_bus[94]} 884
+  {tcb_order:commit_ptr_bus[93]} 854
+  {tcb_order:commit_ptr_bus[92]} 835
+  {tcb_order:commit_ptr_bus[91]} 820
+  {tcb_order:commit_ptr_bus[90]} 833
+  {tcb_order:commit_ptr_bus[89]} 925
+  {tcb_order:commit_ptr_bus[88]} 903
+  {tcb_order:commit_ptr_bus[87]} 883
+  {tcb_order:commit_ptr_bus[86]} 870
+  {tcb_order:commit_ptr_bus[85]} 845
+  {tcb_order:commit_ptr_bus[84]} 828
+  {tcb_order:commit_ptr_bus[83]} 800
+  {tcb_order:commit_ptr_bus[82]} 793
+  {tcb_order:commit_ptr_bus[81]} 800
+  {tcb_order:commit_ptr_bus[80]} 921
+  {tcb_order:commit_ptr_bus[79]} 911
+  {tcb_order:commit_ptr_bus[78]} 877
+  {tcb_order:commit_ptr_bus[77]} 855
+  {tcb_order:commit_ptr_bus[76]} 849
+  {tcb_order:commit_ptr_bus[75]} 820
+  {tcb_order:commit_ptr_bus[74]} 803
   {tcb_order:commit_ptr_bus[73]} 790
-  {tcb_order:commit_ptr_bus[72]} 806
-  {tcb_order:commit_ptr_bus[71]} 971
-  {tcb_order:commit_ptr_bus[70]} 944
-  {tcb_order:commit_ptr_bus[69]} 923
-  {tcb_order:commit_ptr_bus[68]} 904
-  {tcb_order:commit_ptr_bus[67]} 879
-  {tcb_order:commit_ptr_bus[66]} 864
-  {tcb_order:commit_ptr_bus[65]} 842
-  {tcb_order:commit_ptr_bus[64]} 820
-  {tcb_order:commit_ptr_bus[63]} 829
-  {tcb_order:commit_ptr_bus[62]} 926
-  {tcb_order:commit_ptr_bus[61]} 915
-  {tcb_order:commit_ptr_bus[60]} 903
-  {tcb_order:commit_ptr_bus[59]} 885
-  {tcb_order:commit_ptr_bus[58]} 857
-  {tcb_order:commit_ptr_bus[57]} 824
+  {tcb_order:commit_ptr_bus[72]} 795
+  {tcb_order:commit_ptr_bus[71]} 942
+  {tcb_order:commit_ptr_bus[70]} 922
+  {tcb_order:commit_ptr_bus[69]} 899
+  {tcb_order:commit_ptr_bus[68]} 886
+  {tcb_order:commit_ptr_bus[67]} 864
+  {tcb_order:commit_ptr_bus[66]} 849
+  {tcb_order:commit_ptr_bus[65]} 830
+  {tcb_order:commit_ptr_bus[64]} 806
+  {tcb_order:commit_ptr_bus[63]} 824
+  {tcb_order:commit_ptr_bus[62]} 925
+  {tcb_order:commit_ptr_bus[61]} 923
+  {tcb_order:commit_ptr_bus[60]} 902
+  {tcb_order:commit_ptr_bus[59]} 884
+  {tcb_order:commit_ptr_bus[58]} 856
+  {tcb_order:commit_ptr_bus[57]} 823
   {tcb_order:commit_ptr_bus[56]} 811
-  {tcb_order:commit_ptr_bus[55]} 791
-  {tcb_order:commit_ptr_bus[54]} 798
-  {tcb_order:commit_ptr_bus[53]} 954
-  {tcb_order:commit_ptr_bus[52]} 933
-  {tcb_order:commit_ptr_bus[51]} 917
-  {tcb_order:commit_ptr_bus[50]} 901
-  {tcb_order:commit_ptr_bus[49]} 877
-  {tcb_order:commit_ptr_bus[48]} 860
-  {tcb_order:commit_ptr_bus[47]} 831
-  {tcb_order:commit_ptr_bus[46]} 818
-  {tcb_order:commit_ptr_bus[45]} 830
-  {tcb_order:commit_ptr_bus[44]} 943
-  {tcb_order:commit_ptr_bus[43]} 936
-  {tcb_order:commit_ptr_bus[42]} 908
-  {tcb_order:commit_ptr_bus[41]} 888
-  {tcb_order:commit_ptr_bus[40]} 860
-  {tcb_order:commit_ptr_bus[39]} 827
-  {tcb_order:commit_ptr_bus[38]} 808
-  {tcb_order:commit_ptr_bus[37]} 795
-  {tcb_order:commit_ptr_bus[36]} 802
-  {tcb_order:commit_ptr_bus[35]} 949
-  {tcb_order:commit_ptr_bus[34]} 927
-  {tcb_order:commit_ptr_bus[33]} 903
-  {tcb_order:commit_ptr_bus[32]} 889
-  {tcb_order:commit_ptr_bus[31]} 868
-  {tcb_order:commit_ptr_bus[30]} 855
-  {tcb_order:commit_ptr_bus[29]} 836
-  {tcb_order:commit_ptr_bus[28]} 816
-  {tcb_order:commit_ptr_bus[27]} 824
-  {tcb_order:commit_ptr_bus[26]} 936
-  {tcb_order:commit_ptr_bus[25]} 917
-  {tcb_order:commit_ptr_bus[24]} 894
-  {tcb_order:commit_ptr_bus[23]} 882
-  {tcb_order:commit_ptr_bus[22]} 860
-  {tcb_order:commit_ptr_bus[21]} 844
-  {tcb_order:commit_ptr_bus[20]} 829
-  {tcb_order:commit_ptr_bus[19]} 804
-  {tcb_order:commit_ptr_bus[18]} 808
-  {tcb_order:commit_ptr_bus[17]} 960
-  {tcb_order:commit_ptr_bus[16]} 938
-  {tcb_order:commit_ptr_bus[15]} 922
-  {tcb_order:commit_ptr_bus[14]} 910
-  {tcb_order:commit_ptr_bus[13]} 884
-  {tcb_order:commit_ptr_bus[12]} 868
-  {tcb_order:commit_ptr_bus[11]} 845
-  {tcb_order:commit_ptr_bus[10]} 824
-  {tcb_order:commit_ptr_bus[9]} 835
-  {tcb_order:commit_ptr_bus[8]} 940
-  {tcb_order:commit_ptr_bus[7]} 924
-  {tcb_order:commit_ptr_bus[6]} 900
-  {tcb_order:commit_ptr_bus[5]} 887
-  {tcb_order:commit_ptr_bus[4]} 863
-  {tcb_order:commit_ptr_bus[3]} 846
-  {tcb_order:commit_ptr_bus[2]} 833
-  {tcb_order:commit_ptr_bus[1]} 813
-  {tcb_order:commit_ptr_bus[0]} 820
-  tcb_order:s_app_valid 1141
-  {tcb_order:s_app_stream[5]} 739
-  {tcb_order:s_app_stream[4]} 741
-  {tcb_order:s_app_stream[3]} 705
-  {tcb_order:s_app_stream[2]} 732
-  {tcb_order:s_app_stream[1]} 730
-  {tcb_order:s_app_stream[0]} 724
-  {tcb_order:s_app_idx[4]} 1053
-  {tcb_order:s_app_idx[3]} 1068
-  {tcb_order:s_app_idx[2]} 1054
-  {tcb_order:s_app_idx[1]} 1053
-  {tcb_order:s_app_idx[0]} 1054
-  tcb_order:s_app_class 902
-  tcb_order:s_ctx_wr_valid 779
-  {tcb_order:s_ctx_wr_stream[5]} 945
-  {tcb_order:s_ctx_wr_stream[4]} 972
-  {tcb_order:s_ctx_wr_stream[3]} 961
-  {tcb_order:s_ctx_wr_stream[2]} 969
-  {tcb_order:s_ctx_wr_stream[1]} 960
-  {tcb_order:s_ctx_wr_stream[0]} 967
+  {tcb_order:commit_ptr_bus[55]} 792
+  {tcb_order:commit_ptr_bus[54]} 799
+  {tcb_order:commit_ptr_bus[53]} 933
+  {tcb_order:commit_ptr_bus[52]} 912
+  {tcb_order:commit_ptr_bus[51]} 887
+  {tcb_order:commit_ptr_bus[50]} 874
+  {tcb_order:commit_ptr_bus[49]} 852
+  {tcb_order:commit_ptr_bus[48]} 835
+  {tcb_order:commit_ptr_bus[47]} 817
+  {tcb_order:commit_ptr_bus[46]} 794
+  {tcb_order:commit_ptr_bus[45]} 813
+  {tcb_order:commit_ptr_bus[44]} 974
+  {tcb_order:commit_ptr_bus[43]} 959
+  {tcb_order:commit_ptr_bus[42]} 935
+  {tcb_order:commit_ptr_bus[41]} 920
+  {tcb_order:commit_ptr_bus[40]} 891
+  {tcb_order:commit_ptr_bus[39]} 857
+  {tcb_order:commit_ptr_bus[38]} 844
+  {tcb_order:commit_ptr_bus[37]} 816
+  {tcb_order:commit_ptr_bus[36]} 832
+  {tcb_order:commit_ptr_bus[35]} 929
+  {tcb_order:commit_ptr_bus[34]} 912
+  {tcb_order:commit_ptr_bus[33]} 890
+  {tcb_order:commit_ptr_bus[32]} 871
+  {tcb_order:commit_ptr_bus[31]} 851
+  {tcb_order:commit_ptr_bus[30]} 838
+  {tcb_order:commit_ptr_bus[29]} 820
+  {tcb_order:commit_ptr_bus[28]} 799
+  {tcb_order:commit_ptr_bus[27]} 809
+  {tcb_order:commit_ptr_bus[26]} 937
+  {tcb_order:commit_ptr_bus[25]} 925
+  {tcb_order:commit_ptr_bus[24]} 886
+  {tcb_order:commit_ptr_bus[23]} 877
+  {tcb_order:commit_ptr_bus[22]} 849
+  {tcb_order:commit_ptr_bus[21]} 836
+  {tcb_order:commit_ptr_bus[20]} 815
+  {tcb_order:commit_ptr_bus[19]} 781
+  {tcb_order:commit_ptr_bus[18]} 785
+  {tcb_order:commit_ptr_bus[17]} 906
+  {tcb_order:commit_ptr_bus[16]} 883
+  {tcb_order:commit_ptr_bus[15]} 865
+  {tcb_order:commit_ptr_bus[14]} 847
+  {tcb_order:commit_ptr_bus[13]} 825
+  {tcb_order:commit_ptr_bus[12]} 808
+  {tcb_order:commit_ptr_bus[11]} 793
+  {tcb_order:commit_ptr_bus[10]} 774
+  {tcb_order:commit_ptr_bus[9]} 787
+  {tcb_order:commit_ptr_bus[8]} 913
+  {tcb_order:commit_ptr_bus[7]} 893
+  {tcb_order:commit_ptr_bus[6]} 870
+  {tcb_order:commit_ptr_bus[5]} 857
+  {tcb_order:commit_ptr_bus[4]} 835
+  {tcb_order:commit_ptr_bus[3]} 821
+  {tcb_order:commit_ptr_bus[2]} 803
+  {tcb_order:commit_ptr_bus[1]} 784
+  {tcb_order:commit_ptr_bus[0]} 791
+  tcb_order:s_app_valid 1138
+  {tcb_order:s_app_stream[5]} 754
+  {tcb_order:s_app_stream[4]} 740
+  {tcb_order:s_app_stream[3]} 707
+  {tcb_order:s_app_stream[2]} 716
+  {tcb_order:s_app_stream[1]} 709
+  {tcb_order:s_app_stream[0]} 711
+  {tcb_order:s_app_idx[4]} 1048
+  {tcb_order:s_app_idx[3]} 1053
+  {tcb_order:s_app_idx[2]} 1048
+  {tcb_order:s_app_idx[1]} 1052
+  {tcb_order:s_app_idx[0]} 1052
+  tcb_order:s_app_class 899
+  tcb_order:s_ctx_wr_valid 816
+  {tcb_order:s_ctx_wr_stream[5]} 959
+  {tcb_order:s_ctx_wr_stream[4]} 962
+  {tcb_order:s_ctx_wr_stream[3]} 955
+  {tcb_order:s_ctx_wr_stream[2]} 954
+  {tcb_order:s_ctx_wr_stream[1]} 965
+  {tcb_order:s_ctx_wr_stream[0]} 959
   tcb_order:s_ctx_wr_base 1089
-  {tcb_order:s_ctx_wr_size_log2[3]} 1088
+  {tcb_order:s_ctx_wr_size_log2[3]} 1056
   {tcb_order:s_ctx_wr_size_log2[2]} 1102
   {tcb_order:s_ctx_wr_size_log2[1]} 1104
   {tcb_order:s_ctx_wr_size_log2[0]} 1104
-  tcb_order:s_ctx_wr_ignored 1874
-  {tcb_progress:ordered_mode[63]} 265
-  {tcb_progress:ordered_mode[62]} 273
-  {tcb_progress:ordered_mode[61]} 287
-  {tcb_progress:ordered_mode[60]} 279
-  {tcb_progress:ordered_mode[59]} 255
-  {tcb_progress:ordered_mode[58]} 275
-  {tcb_progress:ordered_mode[57]} 281
-  {tcb_progress:ordered_mode[56]} 282
-  {tcb_progress:ordered_mode[55]} 266
-  {tcb_progress:ordered_mode[54]} 279
-  {tcb_progress:ordered_mode[53]} 263
-  {tcb_progress:ordered_mode[52]} 277
-  {tcb_progress:ordered_mode[51]} 284
-  {tcb_progress:ordered_mode[50]} 275
-  {tcb_progress:ordered_mode[49]} 275
-  {tcb_progress:ordered_mode[48]} 279
-  {tcb_progress:ordered_mode[47]} 269
-  {tcb_progress:ordered_mode[46]} 270
-  {tcb_progress:ordered_mode[45]} 257
-  {tcb_progress:ordered_mode[44]} 280
-  {tcb_progress:ordered_mode[43]} 278
-  {tcb_progress:ordered_mode[42]} 280
-  {tcb_progress:ordered_mode[41]} 282
-  {tcb_progress:ordered_mode[40]} 259
-  {tcb_progress:ordered_mode[39]} 266
-  {tcb_progress:ordered_mode[38]} 272
-  {tcb_progress:ordered_mode[37]} 271
-  {tcb_progress:ordered_mode[36]} 268
-  {tcb_progress:ordered_mode[35]} 277
-  {tcb_progress:ordered_mode[34]} 264
-  {tcb_progress:ordered_mode[33]} 267
-  {tcb_progress:ordered_mode[32]} 292
-  {tcb_progress:ordered_mode[31]} 275
-  {tcb_progress:ordered_mode[30]} 269
-  {tcb_progress:ordered_mode[29]} 294
-  {tcb_progress:ordered_mode[28]} 265
-  {tcb_progress:ordered_mode[27]} 274
-  {tcb_progress:ordered_mode[26]} 266
-  {tcb_progress:ordered_mode[25]} 273
-  {tcb_progress:ordered_mode[24]} 268
-  {tcb_progress:ordered_mode[23]} 271
-  {tcb_progress:ordered_mode[22]} 273
-  {tcb_progress:ordered_mode[21]} 286
-  {tcb_progress:ordered_mode[20]} 288
-  {tcb_progress:ordered_mode[19]} 276
-  {tcb_progress:ordered_mode[18]} 260
-  {tcb_progress:ordered_mode[17]} 279
-  {tcb_progress:ordered_mode[16]} 273
-  {tcb_progress:ordered_mode[15]} 285
-  {tcb_progress:ordered_mode[14]} 274
-  {tcb_progress:ordered_mode[13]} 284
-  {tcb_progress:ordered_mode[12]} 264
-  {tcb_progress:ordered_mode[11]} 272
-  {tcb_progress:ordered_mode[10]} 272
-  {tcb_progress:ordered_mode[9]} 272
-  {tcb_progress:ordered_mode[8]} 266
-  {tcb_progress:ordered_mode[7]} 268
-  {tcb_progress:ordered_mode[6]} 263
-  {tcb_progress:ordered_mode[5]} 260
-  {tcb_progress:ordered_mode[4]} 257
-  {tcb_progress:ordered_mode[3]} 295
-  {tcb_progress:ordered_mode[2]} 265
-  {tcb_progress:ordered_mode[1]} 284
-  {tcb_progress:ordered_mode[0]} 265
-  {tcb_progress:alloc_ptr_bus[575]} 949
-  {tcb_progress:alloc_ptr_bus[574]} 935
-  {tcb_progress:alloc_ptr_bus[573]} 914
-  {tcb_progress:alloc_ptr_bus[572]} 893
-  {tcb_progress:alloc_ptr_bus[571]} 869
-  {tcb_progress:alloc_ptr_bus[570]} 848
-  {tcb_progress:alloc_ptr_bus[569]} 817
-  {tcb_progress:alloc_ptr_bus[568]} 798
-  {tcb_progress:alloc_ptr_bus[567]} 811
-  {tcb_progress:alloc_ptr_bus[566]} 921
-  {tcb_progress:alloc_ptr_bus[565]} 903
-  {tcb_progress:alloc_ptr_bus[564]} 890
-  {tcb_progress:alloc_ptr_bus[563]} 874
-  {tcb_progress:alloc_ptr_bus[562]} 844
-  {tcb_progress:alloc_ptr_bus[561]} 822
-  {tcb_progress:alloc_ptr_bus[560]} 794
-  {tcb_progress:alloc_ptr_bus[559]} 776
-  {tcb_progress:alloc_ptr_bus[558]} 799
-  {tcb_progress:alloc_ptr_bus[557]} 918
-  {tcb_progress:alloc_ptr_bus[556]} 910
-  {tcb_progress:alloc_ptr_bus[555]} 887
-  {tcb_progress:alloc_ptr_bus[554]} 864
-  {tcb_progress:alloc_ptr_bus[553]} 842
-  {tcb_progress:alloc_ptr_bus[552]} 819
-  {tcb_progress:alloc_ptr_bus[551]} 791
-  {tcb_progress:alloc_ptr_bus[550]} 774
-  {tcb_progress:alloc_ptr_bus[549]} 796
-  {tcb_progress:alloc_ptr_bus[548]} 945
-  {tcb_progress:alloc_ptr_bus[547]} 929
-  {tcb_progress:alloc_ptr_bus[546]} 911
-  {tcb_progress:alloc_ptr_bus[545]} 891
-  {tcb_progress:alloc_ptr_bus[544]} 861
-  {tcb_progress:alloc_ptr_bus[543]} 849
-  {tcb_progress:alloc_ptr_bus[542]} 817
-  {tcb_progress:alloc_ptr_bus[541]} 797
-  {tcb_progress:alloc_ptr_bus[540]} 808
-  {tcb_progress:alloc_ptr_bus[539]} 931
-  {tcb_progress:alloc_ptr_bus[538]} 909
-  {tcb_progress:alloc_ptr_bus[537]} 900
-  {tcb_progress:alloc_ptr_bus[536]} 877
-  {tcb_progress:alloc_ptr_bus[535]} 855
-  {tcb_progress:alloc_ptr_bus[534]} 832
-  {tcb_progress:alloc_ptr_bus[533]} 804
-  {tcb_progress:alloc_ptr_bus[532]} 787
-  {tcb_progress:alloc_ptr_bus[531]} 809
-  {tcb_progress:alloc_ptr_bus[530]} 949
-  {tcb_progress:alloc_ptr_bus[529]} 928
-  {tcb_progress:alloc_ptr_bus[528]} 918
-  {tcb_progress:alloc_ptr_bus[527]} 895
-  {tcb_progress:alloc_ptr_bus[526]} 871
-  {tcb_progress:alloc_ptr_bus[525]} 829
-  {tcb_progress:alloc_ptr_bus[524]} 806
-  {tcb_progress:alloc_ptr_bus[523]} 786
-  {tcb_progress:alloc_ptr_bus[522]} 808
-  {tcb_progress:alloc_ptr_bus[521]} 931
-  {tcb_progress:alloc_ptr_bus[520]} 909
-  {tcb_progress:alloc_ptr_bus[519]} 902
-  {tcb_progress:alloc_ptr_bus[518]} 879
-  {tcb_progress:alloc_ptr_bus[517]} 858
-  {tcb_progress:alloc_ptr_bus[516]} 834
-  {tcb_progress:alloc_ptr_bus[515]} 803
-  {tcb_progress:alloc_ptr_bus[514]} 779
-  {tcb_progress:alloc_ptr_bus[513]} 803
-  {tcb_progress:alloc_ptr_bus[512]} 951
-  {tcb_progress:alloc_ptr_bus[511]} 926
-  {tcb_progress:alloc_ptr_bus[510]} 915
-  {tcb_progress:alloc_ptr_bus[509]} 892
-  {tcb_progress:alloc_ptr_bus[508]} 869
-  {tcb_progress:alloc_ptr_bus[507]} 847
-  {tcb_progress:alloc_ptr_bus[506]} 818
-  {tcb_progress:alloc_ptr_bus[505]} 801
-  {tcb_progress:alloc_ptr_bus[504]} 823
-  {tcb_progress:alloc_ptr_bus[503]} 934
-  {tcb_progress:alloc_ptr_bus[502]} 927
-  {tcb_progress:alloc_ptr_bus[501]} 903
-  {tcb_progress:alloc_ptr_bus[500]} 880
-  {tcb_progress:alloc_ptr_bus[499]} 857
-  {tcb_progress:alloc_ptr_bus[498]} 814
-  {tcb_progress:alloc_ptr_bus[497]} 792
-  {tcb_progress:alloc_ptr_bus[496]} 772
-  {tcb_progress:alloc_ptr_bus[495]} 795
-  {tcb_progress:alloc_ptr_bus[494]} 942
-  {tcb_progress:alloc_ptr_bus[493]} 928
-  {tcb_progress:alloc_ptr_bus[492]} 896
-  {tcb_progress:alloc_ptr_bus[491]} 892
-  {tcb_progress:alloc_ptr_bus[490]} 865
-  {tcb_progress:alloc_ptr_bus[489]} 858
-  {tcb_progress:alloc_ptr_bus[488]} 834
-  {tcb_progress:alloc_ptr_bus[487]} 817
-  {tcb_progress:alloc_ptr_bus[486]} 828
-  {tcb_progress:alloc_ptr_bus[485]} 966
-  {tcb_progress:alloc_ptr_bus[484]} 957
-  {tcb_progress:alloc_ptr_bus[483]} 936
-  {tcb_progress:alloc_ptr_bus[482]} 914
-  {tcb_progress:alloc_ptr_bus[481]} 890
-  {tcb_progress:alloc_ptr_bus[480]} 865
-  {tcb_progress:alloc_ptr_bus[479]} 833
-  {tcb_progress:alloc_ptr_bus[478]} 821
-  {tcb_progress:alloc_ptr_bus[477]} 833
-  {tcb_progress:alloc_ptr_bus[476]} 939
-  {tcb_progress:alloc_ptr_bus[475]} 930
-  {tcb_progress:alloc_ptr_bus[474]} 909
-  {tcb_progress:alloc_ptr_bus[473]} 885
-  {tcb_progress:alloc_ptr_bus[472]} 864
-  {tcb_progress:alloc_ptr_bus[471]} 837
-  {tcb_progress:alloc_ptr_bus[470]} 813
-  {tcb_progress:alloc_ptr_bus[469]} 793
-  {tcb_progress:alloc_ptr_bus[468]} 802
-  {tcb_progress:alloc_ptr_bus[467]} 949
-  {tcb_progress:alloc_ptr_bus[466]} 927
-  {tcb_progress:alloc_ptr_bus[465]} 920
-  {tcb_progress:alloc_ptr_bus[464]} 896
-  {tcb_progress:alloc_ptr_bus[463]} 873
-  {tcb_progress:alloc_ptr_bus[462]} 851
-  {tcb_progress:alloc_ptr_bus[461]} 823
-  {tcb_progress:alloc_ptr_bus[460]} 803
-  {tcb_progress:alloc_ptr_bus[459]} 818
-  {tcb_progress:alloc_ptr_bus[458]} 958
-  {tcb_progress:alloc_ptr_bus[457]} 946
-  {tcb_progress:alloc_ptr_bus[456]} 928
-  {tcb_progress:alloc_ptr_bus[455]} 907
-  {tcb_progress:alloc_ptr_bus[454]} 874
-  {tcb_progress:alloc_ptr_bus[453]} 862
-  {tcb_progress:alloc_ptr_bus[452]} 835
-  {tcb_progress:alloc_ptr_bus[451]} 816
-  {tcb_progress:alloc_ptr_bus[450]} 825
-  {tcb_progress:alloc_ptr_bus[449]} 903
-  {tcb_progress:alloc_ptr_bus[448]} 891
-  {tcb_progress:alloc_ptr_bus[447]} 870
-  {tcb_progress:alloc_ptr_bus[446]} 849
-  {tcb_progress:alloc_ptr_bus[445]} 819
-  {tcb_progress:alloc_ptr_bus[444]} 808
-  {tcb_progress:alloc_ptr_bus[443]} 776
-  {tcb_progress:alloc_ptr_bus[442]} 755
-  {tcb_progress:alloc_ptr_bus[441]} 769
-  {tcb_progress:alloc_ptr_bus[440]} 960
-  {tcb_progress:alloc_ptr_bus[439]} 952
-  {tcb_progress:alloc_ptr_bus[438]} 930
-  {tcb_progress:alloc_ptr_bus[437]} 906
-  {tcb_progress:alloc_ptr_bus[436]} 877
-  {tcb_progress:alloc_ptr_bus[435]} 862
-  {tcb_progress:alloc_ptr_bus[434]} 834
-  {tcb_progress:alloc_ptr_bus[433]} 815
-  {tcb_progress:alloc_ptr_bus[432]} 828
-  {tcb_progress:alloc_ptr_bus[431]} 910
-  {tcb_progress:alloc_ptr_bus[430]} 899
-  {tcb_progress:alloc_ptr_bus[429]} 881
-  {tcb_progress:alloc_ptr_bus[428]} 856
-  {tcb_progress:alloc_ptr_bus[427]} 834
+  tcb_order:s_ctx_wr_ignored 1845
+  {tcb_progress:ordered_mode[63]} 290
+  {tcb_progress:ordered_mode[62]} 274
+  {tcb_progress:ordered_mode[61]} 264
+  {tcb_progress:ordered_mode[60]} 272
+  {tcb_progress:ordered_mode[59]} 289
+  {tcb_progress:ordered_mode[58]} 279
+  {tcb_progress:ordered_mode[57]} 278
+  {tcb_progress:ordered_mode[56]} 275
+  {tcb_progress:ordered_mode[55]} 279
+  {tcb_progress:ordered_mode[54]} 268
+  {tcb_progress:ordered_mode[53]} 273
+  {tcb_progress:ordered_mode[52]} 274
+  {tcb_progress:ordered_mode[51]} 287
+  {tcb_progress:ordered_mode[50]} 284
+  {tcb_progress:ordered_mode[49]} 262
+  {tcb_progress:ordered_mode[48]} 280
+  {tcb_progress:ordered_mode[47]} 288
+  {tcb_progress:ordered_mode[46]} 269
+  {tcb_progress:ordered_mode[45]} 282
+  {tcb_progress:ordered_mode[44]} 292
+  {tcb_progress:ordered_mode[43]} 279
+  {tcb_progress:ordered_mode[42]} 279
+  {tcb_progress:ordered_mode[41]} 271
+  {tcb_progress:ordered_mode[40]} 267
+  {tcb_progress:ordered_mode[39]} 284
+  {tcb_progress:ordered_mode[38]} 280
+  {tcb_progress:ordered_mode[37]} 260
+  {tcb_progress:ordered_mode[36]} 276
+  {tcb_progress:ordered_mode[35]} 285
+  {tcb_progress:ordered_mode[34]} 286
+  {tcb_progress:ordered_mode[33]} 278
+  {tcb_progress:ordered_mode[32]} 293
+  {tcb_progress:ordered_mode[31]} 274
+  {tcb_progress:ordered_mode[30]} 278
+  {tcb_progress:ordered_mode[29]} 274
+  {tcb_progress:ordered_mode[28]} 276
+  {tcb_progress:ordered_mode[27]} 283
+  {tcb_progress:ordered_mode[26]} 280
+  {tcb_progress:ordered_mode[25]} 283
+  {tcb_progress:ordered_mode[24]} 282
+  {tcb_progress:ordered_mode[23]} 283
+  {tcb_progress:ordered_mode[22]} 277
+  {tcb_progress:ordered_mode[21]} 287
+  {tcb_progress:ordered_mode[20]} 262
+  {tcb_progress:ordered_mode[19]} 282
+  {tcb_progress:ordered_mode[18]} 275
+  {tcb_progress:ordered_mode[17]} 280
+  {tcb_progress:ordered_mode[16]} 276
+  {tcb_progress:ordered_mode[15]} 262
+  {tcb_progress:ordered_mode[14]} 284
+  {tcb_progress:ordered_mode[13]} 285
+  {tcb_progress:ordered_mode[12]} 279
+  {tcb_progress:ordered_mode[11]} 282
+  {tcb_progress:ordered_mode[10]} 268
+  {tcb_progress:ordered_mode[9]} 285
+  {tcb_progress:ordered_mode[8]} 286
+  {tcb_progress:ordered_mode[7]} 288
+  {tcb_progress:ordered_mode[6]} 276
+  {tcb_progress:ordered_mode[5]} 271
+  {tcb_progress:ordered_mode[4]} 282
+  {tcb_progress:ordered_mode[3]} 293
+  {tcb_progress:ordered_mode[2]} 269
+  {tcb_progress:ordered_mode[1]} 286
+  {tcb_progress:ordered_mode[0]} 285
+  {tcb_progress:alloc_ptr_bus[575]} 928
+  {tcb_progress:alloc_ptr_bus[574]} 915
+  {tcb_progress:alloc_ptr_bus[573]} 897
+  {tcb_progress:alloc_ptr_bus[572]} 878
+  {tcb_progress:alloc_ptr_bus[571]} 855
+  {tcb_progress:alloc_ptr_bus[570]} 833
+  {tcb_progress:alloc_ptr_bus[569]} 804
+  {tcb_progress:alloc_ptr_bus[568]} 785
+  {tcb_progress:alloc_ptr_bus[567]} 798
+  {tcb_progress:alloc_ptr_bus[566]} 969
+  {tcb_progress:alloc_ptr_bus[565]} 944
+  {tcb_progress:alloc_ptr_bus[564]} 938
+  {tcb_progress:alloc_ptr_bus[563]} 915
+  {tcb_progress:alloc_ptr_bus[562]} 892
+  {tcb_progress:alloc_ptr_bus[561]} 870
+  {tcb_progress:alloc_ptr_bus[560]} 847
+  {tcb_progress:alloc_ptr_bus[559]} 828
+  {tcb_progress:alloc_ptr_bus[558]} 841
+  {tcb_progress:alloc_ptr_bus[557]} 921
+  {tcb_progress:alloc_ptr_bus[556]} 913
+  {tcb_progress:alloc_ptr_bus[555]} 891
+  {tcb_progress:alloc_ptr_bus[554]} 867
+  {tcb_progress:alloc_ptr_bus[553]} 846
+  {tcb_progress:alloc_ptr_bus[552]} 823
+  {tcb_progress:alloc_ptr_bus[551]} 801
+  {tcb_progress:alloc_ptr_bus[550]} 783
+  {tcb_progress:alloc_ptr_bus[549]} 806
+  {tcb_progress:alloc_ptr_bus[548]} 952
+  {tcb_progress:alloc_ptr_bus[547]} 930
+  {tcb_progress:alloc_ptr_bus[546]} 923
+  {tcb_progress:alloc_ptr_bus[545]} 899
+  {tcb_progress:alloc_ptr_bus[544]} 879
+  {tcb_progress:alloc_ptr_bus[543]} 854
+  {tcb_progress:alloc_ptr_bus[542]} 827
+  {tcb_progress:alloc_ptr_bus[541]} 807
+  {tcb_progress:alloc_ptr_bus[540]} 817
+  {tcb_progress:alloc_ptr_bus[539]} 956
+  {tcb_progress:alloc_ptr_bus[538]} 937
+  {tcb_progress:alloc_ptr_bus[537]} 926
+  {tcb_progress:alloc_ptr_bus[536]} 902
+  {tcb_progress:alloc_ptr_bus[535]} 880
+  {tcb_progress:alloc_ptr_bus[534]} 858
+  {tcb_progress:alloc_ptr_bus[533]} 829
+  {tcb_progress:alloc_ptr_bus[532]} 812
+  {tcb_progress:alloc_ptr_bus[531]} 834
+  {tcb_progress:alloc_ptr_bus[530]} 954
+  {tcb_progress:alloc_ptr_bus[529]} 932
+  {tcb_progress:alloc_ptr_bus[528]} 926
+  {tcb_progress:alloc_ptr_bus[527]} 904
+  {tcb_progress:alloc_ptr_bus[526]} 883
+  {tcb_progress:alloc_ptr_bus[525]} 838
+  {tcb_progress:alloc_ptr_bus[524]} 815
+  {tcb_progress:alloc_ptr_bus[523]} 795
+  {tcb_progress:alloc_ptr_bus[522]} 818
+  {tcb_progress:alloc_ptr_bus[521]} 949
+  {tcb_progress:alloc_ptr_bus[520]} 936
+  {tcb_progress:alloc_ptr_bus[519]} 915
+  {tcb_progress:alloc_ptr_bus[518]} 894
+  {tcb_progress:alloc_ptr_bus[517]} 868
+  {tcb_progress:alloc_ptr_bus[516]} 853
+  {tcb_progress:alloc_ptr_bus[515]} 821
+  {tcb_progress:alloc_ptr_bus[514]} 801
+  {tcb_progress:alloc_ptr_bus[513]} 815
+  {tcb_progress:alloc_ptr_bus[512]} 914
+  {tcb_progress:alloc_ptr_bus[511]} 902
+  {tcb_progress:alloc_ptr_bus[510]} 880
+  {tcb_progress:alloc_ptr_bus[509]} 859
+  {tcb_progress:alloc_ptr_bus[508]} 831
+  {tcb_progress:alloc_ptr_bus[507]} 819
+  {tcb_progress:alloc_ptr_bus[506]} 786
+  {tcb_progress:alloc_ptr_bus[505]} 766
+  {tcb_progress:alloc_ptr_bus[504]} 781
+  {tcb_progress:alloc_ptr_bus[503]} 923
+  {tcb_progress:alloc_ptr_bus[502]} 897
+  {tcb_progress:alloc_ptr_bus[501]} 875
+  {tcb_progress:alloc_ptr_bus[500]} 857
+  {tcb_progress:alloc_ptr_bus[499]} 834
+  {tcb_progress:alloc_ptr_bus[498]} 803
+  {tcb_progress:alloc_ptr_bus[497]} 778
+  {tcb_progress:alloc_ptr_bus[496]} 758
+  {tcb_progress:alloc_ptr_bus[495]} 772
+  {tcb_progress:alloc_ptr_bus[494]} 933
+  {tcb_progress:alloc_ptr_bus[493]} 926
+  {tcb_progress:alloc_ptr_bus[492]} 897
+  {tcb_progress:alloc_ptr_bus[491]} 874
+  {tcb_progress:alloc_ptr_bus[490]} 864
+  {tcb_progress:alloc_ptr_bus[489]} 855
+  {tcb_progress:alloc_ptr_bus[488]} 830
+  {tcb_progress:alloc_ptr_bus[487]} 813
+  {tcb_progress:alloc_ptr_bus[486]} 836
+  {tcb_progress:alloc_ptr_bus[485]} 926
+  {tcb_progress:alloc_ptr_bus[484]} 914
+  {tcb_progress:alloc_ptr_bus[483]} 897
+  {tcb_progress:alloc_ptr_bus[482]} 875
+  {tcb_progress:alloc_ptr_bus[481]} 835
+  {tcb_progress:alloc_ptr_bus[480]} 832
+  {tcb_progress:alloc_ptr_bus[479]} 812
+  {tcb_progress:alloc_ptr_bus[478]} 817
+  {tcb_progress:alloc_ptr_bus[477]} 793
+  {tcb_progress:alloc_ptr_bus[476]} 917
+  {tcb_progress:alloc_ptr_bus[475]} 908
+  {tcb_progress:alloc_ptr_bus[474]} 866
+  {tcb_progress:alloc_ptr_bus[473]} 857
+  {tcb_progress:alloc_ptr_bus[472]} 844
+  {tcb_progress:alloc_ptr_bus[471]} 838
+  {tcb_progress:alloc_ptr_bus[470]} 810
+  {tcb_progress:alloc_ptr_bus[469]} 792
+  {tcb_progress:alloc_ptr_bus[468]} 807
+  {tcb_progress:alloc_ptr_bus[467]} 932
+  {tcb_progress:alloc_ptr_bus[466]} 912
+  {tcb_progress:alloc_ptr_bus[465]} 901
+  {tcb_progress:alloc_ptr_bus[464]} 878
+  {tcb_progress:alloc_ptr_bus[463]} 855
+  {tcb_progress:alloc_ptr_bus[462]} 833
+  {tcb_progress:alloc_ptr_bus[461]} 805
+  {tcb_progress:alloc_ptr_bus[460]} 787
+  {tcb_progress:alloc_ptr_bus[459]} 809
+  {tcb_progress:alloc_ptr_bus[458]} 903
+  {tcb_progress:alloc_ptr_bus[457]} 894
+  {tcb_progress:alloc_ptr_bus[456]} 872
+  {tcb_progress:alloc_ptr_bus[455]} 849
+  {tcb_progress:alloc_ptr_bus[454]} 826
+  {tcb_progress:alloc_ptr_bus[453]} 804
+  {tcb_progress:alloc_ptr_bus[452]} 775
+  {tcb_progress:alloc_ptr_bus[451]} 758
+  {tcb_progress:alloc_ptr_bus[450]} 780
+  {tcb_progress:alloc_ptr_bus[449]} 965
+  {tcb_progress:alloc_ptr_bus[448]} 939
+  {tcb_progress:alloc_ptr_bus[447]} 919
+  {tcb_progress:alloc_ptr_bus[446]} 909
+  {tcb_progress:alloc_ptr_bus[445]} 890
+  {tcb_progress:alloc_ptr_bus[444]} 865
+  {tcb_progress:alloc_ptr_bus[443]} 835
+  {tcb_progress:alloc_ptr_bus[442]} 818
+  {tcb_progress:alloc_ptr_bus[441]} 839
+  {tcb_progress:alloc_ptr_bus[440]} 916
+  {tcb_progress:alloc_ptr_bus[439]} 901
+  {tcb_progress:alloc_ptr_bus[438]} 887
+  {tcb_progress:alloc_ptr_bus[437]} 864
+  {tcb_progress:alloc_ptr_bus[436]} 841
+  {tcb_progress:alloc_ptr_bus[435]} 819
+  {tcb_progress:alloc_ptr_bus[434]} 791
+  {tcb_progress:alloc_ptr_bus[433]} 771
+  {tcb_progress:alloc_ptr_bus[432]} 782
+  {tcb_progress:alloc_ptr_bus[431]} 911
+  {tcb_progress:alloc_ptr_bus[430]} 891
+  {tcb_progress:alloc_ptr_bus[429]} 880
+  {tcb_progress:alloc_ptr_bus[428]} 857
+  {tcb_progress:alloc_ptr_bus[427]} 835
   {tcb_progress:alloc_ptr_bus[426]} 812
-  {tcb_progress:alloc_ptr_bus[425]} 783
-  {tcb_progress:alloc_ptr_bus[424]} 766
-  {tcb_progress:alloc_ptr_bus[423]} 788
-  {tcb_progress:alloc_ptr_bus[422]} 954
-  {tcb_progress:alloc_ptr_bus[421]} 942
-  {tcb_progress:alloc_ptr_bus[420]} 924
-  {tcb_progress:alloc_ptr_bus[419]} 904
-  {tcb_progress:alloc_ptr_bus[418]} 882
-  {tcb_progress:alloc_ptr_bus[417]} 859
-  {tcb_progress:alloc_ptr_bus[416]} 833
-  {tcb_progress:alloc_ptr_bus[415]} 814
-  {tcb_progress:alloc_ptr_bus[414]} 826
-  {tcb_progress:alloc_ptr_bus[413]} 957
-  {tcb_progress:alloc_ptr_bus[412]} 942
-  {tcb_progress:alloc_ptr_bus[411]} 936
-  {tcb_progress:alloc_ptr_bus[410]} 911
-  {tcb_progress:alloc_ptr_bus[409]} 888
-  {tcb_progress:alloc_ptr_bus[408]} 845
-  {tcb_progress:alloc_ptr_bus[407]} 822
-  {tcb_progress:alloc_ptr_bus[406]} 801
-  {tcb_progress:alloc_ptr_bus[405]} 825
-  {tcb_progress:alloc_ptr_bus[404]} 933
-  {tcb_progress:alloc_ptr_bus[403]} 922
-  {tcb_progress:alloc_ptr_bus[402]} 902
-  {tcb_progress:alloc_ptr_bus[401]} 879
-  {tcb_progress:alloc_ptr_bus[400]} 857
+  {tcb_progress:alloc_ptr_bus[425]} 784
+  {tcb_progress:alloc_ptr_bus[424]} 767
+  {tcb_progress:alloc_ptr_bus[423]} 787
+  {tcb_progress:alloc_ptr_bus[422]} 922
+  {tcb_progress:alloc_ptr_bus[421]} 910
+  {tcb_progress:alloc_ptr_bus[420]} 893
+  {tcb_progress:alloc_ptr_bus[419]} 868
+  {tcb_progress:alloc_ptr_bus[418]} 849
+  {tcb_progress:alloc_ptr_bus[417]} 823
+  {tcb_progress:alloc_ptr_bus[416]} 794
+  {tcb_progress:alloc_ptr_bus[415]} 777
+  {tcb_progress:alloc_ptr_bus[414]} 799
+  {tcb_progress:alloc_ptr_bus[413]} 937
+  {tcb_progress:alloc_ptr_bus[412]} 915
+  {tcb_progress:alloc_ptr_bus[411]} 906
+  {tcb_progress:alloc_ptr_bus[410]} 882
+  {tcb_progress:alloc_ptr_bus[409]} 859
+  {tcb_progress:alloc_ptr_bus[408]} 817
+  {tcb_progress:alloc_ptr_bus[407]} 794
+  {tcb_progress:alloc_ptr_bus[406]} 774
+  {tcb_progress:alloc_ptr_bus[405]} 797
+  {tcb_progress:alloc_ptr_bus[404]} 937
+  {tcb_progress:alloc_ptr_bus[403]} 923
+  {tcb_progress:alloc_ptr_bus[402]} 903
+  {tcb_progress:alloc_ptr_bus[401]} 881
+  {tcb_progress:alloc_ptr_bus[400]} 851
   {tcb_progress:alloc_ptr_bus[399]} 835
-  {tcb_progress:alloc_ptr_bus[398]} 807
-  {tcb_progress:alloc_ptr_bus[397]} 788
-  {tcb_progress:alloc_ptr_bus[396]} 801
-  {tcb_progress:alloc_ptr_bus[395]} 913
-  {tcb_progress:alloc_ptr_bus[394]} 905
-  {tcb_progress:alloc_ptr_bus[393]} 884
-  {tcb_progress:alloc_ptr_bus[392]} 859
-  {tcb_progress:alloc_ptr_bus[391]} 838
-  {tcb_progress:alloc_ptr_bus[390]} 814
-  {tcb_progress:alloc_ptr_bus[389]} 786
-  {tcb_progress:alloc_ptr_bus[388]} 768
-  {tcb_progress:alloc_ptr_bus[387]} 791
-  {tcb_progress:alloc_ptr_bus[386]} 934
-  {tcb_progress:alloc_ptr_bus[385]} 926
-  {tcb_progress:alloc_ptr_bus[384]} 900
-  {tcb_progress:alloc_ptr_bus[383]} 883
-  {tcb_progress:alloc_ptr_bus[382]} 863
-  {tcb_progress:alloc_ptr_bus[381]} 824
-  {tcb_progress:alloc_ptr_bus[380]} 802
-  {tcb_progress:alloc_ptr_bus[379]} 782
-  {tcb_progress:alloc_ptr_bus[378]} 800
-  {tcb_progress:alloc_ptr_bus[377]} 953
-  {tcb_progress:alloc_ptr_bus[376]} 931
-  {tcb_progress:alloc_ptr_bus[375]} 922
-  {tcb_progress:alloc_ptr_bus[374]} 898
-  {tcb_progress:alloc_ptr_bus[373]} 876
-  {tcb_progress:alloc_ptr_bus[372]} 833
-  {tcb_progress:alloc_ptr_bus[371]} 810
-  {tcb_progress:alloc_ptr_bus[370]} 789
-  {tcb_progress:alloc_ptr_bus[369]} 812
-  {tcb_progress:alloc_ptr_bus[368]} 927
-  {tcb_progress:alloc_ptr_bus[367]} 915
-  {tcb_progress:alloc_ptr_bus[366]} 896
-  {tcb_progress:alloc_ptr_bus[365]} 873
-  {tcb_progress:alloc_ptr_bus[364]} 850
-  {tcb_progress:alloc_ptr_bus[363]} 828
-  {tcb_progress:alloc_ptr_bus[362]} 800
-  {tcb_progress:alloc_ptr_bus[361]} 781
-  {tcb_progress:alloc_ptr_bus[360]} 792
-  {tcb_progress:alloc_ptr_bus[359]} 929
-  {tcb_progress:alloc_ptr_bus[358]} 907
-  {tcb_progress:alloc_ptr_bus[357]} 900
-  {tcb_progress:alloc_ptr_bus[356]} 877
-  {tcb_progress:alloc_ptr_bus[355]} 854
-  {tcb_progress:alloc_ptr_bus[354]} 832
-  {tcb_progress:alloc_ptr_bus[353]} 804
-  {tcb_progress:alloc_ptr_bus[352]} 784
-  {tcb_progress:alloc_ptr_bus[351]} 798
-  {tcb_progress:alloc_ptr_bus[350]} 951
-  {tcb_progress:alloc_ptr_bus[349]} 940
-  {tcb_progress:alloc_ptr_bus[348]} 920
-  {tcb_progress:alloc_ptr_bus[347]} 897
-  {tcb_progress:alloc_ptr_bus[346]} 857
-  {tcb_progress:alloc_ptr_bus[345]} 854
-  {tcb_progress:alloc_ptr_bus[344]} 834
-  {tcb_progress:alloc_ptr_bus[343]} 819
-  {tcb_progress:alloc_ptr_bus[342]} 815
-  {tcb_progress:alloc_ptr_bus[341]} 912
-  {tcb_progress:alloc_ptr_bus[340]} 892
-  {tcb_progress:alloc_ptr_bus[339]} 881
-  {tcb_progress:alloc_ptr_bus[338]} 858
-  {tcb_progress:alloc_ptr_bus[337]} 836
-  {tcb_progress:alloc_ptr_bus[336]} 813
-  {tcb_progress:alloc_ptr_bus[335]} 785
-  {tcb_progress:alloc_ptr_bus[334]} 768
-  {tcb_progress:alloc_ptr_bus[333]} 789
-  {tcb_progress:alloc_ptr_bus[332]} 931
-  {tcb_progress:alloc_ptr_bus[331]} 903
-  {tcb_progress:alloc_ptr_bus[330]} 900
-  {tcb_progress:alloc_ptr_bus[329]} 879
-  {tcb_progress:alloc_ptr_bus[328]} 852
-  {tcb_progress:alloc_ptr_bus[327]} 830
-  {tcb_progress:alloc_ptr_bus[326]} 803
-  {tcb_progress:alloc_ptr_bus[325]} 783
-  {tcb_progress:alloc_ptr_bus[324]} 800
-  {tcb_progress:alloc_ptr_bus[323]} 928
-  {tcb_progress:alloc_ptr_bus[322]} 911
-  {tcb_progress:alloc_ptr_bus[321]} 898
-  {tcb_progress:alloc_ptr_bus[320]} 874
-  {tcb_progress:alloc_ptr_bus[319]} 852
-  {tcb_progress:alloc_ptr_bus[318]} 830
-  {tcb_progress:alloc_ptr_bus[317]} 801
-  {tcb_progress:alloc_ptr_bus[316]} 784
-  {tcb_progress:alloc_ptr_bus[315]} 807
-  {tcb_progress:alloc_ptr_bus[314]} 921
-  {tcb_progress:alloc_ptr_bus[313]} 899
-  {tcb_progress:alloc_ptr_bus[312]} 890
-  {tcb_progress:alloc_ptr_bus[311]} 867
-  {tcb_progress:alloc_ptr_bus[310]} 845
-  {tcb_progress:alloc_ptr_bus[309]} 822
-  {tcb_progress:alloc_ptr_bus[308]} 794
-  {tcb_progress:alloc_ptr_bus[307]} 777
-  {tcb_progress:alloc_ptr_bus[306]} 800
-  {tcb_progress:alloc_ptr_bus[305]} 919
-  {tcb_progress:alloc_ptr_bus[304]} 911
-  {tcb_progress:alloc_ptr_bus[303]} 889
-  {tcb_progress:alloc_ptr_bus[302]} 866
-  {tcb_progress:alloc_ptr_bus[301]} 845
-  {tcb_progress:alloc_ptr_bus[300]} 821
-  {tcb_progress:alloc_ptr_bus[299]} 797
-  {tcb_progress:alloc_ptr_bus[298]} 782
-  {tcb_progress:alloc_ptr_bus[297]} 804
-  {tcb_progress:alloc_ptr_bus[296]} 958
-  {tcb_progress:alloc_ptr_bus[295]} 936
-  {tcb_progress:alloc_ptr_bus[294]} 933
-  {tcb_progress:alloc_ptr_bus[293]} 904
-  {tcb_progress:alloc_ptr_bus[292]} 883
-  {tcb_progress:alloc_ptr_bus[291]} 860
-  {tcb_progress:alloc_ptr_bus[290]} 836
-  {tcb_progress:alloc_ptr_bus[289]} 821
-  {tcb_progress:alloc_ptr_bus[288]} 843
-  {tcb_progress:alloc_ptr_bus[287]} 954
-  {tcb_progress:alloc_ptr_bus[286]} 939
-  {tcb_progress:alloc_ptr_bus[285]} 918
-  {tcb_progress:alloc_ptr_bus[284]} 897
-  {tcb_progress:alloc_ptr_bus[283]} 872
-  {tcb_progress:alloc_ptr_bus[282]} 851
-  {tcb_progress:alloc_ptr_bus[281]} 821
-  {tcb_progress:alloc_ptr_bus[280]} 802
-  {tcb_progress:alloc_ptr_bus[279]} 815
-  {tcb_progress:alloc_ptr_bus[278]} 921
-  {tcb_progress:alloc_ptr_bus[277]} 910
-  {tcb_progress:alloc_ptr_bus[276]} 886
-  {tcb_progress:alloc_ptr_bus[275]} 871
-  {tcb_progress:alloc_ptr_bus[274]} 848
-  {tcb_progress:alloc_ptr_bus[273]} 826
-  {tcb_progress:alloc_ptr_bus[272]} 798
-  {tcb_progress:alloc_ptr_bus[271]} 779
-  {tcb_progress:alloc_ptr_bus[270]} 802
+  {tcb_progress:alloc_ptr_bus[398]} 805
+  {tcb_progress:alloc_ptr_bus[397]} 786
+  {tcb_progress:alloc_ptr_bus[396]} 799
+  {tcb_progress:alloc_ptr_bus[395]} 932
+  {tcb_progress:alloc_ptr_bus[394]} 910
+  {tcb_progress:alloc_ptr_bus[393]} 901
+  {tcb_progress:alloc_ptr_bus[392]} 878
+  {tcb_progress:alloc_ptr_bus[391]} 859
+  {tcb_progress:alloc_ptr_bus[390]} 833
+  {tcb_progress:alloc_ptr_bus[389]} 805
+  {tcb_progress:alloc_ptr_bus[388]} 787
+  {tcb_progress:alloc_ptr_bus[387]} 809
+  {tcb_progress:alloc_ptr_bus[386]} 911
+  {tcb_progress:alloc_ptr_bus[385]} 893
+  {tcb_progress:alloc_ptr_bus[384]} 881
+  {tcb_progress:alloc_ptr_bus[383]} 857
+  {tcb_progress:alloc_ptr_bus[382]} 835
+  {tcb_progress:alloc_ptr_bus[381]} 791
+  {tcb_progress:alloc_ptr_bus[380]} 768
+  {tcb_progress:alloc_ptr_bus[379]} 748
+  {tcb_progress:alloc_ptr_bus[378]} 774
+  {tcb_progress:alloc_ptr_bus[377]} 958
+  {tcb_progress:alloc_ptr_bus[376]} 934
+  {tcb_progress:alloc_ptr_bus[375]} 924
+  {tcb_progress:alloc_ptr_bus[374]} 900
+  {tcb_progress:alloc_ptr_bus[373]} 886
+  {tcb_progress:alloc_ptr_bus[372]} 848
+  {tcb_progress:alloc_ptr_bus[371]} 826
+  {tcb_progress:alloc_ptr_bus[370]} 807
+  {tcb_progress:alloc_ptr_bus[369]} 830
+  {tcb_progress:alloc_ptr_bus[368]} 935
+  {tcb_progress:alloc_ptr_bus[367]} 917
+  {tcb_progress:alloc_ptr_bus[366]} 904
+  {tcb_progress:alloc_ptr_bus[365]} 881
+  {tcb_progress:alloc_ptr_bus[364]} 858
+  {tcb_progress:alloc_ptr_bus[363]} 836
+  {tcb_progress:alloc_ptr_bus[362]} 808
+  {tcb_progress:alloc_ptr_bus[361]} 790
+  {tcb_progress:alloc_ptr_bus[360]} 812
+  {tcb_progress:alloc_ptr_bus[359]} 925
+  {tcb_progress:alloc_ptr_bus[358]} 918
+  {tcb_progress:alloc_ptr_bus[357]} 899
+  {tcb_progress:alloc_ptr_bus[356]} 875
+  {tcb_progress:alloc_ptr_bus[355]} 853
+  {tcb_progress:alloc_ptr_bus[354]} 829
+  {tcb_progress:alloc_ptr_bus[353]} 802
+  {tcb_progress:alloc_ptr_bus[352]} 783
+  {tcb_progress:alloc_ptr_bus[351]} 805
+  {tcb_progress:alloc_ptr_bus[350]} 946
+  {tcb_progress:alloc_ptr_bus[349]} 935
+  {tcb_progress:alloc_ptr_bus[348]} 914
+  {tcb_progress:alloc_ptr_bus[347]} 896
+  {tcb_progress:alloc_ptr_bus[346]} 866
+  {tcb_progress:alloc_ptr_bus[345]} 850
+  {tcb_progress:alloc_ptr_bus[344]} 828
+  {tcb_progress:alloc_ptr_bus[343]} 812
+  {tcb_progress:alloc_ptr_bus[342]} 809
+  {tcb_progress:alloc_ptr_bus[341]} 936
+  {tcb_progress:alloc_ptr_bus[340]} 915
+  {tcb_progress:alloc_ptr_bus[339]} 905
+  {tcb_progress:alloc_ptr_bus[338]} 882
+  {tcb_progress:alloc_ptr_bus[337]} 851
+  {tcb_progress:alloc_ptr_bus[336]} 836
+  {tcb_progress:alloc_ptr_bus[335]} 805
+  {tcb_progress:alloc_ptr_bus[334]} 789
+  {tcb_progress:alloc_ptr_bus[333]} 813
+  {tcb_progress:alloc_ptr_bus[332]} 945
+  {tcb_progress:alloc_ptr_bus[331]} 926
+  {tcb_progress:alloc_ptr_bus[330]} 914
+  {tcb_progress:alloc_ptr_bus[329]} 891
+  {tcb_progress:alloc_ptr_bus[328]} 870
+  {tcb_progress:alloc_ptr_bus[327]} 846
+  {tcb_progress:alloc_ptr_bus[326]} 818
+  {tcb_progress:alloc_ptr_bus[325]} 801
+  {tcb_progress:alloc_ptr_bus[324]} 821
+  {tcb_progress:alloc_ptr_bus[323]} 935
+  {tcb_progress:alloc_ptr_bus[322]} 907
+  {tcb_progress:alloc_ptr_bus[321]} 909
+  {tcb_progress:alloc_ptr_bus[320]} 882
+  {tcb_progress:alloc_ptr_bus[319]} 859
+  {tcb_progress:alloc_ptr_bus[318]} 834
+  {tcb_progress:alloc_ptr_bus[317]} 808
+  {tcb_progress:alloc_ptr_bus[316]} 787
+  {tcb_progress:alloc_ptr_bus[315]} 805
+  {tcb_progress:alloc_ptr_bus[314]} 945
+  {tcb_progress:alloc_ptr_bus[313]} 936
+  {tcb_progress:alloc_ptr_bus[312]} 915
+  {tcb_progress:alloc_ptr_bus[311]} 891
+  {tcb_progress:alloc_ptr_bus[310]} 870
+  {tcb_progress:alloc_ptr_bus[309]} 846
+  {tcb_progress:alloc_ptr_bus[308]} 822
+  {tcb_progress:alloc_ptr_bus[307]} 807
+  {tcb_progress:alloc_ptr_bus[306]} 829
+  {tcb_progress:alloc_ptr_bus[305]} 921
+  {tcb_progress:alloc_ptr_bus[304]} 900
+  {tcb_progress:alloc_ptr_bus[303]} 894
+  {tcb_progress:alloc_ptr_bus[302]} 867
+  {tcb_progress:alloc_ptr_bus[301]} 846
+  {tcb_progress:alloc_ptr_bus[300]} 823
+  {tcb_progress:alloc_ptr_bus[299]} 794
+  {tcb_progress:alloc_ptr_bus[298]} 777
+  {tcb_progress:alloc_ptr_bus[297]} 799
+  {tcb_progress:alloc_ptr_bus[296]} 946
+  {tcb_progress:alloc_ptr_bus[295]} 923
+  {tcb_progress:alloc_ptr_bus[294]} 912
+  {tcb_progress:alloc_ptr_bus[293]} 892
+  {tcb_progress:alloc_ptr_bus[292]} 869
+  {tcb_progress:alloc_ptr_bus[291]} 849
+  {tcb_progress:alloc_ptr_bus[290]} 823
+  {tcb_progress:alloc_ptr_bus[289]} 815
+  {tcb_progress:alloc_ptr_bus[288]} 830
+  {tcb_progress:alloc_ptr_bus[287]} 915
+  {tcb_progress:alloc_ptr_bus[286]} 893
+  {tcb_progress:alloc_ptr_bus[285]} 886
+  {tcb_progress:alloc_ptr_bus[284]} 862
+  {tcb_progress:alloc_ptr_bus[283]} 839
+  {tcb_progress:alloc_ptr_bus[282]} 817
+  {tcb_progress:alloc_ptr_bus[281]} 789
+  {tcb_progress:alloc_ptr_bus[280]} 770
+  {tcb_progress:alloc_ptr_bus[279]} 784
+  {tcb_progress:alloc_ptr_bus[278]} 934
+  {tcb_progress:alloc_ptr_bus[277]} 923
+  {tcb_progress:alloc_ptr_bus[276]} 904
+  {tcb_progress:alloc_ptr_bus[275]} 880
+  {tcb_progress:alloc_ptr_bus[274]} 851
+  {tcb_progress:alloc_ptr_bus[273]} 836
+  {tcb_progress:alloc_ptr_bus[272]} 813
+  {tcb_progress:alloc_ptr_bus[271]} 796
+  {tcb_progress:alloc_ptr_bus[270]} 818
   {tcb_progress:alloc_ptr_bus[269]} 924
-  {tcb_progress:alloc_ptr_bus[268]} 916
-  {tcb_progress:alloc_ptr_bus[267]} 893
-  {tcb_progress:alloc_ptr_bus[266]} 870
-  {tcb_progress:alloc_ptr_bus[265]} 848
-  {tcb_progress:alloc_ptr_bus[264]} 826
-  {tcb_progress:alloc_ptr_bus[263]} 802
-  {tcb_progress:alloc_ptr_bus[262]} 786
-  {tcb_progress:alloc_ptr_bus[261]} 808
-  {tcb_progress:alloc_ptr_bus[260]} 929
-  {tcb_progress:alloc_ptr_bus[259]} 919
-  {tcb_progress:alloc_ptr_bus[258]} 902
-  {tcb_progress:alloc_ptr_bus[257]} 879
-  {tcb_progress:alloc_ptr_bus[256]} 856
-  {tcb_progress:alloc_ptr_bus[255]} 834
-  {tcb_progress:alloc_ptr_bus[254]} 805
-  {tcb_progress:alloc_ptr_bus[253]} 787
-  {tcb_progress:alloc_ptr_bus[252]} 810
-  {tcb_progress:alloc_ptr_bus[251]} 938
-  {tcb_progress:alloc_ptr_bus[250]} 918
-  {tcb_progress:alloc_ptr_bus[249]} 907
-  {tcb_progress:alloc_ptr_bus[248]} 884
-  {tcb_progress:alloc_ptr_bus[247]} 862
-  {tcb_progress:alloc_ptr_bus[246]} 839
-  {tcb_progress:alloc_ptr_bus[245]} 811
-  {tcb_progress:alloc_ptr_bus[244]} 794
-  {tcb_progress:alloc_ptr_bus[243]} 810
-  {tcb_progress:alloc_ptr_bus[242]} 933
-  {tcb_progress:alloc_ptr_bus[241]} 915
-  {tcb_progress:alloc_ptr_bus[240]} 902
-  {tcb_progress:alloc_ptr_bus[239]} 879
-  {tcb_progress:alloc_ptr_bus[238]} 856
-  {tcb_progress:alloc_ptr_bus[237]} 834
-  {tcb_progress:alloc_ptr_bus[236]} 806
-  {tcb_progress:alloc_ptr_bus[235]} 788
-  {tcb_progress:alloc_ptr_bus[234]} 810
-  {tcb_progress:alloc_ptr_bus[233]} 956
-  {tcb_progress:alloc_ptr_bus[232]} 935
-  {tcb_progress:alloc_ptr_bus[231]} 926
-  {tcb_progress:alloc_ptr_bus[230]} 902
-  {tcb_progress:alloc_ptr_bus[229]} 881
-  {tcb_progress:alloc_ptr_bus[228]} 858
-  {tcb_progress:alloc_ptr_bus[227]} 816
-  {tcb_progress:alloc_ptr_bus[226]} 803
+  {tcb_progress:alloc_ptr_bus[268]} 896
+  {tcb_progress:alloc_ptr_bus[267]} 881
+  {tcb_progress:alloc_ptr_bus[266]} 874
+  {tcb_progress:alloc_ptr_bus[265]} 836
+  {tcb_progress:alloc_ptr_bus[264]} 825
+  {tcb_progress:alloc_ptr_bus[263]} 803
+  {tcb_progress:alloc_ptr_bus[262]} 782
+  {tcb_progress:alloc_ptr_bus[261]} 797
+  {tcb_progress:alloc_ptr_bus[260]} 942
+  {tcb_progress:alloc_ptr_bus[259]} 930
+  {tcb_progress:alloc_ptr_bus[258]} 909
+  {tcb_progress:alloc_ptr_bus[257]} 888
+  {tcb_progress:alloc_ptr_bus[256]} 863
+  {tcb_progress:alloc_ptr_bus[255]} 842
+  {tcb_progress:alloc_ptr_bus[254]} 812
+  {tcb_progress:alloc_ptr_bus[253]} 793
+  {tcb_progress:alloc_ptr_bus[252]} 806
+  {tcb_progress:alloc_ptr_bus[251]} 936
+  {tcb_progress:alloc_ptr_bus[250]} 925
+  {tcb_progress:alloc_ptr_bus[249]} 905
+  {tcb_progress:alloc_ptr_bus[248]} 882
+  {tcb_progress:alloc_ptr_bus[247]} 860
+  {tcb_progress:alloc_ptr_bus[246]} 838
+  {tcb_progress:alloc_ptr_bus[245]} 814
+  {tcb_progress:alloc_ptr_bus[244]} 798
+  {tcb_progress:alloc_ptr_bus[243]} 809
+  {tcb_progress:alloc_ptr_bus[242]} 935
+  {tcb_progress:alloc_ptr_bus[241]} 924
+  {tcb_progress:alloc_ptr_bus[240]} 904
+  {tcb_progress:alloc_ptr_bus[239]} 881
+  {tcb_progress:alloc_ptr_bus[238]} 859
+  {tcb_progress:alloc_ptr_bus[237]} 837
+  {tcb_progress:alloc_ptr_bus[236]} 814
+  {tcb_progress:alloc_ptr_bus[235]} 797
+  {tcb_progress:alloc_ptr_bus[234]} 814
+  {tcb_progress:alloc_ptr_bus[233]} 973
+  {tcb_progress:alloc_ptr_bus[232]} 949
+  {tcb_progress:alloc_ptr_bus[231]} 928
+  {tcb_progress:alloc_ptr_bus[230]} 906
+  {tcb_progress:alloc_ptr_bus[229]} 882
+  {tcb_progress:alloc_ptr_bus[228]} 861
+  {tcb_progress:alloc_ptr_bus[227]} 832
+  {tcb_progress:alloc_ptr_bus[226]} 812
   {tcb_progress:alloc_ptr_bus[225]} 824
-  {tcb_progress:alloc_ptr_bus[224]} 947
-  {tcb_progress:alloc_ptr_bus[223]} 934
-  {tcb_progress:alloc_ptr_bus[222]} 910
-  {tcb_progress:alloc_ptr_bus[221]} 887
-  {tcb_progress:alloc_ptr_bus[220]} 855
-  {tcb_progress:alloc_ptr_bus[219]} 842
-  {tcb_progress:alloc_ptr_bus[218]} 818
-  {tcb_progress:alloc_ptr_bus[217]} 809
-  {tcb_progress:alloc_ptr_bus[216]} 824
-  {tcb_progress:alloc_ptr_bus[215]} 946
-  {tcb_progress:alloc_ptr_bus[214]} 938
-  {tcb_progress:alloc_ptr_bus[213]} 917
-  {tcb_progress:alloc_ptr_bus[212]} 917
-  {tcb_progress:alloc_ptr_bus[211]} 896
-  {tcb_progress:alloc_ptr_bus[210]} 858
-  {tcb_progress:alloc_ptr_bus[209]} 835
-  {tcb_progress:alloc_ptr_bus[208]} 820
-  {tcb_progress:alloc_ptr_bus[207]} 845
-  {tcb_progress:alloc_ptr_bus[206]} 927
-  {tcb_progress:alloc_ptr_bus[205]} 905
-  {tcb_progress:alloc_ptr_bus[204]} 898
-  {tcb_progress:alloc_ptr_bus[203]} 875
-  {tcb_progress:alloc_ptr_bus[202]} 853
-  {tcb_progress:alloc_ptr_bus[201]} 830
-  {tcb_progress:alloc_ptr_bus[200]} 802
-  {tcb_progress:alloc_ptr_bus[199]} 782
-  {tcb_progress:alloc_ptr_bus[198]} 791
-  {tcb_progress:alloc_ptr_bus[197]} 935
-  {tcb_progress:alloc_ptr_bus[196]} 924
-  {tcb_progress:alloc_ptr_bus[195]} 905
-  {tcb_progress:alloc_ptr_bus[194]} 882
-  {tcb_progress:alloc_ptr_bus[193]} 860
-  {tcb_progress:alloc_ptr_bus[192]} 837
-  {tcb_progress:alloc_ptr_bus[191]} 808
-  {tcb_progress:alloc_ptr_bus[190]} 788
-  {tcb_progress:alloc_ptr_bus[189]} 802
-  {tcb_progress:alloc_ptr_bus[188]} 955
-  {tcb_progress:alloc_ptr_bus[187]} 943
-  {tcb_progress:alloc_ptr_bus[186]} 918
-  {tcb_progress:alloc_ptr_bus[185]} 901
-  {tcb_progress:alloc_ptr_bus[184]} 879
-  {tcb_progress:alloc_ptr_bus[183]} 856
-  {tcb_progress:alloc_ptr_bus[182]} 827
-  {tcb_progress:alloc_ptr_bus[181]} 808
-  {tcb_progress:alloc_ptr_bus[180]} 819
-  {tcb_progress:alloc_ptr_bus[179]} 967
-  {tcb_progress:alloc_ptr_bus[178]} 960
-  {tcb_progress:alloc_ptr_bus[177]} 940
+  {tcb_progress:alloc_ptr_bus[224]} 893
+  {tcb_progress:alloc_ptr_bus[223]} 871
+  {tcb_progress:alloc_ptr_bus[222]} 862
+  {tcb_progress:alloc_ptr_bus[221]} 839
+  {tcb_progress:alloc_ptr_bus[220]} 817
+  {tcb_progress:alloc_ptr_bus[219]} 794
+  {tcb_progress:alloc_ptr_bus[218]} 766
+  {tcb_progress:alloc_ptr_bus[217]} 749
+  {tcb_progress:alloc_ptr_bus[216]} 771
+  {tcb_progress:alloc_ptr_bus[215]} 938
+  {tcb_progress:alloc_ptr_bus[214]} 907
+  {tcb_progress:alloc_ptr_bus[213]} 883
+  {tcb_progress:alloc_ptr_bus[212]} 863
+  {tcb_progress:alloc_ptr_bus[211]} 845
+  {tcb_progress:alloc_ptr_bus[210]} 826
+  {tcb_progress:alloc_ptr_bus[209]} 803
+  {tcb_progress:alloc_ptr_bus[208]} 783
+  {tcb_progress:alloc_ptr_bus[207]} 806
+  {tcb_progress:alloc_ptr_bus[206]} 917
+  {tcb_progress:alloc_ptr_bus[205]} 897
+  {tcb_progress:alloc_ptr_bus[204]} 888
+  {tcb_progress:alloc_ptr_bus[203]} 863
+  {tcb_progress:alloc_ptr_bus[202]} 841
+  {tcb_progress:alloc_ptr_bus[201]} 819
+  {tcb_progress:alloc_ptr_bus[200]} 795
+  {tcb_progress:alloc_ptr_bus[199]} 779
+  {tcb_progress:alloc_ptr_bus[198]} 801
+  {tcb_progress:alloc_ptr_bus[197]} 922
+  {tcb_progress:alloc_ptr_bus[196]} 902
+  {tcb_progress:alloc_ptr_bus[195]} 895
+  {tcb_progress:alloc_ptr_bus[194]} 868
+  {tcb_progress:alloc_ptr_bus[193]} 846
+  {tcb_progress:alloc_ptr_bus[192]} 823
+  {tcb_progress:alloc_ptr_bus[191]} 795
+  {tcb_progress:alloc_ptr_bus[190]} 778
+  {tcb_progress:alloc_ptr_bus[189]} 800
+  {tcb_progress:alloc_ptr_bus[188]} 973
+  {tcb_progress:alloc_ptr_bus[187]} 947
+  {tcb_progress:alloc_ptr_bus[186]} 927
+  {tcb_progress:alloc_ptr_bus[185]} 905
+  {tcb_progress:alloc_ptr_bus[184]} 881
+  {tcb_progress:alloc_ptr_bus[183]} 860
+  {tcb_progress:alloc_ptr_bus[182]} 831
+  {tcb_progress:alloc_ptr_bus[181]} 810
+  {tcb_progress:alloc_ptr_bus[180]} 821
+  {tcb_progress:alloc_ptr_bus[179]} 964
+  {tcb_progress:alloc_ptr_bus[178]} 954
+  {tcb_progress:alloc_ptr_bus[177]} 933
   {tcb_progress:alloc_ptr_bus[176]} 914
-  {tcb_progress:alloc_ptr_bus[175]} 894
-  {tcb_progress:alloc_ptr_bus[174]} 869
-  {tcb_progress:alloc_ptr_bus[173]} 845
-  {tcb_progress:alloc_ptr_bus[172]} 830
-  {tcb_progress:alloc_ptr_bus[171]} 847
-  {tcb_progress:alloc_ptr_bus[170]} 954
-  {tcb_progress:alloc_ptr_bus[169]} 931
-  {tcb_progress:alloc_ptr_bus[168]} 910
-  {tcb_progress:alloc_ptr_bus[167]} 889
-  {tcb_progress:alloc_ptr_bus[166]} 864
-  {tcb_progress:alloc_ptr_bus[165]} 846
-  {tcb_progress:alloc_ptr_bus[164]} 812
-  {tcb_progress:alloc_ptr_bus[163]} 792
-  {tcb_progress:alloc_ptr_bus[162]} 803
-  {tcb_progress:alloc_ptr_bus[161]} 917
-  {tcb_progress:alloc_ptr_bus[160]} 898
-  {tcb_progress:alloc_ptr_bus[159]} 887
-  {tcb_progress:alloc_ptr_bus[158]} 863
-  {tcb_progress:alloc_ptr_bus[157]} 841
-  {tcb_progress:alloc_ptr_bus[156]} 819
-  {tcb_progress:alloc_ptr_bus[155]} 790
-  {tcb_progress:alloc_ptr_bus[154]} 773
-  {tcb_progress:alloc_ptr_bus[153]} 792
-  {tcb_progress:alloc_ptr_bus[152]} 948
-  {tcb_progress:alloc_ptr_bus[151]} 926
-  {tcb_progress:alloc_ptr_bus[150]} 918
-  {tcb_progress:alloc_ptr_bus[149]} 894
-  {tcb_progress:alloc_ptr_bus[148]} 870
-  {tcb_progress:alloc_ptr_bus[147]} 828
-  {tcb_progress:alloc_ptr_bus[146]} 805
-  {tcb_progress:alloc_ptr_bus[145]} 785
-  {tcb_progress:alloc_ptr_bus[144]} 808
-  {tcb_progress:alloc_ptr_bus[143]} 956
-  {tcb_progress:alloc_ptr_bus[142]} 944
-  {tcb_progress:alloc_ptr_bus[141]} 925
-  {tcb_progress:alloc_ptr_bus[140]} 902
-  {tcb_progress:alloc_ptr_bus[139]} 880
-  {tcb_progress:alloc_ptr_bus[138]} 858
-  {tcb_progress:alloc_ptr_bus[137]} 834
-  {tcb_progress:alloc_ptr_bus[136]} 816
-  {tcb_progress:alloc_ptr_bus[135]} 826
-  {tcb_progress:alloc_ptr_bus[134]} 949
-  {tcb_progress:alloc_ptr_bus[133]} 927
-  {tcb_progress:alloc_ptr_bus[132]} 920
-  {tcb_progress:alloc_ptr_bus[131]} 896
-  {tcb_progress:alloc_ptr_bus[130]} 873
-  {tcb_progress:alloc_ptr_bus[129]} 851
-  {tcb_progress:alloc_ptr_bus[128]} 823
-  {tcb_progress:alloc_ptr_bus[127]} 804
-  {tcb_progress:alloc_ptr_bus[126]} 818
-  {tcb_progress:alloc_ptr_bus[125]} 952
-  {tcb_progress:alloc_ptr_bus[124]} 931
-  {tcb_progress:alloc_ptr_bus[123]} 922
-  {tcb_progress:alloc_ptr_bus[122]} 898
-  {tcb_progress:alloc_ptr_bus[121]} 876
-  {tcb_progress:alloc_ptr_bus[120]} 854
-  {tcb_progress:alloc_ptr_bus[119]} 830
-  {tcb_progress:alloc_ptr_bus[118]} 814
+  {tcb_progress:alloc_ptr_bus[175]} 891
+  {tcb_progress:alloc_ptr_bus[174]} 853
+  {tcb_progress:alloc_ptr_bus[173]} 830
+  {tcb_progress:alloc_ptr_bus[172]} 811
+  {tcb_progress:alloc_ptr_bus[171]} 828
+  {tcb_progress:alloc_ptr_bus[170]} 920
+  {tcb_progress:alloc_ptr_bus[169]} 898
+  {tcb_progress:alloc_ptr_bus[168]} 891
+  {tcb_progress:alloc_ptr_bus[167]} 867
+  {tcb_progress:alloc_ptr_bus[166]} 844
+  {tcb_progress:alloc_ptr_bus[165]} 822
+  {tcb_progress:alloc_ptr_bus[164]} 794
+  {tcb_progress:alloc_ptr_bus[163]} 775
+  {tcb_progress:alloc_ptr_bus[162]} 789
+  {tcb_progress:alloc_ptr_bus[161]} 952
+  {tcb_progress:alloc_ptr_bus[160]} 940
+  {tcb_progress:alloc_ptr_bus[159]} 914
+  {tcb_progress:alloc_ptr_bus[158]} 899
+  {tcb_progress:alloc_ptr_bus[157]} 876
+  {tcb_progress:alloc_ptr_bus[156]} 854
+  {tcb_progress:alloc_ptr_bus[155]} 825
+  {tcb_progress:alloc_ptr_bus[154]} 808
+  {tcb_progress:alloc_ptr_bus[153]} 830
+  {tcb_progress:alloc_ptr_bus[152]} 903
+  {tcb_progress:alloc_ptr_bus[151]} 880
+  {tcb_progress:alloc_ptr_bus[150]} 874
+  {tcb_progress:alloc_ptr_bus[149]} 853
+  {tcb_progress:alloc_ptr_bus[148]} 830
+  {tcb_progress:alloc_ptr_bus[147]} 808
+  {tcb_progress:alloc_ptr_bus[146]} 781
+  {tcb_progress:alloc_ptr_bus[145]} 761
+  {tcb_progress:alloc_ptr_bus[144]} 784
+  {tcb_progress:alloc_ptr_bus[143]} 969
+  {tcb_progress:alloc_ptr_bus[142]} 948
+  {tcb_progress:alloc_ptr_bus[141]} 928
+  {tcb_progress:alloc_ptr_bus[140]} 913
+  {tcb_progress:alloc_ptr_bus[139]} 882
+  {tcb_progress:alloc_ptr_bus[138]} 869
+  {tcb_progress:alloc_ptr_bus[137]} 844
+  {tcb_progress:alloc_ptr_bus[136]} 828
+  {tcb_progress:alloc_ptr_bus[135]} 848
+  {tcb_progress:alloc_ptr_bus[134]} 944
+  {tcb_progress:alloc_ptr_bus[133]} 923
+  {tcb_progress:alloc_ptr_bus[132]} 914
+  {tcb_progress:alloc_ptr_bus[131]} 891
+  {tcb_progress:alloc_ptr_bus[130]} 868
+  {tcb_progress:alloc_ptr_bus[129]} 846
+  {tcb_progress:alloc_ptr_bus[128]} 817
+  {tcb_progress:alloc_ptr_bus[127]} 800
+  {tcb_progress:alloc_ptr_bus[126]} 821
+  {tcb_progress:alloc_ptr_bus[125]} 971
+  {tcb_progress:alloc_ptr_bus[124]} 956
+  {tcb_progress:alloc_ptr_bus[123]} 935
+  {tcb_progress:alloc_ptr_bus[122]} 914
+  {tcb_progress:alloc_ptr_bus[121]} 889
+  {tcb_progress:alloc_ptr_bus[120]} 871
+  {tcb_progress:alloc_ptr_bus[119]} 837
+  {tcb_progress:alloc_ptr_bus[118]} 817
   {tcb_progress:alloc_ptr_bus[117]} 832
-  {tcb_progress:alloc_ptr_bus[116]} 957
-  {tcb_progress:alloc_ptr_bus[115]} 930
-  {tcb_progress:alloc_ptr_bus[114]} 909
-  {tcb_progress:alloc_ptr_bus[113]} 888
-  {tcb_progress:alloc_ptr_bus[112]} 864
-  {tcb_progress:alloc_ptr_bus[111]} 842
-  {tcb_progress:alloc_ptr_bus[110]} 812
-  {tcb_progress:alloc_ptr_bus[109]} 793
-  {tcb_progress:alloc_ptr_bus[108]} 809
-  {tcb_progress:alloc_ptr_bus[107]} 965
-  {tcb_progress:alloc_ptr_bus[106]} 943
-  {tcb_progress:alloc_ptr_bus[105]} 935
-  {tcb_progress:alloc_ptr_bus[104]} 911
-  {tcb_progress:alloc_ptr_bus[103]} 889
-  {tcb_progress:alloc_ptr_bus[102]} 866
-  {tcb_progress:alloc_ptr_bus[101]} 838
-  {tcb_progress:alloc_ptr_bus[100]} 821
-  {tcb_progress:alloc_ptr_bus[99]} 840
-  {tcb_progress:alloc_ptr_bus[98]} 940
-  {tcb_progress:alloc_ptr_bus[97]} 934
-  {tcb_progress:alloc_ptr_bus[96]} 902
-  {tcb_progress:alloc_ptr_bus[95]} 890
-  {tcb_progress:alloc_ptr_bus[94]} 859
-  {tcb_progress:alloc_ptr_bus[93]} 851
-  {tcb_progress:alloc_ptr_bus[92]} 828
-  {tcb_progress:alloc_ptr_bus[91]} 810
-  {tcb_progress:alloc_ptr_bus[90]} 832
-  {tcb_progress:alloc_ptr_bus[89]} 942
-  {tcb_progress:alloc_ptr_bus[88]} 933
-  {tcb_progress:alloc_ptr_bus[87]} 912
-  {tcb_progress:alloc_ptr_bus[86]} 889
-  {tcb_progress:alloc_ptr_bus[85]} 866
-  {tcb_progress:alloc_ptr_bus[84]} 840
-  {tcb_progress:alloc_ptr_bus[83]} 808
-  {tcb_progress:alloc_ptr_bus[82]} 796
-  {tcb_progress:alloc_ptr_bus[81]} 808
-  {tcb_progress:alloc_ptr_bus[80]} 933
-  {tcb_progress:alloc_ptr_bus[79]} 910
-  {tcb_progress:alloc_ptr_bus[78]} 904
-  {tcb_progress:alloc_ptr_bus[77]} 880
-  {tcb_progress:alloc_ptr_bus[76]} 857
-  {tcb_progress:alloc_ptr_bus[75]} 831
-  {tcb_progress:alloc_ptr_bus[74]} 802
-  {tcb_progress:alloc_ptr_bus[73]} 790
-  {tcb_progress:alloc_ptr_bus[72]} 799
-  {tcb_progress:alloc_ptr_bus[71]} 978
-  {tcb_progress:alloc_ptr_bus[70]} 952
-  {tcb_progress:alloc_ptr_bus[69]} 931
-  {tcb_progress:alloc_ptr_bus[68]} 910
-  {tcb_progress:alloc_ptr_bus[67]} 887
-  {tcb_progress:alloc_ptr_bus[66]} 867
-  {tcb_progress:alloc_ptr_bus[65]} 837
-  {tcb_progress:alloc_ptr_bus[64]} 817
-  {tcb_progress:alloc_ptr_bus[63]} 828
-  {tcb_progress:alloc_ptr_bus[62]} 950
-  {tcb_progress:alloc_ptr_bus[61]} 928
-  {tcb_progress:alloc_ptr_bus[60]} 903
-  {tcb_progress:alloc_ptr_bus[59]} 887
-  {tcb_progress:alloc_ptr_bus[58]} 873
-  {tcb_progress:alloc_ptr_bus[57]} 830
+  {tcb_progress:alloc_ptr_bus[116]} 976
+  {tcb_progress:alloc_ptr_bus[115]} 966
+  {tcb_progress:alloc_ptr_bus[114]} 941
+  {tcb_progress:alloc_ptr_bus[113]} 920
+  {tcb_progress:alloc_ptr_bus[112]} 898
+  {tcb_progress:alloc_ptr_bus[111]} 874
+  {tcb_progress:alloc_ptr_bus[110]} 844
+  {tcb_progress:alloc_ptr_bus[109]} 825
+  {tcb_progress:alloc_ptr_bus[108]} 838
+  {tcb_progress:alloc_ptr_bus[107]} 936
+  {tcb_progress:alloc_ptr_bus[106]} 904
+  {tcb_progress:alloc_ptr_bus[105]} 898
+  {tcb_progress:alloc_ptr_bus[104]} 877
+  {tcb_progress:alloc_ptr_bus[103]} 855
+  {tcb_progress:alloc_ptr_bus[102]} 831
+  {tcb_progress:alloc_ptr_bus[101]} 801
+  {tcb_progress:alloc_ptr_bus[100]} 780
+  {tcb_progress:alloc_ptr_bus[99]} 795
+  {tcb_progress:alloc_ptr_bus[98]} 983
+  {tcb_progress:alloc_ptr_bus[97]} 960
+  {tcb_progress:alloc_ptr_bus[96]} 935
+  {tcb_progress:alloc_ptr_bus[95]} 914
+  {tcb_progress:alloc_ptr_bus[94]} 886
+  {tcb_progress:alloc_ptr_bus[93]} 869
+  {tcb_progress:alloc_ptr_bus[92]} 838
+  {tcb_progress:alloc_ptr_bus[91]} 823
+  {tcb_progress:alloc_ptr_bus[90]} 837
+  {tcb_progress:alloc_ptr_bus[89]} 933
+  {tcb_progress:alloc_ptr_bus[88]} 925
+  {tcb_progress:alloc_ptr_bus[87]} 907
+  {tcb_progress:alloc_ptr_bus[86]} 881
+  {tcb_progress:alloc_ptr_bus[85]} 857
+  {tcb_progress:alloc_ptr_bus[84]} 832
+  {tcb_progress:alloc_ptr_bus[83]} 800
+  {tcb_progress:alloc_ptr_bus[82]} 788
+  {tcb_progress:alloc_ptr_bus[81]} 797
+  {tcb_progress:alloc_ptr_bus[80]} 924
+  {tcb_progress:alloc_ptr_bus[79]} 915
+  {tcb_progress:alloc_ptr_bus[78]} 889
+  {tcb_progress:alloc_ptr_bus[77]} 861
+  {tcb_progress:alloc_ptr_bus[76]} 850
+  {tcb_progress:alloc_ptr_bus[75]} 843
+  {tcb_progress:alloc_ptr_bus[74]} 818
+  {tcb_progress:alloc_ptr_bus[73]} 805
+  {tcb_progress:alloc_ptr_bus[72]} 827
+  {tcb_progress:alloc_ptr_bus[71]} 949
+  {tcb_progress:alloc_ptr_bus[70]} 937
+  {tcb_progress:alloc_ptr_bus[69]} 919
+  {tcb_progress:alloc_ptr_bus[68]} 899
+  {tcb_progress:alloc_ptr_bus[67]} 876
+  {tcb_progress:alloc_ptr_bus[66]} 854
+  {tcb_progress:alloc_ptr_bus[65]} 826
+  {tcb_progress:alloc_ptr_bus[64]} 808
+  {tcb_progress:alloc_ptr_bus[63]} 823
+  {tcb_progress:alloc_ptr_bus[62]} 949
+  {tcb_progress:alloc_ptr_bus[61]} 931
+  {tcb_progress:alloc_ptr_bus[60]} 917
+  {tcb_progress:alloc_ptr_bus[59]} 894
+  {tcb_progress:alloc_ptr_bus[58]} 874
+  {tcb_progress:alloc_ptr_bus[57]} 829
   {tcb_progress:alloc_ptr_bus[56]} 806
-  {tcb_progress:alloc_ptr_bus[55]} 786
-  {tcb_progress:alloc_ptr_bus[54]} 809
-  {tcb_progress:alloc_ptr_bus[53]} 964
-  {tcb_progress:alloc_ptr_bus[52]} 950
-  {tcb_progress:alloc_ptr_bus[51]} 929
-  {tcb_progress:alloc_ptr_bus[50]} 908
-  {tcb_progress:alloc_ptr_bus[49]} 883
-  {tcb_progress:alloc_ptr_bus[48]} 862
-  {tcb_progress:alloc_ptr_bus[47]} 832
-  {tcb_progress:alloc_ptr_bus[46]} 813
-  {tcb_progress:alloc_ptr_bus[45]} 826
-  {tcb_progress:alloc_ptr_bus[44]} 947
-  {tcb_progress:alloc_ptr_bus[43]} 946
-  {tcb_progress:alloc_ptr_bus[42]} 918
-  {tcb_progress:alloc_ptr_bus[41]} 893
-  {tcb_progress:alloc_ptr_bus[40]} 873
-  {tcb_progress:alloc_ptr_bus[39]} 846
-  {tcb_progress:alloc_ptr_bus[38]} 821
-  {tcb_progress:alloc_ptr_bus[37]} 801
-  {tcb_progress:alloc_ptr_bus[36]} 811
-  {tcb_progress:alloc_ptr_bus[35]} 959
-  {tcb_progress:alloc_ptr_bus[34]} 937
-  {tcb_progress:alloc_ptr_bus[33]} 928
-  {tcb_progress:alloc_ptr_bus[32]} 905
-  {tcb_progress:alloc_ptr_bus[31]} 884
-  {tcb_progress:alloc_ptr_bus[30]} 860
-  {tcb_progress:alloc_ptr_bus[29]} 831
-  {tcb_progress:alloc_ptr_bus[28]} 814
-  {tcb_progress:alloc_ptr_bus[27]} 827
-  {tcb_progress:alloc_ptr_bus[26]} 943
-  {tcb_progress:alloc_ptr_bus[25]} 926
-  {tcb_progress:alloc_ptr_bus[24]} 916
-  {tcb_progress:alloc_ptr_bus[23]} 893
-  {tcb_progress:alloc_ptr_bus[22]} 870
-  {tcb_progress:alloc_ptr_bus[21]} 848
-  {tcb_progress:alloc_ptr_bus[20]} 824
-  {tcb_progress:alloc_ptr_bus[19]} 804
-  {tcb_progress:alloc_ptr_bus[18]} 826
-  {tcb_progress:alloc_ptr_bus[17]} 978
-  {tcb_progress:alloc_ptr_bus[16]} 955
-  {tcb_progress:alloc_ptr_bus[15]} 933
-  {tcb_progress:alloc_ptr_bus[14]} 914
-  {tcb_progress:alloc_ptr_bus[13]} 893
-  {tcb_progress:alloc_ptr_bus[12]} 872
-  {tcb_progress:alloc_ptr_bus[11]} 840
-  {tcb_progress:alloc_ptr_bus[10]} 819
-  {tcb_progress:alloc_ptr_bus[9]} 834
-  {tcb_progress:alloc_ptr_bus[8]} 946
-  {tcb_progress:alloc_ptr_bus[7]} 934
-  {tcb_progress:alloc_ptr_bus[6]} 916
-  {tcb_progress:alloc_ptr_bus[5]} 895
-  {tcb_progress:alloc_ptr_bus[4]} 872
-  {tcb_progress:alloc_ptr_bus[3]} 850
-  {tcb_progress:alloc_ptr_bus[2]} 829
-  {tcb_progress:alloc_ptr_bus[1]} 809
-  {tcb_progress:alloc_ptr_bus[0]} 818
-  {tcb_progress:commit_ptr_bus[575]} 939
-  {tcb_progress:commit_ptr_bus[574]} 920
-  {tcb_progress:commit_ptr_bus[573]} 903
-  {tcb_progress:commit_ptr_bus[572]} 886
-  {tcb_progress:commit_ptr_bus[571]} 862
-  {tcb_progress:commit_ptr_bus[570]} 846
-  {tcb_progress:commit_ptr_bus[569]} 816
-  {tcb_progress:commit_ptr_bus[568]} 803
-  {tcb_progress:commit_ptr_bus[567]} 817
-  {tcb_progress:commit_ptr_bus[566]} 907
-  {tcb_progress:commit_ptr_bus[565]} 882
-  {tcb_progress:commit_ptr_bus[564]} 864
-  {tcb_progress:commit_ptr_bus[563]} 847
-  {tcb_progress:commit_ptr_bus[562]} 825
-  {tcb_progress:commit_ptr_bus[561]} 810
-  {tcb_progress:commit_ptr_bus[560]} 793
-  {tcb_progress:commit_ptr_bus[559]} 768
-  {tcb_progress:commit_ptr_bus[558]} 784
-  {tcb_progress:commit_ptr_bus[557]} 912
+  {tcb_progress:alloc_ptr_bus[55]} 787
+  {tcb_progress:alloc_ptr_bus[54]} 810
+  {tcb_progress:alloc_ptr_bus[53]} 939
+  {tcb_progress:alloc_ptr_bus[52]} 919
+  {tcb_progress:alloc_ptr_bus[51]} 911
+  {tcb_progress:alloc_ptr_bus[50]} 885
+  {tcb_progress:alloc_ptr_bus[49]} 865
+  {tcb_progress:alloc_ptr_bus[48]} 840
+  {tcb_progress:alloc_ptr_bus[47]} 812
+  {tcb_progress:alloc_ptr_bus[46]} 795
+  {tcb_progress:alloc_ptr_bus[45]} 819
+  {tcb_progress:alloc_ptr_bus[44]} 982
+  {tcb_progress:alloc_ptr_bus[43]} 956
+  {tcb_progress:alloc_ptr_bus[42]} 939
+  {tcb_progress:alloc_ptr_bus[41]} 919
+  {tcb_progress:alloc_ptr_bus[40]} 899
+  {tcb_progress:alloc_ptr_bus[39]} 877
+  {tcb_progress:alloc_ptr_bus[38]} 844
+  {tcb_progress:alloc_ptr_bus[37]} 824
+  {tcb_progress:alloc_ptr_bus[36]} 839
+  {tcb_progress:alloc_ptr_bus[35]} 937
+  {tcb_progress:alloc_ptr_bus[34]} 932
+  {tcb_progress:alloc_ptr_bus[33]} 910
+  {tcb_progress:alloc_ptr_bus[32]} 887
+  {tcb_progress:alloc_ptr_bus[31]} 864
+  {tcb_progress:alloc_ptr_bus[30]} 842
+  {tcb_progress:alloc_ptr_bus[29]} 821
+  {tcb_progress:alloc_ptr_bus[28]} 796
+  {tcb_progress:alloc_ptr_bus[27]} 818
+  {tcb_progress:alloc_ptr_bus[26]} 939
+  {tcb_progress:alloc_ptr_bus[25]} 932
+  {tcb_progress:alloc_ptr_bus[24]} 890
+  {tcb_progress:alloc_ptr_bus[23]} 890
+  {tcb_progress:alloc_ptr_bus[22]} 851
+  {tcb_progress:alloc_ptr_bus[21]} 839
+  {tcb_progress:alloc_ptr_bus[20]} 809
+  {tcb_progress:alloc_ptr_bus[19]} 782
+  {tcb_progress:alloc_ptr_bus[18]} 805
+  {tcb_progress:alloc_ptr_bus[17]} 912
+  {tcb_progress:alloc_ptr_bus[16]} 892
+  {tcb_progress:alloc_ptr_bus[15]} 881
+  {tcb_progress:alloc_ptr_bus[14]} 858
+  {tcb_progress:alloc_ptr_bus[13]} 836
+  {tcb_progress:alloc_ptr_bus[12]} 813
+  {tcb_progress:alloc_ptr_bus[11]} 790
+  {tcb_progress:alloc_ptr_bus[10]} 774
+  {tcb_progress:alloc_ptr_bus[9]} 787
+  {tcb_progress:alloc_ptr_bus[8]} 924
+  {tcb_progress:alloc_ptr_bus[7]} 916
+  {tcb_progress:alloc_ptr_bus[6]} 893
+  {tcb_progress:alloc_ptr_bus[5]} 870
+  {tcb_progress:alloc_ptr_bus[4]} 848
+  {tcb_progress:alloc_ptr_bus[3]} 826
+  {tcb_progress:alloc_ptr_bus[2]} 802
+  {tcb_progress:alloc_ptr_bus[1]} 786
+  {tcb_progress:alloc_ptr_bus[0]} 808
+  {tcb_progress:commit_ptr_bus[575]} 919
+  {tcb_progress:commit_ptr_bus[574]} 900
+  {tcb_progress:commit_ptr_bus[573]} 884
+  {tcb_progress:commit_ptr_bus[572]} 864
+  {tcb_progress:commit_ptr_bus[571]} 842
+  {tcb_progress:commit_ptr_bus[570]} 828
+  {tcb_progress:commit_ptr_bus[569]} 803
+  {tcb_progress:commit_ptr_bus[568]} 789
+  {tcb_progress:commit_ptr_bus[567]} 797
+  {tcb_progress:commit_ptr_bus[566]} 966
+  {tcb_progress:commit_ptr_bus[565]} 939
+  {tcb_progress:commit_ptr_bus[564]} 920
+  {tcb_progress:commit_ptr_bus[563]} 901
+  {tcb_progress:commit_ptr_bus[562]} 879
+  {tcb_progress:commit_ptr_bus[561]} 866
+  {tcb_progress:commit_ptr_bus[560]} 847
+  {tcb_progress:commit_ptr_bus[559]} 827
+  {tcb_progress:commit_ptr_bus[558]} 840
+  {tcb_progress:commit_ptr_bus[557]} 911
   {tcb_progress:commit_ptr_bus[556]} 890
-  {tcb_progress:commit_ptr_bus[555]} 872
-  {tcb_progress:commit_ptr_bus[554]} 851
-  {tcb_progress:commit_ptr_bus[553]} 830
-  {tcb_progress:commit_ptr_bus[552]} 815
-  {tcb_progress:commit_ptr_bus[551]} 791
-  {tcb_progress:commit_ptr_bus[550]} 779
-  {tcb_progress:commit_ptr_bus[549]} 786
-  {tcb_progress:commit_ptr_bus[548]} 939
-  {tcb_progress:commit_ptr_bus[547]} 919
-  {tcb_progress:commit_ptr_bus[546]} 903
-  {tcb_progress:commit_ptr_bus[545]} 883
-  {tcb_progress:commit_ptr_bus[544]} 860
-  {tcb_progress:commit_ptr_bus[543]} 846
-  {tcb_progress:commit_ptr_bus[542]} 822
-  {tcb_progress:commit_ptr_bus[541]} 800
-  {tcb_progress:commit_ptr_bus[540]} 813
-  {tcb_progress:commit_ptr_bus[539]} 925
-  {tcb_progress:commit_ptr_bus[538]} 903
-  {tcb_progress:commit_ptr_bus[537]} 885
-  {tcb_progress:commit_ptr_bus[536]} 866
-  {tcb_progress:commit_ptr_bus[535]} 845
-  {tcb_progress:commit_ptr_bus[534]} 827
-  {tcb_progress:commit_ptr_bus[533]} 808
-  {tcb_progress:commit_ptr_bus[532]} 787
-  {tcb_progress:commit_ptr_bus[531]} 804
-  {tcb_progress:commit_ptr_bus[530]} 938
-  {tcb_progress:commit_ptr_bus[529]} 913
-  {tcb_progress:commit_ptr_bus[528]} 901
-  {tcb_progress:commit_ptr_bus[527]} 881
-  {tcb_progress:commit_ptr_bus[526]} 856
-  {tcb_progress:commit_ptr_bus[525]} 826
-  {tcb_progress:commit_ptr_bus[524]} 811
-  {tcb_progress:commit_ptr_bus[523]} 790
-  {tcb_progress:commit_ptr_bus[522]} 805
-  {tcb_progress:commit_ptr_bus[521]} 924
-  {tcb_progress:commit_ptr_bus[520]} 907
-  {tcb_progress:commit_ptr_bus[519]} 886
-  {tcb_progress:commit_ptr_bus[518]} 865
-  {tcb_progress:commit_ptr_bus[517]} 843
-  {tcb_progress:commit_ptr_bus[516]} 829
-  {tcb_progress:commit_ptr_bus[515]} 807
-  {tcb_progress:commit_ptr_bus[514]} 784
-  {tcb_progress:commit_ptr_bus[513]} 790
-  {tcb_progress:commit_ptr_bus[512]} 947
-  {tcb_progress:commit_ptr_bus[511]} 919
-  {tcb_progress:commit_ptr_bus[510]} 902
-  {tcb_progress:commit_ptr_bus[509]} 882
-  {tcb_progress:commit_ptr_bus[508]} 860
-  {tcb_progress:commit_ptr_bus[507]} 843
-  {tcb_progress:commit_ptr_bus[506]} 818
-  {tcb_progress:commit_ptr_bus[505]} 806
-  {tcb_progress:commit_ptr_bus[504]} 813
-  {tcb_progress:commit_ptr_bus[503]} 913
-  {tcb_progress:commit_ptr_bus[502]} 896
-  {tcb_progress:commit_ptr_bus[501]} 870
-  {tcb_progress:commit_ptr_bus[500]} 860
-  {tcb_progress:commit_ptr_bus[499]} 835
-  {tcb_progress:commit_ptr_bus[498]} 811
-  {tcb_progress:commit_ptr_bus[497]} 791
-  {tcb_progress:commit_ptr_bus[496]} 777
-  {tcb_progress:commit_ptr_bus[495]} 789
+  {tcb_progress:commit_ptr_bus[555]} 874
+  {tcb_progress:commit_ptr_bus[554]} 853
+  {tcb_progress:commit_ptr_bus[553]} 832
+  {tcb_progress:commit_ptr_bus[552]} 818
+  {tcb_progress:commit_ptr_bus[551]} 794
+  {tcb_progress:commit_ptr_bus[550]} 781
+  {tcb_progress:commit_ptr_bus[549]} 795
+  {tcb_progress:commit_ptr_bus[548]} 947
+  {tcb_progress:commit_ptr_bus[547]} 923
+  {tcb_progress:commit_ptr_bus[546]} 905
+  {tcb_progress:commit_ptr_bus[545]} 888
+  {tcb_progress:commit_ptr_bus[544]} 867
+  {tcb_progress:commit_ptr_bus[543]} 851
+  {tcb_progress:commit_ptr_bus[542]} 831
+  {tcb_progress:commit_ptr_bus[541]} 810
+  {tcb_progress:commit_ptr_bus[540]} 818
+  {tcb_progress:commit_ptr_bus[539]} 950
+  {tcb_progress:commit_ptr_bus[538]} 927
+  {tcb_progress:commit_ptr_bus[537]} 910
+  {tcb_progress:commit_ptr_bus[536]} 890
+  {tcb_progress:commit_ptr_bus[535]} 868
+  {tcb_progress:commit_ptr_bus[534]} 852
+  {tcb_progress:commit_ptr_bus[533]} 834
+  {tcb_progress:commit_ptr_bus[532]} 811
+  {tcb_progress:commit_ptr_bus[531]} 829
+  {tcb_progress:commit_ptr_bus[530]} 949
+  {tcb_progress:commit_ptr_bus[529]} 932
+  {tcb_progress:commit_ptr_bus[528]} 915
+  {tcb_progress:commit_ptr_bus[527]} 893
+  {tcb_progress:commit_ptr_bus[526]} 867
+  {tcb_progress:commit_ptr_bus[525]} 834
+  {tcb_progress:commit_ptr_bus[524]} 819
+  {tcb_progress:commit_ptr_bus[523]} 799
+  {tcb_progress:commit_ptr_bus[522]} 806
+  {tcb_progress:commit_ptr_bus[521]} 945
+  {tcb_progress:commit_ptr_bus[520]} 926
+  {tcb_progress:commit_ptr_bus[519]} 907
+  {tcb_progress:commit_ptr_bus[518]} 881
+  {tcb_progress:commit_ptr_bus[517]} 864
+  {tcb_progress:commit_ptr_bus[516]} 850
+  {tcb_progress:commit_ptr_bus[515]} 826
+  {tcb_progress:commit_ptr_bus[514]} 805
+  {tcb_progress:commit_ptr_bus[513]} 811
+  {tcb_progress:commit_ptr_bus[512]} 910
+  {tcb_progress:commit_ptr_bus[511]} 891
+  {tcb_progress:commit_ptr_bus[510]} 869
+  {tcb_progress:commit_ptr_bus[509]} 850
+  {tcb_progress:commit_ptr_bus[508]} 829
+  {tcb_progress:commit_ptr_bus[507]} 815
+  {tcb_progress:commit_ptr_bus[506]} 785
+  {tcb_progress:commit_ptr_bus[505]} 770
+  {tcb_progress:commit_ptr_bus[504]} 782
+  {tcb_progress:commit_ptr_bus[503]} 898
+  {tcb_progress:commit_ptr_bus[502]} 874
+  {tcb_progress:commit_ptr_bus[501]} 864
+  {tcb_progress:commit_ptr_bus[500]} 848
+  {tcb_progress:commit_ptr_bus[499]} 818
+  {tcb_progress:commit_ptr_bus[498]} 800
+  {tcb_progress:commit_ptr_bus[497]} 777
+  {tcb_progress:commit_ptr_bus[496]} 764
+  {tcb_progress:commit_ptr_bus[495]} 773
   {tcb_progress:commit_ptr_bus[494]} 926
   {tcb_progress:commit_ptr_bus[493]} 920
-  {tcb_progress:commit_ptr_bus[492]} 899
-  {tcb_progress:commit_ptr_bus[491]} 884
-  {tcb_progress:commit_ptr_bus[490]} 864
-  {tcb_progress:commit_ptr_bus[489]} 834
-  {tcb_progress:commit_ptr_bus[488]} 815
-  {tcb_progress:commit_ptr_bus[487]} 802
-  {tcb_progress:commit_ptr_bus[486]} 814
-  {tcb_progress:commit_ptr_bus[485]} 962
-  {tcb_progress:commit_ptr_bus[484]} 949
-  {tcb_progress:commit_ptr_bus[483]} 925
-  {tcb_progress:commit_ptr_bus[482]} 912
-  {tcb_progress:commit_ptr_bus[481]} 882
-  {tcb_progress:commit_ptr_bus[480]} 856
-  {tcb_progress:commit_ptr_bus[479]} 838
-  {tcb_progress:commit_ptr_bus[478]} 820
-  {tcb_progress:commit_ptr_bus[477]} 837
-  {tcb_progress:commit_ptr_bus[476]} 934
-  {tcb_progress:commit_ptr_bus[475]} 923
-  {tcb_progress:commit_ptr_bus[474]} 904
-  {tcb_progress:commit_ptr_bus[473]} 879
-  {tcb_progress:commit_ptr_bus[472]} 851
-  {tcb_progress:commit_ptr_bus[471]} 817
-  {tcb_progress:commit_ptr_bus[470]} 800
-  {tcb_progress:commit_ptr_bus[469]} 786
-  {tcb_progress:commit_ptr_bus[468]} 798
-  {tcb_progress:commit_ptr_bus[467]} 944
-  {tcb_progress:commit_ptr_bus[466]} 921
-  {tcb_progress:commit_ptr_bus[465]} 902
-  {tcb_progress:commit_ptr_bus[464]} 885
-  {tcb_progress:commit_ptr_bus[463]} 864
-  {tcb_progress:commit_ptr_bus[462]} 846
-  {tcb_progress:commit_ptr_bus[461]} 822
-  {tcb_progress:commit_ptr_bus[460]} 808
-  {tcb_progress:commit_ptr_bus[459]} 820
-  {tcb_progress:commit_ptr_bus[458]} 951
-  {tcb_progress:commit_ptr_bus[457]} 930
-  {tcb_progress:commit_ptr_bus[456]} 913
-  {tcb_progress:commit_ptr_bus[455]} 895
-  {tcb_progress:commit_ptr_bus[454]} 873
-  {tcb_progress:commit_ptr_bus[453]} 856
-  {tcb_progress:commit_ptr_bus[452]} 839
-  {tcb_progress:commit_ptr_bus[451]} 815
-  {tcb_progress:commit_ptr_bus[450]} 833
-  {tcb_progress:commit_ptr_bus[449]} 898
-  {tcb_progress:commit_ptr_bus[448]} 878
-  {tcb_progress:commit_ptr_bus[447]} 860
-  {tcb_progress:commit_ptr_bus[446]} 843
-  {tcb_progress:commit_ptr_bus[445]} 818
-  {tcb_progress:commit_ptr_bus[444]} 804
-  {tcb_progress:commit_ptr_bus[443]} 774
-  {tcb_progress:commit_ptr_bus[442]} 760
-  {tcb_progress:commit_ptr_bus[441]} 772
-  {tcb_progress:commit_ptr_bus[440]} 954
-  {tcb_progress:commit_ptr_bus[439]} 931
-  {tcb_progress:commit_ptr_bus[438]} 912
-  {tcb_progress:commit_ptr_bus[437]} 894
-  {tcb_progress:commit_ptr_bus[436]} 873
-  {tcb_progress:commit_ptr_bus[435]} 857
-  {tcb_progress:commit_ptr_bus[434]} 833
-  {tcb_progress:commit_ptr_bus[433]} 820
-  {tcb_progress:commit_ptr_bus[432]} 827
+  {tcb_progress:commit_ptr_bus[492]} 893
+  {tcb_progress:commit_ptr_bus[491]} 866
+  {tcb_progress:commit_ptr_bus[490]} 861
+  {tcb_progress:commit_ptr_bus[489]} 831
+  {tcb_progress:commit_ptr_bus[488]} 816
+  {tcb_progress:commit_ptr_bus[487]} 801
+  {tcb_progress:commit_ptr_bus[486]} 808
+  {tcb_progress:commit_ptr_bus[485]} 922
+  {tcb_progress:commit_ptr_bus[484]} 905
+  {tcb_progress:commit_ptr_bus[483]} 898
+  {tcb_progress:commit_ptr_bus[482]} 869
+  {tcb_progress:commit_ptr_bus[481]} 835
+  {tcb_progress:commit_ptr_bus[480]} 827
+  {tcb_progress:commit_ptr_bus[479]} 807
+  {tcb_progress:commit_ptr_bus[478]} 784
+  {tcb_progress:commit_ptr_bus[477]} 788
+  {tcb_progress:commit_ptr_bus[476]} 913
+  {tcb_progress:commit_ptr_bus[475]} 905
+  {tcb_progress:commit_ptr_bus[474]} 871
+  {tcb_progress:commit_ptr_bus[473]} 849
+  {tcb_progress:commit_ptr_bus[472]} 843
+  {tcb_progress:commit_ptr_bus[471]} 814
+  {tcb_progress:commit_ptr_bus[470]} 807
+  {tcb_progress:commit_ptr_bus[469]} 780
+  {tcb_progress:commit_ptr_bus[468]} 797
+  {tcb_progress:commit_ptr_bus[467]} 925
+  {tcb_progress:commit_ptr_bus[466]} 903
+  {tcb_progress:commit_ptr_bus[465]} 885
+  {tcb_progress:commit_ptr_bus[464]} 865
+  {tcb_progress:commit_ptr_bus[463]} 844
+  {tcb_progress:commit_ptr_bus[462]} 829
+  {tcb_progress:commit_ptr_bus[461]} 804
+  {tcb_progress:commit_ptr_bus[460]} 792
+  {tcb_progress:commit_ptr_bus[459]} 800
+  {tcb_progress:commit_ptr_bus[458]} 896
+  {tcb_progress:commit_ptr_bus[457]} 873
+  {tcb_progress:commit_ptr_bus[456]} 857
+  {tcb_progress:commit_ptr_bus[455]} 843
+  {tcb_progress:commit_ptr_bus[454]} 817
+  {tcb_progress:commit_ptr_bus[453]} 800
+  {tcb_progress:commit_ptr_bus[452]} 782
+  {tcb_progress:commit_ptr_bus[451]} 763
+  {tcb_progress:commit_ptr_bus[450]} 765
+  {tcb_progress:commit_ptr_bus[449]} 962
+  {tcb_progress:commit_ptr_bus[448]} 939
+  {tcb_progress:commit_ptr_bus[447]} 915
+  {tcb_progress:commit_ptr_bus[446]} 891
+  {tcb_progress:commit_ptr_bus[445]} 869
+  {tcb_progress:commit_ptr_bus[444]} 851
+  {tcb_progress:commit_ptr_bus[443]} 829
+  {tcb_progress:commit_ptr_bus[442]} 812
+  {tcb_progress:commit_ptr_bus[441]} 822
+  {tcb_progress:commit_ptr_bus[440]} 911
+  {tcb_progress:commit_ptr_bus[439]} 888
+  {tcb_progress:commit_ptr_bus[438]} 868
+  {tcb_progress:commit_ptr_bus[437]} 853
+  {tcb_progress:commit_ptr_bus[436]} 831
+  {tcb_progress:commit_ptr_bus[435]} 813
+  {tcb_progress:commit_ptr_bus[434]} 795
+  {tcb_progress:commit_ptr_bus[433]} 770
+  {tcb_progress:commit_ptr_bus[432]} 789
   {tcb_progress:commit_ptr_bus[431]} 904
-  {tcb_progress:commit_ptr_bus[430]} 876
-  {tcb_progress:commit_ptr_bus[429]} 866
-  {tcb_progress:commit_ptr_bus[428]} 841
-  {tcb_progress:commit_ptr_bus[427]} 824
+  {tcb_progress:commit_ptr_bus[430]} 882
+  {tcb_progress:commit_ptr_bus[429]} 871
+  {tcb_progress:commit_ptr_bus[428]} 854
+  {tcb_progress:commit_ptr_bus[427]} 825
   {tcb_progress:commit_ptr_bus[426]} 806
   {tcb_progress:commit_ptr_bus[425]} 789
   {tcb_progress:commit_ptr_bus[424]} 766
   {tcb_progress:commit_ptr_bus[423]} 784
-  {tcb_progress:commit_ptr_bus[422]} 946
-  {tcb_progress:commit_ptr_bus[421]} 926
-  {tcb_progress:commit_ptr_bus[420]} 909
-  {tcb_progress:commit_ptr_bus[419]} 891
-  {tcb_progress:commit_ptr_bus[418]} 869
-  {tcb_progress:commit_ptr_bus[417]} 855
-  {tcb_progress:commit_ptr_bus[416]} 830
-  {tcb_progress:commit_ptr_bus[415]} 817
-  {tcb_progress:commit_ptr_bus[414]} 831
-  {tcb_progress:commit_ptr_bus[413]} 945
-  {tcb_progress:commit_ptr_bus[412]} 916
-  {tcb_progress:commit_ptr_bus[411]} 899
-  {tcb_progress:commit_ptr_bus[410]} 892
-  {tcb_progress:commit_ptr_bus[409]} 873
-  {tcb_progress:commit_ptr_bus[408]} 841
-  {tcb_progress:commit_ptr_bus[407]} 820
-  {tcb_progress:commit_ptr_bus[406]} 806
-  {tcb_progress:commit_ptr_bus[405]} 814
-  {tcb_progress:commit_ptr_bus[404]} 928
-  {tcb_progress:commit_ptr_bus[403]} 904
-  {tcb_progress:commit_ptr_bus[402]} 888
-  {tcb_progress:commit_ptr_bus[401]} 870
-  {tcb_progress:commit_ptr_bus[400]} 847
-  {tcb_progress:commit_ptr_bus[399]} 830
-  {tcb_progress:commit_ptr_bus[398]} 812
-  {tcb_progress:commit_ptr_bus[397]} 792
-  {tcb_progress:commit_ptr_bus[396]} 806
-  {tcb_progress:commit_ptr_bus[395]} 907
-  {tcb_progress:commit_ptr_bus[394]} 884
-  {tcb_progress:commit_ptr_bus[393]} 866
-  {tcb_progress:commit_ptr_bus[392]} 846
-  {tcb_progress:commit_ptr_bus[391]} 825
-  {tcb_progress:commit_ptr_bus[390]} 810
-  {tcb_progress:commit_ptr_bus[389]} 792
-  {tcb_progress:commit_ptr_bus[388]} 772
-  {tcb_progress:commit_ptr_bus[387]} 781
-  {tcb_progress:commit_ptr_bus[386]} 931
-  {tcb_progress:commit_ptr_bus[385]} 922
-  {tcb_progress:commit_ptr_bus[384]} 896
-  {tcb_progress:commit_ptr_bus[383]} 878
-  {tcb_progress:commit_ptr_bus[382]} 849
-  {tcb_progress:commit_ptr_bus[381]} 814
-  {tcb_progress:commit_ptr_bus[380]} 804
-  {tcb_progress:commit_ptr_bus[379]} 778
-  {tcb_progress:commit_ptr_bus[378]} 793
-  {tcb_progress:commit_ptr_bus[377]} 940
-  {tcb_progress:commit_ptr_bus[376]} 917
-  {tcb_progress:commit_ptr_bus[375]} 903
-  {tcb_progress:commit_ptr_bus[374]} 884
-  {tcb_progress:commit_ptr_bus[373]} 859
-  {tcb_progress:commit_ptr_bus[372]} 829
-  {tcb_progress:commit_ptr_bus[371]} 814
-  {tcb_progress:commit_ptr_bus[370]} 793
-  {tcb_progress:commit_ptr_bus[369]} 804
-  {tcb_progress:commit_ptr_bus[368]} 920
-  {tcb_progress:commit_ptr_bus[367]} 904
-  {tcb_progress:commit_ptr_bus[366]} 884
-  {tcb_progress:commit_ptr_bus[365]} 866
-  {tcb_progress:commit_ptr_bus[364]} 841
-  {tcb_progress:commit_ptr_bus[363]} 824
-  {tcb_progress:commit_ptr_bus[362]} 806
-  {tcb_progress:commit_ptr_bus[361]} 786
-  {tcb_progress:commit_ptr_bus[360]} 799
-  {tcb_progress:commit_ptr_bus[359]} 925
-  {tcb_progress:commit_ptr_bus[358]} 896
-  {tcb_progress:commit_ptr_bus[357]} 882
-  {tcb_progress:commit_ptr_bus[356]} 867
-  {tcb_progress:commit_ptr_bus[355]} 844
-  {tcb_progress:commit_ptr_bus[354]} 828
-  {tcb_progress:commit_ptr_bus[353]} 802
-  {tcb_progress:commit_ptr_bus[352]} 789
-  {tcb_progress:commit_ptr_bus[351]} 802
-  {tcb_progress:commit_ptr_bus[350]} 944
-  {tcb_progress:commit_ptr_bus[349]} 934
-  {tcb_progress:commit_ptr_bus[348]} 917
-  {tcb_progress:commit_ptr_bus[347]} 887
-  {tcb_progress:commit_ptr_bus[346]} 857
-  {tcb_progress:commit_ptr_bus[345]} 848
-  {tcb_progress:commit_ptr_bus[344]} 827
-  {tcb_progress:commit_ptr_bus[343]} 814
-  {tcb_progress:commit_ptr_bus[342]} 827
-  {tcb_progress:commit_ptr_bus[341]} 905
-  {tcb_progress:commit_ptr_bus[340]} 884
-  {tcb_progress:commit_ptr_bus[339]} 859
-  {tcb_progress:commit_ptr_bus[338]} 846
-  {tcb_progress:commit_ptr_bus[337]} 824
-  {tcb_progress:commit_ptr_bus[336]} 809
-  {tcb_progress:commit_ptr_bus[335]} 785
-  {tcb_progress:commit_ptr_bus[334]} 772
-  {tcb_progress:commit_ptr_bus[333]} 774
-  {tcb_progress:commit_ptr_bus[332]} 927
-  {tcb_progress:commit_ptr_bus[331]} 904
-  {tcb_progress:commit_ptr_bus[330]} 882
-  {tcb_progress:commit_ptr_bus[329]} 868
-  {tcb_progress:commit_ptr_bus[328]} 842
-  {tcb_progress:commit_ptr_bus[327]} 825
-  {tcb_progress:commit_ptr_bus[326]} 808
-  {tcb_progress:commit_ptr_bus[325]} 788
-  {tcb_progress:commit_ptr_bus[324]} 795
-  {tcb_progress:commit_ptr_bus[323]} 923
+  {tcb_progress:commit_ptr_bus[422]} 915
+  {tcb_progress:commit_ptr_bus[421]} 893
+  {tcb_progress:commit_ptr_bus[420]} 877
+  {tcb_progress:commit_ptr_bus[419]} 858
+  {tcb_progress:commit_ptr_bus[418]} 836
+  {tcb_progress:commit_ptr_bus[417]} 817
+  {tcb_progress:commit_ptr_bus[416]} 800
+  {tcb_progress:commit_ptr_bus[415]} 777
+  {tcb_progress:commit_ptr_bus[414]} 789
+  {tcb_progress:commit_ptr_bus[413]} 925
+  {tcb_progress:commit_ptr_bus[412]} 899
+  {tcb_progress:commit_ptr_bus[411]} 886
+  {tcb_progress:commit_ptr_bus[410]} 869
+  {tcb_progress:commit_ptr_bus[409]} 844
+  {tcb_progress:commit_ptr_bus[408]} 811
+  {tcb_progress:commit_ptr_bus[407]} 799
+  {tcb_progress:commit_ptr_bus[406]} 773
+  {tcb_progress:commit_ptr_bus[405]} 790
+  {tcb_progress:commit_ptr_bus[404]} 930
+  {tcb_progress:commit_ptr_bus[403]} 915
+  {tcb_progress:commit_ptr_bus[402]} 895
+  {tcb_progress:commit_ptr_bus[401]} 876
+  {tcb_progress:commit_ptr_bus[400]} 850
+  {tcb_progress:commit_ptr_bus[399]} 835
+  {tcb_progress:commit_ptr_bus[398]} 810
+  {tcb_progress:commit_ptr_bus[397]} 790
+  {tcb_progress:commit_ptr_bus[396]} 804
+  {tcb_progress:commit_ptr_bus[395]} 926
+  {tcb_progress:commit_ptr_bus[394]} 904
+  {tcb_progress:commit_ptr_bus[393]} 887
+  {tcb_progress:commit_ptr_bus[392]} 867
+  {tcb_progress:commit_ptr_bus[391]} 845
+  {tcb_progress:commit_ptr_bus[390]} 829
+  {tcb_progress:commit_ptr_bus[389]} 811
+  {tcb_progress:commit_ptr_bus[388]} 792
+  {tcb_progress:commit_ptr_bus[387]} 800
+  {tcb_progress:commit_ptr_bus[386]} 899
+  {tcb_progress:commit_ptr_bus[385]} 890
+  {tcb_progress:commit_ptr_bus[384]} 862
+  {tcb_progress:commit_ptr_bus[383]} 844
+  {tcb_progress:commit_ptr_bus[382]} 815
+  {tcb_progress:commit_ptr_bus[381]} 782
+  {tcb_progress:commit_ptr_bus[380]} 764
+  {tcb_progress:commit_ptr_bus[379]} 752
+  {tcb_progress:commit_ptr_bus[378]} 764
+  {tcb_progress:commit_ptr_bus[377]} 953
+  {tcb_progress:commit_ptr_bus[376]} 931
+  {tcb_progress:commit_ptr_bus[375]} 910
+  {tcb_progress:commit_ptr_bus[374]} 883
+  {tcb_progress:commit_ptr_bus[373]} 866
+  {tcb_progress:commit_ptr_bus[372]} 845
+  {tcb_progress:commit_ptr_bus[371]} 831
+  {tcb_progress:commit_ptr_bus[370]} 811
+  {tcb_progress:commit_ptr_bus[369]} 820
+  {tcb_progress:commit_ptr_bus[368]} 928
+  {tcb_progress:commit_ptr_bus[367]} 908
+  {tcb_progress:commit_ptr_bus[366]} 882
+  {tcb_progress:commit_ptr_bus[365]} 868
+  {tcb_progress:commit_ptr_bus[364]} 847
+  {tcb_progress:commit_ptr_bus[363]} 832
+  {tcb_progress:commit_ptr_bus[362]} 814
+  {tcb_progress:commit_ptr_bus[361]} 795
+  {tcb_progress:commit_ptr_bus[360]} 797
+  {tcb_progress:commit_ptr_bus[359]} 918
+  {tcb_progress:commit_ptr_bus[358]} 902
+  {tcb_progress:commit_ptr_bus[357]} 872
+  {tcb_progress:commit_ptr_bus[356]} 861
+  {tcb_progress:commit_ptr_bus[355]} 840
+  {tcb_progress:commit_ptr_bus[354]} 824
+  {tcb_progress:commit_ptr_bus[353]} 807
+  {tcb_progress:commit_ptr_bus[352]} 782
+  {tcb_progress:commit_ptr_bus[351]} 799
+  {tcb_progress:commit_ptr_bus[350]} 942
+  {tcb_progress:commit_ptr_bus[349]} 937
+  {tcb_progress:commit_ptr_bus[348]} 910
+  {tcb_progress:commit_ptr_bus[347]} 894
+  {tcb_progress:commit_ptr_bus[346]} 850
+  {tcb_progress:commit_ptr_bus[345]} 840
+  {tcb_progress:commit_ptr_bus[344]} 821
+  {tcb_progress:commit_ptr_bus[343]} 801
+  {tcb_progress:commit_ptr_bus[342]} 815
+  {tcb_progress:commit_ptr_bus[341]} 920
+  {tcb_progress:commit_ptr_bus[340]} 901
+  {tcb_progress:commit_ptr_bus[339]} 879
+  {tcb_progress:commit_ptr_bus[338]} 861
+  {tcb_progress:commit_ptr_bus[337]} 838
+  {tcb_progress:commit_ptr_bus[336]} 822
+  {tcb_progress:commit_ptr_bus[335]} 799
+  {tcb_progress:commit_ptr_bus[334]} 787
+  {tcb_progress:commit_ptr_bus[333]} 791
+  {tcb_progress:commit_ptr_bus[332]} 937
+  {tcb_progress:commit_ptr_bus[331]} 918
+  {tcb_progress:commit_ptr_bus[330]} 898
+  {tcb_progress:commit_ptr_bus[329]} 880
+  {tcb_progress:commit_ptr_bus[328]} 858
+  {tcb_progress:commit_ptr_bus[327]} 842
+  {tcb_progress:commit_ptr_bus[326]} 824
+  {tcb_progress:commit_ptr_bus[325]} 806
+  {tcb_progress:commit_ptr_bus[324]} 813
+  {tcb_progress:commit_ptr_bus[323]} 924
   {tcb_progress:commit_ptr_bus[322]} 902
-  {tcb_progress:commit_ptr_bus[321]} 882
-  {tcb_progress:commit_ptr_bus[320]} 863
-  {tcb_progress:commit_ptr_bus[319]} 841
-  {tcb_progress:commit_ptr_bus[318]} 826
-  {tcb_progress:commit_ptr_bus[317]} 801
+  {tcb_progress:commit_ptr_bus[321]} 883
+  {tcb_progress:commit_ptr_bus[320]} 864
+  {tcb_progress:commit_ptr_bus[319]} 842
+  {tcb_progress:commit_ptr_bus[318]} 829
+  {tcb_progress:commit_ptr_bus[317]} 805
   {tcb_progress:commit_ptr_bus[316]} 790
-  {tcb_progress:commit_ptr_bus[315]} 797
-  {tcb_progress:commit_ptr_bus[314]} 916
-  {tcb_progress:commit_ptr_bus[313]} 895
-  {tcb_progress:commit_ptr_bus[312]} 870
-  {tcb_progress:commit_ptr_bus[311]} 856
-  {tcb_progress:commit_ptr_bus[310]} 835
-  {tcb_progress:commit_ptr_bus[309]} 818
-  {tcb_progress:commit_ptr_bus[308]} 794
-  {tcb_progress:commit_ptr_bus[307]} 782
-  {tcb_progress:commit_ptr_bus[306]} 796
-  {tcb_progress:commit_ptr_bus[305]} 909
-  {tcb_progress:commit_ptr_bus[304]} 889
-  {tcb_progress:commit_ptr_bus[303]} 865
-  {tcb_progress:commit_ptr_bus[302]} 852
-  {tcb_progress:commit_ptr_bus[301]} 830
+  {tcb_progress:commit_ptr_bus[315]} 804
+  {tcb_progress:commit_ptr_bus[314]} 929
+  {tcb_progress:commit_ptr_bus[313]} 910
+  {tcb_progress:commit_ptr_bus[312]} 888
+  {tcb_progress:commit_ptr_bus[311]} 876
+  {tcb_progress:commit_ptr_bus[310]} 855
+  {tcb_progress:commit_ptr_bus[309]} 841
+  {tcb_progress:commit_ptr_bus[308]} 817
+  {tcb_progress:commit_ptr_bus[307]} 804
+  {tcb_progress:commit_ptr_bus[306]} 811
+  {tcb_progress:commit_ptr_bus[305]} 914
+  {tcb_progress:commit_ptr_bus[304]} 895
+  {tcb_progress:commit_ptr_bus[303]} 876
+  {tcb_progress:commit_ptr_bus[302]} 857
+  {tcb_progress:commit_ptr_bus[301]} 835
   {tcb_progress:commit_ptr_bus[300]} 817
-  {tcb_progress:commit_ptr_bus[299]} 792
-  {tcb_progress:commit_ptr_bus[298]} 779
-  {tcb_progress:commit_ptr_bus[297]} 793
-  {tcb_progress:commit_ptr_bus[296]} 951
-  {tcb_progress:commit_ptr_bus[295]} 929
-  {tcb_progress:commit_ptr_bus[294]} 912
-  {tcb_progress:commit_ptr_bus[293]} 894
-  {tcb_progress:commit_ptr_bus[292]} 872
-  {tcb_progress:commit_ptr_bus[291]} 856
-  {tcb_progress:commit_ptr_bus[290]} 841
-  {tcb_progress:commit_ptr_bus[289]} 819
-  {tcb_progress:commit_ptr_bus[288]} 834
-  {tcb_progress:commit_ptr_bus[287]} 945
-  {tcb_progress:commit_ptr_bus[286]} 924
-  {tcb_progress:commit_ptr_bus[285]} 908
-  {tcb_progress:commit_ptr_bus[284]} 890
-  {tcb_progress:commit_ptr_bus[283]} 866
-  {tcb_progress:commit_ptr_bus[282]} 851
-  {tcb_progress:commit_ptr_bus[281]} 826
-  {tcb_progress:commit_ptr_bus[280]} 806
-  {tcb_progress:commit_ptr_bus[279]} 819
-  {tcb_progress:commit_ptr_bus[278]} 918
-  {tcb_progress:commit_ptr_bus[277]} 900
-  {tcb_progress:commit_ptr_bus[276]} 866
-  {tcb_progress:commit_ptr_bus[275]} 858
-  {tcb_progress:commit_ptr_bus[274]} 836
-  {tcb_progress:commit_ptr_bus[273]} 821
-  {tcb_progress:commit_ptr_bus[272]} 803
-  {tcb_progress:commit_ptr_bus[271]} 778
-  {tcb_progress:commit_ptr_bus[270]} 797
-  {tcb_progress:commit_ptr_bus[269]} 909
-  {tcb_progress:commit_ptr_bus[268]} 888
-  {tcb_progress:commit_ptr_bus[267]} 867
-  {tcb_progress:commit_ptr_bus[266]} 856
+  {tcb_progress:commit_ptr_bus[299]} 799
+  {tcb_progress:commit_ptr_bus[298]} 777
+  {tcb_progress:commit_ptr_bus[297]} 794
+  {tcb_progress:commit_ptr_bus[296]} 927
+  {tcb_progress:commit_ptr_bus[295]} 906
+  {tcb_progress:commit_ptr_bus[294]} 889
+  {tcb_progress:commit_ptr_bus[293]} 873
+  {tcb_progress:commit_ptr_bus[292]} 852
+  {tcb_progress:commit_ptr_bus[291]} 839
+  {tcb_progress:commit_ptr_bus[290]} 819
+  {tcb_progress:commit_ptr_bus[289]} 799
+  {tcb_progress:commit_ptr_bus[288]} 813
+  {tcb_progress:commit_ptr_bus[287]} 910
+  {tcb_progress:commit_ptr_bus[286]} 886
+  {tcb_progress:commit_ptr_bus[285]} 868
+  {tcb_progress:commit_ptr_bus[284]} 851
+  {tcb_progress:commit_ptr_bus[283]} 830
+  {tcb_progress:commit_ptr_bus[282]} 813
+  {tcb_progress:commit_ptr_bus[281]} 795
+  {tcb_progress:commit_ptr_bus[280]} 774
+  {tcb_progress:commit_ptr_bus[279]} 781
+  {tcb_progress:commit_ptr_bus[278]} 929
+  {tcb_progress:commit_ptr_bus[277]} 905
+  {tcb_progress:commit_ptr_bus[276]} 891
+  {tcb_progress:commit_ptr_bus[275]} 871
+  {tcb_progress:commit_ptr_bus[274]} 849
+  {tcb_progress:commit_ptr_bus[273]} 831
+  {tcb_progress:commit_ptr_bus[272]} 818
+  {tcb_progress:commit_ptr_bus[271]} 797
+  {tcb_progress:commit_ptr_bus[270]} 808
+  {tcb_progress:commit_ptr_bus[269]} 920
+  {tcb_progress:commit_ptr_bus[268]} 897
+  {tcb_progress:commit_ptr_bus[267]} 871
+  {tcb_progress:commit_ptr_bus[266]} 861
   {tcb_progress:commit_ptr_bus[265]} 835
   {tcb_progress:commit_ptr_bus[264]} 821
-  {tcb_progress:commit_ptr_bus[263]} 796
-  {tcb_progress:commit_ptr_bus[262]} 784
-  {tcb_progress:commit_ptr_bus[261]} 797
-  {tcb_progress:commit_ptr_bus[260]} 923
-  {tcb_progress:commit_ptr_bus[259]} 902
-  {tcb_progress:commit_ptr_bus[258]} 882
-  {tcb_progress:commit_ptr_bus[257]} 866
-  {tcb_progress:commit_ptr_bus[256]} 846
-  {tcb_progress:commit_ptr_bus[255]} 830
-  {tcb_progress:commit_ptr_bus[254]} 811
-  {tcb_progress:commit_ptr_bus[253]} 791
-  {tcb_progress:commit_ptr_bus[252]} 804
+  {tcb_progress:commit_ptr_bus[263]} 801
+  {tcb_progress:commit_ptr_bus[262]} 787
+  {tcb_progress:commit_ptr_bus[261]} 798
+  {tcb_progress:commit_ptr_bus[260]} 933
+  {tcb_progress:commit_ptr_bus[259]} 913
+  {tcb_progress:commit_ptr_bus[258]} 898
+  {tcb_progress:commit_ptr_bus[257]} 878
+  {tcb_progress:commit_ptr_bus[256]} 856
+  {tcb_progress:commit_ptr_bus[255]} 837
+  {tcb_progress:commit_ptr_bus[254]} 816
+  {tcb_progress:commit_ptr_bus[253]} 792
+  {tcb_progress:commit_ptr_bus[252]} 810
   {tcb_progress:commit_ptr_bus[251]} 931
-  {tcb_progress:commit_ptr_bus[250]} 914
-  {tcb_progress:commit_ptr_bus[249]} 892
-  {tcb_progress:commit_ptr_bus[248]} 874
-  {tcb_progress:commit_ptr_bus[247]} 852
-  {tcb_progress:commit_ptr_bus[246]} 835
+  {tcb_progress:commit_ptr_bus[250]} 907
+  {tcb_progress:commit_ptr_bus[249]} 891
+  {tcb_progress:commit_ptr_bus[248]} 872
+  {tcb_progress:commit_ptr_bus[247]} 850
+  {tcb_progress:commit_ptr_bus[246]} 831
   {tcb_progress:commit_ptr_bus[245]} 817
-  {tcb_progress:commit_ptr_bus[244]} 798
-  {tcb_progress:commit_ptr_bus[243]} 801
-  {tcb_progress:commit_ptr_bus[242]} 928
-  {tcb_progress:commit_ptr_bus[241]} 905
-  {tcb_progress:commit_ptr_bus[240]} 886
-  {tcb_progress:commit_ptr_bus[239]} 867
-  {tcb_progress:commit_ptr_bus[238]} 844
-  {tcb_progress:commit_ptr_bus[237]} 830
-  {tcb_progress:commit_ptr_bus[236]} 805
-  {tcb_progress:commit_ptr_bus[235]} 793
-  {tcb_progress:commit_ptr_bus[234]} 807
-  {tcb_progress:commit_ptr_bus[233]} 951
-  {tcb_progress:commit_ptr_bus[232]} 928
-  {tcb_progress:commit_ptr_bus[231]} 912
-  {tcb_progress:commit_ptr_bus[230]} 891
-  {tcb_progress:commit_ptr_bus[229]} 869
-  {tcb_progress:commit_ptr_bus[228]} 853
-  {tcb_progress:commit_ptr_bus[227]} 821
-  {tcb_progress:commit_ptr_bus[226]} 808
-  {tcb_progress:commit_ptr_bus[225]} 822
-  {tcb_progress:commit_ptr_bus[224]} 920
-  {tcb_progress:commit_ptr_bus[223]} 899
-  {tcb_progress:commit_ptr_bus[222]} 881
-  {tcb_progress:commit_ptr_bus[221]} 864
-  {tcb_progress:commit_ptr_bus[220]} 843
-  {tcb_progress:commit_ptr_bus[219]} 830
-  {tcb_progress:commit_ptr_bus[218]} 812
-  {tcb_progress:commit_ptr_bus[217]} 790
-  {tcb_progress:commit_ptr_bus[216]} 802
-  {tcb_progress:commit_ptr_bus[215]} 943
-  {tcb_progress:commit_ptr_bus[214]} 931
-  {tcb_progress:commit_ptr_bus[213]} 916
-  {tcb_progress:commit_ptr_bus[212]} 909
-  {tcb_progress:commit_ptr_bus[211]} 881
-  {tcb_progress:commit_ptr_bus[210]} 846
-  {tcb_progress:commit_ptr_bus[209]} 833
-  {tcb_progress:commit_ptr_bus[208]} 807
-  {tcb_progress:commit_ptr_bus[207]} 822
-  {tcb_progress:commit_ptr_bus[206]} 923
-  {tcb_progress:commit_ptr_bus[205]} 900
-  {tcb_progress:commit_ptr_bus[204]} 881
-  {tcb_progress:commit_ptr_bus[203]} 865
-  {tcb_progress:commit_ptr_bus[202]} 842
-  {tcb_progress:commit_ptr_bus[201]} 824
-  {tcb_progress:commit_ptr_bus[200]} 806
-  {tcb_progress:commit_ptr_bus[199]} 781
-  {tcb_progress:commit_ptr_bus[198]} 801
-  {tcb_progress:commit_ptr_bus[197]} 929
-  {tcb_progress:commit_ptr_bus[196]} 905
-  {tcb_progress:commit_ptr_bus[195]} 889
-  {tcb_progress:commit_ptr_bus[194]} 872
-  {tcb_progress:commit_ptr_bus[193]} 850
-  {tcb_progress:commit_ptr_bus[192]} 832
-  {tcb_progress:commit_ptr_bus[191]} 812
-  {tcb_progress:commit_ptr_bus[190]} 792
-  {tcb_progress:commit_ptr_bus[189]} 806
-  {tcb_progress:commit_ptr_bus[188]} 949
-  {tcb_progress:commit_ptr_bus[187]} 926
-  {tcb_progress:commit_ptr_bus[186]} 910
-  {tcb_progress:commit_ptr_bus[185]} 891
-  {tcb_progress:commit_ptr_bus[184]} 869
-  {tcb_progress:commit_ptr_bus[183]} 852
-  {tcb_progress:commit_ptr_bus[182]} 833
-  {tcb_progress:commit_ptr_bus[181]} 812
-  {tcb_progress:commit_ptr_bus[180]} 825
-  {tcb_progress:commit_ptr_bus[179]} 958
-  {tcb_progress:commit_ptr_bus[178]} 936
+  {tcb_progress:commit_ptr_bus[244]} 794
+  {tcb_progress:commit_ptr_bus[243]} 812
+  {tcb_progress:commit_ptr_bus[242]} 930
+  {tcb_progress:commit_ptr_bus[241]} 906
+  {tcb_progress:commit_ptr_bus[240]} 891
+  {tcb_progress:commit_ptr_bus[239]} 871
+  {tcb_progress:commit_ptr_bus[238]} 849
+  {tcb_progress:commit_ptr_bus[237]} 832
+  {tcb_progress:commit_ptr_bus[236]} 811
+  {tcb_progress:commit_ptr_bus[235]} 798
+  {tcb_progress:commit_ptr_bus[234]} 806
+  {tcb_progress:commit_ptr_bus[233]} 964
+  {tcb_progress:commit_ptr_bus[232]} 940
+  {tcb_progress:commit_ptr_bus[231]} 917
+  {tcb_progress:commit_ptr_bus[230]} 899
+  {tcb_progress:commit_ptr_bus[229]} 882
+  {tcb_progress:commit_ptr_bus[228]} 860
+  {tcb_progress:commit_ptr_bus[227]} 836
+  {tcb_progress:commit_ptr_bus[226]} 817
+  {tcb_progress:commit_ptr_bus[225]} 830
+  {tcb_progress:commit_ptr_bus[224]} 890
+  {tcb_progress:commit_ptr_bus[223]} 872
+  {tcb_progress:commit_ptr_bus[222]} 857
+  {tcb_progress:commit_ptr_bus[221]} 835
+  {tcb_progress:commit_ptr_bus[220]} 807
+  {tcb_progress:commit_ptr_bus[219]} 788
+  {tcb_progress:commit_ptr_bus[218]} 771
+  {tcb_progress:commit_ptr_bus[217]} 748
+  {tcb_progress:commit_ptr_bus[216]} 761
+  {tcb_progress:commit_ptr_bus[215]} 927
+  {tcb_progress:commit_ptr_bus[214]} 911
+  {tcb_progress:commit_ptr_bus[213]} 888
+  {tcb_progress:commit_ptr_bus[212]} 867
+  {tcb_progress:commit_ptr_bus[211]} 843
+  {tcb_progress:commit_ptr_bus[210]} 811
+  {tcb_progress:commit_ptr_bus[209]} 797
+  {tcb_progress:commit_ptr_bus[208]} 783
+  {tcb_progress:commit_ptr_bus[207]} 795
+  {tcb_progress:commit_ptr_bus[206]} 913
+  {tcb_progress:commit_ptr_bus[205]} 889
+  {tcb_progress:commit_ptr_bus[204]} 871
+  {tcb_progress:commit_ptr_bus[203]} 852
+  {tcb_progress:commit_ptr_bus[202]} 829
+  {tcb_progress:commit_ptr_bus[201]} 814
+  {tcb_progress:commit_ptr_bus[200]} 791
+  {tcb_progress:commit_ptr_bus[199]} 778
+  {tcb_progress:commit_ptr_bus[198]} 786
+  {tcb_progress:commit_ptr_bus[197]} 908
+  {tcb_progress:commit_ptr_bus[196]} 883
+  {tcb_progress:commit_ptr_bus[195]} 869
+  {tcb_progress:commit_ptr_bus[194]} 849
+  {tcb_progress:commit_ptr_bus[193]} 828
+  {tcb_progress:commit_ptr_bus[192]} 814
+  {tcb_progress:commit_ptr_bus[191]} 795
+  {tcb_progress:commit_ptr_bus[190]} 777
+  {tcb_progress:commit_ptr_bus[189]} 790
+  {tcb_progress:commit_ptr_bus[188]} 965
+  {tcb_progress:commit_ptr_bus[187]} 938
+  {tcb_progress:commit_ptr_bus[186]} 918
+  {tcb_progress:commit_ptr_bus[185]} 897
+  {tcb_progress:commit_ptr_bus[184]} 874
+  {tcb_progress:commit_ptr_bus[183]} 858
+  {tcb_progress:commit_ptr_bus[182]} 835
+  {tcb_progress:commit_ptr_bus[181]} 815
+  {tcb_progress:commit_ptr_bus[180]} 815
+  {tcb_progress:commit_ptr_bus[179]} 961
+  {tcb_progress:commit_ptr_bus[178]} 941
   {tcb_progress:commit_ptr_bus[177]} 920
-  {tcb_progress:commit_ptr_bus[176]} 900
-  {tcb_progress:commit_ptr_bus[175]} 879
-  {tcb_progress:commit_ptr_bus[174]} 864
-  {tcb_progress:commit_ptr_bus[173]} 847
-  {tcb_progress:commit_ptr_bus[172]} 827
-  {tcb_progress:commit_ptr_bus[171]} 835
-  {tcb_progress:commit_ptr_bus[170]} 947
-  {tcb_progress:commit_ptr_bus[169]} 923
-  {tcb_progress:commit_ptr_bus[168]} 901
-  {tcb_progress:commit_ptr_bus[167]} 881
-  {tcb_progress:commit_ptr_bus[166]} 858
-  {tcb_progress:commit_ptr_bus[165]} 841
-  {tcb_progress:commit_ptr_bus[164]} 816
-  {tcb_progress:commit_ptr_bus[163]} 791
-  {tcb_progress:commit_ptr_bus[162]} 803
-  {tcb_progress:commit_ptr_bus[161]} 911
-  {tcb_progress:commit_ptr_bus[160]} 889
-  {tcb_progress:commit_ptr_bus[159]} 871
-  {tcb_progress:commit_ptr_bus[158]} 851
-  {tcb_progress:commit_ptr_bus[157]} 830
-  {tcb_progress:commit_ptr_bus[156]} 814
-  {tcb_progress:commit_ptr_bus[155]} 796
-  {tcb_progress:commit_ptr_bus[154]} 778
-  {tcb_progress:commit_ptr_bus[153]} 785
-  {tcb_progress:commit_ptr_bus[152]} 936
-  {tcb_progress:commit_ptr_bus[151]} 913
-  {tcb_progress:commit_ptr_bus[150]} 899
-  {tcb_progress:commit_ptr_bus[149]} 885
-  {tcb_progress:commit_ptr_bus[148]} 857
-  {tcb_progress:commit_ptr_bus[147]} 823
-  {tcb_progress:commit_ptr_bus[146]} 811
-  {tcb_progress:commit_ptr_bus[145]} 789
-  {tcb_progress:commit_ptr_bus[144]} 803
-  {tcb_progress:commit_ptr_bus[143]} 950
-  {tcb_progress:commit_ptr_bus[142]} 929
-  {tcb_progress:commit_ptr_bus[141]} 906
-  {tcb_progress:commit_ptr_bus[140]} 893
-  {tcb_progress:commit_ptr_bus[139]} 870
-  {tcb_progress:commit_ptr_bus[138]} 853
-  {tcb_progress:commit_ptr_bus[137]} 839
-  {tcb_progress:commit_ptr_bus[136]} 820
-  {tcb_progress:commit_ptr_bus[135]} 834
-  {tcb_progress:commit_ptr_bus[134]} 938
-  {tcb_progress:commit_ptr_bus[133]} 915
-  {tcb_progress:commit_ptr_bus[132]} 898
+  {tcb_progress:commit_ptr_bus[176]} 905
+  {tcb_progress:commit_ptr_bus[175]} 881
+  {tcb_progress:commit_ptr_bus[174]} 849
+  {tcb_progress:commit_ptr_bus[173]} 835
+  {tcb_progress:commit_ptr_bus[172]} 816
+  {tcb_progress:commit_ptr_bus[171]} 821
+  {tcb_progress:commit_ptr_bus[170]} 912
+  {tcb_progress:commit_ptr_bus[169]} 897
+  {tcb_progress:commit_ptr_bus[168]} 873
+  {tcb_progress:commit_ptr_bus[167]} 854
+  {tcb_progress:commit_ptr_bus[166]} 833
+  {tcb_progress:commit_ptr_bus[165]} 817
+  {tcb_progress:commit_ptr_bus[164]} 798
+  {tcb_progress:commit_ptr_bus[163]} 773
+  {tcb_progress:commit_ptr_bus[162]} 791
+  {tcb_progress:commit_ptr_bus[161]} 946
+  {tcb_progress:commit_ptr_bus[160]} 923
+  {tcb_progress:commit_ptr_bus[159]} 907
+  {tcb_progress:commit_ptr_bus[158]} 889
+  {tcb_progress:commit_ptr_bus[157]} 867
+  {tcb_progress:commit_ptr_bus[156]} 849
+  {tcb_progress:commit_ptr_bus[155]} 831
+  {tcb_progress:commit_ptr_bus[154]} 813
+  {tcb_progress:commit_ptr_bus[153]} 821
+  {tcb_progress:commit_ptr_bus[152]} 897
+  {tcb_progress:commit_ptr_bus[151]} 877
+  {tcb_progress:commit_ptr_bus[150]} 858
+  {tcb_progress:commit_ptr_bus[149]} 839
+  {tcb_progress:commit_ptr_bus[148]} 818
+  {tcb_progress:commit_ptr_bus[147]} 804
+  {tcb_progress:commit_ptr_bus[146]} 786
+  {tcb_progress:commit_ptr_bus[145]} 766
+  {tcb_progress:commit_ptr_bus[144]} 778
+  {tcb_progress:commit_ptr_bus[143]} 954
+  {tcb_progress:commit_ptr_bus[142]} 943
+  {tcb_progress:commit_ptr_bus[141]} 904
+  {tcb_progress:commit_ptr_bus[140]} 900
+  {tcb_progress:commit_ptr_bus[139]} 878
+  {tcb_progress:commit_ptr_bus[138]} 864
+  {tcb_progress:commit_ptr_bus[137]} 846
+  {tcb_progress:commit_ptr_bus[136]} 829
+  {tcb_progress:commit_ptr_bus[135]} 842
+  {tcb_progress:commit_ptr_bus[134]} 939
+  {tcb_progress:commit_ptr_bus[133]} 918
+  {tcb_progress:commit_ptr_bus[132]} 893
   {tcb_progress:commit_ptr_bus[131]} 880
-  {tcb_progress:commit_ptr_bus[130]} 857
-  {tcb_progress:commit_ptr_bus[129]} 844
-  {tcb_progress:commit_ptr_bus[128]} 820
-  {tcb_progress:commit_ptr_bus[127]} 806
-  {tcb_progress:commit_ptr_bus[126]} 818
-  {tcb_progress:commit_ptr_bus[125]} 948
-  {tcb_progress:commit_ptr_bus[124]} 925
-  {tcb_progress:commit_ptr_bus[123]} 901
-  {tcb_progress:commit_ptr_bus[122]} 887
-  {tcb_progress:commit_ptr_bus[121]} 866
-  {tcb_progress:commit_ptr_bus[120]} 849
-  {tcb_progress:commit_ptr_bus[119]} 834
-  {tcb_progress:commit_ptr_bus[118]} 813
-  {tcb_progress:commit_ptr_bus[117]} 822
-  {tcb_progress:commit_ptr_bus[116]} 950
-  {tcb_progress:commit_ptr_bus[115]} 923
-  {tcb_progress:commit_ptr_bus[114]} 894
-  {tcb_progress:commit_ptr_bus[113]} 880
-  {tcb_progress:commit_ptr_bus[112]} 857
-  {tcb_progress:commit_ptr_bus[111]} 841
-  {tcb_progress:commit_ptr_bus[110]} 811
-  {tcb_progress:commit_ptr_bus[109]} 797
-  {tcb_progress:commit_ptr_bus[108]} 805
-  {tcb_progress:commit_ptr_bus[107]} 960
-  {tcb_progress:commit_ptr_bus[106]} 937
-  {tcb_progress:commit_ptr_bus[105]} 918
-  {tcb_progress:commit_ptr_bus[104]} 901
-  {tcb_progress:commit_ptr_bus[103]} 879
-  {tcb_progress:commit_ptr_bus[102]} 862
-  {tcb_progress:commit_ptr_bus[101]} 843
-  {tcb_progress:commit_ptr_bus[100]} 826
-  {tcb_progress:commit_ptr_bus[99]} 839
-  {tcb_progress:commit_ptr_bus[98]} 936
-  {tcb_progress:commit_ptr_bus[97]} 931
-  {tcb_progress:commit_ptr_bus[96]} 892
-  {tcb_progress:commit_ptr_bus[95]} 882
-  {tcb_progress:commit_ptr_bus[94]} 857
-  {tcb_progress:commit_ptr_bus[93]} 841
-  {tcb_progress:commit_ptr_bus[92]} 834
-  {tcb_progress:commit_ptr_bus[91]} 813
-  {tcb_progress:commit_ptr_bus[90]} 823
-  {tcb_progress:commit_ptr_bus[89]} 936
-  {tcb_progress:commit_ptr_bus[88]} 907
-  {tcb_progress:commit_ptr_bus[87]} 891
-  {tcb_progress:commit_ptr_bus[86]} 880
-  {tcb_progress:commit_ptr_bus[85]} 855
-  {tcb_progress:commit_ptr_bus[84]} 836
-  {tcb_progress:commit_ptr_bus[83]} 809
-  {tcb_progress:commit_ptr_bus[82]} 801
-  {tcb_progress:commit_ptr_bus[81]} 805
-  {tcb_progress:commit_ptr_bus[80]} 929
-  {tcb_progress:commit_ptr_bus[79]} 897
-  {tcb_progress:commit_ptr_bus[78]} 897
-  {tcb_progress:commit_ptr_bus[77]} 880
-  {tcb_progress:commit_ptr_bus[76]} 850
-  {tcb_progress:commit_ptr_bus[75]} 813
-  {tcb_progress:commit_ptr_bus[74]} 798
+  {tcb_progress:commit_ptr_bus[130]} 858
+  {tcb_progress:commit_ptr_bus[129]} 840
+  {tcb_progress:commit_ptr_bus[128]} 823
+  {tcb_progress:commit_ptr_bus[127]} 800
+  {tcb_progress:commit_ptr_bus[126]} 817
+  {tcb_progress:commit_ptr_bus[125]} 960
+  {tcb_progress:commit_ptr_bus[124]} 940
+  {tcb_progress:commit_ptr_bus[123]} 925
+  {tcb_progress:commit_ptr_bus[122]} 910
+  {tcb_progress:commit_ptr_bus[121]} 886
+  {tcb_progress:commit_ptr_bus[120]} 867
+  {tcb_progress:commit_ptr_bus[119]} 842
+  {tcb_progress:commit_ptr_bus[118]} 821
+  {tcb_progress:commit_ptr_bus[117]} 829
+  {tcb_progress:commit_ptr_bus[116]} 966
+  {tcb_progress:commit_ptr_bus[115]} 946
+  {tcb_progress:commit_ptr_bus[114]} 923
+  {tcb_progress:commit_ptr_bus[113]} 909
+  {tcb_progress:commit_ptr_bus[112]} 887
+  {tcb_progress:commit_ptr_bus[111]} 873
+  {tcb_progress:commit_ptr_bus[110]} 843
+  {tcb_progress:commit_ptr_bus[109]} 829
+  {tcb_progress:commit_ptr_bus[108]} 837
+  {tcb_progress:commit_ptr_bus[107]} 918
+  {tcb_progress:commit_ptr_bus[106]} 895
+  {tcb_progress:commit_ptr_bus[105]} 879
+  {tcb_progress:commit_ptr_bus[104]} 862
+  {tcb_progress:commit_ptr_bus[103]} 841
+  {tcb_progress:commit_ptr_bus[102]} 828
+  {tcb_progress:commit_ptr_bus[101]} 805
+  {tcb_progress:commit_ptr_bus[100]} 785
+  {tcb_progress:commit_ptr_bus[99]} 797
+  {tcb_progress:commit_ptr_bus[98]} 976
+  {tcb_progress:commit_ptr_bus[97]} 953
+  {tcb_progress:commit_ptr_bus[96]} 926
+  {tcb_progress:commit_ptr_bus[95]} 916
+  {tcb_progress:commit_ptr_bus[94]} 884
+  {tcb_progress:commit_ptr_bus[93]} 854
+  {tcb_progress:commit_ptr_bus[92]} 835
+  {tcb_progress:commit_ptr_bus[91]} 820
+  {tcb_progress:commit_ptr_bus[90]} 833
+  {tcb_progress:commit_ptr_bus[89]} 925
+  {tcb_progress:commit_ptr_bus[88]} 903
+  {tcb_progress:commit_ptr_bus[87]} 883
+  {tcb_progress:commit_ptr_bus[86]} 870
+  {tcb_progress:commit_ptr_bus[85]} 845
+  {tcb_progress:commit_ptr_bus[84]} 828
+  {tcb_progress:commit_ptr_bus[83]} 800
+  {tcb_progress:commit_ptr_bus[82]} 793
+  {tcb_progress:commit_ptr_bus[81]} 800
+  {tcb_progress:commit_ptr_bus[80]} 921
+  {tcb_progress:commit_ptr_bus[79]} 911
+  {tcb_progress:commit_ptr_bus[78]} 877
+  {tcb_progress:commit_ptr_bus[77]} 855
+  {tcb_progress:commit_ptr_bus[76]} 849
+  {tcb_progress:commit_ptr_bus[75]} 820
+  {tcb_progress:commit_ptr_bus[74]} 803
   {tcb_progress:commit_ptr_bus[73]} 790
-  {tcb_progress:commit_ptr_bus[72]} 806
-  {tcb_progress:commit_ptr_bus[71]} 971
-  {tcb_progress:commit_ptr_bus[70]} 944
-  {tcb_progress:commit_ptr_bus[69]} 923
-  {tcb_progress:commit_ptr_bus[68]} 904
-  {tcb_progress:commit_ptr_bus[67]} 879
-  {tcb_progress:commit_ptr_bus[66]} 864
-  {tcb_progress:commit_ptr_bus[65]} 842
-  {tcb_progress:commit_ptr_bus[64]} 820
-  {tcb_progress:commit_ptr_bus[63]} 829
-  {tcb_progress:commit_ptr_bus[62]} 926
-  {tcb_progress:commit_ptr_bus[61]} 915
-  {tcb_progress:commit_ptr_bus[60]} 903
-  {tcb_progress:commit_ptr_bus[59]} 885
-  {tcb_progress:commit_ptr_bus[58]} 857
-  {tcb_progress:commit_ptr_bus[57]} 824
+  {tcb_progress:commit_ptr_bus[72]} 795
+  {tcb_progress:commit_ptr_bus[71]} 942
+  {tcb_progress:commit_ptr_bus[70]} 922
+  {tcb_progress:commit_ptr_bus[69]} 899
+  {tcb_progress:commit_ptr_bus[68]} 886
+  {tcb_progress:commit_ptr_bus[67]} 864
+  {tcb_progress:commit_ptr_bus[66]} 849
+  {tcb_progress:commit_ptr_bus[65]} 830
+  {tcb_progress:commit_ptr_bus[64]} 806
+  {tcb_progress:commit_ptr_bus[63]} 824
+  {tcb_progress:commit_ptr_bus[62]} 925
+  {tcb_progress:commit_ptr_bus[61]} 923
+  {tcb_progress:commit_ptr_bus[60]} 902
+  {tcb_progress:commit_ptr_bus[59]} 884
+  {tcb_progress:commit_ptr_bus[58]} 856
+  {tcb_progress:commit_ptr_bus[57]} 823
   {tcb_progress:commit_ptr_bus[56]} 811
-  {tcb_progress:commit_ptr_bus[55]} 791
-  {tcb_progress:commit_ptr_bus[54]} 798
-  {tcb_progress:commit_ptr_bus[53]} 954
-  {tcb_progress:commit_ptr_bus[52]} 933
-  {tcb_progress:commit_ptr_bus[51]} 917
-  {tcb_progress:commit_ptr_bus[50]} 901
-  {tcb_progress:commit_ptr_bus[49]} 877
-  {tcb_progress:commit_ptr_bus[48]} 860
-  {tcb_progress:commit_ptr_bus[47]} 831
-  {tcb_progress:commit_ptr_bus[46]} 818
-  {tcb_progress:commit_ptr_bus[45]} 830
-  {tcb_progress:commit_ptr_bus[44]} 943
-  {tcb_progress:commit_ptr_bus[43]} 936
-  {tcb_progress:commit_ptr_bus[42]} 908
-  {tcb_progress:commit_ptr_bus[41]} 888
-  {tcb_progress:commit_ptr_bus[40]} 860
-  {tcb_progress:commit_ptr_bus[39]} 827
-  {tcb_progress:commit_ptr_bus[38]} 808
-  {tcb_progress:commit_ptr_bus[37]} 795
-  {tcb_progress:commit_ptr_bus[36]} 802
-  {tcb_progress:commit_ptr_bus[35]} 949
-  {tcb_progress:commit_ptr_bus[34]} 927
-  {tcb_progress:commit_ptr_bus[33]} 903
-  {tcb_progress:commit_ptr_bus[32]} 889
-  {tcb_progress:commit_ptr_bus[31]} 868
-  {tcb_progress:commit_ptr_bus[30]} 855
-  {tcb_progress:commit_ptr_bus[29]} 836
-  {tcb_progress:commit_ptr_bus[28]} 816
-  {tcb_progress:commit_ptr_bus[27]} 824
-  {tcb_progress:commit_ptr_bus[26]} 936
-  {tcb_progress:commit_ptr_bus[25]} 917
-  {tcb_progress:commit_ptr_bus[24]} 894
-  {tcb_progress:commit_ptr_bus[23]} 882
-  {tcb_progress:commit_ptr_bus[22]} 860
-  {tcb_progress:commit_ptr_bus[21]} 844
-  {tcb_progress:commit_ptr_bus[20]} 829
-  {tcb_progress:commit_ptr_bus[19]} 804
-  {tcb_progress:commit_ptr_bus[18]} 808
-  {tcb_progress:commit_ptr_bus[17]} 960
-  {tcb_progress:commit_ptr_bus[16]} 938
-  {tcb_progress:commit_ptr_bus[15]} 922
-  {tcb_progress:commit_ptr_bus[14]} 910
-  {tcb_progress:commit_ptr_bus[13]} 884
-  {tcb_progress:commit_ptr_bus[12]} 868
-  {tcb_progress:commit_ptr_bus[11]} 845
-  {tcb_progress:commit_ptr_bus[10]} 824
-  {tcb_progress:commit_ptr_bus[9]} 835
-  {tcb_progress:commit_ptr_bus[8]} 940
-  {tcb_progress:commit_ptr_bus[7]} 924
-  {tcb_progress:commit_ptr_bus[6]} 900
-  {tcb_progress:commit_ptr_bus[5]} 887
-  {tcb_progress:commit_ptr_bus[4]} 863
-  {tcb_progress:commit_ptr_bus[3]} 846
-  {tcb_progress:commit_ptr_bus[2]} 833
-  {tcb_progress:commit_ptr_bus[1]} 813
-  {tcb_progress:commit_ptr_bus[0]} 820
-  tcb_progress:ev_ordered 757
-  tcb_progress:s_loss_valid 939
-  {tcb_progress:s_loss_stream[5]} 953
-  {tcb_progress:s_loss_stream[4]} 953
-  {tcb_progress:s_loss_stream[3]} 961
-  {tcb_progress:s_loss_stream[2]} 962
-  {tcb_progress:s_loss_stream[1]} 951
-  {tcb_progress:s_loss_stream[0]} 949
-  {tcb_progress:threshold[7]} 935
-  {tcb_progress:threshold[6]} 914
-  {tcb_progress:threshold[5]} 906
-  {tcb_progress:threshold[4]} 868
-  {tcb_progress:threshold[3]} 857
-  {tcb_progress:threshold[2]} 851
-  {tcb_progress:threshold[1]} 826
-  {tcb_progress:threshold[0]} 828
+  {tcb_progress:commit_ptr_bus[55]} 792
+  {tcb_progress:commit_ptr_bus[54]} 799
+  {tcb_progress:commit_ptr_bus[53]} 933
+  {tcb_progress:commit_ptr_bus[52]} 912
+  {tcb_progress:commit_ptr_bus[51]} 887
+  {tcb_progress:commit_ptr_bus[50]} 874
+  {tcb_progress:commit_ptr_bus[49]} 852
+  {tcb_progress:commit_ptr_bus[48]} 835
+  {tcb_progress:commit_ptr_bus[47]} 817
+  {tcb_progress:commit_ptr_bus[46]} 794
+  {tcb_progress:commit_ptr_bus[45]} 813
+  {tcb_progress:commit_ptr_bus[44]} 974
+  {tcb_progress:commit_ptr_bus[43]} 959
+  {tcb_progress:commit_ptr_bus[42]} 935
+  {tcb_progress:commit_ptr_bus[41]} 920
+  {tcb_progress:commit_ptr_bus[40]} 891
+  {tcb_progress:commit_ptr_bus[39]} 857
+  {tcb_progress:commit_ptr_bus[38]} 844
+  {tcb_progress:commit_ptr_bus[37]} 816
+  {tcb_progress:commit_ptr_bus[36]} 832
+  {tcb_progress:commit_ptr_bus[35]} 929
+  {tcb_progress:commit_ptr_bus[34]} 912
+  {tcb_progress:commit_ptr_bus[33]} 890
+  {tcb_progress:commit_ptr_bus[32]} 871
+  {tcb_progress:commit_ptr_bus[31]} 851
+  {tcb_progress:commit_ptr_bus[30]} 838
+  {tcb_progress:commit_ptr_bus[29]} 820
+  {tcb_progress:commit_ptr_bus[28]} 799
+  {tcb_progress:commit_ptr_bus[27]} 809
+  {tcb_progress:commit_ptr_bus[26]} 937
+  {tcb_progress:commit_ptr_bus[25]} 925
+  {tcb_progress:commit_ptr_bus[24]} 886
+  {tcb_progress:commit_ptr_bus[23]} 877
+  {tcb_progress:commit_ptr_bus[22]} 849
+  {tcb_progress:commit_ptr_bus[21]} 836
+  {tcb_progress:commit_ptr_bus[20]} 815
+  {tcb_progress:commit_ptr_bus[19]} 781
+  {tcb_progress:commit_ptr_bus[18]} 785
+  {tcb_progress:commit_ptr_bus[17]} 906
+  {tcb_progress:commit_ptr_bus[16]} 883
+  {tcb_progress:commit_ptr_bus[15]} 865
+  {tcb_progress:commit_ptr_bus[14]} 847
+  {tcb_progress:commit_ptr_bus[13]} 825
+  {tcb_progress:commit_ptr_bus[12]} 808
+  {tcb_progress:commit_ptr_bus[11]} 793
+  {tcb_progress:commit_ptr_bus[10]} 774
+  {tcb_progress:commit_ptr_bus[9]} 787
+  {tcb_progress:commit_ptr_bus[8]} 913
+  {tcb_progress:commit_ptr_bus[7]} 893
+  {tcb_progress:commit_ptr_bus[6]} 870
+  {tcb_progress:commit_ptr_bus[5]} 857
+  {tcb_progress:commit_ptr_bus[4]} 835
+  {tcb_progress:commit_ptr_bus[3]} 821
+  {tcb_progress:commit_ptr_bus[2]} 803
+  {tcb_progress:commit_ptr_bus[1]} 784
+  {tcb_progress:commit_ptr_bus[0]} 791
+  tcb_progress:ev_ordered 756
+  tcb_progress:s_loss_valid 935
+  {tcb_progress:s_loss_stream[5]} 949
+  {tcb_progress:s_loss_stream[4]} 949
+  {tcb_progress:s_loss_stream[3]} 936
+  {tcb_progress:s_loss_stream[2]} 929
+  {tcb_progress:s_loss_stream[1]} 935
+  {tcb_progress:s_loss_stream[0]} 944
+  {tcb_progress:threshold[7]} 939
+  {tcb_progress:threshold[6]} 915
+  {tcb_progress:threshold[5]} 909
+  {tcb_progress:threshold[4]} 891
+  {tcb_progress:threshold[3]} 876
+  {tcb_progress:threshold[2]} 850
+  {tcb_progress:threshold[1]} 814
+  {tcb_progress:threshold[0]} 833
   {tcb_qos_arb:rt_free_count[5]} 1017
   {tcb_qos_arb:rt_free_count[4]} 993
   {tcb_qos_arb:rt_free_count[3]} 992
@@ -11708,14 +11748,14 @@ array set port_boundary {
   {tcb_qos_arb:wt_class_held[2]} 699
   {tcb_qos_arb:wt_class_held[1]} 675
   {tcb_qos_arb:wt_class_held[0]} 673
-  {tcb_qos_arb:wt_class_allow[3]} 436
-  {tcb_qos_arb:wt_class_allow[2]} 453
-  {tcb_qos_arb:wt_class_allow[1]} 452
-  {tcb_qos_arb:wt_class_allow[0]} 448
-  {tcb_qos_arb:rt_class_allow[3]} 487
-  {tcb_qos_arb:rt_class_allow[2]} 491
-  {tcb_qos_arb:rt_class_allow[1]} 488
-  {tcb_qos_arb:rt_class_allow[0]} 492
+  {tcb_qos_arb:wt_class_allow[3]} 437
+  {tcb_qos_arb:wt_class_allow[2]} 454
+  {tcb_qos_arb:wt_class_allow[1]} 453
+  {tcb_qos_arb:wt_class_allow[0]} 449
+  {tcb_qos_arb:rt_class_allow[3]} 483
+  {tcb_qos_arb:rt_class_allow[2]} 487
+  {tcb_qos_arb:rt_class_allow[1]} 484
+  {tcb_qos_arb:rt_class_allow[0]} 488
   {tcb_qos_arb:resv_wr[31]} 838
   {tcb_qos_arb:resv_wr[30]} 843
   {tcb_qos_arb:resv_wr[29]} 847
@@ -11735,8 +11775,8 @@ array set port_boundary {
   {tcb_qos_arb:resv_wr[15]} 765
   {tcb_qos_arb:resv_wr[14]} 767
   {tcb_qos_arb:resv_wr[13]} 775
-  {tcb_qos_arb:resv_wr[12]} 750
-  {tcb_qos_arb:resv_wr[11]} 723
+  {tcb_qos_arb:resv_wr[12]} 749
+  {tcb_qos_arb:resv_wr[11]} 722
   {tcb_qos_arb:resv_wr[10]} 710
   {tcb_qos_arb:resv_wr[9]} 672
   {tcb_qos_arb:resv_wr[8]} 694
@@ -11748,7 +11788,7 @@ array set port_boundary {
   {tcb_qos_arb:resv_wr[2]} 719
   {tcb_qos_arb:resv_wr[1]} 680
   {tcb_qos_arb:resv_wr[0]} 701
-  {tcb_qos_arb:resv_rd[31]} 822
+  {tcb_qos_arb:resv_rd[31]} 821
   {tcb_qos_arb:resv_rd[30]} 842
   {tcb_qos_arb:resv_rd[29]} 847
   {tcb_qos_arb:resv_rd[28]} 809
@@ -11763,7 +11803,7 @@ array set port_boundary {
   {tcb_qos_arb:resv_rd[19]} 744
   {tcb_qos_arb:resv_rd[18]} 712
   {tcb_qos_arb:resv_rd[17]} 694
-  {tcb_qos_arb:resv_rd[16]} 713
+  {tcb_qos_arb:resv_rd[16]} 712
   {tcb_qos_arb:resv_rd[15]} 812
   {tcb_qos_arb:resv_rd[14]} 781
   {tcb_qos_arb:resv_rd[13]} 779
@@ -11794,7 +11834,7 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[52]} 1124
   {tcb_qos_arb:slot_table[51]} 1108
   {tcb_qos_arb:slot_table[50]} 1143
-  {tcb_qos_arb:slot_table[49]} 1114
+  {tcb_qos_arb:slot_table[49]} 1113
   {tcb_qos_arb:slot_table[48]} 1109
   {tcb_qos_arb:slot_table[47]} 1108
   {tcb_qos_arb:slot_table[46]} 1110
@@ -11812,7 +11852,7 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[34]} 1112
   {tcb_qos_arb:slot_table[33]} 1112
   {tcb_qos_arb:slot_table[32]} 1108
-  {tcb_qos_arb:slot_table[31]} 1110
+  {tcb_qos_arb:slot_table[31]} 1109
   {tcb_qos_arb:slot_table[30]} 1110
   {tcb_qos_arb:slot_table[29]} 1143
   {tcb_qos_arb:slot_table[28]} 1123
@@ -11823,15 +11863,15 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[23]} 1108
   {tcb_qos_arb:slot_table[22]} 1110
   {tcb_qos_arb:slot_table[21]} 1114
-  {tcb_qos_arb:slot_table[20]} 1123
+  {tcb_qos_arb:slot_table[20]} 1122
   {tcb_qos_arb:slot_table[19]} 1108
-  {tcb_qos_arb:slot_table[18]} 1122
-  {tcb_qos_arb:slot_table[17]} 1123
+  {tcb_qos_arb:slot_table[18]} 1123
+  {tcb_qos_arb:slot_table[17]} 1122
   {tcb_qos_arb:slot_table[16]} 1141
-  {tcb_qos_arb:slot_table[15]} 1140
+  {tcb_qos_arb:slot_table[15]} 1141
   {tcb_qos_arb:slot_table[14]} 1110
   {tcb_qos_arb:slot_table[13]} 1112
-  {tcb_qos_arb:slot_table[12]} 1122
+  {tcb_qos_arb:slot_table[12]} 1121
   {tcb_qos_arb:slot_table[11]} 1141
   {tcb_qos_arb:slot_table[10]} 1122
   {tcb_qos_arb:slot_table[9]} 1122
@@ -11844,147 +11884,147 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[2]} 1122
   {tcb_qos_arb:slot_table[1]} 1122
   {tcb_qos_arb:slot_table[0]} 1108
-  tcb_qos_arb:wt_alloc_valid 1448
+  tcb_qos_arb:wt_alloc_valid 1443
   {tcb_qos_arb:wt_alloc_class[1]} 629
   {tcb_qos_arb:wt_alloc_class[0]} 616
-  {tcb_qos_arb:wt_acq_req_vec[31]} 717
-  {tcb_qos_arb:wt_acq_req_vec[30]} 712
-  {tcb_qos_arb:wt_acq_req_vec[29]} 716
-  {tcb_qos_arb:wt_acq_req_vec[28]} 723
-  {tcb_qos_arb:wt_acq_req_vec[27]} 744
-  {tcb_qos_arb:wt_acq_req_vec[26]} 739
-  {tcb_qos_arb:wt_acq_req_vec[25]} 709
+  {tcb_qos_arb:wt_acq_req_vec[31]} 718
+  {tcb_qos_arb:wt_acq_req_vec[30]} 718
+  {tcb_qos_arb:wt_acq_req_vec[29]} 724
+  {tcb_qos_arb:wt_acq_req_vec[28]} 750
+  {tcb_qos_arb:wt_acq_req_vec[27]} 736
+  {tcb_qos_arb:wt_acq_req_vec[26]} 755
+  {tcb_qos_arb:wt_acq_req_vec[25]} 731
   {tcb_qos_arb:wt_acq_req_vec[24]} 744
-  {tcb_qos_arb:wt_acq_req_vec[23]} 705
-  {tcb_qos_arb:wt_acq_req_vec[22]} 746
-  {tcb_qos_arb:wt_acq_req_vec[21]} 730
-  {tcb_qos_arb:wt_acq_req_vec[20]} 714
-  {tcb_qos_arb:wt_acq_req_vec[19]} 710
-  {tcb_qos_arb:wt_acq_req_vec[18]} 696
-  {tcb_qos_arb:wt_acq_req_vec[17]} 716
-  {tcb_qos_arb:wt_acq_req_vec[16]} 705
-  {tcb_qos_arb:wt_acq_req_vec[15]} 741
-  {tcb_qos_arb:wt_acq_req_vec[14]} 710
-  {tcb_qos_arb:wt_acq_req_vec[13]} 704
-  {tcb_qos_arb:wt_acq_req_vec[12]} 713
-  {tcb_qos_arb:wt_acq_req_vec[11]} 699
-  {tcb_qos_arb:wt_acq_req_vec[10]} 703
-  {tcb_qos_arb:wt_acq_req_vec[9]} 710
-  {tcb_qos_arb:wt_acq_req_vec[8]} 733
-  {tcb_qos_arb:wt_acq_req_vec[7]} 726
-  {tcb_qos_arb:wt_acq_req_vec[6]} 734
-  {tcb_qos_arb:wt_acq_req_vec[5]} 706
-  {tcb_qos_arb:wt_acq_req_vec[4]} 708
-  {tcb_qos_arb:wt_acq_req_vec[3]} 741
-  {tcb_qos_arb:wt_acq_req_vec[2]} 710
-  {tcb_qos_arb:wt_acq_req_vec[1]} 718
-  {tcb_qos_arb:wt_acq_req_vec[0]} 704
-  {tcb_qos_arb:wt_acq_lat_vec[31]} 605
-  {tcb_qos_arb:wt_acq_lat_vec[30]} 603
-  {tcb_qos_arb:wt_acq_lat_vec[29]} 603
+  {tcb_qos_arb:wt_acq_req_vec[23]} 712
+  {tcb_qos_arb:wt_acq_req_vec[22]} 737
+  {tcb_qos_arb:wt_acq_req_vec[21]} 735
+  {tcb_qos_arb:wt_acq_req_vec[20]} 739
+  {tcb_qos_arb:wt_acq_req_vec[19]} 726
+  {tcb_qos_arb:wt_acq_req_vec[18]} 740
+  {tcb_qos_arb:wt_acq_req_vec[17]} 722
+  {tcb_qos_arb:wt_acq_req_vec[16]} 729
+  {tcb_qos_arb:wt_acq_req_vec[15]} 747
+  {tcb_qos_arb:wt_acq_req_vec[14]} 720
+  {tcb_qos_arb:wt_acq_req_vec[13]} 693
+  {tcb_qos_arb:wt_acq_req_vec[12]} 683
+  {tcb_qos_arb:wt_acq_req_vec[11]} 718
+  {tcb_qos_arb:wt_acq_req_vec[10]} 737
+  {tcb_qos_arb:wt_acq_req_vec[9]} 726
+  {tcb_qos_arb:wt_acq_req_vec[8]} 704
+  {tcb_qos_arb:wt_acq_req_vec[7]} 701
+  {tcb_qos_arb:wt_acq_req_vec[6]} 721
+  {tcb_qos_arb:wt_acq_req_vec[5]} 705
+  {tcb_qos_arb:wt_acq_req_vec[4]} 705
+  {tcb_qos_arb:wt_acq_req_vec[3]} 729
+  {tcb_qos_arb:wt_acq_req_vec[2]} 727
+  {tcb_qos_arb:wt_acq_req_vec[1]} 740
+  {tcb_qos_arb:wt_acq_req_vec[0]} 714
+  {tcb_qos_arb:wt_acq_lat_vec[31]} 607
+  {tcb_qos_arb:wt_acq_lat_vec[30]} 600
+  {tcb_qos_arb:wt_acq_lat_vec[29]} 602
   {tcb_qos_arb:wt_acq_lat_vec[28]} 595
-  {tcb_qos_arb:wt_acq_lat_vec[27]} 618
-  {tcb_qos_arb:wt_acq_lat_vec[26]} 613
-  {tcb_qos_arb:wt_acq_lat_vec[25]} 602
-  {tcb_qos_arb:wt_acq_lat_vec[24]} 617
-  {tcb_qos_arb:wt_acq_lat_vec[23]} 615
-  {tcb_qos_arb:wt_acq_lat_vec[22]} 613
-  {tcb_qos_arb:wt_acq_lat_vec[21]} 608
-  {tcb_qos_arb:wt_acq_lat_vec[20]} 622
-  {tcb_qos_arb:wt_acq_lat_vec[19]} 612
-  {tcb_qos_arb:wt_acq_lat_vec[18]} 613
-  {tcb_qos_arb:wt_acq_lat_vec[17]} 609
+  {tcb_qos_arb:wt_acq_lat_vec[27]} 614
+  {tcb_qos_arb:wt_acq_lat_vec[26]} 614
+  {tcb_qos_arb:wt_acq_lat_vec[25]} 606
+  {tcb_qos_arb:wt_acq_lat_vec[24]} 614
+  {tcb_qos_arb:wt_acq_lat_vec[23]} 613
+  {tcb_qos_arb:wt_acq_lat_vec[22]} 622
+  {tcb_qos_arb:wt_acq_lat_vec[21]} 606
+  {tcb_qos_arb:wt_acq_lat_vec[20]} 615
+  {tcb_qos_arb:wt_acq_lat_vec[19]} 607
+  {tcb_qos_arb:wt_acq_lat_vec[18]} 614
+  {tcb_qos_arb:wt_acq_lat_vec[17]} 612
   {tcb_qos_arb:wt_acq_lat_vec[16]} 610
-  {tcb_qos_arb:wt_acq_lat_vec[15]} 613
-  {tcb_qos_arb:wt_acq_lat_vec[14]} 628
+  {tcb_qos_arb:wt_acq_lat_vec[15]} 615
+  {tcb_qos_arb:wt_acq_lat_vec[14]} 607
   {tcb_qos_arb:wt_acq_lat_vec[13]} 601
-  {tcb_qos_arb:wt_acq_lat_vec[12]} 590
-  {tcb_qos_arb:wt_acq_lat_vec[11]} 604
-  {tcb_qos_arb:wt_acq_lat_vec[10]} 610
-  {tcb_qos_arb:wt_acq_lat_vec[9]} 602
-  {tcb_qos_arb:wt_acq_lat_vec[8]} 617
-  {tcb_qos_arb:wt_acq_lat_vec[7]} 607
-  {tcb_qos_arb:wt_acq_lat_vec[6]} 601
-  {tcb_qos_arb:wt_acq_lat_vec[5]} 600
-  {tcb_qos_arb:wt_acq_lat_vec[4]} 597
-  {tcb_qos_arb:wt_acq_lat_vec[3]} 613
-  {tcb_qos_arb:wt_acq_lat_vec[2]} 606
-  {tcb_qos_arb:wt_acq_lat_vec[1]} 609
-  {tcb_qos_arb:wt_acq_lat_vec[0]} 625
+  {tcb_qos_arb:wt_acq_lat_vec[12]} 589
+  {tcb_qos_arb:wt_acq_lat_vec[11]} 603
+  {tcb_qos_arb:wt_acq_lat_vec[10]} 620
+  {tcb_qos_arb:wt_acq_lat_vec[9]} 601
+  {tcb_qos_arb:wt_acq_lat_vec[8]} 616
+  {tcb_qos_arb:wt_acq_lat_vec[7]} 605
+  {tcb_qos_arb:wt_acq_lat_vec[6]} 604
+  {tcb_qos_arb:wt_acq_lat_vec[5]} 599
+  {tcb_qos_arb:wt_acq_lat_vec[4]} 599
+  {tcb_qos_arb:wt_acq_lat_vec[3]} 616
+  {tcb_qos_arb:wt_acq_lat_vec[2]} 598
+  {tcb_qos_arb:wt_acq_lat_vec[1]} 613
+  {tcb_qos_arb:wt_acq_lat_vec[0]} 620
   {tcb_qos_arb:wt_acq_stream_bus[191]} 851
-  {tcb_qos_arb:wt_acq_stream_bus[190]} 816
-  {tcb_qos_arb:wt_acq_stream_bus[189]} 875
+  {tcb_qos_arb:wt_acq_stream_bus[190]} 815
+  {tcb_qos_arb:wt_acq_stream_bus[189]} 877
   {tcb_qos_arb:wt_acq_stream_bus[188]} 882
   {tcb_qos_arb:wt_acq_stream_bus[187]} 884
   {tcb_qos_arb:wt_acq_stream_bus[186]} 906
   {tcb_qos_arb:wt_acq_stream_bus[185]} 810
   {tcb_qos_arb:wt_acq_stream_bus[184]} 828
-  {tcb_qos_arb:wt_acq_stream_bus[183]} 798
+  {tcb_qos_arb:wt_acq_stream_bus[183]} 799
   {tcb_qos_arb:wt_acq_stream_bus[182]} 855
   {tcb_qos_arb:wt_acq_stream_bus[181]} 832
   {tcb_qos_arb:wt_acq_stream_bus[180]} 857
   {tcb_qos_arb:wt_acq_stream_bus[179]} 857
-  {tcb_qos_arb:wt_acq_stream_bus[178]} 842
-  {tcb_qos_arb:wt_acq_stream_bus[177]} 866
+  {tcb_qos_arb:wt_acq_stream_bus[178]} 841
+  {tcb_qos_arb:wt_acq_stream_bus[177]} 865
   {tcb_qos_arb:wt_acq_stream_bus[176]} 861
   {tcb_qos_arb:wt_acq_stream_bus[175]} 869
   {tcb_qos_arb:wt_acq_stream_bus[174]} 874
   {tcb_qos_arb:wt_acq_stream_bus[173]} 829
   {tcb_qos_arb:wt_acq_stream_bus[172]} 836
-  {tcb_qos_arb:wt_acq_stream_bus[171]} 846
+  {tcb_qos_arb:wt_acq_stream_bus[171]} 847
   {tcb_qos_arb:wt_acq_stream_bus[170]} 867
   {tcb_qos_arb:wt_acq_stream_bus[169]} 848
   {tcb_qos_arb:wt_acq_stream_bus[168]} 905
   {tcb_qos_arb:wt_acq_stream_bus[167]} 824
-  {tcb_qos_arb:wt_acq_stream_bus[166]} 814
+  {tcb_qos_arb:wt_acq_stream_bus[166]} 813
   {tcb_qos_arb:wt_acq_stream_bus[165]} 843
   {tcb_qos_arb:wt_acq_stream_bus[164]} 841
   {tcb_qos_arb:wt_acq_stream_bus[163]} 826
   {tcb_qos_arb:wt_acq_stream_bus[162]} 889
-  {tcb_qos_arb:wt_acq_stream_bus[161]} 801
+  {tcb_qos_arb:wt_acq_stream_bus[161]} 802
   {tcb_qos_arb:wt_acq_stream_bus[160]} 788
-  {tcb_qos_arb:wt_acq_stream_bus[159]} 824
+  {tcb_qos_arb:wt_acq_stream_bus[159]} 826
   {tcb_qos_arb:wt_acq_stream_bus[158]} 827
   {tcb_qos_arb:wt_acq_stream_bus[157]} 831
   {tcb_qos_arb:wt_acq_stream_bus[156]} 873
-  {tcb_qos_arb:wt_acq_stream_bus[155]} 848
-  {tcb_qos_arb:wt_acq_stream_bus[154]} 809
-  {tcb_qos_arb:wt_acq_stream_bus[153]} 857
+  {tcb_qos_arb:wt_acq_stream_bus[155]} 847
+  {tcb_qos_arb:wt_acq_stream_bus[154]} 808
+  {tcb_qos_arb:wt_acq_stream_bus[153]} 855
   {tcb_qos_arb:wt_acq_stream_bus[152]} 855
   {tcb_qos_arb:wt_acq_stream_bus[151]} 835
-  {tcb_qos_arb:wt_acq_stream_bus[150]} 847
+  {tcb_qos_arb:wt_acq_stream_bus[150]} 846
   {tcb_qos_arb:wt_acq_stream_bus[149]} 811
-  {tcb_qos_arb:wt_acq_stream_bus[148]} 791
+  {tcb_qos_arb:wt_acq_stream_bus[148]} 790
   {tcb_qos_arb:wt_acq_stream_bus[147]} 820
   {tcb_qos_arb:wt_acq_stream_bus[146]} 824
   {tcb_qos_arb:wt_acq_stream_bus[145]} 844
   {tcb_qos_arb:wt_acq_stream_bus[144]} 840
-  {tcb_qos_arb:wt_acq_stream_bus[143]} 844
+  {tcb_qos_arb:wt_acq_stream_bus[143]} 845
   {tcb_qos_arb:wt_acq_stream_bus[142]} 835
-  {tcb_qos_arb:wt_acq_stream_bus[141]} 862
-  {tcb_qos_arb:wt_acq_stream_bus[140]} 849
+  {tcb_qos_arb:wt_acq_stream_bus[141]} 863
+  {tcb_qos_arb:wt_acq_stream_bus[140]} 850
   {tcb_qos_arb:wt_acq_stream_bus[139]} 867
   {tcb_qos_arb:wt_acq_stream_bus[138]} 861
-  {tcb_qos_arb:wt_acq_stream_bus[137]} 825
-  {tcb_qos_arb:wt_acq_stream_bus[136]} 808
-  {tcb_qos_arb:wt_acq_stream_bus[135]} 836
+  {tcb_qos_arb:wt_acq_stream_bus[137]} 826
+  {tcb_qos_arb:wt_acq_stream_bus[136]} 811
+  {tcb_qos_arb:wt_acq_stream_bus[135]} 835
   {tcb_qos_arb:wt_acq_stream_bus[134]} 838
   {tcb_qos_arb:wt_acq_stream_bus[133]} 838
   {tcb_qos_arb:wt_acq_stream_bus[132]} 844
   {tcb_qos_arb:wt_acq_stream_bus[131]} 817
-  {tcb_qos_arb:wt_acq_stream_bus[130]} 805
-  {tcb_qos_arb:wt_acq_stream_bus[129]} 831
-  {tcb_qos_arb:wt_acq_stream_bus[128]} 844
+  {tcb_qos_arb:wt_acq_stream_bus[130]} 806
+  {tcb_qos_arb:wt_acq_stream_bus[129]} 830
+  {tcb_qos_arb:wt_acq_stream_bus[128]} 843
   {tcb_qos_arb:wt_acq_stream_bus[127]} 852
   {tcb_qos_arb:wt_acq_stream_bus[126]} 879
-  {tcb_qos_arb:wt_acq_stream_bus[125]} 839
+  {tcb_qos_arb:wt_acq_stream_bus[125]} 840
   {tcb_qos_arb:wt_acq_stream_bus[124]} 802
-  {tcb_qos_arb:wt_acq_stream_bus[123]} 825
+  {tcb_qos_arb:wt_acq_stream_bus[123]} 828
   {tcb_qos_arb:wt_acq_stream_bus[122]} 848
   {tcb_qos_arb:wt_acq_stream_bus[121]} 828
   {tcb_qos_arb:wt_acq_stream_bus[120]} 857
   {tcb_qos_arb:wt_acq_stream_bus[119]} 844
-  {tcb_qos_arb:wt_acq_stream_bus[118]} 792
+  {tcb_qos_arb:wt_acq_stream_bus[118]} 793
   {tcb_qos_arb:wt_acq_stream_bus[117]} 833
   {tcb_qos_arb:wt_acq_stream_bus[116]} 838
   {tcb_qos_arb:wt_acq_stream_bus[115]} 858
@@ -11995,32 +12035,32 @@ array set port_boundary {
   {tcb_qos_arb:wt_acq_stream_bus[110]} 856
   {tcb_qos_arb:wt_acq_stream_bus[109]} 839
   {tcb_qos_arb:wt_acq_stream_bus[108]} 899
-  {tcb_qos_arb:wt_acq_stream_bus[107]} 840
+  {tcb_qos_arb:wt_acq_stream_bus[107]} 841
   {tcb_qos_arb:wt_acq_stream_bus[106]} 786
-  {tcb_qos_arb:wt_acq_stream_bus[105]} 848
+  {tcb_qos_arb:wt_acq_stream_bus[105]} 850
   {tcb_qos_arb:wt_acq_stream_bus[104]} 850
   {tcb_qos_arb:wt_acq_stream_bus[103]} 852
   {tcb_qos_arb:wt_acq_stream_bus[102]} 857
   {tcb_qos_arb:wt_acq_stream_bus[101]} 818
   {tcb_qos_arb:wt_acq_stream_bus[100]} 821
-  {tcb_qos_arb:wt_acq_stream_bus[99]} 807
+  {tcb_qos_arb:wt_acq_stream_bus[99]} 806
   {tcb_qos_arb:wt_acq_stream_bus[98]} 821
-  {tcb_qos_arb:wt_acq_stream_bus[97]} 801
+  {tcb_qos_arb:wt_acq_stream_bus[97]} 802
   {tcb_qos_arb:wt_acq_stream_bus[96]} 854
   {tcb_qos_arb:wt_acq_stream_bus[95]} 858
-  {tcb_qos_arb:wt_acq_stream_bus[94]} 842
-  {tcb_qos_arb:wt_acq_stream_bus[93]} 873
+  {tcb_qos_arb:wt_acq_stream_bus[94]} 844
+  {tcb_qos_arb:wt_acq_stream_bus[93]} 875
   {tcb_qos_arb:wt_acq_stream_bus[92]} 889
   {tcb_qos_arb:wt_acq_stream_bus[91]} 873
   {tcb_qos_arb:wt_acq_stream_bus[90]} 874
-  {tcb_qos_arb:wt_acq_stream_bus[89]} 826
-  {tcb_qos_arb:wt_acq_stream_bus[88]} 821
-  {tcb_qos_arb:wt_acq_stream_bus[87]} 831
+  {tcb_qos_arb:wt_acq_stream_bus[89]} 825
+  {tcb_qos_arb:wt_acq_stream_bus[88]} 822
+  {tcb_qos_arb:wt_acq_stream_bus[87]} 830
   {tcb_qos_arb:wt_acq_stream_bus[86]} 844
   {tcb_qos_arb:wt_acq_stream_bus[85]} 830
   {tcb_qos_arb:wt_acq_stream_bus[84]} 865
   {tcb_qos_arb:wt_acq_stream_bus[83]} 825
-  {tcb_qos_arb:wt_acq_stream_bus[82]} 815
+  {tcb_qos_arb:wt_acq_stream_bus[82]} 816
   {tcb_qos_arb:wt_acq_stream_bus[81]} 838
   {tcb_qos_arb:wt_acq_stream_bus[80]} 856
   {tcb_qos_arb:wt_acq_stream_bus[79]} 860
@@ -12031,27 +12071,27 @@ array set port_boundary {
   {tcb_qos_arb:wt_acq_stream_bus[74]} 856
   {tcb_qos_arb:wt_acq_stream_bus[73]} 837
   {tcb_qos_arb:wt_acq_stream_bus[72]} 884
-  {tcb_qos_arb:wt_acq_stream_bus[71]} 816
+  {tcb_qos_arb:wt_acq_stream_bus[71]} 818
   {tcb_qos_arb:wt_acq_stream_bus[70]} 782
-  {tcb_qos_arb:wt_acq_stream_bus[69]} 848
+  {tcb_qos_arb:wt_acq_stream_bus[69]} 849
   {tcb_qos_arb:wt_acq_stream_bus[68]} 829
   {tcb_qos_arb:wt_acq_stream_bus[67]} 853
   {tcb_qos_arb:wt_acq_stream_bus[66]} 866
   {tcb_qos_arb:wt_acq_stream_bus[65]} 802
-  {tcb_qos_arb:wt_acq_stream_bus[64]} 825
-  {tcb_qos_arb:wt_acq_stream_bus[63]} 832
+  {tcb_qos_arb:wt_acq_stream_bus[64]} 823
+  {tcb_qos_arb:wt_acq_stream_bus[63]} 830
   {tcb_qos_arb:wt_acq_stream_bus[62]} 835
   {tcb_qos_arb:wt_acq_stream_bus[61]} 837
   {tcb_qos_arb:wt_acq_stream_bus[60]} 854
-  {tcb_qos_arb:wt_acq_stream_bus[59]} 814
-  {tcb_qos_arb:wt_acq_stream_bus[58]} 780
-  {tcb_qos_arb:wt_acq_stream_bus[57]} 828
+  {tcb_qos_arb:wt_acq_stream_bus[59]} 815
+  {tcb_qos_arb:wt_acq_stream_bus[58]} 779
+  {tcb_qos_arb:wt_acq_stream_bus[57]} 829
   {tcb_qos_arb:wt_acq_stream_bus[56]} 828
-  {tcb_qos_arb:wt_acq_stream_bus[55]} 836
+  {tcb_qos_arb:wt_acq_stream_bus[55]} 837
   {tcb_qos_arb:wt_acq_stream_bus[54]} 859
-  {tcb_qos_arb:wt_acq_stream_bus[53]} 819
-  {tcb_qos_arb:wt_acq_stream_bus[52]} 841
-  {tcb_qos_arb:wt_acq_stream_bus[51]} 833
+  {tcb_qos_arb:wt_acq_stream_bus[53]} 820
+  {tcb_qos_arb:wt_acq_stream_bus[52]} 842
+  {tcb_qos_arb:wt_acq_stream_bus[51]} 835
   {tcb_qos_arb:wt_acq_stream_bus[50]} 836
   {tcb_qos_arb:wt_acq_stream_bus[49]} 833
   {tcb_qos_arb:wt_acq_stream_bus[48]} 872
@@ -12061,121 +12101,121 @@ array set port_boundary {
   {tcb_qos_arb:wt_acq_stream_bus[44]} 813
   {tcb_qos_arb:wt_acq_stream_bus[43]} 835
   {tcb_qos_arb:wt_acq_stream_bus[42]} 865
-  {tcb_qos_arb:wt_acq_stream_bus[41]} 822
+  {tcb_qos_arb:wt_acq_stream_bus[41]} 823
   {tcb_qos_arb:wt_acq_stream_bus[40]} 786
-  {tcb_qos_arb:wt_acq_stream_bus[39]} 831
+  {tcb_qos_arb:wt_acq_stream_bus[39]} 830
   {tcb_qos_arb:wt_acq_stream_bus[38]} 812
   {tcb_qos_arb:wt_acq_stream_bus[37]} 835
   {tcb_qos_arb:wt_acq_stream_bus[36]} 851
   {tcb_qos_arb:wt_acq_stream_bus[35]} 801
-  {tcb_qos_arb:wt_acq_stream_bus[34]} 783
-  {tcb_qos_arb:wt_acq_stream_bus[33]} 828
-  {tcb_qos_arb:wt_acq_stream_bus[32]} 829
-  {tcb_qos_arb:wt_acq_stream_bus[31]} 834
+  {tcb_qos_arb:wt_acq_stream_bus[34]} 785
+  {tcb_qos_arb:wt_acq_stream_bus[33]} 829
+  {tcb_qos_arb:wt_acq_stream_bus[32]} 828
+  {tcb_qos_arb:wt_acq_stream_bus[31]} 833
   {tcb_qos_arb:wt_acq_stream_bus[30]} 860
-  {tcb_qos_arb:wt_acq_stream_bus[29]} 806
+  {tcb_qos_arb:wt_acq_stream_bus[29]} 805
   {tcb_qos_arb:wt_acq_stream_bus[28]} 810
-  {tcb_qos_arb:wt_acq_stream_bus[27]} 835
-  {tcb_qos_arb:wt_acq_stream_bus[26]} 832
+  {tcb_qos_arb:wt_acq_stream_bus[27]} 833
+  {tcb_qos_arb:wt_acq_stream_bus[26]} 833
   {tcb_qos_arb:wt_acq_stream_bus[25]} 839
   {tcb_qos_arb:wt_acq_stream_bus[24]} 843
   {tcb_qos_arb:wt_acq_stream_bus[23]} 824
-  {tcb_qos_arb:wt_acq_stream_bus[22]} 790
+  {tcb_qos_arb:wt_acq_stream_bus[22]} 791
   {tcb_qos_arb:wt_acq_stream_bus[21]} 813
   {tcb_qos_arb:wt_acq_stream_bus[20]} 830
-  {tcb_qos_arb:wt_acq_stream_bus[19]} 837
+  {tcb_qos_arb:wt_acq_stream_bus[19]} 836
   {tcb_qos_arb:wt_acq_stream_bus[18]} 866
-  {tcb_qos_arb:wt_acq_stream_bus[17]} 802
-  {tcb_qos_arb:wt_acq_stream_bus[16]} 815
-  {tcb_qos_arb:wt_acq_stream_bus[15]} 814
+  {tcb_qos_arb:wt_acq_stream_bus[17]} 803
+  {tcb_qos_arb:wt_acq_stream_bus[16]} 816
+  {tcb_qos_arb:wt_acq_stream_bus[15]} 812
   {tcb_qos_arb:wt_acq_stream_bus[14]} 817
   {tcb_qos_arb:wt_acq_stream_bus[13]} 836
   {tcb_qos_arb:wt_acq_stream_bus[12]} 842
   {tcb_qos_arb:wt_acq_stream_bus[11]} 804
-  {tcb_qos_arb:wt_acq_stream_bus[10]} 795
-  {tcb_qos_arb:wt_acq_stream_bus[9]} 806
+  {tcb_qos_arb:wt_acq_stream_bus[10]} 794
+  {tcb_qos_arb:wt_acq_stream_bus[9]} 804
   {tcb_qos_arb:wt_acq_stream_bus[8]} 818
-  {tcb_qos_arb:wt_acq_stream_bus[7]} 803
+  {tcb_qos_arb:wt_acq_stream_bus[7]} 802
   {tcb_qos_arb:wt_acq_stream_bus[6]} 847
-  {tcb_qos_arb:wt_acq_stream_bus[5]} 818
-  {tcb_qos_arb:wt_acq_stream_bus[4]} 784
-  {tcb_qos_arb:wt_acq_stream_bus[3]} 809
-  {tcb_qos_arb:wt_acq_stream_bus[2]} 827
+  {tcb_qos_arb:wt_acq_stream_bus[5]} 817
+  {tcb_qos_arb:wt_acq_stream_bus[4]} 783
+  {tcb_qos_arb:wt_acq_stream_bus[3]} 808
+  {tcb_qos_arb:wt_acq_stream_bus[2]} 826
   {tcb_qos_arb:wt_acq_stream_bus[1]} 808
   {tcb_qos_arb:wt_acq_stream_bus[0]} 837
-  tcb_qos_arb:wt_acq_pick_valid 773
-  {tcb_qos_arb:wt_acq_pick_idx[4]} 937
-  {tcb_qos_arb:wt_acq_pick_idx[3]} 966
-  {tcb_qos_arb:wt_acq_pick_idx[2]} 892
-  {tcb_qos_arb:wt_acq_pick_idx[1]} 873
-  {tcb_qos_arb:wt_acq_pick_idx[0]} 862
-  tcb_qos_arb:wt_acq_pick_take 1669
-  tcb_qos_arb:rt_alloc_valid 1521
+  tcb_qos_arb:wt_acq_pick_valid 761
+  {tcb_qos_arb:wt_acq_pick_idx[4]} 968
+  {tcb_qos_arb:wt_acq_pick_idx[3]} 908
+  {tcb_qos_arb:wt_acq_pick_idx[2]} 888
+  {tcb_qos_arb:wt_acq_pick_idx[1]} 884
+  {tcb_qos_arb:wt_acq_pick_idx[0]} 833
+  tcb_qos_arb:wt_acq_pick_take 1650
+  tcb_qos_arb:rt_alloc_valid 1513
   tcb_qos_arb:rt_alloc_class 644
-  {tcb_qos_arb:rt_acq_req_vec[31]} 713
-  {tcb_qos_arb:rt_acq_req_vec[30]} 725
-  {tcb_qos_arb:rt_acq_req_vec[29]} 707
-  {tcb_qos_arb:rt_acq_req_vec[28]} 732
-  {tcb_qos_arb:rt_acq_req_vec[27]} 713
-  {tcb_qos_arb:rt_acq_req_vec[26]} 728
-  {tcb_qos_arb:rt_acq_req_vec[25]} 744
-  {tcb_qos_arb:rt_acq_req_vec[24]} 725
-  {tcb_qos_arb:rt_acq_req_vec[23]} 711
-  {tcb_qos_arb:rt_acq_req_vec[22]} 717
-  {tcb_qos_arb:rt_acq_req_vec[21]} 728
-  {tcb_qos_arb:rt_acq_req_vec[20]} 743
-  {tcb_qos_arb:rt_acq_req_vec[19]} 698
-  {tcb_qos_arb:rt_acq_req_vec[18]} 735
-  {tcb_qos_arb:rt_acq_req_vec[17]} 719
-  {tcb_qos_arb:rt_acq_req_vec[16]} 697
-  {tcb_qos_arb:rt_acq_req_vec[15]} 748
-  {tcb_qos_arb:rt_acq_req_vec[14]} 716
-  {tcb_qos_arb:rt_acq_req_vec[13]} 717
-  {tcb_qos_arb:rt_acq_req_vec[12]} 699
-  {tcb_qos_arb:rt_acq_req_vec[11]} 722
-  {tcb_qos_arb:rt_acq_req_vec[10]} 752
-  {tcb_qos_arb:rt_acq_req_vec[9]} 726
-  {tcb_qos_arb:rt_acq_req_vec[8]} 708
-  {tcb_qos_arb:rt_acq_req_vec[7]} 748
-  {tcb_qos_arb:rt_acq_req_vec[6]} 718
-  {tcb_qos_arb:rt_acq_req_vec[5]} 730
-  {tcb_qos_arb:rt_acq_req_vec[4]} 722
-  {tcb_qos_arb:rt_acq_req_vec[3]} 754
-  {tcb_qos_arb:rt_acq_req_vec[2]} 752
-  {tcb_qos_arb:rt_acq_req_vec[1]} 697
+  {tcb_qos_arb:rt_acq_req_vec[31]} 706
+  {tcb_qos_arb:rt_acq_req_vec[30]} 727
+  {tcb_qos_arb:rt_acq_req_vec[29]} 702
+  {tcb_qos_arb:rt_acq_req_vec[28]} 727
+  {tcb_qos_arb:rt_acq_req_vec[27]} 709
+  {tcb_qos_arb:rt_acq_req_vec[26]} 727
+  {tcb_qos_arb:rt_acq_req_vec[25]} 739
+  {tcb_qos_arb:rt_acq_req_vec[24]} 721
+  {tcb_qos_arb:rt_acq_req_vec[23]} 737
+  {tcb_qos_arb:rt_acq_req_vec[22]} 723
+  {tcb_qos_arb:rt_acq_req_vec[21]} 711
+  {tcb_qos_arb:rt_acq_req_vec[20]} 745
+  {tcb_qos_arb:rt_acq_req_vec[19]} 728
+  {tcb_qos_arb:rt_acq_req_vec[18]} 753
+  {tcb_qos_arb:rt_acq_req_vec[17]} 705
+  {tcb_qos_arb:rt_acq_req_vec[16]} 700
+  {tcb_qos_arb:rt_acq_req_vec[15]} 757
+  {tcb_qos_arb:rt_acq_req_vec[14]} 711
+  {tcb_qos_arb:rt_acq_req_vec[13]} 735
+  {tcb_qos_arb:rt_acq_req_vec[12]} 731
+  {tcb_qos_arb:rt_acq_req_vec[11]} 724
+  {tcb_qos_arb:rt_acq_req_vec[10]} 718
+  {tcb_qos_arb:rt_acq_req_vec[9]} 732
+  {tcb_qos_arb:rt_acq_req_vec[8]} 725
+  {tcb_qos_arb:rt_acq_req_vec[7]} 726
+  {tcb_qos_arb:rt_acq_req_vec[6]} 758
+  {tcb_qos_arb:rt_acq_req_vec[5]} 759
+  {tcb_qos_arb:rt_acq_req_vec[4]} 749
+  {tcb_qos_arb:rt_acq_req_vec[3]} 708
+  {tcb_qos_arb:rt_acq_req_vec[2]} 745
+  {tcb_qos_arb:rt_acq_req_vec[1]} 716
   {tcb_qos_arb:rt_acq_req_vec[0]} 698
   {tcb_qos_arb:rt_acq_lat_vec[31]} 600
   {tcb_qos_arb:rt_acq_lat_vec[30]} 590
   {tcb_qos_arb:rt_acq_lat_vec[29]} 598
-  {tcb_qos_arb:rt_acq_lat_vec[28]} 598
+  {tcb_qos_arb:rt_acq_lat_vec[28]} 599
   {tcb_qos_arb:rt_acq_lat_vec[27]} 593
   {tcb_qos_arb:rt_acq_lat_vec[26]} 592
   {tcb_qos_arb:rt_acq_lat_vec[25]} 615
   {tcb_qos_arb:rt_acq_lat_vec[24]} 613
   {tcb_qos_arb:rt_acq_lat_vec[23]} 599
-  {tcb_qos_arb:rt_acq_lat_vec[22]} 604
+  {tcb_qos_arb:rt_acq_lat_vec[22]} 605
   {tcb_qos_arb:rt_acq_lat_vec[21]} 597
   {tcb_qos_arb:rt_acq_lat_vec[20]} 611
   {tcb_qos_arb:rt_acq_lat_vec[19]} 600
   {tcb_qos_arb:rt_acq_lat_vec[18]} 626
-  {tcb_qos_arb:rt_acq_lat_vec[17]} 600
+  {tcb_qos_arb:rt_acq_lat_vec[17]} 601
   {tcb_qos_arb:rt_acq_lat_vec[16]} 600
   {tcb_qos_arb:rt_acq_lat_vec[15]} 619
-  {tcb_qos_arb:rt_acq_lat_vec[14]} 605
+  {tcb_qos_arb:rt_acq_lat_vec[14]} 604
   {tcb_qos_arb:rt_acq_lat_vec[13]} 604
-  {tcb_qos_arb:rt_acq_lat_vec[12]} 591
+  {tcb_qos_arb:rt_acq_lat_vec[12]} 592
   {tcb_qos_arb:rt_acq_lat_vec[11]} 602
   {tcb_qos_arb:rt_acq_lat_vec[10]} 611
-  {tcb_qos_arb:rt_acq_lat_vec[9]} 608
+  {tcb_qos_arb:rt_acq_lat_vec[9]} 609
   {tcb_qos_arb:rt_acq_lat_vec[8]} 596
   {tcb_qos_arb:rt_acq_lat_vec[7]} 609
-  {tcb_qos_arb:rt_acq_lat_vec[6]} 609
+  {tcb_qos_arb:rt_acq_lat_vec[6]} 608
   {tcb_qos_arb:rt_acq_lat_vec[5]} 608
   {tcb_qos_arb:rt_acq_lat_vec[4]} 592
   {tcb_qos_arb:rt_acq_lat_vec[3]} 616
-  {tcb_qos_arb:rt_acq_lat_vec[2]} 604
+  {tcb_qos_arb:rt_acq_lat_vec[2]} 603
   {tcb_qos_arb:rt_acq_lat_vec[1]} 609
-  {tcb_qos_arb:rt_acq_lat_vec[0]} 593
+  {tcb_qos_arb:rt_acq_lat_vec[0]} 595
   {tcb_qos_arb:rt_acq_stream_bus[191]} 875
   {tcb_qos_arb:rt_acq_stream_bus[190]} 870
   {tcb_qos_arb:rt_acq_stream_bus[189]} 856
@@ -12368,13 +12408,13 @@ array set port_boundary {
   {tcb_qos_arb:rt_acq_stream_bus[2]} 854
   {tcb_qos_arb:rt_acq_stream_bus[1]} 839
   {tcb_qos_arb:rt_acq_stream_bus[0]} 863
-  tcb_qos_arb:rt_acq_pick_valid 797
-  {tcb_qos_arb:rt_acq_pick_idx[4]} 1000
-  {tcb_qos_arb:rt_acq_pick_idx[3]} 902
-  {tcb_qos_arb:rt_acq_pick_idx[2]} 859
-  {tcb_qos_arb:rt_acq_pick_idx[1]} 930
-  {tcb_qos_arb:rt_acq_pick_idx[0]} 892
-  tcb_qos_arb:rt_acq_pick_take 1691
+  tcb_qos_arb:rt_acq_pick_valid 746
+  {tcb_qos_arb:rt_acq_pick_idx[4]} 986
+  {tcb_qos_arb:rt_acq_pick_idx[3]} 928
+  {tcb_qos_arb:rt_acq_pick_idx[2]} 891
+  {tcb_qos_arb:rt_acq_pick_idx[1]} 942
+  {tcb_qos_arb:rt_acq_pick_idx[0]} 905
+  tcb_qos_arb:rt_acq_pick_take 1658
   tcb_rd_return:s_axi_rid 946
   tcb_rd_return:s_axi_rdata 946
   {tcb_rd_return:s_axi_rresp[1]} 946
@@ -12382,12 +12422,12 @@ array set port_boundary {
   tcb_rd_return:s_axi_rlast 931
   tcb_rd_return:s_axi_rvalid 912
   tcb_rd_return:s_axi_rready 1134
-  tcb_rd_return:ord_room 569
+  tcb_rd_return:ord_room 566
   {tcb_rd_return:ord_tag[4]} 1220
-  {tcb_rd_return:ord_tag[3]} 1306
+  {tcb_rd_return:ord_tag[3]} 1303
   {tcb_rd_return:ord_tag[2]} 1269
   {tcb_rd_return:ord_tag[1]} 1305
-  {tcb_rd_return:ord_tag[0]} 1291
+  {tcb_rd_return:ord_tag[0]} 1288
   tcb_rd_return:aord_tag 1110
   {tcb_rd_return:rt_free_count[5]} 874
   {tcb_rd_return:rt_free_count[4]} 875
@@ -12396,59 +12436,59 @@ array set port_boundary {
   {tcb_rd_return:rt_free_count[1]} 872
   {tcb_rd_return:rt_free_count[0]} 902
   tcb_rd_return:rt_quarantined 871
-  {tcb_rd_return:ret_ready_vec[31]} 719
-  {tcb_rd_return:ret_ready_vec[30]} 700
-  {tcb_rd_return:ret_ready_vec[29]} 690
-  {tcb_rd_return:ret_ready_vec[28]} 715
-  {tcb_rd_return:ret_ready_vec[27]} 683
-  {tcb_rd_return:ret_ready_vec[26]} 679
-  {tcb_rd_return:ret_ready_vec[25]} 677
-  {tcb_rd_return:ret_ready_vec[24]} 682
-  {tcb_rd_return:ret_ready_vec[23]} 659
-  {tcb_rd_return:ret_ready_vec[22]} 680
-  {tcb_rd_return:ret_ready_vec[21]} 655
-  {tcb_rd_return:ret_ready_vec[20]} 670
-  {tcb_rd_return:ret_ready_vec[19]} 687
-  {tcb_rd_return:ret_ready_vec[18]} 667
-  {tcb_rd_return:ret_ready_vec[17]} 687
-  {tcb_rd_return:ret_ready_vec[16]} 672
-  {tcb_rd_return:ret_ready_vec[15]} 676
-  {tcb_rd_return:ret_ready_vec[14]} 661
-  {tcb_rd_return:ret_ready_vec[13]} 672
-  {tcb_rd_return:ret_ready_vec[12]} 654
-  {tcb_rd_return:ret_ready_vec[11]} 656
-  {tcb_rd_return:ret_ready_vec[10]} 642
-  {tcb_rd_return:ret_ready_vec[9]} 669
-  {tcb_rd_return:ret_ready_vec[8]} 662
-  {tcb_rd_return:ret_ready_vec[7]} 644
-  {tcb_rd_return:ret_ready_vec[6]} 632
-  {tcb_rd_return:ret_ready_vec[5]} 624
-  {tcb_rd_return:ret_ready_vec[4]} 634
-  {tcb_rd_return:ret_ready_vec[3]} 637
-  {tcb_rd_return:ret_ready_vec[2]} 655
-  {tcb_rd_return:ret_ready_vec[1]} 636
-  {tcb_rd_return:ret_ready_vec[0]} 620
-  {tcb_rd_return:ret_idx[4]} 620
-  {tcb_rd_return:ret_idx[3]} 579
-  {tcb_rd_return:ret_idx[2]} 525
-  {tcb_rd_return:ret_idx[1]} 557
-  {tcb_rd_return:ret_idx[0]} 546
-  {tcb_rd_return:ret_beats[7]} 1517
-  {tcb_rd_return:ret_beats[6]} 1509
-  {tcb_rd_return:ret_beats[5]} 1513
-  {tcb_rd_return:ret_beats[4]} 1520
-  {tcb_rd_return:ret_beats[3]} 1512
-  {tcb_rd_return:ret_beats[2]} 1502
-  {tcb_rd_return:ret_beats[1]} 1509
-  {tcb_rd_return:ret_beats[0]} 1538
-  tcb_rd_return:ret_err 1539
-  tcb_rd_return:ret_last 1295
-  tcb_rd_return:ret_next_valid 1459
-  {tcb_rd_return:ret_next_idx[4]} 1472
-  {tcb_rd_return:ret_next_idx[3]} 1478
-  {tcb_rd_return:ret_next_idx[2]} 1475
-  {tcb_rd_return:ret_next_idx[1]} 1475
-  {tcb_rd_return:ret_next_idx[0]} 1477
+  {tcb_rd_return:ret_ready_vec[31]} 701
+  {tcb_rd_return:ret_ready_vec[30]} 697
+  {tcb_rd_return:ret_ready_vec[29]} 676
+  {tcb_rd_return:ret_ready_vec[28]} 695
+  {tcb_rd_return:ret_ready_vec[27]} 663
+  {tcb_rd_return:ret_ready_vec[26]} 698
+  {tcb_rd_return:ret_ready_vec[25]} 687
+  {tcb_rd_return:ret_ready_vec[24]} 693
+  {tcb_rd_return:ret_ready_vec[23]} 685
+  {tcb_rd_return:ret_ready_vec[22]} 653
+  {tcb_rd_return:ret_ready_vec[21]} 648
+  {tcb_rd_return:ret_ready_vec[20]} 672
+  {tcb_rd_return:ret_ready_vec[19]} 675
+  {tcb_rd_return:ret_ready_vec[18]} 688
+  {tcb_rd_return:ret_ready_vec[17]} 691
+  {tcb_rd_return:ret_ready_vec[16]} 676
+  {tcb_rd_return:ret_ready_vec[15]} 670
+  {tcb_rd_return:ret_ready_vec[14]} 646
+  {tcb_rd_return:ret_ready_vec[13]} 660
+  {tcb_rd_return:ret_ready_vec[12]} 653
+  {tcb_rd_return:ret_ready_vec[11]} 692
+  {tcb_rd_return:ret_ready_vec[10]} 639
+  {tcb_rd_return:ret_ready_vec[9]} 648
+  {tcb_rd_return:ret_ready_vec[8]} 650
+  {tcb_rd_return:ret_ready_vec[7]} 636
+  {tcb_rd_return:ret_ready_vec[6]} 623
+  {tcb_rd_return:ret_ready_vec[5]} 619
+  {tcb_rd_return:ret_ready_vec[4]} 621
+  {tcb_rd_return:ret_ready_vec[3]} 640
+  {tcb_rd_return:ret_ready_vec[2]} 656
+  {tcb_rd_return:ret_ready_vec[1]} 617
+  {tcb_rd_return:ret_ready_vec[0]} 646
+  {tcb_rd_return:ret_idx[4]} 604
+  {tcb_rd_return:ret_idx[3]} 609
+  {tcb_rd_return:ret_idx[2]} 528
+  {tcb_rd_return:ret_idx[1]} 554
+  {tcb_rd_return:ret_idx[0]} 540
+  {tcb_rd_return:ret_beats[7]} 1508
+  {tcb_rd_return:ret_beats[6]} 1490
+  {tcb_rd_return:ret_beats[5]} 1490
+  {tcb_rd_return:ret_beats[4]} 1497
+  {tcb_rd_return:ret_beats[3]} 1490
+  {tcb_rd_return:ret_beats[2]} 1495
+  {tcb_rd_return:ret_beats[1]} 1493
+  {tcb_rd_return:ret_beats[0]} 1517
+  tcb_rd_return:ret_err 1512
+  tcb_rd_return:ret_last 1293
+  tcb_rd_return:ret_next_valid 1443
+  {tcb_rd_return:ret_next_idx[4]} 1459
+  {tcb_rd_return:ret_next_idx[3]} 1466
+  {tcb_rd_return:ret_next_idx[2]} 1461
+  {tcb_rd_return:ret_next_idx[1]} 1460
+  {tcb_rd_return:ret_next_idx[0]} 1466
   {tcb_rd_return:aret_idx[2]} 653
   {tcb_rd_return:aret_idx[1]} 686
   {tcb_rd_return:aret_idx[0]} 674
@@ -13477,62 +13517,62 @@ array set port_boundary {
   {tcb_rd_return:aret_data[1]} 1475
   {tcb_rd_return:aret_data[0]} 1477
   tcb_rd_return:aret_err 1377
-  tcb_rd_return:idle 1143
-  tcb_rd_return:s_ord_valid 1496
-  {tcb_rd_return:s_ord_id[7]} 1254
-  {tcb_rd_return:s_ord_id[6]} 1231
-  {tcb_rd_return:s_ord_id[5]} 1217
-  {tcb_rd_return:s_ord_id[4]} 1220
-  {tcb_rd_return:s_ord_id[3]} 1219
-  {tcb_rd_return:s_ord_id[2]} 1245
-  {tcb_rd_return:s_ord_id[1]} 1253
-  {tcb_rd_return:s_ord_id[0]} 1234
-  tcb_rd_return:s_ord_refused 1571
-  {tcb_rd_return:s_ord_len[7]} 1515
-  {tcb_rd_return:s_ord_len[6]} 1514
-  {tcb_rd_return:s_ord_len[5]} 1524
-  {tcb_rd_return:s_ord_len[4]} 1515
-  {tcb_rd_return:s_ord_len[3]} 1508
-  {tcb_rd_return:s_ord_len[2]} 1518
+  tcb_rd_return:idle 1036
+  tcb_rd_return:s_ord_valid 1490
+  {tcb_rd_return:s_ord_id[7]} 1279
+  {tcb_rd_return:s_ord_id[6]} 1288
+  {tcb_rd_return:s_ord_id[5]} 1256
+  {tcb_rd_return:s_ord_id[4]} 1287
+  {tcb_rd_return:s_ord_id[3]} 1300
+  {tcb_rd_return:s_ord_id[2]} 1329
+  {tcb_rd_return:s_ord_id[1]} 1350
+  {tcb_rd_return:s_ord_id[0]} 1341
+  tcb_rd_return:s_ord_refused 1570
+  {tcb_rd_return:s_ord_len[7]} 1508
+  {tcb_rd_return:s_ord_len[6]} 1515
+  {tcb_rd_return:s_ord_len[5]} 1517
+  {tcb_rd_return:s_ord_len[4]} 1508
+  {tcb_rd_return:s_ord_len[3]} 1515
+  {tcb_rd_return:s_ord_len[2]} 1512
   {tcb_rd_return:s_ord_len[1]} 1511
-  {tcb_rd_return:s_ord_len[0]} 1511
-  tcb_rd_return:s_aord_valid 1210
+  {tcb_rd_return:s_ord_len[0]} 1510
+  tcb_rd_return:s_aord_valid 1215
   {tcb_rd_return:s_aord_id[7]} 818
   {tcb_rd_return:s_aord_id[6]} 818
-  {tcb_rd_return:s_aord_id[5]} 824
-  {tcb_rd_return:s_aord_id[4]} 811
-  {tcb_rd_return:s_aord_id[3]} 816
-  {tcb_rd_return:s_aord_id[2]} 838
-  {tcb_rd_return:s_aord_id[1]} 824
-  {tcb_rd_return:s_aord_id[0]} 835
-  tcb_rd_return:s_aord_refused 1017
+  {tcb_rd_return:s_aord_id[5]} 825
+  {tcb_rd_return:s_aord_id[4]} 816
+  {tcb_rd_return:s_aord_id[3]} 817
+  {tcb_rd_return:s_aord_id[2]} 836
+  {tcb_rd_return:s_aord_id[1]} 822
+  {tcb_rd_return:s_aord_id[0]} 834
+  tcb_rd_return:s_aord_refused 1018
   {tcb_rd_return:s_aord_opnd[2]} 1382
   {tcb_rd_return:s_aord_opnd[1]} 1393
   {tcb_rd_return:s_aord_opnd[0]} 1402
-  tcb_rd_return:s_ralloc_valid 1507
-  {tcb_rd_return:s_ralloc_idx[4]} 1024
-  {tcb_rd_return:s_ralloc_idx[3]} 997
+  tcb_rd_return:s_ralloc_valid 1499
+  {tcb_rd_return:s_ralloc_idx[4]} 1023
+  {tcb_rd_return:s_ralloc_idx[3]} 998
   {tcb_rd_return:s_ralloc_idx[2]} 1000
   {tcb_rd_return:s_ralloc_idx[1]} 997
   {tcb_rd_return:s_ralloc_idx[0]} 998
-  {tcb_rd_return:s_ralloc_rtag[4]} 934
-  {tcb_rd_return:s_ralloc_rtag[3]} 933
+  {tcb_rd_return:s_ralloc_rtag[4]} 933
+  {tcb_rd_return:s_ralloc_rtag[3]} 931
   {tcb_rd_return:s_ralloc_rtag[2]} 937
   {tcb_rd_return:s_ralloc_rtag[1]} 901
-  {tcb_rd_return:s_ralloc_rtag[0]} 895
-  tcb_rd_return:s_ralloc_first 1000
-  tcb_rd_return:m_rcur_valid 270
-  {tcb_rd_return:m_rcur_rtag[4]} 303
-  {tcb_rd_return:m_rcur_rtag[3]} 300
-  {tcb_rd_return:m_rcur_rtag[2]} 296
-  {tcb_rd_return:m_rcur_rtag[1]} 292
-  {tcb_rd_return:m_rcur_rtag[0]} 289
-  tcb_rd_return:m_ret_done_valid 638
-  {tcb_rd_return:m_ret_done_idx[4]} 534
-  {tcb_rd_return:m_ret_done_idx[3]} 520
-  {tcb_rd_return:m_ret_done_idx[2]} 534
-  {tcb_rd_return:m_ret_done_idx[1]} 511
-  {tcb_rd_return:m_ret_done_idx[0]} 500
+  {tcb_rd_return:s_ralloc_rtag[0]} 896
+  tcb_rd_return:s_ralloc_first 997
+  tcb_rd_return:m_rcur_valid 262
+  {tcb_rd_return:m_rcur_rtag[4]} 289
+  {tcb_rd_return:m_rcur_rtag[3]} 281
+  {tcb_rd_return:m_rcur_rtag[2]} 299
+  {tcb_rd_return:m_rcur_rtag[1]} 287
+  {tcb_rd_return:m_rcur_rtag[0]} 293
+  tcb_rd_return:m_ret_done_valid 644
+  {tcb_rd_return:m_ret_done_idx[4]} 540
+  {tcb_rd_return:m_ret_done_idx[3]} 537
+  {tcb_rd_return:m_ret_done_idx[2]} 536
+  {tcb_rd_return:m_ret_done_idx[1]} 501
+  {tcb_rd_return:m_ret_done_idx[0]} 501
   tcb_rd_return:m_rbeat_valid 1134
   tcb_rd_return:m_rbeat_slot 1089
   {tcb_rd_return:s_aret_ready_vec[7]} 480
@@ -13547,205 +13587,164 @@ array set port_boundary {
   {tcb_rd_return:m_aret_done_idx[2]} 1089
   {tcb_rd_return:m_aret_done_idx[1]} 1091
   {tcb_rd_return:m_aret_done_idx[0]} 1087
-  tcb_rd_tracker:s_snp_valid 1266
+  tcb_rd_tracker:s_snp_valid 1313
   tcb_rd_tracker:s_rsp0_valid 1089
-  {tcb_rd_tracker:s_rsp0_op[2]} 967
-  {tcb_rd_tracker:s_rsp0_op[1]} 940
-  {tcb_rd_tracker:s_rsp0_op[0]} 981
-  tcb_rd_tracker:s_rsp1_valid 1016
-  {tcb_rd_tracker:s_rsp1_op[2]} 971
-  {tcb_rd_tracker:s_rsp1_op[1]} 983
-  {tcb_rd_tracker:s_rsp1_op[0]} 985
-  tcb_rd_tracker:s_dat_valid 965
-  {tcb_rd_tracker:ret_ready_vec[31]} 719
-  {tcb_rd_tracker:ret_ready_vec[30]} 700
-  {tcb_rd_tracker:ret_ready_vec[29]} 690
-  {tcb_rd_tracker:ret_ready_vec[28]} 715
-  {tcb_rd_tracker:ret_ready_vec[27]} 683
-  {tcb_rd_tracker:ret_ready_vec[26]} 679
-  {tcb_rd_tracker:ret_ready_vec[25]} 677
-  {tcb_rd_tracker:ret_ready_vec[24]} 682
-  {tcb_rd_tracker:ret_ready_vec[23]} 659
-  {tcb_rd_tracker:ret_ready_vec[22]} 680
-  {tcb_rd_tracker:ret_ready_vec[21]} 655
-  {tcb_rd_tracker:ret_ready_vec[20]} 670
-  {tcb_rd_tracker:ret_ready_vec[19]} 687
-  {tcb_rd_tracker:ret_ready_vec[18]} 667
-  {tcb_rd_tracker:ret_ready_vec[17]} 687
-  {tcb_rd_tracker:ret_ready_vec[16]} 672
-  {tcb_rd_tracker:ret_ready_vec[15]} 676
-  {tcb_rd_tracker:ret_ready_vec[14]} 661
-  {tcb_rd_tracker:ret_ready_vec[13]} 672
-  {tcb_rd_tracker:ret_ready_vec[12]} 654
-  {tcb_rd_tracker:ret_ready_vec[11]} 656
-  {tcb_rd_tracker:ret_ready_vec[10]} 642
-  {tcb_rd_tracker:ret_ready_vec[9]} 669
-  {tcb_rd_tracker:ret_ready_vec[8]} 662
-  {tcb_rd_tracker:ret_ready_vec[7]} 644
-  {tcb_rd_tracker:ret_ready_vec[6]} 632
-  {tcb_rd_tracker:ret_ready_vec[5]} 624
-  {tcb_rd_tracker:ret_ready_vec[4]} 634
-  {tcb_rd_tracker:ret_ready_vec[3]} 637
-  {tcb_rd_tracker:ret_ready_vec[2]} 655
-  {tcb_rd_tracker:ret_ready_vec[1]} 636
-  {tcb_rd_tracker:ret_ready_vec[0]} 620
-  {tcb_rd_tracker:ret_idx[4]} 620
-  {tcb_rd_tracker:ret_idx[3]} 579
-  {tcb_rd_tracker:ret_idx[2]} 525
-  {tcb_rd_tracker:ret_idx[1]} 557
-  {tcb_rd_tracker:ret_idx[0]} 546
-  {tcb_rd_tracker:ret_beats[7]} 1517
-  {tcb_rd_tracker:ret_beats[6]} 1509
-  {tcb_rd_tracker:ret_beats[5]} 1513
-  {tcb_rd_tracker:ret_beats[4]} 1520
-  {tcb_rd_tracker:ret_beats[3]} 1512
-  {tcb_rd_tracker:ret_beats[2]} 1502
-  {tcb_rd_tracker:ret_beats[1]} 1509
-  {tcb_rd_tracker:ret_beats[0]} 1538
-  tcb_rd_tracker:ret_err 1539
-  tcb_rd_tracker:ret_last 1295
-  tcb_rd_tracker:ret_next_valid 1459
-  {tcb_rd_tracker:ret_next_idx[4]} 1472
-  {tcb_rd_tracker:ret_next_idx[3]} 1478
-  {tcb_rd_tracker:ret_next_idx[2]} 1475
-  {tcb_rd_tracker:ret_next_idx[1]} 1475
-  {tcb_rd_tracker:ret_next_idx[0]} 1477
-  tcb_rd_tracker:ev_replay 757
-  {tcb_rd_tracker:fence_vec[31]} 1521
-  {tcb_rd_tracker:fence_vec[30]} 1537
-  {tcb_rd_tracker:fence_vec[29]} 1530
-  {tcb_rd_tracker:fence_vec[28]} 1505
-  {tcb_rd_tracker:fence_vec[27]} 1541
-  {tcb_rd_tracker:fence_vec[26]} 1528
-  {tcb_rd_tracker:fence_vec[25]} 1507
-  {tcb_rd_tracker:fence_vec[24]} 1534
-  {tcb_rd_tracker:fence_vec[23]} 1479
-  {tcb_rd_tracker:fence_vec[22]} 1491
-  {tcb_rd_tracker:fence_vec[21]} 1482
-  {tcb_rd_tracker:fence_vec[20]} 1514
-  {tcb_rd_tracker:fence_vec[19]} 1475
-  {tcb_rd_tracker:fence_vec[18]} 1492
-  {tcb_rd_tracker:fence_vec[17]} 1460
-  {tcb_rd_tracker:fence_vec[16]} 1505
-  {tcb_rd_tracker:fence_vec[15]} 1527
-  {tcb_rd_tracker:fence_vec[14]} 1535
-  {tcb_rd_tracker:fence_vec[13]} 1571
-  {tcb_rd_tracker:fence_vec[12]} 1553
-  {tcb_rd_tracker:fence_vec[11]} 1521
-  {tcb_rd_tracker:fence_vec[10]} 1525
-  {tcb_rd_tracker:fence_vec[9]} 1549
-  {tcb_rd_tracker:fence_vec[8]} 1566
-  {tcb_rd_tracker:fence_vec[7]} 1505
-  {tcb_rd_tracker:fence_vec[6]} 1525
-  {tcb_rd_tracker:fence_vec[5]} 1532
-  {tcb_rd_tracker:fence_vec[4]} 1546
-  {tcb_rd_tracker:fence_vec[3]} 1524
-  {tcb_rd_tracker:fence_vec[2]} 1507
-  {tcb_rd_tracker:fence_vec[1]} 1544
-  {tcb_rd_tracker:fence_vec[0]} 1548
-  tcb_rd_tracker:m_err_valid 709
-  {tcb_rd_tracker:m_err_stream[5]} 1095
+  {tcb_rd_tracker:s_rsp0_op[2]} 939
+  {tcb_rd_tracker:s_rsp0_op[1]} 910
+  {tcb_rd_tracker:s_rsp0_op[0]} 951
+  tcb_rd_tracker:s_rsp1_valid 987
+  {tcb_rd_tracker:s_rsp1_op[2]} 941
+  {tcb_rd_tracker:s_rsp1_op[1]} 953
+  {tcb_rd_tracker:s_rsp1_op[0]} 954
+  tcb_rd_tracker:s_dat_valid 977
+  {tcb_rd_tracker:ret_ready_vec[31]} 701
+  {tcb_rd_tracker:ret_ready_vec[30]} 697
+  {tcb_rd_tracker:ret_ready_vec[29]} 676
+  {tcb_rd_tracker:ret_ready_vec[28]} 695
+  {tcb_rd_tracker:ret_ready_vec[27]} 663
+  {tcb_rd_tracker:ret_ready_vec[26]} 698
+  {tcb_rd_tracker:ret_ready_vec[25]} 687
+  {tcb_rd_tracker:ret_ready_vec[24]} 693
+  {tcb_rd_tracker:ret_ready_vec[23]} 685
+  {tcb_rd_tracker:ret_ready_vec[22]} 653
+  {tcb_rd_tracker:ret_ready_vec[21]} 648
+  {tcb_rd_tracker:ret_ready_vec[20]} 672
+  {tcb_rd_tracker:ret_ready_vec[19]} 675
+  {tcb_rd_tracker:ret_ready_vec[18]} 688
+  {tcb_rd_tracker:ret_ready_vec[17]} 691
+  {tcb_rd_tracker:ret_ready_vec[16]} 676
+  {tcb_rd_tracker:ret_ready_vec[15]} 670
+  {tcb_rd_tracker:ret_ready_vec[14]} 646
+  {tcb_rd_tracker:ret_ready_vec[13]} 660
+  {tcb_rd_tracker:ret_ready_vec[12]} 653
+  {tcb_rd_tracker:ret_ready_vec[11]} 692
+  {tcb_rd_tracker:ret_ready_vec[10]} 639
+  {tcb_rd_tracker:ret_ready_vec[9]} 648
+  {tcb_rd_tracker:ret_ready_vec[8]} 650
+  {tcb_rd_tracker:ret_ready_vec[7]} 636
+  {tcb_rd_tracker:ret_ready_vec[6]} 623
+  {tcb_rd_tracker:ret_ready_vec[5]} 619
+  {tcb_rd_tracker:ret_ready_vec[4]} 621
+  {tcb_rd_tracker:ret_ready_vec[3]} 640
+  {tcb_rd_tracker:ret_ready_vec[2]} 656
+  {tcb_rd_tracker:ret_ready_vec[1]} 617
+  {tcb_rd_tracker:ret_ready_vec[0]} 646
+  {tcb_rd_tracker:ret_idx[4]} 604
+  {tcb_rd_tracker:ret_idx[3]} 609
+  {tcb_rd_tracker:ret_idx[2]} 528
+  {tcb_rd_tracker:ret_idx[1]} 554
+  {tcb_rd_tracker:ret_idx[0]} 540
+  {tcb_rd_tracker:ret_beats[7]} 1508
+  {tcb_rd_tracker:ret_beats[6]} 1490
+  {tcb_rd_tracker:ret_beats[5]} 1490
+  {tcb_rd_tracker:ret_beats[4]} 1497
+  {tcb_rd_tracker:ret_beats[3]} 1490
+  {tcb_rd_tracker:ret_beats[2]} 1495
+  {tcb_rd_tracker:ret_beats[1]} 1493
+  {tcb_rd_tracker:ret_beats[0]} 1517
+  tcb_rd_tracker:ret_err 1512
+  tcb_rd_tracker:ret_last 1293
+  tcb_rd_tracker:ret_next_valid 1443
+  {tcb_rd_tracker:ret_next_idx[4]} 1459
+  {tcb_rd_tracker:ret_next_idx[3]} 1466
+  {tcb_rd_tracker:ret_next_idx[2]} 1461
+  {tcb_rd_tracker:ret_next_idx[1]} 1460
+  {tcb_rd_tracker:ret_next_idx[0]} 1466
+  tcb_rd_tracker:ev_replay 754
+  {tcb_rd_tracker:fence_vec[31]} 1437
+  {tcb_rd_tracker:fence_vec[30]} 1443
+  {tcb_rd_tracker:fence_vec[29]} 1460
+  {tcb_rd_tracker:fence_vec[28]} 1416
+  {tcb_rd_tracker:fence_vec[27]} 1454
+  {tcb_rd_tracker:fence_vec[26]} 1448
+  {tcb_rd_tracker:fence_vec[25]} 1471
+  {tcb_rd_tracker:fence_vec[24]} 1424
+  {tcb_rd_tracker:fence_vec[23]} 1451
+  {tcb_rd_tracker:fence_vec[22]} 1431
+  {tcb_rd_tracker:fence_vec[21]} 1452
+  {tcb_rd_tracker:fence_vec[20]} 1462
+  {tcb_rd_tracker:fence_vec[19]} 1427
+  {tcb_rd_tracker:fence_vec[18]} 1450
+  {tcb_rd_tracker:fence_vec[17]} 1423
+  {tcb_rd_tracker:fence_vec[16]} 1422
+  {tcb_rd_tracker:fence_vec[15]} 1439
+  {tcb_rd_tracker:fence_vec[14]} 1445
+  {tcb_rd_tracker:fence_vec[13]} 1446
+  {tcb_rd_tracker:fence_vec[12]} 1433
+  {tcb_rd_tracker:fence_vec[11]} 1449
+  {tcb_rd_tracker:fence_vec[10]} 1444
+  {tcb_rd_tracker:fence_vec[9]} 1422
+  {tcb_rd_tracker:fence_vec[8]} 1453
+  {tcb_rd_tracker:fence_vec[7]} 1466
+  {tcb_rd_tracker:fence_vec[6]} 1449
+  {tcb_rd_tracker:fence_vec[5]} 1436
+  {tcb_rd_tracker:fence_vec[4]} 1438
+  {tcb_rd_tracker:fence_vec[3]} 1424
+  {tcb_rd_tracker:fence_vec[2]} 1429
+  {tcb_rd_tracker:fence_vec[1]} 1444
+  {tcb_rd_tracker:fence_vec[0]} 1412
+  tcb_rd_tracker:m_err_valid 708
+  {tcb_rd_tracker:m_err_stream[5]} 1079
   {tcb_rd_tracker:m_err_stream[4]} 1095
-  {tcb_rd_tracker:m_err_stream[3]} 1095
-  {tcb_rd_tracker:m_err_stream[2]} 1095
-  {tcb_rd_tracker:m_err_stream[1]} 1079
-  {tcb_rd_tracker:m_err_stream[0]} 1095
+  {tcb_rd_tracker:m_err_stream[3]} 1079
+  {tcb_rd_tracker:m_err_stream[2]} 1079
+  {tcb_rd_tracker:m_err_stream[1]} 1095
+  {tcb_rd_tracker:m_err_stream[0]} 1079
   tcb_rd_tracker:m_err_id 1109
-  {tcb_rd_tracker:m_err_addr[41]} 1109
-  {tcb_rd_tracker:m_err_addr[40]} 1109
-  {tcb_rd_tracker:m_err_addr[39]} 1109
-  {tcb_rd_tracker:m_err_addr[38]} 1109
-  {tcb_rd_tracker:m_err_addr[37]} 1108
-  {tcb_rd_tracker:m_err_addr[36]} 1109
-  {tcb_rd_tracker:m_err_addr[35]} 1109
-  {tcb_rd_tracker:m_err_addr[34]} 1109
-  {tcb_rd_tracker:m_err_addr[33]} 1109
-  {tcb_rd_tracker:m_err_addr[32]} 1108
-  {tcb_rd_tracker:m_err_addr[31]} 1108
-  {tcb_rd_tracker:m_err_addr[30]} 1109
-  {tcb_rd_tracker:m_err_addr[29]} 1109
-  {tcb_rd_tracker:m_err_addr[28]} 1108
-  {tcb_rd_tracker:m_err_addr[27]} 1109
-  {tcb_rd_tracker:m_err_addr[26]} 1109
-  {tcb_rd_tracker:m_err_addr[25]} 1109
-  {tcb_rd_tracker:m_err_addr[24]} 1109
-  {tcb_rd_tracker:m_err_addr[23]} 1109
-  {tcb_rd_tracker:m_err_addr[22]} 1108
-  {tcb_rd_tracker:m_err_addr[21]} 1108
-  {tcb_rd_tracker:m_err_addr[20]} 1108
-  {tcb_rd_tracker:m_err_addr[19]} 1108
-  {tcb_rd_tracker:m_err_addr[18]} 1108
-  {tcb_rd_tracker:m_err_addr[17]} 1108
-  {tcb_rd_tracker:m_err_addr[16]} 1109
-  {tcb_rd_tracker:m_err_addr[15]} 1109
-  {tcb_rd_tracker:m_err_addr[14]} 1109
-  {tcb_rd_tracker:m_err_addr[13]} 1109
-  {tcb_rd_tracker:m_err_addr[12]} 1109
-  {tcb_rd_tracker:m_err_addr[11]} 1109
-  {tcb_rd_tracker:m_err_addr[10]} 1109
-  {tcb_rd_tracker:m_err_addr[9]} 1109
-  {tcb_rd_tracker:m_err_addr[8]} 1109
-  {tcb_rd_tracker:m_err_addr[7]} 1109
-  {tcb_rd_tracker:m_err_addr[6]} 1109
-  {tcb_rd_tracker:m_err_addr[5]} 1109
-  {tcb_rd_tracker:m_err_addr[4]} 1109
-  {tcb_rd_tracker:m_err_addr[3]} 1109
-  {tcb_rd_tracker:m_err_addr[2]} 1108
-  {tcb_rd_tracker:m_err_addr[1]} 1109
-  {tcb_rd_tracker:m_err_addr[0]} 1109
-  tcb_rd_tracker:idle 1204
-  tcb_rd_tracker:s_alloc_valid 526
-  tcb_rd_tracker:s_alloc_ready 1460
-  {tcb_rd_tracker:s_alloc_idx[4]} 1024
-  {tcb_rd_tracker:s_alloc_idx[3]} 997
+  tcb_rd_tracker:m_err_addr 1109
+  tcb_rd_tracker:idle 1091
+  tcb_rd_tracker:s_alloc_valid 506
+  tcb_rd_tracker:s_alloc_ready 1450
+  {tcb_rd_tracker:s_alloc_idx[4]} 1023
+  {tcb_rd_tracker:s_alloc_idx[3]} 998
   {tcb_rd_tracker:s_alloc_idx[2]} 1000
   {tcb_rd_tracker:s_alloc_idx[1]} 997
   {tcb_rd_tracker:s_alloc_idx[0]} 998
   tcb_rd_tracker:s_alloc_stream 1110
-  {tcb_rd_tracker:s_alloc_class[1]} 477
-  {tcb_rd_tracker:s_alloc_class[0]} 466
+  {tcb_rd_tracker:s_alloc_class[1]} 471
+  {tcb_rd_tracker:s_alloc_class[0]} 461
   tcb_rd_tracker:s_alloc_nosnoop 1095
   tcb_rd_tracker:s_alloc_id 1110
-  {tcb_rd_tracker:s_alloc_addr[41]} 1112
-  {tcb_rd_tracker:s_alloc_addr[40]} 1113
+  {tcb_rd_tracker:s_alloc_addr[41]} 1111
+  {tcb_rd_tracker:s_alloc_addr[40]} 1112
   {tcb_rd_tracker:s_alloc_addr[39]} 1112
   {tcb_rd_tracker:s_alloc_addr[38]} 1113
-  {tcb_rd_tracker:s_alloc_addr[37]} 1113
-  {tcb_rd_tracker:s_alloc_addr[36]} 1114
+  {tcb_rd_tracker:s_alloc_addr[37]} 1112
+  {tcb_rd_tracker:s_alloc_addr[36]} 1113
   {tcb_rd_tracker:s_alloc_addr[35]} 1111
   {tcb_rd_tracker:s_alloc_addr[34]} 1113
   {tcb_rd_tracker:s_alloc_addr[33]} 1112
-  {tcb_rd_tracker:s_alloc_addr[32]} 1112
-  {tcb_rd_tracker:s_alloc_addr[31]} 1113
-  {tcb_rd_tracker:s_alloc_addr[30]} 1111
-  {tcb_rd_tracker:s_alloc_addr[29]} 1112
-  {tcb_rd_tracker:s_alloc_addr[28]} 1114
-  {tcb_rd_tracker:s_alloc_addr[27]} 1112
-  {tcb_rd_tracker:s_alloc_addr[26]} 1114
-  {tcb_rd_tracker:s_alloc_addr[25]} 1112
-  {tcb_rd_tracker:s_alloc_addr[24]} 1114
+  {tcb_rd_tracker:s_alloc_addr[32]} 1113
+  {tcb_rd_tracker:s_alloc_addr[31]} 1115
+  {tcb_rd_tracker:s_alloc_addr[30]} 1112
+  {tcb_rd_tracker:s_alloc_addr[29]} 1114
+  {tcb_rd_tracker:s_alloc_addr[28]} 1113
+  {tcb_rd_tracker:s_alloc_addr[27]} 1114
+  {tcb_rd_tracker:s_alloc_addr[26]} 1113
+  {tcb_rd_tracker:s_alloc_addr[25]} 1114
+  {tcb_rd_tracker:s_alloc_addr[24]} 1113
   {tcb_rd_tracker:s_alloc_addr[23]} 1112
-  {tcb_rd_tracker:s_alloc_addr[22]} 1113
-  {tcb_rd_tracker:s_alloc_addr[21]} 1114
+  {tcb_rd_tracker:s_alloc_addr[22]} 1112
+  {tcb_rd_tracker:s_alloc_addr[21]} 1112
   {tcb_rd_tracker:s_alloc_addr[20]} 1112
-  {tcb_rd_tracker:s_alloc_addr[19]} 1113
+  {tcb_rd_tracker:s_alloc_addr[19]} 1114
   {tcb_rd_tracker:s_alloc_addr[18]} 1112
-  {tcb_rd_tracker:s_alloc_addr[17]} 1113
-  {tcb_rd_tracker:s_alloc_addr[16]} 1113
+  {tcb_rd_tracker:s_alloc_addr[17]} 1114
+  {tcb_rd_tracker:s_alloc_addr[16]} 1111
   {tcb_rd_tracker:s_alloc_addr[15]} 1112
-  {tcb_rd_tracker:s_alloc_addr[14]} 1114
+  {tcb_rd_tracker:s_alloc_addr[14]} 1113
   {tcb_rd_tracker:s_alloc_addr[13]} 1115
   {tcb_rd_tracker:s_alloc_addr[12]} 1112
-  {tcb_rd_tracker:s_alloc_addr[11]} 1113
+  {tcb_rd_tracker:s_alloc_addr[11]} 1114
   {tcb_rd_tracker:s_alloc_addr[10]} 1112
-  {tcb_rd_tracker:s_alloc_addr[9]} 1113
+  {tcb_rd_tracker:s_alloc_addr[9]} 1114
   {tcb_rd_tracker:s_alloc_addr[8]} 1112
   {tcb_rd_tracker:s_alloc_addr[7]} 1113
   {tcb_rd_tracker:s_alloc_addr[6]} 1113
   {tcb_rd_tracker:s_alloc_addr[5]} 1114
   {tcb_rd_tracker:s_alloc_addr[4]} 1112
   {tcb_rd_tracker:s_alloc_addr[3]} 1112
-  {tcb_rd_tracker:s_alloc_addr[2]} 1113
+  {tcb_rd_tracker:s_alloc_addr[2]} 1112
   {tcb_rd_tracker:s_alloc_addr[1]} 1113
   {tcb_rd_tracker:s_alloc_addr[0]} 1114
   {tcb_rd_tracker:free_count[5]} 874
@@ -13778,21 +13777,17 @@ array set port_boundary {
   {tcb_rd_tracker:class_held[2]} 705
   {tcb_rd_tracker:class_held[1]} 673
   {tcb_rd_tracker:class_held[0]} 658
-  {tcb_rd_tracker:class_allow[3]} 487
-  {tcb_rd_tracker:class_allow[2]} 491
-  {tcb_rd_tracker:class_allow[1]} 488
-  {tcb_rd_tracker:class_allow[0]} 492
+  {tcb_rd_tracker:class_allow[3]} 483
+  {tcb_rd_tracker:class_allow[2]} 487
+  {tcb_rd_tracker:class_allow[1]} 484
+  {tcb_rd_tracker:class_allow[0]} 488
   tcb_rd_tracker:s_wlink_valid 985
-  {tcb_rd_tracker:s_wlink_idx[4]} 1085
-  {tcb_rd_tracker:s_wlink_idx[3]} 1085
-  {tcb_rd_tracker:s_wlink_idx[2]} 1085
-  {tcb_rd_tracker:s_wlink_idx[1]} 1085
-  {tcb_rd_tracker:s_wlink_idx[0]} 1084
+  tcb_rd_tracker:s_wlink_idx 1085
   tcb_rd_tracker:s_wlink_head 990
-  {tcb_rd_tracker:s_wlink_pred[5]} 1001
+  {tcb_rd_tracker:s_wlink_pred[5]} 1000
   {tcb_rd_tracker:s_wlink_pred[4]} 1026
-  {tcb_rd_tracker:s_wlink_pred[3]} 1015
-  {tcb_rd_tracker:s_wlink_pred[2]} 1035
+  {tcb_rd_tracker:s_wlink_pred[3]} 1022
+  {tcb_rd_tracker:s_wlink_pred[2]} 1025
   {tcb_rd_tracker:s_wlink_pred[1]} 1034
   {tcb_rd_tracker:s_wlink_pred[0]} 1033
   tcb_rd_tracker:s_rlink_valid 955
@@ -13805,155 +13800,155 @@ array set port_boundary {
   {tcb_rd_tracker:s_rlink_pred[5]} 972
   {tcb_rd_tracker:s_rlink_pred[4]} 989
   {tcb_rd_tracker:s_rlink_pred[3]} 989
-  {tcb_rd_tracker:s_rlink_pred[2]} 998
-  {tcb_rd_tracker:s_rlink_pred[1]} 989
+  {tcb_rd_tracker:s_rlink_pred[2]} 988
+  {tcb_rd_tracker:s_rlink_pred[1]} 988
   {tcb_rd_tracker:s_rlink_pred[0]} 989
-  {tcb_rd_tracker:insert_match_vec[31]} 989
-  {tcb_rd_tracker:insert_match_vec[30]} 936
-  {tcb_rd_tracker:insert_match_vec[29]} 939
-  {tcb_rd_tracker:insert_match_vec[28]} 926
-  {tcb_rd_tracker:insert_match_vec[27]} 924
-  {tcb_rd_tracker:insert_match_vec[26]} 945
-  {tcb_rd_tracker:insert_match_vec[25]} 939
-  {tcb_rd_tracker:insert_match_vec[24]} 953
-  {tcb_rd_tracker:insert_match_vec[23]} 943
-  {tcb_rd_tracker:insert_match_vec[22]} 963
-  {tcb_rd_tracker:insert_match_vec[21]} 939
-  {tcb_rd_tracker:insert_match_vec[20]} 949
-  {tcb_rd_tracker:insert_match_vec[19]} 940
-  {tcb_rd_tracker:insert_match_vec[18]} 962
-  {tcb_rd_tracker:insert_match_vec[17]} 965
-  {tcb_rd_tracker:insert_match_vec[16]} 962
-  {tcb_rd_tracker:insert_match_vec[15]} 976
-  {tcb_rd_tracker:insert_match_vec[14]} 1002
-  {tcb_rd_tracker:insert_match_vec[13]} 971
-  {tcb_rd_tracker:insert_match_vec[12]} 974
-  {tcb_rd_tracker:insert_match_vec[11]} 958
-  {tcb_rd_tracker:insert_match_vec[10]} 961
-  {tcb_rd_tracker:insert_match_vec[9]} 960
-  {tcb_rd_tracker:insert_match_vec[8]} 968
-  {tcb_rd_tracker:insert_match_vec[7]} 965
-  {tcb_rd_tracker:insert_match_vec[6]} 985
-  {tcb_rd_tracker:insert_match_vec[5]} 938
-  {tcb_rd_tracker:insert_match_vec[4]} 915
-  {tcb_rd_tracker:insert_match_vec[3]} 947
-  {tcb_rd_tracker:insert_match_vec[2]} 945
-  {tcb_rd_tracker:insert_match_vec[1]} 935
+  {tcb_rd_tracker:insert_match_vec[31]} 996
+  {tcb_rd_tracker:insert_match_vec[30]} 972
+  {tcb_rd_tracker:insert_match_vec[29]} 941
+  {tcb_rd_tracker:insert_match_vec[28]} 970
+  {tcb_rd_tracker:insert_match_vec[27]} 975
+  {tcb_rd_tracker:insert_match_vec[26]} 956
+  {tcb_rd_tracker:insert_match_vec[25]} 919
+  {tcb_rd_tracker:insert_match_vec[24]} 923
+  {tcb_rd_tracker:insert_match_vec[23]} 972
+  {tcb_rd_tracker:insert_match_vec[22]} 982
+  {tcb_rd_tracker:insert_match_vec[21]} 987
+  {tcb_rd_tracker:insert_match_vec[20]} 996
+  {tcb_rd_tracker:insert_match_vec[19]} 993
+  {tcb_rd_tracker:insert_match_vec[18]} 958
+  {tcb_rd_tracker:insert_match_vec[17]} 960
+  {tcb_rd_tracker:insert_match_vec[16]} 964
+  {tcb_rd_tracker:insert_match_vec[15]} 969
+  {tcb_rd_tracker:insert_match_vec[14]} 952
+  {tcb_rd_tracker:insert_match_vec[13]} 963
+  {tcb_rd_tracker:insert_match_vec[12]} 957
+  {tcb_rd_tracker:insert_match_vec[11]} 950
+  {tcb_rd_tracker:insert_match_vec[10]} 941
+  {tcb_rd_tracker:insert_match_vec[9]} 939
+  {tcb_rd_tracker:insert_match_vec[8]} 947
+  {tcb_rd_tracker:insert_match_vec[7]} 933
+  {tcb_rd_tracker:insert_match_vec[6]} 951
+  {tcb_rd_tracker:insert_match_vec[5]} 956
+  {tcb_rd_tracker:insert_match_vec[4]} 954
+  {tcb_rd_tracker:insert_match_vec[3]} 932
+  {tcb_rd_tracker:insert_match_vec[2]} 944
+  {tcb_rd_tracker:insert_match_vec[1]} 941
   {tcb_rd_tracker:insert_match_vec[0]} 958
-  {tcb_rd_tracker:head_vec[31]} 892
-  {tcb_rd_tracker:head_vec[30]} 847
-  {tcb_rd_tracker:head_vec[29]} 826
-  {tcb_rd_tracker:head_vec[28]} 842
-  {tcb_rd_tracker:head_vec[27]} 861
-  {tcb_rd_tracker:head_vec[26]} 861
-  {tcb_rd_tracker:head_vec[25]} 870
-  {tcb_rd_tracker:head_vec[24]} 866
-  {tcb_rd_tracker:head_vec[23]} 857
-  {tcb_rd_tracker:head_vec[22]} 849
-  {tcb_rd_tracker:head_vec[21]} 835
-  {tcb_rd_tracker:head_vec[20]} 858
-  {tcb_rd_tracker:head_vec[19]} 871
-  {tcb_rd_tracker:head_vec[18]} 880
-  {tcb_rd_tracker:head_vec[17]} 847
-  {tcb_rd_tracker:head_vec[16]} 851
-  {tcb_rd_tracker:head_vec[15]} 862
-  {tcb_rd_tracker:head_vec[14]} 877
+  {tcb_rd_tracker:head_vec[31]} 921
+  {tcb_rd_tracker:head_vec[30]} 898
+  {tcb_rd_tracker:head_vec[29]} 842
+  {tcb_rd_tracker:head_vec[28]} 897
+  {tcb_rd_tracker:head_vec[27]} 870
+  {tcb_rd_tracker:head_vec[26]} 878
+  {tcb_rd_tracker:head_vec[25]} 854
+  {tcb_rd_tracker:head_vec[24]} 828
+  {tcb_rd_tracker:head_vec[23]} 876
+  {tcb_rd_tracker:head_vec[22]} 872
+  {tcb_rd_tracker:head_vec[21]} 875
+  {tcb_rd_tracker:head_vec[20]} 884
+  {tcb_rd_tracker:head_vec[19]} 875
+  {tcb_rd_tracker:head_vec[18]} 893
+  {tcb_rd_tracker:head_vec[17]} 885
+  {tcb_rd_tracker:head_vec[16]} 864
+  {tcb_rd_tracker:head_vec[15]} 858
+  {tcb_rd_tracker:head_vec[14]} 842
   {tcb_rd_tracker:head_vec[13]} 848
-  {tcb_rd_tracker:head_vec[12]} 865
-  {tcb_rd_tracker:head_vec[11]} 851
-  {tcb_rd_tracker:head_vec[10]} 871
-  {tcb_rd_tracker:head_vec[9]} 882
-  {tcb_rd_tracker:head_vec[8]} 851
-  {tcb_rd_tracker:head_vec[7]} 851
-  {tcb_rd_tracker:head_vec[6]} 862
-  {tcb_rd_tracker:head_vec[5]} 848
-  {tcb_rd_tracker:head_vec[4]} 853
-  {tcb_rd_tracker:head_vec[3]} 862
-  {tcb_rd_tracker:head_vec[2]} 839
-  {tcb_rd_tracker:head_vec[1]} 828
-  {tcb_rd_tracker:head_vec[0]} 852
+  {tcb_rd_tracker:head_vec[12]} 862
+  {tcb_rd_tracker:head_vec[11]} 844
+  {tcb_rd_tracker:head_vec[10]} 850
+  {tcb_rd_tracker:head_vec[9]} 849
+  {tcb_rd_tracker:head_vec[8]} 838
+  {tcb_rd_tracker:head_vec[7]} 843
+  {tcb_rd_tracker:head_vec[6]} 842
+  {tcb_rd_tracker:head_vec[5]} 847
+  {tcb_rd_tracker:head_vec[4]} 845
+  {tcb_rd_tracker:head_vec[3]} 839
+  {tcb_rd_tracker:head_vec[2]} 830
+  {tcb_rd_tracker:head_vec[1]} 833
+  {tcb_rd_tracker:head_vec[0]} 850
   tcb_rd_tracker:m_leave_valid 991
-  {tcb_rd_tracker:m_leave_idx[4]} 966
-  {tcb_rd_tracker:m_leave_idx[3]} 937
-  {tcb_rd_tracker:m_leave_idx[2]} 932
-  {tcb_rd_tracker:m_leave_idx[1]} 904
-  {tcb_rd_tracker:m_leave_idx[0]} 903
-  tcb_rd_tracker:m_poison_valid 1029
-  {tcb_rd_tracker:m_poison_idx[4]} 1020
-  {tcb_rd_tracker:m_poison_idx[3]} 1005
-  {tcb_rd_tracker:m_poison_idx[2]} 1016
-  {tcb_rd_tracker:m_poison_idx[1]} 1005
-  {tcb_rd_tracker:m_poison_idx[0]} 996
-  tcb_rd_tracker:s_poison_valid 955
-  {tcb_rd_tracker:s_poison_idx[4]} 934
-  {tcb_rd_tracker:s_poison_idx[3]} 930
-  {tcb_rd_tracker:s_poison_idx[2]} 943
-  {tcb_rd_tracker:s_poison_idx[1]} 951
-  {tcb_rd_tracker:s_poison_idx[0]} 952
-  {tcb_rd_tracker:acq_req_vec[31]} 713
-  {tcb_rd_tracker:acq_req_vec[30]} 725
-  {tcb_rd_tracker:acq_req_vec[29]} 707
-  {tcb_rd_tracker:acq_req_vec[28]} 732
-  {tcb_rd_tracker:acq_req_vec[27]} 713
-  {tcb_rd_tracker:acq_req_vec[26]} 728
-  {tcb_rd_tracker:acq_req_vec[25]} 744
-  {tcb_rd_tracker:acq_req_vec[24]} 725
-  {tcb_rd_tracker:acq_req_vec[23]} 711
-  {tcb_rd_tracker:acq_req_vec[22]} 717
-  {tcb_rd_tracker:acq_req_vec[21]} 728
-  {tcb_rd_tracker:acq_req_vec[20]} 743
-  {tcb_rd_tracker:acq_req_vec[19]} 698
-  {tcb_rd_tracker:acq_req_vec[18]} 735
-  {tcb_rd_tracker:acq_req_vec[17]} 719
-  {tcb_rd_tracker:acq_req_vec[16]} 697
-  {tcb_rd_tracker:acq_req_vec[15]} 748
-  {tcb_rd_tracker:acq_req_vec[14]} 716
-  {tcb_rd_tracker:acq_req_vec[13]} 717
-  {tcb_rd_tracker:acq_req_vec[12]} 699
-  {tcb_rd_tracker:acq_req_vec[11]} 722
-  {tcb_rd_tracker:acq_req_vec[10]} 752
-  {tcb_rd_tracker:acq_req_vec[9]} 726
-  {tcb_rd_tracker:acq_req_vec[8]} 708
-  {tcb_rd_tracker:acq_req_vec[7]} 748
-  {tcb_rd_tracker:acq_req_vec[6]} 718
-  {tcb_rd_tracker:acq_req_vec[5]} 730
-  {tcb_rd_tracker:acq_req_vec[4]} 722
-  {tcb_rd_tracker:acq_req_vec[3]} 754
-  {tcb_rd_tracker:acq_req_vec[2]} 752
-  {tcb_rd_tracker:acq_req_vec[1]} 697
+  {tcb_rd_tracker:m_leave_idx[4]} 982
+  {tcb_rd_tracker:m_leave_idx[3]} 914
+  {tcb_rd_tracker:m_leave_idx[2]} 933
+  {tcb_rd_tracker:m_leave_idx[1]} 893
+  {tcb_rd_tracker:m_leave_idx[0]} 892
+  tcb_rd_tracker:m_poison_valid 1013
+  {tcb_rd_tracker:m_poison_idx[4]} 1012
+  {tcb_rd_tracker:m_poison_idx[3]} 1021
+  {tcb_rd_tracker:m_poison_idx[2]} 1010
+  {tcb_rd_tracker:m_poison_idx[1]} 1004
+  {tcb_rd_tracker:m_poison_idx[0]} 999
+  tcb_rd_tracker:s_poison_valid 934
+  {tcb_rd_tracker:s_poison_idx[4]} 922
+  {tcb_rd_tracker:s_poison_idx[3]} 917
+  {tcb_rd_tracker:s_poison_idx[2]} 902
+  {tcb_rd_tracker:s_poison_idx[1]} 902
+  {tcb_rd_tracker:s_poison_idx[0]} 911
+  {tcb_rd_tracker:acq_req_vec[31]} 706
+  {tcb_rd_tracker:acq_req_vec[30]} 727
+  {tcb_rd_tracker:acq_req_vec[29]} 702
+  {tcb_rd_tracker:acq_req_vec[28]} 727
+  {tcb_rd_tracker:acq_req_vec[27]} 709
+  {tcb_rd_tracker:acq_req_vec[26]} 727
+  {tcb_rd_tracker:acq_req_vec[25]} 739
+  {tcb_rd_tracker:acq_req_vec[24]} 721
+  {tcb_rd_tracker:acq_req_vec[23]} 737
+  {tcb_rd_tracker:acq_req_vec[22]} 723
+  {tcb_rd_tracker:acq_req_vec[21]} 711
+  {tcb_rd_tracker:acq_req_vec[20]} 745
+  {tcb_rd_tracker:acq_req_vec[19]} 728
+  {tcb_rd_tracker:acq_req_vec[18]} 753
+  {tcb_rd_tracker:acq_req_vec[17]} 705
+  {tcb_rd_tracker:acq_req_vec[16]} 700
+  {tcb_rd_tracker:acq_req_vec[15]} 757
+  {tcb_rd_tracker:acq_req_vec[14]} 711
+  {tcb_rd_tracker:acq_req_vec[13]} 735
+  {tcb_rd_tracker:acq_req_vec[12]} 731
+  {tcb_rd_tracker:acq_req_vec[11]} 724
+  {tcb_rd_tracker:acq_req_vec[10]} 718
+  {tcb_rd_tracker:acq_req_vec[9]} 732
+  {tcb_rd_tracker:acq_req_vec[8]} 725
+  {tcb_rd_tracker:acq_req_vec[7]} 726
+  {tcb_rd_tracker:acq_req_vec[6]} 758
+  {tcb_rd_tracker:acq_req_vec[5]} 759
+  {tcb_rd_tracker:acq_req_vec[4]} 749
+  {tcb_rd_tracker:acq_req_vec[3]} 708
+  {tcb_rd_tracker:acq_req_vec[2]} 745
+  {tcb_rd_tracker:acq_req_vec[1]} 716
   {tcb_rd_tracker:acq_req_vec[0]} 698
   {tcb_rd_tracker:acq_lat_vec[31]} 600
   {tcb_rd_tracker:acq_lat_vec[30]} 590
   {tcb_rd_tracker:acq_lat_vec[29]} 598
-  {tcb_rd_tracker:acq_lat_vec[28]} 598
+  {tcb_rd_tracker:acq_lat_vec[28]} 599
   {tcb_rd_tracker:acq_lat_vec[27]} 593
   {tcb_rd_tracker:acq_lat_vec[26]} 592
   {tcb_rd_tracker:acq_lat_vec[25]} 615
   {tcb_rd_tracker:acq_lat_vec[24]} 613
   {tcb_rd_tracker:acq_lat_vec[23]} 599
-  {tcb_rd_tracker:acq_lat_vec[22]} 604
+  {tcb_rd_tracker:acq_lat_vec[22]} 605
   {tcb_rd_tracker:acq_lat_vec[21]} 597
   {tcb_rd_tracker:acq_lat_vec[20]} 611
   {tcb_rd_tracker:acq_lat_vec[19]} 600
   {tcb_rd_tracker:acq_lat_vec[18]} 626
-  {tcb_rd_tracker:acq_lat_vec[17]} 600
+  {tcb_rd_tracker:acq_lat_vec[17]} 601
   {tcb_rd_tracker:acq_lat_vec[16]} 600
   {tcb_rd_tracker:acq_lat_vec[15]} 619
-  {tcb_rd_tracker:acq_lat_vec[14]} 605
+  {tcb_rd_tracker:acq_lat_vec[14]} 604
   {tcb_rd_tracker:acq_lat_vec[13]} 604
-  {tcb_rd_tracker:acq_lat_vec[12]} 591
+  {tcb_rd_tracker:acq_lat_vec[12]} 592
   {tcb_rd_tracker:acq_lat_vec[11]} 602
   {tcb_rd_tracker:acq_lat_vec[10]} 611
-  {tcb_rd_tracker:acq_lat_vec[9]} 608
+  {tcb_rd_tracker:acq_lat_vec[9]} 609
   {tcb_rd_tracker:acq_lat_vec[8]} 596
   {tcb_rd_tracker:acq_lat_vec[7]} 609
-  {tcb_rd_tracker:acq_lat_vec[6]} 609
+  {tcb_rd_tracker:acq_lat_vec[6]} 608
   {tcb_rd_tracker:acq_lat_vec[5]} 608
   {tcb_rd_tracker:acq_lat_vec[4]} 592
   {tcb_rd_tracker:acq_lat_vec[3]} 616
-  {tcb_rd_tracker:acq_lat_vec[2]} 604
+  {tcb_rd_tracker:acq_lat_vec[2]} 603
   {tcb_rd_tracker:acq_lat_vec[1]} 609
-  {tcb_rd_tracker:acq_lat_vec[0]} 593
+  {tcb_rd_tracker:acq_lat_vec[0]} 595
   {tcb_rd_tracker:acq_stream_bus[191]} 875
   {tcb_rd_tracker:acq_stream_bus[190]} 870
   {tcb_rd_tracker:acq_stream_bus[189]} 856
@@ -14146,330 +14141,290 @@ array set port_boundary {
   {tcb_rd_tracker:acq_stream_bus[2]} 854
   {tcb_rd_tracker:acq_stream_bus[1]} 839
   {tcb_rd_tracker:acq_stream_bus[0]} 863
-  tcb_rd_tracker:acq_pick_valid 797
-  {tcb_rd_tracker:acq_pick_idx[4]} 1000
-  {tcb_rd_tracker:acq_pick_idx[3]} 902
-  {tcb_rd_tracker:acq_pick_idx[2]} 859
-  {tcb_rd_tracker:acq_pick_idx[1]} 930
-  {tcb_rd_tracker:acq_pick_idx[0]} 892
-  tcb_rd_tracker:acq_pick_ready 1691
-  tcb_rd_tracker:m_acq_valid 1269
-  tcb_rd_tracker:m_acq_ready 1173
-  tcb_rd_tracker:m_acq_op 1093
-  {tcb_rd_tracker:m_acq_idx[4]} 401
-  {tcb_rd_tracker:m_acq_idx[3]} 395
-  {tcb_rd_tracker:m_acq_idx[2]} 401
-  {tcb_rd_tracker:m_acq_idx[1]} 373
-  {tcb_rd_tracker:m_acq_idx[0]} 378
-  {tcb_rd_tracker:m_acq_addr[41]} 1092
-  {tcb_rd_tracker:m_acq_addr[40]} 1092
-  {tcb_rd_tracker:m_acq_addr[39]} 1092
-  {tcb_rd_tracker:m_acq_addr[38]} 1092
-  {tcb_rd_tracker:m_acq_addr[37]} 1092
-  {tcb_rd_tracker:m_acq_addr[36]} 1092
-  {tcb_rd_tracker:m_acq_addr[35]} 1092
-  {tcb_rd_tracker:m_acq_addr[34]} 1092
-  {tcb_rd_tracker:m_acq_addr[33]} 1092
-  {tcb_rd_tracker:m_acq_addr[32]} 1092
-  {tcb_rd_tracker:m_acq_addr[31]} 1092
-  {tcb_rd_tracker:m_acq_addr[30]} 1092
-  {tcb_rd_tracker:m_acq_addr[29]} 1092
-  {tcb_rd_tracker:m_acq_addr[28]} 1092
-  {tcb_rd_tracker:m_acq_addr[27]} 1092
-  {tcb_rd_tracker:m_acq_addr[26]} 1092
-  {tcb_rd_tracker:m_acq_addr[25]} 1092
-  {tcb_rd_tracker:m_acq_addr[24]} 1092
-  {tcb_rd_tracker:m_acq_addr[23]} 1092
-  {tcb_rd_tracker:m_acq_addr[22]} 1092
-  {tcb_rd_tracker:m_acq_addr[21]} 1092
-  {tcb_rd_tracker:m_acq_addr[20]} 1092
-  {tcb_rd_tracker:m_acq_addr[19]} 1092
-  {tcb_rd_tracker:m_acq_addr[18]} 1092
-  {tcb_rd_tracker:m_acq_addr[17]} 1092
-  {tcb_rd_tracker:m_acq_addr[16]} 1092
-  {tcb_rd_tracker:m_acq_addr[15]} 1092
-  {tcb_rd_tracker:m_acq_addr[14]} 1092
-  {tcb_rd_tracker:m_acq_addr[13]} 1092
-  {tcb_rd_tracker:m_acq_addr[12]} 1092
-  {tcb_rd_tracker:m_acq_addr[11]} 1092
-  {tcb_rd_tracker:m_acq_addr[10]} 1092
-  {tcb_rd_tracker:m_acq_addr[9]} 1092
-  {tcb_rd_tracker:m_acq_addr[8]} 1092
-  {tcb_rd_tracker:m_acq_addr[7]} 1092
-  {tcb_rd_tracker:m_acq_addr[6]} 1092
-  {tcb_rd_tracker:m_acq_addr[5]} 1092
-  {tcb_rd_tracker:m_acq_addr[4]} 1092
-  {tcb_rd_tracker:m_acq_addr[3]} 1091
-  {tcb_rd_tracker:m_acq_addr[2]} 1091
-  {tcb_rd_tracker:m_acq_addr[1]} 1091
-  {tcb_rd_tracker:m_acq_addr[0]} 1091
-  tcb_rd_tracker:m_acq_latency 442
-  tcb_rd_tracker:m_rel_valid 907
-  tcb_rd_tracker:m_rel_ready 1747
+  tcb_rd_tracker:acq_pick_valid 746
+  {tcb_rd_tracker:acq_pick_idx[4]} 986
+  {tcb_rd_tracker:acq_pick_idx[3]} 928
+  {tcb_rd_tracker:acq_pick_idx[2]} 891
+  {tcb_rd_tracker:acq_pick_idx[1]} 942
+  {tcb_rd_tracker:acq_pick_idx[0]} 905
+  tcb_rd_tracker:acq_pick_ready 1658
+  tcb_rd_tracker:m_acq_valid 1227
+  tcb_rd_tracker:m_acq_ready 1112
+  {tcb_rd_tracker:m_acq_op[1]} 1101
+  {tcb_rd_tracker:m_acq_op[0]} 1093
+  {tcb_rd_tracker:m_acq_idx[4]} 393
+  {tcb_rd_tracker:m_acq_idx[3]} 400
+  {tcb_rd_tracker:m_acq_idx[2]} 390
+  {tcb_rd_tracker:m_acq_idx[1]} 371
+  {tcb_rd_tracker:m_acq_idx[0]} 364
+  tcb_rd_tracker:m_acq_addr 1092
+  tcb_rd_tracker:m_acq_latency 393
+  tcb_rd_tracker:m_rel_valid 903
+  tcb_rd_tracker:m_rel_ready 1764
   tcb_rd_tracker:m_rel_op 1110
-  {tcb_rd_tracker:m_rel_idx[4]} 642
-  {tcb_rd_tracker:m_rel_idx[3]} 673
-  {tcb_rd_tracker:m_rel_idx[2]} 582
-  {tcb_rd_tracker:m_rel_idx[1]} 627
-  {tcb_rd_tracker:m_rel_idx[0]} 599
+  {tcb_rd_tracker:m_rel_idx[4]} 640
+  {tcb_rd_tracker:m_rel_idx[3]} 664
+  {tcb_rd_tracker:m_rel_idx[2]} 568
+  {tcb_rd_tracker:m_rel_idx[1]} 617
+  {tcb_rd_tracker:m_rel_idx[0]} 569
   tcb_rd_tracker:m_rel_addr 1168
-  {tcb_rd_tracker:s_rsp0_idx[4]} 931
-  {tcb_rd_tracker:s_rsp0_idx[3]} 923
-  {tcb_rd_tracker:s_rsp0_idx[2]} 925
-  {tcb_rd_tracker:s_rsp0_idx[1]} 929
-  {tcb_rd_tracker:s_rsp0_idx[0]} 922
-  {tcb_rd_tracker:s_rsp1_idx[4]} 931
-  {tcb_rd_tracker:s_rsp1_idx[3]} 924
-  {tcb_rd_tracker:s_rsp1_idx[2]} 921
-  {tcb_rd_tracker:s_rsp1_idx[1]} 911
-  {tcb_rd_tracker:s_rsp1_idx[0]} 909
-  {tcb_rd_tracker:s_dat_idx[4]} 914
-  {tcb_rd_tracker:s_dat_idx[3]} 903
-  {tcb_rd_tracker:s_dat_idx[2]} 919
-  {tcb_rd_tracker:s_dat_idx[1]} 900
-  {tcb_rd_tracker:s_dat_idx[0]} 905
-  tcb_rd_tracker:s_dat_err 1018
-  tcb_rd_tracker:s_tmo_valid 1131
-  {tcb_rd_tracker:s_tmo_idx[4]} 947
-  {tcb_rd_tracker:s_tmo_idx[3]} 912
-  {tcb_rd_tracker:s_tmo_idx[2]} 929
-  {tcb_rd_tracker:s_tmo_idx[1]} 928
-  {tcb_rd_tracker:s_tmo_idx[0]} 925
+  {tcb_rd_tracker:s_rsp0_idx[4]} 901
+  {tcb_rd_tracker:s_rsp0_idx[3]} 881
+  {tcb_rd_tracker:s_rsp0_idx[2]} 889
+  {tcb_rd_tracker:s_rsp0_idx[1]} 878
+  {tcb_rd_tracker:s_rsp0_idx[0]} 882
+  {tcb_rd_tracker:s_rsp1_idx[4]} 900
+  {tcb_rd_tracker:s_rsp1_idx[3]} 879
+  {tcb_rd_tracker:s_rsp1_idx[2]} 883
+  {tcb_rd_tracker:s_rsp1_idx[1]} 851
+  {tcb_rd_tracker:s_rsp1_idx[0]} 853
+  {tcb_rd_tracker:s_dat_idx[4]} 889
+  {tcb_rd_tracker:s_dat_idx[3]} 865
+  {tcb_rd_tracker:s_dat_idx[2]} 874
+  {tcb_rd_tracker:s_dat_idx[1]} 857
+  {tcb_rd_tracker:s_dat_idx[0]} 858
+  tcb_rd_tracker:s_dat_err 1009
+  tcb_rd_tracker:s_tmo_valid 1081
+  {tcb_rd_tracker:s_tmo_idx[4]} 910
+  {tcb_rd_tracker:s_tmo_idx[3]} 902
+  {tcb_rd_tracker:s_tmo_idx[2]} 908
+  {tcb_rd_tracker:s_tmo_idx[1]} 888
+  {tcb_rd_tracker:s_tmo_idx[0]} 886
   tcb_rd_tracker:s_fill_done_valid 1073
   {tcb_rd_tracker:s_fill_done_idx[4]} 1080
   {tcb_rd_tracker:s_fill_done_idx[3]} 1032
-  {tcb_rd_tracker:s_fill_done_idx[2]} 1052
-  {tcb_rd_tracker:s_fill_done_idx[1]} 1043
+  {tcb_rd_tracker:s_fill_done_idx[2]} 1056
+  {tcb_rd_tracker:s_fill_done_idx[1]} 1042
   {tcb_rd_tracker:s_fill_done_idx[0]} 1043
-  {tcb_rd_tracker:s_snp_idx[4]} 1266
-  {tcb_rd_tracker:s_snp_idx[3]} 1272
-  {tcb_rd_tracker:s_snp_idx[2]} 1248
-  {tcb_rd_tracker:s_snp_idx[1]} 1265
-  {tcb_rd_tracker:s_snp_idx[0]} 1252
+  {tcb_rd_tracker:s_snp_idx[4]} 1308
+  {tcb_rd_tracker:s_snp_idx[3]} 1305
+  {tcb_rd_tracker:s_snp_idx[2]} 1271
+  {tcb_rd_tracker:s_snp_idx[1]} 1280
+  {tcb_rd_tracker:s_snp_idx[0]} 1297
   {tcb_rd_tracker:m_err_type[3]} 1121
   {tcb_rd_tracker:m_err_type[2]} 1083
-  {tcb_rd_tracker:m_err_type[1]} 1121
-  {tcb_rd_tracker:m_err_type[0]} 1096
+  {tcb_rd_tracker:m_err_type[1]} 1122
+  {tcb_rd_tracker:m_err_type[0]} 1095
   tcb_rd_tracker:s_alloc_rtag 1110
-  tcb_rd_tracker:s_alloc_first 1025
-  tcb_rd_tracker:s_alloc_last 1425
-  {tcb_rd_tracker:s_alloc_beats[7]} 1550
-  {tcb_rd_tracker:s_alloc_beats[6]} 1542
-  {tcb_rd_tracker:s_alloc_beats[5]} 1536
-  {tcb_rd_tracker:s_alloc_beats[4]} 1517
-  {tcb_rd_tracker:s_alloc_beats[3]} 1497
-  {tcb_rd_tracker:s_alloc_beats[2]} 1491
-  {tcb_rd_tracker:s_alloc_beats[1]} 1471
-  {tcb_rd_tracker:s_alloc_beats[0]} 1447
-  tcb_rd_tracker:s_alloc_rcur 748
-  tcb_rd_tracker:s_alloc_fence_valid 1080
-  {tcb_rd_tracker:s_alloc_fence_idx[4]} 1065
-  {tcb_rd_tracker:s_alloc_fence_idx[3]} 983
-  {tcb_rd_tracker:s_alloc_fence_idx[2]} 959
-  {tcb_rd_tracker:s_alloc_fence_idx[1]} 1028
-  {tcb_rd_tracker:s_alloc_fence_idx[0]} 984
+  tcb_rd_tracker:s_alloc_first 1022
+  tcb_rd_tracker:s_alloc_last 1400
+  {tcb_rd_tracker:s_alloc_beats[7]} 1552
+  {tcb_rd_tracker:s_alloc_beats[6]} 1538
+  {tcb_rd_tracker:s_alloc_beats[5]} 1520
+  {tcb_rd_tracker:s_alloc_beats[4]} 1496
+  {tcb_rd_tracker:s_alloc_beats[3]} 1495
+  {tcb_rd_tracker:s_alloc_beats[2]} 1479
+  {tcb_rd_tracker:s_alloc_beats[1]} 1467
+  {tcb_rd_tracker:s_alloc_beats[0]} 1434
+  tcb_rd_tracker:s_alloc_rcur 757
+  tcb_rd_tracker:s_alloc_fence_valid 1079
+  {tcb_rd_tracker:s_alloc_fence_idx[4]} 1059
+  {tcb_rd_tracker:s_alloc_fence_idx[3]} 1022
+  {tcb_rd_tracker:s_alloc_fence_idx[2]} 964
+  {tcb_rd_tracker:s_alloc_fence_idx[1]} 1014
+  {tcb_rd_tracker:s_alloc_fence_idx[0]} 970
   tcb_rd_tracker:quarantined 871
-  tcb_rd_tracker:s_ret_done_valid 638
-  {tcb_rd_tracker:s_ret_done_idx[4]} 534
-  {tcb_rd_tracker:s_ret_done_idx[3]} 520
-  {tcb_rd_tracker:s_ret_done_idx[2]} 534
-  {tcb_rd_tracker:s_ret_done_idx[1]} 511
-  {tcb_rd_tracker:s_ret_done_idx[0]} 500
+  tcb_rd_tracker:s_ret_done_valid 644
+  {tcb_rd_tracker:s_ret_done_idx[4]} 540
+  {tcb_rd_tracker:s_ret_done_idx[3]} 537
+  {tcb_rd_tracker:s_ret_done_idx[2]} 536
+  {tcb_rd_tracker:s_ret_done_idx[1]} 501
+  {tcb_rd_tracker:s_ret_done_idx[0]} 501
   tcb_snoop:s_snp_valid 1319
   tcb_snoop:s_snp_op 1110
   tcb_snoop:s_snp_id 1332
   tcb_snoop:s_snp_addr 1332
-  {tcb_snoop:head_w[31]} 408
-  {tcb_snoop:head_w[30]} 410
-  {tcb_snoop:head_w[29]} 408
-  {tcb_snoop:head_w[28]} 410
-  {tcb_snoop:head_w[27]} 409
-  {tcb_snoop:head_w[26]} 409
-  {tcb_snoop:head_w[25]} 409
-  {tcb_snoop:head_w[24]} 410
-  {tcb_snoop:head_w[23]} 419
-  {tcb_snoop:head_w[22]} 421
-  {tcb_snoop:head_w[21]} 419
-  {tcb_snoop:head_w[20]} 422
-  {tcb_snoop:head_w[19]} 437
-  {tcb_snoop:head_w[18]} 437
-  {tcb_snoop:head_w[17]} 437
-  {tcb_snoop:head_w[16]} 439
-  {tcb_snoop:head_w[15]} 407
-  {tcb_snoop:head_w[14]} 405
-  {tcb_snoop:head_w[13]} 407
-  {tcb_snoop:head_w[12]} 407
-  {tcb_snoop:head_w[11]} 408
-  {tcb_snoop:head_w[10]} 407
-  {tcb_snoop:head_w[9]} 409
-  {tcb_snoop:head_w[8]} 409
-  {tcb_snoop:head_w[7]} 419
-  {tcb_snoop:head_w[6]} 418
-  {tcb_snoop:head_w[5]} 420
-  {tcb_snoop:head_w[4]} 420
-  {tcb_snoop:head_w[3]} 435
-  {tcb_snoop:head_w[2]} 446
-  {tcb_snoop:head_w[1]} 437
-  {tcb_snoop:head_w[0]} 495
-  {tcb_snoop:head_r[31]} 638
-  {tcb_snoop:head_r[30]} 644
-  {tcb_snoop:head_r[29]} 639
-  {tcb_snoop:head_r[28]} 653
-  {tcb_snoop:head_r[27]} 637
-  {tcb_snoop:head_r[26]} 642
-  {tcb_snoop:head_r[25]} 639
-  {tcb_snoop:head_r[24]} 653
-  {tcb_snoop:head_r[23]} 627
-  {tcb_snoop:head_r[22]} 624
-  {tcb_snoop:head_r[21]} 640
-  {tcb_snoop:head_r[20]} 621
-  {tcb_snoop:head_r[19]} 644
-  {tcb_snoop:head_r[18]} 646
-  {tcb_snoop:head_r[17]} 644
-  {tcb_snoop:head_r[16]} 663
-  {tcb_snoop:head_r[15]} 619
-  {tcb_snoop:head_r[14]} 610
-  {tcb_snoop:head_r[13]} 622
-  {tcb_snoop:head_r[12]} 620
-  {tcb_snoop:head_r[11]} 632
-  {tcb_snoop:head_r[10]} 611
-  {tcb_snoop:head_r[9]} 633
-  {tcb_snoop:head_r[8]} 641
-  {tcb_snoop:head_r[7]} 632
-  {tcb_snoop:head_r[6]} 607
-  {tcb_snoop:head_r[5]} 634
-  {tcb_snoop:head_r[4]} 620
-  {tcb_snoop:head_r[3]} 646
-  {tcb_snoop:head_r[2]} 609
-  {tcb_snoop:head_r[1]} 663
-  {tcb_snoop:head_r[0]} 644
-  tcb_snoop:ev_snoop 758
-  tcb_snoop:m_cam_valid 1065
-  {tcb_snoop:m_cam_addr[41]} 930
-  {tcb_snoop:m_cam_addr[40]} 950
-  {tcb_snoop:m_cam_addr[39]} 942
-  {tcb_snoop:m_cam_addr[38]} 911
-  {tcb_snoop:m_cam_addr[37]} 923
-  {tcb_snoop:m_cam_addr[36]} 940
-  {tcb_snoop:m_cam_addr[35]} 938
-  {tcb_snoop:m_cam_addr[34]} 910
+  {tcb_snoop:head_w[31]} 418
+  {tcb_snoop:head_w[30]} 415
+  {tcb_snoop:head_w[29]} 436
+  {tcb_snoop:head_w[28]} 442
+  {tcb_snoop:head_w[27]} 421
+  {tcb_snoop:head_w[26]} 416
+  {tcb_snoop:head_w[25]} 437
+  {tcb_snoop:head_w[24]} 442
+  {tcb_snoop:head_w[23]} 416
+  {tcb_snoop:head_w[22]} 416
+  {tcb_snoop:head_w[21]} 434
+  {tcb_snoop:head_w[20]} 449
+  {tcb_snoop:head_w[19]} 419
+  {tcb_snoop:head_w[18]} 418
+  {tcb_snoop:head_w[17]} 436
+  {tcb_snoop:head_w[16]} 493
+  {tcb_snoop:head_w[15]} 414
+  {tcb_snoop:head_w[14]} 413
+  {tcb_snoop:head_w[13]} 440
+  {tcb_snoop:head_w[12]} 441
+  {tcb_snoop:head_w[11]} 382
+  {tcb_snoop:head_w[10]} 382
+  {tcb_snoop:head_w[9]} 438
+  {tcb_snoop:head_w[8]} 443
+  {tcb_snoop:head_w[7]} 379
+  {tcb_snoop:head_w[6]} 381
+  {tcb_snoop:head_w[5]} 438
+  {tcb_snoop:head_w[4]} 450
+  {tcb_snoop:head_w[3]} 409
+  {tcb_snoop:head_w[2]} 410
+  {tcb_snoop:head_w[1]} 438
+  {tcb_snoop:head_w[0]} 500
+  {tcb_snoop:head_r[31]} 667
+  {tcb_snoop:head_r[30]} 681
+  {tcb_snoop:head_r[29]} 669
+  {tcb_snoop:head_r[28]} 689
+  {tcb_snoop:head_r[27]} 670
+  {tcb_snoop:head_r[26]} 683
+  {tcb_snoop:head_r[25]} 672
+  {tcb_snoop:head_r[24]} 695
+  {tcb_snoop:head_r[23]} 660
+  {tcb_snoop:head_r[22]} 683
+  {tcb_snoop:head_r[21]} 659
+  {tcb_snoop:head_r[20]} 690
+  {tcb_snoop:head_r[19]} 660
+  {tcb_snoop:head_r[18]} 684
+  {tcb_snoop:head_r[17]} 660
+  {tcb_snoop:head_r[16]} 702
+  {tcb_snoop:head_r[15]} 654
+  {tcb_snoop:head_r[14]} 655
+  {tcb_snoop:head_r[13]} 672
+  {tcb_snoop:head_r[12]} 670
+  {tcb_snoop:head_r[11]} 678
+  {tcb_snoop:head_r[10]} 678
+  {tcb_snoop:head_r[9]} 672
+  {tcb_snoop:head_r[8]} 680
+  {tcb_snoop:head_r[7]} 674
+  {tcb_snoop:head_r[6]} 684
+  {tcb_snoop:head_r[5]} 674
+  {tcb_snoop:head_r[4]} 686
+  {tcb_snoop:head_r[3]} 656
+  {tcb_snoop:head_r[2]} 654
+  {tcb_snoop:head_r[1]} 711
+  {tcb_snoop:head_r[0]} 718
+  tcb_snoop:ev_snoop 755
+  tcb_snoop:m_cam_valid 1038
+  {tcb_snoop:m_cam_addr[41]} 949
+  {tcb_snoop:m_cam_addr[40]} 955
+  {tcb_snoop:m_cam_addr[39]} 936
+  {tcb_snoop:m_cam_addr[38]} 954
+  {tcb_snoop:m_cam_addr[37]} 951
+  {tcb_snoop:m_cam_addr[36]} 918
+  {tcb_snoop:m_cam_addr[35]} 955
+  {tcb_snoop:m_cam_addr[34]} 948
   {tcb_snoop:m_cam_addr[33]} 943
-  {tcb_snoop:m_cam_addr[32]} 938
-  {tcb_snoop:m_cam_addr[31]} 921
-  {tcb_snoop:m_cam_addr[30]} 940
-  {tcb_snoop:m_cam_addr[29]} 947
-  {tcb_snoop:m_cam_addr[28]} 927
-  {tcb_snoop:m_cam_addr[27]} 929
-  {tcb_snoop:m_cam_addr[26]} 940
-  {tcb_snoop:m_cam_addr[25]} 950
-  {tcb_snoop:m_cam_addr[24]} 949
-  {tcb_snoop:m_cam_addr[23]} 951
-  {tcb_snoop:m_cam_addr[22]} 948
-  {tcb_snoop:m_cam_addr[21]} 948
-  {tcb_snoop:m_cam_addr[20]} 954
-  {tcb_snoop:m_cam_addr[19]} 947
-  {tcb_snoop:m_cam_addr[18]} 935
-  {tcb_snoop:m_cam_addr[17]} 920
-  {tcb_snoop:m_cam_addr[16]} 933
-  {tcb_snoop:m_cam_addr[15]} 946
-  {tcb_snoop:m_cam_addr[14]} 929
-  {tcb_snoop:m_cam_addr[13]} 954
-  {tcb_snoop:m_cam_addr[12]} 939
-  {tcb_snoop:m_cam_addr[11]} 920
-  {tcb_snoop:m_cam_addr[10]} 949
-  {tcb_snoop:m_cam_addr[9]} 916
-  {tcb_snoop:m_cam_addr[8]} 956
-  {tcb_snoop:m_cam_addr[7]} 927
-  {tcb_snoop:m_cam_addr[6]} 946
-  {tcb_snoop:m_cam_addr[5]} 946
-  {tcb_snoop:m_cam_addr[4]} 891
-  {tcb_snoop:m_cam_addr[3]} 932
-  {tcb_snoop:m_cam_addr[2]} 947
-  {tcb_snoop:m_cam_addr[1]} 954
-  {tcb_snoop:m_cam_addr[0]} 946
-  {tcb_snoop:cam_match_w[31]} 408
-  {tcb_snoop:cam_match_w[30]} 409
-  {tcb_snoop:cam_match_w[29]} 407
-  {tcb_snoop:cam_match_w[28]} 410
-  {tcb_snoop:cam_match_w[27]} 408
-  {tcb_snoop:cam_match_w[26]} 409
-  {tcb_snoop:cam_match_w[25]} 408
-  {tcb_snoop:cam_match_w[24]} 410
-  {tcb_snoop:cam_match_w[23]} 418
-  {tcb_snoop:cam_match_w[22]} 421
-  {tcb_snoop:cam_match_w[21]} 418
-  {tcb_snoop:cam_match_w[20]} 422
-  {tcb_snoop:cam_match_w[19]} 436
-  {tcb_snoop:cam_match_w[18]} 437
-  {tcb_snoop:cam_match_w[17]} 436
-  {tcb_snoop:cam_match_w[16]} 438
-  {tcb_snoop:cam_match_w[15]} 406
-  {tcb_snoop:cam_match_w[14]} 405
-  {tcb_snoop:cam_match_w[13]} 406
-  {tcb_snoop:cam_match_w[12]} 406
-  {tcb_snoop:cam_match_w[11]} 408
-  {tcb_snoop:cam_match_w[10]} 407
-  {tcb_snoop:cam_match_w[9]} 408
-  {tcb_snoop:cam_match_w[8]} 408
-  {tcb_snoop:cam_match_w[7]} 419
-  {tcb_snoop:cam_match_w[6]} 418
-  {tcb_snoop:cam_match_w[5]} 419
-  {tcb_snoop:cam_match_w[4]} 419
-  {tcb_snoop:cam_match_w[3]} 435
-  {tcb_snoop:cam_match_w[2]} 446
-  {tcb_snoop:cam_match_w[1]} 436
-  {tcb_snoop:cam_match_w[0]} 495
-  {tcb_snoop:cam_match_r[31]} 637
-  {tcb_snoop:cam_match_r[30]} 643
-  {tcb_snoop:cam_match_r[29]} 639
-  {tcb_snoop:cam_match_r[28]} 653
-  {tcb_snoop:cam_match_r[27]} 637
-  {tcb_snoop:cam_match_r[26]} 641
-  {tcb_snoop:cam_match_r[25]} 638
-  {tcb_snoop:cam_match_r[24]} 653
-  {tcb_snoop:cam_match_r[23]} 639
-  {tcb_snoop:cam_match_r[22]} 623
-  {tcb_snoop:cam_match_r[21]} 641
-  {tcb_snoop:cam_match_r[20]} 620
-  {tcb_snoop:cam_match_r[19]} 630
-  {tcb_snoop:cam_match_r[18]} 645
-  {tcb_snoop:cam_match_r[17]} 644
-  {tcb_snoop:cam_match_r[16]} 662
-  {tcb_snoop:cam_match_r[15]} 619
-  {tcb_snoop:cam_match_r[14]} 610
-  {tcb_snoop:cam_match_r[13]} 621
-  {tcb_snoop:cam_match_r[12]} 619
-  {tcb_snoop:cam_match_r[11]} 632
-  {tcb_snoop:cam_match_r[10]} 610
-  {tcb_snoop:cam_match_r[9]} 633
-  {tcb_snoop:cam_match_r[8]} 641
-  {tcb_snoop:cam_match_r[7]} 632
-  {tcb_snoop:cam_match_r[6]} 607
-  {tcb_snoop:cam_match_r[5]} 633
-  {tcb_snoop:cam_match_r[4]} 619
-  {tcb_snoop:cam_match_r[3]} 645
-  {tcb_snoop:cam_match_r[2]} 608
-  {tcb_snoop:cam_match_r[1]} 663
-  {tcb_snoop:cam_match_r[0]} 643
-  tcb_snoop:m_wtrk_valid 1105
-  {tcb_snoop:m_wtrk_idx[4]} 1054
-  {tcb_snoop:m_wtrk_idx[3]} 997
-  {tcb_snoop:m_wtrk_idx[2]} 1007
-  {tcb_snoop:m_wtrk_idx[1]} 1031
-  {tcb_snoop:m_wtrk_idx[0]} 1021
-  tcb_snoop:m_wtrk_data 1901
-  {tcb_snoop:m_wtrk_slot[4]} 1872
-  {tcb_snoop:m_wtrk_slot[3]} 1891
-  {tcb_snoop:m_wtrk_slot[2]} 1891
-  {tcb_snoop:m_wtrk_slot[1]} 1891
-  {tcb_snoop:m_wtrk_slot[0]} 1891
-  tcb_snoop:m_rtrk_valid 1266
-  {tcb_snoop:m_rtrk_idx[4]} 1266
-  {tcb_snoop:m_rtrk_idx[3]} 1272
-  {tcb_snoop:m_rtrk_idx[2]} 1248
-  {tcb_snoop:m_rtrk_idx[1]} 1265
-  {tcb_snoop:m_rtrk_idx[0]} 1252
-  tcb_snoop:m_lbrd_valid 556
+  {tcb_snoop:m_cam_addr[32]} 955
+  {tcb_snoop:m_cam_addr[31]} 930
+  {tcb_snoop:m_cam_addr[30]} 927
+  {tcb_snoop:m_cam_addr[29]} 961
+  {tcb_snoop:m_cam_addr[28]} 939
+  {tcb_snoop:m_cam_addr[27]} 943
+  {tcb_snoop:m_cam_addr[26]} 949
+  {tcb_snoop:m_cam_addr[25]} 945
+  {tcb_snoop:m_cam_addr[24]} 960
+  {tcb_snoop:m_cam_addr[23]} 946
+  {tcb_snoop:m_cam_addr[22]} 943
+  {tcb_snoop:m_cam_addr[21]} 950
+  {tcb_snoop:m_cam_addr[20]} 948
+  {tcb_snoop:m_cam_addr[19]} 925
+  {tcb_snoop:m_cam_addr[18]} 952
+  {tcb_snoop:m_cam_addr[17]} 953
+  {tcb_snoop:m_cam_addr[16]} 954
+  {tcb_snoop:m_cam_addr[15]} 939
+  {tcb_snoop:m_cam_addr[14]} 946
+  {tcb_snoop:m_cam_addr[13]} 934
+  {tcb_snoop:m_cam_addr[12]} 932
+  {tcb_snoop:m_cam_addr[11]} 932
+  {tcb_snoop:m_cam_addr[10]} 953
+  {tcb_snoop:m_cam_addr[9]} 935
+  {tcb_snoop:m_cam_addr[8]} 933
+  {tcb_snoop:m_cam_addr[7]} 952
+  {tcb_snoop:m_cam_addr[6]} 924
+  {tcb_snoop:m_cam_addr[5]} 951
+  {tcb_snoop:m_cam_addr[4]} 917
+  {tcb_snoop:m_cam_addr[3]} 947
+  {tcb_snoop:m_cam_addr[2]} 944
+  {tcb_snoop:m_cam_addr[1]} 949
+  {tcb_snoop:m_cam_addr[0]} 924
+  {tcb_snoop:cam_match_w[31]} 417
+  {tcb_snoop:cam_match_w[30]} 414
+  {tcb_snoop:cam_match_w[29]} 435
+  {tcb_snoop:cam_match_w[28]} 441
+  {tcb_snoop:cam_match_w[27]} 421
+  {tcb_snoop:cam_match_w[26]} 416
+  {tcb_snoop:cam_match_w[25]} 436
+  {tcb_snoop:cam_match_w[24]} 441
+  {tcb_snoop:cam_match_w[23]} 416
+  {tcb_snoop:cam_match_w[22]} 416
+  {tcb_snoop:cam_match_w[21]} 434
+  {tcb_snoop:cam_match_w[20]} 448
+  {tcb_snoop:cam_match_w[19]} 419
+  {tcb_snoop:cam_match_w[18]} 417
+  {tcb_snoop:cam_match_w[17]} 435
+  {tcb_snoop:cam_match_w[16]} 493
+  {tcb_snoop:cam_match_w[15]} 413
+  {tcb_snoop:cam_match_w[14]} 413
+  {tcb_snoop:cam_match_w[13]} 439
+  {tcb_snoop:cam_match_w[12]} 440
+  {tcb_snoop:cam_match_w[11]} 382
+  {tcb_snoop:cam_match_w[10]} 382
+  {tcb_snoop:cam_match_w[9]} 438
+  {tcb_snoop:cam_match_w[8]} 442
+  {tcb_snoop:cam_match_w[7]} 379
+  {tcb_snoop:cam_match_w[6]} 380
+  {tcb_snoop:cam_match_w[5]} 438
+  {tcb_snoop:cam_match_w[4]} 449
+  {tcb_snoop:cam_match_w[3]} 409
+  {tcb_snoop:cam_match_w[2]} 410
+  {tcb_snoop:cam_match_w[1]} 437
+  {tcb_snoop:cam_match_w[0]} 500
+  {tcb_snoop:cam_match_r[31]} 666
+  {tcb_snoop:cam_match_r[30]} 681
+  {tcb_snoop:cam_match_r[29]} 669
+  {tcb_snoop:cam_match_r[28]} 689
+  {tcb_snoop:cam_match_r[27]} 669
+  {tcb_snoop:cam_match_r[26]} 682
+  {tcb_snoop:cam_match_r[25]} 671
+  {tcb_snoop:cam_match_r[24]} 694
+  {tcb_snoop:cam_match_r[23]} 659
+  {tcb_snoop:cam_match_r[22]} 682
+  {tcb_snoop:cam_match_r[21]} 658
+  {tcb_snoop:cam_match_r[20]} 690
+  {tcb_snoop:cam_match_r[19]} 659
+  {tcb_snoop:cam_match_r[18]} 683
+  {tcb_snoop:cam_match_r[17]} 659
+  {tcb_snoop:cam_match_r[16]} 701
+  {tcb_snoop:cam_match_r[15]} 654
+  {tcb_snoop:cam_match_r[14]} 654
+  {tcb_snoop:cam_match_r[13]} 671
+  {tcb_snoop:cam_match_r[12]} 669
+  {tcb_snoop:cam_match_r[11]} 677
+  {tcb_snoop:cam_match_r[10]} 677
+  {tcb_snoop:cam_match_r[9]} 671
+  {tcb_snoop:cam_match_r[8]} 680
+  {tcb_snoop:cam_match_r[7]} 673
+  {tcb_snoop:cam_match_r[6]} 684
+  {tcb_snoop:cam_match_r[5]} 673
+  {tcb_snoop:cam_match_r[4]} 685
+  {tcb_snoop:cam_match_r[3]} 655
+  {tcb_snoop:cam_match_r[2]} 654
+  {tcb_snoop:cam_match_r[1]} 711
+  {tcb_snoop:cam_match_r[0]} 718
+  tcb_snoop:m_wtrk_valid 1110
+  {tcb_snoop:m_wtrk_idx[4]} 1081
+  {tcb_snoop:m_wtrk_idx[3]} 1058
+  {tcb_snoop:m_wtrk_idx[2]} 1034
+  {tcb_snoop:m_wtrk_idx[1]} 1022
+  {tcb_snoop:m_wtrk_idx[0]} 1024
+  tcb_snoop:m_wtrk_data 1927
+  {tcb_snoop:m_wtrk_slot[4]} 1886
+  {tcb_snoop:m_wtrk_slot[3]} 1893
+  {tcb_snoop:m_wtrk_slot[2]} 1894
+  {tcb_snoop:m_wtrk_slot[1]} 1894
+  {tcb_snoop:m_wtrk_slot[0]} 1894
+  tcb_snoop:m_rtrk_valid 1313
+  {tcb_snoop:m_rtrk_idx[4]} 1308
+  {tcb_snoop:m_rtrk_idx[3]} 1305
+  {tcb_snoop:m_rtrk_idx[2]} 1271
+  {tcb_snoop:m_rtrk_idx[1]} 1280
+  {tcb_snoop:m_rtrk_idx[0]} 1297
+  tcb_snoop:m_lbrd_valid 546
   {tcb_snoop:m_lbrd_slot[4]} 863
   {tcb_snoop:m_lbrd_slot[3]} 848
   {tcb_snoop:m_lbrd_slot[2]} 846
@@ -14479,504 +14434,511 @@ array set port_boundary {
   tcb_snoop:m_snprsp_valid 989
   tcb_snoop:m_snprsp_op 989
   tcb_snoop:m_snprsp_id 1167
-  tcb_wr_tracker:s_snp_valid 1105
-  tcb_wr_tracker:s_rsp0_valid 1099
-  {tcb_wr_tracker:s_rsp0_op[2]} 992
-  {tcb_wr_tracker:s_rsp0_op[1]} 980
-  {tcb_wr_tracker:s_rsp0_op[0]} 1017
-  tcb_wr_tracker:s_rsp1_valid 1083
-  {tcb_wr_tracker:s_rsp1_op[2]} 1012
-  {tcb_wr_tracker:s_rsp1_op[1]} 1018
-  {tcb_wr_tracker:s_rsp1_op[0]} 1017
-  tcb_wr_tracker:s_dat_valid 1078
-  {tcb_wr_tracker:oldest_vec[31]} 728
-  {tcb_wr_tracker:oldest_vec[30]} 759
-  {tcb_wr_tracker:oldest_vec[29]} 781
-  {tcb_wr_tracker:oldest_vec[28]} 732
-  {tcb_wr_tracker:oldest_vec[27]} 738
-  {tcb_wr_tracker:oldest_vec[26]} 734
-  {tcb_wr_tracker:oldest_vec[25]} 714
-  {tcb_wr_tracker:oldest_vec[24]} 692
-  {tcb_wr_tracker:oldest_vec[23]} 690
-  {tcb_wr_tracker:oldest_vec[22]} 779
-  {tcb_wr_tracker:oldest_vec[21]} 714
-  {tcb_wr_tracker:oldest_vec[20]} 745
-  {tcb_wr_tracker:oldest_vec[19]} 680
-  {tcb_wr_tracker:oldest_vec[18]} 660
-  {tcb_wr_tracker:oldest_vec[17]} 687
-  {tcb_wr_tracker:oldest_vec[16]} 672
-  {tcb_wr_tracker:oldest_vec[15]} 735
-  {tcb_wr_tracker:oldest_vec[14]} 755
-  {tcb_wr_tracker:oldest_vec[13]} 731
+  tcb_wr_tracker:s_snp_valid 1110
+  tcb_wr_tracker:s_rsp0_valid 1118
+  {tcb_wr_tracker:s_rsp0_op[2]} 1015
+  {tcb_wr_tracker:s_rsp0_op[1]} 963
+  {tcb_wr_tracker:s_rsp0_op[0]} 1002
+  tcb_wr_tracker:s_rsp1_valid 1079
+  {tcb_wr_tracker:s_rsp1_op[2]} 1016
+  {tcb_wr_tracker:s_rsp1_op[1]} 1010
+  {tcb_wr_tracker:s_rsp1_op[0]} 1009
+  tcb_wr_tracker:s_dat_valid 1030
+  {tcb_wr_tracker:oldest_vec[31]} 730
+  {tcb_wr_tracker:oldest_vec[30]} 734
+  {tcb_wr_tracker:oldest_vec[29]} 774
+  {tcb_wr_tracker:oldest_vec[28]} 693
+  {tcb_wr_tracker:oldest_vec[27]} 751
+  {tcb_wr_tracker:oldest_vec[26]} 771
+  {tcb_wr_tracker:oldest_vec[25]} 766
+  {tcb_wr_tracker:oldest_vec[24]} 730
+  {tcb_wr_tracker:oldest_vec[23]} 741
+  {tcb_wr_tracker:oldest_vec[22]} 744
+  {tcb_wr_tracker:oldest_vec[21]} 759
+  {tcb_wr_tracker:oldest_vec[20]} 781
+  {tcb_wr_tracker:oldest_vec[19]} 694
+  {tcb_wr_tracker:oldest_vec[18]} 730
+  {tcb_wr_tracker:oldest_vec[17]} 731
+  {tcb_wr_tracker:oldest_vec[16]} 695
+  {tcb_wr_tracker:oldest_vec[15]} 737
+  {tcb_wr_tracker:oldest_vec[14]} 752
+  {tcb_wr_tracker:oldest_vec[13]} 729
   {tcb_wr_tracker:oldest_vec[12]} 743
-  {tcb_wr_tracker:oldest_vec[11]} 669
-  {tcb_wr_tracker:oldest_vec[10]} 687
-  {tcb_wr_tracker:oldest_vec[9]} 724
-  {tcb_wr_tracker:oldest_vec[8]} 657
-  {tcb_wr_tracker:oldest_vec[7]} 680
-  {tcb_wr_tracker:oldest_vec[6]} 720
-  {tcb_wr_tracker:oldest_vec[5]} 760
-  {tcb_wr_tracker:oldest_vec[4]} 731
-  {tcb_wr_tracker:oldest_vec[3]} 623
-  {tcb_wr_tracker:oldest_vec[2]} 662
-  {tcb_wr_tracker:oldest_vec[1]} 718
-  {tcb_wr_tracker:oldest_vec[0]} 663
-  {tcb_wr_tracker:pass_vec[31]} 1140
-  {tcb_wr_tracker:pass_vec[30]} 1158
-  {tcb_wr_tracker:pass_vec[29]} 1159
-  {tcb_wr_tracker:pass_vec[28]} 1124
-  {tcb_wr_tracker:pass_vec[27]} 1152
-  {tcb_wr_tracker:pass_vec[26]} 1153
-  {tcb_wr_tracker:pass_vec[25]} 1128
-  {tcb_wr_tracker:pass_vec[24]} 1135
-  {tcb_wr_tracker:pass_vec[23]} 1100
-  {tcb_wr_tracker:pass_vec[22]} 1138
-  {tcb_wr_tracker:pass_vec[21]} 1107
-  {tcb_wr_tracker:pass_vec[20]} 1141
-  {tcb_wr_tracker:pass_vec[19]} 1092
-  {tcb_wr_tracker:pass_vec[18]} 1091
-  {tcb_wr_tracker:pass_vec[17]} 1089
-  {tcb_wr_tracker:pass_vec[16]} 1124
-  {tcb_wr_tracker:pass_vec[15]} 1146
-  {tcb_wr_tracker:pass_vec[14]} 1158
-  {tcb_wr_tracker:pass_vec[13]} 1162
-  {tcb_wr_tracker:pass_vec[12]} 1172
-  {tcb_wr_tracker:pass_vec[11]} 1076
-  {tcb_wr_tracker:pass_vec[10]} 1095
-  {tcb_wr_tracker:pass_vec[9]} 1118
-  {tcb_wr_tracker:pass_vec[8]} 1112
-  {tcb_wr_tracker:pass_vec[7]} 1112
-  {tcb_wr_tracker:pass_vec[6]} 1128
-  {tcb_wr_tracker:pass_vec[5]} 1161
-  {tcb_wr_tracker:pass_vec[4]} 1157
-  {tcb_wr_tracker:pass_vec[3]} 1076
-  {tcb_wr_tracker:pass_vec[2]} 1078
-  {tcb_wr_tracker:pass_vec[1]} 1137
-  {tcb_wr_tracker:pass_vec[0]} 1104
-  {tcb_wr_tracker:fence_vec[31]} 1729
-  {tcb_wr_tracker:fence_vec[30]} 1737
-  {tcb_wr_tracker:fence_vec[29]} 1733
-  {tcb_wr_tracker:fence_vec[28]} 1721
-  {tcb_wr_tracker:fence_vec[27]} 1739
-  {tcb_wr_tracker:fence_vec[26]} 1732
-  {tcb_wr_tracker:fence_vec[25]} 1722
-  {tcb_wr_tracker:fence_vec[24]} 1736
-  {tcb_wr_tracker:fence_vec[23]} 1708
-  {tcb_wr_tracker:fence_vec[22]} 1713
-  {tcb_wr_tracker:fence_vec[21]} 1709
-  {tcb_wr_tracker:fence_vec[20]} 1725
-  {tcb_wr_tracker:fence_vec[19]} 1705
-  {tcb_wr_tracker:fence_vec[18]} 1714
-  {tcb_wr_tracker:fence_vec[17]} 1699
-  {tcb_wr_tracker:fence_vec[16]} 1720
-  {tcb_wr_tracker:fence_vec[15]} 1732
-  {tcb_wr_tracker:fence_vec[14]} 1736
-  {tcb_wr_tracker:fence_vec[13]} 1753
-  {tcb_wr_tracker:fence_vec[12]} 1744
-  {tcb_wr_tracker:fence_vec[11]} 1728
-  {tcb_wr_tracker:fence_vec[10]} 1731
-  {tcb_wr_tracker:fence_vec[9]} 1742
-  {tcb_wr_tracker:fence_vec[8]} 1752
-  {tcb_wr_tracker:fence_vec[7]} 1721
-  {tcb_wr_tracker:fence_vec[6]} 1731
-  {tcb_wr_tracker:fence_vec[5]} 1734
-  {tcb_wr_tracker:fence_vec[4]} 1742
-  {tcb_wr_tracker:fence_vec[3]} 1731
-  {tcb_wr_tracker:fence_vec[2]} 1721
-  {tcb_wr_tracker:fence_vec[1]} 1740
-  {tcb_wr_tracker:fence_vec[0]} 1742
-  {tcb_wr_tracker:issue_vec[31]} 994
-  {tcb_wr_tracker:issue_vec[30]} 995
-  {tcb_wr_tracker:issue_vec[29]} 1007
-  {tcb_wr_tracker:issue_vec[28]} 982
-  {tcb_wr_tracker:issue_vec[27]} 1022
-  {tcb_wr_tracker:issue_vec[26]} 1006
-  {tcb_wr_tracker:issue_vec[25]} 1045
-  {tcb_wr_tracker:issue_vec[24]} 956
-  {tcb_wr_tracker:issue_vec[23]} 989
-  {tcb_wr_tracker:issue_vec[22]} 1006
-  {tcb_wr_tracker:issue_vec[21]} 1009
-  {tcb_wr_tracker:issue_vec[20]} 982
-  {tcb_wr_tracker:issue_vec[19]} 988
-  {tcb_wr_tracker:issue_vec[18]} 958
-  {tcb_wr_tracker:issue_vec[17]} 998
-  {tcb_wr_tracker:issue_vec[16]} 981
-  {tcb_wr_tracker:issue_vec[15]} 964
-  {tcb_wr_tracker:issue_vec[14]} 991
-  {tcb_wr_tracker:issue_vec[13]} 983
-  {tcb_wr_tracker:issue_vec[12]} 984
-  {tcb_wr_tracker:issue_vec[11]} 1001
-  {tcb_wr_tracker:issue_vec[10]} 960
-  {tcb_wr_tracker:issue_vec[9]} 1000
-  {tcb_wr_tracker:issue_vec[8]} 969
-  {tcb_wr_tracker:issue_vec[7]} 992
-  {tcb_wr_tracker:issue_vec[6]} 987
-  {tcb_wr_tracker:issue_vec[5]} 1033
-  {tcb_wr_tracker:issue_vec[4]} 981
-  {tcb_wr_tracker:issue_vec[3]} 984
-  {tcb_wr_tracker:issue_vec[2]} 974
-  {tcb_wr_tracker:issue_vec[1]} 960
-  {tcb_wr_tracker:issue_vec[0]} 971
-  {tcb_wr_tracker:issue_adv_vec[31]} 1334
-  {tcb_wr_tracker:issue_adv_vec[30]} 1339
-  {tcb_wr_tracker:issue_adv_vec[29]} 1338
-  {tcb_wr_tracker:issue_adv_vec[28]} 1333
-  {tcb_wr_tracker:issue_adv_vec[27]} 1367
-  {tcb_wr_tracker:issue_adv_vec[26]} 1363
-  {tcb_wr_tracker:issue_adv_vec[25]} 1374
-  {tcb_wr_tracker:issue_adv_vec[24]} 1346
-  {tcb_wr_tracker:issue_adv_vec[23]} 1328
-  {tcb_wr_tracker:issue_adv_vec[22]} 1337
-  {tcb_wr_tracker:issue_adv_vec[21]} 1336
-  {tcb_wr_tracker:issue_adv_vec[20]} 1329
-  {tcb_wr_tracker:issue_adv_vec[19]} 1335
-  {tcb_wr_tracker:issue_adv_vec[18]} 1327
-  {tcb_wr_tracker:issue_adv_vec[17]} 1339
-  {tcb_wr_tracker:issue_adv_vec[16]} 1334
-  {tcb_wr_tracker:issue_adv_vec[15]} 1317
-  {tcb_wr_tracker:issue_adv_vec[14]} 1330
-  {tcb_wr_tracker:issue_adv_vec[13]} 1324
-  {tcb_wr_tracker:issue_adv_vec[12]} 1327
-  {tcb_wr_tracker:issue_adv_vec[11]} 1342
-  {tcb_wr_tracker:issue_adv_vec[10]} 1331
-  {tcb_wr_tracker:issue_adv_vec[9]} 1343
-  {tcb_wr_tracker:issue_adv_vec[8]} 1332
-  {tcb_wr_tracker:issue_adv_vec[7]} 1345
-  {tcb_wr_tracker:issue_adv_vec[6]} 1347
-  {tcb_wr_tracker:issue_adv_vec[5]} 1360
-  {tcb_wr_tracker:issue_adv_vec[4]} 1344
+  {tcb_wr_tracker:oldest_vec[11]} 757
+  {tcb_wr_tracker:oldest_vec[10]} 753
+  {tcb_wr_tracker:oldest_vec[9]} 732
+  {tcb_wr_tracker:oldest_vec[8]} 751
+  {tcb_wr_tracker:oldest_vec[7]} 755
+  {tcb_wr_tracker:oldest_vec[6]} 771
+  {tcb_wr_tracker:oldest_vec[5]} 714
+  {tcb_wr_tracker:oldest_vec[4]} 733
+  {tcb_wr_tracker:oldest_vec[3]} 719
+  {tcb_wr_tracker:oldest_vec[2]} 738
+  {tcb_wr_tracker:oldest_vec[1]} 725
+  {tcb_wr_tracker:oldest_vec[0]} 687
+  {tcb_wr_tracker:pass_vec[31]} 1259
+  {tcb_wr_tracker:pass_vec[30]} 1261
+  {tcb_wr_tracker:pass_vec[29]} 1271
+  {tcb_wr_tracker:pass_vec[28]} 1257
+  {tcb_wr_tracker:pass_vec[27]} 1264
+  {tcb_wr_tracker:pass_vec[26]} 1271
+  {tcb_wr_tracker:pass_vec[25]} 1284
+  {tcb_wr_tracker:pass_vec[24]} 1259
+  {tcb_wr_tracker:pass_vec[23]} 1262
+  {tcb_wr_tracker:pass_vec[22]} 1263
+  {tcb_wr_tracker:pass_vec[21]} 1270
+  {tcb_wr_tracker:pass_vec[20]} 1279
+  {tcb_wr_tracker:pass_vec[19]} 1275
+  {tcb_wr_tracker:pass_vec[18]} 1283
+  {tcb_wr_tracker:pass_vec[17]} 1282
+  {tcb_wr_tracker:pass_vec[16]} 1278
+  {tcb_wr_tracker:pass_vec[15]} 1274
+  {tcb_wr_tracker:pass_vec[14]} 1282
+  {tcb_wr_tracker:pass_vec[13]} 1278
+  {tcb_wr_tracker:pass_vec[12]} 1280
+  {tcb_wr_tracker:pass_vec[11]} 1281
+  {tcb_wr_tracker:pass_vec[10]} 1284
+  {tcb_wr_tracker:pass_vec[9]} 1272
+  {tcb_wr_tracker:pass_vec[8]} 1284
+  {tcb_wr_tracker:pass_vec[7]} 1269
+  {tcb_wr_tracker:pass_vec[6]} 1276
+  {tcb_wr_tracker:pass_vec[5]} 1253
+  {tcb_wr_tracker:pass_vec[4]} 1260
+  {tcb_wr_tracker:pass_vec[3]} 1266
+  {tcb_wr_tracker:pass_vec[2]} 1276
+  {tcb_wr_tracker:pass_vec[1]} 1276
+  {tcb_wr_tracker:pass_vec[0]} 1261
+  {tcb_wr_tracker:fence_vec[31]} 1437
+  {tcb_wr_tracker:fence_vec[30]} 1443
+  {tcb_wr_tracker:fence_vec[29]} 1460
+  {tcb_wr_tracker:fence_vec[28]} 1416
+  {tcb_wr_tracker:fence_vec[27]} 1454
+  {tcb_wr_tracker:fence_vec[26]} 1448
+  {tcb_wr_tracker:fence_vec[25]} 1471
+  {tcb_wr_tracker:fence_vec[24]} 1424
+  {tcb_wr_tracker:fence_vec[23]} 1451
+  {tcb_wr_tracker:fence_vec[22]} 1431
+  {tcb_wr_tracker:fence_vec[21]} 1452
+  {tcb_wr_tracker:fence_vec[20]} 1462
+  {tcb_wr_tracker:fence_vec[19]} 1427
+  {tcb_wr_tracker:fence_vec[18]} 1450
+  {tcb_wr_tracker:fence_vec[17]} 1423
+  {tcb_wr_tracker:fence_vec[16]} 1422
+  {tcb_wr_tracker:fence_vec[15]} 1439
+  {tcb_wr_tracker:fence_vec[14]} 1445
+  {tcb_wr_tracker:fence_vec[13]} 1446
+  {tcb_wr_tracker:fence_vec[12]} 1433
+  {tcb_wr_tracker:fence_vec[11]} 1449
+  {tcb_wr_tracker:fence_vec[10]} 1444
+  {tcb_wr_tracker:fence_vec[9]} 1422
+  {tcb_wr_tracker:fence_vec[8]} 1453
+  {tcb_wr_tracker:fence_vec[7]} 1466
+  {tcb_wr_tracker:fence_vec[6]} 1449
+  {tcb_wr_tracker:fence_vec[5]} 1436
+  {tcb_wr_tracker:fence_vec[4]} 1438
+  {tcb_wr_tracker:fence_vec[3]} 1424
+  {tcb_wr_tracker:fence_vec[2]} 1429
+  {tcb_wr_tracker:fence_vec[1]} 1444
+  {tcb_wr_tracker:fence_vec[0]} 1412
+  {tcb_wr_tracker:issue_vec[31]} 984
+  {tcb_wr_tracker:issue_vec[30]} 1030
+  {tcb_wr_tracker:issue_vec[29]} 1016
+  {tcb_wr_tracker:issue_vec[28]} 1041
+  {tcb_wr_tracker:issue_vec[27]} 991
+  {tcb_wr_tracker:issue_vec[26]} 978
+  {tcb_wr_tracker:issue_vec[25]} 1026
+  {tcb_wr_tracker:issue_vec[24]} 1021
+  {tcb_wr_tracker:issue_vec[23]} 998
+  {tcb_wr_tracker:issue_vec[22]} 973
+  {tcb_wr_tracker:issue_vec[21]} 1011
+  {tcb_wr_tracker:issue_vec[20]} 983
+  {tcb_wr_tracker:issue_vec[19]} 986
+  {tcb_wr_tracker:issue_vec[18]} 970
+  {tcb_wr_tracker:issue_vec[17]} 986
+  {tcb_wr_tracker:issue_vec[16]} 1002
+  {tcb_wr_tracker:issue_vec[15]} 1026
+  {tcb_wr_tracker:issue_vec[14]} 978
+  {tcb_wr_tracker:issue_vec[13]} 993
+  {tcb_wr_tracker:issue_vec[12]} 986
+  {tcb_wr_tracker:issue_vec[11]} 982
+  {tcb_wr_tracker:issue_vec[10]} 984
+  {tcb_wr_tracker:issue_vec[9]} 1032
+  {tcb_wr_tracker:issue_vec[8]} 977
+  {tcb_wr_tracker:issue_vec[7]} 1003
+  {tcb_wr_tracker:issue_vec[6]} 957
+  {tcb_wr_tracker:issue_vec[5]} 976
+  {tcb_wr_tracker:issue_vec[4]} 979
+  {tcb_wr_tracker:issue_vec[3]} 956
+  {tcb_wr_tracker:issue_vec[2]} 976
+  {tcb_wr_tracker:issue_vec[1]} 1000
+  {tcb_wr_tracker:issue_vec[0]} 975
+  {tcb_wr_tracker:issue_adv_vec[31]} 1352
+  {tcb_wr_tracker:issue_adv_vec[30]} 1358
+  {tcb_wr_tracker:issue_adv_vec[29]} 1361
+  {tcb_wr_tracker:issue_adv_vec[28]} 1372
+  {tcb_wr_tracker:issue_adv_vec[27]} 1360
+  {tcb_wr_tracker:issue_adv_vec[26]} 1357
+  {tcb_wr_tracker:issue_adv_vec[25]} 1371
+  {tcb_wr_tracker:issue_adv_vec[24]} 1362
+  {tcb_wr_tracker:issue_adv_vec[23]} 1343
+  {tcb_wr_tracker:issue_adv_vec[22]} 1338
+  {tcb_wr_tracker:issue_adv_vec[21]} 1348
+  {tcb_wr_tracker:issue_adv_vec[20]} 1341
+  {tcb_wr_tracker:issue_adv_vec[19]} 1355
+  {tcb_wr_tracker:issue_adv_vec[18]} 1353
+  {tcb_wr_tracker:issue_adv_vec[17]} 1355
+  {tcb_wr_tracker:issue_adv_vec[16]} 1363
+  {tcb_wr_tracker:issue_adv_vec[15]} 1359
+  {tcb_wr_tracker:issue_adv_vec[14]} 1337
+  {tcb_wr_tracker:issue_adv_vec[13]} 1348
+  {tcb_wr_tracker:issue_adv_vec[12]} 1339
+  {tcb_wr_tracker:issue_adv_vec[11]} 1357
+  {tcb_wr_tracker:issue_adv_vec[10]} 1361
+  {tcb_wr_tracker:issue_adv_vec[9]} 1375
+  {tcb_wr_tracker:issue_adv_vec[8]} 1358
+  {tcb_wr_tracker:issue_adv_vec[7]} 1348
+  {tcb_wr_tracker:issue_adv_vec[6]} 1334
+  {tcb_wr_tracker:issue_adv_vec[5]} 1339
+  {tcb_wr_tracker:issue_adv_vec[4]} 1340
   {tcb_wr_tracker:issue_adv_vec[3]} 1329
-  {tcb_wr_tracker:issue_adv_vec[2]} 1323
-  {tcb_wr_tracker:issue_adv_vec[1]} 1323
-  {tcb_wr_tracker:issue_adv_vec[0]} 1326
-  {tcb_wr_tracker:ordered_mode[63]} 984
-  {tcb_wr_tracker:ordered_mode[62]} 985
-  {tcb_wr_tracker:ordered_mode[61]} 999
+  {tcb_wr_tracker:issue_adv_vec[2]} 1337
+  {tcb_wr_tracker:issue_adv_vec[1]} 1343
+  {tcb_wr_tracker:issue_adv_vec[0]} 1336
+  {tcb_wr_tracker:ordered_mode[63]} 1005
+  {tcb_wr_tracker:ordered_mode[62]} 980
+  {tcb_wr_tracker:ordered_mode[61]} 990
   {tcb_wr_tracker:ordered_mode[60]} 987
-  {tcb_wr_tracker:ordered_mode[59]} 973
-  {tcb_wr_tracker:ordered_mode[58]} 984
-  {tcb_wr_tracker:ordered_mode[57]} 998
-  {tcb_wr_tracker:ordered_mode[56]} 990
-  {tcb_wr_tracker:ordered_mode[55]} 983
-  {tcb_wr_tracker:ordered_mode[54]} 985
-  {tcb_wr_tracker:ordered_mode[53]} 982
-  {tcb_wr_tracker:ordered_mode[52]} 988
-  {tcb_wr_tracker:ordered_mode[51]} 993
-  {tcb_wr_tracker:ordered_mode[50]} 981
-  {tcb_wr_tracker:ordered_mode[49]} 989
+  {tcb_wr_tracker:ordered_mode[59]} 988
+  {tcb_wr_tracker:ordered_mode[58]} 985
+  {tcb_wr_tracker:ordered_mode[57]} 995
+  {tcb_wr_tracker:ordered_mode[56]} 982
+  {tcb_wr_tracker:ordered_mode[55]} 985
+  {tcb_wr_tracker:ordered_mode[54]} 978
+  {tcb_wr_tracker:ordered_mode[53]} 987
+  {tcb_wr_tracker:ordered_mode[52]} 982
+  {tcb_wr_tracker:ordered_mode[51]} 988
+  {tcb_wr_tracker:ordered_mode[50]} 985
+  {tcb_wr_tracker:ordered_mode[49]} 982
   {tcb_wr_tracker:ordered_mode[48]} 990
   {tcb_wr_tracker:ordered_mode[47]} 988
-  {tcb_wr_tracker:ordered_mode[46]} 986
-  {tcb_wr_tracker:ordered_mode[45]} 979
+  {tcb_wr_tracker:ordered_mode[46]} 977
+  {tcb_wr_tracker:ordered_mode[45]} 986
   {tcb_wr_tracker:ordered_mode[44]} 988
-  {tcb_wr_tracker:ordered_mode[43]} 988
-  {tcb_wr_tracker:ordered_mode[42]} 993
-  {tcb_wr_tracker:ordered_mode[41]} 989
-  {tcb_wr_tracker:ordered_mode[40]} 991
-  {tcb_wr_tracker:ordered_mode[39]} 983
-  {tcb_wr_tracker:ordered_mode[38]} 983
-  {tcb_wr_tracker:ordered_mode[37]} 981
-  {tcb_wr_tracker:ordered_mode[36]} 979
-  {tcb_wr_tracker:ordered_mode[35]} 988
-  {tcb_wr_tracker:ordered_mode[34]} 981
-  {tcb_wr_tracker:ordered_mode[33]} 979
-  {tcb_wr_tracker:ordered_mode[32]} 1003
-  {tcb_wr_tracker:ordered_mode[31]} 987
-  {tcb_wr_tracker:ordered_mode[30]} 985
-  {tcb_wr_tracker:ordered_mode[29]} 1007
-  {tcb_wr_tracker:ordered_mode[28]} 982
-  {tcb_wr_tracker:ordered_mode[27]} 985
-  {tcb_wr_tracker:ordered_mode[26]} 982
-  {tcb_wr_tracker:ordered_mode[25]} 996
-  {tcb_wr_tracker:ordered_mode[24]} 993
-  {tcb_wr_tracker:ordered_mode[23]} 997
-  {tcb_wr_tracker:ordered_mode[22]} 979
-  {tcb_wr_tracker:ordered_mode[21]} 993
-  {tcb_wr_tracker:ordered_mode[20]} 996
-  {tcb_wr_tracker:ordered_mode[19]} 980
-  {tcb_wr_tracker:ordered_mode[18]} 979
-  {tcb_wr_tracker:ordered_mode[17]} 989
-  {tcb_wr_tracker:ordered_mode[16]} 987
-  {tcb_wr_tracker:ordered_mode[15]} 992
-  {tcb_wr_tracker:ordered_mode[14]} 985
-  {tcb_wr_tracker:ordered_mode[13]} 990
-  {tcb_wr_tracker:ordered_mode[12]} 981
-  {tcb_wr_tracker:ordered_mode[11]} 986
-  {tcb_wr_tracker:ordered_mode[10]} 986
-  {tcb_wr_tracker:ordered_mode[9]} 984
-  {tcb_wr_tracker:ordered_mode[8]} 986
-  {tcb_wr_tracker:ordered_mode[7]} 984
-  {tcb_wr_tracker:ordered_mode[6]} 981
-  {tcb_wr_tracker:ordered_mode[5]} 976
-  {tcb_wr_tracker:ordered_mode[4]} 977
-  {tcb_wr_tracker:ordered_mode[3]} 1008
-  {tcb_wr_tracker:ordered_mode[2]} 992
-  {tcb_wr_tracker:ordered_mode[1]} 987
-  {tcb_wr_tracker:ordered_mode[0]} 993
-  {tcb_wr_tracker:fill_mask_idx[4]} 805
-  {tcb_wr_tracker:fill_mask_idx[3]} 809
-  {tcb_wr_tracker:fill_mask_idx[2]} 734
-  {tcb_wr_tracker:fill_mask_idx[1]} 756
-  {tcb_wr_tracker:fill_mask_idx[0]} 737
-  {tcb_wr_tracker:fill_mask[63]} 1545
-  {tcb_wr_tracker:fill_mask[62]} 1541
-  {tcb_wr_tracker:fill_mask[61]} 1548
-  {tcb_wr_tracker:fill_mask[60]} 1568
-  {tcb_wr_tracker:fill_mask[59]} 1550
-  {tcb_wr_tracker:fill_mask[58]} 1554
-  {tcb_wr_tracker:fill_mask[57]} 1547
-  {tcb_wr_tracker:fill_mask[56]} 1542
-  {tcb_wr_tracker:fill_mask[55]} 1548
-  {tcb_wr_tracker:fill_mask[54]} 1555
-  {tcb_wr_tracker:fill_mask[53]} 1542
-  {tcb_wr_tracker:fill_mask[52]} 1555
-  {tcb_wr_tracker:fill_mask[51]} 1548
-  {tcb_wr_tracker:fill_mask[50]} 1548
-  {tcb_wr_tracker:fill_mask[49]} 1548
-  {tcb_wr_tracker:fill_mask[48]} 1543
-  {tcb_wr_tracker:fill_mask[47]} 1551
-  {tcb_wr_tracker:fill_mask[46]} 1542
-  {tcb_wr_tracker:fill_mask[45]} 1555
-  {tcb_wr_tracker:fill_mask[44]} 1548
-  {tcb_wr_tracker:fill_mask[43]} 1542
-  {tcb_wr_tracker:fill_mask[42]} 1545
-  {tcb_wr_tracker:fill_mask[41]} 1551
-  {tcb_wr_tracker:fill_mask[40]} 1548
-  {tcb_wr_tracker:fill_mask[39]} 1551
-  {tcb_wr_tracker:fill_mask[38]} 1545
-  {tcb_wr_tracker:fill_mask[37]} 1555
-  {tcb_wr_tracker:fill_mask[36]} 1542
-  {tcb_wr_tracker:fill_mask[35]} 1567
-  {tcb_wr_tracker:fill_mask[34]} 1552
-  {tcb_wr_tracker:fill_mask[33]} 1551
-  {tcb_wr_tracker:fill_mask[32]} 1554
-  {tcb_wr_tracker:fill_mask[31]} 1548
-  {tcb_wr_tracker:fill_mask[30]} 1548
-  {tcb_wr_tracker:fill_mask[29]} 1551
-  {tcb_wr_tracker:fill_mask[28]} 1548
-  {tcb_wr_tracker:fill_mask[27]} 1548
-  {tcb_wr_tracker:fill_mask[26]} 1547
-  {tcb_wr_tracker:fill_mask[25]} 1548
-  {tcb_wr_tracker:fill_mask[24]} 1548
-  {tcb_wr_tracker:fill_mask[23]} 1545
-  {tcb_wr_tracker:fill_mask[22]} 1548
-  {tcb_wr_tracker:fill_mask[21]} 1548
-  {tcb_wr_tracker:fill_mask[20]} 1542
-  {tcb_wr_tracker:fill_mask[19]} 1555
-  {tcb_wr_tracker:fill_mask[18]} 1548
-  {tcb_wr_tracker:fill_mask[17]} 1548
-  {tcb_wr_tracker:fill_mask[16]} 1548
-  {tcb_wr_tracker:fill_mask[15]} 1555
-  {tcb_wr_tracker:fill_mask[14]} 1542
-  {tcb_wr_tracker:fill_mask[13]} 1555
-  {tcb_wr_tracker:fill_mask[12]} 1548
-  {tcb_wr_tracker:fill_mask[11]} 1542
-  {tcb_wr_tracker:fill_mask[10]} 1548
-  {tcb_wr_tracker:fill_mask[9]} 1548
-  {tcb_wr_tracker:fill_mask[8]} 1555
-  {tcb_wr_tracker:fill_mask[7]} 1555
-  {tcb_wr_tracker:fill_mask[6]} 1555
-  {tcb_wr_tracker:fill_mask[5]} 1548
-  {tcb_wr_tracker:fill_mask[4]} 1542
-  {tcb_wr_tracker:fill_mask[3]} 1550
-  {tcb_wr_tracker:fill_mask[2]} 1542
-  {tcb_wr_tracker:fill_mask[1]} 1548
-  {tcb_wr_tracker:fill_mask[0]} 1571
+  {tcb_wr_tracker:ordered_mode[43]} 994
+  {tcb_wr_tracker:ordered_mode[42]} 983
+  {tcb_wr_tracker:ordered_mode[41]} 980
+  {tcb_wr_tracker:ordered_mode[40]} 990
+  {tcb_wr_tracker:ordered_mode[39]} 991
+  {tcb_wr_tracker:ordered_mode[38]} 987
+  {tcb_wr_tracker:ordered_mode[37]} 977
+  {tcb_wr_tracker:ordered_mode[36]} 986
+  {tcb_wr_tracker:ordered_mode[35]} 993
+  {tcb_wr_tracker:ordered_mode[34]} 992
+  {tcb_wr_tracker:ordered_mode[33]} 986
+  {tcb_wr_tracker:ordered_mode[32]} 1007
+  {tcb_wr_tracker:ordered_mode[31]} 993
+  {tcb_wr_tracker:ordered_mode[30]} 979
+  {tcb_wr_tracker:ordered_mode[29]} 991
+  {tcb_wr_tracker:ordered_mode[28]} 985
+  {tcb_wr_tracker:ordered_mode[27]} 987
+  {tcb_wr_tracker:ordered_mode[26]} 979
+  {tcb_wr_tracker:ordered_mode[25]} 994
+  {tcb_wr_tracker:ordered_mode[24]} 980
+  {tcb_wr_tracker:ordered_mode[23]} 1002
+  {tcb_wr_tracker:ordered_mode[22]} 988
+  {tcb_wr_tracker:ordered_mode[21]} 1007
+  {tcb_wr_tracker:ordered_mode[20]} 982
+  {tcb_wr_tracker:ordered_mode[19]} 989
+  {tcb_wr_tracker:ordered_mode[18]} 987
+  {tcb_wr_tracker:ordered_mode[17]} 991
+  {tcb_wr_tracker:ordered_mode[16]} 989
+  {tcb_wr_tracker:ordered_mode[15]} 979
+  {tcb_wr_tracker:ordered_mode[14]} 992
+  {tcb_wr_tracker:ordered_mode[13]} 991
+  {tcb_wr_tracker:ordered_mode[12]} 988
+  {tcb_wr_tracker:ordered_mode[11]} 991
+  {tcb_wr_tracker:ordered_mode[10]} 983
+  {tcb_wr_tracker:ordered_mode[9]} 991
+  {tcb_wr_tracker:ordered_mode[8]} 1004
+  {tcb_wr_tracker:ordered_mode[7]} 993
+  {tcb_wr_tracker:ordered_mode[6]} 986
+  {tcb_wr_tracker:ordered_mode[5]} 983
+  {tcb_wr_tracker:ordered_mode[4]} 995
+  {tcb_wr_tracker:ordered_mode[3]} 1005
+  {tcb_wr_tracker:ordered_mode[2]} 991
+  {tcb_wr_tracker:ordered_mode[1]} 991
+  {tcb_wr_tracker:ordered_mode[0]} 1006
+  {tcb_wr_tracker:fill_mask_idx[4]} 814
+  {tcb_wr_tracker:fill_mask_idx[3]} 796
+  {tcb_wr_tracker:fill_mask_idx[2]} 721
+  {tcb_wr_tracker:fill_mask_idx[1]} 755
+  {tcb_wr_tracker:fill_mask_idx[0]} 725
+  {tcb_wr_tracker:fill_mask[63]} 1557
+  {tcb_wr_tracker:fill_mask[62]} 1562
+  {tcb_wr_tracker:fill_mask[61]} 1556
+  {tcb_wr_tracker:fill_mask[60]} 1584
+  {tcb_wr_tracker:fill_mask[59]} 1562
+  {tcb_wr_tracker:fill_mask[58]} 1556
+  {tcb_wr_tracker:fill_mask[57]} 1562
+  {tcb_wr_tracker:fill_mask[56]} 1563
+  {tcb_wr_tracker:fill_mask[55]} 1563
+  {tcb_wr_tracker:fill_mask[54]} 1562
+  {tcb_wr_tracker:fill_mask[53]} 1562
+  {tcb_wr_tracker:fill_mask[52]} 1567
+  {tcb_wr_tracker:fill_mask[51]} 1562
+  {tcb_wr_tracker:fill_mask[50]} 1564
+  {tcb_wr_tracker:fill_mask[49]} 1562
+  {tcb_wr_tracker:fill_mask[48]} 1562
+  {tcb_wr_tracker:fill_mask[47]} 1557
+  {tcb_wr_tracker:fill_mask[46]} 1562
+  {tcb_wr_tracker:fill_mask[45]} 1563
+  {tcb_wr_tracker:fill_mask[44]} 1563
+  {tcb_wr_tracker:fill_mask[43]} 1563
+  {tcb_wr_tracker:fill_mask[42]} 1556
+  {tcb_wr_tracker:fill_mask[41]} 1564
+  {tcb_wr_tracker:fill_mask[40]} 1557
+  {tcb_wr_tracker:fill_mask[39]} 1567
+  {tcb_wr_tracker:fill_mask[38]} 1557
+  {tcb_wr_tracker:fill_mask[37]} 1562
+  {tcb_wr_tracker:fill_mask[36]} 1562
+  {tcb_wr_tracker:fill_mask[35]} 1584
+  {tcb_wr_tracker:fill_mask[34]} 1562
+  {tcb_wr_tracker:fill_mask[33]} 1562
+  {tcb_wr_tracker:fill_mask[32]} 1567
+  {tcb_wr_tracker:fill_mask[31]} 1557
+  {tcb_wr_tracker:fill_mask[30]} 1562
+  {tcb_wr_tracker:fill_mask[29]} 1562
+  {tcb_wr_tracker:fill_mask[28]} 1563
+  {tcb_wr_tracker:fill_mask[27]} 1562
+  {tcb_wr_tracker:fill_mask[26]} 1556
+  {tcb_wr_tracker:fill_mask[25]} 1556
+  {tcb_wr_tracker:fill_mask[24]} 1557
+  {tcb_wr_tracker:fill_mask[23]} 1562
+  {tcb_wr_tracker:fill_mask[22]} 1567
+  {tcb_wr_tracker:fill_mask[21]} 1562
+  {tcb_wr_tracker:fill_mask[20]} 1562
+  {tcb_wr_tracker:fill_mask[19]} 1562
+  {tcb_wr_tracker:fill_mask[18]} 1562
+  {tcb_wr_tracker:fill_mask[17]} 1562
+  {tcb_wr_tracker:fill_mask[16]} 1562
+  {tcb_wr_tracker:fill_mask[15]} 1562
+  {tcb_wr_tracker:fill_mask[14]} 1562
+  {tcb_wr_tracker:fill_mask[13]} 1556
+  {tcb_wr_tracker:fill_mask[12]} 1557
+  {tcb_wr_tracker:fill_mask[11]} 1562
+  {tcb_wr_tracker:fill_mask[10]} 1556
+  {tcb_wr_tracker:fill_mask[9]} 1562
+  {tcb_wr_tracker:fill_mask[8]} 1563
+  {tcb_wr_tracker:fill_mask[7]} 1563
+  {tcb_wr_tracker:fill_mask[6]} 1562
+  {tcb_wr_tracker:fill_mask[5]} 1562
+  {tcb_wr_tracker:fill_mask[4]} 1562
+  {tcb_wr_tracker:fill_mask[3]} 1562
+  {tcb_wr_tracker:fill_mask[2]} 1562
+  {tcb_wr_tracker:fill_mask[1]} 1562
+  {tcb_wr_tracker:fill_mask[0]} 1579
   tcb_wr_tracker:drain 1141
   {tcb_wr_tracker:window[15]} 1076
   {tcb_wr_tracker:window[14]} 1051
-  {tcb_wr_tracker:window[13]} 1051
+  {tcb_wr_tracker:window[13]} 1050
   {tcb_wr_tracker:window[12]} 1031
   {tcb_wr_tracker:window[11]} 1007
-  {tcb_wr_tracker:window[10]} 983
-  {tcb_wr_tracker:window[9]} 960
-  {tcb_wr_tracker:window[8]} 937
-  {tcb_wr_tracker:window[7]} 914
-  {tcb_wr_tracker:window[6]} 890
-  {tcb_wr_tracker:window[5]} 867
-  {tcb_wr_tracker:window[4]} 843
-  {tcb_wr_tracker:window[3]} 820
-  {tcb_wr_tracker:window[2]} 796
-  {tcb_wr_tracker:window[1]} 773
-  {tcb_wr_tracker:window[0]} 755
-  {tcb_wr_tracker:stream_err[63]} 1008
-  {tcb_wr_tracker:stream_err[62]} 1008
-  {tcb_wr_tracker:stream_err[61]} 1008
-  {tcb_wr_tracker:stream_err[60]} 1008
-  {tcb_wr_tracker:stream_err[59]} 1009
-  {tcb_wr_tracker:stream_err[58]} 1009
-  {tcb_wr_tracker:stream_err[57]} 1008
-  {tcb_wr_tracker:stream_err[56]} 1009
-  {tcb_wr_tracker:stream_err[55]} 999
+  {tcb_wr_tracker:window[10]} 984
+  {tcb_wr_tracker:window[9]} 938
+  {tcb_wr_tracker:window[8]} 921
+  {tcb_wr_tracker:window[7]} 915
+  {tcb_wr_tracker:window[6]} 891
+  {tcb_wr_tracker:window[5]} 865
+  {tcb_wr_tracker:window[4]} 824
+  {tcb_wr_tracker:window[3]} 822
+  {tcb_wr_tracker:window[2]} 798
+  {tcb_wr_tracker:window[1]} 774
+  {tcb_wr_tracker:window[0]} 757
+  {tcb_wr_tracker:stream_err[63]} 1009
+  {tcb_wr_tracker:stream_err[62]} 1004
+  {tcb_wr_tracker:stream_err[61]} 1010
+  {tcb_wr_tracker:stream_err[60]} 996
+  {tcb_wr_tracker:stream_err[59]} 996
+  {tcb_wr_tracker:stream_err[58]} 990
+  {tcb_wr_tracker:stream_err[57]} 997
+  {tcb_wr_tracker:stream_err[56]} 996
+  {tcb_wr_tracker:stream_err[55]} 1004
   {tcb_wr_tracker:stream_err[54]} 1007
-  {tcb_wr_tracker:stream_err[53]} 1008
-  {tcb_wr_tracker:stream_err[52]} 997
-  {tcb_wr_tracker:stream_err[51]} 997
-  {tcb_wr_tracker:stream_err[50]} 1009
-  {tcb_wr_tracker:stream_err[49]} 998
-  {tcb_wr_tracker:stream_err[48]} 998
-  {tcb_wr_tracker:stream_err[47]} 1003
-  {tcb_wr_tracker:stream_err[46]} 1000
-  {tcb_wr_tracker:stream_err[45]} 998
-  {tcb_wr_tracker:stream_err[44]} 999
-  {tcb_wr_tracker:stream_err[43]} 1002
-  {tcb_wr_tracker:stream_err[42]} 1001
-  {tcb_wr_tracker:stream_err[41]} 1000
-  {tcb_wr_tracker:stream_err[40]} 1018
+  {tcb_wr_tracker:stream_err[53]} 1006
+  {tcb_wr_tracker:stream_err[52]} 999
+  {tcb_wr_tracker:stream_err[51]} 998
+  {tcb_wr_tracker:stream_err[50]} 1005
+  {tcb_wr_tracker:stream_err[49]} 1005
+  {tcb_wr_tracker:stream_err[48]} 999
+  {tcb_wr_tracker:stream_err[47]} 1006
+  {tcb_wr_tracker:stream_err[46]} 1005
+  {tcb_wr_tracker:stream_err[45]} 997
+  {tcb_wr_tracker:stream_err[44]} 998
+  {tcb_wr_tracker:stream_err[43]} 1009
+  {tcb_wr_tracker:stream_err[42]} 1005
+  {tcb_wr_tracker:stream_err[41]} 998
+  {tcb_wr_tracker:stream_err[40]} 1016
   {tcb_wr_tracker:stream_err[39]} 997
-  {tcb_wr_tracker:stream_err[38]} 998
-  {tcb_wr_tracker:stream_err[37]} 995
+  {tcb_wr_tracker:stream_err[38]} 997
+  {tcb_wr_tracker:stream_err[37]} 974
   {tcb_wr_tracker:stream_err[36]} 997
-  {tcb_wr_tracker:stream_err[35]} 998
+  {tcb_wr_tracker:stream_err[35]} 1000
   {tcb_wr_tracker:stream_err[34]} 998
-  {tcb_wr_tracker:stream_err[33]} 995
-  {tcb_wr_tracker:stream_err[32]} 996
-  {tcb_wr_tracker:stream_err[31]} 991
+  {tcb_wr_tracker:stream_err[33]} 981
+  {tcb_wr_tracker:stream_err[32]} 1010
+  {tcb_wr_tracker:stream_err[31]} 992
   {tcb_wr_tracker:stream_err[30]} 991
-  {tcb_wr_tracker:stream_err[29]} 1006
+  {tcb_wr_tracker:stream_err[29]} 1005
   {tcb_wr_tracker:stream_err[28]} 992
-  {tcb_wr_tracker:stream_err[27]} 1004
-  {tcb_wr_tracker:stream_err[26]} 993
+  {tcb_wr_tracker:stream_err[27]} 993
+  {tcb_wr_tracker:stream_err[26]} 991
   {tcb_wr_tracker:stream_err[25]} 993
   {tcb_wr_tracker:stream_err[24]} 993
   {tcb_wr_tracker:stream_err[23]} 1006
   {tcb_wr_tracker:stream_err[22]} 1006
-  {tcb_wr_tracker:stream_err[21]} 1006
+  {tcb_wr_tracker:stream_err[21]} 1005
   {tcb_wr_tracker:stream_err[20]} 1006
-  {tcb_wr_tracker:stream_err[19]} 1005
+  {tcb_wr_tracker:stream_err[19]} 1004
   {tcb_wr_tracker:stream_err[18]} 1004
-  {tcb_wr_tracker:stream_err[17]} 1006
+  {tcb_wr_tracker:stream_err[17]} 1005
   {tcb_wr_tracker:stream_err[16]} 1006
-  {tcb_wr_tracker:stream_err[15]} 997
-  {tcb_wr_tracker:stream_err[14]} 1001
-  {tcb_wr_tracker:stream_err[13]} 998
+  {tcb_wr_tracker:stream_err[15]} 999
+  {tcb_wr_tracker:stream_err[14]} 998
+  {tcb_wr_tracker:stream_err[13]} 995
   {tcb_wr_tracker:stream_err[12]} 998
-  {tcb_wr_tracker:stream_err[11]} 998
-  {tcb_wr_tracker:stream_err[10]} 999
-  {tcb_wr_tracker:stream_err[9]} 998
-  {tcb_wr_tracker:stream_err[8]} 1008
-  {tcb_wr_tracker:stream_err[7]} 1002
-  {tcb_wr_tracker:stream_err[6]} 999
-  {tcb_wr_tracker:stream_err[5]} 997
-  {tcb_wr_tracker:stream_err[4]} 1002
-  {tcb_wr_tracker:stream_err[3]} 1019
-  {tcb_wr_tracker:stream_err[2]} 1020
-  {tcb_wr_tracker:stream_err[1]} 998
-  {tcb_wr_tracker:stream_err[0]} 1030
-  tcb_wr_tracker:ev_writeback 757
-  tcb_wr_tracker:m_err_valid 692
-  {tcb_wr_tracker:m_err_stream[5]} 1083
-  {tcb_wr_tracker:m_err_stream[4]} 1087
-  {tcb_wr_tracker:m_err_stream[3]} 1082
-  {tcb_wr_tracker:m_err_stream[2]} 1084
-  {tcb_wr_tracker:m_err_stream[1]} 1100
-  {tcb_wr_tracker:m_err_stream[0]} 1085
-  tcb_wr_tracker:m_err_id 1107
+  {tcb_wr_tracker:stream_err[11]} 999
+  {tcb_wr_tracker:stream_err[10]} 997
+  {tcb_wr_tracker:stream_err[9]} 994
+  {tcb_wr_tracker:stream_err[8]} 1004
+  {tcb_wr_tracker:stream_err[7]} 996
+  {tcb_wr_tracker:stream_err[6]} 1005
+  {tcb_wr_tracker:stream_err[5]} 983
+  {tcb_wr_tracker:stream_err[4]} 998
+  {tcb_wr_tracker:stream_err[3]} 1005
+  {tcb_wr_tracker:stream_err[2]} 1005
+  {tcb_wr_tracker:stream_err[1]} 983
+  {tcb_wr_tracker:stream_err[0]} 1011
+  tcb_wr_tracker:ev_writeback 755
+  tcb_wr_tracker:m_err_valid 707
+  {tcb_wr_tracker:m_err_stream[5]} 1097
+  {tcb_wr_tracker:m_err_stream[4]} 1088
+  {tcb_wr_tracker:m_err_stream[3]} 1096
+  {tcb_wr_tracker:m_err_stream[2]} 1099
+  {tcb_wr_tracker:m_err_stream[1]} 1085
+  {tcb_wr_tracker:m_err_stream[0]} 1098
+  {tcb_wr_tracker:m_err_id[7]} 1107
+  {tcb_wr_tracker:m_err_id[6]} 1108
+  {tcb_wr_tracker:m_err_id[5]} 1107
+  {tcb_wr_tracker:m_err_id[4]} 1107
+  {tcb_wr_tracker:m_err_id[3]} 1107
+  {tcb_wr_tracker:m_err_id[2]} 1107
+  {tcb_wr_tracker:m_err_id[1]} 1107
+  {tcb_wr_tracker:m_err_id[0]} 1107
   tcb_wr_tracker:m_err_addr 1107
-  tcb_wr_tracker:idle 1197
-  tcb_wr_tracker:s_alloc_valid 1335
-  tcb_wr_tracker:s_alloc_ready 1013
-  {tcb_wr_tracker:s_alloc_idx[4]} 1053
-  {tcb_wr_tracker:s_alloc_idx[3]} 1068
-  {tcb_wr_tracker:s_alloc_idx[2]} 1054
-  {tcb_wr_tracker:s_alloc_idx[1]} 1053
-  {tcb_wr_tracker:s_alloc_idx[0]} 1054
-  {tcb_wr_tracker:s_alloc_stream[5]} 1115
-  {tcb_wr_tracker:s_alloc_stream[4]} 1116
-  {tcb_wr_tracker:s_alloc_stream[3]} 1110
-  {tcb_wr_tracker:s_alloc_stream[2]} 1115
-  {tcb_wr_tracker:s_alloc_stream[1]} 1115
-  {tcb_wr_tracker:s_alloc_stream[0]} 1115
-  {tcb_wr_tracker:s_alloc_class[1]} 410
-  {tcb_wr_tracker:s_alloc_class[0]} 411
+  tcb_wr_tracker:idle 1094
+  tcb_wr_tracker:s_alloc_valid 1338
+  tcb_wr_tracker:s_alloc_ready 1014
+  {tcb_wr_tracker:s_alloc_idx[4]} 1048
+  {tcb_wr_tracker:s_alloc_idx[3]} 1053
+  {tcb_wr_tracker:s_alloc_idx[2]} 1048
+  {tcb_wr_tracker:s_alloc_idx[1]} 1052
+  {tcb_wr_tracker:s_alloc_idx[0]} 1052
+  {tcb_wr_tracker:s_alloc_stream[5]} 1116
+  {tcb_wr_tracker:s_alloc_stream[4]} 1110
+  {tcb_wr_tracker:s_alloc_stream[3]} 1111
+  {tcb_wr_tracker:s_alloc_stream[2]} 1110
+  {tcb_wr_tracker:s_alloc_stream[1]} 1116
+  {tcb_wr_tracker:s_alloc_stream[0]} 1110
+  {tcb_wr_tracker:s_alloc_class[1]} 411
+  {tcb_wr_tracker:s_alloc_class[0]} 412
   tcb_wr_tracker:s_alloc_relaxed 1095
   tcb_wr_tracker:s_alloc_nosnoop 1095
   {tcb_wr_tracker:s_alloc_atop[2]} 1087
-  {tcb_wr_tracker:s_alloc_atop[1]} 1088
+  {tcb_wr_tracker:s_alloc_atop[1]} 1087
   {tcb_wr_tracker:s_alloc_atop[0]} 1089
   tcb_wr_tracker:s_alloc_opnd 1110
   tcb_wr_tracker:s_alloc_id 1110
   tcb_wr_tracker:s_alloc_tag 1110
-  {tcb_wr_tracker:s_alloc_addr[41]} 1114
+  {tcb_wr_tracker:s_alloc_addr[41]} 1112
   {tcb_wr_tracker:s_alloc_addr[40]} 1113
-  {tcb_wr_tracker:s_alloc_addr[39]} 1114
-  {tcb_wr_tracker:s_alloc_addr[38]} 1112
+  {tcb_wr_tracker:s_alloc_addr[39]} 1113
+  {tcb_wr_tracker:s_alloc_addr[38]} 1114
   {tcb_wr_tracker:s_alloc_addr[37]} 1113
   {tcb_wr_tracker:s_alloc_addr[36]} 1113
-  {tcb_wr_tracker:s_alloc_addr[35]} 1114
+  {tcb_wr_tracker:s_alloc_addr[35]} 1112
   {tcb_wr_tracker:s_alloc_addr[34]} 1113
-  {tcb_wr_tracker:s_alloc_addr[33]} 1114
+  {tcb_wr_tracker:s_alloc_addr[33]} 1112
   {tcb_wr_tracker:s_alloc_addr[32]} 1113
-  {tcb_wr_tracker:s_alloc_addr[31]} 1114
+  {tcb_wr_tracker:s_alloc_addr[31]} 1112
   {tcb_wr_tracker:s_alloc_addr[30]} 1113
-  {tcb_wr_tracker:s_alloc_addr[29]} 1114
+  {tcb_wr_tracker:s_alloc_addr[29]} 1113
   {tcb_wr_tracker:s_alloc_addr[28]} 1112
   {tcb_wr_tracker:s_alloc_addr[27]} 1113
-  {tcb_wr_tracker:s_alloc_addr[26]} 1115
-  {tcb_wr_tracker:s_alloc_addr[25]} 1113
+  {tcb_wr_tracker:s_alloc_addr[26]} 1114
+  {tcb_wr_tracker:s_alloc_addr[25]} 1112
   {tcb_wr_tracker:s_alloc_addr[24]} 1114
-  {tcb_wr_tracker:s_alloc_addr[23]} 1116
+  {tcb_wr_tracker:s_alloc_addr[23]} 1115
   {tcb_wr_tracker:s_alloc_addr[22]} 1113
-  {tcb_wr_tracker:s_alloc_addr[21]} 1113
-  {tcb_wr_tracker:s_alloc_addr[20]} 1115
-  {tcb_wr_tracker:s_alloc_addr[19]} 1115
-  {tcb_wr_tracker:s_alloc_addr[18]} 1113
+  {tcb_wr_tracker:s_alloc_addr[21]} 1114
+  {tcb_wr_tracker:s_alloc_addr[20]} 1116
+  {tcb_wr_tracker:s_alloc_addr[19]} 1113
+  {tcb_wr_tracker:s_alloc_addr[18]} 1115
   {tcb_wr_tracker:s_alloc_addr[17]} 1115
   {tcb_wr_tracker:s_alloc_addr[16]} 1112
   {tcb_wr_tracker:s_alloc_addr[15]} 1112
   {tcb_wr_tracker:s_alloc_addr[14]} 1112
-  {tcb_wr_tracker:s_alloc_addr[13]} 1112
-  {tcb_wr_tracker:s_alloc_addr[12]} 1112
-  {tcb_wr_tracker:s_alloc_addr[11]} 1113
+  {tcb_wr_tracker:s_alloc_addr[13]} 1111
+  {tcb_wr_tracker:s_alloc_addr[12]} 1113
+  {tcb_wr_tracker:s_alloc_addr[11]} 1112
   {tcb_wr_tracker:s_alloc_addr[10]} 1114
-  {tcb_wr_tracker:s_alloc_addr[9]} 1112
-  {tcb_wr_tracker:s_alloc_addr[8]} 1113
-  {tcb_wr_tracker:s_alloc_addr[7]} 1112
-  {tcb_wr_tracker:s_alloc_addr[6]} 1114
-  {tcb_wr_tracker:s_alloc_addr[5]} 1115
+  {tcb_wr_tracker:s_alloc_addr[9]} 1115
+  {tcb_wr_tracker:s_alloc_addr[8]} 1112
+  {tcb_wr_tracker:s_alloc_addr[7]} 1113
+  {tcb_wr_tracker:s_alloc_addr[6]} 1112
+  {tcb_wr_tracker:s_alloc_addr[5]} 1113
   {tcb_wr_tracker:s_alloc_addr[4]} 1111
   {tcb_wr_tracker:s_alloc_addr[3]} 1112
-  {tcb_wr_tracker:s_alloc_addr[2]} 1113
-  {tcb_wr_tracker:s_alloc_addr[1]} 1114
-  {tcb_wr_tracker:s_alloc_addr[0]} 1115
+  {tcb_wr_tracker:s_alloc_addr[2]} 1112
+  {tcb_wr_tracker:s_alloc_addr[1]} 1113
+  {tcb_wr_tracker:s_alloc_addr[0]} 1114
   {tcb_wr_tracker:free_count[5]} 1041
   {tcb_wr_tracker:free_count[4]} 1025
   {tcb_wr_tracker:free_count[3]} 1022
   {tcb_wr_tracker:free_count[2]} 991
   {tcb_wr_tracker:free_count[1]} 976
   {tcb_wr_tracker:free_count[0]} 976
-  {tcb_wr_tracker:ack_due_vec[31]} 1258
-  {tcb_wr_tracker:ack_due_vec[30]} 1281
-  {tcb_wr_tracker:ack_due_vec[29]} 1218
-  {tcb_wr_tracker:ack_due_vec[28]} 1227
-  {tcb_wr_tracker:ack_due_vec[27]} 1241
-  {tcb_wr_tracker:ack_due_vec[26]} 1256
-  {tcb_wr_tracker:ack_due_vec[25]} 1199
-  {tcb_wr_tracker:ack_due_vec[24]} 1208
-  {tcb_wr_tracker:ack_due_vec[23]} 1232
-  {tcb_wr_tracker:ack_due_vec[22]} 1260
-  {tcb_wr_tracker:ack_due_vec[21]} 1209
-  {tcb_wr_tracker:ack_due_vec[20]} 1210
-  {tcb_wr_tracker:ack_due_vec[19]} 1260
-  {tcb_wr_tracker:ack_due_vec[18]} 1288
-  {tcb_wr_tracker:ack_due_vec[17]} 1243
-  {tcb_wr_tracker:ack_due_vec[16]} 1240
-  {tcb_wr_tracker:ack_due_vec[15]} 1241
-  {tcb_wr_tracker:ack_due_vec[14]} 1288
-  {tcb_wr_tracker:ack_due_vec[13]} 1242
-  {tcb_wr_tracker:ack_due_vec[12]} 1254
-  {tcb_wr_tracker:ack_due_vec[11]} 1256
-  {tcb_wr_tracker:ack_due_vec[10]} 1286
-  {tcb_wr_tracker:ack_due_vec[9]} 1253
-  {tcb_wr_tracker:ack_due_vec[8]} 1258
-  {tcb_wr_tracker:ack_due_vec[7]} 1260
-  {tcb_wr_tracker:ack_due_vec[6]} 1291
-  {tcb_wr_tracker:ack_due_vec[5]} 1255
-  {tcb_wr_tracker:ack_due_vec[4]} 1261
-  {tcb_wr_tracker:ack_due_vec[3]} 1234
-  {tcb_wr_tracker:ack_due_vec[2]} 1233
-  {tcb_wr_tracker:ack_due_vec[1]} 1234
-  {tcb_wr_tracker:ack_due_vec[0]} 1231
+  {tcb_wr_tracker:ack_due_vec[31]} 1271
+  {tcb_wr_tracker:ack_due_vec[30]} 1223
+  {tcb_wr_tracker:ack_due_vec[29]} 1204
+  {tcb_wr_tracker:ack_due_vec[28]} 1220
+  {tcb_wr_tracker:ack_due_vec[27]} 1229
+  {tcb_wr_tracker:ack_due_vec[26]} 1244
+  {tcb_wr_tracker:ack_due_vec[25]} 1237
+  {tcb_wr_tracker:ack_due_vec[24]} 1250
+  {tcb_wr_tracker:ack_due_vec[23]} 1263
+  {tcb_wr_tracker:ack_due_vec[22]} 1243
+  {tcb_wr_tracker:ack_due_vec[21]} 1219
+  {tcb_wr_tracker:ack_due_vec[20]} 1217
+  {tcb_wr_tracker:ack_due_vec[19]} 1240
+  {tcb_wr_tracker:ack_due_vec[18]} 1245
+  {tcb_wr_tracker:ack_due_vec[17]} 1247
+  {tcb_wr_tracker:ack_due_vec[16]} 1246
+  {tcb_wr_tracker:ack_due_vec[15]} 1271
+  {tcb_wr_tracker:ack_due_vec[14]} 1185
+  {tcb_wr_tracker:ack_due_vec[13]} 1206
+  {tcb_wr_tracker:ack_due_vec[12]} 1199
+  {tcb_wr_tracker:ack_due_vec[11]} 1212
+  {tcb_wr_tracker:ack_due_vec[10]} 1212
+  {tcb_wr_tracker:ack_due_vec[9]} 1208
+  {tcb_wr_tracker:ack_due_vec[8]} 1247
+  {tcb_wr_tracker:ack_due_vec[7]} 1245
+  {tcb_wr_tracker:ack_due_vec[6]} 1239
+  {tcb_wr_tracker:ack_due_vec[5]} 1256
+  {tcb_wr_tracker:ack_due_vec[4]} 1222
+  {tcb_wr_tracker:ack_due_vec[3]} 1255
+  {tcb_wr_tracker:ack_due_vec[2]} 1254
+  {tcb_wr_tracker:ack_due_vec[1]} 1267
+  {tcb_wr_tracker:ack_due_vec[0]} 1248
   {tcb_wr_tracker:class_held[23]} 818
   {tcb_wr_tracker:class_held[22]} 803
   {tcb_wr_tracker:class_held[21]} 790
@@ -15001,15 +14963,15 @@ array set port_boundary {
   {tcb_wr_tracker:class_held[2]} 699
   {tcb_wr_tracker:class_held[1]} 675
   {tcb_wr_tracker:class_held[0]} 673
-  {tcb_wr_tracker:class_allow[3]} 436
-  {tcb_wr_tracker:class_allow[2]} 453
-  {tcb_wr_tracker:class_allow[1]} 452
-  {tcb_wr_tracker:class_allow[0]} 448
+  {tcb_wr_tracker:class_allow[3]} 437
+  {tcb_wr_tracker:class_allow[2]} 454
+  {tcb_wr_tracker:class_allow[1]} 453
+  {tcb_wr_tracker:class_allow[0]} 449
   tcb_wr_tracker:s_wdone_valid 994
   {tcb_wr_tracker:s_wdone_idx[4]} 1015
   {tcb_wr_tracker:s_wdone_idx[3]} 983
   {tcb_wr_tracker:s_wdone_idx[2]} 991
-  {tcb_wr_tracker:s_wdone_idx[1]} 994
+  {tcb_wr_tracker:s_wdone_idx[1]} 995
   {tcb_wr_tracker:s_wdone_idx[0]} 995
   {tcb_wr_tracker:s_wdone_mask[63]} 1123
   {tcb_wr_tracker:s_wdone_mask[62]} 1109
@@ -15075,259 +15037,259 @@ array set port_boundary {
   {tcb_wr_tracker:s_wdone_mask[2]} 1109
   {tcb_wr_tracker:s_wdone_mask[1]} 1109
   {tcb_wr_tracker:s_wdone_mask[0]} 1109
-  tcb_wr_tracker:m_retire_valid 735
-  {tcb_wr_tracker:m_retire_tag[4]} 780
-  {tcb_wr_tracker:m_retire_tag[3]} 783
-  {tcb_wr_tracker:m_retire_tag[2]} 786
-  {tcb_wr_tracker:m_retire_tag[1]} 758
-  {tcb_wr_tracker:m_retire_tag[0]} 768
+  tcb_wr_tracker:m_retire_valid 734
+  {tcb_wr_tracker:m_retire_tag[4]} 831
+  {tcb_wr_tracker:m_retire_tag[3]} 834
+  {tcb_wr_tracker:m_retire_tag[2]} 806
+  {tcb_wr_tracker:m_retire_tag[1]} 798
+  {tcb_wr_tracker:m_retire_tag[0]} 787
   tcb_wr_tracker:m_retire_err 731
-  tcb_wr_tracker:s_wlink_valid 912
-  {tcb_wr_tracker:s_wlink_idx[4]} 905
-  {tcb_wr_tracker:s_wlink_idx[3]} 945
-  {tcb_wr_tracker:s_wlink_idx[2]} 939
-  {tcb_wr_tracker:s_wlink_idx[1]} 930
-  {tcb_wr_tracker:s_wlink_idx[0]} 927
+  tcb_wr_tracker:s_wlink_valid 925
+  {tcb_wr_tracker:s_wlink_idx[4]} 940
+  {tcb_wr_tracker:s_wlink_idx[3]} 948
+  {tcb_wr_tracker:s_wlink_idx[2]} 953
+  {tcb_wr_tracker:s_wlink_idx[1]} 932
+  {tcb_wr_tracker:s_wlink_idx[0]} 932
   tcb_wr_tracker:s_wlink_head 986
   {tcb_wr_tracker:s_wlink_pred[5]} 1001
-  {tcb_wr_tracker:s_wlink_pred[4]} 997
-  {tcb_wr_tracker:s_wlink_pred[3]} 1002
-  {tcb_wr_tracker:s_wlink_pred[2]} 1004
-  {tcb_wr_tracker:s_wlink_pred[1]} 996
-  {tcb_wr_tracker:s_wlink_pred[0]} 1004
-  tcb_wr_tracker:s_rlink_valid 953
-  {tcb_wr_tracker:s_rlink_idx[4]} 1085
-  {tcb_wr_tracker:s_rlink_idx[3]} 1085
-  {tcb_wr_tracker:s_rlink_idx[2]} 1085
-  {tcb_wr_tracker:s_rlink_idx[1]} 1085
+  {tcb_wr_tracker:s_wlink_pred[4]} 1000
+  {tcb_wr_tracker:s_wlink_pred[3]} 997
+  {tcb_wr_tracker:s_wlink_pred[2]} 1006
+  {tcb_wr_tracker:s_wlink_pred[1]} 991
+  {tcb_wr_tracker:s_wlink_pred[0]} 994
+  tcb_wr_tracker:s_rlink_valid 949
+  {tcb_wr_tracker:s_rlink_idx[4]} 1097
+  {tcb_wr_tracker:s_rlink_idx[3]} 1097
+  {tcb_wr_tracker:s_rlink_idx[2]} 1097
+  {tcb_wr_tracker:s_rlink_idx[1]} 1097
   {tcb_wr_tracker:s_rlink_idx[0]} 1096
-  tcb_wr_tracker:s_rlink_head 948
-  {tcb_wr_tracker:s_rlink_pred[5]} 963
+  tcb_wr_tracker:s_rlink_head 943
+  {tcb_wr_tracker:s_rlink_pred[5]} 958
   {tcb_wr_tracker:s_rlink_pred[4]} 980
-  {tcb_wr_tracker:s_rlink_pred[3]} 1001
+  {tcb_wr_tracker:s_rlink_pred[3]} 1000
   {tcb_wr_tracker:s_rlink_pred[2]} 996
   {tcb_wr_tracker:s_rlink_pred[1]} 988
   {tcb_wr_tracker:s_rlink_pred[0]} 988
-  {tcb_wr_tracker:insert_match_vec[31]} 974
-  {tcb_wr_tracker:insert_match_vec[30]} 961
-  {tcb_wr_tracker:insert_match_vec[29]} 988
-  {tcb_wr_tracker:insert_match_vec[28]} 960
-  {tcb_wr_tracker:insert_match_vec[27]} 981
-  {tcb_wr_tracker:insert_match_vec[26]} 985
-  {tcb_wr_tracker:insert_match_vec[25]} 972
-  {tcb_wr_tracker:insert_match_vec[24]} 990
-  {tcb_wr_tracker:insert_match_vec[23]} 986
-  {tcb_wr_tracker:insert_match_vec[22]} 968
-  {tcb_wr_tracker:insert_match_vec[21]} 945
-  {tcb_wr_tracker:insert_match_vec[20]} 957
-  {tcb_wr_tracker:insert_match_vec[19]} 967
-  {tcb_wr_tracker:insert_match_vec[18]} 970
-  {tcb_wr_tracker:insert_match_vec[17]} 964
-  {tcb_wr_tracker:insert_match_vec[16]} 971
-  {tcb_wr_tracker:insert_match_vec[15]} 978
-  {tcb_wr_tracker:insert_match_vec[14]} 964
-  {tcb_wr_tracker:insert_match_vec[13]} 964
-  {tcb_wr_tracker:insert_match_vec[12]} 950
-  {tcb_wr_tracker:insert_match_vec[11]} 959
-  {tcb_wr_tracker:insert_match_vec[10]} 956
-  {tcb_wr_tracker:insert_match_vec[9]} 965
-  {tcb_wr_tracker:insert_match_vec[8]} 955
-  {tcb_wr_tracker:insert_match_vec[7]} 954
-  {tcb_wr_tracker:insert_match_vec[6]} 956
-  {tcb_wr_tracker:insert_match_vec[5]} 951
-  {tcb_wr_tracker:insert_match_vec[4]} 919
-  {tcb_wr_tracker:insert_match_vec[3]} 962
-  {tcb_wr_tracker:insert_match_vec[2]} 910
-  {tcb_wr_tracker:insert_match_vec[1]} 925
-  {tcb_wr_tracker:insert_match_vec[0]} 934
-  {tcb_wr_tracker:head_vec[31]} 900
-  {tcb_wr_tracker:head_vec[30]} 896
-  {tcb_wr_tracker:head_vec[29]} 854
-  {tcb_wr_tracker:head_vec[28]} 866
-  {tcb_wr_tracker:head_vec[27]} 868
+  {tcb_wr_tracker:insert_match_vec[31]} 1030
+  {tcb_wr_tracker:insert_match_vec[30]} 985
+  {tcb_wr_tracker:insert_match_vec[29]} 966
+  {tcb_wr_tracker:insert_match_vec[28]} 992
+  {tcb_wr_tracker:insert_match_vec[27]} 1000
+  {tcb_wr_tracker:insert_match_vec[26]} 989
+  {tcb_wr_tracker:insert_match_vec[25]} 941
+  {tcb_wr_tracker:insert_match_vec[24]} 943
+  {tcb_wr_tracker:insert_match_vec[23]} 983
+  {tcb_wr_tracker:insert_match_vec[22]} 966
+  {tcb_wr_tracker:insert_match_vec[21]} 962
+  {tcb_wr_tracker:insert_match_vec[20]} 985
+  {tcb_wr_tracker:insert_match_vec[19]} 981
+  {tcb_wr_tracker:insert_match_vec[18]} 991
+  {tcb_wr_tracker:insert_match_vec[17]} 989
+  {tcb_wr_tracker:insert_match_vec[16]} 980
+  {tcb_wr_tracker:insert_match_vec[15]} 946
+  {tcb_wr_tracker:insert_match_vec[14]} 963
+  {tcb_wr_tracker:insert_match_vec[13]} 960
+  {tcb_wr_tracker:insert_match_vec[12]} 915
+  {tcb_wr_tracker:insert_match_vec[11]} 981
+  {tcb_wr_tracker:insert_match_vec[10]} 980
+  {tcb_wr_tracker:insert_match_vec[9]} 944
+  {tcb_wr_tracker:insert_match_vec[8]} 919
+  {tcb_wr_tracker:insert_match_vec[7]} 965
+  {tcb_wr_tracker:insert_match_vec[6]} 972
+  {tcb_wr_tracker:insert_match_vec[5]} 941
+  {tcb_wr_tracker:insert_match_vec[4]} 917
+  {tcb_wr_tracker:insert_match_vec[3]} 974
+  {tcb_wr_tracker:insert_match_vec[2]} 942
+  {tcb_wr_tracker:insert_match_vec[1]} 896
+  {tcb_wr_tracker:insert_match_vec[0]} 967
+  {tcb_wr_tracker:head_vec[31]} 912
+  {tcb_wr_tracker:head_vec[30]} 854
+  {tcb_wr_tracker:head_vec[29]} 861
+  {tcb_wr_tracker:head_vec[28]} 871
+  {tcb_wr_tracker:head_vec[27]} 892
   {tcb_wr_tracker:head_vec[26]} 868
-  {tcb_wr_tracker:head_vec[25]} 859
-  {tcb_wr_tracker:head_vec[24]} 828
-  {tcb_wr_tracker:head_vec[23]} 863
-  {tcb_wr_tracker:head_vec[22]} 850
-  {tcb_wr_tracker:head_vec[21]} 828
-  {tcb_wr_tracker:head_vec[20]} 852
-  {tcb_wr_tracker:head_vec[19]} 862
-  {tcb_wr_tracker:head_vec[18]} 857
-  {tcb_wr_tracker:head_vec[17]} 871
-  {tcb_wr_tracker:head_vec[16]} 853
-  {tcb_wr_tracker:head_vec[15]} 860
-  {tcb_wr_tracker:head_vec[14]} 828
-  {tcb_wr_tracker:head_vec[13]} 834
-  {tcb_wr_tracker:head_vec[12]} 831
-  {tcb_wr_tracker:head_vec[11]} 856
-  {tcb_wr_tracker:head_vec[10]} 844
-  {tcb_wr_tracker:head_vec[9]} 861
-  {tcb_wr_tracker:head_vec[8]} 838
-  {tcb_wr_tracker:head_vec[7]} 839
-  {tcb_wr_tracker:head_vec[6]} 846
-  {tcb_wr_tracker:head_vec[5]} 825
-  {tcb_wr_tracker:head_vec[4]} 818
-  {tcb_wr_tracker:head_vec[3]} 826
-  {tcb_wr_tracker:head_vec[2]} 846
-  {tcb_wr_tracker:head_vec[1]} 829
-  {tcb_wr_tracker:head_vec[0]} 838
-  tcb_wr_tracker:m_leave_valid 1113
-  {tcb_wr_tracker:m_leave_idx[4]} 1137
-  {tcb_wr_tracker:m_leave_idx[3]} 1096
-  {tcb_wr_tracker:m_leave_idx[2]} 1080
-  {tcb_wr_tracker:m_leave_idx[1]} 1070
-  {tcb_wr_tracker:m_leave_idx[0]} 1039
-  tcb_wr_tracker:m_poison_valid 955
-  {tcb_wr_tracker:m_poison_idx[4]} 934
-  {tcb_wr_tracker:m_poison_idx[3]} 930
-  {tcb_wr_tracker:m_poison_idx[2]} 943
-  {tcb_wr_tracker:m_poison_idx[1]} 951
-  {tcb_wr_tracker:m_poison_idx[0]} 952
-  tcb_wr_tracker:s_poison_valid 1029
-  {tcb_wr_tracker:s_poison_idx[4]} 1020
-  {tcb_wr_tracker:s_poison_idx[3]} 1005
-  {tcb_wr_tracker:s_poison_idx[2]} 1016
-  {tcb_wr_tracker:s_poison_idx[1]} 1005
-  {tcb_wr_tracker:s_poison_idx[0]} 996
-  {tcb_wr_tracker:acq_req_vec[31]} 717
-  {tcb_wr_tracker:acq_req_vec[30]} 712
-  {tcb_wr_tracker:acq_req_vec[29]} 716
-  {tcb_wr_tracker:acq_req_vec[28]} 723
-  {tcb_wr_tracker:acq_req_vec[27]} 744
-  {tcb_wr_tracker:acq_req_vec[26]} 739
-  {tcb_wr_tracker:acq_req_vec[25]} 709
+  {tcb_wr_tracker:head_vec[25]} 820
+  {tcb_wr_tracker:head_vec[24]} 820
+  {tcb_wr_tracker:head_vec[23]} 846
+  {tcb_wr_tracker:head_vec[22]} 846
+  {tcb_wr_tracker:head_vec[21]} 854
+  {tcb_wr_tracker:head_vec[20]} 864
+  {tcb_wr_tracker:head_vec[19]} 854
+  {tcb_wr_tracker:head_vec[18]} 905
+  {tcb_wr_tracker:head_vec[17]} 881
+  {tcb_wr_tracker:head_vec[16]} 857
+  {tcb_wr_tracker:head_vec[15]} 863
+  {tcb_wr_tracker:head_vec[14]} 842
+  {tcb_wr_tracker:head_vec[13]} 832
+  {tcb_wr_tracker:head_vec[12]} 832
+  {tcb_wr_tracker:head_vec[11]} 845
+  {tcb_wr_tracker:head_vec[10]} 843
+  {tcb_wr_tracker:head_vec[9]} 823
+  {tcb_wr_tracker:head_vec[8]} 837
+  {tcb_wr_tracker:head_vec[7]} 844
+  {tcb_wr_tracker:head_vec[6]} 853
+  {tcb_wr_tracker:head_vec[5]} 820
+  {tcb_wr_tracker:head_vec[4]} 840
+  {tcb_wr_tracker:head_vec[3]} 855
+  {tcb_wr_tracker:head_vec[2]} 844
+  {tcb_wr_tracker:head_vec[1]} 832
+  {tcb_wr_tracker:head_vec[0]} 856
+  tcb_wr_tracker:m_leave_valid 1141
+  {tcb_wr_tracker:m_leave_idx[4]} 1156
+  {tcb_wr_tracker:m_leave_idx[3]} 1105
+  {tcb_wr_tracker:m_leave_idx[2]} 1086
+  {tcb_wr_tracker:m_leave_idx[1]} 1114
+  {tcb_wr_tracker:m_leave_idx[0]} 1040
+  tcb_wr_tracker:m_poison_valid 934
+  {tcb_wr_tracker:m_poison_idx[4]} 922
+  {tcb_wr_tracker:m_poison_idx[3]} 917
+  {tcb_wr_tracker:m_poison_idx[2]} 902
+  {tcb_wr_tracker:m_poison_idx[1]} 902
+  {tcb_wr_tracker:m_poison_idx[0]} 911
+  tcb_wr_tracker:s_poison_valid 1013
+  {tcb_wr_tracker:s_poison_idx[4]} 1012
+  {tcb_wr_tracker:s_poison_idx[3]} 1021
+  {tcb_wr_tracker:s_poison_idx[2]} 1010
+  {tcb_wr_tracker:s_poison_idx[1]} 1004
+  {tcb_wr_tracker:s_poison_idx[0]} 999
+  {tcb_wr_tracker:acq_req_vec[31]} 718
+  {tcb_wr_tracker:acq_req_vec[30]} 718
+  {tcb_wr_tracker:acq_req_vec[29]} 724
+  {tcb_wr_tracker:acq_req_vec[28]} 750
+  {tcb_wr_tracker:acq_req_vec[27]} 736
+  {tcb_wr_tracker:acq_req_vec[26]} 755
+  {tcb_wr_tracker:acq_req_vec[25]} 731
   {tcb_wr_tracker:acq_req_vec[24]} 744
-  {tcb_wr_tracker:acq_req_vec[23]} 705
-  {tcb_wr_tracker:acq_req_vec[22]} 746
-  {tcb_wr_tracker:acq_req_vec[21]} 730
-  {tcb_wr_tracker:acq_req_vec[20]} 714
-  {tcb_wr_tracker:acq_req_vec[19]} 710
-  {tcb_wr_tracker:acq_req_vec[18]} 696
-  {tcb_wr_tracker:acq_req_vec[17]} 716
-  {tcb_wr_tracker:acq_req_vec[16]} 705
-  {tcb_wr_tracker:acq_req_vec[15]} 741
-  {tcb_wr_tracker:acq_req_vec[14]} 710
-  {tcb_wr_tracker:acq_req_vec[13]} 704
-  {tcb_wr_tracker:acq_req_vec[12]} 713
-  {tcb_wr_tracker:acq_req_vec[11]} 699
-  {tcb_wr_tracker:acq_req_vec[10]} 703
-  {tcb_wr_tracker:acq_req_vec[9]} 710
-  {tcb_wr_tracker:acq_req_vec[8]} 733
-  {tcb_wr_tracker:acq_req_vec[7]} 726
-  {tcb_wr_tracker:acq_req_vec[6]} 734
-  {tcb_wr_tracker:acq_req_vec[5]} 706
-  {tcb_wr_tracker:acq_req_vec[4]} 708
-  {tcb_wr_tracker:acq_req_vec[3]} 741
-  {tcb_wr_tracker:acq_req_vec[2]} 710
-  {tcb_wr_tracker:acq_req_vec[1]} 718
-  {tcb_wr_tracker:acq_req_vec[0]} 704
-  {tcb_wr_tracker:acq_lat_vec[31]} 605
-  {tcb_wr_tracker:acq_lat_vec[30]} 603
-  {tcb_wr_tracker:acq_lat_vec[29]} 603
+  {tcb_wr_tracker:acq_req_vec[23]} 712
+  {tcb_wr_tracker:acq_req_vec[22]} 737
+  {tcb_wr_tracker:acq_req_vec[21]} 735
+  {tcb_wr_tracker:acq_req_vec[20]} 739
+  {tcb_wr_tracker:acq_req_vec[19]} 726
+  {tcb_wr_tracker:acq_req_vec[18]} 740
+  {tcb_wr_tracker:acq_req_vec[17]} 722
+  {tcb_wr_tracker:acq_req_vec[16]} 729
+  {tcb_wr_tracker:acq_req_vec[15]} 747
+  {tcb_wr_tracker:acq_req_vec[14]} 720
+  {tcb_wr_tracker:acq_req_vec[13]} 693
+  {tcb_wr_tracker:acq_req_vec[12]} 683
+  {tcb_wr_tracker:acq_req_vec[11]} 718
+  {tcb_wr_tracker:acq_req_vec[10]} 737
+  {tcb_wr_tracker:acq_req_vec[9]} 726
+  {tcb_wr_tracker:acq_req_vec[8]} 704
+  {tcb_wr_tracker:acq_req_vec[7]} 701
+  {tcb_wr_tracker:acq_req_vec[6]} 721
+  {tcb_wr_tracker:acq_req_vec[5]} 705
+  {tcb_wr_tracker:acq_req_vec[4]} 705
+  {tcb_wr_tracker:acq_req_vec[3]} 729
+  {tcb_wr_tracker:acq_req_vec[2]} 727
+  {tcb_wr_tracker:acq_req_vec[1]} 740
+  {tcb_wr_tracker:acq_req_vec[0]} 714
+  {tcb_wr_tracker:acq_lat_vec[31]} 607
+  {tcb_wr_tracker:acq_lat_vec[30]} 600
+  {tcb_wr_tracker:acq_lat_vec[29]} 602
   {tcb_wr_tracker:acq_lat_vec[28]} 595
-  {tcb_wr_tracker:acq_lat_vec[27]} 618
-  {tcb_wr_tracker:acq_lat_vec[26]} 613
-  {tcb_wr_tracker:acq_lat_vec[25]} 602
-  {tcb_wr_tracker:acq_lat_vec[24]} 617
-  {tcb_wr_tracker:acq_lat_vec[23]} 615
-  {tcb_wr_tracker:acq_lat_vec[22]} 613
-  {tcb_wr_tracker:acq_lat_vec[21]} 608
-  {tcb_wr_tracker:acq_lat_vec[20]} 622
-  {tcb_wr_tracker:acq_lat_vec[19]} 612
-  {tcb_wr_tracker:acq_lat_vec[18]} 613
-  {tcb_wr_tracker:acq_lat_vec[17]} 609
+  {tcb_wr_tracker:acq_lat_vec[27]} 614
+  {tcb_wr_tracker:acq_lat_vec[26]} 614
+  {tcb_wr_tracker:acq_lat_vec[25]} 606
+  {tcb_wr_tracker:acq_lat_vec[24]} 614
+  {tcb_wr_tracker:acq_lat_vec[23]} 613
+  {tcb_wr_tracker:acq_lat_vec[22]} 622
+  {tcb_wr_tracker:acq_lat_vec[21]} 606
+  {tcb_wr_tracker:acq_lat_vec[20]} 615
+  {tcb_wr_tracker:acq_lat_vec[19]} 607
+  {tcb_wr_tracker:acq_lat_vec[18]} 614
+  {tcb_wr_tracker:acq_lat_vec[17]} 612
   {tcb_wr_tracker:acq_lat_vec[16]} 610
-  {tcb_wr_tracker:acq_lat_vec[15]} 613
-  {tcb_wr_tracker:acq_lat_vec[14]} 628
+  {tcb_wr_tracker:acq_lat_vec[15]} 615
+  {tcb_wr_tracker:acq_lat_vec[14]} 607
   {tcb_wr_tracker:acq_lat_vec[13]} 601
-  {tcb_wr_tracker:acq_lat_vec[12]} 590
-  {tcb_wr_tracker:acq_lat_vec[11]} 604
-  {tcb_wr_tracker:acq_lat_vec[10]} 610
-  {tcb_wr_tracker:acq_lat_vec[9]} 602
-  {tcb_wr_tracker:acq_lat_vec[8]} 617
-  {tcb_wr_tracker:acq_lat_vec[7]} 607
-  {tcb_wr_tracker:acq_lat_vec[6]} 601
-  {tcb_wr_tracker:acq_lat_vec[5]} 600
-  {tcb_wr_tracker:acq_lat_vec[4]} 597
-  {tcb_wr_tracker:acq_lat_vec[3]} 613
-  {tcb_wr_tracker:acq_lat_vec[2]} 606
-  {tcb_wr_tracker:acq_lat_vec[1]} 609
-  {tcb_wr_tracker:acq_lat_vec[0]} 625
+  {tcb_wr_tracker:acq_lat_vec[12]} 589
+  {tcb_wr_tracker:acq_lat_vec[11]} 603
+  {tcb_wr_tracker:acq_lat_vec[10]} 620
+  {tcb_wr_tracker:acq_lat_vec[9]} 601
+  {tcb_wr_tracker:acq_lat_vec[8]} 616
+  {tcb_wr_tracker:acq_lat_vec[7]} 605
+  {tcb_wr_tracker:acq_lat_vec[6]} 604
+  {tcb_wr_tracker:acq_lat_vec[5]} 599
+  {tcb_wr_tracker:acq_lat_vec[4]} 599
+  {tcb_wr_tracker:acq_lat_vec[3]} 616
+  {tcb_wr_tracker:acq_lat_vec[2]} 598
+  {tcb_wr_tracker:acq_lat_vec[1]} 613
+  {tcb_wr_tracker:acq_lat_vec[0]} 620
   {tcb_wr_tracker:acq_stream_bus[191]} 851
-  {tcb_wr_tracker:acq_stream_bus[190]} 816
-  {tcb_wr_tracker:acq_stream_bus[189]} 875
+  {tcb_wr_tracker:acq_stream_bus[190]} 815
+  {tcb_wr_tracker:acq_stream_bus[189]} 877
   {tcb_wr_tracker:acq_stream_bus[188]} 882
   {tcb_wr_tracker:acq_stream_bus[187]} 884
   {tcb_wr_tracker:acq_stream_bus[186]} 906
   {tcb_wr_tracker:acq_stream_bus[185]} 810
   {tcb_wr_tracker:acq_stream_bus[184]} 828
-  {tcb_wr_tracker:acq_stream_bus[183]} 798
+  {tcb_wr_tracker:acq_stream_bus[183]} 799
   {tcb_wr_tracker:acq_stream_bus[182]} 855
   {tcb_wr_tracker:acq_stream_bus[181]} 832
   {tcb_wr_tracker:acq_stream_bus[180]} 857
   {tcb_wr_tracker:acq_stream_bus[179]} 857
-  {tcb_wr_tracker:acq_stream_bus[178]} 842
-  {tcb_wr_tracker:acq_stream_bus[177]} 866
+  {tcb_wr_tracker:acq_stream_bus[178]} 841
+  {tcb_wr_tracker:acq_stream_bus[177]} 865
   {tcb_wr_tracker:acq_stream_bus[176]} 861
   {tcb_wr_tracker:acq_stream_bus[175]} 869
   {tcb_wr_tracker:acq_stream_bus[174]} 874
   {tcb_wr_tracker:acq_stream_bus[173]} 829
   {tcb_wr_tracker:acq_stream_bus[172]} 836
-  {tcb_wr_tracker:acq_stream_bus[171]} 846
+  {tcb_wr_tracker:acq_stream_bus[171]} 847
   {tcb_wr_tracker:acq_stream_bus[170]} 867
   {tcb_wr_tracker:acq_stream_bus[169]} 848
   {tcb_wr_tracker:acq_stream_bus[168]} 905
   {tcb_wr_tracker:acq_stream_bus[167]} 824
-  {tcb_wr_tracker:acq_stream_bus[166]} 814
+  {tcb_wr_tracker:acq_stream_bus[166]} 813
   {tcb_wr_tracker:acq_stream_bus[165]} 843
   {tcb_wr_tracker:acq_stream_bus[164]} 841
   {tcb_wr_tracker:acq_stream_bus[163]} 826
   {tcb_wr_tracker:acq_stream_bus[162]} 889
-  {tcb_wr_tracker:acq_stream_bus[161]} 801
+  {tcb_wr_tracker:acq_stream_bus[161]} 802
   {tcb_wr_tracker:acq_stream_bus[160]} 788
-  {tcb_wr_tracker:acq_stream_bus[159]} 824
+  {tcb_wr_tracker:acq_stream_bus[159]} 826
   {tcb_wr_tracker:acq_stream_bus[158]} 827
   {tcb_wr_tracker:acq_stream_bus[157]} 831
   {tcb_wr_tracker:acq_stream_bus[156]} 873
-  {tcb_wr_tracker:acq_stream_bus[155]} 848
-  {tcb_wr_tracker:acq_stream_bus[154]} 809
-  {tcb_wr_tracker:acq_stream_bus[153]} 857
+  {tcb_wr_tracker:acq_stream_bus[155]} 847
+  {tcb_wr_tracker:acq_stream_bus[154]} 808
+  {tcb_wr_tracker:acq_stream_bus[153]} 855
   {tcb_wr_tracker:acq_stream_bus[152]} 855
   {tcb_wr_tracker:acq_stream_bus[151]} 835
-  {tcb_wr_tracker:acq_stream_bus[150]} 847
+  {tcb_wr_tracker:acq_stream_bus[150]} 846
   {tcb_wr_tracker:acq_stream_bus[149]} 811
-  {tcb_wr_tracker:acq_stream_bus[148]} 791
+  {tcb_wr_tracker:acq_stream_bus[148]} 790
   {tcb_wr_tracker:acq_stream_bus[147]} 820
   {tcb_wr_tracker:acq_stream_bus[146]} 824
   {tcb_wr_tracker:acq_stream_bus[145]} 844
   {tcb_wr_tracker:acq_stream_bus[144]} 840
-  {tcb_wr_tracker:acq_stream_bus[143]} 844
+  {tcb_wr_tracker:acq_stream_bus[143]} 845
   {tcb_wr_tracker:acq_stream_bus[142]} 835
-  {tcb_wr_tracker:acq_stream_bus[141]} 862
-  {tcb_wr_tracker:acq_stream_bus[140]} 849
+  {tcb_wr_tracker:acq_stream_bus[141]} 863
+  {tcb_wr_tracker:acq_stream_bus[140]} 850
   {tcb_wr_tracker:acq_stream_bus[139]} 867
   {tcb_wr_tracker:acq_stream_bus[138]} 861
-  {tcb_wr_tracker:acq_stream_bus[137]} 825
-  {tcb_wr_tracker:acq_stream_bus[136]} 808
-  {tcb_wr_tracker:acq_stream_bus[135]} 836
+  {tcb_wr_tracker:acq_stream_bus[137]} 826
+  {tcb_wr_tracker:acq_stream_bus[136]} 811
+  {tcb_wr_tracker:acq_stream_bus[135]} 835
   {tcb_wr_tracker:acq_stream_bus[134]} 838
   {tcb_wr_tracker:acq_stream_bus[133]} 838
   {tcb_wr_tracker:acq_stream_bus[132]} 844
   {tcb_wr_tracker:acq_stream_bus[131]} 817
-  {tcb_wr_tracker:acq_stream_bus[130]} 805
-  {tcb_wr_tracker:acq_stream_bus[129]} 831
-  {tcb_wr_tracker:acq_stream_bus[128]} 844
+  {tcb_wr_tracker:acq_stream_bus[130]} 806
+  {tcb_wr_tracker:acq_stream_bus[129]} 830
+  {tcb_wr_tracker:acq_stream_bus[128]} 843
   {tcb_wr_tracker:acq_stream_bus[127]} 852
   {tcb_wr_tracker:acq_stream_bus[126]} 879
-  {tcb_wr_tracker:acq_stream_bus[125]} 839
+  {tcb_wr_tracker:acq_stream_bus[125]} 840
   {tcb_wr_tracker:acq_stream_bus[124]} 802
-  {tcb_wr_tracker:acq_stream_bus[123]} 825
+  {tcb_wr_tracker:acq_stream_bus[123]} 828
   {tcb_wr_tracker:acq_stream_bus[122]} 848
   {tcb_wr_tracker:acq_stream_bus[121]} 828
   {tcb_wr_tracker:acq_stream_bus[120]} 857
   {tcb_wr_tracker:acq_stream_bus[119]} 844
-  {tcb_wr_tracker:acq_stream_bus[118]} 792
+  {tcb_wr_tracker:acq_stream_bus[118]} 793
   {tcb_wr_tracker:acq_stream_bus[117]} 833
   {tcb_wr_tracker:acq_stream_bus[116]} 838
   {tcb_wr_tracker:acq_stream_bus[115]} 858
@@ -15338,32 +15300,32 @@ array set port_boundary {
   {tcb_wr_tracker:acq_stream_bus[110]} 856
   {tcb_wr_tracker:acq_stream_bus[109]} 839
   {tcb_wr_tracker:acq_stream_bus[108]} 899
-  {tcb_wr_tracker:acq_stream_bus[107]} 840
+  {tcb_wr_tracker:acq_stream_bus[107]} 841
   {tcb_wr_tracker:acq_stream_bus[106]} 786
-  {tcb_wr_tracker:acq_stream_bus[105]} 848
+  {tcb_wr_tracker:acq_stream_bus[105]} 850
   {tcb_wr_tracker:acq_stream_bus[104]} 850
   {tcb_wr_tracker:acq_stream_bus[103]} 852
   {tcb_wr_tracker:acq_stream_bus[102]} 857
   {tcb_wr_tracker:acq_stream_bus[101]} 818
   {tcb_wr_tracker:acq_stream_bus[100]} 821
-  {tcb_wr_tracker:acq_stream_bus[99]} 807
+  {tcb_wr_tracker:acq_stream_bus[99]} 806
   {tcb_wr_tracker:acq_stream_bus[98]} 821
-  {tcb_wr_tracker:acq_stream_bus[97]} 801
+  {tcb_wr_tracker:acq_stream_bus[97]} 802
   {tcb_wr_tracker:acq_stream_bus[96]} 854
   {tcb_wr_tracker:acq_stream_bus[95]} 858
-  {tcb_wr_tracker:acq_stream_bus[94]} 842
-  {tcb_wr_tracker:acq_stream_bus[93]} 873
+  {tcb_wr_tracker:acq_stream_bus[94]} 844
+  {tcb_wr_tracker:acq_stream_bus[93]} 875
   {tcb_wr_tracker:acq_stream_bus[92]} 889
   {tcb_wr_tracker:acq_stream_bus[91]} 873
   {tcb_wr_tracker:acq_stream_bus[90]} 874
-  {tcb_wr_tracker:acq_stream_bus[89]} 826
-  {tcb_wr_tracker:acq_stream_bus[88]} 821
-  {tcb_wr_tracker:acq_stream_bus[87]} 831
+  {tcb_wr_tracker:acq_stream_bus[89]} 825
+  {tcb_wr_tracker:acq_stream_bus[88]} 822
+  {tcb_wr_tracker:acq_stream_bus[87]} 830
   {tcb_wr_tracker:acq_stream_bus[86]} 844
   {tcb_wr_tracker:acq_stream_bus[85]} 830
   {tcb_wr_tracker:acq_stream_bus[84]} 865
   {tcb_wr_tracker:acq_stream_bus[83]} 825
-  {tcb_wr_tracker:acq_stream_bus[82]} 815
+  {tcb_wr_tracker:acq_stream_bus[82]} 816
   {tcb_wr_tracker:acq_stream_bus[81]} 838
   {tcb_wr_tracker:acq_stream_bus[80]} 856
   {tcb_wr_tracker:acq_stream_bus[79]} 860
@@ -15374,27 +15336,27 @@ array set port_boundary {
   {tcb_wr_tracker:acq_stream_bus[74]} 856
   {tcb_wr_tracker:acq_stream_bus[73]} 837
   {tcb_wr_tracker:acq_stream_bus[72]} 884
-  {tcb_wr_tracker:acq_stream_bus[71]} 816
+  {tcb_wr_tracker:acq_stream_bus[71]} 818
   {tcb_wr_tracker:acq_stream_bus[70]} 782
-  {tcb_wr_tracker:acq_stream_bus[69]} 848
+  {tcb_wr_tracker:acq_stream_bus[69]} 849
   {tcb_wr_tracker:acq_stream_bus[68]} 829
   {tcb_wr_tracker:acq_stream_bus[67]} 853
   {tcb_wr_tracker:acq_stream_bus[66]} 866
   {tcb_wr_tracker:acq_stream_bus[65]} 802
-  {tcb_wr_tracker:acq_stream_bus[64]} 825
-  {tcb_wr_tracker:acq_stream_bus[63]} 832
+  {tcb_wr_tracker:acq_stream_bus[64]} 823
+  {tcb_wr_tracker:acq_stream_bus[63]} 830
   {tcb_wr_tracker:acq_stream_bus[62]} 835
   {tcb_wr_tracker:acq_stream_bus[61]} 837
   {tcb_wr_tracker:acq_stream_bus[60]} 854
-  {tcb_wr_tracker:acq_stream_bus[59]} 814
-  {tcb_wr_tracker:acq_stream_bus[58]} 780
-  {tcb_wr_tracker:acq_stream_bus[57]} 828
+  {tcb_wr_tracker:acq_stream_bus[59]} 815
+  {tcb_wr_tracker:acq_stream_bus[58]} 779
+  {tcb_wr_tracker:acq_stream_bus[57]} 829
   {tcb_wr_tracker:acq_stream_bus[56]} 828
-  {tcb_wr_tracker:acq_stream_bus[55]} 836
+  {tcb_wr_tracker:acq_stream_bus[55]} 837
   {tcb_wr_tracker:acq_stream_bus[54]} 859
-  {tcb_wr_tracker:acq_stream_bus[53]} 819
-  {tcb_wr_tracker:acq_stream_bus[52]} 841
-  {tcb_wr_tracker:acq_stream_bus[51]} 833
+  {tcb_wr_tracker:acq_stream_bus[53]} 820
+  {tcb_wr_tracker:acq_stream_bus[52]} 842
+  {tcb_wr_tracker:acq_stream_bus[51]} 835
   {tcb_wr_tracker:acq_stream_bus[50]} 836
   {tcb_wr_tracker:acq_stream_bus[49]} 833
   {tcb_wr_tracker:acq_stream_bus[48]} 872
@@ -15404,63 +15366,63 @@ array set port_boundary {
   {tcb_wr_tracker:acq_stream_bus[44]} 813
   {tcb_wr_tracker:acq_stream_bus[43]} 835
   {tcb_wr_tracker:acq_stream_bus[42]} 865
-  {tcb_wr_tracker:acq_stream_bus[41]} 822
+  {tcb_wr_tracker:acq_stream_bus[41]} 823
   {tcb_wr_tracker:acq_stream_bus[40]} 786
-  {tcb_wr_tracker:acq_stream_bus[39]} 831
+  {tcb_wr_tracker:acq_stream_bus[39]} 830
   {tcb_wr_tracker:acq_stream_bus[38]} 812
   {tcb_wr_tracker:acq_stream_bus[37]} 835
   {tcb_wr_tracker:acq_stream_bus[36]} 851
   {tcb_wr_tracker:acq_stream_bus[35]} 801
-  {tcb_wr_tracker:acq_stream_bus[34]} 783
-  {tcb_wr_tracker:acq_stream_bus[33]} 828
-  {tcb_wr_tracker:acq_stream_bus[32]} 829
-  {tcb_wr_tracker:acq_stream_bus[31]} 834
+  {tcb_wr_tracker:acq_stream_bus[34]} 785
+  {tcb_wr_tracker:acq_stream_bus[33]} 829
+  {tcb_wr_tracker:acq_stream_bus[32]} 828
+  {tcb_wr_tracker:acq_stream_bus[31]} 833
   {tcb_wr_tracker:acq_stream_bus[30]} 860
-  {tcb_wr_tracker:acq_stream_bus[29]} 806
+  {tcb_wr_tracker:acq_stream_bus[29]} 805
   {tcb_wr_tracker:acq_stream_bus[28]} 810
-  {tcb_wr_tracker:acq_stream_bus[27]} 835
-  {tcb_wr_tracker:acq_stream_bus[26]} 832
+  {tcb_wr_tracker:acq_stream_bus[27]} 833
+  {tcb_wr_tracker:acq_stream_bus[26]} 833
   {tcb_wr_tracker:acq_stream_bus[25]} 839
   {tcb_wr_tracker:acq_stream_bus[24]} 843
   {tcb_wr_tracker:acq_stream_bus[23]} 824
-  {tcb_wr_tracker:acq_stream_bus[22]} 790
+  {tcb_wr_tracker:acq_stream_bus[22]} 791
   {tcb_wr_tracker:acq_stream_bus[21]} 813
   {tcb_wr_tracker:acq_stream_bus[20]} 830
-  {tcb_wr_tracker:acq_stream_bus[19]} 837
+  {tcb_wr_tracker:acq_stream_bus[19]} 836
   {tcb_wr_tracker:acq_stream_bus[18]} 866
-  {tcb_wr_tracker:acq_stream_bus[17]} 802
-  {tcb_wr_tracker:acq_stream_bus[16]} 815
-  {tcb_wr_tracker:acq_stream_bus[15]} 814
+  {tcb_wr_tracker:acq_stream_bus[17]} 803
+  {tcb_wr_tracker:acq_stream_bus[16]} 816
+  {tcb_wr_tracker:acq_stream_bus[15]} 812
   {tcb_wr_tracker:acq_stream_bus[14]} 817
   {tcb_wr_tracker:acq_stream_bus[13]} 836
   {tcb_wr_tracker:acq_stream_bus[12]} 842
   {tcb_wr_tracker:acq_stream_bus[11]} 804
-  {tcb_wr_tracker:acq_stream_bus[10]} 795
-  {tcb_wr_tracker:acq_stream_bus[9]} 806
+  {tcb_wr_tracker:acq_stream_bus[10]} 794
+  {tcb_wr_tracker:acq_stream_bus[9]} 804
   {tcb_wr_tracker:acq_stream_bus[8]} 818
-  {tcb_wr_tracker:acq_stream_bus[7]} 803
+  {tcb_wr_tracker:acq_stream_bus[7]} 802
   {tcb_wr_tracker:acq_stream_bus[6]} 847
-  {tcb_wr_tracker:acq_stream_bus[5]} 818
-  {tcb_wr_tracker:acq_stream_bus[4]} 784
-  {tcb_wr_tracker:acq_stream_bus[3]} 809
-  {tcb_wr_tracker:acq_stream_bus[2]} 827
+  {tcb_wr_tracker:acq_stream_bus[5]} 817
+  {tcb_wr_tracker:acq_stream_bus[4]} 783
+  {tcb_wr_tracker:acq_stream_bus[3]} 808
+  {tcb_wr_tracker:acq_stream_bus[2]} 826
   {tcb_wr_tracker:acq_stream_bus[1]} 808
   {tcb_wr_tracker:acq_stream_bus[0]} 837
-  tcb_wr_tracker:acq_pick_valid 773
-  {tcb_wr_tracker:acq_pick_idx[4]} 937
-  {tcb_wr_tracker:acq_pick_idx[3]} 966
-  {tcb_wr_tracker:acq_pick_idx[2]} 892
-  {tcb_wr_tracker:acq_pick_idx[1]} 873
-  {tcb_wr_tracker:acq_pick_idx[0]} 862
-  tcb_wr_tracker:acq_pick_ready 1669
-  tcb_wr_tracker:m_acq_valid 1286
-  tcb_wr_tracker:m_acq_ready 1231
+  tcb_wr_tracker:acq_pick_valid 761
+  {tcb_wr_tracker:acq_pick_idx[4]} 968
+  {tcb_wr_tracker:acq_pick_idx[3]} 908
+  {tcb_wr_tracker:acq_pick_idx[2]} 888
+  {tcb_wr_tracker:acq_pick_idx[1]} 884
+  {tcb_wr_tracker:acq_pick_idx[0]} 833
+  tcb_wr_tracker:acq_pick_ready 1650
+  tcb_wr_tracker:m_acq_valid 1285
+  tcb_wr_tracker:m_acq_ready 1203
   tcb_wr_tracker:m_acq_op 1111
-  {tcb_wr_tracker:m_acq_idx[4]} 395
-  {tcb_wr_tracker:m_acq_idx[3]} 402
-  {tcb_wr_tracker:m_acq_idx[2]} 403
-  {tcb_wr_tracker:m_acq_idx[1]} 342
-  {tcb_wr_tracker:m_acq_idx[0]} 343
+  {tcb_wr_tracker:m_acq_idx[4]} 425
+  {tcb_wr_tracker:m_acq_idx[3]} 392
+  {tcb_wr_tracker:m_acq_idx[2]} 397
+  {tcb_wr_tracker:m_acq_idx[1]} 341
+  {tcb_wr_tracker:m_acq_idx[0]} 342
   {tcb_wr_tracker:m_acq_addr[41]} 1111
   {tcb_wr_tracker:m_acq_addr[40]} 1111
   {tcb_wr_tracker:m_acq_addr[39]} 1111
@@ -15503,70 +15465,70 @@ array set port_boundary {
   {tcb_wr_tracker:m_acq_addr[2]} 1110
   {tcb_wr_tracker:m_acq_addr[1]} 1110
   {tcb_wr_tracker:m_acq_addr[0]} 1110
-  tcb_wr_tracker:m_acq_latency 464
-  tcb_wr_tracker:m_rel_valid 1114
-  tcb_wr_tracker:m_rel_ready 1684
-  {tcb_wr_tracker:m_rel_op[1]} 715
-  {tcb_wr_tracker:m_rel_op[0]} 721
-  {tcb_wr_tracker:m_rel_idx[4]} 687
-  {tcb_wr_tracker:m_rel_idx[3]} 653
-  {tcb_wr_tracker:m_rel_idx[2]} 658
-  {tcb_wr_tracker:m_rel_idx[1]} 616
-  {tcb_wr_tracker:m_rel_idx[0]} 627
+  tcb_wr_tracker:m_acq_latency 460
+  tcb_wr_tracker:m_rel_valid 1115
+  tcb_wr_tracker:m_rel_ready 1683
+  {tcb_wr_tracker:m_rel_op[1]} 720
+  {tcb_wr_tracker:m_rel_op[0]} 725
+  {tcb_wr_tracker:m_rel_idx[4]} 697
+  {tcb_wr_tracker:m_rel_idx[3]} 643
+  {tcb_wr_tracker:m_rel_idx[2]} 644
+  {tcb_wr_tracker:m_rel_idx[1]} 602
+  {tcb_wr_tracker:m_rel_idx[0]} 610
   tcb_wr_tracker:m_rel_addr 1168
   tcb_wr_tracker:m_rel_be 949
-  {tcb_wr_tracker:s_rsp0_idx[4]} 936
-  {tcb_wr_tracker:s_rsp0_idx[3]} 934
-  {tcb_wr_tracker:s_rsp0_idx[2]} 934
-  {tcb_wr_tracker:s_rsp0_idx[1]} 937
-  {tcb_wr_tracker:s_rsp0_idx[0]} 933
-  {tcb_wr_tracker:s_rsp1_idx[4]} 938
+  {tcb_wr_tracker:s_rsp0_idx[4]} 929
+  {tcb_wr_tracker:s_rsp0_idx[3]} 944
+  {tcb_wr_tracker:s_rsp0_idx[2]} 926
+  {tcb_wr_tracker:s_rsp0_idx[1]} 922
+  {tcb_wr_tracker:s_rsp0_idx[0]} 937
+  {tcb_wr_tracker:s_rsp1_idx[4]} 931
   {tcb_wr_tracker:s_rsp1_idx[3]} 940
-  {tcb_wr_tracker:s_rsp1_idx[2]} 941
-  {tcb_wr_tracker:s_rsp1_idx[1]} 938
-  {tcb_wr_tracker:s_rsp1_idx[0]} 942
-  {tcb_wr_tracker:s_dat_idx[4]} 968
-  {tcb_wr_tracker:s_dat_idx[3]} 972
-  {tcb_wr_tracker:s_dat_idx[2]} 972
-  {tcb_wr_tracker:s_dat_idx[1]} 965
-  {tcb_wr_tracker:s_dat_idx[0]} 969
-  tcb_wr_tracker:s_dat_err 998
-  tcb_wr_tracker:s_tmo_valid 1202
-  {tcb_wr_tracker:s_tmo_idx[4]} 1015
-  {tcb_wr_tracker:s_tmo_idx[3]} 1034
-  {tcb_wr_tracker:s_tmo_idx[2]} 1022
-  {tcb_wr_tracker:s_tmo_idx[1]} 1000
-  {tcb_wr_tracker:s_tmo_idx[0]} 1001
-  tcb_wr_tracker:s_fill_done_valid 1031
-  {tcb_wr_tracker:s_fill_done_idx[4]} 1017
+  {tcb_wr_tracker:s_rsp1_idx[2]} 924
+  {tcb_wr_tracker:s_rsp1_idx[1]} 927
+  {tcb_wr_tracker:s_rsp1_idx[0]} 936
+  {tcb_wr_tracker:s_dat_idx[4]} 963
+  {tcb_wr_tracker:s_dat_idx[3]} 959
+  {tcb_wr_tracker:s_dat_idx[2]} 961
+  {tcb_wr_tracker:s_dat_idx[1]} 968
+  {tcb_wr_tracker:s_dat_idx[0]} 967
+  tcb_wr_tracker:s_dat_err 999
+  tcb_wr_tracker:s_tmo_valid 1237
+  {tcb_wr_tracker:s_tmo_idx[4]} 1031
+  {tcb_wr_tracker:s_tmo_idx[3]} 1003
+  {tcb_wr_tracker:s_tmo_idx[2]} 1027
+  {tcb_wr_tracker:s_tmo_idx[1]} 994
+  {tcb_wr_tracker:s_tmo_idx[0]} 1007
+  tcb_wr_tracker:s_fill_done_valid 1026
+  {tcb_wr_tracker:s_fill_done_idx[4]} 1020
   {tcb_wr_tracker:s_fill_done_idx[3]} 1023
-  {tcb_wr_tracker:s_fill_done_idx[2]} 1027
-  {tcb_wr_tracker:s_fill_done_idx[1]} 1008
-  {tcb_wr_tracker:s_fill_done_idx[0]} 1007
-  tcb_wr_tracker:m_copy_valid 1056
-  tcb_wr_tracker:m_copy_ready 1604
-  tcb_wr_tracker:m_copy_slot_free 306
+  {tcb_wr_tracker:s_fill_done_idx[2]} 1016
+  {tcb_wr_tracker:s_fill_done_idx[1]} 1030
+  {tcb_wr_tracker:s_fill_done_idx[0]} 1022
+  tcb_wr_tracker:m_copy_valid 987
+  tcb_wr_tracker:m_copy_ready 1564
+  tcb_wr_tracker:m_copy_slot_free 308
   {tcb_wr_tracker:m_copy_src[4]} 947
   {tcb_wr_tracker:m_copy_src[3]} 944
-  {tcb_wr_tracker:m_copy_src[2]} 943
-  {tcb_wr_tracker:m_copy_src[1]} 974
+  {tcb_wr_tracker:m_copy_src[2]} 945
+  {tcb_wr_tracker:m_copy_src[1]} 975
   {tcb_wr_tracker:m_copy_src[0]} 945
   {tcb_wr_tracker:m_copy_dst[4]} 1160
-  {tcb_wr_tracker:m_copy_dst[3]} 1159
+  {tcb_wr_tracker:m_copy_dst[3]} 1157
   {tcb_wr_tracker:m_copy_dst[2]} 1157
   {tcb_wr_tracker:m_copy_dst[1]} 1157
   {tcb_wr_tracker:m_copy_dst[0]} 1157
   tcb_wr_tracker:m_copy_mask 1168
   tcb_wr_tracker:s_copy_done_valid 1110
   tcb_wr_tracker:s_copy_done_dst 1110
-  tcb_wr_tracker:m_aexe_valid 994
-  {tcb_wr_tracker:m_aexe_idx[4]} 680
-  {tcb_wr_tracker:m_aexe_idx[3]} 686
-  {tcb_wr_tracker:m_aexe_idx[2]} 666
+  tcb_wr_tracker:m_aexe_valid 987
+  {tcb_wr_tracker:m_aexe_idx[4]} 679
+  {tcb_wr_tracker:m_aexe_idx[3]} 684
+  {tcb_wr_tracker:m_aexe_idx[2]} 665
   {tcb_wr_tracker:m_aexe_idx[1]} 680
-  {tcb_wr_tracker:m_aexe_idx[0]} 669
+  {tcb_wr_tracker:m_aexe_idx[0]} 668
   {tcb_wr_tracker:m_aexe_opnd[2]} 965
-  {tcb_wr_tracker:m_aexe_opnd[1]} 994
+  {tcb_wr_tracker:m_aexe_opnd[1]} 995
   {tcb_wr_tracker:m_aexe_opnd[0]} 975
   tcb_wr_tracker:m_aexe_armed 423
   tcb_wr_tracker:m_afail_valid 1082
@@ -15574,36 +15536,36 @@ array set port_boundary {
   {tcb_wr_tracker:m_afail_opnd[1]} 1101
   {tcb_wr_tracker:m_afail_opnd[0]} 1101
   tcb_wr_tracker:s_aexe_done_valid 1073
-  {tcb_wr_tracker:s_aexe_done_idx[4]} 1079
-  {tcb_wr_tracker:s_aexe_done_idx[3]} 1034
-  {tcb_wr_tracker:s_aexe_done_idx[2]} 1070
-  {tcb_wr_tracker:s_aexe_done_idx[1]} 1055
-  {tcb_wr_tracker:s_aexe_done_idx[0]} 1043
-  {tcb_wr_tracker:s_snp_idx[4]} 1054
-  {tcb_wr_tracker:s_snp_idx[3]} 997
-  {tcb_wr_tracker:s_snp_idx[2]} 1007
-  {tcb_wr_tracker:s_snp_idx[1]} 1031
-  {tcb_wr_tracker:s_snp_idx[0]} 1021
-  tcb_wr_tracker:s_snp_data 1901
-  {tcb_wr_tracker:s_snp_slot[4]} 1872
-  {tcb_wr_tracker:s_snp_slot[3]} 1891
-  {tcb_wr_tracker:s_snp_slot[2]} 1891
-  {tcb_wr_tracker:s_snp_slot[1]} 1891
-  {tcb_wr_tracker:s_snp_slot[0]} 1891
-  tcb_wr_tracker:m_loss_valid 757
-  {tcb_wr_tracker:m_loss_stream[5]} 953
-  {tcb_wr_tracker:m_loss_stream[4]} 953
-  {tcb_wr_tracker:m_loss_stream[3]} 961
-  {tcb_wr_tracker:m_loss_stream[2]} 962
-  {tcb_wr_tracker:m_loss_stream[1]} 951
-  {tcb_wr_tracker:m_loss_stream[0]} 949
+  {tcb_wr_tracker:s_aexe_done_idx[4]} 1080
+  {tcb_wr_tracker:s_aexe_done_idx[3]} 1062
+  {tcb_wr_tracker:s_aexe_done_idx[2]} 1065
+  {tcb_wr_tracker:s_aexe_done_idx[1]} 1057
+  {tcb_wr_tracker:s_aexe_done_idx[0]} 1057
+  {tcb_wr_tracker:s_snp_idx[4]} 1081
+  {tcb_wr_tracker:s_snp_idx[3]} 1058
+  {tcb_wr_tracker:s_snp_idx[2]} 1034
+  {tcb_wr_tracker:s_snp_idx[1]} 1022
+  {tcb_wr_tracker:s_snp_idx[0]} 1024
+  tcb_wr_tracker:s_snp_data 1927
+  {tcb_wr_tracker:s_snp_slot[4]} 1886
+  {tcb_wr_tracker:s_snp_slot[3]} 1893
+  {tcb_wr_tracker:s_snp_slot[2]} 1894
+  {tcb_wr_tracker:s_snp_slot[1]} 1894
+  {tcb_wr_tracker:s_snp_slot[0]} 1894
+  tcb_wr_tracker:m_loss_valid 754
+  {tcb_wr_tracker:m_loss_stream[5]} 949
+  {tcb_wr_tracker:m_loss_stream[4]} 949
+  {tcb_wr_tracker:m_loss_stream[3]} 936
+  {tcb_wr_tracker:m_loss_stream[2]} 929
+  {tcb_wr_tracker:m_loss_stream[1]} 935
+  {tcb_wr_tracker:m_loss_stream[0]} 944
   tcb_wr_tracker:m_err_set_valid 1063
   {tcb_wr_tracker:m_err_set_stream[5]} 1073
   {tcb_wr_tracker:m_err_set_stream[4]} 1078
   {tcb_wr_tracker:m_err_set_stream[3]} 1082
-  {tcb_wr_tracker:m_err_set_stream[2]} 1071
+  {tcb_wr_tracker:m_err_set_stream[2]} 1072
   {tcb_wr_tracker:m_err_set_stream[1]} 1073
-  {tcb_wr_tracker:m_err_set_stream[0]} 1074
+  {tcb_wr_tracker:m_err_set_stream[0]} 1072
   {tcb_wr_tracker:m_err_type[3]} 1121
   {tcb_wr_tracker:m_err_type[2]} 1100
   {tcb_wr_tracker:m_err_type[1]} 1121
