@@ -48,12 +48,12 @@ layout flow with ``TMPDIR=/tmp``, because it can stop at start-up when
 Synthesis results
 -----------------
 
-The 128/128 run was made on 2026-12-23 on the RTL of commit 73c0d79 (the RTL
-is unchanged since, but for a comment), with ``SYN_JOBS=4`` on eight cores,
-beside ``make budgets``, and took 9 minutes from the start of mapping to the
-end of timing. The 32/32 run was made on the same day on the same RTL, and
+Both runs were made on 2026-12-24 on the RTL of commit 6e23206. The
+128/128 run took 11 minutes from the start of mapping to the end of timing,
+with ``SYN_JOBS=3`` on eight cores beside ``make budgets``. The 32/32 run
 timed the netlists that ``make budgets`` had mapped with ``SYN_JOBS=4``.
-Neither has a port-to-port path. Each unit's own Yosys time is printed by ``make synth``.
+Neither has a port-to-port path. Each unit's own Yosys time is printed by
+``make synth``.
 
 .. list-table:: Cells and worst setup slack per unit at 2.22 ns, slow corner
    :header-rows: 1
@@ -65,135 +65,89 @@ Neither has a port-to-port path. Each unit's own Yosys time is printed by ``make
      - Cells, 32/32
      - Slack, 32/32
    * - ``tcb_wr_tracker``
-     - 219,241
-     - +225.0 ps
-     - 54,299
-     - +531.3 ps
+     - 218,324
+     - +100.2 ps
+     - 55,190
+     - +506.2 ps
    * - ``tcb_rd_tracker``
-     - 133,327
-     - +145.8 ps
-     - 27,060
-     - +645.5 ps
+     - 133,431
+     - +132.9 ps
+     - 27,053
+     - +614.4 ps
    * - ``tcb_order``
      - 131,491
-     - +415.0 ps
-     - 96,316
-     - +484.2 ps
+     - +415.3 ps
+     - 96,455
+     - +405.2 ps
    * - ``tcb_conflict_cam``
-     - 111,150
-     - +891.5 ps
-     - 28,369
-     - +1,125.6 ps
+     - 112,937
+     - +833.5 ps
+     - 28,313
+     - +1,165.4 ps
    * - ``tcb_ingress``
-     - 81,151
-     - +328.3 ps
-     - 32,170
-     - +452.1 ps
+     - 94,812
+     - +287.0 ps
+     - 45,425
+     - +580.0 ps
    * - ``tcb_rd_return``
      - 55,771
      - +307.9 ps
      - 18,802
-     - +588.9 ps
+     - +431.9 ps
    * - ``tcb_fabric_if``
-     - 53,038 and 2 macros
-     - +236.2 ps
-     - 32,320
-     - +565.3 ps
+     - 53,019 and 2 macros
+     - +148.7 ps
+     - 32,276
+     - +636.7 ps
    * - ``tcb_qos_arb``
      - 50,124
-     - +213.3 ps
+     - +183.2 ps
      - 18,853
-     - +532.8 ps
+     - +509.4 ps
    * - ``tcb_line_buffer``
      - 32,857 and 16 macros
-     - +333.3 ps
+     - +138.9 ps
      - 32,618 and 16 macros
-     - +760.6 ps
+     - +793.4 ps
    * - ``tcb_atomic``
-     - 19,533
-     - +436.7 ps
-     - 19,573
-     - +413.1 ps
+     - 19,799
+     - +396.5 ps
+     - 19,553
+     - +426.3 ps
    * - ``tcb_csr``
-     - 16,034
-     - +567.1 ps
-     - 16,034
-     - +532.2 ps
+     - 3,697
+     - +537.1 ps
+     - 3,695
+     - +562.3 ps
    * - ``tcb_progress``
-     - 13,259
-     - +1,205.9 ps
-     - 13,263
-     - +1,236.2 ps
+     - 13,255
+     - +1,238.4 ps
+     - 13,277
+     - +1,220.2 ps
    * - ``tcb_snoop``
      - 726
-     - +982.2 ps
-     - 349
-     - +1,148.1 ps
+     - +966.4 ps
+     - 348
+     - +1,113.9 ps
    * - Top-level glue
      - 25
      -
      - 25
      -
    * - Total
-     - 917,727
-     - +145.8 ps
-     - 390,051
-     - +413.1 ps
+     - 920,268
+     - +100.2 ps
+     - 391,883
+     - +405.2 ps
 
-.. list-table:: Ten worst endpoints at 128/128
-   :header-rows: 1
-   :widths: 6 14 36 44
-
-   * - #
-     - Slack
-     - Startpoint
-     - Endpoint
-   * - 1
-     - +145.8 ps
-     - ``u_ingress/u_rsplit.class_reg[1]``
-     - ``u_rd_tracker/class_held_reg[6]``
-   * - 2
-     - +170.5 ps
-     - ``u_wr_tracker/tick_reg[6]``
-     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[127]``
-   * - 3
-     - +170.8 ps
-     - ``u_wr_tracker/tick_reg[6]``
-     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[125]``
-   * - 4
-     - +171.9 ps
-     - ``u_ingress/u_rsplit.class_reg[1]``
-     - ``u_rd_tracker/class_held_reg[22]``
-   * - 5
-     - +173.3 ps
-     - ``u_ingress/u_rsplit.class_reg[1]``
-     - ``u_rd_tracker/class_held_reg[5]``
-   * - 6
-     - +178.2 ps
-     - ``u_wr_tracker/tick_reg[6]``
-     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[126]``
-   * - 7
-     - +181.1 ps
-     - ``u_ingress/u_rsplit.class_reg[1]``
-     - ``u_rd_tracker/class_held_reg[7]``
-   * - 8
-     - +190.3 ps
-     - ``u_ingress/u_rsplit.class_reg[1]``
-     - ``u_rd_tracker/class_held_reg[14]``
-   * - 9
-     - +200.5 ps
-     - ``u_wr_tracker/tick_reg[6]``
-     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[119]``
-   * - 10
-     - +203.6 ps
-     - ``u_wr_tracker/tick_reg[6]``
-     - ``u_rd_tracker/u_rel_pick.u_pick.upper_reg[123]``
-
-At 128/128, six of the ten worst paths run from the ingress's read split
-class register to the read tracker's held classes, and four from the write tracker's window tick count to the read
-tracker's release pick. At 32/32 the eight worst of the ten run from the line
-buffer's write array read data to the atomic unit's write data register, and
-the worst is +413.1 ps.
+At 128/128 the ten worst paths run inside the write tracker, from its window
+tick count (``tick_reg[1]``) to the ownership registers of ten entries
+(+100.2 to +132.1 ps), through the copy offer, the line buffer's release-read
+ready and the fabric interface's write release ready. At 32/32
+the worst run between the ordering engine's stream contexts, from one
+stream's issue or commit request register to another stream's fetch
+register (+405.2 ps), and from the line buffer's write array read data to
+the atomic unit's write data register (+426.3 ps).
 
 
 Single units
@@ -247,15 +201,14 @@ to 200 ps per port (``BUDGET_CAP``), and places every port in the middle of
 its remaining window. The times are whole picoseconds, and the generator
 checks every constraint on the rounded table.
 
-The largest common slack for the RTL of commit 5b2b49c is 82.9 ps per port.
+The largest common slack for the RTL of commit 6e23206 is 106.5 ps per port.
 It is set by one loop of the release path: the write tracker's copy offer
-(``m_copy_valid``, 973.6 ps from its register) through the line buffer's
+(``m_copy_valid``, 879.6 ps from its register) through the line buffer's
 release-read ready and the fabric interface's write release ready back to the
-write tracker's release state. The next paths to bind, at 85 to 92 ps per
-port, are the stream map lookups from the AXI IDs through the ingress and the
-CSR block back to the ingress, the read-side twin of the release loop, and the
-ordering engine's oldest vector through the write tracker's pass vector and
-the engine's fence vector to the read tracker.
+write tracker's release state. The next paths to bind are the read-side twin
+of that loop, which ends in the read tracker's release pick (115 ps per port),
+and the progress monitor's ordered mode through the ordering engine's issue
+vector and the write tracker's issue advance back to the engine (119 ps).
 
 ``make budgets`` then checks the table with ``syn/port_check.tcl``, which
 reads the whole design again and fails when a unit port that connects to a
@@ -263,7 +216,7 @@ bridge port or lies on a timed path has no maximum delay, or when any entry
 is not a time (``make budgets-check BUDGET_TABLE=<file>`` checks any table).
 Last, it times every unit netlist alone with its budgets and fails on
 negative slack. The committed table comes from the layout synthesis of the
-RTL at commit 5b2b49c, in which the whole design has +413.1 ps, and the table
+RTL at commit 6e23206, in which the whole design has +405.2 ps, and the table
 below from the same run. The columns split each unit's paths into those from
 an input to an output without a register, from an input to a register, and
 from a register to an output.
@@ -278,75 +231,74 @@ from a register to an output.
      - Input to register
      - Register to output
    * - ``tcb_wr_tracker``
-     - +82.4 ps
-     - +184.7 ps
-     - +84.7 ps
-     - +82.4 ps
+     - +106.2 ps
+     - +238.2 ps
+     - +106.2 ps
+     - +107.4 ps
    * - ``tcb_rd_tracker``
-     - +88.5 ps
-     - +272.4 ps
-     - +88.5 ps
-     - +235.1 ps
+     - +115.7 ps
+     - +336.0 ps
+     - +115.7 ps
+     - +226.1 ps
    * - ``tcb_ingress``
-     - +85.5 ps
-     - +170.0 ps
-     - +85.5 ps
-     - +272.1 ps
+     - +270.1 ps
+     - +270.1 ps
+     - +299.9 ps
+     - +273.1 ps
    * - ``tcb_order``
-     - +94.0 ps
-     - +184.8 ps
-     - +116.1 ps
-     - +94.0 ps
+     - +119.3 ps
+     - +239.7 ps
+     - +119.3 ps
+     - +127.0 ps
    * - ``tcb_conflict_cam``
-     - +267.1 ps
+     - +241.4 ps
      - none
-     - +522.1 ps
-     - +267.1 ps
+     - +530.1 ps
+     - +241.4 ps
    * - ``tcb_qos_arb``
-     - +135.7 ps
+     - +160.4 ps
      - none
-     - +135.7 ps
-     - +136.3 ps
+     - +160.4 ps
+     - +161.0 ps
    * - ``tcb_rd_return``
-     - +153.0 ps
+     - +136.1 ps
      - none
-     - +226.4 ps
-     - +153.0 ps
+     - +136.1 ps
+     - +145.0 ps
    * - ``tcb_atomic``
-     - +179.5 ps
-     - +244.8 ps
-     - +179.5 ps
+     - +180.5 ps
+     - +248.8 ps
+     - +180.5 ps
      - +278.6 ps
    * - ``tcb_csr``
-     - +139.7 ps
-     - +170.2 ps
-     - +139.7 ps
-     - +139.7 ps
+     - +133.0 ps
+     - +400.0 ps
+     - +133.0 ps
+     - +133.4 ps
    * - ``tcb_fabric_if``
-     - +141.6 ps
-     - +166.5 ps
-     - +203.4 ps
-     - +141.6 ps
+     - +159.9 ps
+     - +212.4 ps
+     - +267.9 ps
+     - +159.9 ps
    * - ``tcb_line_buffer``
-     - +122.1 ps
-     - +164.1 ps
-     - +125.5 ps
-     - +122.1 ps
+     - +124.1 ps
+     - +213.1 ps
+     - +128.5 ps
+     - +124.1 ps
    * - ``tcb_progress``
-     - +116.8 ps
+     - +119.6 ps
      - none
-     - +611.5 ps
-     - +116.8 ps
+     - +603.5 ps
+     - +119.6 ps
    * - ``tcb_snoop``
-     - +268.9 ps
-     - +400.1 ps
-     - +268.9 ps
-     - +414.5 ps
+     - +242.9 ps
+     - +400.3 ps
+     - +242.9 ps
+     - +404.5 ps
 
 Alone, each unit sees a driving cell at its inputs and a fixed load at its
 outputs in place of its neighbours, which makes a path through a unit slower
-than in the whole design. The release loop that binds the common slack has
-497.7 ps of slack as the sum of its segments timed alone.
+than in the whole design.
 
 
 Layout
@@ -367,9 +319,9 @@ its module renamed to the unit's, so ``make pnr`` runs that synthesis first
 where it is missing. The flow's own synthesis maps the logic without the port
 delays. Its CSR block netlist had the ring context read-back
 (``ctx_rd_base`` to the ``s_apb_prdata`` register) seven cells deep, mostly
-x1 cells, 258 ps before placement against 96 ps in the layout synthesis. It has
-+3.9 ps against the committed budgets, where the layout synthesis netlist
-has +139.7 ps. The ordering engine keeps the flow's synthesis, because its parent
+x1 cells, 258 ps before placement against 96 ps in the layout synthesis. It
+had +3.9 ps against the budgets of commit b358b5d, where the layout synthesis
+netlist had +139.7 ps. The ordering engine keeps the flow's synthesis, because its parent
 netlist is synthesized against the ports of its hardened stream context.
 
 The clock is 2.22 ns at the slow (WC) and fast (BC) corners. Every port has
@@ -500,12 +452,16 @@ into global routing.
 Layout results
 --------------
 
-The units below were laid out on 2026-12-24 from the layout synthesis of the
-RTL of commit 5b2b49c, with the port budgets of commit b358b5d (the table
-that the same synthesis gave), one at a time with ``NUM_CORES=8`` on an
-8-core machine, beside testbench builds at two jobs. Each routed netlist
-passed the X check of ``make pnr``, run with ``make pnr-sim-<unit>`` where
-the layout check failed.
+No unit has been laid out with the committed budgets. The units below were
+laid out on 2026-12-24 from the layout synthesis of the RTL of commit
+5b2b49c, with the port budgets of commit b358b5d (the table that the same
+synthesis gave), one at a time with ``NUM_CORES=8`` on an 8-core machine,
+beside testbench builds at two jobs. Each routed netlist passed the X check
+of ``make pnr``, run with ``make pnr-sim-<unit>`` where the layout check
+failed. The RTL has since moved the read fence into the write tracker and the
+stream map into the ingress, which removed the crossings of the ordering
+engine and the CSR block from the read tracker's and the CSR block's worst
+paths below, and the budgets were made again.
 
 .. list-table:: Layout at 32/32 trackers, 2.22 ns, from the layout synthesis netlists
    :header-rows: 1
@@ -576,8 +532,10 @@ slack before placement, most of it in the buffers of wide fanouts and
 in x1 cells that the layout synthesis sized for a full period.
 
 The ingress, QoS arbiter, progress monitor, atomic unit, R return unit,
-conflict CAM, line buffer and fabric interface have not been laid out with
-these budgets or from the layout synthesis. The ordering engine has not
+conflict CAM, line buffer and fabric interface have not been laid out from
+the layout synthesis. A run of the CSR block with ``SETUP_SLACK_MARGIN=40``
+(timing repair aiming 40 ps above zero) ended at -10.2 ps on reset to
+``s_apb_pready``, worse than the run without it, so the setting is not used. The ordering engine has not
 passed ``make pnr``. Its last run (2026-12-22, with 30% of the period on
 every port and the flow's own synthesis) reached global routing with
 -184.3 ps of WC setup slack after clock tree synthesis and routing overflow,
@@ -689,13 +647,13 @@ one netlist, and ``make pnr`` on each routed netlist.
 the layout size, with the rules of the netlist.
 
 ``make gate-x`` at seed 1 passed for all 13 unit netlists of the layout
-synthesis of the current RTL on 2026-12-23, on the netlists of the ``make
-budgets`` run of commit 73c0d79, which the same synthesis wrote and which were
-copied into the gate build folder. The routed netlist of
-each laid-out unit passes (see `Layout results`_). Seeds 2 and 3 were not run
-on the netlists. ``make gate-x-rtl-<unit>`` passes at seeds 1 to 3 for the
-ingress and the read tracker on the current RTL, and was not run for the other
-units.
+synthesis of commit 6e23206 on 2026-12-24, on the netlists of the ``make
+budgets`` run of that commit, which the same synthesis wrote and which were
+copied into the gate build folder. The routed netlist of each unit laid out
+on 2026-12-24 passes (see `Layout results`_). Seeds 2 and 3 were not run on
+the netlists. ``make gate-x-rtl-<unit>`` passed at seeds 1 to 3 for the
+ingress and the read tracker on the RTL of 2026-12-23, and was not run for
+the other units or on the current RTL.
 
 .. list-table:: Rules per unit
    :header-rows: 1

@@ -24,7 +24,7 @@ after its stream has entered the error state (see Known issues).
               |  per-ID R order  fence, replay,      credits, retry,         |------------------->
               |                  CleanEvict          timeout                 |
               |  tcb_order       tcb_conflict_cam <-- tcb_snoop <------------| s_snp  snoops
-              |  rings, fences   line chains          7-cycle answer         |<-------------------
+              |  rings, heads    line chains          7-cycle answer         |<-------------------
               |  tcb_progress    tcb_line_buffer <--- tcb_atomic             | s_rsp  responses
   APB4        |  ordered mode    write/read slots     operands, ALU          |<-------------------
   ----------->|  tcb_csr         (fakeregfile macros)                        | s_dat  line data in
@@ -115,11 +115,11 @@ reads the block's configuration in `syn/pnr/<block>/`.
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
-| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +145.8 ps, 917,727 cells, no port-to-port path (2026-12-23) | `make synth` |
-| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +413.1 ps, 390,051 cells, no port-to-port path (2026-12-23) | `make synth SYN_SIZE=layout` |
-| Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +39.4 ps (CSR block), and every port of every unit has a maximum delay (2026-12-23) | `make budgets` |
-| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: with the committed port budgets the snoop handler and the R return unit pass and the write tracker misses (-33.8 ps WC setup), and 10 units have not been laid out with them. With the budgets of the previous RTL, 4 units passed (the snoop handler, the R return unit, the conflict CAM and the ingress) and 3 missed (2026-12-23, see Known issues) | `make pnr` |
-| Netlist from unknown state | every control output known after reset | missed: 13 of 13 unit netlists of the layout synthesis pass at seed 1, but the routed write tracker netlist of the committed budgets fails (`m_loss_valid` unknown in 4 of 200 random cycles). Every other routed netlist passed (2026-12-23) | `make gate-x`, `make pnr` |
+| Synthesis, 128/128, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +100.2 ps, 920,268 cells, no port-to-port path (2026-12-24) | `make synth` |
+| Synthesis, 32/32, 2.22 ns, slow corner | no negative setup slack, no port-to-port path | +405.2 ps, 391,883 cells, no port-to-port path (2026-12-24) | `make synth SYN_SIZE=layout` |
+| Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +106.2 ps (write tracker), with a common slack of 106.5 ps per unit port, and every port of every unit has a maximum delay (2026-12-24) | `make budgets` |
+| Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: no unit has been laid out with the committed budgets. With the budgets and RTL just before the fence and stream map moves, the CSR block (+2.1 ps) and the snoop handler passed, and the read tracker (-68.5 ps) and write tracker (-23.1 ps) missed WC setup (2026-12-24, see Known issues) | `make pnr` |
+| Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis pass at seed 1, and the four routed netlists of the last layouts pass (2026-12-24) | `make gate-x`, `make pnr` |
 | Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-23) | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
@@ -184,10 +184,9 @@ is not fixed (see "Turnings-IOCB known issues").
 
 The layout has these open points:
 
-- With the committed port budgets the snoop handler and the R return unit pass `make pnr`, and the write tracker misses WC setup by -33.8 ps on its oldest vector to its pass vector, a path from the ordering engine back to it without a register. The other 10 units have not been laid out with this table, because each run takes 3 to 100 minutes of the machine. With the table of the previous RTL (commit 0e0914c) the snoop handler, R return unit, conflict CAM and ingress passed, and the read tracker (-32.4 ps, QoS arbiter's pick), CSR block (-41.8 ps, stream map lookup) and write tracker (-41.1 ps, on the path from the ordering engine through the atomic unit and the line buffer to the release state, which 73c0d79 removed) missed. Those runs do not hold for the committed table, which changed the budgets of every unit.
-- A unit's worst slack after layout has been 37 to 103 ps below its own slack before placement with the previous table, and about 151 ps below for the write tracker with the committed one. The loss is largest on paths that pass through a unit without a register, which gain an input and an output buffer and the wire across the unit, while the table reserves 150 ps of a path's slack for each unit on it before it shares the rest by delay. The CSR block's stream map lookup (`wmap_id` to `wmap_stream`, +39.4 ps alone before placement) is such a path.
-- The routed write tracker netlist of the committed budgets fails the X check of `make pnr`: `m_loss_valid` and `m_loss_stream` are unknown in 4 of 200 random cycles at seed 1, from cycle 7. The layout synthesis netlist of the same RTL passes `make gate-x`. One write entry's ownership register stays unknown through reset in the routed netlist, because its synchronous reset is folded into its D logic, an AO221 cell that also takes the register's own unknown output. That points to the pessimism of the cell models over a real unknown state, but it has not been proved.
-- The ordering engine has not passed `make pnr`, because its hierarchical layout (2026-12-22, with 30% port budgets) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) comes from the flow's `report_clock_skew` without `-include_internal_latency`, so it leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
+- No unit has been laid out with the committed port budgets, because the RTL and the budgets changed after the last runs. With the budgets of commit b358b5d and the RTL of 5b2b49c, laid out from the layout synthesis netlists on 2026-12-24, the CSR block (+2.1 ps) and the snoop handler passed. The read tracker missed WC setup by -68.5 ps on the fence vector to its replay register, a path that then crossed the ordering engine, and the write tracker by -23.1 ps on `m_copy_slot_free` to `m_aexe_valid`, a path through it without a register. The fence is now formed in the write tracker and the stream map held in the ingress, which removed the ordering engine and the CSR block from those paths and raised the common slack of the budgets from 82.9 to 106.5 ps per unit port. The other nine units have not been laid out from the layout synthesis.
+- A path lost 80 to 270 ps of its slack before placement in those runs, most of it in the buffers of wide fanouts and in x1 cells that the layout synthesis sized for a full period, while the budgets leave 106.5 ps per unit port on the tightest paths. The release loop from the write tracker's copy offer through the line buffer and the fabric interface back to the write tracker sets that figure. Cutting that loop alone would raise it only to 109.6 ps, where the path from the progress monitor's ordered mode through the ordering engine and the write tracker's issue advance binds next.
+- The ordering engine has not passed `make pnr`. Its hierarchical layout (2026-12-22, with 30% port budgets and the flow's own synthesis) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). It still starts from the flow's own synthesis, because its parent netlist is synthesized against the ports of the hardened stream context. The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) comes from the flow's `report_clock_skew` without `-include_internal_latency`, so it leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
 
 Every other known issue, and how `make test` treats a listed test, is given in
 "Turnings-IOCB known issues".
