@@ -734,10 +734,10 @@ of outputs with ``rst_n``) stays in RTL, and the bound checkers are left out
 because they cannot bind into a netlist. ``GATE_RTL_UNITS`` keeps the named
 units in RTL.
 
-On 2026-12-23, on the current RTL with all 13 units as netlists of the layout
-synthesis (the netlists of ``make gate-x`` above), ``make gate-test`` took
-16 minutes from flattening to the last test, beside a layout run, and every
-test passed:
+On 2026-12-24, on the RTL of commit 6e23206 with all 13 units as netlists of
+the layout synthesis (the netlists of ``make gate-x`` above), ``make
+gate-test`` took 19 minutes from flattening to the last test, beside a CI
+run, and every test passed:
 
 .. list-table::
    :header-rows: 1
@@ -749,25 +749,25 @@ test passed:
      - Run time
    * - ``random_writes``
      - pass
-     - 2047263234
-     - 8 s
+     - 1304072802
+     - 9 s
    * - ``random_reads``
      - pass
-     - 1899879070
-     - 8 s
+     - 1089563635
+     - 21 s
    * - ``atomic_ops``
      - pass
-     - 316744506
+     - 484067239
      - 1 s
    * - ``snoop_bound``
      - pass
-     - 1688847349
+     - 1862573781
      - 1 s
    * - ``reset_all_busy``
      - pass
-     - 490009446
+     - 1345617041
      - 2 s
    * - ``error_mid_stream``
      - pass
-     - 907713114
+     - 1128627244
      - 1 s

@@ -123,16 +123,18 @@ Coverage, mutants and CI
   ``compack_rules`` can exceed their wall-clock limits, because the builds and
   some tests have wall-clock limits besides their cycle watchdogs.
 - CI runs every unit testbench at seed 1 only, because each build runs once
-  per list. Seeds 1 to 20 passed on both R return builds of this RTL, and the
-  other builds passed them on earlier RTL and were not run again.
-- ``make regress`` at 100 seeds was not completed on this RTL. Only its first
-  1,645 runs (28 or 29 fresh seeds of each of the 58 randomized tests) were
-  made, because the run was stopped for CI. The two that failed (a CompAck
+  per list. Seeds 1 to 20 passed on both R return builds of the R return
+  unit's current RTL, and the other builds passed them on earlier RTL and
+  were not run again.
+- ``make regress`` at 100 seeds was not completed. Only its first 1,645 runs
+  (28 or 29 fresh seeds of each of the 58 randomized tests) were made, on the
+  RTL before the fence and stream map moves, because the run was stopped for
+  CI. It has not been run on the current RTL. The two that failed (a CompAck
   count and the reference model's NsComp matching, both testbench faults) are
   in the top-level test list and pass.
 - The two-core CI time was measured on the tree before the atomic path
   change, with other jobs on the remaining cores of an 8-core machine, and
-  not on the current tree.
+  not on the current tree, whose 8-core run took 967 s against 828 s before.
 - Logic written as plain ``assign`` equations is measured by line coverage
   only where it uses ``?:``, because Verilator counts blocks of statements.
 - If you make an edit that moves a line with a coverage exclusion, you must

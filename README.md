@@ -68,10 +68,12 @@ The bridge is far past the 40,000 cells that the OpenROAD flow takes in one
 piece, so `make pnr` lays it out unit by unit at the layout size, from one
 configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
 Each unit port takes its delay from a table of boundary times
-(`syn/port_boundaries.tcl`), which `make budgets` derives from the
-whole-design timing so that the driver's and the receiver's budgets of every
-boundary add up to one period. A unit laid out with a hardened block also
-reads the block's configuration in `syn/pnr/<block>/`.
+(`syn/port_boundaries.tcl`), which `make budgets` derives from the layout
+synthesis so that the driver's and the receiver's budgets of every boundary
+add up to one period and the smallest slack per unit port is as large as it
+can be. A unit is laid out from its netlist of that synthesis, except the
+ordering engine, which is laid out with a hardened block and reads the
+block's configuration in `syn/pnr/<block>/`.
 
 ## Features
 
@@ -106,12 +108,12 @@ reads the block's configuration in `syn/pnr/<block>/`.
 | Ordered full-line writes, one stream, 80-cycle grant, 20,000 lines | 0.9 lines per cycle | 0.945 (20,000 lines in 21,160 cycles) | `make test` (`top_perf_write`) |
 | Reads, one stream, 100-cycle memory latency, 20,000 lines | 0.9 lines per cycle | 0.994 (20,000 lines in 20,120 cycles) | `make test` (`top_perf_read`) |
 | Writes and reads together, 20,000 lines each | 0.9 lines per cycle each | writes 0.941, reads 0.993 | `make test` (`top_dr6_writes_reads`) |
-| Latency-class write under bulk saturation, last W beat to commit, maximum over seeds | 120 cycles | 98 at the listed seeds, and at most 103 over 28 fresh seeds of each QoS and CompAck test | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`), `make regress` |
+| Latency-class write under bulk saturation, last W beat to commit, maximum over seeds | 120 cycles | 100 at the listed seeds (`qos_latency_all_streams`, where the earlier of B and WriteBack bounds the commit), and at most 103 over 28 fresh seeds of each QoS and CompAck test on earlier RTL | `make test` (`top_qos_latency*`, `top_dr9_*`, `top_dr10_*`, `top_compack_credit_one`), `make regress` |
 | Snoop answer under any request backpressure | 8 cycles | 7 cycles, and proved at 4 trackers (k-induction, unbounded) | `make test` (`top_snoop_bound*`), `make formal` |
 | Lint | clean, every waiver with a reason | clean on the release, layout and formal builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | Unit and top-level tests | every test passes | 143 passed (22 unit testbench builds and the 121 top-level runs of 102 tests), `compack_rules` included, which is still listed as known (see Known issues) | `make test COVERAGE=1` |
-| Coverage | 90% of lines and branches, every cover point | line 100.0% (414 of 414), branch 100.0% (840 of 840), 2 points excluded with reasons, 77 of 77 cover points | `make test COVERAGE=1`, `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | line 100.0% (414 of 414), branch 100.0% (840 of 840), 2 points excluded with reasons, 78 of 78 cover points | `make test COVERAGE=1`, `make coverage` |
 | Formal | commit order and snoop bound proved at 4 trackers | 11 proofs and 2 covers pass at 4 trackers. Commit order, the snoop bound and the head bound are unbounded, and the covers reach the commit events and the longest head waits the proof allows. Issue order is unbounded under the write trackers' append rules and bounded at 7 cycles in a wider environment | `make formal` |
 | Mutants | 30 one-line faults at least, each killed or proved equivalent, at most two waived | 34 rows: 33 killed, M17 proved equivalent with eqy, none waived | `make mutants` |
 | Protocol models | no violation | fabric model clean at four sizes (3,756,697, 4,587,595, 9,498,364 and 110,015 states), snoop pipeline model clean (120,648 states) | `make model` |
@@ -120,7 +122,7 @@ reads the block's configuration in `syn/pnr/<block>/`.
 | Unit port budgets | driver's and receiver's budgets add up to one period at every unit boundary, every unit meets its budgets before placement | every unit meets them, worst +106.2 ps (write tracker), with a common slack of 106.5 ps per unit port, and every port of every unit has a maximum delay (2026-12-24) | `make budgets` |
 | Layout of every unit at 32/32 | routed, no router DRC, no negative setup or hold slack at WC and BC | missed: no unit has been laid out with the committed budgets. With the budgets and RTL just before the fence and stream map moves, the CSR block (+2.1 ps) and the snoop handler passed, and the read tracker (-68.5 ps) and write tracker (-23.1 ps) missed WC setup (2026-12-24, see Known issues) | `make pnr` |
 | Netlist from unknown state | every control output known after reset | 13 of 13 unit netlists of the layout synthesis pass at seed 1, and the four routed netlists of the last layouts pass (2026-12-24) | `make gate-x`, `make pnr` |
-| Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-23) | `make gate-test` |
+| Netlist under a top-level test | passes | 6 of 6 tests pass with all 13 unit netlists of the layout synthesis (2026-12-24) | `make gate-test` |
 
 The latency figures are taken at B, which follows the commit. In
 `qos_latency_all_streams` a CPU agent loads every latency line with a snoop
@@ -158,23 +160,23 @@ synthesis, layout and gate-level targets.
 
 `.ci/run` runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage`, `make formal` and `make mutants` (the whole mutant table),
-with every job count taken from `nproc`. On 2026-12-23 it passed in 828 s at
-commit 84f910c on an 8-core machine, beside a short timing run and a
-gate-level simulation: lint 49 s, elab 35 s, tests 337 s, coverage 2 s,
-formal 46 s and mutants 359 s. The mutant builds share the machine's memory,
-four at a time there. Pinned to two cores of the same machine (`nproc` gave
-2), with other jobs on the other six, it passed in 2,147 s at commit 3b3d809,
-the tree before the atomic path change, with the same tests: lint 42 s, elab
-33 s, tests 1,265 s, coverage 1 s, formal 114 s and mutants 689 s.
+with every job count taken from `nproc`. On 2026-12-24 it passed in 967 s at
+commit 5163867 on an 8-core machine, beside `make gate-test`: lint 60 s,
+elab 40 s, tests 430 s, coverage 2 s, formal 63 s and mutants 368 s. The
+mutant builds share the machine's memory, four at a time there. Pinned to two
+cores of the same machine (`nproc` gave 2), with other jobs on the other six,
+it passed in 2,147 s on 2026-12-23 at commit 3b3d809, before the atomic path
+change and the RTL changes since: lint 42 s, elab 33 s, tests 1,265 s, coverage
+1 s, formal 114 s and mutants 689 s. It has not been run on two cores since.
 `make regress`, `make model` and the synthesis, layout and gate-level targets
 run outside CI.
 
 ## Known issues
 
 `compack_rules` is the one test listed in `dv/tests/known_issues.txt`. It
-passes its checks in 77 s alone and in 83 s and 87 s in the last two CI
-runs, but ran past the harness's 120 s wall-clock limit beside seven other
-tests in an earlier CI run (120.9 s).
+passes its checks in 77 s alone and took 103.6 s in the last CI run, beside a
+gate-level test run, but ran past the harness's 120 s wall-clock limit beside
+seven other tests in an earlier CI run (120.9 s).
 
 A non-relaxed write whose inheritance copy is read in the cycle in which a
 WriteBack timeout puts its stream in the error state, or in the cycle before,
