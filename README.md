@@ -186,7 +186,7 @@ is not fixed (see "Turnings-IOCB known issues").
 
 The layout has these open points:
 
-- No unit has been laid out with the committed port budgets, because the RTL and the budgets changed after the last runs. With the budgets of commit b358b5d and the RTL of 5b2b49c, laid out from the layout synthesis netlists on 2026-12-24, the CSR block (+2.1 ps) and the snoop handler passed. The read tracker missed WC setup by -68.5 ps on the fence vector to its replay register, a path that then crossed the ordering engine, and the write tracker by -23.1 ps on `m_copy_slot_free` to `m_aexe_valid`, a path through it without a register. The fence is now formed in the write tracker and the stream map held in the ingress, which removed the ordering engine and the CSR block from those paths and raised the common slack of the budgets from 82.9 to 106.5 ps per unit port. The other nine units have not been laid out from the layout synthesis.
+- No unit has been laid out with the committed port budgets, because the RTL and the budgets changed after the last runs. With the budgets of commit b358b5d and the RTL of 5b2b49c, laid out from the layout synthesis netlists on 2026-12-24, the CSR block (+2.1 ps) and the snoop handler passed. The read tracker missed WC setup by -68.5 ps on the fence vector to its replay register, a path that then crossed the ordering engine, and the write tracker by -23.1 ps on `m_copy_slot_free` to `m_aexe_valid`, a path through it without a register. The fence is now formed in the write tracker, which takes the ordering engine off the read tracker's path, and the stream map is held in the ingress, which takes the CSR block off the stream map lookup. Together they raised the common slack of the budgets from 82.9 to 106.5 ps per unit port. The other nine units have not been laid out from the layout synthesis.
 - A path lost 80 to 270 ps of its slack before placement in those runs, most of it in the buffers of wide fanouts and in x1 cells that the layout synthesis sized for a full period, while the budgets leave 106.5 ps per unit port on the tightest paths. The release loop from the write tracker's copy offer through the line buffer and the fabric interface back to the write tracker sets that figure. Cutting that loop alone would raise it only to 109.6 ps, where the path from the progress monitor's ordered mode through the ordering engine and the write tracker's issue advance binds next.
 - The ordering engine has not passed `make pnr`. Its hierarchical layout (2026-12-22, with 30% port budgets and the flow's own synthesis) reached global routing with -184.3 ps of setup slack at WC after clock tree synthesis, with routing overflow left when the run was stopped (see "Turnings-IOCB implementation", section "Settings by unit"). It still starts from the flow's own synthesis, because its parent netlist is synthesized against the ports of the hardened stream context. The skew report of that run (319.7 ps between the engine's registers and the hardened stream contexts) comes from the flow's `report_clock_skew` without `-include_internal_latency`, so it leaves out the blocks' internal clock latency, and the unit SDC measures port delays from the first register clock pin that `all_registers` returns, which can be a block's. Neither has been checked on a run.
 
