@@ -276,8 +276,10 @@ module tcb_line_buffer #(
 
   // Give the atomic commit the copy ready as it is with no copy offered. An
   // atomic is never offered with a copy, and leaving out the copy valid keeps
-  // the write tracker's copy offer out of its commit path.
-  assign s_copy_slot_free = rst_n & ~arw_wait_reg;
+  // the write tracker's copy offer out of its commit path. The slot status
+  // leaves reset out: the write tracker that reads it is in reset with this
+  // unit, and reset through it would reach the atomic unit's registers.
+  assign s_copy_slot_free = ~arw_wait_reg;
 
   // Arbitrate the write-side read port: snoop, then atomic or copy, then
   // release. The write tracker offers at most one of atomic and copy per
@@ -290,7 +292,7 @@ module tcb_line_buffer #(
   assign arw_shared       = s_snprd_valid & (s_snprd_slot == s_arw_slot);
   assign s_arw_ready      = rst_n & (~s_snprd_valid | arw_shared);
   assign arw_fire         = s_arw_valid & s_arw_ready;
-  assign s_copy_ready     = s_copy_slot_free & ~(s_copy_valid & s_snprd_valid);
+  assign s_copy_ready     = rst_n & s_copy_slot_free & ~(s_copy_valid & s_snprd_valid);
   assign copy_fire        = s_copy_valid & s_copy_ready;
 
   // Keep the cycle after a snoop read free of release reads, whose data

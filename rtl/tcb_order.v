@@ -61,6 +61,7 @@ module tcb_order #(
   localparam RESET_SIZE_LOG2 = (SHARE_LOG2 < 3) ? SHARE_LOG2 : 3;
 
   // Per-stream state
+  wire [NUM_STREAMS-1:0] app_match;
   wire [NUM_STREAMS-1:0] app_hit;
   wire [NUM_STREAMS-1:0] space;
   wire [NUM_STREAMS-1:0] busy;
@@ -101,7 +102,8 @@ module tcb_order #(
       localparam [`TCB_STREAM_W-1:0] STREAM = s;
       localparam RESET_BASE = (s * SHARE) % RING_ENTRIES;
 
-      assign app_hit[s] = s_app_valid & (s_app_stream == STREAM);
+      assign app_match[s] = (s_app_stream == STREAM);
+      assign app_hit[s]   = s_app_valid & app_match[s];
 
       tcb_order_stream #(
           .NUM_WT(NUM_WT),
@@ -167,7 +169,9 @@ module tcb_order #(
   );
 
   // Select the append and refill addresses. The refill addresses are
-  // registered with the grants and the ring is read in the next cycle.
+  // registered with the grants and the ring is read in the next cycle. The
+  // append address is selected by the stream alone and the append valid
+  // enables the write, so the valid stays off the address select.
   reg [POOL_W-1:0] app_wr_addr;
   reg [POOL_W-1:0] cmt_rd_addr_reg;
   reg [POOL_W-1:0] cmt_rd_addr_next;
@@ -180,7 +184,7 @@ module tcb_order #(
     cmt_rd_addr_next = {POOL_W{1'b0}};
     iss_rd_addr_next = {POOL_W{1'b0}};
     for (select_k = 0; select_k < NUM_STREAMS; select_k = select_k + 1) begin
-      app_wr_addr = app_wr_addr | (app_addr[select_k*POOL_W+:POOL_W] & {POOL_W{app_hit[select_k]}});
+      app_wr_addr = app_wr_addr | (app_addr[select_k*POOL_W+:POOL_W] & {POOL_W{app_match[select_k]}});
       cmt_rd_addr_next = cmt_rd_addr_next |
           (cmt_fetch_addr[select_k*POOL_W+:POOL_W] & {POOL_W{cmt_grant[select_k]}});
       iss_rd_addr_next = iss_rd_addr_next |
@@ -200,7 +204,7 @@ module tcb_order #(
       .WIDTH  (IDX_W + 1)
   ) u_ring (
       .clk(clk),
-      .wr_en(|app_hit),
+      .wr_en(s_app_valid & (|app_match)),
       .wr_addr(app_wr_addr),
       .wr_data({app_latency, s_app_idx}),
       .rd0_addr(iss_rd_addr_reg),
