@@ -1043,8 +1043,8 @@ array set port_boundary {
   {tcb_atomic:aret_data[0]} 1477
   tcb_atomic:aret_err 1377
   tcb_atomic:idle 1009
-  tcb_atomic:s_aop_valid 1349
-  tcb_atomic:s_aop_ready 614
+  tcb_atomic:s_aop_valid 1594
+  tcb_atomic:s_aop_ready 905
   {tcb_atomic:s_aop_idx[2]} 938
   {tcb_atomic:s_aop_idx[1]} 949
   {tcb_atomic:s_aop_idx[0]} 958
@@ -1060,7 +1060,7 @@ array set port_boundary {
   {tcb_atomic:s_aop_offset[2]} 913
   {tcb_atomic:s_aop_offset[1]} 901
   {tcb_atomic:s_aop_offset[0]} 905
-  tcb_atomic:s_aopw_valid 1401
+  tcb_atomic:s_aopw_valid 1621
   {tcb_atomic:s_aopw_idx[2]} 1004
   {tcb_atomic:s_aopw_idx[1]} 1002
   {tcb_atomic:s_aopw_idx[0]} 995
@@ -1320,13 +1320,13 @@ array set port_boundary {
   {tcb_atomic:s_aopw_data[2]} 1550
   {tcb_atomic:s_aopw_data[1]} 1550
   {tcb_atomic:s_aopw_data[0]} 1550
-  tcb_atomic:s_aexe_valid 987
+  tcb_atomic:s_aexe_valid 972
   tcb_atomic:s_aexe_ready 1110
-  {tcb_atomic:s_aexe_idx[4]} 679
-  {tcb_atomic:s_aexe_idx[3]} 684
-  {tcb_atomic:s_aexe_idx[2]} 665
-  {tcb_atomic:s_aexe_idx[1]} 680
-  {tcb_atomic:s_aexe_idx[0]} 668
+  {tcb_atomic:s_aexe_idx[4]} 677
+  {tcb_atomic:s_aexe_idx[3]} 682
+  {tcb_atomic:s_aexe_idx[2]} 664
+  {tcb_atomic:s_aexe_idx[1]} 677
+  {tcb_atomic:s_aexe_idx[0]} 666
   {tcb_atomic:s_aexe_opnd[2]} 965
   {tcb_atomic:s_aexe_opnd[1]} 995
   {tcb_atomic:s_aexe_opnd[0]} 975
@@ -1341,13 +1341,13 @@ array set port_boundary {
   {tcb_atomic:s_afail_opnd[2]} 1092
   {tcb_atomic:s_afail_opnd[1]} 1101
   {tcb_atomic:s_afail_opnd[0]} 1101
-  tcb_atomic:m_arw_valid 1491
-  tcb_atomic:m_arw_ready 1965
-  {tcb_atomic:m_arw_slot[4]} 1443
-  {tcb_atomic:m_arw_slot[3]} 1424
-  {tcb_atomic:m_arw_slot[2]} 1415
-  {tcb_atomic:m_arw_slot[1]} 1444
-  {tcb_atomic:m_arw_slot[0]} 1421
+  tcb_atomic:m_arw_valid 1486
+  tcb_atomic:m_arw_ready 1962
+  {tcb_atomic:m_arw_slot[4]} 1438
+  {tcb_atomic:m_arw_slot[3]} 1419
+  {tcb_atomic:m_arw_slot[2]} 1413
+  {tcb_atomic:m_arw_slot[1]} 1438
+  {tcb_atomic:m_arw_slot[0]} 1416
   tcb_atomic:m_arw_armed 861
   {tcb_atomic:m_awr_data[511]} 906
   {tcb_atomic:m_awr_data[510]} 907
@@ -2164,7 +2164,7 @@ array set port_boundary {
   {tcb_conflict_cam:snp_match_r[2]} 654
   {tcb_conflict_cam:snp_match_r[1]} 711
   {tcb_conflict_cam:snp_match_r[0]} 718
-  tcb_conflict_cam:s_wins_valid 1552
+  tcb_conflict_cam:s_wins_valid 1682
   {tcb_conflict_cam:s_wins_idx[4]} 1168
   {tcb_conflict_cam:s_wins_idx[3]} 1173
   {tcb_conflict_cam:s_wins_idx[2]} 1168
@@ -2351,7 +2351,7 @@ array set port_boundary {
   {tcb_csr:s_apb_pstrb[0]} 997
   tcb_csr:s_apb_pprot 1110
   tcb_csr:s_apb_prdata 946
-  tcb_csr:s_apb_pready 945
+  tcb_csr:s_apb_pready 1312
   tcb_csr:s_apb_pslverr 1110
   tcb_csr:irq 910
   {tcb_csr:map_rd_word[5]} 782
@@ -2393,89 +2393,89 @@ array set port_boundary {
   {tcb_csr:map_rd_data[1]} 1523
   {tcb_csr:map_rd_data[0]} 1554
   tcb_csr:ev_replay 754
-  {tcb_csr:ordered_mode[63]} 1007
-  {tcb_csr:ordered_mode[62]} 1028
-  {tcb_csr:ordered_mode[61]} 999
-  {tcb_csr:ordered_mode[60]} 1044
-  {tcb_csr:ordered_mode[59]} 1044
-  {tcb_csr:ordered_mode[58]} 1019
-  {tcb_csr:ordered_mode[57]} 1022
-  {tcb_csr:ordered_mode[56]} 1024
-  {tcb_csr:ordered_mode[55]} 1026
-  {tcb_csr:ordered_mode[54]} 1020
-  {tcb_csr:ordered_mode[53]} 1044
+  {tcb_csr:ordered_mode[63]} 1004
+  {tcb_csr:ordered_mode[62]} 1037
+  {tcb_csr:ordered_mode[61]} 1010
+  {tcb_csr:ordered_mode[60]} 1053
+  {tcb_csr:ordered_mode[59]} 1036
+  {tcb_csr:ordered_mode[58]} 1012
+  {tcb_csr:ordered_mode[57]} 1024
+  {tcb_csr:ordered_mode[56]} 1025
+  {tcb_csr:ordered_mode[55]} 1029
+  {tcb_csr:ordered_mode[54]} 1023
+  {tcb_csr:ordered_mode[53]} 1040
   {tcb_csr:ordered_mode[52]} 1017
-  {tcb_csr:ordered_mode[51]} 1043
-  {tcb_csr:ordered_mode[50]} 1033
-  {tcb_csr:ordered_mode[49]} 991
-  {tcb_csr:ordered_mode[48]} 1040
-  {tcb_csr:ordered_mode[47]} 1041
-  {tcb_csr:ordered_mode[46]} 1016
-  {tcb_csr:ordered_mode[45]} 1004
-  {tcb_csr:ordered_mode[44]} 1023
-  {tcb_csr:ordered_mode[43]} 1042
-  {tcb_csr:ordered_mode[42]} 1013
-  {tcb_csr:ordered_mode[41]} 1026
-  {tcb_csr:ordered_mode[40]} 1023
-  {tcb_csr:ordered_mode[39]} 1020
-  {tcb_csr:ordered_mode[38]} 990
-  {tcb_csr:ordered_mode[37]} 1020
-  {tcb_csr:ordered_mode[36]} 1023
-  {tcb_csr:ordered_mode[35]} 1041
-  {tcb_csr:ordered_mode[34]} 1017
-  {tcb_csr:ordered_mode[33]} 979
-  {tcb_csr:ordered_mode[32]} 982
+  {tcb_csr:ordered_mode[51]} 1034
+  {tcb_csr:ordered_mode[50]} 1029
+  {tcb_csr:ordered_mode[49]} 993
+  {tcb_csr:ordered_mode[48]} 1035
+  {tcb_csr:ordered_mode[47]} 1030
+  {tcb_csr:ordered_mode[46]} 1024
+  {tcb_csr:ordered_mode[45]} 995
+  {tcb_csr:ordered_mode[44]} 1021
+  {tcb_csr:ordered_mode[43]} 1043
+  {tcb_csr:ordered_mode[42]} 1012
+  {tcb_csr:ordered_mode[41]} 1027
+  {tcb_csr:ordered_mode[40]} 1030
+  {tcb_csr:ordered_mode[39]} 1017
+  {tcb_csr:ordered_mode[38]} 993
+  {tcb_csr:ordered_mode[37]} 1026
+  {tcb_csr:ordered_mode[36]} 1027
+  {tcb_csr:ordered_mode[35]} 1038
+  {tcb_csr:ordered_mode[34]} 1009
+  {tcb_csr:ordered_mode[33]} 978
+  {tcb_csr:ordered_mode[32]} 974
   {tcb_csr:ordered_mode[31]} 1000
-  {tcb_csr:ordered_mode[30]} 1042
-  {tcb_csr:ordered_mode[29]} 1023
-  {tcb_csr:ordered_mode[28]} 1043
-  {tcb_csr:ordered_mode[27]} 1008
-  {tcb_csr:ordered_mode[26]} 1017
-  {tcb_csr:ordered_mode[25]} 1018
-  {tcb_csr:ordered_mode[24]} 1008
-  {tcb_csr:ordered_mode[23]} 1009
-  {tcb_csr:ordered_mode[22]} 1022
-  {tcb_csr:ordered_mode[21]} 1004
-  {tcb_csr:ordered_mode[20]} 1028
-  {tcb_csr:ordered_mode[19]} 1008
-  {tcb_csr:ordered_mode[18]} 984
-  {tcb_csr:ordered_mode[17]} 1008
-  {tcb_csr:ordered_mode[16]} 1006
-  {tcb_csr:ordered_mode[15]} 1028
-  {tcb_csr:ordered_mode[14]} 1003
-  {tcb_csr:ordered_mode[13]} 1006
-  {tcb_csr:ordered_mode[12]} 1080
-  {tcb_csr:ordered_mode[11]} 1045
+  {tcb_csr:ordered_mode[30]} 1043
+  {tcb_csr:ordered_mode[29]} 1025
+  {tcb_csr:ordered_mode[28]} 1044
+  {tcb_csr:ordered_mode[27]} 1006
+  {tcb_csr:ordered_mode[26]} 1013
+  {tcb_csr:ordered_mode[25]} 1015
+  {tcb_csr:ordered_mode[24]} 1003
+  {tcb_csr:ordered_mode[23]} 1003
+  {tcb_csr:ordered_mode[22]} 1024
+  {tcb_csr:ordered_mode[21]} 998
+  {tcb_csr:ordered_mode[20]} 1034
+  {tcb_csr:ordered_mode[19]} 1003
+  {tcb_csr:ordered_mode[18]} 982
+  {tcb_csr:ordered_mode[17]} 1007
+  {tcb_csr:ordered_mode[16]} 1004
+  {tcb_csr:ordered_mode[15]} 1035
+  {tcb_csr:ordered_mode[14]} 1002
+  {tcb_csr:ordered_mode[13]} 1001
+  {tcb_csr:ordered_mode[12]} 1076
+  {tcb_csr:ordered_mode[11]} 1048
   {tcb_csr:ordered_mode[10]} 1032
-  {tcb_csr:ordered_mode[9]} 1034
-  {tcb_csr:ordered_mode[8]} 1034
-  {tcb_csr:ordered_mode[7]} 1023
-  {tcb_csr:ordered_mode[6]} 1032
-  {tcb_csr:ordered_mode[5]} 1013
-  {tcb_csr:ordered_mode[4]} 1029
-  {tcb_csr:ordered_mode[3]} 995
-  {tcb_csr:ordered_mode[2]} 961
-  {tcb_csr:ordered_mode[1]} 984
-  {tcb_csr:ordered_mode[0]} 1024
-  {tcb_csr:ctx_rd_stream[5]} 292
-  {tcb_csr:ctx_rd_stream[4]} 291
-  {tcb_csr:ctx_rd_stream[3]} 275
-  {tcb_csr:ctx_rd_stream[2]} 299
-  {tcb_csr:ctx_rd_stream[1]} 287
-  {tcb_csr:ctx_rd_stream[0]} 285
-  {tcb_csr:ctx_rd_base[8]} 1895
-  {tcb_csr:ctx_rd_base[7]} 1889
-  {tcb_csr:ctx_rd_base[6]} 1890
-  {tcb_csr:ctx_rd_base[5]} 1899
-  {tcb_csr:ctx_rd_base[4]} 1896
-  {tcb_csr:ctx_rd_base[3]} 1882
-  {tcb_csr:ctx_rd_base[2]} 1901
-  {tcb_csr:ctx_rd_base[1]} 1899
-  {tcb_csr:ctx_rd_base[0]} 1906
-  {tcb_csr:ctx_rd_size_log2[3]} 1897
-  {tcb_csr:ctx_rd_size_log2[2]} 1908
-  {tcb_csr:ctx_rd_size_log2[1]} 1885
-  {tcb_csr:ctx_rd_size_log2[0]} 1900
+  {tcb_csr:ordered_mode[9]} 1028
+  {tcb_csr:ordered_mode[8]} 1022
+  {tcb_csr:ordered_mode[7]} 1021
+  {tcb_csr:ordered_mode[6]} 1030
+  {tcb_csr:ordered_mode[5]} 1023
+  {tcb_csr:ordered_mode[4]} 1024
+  {tcb_csr:ordered_mode[3]} 992
+  {tcb_csr:ordered_mode[2]} 970
+  {tcb_csr:ordered_mode[1]} 978
+  {tcb_csr:ordered_mode[0]} 1017
+  {tcb_csr:ctx_rd_stream[5]} 272
+  {tcb_csr:ctx_rd_stream[4]} 275
+  {tcb_csr:ctx_rd_stream[3]} 279
+  {tcb_csr:ctx_rd_stream[2]} 277
+  {tcb_csr:ctx_rd_stream[1]} 280
+  {tcb_csr:ctx_rd_stream[0]} 274
+  {tcb_csr:ctx_rd_base[8]} 1909
+  {tcb_csr:ctx_rd_base[7]} 1897
+  {tcb_csr:ctx_rd_base[6]} 1909
+  {tcb_csr:ctx_rd_base[5]} 1896
+  {tcb_csr:ctx_rd_base[4]} 1909
+  {tcb_csr:ctx_rd_base[3]} 1893
+  {tcb_csr:ctx_rd_base[2]} 1915
+  {tcb_csr:ctx_rd_base[1]} 1912
+  {tcb_csr:ctx_rd_base[0]} 1923
+  {tcb_csr:ctx_rd_size_log2[3]} 1899
+  {tcb_csr:ctx_rd_size_log2[2]} 1900
+  {tcb_csr:ctx_rd_size_log2[1]} 1908
+  {tcb_csr:ctx_rd_size_log2[0]} 1915
   tcb_csr:drain 1141
   {tcb_csr:window[15]} 1076
   {tcb_csr:window[14]} 1051
@@ -2770,19 +2770,19 @@ array set port_boundary {
   {tcb_csr:m_map_wr_strb[2]} 1447
   {tcb_csr:m_map_wr_strb[1]} 1443
   {tcb_csr:m_map_wr_strb[0]} 1446
-  tcb_csr:m_ctx_wr_valid 816
-  {tcb_csr:m_ctx_wr_stream[5]} 959
-  {tcb_csr:m_ctx_wr_stream[4]} 962
-  {tcb_csr:m_ctx_wr_stream[3]} 955
-  {tcb_csr:m_ctx_wr_stream[2]} 954
-  {tcb_csr:m_ctx_wr_stream[1]} 965
-  {tcb_csr:m_ctx_wr_stream[0]} 959
+  tcb_csr:m_ctx_wr_valid 848
+  {tcb_csr:m_ctx_wr_stream[5]} 955
+  {tcb_csr:m_ctx_wr_stream[4]} 958
+  {tcb_csr:m_ctx_wr_stream[3]} 966
+  {tcb_csr:m_ctx_wr_stream[2]} 969
+  {tcb_csr:m_ctx_wr_stream[1]} 964
+  {tcb_csr:m_ctx_wr_stream[0]} 967
   tcb_csr:m_ctx_wr_base 1089
-  {tcb_csr:m_ctx_wr_size_log2[3]} 1056
+  {tcb_csr:m_ctx_wr_size_log2[3]} 1087
   {tcb_csr:m_ctx_wr_size_log2[2]} 1102
   {tcb_csr:m_ctx_wr_size_log2[1]} 1104
   {tcb_csr:m_ctx_wr_size_log2[0]} 1104
-  tcb_csr:m_ctx_wr_ignored 1845
+  tcb_csr:m_ctx_wr_ignored 2051
   tcb_csr:s_err_set_valid 1063
   {tcb_csr:s_err_set_stream[5]} 1073
   {tcb_csr:s_err_set_stream[4]} 1078
@@ -3036,13 +3036,13 @@ array set port_boundary {
   {tcb_fabric_if:s_rsp1_txn[2]} 1105
   {tcb_fabric_if:s_rsp1_txn[1]} 1136
   {tcb_fabric_if:s_rsp1_txn[0]} 1138
-  {tcb_fabric_if:s_rsp_credit[1]} 993
-  {tcb_fabric_if:s_rsp_credit[0]} 1007
+  {tcb_fabric_if:s_rsp_credit[1]} 1272
+  {tcb_fabric_if:s_rsp_credit[0]} 1262
   tcb_fabric_if:s_dat_valid 1319
   tcb_fabric_if:s_dat_txn 1332
   tcb_fabric_if:s_dat_status 1332
   tcb_fabric_if:s_dat_data 1332
-  tcb_fabric_if:s_dat_credit 977
+  tcb_fabric_if:s_dat_credit 1330
   tcb_fabric_if:fill_free 1050
   {tcb_fabric_if:timeout[15]} 1132
   {tcb_fabric_if:timeout[14]} 1128
@@ -3127,7 +3127,7 @@ array set port_boundary {
   {tcb_fabric_if:s_wacq_addr[0]} 1110
   tcb_fabric_if:s_wacq_latency 460
   tcb_fabric_if:s_racq_valid 1227
-  tcb_fabric_if:s_racq_ready 1112
+  tcb_fabric_if:s_racq_ready 1123
   {tcb_fabric_if:s_racq_op[1]} 1101
   {tcb_fabric_if:s_racq_op[0]} 1093
   {tcb_fabric_if:s_racq_idx[4]} 393
@@ -3940,15 +3940,15 @@ array set port_boundary {
   {tcb_ingress:s_axi_awburst[0]} 1096
   tcb_ingress:s_axi_awlock 1110
   {tcb_ingress:s_axi_awuser[7]} 1110
-  {tcb_ingress:s_axi_awuser[6]} 729
-  {tcb_ingress:s_axi_awuser[5]} 725
-  {tcb_ingress:s_axi_awuser[4]} 725
+  {tcb_ingress:s_axi_awuser[6]} 744
+  {tcb_ingress:s_axi_awuser[5]} 741
+  {tcb_ingress:s_axi_awuser[4]} 740
   {tcb_ingress:s_axi_awuser[3]} 1276
   {tcb_ingress:s_axi_awuser[2]} 1276
   {tcb_ingress:s_axi_awuser[1]} 1087
   {tcb_ingress:s_axi_awuser[0]} 1271
-  tcb_ingress:s_axi_awvalid 716
-  tcb_ingress:s_axi_awready 1007
+  tcb_ingress:s_axi_awvalid 731
+  tcb_ingress:s_axi_awready 1281
   {tcb_ingress:s_axi_wdata[511]} 1048
   {tcb_ingress:s_axi_wdata[510]} 1043
   {tcb_ingress:s_axi_wdata[509]} 1049
@@ -4527,7 +4527,7 @@ array set port_boundary {
   {tcb_ingress:s_axi_wstrb[0]} 922
   tcb_ingress:s_axi_wlast 1110
   tcb_ingress:s_axi_wvalid 811
-  tcb_ingress:s_axi_wready 1259
+  tcb_ingress:s_axi_wready 1511
   {tcb_ingress:s_axi_bid[7]} 950
   {tcb_ingress:s_axi_bid[6]} 951
   {tcb_ingress:s_axi_bid[5]} 951
@@ -4617,8 +4617,8 @@ array set port_boundary {
   {tcb_ingress:s_axi_aruser[2]} 1302
   {tcb_ingress:s_axi_aruser[1]} 1302
   {tcb_ingress:s_axi_aruser[0]} 1110
-  tcb_ingress:s_axi_arvalid 817
-  tcb_ingress:s_axi_arready 1157
+  tcb_ingress:s_axi_arvalid 833
+  tcb_ingress:s_axi_arready 1226
   {tcb_ingress:map_rd_word[5]} 782
   {tcb_ingress:map_rd_word[4]} 742
   {tcb_ingress:map_rd_word[3]} 678
@@ -4657,172 +4657,172 @@ array set port_boundary {
   {tcb_ingress:map_rd_data[2]} 1528
   {tcb_ingress:map_rd_data[1]} 1523
   {tcb_ingress:map_rd_data[0]} 1554
-  tcb_ingress:ord_room 566
+  tcb_ingress:ord_room 582
   {tcb_ingress:ord_tag[4]} 1220
   {tcb_ingress:ord_tag[3]} 1303
   {tcb_ingress:ord_tag[2]} 1269
   {tcb_ingress:ord_tag[1]} 1305
   {tcb_ingress:ord_tag[0]} 1288
-  {tcb_ingress:ring_space[63]} 392
-  {tcb_ingress:ring_space[62]} 373
-  {tcb_ingress:ring_space[61]} 373
-  {tcb_ingress:ring_space[60]} 393
-  {tcb_ingress:ring_space[59]} 392
-  {tcb_ingress:ring_space[58]} 373
-  {tcb_ingress:ring_space[57]} 372
-  {tcb_ingress:ring_space[56]} 393
-  {tcb_ingress:ring_space[55]} 383
-  {tcb_ingress:ring_space[54]} 381
-  {tcb_ingress:ring_space[53]} 395
-  {tcb_ingress:ring_space[52]} 396
-  {tcb_ingress:ring_space[51]} 381
-  {tcb_ingress:ring_space[50]} 381
-  {tcb_ingress:ring_space[49]} 383
-  {tcb_ingress:ring_space[48]} 382
-  {tcb_ingress:ring_space[47]} 381
-  {tcb_ingress:ring_space[46]} 379
-  {tcb_ingress:ring_space[45]} 357
-  {tcb_ingress:ring_space[44]} 390
-  {tcb_ingress:ring_space[43]} 357
-  {tcb_ingress:ring_space[42]} 389
-  {tcb_ingress:ring_space[41]} 358
-  {tcb_ingress:ring_space[40]} 380
-  {tcb_ingress:ring_space[39]} 388
-  {tcb_ingress:ring_space[38]} 379
-  {tcb_ingress:ring_space[37]} 356
-  {tcb_ingress:ring_space[36]} 389
-  {tcb_ingress:ring_space[35]} 379
-  {tcb_ingress:ring_space[34]} 380
-  {tcb_ingress:ring_space[33]} 357
-  {tcb_ingress:ring_space[32]} 356
-  {tcb_ingress:ring_space[31]} 350
-  {tcb_ingress:ring_space[30]} 364
-  {tcb_ingress:ring_space[29]} 363
-  {tcb_ingress:ring_space[28]} 350
-  {tcb_ingress:ring_space[27]} 404
-  {tcb_ingress:ring_space[26]} 351
-  {tcb_ingress:ring_space[25]} 364
-  {tcb_ingress:ring_space[24]} 363
-  {tcb_ingress:ring_space[23]} 382
-  {tcb_ingress:ring_space[22]} 384
-  {tcb_ingress:ring_space[21]} 382
-  {tcb_ingress:ring_space[20]} 382
-  {tcb_ingress:ring_space[19]} 384
-  {tcb_ingress:ring_space[18]} 397
-  {tcb_ingress:ring_space[17]} 383
-  {tcb_ingress:ring_space[16]} 396
-  {tcb_ingress:ring_space[15]} 378
-  {tcb_ingress:ring_space[14]} 369
-  {tcb_ingress:ring_space[13]} 346
-  {tcb_ingress:ring_space[12]} 379
-  {tcb_ingress:ring_space[11]} 369
-  {tcb_ingress:ring_space[10]} 348
-  {tcb_ingress:ring_space[9]} 347
-  {tcb_ingress:ring_space[8]} 371
-  {tcb_ingress:ring_space[7]} 390
-  {tcb_ingress:ring_space[6]} 381
-  {tcb_ingress:ring_space[5]} 358
-  {tcb_ingress:ring_space[4]} 391
-  {tcb_ingress:ring_space[3]} 381
-  {tcb_ingress:ring_space[2]} 382
-  {tcb_ingress:ring_space[1]} 359
-  {tcb_ingress:ring_space[0]} 358
-  {tcb_ingress:fence_vec[31]} 1515
-  {tcb_ingress:fence_vec[30]} 1521
-  {tcb_ingress:fence_vec[29]} 1522
-  {tcb_ingress:fence_vec[28]} 1497
-  {tcb_ingress:fence_vec[27]} 1526
-  {tcb_ingress:fence_vec[26]} 1532
-  {tcb_ingress:fence_vec[25]} 1529
-  {tcb_ingress:fence_vec[24]} 1474
-  {tcb_ingress:fence_vec[23]} 1524
-  {tcb_ingress:fence_vec[22]} 1524
-  {tcb_ingress:fence_vec[21]} 1540
-  {tcb_ingress:fence_vec[20]} 1553
-  {tcb_ingress:fence_vec[19]} 1501
-  {tcb_ingress:fence_vec[18]} 1512
-  {tcb_ingress:fence_vec[17]} 1497
-  {tcb_ingress:fence_vec[16]} 1494
-  {tcb_ingress:fence_vec[15]} 1506
-  {tcb_ingress:fence_vec[14]} 1523
-  {tcb_ingress:fence_vec[13]} 1491
-  {tcb_ingress:fence_vec[12]} 1488
-  {tcb_ingress:fence_vec[11]} 1536
-  {tcb_ingress:fence_vec[10]} 1520
-  {tcb_ingress:fence_vec[9]} 1498
-  {tcb_ingress:fence_vec[8]} 1515
-  {tcb_ingress:fence_vec[7]} 1514
-  {tcb_ingress:fence_vec[6]} 1521
-  {tcb_ingress:fence_vec[5]} 1496
-  {tcb_ingress:fence_vec[4]} 1498
-  {tcb_ingress:fence_vec[3]} 1500
-  {tcb_ingress:fence_vec[2]} 1511
-  {tcb_ingress:fence_vec[1]} 1535
-  {tcb_ingress:fence_vec[0]} 1505
-  {tcb_ingress:stream_busy[63]} 1273
-  {tcb_ingress:stream_busy[62]} 1256
-  {tcb_ingress:stream_busy[61]} 1271
-  {tcb_ingress:stream_busy[60]} 1254
-  {tcb_ingress:stream_busy[59]} 1257
-  {tcb_ingress:stream_busy[58]} 1272
-  {tcb_ingress:stream_busy[57]} 1237
-  {tcb_ingress:stream_busy[56]} 1265
-  {tcb_ingress:stream_busy[55]} 1264
-  {tcb_ingress:stream_busy[54]} 1247
-  {tcb_ingress:stream_busy[53]} 1255
-  {tcb_ingress:stream_busy[52]} 1262
-  {tcb_ingress:stream_busy[51]} 1247
-  {tcb_ingress:stream_busy[50]} 1273
-  {tcb_ingress:stream_busy[49]} 1265
-  {tcb_ingress:stream_busy[48]} 1257
-  {tcb_ingress:stream_busy[47]} 1260
-  {tcb_ingress:stream_busy[46]} 1256
-  {tcb_ingress:stream_busy[45]} 1270
-  {tcb_ingress:stream_busy[44]} 1264
-  {tcb_ingress:stream_busy[43]} 1253
-  {tcb_ingress:stream_busy[42]} 1242
-  {tcb_ingress:stream_busy[41]} 1253
-  {tcb_ingress:stream_busy[40]} 1274
-  {tcb_ingress:stream_busy[39]} 1268
+  {tcb_ingress:ring_space[63]} 977
+  {tcb_ingress:ring_space[62]} 957
+  {tcb_ingress:ring_space[61]} 956
+  {tcb_ingress:ring_space[60]} 969
+  {tcb_ingress:ring_space[59]} 968
+  {tcb_ingress:ring_space[58]} 956
+  {tcb_ingress:ring_space[57]} 955
+  {tcb_ingress:ring_space[56]} 969
+  {tcb_ingress:ring_space[55]} 962
+  {tcb_ingress:ring_space[54]} 961
+  {tcb_ingress:ring_space[53]} 970
+  {tcb_ingress:ring_space[52]} 971
+  {tcb_ingress:ring_space[51]} 961
+  {tcb_ingress:ring_space[50]} 961
+  {tcb_ingress:ring_space[49]} 962
+  {tcb_ingress:ring_space[48]} 962
+  {tcb_ingress:ring_space[47]} 961
+  {tcb_ingress:ring_space[46]} 960
+  {tcb_ingress:ring_space[45]} 945
+  {tcb_ingress:ring_space[44]} 967
+  {tcb_ingress:ring_space[43]} 945
+  {tcb_ingress:ring_space[42]} 966
+  {tcb_ingress:ring_space[41]} 946
+  {tcb_ingress:ring_space[40]} 960
+  {tcb_ingress:ring_space[39]} 966
+  {tcb_ingress:ring_space[38]} 960
+  {tcb_ingress:ring_space[37]} 944
+  {tcb_ingress:ring_space[36]} 967
+  {tcb_ingress:ring_space[35]} 960
+  {tcb_ingress:ring_space[34]} 961
+  {tcb_ingress:ring_space[33]} 945
+  {tcb_ingress:ring_space[32]} 945
+  {tcb_ingress:ring_space[31]} 940
+  {tcb_ingress:ring_space[30]} 950
+  {tcb_ingress:ring_space[29]} 949
+  {tcb_ingress:ring_space[28]} 941
+  {tcb_ingress:ring_space[27]} 977
+  {tcb_ingress:ring_space[26]} 941
+  {tcb_ingress:ring_space[25]} 950
+  {tcb_ingress:ring_space[24]} 949
+  {tcb_ingress:ring_space[23]} 962
+  {tcb_ingress:ring_space[22]} 963
+  {tcb_ingress:ring_space[21]} 962
+  {tcb_ingress:ring_space[20]} 962
+  {tcb_ingress:ring_space[19]} 963
+  {tcb_ingress:ring_space[18]} 972
+  {tcb_ingress:ring_space[17]} 962
+  {tcb_ingress:ring_space[16]} 971
+  {tcb_ingress:ring_space[15]} 959
+  {tcb_ingress:ring_space[14]} 953
+  {tcb_ingress:ring_space[13]} 938
+  {tcb_ingress:ring_space[12]} 960
+  {tcb_ingress:ring_space[11]} 953
+  {tcb_ingress:ring_space[10]} 939
+  {tcb_ingress:ring_space[9]} 938
+  {tcb_ingress:ring_space[8]} 954
+  {tcb_ingress:ring_space[7]} 967
+  {tcb_ingress:ring_space[6]} 961
+  {tcb_ingress:ring_space[5]} 946
+  {tcb_ingress:ring_space[4]} 968
+  {tcb_ingress:ring_space[3]} 961
+  {tcb_ingress:ring_space[2]} 971
+  {tcb_ingress:ring_space[1]} 955
+  {tcb_ingress:ring_space[0]} 955
+  {tcb_ingress:fence_vec[31]} 1543
+  {tcb_ingress:fence_vec[30]} 1520
+  {tcb_ingress:fence_vec[29]} 1501
+  {tcb_ingress:fence_vec[28]} 1512
+  {tcb_ingress:fence_vec[27]} 1530
+  {tcb_ingress:fence_vec[26]} 1553
+  {tcb_ingress:fence_vec[25]} 1522
+  {tcb_ingress:fence_vec[24]} 1490
+  {tcb_ingress:fence_vec[23]} 1550
+  {tcb_ingress:fence_vec[22]} 1551
+  {tcb_ingress:fence_vec[21]} 1531
+  {tcb_ingress:fence_vec[20]} 1510
+  {tcb_ingress:fence_vec[19]} 1495
+  {tcb_ingress:fence_vec[18]} 1515
+  {tcb_ingress:fence_vec[17]} 1507
+  {tcb_ingress:fence_vec[16]} 1526
+  {tcb_ingress:fence_vec[15]} 1524
+  {tcb_ingress:fence_vec[14]} 1527
+  {tcb_ingress:fence_vec[13]} 1482
+  {tcb_ingress:fence_vec[12]} 1490
+  {tcb_ingress:fence_vec[11]} 1505
+  {tcb_ingress:fence_vec[10]} 1495
+  {tcb_ingress:fence_vec[9]} 1490
+  {tcb_ingress:fence_vec[8]} 1490
+  {tcb_ingress:fence_vec[7]} 1517
+  {tcb_ingress:fence_vec[6]} 1516
+  {tcb_ingress:fence_vec[5]} 1522
+  {tcb_ingress:fence_vec[4]} 1515
+  {tcb_ingress:fence_vec[3]} 1484
+  {tcb_ingress:fence_vec[2]} 1513
+  {tcb_ingress:fence_vec[1]} 1522
+  {tcb_ingress:fence_vec[0]} 1503
+  {tcb_ingress:stream_busy[63]} 1269
+  {tcb_ingress:stream_busy[62]} 1261
+  {tcb_ingress:stream_busy[61]} 1251
+  {tcb_ingress:stream_busy[60]} 1261
+  {tcb_ingress:stream_busy[59]} 1266
+  {tcb_ingress:stream_busy[58]} 1275
+  {tcb_ingress:stream_busy[57]} 1261
+  {tcb_ingress:stream_busy[56]} 1268
+  {tcb_ingress:stream_busy[55]} 1256
+  {tcb_ingress:stream_busy[54]} 1260
+  {tcb_ingress:stream_busy[53]} 1263
+  {tcb_ingress:stream_busy[52]} 1276
+  {tcb_ingress:stream_busy[51]} 1275
+  {tcb_ingress:stream_busy[50]} 1281
+  {tcb_ingress:stream_busy[49]} 1277
+  {tcb_ingress:stream_busy[48]} 1260
+  {tcb_ingress:stream_busy[47]} 1281
+  {tcb_ingress:stream_busy[46]} 1274
+  {tcb_ingress:stream_busy[45]} 1252
+  {tcb_ingress:stream_busy[44]} 1255
+  {tcb_ingress:stream_busy[43]} 1263
+  {tcb_ingress:stream_busy[42]} 1272
+  {tcb_ingress:stream_busy[41]} 1241
+  {tcb_ingress:stream_busy[40]} 1278
+  {tcb_ingress:stream_busy[39]} 1274
   {tcb_ingress:stream_busy[38]} 1254
-  {tcb_ingress:stream_busy[37]} 1231
-  {tcb_ingress:stream_busy[36]} 1264
-  {tcb_ingress:stream_busy[35]} 1254
-  {tcb_ingress:stream_busy[34]} 1270
-  {tcb_ingress:stream_busy[33]} 1268
-  {tcb_ingress:stream_busy[32]} 1257
-  {tcb_ingress:stream_busy[31]} 1255
-  {tcb_ingress:stream_busy[30]} 1236
-  {tcb_ingress:stream_busy[29]} 1239
-  {tcb_ingress:stream_busy[28]} 1250
-  {tcb_ingress:stream_busy[27]} 1249
+  {tcb_ingress:stream_busy[37]} 1251
+  {tcb_ingress:stream_busy[36]} 1267
+  {tcb_ingress:stream_busy[35]} 1265
+  {tcb_ingress:stream_busy[34]} 1262
+  {tcb_ingress:stream_busy[33]} 1270
+  {tcb_ingress:stream_busy[32]} 1252
+  {tcb_ingress:stream_busy[31]} 1272
+  {tcb_ingress:stream_busy[30]} 1248
+  {tcb_ingress:stream_busy[29]} 1236
+  {tcb_ingress:stream_busy[28]} 1260
+  {tcb_ingress:stream_busy[27]} 1241
   {tcb_ingress:stream_busy[26]} 1254
-  {tcb_ingress:stream_busy[25]} 1254
+  {tcb_ingress:stream_busy[25]} 1260
   {tcb_ingress:stream_busy[24]} 1243
-  {tcb_ingress:stream_busy[23]} 1255
-  {tcb_ingress:stream_busy[22]} 1241
-  {tcb_ingress:stream_busy[21]} 1252
-  {tcb_ingress:stream_busy[20]} 1243
-  {tcb_ingress:stream_busy[19]} 1229
-  {tcb_ingress:stream_busy[18]} 1261
-  {tcb_ingress:stream_busy[17]} 1238
-  {tcb_ingress:stream_busy[16]} 1249
-  {tcb_ingress:stream_busy[15]} 1270
-  {tcb_ingress:stream_busy[14]} 1257
-  {tcb_ingress:stream_busy[13]} 1259
-  {tcb_ingress:stream_busy[12]} 1252
-  {tcb_ingress:stream_busy[11]} 1249
-  {tcb_ingress:stream_busy[10]} 1266
-  {tcb_ingress:stream_busy[9]} 1245
-  {tcb_ingress:stream_busy[8]} 1238
-  {tcb_ingress:stream_busy[7]} 1269
-  {tcb_ingress:stream_busy[6]} 1278
-  {tcb_ingress:stream_busy[5]} 1253
-  {tcb_ingress:stream_busy[4]} 1274
-  {tcb_ingress:stream_busy[3]} 1291
-  {tcb_ingress:stream_busy[2]} 1272
-  {tcb_ingress:stream_busy[1]} 1273
-  {tcb_ingress:stream_busy[0]} 1266
+  {tcb_ingress:stream_busy[23]} 1250
+  {tcb_ingress:stream_busy[22]} 1242
+  {tcb_ingress:stream_busy[21]} 1248
+  {tcb_ingress:stream_busy[20]} 1220
+  {tcb_ingress:stream_busy[19]} 1252
+  {tcb_ingress:stream_busy[18]} 1255
+  {tcb_ingress:stream_busy[17]} 1244
+  {tcb_ingress:stream_busy[16]} 1259
+  {tcb_ingress:stream_busy[15]} 1272
+  {tcb_ingress:stream_busy[14]} 1264
+  {tcb_ingress:stream_busy[13]} 1247
+  {tcb_ingress:stream_busy[12]} 1254
+  {tcb_ingress:stream_busy[11]} 1260
+  {tcb_ingress:stream_busy[10]} 1269
+  {tcb_ingress:stream_busy[9]} 1266
+  {tcb_ingress:stream_busy[8]} 1266
+  {tcb_ingress:stream_busy[7]} 1276
+  {tcb_ingress:stream_busy[6]} 1274
+  {tcb_ingress:stream_busy[5]} 1276
+  {tcb_ingress:stream_busy[4]} 1284
+  {tcb_ingress:stream_busy[3]} 1268
+  {tcb_ingress:stream_busy[2]} 1277
+  {tcb_ingress:stream_busy[1]} 1277
+  {tcb_ingress:stream_busy[0]} 1263
   tcb_ingress:s_map_wr_valid 1512
   {tcb_ingress:s_map_wr_word[5]} 1025
   {tcb_ingress:s_map_wr_word[4]} 1025
@@ -4866,7 +4866,7 @@ array set port_boundary {
   {tcb_ingress:s_map_wr_strb[2]} 1447
   {tcb_ingress:s_map_wr_strb[1]} 1443
   {tcb_ingress:s_map_wr_strb[0]} 1446
-  tcb_ingress:m_ord_valid 1490
+  tcb_ingress:m_ord_valid 1570
   {tcb_ingress:m_ord_id[7]} 1279
   {tcb_ingress:m_ord_id[6]} 1288
   {tcb_ingress:m_ord_id[5]} 1256
@@ -4884,7 +4884,7 @@ array set port_boundary {
   {tcb_ingress:m_ord_len[2]} 1512
   {tcb_ingress:m_ord_len[1]} 1511
   {tcb_ingress:m_ord_len[0]} 1510
-  tcb_ingress:m_aord_valid 1215
+  tcb_ingress:m_aord_valid 1448
   {tcb_ingress:m_aord_id[7]} 818
   {tcb_ingress:m_aord_id[6]} 818
   {tcb_ingress:m_aord_id[5]} 825
@@ -4897,8 +4897,8 @@ array set port_boundary {
   {tcb_ingress:m_aord_opnd[2]} 1382
   {tcb_ingress:m_aord_opnd[1]} 1393
   {tcb_ingress:m_aord_opnd[0]} 1402
-  tcb_ingress:m_aop_valid 1349
-  tcb_ingress:m_aop_ready 614
+  tcb_ingress:m_aop_valid 1594
+  tcb_ingress:m_aop_ready 905
   {tcb_ingress:m_aop_idx[2]} 938
   {tcb_ingress:m_aop_idx[1]} 949
   {tcb_ingress:m_aop_idx[0]} 958
@@ -4914,7 +4914,7 @@ array set port_boundary {
   {tcb_ingress:m_aop_offset[2]} 913
   {tcb_ingress:m_aop_offset[1]} 901
   {tcb_ingress:m_aop_offset[0]} 905
-  tcb_ingress:m_aopw_valid 1401
+  tcb_ingress:m_aopw_valid 1621
   {tcb_ingress:m_aopw_idx[2]} 1004
   {tcb_ingress:m_aopw_idx[1]} 1002
   {tcb_ingress:m_aopw_idx[0]} 995
@@ -5251,21 +5251,21 @@ array set port_boundary {
   {tcb_ingress:s_rcur_rtag[2]} 299
   {tcb_ingress:s_rcur_rtag[1]} 287
   {tcb_ingress:s_rcur_rtag[0]} 293
-  tcb_ingress:m_alloc_valid 1077
+  tcb_ingress:m_alloc_valid 1341
   tcb_ingress:m_alloc_ready 1201
   {tcb_ingress:m_alloc_idx[4]} 1088
   {tcb_ingress:m_alloc_idx[3]} 1093
   {tcb_ingress:m_alloc_idx[2]} 1088
   {tcb_ingress:m_alloc_idx[1]} 1092
   {tcb_ingress:m_alloc_idx[0]} 1092
-  {tcb_ingress:m_alloc_stream[5]} 754
-  {tcb_ingress:m_alloc_stream[4]} 740
-  {tcb_ingress:m_alloc_stream[3]} 707
-  {tcb_ingress:m_alloc_stream[2]} 716
-  {tcb_ingress:m_alloc_stream[1]} 709
-  {tcb_ingress:m_alloc_stream[0]} 711
-  {tcb_ingress:m_alloc_class[1]} 411
-  {tcb_ingress:m_alloc_class[0]} 412
+  {tcb_ingress:m_alloc_stream[5]} 765
+  {tcb_ingress:m_alloc_stream[4]} 764
+  {tcb_ingress:m_alloc_stream[3]} 749
+  {tcb_ingress:m_alloc_stream[2]} 748
+  {tcb_ingress:m_alloc_stream[1]} 749
+  {tcb_ingress:m_alloc_stream[0]} 746
+  {tcb_ingress:m_alloc_class[1]} 540
+  {tcb_ingress:m_alloc_class[0]} 542
   tcb_ingress:m_alloc_relaxed 1095
   tcb_ingress:m_alloc_nosnoop 1095
   {tcb_ingress:m_alloc_atop[2]} 1087
@@ -5387,7 +5387,7 @@ array set port_boundary {
   {tcb_ingress:m_wdone_mask[1]} 1109
   {tcb_ingress:m_wdone_mask[0]} 1109
   tcb_ingress:m_lbw_valid 1301
-  tcb_ingress:m_lbw_ready 731
+  tcb_ingress:m_lbw_ready 997
   {tcb_ingress:m_lbw_slot[4]} 1196
   {tcb_ingress:m_lbw_slot[3]} 1187
   {tcb_ingress:m_lbw_slot[2]} 1191
@@ -6065,7 +6065,7 @@ array set port_boundary {
   {tcb_line_buffer:fill_mask[0]} 1579
   tcb_line_buffer:m_rbeat_valid 1110
   tcb_line_buffer:s_w_valid 1301
-  tcb_line_buffer:s_w_ready 731
+  tcb_line_buffer:s_w_ready 997
   {tcb_line_buffer:s_w_slot[4]} 1196
   {tcb_line_buffer:s_w_slot[3]} 1187
   {tcb_line_buffer:s_w_slot[2]} 1191
@@ -6670,8 +6670,8 @@ array set port_boundary {
   {tcb_line_buffer:m_rfill_done_idx[1]} 1042
   {tcb_line_buffer:m_rfill_done_idx[0]} 1043
   tcb_line_buffer:s_copy_valid 987
-  tcb_line_buffer:s_copy_ready 1564
-  tcb_line_buffer:s_copy_slot_free 308
+  tcb_line_buffer:s_copy_ready 1583
+  tcb_line_buffer:s_copy_slot_free 281
   {tcb_line_buffer:s_copy_src[4]} 947
   {tcb_line_buffer:s_copy_src[3]} 944
   {tcb_line_buffer:s_copy_src[2]} 945
@@ -6685,13 +6685,13 @@ array set port_boundary {
   tcb_line_buffer:s_copy_mask 1168
   tcb_line_buffer:m_copy_done_valid 1110
   tcb_line_buffer:m_copy_done_dst 1110
-  tcb_line_buffer:s_arw_valid 1491
-  tcb_line_buffer:s_arw_ready 1965
-  {tcb_line_buffer:s_arw_slot[4]} 1443
-  {tcb_line_buffer:s_arw_slot[3]} 1424
-  {tcb_line_buffer:s_arw_slot[2]} 1415
-  {tcb_line_buffer:s_arw_slot[1]} 1444
-  {tcb_line_buffer:s_arw_slot[0]} 1421
+  tcb_line_buffer:s_arw_valid 1486
+  tcb_line_buffer:s_arw_ready 1962
+  {tcb_line_buffer:s_arw_slot[4]} 1438
+  {tcb_line_buffer:s_arw_slot[3]} 1419
+  {tcb_line_buffer:s_arw_slot[2]} 1413
+  {tcb_line_buffer:s_arw_slot[1]} 1438
+  {tcb_line_buffer:s_arw_slot[0]} 1416
   tcb_line_buffer:s_arw_armed 861
   {tcb_line_buffer:m_ard_data[511]} 923
   {tcb_line_buffer:m_ard_data[510]} 893
@@ -8907,381 +8907,381 @@ array set port_boundary {
   {tcb_line_buffer:m_rbeat_data[2]} 1158
   {tcb_line_buffer:m_rbeat_data[1]} 1158
   {tcb_line_buffer:m_rbeat_data[0]} 1124
-  {tcb_order:ring_space[63]} 392
-  {tcb_order:ring_space[62]} 373
-  {tcb_order:ring_space[61]} 373
-  {tcb_order:ring_space[60]} 393
-  {tcb_order:ring_space[59]} 392
-  {tcb_order:ring_space[58]} 373
-  {tcb_order:ring_space[57]} 372
-  {tcb_order:ring_space[56]} 393
-  {tcb_order:ring_space[55]} 383
-  {tcb_order:ring_space[54]} 381
-  {tcb_order:ring_space[53]} 395
-  {tcb_order:ring_space[52]} 396
-  {tcb_order:ring_space[51]} 381
-  {tcb_order:ring_space[50]} 381
-  {tcb_order:ring_space[49]} 383
-  {tcb_order:ring_space[48]} 382
-  {tcb_order:ring_space[47]} 381
-  {tcb_order:ring_space[46]} 379
-  {tcb_order:ring_space[45]} 357
-  {tcb_order:ring_space[44]} 390
-  {tcb_order:ring_space[43]} 357
-  {tcb_order:ring_space[42]} 389
-  {tcb_order:ring_space[41]} 358
-  {tcb_order:ring_space[40]} 380
-  {tcb_order:ring_space[39]} 388
-  {tcb_order:ring_space[38]} 379
-  {tcb_order:ring_space[37]} 356
-  {tcb_order:ring_space[36]} 389
-  {tcb_order:ring_space[35]} 379
-  {tcb_order:ring_space[34]} 380
-  {tcb_order:ring_space[33]} 357
-  {tcb_order:ring_space[32]} 356
-  {tcb_order:ring_space[31]} 350
-  {tcb_order:ring_space[30]} 364
-  {tcb_order:ring_space[29]} 363
-  {tcb_order:ring_space[28]} 350
-  {tcb_order:ring_space[27]} 404
-  {tcb_order:ring_space[26]} 351
-  {tcb_order:ring_space[25]} 364
-  {tcb_order:ring_space[24]} 363
-  {tcb_order:ring_space[23]} 382
-  {tcb_order:ring_space[22]} 384
-  {tcb_order:ring_space[21]} 382
-  {tcb_order:ring_space[20]} 382
-  {tcb_order:ring_space[19]} 384
-  {tcb_order:ring_space[18]} 397
-  {tcb_order:ring_space[17]} 383
-  {tcb_order:ring_space[16]} 396
-  {tcb_order:ring_space[15]} 378
-  {tcb_order:ring_space[14]} 369
-  {tcb_order:ring_space[13]} 346
-  {tcb_order:ring_space[12]} 379
-  {tcb_order:ring_space[11]} 369
-  {tcb_order:ring_space[10]} 348
-  {tcb_order:ring_space[9]} 347
-  {tcb_order:ring_space[8]} 371
-  {tcb_order:ring_space[7]} 390
-  {tcb_order:ring_space[6]} 381
-  {tcb_order:ring_space[5]} 358
-  {tcb_order:ring_space[4]} 391
-  {tcb_order:ring_space[3]} 381
-  {tcb_order:ring_space[2]} 382
-  {tcb_order:ring_space[1]} 359
-  {tcb_order:ring_space[0]} 358
-  {tcb_order:oldest_vec[31]} 730
-  {tcb_order:oldest_vec[30]} 734
-  {tcb_order:oldest_vec[29]} 774
-  {tcb_order:oldest_vec[28]} 693
-  {tcb_order:oldest_vec[27]} 751
-  {tcb_order:oldest_vec[26]} 771
-  {tcb_order:oldest_vec[25]} 766
-  {tcb_order:oldest_vec[24]} 730
-  {tcb_order:oldest_vec[23]} 741
-  {tcb_order:oldest_vec[22]} 744
-  {tcb_order:oldest_vec[21]} 759
-  {tcb_order:oldest_vec[20]} 781
-  {tcb_order:oldest_vec[19]} 694
-  {tcb_order:oldest_vec[18]} 730
-  {tcb_order:oldest_vec[17]} 731
-  {tcb_order:oldest_vec[16]} 695
-  {tcb_order:oldest_vec[15]} 737
-  {tcb_order:oldest_vec[14]} 752
-  {tcb_order:oldest_vec[13]} 729
-  {tcb_order:oldest_vec[12]} 743
-  {tcb_order:oldest_vec[11]} 757
-  {tcb_order:oldest_vec[10]} 753
-  {tcb_order:oldest_vec[9]} 732
-  {tcb_order:oldest_vec[8]} 751
-  {tcb_order:oldest_vec[7]} 755
-  {tcb_order:oldest_vec[6]} 771
-  {tcb_order:oldest_vec[5]} 714
-  {tcb_order:oldest_vec[4]} 733
-  {tcb_order:oldest_vec[3]} 719
-  {tcb_order:oldest_vec[2]} 738
-  {tcb_order:oldest_vec[1]} 725
-  {tcb_order:oldest_vec[0]} 687
-  {tcb_order:pass_vec[31]} 1259
-  {tcb_order:pass_vec[30]} 1261
-  {tcb_order:pass_vec[29]} 1271
-  {tcb_order:pass_vec[28]} 1257
-  {tcb_order:pass_vec[27]} 1264
-  {tcb_order:pass_vec[26]} 1271
-  {tcb_order:pass_vec[25]} 1284
-  {tcb_order:pass_vec[24]} 1259
-  {tcb_order:pass_vec[23]} 1262
-  {tcb_order:pass_vec[22]} 1263
-  {tcb_order:pass_vec[21]} 1270
-  {tcb_order:pass_vec[20]} 1279
-  {tcb_order:pass_vec[19]} 1275
-  {tcb_order:pass_vec[18]} 1283
-  {tcb_order:pass_vec[17]} 1282
-  {tcb_order:pass_vec[16]} 1278
-  {tcb_order:pass_vec[15]} 1274
-  {tcb_order:pass_vec[14]} 1282
-  {tcb_order:pass_vec[13]} 1278
-  {tcb_order:pass_vec[12]} 1280
-  {tcb_order:pass_vec[11]} 1281
-  {tcb_order:pass_vec[10]} 1284
-  {tcb_order:pass_vec[9]} 1272
-  {tcb_order:pass_vec[8]} 1284
-  {tcb_order:pass_vec[7]} 1269
-  {tcb_order:pass_vec[6]} 1276
-  {tcb_order:pass_vec[5]} 1253
-  {tcb_order:pass_vec[4]} 1260
-  {tcb_order:pass_vec[3]} 1266
-  {tcb_order:pass_vec[2]} 1276
-  {tcb_order:pass_vec[1]} 1276
-  {tcb_order:pass_vec[0]} 1261
-  {tcb_order:fence_vec[31]} 1834
-  {tcb_order:fence_vec[30]} 1830
-  {tcb_order:fence_vec[29]} 1846
-  {tcb_order:fence_vec[28]} 1826
-  {tcb_order:fence_vec[27]} 1839
-  {tcb_order:fence_vec[26]} 1840
-  {tcb_order:fence_vec[25]} 1859
-  {tcb_order:fence_vec[24]} 1828
-  {tcb_order:fence_vec[23]} 1837
-  {tcb_order:fence_vec[22]} 1832
-  {tcb_order:fence_vec[21]} 1845
-  {tcb_order:fence_vec[20]} 1848
-  {tcb_order:fence_vec[19]} 1850
-  {tcb_order:fence_vec[18]} 1855
-  {tcb_order:fence_vec[17]} 1857
-  {tcb_order:fence_vec[16]} 1850
-  {tcb_order:fence_vec[15]} 1850
-  {tcb_order:fence_vec[14]} 1851
-  {tcb_order:fence_vec[13]} 1854
-  {tcb_order:fence_vec[12]} 1849
-  {tcb_order:fence_vec[11]} 1863
-  {tcb_order:fence_vec[10]} 1858
-  {tcb_order:fence_vec[9]} 1854
-  {tcb_order:fence_vec[8]} 1858
-  {tcb_order:fence_vec[7]} 1844
-  {tcb_order:fence_vec[6]} 1845
-  {tcb_order:fence_vec[5]} 1828
-  {tcb_order:fence_vec[4]} 1829
-  {tcb_order:fence_vec[3]} 1845
-  {tcb_order:fence_vec[2]} 1848
-  {tcb_order:fence_vec[1]} 1854
-  {tcb_order:fence_vec[0]} 1833
-  {tcb_order:issue_vec[31]} 984
-  {tcb_order:issue_vec[30]} 1030
-  {tcb_order:issue_vec[29]} 1016
-  {tcb_order:issue_vec[28]} 1041
-  {tcb_order:issue_vec[27]} 991
-  {tcb_order:issue_vec[26]} 978
-  {tcb_order:issue_vec[25]} 1026
-  {tcb_order:issue_vec[24]} 1021
-  {tcb_order:issue_vec[23]} 998
-  {tcb_order:issue_vec[22]} 973
-  {tcb_order:issue_vec[21]} 1011
-  {tcb_order:issue_vec[20]} 983
-  {tcb_order:issue_vec[19]} 986
-  {tcb_order:issue_vec[18]} 970
-  {tcb_order:issue_vec[17]} 986
-  {tcb_order:issue_vec[16]} 1002
-  {tcb_order:issue_vec[15]} 1026
-  {tcb_order:issue_vec[14]} 978
-  {tcb_order:issue_vec[13]} 993
-  {tcb_order:issue_vec[12]} 986
-  {tcb_order:issue_vec[11]} 982
-  {tcb_order:issue_vec[10]} 984
-  {tcb_order:issue_vec[9]} 1032
-  {tcb_order:issue_vec[8]} 977
-  {tcb_order:issue_vec[7]} 1003
-  {tcb_order:issue_vec[6]} 957
-  {tcb_order:issue_vec[5]} 976
-  {tcb_order:issue_vec[4]} 979
-  {tcb_order:issue_vec[3]} 956
-  {tcb_order:issue_vec[2]} 976
-  {tcb_order:issue_vec[1]} 1000
-  {tcb_order:issue_vec[0]} 975
-  {tcb_order:issue_adv_vec[31]} 1352
-  {tcb_order:issue_adv_vec[30]} 1358
-  {tcb_order:issue_adv_vec[29]} 1361
-  {tcb_order:issue_adv_vec[28]} 1372
-  {tcb_order:issue_adv_vec[27]} 1360
-  {tcb_order:issue_adv_vec[26]} 1357
-  {tcb_order:issue_adv_vec[25]} 1371
-  {tcb_order:issue_adv_vec[24]} 1362
-  {tcb_order:issue_adv_vec[23]} 1343
-  {tcb_order:issue_adv_vec[22]} 1338
-  {tcb_order:issue_adv_vec[21]} 1348
-  {tcb_order:issue_adv_vec[20]} 1341
-  {tcb_order:issue_adv_vec[19]} 1355
-  {tcb_order:issue_adv_vec[18]} 1353
-  {tcb_order:issue_adv_vec[17]} 1355
-  {tcb_order:issue_adv_vec[16]} 1363
-  {tcb_order:issue_adv_vec[15]} 1359
-  {tcb_order:issue_adv_vec[14]} 1337
-  {tcb_order:issue_adv_vec[13]} 1348
-  {tcb_order:issue_adv_vec[12]} 1339
+  {tcb_order:ring_space[63]} 977
+  {tcb_order:ring_space[62]} 957
+  {tcb_order:ring_space[61]} 956
+  {tcb_order:ring_space[60]} 969
+  {tcb_order:ring_space[59]} 968
+  {tcb_order:ring_space[58]} 956
+  {tcb_order:ring_space[57]} 955
+  {tcb_order:ring_space[56]} 969
+  {tcb_order:ring_space[55]} 962
+  {tcb_order:ring_space[54]} 961
+  {tcb_order:ring_space[53]} 970
+  {tcb_order:ring_space[52]} 971
+  {tcb_order:ring_space[51]} 961
+  {tcb_order:ring_space[50]} 961
+  {tcb_order:ring_space[49]} 962
+  {tcb_order:ring_space[48]} 962
+  {tcb_order:ring_space[47]} 961
+  {tcb_order:ring_space[46]} 960
+  {tcb_order:ring_space[45]} 945
+  {tcb_order:ring_space[44]} 967
+  {tcb_order:ring_space[43]} 945
+  {tcb_order:ring_space[42]} 966
+  {tcb_order:ring_space[41]} 946
+  {tcb_order:ring_space[40]} 960
+  {tcb_order:ring_space[39]} 966
+  {tcb_order:ring_space[38]} 960
+  {tcb_order:ring_space[37]} 944
+  {tcb_order:ring_space[36]} 967
+  {tcb_order:ring_space[35]} 960
+  {tcb_order:ring_space[34]} 961
+  {tcb_order:ring_space[33]} 945
+  {tcb_order:ring_space[32]} 945
+  {tcb_order:ring_space[31]} 940
+  {tcb_order:ring_space[30]} 950
+  {tcb_order:ring_space[29]} 949
+  {tcb_order:ring_space[28]} 941
+  {tcb_order:ring_space[27]} 977
+  {tcb_order:ring_space[26]} 941
+  {tcb_order:ring_space[25]} 950
+  {tcb_order:ring_space[24]} 949
+  {tcb_order:ring_space[23]} 962
+  {tcb_order:ring_space[22]} 963
+  {tcb_order:ring_space[21]} 962
+  {tcb_order:ring_space[20]} 962
+  {tcb_order:ring_space[19]} 963
+  {tcb_order:ring_space[18]} 972
+  {tcb_order:ring_space[17]} 962
+  {tcb_order:ring_space[16]} 971
+  {tcb_order:ring_space[15]} 959
+  {tcb_order:ring_space[14]} 953
+  {tcb_order:ring_space[13]} 938
+  {tcb_order:ring_space[12]} 960
+  {tcb_order:ring_space[11]} 953
+  {tcb_order:ring_space[10]} 939
+  {tcb_order:ring_space[9]} 938
+  {tcb_order:ring_space[8]} 954
+  {tcb_order:ring_space[7]} 967
+  {tcb_order:ring_space[6]} 961
+  {tcb_order:ring_space[5]} 946
+  {tcb_order:ring_space[4]} 968
+  {tcb_order:ring_space[3]} 961
+  {tcb_order:ring_space[2]} 971
+  {tcb_order:ring_space[1]} 955
+  {tcb_order:ring_space[0]} 955
+  {tcb_order:oldest_vec[31]} 786
+  {tcb_order:oldest_vec[30]} 731
+  {tcb_order:oldest_vec[29]} 732
+  {tcb_order:oldest_vec[28]} 723
+  {tcb_order:oldest_vec[27]} 758
+  {tcb_order:oldest_vec[26]} 811
+  {tcb_order:oldest_vec[25]} 753
+  {tcb_order:oldest_vec[24]} 760
+  {tcb_order:oldest_vec[23]} 792
+  {tcb_order:oldest_vec[22]} 799
+  {tcb_order:oldest_vec[21]} 740
+  {tcb_order:oldest_vec[20]} 695
+  {tcb_order:oldest_vec[19]} 681
+  {tcb_order:oldest_vec[18]} 735
+  {tcb_order:oldest_vec[17]} 749
+  {tcb_order:oldest_vec[16]} 759
+  {tcb_order:oldest_vec[15]} 773
+  {tcb_order:oldest_vec[14]} 760
+  {tcb_order:oldest_vec[13]} 711
+  {tcb_order:oldest_vec[12]} 747
+  {tcb_order:oldest_vec[11]} 695
+  {tcb_order:oldest_vec[10]} 704
+  {tcb_order:oldest_vec[9]} 715
+  {tcb_order:oldest_vec[8]} 700
+  {tcb_order:oldest_vec[7]} 762
+  {tcb_order:oldest_vec[6]} 761
+  {tcb_order:oldest_vec[5]} 767
+  {tcb_order:oldest_vec[4]} 766
+  {tcb_order:oldest_vec[3]} 687
+  {tcb_order:oldest_vec[2]} 743
+  {tcb_order:oldest_vec[1]} 701
+  {tcb_order:oldest_vec[0]} 685
+  {tcb_order:pass_vec[31]} 1283
+  {tcb_order:pass_vec[30]} 1266
+  {tcb_order:pass_vec[29]} 1261
+  {tcb_order:pass_vec[28]} 1273
+  {tcb_order:pass_vec[27]} 1265
+  {tcb_order:pass_vec[26]} 1285
+  {tcb_order:pass_vec[25]} 1277
+  {tcb_order:pass_vec[24]} 1269
+  {tcb_order:pass_vec[23]} 1285
+  {tcb_order:pass_vec[22]} 1288
+  {tcb_order:pass_vec[21]} 1271
+  {tcb_order:pass_vec[20]} 1257
+  {tcb_order:pass_vec[19]} 1252
+  {tcb_order:pass_vec[18]} 1268
+  {tcb_order:pass_vec[17]} 1268
+  {tcb_order:pass_vec[16]} 1282
+  {tcb_order:pass_vec[15]} 1278
+  {tcb_order:pass_vec[14]} 1266
+  {tcb_order:pass_vec[13]} 1264
+  {tcb_order:pass_vec[12]} 1262
+  {tcb_order:pass_vec[11]} 1239
+  {tcb_order:pass_vec[10]} 1247
+  {tcb_order:pass_vec[9]} 1245
+  {tcb_order:pass_vec[8]} 1247
+  {tcb_order:pass_vec[7]} 1274
+  {tcb_order:pass_vec[6]} 1272
+  {tcb_order:pass_vec[5]} 1274
+  {tcb_order:pass_vec[4]} 1271
+  {tcb_order:pass_vec[3]} 1234
+  {tcb_order:pass_vec[2]} 1257
+  {tcb_order:pass_vec[1]} 1246
+  {tcb_order:pass_vec[0]} 1239
+  {tcb_order:fence_vec[31]} 1858
+  {tcb_order:fence_vec[30]} 1835
+  {tcb_order:fence_vec[29]} 1836
+  {tcb_order:fence_vec[28]} 1842
+  {tcb_order:fence_vec[27]} 1884
+  {tcb_order:fence_vec[26]} 1895
+  {tcb_order:fence_vec[25]} 1896
+  {tcb_order:fence_vec[24]} 1879
+  {tcb_order:fence_vec[23]} 1860
+  {tcb_order:fence_vec[22]} 1857
+  {tcb_order:fence_vec[21]} 1846
+  {tcb_order:fence_vec[20]} 1826
+  {tcb_order:fence_vec[19]} 1830
+  {tcb_order:fence_vec[18]} 1840
+  {tcb_order:fence_vec[17]} 1846
+  {tcb_order:fence_vec[16]} 1854
+  {tcb_order:fence_vec[15]} 1853
+  {tcb_order:fence_vec[14]} 1876
+  {tcb_order:fence_vec[13]} 1839
+  {tcb_order:fence_vec[12]} 1872
+  {tcb_order:fence_vec[11]} 1864
+  {tcb_order:fence_vec[10]} 1863
+  {tcb_order:fence_vec[9]} 1870
+  {tcb_order:fence_vec[8]} 1863
+  {tcb_order:fence_vec[7]} 1849
+  {tcb_order:fence_vec[6]} 1882
+  {tcb_order:fence_vec[5]} 1849
+  {tcb_order:fence_vec[4]} 1881
+  {tcb_order:fence_vec[3]} 1859
+  {tcb_order:fence_vec[2]} 1873
+  {tcb_order:fence_vec[1]} 1871
+  {tcb_order:fence_vec[0]} 1856
+  {tcb_order:issue_vec[31]} 997
+  {tcb_order:issue_vec[30]} 1026
+  {tcb_order:issue_vec[29]} 996
+  {tcb_order:issue_vec[28]} 980
+  {tcb_order:issue_vec[27]} 1016
+  {tcb_order:issue_vec[26]} 1013
+  {tcb_order:issue_vec[25]} 1001
+  {tcb_order:issue_vec[24]} 1019
+  {tcb_order:issue_vec[23]} 1019
+  {tcb_order:issue_vec[22]} 1007
+  {tcb_order:issue_vec[21]} 1002
+  {tcb_order:issue_vec[20]} 1002
+  {tcb_order:issue_vec[19]} 1013
+  {tcb_order:issue_vec[18]} 987
+  {tcb_order:issue_vec[17]} 1022
+  {tcb_order:issue_vec[16]} 976
+  {tcb_order:issue_vec[15]} 1016
+  {tcb_order:issue_vec[14]} 1000
+  {tcb_order:issue_vec[13]} 1016
+  {tcb_order:issue_vec[12]} 988
+  {tcb_order:issue_vec[11]} 1010
+  {tcb_order:issue_vec[10]} 986
+  {tcb_order:issue_vec[9]} 994
+  {tcb_order:issue_vec[8]} 1014
+  {tcb_order:issue_vec[7]} 978
+  {tcb_order:issue_vec[6]} 993
+  {tcb_order:issue_vec[5]} 1006
+  {tcb_order:issue_vec[4]} 1006
+  {tcb_order:issue_vec[3]} 987
+  {tcb_order:issue_vec[2]} 969
+  {tcb_order:issue_vec[1]} 960
+  {tcb_order:issue_vec[0]} 955
+  {tcb_order:issue_adv_vec[31]} 1353
+  {tcb_order:issue_adv_vec[30]} 1352
+  {tcb_order:issue_adv_vec[29]} 1351
+  {tcb_order:issue_adv_vec[28]} 1347
+  {tcb_order:issue_adv_vec[27]} 1371
+  {tcb_order:issue_adv_vec[26]} 1360
+  {tcb_order:issue_adv_vec[25]} 1366
+  {tcb_order:issue_adv_vec[24]} 1354
+  {tcb_order:issue_adv_vec[23]} 1360
+  {tcb_order:issue_adv_vec[22]} 1358
+  {tcb_order:issue_adv_vec[21]} 1355
+  {tcb_order:issue_adv_vec[20]} 1356
+  {tcb_order:issue_adv_vec[19]} 1360
+  {tcb_order:issue_adv_vec[18]} 1354
+  {tcb_order:issue_adv_vec[17]} 1363
+  {tcb_order:issue_adv_vec[16]} 1349
+  {tcb_order:issue_adv_vec[15]} 1357
+  {tcb_order:issue_adv_vec[14]} 1353
+  {tcb_order:issue_adv_vec[13]} 1357
+  {tcb_order:issue_adv_vec[12]} 1349
   {tcb_order:issue_adv_vec[11]} 1357
-  {tcb_order:issue_adv_vec[10]} 1361
-  {tcb_order:issue_adv_vec[9]} 1375
-  {tcb_order:issue_adv_vec[8]} 1358
-  {tcb_order:issue_adv_vec[7]} 1348
-  {tcb_order:issue_adv_vec[6]} 1334
-  {tcb_order:issue_adv_vec[5]} 1339
-  {tcb_order:issue_adv_vec[4]} 1340
-  {tcb_order:issue_adv_vec[3]} 1329
-  {tcb_order:issue_adv_vec[2]} 1337
-  {tcb_order:issue_adv_vec[1]} 1343
-  {tcb_order:issue_adv_vec[0]} 1336
-  {tcb_order:stream_busy[63]} 1273
-  {tcb_order:stream_busy[62]} 1256
-  {tcb_order:stream_busy[61]} 1271
-  {tcb_order:stream_busy[60]} 1254
-  {tcb_order:stream_busy[59]} 1257
-  {tcb_order:stream_busy[58]} 1272
-  {tcb_order:stream_busy[57]} 1237
-  {tcb_order:stream_busy[56]} 1265
-  {tcb_order:stream_busy[55]} 1264
-  {tcb_order:stream_busy[54]} 1247
-  {tcb_order:stream_busy[53]} 1255
-  {tcb_order:stream_busy[52]} 1262
-  {tcb_order:stream_busy[51]} 1247
-  {tcb_order:stream_busy[50]} 1273
-  {tcb_order:stream_busy[49]} 1265
-  {tcb_order:stream_busy[48]} 1257
-  {tcb_order:stream_busy[47]} 1260
-  {tcb_order:stream_busy[46]} 1256
-  {tcb_order:stream_busy[45]} 1270
-  {tcb_order:stream_busy[44]} 1264
-  {tcb_order:stream_busy[43]} 1253
-  {tcb_order:stream_busy[42]} 1242
-  {tcb_order:stream_busy[41]} 1253
-  {tcb_order:stream_busy[40]} 1274
-  {tcb_order:stream_busy[39]} 1268
+  {tcb_order:issue_adv_vec[10]} 1349
+  {tcb_order:issue_adv_vec[9]} 1353
+  {tcb_order:issue_adv_vec[8]} 1357
+  {tcb_order:issue_adv_vec[7]} 1347
+  {tcb_order:issue_adv_vec[6]} 1356
+  {tcb_order:issue_adv_vec[5]} 1357
+  {tcb_order:issue_adv_vec[4]} 1359
+  {tcb_order:issue_adv_vec[3]} 1346
+  {tcb_order:issue_adv_vec[2]} 1344
+  {tcb_order:issue_adv_vec[1]} 1337
+  {tcb_order:issue_adv_vec[0]} 1338
+  {tcb_order:stream_busy[63]} 1269
+  {tcb_order:stream_busy[62]} 1261
+  {tcb_order:stream_busy[61]} 1251
+  {tcb_order:stream_busy[60]} 1261
+  {tcb_order:stream_busy[59]} 1266
+  {tcb_order:stream_busy[58]} 1275
+  {tcb_order:stream_busy[57]} 1261
+  {tcb_order:stream_busy[56]} 1268
+  {tcb_order:stream_busy[55]} 1256
+  {tcb_order:stream_busy[54]} 1260
+  {tcb_order:stream_busy[53]} 1263
+  {tcb_order:stream_busy[52]} 1276
+  {tcb_order:stream_busy[51]} 1275
+  {tcb_order:stream_busy[50]} 1281
+  {tcb_order:stream_busy[49]} 1277
+  {tcb_order:stream_busy[48]} 1260
+  {tcb_order:stream_busy[47]} 1281
+  {tcb_order:stream_busy[46]} 1274
+  {tcb_order:stream_busy[45]} 1252
+  {tcb_order:stream_busy[44]} 1255
+  {tcb_order:stream_busy[43]} 1263
+  {tcb_order:stream_busy[42]} 1272
+  {tcb_order:stream_busy[41]} 1241
+  {tcb_order:stream_busy[40]} 1278
+  {tcb_order:stream_busy[39]} 1274
   {tcb_order:stream_busy[38]} 1254
-  {tcb_order:stream_busy[37]} 1231
-  {tcb_order:stream_busy[36]} 1264
-  {tcb_order:stream_busy[35]} 1254
-  {tcb_order:stream_busy[34]} 1270
-  {tcb_order:stream_busy[33]} 1268
-  {tcb_order:stream_busy[32]} 1257
-  {tcb_order:stream_busy[31]} 1255
-  {tcb_order:stream_busy[30]} 1236
-  {tcb_order:stream_busy[29]} 1239
-  {tcb_order:stream_busy[28]} 1250
-  {tcb_order:stream_busy[27]} 1249
+  {tcb_order:stream_busy[37]} 1251
+  {tcb_order:stream_busy[36]} 1267
+  {tcb_order:stream_busy[35]} 1265
+  {tcb_order:stream_busy[34]} 1262
+  {tcb_order:stream_busy[33]} 1270
+  {tcb_order:stream_busy[32]} 1252
+  {tcb_order:stream_busy[31]} 1272
+  {tcb_order:stream_busy[30]} 1248
+  {tcb_order:stream_busy[29]} 1236
+  {tcb_order:stream_busy[28]} 1260
+  {tcb_order:stream_busy[27]} 1241
   {tcb_order:stream_busy[26]} 1254
-  {tcb_order:stream_busy[25]} 1254
+  {tcb_order:stream_busy[25]} 1260
   {tcb_order:stream_busy[24]} 1243
-  {tcb_order:stream_busy[23]} 1255
-  {tcb_order:stream_busy[22]} 1241
-  {tcb_order:stream_busy[21]} 1252
-  {tcb_order:stream_busy[20]} 1243
-  {tcb_order:stream_busy[19]} 1229
-  {tcb_order:stream_busy[18]} 1261
-  {tcb_order:stream_busy[17]} 1238
-  {tcb_order:stream_busy[16]} 1249
-  {tcb_order:stream_busy[15]} 1270
-  {tcb_order:stream_busy[14]} 1257
-  {tcb_order:stream_busy[13]} 1259
-  {tcb_order:stream_busy[12]} 1252
-  {tcb_order:stream_busy[11]} 1249
-  {tcb_order:stream_busy[10]} 1266
-  {tcb_order:stream_busy[9]} 1245
-  {tcb_order:stream_busy[8]} 1238
-  {tcb_order:stream_busy[7]} 1269
-  {tcb_order:stream_busy[6]} 1278
-  {tcb_order:stream_busy[5]} 1253
-  {tcb_order:stream_busy[4]} 1274
-  {tcb_order:stream_busy[3]} 1291
-  {tcb_order:stream_busy[2]} 1272
-  {tcb_order:stream_busy[1]} 1273
-  {tcb_order:stream_busy[0]} 1266
-  {tcb_order:ordered_mode[63]} 290
-  {tcb_order:ordered_mode[62]} 274
-  {tcb_order:ordered_mode[61]} 264
-  {tcb_order:ordered_mode[60]} 272
-  {tcb_order:ordered_mode[59]} 289
-  {tcb_order:ordered_mode[58]} 279
-  {tcb_order:ordered_mode[57]} 278
-  {tcb_order:ordered_mode[56]} 275
-  {tcb_order:ordered_mode[55]} 279
-  {tcb_order:ordered_mode[54]} 268
-  {tcb_order:ordered_mode[53]} 273
+  {tcb_order:stream_busy[23]} 1250
+  {tcb_order:stream_busy[22]} 1242
+  {tcb_order:stream_busy[21]} 1248
+  {tcb_order:stream_busy[20]} 1220
+  {tcb_order:stream_busy[19]} 1252
+  {tcb_order:stream_busy[18]} 1255
+  {tcb_order:stream_busy[17]} 1244
+  {tcb_order:stream_busy[16]} 1259
+  {tcb_order:stream_busy[15]} 1272
+  {tcb_order:stream_busy[14]} 1264
+  {tcb_order:stream_busy[13]} 1247
+  {tcb_order:stream_busy[12]} 1254
+  {tcb_order:stream_busy[11]} 1260
+  {tcb_order:stream_busy[10]} 1269
+  {tcb_order:stream_busy[9]} 1266
+  {tcb_order:stream_busy[8]} 1266
+  {tcb_order:stream_busy[7]} 1276
+  {tcb_order:stream_busy[6]} 1274
+  {tcb_order:stream_busy[5]} 1276
+  {tcb_order:stream_busy[4]} 1284
+  {tcb_order:stream_busy[3]} 1268
+  {tcb_order:stream_busy[2]} 1277
+  {tcb_order:stream_busy[1]} 1277
+  {tcb_order:stream_busy[0]} 1263
+  {tcb_order:ordered_mode[63]} 284
+  {tcb_order:ordered_mode[62]} 291
+  {tcb_order:ordered_mode[61]} 286
+  {tcb_order:ordered_mode[60]} 290
+  {tcb_order:ordered_mode[59]} 273
+  {tcb_order:ordered_mode[58]} 264
+  {tcb_order:ordered_mode[57]} 281
+  {tcb_order:ordered_mode[56]} 277
+  {tcb_order:ordered_mode[55]} 285
+  {tcb_order:ordered_mode[54]} 275
+  {tcb_order:ordered_mode[53]} 265
   {tcb_order:ordered_mode[52]} 274
-  {tcb_order:ordered_mode[51]} 287
-  {tcb_order:ordered_mode[50]} 284
-  {tcb_order:ordered_mode[49]} 262
-  {tcb_order:ordered_mode[48]} 280
-  {tcb_order:ordered_mode[47]} 288
-  {tcb_order:ordered_mode[46]} 269
-  {tcb_order:ordered_mode[45]} 282
-  {tcb_order:ordered_mode[44]} 292
-  {tcb_order:ordered_mode[43]} 279
-  {tcb_order:ordered_mode[42]} 279
-  {tcb_order:ordered_mode[41]} 271
-  {tcb_order:ordered_mode[40]} 267
-  {tcb_order:ordered_mode[39]} 284
-  {tcb_order:ordered_mode[38]} 280
-  {tcb_order:ordered_mode[37]} 260
-  {tcb_order:ordered_mode[36]} 276
-  {tcb_order:ordered_mode[35]} 285
-  {tcb_order:ordered_mode[34]} 286
-  {tcb_order:ordered_mode[33]} 278
-  {tcb_order:ordered_mode[32]} 293
-  {tcb_order:ordered_mode[31]} 274
-  {tcb_order:ordered_mode[30]} 278
-  {tcb_order:ordered_mode[29]} 274
-  {tcb_order:ordered_mode[28]} 276
-  {tcb_order:ordered_mode[27]} 283
-  {tcb_order:ordered_mode[26]} 280
-  {tcb_order:ordered_mode[25]} 283
-  {tcb_order:ordered_mode[24]} 282
-  {tcb_order:ordered_mode[23]} 283
-  {tcb_order:ordered_mode[22]} 277
-  {tcb_order:ordered_mode[21]} 287
-  {tcb_order:ordered_mode[20]} 262
-  {tcb_order:ordered_mode[19]} 282
-  {tcb_order:ordered_mode[18]} 275
-  {tcb_order:ordered_mode[17]} 280
-  {tcb_order:ordered_mode[16]} 276
-  {tcb_order:ordered_mode[15]} 262
-  {tcb_order:ordered_mode[14]} 284
-  {tcb_order:ordered_mode[13]} 285
-  {tcb_order:ordered_mode[12]} 279
-  {tcb_order:ordered_mode[11]} 282
-  {tcb_order:ordered_mode[10]} 268
-  {tcb_order:ordered_mode[9]} 285
-  {tcb_order:ordered_mode[8]} 286
-  {tcb_order:ordered_mode[7]} 288
-  {tcb_order:ordered_mode[6]} 276
-  {tcb_order:ordered_mode[5]} 271
-  {tcb_order:ordered_mode[4]} 282
-  {tcb_order:ordered_mode[3]} 293
-  {tcb_order:ordered_mode[2]} 269
-  {tcb_order:ordered_mode[1]} 286
-  {tcb_order:ordered_mode[0]} 285
-  {tcb_order:ctx_rd_stream[5]} 292
-  {tcb_order:ctx_rd_stream[4]} 291
-  {tcb_order:ctx_rd_stream[3]} 275
-  {tcb_order:ctx_rd_stream[2]} 299
-  {tcb_order:ctx_rd_stream[1]} 287
-  {tcb_order:ctx_rd_stream[0]} 285
-  {tcb_order:ctx_rd_base[8]} 1895
-  {tcb_order:ctx_rd_base[7]} 1889
-  {tcb_order:ctx_rd_base[6]} 1890
-  {tcb_order:ctx_rd_base[5]} 1899
-  {tcb_order:ctx_rd_base[4]} 1896
-  {tcb_order:ctx_rd_base[3]} 1882
-  {tcb_order:ctx_rd_base[2]} 1901
-  {tcb_order:ctx_rd_base[1]} 1899
-  {tcb_order:ctx_rd_base[0]} 1906
-  {tcb_order:ctx_rd_size_log2[3]} 1897
-  {tcb_order:ctx_rd_size_log2[2]} 1908
-  {tcb_order:ctx_rd_size_log2[1]} 1885
-  {tcb_order:ctx_rd_size_log2[0]} 1900
+  {tcb_order:ordered_mode[51]} 268
+  {tcb_order:ordered_mode[50]} 275
+  {tcb_order:ordered_mode[49]} 266
+  {tcb_order:ordered_mode[48]} 271
+  {tcb_order:ordered_mode[47]} 266
+  {tcb_order:ordered_mode[46]} 285
+  {tcb_order:ordered_mode[45]} 265
+  {tcb_order:ordered_mode[44]} 289
+  {tcb_order:ordered_mode[43]} 281
+  {tcb_order:ordered_mode[42]} 276
+  {tcb_order:ordered_mode[41]} 274
+  {tcb_order:ordered_mode[40]} 281
+  {tcb_order:ordered_mode[39]} 278
+  {tcb_order:ordered_mode[38]} 286
+  {tcb_order:ordered_mode[37]} 273
+  {tcb_order:ordered_mode[36]} 284
+  {tcb_order:ordered_mode[35]} 280
+  {tcb_order:ordered_mode[34]} 270
+  {tcb_order:ordered_mode[33]} 276
+  {tcb_order:ordered_mode[32]} 276
+  {tcb_order:ordered_mode[31]} 275
+  {tcb_order:ordered_mode[30]} 279
+  {tcb_order:ordered_mode[29]} 277
+  {tcb_order:ordered_mode[28]} 277
+  {tcb_order:ordered_mode[27]} 279
+  {tcb_order:ordered_mode[26]} 272
+  {tcb_order:ordered_mode[25]} 277
+  {tcb_order:ordered_mode[24]} 272
+  {tcb_order:ordered_mode[23]} 271
+  {tcb_order:ordered_mode[22]} 282
+  {tcb_order:ordered_mode[21]} 275
+  {tcb_order:ordered_mode[20]} 274
+  {tcb_order:ordered_mode[19]} 272
+  {tcb_order:ordered_mode[18]} 272
+  {tcb_order:ordered_mode[17]} 278
+  {tcb_order:ordered_mode[16]} 272
+  {tcb_order:ordered_mode[15]} 276
+  {tcb_order:ordered_mode[14]} 282
+  {tcb_order:ordered_mode[13]} 275
+  {tcb_order:ordered_mode[12]} 270
+  {tcb_order:ordered_mode[11]} 287
+  {tcb_order:ordered_mode[10]} 267
+  {tcb_order:ordered_mode[9]} 273
+  {tcb_order:ordered_mode[8]} 262
+  {tcb_order:ordered_mode[7]} 283
+  {tcb_order:ordered_mode[6]} 271
+  {tcb_order:ordered_mode[5]} 291
+  {tcb_order:ordered_mode[4]} 273
+  {tcb_order:ordered_mode[3]} 286
+  {tcb_order:ordered_mode[2]} 286
+  {tcb_order:ordered_mode[1]} 275
+  {tcb_order:ordered_mode[0]} 270
+  {tcb_order:ctx_rd_stream[5]} 272
+  {tcb_order:ctx_rd_stream[4]} 275
+  {tcb_order:ctx_rd_stream[3]} 279
+  {tcb_order:ctx_rd_stream[2]} 277
+  {tcb_order:ctx_rd_stream[1]} 280
+  {tcb_order:ctx_rd_stream[0]} 274
+  {tcb_order:ctx_rd_base[8]} 1909
+  {tcb_order:ctx_rd_base[7]} 1897
+  {tcb_order:ctx_rd_base[6]} 1909
+  {tcb_order:ctx_rd_base[5]} 1896
+  {tcb_order:ctx_rd_base[4]} 1909
+  {tcb_order:ctx_rd_base[3]} 1893
+  {tcb_order:ctx_rd_base[2]} 1915
+  {tcb_order:ctx_rd_base[1]} 1912
+  {tcb_order:ctx_rd_base[0]} 1923
+  {tcb_order:ctx_rd_size_log2[3]} 1899
+  {tcb_order:ctx_rd_size_log2[2]} 1900
+  {tcb_order:ctx_rd_size_log2[1]} 1908
+  {tcb_order:ctx_rd_size_log2[0]} 1915
   {tcb_order:alloc_ptr_bus[575]} 928
   {tcb_order:alloc_ptr_bus[574]} 915
   {tcb_order:alloc_ptr_bus[573]} 897
-  {tcb_order:alloc_ptr_bus[572]} 878
+  {tcb_order:alloc_ptr_bus[572]} 879
   {tcb_order:alloc_ptr_bus[571]} 855
   {tcb_order:alloc_ptr_bus[570]} 833
   {tcb_order:alloc_ptr_bus[569]} 804
@@ -9289,27 +9289,27 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[567]} 798
   {tcb_order:alloc_ptr_bus[566]} 969
   {tcb_order:alloc_ptr_bus[565]} 944
-  {tcb_order:alloc_ptr_bus[564]} 938
+  {tcb_order:alloc_ptr_bus[564]} 945
   {tcb_order:alloc_ptr_bus[563]} 915
   {tcb_order:alloc_ptr_bus[562]} 892
   {tcb_order:alloc_ptr_bus[561]} 870
-  {tcb_order:alloc_ptr_bus[560]} 847
+  {tcb_order:alloc_ptr_bus[560]} 853
   {tcb_order:alloc_ptr_bus[559]} 828
   {tcb_order:alloc_ptr_bus[558]} 841
   {tcb_order:alloc_ptr_bus[557]} 921
   {tcb_order:alloc_ptr_bus[556]} 913
   {tcb_order:alloc_ptr_bus[555]} 891
   {tcb_order:alloc_ptr_bus[554]} 867
-  {tcb_order:alloc_ptr_bus[553]} 846
+  {tcb_order:alloc_ptr_bus[553]} 845
   {tcb_order:alloc_ptr_bus[552]} 823
-  {tcb_order:alloc_ptr_bus[551]} 801
+  {tcb_order:alloc_ptr_bus[551]} 799
   {tcb_order:alloc_ptr_bus[550]} 783
-  {tcb_order:alloc_ptr_bus[549]} 806
+  {tcb_order:alloc_ptr_bus[549]} 809
   {tcb_order:alloc_ptr_bus[548]} 952
   {tcb_order:alloc_ptr_bus[547]} 930
   {tcb_order:alloc_ptr_bus[546]} 923
   {tcb_order:alloc_ptr_bus[545]} 899
-  {tcb_order:alloc_ptr_bus[544]} 879
+  {tcb_order:alloc_ptr_bus[544]} 880
   {tcb_order:alloc_ptr_bus[543]} 854
   {tcb_order:alloc_ptr_bus[542]} 827
   {tcb_order:alloc_ptr_bus[541]} 807
@@ -9319,15 +9319,15 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[537]} 926
   {tcb_order:alloc_ptr_bus[536]} 902
   {tcb_order:alloc_ptr_bus[535]} 880
-  {tcb_order:alloc_ptr_bus[534]} 858
+  {tcb_order:alloc_ptr_bus[534]} 859
   {tcb_order:alloc_ptr_bus[533]} 829
   {tcb_order:alloc_ptr_bus[532]} 812
   {tcb_order:alloc_ptr_bus[531]} 834
   {tcb_order:alloc_ptr_bus[530]} 954
   {tcb_order:alloc_ptr_bus[529]} 932
-  {tcb_order:alloc_ptr_bus[528]} 926
+  {tcb_order:alloc_ptr_bus[528]} 929
   {tcb_order:alloc_ptr_bus[527]} 904
-  {tcb_order:alloc_ptr_bus[526]} 883
+  {tcb_order:alloc_ptr_bus[526]} 882
   {tcb_order:alloc_ptr_bus[525]} 838
   {tcb_order:alloc_ptr_bus[524]} 815
   {tcb_order:alloc_ptr_bus[523]} 795
@@ -9336,14 +9336,14 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[520]} 936
   {tcb_order:alloc_ptr_bus[519]} 915
   {tcb_order:alloc_ptr_bus[518]} 894
-  {tcb_order:alloc_ptr_bus[517]} 868
+  {tcb_order:alloc_ptr_bus[517]} 865
   {tcb_order:alloc_ptr_bus[516]} 853
   {tcb_order:alloc_ptr_bus[515]} 821
   {tcb_order:alloc_ptr_bus[514]} 801
-  {tcb_order:alloc_ptr_bus[513]} 815
+  {tcb_order:alloc_ptr_bus[513]} 814
   {tcb_order:alloc_ptr_bus[512]} 914
   {tcb_order:alloc_ptr_bus[511]} 902
-  {tcb_order:alloc_ptr_bus[510]} 880
+  {tcb_order:alloc_ptr_bus[510]} 885
   {tcb_order:alloc_ptr_bus[509]} 859
   {tcb_order:alloc_ptr_bus[508]} 831
   {tcb_order:alloc_ptr_bus[507]} 819
@@ -9352,18 +9352,18 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[504]} 781
   {tcb_order:alloc_ptr_bus[503]} 923
   {tcb_order:alloc_ptr_bus[502]} 897
-  {tcb_order:alloc_ptr_bus[501]} 875
+  {tcb_order:alloc_ptr_bus[501]} 878
   {tcb_order:alloc_ptr_bus[500]} 857
   {tcb_order:alloc_ptr_bus[499]} 834
   {tcb_order:alloc_ptr_bus[498]} 803
   {tcb_order:alloc_ptr_bus[497]} 778
   {tcb_order:alloc_ptr_bus[496]} 758
-  {tcb_order:alloc_ptr_bus[495]} 772
+  {tcb_order:alloc_ptr_bus[495]} 776
   {tcb_order:alloc_ptr_bus[494]} 933
   {tcb_order:alloc_ptr_bus[493]} 926
-  {tcb_order:alloc_ptr_bus[492]} 897
+  {tcb_order:alloc_ptr_bus[492]} 896
   {tcb_order:alloc_ptr_bus[491]} 874
-  {tcb_order:alloc_ptr_bus[490]} 864
+  {tcb_order:alloc_ptr_bus[490]} 861
   {tcb_order:alloc_ptr_bus[489]} 855
   {tcb_order:alloc_ptr_bus[488]} 830
   {tcb_order:alloc_ptr_bus[487]} 813
@@ -9374,14 +9374,14 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[482]} 875
   {tcb_order:alloc_ptr_bus[481]} 835
   {tcb_order:alloc_ptr_bus[480]} 832
-  {tcb_order:alloc_ptr_bus[479]} 812
+  {tcb_order:alloc_ptr_bus[479]} 811
   {tcb_order:alloc_ptr_bus[478]} 817
   {tcb_order:alloc_ptr_bus[477]} 793
   {tcb_order:alloc_ptr_bus[476]} 917
   {tcb_order:alloc_ptr_bus[475]} 908
-  {tcb_order:alloc_ptr_bus[474]} 866
+  {tcb_order:alloc_ptr_bus[474]} 868
   {tcb_order:alloc_ptr_bus[473]} 857
-  {tcb_order:alloc_ptr_bus[472]} 844
+  {tcb_order:alloc_ptr_bus[472]} 845
   {tcb_order:alloc_ptr_bus[471]} 838
   {tcb_order:alloc_ptr_bus[470]} 810
   {tcb_order:alloc_ptr_bus[469]} 792
@@ -9390,7 +9390,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[466]} 912
   {tcb_order:alloc_ptr_bus[465]} 901
   {tcb_order:alloc_ptr_bus[464]} 878
-  {tcb_order:alloc_ptr_bus[463]} 855
+  {tcb_order:alloc_ptr_bus[463]} 858
   {tcb_order:alloc_ptr_bus[462]} 833
   {tcb_order:alloc_ptr_bus[461]} 805
   {tcb_order:alloc_ptr_bus[460]} 787
@@ -9414,12 +9414,12 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[442]} 818
   {tcb_order:alloc_ptr_bus[441]} 839
   {tcb_order:alloc_ptr_bus[440]} 916
-  {tcb_order:alloc_ptr_bus[439]} 901
+  {tcb_order:alloc_ptr_bus[439]} 894
   {tcb_order:alloc_ptr_bus[438]} 887
   {tcb_order:alloc_ptr_bus[437]} 864
   {tcb_order:alloc_ptr_bus[436]} 841
   {tcb_order:alloc_ptr_bus[435]} 819
-  {tcb_order:alloc_ptr_bus[434]} 791
+  {tcb_order:alloc_ptr_bus[434]} 793
   {tcb_order:alloc_ptr_bus[433]} 771
   {tcb_order:alloc_ptr_bus[432]} 782
   {tcb_order:alloc_ptr_bus[431]} 911
@@ -9433,25 +9433,25 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[423]} 787
   {tcb_order:alloc_ptr_bus[422]} 922
   {tcb_order:alloc_ptr_bus[421]} 910
-  {tcb_order:alloc_ptr_bus[420]} 893
+  {tcb_order:alloc_ptr_bus[420]} 897
   {tcb_order:alloc_ptr_bus[419]} 868
-  {tcb_order:alloc_ptr_bus[418]} 849
+  {tcb_order:alloc_ptr_bus[418]} 846
   {tcb_order:alloc_ptr_bus[417]} 823
-  {tcb_order:alloc_ptr_bus[416]} 794
+  {tcb_order:alloc_ptr_bus[416]} 795
   {tcb_order:alloc_ptr_bus[415]} 777
   {tcb_order:alloc_ptr_bus[414]} 799
   {tcb_order:alloc_ptr_bus[413]} 937
   {tcb_order:alloc_ptr_bus[412]} 915
-  {tcb_order:alloc_ptr_bus[411]} 906
+  {tcb_order:alloc_ptr_bus[411]} 909
   {tcb_order:alloc_ptr_bus[410]} 882
-  {tcb_order:alloc_ptr_bus[409]} 859
+  {tcb_order:alloc_ptr_bus[409]} 860
   {tcb_order:alloc_ptr_bus[408]} 817
   {tcb_order:alloc_ptr_bus[407]} 794
   {tcb_order:alloc_ptr_bus[406]} 774
-  {tcb_order:alloc_ptr_bus[405]} 797
+  {tcb_order:alloc_ptr_bus[405]} 800
   {tcb_order:alloc_ptr_bus[404]} 937
   {tcb_order:alloc_ptr_bus[403]} 923
-  {tcb_order:alloc_ptr_bus[402]} 903
+  {tcb_order:alloc_ptr_bus[402]} 901
   {tcb_order:alloc_ptr_bus[401]} 881
   {tcb_order:alloc_ptr_bus[400]} 851
   {tcb_order:alloc_ptr_bus[399]} 835
@@ -9462,32 +9462,32 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[394]} 910
   {tcb_order:alloc_ptr_bus[393]} 901
   {tcb_order:alloc_ptr_bus[392]} 878
-  {tcb_order:alloc_ptr_bus[391]} 859
+  {tcb_order:alloc_ptr_bus[391]} 856
   {tcb_order:alloc_ptr_bus[390]} 833
   {tcb_order:alloc_ptr_bus[389]} 805
   {tcb_order:alloc_ptr_bus[388]} 787
   {tcb_order:alloc_ptr_bus[387]} 809
   {tcb_order:alloc_ptr_bus[386]} 911
   {tcb_order:alloc_ptr_bus[385]} 893
-  {tcb_order:alloc_ptr_bus[384]} 881
+  {tcb_order:alloc_ptr_bus[384]} 880
   {tcb_order:alloc_ptr_bus[383]} 857
-  {tcb_order:alloc_ptr_bus[382]} 835
+  {tcb_order:alloc_ptr_bus[382]} 834
   {tcb_order:alloc_ptr_bus[381]} 791
-  {tcb_order:alloc_ptr_bus[380]} 768
+  {tcb_order:alloc_ptr_bus[380]} 774
   {tcb_order:alloc_ptr_bus[379]} 748
-  {tcb_order:alloc_ptr_bus[378]} 774
+  {tcb_order:alloc_ptr_bus[378]} 770
   {tcb_order:alloc_ptr_bus[377]} 958
   {tcb_order:alloc_ptr_bus[376]} 934
   {tcb_order:alloc_ptr_bus[375]} 924
   {tcb_order:alloc_ptr_bus[374]} 900
   {tcb_order:alloc_ptr_bus[373]} 886
   {tcb_order:alloc_ptr_bus[372]} 848
-  {tcb_order:alloc_ptr_bus[371]} 826
+  {tcb_order:alloc_ptr_bus[371]} 829
   {tcb_order:alloc_ptr_bus[370]} 807
   {tcb_order:alloc_ptr_bus[369]} 830
   {tcb_order:alloc_ptr_bus[368]} 935
   {tcb_order:alloc_ptr_bus[367]} 917
-  {tcb_order:alloc_ptr_bus[366]} 904
+  {tcb_order:alloc_ptr_bus[366]} 905
   {tcb_order:alloc_ptr_bus[365]} 881
   {tcb_order:alloc_ptr_bus[364]} 858
   {tcb_order:alloc_ptr_bus[363]} 836
@@ -9498,9 +9498,9 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[358]} 918
   {tcb_order:alloc_ptr_bus[357]} 899
   {tcb_order:alloc_ptr_bus[356]} 875
-  {tcb_order:alloc_ptr_bus[355]} 853
+  {tcb_order:alloc_ptr_bus[355]} 852
   {tcb_order:alloc_ptr_bus[354]} 829
-  {tcb_order:alloc_ptr_bus[353]} 802
+  {tcb_order:alloc_ptr_bus[353]} 804
   {tcb_order:alloc_ptr_bus[352]} 783
   {tcb_order:alloc_ptr_bus[351]} 805
   {tcb_order:alloc_ptr_bus[350]} 946
@@ -9520,51 +9520,51 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[336]} 836
   {tcb_order:alloc_ptr_bus[335]} 805
   {tcb_order:alloc_ptr_bus[334]} 789
-  {tcb_order:alloc_ptr_bus[333]} 813
+  {tcb_order:alloc_ptr_bus[333]} 812
   {tcb_order:alloc_ptr_bus[332]} 945
   {tcb_order:alloc_ptr_bus[331]} 926
   {tcb_order:alloc_ptr_bus[330]} 914
   {tcb_order:alloc_ptr_bus[329]} 891
-  {tcb_order:alloc_ptr_bus[328]} 870
+  {tcb_order:alloc_ptr_bus[328]} 869
   {tcb_order:alloc_ptr_bus[327]} 846
   {tcb_order:alloc_ptr_bus[326]} 818
   {tcb_order:alloc_ptr_bus[325]} 801
   {tcb_order:alloc_ptr_bus[324]} 821
   {tcb_order:alloc_ptr_bus[323]} 935
   {tcb_order:alloc_ptr_bus[322]} 907
-  {tcb_order:alloc_ptr_bus[321]} 909
+  {tcb_order:alloc_ptr_bus[321]} 904
   {tcb_order:alloc_ptr_bus[320]} 882
-  {tcb_order:alloc_ptr_bus[319]} 859
+  {tcb_order:alloc_ptr_bus[319]} 856
   {tcb_order:alloc_ptr_bus[318]} 834
-  {tcb_order:alloc_ptr_bus[317]} 808
+  {tcb_order:alloc_ptr_bus[317]} 813
   {tcb_order:alloc_ptr_bus[316]} 787
   {tcb_order:alloc_ptr_bus[315]} 805
   {tcb_order:alloc_ptr_bus[314]} 945
   {tcb_order:alloc_ptr_bus[313]} 936
-  {tcb_order:alloc_ptr_bus[312]} 915
+  {tcb_order:alloc_ptr_bus[312]} 916
   {tcb_order:alloc_ptr_bus[311]} 891
-  {tcb_order:alloc_ptr_bus[310]} 870
+  {tcb_order:alloc_ptr_bus[310]} 868
   {tcb_order:alloc_ptr_bus[309]} 846
   {tcb_order:alloc_ptr_bus[308]} 822
   {tcb_order:alloc_ptr_bus[307]} 807
   {tcb_order:alloc_ptr_bus[306]} 829
   {tcb_order:alloc_ptr_bus[305]} 921
   {tcb_order:alloc_ptr_bus[304]} 900
-  {tcb_order:alloc_ptr_bus[303]} 894
+  {tcb_order:alloc_ptr_bus[303]} 891
   {tcb_order:alloc_ptr_bus[302]} 867
-  {tcb_order:alloc_ptr_bus[301]} 846
+  {tcb_order:alloc_ptr_bus[301]} 845
   {tcb_order:alloc_ptr_bus[300]} 823
   {tcb_order:alloc_ptr_bus[299]} 794
   {tcb_order:alloc_ptr_bus[298]} 777
   {tcb_order:alloc_ptr_bus[297]} 799
   {tcb_order:alloc_ptr_bus[296]} 946
   {tcb_order:alloc_ptr_bus[295]} 923
-  {tcb_order:alloc_ptr_bus[294]} 912
+  {tcb_order:alloc_ptr_bus[294]} 909
   {tcb_order:alloc_ptr_bus[293]} 892
   {tcb_order:alloc_ptr_bus[292]} 869
-  {tcb_order:alloc_ptr_bus[291]} 849
+  {tcb_order:alloc_ptr_bus[291]} 847
   {tcb_order:alloc_ptr_bus[290]} 823
-  {tcb_order:alloc_ptr_bus[289]} 815
+  {tcb_order:alloc_ptr_bus[289]} 808
   {tcb_order:alloc_ptr_bus[288]} 830
   {tcb_order:alloc_ptr_bus[287]} 915
   {tcb_order:alloc_ptr_bus[286]} 893
@@ -9579,18 +9579,18 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[277]} 923
   {tcb_order:alloc_ptr_bus[276]} 904
   {tcb_order:alloc_ptr_bus[275]} 880
-  {tcb_order:alloc_ptr_bus[274]} 851
+  {tcb_order:alloc_ptr_bus[274]} 850
   {tcb_order:alloc_ptr_bus[273]} 836
-  {tcb_order:alloc_ptr_bus[272]} 813
+  {tcb_order:alloc_ptr_bus[272]} 812
   {tcb_order:alloc_ptr_bus[271]} 796
   {tcb_order:alloc_ptr_bus[270]} 818
-  {tcb_order:alloc_ptr_bus[269]} 924
+  {tcb_order:alloc_ptr_bus[269]} 923
   {tcb_order:alloc_ptr_bus[268]} 896
   {tcb_order:alloc_ptr_bus[267]} 881
   {tcb_order:alloc_ptr_bus[266]} 874
-  {tcb_order:alloc_ptr_bus[265]} 836
+  {tcb_order:alloc_ptr_bus[265]} 839
   {tcb_order:alloc_ptr_bus[264]} 825
-  {tcb_order:alloc_ptr_bus[263]} 803
+  {tcb_order:alloc_ptr_bus[263]} 802
   {tcb_order:alloc_ptr_bus[262]} 782
   {tcb_order:alloc_ptr_bus[261]} 797
   {tcb_order:alloc_ptr_bus[260]} 942
@@ -9599,7 +9599,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[257]} 888
   {tcb_order:alloc_ptr_bus[256]} 863
   {tcb_order:alloc_ptr_bus[255]} 842
-  {tcb_order:alloc_ptr_bus[254]} 812
+  {tcb_order:alloc_ptr_bus[254]} 819
   {tcb_order:alloc_ptr_bus[253]} 793
   {tcb_order:alloc_ptr_bus[252]} 806
   {tcb_order:alloc_ptr_bus[251]} 936
@@ -9608,32 +9608,32 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[248]} 882
   {tcb_order:alloc_ptr_bus[247]} 860
   {tcb_order:alloc_ptr_bus[246]} 838
-  {tcb_order:alloc_ptr_bus[245]} 814
+  {tcb_order:alloc_ptr_bus[245]} 815
   {tcb_order:alloc_ptr_bus[244]} 798
   {tcb_order:alloc_ptr_bus[243]} 809
   {tcb_order:alloc_ptr_bus[242]} 935
   {tcb_order:alloc_ptr_bus[241]} 924
   {tcb_order:alloc_ptr_bus[240]} 904
-  {tcb_order:alloc_ptr_bus[239]} 881
+  {tcb_order:alloc_ptr_bus[239]} 882
   {tcb_order:alloc_ptr_bus[238]} 859
   {tcb_order:alloc_ptr_bus[237]} 837
-  {tcb_order:alloc_ptr_bus[236]} 814
+  {tcb_order:alloc_ptr_bus[236]} 813
   {tcb_order:alloc_ptr_bus[235]} 797
   {tcb_order:alloc_ptr_bus[234]} 814
   {tcb_order:alloc_ptr_bus[233]} 973
   {tcb_order:alloc_ptr_bus[232]} 949
-  {tcb_order:alloc_ptr_bus[231]} 928
-  {tcb_order:alloc_ptr_bus[230]} 906
+  {tcb_order:alloc_ptr_bus[231]} 934
+  {tcb_order:alloc_ptr_bus[230]} 907
   {tcb_order:alloc_ptr_bus[229]} 882
   {tcb_order:alloc_ptr_bus[228]} 861
-  {tcb_order:alloc_ptr_bus[227]} 832
+  {tcb_order:alloc_ptr_bus[227]} 831
   {tcb_order:alloc_ptr_bus[226]} 812
   {tcb_order:alloc_ptr_bus[225]} 824
   {tcb_order:alloc_ptr_bus[224]} 893
   {tcb_order:alloc_ptr_bus[223]} 871
   {tcb_order:alloc_ptr_bus[222]} 862
   {tcb_order:alloc_ptr_bus[221]} 839
-  {tcb_order:alloc_ptr_bus[220]} 817
+  {tcb_order:alloc_ptr_bus[220]} 818
   {tcb_order:alloc_ptr_bus[219]} 794
   {tcb_order:alloc_ptr_bus[218]} 766
   {tcb_order:alloc_ptr_bus[217]} 749
@@ -9649,16 +9649,16 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[207]} 806
   {tcb_order:alloc_ptr_bus[206]} 917
   {tcb_order:alloc_ptr_bus[205]} 897
-  {tcb_order:alloc_ptr_bus[204]} 888
+  {tcb_order:alloc_ptr_bus[204]} 886
   {tcb_order:alloc_ptr_bus[203]} 863
-  {tcb_order:alloc_ptr_bus[202]} 841
+  {tcb_order:alloc_ptr_bus[202]} 842
   {tcb_order:alloc_ptr_bus[201]} 819
   {tcb_order:alloc_ptr_bus[200]} 795
   {tcb_order:alloc_ptr_bus[199]} 779
   {tcb_order:alloc_ptr_bus[198]} 801
   {tcb_order:alloc_ptr_bus[197]} 922
   {tcb_order:alloc_ptr_bus[196]} 902
-  {tcb_order:alloc_ptr_bus[195]} 895
+  {tcb_order:alloc_ptr_bus[195]} 891
   {tcb_order:alloc_ptr_bus[194]} 868
   {tcb_order:alloc_ptr_bus[193]} 846
   {tcb_order:alloc_ptr_bus[192]} 823
@@ -9667,29 +9667,29 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[189]} 800
   {tcb_order:alloc_ptr_bus[188]} 973
   {tcb_order:alloc_ptr_bus[187]} 947
-  {tcb_order:alloc_ptr_bus[186]} 927
+  {tcb_order:alloc_ptr_bus[186]} 926
   {tcb_order:alloc_ptr_bus[185]} 905
   {tcb_order:alloc_ptr_bus[184]} 881
   {tcb_order:alloc_ptr_bus[183]} 860
-  {tcb_order:alloc_ptr_bus[182]} 831
+  {tcb_order:alloc_ptr_bus[182]} 830
   {tcb_order:alloc_ptr_bus[181]} 810
-  {tcb_order:alloc_ptr_bus[180]} 821
+  {tcb_order:alloc_ptr_bus[180]} 825
   {tcb_order:alloc_ptr_bus[179]} 964
   {tcb_order:alloc_ptr_bus[178]} 954
-  {tcb_order:alloc_ptr_bus[177]} 933
+  {tcb_order:alloc_ptr_bus[177]} 932
   {tcb_order:alloc_ptr_bus[176]} 914
-  {tcb_order:alloc_ptr_bus[175]} 891
+  {tcb_order:alloc_ptr_bus[175]} 890
   {tcb_order:alloc_ptr_bus[174]} 853
   {tcb_order:alloc_ptr_bus[173]} 830
   {tcb_order:alloc_ptr_bus[172]} 811
-  {tcb_order:alloc_ptr_bus[171]} 828
+  {tcb_order:alloc_ptr_bus[171]} 827
   {tcb_order:alloc_ptr_bus[170]} 920
   {tcb_order:alloc_ptr_bus[169]} 898
-  {tcb_order:alloc_ptr_bus[168]} 891
+  {tcb_order:alloc_ptr_bus[168]} 893
   {tcb_order:alloc_ptr_bus[167]} 867
-  {tcb_order:alloc_ptr_bus[166]} 844
+  {tcb_order:alloc_ptr_bus[166]} 846
   {tcb_order:alloc_ptr_bus[165]} 822
-  {tcb_order:alloc_ptr_bus[164]} 794
+  {tcb_order:alloc_ptr_bus[164]} 797
   {tcb_order:alloc_ptr_bus[163]} 775
   {tcb_order:alloc_ptr_bus[162]} 789
   {tcb_order:alloc_ptr_bus[161]} 952
@@ -9698,7 +9698,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[158]} 899
   {tcb_order:alloc_ptr_bus[157]} 876
   {tcb_order:alloc_ptr_bus[156]} 854
-  {tcb_order:alloc_ptr_bus[155]} 825
+  {tcb_order:alloc_ptr_bus[155]} 826
   {tcb_order:alloc_ptr_bus[154]} 808
   {tcb_order:alloc_ptr_bus[153]} 830
   {tcb_order:alloc_ptr_bus[152]} 903
@@ -9707,7 +9707,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[149]} 853
   {tcb_order:alloc_ptr_bus[148]} 830
   {tcb_order:alloc_ptr_bus[147]} 808
-  {tcb_order:alloc_ptr_bus[146]} 781
+  {tcb_order:alloc_ptr_bus[146]} 780
   {tcb_order:alloc_ptr_bus[145]} 761
   {tcb_order:alloc_ptr_bus[144]} 784
   {tcb_order:alloc_ptr_bus[143]} 969
@@ -9716,12 +9716,12 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[140]} 913
   {tcb_order:alloc_ptr_bus[139]} 882
   {tcb_order:alloc_ptr_bus[138]} 869
-  {tcb_order:alloc_ptr_bus[137]} 844
+  {tcb_order:alloc_ptr_bus[137]} 845
   {tcb_order:alloc_ptr_bus[136]} 828
   {tcb_order:alloc_ptr_bus[135]} 848
   {tcb_order:alloc_ptr_bus[134]} 944
   {tcb_order:alloc_ptr_bus[133]} 923
-  {tcb_order:alloc_ptr_bus[132]} 914
+  {tcb_order:alloc_ptr_bus[132]} 915
   {tcb_order:alloc_ptr_bus[131]} 891
   {tcb_order:alloc_ptr_bus[130]} 868
   {tcb_order:alloc_ptr_bus[129]} 846
@@ -9730,29 +9730,29 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[126]} 821
   {tcb_order:alloc_ptr_bus[125]} 971
   {tcb_order:alloc_ptr_bus[124]} 956
-  {tcb_order:alloc_ptr_bus[123]} 935
+  {tcb_order:alloc_ptr_bus[123]} 936
   {tcb_order:alloc_ptr_bus[122]} 914
-  {tcb_order:alloc_ptr_bus[121]} 889
+  {tcb_order:alloc_ptr_bus[121]} 890
   {tcb_order:alloc_ptr_bus[120]} 871
   {tcb_order:alloc_ptr_bus[119]} 837
   {tcb_order:alloc_ptr_bus[118]} 817
-  {tcb_order:alloc_ptr_bus[117]} 832
+  {tcb_order:alloc_ptr_bus[117]} 833
   {tcb_order:alloc_ptr_bus[116]} 976
   {tcb_order:alloc_ptr_bus[115]} 966
-  {tcb_order:alloc_ptr_bus[114]} 941
+  {tcb_order:alloc_ptr_bus[114]} 942
   {tcb_order:alloc_ptr_bus[113]} 920
-  {tcb_order:alloc_ptr_bus[112]} 898
-  {tcb_order:alloc_ptr_bus[111]} 874
+  {tcb_order:alloc_ptr_bus[112]} 895
+  {tcb_order:alloc_ptr_bus[111]} 881
   {tcb_order:alloc_ptr_bus[110]} 844
   {tcb_order:alloc_ptr_bus[109]} 825
   {tcb_order:alloc_ptr_bus[108]} 838
   {tcb_order:alloc_ptr_bus[107]} 936
   {tcb_order:alloc_ptr_bus[106]} 904
-  {tcb_order:alloc_ptr_bus[105]} 898
+  {tcb_order:alloc_ptr_bus[105]} 900
   {tcb_order:alloc_ptr_bus[104]} 877
-  {tcb_order:alloc_ptr_bus[103]} 855
+  {tcb_order:alloc_ptr_bus[103]} 853
   {tcb_order:alloc_ptr_bus[102]} 831
-  {tcb_order:alloc_ptr_bus[101]} 801
+  {tcb_order:alloc_ptr_bus[101]} 800
   {tcb_order:alloc_ptr_bus[100]} 780
   {tcb_order:alloc_ptr_bus[99]} 795
   {tcb_order:alloc_ptr_bus[98]} 983
@@ -9766,7 +9766,7 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[90]} 837
   {tcb_order:alloc_ptr_bus[89]} 933
   {tcb_order:alloc_ptr_bus[88]} 925
-  {tcb_order:alloc_ptr_bus[87]} 907
+  {tcb_order:alloc_ptr_bus[87]} 906
   {tcb_order:alloc_ptr_bus[86]} 881
   {tcb_order:alloc_ptr_bus[85]} 857
   {tcb_order:alloc_ptr_bus[84]} 832
@@ -9775,16 +9775,16 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[81]} 797
   {tcb_order:alloc_ptr_bus[80]} 924
   {tcb_order:alloc_ptr_bus[79]} 915
-  {tcb_order:alloc_ptr_bus[78]} 889
+  {tcb_order:alloc_ptr_bus[78]} 888
   {tcb_order:alloc_ptr_bus[77]} 861
   {tcb_order:alloc_ptr_bus[76]} 850
   {tcb_order:alloc_ptr_bus[75]} 843
   {tcb_order:alloc_ptr_bus[74]} 818
   {tcb_order:alloc_ptr_bus[73]} 805
-  {tcb_order:alloc_ptr_bus[72]} 827
+  {tcb_order:alloc_ptr_bus[72]} 824
   {tcb_order:alloc_ptr_bus[71]} 949
   {tcb_order:alloc_ptr_bus[70]} 937
-  {tcb_order:alloc_ptr_bus[69]} 919
+  {tcb_order:alloc_ptr_bus[69]} 921
   {tcb_order:alloc_ptr_bus[68]} 899
   {tcb_order:alloc_ptr_bus[67]} 876
   {tcb_order:alloc_ptr_bus[66]} 854
@@ -9792,10 +9792,10 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[64]} 808
   {tcb_order:alloc_ptr_bus[63]} 823
   {tcb_order:alloc_ptr_bus[62]} 949
-  {tcb_order:alloc_ptr_bus[61]} 931
+  {tcb_order:alloc_ptr_bus[61]} 924
   {tcb_order:alloc_ptr_bus[60]} 917
   {tcb_order:alloc_ptr_bus[59]} 894
-  {tcb_order:alloc_ptr_bus[58]} 874
+  {tcb_order:alloc_ptr_bus[58]} 871
   {tcb_order:alloc_ptr_bus[57]} 829
   {tcb_order:alloc_ptr_bus[56]} 806
   {tcb_order:alloc_ptr_bus[55]} 787
@@ -9804,14 +9804,14 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[52]} 919
   {tcb_order:alloc_ptr_bus[51]} 911
   {tcb_order:alloc_ptr_bus[50]} 885
-  {tcb_order:alloc_ptr_bus[49]} 865
+  {tcb_order:alloc_ptr_bus[49]} 863
   {tcb_order:alloc_ptr_bus[48]} 840
   {tcb_order:alloc_ptr_bus[47]} 812
   {tcb_order:alloc_ptr_bus[46]} 795
-  {tcb_order:alloc_ptr_bus[45]} 819
+  {tcb_order:alloc_ptr_bus[45]} 815
   {tcb_order:alloc_ptr_bus[44]} 982
   {tcb_order:alloc_ptr_bus[43]} 956
-  {tcb_order:alloc_ptr_bus[42]} 939
+  {tcb_order:alloc_ptr_bus[42]} 941
   {tcb_order:alloc_ptr_bus[41]} 919
   {tcb_order:alloc_ptr_bus[40]} 899
   {tcb_order:alloc_ptr_bus[39]} 877
@@ -9824,10 +9824,10 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[32]} 887
   {tcb_order:alloc_ptr_bus[31]} 864
   {tcb_order:alloc_ptr_bus[30]} 842
-  {tcb_order:alloc_ptr_bus[29]} 821
+  {tcb_order:alloc_ptr_bus[29]} 814
   {tcb_order:alloc_ptr_bus[28]} 796
   {tcb_order:alloc_ptr_bus[27]} 818
-  {tcb_order:alloc_ptr_bus[26]} 939
+  {tcb_order:alloc_ptr_bus[26]} 940
   {tcb_order:alloc_ptr_bus[25]} 932
   {tcb_order:alloc_ptr_bus[24]} 890
   {tcb_order:alloc_ptr_bus[23]} 890
@@ -9838,20 +9838,20 @@ array set port_boundary {
   {tcb_order:alloc_ptr_bus[18]} 805
   {tcb_order:alloc_ptr_bus[17]} 912
   {tcb_order:alloc_ptr_bus[16]} 892
-  {tcb_order:alloc_ptr_bus[15]} 881
-  {tcb_order:alloc_ptr_bus[14]} 858
+  {tcb_order:alloc_ptr_bus[15]} 883
+  {tcb_order:alloc_ptr_bus[14]} 864
   {tcb_order:alloc_ptr_bus[13]} 836
   {tcb_order:alloc_ptr_bus[12]} 813
   {tcb_order:alloc_ptr_bus[11]} 790
   {tcb_order:alloc_ptr_bus[10]} 774
   {tcb_order:alloc_ptr_bus[9]} 787
   {tcb_order:alloc_ptr_bus[8]} 924
-  {tcb_order:alloc_ptr_bus[7]} 916
+  {tcb_order:alloc_ptr_bus[7]} 922
   {tcb_order:alloc_ptr_bus[6]} 893
   {tcb_order:alloc_ptr_bus[5]} 870
   {tcb_order:alloc_ptr_bus[4]} 848
   {tcb_order:alloc_ptr_bus[3]} 826
-  {tcb_order:alloc_ptr_bus[2]} 802
+  {tcb_order:alloc_ptr_bus[2]} 803
   {tcb_order:alloc_ptr_bus[1]} 786
   {tcb_order:alloc_ptr_bus[0]} 808
   {tcb_order:commit_ptr_bus[575]} 919
@@ -9859,128 +9859,128 @@ array set port_boundary {
   {tcb_order:commit_ptr_bus[573]} 884
   {tcb_order:commit_ptr_bus[572]} 864
   {tcb_order:commit_ptr_bus[571]} 842
-  {tcb_order:commit_ptr_bus[570]} 828
-  {tcb_order:commit_ptr_bus[569]} 803
-  {tcb_order:commit_ptr_bus[568]} 789
-  {tcb_order:commit_ptr_bus[567]} 797
+  {tcb_order:commit_ptr_bus[570]} 827
+  {tcb_order:commit_ptr_bus[569]} 809
+  {tcb_order:commit_ptr_bus[568]} 784
+  {tcb_order:commit_ptr_bus[567]} 803
   {tcb_order:commit_ptr_bus[566]} 966
-  {tcb_order:commit_ptr_bus[565]} 939
+  {tcb_order:commit_ptr_bus[565]} 938
   {tcb_order:commit_ptr_bus[564]} 920
-  {tcb_order:commit_ptr_bus[563]} 901
+  {tcb_order:commit_ptr_bus[563]} 900
   {tcb_order:commit_ptr_bus[562]} 879
-  {tcb_order:commit_ptr_bus[561]} 866
-  {tcb_order:commit_ptr_bus[560]} 847
-  {tcb_order:commit_ptr_bus[559]} 827
-  {tcb_order:commit_ptr_bus[558]} 840
-  {tcb_order:commit_ptr_bus[557]} 911
-  {tcb_order:commit_ptr_bus[556]} 890
-  {tcb_order:commit_ptr_bus[555]} 874
+  {tcb_order:commit_ptr_bus[561]} 865
+  {tcb_order:commit_ptr_bus[560]} 840
+  {tcb_order:commit_ptr_bus[559]} 826
+  {tcb_order:commit_ptr_bus[558]} 841
+  {tcb_order:commit_ptr_bus[557]} 910
+  {tcb_order:commit_ptr_bus[556]} 889
+  {tcb_order:commit_ptr_bus[555]} 873
   {tcb_order:commit_ptr_bus[554]} 853
   {tcb_order:commit_ptr_bus[553]} 832
   {tcb_order:commit_ptr_bus[552]} 818
-  {tcb_order:commit_ptr_bus[551]} 794
-  {tcb_order:commit_ptr_bus[550]} 781
+  {tcb_order:commit_ptr_bus[551]} 800
+  {tcb_order:commit_ptr_bus[550]} 780
   {tcb_order:commit_ptr_bus[549]} 795
   {tcb_order:commit_ptr_bus[548]} 947
   {tcb_order:commit_ptr_bus[547]} 923
-  {tcb_order:commit_ptr_bus[546]} 905
+  {tcb_order:commit_ptr_bus[546]} 904
   {tcb_order:commit_ptr_bus[545]} 888
   {tcb_order:commit_ptr_bus[544]} 867
-  {tcb_order:commit_ptr_bus[543]} 851
-  {tcb_order:commit_ptr_bus[542]} 831
-  {tcb_order:commit_ptr_bus[541]} 810
-  {tcb_order:commit_ptr_bus[540]} 818
-  {tcb_order:commit_ptr_bus[539]} 950
-  {tcb_order:commit_ptr_bus[538]} 927
-  {tcb_order:commit_ptr_bus[537]} 910
+  {tcb_order:commit_ptr_bus[543]} 849
+  {tcb_order:commit_ptr_bus[542]} 830
+  {tcb_order:commit_ptr_bus[541]} 805
+  {tcb_order:commit_ptr_bus[540]} 823
+  {tcb_order:commit_ptr_bus[539]} 949
+  {tcb_order:commit_ptr_bus[538]} 928
+  {tcb_order:commit_ptr_bus[537]} 909
   {tcb_order:commit_ptr_bus[536]} 890
   {tcb_order:commit_ptr_bus[535]} 868
-  {tcb_order:commit_ptr_bus[534]} 852
-  {tcb_order:commit_ptr_bus[533]} 834
-  {tcb_order:commit_ptr_bus[532]} 811
-  {tcb_order:commit_ptr_bus[531]} 829
+  {tcb_order:commit_ptr_bus[534]} 854
+  {tcb_order:commit_ptr_bus[533]} 829
+  {tcb_order:commit_ptr_bus[532]} 818
+  {tcb_order:commit_ptr_bus[531]} 830
   {tcb_order:commit_ptr_bus[530]} 949
-  {tcb_order:commit_ptr_bus[529]} 932
+  {tcb_order:commit_ptr_bus[529]} 933
   {tcb_order:commit_ptr_bus[528]} 915
-  {tcb_order:commit_ptr_bus[527]} 893
+  {tcb_order:commit_ptr_bus[527]} 894
   {tcb_order:commit_ptr_bus[526]} 867
   {tcb_order:commit_ptr_bus[525]} 834
-  {tcb_order:commit_ptr_bus[524]} 819
-  {tcb_order:commit_ptr_bus[523]} 799
-  {tcb_order:commit_ptr_bus[522]} 806
+  {tcb_order:commit_ptr_bus[524]} 814
+  {tcb_order:commit_ptr_bus[523]} 800
+  {tcb_order:commit_ptr_bus[522]} 812
   {tcb_order:commit_ptr_bus[521]} 945
-  {tcb_order:commit_ptr_bus[520]} 926
+  {tcb_order:commit_ptr_bus[520]} 927
   {tcb_order:commit_ptr_bus[519]} 907
-  {tcb_order:commit_ptr_bus[518]} 881
+  {tcb_order:commit_ptr_bus[518]} 880
   {tcb_order:commit_ptr_bus[517]} 864
-  {tcb_order:commit_ptr_bus[516]} 850
-  {tcb_order:commit_ptr_bus[515]} 826
-  {tcb_order:commit_ptr_bus[514]} 805
-  {tcb_order:commit_ptr_bus[513]} 811
+  {tcb_order:commit_ptr_bus[516]} 848
+  {tcb_order:commit_ptr_bus[515]} 825
+  {tcb_order:commit_ptr_bus[514]} 800
+  {tcb_order:commit_ptr_bus[513]} 816
   {tcb_order:commit_ptr_bus[512]} 910
-  {tcb_order:commit_ptr_bus[511]} 891
-  {tcb_order:commit_ptr_bus[510]} 869
-  {tcb_order:commit_ptr_bus[509]} 850
+  {tcb_order:commit_ptr_bus[511]} 892
+  {tcb_order:commit_ptr_bus[510]} 868
+  {tcb_order:commit_ptr_bus[509]} 851
   {tcb_order:commit_ptr_bus[508]} 829
-  {tcb_order:commit_ptr_bus[507]} 815
-  {tcb_order:commit_ptr_bus[506]} 785
-  {tcb_order:commit_ptr_bus[505]} 770
-  {tcb_order:commit_ptr_bus[504]} 782
+  {tcb_order:commit_ptr_bus[507]} 814
+  {tcb_order:commit_ptr_bus[506]} 791
+  {tcb_order:commit_ptr_bus[505]} 771
+  {tcb_order:commit_ptr_bus[504]} 777
   {tcb_order:commit_ptr_bus[503]} 898
   {tcb_order:commit_ptr_bus[502]} 874
-  {tcb_order:commit_ptr_bus[501]} 864
+  {tcb_order:commit_ptr_bus[501]} 863
   {tcb_order:commit_ptr_bus[500]} 848
   {tcb_order:commit_ptr_bus[499]} 818
-  {tcb_order:commit_ptr_bus[498]} 800
-  {tcb_order:commit_ptr_bus[497]} 777
-  {tcb_order:commit_ptr_bus[496]} 764
-  {tcb_order:commit_ptr_bus[495]} 773
+  {tcb_order:commit_ptr_bus[498]} 798
+  {tcb_order:commit_ptr_bus[497]} 783
+  {tcb_order:commit_ptr_bus[496]} 762
+  {tcb_order:commit_ptr_bus[495]} 774
   {tcb_order:commit_ptr_bus[494]} 926
-  {tcb_order:commit_ptr_bus[493]} 920
-  {tcb_order:commit_ptr_bus[492]} 893
+  {tcb_order:commit_ptr_bus[493]} 919
+  {tcb_order:commit_ptr_bus[492]} 892
   {tcb_order:commit_ptr_bus[491]} 866
   {tcb_order:commit_ptr_bus[490]} 861
-  {tcb_order:commit_ptr_bus[489]} 831
-  {tcb_order:commit_ptr_bus[488]} 816
-  {tcb_order:commit_ptr_bus[487]} 801
-  {tcb_order:commit_ptr_bus[486]} 808
+  {tcb_order:commit_ptr_bus[489]} 829
+  {tcb_order:commit_ptr_bus[488]} 822
+  {tcb_order:commit_ptr_bus[487]} 796
+  {tcb_order:commit_ptr_bus[486]} 813
   {tcb_order:commit_ptr_bus[485]} 922
   {tcb_order:commit_ptr_bus[484]} 905
   {tcb_order:commit_ptr_bus[483]} 898
   {tcb_order:commit_ptr_bus[482]} 869
   {tcb_order:commit_ptr_bus[481]} 835
-  {tcb_order:commit_ptr_bus[480]} 827
-  {tcb_order:commit_ptr_bus[479]} 807
-  {tcb_order:commit_ptr_bus[478]} 784
-  {tcb_order:commit_ptr_bus[477]} 788
+  {tcb_order:commit_ptr_bus[480]} 826
+  {tcb_order:commit_ptr_bus[479]} 806
+  {tcb_order:commit_ptr_bus[478]} 778
+  {tcb_order:commit_ptr_bus[477]} 793
   {tcb_order:commit_ptr_bus[476]} 913
-  {tcb_order:commit_ptr_bus[475]} 905
+  {tcb_order:commit_ptr_bus[475]} 907
   {tcb_order:commit_ptr_bus[474]} 871
   {tcb_order:commit_ptr_bus[473]} 849
   {tcb_order:commit_ptr_bus[472]} 843
   {tcb_order:commit_ptr_bus[471]} 814
-  {tcb_order:commit_ptr_bus[470]} 807
+  {tcb_order:commit_ptr_bus[470]} 806
   {tcb_order:commit_ptr_bus[469]} 780
-  {tcb_order:commit_ptr_bus[468]} 797
+  {tcb_order:commit_ptr_bus[468]} 796
   {tcb_order:commit_ptr_bus[467]} 925
   {tcb_order:commit_ptr_bus[466]} 903
-  {tcb_order:commit_ptr_bus[465]} 885
-  {tcb_order:commit_ptr_bus[464]} 865
+  {tcb_order:commit_ptr_bus[465]} 886
+  {tcb_order:commit_ptr_bus[464]} 866
   {tcb_order:commit_ptr_bus[463]} 844
   {tcb_order:commit_ptr_bus[462]} 829
   {tcb_order:commit_ptr_bus[461]} 804
-  {tcb_order:commit_ptr_bus[460]} 792
-  {tcb_order:commit_ptr_bus[459]} 800
+  {tcb_order:commit_ptr_bus[460]} 793
+  {tcb_order:commit_ptr_bus[459]} 806
   {tcb_order:commit_ptr_bus[458]} 896
-  {tcb_order:commit_ptr_bus[457]} 873
+  {tcb_order:commit_ptr_bus[457]} 871
   {tcb_order:commit_ptr_bus[456]} 857
-  {tcb_order:commit_ptr_bus[455]} 843
+  {tcb_order:commit_ptr_bus[455]} 844
   {tcb_order:commit_ptr_bus[454]} 817
   {tcb_order:commit_ptr_bus[453]} 800
-  {tcb_order:commit_ptr_bus[452]} 782
+  {tcb_order:commit_ptr_bus[452]} 781
   {tcb_order:commit_ptr_bus[451]} 763
   {tcb_order:commit_ptr_bus[450]} 765
-  {tcb_order:commit_ptr_bus[449]} 962
+  {tcb_order:commit_ptr_bus[449]} 961
   {tcb_order:commit_ptr_bus[448]} 939
   {tcb_order:commit_ptr_bus[447]} 915
   {tcb_order:commit_ptr_bus[446]} 891
@@ -9988,226 +9988,226 @@ array set port_boundary {
   {tcb_order:commit_ptr_bus[444]} 851
   {tcb_order:commit_ptr_bus[443]} 829
   {tcb_order:commit_ptr_bus[442]} 812
-  {tcb_order:commit_ptr_bus[441]} 822
+  {tcb_order:commit_ptr_bus[441]} 816
   {tcb_order:commit_ptr_bus[440]} 911
   {tcb_order:commit_ptr_bus[439]} 888
-  {tcb_order:commit_ptr_bus[438]} 868
-  {tcb_order:commit_ptr_bus[437]} 853
+  {tcb_order:commit_ptr_bus[438]} 869
+  {tcb_order:commit_ptr_bus[437]} 854
   {tcb_order:commit_ptr_bus[436]} 831
-  {tcb_order:commit_ptr_bus[435]} 813
-  {tcb_order:commit_ptr_bus[434]} 795
-  {tcb_order:commit_ptr_bus[433]} 770
-  {tcb_order:commit_ptr_bus[432]} 789
-  {tcb_order:commit_ptr_bus[431]} 904
-  {tcb_order:commit_ptr_bus[430]} 882
-  {tcb_order:commit_ptr_bus[429]} 871
+  {tcb_order:commit_ptr_bus[435]} 815
+  {tcb_order:commit_ptr_bus[434]} 790
+  {tcb_order:commit_ptr_bus[433]} 775
+  {tcb_order:commit_ptr_bus[432]} 783
+  {tcb_order:commit_ptr_bus[431]} 905
+  {tcb_order:commit_ptr_bus[430]} 883
+  {tcb_order:commit_ptr_bus[429]} 864
   {tcb_order:commit_ptr_bus[428]} 854
   {tcb_order:commit_ptr_bus[427]} 825
-  {tcb_order:commit_ptr_bus[426]} 806
-  {tcb_order:commit_ptr_bus[425]} 789
-  {tcb_order:commit_ptr_bus[424]} 766
-  {tcb_order:commit_ptr_bus[423]} 784
+  {tcb_order:commit_ptr_bus[426]} 802
+  {tcb_order:commit_ptr_bus[425]} 783
+  {tcb_order:commit_ptr_bus[424]} 772
+  {tcb_order:commit_ptr_bus[423]} 779
   {tcb_order:commit_ptr_bus[422]} 915
-  {tcb_order:commit_ptr_bus[421]} 893
-  {tcb_order:commit_ptr_bus[420]} 877
+  {tcb_order:commit_ptr_bus[421]} 894
+  {tcb_order:commit_ptr_bus[420]} 871
   {tcb_order:commit_ptr_bus[419]} 858
   {tcb_order:commit_ptr_bus[418]} 836
-  {tcb_order:commit_ptr_bus[417]} 817
-  {tcb_order:commit_ptr_bus[416]} 800
-  {tcb_order:commit_ptr_bus[415]} 777
+  {tcb_order:commit_ptr_bus[417]} 818
+  {tcb_order:commit_ptr_bus[416]} 794
+  {tcb_order:commit_ptr_bus[415]} 782
   {tcb_order:commit_ptr_bus[414]} 789
   {tcb_order:commit_ptr_bus[413]} 925
-  {tcb_order:commit_ptr_bus[412]} 899
-  {tcb_order:commit_ptr_bus[411]} 886
+  {tcb_order:commit_ptr_bus[412]} 898
+  {tcb_order:commit_ptr_bus[411]} 885
   {tcb_order:commit_ptr_bus[410]} 869
   {tcb_order:commit_ptr_bus[409]} 844
-  {tcb_order:commit_ptr_bus[408]} 811
-  {tcb_order:commit_ptr_bus[407]} 799
+  {tcb_order:commit_ptr_bus[408]} 812
+  {tcb_order:commit_ptr_bus[407]} 798
   {tcb_order:commit_ptr_bus[406]} 773
   {tcb_order:commit_ptr_bus[405]} 790
-  {tcb_order:commit_ptr_bus[404]} 930
-  {tcb_order:commit_ptr_bus[403]} 915
+  {tcb_order:commit_ptr_bus[404]} 931
+  {tcb_order:commit_ptr_bus[403]} 916
   {tcb_order:commit_ptr_bus[402]} 895
   {tcb_order:commit_ptr_bus[401]} 876
   {tcb_order:commit_ptr_bus[400]} 850
-  {tcb_order:commit_ptr_bus[399]} 835
+  {tcb_order:commit_ptr_bus[399]} 832
   {tcb_order:commit_ptr_bus[398]} 810
-  {tcb_order:commit_ptr_bus[397]} 790
-  {tcb_order:commit_ptr_bus[396]} 804
+  {tcb_order:commit_ptr_bus[397]} 785
+  {tcb_order:commit_ptr_bus[396]} 802
   {tcb_order:commit_ptr_bus[395]} 926
-  {tcb_order:commit_ptr_bus[394]} 904
+  {tcb_order:commit_ptr_bus[394]} 905
   {tcb_order:commit_ptr_bus[393]} 887
   {tcb_order:commit_ptr_bus[392]} 867
   {tcb_order:commit_ptr_bus[391]} 845
-  {tcb_order:commit_ptr_bus[390]} 829
-  {tcb_order:commit_ptr_bus[389]} 811
-  {tcb_order:commit_ptr_bus[388]} 792
-  {tcb_order:commit_ptr_bus[387]} 800
-  {tcb_order:commit_ptr_bus[386]} 899
+  {tcb_order:commit_ptr_bus[390]} 828
+  {tcb_order:commit_ptr_bus[389]} 810
+  {tcb_order:commit_ptr_bus[388]} 793
+  {tcb_order:commit_ptr_bus[387]} 806
+  {tcb_order:commit_ptr_bus[386]} 898
   {tcb_order:commit_ptr_bus[385]} 890
   {tcb_order:commit_ptr_bus[384]} 862
   {tcb_order:commit_ptr_bus[383]} 844
   {tcb_order:commit_ptr_bus[382]} 815
-  {tcb_order:commit_ptr_bus[381]} 782
+  {tcb_order:commit_ptr_bus[381]} 783
   {tcb_order:commit_ptr_bus[380]} 764
-  {tcb_order:commit_ptr_bus[379]} 752
-  {tcb_order:commit_ptr_bus[378]} 764
+  {tcb_order:commit_ptr_bus[379]} 751
+  {tcb_order:commit_ptr_bus[378]} 758
   {tcb_order:commit_ptr_bus[377]} 953
-  {tcb_order:commit_ptr_bus[376]} 931
+  {tcb_order:commit_ptr_bus[376]} 932
   {tcb_order:commit_ptr_bus[375]} 910
   {tcb_order:commit_ptr_bus[374]} 883
   {tcb_order:commit_ptr_bus[373]} 866
   {tcb_order:commit_ptr_bus[372]} 845
-  {tcb_order:commit_ptr_bus[371]} 831
+  {tcb_order:commit_ptr_bus[371]} 830
   {tcb_order:commit_ptr_bus[370]} 811
   {tcb_order:commit_ptr_bus[369]} 820
-  {tcb_order:commit_ptr_bus[368]} 928
-  {tcb_order:commit_ptr_bus[367]} 908
+  {tcb_order:commit_ptr_bus[368]} 929
+  {tcb_order:commit_ptr_bus[367]} 907
   {tcb_order:commit_ptr_bus[366]} 882
   {tcb_order:commit_ptr_bus[365]} 868
   {tcb_order:commit_ptr_bus[364]} 847
   {tcb_order:commit_ptr_bus[363]} 832
   {tcb_order:commit_ptr_bus[362]} 814
-  {tcb_order:commit_ptr_bus[361]} 795
-  {tcb_order:commit_ptr_bus[360]} 797
+  {tcb_order:commit_ptr_bus[361]} 794
+  {tcb_order:commit_ptr_bus[360]} 803
   {tcb_order:commit_ptr_bus[359]} 918
-  {tcb_order:commit_ptr_bus[358]} 902
+  {tcb_order:commit_ptr_bus[358]} 904
   {tcb_order:commit_ptr_bus[357]} 872
   {tcb_order:commit_ptr_bus[356]} 861
   {tcb_order:commit_ptr_bus[355]} 840
-  {tcb_order:commit_ptr_bus[354]} 824
+  {tcb_order:commit_ptr_bus[354]} 825
   {tcb_order:commit_ptr_bus[353]} 807
   {tcb_order:commit_ptr_bus[352]} 782
-  {tcb_order:commit_ptr_bus[351]} 799
+  {tcb_order:commit_ptr_bus[351]} 800
   {tcb_order:commit_ptr_bus[350]} 942
-  {tcb_order:commit_ptr_bus[349]} 937
-  {tcb_order:commit_ptr_bus[348]} 910
+  {tcb_order:commit_ptr_bus[349]} 936
+  {tcb_order:commit_ptr_bus[348]} 909
   {tcb_order:commit_ptr_bus[347]} 894
   {tcb_order:commit_ptr_bus[346]} 850
-  {tcb_order:commit_ptr_bus[345]} 840
+  {tcb_order:commit_ptr_bus[345]} 839
   {tcb_order:commit_ptr_bus[344]} 821
   {tcb_order:commit_ptr_bus[343]} 801
-  {tcb_order:commit_ptr_bus[342]} 815
+  {tcb_order:commit_ptr_bus[342]} 820
   {tcb_order:commit_ptr_bus[341]} 920
-  {tcb_order:commit_ptr_bus[340]} 901
+  {tcb_order:commit_ptr_bus[340]} 902
   {tcb_order:commit_ptr_bus[339]} 879
   {tcb_order:commit_ptr_bus[338]} 861
   {tcb_order:commit_ptr_bus[337]} 838
-  {tcb_order:commit_ptr_bus[336]} 822
-  {tcb_order:commit_ptr_bus[335]} 799
-  {tcb_order:commit_ptr_bus[334]} 787
-  {tcb_order:commit_ptr_bus[333]} 791
-  {tcb_order:commit_ptr_bus[332]} 937
-  {tcb_order:commit_ptr_bus[331]} 918
-  {tcb_order:commit_ptr_bus[330]} 898
-  {tcb_order:commit_ptr_bus[329]} 880
+  {tcb_order:commit_ptr_bus[336]} 820
+  {tcb_order:commit_ptr_bus[335]} 805
+  {tcb_order:commit_ptr_bus[334]} 781
+  {tcb_order:commit_ptr_bus[333]} 796
+  {tcb_order:commit_ptr_bus[332]} 940
+  {tcb_order:commit_ptr_bus[331]} 917
+  {tcb_order:commit_ptr_bus[330]} 899
+  {tcb_order:commit_ptr_bus[329]} 879
   {tcb_order:commit_ptr_bus[328]} 858
-  {tcb_order:commit_ptr_bus[327]} 842
+  {tcb_order:commit_ptr_bus[327]} 840
   {tcb_order:commit_ptr_bus[326]} 824
-  {tcb_order:commit_ptr_bus[325]} 806
+  {tcb_order:commit_ptr_bus[325]} 800
   {tcb_order:commit_ptr_bus[324]} 813
   {tcb_order:commit_ptr_bus[323]} 924
   {tcb_order:commit_ptr_bus[322]} 902
-  {tcb_order:commit_ptr_bus[321]} 883
+  {tcb_order:commit_ptr_bus[321]} 882
   {tcb_order:commit_ptr_bus[320]} 864
   {tcb_order:commit_ptr_bus[319]} 842
-  {tcb_order:commit_ptr_bus[318]} 829
-  {tcb_order:commit_ptr_bus[317]} 805
-  {tcb_order:commit_ptr_bus[316]} 790
-  {tcb_order:commit_ptr_bus[315]} 804
+  {tcb_order:commit_ptr_bus[318]} 830
+  {tcb_order:commit_ptr_bus[317]} 811
+  {tcb_order:commit_ptr_bus[316]} 791
+  {tcb_order:commit_ptr_bus[315]} 803
   {tcb_order:commit_ptr_bus[314]} 929
   {tcb_order:commit_ptr_bus[313]} 910
   {tcb_order:commit_ptr_bus[312]} 888
-  {tcb_order:commit_ptr_bus[311]} 876
+  {tcb_order:commit_ptr_bus[311]} 877
   {tcb_order:commit_ptr_bus[310]} 855
-  {tcb_order:commit_ptr_bus[309]} 841
+  {tcb_order:commit_ptr_bus[309]} 842
   {tcb_order:commit_ptr_bus[308]} 817
   {tcb_order:commit_ptr_bus[307]} 804
   {tcb_order:commit_ptr_bus[306]} 811
-  {tcb_order:commit_ptr_bus[305]} 914
+  {tcb_order:commit_ptr_bus[305]} 916
   {tcb_order:commit_ptr_bus[304]} 895
-  {tcb_order:commit_ptr_bus[303]} 876
+  {tcb_order:commit_ptr_bus[303]} 877
   {tcb_order:commit_ptr_bus[302]} 857
   {tcb_order:commit_ptr_bus[301]} 835
-  {tcb_order:commit_ptr_bus[300]} 817
-  {tcb_order:commit_ptr_bus[299]} 799
-  {tcb_order:commit_ptr_bus[298]} 777
-  {tcb_order:commit_ptr_bus[297]} 794
+  {tcb_order:commit_ptr_bus[300]} 819
+  {tcb_order:commit_ptr_bus[299]} 800
+  {tcb_order:commit_ptr_bus[298]} 783
+  {tcb_order:commit_ptr_bus[297]} 789
   {tcb_order:commit_ptr_bus[296]} 927
-  {tcb_order:commit_ptr_bus[295]} 906
-  {tcb_order:commit_ptr_bus[294]} 889
-  {tcb_order:commit_ptr_bus[293]} 873
+  {tcb_order:commit_ptr_bus[295]} 908
+  {tcb_order:commit_ptr_bus[294]} 888
+  {tcb_order:commit_ptr_bus[293]} 874
   {tcb_order:commit_ptr_bus[292]} 852
   {tcb_order:commit_ptr_bus[291]} 839
-  {tcb_order:commit_ptr_bus[290]} 819
-  {tcb_order:commit_ptr_bus[289]} 799
+  {tcb_order:commit_ptr_bus[290]} 820
+  {tcb_order:commit_ptr_bus[289]} 800
   {tcb_order:commit_ptr_bus[288]} 813
   {tcb_order:commit_ptr_bus[287]} 910
-  {tcb_order:commit_ptr_bus[286]} 886
-  {tcb_order:commit_ptr_bus[285]} 868
+  {tcb_order:commit_ptr_bus[286]} 887
+  {tcb_order:commit_ptr_bus[285]} 867
   {tcb_order:commit_ptr_bus[284]} 851
   {tcb_order:commit_ptr_bus[283]} 830
-  {tcb_order:commit_ptr_bus[282]} 813
+  {tcb_order:commit_ptr_bus[282]} 811
   {tcb_order:commit_ptr_bus[281]} 795
   {tcb_order:commit_ptr_bus[280]} 774
-  {tcb_order:commit_ptr_bus[279]} 781
-  {tcb_order:commit_ptr_bus[278]} 929
-  {tcb_order:commit_ptr_bus[277]} 905
+  {tcb_order:commit_ptr_bus[279]} 787
+  {tcb_order:commit_ptr_bus[278]} 930
+  {tcb_order:commit_ptr_bus[277]} 906
   {tcb_order:commit_ptr_bus[276]} 891
   {tcb_order:commit_ptr_bus[275]} 871
   {tcb_order:commit_ptr_bus[274]} 849
-  {tcb_order:commit_ptr_bus[273]} 831
-  {tcb_order:commit_ptr_bus[272]} 818
-  {tcb_order:commit_ptr_bus[271]} 797
-  {tcb_order:commit_ptr_bus[270]} 808
+  {tcb_order:commit_ptr_bus[273]} 829
+  {tcb_order:commit_ptr_bus[272]} 817
+  {tcb_order:commit_ptr_bus[271]} 792
+  {tcb_order:commit_ptr_bus[270]} 806
   {tcb_order:commit_ptr_bus[269]} 920
   {tcb_order:commit_ptr_bus[268]} 897
-  {tcb_order:commit_ptr_bus[267]} 871
+  {tcb_order:commit_ptr_bus[267]} 877
   {tcb_order:commit_ptr_bus[266]} 861
   {tcb_order:commit_ptr_bus[265]} 835
   {tcb_order:commit_ptr_bus[264]} 821
-  {tcb_order:commit_ptr_bus[263]} 801
+  {tcb_order:commit_ptr_bus[263]} 807
   {tcb_order:commit_ptr_bus[262]} 787
-  {tcb_order:commit_ptr_bus[261]} 798
+  {tcb_order:commit_ptr_bus[261]} 792
   {tcb_order:commit_ptr_bus[260]} 933
-  {tcb_order:commit_ptr_bus[259]} 913
+  {tcb_order:commit_ptr_bus[259]} 914
   {tcb_order:commit_ptr_bus[258]} 898
-  {tcb_order:commit_ptr_bus[257]} 878
+  {tcb_order:commit_ptr_bus[257]} 879
   {tcb_order:commit_ptr_bus[256]} 856
-  {tcb_order:commit_ptr_bus[255]} 837
-  {tcb_order:commit_ptr_bus[254]} 816
-  {tcb_order:commit_ptr_bus[253]} 792
-  {tcb_order:commit_ptr_bus[252]} 810
+  {tcb_order:commit_ptr_bus[255]} 833
+  {tcb_order:commit_ptr_bus[254]} 811
+  {tcb_order:commit_ptr_bus[253]} 797
+  {tcb_order:commit_ptr_bus[252]} 811
   {tcb_order:commit_ptr_bus[251]} 931
-  {tcb_order:commit_ptr_bus[250]} 907
+  {tcb_order:commit_ptr_bus[250]} 908
   {tcb_order:commit_ptr_bus[249]} 891
-  {tcb_order:commit_ptr_bus[248]} 872
+  {tcb_order:commit_ptr_bus[248]} 873
   {tcb_order:commit_ptr_bus[247]} 850
-  {tcb_order:commit_ptr_bus[246]} 831
-  {tcb_order:commit_ptr_bus[245]} 817
+  {tcb_order:commit_ptr_bus[246]} 830
+  {tcb_order:commit_ptr_bus[245]} 818
   {tcb_order:commit_ptr_bus[244]} 794
-  {tcb_order:commit_ptr_bus[243]} 812
+  {tcb_order:commit_ptr_bus[243]} 813
   {tcb_order:commit_ptr_bus[242]} 930
-  {tcb_order:commit_ptr_bus[241]} 906
-  {tcb_order:commit_ptr_bus[240]} 891
+  {tcb_order:commit_ptr_bus[241]} 907
+  {tcb_order:commit_ptr_bus[240]} 890
   {tcb_order:commit_ptr_bus[239]} 871
   {tcb_order:commit_ptr_bus[238]} 849
   {tcb_order:commit_ptr_bus[237]} 832
-  {tcb_order:commit_ptr_bus[236]} 811
+  {tcb_order:commit_ptr_bus[236]} 817
   {tcb_order:commit_ptr_bus[235]} 798
-  {tcb_order:commit_ptr_bus[234]} 806
-  {tcb_order:commit_ptr_bus[233]} 964
+  {tcb_order:commit_ptr_bus[234]} 812
+  {tcb_order:commit_ptr_bus[233]} 966
   {tcb_order:commit_ptr_bus[232]} 940
-  {tcb_order:commit_ptr_bus[231]} 917
-  {tcb_order:commit_ptr_bus[230]} 899
-  {tcb_order:commit_ptr_bus[229]} 882
+  {tcb_order:commit_ptr_bus[231]} 918
+  {tcb_order:commit_ptr_bus[230]} 900
+  {tcb_order:commit_ptr_bus[229]} 876
   {tcb_order:commit_ptr_bus[228]} 860
-  {tcb_order:commit_ptr_bus[227]} 836
-  {tcb_order:commit_ptr_bus[226]} 817
-  {tcb_order:commit_ptr_bus[225]} 830
+  {tcb_order:commit_ptr_bus[227]} 830
+  {tcb_order:commit_ptr_bus[226]} 816
+  {tcb_order:commit_ptr_bus[225]} 829
   {tcb_order:commit_ptr_bus[224]} 890
   {tcb_order:commit_ptr_bus[223]} 872
-  {tcb_order:commit_ptr_bus[222]} 857
+  {tcb_order:commit_ptr_bus[222]} 855
   {tcb_order:commit_ptr_bus[221]} 835
   {tcb_order:commit_ptr_bus[220]} 807
   {tcb_order:commit_ptr_bus[219]} 788
@@ -10219,311 +10219,311 @@ array set port_boundary {
   {tcb_order:commit_ptr_bus[213]} 888
   {tcb_order:commit_ptr_bus[212]} 867
   {tcb_order:commit_ptr_bus[211]} 843
-  {tcb_order:commit_ptr_bus[210]} 811
+  {tcb_order:commit_ptr_bus[210]} 810
   {tcb_order:commit_ptr_bus[209]} 797
   {tcb_order:commit_ptr_bus[208]} 783
   {tcb_order:commit_ptr_bus[207]} 795
-  {tcb_order:commit_ptr_bus[206]} 913
-  {tcb_order:commit_ptr_bus[205]} 889
+  {tcb_order:commit_ptr_bus[206]} 914
+  {tcb_order:commit_ptr_bus[205]} 888
   {tcb_order:commit_ptr_bus[204]} 871
   {tcb_order:commit_ptr_bus[203]} 852
   {tcb_order:commit_ptr_bus[202]} 829
   {tcb_order:commit_ptr_bus[201]} 814
-  {tcb_order:commit_ptr_bus[200]} 791
+  {tcb_order:commit_ptr_bus[200]} 797
   {tcb_order:commit_ptr_bus[199]} 778
   {tcb_order:commit_ptr_bus[198]} 786
   {tcb_order:commit_ptr_bus[197]} 908
-  {tcb_order:commit_ptr_bus[196]} 883
-  {tcb_order:commit_ptr_bus[195]} 869
+  {tcb_order:commit_ptr_bus[196]} 885
+  {tcb_order:commit_ptr_bus[195]} 870
   {tcb_order:commit_ptr_bus[194]} 849
   {tcb_order:commit_ptr_bus[193]} 828
-  {tcb_order:commit_ptr_bus[192]} 814
-  {tcb_order:commit_ptr_bus[191]} 795
-  {tcb_order:commit_ptr_bus[190]} 777
-  {tcb_order:commit_ptr_bus[189]} 790
-  {tcb_order:commit_ptr_bus[188]} 965
-  {tcb_order:commit_ptr_bus[187]} 938
-  {tcb_order:commit_ptr_bus[186]} 918
-  {tcb_order:commit_ptr_bus[185]} 897
+  {tcb_order:commit_ptr_bus[192]} 815
+  {tcb_order:commit_ptr_bus[191]} 789
+  {tcb_order:commit_ptr_bus[190]} 776
+  {tcb_order:commit_ptr_bus[189]} 784
+  {tcb_order:commit_ptr_bus[188]} 966
+  {tcb_order:commit_ptr_bus[187]} 940
+  {tcb_order:commit_ptr_bus[186]} 919
+  {tcb_order:commit_ptr_bus[185]} 898
   {tcb_order:commit_ptr_bus[184]} 874
-  {tcb_order:commit_ptr_bus[183]} 858
+  {tcb_order:commit_ptr_bus[183]} 856
   {tcb_order:commit_ptr_bus[182]} 835
-  {tcb_order:commit_ptr_bus[181]} 815
-  {tcb_order:commit_ptr_bus[180]} 815
+  {tcb_order:commit_ptr_bus[181]} 809
+  {tcb_order:commit_ptr_bus[180]} 820
   {tcb_order:commit_ptr_bus[179]} 961
   {tcb_order:commit_ptr_bus[178]} 941
-  {tcb_order:commit_ptr_bus[177]} 920
+  {tcb_order:commit_ptr_bus[177]} 921
   {tcb_order:commit_ptr_bus[176]} 905
-  {tcb_order:commit_ptr_bus[175]} 881
+  {tcb_order:commit_ptr_bus[175]} 875
   {tcb_order:commit_ptr_bus[174]} 849
-  {tcb_order:commit_ptr_bus[173]} 835
-  {tcb_order:commit_ptr_bus[172]} 816
+  {tcb_order:commit_ptr_bus[173]} 829
+  {tcb_order:commit_ptr_bus[172]} 815
   {tcb_order:commit_ptr_bus[171]} 821
   {tcb_order:commit_ptr_bus[170]} 912
-  {tcb_order:commit_ptr_bus[169]} 897
-  {tcb_order:commit_ptr_bus[168]} 873
+  {tcb_order:commit_ptr_bus[169]} 896
+  {tcb_order:commit_ptr_bus[168]} 871
   {tcb_order:commit_ptr_bus[167]} 854
   {tcb_order:commit_ptr_bus[166]} 833
-  {tcb_order:commit_ptr_bus[165]} 817
-  {tcb_order:commit_ptr_bus[164]} 798
-  {tcb_order:commit_ptr_bus[163]} 773
-  {tcb_order:commit_ptr_bus[162]} 791
+  {tcb_order:commit_ptr_bus[165]} 820
+  {tcb_order:commit_ptr_bus[164]} 800
+  {tcb_order:commit_ptr_bus[163]} 779
+  {tcb_order:commit_ptr_bus[162]} 792
   {tcb_order:commit_ptr_bus[161]} 946
-  {tcb_order:commit_ptr_bus[160]} 923
-  {tcb_order:commit_ptr_bus[159]} 907
+  {tcb_order:commit_ptr_bus[160]} 925
+  {tcb_order:commit_ptr_bus[159]} 908
   {tcb_order:commit_ptr_bus[158]} 889
   {tcb_order:commit_ptr_bus[157]} 867
-  {tcb_order:commit_ptr_bus[156]} 849
+  {tcb_order:commit_ptr_bus[156]} 848
   {tcb_order:commit_ptr_bus[155]} 831
-  {tcb_order:commit_ptr_bus[154]} 813
-  {tcb_order:commit_ptr_bus[153]} 821
-  {tcb_order:commit_ptr_bus[152]} 897
-  {tcb_order:commit_ptr_bus[151]} 877
-  {tcb_order:commit_ptr_bus[150]} 858
+  {tcb_order:commit_ptr_bus[154]} 808
+  {tcb_order:commit_ptr_bus[153]} 818
+  {tcb_order:commit_ptr_bus[152]} 898
+  {tcb_order:commit_ptr_bus[151]} 876
+  {tcb_order:commit_ptr_bus[150]} 859
   {tcb_order:commit_ptr_bus[149]} 839
   {tcb_order:commit_ptr_bus[148]} 818
   {tcb_order:commit_ptr_bus[147]} 804
   {tcb_order:commit_ptr_bus[146]} 786
-  {tcb_order:commit_ptr_bus[145]} 766
-  {tcb_order:commit_ptr_bus[144]} 778
+  {tcb_order:commit_ptr_bus[145]} 765
+  {tcb_order:commit_ptr_bus[144]} 773
   {tcb_order:commit_ptr_bus[143]} 954
-  {tcb_order:commit_ptr_bus[142]} 943
+  {tcb_order:commit_ptr_bus[142]} 944
   {tcb_order:commit_ptr_bus[141]} 904
   {tcb_order:commit_ptr_bus[140]} 900
   {tcb_order:commit_ptr_bus[139]} 878
-  {tcb_order:commit_ptr_bus[138]} 864
-  {tcb_order:commit_ptr_bus[137]} 846
-  {tcb_order:commit_ptr_bus[136]} 829
-  {tcb_order:commit_ptr_bus[135]} 842
+  {tcb_order:commit_ptr_bus[138]} 862
+  {tcb_order:commit_ptr_bus[137]} 845
+  {tcb_order:commit_ptr_bus[136]} 823
+  {tcb_order:commit_ptr_bus[135]} 841
   {tcb_order:commit_ptr_bus[134]} 939
-  {tcb_order:commit_ptr_bus[133]} 918
+  {tcb_order:commit_ptr_bus[133]} 919
   {tcb_order:commit_ptr_bus[132]} 893
-  {tcb_order:commit_ptr_bus[131]} 880
+  {tcb_order:commit_ptr_bus[131]} 879
   {tcb_order:commit_ptr_bus[130]} 858
-  {tcb_order:commit_ptr_bus[129]} 840
-  {tcb_order:commit_ptr_bus[128]} 823
-  {tcb_order:commit_ptr_bus[127]} 800
-  {tcb_order:commit_ptr_bus[126]} 817
-  {tcb_order:commit_ptr_bus[125]} 960
-  {tcb_order:commit_ptr_bus[124]} 940
-  {tcb_order:commit_ptr_bus[123]} 925
-  {tcb_order:commit_ptr_bus[122]} 910
+  {tcb_order:commit_ptr_bus[129]} 842
+  {tcb_order:commit_ptr_bus[128]} 824
+  {tcb_order:commit_ptr_bus[127]} 805
+  {tcb_order:commit_ptr_bus[126]} 818
+  {tcb_order:commit_ptr_bus[125]} 961
+  {tcb_order:commit_ptr_bus[124]} 942
+  {tcb_order:commit_ptr_bus[123]} 919
+  {tcb_order:commit_ptr_bus[122]} 912
   {tcb_order:commit_ptr_bus[121]} 886
-  {tcb_order:commit_ptr_bus[120]} 867
+  {tcb_order:commit_ptr_bus[120]} 866
   {tcb_order:commit_ptr_bus[119]} 842
-  {tcb_order:commit_ptr_bus[118]} 821
-  {tcb_order:commit_ptr_bus[117]} 829
+  {tcb_order:commit_ptr_bus[118]} 816
+  {tcb_order:commit_ptr_bus[117]} 835
   {tcb_order:commit_ptr_bus[116]} 966
-  {tcb_order:commit_ptr_bus[115]} 946
+  {tcb_order:commit_ptr_bus[115]} 940
   {tcb_order:commit_ptr_bus[114]} 923
   {tcb_order:commit_ptr_bus[113]} 909
   {tcb_order:commit_ptr_bus[112]} 887
-  {tcb_order:commit_ptr_bus[111]} 873
-  {tcb_order:commit_ptr_bus[110]} 843
-  {tcb_order:commit_ptr_bus[109]} 829
-  {tcb_order:commit_ptr_bus[108]} 837
+  {tcb_order:commit_ptr_bus[111]} 872
+  {tcb_order:commit_ptr_bus[110]} 848
+  {tcb_order:commit_ptr_bus[109]} 824
+  {tcb_order:commit_ptr_bus[108]} 843
   {tcb_order:commit_ptr_bus[107]} 918
-  {tcb_order:commit_ptr_bus[106]} 895
+  {tcb_order:commit_ptr_bus[106]} 897
   {tcb_order:commit_ptr_bus[105]} 879
-  {tcb_order:commit_ptr_bus[104]} 862
+  {tcb_order:commit_ptr_bus[104]} 861
   {tcb_order:commit_ptr_bus[103]} 841
   {tcb_order:commit_ptr_bus[102]} 828
-  {tcb_order:commit_ptr_bus[101]} 805
-  {tcb_order:commit_ptr_bus[100]} 785
-  {tcb_order:commit_ptr_bus[99]} 797
+  {tcb_order:commit_ptr_bus[101]} 804
+  {tcb_order:commit_ptr_bus[100]} 784
+  {tcb_order:commit_ptr_bus[99]} 792
   {tcb_order:commit_ptr_bus[98]} 976
-  {tcb_order:commit_ptr_bus[97]} 953
-  {tcb_order:commit_ptr_bus[96]} 926
-  {tcb_order:commit_ptr_bus[95]} 916
+  {tcb_order:commit_ptr_bus[97]} 956
+  {tcb_order:commit_ptr_bus[96]} 921
+  {tcb_order:commit_ptr_bus[95]} 917
   {tcb_order:commit_ptr_bus[94]} 884
   {tcb_order:commit_ptr_bus[93]} 854
-  {tcb_order:commit_ptr_bus[92]} 835
+  {tcb_order:commit_ptr_bus[92]} 828
   {tcb_order:commit_ptr_bus[91]} 820
-  {tcb_order:commit_ptr_bus[90]} 833
+  {tcb_order:commit_ptr_bus[90]} 834
   {tcb_order:commit_ptr_bus[89]} 925
-  {tcb_order:commit_ptr_bus[88]} 903
-  {tcb_order:commit_ptr_bus[87]} 883
+  {tcb_order:commit_ptr_bus[88]} 908
+  {tcb_order:commit_ptr_bus[87]} 888
   {tcb_order:commit_ptr_bus[86]} 870
   {tcb_order:commit_ptr_bus[85]} 845
   {tcb_order:commit_ptr_bus[84]} 828
-  {tcb_order:commit_ptr_bus[83]} 800
-  {tcb_order:commit_ptr_bus[82]} 793
+  {tcb_order:commit_ptr_bus[83]} 806
+  {tcb_order:commit_ptr_bus[82]} 792
   {tcb_order:commit_ptr_bus[81]} 800
   {tcb_order:commit_ptr_bus[80]} 921
-  {tcb_order:commit_ptr_bus[79]} 911
+  {tcb_order:commit_ptr_bus[79]} 910
   {tcb_order:commit_ptr_bus[78]} 877
   {tcb_order:commit_ptr_bus[77]} 855
   {tcb_order:commit_ptr_bus[76]} 849
   {tcb_order:commit_ptr_bus[75]} 820
   {tcb_order:commit_ptr_bus[74]} 803
-  {tcb_order:commit_ptr_bus[73]} 790
+  {tcb_order:commit_ptr_bus[73]} 789
   {tcb_order:commit_ptr_bus[72]} 795
   {tcb_order:commit_ptr_bus[71]} 942
   {tcb_order:commit_ptr_bus[70]} 922
   {tcb_order:commit_ptr_bus[69]} 899
-  {tcb_order:commit_ptr_bus[68]} 886
+  {tcb_order:commit_ptr_bus[68]} 885
   {tcb_order:commit_ptr_bus[67]} 864
-  {tcb_order:commit_ptr_bus[66]} 849
-  {tcb_order:commit_ptr_bus[65]} 830
-  {tcb_order:commit_ptr_bus[64]} 806
-  {tcb_order:commit_ptr_bus[63]} 824
+  {tcb_order:commit_ptr_bus[66]} 851
+  {tcb_order:commit_ptr_bus[65]} 832
+  {tcb_order:commit_ptr_bus[64]} 811
+  {tcb_order:commit_ptr_bus[63]} 819
   {tcb_order:commit_ptr_bus[62]} 925
-  {tcb_order:commit_ptr_bus[61]} 923
+  {tcb_order:commit_ptr_bus[61]} 924
   {tcb_order:commit_ptr_bus[60]} 902
-  {tcb_order:commit_ptr_bus[59]} 884
+  {tcb_order:commit_ptr_bus[59]} 885
   {tcb_order:commit_ptr_bus[58]} 856
   {tcb_order:commit_ptr_bus[57]} 823
-  {tcb_order:commit_ptr_bus[56]} 811
-  {tcb_order:commit_ptr_bus[55]} 792
+  {tcb_order:commit_ptr_bus[56]} 805
+  {tcb_order:commit_ptr_bus[55]} 791
   {tcb_order:commit_ptr_bus[54]} 799
   {tcb_order:commit_ptr_bus[53]} 933
-  {tcb_order:commit_ptr_bus[52]} 912
-  {tcb_order:commit_ptr_bus[51]} 887
-  {tcb_order:commit_ptr_bus[50]} 874
+  {tcb_order:commit_ptr_bus[52]} 910
+  {tcb_order:commit_ptr_bus[51]} 892
+  {tcb_order:commit_ptr_bus[50]} 873
   {tcb_order:commit_ptr_bus[49]} 852
-  {tcb_order:commit_ptr_bus[48]} 835
-  {tcb_order:commit_ptr_bus[47]} 817
-  {tcb_order:commit_ptr_bus[46]} 794
+  {tcb_order:commit_ptr_bus[48]} 837
+  {tcb_order:commit_ptr_bus[47]} 818
+  {tcb_order:commit_ptr_bus[46]} 800
   {tcb_order:commit_ptr_bus[45]} 813
   {tcb_order:commit_ptr_bus[44]} 974
   {tcb_order:commit_ptr_bus[43]} 959
-  {tcb_order:commit_ptr_bus[42]} 935
+  {tcb_order:commit_ptr_bus[42]} 940
   {tcb_order:commit_ptr_bus[41]} 920
   {tcb_order:commit_ptr_bus[40]} 891
-  {tcb_order:commit_ptr_bus[39]} 857
+  {tcb_order:commit_ptr_bus[39]} 856
   {tcb_order:commit_ptr_bus[38]} 844
   {tcb_order:commit_ptr_bus[37]} 816
-  {tcb_order:commit_ptr_bus[36]} 832
+  {tcb_order:commit_ptr_bus[36]} 834
   {tcb_order:commit_ptr_bus[35]} 929
   {tcb_order:commit_ptr_bus[34]} 912
   {tcb_order:commit_ptr_bus[33]} 890
-  {tcb_order:commit_ptr_bus[32]} 871
+  {tcb_order:commit_ptr_bus[32]} 872
   {tcb_order:commit_ptr_bus[31]} 851
   {tcb_order:commit_ptr_bus[30]} 838
   {tcb_order:commit_ptr_bus[29]} 820
   {tcb_order:commit_ptr_bus[28]} 799
   {tcb_order:commit_ptr_bus[27]} 809
   {tcb_order:commit_ptr_bus[26]} 937
-  {tcb_order:commit_ptr_bus[25]} 925
-  {tcb_order:commit_ptr_bus[24]} 886
-  {tcb_order:commit_ptr_bus[23]} 877
+  {tcb_order:commit_ptr_bus[25]} 924
+  {tcb_order:commit_ptr_bus[24]} 890
+  {tcb_order:commit_ptr_bus[23]} 878
   {tcb_order:commit_ptr_bus[22]} 849
-  {tcb_order:commit_ptr_bus[21]} 836
-  {tcb_order:commit_ptr_bus[20]} 815
-  {tcb_order:commit_ptr_bus[19]} 781
-  {tcb_order:commit_ptr_bus[18]} 785
+  {tcb_order:commit_ptr_bus[21]} 835
+  {tcb_order:commit_ptr_bus[20]} 814
+  {tcb_order:commit_ptr_bus[19]} 782
+  {tcb_order:commit_ptr_bus[18]} 791
   {tcb_order:commit_ptr_bus[17]} 906
-  {tcb_order:commit_ptr_bus[16]} 883
-  {tcb_order:commit_ptr_bus[15]} 865
+  {tcb_order:commit_ptr_bus[16]} 884
+  {tcb_order:commit_ptr_bus[15]} 860
   {tcb_order:commit_ptr_bus[14]} 847
   {tcb_order:commit_ptr_bus[13]} 825
-  {tcb_order:commit_ptr_bus[12]} 808
-  {tcb_order:commit_ptr_bus[11]} 793
-  {tcb_order:commit_ptr_bus[10]} 774
-  {tcb_order:commit_ptr_bus[9]} 787
+  {tcb_order:commit_ptr_bus[12]} 809
+  {tcb_order:commit_ptr_bus[11]} 786
+  {tcb_order:commit_ptr_bus[10]} 773
+  {tcb_order:commit_ptr_bus[9]} 781
   {tcb_order:commit_ptr_bus[8]} 913
   {tcb_order:commit_ptr_bus[7]} 893
   {tcb_order:commit_ptr_bus[6]} 870
-  {tcb_order:commit_ptr_bus[5]} 857
+  {tcb_order:commit_ptr_bus[5]} 856
   {tcb_order:commit_ptr_bus[4]} 835
-  {tcb_order:commit_ptr_bus[3]} 821
+  {tcb_order:commit_ptr_bus[3]} 820
   {tcb_order:commit_ptr_bus[2]} 803
-  {tcb_order:commit_ptr_bus[1]} 784
-  {tcb_order:commit_ptr_bus[0]} 791
-  tcb_order:s_app_valid 1138
-  {tcb_order:s_app_stream[5]} 754
-  {tcb_order:s_app_stream[4]} 740
-  {tcb_order:s_app_stream[3]} 707
-  {tcb_order:s_app_stream[2]} 716
-  {tcb_order:s_app_stream[1]} 709
-  {tcb_order:s_app_stream[0]} 711
-  {tcb_order:s_app_idx[4]} 1048
-  {tcb_order:s_app_idx[3]} 1053
-  {tcb_order:s_app_idx[2]} 1048
-  {tcb_order:s_app_idx[1]} 1052
-  {tcb_order:s_app_idx[0]} 1052
-  tcb_order:s_app_class 899
-  tcb_order:s_ctx_wr_valid 816
-  {tcb_order:s_ctx_wr_stream[5]} 959
-  {tcb_order:s_ctx_wr_stream[4]} 962
-  {tcb_order:s_ctx_wr_stream[3]} 955
-  {tcb_order:s_ctx_wr_stream[2]} 954
-  {tcb_order:s_ctx_wr_stream[1]} 965
-  {tcb_order:s_ctx_wr_stream[0]} 959
+  {tcb_order:commit_ptr_bus[1]} 783
+  {tcb_order:commit_ptr_bus[0]} 797
+  tcb_order:s_app_valid 1391
+  {tcb_order:s_app_stream[5]} 765
+  {tcb_order:s_app_stream[4]} 764
+  {tcb_order:s_app_stream[3]} 749
+  {tcb_order:s_app_stream[2]} 748
+  {tcb_order:s_app_stream[1]} 749
+  {tcb_order:s_app_stream[0]} 746
+  {tcb_order:s_app_idx[4]} 1072
+  {tcb_order:s_app_idx[3]} 1066
+  {tcb_order:s_app_idx[2]} 1072
+  {tcb_order:s_app_idx[1]} 1077
+  {tcb_order:s_app_idx[0]} 1077
+  tcb_order:s_app_class 897
+  tcb_order:s_ctx_wr_valid 848
+  {tcb_order:s_ctx_wr_stream[5]} 955
+  {tcb_order:s_ctx_wr_stream[4]} 958
+  {tcb_order:s_ctx_wr_stream[3]} 966
+  {tcb_order:s_ctx_wr_stream[2]} 969
+  {tcb_order:s_ctx_wr_stream[1]} 964
+  {tcb_order:s_ctx_wr_stream[0]} 967
   tcb_order:s_ctx_wr_base 1089
-  {tcb_order:s_ctx_wr_size_log2[3]} 1056
+  {tcb_order:s_ctx_wr_size_log2[3]} 1087
   {tcb_order:s_ctx_wr_size_log2[2]} 1102
   {tcb_order:s_ctx_wr_size_log2[1]} 1104
   {tcb_order:s_ctx_wr_size_log2[0]} 1104
-  tcb_order:s_ctx_wr_ignored 1845
-  {tcb_progress:ordered_mode[63]} 290
-  {tcb_progress:ordered_mode[62]} 274
-  {tcb_progress:ordered_mode[61]} 264
-  {tcb_progress:ordered_mode[60]} 272
-  {tcb_progress:ordered_mode[59]} 289
-  {tcb_progress:ordered_mode[58]} 279
-  {tcb_progress:ordered_mode[57]} 278
-  {tcb_progress:ordered_mode[56]} 275
-  {tcb_progress:ordered_mode[55]} 279
-  {tcb_progress:ordered_mode[54]} 268
-  {tcb_progress:ordered_mode[53]} 273
+  tcb_order:s_ctx_wr_ignored 2051
+  {tcb_progress:ordered_mode[63]} 284
+  {tcb_progress:ordered_mode[62]} 291
+  {tcb_progress:ordered_mode[61]} 286
+  {tcb_progress:ordered_mode[60]} 290
+  {tcb_progress:ordered_mode[59]} 273
+  {tcb_progress:ordered_mode[58]} 264
+  {tcb_progress:ordered_mode[57]} 281
+  {tcb_progress:ordered_mode[56]} 277
+  {tcb_progress:ordered_mode[55]} 285
+  {tcb_progress:ordered_mode[54]} 275
+  {tcb_progress:ordered_mode[53]} 265
   {tcb_progress:ordered_mode[52]} 274
-  {tcb_progress:ordered_mode[51]} 287
-  {tcb_progress:ordered_mode[50]} 284
-  {tcb_progress:ordered_mode[49]} 262
-  {tcb_progress:ordered_mode[48]} 280
-  {tcb_progress:ordered_mode[47]} 288
-  {tcb_progress:ordered_mode[46]} 269
-  {tcb_progress:ordered_mode[45]} 282
-  {tcb_progress:ordered_mode[44]} 292
-  {tcb_progress:ordered_mode[43]} 279
-  {tcb_progress:ordered_mode[42]} 279
-  {tcb_progress:ordered_mode[41]} 271
-  {tcb_progress:ordered_mode[40]} 267
-  {tcb_progress:ordered_mode[39]} 284
-  {tcb_progress:ordered_mode[38]} 280
-  {tcb_progress:ordered_mode[37]} 260
-  {tcb_progress:ordered_mode[36]} 276
-  {tcb_progress:ordered_mode[35]} 285
-  {tcb_progress:ordered_mode[34]} 286
-  {tcb_progress:ordered_mode[33]} 278
-  {tcb_progress:ordered_mode[32]} 293
-  {tcb_progress:ordered_mode[31]} 274
-  {tcb_progress:ordered_mode[30]} 278
-  {tcb_progress:ordered_mode[29]} 274
-  {tcb_progress:ordered_mode[28]} 276
-  {tcb_progress:ordered_mode[27]} 283
-  {tcb_progress:ordered_mode[26]} 280
-  {tcb_progress:ordered_mode[25]} 283
-  {tcb_progress:ordered_mode[24]} 282
-  {tcb_progress:ordered_mode[23]} 283
-  {tcb_progress:ordered_mode[22]} 277
-  {tcb_progress:ordered_mode[21]} 287
-  {tcb_progress:ordered_mode[20]} 262
-  {tcb_progress:ordered_mode[19]} 282
-  {tcb_progress:ordered_mode[18]} 275
-  {tcb_progress:ordered_mode[17]} 280
-  {tcb_progress:ordered_mode[16]} 276
-  {tcb_progress:ordered_mode[15]} 262
-  {tcb_progress:ordered_mode[14]} 284
-  {tcb_progress:ordered_mode[13]} 285
-  {tcb_progress:ordered_mode[12]} 279
-  {tcb_progress:ordered_mode[11]} 282
-  {tcb_progress:ordered_mode[10]} 268
-  {tcb_progress:ordered_mode[9]} 285
-  {tcb_progress:ordered_mode[8]} 286
-  {tcb_progress:ordered_mode[7]} 288
-  {tcb_progress:ordered_mode[6]} 276
-  {tcb_progress:ordered_mode[5]} 271
-  {tcb_progress:ordered_mode[4]} 282
-  {tcb_progress:ordered_mode[3]} 293
-  {tcb_progress:ordered_mode[2]} 269
-  {tcb_progress:ordered_mode[1]} 286
-  {tcb_progress:ordered_mode[0]} 285
+  {tcb_progress:ordered_mode[51]} 268
+  {tcb_progress:ordered_mode[50]} 275
+  {tcb_progress:ordered_mode[49]} 266
+  {tcb_progress:ordered_mode[48]} 271
+  {tcb_progress:ordered_mode[47]} 266
+  {tcb_progress:ordered_mode[46]} 285
+  {tcb_progress:ordered_mode[45]} 265
+  {tcb_progress:ordered_mode[44]} 289
+  {tcb_progress:ordered_mode[43]} 281
+  {tcb_progress:ordered_mode[42]} 276
+  {tcb_progress:ordered_mode[41]} 274
+  {tcb_progress:ordered_mode[40]} 281
+  {tcb_progress:ordered_mode[39]} 278
+  {tcb_progress:ordered_mode[38]} 286
+  {tcb_progress:ordered_mode[37]} 273
+  {tcb_progress:ordered_mode[36]} 284
+  {tcb_progress:ordered_mode[35]} 280
+  {tcb_progress:ordered_mode[34]} 270
+  {tcb_progress:ordered_mode[33]} 276
+  {tcb_progress:ordered_mode[32]} 276
+  {tcb_progress:ordered_mode[31]} 275
+  {tcb_progress:ordered_mode[30]} 279
+  {tcb_progress:ordered_mode[29]} 277
+  {tcb_progress:ordered_mode[28]} 277
+  {tcb_progress:ordered_mode[27]} 279
+  {tcb_progress:ordered_mode[26]} 272
+  {tcb_progress:ordered_mode[25]} 277
+  {tcb_progress:ordered_mode[24]} 272
+  {tcb_progress:ordered_mode[23]} 271
+  {tcb_progress:ordered_mode[22]} 282
+  {tcb_progress:ordered_mode[21]} 275
+  {tcb_progress:ordered_mode[20]} 274
+  {tcb_progress:ordered_mode[19]} 272
+  {tcb_progress:ordered_mode[18]} 272
+  {tcb_progress:ordered_mode[17]} 278
+  {tcb_progress:ordered_mode[16]} 272
+  {tcb_progress:ordered_mode[15]} 276
+  {tcb_progress:ordered_mode[14]} 282
+  {tcb_progress:ordered_mode[13]} 275
+  {tcb_progress:ordered_mode[12]} 270
+  {tcb_progress:ordered_mode[11]} 287
+  {tcb_progress:ordered_mode[10]} 267
+  {tcb_progress:ordered_mode[9]} 273
+  {tcb_progress:ordered_mode[8]} 262
+  {tcb_progress:ordered_mode[7]} 283
+  {tcb_progress:ordered_mode[6]} 271
+  {tcb_progress:ordered_mode[5]} 291
+  {tcb_progress:ordered_mode[4]} 273
+  {tcb_progress:ordered_mode[3]} 286
+  {tcb_progress:ordered_mode[2]} 286
+  {tcb_progress:ordered_mode[1]} 275
+  {tcb_progress:ordered_mode[0]} 270
   {tcb_progress:alloc_ptr_bus[575]} 928
   {tcb_progress:alloc_ptr_bus[574]} 915
   {tcb_progress:alloc_ptr_bus[573]} 897
-  {tcb_progress:alloc_ptr_bus[572]} 878
+  {tcb_progress:alloc_ptr_bus[572]} 879
   {tcb_progress:alloc_ptr_bus[571]} 855
   {tcb_progress:alloc_ptr_bus[570]} 833
   {tcb_progress:alloc_ptr_bus[569]} 804
@@ -10531,27 +10531,27 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[567]} 798
   {tcb_progress:alloc_ptr_bus[566]} 969
   {tcb_progress:alloc_ptr_bus[565]} 944
-  {tcb_progress:alloc_ptr_bus[564]} 938
+  {tcb_progress:alloc_ptr_bus[564]} 945
   {tcb_progress:alloc_ptr_bus[563]} 915
   {tcb_progress:alloc_ptr_bus[562]} 892
   {tcb_progress:alloc_ptr_bus[561]} 870
-  {tcb_progress:alloc_ptr_bus[560]} 847
+  {tcb_progress:alloc_ptr_bus[560]} 853
   {tcb_progress:alloc_ptr_bus[559]} 828
   {tcb_progress:alloc_ptr_bus[558]} 841
   {tcb_progress:alloc_ptr_bus[557]} 921
   {tcb_progress:alloc_ptr_bus[556]} 913
   {tcb_progress:alloc_ptr_bus[555]} 891
   {tcb_progress:alloc_ptr_bus[554]} 867
-  {tcb_progress:alloc_ptr_bus[553]} 846
+  {tcb_progress:alloc_ptr_bus[553]} 845
   {tcb_progress:alloc_ptr_bus[552]} 823
-  {tcb_progress:alloc_ptr_bus[551]} 801
+  {tcb_progress:alloc_ptr_bus[551]} 799
   {tcb_progress:alloc_ptr_bus[550]} 783
-  {tcb_progress:alloc_ptr_bus[549]} 806
+  {tcb_progress:alloc_ptr_bus[549]} 809
   {tcb_progress:alloc_ptr_bus[548]} 952
   {tcb_progress:alloc_ptr_bus[547]} 930
   {tcb_progress:alloc_ptr_bus[546]} 923
   {tcb_progress:alloc_ptr_bus[545]} 899
-  {tcb_progress:alloc_ptr_bus[544]} 879
+  {tcb_progress:alloc_ptr_bus[544]} 880
   {tcb_progress:alloc_ptr_bus[543]} 854
   {tcb_progress:alloc_ptr_bus[542]} 827
   {tcb_progress:alloc_ptr_bus[541]} 807
@@ -10561,15 +10561,15 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[537]} 926
   {tcb_progress:alloc_ptr_bus[536]} 902
   {tcb_progress:alloc_ptr_bus[535]} 880
-  {tcb_progress:alloc_ptr_bus[534]} 858
+  {tcb_progress:alloc_ptr_bus[534]} 859
   {tcb_progress:alloc_ptr_bus[533]} 829
   {tcb_progress:alloc_ptr_bus[532]} 812
   {tcb_progress:alloc_ptr_bus[531]} 834
   {tcb_progress:alloc_ptr_bus[530]} 954
   {tcb_progress:alloc_ptr_bus[529]} 932
-  {tcb_progress:alloc_ptr_bus[528]} 926
+  {tcb_progress:alloc_ptr_bus[528]} 929
   {tcb_progress:alloc_ptr_bus[527]} 904
-  {tcb_progress:alloc_ptr_bus[526]} 883
+  {tcb_progress:alloc_ptr_bus[526]} 882
   {tcb_progress:alloc_ptr_bus[525]} 838
   {tcb_progress:alloc_ptr_bus[524]} 815
   {tcb_progress:alloc_ptr_bus[523]} 795
@@ -10578,14 +10578,14 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[520]} 936
   {tcb_progress:alloc_ptr_bus[519]} 915
   {tcb_progress:alloc_ptr_bus[518]} 894
-  {tcb_progress:alloc_ptr_bus[517]} 868
+  {tcb_progress:alloc_ptr_bus[517]} 865
   {tcb_progress:alloc_ptr_bus[516]} 853
   {tcb_progress:alloc_ptr_bus[515]} 821
   {tcb_progress:alloc_ptr_bus[514]} 801
-  {tcb_progress:alloc_ptr_bus[513]} 815
+  {tcb_progress:alloc_ptr_bus[513]} 814
   {tcb_progress:alloc_ptr_bus[512]} 914
   {tcb_progress:alloc_ptr_bus[511]} 902
-  {tcb_progress:alloc_ptr_bus[510]} 880
+  {tcb_progress:alloc_ptr_bus[510]} 885
   {tcb_progress:alloc_ptr_bus[509]} 859
   {tcb_progress:alloc_ptr_bus[508]} 831
   {tcb_progress:alloc_ptr_bus[507]} 819
@@ -10594,18 +10594,18 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[504]} 781
   {tcb_progress:alloc_ptr_bus[503]} 923
   {tcb_progress:alloc_ptr_bus[502]} 897
-  {tcb_progress:alloc_ptr_bus[501]} 875
+  {tcb_progress:alloc_ptr_bus[501]} 878
   {tcb_progress:alloc_ptr_bus[500]} 857
   {tcb_progress:alloc_ptr_bus[499]} 834
   {tcb_progress:alloc_ptr_bus[498]} 803
   {tcb_progress:alloc_ptr_bus[497]} 778
   {tcb_progress:alloc_ptr_bus[496]} 758
-  {tcb_progress:alloc_ptr_bus[495]} 772
+  {tcb_progress:alloc_ptr_bus[495]} 776
   {tcb_progress:alloc_ptr_bus[494]} 933
   {tcb_progress:alloc_ptr_bus[493]} 926
-  {tcb_progress:alloc_ptr_bus[492]} 897
+  {tcb_progress:alloc_ptr_bus[492]} 896
   {tcb_progress:alloc_ptr_bus[491]} 874
-  {tcb_progress:alloc_ptr_bus[490]} 864
+  {tcb_progress:alloc_ptr_bus[490]} 861
   {tcb_progress:alloc_ptr_bus[489]} 855
   {tcb_progress:alloc_ptr_bus[488]} 830
   {tcb_progress:alloc_ptr_bus[487]} 813
@@ -10616,14 +10616,14 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[482]} 875
   {tcb_progress:alloc_ptr_bus[481]} 835
   {tcb_progress:alloc_ptr_bus[480]} 832
-  {tcb_progress:alloc_ptr_bus[479]} 812
+  {tcb_progress:alloc_ptr_bus[479]} 811
   {tcb_progress:alloc_ptr_bus[478]} 817
   {tcb_progress:alloc_ptr_bus[477]} 793
   {tcb_progress:alloc_ptr_bus[476]} 917
   {tcb_progress:alloc_ptr_bus[475]} 908
-  {tcb_progress:alloc_ptr_bus[474]} 866
+  {tcb_progress:alloc_ptr_bus[474]} 868
   {tcb_progress:alloc_ptr_bus[473]} 857
-  {tcb_progress:alloc_ptr_bus[472]} 844
+  {tcb_progress:alloc_ptr_bus[472]} 845
   {tcb_progress:alloc_ptr_bus[471]} 838
   {tcb_progress:alloc_ptr_bus[470]} 810
   {tcb_progress:alloc_ptr_bus[469]} 792
@@ -10632,7 +10632,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[466]} 912
   {tcb_progress:alloc_ptr_bus[465]} 901
   {tcb_progress:alloc_ptr_bus[464]} 878
-  {tcb_progress:alloc_ptr_bus[463]} 855
+  {tcb_progress:alloc_ptr_bus[463]} 858
   {tcb_progress:alloc_ptr_bus[462]} 833
   {tcb_progress:alloc_ptr_bus[461]} 805
   {tcb_progress:alloc_ptr_bus[460]} 787
@@ -10656,12 +10656,12 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[442]} 818
   {tcb_progress:alloc_ptr_bus[441]} 839
   {tcb_progress:alloc_ptr_bus[440]} 916
-  {tcb_progress:alloc_ptr_bus[439]} 901
+  {tcb_progress:alloc_ptr_bus[439]} 894
   {tcb_progress:alloc_ptr_bus[438]} 887
   {tcb_progress:alloc_ptr_bus[437]} 864
   {tcb_progress:alloc_ptr_bus[436]} 841
   {tcb_progress:alloc_ptr_bus[435]} 819
-  {tcb_progress:alloc_ptr_bus[434]} 791
+  {tcb_progress:alloc_ptr_bus[434]} 793
   {tcb_progress:alloc_ptr_bus[433]} 771
   {tcb_progress:alloc_ptr_bus[432]} 782
   {tcb_progress:alloc_ptr_bus[431]} 911
@@ -10675,25 +10675,25 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[423]} 787
   {tcb_progress:alloc_ptr_bus[422]} 922
   {tcb_progress:alloc_ptr_bus[421]} 910
-  {tcb_progress:alloc_ptr_bus[420]} 893
+  {tcb_progress:alloc_ptr_bus[420]} 897
   {tcb_progress:alloc_ptr_bus[419]} 868
-  {tcb_progress:alloc_ptr_bus[418]} 849
+  {tcb_progress:alloc_ptr_bus[418]} 846
   {tcb_progress:alloc_ptr_bus[417]} 823
-  {tcb_progress:alloc_ptr_bus[416]} 794
+  {tcb_progress:alloc_ptr_bus[416]} 795
   {tcb_progress:alloc_ptr_bus[415]} 777
   {tcb_progress:alloc_ptr_bus[414]} 799
   {tcb_progress:alloc_ptr_bus[413]} 937
   {tcb_progress:alloc_ptr_bus[412]} 915
-  {tcb_progress:alloc_ptr_bus[411]} 906
+  {tcb_progress:alloc_ptr_bus[411]} 909
   {tcb_progress:alloc_ptr_bus[410]} 882
-  {tcb_progress:alloc_ptr_bus[409]} 859
+  {tcb_progress:alloc_ptr_bus[409]} 860
   {tcb_progress:alloc_ptr_bus[408]} 817
   {tcb_progress:alloc_ptr_bus[407]} 794
   {tcb_progress:alloc_ptr_bus[406]} 774
-  {tcb_progress:alloc_ptr_bus[405]} 797
+  {tcb_progress:alloc_ptr_bus[405]} 800
   {tcb_progress:alloc_ptr_bus[404]} 937
   {tcb_progress:alloc_ptr_bus[403]} 923
-  {tcb_progress:alloc_ptr_bus[402]} 903
+  {tcb_progress:alloc_ptr_bus[402]} 901
   {tcb_progress:alloc_ptr_bus[401]} 881
   {tcb_progress:alloc_ptr_bus[400]} 851
   {tcb_progress:alloc_ptr_bus[399]} 835
@@ -10704,32 +10704,32 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[394]} 910
   {tcb_progress:alloc_ptr_bus[393]} 901
   {tcb_progress:alloc_ptr_bus[392]} 878
-  {tcb_progress:alloc_ptr_bus[391]} 859
+  {tcb_progress:alloc_ptr_bus[391]} 856
   {tcb_progress:alloc_ptr_bus[390]} 833
   {tcb_progress:alloc_ptr_bus[389]} 805
   {tcb_progress:alloc_ptr_bus[388]} 787
   {tcb_progress:alloc_ptr_bus[387]} 809
   {tcb_progress:alloc_ptr_bus[386]} 911
   {tcb_progress:alloc_ptr_bus[385]} 893
-  {tcb_progress:alloc_ptr_bus[384]} 881
+  {tcb_progress:alloc_ptr_bus[384]} 880
   {tcb_progress:alloc_ptr_bus[383]} 857
-  {tcb_progress:alloc_ptr_bus[382]} 835
+  {tcb_progress:alloc_ptr_bus[382]} 834
   {tcb_progress:alloc_ptr_bus[381]} 791
-  {tcb_progress:alloc_ptr_bus[380]} 768
+  {tcb_progress:alloc_ptr_bus[380]} 774
   {tcb_progress:alloc_ptr_bus[379]} 748
-  {tcb_progress:alloc_ptr_bus[378]} 774
+  {tcb_progress:alloc_ptr_bus[378]} 770
   {tcb_progress:alloc_ptr_bus[377]} 958
   {tcb_progress:alloc_ptr_bus[376]} 934
   {tcb_progress:alloc_ptr_bus[375]} 924
   {tcb_progress:alloc_ptr_bus[374]} 900
   {tcb_progress:alloc_ptr_bus[373]} 886
   {tcb_progress:alloc_ptr_bus[372]} 848
-  {tcb_progress:alloc_ptr_bus[371]} 826
+  {tcb_progress:alloc_ptr_bus[371]} 829
   {tcb_progress:alloc_ptr_bus[370]} 807
   {tcb_progress:alloc_ptr_bus[369]} 830
   {tcb_progress:alloc_ptr_bus[368]} 935
   {tcb_progress:alloc_ptr_bus[367]} 917
-  {tcb_progress:alloc_ptr_bus[366]} 904
+  {tcb_progress:alloc_ptr_bus[366]} 905
   {tcb_progress:alloc_ptr_bus[365]} 881
   {tcb_progress:alloc_ptr_bus[364]} 858
   {tcb_progress:alloc_ptr_bus[363]} 836
@@ -10740,9 +10740,9 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[358]} 918
   {tcb_progress:alloc_ptr_bus[357]} 899
   {tcb_progress:alloc_ptr_bus[356]} 875
-  {tcb_progress:alloc_ptr_bus[355]} 853
+  {tcb_progress:alloc_ptr_bus[355]} 852
   {tcb_progress:alloc_ptr_bus[354]} 829
-  {tcb_progress:alloc_ptr_bus[353]} 802
+  {tcb_progress:alloc_ptr_bus[353]} 804
   {tcb_progress:alloc_ptr_bus[352]} 783
   {tcb_progress:alloc_ptr_bus[351]} 805
   {tcb_progress:alloc_ptr_bus[350]} 946
@@ -10762,51 +10762,51 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[336]} 836
   {tcb_progress:alloc_ptr_bus[335]} 805
   {tcb_progress:alloc_ptr_bus[334]} 789
-  {tcb_progress:alloc_ptr_bus[333]} 813
+  {tcb_progress:alloc_ptr_bus[333]} 812
   {tcb_progress:alloc_ptr_bus[332]} 945
   {tcb_progress:alloc_ptr_bus[331]} 926
   {tcb_progress:alloc_ptr_bus[330]} 914
   {tcb_progress:alloc_ptr_bus[329]} 891
-  {tcb_progress:alloc_ptr_bus[328]} 870
+  {tcb_progress:alloc_ptr_bus[328]} 869
   {tcb_progress:alloc_ptr_bus[327]} 846
   {tcb_progress:alloc_ptr_bus[326]} 818
   {tcb_progress:alloc_ptr_bus[325]} 801
   {tcb_progress:alloc_ptr_bus[324]} 821
   {tcb_progress:alloc_ptr_bus[323]} 935
   {tcb_progress:alloc_ptr_bus[322]} 907
-  {tcb_progress:alloc_ptr_bus[321]} 909
+  {tcb_progress:alloc_ptr_bus[321]} 904
   {tcb_progress:alloc_ptr_bus[320]} 882
-  {tcb_progress:alloc_ptr_bus[319]} 859
+  {tcb_progress:alloc_ptr_bus[319]} 856
   {tcb_progress:alloc_ptr_bus[318]} 834
-  {tcb_progress:alloc_ptr_bus[317]} 808
+  {tcb_progress:alloc_ptr_bus[317]} 813
   {tcb_progress:alloc_ptr_bus[316]} 787
   {tcb_progress:alloc_ptr_bus[315]} 805
   {tcb_progress:alloc_ptr_bus[314]} 945
   {tcb_progress:alloc_ptr_bus[313]} 936
-  {tcb_progress:alloc_ptr_bus[312]} 915
+  {tcb_progress:alloc_ptr_bus[312]} 916
   {tcb_progress:alloc_ptr_bus[311]} 891
-  {tcb_progress:alloc_ptr_bus[310]} 870
+  {tcb_progress:alloc_ptr_bus[310]} 868
   {tcb_progress:alloc_ptr_bus[309]} 846
   {tcb_progress:alloc_ptr_bus[308]} 822
   {tcb_progress:alloc_ptr_bus[307]} 807
   {tcb_progress:alloc_ptr_bus[306]} 829
   {tcb_progress:alloc_ptr_bus[305]} 921
   {tcb_progress:alloc_ptr_bus[304]} 900
-  {tcb_progress:alloc_ptr_bus[303]} 894
+  {tcb_progress:alloc_ptr_bus[303]} 891
   {tcb_progress:alloc_ptr_bus[302]} 867
-  {tcb_progress:alloc_ptr_bus[301]} 846
+  {tcb_progress:alloc_ptr_bus[301]} 845
   {tcb_progress:alloc_ptr_bus[300]} 823
   {tcb_progress:alloc_ptr_bus[299]} 794
   {tcb_progress:alloc_ptr_bus[298]} 777
   {tcb_progress:alloc_ptr_bus[297]} 799
   {tcb_progress:alloc_ptr_bus[296]} 946
   {tcb_progress:alloc_ptr_bus[295]} 923
-  {tcb_progress:alloc_ptr_bus[294]} 912
+  {tcb_progress:alloc_ptr_bus[294]} 909
   {tcb_progress:alloc_ptr_bus[293]} 892
   {tcb_progress:alloc_ptr_bus[292]} 869
-  {tcb_progress:alloc_ptr_bus[291]} 849
+  {tcb_progress:alloc_ptr_bus[291]} 847
   {tcb_progress:alloc_ptr_bus[290]} 823
-  {tcb_progress:alloc_ptr_bus[289]} 815
+  {tcb_progress:alloc_ptr_bus[289]} 808
   {tcb_progress:alloc_ptr_bus[288]} 830
   {tcb_progress:alloc_ptr_bus[287]} 915
   {tcb_progress:alloc_ptr_bus[286]} 893
@@ -10821,18 +10821,18 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[277]} 923
   {tcb_progress:alloc_ptr_bus[276]} 904
   {tcb_progress:alloc_ptr_bus[275]} 880
-  {tcb_progress:alloc_ptr_bus[274]} 851
+  {tcb_progress:alloc_ptr_bus[274]} 850
   {tcb_progress:alloc_ptr_bus[273]} 836
-  {tcb_progress:alloc_ptr_bus[272]} 813
+  {tcb_progress:alloc_ptr_bus[272]} 812
   {tcb_progress:alloc_ptr_bus[271]} 796
   {tcb_progress:alloc_ptr_bus[270]} 818
-  {tcb_progress:alloc_ptr_bus[269]} 924
+  {tcb_progress:alloc_ptr_bus[269]} 923
   {tcb_progress:alloc_ptr_bus[268]} 896
   {tcb_progress:alloc_ptr_bus[267]} 881
   {tcb_progress:alloc_ptr_bus[266]} 874
-  {tcb_progress:alloc_ptr_bus[265]} 836
+  {tcb_progress:alloc_ptr_bus[265]} 839
   {tcb_progress:alloc_ptr_bus[264]} 825
-  {tcb_progress:alloc_ptr_bus[263]} 803
+  {tcb_progress:alloc_ptr_bus[263]} 802
   {tcb_progress:alloc_ptr_bus[262]} 782
   {tcb_progress:alloc_ptr_bus[261]} 797
   {tcb_progress:alloc_ptr_bus[260]} 942
@@ -10841,7 +10841,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[257]} 888
   {tcb_progress:alloc_ptr_bus[256]} 863
   {tcb_progress:alloc_ptr_bus[255]} 842
-  {tcb_progress:alloc_ptr_bus[254]} 812
+  {tcb_progress:alloc_ptr_bus[254]} 819
   {tcb_progress:alloc_ptr_bus[253]} 793
   {tcb_progress:alloc_ptr_bus[252]} 806
   {tcb_progress:alloc_ptr_bus[251]} 936
@@ -10850,32 +10850,32 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[248]} 882
   {tcb_progress:alloc_ptr_bus[247]} 860
   {tcb_progress:alloc_ptr_bus[246]} 838
-  {tcb_progress:alloc_ptr_bus[245]} 814
+  {tcb_progress:alloc_ptr_bus[245]} 815
   {tcb_progress:alloc_ptr_bus[244]} 798
   {tcb_progress:alloc_ptr_bus[243]} 809
   {tcb_progress:alloc_ptr_bus[242]} 935
   {tcb_progress:alloc_ptr_bus[241]} 924
   {tcb_progress:alloc_ptr_bus[240]} 904
-  {tcb_progress:alloc_ptr_bus[239]} 881
+  {tcb_progress:alloc_ptr_bus[239]} 882
   {tcb_progress:alloc_ptr_bus[238]} 859
   {tcb_progress:alloc_ptr_bus[237]} 837
-  {tcb_progress:alloc_ptr_bus[236]} 814
+  {tcb_progress:alloc_ptr_bus[236]} 813
   {tcb_progress:alloc_ptr_bus[235]} 797
   {tcb_progress:alloc_ptr_bus[234]} 814
   {tcb_progress:alloc_ptr_bus[233]} 973
   {tcb_progress:alloc_ptr_bus[232]} 949
-  {tcb_progress:alloc_ptr_bus[231]} 928
-  {tcb_progress:alloc_ptr_bus[230]} 906
+  {tcb_progress:alloc_ptr_bus[231]} 934
+  {tcb_progress:alloc_ptr_bus[230]} 907
   {tcb_progress:alloc_ptr_bus[229]} 882
   {tcb_progress:alloc_ptr_bus[228]} 861
-  {tcb_progress:alloc_ptr_bus[227]} 832
+  {tcb_progress:alloc_ptr_bus[227]} 831
   {tcb_progress:alloc_ptr_bus[226]} 812
   {tcb_progress:alloc_ptr_bus[225]} 824
   {tcb_progress:alloc_ptr_bus[224]} 893
   {tcb_progress:alloc_ptr_bus[223]} 871
   {tcb_progress:alloc_ptr_bus[222]} 862
   {tcb_progress:alloc_ptr_bus[221]} 839
-  {tcb_progress:alloc_ptr_bus[220]} 817
+  {tcb_progress:alloc_ptr_bus[220]} 818
   {tcb_progress:alloc_ptr_bus[219]} 794
   {tcb_progress:alloc_ptr_bus[218]} 766
   {tcb_progress:alloc_ptr_bus[217]} 749
@@ -10891,16 +10891,16 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[207]} 806
   {tcb_progress:alloc_ptr_bus[206]} 917
   {tcb_progress:alloc_ptr_bus[205]} 897
-  {tcb_progress:alloc_ptr_bus[204]} 888
+  {tcb_progress:alloc_ptr_bus[204]} 886
   {tcb_progress:alloc_ptr_bus[203]} 863
-  {tcb_progress:alloc_ptr_bus[202]} 841
+  {tcb_progress:alloc_ptr_bus[202]} 842
   {tcb_progress:alloc_ptr_bus[201]} 819
   {tcb_progress:alloc_ptr_bus[200]} 795
   {tcb_progress:alloc_ptr_bus[199]} 779
   {tcb_progress:alloc_ptr_bus[198]} 801
   {tcb_progress:alloc_ptr_bus[197]} 922
   {tcb_progress:alloc_ptr_bus[196]} 902
-  {tcb_progress:alloc_ptr_bus[195]} 895
+  {tcb_progress:alloc_ptr_bus[195]} 891
   {tcb_progress:alloc_ptr_bus[194]} 868
   {tcb_progress:alloc_ptr_bus[193]} 846
   {tcb_progress:alloc_ptr_bus[192]} 823
@@ -10909,29 +10909,29 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[189]} 800
   {tcb_progress:alloc_ptr_bus[188]} 973
   {tcb_progress:alloc_ptr_bus[187]} 947
-  {tcb_progress:alloc_ptr_bus[186]} 927
+  {tcb_progress:alloc_ptr_bus[186]} 926
   {tcb_progress:alloc_ptr_bus[185]} 905
   {tcb_progress:alloc_ptr_bus[184]} 881
   {tcb_progress:alloc_ptr_bus[183]} 860
-  {tcb_progress:alloc_ptr_bus[182]} 831
+  {tcb_progress:alloc_ptr_bus[182]} 830
   {tcb_progress:alloc_ptr_bus[181]} 810
-  {tcb_progress:alloc_ptr_bus[180]} 821
+  {tcb_progress:alloc_ptr_bus[180]} 825
   {tcb_progress:alloc_ptr_bus[179]} 964
   {tcb_progress:alloc_ptr_bus[178]} 954
-  {tcb_progress:alloc_ptr_bus[177]} 933
+  {tcb_progress:alloc_ptr_bus[177]} 932
   {tcb_progress:alloc_ptr_bus[176]} 914
-  {tcb_progress:alloc_ptr_bus[175]} 891
+  {tcb_progress:alloc_ptr_bus[175]} 890
   {tcb_progress:alloc_ptr_bus[174]} 853
   {tcb_progress:alloc_ptr_bus[173]} 830
   {tcb_progress:alloc_ptr_bus[172]} 811
-  {tcb_progress:alloc_ptr_bus[171]} 828
+  {tcb_progress:alloc_ptr_bus[171]} 827
   {tcb_progress:alloc_ptr_bus[170]} 920
   {tcb_progress:alloc_ptr_bus[169]} 898
-  {tcb_progress:alloc_ptr_bus[168]} 891
+  {tcb_progress:alloc_ptr_bus[168]} 893
   {tcb_progress:alloc_ptr_bus[167]} 867
-  {tcb_progress:alloc_ptr_bus[166]} 844
+  {tcb_progress:alloc_ptr_bus[166]} 846
   {tcb_progress:alloc_ptr_bus[165]} 822
-  {tcb_progress:alloc_ptr_bus[164]} 794
+  {tcb_progress:alloc_ptr_bus[164]} 797
   {tcb_progress:alloc_ptr_bus[163]} 775
   {tcb_progress:alloc_ptr_bus[162]} 789
   {tcb_progress:alloc_ptr_bus[161]} 952
@@ -10940,7 +10940,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[158]} 899
   {tcb_progress:alloc_ptr_bus[157]} 876
   {tcb_progress:alloc_ptr_bus[156]} 854
-  {tcb_progress:alloc_ptr_bus[155]} 825
+  {tcb_progress:alloc_ptr_bus[155]} 826
   {tcb_progress:alloc_ptr_bus[154]} 808
   {tcb_progress:alloc_ptr_bus[153]} 830
   {tcb_progress:alloc_ptr_bus[152]} 903
@@ -10949,7 +10949,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[149]} 853
   {tcb_progress:alloc_ptr_bus[148]} 830
   {tcb_progress:alloc_ptr_bus[147]} 808
-  {tcb_progress:alloc_ptr_bus[146]} 781
+  {tcb_progress:alloc_ptr_bus[146]} 780
   {tcb_progress:alloc_ptr_bus[145]} 761
   {tcb_progress:alloc_ptr_bus[144]} 784
   {tcb_progress:alloc_ptr_bus[143]} 969
@@ -10958,12 +10958,12 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[140]} 913
   {tcb_progress:alloc_ptr_bus[139]} 882
   {tcb_progress:alloc_ptr_bus[138]} 869
-  {tcb_progress:alloc_ptr_bus[137]} 844
+  {tcb_progress:alloc_ptr_bus[137]} 845
   {tcb_progress:alloc_ptr_bus[136]} 828
   {tcb_progress:alloc_ptr_bus[135]} 848
   {tcb_progress:alloc_ptr_bus[134]} 944
   {tcb_progress:alloc_ptr_bus[133]} 923
-  {tcb_progress:alloc_ptr_bus[132]} 914
+  {tcb_progress:alloc_ptr_bus[132]} 915
   {tcb_progress:alloc_ptr_bus[131]} 891
   {tcb_progress:alloc_ptr_bus[130]} 868
   {tcb_progress:alloc_ptr_bus[129]} 846
@@ -10972,29 +10972,29 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[126]} 821
   {tcb_progress:alloc_ptr_bus[125]} 971
   {tcb_progress:alloc_ptr_bus[124]} 956
-  {tcb_progress:alloc_ptr_bus[123]} 935
+  {tcb_progress:alloc_ptr_bus[123]} 936
   {tcb_progress:alloc_ptr_bus[122]} 914
-  {tcb_progress:alloc_ptr_bus[121]} 889
+  {tcb_progress:alloc_ptr_bus[121]} 890
   {tcb_progress:alloc_ptr_bus[120]} 871
   {tcb_progress:alloc_ptr_bus[119]} 837
   {tcb_progress:alloc_ptr_bus[118]} 817
-  {tcb_progress:alloc_ptr_bus[117]} 832
+  {tcb_progress:alloc_ptr_bus[117]} 833
   {tcb_progress:alloc_ptr_bus[116]} 976
   {tcb_progress:alloc_ptr_bus[115]} 966
-  {tcb_progress:alloc_ptr_bus[114]} 941
+  {tcb_progress:alloc_ptr_bus[114]} 942
   {tcb_progress:alloc_ptr_bus[113]} 920
-  {tcb_progress:alloc_ptr_bus[112]} 898
-  {tcb_progress:alloc_ptr_bus[111]} 874
+  {tcb_progress:alloc_ptr_bus[112]} 895
+  {tcb_progress:alloc_ptr_bus[111]} 881
   {tcb_progress:alloc_ptr_bus[110]} 844
   {tcb_progress:alloc_ptr_bus[109]} 825
   {tcb_progress:alloc_ptr_bus[108]} 838
   {tcb_progress:alloc_ptr_bus[107]} 936
   {tcb_progress:alloc_ptr_bus[106]} 904
-  {tcb_progress:alloc_ptr_bus[105]} 898
+  {tcb_progress:alloc_ptr_bus[105]} 900
   {tcb_progress:alloc_ptr_bus[104]} 877
-  {tcb_progress:alloc_ptr_bus[103]} 855
+  {tcb_progress:alloc_ptr_bus[103]} 853
   {tcb_progress:alloc_ptr_bus[102]} 831
-  {tcb_progress:alloc_ptr_bus[101]} 801
+  {tcb_progress:alloc_ptr_bus[101]} 800
   {tcb_progress:alloc_ptr_bus[100]} 780
   {tcb_progress:alloc_ptr_bus[99]} 795
   {tcb_progress:alloc_ptr_bus[98]} 983
@@ -11008,7 +11008,7 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[90]} 837
   {tcb_progress:alloc_ptr_bus[89]} 933
   {tcb_progress:alloc_ptr_bus[88]} 925
-  {tcb_progress:alloc_ptr_bus[87]} 907
+  {tcb_progress:alloc_ptr_bus[87]} 906
   {tcb_progress:alloc_ptr_bus[86]} 881
   {tcb_progress:alloc_ptr_bus[85]} 857
   {tcb_progress:alloc_ptr_bus[84]} 832
@@ -11017,16 +11017,16 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[81]} 797
   {tcb_progress:alloc_ptr_bus[80]} 924
   {tcb_progress:alloc_ptr_bus[79]} 915
-  {tcb_progress:alloc_ptr_bus[78]} 889
+  {tcb_progress:alloc_ptr_bus[78]} 888
   {tcb_progress:alloc_ptr_bus[77]} 861
   {tcb_progress:alloc_ptr_bus[76]} 850
   {tcb_progress:alloc_ptr_bus[75]} 843
   {tcb_progress:alloc_ptr_bus[74]} 818
   {tcb_progress:alloc_ptr_bus[73]} 805
-  {tcb_progress:alloc_ptr_bus[72]} 827
+  {tcb_progress:alloc_ptr_bus[72]} 824
   {tcb_progress:alloc_ptr_bus[71]} 949
   {tcb_progress:alloc_ptr_bus[70]} 937
-  {tcb_progress:alloc_ptr_bus[69]} 919
+  {tcb_progress:alloc_ptr_bus[69]} 921
   {tcb_progress:alloc_ptr_bus[68]} 899
   {tcb_progress:alloc_ptr_bus[67]} 876
   {tcb_progress:alloc_ptr_bus[66]} 854
@@ -11034,10 +11034,10 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[64]} 808
   {tcb_progress:alloc_ptr_bus[63]} 823
   {tcb_progress:alloc_ptr_bus[62]} 949
-  {tcb_progress:alloc_ptr_bus[61]} 931
+  {tcb_progress:alloc_ptr_bus[61]} 924
   {tcb_progress:alloc_ptr_bus[60]} 917
   {tcb_progress:alloc_ptr_bus[59]} 894
-  {tcb_progress:alloc_ptr_bus[58]} 874
+  {tcb_progress:alloc_ptr_bus[58]} 871
   {tcb_progress:alloc_ptr_bus[57]} 829
   {tcb_progress:alloc_ptr_bus[56]} 806
   {tcb_progress:alloc_ptr_bus[55]} 787
@@ -11046,14 +11046,14 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[52]} 919
   {tcb_progress:alloc_ptr_bus[51]} 911
   {tcb_progress:alloc_ptr_bus[50]} 885
-  {tcb_progress:alloc_ptr_bus[49]} 865
+  {tcb_progress:alloc_ptr_bus[49]} 863
   {tcb_progress:alloc_ptr_bus[48]} 840
   {tcb_progress:alloc_ptr_bus[47]} 812
   {tcb_progress:alloc_ptr_bus[46]} 795
-  {tcb_progress:alloc_ptr_bus[45]} 819
+  {tcb_progress:alloc_ptr_bus[45]} 815
   {tcb_progress:alloc_ptr_bus[44]} 982
   {tcb_progress:alloc_ptr_bus[43]} 956
-  {tcb_progress:alloc_ptr_bus[42]} 939
+  {tcb_progress:alloc_ptr_bus[42]} 941
   {tcb_progress:alloc_ptr_bus[41]} 919
   {tcb_progress:alloc_ptr_bus[40]} 899
   {tcb_progress:alloc_ptr_bus[39]} 877
@@ -11066,10 +11066,10 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[32]} 887
   {tcb_progress:alloc_ptr_bus[31]} 864
   {tcb_progress:alloc_ptr_bus[30]} 842
-  {tcb_progress:alloc_ptr_bus[29]} 821
+  {tcb_progress:alloc_ptr_bus[29]} 814
   {tcb_progress:alloc_ptr_bus[28]} 796
   {tcb_progress:alloc_ptr_bus[27]} 818
-  {tcb_progress:alloc_ptr_bus[26]} 939
+  {tcb_progress:alloc_ptr_bus[26]} 940
   {tcb_progress:alloc_ptr_bus[25]} 932
   {tcb_progress:alloc_ptr_bus[24]} 890
   {tcb_progress:alloc_ptr_bus[23]} 890
@@ -11080,20 +11080,20 @@ array set port_boundary {
   {tcb_progress:alloc_ptr_bus[18]} 805
   {tcb_progress:alloc_ptr_bus[17]} 912
   {tcb_progress:alloc_ptr_bus[16]} 892
-  {tcb_progress:alloc_ptr_bus[15]} 881
-  {tcb_progress:alloc_ptr_bus[14]} 858
+  {tcb_progress:alloc_ptr_bus[15]} 883
+  {tcb_progress:alloc_ptr_bus[14]} 864
   {tcb_progress:alloc_ptr_bus[13]} 836
   {tcb_progress:alloc_ptr_bus[12]} 813
   {tcb_progress:alloc_ptr_bus[11]} 790
   {tcb_progress:alloc_ptr_bus[10]} 774
   {tcb_progress:alloc_ptr_bus[9]} 787
   {tcb_progress:alloc_ptr_bus[8]} 924
-  {tcb_progress:alloc_ptr_bus[7]} 916
+  {tcb_progress:alloc_ptr_bus[7]} 922
   {tcb_progress:alloc_ptr_bus[6]} 893
   {tcb_progress:alloc_ptr_bus[5]} 870
   {tcb_progress:alloc_ptr_bus[4]} 848
   {tcb_progress:alloc_ptr_bus[3]} 826
-  {tcb_progress:alloc_ptr_bus[2]} 802
+  {tcb_progress:alloc_ptr_bus[2]} 803
   {tcb_progress:alloc_ptr_bus[1]} 786
   {tcb_progress:alloc_ptr_bus[0]} 808
   {tcb_progress:commit_ptr_bus[575]} 919
@@ -11101,128 +11101,128 @@ array set port_boundary {
   {tcb_progress:commit_ptr_bus[573]} 884
   {tcb_progress:commit_ptr_bus[572]} 864
   {tcb_progress:commit_ptr_bus[571]} 842
-  {tcb_progress:commit_ptr_bus[570]} 828
-  {tcb_progress:commit_ptr_bus[569]} 803
-  {tcb_progress:commit_ptr_bus[568]} 789
-  {tcb_progress:commit_ptr_bus[567]} 797
+  {tcb_progress:commit_ptr_bus[570]} 827
+  {tcb_progress:commit_ptr_bus[569]} 809
+  {tcb_progress:commit_ptr_bus[568]} 784
+  {tcb_progress:commit_ptr_bus[567]} 803
   {tcb_progress:commit_ptr_bus[566]} 966
-  {tcb_progress:commit_ptr_bus[565]} 939
+  {tcb_progress:commit_ptr_bus[565]} 938
   {tcb_progress:commit_ptr_bus[564]} 920
-  {tcb_progress:commit_ptr_bus[563]} 901
+  {tcb_progress:commit_ptr_bus[563]} 900
   {tcb_progress:commit_ptr_bus[562]} 879
-  {tcb_progress:commit_ptr_bus[561]} 866
-  {tcb_progress:commit_ptr_bus[560]} 847
-  {tcb_progress:commit_ptr_bus[559]} 827
-  {tcb_progress:commit_ptr_bus[558]} 840
-  {tcb_progress:commit_ptr_bus[557]} 911
-  {tcb_progress:commit_ptr_bus[556]} 890
-  {tcb_progress:commit_ptr_bus[555]} 874
+  {tcb_progress:commit_ptr_bus[561]} 865
+  {tcb_progress:commit_ptr_bus[560]} 840
+  {tcb_progress:commit_ptr_bus[559]} 826
+  {tcb_progress:commit_ptr_bus[558]} 841
+  {tcb_progress:commit_ptr_bus[557]} 910
+  {tcb_progress:commit_ptr_bus[556]} 889
+  {tcb_progress:commit_ptr_bus[555]} 873
   {tcb_progress:commit_ptr_bus[554]} 853
   {tcb_progress:commit_ptr_bus[553]} 832
   {tcb_progress:commit_ptr_bus[552]} 818
-  {tcb_progress:commit_ptr_bus[551]} 794
-  {tcb_progress:commit_ptr_bus[550]} 781
+  {tcb_progress:commit_ptr_bus[551]} 800
+  {tcb_progress:commit_ptr_bus[550]} 780
   {tcb_progress:commit_ptr_bus[549]} 795
   {tcb_progress:commit_ptr_bus[548]} 947
   {tcb_progress:commit_ptr_bus[547]} 923
-  {tcb_progress:commit_ptr_bus[546]} 905
+  {tcb_progress:commit_ptr_bus[546]} 904
   {tcb_progress:commit_ptr_bus[545]} 888
   {tcb_progress:commit_ptr_bus[544]} 867
-  {tcb_progress:commit_ptr_bus[543]} 851
-  {tcb_progress:commit_ptr_bus[542]} 831
-  {tcb_progress:commit_ptr_bus[541]} 810
-  {tcb_progress:commit_ptr_bus[540]} 818
-  {tcb_progress:commit_ptr_bus[539]} 950
-  {tcb_progress:commit_ptr_bus[538]} 927
-  {tcb_progress:commit_ptr_bus[537]} 910
+  {tcb_progress:commit_ptr_bus[543]} 849
+  {tcb_progress:commit_ptr_bus[542]} 830
+  {tcb_progress:commit_ptr_bus[541]} 805
+  {tcb_progress:commit_ptr_bus[540]} 823
+  {tcb_progress:commit_ptr_bus[539]} 949
+  {tcb_progress:commit_ptr_bus[538]} 928
+  {tcb_progress:commit_ptr_bus[537]} 909
   {tcb_progress:commit_ptr_bus[536]} 890
   {tcb_progress:commit_ptr_bus[535]} 868
-  {tcb_progress:commit_ptr_bus[534]} 852
-  {tcb_progress:commit_ptr_bus[533]} 834
-  {tcb_progress:commit_ptr_bus[532]} 811
-  {tcb_progress:commit_ptr_bus[531]} 829
+  {tcb_progress:commit_ptr_bus[534]} 854
+  {tcb_progress:commit_ptr_bus[533]} 829
+  {tcb_progress:commit_ptr_bus[532]} 818
+  {tcb_progress:commit_ptr_bus[531]} 830
   {tcb_progress:commit_ptr_bus[530]} 949
-  {tcb_progress:commit_ptr_bus[529]} 932
+  {tcb_progress:commit_ptr_bus[529]} 933
   {tcb_progress:commit_ptr_bus[528]} 915
-  {tcb_progress:commit_ptr_bus[527]} 893
+  {tcb_progress:commit_ptr_bus[527]} 894
   {tcb_progress:commit_ptr_bus[526]} 867
   {tcb_progress:commit_ptr_bus[525]} 834
-  {tcb_progress:commit_ptr_bus[524]} 819
-  {tcb_progress:commit_ptr_bus[523]} 799
-  {tcb_progress:commit_ptr_bus[522]} 806
+  {tcb_progress:commit_ptr_bus[524]} 814
+  {tcb_progress:commit_ptr_bus[523]} 800
+  {tcb_progress:commit_ptr_bus[522]} 812
   {tcb_progress:commit_ptr_bus[521]} 945
-  {tcb_progress:commit_ptr_bus[520]} 926
+  {tcb_progress:commit_ptr_bus[520]} 927
   {tcb_progress:commit_ptr_bus[519]} 907
-  {tcb_progress:commit_ptr_bus[518]} 881
+  {tcb_progress:commit_ptr_bus[518]} 880
   {tcb_progress:commit_ptr_bus[517]} 864
-  {tcb_progress:commit_ptr_bus[516]} 850
-  {tcb_progress:commit_ptr_bus[515]} 826
-  {tcb_progress:commit_ptr_bus[514]} 805
-  {tcb_progress:commit_ptr_bus[513]} 811
+  {tcb_progress:commit_ptr_bus[516]} 848
+  {tcb_progress:commit_ptr_bus[515]} 825
+  {tcb_progress:commit_ptr_bus[514]} 800
+  {tcb_progress:commit_ptr_bus[513]} 816
   {tcb_progress:commit_ptr_bus[512]} 910
-  {tcb_progress:commit_ptr_bus[511]} 891
-  {tcb_progress:commit_ptr_bus[510]} 869
-  {tcb_progress:commit_ptr_bus[509]} 850
+  {tcb_progress:commit_ptr_bus[511]} 892
+  {tcb_progress:commit_ptr_bus[510]} 868
+  {tcb_progress:commit_ptr_bus[509]} 851
   {tcb_progress:commit_ptr_bus[508]} 829
-  {tcb_progress:commit_ptr_bus[507]} 815
-  {tcb_progress:commit_ptr_bus[506]} 785
-  {tcb_progress:commit_ptr_bus[505]} 770
-  {tcb_progress:commit_ptr_bus[504]} 782
+  {tcb_progress:commit_ptr_bus[507]} 814
+  {tcb_progress:commit_ptr_bus[506]} 791
+  {tcb_progress:commit_ptr_bus[505]} 771
+  {tcb_progress:commit_ptr_bus[504]} 777
   {tcb_progress:commit_ptr_bus[503]} 898
   {tcb_progress:commit_ptr_bus[502]} 874
-  {tcb_progress:commit_ptr_bus[501]} 864
+  {tcb_progress:commit_ptr_bus[501]} 863
   {tcb_progress:commit_ptr_bus[500]} 848
   {tcb_progress:commit_ptr_bus[499]} 818
-  {tcb_progress:commit_ptr_bus[498]} 800
-  {tcb_progress:commit_ptr_bus[497]} 777
-  {tcb_progress:commit_ptr_bus[496]} 764
-  {tcb_progress:commit_ptr_bus[495]} 773
+  {tcb_progress:commit_ptr_bus[498]} 798
+  {tcb_progress:commit_ptr_bus[497]} 783
+  {tcb_progress:commit_ptr_bus[496]} 762
+  {tcb_progress:commit_ptr_bus[495]} 774
   {tcb_progress:commit_ptr_bus[494]} 926
-  {tcb_progress:commit_ptr_bus[493]} 920
-  {tcb_progress:commit_ptr_bus[492]} 893
+  {tcb_progress:commit_ptr_bus[493]} 919
+  {tcb_progress:commit_ptr_bus[492]} 892
   {tcb_progress:commit_ptr_bus[491]} 866
   {tcb_progress:commit_ptr_bus[490]} 861
-  {tcb_progress:commit_ptr_bus[489]} 831
-  {tcb_progress:commit_ptr_bus[488]} 816
-  {tcb_progress:commit_ptr_bus[487]} 801
-  {tcb_progress:commit_ptr_bus[486]} 808
+  {tcb_progress:commit_ptr_bus[489]} 829
+  {tcb_progress:commit_ptr_bus[488]} 822
+  {tcb_progress:commit_ptr_bus[487]} 796
+  {tcb_progress:commit_ptr_bus[486]} 813
   {tcb_progress:commit_ptr_bus[485]} 922
   {tcb_progress:commit_ptr_bus[484]} 905
   {tcb_progress:commit_ptr_bus[483]} 898
   {tcb_progress:commit_ptr_bus[482]} 869
   {tcb_progress:commit_ptr_bus[481]} 835
-  {tcb_progress:commit_ptr_bus[480]} 827
-  {tcb_progress:commit_ptr_bus[479]} 807
-  {tcb_progress:commit_ptr_bus[478]} 784
-  {tcb_progress:commit_ptr_bus[477]} 788
+  {tcb_progress:commit_ptr_bus[480]} 826
+  {tcb_progress:commit_ptr_bus[479]} 806
+  {tcb_progress:commit_ptr_bus[478]} 778
+  {tcb_progress:commit_ptr_bus[477]} 793
   {tcb_progress:commit_ptr_bus[476]} 913
-  {tcb_progress:commit_ptr_bus[475]} 905
+  {tcb_progress:commit_ptr_bus[475]} 907
   {tcb_progress:commit_ptr_bus[474]} 871
   {tcb_progress:commit_ptr_bus[473]} 849
   {tcb_progress:commit_ptr_bus[472]} 843
   {tcb_progress:commit_ptr_bus[471]} 814
-  {tcb_progress:commit_ptr_bus[470]} 807
+  {tcb_progress:commit_ptr_bus[470]} 806
   {tcb_progress:commit_ptr_bus[469]} 780
-  {tcb_progress:commit_ptr_bus[468]} 797
+  {tcb_progress:commit_ptr_bus[468]} 796
   {tcb_progress:commit_ptr_bus[467]} 925
   {tcb_progress:commit_ptr_bus[466]} 903
-  {tcb_progress:commit_ptr_bus[465]} 885
-  {tcb_progress:commit_ptr_bus[464]} 865
+  {tcb_progress:commit_ptr_bus[465]} 886
+  {tcb_progress:commit_ptr_bus[464]} 866
   {tcb_progress:commit_ptr_bus[463]} 844
   {tcb_progress:commit_ptr_bus[462]} 829
   {tcb_progress:commit_ptr_bus[461]} 804
-  {tcb_progress:commit_ptr_bus[460]} 792
-  {tcb_progress:commit_ptr_bus[459]} 800
+  {tcb_progress:commit_ptr_bus[460]} 793
+  {tcb_progress:commit_ptr_bus[459]} 806
   {tcb_progress:commit_ptr_bus[458]} 896
-  {tcb_progress:commit_ptr_bus[457]} 873
+  {tcb_progress:commit_ptr_bus[457]} 871
   {tcb_progress:commit_ptr_bus[456]} 857
-  {tcb_progress:commit_ptr_bus[455]} 843
+  {tcb_progress:commit_ptr_bus[455]} 844
   {tcb_progress:commit_ptr_bus[454]} 817
   {tcb_progress:commit_ptr_bus[453]} 800
-  {tcb_progress:commit_ptr_bus[452]} 782
+  {tcb_progress:commit_ptr_bus[452]} 781
   {tcb_progress:commit_ptr_bus[451]} 763
   {tcb_progress:commit_ptr_bus[450]} 765
-  {tcb_progress:commit_ptr_bus[449]} 962
+  {tcb_progress:commit_ptr_bus[449]} 961
   {tcb_progress:commit_ptr_bus[448]} 939
   {tcb_progress:commit_ptr_bus[447]} 915
   {tcb_progress:commit_ptr_bus[446]} 891
@@ -11230,226 +11230,226 @@ array set port_boundary {
   {tcb_progress:commit_ptr_bus[444]} 851
   {tcb_progress:commit_ptr_bus[443]} 829
   {tcb_progress:commit_ptr_bus[442]} 812
-  {tcb_progress:commit_ptr_bus[441]} 822
+  {tcb_progress:commit_ptr_bus[441]} 816
   {tcb_progress:commit_ptr_bus[440]} 911
   {tcb_progress:commit_ptr_bus[439]} 888
-  {tcb_progress:commit_ptr_bus[438]} 868
-  {tcb_progress:commit_ptr_bus[437]} 853
+  {tcb_progress:commit_ptr_bus[438]} 869
+  {tcb_progress:commit_ptr_bus[437]} 854
   {tcb_progress:commit_ptr_bus[436]} 831
-  {tcb_progress:commit_ptr_bus[435]} 813
-  {tcb_progress:commit_ptr_bus[434]} 795
-  {tcb_progress:commit_ptr_bus[433]} 770
-  {tcb_progress:commit_ptr_bus[432]} 789
-  {tcb_progress:commit_ptr_bus[431]} 904
-  {tcb_progress:commit_ptr_bus[430]} 882
-  {tcb_progress:commit_ptr_bus[429]} 871
+  {tcb_progress:commit_ptr_bus[435]} 815
+  {tcb_progress:commit_ptr_bus[434]} 790
+  {tcb_progress:commit_ptr_bus[433]} 775
+  {tcb_progress:commit_ptr_bus[432]} 783
+  {tcb_progress:commit_ptr_bus[431]} 905
+  {tcb_progress:commit_ptr_bus[430]} 883
+  {tcb_progress:commit_ptr_bus[429]} 864
   {tcb_progress:commit_ptr_bus[428]} 854
   {tcb_progress:commit_ptr_bus[427]} 825
-  {tcb_progress:commit_ptr_bus[426]} 806
-  {tcb_progress:commit_ptr_bus[425]} 789
-  {tcb_progress:commit_ptr_bus[424]} 766
-  {tcb_progress:commit_ptr_bus[423]} 784
+  {tcb_progress:commit_ptr_bus[426]} 802
+  {tcb_progress:commit_ptr_bus[425]} 783
+  {tcb_progress:commit_ptr_bus[424]} 772
+  {tcb_progress:commit_ptr_bus[423]} 779
   {tcb_progress:commit_ptr_bus[422]} 915
-  {tcb_progress:commit_ptr_bus[421]} 893
-  {tcb_progress:commit_ptr_bus[420]} 877
+  {tcb_progress:commit_ptr_bus[421]} 894
+  {tcb_progress:commit_ptr_bus[420]} 871
   {tcb_progress:commit_ptr_bus[419]} 858
   {tcb_progress:commit_ptr_bus[418]} 836
-  {tcb_progress:commit_ptr_bus[417]} 817
-  {tcb_progress:commit_ptr_bus[416]} 800
-  {tcb_progress:commit_ptr_bus[415]} 777
+  {tcb_progress:commit_ptr_bus[417]} 818
+  {tcb_progress:commit_ptr_bus[416]} 794
+  {tcb_progress:commit_ptr_bus[415]} 782
   {tcb_progress:commit_ptr_bus[414]} 789
   {tcb_progress:commit_ptr_bus[413]} 925
-  {tcb_progress:commit_ptr_bus[412]} 899
-  {tcb_progress:commit_ptr_bus[411]} 886
+  {tcb_progress:commit_ptr_bus[412]} 898
+  {tcb_progress:commit_ptr_bus[411]} 885
   {tcb_progress:commit_ptr_bus[410]} 869
   {tcb_progress:commit_ptr_bus[409]} 844
-  {tcb_progress:commit_ptr_bus[408]} 811
-  {tcb_progress:commit_ptr_bus[407]} 799
+  {tcb_progress:commit_ptr_bus[408]} 812
+  {tcb_progress:commit_ptr_bus[407]} 798
   {tcb_progress:commit_ptr_bus[406]} 773
   {tcb_progress:commit_ptr_bus[405]} 790
-  {tcb_progress:commit_ptr_bus[404]} 930
-  {tcb_progress:commit_ptr_bus[403]} 915
+  {tcb_progress:commit_ptr_bus[404]} 931
+  {tcb_progress:commit_ptr_bus[403]} 916
   {tcb_progress:commit_ptr_bus[402]} 895
   {tcb_progress:commit_ptr_bus[401]} 876
   {tcb_progress:commit_ptr_bus[400]} 850
-  {tcb_progress:commit_ptr_bus[399]} 835
+  {tcb_progress:commit_ptr_bus[399]} 832
   {tcb_progress:commit_ptr_bus[398]} 810
-  {tcb_progress:commit_ptr_bus[397]} 790
-  {tcb_progress:commit_ptr_bus[396]} 804
+  {tcb_progress:commit_ptr_bus[397]} 785
+  {tcb_progress:commit_ptr_bus[396]} 802
   {tcb_progress:commit_ptr_bus[395]} 926
-  {tcb_progress:commit_ptr_bus[394]} 904
+  {tcb_progress:commit_ptr_bus[394]} 905
   {tcb_progress:commit_ptr_bus[393]} 887
   {tcb_progress:commit_ptr_bus[392]} 867
   {tcb_progress:commit_ptr_bus[391]} 845
-  {tcb_progress:commit_ptr_bus[390]} 829
-  {tcb_progress:commit_ptr_bus[389]} 811
-  {tcb_progress:commit_ptr_bus[388]} 792
-  {tcb_progress:commit_ptr_bus[387]} 800
-  {tcb_progress:commit_ptr_bus[386]} 899
+  {tcb_progress:commit_ptr_bus[390]} 828
+  {tcb_progress:commit_ptr_bus[389]} 810
+  {tcb_progress:commit_ptr_bus[388]} 793
+  {tcb_progress:commit_ptr_bus[387]} 806
+  {tcb_progress:commit_ptr_bus[386]} 898
   {tcb_progress:commit_ptr_bus[385]} 890
   {tcb_progress:commit_ptr_bus[384]} 862
   {tcb_progress:commit_ptr_bus[383]} 844
   {tcb_progress:commit_ptr_bus[382]} 815
-  {tcb_progress:commit_ptr_bus[381]} 782
+  {tcb_progress:commit_ptr_bus[381]} 783
   {tcb_progress:commit_ptr_bus[380]} 764
-  {tcb_progress:commit_ptr_bus[379]} 752
-  {tcb_progress:commit_ptr_bus[378]} 764
+  {tcb_progress:commit_ptr_bus[379]} 751
+  {tcb_progress:commit_ptr_bus[378]} 758
   {tcb_progress:commit_ptr_bus[377]} 953
-  {tcb_progress:commit_ptr_bus[376]} 931
+  {tcb_progress:commit_ptr_bus[376]} 932
   {tcb_progress:commit_ptr_bus[375]} 910
   {tcb_progress:commit_ptr_bus[374]} 883
   {tcb_progress:commit_ptr_bus[373]} 866
   {tcb_progress:commit_ptr_bus[372]} 845
-  {tcb_progress:commit_ptr_bus[371]} 831
+  {tcb_progress:commit_ptr_bus[371]} 830
   {tcb_progress:commit_ptr_bus[370]} 811
   {tcb_progress:commit_ptr_bus[369]} 820
-  {tcb_progress:commit_ptr_bus[368]} 928
-  {tcb_progress:commit_ptr_bus[367]} 908
+  {tcb_progress:commit_ptr_bus[368]} 929
+  {tcb_progress:commit_ptr_bus[367]} 907
   {tcb_progress:commit_ptr_bus[366]} 882
   {tcb_progress:commit_ptr_bus[365]} 868
   {tcb_progress:commit_ptr_bus[364]} 847
   {tcb_progress:commit_ptr_bus[363]} 832
   {tcb_progress:commit_ptr_bus[362]} 814
-  {tcb_progress:commit_ptr_bus[361]} 795
-  {tcb_progress:commit_ptr_bus[360]} 797
+  {tcb_progress:commit_ptr_bus[361]} 794
+  {tcb_progress:commit_ptr_bus[360]} 803
   {tcb_progress:commit_ptr_bus[359]} 918
-  {tcb_progress:commit_ptr_bus[358]} 902
+  {tcb_progress:commit_ptr_bus[358]} 904
   {tcb_progress:commit_ptr_bus[357]} 872
   {tcb_progress:commit_ptr_bus[356]} 861
   {tcb_progress:commit_ptr_bus[355]} 840
-  {tcb_progress:commit_ptr_bus[354]} 824
+  {tcb_progress:commit_ptr_bus[354]} 825
   {tcb_progress:commit_ptr_bus[353]} 807
   {tcb_progress:commit_ptr_bus[352]} 782
-  {tcb_progress:commit_ptr_bus[351]} 799
+  {tcb_progress:commit_ptr_bus[351]} 800
   {tcb_progress:commit_ptr_bus[350]} 942
-  {tcb_progress:commit_ptr_bus[349]} 937
-  {tcb_progress:commit_ptr_bus[348]} 910
+  {tcb_progress:commit_ptr_bus[349]} 936
+  {tcb_progress:commit_ptr_bus[348]} 909
   {tcb_progress:commit_ptr_bus[347]} 894
   {tcb_progress:commit_ptr_bus[346]} 850
-  {tcb_progress:commit_ptr_bus[345]} 840
+  {tcb_progress:commit_ptr_bus[345]} 839
   {tcb_progress:commit_ptr_bus[344]} 821
   {tcb_progress:commit_ptr_bus[343]} 801
-  {tcb_progress:commit_ptr_bus[342]} 815
+  {tcb_progress:commit_ptr_bus[342]} 820
   {tcb_progress:commit_ptr_bus[341]} 920
-  {tcb_progress:commit_ptr_bus[340]} 901
+  {tcb_progress:commit_ptr_bus[340]} 902
   {tcb_progress:commit_ptr_bus[339]} 879
   {tcb_progress:commit_ptr_bus[338]} 861
   {tcb_progress:commit_ptr_bus[337]} 838
-  {tcb_progress:commit_ptr_bus[336]} 822
-  {tcb_progress:commit_ptr_bus[335]} 799
-  {tcb_progress:commit_ptr_bus[334]} 787
-  {tcb_progress:commit_ptr_bus[333]} 791
-  {tcb_progress:commit_ptr_bus[332]} 937
-  {tcb_progress:commit_ptr_bus[331]} 918
-  {tcb_progress:commit_ptr_bus[330]} 898
-  {tcb_progress:commit_ptr_bus[329]} 880
+  {tcb_progress:commit_ptr_bus[336]} 820
+  {tcb_progress:commit_ptr_bus[335]} 805
+  {tcb_progress:commit_ptr_bus[334]} 781
+  {tcb_progress:commit_ptr_bus[333]} 796
+  {tcb_progress:commit_ptr_bus[332]} 940
+  {tcb_progress:commit_ptr_bus[331]} 917
+  {tcb_progress:commit_ptr_bus[330]} 899
+  {tcb_progress:commit_ptr_bus[329]} 879
   {tcb_progress:commit_ptr_bus[328]} 858
-  {tcb_progress:commit_ptr_bus[327]} 842
+  {tcb_progress:commit_ptr_bus[327]} 840
   {tcb_progress:commit_ptr_bus[326]} 824
-  {tcb_progress:commit_ptr_bus[325]} 806
+  {tcb_progress:commit_ptr_bus[325]} 800
   {tcb_progress:commit_ptr_bus[324]} 813
   {tcb_progress:commit_ptr_bus[323]} 924
   {tcb_progress:commit_ptr_bus[322]} 902
-  {tcb_progress:commit_ptr_bus[321]} 883
+  {tcb_progress:commit_ptr_bus[321]} 882
   {tcb_progress:commit_ptr_bus[320]} 864
   {tcb_progress:commit_ptr_bus[319]} 842
-  {tcb_progress:commit_ptr_bus[318]} 829
-  {tcb_progress:commit_ptr_bus[317]} 805
-  {tcb_progress:commit_ptr_bus[316]} 790
-  {tcb_progress:commit_ptr_bus[315]} 804
+  {tcb_progress:commit_ptr_bus[318]} 830
+  {tcb_progress:commit_ptr_bus[317]} 811
+  {tcb_progress:commit_ptr_bus[316]} 791
+  {tcb_progress:commit_ptr_bus[315]} 803
   {tcb_progress:commit_ptr_bus[314]} 929
   {tcb_progress:commit_ptr_bus[313]} 910
   {tcb_progress:commit_ptr_bus[312]} 888
-  {tcb_progress:commit_ptr_bus[311]} 876
+  {tcb_progress:commit_ptr_bus[311]} 877
   {tcb_progress:commit_ptr_bus[310]} 855
-  {tcb_progress:commit_ptr_bus[309]} 841
+  {tcb_progress:commit_ptr_bus[309]} 842
   {tcb_progress:commit_ptr_bus[308]} 817
   {tcb_progress:commit_ptr_bus[307]} 804
   {tcb_progress:commit_ptr_bus[306]} 811
-  {tcb_progress:commit_ptr_bus[305]} 914
+  {tcb_progress:commit_ptr_bus[305]} 916
   {tcb_progress:commit_ptr_bus[304]} 895
-  {tcb_progress:commit_ptr_bus[303]} 876
+  {tcb_progress:commit_ptr_bus[303]} 877
   {tcb_progress:commit_ptr_bus[302]} 857
   {tcb_progress:commit_ptr_bus[301]} 835
-  {tcb_progress:commit_ptr_bus[300]} 817
-  {tcb_progress:commit_ptr_bus[299]} 799
-  {tcb_progress:commit_ptr_bus[298]} 777
-  {tcb_progress:commit_ptr_bus[297]} 794
+  {tcb_progress:commit_ptr_bus[300]} 819
+  {tcb_progress:commit_ptr_bus[299]} 800
+  {tcb_progress:commit_ptr_bus[298]} 783
+  {tcb_progress:commit_ptr_bus[297]} 789
   {tcb_progress:commit_ptr_bus[296]} 927
-  {tcb_progress:commit_ptr_bus[295]} 906
-  {tcb_progress:commit_ptr_bus[294]} 889
-  {tcb_progress:commit_ptr_bus[293]} 873
+  {tcb_progress:commit_ptr_bus[295]} 908
+  {tcb_progress:commit_ptr_bus[294]} 888
+  {tcb_progress:commit_ptr_bus[293]} 874
   {tcb_progress:commit_ptr_bus[292]} 852
   {tcb_progress:commit_ptr_bus[291]} 839
-  {tcb_progress:commit_ptr_bus[290]} 819
-  {tcb_progress:commit_ptr_bus[289]} 799
+  {tcb_progress:commit_ptr_bus[290]} 820
+  {tcb_progress:commit_ptr_bus[289]} 800
   {tcb_progress:commit_ptr_bus[288]} 813
   {tcb_progress:commit_ptr_bus[287]} 910
-  {tcb_progress:commit_ptr_bus[286]} 886
-  {tcb_progress:commit_ptr_bus[285]} 868
+  {tcb_progress:commit_ptr_bus[286]} 887
+  {tcb_progress:commit_ptr_bus[285]} 867
   {tcb_progress:commit_ptr_bus[284]} 851
   {tcb_progress:commit_ptr_bus[283]} 830
-  {tcb_progress:commit_ptr_bus[282]} 813
+  {tcb_progress:commit_ptr_bus[282]} 811
   {tcb_progress:commit_ptr_bus[281]} 795
   {tcb_progress:commit_ptr_bus[280]} 774
-  {tcb_progress:commit_ptr_bus[279]} 781
-  {tcb_progress:commit_ptr_bus[278]} 929
-  {tcb_progress:commit_ptr_bus[277]} 905
+  {tcb_progress:commit_ptr_bus[279]} 787
+  {tcb_progress:commit_ptr_bus[278]} 930
+  {tcb_progress:commit_ptr_bus[277]} 906
   {tcb_progress:commit_ptr_bus[276]} 891
   {tcb_progress:commit_ptr_bus[275]} 871
   {tcb_progress:commit_ptr_bus[274]} 849
-  {tcb_progress:commit_ptr_bus[273]} 831
-  {tcb_progress:commit_ptr_bus[272]} 818
-  {tcb_progress:commit_ptr_bus[271]} 797
-  {tcb_progress:commit_ptr_bus[270]} 808
+  {tcb_progress:commit_ptr_bus[273]} 829
+  {tcb_progress:commit_ptr_bus[272]} 817
+  {tcb_progress:commit_ptr_bus[271]} 792
+  {tcb_progress:commit_ptr_bus[270]} 806
   {tcb_progress:commit_ptr_bus[269]} 920
   {tcb_progress:commit_ptr_bus[268]} 897
-  {tcb_progress:commit_ptr_bus[267]} 871
+  {tcb_progress:commit_ptr_bus[267]} 877
   {tcb_progress:commit_ptr_bus[266]} 861
   {tcb_progress:commit_ptr_bus[265]} 835
   {tcb_progress:commit_ptr_bus[264]} 821
-  {tcb_progress:commit_ptr_bus[263]} 801
+  {tcb_progress:commit_ptr_bus[263]} 807
   {tcb_progress:commit_ptr_bus[262]} 787
-  {tcb_progress:commit_ptr_bus[261]} 798
+  {tcb_progress:commit_ptr_bus[261]} 792
   {tcb_progress:commit_ptr_bus[260]} 933
-  {tcb_progress:commit_ptr_bus[259]} 913
+  {tcb_progress:commit_ptr_bus[259]} 914
   {tcb_progress:commit_ptr_bus[258]} 898
-  {tcb_progress:commit_ptr_bus[257]} 878
+  {tcb_progress:commit_ptr_bus[257]} 879
   {tcb_progress:commit_ptr_bus[256]} 856
-  {tcb_progress:commit_ptr_bus[255]} 837
-  {tcb_progress:commit_ptr_bus[254]} 816
-  {tcb_progress:commit_ptr_bus[253]} 792
-  {tcb_progress:commit_ptr_bus[252]} 810
+  {tcb_progress:commit_ptr_bus[255]} 833
+  {tcb_progress:commit_ptr_bus[254]} 811
+  {tcb_progress:commit_ptr_bus[253]} 797
+  {tcb_progress:commit_ptr_bus[252]} 811
   {tcb_progress:commit_ptr_bus[251]} 931
-  {tcb_progress:commit_ptr_bus[250]} 907
+  {tcb_progress:commit_ptr_bus[250]} 908
   {tcb_progress:commit_ptr_bus[249]} 891
-  {tcb_progress:commit_ptr_bus[248]} 872
+  {tcb_progress:commit_ptr_bus[248]} 873
   {tcb_progress:commit_ptr_bus[247]} 850
-  {tcb_progress:commit_ptr_bus[246]} 831
-  {tcb_progress:commit_ptr_bus[245]} 817
+  {tcb_progress:commit_ptr_bus[246]} 830
+  {tcb_progress:commit_ptr_bus[245]} 818
   {tcb_progress:commit_ptr_bus[244]} 794
-  {tcb_progress:commit_ptr_bus[243]} 812
+  {tcb_progress:commit_ptr_bus[243]} 813
   {tcb_progress:commit_ptr_bus[242]} 930
-  {tcb_progress:commit_ptr_bus[241]} 906
-  {tcb_progress:commit_ptr_bus[240]} 891
+  {tcb_progress:commit_ptr_bus[241]} 907
+  {tcb_progress:commit_ptr_bus[240]} 890
   {tcb_progress:commit_ptr_bus[239]} 871
   {tcb_progress:commit_ptr_bus[238]} 849
   {tcb_progress:commit_ptr_bus[237]} 832
-  {tcb_progress:commit_ptr_bus[236]} 811
+  {tcb_progress:commit_ptr_bus[236]} 817
   {tcb_progress:commit_ptr_bus[235]} 798
-  {tcb_progress:commit_ptr_bus[234]} 806
-  {tcb_progress:commit_ptr_bus[233]} 964
+  {tcb_progress:commit_ptr_bus[234]} 812
+  {tcb_progress:commit_ptr_bus[233]} 966
   {tcb_progress:commit_ptr_bus[232]} 940
-  {tcb_progress:commit_ptr_bus[231]} 917
-  {tcb_progress:commit_ptr_bus[230]} 899
-  {tcb_progress:commit_ptr_bus[229]} 882
+  {tcb_progress:commit_ptr_bus[231]} 918
+  {tcb_progress:commit_ptr_bus[230]} 900
+  {tcb_progress:commit_ptr_bus[229]} 876
   {tcb_progress:commit_ptr_bus[228]} 860
-  {tcb_progress:commit_ptr_bus[227]} 836
-  {tcb_progress:commit_ptr_bus[226]} 817
-  {tcb_progress:commit_ptr_bus[225]} 830
+  {tcb_progress:commit_ptr_bus[227]} 830
+  {tcb_progress:commit_ptr_bus[226]} 816
+  {tcb_progress:commit_ptr_bus[225]} 829
   {tcb_progress:commit_ptr_bus[224]} 890
   {tcb_progress:commit_ptr_bus[223]} 872
-  {tcb_progress:commit_ptr_bus[222]} 857
+  {tcb_progress:commit_ptr_bus[222]} 855
   {tcb_progress:commit_ptr_bus[221]} 835
   {tcb_progress:commit_ptr_bus[220]} 807
   {tcb_progress:commit_ptr_bus[219]} 788
@@ -11461,217 +11461,217 @@ array set port_boundary {
   {tcb_progress:commit_ptr_bus[213]} 888
   {tcb_progress:commit_ptr_bus[212]} 867
   {tcb_progress:commit_ptr_bus[211]} 843
-  {tcb_progress:commit_ptr_bus[210]} 811
+  {tcb_progress:commit_ptr_bus[210]} 810
   {tcb_progress:commit_ptr_bus[209]} 797
   {tcb_progress:commit_ptr_bus[208]} 783
   {tcb_progress:commit_ptr_bus[207]} 795
-  {tcb_progress:commit_ptr_bus[206]} 913
-  {tcb_progress:commit_ptr_bus[205]} 889
+  {tcb_progress:commit_ptr_bus[206]} 914
+  {tcb_progress:commit_ptr_bus[205]} 888
   {tcb_progress:commit_ptr_bus[204]} 871
   {tcb_progress:commit_ptr_bus[203]} 852
   {tcb_progress:commit_ptr_bus[202]} 829
   {tcb_progress:commit_ptr_bus[201]} 814
-  {tcb_progress:commit_ptr_bus[200]} 791
+  {tcb_progress:commit_ptr_bus[200]} 797
   {tcb_progress:commit_ptr_bus[199]} 778
   {tcb_progress:commit_ptr_bus[198]} 786
   {tcb_progress:commit_ptr_bus[197]} 908
-  {tcb_progress:commit_ptr_bus[196]} 883
-  {tcb_progress:commit_ptr_bus[195]} 869
+  {tcb_progress:commit_ptr_bus[196]} 885
+  {tcb_progress:commit_ptr_bus[195]} 870
   {tcb_progress:commit_ptr_bus[194]} 849
   {tcb_progress:commit_ptr_bus[193]} 828
-  {tcb_progress:commit_ptr_bus[192]} 814
-  {tcb_progress:commit_ptr_bus[191]} 795
-  {tcb_progress:commit_ptr_bus[190]} 777
-  {tcb_progress:commit_ptr_bus[189]} 790
-  {tcb_progress:commit_ptr_bus[188]} 965
-  {tcb_progress:commit_ptr_bus[187]} 938
-  {tcb_progress:commit_ptr_bus[186]} 918
-  {tcb_progress:commit_ptr_bus[185]} 897
+  {tcb_progress:commit_ptr_bus[192]} 815
+  {tcb_progress:commit_ptr_bus[191]} 789
+  {tcb_progress:commit_ptr_bus[190]} 776
+  {tcb_progress:commit_ptr_bus[189]} 784
+  {tcb_progress:commit_ptr_bus[188]} 966
+  {tcb_progress:commit_ptr_bus[187]} 940
+  {tcb_progress:commit_ptr_bus[186]} 919
+  {tcb_progress:commit_ptr_bus[185]} 898
   {tcb_progress:commit_ptr_bus[184]} 874
-  {tcb_progress:commit_ptr_bus[183]} 858
+  {tcb_progress:commit_ptr_bus[183]} 856
   {tcb_progress:commit_ptr_bus[182]} 835
-  {tcb_progress:commit_ptr_bus[181]} 815
-  {tcb_progress:commit_ptr_bus[180]} 815
+  {tcb_progress:commit_ptr_bus[181]} 809
+  {tcb_progress:commit_ptr_bus[180]} 820
   {tcb_progress:commit_ptr_bus[179]} 961
   {tcb_progress:commit_ptr_bus[178]} 941
-  {tcb_progress:commit_ptr_bus[177]} 920
+  {tcb_progress:commit_ptr_bus[177]} 921
   {tcb_progress:commit_ptr_bus[176]} 905
-  {tcb_progress:commit_ptr_bus[175]} 881
+  {tcb_progress:commit_ptr_bus[175]} 875
   {tcb_progress:commit_ptr_bus[174]} 849
-  {tcb_progress:commit_ptr_bus[173]} 835
-  {tcb_progress:commit_ptr_bus[172]} 816
+  {tcb_progress:commit_ptr_bus[173]} 829
+  {tcb_progress:commit_ptr_bus[172]} 815
   {tcb_progress:commit_ptr_bus[171]} 821
   {tcb_progress:commit_ptr_bus[170]} 912
-  {tcb_progress:commit_ptr_bus[169]} 897
-  {tcb_progress:commit_ptr_bus[168]} 873
+  {tcb_progress:commit_ptr_bus[169]} 896
+  {tcb_progress:commit_ptr_bus[168]} 871
   {tcb_progress:commit_ptr_bus[167]} 854
   {tcb_progress:commit_ptr_bus[166]} 833
-  {tcb_progress:commit_ptr_bus[165]} 817
-  {tcb_progress:commit_ptr_bus[164]} 798
-  {tcb_progress:commit_ptr_bus[163]} 773
-  {tcb_progress:commit_ptr_bus[162]} 791
+  {tcb_progress:commit_ptr_bus[165]} 820
+  {tcb_progress:commit_ptr_bus[164]} 800
+  {tcb_progress:commit_ptr_bus[163]} 779
+  {tcb_progress:commit_ptr_bus[162]} 792
   {tcb_progress:commit_ptr_bus[161]} 946
-  {tcb_progress:commit_ptr_bus[160]} 923
-  {tcb_progress:commit_ptr_bus[159]} 907
+  {tcb_progress:commit_ptr_bus[160]} 925
+  {tcb_progress:commit_ptr_bus[159]} 908
   {tcb_progress:commit_ptr_bus[158]} 889
   {tcb_progress:commit_ptr_bus[157]} 867
-  {tcb_progress:commit_ptr_bus[156]} 849
+  {tcb_progress:commit_ptr_bus[156]} 848
   {tcb_progress:commit_ptr_bus[155]} 831
-  {tcb_progress:commit_ptr_bus[154]} 813
-  {tcb_progress:commit_ptr_bus[153]} 821
-  {tcb_progress:commit_ptr_bus[152]} 897
-  {tcb_progress:commit_ptr_bus[151]} 877
-  {tcb_progress:commit_ptr_bus[150]} 858
+  {tcb_progress:commit_ptr_bus[154]} 808
+  {tcb_progress:commit_ptr_bus[153]} 818
+  {tcb_progress:commit_ptr_bus[152]} 898
+  {tcb_progress:commit_ptr_bus[151]} 876
+  {tcb_progress:commit_ptr_bus[150]} 859
   {tcb_progress:commit_ptr_bus[149]} 839
   {tcb_progress:commit_ptr_bus[148]} 818
   {tcb_progress:commit_ptr_bus[147]} 804
   {tcb_progress:commit_ptr_bus[146]} 786
-  {tcb_progress:commit_ptr_bus[145]} 766
-  {tcb_progress:commit_ptr_bus[144]} 778
+  {tcb_progress:commit_ptr_bus[145]} 765
+  {tcb_progress:commit_ptr_bus[144]} 773
   {tcb_progress:commit_ptr_bus[143]} 954
-  {tcb_progress:commit_ptr_bus[142]} 943
+  {tcb_progress:commit_ptr_bus[142]} 944
   {tcb_progress:commit_ptr_bus[141]} 904
   {tcb_progress:commit_ptr_bus[140]} 900
   {tcb_progress:commit_ptr_bus[139]} 878
-  {tcb_progress:commit_ptr_bus[138]} 864
-  {tcb_progress:commit_ptr_bus[137]} 846
-  {tcb_progress:commit_ptr_bus[136]} 829
-  {tcb_progress:commit_ptr_bus[135]} 842
+  {tcb_progress:commit_ptr_bus[138]} 862
+  {tcb_progress:commit_ptr_bus[137]} 845
+  {tcb_progress:commit_ptr_bus[136]} 823
+  {tcb_progress:commit_ptr_bus[135]} 841
   {tcb_progress:commit_ptr_bus[134]} 939
-  {tcb_progress:commit_ptr_bus[133]} 918
+  {tcb_progress:commit_ptr_bus[133]} 919
   {tcb_progress:commit_ptr_bus[132]} 893
-  {tcb_progress:commit_ptr_bus[131]} 880
+  {tcb_progress:commit_ptr_bus[131]} 879
   {tcb_progress:commit_ptr_bus[130]} 858
-  {tcb_progress:commit_ptr_bus[129]} 840
-  {tcb_progress:commit_ptr_bus[128]} 823
-  {tcb_progress:commit_ptr_bus[127]} 800
-  {tcb_progress:commit_ptr_bus[126]} 817
-  {tcb_progress:commit_ptr_bus[125]} 960
-  {tcb_progress:commit_ptr_bus[124]} 940
-  {tcb_progress:commit_ptr_bus[123]} 925
-  {tcb_progress:commit_ptr_bus[122]} 910
+  {tcb_progress:commit_ptr_bus[129]} 842
+  {tcb_progress:commit_ptr_bus[128]} 824
+  {tcb_progress:commit_ptr_bus[127]} 805
+  {tcb_progress:commit_ptr_bus[126]} 818
+  {tcb_progress:commit_ptr_bus[125]} 961
+  {tcb_progress:commit_ptr_bus[124]} 942
+  {tcb_progress:commit_ptr_bus[123]} 919
+  {tcb_progress:commit_ptr_bus[122]} 912
   {tcb_progress:commit_ptr_bus[121]} 886
-  {tcb_progress:commit_ptr_bus[120]} 867
+  {tcb_progress:commit_ptr_bus[120]} 866
   {tcb_progress:commit_ptr_bus[119]} 842
-  {tcb_progress:commit_ptr_bus[118]} 821
-  {tcb_progress:commit_ptr_bus[117]} 829
+  {tcb_progress:commit_ptr_bus[118]} 816
+  {tcb_progress:commit_ptr_bus[117]} 835
   {tcb_progress:commit_ptr_bus[116]} 966
-  {tcb_progress:commit_ptr_bus[115]} 946
+  {tcb_progress:commit_ptr_bus[115]} 940
   {tcb_progress:commit_ptr_bus[114]} 923
   {tcb_progress:commit_ptr_bus[113]} 909
   {tcb_progress:commit_ptr_bus[112]} 887
-  {tcb_progress:commit_ptr_bus[111]} 873
-  {tcb_progress:commit_ptr_bus[110]} 843
-  {tcb_progress:commit_ptr_bus[109]} 829
-  {tcb_progress:commit_ptr_bus[108]} 837
+  {tcb_progress:commit_ptr_bus[111]} 872
+  {tcb_progress:commit_ptr_bus[110]} 848
+  {tcb_progress:commit_ptr_bus[109]} 824
+  {tcb_progress:commit_ptr_bus[108]} 843
   {tcb_progress:commit_ptr_bus[107]} 918
-  {tcb_progress:commit_ptr_bus[106]} 895
+  {tcb_progress:commit_ptr_bus[106]} 897
   {tcb_progress:commit_ptr_bus[105]} 879
-  {tcb_progress:commit_ptr_bus[104]} 862
+  {tcb_progress:commit_ptr_bus[104]} 861
   {tcb_progress:commit_ptr_bus[103]} 841
   {tcb_progress:commit_ptr_bus[102]} 828
-  {tcb_progress:commit_ptr_bus[101]} 805
-  {tcb_progress:commit_ptr_bus[100]} 785
-  {tcb_progress:commit_ptr_bus[99]} 797
+  {tcb_progress:commit_ptr_bus[101]} 804
+  {tcb_progress:commit_ptr_bus[100]} 784
+  {tcb_progress:commit_ptr_bus[99]} 792
   {tcb_progress:commit_ptr_bus[98]} 976
-  {tcb_progress:commit_ptr_bus[97]} 953
-  {tcb_progress:commit_ptr_bus[96]} 926
-  {tcb_progress:commit_ptr_bus[95]} 916
+  {tcb_progress:commit_ptr_bus[97]} 956
+  {tcb_progress:commit_ptr_bus[96]} 921
+  {tcb_progress:commit_ptr_bus[95]} 917
   {tcb_progress:commit_ptr_bus[94]} 884
   {tcb_progress:commit_ptr_bus[93]} 854
-  {tcb_progress:commit_ptr_bus[92]} 835
+  {tcb_progress:commit_ptr_bus[92]} 828
   {tcb_progress:commit_ptr_bus[91]} 820
-  {tcb_progress:commit_ptr_bus[90]} 833
+  {tcb_progress:commit_ptr_bus[90]} 834
   {tcb_progress:commit_ptr_bus[89]} 925
-  {tcb_progress:commit_ptr_bus[88]} 903
-  {tcb_progress:commit_ptr_bus[87]} 883
+  {tcb_progress:commit_ptr_bus[88]} 908
+  {tcb_progress:commit_ptr_bus[87]} 888
   {tcb_progress:commit_ptr_bus[86]} 870
   {tcb_progress:commit_ptr_bus[85]} 845
   {tcb_progress:commit_ptr_bus[84]} 828
-  {tcb_progress:commit_ptr_bus[83]} 800
-  {tcb_progress:commit_ptr_bus[82]} 793
+  {tcb_progress:commit_ptr_bus[83]} 806
+  {tcb_progress:commit_ptr_bus[82]} 792
   {tcb_progress:commit_ptr_bus[81]} 800
   {tcb_progress:commit_ptr_bus[80]} 921
-  {tcb_progress:commit_ptr_bus[79]} 911
+  {tcb_progress:commit_ptr_bus[79]} 910
   {tcb_progress:commit_ptr_bus[78]} 877
   {tcb_progress:commit_ptr_bus[77]} 855
   {tcb_progress:commit_ptr_bus[76]} 849
   {tcb_progress:commit_ptr_bus[75]} 820
   {tcb_progress:commit_ptr_bus[74]} 803
-  {tcb_progress:commit_ptr_bus[73]} 790
+  {tcb_progress:commit_ptr_bus[73]} 789
   {tcb_progress:commit_ptr_bus[72]} 795
   {tcb_progress:commit_ptr_bus[71]} 942
   {tcb_progress:commit_ptr_bus[70]} 922
   {tcb_progress:commit_ptr_bus[69]} 899
-  {tcb_progress:commit_ptr_bus[68]} 886
+  {tcb_progress:commit_ptr_bus[68]} 885
   {tcb_progress:commit_ptr_bus[67]} 864
-  {tcb_progress:commit_ptr_bus[66]} 849
-  {tcb_progress:commit_ptr_bus[65]} 830
-  {tcb_progress:commit_ptr_bus[64]} 806
-  {tcb_progress:commit_ptr_bus[63]} 824
+  {tcb_progress:commit_ptr_bus[66]} 851
+  {tcb_progress:commit_ptr_bus[65]} 832
+  {tcb_progress:commit_ptr_bus[64]} 811
+  {tcb_progress:commit_ptr_bus[63]} 819
   {tcb_progress:commit_ptr_bus[62]} 925
-  {tcb_progress:commit_ptr_bus[61]} 923
+  {tcb_progress:commit_ptr_bus[61]} 924
   {tcb_progress:commit_ptr_bus[60]} 902
-  {tcb_progress:commit_ptr_bus[59]} 884
+  {tcb_progress:commit_ptr_bus[59]} 885
   {tcb_progress:commit_ptr_bus[58]} 856
   {tcb_progress:commit_ptr_bus[57]} 823
-  {tcb_progress:commit_ptr_bus[56]} 811
-  {tcb_progress:commit_ptr_bus[55]} 792
+  {tcb_progress:commit_ptr_bus[56]} 805
+  {tcb_progress:commit_ptr_bus[55]} 791
   {tcb_progress:commit_ptr_bus[54]} 799
   {tcb_progress:commit_ptr_bus[53]} 933
-  {tcb_progress:commit_ptr_bus[52]} 912
-  {tcb_progress:commit_ptr_bus[51]} 887
-  {tcb_progress:commit_ptr_bus[50]} 874
+  {tcb_progress:commit_ptr_bus[52]} 910
+  {tcb_progress:commit_ptr_bus[51]} 892
+  {tcb_progress:commit_ptr_bus[50]} 873
   {tcb_progress:commit_ptr_bus[49]} 852
-  {tcb_progress:commit_ptr_bus[48]} 835
-  {tcb_progress:commit_ptr_bus[47]} 817
-  {tcb_progress:commit_ptr_bus[46]} 794
+  {tcb_progress:commit_ptr_bus[48]} 837
+  {tcb_progress:commit_ptr_bus[47]} 818
+  {tcb_progress:commit_ptr_bus[46]} 800
   {tcb_progress:commit_ptr_bus[45]} 813
   {tcb_progress:commit_ptr_bus[44]} 974
   {tcb_progress:commit_ptr_bus[43]} 959
-  {tcb_progress:commit_ptr_bus[42]} 935
+  {tcb_progress:commit_ptr_bus[42]} 940
   {tcb_progress:commit_ptr_bus[41]} 920
   {tcb_progress:commit_ptr_bus[40]} 891
-  {tcb_progress:commit_ptr_bus[39]} 857
+  {tcb_progress:commit_ptr_bus[39]} 856
   {tcb_progress:commit_ptr_bus[38]} 844
   {tcb_progress:commit_ptr_bus[37]} 816
-  {tcb_progress:commit_ptr_bus[36]} 832
+  {tcb_progress:commit_ptr_bus[36]} 834
   {tcb_progress:commit_ptr_bus[35]} 929
   {tcb_progress:commit_ptr_bus[34]} 912
   {tcb_progress:commit_ptr_bus[33]} 890
-  {tcb_progress:commit_ptr_bus[32]} 871
+  {tcb_progress:commit_ptr_bus[32]} 872
   {tcb_progress:commit_ptr_bus[31]} 851
   {tcb_progress:commit_ptr_bus[30]} 838
   {tcb_progress:commit_ptr_bus[29]} 820
   {tcb_progress:commit_ptr_bus[28]} 799
   {tcb_progress:commit_ptr_bus[27]} 809
   {tcb_progress:commit_ptr_bus[26]} 937
-  {tcb_progress:commit_ptr_bus[25]} 925
-  {tcb_progress:commit_ptr_bus[24]} 886
-  {tcb_progress:commit_ptr_bus[23]} 877
+  {tcb_progress:commit_ptr_bus[25]} 924
+  {tcb_progress:commit_ptr_bus[24]} 890
+  {tcb_progress:commit_ptr_bus[23]} 878
   {tcb_progress:commit_ptr_bus[22]} 849
-  {tcb_progress:commit_ptr_bus[21]} 836
-  {tcb_progress:commit_ptr_bus[20]} 815
-  {tcb_progress:commit_ptr_bus[19]} 781
-  {tcb_progress:commit_ptr_bus[18]} 785
+  {tcb_progress:commit_ptr_bus[21]} 835
+  {tcb_progress:commit_ptr_bus[20]} 814
+  {tcb_progress:commit_ptr_bus[19]} 782
+  {tcb_progress:commit_ptr_bus[18]} 791
   {tcb_progress:commit_ptr_bus[17]} 906
-  {tcb_progress:commit_ptr_bus[16]} 883
-  {tcb_progress:commit_ptr_bus[15]} 865
+  {tcb_progress:commit_ptr_bus[16]} 884
+  {tcb_progress:commit_ptr_bus[15]} 860
   {tcb_progress:commit_ptr_bus[14]} 847
   {tcb_progress:commit_ptr_bus[13]} 825
-  {tcb_progress:commit_ptr_bus[12]} 808
-  {tcb_progress:commit_ptr_bus[11]} 793
-  {tcb_progress:commit_ptr_bus[10]} 774
-  {tcb_progress:commit_ptr_bus[9]} 787
+  {tcb_progress:commit_ptr_bus[12]} 809
+  {tcb_progress:commit_ptr_bus[11]} 786
+  {tcb_progress:commit_ptr_bus[10]} 773
+  {tcb_progress:commit_ptr_bus[9]} 781
   {tcb_progress:commit_ptr_bus[8]} 913
   {tcb_progress:commit_ptr_bus[7]} 893
   {tcb_progress:commit_ptr_bus[6]} 870
-  {tcb_progress:commit_ptr_bus[5]} 857
+  {tcb_progress:commit_ptr_bus[5]} 856
   {tcb_progress:commit_ptr_bus[4]} 835
-  {tcb_progress:commit_ptr_bus[3]} 821
+  {tcb_progress:commit_ptr_bus[3]} 820
   {tcb_progress:commit_ptr_bus[2]} 803
-  {tcb_progress:commit_ptr_bus[1]} 784
-  {tcb_progress:commit_ptr_bus[0]} 791
+  {tcb_progress:commit_ptr_bus[1]} 783
+  {tcb_progress:commit_ptr_bus[0]} 797
   tcb_progress:ev_ordered 756
   tcb_progress:s_loss_valid 935
   {tcb_progress:s_loss_stream[5]} 949
@@ -11748,10 +11748,10 @@ array set port_boundary {
   {tcb_qos_arb:wt_class_held[2]} 699
   {tcb_qos_arb:wt_class_held[1]} 675
   {tcb_qos_arb:wt_class_held[0]} 673
-  {tcb_qos_arb:wt_class_allow[3]} 437
-  {tcb_qos_arb:wt_class_allow[2]} 454
-  {tcb_qos_arb:wt_class_allow[1]} 453
-  {tcb_qos_arb:wt_class_allow[0]} 449
+  {tcb_qos_arb:wt_class_allow[3]} 566
+  {tcb_qos_arb:wt_class_allow[2]} 583
+  {tcb_qos_arb:wt_class_allow[1]} 582
+  {tcb_qos_arb:wt_class_allow[0]} 578
   {tcb_qos_arb:rt_class_allow[3]} 483
   {tcb_qos_arb:rt_class_allow[2]} 487
   {tcb_qos_arb:rt_class_allow[1]} 484
@@ -11884,7 +11884,7 @@ array set port_boundary {
   {tcb_qos_arb:slot_table[2]} 1122
   {tcb_qos_arb:slot_table[1]} 1122
   {tcb_qos_arb:slot_table[0]} 1108
-  tcb_qos_arb:wt_alloc_valid 1443
+  tcb_qos_arb:wt_alloc_valid 1573
   {tcb_qos_arb:wt_alloc_class[1]} 629
   {tcb_qos_arb:wt_alloc_class[0]} 616
   {tcb_qos_arb:wt_acq_req_vec[31]} 718
@@ -12422,7 +12422,7 @@ array set port_boundary {
   tcb_rd_return:s_axi_rlast 931
   tcb_rd_return:s_axi_rvalid 912
   tcb_rd_return:s_axi_rready 1134
-  tcb_rd_return:ord_room 566
+  tcb_rd_return:ord_room 582
   {tcb_rd_return:ord_tag[4]} 1220
   {tcb_rd_return:ord_tag[3]} 1303
   {tcb_rd_return:ord_tag[2]} 1269
@@ -13518,7 +13518,7 @@ array set port_boundary {
   {tcb_rd_return:aret_data[0]} 1477
   tcb_rd_return:aret_err 1377
   tcb_rd_return:idle 1036
-  tcb_rd_return:s_ord_valid 1490
+  tcb_rd_return:s_ord_valid 1570
   {tcb_rd_return:s_ord_id[7]} 1279
   {tcb_rd_return:s_ord_id[6]} 1288
   {tcb_rd_return:s_ord_id[5]} 1256
@@ -13536,7 +13536,7 @@ array set port_boundary {
   {tcb_rd_return:s_ord_len[2]} 1512
   {tcb_rd_return:s_ord_len[1]} 1511
   {tcb_rd_return:s_ord_len[0]} 1510
-  tcb_rd_return:s_aord_valid 1215
+  tcb_rd_return:s_aord_valid 1448
   {tcb_rd_return:s_aord_id[7]} 818
   {tcb_rd_return:s_aord_id[6]} 818
   {tcb_rd_return:s_aord_id[5]} 825
@@ -13651,38 +13651,38 @@ array set port_boundary {
   {tcb_rd_tracker:ret_next_idx[1]} 1460
   {tcb_rd_tracker:ret_next_idx[0]} 1466
   tcb_rd_tracker:ev_replay 754
-  {tcb_rd_tracker:fence_vec[31]} 1437
-  {tcb_rd_tracker:fence_vec[30]} 1443
-  {tcb_rd_tracker:fence_vec[29]} 1460
-  {tcb_rd_tracker:fence_vec[28]} 1416
-  {tcb_rd_tracker:fence_vec[27]} 1454
-  {tcb_rd_tracker:fence_vec[26]} 1448
-  {tcb_rd_tracker:fence_vec[25]} 1471
-  {tcb_rd_tracker:fence_vec[24]} 1424
-  {tcb_rd_tracker:fence_vec[23]} 1451
-  {tcb_rd_tracker:fence_vec[22]} 1431
-  {tcb_rd_tracker:fence_vec[21]} 1452
-  {tcb_rd_tracker:fence_vec[20]} 1462
-  {tcb_rd_tracker:fence_vec[19]} 1427
-  {tcb_rd_tracker:fence_vec[18]} 1450
-  {tcb_rd_tracker:fence_vec[17]} 1423
-  {tcb_rd_tracker:fence_vec[16]} 1422
-  {tcb_rd_tracker:fence_vec[15]} 1439
-  {tcb_rd_tracker:fence_vec[14]} 1445
-  {tcb_rd_tracker:fence_vec[13]} 1446
-  {tcb_rd_tracker:fence_vec[12]} 1433
-  {tcb_rd_tracker:fence_vec[11]} 1449
-  {tcb_rd_tracker:fence_vec[10]} 1444
-  {tcb_rd_tracker:fence_vec[9]} 1422
-  {tcb_rd_tracker:fence_vec[8]} 1453
-  {tcb_rd_tracker:fence_vec[7]} 1466
-  {tcb_rd_tracker:fence_vec[6]} 1449
-  {tcb_rd_tracker:fence_vec[5]} 1436
-  {tcb_rd_tracker:fence_vec[4]} 1438
-  {tcb_rd_tracker:fence_vec[3]} 1424
-  {tcb_rd_tracker:fence_vec[2]} 1429
-  {tcb_rd_tracker:fence_vec[1]} 1444
-  {tcb_rd_tracker:fence_vec[0]} 1412
+  {tcb_rd_tracker:fence_vec[31]} 1465
+  {tcb_rd_tracker:fence_vec[30]} 1441
+  {tcb_rd_tracker:fence_vec[29]} 1438
+  {tcb_rd_tracker:fence_vec[28]} 1432
+  {tcb_rd_tracker:fence_vec[27]} 1457
+  {tcb_rd_tracker:fence_vec[26]} 1469
+  {tcb_rd_tracker:fence_vec[25]} 1464
+  {tcb_rd_tracker:fence_vec[24]} 1440
+  {tcb_rd_tracker:fence_vec[23]} 1476
+  {tcb_rd_tracker:fence_vec[22]} 1459
+  {tcb_rd_tracker:fence_vec[21]} 1443
+  {tcb_rd_tracker:fence_vec[20]} 1419
+  {tcb_rd_tracker:fence_vec[19]} 1421
+  {tcb_rd_tracker:fence_vec[18]} 1452
+  {tcb_rd_tracker:fence_vec[17]} 1433
+  {tcb_rd_tracker:fence_vec[16]} 1454
+  {tcb_rd_tracker:fence_vec[15]} 1457
+  {tcb_rd_tracker:fence_vec[14]} 1449
+  {tcb_rd_tracker:fence_vec[13]} 1436
+  {tcb_rd_tracker:fence_vec[12]} 1435
+  {tcb_rd_tracker:fence_vec[11]} 1418
+  {tcb_rd_tracker:fence_vec[10]} 1419
+  {tcb_rd_tracker:fence_vec[9]} 1414
+  {tcb_rd_tracker:fence_vec[8]} 1428
+  {tcb_rd_tracker:fence_vec[7]} 1469
+  {tcb_rd_tracker:fence_vec[6]} 1444
+  {tcb_rd_tracker:fence_vec[5]} 1462
+  {tcb_rd_tracker:fence_vec[4]} 1455
+  {tcb_rd_tracker:fence_vec[3]} 1408
+  {tcb_rd_tracker:fence_vec[2]} 1431
+  {tcb_rd_tracker:fence_vec[1]} 1432
+  {tcb_rd_tracker:fence_vec[0]} 1410
   tcb_rd_tracker:m_err_valid 708
   {tcb_rd_tracker:m_err_stream[5]} 1079
   {tcb_rd_tracker:m_err_stream[4]} 1095
@@ -14149,7 +14149,7 @@ array set port_boundary {
   {tcb_rd_tracker:acq_pick_idx[0]} 905
   tcb_rd_tracker:acq_pick_ready 1658
   tcb_rd_tracker:m_acq_valid 1227
-  tcb_rd_tracker:m_acq_ready 1112
+  tcb_rd_tracker:m_acq_ready 1123
   {tcb_rd_tracker:m_acq_op[1]} 1101
   {tcb_rd_tracker:m_acq_op[0]} 1093
   {tcb_rd_tracker:m_acq_idx[4]} 393
@@ -14444,230 +14444,230 @@ array set port_boundary {
   {tcb_wr_tracker:s_rsp1_op[1]} 1010
   {tcb_wr_tracker:s_rsp1_op[0]} 1009
   tcb_wr_tracker:s_dat_valid 1030
-  {tcb_wr_tracker:oldest_vec[31]} 730
-  {tcb_wr_tracker:oldest_vec[30]} 734
-  {tcb_wr_tracker:oldest_vec[29]} 774
-  {tcb_wr_tracker:oldest_vec[28]} 693
-  {tcb_wr_tracker:oldest_vec[27]} 751
-  {tcb_wr_tracker:oldest_vec[26]} 771
-  {tcb_wr_tracker:oldest_vec[25]} 766
-  {tcb_wr_tracker:oldest_vec[24]} 730
-  {tcb_wr_tracker:oldest_vec[23]} 741
-  {tcb_wr_tracker:oldest_vec[22]} 744
-  {tcb_wr_tracker:oldest_vec[21]} 759
-  {tcb_wr_tracker:oldest_vec[20]} 781
-  {tcb_wr_tracker:oldest_vec[19]} 694
-  {tcb_wr_tracker:oldest_vec[18]} 730
-  {tcb_wr_tracker:oldest_vec[17]} 731
-  {tcb_wr_tracker:oldest_vec[16]} 695
-  {tcb_wr_tracker:oldest_vec[15]} 737
-  {tcb_wr_tracker:oldest_vec[14]} 752
-  {tcb_wr_tracker:oldest_vec[13]} 729
-  {tcb_wr_tracker:oldest_vec[12]} 743
-  {tcb_wr_tracker:oldest_vec[11]} 757
-  {tcb_wr_tracker:oldest_vec[10]} 753
-  {tcb_wr_tracker:oldest_vec[9]} 732
-  {tcb_wr_tracker:oldest_vec[8]} 751
-  {tcb_wr_tracker:oldest_vec[7]} 755
-  {tcb_wr_tracker:oldest_vec[6]} 771
-  {tcb_wr_tracker:oldest_vec[5]} 714
-  {tcb_wr_tracker:oldest_vec[4]} 733
-  {tcb_wr_tracker:oldest_vec[3]} 719
-  {tcb_wr_tracker:oldest_vec[2]} 738
-  {tcb_wr_tracker:oldest_vec[1]} 725
-  {tcb_wr_tracker:oldest_vec[0]} 687
-  {tcb_wr_tracker:pass_vec[31]} 1259
-  {tcb_wr_tracker:pass_vec[30]} 1261
-  {tcb_wr_tracker:pass_vec[29]} 1271
-  {tcb_wr_tracker:pass_vec[28]} 1257
-  {tcb_wr_tracker:pass_vec[27]} 1264
-  {tcb_wr_tracker:pass_vec[26]} 1271
-  {tcb_wr_tracker:pass_vec[25]} 1284
-  {tcb_wr_tracker:pass_vec[24]} 1259
-  {tcb_wr_tracker:pass_vec[23]} 1262
-  {tcb_wr_tracker:pass_vec[22]} 1263
-  {tcb_wr_tracker:pass_vec[21]} 1270
-  {tcb_wr_tracker:pass_vec[20]} 1279
-  {tcb_wr_tracker:pass_vec[19]} 1275
-  {tcb_wr_tracker:pass_vec[18]} 1283
-  {tcb_wr_tracker:pass_vec[17]} 1282
-  {tcb_wr_tracker:pass_vec[16]} 1278
-  {tcb_wr_tracker:pass_vec[15]} 1274
-  {tcb_wr_tracker:pass_vec[14]} 1282
-  {tcb_wr_tracker:pass_vec[13]} 1278
-  {tcb_wr_tracker:pass_vec[12]} 1280
-  {tcb_wr_tracker:pass_vec[11]} 1281
-  {tcb_wr_tracker:pass_vec[10]} 1284
-  {tcb_wr_tracker:pass_vec[9]} 1272
-  {tcb_wr_tracker:pass_vec[8]} 1284
-  {tcb_wr_tracker:pass_vec[7]} 1269
-  {tcb_wr_tracker:pass_vec[6]} 1276
-  {tcb_wr_tracker:pass_vec[5]} 1253
-  {tcb_wr_tracker:pass_vec[4]} 1260
-  {tcb_wr_tracker:pass_vec[3]} 1266
-  {tcb_wr_tracker:pass_vec[2]} 1276
-  {tcb_wr_tracker:pass_vec[1]} 1276
-  {tcb_wr_tracker:pass_vec[0]} 1261
-  {tcb_wr_tracker:fence_vec[31]} 1437
-  {tcb_wr_tracker:fence_vec[30]} 1443
-  {tcb_wr_tracker:fence_vec[29]} 1460
-  {tcb_wr_tracker:fence_vec[28]} 1416
-  {tcb_wr_tracker:fence_vec[27]} 1454
-  {tcb_wr_tracker:fence_vec[26]} 1448
-  {tcb_wr_tracker:fence_vec[25]} 1471
-  {tcb_wr_tracker:fence_vec[24]} 1424
-  {tcb_wr_tracker:fence_vec[23]} 1451
-  {tcb_wr_tracker:fence_vec[22]} 1431
-  {tcb_wr_tracker:fence_vec[21]} 1452
-  {tcb_wr_tracker:fence_vec[20]} 1462
-  {tcb_wr_tracker:fence_vec[19]} 1427
-  {tcb_wr_tracker:fence_vec[18]} 1450
-  {tcb_wr_tracker:fence_vec[17]} 1423
-  {tcb_wr_tracker:fence_vec[16]} 1422
-  {tcb_wr_tracker:fence_vec[15]} 1439
-  {tcb_wr_tracker:fence_vec[14]} 1445
-  {tcb_wr_tracker:fence_vec[13]} 1446
-  {tcb_wr_tracker:fence_vec[12]} 1433
-  {tcb_wr_tracker:fence_vec[11]} 1449
-  {tcb_wr_tracker:fence_vec[10]} 1444
-  {tcb_wr_tracker:fence_vec[9]} 1422
-  {tcb_wr_tracker:fence_vec[8]} 1453
-  {tcb_wr_tracker:fence_vec[7]} 1466
-  {tcb_wr_tracker:fence_vec[6]} 1449
-  {tcb_wr_tracker:fence_vec[5]} 1436
-  {tcb_wr_tracker:fence_vec[4]} 1438
-  {tcb_wr_tracker:fence_vec[3]} 1424
-  {tcb_wr_tracker:fence_vec[2]} 1429
-  {tcb_wr_tracker:fence_vec[1]} 1444
-  {tcb_wr_tracker:fence_vec[0]} 1412
-  {tcb_wr_tracker:issue_vec[31]} 984
-  {tcb_wr_tracker:issue_vec[30]} 1030
-  {tcb_wr_tracker:issue_vec[29]} 1016
-  {tcb_wr_tracker:issue_vec[28]} 1041
-  {tcb_wr_tracker:issue_vec[27]} 991
-  {tcb_wr_tracker:issue_vec[26]} 978
-  {tcb_wr_tracker:issue_vec[25]} 1026
-  {tcb_wr_tracker:issue_vec[24]} 1021
-  {tcb_wr_tracker:issue_vec[23]} 998
-  {tcb_wr_tracker:issue_vec[22]} 973
-  {tcb_wr_tracker:issue_vec[21]} 1011
-  {tcb_wr_tracker:issue_vec[20]} 983
-  {tcb_wr_tracker:issue_vec[19]} 986
-  {tcb_wr_tracker:issue_vec[18]} 970
-  {tcb_wr_tracker:issue_vec[17]} 986
-  {tcb_wr_tracker:issue_vec[16]} 1002
-  {tcb_wr_tracker:issue_vec[15]} 1026
-  {tcb_wr_tracker:issue_vec[14]} 978
-  {tcb_wr_tracker:issue_vec[13]} 993
-  {tcb_wr_tracker:issue_vec[12]} 986
-  {tcb_wr_tracker:issue_vec[11]} 982
-  {tcb_wr_tracker:issue_vec[10]} 984
-  {tcb_wr_tracker:issue_vec[9]} 1032
-  {tcb_wr_tracker:issue_vec[8]} 977
-  {tcb_wr_tracker:issue_vec[7]} 1003
-  {tcb_wr_tracker:issue_vec[6]} 957
-  {tcb_wr_tracker:issue_vec[5]} 976
-  {tcb_wr_tracker:issue_vec[4]} 979
-  {tcb_wr_tracker:issue_vec[3]} 956
-  {tcb_wr_tracker:issue_vec[2]} 976
-  {tcb_wr_tracker:issue_vec[1]} 1000
-  {tcb_wr_tracker:issue_vec[0]} 975
-  {tcb_wr_tracker:issue_adv_vec[31]} 1352
-  {tcb_wr_tracker:issue_adv_vec[30]} 1358
-  {tcb_wr_tracker:issue_adv_vec[29]} 1361
-  {tcb_wr_tracker:issue_adv_vec[28]} 1372
-  {tcb_wr_tracker:issue_adv_vec[27]} 1360
-  {tcb_wr_tracker:issue_adv_vec[26]} 1357
-  {tcb_wr_tracker:issue_adv_vec[25]} 1371
-  {tcb_wr_tracker:issue_adv_vec[24]} 1362
-  {tcb_wr_tracker:issue_adv_vec[23]} 1343
-  {tcb_wr_tracker:issue_adv_vec[22]} 1338
-  {tcb_wr_tracker:issue_adv_vec[21]} 1348
-  {tcb_wr_tracker:issue_adv_vec[20]} 1341
-  {tcb_wr_tracker:issue_adv_vec[19]} 1355
-  {tcb_wr_tracker:issue_adv_vec[18]} 1353
-  {tcb_wr_tracker:issue_adv_vec[17]} 1355
-  {tcb_wr_tracker:issue_adv_vec[16]} 1363
-  {tcb_wr_tracker:issue_adv_vec[15]} 1359
-  {tcb_wr_tracker:issue_adv_vec[14]} 1337
-  {tcb_wr_tracker:issue_adv_vec[13]} 1348
-  {tcb_wr_tracker:issue_adv_vec[12]} 1339
+  {tcb_wr_tracker:oldest_vec[31]} 786
+  {tcb_wr_tracker:oldest_vec[30]} 731
+  {tcb_wr_tracker:oldest_vec[29]} 732
+  {tcb_wr_tracker:oldest_vec[28]} 723
+  {tcb_wr_tracker:oldest_vec[27]} 758
+  {tcb_wr_tracker:oldest_vec[26]} 811
+  {tcb_wr_tracker:oldest_vec[25]} 753
+  {tcb_wr_tracker:oldest_vec[24]} 760
+  {tcb_wr_tracker:oldest_vec[23]} 792
+  {tcb_wr_tracker:oldest_vec[22]} 799
+  {tcb_wr_tracker:oldest_vec[21]} 740
+  {tcb_wr_tracker:oldest_vec[20]} 695
+  {tcb_wr_tracker:oldest_vec[19]} 681
+  {tcb_wr_tracker:oldest_vec[18]} 735
+  {tcb_wr_tracker:oldest_vec[17]} 749
+  {tcb_wr_tracker:oldest_vec[16]} 759
+  {tcb_wr_tracker:oldest_vec[15]} 773
+  {tcb_wr_tracker:oldest_vec[14]} 760
+  {tcb_wr_tracker:oldest_vec[13]} 711
+  {tcb_wr_tracker:oldest_vec[12]} 747
+  {tcb_wr_tracker:oldest_vec[11]} 695
+  {tcb_wr_tracker:oldest_vec[10]} 704
+  {tcb_wr_tracker:oldest_vec[9]} 715
+  {tcb_wr_tracker:oldest_vec[8]} 700
+  {tcb_wr_tracker:oldest_vec[7]} 762
+  {tcb_wr_tracker:oldest_vec[6]} 761
+  {tcb_wr_tracker:oldest_vec[5]} 767
+  {tcb_wr_tracker:oldest_vec[4]} 766
+  {tcb_wr_tracker:oldest_vec[3]} 687
+  {tcb_wr_tracker:oldest_vec[2]} 743
+  {tcb_wr_tracker:oldest_vec[1]} 701
+  {tcb_wr_tracker:oldest_vec[0]} 685
+  {tcb_wr_tracker:pass_vec[31]} 1283
+  {tcb_wr_tracker:pass_vec[30]} 1266
+  {tcb_wr_tracker:pass_vec[29]} 1261
+  {tcb_wr_tracker:pass_vec[28]} 1273
+  {tcb_wr_tracker:pass_vec[27]} 1265
+  {tcb_wr_tracker:pass_vec[26]} 1285
+  {tcb_wr_tracker:pass_vec[25]} 1277
+  {tcb_wr_tracker:pass_vec[24]} 1269
+  {tcb_wr_tracker:pass_vec[23]} 1285
+  {tcb_wr_tracker:pass_vec[22]} 1288
+  {tcb_wr_tracker:pass_vec[21]} 1271
+  {tcb_wr_tracker:pass_vec[20]} 1257
+  {tcb_wr_tracker:pass_vec[19]} 1252
+  {tcb_wr_tracker:pass_vec[18]} 1268
+  {tcb_wr_tracker:pass_vec[17]} 1268
+  {tcb_wr_tracker:pass_vec[16]} 1282
+  {tcb_wr_tracker:pass_vec[15]} 1278
+  {tcb_wr_tracker:pass_vec[14]} 1266
+  {tcb_wr_tracker:pass_vec[13]} 1264
+  {tcb_wr_tracker:pass_vec[12]} 1262
+  {tcb_wr_tracker:pass_vec[11]} 1239
+  {tcb_wr_tracker:pass_vec[10]} 1247
+  {tcb_wr_tracker:pass_vec[9]} 1245
+  {tcb_wr_tracker:pass_vec[8]} 1247
+  {tcb_wr_tracker:pass_vec[7]} 1274
+  {tcb_wr_tracker:pass_vec[6]} 1272
+  {tcb_wr_tracker:pass_vec[5]} 1274
+  {tcb_wr_tracker:pass_vec[4]} 1271
+  {tcb_wr_tracker:pass_vec[3]} 1234
+  {tcb_wr_tracker:pass_vec[2]} 1257
+  {tcb_wr_tracker:pass_vec[1]} 1246
+  {tcb_wr_tracker:pass_vec[0]} 1239
+  {tcb_wr_tracker:fence_vec[31]} 1465
+  {tcb_wr_tracker:fence_vec[30]} 1441
+  {tcb_wr_tracker:fence_vec[29]} 1438
+  {tcb_wr_tracker:fence_vec[28]} 1432
+  {tcb_wr_tracker:fence_vec[27]} 1457
+  {tcb_wr_tracker:fence_vec[26]} 1469
+  {tcb_wr_tracker:fence_vec[25]} 1464
+  {tcb_wr_tracker:fence_vec[24]} 1440
+  {tcb_wr_tracker:fence_vec[23]} 1476
+  {tcb_wr_tracker:fence_vec[22]} 1459
+  {tcb_wr_tracker:fence_vec[21]} 1443
+  {tcb_wr_tracker:fence_vec[20]} 1419
+  {tcb_wr_tracker:fence_vec[19]} 1421
+  {tcb_wr_tracker:fence_vec[18]} 1452
+  {tcb_wr_tracker:fence_vec[17]} 1433
+  {tcb_wr_tracker:fence_vec[16]} 1454
+  {tcb_wr_tracker:fence_vec[15]} 1457
+  {tcb_wr_tracker:fence_vec[14]} 1449
+  {tcb_wr_tracker:fence_vec[13]} 1436
+  {tcb_wr_tracker:fence_vec[12]} 1435
+  {tcb_wr_tracker:fence_vec[11]} 1418
+  {tcb_wr_tracker:fence_vec[10]} 1419
+  {tcb_wr_tracker:fence_vec[9]} 1414
+  {tcb_wr_tracker:fence_vec[8]} 1428
+  {tcb_wr_tracker:fence_vec[7]} 1469
+  {tcb_wr_tracker:fence_vec[6]} 1444
+  {tcb_wr_tracker:fence_vec[5]} 1462
+  {tcb_wr_tracker:fence_vec[4]} 1455
+  {tcb_wr_tracker:fence_vec[3]} 1408
+  {tcb_wr_tracker:fence_vec[2]} 1431
+  {tcb_wr_tracker:fence_vec[1]} 1432
+  {tcb_wr_tracker:fence_vec[0]} 1410
+  {tcb_wr_tracker:issue_vec[31]} 997
+  {tcb_wr_tracker:issue_vec[30]} 1026
+  {tcb_wr_tracker:issue_vec[29]} 996
+  {tcb_wr_tracker:issue_vec[28]} 980
+  {tcb_wr_tracker:issue_vec[27]} 1016
+  {tcb_wr_tracker:issue_vec[26]} 1013
+  {tcb_wr_tracker:issue_vec[25]} 1001
+  {tcb_wr_tracker:issue_vec[24]} 1019
+  {tcb_wr_tracker:issue_vec[23]} 1019
+  {tcb_wr_tracker:issue_vec[22]} 1007
+  {tcb_wr_tracker:issue_vec[21]} 1002
+  {tcb_wr_tracker:issue_vec[20]} 1002
+  {tcb_wr_tracker:issue_vec[19]} 1013
+  {tcb_wr_tracker:issue_vec[18]} 987
+  {tcb_wr_tracker:issue_vec[17]} 1022
+  {tcb_wr_tracker:issue_vec[16]} 976
+  {tcb_wr_tracker:issue_vec[15]} 1016
+  {tcb_wr_tracker:issue_vec[14]} 1000
+  {tcb_wr_tracker:issue_vec[13]} 1016
+  {tcb_wr_tracker:issue_vec[12]} 988
+  {tcb_wr_tracker:issue_vec[11]} 1010
+  {tcb_wr_tracker:issue_vec[10]} 986
+  {tcb_wr_tracker:issue_vec[9]} 994
+  {tcb_wr_tracker:issue_vec[8]} 1014
+  {tcb_wr_tracker:issue_vec[7]} 978
+  {tcb_wr_tracker:issue_vec[6]} 993
+  {tcb_wr_tracker:issue_vec[5]} 1006
+  {tcb_wr_tracker:issue_vec[4]} 1006
+  {tcb_wr_tracker:issue_vec[3]} 987
+  {tcb_wr_tracker:issue_vec[2]} 969
+  {tcb_wr_tracker:issue_vec[1]} 960
+  {tcb_wr_tracker:issue_vec[0]} 955
+  {tcb_wr_tracker:issue_adv_vec[31]} 1353
+  {tcb_wr_tracker:issue_adv_vec[30]} 1352
+  {tcb_wr_tracker:issue_adv_vec[29]} 1351
+  {tcb_wr_tracker:issue_adv_vec[28]} 1347
+  {tcb_wr_tracker:issue_adv_vec[27]} 1371
+  {tcb_wr_tracker:issue_adv_vec[26]} 1360
+  {tcb_wr_tracker:issue_adv_vec[25]} 1366
+  {tcb_wr_tracker:issue_adv_vec[24]} 1354
+  {tcb_wr_tracker:issue_adv_vec[23]} 1360
+  {tcb_wr_tracker:issue_adv_vec[22]} 1358
+  {tcb_wr_tracker:issue_adv_vec[21]} 1355
+  {tcb_wr_tracker:issue_adv_vec[20]} 1356
+  {tcb_wr_tracker:issue_adv_vec[19]} 1360
+  {tcb_wr_tracker:issue_adv_vec[18]} 1354
+  {tcb_wr_tracker:issue_adv_vec[17]} 1363
+  {tcb_wr_tracker:issue_adv_vec[16]} 1349
+  {tcb_wr_tracker:issue_adv_vec[15]} 1357
+  {tcb_wr_tracker:issue_adv_vec[14]} 1353
+  {tcb_wr_tracker:issue_adv_vec[13]} 1357
+  {tcb_wr_tracker:issue_adv_vec[12]} 1349
   {tcb_wr_tracker:issue_adv_vec[11]} 1357
-  {tcb_wr_tracker:issue_adv_vec[10]} 1361
-  {tcb_wr_tracker:issue_adv_vec[9]} 1375
-  {tcb_wr_tracker:issue_adv_vec[8]} 1358
-  {tcb_wr_tracker:issue_adv_vec[7]} 1348
-  {tcb_wr_tracker:issue_adv_vec[6]} 1334
-  {tcb_wr_tracker:issue_adv_vec[5]} 1339
-  {tcb_wr_tracker:issue_adv_vec[4]} 1340
-  {tcb_wr_tracker:issue_adv_vec[3]} 1329
-  {tcb_wr_tracker:issue_adv_vec[2]} 1337
-  {tcb_wr_tracker:issue_adv_vec[1]} 1343
-  {tcb_wr_tracker:issue_adv_vec[0]} 1336
-  {tcb_wr_tracker:ordered_mode[63]} 1005
-  {tcb_wr_tracker:ordered_mode[62]} 980
-  {tcb_wr_tracker:ordered_mode[61]} 990
-  {tcb_wr_tracker:ordered_mode[60]} 987
-  {tcb_wr_tracker:ordered_mode[59]} 988
-  {tcb_wr_tracker:ordered_mode[58]} 985
-  {tcb_wr_tracker:ordered_mode[57]} 995
-  {tcb_wr_tracker:ordered_mode[56]} 982
-  {tcb_wr_tracker:ordered_mode[55]} 985
-  {tcb_wr_tracker:ordered_mode[54]} 978
-  {tcb_wr_tracker:ordered_mode[53]} 987
+  {tcb_wr_tracker:issue_adv_vec[10]} 1349
+  {tcb_wr_tracker:issue_adv_vec[9]} 1353
+  {tcb_wr_tracker:issue_adv_vec[8]} 1357
+  {tcb_wr_tracker:issue_adv_vec[7]} 1347
+  {tcb_wr_tracker:issue_adv_vec[6]} 1356
+  {tcb_wr_tracker:issue_adv_vec[5]} 1357
+  {tcb_wr_tracker:issue_adv_vec[4]} 1359
+  {tcb_wr_tracker:issue_adv_vec[3]} 1346
+  {tcb_wr_tracker:issue_adv_vec[2]} 1344
+  {tcb_wr_tracker:issue_adv_vec[1]} 1337
+  {tcb_wr_tracker:issue_adv_vec[0]} 1338
+  {tcb_wr_tracker:ordered_mode[63]} 1002
+  {tcb_wr_tracker:ordered_mode[62]} 989
+  {tcb_wr_tracker:ordered_mode[61]} 1001
+  {tcb_wr_tracker:ordered_mode[60]} 996
+  {tcb_wr_tracker:ordered_mode[59]} 980
+  {tcb_wr_tracker:ordered_mode[58]} 977
+  {tcb_wr_tracker:ordered_mode[57]} 997
+  {tcb_wr_tracker:ordered_mode[56]} 983
+  {tcb_wr_tracker:ordered_mode[55]} 988
+  {tcb_wr_tracker:ordered_mode[54]} 982
+  {tcb_wr_tracker:ordered_mode[53]} 983
   {tcb_wr_tracker:ordered_mode[52]} 982
-  {tcb_wr_tracker:ordered_mode[51]} 988
-  {tcb_wr_tracker:ordered_mode[50]} 985
-  {tcb_wr_tracker:ordered_mode[49]} 982
-  {tcb_wr_tracker:ordered_mode[48]} 990
-  {tcb_wr_tracker:ordered_mode[47]} 988
-  {tcb_wr_tracker:ordered_mode[46]} 977
-  {tcb_wr_tracker:ordered_mode[45]} 986
-  {tcb_wr_tracker:ordered_mode[44]} 988
-  {tcb_wr_tracker:ordered_mode[43]} 994
-  {tcb_wr_tracker:ordered_mode[42]} 983
-  {tcb_wr_tracker:ordered_mode[41]} 980
-  {tcb_wr_tracker:ordered_mode[40]} 990
-  {tcb_wr_tracker:ordered_mode[39]} 991
-  {tcb_wr_tracker:ordered_mode[38]} 987
-  {tcb_wr_tracker:ordered_mode[37]} 977
-  {tcb_wr_tracker:ordered_mode[36]} 986
-  {tcb_wr_tracker:ordered_mode[35]} 993
-  {tcb_wr_tracker:ordered_mode[34]} 992
-  {tcb_wr_tracker:ordered_mode[33]} 986
-  {tcb_wr_tracker:ordered_mode[32]} 1007
-  {tcb_wr_tracker:ordered_mode[31]} 993
-  {tcb_wr_tracker:ordered_mode[30]} 979
-  {tcb_wr_tracker:ordered_mode[29]} 991
+  {tcb_wr_tracker:ordered_mode[51]} 979
+  {tcb_wr_tracker:ordered_mode[50]} 980
+  {tcb_wr_tracker:ordered_mode[49]} 984
+  {tcb_wr_tracker:ordered_mode[48]} 986
+  {tcb_wr_tracker:ordered_mode[47]} 977
+  {tcb_wr_tracker:ordered_mode[46]} 985
+  {tcb_wr_tracker:ordered_mode[45]} 978
+  {tcb_wr_tracker:ordered_mode[44]} 986
+  {tcb_wr_tracker:ordered_mode[43]} 995
+  {tcb_wr_tracker:ordered_mode[42]} 981
+  {tcb_wr_tracker:ordered_mode[41]} 982
+  {tcb_wr_tracker:ordered_mode[40]} 997
+  {tcb_wr_tracker:ordered_mode[39]} 988
+  {tcb_wr_tracker:ordered_mode[38]} 990
+  {tcb_wr_tracker:ordered_mode[37]} 984
+  {tcb_wr_tracker:ordered_mode[36]} 990
+  {tcb_wr_tracker:ordered_mode[35]} 991
+  {tcb_wr_tracker:ordered_mode[34]} 984
+  {tcb_wr_tracker:ordered_mode[33]} 985
+  {tcb_wr_tracker:ordered_mode[32]} 999
+  {tcb_wr_tracker:ordered_mode[31]} 994
+  {tcb_wr_tracker:ordered_mode[30]} 980
+  {tcb_wr_tracker:ordered_mode[29]} 993
   {tcb_wr_tracker:ordered_mode[28]} 985
-  {tcb_wr_tracker:ordered_mode[27]} 987
-  {tcb_wr_tracker:ordered_mode[26]} 979
-  {tcb_wr_tracker:ordered_mode[25]} 994
-  {tcb_wr_tracker:ordered_mode[24]} 980
-  {tcb_wr_tracker:ordered_mode[23]} 1002
-  {tcb_wr_tracker:ordered_mode[22]} 988
-  {tcb_wr_tracker:ordered_mode[21]} 1007
-  {tcb_wr_tracker:ordered_mode[20]} 982
-  {tcb_wr_tracker:ordered_mode[19]} 989
-  {tcb_wr_tracker:ordered_mode[18]} 987
-  {tcb_wr_tracker:ordered_mode[17]} 991
-  {tcb_wr_tracker:ordered_mode[16]} 989
-  {tcb_wr_tracker:ordered_mode[15]} 979
-  {tcb_wr_tracker:ordered_mode[14]} 992
-  {tcb_wr_tracker:ordered_mode[13]} 991
-  {tcb_wr_tracker:ordered_mode[12]} 988
-  {tcb_wr_tracker:ordered_mode[11]} 991
+  {tcb_wr_tracker:ordered_mode[27]} 985
+  {tcb_wr_tracker:ordered_mode[26]} 975
+  {tcb_wr_tracker:ordered_mode[25]} 991
+  {tcb_wr_tracker:ordered_mode[24]} 975
+  {tcb_wr_tracker:ordered_mode[23]} 996
+  {tcb_wr_tracker:ordered_mode[22]} 991
+  {tcb_wr_tracker:ordered_mode[21]} 1001
+  {tcb_wr_tracker:ordered_mode[20]} 988
+  {tcb_wr_tracker:ordered_mode[19]} 984
+  {tcb_wr_tracker:ordered_mode[18]} 985
+  {tcb_wr_tracker:ordered_mode[17]} 990
+  {tcb_wr_tracker:ordered_mode[16]} 987
+  {tcb_wr_tracker:ordered_mode[15]} 986
+  {tcb_wr_tracker:ordered_mode[14]} 991
+  {tcb_wr_tracker:ordered_mode[13]} 986
+  {tcb_wr_tracker:ordered_mode[12]} 984
+  {tcb_wr_tracker:ordered_mode[11]} 994
   {tcb_wr_tracker:ordered_mode[10]} 983
-  {tcb_wr_tracker:ordered_mode[9]} 991
-  {tcb_wr_tracker:ordered_mode[8]} 1004
-  {tcb_wr_tracker:ordered_mode[7]} 993
-  {tcb_wr_tracker:ordered_mode[6]} 986
-  {tcb_wr_tracker:ordered_mode[5]} 983
-  {tcb_wr_tracker:ordered_mode[4]} 995
-  {tcb_wr_tracker:ordered_mode[3]} 1005
-  {tcb_wr_tracker:ordered_mode[2]} 991
-  {tcb_wr_tracker:ordered_mode[1]} 991
-  {tcb_wr_tracker:ordered_mode[0]} 1006
+  {tcb_wr_tracker:ordered_mode[9]} 985
+  {tcb_wr_tracker:ordered_mode[8]} 992
+  {tcb_wr_tracker:ordered_mode[7]} 990
+  {tcb_wr_tracker:ordered_mode[6]} 984
+  {tcb_wr_tracker:ordered_mode[5]} 993
+  {tcb_wr_tracker:ordered_mode[4]} 990
+  {tcb_wr_tracker:ordered_mode[3]} 1001
+  {tcb_wr_tracker:ordered_mode[2]} 999
+  {tcb_wr_tracker:ordered_mode[1]} 985
+  {tcb_wr_tracker:ordered_mode[0]} 998
   {tcb_wr_tracker:fill_mask_idx[4]} 814
   {tcb_wr_tracker:fill_mask_idx[3]} 796
   {tcb_wr_tracker:fill_mask_idx[2]} 721
@@ -14836,21 +14836,21 @@ array set port_boundary {
   {tcb_wr_tracker:m_err_id[0]} 1107
   tcb_wr_tracker:m_err_addr 1107
   tcb_wr_tracker:idle 1094
-  tcb_wr_tracker:s_alloc_valid 1338
-  tcb_wr_tracker:s_alloc_ready 1014
-  {tcb_wr_tracker:s_alloc_idx[4]} 1048
-  {tcb_wr_tracker:s_alloc_idx[3]} 1053
-  {tcb_wr_tracker:s_alloc_idx[2]} 1048
-  {tcb_wr_tracker:s_alloc_idx[1]} 1052
-  {tcb_wr_tracker:s_alloc_idx[0]} 1052
+  tcb_wr_tracker:s_alloc_valid 1473
+  tcb_wr_tracker:s_alloc_ready 1143
+  {tcb_wr_tracker:s_alloc_idx[4]} 1072
+  {tcb_wr_tracker:s_alloc_idx[3]} 1066
+  {tcb_wr_tracker:s_alloc_idx[2]} 1072
+  {tcb_wr_tracker:s_alloc_idx[1]} 1077
+  {tcb_wr_tracker:s_alloc_idx[0]} 1077
   {tcb_wr_tracker:s_alloc_stream[5]} 1116
   {tcb_wr_tracker:s_alloc_stream[4]} 1110
   {tcb_wr_tracker:s_alloc_stream[3]} 1111
   {tcb_wr_tracker:s_alloc_stream[2]} 1110
   {tcb_wr_tracker:s_alloc_stream[1]} 1116
   {tcb_wr_tracker:s_alloc_stream[0]} 1110
-  {tcb_wr_tracker:s_alloc_class[1]} 411
-  {tcb_wr_tracker:s_alloc_class[0]} 412
+  {tcb_wr_tracker:s_alloc_class[1]} 540
+  {tcb_wr_tracker:s_alloc_class[0]} 542
   tcb_wr_tracker:s_alloc_relaxed 1095
   tcb_wr_tracker:s_alloc_nosnoop 1095
   {tcb_wr_tracker:s_alloc_atop[2]} 1087
@@ -14963,10 +14963,10 @@ array set port_boundary {
   {tcb_wr_tracker:class_held[2]} 699
   {tcb_wr_tracker:class_held[1]} 675
   {tcb_wr_tracker:class_held[0]} 673
-  {tcb_wr_tracker:class_allow[3]} 437
-  {tcb_wr_tracker:class_allow[2]} 454
-  {tcb_wr_tracker:class_allow[1]} 453
-  {tcb_wr_tracker:class_allow[0]} 449
+  {tcb_wr_tracker:class_allow[3]} 566
+  {tcb_wr_tracker:class_allow[2]} 583
+  {tcb_wr_tracker:class_allow[1]} 582
+  {tcb_wr_tracker:class_allow[0]} 578
   tcb_wr_tracker:s_wdone_valid 994
   {tcb_wr_tracker:s_wdone_idx[4]} 1015
   {tcb_wr_tracker:s_wdone_idx[3]} 983
@@ -15506,8 +15506,8 @@ array set port_boundary {
   {tcb_wr_tracker:s_fill_done_idx[1]} 1030
   {tcb_wr_tracker:s_fill_done_idx[0]} 1022
   tcb_wr_tracker:m_copy_valid 987
-  tcb_wr_tracker:m_copy_ready 1564
-  tcb_wr_tracker:m_copy_slot_free 308
+  tcb_wr_tracker:m_copy_ready 1583
+  tcb_wr_tracker:m_copy_slot_free 281
   {tcb_wr_tracker:m_copy_src[4]} 947
   {tcb_wr_tracker:m_copy_src[3]} 944
   {tcb_wr_tracker:m_copy_src[2]} 945
@@ -15521,12 +15521,12 @@ array set port_boundary {
   tcb_wr_tracker:m_copy_mask 1168
   tcb_wr_tracker:s_copy_done_valid 1110
   tcb_wr_tracker:s_copy_done_dst 1110
-  tcb_wr_tracker:m_aexe_valid 987
-  {tcb_wr_tracker:m_aexe_idx[4]} 679
-  {tcb_wr_tracker:m_aexe_idx[3]} 684
-  {tcb_wr_tracker:m_aexe_idx[2]} 665
-  {tcb_wr_tracker:m_aexe_idx[1]} 680
-  {tcb_wr_tracker:m_aexe_idx[0]} 668
+  tcb_wr_tracker:m_aexe_valid 972
+  {tcb_wr_tracker:m_aexe_idx[4]} 677
+  {tcb_wr_tracker:m_aexe_idx[3]} 682
+  {tcb_wr_tracker:m_aexe_idx[2]} 664
+  {tcb_wr_tracker:m_aexe_idx[1]} 677
+  {tcb_wr_tracker:m_aexe_idx[0]} 666
   {tcb_wr_tracker:m_aexe_opnd[2]} 965
   {tcb_wr_tracker:m_aexe_opnd[1]} 995
   {tcb_wr_tracker:m_aexe_opnd[0]} 975

@@ -196,6 +196,8 @@ def describe(graph, edge, folded=False):
     delay = graph.exact[edge]
     if label == "reg2out":
         text, value = f"{dst[0]} reg->{dst[1]}", delay
+    elif label == "reset2out":
+        text, value = f"{dst[0]} rst_n->{dst[1]}", delay - graph.io_delay
     elif label == "in2reg":
         text, value = f"{src[0]} {src[1]}->reg", delay + graph.period
     elif label == "feed":
@@ -258,6 +260,7 @@ def main():
     # Index the loads of every top-level net
     graph = Constraints()
     graph.period = period
+    graph.io_delay = io_delay
     loads = {}
     drivers = []
     for unit, port, direction, net in bits:
@@ -314,7 +317,7 @@ def main():
                 top_edges += 1
 
     # Add the unit segments: input to register, register to output, input to output
-    segment_count = {"in2reg": 0, "reg2out": 0, "feed": 0}
+    segment_count = {"in2reg": 0, "reg2out": 0, "reset2out": 0, "feed": 0}
     for unit in units:
         segment_file = args.segments / f"{unit}.seg"
         feed_file = args.feeds / f"{unit}.feed"
@@ -328,13 +331,19 @@ def main():
             node = graph.node((unit, port))
             graph.add(CLOCK, node, float(delay), 1, "reg2out")
             segment_count["reg2out"] += 1
+        # Reset arrives as a bridge input does
+        for port, delay in read_records(segment_file, "reset2out"):
+            node = graph.node((unit, port))
+            graph.add(CLOCK, node, io_delay + float(delay), 1, "reset2out")
+            segment_count["reset2out"] += 1
         for source, target, delay in read_records(feed_file, "feed"):
             graph.add(graph.node((unit, source)), graph.node((unit, target)), float(delay), 2, "feed")
             segment_count["feed"] += 1
     graph.prepare()
     edge_count = len(graph.src)
-    print(f"maxmin: {segment_count['in2reg']} input, {segment_count['reg2out']} output and"
-          f" {segment_count['feed']} feedthrough segments, {top_edges} top-level links")
+    print(f"maxmin: {segment_count['in2reg']} input, {segment_count['reg2out']} output,"
+          f" {segment_count['reset2out']} reset and {segment_count['feed']} feedthrough segments,"
+          f" {top_edges} top-level links")
 
     # Find the widest common margin with the exact delays. The table is built
     # from delays rounded up to whole ps, so that whole-ps margins give
@@ -409,7 +418,7 @@ def main():
             sys.exit(f"maxmin: table breaks {describe(graph, edge)} by {-gap:.1f} ps")
         if graph.coef[edge]:
             value = boundary[dst] - boundary[src] - graph.exact[edge]
-            unit = graph.names[dst if graph.label[edge] == "reg2out" else src][0]
+            unit = graph.names[dst if graph.label[edge] in ("reg2out", "reset2out") else src][0]
             key = (unit, graph.label[edge])
             worst[key] = min(worst.get(key, INF), value)
     print(f"maxmin: {windowed} ports placed in their windows, {count - 1 - windowed} on no closed path,"
@@ -447,10 +456,11 @@ def main():
     # Summarize the worst slack of each unit by path class
     for unit in units:
         row = [unit]
-        for label in ("feed", "in2reg", "reg2out"):
+        for label in ("feed", "in2reg", "reg2out", "reset2out"):
             value = worst.get((unit, label))
             row.append("none" if value is None else f"{value:.1f}")
-        print(f"maxmin: {row[0]:16} feed {row[1]:>7} in2reg {row[2]:>7} reg2out {row[3]:>7}")
+        print(f"maxmin: {row[0]:16} feed {row[1]:>7} in2reg {row[2]:>7} reg2out {row[3]:>7}"
+              f" reset2out {row[4]:>7}")
     print(f"maxmin: done in {time.time() - began:.0f} s")
 
     # Write the binding paths and the filling rounds

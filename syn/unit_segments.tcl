@@ -54,3 +54,17 @@ foreach port $outputs {
   }
 }
 puts "segments: $count outputs driven from a register"
+
+# Time reset against the clock with the registers cut off, so each output's
+# slack gives its delay from reset. Reset has no driving cell here, because it
+# has no buffer tree before placement; the budgets leave the tree its margin.
+set_false_path -from [all_registers -clock_pins]
+set_input_delay 0 -clock clk [get_ports rst_n]
+set count 0
+foreach path [find_timing_paths -from [get_ports rst_n] -to $outputs -path_delay max \
+    -group_path_count 10000000 -endpoint_path_count 1] {
+  puts [format "reset2out %s %.1f" [get_full_name [get_property $path endpoint]] \
+    [expr {$period - [get_property $path slack]}]]
+  incr count
+}
+puts "segments: $count outputs driven from reset"

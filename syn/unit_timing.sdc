@@ -19,5 +19,5 @@ set_output_delay -min -20 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# Leave reset untimed because it has no buffer tree before placement
-set_false_path -from [get_ports rst_n]
+# Reset is timed: the layout synthesis has buffered it, and it has no driving
+# cell here, as in the segments that syn/port_maxmin.py reads
