@@ -36,9 +36,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # short to place their buffers beside the pins
 export CORE_UTILIZATION ?= $(if $(filter line_buffer,$(PNR_UNIT)),30,40)
 
-# Time the reset once placement has buffered it
-export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/reset_timed.tcl
-
 # With PNR_BLOCK set, the block is laid out once from its own config in
 # syn/pnr/<block>/ and placed as a macro at each of its instances. A block's
 # config includes this file, so these settings apply only to the parent.

@@ -18,7 +18,9 @@ source $::env(UNIT_PORTS)
 set_unit_port_delays $clock_period [delete_from_list $inputs [get_ports rst_n]] [all_outputs] \
   -reference_pin $reference
 
-# Reset comes from the bridge's own port, whose neighbour takes 30% of the period
+# Reset comes from the bridge's own port, whose neighbour takes 30% of the period.
+# It is timed from the first step: the unit netlist arrives with its buffer
+# tree, and the port budgets leave room for the paths from reset to outputs.
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk -reference_pin $reference \
   [get_ports rst_n]
 
@@ -30,7 +32,3 @@ set_output_delay -min [expr {-$io_min_delay}] -clock clk -reference_pin $referen
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
-
-# Leave reset untimed until placement has buffered it. The flow removes this
-# exception before clock tree synthesis, so reset is timed from there on.
-set_false_path -from [get_ports rst_n]

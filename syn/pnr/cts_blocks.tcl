@@ -1,7 +1,5 @@
 # Clock tree synthesis around hardened blocks
 
-source [file join [file dirname [info script]] reset_timed.tcl]
-
 # Let legalization search 100 um for a clock buffer's site. A leaf buffer of a
 # group of block clock pins can be put over the block array, farther from a
 # free row than the default search of 500 sites by 100 rows.
