@@ -3,9 +3,13 @@
 source [file join [file dirname [info script]] port_boundaries.tcl]
 
 # Return the boundary time of a port of the current unit: its own entry, its
-# bus's entry, or half the period where the table has neither (the ports of a
-# hardened block)
-proc port_boundary_time {port period} {
+# bus's entry, or, where the table has neither (the ports of a hardened block),
+# a third of the period for an input and two thirds for an output. The block's
+# paths through its ports are timed end to end in its parent's run, against
+# the block's model; this default leaves a path that enters and leaves the
+# block a third of the period in the block's own run, where half the period on
+# each port would leave it none.
+proc port_boundary_time {port period direction} {
   global port_boundary
   set module [lindex [split [current_design] {$}] 0]
   set name [get_full_name $port]
@@ -18,7 +22,7 @@ proc port_boundary_time {port period} {
       return $port_boundary($key)
     }
   }
-  return [expr {0.5 * $period}]
+  return [expr {($direction eq "input" ? 1.0 : 2.0) * $period / 3.0}]
 }
 
 # Set the maximum delay of every data port from its boundary time, grouped by
@@ -26,10 +30,10 @@ proc port_boundary_time {port period} {
 proc set_unit_port_delays {period inputs outputs args} {
   set groups [dict create]
   foreach port $inputs {
-    dict lappend groups [list input [port_boundary_time $port $period]] $port
+    dict lappend groups [list input [port_boundary_time $port $period input]] $port
   }
   foreach port $outputs {
-    dict lappend groups [list output [expr {$period - [port_boundary_time $port $period]}]] $port
+    dict lappend groups [list output [expr {$period - [port_boundary_time $port $period output]}]] $port
   }
   dict for {key ports} $groups {
     lassign $key direction delay
