@@ -3,7 +3,7 @@
 PNR_UNITS := ingress wr_tracker qos_arb progress atomic rd_tracker rd_return \
   order conflict_cam snoop line_buffer fabric_if csr
 PNR_DIR = $(abspath $(BUILD)/pnr)
-NUM_CORES ?= 2
+NUM_CORES ?= $(shell nproc)
 IVERILOG ?= iverilog
 VVP ?= vvp
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -45,9 +45,15 @@ PNR_BLOCK_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-gate-,$(PNR_UNITS)) \
   $(addprefix pnr-sim-,$(PNR_UNITS)) $(addprefix pnr-block-,$(PNR_UNITS))
 
-# One unit with PNR_UNIT=<unit>, otherwise every unit in turn
-pnr: $(addprefix pnr-gate-,$(or $(PNR_UNIT),$(PNR_UNITS)))
-	@echo "pnr: clean, $(or $(PNR_UNIT),every unit)"
+# One unit with PNR_UNIT=<unit>, otherwise every unit in turn. Every unit is
+# laid out and checked even after one fails, and the target fails at the end
+# when any unit failed.
+pnr:
+	@failed=""; for u in $(or $(PNR_UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-gate-$$u || failed="$$failed $$u"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: clean, $(or $(PNR_UNIT),every unit)"
 
 # Run the stock flow to the final report, after the unit's block where it has
 # one, then check its results
