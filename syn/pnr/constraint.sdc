@@ -8,8 +8,19 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port delays are measured from the clock at one of the unit's own registers,
 # so after clock tree synthesis a neighbouring unit is modelled on a balanced
-# tree at each corner instead of launching at the clock port.
-set reference [lindex [all_registers -clock_pins] 0]
+# tree at each corner instead of launching at the clock port. The register is
+# a flop of the unit, never a hardened block, whose clock pin clock tree
+# synthesis drives early by the block's own insertion delay.
+set reference ""
+foreach pin [all_registers -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference $pin
+    break
+  }
+}
+if {$reference eq ""} {
+  error "constraint.sdc: no flop clock pin to measure port delays from"
+}
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 
 # Give each port its budget from the boundary table, so the driving unit's
