@@ -14,6 +14,6 @@ set_output_delay $io_delay -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# Leave reset untimed because it has no buffer tree before placement
+# Reset comes from the bridge's own port too. It is timed with no driving
+# cell, because the synthesis has already built its buffer tree.
 set_input_delay $io_delay -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
