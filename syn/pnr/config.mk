@@ -62,10 +62,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(PNR_BLOCK_RESULTS)/%,$
 # Leave room outside the core for the power ring of the macro grid
 export CORE_MARGIN = 2
 
-# The ordering engine's run at 40% left 451 global routing cells over
-# capacity after 15 extra iterations, around its 64 stream blocks
-export CORE_UTILIZATION = 30
-
 # Place the clock buffers that land over a block
 export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/cts_blocks.tcl
 endif
